@@ -1,0 +1,540 @@
+Guava-NTB interface specification
+=================================
+
+Guava-NTB is a PCIe Gen4 x4 non-transparent bridge that sits between two endpoint controllers. Side E faces the enclave and side H faces the host. Traffic from E to H is called outbound and traffic from H to E inbound. The bridge forwards memory reads and writes through translated windows, answers BAR0 register accesses itself, and seals the traffic of sealed windows with AES-256-GCM.
+
+This document specifies what you see at the ports and registers. Every number that a testbench needs is given here once. Where two requests can meet on one address or resource, the outcome is stated, or the order is stated to be free.
+
+Clock and reset
+---------------
+
+The bridge has one clock (``clk``, 533 MHz target) and one asynchronous active-low reset (``rst_n``), which is released through a two-stage synchronizer. There is exactly one reset domain, so no part of the bridge can be reset alone.
+
+While ``rst_n`` is low, and for up to 64 cycles after it rises, every ready output is low, every valid output is low, no credit is released and the key port is not ready. A transfer that you offer in the first cycle after reset is held by the valid/ready handshake and is taken when ready rises. Reset returns every register to its reset value, clears every queue and discards every TLP in flight. Macro contents are not cleared, but no field whose unknown value could forward or release traffic is kept in a macro.
+
+Ports
+-----
+
+Each side has the same port groups. The prefix ``ectl`` names the enclave controller, ``hctl`` the host controller, ``brg`` the bridge and ``kmgr`` the key manager. Signals are named source, destination, meaning. The table lists side E; side H has the same ports with ``hctl`` in place of ``ectl``. Struct types are defined in the package ``gva_pkg``.
+
+.. list-table:: Ports of one side (side E shown)
+   :header-rows: 1
+   :widths: 30 8 20 42
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``ectl_brg_rx_valid``
+     - in
+     - logic
+     - RX beat valid
+   * - ``ectl_brg_rx_beat``
+     - in
+     - ``gva_beat_t``
+     - data [127:0], sop, eop; ``nullify`` is ignored on RX
+   * - ``ectl_brg_rx_bar``
+     - in
+     - [2:0]
+     - BAR number hit by the TLP, valid with sop
+   * - ``brg_ectl_rx_ready``
+     - out
+     - logic
+     - bridge takes the beat
+   * - ``brg_ectl_rx_credit``
+     - out
+     - ``gva_rx_credit_t``
+     - credit release pulses for PH, PD, NPH and NPD, each with a count
+   * - ``brg_ectl_tx_valid``
+     - out
+     - logic
+     - TX beat valid
+   * - ``brg_ectl_tx_beat``
+     - out
+     - ``gva_beat_t``
+     - data, sop, eop, nullify (valid with eop)
+   * - ``ectl_brg_tx_ready``
+     - in
+     - logic
+     - controller takes the beat
+   * - ``ectl_brg_tx_credit``
+     - in
+     - ``gva_tx_credit_t``
+     - per type (PH, PD, NPH, NPD, CPLH, CPLD) the link partner's cumulative credit limit, the controller's own cumulative consumption and an infinite flag
+   * - ``brg_ectl_irq_valid``
+     - out
+     - logic
+     - interrupt vector request
+   * - ``brg_ectl_irq_vector``
+     - out
+     - [4:0]
+     - vector number
+   * - ``ectl_brg_irq_ready``
+     - in
+     - logic
+     - controller takes the request
+   * - ``ectl_brg_status``
+     - in
+     - ``gva_link_status_t``
+     - link up, bus master enable, bus/device/function number, max payload size, max read request size
+
+The key port is shared by both sides.
+
+.. list-table:: Key port
+   :header-rows: 1
+   :widths: 30 8 20 42
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``kmgr_brg_key_valid``
+     - in
+     - logic
+     - key write valid
+   * - ``brg_kmgr_key_ready``
+     - out
+     - logic
+     - bridge takes the write
+   * - ``kmgr_brg_key_context``
+     - in
+     - [3:0]
+     - context number
+   * - ``kmgr_brg_key_slot``
+     - in
+     - logic
+     - key slot
+   * - ``kmgr_brg_key_zeroize``
+     - in
+     - logic
+     - zeroize the context instead of writing a key
+   * - ``kmgr_brg_key_data``
+     - in
+     - [255:0]
+     - AES-256 key
+
+Streams
+-------
+
+All four streams use the same format. A beat moves when valid and ready are both high. Valid may drop between beats of a TLP, and a source that raises valid holds it and the beat stable until ready.
+
+Beat 0 carries the header. DW0 is in bits 31:0, DW1 in 63:32, DW2 in 95:64 and DW3 in 127:96, and each DW is a 32-bit value with the PCIe bit numbering of the PCIe Base Specification (DW0 bit 31 is the top bit of Fmt). A 3DW header leaves DW3 unused, and the bridge drives it to zero on TX. Payload starts in beat 1 and is address aligned: the byte at address ``a`` is in bits ``8*(a mod 16)`` upward, so the first payload DW sits in lane ``address[3:2]`` (``lower_address[3:2]`` for completions). The controller strips ECRC and delivers only TLPs that passed its link layer.
+
+The bridge sets ``nullify`` on the eop beat of a TLP that it has started to send and must cancel. The controller then discards the TLP, and the testbench treats it as never sent.
+
+Credits
+-------
+
+On TX the bridge keeps, per type, the cumulative credits that it has consumed. The controller reports on ``ectl_brg_tx_credit`` the credits that it consumes for TLPs of its own (MSI-X writes, configuration completions), and the bridge adds them to its own count. A TLP that needs ``n`` credits of a type may be sent only when the type is infinite or ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)``, where ``w`` is 8 for headers and 12 for data. Header credits count TLPs and data credits count 4-DW units, rounded up.
+
+On RX the bridge releases credits with one-cycle pulses on ``brg_ectl_rx_credit``. PH and PD are released when the posted TLP's eop beat has been taken, with PD equal to the length field in 4-DW units. NPH (and NPD for an NP request that carries data) is released when the request leaves the NP ingress queue, or when the bridge has taken a request that it answers itself. Completion credits are infinite, because completion space is reserved when a read is forwarded. The NP ingress queue holds 16 requests, and you must not advertise more than 16 NPH credits on a side. Posted TLPs are never held behind an NP request, as long as the controller keeps within that rule.
+
+Windows
+-------
+
+.. list-table:: BAR numbers
+   :header-rows: 1
+
+   * - BAR
+     - Window
+   * - 0 (32-bit)
+     - registers
+   * - 1 (32-bit)
+     - direct window 0
+   * - 2 (BAR2/3, 64-bit)
+     - direct window 1
+   * - 4 (BAR4/5, 64-bit)
+     - LUT window: the lower half holds 64 segments, the upper half is the metadata aperture
+   * - 3, 5, 6, 7
+     - unsupported
+
+Every window size is a power of two, ``2^size_log2`` bytes, set by the enclave to match the controller's BAR. The offset of a request is its address masked to the window size.
+
+A direct window translates by bit replacement: the translated address is ``(base & ~(size-1)) | offset``.
+
+The LUT window of ``2^n`` bytes (``n`` at least 19) has 64 segments of ``2^(n-7)`` bytes in its lower half. The segment index is ``offset[n-2:n-7]``. Each segment has a valid bit, a sealed bit, a read enable, a write enable, a context number and a translated base. The translated address of a plain segment is ``(base & ~(segment_size-1)) | (offset & (segment_size-1))``. Because a segment is at least 4 KiB, a legal TLP never crosses one.
+
+The upper half of the LUT window on side H is the metadata aperture of sealed records. On side E the upper half is unsupported.
+
+When the requester-ID check of a side is enabled, a request through windows 1, 2 or 4 is admitted only when its requester ID matches a valid entry of that side's 32-entry table that has the read enable (for reads) or write enable (for writes) set. BAR0 accesses are not checked.
+
+Request handling
+----------------
+
+Every TLP that arrives on RX gets exactly one verdict. The checks are made in the order of the table, and the first one that applies decides. A posted TLP that is not forwarded is dropped. An NP request that is not forwarded gets one completion with status UR from the bridge, and no other TLP. The verdict's event is counted in the counters of the side where the TLP entered, and a dropped or refused TLP is logged in that side's first-error log.
+
+.. list-table:: Verdicts, in order of precedence
+   :header-rows: 1
+   :widths: 6 44 25 25
+
+   * - #
+     - Case
+     - Posted
+     - Non-posted
+   * - 1
+     - Malformed (rules below)
+     - drop, ``MALFORMED``
+     - UR, ``MALFORMED``
+   * - 2
+     - Fmt/Type that the bridge does not forward: messages, MRdLk, IO, configuration, AtomicOps
+     - drop, ``UNSUPPORTED_POSTED``
+     - UR, ``UR_SENT``
+   * - 3
+     - Completion (Cpl, CplD)
+     - to the read path of the other direction
+     - 
+   * - 4
+     - BAR0 with length 1 or 2 DW
+     - register write
+     - register read
+   * - 5
+     - BAR0 with any other length
+     - drop, ``REGISTER_UNSUPPORTED``
+     - UR, ``UR_SENT``
+   * - 6
+     - BAR 3, 5, 6 or 7, a disabled window, the upper half of the LUT window on side E, or a read of the metadata aperture
+     - drop, ``UNSUPPORTED_POSTED``
+     - UR, ``UR_SENT``
+   * - 7
+     - requester ID not admitted
+     - drop, ``REQUESTER_DENIED``
+     - UR, ``REQUESTER_DENIED``
+   * - 8
+     - LUT segment not valid, or its read or write enable not set
+     - drop, ``UNSUPPORTED_POSTED``
+     - UR, ``UR_SENT``
+   * - 9
+     - bus master enable of the other side's controller is clear
+     - drop, ``UNSUPPORTED_POSTED``
+     - UR, ``UR_SENT``
+   * - 10
+     - sealed segment, or the metadata aperture (side H writes)
+     - sealed path
+     - sealed read on side E, UR on side H
+   * - 11
+     - anything else
+     - forwarded
+     - forwarded
+
+Completions (CplLk and CplDLk) that can match no read are dropped and counted as ``UNEXPECTED_CPL``.
+
+A TLP is malformed when any of these holds:
+
+- Fmt/Type is a reserved encoding.
+- A request or completion with data has a payload whose DW count differs from its length field.
+- A write or completion carries more than the side's max payload size.
+- A read asks for more than the side's max read request size.
+- A request crosses a 4 KiB boundary.
+- Byte enables break the PCIe rules: length 1 with a nonzero last BE, or length above 1 with a zero first or last BE.
+
+A posted TLP whose payload turns out to be shorter or longer than its length field may already be leaving on TX. The bridge then ends it with ``nullify``, so it is dropped all the same.
+
+Forwarding
+----------
+
+A forwarded request leaves on TX of the other side with the translated address, the other side's bus/device/function number as requester ID, and its own TC, attributes, EP bit, length and byte enables. The bridge uses a 3DW header when the translated address is below 4 GiB, and a 4DW header otherwise. A forwarded write has tag 0. A poisoned write to a plain window is forwarded with EP set.
+
+The bridge splits a posted write that exceeds the egress side's max payload size. Pieces end on boundaries that are multiples of the max payload size. Each piece carries 0xF as first and last byte enable, except that the first piece keeps the original first BE and the last piece the original last BE. A one-DW piece has last BE 0 and, when it is both the first and the last DW, first BE equal to the original first BE AND the original last BE. When a write must be split, the bridge waits for its whole payload before it sends the first piece.
+
+Plain 256-byte writes pass in cut-through mode. Back-to-back 256-byte writes leave without an idle beat between them, and the first beat of a write leaves within 12 cycles of its first beat on RX, when the egress side has credits and ready.
+
+Reads
+-----
+
+A forwarded read is split into sub-requests that end on 256-byte boundaries and are no larger than the egress side's max read request size. Each sub-request carries a bridge tag: bits 4:0 are the tag index (32 per direction) and bits 7:5 a generation. The bridge keeps the original requester ID, tag, TC, attributes, address and length, and sends completions to the requester with its own bus/device/function number as completer ID.
+
+Completions to the requester are at most the requester side's max payload size, end on 64-byte boundaries (the read completion boundary), and carry the recomputed byte count and lower address. Completions of one request leave in address order. Completions of different requests are not ordered against each other, and a request whose data has arrived never waits for another request's data.
+
+A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out.
+
+The completion timeout is set in microseconds, from 50 us to 50 ms, on the time base (``TIME_BASE`` clock cycles per microsecond). A read whose sub-request times out ends with one Completer Abort, and the timeout is counted. An index's generation advances only when a read on it times out, so that a late completion for a timed-out tag never matches a later read on the same index, and an index whose generation would wrap rests until a full timeout period has passed.
+
+Every forwarded read gets exactly one final completion, through timeout and link down: either its last successful completion, or one completion with status UR or CA. The only exception is a read whose requester's own link is down, which gets nothing.
+
+Ordering
+--------
+
+The bridge follows the PCIe ordering rules for each flow (E RX toward H TX, and H RX toward E TX):
+
+- Posted writes leave in arrival order.
+- A read, a completion or an interrupt request never passes a posted write that entered before it, in the same direction. A completion or register-read completion made by the bridge counts as entering when it is made.
+- Posted writes may pass reads and completions.
+- Completions are never blocked behind reads.
+
+An interrupt request on side S is ordered after every posted write toward S that entered before the event that raised it.
+
+Register side effects that the other side can observe (doorbells, scratchpads, messages) are ordered the same way. A host read of ``DOORBELL_STATUS`` that enters after an enclave write which rang a doorbell returns the bit set, and its completion leaves after every posted write that the enclave sent before the doorbell.
+
+Link events
+-----------
+
+When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers every outstanding outbound read with one Completer Abort. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers every outstanding inbound read with one Completer Abort, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs, and a TLP that had started to leave ends with ``nullify``. When the link comes back up, forwarding resumes with the configuration unchanged.
+
+Register map
+------------
+
+BAR0 is 16 KiB on each side. Registers are 32 bits wide and accessed with 1 or 2 DW reads and writes. Byte enables apply per byte. Reads of undefined offsets return zero, and writes to them are ignored. Register-read completions carry status SC.
+
+Common registers
+~~~~~~~~~~~~~~~~
+
+These exist on both sides at the same offsets. "Other side" means the peer of the side that is accessed.
+
+.. list-table:: Common registers
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4756_4E42
+   * - 0x004
+     - ``CAPS``
+     - RO
+     - [7:0] contexts, [15:8] read tags per direction, [23:16] hold buffers, [24] side (0 for E, 1 for H)
+   * - 0x010
+     - ``DOORBELL_RING``
+     - WO
+     - each 1 sets that bit of the other side's ``DOORBELL_STATUS``
+   * - 0x014
+     - ``DOORBELL_STATUS``
+     - RW1C
+     - doorbells rung by the other side
+   * - 0x018
+     - ``DOORBELL_MASK``
+     - RW
+     - 1 masks a doorbell from the interrupt; reset 0xFFFF_FFFF
+   * - 0x020 to 0x02C
+     - ``MESSAGE_OUT[0..3]``
+     - WO
+     - writes the other side's ``MESSAGE_IN[i]`` and sets its ``MESSAGE_STATUS`` bit i
+   * - 0x030 to 0x03C
+     - ``MESSAGE_IN[0..3]``
+     - RO
+     - last message from the other side
+   * - 0x040
+     - ``MESSAGE_STATUS``
+     - RW1C
+     - [3:0] a message arrived in ``MESSAGE_IN[i]``
+   * - 0x044
+     - ``MESSAGE_MASK``
+     - RW
+     - [3:0] 1 masks the message interrupt; reset 0xF
+   * - 0x050
+     - ``LINK_STATUS``
+     - RO
+     - [0] the other side's link is up
+   * - 0x054
+     - ``LINK_EVENT``
+     - RW1C
+     - [0] the other side's link went down, [1] it came up
+   * - 0x058
+     - ``LINK_EVENT_MASK``
+     - RW
+     - [1:0] 1 masks the link interrupt; reset 0x3
+   * - 0x060
+     - ``VECTOR_DOORBELL``
+     - RW
+     - [4:0] vector of the doorbell interrupt; reset 0
+   * - 0x064
+     - ``VECTOR_MESSAGE``
+     - RW
+     - [4:0] vector of the message interrupt; reset 1
+   * - 0x068
+     - ``VECTOR_LINK``
+     - RW
+     - [4:0] vector of the link interrupt; reset 2
+   * - 0x06C
+     - ``VECTOR_ERROR``
+     - RW
+     - [4:0] vector of the error interrupt; reset 3
+   * - 0x070
+     - ``FIRST_ERROR``
+     - RW1C
+     - [31] a header is logged, [3:0] its event number; writing 1 to bit 31 clears the log and rearms it
+   * - 0x074
+     - ``ERROR_MASK``
+     - RW
+     - [0] 1 masks the error interrupt; reset 1
+   * - 0x080 to 0x08C
+     - ``FIRST_ERROR_HEADER[0..3]``
+     - RO
+     - DW0 to DW3 of the logged header
+   * - 0x100 to 0x13C
+     - ``SCRATCHPAD[0..15]``
+     - RW
+     - shared by both sides; reset 0
+   * - 0x200 to 0x23C
+     - ``COUNTER[0..15]``
+     - RO, write clears
+     - event counters of this side, indexed by event number; 32 bits, saturating
+
+.. list-table:: Event numbers
+   :header-rows: 1
+
+   * - #
+     - Event
+     - #
+     - Event
+   * - 0
+     - ``MALFORMED``
+     - 8
+     - ``CPL_TIMEOUT``
+   * - 1
+     - ``UNSUPPORTED_POSTED``
+     - 9
+     - ``CPL_ERROR`` (UR or CA from the completer)
+   * - 2
+     - ``UR_SENT``
+     - 10
+     - ``HOLD_TIMEOUT``
+   * - 3
+     - ``REQUESTER_DENIED``
+     - 11
+     - ``TAG_FAIL``
+   * - 4
+     - ``SEALED_DROP``
+     - 12
+     - ``REPLAY``
+   * - 5
+     - ``POISON_DROP``
+     - 13
+     - ``HOLD_FULL_DROP``
+   * - 6
+     - ``LINK_DOWN_DROP``
+     - 14
+     - ``ZEROIZE_DISCARD``
+   * - 7
+     - ``UNEXPECTED_CPL``
+     - 15
+     - ``REGISTER_UNSUPPORTED``
+
+Interrupts
+~~~~~~~~~~
+
+A side requests an interrupt vector when an unmasked status bit is set by an event (a doorbell rung, a message written, a link event, or a header logged in ``FIRST_ERROR``), and when a mask bit is cleared while its status bit is set. Requests of one source that are raised while an earlier request of that source still waits are merged into it. Each source has its own vector register.
+
+Enclave-only controls
+~~~~~~~~~~~~~~~~~~~~~
+
+These registers exist only in side E's BAR0. Side H sees its own side's translation block (0x500 to 0x5FF, LUT and requester tables) read-only at the same offsets, reads zero elsewhere in these ranges, and its writes there are ignored. Side E also sees side H's counters read-only at 0x300 to 0x33C.
+
+.. list-table:: Translation block of one side (side E at 0x400, side H at 0x500)
+   :header-rows: 1
+   :widths: 12 24 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - +0x00
+     - ``DIRECT0_CTRL``
+     - RW
+     - [0] enable, [13:8] size_log2 (12 to 63); reset 0
+   * - +0x08, +0x0C
+     - ``DIRECT0_BASE_LO``, ``_HI``
+     - RW
+     - translated base, bits 31:0 and 63:32
+   * - +0x10
+     - ``DIRECT1_CTRL``
+     - RW
+     - as ``DIRECT0_CTRL``
+   * - +0x18, +0x1C
+     - ``DIRECT1_BASE_LO``, ``_HI``
+     - RW
+     - as direct window 0
+   * - +0x20
+     - ``LUT_CTRL``
+     - RW
+     - [0] enable, [13:8] size_log2 of the whole BAR4/5 window (19 to 63); reset 0
+   * - +0x24
+     - ``REQUESTER_CTRL``
+     - RW
+     - [0] requester-ID check enable; reset 0
+   * - +0x28, +0x2C
+     - ``METADATA_BASE_LO``, ``_HI``
+     - RW
+     - host address of the metadata region (side E block only)
+   * - +0x30
+     - ``METADATA_CTRL``
+     - RW
+     - [13:8] size_log2 of the metadata region (side E block only)
+
+.. list-table:: Tables (side E first, side H second)
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Offsets
+     - Name
+     - Meaning
+   * - 0x1000, 0x1400 + 16 n
+     - ``SEGMENT_CTRL[n]``
+     - [0] valid, [1] sealed, [2] read enable, [3] write enable, [11:8] context; reset 0
+   * - 0x1004, 0x1404 + 16 n
+     - ``SEGMENT_BASE_LO[n]``
+     - bits 31:12 of the base in [31:12]; [11:0] read zero
+   * - 0x1008, 0x1408 + 16 n
+     - ``SEGMENT_BASE_HI[n]``
+     - bits 63:32 of the base
+   * - 0x1800, 0x1880 + 4 n
+     - ``REQUESTER[n]``
+     - [15:0] requester ID, [16] valid, [17] read enable, [18] write enable; reset 0
+
+A segment's base is written in two steps. A write of ``SEGMENT_BASE_LO[n]`` is held, and the next write of ``SEGMENT_BASE_HI[n]`` stores both halves at once. A lookup in between sees the old base. You should clear the segment's valid bit while you change its base.
+
+.. list-table:: Global controls
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - 0x600
+     - ``TIME_BASE``
+     - RW
+     - [9:0] clock cycles per microsecond; reset 533
+   * - 0x604
+     - ``CPL_TIMEOUT``
+     - RW
+     - [15:0] completion timeout in microseconds, 50 to 50,000 (other values are taken as the nearest limit); reset 50,000
+
+The controls of the sealed path are specified with it and occupy 0x640 to 0x7FF.
+
+Simultaneous accesses
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Outcomes when accesses meet
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Accesses in the same cycle
+     - Outcome
+   * - both sides write one scratchpad
+     - side E's write wins
+   * - a doorbell is rung and the same status bit is cleared
+     - the bit stays set, and an interrupt is requested if unmasked
+   * - a message arrives and its status bit is cleared
+     - the bit stays set
+   * - a counter is cleared and its event occurs
+     - the counter reads 1
+   * - an error is logged and ``FIRST_ERROR`` is cleared
+     - the log is cleared, and the new error is logged in the next error's place
+   * - two errors of one side occur together
+     - the one from the earlier stage (RX decode before completion matching) is logged
+   * - a register read and a write to the same register
+     - the order in which they arrived on RX decides; reads and writes from different sides are in the order the bridge took them, which is free
+
+Sealed windows
+--------------
+
+A sealed window divides its segments into 256-byte records. Outbound, an enclave write to a sealed segment is encrypted as it streams and followed by a 32-byte metadata write. Inbound, a host record is held until its data and metadata are both in, verified and checked against a 64-record anti-replay window before it is released. Sealed reads fetch metadata and data, decrypt, verify and return either plaintext or a Completer Abort. The record format and the sealed-path registers are specified with the sealed path. Until it is built, the bridge drops every write to a sealed segment or the metadata aperture and counts it as ``SEALED_DROP`` (or ``POISON_DROP`` when poisoned), and it answers a sealed read with UR.
+
+Key port
+--------
+
+The key port is specified with the sealed path. Until it is built, ``brg_kmgr_key_ready`` stays low.

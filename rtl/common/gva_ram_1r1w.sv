@@ -1,0 +1,104 @@
+// Two-port RAM wrapper
+module gva_ram_1r1w #(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 64,
+    parameter string MACRO = "flops",
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              write_enable,
+    input  logic [ADDR_W-1:0] write_addr,
+    input  logic [ WIDTH-1:0] write_data,
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_addr,
+    output logic [ WIDTH-1:0] read_data
+);
+
+  // Pick the macro shape
+  localparam int unsigned MACRO_WIDTH = (MACRO == "fakeregfile_32x46") ? 46 : 64;
+  localparam int unsigned MACRO_DEPTH =
+      (MACRO == "fakeregfile_32x46") ? 32 : (MACRO == "fakeregfile_128x64") ? 128 : 64;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+
+  if (MACRO == "flops") begin : gen_flops
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    // Write port
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        memory[write_addr] <= write_data;
+      end
+    end
+
+    // Read port
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_data <= memory[read_addr];
+      end
+    end
+
+    initial begin
+      assert (WIDTH * DEPTH <= 4096)
+      else $error("gva_ram_1r1w: %0d bits need a macro", WIDTH * DEPTH);
+    end
+  end else begin : gen_macro
+    logic [PADDED_WIDTH-1:0] write_data_padded;
+    logic [PADDED_WIDTH-1:0] read_data_padded;
+    logic [MACRO_ADDR_W-1:0] write_addr_macro;
+    logic [MACRO_ADDR_W-1:0] read_addr_macro;
+
+    // Pad data and address
+    assign write_data_padded = PADDED_WIDTH'(write_data);
+    assign write_addr_macro = MACRO_ADDR_W'(write_addr);
+    assign read_addr_macro = MACRO_ADDR_W'(read_addr);
+    assign read_data = read_data_padded[WIDTH-1:0];
+
+    initial begin
+      assert (DEPTH <= MACRO_DEPTH)
+      else $error("gva_ram_1r1w: depth %0d exceeds %s", DEPTH, MACRO);
+    end
+
+    for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
+      if (MACRO == "fakeregfile_32x46") begin : gen_32x46
+        fakeregfile_32x46 u_macro (
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_addr_macro),
+            .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_addr_macro),
+            .rdata_out(read_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end else if (MACRO == "fakeregfile_128x64") begin : gen_128x64
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_addr_macro),
+            .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_addr_macro),
+            .rdata_out(read_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end else begin : gen_64x64
+        fakeregfile_64x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_addr_macro),
+            .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_addr_macro),
+            .rdata_out(read_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+// Reset synchronizer
+module gva_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_n_async,
+    output logic rst_n_sync
+);
+
+  logic [STAGES-1:0] chain;
+
+  // Assert at once, release after the chain fills
+  always_ff @(posedge clk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      chain <= '0;
+    end else begin
+      chain <= {chain[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n_sync = chain[STAGES-1];
+
+endmodule
