@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Synthesis of each unit and of the whole design at the ASAP7 slow corner
+set -euo pipefail
+out=${1:-build/synth}
+mkdir -p "$out"
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+[ -d "$lib_dir" ] || { echo "synth: ASAP7 libraries not found in $lib_dir"; exit 1; }
+
+# Standard cells first, since the first library sets the units, then the macros
+libs=()
+for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  libs+=(--lib "$lib_dir/asap7sc7p5t_$name")
+done
+for macro in fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeregfile_128x64; do
+  libs+=(--lib "$lib_dir/$macro.lib")
+done
+dont_use=(--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*')
+common=(rtl/common/gva_pkg.sv rtl/common/gva_fifo.sv rtl/common/gva_ram_1r1w.sv rtl/common/gva_ram_sp.sv
+  rtl/common/gva_reset_sync.sv rtl/common/gva_clock_gate.sv)
+
+# Units: top and file list
+units=(
+  "gva_aes_ctr rtl/aes/gva_aes_ctr.f"
+  "gva_ghash rtl/ghash/gva_ghash.f"
+  "gva_rx_parse rtl/rx_parse/gva_rx_parse.f"
+  "gva_xlate rtl/xlate/gva_xlate.f"
+  "gva_tx_order rtl/tx_order/gva_tx_order.f"
+  "gva_read_dir rtl/np_track/gva_np_track.f rtl/cpl_buf/gva_cpl_buf.f"
+  "gva_svc rtl/svc/gva_svc.f"
+  "gva_bridge rtl/gva_bridge.f"
+)
+[ $# -ge 2 ] && units=("${@:2}")
+
+report=$out/report.txt
+: >"$report"
+status=0
+for entry in "${units[@]}"; do
+  read -r top lists <<<"$entry"
+  args=()
+  for list in $lists; do
+    [ -f "$list" ] || { echo "synth: $top: file list $list is missing"; status=1; continue 2; }
+    args+=(-f "$list")
+  done
+  [ "$top" = gva_bridge ] || args=("${common[@]}" "${args[@]}")
+  echo "synth: $top"
+  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" --sdc syn/gva.sdc --same-polarity --threads "$(nproc)" \
+    -o "$out/$top.v" "${args[@]}" >"$out/$top.log" 2>&1; then
+    echo "synth: $top failed, see $out/$top.log"
+    status=1
+    continue
+  fi
+  line=$(grep -E '\[FLOW-040\]' "$out/$top.log" || true)
+  [ -n "$line" ] || { echo "synth: $top: no result line in the log"; status=1; continue; }
+  cells=$(sed -E 's/.*FLOW-040\] ([0-9]+) cells.*/\1/' <<<"$line")
+  slack=$(sed -E 's/.* ([-0-9]+) ps to spare.*/\1/; s/.*missed by ([0-9]+) ps.*/-\1/' <<<"$line")
+  printf '%-14s %8s cells  slack %s ps\n' "$top" "$cells" "$slack" | tee -a "$report"
+done
+exit $status
