@@ -1,0 +1,63 @@
+# Guava-NTB build and test targets
+
+include tools/flow.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+ONLY ?=
+
+DESIGN_F := rtl/gva_bridge.f
+MODELS_F := rtl/gva_sim_models.f
+WAIVERS := rtl/lint/verilator_waivers.vlt
+
+# Shipped builds: top and file list
+SHIPPED := gva_bridge:$(DESIGN_F) gva_aes_ctr:rtl/aes/gva_aes_ctr.f gva_ghash:rtl/ghash/gva_ghash.f
+
+.PHONY: all check lint test vectors elab synth model mutants clean
+
+all: check
+
+# Everything that CI runs
+check: tool-check lint elab mutants test
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@set -e; for build in $(SHIPPED); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "lint: Verilator -Wall on $$top"; \
+	  verilator --lint-only -Wall $(WAIVERS) -f $$list -f $(MODELS_F) --top-module $$top; \
+	  echo "lint: slang on $$top"; \
+	  slang -q -f $$list -f $(MODELS_F) --top $$top; \
+	done; echo "lint: every shipped build is clean"
+
+# Regenerate and cross-check the sealed-record vectors
+vectors:
+	@mkdir -p $(BUILD)
+	python3 dv/scripts/gen_gcm_vectors.py --out $(BUILD)/gcm_records.hex
+	cmp $(BUILD)/gcm_records.hex dv/tests/cases/gcm_records.hex
+	python3 dv/scripts/check_gcm_vectors.py dv/tests/cases/gcm_records.hex
+
+# Unit and top-level tests
+test: vectors
+	python3 dv/scripts/regress.py --list dv/tests.list --build $(BUILD) --jobs $(JOBS) --only '$(ONLY)'
+
+# Elaborate the whole design and refuse latches, loops and bad nets
+elab:
+	@mkdir -p $(BUILD)
+	$(ELAB_CMD) --top gva_bridge $(addprefix --ours ,$(wildcard rtl/macros/*.sv)) -f $(DESIGN_F)
+	@echo "elab: gva_bridge has no unintended latch, loop, undriven or multiply driven net"
+
+# Synthesize each unit and the whole design at the slow corner
+synth:
+	bash $(SYNTH_SCRIPT) $(BUILD)/synth
+
+# Model-check the ordering protocol and the inbound record pipeline
+model:
+	bash dv/model/run.sh $(BUILD)/model
+
+# Run the committed mutant table
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy and run its test."""
+import argparse
+import concurrent.futures
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+
+COPIED = ["rtl", "dv", "tools"]
+
+
+def apply(row, folder):
+    path = os.path.join(folder, row["file"])
+    lines = open(path).read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def run(row, build, repo):
+    folder = os.path.join(build, row["id"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    for item in COPIED:
+        shutil.copytree(os.path.join(repo, item), os.path.join(folder, item))
+    if not apply(row, folder):
+        return row, "error", "line gone: the table row no longer matches the source"
+
+    # Check that the mutant builds, so a build error is never taken as a kill
+    name, _, seed = row["test"].rpartition(".s")
+    test_line = [l for l in open(os.path.join(folder, "dv", "tests.list"))
+                 if l.split() and l.split()[0] == name]
+    if not test_line:
+        return row, "error", f"test {row['test']} is not in the test list"
+    words = shlex.split(test_line[0].split("#", 1)[0])
+    check = subprocess.run(shlex.split(os.environ["SIM_CMD"]) + ["--lint-only", "-f", words[2],
+                                                                 os.environ["SIM_TOP_OPT"], words[3]],
+                           cwd=folder, capture_output=True, text=True)
+    if check.returncode != 0:
+        return row, "error", "mutant does not build"
+
+    result = subprocess.run([sys.executable, "dv/scripts/regress.py", "--build", "build",
+                             "--only", f"^{row['test']}$", "--jobs", "1"],
+                            cwd=folder, capture_output=True, text=True)
+    log = result.stdout
+    if "wall-clock time-out" in log:
+        return row, "error", "wall-clock time-out (not a kill)"
+    if result.returncode != 0 and " FAIL " in log:
+        return row, "killed", "test failed"
+    return row, "survived", "test passed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+    repo = os.getcwd()
+    lines = [l for l in open(args.table).read().splitlines() if not l.startswith("#")]
+    header = lines[0].split("\t")
+    rows = [dict(zip(header, l.split("\t"))) for l in lines[1:] if l.strip()]
+    rows = [r for r in rows if not args.only or r["id"] == args.only]
+    if not rows:
+        sys.exit("mutants: the table has no rows")
+    os.makedirs(args.build, exist_ok=True)
+    print(f"mutants: running {len(rows)} mutants on {args.jobs} jobs", flush=True)
+
+    killed = survived = errors = waived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, detail in pool.map(lambda r: run(r, os.path.abspath(args.build), repo), rows):
+            if verdict == "survived" and row.get("waiver", "").strip():
+                verdict = "waived"
+            print(f"mutants: {row['id']} {row['unit']:10} {verdict:8} {row['test']:32} {detail}", flush=True)
+            killed += verdict == "killed"
+            survived += verdict == "survived"
+            waived += verdict == "waived"
+            errors += verdict == "error"
+    if waived > 2:
+        print(f"mutants: {waived} waivers, at most 2 are allowed")
+        survived += waived - 2
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {errors} errors")
+    print(f"{killed + waived} passed, {survived + errors} failed")
+    sys.exit(1 if survived or errors else 0)
+
+
+if __name__ == "__main__":
+    main()

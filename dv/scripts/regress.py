@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Run the test list and report one line per test."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+RESULT_LINE = re.compile(r"^(?:\S+:\s+)?(\d+) passed, (\d+) failed")
+
+
+def parse_list(path, only):
+    tests = []
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = shlex.split(line)
+        if len(words) < 4:
+            sys.exit(f"regress: {path}:{number}: need name, simulator, file list and top")
+        name, simulator, filelist, top = words[:4]
+        extra = words[4:]
+        known = "known" in extra
+        random_init = "random-init" in extra
+        plusargs = [w for w in extra if w.startswith("+")]
+        seeds = [int(w.split("=", 1)[1]) for w in extra if w.startswith("seed=")] or [1]
+        if simulator not in ("sim", "vlt"):
+            sys.exit(f"regress: {path}:{number}: unknown simulator '{simulator}'")
+        for seed in seeds:
+            tests.append(dict(name=f"{name}.s{seed}", simulator=simulator, filelist=filelist, top=top,
+                              plusargs=plusargs, seed=seed, known=known, random_init=random_init))
+    if only:
+        tests = [t for t in tests if re.search(only, t["name"])]
+    return tests
+
+
+def sim_command(test, build):
+    command = shlex.split(os.environ["SIM_CMD"]) + ["-f", test["filelist"],
+                                                    os.environ["SIM_TOP_OPT"], test["top"],
+                                                    os.environ["SIM_SEED_OPT"], str(test["seed"])]
+    if test["random_init"]:
+        option = os.environ["SIM_RANDOM_INIT_OPT"].format(seed=test["seed"], dut="gva_bridge")
+        command += shlex.split(option)
+    return command + test["plusargs"]
+
+
+def verilator_build(filelist, top, build):
+    folder = os.path.join(build, "vlt", top)
+    binary = os.path.join(folder, "V" + top)
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-j", "4", "--x-assign", "unique", "--x-initial", "unique",
+               "-f", filelist, "--top-module", top, "-Mdir", folder, "-o", "V" + top]
+    log = os.path.join(build, "logs", f"vlt_build_{top}.log")
+    with open(log, "w") as out:
+        result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
+    return binary if result.returncode == 0 else None
+
+
+def run_one(test, build, timeout, binaries):
+    log = os.path.join(build, "logs", test["name"] + ".log")
+    if test["simulator"] == "sim":
+        command = sim_command(test, build)
+    else:
+        binary = binaries.get((test["filelist"], test["top"]))
+        if binary is None:
+            return test, False, "Verilator build failed", 0.0
+        command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2"] + test["plusargs"]
+    start = time.time()
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return test, False, f"wall-clock time-out after {timeout} s", time.time() - start
+    elapsed = time.time() - start
+    lines = open(log, errors="replace").read().splitlines()
+    counts = [RESULT_LINE.match(line.strip()) for line in lines]
+    counts = [m for m in counts if m]
+    if code != 0:
+        return test, False, f"exit code {code}", elapsed
+    if not counts:
+        return test, False, "no result line", elapsed
+    passed, failed = int(counts[-1].group(1)), int(counts[-1].group(2))
+    if failed or not passed:
+        return test, False, f"{passed} checks passed, {failed} failed", elapsed
+    return test, True, f"{passed} checks passed", elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
+    tests = parse_list(args.list, args.only)
+    if not tests:
+        sys.exit("regress: no test selected")
+
+    binaries = {}
+    for key in sorted({(t["filelist"], t["top"]) for t in tests if t["simulator"] == "vlt"}):
+        print(f"regress: building {key[1]} with Verilator", flush=True)
+        binaries[key] = verilator_build(key[0], key[1], args.build)
+
+    print(f"regress: running {len(tests)} tests on {args.jobs} jobs", flush=True)
+    passed = failed = known_failed = known_passed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, args.build, args.timeout, binaries) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, detail, elapsed = future.result()
+            tag = "PASS" if ok else "FAIL"
+            if test["known"]:
+                tag = "KNOWN-ISSUE PASSES" if ok else "KNOWN-ISSUE FAIL"
+                known_passed += ok
+                known_failed += not ok
+            else:
+                passed += ok
+                failed += not ok
+            print(f"regress: {tag:18} {test['name']:40} {test['simulator']} {elapsed:6.1f} s  {detail}",
+                  flush=True)
+
+    print(f"regress: known issues: {known_failed} still failing, {known_passed} now passing")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
