@@ -1,0 +1,3 @@
+-f rtl/ghash/gva_ghash.f
+dv/sva/gva_ghash_sva.sv
+dv/unit/ghash/tb_gva_ghash.sv
