@@ -1,0 +1,7 @@
+rtl/aes/gva_aes_pkg.sv
+rtl/aes/gva_aes_sbox.sv
+rtl/aes/gva_aes_round.sv
+rtl/aes/gva_aes_key_step.sv
+rtl/aes/gva_aes_ctr.sv
+dv/sva/gva_aes_ctr_sva.sv
+dv/unit/aes/tb_gva_aes_ctr.sv
