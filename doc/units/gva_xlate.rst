@@ -1,0 +1,86 @@
+gva_xlate
+=========
+
+The translation unit checks and translates the requests of one side. It is a fixed pipeline of two registers that holds on backpressure, so every beat leaves exactly 2 cycles after it enters when the output is free. Only the sop beat of a memory request with verdict ``FORWARD`` in windows 1, 2 or 4 is changed. Every other beat and descriptor passes unchanged, which keeps the parser's own verdicts.
+
+Structure
+---------
+
+In the input cycle the segment index (``offset[n-2:n-7]`` for a window of ``2^n`` bytes) is found and the segment base is read from a ``fakeregfile_64x64`` register file of 64 x 52 bits. In the first stage the base, the segment control, the requester table and the window settings are combined into the verdict, the translated address and the descriptor fields, which are registered in the second stage. When the first stage stalls, the base is copied into a holding register, so a table read can use the RAM port.
+
+The segment control (valid, sealed, read enable, write enable, context) and the 32 requester entries are reset flops, so a segment or requester that was never written refuses traffic after reset.
+
+Checks
+------
+
+The checks are made in the order of the verdict table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Verdict
+   * - window disabled, upper half of the LUT window on side E, read of the metadata aperture
+     - ``WINDOW_MISS``
+   * - requester not admitted while the check is enabled
+     - ``REQUESTER_DENIED``
+   * - write to the metadata aperture on side H
+     - ``METADATA``
+   * - segment not valid
+     - ``SEGMENT_MISS``
+   * - read or write enable of the segment clear
+     - ``ACCESS_DENIED``
+   * - sealed segment
+     - ``SEALED``
+
+The bus master enable of the other side is checked by the parser, which has that side's status.
+
+Descriptor fields
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Direct window
+     - LUT segment
+     - Metadata aperture
+   * - ``hdr.address``
+     - ``(base & ~(size-1)) | offset``
+     - ``(segment base & ~(segment size-1)) | (offset & (segment size-1))``
+     - unchanged
+   * - ``window``
+     - unchanged
+     - ``WIN_LUT``
+     - ``WIN_META``
+   * - ``segment``, ``context_id``, ``sealed``
+     - zero
+     - the segment's
+     - the segment that holds the first record
+   * - ``record_index``
+     - zero
+     - offset in the lower half divided by 256
+     - offset in the upper half divided by 32
+
+The descriptor has no field for the metadata address on side E. The sealed path forms it from the metadata base and ``record_index`` times 32, which needs no adder because the base is aligned to the region.
+
+Table and view ports
+--------------------
+
+A table access is taken in the cycle it is offered, and a read is answered one cycle later with ``rsp_valid``. Reads of the segment base take the RAM read port ahead of a lookup, and the parser's sop beat of a LUT request waits for that one cycle. The view port is read-only and waits only while the table port reads the base in the same cycle. View writes are ignored.
+
+.. list-table:: Table words
+   :header-rows: 1
+
+   * - Table
+     - Bits
+   * - ``TABLE_SEGMENT_CTL``
+     - [0] valid, [1] sealed, [2] read enable, [3] write enable, [11:8] context
+   * - ``TABLE_SEGMENT_BASE_LO``
+     - [31:12] base bits 31:12, [11:0] zero
+   * - ``TABLE_SEGMENT_BASE_HI``
+     - base bits 63:32
+   * - ``TABLE_REQUESTER``
+     - [15:0] requester ID, [16] valid, [17] read enable, [18] write enable (index 0 to 31)
+
+A write of ``SEGMENT_BASE_LO`` is held in one staging register, and the next write of ``SEGMENT_BASE_HI`` stores the staged low half with the new high half into the segment that the HI write names. You must therefore write LO and then HI of the same segment. A read of ``SEGMENT_BASE_LO`` returns the stored base, not the staged value.

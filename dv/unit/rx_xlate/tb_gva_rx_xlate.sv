@@ -1,0 +1,521 @@
+// Parser and translation smoke test
+
+module tb_gva_rx_xlate;
+  import gva_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+
+  logic clk;
+  logic rst_n;
+
+  // Controller RX
+  logic ctl_rxp_valid;
+  gva_beat_t ctl_rxp_beat;
+  logic [BAR_W-1:0] ctl_rxp_bar;
+  logic rxp_ctl_ready;
+  gva_rx_credit_t rxp_ctl_credit;
+  gva_link_status_t ctl_status;
+  gva_link_status_t peer_status;
+
+  // Parser and translation link
+  logic rxp_xlt_valid;
+  gva_beat_t rxp_xlt_beat;
+  gva_desc_t rxp_xlt_desc;
+  logic xlt_rxp_ready;
+  logic xlt_rxp_valid;
+  gva_beat_t xlt_rxp_beat;
+  gva_desc_t xlt_rxp_desc;
+  logic rxp_xlt_ready;
+
+  // Sinks
+  logic rxp_seal_valid;
+  gva_beat_t rxp_seal_beat;
+  gva_desc_t rxp_seal_desc;
+  logic seal_rxp_ready;
+  logic rxp_npt_valid;
+  gva_desc_t rxp_npt_desc;
+  logic npt_rxp_ready;
+  logic rxp_cpl_valid;
+  gva_beat_t rxp_cpl_beat;
+  gva_cpl_desc_t rxp_cpl_desc;
+  logic cpl_rxp_ready;
+  logic rxp_svc_valid;
+  gva_reg_req_t rxp_svc_req;
+  logic svc_rxp_ready;
+  logic rxp_txo_cpl_valid;
+  gva_local_cpl_t rxp_txo_cpl;
+  logic txo_rxp_cpl_ready;
+  pnum_t rxp_pnum_next;
+  pnum_t peer_pnum_next;
+  gva_events_t rxp_svc_events;
+  gva_error_log_t rxp_svc_error;
+
+  // Translation setting and tables
+  gva_xlate_cfg_t cfg;
+  logic table_valid;
+  gva_table_req_t table_req;
+  logic table_ready;
+  logic table_rsp_valid;
+  logic [31:0] table_rdata;
+  logic view_valid;
+  gva_table_req_t view_req;
+  logic view_ready;
+  logic view_rsp_valid;
+  logic [31:0] view_rdata;
+
+  // Results
+  int passed;
+  int failed;
+  int cycle;
+  gva_beat_t seal_beats[$];
+  gva_desc_t seal_descs[$];
+  int seal_cycles[$];
+  gva_desc_t npt_descs[$];
+  gva_cpl_desc_t cpl_descs[$];
+  gva_beat_t cpl_beats[$];
+  gva_reg_req_t svc_reqs[$];
+  gva_local_cpl_t ur_cpls[$];
+  int event_counts[NUM_EVENTS];
+  gva_error_log_t last_error;
+  int ph_released;
+  int pd_released;
+  int nph_released;
+  int sop_in_cycles[$];
+  bit random_stall;
+
+  gva_rx_parse #(
+      .SIDE_IS_HOST(1'b0)
+  ) u_rx_parse (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_rxp_valid    (ctl_rxp_valid),
+      .ctl_rxp_beat     (ctl_rxp_beat),
+      .ctl_rxp_bar      (ctl_rxp_bar),
+      .rxp_ctl_ready    (rxp_ctl_ready),
+      .rxp_ctl_credit   (rxp_ctl_credit),
+      .ctl_rxp_status   (ctl_status),
+      .peer_status      (peer_status),
+      .rxp_xlt_valid    (rxp_xlt_valid),
+      .rxp_xlt_beat     (rxp_xlt_beat),
+      .rxp_xlt_desc     (rxp_xlt_desc),
+      .xlt_rxp_ready    (xlt_rxp_ready),
+      .xlt_rxp_valid    (xlt_rxp_valid),
+      .xlt_rxp_beat     (xlt_rxp_beat),
+      .xlt_rxp_desc     (xlt_rxp_desc),
+      .rxp_xlt_ready    (rxp_xlt_ready),
+      .rxp_seal_valid   (rxp_seal_valid),
+      .rxp_seal_beat    (rxp_seal_beat),
+      .rxp_seal_desc    (rxp_seal_desc),
+      .seal_rxp_ready   (seal_rxp_ready),
+      .rxp_npt_valid    (rxp_npt_valid),
+      .rxp_npt_desc     (rxp_npt_desc),
+      .npt_rxp_ready    (npt_rxp_ready),
+      .rxp_cpl_valid    (rxp_cpl_valid),
+      .rxp_cpl_beat     (rxp_cpl_beat),
+      .rxp_cpl_desc     (rxp_cpl_desc),
+      .cpl_rxp_ready    (cpl_rxp_ready),
+      .rxp_svc_valid    (rxp_svc_valid),
+      .rxp_svc_req      (rxp_svc_req),
+      .svc_rxp_ready    (svc_rxp_ready),
+      .rxp_txo_cpl_valid(rxp_txo_cpl_valid),
+      .rxp_txo_cpl      (rxp_txo_cpl),
+      .txo_rxp_cpl_ready(txo_rxp_cpl_ready),
+      .rxp_pnum_next    (rxp_pnum_next),
+      .peer_pnum_next   (peer_pnum_next),
+      .rxp_svc_events   (rxp_svc_events),
+      .rxp_svc_error    (rxp_svc_error)
+  );
+
+  gva_xlate #(
+      .SIDE_IS_HOST(1'b0)
+  ) u_xlate (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rxp_xlt_valid          (rxp_xlt_valid),
+      .rxp_xlt_beat           (rxp_xlt_beat),
+      .rxp_xlt_desc           (rxp_xlt_desc),
+      .xlt_rxp_ready          (xlt_rxp_ready),
+      .xlt_rxp_valid          (xlt_rxp_valid),
+      .xlt_rxp_beat           (xlt_rxp_beat),
+      .xlt_rxp_desc           (xlt_rxp_desc),
+      .rxp_xlt_ready          (rxp_xlt_ready),
+      .svc_xlt_cfg            (cfg),
+      .svc_xlt_table_valid    (table_valid),
+      .svc_xlt_table_req      (table_req),
+      .xlt_svc_table_ready    (table_ready),
+      .xlt_svc_table_rsp_valid(table_rsp_valid),
+      .xlt_svc_table_rdata    (table_rdata),
+      .svc_xlt_view_valid     (view_valid),
+      .svc_xlt_view_req       (view_req),
+      .xlt_svc_view_ready     (view_ready),
+      .xlt_svc_view_rsp_valid (view_rsp_valid),
+      .xlt_svc_view_rdata     (view_rdata)
+  );
+
+  // Clock, cycle count and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_gva_rx_xlate: watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  // Record handshakes at the edge; stimulus changes on the falling edge
+  logic rx_taken_q;
+  logic table_taken_q;
+  logic table_rsp_q;
+  logic [31:0] table_rdata_q;
+
+  always @(posedge clk) begin
+    rx_taken_q <= ctl_rxp_valid && rxp_ctl_ready;
+    table_taken_q <= table_valid && table_ready;
+    table_rsp_q <= table_rsp_valid;
+    table_rdata_q <= table_rdata;
+  end
+
+  // Stall the posted sink in the random phase
+  always @(posedge clk) begin
+    seal_rxp_ready <= !random_stall || ($urandom_range(3) != 0);
+  end
+
+  // Collect every output transfer
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rxp_seal_valid && seal_rxp_ready) begin
+        seal_beats.push_back(rxp_seal_beat);
+        seal_descs.push_back(rxp_seal_desc);
+        seal_cycles.push_back(cycle);
+      end
+      if (rxp_npt_valid && npt_rxp_ready) npt_descs.push_back(rxp_npt_desc);
+      if (rxp_cpl_valid && cpl_rxp_ready) begin
+        cpl_beats.push_back(rxp_cpl_beat);
+        if (rxp_cpl_beat.sop) cpl_descs.push_back(rxp_cpl_desc);
+      end
+      if (rxp_svc_valid && svc_rxp_ready) svc_reqs.push_back(rxp_svc_req);
+      if (rxp_txo_cpl_valid && txo_rxp_cpl_ready) ur_cpls.push_back(rxp_txo_cpl);
+      for (int index = 0; index < NUM_EVENTS; index++) begin
+        if (rxp_svc_events[index]) event_counts[index]++;
+      end
+      if (rxp_svc_error.valid) last_error = rxp_svc_error;
+      if (rxp_ctl_credit.ph_valid) ph_released += int'(rxp_ctl_credit.ph_count);
+      if (rxp_ctl_credit.pd_valid) pd_released += int'(rxp_ctl_credit.pd_count);
+      if (rxp_ctl_credit.nph_valid) nph_released += int'(rxp_ctl_credit.nph_count);
+      if (ctl_rxp_valid && rxp_ctl_ready && ctl_rxp_beat.sop) sop_in_cycles.push_back(cycle);
+    end
+  end
+
+  // Record one check
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_gva_rx_xlate: FAIL %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  // Send one beat on RX
+  task automatic send_beat(input logic [127:0] data, input bit sop, input bit eop,
+                           input logic [2:0] bar);
+    ctl_rxp_valid = 1'b1;
+    ctl_rxp_beat.data = data;
+    ctl_rxp_beat.sop = sop;
+    ctl_rxp_beat.eop = eop;
+    ctl_rxp_beat.nullify = 1'b0;
+    ctl_rxp_bar = bar;
+    do @(negedge clk); while (!rx_taken_q);
+    ctl_rxp_valid = 1'b0;
+  endtask
+
+  // Send a TLP whose payload DWs start at a lane, with a chosen DW count
+  task automatic send_tlp(input logic [127:0] header, input logic [2:0] bar, input int first_lane,
+                          input int payload_dw);
+    int lane;
+    int beats;
+    logic [127:0] data;
+    beats = (payload_dw == 0) ? 0 : (first_lane + payload_dw + 3) / 4;
+    send_beat(header, 1'b1, beats == 0, bar);
+    lane = first_lane;
+    for (int beat = 0; beat < beats; beat++) begin
+      data = '0;
+      for (int dw = 0; dw < 4; dw++) begin
+        if ((beat * 4 + dw >= first_lane) && (beat * 4 + dw < first_lane + payload_dw)) begin
+          data[32*dw+:32] = 32'hD000_0000 + 32'(beat * 4 + dw - first_lane);
+        end
+      end
+      send_beat(data, 1'b0, beat == beats - 1, bar);
+    end
+  endtask
+
+  // Build request headers
+  function automatic logic [127:0] mwr32(input logic [31:0] address, input int length_dw,
+                                         input logic [3:0] first_be, input logic [3:0] last_be);
+    logic [31:0] dw0;
+    dw0 = {8'h40, 14'd0, 10'(length_dw)};
+    return {32'd0, address[31:2], 2'b00, 16'hBEEF, 8'h00, last_be, first_be, dw0};
+  endfunction
+
+  function automatic logic [127:0] mrd64(input logic [63:0] address, input int length_dw,
+                                         input logic [7:0] tag, input logic [3:0] first_be,
+                                         input logic [3:0] last_be);
+    logic [31:0] dw0;
+    dw0 = {8'h20, 14'd0, 10'(length_dw)};
+    return {address[31:2], 2'b00, address[63:32], 16'h0100, tag, last_be, first_be, dw0};
+  endfunction
+
+  function automatic logic [127:0] mrd32(input logic [31:0] address, input int length_dw,
+                                         input logic [7:0] tag, input logic [3:0] first_be,
+                                         input logic [3:0] last_be);
+    logic [31:0] dw0;
+    dw0 = {8'h00, 14'd0, 10'(length_dw)};
+    return {32'd0, address[31:2], 2'b00, 16'h0100, tag, last_be, first_be, dw0};
+  endfunction
+
+  // Table access through the enclave port
+  task automatic table_write(input table_e table_id, input int index, input logic [31:0] data);
+    table_valid = 1'b1;
+    table_req   = '{write: 1'b1, table_id: table_id, index: 6'(index), data: data};
+    do @(negedge clk); while (!table_taken_q);
+    table_valid = 1'b0;
+  endtask
+
+  task automatic table_read(input table_e table_id, input int index, output logic [31:0] data);
+    table_valid = 1'b1;
+    table_req   = '{write: 1'b0, table_id: table_id, index: 6'(index), data: 32'd0};
+    do @(negedge clk); while (!table_taken_q);
+    table_valid = 1'b0;
+    do @(negedge clk); while (!table_rsp_q);
+    data = table_rdata_q;
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  initial begin
+    logic [31:0] readback;
+    int first_seal;
+    int pnum_expected;
+    gva_desc_t desc;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    random_stall = 1'b0;
+    rst_n = 1'b0;
+    ctl_rxp_valid = 1'b0;
+    ctl_rxp_beat = '0;
+    ctl_rxp_bar = '0;
+    npt_rxp_ready = 1'b1;
+    cpl_rxp_ready = 1'b1;
+    svc_rxp_ready = 1'b1;
+    txo_rxp_cpl_ready = 1'b1;
+    peer_pnum_next = 12'h123;
+    table_valid = 1'b0;
+    table_req = '0;
+    view_valid = 1'b0;
+    view_req = '0;
+    ctl_status = '{
+        link_up: 1'b1,
+        bus_master_enable: 1'b1,
+        bdf: 16'h0100,
+        max_payload: SIZE_512,
+        max_read_request: SIZE_512
+    };
+    peer_status = '{
+        link_up: 1'b1,
+        bus_master_enable: 1'b1,
+        bdf: 16'h0200,
+        max_payload: SIZE_256,
+        max_read_request: SIZE_512
+    };
+    cfg = '0;
+    cfg.direct0 = '{enable: 1'b1, size_log2: 6'd20, base: 64'h0000_00AB_CDE0_0000};
+    cfg.direct1 = '{enable: 1'b1, size_log2: 6'd24, base: 64'h0000_1234_5600_0000};
+    cfg.lut_enable = 1'b1;
+    cfg.lut_size_log2 = 6'd20;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // Forward back-to-back 256-byte writes through direct window 0
+    $display("tb_gva_rx_xlate: back-to-back writes through direct window 0");
+    send_tlp(mwr32(32'hF001_2300, 64, 4'hF, 4'hF), 3'd1, 0, 64);
+    send_tlp(mwr32(32'hF001_2400, 64, 4'hF, 4'hF), 3'd1, 0, 64);
+    idle(10);
+    check(seal_beats.size() == 34, "two writes give 34 posted beats");
+    if (seal_beats.size() == 34) begin
+      check(seal_descs[0].hdr.address == 62'(64'h0000_00AB_CDE1_2300 >> 2), "write 0 translated");
+      check(seal_descs[0].pnum == 0 && seal_descs[0].last && !seal_descs[0].marker,
+            "write 0 numbered 0");
+      check(seal_descs[17].pnum == 1, "write 1 numbered 1");
+      check(seal_cycles[33] - seal_cycles[0] == 33, "no bubble between the writes");
+      check(seal_cycles[0] - sop_in_cycles[0] == 4, "first beat leaves 4 cycles after entry");
+      check(seal_beats[16].eop && !seal_beats[16].nullify, "write 0 ends cleanly");
+      check(seal_beats[1].data[31:0] == 32'hD000_0000, "payload lane 0 kept");
+    end
+    check(ph_released == 2 && pd_released == 32, "posted credits released");
+    seal_beats.delete();
+    seal_descs.delete();
+    seal_cycles.delete();
+
+    // Forward a 64-bit read through direct window 1
+    $display("tb_gva_rx_xlate: read through direct window 1");
+    send_tlp(mrd64(64'h0000_0040_0012_3450, 16, 8'h21, 4'hF, 4'hF), 3'd2, 0, 0);
+    idle(10);
+    check(npt_descs.size() == 1, "read reaches the read path");
+    if (npt_descs.size() == 1) begin
+      check(npt_descs[0].hdr.address == 62'(64'h0000_1234_5612_3450 >> 2), "read translated");
+      check(npt_descs[0].pnum == 2 && npt_descs[0].hdr.tag == 8'h21, "read stamped 2");
+    end
+    check(nph_released == 1, "NPH released as the read leaves the queue");
+
+    // Refuse a read on an unsupported BAR with UR
+    $display("tb_gva_rx_xlate: read on BAR 3 gets UR");
+    send_tlp(mrd32(32'h0000_1234, 3, 8'h33, 4'hE, 4'h3), 3'd3, 0, 0);
+    idle(10);
+    check(ur_cpls.size() == 1, "one UR completion");
+    if (ur_cpls.size() == 1) begin
+      check(ur_cpls[0].hdr.status == CPL_UR && ur_cpls[0].hdr.tag == 8'h33, "UR status and tag");
+      check(ur_cpls[0].hdr.byte_count == 12'd9, "UR byte count 12 - 1 - 2");
+      check(ur_cpls[0].hdr.lower_addr == 7'h35, "UR lower address");
+      check(ur_cpls[0].stamp == 12'h123, "UR stamped with the peer number");
+    end
+    check(event_counts[EVENT_UR_SENT] == 1, "UR_SENT counted");
+    check(last_error.cause == 4'(EVENT_UR_SENT) && last_error.header[31:24] == 8'h00,
+          "UR logged with its header");
+    check(nph_released == 2, "NPH released for the UR");
+
+    // Drop a write to an unsupported BAR as a marker
+    $display("tb_gva_rx_xlate: write on BAR 6 becomes a marker");
+    send_tlp(mwr32(32'h0000_2000, 2, 4'hF, 4'hF), 3'd6, 0, 2);
+    idle(10);
+    check(seal_beats.size() == 1, "one marker");
+    if (seal_beats.size() == 1) begin
+      check(seal_descs[0].marker && seal_descs[0].last && seal_descs[0].pnum == 2,
+            "marker carries number 2");
+      check(seal_beats[0].sop && seal_beats[0].eop, "marker is one transfer");
+    end
+    check(event_counts[EVENT_UNSUPPORTED_POSTED] == 1, "UNSUPPORTED_POSTED counted");
+    seal_beats.delete();
+    seal_descs.delete();
+
+    // Register write of 2 DW crossing a beat
+    $display("tb_gva_rx_xlate: register write");
+    send_tlp(mwr32(32'h0000_010C, 2, 4'hF, 4'hF), 3'd0, 3, 2);
+    idle(10);
+    check(svc_reqs.size() == 1, "register write reaches the register block");
+    if (svc_reqs.size() == 1) begin
+      check(svc_reqs[0].write && svc_reqs[0].dw_addr == 12'h043, "register address");
+      check(svc_reqs[0].data == 64'hD000_0001_D000_0000, "register data from two beats");
+      check(svc_reqs[0].length_dw == 2'd2, "register length");
+    end
+    check(seal_descs.size() == 1 && seal_descs[0].marker && seal_descs[0].pnum == 3,
+          "register write retires number 3");
+    seal_beats.delete();
+    seal_descs.delete();
+
+    // Program LUT segment 5 and check the LO then HI staging
+    $display("tb_gva_rx_xlate: LUT segment");
+    table_write(TABLE_SEGMENT_CTL, 5, 32'h0000_030D);
+    table_write(TABLE_SEGMENT_BASE_LO, 5, 32'h7654_4000);
+    table_write(TABLE_SEGMENT_BASE_HI, 5, 32'h0000_0099);
+    table_write(TABLE_REQUESTER, 2, 32'h0005_BEEF);
+    table_read(TABLE_SEGMENT_BASE_HI, 5, readback);
+    check(readback == 32'h0000_0099, "base high reads back");
+    table_read(TABLE_SEGMENT_BASE_LO, 5, readback);
+    check(readback == 32'h7654_4000, "base low reads back");
+    table_read(TABLE_SEGMENT_CTL, 5, readback);
+    check(readback == 32'h0000_030D, "segment control reads back");
+    table_read(TABLE_REQUESTER, 2, readback);
+    check(readback == 32'h0005_BEEF, "requester entry reads back");
+
+    // Segment size is 2^13 with a 1 MiB window, so segment 5 starts at 0xA000
+    send_tlp(mwr32(32'h8000_B010, 1, 4'hF, 4'h0), 3'd4, 0, 1);
+    send_tlp(mwr32(32'h8000_C010, 1, 4'hF, 4'h0), 3'd4, 0, 1);
+    idle(10);
+    check(seal_descs.size() == 3, "LUT write and a marker");
+    if (seal_descs.size() == 3) begin
+      check(seal_descs[0].hdr.address == 62'(64'h0000_0099_7654_4000 >> 2) + 62'h404,
+            "LUT write translated");
+      check(seal_descs[0].segment == 6'd5 && seal_descs[0].context_id == 4'd3,
+            "segment and context");
+      check(seal_descs[2].marker && seal_descs[2].pnum == 5, "invalid segment retires number 5");
+    end
+    check(event_counts[EVENT_UNSUPPORTED_POSTED] == 2, "segment miss counted");
+    seal_beats.delete();
+    seal_descs.delete();
+
+    // Requester check refuses an unlisted requester
+    $display("tb_gva_rx_xlate: requester check");
+    @(negedge clk);
+    cfg.requester_check = 1'b1;
+    send_tlp(mwr32(32'h8000_B020, 1, 4'hF, 4'h0), 3'd4, 0, 1);
+    send_tlp(mrd32(32'h8000_B020, 1, 8'h44, 4'hF, 4'h0), 3'd4, 0, 0);
+    idle(10);
+    check(seal_descs.size() == 2 && !seal_descs[0].marker, "listed writer admitted");
+    check(ur_cpls.size() == 2 && ur_cpls[1].hdr.tag == 8'h44, "unlisted reader gets UR");
+    check(event_counts[EVENT_REQUESTER_DENIED] == 1, "REQUESTER_DENIED counted");
+    cfg.requester_check = 1'b0;
+    seal_beats.delete();
+    seal_descs.delete();
+
+    // Short and long payloads end with nullify
+    $display("tb_gva_rx_xlate: payload length mismatch");
+    send_tlp(mwr32(32'hF000_0000, 8, 4'hF, 4'hF), 3'd1, 0, 4);
+    send_tlp(mwr32(32'hF000_0000, 4, 4'hF, 4'hF), 3'd1, 0, 12);
+    idle(10);
+    check(seal_beats.size() == 4, "short and truncated writes give 4 beats");
+    if (seal_beats.size() == 4) begin
+      check(seal_beats[1].eop && seal_beats[1].nullify, "short write nullified");
+      check(seal_beats[3].eop && seal_beats[3].nullify, "long write truncated and nullified");
+    end
+    check(event_counts[EVENT_MALFORMED] == 2, "length errors counted as MALFORMED");
+    seal_beats.delete();
+    seal_descs.delete();
+
+    // A completion goes to the read path with its stamp
+    $display("tb_gva_rx_xlate: completion");
+    send_tlp({
+             32'd0, 16'h0200, 8'h05, 1'b0, 7'h08, 16'h0300, 3'b000, 1'b0, 12'd8, 8'h4A, 14'd0, 10'd2
+             }, 3'd0, 2, 2);
+    idle(10);
+    check(cpl_descs.size() == 1, "completion forwarded");
+    if (cpl_descs.size() == 1) begin
+      check(cpl_descs[0].hdr.tag == 8'h05 && cpl_descs[0].hdr.byte_count == 12'd8,
+            "completion fields");
+      check(cpl_descs[0].stamp == rxp_pnum_next, "completion stamped with the own number");
+    end
+    check(cpl_beats.size() == 2, "completion has two beats");
+
+    // Random posted backpressure keeps every number once and in order
+    $display("tb_gva_rx_xlate: writes under backpressure");
+    random_stall  = 1'b1;
+    pnum_expected = int'(rxp_pnum_next);
+    for (int index = 0; index < 12; index++) begin
+      send_tlp(mwr32(32'hF000_0000 + 32'(index * 64), 16, 4'hF, 4'hF),
+               (index % 3 == 2) ? 3'd6 : 3'd1, 0, 16);
+    end
+    idle(80);
+    first_seal = 0;
+    for (int index = 0; index < seal_descs.size(); index++) begin
+      if (seal_beats[index].sop) begin
+        check(seal_descs[index].pnum == 12'(pnum_expected + first_seal), "number in order");
+        first_seal++;
+      end
+    end
+    check(first_seal == 12, "twelve numbers reach the posted stream");
+    random_stall = 1'b0;
+
+    $display("tb_gva_rx_xlate: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_gva_rx_xlate: failures");
+    end
+    $finish;
+  end
+
+endmodule

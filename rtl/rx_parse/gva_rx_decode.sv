@@ -1,0 +1,304 @@
+// RX header decode stage
+
+module gva_rx_decode
+  import gva_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Controller RX stream
+    input  logic                  ctl_rxp_valid,
+    input  gva_beat_t             ctl_rxp_beat,
+    input  logic      [BAR_W-1:0] ctl_rxp_bar,
+    output logic                  rxp_ctl_ready,
+
+    // Only the size limits are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gva_link_status_t ctl_rxp_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Decoded stream toward translation
+    output logic      dec_xlt_valid,
+    output gva_beat_t dec_xlt_beat,
+    output gva_desc_t dec_xlt_desc,
+    input  logic      xlt_dec_ready,
+
+    // Posted numbering
+    output pnum_t dec_pnum_next,
+
+    // Posted credit release
+    output logic                     dec_credit_ph_valid,
+    output logic                     dec_credit_pd_valid,
+    output logic [DATA_CREDIT_W-1:0] dec_credit_pd_count
+);
+
+  localparam int unsigned BEATS_W = 9;
+  localparam int unsigned LENGTH_FULL_W = LENGTH_W + 1;
+
+  // Header fields
+  // Reserved header bits are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] header_dw0;
+  logic [31:0] header_dw1;
+  logic [31:0] header_dw2;
+  logic [31:0] header_dw3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] fmt;
+  logic [4:0] tlp_type;
+  logic header_4dw;
+  logic with_data;
+  logic [LENGTH_FULL_W-1:0] length_dw;
+  logic [3:0] first_be;
+  logic [3:0] last_be;
+  logic [ADDR_W-1:2] address;
+  logic [1:0] first_lane;
+
+  // Encodings
+  logic is_memory;
+  logic is_read_lock;
+  logic is_io;
+  logic is_config;
+  logic is_message;
+  logic is_completion;
+  logic is_atomic;
+  logic is_reserved;
+  logic is_posted;
+  kind_e kind;
+
+  // Malformed rules
+  logic [LENGTH_FULL_W-1:0] payload_limit_dw;
+  logic [LENGTH_FULL_W-1:0] read_limit_dw;
+  logic [LENGTH_FULL_W:0] page_end_dw;
+  logic over_payload;
+  logic over_read;
+  logic crosses_page;
+  logic bad_byte_enables;
+  logic malformed;
+
+  // Routing
+  window_e window;
+  verdict_e verdict;
+  gva_desc_t desc;
+
+  // Beat framing
+  logic [BEATS_W-1:0] beats_expected;
+  logic [BEATS_W-1:0] beats_left_q;
+  logic [BEATS_W-1:0] beats_left_now;
+  logic discard_q;
+  logic beat_fire;
+  logic beat_last_expected;
+  logic beat_truncate;
+  logic beat_short;
+  gva_beat_t beat_out;
+
+  // Posted credit bookkeeping
+  logic posted_q;
+  logic [DATA_CREDIT_W-1:0] pd_count_q;
+  logic [DATA_CREDIT_W-1:0] pd_count_now;
+  logic posted_now;
+
+  // Output stage
+  logic out_valid_q;
+  logic out_load;
+  pnum_t pnum_q;
+
+  // Split the header
+  assign header_dw0 = ctl_rxp_beat.data[31:0];
+  assign header_dw1 = ctl_rxp_beat.data[63:32];
+  assign header_dw2 = ctl_rxp_beat.data[95:64];
+  assign header_dw3 = ctl_rxp_beat.data[127:96];
+  assign fmt = header_dw0[31:29];
+  assign tlp_type = header_dw0[28:24];
+  assign header_4dw = fmt[0];
+  assign with_data = fmt[1];
+  assign length_dw = (header_dw0[9:0] == '0) ? LENGTH_FULL_W'(1024) : LENGTH_FULL_W'(header_dw0[9:0]);
+  assign first_be = header_dw1[3:0];
+  assign last_be = header_dw1[7:4];
+  assign address = header_4dw ? {header_dw2, header_dw3[31:2]} : {32'd0, header_dw2[31:2]};
+  assign first_lane = header_4dw ? header_dw3[3:2] : header_dw2[3:2];
+
+  // Classify Fmt and Type
+  assign is_memory = !fmt[2] && (tlp_type == 5'b00000);
+  assign is_read_lock = (fmt[2:1] == 2'b00) && (tlp_type == 5'b00001);
+  assign is_io = (fmt[2] == 1'b0) && (fmt[0] == 1'b0) && (tlp_type == 5'b00010);
+  assign is_config = (fmt[2] == 1'b0) && (fmt[0] == 1'b0) && (tlp_type[4:1] == 4'b0010);
+  assign is_message = (fmt[2] == 1'b0) && (fmt[0] == 1'b1) && (tlp_type[4:3] == 2'b10);
+  assign is_completion = (fmt[2] == 1'b0) && (fmt[0] == 1'b0) && (tlp_type[4:1] == 4'b0101);
+  assign is_atomic = (fmt[2:1] == 2'b01)
+      && ((tlp_type == 5'b01100) || (tlp_type == 5'b01101) || (tlp_type == 5'b01110));
+  assign is_reserved = !(is_memory || is_read_lock || is_io || is_config || is_message
+      || is_completion || is_atomic);
+
+  always_comb begin
+    if (is_reserved) begin
+      kind = KIND_MALFORMED;
+    end else if (is_memory) begin
+      kind = with_data ? KIND_MWR : KIND_MRD;
+    end else if (is_completion) begin
+      kind = KIND_CPL;
+    end else if (is_message) begin
+      kind = KIND_OTHER_POSTED;
+    end else begin
+      kind = KIND_OTHER_NP;
+    end
+  end
+
+  // Reserved encodings are handled as posted, so they are dropped without a completion
+  assign is_posted = (kind == KIND_MWR) || (kind == KIND_OTHER_POSTED) || (kind == KIND_MALFORMED);
+
+  // Check sizes against the link settings
+  assign payload_limit_dw = LENGTH_FULL_W'(size_code_bytes(ctl_rxp_status.max_payload) >> 2);
+  assign read_limit_dw = LENGTH_FULL_W'(size_code_bytes(ctl_rxp_status.max_read_request) >> 2);
+  assign page_end_dw = {2'b00, address[11:2]} + {1'b0, length_dw};
+  assign over_payload = with_data && !is_reserved && (length_dw > payload_limit_dw);
+  assign over_read = (is_memory || is_read_lock) && !with_data && (length_dw > read_limit_dw);
+  assign crosses_page = (is_memory || is_read_lock) && (page_end_dw > (LENGTH_FULL_W + 1)'(1024));
+  assign bad_byte_enables = (is_memory || is_read_lock || is_io || is_config)
+      && ((length_dw == LENGTH_FULL_W'(1)) ? (last_be != 4'h0)
+                                           : ((first_be == 4'h0) || (last_be == 4'h0)));
+  assign malformed = is_reserved || over_payload || over_read || crosses_page || bad_byte_enables;
+
+  // Pick the window and the first verdict
+  always_comb begin
+    window  = WIN_NONE;
+    verdict = VERDICT_FORWARD;
+    if (malformed) begin
+      verdict = VERDICT_MALFORMED;
+    end else if (!is_memory && !is_completion) begin
+      verdict = VERDICT_UNSUPPORTED;
+    end else if (is_completion) begin
+      verdict = VERDICT_FORWARD;
+    end else begin
+      case (ctl_rxp_bar)
+        3'd0: begin
+          window  = WIN_REGS;
+          verdict = (length_dw <= LENGTH_FULL_W'(2)) ? VERDICT_REGISTER : VERDICT_UNSUPPORTED;
+        end
+        3'd1: window = WIN_DIRECT0;
+        3'd2: window = WIN_DIRECT1;
+        3'd4: window = WIN_LUT;
+        default: verdict = VERDICT_WINDOW_MISS;
+      endcase
+    end
+  end
+
+  // Build the descriptor
+  always_comb begin
+    desc                  = '0;
+    desc.hdr.kind         = kind;
+    desc.hdr.tc           = header_dw0[22:20];
+    desc.hdr.attr         = {header_dw0[18], header_dw0[13:12]};
+    desc.hdr.poisoned     = header_dw0[14];
+    desc.hdr.length_dw    = header_dw0[9:0];
+    desc.hdr.requester_id = header_dw1[31:16];
+    desc.hdr.tag          = header_dw1[15:8];
+    desc.hdr.last_be      = last_be;
+    desc.hdr.first_be     = first_be;
+    desc.hdr.address      = address;
+    desc.bar              = ctl_rxp_bar;
+    desc.window           = window;
+    desc.verdict          = verdict;
+    desc.pnum             = pnum_q;
+    desc.last             = 1'b1;
+  end
+
+  // Count beats from the length field
+  assign beats_expected = with_data
+      ? BEATS_W'((LENGTH_FULL_W + 1)'(first_lane) + (LENGTH_FULL_W + 1)'(length_dw)
+                 + (LENGTH_FULL_W + 1)'(3)) >> 2
+      : '0;
+  assign beats_left_now = ctl_rxp_beat.sop ? beats_expected : beats_left_q;
+  assign beat_last_expected = (beats_left_now == '0);
+  assign beat_truncate = beat_last_expected && !ctl_rxp_beat.eop;
+  assign beat_short = ctl_rxp_beat.eop && !beat_last_expected;
+
+  // Take a beat
+  assign out_load = !out_valid_q || xlt_dec_ready;
+  assign rxp_ctl_ready = discard_q || out_load;
+  assign beat_fire = ctl_rxp_valid && rxp_ctl_ready;
+
+  always_comb begin
+    beat_out         = ctl_rxp_beat;
+    beat_out.eop     = ctl_rxp_beat.eop || beat_truncate;
+    beat_out.nullify = beat_truncate || beat_short;
+  end
+
+  // Track the beats left and the discard of a long TLP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_left_q <= '0;
+      discard_q    <= 1'b0;
+    end else if (beat_fire) begin
+      if (discard_q) begin
+        discard_q <= !ctl_rxp_beat.eop;
+      end else begin
+        beats_left_q <= beat_last_expected ? '0 : beats_left_now - 1'b1;
+        discard_q    <= beat_truncate;
+      end
+    end
+  end
+
+  // Output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= ctl_rxp_valid && !discard_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && !discard_q) begin
+      dec_xlt_beat <= beat_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && !discard_q && ctl_rxp_beat.sop) begin
+      dec_xlt_desc <= desc;
+    end
+  end
+
+  assign dec_xlt_valid = out_valid_q;
+
+  // Number posted TLPs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pnum_q <= '0;
+    end else if (beat_fire && !discard_q && ctl_rxp_beat.sop && is_posted) begin
+      pnum_q <= pnum_q + 1'b1;
+    end
+  end
+
+  assign dec_pnum_next = pnum_q;
+
+  // Keep the posted credit of the TLP in flight
+  assign pd_count_now = ctl_rxp_beat.sop
+      ? (with_data ? DATA_CREDIT_W'((length_dw + LENGTH_FULL_W'(3)) >> 2) : '0)
+      : pd_count_q;
+  assign posted_now = ctl_rxp_beat.sop ? is_posted : posted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_q   <= 1'b0;
+      pd_count_q <= '0;
+    end else if (beat_fire && !discard_q && ctl_rxp_beat.sop) begin
+      posted_q   <= is_posted;
+      pd_count_q <= pd_count_now;
+    end
+  end
+
+  // Release posted credits on the eop taken from RX
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_credit_ph_valid <= 1'b0;
+      dec_credit_pd_valid <= 1'b0;
+      dec_credit_pd_count <= '0;
+    end else begin
+      dec_credit_ph_valid <= beat_fire && ctl_rxp_beat.eop && posted_now;
+      dec_credit_pd_valid <= beat_fire && ctl_rxp_beat.eop && posted_now && (pd_count_now != '0);
+      dec_credit_pd_count <= pd_count_now;
+    end
+  end
+
+endmodule

@@ -1,0 +1,514 @@
+// RX routing stage after translation
+
+module gva_rx_route
+  import gva_pkg::*;
+#(
+    parameter bit SIDE_IS_HOST = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Translated stream
+    input  logic      xlt_rte_valid,
+    input  gva_beat_t xlt_rte_beat,
+    input  gva_desc_t xlt_rte_desc,
+    output logic      rte_xlt_ready,
+
+    // Only bus master enable is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gva_link_status_t peer_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input pnum_t            peer_pnum_next,
+
+    // Posted stream and markers
+    output logic      rxp_seal_valid,
+    output gva_beat_t rxp_seal_beat,
+    output gva_desc_t rxp_seal_desc,
+    input  logic      seal_rxp_ready,
+
+    // NP ingress queue
+    output logic      rte_npq_valid,
+    output gva_desc_t rte_npq_desc,
+    input  logic      npq_rte_ready,
+
+    // Completions
+    output logic          rxp_cpl_valid,
+    output gva_beat_t     rxp_cpl_beat,
+    output gva_cpl_desc_t rxp_cpl_desc,
+    input  logic          cpl_rxp_ready,
+
+    // Register accesses
+    output logic         rxp_svc_valid,
+    output gva_reg_req_t rxp_svc_req,
+    input  logic         svc_rxp_ready,
+
+    // UR completions
+    output logic           rxp_txo_cpl_valid,
+    output gva_local_cpl_t rxp_txo_cpl,
+    input  logic           txo_rxp_cpl_ready,
+
+    // NP credits of requests answered here
+    output logic                     rte_credit_nph_valid,
+    output logic                     rte_credit_npd_valid,
+    output logic [DATA_CREDIT_W-1:0] rte_credit_npd_count,
+
+    // Counters and error log
+    output gva_events_t    rxp_svc_events,
+    output gva_error_log_t rxp_svc_error
+);
+
+  localparam int unsigned LENGTH_FULL_W = LENGTH_W + 1;
+
+  typedef enum logic [2:0] {
+    ROUTE_SEAL = 3'd0,
+    ROUTE_CPL = 3'd1,
+    ROUTE_NP_QUEUE = 3'd2,
+    ROUTE_REGISTER = 3'd3,
+    ROUTE_UR = 3'd4,
+    ROUTE_DROP = 3'd5,
+    ROUTE_CPL_DROP = 3'd6
+  } route_e;
+
+  // Held state of the TLP in progress
+  route_e route_q;
+  route_e route_now;
+  route_e route_sop;
+  gva_desc_t desc_q;
+  gva_desc_t desc_now;
+  logic [DATA_W-1:0] header_q;
+  logic [DATA_W-1:0] header_now;
+  event_e event_sop;
+  event_e event_q;
+  event_e event_now;
+
+  // Header fields of the TLP in progress
+  // Reserved header bits are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] header_dw0;
+  logic [31:0] header_dw1;
+  logic [31:0] header_dw2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic posted;
+  logic bus_master_blocked;
+  logic completion_lock;
+  logic memory_read;
+  logic io_or_config;
+  logic [LENGTH_FULL_W-1:0] length_dw;
+
+  // Beat handling
+  logic beat_fire;
+  logic beat_eop;
+  logic beat_bad;
+  logic register_write;
+  logic act_seal_beat;
+  logic act_cpl_beat;
+  logic act_np_queue;
+  logic act_register;
+  logic act_marker;
+  logic act_ur;
+  logic act_event;
+
+  // Register write data
+  logic [1:0] first_lane;
+  logic payload_seen_q;
+  logic [31:0] data_dw0_q;
+  logic [31:0] data_dw1_q;
+  logic [31:0] data_dw0_now;
+  logic [31:0] data_dw1_now;
+
+  // Output registers
+  logic seal_valid_q;
+  logic cpl_valid_q;
+  logic svc_valid_q;
+  logic ur_valid_q;
+  logic seal_load;
+  logic cpl_load;
+  logic svc_load;
+  logic ur_load;
+
+  // UR completion fields
+  // A byte count of 4096 is sent as zero, so the top bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BYTE_COUNT_W:0] ur_byte_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LOWER_ADDR_W-1:0] ur_lower_addr;
+  logic [1:0] first_byte;
+  logic [1:0] last_byte_gap;
+  gva_local_cpl_t ur_cpl;
+  gva_cpl_desc_t cpl_desc;
+  gva_reg_req_t reg_req;
+  gva_desc_t marker_desc;
+
+  // Pick the route at sop
+  assign posted = (xlt_rte_desc.hdr.kind == KIND_MWR) || (xlt_rte_desc.hdr.kind == KIND_OTHER_POSTED)
+      || (xlt_rte_desc.hdr.kind == KIND_MALFORMED);
+  assign bus_master_blocked = !peer_status.bus_master_enable
+      && ((xlt_rte_desc.hdr.kind == KIND_MWR) || (xlt_rte_desc.hdr.kind == KIND_MRD))
+      && ((xlt_rte_desc.verdict == VERDICT_FORWARD) || (xlt_rte_desc.verdict == VERDICT_SEALED)
+          || (xlt_rte_desc.verdict == VERDICT_METADATA));
+  assign completion_lock = xlt_rte_beat.data[24];
+
+  always_comb begin
+    route_sop = ROUTE_DROP;
+    event_sop = EVENT_UNSUPPORTED_POSTED;
+    if (xlt_rte_desc.hdr.kind == KIND_CPL) begin
+      if (xlt_rte_desc.verdict == VERDICT_MALFORMED) begin
+        route_sop = ROUTE_CPL_DROP;
+        event_sop = EVENT_MALFORMED;
+      end else if (completion_lock) begin
+        route_sop = ROUTE_CPL_DROP;
+        event_sop = EVENT_UNEXPECTED_CPL;
+      end else begin
+        route_sop = ROUTE_CPL;
+      end
+    end else if (bus_master_blocked) begin
+      route_sop = posted ? ROUTE_DROP : ROUTE_UR;
+      event_sop = posted ? EVENT_UNSUPPORTED_POSTED : EVENT_UR_SENT;
+    end else begin
+      case (xlt_rte_desc.verdict)
+        VERDICT_FORWARD, VERDICT_METADATA: begin
+          route_sop = posted ? ROUTE_SEAL : ROUTE_NP_QUEUE;
+          event_sop = posted ? EVENT_UNSUPPORTED_POSTED : EVENT_UR_SENT;
+          if (!posted && (xlt_rte_desc.verdict == VERDICT_METADATA)) begin
+            route_sop = ROUTE_UR;
+          end
+        end
+        VERDICT_SEALED: begin
+          route_sop = posted ? ROUTE_SEAL : (SIDE_IS_HOST ? ROUTE_UR : ROUTE_NP_QUEUE);
+          event_sop = posted ? EVENT_UNSUPPORTED_POSTED : EVENT_UR_SENT;
+        end
+        VERDICT_REGISTER: begin
+          route_sop = ROUTE_REGISTER;
+        end
+        VERDICT_MALFORMED: begin
+          route_sop = posted ? ROUTE_DROP : ROUTE_UR;
+          event_sop = EVENT_MALFORMED;
+        end
+        VERDICT_REQUESTER_DENIED: begin
+          route_sop = posted ? ROUTE_DROP : ROUTE_UR;
+          event_sop = EVENT_REQUESTER_DENIED;
+        end
+        default: begin
+          route_sop = posted ? ROUTE_DROP : ROUTE_UR;
+          if (!posted) begin
+            event_sop = EVENT_UR_SENT;
+          end else if (xlt_rte_desc.window == WIN_REGS) begin
+            event_sop = EVENT_REGISTER_UNSUPPORTED;
+          end else begin
+            event_sop = EVENT_UNSUPPORTED_POSTED;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign route_now  = xlt_rte_beat.sop ? route_sop : route_q;
+  assign desc_now   = xlt_rte_beat.sop ? xlt_rte_desc : desc_q;
+  assign header_now = xlt_rte_beat.sop ? xlt_rte_beat.data : header_q;
+  assign event_now  = xlt_rte_beat.sop ? event_sop : event_q;
+
+  // Hold the TLP in progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_q <= ROUTE_DROP;
+      event_q <= EVENT_UNSUPPORTED_POSTED;
+    end else if (beat_fire && xlt_rte_beat.sop) begin
+      route_q <= route_sop;
+      event_q <= event_sop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && xlt_rte_beat.sop) begin
+      desc_q   <= xlt_rte_desc;
+      header_q <= xlt_rte_beat.data;
+    end
+  end
+
+  // Decode the held header
+  assign header_dw0 = header_now[31:0];
+  assign header_dw1 = header_now[63:32];
+  assign header_dw2 = header_now[95:64];
+  assign length_dw = (header_dw0[9:0] == '0) ? LENGTH_FULL_W'(1024) : LENGTH_FULL_W'(header_dw0[9:0]);
+  assign memory_read = (header_dw0[31:30] == 2'b00) && (header_dw0[28:25] == 4'b0000);
+  assign io_or_config = !header_dw0[31] && !header_dw0[29]
+      && ((header_dw0[28:24] == 5'b00010) || (header_dw0[28:25] == 4'b0010));
+  assign first_lane = desc_now.hdr.address[3:2];
+
+  // Decide the action of this beat
+  assign beat_eop = xlt_rte_beat.eop;
+  assign beat_bad = xlt_rte_beat.eop && xlt_rte_beat.nullify;
+  assign register_write = (desc_now.hdr.kind == KIND_MWR);
+  assign act_seal_beat = (route_now == ROUTE_SEAL);
+  assign act_cpl_beat = (route_now == ROUTE_CPL);
+  assign act_np_queue = (route_now == ROUTE_NP_QUEUE) && beat_eop && !beat_bad;
+  assign act_register = (route_now == ROUTE_REGISTER) && beat_eop && !beat_bad;
+  assign act_marker = beat_eop && (((route_now == ROUTE_REGISTER) && register_write)
+      || (route_now == ROUTE_DROP));
+  assign act_ur = beat_eop && ((route_now == ROUTE_UR)
+      || (((route_now == ROUTE_NP_QUEUE) || ((route_now == ROUTE_REGISTER) && !register_write))
+          && beat_bad));
+  assign act_event = beat_eop && (beat_bad || (route_now == ROUTE_DROP) || (route_now == ROUTE_UR)
+      || (route_now == ROUTE_CPL_DROP));
+
+  // Load an output register when it is free
+  assign seal_load = !seal_valid_q || seal_rxp_ready;
+  assign cpl_load = !cpl_valid_q || cpl_rxp_ready;
+  assign svc_load = !svc_valid_q || svc_rxp_ready;
+  assign ur_load = !ur_valid_q || txo_rxp_cpl_ready;
+  assign rte_npq_valid = xlt_rte_valid && act_np_queue;
+
+  always_comb begin
+    rte_xlt_ready = 1'b1;
+    if (act_seal_beat || act_marker) begin
+      rte_xlt_ready = rte_xlt_ready && seal_load;
+    end
+    if (act_cpl_beat) begin
+      rte_xlt_ready = rte_xlt_ready && cpl_load;
+    end
+    if (act_np_queue) begin
+      rte_xlt_ready = rte_xlt_ready && npq_rte_ready;
+    end
+    if (act_register) begin
+      rte_xlt_ready = rte_xlt_ready && svc_load;
+    end
+    if (act_ur) begin
+      rte_xlt_ready = rte_xlt_ready && ur_load;
+    end
+  end
+
+  assign beat_fire = xlt_rte_valid && rte_xlt_ready;
+
+  // Collect register write data
+  function automatic logic [31:0] lane_of(logic [DATA_W-1:0] data, logic [1:0] lane);
+    return data[32*lane+:32];
+  endfunction
+
+  always_comb begin
+    data_dw0_now = data_dw0_q;
+    data_dw1_now = data_dw1_q;
+    if (!xlt_rte_beat.sop && !payload_seen_q) begin
+      data_dw0_now = lane_of(xlt_rte_beat.data, first_lane);
+      if (first_lane != 2'd3) begin
+        data_dw1_now = lane_of(xlt_rte_beat.data, first_lane + 2'd1);
+      end
+    end else if (!xlt_rte_beat.sop) begin
+      data_dw1_now = lane_of(xlt_rte_beat.data, 2'd0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_seen_q <= 1'b0;
+    end else if (beat_fire) begin
+      payload_seen_q <= !xlt_rte_beat.sop && !beat_eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && (route_now == ROUTE_REGISTER)) begin
+      data_dw0_q <= data_dw0_now;
+      data_dw1_q <= data_dw1_now;
+    end
+  end
+
+  // Posted stream output
+  always_comb begin
+    marker_desc        = desc_now;
+    marker_desc.marker = 1'b1;
+    marker_desc.last   = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seal_valid_q <= 1'b0;
+    end else if (seal_load) begin
+      seal_valid_q <= beat_fire && (act_seal_beat || act_marker);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && act_seal_beat) begin
+      rxp_seal_beat <= xlt_rte_beat;
+      rxp_seal_desc <= desc_now;
+    end else if (beat_fire && act_marker) begin
+      rxp_seal_beat     <= '0;
+      rxp_seal_beat.sop <= 1'b1;
+      rxp_seal_beat.eop <= 1'b1;
+      rxp_seal_desc     <= marker_desc;
+    end
+  end
+
+  assign rxp_seal_valid = seal_valid_q;
+
+  // Completion output
+  always_comb begin
+    cpl_desc                  = '0;
+    cpl_desc.hdr.status       = cpl_status_e'(header_dw1[15:13]);
+    cpl_desc.hdr.bcm          = header_dw1[12];
+    cpl_desc.hdr.byte_count   = header_dw1[11:0];
+    cpl_desc.hdr.completer_id = header_dw1[31:16];
+    cpl_desc.hdr.requester_id = header_dw2[31:16];
+    cpl_desc.hdr.tag          = header_dw2[15:8];
+    cpl_desc.hdr.lower_addr   = header_dw2[6:0];
+    cpl_desc.hdr.length_dw    = header_dw0[9:0];
+    cpl_desc.hdr.tc           = header_dw0[22:20];
+    cpl_desc.hdr.attr         = {header_dw0[18], header_dw0[13:12]};
+    cpl_desc.hdr.poisoned     = header_dw0[14];
+    cpl_desc.hdr.with_data    = header_dw0[30];
+    cpl_desc.stamp            = desc_now.pnum;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid_q <= 1'b0;
+    end else if (cpl_load) begin
+      cpl_valid_q <= beat_fire && act_cpl_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && act_cpl_beat) begin
+      rxp_cpl_beat <= xlt_rte_beat;
+      rxp_cpl_desc <= cpl_desc;
+    end
+  end
+
+  assign rxp_cpl_valid = cpl_valid_q;
+
+  // NP queue push
+  assign rte_npq_desc  = desc_now;
+
+  // Register access output
+  always_comb begin
+    reg_req               = '0;
+    reg_req.write         = register_write;
+    reg_req.dw_addr       = desc_now.hdr.address[REG_ADDR_W-1:2];
+    reg_req.length_dw     = desc_now.hdr.length_dw[1:0];
+    reg_req.first_be      = desc_now.hdr.first_be;
+    reg_req.last_be       = desc_now.hdr.last_be;
+    reg_req.data          = {data_dw1_now, data_dw0_now};
+    reg_req.requester_id  = desc_now.hdr.requester_id;
+    reg_req.tag           = desc_now.hdr.tag;
+    reg_req.tc            = desc_now.hdr.tc;
+    reg_req.attr          = desc_now.hdr.attr;
+    reg_req.lower_addr_dw = desc_now.hdr.address[3:2];
+    reg_req.stamp         = peer_pnum_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_valid_q <= 1'b0;
+    end else if (svc_load) begin
+      svc_valid_q <= beat_fire && act_register;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && act_register) begin
+      rxp_svc_req <= reg_req;
+    end
+  end
+
+  assign rxp_svc_valid = svc_valid_q;
+
+  // Byte count and lower address of a UR completion
+  always_comb begin
+    casez (desc_now.hdr.first_be)
+      4'b???1: first_byte = 2'd0;
+      4'b??10: first_byte = 2'd1;
+      4'b?100: first_byte = 2'd2;
+      4'b1000: first_byte = 2'd3;
+      default: first_byte = 2'd0;
+    endcase
+    casez (desc_now.hdr.last_be)
+      4'b1???: last_byte_gap = 2'd0;
+      4'b01??: last_byte_gap = 2'd1;
+      4'b001?: last_byte_gap = 2'd2;
+      4'b0001: last_byte_gap = 2'd3;
+      default: last_byte_gap = 2'd0;
+    endcase
+  end
+
+  always_comb begin
+    ur_lower_addr = '0;
+    if (memory_read) begin
+      if (length_dw == LENGTH_FULL_W'(1)) begin
+        casez (desc_now.hdr.first_be)
+          4'b1??1: ur_byte_count = (BYTE_COUNT_W + 1)'(4);
+          4'b01?1, 4'b1?10: ur_byte_count = (BYTE_COUNT_W + 1)'(3);
+          4'b0011, 4'b0110, 4'b1100: ur_byte_count = (BYTE_COUNT_W + 1)'(2);
+          default: ur_byte_count = (BYTE_COUNT_W + 1)'(1);
+        endcase
+      end else begin
+        ur_byte_count = {length_dw, 2'b00} - (BYTE_COUNT_W + 1)'(first_byte)
+            - (BYTE_COUNT_W + 1)'(last_byte_gap);
+      end
+      ur_lower_addr = {desc_now.hdr.address[6:2], first_byte};
+    end else if (io_or_config) begin
+      ur_byte_count = (BYTE_COUNT_W + 1)'(4);
+    end else begin
+      ur_byte_count = {length_dw, 2'b00};
+    end
+  end
+
+  // UR completion output
+  always_comb begin
+    ur_cpl                  = '0;
+    ur_cpl.hdr.status       = CPL_UR;
+    ur_cpl.hdr.byte_count   = ur_byte_count[BYTE_COUNT_W-1:0];
+    ur_cpl.hdr.requester_id = desc_now.hdr.requester_id;
+    ur_cpl.hdr.tag          = desc_now.hdr.tag;
+    ur_cpl.hdr.lower_addr   = ur_lower_addr;
+    ur_cpl.hdr.tc           = desc_now.hdr.tc;
+    ur_cpl.hdr.attr         = desc_now.hdr.attr;
+    ur_cpl.stamp            = peer_pnum_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ur_valid_q <= 1'b0;
+    end else if (ur_load) begin
+      ur_valid_q <= beat_fire && act_ur;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && act_ur) begin
+      rxp_txo_cpl <= ur_cpl;
+    end
+  end
+
+  assign rxp_txo_cpl_valid = ur_valid_q;
+
+  // Release NP credits of requests answered here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rte_credit_nph_valid <= 1'b0;
+      rte_credit_npd_valid <= 1'b0;
+      rte_credit_npd_count <= '0;
+    end else begin
+      rte_credit_nph_valid <= beat_fire && (act_ur || (act_register && !register_write));
+      rte_credit_npd_valid <= beat_fire && act_ur && header_dw0[30];
+      rte_credit_npd_count <= DATA_CREDIT_W'((length_dw + LENGTH_FULL_W'(3)) >> 2);
+    end
+  end
+
+  // Count and log refused TLPs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxp_svc_events <= '0;
+      rxp_svc_error  <= '0;
+    end else begin
+      rxp_svc_events <= '0;
+      rxp_svc_error.valid <= 1'b0;
+      if (beat_fire && act_event) begin
+        rxp_svc_events[beat_bad?EVENT_MALFORMED : event_now] <= 1'b1;
+        rxp_svc_error.valid <= 1'b1;
+        rxp_svc_error.cause <= beat_bad ? 4'(EVENT_MALFORMED) : 4'(event_now);
+        rxp_svc_error.header <= header_now;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/xlate/gva_xlate_tables.sv
+rtl/xlate/gva_xlate.sv
