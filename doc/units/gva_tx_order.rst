@@ -1,0 +1,57 @@
+gva_tx_order
+============
+
+The TX orderer of a side merges posted writes, forwarded reads, completions and interrupt requests onto the controller's TX stream and interrupt port. It keeps posted writes in number order, holds every read, completion and interrupt until the posted numbers below its stamp are done, gates each TLP on flow-control credits and builds the header. One instance serves each side (``SIDE_IS_HOST`` does not change the logic).
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gva_tx_order``
+     - arbitration, credit counters, issue stage, output queue, retire tracking, interrupt register, link-down handling
+   * - ``gva_tx_order_posted``
+     - descriptor queue (4 entries), payload ring (64 beats of 128 bits in two ``fakeregfile_64x64`` macros), split of writes above the max payload size
+   * - ``gva_tx_order_np``
+     - request queue (16 entries in three ``fakeregfile_32x46`` columns) with a head register
+   * - ``gva_tx_order_pkg``
+     - internal types, credit check and header formatting
+
+Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and lands in a two-entry FIFO in front of the output register. A beat is issued only when the stage, the FIFO and the output register hold fewer than three beats, so the ready input never reaches the RAM or the arbiter.
+
+Posted path
+-----------
+
+A write whose payload fits the egress max payload size passes in cut-through mode. Its header can be issued in the cycle after its descriptor is taken, and each payload beat in the cycle after it is written. The first TX beat is valid three cycles after the sop transfer, and back-to-back 256-byte writes leave with no idle beat. A write above the max payload size waits for its eop beat and leaves as pieces that end on multiples of the max payload size. Each piece is credit-checked alone, and only the last piece carries the number's last flag. Byte enables follow the interface specification, and a one-DW last piece takes the original last BE as its first BE.
+
+Markers, writes that arrive with ``nullify`` before their header was issued, and TLPs that arrive as a single beat are retired without sending anything. A write that has started and then ends with ``nullify`` leaves with ``txo_ctl_nullify``, and its credits are returned to the counters because the controller discards it.
+
+``txo_pnum_done`` is the oldest number whose last-flagged write is still between the issue stage and the TX stream, or the issued count when there is none. Reads and completions are admitted against the issued count, which is safe because every beat leaves in issue order. Interrupts are admitted against ``txo_pnum_done``, because they use a separate port.
+
+Arbitration
+-----------
+
+When no TLP is in progress, the next TLP is chosen among three classes in round robin: posted, completion and read. Within the completion class the read-path stream, the UR completions and the register-read completions also rotate. A class takes part only when its head has credits and, for reads and completions, its stamp is reached. Posted writes therefore get every slot when they are alone, and a completion is never held behind a read. Once a TLP is chosen its beats follow back to back.
+
+Credits
+-------
+
+The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. NPD is not checked because forwarded reads carry no data. All counts return to zero while the link is down, because flow control restarts when the link is trained again.
+
+Link down
+---------
+
+``link_up`` is sampled once. While it is low every queue is flushed, arriving TLPs, completions and interrupts are taken and dropped, and each posted TLP whose sop arrives in that time pulses ``EVENT_LINK_DOWN_DROP``. Numbers of flushed and dropped writes count as done. A beat already on the TX stream stays there until it is taken, and a TLP that has started is then ended with a nullified eop beat. The interrupt register keeps a request that was already offered.
+
+Decisions
+---------
+
+The following readings of the interface specification are implemented:
+
+- A local completion carries its first DW in ``data[31:0]`` and its second in ``data[63:32]``, and the payload is placed from lane ``lower_addr[3:2]``. A two-DW completion starting in lane 3 takes two payload beats.
+- Posted writes are assumed to be at most 512 bytes, the largest payload the bridge carries.
+- The max payload size must not change while posted writes are queued.
+- Only posted TLPs that arrive while the link is down are counted. TLPs flushed from the queues are not counted.

@@ -1,0 +1,219 @@
+// TX orderer checker
+
+module gva_tx_order_sva
+  import gva_pkg::*;
+  import gva_tx_order_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               link_down,
+    input logic                               txo_seal_ready,
+    input logic                               txo_npt_ready,
+    input logic                               txo_cpb_ready,
+    input logic                               txo_rxp_cpl_ready,
+    input logic                               txo_svc_cpl_ready,
+    input logic                               txo_svc_irq_ready,
+    input logic                               seal_txo_valid,
+    input gva_beat_t                          seal_txo_beat,
+    input gva_desc_t                          seal_txo_desc,
+    input logic                               txo_ctl_valid,
+    input gva_beat_t                          txo_ctl_beat,
+    input logic                               txo_ctl_nullify,
+    input logic                               ctl_txo_ready,
+    input logic                               txo_ctl_irq_valid,
+    input logic           [     VECTOR_W-1:0] txo_ctl_irq_vector,
+    input logic                               ctl_txo_irq_ready,
+    input gva_tx_credit_t                     ctl_txo_credit,
+    input pnum_t                              txo_pnum_done,
+    input pnum_t                              pnum_issued,
+    input logic                               grant_posted,
+    input logic                               grant_np,
+    input logic                               grant_cpb,
+    input logic                               grant_rxp,
+    input logic                               grant_svc,
+    input logic           [DATA_CREDIT_W-1:0] posted_head_credits,
+    input logic           [DATA_CREDIT_W-1:0] cpb_credits,
+    input logic           [DATA_CREDIT_W-1:0] rxp_credits,
+    input logic           [DATA_CREDIT_W-1:0] svc_credits,
+    input logic           [ HDR_CREDIT_W-1:0] consumed_ph,
+    input logic           [DATA_CREDIT_W-1:0] consumed_pd,
+    input logic           [ HDR_CREDIT_W-1:0] consumed_nph,
+    input logic           [ HDR_CREDIT_W-1:0] consumed_cplh,
+    input logic           [DATA_CREDIT_W-1:0] consumed_cpld,
+    input pnum_t                              np_stamp,
+    input pnum_t                              cpb_stamp,
+    input pnum_t                              rxp_stamp,
+    input pnum_t                              svc_stamp,
+    input logic                               irq_take,
+    input pnum_t                              irq_stamp,
+    input logic           [              2:0] posted_desc_count,
+    input logic           [              6:0] posted_data_count,
+    input logic           [              4:0] np_count,
+    input logic           [              1:0] out_count,
+    input logic                               stage_valid,
+    input logic                               fifo_push,
+    input logic           [              1:0] fifo_count
+);
+
+  // Handshake stability on TX
+  tx_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txo_ctl_valid && !ctl_txo_ready |=> txo_ctl_valid && $stable(
+      txo_ctl_beat
+  ) && $stable(
+      txo_ctl_nullify
+  ));
+
+  irq_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txo_ctl_irq_valid && !ctl_txo_irq_ready |=> txo_ctl_irq_valid &&
+      $stable(
+      txo_ctl_irq_vector
+  ));
+
+  nullify_with_eop_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txo_ctl_valid && txo_ctl_nullify |-> txo_ctl_beat.eop);
+
+  // No transfer in reset
+  reset_ready_a :
+  assert property (@(posedge clk)
+      !rst_n |-> !(txo_seal_ready || txo_npt_ready || txo_cpb_ready || txo_rxp_cpl_ready ||
+                   txo_svc_cpl_ready || txo_svc_irq_ready || txo_ctl_valid || txo_ctl_irq_valid));
+
+  // No header without credit
+  posted_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_posted |-> header_credit_fits(
+      ctl_txo_credit.ph, consumed_ph, 8'd1
+  ) && data_credit_fits(
+      ctl_txo_credit.pd, consumed_pd, posted_head_credits
+  ));
+
+  np_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_np |-> header_credit_fits(
+      ctl_txo_credit.nph, consumed_nph, 8'd1
+  ));
+
+  cpl_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_cpb || grant_rxp || grant_svc) |->
+      header_credit_fits(
+      ctl_txo_credit.cplh, consumed_cplh, 8'd1
+  ) && data_credit_fits(
+      ctl_txo_credit.cpld,
+      consumed_cpld,
+      grant_cpb ? cpb_credits : grant_rxp ? rxp_credits : svc_credits
+  ));
+
+  one_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {grant_posted, grant_np, grant_cpb, grant_rxp, grant_svc}
+  ));
+
+  // Stamps are reached before anything passes them
+  np_stamp_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_np |-> pnum_reached(
+      pnum_issued, np_stamp
+  ));
+
+  cpb_stamp_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_cpb |-> pnum_reached(
+      pnum_issued, cpb_stamp
+  ));
+
+  local_stamp_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_rxp |-> pnum_reached(
+      pnum_issued, rxp_stamp
+  )) and(grant_svc |-> pnum_reached(
+      pnum_issued, svc_stamp
+  )));
+
+  irq_stamp_a :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_take |-> pnum_reached(
+      txo_pnum_done, irq_stamp
+  ));
+
+  // Posted numbers only move forward
+  done_forward_a :
+  assert property (@(posedge clk) disable iff (!rst_n || link_down) pnum_reached(
+      txo_pnum_done, $past(txo_pnum_done)
+  ) && pnum_reached(
+      pnum_issued, txo_pnum_done
+  ));
+
+  posted_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n || link_down)
+      seal_txo_valid && txo_seal_ready && seal_txo_beat.sop |->
+      pnum_reached(
+      seal_txo_desc.pnum, pnum_issued
+  ));
+
+  // Queue invariants
+  posted_desc_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) posted_desc_count <= 3'd4);
+
+  posted_data_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) posted_data_count <= 7'd64);
+
+  np_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) np_count <= 5'd17);
+
+  out_level_a :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, out_count} + 3'(stage_valid) <= 3'd3);
+
+  fifo_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_count < 2'd2);
+
+endmodule
+
+bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .link_down          (link_down),
+    .txo_seal_ready     (txo_seal_ready),
+    .txo_npt_ready      (txo_npt_ready),
+    .txo_cpb_ready      (txo_cpb_ready),
+    .txo_rxp_cpl_ready  (txo_rxp_cpl_ready),
+    .txo_svc_cpl_ready  (txo_svc_cpl_ready),
+    .txo_svc_irq_ready  (txo_svc_irq_ready),
+    .seal_txo_valid     (seal_txo_valid),
+    .seal_txo_beat      (seal_txo_beat),
+    .seal_txo_desc      (seal_txo_desc),
+    .txo_ctl_valid      (txo_ctl_valid),
+    .txo_ctl_beat       (txo_ctl_beat),
+    .txo_ctl_nullify    (txo_ctl_nullify),
+    .ctl_txo_ready      (ctl_txo_ready),
+    .txo_ctl_irq_valid  (txo_ctl_irq_valid),
+    .txo_ctl_irq_vector (txo_ctl_irq_vector),
+    .ctl_txo_irq_ready  (ctl_txo_irq_ready),
+    .ctl_txo_credit     (ctl_txo_credit),
+    .txo_pnum_done      (txo_pnum_done),
+    .pnum_issued        (pnum_issued),
+    .grant_posted       (grant_posted),
+    .grant_np           (grant_np),
+    .grant_cpb          (grant_cpb),
+    .grant_rxp          (grant_rxp),
+    .grant_svc          (grant_svc),
+    .posted_head_credits(posted_head_credits),
+    .cpb_credits        (cpb_credits),
+    .rxp_credits        (rxp_credits),
+    .svc_credits        (svc_credits),
+    .consumed_ph        (consumed_ph_q),
+    .consumed_pd        (consumed_pd_q),
+    .consumed_nph       (consumed_nph_q),
+    .consumed_cplh      (consumed_cplh_q),
+    .consumed_cpld      (consumed_cpld_q),
+    .np_stamp           (np_head_stamp),
+    .cpb_stamp          (cpb_txo_desc.stamp),
+    .rxp_stamp          (rxp_txo_cpl.stamp),
+    .svc_stamp          (svc_txo_cpl.stamp),
+    .irq_take           (irq_take),
+    .irq_stamp          (svc_txo_irq.stamp),
+    .posted_desc_count  (posted_desc_count),
+    .posted_data_count  (posted_data_count),
+    .np_count           (np_count),
+    .out_count          (out_count),
+    .stage_valid        (stage_valid_q),
+    .fifo_push          (fifo_push),
+    .fifo_count         (fifo_count)
+);

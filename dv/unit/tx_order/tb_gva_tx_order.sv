@@ -1,0 +1,966 @@
+// TX orderer unit testbench
+
+module tb_gva_tx_order;
+  import gva_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned OwnWindow = 48;
+
+  // Expected TLP on TX
+  class expect_tlp;
+    logic [127:0] header;
+    logic [127:0] data[$];
+    int number;
+    int stamp;
+    bit optional;
+  endclass
+
+  // Ordered expectations, where optional entries may vanish
+  class expect_queue;
+    expect_tlp entries[$];
+
+    function automatic bit take(logic [127:0] header, logic [127:0] data[$],
+                                output expect_tlp found);
+      while (entries.size() > 0) begin
+        expect_tlp head;
+        bit same;
+        head = entries.pop_front();
+        same = (head.header == header) && (head.data.size() == data.size());
+        for (int index = 0; same && index < data.size(); index++) begin
+          same = (head.data[index] == data[index]);
+        end
+        if (same) begin
+          found = head;
+          return 1'b1;
+        end
+        if (!head.optional) begin
+          $display("tb_gva_tx_order: expected %h got %h", head.header, header);
+          for (int index = 0; index < data.size() || index < head.data.size(); index++) begin
+            $display("tb_gva_tx_order:   beat %0d expected %h got %h", index,
+                     (index < head.data.size()) ? head.data[index] : 'x,
+                     (index < data.size()) ? data[index] : 'x);
+          end
+          return 1'b0;
+        end
+      end
+      $display("tb_gva_tx_order: nothing expected for %h", header);
+      return 1'b0;
+    endfunction
+  endclass
+
+  // Posted TLP or marker offered to the unit
+  class posted_item;
+    logic [63:0] address;
+    int length;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    int number;
+    bit last;
+    bit marker;
+    bit cut;
+    logic [127:0] beats[$];
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  logic seal_txo_valid = 1'b0;
+  gva_beat_t seal_txo_beat = '0;
+  gva_desc_t seal_txo_desc = '0;
+  logic txo_seal_ready;
+  logic npt_txo_valid = 1'b0;
+  gva_desc_t npt_txo_desc = '0;
+  logic txo_npt_ready;
+  logic cpb_txo_valid = 1'b0;
+  gva_beat_t cpb_txo_beat = '0;
+  gva_cpl_desc_t cpb_txo_desc = '0;
+  logic txo_cpb_ready;
+  logic rxp_txo_cpl_valid = 1'b0;
+  gva_local_cpl_t rxp_txo_cpl = '0;
+  logic txo_rxp_cpl_ready;
+  logic svc_txo_cpl_valid = 1'b0;
+  gva_local_cpl_t svc_txo_cpl = '0;
+  logic txo_svc_cpl_ready;
+  logic svc_txo_irq_valid = 1'b0;
+  gva_irq_t svc_txo_irq = '0;
+  logic txo_svc_irq_ready;
+  logic txo_ctl_valid;
+  gva_beat_t txo_ctl_beat;
+  logic txo_ctl_nullify;
+  logic ctl_txo_ready = 1'b0;
+  logic txo_ctl_irq_valid;
+  logic [VECTOR_W-1:0] txo_ctl_irq_vector;
+  logic ctl_txo_irq_ready = 1'b0;
+  gva_tx_credit_t ctl_txo_credit;
+  gva_link_status_t ctl_txo_status;
+  pnum_t txo_pnum_done;
+  gva_events_t txo_svc_events;
+
+  gva_tx_order #(
+      .SIDE_IS_HOST(1'b1)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seal_txo_valid    (seal_txo_valid),
+      .seal_txo_beat     (seal_txo_beat),
+      .seal_txo_desc     (seal_txo_desc),
+      .txo_seal_ready    (txo_seal_ready),
+      .npt_txo_valid     (npt_txo_valid),
+      .npt_txo_desc      (npt_txo_desc),
+      .txo_npt_ready     (txo_npt_ready),
+      .cpb_txo_valid     (cpb_txo_valid),
+      .cpb_txo_beat      (cpb_txo_beat),
+      .cpb_txo_desc      (cpb_txo_desc),
+      .txo_cpb_ready     (txo_cpb_ready),
+      .rxp_txo_cpl_valid (rxp_txo_cpl_valid),
+      .rxp_txo_cpl       (rxp_txo_cpl),
+      .txo_rxp_cpl_ready (txo_rxp_cpl_ready),
+      .svc_txo_cpl_valid (svc_txo_cpl_valid),
+      .svc_txo_cpl       (svc_txo_cpl),
+      .txo_svc_cpl_ready (txo_svc_cpl_ready),
+      .svc_txo_irq_valid (svc_txo_irq_valid),
+      .svc_txo_irq       (svc_txo_irq),
+      .txo_svc_irq_ready (txo_svc_irq_ready),
+      .txo_ctl_valid     (txo_ctl_valid),
+      .txo_ctl_beat      (txo_ctl_beat),
+      .txo_ctl_nullify   (txo_ctl_nullify),
+      .ctl_txo_ready     (ctl_txo_ready),
+      .txo_ctl_irq_valid (txo_ctl_irq_valid),
+      .txo_ctl_irq_vector(txo_ctl_irq_vector),
+      .ctl_txo_irq_ready (ctl_txo_irq_ready),
+      .ctl_txo_credit    (ctl_txo_credit),
+      .ctl_txo_status    (ctl_txo_status),
+      .txo_pnum_done     (txo_pnum_done),
+      .txo_svc_events    (txo_svc_events)
+  );
+
+  // Clock and watchdog
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "tb_gva_tx_order: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // Checks
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_gva_tx_order: FAIL %s (cycle %0d)", what, cycle);
+    end
+  endfunction
+
+  // Test knobs
+  int sop_fire_cycle = 0;
+  bit link_up_seen = 1'b1;
+  int ready_percent = 100;
+  int gap_percent = 0;
+  bit link_up = 1'b1;
+  size_code_e max_payload = SIZE_512;
+  bit credit_infinite = 1'b1;
+  bit partner_frozen = 1'b0;
+
+  // Link partner credit model (index 0 PH, 1 PD, 2 NPH, 3 NPD, 4 CPLH, 5 CPLD)
+  int sent[6];
+  int own[6];
+  int limit[6];
+  int window[6] = '{8, 64, 4, 0, 6, 40};
+  int own_history[6][$];
+
+  always_comb begin
+    ctl_txo_credit.ph.limit = 8'(limit[0]);
+    ctl_txo_credit.ph.own_consumed = 8'(own[0]);
+    ctl_txo_credit.ph.infinite = credit_infinite;
+    ctl_txo_credit.pd.limit = 12'(limit[1]);
+    ctl_txo_credit.pd.own_consumed = 12'(own[1]);
+    ctl_txo_credit.pd.infinite = credit_infinite;
+    ctl_txo_credit.nph.limit = 8'(limit[2]);
+    ctl_txo_credit.nph.own_consumed = 8'(own[2]);
+    ctl_txo_credit.nph.infinite = credit_infinite;
+    ctl_txo_credit.npd.limit = 12'(limit[3]);
+    ctl_txo_credit.npd.own_consumed = 12'(own[3]);
+    ctl_txo_credit.npd.infinite = 1'b1;
+    ctl_txo_credit.cplh.limit = 8'(limit[4]);
+    ctl_txo_credit.cplh.own_consumed = 8'(own[4]);
+    ctl_txo_credit.cplh.infinite = credit_infinite;
+    ctl_txo_credit.cpld.limit = 12'(limit[5]);
+    ctl_txo_credit.cpld.own_consumed = 12'(own[5]);
+    ctl_txo_credit.cpld.infinite = credit_infinite;
+    ctl_txo_status = '0;
+    ctl_txo_status.link_up = link_up;
+    ctl_txo_status.bus_master_enable = 1'b1;
+    ctl_txo_status.bdf = 16'hB1D5;
+    ctl_txo_status.max_payload = max_payload;
+    ctl_txo_status.max_read_request = SIZE_512;
+  end
+
+  // Return credits as the partner drains its buffers
+  always @(posedge clk) begin
+    for (int kind = 0; kind < 6; kind++) begin
+      own_history[kind].push_back(own[kind]);
+      if (own_history[kind].size() > OwnWindow) begin
+        void'(own_history[kind].pop_front());
+      end
+      if (!partner_frozen && ($urandom_range(99) < 30)) begin
+        limit[kind] <= sent[kind] + own[kind] + window[kind];
+      end
+    end
+  end
+
+  // Restart flow control after the link comes back
+  task automatic restart_credits();
+    for (int kind = 0; kind < 6; kind++) begin
+      sent[kind]  = 0;
+      own[kind]   = 0;
+      limit[kind] = window[kind];
+      own_history[kind].delete();
+    end
+  endtask
+
+  // Check one send against the partner limit
+  function automatic void check_credit(int kind, int need, string what);
+    int width;
+    int modulus;
+    int room;
+    sent[kind] += need;
+    if (credit_infinite || need == 0) begin
+      return;
+    end
+    width = (kind % 2 == 0) ? 8 : 12;
+    modulus = 1 << width;
+    room = (limit[kind] - (sent[kind] + own_history[kind][0])) % modulus;
+    if (room < 0) begin
+      room += modulus;
+    end
+    check(room <= modulus / 2, $sformatf("%s sent without credit type %0d", what, kind));
+  endfunction
+
+  // Reference queues
+  expect_tlp posted_expect[$];
+  expect_queue np_expect = new();
+  expect_queue cpl_expect[3];
+  size_code_e max_payload_codes[3] = '{SIZE_128, SIZE_256, SIZE_512};
+  int irq_expect_stamp[$];
+  int irq_expect_vector[$];
+  int posted_number = 0;
+  posted_item posted_queue[$];
+  int drops_expected = 0;
+  int drops_seen = 0;
+  int nullified_seen = 0;
+
+  // Header expected for a memory request
+  function automatic logic [127:0] expect_request(
+      logic [63:0] address, int length, logic [3:0] first_be, logic [3:0] last_be, bit write,
+      logic [7:0] tag, logic [2:0] tc, logic [2:0] attr, bit poisoned);
+    logic [31:0] dw[4];
+    bit wide;
+    wide = (address[63:32] != 0);
+    dw[0] = {
+      1'b0,
+      write,
+      wide,
+      5'b00000,
+      1'b0,
+      tc,
+      1'b0,
+      attr[2],
+      2'b00,
+      1'b0,
+      poisoned,
+      attr[1:0],
+      2'b00,
+      10'(length)
+    };
+    dw[1] = {16'hB1D5, tag, last_be, first_be};
+    dw[2] = wide ? address[63:32] : {address[31:2], 2'b00};
+    dw[3] = wide ? {address[31:2], 2'b00} : 32'h0;
+    return {dw[3], dw[2], dw[1], dw[0]};
+  endfunction
+
+  // Header expected for a completion
+  function automatic logic [127:0] expect_completion(gva_cpl_hdr_t hdr);
+    logic [31:0] dw[3];
+    dw[0] = {
+      1'b0,
+      hdr.with_data,
+      1'b0,
+      5'b01010,
+      1'b0,
+      hdr.tc,
+      1'b0,
+      hdr.attr[2],
+      2'b00,
+      1'b0,
+      hdr.poisoned,
+      hdr.attr[1:0],
+      2'b00,
+      hdr.length_dw
+    };
+    dw[1] = {16'hB1D5, hdr.status, hdr.bcm, hdr.byte_count};
+    dw[2] = {hdr.requester_id, hdr.tag, 1'b0, hdr.lower_addr};
+    return {32'h0, dw[2], dw[1], dw[0]};
+  endfunction
+
+  // Split a write the way the specification describes
+  function automatic void expect_posted(posted_item item, int payload_bytes);
+    int limit_dw;
+    int start;
+    int first_beat;
+    limit_dw = payload_bytes / 4;
+    start = 0;
+    first_beat = int'(item.address[3:2]);
+    while (start < item.length) begin
+      expect_tlp tlp;
+      int stop;
+      int boundary;
+      logic [3:0] first_be;
+      logic [3:0] last_be;
+      logic [63:0] address;
+      address = item.address + 64'(start * 4);
+      if (item.length <= limit_dw) begin
+        stop = item.length;
+      end else begin
+        boundary = ((int'(address[11:2]) / limit_dw) + 1) * limit_dw - int'(item.address[11:2]);
+        stop = (boundary < item.length) ? boundary : item.length;
+      end
+      if (item.length <= limit_dw) begin
+        first_be = item.first_be;
+        last_be  = item.last_be;
+      end else begin
+        first_be = (start == 0) ? item.first_be : 4'hF;
+        last_be  = (stop == item.length) ? item.last_be : 4'hF;
+        if (stop - start == 1) begin
+          if (stop == item.length) begin
+            first_be = first_be & item.last_be;
+          end
+          last_be = 4'h0;
+        end
+      end
+      tlp = new();
+      tlp.header =
+          expect_request(address, stop - start, first_be, last_be, 1'b1, 8'h00, 3'd2, 3'b101, 1'b0);
+      for (int beat = (first_beat + start) / 4; beat <= (first_beat + stop - 1) / 4; beat++) begin
+        tlp.data.push_back(item.beats[beat]);
+      end
+      tlp.number   = item.number;
+      tlp.optional = item.cut;
+      posted_expect.push_back(tlp);
+      start = stop;
+    end
+  endfunction
+
+  // Make a posted write and its expectation
+  task automatic add_posted(logic [63:0] address, int length, bit cut, bit marker);
+    posted_item item;
+    int beats;
+    item = new();
+    item.address = address;
+    item.length = length;
+    item.first_be = (length == 1) ? 4'hF : 4'(1 + $urandom_range(14));
+    item.last_be = (length == 1) ? 4'h0 : 4'(8 + $urandom_range(7));
+    item.number = posted_number++;
+    item.last = 1'b1;
+    item.marker = marker;
+    item.cut = cut;
+    beats = (int'(address[3:2]) + length + 3) / 4;
+    for (int beat = 0; beat < beats; beat++) begin
+      item.beats.push_back({$urandom(), $urandom(), $urandom(), 16'(item.number), 16'(beat)});
+    end
+    posted_queue.push_back(item);
+  endtask
+
+  // Random legal write within one 4 KiB page
+  task automatic add_random_posted(int max_bytes, bit allow_cut);
+    logic [63:0] address;
+    int length;
+    length = 1 + $urandom_range(max_bytes / 4 - 1);
+    address = {($urandom_range(1) == 1) ? 32'h0000_0012 : 32'h0, $urandom() & 32'hFFFF_F000};
+    address[11:2] = 10'($urandom_range(1023 - length + 1));
+    add_posted(address, length, allow_cut && ($urandom_range(9) == 0), $urandom_range(7) == 0);
+  endtask
+
+  // Drive posted beats
+  initial begin
+    forever begin
+      posted_item item;
+      int count;
+      bit up;
+      if (posted_queue.size() == 0) begin
+        seal_txo_valid <= 1'b0;
+        while (posted_queue.size() == 0) begin
+          @(posedge clk);
+        end
+      end
+      item  = posted_queue.pop_front();
+      count = item.marker ? 1 : 1 + item.beats.size();
+      if (item.cut && !item.marker) begin
+        count = (item.beats.size() > 1 && $urandom_range(1) == 1) ? item.beats.size() :
+            item.beats.size() + 2;
+      end
+      for (int beat = 0; beat < count; beat++) begin
+        while ($urandom_range(
+            99
+        ) < gap_percent) begin
+          seal_txo_valid <= 1'b0;
+          @(posedge clk);
+        end
+        seal_txo_valid <= 1'b1;
+        seal_txo_beat.sop <= (beat == 0);
+        seal_txo_beat.eop <= (beat == count - 1);
+        seal_txo_beat.nullify <= item.cut && !item.marker && (beat == count - 1);
+        seal_txo_beat.data <= (beat == 0) ? 128'hDEAD : item.beats[(beat-1)%item.beats.size()];
+        if (beat == 0) begin
+          seal_txo_desc <= '0;
+          seal_txo_desc.hdr.kind <= KIND_MWR;
+          seal_txo_desc.hdr.tc <= 3'd2;
+          seal_txo_desc.hdr.attr <= 3'b101;
+          seal_txo_desc.hdr.length_dw <= 10'(item.length);
+          seal_txo_desc.hdr.requester_id <= 16'h0101;
+          seal_txo_desc.hdr.tag <= 8'h5A;
+          seal_txo_desc.hdr.first_be <= item.first_be;
+          seal_txo_desc.hdr.last_be <= item.last_be;
+          seal_txo_desc.hdr.address <= item.address[63:2];
+          seal_txo_desc.pnum <= pnum_t'(item.number);
+          seal_txo_desc.last <= item.last;
+          seal_txo_desc.marker <= item.marker;
+        end
+        do @(negedge clk); while (!(txo_seal_ready && seal_txo_valid));
+        up = link_up_seen;
+        if (beat == 0) begin
+          sop_fire_cycle = cycle;
+        end
+        @(posedge clk);
+        if (beat == 0 && !item.marker && !up) begin
+          drops_expected++;
+        end
+        if (beat == 0 && !item.marker && up) begin
+          expect_posted(item,
+                        (max_payload == SIZE_128) ? 128 : (max_payload == SIZE_256) ? 256 : 512);
+        end
+      end
+    end
+  end
+
+
+  // Link state as the unit samples it
+  always @(posedge clk) begin
+    link_up_seen <= link_up;
+  end
+
+  // Non-posted requests
+  task automatic add_np();
+    expect_tlp tlp;
+    gva_desc_t desc;
+    bit up;
+    desc = '0;
+    desc.hdr.kind = KIND_MRD;
+    desc.hdr.tc = 3'($urandom_range(7));
+    desc.hdr.attr = 3'($urandom_range(7));
+    desc.hdr.length_dw = 10'(1 + $urandom_range(63));
+    desc.hdr.tag = 8'($urandom_range(255));
+    desc.hdr.first_be = 4'hF;
+    desc.hdr.last_be = 4'hF;
+    desc.hdr.address =
+        62'({($urandom_range(1) == 1) ? 32'h0000_0003 : 32'h0, $urandom() & 32'hFFFF_FF00} >> 2);
+    desc.pnum = pnum_t'(posted_number);
+    tlp = new();
+    tlp.header = expect_request(
+        {
+          desc.hdr.address, 2'b00
+        },
+        int'(desc.hdr.length_dw),
+        4'hF,
+        4'hF,
+        1'b0,
+        desc.hdr.tag,
+        desc.hdr.tc,
+        desc.hdr.attr,
+        1'b0
+    );
+    tlp.stamp = posted_number;
+    while ($urandom_range(
+        99
+    ) < gap_percent) begin
+      @(posedge clk);
+    end
+    npt_txo_valid <= 1'b1;
+    npt_txo_desc  <= desc;
+    do @(negedge clk); while (!(txo_npt_ready && npt_txo_valid));
+    up = link_up_seen;
+    @(posedge clk);
+    if (up) begin
+      np_expect.entries.push_back(tlp);
+    end
+    npt_txo_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Completion header of a given source
+  function automatic gva_cpl_hdr_t random_completion(int source, int length);
+    gva_cpl_hdr_t hdr;
+    hdr = '0;
+    hdr.status = CPL_SC;
+    hdr.byte_count = 12'(length * 4);
+    hdr.completer_id = 16'h7777;
+    hdr.requester_id = 16'h0200 + 16'(source);
+    hdr.tag = 8'(source * 64 + $urandom_range(63));
+    hdr.lower_addr = 7'($urandom_range(31) * 4);
+    hdr.length_dw = 10'(length);
+    hdr.tc = 3'($urandom_range(7));
+    hdr.attr = 3'($urandom_range(7));
+    hdr.with_data = (length != 0);
+    return hdr;
+  endfunction
+
+  // Completion stream from the read path
+  task automatic add_cpb(int length);
+    expect_tlp tlp;
+    gva_cpl_hdr_t hdr;
+    int beats;
+    bit up;
+    hdr = random_completion(0, length);
+    tlp = new();
+    tlp.header = expect_completion(hdr);
+    tlp.stamp = posted_number;
+    beats = (length == 0) ? 0 : (int'(hdr.lower_addr[3:2]) + length + 3) / 4;
+    for (int beat = 0; beat < beats; beat++) begin
+      tlp.data.push_back({$urandom(), $urandom(), $urandom(), $urandom()});
+    end
+    for (int beat = 0; beat <= beats; beat++) begin
+      while ($urandom_range(
+          99
+      ) < gap_percent) begin
+        cpb_txo_valid <= 1'b0;
+        @(posedge clk);
+      end
+      cpb_txo_valid <= 1'b1;
+      cpb_txo_beat.sop <= (beat == 0);
+      cpb_txo_beat.eop <= (beat == beats);
+      cpb_txo_beat.nullify <= 1'b0;
+      cpb_txo_beat.data <= (beat == 0) ? 128'h0 : tlp.data[beat-1];
+      if (beat == 0) begin
+        cpb_txo_desc.hdr   <= hdr;
+        cpb_txo_desc.stamp <= pnum_t'(tlp.stamp);
+      end
+      do @(negedge clk); while (!(txo_cpb_ready && cpb_txo_valid));
+      up = link_up_seen;
+      @(posedge clk);
+      if (beat == 0 && up) begin
+        cpl_expect[0].entries.push_back(tlp);
+      end
+    end
+    cpb_txo_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Local completion with up to two DWs
+  task automatic add_local(int source);
+    expect_tlp tlp;
+    gva_local_cpl_t cpl;
+    int length;
+    logic [255:0] placed;
+    bit up;
+    length = $urandom_range(2);
+    cpl = '0;
+    cpl.hdr = random_completion(source, length);
+    cpl.hdr.status = (length == 0) ? CPL_UR : CPL_SC;
+    cpl.stamp = pnum_t'(posted_number);
+    cpl.data = {$urandom(), $urandom()};
+    tlp = new();
+    tlp.header = expect_completion(cpl.hdr);
+    tlp.stamp = posted_number;
+    placed = '0;
+    if (length >= 1) begin
+      placed[32*cpl.hdr.lower_addr[3:2]+:32] = cpl.data[31:0];
+    end
+    if (length == 2) begin
+      placed[32*(int'(cpl.hdr.lower_addr[3:2])+1)+:32] = cpl.data[63:32];
+    end
+    if (length != 0) begin
+      tlp.data.push_back(placed[127:0]);
+    end
+    if (int'(cpl.hdr.lower_addr[3:2]) + length > 4) begin
+      tlp.data.push_back(placed[255:128]);
+    end
+    while ($urandom_range(
+        99
+    ) < gap_percent) begin
+      @(posedge clk);
+    end
+    if (source == 1) begin
+      rxp_txo_cpl_valid <= 1'b1;
+      rxp_txo_cpl <= cpl;
+      do @(negedge clk); while (!(txo_rxp_cpl_ready && rxp_txo_cpl_valid));
+      up = link_up_seen;
+      @(posedge clk);
+      if (up) begin
+        cpl_expect[source].entries.push_back(tlp);
+      end
+      rxp_txo_cpl_valid <= 1'b0;
+      @(posedge clk);
+    end else begin
+      svc_txo_cpl_valid <= 1'b1;
+      svc_txo_cpl <= cpl;
+      do @(negedge clk); while (!(txo_svc_cpl_ready && svc_txo_cpl_valid));
+      up = link_up_seen;
+      @(posedge clk);
+      if (up) begin
+        cpl_expect[source].entries.push_back(tlp);
+      end
+      svc_txo_cpl_valid <= 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  // Interrupt request
+  task automatic add_irq();
+    logic [4:0] vector;
+    int stamp;
+    bit up;
+    vector = 5'($urandom_range(31));
+    stamp  = posted_number;
+    svc_txo_irq_valid  <= 1'b1;
+    svc_txo_irq.vector <= vector;
+    svc_txo_irq.stamp  <= pnum_t'(stamp);
+    do @(negedge clk); while (!(txo_svc_irq_ready && svc_txo_irq_valid));
+    up = link_up_seen;
+    @(posedge clk);
+    if (up) begin
+      irq_expect_stamp.push_back(stamp);
+      irq_expect_vector.push_back(int'(vector));
+    end
+    svc_txo_irq_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Random TX and interrupt ready
+  always @(posedge clk) begin
+    ctl_txo_ready <= ($urandom_range(99) < ready_percent);
+    ctl_txo_irq_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // Every posted expectation with a lower number has left
+  function automatic void check_stamp(int stamp, string what);
+    bit ok;
+    ok = 1'b1;
+    foreach (posted_expect[index]) begin
+      if (!posted_expect[index].optional && posted_expect[index].number < stamp) begin
+        ok = 1'b0;
+      end
+    end
+    foreach (posted_queue[index]) begin
+      if (!posted_queue[index].marker && posted_queue[index].number < stamp) begin
+        ok = 1'b0;
+      end
+    end
+    check(ok, $sformatf("%s with stamp %0d passed a posted write", what, stamp));
+  endfunction
+
+  // Match a posted write
+  function automatic bit posted_take(logic [127:0] header, logic [127:0] data[$]);
+    expect_queue queue;
+    expect_tlp found;
+    bit ok;
+    queue = new();
+    queue.entries = posted_expect;
+    ok = queue.take(header, data, found);
+    posted_expect = queue.entries;
+    return ok;
+  endfunction
+
+  // TX monitor
+  logic [127:0] tx_header;
+  logic [127:0] tx_data[$];
+  bit tx_open = 1'b0;
+  int tx_posted_count = 0;
+  int tx_last_eop_cycle = 0;
+  int tx_first_sop_cycle = 0;
+  int tx_sop_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && txo_ctl_valid && ctl_txo_ready) begin
+      if (txo_ctl_beat.sop) begin
+        check(!tx_open, "sop inside a TLP");
+        tx_open   = 1'b1;
+        tx_header = txo_ctl_beat.data;
+        tx_data.delete();
+        tx_sop_count++;
+        if (tx_sop_count == 1) begin
+          tx_first_sop_cycle = cycle;
+        end
+      end else begin
+        check(tx_open, "data beat outside a TLP");
+        tx_data.push_back(txo_ctl_beat.data);
+      end
+      if (txo_ctl_beat.eop) begin
+        tx_open = 1'b0;
+        tx_last_eop_cycle = cycle;
+        if (txo_ctl_nullify) begin
+          nullified_seen++;
+        end else begin
+          tx_classify();
+        end
+      end
+    end
+    if (rst_n && txo_ctl_irq_valid && ctl_txo_irq_ready) begin
+      check(irq_expect_stamp.size() > 0, "interrupt expected");
+      if (irq_expect_stamp.size() > 0) begin
+        check_stamp(irq_expect_stamp[0], "interrupt");
+        check(int'(txo_ctl_irq_vector) == irq_expect_vector[0], "interrupt vector");
+        void'(irq_expect_stamp.pop_front());
+        void'(irq_expect_vector.pop_front());
+      end
+    end
+    if (rst_n && txo_svc_events[EVENT_LINK_DOWN_DROP]) begin
+      drops_seen++;
+    end
+  end
+
+  // Sort a finished TLP into its queue
+  task automatic tx_classify();
+    expect_tlp found;
+    logic [7:0] fmt_type;
+    int source;
+    fmt_type = tx_header[31:24];
+    if (fmt_type == 8'h40 || fmt_type == 8'h60) begin
+      tx_posted_count++;
+      check_credit(0, 1, "posted");
+      check_credit(1, (int'(tx_header[9:0]) + 3) / 4, "posted");
+      check(posted_take(tx_header, tx_data), "posted write in order");
+    end else if (fmt_type == 8'h00 || fmt_type == 8'h20) begin
+      check_credit(2, 1, "read");
+      if (np_expect.take(tx_header, tx_data, found)) begin
+        passed++;
+        check_stamp(found.stamp, "read");
+      end else begin
+        check(1'b0, "read in order");
+      end
+    end else if (fmt_type == 8'h0A || fmt_type == 8'h4A) begin
+      source = int'(tx_header[79:72]) / 64;
+      check_credit(4, 1, "completion");
+      check_credit(5, (fmt_type == 8'h4A) ? (int'(tx_header[9:0]) + 3) / 4 : 0, "completion");
+      if (source < 3 && cpl_expect[source].take(tx_header, tx_data, found)) begin
+        passed++;
+        check_stamp(found.stamp, "completion");
+      end else begin
+        check(1'b0, $sformatf("completion of source %0d in order", source));
+      end
+    end else begin
+      check(1'b0, $sformatf("unknown TLP type %h", fmt_type));
+    end
+  endtask
+
+  // Wait for the unit to drain
+  task automatic drain(int limit_cycles);
+    int quiet;
+    quiet = 0;
+    for (int step = 0; step < limit_cycles && quiet < 40; step++) begin
+      @(posedge clk);
+      if (posted_queue.size() == 0 && !seal_txo_valid && !npt_txo_valid && !cpb_txo_valid &&
+          !rxp_txo_cpl_valid && !svc_txo_cpl_valid && !svc_txo_irq_valid && !txo_ctl_valid &&
+          !txo_ctl_irq_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  // Everything mandatory has left
+  task automatic check_empty(string phase);
+    int mandatory;
+    mandatory = 0;
+    foreach (posted_expect[index]) begin
+      mandatory += posted_expect[index].optional ? 0 : 1;
+    end
+    check(mandatory == 0, $sformatf("%s: %0d posted writes never left", phase, mandatory));
+    check(np_expect.entries.size() == 0, $sformatf(
+          "%s: %0d reads never left", phase, np_expect.entries.size()));
+    for (int source = 0; source < 3; source++) begin
+      check(cpl_expect[source].entries.size() == 0, $sformatf(
+            "%s: completions of source %0d never left", phase, source));
+    end
+    check(irq_expect_stamp.size() == 0, $sformatf("%s: interrupts never left", phase));
+    posted_expect.delete();
+  endtask
+
+  // Mixed traffic of every class
+  task automatic mixed_traffic(int count, int max_bytes, bit allow_cut);
+    fork
+      begin
+        for (int index = 0; index < count; index++) begin
+          add_random_posted(max_bytes, allow_cut);
+          while (posted_queue.size() > 4) begin
+            @(posedge clk);
+          end
+        end
+      end
+      begin
+        for (int index = 0; index < count / 4; index++) begin
+          add_np();
+          repeat ($urandom_range(20)) @(posedge clk);
+        end
+      end
+      begin
+        for (int index = 0; index < count / 6; index++) begin
+          add_cpb($urandom_range(40));
+          repeat ($urandom_range(20)) @(posedge clk);
+        end
+      end
+      begin
+        for (int index = 0; index < count / 6; index++) begin
+          add_local(1 + $urandom_range(1));
+          repeat ($urandom_range(20)) @(posedge clk);
+        end
+      end
+      begin
+        for (int index = 0; index < count / 10; index++) begin
+          add_irq();
+          repeat ($urandom_range(40)) @(posedge clk);
+        end
+      end
+    join
+  endtask
+
+  // Count posted TLPs that leave while credits are held
+  task automatic credit_step(int hold_cycles, int expected, string what);
+    int start_count;
+    start_count = tx_posted_count;
+    repeat (hold_cycles) @(posedge clk);
+    check(tx_posted_count - start_count == expected, $sformatf(
+          "%s: %0d posted sent, %0d expected", what, tx_posted_count - start_count, expected));
+  endtask
+
+  // Directed credit test with own consumption
+  task automatic credit_test(string phase);
+    $display("tb_gva_tx_order: credits (%s), sent PH %0d PD %0d", phase, sent[0], sent[1]);
+    drain(2000);
+    credit_infinite = 1'b0;
+    partner_frozen  = 1'b1;
+    @(posedge clk);
+    own[0] += 5;
+    own[1] += 37;
+    limit[0] = sent[0] + own[0] + 3;
+    limit[1] = sent[1] + own[1] + 1000;
+    for (int index = 0; index < 6; index++) begin
+      add_posted(64'h0000_0000_4000_1000 + 64'(index * 256), 64, 1'b0, 1'b0);
+    end
+    credit_step(200, 3, "header credits");
+    own[0] += 2;
+    limit[0] += 3;
+    credit_step(100, 1, "own header consumption");
+    own[1] += 20;
+    limit[0] += 10;
+    limit[1] = sent[1] + own[1] + 16;
+    credit_step(100, 1, "data credits");
+    limit[1] += 32;
+    credit_step(100, 1, "data credits raised");
+    own_history[0].delete();
+    own_history[1].delete();
+    repeat (OwnWindow) @(posedge clk);
+    partner_frozen = 1'b0;
+    drain(2000);
+    check_empty(phase);
+  endtask
+
+  // Sequence of tests
+  initial begin
+    rst_n = 1'b0;
+    for (int source = 0; source < 3; source++) begin
+      cpl_expect[source] = new();
+    end
+    restart_credits();
+    repeat (5) @(posedge clk);
+    check(
+        !txo_seal_ready && !txo_npt_ready && !txo_cpb_ready && !txo_rxp_cpl_ready &&
+          !txo_svc_cpl_ready && !txo_svc_irq_ready,
+        "no ready in reset");
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    $display("tb_gva_tx_order: first-beat latency");
+    add_posted(64'h0000_0000_8000_0000, 64, 1'b0, 1'b0);
+    do @(negedge clk); while (!txo_ctl_valid);
+    $display("tb_gva_tx_order: first beat taken %0d cycles after the sop", cycle - sop_fire_cycle);
+    check(cycle - sop_fire_cycle <= 4, "first beat within 4 cycles");
+    drain(500);
+    check_empty("latency");
+
+    $display("tb_gva_tx_order: back-to-back 256-byte writes");
+    tx_sop_count = 0;
+    for (int index = 0; index < 8; index++) begin
+      add_posted(64'h0000_0000_9000_0000 + 64'(index * 256), 64, 1'b0, 1'b0);
+    end
+    drain(1000);
+    $display("tb_gva_tx_order: 8 writes in %0d cycles", tx_last_eop_cycle - tx_first_sop_cycle + 1);
+    check(tx_last_eop_cycle - tx_first_sop_cycle + 1 == 8 * 17, "no idle beat between writes");
+    check_empty("throughput");
+
+    credit_test("fresh counters");
+
+    credit_infinite = 1'b0;
+    ready_percent = 70;
+    gap_percent = 20;
+    foreach (max_payload_codes[index]) begin
+      max_payload = max_payload_codes[index];
+      repeat (4) @(posedge clk);
+      $display("tb_gva_tx_order: splits at max payload %0d", 128 << index);
+      mixed_traffic(150, 512, 1'b0);
+      drain(20000);
+      check_empty($sformatf("split %0d", 128 << index));
+    end
+
+    $display("tb_gva_tx_order: nullify and markers with random ready");
+    ready_percent = 50;
+    mixed_traffic(300, 256, 1'b1);
+    drain(20000);
+    check_empty("nullify");
+
+    credit_test("wrapped counters");
+
+    $display("tb_gva_tx_order: link down in mid-TLP");
+    ready_percent = 80;
+    gap_percent   = 5;
+    fork
+      mixed_traffic(120, 512, 1'b0);
+      begin
+        repeat (300) @(posedge clk);
+        while (!(txo_ctl_valid && !txo_ctl_beat.sop)) begin
+          @(posedge clk);
+        end
+        link_up = 1'b0;
+        repeat (2) @(posedge clk);
+        foreach (posted_expect[index]) posted_expect[index].optional = 1'b1;
+        np_expect.entries.delete();
+        for (int source = 0; source < 3; source++) cpl_expect[source].entries.delete();
+        irq_expect_stamp.delete();
+        irq_expect_vector.delete();
+        repeat (200) @(posedge clk);
+        restart_credits();
+        link_up = 1'b1;
+      end
+    join
+    drain(20000);
+    $display("tb_gva_tx_order: %0d dropped while down, %0d counted, %0d nullified", drops_expected,
+             drops_seen, nullified_seen);
+    check(drops_expected > 0 && drops_expected == drops_seen, "link-down drops counted");
+    check_empty("link down");
+    mixed_traffic(100, 256, 1'b0);
+    drain(20000);
+    check_empty("after link up");
+
+    $display("tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
+    end
+    $finish;
+  end
+
+endmodule

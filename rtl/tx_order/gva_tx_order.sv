@@ -1,0 +1,610 @@
+// TX orderer of one side
+
+module gva_tx_order
+  import gva_pkg::*;
+  import gva_tx_order_pkg::*;
+#(
+    // Both sides build the same logic; the parameter keeps the unit interface uniform
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit SIDE_IS_HOST = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            seal_txo_valid,
+    input  gva_beat_t                       seal_txo_beat,
+    input  gva_desc_t                       seal_txo_desc,
+    output logic                            txo_seal_ready,
+    input  logic                            npt_txo_valid,
+    input  gva_desc_t                       npt_txo_desc,
+    output logic                            txo_npt_ready,
+    input  logic                            cpb_txo_valid,
+    input  gva_beat_t                       cpb_txo_beat,
+    input  gva_cpl_desc_t                   cpb_txo_desc,
+    output logic                            txo_cpb_ready,
+    input  logic                            rxp_txo_cpl_valid,
+    input  gva_local_cpl_t                  rxp_txo_cpl,
+    output logic                            txo_rxp_cpl_ready,
+    input  logic                            svc_txo_cpl_valid,
+    input  gva_local_cpl_t                  svc_txo_cpl,
+    output logic                            txo_svc_cpl_ready,
+    input  logic                            svc_txo_irq_valid,
+    input  gva_irq_t                        svc_txo_irq,
+    output logic                            txo_svc_irq_ready,
+    output logic                            txo_ctl_valid,
+    output gva_beat_t                       txo_ctl_beat,
+    output logic                            txo_ctl_nullify,
+    input  logic                            ctl_txo_ready,
+    output logic                            txo_ctl_irq_valid,
+    output logic             [VECTOR_W-1:0] txo_ctl_irq_vector,
+    input  logic                            ctl_txo_irq_ready,
+    // NPD is never needed because forwarded reads carry no data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gva_tx_credit_t                  ctl_txo_credit,
+    input  gva_link_status_t                ctl_txo_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output pnum_t                           txo_pnum_done,
+    output gva_events_t                     txo_svc_events
+);
+
+  localparam int unsigned OutSlots = 3;
+
+  typedef enum logic [1:0] {
+    STREAM_NONE,
+    STREAM_POSTED,
+    STREAM_CPB,
+    STREAM_LOCAL
+  } stream_e;
+
+  typedef enum logic [1:0] {
+    CLASS_POSTED,
+    CLASS_CPL,
+    CLASS_NP
+  } class_e;
+
+  typedef enum logic [1:0] {
+    CPL_CPB,
+    CPL_RXP,
+    CPL_SVC
+  } cpl_source_e;
+
+  // Link and reset state
+  logic active_q;
+  logic link_up_q;
+  logic link_up_prev_q;
+  logic link_down;
+  logic link_fall;
+  size_code_e max_payload_q;
+  bdf_t bdf_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q       <= 1'b0;
+      link_up_q      <= 1'b0;
+      link_up_prev_q <= 1'b0;
+      max_payload_q  <= SIZE_128;
+      bdf_q          <= '0;
+    end else begin
+      active_q       <= 1'b1;
+      link_up_q      <= ctl_txo_status.link_up;
+      link_up_prev_q <= link_up_q;
+      max_payload_q  <= ctl_txo_status.max_payload;
+      bdf_q          <= ctl_txo_status.bdf;
+    end
+  end
+
+  assign link_down = !link_up_q;
+  assign link_fall = link_down && link_up_prev_q;
+
+  // Posted queue
+  logic posted_head_valid;
+  gva_txo_req_t posted_head_req;
+  logic [DATA_CREDIT_W-1:0] posted_head_credits;
+  logic posted_data_valid;
+  logic posted_data_eop;
+  logic posted_data_nullify;
+  logic posted_data_retire;
+  logic [DATA_CREDIT_W-1:0] posted_data_credits;
+  logic [DATA_W-1:0] posted_ram_data;
+  pnum_t pnum_issued;
+  logic posted_drop_event;
+  // Queue levels are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] posted_desc_count;
+  logic [6:0] posted_data_count;
+  logic [4:0] np_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic grant_posted;
+  logic issue_posted_data;
+
+  gva_tx_order_posted #(
+      .DESC_DEPTH(4),
+      .DATA_DEPTH(64)
+  ) u_posted (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active             (active_q),
+      .link_down          (link_down),
+      .max_payload        (max_payload_q),
+      .seal_txo_valid     (seal_txo_valid),
+      .seal_txo_beat      (seal_txo_beat),
+      .seal_txo_desc      (seal_txo_desc),
+      .txo_seal_ready     (txo_seal_ready),
+      .posted_head_valid  (posted_head_valid),
+      .posted_head_req    (posted_head_req),
+      .posted_head_credits(posted_head_credits),
+      .sched_head_take    (grant_posted),
+      .posted_data_valid  (posted_data_valid),
+      .posted_data_eop    (posted_data_eop),
+      .posted_data_nullify(posted_data_nullify),
+      .posted_data_retire (posted_data_retire),
+      .posted_data_credits(posted_data_credits),
+      .sched_data_take    (issue_posted_data),
+      .posted_ram_data    (posted_ram_data),
+      .posted_pnum_issued (pnum_issued),
+      .posted_drop_event  (posted_drop_event),
+      .posted_desc_count  (posted_desc_count),
+      .posted_data_count  (posted_data_count)
+  );
+
+  // Non-posted queue
+  logic np_head_valid;
+  gva_txo_req_t np_head_req;
+  pnum_t np_head_stamp;
+  logic grant_np;
+
+  gva_tx_order_np #(
+      .DEPTH(16)
+  ) u_np (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .active       (active_q),
+      .link_down    (link_down),
+      .npt_txo_valid(npt_txo_valid),
+      .npt_txo_desc (npt_txo_desc),
+      .txo_npt_ready(txo_npt_ready),
+      .np_head_valid(np_head_valid),
+      .np_head_req  (np_head_req),
+      .np_head_stamp(np_head_stamp),
+      .sched_np_take(grant_np),
+      .np_count     (np_count)
+  );
+
+  // Consumed credits
+  logic [HDR_CREDIT_W-1:0] consumed_ph_q;
+  logic [DATA_CREDIT_W-1:0] consumed_pd_q;
+  logic [HDR_CREDIT_W-1:0] consumed_nph_q;
+  logic [HDR_CREDIT_W-1:0] consumed_cplh_q;
+  logic [DATA_CREDIT_W-1:0] consumed_cpld_q;
+
+  // Completion candidates
+  logic [DATA_CREDIT_W-1:0] cpb_credits;
+  logic [DATA_CREDIT_W-1:0] rxp_credits;
+  logic [DATA_CREDIT_W-1:0] svc_credits;
+  logic cpb_drop_q;
+  logic cpb_open_q;
+  logic posted_ok;
+  logic np_ok;
+  logic cpb_ok;
+  logic rxp_ok;
+  logic svc_ok;
+  logic cpl_ok;
+  cpl_source_e cpl_pick;
+  cpl_source_e cpl_last_q;
+  class_e class_pick;
+  class_e class_last_q;
+  logic class_any;
+
+  assign cpb_credits = cpb_txo_desc.hdr.with_data ? data_credits(
+      full_length(cpb_txo_desc.hdr.length_dw)
+  ) : '0;
+  assign rxp_credits = DATA_CREDIT_W'(rxp_txo_cpl.hdr.with_data);
+  assign svc_credits = DATA_CREDIT_W'(svc_txo_cpl.hdr.with_data);
+
+  // Admit by credit and stamp
+  assign posted_ok = posted_head_valid && header_credit_fits(
+      ctl_txo_credit.ph, consumed_ph_q, HDR_CREDIT_W'(1)
+  ) && data_credit_fits(
+      ctl_txo_credit.pd, consumed_pd_q, posted_head_credits
+  );
+  assign np_ok = np_head_valid && pnum_reached(
+      pnum_issued, np_head_stamp
+  ) && header_credit_fits(
+      ctl_txo_credit.nph, consumed_nph_q, HDR_CREDIT_W'(1)
+  );
+  assign cpb_ok = cpb_txo_valid && cpb_txo_beat.sop && !cpb_drop_q && !cpb_open_q && pnum_reached(
+      pnum_issued, cpb_txo_desc.stamp
+  ) && header_credit_fits(
+      ctl_txo_credit.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+  ) && data_credit_fits(
+      ctl_txo_credit.cpld, consumed_cpld_q, cpb_credits
+  );
+  assign rxp_ok = rxp_txo_cpl_valid && pnum_reached(
+      pnum_issued, rxp_txo_cpl.stamp
+  ) && header_credit_fits(
+      ctl_txo_credit.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+  ) && data_credit_fits(
+      ctl_txo_credit.cpld, consumed_cpld_q, rxp_credits
+  );
+  assign svc_ok = svc_txo_cpl_valid && pnum_reached(
+      pnum_issued, svc_txo_cpl.stamp
+  ) && header_credit_fits(
+      ctl_txo_credit.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+  ) && data_credit_fits(
+      ctl_txo_credit.cpld, consumed_cpld_q, svc_credits
+  );
+  assign cpl_ok = cpb_ok || rxp_ok || svc_ok;
+
+  // Rotate among completion sources
+  always_comb begin
+    cpl_pick = CPL_CPB;
+    unique case (cpl_last_q)
+      CPL_CPB: cpl_pick = rxp_ok ? CPL_RXP : svc_ok ? CPL_SVC : CPL_CPB;
+      CPL_RXP: cpl_pick = svc_ok ? CPL_SVC : cpb_ok ? CPL_CPB : CPL_RXP;
+      default: cpl_pick = cpb_ok ? CPL_CPB : rxp_ok ? CPL_RXP : CPL_SVC;
+    endcase
+  end
+
+  // Rotate among classes
+  always_comb begin
+    class_pick = CLASS_POSTED;
+    unique case (class_last_q)
+      CLASS_POSTED: class_pick = cpl_ok ? CLASS_CPL : np_ok ? CLASS_NP : CLASS_POSTED;
+      CLASS_CPL:    class_pick = np_ok ? CLASS_NP : posted_ok ? CLASS_POSTED : CLASS_CPL;
+      default:      class_pick = posted_ok ? CLASS_POSTED : cpl_ok ? CLASS_CPL : CLASS_NP;
+    endcase
+  end
+
+  assign class_any = posted_ok || np_ok || cpl_ok;
+
+  // Issue slot
+  stream_e stream_q;
+  cpl_source_e local_source_q;
+  logic [1:0] local_beat_q;
+  logic [1:0] local_beats_q;
+  logic [1:0] out_count;
+  logic stage_valid_q;
+  gva_txo_stage_t stage_q;
+  gva_txo_stage_t stage_next;
+  logic issue_room;
+  logic grant;
+  logic grant_cpb;
+  logic grant_rxp;
+  logic grant_svc;
+  logic issue_cpb_data;
+  logic issue_local_data;
+  logic local_done;
+  // Only the header of the granted local completion is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  gva_local_cpl_t local_cpl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gva_local_cpl_t stream_cpl;
+  logic [2*DATA_W-1:0] stream_payload;
+  logic [1:0] local_grant_beats;
+
+  assign issue_room = active_q && !link_down &&
+      ({1'b0, out_count} + 3'(stage_valid_q) < 3'(OutSlots));
+  assign grant = issue_room && (stream_q == STREAM_NONE) && class_any;
+  assign grant_posted = grant && (class_pick == CLASS_POSTED);
+  assign grant_np = grant && (class_pick == CLASS_NP);
+  assign grant_cpb = grant && (class_pick == CLASS_CPL) && (cpl_pick == CPL_CPB);
+  assign grant_rxp = grant && (class_pick == CLASS_CPL) && (cpl_pick == CPL_RXP);
+  assign grant_svc = grant && (class_pick == CLASS_CPL) && (cpl_pick == CPL_SVC);
+  assign issue_posted_data = issue_room && (stream_q == STREAM_POSTED) && posted_data_valid;
+  assign issue_cpb_data = issue_room && (stream_q == STREAM_CPB) && cpb_txo_valid;
+  assign issue_local_data = issue_room && (stream_q == STREAM_LOCAL);
+  assign local_cpl = grant_rxp ? rxp_txo_cpl : svc_txo_cpl;
+  assign local_grant_beats = local_beats(local_cpl.hdr);
+  assign stream_cpl = (local_source_q == CPL_RXP) ? rxp_txo_cpl : svc_txo_cpl;
+  assign stream_payload = local_payload(stream_cpl);
+  assign local_done = issue_local_data && (local_beat_q == local_beats_q);
+
+  // Input handshakes of the completion sources
+  assign txo_cpb_ready = active_q && (link_down || cpb_drop_q || grant_cpb || issue_cpb_data);
+  assign txo_rxp_cpl_ready = active_q && (link_down ||
+      (grant_rxp && local_grant_beats == 2'd0) || (local_done && local_source_q == CPL_RXP));
+  assign txo_svc_cpl_ready = active_q && (link_down ||
+      (grant_svc && local_grant_beats == 2'd0) || (local_done && local_source_q == CPL_SVC));
+
+  // Build the issued beat
+  always_comb begin
+    stage_next = '0;
+    if (grant_posted) begin
+      stage_next.sop  = 1'b1;
+      stage_next.data = request_header(posted_head_req, 1'b1, bdf_q);
+    end else if (grant_np) begin
+      stage_next.sop  = 1'b1;
+      stage_next.eop  = 1'b1;
+      stage_next.data = request_header(np_head_req, 1'b0, bdf_q);
+    end else if (grant_cpb) begin
+      stage_next.sop  = 1'b1;
+      stage_next.eop  = cpb_txo_beat.eop;
+      stage_next.data = completion_header(cpb_txo_desc.hdr, bdf_q);
+    end else if (grant_rxp || grant_svc) begin
+      stage_next.sop  = 1'b1;
+      stage_next.eop  = (local_grant_beats == 2'd0);
+      stage_next.data = completion_header(local_cpl.hdr, bdf_q);
+    end else if (issue_posted_data) begin
+      stage_next.from_ram = 1'b1;
+      stage_next.eop      = posted_data_eop;
+      stage_next.nullify  = posted_data_eop && posted_data_nullify;
+      stage_next.retire   = posted_data_retire;
+    end else if (issue_cpb_data) begin
+      stage_next.eop     = cpb_txo_beat.eop;
+      stage_next.nullify = cpb_txo_beat.eop && cpb_txo_beat.nullify;
+      stage_next.data    = cpb_txo_beat.data;
+    end else if (issue_local_data) begin
+      stage_next.eop = (local_beat_q == local_beats_q);
+      stage_next.data = (local_beat_q == 2'd1) ? stream_payload[DATA_W-1:0] :
+          stream_payload[2*DATA_W-1:DATA_W];
+    end
+  end
+
+  // Stream and arbitration state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_q       <= STREAM_NONE;
+      local_source_q <= CPL_RXP;
+      local_beat_q   <= '0;
+      local_beats_q  <= '0;
+      class_last_q   <= CLASS_NP;
+      cpl_last_q     <= CPL_SVC;
+      stage_valid_q  <= 1'b0;
+    end else if (link_down) begin
+      stream_q      <= STREAM_NONE;
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= grant || issue_posted_data || issue_cpb_data || issue_local_data;
+      if (grant) begin
+        class_last_q <= class_pick;
+      end
+      if (grant && class_pick == CLASS_CPL) begin
+        cpl_last_q <= cpl_pick;
+      end
+      if (grant_posted) begin
+        stream_q <= STREAM_POSTED;
+      end else if (grant_cpb && !cpb_txo_beat.eop) begin
+        stream_q <= STREAM_CPB;
+      end else if ((grant_rxp || grant_svc) && local_grant_beats != 2'd0) begin
+        stream_q       <= STREAM_LOCAL;
+        local_source_q <= cpl_pick;
+        local_beat_q   <= 2'd1;
+        local_beats_q  <= local_grant_beats;
+      end else if (issue_posted_data && posted_data_eop) begin
+        stream_q <= STREAM_NONE;
+      end else if (issue_cpb_data && cpb_txo_beat.eop) begin
+        stream_q <= STREAM_NONE;
+      end else if (issue_local_data) begin
+        local_beat_q <= local_beat_q + 1'b1;
+        if (local_done) begin
+          stream_q <= STREAM_NONE;
+        end
+      end
+    end
+  end
+
+  // Issue stage register
+  always_ff @(posedge clk) begin
+    if (grant || issue_posted_data || issue_cpb_data || issue_local_data) begin
+      stage_q <= stage_next;
+    end
+  end
+
+  // Completion stream framing, so that a flushed TLP is discarded to its end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpb_open_q <= 1'b0;
+      cpb_drop_q <= 1'b0;
+    end else begin
+      if (cpb_txo_valid && txo_cpb_ready) begin
+        cpb_open_q <= !cpb_txo_beat.eop;
+      end
+      if (cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.eop) begin
+        cpb_drop_q <= 1'b0;
+      end else if (link_down && (cpb_open_q || (cpb_txo_valid && txo_cpb_ready))) begin
+        cpb_drop_q <= 1'b1;
+      end
+    end
+  end
+
+  // Count consumed credits, returning those of a nullified posted write
+  logic refund_posted;
+  assign refund_posted = issue_posted_data && posted_data_eop && posted_data_nullify;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consumed_ph_q   <= '0;
+      consumed_pd_q   <= '0;
+      consumed_nph_q  <= '0;
+      consumed_cplh_q <= '0;
+      consumed_cpld_q <= '0;
+    end else if (link_down) begin
+      consumed_ph_q   <= '0;
+      consumed_pd_q   <= '0;
+      consumed_nph_q  <= '0;
+      consumed_cplh_q <= '0;
+      consumed_cpld_q <= '0;
+    end else begin
+      if (grant_posted) begin
+        consumed_ph_q <= consumed_ph_q + 1'b1;
+        consumed_pd_q <= consumed_pd_q + posted_head_credits;
+      end else if (refund_posted) begin
+        consumed_ph_q <= consumed_ph_q - 1'b1;
+        consumed_pd_q <= consumed_pd_q - posted_data_credits;
+      end
+      if (grant_np) begin
+        consumed_nph_q <= consumed_nph_q + 1'b1;
+      end
+      if (grant_cpb || grant_rxp || grant_svc) begin
+        consumed_cplh_q <= consumed_cplh_q + 1'b1;
+      end
+      if (grant_cpb) begin
+        consumed_cpld_q <= consumed_cpld_q + cpb_credits;
+      end else if (grant_rxp || grant_svc) begin
+        consumed_cpld_q <= consumed_cpld_q + DATA_CREDIT_W'(local_cpl.hdr.with_data);
+      end
+    end
+  end
+
+  // Output queue
+  gva_txo_out_t landing;
+  gva_txo_out_t fifo_head;
+  gva_txo_out_t out_q;
+  logic landing_valid;
+  logic fifo_valid;
+  logic fifo_push;
+  logic fifo_pop;
+  logic [1:0] fifo_count;
+  logic out_valid_q;
+  logic out_fire;
+  logic out_free;
+  logic abort_pending_q;
+  logic tx_open_q;
+  logic load_abort;
+  logic load_fifo;
+  logic load_landing;
+
+  assign landing_valid = stage_valid_q && !link_down;
+  always_comb begin
+    landing.sop     = stage_q.sop;
+    landing.eop     = stage_q.eop;
+    landing.nullify = stage_q.nullify;
+    landing.retire  = stage_q.retire;
+    landing.data    = stage_q.from_ram ? posted_ram_data : stage_q.data;
+  end
+
+  assign out_fire = out_valid_q && ctl_txo_ready;
+  assign out_free = !out_valid_q || out_fire;
+  assign load_abort = out_free && abort_pending_q;
+  assign load_fifo = out_free && !abort_pending_q && !link_down && fifo_valid;
+  assign load_landing = out_free && !abort_pending_q && !fifo_valid && landing_valid;
+  assign fifo_pop = load_fifo;
+  assign fifo_push = landing_valid && !load_landing;
+  assign out_count = fifo_count + 2'(out_valid_q);
+
+  gva_fifo #(
+      .WIDTH($bits(gva_txo_out_t)),
+      .DEPTH(2)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (link_down),
+      .push_valid(fifo_push),
+      // Room is guaranteed by the issue slot count
+      /* verilator lint_off PINCONNECTEMPTY */
+      .push_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data (landing),
+      .pop_valid (fifo_valid),
+      .pop_ready (fifo_pop),
+      .pop_data  (fifo_head),
+      .count     (fifo_count)
+  );
+
+  // Output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+    end else begin
+      if (load_abort) begin
+        out_valid_q <= 1'b1;
+        out_q       <= '{sop: 1'b0, eop: 1'b1, nullify: 1'b1, retire: 1'b0, data: '0};
+      end else if (load_fifo) begin
+        out_valid_q <= 1'b1;
+        out_q       <= fifo_head;
+      end else if (load_landing) begin
+        out_valid_q <= 1'b1;
+        out_q       <= landing;
+      end else if (out_fire) begin
+        out_valid_q <= 1'b0;
+      end
+      if (link_down && !load_abort) begin
+        out_q.retire <= 1'b0;
+      end
+    end
+  end
+
+  // End a started TLP with nullify when the link drops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_open_q       <= 1'b0;
+      abort_pending_q <= 1'b0;
+    end else begin
+      if (out_fire) begin
+        tx_open_q <= !out_q.eop;
+      end
+      if (link_fall) begin
+        abort_pending_q <= out_valid_q ? !out_q.eop : tx_open_q;
+      end else if (load_abort) begin
+        abort_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  assign txo_ctl_valid        = out_valid_q;
+  assign txo_ctl_beat.data    = out_q.data;
+  assign txo_ctl_beat.sop     = out_q.sop;
+  assign txo_ctl_beat.eop     = out_q.eop;
+  assign txo_ctl_beat.nullify = out_q.nullify;
+  assign txo_ctl_nullify      = out_q.nullify;
+
+  // Numbers of posted writes still on their way out
+  logic  retire_valid;
+  pnum_t retire_head;
+
+  gva_fifo #(
+      .WIDTH(PNUM_W),
+      .DEPTH(4)
+  ) u_retire_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (link_down),
+      .push_valid(issue_posted_data && posted_data_retire),
+      // Room is guaranteed by the issue slot count
+      /* verilator lint_off PINCONNECTEMPTY */
+      .push_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data (pnum_issued),
+      .pop_valid (retire_valid),
+      .pop_ready (out_fire && out_q.retire),
+      .pop_data  (retire_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign txo_pnum_done = retire_valid ? retire_head : pnum_issued;
+
+  // Interrupt requests
+  logic irq_valid_q;
+  logic [VECTOR_W-1:0] irq_vector_q;
+  logic irq_take;
+
+  assign txo_svc_irq_ready = active_q && (link_down || (!irq_valid_q && pnum_reached(
+      txo_pnum_done, svc_txo_irq.stamp
+  )));
+  assign irq_take = svc_txo_irq_valid && txo_svc_irq_ready && !link_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_valid_q  <= 1'b0;
+      irq_vector_q <= '0;
+    end else if (irq_take) begin
+      irq_valid_q  <= 1'b1;
+      irq_vector_q <= svc_txo_irq.vector;
+    end else if (ctl_txo_irq_ready) begin
+      irq_valid_q <= 1'b0;
+    end
+  end
+
+  assign txo_ctl_irq_valid  = irq_valid_q;
+  assign txo_ctl_irq_vector = irq_vector_q;
+
+  // Events
+  always_comb begin
+    txo_svc_events = '0;
+    txo_svc_events[EVENT_LINK_DOWN_DROP] = posted_drop_event;
+  end
+
+endmodule
