@@ -44,12 +44,13 @@ def sim_command(test, build):
     if test["random_init"]:
         option = os.environ["SIM_RANDOM_INIT_OPT"].format(seed=test["seed"], dut="gva_bridge")
         command += shlex.split(option)
-    return command + test["plusargs"]
+    return command + [f"+seed={test['seed']}"] + test["plusargs"]
 
 
 def verilator_build(filelist, top, build):
     folder = os.path.join(build, "vlt", top)
     binary = os.path.join(folder, "V" + top)
+    os.makedirs(folder, exist_ok=True)
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-j", "4", "--x-assign", "unique", "--x-initial", "unique",
                "-f", filelist, "--top-module", top, "-Mdir", folder, "-o", "V" + top]
@@ -67,7 +68,8 @@ def run_one(test, build, timeout, binaries):
         binary = binaries.get((test["filelist"], test["top"]))
         if binary is None:
             return test, False, "Verilator build failed", 0.0
-        command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2"] + test["plusargs"]
+        command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
+                   f"+seed={test['seed']}"] + test["plusargs"]
     start = time.time()
     try:
         with open(log, "w") as out:
@@ -97,6 +99,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
+    for name in ("SIM_CMD", "SIM_TOP_OPT", "SIM_SEED_OPT", "SIM_RANDOM_INIT_OPT"):
+        if name not in os.environ:
+            sys.exit(f"regress: {name} is not set; run the tests through make")
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
     tests = parse_list(args.list, args.only)
     if not tests:

@@ -1,3 +1,5 @@
 `verilator_config
 // The package carries sizes for units that some builds leave out
 lint_off -rule UNUSEDPARAM -file "*/gva_pkg.sv"
+// A RAM narrower than its macro leaves the top read bits of the last column unused
+lint_off -rule UNUSEDSIGNAL -file "*/gva_ram_*.sv" -match "*read_data_padded*"
