@@ -29,9 +29,9 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"valid|ready|state|count|enable|flush|credit|pnum|last|sop|eop|\bif\b|case|full|empty|grant|busy|"
+    r"valid|ready|state|count|enable|flush|credit|pnum|last|sop|eop|\bif\b|case|grant|busy|"
     r"timeout|tag|link|stall|hold|done|pending|fire|select")
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|package|localparam|parameter|typedef|input|output|"
+SKIP = re.compile(r"^\s*(//|.*rst_n|import|module|endmodule|package|localparam|parameter|typedef|input|output|"
                   r"assert|assume|cover|\)|\(|`)")
 
 HEADER = ("# Deliberate test bugs: each row is one planted fault, applied only to a copy of the RTL.\n"
