@@ -1,0 +1,5 @@
+rtl/common/gva_pkg.sv
+rtl/common/gva_clock_gate.sv
+-f rtl/svc/gva_svc.f
+dv/sva/gva_svc_sva.sv
+dv/unit/svc/tb_gva_svc.sv

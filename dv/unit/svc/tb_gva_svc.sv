@@ -1,0 +1,730 @@
+// Register service testbench
+module tb_gva_svc;
+  import gva_pkg::*;
+  import gva_svc_pkg::*;
+
+  localparam int unsigned ENCLAVE = 0;
+  localparam int unsigned HOST = 1;
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam pnum_t STAMP_SEEN_BY_ENCLAVE = 12'h123;
+  localparam pnum_t STAMP_SEEN_BY_HOST = 12'h456;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert reset with an edge so that every flop sees it
+  initial #1 rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Stimulus, driven on the falling edge
+  logic             req_valid[2];
+  gva_reg_req_t     req      [2];
+  logic             req_ready[2];
+  logic             cpl_valid[2];
+  gva_local_cpl_t   cpl      [2];
+  logic             cpl_ready[2];
+  logic             irq_valid[2];
+  gva_irq_t         irq      [2];
+  logic             irq_ready[2];
+  gva_link_status_t status   [2];
+  gva_events_t      events   [2] [NUM_EVENT_SOURCES];
+  gva_error_log_t   rxp_error[2];
+  gva_error_log_t   npt_error[2];
+
+  // Cross-side wires
+  logic [NUM_DOORBELLS-1:0] ring_eh, ring_he;
+  svc_word_write_t message_eh, message_he, scratch_write_eh, scratch_write_he;
+  svc_scratchpads_t scratch_eh, scratch_he;
+  svc_counters_t counters_eh, counters_he;
+  gva_xlate_cfg_t enclave_cfg, host_cfg, unused_cfg_enclave, unused_cfg_host;
+  logic tick_us, unused_tick;
+  logic [15:0] timeout_us, unused_timeout;
+
+  // Table ports
+  logic table_valid[3];
+  gva_table_req_t table_req[3];
+  logic table_ready[3];
+  logic table_rsp_valid[3];
+  logic [31:0] table_rdata[3];
+  logic unused_valid[3];
+  gva_table_req_t unused_req[3];
+
+  localparam int unsigned PORT_ENCLAVE = 0;
+  localparam int unsigned PORT_HOST = 1;
+  localparam int unsigned PORT_VIEW = 2;
+
+  gva_svc #(
+      .SIDE_IS_HOST(1'b0)
+  ) dut_enclave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rxp_svc_valid(req_valid[ENCLAVE]),
+      .rxp_svc_req(req[ENCLAVE]),
+      .svc_rxp_ready(req_ready[ENCLAVE]),
+      .svc_txo_cpl_valid(cpl_valid[ENCLAVE]),
+      .svc_txo_cpl(cpl[ENCLAVE]),
+      .txo_svc_cpl_ready(cpl_ready[ENCLAVE]),
+      .svc_txo_irq_valid(irq_valid[ENCLAVE]),
+      .svc_txo_irq(irq[ENCLAVE]),
+      .txo_svc_irq_ready(irq_ready[ENCLAVE]),
+      .peer_pnum_next(STAMP_SEEN_BY_ENCLAVE),
+      .ctl_svc_status(status[ENCLAVE]),
+      .peer_svc_status(status[HOST]),
+      .rxp_svc_events(events[ENCLAVE][0]),
+      .seal_svc_events(events[ENCLAVE][1]),
+      .txo_svc_events(events[ENCLAVE][2]),
+      .npt_svc_requester_events(events[ENCLAVE][3]),
+      .npt_svc_completer_events(events[ENCLAVE][4]),
+      .rxp_svc_error(rxp_error[ENCLAVE]),
+      .npt_svc_error(npt_error[ENCLAVE]),
+      .svc_peer_doorbell_ring(ring_eh),
+      .peer_svc_doorbell_ring(ring_he),
+      .svc_peer_message_write(message_eh),
+      .peer_svc_message_write(message_he),
+      .svc_peer_scratchpad_write(scratch_write_eh),
+      .peer_svc_scratchpad_write(scratch_write_he),
+      .svc_peer_scratchpads(scratch_eh),
+      .peer_svc_scratchpads(scratch_he),
+      .svc_peer_counters(counters_eh),
+      .peer_svc_counters(counters_he),
+      .peer_svc_host_cfg('0),
+      .svc_xlt_enclave_cfg(enclave_cfg),
+      .svc_xlt_host_cfg(host_cfg),
+      .svc_xlt_enclave_table_valid(table_valid[PORT_ENCLAVE]),
+      .svc_xlt_enclave_table_req(table_req[PORT_ENCLAVE]),
+      .xlt_svc_enclave_table_ready(table_ready[PORT_ENCLAVE]),
+      .xlt_svc_enclave_table_rsp_valid(table_rsp_valid[PORT_ENCLAVE]),
+      .xlt_svc_enclave_table_rdata(table_rdata[PORT_ENCLAVE]),
+      .svc_xlt_host_table_valid(table_valid[PORT_HOST]),
+      .svc_xlt_host_table_req(table_req[PORT_HOST]),
+      .xlt_svc_host_table_ready(table_ready[PORT_HOST]),
+      .xlt_svc_host_table_rsp_valid(table_rsp_valid[PORT_HOST]),
+      .xlt_svc_host_table_rdata(table_rdata[PORT_HOST]),
+      .svc_xlt_view_valid(unused_valid[0]),
+      .svc_xlt_view_req(unused_req[0]),
+      .xlt_svc_view_ready(1'b0),
+      .xlt_svc_view_rsp_valid(1'b0),
+      .xlt_svc_view_rdata('0),
+      .svc_npt_tick_us(tick_us),
+      .svc_npt_timeout_us(timeout_us)
+  );
+
+  gva_svc #(
+      .SIDE_IS_HOST(1'b1)
+  ) dut_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rxp_svc_valid(req_valid[HOST]),
+      .rxp_svc_req(req[HOST]),
+      .svc_rxp_ready(req_ready[HOST]),
+      .svc_txo_cpl_valid(cpl_valid[HOST]),
+      .svc_txo_cpl(cpl[HOST]),
+      .txo_svc_cpl_ready(cpl_ready[HOST]),
+      .svc_txo_irq_valid(irq_valid[HOST]),
+      .svc_txo_irq(irq[HOST]),
+      .txo_svc_irq_ready(irq_ready[HOST]),
+      .peer_pnum_next(STAMP_SEEN_BY_HOST),
+      .ctl_svc_status(status[HOST]),
+      .peer_svc_status(status[ENCLAVE]),
+      .rxp_svc_events(events[HOST][0]),
+      .seal_svc_events(events[HOST][1]),
+      .txo_svc_events(events[HOST][2]),
+      .npt_svc_requester_events(events[HOST][3]),
+      .npt_svc_completer_events(events[HOST][4]),
+      .rxp_svc_error(rxp_error[HOST]),
+      .npt_svc_error(npt_error[HOST]),
+      .svc_peer_doorbell_ring(ring_he),
+      .peer_svc_doorbell_ring(ring_eh),
+      .svc_peer_message_write(message_he),
+      .peer_svc_message_write(message_eh),
+      .svc_peer_scratchpad_write(scratch_write_he),
+      .peer_svc_scratchpad_write(scratch_write_eh),
+      .svc_peer_scratchpads(scratch_he),
+      .peer_svc_scratchpads(scratch_eh),
+      .svc_peer_counters(counters_he),
+      .peer_svc_counters(counters_eh),
+      .peer_svc_host_cfg(host_cfg),
+      .svc_xlt_enclave_cfg(unused_cfg_enclave),
+      .svc_xlt_host_cfg(unused_cfg_host),
+      .svc_xlt_enclave_table_valid(unused_valid[1]),
+      .svc_xlt_enclave_table_req(unused_req[1]),
+      .xlt_svc_enclave_table_ready(1'b0),
+      .xlt_svc_enclave_table_rsp_valid(1'b0),
+      .xlt_svc_enclave_table_rdata('0),
+      .svc_xlt_host_table_valid(unused_valid[2]),
+      .svc_xlt_host_table_req(unused_req[2]),
+      .xlt_svc_host_table_ready(1'b0),
+      .xlt_svc_host_table_rsp_valid(1'b0),
+      .xlt_svc_host_table_rdata('0),
+      .svc_xlt_view_valid(table_valid[PORT_VIEW]),
+      .svc_xlt_view_req(table_req[PORT_VIEW]),
+      .xlt_svc_view_ready(table_ready[PORT_VIEW]),
+      .xlt_svc_view_rsp_valid(table_rsp_valid[PORT_VIEW]),
+      .xlt_svc_view_rdata(table_rdata[PORT_VIEW]),
+      .svc_npt_tick_us(unused_tick),
+      .svc_npt_timeout_us(unused_timeout)
+  );
+
+  // Table model of both xlates; the view port reads side H's tables
+  logic [31:0] table_memory[2][4][64];
+  int unsigned rsp_delay[3];
+  logic [31:0] rsp_data[3];
+  int unsigned cycle;
+
+  function automatic int unsigned table_of(int unsigned port);
+    return (port == PORT_VIEW) ? 1 : port;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int port = 0; port < 3; port++) begin
+      table_rsp_valid[port] <= 1'b0;
+      if (rsp_delay[port] == 1) begin
+        table_rsp_valid[port] <= 1'b1;
+        table_rdata[port] <= rsp_data[port];
+      end
+      if (rsp_delay[port] != 0) rsp_delay[port] <= rsp_delay[port] - 1;
+      if (table_valid[port] && table_ready[port]) begin
+        if (table_req[port].write) begin
+          table_memory[table_of(port)][table_req[port].table_id][table_req[port].index] <=
+              table_req[port].data;
+        end else begin
+          rsp_data[port] <= table_memory[table_of(
+              port
+          )][table_req[port].table_id][table_req[port].index];
+          rsp_delay[port] <= 1 + (cycle % 3);
+        end
+      end
+    end
+  end
+
+  // Table ready toggles to exercise waiting, away from both clock edges
+  always @(posedge clk) begin
+    #2;
+    for (int port = 0; port < 3; port++) table_ready[port] = ($urandom_range(0, 3) != 0);
+  end
+
+  // Completion and interrupt monitors
+  gva_local_cpl_t cpl_queue[2][$];
+  gva_irq_t irq_queue[2][$];
+  bit backpressure = 1'b0;
+  bit hold_irq = 1'b0;
+
+  always @(posedge clk) begin
+    #2;
+    for (int side = 0; side < 2; side++) begin
+      cpl_ready[side] = !backpressure || ($urandom_range(0, 1) == 0);
+      irq_ready[side] = !hold_irq && (!backpressure || ($urandom_range(0, 1) == 0));
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      if (cpl_valid[side] && cpl_ready[side]) cpl_queue[side].push_back(cpl[side]);
+      if (irq_valid[side] && irq_ready[side]) irq_queue[side].push_back(irq[side]);
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_gva_svc: watchdog expired at cycle %0d", cycle);
+  end
+
+  // Result bookkeeping
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_gva_svc: FAIL %s", what);
+    end
+  endfunction
+
+  function automatic gva_reg_req_t make_req(bit write, logic [13:0] offset, logic [1:0] length,
+                                            logic [3:0] first_be, logic [3:0] last_be,
+                                            logic [63:0] data);
+    gva_reg_req_t value;
+    value = '0;
+    value.write = write;
+    value.dw_addr = offset[13:2];
+    value.length_dw = length;
+    value.first_be = first_be;
+    value.last_be = last_be;
+    value.data = data;
+    value.requester_id = 16'hBEEF;
+    value.tag = 8'h5A;
+    value.tc = 3'd2;
+    value.attr = 3'd1;
+    value.lower_addr_dw = offset[3:2];
+    return value;
+  endfunction
+
+  // Offer one request and wait until it is taken
+  task automatic send(int unsigned side, gva_reg_req_t value);
+    @(negedge clk);
+    req_valid[side] = 1'b1;
+    req[side] = value;
+    while (!req_ready[side]) @(negedge clk);
+    @(negedge clk);
+    req_valid[side] = 1'b0;
+  endtask
+
+  task automatic write_reg(int unsigned side, logic [13:0] offset, logic [31:0] data,
+                           logic [3:0] be = 4'hF);
+    send(side, make_req(1'b1, offset, 2'd1, be, 4'h0, {32'd0, data}));
+  endtask
+
+  task automatic wait_cpl(int unsigned side, output gva_local_cpl_t value);
+    int unsigned waited = 0;
+    while (cpl_queue[side].size() == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 1000) $fatal(1, "tb_gva_svc: no completion on side %0d", side);
+    end
+    value = cpl_queue[side].pop_front();
+  endtask
+
+  task automatic read_reg(int unsigned side, logic [13:0] offset, output logic [31:0] data);
+    gva_local_cpl_t value;
+    send(side, make_req(1'b0, offset, 2'd1, 4'hF, 4'h0, '0));
+    wait_cpl(side, value);
+    data = value.data[31:0];
+  endtask
+
+  task automatic expect_reg(int unsigned side, logic [13:0] offset, logic [31:0] expected,
+                            string what);
+    logic [31:0] data;
+    read_reg(side, offset, data);
+    check(data === expected, $sformatf(
+          "%s: side %0d offset 0x%03h read 0x%08h, expected 0x%08h",
+          what,
+          side,
+          offset,
+          data,
+          expected
+          ));
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic expect_irq(int unsigned side, logic [4:0] vector, string what);
+    idle(8);
+    check(irq_queue[side].size() == 1, $sformatf(
+          "%s: side %0d has %0d interrupts, expected 1", what, side, irq_queue[side].size()));
+    if (irq_queue[side].size() != 0) begin
+      gva_irq_t value;
+      value = irq_queue[side].pop_front();
+      check(value.vector == vector, $sformatf(
+            "%s: vector %0d, expected %0d", what, value.vector, vector));
+      check(value.stamp == ((side == ENCLAVE) ? STAMP_SEEN_BY_ENCLAVE : STAMP_SEEN_BY_HOST),
+            $sformatf("%s: stamp 0x%03h", what, value.stamp));
+    end
+    irq_queue[side].delete();
+  endtask
+
+  task automatic expect_no_irq(int unsigned side, string what);
+    idle(8);
+    check(irq_queue[side].size() == 0, $sformatf(
+          "%s: side %0d has %0d unexpected interrupts", what, side, irq_queue[side].size()));
+    irq_queue[side].delete();
+  endtask
+
+  // Tests
+  task automatic test_identity();
+    $display("tb_gva_svc: identity and reset values");
+    expect_reg(ENCLAVE, 14'h000, 32'h4756_4E42, "ID");
+    expect_reg(HOST, 14'h000, 32'h4756_4E42, "ID");
+    expect_reg(ENCLAVE, 14'h004, 32'h0010_2010, "CAPS");
+    expect_reg(HOST, 14'h004, 32'h0110_2010, "CAPS");
+    expect_reg(ENCLAVE, 14'h018, 32'hFFFF_FFFF, "DOORBELL_MASK reset");
+    expect_reg(HOST, 14'h044, 32'h0000_000F, "MESSAGE_MASK reset");
+    expect_reg(HOST, 14'h058, 32'h0000_0003, "LINK_EVENT_MASK reset");
+    expect_reg(ENCLAVE, 14'h060, 32'd0, "VECTOR_DOORBELL reset");
+    expect_reg(ENCLAVE, 14'h064, 32'd1, "VECTOR_MESSAGE reset");
+    expect_reg(ENCLAVE, 14'h068, 32'd2, "VECTOR_LINK reset");
+    expect_reg(HOST, 14'h06C, 32'd3, "VECTOR_ERROR reset");
+    expect_reg(HOST, 14'h074, 32'd1, "ERROR_MASK reset");
+    expect_reg(ENCLAVE, 14'h600, 32'd533, "TIME_BASE reset");
+    expect_reg(ENCLAVE, 14'h604, 32'd50_000, "CPL_TIMEOUT reset");
+    expect_reg(HOST, 14'h600, 32'd0, "TIME_BASE hidden from side H");
+    expect_reg(ENCLAVE, 14'h0F0, 32'd0, "undefined offset");
+    write_reg(ENCLAVE, 14'h0F0, 32'hFFFF_FFFF);
+    expect_reg(ENCLAVE, 14'h0F0, 32'd0, "undefined offset after write");
+  endtask
+
+  task automatic test_completion_fields();
+    gva_local_cpl_t value;
+    $display("tb_gva_svc: completion fields");
+    send(ENCLAVE, make_req(1'b0, 14'h000, 2'd2, 4'hF, 4'hF, '0));
+    wait_cpl(ENCLAVE, value);
+    check(value.data == {32'h0010_2010, 32'h4756_4E42}, "two-DW read data");
+    check(value.hdr.byte_count == 12'd8, $sformatf("two-DW byte count %0d", value.hdr.byte_count));
+    check(value.hdr.lower_addr == 7'h00, "two-DW lower address");
+    check(value.hdr.length_dw == 10'd2, "two-DW length");
+    check(value.hdr.status == CPL_SC, "status SC");
+    check(value.hdr.requester_id == 16'hBEEF && value.hdr.tag == 8'h5A, "requester and tag");
+    check(value.hdr.tc == 3'd2 && value.hdr.attr == 3'd1, "TC and attributes");
+    check(value.hdr.completer_id == status[ENCLAVE].bdf, "completer ID");
+    check(value.stamp == STAMP_SEEN_BY_ENCLAVE, "completion stamp");
+    send(HOST, make_req(1'b0, 14'h044, 2'd1, 4'h6, 4'h0, '0));
+    wait_cpl(HOST, value);
+    check(value.hdr.byte_count == 12'd2, $sformatf("BE 0110 byte count %0d", value.hdr.byte_count));
+    check(value.hdr.lower_addr == 7'h45, $sformatf(
+          "BE 0110 lower address 0x%02h", value.hdr.lower_addr));
+    send(HOST, make_req(1'b0, 14'h018, 2'd2, 4'hC, 4'h1, '0));
+    wait_cpl(HOST, value);
+    check(value.hdr.byte_count == 12'd3, $sformatf(
+          "BE 1100/0001 byte count %0d", value.hdr.byte_count));
+    check(value.hdr.lower_addr == 7'h1A, "BE 1100 lower address");
+    check(value.stamp == STAMP_SEEN_BY_HOST, "host completion stamp");
+  endtask
+
+  task automatic test_doorbells();
+    $display("tb_gva_svc: doorbells");
+    write_reg(HOST, 14'h018, 32'hFFFF_FFFE);
+    write_reg(ENCLAVE, 14'h010, 32'h0000_0003);
+    expect_reg(HOST, 14'h014, 32'h0000_0003, "DOORBELL_STATUS after ring");
+    expect_reg(ENCLAVE, 14'h014, 32'h0, "own DOORBELL_STATUS untouched");
+    expect_irq(HOST, 5'd0, "doorbell interrupt");
+    write_reg(HOST, 14'h014, 32'h0000_0001);
+    expect_reg(HOST, 14'h014, 32'h0000_0002, "DOORBELL_STATUS after clear");
+    write_reg(HOST, 14'h060, 32'd7);
+    write_reg(HOST, 14'h018, 32'hFFFF_FFFC);
+    expect_irq(HOST, 5'd7, "doorbell unmask while set");
+    write_reg(HOST, 14'h014, 32'h0000_0002);
+    // Ring and clear one bit in the same cycle
+    fork
+      write_reg(ENCLAVE, 14'h010, 32'h0000_0001);
+      write_reg(HOST, 14'h014, 32'h0000_0001);
+    join
+    expect_reg(HOST, 14'h014, 32'h0000_0001, "ring wins over clear");
+    expect_irq(HOST, 5'd7, "doorbell interrupt on collision");
+    write_reg(HOST, 14'h014, 32'hFFFF_FFFF);
+    // Rings while a request waits are merged into one more request
+    hold_irq = 1'b1;
+    repeat (3) write_reg(ENCLAVE, 14'h010, 32'h0000_0001);
+    idle(8);
+    hold_irq = 1'b0;
+    idle(8);
+    check(irq_queue[HOST].size() == 2, $sformatf(
+          "merged doorbell interrupts: %0d, expected 2", irq_queue[HOST].size()));
+    irq_queue[HOST].delete();
+    write_reg(HOST, 14'h014, 32'hFFFF_FFFF);
+    write_reg(ENCLAVE, 14'h010, 32'h8000_0000);
+    expect_no_irq(HOST, "masked doorbell");
+    expect_reg(HOST, 14'h014, 32'h8000_0000, "masked doorbell still sets status");
+    write_reg(HOST, 14'h014, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic test_messages();
+    $display("tb_gva_svc: messages");
+    write_reg(ENCLAVE, 14'h044, 32'h0000_000B);
+    write_reg(HOST, 14'h028, 32'h1234_5678);
+    expect_reg(ENCLAVE, 14'h038, 32'h1234_5678, "MESSAGE_IN[2]");
+    expect_reg(ENCLAVE, 14'h040, 32'h0000_0004, "MESSAGE_STATUS");
+    expect_irq(ENCLAVE, 5'd1, "message interrupt");
+    write_reg(HOST, 14'h028, 32'hAB00_0000, 4'h8);
+    expect_reg(ENCLAVE, 14'h038, 32'hAB34_5678, "MESSAGE_IN byte write");
+    expect_irq(ENCLAVE, 5'd1, "second message interrupt");
+    fork
+      write_reg(HOST, 14'h028, 32'h0000_0001);
+      write_reg(ENCLAVE, 14'h040, 32'h0000_0004);
+    join
+    expect_reg(ENCLAVE, 14'h040, 32'h0000_0004, "arrival wins over clear");
+    write_reg(ENCLAVE, 14'h040, 32'h0000_000F);
+    expect_reg(ENCLAVE, 14'h040, 32'h0000_0000, "MESSAGE_STATUS cleared");
+    idle(8);
+    irq_queue[ENCLAVE].delete();
+  endtask
+
+  task automatic test_scratchpads();
+    $display("tb_gva_svc: scratchpads");
+    write_reg(ENCLAVE, 14'h10C, 32'hCAFE_F00D);
+    expect_reg(HOST, 14'h10C, 32'hCAFE_F00D, "scratchpad seen by side H");
+    write_reg(HOST, 14'h13C, 32'h0BAD_BEEF);
+    expect_reg(ENCLAVE, 14'h13C, 32'h0BAD_BEEF, "scratchpad seen by side E");
+    fork
+      write_reg(ENCLAVE, 14'h114, 32'h1111_1111);
+      write_reg(HOST, 14'h114, 32'h2222_2222);
+    join
+    expect_reg(HOST, 14'h114, 32'h1111_1111, "side E wins a collision");
+    fork
+      write_reg(ENCLAVE, 14'h118, 32'h0000_00AA, 4'h1);
+      write_reg(HOST, 14'h118, 32'hBBBB_BBBB);
+    join
+    expect_reg(ENCLAVE, 14'h118, 32'hBBBB_BBAA, "collision merges bytes");
+  endtask
+
+  task automatic pulse_event(int unsigned side, int unsigned source, int unsigned event_index,
+                             int unsigned count);
+    repeat (count) begin
+      @(negedge clk);
+      events[side][source][event_index] = 1'b1;
+      @(negedge clk);
+      events[side][source][event_index] = 1'b0;
+    end
+  endtask
+
+  task automatic test_counters();
+    $display("tb_gva_svc: counters");
+    pulse_event(ENCLAVE, 0, 3, 5);
+    expect_reg(ENCLAVE, 14'h20C, 32'd5, "counter 3 counts");
+    @(negedge clk);
+    for (int source = 0; source < NUM_EVENT_SOURCES; source++) events[HOST][source][6] = 1'b1;
+    @(negedge clk);
+    for (int source = 0; source < NUM_EVENT_SOURCES; source++) events[HOST][source][6] = 1'b0;
+    expect_reg(HOST, 14'h218, 32'd5, "same-cycle events of five sources");
+    expect_reg(ENCLAVE, 14'h318, 32'd5, "side E reads side H's counter");
+    expect_reg(HOST, 14'h318, 32'd0, "side H has no peer counter view");
+    write_reg(ENCLAVE, 14'h20C, 32'd0);
+    expect_reg(ENCLAVE, 14'h20C, 32'd0, "counter cleared");
+    // Clear and count in one cycle
+    fork
+      write_reg(ENCLAVE, 14'h20C, 32'd0);
+      begin
+        @(negedge clk);
+        while (!(dut_enclave.access_write_valid && dut_enclave.access_s1.offset == 14'h20C)) begin
+          events[ENCLAVE][2][3] = 1'b1;
+          @(negedge clk);
+        end
+        events[ENCLAVE][2][3] = 1'b1;
+        @(negedge clk);
+        events[ENCLAVE][2][3] = 1'b0;
+      end
+    join
+    expect_reg(ENCLAVE, 14'h20C, 32'd1, "clear with event reads 1");
+  endtask
+
+  task automatic test_counter_saturation();
+    $display("tb_gva_svc: counter saturation");
+    // Start one counter near its limit
+    @(negedge clk);
+    force dut_host.u_counters.gen_counter[9].u_counter.q = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release dut_host.u_counters.gen_counter[9].u_counter.q;
+    events[HOST][0][9] = 1'b1;
+    events[HOST][3][9] = 1'b1;
+    events[HOST][4][9] = 1'b1;
+    @(negedge clk);
+    events[HOST][0][9] = 1'b0;
+    events[HOST][3][9] = 1'b0;
+    events[HOST][4][9] = 1'b0;
+    expect_reg(HOST, 14'h224, 32'hFFFF_FFFF, "counter saturates");
+    pulse_event(HOST, 1, 9, 1);
+    expect_reg(HOST, 14'h224, 32'hFFFF_FFFF, "counter stays saturated");
+  endtask
+
+  function automatic gva_error_log_t make_error(logic [3:0] cause, logic [31:0] tag);
+    gva_error_log_t value;
+    value.valid  = 1'b1;
+    value.cause  = cause;
+    value.header = {tag, tag ^ 32'h1111_1111, tag ^ 32'h2222_2222, tag ^ 32'h3333_3333};
+    return value;
+  endfunction
+
+  task automatic test_first_error();
+    $display("tb_gva_svc: first-error log");
+    write_reg(HOST, 14'h074, 32'd0);
+    @(negedge clk);
+    rxp_error[HOST] = make_error(4'd1, 32'hA000_0000);
+    npt_error[HOST] = make_error(4'd7, 32'hB000_0000);
+    @(negedge clk);
+    rxp_error[HOST] = '0;
+    npt_error[HOST] = make_error(4'd7, 32'hC000_0000);
+    @(negedge clk);
+    npt_error[HOST] = '0;
+    expect_reg(HOST, 14'h070, 32'h8000_0001, "RX decode error wins");
+    expect_reg(HOST, 14'h080, 32'hA000_0000 ^ 32'h3333_3333, "header DW0");
+    expect_reg(HOST, 14'h08C, 32'hA000_0000, "header DW3");
+    expect_irq(HOST, 5'd3, "error interrupt");
+    // Clear and log in one cycle
+    fork
+      write_reg(HOST, 14'h070, 32'h8000_0000);
+      begin
+        @(negedge clk);
+        while (!(dut_host.access_write_valid && dut_host.access_s1.offset == 14'h070)) begin
+          @(negedge clk);
+        end
+        npt_error[HOST] = make_error(4'd7, 32'hD000_0000);
+        @(negedge clk);
+        npt_error[HOST] = '0;
+      end
+    join
+    expect_reg(HOST, 14'h070, 32'h8000_0007, "new error logged at clear");
+    expect_reg(HOST, 14'h08C, 32'hD000_0000, "new header logged at clear");
+    expect_irq(HOST, 5'd3, "error interrupt after clear");
+    write_reg(HOST, 14'h070, 32'h8000_0000);
+    expect_reg(HOST, 14'h070, 32'h0000_0000, "log cleared");
+  endtask
+
+  task automatic test_link_events();
+    $display("tb_gva_svc: link events");
+    write_reg(ENCLAVE, 14'h054, 32'h3);
+    write_reg(ENCLAVE, 14'h058, 32'h0);
+    expect_reg(ENCLAVE, 14'h050, 32'h1, "LINK_STATUS up");
+    @(negedge clk);
+    status[HOST].link_up = 1'b0;
+    expect_irq(ENCLAVE, 5'd2, "link down interrupt");
+    expect_reg(ENCLAVE, 14'h050, 32'h0, "LINK_STATUS down");
+    expect_reg(ENCLAVE, 14'h054, 32'h1, "LINK_EVENT went down");
+    @(negedge clk);
+    status[HOST].link_up = 1'b1;
+    expect_irq(ENCLAVE, 5'd2, "link up interrupt");
+    expect_reg(ENCLAVE, 14'h054, 32'h3, "LINK_EVENT came up");
+    write_reg(ENCLAVE, 14'h054, 32'h3);
+    expect_reg(ENCLAVE, 14'h054, 32'h0, "LINK_EVENT cleared");
+  endtask
+
+  task automatic test_controls();
+    logic [31:0] data;
+    $display("tb_gva_svc: enclave-only controls");
+    write_reg(ENCLAVE, 14'h400, 32'h0000_1401);
+    write_reg(ENCLAVE, 14'h408, 32'h8000_0000);
+    write_reg(ENCLAVE, 14'h40C, 32'h0000_0012);
+    @(negedge clk);
+    check(
+        enclave_cfg.direct0.enable && enclave_cfg.direct0.size_log2 == 6'd20 &&
+              enclave_cfg.direct0.base == 64'h12_8000_0000,
+        "direct window 0 of side E");
+    write_reg(ENCLAVE, 14'h520, 32'h0000_1501);
+    write_reg(ENCLAVE, 14'h524, 32'h1);
+    write_reg(ENCLAVE, 14'h518, 32'h4000_0000);
+    @(negedge clk);
+    check(
+        host_cfg.lut_enable && host_cfg.lut_size_log2 == 6'd21 && host_cfg.requester_check &&
+              host_cfg.direct1.base == 64'h4000_0000,
+        "side H settings");
+    expect_reg(HOST, 14'h520, 32'h0000_1501, "side H sees its LUT_CTRL");
+    expect_reg(HOST, 14'h518, 32'h4000_0000, "side H sees its DIRECT1_BASE_LO");
+    expect_reg(HOST, 14'h400, 32'h0, "side H does not see side E's block");
+    write_reg(HOST, 14'h520, 32'h0);
+    expect_reg(HOST, 14'h520, 32'h0000_1501, "side H cannot write its block");
+    write_reg(ENCLAVE, 14'h428, 32'hFFFF_F000);
+    write_reg(ENCLAVE, 14'h430, 32'h0000_0C00);
+    expect_reg(ENCLAVE, 14'h428, 32'hFFFF_F000, "METADATA_BASE_LO");
+    expect_reg(ENCLAVE, 14'h430, 32'h0000_0C00, "METADATA_CTRL");
+    write_reg(ENCLAVE, 14'h528, 32'hFFFF_F000);
+    expect_reg(ENCLAVE, 14'h528, 32'h0, "no metadata base in side H's block");
+    write_reg(ENCLAVE, 14'h604, 32'd10);
+    expect_reg(ENCLAVE, 14'h604, 32'd50, "CPL_TIMEOUT clamps up");
+    write_reg(ENCLAVE, 14'h604, 32'd60_000);
+    expect_reg(ENCLAVE, 14'h604, 32'd50_000, "CPL_TIMEOUT clamps down");
+    write_reg(ENCLAVE, 14'h604, 32'd1000);
+    idle(4);
+    check(timeout_us == 16'd1000, "timeout output");
+    // Measure the tick period
+    write_reg(ENCLAVE, 14'h600, 32'd10);
+    begin
+      int unsigned first_tick;
+      int unsigned second_tick;
+      @(posedge tick_us);
+      first_tick = cycle;
+      @(posedge tick_us);
+      second_tick = cycle;
+      check(second_tick - first_tick == 10, $sformatf("tick period %0d", second_tick - first_tick));
+    end
+    write_reg(ENCLAVE, 14'h600, 32'd533);
+    read_reg(ENCLAVE, 14'h600, data);
+    check(data == 32'd533, "TIME_BASE written back");
+  endtask
+
+  task automatic test_tables();
+    gva_local_cpl_t value;
+    $display("tb_gva_svc: table ports");
+    write_reg(ENCLAVE, 14'h1050, 32'h0000_010D);
+    idle(10);
+    check(table_memory[0][TABLE_SEGMENT_CTL][5] == 32'h0000_010D, "segment control written");
+    expect_reg(ENCLAVE, 14'h1050, 32'h0000_010D, "SEGMENT_CTRL[5] of side E");
+    write_reg(ENCLAVE, 14'h1454, 32'hABCD_E000);
+    write_reg(ENCLAVE, 14'h1458, 32'h0000_0042);
+    idle(10);
+    check(table_memory[1][TABLE_SEGMENT_BASE_LO][5] == 32'hABCD_E000, "side H base LO written");
+    check(table_memory[1][TABLE_SEGMENT_BASE_HI][5] == 32'h0000_0042, "side H base HI written");
+    send(ENCLAVE, make_req(1'b0, 14'h1454, 2'd2, 4'hF, 4'hF, '0));
+    wait_cpl(ENCLAVE, value);
+    check(value.data == {32'h0000_0042, 32'hABCD_E000}, "two-DW table read");
+    send(HOST, make_req(1'b0, 14'h1454, 2'd2, 4'hF, 4'hF, '0));
+    wait_cpl(HOST, value);
+    check(value.data == {32'h0000_0042, 32'hABCD_E000}, "side H reads its table");
+    expect_reg(HOST, 14'h1054, 32'h0, "side H does not see side E's table");
+    write_reg(HOST, 14'h1454, 32'h0);
+    idle(10);
+    check(table_memory[1][TABLE_SEGMENT_BASE_LO][5] == 32'hABCD_E000, "side H write ignored");
+    write_reg(ENCLAVE, 14'h1884, 32'h0007_1234);
+    write_reg(ENCLAVE, 14'h1884, 32'h0000_5600, 4'h2);
+    expect_reg(ENCLAVE, 14'h1884, 32'h0007_5634, "requester byte write");
+    expect_reg(HOST, 14'h1884, 32'h0007_5634, "side H reads its requester table");
+    expect_reg(ENCLAVE, 14'h105C, 32'h0, "unused word of a segment");
+    write_reg(ENCLAVE, 14'h1800, 32'h0003_0001);
+    idle(10);
+    check(table_memory[0][TABLE_REQUESTER][0] == 32'h0003_0001, "side E requester written");
+  endtask
+
+  task automatic test_backpressure();
+    logic [31:0] data;
+    $display("tb_gva_svc: backpressure");
+    backpressure = 1'b1;
+    for (int index = 0; index < 16; index++) begin
+      write_reg(index % 2, 14'h100 + 14'(4 * index), 32'h5000_0000 + index);
+    end
+    for (int index = 0; index < 16; index++) begin
+      read_reg((index + 1) % 2, 14'h100 + 14'(4 * index), data);
+      check(data == 32'h5000_0000 + index, $sformatf("scratchpad %0d under backpressure", index));
+    end
+    backpressure = 1'b0;
+  endtask
+
+  initial begin
+    for (int side = 0; side < 2; side++) begin
+      req_valid[side] = 1'b0;
+      req[side] = '0;
+      rxp_error[side] = '0;
+      npt_error[side] = '0;
+      for (int source = 0; source < NUM_EVENT_SOURCES; source++) events[side][source] = '0;
+      status[side] = '0;
+      status[side].link_up = 1'b1;
+      status[side].bus_master_enable = 1'b1;
+      status[side].bdf = (side == ENCLAVE) ? 16'h0100 : 16'h0200;
+    end
+    for (int port = 0; port < 3; port++) begin
+      rsp_delay[port] = 0;
+      table_rsp_valid[port] = 1'b0;
+      table_rdata[port] = '0;
+    end
+    for (int table_index = 0; table_index < 2; table_index++)
+    for (int kind = 0; kind < 4; kind++)
+    for (int entry = 0; entry < 64; entry++) table_memory[table_index][kind][entry] = '0;
+    cycle = 0;
+    repeat (4) @(negedge clk);
+    check(!req_ready[ENCLAVE] && !req_ready[HOST] && !cpl_valid[ENCLAVE] && !irq_valid[HOST],
+          "ready and valid low in reset");
+    rst_n = 1'b1;
+    idle(4);
+    irq_queue[ENCLAVE].delete();
+    irq_queue[HOST].delete();
+
+    test_identity();
+    test_completion_fields();
+    test_doorbells();
+    test_messages();
+    test_scratchpads();
+    test_counters();
+    test_counter_saturation();
+    test_first_error();
+    test_link_events();
+    test_controls();
+    test_tables();
+    test_backpressure();
+
+    $display("tb_gva_svc: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_gva_svc: failures");
+    $finish;
+  end
+
+endmodule

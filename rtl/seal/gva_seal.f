@@ -1,0 +1,2 @@
+rtl/seal/gva_seal_outbound.sv
+rtl/seal/gva_seal_inbound.sv

@@ -1,0 +1,110 @@
+// Register service types and offsets
+package gva_svc_pkg;
+
+  import gva_pkg::*;
+
+  typedef logic [REG_ADDR_W-1:0] reg_offset_t;
+
+  // Common registers
+  localparam reg_offset_t OFFSET_ID = 14'h000;
+  localparam reg_offset_t OFFSET_CAPS = 14'h004;
+  localparam reg_offset_t OFFSET_DOORBELL_RING = 14'h010;
+  localparam reg_offset_t OFFSET_DOORBELL_STATUS = 14'h014;
+  localparam reg_offset_t OFFSET_DOORBELL_MASK = 14'h018;
+  localparam reg_offset_t OFFSET_MESSAGE_OUT = 14'h020;
+  localparam reg_offset_t OFFSET_MESSAGE_IN = 14'h030;
+  localparam reg_offset_t OFFSET_MESSAGE_STATUS = 14'h040;
+  localparam reg_offset_t OFFSET_MESSAGE_MASK = 14'h044;
+  localparam reg_offset_t OFFSET_LINK_STATUS = 14'h050;
+  localparam reg_offset_t OFFSET_LINK_EVENT = 14'h054;
+  localparam reg_offset_t OFFSET_LINK_EVENT_MASK = 14'h058;
+  localparam reg_offset_t OFFSET_VECTOR_DOORBELL = 14'h060;
+  localparam reg_offset_t OFFSET_VECTOR_MESSAGE = 14'h064;
+  localparam reg_offset_t OFFSET_VECTOR_LINK = 14'h068;
+  localparam reg_offset_t OFFSET_VECTOR_ERROR = 14'h06C;
+  localparam reg_offset_t OFFSET_FIRST_ERROR = 14'h070;
+  localparam reg_offset_t OFFSET_ERROR_MASK = 14'h074;
+  localparam reg_offset_t OFFSET_FIRST_ERROR_HEADER = 14'h080;
+  localparam reg_offset_t OFFSET_SCRATCHPAD = 14'h100;
+  localparam reg_offset_t OFFSET_COUNTER = 14'h200;
+  localparam reg_offset_t OFFSET_PEER_COUNTER = 14'h300;
+
+  // Enclave-only controls
+  localparam reg_offset_t OFFSET_XLATE_ENCLAVE = 14'h400;
+  localparam reg_offset_t OFFSET_XLATE_HOST = 14'h500;
+  localparam reg_offset_t OFFSET_TIME_BASE = 14'h600;
+  localparam reg_offset_t OFFSET_CPL_TIMEOUT = 14'h604;
+  localparam reg_offset_t OFFSET_SEGMENT_ENCLAVE = 14'h1000;
+  localparam reg_offset_t OFFSET_SEGMENT_HOST = 14'h1400;
+  localparam reg_offset_t OFFSET_REQUESTER_ENCLAVE = 14'h1800;
+  localparam reg_offset_t OFFSET_REQUESTER_HOST = 14'h1880;
+
+  // Translation block, offsets inside one side's block
+  localparam logic [7:0] XLATE_DIRECT0_CTRL = 8'h00;
+  localparam logic [7:0] XLATE_DIRECT0_BASE_LO = 8'h08;
+  localparam logic [7:0] XLATE_DIRECT0_BASE_HI = 8'h0C;
+  localparam logic [7:0] XLATE_DIRECT1_CTRL = 8'h10;
+  localparam logic [7:0] XLATE_DIRECT1_BASE_LO = 8'h18;
+  localparam logic [7:0] XLATE_DIRECT1_BASE_HI = 8'h1C;
+  localparam logic [7:0] XLATE_LUT_CTRL = 8'h20;
+  localparam logic [7:0] XLATE_REQUESTER_CTRL = 8'h24;
+  localparam logic [7:0] XLATE_METADATA_BASE_LO = 8'h28;
+  localparam logic [7:0] XLATE_METADATA_BASE_HI = 8'h2C;
+  localparam logic [7:0] XLATE_METADATA_CTRL = 8'h30;
+
+  // Constant and reset values
+  localparam logic [31:0] ID_VALUE = 32'h4756_4E42;
+  localparam logic [31:0] DOORBELL_MASK_RESET = 32'hFFFF_FFFF;
+  localparam logic [9:0] TIME_BASE_RESET = 10'd533;
+  localparam logic [15:0] CPL_TIMEOUT_MIN = 16'd50;
+  localparam logic [15:0] CPL_TIMEOUT_MAX = 16'd50_000;
+  localparam logic [15:0] CPL_TIMEOUT_RESET = CPL_TIMEOUT_MAX;
+
+  localparam int unsigned NUM_DOORBELLS = 32;
+  localparam int unsigned NUM_MESSAGES = 4;
+  localparam int unsigned NUM_SCRATCHPADS = 16;
+  localparam int unsigned COUNTER_W = 32;
+
+  // Interrupt sources
+  localparam int unsigned NUM_IRQ_SOURCES = 4;
+  localparam int unsigned IRQ_DOORBELL = 0;
+  localparam int unsigned IRQ_MESSAGE = 1;
+  localparam int unsigned IRQ_LINK = 2;
+  localparam int unsigned IRQ_ERROR = 3;
+
+  // Units whose events count on one side
+  localparam int unsigned NUM_EVENT_SOURCES = 5;
+
+  // One DW of a register access
+  typedef struct packed {
+    logic        write;
+    reg_offset_t offset;
+    logic [3:0]  byte_enable;
+    logic [31:0] data;
+  } svc_access_t;
+
+  // One DW written into a register of the other side
+  typedef struct packed {
+    logic        valid;
+    logic [3:0]  index;
+    logic [3:0]  byte_enable;
+    logic [31:0] data;
+  } svc_word_write_t;
+
+  typedef logic [NUM_SCRATCHPADS-1:0][31:0] svc_scratchpads_t;
+  typedef logic [NUM_EVENTS-1:0][COUNTER_W-1:0] svc_counters_t;
+
+  // Expand byte enables to a bit mask
+  function automatic logic [31:0] byte_mask(logic [3:0] byte_enable);
+    return {{8{byte_enable[3]}}, {8{byte_enable[2]}}, {8{byte_enable[1]}}, {8{byte_enable[0]}}};
+  endfunction
+
+  // Merge written bytes into a register value
+  function automatic logic [31:0] merge_bytes(logic [31:0] old_value, logic [31:0] write_data,
+                                              logic [3:0] byte_enable);
+    logic [31:0] mask;
+    mask = byte_mask(byte_enable);
+    return (old_value & ~mask) | (write_data & mask);
+  endfunction
+
+endpackage

@@ -1,0 +1,360 @@
+// Common registers
+module gva_svc_regs
+  import gva_pkg::*;
+  import gva_svc_pkg::*;
+#(
+    parameter bit SIDE_IS_HOST = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register access
+    input  logic               access_write_valid,
+    input  svc_access_t        access,
+    output logic        [31:0] regs_read_data,
+
+    // Other side
+    output logic             [NUM_DOORBELLS-1:0] svc_peer_doorbell_ring,
+    input  logic             [NUM_DOORBELLS-1:0] peer_svc_doorbell_ring,
+    output svc_word_write_t                      svc_peer_message_write,
+    input  svc_word_write_t                      peer_svc_message_write,
+    output svc_word_write_t                      svc_peer_scratchpad_write,
+    input  svc_word_write_t                      peer_svc_scratchpad_write,
+    output svc_scratchpads_t                     svc_peer_scratchpads,
+    input  svc_scratchpads_t                     peer_svc_scratchpads,
+    input  gva_link_status_t                     peer_svc_status,
+
+    // Error logs, earlier stage first
+    input gva_error_log_t rxp_svc_error,
+    input gva_error_log_t npt_svc_error,
+
+    // Interrupt sources
+    output logic [NUM_IRQ_SOURCES-1:0]               regs_irq_raise,
+    output logic [NUM_IRQ_SOURCES-1:0][VECTOR_W-1:0] regs_irq_vector
+);
+
+  logic [31:0] write_mask;
+  logic        write_ring;
+  logic        write_doorbell_status;
+  logic        write_doorbell_mask;
+  logic        write_message_out;
+  logic        write_message_status;
+  logic        write_message_mask;
+  logic        write_link_event;
+  logic        write_link_event_mask;
+  logic        write_first_error;
+  logic        write_error_mask;
+  logic        write_scratchpad;
+  logic        write_vector          [NUM_IRQ_SOURCES];
+
+  // Decode writes
+  assign write_mask = byte_mask(access.byte_enable);
+  assign write_ring = access_write_valid && (access.offset == OFFSET_DOORBELL_RING);
+  assign write_doorbell_status = access_write_valid && (access.offset == OFFSET_DOORBELL_STATUS);
+  assign write_doorbell_mask = access_write_valid && (access.offset == OFFSET_DOORBELL_MASK);
+  assign write_message_out = access_write_valid && (access.offset[13:4] == OFFSET_MESSAGE_OUT[13:4]);
+  assign write_message_status = access_write_valid && (access.offset == OFFSET_MESSAGE_STATUS);
+  assign write_message_mask = access_write_valid && (access.offset == OFFSET_MESSAGE_MASK);
+  assign write_link_event = access_write_valid && (access.offset == OFFSET_LINK_EVENT);
+  assign write_link_event_mask = access_write_valid && (access.offset == OFFSET_LINK_EVENT_MASK);
+  assign write_first_error = access_write_valid && (access.offset == OFFSET_FIRST_ERROR);
+  assign write_error_mask = access_write_valid && (access.offset == OFFSET_ERROR_MASK);
+  assign write_scratchpad = access_write_valid && (access.offset[13:6] == OFFSET_SCRATCHPAD[13:6]);
+  assign write_vector[IRQ_DOORBELL] = access_write_valid && (access.offset == OFFSET_VECTOR_DOORBELL);
+  assign write_vector[IRQ_MESSAGE] = access_write_valid && (access.offset == OFFSET_VECTOR_MESSAGE);
+  assign write_vector[IRQ_LINK] = access_write_valid && (access.offset == OFFSET_VECTOR_LINK);
+  assign write_vector[IRQ_ERROR] = access_write_valid && (access.offset == OFFSET_VECTOR_ERROR);
+
+  // Doorbells
+  logic [NUM_DOORBELLS-1:0] doorbell_status_q;
+  logic [NUM_DOORBELLS-1:0] doorbell_mask_q;
+  logic [NUM_DOORBELLS-1:0] doorbell_clear;
+  logic [NUM_DOORBELLS-1:0] doorbell_mask_next;
+
+  assign svc_peer_doorbell_ring = write_ring ? (access.data & write_mask) : '0;
+  assign doorbell_clear = write_doorbell_status ? (access.data & write_mask) : '0;
+  assign doorbell_mask_next = merge_bytes(doorbell_mask_q, access.data, access.byte_enable);
+
+  gva_svc_gated_reg #(
+      .WIDTH(NUM_DOORBELLS)
+  ) u_doorbell_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(write_doorbell_status || (peer_svc_doorbell_ring != '0)),
+      .d((doorbell_status_q & ~doorbell_clear) | peer_svc_doorbell_ring),
+      .q(doorbell_status_q)
+  );
+
+  gva_svc_gated_reg #(
+      .WIDTH(NUM_DOORBELLS),
+      .RESET_VALUE(DOORBELL_MASK_RESET)
+  ) u_doorbell_mask (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(write_doorbell_mask),
+      .d(doorbell_mask_next),
+      .q(doorbell_mask_q)
+  );
+
+  // Raise on a ring or on unmasking a set bit
+  assign regs_irq_raise[IRQ_DOORBELL] =
+      ((peer_svc_doorbell_ring & ~doorbell_mask_q) != '0) ||
+      (write_doorbell_mask && ((doorbell_mask_q & ~doorbell_mask_next & doorbell_status_q) != '0));
+
+  // Outgoing messages
+  always_comb begin
+    svc_peer_message_write = '0;
+    svc_peer_message_write.valid = write_message_out;
+    svc_peer_message_write.index = 4'(access.offset[3:2]);
+    svc_peer_message_write.byte_enable = access.byte_enable;
+    svc_peer_message_write.data = access.data;
+  end
+
+  // Incoming messages
+  logic [NUM_MESSAGES-1:0][31:0] message_in_q;
+  logic [NUM_MESSAGES-1:0]       message_status_q;
+  logic [NUM_MESSAGES-1:0]       message_mask_q;
+  logic [NUM_MESSAGES-1:0]       message_arrived;
+  logic [NUM_MESSAGES-1:0]       message_clear;
+  logic [NUM_MESSAGES-1:0]       message_mask_next;
+
+  for (genvar index = 0; index < NUM_MESSAGES; index++) begin : gen_message
+    assign message_arrived[index] = peer_svc_message_write.valid &&
+        (peer_svc_message_write.index[1:0] == 2'(index)) &&
+        (peer_svc_message_write.byte_enable != '0);
+
+    for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : gen_byte
+      gva_svc_gated_reg #(
+          .WIDTH(8)
+      ) u_byte (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(message_arrived[index] && peer_svc_message_write.byte_enable[byte_index]),
+          .d(peer_svc_message_write.data[8*byte_index+:8]),
+          .q(message_in_q[index][8*byte_index+:8])
+      );
+    end
+  end
+
+  assign message_clear = write_message_status ? access.data[NUM_MESSAGES-1:0] & write_mask[NUM_MESSAGES-1:0] : '0;
+  assign message_mask_next = write_mask[NUM_MESSAGES-1:0] & access.data[NUM_MESSAGES-1:0] |
+      ~write_mask[NUM_MESSAGES-1:0] & message_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      message_status_q <= '0;
+    end else if (write_message_status || (message_arrived != '0)) begin
+      message_status_q <= (message_status_q & ~message_clear) | message_arrived;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      message_mask_q <= '1;
+    end else if (write_message_mask) begin
+      message_mask_q <= message_mask_next;
+    end
+  end
+
+  assign regs_irq_raise[IRQ_MESSAGE] =
+      ((message_arrived & ~message_mask_q) != '0) ||
+      (write_message_mask && ((message_mask_q & ~message_mask_next & message_status_q) != '0));
+
+  // Link events of the other side
+  localparam int unsigned LINK_EVENT_W = 2;
+  localparam int unsigned LINK_WENT_DOWN = 0;
+  localparam int unsigned LINK_CAME_UP = 1;
+
+  logic                    peer_link_up_q;
+  logic [LINK_EVENT_W-1:0] link_event_q;
+  logic [LINK_EVENT_W-1:0] link_event_mask_q;
+  logic [LINK_EVENT_W-1:0] link_event_set;
+  logic [LINK_EVENT_W-1:0] link_event_clear;
+  logic [LINK_EVENT_W-1:0] link_event_mask_next;
+
+  assign link_event_set[LINK_WENT_DOWN] = peer_link_up_q && !peer_svc_status.link_up;
+  assign link_event_set[LINK_CAME_UP] = !peer_link_up_q && peer_svc_status.link_up;
+  assign link_event_clear = write_link_event ? access.data[LINK_EVENT_W-1:0] & write_mask[LINK_EVENT_W-1:0] : '0;
+  assign link_event_mask_next = write_mask[LINK_EVENT_W-1:0] & access.data[LINK_EVENT_W-1:0] |
+      ~write_mask[LINK_EVENT_W-1:0] & link_event_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_link_up_q <= 1'b0;
+    end else begin
+      peer_link_up_q <= peer_svc_status.link_up;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_event_q <= '0;
+    end else if (write_link_event || (link_event_set != '0)) begin
+      link_event_q <= (link_event_q & ~link_event_clear) | link_event_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_event_mask_q <= '1;
+    end else if (write_link_event_mask) begin
+      link_event_mask_q <= link_event_mask_next;
+    end
+  end
+
+  assign regs_irq_raise[IRQ_LINK] =
+      ((link_event_set & ~link_event_mask_q) != '0) ||
+      (write_link_event_mask && ((link_event_mask_q & ~link_event_mask_next & link_event_q) != '0));
+
+  // Interrupt vectors
+  logic [NUM_IRQ_SOURCES-1:0][VECTOR_W-1:0] vector_q;
+
+  for (genvar source = 0; source < NUM_IRQ_SOURCES; source++) begin : gen_vector
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        vector_q[source] <= VECTOR_W'(source);
+      end else if (write_vector[source]) begin
+        vector_q[source] <=
+            VECTOR_W'(merge_bytes(32'(vector_q[source]), access.data, access.byte_enable));
+      end
+    end
+  end
+
+  assign regs_irq_vector = vector_q;
+
+  // First-error log
+  logic                        error_logged_q;
+  logic           [       3:0] error_cause_q;
+  logic           [DATA_W-1:0] error_header_q;
+  logic                        error_mask_q;
+  logic                        error_mask_next;
+  logic                        error_clear;
+  logic                        error_load;
+  gva_error_log_t              error_new;
+
+  assign error_clear = write_first_error && access.byte_enable[3] && access.data[31];
+  assign error_new = rxp_svc_error.valid ? rxp_svc_error : npt_svc_error;
+  assign error_load = error_new.valid && (!error_logged_q || error_clear);
+  assign error_mask_next = access.byte_enable[0] ? access.data[0] : error_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_logged_q <= 1'b0;
+    end else if (error_load || error_clear) begin
+      error_logged_q <= error_load;
+    end
+  end
+
+  gva_svc_gated_reg #(
+      .WIDTH(4 + DATA_W)
+  ) u_error_entry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(error_load),
+      .d({error_new.cause, error_new.header}),
+      .q({error_cause_q, error_header_q})
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_mask_q <= 1'b1;
+    end else if (write_error_mask) begin
+      error_mask_q <= error_mask_next;
+    end
+  end
+
+  assign regs_irq_raise[IRQ_ERROR] = (error_load && !error_mask_q) ||
+      (write_error_mask && error_mask_q && !error_mask_next && error_logged_q);
+
+  // Outgoing scratchpad writes
+  always_comb begin
+    svc_peer_scratchpad_write = '0;
+    if (SIDE_IS_HOST) begin
+      svc_peer_scratchpad_write.valid = write_scratchpad;
+      svc_peer_scratchpad_write.index = access.offset[5:2];
+      svc_peer_scratchpad_write.byte_enable = access.byte_enable;
+      svc_peer_scratchpad_write.data = access.data;
+    end
+  end
+
+  // Scratchpads, held on side E only
+  svc_scratchpads_t scratchpads;
+
+  if (SIDE_IS_HOST) begin : gen_scratchpad_view
+    assign scratchpads = peer_svc_scratchpads;
+    assign svc_peer_scratchpads = '0;
+  end else begin : gen_scratchpad_store
+    svc_scratchpads_t scratchpad_q;
+
+    for (genvar index = 0; index < NUM_SCRATCHPADS; index++) begin : gen_word
+      logic [3:0] own_bytes;
+      logic [3:0] peer_bytes;
+
+      assign own_bytes = (write_scratchpad && (access.offset[5:2] == 4'(index))) ?
+          access.byte_enable : '0;
+      assign peer_bytes = (peer_svc_scratchpad_write.valid &&
+                           (peer_svc_scratchpad_write.index == 4'(index))) ?
+          peer_svc_scratchpad_write.byte_enable : '0;
+
+      // Take side E's byte over side H's in the same cycle
+      for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : gen_byte
+        gva_svc_gated_reg #(
+            .WIDTH(8)
+        ) u_byte (
+            .clk(clk),
+            .rst_n(rst_n),
+            .enable(own_bytes[byte_index] || peer_bytes[byte_index]),
+            .d(own_bytes[byte_index] ? access.data[8*byte_index+:8] :
+                                       peer_svc_scratchpad_write.data[8*byte_index+:8]),
+            .q(scratchpad_q[index][8*byte_index+:8])
+        );
+      end
+    end
+
+    assign scratchpads = scratchpad_q;
+    assign svc_peer_scratchpads = scratchpad_q;
+  end
+
+  // Fields that these registers do not need
+  logic unused_fields;
+
+  assign unused_fields = ^{access.write, peer_svc_scratchpads, peer_svc_scratchpad_write, peer_svc_status.bus_master_enable,
+      peer_svc_status.bdf, peer_svc_status.max_payload, peer_svc_status.max_read_request};
+
+  // Read data
+  logic [31:0] caps;
+
+  assign caps = {7'd0, SIDE_IS_HOST, 8'(NUM_HOLD_BUFFERS), 8'(NUM_TAGS), 8'(NUM_CONTEXTS)};
+
+  always_comb begin
+    regs_read_data = '0;
+    if (access.offset[13:6] == OFFSET_SCRATCHPAD[13:6]) begin
+      regs_read_data = scratchpads[access.offset[5:2]];
+    end else if (access.offset[13:4] == OFFSET_MESSAGE_IN[13:4]) begin
+      regs_read_data = message_in_q[access.offset[3:2]];
+    end else if (access.offset[13:4] == OFFSET_FIRST_ERROR_HEADER[13:4]) begin
+      regs_read_data = error_logged_q ? error_header_q[32*access.offset[3:2]+:32] : '0;
+    end else begin
+      case (access.offset)
+        OFFSET_ID: regs_read_data = ID_VALUE;
+        OFFSET_CAPS: regs_read_data = caps;
+        OFFSET_DOORBELL_STATUS: regs_read_data = doorbell_status_q;
+        OFFSET_DOORBELL_MASK: regs_read_data = doorbell_mask_q;
+        OFFSET_MESSAGE_STATUS: regs_read_data = 32'(message_status_q);
+        OFFSET_MESSAGE_MASK: regs_read_data = 32'(message_mask_q);
+        OFFSET_LINK_STATUS: regs_read_data = 32'(peer_link_up_q);
+        OFFSET_LINK_EVENT: regs_read_data = 32'(link_event_q);
+        OFFSET_LINK_EVENT_MASK: regs_read_data = 32'(link_event_mask_q);
+        OFFSET_VECTOR_DOORBELL: regs_read_data = 32'(vector_q[IRQ_DOORBELL]);
+        OFFSET_VECTOR_MESSAGE: regs_read_data = 32'(vector_q[IRQ_MESSAGE]);
+        OFFSET_VECTOR_LINK: regs_read_data = 32'(vector_q[IRQ_LINK]);
+        OFFSET_VECTOR_ERROR: regs_read_data = 32'(vector_q[IRQ_ERROR]);
+        OFFSET_FIRST_ERROR:
+        regs_read_data = {error_logged_q, 27'd0, error_logged_q ? error_cause_q : 4'd0};
+        OFFSET_ERROR_MASK: regs_read_data = 32'(error_mask_q);
+        default: regs_read_data = '0;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,159 @@
+/* Guava-NTB BAR0 registers */
+#ifndef GVA_REGS_H
+#define GVA_REGS_H
+
+/* BAR0 size */
+#define GVA_BAR0_SIZE 0x4000u
+
+/* Common registers */
+#define GVA_ID 0x000u
+#define GVA_CAPS 0x004u
+#define GVA_DOORBELL_RING 0x010u
+#define GVA_DOORBELL_STATUS 0x014u
+#define GVA_DOORBELL_MASK 0x018u
+#define GVA_MESSAGE_OUT(i) (0x020u + 4u * (i))
+#define GVA_MESSAGE_IN(i) (0x030u + 4u * (i))
+#define GVA_MESSAGE_STATUS 0x040u
+#define GVA_MESSAGE_MASK 0x044u
+#define GVA_LINK_STATUS 0x050u
+#define GVA_LINK_EVENT 0x054u
+#define GVA_LINK_EVENT_MASK 0x058u
+#define GVA_VECTOR_DOORBELL 0x060u
+#define GVA_VECTOR_MESSAGE 0x064u
+#define GVA_VECTOR_LINK 0x068u
+#define GVA_VECTOR_ERROR 0x06Cu
+#define GVA_FIRST_ERROR 0x070u
+#define GVA_ERROR_MASK 0x074u
+#define GVA_FIRST_ERROR_HEADER(i) (0x080u + 4u * (i))
+#define GVA_SCRATCHPAD(i) (0x100u + 4u * (i))
+#define GVA_COUNTER(i) (0x200u + 4u * (i))
+
+#define GVA_NUM_MESSAGES 4u
+#define GVA_NUM_SCRATCHPADS 16u
+#define GVA_NUM_COUNTERS 16u
+#define GVA_NUM_HEADER_DWS 4u
+
+/* Register values */
+#define GVA_ID_VALUE 0x47564E42u
+#define GVA_DOORBELL_MASK_RESET 0xFFFFFFFFu
+#define GVA_MESSAGE_MASK_RESET 0xFu
+#define GVA_LINK_EVENT_MASK_RESET 0x3u
+#define GVA_ERROR_MASK_RESET 0x1u
+
+/* CAPS fields */
+#define GVA_CAPS_CONTEXTS_SHIFT 0u
+#define GVA_CAPS_CONTEXTS_MASK 0x000000FFu
+#define GVA_CAPS_READ_TAGS_SHIFT 8u
+#define GVA_CAPS_READ_TAGS_MASK 0x0000FF00u
+#define GVA_CAPS_HOLD_BUFFERS_SHIFT 16u
+#define GVA_CAPS_HOLD_BUFFERS_MASK 0x00FF0000u
+#define GVA_CAPS_SIDE_HOST (1u << 24)
+
+/* MESSAGE_STATUS and MESSAGE_MASK */
+#define GVA_MESSAGE_BIT(i) (1u << (i))
+
+/* LINK_STATUS, LINK_EVENT and LINK_EVENT_MASK */
+#define GVA_LINK_STATUS_UP (1u << 0)
+#define GVA_LINK_EVENT_DOWN (1u << 0)
+#define GVA_LINK_EVENT_UP (1u << 1)
+
+/* Interrupt vectors */
+#define GVA_VECTOR_MASK 0x1Fu
+#define GVA_VECTOR_DOORBELL_RESET 0u
+#define GVA_VECTOR_MESSAGE_RESET 1u
+#define GVA_VECTOR_LINK_RESET 2u
+#define GVA_VECTOR_ERROR_RESET 3u
+
+/* FIRST_ERROR and ERROR_MASK */
+#define GVA_FIRST_ERROR_LOGGED (1u << 31)
+#define GVA_FIRST_ERROR_EVENT_MASK 0xFu
+#define GVA_ERROR_MASK_ERROR (1u << 0)
+
+/* Event numbers, also the counter index */
+#define GVA_EVENT_MALFORMED 0u
+#define GVA_EVENT_UNSUPPORTED_POSTED 1u
+#define GVA_EVENT_UR_SENT 2u
+#define GVA_EVENT_REQUESTER_DENIED 3u
+#define GVA_EVENT_SEALED_DROP 4u
+#define GVA_EVENT_POISON_DROP 5u
+#define GVA_EVENT_LINK_DOWN_DROP 6u
+#define GVA_EVENT_UNEXPECTED_CPL 7u
+#define GVA_EVENT_CPL_TIMEOUT 8u
+#define GVA_EVENT_CPL_ERROR 9u
+#define GVA_EVENT_HOLD_TIMEOUT 10u
+#define GVA_EVENT_TAG_FAIL 11u
+#define GVA_EVENT_REPLAY 12u
+#define GVA_EVENT_HOLD_FULL_DROP 13u
+#define GVA_EVENT_ZEROIZE_DISCARD 14u
+#define GVA_EVENT_REGISTER_UNSUPPORTED 15u
+
+/* Side E only: side H's counters, read-only */
+#define GVA_HOST_COUNTER(i) (0x300u + 4u * (i))
+
+/* Translation blocks (side E writes both, side H reads its own) */
+#define GVA_XLATE_ENCLAVE 0x400u
+#define GVA_XLATE_HOST 0x500u
+#define GVA_DIRECT0_CTRL 0x00u
+#define GVA_DIRECT0_BASE_LO 0x08u
+#define GVA_DIRECT0_BASE_HI 0x0Cu
+#define GVA_DIRECT1_CTRL 0x10u
+#define GVA_DIRECT1_BASE_LO 0x18u
+#define GVA_DIRECT1_BASE_HI 0x1Cu
+#define GVA_LUT_CTRL 0x20u
+#define GVA_REQUESTER_CTRL 0x24u
+#define GVA_METADATA_BASE_LO 0x28u
+#define GVA_METADATA_BASE_HI 0x2Cu
+#define GVA_METADATA_CTRL 0x30u
+
+/* DIRECT0_CTRL, DIRECT1_CTRL, LUT_CTRL and METADATA_CTRL fields */
+#define GVA_WINDOW_ENABLE (1u << 0)
+#define GVA_WINDOW_SIZE_LOG2_SHIFT 8u
+#define GVA_WINDOW_SIZE_LOG2_MASK 0x00003F00u
+#define GVA_DIRECT_SIZE_LOG2_MIN 12u
+#define GVA_LUT_SIZE_LOG2_MIN 19u
+#define GVA_SIZE_LOG2_MAX 63u
+
+/* REQUESTER_CTRL */
+#define GVA_REQUESTER_CHECK_ENABLE (1u << 0)
+
+/* LUT segments */
+#define GVA_NUM_SEGMENTS 64u
+#define GVA_SEGMENT_ENCLAVE 0x1000u
+#define GVA_SEGMENT_HOST 0x1400u
+#define GVA_SEGMENT_STRIDE 16u
+#define GVA_SEGMENT_CTRL(side_base, n) ((side_base) + GVA_SEGMENT_STRIDE * (n) + 0x0u)
+#define GVA_SEGMENT_BASE_LO(side_base, n) ((side_base) + GVA_SEGMENT_STRIDE * (n) + 0x4u)
+#define GVA_SEGMENT_BASE_HI(side_base, n) ((side_base) + GVA_SEGMENT_STRIDE * (n) + 0x8u)
+#define GVA_SEGMENT_VALID (1u << 0)
+#define GVA_SEGMENT_SEALED (1u << 1)
+#define GVA_SEGMENT_READ_ENABLE (1u << 2)
+#define GVA_SEGMENT_WRITE_ENABLE (1u << 3)
+#define GVA_SEGMENT_CONTEXT_SHIFT 8u
+#define GVA_SEGMENT_CONTEXT_MASK 0x00000F00u
+#define GVA_SEGMENT_BASE_LO_MASK 0xFFFFF000u
+
+/* Requester-ID tables */
+#define GVA_NUM_REQUESTERS 32u
+#define GVA_REQUESTER_ENCLAVE 0x1800u
+#define GVA_REQUESTER_HOST 0x1880u
+#define GVA_REQUESTER(side_base, n) ((side_base) + 4u * (n))
+#define GVA_REQUESTER_ID_MASK 0x0000FFFFu
+#define GVA_REQUESTER_VALID (1u << 16)
+#define GVA_REQUESTER_READ_ENABLE (1u << 17)
+#define GVA_REQUESTER_WRITE_ENABLE (1u << 18)
+
+/* Global controls, side E only */
+#define GVA_TIME_BASE 0x600u
+#define GVA_TIME_BASE_MASK 0x3FFu
+#define GVA_TIME_BASE_RESET 533u
+#define GVA_CPL_TIMEOUT 0x604u
+#define GVA_CPL_TIMEOUT_MASK 0xFFFFu
+#define GVA_CPL_TIMEOUT_MIN 50u
+#define GVA_CPL_TIMEOUT_MAX 50000u
+#define GVA_CPL_TIMEOUT_RESET 50000u
+
+/* Sealed-path controls, side E only */
+#define GVA_SEALED_CONTROLS_FIRST 0x640u
+#define GVA_SEALED_CONTROLS_LAST 0x7FFu
+
+#endif /* GVA_REGS_H */
