@@ -14,9 +14,11 @@ COPIED = ["rtl", "dv", "tools"]
 def apply(row, folder):
     path = os.path.join(folder, row["file"])
     lines = open(path).read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    # Follow the line if edits above it have moved it
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return False
+    number = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(path, "w").write("\n".join(lines))

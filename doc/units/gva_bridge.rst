@@ -1,0 +1,79 @@
+gva_bridge
+==========
+
+The top connects the units of both sides and both directions. The reset input passes through ``gva_reset_sync`` (two stages), and the synchronized reset drives every unit. The key port is not used yet, so ``brg_kmgr_key_ready`` is tied low.
+
+Instances
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Role
+   * - ``u_rx_parse_enclave``, ``u_rx_parse_host``
+     - ``gva_rx_parse``
+     - RX of side E and side H
+   * - ``u_xlate_enclave``, ``u_xlate_host``
+     - ``gva_xlate``
+     - translation of each side's requests
+   * - ``u_seal_outbound``
+     - ``gva_seal_outbound``
+     - posted stage from rx_parse(E) to tx_order(H)
+   * - ``u_seal_inbound``
+     - ``gva_seal_inbound``
+     - posted stage from rx_parse(H) to tx_order(E)
+   * - ``u_read_outbound``
+     - ``gva_read_dir``
+     - reads from E to H: requests from rx_parse(E), completions from rx_parse(H)
+   * - ``u_read_inbound``
+     - ``gva_read_dir``
+     - reads from H to E: requests from rx_parse(H), completions from rx_parse(E)
+   * - ``u_tx_order_enclave``, ``u_tx_order_host``
+     - ``gva_tx_order``
+     - TX and interrupts of each side
+   * - ``u_svc_enclave``, ``u_svc_host``
+     - ``gva_svc``
+     - BAR0 of each side; side E also holds the enclave-only controls
+
+Posted numbers
+--------------
+
+``rxp_pnum_next`` of rx_parse(E) is the stamp source of everything that leaves on H TX, and that of rx_parse(H) of everything that leaves on E TX. It is therefore wired to ``peer_pnum_next`` of rx_parse(H) and svc(H), and to ``completer_pnum_next`` of the inbound read path, and the same holds the other way round.
+
+Event routing
+-------------
+
+Events are counted, and errors logged, on the side where the TLP entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Counted on
+   * - rx_parse(E), outbound posted stage, tx_order(H)
+     - side E
+   * - rx_parse(H), inbound posted stage, tx_order(E)
+     - side H
+   * - requester events of the outbound read path, completer events of the inbound read path
+     - side E
+   * - requester events of the inbound read path, completer events of the outbound read path
+     - side H
+
+The error log of side E takes rx_parse(E) and the completer error of the inbound read path, whose completions arrive on E RX. Side H takes rx_parse(H) and the completer error of the outbound read path.
+
+Posted stages
+-------------
+
+``gva_seal_outbound`` and ``gva_seal_inbound`` are two-register pass stages until the sealed path is built. A beat leaves two cycles after it enters when the output is free, one beat passes per cycle, and every beat, number, marker and last flag is kept in order. A TLP whose descriptor has ``sealed`` set or window ``WIN_META`` is replaced by a marker with its number and ``last`` set, its other beats are discarded, and it is counted as ``SEALED_DROP``, or ``POISON_DROP`` when it is poisoned. Markers pass unchanged.
+
+Ports that stay unused
+----------------------
+
+Side H's instance of ``gva_svc`` has no table ports and no controls, and side E's has no view port. These ports are tied off or left on wires named ``*_unused_*``, and the view port of xlate(E) is tied off. ``txo_pnum_done`` of both tx_order instances is not used at the top.
+
+File lists
+----------
+
+``rtl/gva_bridge.f`` lists the shipped design: the package, the common blocks, each unit's own list and the top. ``rtl/gva_sim_models.f`` lists the macro models, which are for simulation only.

@@ -1,0 +1,697 @@
+// Guava-NTB bridge
+module gva_bridge
+  import gva_pkg::*;
+  import gva_svc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Side E RX
+    input  logic                       ectl_brg_rx_valid,
+    input  gva_beat_t                  ectl_brg_rx_beat,
+    input  logic           [BAR_W-1:0] ectl_brg_rx_bar,
+    output logic                       brg_ectl_rx_ready,
+    output gva_rx_credit_t             brg_ectl_rx_credit,
+
+    // Side E TX
+    output logic           brg_ectl_tx_valid,
+    output gva_beat_t      brg_ectl_tx_beat,
+    input  logic           ectl_brg_tx_ready,
+    input  gva_tx_credit_t ectl_brg_tx_credit,
+
+    // Side E interrupts and status
+    output logic                            brg_ectl_irq_valid,
+    output logic             [VECTOR_W-1:0] brg_ectl_irq_vector,
+    input  logic                            ectl_brg_irq_ready,
+    input  gva_link_status_t                ectl_brg_status,
+
+    // Side H RX
+    input  logic                       hctl_brg_rx_valid,
+    input  gva_beat_t                  hctl_brg_rx_beat,
+    input  logic           [BAR_W-1:0] hctl_brg_rx_bar,
+    output logic                       brg_hctl_rx_ready,
+    output gva_rx_credit_t             brg_hctl_rx_credit,
+
+    // Side H TX
+    output logic           brg_hctl_tx_valid,
+    output gva_beat_t      brg_hctl_tx_beat,
+    input  logic           hctl_brg_tx_ready,
+    input  gva_tx_credit_t hctl_brg_tx_credit,
+
+    // Side H interrupts and status
+    output logic                            brg_hctl_irq_valid,
+    output logic             [VECTOR_W-1:0] brg_hctl_irq_vector,
+    input  logic                            hctl_brg_irq_ready,
+    input  gva_link_status_t                hctl_brg_status,
+
+    // Key port
+    input  logic         kmgr_brg_key_valid,
+    output logic         brg_kmgr_key_ready,
+    input  logic [  3:0] kmgr_brg_key_context,
+    input  logic         kmgr_brg_key_slot,
+    input  logic         kmgr_brg_key_zeroize,
+    input  logic [255:0] kmgr_brg_key_data
+);
+
+  // Reset
+  logic rst_n_sync;
+
+  gva_reset_sync u_reset_sync (
+      .clk(clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync(rst_n_sync)
+  );
+
+  // Open the RX ports one cycle after reset ends
+  // Internal ready terms are high while their stages sit in reset, so the ports are gated here.
+  logic ports_open_q;
+  logic rxp_enclave_ctl_ready;
+  logic rxp_host_ctl_ready;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      ports_open_q <= 1'b0;
+    end else begin
+      ports_open_q <= 1'b1;
+    end
+  end
+
+  assign brg_ectl_rx_ready = rxp_enclave_ctl_ready && ports_open_q;
+  assign brg_hctl_rx_ready = rxp_host_ctl_ready && ports_open_q;
+
+  // Key port, idle until the sealed path is built
+  logic unused_key_port;
+
+  assign brg_kmgr_key_ready = 1'b0;
+  assign unused_key_port = ^{kmgr_brg_key_valid, kmgr_brg_key_context, kmgr_brg_key_slot,
+      kmgr_brg_key_zeroize, kmgr_brg_key_data};
+
+  // Posted numbers
+  pnum_t rxp_enclave_pnum_next;
+  pnum_t rxp_host_pnum_next;
+  pnum_t txo_enclave_pnum_done;
+  pnum_t txo_host_pnum_done;
+  logic  unused_pnum_done;
+
+  assign unused_pnum_done = ^{txo_enclave_pnum_done, txo_host_pnum_done};
+
+  // rx_parse(E) and xlate(E)
+  logic                                 rxp_enclave_xlt_valid;
+  gva_beat_t                            rxp_enclave_xlt_beat;
+  gva_desc_t                            rxp_enclave_xlt_desc;
+  logic                                 xlt_enclave_rxp_ready;
+  logic                                 xlt_enclave_rxp_valid;
+  gva_beat_t                            xlt_enclave_rxp_beat;
+  gva_desc_t                            xlt_enclave_rxp_desc;
+  logic                                 rxp_enclave_xlt_ready;
+  logic                                 rxp_enclave_seal_valid;
+  gva_beat_t                            rxp_enclave_seal_beat;
+  gva_desc_t                            rxp_enclave_seal_desc;
+  logic                                 seal_rxp_enclave_ready;
+  logic                                 rxp_enclave_npt_valid;
+  gva_desc_t                            rxp_enclave_npt_desc;
+  logic                                 npt_rxp_enclave_ready;
+  logic                                 rxp_enclave_cpl_valid;
+  gva_beat_t                            rxp_enclave_cpl_beat;
+  gva_cpl_desc_t                        rxp_enclave_cpl_desc;
+  logic                                 cpl_rxp_enclave_ready;
+  logic                                 rxp_enclave_svc_valid;
+  gva_reg_req_t                         rxp_enclave_svc_req;
+  logic                                 svc_rxp_enclave_ready;
+  logic                                 rxp_enclave_txo_cpl_valid;
+  gva_local_cpl_t                       rxp_enclave_txo_cpl;
+  logic                                 txo_rxp_enclave_cpl_ready;
+  gva_events_t                          rxp_enclave_svc_events;
+  gva_error_log_t                       rxp_enclave_svc_error;
+
+  // rx_parse(H) and xlate(H)
+  logic                                 rxp_host_xlt_valid;
+  gva_beat_t                            rxp_host_xlt_beat;
+  gva_desc_t                            rxp_host_xlt_desc;
+  logic                                 xlt_host_rxp_ready;
+  logic                                 xlt_host_rxp_valid;
+  gva_beat_t                            xlt_host_rxp_beat;
+  gva_desc_t                            xlt_host_rxp_desc;
+  logic                                 rxp_host_xlt_ready;
+  logic                                 rxp_host_seal_valid;
+  gva_beat_t                            rxp_host_seal_beat;
+  gva_desc_t                            rxp_host_seal_desc;
+  logic                                 seal_rxp_host_ready;
+  logic                                 rxp_host_npt_valid;
+  gva_desc_t                            rxp_host_npt_desc;
+  logic                                 npt_rxp_host_ready;
+  logic                                 rxp_host_cpl_valid;
+  gva_beat_t                            rxp_host_cpl_beat;
+  gva_cpl_desc_t                        rxp_host_cpl_desc;
+  logic                                 cpl_rxp_host_ready;
+  logic                                 rxp_host_svc_valid;
+  gva_reg_req_t                         rxp_host_svc_req;
+  logic                                 svc_rxp_host_ready;
+  logic                                 rxp_host_txo_cpl_valid;
+  gva_local_cpl_t                       rxp_host_txo_cpl;
+  logic                                 txo_rxp_host_cpl_ready;
+  gva_events_t                          rxp_host_svc_events;
+  gva_error_log_t                       rxp_host_svc_error;
+
+  // Posted stages
+  logic                                 seal_outbound_txo_valid;
+  gva_beat_t                            seal_outbound_txo_beat;
+  gva_desc_t                            seal_outbound_txo_desc;
+  logic                                 txo_host_seal_ready;
+  gva_events_t                          seal_outbound_svc_events;
+  logic                                 seal_inbound_txo_valid;
+  gva_beat_t                            seal_inbound_txo_beat;
+  gva_desc_t                            seal_inbound_txo_desc;
+  logic                                 txo_enclave_seal_ready;
+  gva_events_t                          seal_inbound_svc_events;
+
+  // Read paths
+  logic                                 npt_outbound_txo_valid;
+  gva_desc_t                            npt_outbound_txo_desc;
+  logic                                 txo_host_npt_ready;
+  logic                                 cpb_outbound_txo_valid;
+  gva_beat_t                            cpb_outbound_txo_beat;
+  gva_cpl_desc_t                        cpb_outbound_txo_desc;
+  logic                                 txo_enclave_cpb_ready;
+  gva_events_t                          npt_outbound_requester_events;
+  gva_events_t                          npt_outbound_completer_events;
+  gva_error_log_t                       npt_outbound_completer_error;
+  logic                                 npt_inbound_txo_valid;
+  gva_desc_t                            npt_inbound_txo_desc;
+  logic                                 txo_enclave_npt_ready;
+  logic                                 cpb_inbound_txo_valid;
+  gva_beat_t                            cpb_inbound_txo_beat;
+  gva_cpl_desc_t                        cpb_inbound_txo_desc;
+  logic                                 txo_host_cpb_ready;
+  gva_events_t                          npt_inbound_requester_events;
+  gva_events_t                          npt_inbound_completer_events;
+  gva_error_log_t                       npt_inbound_completer_error;
+
+  // tx_order outputs
+  logic                                 txo_enclave_ctl_valid;
+  gva_beat_t                            txo_enclave_ctl_beat;
+  logic                                 txo_enclave_ctl_nullify;
+  logic                                 txo_host_ctl_valid;
+  gva_beat_t                            txo_host_ctl_beat;
+  logic                                 txo_host_ctl_nullify;
+  gva_events_t                          txo_enclave_svc_events;
+  gva_events_t                          txo_host_svc_events;
+
+  // Register services
+  logic                                 svc_enclave_txo_cpl_valid;
+  gva_local_cpl_t                       svc_enclave_txo_cpl;
+  logic                                 txo_svc_enclave_cpl_ready;
+  logic                                 svc_enclave_txo_irq_valid;
+  gva_irq_t                             svc_enclave_txo_irq;
+  logic                                 txo_svc_enclave_irq_ready;
+  logic                                 svc_host_txo_cpl_valid;
+  gva_local_cpl_t                       svc_host_txo_cpl;
+  logic                                 txo_svc_host_cpl_ready;
+  logic                                 svc_host_txo_irq_valid;
+  gva_irq_t                             svc_host_txo_irq;
+  logic                                 txo_svc_host_irq_ready;
+  logic             [NUM_DOORBELLS-1:0] svc_enclave_host_doorbell_ring;
+  logic             [NUM_DOORBELLS-1:0] svc_host_enclave_doorbell_ring;
+  svc_word_write_t                      svc_enclave_host_message_write;
+  svc_word_write_t                      svc_host_enclave_message_write;
+  svc_word_write_t                      svc_enclave_host_scratchpad_write;
+  svc_word_write_t                      svc_host_enclave_scratchpad_write;
+  svc_scratchpads_t                     svc_enclave_host_scratchpads;
+  svc_scratchpads_t                     svc_host_enclave_scratchpads;
+  svc_counters_t                        svc_enclave_host_counters;
+  svc_counters_t                        svc_host_enclave_counters;
+  gva_xlate_cfg_t                       svc_xlt_enclave_cfg;
+  gva_xlate_cfg_t                       svc_xlt_host_cfg;
+  gva_xlate_cfg_t                       svc_host_unused_enclave_cfg;
+  gva_xlate_cfg_t                       svc_host_unused_host_cfg;
+  logic                                 svc_xlt_enclave_table_valid;
+  gva_table_req_t                       svc_xlt_enclave_table_req;
+  logic                                 xlt_svc_enclave_table_ready;
+  logic                                 xlt_svc_enclave_table_rsp_valid;
+  logic             [             31:0] xlt_svc_enclave_table_rdata;
+  logic                                 svc_xlt_host_table_valid;
+  gva_table_req_t                       svc_xlt_host_table_req;
+  logic                                 xlt_svc_host_table_ready;
+  logic                                 xlt_svc_host_table_rsp_valid;
+  logic             [             31:0] xlt_svc_host_table_rdata;
+  logic                                 svc_xlt_view_valid;
+  gva_table_req_t                       svc_xlt_view_req;
+  logic                                 xlt_svc_view_ready;
+  logic                                 xlt_svc_view_rsp_valid;
+  logic             [             31:0] xlt_svc_view_rdata;
+  logic                                 xlt_enclave_unused_view_ready;
+  logic                                 xlt_enclave_unused_view_rsp_valid;
+  logic             [             31:0] xlt_enclave_unused_view_rdata;
+  logic                                 svc_enclave_unused_view_valid;
+  gva_table_req_t                       svc_enclave_unused_view_req;
+  logic                                 svc_host_unused_table_valid;
+  gva_table_req_t                       svc_host_unused_table_req;
+  logic                                 svc_host_unused_host_table_valid;
+  gva_table_req_t                       svc_host_unused_host_table_req;
+  logic                                 svc_npt_tick_us;
+  logic             [             15:0] svc_npt_timeout_us;
+  logic                                 svc_host_unused_tick_us;
+  logic             [             15:0] svc_host_unused_timeout_us;
+  logic                                 unused_tie_offs;
+
+  assign unused_tie_offs = ^{svc_host_unused_enclave_cfg, svc_host_unused_host_cfg,
+      xlt_enclave_unused_view_ready, xlt_enclave_unused_view_rsp_valid,
+      xlt_enclave_unused_view_rdata, svc_enclave_unused_view_valid, svc_enclave_unused_view_req,
+      svc_host_unused_table_valid, svc_host_unused_table_req, svc_host_unused_host_table_valid,
+      svc_host_unused_host_table_req, svc_host_unused_tick_us, svc_host_unused_timeout_us};
+
+  // Side E ingress
+  gva_rx_parse #(
+      .SIDE_IS_HOST(1'b0)
+  ) u_rx_parse_enclave (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .ctl_rxp_valid(ectl_brg_rx_valid && ports_open_q),
+      .ctl_rxp_beat(ectl_brg_rx_beat),
+      .ctl_rxp_bar(ectl_brg_rx_bar),
+      .rxp_ctl_ready(rxp_enclave_ctl_ready),
+      .rxp_ctl_credit(brg_ectl_rx_credit),
+      .ctl_rxp_status(ectl_brg_status),
+      .peer_status(hctl_brg_status),
+      .rxp_xlt_valid(rxp_enclave_xlt_valid),
+      .rxp_xlt_beat(rxp_enclave_xlt_beat),
+      .rxp_xlt_desc(rxp_enclave_xlt_desc),
+      .xlt_rxp_ready(xlt_enclave_rxp_ready),
+      .xlt_rxp_valid(xlt_enclave_rxp_valid),
+      .xlt_rxp_beat(xlt_enclave_rxp_beat),
+      .xlt_rxp_desc(xlt_enclave_rxp_desc),
+      .rxp_xlt_ready(rxp_enclave_xlt_ready),
+      .rxp_seal_valid(rxp_enclave_seal_valid),
+      .rxp_seal_beat(rxp_enclave_seal_beat),
+      .rxp_seal_desc(rxp_enclave_seal_desc),
+      .seal_rxp_ready(seal_rxp_enclave_ready),
+      .rxp_npt_valid(rxp_enclave_npt_valid),
+      .rxp_npt_desc(rxp_enclave_npt_desc),
+      .npt_rxp_ready(npt_rxp_enclave_ready),
+      .rxp_cpl_valid(rxp_enclave_cpl_valid),
+      .rxp_cpl_beat(rxp_enclave_cpl_beat),
+      .rxp_cpl_desc(rxp_enclave_cpl_desc),
+      .cpl_rxp_ready(cpl_rxp_enclave_ready),
+      .rxp_svc_valid(rxp_enclave_svc_valid),
+      .rxp_svc_req(rxp_enclave_svc_req),
+      .svc_rxp_ready(svc_rxp_enclave_ready),
+      .rxp_txo_cpl_valid(rxp_enclave_txo_cpl_valid),
+      .rxp_txo_cpl(rxp_enclave_txo_cpl),
+      .txo_rxp_cpl_ready(txo_rxp_enclave_cpl_ready),
+      .rxp_pnum_next(rxp_enclave_pnum_next),
+      .peer_pnum_next(rxp_host_pnum_next),
+      .rxp_svc_events(rxp_enclave_svc_events),
+      .rxp_svc_error(rxp_enclave_svc_error)
+  );
+
+  gva_xlate #(
+      .SIDE_IS_HOST(1'b0)
+  ) u_xlate_enclave (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rxp_xlt_valid(rxp_enclave_xlt_valid),
+      .rxp_xlt_beat(rxp_enclave_xlt_beat),
+      .rxp_xlt_desc(rxp_enclave_xlt_desc),
+      .xlt_rxp_ready(xlt_enclave_rxp_ready),
+      .xlt_rxp_valid(xlt_enclave_rxp_valid),
+      .xlt_rxp_beat(xlt_enclave_rxp_beat),
+      .xlt_rxp_desc(xlt_enclave_rxp_desc),
+      .rxp_xlt_ready(rxp_enclave_xlt_ready),
+      .svc_xlt_cfg(svc_xlt_enclave_cfg),
+      .svc_xlt_table_valid(svc_xlt_enclave_table_valid),
+      .svc_xlt_table_req(svc_xlt_enclave_table_req),
+      .xlt_svc_table_ready(xlt_svc_enclave_table_ready),
+      .xlt_svc_table_rsp_valid(xlt_svc_enclave_table_rsp_valid),
+      .xlt_svc_table_rdata(xlt_svc_enclave_table_rdata),
+      .svc_xlt_view_valid(1'b0),
+      .svc_xlt_view_req('0),
+      .xlt_svc_view_ready(xlt_enclave_unused_view_ready),
+      .xlt_svc_view_rsp_valid(xlt_enclave_unused_view_rsp_valid),
+      .xlt_svc_view_rdata(xlt_enclave_unused_view_rdata)
+  );
+
+  // Side H ingress
+  gva_rx_parse #(
+      .SIDE_IS_HOST(1'b1)
+  ) u_rx_parse_host (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .ctl_rxp_valid(hctl_brg_rx_valid && ports_open_q),
+      .ctl_rxp_beat(hctl_brg_rx_beat),
+      .ctl_rxp_bar(hctl_brg_rx_bar),
+      .rxp_ctl_ready(rxp_host_ctl_ready),
+      .rxp_ctl_credit(brg_hctl_rx_credit),
+      .ctl_rxp_status(hctl_brg_status),
+      .peer_status(ectl_brg_status),
+      .rxp_xlt_valid(rxp_host_xlt_valid),
+      .rxp_xlt_beat(rxp_host_xlt_beat),
+      .rxp_xlt_desc(rxp_host_xlt_desc),
+      .xlt_rxp_ready(xlt_host_rxp_ready),
+      .xlt_rxp_valid(xlt_host_rxp_valid),
+      .xlt_rxp_beat(xlt_host_rxp_beat),
+      .xlt_rxp_desc(xlt_host_rxp_desc),
+      .rxp_xlt_ready(rxp_host_xlt_ready),
+      .rxp_seal_valid(rxp_host_seal_valid),
+      .rxp_seal_beat(rxp_host_seal_beat),
+      .rxp_seal_desc(rxp_host_seal_desc),
+      .seal_rxp_ready(seal_rxp_host_ready),
+      .rxp_npt_valid(rxp_host_npt_valid),
+      .rxp_npt_desc(rxp_host_npt_desc),
+      .npt_rxp_ready(npt_rxp_host_ready),
+      .rxp_cpl_valid(rxp_host_cpl_valid),
+      .rxp_cpl_beat(rxp_host_cpl_beat),
+      .rxp_cpl_desc(rxp_host_cpl_desc),
+      .cpl_rxp_ready(cpl_rxp_host_ready),
+      .rxp_svc_valid(rxp_host_svc_valid),
+      .rxp_svc_req(rxp_host_svc_req),
+      .svc_rxp_ready(svc_rxp_host_ready),
+      .rxp_txo_cpl_valid(rxp_host_txo_cpl_valid),
+      .rxp_txo_cpl(rxp_host_txo_cpl),
+      .txo_rxp_cpl_ready(txo_rxp_host_cpl_ready),
+      .rxp_pnum_next(rxp_host_pnum_next),
+      .peer_pnum_next(rxp_enclave_pnum_next),
+      .rxp_svc_events(rxp_host_svc_events),
+      .rxp_svc_error(rxp_host_svc_error)
+  );
+
+  gva_xlate #(
+      .SIDE_IS_HOST(1'b1)
+  ) u_xlate_host (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rxp_xlt_valid(rxp_host_xlt_valid),
+      .rxp_xlt_beat(rxp_host_xlt_beat),
+      .rxp_xlt_desc(rxp_host_xlt_desc),
+      .xlt_rxp_ready(xlt_host_rxp_ready),
+      .xlt_rxp_valid(xlt_host_rxp_valid),
+      .xlt_rxp_beat(xlt_host_rxp_beat),
+      .xlt_rxp_desc(xlt_host_rxp_desc),
+      .rxp_xlt_ready(rxp_host_xlt_ready),
+      .svc_xlt_cfg(svc_xlt_host_cfg),
+      .svc_xlt_table_valid(svc_xlt_host_table_valid),
+      .svc_xlt_table_req(svc_xlt_host_table_req),
+      .xlt_svc_table_ready(xlt_svc_host_table_ready),
+      .xlt_svc_table_rsp_valid(xlt_svc_host_table_rsp_valid),
+      .xlt_svc_table_rdata(xlt_svc_host_table_rdata),
+      .svc_xlt_view_valid(svc_xlt_view_valid),
+      .svc_xlt_view_req(svc_xlt_view_req),
+      .xlt_svc_view_ready(xlt_svc_view_ready),
+      .xlt_svc_view_rsp_valid(xlt_svc_view_rsp_valid),
+      .xlt_svc_view_rdata(xlt_svc_view_rdata)
+  );
+
+  // Posted stages
+  gva_seal_outbound u_seal_outbound (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rxp_seal_valid(rxp_enclave_seal_valid),
+      .rxp_seal_beat(rxp_enclave_seal_beat),
+      .rxp_seal_desc(rxp_enclave_seal_desc),
+      .seal_rxp_ready(seal_rxp_enclave_ready),
+      .seal_txo_valid(seal_outbound_txo_valid),
+      .seal_txo_beat(seal_outbound_txo_beat),
+      .seal_txo_desc(seal_outbound_txo_desc),
+      .txo_seal_ready(txo_host_seal_ready),
+      .seal_svc_events(seal_outbound_svc_events)
+  );
+
+  gva_seal_inbound u_seal_inbound (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rxp_seal_valid(rxp_host_seal_valid),
+      .rxp_seal_beat(rxp_host_seal_beat),
+      .rxp_seal_desc(rxp_host_seal_desc),
+      .seal_rxp_ready(seal_rxp_host_ready),
+      .seal_txo_valid(seal_inbound_txo_valid),
+      .seal_txo_beat(seal_inbound_txo_beat),
+      .seal_txo_desc(seal_inbound_txo_desc),
+      .txo_seal_ready(txo_enclave_seal_ready),
+      .seal_svc_events(seal_inbound_svc_events)
+  );
+
+  // Outbound reads, requester E and completer H
+  gva_read_dir #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_read_outbound (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rxp_npt_valid(rxp_enclave_npt_valid),
+      .rxp_npt_desc(rxp_enclave_npt_desc),
+      .npt_rxp_ready(npt_rxp_enclave_ready),
+      .npt_txo_valid(npt_outbound_txo_valid),
+      .npt_txo_desc(npt_outbound_txo_desc),
+      .txo_npt_ready(txo_host_npt_ready),
+      .rxp_cpl_valid(rxp_host_cpl_valid),
+      .rxp_cpl_beat(rxp_host_cpl_beat),
+      .rxp_cpl_desc(rxp_host_cpl_desc),
+      .cpl_rxp_ready(cpl_rxp_host_ready),
+      .cpb_txo_valid(cpb_outbound_txo_valid),
+      .cpb_txo_beat(cpb_outbound_txo_beat),
+      .cpb_txo_desc(cpb_outbound_txo_desc),
+      .txo_cpb_ready(txo_enclave_cpb_ready),
+      .requester_status(ectl_brg_status),
+      .completer_status(hctl_brg_status),
+      .completer_pnum_next(rxp_host_pnum_next),
+      .svc_npt_tick_us(svc_npt_tick_us),
+      .svc_npt_timeout_us(svc_npt_timeout_us),
+      .npt_requester_events(npt_outbound_requester_events),
+      .npt_completer_events(npt_outbound_completer_events),
+      .npt_completer_error(npt_outbound_completer_error)
+  );
+
+  // Inbound reads, requester H and completer E
+  gva_read_dir #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_read_inbound (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rxp_npt_valid(rxp_host_npt_valid),
+      .rxp_npt_desc(rxp_host_npt_desc),
+      .npt_rxp_ready(npt_rxp_host_ready),
+      .npt_txo_valid(npt_inbound_txo_valid),
+      .npt_txo_desc(npt_inbound_txo_desc),
+      .txo_npt_ready(txo_enclave_npt_ready),
+      .rxp_cpl_valid(rxp_enclave_cpl_valid),
+      .rxp_cpl_beat(rxp_enclave_cpl_beat),
+      .rxp_cpl_desc(rxp_enclave_cpl_desc),
+      .cpl_rxp_ready(cpl_rxp_enclave_ready),
+      .cpb_txo_valid(cpb_inbound_txo_valid),
+      .cpb_txo_beat(cpb_inbound_txo_beat),
+      .cpb_txo_desc(cpb_inbound_txo_desc),
+      .txo_cpb_ready(txo_host_cpb_ready),
+      .requester_status(hctl_brg_status),
+      .completer_status(ectl_brg_status),
+      .completer_pnum_next(rxp_enclave_pnum_next),
+      .svc_npt_tick_us(svc_npt_tick_us),
+      .svc_npt_timeout_us(svc_npt_timeout_us),
+      .npt_requester_events(npt_inbound_requester_events),
+      .npt_completer_events(npt_inbound_completer_events),
+      .npt_completer_error(npt_inbound_completer_error)
+  );
+
+  // Side E egress
+  gva_tx_order #(
+      .SIDE_IS_HOST(1'b0)
+  ) u_tx_order_enclave (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .seal_txo_valid(seal_inbound_txo_valid),
+      .seal_txo_beat(seal_inbound_txo_beat),
+      .seal_txo_desc(seal_inbound_txo_desc),
+      .txo_seal_ready(txo_enclave_seal_ready),
+      .npt_txo_valid(npt_inbound_txo_valid),
+      .npt_txo_desc(npt_inbound_txo_desc),
+      .txo_npt_ready(txo_enclave_npt_ready),
+      .cpb_txo_valid(cpb_outbound_txo_valid),
+      .cpb_txo_beat(cpb_outbound_txo_beat),
+      .cpb_txo_desc(cpb_outbound_txo_desc),
+      .txo_cpb_ready(txo_enclave_cpb_ready),
+      .rxp_txo_cpl_valid(rxp_enclave_txo_cpl_valid),
+      .rxp_txo_cpl(rxp_enclave_txo_cpl),
+      .txo_rxp_cpl_ready(txo_rxp_enclave_cpl_ready),
+      .svc_txo_cpl_valid(svc_enclave_txo_cpl_valid),
+      .svc_txo_cpl(svc_enclave_txo_cpl),
+      .txo_svc_cpl_ready(txo_svc_enclave_cpl_ready),
+      .svc_txo_irq_valid(svc_enclave_txo_irq_valid),
+      .svc_txo_irq(svc_enclave_txo_irq),
+      .txo_svc_irq_ready(txo_svc_enclave_irq_ready),
+      .txo_ctl_valid(txo_enclave_ctl_valid),
+      .txo_ctl_beat(txo_enclave_ctl_beat),
+      .txo_ctl_nullify(txo_enclave_ctl_nullify),
+      .ctl_txo_ready(ectl_brg_tx_ready),
+      .txo_ctl_irq_valid(brg_ectl_irq_valid),
+      .txo_ctl_irq_vector(brg_ectl_irq_vector),
+      .ctl_txo_irq_ready(ectl_brg_irq_ready),
+      .ctl_txo_credit(ectl_brg_tx_credit),
+      .ctl_txo_status(ectl_brg_status),
+      .txo_pnum_done(txo_enclave_pnum_done),
+      .txo_svc_events(txo_enclave_svc_events)
+  );
+
+  // Side H egress
+  gva_tx_order #(
+      .SIDE_IS_HOST(1'b1)
+  ) u_tx_order_host (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .seal_txo_valid(seal_outbound_txo_valid),
+      .seal_txo_beat(seal_outbound_txo_beat),
+      .seal_txo_desc(seal_outbound_txo_desc),
+      .txo_seal_ready(txo_host_seal_ready),
+      .npt_txo_valid(npt_outbound_txo_valid),
+      .npt_txo_desc(npt_outbound_txo_desc),
+      .txo_npt_ready(txo_host_npt_ready),
+      .cpb_txo_valid(cpb_inbound_txo_valid),
+      .cpb_txo_beat(cpb_inbound_txo_beat),
+      .cpb_txo_desc(cpb_inbound_txo_desc),
+      .txo_cpb_ready(txo_host_cpb_ready),
+      .rxp_txo_cpl_valid(rxp_host_txo_cpl_valid),
+      .rxp_txo_cpl(rxp_host_txo_cpl),
+      .txo_rxp_cpl_ready(txo_rxp_host_cpl_ready),
+      .svc_txo_cpl_valid(svc_host_txo_cpl_valid),
+      .svc_txo_cpl(svc_host_txo_cpl),
+      .txo_svc_cpl_ready(txo_svc_host_cpl_ready),
+      .svc_txo_irq_valid(svc_host_txo_irq_valid),
+      .svc_txo_irq(svc_host_txo_irq),
+      .txo_svc_irq_ready(txo_svc_host_irq_ready),
+      .txo_ctl_valid(txo_host_ctl_valid),
+      .txo_ctl_beat(txo_host_ctl_beat),
+      .txo_ctl_nullify(txo_host_ctl_nullify),
+      .ctl_txo_ready(hctl_brg_tx_ready),
+      .txo_ctl_irq_valid(brg_hctl_irq_valid),
+      .txo_ctl_irq_vector(brg_hctl_irq_vector),
+      .ctl_txo_irq_ready(hctl_brg_irq_ready),
+      .ctl_txo_credit(hctl_brg_tx_credit),
+      .ctl_txo_status(hctl_brg_status),
+      .txo_pnum_done(txo_host_pnum_done),
+      .txo_svc_events(txo_host_svc_events)
+  );
+
+  // TX streams, nullify valid with eop
+  always_comb begin
+    brg_ectl_tx_beat = txo_enclave_ctl_beat;
+    brg_ectl_tx_beat.nullify = txo_enclave_ctl_nullify;
+    brg_hctl_tx_beat = txo_host_ctl_beat;
+    brg_hctl_tx_beat.nullify = txo_host_ctl_nullify;
+  end
+
+  assign brg_ectl_tx_valid = txo_enclave_ctl_valid;
+  assign brg_hctl_tx_valid = txo_host_ctl_valid;
+
+  // Side E registers and enclave-only controls. Events count on the side
+  // where the TLP entered: tx_order(H) drops outbound TLPs, so its events
+  // belong to side E, and completions for inbound reads arrive on E RX.
+  gva_svc #(
+      .SIDE_IS_HOST(1'b0)
+  ) u_svc_enclave (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rxp_svc_valid(rxp_enclave_svc_valid),
+      .rxp_svc_req(rxp_enclave_svc_req),
+      .svc_rxp_ready(svc_rxp_enclave_ready),
+      .svc_txo_cpl_valid(svc_enclave_txo_cpl_valid),
+      .svc_txo_cpl(svc_enclave_txo_cpl),
+      .txo_svc_cpl_ready(txo_svc_enclave_cpl_ready),
+      .svc_txo_irq_valid(svc_enclave_txo_irq_valid),
+      .svc_txo_irq(svc_enclave_txo_irq),
+      .txo_svc_irq_ready(txo_svc_enclave_irq_ready),
+      .peer_pnum_next(rxp_host_pnum_next),
+      .ctl_svc_status(ectl_brg_status),
+      .peer_svc_status(hctl_brg_status),
+      .rxp_svc_events(rxp_enclave_svc_events),
+      .seal_svc_events(seal_outbound_svc_events),
+      .txo_svc_events(txo_host_svc_events),
+      .npt_svc_requester_events(npt_outbound_requester_events),
+      .npt_svc_completer_events(npt_inbound_completer_events),
+      .rxp_svc_error(rxp_enclave_svc_error),
+      .npt_svc_error(npt_inbound_completer_error),
+      .svc_peer_doorbell_ring(svc_enclave_host_doorbell_ring),
+      .peer_svc_doorbell_ring(svc_host_enclave_doorbell_ring),
+      .svc_peer_message_write(svc_enclave_host_message_write),
+      .peer_svc_message_write(svc_host_enclave_message_write),
+      .svc_peer_scratchpad_write(svc_enclave_host_scratchpad_write),
+      .peer_svc_scratchpad_write(svc_host_enclave_scratchpad_write),
+      .svc_peer_scratchpads(svc_enclave_host_scratchpads),
+      .peer_svc_scratchpads(svc_host_enclave_scratchpads),
+      .svc_peer_counters(svc_enclave_host_counters),
+      .peer_svc_counters(svc_host_enclave_counters),
+      .peer_svc_host_cfg('0),
+      .svc_xlt_enclave_cfg(svc_xlt_enclave_cfg),
+      .svc_xlt_host_cfg(svc_xlt_host_cfg),
+      .svc_xlt_enclave_table_valid(svc_xlt_enclave_table_valid),
+      .svc_xlt_enclave_table_req(svc_xlt_enclave_table_req),
+      .xlt_svc_enclave_table_ready(xlt_svc_enclave_table_ready),
+      .xlt_svc_enclave_table_rsp_valid(xlt_svc_enclave_table_rsp_valid),
+      .xlt_svc_enclave_table_rdata(xlt_svc_enclave_table_rdata),
+      .svc_xlt_host_table_valid(svc_xlt_host_table_valid),
+      .svc_xlt_host_table_req(svc_xlt_host_table_req),
+      .xlt_svc_host_table_ready(xlt_svc_host_table_ready),
+      .xlt_svc_host_table_rsp_valid(xlt_svc_host_table_rsp_valid),
+      .xlt_svc_host_table_rdata(xlt_svc_host_table_rdata),
+      .svc_xlt_view_valid(svc_enclave_unused_view_valid),
+      .svc_xlt_view_req(svc_enclave_unused_view_req),
+      .xlt_svc_view_ready(1'b0),
+      .xlt_svc_view_rsp_valid(1'b0),
+      .xlt_svc_view_rdata('0),
+      .svc_npt_tick_us(svc_npt_tick_us),
+      .svc_npt_timeout_us(svc_npt_timeout_us)
+  );
+
+  // Side H registers
+  gva_svc #(
+      .SIDE_IS_HOST(1'b1)
+  ) u_svc_host (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rxp_svc_valid(rxp_host_svc_valid),
+      .rxp_svc_req(rxp_host_svc_req),
+      .svc_rxp_ready(svc_rxp_host_ready),
+      .svc_txo_cpl_valid(svc_host_txo_cpl_valid),
+      .svc_txo_cpl(svc_host_txo_cpl),
+      .txo_svc_cpl_ready(txo_svc_host_cpl_ready),
+      .svc_txo_irq_valid(svc_host_txo_irq_valid),
+      .svc_txo_irq(svc_host_txo_irq),
+      .txo_svc_irq_ready(txo_svc_host_irq_ready),
+      .peer_pnum_next(rxp_enclave_pnum_next),
+      .ctl_svc_status(hctl_brg_status),
+      .peer_svc_status(ectl_brg_status),
+      .rxp_svc_events(rxp_host_svc_events),
+      .seal_svc_events(seal_inbound_svc_events),
+      .txo_svc_events(txo_enclave_svc_events),
+      .npt_svc_requester_events(npt_inbound_requester_events),
+      .npt_svc_completer_events(npt_outbound_completer_events),
+      .rxp_svc_error(rxp_host_svc_error),
+      .npt_svc_error(npt_outbound_completer_error),
+      .svc_peer_doorbell_ring(svc_host_enclave_doorbell_ring),
+      .peer_svc_doorbell_ring(svc_enclave_host_doorbell_ring),
+      .svc_peer_message_write(svc_host_enclave_message_write),
+      .peer_svc_message_write(svc_enclave_host_message_write),
+      .svc_peer_scratchpad_write(svc_host_enclave_scratchpad_write),
+      .peer_svc_scratchpad_write(svc_enclave_host_scratchpad_write),
+      .svc_peer_scratchpads(svc_host_enclave_scratchpads),
+      .peer_svc_scratchpads(svc_enclave_host_scratchpads),
+      .svc_peer_counters(svc_host_enclave_counters),
+      .peer_svc_counters(svc_enclave_host_counters),
+      .peer_svc_host_cfg(svc_xlt_host_cfg),
+      .svc_xlt_enclave_cfg(svc_host_unused_enclave_cfg),
+      .svc_xlt_host_cfg(svc_host_unused_host_cfg),
+      .svc_xlt_enclave_table_valid(svc_host_unused_table_valid),
+      .svc_xlt_enclave_table_req(svc_host_unused_table_req),
+      .xlt_svc_enclave_table_ready(1'b0),
+      .xlt_svc_enclave_table_rsp_valid(1'b0),
+      .xlt_svc_enclave_table_rdata('0),
+      .svc_xlt_host_table_valid(svc_host_unused_host_table_valid),
+      .svc_xlt_host_table_req(svc_host_unused_host_table_req),
+      .xlt_svc_host_table_ready(1'b0),
+      .xlt_svc_host_table_rsp_valid(1'b0),
+      .xlt_svc_host_table_rdata('0),
+      .svc_xlt_view_valid(svc_xlt_view_valid),
+      .svc_xlt_view_req(svc_xlt_view_req),
+      .xlt_svc_view_ready(xlt_svc_view_ready),
+      .xlt_svc_view_rsp_valid(xlt_svc_view_rsp_valid),
+      .xlt_svc_view_rdata(xlt_svc_view_rdata),
+      .svc_npt_tick_us(svc_host_unused_tick_us),
+      .svc_npt_timeout_us(svc_host_unused_timeout_us)
+  );
+
+endmodule
