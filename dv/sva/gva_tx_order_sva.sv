@@ -161,6 +161,12 @@ module gva_tx_order_sva
   out_level_a :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, out_count} + 3'(stage_valid) <= 3'd3);
 
+  // Queues stay empty once the link has been down a cycle, reset included
+  np_flushed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) link_down && $past(
+      link_down
+  ) |-> np_count == 5'd0 && posted_desc_count == 3'd0);
+
   fifo_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_count < 2'd2);
 

@@ -383,11 +383,11 @@ module gva_tx_order
     end
   end
 
-  // Issue stage register
+  // Load the issue stage every cycle
+  // The stage has no hold enable because stage_valid_q qualifies it, and a
+  // hold mux would cost a cell per bit.
   always_ff @(posedge clk) begin
-    if (grant || issue_posted_data || issue_cpb_data || issue_local_data) begin
-      stage_q <= stage_next;
-    end
+    stage_q <= stage_next;
   end
 
   // Completion stream framing, so that a flushed TLP is discarded to its end
@@ -447,17 +447,28 @@ module gva_tx_order
   end
 
   // Output queue
+  localparam int unsigned FifoDepth = 2;
+
   gva_txo_out_t landing;
   gva_txo_out_t fifo_head;
-  gva_txo_out_t out_q;
+  gva_txo_out_t fifo_entry_q[FifoDepth];
+  logic out_sop_q;
+  logic out_eop_q;
+  logic out_nullify_q;
+  logic out_retire_q;
+  logic [DATA_W-1:0] out_data_q;
+  logic [DATA_W-1:0] out_data_next;
   logic landing_valid;
   logic fifo_valid;
   logic fifo_push;
   logic fifo_pop;
   logic [1:0] fifo_count;
+  logic fifo_write_q;
+  logic fifo_read_q;
   logic out_valid_q;
   logic out_fire;
   logic out_free;
+  logic out_load;
   logic abort_pending_q;
   logic tx_open_q;
   logic load_abort;
@@ -478,51 +489,106 @@ module gva_tx_order
   assign load_abort = out_free && abort_pending_q;
   assign load_fifo = out_free && !abort_pending_q && !link_down && fifo_valid;
   assign load_landing = out_free && !abort_pending_q && !fifo_valid && landing_valid;
+  assign out_load = load_abort || load_fifo || load_landing;
   assign fifo_pop = load_fifo;
   assign fifo_push = landing_valid && !load_landing;
+  assign fifo_valid = (fifo_count != 2'd0);
+  assign fifo_head = fifo_entry_q[fifo_read_q];
   assign out_count = fifo_count + 2'(out_valid_q);
 
-  gva_fifo #(
-      .WIDTH($bits(gva_txo_out_t)),
-      .DEPTH(2)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (link_down),
-      .push_valid(fifo_push),
-      // Room is guaranteed by the issue slot count
-      /* verilator lint_off PINCONNECTEMPTY */
-      .push_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .push_data (landing),
-      .pop_valid (fifo_valid),
-      .pop_ready (fifo_pop),
-      .pop_data  (fifo_head),
-      .count     (fifo_count)
-  );
-
-  // Output register
+  // Queue pointers, where room is guaranteed by the issue slot count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_q       <= '0;
+      fifo_write_q <= 1'b0;
+      fifo_read_q  <= 1'b0;
+      fifo_count   <= '0;
+    end else if (link_down) begin
+      fifo_write_q <= 1'b0;
+      fifo_read_q  <= 1'b0;
+      fifo_count   <= '0;
+    end else begin
+      if (fifo_push) begin
+        fifo_write_q <= !fifo_write_q;
+      end
+      if (fifo_pop) begin
+        fifo_read_q <= !fifo_read_q;
+      end
+      if (fifo_push != fifo_pop) begin
+        fifo_count <= fifo_push ? fifo_count + 1'b1 : fifo_count - 1'b1;
+      end
+    end
+  end
+
+  // Queue entries on gated clocks
+  for (genvar entry = 0; entry < FifoDepth; entry++) begin : gen_fifo_entry
+    logic entry_clk;
+
+    gva_clock_gate u_clock_gate (
+        .clk        (clk),
+        .enable     (fifo_push && (fifo_write_q == 1'(entry))),
+        .test_enable(1'b0),
+        .clk_gated  (entry_clk)
+    );
+
+    gva_txo_out_t entry_hold_q;
+
+    always_ff @(posedge entry_clk) begin
+      entry_hold_q <= landing;
+    end
+
+    assign fifo_entry_q[entry] = entry_hold_q;
+  end
+
+  // Output register control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q   <= 1'b0;
+      out_sop_q     <= 1'b0;
+      out_eop_q     <= 1'b0;
+      out_nullify_q <= 1'b0;
+      out_retire_q  <= 1'b0;
     end else begin
       if (load_abort) begin
-        out_valid_q <= 1'b1;
-        out_q       <= '{sop: 1'b0, eop: 1'b1, nullify: 1'b1, retire: 1'b0, data: '0};
+        out_valid_q   <= 1'b1;
+        out_sop_q     <= 1'b0;
+        out_eop_q     <= 1'b1;
+        out_nullify_q <= 1'b1;
+        out_retire_q  <= 1'b0;
       end else if (load_fifo) begin
-        out_valid_q <= 1'b1;
-        out_q       <= fifo_head;
+        out_valid_q   <= 1'b1;
+        out_sop_q     <= fifo_head.sop;
+        out_eop_q     <= fifo_head.eop;
+        out_nullify_q <= fifo_head.nullify;
+        out_retire_q  <= fifo_head.retire;
       end else if (load_landing) begin
-        out_valid_q <= 1'b1;
-        out_q       <= landing;
+        out_valid_q   <= 1'b1;
+        out_sop_q     <= landing.sop;
+        out_eop_q     <= landing.eop;
+        out_nullify_q <= landing.nullify;
+        out_retire_q  <= landing.retire;
       end else if (out_fire) begin
         out_valid_q <= 1'b0;
       end
       if (link_down && !load_abort) begin
-        out_q.retire <= 1'b0;
+        out_retire_q <= 1'b0;
       end
     end
+  end
+
+  // Output data on a gated clock
+  logic out_clk;
+
+  assign out_data_next = load_abort ? '0 : load_fifo ? fifo_head.data : landing.data;
+
+  gva_clock_gate u_out_clock_gate (
+      .clk        (clk),
+      .enable     (out_load),
+      .test_enable(1'b0),
+      .clk_gated  (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    out_data_q <= out_data_next;
   end
 
   // End a started TLP with nullify when the link drops
@@ -532,10 +598,10 @@ module gva_tx_order
       abort_pending_q <= 1'b0;
     end else begin
       if (out_fire) begin
-        tx_open_q <= !out_q.eop;
+        tx_open_q <= !out_eop_q;
       end
       if (link_fall) begin
-        abort_pending_q <= out_valid_q ? !out_q.eop : tx_open_q;
+        abort_pending_q <= out_valid_q ? !out_eop_q : tx_open_q;
       end else if (load_abort) begin
         abort_pending_q <= 1'b0;
       end
@@ -543,11 +609,11 @@ module gva_tx_order
   end
 
   assign txo_ctl_valid        = out_valid_q;
-  assign txo_ctl_beat.data    = out_q.data;
-  assign txo_ctl_beat.sop     = out_q.sop;
-  assign txo_ctl_beat.eop     = out_q.eop;
-  assign txo_ctl_beat.nullify = out_q.nullify;
-  assign txo_ctl_nullify      = out_q.nullify;
+  assign txo_ctl_beat.data    = out_data_q;
+  assign txo_ctl_beat.sop     = out_sop_q;
+  assign txo_ctl_beat.eop     = out_eop_q;
+  assign txo_ctl_beat.nullify = out_nullify_q;
+  assign txo_ctl_nullify      = out_nullify_q;
 
   // Numbers of posted writes still on their way out
   logic  retire_valid;
@@ -567,7 +633,7 @@ module gva_tx_order
       /* verilator lint_on PINCONNECTEMPTY */
       .push_data (pnum_issued),
       .pop_valid (retire_valid),
-      .pop_ready (out_fire && out_q.retire),
+      .pop_ready (out_fire && out_retire_q),
       .pop_data  (retire_head),
       /* verilator lint_off PINCONNECTEMPTY */
       .count     ()

@@ -42,7 +42,6 @@ module gva_tx_order_np
   logic                 head_valid_q;
   np_entry_t            push_entry;
   np_entry_t            read_entry;
-  np_entry_t            head_q;
 
   // Queue levels
   assign full = (write_q[IndexW-1:0] == read_q[IndexW-1:0]) && (write_q[IndexW] != read_q[IndexW]);
@@ -100,16 +99,11 @@ module gva_tx_order_np
     end
   end
 
-  // Head register
-  always_ff @(posedge clk) begin
-    if (fetch_q) begin
-      head_q <= read_entry;
-    end
-  end
-
+  // Offer the head from the RAM read register
+  // No read is started while a head waits, so the read register holds it.
   assign np_head_valid = head_valid_q;
-  assign np_head_req   = head_q.req;
-  assign np_head_stamp = head_q.stamp;
+  assign np_head_req   = read_entry.req;
+  assign np_head_stamp = read_entry.stamp;
 
   // Request store
   gva_ram_1r1w #(

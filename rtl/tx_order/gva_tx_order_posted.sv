@@ -142,11 +142,24 @@ module gva_tx_order_posted
     in_entry.data_credits  = data_credits(in_length);
   end
 
-  // Store descriptors
-  always_ff @(posedge clk) begin
-    if (store_sop) begin
-      entry_q[desc_write_q[DescIndexW-1:0]] <= in_entry;
+  // Store descriptors on gated clocks
+  for (genvar index = 0; index < DESC_DEPTH; index++) begin : gen_entry
+    logic entry_clk;
+
+    gva_clock_gate u_clock_gate (
+        .clk        (clk),
+        .enable     (store_sop && (desc_write_q[DescIndexW-1:0] == DescIndexW'(index))),
+        .test_enable(1'b0),
+        .clk_gated  (entry_clk)
+    );
+
+    gva_txo_posted_entry_t entry_hold_q;
+
+    always_ff @(posedge entry_clk) begin
+      entry_hold_q <= in_entry;
     end
+
+    assign entry_q[index] = entry_hold_q;
   end
 
   // Record where each TLP ends

@@ -870,6 +870,83 @@ module tb_gva_tx_order;
     check_empty(phase);
   endtask
 
+  // Offer one beat of a posted write and wait for it to be taken
+  task automatic offer_posted_beat(posted_item item, int beat, int count);
+    seal_txo_valid <= 1'b1;
+    seal_txo_beat.sop <= (beat == 0);
+    seal_txo_beat.eop <= (beat == count - 1);
+    seal_txo_beat.nullify <= 1'b0;
+    seal_txo_beat.data <= (beat == 0) ? 128'hDEAD : item.beats[beat-1];
+    if (beat == 0) begin
+      seal_txo_desc <= '0;
+      seal_txo_desc.hdr.kind <= KIND_MWR;
+      seal_txo_desc.hdr.tc <= 3'd2;
+      seal_txo_desc.hdr.attr <= 3'b101;
+      seal_txo_desc.hdr.length_dw <= 10'(item.length);
+      seal_txo_desc.hdr.first_be <= item.first_be;
+      seal_txo_desc.hdr.last_be <= item.last_be;
+      seal_txo_desc.hdr.address <= item.address[63:2];
+      seal_txo_desc.pnum <= pnum_t'(item.number);
+      seal_txo_desc.last <= 1'b1;
+    end
+    do @(negedge clk); while (!(txo_seal_ready && seal_txo_valid));
+    @(posedge clk);
+  endtask
+
+  // Drop the link between beats of an arriving posted write
+  task automatic cut_input_test(bit eop_while_down, string phase);
+    posted_item item;
+    int count;
+    int posted_before;
+    int split;
+    $display("tb_gva_tx_order: link down inside an arriving write (%s)", phase);
+    drain(2000);
+    add_posted(64'h0000_0000_A000_0000, 48, 1'b0, 1'b0);
+    item = posted_queue.pop_back();
+    count = 1 + item.beats.size();
+    posted_before = tx_posted_count;
+
+    // Send the header and part of the payload
+    split = eop_while_down ? count - 1 : 2;
+    for (int beat = 0; beat < split; beat++) begin
+      offer_posted_beat(item, beat, count);
+    end
+    seal_txo_valid <= 1'b0;
+
+    // Take the link down, offering the eop beat in its first cycle if asked
+    @(negedge clk);
+    link_up = 1'b0;
+    @(posedge clk);
+    if (eop_while_down) begin
+      offer_posted_beat(item, count - 1, count);
+      seal_txo_valid <= 1'b0;
+    end
+    repeat (6) @(posedge clk);
+    posted_expect.delete();
+    restart_credits();
+    link_up = 1'b1;
+    repeat (6) @(posedge clk);
+
+    // Finish the cut write after the link is back
+    if (!eop_while_down) begin
+      for (int beat = split; beat < count; beat++) begin
+        offer_posted_beat(item, beat, count);
+      end
+      seal_txo_valid <= 1'b0;
+    end
+    repeat (20) @(posedge clk);
+    check(tx_posted_count == posted_before, $sformatf("%s: no part of the cut write sent", phase));
+
+    // Later writes leave whole and in order
+    for (int index = 0; index < 3; index++) begin
+      add_posted(64'h0000_0000_A100_0000 + 64'(index * 256), 16 + 8 * index, 1'b0, 1'b0);
+    end
+    drain(2000);
+    check(tx_posted_count - posted_before == 3, $sformatf(
+          "%s: %0d writes sent after the cut, 3 expected", phase, tx_posted_count - posted_before));
+    check_empty(phase);
+  endtask
+
   // Sequence of tests
   initial begin
     rst_n = 1'b0;
@@ -955,6 +1032,11 @@ module tb_gva_tx_order;
     mixed_traffic(100, 256, 1'b0);
     drain(20000);
     check_empty("after link up");
+
+    ready_percent = 100;
+    gap_percent   = 0;
+    cut_input_test(1'b0, "rest after link up");
+    cut_input_test(1'b1, "eop while down");
 
     $display("tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
