@@ -51,6 +51,11 @@ PH and PD are released one cycle after the eop beat of a posted TLP is taken fro
 
 The queue keeps its descriptors in a ``fakeregfile_64x64`` register file behind ``gva_ram_1r1w`` and uses the RAM's read register as its output stage.
 
+Registers
+---------
+
+The wide beat, header and descriptor registers are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable. The routing stage keeps only the raw header of the TLP in progress. It reads the descriptor straight from the translation unit, which holds it for every beat of a TLP. The header held for the TLP in progress is also the header of the error log, since it still names that TLP in the cycle after its eop, when ``rxp_svc_error.valid`` is pulsed. Between pulses the log header follows the TLP in progress.
+
 Length errors
 -------------
 

@@ -10,6 +10,10 @@ In the input cycle the segment index (``offset[n-2:n-7]`` for a window of ``2^n`
 
 The segment control (valid, sealed, read enable, write enable, context) and the 32 requester entries are reset flops, so a segment or requester that was never written refuses traffic after reset.
 
+The stage registers, the base holding register, the read data register and every table entry are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable. Each table entry has its own gate, which opens only when the table port writes that entry.
+
+The output descriptor is loaded with the sop beat only and holds for every later beat of the TLP. The parser reads it at eop (for markers, register requests and UR completions) and keeps no copy of its own, so you must keep this property if you change the second stage.
+
 Checks
 ------
 
@@ -67,7 +71,7 @@ The descriptor has no field for the metadata address on side E. The sealed path 
 Table and view ports
 --------------------
 
-A table access is taken in the cycle it is offered, and a read is answered one cycle later with ``rsp_valid``. Reads of the segment base take the RAM read port ahead of a lookup, and the parser's sop beat of a LUT request waits for that one cycle. The view port is read-only and waits only while the table port reads the base in the same cycle. View writes are ignored.
+A table access is taken in the cycle it is offered, and a read is answered one cycle later with ``rsp_valid``. Reads of the segment base take the RAM read port ahead of a lookup, and the parser's sop beat of a LUT request waits for that one cycle. The view port is read-only and waits while the table port reads in the same cycle, because both ports share one read mux and one read data register. View writes are ignored. The read data outputs of both ports carry the same register, so they are only meaningful with their own ``rsp_valid``.
 
 .. list-table:: Table words
    :header-rows: 1

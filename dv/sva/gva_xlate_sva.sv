@@ -40,6 +40,10 @@ module gva_xlate_sva
       xlt_rxp_desc
   )));
 
+  // The parser reads the descriptor on every beat of a TLP
+  a_desc_held :
+  assert property (xlt_rxp_valid && !xlt_rxp_beat.sop |-> $stable(xlt_rxp_desc));
+
   // Fixed latency of two cycles without backpressure
   a_latency :
   assert property (rxp_xlt_valid && xlt_rxp_ready |-> ##2 xlt_rxp_valid);

@@ -78,7 +78,7 @@ module gva_rx_decode
   // Routing
   window_e window;
   verdict_e verdict;
-  gva_desc_t desc;
+  gva_req_hdr_t header;
 
   // Beat framing
   logic [BEATS_W-1:0] beats_expected;
@@ -98,6 +98,13 @@ module gva_rx_decode
   logic posted_now;
 
   // Output stage
+  logic beat_clk;
+  logic header_clk;
+  gva_req_hdr_t header_q;
+  logic [BAR_W-1:0] bar_q;
+  window_e window_q;
+  verdict_e verdict_q;
+  pnum_t stamp_q;
   logic out_valid_q;
   logic out_load;
   pnum_t pnum_q;
@@ -182,24 +189,18 @@ module gva_rx_decode
     end
   end
 
-  // Build the descriptor
+  // Build the header fields
   always_comb begin
-    desc                  = '0;
-    desc.hdr.kind         = kind;
-    desc.hdr.tc           = header_dw0[22:20];
-    desc.hdr.attr         = {header_dw0[18], header_dw0[13:12]};
-    desc.hdr.poisoned     = header_dw0[14];
-    desc.hdr.length_dw    = header_dw0[9:0];
-    desc.hdr.requester_id = header_dw1[31:16];
-    desc.hdr.tag          = header_dw1[15:8];
-    desc.hdr.last_be      = last_be;
-    desc.hdr.first_be     = first_be;
-    desc.hdr.address      = address;
-    desc.bar              = ctl_rxp_bar;
-    desc.window           = window;
-    desc.verdict          = verdict;
-    desc.pnum             = pnum_q;
-    desc.last             = 1'b1;
+    header.kind = kind;
+    header.tc = header_dw0[22:20];
+    header.attr = {header_dw0[18], header_dw0[13:12]};
+    header.poisoned = header_dw0[14];
+    header.length_dw = header_dw0[9:0];
+    header.requester_id = header_dw1[31:16];
+    header.tag = header_dw1[15:8];
+    header.last_be = last_be;
+    header.first_be = first_be;
+    header.address = address;
   end
 
   // Count beats from the length field
@@ -247,16 +248,42 @@ module gva_rx_decode
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && !discard_q) begin
-      dec_xlt_beat <= beat_out;
-    end
+  // Gate the beat and header banks, since ASAP7 flops have no enable
+  gva_clock_gate u_beat_gate (
+      .clk        (clk),
+      .enable     (beat_fire && !discard_q),
+      .test_enable(1'b0),
+      .clk_gated  (beat_clk)
+  );
+
+  gva_clock_gate u_header_gate (
+      .clk        (clk),
+      .enable     (beat_fire && !discard_q && ctl_rxp_beat.sop),
+      .test_enable(1'b0),
+      .clk_gated  (header_clk)
+  );
+
+  always_ff @(posedge beat_clk) begin
+    dec_xlt_beat <= beat_out;
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && !discard_q && ctl_rxp_beat.sop) begin
-      dec_xlt_desc <= desc;
-    end
+  always_ff @(posedge header_clk) begin
+    header_q  <= header;
+    bar_q     <= ctl_rxp_bar;
+    window_q  <= window;
+    verdict_q <= verdict;
+    stamp_q   <= pnum_q;
+  end
+
+  // Register only the fields that decode sets
+  always_comb begin
+    dec_xlt_desc         = '0;
+    dec_xlt_desc.hdr     = header_q;
+    dec_xlt_desc.bar     = bar_q;
+    dec_xlt_desc.window  = window_q;
+    dec_xlt_desc.verdict = verdict_q;
+    dec_xlt_desc.pnum    = stamp_q;
+    dec_xlt_desc.last    = 1'b1;
   end
 
   assign dec_xlt_valid = out_valid_q;

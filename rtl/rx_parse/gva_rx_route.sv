@@ -58,6 +58,7 @@ module gva_rx_route
 );
 
   localparam int unsigned LENGTH_FULL_W = LENGTH_W + 1;
+  localparam int unsigned HEADER_NOW_W = 96;
 
   typedef enum logic [2:0] {
     ROUTE_SEAL = 3'd0,
@@ -73,10 +74,9 @@ module gva_rx_route
   route_e route_q;
   route_e route_now;
   route_e route_sop;
-  gva_desc_t desc_q;
   gva_desc_t desc_now;
   logic [DATA_W-1:0] header_q;
-  logic [DATA_W-1:0] header_now;
+  logic [HEADER_NOW_W-1:0] header_now;
   event_e event_sop;
   event_e event_q;
   event_e event_now;
@@ -117,6 +117,20 @@ module gva_rx_route
   logic [31:0] data_dw1_now;
 
   // Output registers
+  logic held_clk;
+  logic data_clk;
+  logic seal_beat_clk;
+  logic seal_desc_clk;
+  logic cpl_beat_clk;
+  logic cpl_desc_clk;
+  logic svc_clk;
+  logic ur_clk;
+  gva_beat_t seal_beat;
+  gva_desc_t seal_desc;
+  gva_cpl_hdr_t ur_hdr_q;
+  pnum_t ur_stamp_q;
+  logic error_valid_q;
+  logic [3:0] error_cause_q;
   logic seal_valid_q;
   logic cpl_valid_q;
   logic svc_valid_q;
@@ -134,7 +148,7 @@ module gva_rx_route
   logic [LOWER_ADDR_W-1:0] ur_lower_addr;
   logic [1:0] first_byte;
   logic [1:0] last_byte_gap;
-  gva_local_cpl_t ur_cpl;
+  gva_cpl_hdr_t ur_hdr;
   gva_cpl_desc_t cpl_desc;
   gva_reg_req_t reg_req;
   gva_desc_t marker_desc;
@@ -202,10 +216,11 @@ module gva_rx_route
     end
   end
 
-  assign route_now  = xlt_rte_beat.sop ? route_sop : route_q;
-  assign desc_now   = xlt_rte_beat.sop ? xlt_rte_desc : desc_q;
-  assign header_now = xlt_rte_beat.sop ? xlt_rte_beat.data : header_q;
-  assign event_now  = xlt_rte_beat.sop ? event_sop : event_q;
+  assign route_now = xlt_rte_beat.sop ? route_sop : route_q;
+  // The translation unit holds the descriptor for every beat of a TLP, so no copy is kept here
+  assign desc_now = xlt_rte_desc;
+  assign header_now = xlt_rte_beat.sop ? xlt_rte_beat.data[HEADER_NOW_W-1:0] : header_q[HEADER_NOW_W-1:0];
+  assign event_now = xlt_rte_beat.sop ? event_sop : event_q;
 
   // Hold the TLP in progress
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,11 +233,16 @@ module gva_rx_route
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && xlt_rte_beat.sop) begin
-      desc_q   <= xlt_rte_desc;
-      header_q <= xlt_rte_beat.data;
-    end
+  // Gate the wide banks, since ASAP7 flops have no enable
+  gva_clock_gate u_held_gate (
+      .clk        (clk),
+      .enable     (beat_fire && xlt_rte_beat.sop),
+      .test_enable(1'b0),
+      .clk_gated  (held_clk)
+  );
+
+  always_ff @(posedge held_clk) begin
+    header_q <= xlt_rte_beat.data;
   end
 
   // Decode the held header
@@ -305,11 +325,16 @@ module gva_rx_route
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && (route_now == ROUTE_REGISTER)) begin
-      data_dw0_q <= data_dw0_now;
-      data_dw1_q <= data_dw1_now;
-    end
+  gva_clock_gate u_data_gate (
+      .clk        (clk),
+      .enable     (beat_fire && (route_now == ROUTE_REGISTER)),
+      .test_enable(1'b0),
+      .clk_gated  (data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
+    data_dw0_q <= data_dw0_now;
+    data_dw1_q <= data_dw1_now;
   end
 
   // Posted stream output
@@ -327,16 +352,38 @@ module gva_rx_route
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && act_seal_beat) begin
-      rxp_seal_beat <= xlt_rte_beat;
-      rxp_seal_desc <= desc_now;
-    end else if (beat_fire && act_marker) begin
-      rxp_seal_beat     <= '0;
-      rxp_seal_beat.sop <= 1'b1;
-      rxp_seal_beat.eop <= 1'b1;
-      rxp_seal_desc     <= marker_desc;
+  always_comb begin
+    seal_beat = xlt_rte_beat;
+    seal_desc = desc_now;
+    if (!act_seal_beat) begin
+      seal_beat     = '0;
+      seal_beat.sop = 1'b1;
+      seal_beat.eop = 1'b1;
+      seal_desc     = marker_desc;
     end
+  end
+
+  // The descriptor only loads with a sop beat or a marker
+  gva_clock_gate u_seal_beat_gate (
+      .clk        (clk),
+      .enable     (beat_fire && (act_seal_beat || act_marker)),
+      .test_enable(1'b0),
+      .clk_gated  (seal_beat_clk)
+  );
+
+  gva_clock_gate u_seal_desc_gate (
+      .clk        (clk),
+      .enable     (beat_fire && ((act_seal_beat && xlt_rte_beat.sop) || act_marker)),
+      .test_enable(1'b0),
+      .clk_gated  (seal_desc_clk)
+  );
+
+  always_ff @(posedge seal_beat_clk) begin
+    rxp_seal_beat <= seal_beat;
+  end
+
+  always_ff @(posedge seal_desc_clk) begin
+    rxp_seal_desc <= seal_desc;
   end
 
   assign rxp_seal_valid = seal_valid_q;
@@ -367,11 +414,26 @@ module gva_rx_route
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && act_cpl_beat) begin
-      rxp_cpl_beat <= xlt_rte_beat;
-      rxp_cpl_desc <= cpl_desc;
-    end
+  gva_clock_gate u_cpl_beat_gate (
+      .clk        (clk),
+      .enable     (beat_fire && act_cpl_beat),
+      .test_enable(1'b0),
+      .clk_gated  (cpl_beat_clk)
+  );
+
+  gva_clock_gate u_cpl_desc_gate (
+      .clk        (clk),
+      .enable     (beat_fire && act_cpl_beat && xlt_rte_beat.sop),
+      .test_enable(1'b0),
+      .clk_gated  (cpl_desc_clk)
+  );
+
+  always_ff @(posedge cpl_beat_clk) begin
+    rxp_cpl_beat <= xlt_rte_beat;
+  end
+
+  always_ff @(posedge cpl_desc_clk) begin
+    rxp_cpl_desc <= cpl_desc;
   end
 
   assign rxp_cpl_valid = cpl_valid_q;
@@ -404,10 +466,15 @@ module gva_rx_route
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && act_register) begin
-      rxp_svc_req <= reg_req;
-    end
+  gva_clock_gate u_svc_gate (
+      .clk        (clk),
+      .enable     (beat_fire && act_register),
+      .test_enable(1'b0),
+      .clk_gated  (svc_clk)
+  );
+
+  always_ff @(posedge svc_clk) begin
+    rxp_svc_req <= reg_req;
   end
 
   assign rxp_svc_valid = svc_valid_q;
@@ -454,15 +521,14 @@ module gva_rx_route
 
   // UR completion output
   always_comb begin
-    ur_cpl                  = '0;
-    ur_cpl.hdr.status       = CPL_UR;
-    ur_cpl.hdr.byte_count   = ur_byte_count[BYTE_COUNT_W-1:0];
-    ur_cpl.hdr.requester_id = desc_now.hdr.requester_id;
-    ur_cpl.hdr.tag          = desc_now.hdr.tag;
-    ur_cpl.hdr.lower_addr   = ur_lower_addr;
-    ur_cpl.hdr.tc           = desc_now.hdr.tc;
-    ur_cpl.hdr.attr         = desc_now.hdr.attr;
-    ur_cpl.stamp            = peer_pnum_next;
+    ur_hdr              = '0;
+    ur_hdr.status       = CPL_UR;
+    ur_hdr.byte_count   = ur_byte_count[BYTE_COUNT_W-1:0];
+    ur_hdr.requester_id = desc_now.hdr.requester_id;
+    ur_hdr.tag          = desc_now.hdr.tag;
+    ur_hdr.lower_addr   = ur_lower_addr;
+    ur_hdr.tc           = desc_now.hdr.tc;
+    ur_hdr.attr         = desc_now.hdr.attr;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -473,10 +539,28 @@ module gva_rx_route
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_fire && act_ur) begin
-      rxp_txo_cpl <= ur_cpl;
-    end
+  gva_clock_gate u_ur_gate (
+      .clk        (clk),
+      .enable     (beat_fire && act_ur),
+      .test_enable(1'b0),
+      .clk_gated  (ur_clk)
+  );
+
+  always_ff @(posedge ur_clk) begin
+    ur_hdr_q   <= ur_hdr;
+    ur_stamp_q <= peer_pnum_next;
+  end
+
+  always_comb begin
+    rxp_txo_cpl                  = '0;
+    rxp_txo_cpl.hdr              = ur_hdr_q;
+    rxp_txo_cpl.hdr.status       = CPL_UR;
+    rxp_txo_cpl.hdr.bcm          = 1'b0;
+    rxp_txo_cpl.hdr.completer_id = '0;
+    rxp_txo_cpl.hdr.length_dw    = '0;
+    rxp_txo_cpl.hdr.poisoned     = 1'b0;
+    rxp_txo_cpl.hdr.with_data    = 1'b0;
+    rxp_txo_cpl.stamp            = ur_stamp_q;
   end
 
   assign rxp_txo_cpl_valid = ur_valid_q;
@@ -498,17 +582,21 @@ module gva_rx_route
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxp_svc_events <= '0;
-      rxp_svc_error  <= '0;
+      error_valid_q  <= 1'b0;
+      error_cause_q  <= '0;
     end else begin
       rxp_svc_events <= '0;
-      rxp_svc_error.valid <= 1'b0;
+      error_valid_q  <= 1'b0;
       if (beat_fire && act_event) begin
         rxp_svc_events[beat_bad?EVENT_MALFORMED : event_now] <= 1'b1;
-        rxp_svc_error.valid <= 1'b1;
-        rxp_svc_error.cause <= beat_bad ? 4'(EVENT_MALFORMED) : 4'(event_now);
-        rxp_svc_error.header <= header_now;
+        error_valid_q <= 1'b1;
+        error_cause_q <= beat_bad ? 4'(EVENT_MALFORMED) : 4'(event_now);
       end
     end
   end
+
+  // The held header still names the TLP in the cycle after its eop, because the next sop loads it
+  // one cycle later at the earliest.
+  assign rxp_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: header_q};
 
 endmodule

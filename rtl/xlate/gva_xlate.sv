@@ -42,28 +42,33 @@ module gva_xlate
 
   localparam int unsigned SEGMENT_SHIFT = 7;
   localparam int unsigned APERTURE_SHIFT = 10;
+  localparam int unsigned OFFSET_W = APERTURE_SHIFT;
 
   // Tables
   logic                              table_base_busy;
   gva_segment_base_t                 table_base;
-  gva_segment_ctl_t                  segment_ctl           [  NUM_SEGMENTS];
-  gva_requester_t                    requester             [NUM_REQUESTERS];
+  gva_segment_ctl_t                  segment_ctl         [  NUM_SEGMENTS];
+  gva_requester_t                    requester           [NUM_REQUESTERS];
 
   // Input stage
   logic              [   ADDR_W-1:0] in_address;
   logic                              in_lookup;
+  logic              [ OFFSET_W-1:0] in_offset_field;
   logic              [SEGMENT_W-1:0] in_segment_field;
-  logic              [SEGMENT_W-1:0] in_aperture_field;
   logic                              in_fire;
 
   // First stage
   logic                              x1_valid_q;
   gva_beat_t                         x1_beat_q;
   gva_desc_t                         x1_desc_q;
-  logic              [SEGMENT_W-1:0] x1_segment_q;
-  logic              [SEGMENT_W-1:0] x1_aperture_segment_q;
-  logic                              x1_upper_q;
+  logic              [ OFFSET_W-1:0] x1_offset_q;
+  logic              [SEGMENT_W-1:0] x1_segment;
+  logic              [SEGMENT_W-1:0] x1_aperture_segment;
+  logic                              x1_upper;
   logic                              x1_base_fresh_q;
+  logic                              x1_beat_clk;
+  logic                              x1_desc_clk;
+  logic                              x1_hold_clk;
   gva_segment_base_t                 x1_base_hold_q;
   gva_segment_base_t                 x1_base;
   logic                              x1_load;
@@ -71,7 +76,6 @@ module gva_xlate
   // Window masks
   logic              [   ADDR_W-1:0] direct0_mask;
   logic              [   ADDR_W-1:0] direct1_mask;
-  logic              [   ADDR_W-1:0] lut_window_mask;
   logic              [   ADDR_W-1:0] lower_half_mask;
   logic              [   ADDR_W-1:0] segment_mask;
 
@@ -90,6 +94,8 @@ module gva_xlate
   // Second stage
   logic                              x2_valid_q;
   logic                              x2_load;
+  logic                              x2_beat_clk;
+  logic                              x2_desc_clk;
 
   function automatic logic [ADDR_W-1:0] size_mask(logic [WINDOW_LOG2_W-1:0] size_log2);
     logic [ADDR_W-1:0] mask;
@@ -124,7 +130,6 @@ module gva_xlate
   // Derive masks from the window sizes
   assign direct0_mask = size_mask(svc_xlt_cfg.direct0.size_log2);
   assign direct1_mask = size_mask(svc_xlt_cfg.direct1.size_log2);
-  assign lut_window_mask = size_mask(svc_xlt_cfg.lut_size_log2);
   assign lower_half_mask = size_mask(svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(1));
   assign segment_mask = size_mask(svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(SEGMENT_SHIFT));
 
@@ -132,10 +137,12 @@ module gva_xlate
   assign in_address = {rxp_xlt_desc.hdr.address, 2'b00};
   assign in_lookup = rxp_xlt_beat.sop && (rxp_xlt_desc.window == WIN_LUT)
       && (rxp_xlt_desc.verdict == VERDICT_FORWARD);
-  assign in_segment_field =
-      SEGMENT_W'(in_address >> (svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(SEGMENT_SHIFT)));
-  assign in_aperture_field =
-      SEGMENT_W'(in_address >> (svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(APERTURE_SHIFT)));
+
+  // One shifter serves both halves: bit 9 is the upper-half flag, bits 8:3 the segment and bits 5:0
+  // the aperture segment.
+  assign in_offset_field =
+      OFFSET_W'(in_address >> (svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(APERTURE_SHIFT)));
+  assign in_segment_field = in_offset_field[APERTURE_SHIFT-2-:SEGMENT_W];
 
   // Hold a LUT header for one cycle while a table read owns the RAM
   assign x2_load = !x2_valid_q || rxp_xlt_ready;
@@ -156,23 +163,44 @@ module gva_xlate
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_fire) begin
-      x1_beat_q <= rxp_xlt_beat;
-    end
-    if (in_fire && rxp_xlt_beat.sop) begin
-      x1_desc_q             <= rxp_xlt_desc;
-      x1_segment_q          <= in_segment_field;
-      x1_aperture_segment_q <= in_aperture_field;
-      x1_upper_q            <= |(in_address & lut_window_mask & ~lower_half_mask);
-    end
+  // Gate the wide banks, since ASAP7 flops have no enable
+  gva_clock_gate u_x1_beat_gate (
+      .clk        (clk),
+      .enable     (in_fire),
+      .test_enable(1'b0),
+      .clk_gated  (x1_beat_clk)
+  );
+
+  gva_clock_gate u_x1_desc_gate (
+      .clk        (clk),
+      .enable     (in_fire && rxp_xlt_beat.sop),
+      .test_enable(1'b0),
+      .clk_gated  (x1_desc_clk)
+  );
+
+  always_ff @(posedge x1_beat_clk) begin
+    x1_beat_q <= rxp_xlt_beat;
   end
 
+  always_ff @(posedge x1_desc_clk) begin
+    x1_desc_q   <= rxp_xlt_desc;
+    x1_offset_q <= in_offset_field;
+  end
+
+  assign x1_upper = x1_offset_q[APERTURE_SHIFT-1];
+  assign x1_segment = x1_offset_q[APERTURE_SHIFT-2-:SEGMENT_W];
+  assign x1_aperture_segment = x1_offset_q[SEGMENT_W-1:0];
+
   // Keep the base when the first stage stalls
-  always_ff @(posedge clk) begin
-    if (x1_base_fresh_q && !x1_load) begin
-      x1_base_hold_q <= table_base;
-    end
+  gva_clock_gate u_x1_hold_gate (
+      .clk        (clk),
+      .enable     (x1_base_fresh_q && !x1_load),
+      .test_enable(1'b0),
+      .clk_gated  (x1_hold_clk)
+  );
+
+  always_ff @(posedge x1_hold_clk) begin
+    x1_base_hold_q <= table_base;
   end
 
   assign x1_base = x1_base_fresh_q ? table_base : x1_base_hold_q;
@@ -183,7 +211,7 @@ module gva_xlate
   assign x1_checked = x1_beat_q.sop && (x1_desc_q.verdict == VERDICT_FORWARD)
       && ((x1_desc_q.window == WIN_DIRECT0) || (x1_desc_q.window == WIN_DIRECT1)
           || (x1_desc_q.window == WIN_LUT));
-  assign x1_control = segment_ctl[x1_upper_q?x1_aperture_segment_q : x1_segment_q];
+  assign x1_control = segment_ctl[x1_upper?x1_aperture_segment : x1_segment];
 
   always_comb begin
     x1_admitted = !svc_xlt_cfg.requester_check;
@@ -220,22 +248,22 @@ module gva_xlate
         default: begin
           x1_desc_out.context_id = x1_control.context_id;
           x1_desc_out.sealed = x1_control.sealed;
-          if (x1_upper_q) begin
+          if (x1_upper) begin
             x1_desc_out.window = WIN_META;
-            x1_desc_out.segment = x1_aperture_segment_q;
+            x1_desc_out.segment = x1_aperture_segment;
             x1_desc_out.record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 5);
           end else begin
             translated = ({x1_base, 12'h000} & ~segment_mask) | (x1_address & segment_mask);
-            x1_desc_out.segment = x1_segment_q;
+            x1_desc_out.segment = x1_segment;
             x1_desc_out.record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 8);
           end
           if (!svc_xlt_cfg.lut_enable) begin
             x1_desc_out.verdict = VERDICT_WINDOW_MISS;
-          end else if (x1_upper_q && (!SIDE_IS_HOST || !x1_write)) begin
+          end else if (x1_upper && (!SIDE_IS_HOST || !x1_write)) begin
             x1_desc_out.verdict = VERDICT_WINDOW_MISS;
           end else if (!x1_admitted) begin
             x1_desc_out.verdict = VERDICT_REQUESTER_DENIED;
-          end else if (x1_upper_q) begin
+          end else if (x1_upper) begin
             x1_desc_out.verdict = VERDICT_METADATA;
           end else if (!x1_control.valid) begin
             x1_desc_out.verdict = VERDICT_SEGMENT_MISS;
@@ -259,11 +287,28 @@ module gva_xlate
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (x2_load && x1_valid_q) begin
-      xlt_rxp_beat <= x1_beat_q;
-      xlt_rxp_desc <= x1_desc_out;
-    end
+  // Load the descriptor with the sop beat only, so it holds for every beat of the TLP. The parser
+  // reads it at eop and keeps no copy of its own.
+  gva_clock_gate u_x2_beat_gate (
+      .clk        (clk),
+      .enable     (x2_load && x1_valid_q),
+      .test_enable(1'b0),
+      .clk_gated  (x2_beat_clk)
+  );
+
+  gva_clock_gate u_x2_desc_gate (
+      .clk        (clk),
+      .enable     (x2_load && x1_valid_q && x1_beat_q.sop),
+      .test_enable(1'b0),
+      .clk_gated  (x2_desc_clk)
+  );
+
+  always_ff @(posedge x2_beat_clk) begin
+    xlt_rxp_beat <= x1_beat_q;
+  end
+
+  always_ff @(posedge x2_desc_clk) begin
+    xlt_rxp_desc <= x1_desc_out;
   end
 
   assign xlt_rxp_valid = x2_valid_q;

@@ -32,29 +32,39 @@ module gva_xlate_tables
 );
 
   // Table state
-  gva_segment_ctl_t                 segment_ctl_q     [  NUM_SEGMENTS];
-  gva_requester_t                   requester_q       [NUM_REQUESTERS];
-  logic             [        31:12] base_low_stage_q;
+  gva_segment_ctl_t                      segment_ctl_q        [  NUM_SEGMENTS];
+  gva_requester_t                        requester_q          [NUM_REQUESTERS];
+  logic             [             31:12] base_low_stage_q;
 
   // Access decode
-  logic                             table_fire;
-  logic                             view_fire;
-  logic                             table_base_read;
-  logic                             view_base_read;
-  logic                             base_write;
-  logic             [  ADDR_W-1:12] base_write_data;
-  logic                             ram_read_enable;
-  logic             [SEGMENT_W-1:0] ram_read_index;
+  logic                                  table_fire;
+  logic                                  view_fire;
+  logic                                  table_base_read;
+  logic                                  view_base_read;
+  logic                                  base_write;
+  logic             [       ADDR_W-1:12] base_write_data;
+  logic                                  ram_read_enable;
+  logic             [     SEGMENT_W-1:0] ram_read_index;
+
+  // Entry writes
+  logic             [  NUM_SEGMENTS-1:0] segment_write;
+  logic             [  NUM_SEGMENTS-1:0] segment_clk;
+  logic             [NUM_REQUESTERS-1:0] requester_write;
+  logic             [NUM_REQUESTERS-1:0] requester_clk;
+  gva_segment_ctl_t                      segment_write_data;
+  gva_requester_t                        requester_write_data;
 
   // Responses
-  logic                             table_rsp_q;
-  logic                             view_rsp_q;
-  logic                             table_rsp_ram_q;
-  logic                             view_rsp_ram_q;
-  logic                             table_rsp_high_q;
-  logic                             view_rsp_high_q;
-  logic             [         31:0] table_flop_data_q;
-  logic             [         31:0] view_flop_data_q;
+  logic                                  table_read;
+  logic                                  read_fire;
+  gva_table_req_t                        read_req;
+  logic                                  read_clk;
+  logic                                  table_rsp_q;
+  logic                                  view_rsp_q;
+  logic                                  rsp_ram_q;
+  logic                                  rsp_high_q;
+  logic             [              31:0] flop_data_q;
+  logic             [              31:0] rsp_data;
 
   // Each function reads only the request fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -89,10 +99,11 @@ module gva_xlate_tables
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Give table reads of the base priority over lookups and the view port
+  // Give table reads priority over lookups and the view port
   assign table_base_read = svc_xlt_table_valid && is_base_read(svc_xlt_table_req);
+  assign table_read = svc_xlt_table_valid && !svc_xlt_table_req.write;
   assign xlt_svc_table_ready = 1'b1;
-  assign xlt_svc_view_ready = !(table_base_read && is_base_read(svc_xlt_view_req));
+  assign xlt_svc_view_ready = !table_read;
   assign table_fire = svc_xlt_table_valid;
   assign view_fire = svc_xlt_view_valid && xlt_svc_view_ready;
   assign view_base_read = view_fire && is_base_read(svc_xlt_view_req);
@@ -115,35 +126,76 @@ module gva_xlate_tables
     end
   end
 
-  // Write the segment control and requester entries
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int index = 0; index < NUM_SEGMENTS; index++) begin
-        segment_ctl_q[index] <= '0;
-      end
-      for (int index = 0; index < NUM_REQUESTERS; index++) begin
-        requester_q[index] <= '0;
-      end
-    end else if (table_fire && svc_xlt_table_req.write) begin
+  // Decode the entry writes
+  assign segment_write_data = '{
+          valid: svc_xlt_table_req.data[0],
+          sealed: svc_xlt_table_req.data[1],
+          read_enable: svc_xlt_table_req.data[2],
+          write_enable: svc_xlt_table_req.data[3],
+          context_id: svc_xlt_table_req.data[8+:CONTEXT_W]
+      };
+  assign requester_write_data = '{
+          valid: svc_xlt_table_req.data[16],
+          read_enable: svc_xlt_table_req.data[17],
+          write_enable: svc_xlt_table_req.data[18],
+          requester_id: svc_xlt_table_req.data[15:0]
+      };
+
+  always_comb begin
+    segment_write   = '0;
+    requester_write = '0;
+    if (table_fire && svc_xlt_table_req.write) begin
       if (svc_xlt_table_req.table_id == TABLE_SEGMENT_CTL) begin
-        segment_ctl_q[svc_xlt_table_req.index] <= '{
-            valid: svc_xlt_table_req.data[0],
-            sealed: svc_xlt_table_req.data[1],
-            read_enable: svc_xlt_table_req.data[2],
-            write_enable: svc_xlt_table_req.data[3],
-            context_id: svc_xlt_table_req.data[8+:CONTEXT_W]
-        };
+        segment_write[svc_xlt_table_req.index] = 1'b1;
       end
       if ((svc_xlt_table_req.table_id == TABLE_REQUESTER)
           && (svc_xlt_table_req.index < 6'(NUM_REQUESTERS))) begin
-        requester_q[svc_xlt_table_req.index[REQUESTER_INDEX_W-1:0]] <= '{
-            valid: svc_xlt_table_req.data[16],
-            read_enable: svc_xlt_table_req.data[17],
-            write_enable: svc_xlt_table_req.data[18],
-            requester_id: svc_xlt_table_req.data[15:0]
-        };
+        requester_write[svc_xlt_table_req.index[REQUESTER_INDEX_W-1:0]] = 1'b1;
       end
     end
+  end
+
+  // Clock each entry only when it is written
+  for (genvar entry = 0; entry < NUM_SEGMENTS; entry++) begin : gen_segment
+    gva_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (segment_write[entry]),
+        .test_enable(1'b0),
+        .clk_gated  (segment_clk[entry])
+    );
+
+    gva_segment_ctl_t entry_q;
+
+    always_ff @(posedge segment_clk[entry] or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_q <= '0;
+      end else begin
+        entry_q <= segment_write_data;
+      end
+    end
+
+    assign segment_ctl_q[entry] = entry_q;
+  end
+
+  for (genvar entry = 0; entry < NUM_REQUESTERS; entry++) begin : gen_requester
+    gva_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (requester_write[entry]),
+        .test_enable(1'b0),
+        .clk_gated  (requester_clk[entry])
+    );
+
+    gva_requester_t entry_q;
+
+    always_ff @(posedge requester_clk[entry] or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_q <= '0;
+      end else begin
+        entry_q <= requester_write_data;
+      end
+    end
+
+    assign requester_q[entry] = entry_q;
   end
 
   // Stage the low half of a base
@@ -175,50 +227,49 @@ module gva_xlate_tables
       .read_data   (tbl_pipe_base)
   );
 
+  // Both ports share one read mux, since the view port waits for a table read
+  assign read_fire = table_read || (view_fire && !svc_xlt_view_req.write);
+  assign read_req  = table_read ? svc_xlt_table_req : svc_xlt_view_req;
+
   // Answer reads one cycle after they are taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_rsp_q      <= 1'b0;
-      view_rsp_q       <= 1'b0;
-      table_rsp_ram_q  <= 1'b0;
-      view_rsp_ram_q   <= 1'b0;
-      table_rsp_high_q <= 1'b0;
-      view_rsp_high_q  <= 1'b0;
+      table_rsp_q <= 1'b0;
+      view_rsp_q  <= 1'b0;
+      rsp_ram_q   <= 1'b0;
+      rsp_high_q  <= 1'b0;
     end else begin
-      table_rsp_q      <= table_fire && !svc_xlt_table_req.write;
-      view_rsp_q       <= view_fire && !svc_xlt_view_req.write;
-      table_rsp_ram_q  <= table_base_read;
-      view_rsp_ram_q   <= view_base_read;
-      table_rsp_high_q <= (svc_xlt_table_req.table_id == TABLE_SEGMENT_BASE_HI);
-      view_rsp_high_q  <= (svc_xlt_view_req.table_id == TABLE_SEGMENT_BASE_HI);
+      table_rsp_q <= table_read;
+      view_rsp_q  <= view_fire && !svc_xlt_view_req.write;
+      rsp_ram_q   <= table_base_read || view_base_read;
+      rsp_high_q  <= (read_req.table_id == TABLE_SEGMENT_BASE_HI);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (table_fire) begin
-      table_flop_data_q <= flop_word(svc_xlt_table_req, segment_ctl_q, requester_q);
-    end
-    if (view_fire) begin
-      view_flop_data_q <= flop_word(svc_xlt_view_req, segment_ctl_q, requester_q);
-    end
+  gva_clock_gate u_read_gate (
+      .clk        (clk),
+      .enable     (read_fire),
+      .test_enable(1'b0),
+      .clk_gated  (read_clk)
+  );
+
+  always_ff @(posedge read_clk) begin
+    flop_data_q <= flop_word(read_req, segment_ctl_q, requester_q);
   end
 
   always_comb begin
-    xlt_svc_table_rsp_valid = table_rsp_q;
-    xlt_svc_table_rdata = table_flop_data_q;
-    if (table_rsp_ram_q) begin
-      xlt_svc_table_rdata = table_rsp_high_q ? tbl_pipe_base[ADDR_W-1:32]
-                                             : {tbl_pipe_base[31:12], 12'h000};
-    end
-    xlt_svc_view_rsp_valid = view_rsp_q;
-    xlt_svc_view_rdata = view_flop_data_q;
-    if (view_rsp_ram_q) begin
-      xlt_svc_view_rdata = view_rsp_high_q ? tbl_pipe_base[ADDR_W-1:32]
-                                           : {tbl_pipe_base[31:12], 12'h000};
+    rsp_data = flop_data_q;
+    if (rsp_ram_q) begin
+      rsp_data = rsp_high_q ? tbl_pipe_base[ADDR_W-1:32] : {tbl_pipe_base[31:12], 12'h000};
     end
   end
 
-  assign tbl_pipe_segment_ctl = segment_ctl_q;
-  assign tbl_pipe_requester   = requester_q;
+  assign xlt_svc_table_rsp_valid = table_rsp_q;
+  assign xlt_svc_table_rdata     = rsp_data;
+  assign xlt_svc_view_rsp_valid  = view_rsp_q;
+  assign xlt_svc_view_rdata      = rsp_data;
+
+  assign tbl_pipe_segment_ctl    = segment_ctl_q;
+  assign tbl_pipe_requester      = requester_q;
 
 endmodule

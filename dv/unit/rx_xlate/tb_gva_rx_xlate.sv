@@ -301,6 +301,10 @@ module tb_gva_rx_xlate;
     logic [31:0] readback;
     int first_seal;
     int pnum_expected;
+    int ur_count;
+    int malformed_count;
+    int unsupported_count;
+    int ph_count;
     gva_desc_t desc;
     passed = 0;
     failed = 0;
@@ -491,6 +495,39 @@ module tb_gva_rx_xlate;
       check(cpl_descs[0].stamp == rxp_pnum_next, "completion stamped with the own number");
     end
     check(cpl_beats.size() == 2, "completion has two beats");
+
+    // Refused posted TLPs retire their numbers as markers, a refused read gets UR
+    $display("tb_gva_rx_xlate: reserved type, malformed read and message");
+    pnum_expected = int'(rxp_pnum_next);
+    ur_count = ur_cpls.size();
+    malformed_count = event_counts[EVENT_MALFORMED];
+    unsupported_count = event_counts[EVENT_UNSUPPORTED_POSTED];
+    ph_count = ph_released;
+    send_tlp({96'd0, 8'h80, 14'd0, 10'd1}, 3'd1, 0, 0);
+    send_tlp(mrd32(32'hF000_0040, 1, 8'h55, 4'hF, 4'hF), 3'd1, 0, 0);
+    send_tlp({96'd0, 8'h30, 14'd0, 10'd0}, 3'd1, 0, 0);
+    idle(10);
+    check(seal_descs.size() == 2, "two markers for the posted TLPs");
+    if (seal_descs.size() == 2) begin
+      check(seal_descs[0].marker && seal_descs[0].last && seal_descs[0].pnum == 12'(pnum_expected),
+            "reserved type retires its number");
+      check(
+          seal_descs[1].marker && seal_descs[1].last
+            && seal_descs[1].pnum == 12'(pnum_expected + 1),
+          "message retires the next number");
+    end
+    check(int'(rxp_pnum_next) == pnum_expected + 2, "only the posted TLPs are numbered");
+    check(ur_cpls.size() == ur_count + 1, "one UR completion");
+    if (ur_cpls.size() == ur_count + 1) begin
+      check(ur_cpls[ur_count].hdr.status == CPL_UR && ur_cpls[ur_count].hdr.tag == 8'h55,
+            "malformed read gets UR");
+    end
+    check(event_counts[EVENT_MALFORMED] == malformed_count + 2, "both malformed TLPs counted");
+    check(event_counts[EVENT_UNSUPPORTED_POSTED] == unsupported_count + 1, "message counted");
+    check(ph_released == ph_count + 2, "PH released for both posted TLPs");
+    seal_beats.delete();
+    seal_descs.delete();
+    seal_cycles.delete();
 
     // Random posted backpressure keeps every number once and in order
     $display("tb_gva_rx_xlate: writes under backpressure");
