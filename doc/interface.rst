@@ -532,7 +532,28 @@ Simultaneous accesses
 Sealed windows
 --------------
 
-A sealed window divides its segments into 256-byte records. Outbound, an enclave write to a sealed segment is encrypted as it streams and followed by a 32-byte metadata write. Inbound, a host record is held until its data and metadata are both in, verified and checked against a 64-record anti-replay window before it is released. Sealed reads fetch metadata and data, decrypt, verify and return either plaintext or a Completer Abort. The record format and the sealed-path registers are specified with the sealed path. Until it is built, the bridge drops every write to a sealed segment or the metadata aperture and counts it as ``SEALED_DROP`` (or ``POISON_DROP`` when poisoned), and it answers a sealed read with UR.
+A sealed window divides its segments into 256-byte records. Outbound, an enclave write to a sealed segment is encrypted as it streams and followed by a 32-byte metadata write. Inbound, a host record is held until its data and metadata are both in, verified and checked against a 64-record anti-replay window before it is released. Sealed reads fetch metadata and data, decrypt, verify and return either plaintext or a Completer Abort. The sealed path is not built yet. Until it is, the bridge drops every write to a sealed segment or to the metadata aperture and counts it as ``SEALED_DROP`` (or ``POISON_DROP`` when poisoned), and it answers a sealed read with UR.
+
+Record format
+~~~~~~~~~~~~~
+
+A record is 256 bytes of plaintext at a record-aligned offset, sealed with AES-256-GCM under the context's key. The record index is the record's offset in the lower half of the LUT window divided by 256. The IV is 96 bits: a 32-bit salt followed by the 64-bit counter, both big-endian. The AAD is one 16-byte block: the record index (8 bytes, little-endian), the context number (1 byte), three zero bytes and the key epoch (4 bytes, little-endian). The tag is the full 128-bit GCM tag.
+
+The 32-byte metadata record holds the counter (bytes 0 to 7, little-endian), the key epoch (bytes 8 to 11, little-endian), four zero bytes that the receiver ignores, and the tag (bytes 16 to 31, in GCM byte order). On side E the metadata of record ``i`` is written to the metadata base plus ``32 i``. On side H the host writes it into the metadata aperture at offset ``32 i``.
+
+Each context has two salts, one for records that the bridge seals (send) and one for records that it opens (receive). The two must differ, and the peer that exchanges records with the enclave uses the same pair swapped. Sealed reads use the send salt, because they read back what the bridge sealed. Without distinct salts, the bridge and its peer would both seal their record ``n`` under the same key and IV.
+
+Rules of the sealed path
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules bind the sealed path when it is built:
+
+- A key and IV pair is never used twice. The counter of a context runs across epochs, survives zeroize and link down, and is cleared only by a bridge reset. A global exhaustion limit stops sealing when the counter reaches it, and the value equal to the limit is never used, so the counter never wraps.
+- After a bridge reset you restore each context's counter through an enclave-only write that may raise the counter but never lower it, and the anti-replay high-water mark through an enclave-only write that may raise the mark but never lower it and marks the whole window below it as seen. The key manager must not load a key used before the reset unless both have been restored.
+- A key write to a slot is refused while any record or sealed read that was verified, or is being verified, under that slot has not finished, even after the grace period has ended. The refusal is reported to the enclave.
+- The sealed-read verifier keeps a partial GHASH for each data-read tag, so completions of different sealed reads may interleave in any order.
+- No inbound sealed byte leaves before its record's tag check has passed. A record whose data and metadata are both in is closed and takes no further writes. A later piece for the same record opens a new hold buffer.
+- A hold buffer is zero before it is reused.
 
 Key port
 --------
