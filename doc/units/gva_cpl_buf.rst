@@ -1,0 +1,51 @@
+Completion buffer (gva_cpl_buf)
+===============================
+
+The completion buffer stores the data of the outstanding sub-requests of one direction and builds the completions to the requester. It holds 32 slots of 256 bytes, one per tag index, and writes one 16-byte line and reads one line per cycle. You find one instance in each read path, beside the read tracker, and ``gva_read_dir`` joins the two with the port list of the read path.
+
+Storage
+-------
+
+Slot ``t`` holds bytes whose address bits 7:0 give their place, so line ``l`` of a slot is the 16-byte line at address bits 7:4 equal to ``l``, and a beat of a completion is written without moving its lanes. The 8 KiB are split into two banks of one ``fakeram_256x128`` macro each, behind ``gva_ram_sp``. Bank 0 holds the even lines and bank 1 the odd lines, at address ``{slot, line[3:1]}``.
+
+A write always goes ahead. A read waits for a cycle when the write of that cycle uses its bank. Consecutive lines alternate banks on both sides and a completion header always separates two completions on the receive stream, so a read waits at most one cycle in a row.
+
+Building completions
+--------------------
+
+The tracker hands over one job at a time. A data job names a slot and a byte range inside the slot. A status job names only a status and the next unsent byte of the read.
+
+.. list-table:: Completion fields
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - status
+     - SC for data, UR or CA for a status job
+   * - byte count
+     - end byte of the read minus the first byte of this completion (4,096 is sent as 0)
+   * - lower address
+     - address bits 6:0 of the first byte of this completion
+   * - length
+     - DWs from the first to the last byte of the range, zero for a status job
+   * - requester ID, tag, TC, attributes
+     - those of the original read
+   * - EP
+     - set when a poisoned completion of the completer delivered data in the same 128-byte half of the slot
+   * - stamp
+     - the stamp chosen by the tracker
+
+A data piece is the part of one sub-request that fits the requester side's max payload size. With a max payload size of 256 bytes or more, each sub-request leaves as one completion. With 128 bytes, a sub-request that spans the middle of its 256-byte block leaves as two completions, split at that middle. Every piece therefore ends on a 64-byte boundary or at the end of the read, and the pieces of one read leave in address order because the tracker offers only the head piece of each read. A read whose data is ready is never held behind another read, since every read's head piece takes part in the rotation.
+
+The issue stage sends a header token and then reads one line per cycle. The output stage registers the header or the line read in the cycle before, clears the DW lanes outside the completion and pushes the beat into a 3-entry output queue. A queue entry holds either the data of a beat or the descriptor of a header beat, and the raw header is rebuilt from the descriptor at the queue output. A new job is taken in the cycle that reads the last line of the previous one, so completions leave back to back.
+
+Slot reuse
+----------
+
+A tag is freed as soon as its last piece is selected, before its lines are read. To keep the next occupant from overwriting lines still to be read, the buffer stalls a write whose slot and line fall inside the unread range of the job being read or of the job waiting to be taken. The tracker then holds the line and stops taking completions. The stall ends when the read passes that line, and the read never waits for a stalled write, so the two cannot block each other. Only lines written by the current occupant are read, because a piece is offered only after all of its lines have been written.
+
+Throughput
+----------
+
+With a 1 us completion round trip (request taken to the last completion beat) and 4 KiB reads, the unit testbench measures 63.5 Gb/s of payload. A slot is busy for the round trip plus about six cycles, and the output carries 256 data bytes in 17 beats.

@@ -1,0 +1,133 @@
+Read tracker (gva_np_track)
+===========================
+
+The read tracker takes the forwarded reads of one direction, splits each into sub-requests, gives every sub-request a bridge tag and matches the completer's completions against those tags. It feeds the accepted data to the completion buffer as a stream of 16-byte lines and tells the buffer which completion to build next. You find one instance in each read path (``gva_read_dir``), next to one completion buffer.
+
+Structure
+---------
+
+.. list-table:: Parts of the tracker
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Role
+   * - Splitter (``gva_np_split``)
+     - holds the read being issued, computes the byte range of the read and the address, length and byte enables of each sub-request
+   * - Tag table
+     - state, generation, owner, byte range, received pointer, poison, age and output chain of each tag, in flops
+   * - Original-request table (``gva_np_request``)
+     - one entry per outstanding read: open, ended, end pending, end status and whether data has been sent in flops, and in register files the requester ID, tag, TC, attributes, first and end byte, the latest stamp and the next unsent byte
+   * - Completion check (``gva_np_match``)
+     - tag, generation, requester ID, byte count, lower address and length of an incoming completion
+   * - Selection
+     - picks the next completion to build, status ends first, then ready data pieces in rotation
+
+A read is started when the splitter is idle and a request entry is free. The read stays at the head of the NP ingress queue while it is split, and ``npt_rxp_ready`` takes it in the cycle that issues its last sub-request, so the queue releases its credits only then. From the cycle after the start, the splitter issues one sub-request per cycle while a tag is free and the output register toward ``tx_order`` is empty or being taken. A sub-request carries the request header and ``desc.pnum`` of the read, with the address, length and byte enables of the sub-request and ``hdr.tag`` set to the bridge tag. The other descriptor fields are zero, and the requester ID is filled in downstream. While the requester link is down, a read at the queue head is taken and dropped at once.
+
+Sub-requests end on multiples of the smaller of 256 bytes and the completer side's max read request size. The interface specification (section Reads) asks for sub-requests that end on 256-byte boundaries and are no larger than the max read request size, which cannot both hold when that size is 128 bytes, so the tracker then splits on 128-byte boundaries. The first sub-request keeps the first byte enable of the read and the last keeps its last byte enable. A one-DW sub-request has a last byte enable of zero and carries the original first (or, at the end of the read, last) byte enable. A zero-length read is forwarded as it is.
+
+Tags and generations
+--------------------
+
+A bridge tag is ``{generation[2:0], index[4:0]}``. Index ``t`` owns completion-buffer slot ``t``, so taking a tag reserves 256 bytes of buffer space. The lowest free index is taken.
+
+.. list-table:: Tag states
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Meaning
+   * - FREE
+     - may be issued
+   * - WAIT
+     - issued; data is received, waits for output, or the tag is detached from an ended read
+   * - REST
+     - timed out with generation 7; waits a full timeout period, then returns to FREE with generation 0
+
+The generation advances only when a tag is released after it expired, which happens on a completion timeout and on completer link down. It does not change on ordinary reuse. A tag whose generation would wrap rests instead, so a late completion can never carry the generation of a later read on the same index. A tag goes back to FREE when the last piece of its data is selected for output. The buffer holds back any write to a line that an earlier occupant still has to read (see the completion buffer), so the tag can be issued again at once.
+
+Completion matching
+-------------------
+
+A completion is accepted when all of these hold:
+
+- The index is in WAIT, not expired and not yet complete, and the generation matches.
+- The requester ID equals the completer side's own BDF.
+- With status SC, it carries data, its lower address equals the next expected byte, and its byte count equals the bytes still missing from the sub-request.
+- With status SC, it either ends the sub-request with a length that covers exactly the remaining bytes, or it ends on a 64-byte boundary.
+
+Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` and puts the raw header on ``npt_completer_error``. A completion with status CA ends the read with CA, and any other non-SC status ends it with UR. Both count ``CPL_ERROR`` on the requester side. The remaining sub-requests of an ended read stay tracked but detached, and their tags are released when their data is complete or they time out. Their data is written but never read.
+
+Completion timeout
+------------------
+
+``svc_npt_timeout_us`` is clamped to 50 to 50,000. A phase counter counts ``svc_npt_tick_us`` pulses up to a quarter of the timeout, rounded up, and every tag in WAIT or REST ages by one on each phase. A sweep visits one tag per cycle and expires a tag in WAIT whose data is incomplete and whose age has reached 5. A sub-request therefore times out between the set timeout and 1.25 times it, plus up to 32 cycles. The expiry ends the read with CA, stamped with ``completer_pnum_next``, and counts ``CPL_TIMEOUT`` once per read. Only one read can end in a cycle, so a timeout waits a cycle when a completer error ends a read in the same cycle.
+
+Link events
+-----------
+
+.. list-table:: Link down
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Side
+     - Action
+   * - completer
+     - Every open read ends with CA stamped with ``completer_pnum_next``, every tag still waiting for data expires, and no sub-request is issued. A read taken while the link is down ends with CA at once.
+   * - requester
+     - Every read ends without a completion, and reads taken while the link is down are dropped. Outstanding tags stay tracked until their data arrives or they time out.
+
+Stamps
+------
+
+Each request entry keeps the stamp of the latest completion accepted for the read. A data completion to the requester carries that stamp, read when the completion is chosen, so it is never older than the stamps of the completions that brought its data, nor older than an earlier completion of the same read. A completion can carry data from several completions of the completer, so it cannot always keep the stamp of one of them. A status completion (UR or CA) carries ``completer_pnum_next`` of the cycle in which it is chosen, which is never older than the completion that caused it.
+
+Interface to the completion buffer
+----------------------------------
+
+.. list-table:: Internal ports
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``npt_cpb_write_valid``, ``npt_cpb_write``
+     - out
+     - one accepted data beat: slot, line index (address bits 7:4) and data
+   * - ``cpb_npt_write_stall``
+     - in
+     - the buffer holds the current line, so completion intake stops
+   * - ``npt_cpb_job_valid``, ``npt_cpb_job``, ``npt_cpb_origin``
+     - out
+     - next completion to build, with the original-request fields read from the register file
+   * - ``cpb_npt_job_ready``
+     - in
+     - the buffer takes the job
+
+The line stream is registered and carries the slot and line of every written beat, so a sealed-read verifier can be attached to it.
+
+Design decisions
+----------------
+
+.. list-table:: Readings and choices
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Choice
+   * - max read request size of 128 bytes
+     - sub-requests end on 128-byte boundaries, since a 256-byte boundary cannot be kept
+   * - completer link down
+     - the tags that were waiting for data advance their generation as on a timeout, so a completion left in the receive path cannot match a later read
+   * - completion status other than SC, UR or CA
+     - ends the read with UR
+   * - completion of a sub-request that stops short of a 64-byte boundary without ending it
+     - treated as unexpected, because a line could otherwise be written by two completions
+   * - completion timeout
+     - counted once per read, on the sub-request that ends it
+   * - data completion stamp
+     - latest stamp accepted for the read when the completion is chosen (see Stamps)
+   * - tag reuse
+     - a tag is free when its last piece is chosen, and the buffer holds back writes that would overtake the reads of the previous occupant

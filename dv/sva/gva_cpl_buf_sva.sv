@@ -1,0 +1,93 @@
+// Completion buffer checks
+
+module gva_cpl_buf_sva
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            npt_cpb_write_valid,
+    input gva_line_write_t npt_cpb_write,
+    input logic            npt_cpb_job_valid,
+    input gva_read_job_t   npt_cpb_job,
+    input logic            cpb_npt_job_ready,
+    input logic            cpb_npt_write_stall,
+    input logic            cpb_txo_valid,
+    input gva_beat_t       cpb_txo_beat,
+    input gva_cpl_desc_t   cpb_txo_desc,
+    input logic            txo_cpb_ready,
+    input logic            out_valid_q,
+    input logic            out_push_ready,
+    input logic            issue_line,
+    input logic            issue_header,
+    input logic            write_go,
+    input logic            write_bank,
+    input logic            read_bank,
+    input logic            active_q,
+    input logic            header_q,
+    input gva_read_job_t   job_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic in_packet_q;
+  logic [LINE_INDEX_W:0] beats_left_q;
+
+  // Completions leave whole and in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q <= 1'b0;
+    end else if (cpb_txo_valid && txo_cpb_ready) begin
+      in_packet_q <= !cpb_txo_beat.eop;
+    end
+  end
+
+  a_out_stable :
+  assert property (cpb_txo_valid && !txo_cpb_ready |=> cpb_txo_valid && $stable(
+      cpb_txo_beat
+  ) && $stable(
+      cpb_txo_desc
+  ));
+  a_out_sop_first :
+  assert property (cpb_txo_valid && !in_packet_q |-> cpb_txo_beat.sop);
+  a_out_no_sop_inside :
+  assert property (cpb_txo_valid && in_packet_q |-> !cpb_txo_beat.sop);
+  a_out_no_nullify :
+  assert property (cpb_txo_valid |-> !cpb_txo_beat.nullify);
+  a_header_only_status :
+  assert property (cpb_txo_valid && cpb_txo_beat.sop |->
+                   (cpb_txo_desc.hdr.status == CPL_SC) == cpb_txo_desc.hdr.with_data);
+  a_header_only_eop :
+  assert property (cpb_txo_valid && cpb_txo_beat.sop && !cpb_txo_desc.hdr.with_data |->
+                   cpb_txo_beat.eop);
+
+  // Output queue never overflows
+  a_out_room :
+  assert property (out_valid_q |-> out_push_ready);
+
+  // Job handshake
+  a_job_stable :
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=> npt_cpb_job_valid && $stable(
+      npt_cpb_job
+  ));
+  a_job_in_range :
+  assert property (npt_cpb_job_valid && !npt_cpb_job.status_only |->
+                   ({1'b0, npt_cpb_job.start} < npt_cpb_job.stop) &&
+                   ((npt_cpb_job.stop - {1'b0, npt_cpb_job.start}) <= (PAGE_W + 1)'(SLOT_BYTES)));
+
+  // One bank access per cycle, and a write never races a read of its line
+  a_bank_single :
+  assert property (issue_line && write_go |-> write_bank != read_bank);
+  a_issue_one :
+  assert property (!(issue_line && issue_header));
+  a_read_owner :
+  assert property (issue_line |-> active_q && !header_q && !job_q.status_only);
+  a_stall_only_write :
+  assert property (cpb_npt_write_stall |-> npt_cpb_write_valid);
+
+endmodule
+
+bind gva_cpl_buf gva_cpl_buf_sva u_cpl_buf_sva (.*);

@@ -1,0 +1,128 @@
+// Read tracker checks
+
+module gva_np_track_sva
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+#(
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           rxp_npt_valid,
+    input gva_desc_t                      rxp_npt_desc,
+    input logic                           npt_rxp_ready,
+    input logic                           npt_txo_valid,
+    input gva_desc_t                      npt_txo_desc,
+    input logic                           txo_npt_ready,
+    input logic                           rxp_cpl_valid,
+    input gva_beat_t                      rxp_cpl_beat,
+    input gva_cpl_desc_t                  rxp_cpl_desc,
+    input logic                           cpl_rxp_ready,
+    input logic                           npt_cpb_job_valid,
+    input gva_read_job_t                  npt_cpb_job,
+    input logic                           cpb_npt_job_ready,
+    input logic                           write_valid_q,
+    input logic                           write_hold,
+    input gva_line_write_t                write_q,
+    input logic            [NUM_TAGS-1:0] tag_free_vector,
+    input logic            [NUM_TAGS-1:0] tag_wait_vector,
+    input logic                           issue,
+    input tag_index_t                     issue_tag,
+    input logic                           select_data,
+    input logic                           select_final,
+    input logic                           select_request_done,
+    input tag_index_t                     select_tag,
+    input tag_index_t                     select_request,
+    input logic                           select_end,
+    input tag_index_t                     select_end_request,
+    input logic            [NUM_TAGS-1:0] data_eligible,
+    input logic            [NUM_TAGS-1:0] request_active_q,
+    input logic            [NUM_TAGS-1:0] request_ended_q,
+    input logic            [NUM_TAGS-1:0] request_end_pending_q,
+    input logic                           requester_down,
+    input logic                           take_keep,
+    input tag_index_t                     free_request,
+    input tag_index_t                     tag_link_q           [NUM_TAGS],
+    input logic                           tag_linked_q         [NUM_TAGS],
+    input logic                           tag_head_q           [NUM_TAGS]
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Handshakes hold until taken
+  a_request_stable :
+  assert property (rxp_npt_valid && !npt_rxp_ready |=> rxp_npt_valid && $stable(rxp_npt_desc));
+  a_sub_request_stable :
+  assert property (npt_txo_valid && !txo_npt_ready |=> npt_txo_valid && $stable(npt_txo_desc));
+  a_completion_in_stable :
+  assert property (rxp_cpl_valid && !cpl_rxp_ready |=> rxp_cpl_valid && $stable(
+      rxp_cpl_beat
+  ) && $stable(
+      rxp_cpl_desc
+  ));
+  a_job_stable :
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=> npt_cpb_job_valid && $stable(
+      npt_cpb_job
+  ));
+  a_write_held :
+  assert property (write_valid_q && write_hold |=> write_valid_q && $stable(write_q));
+
+  // A tag is taken only when free, and only once at a time
+  a_issue_free_tag :
+  assert property (issue |-> tag_free_vector[issue_tag]);
+  a_issue_one_state :
+  assert property ((tag_free_vector & tag_wait_vector) == '0);
+
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_tag
+    a_chain_no_loop :
+    assert property (tag_wait_vector[t] && tag_linked_q[t] |-> (32'(tag_link_q[t]) != t));
+    a_head_in_use :
+    assert property (tag_head_q[t] |-> tag_wait_vector[t]);
+    a_wait_only_by_issue :
+    assert property (tag_wait_vector[t] && !$past(
+        tag_wait_vector[t]
+    ) |-> $past(
+        issue && (32'(issue_tag) == t)
+    ));
+  end
+
+  // A piece leaves only from a tag in use, and the slot is freed once
+  a_select_waiting :
+  assert property (select_data |-> tag_wait_vector[select_tag]);
+  a_select_eligible :
+  assert property (select_data |-> data_eligible[select_tag]);
+  a_select_final_frees :
+  assert property (select_data && select_final |=> !tag_wait_vector[$past(select_tag)]);
+
+  // Exactly one final completion per original request
+  a_take_free_entry :
+  assert property (take_keep |-> !request_active_q[free_request]);
+  a_data_open_request :
+  assert property (select_data |-> request_active_q[select_request] &&
+                   !request_ended_q[select_request]);
+  a_end_once :
+  assert property (select_end |-> request_active_q[select_end_request] &&
+                   request_ended_q[select_end_request] &&
+                   request_end_pending_q[select_end_request]);
+  a_pending_means_ended :
+  assert property ((request_end_pending_q & ~request_ended_q) == '0);
+
+  for (genvar r = 0; r < NUM_TAGS; r++) begin : gen_request
+    a_request_closes_once :
+    assert property ($fell(
+        request_active_q[r]
+    ) |-> $past(
+        requester_down ||
+                           (select_end && (32'(select_end_request) == r)) ||
+                           (select_request_done && (32'(select_request) == r))
+    ));
+    a_end_raised_once :
+    assert property ($rose(request_end_pending_q[r]) |-> !$past(request_ended_q[r]));
+  end
+
+endmodule
+
+bind gva_np_track gva_np_track_sva #(.NUM_TAGS(NUM_TAGS)) u_np_track_sva (.*);

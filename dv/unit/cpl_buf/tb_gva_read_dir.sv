@@ -1,0 +1,1183 @@
+// Read path unit testbench
+
+// The model mixes int and longint arithmetic on purpose, so width growth is not flagged here
+/* verilator lint_off WIDTHEXPAND */
+module tb_gva_read_dir;
+
+  import gva_pkg::*;
+
+  localparam int MAX_REQUESTS = 8192;
+  localparam int MAX_ITEMS = 4096;
+  localparam int MAX_POISON = 72;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam bdf_t COMPLETER_BDF = 16'h0A18;
+  localparam bdf_t REQUESTER_BDF = 16'h0300;
+
+  // Fault injected on one sub-request of a read
+  typedef enum int {
+    FAULT_NONE = 0,
+    FAULT_POISON = 1,
+    FAULT_UR = 2,
+    FAULT_CA = 3,
+    FAULT_DROP = 4,
+    FAULT_LATE = 5
+  } fault_e;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+
+  logic                    rxp_npt_valid;
+  gva_desc_t               rxp_npt_desc;
+  logic                    npt_rxp_ready;
+  logic                    npt_txo_valid;
+  gva_desc_t               npt_txo_desc;
+  logic                    txo_npt_ready;
+  logic                    rxp_cpl_valid;
+  gva_beat_t               rxp_cpl_beat;
+  gva_cpl_desc_t           rxp_cpl_desc;
+  logic                    cpl_rxp_ready;
+  logic                    cpb_txo_valid;
+  gva_beat_t               cpb_txo_beat;
+  gva_cpl_desc_t           cpb_txo_desc;
+  logic                    txo_cpb_ready;
+  gva_link_status_t        requester_status;
+  gva_link_status_t        completer_status;
+  pnum_t                   completer_pnum_next;
+  logic                    svc_npt_tick_us;
+  logic             [15:0] svc_npt_timeout_us;
+  gva_events_t             npt_requester_events;
+  gva_events_t             npt_completer_events;
+  gva_error_log_t          npt_completer_error;
+
+  gva_read_dir #(
+      .NUM_TAGS(32)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rxp_npt_valid       (rxp_npt_valid),
+      .rxp_npt_desc        (rxp_npt_desc),
+      .npt_rxp_ready       (npt_rxp_ready),
+      .npt_txo_valid       (npt_txo_valid),
+      .npt_txo_desc        (npt_txo_desc),
+      .txo_npt_ready       (txo_npt_ready),
+      .rxp_cpl_valid       (rxp_cpl_valid),
+      .rxp_cpl_beat        (rxp_cpl_beat),
+      .rxp_cpl_desc        (rxp_cpl_desc),
+      .cpl_rxp_ready       (cpl_rxp_ready),
+      .cpb_txo_valid       (cpb_txo_valid),
+      .cpb_txo_beat        (cpb_txo_beat),
+      .cpb_txo_desc        (cpb_txo_desc),
+      .txo_cpb_ready       (txo_cpb_ready),
+      .requester_status    (requester_status),
+      .completer_status    (completer_status),
+      .completer_pnum_next (completer_pnum_next),
+      .svc_npt_tick_us     (svc_npt_tick_us),
+      .svc_npt_timeout_us  (svc_npt_timeout_us),
+      .npt_requester_events(npt_requester_events),
+      .npt_completer_events(npt_completer_events),
+      .npt_completer_error (npt_completer_error)
+  );
+
+  always #1 clk = ~clk;
+
+  // Settings of the running phase
+  int                 cfg_mps = 512;
+  int                 cfg_mrrs = 4096;
+  int                 cfg_rcb = 64;
+  int                 cfg_delay_min = 4;
+  int                 cfg_delay_max = 200;
+  int                 cfg_tick_cycles = 16;
+  int                 cfg_timeout_us = 50;
+  int                 cfg_fault_percent = 0;
+  int                 cfg_unexpected_percent = 0;
+  int                 cfg_txo_ready_percent = 100;
+  int                 cfg_cpb_ready_percent = 100;
+  int                 cfg_request_gap_percent = 0;
+  bit                 cfg_whole_completion = 1'b0;
+  bit                 cfg_hold_completions = 1'b0;
+  int                 cfg_fixed_round_trip = 0;
+  int                 cfg_release_id = 0;
+  longint             cfg_release_below = 0;
+  longint             requester_down_cycle = -1;
+
+  // Results
+  int                 passed = 0;
+  int                 failed = 0;
+  longint             cycle = 0;
+
+  // Requests waiting for the driver
+  int                 pending_ids                 [           $];
+
+  // Reference model of every read
+  bit                 req_used                    [MAX_REQUESTS];
+  longint             req_start                   [MAX_REQUESTS];
+  longint             req_end                     [MAX_REQUESTS];
+  logic        [63:0] req_address                 [MAX_REQUESTS];
+  logic        [ 9:0] req_length                  [MAX_REQUESTS];
+  logic        [ 3:0] req_first_be                [MAX_REQUESTS];
+  logic        [ 3:0] req_last_be                 [MAX_REQUESTS];
+  logic        [ 7:0] req_tag                     [MAX_REQUESTS];
+  logic        [ 2:0] req_tc                      [MAX_REQUESTS];
+  logic        [ 2:0] req_attr                    [MAX_REQUESTS];
+  fault_e             req_fault                   [MAX_REQUESTS];
+  int                 req_fault_sub               [MAX_REQUESTS];
+  bit                 req_sent                    [MAX_REQUESTS];
+  int                 req_subs_seen               [MAX_REQUESTS];
+  longint             req_sub_cursor              [MAX_REQUESTS];
+  longint             req_next                    [MAX_REQUESTS];
+  bit                 req_final                   [MAX_REQUESTS];
+  bit                 req_excused                 [MAX_REQUESTS];
+  bit                 req_abort_ok                [MAX_REQUESTS];
+  pnum_t              req_last_stamp              [MAX_REQUESTS];
+  bit                 req_has_stamp               [MAX_REQUESTS];
+  longint             req_part_lo                 [MAX_REQUESTS] [MAX_POISON];
+  longint             req_part_hi                 [MAX_REQUESTS] [MAX_POISON];
+  pnum_t              req_part_stamp              [MAX_REQUESTS] [MAX_POISON];
+  int                 req_part_count              [MAX_REQUESTS];
+  longint             req_poison_lo               [MAX_REQUESTS] [MAX_POISON];
+  longint             req_poison_hi               [MAX_REQUESTS] [MAX_POISON];
+  int                 req_poison_count            [MAX_REQUESTS];
+  longint             req_timeout_issue           [MAX_REQUESTS];
+  cpl_status_e        req_final_status            [MAX_REQUESTS];
+  int                 next_id = 1;
+  int                 first_id_of_phase = 1;
+
+  // Sub-requests outstanding at the completer, by bridge tag
+  bit                 sub_live                    [         256];
+  int                 sub_req                     [         256];
+  longint             sub_lo                      [         256];
+  longint             sub_hi                      [         256];
+  fault_e             sub_fault                   [         256];
+  longint             sub_issue                   [         256];
+  longint             index_rest_from             [          32];
+
+  // Completions scheduled at the completer
+  typedef struct {
+    longint      ready;
+    logic [7:0]  tag;
+    bdf_t        requester;
+    longint      lo;
+    longint      hi;
+    longint      sub_hi;
+    cpl_status_e status;
+    bit          poisoned;
+    bit          unexpected;
+  } item_t;
+  item_t         items                 [$];
+
+  // Completion being sent
+  bit            send_active = 1'b0;
+  item_t         send_item;
+  int            send_beat;
+  int            send_beats;
+
+  // Completion being received
+  bit            mon_active = 1'b0;
+  gva_cpl_desc_t mon_desc;
+  int            mon_id;
+  int            mon_beat;
+  int            mon_beats;
+  longint        mon_lo;
+  longint        mon_hi;
+
+  // Event counts
+  int            expect_unexpected = 0;
+  int            seen_unexpected = 0;
+  int            expect_errors = 0;
+  int            seen_errors = 0;
+  int            seen_timeouts = 0;
+  int            expect_timeouts = 0;
+  longint        payload_bytes = 0;
+  int            stall_cycles = 0;
+  int            rest_cycles = 0;
+  pnum_t         completer_pnum = '0;
+  int            tick_count = 0;
+
+  // Check helper
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL @%0d: %s", cycle, what);
+      if (failed > 40) $fatal(1, "tb_gva_read_dir: too many failures");
+    end
+  endtask
+
+  // Memory contents seen through the completer
+  function automatic logic [7:0] memory_byte(longint address);
+    logic [63:0] a;
+    a = 64'(address);
+    return 8'(a[7:0] * 8'd37 + a[15:8] * 8'd11 + a[23:16] + 8'h5A);
+  endfunction
+
+  function automatic int first_bit(logic [3:0] be);
+    for (int i = 0; i < 4; i++) if (be[i]) return i;
+    return 0;
+  endfunction
+
+  function automatic int last_bit(logic [3:0] be);
+    for (int i = 3; i >= 0; i--) if (be[i]) return i;
+    return 0;
+  endfunction
+
+  // Byte range of a read as PCIe defines it
+  function automatic void byte_range(input logic [63:0] address, input logic [9:0] length,
+                                     input logic [3:0] first_be, input logic [3:0] last_be,
+                                     output longint lo, output longint hi);
+    longint dw;
+    int len;
+    dw  = longint'(address >> 2);
+    len = (length == 0) ? 1024 : int'(length);
+    if (len == 1) begin
+      if (first_be == 0) begin
+        lo = dw * 4;
+        hi = dw * 4 + 1;
+      end else begin
+        lo = dw * 4 + first_bit(first_be);
+        hi = dw * 4 + last_bit(first_be) + 1;
+      end
+    end else begin
+      lo = dw * 4 + first_bit(first_be);
+      hi = (dw + len - 1) * 4 + last_bit(last_be) + 1;
+    end
+  endfunction
+
+  // Add a read of count bytes at a byte address
+  function automatic int make_read(longint address, int count, fault_e fault);
+    int id;
+    longint last;
+    int len;
+    logic [3:0] fbe;
+    logic [3:0] lbe;
+    id = next_id;
+    next_id = (next_id == MAX_REQUESTS - 1) ? 1 : next_id + 1;
+    last = address + count - 1;
+    len = int'((last >> 2) - (address >> 2) + 1);
+    fbe = 4'b0;
+    lbe = 4'b0;
+    for (int b = 0; b < 4; b++) begin
+      if (b >= (address % 4) && (len > 1 || b <= (last % 4))) fbe[b] = 1'b1;
+      if (len > 1 && b <= (last % 4)) lbe[b] = 1'b1;
+    end
+    req_used[id] = 1'b1;
+    req_address[id] = 64'(address) & ~64'h3;
+    req_length[id] = 10'(len);
+    req_first_be[id] = fbe;
+    req_last_be[id] = lbe;
+    req_tag[id] = 8'($urandom);
+    req_tc[id] = 3'($urandom);
+    req_attr[id] = 3'($urandom);
+    req_fault[id] = fault;
+    req_fault_sub[id] = 0;
+    req_sent[id] = 1'b0;
+    req_subs_seen[id] = 0;
+    req_final[id] = 1'b0;
+    req_excused[id] = 1'b0;
+    req_abort_ok[id] = 1'b0;
+    req_has_stamp[id] = 1'b0;
+    req_part_count[id] = 0;
+    req_poison_count[id] = 0;
+    req_timeout_issue[id] = -1;
+    byte_range(req_address[id], req_length[id], fbe, lbe, req_start[id], req_end[id]);
+    req_next[id] = req_start[id];
+    req_sub_cursor[id] = req_start[id];
+    pending_ids.push_back(id);
+    return id;
+  endfunction
+
+  // Read with raw byte enables
+  function automatic int make_raw_read(longint dw_address, int len, logic [3:0] fbe,
+                                       logic [3:0] lbe);
+    int id;
+    id = make_read(dw_address * 4, 4, FAULT_NONE);
+    req_length[id] = 10'(len);
+    req_first_be[id] = fbe;
+    req_last_be[id] = lbe;
+    byte_range(req_address[id], req_length[id], fbe, lbe, req_start[id], req_end[id]);
+    req_next[id] = req_start[id];
+    req_sub_cursor[id] = req_start[id];
+    return id;
+  endfunction
+
+  function automatic int size_code_of(int bytes);
+    case (bytes)
+      128: return 0;
+      256: return 1;
+      512: return 2;
+      1024: return 3;
+      2048: return 4;
+      default: return 5;
+    endcase
+  endfunction
+
+  function automatic bit stamp_not_before(pnum_t later, pnum_t earlier);
+    return pnum_reached(later, earlier);
+  endfunction
+
+  // Identify a read by the requester ID it carries
+  function automatic int id_of(bdf_t requester);
+    return int'(requester);
+  endfunction
+
+  // Schedule the completions of one sub-request
+  task automatic schedule_sub(logic [7:0] tag, int id, longint lo, longint hi, fault_e fault);
+    longint cur;
+    longint at;
+    longint stop;
+    item_t  item;
+    at = cycle + ((cfg_fixed_round_trip > 0) ? 0 :
+        longint'(cfg_delay_min) + longint'($urandom_range(cfg_delay_max - cfg_delay_min)));
+    if (fault == FAULT_DROP) return;
+    if (fault == FAULT_UR || fault == FAULT_CA) begin
+      item = '{
+          ready: at,
+          tag: tag,
+          requester: COMPLETER_BDF,
+          lo: lo,
+          hi: lo,
+          sub_hi: hi,
+          status: (fault == FAULT_UR) ? CPL_UR : CPL_CA,
+          poisoned: 1'b0,
+          unexpected: 1'b0
+      };
+      items.push_back(item);
+      return;
+    end
+    if (fault == FAULT_LATE) begin
+      // Sent after the timeout has certainly expired
+      at = cycle + longint'(cfg_timeout_us) * cfg_tick_cycles * 3 / 2 + 200;
+    end
+    cur = lo;
+    while (cur < hi) begin
+      if (cfg_whole_completion) begin
+        stop = hi;
+      end else begin
+        stop = (cur / cfg_rcb + 1) * cfg_rcb + longint'(cfg_rcb) * $urandom_range(2);
+        if (stop > hi) stop = hi;
+      end
+      if (cfg_fixed_round_trip > 0) begin
+        // Round trip counts to the last beat of the completion
+        at = cycle + cfg_fixed_round_trip - (((stop + 15) / 16 - cur / 16) + 1);
+      end
+      item = '{
+          ready: at,
+          tag: tag,
+          requester: COMPLETER_BDF,
+          lo: cur,
+          hi: stop,
+          sub_hi: hi,
+          status: CPL_SC,
+          poisoned: (fault == FAULT_POISON),
+          unexpected: (fault == FAULT_LATE)
+      };
+      items.push_back(item);
+      at  = at + $urandom_range(3);
+      cur = stop;
+    end
+  endtask
+
+  // Sub-request seen leaving toward the completer
+  task automatic observe_sub(gva_desc_t desc);
+    int id;
+    longint lo;
+    longint hi;
+    longint boundary;
+    longint expect_hi;
+    int expect_len;
+    logic [3:0] expect_fbe;
+    logic [3:0] expect_lbe;
+    bit first;
+    bit last;
+    logic [7:0] tag;
+    fault_e fault;
+    id = id_of(desc.hdr.requester_id);
+    check(req_used[id] && req_sent[id], $sformatf("sub-request of unknown read %0d", id));
+    if (!(req_used[id] && req_sent[id])) return;
+    check(completer_status.link_up, "sub-request issued while the completer link is down");
+    tag = desc.hdr.tag;
+    check(!sub_live[tag], $sformatf("tag %02x issued while still outstanding", tag));
+    check(cycle >= index_rest_from[tag[4:0]], $sformatf("index %0d issued while resting", tag[4:0]
+          ));
+
+    // Expected split
+    boundary = (cfg_mrrs < 256) ? cfg_mrrs : 256;
+    lo = req_sub_cursor[id];
+    expect_hi = (lo / boundary + 1) * boundary;
+    if (expect_hi > req_end[id]) expect_hi = req_end[id];
+    first = (lo == req_start[id]);
+    last = (expect_hi == req_end[id]);
+    expect_len = int'((expect_hi + 3) / 4 - lo / 4);
+    if (req_length[id] == 1) begin
+      expect_fbe = req_first_be[id];
+      expect_lbe = 4'b0;
+    end else if (expect_len == 1) begin
+      expect_fbe = first ? req_first_be[id] : req_last_be[id];
+      expect_lbe = 4'b0;
+    end else begin
+      expect_fbe = first ? req_first_be[id] : 4'hF;
+      expect_lbe = last ? req_last_be[id] : 4'hF;
+    end
+    check(desc.hdr.address == 62'((lo / 4) | (req_address[id] >> 2 & ~62'h3FF)), $sformatf(
+          "read %0d sub address %x", id, {desc.hdr.address, 2'b00}));
+    check(int'((desc.hdr.length_dw == 0) ? 1024 : desc.hdr.length_dw) == expect_len, $sformatf(
+          "read %0d sub length %0d expected %0d", id, desc.hdr.length_dw, expect_len));
+    check(expect_len * 4 <= cfg_mrrs, "sub-request above max read request size");
+    check(desc.hdr.first_be == expect_fbe && desc.hdr.last_be == expect_lbe, $sformatf(
+          "read %0d sub BEs %x %x expected %x %x",
+          id,
+          desc.hdr.first_be,
+          desc.hdr.last_be,
+          expect_fbe,
+          expect_lbe
+          ));
+    check(desc.pnum == pnum_t'(id * 3), "sub-request stamp changed");
+    check(desc.hdr.tc == req_tc[id] && desc.hdr.attr == req_attr[id],
+          "sub-request TC or attributes");
+    byte_range(64'({desc.hdr.address, 2'b00}), desc.hdr.length_dw, desc.hdr.first_be,
+               desc.hdr.last_be, lo, hi);
+    req_sub_cursor[id] = expect_hi;
+    fault = (req_subs_seen[id] == req_fault_sub[id]) ? req_fault[id] : FAULT_NONE;
+    req_subs_seen[id]++;
+    if (fault == FAULT_DROP || fault == FAULT_LATE) begin
+      if (req_timeout_issue[id] < 0) req_timeout_issue[id] = cycle;
+    end
+    sub_live[tag] = 1'b1;
+    sub_req[tag] = id;
+    sub_lo[tag] = lo;
+    sub_hi[tag] = hi;
+    sub_fault[tag] = fault;
+    sub_issue[tag] = cycle;
+    schedule_sub(tag, id, lo, hi, fault);
+    if (fault == FAULT_DROP || fault == FAULT_LATE) begin
+      // The tag is dead at the completer once its timeout has passed
+      sub_live[tag] = 1'b0;
+      if (tag[7:5] == 3'd7) begin
+        index_rest_from[tag[4:0]] = cycle + longint'(cfg_timeout_us) * cfg_tick_cycles * 2 -
+            2 * cfg_tick_cycles;
+      end
+    end
+  endtask
+
+  // Pick the next completion that is due, the earliest first
+  function automatic int pick_item();
+    int best;
+    best = -1;
+    for (int i = 0; i < items.size(); i++) begin
+      if (cfg_hold_completions && !(sub_req[items[i].tag] == cfg_release_id &&
+                                    items[i].lo < cfg_release_below)) begin
+        continue;
+      end
+      if (items[i].ready <= cycle && (best < 0 || items[i].ready < items[best].ready)) best = i;
+    end
+    return best;
+  endfunction
+
+  // Completion header fields of an item
+  function automatic gva_cpl_desc_t item_desc(item_t item);
+    gva_cpl_desc_t desc;
+    longint n;
+    desc = '0;
+    desc.hdr.status = item.status;
+    desc.hdr.requester_id = item.requester;
+    desc.hdr.tag = item.tag;
+    desc.hdr.completer_id = 16'h0001;
+    desc.hdr.lower_addr = 7'(item.lo);
+    desc.hdr.byte_count = 12'(item.sub_hi - item.lo);
+    desc.hdr.poisoned = item.poisoned;
+    desc.stamp = completer_pnum;
+    if (item.status == CPL_SC) begin
+      n = (item.hi + 3) / 4 - item.lo / 4;
+      desc.hdr.length_dw = 10'(n);
+      desc.hdr.with_data = 1'b1;
+    end
+    return desc;
+  endfunction
+
+  function automatic logic [127:0] item_line(item_t item, int beat);
+    logic [127:0] line;
+    longint base;
+    base = (item.lo / 16 + beat - 1) * 16;
+    for (int b = 0; b < 16; b++) begin
+      if (base + b >= (item.lo / 4) * 4 && base + b < ((item.hi + 3) / 4) * 4) begin
+        line[8*b+:8] = memory_byte(base + b);
+      end else begin
+        line[8*b+:8] = 8'($urandom);
+      end
+    end
+    return line;
+  endfunction
+
+  // Completion arriving at the requester
+  task automatic monitor_header(gva_cpl_desc_t desc);
+    int id;
+    longint n;
+    longint remain;
+    id = id_of(desc.hdr.requester_id);
+    mon_id = id;
+    mon_desc = desc;
+    check(req_used[id] && req_sent[id], $sformatf("completion for unknown read %0d", id));
+    if (!(req_used[id] && req_sent[id])) return;
+    check(!req_final[id] || req_excused[id], $sformatf("read %0d completed twice", id));
+    check(!req_excused[id] || requester_down_cycle < 0 || cycle < requester_down_cycle + 40,
+          $sformatf("read %0d answered after its requester link went down", id));
+    check(desc.hdr.tag == req_tag[id] && desc.hdr.tc == req_tc[id] && desc.hdr.attr == req_attr[id],
+          $sformatf("read %0d tag, TC or attributes", id));
+    if (req_has_stamp[id]) begin
+      check(stamp_not_before(desc.stamp, req_last_stamp[id]), $sformatf(
+            "read %0d stamp went back", id));
+    end
+    req_last_stamp[id] = desc.stamp;
+    req_has_stamp[id] = 1'b1;
+    remain = req_end[id] - req_next[id];
+    check(desc.hdr.lower_addr == 7'(req_next[id]), $sformatf(
+          "read %0d lower address %x expected %x", id, desc.hdr.lower_addr, 7'(req_next[id])));
+    check(desc.hdr.byte_count == 12'(remain), $sformatf(
+          "read %0d byte count %0d expected %0d", id, desc.hdr.byte_count, remain));
+    if (desc.hdr.status != CPL_SC) begin
+      check(!desc.hdr.with_data, "error completion with data");
+      if (req_fault[id] == FAULT_UR) begin
+        check(desc.hdr.status == CPL_UR, $sformatf("read %0d expected UR", id));
+      end else if (req_fault[id] == FAULT_CA || req_fault[id] == FAULT_DROP ||
+                   req_fault[id] == FAULT_LATE || req_abort_ok[id]) begin
+        check(desc.hdr.status == CPL_CA, $sformatf("read %0d expected CA", id));
+      end else begin
+        check(1'b0, $sformatf("read %0d ended with status %0d", id, desc.hdr.status));
+      end
+      if (req_fault[id] == FAULT_DROP || req_fault[id] == FAULT_LATE) begin
+        longint elapsed;
+        elapsed = cycle - req_timeout_issue[id];
+        check(
+            elapsed >= longint'(cfg_timeout_us) * cfg_tick_cycles - 2 * cfg_tick_cycles &&
+              elapsed <= longint'(cfg_timeout_us) * cfg_tick_cycles * 5 / 4 +
+              4 * cfg_tick_cycles + 200,
+            $sformatf("read %0d timed out after %0d cycles", id, elapsed));
+      end
+      req_final[id] = 1'b1;
+      req_final_status[id] = desc.hdr.status;
+      mon_active = 1'b0;
+      return;
+    end
+    check(desc.hdr.with_data, "successful completion without data");
+    n = longint'(desc.hdr.length_dw) * 4 - longint'(desc.hdr.lower_addr[1:0]);
+    if (n > remain) n = remain;
+    check(desc.hdr.length_dw * 4 <= cfg_mps, $sformatf("read %0d completion above max payload", id
+          ));
+    check(n == remain || ((req_next[id] + n) % 64) == 0, $sformatf(
+          "read %0d completion ends off a 64-byte boundary", id));
+    check(int'(desc.hdr.length_dw) == int'((req_next[id] + n + 3) / 4 - req_next[id] / 4),
+          $sformatf("read %0d completion length", id));
+    // Never ahead of the completions that brought its data
+    for (int p = 0; p < req_part_count[id]; p++) begin
+      if (req_part_lo[id][p] < req_next[id] + n && req_part_hi[id][p] > req_next[id]) begin
+        check(stamp_not_before(desc.stamp, req_part_stamp[id][p]), $sformatf(
+              "read %0d completion passes its data's stamp", id));
+      end
+    end
+    // Poisoned exactly where poisoned data lies
+    begin
+      bit expect_poison;
+      expect_poison = 1'b0;
+      for (int p = 0; p < req_poison_count[id]; p++) begin
+        if (req_poison_lo[id][p] < req_next[id] + n && req_poison_hi[id][p] > req_next[id]) begin
+          expect_poison = 1'b1;
+        end
+      end
+      check(desc.hdr.poisoned == expect_poison, $sformatf("read %0d poison flag", id));
+    end
+    mon_lo = req_next[id];
+    mon_hi = req_next[id] + n;
+    mon_beat = 0;
+    mon_beats = int'((mon_lo % 16 / 4 + desc.hdr.length_dw + 3) / 4);
+    mon_active = 1'b1;
+    req_next[id] = mon_hi;
+    payload_bytes += n;
+    if (n == remain) begin
+      req_final[id] = 1'b1;
+      req_final_status[id] = CPL_SC;
+    end
+  endtask
+
+  task automatic monitor_data(gva_beat_t beat);
+    longint base;
+    bit ok;
+    mon_beat++;
+    base = (mon_lo / 16 + mon_beat - 1) * 16;
+    ok   = 1'b1;
+    for (int b = 0; b < 16; b++) begin
+      if (base + b >= (mon_lo / 4) * 4 && base + b < ((mon_hi + 3) / 4) * 4) begin
+        if (beat.data[8*b+:8] !== memory_byte(base + b)) ok = 1'b0;
+      end
+    end
+    check(ok, $sformatf("read %0d data beat %0d", mon_id, mon_beat));
+    check(!beat.sop, "sop inside a completion");
+    check(beat.eop == (mon_beat == mon_beats), $sformatf("read %0d eop placement", mon_id));
+    if (beat.eop || mon_beat >= mon_beats) mon_active = 1'b0;
+  endtask
+
+  // Clock-edge model of the requester, completer and monitor
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_gva_read_dir: watchdog at cycle %0d", cycle);
+    if (!rst_n) begin
+      rxp_npt_valid <= 1'b0;
+      rxp_cpl_valid <= 1'b0;
+      send_active = 1'b0;
+      mon_active  = 1'b0;
+    end else begin
+      // Time base
+      tick_count = (tick_count + 1) % cfg_tick_cycles;
+      svc_npt_tick_us <= (tick_count == 0);
+      if ($urandom_range(3) == 0) completer_pnum = completer_pnum + 1'b1;
+      completer_pnum_next <= completer_pnum;
+
+      if (dut.u_cpl_buf.cpb_npt_write_stall) stall_cycles++;
+      if ((dut.u_np_track.tag_free_vector | dut.u_np_track.tag_wait_vector) != '1) rest_cycles++;
+
+      // Events
+      if (npt_completer_events[EVENT_UNEXPECTED_CPL]) begin
+        seen_unexpected++;
+        check(npt_completer_error.valid && npt_completer_error.cause == 4'(EVENT_UNEXPECTED_CPL),
+              "unexpected completion not logged");
+      end
+      if (npt_requester_events[EVENT_CPL_ERROR]) seen_errors++;
+      if (npt_requester_events[EVENT_CPL_TIMEOUT]) seen_timeouts++;
+
+      // Requester: offer reads
+      if (rxp_npt_valid && npt_rxp_ready) begin
+        if (!requester_status.link_up) req_excused[id_of(rxp_npt_desc.hdr.requester_id)] = 1'b1;
+        rxp_npt_valid <= 1'b0;
+      end
+      if ((!rxp_npt_valid || npt_rxp_ready) && pending_ids.size() > 0 &&
+          requester_status.link_up && $urandom_range(
+              99
+          ) >= cfg_request_gap_percent) begin
+        int id;
+        gva_desc_t desc;
+        id = pending_ids.pop_front();
+        desc = '0;
+        desc.hdr.kind = KIND_MRD;
+        desc.hdr.tc = req_tc[id];
+        desc.hdr.attr = req_attr[id];
+        desc.hdr.length_dw = req_length[id];
+        desc.hdr.requester_id = bdf_t'(id);
+        desc.hdr.tag = req_tag[id];
+        desc.hdr.first_be = req_first_be[id];
+        desc.hdr.last_be = req_last_be[id];
+        desc.hdr.address = req_address[id][63:2];
+        desc.verdict = VERDICT_FORWARD;
+        desc.pnum = pnum_t'(id * 3);
+        // The bridge may issue sub-requests before it takes the read
+        req_sent[id] = 1'b1;
+        rxp_npt_valid <= 1'b1;
+        rxp_npt_desc  <= desc;
+      end
+
+      // Completer: take sub-requests
+      if (npt_txo_valid && txo_npt_ready) observe_sub(npt_txo_desc);
+      txo_npt_ready <= ($urandom_range(99) < cfg_txo_ready_percent);
+
+      // Completer: send completions
+      if (rxp_cpl_valid && cpl_rxp_ready) begin
+        if (send_beat == 0) begin
+          completer_pnum = completer_pnum + 1'b1;
+          if (send_item.status != CPL_SC) begin
+            sub_live[send_item.tag] = 1'b0;
+          end
+        end
+        if (send_beat == send_beats - 1) begin
+          send_active = 1'b0;
+          if (send_item.status == CPL_SC && send_item.hi == send_item.sub_hi) begin
+            sub_live[send_item.tag] = 1'b0;
+          end
+        end
+        send_beat++;
+        rxp_cpl_valid <= 1'b0;
+      end
+      if (!send_active && completer_status.link_up) begin
+        int pick;
+        pick = pick_item();
+        if (pick >= 0) begin
+          send_item = items[pick];
+          items.delete(pick);
+          send_active = 1'b1;
+          send_beat = 0;
+          send_beats = (send_item.status == CPL_SC) ?
+              1 + int'((send_item.lo % 16 / 4 + (send_item.hi + 3) / 4 - send_item.lo / 4 + 3) / 4) : 1;
+          if (send_item.unexpected) begin
+            expect_unexpected++;
+          end else if (send_item.status != CPL_SC) begin
+            expect_errors++;
+          end else if (send_item.poisoned) begin
+            int id;
+            id = sub_req[send_item.tag];
+            if (req_poison_count[id] < MAX_POISON) begin
+              req_poison_lo[id][req_poison_count[id]] = send_item.lo;
+              req_poison_hi[id][req_poison_count[id]] = send_item.hi;
+              req_poison_count[id]++;
+            end
+          end
+          if (!send_item.unexpected && send_item.status == CPL_SC) begin
+            int id;
+            id = sub_req[send_item.tag];
+            if (req_part_count[id] < MAX_POISON) begin
+              req_part_lo[id][req_part_count[id]] = send_item.lo;
+              req_part_hi[id][req_part_count[id]] = send_item.hi;
+              req_part_stamp[id][req_part_count[id]] = completer_pnum;
+              req_part_count[id]++;
+            end
+          end
+        end
+      end
+      if (send_active && (!rxp_cpl_valid || cpl_rxp_ready)) begin
+        gva_beat_t beat;
+        beat = '0;
+        beat.sop = (send_beat == 0);
+        beat.eop = (send_beat == send_beats - 1);
+        if (send_beat == 0) begin
+          beat.data = 128'(item_desc(send_item));
+          rxp_cpl_desc <= item_desc(send_item);
+        end else begin
+          beat.data = item_line(send_item, send_beat);
+        end
+        rxp_cpl_valid <= 1'b1;
+        rxp_cpl_beat  <= beat;
+      end
+
+      // Unexpected completions injected now and then
+      if (!send_active && cfg_unexpected_percent > 0 && $urandom_range(
+              999
+          ) < cfg_unexpected_percent && completer_status.link_up) begin
+        item_t item;
+        logic [7:0] tag;
+        tag = 8'($urandom);
+        if (!sub_live[tag] || $urandom_range(1) == 0) begin
+          item = '{
+              ready: cycle,
+              tag: tag,
+              requester: sub_live[tag] ? 16'hBEEF : COMPLETER_BDF,
+              lo: 0,
+              hi: 16,
+              sub_hi: 4016,
+              status: CPL_SC,
+              poisoned: 1'b0,
+              unexpected: 1'b1
+          };
+          items.push_back(item);
+        end
+      end
+
+      // Requester: receive completions
+      if (cpb_txo_valid && txo_cpb_ready) begin
+        if (cpb_txo_beat.sop) begin
+          check(!mon_active, "sop before the previous completion ended");
+          monitor_header(cpb_txo_desc);
+        end else if (mon_active) begin
+          monitor_data(cpb_txo_beat);
+        end else begin
+          check(req_excused[mon_id], "data beat outside a completion");
+        end
+      end
+      txo_cpb_ready <= ($urandom_range(99) < cfg_cpb_ready_percent);
+    end
+  end
+
+  // Link settings
+  task automatic set_sizes(int mps, int mrrs, int rcb);
+    cfg_mps  = mps;
+    cfg_mrrs = mrrs;
+    cfg_rcb  = rcb;
+    requester_status.max_payload <= size_code_e'(size_code_of(mps));
+    requester_status.max_read_request <= SIZE_512;
+    completer_status.max_read_request <= size_code_e'(size_code_of(mrrs));
+    completer_status.max_payload <= SIZE_256;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until every read of the phase has ended
+  task automatic drain(string phase, longint limit);
+    longint start;
+    bit busy;
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      busy = (pending_ids.size() > 0) || mon_active || send_active;
+      for (
+          int id = first_id_of_phase; id != next_id; id = (id == MAX_REQUESTS - 1) ? 1 : id + 1
+      ) begin
+        if (req_used[id] && !req_final[id] && !req_excused[id]) busy = 1'b1;
+      end
+    end while (busy && cycle - start < limit);
+    for (
+        int id = first_id_of_phase; id != next_id; id = (id == MAX_REQUESTS - 1) ? 1 : id + 1
+    ) begin
+      if (req_used[id] && !req_excused[id]) begin
+        check(req_final[id], $sformatf("%s: read %0d got no final completion", phase, id));
+      end
+    end
+  endtask
+
+  task automatic start_phase(string name);
+    first_id_of_phase = next_id;
+    $display("tb_gva_read_dir: phase %s at cycle %0d (%0d passed, %0d failed)", name, cycle,
+             passed, failed);
+  endtask
+
+  task automatic random_reads(int count, int fault_percent);
+    for (int i = 0; i < count; i++) begin
+      longint address;
+      int bytes;
+      fault_e fault;
+      int id;
+      longint boundary;
+      bytes = ($urandom_range(3) == 0) ? 1 + $urandom_range(4095) : 1 + $urandom_range(300);
+      address = (longint'($urandom_range(255)) << 32) * ($urandom_range(1)) +
+          longint'($urandom) % 32'h1000_0000;
+      if ((address % 4096) + bytes > 4096) address = address - (address % 4096) + 4096 - bytes;
+      fault = FAULT_NONE;
+      if ($urandom_range(99) < fault_percent) fault = fault_e'(1 + $urandom_range(4));
+      id = make_read(address, bytes, fault);
+      boundary = (cfg_mrrs < 256) ? cfg_mrrs : 256;
+      req_fault_sub[id] = (fault == FAULT_NONE) ? 0 :
+          $urandom_range(int'((req_end[id] - 1) / boundary - req_start[id] / boundary));
+    end
+  endtask
+
+  task automatic count_check(string phase);
+    check(seen_unexpected == expect_unexpected, $sformatf(
+          "%s: %0d unexpected completions counted, %0d sent",
+          phase,
+          seen_unexpected,
+          expect_unexpected
+          ));
+    check(seen_errors == expect_errors, $sformatf(
+          "%s: %0d completer errors counted, %0d sent", phase, seen_errors, expect_errors));
+  endtask
+
+  // Test sequence
+  initial begin
+    int seed;
+    // The simulator's own seed holds unless +seed=N is given
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    for (int i = 0; i < 32; i++) index_rest_from[i] = 0;
+    rxp_npt_valid = 1'b0;
+    rxp_npt_desc = '0;
+    rxp_cpl_valid = 1'b0;
+    rxp_cpl_beat = '0;
+    rxp_cpl_desc = '0;
+    txo_npt_ready = 1'b1;
+    txo_cpb_ready = 1'b1;
+    svc_npt_tick_us = 1'b0;
+    svc_npt_timeout_us = 16'd50;
+    completer_pnum_next = '0;
+    requester_status = '{
+        link_up: 1'b1,
+        bus_master_enable: 1'b1,
+        bdf: REQUESTER_BDF,
+        max_payload: SIZE_512,
+        max_read_request: SIZE_512
+    };
+    completer_status = '{
+        link_up: 1'b1,
+        bus_master_enable: 1'b1,
+        bdf: COMPLETER_BDF,
+        max_payload: SIZE_256,
+        max_read_request: SIZE_4096
+    };
+
+    // A read offered in the first cycle after reset
+    start_phase("reset");
+    void'(make_read(64'h1234_5000, 64, FAULT_NONE));
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    drain("reset", 5000);
+
+    // Random reads over the size settings
+    begin
+      static
+      int
+      sizes[7][3] = '{
+          '{512, 4096, 64},
+          '{128, 128, 64},
+          '{256, 512, 128},
+          '{128, 4096, 128},
+          '{512, 256, 64},
+          '{256, 1024, 64},
+          '{512, 2048, 128}
+      };
+      cfg_tick_cycles = 64;
+      cfg_txo_ready_percent = 70;
+      cfg_cpb_ready_percent = 80;
+      cfg_request_gap_percent = 30;
+      for (int s = 0; s < 7; s++) begin
+        set_sizes(sizes[s][0], sizes[s][1], sizes[s][2]);
+        start_phase($sformatf("random mps %0d mrrs %0d rcb %0d", cfg_mps, cfg_mrrs, cfg_rcb));
+        random_reads(60, 0);
+        drain("random", 400000);
+      end
+    end
+
+    // Slow requester and fast completer: slots are refilled while still being read
+    begin
+      set_sizes(128, 4096, 64);
+      start_phase("slot reuse under backpressure");
+      cfg_cpb_ready_percent = 20;
+      cfg_delay_min = 1;
+      cfg_delay_max = 12;
+      random_reads(150, 0);
+      drain("slot reuse", 800000);
+      $display("tb_gva_read_dir: %0d cycles with a write held for an unread line", stall_cycles);
+      check(stall_cycles > 0, "slot reuse: no write was held");
+      cfg_cpb_ready_percent = 80;
+      cfg_delay_min = 4;
+      cfg_delay_max = 200;
+    end
+
+    // Every alignment and length class
+    begin
+      static
+      int
+      lengths[25] = '{
+          1,
+          2,
+          3,
+          4,
+          5,
+          7,
+          8,
+          13,
+          16,
+          17,
+          31,
+          64,
+          100,
+          128,
+          129,
+          255,
+          256,
+          257,
+          300,
+          511,
+          512,
+          513,
+          1000,
+          2048,
+          4096
+      };
+      static int mrrs_list[6] = '{128, 256, 512, 1024, 2048, 4096};
+      static int mps_list[3] = '{128, 256, 512};
+      cfg_request_gap_percent = 0;
+      for (int m = 0; m < 6; m++) begin
+        set_sizes(mps_list[m%3], mrrs_list[m], (m % 2 == 0) ? 64 : 128);
+        start_phase($sformatf("alignment mps %0d mrrs %0d rcb %0d", cfg_mps, cfg_mrrs, cfg_rcb));
+        for (int offset = 0; offset < 64; offset += (m == 0) ? 1 : 5) begin
+          for (int l = 0; l < 25; l++) begin
+            longint base;
+            int bytes;
+            bytes = lengths[l];
+            base  = 64'h0000_0008_4000_0000 + longint'(offset) * 4096 + offset;
+            if (offset % 4096 + bytes > 4096) bytes = 4096 - offset;
+            void'(make_read(base, bytes, FAULT_NONE));
+            // Also at the end of a page
+            if (l % 5 == 0)
+              void'(make_read(64'h7000 + offset * 4096 + 4096 - bytes, bytes, FAULT_NONE));
+          end
+        end
+        // Zero-length and sparse byte enables
+        void'(make_raw_read(64'h100_0001, 1, 4'b0000, 4'b0000));
+        void'(make_raw_read(64'h100_0102, 1, 4'b0101, 4'b0000));
+        void'(make_raw_read(64'h100_0203, 1, 4'b1001, 4'b0000));
+        void'(make_raw_read(64'h100_033F, 2, 4'b1000, 4'b0001));
+        void'(make_raw_read(64'h100_043F, 3, 4'b1100, 4'b0011));
+        drain("alignment", 2000000);
+      end
+    end
+
+    // Completer faults, late and unexpected completions
+    begin
+      set_sizes(256, 512, 64);
+      start_phase("faults");
+      cfg_tick_cycles = 16;
+      cfg_timeout_us  = 50;
+      svc_npt_timeout_us <= 16'd20;
+      cfg_unexpected_percent = 5;
+      cfg_delay_max = 150;
+      seen_timeouts = 0;
+      random_reads(250, 40);
+      drain("faults", 2000000);
+      cfg_unexpected_percent = 0;
+      wait_cycles(cfg_timeout_us * cfg_tick_cycles * 2);
+      count_check("faults");
+      begin
+        int timeouts;
+        timeouts = 0;
+        for (int id = first_id_of_phase; id != next_id; id++) begin
+          if (req_fault[id] == FAULT_DROP || req_fault[id] == FAULT_LATE) timeouts++;
+        end
+        check(seen_timeouts == timeouts, $sformatf(
+              "faults: %0d timeouts counted, %0d expected", seen_timeouts, timeouts));
+      end
+    end
+
+    // Generation wrap: one index times out nine times in a row
+    begin
+      start_phase("generation rest");
+      cfg_request_gap_percent = 0;
+      for (int i = 0; i < 10; i++) begin
+        int id;
+        id = make_read(64'h2000_0000 + i * 64, 32, FAULT_LATE);
+        drain("generation rest", 20000);
+      end
+      for (int i = 0; i < 20; i++) void'(make_read(64'h2100_0000 + i * 512, 512, FAULT_NONE));
+      drain("generation rest", 100000);
+      $display("tb_gva_read_dir: an index rested for %0d cycles", rest_cycles);
+      check(rest_cycles >= cfg_timeout_us * cfg_tick_cycles,
+            "generation rest: no index rested for a timeout");
+      wait_cycles(cfg_timeout_us * cfg_tick_cycles * 2);
+      count_check("generation rest");
+    end
+
+    // Upper timeout limit: 60,000 us is taken as 50,000 us
+    begin
+      start_phase("timeout limit");
+      cfg_tick_cycles = 1;
+      cfg_timeout_us  = 50000;
+      svc_npt_timeout_us <= 16'd60000;
+      void'(make_read(64'h3000_0000, 8, FAULT_DROP));
+      drain("timeout limit", 80000);
+      cfg_tick_cycles = 64;
+      cfg_timeout_us  = 50;
+      svc_npt_timeout_us <= 16'd50;
+      wait_cycles(100);
+    end
+
+    // Completer link down with every tag out and a 4 KiB read half returned
+    begin
+      int big;
+      set_sizes(512, 4096, 64);
+      start_phase("completer link down");
+      cfg_txo_ready_percent = 100;
+      cfg_cpb_ready_percent = 100;
+      cfg_hold_completions = 1'b1;
+      big = make_read(64'h4000_0000, 4096, FAULT_NONE);
+      cfg_release_id = big;
+      cfg_release_below = req_start[big] + 2048;
+      for (int i = 0; i < 30; i++)
+      void'(make_read(64'h4100_0000 + i * 4096 + i, 200 + i * 7, FAULT_NONE));
+      wait_cycles(3000);
+      check(req_next[big] == req_start[big] + 2048,
+            "completer link down: half of the 4 KiB read returned");
+      check($countones(dut.u_np_track.tag_wait_vector) == 32, "completer link down: every tag out");
+      wait (!send_active);
+      @(posedge clk);
+      completer_status.link_up <= 1'b0;
+      items.delete();
+      for (int t = 0; t < 256; t++) sub_live[t] = 1'b0;
+      for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
+      for (int i = 0; i < 4; i++) void'(make_read(64'h4200_0000 + i * 64, 64, FAULT_NONE));
+      for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
+      wait_cycles(500);
+      completer_status.link_up <= 1'b1;
+      cfg_hold_completions = 1'b0;
+      cfg_release_id = 0;
+      drain("completer link down", 100000);
+      start_phase("after completer link down");
+      random_reads(40, 0);
+      drain("after completer link down", 400000);
+    end
+
+    // Requester link down with every tag out and a 4 KiB read half returned
+    begin
+      int big;
+      start_phase("requester link down");
+      cfg_hold_completions = 1'b1;
+      big = make_read(64'h5000_0000, 4096, FAULT_NONE);
+      cfg_release_id = big;
+      cfg_release_below = req_start[big] + 2048;
+      for (int i = 0; i < 30; i++)
+      void'(make_read(64'h5100_0000 + i * 4096 + i, 200 + i * 7, FAULT_NONE));
+      wait_cycles(3000);
+      check(req_next[big] == req_start[big] + 2048,
+            "requester link down: half of the 4 KiB read returned");
+      check($countones(dut.u_np_track.tag_wait_vector) == 32, "requester link down: every tag out");
+      @(posedge clk);
+      requester_status.link_up <= 1'b0;
+      requester_down_cycle = cycle;
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        if (req_sent[id]) req_excused[id] = 1'b1;
+      end
+      cfg_hold_completions = 1'b0;
+      cfg_release_id = 0;
+      wait_cycles(2000);
+      check(items.size() == 0 && !send_active,
+            "requester link down: completer answered everything");
+      requester_status.link_up <= 1'b1;
+      wait_cycles(10);
+      start_phase("after requester link down");
+      random_reads(40, 0);
+      drain("after requester link down", 400000);
+      requester_down_cycle = -1;
+    end
+
+    // Reset in the middle of traffic, then a read in the first cycle after it
+    begin
+      start_phase("reset in traffic");
+      cfg_txo_ready_percent = 80;
+      random_reads(60, 0);
+      wait_cycles(400);
+      @(negedge clk);
+      rst_n = 1'b0;
+      for (int id = first_id_of_phase; id != next_id; id++) req_excused[id] = 1'b1;
+      pending_ids.delete();
+      items.delete();
+      for (int t = 0; t < 256; t++) sub_live[t] = 1'b0;
+      for (int i = 0; i < 32; i++) index_rest_from[i] = 0;
+      wait_cycles(5);
+      start_phase("after reset");
+      void'(make_read(64'h6000_0010, 300, FAULT_NONE));
+      random_reads(30, 0);
+      @(negedge clk);
+      rst_n = 1'b1;
+      drain("after reset", 400000);
+    end
+
+    // Throughput of 4 KiB reads with a 1 us round trip
+    begin
+      longint first_cycle;
+      longint bytes_at_start;
+      real gbps;
+      set_sizes(512, 4096, 64);
+      start_phase("throughput");
+      cfg_txo_ready_percent = 100;
+      cfg_cpb_ready_percent = 100;
+      cfg_request_gap_percent = 0;
+      cfg_whole_completion = 1'b1;
+      cfg_fixed_round_trip = 533;
+      cfg_tick_cycles = 533;
+      svc_npt_timeout_us <= 16'd1000;
+      cfg_timeout_us = 1000;
+      for (int i = 0; i < 200; i++)
+      void'(make_read(64'h0000_0010_0000_0000 + i * 4096, 4096, FAULT_NONE));
+      wait (payload_bytes > 0);
+      first_cycle = cycle;
+      bytes_at_start = payload_bytes;
+      drain("throughput", 400000);
+      gbps = real'(payload_bytes - bytes_at_start) * 8.0 * 0.533 / real'(cycle - first_cycle);
+      $display("tb_gva_read_dir: throughput %0.2f Gb/s (%0d bytes in %0d cycles)", gbps,
+               payload_bytes - bytes_at_start, cycle - first_cycle);
+      check(gbps >= 63.0, $sformatf("throughput %0.2f Gb/s below 63", gbps));
+      cfg_whole_completion = 1'b0;
+      cfg_fixed_round_trip = 0;
+    end
+
+    $display("tb_gva_read_dir: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_gva_read_dir: failures");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on WIDTHEXPAND */

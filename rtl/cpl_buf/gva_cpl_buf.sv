@@ -1,0 +1,285 @@
+// Completion buffer of one direction
+
+module gva_cpl_buf
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+#(
+    // Same name as the package size, so that the formal build can shrink it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    // Line stream from the tracker
+    input  logic             npt_cpb_write_valid,
+    input  gva_line_write_t  npt_cpb_write,
+    // Completions to build
+    input  logic             npt_cpb_job_valid,
+    input  gva_read_job_t    npt_cpb_job,
+    input  gva_read_origin_t npt_cpb_origin,
+    output logic             cpb_npt_job_ready,
+    output logic             cpb_npt_write_stall,
+    // Completions to the requester
+    output logic             cpb_txo_valid,
+    output gva_beat_t        cpb_txo_beat,
+    output gva_cpl_desc_t    cpb_txo_desc,
+    input  logic             txo_cpb_ready
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_DEPTH = NUM_TAGS * (SLOT_BYTES / DATA_BYTES) / BANKS;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned SLOT_W = $clog2(NUM_TAGS);
+  localparam string BANK_MACRO = (NUM_TAGS == 32) ? "fakeram_256x128" : "flops";
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned DESC_W = $bits(gva_cpl_desc_t);
+  localparam int unsigned LANES = DATA_BYTES / 4;
+
+  // A queue entry holds the descriptor of a header beat or the data of a data beat
+  typedef struct packed {
+    logic              sop;
+    logic              eop;
+    logic [DATA_W-1:0] payload;
+  } out_entry_t;
+
+  // Issue stage
+  logic                                active_q;
+  logic                                header_q;
+  gva_read_job_t                       job_q;
+  gva_read_origin_t                    origin_q;
+  logic             [LINE_INDEX_W-1:0] line_q;
+  logic             [LINE_INDEX_W-1:0] last_line;
+  logic                                room;
+  logic                                issue_header;
+  logic                                issue_line;
+  logic                                finish;
+  logic                                take_job;
+  logic                                read_bank;
+  logic                                write_bank;
+  logic                                conflict;
+  logic                                write_go;
+  logic                                hazard_active;
+  logic                                hazard_queued;
+  logic             [LINE_INDEX_W-1:0] queued_first;
+  // Only the line and lane fields of these byte addresses are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             [        PAGE_W:0] queued_last_byte;
+  logic             [        PAGE_W:0] last_byte;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Header fields
+  gva_cpl_desc_t                       header_desc;
+  logic             [      DATA_W-1:0] header_data;
+  // A byte count of 4,096 is sent as zero, so the top bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             [        PAGE_W:0] remaining;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [      PAGE_W-1:0] stop_dw_end;
+
+  // Output stage
+  logic                                out_valid_q;
+  logic                                out_header_q;
+  logic                                out_first_q;
+  logic                                out_last_q;
+  logic                                out_bank_q;
+  logic             [             1:0] out_first_lane_q;
+  logic             [             1:0] out_last_lane_q;
+  gva_cpl_desc_t                       out_desc_q;
+  logic             [      DATA_W-1:0] bank_read_data   [BANKS];
+  logic             [      DATA_W-1:0] out_line;
+  out_entry_t                          out_push;
+  out_entry_t                          out_pop;
+  logic             [ OUT_COUNT_W-1:0] out_count;
+  // The bound checker reads this, so lint sees it unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                out_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold a write to a line that an earlier occupant of the slot still has to read
+  assign queued_first = npt_cpb_job.start[SLOT_OFFSET_W-1:4];
+  assign queued_last_byte = npt_cpb_job.stop - 1'b1;
+  assign hazard_active = active_q && !job_q.status_only && (npt_cpb_write.slot == job_q.slot) &&
+      (npt_cpb_write.line >= line_q) && (npt_cpb_write.line <= last_line);
+  assign hazard_queued = npt_cpb_job_valid && !npt_cpb_job.status_only &&
+      (npt_cpb_write.slot == npt_cpb_job.slot) && (npt_cpb_write.line >= queued_first) &&
+      (npt_cpb_write.line <= queued_last_byte[SLOT_OFFSET_W-1:4]);
+  assign cpb_npt_write_stall = npt_cpb_write_valid && (hazard_active || hazard_queued);
+  assign write_go = npt_cpb_write_valid && !cpb_npt_write_stall;
+
+  // Banks: even lines in bank 0, odd lines in bank 1
+  assign write_bank = npt_cpb_write.line[0];
+  assign read_bank = line_q[0];
+  assign conflict = write_go && (write_bank == read_bank);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+    logic                   bank_write;
+    logic                   bank_read;
+    logic [BANK_ADDR_W-1:0] bank_addr;
+
+    assign bank_write = write_go && (write_bank == 1'(bank));
+    assign bank_read = issue_line && (read_bank == 1'(bank));
+    assign bank_addr = bank_write ?
+        {npt_cpb_write.slot[SLOT_W-1:0], npt_cpb_write.line[LINE_INDEX_W-1:1]} :
+        {job_q.slot[SLOT_W-1:0], line_q[LINE_INDEX_W-1:1]};
+
+    gva_ram_sp #(
+        .WIDTH(DATA_W),
+        .DEPTH(BANK_DEPTH),
+        .MACRO(BANK_MACRO)
+    ) u_bank (
+        .clk       (clk),
+        .enable    (bank_write || bank_read),
+        .write     (bank_write),
+        .addr      (bank_addr),
+        .write_data(npt_cpb_write.data),
+        .read_data (bank_read_data[bank])
+    );
+  end
+
+  // Issue: one header token, then one line per cycle
+  assign room = (32'(out_count) + 32'(out_valid_q)) < OUT_DEPTH;
+  assign last_byte = job_q.stop - 1'b1;
+  assign last_line = last_byte[SLOT_OFFSET_W-1:4];
+  assign issue_header = active_q && header_q && room;
+  assign issue_line = active_q && !header_q && room && !conflict;
+  assign finish = (issue_header && job_q.status_only) || (issue_line && (line_q == last_line));
+  assign take_job = npt_cpb_job_valid && (!active_q || finish);
+  assign cpb_npt_job_ready = take_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      header_q <= 1'b0;
+      line_q   <= '0;
+    end else begin
+      if (issue_header) begin
+        header_q <= 1'b0;
+      end
+      if (issue_line) begin
+        line_q <= line_q + 1'b1;
+      end
+      if (finish) begin
+        active_q <= 1'b0;
+      end
+      if (take_job) begin
+        active_q <= 1'b1;
+        header_q <= 1'b1;
+        line_q   <= npt_cpb_job.start[SLOT_OFFSET_W-1:4];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_job) begin
+      job_q    <= npt_cpb_job;
+      origin_q <= npt_cpb_origin;
+    end
+  end
+
+  // Completion header for the requester
+  assign remaining   = origin_q.byte_end - {1'b0, job_q.start};
+  assign stop_dw_end = job_q.stop[PAGE_W:2] + PAGE_W'(job_q.stop[1:0] != 2'b00);
+
+  always_comb begin
+    header_desc                  = '0;
+    header_desc.hdr.status       = job_q.status;
+    header_desc.hdr.byte_count   = remaining[BYTE_COUNT_W-1:0];
+    header_desc.hdr.requester_id = origin_q.requester_id;
+    header_desc.hdr.tag          = origin_q.tag;
+    header_desc.hdr.lower_addr   = job_q.start[LOWER_ADDR_W-1:0];
+    header_desc.hdr.tc           = origin_q.tc;
+    header_desc.hdr.attr         = origin_q.attr;
+    header_desc.hdr.poisoned     = job_q.poisoned && !job_q.status_only;
+    header_desc.hdr.with_data    = !job_q.status_only;
+    if (!job_q.status_only) begin
+      header_desc.hdr.length_dw = LENGTH_W'(stop_dw_end - {2'b00, job_q.start[PAGE_W-1:2]});
+    end
+    header_desc.stamp = job_q.stamp;
+  end
+
+  // Output stage: header or the line read in the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= issue_header || issue_line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_header) begin
+      out_header_q <= 1'b1;
+      out_last_q   <= job_q.status_only;
+      out_desc_q   <= header_desc;
+    end else if (issue_line) begin
+      out_header_q     <= 1'b0;
+      out_bank_q       <= read_bank;
+      out_first_q      <= (line_q == job_q.start[SLOT_OFFSET_W-1:4]);
+      out_last_q       <= (line_q == last_line);
+      out_first_lane_q <= job_q.start[3:2];
+      out_last_lane_q  <= last_byte[3:2];
+    end
+  end
+
+  // Clear the lanes outside the completion
+  always_comb begin
+    out_line = bank_read_data[out_bank_q];
+    for (int lane = 0; lane < LANES; lane++) begin
+      if ((out_first_q && (2'(lane) < out_first_lane_q)) ||
+          (out_last_q && (2'(lane) > out_last_lane_q))) begin
+        out_line[32*lane+:32] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    out_push = '0;
+    out_push.sop = out_header_q;
+    out_push.eop = out_last_q;
+    out_push.payload = out_header_q ? DATA_W'(out_desc_q) : out_line;
+  end
+
+  gva_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(out_valid_q),
+      .push_ready(out_push_ready),
+      .push_data (out_push),
+      .pop_valid (cpb_txo_valid),
+      .pop_ready (txo_cpb_ready),
+      .pop_data  (out_pop),
+      .count     (out_count)
+  );
+
+  // Raw header as it will leave, completer ID filled in downstream
+  assign cpb_txo_desc = out_pop.payload[DESC_W-1:0];
+
+  always_comb begin
+    header_data        = '0;
+    header_data[31:24] = cpb_txo_desc.hdr.with_data ? FMT_TYPE_CPLD : FMT_TYPE_CPL;
+    header_data[22:20] = cpb_txo_desc.hdr.tc;
+    header_data[18]    = cpb_txo_desc.hdr.attr[2];
+    header_data[14]    = cpb_txo_desc.hdr.poisoned;
+    header_data[13:12] = cpb_txo_desc.hdr.attr[1:0];
+    header_data[9:0]   = cpb_txo_desc.hdr.length_dw;
+    header_data[47:45] = cpb_txo_desc.hdr.status;
+    header_data[43:32] = cpb_txo_desc.hdr.byte_count;
+    header_data[95:80] = cpb_txo_desc.hdr.requester_id;
+    header_data[79:72] = cpb_txo_desc.hdr.tag;
+    header_data[70:64] = cpb_txo_desc.hdr.lower_addr;
+  end
+
+  always_comb begin
+    cpb_txo_beat      = '0;
+    cpb_txo_beat.sop  = out_pop.sop;
+    cpb_txo_beat.eop  = out_pop.eop;
+    cpb_txo_beat.data = out_pop.sop ? header_data : out_pop.payload;
+  end
+
+endmodule

@@ -1,0 +1,192 @@
+// Original-request table
+
+module gva_np_request
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+#(
+    // Same name as the package size, so that the formal build can shrink it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // New read
+    input  logic                            take,
+    input  tag_index_t                      take_index,
+    // Only the header fields kept for the completions are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gva_desc_t                       take_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [  PAGE_W-1:0] take_byte_start,
+    input  logic             [    PAGE_W:0] take_byte_end,
+    // Completion accepted for a read
+    input  logic                            data_valid,
+    input  tag_index_t                      data_index,
+    input  pnum_t                           data_stamp,
+    // Read ended with a status
+    input  logic                            end_valid,
+    input  tag_index_t                      end_index,
+    input  cpl_status_e                     end_status,
+    // Completion chosen for output
+    input  logic                            select_data,
+    input  tag_index_t                      select_data_index,
+    input  logic             [  PAGE_W-1:0] select_data_stop,
+    input  logic                            select_done,
+    input  logic                            select_end,
+    input  tag_index_t                      select_end_index,
+    // Link events
+    input  logic                            completer_down,
+    input  logic                            requester_down,
+    // State
+    output logic             [NUM_TAGS-1:0] request_active_q,
+    output logic             [NUM_TAGS-1:0] request_ended_q,
+    output logic             [NUM_TAGS-1:0] request_end_pending_q,
+    output cpl_status_e                     end_job_status,
+    output logic             [  PAGE_W-1:0] end_job_start,
+    output pnum_t                           data_job_stamp,
+    output gva_read_origin_t                origin
+);
+
+  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
+  localparam string ORIGIN_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
+
+  cpl_status_e end_status_q[NUM_TAGS];
+  typedef struct packed {
+    gva_read_origin_t  origin;
+    logic [PAGE_W-1:0] byte_start;
+  } origin_entry_t;
+
+  logic          [NUM_TAGS-1:0] sent_any_q;
+  logic                         from_origin_q;
+  logic          [  PAGE_W-1:0] sent_read_data;
+  origin_entry_t                origin_write_data;
+  origin_entry_t                origin_read_data;
+  tag_index_t                   origin_read_index;
+
+  // Fields of the chosen entry
+  assign end_job_status = end_status_q[select_end_index];
+
+  // Entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_active_q      <= '0;
+      request_ended_q       <= '0;
+      request_end_pending_q <= '0;
+      sent_any_q            <= '0;
+      from_origin_q         <= 1'b0;
+      for (int r = 0; r < NUM_TAGS; r++) begin
+        end_status_q[r] <= CPL_CA;
+      end
+    end else begin
+      // End with a status completion
+      if (end_valid && request_active_q[end_index] && !request_ended_q[end_index]) begin
+        request_ended_q[end_index]       <= 1'b1;
+        request_end_pending_q[end_index] <= 1'b1;
+        end_status_q[end_index]          <= end_status;
+      end
+
+      // Data sent
+      if (select_data) begin
+        sent_any_q[select_data_index] <= 1'b1;
+        if (select_done) begin
+          request_active_q[select_data_index] <= 1'b0;
+        end
+      end
+
+      // Status completion sent
+      if (select_end) begin
+        from_origin_q                           <= !sent_any_q[select_end_index];
+        request_end_pending_q[select_end_index] <= 1'b0;
+        request_active_q[select_end_index]      <= 1'b0;
+      end
+
+      // Completer link down ends every open read with a Completer Abort
+      if (completer_down) begin
+        for (int r = 0; r < NUM_TAGS; r++) begin
+          if (request_active_q[r] && !request_ended_q[r]) begin
+            request_ended_q[r]       <= 1'b1;
+            request_end_pending_q[r] <= 1'b1;
+            end_status_q[r]          <= CPL_CA;
+          end
+        end
+      end
+
+      // Requester link down ends every read without a completion
+      if (requester_down) begin
+        request_active_q      <= '0;
+        request_end_pending_q <= '0;
+      end
+
+      // New read
+      if (take) begin
+        request_active_q[take_index]      <= 1'b1;
+        request_ended_q[take_index]       <= 1'b0;
+        request_end_pending_q[take_index] <= 1'b0;
+        sent_any_q[take_index]            <= 1'b0;
+      end
+    end
+  end
+
+  // Stamp of the latest completion accepted for each read, read when its data is sent
+  gva_ram_1r1w #(
+      .WIDTH($bits(pnum_t)),
+      .DEPTH(NUM_TAGS),
+      .MACRO(ORIGIN_MACRO)
+  ) u_stamp (
+      .clk         (clk),
+      .write_enable(data_valid),
+      .write_addr  (data_index[INDEX_W-1:0]),
+      .write_data  (data_stamp),
+      .read_enable (select_data),
+      .read_addr   (select_data_index[INDEX_W-1:0]),
+      .read_data   (data_job_stamp)
+  );
+
+  // Next unsent byte of each read, written as its data is sent
+  gva_ram_1r1w #(
+      .WIDTH(PAGE_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO(ORIGIN_MACRO)
+  ) u_sent (
+      .clk         (clk),
+      .write_enable(select_data),
+      .write_addr  (select_data_index[INDEX_W-1:0]),
+      .write_data  (select_data_stop),
+      .read_enable (select_end),
+      .read_addr   (select_end_index[INDEX_W-1:0]),
+      .read_data   (sent_read_data)
+  );
+
+  // Fields read back for every completion
+  assign origin_write_data = '{
+          origin: '{
+              requester_id: take_desc.hdr.requester_id,
+              tag: take_desc.hdr.tag,
+              tc: take_desc.hdr.tc,
+              attr: take_desc.hdr.attr,
+              byte_end: take_byte_end
+          },
+          byte_start: take_byte_start
+      };
+  assign origin_read_index = select_end ? select_end_index : select_data_index;
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(origin_entry_t)),
+      .DEPTH(NUM_TAGS),
+      .MACRO(ORIGIN_MACRO)
+  ) u_origin (
+      .clk         (clk),
+      .write_enable(take),
+      .write_addr  (take_index[INDEX_W-1:0]),
+      .write_data  (origin_write_data),
+      .read_enable (select_end || select_data),
+      .read_addr   (origin_read_index[INDEX_W-1:0]),
+      .read_data   (origin_read_data)
+  );
+
+  // A status job starts at the next unsent byte, read in the cycle after selection
+  assign origin = origin_read_data.origin;
+  assign end_job_start = from_origin_q ? origin_read_data.byte_start : sent_read_data;
+
+endmodule
