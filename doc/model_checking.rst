@@ -1,0 +1,208 @@
+Model checking
+==============
+
+Two Murphi models check the parts of the bridge whose job is ordering and replay protection before their RTL is written. The ordering model follows messages through both flows of the bridge. The inbound model steps the inbound record pipeline one clock cycle at a time, with its tables and only the stalls and bypasses that the architecture states. Both are checked with Rumur (Debian package ``rumur``).
+
+Running the models
+------------------
+
+You run both models with ``make model``, which calls ``dv/model/run.sh`` with an output folder (``build/model`` by default). For each model the script generates the verifier, compiles it with ``gcc -O2 -mcx16``, runs it under a time limit of 600 s (``MODEL_TIME_LIMIT`` changes it) and keeps its log in the output folder. A model passes only when the verifier finishes and reports no error. A missing tool, a compile error, a time-out or a log without the verifier's verdict is a failure. The script prints a line per step and ends with a count of passed and failed models.
+
+The verifiers are generated without Rumur's deadlock check, because the environment of each model can always idle. Deadlock and livelock are checked instead by a liveness property, which requires that from every reachable state a state with no work left can be reached.
+
+.. list-table:: Results, measured by make model on an 8-core machine
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``gva_ordering.m``
+     - 1,343,361
+     - 5,420,362
+     - 24 s
+     - no error
+   * - ``gva_inbound.m``
+     - 2,632,820
+     - 23,331,687
+     - 90 s
+     - no error
+
+On two cores the same runs took 33 s and 108 s.
+
+Ordering model
+--------------
+
+The ordering model (``dv/model/gva_ordering.m``) contains both flows, the outbound flow from E RX to H TX and the inbound flow from H RX to E TX. Every posted TLP taken from an RX gets the next posted number of its flow. The outbound stage turns it into a plain write, a sealed record's last data TLP followed by its metadata write (same number, last flag on the metadata write), or a retire marker for a register write that rings a host doorbell. The inbound stage turns it into a plain write, a data piece of record 0 or 1, or one metadata TLP that covers both records. A record takes the number of the piece that completes it. When the metadata TLP completes both records, both releases carry its number and only the second has the last flag. A piece that completes nothing is retired at once by a marker. A plain write may be split at the egress max payload size into two pieces that share the number, with the last flag on the second.
+
+Each side forwards one read through the NP ingress queue and a tag to the other side. The completer answers it, or the tag times out and the requester gets a Completer Abort, after which the late completion is dropped. The host reads doorbell status once, and that completion is stamped with the outbound posted number. Enclave doorbell writes raise interrupts on the host side. Either link can go down once at any point.
+
+tx_order on each side sends posted TLPs and markers in number order, and admits a read, a completion or an interrupt only when every posted number below its stamp has been sent. A number counts as sent when its last-flagged TLP or marker has gone.
+
+Each run of the environment makes at most five requests or link events in total, from at most two enclave posted TLPs, three host posted TLPs, one read per side, one register read and one link down per side. A metadata TLP that completes two records meets a read behind it after four events, so the fifth lets a split, a link down or a register read join that case.
+
+The model checks that:
+
+- a read, completion or interrupt leaving on a side never passes a posted TLP that was taken earlier on the flow toward that side (the observer tracks every TLP and marker by the posted TLP it came from, not by its number);
+- posted entries reach tx_order in number order, which is the message every tx_order state expects;
+- no posted TLP is delivered twice, and when all work has drained every posted TLP was delivered unless a link down dropped it;
+- every forwarded read gets exactly one final completion, unless its own requester's link went down, and no second completion reaches a requester;
+- every state can reach a state in which all queues, tags and completers are empty.
+
+The ordering model leaves out the following:
+
+- Credit counters. Every send can be delayed without limit by the scheduler, which covers withheld credits, also between the pieces of a split write. The liveness check assumes that credits are granted in the end.
+- Tag reuse. With one read per side the generation bits of a reused tag are not exercised.
+- Reads split into several sub-requests or answered by several completions, and sealed reads with their metadata groups.
+- Tag failures and replays of inbound records, whose drop markers follow the same path as a release.
+- Hold buffer limits, which the inbound model covers.
+- Register writes from the host side, register reads from the enclave side, and a link that comes back up.
+- Wrap of the posted numbers, which the small budget never reaches.
+
+Inbound model
+-------------
+
+The inbound model (``dv/model/gva_inbound.m``) steps the inbound stage one cycle per rule. In a cycle the host can offer one TLP, and the enclave either grants or withholds one posted credit. The stages are processed from release back to ingress:
+
+#. Release. A record that passed sends its plaintext when the enclave link is up and a credit is granted, and its buffer starts scrubbing. A record that failed scrubs at once.
+#. Anti-replay. Three stages read the window, compare, and write the updated window.
+#. Verify. The verifier selects the key slot by the epoch in the queue entry and checks the record. A record enters anti-replay only when all three anti-replay stages are empty.
+#. Verify queue. The oldest closed record starts verify.
+#. Ingress. The offered TLP is matched against the open buffers. A miss allocates a free buffer. When no buffer is free and one is closed or scrubbing, the TLP stays on H RX, which holds back the posted credit. When every buffer is open, the TLP is dropped. A buffer whose record has both data and metadata is closed and enters the verify queue with its counter and epoch.
+#. Scrub. One scrubbing buffer is zeroed and freed in a cycle without a buffer write.
+
+Outside the cycle, the environment can time out an open buffer, write a key into a slot, roll over to the next slot, end the grace period, zeroize the context, take the enclave link down and up again, or reset the bridge. After a reset the anti-replay mark is restored before a key is loaded (see the rules below).
+
+.. list-table:: Sizes of the inbound model
+   :header-rows: 1
+
+   * - Item
+     - Model
+     - Product
+   * - contexts
+     - 1
+     - 16
+   * - hold buffers
+     - 2
+     - 16
+   * - record indices
+     - 2
+     - any
+   * - pieces per record
+     - one data piece and one metadata piece
+     - up to four data pieces and metadata
+   * - counters
+     - 0 to 3
+     - 64-bit
+   * - anti-replay window
+     - 3 (mark, mark minus 1, mark minus 2)
+     - 64
+   * - key epochs
+     - modulo 2, two key slots
+     - 32-bit, two key slots
+   * - verify time
+     - 1 cycle
+     - about 20 cycles
+   * - host TLPs per run
+     - 5
+     - any
+   * - control events per run
+     - 2
+     - any
+
+The window is scaled from 64 to 3 counters. A counter exactly 3 below the mark stands for the counter exactly 64 below it and must be refused. Verify takes one cycle, which is faster than the product, because a slow verifier never puts two records into anti-replay at once and would hide the hazard that the interlock guards. At the product's verify time of about 20 cycles per record the interlock never stalls.
+
+The inbound model checks that:
+
+- no plaintext leaves before its tag has passed, and the released buffer still holds the authenticated contents;
+- a closed buffer takes no write and leaves the match set;
+- a buffer is zero before it is allocated again;
+- a counter is accepted at most once, a counter exactly one window below the mark is refused, and a counter is refused only when it was accepted before, lies one window or more below the mark, or was covered by a restored mark;
+- a release uses the same key (slot and version) that its verify used;
+- anti-replay holds one record at a time;
+- every state can reach a state with no closed or scrubbing buffer and no record in verify, anti-replay or release.
+
+The inbound model leaves out the following:
+
+- A second context, so zeroize of one context beside another context's records is not checked.
+- Records of several data pieces, so pieces that arrive out of order within a record are not checked. A repeated data piece before close is checked.
+- Plain TLPs on the inbound path, and the ordering of releases against markers, which the ordering model covers.
+- The timing of GHASH, AES and the release beats, and the buffer port priority other than scrub giving way to a write.
+- Quarantine after repeated tag failures, and the hold timeout as a timer (it is an event that may fire at any time).
+
+Rules for the specification
+---------------------------
+
+Writing the models required the following decisions. The specification must state each of them.
+
+Ordering:
+
+#. An interrupt raised by a register write is stamped with the posted number that follows the write's own number, so it leaves after the write's marker has retired.
+#. A completion for a register read is stamped with the posted number of the flow toward the requester's side at the cycle the read is executed.
+#. A read that reaches the tag allocator while its completer's link is down is answered once with a Completer Abort, stamped at that moment.
+#. When a side's link goes down, posted TLPs queued toward it become retire markers that keep their number and last flag. Reads queued or outstanding toward it are answered once with a Completer Abort. Completions and interrupts queued toward it are discarded.
+#. A completion whose tag is free or has another generation is dropped and counted. A completion whose requester's link is down is dropped.
+#. The completion timeout of a read starts when the read is sent on TX, not when it is queued in tx_order.
+#. An inbound data or metadata TLP that completes no record retires its number with a marker at once. When it completes records, their releases or drop markers carry its number, and only the last carries the last flag.
+#. The pieces of a split posted write share the number. Only the final piece of the final TLP of a number carries the last flag.
+
+Inbound records:
+
+9. A hold buffer that is being scrubbed counts as closed for the ingress stall of design review R5. The inbound stage stops taking posted TLPs when no buffer is free and at least one is closed or scrubbing, and drops a new record's piece only when every buffer is open.
+#. The verify queue holds one entry per hold buffer, so closing a record never waits for queue space.
+#. A record under the previous epoch that reaches verify after the grace period has ended fails as a tag failure.
+#. A counter equal to the mark is refused as already accepted, and a counter 64 or more below the mark is a replay.
+#. Zeroize and enclave link down drop the records in the verify queue, in verify and waiting for release, and scrub their buffers. A record that is already in the anti-replay pipeline completes its window update and is then dropped, and its buffer is scrubbed at that point. The zeroize bound in the specification includes these three cycles.
+#. A key write to a slot is refused and reported to the enclave while an inbound record that selected that slot is in verify, in anti-replay or waiting for release. This extends the existing refusal of writes to the active slot, or to the previous slot during grace.
+#. After a bridge reset the anti-replay state is lost. Before the key manager loads a key into a context that was used before the reset, the enclave must restore the context's anti-replay mark with an enclave-only write that can only raise it. After the restore, every counter at or below the restored mark is refused. If the mark is not restored, only a key that was never used before the reset may be loaded.
+
+Counterexamples
+---------------
+
+The first two counterexamples are faults of the plan, found with the plan's rules alone. The models in the repository carry rules 14 and 15 above, and pass.
+
+.. list-table:: Counterexamples against the plan
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Case
+     - Stimulus
+     - Expected outcome
+   * - Key slot reloaded after grace while a verified record waits for release
+     - Load keys into both slots of a context. Withhold the enclave's posted credits. The host writes one authentic record and its metadata under the active epoch, and the record passes verify and anti-replay. Request rollover, let the grace period end, and write a new key into the old slot. Then grant credits.
+     - The key write is refused and reported. The record is released with the plaintext of its original key. Without rule 14, keystream of the new key reaches the enclave.
+   * - Replay after a bridge reset
+     - The host writes an authentic record with counter 0, which is released. Reset the bridge, restore the context's anti-replay mark to 0, and have the key manager load the same key. The host writes the same record and metadata again.
+     - The replay is dropped and the replay counter increments. Without the restore, the record is accepted a second time.
+
+Each of the following counterexamples appears when one rule of the plan is taken out of a model. They show that the models detect the fault, and each gives a directed test for the top-level suite.
+
+.. list-table:: Counterexamples with one plan rule removed
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Rule removed
+     - Stimulus
+     - Expected outcome
+   * - A closed buffer leaves the match set (design review R1)
+     - The host writes data piece and metadata of record 0, then rewrites the data piece with other ciphertext before the release.
+     - The rewrite opens a new buffer. The released plaintext is the authenticated one, and the new buffer is reclaimed on hold timeout.
+   * - Scrub before reuse
+     - The host writes a data piece of record 0 and no metadata, so the hold timeout reclaims the buffer. The host then writes a new record, which takes the same buffer.
+     - The buffer reads as zero before the new record's first write, and the new record's plaintext holds no byte of the old piece.
+   * - Anti-replay interlock (design review R13)
+     - Two complete records with the same counter close in consecutive cycles, and their verifies finish one cycle apart.
+     - The first is released and the second is dropped as a replay.
+   * - Last flag on a sealed record's metadata write (design review R6)
+     - The enclave writes a one-TLP sealed record, then reads the record's metadata from the host.
+     - The read leaves H TX after the metadata write.
+   * - Last flag on only the second release of one metadata TLP (design review R6)
+     - The host writes data pieces of two records, one metadata TLP for both, then reads from the enclave. Withhold enclave posted credits after the first release.
+     - The read leaves E TX after both releases.
+   * - Last flag on only the final piece of a split write (design review R8)
+     - With the enclave's max payload size at 128 bytes, the host writes 256 bytes to a plain window and then reads. Withhold enclave posted credits after the first piece.
+     - The read leaves E TX after the second piece.
+   * - Completer Abort on link down
+     - The enclave reads from the host, and the host link goes down before the completion returns.
+     - The enclave gets exactly one Completer Abort for the read.
