@@ -15,7 +15,11 @@ Structure
    * - Splitter (``gva_np_split``)
      - holds the read being issued, computes the byte range of the read and the address, length and byte enables of each sub-request
    * - Tag table
-     - state, generation, owner, byte range, received pointer, poison, age and output chain of each tag, in flops
+     - state, generation, owner, whether data has arrived, progress, poison, age and output chain of each tag, in flops
+   * - Range and pointer tables
+     - first and end byte of each tag, written at issue, and the next expected byte, written by each accepted completion, in register files read with a completion header
+   * - Piece table
+     - block, first byte and end byte of each tag in a register file, written at issue and read when a piece is chosen
    * - Original-request table (``gva_np_request``)
      - one entry per outstanding read: open, ended, end pending, end status and whether data has been sent in flops, and in register files the requester ID, tag, TC, attributes, first and end byte, the latest stamp and the next unsent byte
    * - Completion check (``gva_np_match``)
@@ -50,9 +54,9 @@ The generation advances only when a tag is released after it expired, which happ
 Completion matching
 -------------------
 
-A completion is accepted when all of these hold:
+A completion header is checked in the cycle after it is taken, when the range and pointer of its tag have been read from the register files. Its first data beat can be taken in that same cycle, so completions are received at the full rate. A header that arrives right after an accepted header of the same tag takes the pointer from the check instead of the register file. A completion is accepted when all of these hold:
 
-- The index is in WAIT, not expired and not yet complete, and the generation matches.
+- The index is in WAIT, not expired and not yet complete, both when the header is taken and when it is checked, and the generation matches.
 - The requester ID equals the completer side's own BDF.
 - With status SC, it carries data, its lower address equals the next expected byte, and its byte count equals the bytes still missing from the sub-request.
 - With status SC, it either ends the sub-request with a length that covers exactly the remaining bytes, or it ends on a 64-byte boundary.
@@ -107,6 +111,8 @@ Interface to the completion buffer
      - the buffer takes the job
 
 The line stream is registered and carries the slot and line of every written beat, so a sealed-read verifier can be attached to it.
+
+A data job takes its byte range from the piece table and its stamp from the request table, both read in the cycle after the piece is chosen. The next unsent byte of the read is written back in that same cycle. A status job chosen in that cycle for the same read takes the byte from the write instead of the register file.
 
 Design decisions
 ----------------

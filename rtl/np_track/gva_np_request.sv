@@ -31,8 +31,11 @@ module gva_np_request
     // Completion chosen for output
     input  logic                            select_data,
     input  tag_index_t                      select_data_index,
-    input  logic             [  PAGE_W-1:0] select_data_stop,
     input  logic                            select_done,
+    // Byte range sent, in the cycle after the data is chosen
+    input  logic                            sent_valid,
+    input  tag_index_t                      sent_index,
+    input  logic             [  PAGE_W-1:0] sent_stop,
     input  logic                            select_end,
     input  tag_index_t                      select_end_index,
     // Link events
@@ -60,6 +63,8 @@ module gva_np_request
   logic          [NUM_TAGS-1:0] sent_any_q;
   logic                         from_origin_q;
   logic          [  PAGE_W-1:0] sent_read_data;
+  logic                         sent_forward_q;
+  logic          [  PAGE_W-1:0] sent_forward_stop_q;
   origin_entry_t                origin_write_data;
   origin_entry_t                origin_read_data;
   tag_index_t                   origin_read_index;
@@ -143,16 +148,16 @@ module gva_np_request
       .read_data   (data_job_stamp)
   );
 
-  // Next unsent byte of each read, written as its data is sent
+  // Next unsent byte of each read, written in the cycle after its data is sent
   gva_ram_1r1w #(
       .WIDTH(PAGE_W),
       .DEPTH(NUM_TAGS),
       .MACRO(ORIGIN_MACRO)
   ) u_sent (
       .clk         (clk),
-      .write_enable(select_data),
-      .write_addr  (select_data_index[INDEX_W-1:0]),
-      .write_data  (select_data_stop),
+      .write_enable(sent_valid),
+      .write_addr  (sent_index[INDEX_W-1:0]),
+      .write_data  (sent_stop),
       .read_enable (select_end),
       .read_addr   (select_end_index[INDEX_W-1:0]),
       .read_data   (sent_read_data)
@@ -185,8 +190,31 @@ module gva_np_request
       .read_data   (origin_read_data)
   );
 
+  // Forward a sent byte range that is written in the cycle its request's status job is chosen
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_forward_q <= 1'b0;
+    end else if (select_end) begin
+      sent_forward_q <= sent_valid && (sent_index == select_end_index);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_end) begin
+      sent_forward_stop_q <= sent_stop;
+    end
+  end
+
   // A status job starts at the next unsent byte, read in the cycle after selection
   assign origin = origin_read_data.origin;
-  assign end_job_start = from_origin_q ? origin_read_data.byte_start : sent_read_data;
+  always_comb begin
+    if (from_origin_q) begin
+      end_job_start = origin_read_data.byte_start;
+    end else if (sent_forward_q) begin
+      end_job_start = sent_forward_stop_q;
+    end else begin
+      end_job_start = sent_read_data;
+    end
+  end
 
 endmodule

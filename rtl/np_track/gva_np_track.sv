@@ -56,6 +56,21 @@ module gva_np_track
   localparam logic [15:0] TIMEOUT_MIN_US = 16'd50;
   localparam logic [15:0] TIMEOUT_MAX_US = 16'd50000;
   localparam logic [SLOT_OFFSET_W:0] HALF = (SLOT_OFFSET_W + 1)'(SLOT_BYTES / 2);
+  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
+  localparam string PIECE_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
+
+  // Byte range of a sub-request, read back when its data is sent
+  typedef struct packed {
+    logic [PAGE_W-SLOT_OFFSET_W-1:0] block;
+    logic [SLOT_OFFSET_W-1:0]        start;
+    logic [SLOT_OFFSET_W:0]          stop;
+  } piece_entry_t;
+
+  // Byte range of a sub-request, read back when its completion header arrives
+  typedef struct packed {
+    logic [SLOT_OFFSET_W-1:0] start;
+    logic [SLOT_OFFSET_W:0]   stop;
+  } range_entry_t;
 
   typedef enum logic [1:0] {
     TAG_FREE = 2'd0,
@@ -70,10 +85,8 @@ module gva_np_track
   logic                                tag_detached_q        [NUM_TAGS];
   logic                                tag_expired_q         [NUM_TAGS];
   logic                                tag_last_q            [NUM_TAGS];
-  logic            [              3:0] tag_block_q           [NUM_TAGS];
-  logic            [SLOT_OFFSET_W-1:0] tag_start_q           [NUM_TAGS];
-  logic            [  SLOT_OFFSET_W:0] tag_stop_q            [NUM_TAGS];
-  logic            [  SLOT_OFFSET_W:0] tag_next_q            [NUM_TAGS];
+  logic                                tag_straddle_q        [NUM_TAGS];
+  logic                                tag_started_q         [NUM_TAGS];
   logic                                tag_half_done_q       [NUM_TAGS];
   logic                                tag_all_done_q        [NUM_TAGS];
   logic            [              1:0] tag_poison_q          [NUM_TAGS];
@@ -128,9 +141,24 @@ module gva_np_track
   logic                                txo_valid_q;
   gva_desc_t                           txo_desc_q;
   logic                                txo_room;
+  logic            [  SLOT_OFFSET_W:0] issue_stop;
 
   // Completion intake
   logic                                cpl_fire;
+  logic                                intake_header;
+  tag_index_t                          intake_tag;
+  logic                                intake_open;
+  logic                                check_valid_q;
+  logic                                check_open_q;
+  logic                                check_eop_q;
+  gva_cpl_desc_t                       check_desc_q;
+  logic            [       DATA_W-1:0] check_header_q;
+  range_entry_t                        range_write_data;
+  range_entry_t                        range_read_data;
+  logic            [  SLOT_OFFSET_W:0] next_read_data;
+  logic                                next_forward_q;
+  logic            [  SLOT_OFFSET_W:0] next_forward_value_q;
+  logic            [  SLOT_OFFSET_W:0] check_next;
   logic                                cpl_header;
   tag_index_t                          cpl_tag;
   logic                                cpl_tag_open;
@@ -147,12 +175,21 @@ module gva_np_track
   tag_gen_t                            context_gen_q;
   logic            [ LINE_INDEX_W-1:0] context_line_q;
   logic            [  SLOT_OFFSET_W:0] context_next_q;
+  logic                                context_final_q;
+  logic                                context_write;
+  tag_index_t                          context_slot;
+  tag_gen_t                            context_gen;
+  logic            [ LINE_INDEX_W-1:0] context_line;
+  logic            [  SLOT_OFFSET_W:0] context_next;
+  logic                                context_final;
+  logic                                data_beat;
   logic                                write_valid_q;
   logic                                write_hold;
   gva_line_write_t                     write_q;
   logic                                write_commit_q;
   tag_gen_t                            write_gen_q;
   logic            [  SLOT_OFFSET_W:0] write_next_q;
+  logic                                write_final_q;
   logic                                poison_low;
   logic                                poison_high;
 
@@ -187,13 +224,19 @@ module gva_np_track
   logic                                select_split;
   logic                                select_final;
   logic                                select_request_done;
-  logic            [  SLOT_OFFSET_W:0] select_piece_start;
-  logic            [  SLOT_OFFSET_W:0] select_piece_stop;
+  logic                                select_half_sent;
   logic                                prev_sent;
   logic                                prev_final_now;
   logic                                job_valid_q;
   gva_read_job_t                       job_q;
   gva_read_job_t                       job_next;
+  logic                                job_half_sent_q;
+  logic                                job_split_q;
+  logic                                sent_valid_q;
+  tag_index_t                          sent_request_q;
+  piece_entry_t                        piece_write_data;
+  piece_entry_t                        piece_read_data;
+  logic            [SLOT_OFFSET_W-1:0] job_piece_start;
 
   gva_events_t                         requester_events_q;
   gva_events_t                         completer_events_q;
@@ -255,6 +298,7 @@ module gva_np_track
 
   // Issue or abandon the current sub-request
   assign txo_room = !txo_valid_q || txo_npt_ready;
+  assign issue_stop = (SLOT_OFFSET_W + 1)'(sub_stop - {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], 8'd0});
   // A read ended by completer link down is dropped in the cycle after its end
   assign split_abandon = split_valid &&
       (!request_active_q[split_request] || request_ended_q[split_request]);
@@ -303,7 +347,7 @@ module gva_np_track
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      txo_desc_q <= sub_desc;
+      txo_desc_q         <= sub_desc;
       txo_desc_q.hdr.tag <= {tag_gen_q[issue_tag], issue_tag};
     end
   end
@@ -324,13 +368,15 @@ module gva_np_track
       .take_byte_end        (take_byte_end),
       .data_valid           (cpl_header && (match_data || match_error) && cpl_owned),
       .data_index           (cpl_request),
-      .data_stamp           (rxp_cpl_desc.stamp),
+      .data_stamp           (check_desc_q.stamp),
       .end_valid            (end_valid),
       .end_index            (end_request),
       .end_status           (end_status),
       .select_data          (select_data),
       .select_data_index    (select_request),
-      .select_data_stop     (job_next.stop[PAGE_W-1:0]),
+      .sent_valid           (sent_valid_q),
+      .sent_index           (sent_request_q),
+      .sent_stop            (npt_cpb_job.stop[PAGE_W-1:0]),
       .select_done          (select_request_done),
       .select_end           (select_end),
       .select_end_index     (select_end_request),
@@ -345,21 +391,90 @@ module gva_np_track
       .origin               (npt_cpb_origin)
   );
 
-  // Completion header check
+  // Read the range and pointer of the tag with the header
   assign cpl_fire = rxp_cpl_valid && cpl_rxp_ready;
-  assign cpl_header = cpl_fire && rxp_cpl_beat.sop;
-  assign cpl_tag = rxp_cpl_desc.hdr.tag[TAG_INDEX_W-1:0];
-  assign cpl_tag_open = (32'(cpl_tag) < NUM_TAGS) && (tag_state_q[cpl_tag] == TAG_WAIT) &&
+  assign intake_header = cpl_fire && rxp_cpl_beat.sop;
+  assign intake_tag = rxp_cpl_desc.hdr.tag[TAG_INDEX_W-1:0];
+  assign intake_open = (32'(intake_tag) < NUM_TAGS) && (tag_state_q[intake_tag] == TAG_WAIT) &&
+      !tag_expired_q[intake_tag] && !tag_all_done_q[intake_tag];
+  assign data_beat = cpl_fire && !rxp_cpl_beat.sop;
+
+  assign range_write_data = '{start: sub_start[SLOT_OFFSET_W-1:0], stop: issue_stop};
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(range_entry_t)),
+      .DEPTH(NUM_TAGS),
+      .MACRO(PIECE_MACRO)
+  ) u_range (
+      .clk         (clk),
+      .write_enable(issue),
+      .write_addr  (issue_tag[INDEX_W-1:0]),
+      .write_data  (range_write_data),
+      .read_enable (intake_header),
+      .read_addr   (intake_tag[INDEX_W-1:0]),
+      .read_data   (range_read_data)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH(SLOT_OFFSET_W + 1),
+      .DEPTH(NUM_TAGS),
+      .MACRO(PIECE_MACRO)
+  ) u_next (
+      .clk         (clk),
+      .write_enable(cpl_accept_data),
+      .write_addr  (cpl_tag[INDEX_W-1:0]),
+      .write_data  (match_next_after),
+      .read_enable (intake_header),
+      .read_addr   (intake_tag[INDEX_W-1:0]),
+      .read_data   (next_read_data)
+  );
+
+  // Header stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q  <= 1'b0;
+      check_open_q   <= 1'b0;
+      next_forward_q <= 1'b0;
+    end else begin
+      check_valid_q  <= intake_header;
+      check_open_q   <= intake_open;
+      next_forward_q <= intake_header && cpl_accept_data && (intake_tag == cpl_tag);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_eop_q          <= rxp_cpl_beat.eop;
+    check_desc_q         <= rxp_cpl_desc;
+    check_header_q       <= rxp_cpl_beat.data;
+    next_forward_value_q <= match_next_after;
+  end
+
+  // Completion header check, in the cycle after the header
+  // A tag must be open in both cycles, so a tag issued again under the header is never matched.
+  assign cpl_header = check_valid_q;
+  assign cpl_tag = check_desc_q.hdr.tag[TAG_INDEX_W-1:0];
+  assign cpl_tag_open = check_open_q && (tag_state_q[cpl_tag] == TAG_WAIT) &&
       !tag_expired_q[cpl_tag] && !tag_all_done_q[cpl_tag];
   assign cpl_request = tag_request_q[cpl_tag];
 
+  // Take the pointer being written by the previous header, or the start before any data
+  always_comb begin
+    if (!tag_started_q[cpl_tag]) begin
+      check_next = {1'b0, range_read_data.start};
+    end else if (next_forward_q) begin
+      check_next = next_forward_value_q;
+    end else begin
+      check_next = next_read_data;
+    end
+  end
+
   gva_np_match u_match (
-      .header     (rxp_cpl_desc.hdr),
+      .header     (check_desc_q.hdr),
       .own_bdf    (completer_status.bdf),
       .tag_open   (cpl_tag_open),
       .tag_gen    (tag_gen_q[cpl_tag]),
-      .tag_next   (tag_next_q[cpl_tag]),
-      .tag_stop   (tag_stop_q[cpl_tag]),
+      .tag_next   (check_next),
+      .tag_stop   (range_read_data.stop),
       .match_data (match_data),
       .match_error(match_error),
       .next_after (match_next_after)
@@ -370,12 +485,31 @@ module gva_np_track
   assign cpl_unexpected = cpl_header && !match_data && !match_error;
   assign cpl_owned = !tag_detached_q[cpl_tag] && request_active_q[cpl_request] &&
       !request_ended_q[cpl_request];
-  assign poison_low = (tag_next_q[cpl_tag] < HALF);
+  assign poison_low = (check_next < HALF);
   assign poison_high = (match_next_after > HALF);
   assign write_hold = write_valid_q && cpb_npt_write_stall;
   assign cpl_rxp_ready = ready_q && !write_hold;
 
   // Track the completion being received
+  // The first data beat can be taken in the cycle of the check, so the check result is used as it is.
+  always_comb begin
+    if (cpl_header) begin
+      context_write = cpl_accept_data && !check_eop_q;
+      context_slot  = cpl_tag;
+      context_gen   = tag_gen_q[cpl_tag];
+      context_line  = check_next[SLOT_OFFSET_W-1:4];
+      context_next  = match_next_after;
+      context_final = (match_next_after == range_read_data.stop);
+    end else begin
+      context_write = context_write_q;
+      context_slot  = context_slot_q;
+      context_gen   = context_gen_q;
+      context_line  = context_line_q;
+      context_next  = context_next_q;
+      context_final = context_final_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       context_write_q <= 1'b0;
@@ -383,17 +517,14 @@ module gva_np_track
       context_gen_q   <= '0;
       context_line_q  <= '0;
       context_next_q  <= '0;
-    end else if (cpl_header) begin
-      context_write_q <= cpl_accept_data && !rxp_cpl_beat.eop;
-      context_slot_q  <= cpl_tag;
-      context_gen_q   <= tag_gen_q[cpl_tag];
-      context_line_q  <= tag_next_q[cpl_tag][SLOT_OFFSET_W-1:4];
-      context_next_q  <= match_next_after;
-    end else if (cpl_fire) begin
-      context_line_q <= context_line_q + 1'b1;
-      if (rxp_cpl_beat.eop) begin
-        context_write_q <= 1'b0;
-      end
+      context_final_q <= 1'b0;
+    end else if (cpl_header || data_beat) begin
+      context_write_q <= context_write && !(data_beat && rxp_cpl_beat.eop);
+      context_slot_q  <= context_slot;
+      context_gen_q   <= context_gen;
+      context_line_q  <= context_line + LINE_INDEX_W'(data_beat);
+      context_next_q  <= context_next;
+      context_final_q <= context_final;
     end
   end
 
@@ -403,18 +534,20 @@ module gva_np_track
       write_valid_q  <= 1'b0;
       write_commit_q <= 1'b0;
     end else if (!write_hold) begin
-      write_valid_q  <= cpl_fire && !rxp_cpl_beat.sop && context_write_q;
-      write_commit_q <= cpl_fire && !rxp_cpl_beat.sop && context_write_q && rxp_cpl_beat.eop;
+      write_valid_q  <= data_beat && context_write;
+      write_commit_q <= data_beat && context_write && rxp_cpl_beat.eop;
     end
   end
 
+  // No beat is taken while the stage is held, so every data beat may load it
   always_ff @(posedge clk) begin
-    if (cpl_fire && !rxp_cpl_beat.sop && context_write_q) begin
-      write_q.slot <= context_slot_q;
-      write_q.line <= context_line_q;
-      write_q.data <= rxp_cpl_beat.data;
-      write_gen_q  <= context_gen_q;
-      write_next_q <= context_next_q;
+    if (data_beat) begin
+      write_q.slot  <= context_slot;
+      write_q.line  <= context_line;
+      write_q.data  <= rxp_cpl_beat.data;
+      write_gen_q   <= context_gen;
+      write_next_q  <= context_next;
+      write_final_q <= context_final;
     end
   end
 
@@ -469,7 +602,7 @@ module gva_np_track
     if (end_from_cpl) begin
       end_valid   = 1'b1;
       end_request = cpl_request;
-      end_status  = (rxp_cpl_desc.hdr.status == CPL_CA) ? CPL_CA : CPL_UR;
+      end_status  = (check_desc_q.hdr.status == CPL_CA) ? CPL_CA : CPL_UR;
     end else if (end_from_split) begin
       end_valid   = 1'b1;
       end_request = split_request;
@@ -483,8 +616,7 @@ module gva_np_track
   always_comb begin
     for (int i = 0; i < NUM_TAGS; i++) begin
       logic split_here;
-      split_here = (requester_status.max_payload == SIZE_128) && (tag_start_q[i] < HALF[SLOT_OFFSET_W-1:0]) &&
-          (tag_stop_q[i] > HALF);
+      split_here = (requester_status.max_payload == SIZE_128) && tag_straddle_q[i];
       data_eligible[i] = (tag_state_q[i] == TAG_WAIT) && tag_head_q[i] && !tag_detached_q[i] &&
           ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]);
     end
@@ -497,15 +629,15 @@ module gva_np_track
   assign select_end_request = first_set(end_eligible);
   assign select_tag = round_robin(data_eligible, rr_q);
   assign select_request = tag_request_q[select_tag];
-  assign select_split = (requester_status.max_payload == SIZE_128) &&
-      (tag_start_q[select_tag] < HALF[SLOT_OFFSET_W-1:0]) && (tag_stop_q[select_tag] > HALF) &&
-      !tag_half_sent_q[select_tag];
+  assign select_half_sent = tag_half_sent_q[select_tag];
+  assign select_split = (requester_status.max_payload == SIZE_128) && tag_straddle_q[select_tag] &&
+      !select_half_sent;
   assign select_final = !select_split;
   assign select_request_done = select_data && select_final && tag_last_q[select_tag];
-  assign select_piece_start = tag_half_sent_q[select_tag] ? HALF : {1'b0, tag_start_q[select_tag]};
-  assign select_piece_stop = select_split ? HALF : tag_stop_q[select_tag];
 
   // Job for the completion buffer
+  // The byte range is read from the piece table in the next cycle. Poison of a half is only recorded
+  // when the sub-request has bytes in that half, so the range is not needed here.
   always_comb begin
     job_next = '0;
     if (select_end) begin
@@ -514,11 +646,9 @@ module gva_np_track
       job_next.stamp       = completer_pnum_next;
     end else begin
       job_next.status = CPL_SC;
-      job_next.poisoned = (tag_poison_q[select_tag][0] && (select_piece_start < HALF)) ||
-          (tag_poison_q[select_tag][1] && (select_piece_stop > HALF));
+      job_next.poisoned = (tag_poison_q[select_tag][0] && !select_half_sent) ||
+          (tag_poison_q[select_tag][1] && !select_split);
       job_next.slot = select_tag;
-      job_next.start = {tag_block_q[select_tag], select_piece_start[SLOT_OFFSET_W-1:0]};
-      job_next.stop = {1'b0, tag_block_q[select_tag], 8'd0} + (PAGE_W + 1)'(select_piece_stop);
     end
   end
 
@@ -540,18 +670,58 @@ module gva_np_track
 
   always_ff @(posedge clk) begin
     if (select_end || select_data) begin
-      job_q <= job_next;
+      job_q           <= job_next;
+      job_half_sent_q <= select_half_sent;
+      job_split_q     <= select_split;
+    end
+  end
+
+  // Piece table, written at issue and read at selection
+  assign piece_write_data = '{
+          block: sub_start[PAGE_W-1:SLOT_OFFSET_W],
+          start: sub_start[SLOT_OFFSET_W-1:0],
+          stop: issue_stop
+      };
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(piece_entry_t)),
+      .DEPTH(NUM_TAGS),
+      .MACRO(PIECE_MACRO)
+  ) u_piece (
+      .clk         (clk),
+      .write_enable(issue),
+      .write_addr  (issue_tag[INDEX_W-1:0]),
+      .write_data  (piece_write_data),
+      .read_enable (select_data),
+      .read_addr   (select_tag[INDEX_W-1:0]),
+      .read_data   (piece_read_data)
+  );
+
+  // Record the sent bytes in the cycle after selection
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid_q   <= 1'b0;
+      sent_request_q <= '0;
+    end else begin
+      sent_valid_q <= select_data;
+      if (select_data) begin
+        sent_request_q <= select_request;
+      end
     end
   end
 
   assign npt_cpb_job_valid = job_valid_q;
   // Table fields read in the cycle after selection
+  assign job_piece_start   = job_half_sent_q ? HALF[SLOT_OFFSET_W-1:0] : piece_read_data.start;
   always_comb begin
     npt_cpb_job = job_q;
     if (job_q.status_only) begin
       npt_cpb_job.start = end_job_start;
     end else begin
       npt_cpb_job.stamp = data_job_stamp;
+      npt_cpb_job.start = {piece_read_data.block, job_piece_start};
+      npt_cpb_job.stop = {1'b0, piece_read_data.block, 8'd0} +
+          (PAGE_W + 1)'(job_split_q ? HALF : piece_read_data.stop);
     end
   end
 
@@ -565,10 +735,8 @@ module gva_np_track
         tag_detached_q[t]  <= 1'b0;
         tag_expired_q[t]   <= 1'b0;
         tag_last_q[t]      <= 1'b0;
-        tag_block_q[t]     <= '0;
-        tag_start_q[t]     <= '0;
-        tag_stop_q[t]      <= '0;
-        tag_next_q[t]      <= '0;
+        tag_straddle_q[t]  <= 1'b0;
+        tag_started_q[t]   <= 1'b0;
         tag_half_done_q[t] <= 1'b0;
         tag_all_done_q[t]  <= 1'b0;
         tag_poison_q[t]    <= '0;
@@ -625,8 +793,8 @@ module gva_np_track
 
       // Accepted completion
       if (cpl_accept_data) begin
-        tag_next_q[cpl_tag] <= match_next_after;
-        if (rxp_cpl_desc.hdr.poisoned) begin
+        tag_started_q[cpl_tag] <= 1'b1;
+        if (check_desc_q.hdr.poisoned) begin
           tag_poison_q[cpl_tag] <= tag_poison_q[cpl_tag] | {poison_high, poison_low};
         end
       end
@@ -638,9 +806,8 @@ module gva_np_track
       // Data written: mark the halves that are complete
       if (write_commit_q && !write_hold && (tag_state_q[write_q.slot] == TAG_WAIT) &&
           (tag_gen_q[write_q.slot] == write_gen_q)) begin
-        tag_half_done_q[write_q.slot] <= (write_next_q >= HALF) ||
-            (write_next_q == tag_stop_q[write_q.slot]);
-        tag_all_done_q[write_q.slot] <= (write_next_q == tag_stop_q[write_q.slot]);
+        tag_half_done_q[write_q.slot] <= (write_next_q >= HALF) || write_final_q;
+        tag_all_done_q[write_q.slot]  <= write_final_q;
       end
 
       // Piece selected for output
@@ -664,10 +831,9 @@ module gva_np_track
         tag_detached_q[issue_tag] <= issue_detached;
         tag_expired_q[issue_tag] <= 1'b0;
         tag_last_q[issue_tag] <= sub_last;
-        tag_block_q[issue_tag] <= sub_start[PAGE_W-1:SLOT_OFFSET_W];
-        tag_start_q[issue_tag] <= sub_start[SLOT_OFFSET_W-1:0];
-        tag_stop_q[issue_tag]      <= (SLOT_OFFSET_W + 1)'(sub_stop - {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], 8'd0});
-        tag_next_q[issue_tag] <= {1'b0, sub_start[SLOT_OFFSET_W-1:0]};
+        tag_straddle_q[issue_tag] <= (sub_start[SLOT_OFFSET_W-1:0] < HALF[SLOT_OFFSET_W-1:0]) &&
+            (issue_stop > HALF);
+        tag_started_q[issue_tag] <= 1'b0;
         tag_half_done_q[issue_tag] <= 1'b0;
         tag_all_done_q[issue_tag] <= 1'b0;
         tag_poison_q[issue_tag] <= '0;
@@ -698,7 +864,7 @@ module gva_np_track
       completer_events_q[EVENT_UNEXPECTED_CPL] <= cpl_unexpected;
       completer_error_q.valid                  <= cpl_unexpected;
       completer_error_q.cause                  <= 4'(EVENT_UNEXPECTED_CPL);
-      completer_error_q.header                 <= rxp_cpl_beat.data;
+      completer_error_q.header                 <= check_header_q;
     end
   end
 
