@@ -265,6 +265,14 @@ An interrupt request on side S is ordered after every posted write toward S that
 
 Register side effects that the other side can observe (doorbells, scratchpads, messages) are ordered the same way. A host read of ``DOORBELL_STATUS`` that enters after an enclave write which rang a doorbell returns the bit set, and its completion leaves after every posted write that the enclave sent before the doorbell.
 
+The stamps that implement these rules are set as follows:
+
+- An interrupt raised by a register write leaves after the write itself has retired.
+- A register-read completion is ordered after every posted write toward the requester that entered before the read was executed.
+- A read that reaches the tag allocator while its completer's link is down is answered once with a Completer Abort.
+- An inbound data or metadata TLP that completes no record retires its posted number at once. When it completes records, their releases or drops share its number, and posted TLPs behind it wait for all of them.
+- The pieces of a split posted write share one number, so a read behind the write waits for the last piece.
+
 Link events
 -----------
 
@@ -554,6 +562,10 @@ These rules bind the sealed path when it is built:
 - The sealed-read verifier keeps a partial GHASH for each data-read tag, so completions of different sealed reads may interleave in any order.
 - No inbound sealed byte leaves before its record's tag check has passed. A record whose data and metadata are both in is closed and takes no further writes. A later piece for the same record opens a new hold buffer.
 - A hold buffer is zero before it is reused.
+- The inbound stage stops taking posted TLPs from H RX (holding back posted credits) when no hold buffer is free and at least one is closed or being scrubbed. It drops a new record's piece only when every buffer holds an open record. The verify queue has one entry per hold buffer.
+- A record under the previous epoch that reaches verify after the grace period has ended fails as a tag failure.
+- A counter equal to the anti-replay mark is refused as already accepted, and a counter 64 or more below the mark is a replay. A counter exactly 63 below the mark is inside the window.
+- Zeroize and enclave link down drop the records waiting for verify, in verify and waiting for release, and scrub their buffers. A record already in the anti-replay pipeline finishes its window update and is then dropped.
 
 Key port
 --------
