@@ -14,20 +14,22 @@ Structure
      - Role
    * - Splitter (``gva_np_split``)
      - holds the read being issued, computes the byte range of the read and the address, length and byte enables of each sub-request
-   * - Tag table
-     - state, generation, owner, whether data has arrived, progress, poison, age and output chain of each tag, in flops
+   * - Tag table (``gva_np_tags``)
+     - state, generation, owner, whether data has arrived, progress, poison, starting phase and output chain of each tag, in flops, with the timeout sweep and the choice of the next data piece
    * - Range and pointer tables
      - first and end byte of each tag, written at issue, and the next expected byte, written by each accepted completion, in register files read with a completion header
    * - Piece table
      - block, first byte and end byte of each tag in a register file, written at issue and read when a piece is chosen
    * - Original-request table (``gva_np_request``)
      - one entry per outstanding read: open, ended, end pending, end status and whether data has been sent in flops, and in register files the requester ID, tag, TC, attributes, first and end byte, the latest stamp and the next unsent byte
+   * - Completion intake (``gva_np_intake``)
+     - reads the range and pointer tables with each header, checks the header in the next cycle and drives the registered line stream
    * - Completion check (``gva_np_match``)
      - tag, generation, requester ID, byte count, lower address and length of an incoming completion
    * - Selection
      - picks the next completion to build, status ends first, then ready data pieces in rotation
 
-A read is started when the splitter is idle and a request entry is free. The read stays at the head of the NP ingress queue while it is split, and ``npt_rxp_ready`` takes it in the cycle that issues its last sub-request, so the queue releases its credits only then. From the cycle after the start, the splitter issues one sub-request per cycle while a tag is free and the output register toward ``tx_order`` is empty or being taken. A sub-request carries the request header and ``desc.pnum`` of the read, with the address, length and byte enables of the sub-request and ``hdr.tag`` set to the bridge tag. The other descriptor fields are zero, and the requester ID is filled in downstream. While the requester link is down, a read at the queue head is taken and dropped at once.
+A read is started when the splitter is idle and a request entry is free. The read stays at the head of the NP ingress queue while it is split, and ``npt_rxp_ready`` takes it in the cycle that issues its last sub-request, so the queue releases its credits only then. From the cycle after the start, the splitter issues one sub-request per cycle while a tag is free and the output register toward ``tx_order`` is empty or being taken. A sub-request carries the TC, attributes, poison bit, requester ID and upper address of the read and its ``desc.pnum``, with the address, length and byte enables of the sub-request and ``hdr.tag`` set to the bridge tag. The other descriptor fields are zero (``hdr.kind`` included), and the requester ID is replaced downstream. While the requester link is down, a read at the queue head is taken and dropped at once.
 
 Sub-requests end on multiples of the smaller of 256 bytes and the completer side's max read request size. The interface specification (section Reads) asks for sub-requests that end on 256-byte boundaries and are no larger than the max read request size, which cannot both hold when that size is 128 bytes, so the tracker then splits on 128-byte boundaries. The first sub-request keeps the first byte enable of the read and the last keeps its last byte enable. A one-DW sub-request has a last byte enable of zero and carries the original first (or, at the end of the read, last) byte enable. A zero-length read is forwarded as it is.
 
@@ -66,7 +68,7 @@ Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` 
 Completion timeout
 ------------------
 
-``svc_npt_timeout_us`` is clamped to 50 to 50,000. A phase counter counts ``svc_npt_tick_us`` pulses up to a quarter of the timeout, rounded up, and every tag in WAIT or REST ages by one on each phase. A sweep visits one tag per cycle and expires a tag in WAIT whose data is incomplete and whose age has reached 5. A sub-request therefore times out between the set timeout and 1.25 times it, plus up to 32 cycles. The expiry ends the read with CA, stamped with ``completer_pnum_next``, and counts ``CPL_TIMEOUT`` once per read. Only one read can end in a cycle, so a timeout waits a cycle when a completer error ends a read in the same cycle.
+``svc_npt_timeout_us`` is clamped to 50 to 50,000. A phase counter counts ``svc_npt_tick_us`` pulses up to a quarter of the timeout, rounded up, and a 3-bit phase number advances on each phase. Each tag records the phase number (after any advance in that cycle) when it is issued and when it starts to rest, and its age is the phase number minus that record, modulo 8. A sweep visits one tag per cycle and expires a tag in WAIT whose data is incomplete and whose age has reached 5. An age of 5 lasts at least three phases (39 ticks) before it wraps, while the sweep comes back to a tag within 32 cycles plus one cycle for each timeout held back by a completer error, so the expiry is never missed. A sub-request therefore times out between the set timeout and 1.25 times it, plus up to 32 cycles. The expiry ends the read with CA, stamped with ``completer_pnum_next``, and counts ``CPL_TIMEOUT`` once per read. Only one read can end in a cycle, so a timeout waits a cycle when a completer error ends a read in the same cycle.
 
 Link events
 -----------

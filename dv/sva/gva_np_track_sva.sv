@@ -125,4 +125,14 @@ module gva_np_track_sva
 
 endmodule
 
-bind gva_np_track gva_np_track_sva #(.NUM_TAGS(NUM_TAGS)) u_np_track_sva (.*);
+bind gva_np_track gva_np_track_sva #(
+    .NUM_TAGS(NUM_TAGS)
+) u_np_track_sva (
+    .*,
+    .write_valid_q(npt_cpb_write_valid),
+    .write_hold   (npt_cpb_write_valid && cpb_npt_write_stall),
+    .write_q      (npt_cpb_write),
+    .tag_link_q   (u_tags.tag_link_q),
+    .tag_linked_q (u_tags.tag_linked_q),
+    .tag_head_q   (u_tags.tag_head_q)
+);

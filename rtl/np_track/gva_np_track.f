@@ -2,4 +2,6 @@ rtl/np_track/gva_read_pkg.sv
 rtl/np_track/gva_np_split.sv
 rtl/np_track/gva_np_match.sv
 rtl/np_track/gva_np_request.sv
+rtl/np_track/gva_np_intake.sv
+rtl/np_track/gva_np_tags.sv
 rtl/np_track/gva_np_track.sv

@@ -11,6 +11,15 @@ package gva_read_pkg;
   typedef logic [TAG_INDEX_W-1:0] tag_index_t;
   typedef logic [TAG_GEN_W-1:0] tag_gen_t;
 
+  // Tag fields set when a sub-request is issued
+  typedef struct packed {
+    tag_index_t request;
+    logic       detached;
+    logic       last;
+    logic       straddle;
+    logic       head;
+  } gva_tag_issue_t;
+
   // One line written into the completion store
   typedef struct packed {
     tag_index_t              slot;

@@ -1,0 +1,365 @@
+// Read tag table, timeout and piece selection
+
+module gva_np_tags
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+#(
+    // Same name as the package size, so that the formal build can shrink it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    /* verilator lint_on VARHIDDEN */
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // Settings and link events
+    input  logic                          max_payload_128,
+    input  logic                          svc_npt_tick_us,
+    input  logic           [        15:0] svc_npt_timeout_us,
+    input  logic                          requester_down,
+    input  logic                          completer_down,
+    // Free and waiting tags
+    output logic           [NUM_TAGS-1:0] tag_free_vector,
+    output logic           [NUM_TAGS-1:0] tag_wait_vector,
+    // New sub-request
+    input  logic                          issue,
+    input  gva_tag_issue_t                issue_fields,
+    output tag_index_t                    issue_tag,
+    output logic                          issue_any,
+    output tag_gen_t                      issue_gen,
+    // Splitter state, for the output chain
+    input  logic                          split_valid,
+    input  logic                          split_first,
+    input  tag_index_t                    split_prev_tag,
+    output logic                          prev_sent,
+    // Request ends
+    input  logic                          end_valid,
+    input  tag_index_t                    end_request,
+    input  logic                          end_other,
+    input  logic           [NUM_TAGS-1:0] request_active_q,
+    input  logic           [NUM_TAGS-1:0] request_ended_q,
+    output logic                          sweep_end,
+    output logic                          sweep_fire,
+    output tag_index_t                    sweep_request,
+    // Completion lookups, at the header and at the check
+    input  tag_index_t                    intake_tag,
+    output logic                          intake_open,
+    input  tag_index_t                    cpl_tag,
+    output logic                          cpl_live,
+    output tag_gen_t                      cpl_gen,
+    output logic                          cpl_started,
+    output logic                          cpl_detached,
+    output tag_index_t                    cpl_request,
+    // Accepted completion
+    input  logic                          cpl_accept_data,
+    input  logic                          cpl_accept_error,
+    input  logic           [         1:0] cpl_poison,
+    // Data written
+    input  logic                          write_commit,
+    input  tag_index_t                    write_slot,
+    input  tag_gen_t                      write_gen,
+    input  logic                          write_half,
+    input  logic                          write_final,
+    // Piece selection
+    input  logic                          select_allow,
+    output logic           [NUM_TAGS-1:0] data_eligible,
+    output logic                          select_data,
+    output tag_index_t                    select_tag,
+    output tag_index_t                    select_request,
+    output logic                          select_half_sent,
+    output logic                          select_split,
+    output logic                          select_final,
+    output logic                          select_request_done,
+    output logic                          select_poisoned
+);
+
+  localparam int unsigned AGE_W = 3;
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(5);
+  localparam logic [15:0] TIMEOUT_MIN_US = 16'd50;
+  localparam logic [15:0] TIMEOUT_MAX_US = 16'd50000;
+
+  typedef enum logic [1:0] {
+    TAG_FREE = 2'd0,
+    TAG_WAIT = 2'd1,
+    TAG_REST = 2'd2
+  } tag_state_e;
+
+  // Tag table
+  tag_state_e             tag_state_q      [NUM_TAGS];
+  tag_gen_t               tag_gen_q        [NUM_TAGS];
+  tag_index_t             tag_request_q    [NUM_TAGS];
+  logic                   tag_detached_q   [NUM_TAGS];
+  logic                   tag_expired_q    [NUM_TAGS];
+  logic                   tag_last_q       [NUM_TAGS];
+  logic                   tag_straddle_q   [NUM_TAGS];
+  logic                   tag_started_q    [NUM_TAGS];
+  logic                   tag_half_done_q  [NUM_TAGS];
+  logic                   tag_all_done_q   [NUM_TAGS];
+  logic       [      1:0] tag_poison_q     [NUM_TAGS];
+  logic       [AGE_W-1:0] tag_since_q      [NUM_TAGS];
+  logic                   tag_head_q       [NUM_TAGS];
+  logic                   tag_half_sent_q  [NUM_TAGS];
+  tag_index_t             tag_link_q       [NUM_TAGS];
+  logic                   tag_linked_q     [NUM_TAGS];
+
+  // Timeout
+  logic       [     15:0] timeout_clamped;
+  logic       [     13:0] quarter_us;
+  logic       [     13:0] phase_count_q;
+  logic                   phase;
+  logic       [AGE_W-1:0] phase_index_q;
+  logic       [AGE_W-1:0] phase_index_next;
+  logic       [AGE_W-1:0] sweep_age;
+  tag_index_t             sweep_q;
+  logic                   sweep_timeout;
+  logic                   sweep_rest_end;
+  logic                   sweep_blocked;
+
+  // Selection
+  tag_index_t             rr_q;
+  logic                   prev_final_now;
+
+  // First set bit, and first set bit at or above a start index
+  function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
+    tag_index_t index;
+    index = '0;
+    for (int i = NUM_TAGS - 1; i >= 0; i--) begin
+      if (vector[i]) index = tag_index_t'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic tag_index_t round_robin(logic [NUM_TAGS-1:0] vector, tag_index_t start);
+    logic [NUM_TAGS-1:0] upper;
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      upper[i] = vector[i] && (tag_index_t'(i) >= start);
+    end
+    return (upper != '0) ? first_set(upper) : first_set(vector);
+  endfunction
+
+  // Free and waiting tags
+  always_comb begin
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      tag_free_vector[i] = (tag_state_q[i] == TAG_FREE);
+      tag_wait_vector[i] = (tag_state_q[i] == TAG_WAIT);
+    end
+  end
+
+  assign issue_tag = first_set(tag_free_vector);
+  assign issue_any = (tag_free_vector != '0);
+  assign issue_gen = tag_gen_q[issue_tag];
+
+  // Completion lookups
+  assign intake_open = (32'(intake_tag) < NUM_TAGS) && (tag_state_q[intake_tag] == TAG_WAIT) &&
+      !tag_expired_q[intake_tag] && !tag_all_done_q[intake_tag];
+  assign cpl_live = (tag_state_q[cpl_tag] == TAG_WAIT) && !tag_expired_q[cpl_tag] &&
+      !tag_all_done_q[cpl_tag];
+  assign cpl_gen = tag_gen_q[cpl_tag];
+  assign cpl_started = tag_started_q[cpl_tag];
+  assign cpl_detached = tag_detached_q[cpl_tag];
+  assign cpl_request = tag_request_q[cpl_tag];
+
+  // Timeout base: a phase is a quarter of the timeout, rounded up
+  always_comb begin
+    if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
+      timeout_clamped = TIMEOUT_MIN_US;
+    end else if (svc_npt_timeout_us > TIMEOUT_MAX_US) begin
+      timeout_clamped = TIMEOUT_MAX_US;
+    end else begin
+      timeout_clamped = svc_npt_timeout_us;
+    end
+  end
+
+  assign quarter_us = 14'((timeout_clamped + 16'd3) >> 2);
+  assign phase = svc_npt_tick_us && (phase_count_q + 1'b1 >= quarter_us);
+  assign phase_index_next = phase ? phase_index_q + 1'b1 : phase_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_count_q <= '0;
+    end else if (svc_npt_tick_us) begin
+      phase_count_q <= phase ? '0 : phase_count_q + 1'b1;
+    end
+  end
+
+  // Count phases; each tag keeps the phase in which it started waiting or resting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_index_q <= '0;
+    end else if (phase) begin
+      phase_index_q <= phase_index_next;
+    end
+  end
+
+  // Sweep one tag per cycle for timeout and rest end
+  // The age wraps after eight phases, while the sweep visits every tag within a few dozen cycles
+  // and a phase is at least 13 ticks, so a tag is always seen at an age of 5 to 7.
+  assign sweep_age = phase_index_q - tag_since_q[sweep_q];
+  assign sweep_timeout = (tag_state_q[sweep_q] == TAG_WAIT) && !tag_all_done_q[sweep_q] &&
+      !tag_expired_q[sweep_q] && (sweep_age >= AGE_LIMIT);
+  assign sweep_rest_end = (tag_state_q[sweep_q] == TAG_REST) && (sweep_age >= AGE_LIMIT);
+  assign sweep_request = tag_request_q[sweep_q];
+  assign sweep_end = sweep_timeout && !tag_detached_q[sweep_q] &&
+      request_active_q[sweep_request] && !request_ended_q[sweep_request];
+  assign sweep_blocked = sweep_end && end_other;
+  assign sweep_fire = sweep_end && !sweep_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+    end else if (!sweep_blocked) begin
+      sweep_q <= (32'(sweep_q) == NUM_TAGS - 1) ? '0 : sweep_q + 1'b1;
+    end
+  end
+
+  // Pieces ready for output
+  always_comb begin
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      logic split_here;
+      split_here = max_payload_128 && tag_straddle_q[i];
+      data_eligible[i] = (tag_state_q[i] == TAG_WAIT) && tag_head_q[i] && !tag_detached_q[i] &&
+          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]);
+    end
+  end
+
+  // Pick the next piece in rotation
+  assign select_data = select_allow && (data_eligible != '0);
+  assign select_tag = round_robin(data_eligible, rr_q);
+  assign select_request = tag_request_q[select_tag];
+  assign select_half_sent = tag_half_sent_q[select_tag];
+  assign select_split = max_payload_128 && tag_straddle_q[select_tag] && !select_half_sent;
+  assign select_final = !select_split;
+  assign select_request_done = select_data && select_final && tag_last_q[select_tag];
+  // Poison of a half is only recorded when the sub-request has bytes in that half
+  assign select_poisoned = (tag_poison_q[select_tag][0] && !select_half_sent) ||
+      (tag_poison_q[select_tag][1] && !select_split);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_q <= '0;
+    end else if (select_data) begin
+      rr_q <= (32'(select_tag) == NUM_TAGS - 1) ? '0 : select_tag + 1'b1;
+    end
+  end
+
+  // Output chain of the read being split
+  assign prev_final_now = select_data && select_final && (select_tag == split_prev_tag);
+  assign prev_sent = prev_final_now && split_valid && !split_first && !tag_linked_q[select_tag];
+
+  // Tag table updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        tag_state_q[t]     <= TAG_FREE;
+        tag_gen_q[t]       <= '0;
+        tag_request_q[t]   <= '0;
+        tag_detached_q[t]  <= 1'b0;
+        tag_expired_q[t]   <= 1'b0;
+        tag_last_q[t]      <= 1'b0;
+        tag_straddle_q[t]  <= 1'b0;
+        tag_started_q[t]   <= 1'b0;
+        tag_half_done_q[t] <= 1'b0;
+        tag_all_done_q[t]  <= 1'b0;
+        tag_poison_q[t]    <= '0;
+        tag_since_q[t]     <= '0;
+        tag_head_q[t]      <= 1'b0;
+        tag_half_sent_q[t] <= 1'b0;
+        tag_link_q[t]      <= '0;
+        tag_linked_q[t]    <= 1'b0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        // Detach from an ended request
+        if ((tag_state_q[t] == TAG_WAIT) &&
+            (requester_down || completer_down ||
+             (end_valid && (tag_request_q[t] == end_request)))) begin
+          tag_detached_q[t] <= 1'b1;
+        end
+
+        // Completer link down expires every tag still waiting for data
+        if (completer_down && (tag_state_q[t] == TAG_WAIT) && !tag_all_done_q[t]) begin
+          tag_expired_q[t] <= 1'b1;
+        end
+
+        // Release a tag that will get no more data
+        if ((tag_state_q[t] == TAG_WAIT) &&
+            (tag_expired_q[t] || (tag_detached_q[t] && tag_all_done_q[t]))) begin
+          tag_head_q[t] <= 1'b0;
+          if (!tag_expired_q[t]) begin
+            tag_state_q[t] <= TAG_FREE;
+          end else if (tag_gen_q[t] == '1) begin
+            // The generation would wrap, so the index rests for a timeout period
+            tag_state_q[t] <= TAG_REST;
+            tag_since_q[t] <= phase_index_next;
+          end else begin
+            tag_state_q[t] <= TAG_FREE;
+            tag_gen_q[t]   <= tag_gen_q[t] + 1'b1;
+          end
+        end
+      end
+
+      // Sweep: expire a timed-out tag or end a rest
+      if (sweep_timeout && !sweep_blocked) begin
+        tag_expired_q[sweep_q] <= 1'b1;
+      end
+      if (sweep_rest_end) begin
+        tag_state_q[sweep_q] <= TAG_FREE;
+        tag_gen_q[sweep_q]   <= '0;
+      end
+
+      // Accepted completion
+      if (cpl_accept_data) begin
+        tag_started_q[cpl_tag] <= 1'b1;
+        tag_poison_q[cpl_tag]  <= tag_poison_q[cpl_tag] | cpl_poison;
+      end
+      if (cpl_accept_error) begin
+        tag_all_done_q[cpl_tag] <= 1'b1;
+        tag_detached_q[cpl_tag] <= 1'b1;
+      end
+
+      // Data written: mark the halves that are complete
+      if (write_commit && (tag_state_q[write_slot] == TAG_WAIT) &&
+          (tag_gen_q[write_slot] == write_gen)) begin
+        tag_half_done_q[write_slot] <= write_half;
+        tag_all_done_q[write_slot]  <= write_final;
+      end
+
+      // Piece selected for output
+      // The buffer holds back writes to lines still to be read, so the slot is free at once
+      if (select_data) begin
+        if (select_final) begin
+          tag_state_q[select_tag] <= TAG_FREE;
+          tag_head_q[select_tag]  <= 1'b0;
+          if (tag_linked_q[select_tag]) begin
+            tag_head_q[tag_link_q[select_tag]] <= 1'b1;
+          end
+        end else begin
+          tag_half_sent_q[select_tag] <= 1'b1;
+        end
+      end
+
+      // New sub-request
+      if (issue) begin
+        tag_state_q[issue_tag]     <= TAG_WAIT;
+        tag_request_q[issue_tag]   <= issue_fields.request;
+        tag_detached_q[issue_tag]  <= issue_fields.detached;
+        tag_expired_q[issue_tag]   <= 1'b0;
+        tag_last_q[issue_tag]      <= issue_fields.last;
+        tag_straddle_q[issue_tag]  <= issue_fields.straddle;
+        tag_started_q[issue_tag]   <= 1'b0;
+        tag_half_done_q[issue_tag] <= 1'b0;
+        tag_all_done_q[issue_tag]  <= 1'b0;
+        tag_poison_q[issue_tag]    <= '0;
+        tag_since_q[issue_tag]     <= phase_index_next;
+        tag_head_q[issue_tag]      <= issue_fields.head;
+        tag_half_sent_q[issue_tag] <= 1'b0;
+        tag_linked_q[issue_tag]    <= 1'b0;
+        // Chain behind the previous sub-request unless its data has already been sent
+        if (!split_first && (tag_state_q[split_prev_tag] == TAG_WAIT) && !prev_final_now) begin
+          tag_link_q[split_prev_tag]   <= issue_tag;
+          tag_linked_q[split_prev_tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
