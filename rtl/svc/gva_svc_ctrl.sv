@@ -29,27 +29,45 @@ module gva_svc_ctrl
   localparam int unsigned BLOCK_ENCLAVE = 0;
   localparam int unsigned BLOCK_HOST = 1;
 
+  // Words of a translation block
+  localparam int unsigned NUM_WORDS = 16;
+  localparam int unsigned WORD_DIRECT0_CTRL = int'(XLATE_DIRECT0_CTRL[7:2]);
+  localparam int unsigned WORD_DIRECT0_BASE_LO = int'(XLATE_DIRECT0_BASE_LO[7:2]);
+  localparam int unsigned WORD_DIRECT0_BASE_HI = int'(XLATE_DIRECT0_BASE_HI[7:2]);
+  localparam int unsigned WORD_DIRECT1_CTRL = int'(XLATE_DIRECT1_CTRL[7:2]);
+  localparam int unsigned WORD_DIRECT1_BASE_LO = int'(XLATE_DIRECT1_BASE_LO[7:2]);
+  localparam int unsigned WORD_DIRECT1_BASE_HI = int'(XLATE_DIRECT1_BASE_HI[7:2]);
+  localparam int unsigned WORD_LUT_CTRL = int'(XLATE_LUT_CTRL[7:2]);
+  localparam int unsigned WORD_REQUESTER_CTRL = int'(XLATE_REQUESTER_CTRL[7:2]);
+  localparam int unsigned WORD_METADATA_BASE_LO = int'(XLATE_METADATA_BASE_LO[7:2]);
+  localparam int unsigned WORD_METADATA_BASE_HI = int'(XLATE_METADATA_BASE_HI[7:2]);
+  localparam int unsigned WORD_METADATA_CTRL = int'(XLATE_METADATA_CTRL[7:2]);
+
   gva_xlate_cfg_t [NUM_BLOCKS-1:0] cfg;
 
   // Read one register of a translation block
-  function automatic logic [31:0] block_read(gva_xlate_cfg_t block_cfg, logic [7:0] offset,
+  function automatic logic [31:0] block_read(gva_xlate_cfg_t block_cfg, logic [7:2] word,
                                              logic with_metadata);
-    case (offset)
-      XLATE_DIRECT0_CTRL:
-      return {18'd0, block_cfg.direct0.size_log2, 7'd0, block_cfg.direct0.enable};
-      XLATE_DIRECT0_BASE_LO: return block_cfg.direct0.base[31:0];
-      XLATE_DIRECT0_BASE_HI: return block_cfg.direct0.base[63:32];
-      XLATE_DIRECT1_CTRL:
-      return {18'd0, block_cfg.direct1.size_log2, 7'd0, block_cfg.direct1.enable};
-      XLATE_DIRECT1_BASE_LO: return block_cfg.direct1.base[31:0];
-      XLATE_DIRECT1_BASE_HI: return block_cfg.direct1.base[63:32];
-      XLATE_LUT_CTRL: return {18'd0, block_cfg.lut_size_log2, 7'd0, block_cfg.lut_enable};
-      XLATE_REQUESTER_CTRL: return 32'(block_cfg.requester_check);
-      XLATE_METADATA_BASE_LO: return with_metadata ? block_cfg.metadata_base[31:0] : '0;
-      XLATE_METADATA_BASE_HI: return with_metadata ? block_cfg.metadata_base[63:32] : '0;
-      XLATE_METADATA_CTRL: return with_metadata ? {18'd0, block_cfg.metadata_size_log2, 8'd0} : '0;
-      default: return '0;
+    logic [31:0] value;
+    value = '0;
+    case (word)
+      6'(WORD_DIRECT0_CTRL):
+      value = {18'd0, block_cfg.direct0.size_log2, 7'd0, block_cfg.direct0.enable};
+      6'(WORD_DIRECT0_BASE_LO): value = block_cfg.direct0.base[31:0];
+      6'(WORD_DIRECT0_BASE_HI): value = block_cfg.direct0.base[63:32];
+      6'(WORD_DIRECT1_CTRL):
+      value = {18'd0, block_cfg.direct1.size_log2, 7'd0, block_cfg.direct1.enable};
+      6'(WORD_DIRECT1_BASE_LO): value = block_cfg.direct1.base[31:0];
+      6'(WORD_DIRECT1_BASE_HI): value = block_cfg.direct1.base[63:32];
+      6'(WORD_LUT_CTRL): value = {18'd0, block_cfg.lut_size_log2, 7'd0, block_cfg.lut_enable};
+      6'(WORD_REQUESTER_CTRL): value = 32'(block_cfg.requester_check);
+      6'(WORD_METADATA_BASE_LO): value = with_metadata ? block_cfg.metadata_base[31:0] : '0;
+      6'(WORD_METADATA_BASE_HI): value = with_metadata ? block_cfg.metadata_base[63:32] : '0;
+      6'(WORD_METADATA_CTRL):
+      value = with_metadata ? {18'd0, block_cfg.metadata_size_log2, 8'd0} : '0;
+      default: value = '0;
     endcase
+    return value;
   endfunction
 
   // Fields that the controls do not need
@@ -69,7 +87,7 @@ module gva_svc_ctrl
     always_comb begin
       ctrl_read_data = '0;
       if (access.offset[13:8] == OFFSET_XLATE_HOST[13:8]) begin
-        ctrl_read_data = block_read(cfg[BLOCK_HOST], access.offset[7:0], 1'b0);
+        ctrl_read_data = block_read(cfg[BLOCK_HOST], access.offset[7:2], 1'b0);
       end
     end
 
@@ -83,63 +101,139 @@ module gva_svc_ctrl
     logic                            tick_q;
 
     for (genvar block = 0; block < NUM_BLOCKS; block++) begin : gen_block
-      logic                  write_block;
-      logic           [31:0] merged;
-      gva_xlate_cfg_t        cfg_next;
+      localparam logic [13:8] BLOCK_OFFSET = (block == BLOCK_HOST) ? OFFSET_XLATE_HOST[13:8] :
+          OFFSET_XLATE_ENCLAVE[13:8];
 
-      assign write_block = access_write_valid &&
-          (access.offset[13:8] == (block == BLOCK_HOST ? OFFSET_XLATE_HOST[13:8] : OFFSET_XLATE_ENCLAVE[13:8]));
-      assign merged = merge_bytes(
-          block_read(
-              cfg_q[block], access.offset[7:0], block == BLOCK_ENCLAVE
-          ),
-          access.data,
-          access.byte_enable
-      );
+      logic [NUM_WORDS-1:0] write_word;
 
-      // Update the addressed field
-      always_comb begin
-        cfg_next = cfg_q[block];
-        case (access.offset[7:0])
-          XLATE_DIRECT0_CTRL: begin
-            cfg_next.direct0.enable = merged[0];
-            cfg_next.direct0.size_log2 = merged[13:8];
-          end
-          XLATE_DIRECT0_BASE_LO: cfg_next.direct0.base[31:0] = merged;
-          XLATE_DIRECT0_BASE_HI: cfg_next.direct0.base[63:32] = merged;
-          XLATE_DIRECT1_CTRL: begin
-            cfg_next.direct1.enable = merged[0];
-            cfg_next.direct1.size_log2 = merged[13:8];
-          end
-          XLATE_DIRECT1_BASE_LO: cfg_next.direct1.base[31:0] = merged;
-          XLATE_DIRECT1_BASE_HI: cfg_next.direct1.base[63:32] = merged;
-          XLATE_LUT_CTRL: begin
-            cfg_next.lut_enable = merged[0];
-            cfg_next.lut_size_log2 = merged[13:8];
-          end
-          XLATE_REQUESTER_CTRL: cfg_next.requester_check = merged[0];
-          XLATE_METADATA_BASE_LO: begin
-            if (block == BLOCK_ENCLAVE) cfg_next.metadata_base[31:0] = merged;
-          end
-          XLATE_METADATA_BASE_HI: begin
-            if (block == BLOCK_ENCLAVE) cfg_next.metadata_base[63:32] = merged;
-          end
-          XLATE_METADATA_CTRL: begin
-            if (block == BLOCK_ENCLAVE) cfg_next.metadata_size_log2 = merged[13:8];
-          end
-          default: ;
-        endcase
+      // Decode the written word of this block
+      for (genvar word = 0; word < NUM_WORDS; word++) begin : gen_word
+        assign write_word[word] = access_write_valid && (access.offset[13:8] == BLOCK_OFFSET) &&
+            (access.offset[7:2] == 6'(word));
       end
 
+      // Windows and LUT, each field held by bytes so that no merge is needed
       gva_svc_gated_reg #(
-          .WIDTH($bits(gva_xlate_cfg_t))
-      ) u_cfg (
+          .WIDTH(1)
+      ) u_direct0_enable (
           .clk(clk),
           .rst_n(rst_n),
-          .enable(write_block),
-          .d(cfg_next),
-          .q(cfg_q[block])
+          .enable(write_word[WORD_DIRECT0_CTRL] && access.byte_enable[0]),
+          .d(access.data[0]),
+          .q(cfg_q[block].direct0.enable)
       );
+
+      gva_svc_gated_reg #(
+          .WIDTH(WINDOW_LOG2_W)
+      ) u_direct0_size (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(write_word[WORD_DIRECT0_CTRL] && access.byte_enable[1]),
+          .d(access.data[8+:WINDOW_LOG2_W]),
+          .q(cfg_q[block].direct0.size_log2)
+      );
+
+      gva_svc_gated_reg #(
+          .WIDTH(1)
+      ) u_direct1_enable (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(write_word[WORD_DIRECT1_CTRL] && access.byte_enable[0]),
+          .d(access.data[0]),
+          .q(cfg_q[block].direct1.enable)
+      );
+
+      gva_svc_gated_reg #(
+          .WIDTH(WINDOW_LOG2_W)
+      ) u_direct1_size (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(write_word[WORD_DIRECT1_CTRL] && access.byte_enable[1]),
+          .d(access.data[8+:WINDOW_LOG2_W]),
+          .q(cfg_q[block].direct1.size_log2)
+      );
+
+      gva_svc_gated_reg #(
+          .WIDTH(1)
+      ) u_lut_enable (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(write_word[WORD_LUT_CTRL] && access.byte_enable[0]),
+          .d(access.data[0]),
+          .q(cfg_q[block].lut_enable)
+      );
+
+      gva_svc_gated_reg #(
+          .WIDTH(WINDOW_LOG2_W)
+      ) u_lut_size (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(write_word[WORD_LUT_CTRL] && access.byte_enable[1]),
+          .d(access.data[8+:WINDOW_LOG2_W]),
+          .q(cfg_q[block].lut_size_log2)
+      );
+
+      gva_svc_gated_reg #(
+          .WIDTH(1)
+      ) u_requester_check (
+          .clk(clk),
+          .rst_n(rst_n),
+          .enable(write_word[WORD_REQUESTER_CTRL] && access.byte_enable[0]),
+          .d(access.data[0]),
+          .q(cfg_q[block].requester_check)
+      );
+
+      // Window bases, low word first
+      for (genvar byte_index = 0; byte_index < ADDR_W / 8; byte_index++) begin : gen_base_byte
+        gva_svc_gated_reg #(
+            .WIDTH(8)
+        ) u_direct0 (
+            .clk(clk),
+            .rst_n(rst_n),
+            .enable(write_word[(byte_index < 4) ? WORD_DIRECT0_BASE_LO : WORD_DIRECT0_BASE_HI] && access.byte_enable[byte_index%4]),
+            .d(access.data[8*(byte_index%4)+:8]),
+            .q(cfg_q[block].direct0.base[8*byte_index+:8])
+        );
+
+        gva_svc_gated_reg #(
+            .WIDTH(8)
+        ) u_direct1 (
+            .clk(clk),
+            .rst_n(rst_n),
+            .enable(write_word[(byte_index < 4) ? WORD_DIRECT1_BASE_LO : WORD_DIRECT1_BASE_HI] && access.byte_enable[byte_index%4]),
+            .d(access.data[8*(byte_index%4)+:8]),
+            .q(cfg_q[block].direct1.base[8*byte_index+:8])
+        );
+      end
+
+      // Metadata, side E's block only
+      if (block == BLOCK_ENCLAVE) begin : gen_metadata
+        gva_svc_gated_reg #(
+            .WIDTH(WINDOW_LOG2_W)
+        ) u_metadata_size (
+            .clk(clk),
+            .rst_n(rst_n),
+            .enable(write_word[WORD_METADATA_CTRL] && access.byte_enable[1]),
+            .d(access.data[8+:WINDOW_LOG2_W]),
+            .q(cfg_q[block].metadata_size_log2)
+        );
+
+        for (genvar byte_index = 0; byte_index < ADDR_W / 8; byte_index++) begin : gen_byte
+          gva_svc_gated_reg #(
+              .WIDTH(8)
+          ) u_base (
+              .clk(clk),
+              .rst_n(rst_n),
+              .enable(write_word[(byte_index < 4) ? WORD_METADATA_BASE_LO : WORD_METADATA_BASE_HI] &&
+                      access.byte_enable[byte_index%4]),
+              .d(access.data[8*(byte_index%4)+:8]),
+              .q(cfg_q[block].metadata_base[8*byte_index+:8])
+          );
+        end
+      end else begin : gen_no_metadata
+        assign cfg_q[block].metadata_size_log2 = '0;
+        assign cfg_q[block].metadata_base = '0;
+      end
     end
 
     assign cfg = cfg_q;
@@ -196,9 +290,9 @@ module gva_svc_ctrl
     always_comb begin
       ctrl_read_data = '0;
       if (access.offset[13:8] == OFFSET_XLATE_ENCLAVE[13:8]) begin
-        ctrl_read_data = block_read(cfg[BLOCK_ENCLAVE], access.offset[7:0], 1'b1);
+        ctrl_read_data = block_read(cfg[BLOCK_ENCLAVE], access.offset[7:2], 1'b1);
       end else if (access.offset[13:8] == OFFSET_XLATE_HOST[13:8]) begin
-        ctrl_read_data = block_read(cfg[BLOCK_HOST], access.offset[7:0], 1'b0);
+        ctrl_read_data = block_read(cfg[BLOCK_HOST], access.offset[7:2], 1'b0);
       end else if (access.offset == OFFSET_TIME_BASE) begin
         ctrl_read_data = 32'(time_base_q);
       end else if (access.offset == OFFSET_CPL_TIMEOUT) begin

@@ -85,16 +85,21 @@ module gva_svc_regs
       .q(doorbell_status_q)
   );
 
-  gva_svc_gated_reg #(
-      .WIDTH(NUM_DOORBELLS),
-      .RESET_VALUE(DOORBELL_MASK_RESET)
-  ) u_doorbell_mask (
-      .clk(clk),
-      .rst_n(rst_n),
-      .enable(write_doorbell_mask),
-      .d(doorbell_mask_next),
-      .q(doorbell_mask_q)
-  );
+  // Hold the mask by bytes, so that a write needs no merge
+  for (
+      genvar byte_index = 0; byte_index < NUM_DOORBELLS / 8; byte_index++
+  ) begin : gen_doorbell_mask
+    gva_svc_gated_reg #(
+        .WIDTH(8),
+        .RESET_VALUE(DOORBELL_MASK_RESET[8*byte_index+:8])
+    ) u_byte (
+        .clk(clk),
+        .rst_n(rst_n),
+        .enable(write_doorbell_mask && access.byte_enable[byte_index]),
+        .d(access.data[8*byte_index+:8]),
+        .q(doorbell_mask_q[8*byte_index+:8])
+    );
+  end
 
   // Raise on a ring or on unmasking a set bit
   assign regs_irq_raise[IRQ_DOORBELL] =
