@@ -274,8 +274,10 @@ module gva_rx_route
   // Load an output register when it is free
   assign seal_load = !seal_valid_q || seal_rxp_ready;
   assign cpl_load = !cpl_valid_q || cpl_rxp_ready;
-  assign svc_load = !svc_valid_q || svc_rxp_ready;
-  assign ur_load = !ur_valid_q || txo_rxp_cpl_ready;
+  // Single-transfer outputs take a new request only when empty, which keeps the TX credit check
+  // of tx_order and the register pipeline of svc off the RX ready path
+  assign svc_load = !svc_valid_q;
+  assign ur_load = !ur_valid_q;
   assign rte_npq_valid = xlt_rte_valid && act_np_queue;
 
   always_comb begin
@@ -463,6 +465,8 @@ module gva_rx_route
       svc_valid_q <= 1'b0;
     end else if (svc_load) begin
       svc_valid_q <= beat_fire && act_register;
+    end else if (svc_rxp_ready) begin
+      svc_valid_q <= 1'b0;
     end
   end
 
@@ -536,6 +540,8 @@ module gva_rx_route
       ur_valid_q <= 1'b0;
     end else if (ur_load) begin
       ur_valid_q <= beat_fire && act_ur;
+    end else if (txo_rxp_cpl_ready) begin
+      ur_valid_q <= 1'b0;
     end
   end
 
