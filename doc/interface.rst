@@ -283,6 +283,8 @@ Register map
 
 BAR0 is 16 KiB on each side. Registers are 32 bits wide and accessed with 1 or 2 DW reads and writes. Byte enables apply per byte. Reads of undefined offsets return zero, and writes to them are ignored. Register-read completions carry status SC.
 
+Register accesses of one side are executed in the order they arrive. A register write takes effect a few cycles after the bridge has taken it, and a request that arrives right behind it may still be translated with the old setting. A register read completes only after every earlier register write of its side has taken effect. After you change a window, a segment or a requester entry, read any register of the same side back before you send a request that relies on the change.
+
 Common registers
 ~~~~~~~~~~~~~~~~
 

@@ -17,7 +17,8 @@ module gva_seal_inbound
     output gva_desc_t seal_txo_desc,
     input  logic      txo_seal_ready,
 
-    output gva_events_t seal_svc_events
+    output gva_events_t    seal_svc_events,
+    output gva_error_log_t seal_svc_error
 );
 
   // Accept after reset
@@ -134,5 +135,30 @@ module gva_seal_inbound
       end
     end
   end
+
+  // Log dropped headers
+  logic              error_valid_q;
+  logic [       3:0] error_cause_q;
+  logic [DATA_W-1:0] error_header_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_valid_q <= 1'b0;
+      error_cause_q <= '0;
+    end else begin
+      error_valid_q <= input_fire && drop_start;
+      if (input_fire && drop_start) begin
+        error_cause_q <= rxp_seal_desc.hdr.poisoned ? 4'(EVENT_POISON_DROP) : 4'(EVENT_SEALED_DROP);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (input_fire && drop_start) begin
+      error_header_q <= rxp_seal_beat.data;
+    end
+  end
+
+  assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: error_header_q};
 
 endmodule

@@ -35,6 +35,7 @@ module gva_svc
     input gva_events_t    npt_svc_requester_events,
     input gva_events_t    npt_svc_completer_events,
     input gva_error_log_t rxp_svc_error,
+    input gva_error_log_t seal_svc_error,
     input gva_error_log_t npt_svc_error,
 
     // Other side
@@ -329,6 +330,7 @@ module gva_svc
       .peer_svc_scratchpads(peer_svc_scratchpads),
       .peer_svc_status(peer_svc_status),
       .rxp_svc_error(rxp_svc_error),
+      .seal_svc_error(seal_svc_error),
       .npt_svc_error(npt_svc_error),
       .regs_irq_raise(regs_irq_raise),
       .regs_irq_vector(regs_irq_vector)

@@ -26,6 +26,7 @@ module gva_svc_regs
 
     // Error logs, earlier stage first
     input gva_error_log_t rxp_svc_error,
+    input gva_error_log_t seal_svc_error,
     input gva_error_log_t npt_svc_error,
 
     // Interrupt sources
@@ -238,7 +239,8 @@ module gva_svc_regs
   gva_error_log_t              error_new;
 
   assign error_clear = write_first_error && access.byte_enable[3] && access.data[31];
-  assign error_new = rxp_svc_error.valid ? rxp_svc_error : npt_svc_error;
+  assign error_new = rxp_svc_error.valid ? rxp_svc_error :
+      seal_svc_error.valid ? seal_svc_error : npt_svc_error;
   assign error_load = error_new.valid && (!error_logged_q || error_clear);
   assign error_mask_next = access.byte_enable[0] ? access.data[0] : error_mask_q;
 

@@ -152,6 +152,8 @@ module gva_bridge
   logic                                 txo_rxp_host_cpl_ready;
   gva_events_t                          rxp_host_svc_events;
   gva_error_log_t                       rxp_host_svc_error;
+  gva_error_log_t                       seal_outbound_svc_error;
+  gva_error_log_t                       seal_inbound_svc_error;
 
   // Posted stages
   logic                                 seal_outbound_txo_valid;
@@ -261,9 +263,7 @@ module gva_bridge
       svc_host_unused_host_table_req, svc_host_unused_tick_us, svc_host_unused_timeout_us};
 
   // Side E ingress
-  gva_rx_parse #(
-      .SIDE_IS_HOST(1'b0)
-  ) u_rx_parse_enclave (
+  gva_rx_parse u_rx_parse_enclave (
       .clk(clk),
       .rst_n(rst_n_sync),
       .ctl_rxp_valid(ectl_brg_rx_valid && ports_open_q),
@@ -331,9 +331,7 @@ module gva_bridge
   );
 
   // Side H ingress
-  gva_rx_parse #(
-      .SIDE_IS_HOST(1'b1)
-  ) u_rx_parse_host (
+  gva_rx_parse u_rx_parse_host (
       .clk(clk),
       .rst_n(rst_n_sync),
       .ctl_rxp_valid(hctl_brg_rx_valid && ports_open_q),
@@ -412,7 +410,8 @@ module gva_bridge
       .seal_txo_beat(seal_outbound_txo_beat),
       .seal_txo_desc(seal_outbound_txo_desc),
       .txo_seal_ready(txo_host_seal_ready),
-      .seal_svc_events(seal_outbound_svc_events)
+      .seal_svc_events(seal_outbound_svc_events),
+      .seal_svc_error(seal_outbound_svc_error)
   );
 
   gva_seal_inbound u_seal_inbound (
@@ -426,7 +425,8 @@ module gva_bridge
       .seal_txo_beat(seal_inbound_txo_beat),
       .seal_txo_desc(seal_inbound_txo_desc),
       .txo_seal_ready(txo_enclave_seal_ready),
-      .seal_svc_events(seal_inbound_svc_events)
+      .seal_svc_events(seal_inbound_svc_events),
+      .seal_svc_error(seal_inbound_svc_error)
   );
 
   // Outbound reads, requester E and completer H
@@ -604,6 +604,7 @@ module gva_bridge
       .npt_svc_requester_events(npt_outbound_requester_events),
       .npt_svc_completer_events(npt_inbound_completer_events),
       .rxp_svc_error(rxp_enclave_svc_error),
+      .seal_svc_error(seal_outbound_svc_error),
       .npt_svc_error(npt_inbound_completer_error),
       .svc_peer_doorbell_ring(svc_enclave_host_doorbell_ring),
       .peer_svc_doorbell_ring(svc_host_enclave_doorbell_ring),
@@ -661,6 +662,7 @@ module gva_bridge
       .npt_svc_requester_events(npt_inbound_requester_events),
       .npt_svc_completer_events(npt_outbound_completer_events),
       .rxp_svc_error(rxp_host_svc_error),
+      .seal_svc_error(seal_inbound_svc_error),
       .npt_svc_error(npt_outbound_completer_error),
       .svc_peer_doorbell_ring(svc_host_enclave_doorbell_ring),
       .peer_svc_doorbell_ring(svc_enclave_host_doorbell_ring),

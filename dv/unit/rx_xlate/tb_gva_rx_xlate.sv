@@ -83,9 +83,7 @@ module tb_gva_rx_xlate;
   int sop_in_cycles[$];
   bit random_stall;
 
-  gva_rx_parse #(
-      .SIDE_IS_HOST(1'b0)
-  ) u_rx_parse (
+  gva_rx_parse u_rx_parse (
       .clk              (clk),
       .rst_n            (rst_n),
       .ctl_rxp_valid    (ctl_rxp_valid),
