@@ -103,7 +103,6 @@ module gva_tx_order
   logic posted_data_valid;
   logic posted_data_eop;
   logic posted_data_nullify;
-  logic posted_data_retire;
   logic [DATA_CREDIT_W-1:0] posted_data_credits;
   logic [DATA_W-1:0] posted_ram_data;
   pnum_t pnum_issued;
@@ -137,7 +136,6 @@ module gva_tx_order
       .posted_data_valid  (posted_data_valid),
       .posted_data_eop    (posted_data_eop),
       .posted_data_nullify(posted_data_nullify),
-      .posted_data_retire (posted_data_retire),
       .posted_data_credits(posted_data_credits),
       .sched_data_take    (issue_posted_data),
       .posted_ram_data    (posted_ram_data),
@@ -328,7 +326,7 @@ module gva_tx_order
       stage_next.from_ram = 1'b1;
       stage_next.eop      = posted_data_eop;
       stage_next.nullify  = posted_data_eop && posted_data_nullify;
-      stage_next.retire   = posted_data_retire;
+      stage_next.retire   = posted_data_eop;
     end else if (issue_cpb_data) begin
       stage_next.eop     = cpb_txo_beat.eop;
       stage_next.nullify = cpb_txo_beat.eop && cpb_txo_beat.nullify;
@@ -626,7 +624,7 @@ module gva_tx_order
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (link_down),
-      .push_valid(issue_posted_data && posted_data_retire),
+      .push_valid(issue_posted_data && posted_data_eop),
       // Room is guaranteed by the issue slot count
       /* verilator lint_off PINCONNECTEMPTY */
       .push_ready(),

@@ -26,7 +26,6 @@ module gva_tx_order_posted
     output logic                                    posted_data_valid,
     output logic                                    posted_data_eop,
     output logic                                    posted_data_nullify,
-    output logic                                    posted_data_retire,
     output logic         [       DATA_CREDIT_W-1:0] posted_data_credits,
     input  logic                                    sched_data_take,
     output logic         [              DATA_W-1:0] posted_ram_data,
@@ -285,7 +284,6 @@ module gva_tx_order_posted
   assign posted_data_eop = head.split ? (beats_left_q == 6'd1) :
       (head_tail_valid && head_tail_end == data_read_q[DataIndexW-1:0]);
   assign posted_data_nullify = !head.split && head_tail_nullify;
-  assign posted_data_retire = posted_data_eop && head.last && (!head.split || piece_final_q);
   assign posted_data_credits = posted_head_credits;
   assign data_fire = sched_data_take && posted_data_valid;
   assign piece_done = data_fire && posted_data_eop;
