@@ -426,7 +426,7 @@ These exist on both sides at the same offsets. "Other side" means the peer of th
 Interrupts
 ~~~~~~~~~~
 
-A side requests an interrupt vector when an unmasked status bit is set by an event (a doorbell rung, a message written, a link event, or a header logged in ``FIRST_ERROR``), and when a mask bit is cleared while its status bit is set. Requests of one source that are raised while an earlier request of that source still waits are merged into it. Each source has its own vector register.
+A side requests an interrupt vector when an unmasked status bit is set by an event (a doorbell rung, a message written, a link event, or a header logged in ``FIRST_ERROR``), and when a mask bit is cleared while its status bit is set. An event raised while an earlier request of its source still waits in the register block is merged into that request, which is then ordered after the newest event. An event raised after the request has been handed on toward TX produces one more request, so a source can have two requests in flight. Each source has its own vector register.
 
 Enclave-only controls
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,159 @@
+Top-level test plan
+===================
+
+The top-level testbench drives the whole bridge (``gva_bridge``) through models of both endpoint controllers and both memories, and checks every TLP that leaves against one transaction-level reference model written from the interface specification. The design's bound checkers run in every test.
+
+Testbench
+---------
+
+The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva_tb_ctl``), one per side, and the classes of ``gva_tb_pkg``:
+
+.. list-table:: Testbench parts
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Function
+   * - Controller model, RX
+     - Injects TLPs with their BAR number, random valid gaps and the link partner's credit rule: posted TLPs only within the PH and PD credits that the controller advertised and the bridge returned, and at most 16 NP requests outstanding.
+   * - Controller model, TX
+     - Takes beats with random ready gaps, checks the hold rule, header format, length against payload beats, 4 KiB crossing, max payload and max read request size, byte enables and the credit rule of each type. It drives cumulative credit limits that a test can withhold, and advances its own consumption as MSI-X writes would. A nullified TLP is discarded.
+   * - Interrupt port
+     - Takes vector requests with random ready gaps and checks the hold rule.
+   * - Memory models
+     - Take forwarded writes and answer forwarded reads with completions split at a read completion boundary of 64 or 128 bytes, after a programmable delay. An address range can be set to answer UR or CA, to poison, or to stay silent.
+   * - Reference model
+     - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories.
+   * - Scoreboard
+     - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule.
+
+Running a test
+--------------
+
+Every test is selected with ``+test=NAME`` and runs on a fixed seed. From the repository root, with the simulator:
+
+.. code-block:: sh
+
+   <simulator> -f dv/tb/tb.f --top tb_gva_bridge --seed 1 +test=NAME
+
+With Verilator:
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -f dv/tb/tb.f --top-module tb_gva_bridge -Mdir BUILD
+   BUILD/Vtb_gva_bridge +test=NAME +verilator+seed+1
+
+A test prints its progress and ends with ``NAME: N passed, M failed``, where N and M count scoreboard checks. Any mismatch ends the run with ``$fatal``. A cycle watchdog (``+watchdog=CYCLES``, 400,000 by default) ends a hung test with ``$fatal`` after listing what never arrived. ``+fail_limit=N`` sets how many mismatches are shown before the run stops (20 by default).
+
+The ``random_init`` test must be run with the simulator's random initial state applied to ``gva_bridge``.
+
+Tests
+-----
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``smoke``
+     - ``ID`` and ``CAPS`` on both sides, one write and one read each way.
+     - Register map, Forwarding
+   * - ``plain_writes``
+     - Writes of 1 byte up to the max payload size through direct window 0, direct window 1 and the LUT window, both directions, with RX gaps and TX ready gaps.
+     - Windows, Forwarding
+   * - ``xlate_edges``
+     - First and last DW of each direct window and of LUT segments, segment bases with low bits that must be masked, address bits above the window, 3DW and 4DW headers.
+     - Windows, Forwarding
+   * - ``requester_filter``
+     - Requester-ID check with entries that are invalid, read-only and write-only, denied writes and reads, BAR0 never filtered, an entry added at run time.
+     - Windows, Request handling
+   * - ``malformed``
+     - Each malformed rule, each unsupported Fmt/Type, locked and unmatched completions, BAR0 of other lengths, BARs 3, 5, 6 and 7, a disabled window, the upper half of the LUT window, invalid and disabled segments, sealed segments, and a cleared bus master enable. Each case is followed by reads of ``FIRST_ERROR`` and its header, and the counters of both sides are read at the end.
+     - Request handling, Sealed windows
+   * - ``poisoned``
+     - Poisoned writes forwarded with EP set through every plain window.
+     - Forwarding
+   * - ``mps_split``
+     - Every pair of max payload sizes 128, 256 and 512, with full-size writes at several alignments, and the first and last byte enables of each piece.
+     - Forwarding
+   * - ``reads``
+     - Reads of 1, 3, 4, 60, 64, 100, 256, 257, 1000 and 4096 bytes at four alignments, with the egress max read request size from 128 to 4096, requester max payload sizes 128 to 512 and completer RCB 64 and 128.
+     - Reads
+   * - ``registers``
+     - Scratchpads with byte enables and 2-DW accesses, doorbells with masks and interrupts, messages, vector registers, counters and their clearing, ``FIRST_ERROR`` and the error interrupt, the host read-only view of its translation block, LUT and requester table, and host writes to enclave-only registers being ignored.
+     - Register map, Interrupts, Enclave-only controls
+   * - ``collisions``
+     - Both sides write one scratchpad in the same cycle, a doorbell is rung while its status bit is cleared, and a message arrives while its status bit is cleared.
+     - Simultaneous accesses
+   * - ``register_burst``
+     - Two register reads on each side followed at once by scratchpad writes from both sides, then reads of the scratchpads, four times.
+     - Register map, Simultaneous accesses
+   * - ``credits``
+     - Small TX credit windows with own consumption, PH and PD withheld on H, NPH withheld on H while posted writes pass, CPLH and CPLD withheld on E, small RX credit advertisements, and a slow TX ready.
+     - Credits, Ordering
+   * - ``read_errors``
+     - Completer answers of UR and CA, which end the original read with one completion of that status, poisoned completions forwarded with EP, and reads to a silent completer that end with one Completer Abort after a 50 us timeout on a short time base, followed by reads that reuse the tags.
+     - Reads
+   * - ``link_down_host``
+     - The host link goes down in mid-traffic and comes back. Writes toward it are dropped and counted, outstanding reads end with one completion, ``LINK_STATUS``, ``LINK_EVENT`` and the link interrupt of side E, and traffic after the link returns.
+     - Link events
+   * - ``link_down_enclave``
+     - The same for the enclave link.
+     - Link events
+   * - ``reset_traffic``
+     - Reset in mid-traffic three times, with register accesses offered in the first cycle after reset, and no valid or ready output while reset is low.
+     - Clock and reset
+   * - ``random_init``
+     - Both LUT windows enabled with no segment programmed. Each side writes and reads every segment and gets a drop or a UR, and the counters show it.
+     - Windows, Request handling, Clock and reset
+   * - ``perf``
+     - 64 back-to-back 256-byte writes from E to H. The test prints the worst and mean first-beat latency and the idle cycles on H TX, and checks them against 12 cycles and zero.
+     - Forwarding
+   * - ``ordering``
+     - Posted writes followed by a read of the same data and a doorbell, with a slow TX, so that the read data and the interrupt must wait for the writes.
+     - Ordering
+   * - ``random``
+     - Random writes, reads, scratchpad accesses and doorbells from both sides with random sizes, max payload and read request sizes and RCB.
+     - All of the above
+
+Checks
+------
+
+Expected values come from the reference model, never from the design. The scoreboard checks:
+
+- Posted writes leave each TX stream in the order their requests entered, with the translated address, the egress side's requester ID, tag 0, the original TC, attributes, EP bit and byte enables, and the split of the egress max payload size.
+- Each forwarded read is covered exactly once by sub-requests that are no larger than the egress max read request size, end on 256-byte boundaries (or on the max read request size below 256), carry the original first and last byte enables, and use distinct tag indexes while outstanding.
+- Completions of one request leave in address order with the correct byte count, lower address, completer ID, data and 64-byte boundaries, and no larger than the requester side's max payload size.
+- A forwarded read, a completion or an interrupt never leaves ahead of a posted write toward the same side that entered before it. Where a later interrupt event merges into a waiting request, the request is checked against the first event. A completion or interrupt made by the bridge from a request on the other side is compared with the writes that entered at least 16 cycles before it.
+- Every credit that the link partner used is returned by the end of a test.
+
+Cover points
+------------
+
+The tests are written so that each of these is reached. The test that reaches it is named in brackets.
+
+- Each verdict of the verdict table for a posted and a non-posted request on each side (``malformed``, ``requester_filter``).
+- Each event counter on each side that the plain path can raise (``malformed``, ``link_down_host``, ``link_down_enclave``).
+- Each window type in each direction, with 3DW and 4DW translated headers (``plain_writes``, ``xlate_edges``).
+- Each pair of ingress and egress max payload sizes (``mps_split``).
+- Each egress max read request size with reads of 1 byte, of one DW, unaligned, across 64-byte and 256-byte boundaries, and of 4 KiB (``reads``).
+- Each interrupt source with its vector, raised by an event and by a mask being cleared (``registers``, ``link_down_host``).
+- Each credit type withheld (``credits``).
+- Each link going down with writes and reads in flight (``link_down_host``, ``link_down_enclave``).
+- Reset with TLPs in flight on every stream, and an access in the first cycle after reset (``reset_traffic``).
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice open, the model takes the reading below, and the tests avoid depending on it where they can.
+
+- The stream has no DW valid, so a payload that differs from its length field is only detected when the number of data beats differs. The ``malformed`` cases differ by at least one beat.
+- A reserved Fmt/Type without data may be answered with UR or dropped. Either is accepted.
+- Whether the link that is up when reset ends counts as a link event is left open. ``LINK_EVENT`` is not compared until a test has cleared it.
+- Reads of write-only registers are not compared, and neither is the event number of an empty ``FIRST_ERROR``.
+- The status of a completion with UR or CA is checked, and its byte count and lower address are not.
+- Whether a link-down drop, an error completion from the completer, or a read answered after link down is logged in ``FIRST_ERROR`` is left open. The log is not compared until it is cleared again, and the counters affected by a link event are compared against a range.
+- A read that reaches the bridge while the egress link is down is answered with one Completer Abort.
+- Which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT`` is left open, so those counters are compared against a range on both sides.

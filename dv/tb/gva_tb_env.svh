@@ -1,0 +1,209 @@
+// Testbench environment shared by the controller models and the tests
+
+class gva_tb_env;
+  gva_tb_side_cfg cfg[2];
+  gva_tb_scoreboard scoreboard;
+  gva_tb_model model;
+  gva_tb_memory memory[2];
+  longint cycle;
+  longint link_down_cycle[2];
+  int rx_busy[2];
+  int tx_busy[2];
+
+  // Per-side credit state of the RX link partner
+  int ph_available[2];
+  int pd_available[2];
+  int nph_available[2];
+  int npd_available[2];
+  int reserved_sent[2];
+
+  function new();
+    for (int s = 0; s < 2; s++) cfg[s] = new();
+    cfg[0].bdf = 16'h0A00;
+    cfg[1].bdf = 16'h0B00;
+    scoreboard = new();
+    model = new(cfg[0], cfg[1], scoreboard);
+    memory[0] = new(8'h3C);
+    memory[1] = new(8'hA5);
+    reset_credits();
+  endfunction
+
+  function void reset_credits();
+    for (int s = 0; s < 2; s++) begin
+      ph_available[s]  = cfg[s].ph_advertised;
+      pd_available[s]  = cfg[s].pd_advertised;
+      nph_available[s] = cfg[s].nph_advertised;
+      npd_available[s] = 64;
+      reserved_sent[s] = 0;
+    end
+  endfunction
+
+  // Bridge reset: every queue and expectation is dropped
+  function void reset();
+    for (int s = 0; s < 2; s++) cfg[s].flush();
+    scoreboard.clear();
+    model.reset();
+    reset_credits();
+  endfunction
+
+  function void update_sizes();
+    for (int s = 0; s < 2; s++) begin
+      scoreboard.bdf[s] = cfg[s].bdf;
+      scoreboard.mps_bytes[s] = cfg[s].mps_bytes();
+      scoreboard.mrrs_bytes[s] = cfg[s].mrrs_bytes();
+    end
+  endfunction
+
+  function void tick(longint now);
+    cycle = now;
+    model.cycle = now;
+    scoreboard.cycle = now;
+    update_sizes();
+  endfunction
+
+  function void set_link(int side, bit up);
+    cfg[side].link_up = up;
+    if (!up) begin
+      link_down_cycle[side] = cycle;
+      cfg[side].flush();
+    end
+    model.link_change(side, up);
+  endfunction
+
+  // RX side: a TLP whose eop beat was taken
+  function void rx_accepted(int side, gva_tb_tlp tlp);
+    model.rx_tlp(side, tlp);
+  endfunction
+
+  // TX side: a TLP that was not nullified
+  function void tx_observed(int side, gva_tb_tlp tlp);
+    tlp_class_e kind = tlp.classify();
+    if (!cfg[side].link_up)
+      scoreboard.check(cycle - link_down_cycle[side] < 64, $sformatf(
+                       "side %0d TX sent while its link is down: %s", side, tlp.describe()));
+    case (kind)
+      TLP_MWR: begin
+        scoreboard.observe_posted(side, tlp);
+        memory_write(side, tlp);
+      end
+      TLP_MRD: begin
+        scoreboard.observe_read(side, tlp);
+        memory_respond(side, tlp);
+      end
+      TLP_CPL: scoreboard.observe_completion(side, tlp);
+      default:
+      scoreboard.check(
+          0, $sformatf(
+          "side %0d TX sent a TLP of a type it never forwards: %s", side, tlp.describe()));
+    endcase
+  endfunction
+
+  function void irq_observed(int side, int vector);
+    scoreboard.observe_irq(side, vector);
+  endfunction
+
+  function void memory_write(int side, gva_tb_tlp tlp);
+    if (tlp.ep) return;
+    for (int i = 0; i < tlp.length_dw() && i < tlp.payload.size(); i++)
+    for (int b = 0; b < 4; b++)
+    if (tlp.byte_enabled(i, b))
+      memory[side].write_byte(tlp.address + 64'(i * 4 + b), tlp.payload[i][8*b+:8]);
+  endfunction
+
+  // Answer a read with completions split at the read completion boundary
+  function void memory_respond(int side, gva_tb_tlp request);
+    gva_tb_side_cfg side_cfg = cfg[side];
+    int remaining = request.request_bytes();
+    bit [63:0] current = request.address + 64'(request.first_byte_offset());
+    bit [63:0] finish = current + 64'(remaining);
+    longint due = cycle + longint'($urandom_range(
+        side_cfg.completion_delay_max, side_cfg.completion_delay_min
+    ));
+    bit in_error = request.address >= side_cfg.error_base && request.address < side_cfg.error_limit;
+    if (in_error && side_cfg.error_silent) return;
+    if (in_error && side_cfg.error_status != 3'(CPL_SC)) begin
+      gva_tb_tlp cpl = new_completion(side, request, 8'h0A);
+      cpl.status = side_cfg.error_status;
+      cpl.byte_count = 12'(remaining);
+      cpl.lower_addr = current[6:0];
+      cpl.length = 0;
+      cpl.pack();
+      side_cfg.completions.push_back(cpl);
+      side_cfg.completion_due.push_back(due);
+      return;
+    end
+    while (remaining > 0) begin
+      gva_tb_tlp cpl = new_completion(side, request, 8'h4A);
+      bit [63:0] chunk_end = (current / 64'(side_cfg.rcb) + 1) * 64'(side_cfg.rcb);
+      bit [63:0] first_dw = {current[63:2], 2'b00};
+      int dwords;
+      if (chunk_end > finish) chunk_end = finish;
+      dwords = int'((chunk_end - first_dw + 3) / 4);
+      cpl.byte_count = 12'(remaining);
+      cpl.lower_addr = current[6:0];
+      cpl.length = 10'(dwords);
+      cpl.ep = in_error && side_cfg.error_poison;
+      for (int i = 0; i < dwords; i++) begin
+        bit [31:0] word;
+        for (int b = 0; b < 4; b++)
+        word[8*b+:8] = memory[side].read_byte(first_dw + 64'(4 * i + b));
+        cpl.payload.push_back(word);
+      end
+      cpl.pack();
+      side_cfg.completions.push_back(cpl);
+      side_cfg.completion_due.push_back(due);
+      remaining -= int'(chunk_end - current);
+      current = chunk_end;
+      due += 2;
+    end
+  endfunction
+
+  function gva_tb_tlp new_completion(int side, gva_tb_tlp request, bit [7:0] fmt_type);
+    gva_tb_tlp cpl = new();
+    cpl.fmt_type = fmt_type;
+    cpl.tc = request.tc;
+    cpl.attr = request.attr;
+    cpl.requester_id = request.requester_id;
+    cpl.tag = request.tag;
+    cpl.completer_id = (side == 0) ? 16'h0100 : 16'h0200;
+    cpl.status = 3'(CPL_SC);
+    cpl.bar = 0;
+    return cpl;
+  endfunction
+
+  // Every credit the link partner used came back
+  function void check_credits();
+    for (int s = 0; s < 2; s++) begin
+      // A reserved type may come back as a posted or an NP credit
+      int moved = ph_available[s] - cfg[s].ph_advertised;
+      if (moved > 0 && moved <= reserved_sent[s] &&
+          nph_available[s] == cfg[s].nph_advertised - moved) begin
+        ph_available[s] -= moved;
+        nph_available[s] += moved;
+      end
+      scoreboard.check(
+          ph_available[s] == cfg[s].ph_advertised && pd_available[s] == cfg[s].pd_advertised,
+          $sformatf(
+          "side %0d posted credits %0d/%0d of %0d/%0d returned",
+          s,
+          ph_available[s],
+          pd_available[s],
+          cfg[s].ph_advertised,
+          cfg[s].pd_advertised
+          ));
+      scoreboard.check(
+          nph_available[s] == cfg[s].nph_advertised, $sformatf(
+          "side %0d NPH credits %0d of %0d returned", s, nph_available[s], cfg[s].nph_advertised));
+    end
+  endfunction
+
+  function bit idle();
+    for (int s = 0; s < 2; s++) begin
+      if (cfg[s].requests.size() > 0 || cfg[s].completions.size() > 0) return 0;
+      if (rx_busy[s] != 0 || tx_busy[s] != 0) return 0;
+    end
+    return scoreboard.pending_count() == 0;
+  endfunction
+endclass
+
+gva_tb_env env;

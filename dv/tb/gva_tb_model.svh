@@ -1,0 +1,797 @@
+// Bridge reference model
+
+localparam int SIDE_E = 0;
+localparam int SIDE_H = 1;
+localparam int VECTOR_SOURCE_DOORBELL = 0;
+localparam int VECTOR_SOURCE_MESSAGE = 1;
+localparam int VECTOR_SOURCE_LINK = 2;
+localparam int VECTOR_SOURCE_ERROR = 3;
+
+// Cycles by which a completion or interrupt made on one side may trail a write on the other
+localparam int CROSS_SIDE_MARGIN = 16;
+
+class gva_tb_model;
+  gva_tb_side_cfg cfg[2];
+  gva_tb_scoreboard scoreboard;
+  gva_tb_memory shadow[2];
+
+  // Register state per side
+  bit [31:0] doorbell_status[2];
+  bit [31:0] doorbell_mask[2];
+  bit [31:0] message_in[2][4];
+  bit [3:0] message_status[2];
+  bit [3:0] message_mask[2];
+  bit [1:0] link_event[2];
+  bit [1:0] link_event_mask[2];
+  bit link_event_unknown[2];
+  bit [4:0] vector[2][4];
+  bit first_error_valid[2];
+  bit [3:0] first_error_cause[2];
+  bit [127:0] first_error_header[2];
+  bit first_error_unknown[2];
+  bit error_mask[2];
+  bit [31:0] scratchpad[16];
+  bit [31:0] counter[2][16];
+  int counter_slack[2][16];
+  int counter_low_slack[2][16];
+
+  // Translation state per side
+  bit direct_enable[2][2];
+  bit [5:0] direct_size[2][2];
+  bit [63:0] direct_base[2][2];
+  bit lut_enable[2];
+  bit [5:0] lut_size[2];
+  bit requester_check[2];
+  bit [63:0] metadata_base;
+  bit [5:0] metadata_size;
+  bit [11:0] segment_ctrl[2][64];
+  bit [63:12] segment_base[2][64];
+  bit [31:12] segment_low_held[2][64];
+  bit [18:0] requester[2][32];
+  bit [9:0] time_base;
+  bit [15:0] cpl_timeout;
+
+  bit link_seen[2];
+  longint link_change_cycle[2];
+  longint cycle;
+  longint scratchpad_cycle[16];
+  int scratchpad_side[16];
+  longint doorbell_cycle[2];
+  bit [31:0] doorbell_set[2];
+  longint message_cycle[2];
+  bit [3:0] message_set[2];
+  int reads_forwarded;
+  bit expect_timeouts;
+  int writes_forwarded;
+
+  function new(gva_tb_side_cfg cfg_e, gva_tb_side_cfg cfg_h, gva_tb_scoreboard scoreboard);
+    cfg[0] = cfg_e;
+    cfg[1] = cfg_h;
+    this.scoreboard = scoreboard;
+    shadow[0] = new(8'h3C);
+    shadow[1] = new(8'hA5);
+    reset();
+  endfunction
+
+  function void reset();
+    for (int s = 0; s < 2; s++) begin
+      doorbell_status[s] = '0;
+      doorbell_mask[s]   = '1;
+      for (int i = 0; i < 4; i++) message_in[s][i] = '0;
+      message_status[s] = '0;
+      message_mask[s] = 4'hF;
+      link_event[s] = '0;
+      link_event_mask[s] = 2'h3;
+      link_event_unknown[s] = 1;
+      for (int i = 0; i < 4; i++) vector[s][i] = 5'(i);
+      first_error_valid[s] = 0;
+      first_error_cause[s] = '0;
+      first_error_header[s] = '0;
+      first_error_unknown[s] = 0;
+      error_mask[s] = 1;
+      for (int i = 0; i < 16; i++) begin
+        counter[s][i] = '0;
+        counter_slack[s][i] = 0;
+        counter_low_slack[s][i] = 0;
+      end
+      for (int w = 0; w < 2; w++) begin
+        direct_enable[s][w] = 0;
+        direct_size[s][w]   = '0;
+        direct_base[s][w]   = '0;
+      end
+      lut_enable[s] = 0;
+      lut_size[s] = '0;
+      requester_check[s] = 0;
+      for (int n = 0; n < 64; n++) segment_ctrl[s][n] = '0;
+      for (int n = 0; n < 32; n++) requester[s][n] = '0;
+      link_seen[s] = cfg[s].link_up;
+    end
+    for (int i = 0; i < 16; i++) begin
+      scratchpad[i] = '0;
+      scratchpad_cycle[i] = -1;
+    end
+    for (int s = 0; s < 2; s++) begin
+      doorbell_cycle[s] = -1;
+      message_cycle[s]  = -1;
+    end
+    metadata_base = '0;
+    metadata_size = '0;
+    time_base = 10'd533;
+    cpl_timeout = 16'd50000;
+  endfunction
+
+  // Events, log and interrupts
+  function void count(int side, event_e event_id);
+    if (counter[side][event_id] != '1) counter[side][event_id]++;
+  endfunction
+
+  function void raise(int side, int source, bit required, bit same_stream);
+    int writes;
+    if (same_stream) writes = scoreboard.writes_entered[side];
+    else writes = scoreboard.writes_before(side, cycle - CROSS_SIDE_MARGIN);
+    scoreboard.expect_irq(side, int'(vector[side][source]), required, writes);
+  endfunction
+
+  function void log_error(int side, event_e event_id, bit [127:0] header);
+    if (first_error_valid[side] || first_error_unknown[side]) return;
+    first_error_valid[side]  = 1;
+    first_error_cause[side]  = 4'(event_id);
+    first_error_header[side] = header;
+    if (!error_mask[side]) raise(side, VECTOR_SOURCE_ERROR, 1, 0);
+  endfunction
+
+  // Event that may or may not be logged
+  function void log_unknown(int side);
+    if (first_error_valid[side]) return;
+    first_error_unknown[side] = 1;
+    if (!error_mask[side]) raise(side, VECTOR_SOURCE_ERROR, 0, 0);
+  endfunction
+
+  function void refuse(int side, gva_tb_tlp tlp, event_e posted_event, event_e np_event);
+    if (tlp.is_posted()) begin
+      count(side, posted_event);
+      log_error(side, posted_event, tlp.header);
+    end else begin
+      count(side, np_event);
+      log_error(side, np_event, tlp.header);
+      expect_status(side, tlp, 1, 0);
+    end
+  endfunction
+
+  function void expect_status(int side, gva_tb_tlp tlp, bit allow_ur, bit allow_ca);
+    gva_tb_cpl_expect item = new();
+    item.kind = EXPECT_STATUS;
+    item.side = side;
+    item.request = tlp;
+    item.allow_ur = allow_ur;
+    item.allow_ca = allow_ca;
+    item.required_writes = scoreboard.writes_before(side, tlp.sop_cycle - CROSS_SIDE_MARGIN);
+    item.optional = !cfg[side].link_up;
+    scoreboard.expect_completion(item);
+  endfunction
+
+  // Verdict of one TLP taken on RX
+  function void rx_tlp(int side, gva_tb_tlp tlp);
+    tlp_class_e kind = tlp.classify();
+    int len = tlp.length_dw();
+    bit malformed = 0;
+    int other = 1 - side;
+    bit [63:0] offset;
+    bit [63:0] translated;
+    int window_log2;
+    int segment;
+    bit upper;
+    bit is_read = (kind == TLP_MRD);
+
+    // Malformed
+    if (kind == TLP_RESERVED) begin
+      count(side, EVENT_MALFORMED);
+      log_error(side, EVENT_MALFORMED, tlp.header);
+      // Whether a reserved type is posted is unknown, so its UR is optional
+      if (!tlp.has_data()) begin
+        expect_status(side, tlp, 1, 0);
+        scoreboard.completions[side][$].optional = 1;
+      end
+      return;
+    end
+    // The stream carries no DW valid, so a payload error shows only as a wrong beat count
+    if (tlp.has_data() && tlp.data_beats(tlp.payload.size()) != tlp.data_beats(len)) malformed = 1;
+    if ((kind == TLP_MWR || (kind == TLP_CPL && tlp.has_data())) && len * 4 > cfg[side].mps_bytes())
+      malformed = 1;
+    if (kind == TLP_MRD && len * 4 > cfg[side].mrrs_bytes()) malformed = 1;
+    if (kind == TLP_MWR || kind == TLP_MRD) begin
+      if (int'(tlp.address[11:0]) + len * 4 > 4096) malformed = 1;
+      if (len == 1 && tlp.last_be != 0) malformed = 1;
+      if (len > 1 && (tlp.first_be == 0 || tlp.last_be == 0)) malformed = 1;
+    end
+    if (malformed) begin
+      refuse(side, tlp, EVENT_MALFORMED, EVENT_MALFORMED);
+      return;
+    end
+
+    // Unsupported types
+    if (kind == TLP_MSG_POSTED || kind == TLP_OTHER_NP) begin
+      refuse(side, tlp, EVENT_UNSUPPORTED_POSTED, EVENT_UR_SENT);
+      return;
+    end
+
+    // Completions
+    if (kind == TLP_CPL_LOCKED) begin
+      count(side, EVENT_UNEXPECTED_CPL);
+      log_error(side, EVENT_UNEXPECTED_CPL, tlp.header);
+      return;
+    end
+    if (kind == TLP_CPL) begin
+      completion_in(side, tlp);
+      return;
+    end
+
+    // Registers
+    if (tlp.bar == 0) begin
+      if (len <= 2) register_access(side, tlp);
+      else refuse(side, tlp, EVENT_REGISTER_UNSUPPORTED, EVENT_UR_SENT);
+      return;
+    end
+
+    // Window decode
+    upper   = 0;
+    segment = 0;
+    case (tlp.bar)
+      1, 2: begin
+        if (!direct_enable[side][tlp.bar-1]) begin
+          refuse(side, tlp, EVENT_UNSUPPORTED_POSTED, EVENT_UR_SENT);
+          return;
+        end
+        window_log2 = int'(direct_size[side][tlp.bar-1]);
+      end
+      4: begin
+        if (!lut_enable[side]) begin
+          refuse(side, tlp, EVENT_UNSUPPORTED_POSTED, EVENT_UR_SENT);
+          return;
+        end
+        window_log2 = int'(lut_size[side]);
+      end
+      default: begin
+        refuse(side, tlp, EVENT_UNSUPPORTED_POSTED, EVENT_UR_SENT);
+        return;
+      end
+    endcase
+    offset = tlp.address & ((64'h1 << window_log2) - 1);
+    if (tlp.bar == 4) begin
+      upper   = offset[window_log2-1];
+      segment = int'((offset >> (window_log2 - 7)) & 64'h3F);
+      if (upper && (side == SIDE_E || is_read)) begin
+        refuse(side, tlp, EVENT_UNSUPPORTED_POSTED, EVENT_UR_SENT);
+        return;
+      end
+    end
+
+    // Requester check
+    if (requester_check[side] && !requester_admitted(side, tlp.requester_id, is_read)) begin
+      refuse(side, tlp, EVENT_REQUESTER_DENIED, EVENT_REQUESTER_DENIED);
+      return;
+    end
+
+    // Segment check
+    if (tlp.bar == 4 && !upper) begin
+      bit [11:0] control = segment_ctrl[side][segment];
+      if (!control[0] || (is_read && !control[2]) || (!is_read && !control[3])) begin
+        refuse(side, tlp, EVENT_UNSUPPORTED_POSTED, EVENT_UR_SENT);
+        return;
+      end
+    end
+
+    // Bus master enable of the egress controller
+    if (!cfg[other].bus_master_enable) begin
+      refuse(side, tlp, EVENT_UNSUPPORTED_POSTED, EVENT_UR_SENT);
+      return;
+    end
+
+    // Sealed segments and the metadata aperture are not built yet
+    if (upper || (tlp.bar == 4 && segment_ctrl[side][segment][1])) begin
+      if (is_read) begin
+        count(side, EVENT_UR_SENT);
+        log_error(side, EVENT_UR_SENT, tlp.header);
+        expect_status(side, tlp, 1, 0);
+      end else begin
+        count(side, tlp.ep ? EVENT_POISON_DROP : EVENT_SEALED_DROP);
+        log_error(side, tlp.ep ? EVENT_POISON_DROP : EVENT_SEALED_DROP, tlp.header);
+      end
+      return;
+    end
+
+    // Translation
+    if (tlp.bar == 4) begin
+      bit [63:0] segment_mask = (64'h1 << (window_log2 - 7)) - 1;
+      translated = ({segment_base[side][segment], 12'h000} & ~segment_mask) | (offset & segment_mask);
+    end else begin
+      bit [63:0] window_mask = (64'h1 << window_log2) - 1;
+      translated = (direct_base[side][tlp.bar-1] & ~window_mask) | offset;
+    end
+
+    // Egress link down
+    if (!cfg[other].link_up) begin
+      if (is_read) begin
+        expect_status(side, tlp, 0, 1);
+        counter_slack[side][EVENT_UR_SENT]++;
+        counter_slack[side][EVENT_CPL_TIMEOUT]++;
+        log_unknown(side);
+      end else begin
+        // Near the change the write may be flushed instead of counted
+        if (cycle - link_change_cycle[other] < CROSS_SIDE_MARGIN) begin
+          counter_slack[side][EVENT_LINK_DOWN_DROP]++;
+          counter_low_slack[side][EVENT_LINK_DOWN_DROP]++;
+        end else begin
+          count(side, EVENT_LINK_DOWN_DROP);
+        end
+        log_unknown(side);
+      end
+      return;
+    end
+
+    if (is_read) forward_read(side, tlp, translated);
+    else forward_write(side, tlp, translated);
+  endfunction
+
+  function bit requester_admitted(int side, bit [15:0] id, bit is_read);
+    for (int n = 0; n < 32; n++) begin
+      bit [18:0] entry = requester[side][n];
+      if (entry[16] && entry[15:0] == id && (is_read ? entry[17] : entry[18])) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Posted write toward the other side, split at its max payload size
+  function void forward_write(int side, gva_tb_tlp tlp, bit [63:0] translated);
+    int other = 1 - side;
+    int len = tlp.length_dw();
+    int mps = cfg[other].mps_bytes();
+    int write_index = scoreboard.writes_entered[other];
+    int done = 0;
+    writes_forwarded++;
+    scoreboard.writes_entered[other]++;
+    scoreboard.write_cycle[other].push_back(tlp.eop_cycle);
+    scoreboard.write_required[other].push_back(1);
+    while (done < len) begin
+      gva_tb_tlp piece = new();
+      bit [63:0] address = translated + 64'(done * 4);
+      int piece_len = len - done;
+      if (len * 4 > mps) begin
+        int to_boundary = int'((64'(mps) - (address % 64'(mps))) / 4);
+        if (piece_len > to_boundary) piece_len = to_boundary;
+      end
+      piece.fmt_type = (address[63:32] != 0) ? FMT_TYPE_MWR64 : FMT_TYPE_MWR32;
+      piece.tc = tlp.tc;
+      piece.attr = tlp.attr;
+      piece.ep = tlp.ep;
+      piece.length = 10'(piece_len);
+      piece.requester_id = cfg[other].bdf;
+      piece.tag = 8'h00;
+      piece.address = address;
+      if (piece_len == 1) begin
+        if (done == 0) piece.first_be = tlp.first_be;
+        else if (done + 1 == len) piece.first_be = tlp.last_be;
+        else piece.first_be = 4'hF;
+        piece.last_be = 4'h0;
+      end else begin
+        piece.first_be = (done == 0) ? tlp.first_be : 4'hF;
+        piece.last_be  = (done + piece_len == len) ? tlp.last_be : 4'hF;
+      end
+      for (int i = 0; i < piece_len; i++) piece.payload.push_back(tlp.payload[done+i]);
+      piece.pack();
+      scoreboard.expect_posted(other, piece, write_index, done + piece_len == len);
+      done += piece_len;
+    end
+
+    // Update the image of the egress memory
+    if (!tlp.ep) begin
+      for (int i = 0; i < len; i++)
+      for (int b = 0; b < 4; b++)
+      if (tlp.byte_enabled(i, b))
+        shadow[other].write_byte(translated + 64'(i * 4 + b), tlp.payload[i][8*b+:8]);
+    end
+  endfunction
+
+  // Read toward the other side
+  function void forward_read(int side, gva_tb_tlp tlp, bit [63:0] translated);
+    int other = 1 - side;
+    gva_tb_read read = new();
+    gva_tb_cpl_expect item = new();
+    reads_forwarded++;
+    read.source = side;
+    read.egress = other;
+    read.request = tlp;
+    read.translated = translated;
+    read.length_bytes = tlp.length_dw() * 4;
+    read.start_offset = tlp.first_byte_offset();
+    read.total_bytes = tlp.request_bytes();
+    read.dw_covered = new[tlp.length_dw()];
+    read.required_writes = scoreboard.writes_entered[other];
+    if (expect_timeouts && translated >= cfg[other].error_base &&
+        translated < cfg[other].error_limit) begin
+      read.may_abort = 1;
+      counter_slack[0][EVENT_CPL_TIMEOUT]++;
+      counter_slack[1][EVENT_CPL_TIMEOUT]++;
+      log_unknown(side);
+    end
+    for (int i = 0; i < read.length_bytes; i++)
+    read.data.push_back(shadow[other].read_byte(translated + 64'(i)));
+    scoreboard.reads[other].push_back(read);
+    item.kind = EXPECT_READ;
+    item.side = side;
+    item.request = tlp;
+    item.read = read;
+    scoreboard.expect_completion(item);
+  endfunction
+
+  // Completion from a completer, toward the requester on the other side
+  function void completion_in(int side, gva_tb_tlp tlp);
+    int found = -1;
+    gva_tb_sub sub;
+    gva_tb_read read;
+    int other = 1 - side;
+    int bytes;
+    for (int i = 0; i < scoreboard.subs[side].size(); i++)
+    if (found < 0 && scoreboard.subs[side][i].tag == tlp.tag &&
+        scoreboard.subs[side][i].requester_id == tlp.requester_id)
+      found = i;
+    if (found < 0) begin
+      count(side, EVENT_UNEXPECTED_CPL);
+      log_error(side, EVENT_UNEXPECTED_CPL, tlp.header);
+      return;
+    end
+    sub  = scoreboard.subs[side][found];
+    read = sub.read;
+    if (tlp.status != 3'(CPL_SC)) begin
+      // Which side counts an error completion is left open
+      counter_slack[side][EVENT_CPL_ERROR]++;
+      counter_slack[other][EVENT_CPL_ERROR]++;
+      log_unknown(side);
+      if (!read.error_seen) begin
+        read.error_seen   = 1;
+        read.error_status = tlp.status;
+      end
+      scoreboard.subs[side].delete(found);
+      return;
+    end
+    bytes = tlp.length_dw() * 4 - int'(tlp.lower_addr[1:0]);
+    if (bytes > sub.bytes_expected - sub.bytes_received)
+      bytes = sub.bytes_expected - sub.bytes_received;
+    if (tlp.byte_count > 12'(sub.bytes_expected - sub.bytes_received) || tlp.length_dw() == 0) begin
+      count(side, EVENT_UNEXPECTED_CPL);
+      log_error(side, EVENT_UNEXPECTED_CPL, tlp.header);
+      return;
+    end
+    if (tlp.ep) read.poisoned = 1;
+    read.piece_start.push_back(sub.offset + sub.first_byte + sub.bytes_received);
+    read.piece_end.push_back(sub.offset + sub.first_byte + sub.bytes_received + bytes);
+    read.piece_writes.push_back(scoreboard.writes_entered[other]);
+    sub.bytes_received += bytes;
+    if (sub.bytes_received >= sub.bytes_expected) scoreboard.subs[side].delete(found);
+  endfunction
+
+  // Register access through BAR0
+  function void register_access(int side, gva_tb_tlp tlp);
+    int len = tlp.length_dw();
+    bit [13:0] offset = {tlp.address[13:2], 2'b00};
+    if (tlp.is_posted()) begin
+      for (int i = 0; i < len; i++) begin
+        bit [31:0] enables = '0;
+        for (int b = 0; b < 4; b++) if (tlp.byte_enabled(i, b)) enables[8*b+:8] = 8'hFF;
+        register_write(side, offset + 14'(4 * i), tlp.payload[i], enables);
+      end
+    end else begin
+      gva_tb_cpl_expect item = new();
+      item.kind = EXPECT_REGISTER;
+      item.side = side;
+      item.request = tlp;
+      item.required_writes = scoreboard.writes_before(side, tlp.sop_cycle - CROSS_SIDE_MARGIN);
+      for (int i = 0; i < len; i++) begin
+        bit [31:0] care;
+        bit [13:0] address = offset + 14'(4 * i);
+        item.data[i] = register_read(side, address, care);
+        item.care[i] = care;
+        if (address >= 14'h200 && address < 14'h240 && counter_slack[side][address[5:2]] > 0) begin
+          item.use_range[i] = 1;
+          item.low[i] = item.data[i];
+          item.high[i] = item.data[i] + 32'(counter_slack[side][address[5:2]]);
+          item.data[i] = item.data[i] + 32'(counter_low_slack[side][address[5:2]]);
+          item.high[i] = item.data[i] + 32'(counter_slack[side][address[5:2]]);
+        end
+        if (side == SIDE_E && address >= 14'h300 && address < 14'h340 &&
+            counter_slack[SIDE_H][address[5:2]] > 0) begin
+          item.use_range[i] = 1;
+          item.low[i] = item.data[i];
+          item.data[i] = item.data[i] + 32'(counter_low_slack[SIDE_H][address[5:2]]);
+          item.high[i] = item.data[i] + 32'(counter_slack[SIDE_H][address[5:2]]);
+        end
+      end
+      scoreboard.expect_completion(item);
+    end
+  endfunction
+
+  function bit [31:0] merge(bit [31:0] old_value, bit [31:0] data, bit [31:0] enables);
+    return (old_value & ~enables) | (data & enables);
+  endfunction
+
+  function void register_write(int side, bit [13:0] address, bit [31:0] data, bit [31:0] enables);
+    int other = 1 - side;
+    bit [31:0] set_bits;
+    bit [31:0] value;
+    if (enables == 0) return;
+    case (address) inside
+      14'h010: begin
+        set_bits = data & enables & ~doorbell_status[other];
+        if ((data & enables & ~doorbell_mask[other]) != 0)
+          raise(other, VECTOR_SOURCE_DOORBELL, (set_bits & ~doorbell_mask[other]) != 0, 1);
+        doorbell_status[other] |= data & enables;
+        if (doorbell_cycle[other] != cycle) doorbell_set[other] = '0;
+        doorbell_cycle[other] = cycle;
+        doorbell_set[other] |= data & enables;
+      end
+      14'h014: begin
+        // A bit rung in the same cycle stays set
+        value = data & enables;
+        if (doorbell_cycle[side] == cycle) value &= ~doorbell_set[side];
+        doorbell_status[side] &= ~value;
+      end
+      14'h018: begin
+        value = merge(doorbell_mask[side], data, enables);
+        if ((doorbell_mask[side] & ~value & doorbell_status[side]) != 0)
+          raise(side, VECTOR_SOURCE_DOORBELL, 1, 0);
+        doorbell_mask[side] = value;
+      end
+      [14'h020 : 14'h02C]: begin
+        int index = int'(address[3:2]);
+        message_in[other][index] = merge(message_in[other][index], data, enables);
+        if (!message_mask[other][index])
+          raise(other, VECTOR_SOURCE_MESSAGE, !message_status[other][index], 1);
+        message_status[other][index] = 1;
+        if (message_cycle[other] != cycle) message_set[other] = '0;
+        message_cycle[other] = cycle;
+        message_set[other][index] = 1;
+      end
+      14'h040: begin
+        value = {28'h0, data[3:0] & enables[3:0]};
+        if (message_cycle[side] == cycle) value[3:0] &= ~message_set[side];
+        message_status[side] &= ~value[3:0];
+      end
+      14'h044: begin
+        value = merge({28'h0, message_mask[side]}, data, enables);
+        if ((message_mask[side] & ~value[3:0] & message_status[side]) != 0)
+          raise(side, VECTOR_SOURCE_MESSAGE, 1, 0);
+        message_mask[side] = value[3:0];
+      end
+      14'h054: begin
+        link_event[side] &= ~(data[1:0] & enables[1:0]);
+        if (data[1:0] == 2'b11 && enables[0]) link_event_unknown[side] = 0;
+      end
+      14'h058: begin
+        value = merge({30'h0, link_event_mask[side]}, data, enables);
+        if ((link_event_mask[side] & ~value[1:0] & link_event[side]) != 0)
+          raise(side, VECTOR_SOURCE_LINK, 1, 0);
+        if (link_event_unknown[side] && (link_event_mask[side] & ~value[1:0]) != 0)
+          raise(side, VECTOR_SOURCE_LINK, 0, 0);
+        link_event_mask[side] = value[1:0];
+      end
+      [14'h060 : 14'h06C]: begin
+        value = merge({27'h0, vector[side][address[3:2]]}, data, enables);
+        vector[side][address[3:2]] = value[4:0];
+      end
+      14'h070: begin
+        if (data[31] && enables[31]) begin
+          first_error_valid[side]   = 0;
+          first_error_unknown[side] = 0;
+        end
+      end
+      14'h074: begin
+        if (enables[0]) begin
+          if (error_mask[side] && !data[0] && first_error_valid[side])
+            raise(side, VECTOR_SOURCE_ERROR, 1, 0);
+          if (error_mask[side] && !data[0] && first_error_unknown[side])
+            raise(side, VECTOR_SOURCE_ERROR, 0, 0);
+          error_mask[side] = data[0];
+        end
+      end
+      [14'h100 : 14'h13C]: begin
+        // Side E wins a write in the same cycle
+        int index = int'(address[5:2]);
+        if (!(side == SIDE_H && scratchpad_cycle[index] == cycle && scratchpad_side[index] == SIDE_E))
+          scratchpad[index] = merge(scratchpad[index], data, enables);
+        scratchpad_cycle[index] = cycle;
+        scratchpad_side[index]  = side;
+      end
+      [14'h200 : 14'h23C]: begin
+        counter[side][address[5:2]] = '0;
+        counter_slack[side][address[5:2]] = 0;
+        counter_low_slack[side][address[5:2]] = 0;
+      end
+      default: if (side == SIDE_E) control_write(address, data, enables);
+    endcase
+  endfunction
+
+  // Enclave-only controls
+  function void control_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
+    int block;
+    bit [31:0] value;
+    if (address >= 14'h400 && address < 14'h600) begin
+      block = (address >= 14'h500) ? SIDE_H : SIDE_E;
+      case (address[7:0])
+        8'h00, 8'h10: begin
+          int w = int'(address[4]);
+          value =
+              merge({18'h0, direct_size[block][w], 7'h0, direct_enable[block][w]}, data, enables);
+          direct_enable[block][w] = value[0];
+          direct_size[block][w] = value[13:8];
+        end
+        8'h08, 8'h18: begin
+          int w = int'(address[4]);
+          direct_base[block][w][31:0] = merge(direct_base[block][w][31:0], data, enables);
+        end
+        8'h0C, 8'h1C: begin
+          int w = int'(address[4]);
+          direct_base[block][w][63:32] = merge(direct_base[block][w][63:32], data, enables);
+        end
+        8'h20: begin
+          value = merge({18'h0, lut_size[block], 7'h0, lut_enable[block]}, data, enables);
+          lut_enable[block] = value[0];
+          lut_size[block] = value[13:8];
+        end
+        8'h24: begin
+          value = merge({31'h0, requester_check[block]}, data, enables);
+          requester_check[block] = value[0];
+        end
+        8'h28: if (block == SIDE_E) metadata_base[31:0] = merge(metadata_base[31:0], data, enables);
+        8'h2C:
+        if (block == SIDE_E) metadata_base[63:32] = merge(metadata_base[63:32], data, enables);
+        8'h30: begin
+          if (block == SIDE_E) begin
+            value = merge({18'h0, metadata_size, 8'h0}, data, enables);
+            metadata_size = value[13:8];
+          end
+        end
+        default: ;
+      endcase
+    end else if (address == 14'h600) begin
+      value = merge({22'h0, time_base}, data, enables);
+      time_base = value[9:0];
+    end else if (address == 14'h604) begin
+      value = merge({16'h0, cpl_timeout}, data, enables);
+      cpl_timeout = value[15:0];
+      if (cpl_timeout < 50) cpl_timeout = 50;
+      if (cpl_timeout > 50000) cpl_timeout = 50000;
+    end else if (address >= 14'h1000 && address < 14'h1800) begin
+      int n = int'(address[9:4]);
+      block = (address >= 14'h1400) ? SIDE_H : SIDE_E;
+      case (address[3:2])
+        2'd0: begin
+          value = merge({20'h0, segment_ctrl[block][n]}, data, enables);
+          segment_ctrl[block][n] = value[11:0] & 12'hF0F;
+        end
+        2'd1: begin
+          value = merge({segment_low_held[block][n], 12'h0}, data, enables);
+          segment_low_held[block][n] = value[31:12];
+        end
+        2'd2: begin
+          value = merge(segment_base[block][n][63:32], data, enables);
+          segment_base[block][n] = {value, segment_low_held[block][n]};
+        end
+        default: ;
+      endcase
+    end else if (address >= 14'h1800 && address < 14'h1900) begin
+      int n = int'(address[6:2]);
+      block = (address >= 14'h1880) ? SIDE_H : SIDE_E;
+      value = merge({13'h0, requester[block][n]}, data, enables);
+      requester[block][n] = value[18:0];
+    end
+  endfunction
+
+  function bit [31:0] register_read(int side, bit [13:0] address, output bit [31:0] care);
+    int other = 1 - side;
+    care = '1;
+    case (address) inside
+      14'h000: return 32'h4756_4E42;
+      14'h004: return {7'h0, 1'(side), 8'(NUM_HOLD_BUFFERS), 8'(NUM_TAGS), 8'(NUM_CONTEXTS)};
+      14'h010, [14'h020 : 14'h02C]: begin
+        care = '0;
+        return '0;
+      end
+      14'h014: return doorbell_status[side];
+      14'h018: return doorbell_mask[side];
+      [14'h030 : 14'h03C]: return message_in[side][address[3:2]];
+      14'h040: return {28'h0, message_status[side]};
+      14'h044: return {28'h0, message_mask[side]};
+      14'h050: return {31'h0, cfg[other].link_up};
+      14'h054: begin
+        // Whether the link that was up at reset counts as an event is left open
+        if (link_event_unknown[side]) care = 32'hFFFF_FFFC;
+        return {30'h0, link_event[side]};
+      end
+      14'h058: return {30'h0, link_event_mask[side]};
+      [14'h060 : 14'h06C]: return {27'h0, vector[side][address[3:2]]};
+      14'h070: begin
+        // The event number of an empty log is left open
+        if (first_error_unknown[side]) care = '0;
+        else if (!first_error_valid[side]) care = 32'hFFFF_FFF0;
+        return {first_error_valid[side], 27'h0, first_error_cause[side]};
+      end
+      14'h074: return {31'h0, error_mask[side]};
+      [14'h080 : 14'h08C]: begin
+        if (first_error_unknown[side] || !first_error_valid[side]) care = '0;
+        return first_error_header[side][32*address[3:2]+:32];
+      end
+      [14'h100 : 14'h13C]: return scratchpad[address[5:2]];
+      [14'h200 : 14'h23C]: return counter[side][address[5:2]];
+      default: return control_read(side, address, care);
+    endcase
+  endfunction
+
+  function bit [31:0] control_read(int side, bit [13:0] address, inout bit [31:0] care);
+    int block;
+    if (address >= 14'h640 && address < 14'h800) begin
+      care = '0;
+      return '0;
+    end
+    if (side == SIDE_E && address >= 14'h300 && address < 14'h340)
+      return counter[SIDE_H][address[5:2]];
+    if (address >= 14'h400 && address < 14'h600) begin
+      block = (address >= 14'h500) ? SIDE_H : SIDE_E;
+      if (side == SIDE_H && block == SIDE_E) return '0;
+      case (address[7:0])
+        8'h00, 8'h10:
+        return {18'h0, direct_size[block][address[4]], 7'h0, direct_enable[block][address[4]]};
+        8'h08, 8'h18: return direct_base[block][address[4]][31:0];
+        8'h0C, 8'h1C: return direct_base[block][address[4]][63:32];
+        8'h20: return {18'h0, lut_size[block], 7'h0, lut_enable[block]};
+        8'h24: return {31'h0, requester_check[block]};
+        8'h28: return (block == SIDE_E) ? metadata_base[31:0] : 32'h0;
+        8'h2C: return (block == SIDE_E) ? metadata_base[63:32] : 32'h0;
+        8'h30: return (block == SIDE_E) ? {18'h0, metadata_size, 8'h0} : 32'h0;
+        default: return '0;
+      endcase
+    end
+    if (side == SIDE_E && address == 14'h600) return {22'h0, time_base};
+    if (side == SIDE_E && address == 14'h604) return {16'h0, cpl_timeout};
+    if (address >= 14'h1000 && address < 14'h1800) begin
+      int n = int'(address[9:4]);
+      block = (address >= 14'h1400) ? SIDE_H : SIDE_E;
+      if (side == SIDE_H && block == SIDE_E) return '0;
+      case (address[3:2])
+        2'd0: return {20'h0, segment_ctrl[block][n]};
+        2'd1: return {segment_base[block][n][31:12], 12'h0};
+        2'd2: return segment_base[block][n][63:32];
+        default: return '0;
+      endcase
+    end
+    if (address >= 14'h1800 && address < 14'h1900) begin
+      block = (address >= 14'h1880) ? SIDE_H : SIDE_E;
+      if (side == SIDE_H && block == SIDE_E) return '0;
+      return {13'h0, requester[block][address[6:2]]};
+    end
+    return '0;
+  endfunction
+
+  // Link change of one controller
+  function void link_change(int side, bit up);
+    int other = 1 - side;
+    if (up == link_seen[side]) return;
+    link_seen[side] = up;
+    link_change_cycle[side] = cycle;
+    link_event[other] |= up ? 2'b10 : 2'b01;
+    if (!link_event_mask[other][up?1 : 0]) raise(other, VECTOR_SOURCE_LINK, 1, 0);
+    if (!up) begin
+      // Traffic toward the lost side may or may not have left
+      scoreboard.relax_side(side);
+      scoreboard.abort_reads(side);
+      // Tags toward the lost side are answered by the bridge and free again
+      scoreboard.subs[side].delete();
+      for (int i = 0; i < scoreboard.reads[side].size(); i++)
+      scoreboard.reads[side][i].optional = 0;
+      for (int i = 0; i < scoreboard.reads[other].size(); i++)
+      scoreboard.reads[other][i].optional = 1;
+      counter_slack[other][EVENT_LINK_DOWN_DROP] += 64;
+      counter_slack[other][EVENT_CPL_TIMEOUT] += 32;
+      log_unknown(other);
+    end
+  endfunction
+endclass

@@ -1,0 +1,11 @@
+// Top-level testbench classes
+
+package gva_tb_pkg;
+  import gva_pkg::*;
+
+  `include "gva_tb_tlp.svh"
+  `include "gva_tb_scoreboard.svh"
+  `include "gva_tb_side_cfg.svh"
+  `include "gva_tb_model.svh"
+  `include "gva_tb_env.svh"
+endpackage

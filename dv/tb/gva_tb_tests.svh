@@ -1,0 +1,881 @@
+// Directed and random tests
+
+task automatic progress(string text);
+  $display("[%0t] %s: %s (%0d checks passed, %0d failed)", $time, test_name, text,
+           env.scoreboard.passed, env.scoreboard.failed);
+endtask
+
+// Identity registers on both sides
+task automatic test_smoke();
+  for (int s = 0; s < 2; s++) begin
+    reg_read(s, 14'h000);
+    reg_read(s, 14'h004);
+  end
+  wait_idle();
+  setup_windows(0);
+  write_dw(SIDE_E, 1, window_address(1, 64'h100), 4, 4'hF, 4'hF);
+  write_dw(SIDE_H, 1, window_address(1, 64'h200), 4, 4'hF, 4'hF);
+  read_dw(SIDE_E, 1, window_address(1, 64'h100), 4, 4'hF, 4'hF);
+  read_dw(SIDE_H, 1, window_address(1, 64'h200), 4, 4'hF, 4'hF);
+  wait_idle();
+endtask
+
+// Writes of every size through every window type, both directions
+task automatic test_plain_writes();
+  setup_windows();
+  set_noise(20, 70, 80);
+  for (int s = 0; s < 2; s++) begin
+    int bars[3] = '{1, 2, 4};
+    foreach (bars[b]) begin
+      progress($sformatf("side %0d writes through BAR %0d", s, bars[b]));
+      for (int i = 0; i < 40; i++) random_access(s, 1, bars[b], env.cfg[s].mps_bytes());
+      wait_idle();
+    end
+  end
+  progress("both directions at once");
+  for (int i = 0; i < 200; i++) random_access(i % 2, 1, random_bar(), 256);
+  wait_idle();
+endtask
+
+// Translation at the first and last DW of windows and segments
+task automatic test_xlate_edges();
+  setup_windows();
+  for (int s = 0; s < 2; s++) begin
+    progress($sformatf("side %0d window edges", s));
+    for (int bar = 1; bar <= 2; bar++) begin
+      bit [63:0] last = (64'h1 << window_log2(bar)) - 4;
+      write_dw(s, bar, window_address(bar, 0), 1, 4'hF, 4'h0);
+      write_dw(s, bar, window_address(bar, last), 1, 4'hF, 4'h0);
+      write_dw(s, bar, window_address(bar, last - 60), 16, 4'hF, 4'hF);
+      read_dw(s, bar, window_address(bar, 0), 1, 4'hF, 4'h0);
+      read_dw(s, bar, window_address(bar, last), 1, 4'hF, 4'h0);
+      // Address bits above the window must be ignored
+      write_dw(s, bar, window_address(bar, 64'h40) | (64'h1 << (window_log2(bar) + 1)), 2, 4'hF,
+               4'hF);
+    end
+    progress($sformatf("side %0d segment edges", s));
+    for (int n = 0; n < 48; n += 7) begin
+      bit [63:0] last = (64'h1 << SEGMENT_LOG2) - 4;
+      write_dw(s, 4, segment_address(n, 0), 1, 4'hF, 4'h0);
+      write_dw(s, 4, segment_address(n, last), 1, 4'hF, 4'h0);
+      write_dw(s, 4, segment_address(n, last - 124), 32, 4'hF, 4'hF);
+      read_dw(s, 4, segment_address(n, last - 12), 4, 4'hF, 4'hF);
+      read_dw(s, 4, segment_address(n, 0), 2, 4'hE, 4'h7);
+    end
+    wait_idle();
+  end
+endtask
+
+// Requester-ID table on side H
+task automatic test_requester_filter();
+  bit [15:0] ids[4] = '{16'h0200, 16'h0201, 16'h0202, 16'h0203};
+  setup_windows();
+  set_requester(SIDE_H, 0, ids[0], 1, 1, 0);
+  set_requester(SIDE_H, 5, ids[1], 1, 0, 1);
+  set_requester(SIDE_H, 7, ids[2], 0, 1, 1);
+  set_requester(SIDE_H, 31, ids[3], 1, 1, 1);
+  reg_write(SIDE_E, 14'h524, 32'h1);
+  reg_read(SIDE_E, 14'h524);
+  wait_idle();
+  for (int i = 0; i < 4; i++) begin
+    progress($sformatf("requester %04h", ids[i]));
+    foreach (ids[k]) begin
+      gva_tb_tlp tlp;
+      int bar = (k % 2 == 0) ? 1 : 4;
+      bit [63:0] address = (bar == 1) ? window_address(
+          1, 64'h3000 + 64'(k * 64)
+      ) : segment_address(
+          k, 64'h80
+      );
+      tlp = new_request(SIDE_H, FMT_TYPE_MWR32, bar, address, 2, 4'hF, 4'hF);
+      tlp.requester_id = ids[i];
+      fill(tlp, 2);
+      send(SIDE_H, tlp);
+      tlp = new_request(SIDE_H, FMT_TYPE_MRD32, bar, address, 2, 4'hF, 4'hF);
+      tlp.requester_id = ids[i];
+      send(SIDE_H, tlp);
+    end
+    // Register reads are never filtered
+    begin
+      gva_tb_tlp tlp = new_request(SIDE_H, FMT_TYPE_MRD32, 0, BAR0_BASE[SIDE_H], 1, 4'hF, 4'h0);
+      tlp.requester_id = ids[i];
+      send(SIDE_H, tlp);
+    end
+    wait_idle();
+  end
+  reg_write(SIDE_E, 14'h1880 + 14'd20, {13'h0, 3'b111, 16'h0202});
+  reg_read(SIDE_E, 14'h000);
+  wait_idle();
+  progress("entry added");
+  begin
+    gva_tb_tlp tlp = new_request(
+        SIDE_H, FMT_TYPE_MRD32, 1, window_address(1, 64'h10), 1, 4'hF, 4'h0
+    );
+    tlp.requester_id = 16'h0202;
+    send(SIDE_H, tlp);
+  end
+  for (int e = 0; e < 4; e++) reg_read(SIDE_H, 14'h200 + 14'(4 * e));
+  reg_read(SIDE_E, 14'h30C);
+  wait_idle();
+endtask
+
+// Every malformed and unsupported case, with its counter and log
+task automatic refused_case(int side, gva_tb_tlp tlp);
+  reg_write(side, 14'h070, 32'h8000_0000);
+  send(side, tlp);
+  wait_idle();
+  reg_read(side, 14'h070);
+  reg_read(side, 14'h080, 2);
+  reg_read(side, 14'h088, 2);
+endtask
+
+task automatic test_malformed();
+  gva_tb_tlp tlp;
+  setup_windows();
+  for (int s = 0; s < 2; s++) begin
+    set_sizes(s, SIZE_256, SIZE_512);
+    progress($sformatf("side %0d malformed", s));
+
+    // Payload a beat shorter or longer than the length
+    tlp = new_request(s, FMT_TYPE_MWR32, 1, window_address(1, 64'h1000), 8, 4'hF, 4'hF);
+    fill(tlp, 4);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MWR32, 1, window_address(1, 64'h1100), 2, 4'hF, 4'hF);
+    fill(tlp, 6);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MWR32, 1, window_address(1, 64'h1200), 64, 4'hF, 4'hF);
+    fill(tlp, 60);
+    refused_case(s, tlp);
+
+    // Over max payload and max read request
+    tlp = new_request(s, FMT_TYPE_MWR32, 1, window_address(1, 64'h2000), 65, 4'hF, 4'hF);
+    fill(tlp, 65);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 1, window_address(1, 64'h2000), 129, 4'hF, 4'hF);
+    refused_case(s, tlp);
+
+    // 4 KiB crossing
+    tlp = new_request(s, FMT_TYPE_MWR32, 2, window_address(2, 64'h2FF8), 4, 4'hF, 4'hF);
+    fill(tlp, 4);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 2, window_address(2, 64'h2FFC), 2, 4'hF, 4'hF);
+    refused_case(s, tlp);
+
+    // Byte enable rules
+    tlp = new_request(s, FMT_TYPE_MWR32, 1, window_address(1, 64'h3000), 1, 4'hF, 4'h1);
+    fill(tlp, 1);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MWR32, 1, window_address(1, 64'h3000), 2, 4'h0, 4'hF);
+    fill(tlp, 2);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 1, window_address(1, 64'h3000), 3, 4'hF, 4'h0);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 1, window_address(1, 64'h3000), 1, 4'h3, 4'h8);
+    refused_case(s, tlp);
+
+    // Reserved encoding without data
+    tlp = new_request(s, 8'h06, 1, window_address(1, 64'h3000), 1, 4'hF, 4'h0);
+    refused_case(s, tlp);
+    wait_idle();
+
+    progress($sformatf("side %0d unsupported types", s));
+    tlp = new_request(s, 8'h30, 1, 64'h0, 1, 4'h0, 4'h0);
+    tlp.length = 0;
+    refused_case(s, tlp);
+    tlp = new_request(s, 8'h70, 1, 64'h0, 1, 4'h0, 4'h0);
+    fill(tlp, 1);
+    refused_case(s, tlp);
+    for (int k = 0; k < 4; k++) begin
+      bit [7:0] types[4] = '{8'h01, 8'h02, 8'h04, 8'h05};
+      tlp = new_request(s, types[k], 1, window_address(1, 64'h3000), 1, 4'hF, 4'h0);
+      refused_case(s, tlp);
+    end
+    for (int k = 0; k < 3; k++) begin
+      bit [7:0] types[3] = '{8'h42, 8'h44, 8'h4C};
+      tlp = new_request(s, types[k], 1, window_address(1, 64'h3000), 1, 4'hF, 4'h0);
+      tlp.tag = 8'(next_tag[s]++);
+      fill(tlp, 1);
+      refused_case(s, tlp);
+    end
+
+    // Locked and unmatched completions
+    tlp = new();
+    tlp.fmt_type = FMT_TYPE_CPLLK;
+    tlp.requester_id = env.cfg[s].bdf;
+    tlp.tag = 8'h03;
+    tlp.byte_count = 12'd4;
+    refused_case(s, tlp);
+    tlp = new();
+    tlp.fmt_type = FMT_TYPE_CPLD;
+    tlp.requester_id = env.cfg[s].bdf;
+    tlp.tag = 8'h1F;
+    tlp.length = 1;
+    tlp.byte_count = 12'd4;
+    fill(tlp, 1);
+    refused_case(s, tlp);
+    wait_idle();
+
+    progress($sformatf("side %0d refused windows", s));
+    tlp = new_request(s, FMT_TYPE_MWR32, 0, BAR0_BASE[s] | 64'h100, 3, 4'hF, 4'hF);
+    fill(tlp, 3);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 0, BAR0_BASE[s] | 64'h100, 4, 4'hF, 4'hF);
+    refused_case(s, tlp);
+    for (int k = 0; k < 4; k++) begin
+      int bars[4] = '{3, 5, 6, 7};
+      tlp = new_request(s, FMT_TYPE_MWR32, bars[k], window_address(bars[k], 64'h40), 1, 4'hF, 4'h0);
+      fill(tlp, 1);
+      refused_case(s, tlp);
+      tlp = new_request(s, FMT_TYPE_MRD32, bars[k], window_address(bars[k], 64'h40), 1, 4'hF, 4'h0);
+      refused_case(s, tlp);
+    end
+
+    // Upper half of the LUT window
+    tlp = new_request(s, FMT_TYPE_MRD32, 4, BAR_BASE[4] | (64'h1 << (LUT_LOG2 - 1)), 1, 4'hF, 4'h0);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MWR32, 4, BAR_BASE[4] | (64'h1 << (LUT_LOG2 - 1)) | 64'h100, 8,
+                      4'hF, 4'hF);
+    fill(tlp, 8);
+    refused_case(s, tlp);
+
+    // Segment valid, read and write enables, and sealed
+    tlp =
+        new_request(s, FMT_TYPE_MWR32, 4, segment_address(SEGMENT_INVALID, 64'h40), 1, 4'hF, 4'h0);
+    fill(tlp, 1);
+    refused_case(s, tlp);
+    tlp =
+        new_request(s, FMT_TYPE_MRD32, 4, segment_address(SEGMENT_INVALID, 64'h40), 1, 4'hF, 4'h0);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 4, segment_address(SEGMENT_WRITE_ONLY, 64'h40), 1, 4'hF,
+                      4'h0);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MWR32, 4, segment_address(SEGMENT_READ_ONLY, 64'h40), 1, 4'hF,
+                      4'h0);
+    fill(tlp, 1);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MWR32, 4, segment_address(SEGMENT_SEALED, 64'h0), 64, 4'hF, 4'hF);
+    fill(tlp, 64);
+    refused_case(s, tlp);
+    tlp =
+        new_request(s, FMT_TYPE_MWR32, 4, segment_address(SEGMENT_SEALED, 64'h100), 4, 4'hF, 4'hF);
+    tlp.ep = 1;
+    fill(tlp, 4);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 4, segment_address(SEGMENT_SEALED, 64'h0), 64, 4'hF, 4'hF);
+    refused_case(s, tlp);
+
+    // Disabled window
+    reg_write(SIDE_E, 14'h410 + 14'(s * 'h100), 32'(DIRECT1_LOG2) << 8);
+    tlp = new_request(s, FMT_TYPE_MWR32, 2, window_address(2, 64'h40), 1, 4'hF, 4'h0);
+    fill(tlp, 1);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 2, window_address(2, 64'h40), 1, 4'hF, 4'h0);
+    refused_case(s, tlp);
+    wait_idle();
+
+    // Bus master enable of the other controller
+    progress($sformatf("side %0d with the other side's bus master enable clear", s));
+    env.cfg[1-s].bus_master_enable = 0;
+    wait_cycles(4);
+    tlp = new_request(s, FMT_TYPE_MWR32, 1, window_address(1, 64'h40), 1, 4'hF, 4'h0);
+    fill(tlp, 1);
+    refused_case(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 1, window_address(1, 64'h40), 1, 4'hF, 4'h0);
+    refused_case(s, tlp);
+    wait_idle();
+    env.cfg[1-s].bus_master_enable = 1;
+    wait_cycles(4);
+
+    // Counters of this side, and of side H from side E
+    for (int e = 0; e < 16; e++) reg_read(s, 14'h200 + 14'(4 * e));
+    wait_idle();
+  end
+  for (int e = 0; e < 16; e++) reg_read(SIDE_E, 14'h300 + 14'(4 * e));
+  wait_idle();
+endtask
+
+// Poisoned writes pass plain windows with EP set
+task automatic test_poisoned();
+  setup_windows();
+  for (int i = 0; i < 60; i++) begin
+    gva_tb_tlp tlp;
+    int side = i % 2;
+    int bar = random_bar();
+    bit [63:0] address = (bar == 4) ? segment_address(
+        i % 40, 64'(i * 64)
+    ) : window_address(
+        bar, 64'(i * 256)
+    );
+    tlp = new_request(side, FMT_TYPE_MWR32, bar, address, 1 + i % 32, 4'hF,
+                      (i % 32 == 0) ? 4'h0 : 4'hF);
+    tlp.ep = (i % 3 != 0);
+    fill(tlp, 1 + i % 32);
+    send(side, tlp);
+  end
+  wait_idle();
+  for (int s = 0; s < 2; s++) for (int e = 0; e < 8; e++) reg_read(s, 14'h200 + 14'(4 * e));
+  wait_idle();
+endtask
+
+// Splits at max payload sizes 128, 256 and 512
+task automatic test_mps_split();
+  size_code_e sizes[3] = '{SIZE_128, SIZE_256, SIZE_512};
+  setup_windows();
+  set_noise(10, 80, 100);
+  foreach (sizes[a]) begin
+    foreach (sizes[b]) begin
+      set_sizes(SIDE_E, sizes[a], SIZE_512);
+      set_sizes(SIDE_H, sizes[b], SIZE_512);
+      progress($sformatf(
+               "max payload E %0d H %0d", env.cfg[SIDE_E].mps_bytes(), env.cfg[SIDE_H].mps_bytes()
+               ));
+      for (int s = 0; s < 2; s++) begin
+        int mps = env.cfg[s].mps_bytes();
+        // Full-size writes at several alignments
+        for (int k = 0; k < 7; k++) begin
+          int alignments[7] = '{0, 4, 60, 64, 124, 252, 508};
+          if (alignments[k] + mps <= 4096) begin
+            access_bytes(s, 1, 1, window_address(1, 64'h8000 + 64'(alignments[k])), mps);
+            access_bytes(s, 1, 2, window_address(2, 64'h1_0000 + 64'(alignments[k]) + 64'(a * 4096)
+                         ), mps - 3);
+            access_bytes(s, 1, 4, segment_address(a * 3 + b, 64'(alignments[k]) + 64'h1), mps - 1);
+          end
+        end
+        for (int i = 0; i < 10; i++) random_access(s, 1, random_bar(), mps);
+      end
+      wait_idle();
+    end
+  end
+endtask
+
+// Forwarded reads of 1 byte to 4 KiB at several alignments and read request sizes
+task automatic test_reads();
+  size_code_e read_sizes[6] = '{SIZE_128, SIZE_256, SIZE_512, SIZE_1024, SIZE_2048, SIZE_4096};
+  size_code_e payloads[3] = '{SIZE_128, SIZE_256, SIZE_512};
+  int lengths[10] = '{1, 3, 4, 60, 64, 100, 256, 257, 1000, 4096};
+  int alignments[4] = '{0, 1, 4, 60};
+  setup_windows();
+  set_noise(10, 80, 100);
+  foreach (read_sizes[m]) begin
+    for (int s = 0; s < 2; s++) begin
+      set_sizes(s, payloads[(m+s)%3], SIZE_4096);
+      set_sizes(1 - s, payloads[m%3], read_sizes[m]);
+      env.cfg[1-s].rcb = (m % 2 == 0) ? 64 : 128;
+      progress($sformatf(
+               "side %0d reads, egress max read request %0d, requester max payload %0d",
+               s,
+               env.cfg[1-s].mrrs_bytes(),
+               env.cfg[s].mps_bytes()
+               ));
+      foreach (lengths[l]) begin
+        foreach (alignments[a]) begin
+          int bytes = lengths[l];
+          int start = alignments[a];
+          if (start + bytes > 4096) start = 0;
+          access_bytes(s, 0, (l % 2 == 0) ? 1 : 2, window_address(
+                       (l % 2 == 0) ? 1 : 2, 64'((l * 4 + a) * 4096 + start)), bytes);
+        end
+      end
+      access_bytes(s, 0, 4, segment_address(3, 64'h0), 4096);
+      access_bytes(s, 0, 4, segment_address(4, 64'h7F1), 1000);
+      wait_idle(60000);
+    end
+  end
+endtask
+
+// Register services from both sides
+task automatic test_registers();
+  setup_windows();
+  set_noise(10, 80, 60);
+
+  progress("identity and scratchpads");
+  for (int s = 0; s < 2; s++) begin
+    reg_read(s, 14'h000);
+    reg_read(s, 14'h004);
+  end
+  wait_idle();
+  for (int i = 0; i < 16; i++) reg_write(i % 2, 14'h100 + 14'(4 * i), 32'h1111_0000 * i + 32'(i));
+  reg_write(SIDE_H, 14'h104, 32'hAABB_CCDD, 4'b0101);
+  reg_write2(SIDE_E, 14'h110, 32'h0102_0304, 32'h0506_0708);
+  for (int i = 0; i < 16; i++) reg_read(1 - i % 2, 14'h100 + 14'(4 * i));
+  reg_read(SIDE_H, 14'h110, 2);
+  reg_read(SIDE_E, 14'h104, 1, 4'b0110);
+  wait_idle();
+
+  progress("doorbells");
+  for (int s = 0; s < 2; s++) begin
+    reg_write(1 - s, 14'h060, 32'(7 + s));
+    reg_write(1 - s, 14'h018, 32'hFFFF_00F0);
+    reg_read(1 - s, 14'h018);
+    wait_idle();
+    reg_write(s, 14'h010, 32'h0000_0015);
+    reg_read(s, 14'h010);
+    wait_idle();
+    reg_read(1 - s, 14'h014);
+    reg_write(1 - s, 14'h014, 32'h0000_0001);
+    reg_read(1 - s, 14'h014);
+    reg_write(s, 14'h010, 32'h0001_0000);
+    reg_read(1 - s, 14'h014);
+    wait_idle();
+    reg_write(1 - s, 14'h018, 32'h0000_0000);
+    reg_read(1 - s, 14'h014);
+    wait_idle();
+  end
+
+  progress("messages");
+  for (int s = 0; s < 2; s++) begin
+    reg_write(1 - s, 14'h064, 32'd12);
+    reg_write(1 - s, 14'h044, 32'h0000_0002);
+    for (int i = 0; i < 4; i++) reg_write(s, 14'h020 + 14'(4 * i), 32'hC0DE_0000 + 32'(i + 16 * s));
+    reg_write(s, 14'h024, 32'h0000_BEEF, 4'b0011);
+    wait_idle();
+    for (int i = 0; i < 4; i++) reg_read(1 - s, 14'h030 + 14'(4 * i));
+    reg_read(1 - s, 14'h040);
+    wait_idle();
+    reg_write(1 - s, 14'h040, 32'h0000_0005);
+    reg_read(1 - s, 14'h040);
+    reg_write(1 - s, 14'h044, 32'h0000_0000);
+    wait_idle();
+  end
+
+  progress("counters, first error and the error interrupt");
+  for (int s = 0; s < 2; s++) begin
+    gva_tb_tlp tlp;
+    reg_write(s, 14'h06C, 32'd20 + 32'(s));
+    reg_write(s, 14'h074, 32'h0);
+    reg_write(s, 14'h070, 32'h8000_0000);
+    tlp = new_request(s, FMT_TYPE_MWR32, 3, window_address(3, 64'h80), 1, 4'hF, 4'h0);
+    fill(tlp, 1);
+    send(s, tlp);
+    tlp = new_request(s, FMT_TYPE_MRD32, 6, window_address(6, 64'h80), 1, 4'hF, 4'h0);
+    send(s, tlp);
+    reg_read(s, 14'h070);
+    for (int i = 0; i < 4; i++) reg_read(s, 14'h080 + 14'(4 * i));
+    reg_read(s, 14'h204);
+    reg_read(s, 14'h208);
+    wait_idle();
+    reg_write(s, 14'h204, 32'h0);
+    reg_write(s, 14'h070, 32'h8000_0000);
+    reg_read(s, 14'h204);
+    reg_read(s, 14'h208);
+    reg_read(s, 14'h070);
+    wait_idle();
+    reg_write(s, 14'h074, 32'h1);
+  end
+
+  progress("host view of the enclave-only controls");
+  reg_write(SIDE_E, 14'h1880 + 14'd8, {13'h0, 3'b101, 16'h0277});
+  for (int i = 0; i < 12; i++) reg_read(SIDE_H, 14'h500 + 14'(4 * i));
+  for (int i = 0; i < 12; i++) reg_read(SIDE_H, 14'h400 + 14'(4 * i));
+  for (int n = 0; n < 64; n += 9) begin
+    reg_read(SIDE_H, 14'h1400 + 14'(16 * n), 2);
+    reg_read(SIDE_H, 14'h1408 + 14'(16 * n), 2);
+    reg_read(SIDE_H, 14'h1000 + 14'(16 * n), 2);
+  end
+  reg_read(SIDE_H, 14'h1888);
+  reg_read(SIDE_H, 14'h1808);
+  reg_read(SIDE_H, 14'h600);
+  reg_read(SIDE_H, 14'h300);
+  reg_read(SIDE_E, 14'h600);
+  reg_read(SIDE_E, 14'h604);
+  wait_idle();
+  progress("host writes to enclave-only controls are ignored");
+  reg_write(SIDE_H, 14'h500, 32'h0);
+  reg_write(SIDE_H, 14'h508, 32'hDEAD_0000);
+  reg_write(SIDE_H, 14'h400, 32'h0);
+  reg_write(SIDE_H, 14'h1400, 32'h0);
+  reg_write(SIDE_H, 14'h1888, 32'h0);
+  reg_write(SIDE_H, 14'h600, 32'h5);
+  reg_write(SIDE_H, 14'h604, 32'h60);
+  reg_read(SIDE_H, 14'h000);
+  wait_idle();
+  reg_read(SIDE_E, 14'h500);
+  reg_read(SIDE_E, 14'h508);
+  reg_read(SIDE_E, 14'h400);
+  reg_read(SIDE_E, 14'h1400);
+  reg_read(SIDE_E, 14'h1888);
+  reg_read(SIDE_E, 14'h600);
+  reg_read(SIDE_E, 14'h604);
+  write_dw(SIDE_H, 1, window_address(1, 64'h500), 2, 4'hF, 4'hF);
+  write_dw(SIDE_H, 4, segment_address(0, 64'h500), 2, 4'hF, 4'hF);
+  reg_write(SIDE_E, 14'h604, 32'd100);
+  reg_write(SIDE_E, 14'h600, 32'd200);
+  reg_read(SIDE_E, 14'h600);
+  reg_read(SIDE_E, 14'h604);
+  wait_idle();
+
+  progress("link status");
+  for (int s = 0; s < 2; s++) reg_read(s, 14'h050);
+  wait_idle();
+endtask
+
+// Accesses that meet in the same cycle
+task automatic test_collisions();
+  setup_windows(0);
+  set_noise(0, 100, 100);
+  for (int round = 0; round < 4; round++) begin
+    progress($sformatf("scratchpad collision %0d", round));
+    wait_idle();
+    reg_write(SIDE_E, 14'h100 + 14'(4 * round), 32'hE000_0000 + 32'(round));
+    reg_write(SIDE_H, 14'h100 + 14'(4 * round), 32'hF000_0000 + 32'(round));
+    wait_idle();
+    reg_read(SIDE_E, 14'h100 + 14'(4 * round));
+    reg_read(SIDE_H, 14'h100 + 14'(4 * round));
+    wait_idle();
+  end
+  progress("doorbell rung and cleared together");
+  reg_write(SIDE_H, 14'h018, 32'h0);
+  wait_idle();
+  reg_write(SIDE_E, 14'h010, 32'h0000_0100);
+  reg_write(SIDE_H, 14'h014, 32'h0000_0100);
+  wait_idle();
+  reg_read(SIDE_H, 14'h014);
+  wait_idle();
+  progress("message arrives while its status is cleared");
+  reg_write(SIDE_E, 14'h020, 32'h1234_5678);
+  reg_write(SIDE_H, 14'h040, 32'h0000_0001);
+  wait_idle();
+  reg_read(SIDE_H, 14'h040);
+  reg_read(SIDE_H, 14'h030);
+  wait_idle();
+endtask
+
+// Credit starvation and backpressure on every stream
+task automatic test_credits();
+  setup_windows();
+  for (int s = 0; s < 2; s++) begin
+    env.cfg[s].own_write_pct = 40;
+    env.cfg[s].window = '{2, 20, 2, 4, 2, 24};
+  end
+  set_noise(20, 40, 30);
+  progress("small credit windows with own consumption");
+  for (int i = 0; i < 120; i++) begin
+    random_access(i % 2, $urandom_range(1), random_bar(), 256);
+  end
+  wait_idle(80000);
+
+  progress("posted credits withheld on H");
+  env.cfg[SIDE_H].withhold[0] = 1;
+  env.cfg[SIDE_H].withhold[1] = 1;
+  for (int i = 0; i < 20; i++) random_access(SIDE_E, 1, 1, 128);
+  wait_cycles(2000);
+  env.cfg[SIDE_H].withhold[0] = 0;
+  env.cfg[SIDE_H].withhold[1] = 0;
+  wait_idle(40000);
+
+  progress("NP credits withheld on H, posted writes pass the stalled reads");
+  env.cfg[SIDE_H].withhold[2] = 1;
+  for (int i = 0; i < 8; i++) random_access(SIDE_E, 0, 1, 64);
+  wait_cycles(200);
+  for (int i = 0; i < 8; i++) random_access(SIDE_E, 1, 2, 64);
+  begin
+    int waited = 0;
+    while (env.scoreboard.posted[SIDE_H].size() > 0 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    env.scoreboard.check(env.scoreboard.posted[SIDE_H].size() == 0,
+                         "posted writes held behind reads without NP credit");
+  end
+  env.cfg[SIDE_H].withhold[2] = 0;
+  wait_idle(40000);
+
+  progress("completion credits withheld on E");
+  env.cfg[SIDE_E].withhold[4] = 1;
+  env.cfg[SIDE_E].withhold[5] = 1;
+  for (int i = 0; i < 8; i++) random_access(SIDE_E, 0, 4, 512);
+  for (int i = 0; i < 4; i++) reg_read(SIDE_E, 14'h100 + 14'(4 * i));
+  wait_cycles(1500);
+  env.cfg[SIDE_E].withhold[4] = 0;
+  env.cfg[SIDE_E].withhold[5] = 0;
+  wait_idle(40000);
+
+  progress("small RX credits and a slow TX");
+  for (int s = 0; s < 2; s++) begin
+    env.cfg[s].ph_advertised  = 2;
+    env.cfg[s].pd_advertised  = 32;
+    env.cfg[s].nph_advertised = 4;
+  end
+  wait_idle();
+  env.reset_credits();
+  set_noise(0, 10, 10);
+  for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
+  wait_idle(200000);
+endtask
+
+// Link down in mid-traffic
+task automatic link_cycle(int lost);
+  int peer = 1 - lost;
+  setup_windows();
+  set_noise(10, 70, 70);
+  reg_write(peer, 14'h058, 32'h0);
+  reg_write(peer, 14'h054, 32'h3);
+  reg_write(peer, 14'h068, 32'd9);
+  wait_idle();
+  progress($sformatf("traffic both ways before side %0d goes down", lost));
+  for (int i = 0; i < 80; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
+  wait_cycles(300);
+  progress($sformatf("side %0d link down", lost));
+  env.cfg[lost].requests.delete();
+  while (env.rx_busy[lost] != 0) @(posedge clk);
+  env.set_link(lost, 0);
+  for (int i = 0; i < 20; i++) random_access(peer, 1, random_bar(), 256);
+  wait_cycles(200);
+  reg_read(peer, 14'h050);
+  reg_read(peer, 14'h054);
+  wait_idle(40000);
+  for (int e = 0; e < 10; e++) reg_read(peer, 14'h200 + 14'(4 * e));
+  wait_idle(40000);
+  progress($sformatf("side %0d link up", lost));
+  env.set_link(lost, 1);
+  wait_cycles(50);
+  reg_read(peer, 14'h050);
+  reg_read(peer, 14'h054);
+  for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
+  wait_idle(40000);
+endtask
+
+task automatic test_link_down_host();
+  link_cycle(SIDE_H);
+endtask
+
+task automatic test_link_down_enclave();
+  link_cycle(SIDE_E);
+endtask
+
+// Reset in mid-traffic and an access in the first cycle after it
+task automatic test_reset_traffic();
+  setup_windows();
+  set_noise(10, 70, 70);
+  for (int round = 0; round < 3; round++) begin
+    progress($sformatf("traffic before reset %0d", round));
+    for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
+    wait_cycles(150 + 97 * round);
+    progress("reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    env.reset();
+    wait_cycles(5);
+    // Offered in the first cycle after reset
+    reg_read(SIDE_E, 14'h000);
+    reg_read(SIDE_H, 14'h004);
+    reg_write(SIDE_E, 14'h100, 32'h5A5A_0000 + 32'(round));
+    reg_write(SIDE_H, 14'h104, 32'hA5A5_0000 + 32'(round));
+    reg_read(SIDE_E, 14'h100);
+    reg_read(SIDE_H, 14'h104);
+    reg_read(SIDE_E, 14'h400);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_idle();
+    setup_windows();
+  end
+  for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
+  wait_idle();
+endtask
+
+// From a random start state, every unprogrammed segment is refused
+task automatic test_random_init();
+  progress("enable both LUT windows with no segment programmed");
+  set_lut(SIDE_E, LUT_LOG2);
+  set_lut(SIDE_H, LUT_LOG2);
+  reg_read(SIDE_E, 14'h000);
+  wait_idle();
+  for (int s = 1; s >= 0; s--) begin
+    progress($sformatf("side %0d touches every segment", s));
+    for (int n = 0; n < 64; n++) begin
+      write_dw(s, 4, segment_address(n, 64'(n * 4)), 1, 4'hF, 4'h0);
+      read_dw(s, 4, segment_address(n, 64'(n * 8)), 1, 4'hF, 4'h0);
+    end
+    wait_idle();
+    for (int e = 0; e < 4; e++) reg_read(s, 14'h200 + 14'(4 * e));
+    for (int n = 0; n < 64; n += 5) reg_read(SIDE_E, 14'h1000 + 14'(s * 'h400) + 14'(16 * n));
+    wait_idle();
+  end
+endtask
+
+// Latency and idle beats of back-to-back 256-byte writes
+task automatic test_perf();
+  int count = 64;
+  int idle;
+  longint latency;
+  longint worst = 0;
+  longint total = 0;
+  longint first_tx;
+  longint last_tx;
+  int rx_start;
+  int tx_start;
+  setup_windows();
+  set_sizes(SIDE_E, SIZE_256, SIZE_512);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  for (int t = 0; t < 6; t++) env.cfg[SIDE_H].infinite[t] = 1;
+  set_noise(0, 100, 100);
+  wait_idle();
+  rx_start = u_ctl_e.rx_sop_cycle.size();
+  tx_start = u_ctl_h.tx_first_beat_cycle.size();
+  progress($sformatf("%0d back-to-back 256-byte writes from E to H", count));
+  for (int i = 0; i < count; i++)
+    write_dw(SIDE_E, 1, window_address(1, 64'h4_0000 + 64'(i * 256)), 64, 4'hF, 4'hF);
+  wait_idle();
+  for (int i = 0; i < count; i++) begin
+    latency = u_ctl_h.tx_first_beat_cycle[tx_start+i] - u_ctl_e.rx_sop_cycle[rx_start+i];
+    total += latency;
+    if (latency > worst) worst = latency;
+  end
+  first_tx = u_ctl_h.tx_first_beat_cycle[tx_start];
+  last_tx = u_ctl_h.tx_eop_cycle[tx_start+count-1];
+  idle = int'(last_tx - first_tx + 1) - count * 17;
+  $display("%s: first beat latency worst %0d cycles, mean %0.1f cycles (target 12)", test_name,
+           worst, real'(total) / count);
+  $display("%s: %0d TX beats in %0d cycles, %0d idle cycles between writes (target 0)", test_name,
+           count * 17, last_tx - first_tx + 1, idle);
+  env.scoreboard.check(worst <= 12, $sformatf("first beat latency %0d over 12 cycles", worst));
+  env.scoreboard.check(idle == 0, $sformatf("%0d idle cycles in back-to-back writes", idle));
+endtask
+
+// Reads after writes and interrupts after writes keep their order
+task automatic test_ordering();
+  setup_windows();
+  set_noise(0, 30, 100);
+  reg_write(SIDE_H, 14'h018, 32'h0);
+  reg_write(SIDE_E, 14'h018, 32'h0);
+  wait_idle();
+  for (int round = 0; round < 10; round++) begin
+    int s = round % 2;
+    bit [63:0] offset = 64'h6_0000 + 64'(round * 512);
+    progress($sformatf("side %0d writes, reads back and rings", s));
+    for (int i = 0; i < 8; i++) access_bytes(s, 1, 1, window_address(1, offset + 64'(i * 64)), 64);
+    access_bytes(s, 0, 1, window_address(1, offset), 512);
+    reg_write(s, 14'h010, 32'(1 << round));
+    wait_cycles(40);
+    reg_read(1 - s, 14'h014);
+    wait_idle();
+  end
+endtask
+
+// Random mix of everything legal
+task automatic test_random();
+  setup_windows();
+  set_noise(25, 60, 50);
+  reg_write(SIDE_H, 14'h018, 32'h0);
+  reg_write(SIDE_E, 14'h018, 32'h0);
+  for (int round = 0; round < 4; round++) begin
+    for (int s = 0; s < 2; s++)
+    set_sizes(s, size_code_e'($urandom_range(2)), size_code_e'($urandom_range(5, 2)));
+    for (int s = 0; s < 2; s++) env.cfg[s].rcb = $urandom_range(1) ? 64 : 128;
+    progress($sformatf("round %0d", round));
+    for (int i = 0; i < 150; i++) begin
+      int side = $urandom_range(1);
+      int pick = $urandom_range(99);
+      if (pick < 50) random_access(side, 1, random_bar(), env.cfg[side].mps_bytes());
+      else if (pick < 80) random_access(side, 0, random_bar(), 512);
+      // Each side keeps to its own scratchpads, because cross-side order is free
+      else if (pick < 88)
+        reg_write(side, 14'h100 + 14'(32 * side + 4 * $urandom_range(7)), $urandom());
+      else if (pick < 96) reg_read(side, 14'h100 + 14'(32 * side + 4 * $urandom_range(7)));
+      else reg_write(side, 14'h010, 32'(1 << $urandom_range(31)));
+    end
+    wait_idle(100000);
+  end
+endtask
+
+// Back-to-back register reads on both sides followed by scratchpad writes from both sides
+task automatic test_register_burst();
+  for (int round = 0; round < 4; round++) begin
+    progress($sformatf("burst %0d", round));
+    for (int s = 0; s < 2; s++) begin
+      reg_read(s, 14'h000);
+      reg_read(s, 14'h000);
+    end
+    for (int i = 0; i < 8; i++) reg_write(i % 2, 14'h100 + 14'(4 * i), 32'(i + 16 * round));
+    for (int i = 0; i < 8; i++) reg_read(i % 2, 14'h100 + 14'(4 * i));
+    wait_idle();
+  end
+endtask
+
+// Completer errors, poisoned completions and completion timeout
+task automatic test_read_errors();
+  setup_windows();
+  set_noise(10, 80, 100);
+  for (int s = 0; s < 2; s++) begin
+    int egress = 1 - s;
+    bit [63:0] base = (s == SIDE_E) ? 64'h0000_0000_4000_0000 : 64'h0000_0000_2000_0000;
+    bit [2:0] statuses[2] = '{3'(CPL_UR), 3'(CPL_CA)};
+    foreach (statuses[k]) begin
+      progress($sformatf("side %0d reads answered with status %0d", s, statuses[k]));
+      env.cfg[egress].error_base   = base + 64'h9_0000;
+      env.cfg[egress].error_limit  = base + 64'hA_0000;
+      env.cfg[egress].error_status = statuses[k];
+      env.cfg[egress].error_poison = 0;
+      env.cfg[egress].error_silent = 0;
+      access_bytes(s, 0, 1, window_address(1, 64'h9_0000), 64);
+      access_bytes(s, 0, 1, window_address(1, 64'h9_0100), 1024);
+      access_bytes(s, 0, 1, window_address(1, 64'h8_0000), 128);
+      wait_idle();
+    end
+    progress($sformatf("side %0d reads with poisoned completions", s));
+    env.cfg[egress].error_status = 3'(CPL_SC);
+    env.cfg[egress].error_poison = 1;
+    access_bytes(s, 0, 1, window_address(1, 64'h9_0200), 256);
+    access_bytes(s, 0, 1, window_address(1, 64'h8_0200), 256);
+    wait_idle();
+    env.cfg[egress].error_poison = 0;
+    env.cfg[egress].error_base   = '1;
+    env.cfg[egress].error_limit  = '0;
+    reg_read(egress, 14'h224);
+    reg_read(s, 14'h21C);
+    wait_idle();
+  end
+
+  // A silent completer ends each read with one Completer Abort after the timeout
+  progress("completion timeout");
+  reg_write(SIDE_E, 14'h600, 32'd2);
+  reg_write(SIDE_E, 14'h604, 32'd50);
+  reg_read(SIDE_E, 14'h604);
+  wait_idle();
+  for (int s = 0; s < 2; s++) begin
+    int egress = 1 - s;
+    bit [63:0] base = (s == SIDE_E) ? 64'h0000_0000_4000_0000 : 64'h0000_0000_2000_0000;
+    env.cfg[egress].error_base = base + 64'hB_0000;
+    env.cfg[egress].error_limit = base + 64'hC_0000;
+    env.cfg[egress].error_silent = 1;
+    env.model.expect_timeouts = 1;
+    access_bytes(s, 0, 1, window_address(1, 64'hB_0000), 512);
+    access_bytes(s, 0, 1, window_address(1, 64'h8_0400), 64);
+    wait_idle();
+    env.cfg[egress].error_silent = 0;
+    env.cfg[egress].error_base = '1;
+    env.cfg[egress].error_limit = '0;
+    env.model.expect_timeouts = 0;
+  end
+  for (int s = 0; s < 2; s++) access_bytes(s, 0, 1, window_address(1, 64'hB_0000), 512);
+  wait_idle();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "register_burst": test_register_burst();
+    "smoke": test_smoke();
+    "plain_writes": test_plain_writes();
+    "xlate_edges": test_xlate_edges();
+    "requester_filter": test_requester_filter();
+    "malformed": test_malformed();
+    "poisoned": test_poisoned();
+    "mps_split": test_mps_split();
+    "reads": test_reads();
+    "registers": test_registers();
+    "collisions": test_collisions();
+    "credits": test_credits();
+    "read_errors": test_read_errors();
+    "link_down_host": test_link_down_host();
+    "link_down_enclave": test_link_down_enclave();
+    "reset_traffic": test_reset_traffic();
+    "random_init": test_random_init();
+    "perf": test_perf();
+    "ordering": test_ordering();
+    "random": test_random();
+    default: begin
+      $display("unknown test %s", name);
+      $fatal(1, "unknown test");
+    end
+  endcase
+endtask

@@ -1,0 +1,15 @@
+-f rtl/gva_bridge.f
+-f rtl/gva_sim_models.f
+dv/sva/gva_cpl_buf_sva.sv
+dv/sva/gva_np_track_sva.sv
+dv/sva/gva_rx_parse_sva.sv
+dv/sva/gva_seal_pass_sva.sv
+dv/sva/gva_svc_sva.sv
+dv/sva/gva_tx_order_sva.sv
+dv/sva/gva_xlate_sva.sv
+dv/sva/gva_tx_order_order_sva.sv
+dv/sva/gva_read_dir_final_sva.sv
++incdir+dv/tb
+dv/tb/gva_tb_pkg.sv
+dv/tb/gva_tb_ctl.sv
+dv/tb/tb_gva_bridge.sv
