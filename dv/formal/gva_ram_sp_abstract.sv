@@ -1,0 +1,41 @@
+// Single-port RAM wrapper for proofs
+
+module gva_ram_sp #(
+    parameter int unsigned WIDTH = 256,
+    parameter int unsigned DEPTH = 64,
+    // The macro choice does not change behaviour, so the proofs ignore it
+    /* verilator lint_off UNUSEDPARAM */
+    parameter string MACRO = "flops",
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              enable,
+    input  logic              write,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] write_data,
+    output logic [ WIDTH-1:0] read_data
+);
+
+  // Return free payload data
+  // Payload stores (one bus beat wide or more) only feed data lanes, which no
+  // proof reads, so their contents are cut to keep the state space small.
+  if (WIDTH >= gva_pkg::DATA_W) begin : gen_payload
+    (* anyseq *) logic [WIDTH-1:0] free_data;
+    assign read_data = free_data;
+  end else begin : gen_exact
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    // Read or write one word
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        if (write) begin
+          memory[addr] <= write_data;
+        end else begin
+          read_data <= memory[addr];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+[options]
+mode prove
+multiclock on
+timeout 1200
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top gva_read_dir_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_ram_sp_abstract.sv gva_read_pkg.sv gva_np_split.sv gva_np_match.sv gva_np_request.sv gva_np_intake.sv gva_np_tags.sv gva_np_track.sv gva_cpl_buf.sv gva_read_dir.sv gva_read_dir_formal.sv
+prep -top gva_read_dir_formal
+
+[files]
+../../rtl/common/gva_pkg.sv
+../../rtl/common/gva_fifo.sv
+../../rtl/common/gva_clock_gate.sv
+gva_ram_1r1w_abstract.sv
+gva_ram_sp_abstract.sv
+../../rtl/np_track/gva_read_pkg.sv
+../../rtl/np_track/gva_np_split.sv
+../../rtl/np_track/gva_np_match.sv
+../../rtl/np_track/gva_np_request.sv
+../../rtl/np_track/gva_np_intake.sv
+../../rtl/np_track/gva_np_tags.sv
+../../rtl/np_track/gva_np_track.sv
+../../rtl/cpl_buf/gva_cpl_buf.sv
+../../rtl/cpl_buf/gva_read_dir.sv
+gva_read_dir_formal.sv

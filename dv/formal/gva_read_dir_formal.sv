@@ -1,0 +1,252 @@
+// Final completion proof harness of the read path
+
+module gva_read_dir_formal
+  import gva_pkg::*;
+(
+    input logic             rxp_npt_valid,
+    input gva_desc_t        rxp_npt_desc,
+    input logic             txo_npt_ready,
+    input logic             rxp_cpl_valid,
+    input gva_beat_t        rxp_cpl_beat,
+    input gva_cpl_desc_t    rxp_cpl_desc,
+    input logic             txo_cpb_ready,
+    input gva_link_status_t requester_status,
+    input gva_link_status_t completer_status,
+    input pnum_t            completer_pnum_next,
+    input logic             svc_npt_tick_us
+);
+
+  localparam int unsigned FormalTags = 4;
+  localparam int unsigned ReadMaxDw = 8;
+
+  typedef enum logic [1:0] {
+    WATCH_IDLE,
+    WATCH_OFFERED,
+    WATCH_TAKEN
+  } watch_e;
+
+  // Clock and reset
+  // The design gates clocks, so the proof runs on the solver step: the clock
+  // toggles every step and every check is made in the low half, where the
+  // values are those that the next rising edge samples.
+  (* gclk *) logic global_clock;
+  logic clk = 1'b0;
+  logic [1:0] reset_steps = '0;
+  logic rst_n;
+  logic sample;
+
+  always_ff @(posedge global_clock) begin
+    clk <= !clk;
+    if (reset_steps != 2'd3) begin
+      reset_steps <= reset_steps + 1'b1;
+    end
+  end
+
+  assign rst_n  = (reset_steps == 2'd3);
+  assign sample = rst_n && !clk;
+
+  // Unit under proof
+  logic           npt_rxp_ready;
+  logic           npt_txo_valid;
+  gva_desc_t      npt_txo_desc;
+  logic           cpl_rxp_ready;
+  logic           cpb_txo_valid;
+  gva_beat_t      cpb_txo_beat;
+  gva_cpl_desc_t  cpb_txo_desc;
+  gva_events_t    npt_requester_events;
+  gva_events_t    npt_completer_events;
+  gva_error_log_t npt_completer_error;
+
+  gva_read_dir #(
+      .NUM_TAGS(FormalTags)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rxp_npt_valid       (rxp_npt_valid),
+      .rxp_npt_desc        (rxp_npt_desc),
+      .npt_rxp_ready       (npt_rxp_ready),
+      .npt_txo_valid       (npt_txo_valid),
+      .npt_txo_desc        (npt_txo_desc),
+      .txo_npt_ready       (txo_npt_ready),
+      .rxp_cpl_valid       (rxp_cpl_valid),
+      .rxp_cpl_beat        (rxp_cpl_beat),
+      .rxp_cpl_desc        (rxp_cpl_desc),
+      .cpl_rxp_ready       (cpl_rxp_ready),
+      .cpb_txo_valid       (cpb_txo_valid),
+      .cpb_txo_beat        (cpb_txo_beat),
+      .cpb_txo_desc        (cpb_txo_desc),
+      .txo_cpb_ready       (txo_cpb_ready),
+      .requester_status    (requester_status),
+      .completer_status    (completer_status),
+      .completer_pnum_next (completer_pnum_next),
+      .svc_npt_tick_us     (svc_npt_tick_us),
+      .svc_npt_timeout_us  (16'd50),
+      .npt_requester_events(npt_requester_events),
+      .npt_completer_events(npt_completer_events),
+      .npt_completer_error (npt_completer_error)
+  );
+
+  // Watched request
+  // One request, picked freely as it is offered, carries tag bit 7 and no
+  // other request does. Because the pick is free, the checks cover every
+  // request.
+  watch_e watch_state_q;
+  logic watch_final_q;
+  logic watch_excused_q;
+  logic request_held_q;
+  gva_desc_t request_desc_q;
+  gva_link_status_t requester_q;
+  gva_link_status_t completer_q;
+  logic cpl_open_q;
+  logic [2:0] cpl_beats_q;
+  logic [2:0] cpl_expected_q;
+
+  // Completion to the requester
+  logic out_fire;
+  logic out_watched;
+  logic out_final;
+  logic [LENGTH_W+2:0] out_room;
+  logic [LENGTH_W+2:0] out_bytes;
+
+  assign out_fire = cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop;
+  assign out_watched = out_fire && cpb_txo_desc.hdr.tag[7];
+  // Byte count zero stands for 4096 bytes
+  assign out_bytes = (cpb_txo_desc.hdr.byte_count == '0) ? (LENGTH_W + 3)'(4096) :
+      (LENGTH_W + 3)'(cpb_txo_desc.hdr.byte_count);
+  assign out_room = (LENGTH_W + 3)'({cpb_txo_desc.hdr.length_dw, 2'b00}) -
+      (LENGTH_W + 3)'(cpb_txo_desc.hdr.lower_addr[1:0]);
+  assign out_final = (cpb_txo_desc.hdr.status != CPL_SC) ||
+      (out_bytes <= out_room);
+
+  // Request shape and completion framing
+  logic [LENGTH_W:0] request_length;
+  logic [LENGTH_W:0] cpl_length;
+  logic [2:0] cpl_beats;
+
+  assign request_length = (LENGTH_W + 1)'(rxp_npt_desc.hdr.length_dw);
+  assign cpl_length = (LENGTH_W + 1)'(rxp_cpl_desc.hdr.length_dw);
+  assign cpl_beats = 3'((4'(rxp_cpl_desc.hdr.lower_addr[3:2]) + 4'(cpl_length) + 4'd3) >> 2);
+
+  // Environment
+  always_comb begin
+    if (!rst_n) begin
+      assume (!rxp_npt_valid);
+      assume (!rxp_cpl_valid);
+    end
+    if (sample) begin
+      // Small plain reads, which still split at 256-byte and 64-byte lines
+      if (rxp_npt_valid) begin
+        assume (rxp_npt_desc.hdr.kind == KIND_MRD);
+        assume (request_length != '0 && request_length <= (LENGTH_W + 1)'(ReadMaxDw));
+        assume ((LENGTH_W + 2)'(rxp_npt_desc.hdr.address[11:2]) + (LENGTH_W + 2)'(request_length) <=
+            (LENGTH_W + 2)'(1024));
+        assume (rxp_npt_desc.hdr.first_be != '0);
+        assume ((request_length == (LENGTH_W + 1)'(1)) ? (rxp_npt_desc.hdr.last_be == '0) :
+            (rxp_npt_desc.hdr.last_be != '0));
+        assume (!rxp_npt_desc.hdr.tag[7] || (watch_state_q == WATCH_IDLE) ||
+            ((watch_state_q == WATCH_OFFERED) && request_held_q));
+      end
+
+      // A request stays offered until it is taken
+      if (request_held_q) begin
+        assume (rxp_npt_valid);
+        assume (rxp_npt_desc == request_desc_q);
+      end
+
+      // Completions from the completer are well framed
+      if (rxp_cpl_valid) begin
+        assume (rxp_cpl_beat.sop == !cpl_open_q);
+      end
+      if (rxp_cpl_valid && !cpl_open_q) begin
+        assume (rxp_cpl_beat.eop == !rxp_cpl_desc.hdr.with_data);
+        assume (!rxp_cpl_desc.hdr.with_data || (cpl_length != '0 &&
+            cpl_length <= (LENGTH_W + 1)'(ReadMaxDw)));
+      end
+      if (rxp_cpl_valid && cpl_open_q) begin
+        assume (rxp_cpl_beat.eop == (cpl_beats_q + 1'b1 == cpl_expected_q));
+      end
+
+      // Settings stay fixed, links go up and down freely
+      assume (requester_status.max_payload == requester_q.max_payload);
+      assume (requester_status.max_read_request == requester_q.max_read_request);
+      assume (requester_status.bdf == requester_q.bdf);
+      assume (completer_status.max_payload == completer_q.max_payload);
+      assume (completer_status.max_read_request == completer_q.max_read_request);
+      assume (completer_status.bdf == completer_q.bdf);
+      assume (requester_status.max_payload <= SIZE_4096);
+      assume (completer_status.max_read_request <= SIZE_4096);
+    end
+  end
+
+  // Follow the watched request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_state_q  <= WATCH_IDLE;
+      watch_final_q  <= 1'b0;
+      watch_excused_q <= 1'b0;
+      request_held_q <= 1'b0;
+      request_desc_q <= '0;
+      cpl_open_q     <= 1'b0;
+      cpl_beats_q    <= '0;
+      cpl_expected_q <= '0;
+    end else begin
+      request_held_q <= rxp_npt_valid && !npt_rxp_ready;
+      request_desc_q <= rxp_npt_desc;
+      if (rxp_npt_valid && rxp_npt_desc.hdr.tag[7]) begin
+        watch_state_q <= npt_rxp_ready ? WATCH_TAKEN : WATCH_OFFERED;
+      end
+      if (out_watched && out_final) begin
+        watch_final_q <= 1'b1;
+      end
+
+      // A read whose requester link goes down may get nothing
+      if (watch_state_q != WATCH_IDLE && !requester_status.link_up) begin
+        watch_excused_q <= 1'b1;
+      end
+
+      // Frame the completion stream
+      if (rxp_cpl_valid && cpl_rxp_ready) begin
+        if (!cpl_open_q) begin
+          cpl_open_q     <= !rxp_cpl_beat.eop;
+          cpl_beats_q    <= '0;
+          cpl_expected_q <= cpl_beats;
+        end else begin
+          cpl_beats_q <= cpl_beats_q + 1'b1;
+          if (rxp_cpl_beat.eop) begin
+            cpl_open_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Settings seen after reset
+  logic settings_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settings_seen_q <= 1'b0;
+    end else begin
+      settings_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!settings_seen_q) begin
+      requester_q <= requester_status;
+      completer_q <= completer_status;
+    end
+  end
+
+  // At most one final completion, and none before the request or after the end
+  // Once the requester link has gone down, the TX orderer of the requester
+  // side drops what the read path sends, so the read is no longer checked.
+  always_comb begin
+    if (sample) begin
+      completion_needs_request_a : assert (!(out_watched && (watch_state_q == WATCH_IDLE)));
+      nothing_after_final_a : assert (!(out_watched && watch_final_q && !watch_excused_q &&
+          requester_status.link_up));
+    end
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+[options]
+mode prove
+multiclock on
+timeout 1200
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top gva_tx_order_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_tx_order_pkg.sv gva_tx_order_posted.sv gva_tx_order_np.sv gva_tx_order.sv gva_tx_order_formal.sv
+prep -top gva_tx_order_formal
+
+[files]
+../../rtl/common/gva_pkg.sv
+../../rtl/common/gva_fifo.sv
+../../rtl/common/gva_clock_gate.sv
+gva_ram_1r1w_abstract.sv
+../../rtl/tx_order/gva_tx_order_pkg.sv
+../../rtl/tx_order/gva_tx_order_posted.sv
+../../rtl/tx_order/gva_tx_order_np.sv
+../../rtl/tx_order/gva_tx_order.sv
+gva_tx_order_formal.sv

@@ -1,0 +1,89 @@
+// Read path final completion checker
+
+module gva_read_dir_final_sva
+  import gva_pkg::*;
+// The checker reads only the fields that name a request and its completions
+/* verilator lint_off UNUSEDSIGNAL */
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             rxp_npt_valid,
+    input gva_desc_t        rxp_npt_desc,
+    input logic             npt_rxp_ready,
+    input logic             cpb_txo_valid,
+    input gva_beat_t        cpb_txo_beat,
+    input gva_cpl_desc_t    cpb_txo_desc,
+    input logic             txo_cpb_ready,
+    input gva_link_status_t requester_status
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  typedef logic [BDF_W+7:0] request_key_t;
+
+  // Requests offered and not yet ended
+  bit           open_q[request_key_t];
+  bit           excused_q[request_key_t];
+  logic         offer_held_q;
+
+  request_key_t offer_key;
+  request_key_t completion_key;
+  logic         completion_fire;
+  logic         completion_final;
+  logic         completion_known;
+  logic [LENGTH_W+2:0] completion_room;
+  logic [LENGTH_W+2:0] completion_bytes;
+
+  assign offer_key = {rxp_npt_desc.hdr.requester_id, rxp_npt_desc.hdr.tag};
+  assign completion_key = {cpb_txo_desc.hdr.requester_id, cpb_txo_desc.hdr.tag};
+  assign completion_fire = rst_n && cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop;
+  // Byte count zero stands for 4096 bytes
+  assign completion_bytes = (cpb_txo_desc.hdr.byte_count == '0) ? (LENGTH_W + 3)'(4096) :
+      (LENGTH_W + 3)'(cpb_txo_desc.hdr.byte_count);
+  assign completion_room = (LENGTH_W + 3)'({cpb_txo_desc.hdr.length_dw, 2'b00}) -
+      (LENGTH_W + 3)'(cpb_txo_desc.hdr.lower_addr[1:0]);
+  assign completion_final = (cpb_txo_desc.hdr.status != CPL_SC) ||
+      (completion_bytes <= completion_room);
+
+  always_comb begin
+    completion_known = open_q.exists(completion_key) || excused_q.exists(completion_key);
+  end
+
+  // Open a request when it is first offered, close it at its final completion
+  // A read whose requester link goes down may get nothing, and what the read
+  // path still sends for it is dropped on TX, so it is no longer checked.
+  // A read can be answered before its last sub-request leaves the queue, so
+  // the request is opened on offer rather than on the handshake.
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q.delete();
+      excused_q.delete();
+      offer_held_q <= 1'b0;
+    end else begin
+      offer_held_q <= rxp_npt_valid && !npt_rxp_ready;
+      if (completion_fire && completion_final && completion_known) begin
+        open_q.delete(completion_key);
+      end
+      if (rxp_npt_valid && !offer_held_q) begin
+        open_q[offer_key] = 1'b1;
+        excused_q.delete(offer_key);
+      end
+
+      // Excuse the open reads when the requester link goes down
+      if (!requester_status.link_up) begin
+        foreach (open_q[key]) begin
+          excused_q[key] = 1'b1;
+        end
+        open_q.delete();
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  // Every completion belongs to an open request, so none follows the final one
+  completion_has_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) completion_fire |-> completion_known)
+  else $error("completion to the requester after the final one or without a request");
+
+endmodule

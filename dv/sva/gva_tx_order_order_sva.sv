@@ -1,0 +1,334 @@
+// TX ordering checker
+
+module gva_tx_order_order_sva
+  import gva_pkg::*;
+// The checker reads only the fields that identify a TLP
+/* verilator lint_off UNUSEDSIGNAL */
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             seal_txo_valid,
+    input gva_beat_t        seal_txo_beat,
+    input gva_desc_t        seal_txo_desc,
+    input logic             txo_seal_ready,
+    input logic             npt_txo_valid,
+    input gva_desc_t        npt_txo_desc,
+    input logic             txo_npt_ready,
+    input logic             cpb_txo_valid,
+    input gva_beat_t        cpb_txo_beat,
+    input gva_cpl_desc_t    cpb_txo_desc,
+    input logic             txo_cpb_ready,
+    input logic             rxp_txo_cpl_valid,
+    input gva_local_cpl_t   rxp_txo_cpl,
+    input logic             txo_rxp_cpl_ready,
+    input logic             svc_txo_cpl_valid,
+    input gva_local_cpl_t   svc_txo_cpl,
+    input logic             txo_svc_cpl_ready,
+    input logic             svc_txo_irq_valid,
+    input gva_irq_t         svc_txo_irq,
+    input logic             txo_svc_irq_ready,
+    input logic             txo_ctl_valid,
+    input gva_beat_t        txo_ctl_beat,
+    input logic             ctl_txo_ready,
+    input logic             txo_ctl_irq_valid,
+    input gva_link_status_t ctl_txo_status
+);
+
+  typedef struct {
+    pnum_t                   pnum;
+    logic [ADDR_W-1:12]      page;
+    logic [LENGTH_W:0]       start;
+    logic [LENGTH_W:0]       finish;
+    logic                    dead;
+  } posted_t;
+
+  typedef struct {
+    logic [7:0]  tag;
+    logic [31:2] address;
+    pnum_t       stamp;
+  } read_t;
+
+  typedef struct {
+    bdf_t                    requester_id;
+    logic [7:0]              tag;
+    logic [LOWER_ADDR_W-1:0] lower_addr;
+    logic [BYTE_COUNT_W-1:0] byte_count;
+    pnum_t                   stamp;
+  } completion_t;
+
+  posted_t     posted_q[$];
+  read_t       read_q[$];
+  completion_t completion_q[$];
+  pnum_t       arrived_next_q;
+  logic        link_q;
+  logic        in_open_q;
+  logic        final_open_q;
+  logic        rxp_held_q;
+  logic        svc_held_q;
+  pnum_t       irq_stamp_q;
+  logic        irq_shown_q;
+
+  // Decode the TX header
+  logic              out_header;
+  logic [31:0]       out_dw0;
+  logic [31:0]       out_dw1;
+  logic [31:0]       out_dw2;
+  logic [31:0]       out_dw3;
+  logic              out_wide;
+  logic [ADDR_W-1:2] out_address;
+  logic              out_posted;
+  logic              out_read;
+  logic              out_completion;
+  logic [LENGTH_W:0] out_length;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_header = rst_n && txo_ctl_valid && ctl_txo_ready && txo_ctl_beat.sop;
+  assign out_dw0 = txo_ctl_beat.data[31:0];
+  assign out_dw1 = txo_ctl_beat.data[63:32];
+  assign out_dw2 = txo_ctl_beat.data[95:64];
+  assign out_dw3 = txo_ctl_beat.data[127:96];
+  assign out_wide = out_dw0[29];
+  assign out_address = out_wide ? {out_dw2, out_dw3[31:2]} : {32'h0, out_dw2[31:2]};
+  assign out_posted = out_header && out_dw0[30] && (out_dw0[28:24] == 5'h00);
+  assign out_read = out_header && !out_dw0[30] && (out_dw0[28:24] == 5'h00);
+  assign out_completion = out_header && (out_dw0[28:24] == 5'h0A);
+  assign out_length = (out_dw0[9:0] == '0) ? (LENGTH_W + 1)'(1024) : (LENGTH_W + 1)'(out_dw0[9:0]);
+
+  // Length field with zero meaning 1024 DWs
+  function automatic logic [LENGTH_W:0] field_length(logic [LENGTH_W-1:0] length_dw);
+    return (length_dw == '0) ? (LENGTH_W + 1)'(1024) : (LENGTH_W + 1)'(length_dw);
+  endfunction
+
+  // Check a stamp against the posted TLPs still owed
+  function automatic logic stamp_clear(pnum_t stamp);
+    if (!pnum_reached(arrived_next_q, stamp)) begin
+      return 1'b0;
+    end
+    foreach (posted_q[index]) begin
+      if (!posted_q[index].dead && !pnum_reached(posted_q[index].pnum, stamp)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Find the stamp of a leaving read
+  function automatic logic read_stamp(output pnum_t stamp, output int found);
+    found = -1;
+    stamp = '0;
+    foreach (read_q[index]) begin
+      if (found < 0 && read_q[index].tag == out_dw1[15:8] &&
+          read_q[index].address == out_address[31:2]) begin
+        found = index;
+        stamp = read_q[index].stamp;
+      end
+    end
+    return found >= 0;
+  endfunction
+
+  // Find the stamp of a leaving completion
+  function automatic logic completion_stamp(output pnum_t stamp, output int found);
+    found = -1;
+    stamp = '0;
+    foreach (completion_q[index]) begin
+      if (found < 0 && completion_q[index].requester_id == out_dw2[31:16] &&
+          completion_q[index].tag == out_dw2[15:8] &&
+          completion_q[index].lower_addr == out_dw2[6:0] &&
+          completion_q[index].byte_count == out_dw1[11:0]) begin
+        found = index;
+        stamp = completion_q[index].stamp;
+      end
+    end
+    return found >= 0;
+  endfunction
+
+  // Results of this cycle
+  logic  read_known;
+  logic  read_clear;
+  logic  completion_known;
+  logic  completion_clear;
+  logic  posted_first;
+  logic  irq_clear;
+  int    read_index;
+  int    completion_index;
+  pnum_t read_stamp_value;
+  pnum_t completion_stamp_value;
+
+  always_comb begin
+    read_known = read_stamp(read_stamp_value, read_index);
+    read_clear = !read_known || stamp_clear(read_stamp_value);
+    completion_known = completion_stamp(completion_stamp_value, completion_index);
+    completion_clear = !completion_known || stamp_clear(completion_stamp_value);
+    irq_clear = stamp_clear(irq_stamp_q);
+  end
+
+  // Take the oldest posted TLP that can still leave, skipping the dead
+  always_comb begin
+    posted_first = 1'b0;
+    begin : find_first
+      foreach (posted_q[index]) begin
+        if (posted_q[index].page == out_address[ADDR_W-1:12] &&
+            (LENGTH_W + 1)'(out_address[11:2]) >= posted_q[index].start &&
+            (LENGTH_W + 1)'(out_address[11:2]) + out_length <= posted_q[index].finish) begin
+          posted_first = 1'b1;
+          disable find_first;
+        end
+        if (!posted_q[index].dead) begin
+          disable find_first;
+        end
+      end
+    end
+  end
+
+  // Follow taken TLPs, requests and completions
+  // Queue elements are updated in place, so this block mixes assignments.
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_q.delete();
+      read_q.delete();
+      completion_q.delete();
+      arrived_next_q <= '0;
+      link_q         <= 1'b0;
+      in_open_q      <= 1'b0;
+      final_open_q   <= 1'b0;
+      rxp_held_q     <= 1'b0;
+      svc_held_q     <= 1'b0;
+      irq_stamp_q    <= '0;
+      irq_shown_q    <= 1'b0;
+    end else begin
+      link_q <= ctl_txo_status.link_up;
+
+      // Flush on link down
+      if (!link_q) begin
+        final_open_q <= 1'b0;
+        foreach (posted_q[index]) begin
+          posted_q[index].dead = 1'b1;
+        end
+      end
+
+      // Take posted TLPs and markers
+      if (seal_txo_valid && txo_seal_ready) begin
+        if (!in_open_q) begin
+          if (seal_txo_desc.last) begin
+            arrived_next_q <= seal_txo_desc.pnum + 1'b1;
+          end
+          if (link_q && !seal_txo_desc.marker && !seal_txo_beat.eop) begin
+            posted_q.push_back('{
+                pnum: seal_txo_desc.pnum,
+                page: seal_txo_desc.hdr.address[ADDR_W-1:12],
+                start: (LENGTH_W + 1)'(seal_txo_desc.hdr.address[11:2]),
+                finish: (LENGTH_W + 1)'(seal_txo_desc.hdr.address[11:2]) +
+                    field_length(seal_txo_desc.hdr.length_dw),
+                dead: 1'b0
+            });
+          end
+          in_open_q <= !seal_txo_beat.eop;
+        end else if (seal_txo_beat.eop) begin
+          in_open_q <= 1'b0;
+          if (seal_txo_beat.nullify && posted_q.size() != 0) begin
+            posted_q[posted_q.size()-1].dead = 1'b1;
+          end
+        end
+      end
+
+      // Retire leaving posted TLPs
+      if (out_posted) begin
+        while (posted_q.size() != 0 && posted_q[0].dead &&
+               !(posted_q[0].page == out_address[ADDR_W-1:12] &&
+                 (LENGTH_W + 1)'(out_address[11:2]) >= posted_q[0].start)) begin
+          void'(posted_q.pop_front());
+        end
+        if (posted_q.size() != 0 &&
+            (LENGTH_W + 1)'(out_address[11:2]) + out_length == posted_q[0].finish) begin
+          if (txo_ctl_beat.eop) begin
+            void'(posted_q.pop_front());
+          end else begin
+            final_open_q <= 1'b1;
+          end
+        end
+      end else if (final_open_q && txo_ctl_valid && ctl_txo_ready && txo_ctl_beat.eop) begin
+        final_open_q <= 1'b0;
+        if (posted_q.size() != 0) begin
+          void'(posted_q.pop_front());
+        end
+      end
+
+      // Take reads
+      if (npt_txo_valid && txo_npt_ready && link_q) begin
+        read_q.push_back('{
+            tag: npt_txo_desc.hdr.tag,
+            address: npt_txo_desc.hdr.address[31:2],
+            stamp: npt_txo_desc.pnum
+        });
+      end
+      if (out_read && read_known) begin
+        read_q.delete(read_index);
+      end
+
+      // Take completions as they are offered
+      if (cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop && link_q) begin
+        completion_q.push_back('{
+            requester_id: cpb_txo_desc.hdr.requester_id,
+            tag: cpb_txo_desc.hdr.tag,
+            lower_addr: cpb_txo_desc.hdr.lower_addr,
+            byte_count: cpb_txo_desc.hdr.byte_count,
+            stamp: cpb_txo_desc.stamp
+        });
+      end
+      if (rxp_txo_cpl_valid && !rxp_held_q && link_q) begin
+        completion_q.push_back('{
+            requester_id: rxp_txo_cpl.hdr.requester_id,
+            tag: rxp_txo_cpl.hdr.tag,
+            lower_addr: rxp_txo_cpl.hdr.lower_addr,
+            byte_count: rxp_txo_cpl.hdr.byte_count,
+            stamp: rxp_txo_cpl.stamp
+        });
+      end
+      if (svc_txo_cpl_valid && !svc_held_q && link_q) begin
+        completion_q.push_back('{
+            requester_id: svc_txo_cpl.hdr.requester_id,
+            tag: svc_txo_cpl.hdr.tag,
+            lower_addr: svc_txo_cpl.hdr.lower_addr,
+            byte_count: svc_txo_cpl.hdr.byte_count,
+            stamp: svc_txo_cpl.stamp
+        });
+      end
+      rxp_held_q <= rxp_txo_cpl_valid && !txo_rxp_cpl_ready;
+      svc_held_q <= svc_txo_cpl_valid && !txo_svc_cpl_ready;
+      if (out_completion && completion_known) begin
+        completion_q.delete(completion_index);
+      end
+
+      // Take interrupts
+      if (svc_txo_irq_valid && txo_svc_irq_ready && link_q) begin
+        irq_stamp_q <= svc_txo_irq.stamp;
+        irq_shown_q <= 1'b0;
+      end else if (txo_ctl_irq_valid) begin
+        irq_shown_q <= 1'b1;
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  // Reads, completions and interrupts wait for earlier posted TLPs
+  read_after_posted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_read |-> read_clear)
+  else $error("read leaves TX ahead of an earlier posted TLP");
+
+  completion_after_posted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_completion |-> completion_clear)
+  else $error("completion leaves TX ahead of an earlier posted TLP");
+
+  irq_after_posted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (txo_ctl_irq_valid && !irq_shown_q) |-> irq_clear)
+  else $error("interrupt raised ahead of an earlier posted TLP");
+
+  // Posted TLPs leave in number order
+  posted_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_posted |-> posted_first)
+  else $error("posted TLP leaves TX out of number order");
+
+endmodule
