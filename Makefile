@@ -13,7 +13,7 @@ WAIVERS := rtl/lint/verilator_waivers.vlt
 # Shipped builds: top and file list
 SHIPPED := gva_bridge:$(DESIGN_F) gva_aes_ctr:rtl/aes/gva_aes_ctr.f gva_ghash:rtl/ghash/gva_ghash.f
 
-.PHONY: all check lint test vectors elab synth model mutants clean
+.PHONY: all check lint test vectors elab synth model formal mutants clean
 
 all: check
 
@@ -54,6 +54,10 @@ synth:
 # Model-check the ordering protocol and the inbound record pipeline
 model:
 	bash dv/model/run.sh $(BUILD)/model
+
+# Prove the ordering and read-completion properties at formal sizes
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 # Run the committed mutant table
 mutants:
