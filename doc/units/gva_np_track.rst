@@ -80,7 +80,7 @@ Link events
    * - Side
      - Action
    * - completer
-     - Every open read ends with CA stamped with ``completer_pnum_next``, every tag still waiting for data expires, and no sub-request is issued. A read taken while the link is down ends with CA at once.
+     - Every open read ends with CA stamped with ``completer_pnum_next``, every tag still waiting for data expires, and no sub-request is issued. A read taken while the link is down ends with CA at once. A read whose last piece is chosen in the cycle of the link down is not ended, because its data completion is already on its way and a CA behind it would be a second final completion.
    * - requester
      - Every read ends without a completion, and reads taken while the link is down are dropped. Outstanding tags stay tracked until their data arrives or they time out.
 

@@ -121,6 +121,11 @@ module gva_np_track_sva
     ));
     a_end_raised_once :
     assert property ($rose(request_end_pending_q[r]) |-> !$past(request_ended_q[r]));
+
+    // A read whose last piece has been chosen gets no status completion after it
+    a_no_end_after_data :
+    assert property (select_request_done && (32'(select_request) == r) |=>
+                     !request_end_pending_q[r]);
   end
 
 endmodule

@@ -68,9 +68,23 @@ module gva_np_request
   origin_entry_t                origin_write_data;
   origin_entry_t                origin_read_data;
   tag_index_t                   origin_read_index;
+  logic                         end_open;
+  logic          [NUM_TAGS-1:0] finishing;
 
   // Fields of the chosen entry
   assign end_job_status = end_status_q[select_end_index];
+
+  // Reads whose last piece is chosen in this cycle
+  // Their final completion is already decided, so a link down or an end in the same cycle must
+  // not queue a status completion behind the data.
+  always_comb begin
+    for (int r = 0; r < NUM_TAGS; r++) begin
+      finishing[r] = select_done && (select_data_index == tag_index_t'(r));
+    end
+  end
+
+  assign end_open = end_valid && request_active_q[end_index] && !request_ended_q[end_index] &&
+      !finishing[end_index];
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,7 +99,7 @@ module gva_np_request
       end
     end else begin
       // End with a status completion
-      if (end_valid && request_active_q[end_index] && !request_ended_q[end_index]) begin
+      if (end_open) begin
         request_ended_q[end_index]       <= 1'b1;
         request_end_pending_q[end_index] <= 1'b1;
         end_status_q[end_index]          <= end_status;
@@ -109,7 +123,7 @@ module gva_np_request
       // Completer link down ends every open read with a Completer Abort
       if (completer_down) begin
         for (int r = 0; r < NUM_TAGS; r++) begin
-          if (request_active_q[r] && !request_ended_q[r]) begin
+          if (request_active_q[r] && !request_ended_q[r] && !finishing[r]) begin
             request_ended_q[r]       <= 1'b1;
             request_end_pending_q[r] <= 1'b1;
             end_status_q[r]          <= CPL_CA;

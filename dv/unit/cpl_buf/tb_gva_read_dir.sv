@@ -26,6 +26,8 @@ module tb_gva_read_dir;
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
 
+  // The model and the directed cases both drive the stimulus, never in the same cycle
+  /* verilator lint_off MULTIDRIVEN */
   logic                    rxp_npt_valid;
   gva_desc_t               rxp_npt_desc;
   logic                    npt_rxp_ready;
@@ -40,6 +42,7 @@ module tb_gva_read_dir;
   gva_beat_t               cpb_txo_beat;
   gva_cpl_desc_t           cpb_txo_desc;
   logic                    txo_cpb_ready;
+  /* verilator lint_on MULTIDRIVEN */
   gva_link_status_t        requester_status;
   gva_link_status_t        completer_status;
   pnum_t                   completer_pnum_next;
@@ -163,7 +166,7 @@ module tb_gva_read_dir;
     bit          poisoned;
     bit          unexpected;
   } item_t;
-  item_t         items                 [$];
+  item_t         items                  [$];
 
   // Completion being sent
   bit            send_active = 1'b0;
@@ -192,6 +195,10 @@ module tb_gva_read_dir;
   int            rest_cycles = 0;
   pnum_t         completer_pnum = '0;
   int            tick_count = 0;
+
+  // Directed cases drive the ports themselves while the model is paused
+  bit            directed_active = 1'b0;
+  gva_cpl_desc_t directed_headers       [$];
 
   // Check helper
   task automatic check(bit condition, string what);
@@ -615,6 +622,21 @@ module tb_gva_read_dir;
     if (beat.eop || mon_beat >= mon_beats) mon_active = 1'b0;
   endtask
 
+  // Advance the microsecond tick and the completer's posted number
+  task automatic advance_time_base();
+    tick_count = (tick_count + 1) % cfg_tick_cycles;
+    svc_npt_tick_us <= (tick_count == 0);
+    if ($urandom_range(3) == 0) completer_pnum = completer_pnum + 1'b1;
+    completer_pnum_next <= completer_pnum;
+  endtask
+
+  // Record every completion header sent to the requester during a directed case
+  always @(posedge clk) begin
+    if (rst_n && directed_active && cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop) begin
+      directed_headers.push_back(cpb_txo_desc);
+    end
+  end
+
   // Clock-edge model of the requester, completer and monitor
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -624,12 +646,10 @@ module tb_gva_read_dir;
       rxp_cpl_valid <= 1'b0;
       send_active = 1'b0;
       mon_active  = 1'b0;
+    end else if (directed_active) begin
+      advance_time_base();
     end else begin
-      // Time base
-      tick_count = (tick_count + 1) % cfg_tick_cycles;
-      svc_npt_tick_us <= (tick_count == 0);
-      if ($urandom_range(3) == 0) completer_pnum = completer_pnum + 1'b1;
-      completer_pnum_next <= completer_pnum;
+      advance_time_base();
 
       if (dut.u_cpl_buf.cpb_npt_write_stall) stall_cycles++;
       if ((dut.u_np_track.tag_free_vector | dut.u_np_track.tag_wait_vector) != '1) rest_cycles++;
@@ -855,6 +875,123 @@ module tb_gva_read_dir;
           ));
     check(seen_errors == expect_errors, $sformatf(
           "%s: %0d completer errors counted, %0d sent", phase, seen_errors, expect_errors));
+  endtask
+
+  // One 4-DW read whose 16 bytes all arrive while the requester holds off its completions.
+  // The completer link then goes down and up again (down_delay cycles after the last data beat),
+  // or it stays up and the hold outlasts the completion timeout (down_delay < 0).
+  task automatic directed_held_read(int down_delay);
+    localparam bdf_t DirectedRequester = 16'hDFFF;
+    localparam logic [7:0] DirectedTag = 8'hFF;
+    localparam logic [63:0] DirectedAddress = 64'h0000_0009_8000_0040;
+    gva_desc_t request;
+    gva_cpl_desc_t completion;
+    gva_beat_t beat;
+    logic [7:0] bridge_tag;
+    int finals;
+    int status_count;
+    int data_count;
+
+    // Take over the ports with the requester held off
+    @(posedge clk);
+    directed_active = 1'b1;
+    directed_headers.delete();
+    txo_cpb_ready <= 1'b0;
+    txo_npt_ready <= 1'b1;
+    rxp_cpl_valid <= 1'b0;
+
+    // Offer the read
+    request = '0;
+    request.hdr.kind = KIND_MRD;
+    request.hdr.length_dw = 10'd4;
+    request.hdr.requester_id = DirectedRequester;
+    request.hdr.tag = DirectedTag;
+    request.hdr.first_be = 4'hF;
+    request.hdr.last_be = 4'hF;
+    request.hdr.address = DirectedAddress[63:2];
+    request.verdict = VERDICT_FORWARD;
+    request.pnum = pnum_t'(5);
+    rxp_npt_valid <= 1'b1;
+    rxp_npt_desc  <= request;
+    do @(posedge clk); while (!npt_rxp_ready);
+    rxp_npt_valid <= 1'b0;
+
+    // Catch the sub-request at the completer
+    while (!npt_txo_valid) @(posedge clk);
+    bridge_tag = npt_txo_desc.hdr.tag;
+    check(npt_txo_desc.hdr.length_dw == 10'd4, "directed: sub-request length");
+
+    // Return all 16 bytes in one completion
+    completion = '0;
+    completion.hdr.status = CPL_SC;
+    completion.hdr.requester_id = COMPLETER_BDF;
+    completion.hdr.completer_id = 16'h0001;
+    completion.hdr.tag = bridge_tag;
+    completion.hdr.lower_addr = DirectedAddress[6:0];
+    completion.hdr.byte_count = 12'd16;
+    completion.hdr.length_dw = 10'd4;
+    completion.hdr.with_data = 1'b1;
+    completion.stamp = completer_pnum;
+    for (int b = 0; b < 2; b++) begin
+      beat = '0;
+      beat.sop = (b == 0);
+      beat.eop = (b == 1);
+      if (b == 0) begin
+        beat.data = 128'(completion);
+      end else begin
+        for (int i = 0; i < 16; i++) beat.data[8*i+:8] = memory_byte(DirectedAddress + i);
+      end
+      rxp_cpl_valid <= 1'b1;
+      rxp_cpl_beat  <= beat;
+      rxp_cpl_desc  <= completion;
+      do @(posedge clk); while (!cpl_rxp_ready);
+    end
+    rxp_cpl_valid <= 1'b0;
+
+    // Take the completer link down and up, or hold past the timeout
+    if (down_delay >= 0) begin
+      repeat (down_delay) @(posedge clk);
+      completer_status.link_up <= 1'b0;
+      wait_cycles(20);
+      completer_status.link_up <= 1'b1;
+      wait_cycles(20);
+    end else begin
+      wait_cycles(cfg_timeout_us * cfg_tick_cycles * 2 + 200);
+    end
+
+    // Release the requester and count what it receives
+    txo_cpb_ready <= 1'b1;
+    wait_cycles(100);
+    finals = 0;
+    status_count = 0;
+    data_count = 0;
+    foreach (directed_headers[i]) begin
+      gva_cpl_hdr_t header;
+      header = directed_headers[i].hdr;
+      check(header.requester_id == DirectedRequester && header.tag == DirectedTag,
+            "directed: completion for another read");
+      check(header.byte_count == 12'd16, $sformatf(
+            "directed: byte count %0d expected 16", header.byte_count));
+      check(header.lower_addr == DirectedAddress[6:0], "directed: lower address");
+      if (header.status == CPL_SC) begin
+        check(header.length_dw == 10'd4 && header.with_data, "directed: data completion length");
+        data_count++;
+      end else begin
+        check(header.status == CPL_CA && !header.with_data, "directed: status completion");
+        status_count++;
+      end
+      finals++;
+    end
+    check(finals == 1, $sformatf(
+          "directed (delay %0d): %0d final completions (%0d SC, %0d CA) expected exactly one",
+          down_delay,
+          finals,
+          data_count,
+          status_count
+          ));
+    check(down_delay >= 0 || status_count == 0,
+          "directed: timeout added a CA to a read with all data");
+    directed_active = 1'b0;
   endtask
 
   // Test sequence
@@ -1172,6 +1309,17 @@ module tb_gva_read_dir;
       check(gbps >= 63.0, $sformatf("throughput %0.2f Gb/s below 63", gbps));
       cfg_whole_completion = 1'b0;
       cfg_fixed_round_trip = 0;
+    end
+
+    // Completer link down and completion timeout while a read with all its data is held off
+    begin
+      start_phase("held read");
+      cfg_tick_cycles = 4;
+      cfg_timeout_us  = 50;
+      svc_npt_timeout_us <= 16'd50;
+      wait_cycles(100);
+      for (int delay = 0; delay < 16; delay++) directed_held_read(delay);
+      directed_held_read(-1);
     end
 
     $display("tb_gva_read_dir: %0d passed, %0d failed", passed, failed);
