@@ -125,7 +125,7 @@ The bridge sets ``nullify`` on the eop beat of a TLP that it has started to send
 Credits
 -------
 
-On TX the bridge keeps, per type, the cumulative credits that it has consumed. The controller reports on ``ectl_brg_tx_credit`` the credits that it consumes for TLPs of its own (MSI-X writes, configuration completions), and the bridge adds them to its own count. A TLP that needs ``n`` credits of a type may be sent only when the type is infinite or ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)``, where ``w`` is 8 for headers and 12 for data. Header credits count TLPs and data credits count 4-DW units, rounded up.
+On TX the bridge keeps, per type, the cumulative credits that it has consumed. The controller reports on ``ectl_brg_tx_credit`` the credits that it consumes for TLPs of its own (MSI-X writes, configuration completions), and the bridge adds them to its own count. The controller must raise ``own_consumed`` no later than the cycle in which it commits its own TLP, and the bridge uses the new value from the next cycle on. A TLP that needs ``n`` credits of a type may be sent only when the type is infinite or ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)``, where ``w`` is 8 for headers and 12 for data. Header credits count TLPs and data credits count 4-DW units, rounded up.
 
 On RX the bridge releases credits with one-cycle pulses on ``brg_ectl_rx_credit``. PH and PD are released when the posted TLP's eop beat has been taken, with PD equal to the length field in 4-DW units. NPH (and NPD for an NP request that carries data) is released when the request leaves the NP ingress queue, or when the bridge has taken a request that it answers itself. Completion credits are infinite, because completion space is reserved when a read is forwarded. The NP ingress queue holds 16 requests, and you must not advertise more than 16 NPH credits on a side. Posted TLPs are never held behind an NP request, as long as the controller keeps within that rule.
 
@@ -247,7 +247,7 @@ Completions to the requester are at most the requester side's max payload size, 
 
 A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out.
 
-The completion timeout is set in microseconds, from 50 us to 50 ms, on the time base (``TIME_BASE`` clock cycles per microsecond). A read whose sub-request times out ends with one Completer Abort, and the timeout is counted. An index's generation advances only when a read on it times out, so that a late completion for a timed-out tag never matches a later read on the same index, and an index whose generation would wrap rests until a full timeout period has passed.
+The completion timeout is set in microseconds, from 50 us to 50 ms, on the time base (``TIME_BASE`` clock cycles per microsecond). A sub-request times out between the set value and 1.25 times it, because the timer runs on a coarse shared phase. A read whose sub-request times out ends with one Completer Abort, and the timeout is counted. An index's generation advances only when a read on it times out, so that a late completion for a timed-out tag never matches a later read on the same index, and an index whose generation would wrap rests until a full timeout period has passed.
 
 Every forwarded read gets exactly one final completion, through timeout and link down: either its last successful completion, or one completion with status UR or CA. The only exception is a read whose requester's own link is down, which gets nothing.
 

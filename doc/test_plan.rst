@@ -17,13 +17,13 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
    * - Controller model, RX
      - Injects TLPs with their BAR number, random valid gaps and the link partner's credit rule: posted TLPs only within the PH and PD credits that the controller advertised and the bridge returned, and at most 16 NP requests outstanding.
    * - Controller model, TX
-     - Takes beats with random ready gaps, checks the hold rule, header format, length against payload beats, 4 KiB crossing, max payload and max read request size, byte enables and the credit rule of each type. It drives cumulative credit limits that a test can withhold, and advances its own consumption as MSI-X writes would. A nullified TLP is discarded.
+     - Takes beats with random ready gaps, checks the hold rule, header format, length against payload beats, 4 KiB crossing, max payload and max read request size, byte enables and the credit rule of each type. It drives cumulative credit limits that a test can withhold or return after a delay, and advances its own consumption as MSI-X writes would, either at random or by one PH and one PD credit for every interrupt it takes. The credit rule is checked against the own consumption of 16 cycles before the bridge first offered the TLP's first beat. A nullified TLP is discarded.
    * - Interrupt port
      - Takes vector requests with random ready gaps and checks the hold rule.
    * - Memory models
      - Take forwarded writes and answer forwarded reads with completions split at a read completion boundary of 64 or 128 bytes, after a programmable delay. An address range can be set to answer UR or CA, to poison, or to stay silent.
    * - Reference model
-     - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories.
+     - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories. It applies a register write at once.
    * - Scoreboard
      - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule.
 
@@ -46,6 +46,10 @@ With Verilator:
 A test prints its progress and ends with ``NAME: N passed, M failed``, where N and M count scoreboard checks. Any mismatch ends the run with ``$fatal``. A cycle watchdog (``+watchdog=CYCLES``, 400,000 by default) ends a hung test with ``$fatal`` after listing what never arrived. ``+fail_limit=N`` sets how many mismatches are shown before the run stops (20 by default).
 
 The ``random_init`` test must be run with the simulator's random initial state applied to ``gva_bridge``.
+
+Every test starts with ``rst_n`` high for 4 cycles, low for 8 cycles and then high again. The reset synchronizer is thus filled with ones before reset falls, so even a random start state sees a falling edge. The check that no output is valid or ready during reset, the controller models and the design's bound checkers start when ``rst_n`` first falls.
+
+A register write takes effect a few cycles after the bridge has taken it. After a test changes a window, a segment or a requester entry, it reads a register of side E back and waits for the completion before it sends a request that relies on the change. The helpers that program windows, segments and requester entries do this for you. A window request that enters before that read-back has completed is reported as a testbench error, because the model would then have applied the change too early.
 
 Tests
 -----
@@ -117,6 +121,9 @@ Tests
    * - ``random``
      - Random writes, reads, scratchpad accesses and doorbells from both sides with random sizes, max payload and read request sizes and RCB.
      - All of the above
+   * - ``irq_credits``
+     - The host advertises 32 PH credits and returns them 200 cycles late. Side E rings 320 host doorbells, each followed by posted writes toward H, and waits for each interrupt. The controller's MSI-X writes advance its own PH consumption past a wrap of the 8-bit count. Posted writes toward H must still flow afterwards, and no TLP may exceed the credit limit.
+     - Credits, Interrupts
 
 Checks
 ------
@@ -126,7 +133,8 @@ Expected values come from the reference model, never from the design. The scoreb
 - Posted writes leave each TX stream in the order their requests entered, with the translated address, the egress side's requester ID, tag 0, the original TC, attributes, EP bit and byte enables, and the split of the egress max payload size.
 - Each forwarded read is covered exactly once by sub-requests that are no larger than the egress max read request size, end on 256-byte boundaries (or on the max read request size below 256), carry the original first and last byte enables, and use distinct tag indexes while outstanding.
 - Completions of one request leave in address order with the correct byte count, lower address, completer ID, data and 64-byte boundaries, and no larger than the requester side's max payload size.
-- A forwarded read, a completion or an interrupt never leaves ahead of a posted write toward the same side that entered before it. Where a later interrupt event merges into a waiting request, the request is checked against the first event. A completion or interrupt made by the bridge from a request on the other side is compared with the writes that entered at least 16 cycles before it.
+- A forwarded read, a completion or an interrupt never leaves ahead of a posted write toward the same side that entered before it. A completion or interrupt made by the bridge from a request on the other side is compared with the writes that entered at least 16 cycles before it.
+- Each vector keeps a queue of open events with their source and the writes that must be done before them. An interrupt must satisfy the oldest open event, and it closes every open event whose writes are done. When one interrupt closes events that may have had their own requests, each of those sources may send one more request. Every event that must raise an interrupt has one by the end of the test.
 - Every credit that the link partner used is returned by the end of a test.
 
 Cover points
@@ -141,6 +149,7 @@ The tests are written so that each of these is reached. The test that reaches it
 - Each egress max read request size with reads of 1 byte, of one DW, unaligned, across 64-byte and 256-byte boundaries, and of 4 KiB (``reads``).
 - Each interrupt source with its vector, raised by an event and by a mask being cleared (``registers``, ``link_down_host``).
 - Each credit type withheld (``credits``).
+- The own PH consumption wrapping while the host's PH credits run out (``irq_credits``).
 - Each link going down with writes and reads in flight (``link_down_host``, ``link_down_enclave``).
 - Reset with TLPs in flight on every stream, and an access in the first cycle after reset (``reset_traffic``).
 

@@ -30,6 +30,7 @@ module gva_tb_ctl
   localparam int CREDIT_CPLH = 4;
   localparam int CREDIT_CPLD = 5;
   localparam int OWN_DELAY = 16;
+  localparam int OWN_HISTORY = 1024;
 
   longint cycle;
 
@@ -44,6 +45,7 @@ module gva_tb_ctl
   bit [127:0] tx_header;
   bit [127:0] tx_data[$];
   longint tx_sop_cycle;
+  longint tx_offer_cycle;
   bit tx_last_valid;
   bit tx_last_ready;
   gva_beat_t tx_last_beat;
@@ -56,6 +58,8 @@ module gva_tb_ctl
   int unsigned credit_consumed[6];
   int unsigned credit_own[6];
   int unsigned own_history[6][$];
+  longint own_history_cycle[$];
+  int unsigned used_history[6][$];
 
   // Statistics for the measurement test
   longint tx_first_beat_cycle[$];
@@ -115,7 +119,7 @@ module gva_tb_ctl
 
   // RX driver
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+    if (!rst_n || !env.reset_seen) begin
       rx_valid <= 1'b0;
       rx_beat  <= '0;
       rx_bar   <= '0;
@@ -161,6 +165,13 @@ module gva_tb_ctl
       env.rx_busy[SIDE] = rx_active;
     end
   end
+
+  // Own consumption that the bridge could have seen by a cycle
+  function automatic int unsigned own_before(int t, longint limit_cycle);
+    for (int i = own_history_cycle.size() - 1; i >= 0; i--)
+    if (own_history_cycle[i] <= limit_cycle) return own_history[t][i];
+    return (own_history[t].size() > 0) ? own_history[t][0] : credit_own[t];
+  endfunction
 
   // Check one TLP taken from TX
   function automatic void tx_finish(bit nullified);
@@ -244,8 +255,10 @@ module gva_tb_ctl
       if (need[t] > 0 && !cfg.infinite[t]) begin
         int width = (t % 2 == 0) ? 8 : 12;
         int unsigned modulus = 1 << width;
-        int unsigned own = (own_history[t].size() > 0) ? own_history[t][0] : credit_own[t];
+        int unsigned own = own_before(t, tx_offer_cycle - OWN_DELAY);
         int unsigned distance = (credit_limit[t] - (credit_consumed[t] + own + need[t])) % modulus;
+        if (t == CREDIT_PH && (cfg.ph_margin_min < 0 || distance < cfg.ph_margin_min))
+          cfg.ph_margin_min = int'(distance);
         env.scoreboard.check(distance <= modulus / 2, $sformatf(
                              "side %0d TX credit type %0d overrun: limit %0d consumed %0d own %0d need %0d",
                              SIDE,
@@ -264,7 +277,7 @@ module gva_tb_ctl
 
   // TX sink
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+    if (!rst_n || !env.reset_seen) begin
       tx_ready <= 1'b0;
       tx_in_tlp = 0;
       tx_data.delete();
@@ -275,6 +288,8 @@ module gva_tb_ctl
         credit_own[t] = 0;
         credit_limit[t] = env.cfg[SIDE].window[t];
         own_history[t].delete();
+        own_history_cycle.delete();
+        used_history[t].delete();
       end
       env.tx_busy[SIDE] = 0;
     end else begin
@@ -285,6 +300,10 @@ module gva_tb_ctl
         env.scoreboard.require(tx_valid === 1'b1 && tx_beat === tx_last_beat, $sformatf(
                                "side %0d TX dropped or changed a beat before ready", SIDE));
       env.scoreboard.require(!$isunknown(tx_valid), $sformatf("side %0d TX valid unknown", SIDE));
+
+      // The bridge commits to a TLP when it first offers the sop beat
+      if (tx_valid === 1'b1 && tx_beat.sop && !(tx_last_valid && !tx_last_ready))
+        tx_offer_cycle = cycle;
 
       // Take a beat
       if (tx_valid && tx_ready) begin
@@ -322,11 +341,16 @@ module gva_tb_ctl
         credit_own[CREDIT_PH] += 1;
         credit_own[CREDIT_PD] += 1;
       end
+      own_history_cycle.push_back(cycle);
+      if (own_history_cycle.size() > OWN_HISTORY) void'(own_history_cycle.pop_front());
       for (int t = 0; t < 6; t++) begin
         own_history[t].push_back(credit_own[t]);
-        if (own_history[t].size() > OWN_DELAY) void'(own_history[t].pop_front());
+        if (own_history[t].size() > OWN_HISTORY) void'(own_history[t].pop_front());
+        used_history[t].push_back(credit_consumed[t] + credit_own[t]);
+        while (used_history[t].size() > env.cfg[SIDE].credit_return_delay + 1)
+        void'(used_history[t].pop_front());
         if (!env.cfg[SIDE].withhold[t] && $urandom_range(3) == 0)
-          credit_limit[t] = credit_consumed[t] + credit_own[t] + env.cfg[SIDE].window[t];
+          credit_limit[t] = used_history[t][0] + env.cfg[SIDE].window[t];
       end
       env.tx_busy[SIDE] = tx_in_tlp;
     end
@@ -357,7 +381,7 @@ module gva_tb_ctl
 
   // Interrupt port
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+    if (!rst_n || !env.reset_seen) begin
       irq_ready <= 1'b0;
       irq_last_valid = 0;
       irq_last_ready = 0;
@@ -365,7 +389,15 @@ module gva_tb_ctl
       if (irq_last_valid && !irq_last_ready)
         env.scoreboard.require(irq_valid === 1'b1 && irq_vector === irq_last_vector, $sformatf(
                                "side %0d interrupt request dropped or changed before ready", SIDE));
-      if (irq_valid && irq_ready) env.irq_observed(SIDE, int'(irq_vector));
+      if (irq_valid && irq_ready) begin
+        env.irq_observed(SIDE, int'(irq_vector));
+
+        // Send the MSI-X write, which takes one posted credit of each kind
+        if (env.cfg[SIDE].irq_own_credit) begin
+          credit_own[CREDIT_PH] += 1;
+          credit_own[CREDIT_PD] += 1;
+        end
+      end
       irq_last_valid  = irq_valid;
       irq_last_ready  = irq_ready;
       irq_last_vector = irq_vector;

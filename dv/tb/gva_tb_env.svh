@@ -10,6 +10,9 @@ class gva_tb_env;
   int rx_busy[2];
   int tx_busy[2];
 
+  // Set once rst_n has fallen; before that the bridge outputs hold random start values
+  bit reset_seen;
+
   // Per-side credit state of the RX link partner
   int ph_available[2];
   int pd_available[2];

@@ -129,7 +129,7 @@ class gva_tb_model;
     int writes;
     if (same_stream) writes = scoreboard.writes_entered[side];
     else writes = scoreboard.writes_before(side, cycle - CROSS_SIDE_MARGIN);
-    scoreboard.expect_irq(side, int'(vector[side][source]), required, writes);
+    scoreboard.expect_irq(side, int'(vector[side][source]), source, required, writes);
   endfunction
 
   function void log_error(int side, event_e event_id, bit [127:0] header);
@@ -236,6 +236,7 @@ class gva_tb_model;
     // Window decode
     upper   = 0;
     segment = 0;
+    if (tlp.bar inside {3'd1, 3'd2, 3'd4}) scoreboard.check_settled(side, tlp);
     case (tlp.bar)
       1, 2: begin
         if (!direct_enable[side][tlp.bar-1]) begin
@@ -486,6 +487,7 @@ class gva_tb_model;
       item.side = side;
       item.request = tlp;
       item.required_writes = scoreboard.writes_before(side, tlp.sop_cycle - CROSS_SIDE_MARGIN);
+      if (side == SIDE_E) item.config_serial = scoreboard.config_serial;
       for (int i = 0; i < len; i++) begin
         bit [31:0] care;
         bit [13:0] address = offset + 14'(4 * i);
@@ -611,9 +613,16 @@ class gva_tb_model;
   endfunction
 
   // Enclave-only controls
+  //
+  // A translation change is applied at once, although the bridge may still translate a few
+  // requests with the old setting. Tests read a register of side E back before they rely on the
+  // change, and the scoreboard flags a window request that enters earlier.
   function void control_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int block;
     bit [31:0] value;
+    if (address >= 14'h400 && address < 14'h600) note_config(address >= 14'h500);
+    if (address >= 14'h1000 && address < 14'h1800) note_config(address >= 14'h1400);
+    if (address >= 14'h1800 && address < 14'h1900) note_config(address >= 14'h1880);
     if (address >= 14'h400 && address < 14'h600) begin
       block = (address >= 14'h500) ? SIDE_H : SIDE_E;
       case (address[7:0])
@@ -684,6 +693,11 @@ class gva_tb_model;
       value = merge({13'h0, requester[block][n]}, data, enables);
       requester[block][n] = value[18:0];
     end
+  endfunction
+
+  function void note_config(bit block);
+    scoreboard.config_serial++;
+    scoreboard.config_block_serial[block] = scoreboard.config_serial;
   endfunction
 
   function bit [31:0] register_read(int side, bit [13:0] address, output bit [31:0] care);

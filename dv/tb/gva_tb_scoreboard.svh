@@ -57,11 +57,20 @@ class gva_tb_cpl_expect;
   gva_tb_read read;
   int required_writes;
   bit optional;
+  int config_serial;
 
   function bit order_ok(int writes_done, bit enabled);
     if (!enabled || optional || kind == EXPECT_READ) return 1;
     return writes_done >= required_writes;
   endfunction
+endclass
+
+// Interrupt event that a vector request must answer
+class gva_tb_irq_event;
+  int source;
+  bit required;
+  int required_writes;
+  longint cycle;
 endclass
 
 // Posted write expected on one TX stream
@@ -88,11 +97,14 @@ class gva_tb_scoreboard;
   int writes_done[2];
   bit order_check[2];
 
-  bit irq_pending[2][32];
-  longint irq_last_event[2][32];
-  int irq_required_writes[2][32];
-  bit irq_open[2][32];
+  gva_tb_irq_event irq_events[2][32][$];
+  int irq_spare[2][32];
   int irq_seen[2];
+
+  // Control writes of side E and the newest one that a completed read-back covers
+  int config_serial;
+  int config_settled;
+  int config_block_serial[2];
 
   int bdf[2];
   int mps_bytes[2];
@@ -135,12 +147,35 @@ class gva_tb_scoreboard;
       writes_done[s] = 0;
       irq_seen[s] = 0;
       for (int v = 0; v < 32; v++) begin
-        irq_pending[s][v] = 0;
-        irq_required_writes[s][v] = 0;
-        irq_open[s][v] = 0;
-        irq_last_event[s][v] = -1000;
+        irq_events[s][v].delete();
+        irq_spare[s][v] = 0;
       end
+      config_block_serial[s] = 0;
     end
+    config_serial  = 0;
+    config_settled = 0;
+  endfunction
+
+  // A request through a window may rely only on control writes that were read back
+  function void check_settled(int side, gva_tb_tlp tlp);
+    require(config_settled >= config_block_serial[side], $sformatf(
+            "side %0d request entered before its translation change was read back: %s",
+            side,
+            tlp.describe()
+            ));
+  endfunction
+
+  function bit completion_open(int side, gva_tb_tlp request);
+    for (int i = 0; i < completions[side].size(); i++)
+    if (completions[side][i].request == request) return 1;
+    return 0;
+  endfunction
+
+  function int irq_required_count(int side, int vector);
+    int count = 0;
+    for (int i = 0; i < irq_events[side][vector].size(); i++)
+    if (irq_events[side][vector][i].required) count++;
+    return count;
   endfunction
 
   // Count writes toward a side that entered before a cycle
@@ -170,7 +205,7 @@ class gva_tb_scoreboard;
     for (int s = 0; s < 2; s++) begin
       for (int i = 0; i < posted[s].size(); i++) if (!posted[s][i].optional) count++;
       for (int i = 0; i < completions[s].size(); i++) if (!completions[s][i].optional) count++;
-      for (int v = 0; v < 32; v++) if (irq_pending[s][v]) count++;
+      for (int v = 0; v < 32; v++) count += irq_required_count(s, v);
     end
     return count;
   endfunction
@@ -186,10 +221,19 @@ class gva_tb_scoreboard;
         check(0, $sformatf(
               "side %0d TX never completed request %s", s, completions[s][i].request.describe()));
       for (int v = 0; v < 32; v++)
-      if (irq_pending[s][v])
-        check(0, $sformatf("side %0d interrupt vector %0d never requested", s, v));
+      for (int i = 0; i < irq_events[s][v].size(); i++)
+      if (irq_events[s][v][i].required)
+        check(0, $sformatf(
+              "side %0d interrupt vector %0d never requested for the event at %0d",
+              s,
+              v,
+              irq_events[s][v][i].cycle
+              ));
       relax_side(s);
-      for (int v = 0; v < 32; v++) irq_pending[s][v] = 0;
+      for (int v = 0; v < 32; v++) begin
+        irq_events[s][v].delete();
+        irq_spare[s][v] = 0;
+      end
       order_check[s] = 1;
     end
   endfunction
@@ -269,6 +313,7 @@ class gva_tb_scoreboard;
     case (item.kind)
       EXPECT_REGISTER: begin
         check_register_completion(side, item, tlp);
+        if (item.config_serial > config_settled) config_settled = item.config_serial;
         completions[side].delete(found);
       end
       EXPECT_STATUS: begin
@@ -498,30 +543,60 @@ class gva_tb_scoreboard;
   endfunction
 
   // Interrupts
-  function void expect_irq(int side, int vector, bit required, int required_writes);
-    // A later event may merge into a waiting request, so the first event sets the order
-    if (!irq_open[side][vector]) irq_required_writes[side][vector] = required_writes;
-    irq_open[side][vector] = 1;
-    if (required) irq_pending[side][vector] = 1;
-    irq_last_event[side][vector] = cycle;
+  function void expect_irq(int side, int vector, int source, bit required, int required_writes);
+    gva_tb_irq_event item = new();
+    item.source = source;
+    item.required = required;
+    item.required_writes = required_writes;
+    item.cycle = cycle;
+    irq_events[side][vector].push_back(item);
   endfunction
 
   function void observe_irq(int side, int vector);
+    int closed = 0;
+    bit [3:0] sources = '0;
+    bit satisfied;
     irq_seen[side]++;
-    check(irq_pending[side][vector] || cycle - irq_last_event[side][vector] < 256, $sformatf(
-          "side %0d unexpected interrupt vector %0d", side, vector));
-    if (order_check[side])
-      check(writes_done[side] >= irq_required_writes[side][vector], $sformatf(
-            "side %0d interrupt %0d passed a posted write (%0d of %0d written, event at %0d, next %s)",
-            side,
-            vector,
-            writes_done[side],
-            irq_required_writes[side][vector],
-            irq_last_event[side][vector],
-            (posted[side].size() > 0) ? posted[side][0].tlp.describe() : "none"
-            ));
-    irq_pending[side][vector] = 0;
-    irq_open[side][vector] = 0;
+    satisfied = irq_events[side][vector].size() > 0 &&
+        (!order_check[side] || writes_done[side] >= irq_events[side][vector][0].required_writes);
+
+    // A second request of a source whose events an earlier request already answered
+    if (!satisfied && irq_spare[side][vector] > 0) begin
+      irq_spare[side][vector]--;
+      return;
+    end
+    if (irq_events[side][vector].size() == 0) begin
+      check(0, $sformatf("side %0d unexpected interrupt vector %0d", side, vector));
+      return;
+    end
+    check(satisfied, $sformatf(
+          "side %0d interrupt %0d passed a posted write (%0d of %0d written, event at %0d, next %s)",
+          side,
+          vector,
+          writes_done[side],
+          irq_events[side][vector][0].required_writes,
+          irq_events[side][vector][0].cycle,
+          (posted[side].size() > 0) ? posted[side][0].tlp.describe() : "none"
+          ));
+
+    // Close the oldest event and every other one whose writes are done
+    for (int i = irq_events[side][vector].size() - 1; i >= 0; i--) begin
+      gva_tb_irq_event item = irq_events[side][vector][i];
+      if (i == 0 || !order_check[side] || writes_done[side] >= item.required_writes) begin
+        closed++;
+        sources[item.source] = 1;
+        irq_events[side][vector].delete(i);
+      end
+    end
+
+    // Each source may still have one more request in flight for the events closed here
+    if (closed > 1)
+      irq_spare[side][vector] += ($countones(
+          sources
+      ) < closed - 1) ? $countones(
+          sources
+      ) : closed - 1;
+    if (irq_spare[side][vector] > 4) irq_spare[side][vector] = 4;
   endfunction
 endclass
 

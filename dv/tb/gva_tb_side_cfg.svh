@@ -25,6 +25,8 @@ class gva_tb_side_cfg;
   bit infinite[6];
   int window[6] = '{16, 256, 16, 64, 32, 512};
   int own_write_pct = 0;
+  bit irq_own_credit;
+  int credit_return_delay = 0;
 
   // Memory responder
   int completion_delay_min = 4;
@@ -39,6 +41,7 @@ class gva_tb_side_cfg;
   // Measurements
   int tx_nullified;
   int tx_tlps;
+  int ph_margin_min = -1;
 
   function gva_link_status_t status();
     gva_link_status_t value;

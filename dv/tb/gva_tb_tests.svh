@@ -266,6 +266,7 @@ task automatic test_malformed();
 
     // Disabled window
     reg_write(SIDE_E, 14'h410 + 14'(s * 'h100), 32'(DIRECT1_LOG2) << 8);
+    read_back();
     tlp = new_request(s, FMT_TYPE_MWR32, 2, window_address(2, 64'h40), 1, 4'hF, 4'h0);
     fill(tlp, 1);
     refused_case(s, tlp);
@@ -465,6 +466,7 @@ task automatic test_registers();
 
   progress("host view of the enclave-only controls");
   reg_write(SIDE_E, 14'h1880 + 14'd8, {13'h0, 3'b101, 16'h0277});
+  read_back();
   for (int i = 0; i < 12; i++) reg_read(SIDE_H, 14'h500 + 14'(4 * i));
   for (int i = 0; i < 12; i++) reg_read(SIDE_H, 14'h400 + 14'(4 * i));
   for (int n = 0; n < 64; n += 9) begin
@@ -851,6 +853,60 @@ task automatic test_read_errors();
   wait_idle();
 endtask
 
+// Interrupts on side H whose MSI-X writes share the host's posted credits
+task automatic test_irq_credits();
+  int rings = 320;
+  int start;
+  setup_windows(0);
+  env.cfg[SIDE_H].window[0] = 32;
+  env.cfg[SIDE_H].irq_own_credit = 1;
+  env.cfg[SIDE_H].credit_return_delay = 200;
+  set_noise(10, 70, 70);
+  reg_write(SIDE_H, 14'h060, 32'd5);
+  reg_write(SIDE_H, 14'h018, 32'h0);
+  reg_read(SIDE_H, 14'h018);
+  wait_idle();
+  start = env.scoreboard.irq_seen[SIDE_H];
+  progress($sformatf("%0d doorbells from E with writes toward H", rings));
+  for (int i = 0; i < rings; i++) begin
+    int seen = env.scoreboard.irq_seen[SIDE_H];
+    int waited = 0;
+    reg_write(SIDE_E, 14'h010, 32'h1 << (i % 32));
+    for (int k = 0; k < 6; k++) random_access(SIDE_E, 1, random_bar(), 128);
+
+    // Wait for this doorbell's interrupt so that no two events merge
+    while (env.scoreboard.irq_seen[SIDE_H] == seen && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    env.scoreboard.check(waited < 4000, $sformatf("no interrupt for doorbell %0d", i));
+
+    // Clear every status bit once all 32 are set, so that each ring sets a bit again
+    if (i % 32 == 31) begin
+      reg_write(SIDE_H, 14'h014, 32'hFFFF_FFFF);
+      reg_read(SIDE_H, 14'h014);
+      wait_idle();
+      progress($sformatf("%0d interrupts taken on side H", env.scoreboard.irq_seen[SIDE_H] - start
+               ));
+    end
+  end
+  wait_idle();
+  env.scoreboard.check(env.scoreboard.irq_seen[SIDE_H] - start >= 300, $sformatf(
+                       "%0d interrupts taken on side H, expected at least 300",
+                       env.scoreboard.irq_seen[SIDE_H] - start
+                       ));
+
+  progress("posted writes toward H after the interrupts");
+  for (int i = 0; i < 64; i++) random_access(SIDE_E, 1, random_bar(), 256);
+  wait_idle(40000);
+  env.scoreboard.check(env.scoreboard.posted[SIDE_H].size() == 0, $sformatf(
+                       "%0d posted writes toward H still waiting after the interrupts",
+                       env.scoreboard.posted[SIDE_H].size()
+                       ));
+  progress($sformatf("smallest PH margin at a write toward H was %0d", env.cfg[SIDE_H].ph_margin_min
+           ));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "register_burst": test_register_burst();
@@ -873,6 +929,7 @@ task automatic run_test(string name);
     "perf": test_perf();
     "ordering": test_ordering();
     "random": test_random();
+    "irq_credits": test_irq_credits();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "unknown test");

@@ -5,6 +5,9 @@ module tb_gva_bridge;
   import gva_tb_pkg::*;
 
   localparam longint DEFAULT_WATCHDOG = 400000;
+  localparam int RESET_FILL_CYCLES = 4;
+  localparam int RESET_LOW_CYCLES = 8;
+  localparam int READ_BACK_LIMIT = 20000;
   localparam bit [63:0] BAR0_BASE[2] = '{64'h0000_0000_F000_0000, 64'h0000_0000_E000_0000};
   localparam bit [63:0] BAR_BASE[8] = '{
       64'h0000_0000_F000_0000,
@@ -301,29 +304,49 @@ module tb_gva_bridge;
     repeat (count) @(posedge clk);
   endtask
 
+  // Read ID on side E and wait for the completion. A register write takes effect some cycles
+  // after it is taken, and only a later read of the same side guarantees that it has.
+  task automatic read_back();
+    gva_tb_tlp tlp = new_request(SIDE_E, FMT_TYPE_MRD32, 0, BAR0_BASE[SIDE_E], 1, 4'hF, 4'h0);
+    int waited = 0;
+    send(SIDE_E, tlp);
+    while ((tlp.eop_cycle == 0 || env.scoreboard.completion_open(
+        SIDE_E, tlp
+    )) && waited < READ_BACK_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    env.scoreboard.check(waited < READ_BACK_LIMIT, $sformatf(
+                         "read-back of side E not completed after %0d cycles", READ_BACK_LIMIT));
+  endtask
+
   // Standard window setup, written by the enclave
-  task automatic set_direct(int block, int window, int size_log2, bit [63:0] base);
+  task automatic set_direct(int block, int window, int size_log2, bit [63:0] base, bit settle = 1);
     bit [13:0] offset = 14'h400 + 14'(block * 'h100) + 14'(window * 'h10);
     reg_write(SIDE_E, offset + 14'h8, base[31:0]);
     reg_write(SIDE_E, offset + 14'hC, base[63:32]);
     reg_write(SIDE_E, offset, 32'(size_log2) << 8 | 32'h1);
+    if (settle) read_back();
   endtask
 
-  task automatic set_lut(int block, int size_log2);
+  task automatic set_lut(int block, int size_log2, bit settle = 1);
     reg_write(SIDE_E, 14'h420 + 14'(block * 'h100), 32'(size_log2) << 8 | 32'h1);
+    if (settle) read_back();
   endtask
 
-  task automatic set_segment(int block, int n, bit [11:0] control, bit [63:0] base);
+  task automatic set_segment(int block, int n, bit [11:0] control, bit [63:0] base, bit settle = 1);
     bit [13:0] offset = 14'h1000 + 14'(block * 'h400) + 14'(n * 16);
     reg_write(SIDE_E, offset + 14'h4, base[31:0]);
     reg_write(SIDE_E, offset + 14'h8, base[63:32]);
     reg_write(SIDE_E, offset, 32'(control));
+    if (settle) read_back();
   endtask
 
   task automatic set_requester(int block, int n, bit [15:0] id, bit valid, bit read_enable,
-                               bit write_enable);
+                               bit write_enable, bit settle = 1);
     reg_write(SIDE_E, 14'h1800 + 14'(block * 'h80) + 14'(n * 4), {
               13'h0, write_enable, read_enable, valid, id});
+    if (settle) read_back();
   endtask
 
   function automatic bit [63:0] segment_base(int block, int n);
@@ -337,12 +360,12 @@ module tb_gva_bridge;
 
   task automatic setup_windows(bit segments = 1);
     $display("[%0t] %s: programming windows", $time, test_name);
-    set_direct(SIDE_E, 0, DIRECT0_LOG2, 64'h0000_0000_4000_0000 | 64'h0001_2345);
-    set_direct(SIDE_E, 1, DIRECT1_LOG2, 64'h0000_0123_0000_0000);
-    set_lut(SIDE_E, LUT_LOG2);
-    set_direct(SIDE_H, 0, DIRECT0_LOG2, 64'h0000_0000_2000_0000);
-    set_direct(SIDE_H, 1, DIRECT1_LOG2, 64'h0000_0456_0000_0000 | 64'h00AB_C000);
-    set_lut(SIDE_H, LUT_LOG2);
+    set_direct(SIDE_E, 0, DIRECT0_LOG2, 64'h0000_0000_4000_0000 | 64'h0001_2345, 0);
+    set_direct(SIDE_E, 1, DIRECT1_LOG2, 64'h0000_0123_0000_0000, 0);
+    set_lut(SIDE_E, LUT_LOG2, 0);
+    set_direct(SIDE_H, 0, DIRECT0_LOG2, 64'h0000_0000_2000_0000, 0);
+    set_direct(SIDE_H, 1, DIRECT1_LOG2, 64'h0000_0456_0000_0000 | 64'h00AB_C000, 0);
+    set_lut(SIDE_H, LUT_LOG2, 0);
     if (segments) begin
       for (int block = 0; block < 2; block++) begin
         for (int n = 0; n < 64; n++) begin
@@ -351,11 +374,11 @@ module tb_gva_bridge;
           if (n == SEGMENT_WRITE_ONLY) control = 12'h009;
           if (n == SEGMENT_READ_ONLY) control = 12'h005;
           if (n == SEGMENT_SEALED) control = 12'h00F;
-          set_segment(block, n, control, segment_base(block, n));
+          set_segment(block, n, control, segment_base(block, n), 0);
         end
       end
     end
-    reg_read(SIDE_E, 14'h000);
+    read_back();
     wait_idle();
   endtask
 
@@ -429,11 +452,17 @@ module tb_gva_bridge;
     env.scoreboard.test_name = test_name;
     $display("[%0t] %s: starting", $time, test_name);
 
-    // Give reset a falling edge before the first clock edge, because a random start state
-    // may begin with the synchronizer released
-    #1;
+    // Hold reset released first so that the synchronizer fills with ones. A random start state
+    // can leave its output low, and a reset that is low from time 0 then gives no falling edge.
+    // The bound checkers see unknown state until then, so they start with reset.
+    $assertoff(0, u_bridge);
+    repeat (RESET_FILL_CYCLES) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b0;
-    repeat (8) @(posedge clk);
+    env.reset();
+    env.reset_seen = 1;
+    repeat (RESET_LOW_CYCLES) @(posedge clk);
+    $asserton(0, u_bridge);
     @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(80);
