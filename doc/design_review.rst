@@ -31,7 +31,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - critical
      - After reset the LUT macro holds random contents, and an unprogrammed segment reads as valid and plain.
      - Segment valid and enable bits, requester-ID entries and key-slot valid bits are reset flops.
-     - ``random_init`` top-level test: from a random initial state, the host touches every unprogrammed segment and gets UR or a drop.
+     - ``top_random_init`` and ``top_random_init_2state`` (simulator's random start state): the host touches every unprogrammed segment and gets UR or a drop.
    * - R5
      - high
      - Enclave credits stall and all 16 hold buffers fill with complete records, so the next authentic record is dropped.
@@ -41,7 +41,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - An outbound record's metadata write follows its data, and a read stamped after the data passes the metadata write.
      - Each posted TLP or marker carries a last flag, and a number counts as sent only when its last-flagged TLP or marker has gone.
-     - Murphi ordering model. ``tx_order`` unit test (stamps wait for last-flagged numbers).
+     - Murphi ordering model (``make model``), ``tx_order`` unit test, ``top_ordering`` and ``top_random``, and the posted-ordering proof (``make formal``).
    * - R7
      - high
      - A sealed read holds the inbound GHASH accumulator while its second completion waits behind posted writes that wait for an inbound record's verify.
@@ -51,7 +51,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - The enclave's max payload size is 128 bytes, and a 256-byte write is sent as one TLP.
      - tx_order splits posted writes at the egress max payload size.
-     - ``tx_order`` unit test (splits at 128, 256 and 512) and the ``mps`` top-level test.
+     - ``tx_order`` unit test (splits at 128, 256 and 512) and ``top_mps_split``.
    * - R9
      - high
      - A sealed read's metadata arrives after its data, so the first plaintext beat leaves 34 to 38 cycles after the last completion beat.
@@ -86,12 +86,12 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - The controller's own MSI-X writes use posted credits that the bridge does not count, so after about 98 interrupts the credit test fails and posted writes to the host stop for good.
      - The TX credit port carries, per type, the credits that the controller consumes for its own TLPs, and the bridge adds them to its consumed count.
-     - ``tx_order`` unit test (own consumption across the 8- and 12-bit wrap). 
+     - ``tx_order`` unit test (own consumption across the 8- and 12-bit wrap) and ``top_irq_credits`` (over 300 host interrupts with 32 posted header credits).
    * - S2
      - high
      - The 3-bit tag generation wraps within microseconds, so a late completion for a timed-out read matches a later read on the same index.
      - A generation advances only when a read on its index times out, and an index whose generation would wrap rests for a full timeout period.
-     - ``read_dir`` unit test (timeouts with late completions).
+     - ``read_dir`` unit test (timeouts with late completions, which are dropped).
    * - S3
      - high
      - Completions of two sealed reads interleave, and the verifier's single GHASH state mixes them.

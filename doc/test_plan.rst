@@ -166,3 +166,51 @@ Where the specification leaves a choice open, the model takes the reading below,
 - Whether a link-down drop, an error completion from the completer, or a read answered after link down is logged in ``FIRST_ERROR`` is left open. The log is not compared until it is cleared again, and the counters affected by a link event are compared against a range.
 - A read that reaches the bridge while the egress link is down is answered with one Completer Abort.
 - Which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT`` is left open, so those counters are compared against a range on both sides.
+
+Planned tests of the sealed path
+--------------------------------
+
+These tests need the sealed path (gva_seal, gva_keys and the key port), which is not built yet. They are listed here so that the cases are not lost, and none of them runs today. The counterexamples of the Murphi models (see the model checking notes, section Counterexamples) join this list as directed tests.
+
+.. list-table:: Planned sealed-path tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Case
+   * - ``sealed_interleave``
+     - A four-TLP outbound record interleaved with another context's record.
+   * - ``sealed_forge_inflight``
+     - A forged tag while the next record of the same context is in flight.
+   * - ``sealed_rollover``
+     - Rollover with records in flight under both epochs, and a record of the previous epoch that reaches verify after grace (tag failure).
+   * - ``sealed_replay_edge``
+     - Counters exactly 63 and exactly 64 behind the anti-replay high-water mark (accepted once, and refused).
+   * - ``sealed_rewrite``
+     - The host rewrites a data piece after the record closed (design review R1).
+   * - ``sealed_counter_persist``
+     - Seal, enclave link down, reload, seal again; counters strictly increase (design review R2).
+   * - ``sealed_zeroize_midway``
+     - Zeroize in the middle of an outbound TLP, an inbound record and a sealed read (design review R3).
+   * - ``sealed_hold_stall``
+     - Enclave credits withheld until every hold buffer is closed; the next authentic record waits, it is not dropped (design review R5).
+   * - ``sealed_read_split_wait``
+     - A sealed read split into two completions with an inbound record and plain writes between them (design review R7).
+   * - ``sealed_read_interleave``
+     - Completions of two sealed reads interleaved A0, B0, A1, B1; both verify.
+   * - ``sealed_read_latency``
+     - First plaintext beat within 32 cycles of the last completion beat, alone and with both directions sealing (design review R9).
+   * - ``sealed_read_stream``
+     - Sealed-read throughput with a 1 us round trip and metadata fetched in groups (design review R10).
+   * - ``sealed_throughput``
+     - 2,000 records at most 40 cycles each with both directions sealing, and 24 with one (design review R12).
+   * - ``sealed_read_mrrs128``
+     - Sealed reads with a host max read request size of 128 bytes (design review R14).
+   * - ``sealed_salts``
+     - Send and receive salts of a context differ, and a record sealed by the bridge is refused when returned at the same index.
+   * - ``sealed_key_refuse``
+     - A key write to a slot with a record still waiting for release is refused and reported, even after grace.
+   * - ``sealed_replay_restore``
+     - After a bridge reset with the replay mark restored, a replayed record is dropped.
+   * - ``sealed_link_down_reads``
+     - Host link down with all 32 tags out and a 4 KiB read half returned, with sealed reads among them.
