@@ -55,6 +55,8 @@ for entry in "${units[@]}"; do
   [ -n "$line" ] || { echo "synth: $top: no result line in the log"; status=1; continue; }
   cells=$(sed -E 's/.*FLOW-040\] ([0-9]+) cells.*/\1/' <<<"$line")
   slack=$(sed -E 's/.* ([-0-9]+) ps to spare.*/\1/; s/.*missed by ([0-9]+) ps.*/-\1/' <<<"$line")
-  printf '%-14s %8s cells  slack %s ps\n' "$top" "$cells" "$slack" | tee -a "$report"
+  path=$(grep -E '\[FLOW-046\]' "$out/$top.log" | sed -E 's/.*runs from (.*); report_estimate.*/\1/' || true)
+  printf '%-14s %8s cells  slack %s ps  worst path %s\n' "$top" "$cells" "$slack" "${path:-not reported}" |
+    tee -a "$report"
 done
 exit $status
