@@ -52,7 +52,7 @@ def verilator_build(filelist, top, build):
     binary = os.path.join(folder, "V" + top)
     os.makedirs(folder, exist_ok=True)
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", "4", "--x-assign", "unique", "--x-initial", "unique",
+               "-j", "2", "-CFLAGS", "-O0", "--x-assign", "unique", "--x-initial", "unique",
                "-f", filelist, "--top-module", top, "-Mdir", folder, "-o", "V" + top]
     log = os.path.join(build, "logs", f"vlt_build_{top}.log")
     with open(log, "w") as out:
@@ -107,10 +107,13 @@ def main():
     if not tests:
         sys.exit("regress: no test selected")
 
-    binaries = {}
-    for key in sorted({(t["filelist"], t["top"]) for t in tests if t["simulator"] == "vlt"}):
+    # Build the Verilator binaries side by side
+    keys = sorted({(t["filelist"], t["top"]) for t in tests if t["simulator"] == "vlt"})
+    for key in keys:
         print(f"regress: building {key[1]} with Verilator", flush=True)
-        binaries[key] = verilator_build(key[0], key[1], args.build)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(keys))) as pool:
+        built = pool.map(lambda key: verilator_build(key[0], key[1], args.build), keys)
+        binaries = dict(zip(keys, built))
 
     print(f"regress: running {len(tests)} tests on {args.jobs} jobs", flush=True)
     passed = failed = known_failed = known_passed = 0
