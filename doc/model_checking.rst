@@ -134,7 +134,7 @@ The inbound model leaves out the following:
 Rules for the specification
 ---------------------------
 
-Writing the models required the following decisions. The specification must state each of them.
+Writing the models required the following decisions. The interface specification states each of them, in its sections on ordering and on the sealed path.
 
 Ordering:
 
