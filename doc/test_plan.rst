@@ -21,7 +21,7 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
    * - Interrupt port
      - Takes vector requests with random ready gaps and checks the hold rule.
    * - Memory models
-     - Take forwarded writes and answer forwarded reads with completions split at a read completion boundary of 64 or 128 bytes, after a programmable delay. An address range can be set to answer UR or CA, to poison, or to stay silent.
+     - Take forwarded writes and answer forwarded reads with completions split at a read completion boundary of 64 or 128 bytes, after a programmable delay. An address range can be set to answer UR or CA, to poison, or to stay silent. A test can also hold every completion back and release those of one bridge tag ahead of the rest. A memory model whose link is down answers no read.
    * - Reference model
      - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories. It applies a register write at once.
    * - Scoreboard
@@ -124,6 +124,18 @@ Tests
    * - ``irq_credits``
      - The host advertises 32 PH credits and returns them 200 cycles late. Side E rings 320 host doorbells, each followed by posted writes toward H, and waits for each interrupt. The controller's MSI-X writes advance its own PH consumption past a wrap of the 8-bit count. Posted writes toward H must still flow afterwards, and no TLP may exceed the credit limit.
      - Credits, Interrupts
+   * - ``link_down_tags``
+     - With the completer's memory model holding its completions and a max read request size of 512, the requester issues eight 4 KiB reads, so that all 32 tags of the direction are in use and more sub-requests wait. Half of one read is returned, ending inside two of its sub-requests, and then the completer's link goes down. Each of the eight reads must end with exactly one Completer Abort. After the link returns, new reads must complete. This is run for the host link (outbound reads) and then for the enclave link (inbound reads).
+     - Reads, Link events
+   * - ``late_completion``
+     - ``TIME_BASE`` is 2 and ``CPL_TIMEOUT`` 50, and the completer holds the completion of one read until the requester has its Completer Abort. The late completion is then sent while 200 normal reads of 64 to 512 bytes run with a longer timeout. It must be dropped and counted as ``UNEXPECTED_CPL``, the tag index of the timed-out read must be used again at least twice, and all read data must match. Both directions are run.
+     - Reads, Request handling
+   * - ``model_split_order``
+     - The enclave's max payload size is 128 and its posted header credits allow one TLP. The host writes 256 bytes to direct window 0, aligned and at offset 0x40, and then reads them back. The read must not leave E TX until the credits return and the last piece has left.
+     - Ordering, Forwarding
+   * - ``model_link_down_ca``
+     - The enclave reads 256 bytes from the host, the host holds the completion, and the host link goes down. The enclave must get exactly one Completer Abort, and a read after the link returns must complete.
+     - Link events, Reads
 
 Checks
 ------
@@ -151,6 +163,8 @@ The tests are written so that each of these is reached. The test that reaches it
 - Each credit type withheld (``credits``).
 - The own PH consumption wrapping while the host's PH credits run out (``irq_credits``).
 - Each link going down with writes and reads in flight (``link_down_host``, ``link_down_enclave``).
+- Each link going down with all 32 read tags toward it in use and a read half returned (``link_down_tags``).
+- A completion that arrives after its read timed out, with its tag index in use again (``late_completion``).
 - Reset with TLPs in flight on every stream, and an access in the first cycle after reset (``reset_traffic``).
 
 Readings of the specification
@@ -170,7 +184,7 @@ Where the specification leaves a choice open, the model takes the reading below,
 Planned tests of the sealed path
 --------------------------------
 
-These tests need the sealed path (gva_seal, gva_keys and the key port), which is not built yet. They are listed here so that the cases are not lost, and none of them runs today. The counterexamples of the Murphi models (see the model checking notes, section Counterexamples) join this list as directed tests.
+These tests need the sealed path (gva_seal, gva_keys and the key port), which is not built yet. They are listed here so that the cases are not lost, and none of them runs today. The counterexamples of the Murphi models (see the model checking notes, section Counterexamples) join this list as directed tests. The two that need only the plain path already run as ``model_split_order`` and ``model_link_down_ca``.
 
 .. list-table:: Planned sealed-path tests
    :header-rows: 1

@@ -123,6 +123,9 @@ class gva_tb_env;
         side_cfg.completion_delay_max, side_cfg.completion_delay_min
     ));
     bit in_error = request.address >= side_cfg.error_base && request.address < side_cfg.error_limit;
+
+    // A controller whose link is down never sees the request
+    if (!side_cfg.link_up) return;
     if (in_error && side_cfg.error_silent) return;
     if (in_error && side_cfg.error_status != 3'(CPL_SC)) begin
       gva_tb_tlp cpl = new_completion(side, request, 8'h0A);
@@ -131,8 +134,7 @@ class gva_tb_env;
       cpl.lower_addr = current[6:0];
       cpl.length = 0;
       cpl.pack();
-      side_cfg.completions.push_back(cpl);
-      side_cfg.completion_due.push_back(due);
+      queue_completion(side, cpl, due);
       return;
     end
     while (remaining > 0) begin
@@ -153,12 +155,41 @@ class gva_tb_env;
         cpl.payload.push_back(word);
       end
       cpl.pack();
-      side_cfg.completions.push_back(cpl);
-      side_cfg.completion_due.push_back(due);
+      queue_completion(side, cpl, due);
       remaining -= int'(chunk_end - current);
       current = chunk_end;
       due += 2;
     end
+  endfunction
+
+  function void queue_completion(int side, gva_tb_tlp cpl, longint due);
+    if (cfg[side].hold_completions) begin
+      cfg[side].held.push_back(cpl);
+    end else begin
+      cfg[side].completions.push_back(cpl);
+      cfg[side].completion_due.push_back(due);
+    end
+  endfunction
+
+  // Send held completions of one bridge tag ahead of all others, up to a byte count
+  function int release_held(int side, bit [7:0] tag, int max_bytes);
+    int released = 0;
+    gva_tb_tlp chosen[$];
+    for (int i = 0; i < cfg[side].held.size(); i++) begin
+      gva_tb_tlp cpl = cfg[side].held[i];
+      int bytes = cpl.length_dw() * 4 - int'(cpl.lower_addr[1:0]);
+      if (cpl.tag == tag && released < max_bytes) begin
+        chosen.push_back(cpl);
+        released += bytes;
+        cfg[side].held.delete(i);
+        i--;
+      end
+    end
+    for (int i = chosen.size() - 1; i >= 0; i--) begin
+      cfg[side].completions.push_front(chosen[i]);
+      cfg[side].completion_due.push_front(cycle);
+    end
+    return released;
   endfunction
 
   function gva_tb_tlp new_completion(int side, gva_tb_tlp request, bit [7:0] fmt_type);

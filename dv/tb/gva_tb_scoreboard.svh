@@ -101,6 +101,10 @@ class gva_tb_scoreboard;
   int irq_spare[2][32];
   int irq_seen[2];
 
+  // Reads ended with an error status, and sub-requests per tag index
+  int read_errors[2];
+  int tag_uses[2][32];
+
   // Control writes of side E and the newest one that a completed read-back covers
   int config_serial;
   int config_settled;
@@ -146,6 +150,8 @@ class gva_tb_scoreboard;
       write_required[s].delete();
       writes_done[s] = 0;
       irq_seen[s] = 0;
+      read_errors[s] = 0;
+      for (int t = 0; t < 32; t++) tag_uses[s][t] = 0;
       for (int v = 0; v < 32; v++) begin
         irq_events[s][v].delete();
         irq_spare[s][v] = 0;
@@ -385,6 +391,7 @@ class gva_tb_scoreboard;
           read.may_abort
           ));
       read.done = 1;
+      read_errors[side]++;
 
       // A timed-out or aborted read frees its tags
       if (!read.error_seen) begin
@@ -518,6 +525,7 @@ class gva_tb_scoreboard;
           "side %0d tag index %0d reused while outstanding", side, tlp.tag[4:0]));
     for (int i = 0; i < len && offset / 4 + i < read.dw_covered.size(); i++)
     read.dw_covered[offset/4+i] = 1;
+    tag_uses[side][tlp.tag[4:0]]++;
     sub = new();
     sub.read = read;
     sub.address = tlp.address;

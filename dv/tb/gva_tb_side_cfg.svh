@@ -38,6 +38,10 @@ class gva_tb_side_cfg;
   bit error_poison;
   bit error_silent;
 
+  // Completions kept back until a test releases them
+  bit hold_completions;
+  gva_tb_tlp held[$];
+
   // Measurements
   int tx_nullified;
   int tx_tlps;
@@ -65,5 +69,6 @@ class gva_tb_side_cfg;
     requests.delete();
     completions.delete();
     completion_due.delete();
+    held.delete();
   endfunction
 endclass

@@ -907,6 +907,238 @@ task automatic test_irq_credits();
            ));
 endtask
 
+// Take one side's link down while every read tag toward it is held
+task automatic tag_link_cycle(int lost);
+  int requester = 1 - lost;
+  bit [63:0] base = 64'h4_0000;
+  int errors_before;
+  int waited;
+  int released;
+  gva_tb_read target;
+  gva_tb_sub parts[$];
+  setup_windows();
+  set_noise(10, 80, 100);
+  set_sizes(requester, SIZE_256, SIZE_4096);
+  set_sizes(lost, SIZE_256, SIZE_512);
+  env.cfg[lost].rcb = 64;
+  env.cfg[lost].hold_completions = 1;
+  errors_before = env.scoreboard.read_errors[requester];
+
+  // Issue eight 4 KiB reads, which need 64 sub-requests
+  progress($sformatf("side %0d issues eight 4 KiB reads toward side %0d", requester, lost));
+  for (int i = 0; i < 8; i++)
+    access_bytes(requester, 0, 1, window_address(1, base + 64'(i * 4096)), 4096);
+  waited = 0;
+  while (env.scoreboard.subs[lost].size() < 32 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(200);
+  env.scoreboard.check(env.scoreboard.subs[lost].size() == 32, $sformatf(
+                       "%0d sub-requests outstanding toward side %0d, expected all 32 tags",
+                       env.scoreboard.subs[lost].size(),
+                       lost
+                       ));
+
+  // Return half of the first read, ending inside two of its sub-requests
+  target = env.scoreboard.subs[lost][0].read;
+  foreach (env.scoreboard.subs[lost][i])
+    if (env.scoreboard.subs[lost][i].read == target) parts.push_back(env.scoreboard.subs[lost][i]);
+  parts.sort(p) with (p.offset);
+  released = 0;
+  for (int i = 0; i < parts.size() && released < 2048; i++) begin
+    int cap = (i < 3) ? 512 : 256;
+    if (cap > 2048 - released) cap = 2048 - released;
+    released += env.release_held(lost, parts[i].tag, cap);
+  end
+  env.scoreboard.check(
+      released == 2048, $sformatf(
+      "side %0d returned %0d bytes of the 4 KiB read, expected 2048", lost, released));
+  progress($sformatf("%0d bytes of a 4 KiB read returned by side %0d", released, lost));
+  waited = 0;
+  while ((env.cfg[lost].completions.size() > 0 || env.rx_busy[lost] != 0) && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(300);
+
+  // Link down with every tag in use
+  progress($sformatf("side %0d link down", lost));
+  env.cfg[lost].requests.delete();
+  while (env.rx_busy[lost] != 0) @(posedge clk);
+  env.set_link(lost, 0);
+  wait_idle(40000);
+  env.scoreboard.check(env.scoreboard.read_errors[requester] - errors_before == 8, $sformatf(
+                       "%0d of 8 reads ended with an error completion after side %0d went down",
+                       env.scoreboard.read_errors[requester] - errors_before,
+                       lost
+                       ));
+  reg_read(requester, 14'h050);
+  wait_idle();
+
+  // Link up, and reads work again
+  progress($sformatf("side %0d link up", lost));
+  env.cfg[lost].hold_completions = 0;
+  env.set_link(lost, 1);
+  wait_cycles(50);
+  errors_before = env.scoreboard.read_errors[requester];
+  for (int i = 0; i < 8; i++)
+    access_bytes(requester, 0, 1, window_address(1, base + 64'(i * 4096)), 4096);
+  for (int i = 0; i < 20; i++) random_access(requester, 0, random_bar(), 512);
+  wait_idle(60000);
+  env.scoreboard.check(
+      env.scoreboard.read_errors[requester] == errors_before, $sformatf(
+      "side %0d reads ended with an error after side %0d came back", requester, lost));
+endtask
+
+task automatic test_link_down_tags();
+  tag_link_cycle(SIDE_H);
+  tag_link_cycle(SIDE_E);
+endtask
+
+// A completion that arrives after its read timed out is dropped
+task automatic test_late_completion();
+  setup_windows();
+  set_noise(10, 80, 100);
+  reg_write(SIDE_E, 14'h600, 32'd2);
+  for (int s = 0; s < 2; s++) begin
+    int egress = 1 - s;
+    bit [63:0] base = (s == SIDE_E) ? 64'h0000_0000_4000_0000 : 64'h0000_0000_2000_0000;
+    bit [7:0] tag;
+    int errors_before = env.scoreboard.read_errors[s];
+    int unexpected_before = int'(env.model.counter[egress][EVENT_UNEXPECTED_CPL]);
+    int uses_before;
+    int reused;
+    bit seen;
+
+    // Hold the completion until the read has timed out
+    progress($sformatf("side %0d read times out", s));
+    reg_write(SIDE_E, 14'h604, 32'd50);
+    reg_read(SIDE_E, 14'h604);
+    wait_idle();
+    env.cfg[egress].error_base = base + 64'hB_0000;
+    env.cfg[egress].error_limit = base + 64'hC_0000;
+    env.cfg[egress].hold_completions = 1;
+    env.model.expect_timeouts = 1;
+    access_bytes(s, 0, 1, window_address(1, 64'hB_0000), 64);
+    seen = 0;
+    for (int i = 0; i < 2000 && !seen; i++) begin
+      @(posedge clk);
+      seen = env.scoreboard.subs[egress].size() > 0;
+    end
+    env.scoreboard.check(seen, $sformatf("side %0d sub-request of the timed-out read", egress));
+    if (!seen) continue;
+    tag = env.scoreboard.subs[egress][0].tag;
+    uses_before = env.scoreboard.tag_uses[egress][tag[4:0]];
+    seen = 0;
+    for (int i = 0; i < 2000 && !seen; i++) begin
+      @(posedge clk);
+      seen = env.scoreboard.read_errors[s] != errors_before;
+    end
+    env.scoreboard.check(seen && env.cfg[egress].held.size() == 1, $sformatf(
+                         "side %0d timed-out read ended with one Completer Abort", s));
+    env.cfg[egress].hold_completions = 0;
+    env.cfg[egress].error_base = '1;
+    env.cfg[egress].error_limit = '0;
+    env.model.expect_timeouts = 0;
+
+    // Lengthen the timeout so that queued completions of the normal reads cannot expire
+    reg_write(SIDE_E, 14'h604, 32'd2000);
+    reg_read(SIDE_E, 14'h604);
+
+    // Send the late completion while normal reads use the tags
+    progress($sformatf("side %0d late completion for tag %02h among new reads", egress, tag));
+    for (int i = 0; i < 40; i++)
+    access_bytes(s, 0, 1, window_address(1, 64'h8_0000 + 64'(i * 520)), 64 * (1 + i % 8));
+    wait_cycles(150);
+    void'(env.release_held(egress, tag, 4096));
+    for (int i = 40; i < 200; i++)
+    access_bytes(s, 0, 1, window_address(1, 64'h8_0000 + 64'(i * 520)), 64 * (1 + i % 8));
+    wait_idle(80000);
+    reused = env.scoreboard.tag_uses[egress][tag[4:0]] - uses_before;
+    env.scoreboard.check(reused >= 2, $sformatf(
+                         "side %0d tag index %0d used %0d times after the timeout, expected 2 or more",
+                         egress,
+                         tag[4:0],
+                         reused
+                         ));
+    env.scoreboard.check(
+        int'(env.model.counter[egress][EVENT_UNEXPECTED_CPL]) == unexpected_before + 1, $sformatf(
+        "side %0d late completion not taken as unexpected by the model", egress));
+    env.scoreboard.check(env.scoreboard.read_errors[s] == errors_before + 1, $sformatf(
+                         "side %0d reads after the timeout ended with an error", s));
+    progress($sformatf("tag index %0d reused %0d times", tag[4:0], reused));
+    reg_read(egress, 14'h21C);
+    wait_idle();
+  end
+endtask
+
+// A read from the host waits for the last piece of a split write ahead of it
+task automatic test_model_split_order();
+  bit [63:0] offsets[2] = '{64'h5_0000, 64'h5_1040};
+  setup_windows();
+  set_sizes(SIDE_E, SIZE_128, SIZE_512);
+  foreach (offsets[k]) begin
+    int pieces = (offsets[k][6:0] == 0) ? 2 : 3;
+    int waited = 0;
+    progress($sformatf("enclave posted credits for one piece, write at %h", offsets[k]));
+    env.cfg[SIDE_E].window[0] = 1;
+    wait_cycles(100);
+    env.cfg[SIDE_E].withhold[0] = 1;
+    access_bytes(SIDE_H, 1, 1, window_address(1, offsets[k]), 256);
+    access_bytes(SIDE_H, 0, 1, window_address(1, offsets[k]), 256);
+    while (env.scoreboard.posted[SIDE_E].size() != pieces - 1 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(1000);
+    env.scoreboard.check(env.scoreboard.posted[SIDE_E].size() == pieces - 1, $sformatf(
+                         "%0d of %0d pieces still held, expected %0d",
+                         env.scoreboard.posted[SIDE_E].size(),
+                         pieces,
+                         pieces - 1
+                         ));
+    env.scoreboard.check(env.scoreboard.subs[SIDE_E].size() == 0,
+                         "read left E TX ahead of the last piece of the write");
+
+    // Return the credits, and the read must follow the last piece
+    env.cfg[SIDE_E].withhold[0] = 0;
+    env.cfg[SIDE_E].window[0]   = 16;
+    wait_idle();
+  end
+endtask
+
+// The host link goes down while an enclave read waits for its completion
+task automatic test_model_link_down_ca();
+  int errors_before;
+  int waited = 0;
+  setup_windows();
+  env.cfg[SIDE_H].hold_completions = 1;
+  errors_before = env.scoreboard.read_errors[SIDE_E];
+  progress("enclave read toward a silent host");
+  access_bytes(SIDE_E, 0, 1, window_address(1, 64'h3_0000), 256);
+  while (env.scoreboard.subs[SIDE_H].size() == 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  env.scoreboard.check(env.scoreboard.subs[SIDE_H].size() > 0, "sub-request on H TX");
+  wait_cycles(20);
+  progress("host link down");
+  env.set_link(SIDE_H, 0);
+  wait_idle();
+  env.scoreboard.check(env.scoreboard.read_errors[SIDE_E] == errors_before + 1, $sformatf(
+                       "enclave read ended with %0d error completions, expected one Completer Abort",
+                       env.scoreboard.read_errors[SIDE_E] - errors_before
+                       ));
+  wait_cycles(2000);
+  progress("host link up");
+  env.cfg[SIDE_H].hold_completions = 0;
+  env.set_link(SIDE_H, 1);
+  wait_cycles(50);
+  access_bytes(SIDE_E, 0, 1, window_address(1, 64'h3_0000), 256);
+  wait_idle();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "register_burst": test_register_burst();
@@ -930,6 +1162,10 @@ task automatic run_test(string name);
     "ordering": test_ordering();
     "random": test_random();
     "irq_credits": test_irq_credits();
+    "link_down_tags": test_link_down_tags();
+    "late_completion": test_late_completion();
+    "model_split_order": test_model_split_order();
+    "model_link_down_ca": test_model_link_down_ca();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "unknown test");
