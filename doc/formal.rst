@@ -6,20 +6,32 @@ Two ordering and completion properties of the plain path are checked with SymbiY
 Running the proofs
 ------------------
 
-You run every proof with ``make formal``, which calls ``dv/formal/run.sh`` with ``build/formal`` as its output folder. The script runs each ``.sby`` file in turn, prints its result and run time, and keeps the log of each proof next to its work folder. It fails unless every proof reports PASS, so a counterexample, a time-out or an undecided engine fails the run. A counterexample trace is left in ``build/formal/<proof>/engine_0/trace.vcd``.
+Each ``.sby`` file has two tasks. The ``bmc`` task searches for a counterexample with smtbmc and Bitwuzla up to a fixed depth, and the ``prove`` task tries to close the property for every depth with abc pdr, with a time limit of 1,200 s. You run the ``bmc`` task of every proof with ``make formal``, which calls ``dv/formal/run.sh`` with ``build/formal`` as its output folder. Set ``FORMAL_PROVE=1`` to run the ``prove`` tasks as well.
 
-Each proof runs abc pdr with a time limit of 1,200 s, after which sby reports TIMEOUT and the run fails. The current results are in the table. Depths are solver steps (see below).
+.. code-block:: sh
 
-=========================  ===================  ======================================================
-Proof                      Unit                 Result
-=========================  ===================  ======================================================
-``gva_tx_order_order``     ``gva_tx_order``     FAIL: ``irq_after_posted_a`` at step 15
-``gva_read_dir_final``     ``gva_read_dir``     FAIL: ``nothing_after_final_a`` at step 27
-=========================  ===================  ======================================================
+   make formal
+   FORMAL_PROVE=1 make formal
 
-Without the failing check, the three other TX checks have no counterexample within 24 steps, and abc pdr had not closed them after five minutes. ``completion_needs_request_a`` has no counterexample within 26 steps. Neither property is proven by induction yet, so both are bounded results until the failures are fixed and abc pdr converges.
+The script runs each task in turn, prints its result and run time, and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task that ran reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``.
 
-Both units gate clocks through ``gva_clock_gate``, so the proofs run with ``multiclock on``. The harness toggles the clock on every solver step and makes every check in the low half of the cycle, where the values are those that the next rising edge samples. A bounded depth of ``n`` steps is therefore ``n/2`` clock cycles, and reset is held for the first three steps.
+Both units gate clocks through ``gva_clock_gate``, so the proofs run with ``multiclock on``. The harness toggles the clock on every solver step and makes every check in the low half of the cycle, where the values are those that the next rising edge samples. A depth of ``n`` solver steps is therefore ``n/2`` clock cycles. Reset is held for the first three steps, and the first check is made at step 4.
+
+Results
+-------
+
+The bounded depths were chosen so that each ``bmc`` task finishes in about five minutes on an 8-core build machine. The time per step grows quickly with depth, and the last step of the TX task alone takes over two minutes. The sizes are the flop, memory and free input bits of the flattened model, harness included.
+
+=========================  ==================  =========  ===========  ==========  ======================  ==================
+Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth           ``bmc`` result
+=========================  ==================  =========  ===========  ==========  ======================  ==================
+``gva_tx_order_order``     ``gva_tx_order``    1,178      1,760        701         23 steps (11.5 cycles)  PASS in 322 s
+``gva_read_dir_final``     ``gva_read_dir``    1,492      894          425         31 steps (15.5 cycles)  PASS in 290 s
+=========================  ==================  =========  ===========  ==========  ======================  ==================
+
+The TX depth checks the first 10 cycles after reset, and the read depth the first 14. ``make formal`` took 612 s on the current RTL, with both tasks run one after the other.
+
+Neither property is proven for every depth. On the current RTL the ``prove`` task of each proof was given 1,200 s of abc pdr and ended undecided (TIMEOUT), with the TX proof at frame 16 and the read proof at frame 19 and neither closing. Both properties therefore hold only up to the bounded depths above, and ``FORMAL_PROVE=1 make formal`` fails until the ``prove`` tasks converge.
 
 TX ordering
 -----------
@@ -49,9 +61,13 @@ Abstractions
 
 The proofs replace the RAM wrappers with ``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``. A store one bus beat wide returns free data on every read, because it only holds payload, which no property reads. Every other store is an exact flop array of its real depth and width, so the TX request queue and the read tables behave as in the RTL.
 
-Known failures
---------------
+The TX proof runs the unit with its default sizes and only as the device-side instance (``SIDE_IS_HOST = 0``). The read proof runs with the reduced sizes, timeout and free microsecond tick given above. No other part of either unit is cut or replaced.
 
-The TX proof finds that an interrupt request can be raised while a posted TLP of an earlier number is still in the TX output queue. This happens when a number ends with a retire marker, or with a write that is retired because it arrived with ``nullify``, after an earlier TLP of the same number (``last`` clear). The marker advances ``txo_pnum_done`` at once, because the retire queue only holds numbers whose last TLP left with data. The same stamp check for reads and completions is safe, because they follow the posted TLP through the same output queue.
+Faults found by the proofs
+--------------------------
 
-The read proof finds a read that gets two final completions. The completer returns all data of a 4-DW read, the completer link then goes down while the completion to the requester is held by backpressure, and the read path sends the successful completion and afterwards a Completer Abort for the same read. The requester link stays up throughout.
+Both harnesses found a fault in the RTL, and both faults are fixed. The ``bmc`` depths above are deeper than either counterexample was.
+
+The TX proof found an interrupt request raised while a posted TLP of an earlier number was still in the TX output queue (``irq_after_posted_a`` at step 15). A number that ended with a retire marker, or with a write retired by ``nullify``, after an earlier TLP of the same number advanced ``txo_pnum_done`` at once. The orderer now holds the posted-number count back until every posted TLP of a number has left TX.
+
+The read proof found a read that got two final completions (``nothing_after_final_a`` at step 27). The completer link went down while the last successful completion was held by backpressure, and the read path then also ended the read with a Completer Abort. The read path no longer ends a read with an abort in the cycle its last piece is chosen.

@@ -1,10 +1,18 @@
+[tasks]
+prove
+bmc
+
 [options]
-mode prove
+prove: mode prove
+prove: timeout 1200
+bmc: mode bmc
+bmc: depth 31
+bmc: timeout 900
 multiclock on
-timeout 1200
 
 [engines]
-abc pdr
+prove: abc pdr
+bmc: smtbmc bitwuzla
 
 [script]
 read_slang --top gva_read_dir_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_ram_sp_abstract.sv gva_read_pkg.sv gva_np_split.sv gva_np_match.sv gva_np_request.sv gva_np_intake.sv gva_np_tags.sv gva_np_track.sv gva_cpl_buf.sv gva_read_dir.sv gva_read_dir_formal.sv

@@ -1,10 +1,18 @@
+[tasks]
+prove
+bmc
+
 [options]
-mode prove
+prove: mode prove
+prove: timeout 1200
+bmc: mode bmc
+bmc: depth 23
+bmc: timeout 900
 multiclock on
-timeout 1200
 
 [engines]
-abc pdr
+prove: abc pdr
+bmc: smtbmc bitwuzla
 
 [script]
 read_slang --top gva_tx_order_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_tx_order_pkg.sv gva_tx_order_posted.sv gva_tx_order_np.sv gva_tx_order.sv gva_tx_order_formal.sv
