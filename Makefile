@@ -13,7 +13,7 @@ WAIVERS := rtl/lint/verilator_waivers.vlt
 # Shipped builds: top and file list
 SHIPPED := gva_bridge:$(DESIGN_F) gva_aes_ctr:rtl/aes/gva_aes_ctr.f gva_ghash:rtl/ghash/gva_ghash.f
 
-.PHONY: all check lint test vectors elab synth model formal mutants clean
+.PHONY: all check lint test vectors elab synth model formal mutants clean coverage
 
 all: check
 
@@ -65,3 +65,7 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Measure line and branch coverage of the RTL with Verilator
+coverage:
+	bash dv/scripts/coverage.sh $(BUILD)/coverage

@@ -1,0 +1,195 @@
+#!/usr/bin/env bash
+# Line and branch coverage with Verilator
+set -euo pipefail
+
+out=${1:-build/coverage}
+jobs=${JOBS:-$(nproc)}
+builds_at_once=${COVERAGE_BUILDS:-2}
+run_timeout=${COVERAGE_TIMEOUT:-1800}
+vlt_options=(--binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style
+  -CFLAGS -O0 --x-assign unique --x-initial unique -j 4)
+run_options=(+verilator+seed+1 +verilator+rand+reset+2 +seed=1)
+start=$(date +%s)
+
+# Check the tools
+for tool in verilator verilator_coverage timeout awk; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "coverage: $tool not found" >&2
+    exit 1
+  fi
+done
+rm -rf "$out"
+mkdir -p "$out/logs" "$out/dat" "$out/build"
+
+# Collect the builds and runs
+builds=()
+runs=()
+while read -r name simulator filelist top rest; do
+  if [[ -z $name || $name == \#* || $simulator != vlt || $filelist != dv/unit/*/tb.f ]]; then
+    continue
+  fi
+  builds+=("$filelist:$top")
+  plusargs=""
+  for word in $rest; do
+    if [[ $word == +* ]]; then
+      plusargs+=" $word"
+    fi
+  done
+  runs+=("$name|$top|$plusargs")
+done <dv/tests.list
+builds+=("dv/tb/tb.f:tb_gva_bridge")
+while read -r test _; do
+  if [[ -z $test || $test == random_init ]]; then
+    continue
+  fi
+  runs+=("top_$test|tb_gva_bridge| +test=$test")
+done <dv/tb/tests.txt
+if ((${#runs[@]} == 0)); then
+  echo "coverage: no test selected" >&2
+  exit 1
+fi
+
+# Build every testbench with coverage
+failed=0
+pids=()
+for build in "${builds[@]}"; do
+  filelist=${build%%:*}
+  top=${build#*:}
+  while (($(jobs -rp | wc -l) >= builds_at_once)); do
+    sleep 1
+  done
+  echo "coverage: building $top"
+  verilator "${vlt_options[@]}" -f "$filelist" --top-module "$top" -Mdir "$out/build/$top" -o "V$top" \
+    >"$out/logs/build_$top.log" 2>&1 &
+  pids+=("$!:$top")
+done
+for entry in "${pids[@]}"; do
+  if ! wait "${entry%%:*}"; then
+    echo "coverage: FAIL build of ${entry#*:}, see $out/logs/build_${entry#*:}.log"
+    failed=$((failed + 1))
+  fi
+done
+
+# Run one test and check its result line
+run_test() {
+  local name=$1 top=$2 plusargs=$3 log=$out/logs/$1.log
+  local binary=$out/build/$top/V$top
+  if [[ ! -x $binary ]]; then
+    echo "coverage: FAIL $name (no binary)"
+    return 1
+  fi
+  # shellcheck disable=SC2086
+  if ! timeout "$run_timeout" "$binary" "${run_options[@]}" $plusargs \
+    "+verilator+coverage+file+$out/dat/$name.dat" >"$log" 2>&1; then
+    echo "coverage: FAIL $name (exit code), see $log"
+    return 1
+  fi
+  local result
+  result=$(grep -E '^(\S+:\s+)?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 || true)
+  if [[ ! $result =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]] || ((BASH_REMATCH[2] != 0 || BASH_REMATCH[1] == 0)); then
+    echo "coverage: FAIL $name (${result:-no result line}), see $log"
+    return 1
+  fi
+  if [[ ! -s $out/dat/$name.dat ]]; then
+    echo "coverage: FAIL $name (no coverage file)"
+    return 1
+  fi
+  echo "coverage: PASS $name (${result##*: })"
+}
+
+# Run the tests side by side
+echo "coverage: running ${#runs[@]} tests on $jobs jobs"
+pids=()
+for entry in "${runs[@]}"; do
+  IFS='|' read -r name top plusargs <<<"$entry"
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    sleep 1
+  done
+  run_test "$name" "$top" "$plusargs" &
+  pids+=("$!")
+done
+for pid in "${pids[@]}"; do
+  if ! wait "$pid"; then
+    failed=$((failed + 1))
+  fi
+done
+
+# Merge the runs and annotate the sources
+dats=("$out"/dat/*.dat)
+if [[ ! -e ${dats[0]} ]]; then
+  echo "coverage: no coverage file was written" >&2
+  exit 1
+fi
+echo "coverage: merging ${#dats[@]} coverage files"
+verilator_coverage --write "$out/merged.dat" "${dats[@]}"
+verilator_coverage --write-info "$out/merged.info" "$out/merged.dat"
+verilator_coverage --annotate "$out/annotated" --annotate-all "$out/merged.dat" >"$out/logs/annotate.log"
+
+# Count line and branch points per RTL file
+# Instances of one module are folded together, so a point counts as hit when any instance hit it.
+find rtl -name '*.sv' -not -path 'rtl/macros/*' | sort >"$out/rtl_files.txt"
+awk -v files="$out/files.txt" -v units="$out/units.txt" '
+  FNR == NR { order[++count] = $0; next }
+  /^C / {
+    hits = $NF
+    text = $0
+    sub(/^C \047/, "", text)
+    sub(/\047 [0-9]+$/, "", text)
+    split(text, pairs, "\001")
+    delete point
+    for (i in pairs) {
+      split(pairs[i], pair, "\002")
+      point[pair[1]] = pair[2]
+    }
+    if (point["f"] !~ /^rtl\// || point["f"] ~ /^rtl\/macros\//) next
+    if (point["t"] != "line" && point["t"] != "branch") next
+    key = point["t"] SUBSEP point["f"] SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["o"]
+    total[key] += hits
+    next
+  }
+  function percent(hit, all) { return all ? sprintf("%6.1f%%", 100 * hit / all) : "    n/a" }
+  END {
+    for (key in total) {
+      split(key, part, SUBSEP)
+      points[part[1], part[2]]++
+      if (total[key] > 0) points_hit[part[1], part[2]]++
+    }
+    format = "%-40s %8s %7s %10s %8s\n"
+    printf format, "file", "line pts", "line %", "branch pts", "branch %" > files
+    for (i = 1; i <= count; i++) {
+      file = order[i]
+      split(file, part, "/")
+      unit = part[2]
+      printf format, file, points["line", file] + 0, percent(points_hit["line", file], points["line", file]),
+        points["branch", file] + 0, percent(points_hit["branch", file], points["branch", file]) > files
+      unit_points["line", unit] += points["line", file]; unit_hit["line", unit] += points_hit["line", file]
+      unit_points["branch", unit] += points["branch", file]; unit_hit["branch", unit] += points_hit["branch", file]
+      if (!(unit in unit_seen)) { unit_seen[unit] = 1; unit_order[++unit_count] = unit }
+    }
+    printf format, "unit", "line pts", "line %", "branch pts", "branch %" > units
+    for (i = 1; i <= unit_count; i++) {
+      unit = unit_order[i]
+      printf format, "rtl/" unit, unit_points["line", unit], percent(unit_hit["line", unit], unit_points["line", unit]),
+        unit_points["branch", unit], percent(unit_hit["branch", unit], unit_points["branch", unit]) > units
+      all_lines += unit_points["line", unit]; all_lines_hit += unit_hit["line", unit]
+      all_branches += unit_points["branch", unit]; all_branches_hit += unit_hit["branch", unit]
+    }
+    printf format, "total", all_lines, percent(all_lines_hit, all_lines), all_branches,
+      percent(all_branches_hit, all_branches) > units
+    if (!all_lines) exit 1
+  }
+' "$out/rtl_files.txt" "$out/merged.dat" || {
+  echo "coverage: no RTL coverage point found in $out/merged.dat" >&2
+  exit 1
+}
+
+# Print the summary and flag low figures
+echo "coverage: per-file figures in $out/files.txt, annotated sources in $out/annotated"
+cat "$out/units.txt"
+awk 'NR > 1 && (($3 != "n/a" && $3 + 0 < 90) || ($5 != "n/a" && $5 + 0 < 90)) {
+  print "coverage: below 90%: " $1 }' "$out/units.txt"
+echo "coverage: finished in $(($(date +%s) - start)) s"
+if ((failed)); then
+  echo "coverage: $failed builds or runs failed" >&2
+  exit 1
+fi
