@@ -41,7 +41,8 @@ Everything in the list above is checked by `make test`. See [Known issues](#know
 | `make elab` | whole-design elaboration that refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted-fault table, each mutant run on a copy against its test |
 | `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner |
-| `make formal` | SymbiYosys proofs of posted ordering and of one final completion per read |
+| `make formal` | SymbiYosys bounded checks of posted ordering (10 cycles after reset) and of at most one final completion per read (14 cycles); `FORMAL_PROVE=1` adds the unbounded attempts |
+| `make coverage` | line and branch coverage of the RTL with Verilator, over the unit and top-level tests |
 | `make model` | Murphi models of the ordering protocol and the inbound record pipeline (needs the Debian package rumur) |
 
 The test command is `make check`; on a clean clone with 8 cores it took about 3.5 minutes. `make test ONLY=REGEX` runs a subset of `dv/tests.list`. The tools that run each step are listed in `tools/README.rst`, and `tools/flow.mk` holds their commands.
@@ -72,6 +73,8 @@ The test command is `make check`; on a clean clone with 8 cores it took about 3.
 | tag compare time | same for pass and fail | 19 cycles alone, 36 with the other direction busy, both outcomes | `make test` (ghash) |
 | area | at most 130,000 cells | see the synthesis table | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 25 drawn, 23 killed, 2 waived as equivalent | `make mutants` |
+| line and branch coverage | 90% | 98.9% of line points and 98.5% of branch points (Verilator's points; continuous assignments carry none) | `make coverage` |
+| formal | proofs at formal sizes | bounded checks pass at 10 and 14 cycles after reset in 612 s; unbounded proofs undecided after 1,200 s each | `make formal` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted:
 
@@ -98,8 +101,8 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 3 | Area target missed: 135,137 cells for the bridge as built plus both crypto cores, against 130,000, before the sealed path is added. | Two rounds of area work were made (clock-gated register banks in rx_parse, xlate, tx_order and np_track; per-tag state of np_track moved into register files; svc settings stored per field). The largest overruns against the plan's budgets are gva_np_track, gva_svc and gva_xlate. |
 | 4 | The sealed-throughput and sealed-read latency targets are not measured. | They need the sealed path. |
 | 5 | Only 25 of the 30 mutants are drawn. | The shares of gva_keys (2) and of gva_seal's sealing logic (3) are drawn when those units' tests first pass. Two ghash mutants (M02, M03) are waived as equivalent, with the reasons in the table; the equivalence was argued from the RTL, because the equivalence checker did not finish on the whole multiplier. |
-| 6 | The unbounded formal proofs are undecided. | See `doc/formal.rst` for the bounded depths reached. Formal and coverage join CI once every unit runs at the top level. |
-| 7 | Line and branch coverage is not measured yet. | It joins CI with formal. |
+| 6 | The unbounded formal proofs are undecided after 1,200 s each, and the bounded checks reach only 10 and 14 cycles after reset. Only two of the five required proofs exist; the other three need the sealed path. | Formal and coverage join CI once every unit, the crypto cores included, runs at the top level. |
+| 7 | Coverage has no exclusion list and no covergroups for the test plan's cover points yet, and `make coverage` is not part of CI. | The cover points are reached by named tests (see the test plan) but are not counted. |
 | 8 | `make pnr` and the equivalence check of routed netlists have not been run. | They belong to a release. The plain timing report of gva_aes_ctr alone shows about -167 ps on one round, while the layout estimate shows +18 ps; the layout run decides. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock (SV-258 in the synthesis tool's words). | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results, and the warnings are not errors. |
 | 10 | The shared age count of gva_np_track is exact only if the timeout sweep returns to an expired tag within three phases. | That holds unless the microsecond tick is set to every cycle and more than seven timeouts in a row are held back. Found by reading the RTL; no test covers it. |
