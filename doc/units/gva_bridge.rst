@@ -19,10 +19,10 @@ Instances
      - ``gva_xlate``
      - translation of each side's requests
    * - ``u_seal_outbound``
-     - ``gva_seal_outbound``
+     - ``gva_seal_pass``
      - posted stage from rx_parse(E) to tx_order(H)
    * - ``u_seal_inbound``
-     - ``gva_seal_inbound``
+     - ``gva_seal_pass``
      - posted stage from rx_parse(H) to tx_order(E)
    * - ``u_read_outbound``
      - ``gva_read_dir``
@@ -66,7 +66,7 @@ The error log of side E takes rx_parse(E) and the completer error of the inbound
 Posted stages
 -------------
 
-``gva_seal_outbound`` and ``gva_seal_inbound`` are two-register pass stages until the sealed path is built. A beat leaves two cycles after it enters when the output is free, one beat passes per cycle, and every beat, number, marker and last flag is kept in order. A TLP whose descriptor has ``sealed`` set or window ``WIN_META`` is replaced by a marker with its number and ``last`` set, its other beats are discarded, and it is counted as ``SEALED_DROP``, or ``POISON_DROP`` when it is poisoned. Markers pass unchanged.
+The outbound and inbound posted stages (``u_seal_outbound`` and ``u_seal_inbound``) are both instances of ``gva_seal_pass``, a two-register pass stage, until the sealed path is built. A beat leaves two cycles after it enters when the output is free, one beat passes per cycle, and every beat, number, marker and last flag is kept in order. A TLP whose descriptor has ``sealed`` set or window ``WIN_META`` is replaced by a marker with its number and ``last`` set, its other beats are discarded, and it is counted as ``SEALED_DROP``, or ``POISON_DROP`` when it is poisoned. Markers pass unchanged.
 
 Ports that stay unused
 ----------------------

@@ -90,21 +90,7 @@ module gva_seal_pass_sva
 
 endmodule
 
-bind gva_seal_outbound gva_seal_pass_sva u_gva_seal_pass_sva (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rxp_seal_valid(rxp_seal_valid),
-    .rxp_seal_beat(rxp_seal_beat),
-    .rxp_seal_desc(rxp_seal_desc),
-    .seal_rxp_ready(seal_rxp_ready),
-    .seal_txo_valid(seal_txo_valid),
-    .seal_txo_beat(seal_txo_beat),
-    .seal_txo_desc(seal_txo_desc),
-    .txo_seal_ready(txo_seal_ready),
-    .seal_svc_events(seal_svc_events)
-);
-
-bind gva_seal_inbound gva_seal_pass_sva u_gva_seal_pass_sva (
+bind gva_seal_pass gva_seal_pass_sva u_gva_seal_pass_sva (
     .clk(clk),
     .rst_n(rst_n),
     .rxp_seal_valid(rxp_seal_valid),

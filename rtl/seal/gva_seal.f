@@ -1,2 +1,1 @@
-rtl/seal/gva_seal_outbound.sv
-rtl/seal/gva_seal_inbound.sv
+rtl/seal/gva_seal_pass.sv

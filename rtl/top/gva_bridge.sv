@@ -399,7 +399,7 @@ module gva_bridge
   );
 
   // Posted stages
-  gva_seal_outbound u_seal_outbound (
+  gva_seal_pass u_seal_outbound (
       .clk(clk),
       .rst_n(rst_n_sync),
       .rxp_seal_valid(rxp_enclave_seal_valid),
@@ -414,7 +414,7 @@ module gva_bridge
       .seal_svc_error(seal_outbound_svc_error)
   );
 
-  gva_seal_inbound u_seal_inbound (
+  gva_seal_pass u_seal_inbound (
       .clk(clk),
       .rst_n(rst_n_sync),
       .rxp_seal_valid(rxp_host_seal_valid),

@@ -1,17 +1,17 @@
-// Outbound posted stage
-module gva_seal_outbound
+// Posted pass stage
+module gva_seal_pass
   import gva_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    // Posted stream from rx_parse(E)
+    // Posted stream from rx_parse
     input  logic      rxp_seal_valid,
     input  gva_beat_t rxp_seal_beat,
     input  gva_desc_t rxp_seal_desc,
     output logic      seal_rxp_ready,
 
-    // Posted stream to tx_order(H)
+    // Posted stream to tx_order of the other side
     output logic      seal_txo_valid,
     output gva_beat_t seal_txo_beat,
     output gva_desc_t seal_txo_desc,
