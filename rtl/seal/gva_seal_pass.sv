@@ -32,20 +32,22 @@ module gva_seal_pass
     end
   end
 
-  logic      valid_s1;
-  gva_beat_t beat_s1;
-  gva_desc_t desc_s1;
-  logic      valid_s2;
-  gva_beat_t beat_s2;
-  gva_desc_t desc_s2;
-  logic      advance_s2;
-  logic      move_s1;
-  logic      input_fire;
-  logic      dropping_q;
-  logic      drop_start;
-  logic      load_s1;
-  gva_beat_t beat_in;
-  gva_desc_t desc_in;
+  logic            valid_s1;
+  gva_beat_t       beat_s1;
+  gva_desc_t       desc_s1;
+  logic            valid_s2;
+  gva_beat_t       beat_s2;
+  gva_desc_t       desc_s2;
+  logic            advance_s2;
+  logic            move_s1;
+  logic            input_fire;
+  logic            dropping_q;
+  logic            drop_start;
+  logic            load_s1;
+  gva_beat_t       beat_in;
+  gva_desc_t       desc_in;
+  logic            drop_fire;
+  logic      [3:0] drop_cause;
 
   assign advance_s2 = !valid_s2 || txo_seal_ready;
   assign move_s1 = valid_s1 && advance_s2;
@@ -56,6 +58,8 @@ module gva_seal_pass
   assign drop_start = rxp_seal_beat.sop && !rxp_seal_desc.marker &&
       (rxp_seal_desc.sealed || (rxp_seal_desc.window == WIN_META));
   assign load_s1 = input_fire && (rxp_seal_beat.sop || !dropping_q);
+  assign drop_fire = input_fire && drop_start;
+  assign drop_cause = rxp_seal_desc.hdr.poisoned ? 4'(EVENT_POISON_DROP) : 4'(EVENT_SEALED_DROP);
 
   always_comb begin
     beat_in = rxp_seal_beat;
@@ -130,8 +134,8 @@ module gva_seal_pass
       seal_svc_events <= '0;
     end else begin
       seal_svc_events <= '0;
-      if (input_fire && drop_start) begin
-        seal_svc_events[rxp_seal_desc.hdr.poisoned?EVENT_POISON_DROP : EVENT_SEALED_DROP] <= 1'b1;
+      if (drop_fire) begin
+        seal_svc_events[drop_cause] <= 1'b1;
       end
     end
   end
@@ -146,15 +150,15 @@ module gva_seal_pass
       error_valid_q <= 1'b0;
       error_cause_q <= '0;
     end else begin
-      error_valid_q <= input_fire && drop_start;
-      if (input_fire && drop_start) begin
-        error_cause_q <= rxp_seal_desc.hdr.poisoned ? 4'(EVENT_POISON_DROP) : 4'(EVENT_SEALED_DROP);
+      error_valid_q <= drop_fire;
+      if (drop_fire) begin
+        error_cause_q <= drop_cause;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (input_fire && drop_start) begin
+    if (drop_fire) begin
       error_header_q <= rxp_seal_beat.data;
     end
   end
