@@ -3,10 +3,14 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import shutil
 import subprocess
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+import regress  # noqa: E402
 
 COPIED = ["rtl", "dv", "tools"]
 
@@ -35,20 +39,17 @@ def run(row, build, repo):
         return row, "error", "line gone: the table row no longer matches the source"
 
     # Check that the mutant builds, so a build error is never taken as a kill
-    name, _, seed = row["test"].rpartition(".s")
-    test_line = [l for l in open(os.path.join(folder, "dv", "tests.list"))
-                 if l.split() and l.split()[0] == name]
-    if not test_line:
+    tests = regress.parse_list(os.path.join(folder, "dv", "tests.list"), f"^{re.escape(row['test'])}$")
+    if not tests:
         return row, "error", f"test {row['test']} is not in the test list"
-    words = shlex.split(test_line[0].split("#", 1)[0])
-    check = subprocess.run(shlex.split(os.environ["SIM_CMD"]) + ["--lint-only", "-f", words[2],
-                                                                 os.environ["SIM_TOP_OPT"], words[3]],
+    check = subprocess.run(shlex.split(os.environ["SIM_CMD"]) + ["--lint-only", "-f", tests[0]["filelist"],
+                                                                 os.environ["SIM_TOP_OPT"], tests[0]["top"]],
                            cwd=folder, capture_output=True, text=True)
     if check.returncode != 0:
         return row, "error", "mutant does not build"
 
     result = subprocess.run([sys.executable, "dv/scripts/regress.py", "--build", "build",
-                             "--only", f"^{row['test']}$", "--jobs", "1"],
+                             "--only", f"^{re.escape(row['test'])}$", "--jobs", "1"],
                             cwd=folder, capture_output=True, text=True)
     log = result.stdout
     if "wall-clock time-out" in log:

@@ -37,7 +37,7 @@ def parse_list(path, only):
     return tests
 
 
-def sim_command(test, build):
+def sim_command(test):
     command = shlex.split(os.environ["SIM_CMD"]) + ["-f", test["filelist"],
                                                     os.environ["SIM_TOP_OPT"], test["top"],
                                                     os.environ["SIM_SEED_OPT"], str(test["seed"])]
@@ -63,7 +63,7 @@ def verilator_build(filelist, top, build):
 def run_one(test, build, timeout, binaries):
     log = os.path.join(build, "logs", test["name"] + ".log")
     if test["simulator"] == "sim":
-        command = sim_command(test, build)
+        command = sim_command(test)
     else:
         binary = binaries.get((test["filelist"], test["top"]))
         if binary is None:
