@@ -10,7 +10,7 @@ Clock and reset
 
 The bridge has one clock (``clk``, 533 MHz target) and one asynchronous active-low reset (``rst_n``), which is released through a two-stage synchronizer. There is exactly one reset domain, so no part of the bridge can be reset alone.
 
-While ``rst_n`` is low, and for up to 64 cycles after it rises, every ready output is low, every valid output is low, no credit is released and the key port is not ready. A transfer that you offer in the first cycle after reset is held by the valid/ready handshake and is taken when ready rises. Reset returns every register to its reset value, clears every queue and discards every TLP in flight. Macro contents are not cleared, but no field whose unknown value could forward or release traffic is kept in a macro.
+While ``rst_n`` is low, and for up to 96 cycles after it rises (while the hold buffers are scrubbed), every ready output is low, every valid output is low, no credit is released and the key port is not ready. A transfer that you offer in the first cycle after reset is held by the valid/ready handshake and is taken when ready rises. Reset returns every register to its reset value, clears every queue and discards every TLP in flight. Macro contents are not cleared, but no field whose unknown value could forward or release traffic is kept in a macro.
 
 Ports
 -----
@@ -210,7 +210,7 @@ Every TLP that arrives on RX gets exactly one verdict. The checks are made in th
    * - 10
      - sealed segment, or the metadata aperture (side H writes)
      - sealed path
-     - sealed read on side E, UR on side H
+     - UR (sealed reads are not built yet)
    * - 11
      - anything else
      - forwarded
@@ -542,34 +542,278 @@ Simultaneous accesses
 Sealed windows
 --------------
 
-A sealed window divides its segments into 256-byte records. Outbound, an enclave write to a sealed segment is encrypted as it streams and followed by a 32-byte metadata write. Inbound, a host record is held until its data and metadata are both in, verified and checked against a 64-record anti-replay window before it is released. Sealed reads fetch metadata and data, decrypt, verify and return either plaintext or a Completer Abort. The sealed path is not built yet. Until it is, the bridge drops every write to a sealed segment or to the metadata aperture and counts it as ``SEALED_DROP`` (or ``POISON_DROP`` when poisoned), and it answers a sealed read with UR.
+A sealed window divides its segments into 256-byte records. Outbound, an enclave write to a sealed segment is encrypted as it streams and followed by a 32-byte metadata write. Inbound, a host record is held until its data and metadata are both in, verified and checked against a 64-record anti-replay window before it is released. Sealed reads are not built yet, and the bridge answers a read of a sealed segment with UR on either side.
 
 Record format
 ~~~~~~~~~~~~~
 
-A record is 256 bytes of plaintext at a record-aligned offset, sealed with AES-256-GCM under the context's key. The record index is the record's offset in the lower half of the LUT window divided by 256. The IV is 96 bits: a 32-bit salt followed by the 64-bit counter, both big-endian. The AAD is one 16-byte block: the record index (8 bytes, little-endian), the context number (1 byte), three zero bytes and the key epoch (4 bytes, little-endian). The tag is the full 128-bit GCM tag.
+A record is 256 bytes of plaintext at a record-aligned offset, sealed with AES-256-GCM under the context's key. The record index is the record's offset in the lower half of the LUT window divided by 256. The IV is 96 bits: a 32-bit salt followed by the 64-bit counter, both big-endian. J0 is the IV followed by the 32-bit block counter 1, and data block ``i`` (0 to 15) is encrypted with block counter ``i + 2``. The AAD is one 16-byte block: the record index (8 bytes, little-endian), the context number (1 byte), three zero bytes and the key epoch (4 bytes, little-endian). The tag is the full 128-bit GCM tag. Python's ``AESGCM`` with ``nonce = IV`` and this AAD gives the same ciphertext and tag.
 
-The 32-byte metadata record holds the counter (bytes 0 to 7, little-endian), the key epoch (bytes 8 to 11, little-endian), four zero bytes that the receiver ignores, and the tag (bytes 16 to 31, in GCM byte order). On side E the metadata of record ``i`` is written to the metadata base plus ``32 i``. On side H the host writes it into the metadata aperture at offset ``32 i``.
+The 32-byte metadata record holds the counter (bytes 0 to 7, little-endian), the key epoch (bytes 8 to 11, little-endian), four zero bytes that the receiver ignores, and the tag (bytes 16 to 31, in GCM byte order). On side E the metadata of record ``i`` is written to ``(METADATA_BASE & ~(2^m - 1)) | ((32 i) & (2^m - 1))``, where ``m`` is the size_log2 of ``METADATA_CTRL``. On side H the host writes it into the metadata aperture at offset ``32 i``.
 
-Each context has two salts, one for records that the bridge seals (send) and one for records that it opens (receive). The two must differ, and the peer that exchanges records with the enclave uses the same pair swapped. Sealed reads use the send salt, because they read back what the bridge sealed. Without distinct salts, the bridge and its peer would both seal their record ``n`` under the same key and IV.
+Each context has two salts, one for records that the bridge seals (send) and one for records that it opens (receive). The two must differ, and the peer that exchanges records with the enclave uses the same pair swapped. Without distinct salts, the bridge and its peer would both seal their record ``n`` under the same key and IV. A context whose two salts are equal is treated as having no key.
 
-Rules of the sealed path
-~~~~~~~~~~~~~~~~~~~~~~~~
+Keys, epochs and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules bind the sealed path when it is built:
+Each of the 16 contexts has two key slots, an active-slot pointer (0 after reset), a 32-bit epoch (0 after reset) and a 64-bit counter (0 after reset). A context is enabled when its active slot holds a valid key. A slot becomes valid when a key written to it has been loaded, which includes computing its hash key H = E(K, 0) and H squared. Key material is never readable from any register.
 
-- A key and IV pair is never used twice. The counter of a context runs across epochs, survives zeroize and link down, and is cleared only by a bridge reset. A global exhaustion limit stops sealing when the counter reaches it, and the value equal to the limit is never used, so the counter never wraps.
-- After a bridge reset you restore each context's counter through an enclave-only write that may raise the counter but never lower it, and the anti-replay high-water mark through an enclave-only write that may raise the mark but never lower it and marks the whole window below it as seen. The key manager must not load a key used before the reset unless both have been restored.
-- A key write to a slot is refused while any record or sealed read that was verified, or is being verified, under that slot has not finished, even after the grace period has ended. The refusal is reported to the enclave.
-- The sealed-read verifier keeps a partial GHASH for each data-read tag, so completions of different sealed reads may interleave in any order.
-- No inbound sealed byte leaves before its record's tag check has passed. A record whose data and metadata are both in is closed and takes no further writes. A later piece for the same record opens a new hold buffer.
-- A hold buffer is zero before it is reused.
-- The inbound stage stops taking posted TLPs from H RX (holding back posted credits) when no hold buffer is free and at least one is closed or being scrubbed. It drops a new record's piece only when every buffer holds an open record. The verify queue has one entry per hold buffer.
-- A record under the previous epoch that reaches verify after the grace period has ended fails as a tag failure.
-- A counter equal to the anti-replay mark is refused as already accepted, and a counter 64 or more below the mark is a replay. A counter exactly 63 below the mark is inside the window.
-- Zeroize and enclave link down drop the records waiting for verify, in verify and waiting for release, and scrub their buffers. A record already in the anti-replay pipeline finishes its window update and is then dropped.
+Sealing a record uses the active slot, the current epoch and the counter, and then increments the counter. The counter runs across epochs and is kept through zeroize and link down. Only a bridge reset clears counters, epochs and anti-replay state. A record is sealed only while its counter is below the exhaustion limit (``SEAL_LIMIT``), so the counter value equal to the limit is never used and the counter never wraps.
+
+A rollover is requested by writing 1 to ``CTX_CONTROL[0]``. It is taken only when the other slot holds a valid key, and is otherwise ignored. A pending rollover takes effect at the context's next record boundary: at once when no outbound record of the context is open, or else when the open record completes or is abandoned. It makes the other slot active, increments the epoch and starts the grace period of ``SEAL_GRACE`` microseconds. During grace an inbound record with the previous epoch is verified with the previous slot. After grace, such a record fails as a tag failure. An inbound record with any epoch other than the current one or, during grace, the previous one fails as a tag failure.
+
+After a bridge reset you restore each context's counter with ``CTX_COUNTER_LO`` and ``CTX_COUNTER_HI``, and its anti-replay mark with ``CTX_REPLAY_MARK_LO`` and ``CTX_REPLAY_MARK_HI``. Each restore may raise the value but never lowers it, and a write that would lower it is ignored. The key manager must not load a key used before the reset unless both have been restored.
 
 Key port
 --------
 
-The key port is specified with the sealed path. Until it is built, ``brg_kmgr_key_ready`` stays low.
+A transfer takes place when ``kmgr_brg_key_valid`` and ``brg_kmgr_key_ready`` are both high. With ``kmgr_brg_key_zeroize`` low it writes ``kmgr_brg_key_data`` into slot ``kmgr_brg_key_slot`` of context ``kmgr_brg_key_context``. With zeroize high it zeroizes the context, and the slot and data are ignored. Key bytes are in GCM order: byte 0 of the AES-256 key is in bits 255:248.
+
+A key write is refused when any of these holds:
+
+.. list-table:: Refused key writes
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Reason
+     - Case
+   * - 1
+     - the slot is the active slot of an enabled context
+   * - 2
+     - the slot is the previous slot of the context and its grace period is running
+   * - 3
+     - a record or sealed read that was verified, or is being verified, under the slot has not finished (the slot's hold count in ``CTX_HOLDS`` is not zero)
+
+A refused write is taken and discarded. The bridge records it in ``KEY_REFUSAL`` and sets ``SEAL_EVENT[0]``, which raises the sealed-path interrupt when unmasked. Any other write clears the slot's valid bit at once, stores the key, and sets the valid bit again when H and H squared have been computed. Ready stays low from the transfer until then, which takes at most 200 cycles.
+
+A zeroize clears both slots of the context and their H values, clears the valid bits, cancels a pending rollover and ends the grace period. The context's open outbound record is abandoned, and its sealed TLPs in the outbound stage are discarded (counted as ``ZEROIZE_DISCARD`` on side E), or nullified if they have started to leave. Its inbound records that are open, waiting for verify, in verify or waiting for release are dropped and their buffers scrubbed (counted as ``ZEROIZE_DISCARD`` on side H), except that a record already in the anti-replay check finishes its window update first. A release that has started to leave either completes or ends with ``nullify``. Ready stays low until the zeroize has finished, which takes at most 16 cycles. When the enclave link goes down, every context is zeroized in the same way within 80 cycles, and ready stays low meanwhile. Counters, epochs, salts and anti-replay state are kept.
+
+While reset is asserted, and until the post-reset scrub of the hold buffers has finished, the key port is not ready.
+
+Outbound sealing
+~~~~~~~~~~~~~~~~
+
+Every posted TLP from side E passes the outbound stage in arrival order. Plain TLPs pass unchanged, so a plain TLP behind a sealed one waits for it. A posted write to a sealed segment (a sealed TLP) is checked in this order, and the first rule that applies decides:
+
+.. list-table:: Outbound sealed TLPs, in order of precedence
+   :header-rows: 1
+   :widths: 6 54 40
+
+   * - #
+     - Case
+     - Outcome
+   * - 1
+     - poisoned
+     - dropped, ``POISON_DROP``; the context's open record is abandoned
+   * - 2
+     - the record offset is not a multiple of 64, the length is not a multiple of 64 bytes, the write runs past the end of its record, or a byte enable is not 0xF
+     - dropped, ``SEALED_DROP``
+   * - 3
+     - the context is quarantined
+     - dropped, ``SEALED_DROP``, ``SEAL_EVENT[3]``; the open record is abandoned
+   * - 4
+     - record offset 0 (a new record) while the context is not enabled or its salts are equal
+     - dropped, ``SEALED_DROP``, ``SEAL_EVENT[1]``; the open record is abandoned
+   * - 5
+     - record offset 0 while the counter has reached ``SEAL_LIMIT``
+     - dropped, ``SEALED_DROP``, ``SEAL_EVENT[2]``; the open record is abandoned
+   * - 6
+     - record offset 0
+     - starts a new record; an open record of the context is abandoned
+   * - 7
+     - the TLP continues the context's open record (same record index, offset equal to the end of the previous TLP)
+     - sealed as part of that record
+   * - 8
+     - anything else
+     - dropped, ``SEALED_DROP``; the open record stays open
+
+Every drop of a sealed TLP is also counted in the context's ``CTX_DROP_COUNT`` and logged in side E's first-error log. A record therefore arrives as one to four TLPs in ascending contiguous order from its first byte, and records of different contexts may interleave TLP by TLP. A new record takes the active slot, the epoch and the counter of its context, and increments the counter.
+
+A sealed TLP leaves toward the host with its translated address, length, TC and attributes, and its payload replaced by the ciphertext. When a TLP completes its record, the bridge sends the metadata write right behind it: a 32-byte MWr to the metadata address of the record, with byte enables 0xF, the TC and attributes of the record's last TLP, and a 4DW header when the address is 4 GiB or above. An abandoned record gets no metadata write.
+
+Zeroize can clear a slot while a TLP is being sealed with it. The bridge then sends zeros in place of every block that was encrypted after the slot was cleared, ends the TLP with ``nullify`` and abandons the record.
+
+A read or completion on side H never passes the metadata write of a record whose data TLP entered before it.
+
+Inbound records
+~~~~~~~~~~~~~~~
+
+Every posted TLP from side H passes the inbound stage in arrival order. A posted write to a sealed segment is a data piece, and a posted write to the metadata aperture is a metadata piece. Data pieces must start on a 64-byte boundary of their record, be a multiple of 64 bytes and stay within the record. Metadata pieces must start on a 32-byte boundary, be a multiple of 32 bytes, stay within one 512-byte block of the aperture, and belong to a segment that is valid, sealed and write-enabled. A segment's metadata fills whole 512-byte blocks, so such a piece never covers records of two segments. The context of a metadata piece is that of its segment. Every byte enable must be 0xF. A piece that breaks these rules is dropped and counted as ``SEALED_DROP``. A poisoned piece is dropped and counted as ``POISON_DROP``, and the open record that it belongs to is abandoned. A piece for a quarantined context is dropped and counted as ``SEALED_DROP``. Each of these drops also counts in the context's ``CTX_DROP_COUNT``.
+
+A record is held in one of 16 hold buffers of 256 bytes. A piece is matched by context and record index against the open buffers. A piece that matches no open buffer opens a new one. Data pieces may arrive in any order, and a repeated piece overwrites the earlier one. The metadata may come before, between or after the data pieces. A record is closed when all of its data and its metadata are in. A closed record takes no further writes, and a later piece for the same record opens a new buffer. When no buffer is free and at least one is closed or being scrubbed, the stage stops taking posted TLPs from H RX, which holds back posted credits. When every buffer holds an open record, a piece that would open a new one is dropped and counted as ``HOLD_FULL_DROP``.
+
+A closed record is verified with the slot of its epoch (see Keys, epochs and counters) and the receive salt. A tag failure, including a missing key or an unknown epoch, drops the record and counts ``TAG_FAIL`` on side H and in the context's ``CTX_TAG_FAIL_COUNT``. A record that passes is checked against the context's anti-replay window:
+
+- When no record of the context has been accepted since reset, or the counter is above the high-water mark, the record is accepted and the counter becomes the new mark.
+- When the counter is 1 to 63 below the mark, the record is accepted once. A second record with that counter is a replay.
+- When the counter equals the mark, or is 64 or more below it, the record is a replay.
+
+A replay is dropped and counts ``REPLAY`` on side H and in ``CTX_REPLAY_COUNT``. An accepted record is decrypted and written to the translated enclave address of its first byte as one 256-byte posted write with TC 0, no attributes and byte enables 0xF, which is split at the enclave's max payload size like any other write. No byte of a record leaves before its tag check has passed. Every buffer is scrubbed to zero before it is reused, whatever the outcome.
+
+An open buffer that has waited longer than ``HOLD_TIMEOUT`` microseconds since its first piece is scrubbed, freed and counted as ``HOLD_TIMEOUT`` on side H. It is freed no earlier than the set time and no later than 1.5 times the set time plus 2 microseconds. When the host link goes down, every open buffer is scrubbed and freed, and each one counts as ``LINK_DOWN_DROP`` on side H.
+
+Posted ordering is kept across the stage. A piece that closes no record retires its posted number at once. A piece that closes records gives its number to their releases or drops, in record order, and posted TLPs that arrived after the piece leave after those releases. Sealed TLPs toward the enclave on side E are therefore in the order in which their records were closed.
+
+Sealed-path registers
+~~~~~~~~~~~~~~~~~~~~~
+
+These registers exist only in side E's BAR0. Side H reads zero at these offsets and its writes are ignored.
+
+.. list-table:: Global sealed-path registers
+   :header-rows: 1
+   :widths: 12 24 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - 0x05C
+     - ``VECTOR_SEAL``
+     - RW
+     - [4:0] vector of the sealed-path interrupt; reset 4
+   * - 0x078
+     - ``SEAL_EVENT``
+     - RW1C
+     - [0] key write refused, [1] sealed write dropped for no key, [2] sealed write dropped at the exhaustion limit, [3] sealed write dropped for quarantine, [4] a context entered quarantine
+   * - 0x07C
+     - ``SEAL_EVENT_MASK``
+     - RW
+     - [4:0] 1 masks the event from the sealed-path interrupt; reset 0x1F
+   * - 0x640
+     - ``SEAL_GRACE``
+     - RW
+     - [15:0] grace period after a rollover, in microseconds; reset 1,000
+   * - 0x644, 0x648
+     - ``SEAL_LIMIT_LO``, ``_HI``
+     - RW
+     - exhaustion limit, bits 31:0 and 63:32; reset 0xFFFF_FFFF_FFFF_FFFF
+   * - 0x650
+     - ``KEY_REFUSAL``
+     - RW1C
+     - the latest refused key write: [31] valid, [19:16] context, [8] slot, [1:0] reason; writing 1 to bit 31 clears it
+   * - 0x654
+     - ``KEY_STATUS``
+     - RO
+     - [15:0] context c is enabled
+   * - 0x6A0
+     - ``HOLD_TIMEOUT``
+     - RW
+     - [15:0] hold timeout of an open buffer, in microseconds; reset 1,000
+   * - 0x6A4
+     - ``QUARANTINE_THRESHOLD``
+     - RW
+     - [7:0] tag failures that quarantine a context, 0 for never; reset 16
+   * - 0x6A8
+     - ``QUARANTINE_STATUS``
+     - RW1C
+     - [15:0] context c is quarantined; writing 1 to bit c releases it and clears its ``CTX_QUARANTINE_FAILS``
+   * - 0x6AC
+     - ``HOLD_STATUS``
+     - RO
+     - [4:0] free hold buffers
+
+.. list-table:: Per-context key registers at 0x2000 + 0x40 c
+   :header-rows: 1
+   :widths: 12 24 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - +0x00
+     - ``CTX_SALT_SEND``
+     - RW
+     - salt of records that the bridge seals; reset 0
+   * - +0x04
+     - ``CTX_SALT_RECEIVE``
+     - RW
+     - salt of records that the bridge opens; reset 0
+   * - +0x08
+     - ``CTX_EPOCH``
+     - RO
+     - current epoch
+   * - +0x0C
+     - ``CTX_KEY_STATUS``
+     - RO
+     - [0] slot 0 valid, [1] slot 1 valid, [2] active slot, [3] rollover pending, [4] grace running, [5] counter at the limit, [6] outbound record open
+   * - +0x10, +0x14
+     - ``CTX_COUNTER_LO``, ``_HI``
+     - RW
+     - the counter that the next record will use; a write of ``_LO`` is held, and the next write of ``_HI`` raises the counter to the written value if that is higher
+   * - +0x18
+     - ``CTX_CONTROL``
+     - WO
+     - [0] request a rollover
+   * - +0x1C
+     - ``CTX_HOLDS``
+     - RO
+     - [5:0] hold count of slot 0, [13:8] hold count of slot 1
+
+.. list-table:: Per-context seal registers at 0x2800 + 0x40 c
+   :header-rows: 1
+   :widths: 12 24 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - +0x00, +0x04
+     - ``CTX_REPLAY_MARK_LO``, ``_HI``
+     - RW
+     - the anti-replay high-water mark; a write of ``_LO`` is held, and the next write of ``_HI`` raises the mark to the written value if that is higher, or if no record has been accepted, and marks the whole window below it as seen
+   * - +0x08
+     - ``CTX_REPLAY_STATUS``
+     - RO
+     - [0] a record has been accepted or a mark restored since reset
+   * - +0x10
+     - ``CTX_DROP_COUNT``
+     - RO, write clears
+     - sealed TLPs of the context dropped in either direction for any reason other than a tag failure or replay; 16 bits, saturating
+   * - +0x14
+     - ``CTX_TAG_FAIL_COUNT``
+     - RO, write clears
+     - inbound records that failed their tag check; 16 bits, saturating
+   * - +0x18
+     - ``CTX_REPLAY_COUNT``
+     - RO, write clears
+     - inbound records refused as replays; 16 bits, saturating
+   * - +0x1C
+     - ``CTX_QUARANTINE_FAILS``
+     - RO
+     - [7:0] tag failures since the context was last released from quarantine, saturating
+
+A context is quarantined when ``CTX_QUARANTINE_FAILS`` reaches a nonzero ``QUARANTINE_THRESHOLD``, and ``SEAL_EVENT[4]`` is set. A quarantined context drops its sealed writes in both directions until you release it.
+
+The sealed-path interrupt follows the rules of the other interrupt sources: an unmasked ``SEAL_EVENT`` bit that is set by an event requests vector ``VECTOR_SEAL`` on side E.
+
+Rules of the sealed path
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules hold throughout:
+
+- A key and IV pair is never used twice, and a counter never wraps.
+- A key write to a slot is refused while any record or sealed read that was verified, or is being verified, under that slot has not finished, even after the grace period has ended.
+- No inbound sealed byte leaves before its record's tag check has passed. A closed record takes no further writes.
+- A hold buffer is zero before it is reused.
+- A record under the previous epoch that reaches verify after the grace period has ended fails as a tag failure.
+- A counter equal to the anti-replay mark is refused as already accepted, and a counter 64 or more below the mark is a replay. A counter exactly 63 below the mark is inside the window.
+
+When several of these meet in one cycle, the outcome is as follows:
+
+.. list-table:: Sealed-path collisions
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Events in the same cycle
+     - Outcome
+   * - a key write or zeroize and a record start of the same context
+     - free: the record uses the old or the new state, never a mix, and a slot cleared under a TLP in flight ends it with ``nullify``
+   * - a rollover request and a record start of the same context
+     - free: the rollover takes effect before this record or at its end
+   * - a counter restore and a record start of the same context
+     - free: the record uses the counter before or after the restore, and the counter afterwards is above every counter used
+   * - a quarantine release and a tag failure of the same context
+     - the context is released and the failure counts toward the next quarantine
+   * - a counter clear and an event of that counter
+     - the counter reads 1
+

@@ -2,6 +2,7 @@
 module gva_svc
   import gva_pkg::*;
   import gva_svc_pkg::*;
+  import gva_seal_pkg::*;
 #(
     parameter bit SIDE_IS_HOST = 1'b0
 ) (
@@ -78,8 +79,25 @@ module gva_svc
 
     // Completion timeout, side E only
     output logic        svc_npt_tick_us,
-    output logic [15:0] svc_npt_timeout_us
+    output logic [15:0] svc_npt_timeout_us,
+
+    // Sealed-path registers and events, side E only
+    output logic                   svc_sec_valid,
+    output gva_sec_req_t           svc_sec_req,
+    input  logic                   keys_svc_rsp_valid,
+    input  logic            [31:0] keys_svc_rdata,
+    input  logic                   seal_svc_rsp_valid,
+    input  logic            [31:0] seal_svc_rdata,
+    input  gva_sec_events_t        sec_svc_events
 );
+
+  // Sealed-path registers are not forwarded yet
+  logic unused_sec_inputs;
+
+  assign svc_sec_valid = 1'b0;
+  assign svc_sec_req = '0;
+  assign unused_sec_inputs = ^{keys_svc_rsp_valid, keys_svc_rdata, seal_svc_rsp_valid,
+      seal_svc_rdata, sec_svc_events};
 
   typedef enum logic [2:0] {
     TABLE_IDLE,

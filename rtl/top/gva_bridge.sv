@@ -2,6 +2,10 @@
 module gva_bridge
   import gva_pkg::*;
   import gva_svc_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+  import gva_aes_pkg::aes_rsp_t;
+  import gva_ghash_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -78,13 +82,6 @@ module gva_bridge
 
   assign brg_ectl_rx_ready = rxp_enclave_ctl_ready && ports_open_q;
   assign brg_hctl_rx_ready = rxp_host_ctl_ready && ports_open_q;
-
-  // Key port, idle until the sealed path is built
-  logic unused_key_port;
-
-  assign brg_kmgr_key_ready = 1'b0;
-  assign unused_key_port = ^{kmgr_brg_key_valid, kmgr_brg_key_context, kmgr_brg_key_slot,
-      kmgr_brg_key_zeroize, kmgr_brg_key_data};
 
   // Posted numbers
   pnum_t rxp_enclave_pnum_next;
@@ -254,13 +251,16 @@ module gva_bridge
   logic             [             15:0] svc_npt_timeout_us;
   logic                                 svc_host_unused_tick_us;
   logic             [             15:0] svc_host_unused_timeout_us;
+  logic                                 svc_host_unused_sec_valid;
+  gva_sec_req_t                         svc_host_unused_sec_req;
   logic                                 unused_tie_offs;
 
   assign unused_tie_offs = ^{svc_host_unused_enclave_cfg, svc_host_unused_host_cfg,
       xlt_enclave_unused_view_ready, xlt_enclave_unused_view_rsp_valid,
       xlt_enclave_unused_view_rdata, svc_enclave_unused_view_valid, svc_enclave_unused_view_req,
       svc_host_unused_table_valid, svc_host_unused_table_req, svc_host_unused_host_table_valid,
-      svc_host_unused_host_table_req, svc_host_unused_tick_us, svc_host_unused_timeout_us};
+      svc_host_unused_host_table_req, svc_host_unused_tick_us, svc_host_unused_timeout_us,
+      svc_host_unused_sec_valid, svc_host_unused_sec_req};
 
   // Side E ingress
   gva_rx_parse u_rx_parse_enclave (
@@ -398,35 +398,269 @@ module gva_bridge
       .xlt_svc_view_rdata(xlt_svc_view_rdata)
   );
 
-  // Posted stages
-  gva_seal_pass u_seal_outbound (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rxp_seal_valid(rxp_enclave_seal_valid),
-      .rxp_seal_beat(rxp_enclave_seal_beat),
-      .rxp_seal_desc(rxp_enclave_seal_desc),
-      .seal_rxp_ready(seal_rxp_enclave_ready),
-      .seal_txo_valid(seal_outbound_txo_valid),
-      .seal_txo_beat(seal_outbound_txo_beat),
-      .seal_txo_desc(seal_outbound_txo_desc),
-      .txo_seal_ready(txo_host_seal_ready),
-      .seal_svc_events(seal_outbound_svc_events),
-      .seal_svc_error(seal_outbound_svc_error)
+  // Sealed path
+  logic                   out_keys_lookup_valid;
+  logic                   keys_out_lookup_ready;
+  gva_key_lookup_t        out_keys_lookup;
+  logic                   keys_out_result_valid;
+  gva_key_result_t        keys_out_result;
+  logic                   out_keys_record_done;
+  context_t               out_keys_record_context;
+  logic                   inb_keys_lookup_valid;
+  logic                   keys_inb_lookup_ready;
+  gva_key_lookup_t        inb_keys_lookup;
+  logic                   keys_inb_result_valid;
+  gva_key_result_t        keys_inb_result;
+  logic                   inb_keys_release_valid;
+  gva_slot_ref_t          inb_keys_release;
+  logic                   keys_rd_lookup_ready;
+  logic                   keys_rd_result_valid;
+  gva_key_result_t        keys_rd_result;
+  context_mask_t          keys_seal_zeroize;
+  logic                   keys_aes_hold;
+  logic                   svc_sec_valid;
+  gva_sec_req_t           svc_sec_req;
+  logic                   keys_svc_rsp_valid;
+  logic            [31:0] keys_svc_rdata;
+  logic                   seal_svc_rsp_valid;
+  logic            [31:0] seal_svc_rdata;
+  gva_sec_events_t        keys_svc_sec_events;
+  gva_sec_events_t        seal_svc_sec_events;
+
+  // AES engine
+  logic     seal_aes_out_valid;
+  logic     aes_out_ready;
+  aes_req_t seal_aes_out_req;
+  logic     aes_seal_out_rsp_valid;
+  aes_rsp_t aes_seal_out_rsp;
+  logic     seal_aes_in_valid;
+  logic     aes_in_ready;
+  aes_req_t seal_aes_in_req;
+  logic     aes_seal_in_rsp_valid;
+  aes_rsp_t aes_seal_in_rsp;
+  logic     keys_aes_req_valid;
+  logic     aes_keys_req_ready;
+  aes_req_t keys_aes_req;
+  logic     aes_keys_rsp_valid;
+  aes_rsp_t aes_keys_rsp;
+  logic     aes_keys_rd_valid;
+  context_t aes_keys_rd_context;
+  logic     aes_keys_rd_slot;
+  logic [255:0] keys_aes_rd_key;
+  logic     keys_aes_rd_slot_valid;
+
+  // Keep both directions off the engine while the key store is written
+  gva_aes_ctr u_aes (
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .out_aes_req_valid     (seal_aes_out_valid && !keys_aes_hold),
+      .aes_out_req_ready     (aes_out_ready),
+      .out_aes_req           (seal_aes_out_req),
+      .aes_out_rsp_valid     (aes_seal_out_rsp_valid),
+      .aes_out_rsp           (aes_seal_out_rsp),
+      .in_aes_req_valid      (seal_aes_in_valid && !keys_aes_hold),
+      .aes_in_req_ready      (aes_in_ready),
+      .in_aes_req            (seal_aes_in_req),
+      .aes_in_rsp_valid      (aes_seal_in_rsp_valid),
+      .aes_in_rsp            (aes_seal_in_rsp),
+      .kld_aes_req_valid     (keys_aes_req_valid),
+      .aes_kld_req_ready     (aes_keys_req_ready),
+      .kld_aes_req           (keys_aes_req),
+      .aes_kld_rsp_valid     (aes_keys_rsp_valid),
+      .aes_kld_rsp           (aes_keys_rsp),
+      .aes_keys_rd_valid     (aes_keys_rd_valid),
+      .aes_keys_rd_context   (aes_keys_rd_context),
+      .aes_keys_rd_slot      (aes_keys_rd_slot),
+      .keys_aes_rd_key       (keys_aes_rd_key),
+      .keys_aes_rd_slot_valid(keys_aes_rd_slot_valid)
   );
 
-  gva_seal_pass u_seal_inbound (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rxp_seal_valid(rxp_host_seal_valid),
-      .rxp_seal_beat(rxp_host_seal_beat),
-      .rxp_seal_desc(rxp_host_seal_desc),
-      .seal_rxp_ready(seal_rxp_host_ready),
-      .seal_txo_valid(seal_inbound_txo_valid),
-      .seal_txo_beat(seal_inbound_txo_beat),
-      .seal_txo_desc(seal_inbound_txo_desc),
-      .txo_seal_ready(txo_enclave_seal_ready),
-      .seal_svc_events(seal_inbound_svc_events),
-      .seal_svc_error(seal_inbound_svc_error)
+  // GHASH engine
+  logic               seal_ghash_out_valid;
+  gva_ghash_out_blk_t seal_ghash_out_blk;
+  logic               ghash_out_blk_ready;
+  gva_ghash_key_t     seal_ghash_out_key;
+  gva_ghash_word_t    seal_ghash_out_ekj0;
+  gva_ghash_word_t    seal_ghash_out_restore;
+  logic               ghash_out_tag_valid;
+  gva_ghash_word_t    ghash_out_tag;
+  logic               ghash_out_save_valid;
+  gva_ghash_word_t    ghash_out_save_state;
+  logic               seal_ghash_inb_valid;
+  gva_ghash_blk_t     seal_ghash_inb_blk;
+  logic               ghash_inb_blk_ready;
+  gva_ghash_key_t     seal_ghash_inb_key;
+  gva_ghash_word_t    seal_ghash_inb_ekj0;
+  gva_ghash_word_t    seal_ghash_inb_expected;
+  logic               ghash_inb_result_valid;
+  gva_ghash_result_t  ghash_inb_result;
+  logic               ghash_rd_blk_ready;
+  logic               ghash_rd_result_valid;
+  gva_ghash_result_t  ghash_rd_result;
+
+  gva_ghash u_ghash (
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .out_ghash_blk_valid    (seal_ghash_out_valid),
+      .out_ghash_blk          (seal_ghash_out_blk),
+      .ghash_out_blk_ready    (ghash_out_blk_ready),
+      .out_ghash_key          (seal_ghash_out_key),
+      .out_ghash_ekj0         (seal_ghash_out_ekj0),
+      .out_ghash_restore_state(seal_ghash_out_restore),
+      .ghash_out_tag_valid    (ghash_out_tag_valid),
+      .ghash_out_tag          (ghash_out_tag),
+      .ghash_out_save_valid   (ghash_out_save_valid),
+      .ghash_out_save_state   (ghash_out_save_state),
+      .inb_ghash_blk_valid    (seal_ghash_inb_valid),
+      .inb_ghash_blk          (seal_ghash_inb_blk),
+      .ghash_inb_blk_ready    (ghash_inb_blk_ready),
+      .inb_ghash_key          (seal_ghash_inb_key),
+      .inb_ghash_ekj0         (seal_ghash_inb_ekj0),
+      .inb_ghash_expected_tag (seal_ghash_inb_expected),
+      .ghash_inb_result_valid (ghash_inb_result_valid),
+      .ghash_inb_result       (ghash_inb_result),
+      .rd_ghash_blk_valid     (1'b0),
+      .rd_ghash_blk           ('0),
+      .ghash_rd_blk_ready     (ghash_rd_blk_ready),
+      .rd_ghash_key           ('0),
+      .rd_ghash_ekj0          ('0),
+      .rd_ghash_expected_tag  ('0),
+      .ghash_rd_result_valid  (ghash_rd_result_valid),
+      .ghash_rd_result        (ghash_rd_result)
+  );
+
+  // Sealed reads are answered with UR, so their lookup port and GHASH client stay idle
+  logic unused_read_verifier;
+
+  assign unused_read_verifier = ^{keys_rd_lookup_ready, keys_rd_result_valid, keys_rd_result,
+      ghash_rd_blk_ready, ghash_rd_result_valid, ghash_rd_result};
+
+  // Keys, epochs and counters
+  gva_keys u_keys (
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .kmgr_keys_valid        (kmgr_brg_key_valid),
+      .keys_kmgr_ready        (brg_kmgr_key_ready),
+      .kmgr_keys_write        ('{context_id: kmgr_brg_key_context, slot: kmgr_brg_key_slot,
+                                 zeroize: kmgr_brg_key_zeroize, key: kmgr_brg_key_data}),
+      .enclave_link_up        (ectl_brg_status.link_up),
+      .tick_us                (svc_npt_tick_us),
+      .aes_keys_rd_valid      (aes_keys_rd_valid),
+      .aes_keys_rd_context    (aes_keys_rd_context),
+      .aes_keys_rd_slot       (aes_keys_rd_slot),
+      .keys_aes_rd_key        (keys_aes_rd_key),
+      .keys_aes_rd_slot_valid (keys_aes_rd_slot_valid),
+      .keys_aes_req_valid     (keys_aes_req_valid),
+      .aes_keys_req_ready     (aes_keys_req_ready),
+      .keys_aes_req           (keys_aes_req),
+      .aes_keys_rsp_valid     (aes_keys_rsp_valid),
+      .aes_keys_rsp           (aes_keys_rsp),
+      .keys_aes_hold          (keys_aes_hold),
+      .out_keys_lookup_valid  (out_keys_lookup_valid),
+      .keys_out_lookup_ready  (keys_out_lookup_ready),
+      .out_keys_lookup        (out_keys_lookup),
+      .keys_out_result_valid  (keys_out_result_valid),
+      .keys_out_result        (keys_out_result),
+      .inb_keys_lookup_valid  (inb_keys_lookup_valid),
+      .keys_inb_lookup_ready  (keys_inb_lookup_ready),
+      .inb_keys_lookup        (inb_keys_lookup),
+      .keys_inb_result_valid  (keys_inb_result_valid),
+      .keys_inb_result        (keys_inb_result),
+      .rd_keys_lookup_valid   (1'b0),
+      .keys_rd_lookup_ready   (keys_rd_lookup_ready),
+      .rd_keys_lookup         ('0),
+      .keys_rd_result_valid   (keys_rd_result_valid),
+      .keys_rd_result         (keys_rd_result),
+      .out_keys_record_done   (out_keys_record_done),
+      .out_keys_record_context(out_keys_record_context),
+      .inb_keys_release_valid (inb_keys_release_valid),
+      .inb_keys_release       (inb_keys_release),
+      .rd_keys_release_valid  (1'b0),
+      .rd_keys_release        ('0),
+      .keys_seal_zeroize      (keys_seal_zeroize),
+      .svc_sec_valid          (svc_sec_valid),
+      .svc_sec_req            (svc_sec_req),
+      .keys_svc_rsp_valid     (keys_svc_rsp_valid),
+      .keys_svc_rdata         (keys_svc_rdata),
+      .keys_svc_sec_events    (keys_svc_sec_events)
+  );
+
+  // Outbound sealing, inbound records, quarantine and their registers
+  gva_seal u_seal (
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .rxp_enclave_seal_valid (rxp_enclave_seal_valid),
+      .rxp_enclave_seal_beat  (rxp_enclave_seal_beat),
+      .rxp_enclave_seal_desc  (rxp_enclave_seal_desc),
+      .seal_rxp_enclave_ready (seal_rxp_enclave_ready),
+      .seal_host_txo_valid    (seal_outbound_txo_valid),
+      .seal_host_txo_beat     (seal_outbound_txo_beat),
+      .seal_host_txo_desc     (seal_outbound_txo_desc),
+      .txo_host_seal_ready    (txo_host_seal_ready),
+      .rxp_host_seal_valid    (rxp_host_seal_valid),
+      .rxp_host_seal_beat     (rxp_host_seal_beat),
+      .rxp_host_seal_desc     (rxp_host_seal_desc),
+      .seal_rxp_host_ready    (seal_rxp_host_ready),
+      .seal_enclave_txo_valid (seal_inbound_txo_valid),
+      .seal_enclave_txo_beat  (seal_inbound_txo_beat),
+      .seal_enclave_txo_desc  (seal_inbound_txo_desc),
+      .txo_enclave_seal_ready (txo_enclave_seal_ready),
+      .metadata_base          (svc_xlt_enclave_cfg.metadata_base),
+      .metadata_size_log2     (svc_xlt_enclave_cfg.metadata_size_log2),
+      .host_link_up           (hctl_brg_status.link_up),
+      .tick_us                (svc_npt_tick_us),
+      .out_keys_lookup_valid  (out_keys_lookup_valid),
+      .keys_out_lookup_ready  (keys_out_lookup_ready),
+      .out_keys_lookup        (out_keys_lookup),
+      .keys_out_result_valid  (keys_out_result_valid),
+      .keys_out_result        (keys_out_result),
+      .out_keys_record_done   (out_keys_record_done),
+      .out_keys_record_context(out_keys_record_context),
+      .inb_keys_lookup_valid  (inb_keys_lookup_valid),
+      .keys_inb_lookup_ready  (keys_inb_lookup_ready),
+      .inb_keys_lookup        (inb_keys_lookup),
+      .keys_inb_result_valid  (keys_inb_result_valid),
+      .keys_inb_result        (keys_inb_result),
+      .inb_keys_release_valid (inb_keys_release_valid),
+      .inb_keys_release       (inb_keys_release),
+      .keys_seal_zeroize      (keys_seal_zeroize),
+      .out_aes_req_valid      (seal_aes_out_valid),
+      .aes_out_req_ready      (aes_out_ready && !keys_aes_hold),
+      .out_aes_req            (seal_aes_out_req),
+      .aes_out_rsp_valid      (aes_seal_out_rsp_valid),
+      .aes_out_rsp            (aes_seal_out_rsp),
+      .in_aes_req_valid       (seal_aes_in_valid),
+      .aes_in_req_ready       (aes_in_ready && !keys_aes_hold),
+      .in_aes_req             (seal_aes_in_req),
+      .aes_in_rsp_valid       (aes_seal_in_rsp_valid),
+      .aes_in_rsp             (aes_seal_in_rsp),
+      .out_ghash_blk_valid    (seal_ghash_out_valid),
+      .out_ghash_blk          (seal_ghash_out_blk),
+      .ghash_out_blk_ready    (ghash_out_blk_ready),
+      .out_ghash_key          (seal_ghash_out_key),
+      .out_ghash_ekj0         (seal_ghash_out_ekj0),
+      .out_ghash_restore_state(seal_ghash_out_restore),
+      .ghash_out_tag_valid    (ghash_out_tag_valid),
+      .ghash_out_tag          (ghash_out_tag),
+      .ghash_out_save_valid   (ghash_out_save_valid),
+      .ghash_out_save_state   (ghash_out_save_state),
+      .inb_ghash_blk_valid    (seal_ghash_inb_valid),
+      .inb_ghash_blk          (seal_ghash_inb_blk),
+      .ghash_inb_blk_ready    (ghash_inb_blk_ready),
+      .inb_ghash_key          (seal_ghash_inb_key),
+      .inb_ghash_ekj0         (seal_ghash_inb_ekj0),
+      .inb_ghash_expected_tag (seal_ghash_inb_expected),
+      .ghash_inb_result_valid (ghash_inb_result_valid),
+      .ghash_inb_result       (ghash_inb_result),
+      .svc_sec_valid          (svc_sec_valid),
+      .svc_sec_req            (svc_sec_req),
+      .seal_svc_rsp_valid     (seal_svc_rsp_valid),
+      .seal_svc_rdata         (seal_svc_rdata),
+      .seal_svc_sec_events    (seal_svc_sec_events),
+      .seal_enclave_svc_events(seal_outbound_svc_events),
+      .seal_enclave_svc_error (seal_outbound_svc_error),
+      .seal_host_svc_events   (seal_inbound_svc_events),
+      .seal_host_svc_error    (seal_inbound_svc_error)
   );
 
   // Outbound reads, requester E and completer H
@@ -635,7 +869,14 @@ module gva_bridge
       .xlt_svc_view_rsp_valid(1'b0),
       .xlt_svc_view_rdata('0),
       .svc_npt_tick_us(svc_npt_tick_us),
-      .svc_npt_timeout_us(svc_npt_timeout_us)
+      .svc_npt_timeout_us(svc_npt_timeout_us),
+      .svc_sec_valid(svc_sec_valid),
+      .svc_sec_req(svc_sec_req),
+      .keys_svc_rsp_valid(keys_svc_rsp_valid),
+      .keys_svc_rdata(keys_svc_rdata),
+      .seal_svc_rsp_valid(seal_svc_rsp_valid),
+      .seal_svc_rdata(seal_svc_rdata),
+      .sec_svc_events(keys_svc_sec_events | seal_svc_sec_events)
   );
 
   // Side H registers
@@ -693,7 +934,14 @@ module gva_bridge
       .xlt_svc_view_rsp_valid(xlt_svc_view_rsp_valid),
       .xlt_svc_view_rdata(xlt_svc_view_rdata),
       .svc_npt_tick_us(svc_host_unused_tick_us),
-      .svc_npt_timeout_us(svc_host_unused_timeout_us)
+      .svc_npt_timeout_us(svc_host_unused_timeout_us),
+      .svc_sec_valid(svc_host_unused_sec_valid),
+      .svc_sec_req(svc_host_unused_sec_req),
+      .keys_svc_rsp_valid(1'b0),
+      .keys_svc_rdata('0),
+      .seal_svc_rsp_valid(1'b0),
+      .seal_svc_rdata('0),
+      .sec_svc_events('0)
   );
 
 endmodule

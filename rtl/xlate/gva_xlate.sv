@@ -249,6 +249,8 @@ module gva_xlate
           x1_desc_out.context_id = x1_control.context_id;
           x1_desc_out.sealed = x1_control.sealed;
           if (x1_upper) begin
+            // Metadata counts as sealed only for a segment that may take a sealed write
+            x1_desc_out.sealed = x1_control.valid && x1_control.sealed && x1_control.write_enable;
             x1_desc_out.window = WIN_META;
             x1_desc_out.segment = x1_aperture_segment;
             x1_desc_out.record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 5);

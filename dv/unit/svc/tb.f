@@ -1,5 +1,6 @@
 rtl/common/gva_pkg.sv
 rtl/common/gva_clock_gate.sv
+rtl/seal/gva_seal_pkg.sv
 -f rtl/svc/gva_svc.f
 dv/sva/gva_svc_sva.sv
 dv/unit/svc/tb_gva_svc.sv

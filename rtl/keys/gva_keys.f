@@ -1,0 +1,1 @@
+rtl/keys/gva_keys.sv
