@@ -113,6 +113,8 @@ module gva_keys_loader
   context_mask_t                    zeroize_pulse_q;
   logic                             read_slot_valid_q;
   logic                             refused_q;
+  logic                             abort_q;
+  logic                             full_sweep;
 
   // Transfer on the key port
   context_t                         write_context;
@@ -233,6 +235,10 @@ module gva_keys_loader
   assign load_response = (state_q == LOADER_WAIT) && aes_keys_rsp_valid &&
       (aes_keys_rsp.tag == LOAD_TAG);
 
+  // A link-down sweep waits until a load request has been accepted, so that it is not withdrawn
+  assign full_sweep = (link_event && !sweep_init_q && (state_q != LOADER_REQUEST)) ||
+      ((link_event || abort_q) && load_accept);
+
   // Next state
   always_comb begin
     state_d = state_q;
@@ -263,7 +269,7 @@ module gva_keys_loader
       end
       LOADER_REQUEST: begin
         if (load_accept) begin
-          state_d = LOADER_WAIT;
+          state_d = abort_q ? LOADER_SWEEP : LOADER_WAIT;
         end
       end
       LOADER_WAIT: begin
@@ -275,7 +281,7 @@ module gva_keys_loader
         state_d = LOADER_IDLE;
       end
     endcase
-    if (link_event && !sweep_init_q) begin
+    if (full_sweep) begin
       state_d = LOADER_SWEEP;
     end
   end
@@ -290,13 +296,15 @@ module gva_keys_loader
       sweep_last_q <= SWEEP_LAST_ALL;
       sweep_init_q <= 1'b1;
       wait_count_q <= '0;
+      abort_q <= 1'b0;
     end else begin
+      abort_q <= (state_q == LOADER_REQUEST) && !load_accept && (abort_q || link_event);
       state_q <= state_d;
       if (transfer) begin
         context_q <= write_context;
         slot_q <= write_slot;
       end
-      if (link_event && !sweep_init_q) begin
+      if (full_sweep) begin
         sweep_index_q <= '0;
         sweep_last_q  <= SWEEP_LAST_ALL;
       end else if (zeroize_transfer) begin

@@ -1,0 +1,238 @@
+// Key store checker
+
+module gva_keys_sva
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+#(
+    localparam int unsigned NUM_SLOTS   = 2 * NUM_CONTEXTS,
+    localparam int unsigned NUM_CLIENTS = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Key port and engine
+    input logic           kmgr_keys_valid,
+    input logic           keys_kmgr_ready,
+    input gva_key_write_t kmgr_keys_write,
+    input logic           keys_aes_req_valid,
+    input logic           aes_keys_req_ready,
+    input aes_req_t       keys_aes_req,
+    input logic           keys_aes_hold,
+    input logic           aes_keys_rd_valid,
+    input logic           key_ram_write,
+    input logic           h_write,
+    input logic           h_read,
+
+    // Lookups, in client order out, inb, rd
+    input logic            [NUM_CLIENTS-1:0] lookup_valid,
+    input logic            [NUM_CLIENTS-1:0] lookup_ready,
+    input gva_key_lookup_t [NUM_CLIENTS-1:0] lookup,
+    input logic            [NUM_CLIENTS-1:0] result_valid,
+    input gva_key_result_t [NUM_CLIENTS-1:0] result,
+
+    // Holds
+    input logic          [NUM_SLOTS-1:0] slot_held,
+    input logic                          inb_keys_release_valid,
+    input gva_slot_ref_t                 inb_keys_release,
+    input logic                          rd_keys_release_valid,
+    input gva_slot_ref_t                 rd_keys_release,
+
+    // Counter write-back and limit
+    input logic            table_write,
+    input record_counter_t table_write_counter,
+    input record_counter_t table_old_counter,
+    input record_counter_t limit,
+
+    // Registers
+    input logic         svc_sec_valid,
+    input gva_sec_req_t svc_sec_req,
+    input logic         keys_svc_rsp_valid
+);
+
+  // Latest result of a lookup after its acceptance, in cycles
+  localparam int unsigned RESULT_BOUND = 8;
+
+  logic            [ NUM_CLIENTS-1:0] outstanding_q;
+  logic                               register_outstanding_q;
+  logic                               register_in_range;
+  logic            [  REG_ADDR_W-1:0] register_offset;
+  logic            [NUM_CONTEXTS-1:0] allocated_q;
+  record_counter_t                    last_counter_q         [NUM_CONTEXTS];
+
+  // Request of each outstanding lookup
+  gva_key_lookup_t                    accepted_q             [ NUM_CLIENTS];
+  context_t                           accepted_context_q     [ NUM_CLIENTS];
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (lookup_valid[client] && lookup_ready[client]) begin
+        accepted_q[client] <= lookup[client];
+        accepted_context_q[client] <= lookup[client].context_id;
+      end
+    end
+  end
+
+  // Track outstanding lookups and register requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      register_outstanding_q <= 1'b0;
+    end else begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        if (lookup_valid[client] && lookup_ready[client]) begin
+          outstanding_q[client] <= 1'b1;
+        end else if (result_valid[client]) begin
+          outstanding_q[client] <= 1'b0;
+        end
+      end
+      if (svc_sec_valid && register_in_range) begin
+        register_outstanding_q <= 1'b1;
+      end else if (keys_svc_rsp_valid) begin
+        register_outstanding_q <= 1'b0;
+      end
+    end
+  end
+
+  assign register_offset = {svc_sec_req.dw_addr, 2'b00};
+  assign register_in_range = (register_offset >= 14'h0640 && register_offset <= 14'h069F) ||
+      (register_offset >= 14'h2000 && register_offset <= 14'h27FF);
+
+  // Remember the last counter that each context allocated
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+      for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+        last_counter_q[context_id] <= '0;
+      end
+    end else begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        if (result_valid[client] && result[client].status == LOOKUP_OK &&
+            accepted_q[client].op == LOOKUP_ALLOCATE) begin
+          allocated_q[accepted_context_q[client]] <= 1'b1;
+          last_counter_q[accepted_context_q[client]] <= result[client].counter;
+        end
+      end
+    end
+  end
+
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : gen_client
+    // Request held until accepted
+    a_lookup_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid[client] && !lookup_ready[client] |=>
+        lookup_valid[client] && $stable(
+        lookup[client]
+    ));
+
+    // One lookup at a time, one result for each
+    a_lookup_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid[client] && lookup_ready[client] |-> !outstanding_q[client]);
+    a_result_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid[client] |-> outstanding_q[client]);
+    a_result_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid[client] && lookup_ready[client] |-> ##[1:RESULT_BOUND] result_valid[client]);
+
+    // Every allocation is below the limit and above the last one
+    a_allocate_below_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid[client] && result[client].status == LOOKUP_OK &&
+        accepted_q[client].op == LOOKUP_ALLOCATE |-> result[client].counter < limit);
+    a_allocate_increasing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid[client] && result[client].status == LOOKUP_OK &&
+        accepted_q[client].op == LOOKUP_ALLOCATE && allocated_q[accepted_context_q[client]] |->
+        result[client].counter > last_counter_q[accepted_context_q[client]]);
+
+    // Results carry known values
+    a_result_known :
+    assert property (@(posedge clk) disable iff (!rst_n) result_valid[client] |-> !$isunknown(
+        result[client]
+    ));
+  end
+
+  // Key port request held until accepted, and not ready in reset
+  a_key_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kmgr_keys_valid && !keys_kmgr_ready |=> kmgr_keys_valid && $stable(
+      kmgr_keys_write
+  ));
+  a_key_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !keys_kmgr_ready);
+
+  // Engine key load held until accepted, never under hold
+  a_load_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    keys_aes_req_valid && !aes_keys_req_ready |=> keys_aes_req_valid && $stable(
+      keys_aes_req
+  ));
+  a_load_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !(keys_aes_hold && keys_aes_req_valid));
+
+  // Single-port stores see one access per cycle
+  a_key_store_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(key_ram_write && aes_keys_rd_valid));
+  a_key_store_held :
+  assert property (@(posedge clk) disable iff (!rst_n) key_ram_write |-> keys_aes_hold);
+  a_h_store_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(h_write && h_read));
+
+  // Counter never decreases
+  a_counter_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_write |-> table_write_counter >= table_old_counter);
+
+  // Holds released only when taken
+  a_release_inbound :
+  assert property (@(posedge clk) disable iff (!rst_n) inb_keys_release_valid |-> slot_held[{
+    inb_keys_release.context_id, inb_keys_release.slot
+  }]);
+  a_release_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_keys_release_valid |-> slot_held[{
+    rd_keys_release.context_id, rd_keys_release.slot
+  }]);
+
+  // One register response for each request in range
+  a_register_single :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_sec_valid |-> !register_outstanding_q);
+  a_register_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    keys_svc_rsp_valid |-> register_outstanding_q);
+
+endmodule
+
+bind gva_keys gva_keys_sva u_gva_keys_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .kmgr_keys_valid       (kmgr_keys_valid),
+    .keys_kmgr_ready       (keys_kmgr_ready),
+    .kmgr_keys_write       (kmgr_keys_write),
+    .keys_aes_req_valid    (keys_aes_req_valid),
+    .aes_keys_req_ready    (aes_keys_req_ready),
+    .keys_aes_req          (keys_aes_req),
+    .keys_aes_hold         (keys_aes_hold),
+    .aes_keys_rd_valid     (aes_keys_rd_valid),
+    .key_ram_write         (u_loader.key_ram_write),
+    .h_write               (h_write),
+    .h_read                (stage1_valid_q && stage1_step_q == STEP_LOOKUP),
+    .lookup_valid          ({rd_keys_lookup_valid, inb_keys_lookup_valid, out_keys_lookup_valid}),
+    .lookup_ready          ({keys_rd_lookup_ready, keys_inb_lookup_ready, keys_out_lookup_ready}),
+    .lookup                ({rd_keys_lookup, inb_keys_lookup, out_keys_lookup}),
+    .result_valid          ({keys_rd_result_valid, keys_inb_result_valid, keys_out_result_valid}),
+    .result                ({keys_rd_result, keys_inb_result, keys_out_result}),
+    .slot_held             (slot_held),
+    .inb_keys_release_valid(inb_keys_release_valid),
+    .inb_keys_release      (inb_keys_release),
+    .rd_keys_release_valid (rd_keys_release_valid),
+    .rd_keys_release       (rd_keys_release),
+    .table_write           (table_write),
+    .table_write_counter   (table_write_word.counter),
+    .table_old_counter     (stage2_word_q.counter),
+    .limit                 (limit_q),
+    .svc_sec_valid         (svc_sec_valid),
+    .svc_sec_req           (svc_sec_req),
+    .keys_svc_rsp_valid    (keys_svc_rsp_valid)
+);
