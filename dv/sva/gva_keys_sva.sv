@@ -39,9 +39,9 @@ module gva_keys_sva
     input gva_slot_ref_t                 rd_keys_release,
 
     // Counter write-back and limit
-    input logic            table_write,
-    input record_counter_t table_write_counter,
-    input record_counter_t table_old_counter,
+    input logic            counter_write,
+    input context_t        counter_write_context,
+    input record_counter_t counter_write_value,
     input record_counter_t limit,
 
     // Registers
@@ -59,6 +59,7 @@ module gva_keys_sva
   logic            [  REG_ADDR_W-1:0] register_offset;
   logic            [NUM_CONTEXTS-1:0] allocated_q;
   record_counter_t                    last_counter_q         [NUM_CONTEXTS];
+  record_counter_t                    stored_counter_q       [NUM_CONTEXTS];
 
   // Request of each outstanding lookup
   gva_key_lookup_t                    accepted_q             [ NUM_CLIENTS];
@@ -180,10 +181,20 @@ module gva_keys_sva
   a_h_store_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(h_write && h_read));
 
-  // Counter never decreases
+  // Counter never decreases: compare each write with the last one of its context
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+        stored_counter_q[context_id] <= '0;
+      end
+    end else if (counter_write) begin
+      stored_counter_q[counter_write_context] <= counter_write_value;
+    end
+  end
+
   a_counter_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n)
-    table_write |-> table_write_counter >= table_old_counter);
+    counter_write |-> counter_write_value > stored_counter_q[counter_write_context]);
 
   // Holds released only when taken
   a_release_inbound :
@@ -228,9 +239,9 @@ bind gva_keys gva_keys_sva u_gva_keys_sva (
     .inb_keys_release      (inb_keys_release),
     .rd_keys_release_valid (rd_keys_release_valid),
     .rd_keys_release       (rd_keys_release),
-    .table_write           (table_write),
-    .table_write_counter   (table_write_word.counter),
-    .table_old_counter     (stage2_word_q.counter),
+    .counter_write         (counter_write),
+    .counter_write_context (stage2_context_q),
+    .counter_write_value   (counter_write_value),
     .limit                 (limit_q),
     .svc_sec_valid         (svc_sec_valid),
     .svc_sec_req           (svc_sec_req),

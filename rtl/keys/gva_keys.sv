@@ -130,14 +130,22 @@ module gva_keys
     record_counter_t   counter;
   } context_word_t;
 
-  localparam int unsigned CONTEXT_WORD_W = $bits(context_word_t);
-
   typedef struct packed {
     logic       valid;
     context_t   context_id;
     logic       slot;
     logic [1:0] reason;
   } refusal_t;
+
+  // Carry mask of an increment: bit i is set when every bit below it is one
+  function automatic logic [WORD_W-1:0] increment_mask(input logic [WORD_W-1:0] value);
+    logic [WORD_W-1:0] mask;
+    mask[0] = 1'b1;
+    for (int unsigned index = 1; index < WORD_W; index++) begin
+      mask[index] = mask[index-1] && value[index-1];
+    end
+    return mask;
+  endfunction
 
   // Merge a register write under its byte enables
   function automatic logic [WORD_W-1:0] merge_bytes(input logic [WORD_W-1:0] old_value,
@@ -151,132 +159,137 @@ module gva_keys
   endfunction
 
   // Context state in flops
-  logic            [     NUM_SLOTS-1:0] slot_valid_q;
-  logic            [  NUM_CONTEXTS-1:0] active_q;
-  logic            [  NUM_CONTEXTS-1:0] pending_q;
-  logic            [  NUM_CONTEXTS-1:0] record_open_q;
-  logic            [ GRACE_COUNT_W-1:0] grace_count_q         [NUM_CONTEXTS];
-  logic            [  HOLD_COUNT_W-1:0] hold_count_q          [   NUM_SLOTS];
-  logic            [  NUM_CONTEXTS-1:0] grace_running;
-  logic            [     NUM_SLOTS-1:0] slot_held;
-  logic            [     NUM_SLOTS-1:0] slot_valid_now;
-  logic            [  NUM_CONTEXTS-1:0] rollover_ready;
-  logic            [  NUM_CONTEXTS-1:0] context_enabled;
+  logic            [    NUM_SLOTS-1:0] slot_valid_q;
+  logic            [ NUM_CONTEXTS-1:0] active_q;
+  logic            [ NUM_CONTEXTS-1:0] pending_q;
+  logic            [ NUM_CONTEXTS-1:0] record_open_q;
+  logic            [GRACE_COUNT_W-1:0] grace_count_q         [NUM_CONTEXTS];
+  logic            [ HOLD_COUNT_W-1:0] hold_count_q          [   NUM_SLOTS];
+  logic            [ NUM_CONTEXTS-1:0] grace_running;
+  logic            [    NUM_SLOTS-1:0] slot_held;
+  logic            [    NUM_SLOTS-1:0] slot_valid_now;
+  logic            [ NUM_CONTEXTS-1:0] rollover_ready;
+  logic            [ NUM_CONTEXTS-1:0] context_enabled;
 
   // Global registers
-  logic            [       GRACE_W-1:0] grace_us_q;
-  record_counter_t                      limit_q;
-  refusal_t                             refusal_q;
+  logic            [      GRACE_W-1:0] grace_us_q;
+  record_counter_t                     limit_q;
+  refusal_t                            refusal_q;
 
   // Grace timing
-  logic            [ MICROSECOND_W-1:0] microseconds_q;
-  logic            [ MICROSECOND_W-1:0] grace_mask_q;
-  logic            [ GRACE_COUNT_W-1:0] grace_load_q;
-  logic            [ GRACE_SHIFT_W-1:0] grace_shift;
-  logic            [         GRACE_W:0] grace_rounded;
-  logic                                 grace_tick;
+  logic            [MICROSECOND_W-1:0] microseconds_q;
+  logic            [MICROSECOND_W-1:0] grace_mask_q;
+  logic            [GRACE_COUNT_W-1:0] grace_load_q;
+  logic            [GRACE_SHIFT_W-1:0] grace_shift;
+  logic            [        GRACE_W:0] grace_rounded;
+  logic                                grace_tick;
 
   // Loader connections
-  logic                                 block_lookups;
-  logic            [     NUM_SLOTS-1:0] slot_clear;
-  logic            [     NUM_SLOTS-1:0] link_clear;
-  context_mask_t                        context_zeroize;
-  logic                                 slot_set;
-  logic            [  SLOT_INDEX_W-1:0] slot_set_index;
-  logic                                 h_write;
-  logic            [      H_ADDR_W-1:0] h_write_addr;
-  logic            [     2*BLOCK_W-1:0] h_write_data;
-  logic            [     2*BLOCK_W-1:0] h_read_data;
-  logic                                 table_init_write;
-  context_t                             table_init_context;
-  logic                                 refusal_valid;
-  context_t                             refusal_context;
-  logic                                 refusal_slot;
-  logic            [               1:0] refusal_reason;
-  logic                                 key_refused_event;
+  logic                                block_lookups;
+  logic            [    NUM_SLOTS-1:0] slot_clear;
+  logic            [    NUM_SLOTS-1:0] link_clear;
+  context_mask_t                       context_zeroize;
+  logic                                slot_set;
+  logic            [ SLOT_INDEX_W-1:0] slot_set_index;
+  logic                                h_write;
+  logic            [     H_ADDR_W-1:0] h_write_addr;
+  logic            [    2*BLOCK_W-1:0] h_write_data;
+  logic            [    2*BLOCK_W-1:0] h_read_data;
+  logic                                table_init_write;
+  context_t                            table_init_context;
+  logic                                refusal_valid;
+  context_t                            refusal_context;
+  logic                                refusal_slot;
+  logic            [              1:0] refusal_reason;
+  logic                                key_refused_event;
 
   // Register request waiting for the pipeline
-  logic                                 request_pending_q;
-  gva_sec_req_t                         request_q;
-  logic            [    REG_ADDR_W-1:0] request_offset;
-  logic                                 request_in_range;
+  logic                                request_pending_q;
+  gva_sec_req_t                        request_q;
+  logic            [   REG_ADDR_W-1:0] request_offset;
+  logic                                request_in_range;
 
   // Stage 0: arbitration
-  logic                                 lookup_valid          [ NUM_CLIENTS];
-  gva_key_lookup_t                      lookup_request        [ NUM_CLIENTS];
-  logic            [   NUM_CLIENTS-1:0] lookup_eligible;
-  logic            [   NUM_CLIENTS-1:0] lookup_grant;
-  client_e                              last_grant_q;
-  logic            [  NUM_CONTEXTS-1:0] busy_contexts;
-  logic                                 register_in_flight;
-  logic                                 take_register;
-  logic                                 take_rollover;
-  logic                                 take_lookup;
-  logic                                 take_any;
-  logic            [  NUM_CONTEXTS-1:0] rollover_candidates;
-  context_t                             rollover_context;
-  client_e                              grant_client;
-  gva_key_lookup_t                      granted_lookup;
-  context_t                             take_context;
+  logic                                lookup_valid          [ NUM_CLIENTS];
+  gva_key_lookup_t                     lookup_request        [ NUM_CLIENTS];
+  logic            [  NUM_CLIENTS-1:0] lookup_eligible;
+  logic            [  NUM_CLIENTS-1:0] lookup_grant;
+  client_e                             last_grant_q;
+  logic            [ NUM_CONTEXTS-1:0] busy_contexts;
+  logic                                register_in_flight;
+  logic                                take_register;
+  logic                                take_rollover;
+  logic                                take_lookup;
+  logic                                take_any;
+  logic            [ NUM_CONTEXTS-1:0] rollover_candidates;
+  context_t                            rollover_context;
+  client_e                             grant_client;
+  gva_key_lookup_t                     granted_lookup;
+  context_t                            take_context;
 
   // Stage 1: context word read
-  logic                                 stage1_valid_q;
-  step_e                                stage1_step_q;
-  lookup_op_e                           stage1_op_q;
-  client_e                              stage1_client_q;
-  context_t                             stage1_context_q;
-  logic                                 stage1_slot_q;
-  logic            [        WORD_W-1:0] stage1_operand_q;
-  epoch_t                               stage1_epoch_next_q;
-  logic            [    REG_ADDR_W-1:2] stage1_address_q;
-  logic            [BYTES_PER_WORD-1:0] stage1_enables_q;
-  logic                                 stage1_write_q;
-  context_word_t                        stage1_word;
-  logic                                 stage1_writes;
-  logic                                 stage1_active;
-  logic                                 stage1_roll;
-  logic                                 stage1_salts_equal;
-  logic                                 stage1_epoch_current;
-  logic                                 stage1_epoch_previous;
-  logic                                 stage1_slot;
-  lookup_status_e                       stage1_status;
-  logic                                 stage1_key_ok;
-  target_e                              stage1_target;
-  logic            [        WORD_W-1:0] stage1_read_data;
-  logic            [        WORD_W-1:0] stage1_merged;
-  context_word_t                        stage1_word_next;
-  logic            [        WORD_W-1:0] stage1_operand_next;
-  record_counter_t                      compare_right;
-  logic            [  SLOT_INDEX_W-1:0] stage1_index;
+  logic                                stage1_valid_q;
+  step_e                               stage1_step_q;
+  lookup_op_e                          stage1_op_q;
+  client_e                             stage1_client_q;
+  context_t                            stage1_context_q;
+  logic                                stage1_slot_q;
+  logic            [       WORD_W-1:0] stage1_operand_q;
+  context_word_t                       stage1_word;
+  logic                                stage1_writes;
+  logic                                stage1_active;
+  logic                                stage1_roll;
+  logic                                stage1_salts_equal;
+  logic                                stage1_epoch_current;
+  logic                                stage1_epoch_previous;
+  logic                                stage1_slot;
+  lookup_status_e                      stage1_status;
+  logic                                stage1_key_ok;
+  target_e                             stage1_target;
+  logic            [       WORD_W-1:0] stage1_read_data;
+  logic            [       WORD_W-1:0] stage1_merged;
+  epoch_t                              stage1_epoch_new;
+  logic            [       WORD_W-1:0] stage1_merged_high;
+  logic            [       WORD_W-1:0] stage1_merged_low;
+  logic                                stage1_restore;
+  record_counter_t                     stage1_counter_next;
+  logic            [       WORD_W-1:0] stage1_operand_next;
+  record_counter_t                     compare_right;
+  logic            [ SLOT_INDEX_W-1:0] stage1_index;
 
   // Stage 2: decision, write-back and result
-  logic                                 stage2_valid_q;
-  step_e                                stage2_step_q;
-  lookup_op_e                           stage2_op_q;
-  client_e                              stage2_client_q;
-  context_t                             stage2_context_q;
-  logic                                 stage2_slot_q;
-  lookup_status_e                       stage2_status_q;
-  logic                                 stage2_roll_q;
-  logic                                 stage2_take_hold_q;
-  logic                                 stage2_set_pending_q;
-  logic                                 stage2_write_q;
-  target_e                              stage2_target_q;
-  context_word_t                        stage2_word_q;
-  logic            [        WORD_W-1:0] stage2_operand_q;
-  logic                                 stage2_carry_q;
-  logic                                 stage2_high_greater_q;
-  logic                                 stage2_high_equal_q;
-  logic                                 stage2_low_at_least_q;
-  logic                                 stage2_writes;
-  logic                                 stage2_at_least;
-  lookup_status_e                       stage2_status;
-  logic                                 stage2_allocated;
-  logic                                 stage2_rolls;
-  record_counter_t                      stage2_counter_next;
-  logic                                 table_write;
-  context_word_t                        table_write_word;
-  gva_key_result_t                      result;
+  logic                                stage2_valid_q;
+  step_e                               stage2_step_q;
+  lookup_op_e                          stage2_op_q;
+  client_e                             stage2_client_q;
+  context_t                            stage2_context_q;
+  logic                                stage2_slot_q;
+  lookup_status_e                      stage2_status_q;
+  logic                                stage2_roll_q;
+  logic                                stage2_take_hold_q;
+  logic                                stage2_set_pending_q;
+  target_e                             stage2_target_q;
+  record_counter_t                     stage2_counter_q;
+  salt_t                               stage2_salt_q;
+  logic            [       WORD_W-1:0] stage2_operand_q;
+  logic                                stage2_carry_q;
+  logic                                stage2_high_greater_q;
+  logic                                stage2_high_equal_q;
+  logic                                stage2_low_at_least_q;
+  logic                                stage2_writes;
+  logic                                stage2_at_least;
+  lookup_status_e                      stage2_status;
+  logic                                stage2_allocated;
+  logic                                stage2_rolls;
+  record_counter_t                     stage2_counter_next;
+  logic                                counter_write;
+  record_counter_t                     counter_write_value;
+  logic                                epoch_write;
+  logic                                salt_send_write;
+  logic                                salt_receive_write;
+  logic                                counter_low_write;
+  logic                                stage2_register_write;
+  gva_key_result_t                     result;
 
   // Loader
   gva_keys_loader u_loader (
@@ -428,11 +441,18 @@ module gva_keys
 
   assign take_lookup = lookup_grant != '0;
   assign take_any = take_register || take_rollover || take_lookup;
-  assign granted_lookup = lookup_request[grant_client];
+
+  always_comb begin
+    unique case (grant_client)
+      CLIENT_INB: granted_lookup = inb_keys_lookup;
+      CLIENT_RD: granted_lookup = rd_keys_lookup;
+      default: granted_lookup = out_keys_lookup;
+    endcase
+  end
 
   assign keys_out_lookup_ready = lookup_grant[CLIENT_OUT];
   assign keys_inb_lookup_ready = lookup_grant[CLIENT_INB];
-  assign keys_rd_lookup_ready = lookup_grant[CLIENT_RD];
+  assign keys_rd_lookup_ready  = lookup_grant[CLIENT_RD];
 
   always_comb begin
     if (take_register) begin
@@ -463,26 +483,78 @@ module gva_keys
     stage1_client_q <= grant_client;
     stage1_context_q <= take_context;
     stage1_slot_q <= granted_lookup.slot;
-    stage1_operand_q <= take_register ? request_q.data : granted_lookup.epoch;
-    stage1_epoch_next_q <= granted_lookup.epoch + 1'b1;
-    stage1_address_q <= request_q.dw_addr;
-    stage1_enables_q <= request_q.byte_enable;
-    stage1_write_q <= request_q.write;
+    stage1_operand_q <= granted_lookup.epoch;
   end
 
-  // Context table: counters, epochs, salts and the held counter half
+  // Context tables, one per field so that each write touches only its own field
   gva_ram_1r1w #(
-      .WIDTH(CONTEXT_WORD_W),
+      .WIDTH(RECORD_COUNTER_W),
       .DEPTH(NUM_CONTEXTS),
       .MACRO("fakeregfile_32x46")
-  ) u_context_table (
+  ) u_counter_table (
       .clk         (clk),
-      .write_enable(table_write || table_init_write),
+      .write_enable(counter_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : table_write_word),
+      .write_data  (table_init_write ? '0 : counter_write_value),
       .read_enable (take_any),
       .read_addr   (take_context),
-      .read_data   (stage1_word)
+      .read_data   (stage1_word.counter)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH(EPOCH_W),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_32x46")
+  ) u_epoch_table (
+      .clk         (clk),
+      .write_enable(epoch_write || table_init_write),
+      .write_addr  (table_init_write ? table_init_context : stage2_context_q),
+      .write_data  (table_init_write ? '0 : stage2_operand_q),
+      .read_enable (take_any),
+      .read_addr   (take_context),
+      .read_data   (stage1_word.epoch)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH(SALT_W),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_32x46")
+  ) u_salt_send_table (
+      .clk         (clk),
+      .write_enable(salt_send_write || table_init_write),
+      .write_addr  (table_init_write ? table_init_context : stage2_context_q),
+      .write_data  (table_init_write ? '0 : stage2_operand_q),
+      .read_enable (take_any),
+      .read_addr   (take_context),
+      .read_data   (stage1_word.salt_send)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH(SALT_W),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_32x46")
+  ) u_salt_receive_table (
+      .clk         (clk),
+      .write_enable(salt_receive_write || table_init_write),
+      .write_addr  (table_init_write ? table_init_context : stage2_context_q),
+      .write_data  (table_init_write ? '0 : stage2_operand_q),
+      .read_enable (take_any),
+      .read_addr   (take_context),
+      .read_data   (stage1_word.salt_receive)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_32x46")
+  ) u_counter_low_table (
+      .clk         (clk),
+      .write_enable(counter_low_write || table_init_write),
+      .write_addr  (table_init_write ? table_init_context : stage2_context_q),
+      .write_data  (table_init_write ? '0 : stage2_operand_q),
+      .read_enable (take_any),
+      .read_addr   (take_context),
+      .read_data   (stage1_word.counter_low_held)
   );
 
   // Choose the slot of a lookup
@@ -491,8 +563,9 @@ module gva_keys
       ((stage1_step_q == STEP_LOOKUP) && (stage1_op_q == LOOKUP_ALLOCATE)));
   assign stage1_salts_equal = stage1_word.salt_send == stage1_word.salt_receive;
   assign stage1_epoch_current = stage1_operand_q == stage1_word.epoch;
-  assign stage1_epoch_previous = (stage1_epoch_next_q == stage1_word.epoch) &&
-      grace_running[stage1_context_q];
+  assign stage1_epoch_previous = ((stage1_operand_q ^ stage1_word.epoch) == increment_mask(
+      stage1_operand_q
+  )) && grace_running[stage1_context_q];
 
   always_comb begin
     unique case (stage1_op_q)
@@ -521,7 +594,7 @@ module gva_keys
   // Decode a register offset
   always_comb begin
     logic [REG_ADDR_W-1:0] offset;
-    offset = {stage1_address_q, 2'b00};
+    offset = {request_q.dw_addr, 2'b00};
     stage1_target = TARGET_NONE;
     if (offset[REG_ADDR_W-1:REG_ADDR_W-3] == SEC_KEYS_CONTEXT_BASE[REG_ADDR_W-1:REG_ADDR_W-3]) begin
       if (offset[REG_ADDR_W-4:CONTEXT_W+6] == '0) begin
@@ -585,43 +658,39 @@ module gva_keys
   end
 
   // Merge a register write with its old value
-  assign stage1_merged = merge_bytes(stage1_read_data, stage1_operand_q, stage1_enables_q);
-
-  always_comb begin
-    stage1_word_next = stage1_word;
-    stage1_word_next.epoch = stage1_roll ? stage1_word.epoch + 1'b1 : stage1_word.epoch;
-    if (stage1_step_q == STEP_REGISTER && stage1_write_q) begin
-      unique case (stage1_target)
-        TARGET_SALT_SEND: stage1_word_next.salt_send = stage1_merged;
-        TARGET_SALT_RECEIVE: stage1_word_next.salt_receive = stage1_merged;
-        TARGET_COUNTER_LOW:
-        stage1_word_next.counter_low_held =
-            merge_bytes(stage1_word.counter_low_held, stage1_operand_q, stage1_enables_q);
-        default: ;
-      endcase
-    end
-  end
+  assign stage1_merged = merge_bytes(stage1_read_data, request_q.data, request_q.byte_enable);
+  assign stage1_merged_high = merge_bytes(
+      stage1_word.counter[2*WORD_W-1:WORD_W], request_q.data, request_q.byte_enable
+  );
+  assign stage1_merged_low = merge_bytes(
+      stage1_word.counter_low_held, request_q.data, request_q.byte_enable
+  );
+  assign stage1_restore = (stage1_step_q == STEP_REGISTER) && request_q.write &&
+      (stage1_target == TARGET_COUNTER_HIGH);
+  assign stage1_epoch_new = stage1_roll ? stage1_word.epoch + 1'b1 : stage1_word.epoch;
 
   // Operand of stage 2: result epoch, read data or new register value
   always_comb begin
     if (stage1_step_q == STEP_REGISTER) begin
-      if (!stage1_write_q) begin
+      if (!request_q.write) begin
         stage1_operand_next = stage1_read_data;
       end else if (stage1_target == TARGET_KEY_REFUSAL) begin
-        stage1_operand_next = merge_bytes('0, stage1_operand_q, stage1_enables_q);
+        stage1_operand_next = merge_bytes('0, request_q.data, request_q.byte_enable);
+      end else if (stage1_target == TARGET_COUNTER_LOW) begin
+        stage1_operand_next = stage1_merged_low;
       end else begin
         stage1_operand_next = stage1_merged;
       end
-    end else if (stage1_op_q == LOOKUP_ALLOCATE) begin
-      stage1_operand_next = stage1_word_next.epoch;
+    end else if (stage1_step_q == STEP_ROLLOVER || stage1_op_q == LOOKUP_ALLOCATE) begin
+      stage1_operand_next = stage1_epoch_new;
     end else begin
       stage1_operand_next = stage1_operand_q;
     end
   end
 
   // Compare counter halves: with the limit, or with a restore
-  assign compare_right = (stage1_step_q == STEP_REGISTER && stage1_target == TARGET_COUNTER_HIGH) ?
-      {stage1_merged, stage1_word.counter_low_held} : limit_q;
+  assign stage1_counter_next = {stage1_merged_high, stage1_word.counter_low_held};
+  assign compare_right = stage1_restore ? stage1_counter_next : limit_q;
 
   // Advance stage 2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -642,12 +711,14 @@ module gva_keys
     stage2_roll_q <= stage1_roll;
     stage2_take_hold_q <= stage1_key_ok &&
         (stage1_op_q == LOOKUP_RECEIVE || stage1_op_q == LOOKUP_READ);
-    stage2_set_pending_q <= stage1_write_q && (stage1_target == TARGET_CONTROL) &&
-        stage1_enables_q[0] && stage1_operand_q[0] &&
+    stage2_set_pending_q <= (stage1_step_q == STEP_REGISTER) && request_q.write &&
+        (stage1_target == TARGET_CONTROL) &&
+        request_q.byte_enable[0] && request_q.data[0] &&
         slot_valid_now[{stage1_context_q, !stage1_active}];
-    stage2_write_q <= stage1_write_q;
     stage2_target_q <= stage1_target;
-    stage2_word_q <= stage1_word_next;
+    stage2_counter_q <= stage1_restore ? stage1_counter_next : stage1_word.counter;
+    stage2_salt_q <= (stage1_op_q == LOOKUP_RECEIVE) ? stage1_word.salt_receive :
+        stage1_word.salt_send;
     stage2_operand_q <= stage1_operand_next;
     stage2_carry_q <= &stage1_word.counter[WORD_W-1:0];
     stage2_high_greater_q <=
@@ -674,8 +745,8 @@ module gva_keys
   // Finish the counter compare and increment on 32-bit halves
   assign stage2_at_least = stage2_high_greater_q || (stage2_high_equal_q && stage2_low_at_least_q);
   assign stage2_counter_next = {
-    stage2_word_q.counter[2*WORD_W-1:WORD_W] + WORD_W'(stage2_carry_q),
-    stage2_word_q.counter[WORD_W-1:0] + 1'b1
+    stage2_counter_q[2*WORD_W-1:WORD_W] + WORD_W'(stage2_carry_q),
+    stage2_counter_q[WORD_W-1:0] + 1'b1
   };
 
   always_comb begin
@@ -689,50 +760,26 @@ module gva_keys
       (stage2_op_q == LOOKUP_ALLOCATE) && (stage2_status == LOOKUP_OK);
   assign stage2_rolls = stage2_valid_q && stage2_roll_q;
 
-  // Write the context word back
-  always_comb begin
-    table_write = 1'b0;
-    table_write_word = stage2_word_q;
-    if (stage2_valid_q) begin
-      unique case (stage2_step_q)
-        STEP_LOOKUP: begin
-          table_write = stage2_allocated || stage2_roll_q;
-          if (stage2_allocated) begin
-            table_write_word.counter = stage2_counter_next;
-          end
-        end
-        STEP_ROLLOVER: table_write = stage2_roll_q;
-        STEP_REGISTER: begin
-          if (stage2_write_q) begin
-            unique case (stage2_target_q)
-              TARGET_SALT_SEND, TARGET_SALT_RECEIVE, TARGET_COUNTER_LOW: table_write = 1'b1;
-              TARGET_COUNTER_HIGH: begin
-                // Restore raises only: the compare was old counter against the written value
-                table_write = !stage2_at_least;
-                table_write_word.counter = {stage2_operand_q, stage2_word_q.counter_low_held};
-              end
-              default: table_write = 1'b0;
-            endcase
-          end
-        end
-        default: table_write = 1'b0;
-      endcase
-    end
-  end
+  // Write the context fields back
+  assign stage2_register_write = stage2_valid_q && (stage2_step_q == STEP_REGISTER) &&
+      request_q.write;
+  assign salt_send_write = stage2_register_write && (stage2_target_q == TARGET_SALT_SEND);
+  assign salt_receive_write = stage2_register_write && (stage2_target_q == TARGET_SALT_RECEIVE);
+  assign counter_low_write = stage2_register_write && (stage2_target_q == TARGET_COUNTER_LOW);
+  assign epoch_write = stage2_rolls;
+
+  // A restore raises only: the compare was the old counter against the written value
+  assign counter_write = stage2_allocated ||
+      (stage2_register_write && (stage2_target_q == TARGET_COUNTER_HIGH) && !stage2_at_least);
+  assign counter_write_value = stage2_allocated ? stage2_counter_next : stage2_counter_q;
 
   // Lookup results
   assign result = '{
           status: stage2_status,
           slot: stage2_slot_q,
           epoch: stage2_operand_q,
-          counter: stage2_word_q.counter,
-          salt:
-          (
-          stage2_op_q == LOOKUP_RECEIVE
-          ) ?
-          stage2_word_q.salt_receive
-          :
-          stage2_word_q.salt_send,
+          counter: stage2_counter_q,
+          salt: stage2_salt_q,
           h_squared: h_read_data[2*BLOCK_W-1:BLOCK_W],
           h: h_read_data[BLOCK_W-1:0]
       };
@@ -750,8 +797,8 @@ module gva_keys
   // Register response
   assign keys_svc_rsp_valid = stage2_valid_q && (stage2_step_q == STEP_REGISTER);
   always_comb begin
-    keys_svc_rdata = stage2_write_q ? '0 : stage2_operand_q;
-    if (!stage2_write_q && stage2_target_q == TARGET_CONTEXT_STATUS) begin
+    keys_svc_rdata = request_q.write ? '0 : stage2_operand_q;
+    if (!request_q.write && stage2_target_q == TARGET_CONTEXT_STATUS) begin
       keys_svc_rdata[5] = stage2_at_least;
     end
   end
@@ -771,7 +818,7 @@ module gva_keys
       limit_q <= '1;
       refusal_q <= '0;
     end else begin
-      if (stage2_valid_q && stage2_step_q == STEP_REGISTER && stage2_write_q) begin
+      if (stage2_register_write) begin
         unique case (stage2_target_q)
           TARGET_GRACE: grace_us_q <= stage2_operand_q[GRACE_W-1:0];
           TARGET_LIMIT_LOW: limit_q[WORD_W-1:0] <= stage2_operand_q;
@@ -786,8 +833,8 @@ module gva_keys
             slot: refusal_slot,
             reason: refusal_reason
         };
-      end else if (stage2_valid_q && stage2_step_q == STEP_REGISTER && stage2_write_q &&
-                   stage2_target_q == TARGET_KEY_REFUSAL && stage2_operand_q[31]) begin
+      end else if (stage2_register_write && stage2_target_q == TARGET_KEY_REFUSAL &&
+                   stage2_operand_q[31]) begin
         refusal_q <= '0;
       end
     end
