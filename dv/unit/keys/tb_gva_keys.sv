@@ -533,6 +533,7 @@ module tb_gva_keys;
     rst_n = 1'b1;
     released = cycle;
     key_transfer(0, 1'b0, 1'b0, vector_key(0), transferred);
+    $display("tb_gva_keys: first transfer %0d cycles after reset", transferred - released);
     check(transferred - released > STARTUP_CYCLES, $sformatf(
           "not ready for %0d cycles after reset (ready after %0d)",
           STARTUP_CYCLES,

@@ -1,0 +1,188 @@
+gva_keys
+========
+
+gva_keys holds the sealed path's keys and the per-context state that goes with them: two key
+slots, the active-slot pointer, the epoch, the send and receive salts, the record counter, a
+pending rollover, the grace timer, the open-record flag and the hold count of each slot. It
+answers the lookups of the outbound stage and of the two verifiers, serves the AES engine's
+key reads, loads H and H squared for every new key, and owns the key registers of side E's
+BAR0. The rules it implements are those of the interface specification, sections "Keys,
+epochs and counters", "Key port" and "Sealed-path registers".
+
+The unit has two modules. ``gva_keys_loader`` runs the key port, the key store, the key load
+and the zeroize sweep. ``gva_keys`` runs the lookup pipeline, the context tables, the flags
+and the registers.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Contents
+     - Macro
+   * - key store
+     - 32 keys, address {context, slot}
+     - one ``fakeram7_64x256``
+   * - H store
+     - {H squared, H} per slot, plus one word that stays zero
+     - one ``fakeram7_64x256``
+   * - counter, epoch, send salt, receive salt, held counter half
+     - one table per field, 16 entries each
+     - six ``fakeregfile_32x46``
+   * - valid bits, active pointers, pending, open, grace timers, hold counts
+     - reset flops
+     - none
+
+The tables are split by field so that a write touches only its own field and no stage has to
+carry the whole context word for a read-modify-write.
+
+Ports
+-----
+
+The port list is that of the shell and the bridge, and the types are in ``gva_seal_pkg``. The
+three lookup results share one bus, and each client has its own ``result_valid``. Every
+lookup ready depends on that client's valid in the same cycle.
+
+Lookups
+-------
+
+A lookup, a rollover or a register access enters a three-stage pipeline, at most one per
+cycle. Register accesses go first, then rollovers that are due, then the lookup clients in
+round-robin order. A lookup is accepted in cycle t (the context tables are read), the slot is
+chosen and the H store read in t + 1, and the result is valid in t + 2, so the latency is 2
+cycles when nothing else waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup
+     - Slot
+     - Status other than ``LOOKUP_OK``
+     - Side effect on ``LOOKUP_OK``
+   * - ``LOOKUP_ALLOCATE``
+     - active slot, after a due rollover
+     - ``NO_KEY`` (slot invalid or salts equal), ``EXHAUSTED`` (counter at or above the limit)
+     - counter + 1, record open
+   * - ``LOOKUP_SLOT``
+     - the requested slot
+     - ``NO_KEY`` (slot invalid)
+     - none
+   * - ``LOOKUP_RECEIVE``, ``LOOKUP_READ``
+     - active slot for the current epoch, the other slot for the previous epoch in grace
+     - ``BAD_EPOCH``, then ``NO_KEY``
+     - hold on the slot
+
+``RECEIVE`` returns the receive salt and ``READ`` the send salt. ``h`` and ``h_squared`` are
+zero unless the slot was valid and the epoch and salts were accepted, because such a lookup
+reads the zero word of the H store. ``EXHAUSTED`` still carries the slot's H.
+
+The counter compare and increment work on 32-bit halves. Stage 1 compares the halves with the
+limit and registers the low-half carry, and stage 2 combines the compares and adds the carry
+to the high half. A lookup, rollover or register access is held back while an allocation or a
+rollover of the same context is in stage 1 or 2, so back-to-back allocations of one context
+are taken every third cycle and always see the counter just written. A register access waits
+until the pipeline is empty, and nothing enters behind it until it has been answered.
+
+Key port and key load
+---------------------
+
+The key port is ready for one cycle at a time. When valid is seen, the loader stops new
+lookups and waits until the pipeline is empty, then raises ``keys_kmgr_ready`` together with
+``keys_aes_hold``, so the engine cannot read the key store in the transfer cycle. A key write
+is checked against the refusal rules in that cycle. An accepted write clears the slot's valid
+bit and is written to the key store at once, and a refused one is logged in ``KEY_REFUSAL`` and
+pulses ``key_refused``.
+
+The loader then requests E(K, 0) on the engine's key-load port. The engine's read for that
+request returns ``slot_valid`` high, although the slot is still invalid. H arrives 16 cycles
+after the grant. H squared is formed by a fixed XOR network in the same cycle, because squaring
+is linear over GF(2), and {H squared, H} is written to the H store while the valid bit is set.
+Lookups are held off for the last cycles before the response so that the H store is free for
+this write.
+
+Zeroize
+-------
+
+A zeroize transfer clears both valid bits of the context in the transfer cycle, cancels a
+pending rollover, ends grace and clears the open-record flag. ``keys_seal_zeroize[c]`` is high
+for the next cycle, the first in which the valid bits read zero. The sweep then writes zeros to
+both key words and both H words, one slot per cycle, under hold and with the pipeline empty.
+Counters, epochs, salts and hold counts are kept.
+
+A falling ``enclave_link_up`` is registered twice and then clears every valid bit and pulses
+all 16 zeroize bits in the same cycle. The sweep covers all 32 slots and the zero word. A key
+load in progress is abandoned. If its request is still waiting for the engine, it is left up
+until the engine takes it and its response is ignored.
+
+After reset the same sweep runs over both stores and zeroes the context tables. The key port
+stays not ready for the first 96 cycles after reset.
+
+Grace timer
+-----------
+
+Each context has a 5-bit down-counter that steps on a shared tick of 2^s microseconds. The
+step s is the position of the highest set bit of ``SEAL_GRACE`` less 3 (at least 0), and a
+rollover loads ceil(G / 2^s) + 1. Grace therefore ends no earlier than G microseconds and no
+later than G + 2^(s+1) - 1 microseconds after the rollover, which is at most 1.25 G. For G below
+8 the step is one microsecond and grace ends within G + 1 microseconds. A change of
+``SEAL_GRACE`` applies to the next rollover.
+
+Registers
+---------
+
+gva_keys answers every request in 0x640 to 0x69F and in 0x2000 to 0x27FF exactly once, reads
+and writes alike, two cycles after it enters the pipeline. Offsets without a register read
+zero and ignore writes, and so do the context blocks from 0x2400 up. Byte enables apply per
+byte, including the counter restore, where the bytes of ``CTX_COUNTER_HI`` that are not
+enabled are taken from the current counter. ``KEY_REFUSAL`` is cleared by a write with bit 31
+and byte enable 3 set. ``CTX_CONTROL[0]`` sets the rollover pending only when the other slot is
+valid.
+
+A key write to the standby slot also cancels a pending rollover of that context, so an old
+request does not take effect when a new key arrives later.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bound
+     - Measured
+   * - lookup, acceptance to result
+     - 8 cycles
+     - 2 cycles
+   * - key load, transfer to valid bit set
+     - 200 cycles
+     - 18 cycles (19 with the engine's worst grant)
+   * - zeroize of one context, transfer to the next transfer
+     - 16 cycles
+     - 5 cycles
+   * - link-down zeroize, link falling to the next transfer
+     - 80 cycles
+     - 37 cycles
+   * - key port not ready after reset
+     - 96 cycles
+     - 98 cycles
+
+Verification
+------------
+
+The unit testbench ``tb_gva_keys`` drives gva_keys with the real ``gva_aes_ctr``, whose
+direction ports carry random traffic masked by ``keys_aes_hold`` as in the bridge. It checks
+H against ``dv/tests/cases/gcm_records.hex`` and H squared against its own bit-serial GF(2^128)
+multiplier. It covers reset, registers and byte enables, allocation, back-to-back allocation
+beside verifier lookups, counter restore and the limit (one below, at and above it, across the
+32-bit boundary), receive and read lookups and their holds, rollover with grace of 5, 40 and
+300 microseconds, the three refusal reasons, single and link-down zeroize, a link-down during a
+load, and random lookups from all three clients. It ends with ``N passed, M failed``.
+
+The bound checker ``gva_keys_sva`` asserts stable lookup, key-port and key-load requests, one
+result within 8 cycles for each lookup, allocations below the limit and increasing per context,
+counter writes that only raise the counter, holds released only when taken, one register
+response per request, a quiet key port in reset, and no engine read in a key-store write.
+
+Run it with ``make test ONLY=keys``.
