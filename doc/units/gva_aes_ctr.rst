@@ -62,6 +62,10 @@ and no ready, so a client must issue only when it has room for the result.
      - in
      - logic [255:0], logic
      - key and slot-valid bit, one cycle after the read
+   * - ``keys_aes_hold``
+     - in
+     - logic
+     - the key store is being written, so neither direction is granted in this cycle
 
 .. list-table::
    :header-rows: 1

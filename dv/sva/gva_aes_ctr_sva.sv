@@ -27,7 +27,8 @@ module gva_aes_ctr_sva
     input logic                     aes_keys_rd_valid,
     input logic     [CONTEXT_W-1:0] aes_keys_rd_context,
     input logic                     aes_keys_rd_slot,
-    input logic                     keys_aes_rd_slot_valid
+    input logic                     keys_aes_rd_slot_valid,
+    input logic                     keys_aes_hold
 );
 
   // Fixed request-to-response latency
@@ -129,18 +130,25 @@ module gva_aes_ctr_sva
     kld_accept |-> aes_keys_rd_context == kld_aes_req.context_id[CONTEXT_W-1:0]
                    && aes_keys_rd_slot == kld_aes_req.slot);
 
-  // A lone direction is never refused
+  // A lone direction is never refused, except while the key store is written
   a_out_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active_q && out_aes_req_valid && !in_aes_req_valid && !kld_accept |-> aes_out_req_ready);
+    active_q && out_aes_req_valid && !in_aes_req_valid && !kld_accept && !keys_aes_hold
+    |-> aes_out_req_ready);
   a_in_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active_q && in_aes_req_valid && !out_aes_req_valid && !kld_accept |-> aes_in_req_ready);
+    active_q && in_aes_req_valid && !out_aes_req_valid && !kld_accept && !keys_aes_hold
+    |-> aes_in_req_ready);
+
+  // Neither direction reads the key store while it is written
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    keys_aes_hold |-> !out_accept && !in_accept);
 
   // Both directions alternate
   a_alternate :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active_q && out_aes_req_valid && in_aes_req_valid && !kld_accept
+    active_q && out_aes_req_valid && in_aes_req_valid && !kld_accept && !keys_aes_hold
     |-> (last_grant_out_q ? in_accept : out_accept));
 
   // Key load waits at most the limit
@@ -242,5 +250,6 @@ bind gva_aes_ctr gva_aes_ctr_sva #(
     .aes_keys_rd_valid     (aes_keys_rd_valid),
     .aes_keys_rd_context   (aes_keys_rd_context),
     .aes_keys_rd_slot      (aes_keys_rd_slot),
-    .keys_aes_rd_slot_valid(keys_aes_rd_slot_valid)
+    .keys_aes_rd_slot_valid(keys_aes_rd_slot_valid),
+    .keys_aes_hold         (keys_aes_hold)
 );

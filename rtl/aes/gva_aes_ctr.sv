@@ -36,7 +36,10 @@ module gva_aes_ctr
     output logic [CONTEXT_W-1:0] aes_keys_rd_context,
     output logic                 aes_keys_rd_slot,
     input  logic [AES_KEY_W-1:0] keys_aes_rd_key,
-    input  logic                 keys_aes_rd_slot_valid
+    input  logic                 keys_aes_rd_slot_valid,
+
+    // Key-store write in this cycle, so neither direction may read it
+    input logic keys_aes_hold
 );
 
   localparam int unsigned KLD_WAIT_W = $clog2(AES_KLD_WAIT_LIMIT + 1);
@@ -101,8 +104,8 @@ module gva_aes_ctr
       & (kld_urgent | ~(out_aes_req_valid | in_aes_req_valid));
 
   // Alternate the directions when both request
-  assign aes_out_req_ready = accept_enable_q & ~kld_grant & (~in_aes_req_valid | ~turn_inbound_q);
-  assign aes_in_req_ready = accept_enable_q & ~kld_grant & (~out_aes_req_valid | turn_inbound_q);
+  assign aes_out_req_ready = accept_enable_q & ~keys_aes_hold & ~kld_grant & (~in_aes_req_valid | ~turn_inbound_q);
+  assign aes_in_req_ready = accept_enable_q & ~keys_aes_hold & ~kld_grant & (~out_aes_req_valid | turn_inbound_q);
   assign aes_kld_req_ready = kld_grant;
   assign out_grant = out_aes_req_valid & aes_out_req_ready;
   assign in_grant = in_aes_req_valid & aes_in_req_ready;

@@ -449,16 +449,16 @@ module gva_bridge
   logic [255:0] keys_aes_rd_key;
   logic     keys_aes_rd_slot_valid;
 
-  // Keep both directions off the engine while the key store is written
+  // AES engine
   gva_aes_ctr u_aes (
       .clk                   (clk),
       .rst_n                 (rst_n_sync),
-      .out_aes_req_valid     (seal_aes_out_valid && !keys_aes_hold),
+      .out_aes_req_valid     (seal_aes_out_valid),
       .aes_out_req_ready     (aes_out_ready),
       .out_aes_req           (seal_aes_out_req),
       .aes_out_rsp_valid     (aes_seal_out_rsp_valid),
       .aes_out_rsp           (aes_seal_out_rsp),
-      .in_aes_req_valid      (seal_aes_in_valid && !keys_aes_hold),
+      .in_aes_req_valid      (seal_aes_in_valid),
       .aes_in_req_ready      (aes_in_ready),
       .in_aes_req            (seal_aes_in_req),
       .aes_in_rsp_valid      (aes_seal_in_rsp_valid),
@@ -472,7 +472,8 @@ module gva_bridge
       .aes_keys_rd_context   (aes_keys_rd_context),
       .aes_keys_rd_slot      (aes_keys_rd_slot),
       .keys_aes_rd_key       (keys_aes_rd_key),
-      .keys_aes_rd_slot_valid(keys_aes_rd_slot_valid)
+      .keys_aes_rd_slot_valid(keys_aes_rd_slot_valid),
+      .keys_aes_hold         (keys_aes_hold)
   );
 
   // GHASH engine
@@ -625,12 +626,12 @@ module gva_bridge
       .inb_keys_release       (inb_keys_release),
       .keys_seal_zeroize      (keys_seal_zeroize),
       .out_aes_req_valid      (seal_aes_out_valid),
-      .aes_out_req_ready      (aes_out_ready && !keys_aes_hold),
+      .aes_out_req_ready      (aes_out_ready),
       .out_aes_req            (seal_aes_out_req),
       .aes_out_rsp_valid      (aes_seal_out_rsp_valid),
       .aes_out_rsp            (aes_seal_out_rsp),
       .in_aes_req_valid       (seal_aes_in_valid),
-      .aes_in_req_ready       (aes_in_ready && !keys_aes_hold),
+      .aes_in_req_ready       (aes_in_ready),
       .in_aes_req             (seal_aes_in_req),
       .aes_in_rsp_valid       (aes_seal_in_rsp_valid),
       .aes_in_rsp             (aes_seal_in_rsp),
