@@ -2,5 +2,6 @@ rtl/seal/gva_seal_pkg.sv
 rtl/seal/gva_seal_pass.sv
 rtl/seal/gva_seal_outbound.sv
 rtl/seal/gva_seal_inbound.sv
+rtl/seal/gva_seal_ctx_counts.sv
 rtl/seal/gva_seal_ctx.sv
 rtl/seal/gva_seal.sv

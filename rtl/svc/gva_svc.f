@@ -4,4 +4,5 @@ rtl/svc/gva_svc_regs.sv
 rtl/svc/gva_svc_counters.sv
 rtl/svc/gva_svc_ctrl.sv
 rtl/svc/gva_svc_irq.sv
+rtl/svc/gva_svc_sec.sv
 rtl/svc/gva_svc.sv

@@ -91,14 +91,6 @@ module gva_svc
     input  gva_sec_events_t        sec_svc_events
 );
 
-  // Sealed-path registers are not forwarded yet
-  logic unused_sec_inputs;
-
-  assign svc_sec_valid = 1'b0;
-  assign svc_sec_req = '0;
-  assign unused_sec_inputs = ^{keys_svc_rsp_valid, keys_svc_rdata, seal_svc_rsp_valid,
-      seal_svc_rdata, sec_svc_events};
-
   typedef enum logic [2:0] {
     TABLE_IDLE,
     TABLE_READ,
@@ -279,9 +271,36 @@ module gva_svc
     endcase
   end
 
+  // Sealed-path forwarding, side E only
+  logic        sec_hit_s1;
+  logic        sec_needed_s1;
+  logic        sec_done_s1;
+  logic [31:0] sec_read_data_s1;
+
+  gva_svc_sec #(
+      .SIDE_IS_HOST(SIDE_IS_HOST)
+  ) u_sec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step_valid(req_valid_s1),
+      .access(access_s1),
+      .step_complete(complete_s1),
+      .sec_hit(sec_hit_s1),
+      .sec_needed(sec_needed_s1),
+      .sec_done(sec_done_s1),
+      .sec_read_data(sec_read_data_s1),
+      .svc_sec_valid(svc_sec_valid),
+      .svc_sec_req(svc_sec_req),
+      .keys_svc_rsp_valid(keys_svc_rsp_valid),
+      .keys_svc_rdata(keys_svc_rdata),
+      .seal_svc_rsp_valid(seal_svc_rsp_valid),
+      .seal_svc_rdata(seal_svc_rdata)
+  );
+
   // Step control
-  assign step_ready_s1 = !table_needed_s1 || (table_state_q == TABLE_DONE) ||
-      ((table_state_q == TABLE_WRITE) && table_ready);
+  assign step_ready_s1 = (!table_needed_s1 || (table_state_q == TABLE_DONE) ||
+                          ((table_state_q == TABLE_WRITE) && table_ready)) &&
+      (!sec_needed_s1 || sec_done_s1);
   assign cpl_free = !svc_txo_cpl_valid || txo_svc_cpl_ready;
   assign complete_s1 = req_valid_s1 && step_ready_s1 && (req_s1.write || !last_phase_s1 || cpl_free);
   assign request_accept = rxp_svc_valid && svc_rxp_ready;
@@ -326,9 +345,9 @@ module gva_svc
   logic [NUM_IRQ_SOURCES-1:0]               regs_irq_raise;
   logic [NUM_IRQ_SOURCES-1:0][VECTOR_W-1:0] regs_irq_vector;
 
-  assign access_write_valid = complete_s1 && req_s1.write && !table_hit_s1;
+  assign access_write_valid = complete_s1 && req_s1.write && !table_hit_s1 && !sec_hit_s1;
   assign step_read_data_s1 = table_hit_s1 ? (table_needed_s1 ? table_data_q : '0) :
-      (regs_read_data | counters_read_data | ctrl_read_data);
+      sec_hit_s1 ? sec_read_data_s1 : (regs_read_data | counters_read_data | ctrl_read_data);
 
   gva_svc_regs #(
       .SIDE_IS_HOST(SIDE_IS_HOST)
@@ -350,6 +369,7 @@ module gva_svc
       .rxp_svc_error(rxp_svc_error),
       .seal_svc_error(seal_svc_error),
       .npt_svc_error(npt_svc_error),
+      .sec_svc_events(sec_svc_events),
       .regs_irq_raise(regs_irq_raise),
       .regs_irq_vector(regs_irq_vector)
   );

@@ -26,17 +26,21 @@ module gva_svc_irq
   logic                           output_valid_q;
   gva_irq_t                       output_q;
 
-  // Pick the next pending source after the last one served
+  // Pick the next pending source after the last one served, wrapping at
+  // the number of sources, which need not be a power of two
   always_comb begin
     grant = '0;
     grant_index = '0;
     for (int step = NUM_IRQ_SOURCES; step >= 1; step--) begin
-      logic [SOURCE_W-1:0] candidate;
-      candidate = last_grant_q + SOURCE_W'(step);
-      if (pending_q[candidate]) begin
+      logic [SOURCE_W:0] candidate;
+      candidate = {1'b0, last_grant_q} + (SOURCE_W + 1)'(step);
+      if (candidate >= (SOURCE_W + 1)'(NUM_IRQ_SOURCES)) begin
+        candidate = candidate - (SOURCE_W + 1)'(NUM_IRQ_SOURCES);
+      end
+      if (pending_q[candidate[SOURCE_W-1:0]]) begin
         grant = '0;
-        grant[candidate] = 1'b1;
-        grant_index = candidate;
+        grant[candidate[SOURCE_W-1:0]] = 1'b1;
+        grant_index = candidate[SOURCE_W-1:0];
       end
     end
   end

@@ -18,12 +18,15 @@ package gva_svc_pkg;
   localparam reg_offset_t OFFSET_LINK_STATUS = 14'h050;
   localparam reg_offset_t OFFSET_LINK_EVENT = 14'h054;
   localparam reg_offset_t OFFSET_LINK_EVENT_MASK = 14'h058;
+  localparam reg_offset_t OFFSET_VECTOR_SEAL = 14'h05C;
   localparam reg_offset_t OFFSET_VECTOR_DOORBELL = 14'h060;
   localparam reg_offset_t OFFSET_VECTOR_MESSAGE = 14'h064;
   localparam reg_offset_t OFFSET_VECTOR_LINK = 14'h068;
   localparam reg_offset_t OFFSET_VECTOR_ERROR = 14'h06C;
   localparam reg_offset_t OFFSET_FIRST_ERROR = 14'h070;
   localparam reg_offset_t OFFSET_ERROR_MASK = 14'h074;
+  localparam reg_offset_t OFFSET_SEAL_EVENT = 14'h078;
+  localparam reg_offset_t OFFSET_SEAL_EVENT_MASK = 14'h07C;
   localparam reg_offset_t OFFSET_FIRST_ERROR_HEADER = 14'h080;
   localparam reg_offset_t OFFSET_SCRATCHPAD = 14'h100;
   localparam reg_offset_t OFFSET_COUNTER = 14'h200;
@@ -38,6 +41,12 @@ package gva_svc_pkg;
   localparam reg_offset_t OFFSET_SEGMENT_HOST = 14'h1400;
   localparam reg_offset_t OFFSET_REQUESTER_ENCLAVE = 14'h1800;
   localparam reg_offset_t OFFSET_REQUESTER_HOST = 14'h1880;
+
+  // Sealed-path ranges, forwarded to gva_keys and gva_seal
+  localparam reg_offset_t OFFSET_SEC_GLOBAL = 14'h0640;
+  localparam reg_offset_t OFFSET_SEC_GLOBAL_LAST = 14'h06FC;
+  localparam reg_offset_t OFFSET_SEC_CONTEXT = 14'h2000;
+  localparam reg_offset_t OFFSET_SEC_CONTEXT_LAST = 14'h2FFC;
 
   // Translation block, offsets inside one side's block
   localparam logic [7:0] XLATE_DIRECT0_CTRL = 8'h00;
@@ -59,6 +68,7 @@ package gva_svc_pkg;
   localparam logic [15:0] CPL_TIMEOUT_MIN = 16'd50;
   localparam logic [15:0] CPL_TIMEOUT_MAX = 16'd50_000;
   localparam logic [15:0] CPL_TIMEOUT_RESET = CPL_TIMEOUT_MAX;
+  localparam logic [4:0] SEAL_EVENT_MASK_RESET = 5'h1F;
 
   localparam int unsigned NUM_DOORBELLS = 32;
   localparam int unsigned NUM_MESSAGES = 4;
@@ -66,11 +76,12 @@ package gva_svc_pkg;
   localparam int unsigned COUNTER_W = 32;
 
   // Interrupt sources
-  localparam int unsigned NUM_IRQ_SOURCES = 4;
+  localparam int unsigned NUM_IRQ_SOURCES = 5;
   localparam int unsigned IRQ_DOORBELL = 0;
   localparam int unsigned IRQ_MESSAGE = 1;
   localparam int unsigned IRQ_LINK = 2;
   localparam int unsigned IRQ_ERROR = 3;
+  localparam int unsigned IRQ_SEAL = 4;
 
   // Units whose events count on one side
   localparam int unsigned NUM_EVENT_SOURCES = 5;

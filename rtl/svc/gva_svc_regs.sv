@@ -2,6 +2,7 @@
 module gva_svc_regs
   import gva_pkg::*;
   import gva_svc_pkg::*;
+  import gva_seal_pkg::*;
 #(
     parameter bit SIDE_IS_HOST = 1'b0
 ) (
@@ -29,6 +30,9 @@ module gva_svc_regs
     input gva_error_log_t seal_svc_error,
     input gva_error_log_t npt_svc_error,
 
+    // Sealed-path events, side E only
+    input gva_sec_events_t sec_svc_events,
+
     // Interrupt sources
     output logic [NUM_IRQ_SOURCES-1:0]               regs_irq_raise,
     output logic [NUM_IRQ_SOURCES-1:0][VECTOR_W-1:0] regs_irq_vector
@@ -46,6 +50,8 @@ module gva_svc_regs
   logic        write_first_error;
   logic        write_error_mask;
   logic        write_scratchpad;
+  logic        write_seal_event;
+  logic        write_seal_event_mask;
   logic        write_vector          [NUM_IRQ_SOURCES];
 
   // Decode writes
@@ -65,6 +71,14 @@ module gva_svc_regs
   assign write_vector[IRQ_MESSAGE] = access_write_valid && (access.offset == OFFSET_VECTOR_MESSAGE);
   assign write_vector[IRQ_LINK] = access_write_valid && (access.offset == OFFSET_VECTOR_LINK);
   assign write_vector[IRQ_ERROR] = access_write_valid && (access.offset == OFFSET_VECTOR_ERROR);
+
+  // Sealed-path interrupt registers exist on side E only
+  assign write_vector[IRQ_SEAL] = !SIDE_IS_HOST && access_write_valid &&
+      (access.offset == OFFSET_VECTOR_SEAL);
+  assign write_seal_event = !SIDE_IS_HOST && access_write_valid &&
+      (access.offset == OFFSET_SEAL_EVENT);
+  assign write_seal_event_mask = !SIDE_IS_HOST && access_write_valid &&
+      (access.offset == OFFSET_SEAL_EVENT_MASK);
 
   // Doorbells
   logic [NUM_DOORBELLS-1:0] doorbell_status_q;
@@ -212,6 +226,39 @@ module gva_svc_regs
       ((link_event_set & ~link_event_mask_q) != '0) ||
       (write_link_event_mask && ((link_event_mask_q & ~link_event_mask_next & link_event_q) != '0));
 
+  // Sealed-path events
+  logic [NUM_SEC_EVENTS-1:0] seal_event_q;
+  logic [NUM_SEC_EVENTS-1:0] seal_event_mask_q;
+  logic [NUM_SEC_EVENTS-1:0] seal_event_set;
+  logic [NUM_SEC_EVENTS-1:0] seal_event_clear;
+  logic [NUM_SEC_EVENTS-1:0] seal_event_mask_next;
+
+  assign seal_event_set = SIDE_IS_HOST ? '0 : sec_svc_events;
+  assign seal_event_clear = write_seal_event ?
+      access.data[NUM_SEC_EVENTS-1:0] & write_mask[NUM_SEC_EVENTS-1:0] : '0;
+  assign seal_event_mask_next = write_mask[NUM_SEC_EVENTS-1:0] & access.data[NUM_SEC_EVENTS-1:0] |
+      ~write_mask[NUM_SEC_EVENTS-1:0] & seal_event_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seal_event_q <= '0;
+    end else if (write_seal_event || (seal_event_set != '0)) begin
+      seal_event_q <= (seal_event_q & ~seal_event_clear) | seal_event_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seal_event_mask_q <= SEAL_EVENT_MASK_RESET;
+    end else if (write_seal_event_mask) begin
+      seal_event_mask_q <= seal_event_mask_next;
+    end
+  end
+
+  assign regs_irq_raise[IRQ_SEAL] =
+      ((seal_event_set & ~seal_event_mask_q) != '0) ||
+      (write_seal_event_mask && ((seal_event_mask_q & ~seal_event_mask_next & seal_event_q) != '0));
+
   // Interrupt vectors
   logic [NUM_IRQ_SOURCES-1:0][VECTOR_W-1:0] vector_q;
 
@@ -356,6 +403,9 @@ module gva_svc_regs
         OFFSET_VECTOR_MESSAGE: regs_read_data = 32'(vector_q[IRQ_MESSAGE]);
         OFFSET_VECTOR_LINK: regs_read_data = 32'(vector_q[IRQ_LINK]);
         OFFSET_VECTOR_ERROR: regs_read_data = 32'(vector_q[IRQ_ERROR]);
+        OFFSET_VECTOR_SEAL: regs_read_data = SIDE_IS_HOST ? '0 : 32'(vector_q[IRQ_SEAL]);
+        OFFSET_SEAL_EVENT: regs_read_data = SIDE_IS_HOST ? '0 : 32'(seal_event_q);
+        OFFSET_SEAL_EVENT_MASK: regs_read_data = SIDE_IS_HOST ? '0 : 32'(seal_event_mask_q);
         OFFSET_FIRST_ERROR:
         regs_read_data = {error_logged_q, 27'd0, error_logged_q ? error_cause_q : 4'd0};
         OFFSET_ERROR_MASK: regs_read_data = 32'(error_mask_q);

@@ -1,0 +1,104 @@
+// Sealed-path register forwarding
+module gva_svc_sec
+  import gva_pkg::*;
+  import gva_svc_pkg::*;
+  import gva_seal_pkg::*;
+#(
+    parameter bit SIDE_IS_HOST = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Current step of the request stage
+    input  logic               step_valid,
+    input  svc_access_t        access,
+    input  logic               step_complete,
+    output logic               sec_hit,
+    output logic               sec_needed,
+    output logic               sec_done,
+    output logic        [31:0] sec_read_data,
+
+    // Request to gva_keys and gva_seal, and their responses
+    output logic                svc_sec_valid,
+    output gva_sec_req_t        svc_sec_req,
+    input  logic                keys_svc_rsp_valid,
+    input  logic         [31:0] keys_svc_rdata,
+    input  logic                seal_svc_rsp_valid,
+    input  logic         [31:0] seal_svc_rdata
+);
+
+  typedef enum logic [1:0] {
+    SEC_IDLE,
+    SEC_WAIT,
+    SEC_DONE
+  } sec_state_e;
+
+  sec_state_e        state_q;
+  logic              rsp_valid;
+  logic       [31:0] rsp_data;
+  logic       [31:0] data_q;
+
+  // Decode the sealed-path ranges
+  assign sec_hit =
+      ((access.offset >= OFFSET_SEC_GLOBAL) && (access.offset <= OFFSET_SEC_GLOBAL_LAST)) ||
+      ((access.offset >= OFFSET_SEC_CONTEXT) && (access.offset <= OFFSET_SEC_CONTEXT_LAST));
+
+  // Side H reads zero there, and a write without byte enables does nothing
+  assign sec_needed = !SIDE_IS_HOST && sec_hit && (!access.write || (access.byte_enable != '0));
+
+  // Merge the responses of both owners
+  assign rsp_valid = keys_svc_rsp_valid || seal_svc_rsp_valid;
+  assign rsp_data = (keys_svc_rsp_valid ? keys_svc_rdata : '0) |
+      (seal_svc_rsp_valid ? seal_svc_rdata : '0);
+
+  // One request at a time, held until its response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEC_IDLE;
+    end else begin
+      case (state_q)
+        SEC_IDLE: begin
+          if (step_valid && sec_needed) begin
+            state_q <= SEC_WAIT;
+          end
+        end
+        SEC_WAIT: begin
+          if (rsp_valid) begin
+            state_q <= SEC_DONE;
+          end
+        end
+        SEC_DONE: begin
+          if (step_complete) begin
+            state_q <= SEC_IDLE;
+          end
+        end
+        default: state_q <= SEC_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_q <= '0;
+    end else if ((state_q == SEC_WAIT) && rsp_valid) begin
+      data_q <= access.write ? '0 : rsp_data;
+    end
+  end
+
+  assign sec_done = (state_q == SEC_DONE);
+  assign sec_read_data = sec_needed ? data_q : '0;
+
+  // Request port
+  assign svc_sec_valid = (state_q == SEC_IDLE) && step_valid && sec_needed;
+
+  always_comb begin
+    svc_sec_req = '0;
+    if (!SIDE_IS_HOST) begin
+      svc_sec_req.write = access.write;
+      svc_sec_req.dw_addr = access.offset[REG_ADDR_W-1:2];
+      svc_sec_req.byte_enable = access.byte_enable;
+      svc_sec_req.data = access.data;
+    end
+  end
+
+endmodule
