@@ -1,7 +1,10 @@
 // Register service checks
 module gva_svc_sva
   import gva_pkg::*;
-(
+  import gva_seal_pkg::*;
+#(
+    parameter bit SIDE_IS_HOST = 1'b0
+) (
     input logic           clk,
     input logic           rst_n,
     input logic           rxp_svc_valid,
@@ -21,7 +24,11 @@ module gva_svc_sva
     input logic           xlt_svc_host_table_ready,
     input logic           svc_xlt_view_valid,
     input gva_table_req_t svc_xlt_view_req,
-    input logic           xlt_svc_view_ready
+    input logic           xlt_svc_view_ready,
+    input logic           svc_sec_valid,
+    input gva_sec_req_t   svc_sec_req,
+    input logic           keys_svc_rsp_valid,
+    input logic           seal_svc_rsp_valid
 );
 
   // Quiet in reset
@@ -84,6 +91,55 @@ module gva_svc_sva
                    svc_txo_cpl.hdr.byte_count <= 8 &&
                    (svc_txo_cpl.hdr.length_dw == 1 || svc_txo_cpl.hdr.length_dw == 2));
 
+  // Sealed-path forwarding: one request at a time, each with exactly one
+  // response, and the request held until then
+  logic         sec_outstanding_q;
+  gva_sec_req_t sec_req_q;
+  logic         sec_response;
+
+  assign sec_response = keys_svc_rsp_valid || seal_svc_rsp_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_outstanding_q <= 1'b0;
+      sec_req_q <= '0;
+    end else begin
+      if (svc_sec_valid) begin
+        sec_outstanding_q <= 1'b1;
+        sec_req_q <= svc_sec_req;
+      end else if (sec_response) begin
+        sec_outstanding_q <= 1'b0;
+      end
+    end
+  end
+
+  a_sec_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !svc_sec_valid);
+
+  a_sec_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_sec_valid |-> !sec_outstanding_q);
+
+  a_sec_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_response |-> sec_outstanding_q);
+
+  a_sec_one_responder :
+  assert property (@(posedge clk) disable iff (!rst_n) !(keys_svc_rsp_valid && seal_svc_rsp_valid));
+
+  a_sec_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sec_outstanding_q |-> svc_sec_req == sec_req_q);
+
+  a_sec_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   svc_sec_valid |-> ({svc_sec_req.dw_addr, 2'b00} >= SEC_KEYS_GLOBAL_BASE &&
+                                      {svc_sec_req.dw_addr, 2'b00} <= SEC_SEAL_GLOBAL_LAST) ||
+                   svc_sec_req.dw_addr[13:12] == SEC_KEYS_CONTEXT_BASE[13:12]);
+
+  if (SIDE_IS_HOST) begin : gen_host
+    a_sec_host_silent :
+    assert property (@(posedge clk) !svc_sec_valid);
+  end
+
   // Requests are 1 or 2 DW
   a_req_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,7 +147,9 @@ module gva_svc_sva
 
 endmodule
 
-bind gva_svc gva_svc_sva u_gva_svc_sva (
+bind gva_svc gva_svc_sva #(
+    .SIDE_IS_HOST(SIDE_IS_HOST)
+) u_gva_svc_sva (
     .clk(clk),
     .rst_n(rst_n),
     .rxp_svc_valid(rxp_svc_valid),
@@ -111,5 +169,9 @@ bind gva_svc gva_svc_sva u_gva_svc_sva (
     .xlt_svc_host_table_ready(xlt_svc_host_table_ready),
     .svc_xlt_view_valid(svc_xlt_view_valid),
     .svc_xlt_view_req(svc_xlt_view_req),
-    .xlt_svc_view_ready(xlt_svc_view_ready)
+    .xlt_svc_view_ready(xlt_svc_view_ready),
+    .svc_sec_valid(svc_sec_valid),
+    .svc_sec_req(svc_sec_req),
+    .keys_svc_rsp_valid(keys_svc_rsp_valid),
+    .seal_svc_rsp_valid(seal_svc_rsp_valid)
 );

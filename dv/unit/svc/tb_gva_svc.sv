@@ -2,6 +2,7 @@
 module tb_gva_svc;
   import gva_pkg::*;
   import gva_svc_pkg::*;
+  import gva_seal_pkg::*;
 
   localparam int unsigned ENCLAVE = 0;
   localparam int unsigned HOST = 1;
@@ -53,6 +54,15 @@ module tb_gva_svc;
   localparam int unsigned PORT_ENCLAVE = 0;
   localparam int unsigned PORT_HOST = 1;
   localparam int unsigned PORT_VIEW = 2;
+
+  // Sealed-path ports
+  logic                   sec_valid      [2];
+  gva_sec_req_t           sec_req        [2];
+  logic                   keys_rsp_valid;
+  logic            [31:0] keys_rdata;
+  logic                   seal_rsp_valid;
+  logic            [31:0] seal_rdata;
+  gva_sec_events_t        sec_events     [2];
 
   gva_svc #(
       .SIDE_IS_HOST(1'b0)
@@ -108,7 +118,14 @@ module tb_gva_svc;
       .xlt_svc_view_rsp_valid(1'b0),
       .xlt_svc_view_rdata('0),
       .svc_npt_tick_us(tick_us),
-      .svc_npt_timeout_us(timeout_us)
+      .svc_npt_timeout_us(timeout_us),
+      .svc_sec_valid(sec_valid[ENCLAVE]),
+      .svc_sec_req(sec_req[ENCLAVE]),
+      .keys_svc_rsp_valid(keys_rsp_valid),
+      .keys_svc_rdata(keys_rdata),
+      .seal_svc_rsp_valid(seal_rsp_valid),
+      .seal_svc_rdata(seal_rdata),
+      .sec_svc_events(sec_events[ENCLAVE])
   );
 
   gva_svc #(
@@ -165,7 +182,14 @@ module tb_gva_svc;
       .xlt_svc_view_rsp_valid(table_rsp_valid[PORT_VIEW]),
       .xlt_svc_view_rdata(table_rdata[PORT_VIEW]),
       .svc_npt_tick_us(unused_tick),
-      .svc_npt_timeout_us(unused_timeout)
+      .svc_npt_timeout_us(unused_timeout),
+      .svc_sec_valid(sec_valid[HOST]),
+      .svc_sec_req(sec_req[HOST]),
+      .keys_svc_rsp_valid(1'b0),
+      .keys_svc_rdata('0),
+      .seal_svc_rsp_valid(1'b0),
+      .seal_svc_rdata('0),
+      .sec_svc_events(sec_events[HOST])
   );
 
   // Table model of both xlates; the view port reads side H's tables
@@ -207,8 +231,63 @@ module tb_gva_svc;
     for (int port = 0; port < 3; port++) table_ready[port] = ($urandom_range(0, 3) != 0);
   end
 
+  // Sealed-path responder of side E: one register file for both owners,
+  // answering on the owner's port after 1 to 8 cycles
+  logic         [31:0] sec_memory                  [int unsigned];
+  gva_sec_req_t        sec_log                     [$];
+  bit                  sec_outstanding = 1'b0;
+  int unsigned         sec_countdown = 0;
+  gva_sec_req_t        sec_pending;
+  int unsigned         sec_last_response_cycle = 0;
+  int unsigned         sec_max_delay = 8;
+
+  function automatic bit keys_owns(logic [13:0] offset);
+    return (offset >= 14'h640 && offset < 14'h6A0) || (offset >= 14'h2000 && offset < 14'h2800);
+  endfunction
+
+  function automatic logic [31:0] sec_read(logic [REG_ADDR_W-1:2] dw_addr);
+    return sec_memory.exists(int'(dw_addr)) ? sec_memory[int'(dw_addr)] :
+        32'hD000_0000 | 32'(dw_addr);
+  endfunction
+
+  always @(posedge clk) begin
+    keys_rsp_valid <= 1'b0;
+    seal_rsp_valid <= 1'b0;
+    keys_rdata <= $urandom;
+    seal_rdata <= $urandom;
+    if (rst_n) begin
+      check(!sec_valid[HOST], "side H never forwards");
+      if (sec_valid[ENCLAVE]) begin
+        check(!sec_outstanding, "one sealed-path request at a time");
+        sec_outstanding = 1'b1;
+        sec_pending = sec_req[ENCLAVE];
+        sec_log.push_back(sec_req[ENCLAVE]);
+        sec_countdown = $urandom_range(sec_max_delay, 1);
+      end
+      if (sec_countdown == 1) begin
+        logic [31:0] value;
+        value = sec_pending.write ? $urandom : sec_read(sec_pending.dw_addr);
+        if (sec_pending.write) begin
+          sec_memory[int'(sec_pending.dw_addr)] =
+              merge_bytes(sec_read(sec_pending.dw_addr), sec_pending.data, sec_pending.byte_enable);
+        end
+        if (keys_owns({sec_pending.dw_addr, 2'b00})) begin
+          keys_rsp_valid <= 1'b1;
+          keys_rdata <= value;
+        end else begin
+          seal_rsp_valid <= 1'b1;
+          seal_rdata <= value;
+        end
+        sec_outstanding = 1'b0;
+        sec_last_response_cycle = cycle + 1;
+      end
+      if (sec_countdown != 0) sec_countdown--;
+    end
+  end
+
   // Completion and interrupt monitors
   gva_local_cpl_t cpl_queue[2][$];
+  int unsigned cpl_cycle[2][$];
   gva_irq_t irq_queue[2][$];
   bit backpressure = 1'b0;
   bit hold_irq = 1'b0;
@@ -223,7 +302,10 @@ module tb_gva_svc;
 
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
-      if (cpl_valid[side] && cpl_ready[side]) cpl_queue[side].push_back(cpl[side]);
+      if (cpl_valid[side] && cpl_ready[side]) begin
+        cpl_queue[side].push_back(cpl[side]);
+        cpl_cycle[side].push_back(cycle);
+      end
       if (irq_valid[side] && irq_ready[side]) irq_queue[side].push_back(irq[side]);
     end
   end
@@ -288,6 +370,7 @@ module tb_gva_svc;
       if (waited > 1000) $fatal(1, "tb_gva_svc: no completion on side %0d", side);
     end
     value = cpl_queue[side].pop_front();
+    void'(cpl_cycle[side].pop_front());
   endtask
 
   task automatic read_reg(int unsigned side, logic [13:0] offset, output logic [31:0] data);
@@ -682,12 +765,315 @@ module tb_gva_svc;
     backpressure = 1'b0;
   endtask
 
+
+  function automatic gva_sec_req_t sec_expect(bit write, logic [13:0] offset, logic [3:0] be,
+                                              logic [31:0] data);
+    gva_sec_req_t value;
+    value.write = write;
+    value.dw_addr = offset[13:2];
+    value.byte_enable = be;
+    value.data = write ? data : 32'd0;
+    return value;
+  endfunction
+
+  // Compare the forwarded requests with the expected list, data of reads ignored
+  task automatic expect_forwarded(gva_sec_req_t expected[$], string what);
+    check(sec_log.size() == expected.size(), $sformatf(
+          "%s: %0d requests forwarded, expected %0d", what, sec_log.size(), expected.size()));
+    for (int index = 0; index < expected.size() && index < sec_log.size(); index++) begin
+      gva_sec_req_t seen;
+      seen = sec_log[index];
+      if (!seen.write) seen.data = '0;
+      check(seen == expected[index], $sformatf(
+            "%s: request %0d is %0d/0x%04h/%h/0x%08h, expected %0d/0x%04h/%h/0x%08h",
+            what,
+            index,
+            seen.write,
+            {
+              seen.dw_addr, 2'b00
+            },
+            seen.byte_enable,
+            seen.data,
+            expected[index].write,
+            {
+              expected[index].dw_addr, 2'b00
+            },
+            expected[index].byte_enable,
+            expected[index].data
+            ));
+    end
+    sec_log.delete();
+  endtask
+
+  task automatic test_sec_forwarding();
+    gva_local_cpl_t value;
+    gva_sec_req_t   expected[$];
+    $display("tb_gva_svc: sealed-path forwarding");
+    sec_log.delete();
+    // Both owners, single DW
+    write_reg(ENCLAVE, 14'h644, 32'h1111_2222);
+    write_reg(ENCLAVE, 14'h6A0, 32'h0000_03E8);
+    write_reg(ENCLAVE, 14'h2004, 32'hA5A5_0001);
+    write_reg(ENCLAVE, 14'h2FFC, 32'h5A5A_0002, 4'h3);
+    expect_reg(ENCLAVE, 14'h644, 32'h1111_2222, "keys global register");
+    expect_reg(ENCLAVE, 14'h6A0, 32'h0000_03E8, "seal global register");
+    expect_reg(ENCLAVE, 14'h2004, 32'hA5A5_0001, "keys context register");
+    expect_reg(ENCLAVE, 14'h2FFC, merge_bytes(32'hD000_0BFF, 32'h5A5A_0002, 4'h3),
+               "seal context byte write");
+    expected = '{
+        sec_expect(1, 14'h644, 4'hF, 32'h1111_2222),
+        sec_expect(1, 14'h6A0, 4'hF, 32'h0000_03E8),
+        sec_expect(1, 14'h2004, 4'hF, 32'hA5A5_0001),
+        sec_expect(1, 14'h2FFC, 4'h3, 32'h5A5A_0002),
+        sec_expect(0, 14'h644, 4'hF, 0),
+        sec_expect(0, 14'h6A0, 4'hF, 0),
+        sec_expect(0, 14'h2004, 4'hF, 0),
+        sec_expect(0, 14'h2FFC, 4'hF, 0)
+    };
+    expect_forwarded(expected, "single DW");
+    // Edges of the ranges are not forwarded
+    expect_reg(ENCLAVE, 14'h63C, 32'd0, "below the sealed controls");
+    expect_reg(ENCLAVE, 14'h700, 32'd0, "above the forwarded globals");
+    expect_reg(ENCLAVE, 14'h1FFC, 32'd0, "below the context blocks");
+    expect_reg(ENCLAVE, 14'h3000, 32'd0, "above the context blocks");
+    write_reg(ENCLAVE, 14'h6A4, 32'hFFFF_FFFF, 4'h0);
+    expected.delete();
+    expect_forwarded(expected, "range edges and empty write");
+    // Two DW accesses become two requests
+    send(ENCLAVE, make_req(1'b1, 14'h2840, 2'd2, 4'hE, 4'h7, 64'h0102_0304_0506_0708));
+    send(ENCLAVE, make_req(1'b0, 14'h2840, 2'd2, 4'hF, 4'hF, '0));
+    wait_cpl(ENCLAVE, value);
+    check(value.data == {32'hD002_0304, 32'h0506_0710}, $sformatf(
+          "two-DW forwarded read 0x%016h", value.data));
+    send(ENCLAVE, make_req(1'b0, 14'h6FC, 2'd2, 4'hF, 4'hF, '0));
+    wait_cpl(ENCLAVE, value);
+    check(value.data == {32'd0, 32'hD000_01BF}, "two-DW read across the range end");
+    expected = '{
+        sec_expect(1, 14'h2840, 4'hE, 32'h0506_0708),
+        sec_expect(1, 14'h2844, 4'h7, 32'h0102_0304),
+        sec_expect(0, 14'h2840, 4'hF, 0),
+        sec_expect(0, 14'h2844, 4'hF, 0),
+        sec_expect(0, 14'h6FC, 4'hF, 0)
+    };
+    expect_forwarded(expected, "two DW");
+  endtask
+
+  task automatic test_sec_ordering();
+    logic [31:0] data;
+    gva_local_cpl_t value;
+    $display("tb_gva_svc: reads behind forwarded writes");
+    sec_max_delay = 8;
+    for (int round = 0; round < 20; round++) begin
+      logic [13:0] offset;
+      offset = (round % 2) ? 14'h2000 + 14'(64 * (round % 16)) : 14'h6C0 + 14'(4 * (round % 8));
+      // Writes taken back to back, then a read of a plain register
+      fork
+        begin
+          write_reg(ENCLAVE, offset, 32'hC000_0000 + round);
+          write_reg(ENCLAVE, offset, 32'hE000_0000 + round);
+          send(ENCLAVE, make_req(1'b0, 14'h000, 2'd1, 4'hF, 4'h0, '0));
+        end
+      join
+      wait_cpl(ENCLAVE, value);
+      check(value.data[31:0] == 32'h4756_4E42, "plain read behind forwarded writes");
+      read_reg(ENCLAVE, offset, data);
+      check(data == 32'hE000_0000 + round, $sformatf(
+            "read behind forwarded writes 0x%08h, round %0d", data, round));
+    end
+    // The completion of a read leaves after the response to the write before it
+    begin
+      int unsigned seen_cycle;
+      sec_max_delay = 8;
+      fork
+        write_reg(ENCLAVE, 14'h6B0, 32'h1234_5678);
+        begin
+          @(negedge clk);
+          @(negedge clk);
+          send(ENCLAVE, make_req(1'b0, 14'h100, 2'd1, 4'hF, 4'h0, '0));
+        end
+      join
+      while (cpl_queue[ENCLAVE].size() == 0) @(negedge clk);
+      seen_cycle = cpl_cycle[ENCLAVE][0];
+      check(
+          seen_cycle > sec_last_response_cycle, $sformatf(
+          "read completed at cycle %0d, write answered at %0d", seen_cycle, sec_last_response_cycle
+          ));
+      wait_cpl(ENCLAVE, value);
+    end
+    sec_log.delete();
+  endtask
+
+  task automatic test_sec_host();
+    $display("tb_gva_svc: side H ignores the sealed-path registers");
+    sec_log.delete();
+    write_reg(HOST, 14'h6A0, 32'hFFFF_FFFF);
+    write_reg(HOST, 14'h2000, 32'hFFFF_FFFF);
+    expect_reg(HOST, 14'h640, 32'd0, "side H keys global");
+    expect_reg(HOST, 14'h6A0, 32'd0, "side H seal global");
+    expect_reg(HOST, 14'h2800, 32'd0, "side H context block");
+    expect_reg(HOST, 14'h05C, 32'd0, "side H VECTOR_SEAL");
+    expect_reg(HOST, 14'h078, 32'd0, "side H SEAL_EVENT");
+    expect_reg(HOST, 14'h07C, 32'd0, "side H SEAL_EVENT_MASK");
+    write_reg(HOST, 14'h07C, 32'd0);
+    @(negedge clk);
+    sec_events[HOST] = '1;
+    @(negedge clk);
+    sec_events[HOST] = '0;
+    expect_reg(HOST, 14'h078, 32'd0, "side H SEAL_EVENT after events");
+    expect_no_irq(HOST, "side H sealed-path events");
+    check(sec_log.size() == 0, "nothing forwarded for side H");
+  endtask
+
+  task automatic pulse_seal(logic [4:0] bits);
+    @(negedge clk);
+    sec_events[ENCLAVE] = bits;
+    @(negedge clk);
+    sec_events[ENCLAVE] = '0;
+  endtask
+
+  task automatic test_seal_interrupt();
+    $display("tb_gva_svc: sealed-path interrupt");
+    expect_reg(ENCLAVE, 14'h05C, 32'd4, "VECTOR_SEAL reset");
+    expect_reg(ENCLAVE, 14'h078, 32'd0, "SEAL_EVENT reset");
+    expect_reg(ENCLAVE, 14'h07C, 32'h1F, "SEAL_EVENT_MASK reset");
+    pulse_seal(5'h01);
+    expect_no_irq(ENCLAVE, "masked sealed-path event");
+    expect_reg(ENCLAVE, 14'h078, 32'h01, "key refusal sets bit 0");
+    write_reg(ENCLAVE, 14'h07C, 32'h1E);
+    expect_irq(ENCLAVE, 5'd4, "unmask while set");
+    pulse_seal(5'h10);
+    expect_no_irq(ENCLAVE, "masked quarantine event");
+    expect_reg(ENCLAVE, 14'h078, 32'h11, "quarantine sets bit 4");
+    write_reg(ENCLAVE, 14'h07C, 32'h00);
+    expect_irq(ENCLAVE, 5'd4, "unmask of bit 4");
+    write_reg(ENCLAVE, 14'h078, 32'h11);
+    expect_reg(ENCLAVE, 14'h078, 32'h00, "SEAL_EVENT cleared");
+    for (int bit_index = 0; bit_index < 5; bit_index++) begin
+      pulse_seal(5'(1 << bit_index));
+      expect_irq(ENCLAVE, 5'd4, $sformatf("event bit %0d", bit_index));
+    end
+    expect_reg(ENCLAVE, 14'h078, 32'h1F, "every event bit");
+    write_reg(ENCLAVE, 14'h078, 32'h1F);
+    write_reg(ENCLAVE, 14'h05C, 32'hFFFF_FF09);
+    expect_reg(ENCLAVE, 14'h05C, 32'd9, "VECTOR_SEAL width");
+    pulse_seal(5'h04);
+    expect_irq(ENCLAVE, 5'd9, "new vector");
+    write_reg(ENCLAVE, 14'h078, 32'h1F);
+    // Event and clear in one cycle
+    fork
+      write_reg(ENCLAVE, 14'h078, 32'h08);
+      begin
+        @(negedge clk);
+        while (!(dut_enclave.access_write_valid && dut_enclave.access_s1.offset == 14'h078)) begin
+          @(negedge clk);
+        end
+        sec_events[ENCLAVE] = 5'h08;
+        @(negedge clk);
+        sec_events[ENCLAVE] = '0;
+      end
+    join
+    expect_reg(ENCLAVE, 14'h078, 32'h08, "event wins over clear");
+    expect_irq(ENCLAVE, 5'd9, "interrupt on collision");
+    write_reg(ENCLAVE, 14'h078, 32'h1F);
+    // Events while a request waits are merged
+    hold_irq = 1'b1;
+    repeat (3) pulse_seal(5'h02);
+    idle(8);
+    hold_irq = 1'b0;
+    idle(8);
+    check(irq_queue[ENCLAVE].size() == 2, $sformatf(
+          "merged sealed-path interrupts: %0d, expected 2", irq_queue[ENCLAVE].size()));
+    irq_queue[ENCLAVE].delete();
+    write_reg(ENCLAVE, 14'h078, 32'h1F);
+  endtask
+
+  task automatic test_five_sources();
+    int unsigned seen[32];
+    $display("tb_gva_svc: five interrupt sources at once");
+    write_reg(ENCLAVE, 14'h060, 32'd10);
+    write_reg(ENCLAVE, 14'h064, 32'd11);
+    write_reg(ENCLAVE, 14'h068, 32'd12);
+    write_reg(ENCLAVE, 14'h06C, 32'd13);
+    write_reg(ENCLAVE, 14'h05C, 32'd14);
+    write_reg(ENCLAVE, 14'h018, 32'h0);
+    write_reg(ENCLAVE, 14'h044, 32'h0);
+    write_reg(ENCLAVE, 14'h058, 32'h0);
+    write_reg(ENCLAVE, 14'h074, 32'h0);
+    write_reg(ENCLAVE, 14'h07C, 32'h0);
+    idle(8);
+    irq_queue[ENCLAVE].delete();
+    for (int round = 0; round < 3; round++) begin
+      hold_irq = 1'b1;
+      write_reg(HOST, 14'h010, 32'h1);
+      write_reg(HOST, 14'h020, 32'h5);
+      @(negedge clk);
+      status[HOST].link_up = 1'b0;
+      rxp_error[ENCLAVE]   = make_error(4'd2, 32'h7000_0000);
+      sec_events[ENCLAVE]  = 5'h01;
+      @(negedge clk);
+      rxp_error[ENCLAVE]   = '0;
+      sec_events[ENCLAVE]  = '0;
+      status[HOST].link_up = 1'b1;
+      idle(4);
+      hold_irq = 1'b0;
+      idle(16);
+      foreach (seen[index]) seen[index] = 0;
+      for (int index = 0; index < irq_queue[ENCLAVE].size(); index++) begin
+        seen[irq_queue[ENCLAVE][index].vector]++;
+      end
+      check(irq_queue[ENCLAVE].size() == 5, $sformatf(
+            "five sources gave %0d interrupts", irq_queue[ENCLAVE].size()));
+      for (int vector = 10; vector < 15; vector++) begin
+        check(seen[vector] == 1, $sformatf("vector %0d requested %0d times", vector, seen[vector]));
+      end
+      irq_queue[ENCLAVE].delete();
+      write_reg(ENCLAVE, 14'h014, 32'hFFFF_FFFF);
+      write_reg(ENCLAVE, 14'h040, 32'hF);
+      write_reg(ENCLAVE, 14'h054, 32'h3);
+      write_reg(ENCLAVE, 14'h070, 32'h8000_0000);
+      write_reg(ENCLAVE, 14'h078, 32'h1F);
+    end
+    write_reg(ENCLAVE, 14'h018, 32'hFFFF_FFFF);
+    write_reg(ENCLAVE, 14'h044, 32'hF);
+    write_reg(ENCLAVE, 14'h058, 32'h3);
+    write_reg(ENCLAVE, 14'h074, 32'h1);
+    write_reg(ENCLAVE, 14'h07C, 32'h1F);
+    idle(8);
+    irq_queue[ENCLAVE].delete();
+  endtask
+
+  task automatic test_sec_random();
+    gva_local_cpl_t value;
+    $display("tb_gva_svc: random forwarded and plain accesses under backpressure");
+    backpressure = 1'b1;
+    for (int index = 0; index < 200; index++) begin
+      logic [13:0] offset;
+      logic [31:0] data;
+      logic [31:0] expected;
+      case ($urandom_range(
+          2, 0
+      ))
+        0: offset = 14'h640 + 14'(4 * $urandom_range(47, 0));
+        1: offset = 14'h2000 + 14'(4 * $urandom_range(1023, 0));
+        default: offset = 14'h100 + 14'(4 * $urandom_range(15, 0));
+      endcase
+      data = $urandom;
+      write_reg(ENCLAVE, offset, data);
+      read_reg(ENCLAVE, offset, expected);
+      check(expected == data, $sformatf(
+            "offset 0x%04h read 0x%08h, expected 0x%08h", offset, expected, data));
+    end
+    backpressure = 1'b0;
+    sec_log.delete();
+  endtask
+
   initial begin
     for (int side = 0; side < 2; side++) begin
       req_valid[side] = 1'b0;
       req[side] = '0;
       rxp_error[side] = '0;
       npt_error[side] = '0;
+      sec_events[side] = '0;
       for (int source = 0; source < NUM_EVENT_SOURCES; source++) events[side][source] = '0;
       status[side] = '0;
       status[side].link_up = 1'b1;
@@ -723,6 +1109,12 @@ module tb_gva_svc;
     test_controls();
     test_tables();
     test_backpressure();
+    test_sec_forwarding();
+    test_sec_ordering();
+    test_sec_host();
+    test_seal_interrupt();
+    test_five_sources();
+    test_sec_random();
 
     $display("tb_gva_svc: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_gva_svc: failures");
