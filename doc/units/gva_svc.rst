@@ -18,6 +18,8 @@ The register service answers the BAR0 accesses of one side. It holds the doorbel
      - translation settings of both sides, ``TIME_BASE``, the microsecond tick and ``CPL_TIMEOUT``
    * - ``gva_svc_irq``
      - merged interrupt requests per source, stamps and the request register
+   * - ``gva_svc_sec``
+     - forwarding of the sealed-path registers to ``gva_keys`` and ``gva_seal``, side E only
    * - ``gva_svc_gated_reg``
      - a register bank clocked through ``gva_clock_gate``
    * - ``gva_svc_pkg``
@@ -46,6 +48,23 @@ Accesses to the LUT and requester tables go to the table port of the translation
      - view port of xlate(H), writes ignored
 
 Word 3 of each 16-byte segment entry is not a table word. It reads as zero without a table access.
+
+Sealed-path registers
+---------------------
+
+The sealed-path registers are held by ``gva_keys`` and ``gva_seal``, and side E forwards each step of an access to them as one request on ``svc_sec_valid``. The request (``gva_sec_req_t``) carries the write bit, the DW address, the byte enables and the write data of the step, and it stays on ``svc_sec_req`` until the response. The request stage then waits for exactly one response, on ``keys_svc_rsp_valid`` or ``seal_svc_rsp_valid``, before the step completes. A read takes the response data into the completion, and a write only continues. Because the next step waits for the response, a register read completes after every earlier write of its side has taken effect, whichever block holds the register. A 2 DW access makes two requests, and a second DW past the end of a range is handled locally.
+
+.. list-table:: Forwarded ranges
+   :header-rows: 1
+
+   * - Offsets
+     - Owner
+   * - 0x640 to 0x69F, 0x2000 to 0x27FF
+     - ``gva_keys``
+   * - 0x6A0 to 0x6FF, 0x2800 to 0x2FFF
+     - ``gva_seal``
+
+The owner must answer in the cycle after the request or later, with a one-cycle pulse. A write with no byte enable set is not forwarded. Side H forwards nothing, reads zero in these ranges and ignores its writes there. The offsets 0x700 to 0x7FF are not forwarded and read as zero.
 
 Side effects on the other side
 ------------------------------
@@ -79,7 +98,25 @@ Every status register (``DOORBELL_STATUS``, ``MESSAGE_STATUS``, ``LINK_EVENT``) 
 
 The link event bits follow a register of the other side's ``link_up``. The register resets to 0, so a link that is up when reset ends sets ``LINK_EVENT[1]``, which is masked at reset.
 
-Each of the four sources (doorbell 0, message 1, link 2, error 3) has a pending bit and a stamp. A raise sets the pending bit and takes the current ``peer_pnum_next`` as stamp, so a request that merges several raises is ordered after the newest event. A round-robin pick loads the pending request into the output register with the source's current vector and clears the pending bit. The output register holds its request until tx_order takes it, and a raise while a request of that source is in the output register makes a new pending request.
+Side E has a fifth status register, ``SEAL_EVENT``, which is set by the one-cycle pulses on ``sec_svc_events`` (the OR of the events of ``gva_keys`` and ``gva_seal``) and follows the same rules. Its mask ``SEAL_EVENT_MASK`` resets to 0x1F and its vector ``VECTOR_SEAL`` to 4. On side H these three registers read as zero, ignore writes, and the events input is ignored.
+
+.. list-table:: ``SEAL_EVENT`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - a key write was refused
+   * - 1
+     - a sealed write was dropped for no key
+   * - 2
+     - a sealed write was dropped at the exhaustion limit
+   * - 3
+     - a sealed write was dropped for quarantine
+   * - 4
+     - a context entered quarantine
+
+Each of the five sources (doorbell 0, message 1, link 2, error 3, seal 4) has a pending bit and a stamp. A raise sets the pending bit and takes the current ``peer_pnum_next`` as stamp, so a request that merges several raises is ordered after the newest event. A round-robin pick, which wraps after source 4, loads the pending request into the output register with the source's current vector and clears the pending bit. The output register holds its request until tx_order takes it, and a raise while a request of that source is in the output register makes a new pending request.
 
 First-error log
 ---------------
@@ -131,6 +168,6 @@ ASAP7 flops have no enable, so a bank that holds its value most of the time is c
 Checks
 ------
 
-The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8.
+The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8. For the sealed-path port it asserts that a request is in a forwarded range, that no second request is made while one waits, that every response answers a waiting request, that the request is held until its response, and that side H never forwards.
 
-The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports.
+The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports. A responder model of its own answers the sealed-path requests of side E after 1 to 8 cycles. The testbench checks the forwarded requests field by field, 2 DW accesses, the range edges, reads behind forwarded writes, side H's view of the sealed-path offsets, the ``SEAL_EVENT`` bits, mask, vector, merging and collision with a clear, and all five interrupt sources pending at once.
