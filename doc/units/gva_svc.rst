@@ -64,7 +64,7 @@ The sealed-path registers are held by ``gva_keys`` and ``gva_seal``, and side E 
    * - 0x6A0 to 0x6FF, 0x2800 to 0x2FFF
      - ``gva_seal``
 
-The owner must answer in the cycle after the request or later, with a one-cycle pulse. A write with no byte enable set is not forwarded. Side H forwards nothing, reads zero in these ranges and ignores its writes there. The offsets 0x700 to 0x7FF are not forwarded and read as zero.
+The owner answers with a one-cycle pulse, in the request cycle or any later cycle. A write with no byte enable set is not forwarded. Side H forwards nothing, reads zero in these ranges and ignores its writes there. The offsets 0x700 to 0x7FF are not forwarded and read as zero.
 
 Side effects on the other side
 ------------------------------
@@ -170,4 +170,4 @@ Checks
 
 The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8. For the sealed-path port it asserts that a request is in a forwarded range, that no second request is made while one waits, that every response answers a waiting request, that the request is held until its response, and that side H never forwards.
 
-The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports. A responder model of its own answers the sealed-path requests of side E after 1 to 8 cycles. The testbench checks the forwarded requests field by field, 2 DW accesses, the range edges, reads behind forwarded writes, side H's view of the sealed-path offsets, the ``SEAL_EVENT`` bits, mask, vector, merging and collision with a clear, and all five interrupt sources pending at once.
+The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports. A responder model of its own answers the sealed-path requests of side E after 1 to 8 cycles, and for part of the random accesses in the request cycle. The testbench checks the forwarded requests field by field, 2 DW accesses, the range edges, reads behind forwarded writes, side H's view of the sealed-path offsets, the ``SEAL_EVENT`` bits, mask, vector, merging and collision with a clear, and all five interrupt sources pending at once.

@@ -105,7 +105,7 @@ module gva_svc_sva
       sec_req_q <= '0;
     end else begin
       if (svc_sec_valid) begin
-        sec_outstanding_q <= 1'b1;
+        sec_outstanding_q <= !sec_response;
         sec_req_q <= svc_sec_req;
       end else if (sec_response) begin
         sec_outstanding_q <= 1'b0;
@@ -120,7 +120,8 @@ module gva_svc_sva
   assert property (@(posedge clk) disable iff (!rst_n) svc_sec_valid |-> !sec_outstanding_q);
 
   a_sec_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) sec_response |-> sec_outstanding_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sec_response |-> sec_outstanding_q || svc_sec_valid);
 
   a_sec_one_responder :
   assert property (@(posedge clk) disable iff (!rst_n) !(keys_svc_rsp_valid && seal_svc_rsp_valid));

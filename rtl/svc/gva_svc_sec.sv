@@ -51,15 +51,16 @@ module gva_svc_sec
   assign rsp_data = (keys_svc_rsp_valid ? keys_svc_rdata : '0) |
       (seal_svc_rsp_valid ? seal_svc_rdata : '0);
 
-  // One request at a time, held until its response
+  // One request at a time, held until its response, which may come in the
+  // request cycle from an owner that answers without a register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= SEC_IDLE;
     end else begin
       case (state_q)
         SEC_IDLE: begin
-          if (step_valid && sec_needed) begin
-            state_q <= SEC_WAIT;
+          if (svc_sec_valid) begin
+            state_q <= rsp_valid ? SEC_DONE : SEC_WAIT;
           end
         end
         SEC_WAIT: begin
@@ -80,7 +81,7 @@ module gva_svc_sec
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_q <= '0;
-    end else if ((state_q == SEC_WAIT) && rsp_valid) begin
+    end else if (((state_q == SEC_WAIT) || svc_sec_valid) && rsp_valid) begin
       data_q <= access.write ? '0 : rsp_data;
     end
   end

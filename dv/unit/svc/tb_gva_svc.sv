@@ -232,7 +232,8 @@ module tb_gva_svc;
   end
 
   // Sealed-path responder of side E: one register file for both owners,
-  // answering on the owner's port after 1 to 8 cycles
+  // answering on the owner's port after 1 to 8 cycles, or in the request
+  // cycle like an owner without a response register
   logic         [31:0] sec_memory                  [int unsigned];
   gva_sec_req_t        sec_log                     [$];
   bit                  sec_outstanding = 1'b0;
@@ -240,6 +241,13 @@ module tb_gva_svc;
   gva_sec_req_t        sec_pending;
   int unsigned         sec_last_response_cycle = 0;
   int unsigned         sec_max_delay = 8;
+  bit                  sec_immediate = 1'b0;
+  logic                keys_rsp_valid_q;
+  logic         [31:0] keys_rdata_q;
+  logic                seal_rsp_valid_q;
+  logic         [31:0] seal_rdata_q;
+  logic                immediate_rsp;
+  logic         [31:0] immediate_rdata;
 
   function automatic bit keys_owns(logic [13:0] offset);
     return (offset >= 14'h640 && offset < 14'h6A0) || (offset >= 14'h2000 && offset < 14'h2800);
@@ -250,19 +258,41 @@ module tb_gva_svc;
         32'hD000_0000 | 32'(dw_addr);
   endfunction
 
+  always_comb begin
+    immediate_rsp   = sec_immediate && sec_valid[ENCLAVE];
+    immediate_rdata = sec_req[ENCLAVE].write ? 32'hBAD0_0000 : sec_read(sec_req[ENCLAVE].dw_addr);
+  end
+
+  assign keys_rsp_valid = keys_rsp_valid_q || (immediate_rsp && keys_owns(
+      {sec_req[ENCLAVE].dw_addr, 2'b00}
+  ));
+  assign seal_rsp_valid = seal_rsp_valid_q || (immediate_rsp && !keys_owns(
+      {sec_req[ENCLAVE].dw_addr, 2'b00}
+  ));
+  assign keys_rdata = keys_rsp_valid_q ? keys_rdata_q : immediate_rdata;
+  assign seal_rdata = seal_rsp_valid_q ? seal_rdata_q : immediate_rdata;
+
   always @(posedge clk) begin
-    keys_rsp_valid <= 1'b0;
-    seal_rsp_valid <= 1'b0;
-    keys_rdata <= $urandom;
-    seal_rdata <= $urandom;
+    keys_rsp_valid_q <= 1'b0;
+    seal_rsp_valid_q <= 1'b0;
+    keys_rdata_q <= $urandom;
+    seal_rdata_q <= $urandom;
     if (rst_n) begin
       check(!sec_valid[HOST], "side H never forwards");
       if (sec_valid[ENCLAVE]) begin
         check(!sec_outstanding, "one sealed-path request at a time");
-        sec_outstanding = 1'b1;
         sec_pending = sec_req[ENCLAVE];
         sec_log.push_back(sec_req[ENCLAVE]);
-        sec_countdown = $urandom_range(sec_max_delay, 1);
+        if (sec_immediate) begin
+          if (sec_pending.write) begin
+            sec_memory[int'(sec_pending.dw_addr)] = merge_bytes(
+                sec_read(sec_pending.dw_addr), sec_pending.data, sec_pending.byte_enable);
+          end
+          sec_last_response_cycle = cycle;
+        end else begin
+          sec_outstanding = 1'b1;
+          sec_countdown   = $urandom_range(sec_max_delay, 1);
+        end
       end
       if (sec_countdown == 1) begin
         logic [31:0] value;
@@ -272,11 +302,11 @@ module tb_gva_svc;
               merge_bytes(sec_read(sec_pending.dw_addr), sec_pending.data, sec_pending.byte_enable);
         end
         if (keys_owns({sec_pending.dw_addr, 2'b00})) begin
-          keys_rsp_valid <= 1'b1;
-          keys_rdata <= value;
+          keys_rsp_valid_q <= 1'b1;
+          keys_rdata_q <= value;
         end else begin
-          seal_rsp_valid <= 1'b1;
-          seal_rdata <= value;
+          seal_rsp_valid_q <= 1'b1;
+          seal_rdata_q <= value;
         end
         sec_outstanding = 1'b0;
         sec_last_response_cycle = cycle + 1;
@@ -1046,10 +1076,12 @@ module tb_gva_svc;
     gva_local_cpl_t value;
     $display("tb_gva_svc: random forwarded and plain accesses under backpressure");
     backpressure = 1'b1;
-    for (int index = 0; index < 200; index++) begin
+    for (int index = 0; index < 300; index++) begin
       logic [13:0] offset;
       logic [31:0] data;
       logic [31:0] expected;
+      // Owners that answer in the request cycle in the last third
+      sec_immediate = (index >= 200);
       case ($urandom_range(
           2, 0
       ))
@@ -1063,7 +1095,8 @@ module tb_gva_svc;
       check(expected == data, $sformatf(
             "offset 0x%04h read 0x%08h, expected 0x%08h", offset, expected, data));
     end
-    backpressure = 1'b0;
+    backpressure  = 1'b0;
+    sec_immediate = 1'b0;
     sec_log.delete();
   endtask
 
