@@ -20,27 +20,47 @@ module gva_svc_irq
   logic     [NUM_IRQ_SOURCES-1:0] pending_q;
   pnum_t    [NUM_IRQ_SOURCES-1:0] stamp_q;
   logic     [NUM_IRQ_SOURCES-1:0] grant;
+  logic     [NUM_IRQ_SOURCES-1:0] after_last;
   logic     [       SOURCE_W-1:0] grant_index;
+  logic     [       VECTOR_W-1:0] grant_vector;
+  pnum_t                          grant_stamp;
   logic     [       SOURCE_W-1:0] last_grant_q;
   logic                           output_load;
   logic                           output_valid_q;
   gva_irq_t                       output_q;
 
-  // Pick the next pending source after the last one served, wrapping at
-  // the number of sources, which need not be a power of two
+  // Pick the lowest pending source above the last one served, else the
+  // lowest pending source; every index is a constant, because the number
+  // of sources need not be a power of two
   always_comb begin
+    for (int source = 0; source < NUM_IRQ_SOURCES; source++) begin
+      after_last[source] = (SOURCE_W'(source) > last_grant_q);
+    end
     grant = '0;
-    grant_index = '0;
-    for (int step = NUM_IRQ_SOURCES; step >= 1; step--) begin
-      logic [SOURCE_W:0] candidate;
-      candidate = {1'b0, last_grant_q} + (SOURCE_W + 1)'(step);
-      if (candidate >= (SOURCE_W + 1)'(NUM_IRQ_SOURCES)) begin
-        candidate = candidate - (SOURCE_W + 1)'(NUM_IRQ_SOURCES);
-      end
-      if (pending_q[candidate[SOURCE_W-1:0]]) begin
+    for (int source = NUM_IRQ_SOURCES - 1; source >= 0; source--) begin
+      if (pending_q[source]) begin
         grant = '0;
-        grant[candidate[SOURCE_W-1:0]] = 1'b1;
-        grant_index = candidate[SOURCE_W-1:0];
+        grant[source] = 1'b1;
+      end
+    end
+    for (int source = NUM_IRQ_SOURCES - 1; source >= 0; source--) begin
+      if (pending_q[source] && after_last[source]) begin
+        grant = '0;
+        grant[source] = 1'b1;
+      end
+    end
+  end
+
+  // Select the granted source's vector and stamp
+  always_comb begin
+    grant_index  = '0;
+    grant_vector = '0;
+    grant_stamp  = '0;
+    for (int source = 0; source < NUM_IRQ_SOURCES; source++) begin
+      if (grant[source]) begin
+        grant_index  = SOURCE_W'(source);
+        grant_vector = regs_irq_vector[source];
+        grant_stamp  = stamp_q[source];
       end
     end
   end
@@ -81,8 +101,8 @@ module gva_svc_irq
       output_q     <= '0;
       last_grant_q <= '0;
     end else if (output_load) begin
-      output_q.vector <= regs_irq_vector[grant_index];
-      output_q.stamp  <= stamp_q[grant_index];
+      output_q.vector <= grant_vector;
+      output_q.stamp  <= grant_stamp;
       last_grant_q    <= grant_index;
     end
   end
