@@ -40,6 +40,11 @@ module gva_seal_ctx
   localparam int unsigned FIELD_FAILS = 3;
   localparam int unsigned NUM_INBOUND_FIELDS = 4;
 
+  // Address bits: one context's block, the 16 blocks, and the whole range
+  localparam int unsigned WORD_W = $clog2(SEC_CONTEXT_STRIDE);
+  localparam int unsigned BLOCKS_LSB = WORD_W + CONTEXT_W;
+  localparam int unsigned RANGE_LSB = BLOCKS_LSB + 1;
+
   typedef enum logic [1:0] {
     ACCESS_IDLE,
     ACCESS_APPLY,
@@ -47,15 +52,15 @@ module gva_seal_ctx
   } access_state_e;
 
   // Take the requests of this block's ranges
-  logic                 owned;
-  logic          [13:0] request_offset;
-  access_state_e        state_q;
-  gva_sec_req_t         request_q;
+  logic                           owned;
+  logic          [REG_ADDR_W-1:0] request_offset;
+  access_state_e                  state_q;
+  gva_sec_req_t                   request_q;
 
   assign request_offset = {svc_sec_req.dw_addr, 2'b00};
   assign owned = ((request_offset >= SEC_SEAL_GLOBAL_BASE) &&
                   (request_offset <= SEC_SEAL_GLOBAL_LAST)) ||
-      (request_offset[13:11] == SEC_SEAL_CONTEXT_BASE[13:11]);
+      (request_offset[REG_ADDR_W-1:RANGE_LSB] == SEC_SEAL_CONTEXT_BASE[REG_ADDR_W-1:RANGE_LSB]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,18 +71,19 @@ module gva_seal_ctx
   end
 
   // Decode the held request
-  logic     [13:0] offset;
-  logic     [ 5:0] context_word;
-  logic            context_hit;
-  logic     [31:0] write_mask;
-  logic            write_any;
-  context_t        access_context;
-  logic            apply_write;
+  logic     [REG_ADDR_W-1:0] offset;
+  logic     [    WORD_W-1:0] context_word;
+  logic                      context_hit;
+  logic     [          31:0] write_mask;
+  logic                      write_any;
+  context_t                  access_context;
+  logic                      apply_write;
 
   assign offset = {request_q.dw_addr, 2'b00};
-  assign context_hit = (offset[13:10] == SEC_SEAL_CONTEXT_BASE[13:10]);
-  assign context_word = offset[5:0];
-  assign access_context = offset[9:6];
+  assign context_hit =
+      (offset[REG_ADDR_W-1:BLOCKS_LSB] == SEC_SEAL_CONTEXT_BASE[REG_ADDR_W-1:BLOCKS_LSB]);
+  assign context_word = offset[WORD_W-1:0];
+  assign access_context = offset[BLOCKS_LSB-1:WORD_W];
   assign write_mask = {
     {8{request_q.byte_enable[3]}},
     {8{request_q.byte_enable[2]}},
@@ -105,7 +111,7 @@ module gva_seal_ctx
   assign write_tag_fail_count = apply_write && context_hit && (context_word == CTX_TAG_FAIL_COUNT);
   assign write_replay_count = apply_write && context_hit && (context_word == CTX_REPLAY_COUNT);
 
-  // Global settings, held by bytes
+  // Hold the global settings by bytes
   logic [       15:0] hold_timeout_q;
   logic [FAILS_W-1:0] threshold_q;
 
@@ -129,7 +135,8 @@ module gva_seal_ctx
 
   assign ctx_hold_timeout_us = hold_timeout_q;
 
-  // Anti-replay mark restore; the low half is held for the next high write
+  // Hold one low half of a mark, shared by every context, for the next
+  // high write
   logic [31:0] mark_low_q;
 
   for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : gen_mark_low
@@ -147,7 +154,7 @@ module gva_seal_ctx
   assign ctx_inb_mark = {request_q.data & write_mask, mark_low_q};
   assign ctx_inb_read_context = access_context;
 
-  // Clears by register writes
+  // Decode the clears
   context_mask_t                                            context_select;
   context_mask_t                                            release_mask;
   logic          [NUM_INBOUND_FIELDS-1:0][NUM_CONTEXTS-1:0] inbound_clear;
@@ -162,7 +169,7 @@ module gva_seal_ctx
   assign inbound_clear[FIELD_FAILS] = release_mask;
   assign outbound_clear[0] = inbound_clear[FIELD_DROP];
 
-  // Counts of both stages
+  // Count the events of each stage
   logic                     view_start;
   logic                     inbound_view_ready;
   logic                     outbound_view_ready;
@@ -209,8 +216,8 @@ module gva_seal_ctx
       .count_write_fails(unused_outbound_fails)
   );
 
-  // Quarantine on the failure that reaches the threshold; a release in the
-  // same cycle is applied first
+  // Quarantine a context on the failure that reaches the threshold. A
+  // release in the same cycle is applied first.
   context_mask_t quarantined_q;
   context_mask_t enter_mask;
   logic          enter;
@@ -237,7 +244,7 @@ module gva_seal_ctx
     ctx_svc_sec_events.quarantine_entered = entered_q;
   end
 
-  // Access sequence: apply in the cycle after the request, then read
+  // Apply a write in the cycle after the request, then read
   logic read_ready;
 
   assign read_ready = !context_hit || (inbound_view_ready && outbound_view_ready);
@@ -263,7 +270,7 @@ module gva_seal_ctx
     end
   end
 
-  // Read data
+  // Select the read data
   logic [  COUNT_W:0] drop_sum;
   logic [COUNT_W-1:0] drop_total;
   logic [       31:0] read_data;
@@ -296,7 +303,7 @@ module gva_seal_ctx
     end
   end
 
-  // Response, one cycle per request
+  // Answer each request once
   logic        rsp_valid_q;
   logic [31:0] rsp_data_q;
 

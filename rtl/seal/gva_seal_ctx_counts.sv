@@ -52,7 +52,7 @@ module gva_seal_ctx_counts
     return kind;
   endfunction
 
-  // Stage B: the event whose word is read in this cycle
+  // Update stage: the event whose word arrives from the register file
   logic                                          update_valid_q;
   context_t                                      update_context_q;
   ctx_event_e                                    update_kind_q;
@@ -82,7 +82,8 @@ module gva_seal_ctx_counts
     end
   end
 
-  // Add the events of both stages to each field, after a clear of this cycle
+  // Add the events to each field. A clear in this cycle comes after the
+  // older event and before the absorbed one.
   for (genvar field = 0; field < NUM_FIELDS; field++) begin : gen_field
     localparam int unsigned FIELD_W = field_width(field);
     localparam int unsigned LSB = COUNT_W * field;
@@ -131,7 +132,7 @@ module gva_seal_ctx_counts
     assign count_write_fails   = '0;
   end
 
-  // Count words, read by the events
+  // Store the count words
   gva_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(NUM_CONTEXTS),

@@ -89,7 +89,7 @@ module gva_svc_sec
   assign sec_done = (state_q == SEC_DONE);
   assign sec_read_data = sec_needed ? data_q : '0;
 
-  // Request port
+  // Drive the request port
   assign svc_sec_valid = (state_q == SEC_IDLE) && step_valid && sec_needed;
 
   always_comb begin
