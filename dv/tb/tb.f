@@ -4,6 +4,8 @@ dv/sva/gva_cpl_buf_sva.sv
 dv/sva/gva_np_track_sva.sv
 dv/sva/gva_rx_parse_sva.sv
 dv/sva/gva_seal_pass_sva.sv
+dv/sva/gva_keys_sva.sv
+dv/sva/gva_seal_ctx_sva.sv
 dv/sva/gva_svc_sva.sv
 dv/sva/gva_tx_order_sva.sv
 dv/sva/gva_xlate_sva.sv
