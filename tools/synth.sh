@@ -28,7 +28,9 @@ units=(
   "gva_xlate rtl/xlate/gva_xlate.f"
   "gva_tx_order rtl/tx_order/gva_tx_order.f"
   "gva_read_dir rtl/np_track/gva_np_track.f rtl/cpl_buf/gva_cpl_buf.f"
-  "gva_svc rtl/svc/gva_svc.f"
+  "gva_svc rtl/seal/gva_seal_pkg.sv rtl/svc/gva_svc.f"
+  "gva_keys rtl/seal/gva_seal_pkg.sv rtl/aes/gva_aes_ctr.f rtl/keys/gva_keys.f"
+  "gva_seal rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"
   "gva_bridge rtl/gva_bridge.f"
 )
 [ $# -ge 2 ] && units=("${@:2}")
@@ -41,7 +43,10 @@ for entry in "${units[@]}"; do
   args=()
   for list in $lists; do
     [ -f "$list" ] || { echo "synth: $top: file list $list is missing"; status=1; continue 2; }
-    args+=(-f "$list")
+    case "$list" in
+      *.sv) args+=("$list") ;;
+      *) args+=(-f "$list") ;;
+    esac
   done
   [ "$top" = gva_bridge ] || args=("${common[@]}" "${args[@]}")
   echo "synth: $top"
@@ -56,7 +61,9 @@ for entry in "${units[@]}"; do
   cells=$(sed -E 's/.*FLOW-040\] ([0-9]+) cells.*/\1/' <<<"$line")
   slack=$(sed -E 's/.* ([-0-9]+) ps to spare.*/\1/; s/.*missed by ([0-9]+) ps.*/-\1/' <<<"$line")
   path=$(grep -E '\[FLOW-046\]' "$out/$top.log" | sed -E 's/.*runs from (.*); report_estimate.*/\1/' || true)
-  printf '%-14s %8s cells  slack %s ps  worst path %s\n' "$top" "$cells" "$slack" "${path:-not reported}" |
+  flops=$(grep -cE '^\s*DFF[A-Za-z0-9]*_ASAP7' "$out/$top.v" || true)
+  printf '%-14s %8s cells %7s flops  slack %s ps  worst path %s\n' "$top" "$cells" "$flops" "$slack" \
+    "${path:-not reported}" |
     tee -a "$report"
 done
 exit $status
