@@ -31,12 +31,12 @@ module gva_keys_sva
     input logic            [NUM_CLIENTS-1:0] result_valid,
     input gva_key_result_t [NUM_CLIENTS-1:0] result,
 
-    // Holds
-    input logic          [NUM_SLOTS-1:0] slot_held,
-    input logic                          inb_keys_release_valid,
-    input gva_slot_ref_t                 inb_keys_release,
-    input logic                          rd_keys_release_valid,
-    input gva_slot_ref_t                 rd_keys_release,
+    // Holds, and the hold seen by the key port's refusal check
+    input logic          write_held,
+    input logic          inb_keys_release_valid,
+    input gva_slot_ref_t inb_keys_release,
+    input logic          rd_keys_release_valid,
+    input gva_slot_ref_t rd_keys_release,
 
     // Counter write-back and limit
     input logic            counter_write,
@@ -60,6 +60,8 @@ module gva_keys_sva
   logic            [NUM_CONTEXTS-1:0] allocated_q;
   record_counter_t                    last_counter_q         [NUM_CONTEXTS];
   record_counter_t                    stored_counter_q       [NUM_CONTEXTS];
+  logic            [HOLD_COUNT_W-1:0] hold_count_q           [   NUM_SLOTS];
+  logic            [   NUM_SLOTS-1:0] slot_held;
 
   // Request of each outstanding lookup
   gva_key_lookup_t                    accepted_q             [ NUM_CLIENTS];
@@ -196,6 +198,46 @@ module gva_keys_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     counter_write |-> counter_write_value > stored_counter_q[counter_write_context]);
 
+  // Count holds from the verifier results and the releases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        hold_count_q[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        logic [HOLD_COUNT_W-1:0] count;
+        count = hold_count_q[slot];
+        for (int client = 0; client < NUM_CLIENTS; client++) begin
+          if (result_valid[client] && result[client].status == LOOKUP_OK &&
+              (accepted_q[client].op == LOOKUP_RECEIVE || accepted_q[client].op == LOOKUP_READ) &&
+              {accepted_context_q[client], result[client].slot} == slot) begin
+            count++;
+          end
+        end
+        if (inb_keys_release_valid && {inb_keys_release.context_id, inb_keys_release.slot} == slot) begin
+          count--;
+        end
+        if (rd_keys_release_valid && {rd_keys_release.context_id, rd_keys_release.slot} == slot) begin
+          count--;
+        end
+        hold_count_q[slot] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_held[slot] = hold_count_q[slot] != '0;
+    end
+  end
+
+  // The refusal check sees the hold count of the written slot
+  a_hold_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kmgr_keys_valid && keys_kmgr_ready && !kmgr_keys_write.zeroize |->
+      write_held == slot_held[{kmgr_keys_write.context_id, kmgr_keys_write.slot}]);
+
   // Holds released only when taken
   a_release_inbound :
   assert property (@(posedge clk) disable iff (!rst_n) inb_keys_release_valid |-> slot_held[{
@@ -234,7 +276,7 @@ bind gva_keys gva_keys_sva u_gva_keys_sva (
     .lookup                ({rd_keys_lookup, inb_keys_lookup, out_keys_lookup}),
     .result_valid          ({keys_rd_result_valid, keys_inb_result_valid, keys_out_result_valid}),
     .result                ({keys_rd_result, keys_inb_result, keys_out_result}),
-    .slot_held             (slot_held),
+    .write_held            (write_held),
     .inb_keys_release_valid(inb_keys_release_valid),
     .inb_keys_release      (inb_keys_release),
     .rd_keys_release_valid (rd_keys_release_valid),

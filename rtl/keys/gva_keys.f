@@ -1,2 +1,3 @@
+rtl/keys/gva_keys_holds.sv
 rtl/keys/gva_keys_loader.sv
 rtl/keys/gva_keys.sv

@@ -164,9 +164,10 @@ module gva_keys
   logic            [ NUM_CONTEXTS-1:0] pending_q;
   logic            [ NUM_CONTEXTS-1:0] record_open_q;
   logic            [GRACE_COUNT_W-1:0] grace_count_q         [NUM_CONTEXTS];
-  logic            [ HOLD_COUNT_W-1:0] hold_count_q          [   NUM_SLOTS];
   logic            [ NUM_CONTEXTS-1:0] grace_running;
-  logic            [    NUM_SLOTS-1:0] slot_held;
+  context_t                            hold_query_context;
+  logic            [ HOLD_COUNT_W-1:0] hold_counts           [           2];
+  logic                                write_held;
   logic            [    NUM_SLOTS-1:0] slot_valid_now;
   logic            [ NUM_CONTEXTS-1:0] rollover_ready;
   logic            [ NUM_CONTEXTS-1:0] context_enabled;
@@ -313,7 +314,7 @@ module gva_keys
       .context_active        (active_q),
       .slot_valid            (slot_valid_q),
       .grace_running         (grace_running),
-      .slot_held             (slot_held),
+      .write_held            (write_held),
       .stage1_busy           (stage1_valid_q),
       .stage2_busy           (stage2_valid_q),
       .block_lookups         (block_lookups),
@@ -337,9 +338,6 @@ module gva_keys
 
   // Derived context state
   always_comb begin
-    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_held[slot] = hold_count_q[slot] != '0;
-    end
     for (int unsigned context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
       grace_running[context_id] = grace_count_q[context_id] != '0;
       context_enabled[context_id] = slot_valid_q[{context_id[CONTEXT_W-1:0], active_q[context_id]}];
@@ -650,8 +648,8 @@ module gva_keys
       TARGET_COUNTER_LOW: stage1_read_data = stage1_word.counter[WORD_W-1:0];
       TARGET_COUNTER_HIGH: stage1_read_data = stage1_word.counter[2*WORD_W-1:WORD_W];
       TARGET_HOLDS: begin
-        stage1_read_data[HOLD_COUNT_W-1:0] = hold_count_q[{stage1_context_q, 1'b0}];
-        stage1_read_data[8+:HOLD_COUNT_W]  = hold_count_q[{stage1_context_q, 1'b1}];
+        stage1_read_data[HOLD_COUNT_W-1:0] = hold_counts[0];
+        stage1_read_data[8+:HOLD_COUNT_W]  = hold_counts[1];
       end
       default: stage1_read_data = '0;
     endcase
@@ -920,27 +918,27 @@ module gva_keys
     end
   end
 
-  // Slot hold counts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        hold_count_q[slot] <= '0;
-      end
-    end else begin
-      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        logic take;
-        logic release_inbound;
-        logic release_read;
-        take = stage2_valid_q && stage2_take_hold_q &&
-            ({stage2_context_q, stage2_slot_q} == SLOT_INDEX_W'(slot));
-        release_inbound = inb_keys_release_valid &&
-            ({inb_keys_release.context_id, inb_keys_release.slot} == SLOT_INDEX_W'(slot));
-        release_read = rd_keys_release_valid &&
-            ({rd_keys_release.context_id, rd_keys_release.slot} == SLOT_INDEX_W'(slot));
-        hold_count_q[slot] <= hold_count_q[slot] + HOLD_COUNT_W'(take) -
-            HOLD_COUNT_W'(release_inbound) - HOLD_COUNT_W'(release_read);
-      end
-    end
-  end
+  // Slot hold counts, queried for a register read or for the key port's refusal check
+  assign hold_query_context = take_register ? take_context : kmgr_keys_write.context_id;
+
+  gva_keys_holds u_holds (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage1_valid      (stage1_valid_q),
+      .stage1_context    (stage1_context_q),
+      .take_valid        (stage2_valid_q && stage2_take_hold_q),
+      .take_context      (stage2_context_q),
+      .take_slot         (stage2_slot_q),
+      .inb_release_valid (inb_keys_release_valid),
+      .inb_release       (inb_keys_release),
+      .rd_release_valid  (rd_keys_release_valid),
+      .rd_release        (rd_keys_release),
+      .table_init_write  (table_init_write),
+      .table_init_context(table_init_context),
+      .query_context     (hold_query_context),
+      .query_counts      (hold_counts)
+  );
+
+  assign write_held = hold_counts[kmgr_keys_write.slot] != '0;
 
 endmodule

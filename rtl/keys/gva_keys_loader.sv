@@ -40,7 +40,8 @@ module gva_keys_loader
     input logic [NUM_CONTEXTS-1:0] context_active,
     input logic [   NUM_SLOTS-1:0] slot_valid,
     input logic [NUM_CONTEXTS-1:0] grace_running,
-    input logic [   NUM_SLOTS-1:0] slot_held,
+    // Hold count of the written slot, nonzero
+    input logic write_held,
 
     // Lookup pipeline occupancy
     input  logic stage1_busy,
@@ -196,7 +197,7 @@ module gva_keys_loader
       slot_valid[{write_context, context_active[write_context]}];
   assign refuse_grace = (write_slot != context_active[write_context]) &&
       grace_running[write_context];
-  assign refuse_held = slot_held[write_index];
+  assign refuse_held = write_held;
   assign refused = transfer && !kmgr_keys_write.zeroize &&
       (refuse_active || refuse_grace || refuse_held);
   assign key_write = transfer && !kmgr_keys_write.zeroize && !refused;
