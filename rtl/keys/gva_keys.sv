@@ -121,12 +121,11 @@ module gva_keys
     TARGET_HOLDS          = 4'd13
   } target_e;
 
-  // Context table word, one per context
+  // Context table fields read in stage 1
   typedef struct packed {
     logic [WORD_W-1:0] counter_low_held;
     salt_t             salt_receive;
     salt_t             salt_send;
-    epoch_t            epoch;
     record_counter_t   counter;
   } context_word_t;
 
@@ -163,6 +162,7 @@ module gva_keys
   logic            [ NUM_CONTEXTS-1:0] active_q;
   logic            [ NUM_CONTEXTS-1:0] pending_q;
   logic            [ NUM_CONTEXTS-1:0] record_open_q;
+  logic            [ NUM_CONTEXTS-1:0] salts_equal_q;
   logic            [GRACE_COUNT_W-1:0] grace_count_q         [NUM_CONTEXTS];
   logic            [ NUM_CONTEXTS-1:0] grace_running;
   context_t                            hold_query_context;
@@ -236,7 +236,7 @@ module gva_keys
   context_t                            stage1_context_q;
   logic                                stage1_slot_q;
   logic            [       WORD_W-1:0] stage1_operand_q;
-  context_word_t                       stage1_word;
+  epoch_t                              stage1_epoch;
   logic                                stage1_writes;
   logic                                stage1_active;
   logic                                stage1_roll;
@@ -250,12 +250,7 @@ module gva_keys
   logic            [       WORD_W-1:0] stage1_read_data;
   logic            [       WORD_W-1:0] stage1_merged;
   epoch_t                              stage1_epoch_new;
-  logic            [       WORD_W-1:0] stage1_merged_high;
-  logic            [       WORD_W-1:0] stage1_merged_low;
-  logic                                stage1_restore;
-  record_counter_t                     stage1_counter_next;
   logic            [       WORD_W-1:0] stage1_operand_next;
-  record_counter_t                     compare_right;
   logic            [ SLOT_INDEX_W-1:0] stage1_index;
 
   // Stage 2: decision, write-back and result
@@ -270,13 +265,17 @@ module gva_keys
   logic                                stage2_take_hold_q;
   logic                                stage2_set_pending_q;
   target_e                             stage2_target_q;
-  record_counter_t                     stage2_counter_q;
-  salt_t                               stage2_salt_q;
+  context_word_t                       stage2_word;
   logic            [       WORD_W-1:0] stage2_operand_q;
-  logic                                stage2_carry_q;
-  logic                                stage2_high_greater_q;
-  logic                                stage2_high_equal_q;
-  logic                                stage2_low_at_least_q;
+  logic                                stage2_table_target;
+  logic            [       WORD_W-1:0] stage2_table_value;
+  logic            [       WORD_W-1:0] stage2_merged;
+  logic                                stage2_restore;
+  record_counter_t                     stage2_restore_value;
+  record_counter_t                     compare_right;
+  logic                                stage2_pick_receive;
+  salt_t                               stage2_salt;
+  logic            [       WORD_W-1:0] table_write_word;
   logic                                stage2_writes;
   logic                                stage2_at_least;
   lookup_status_e                      stage2_status;
@@ -484,7 +483,8 @@ module gva_keys
     stage1_operand_q <= granted_lookup.epoch;
   end
 
-  // Context tables, one per field so that each write touches only its own field
+  // Context tables, one per field so that each write touches only its own field. Only the
+  // epoch is read at acceptance, the others are read in stage 1 and feed stage 2 directly.
   gva_ram_1r1w #(
       .WIDTH(RECORD_COUNTER_W),
       .DEPTH(NUM_CONTEXTS),
@@ -493,10 +493,10 @@ module gva_keys
       .clk         (clk),
       .write_enable(counter_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : counter_write_value),
-      .read_enable (take_any),
-      .read_addr   (take_context),
-      .read_data   (stage1_word.counter)
+      .write_data  (counter_write_value & {RECORD_COUNTER_W{!table_init_write}}),
+      .read_enable (stage1_valid_q),
+      .read_addr   (stage1_context_q),
+      .read_data   (stage2_word.counter)
   );
 
   gva_ram_1r1w #(
@@ -507,10 +507,10 @@ module gva_keys
       .clk         (clk),
       .write_enable(epoch_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : stage2_operand_q),
+      .write_data  (table_write_word),
       .read_enable (take_any),
       .read_addr   (take_context),
-      .read_data   (stage1_word.epoch)
+      .read_data   (stage1_epoch)
   );
 
   gva_ram_1r1w #(
@@ -521,10 +521,10 @@ module gva_keys
       .clk         (clk),
       .write_enable(salt_send_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : stage2_operand_q),
-      .read_enable (take_any),
-      .read_addr   (take_context),
-      .read_data   (stage1_word.salt_send)
+      .write_data  (table_write_word),
+      .read_enable (stage1_valid_q),
+      .read_addr   (stage1_context_q),
+      .read_data   (stage2_word.salt_send)
   );
 
   gva_ram_1r1w #(
@@ -535,10 +535,10 @@ module gva_keys
       .clk         (clk),
       .write_enable(salt_receive_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : stage2_operand_q),
-      .read_enable (take_any),
-      .read_addr   (take_context),
-      .read_data   (stage1_word.salt_receive)
+      .write_data  (table_write_word),
+      .read_enable (stage1_valid_q),
+      .read_addr   (stage1_context_q),
+      .read_data   (stage2_word.salt_receive)
   );
 
   gva_ram_1r1w #(
@@ -549,19 +549,19 @@ module gva_keys
       .clk         (clk),
       .write_enable(counter_low_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : stage2_operand_q),
-      .read_enable (take_any),
-      .read_addr   (take_context),
-      .read_data   (stage1_word.counter_low_held)
+      .write_data  (table_write_word),
+      .read_enable (stage1_valid_q),
+      .read_addr   (stage1_context_q),
+      .read_data   (stage2_word.counter_low_held)
   );
 
   // Choose the slot of a lookup
   assign stage1_active = active_q[stage1_context_q];
   assign stage1_roll = rollover_ready[stage1_context_q] && ((stage1_step_q == STEP_ROLLOVER) ||
       ((stage1_step_q == STEP_LOOKUP) && (stage1_op_q == LOOKUP_ALLOCATE)));
-  assign stage1_salts_equal = stage1_word.salt_send == stage1_word.salt_receive;
-  assign stage1_epoch_current = stage1_operand_q == stage1_word.epoch;
-  assign stage1_epoch_previous = ((stage1_operand_q ^ stage1_word.epoch) == increment_mask(
+  assign stage1_salts_equal = salts_equal_q[stage1_context_q];
+  assign stage1_epoch_current = stage1_operand_q == stage1_epoch;
+  assign stage1_epoch_previous = ((stage1_operand_q ^ stage1_epoch) == increment_mask(
       stage1_operand_q
   )) && grace_running[stage1_context_q];
 
@@ -634,9 +634,7 @@ module gva_keys
         stage1_read_data[1:0] = refusal_q.reason;
       end
       TARGET_KEY_STATUS: stage1_read_data = WORD_W'(context_enabled);
-      TARGET_SALT_SEND: stage1_read_data = stage1_word.salt_send;
-      TARGET_SALT_RECEIVE: stage1_read_data = stage1_word.salt_receive;
-      TARGET_EPOCH: stage1_read_data = stage1_word.epoch;
+      TARGET_EPOCH: stage1_read_data = stage1_epoch;
       TARGET_CONTEXT_STATUS: begin
         stage1_read_data[0] = slot_valid_q[{stage1_context_q, 1'b0}];
         stage1_read_data[1] = slot_valid_q[{stage1_context_q, 1'b1}];
@@ -645,8 +643,6 @@ module gva_keys
         stage1_read_data[4] = grace_running[stage1_context_q];
         stage1_read_data[6] = record_open_q[stage1_context_q];
       end
-      TARGET_COUNTER_LOW: stage1_read_data = stage1_word.counter[WORD_W-1:0];
-      TARGET_COUNTER_HIGH: stage1_read_data = stage1_word.counter[2*WORD_W-1:WORD_W];
       TARGET_HOLDS: begin
         stage1_read_data[HOLD_COUNT_W-1:0] = hold_counts[0];
         stage1_read_data[8+:HOLD_COUNT_W]  = hold_counts[1];
@@ -657,15 +653,7 @@ module gva_keys
 
   // Merge a register write with its old value
   assign stage1_merged = merge_bytes(stage1_read_data, request_q.data, request_q.byte_enable);
-  assign stage1_merged_high = merge_bytes(
-      stage1_word.counter[2*WORD_W-1:WORD_W], request_q.data, request_q.byte_enable
-  );
-  assign stage1_merged_low = merge_bytes(
-      stage1_word.counter_low_held, request_q.data, request_q.byte_enable
-  );
-  assign stage1_restore = (stage1_step_q == STEP_REGISTER) && request_q.write &&
-      (stage1_target == TARGET_COUNTER_HIGH);
-  assign stage1_epoch_new = stage1_roll ? stage1_word.epoch + 1'b1 : stage1_word.epoch;
+  assign stage1_epoch_new = stage1_roll ? stage1_epoch + 1'b1 : stage1_epoch;
 
   // Operand of stage 2: result epoch, read data or new register value
   always_comb begin
@@ -674,8 +662,6 @@ module gva_keys
         stage1_operand_next = stage1_read_data;
       end else if (stage1_target == TARGET_KEY_REFUSAL) begin
         stage1_operand_next = merge_bytes('0, request_q.data, request_q.byte_enable);
-      end else if (stage1_target == TARGET_COUNTER_LOW) begin
-        stage1_operand_next = stage1_merged_low;
       end else begin
         stage1_operand_next = stage1_merged;
       end
@@ -685,10 +671,6 @@ module gva_keys
       stage1_operand_next = stage1_operand_q;
     end
   end
-
-  // Compare counter halves: with the limit, or with a restore
-  assign stage1_counter_next = {stage1_merged_high, stage1_word.counter_low_held};
-  assign compare_right = stage1_restore ? stage1_counter_next : limit_q;
 
   // Advance stage 2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -714,16 +696,7 @@ module gva_keys
         request_q.byte_enable[0] && request_q.data[0] &&
         slot_valid_now[{stage1_context_q, !stage1_active}];
     stage2_target_q <= stage1_target;
-    stage2_counter_q <= stage1_restore ? stage1_counter_next : stage1_word.counter;
-    stage2_salt_q <= (stage1_op_q == LOOKUP_RECEIVE) ? stage1_word.salt_receive :
-        stage1_word.salt_send;
     stage2_operand_q <= stage1_operand_next;
-    stage2_carry_q <= &stage1_word.counter[WORD_W-1:0];
-    stage2_high_greater_q <=
-        stage1_word.counter[2*WORD_W-1:WORD_W] > compare_right[2*WORD_W-1:WORD_W];
-    stage2_high_equal_q <=
-        stage1_word.counter[2*WORD_W-1:WORD_W] == compare_right[2*WORD_W-1:WORD_W];
-    stage2_low_at_least_q <= stage1_word.counter[WORD_W-1:0] >= compare_right[WORD_W-1:0];
   end
 
   // H store, read in stage 1
@@ -740,12 +713,42 @@ module gva_keys
       .read_data (h_read_data)
   );
 
-  // Finish the counter compare and increment on 32-bit halves
-  assign stage2_at_least = stage2_high_greater_q || (stage2_high_equal_q && stage2_low_at_least_q);
-  assign stage2_counter_next = {
-    stage2_counter_q[2*WORD_W-1:WORD_W] + WORD_W'(stage2_carry_q),
-    stage2_counter_q[WORD_W-1:0] + 1'b1
-  };
+  // Pick the table field of a register access
+  assign stage2_table_target = (stage2_step_q == STEP_REGISTER) &&
+      ((stage2_target_q == TARGET_SALT_SEND) || (stage2_target_q == TARGET_SALT_RECEIVE) ||
+       (stage2_target_q == TARGET_COUNTER_LOW) || (stage2_target_q == TARGET_COUNTER_HIGH));
+
+  always_comb begin
+    unique case (stage2_target_q)
+      TARGET_SALT_SEND: stage2_table_value = stage2_word.salt_send;
+      TARGET_SALT_RECEIVE: stage2_table_value = stage2_word.salt_receive;
+      TARGET_COUNTER_LOW:
+      stage2_table_value =
+          request_q.write ? stage2_word.counter_low_held : stage2_word.counter[WORD_W-1:0];
+      default: stage2_table_value = stage2_word.counter[2*WORD_W-1:WORD_W];
+    endcase
+  end
+
+  // Merge a register write into its field; a rollover passes its new epoch through
+  assign stage2_merged = merge_bytes(
+      stage2_table_target ? stage2_table_value : stage2_operand_q,
+      request_q.data,
+      request_q.byte_enable & {BYTES_PER_WORD{stage2_table_target}}
+  );
+  assign table_write_word = stage2_merged & {WORD_W{!table_init_write}};
+
+  // Compare the counter with the limit, or with a restore
+  assign stage2_restore_value = {stage2_merged, stage2_word.counter_low_held};
+  assign stage2_restore = (stage2_step_q == STEP_REGISTER) && request_q.write &&
+      (stage2_target_q == TARGET_COUNTER_HIGH);
+  assign compare_right = stage2_restore ? stage2_restore_value : limit_q;
+  assign stage2_at_least = stage2_word.counter >= compare_right;
+  assign stage2_counter_next = stage2_word.counter + 1'b1;
+
+  // Pick a salt: the receive salt for receive lookups, the other salt for a salt write
+  assign stage2_pick_receive = (stage2_step_q == STEP_REGISTER) ?
+      (stage2_target_q == TARGET_SALT_SEND) : (stage2_op_q == LOOKUP_RECEIVE);
+  assign stage2_salt = stage2_pick_receive ? stage2_word.salt_receive : stage2_word.salt_send;
 
   always_comb begin
     stage2_status = stage2_status_q;
@@ -769,15 +772,15 @@ module gva_keys
   // A restore raises only: the compare was the old counter against the written value
   assign counter_write = stage2_allocated ||
       (stage2_register_write && (stage2_target_q == TARGET_COUNTER_HIGH) && !stage2_at_least);
-  assign counter_write_value = stage2_allocated ? stage2_counter_next : stage2_counter_q;
+  assign counter_write_value = stage2_allocated ? stage2_counter_next : stage2_restore_value;
 
   // Lookup results
   assign result = '{
           status: stage2_status,
           slot: stage2_slot_q,
           epoch: stage2_operand_q,
-          counter: stage2_counter_q,
-          salt: stage2_salt_q,
+          counter: stage2_word.counter,
+          salt: stage2_salt,
           h_squared: h_read_data[2*BLOCK_W-1:BLOCK_W],
           h: h_read_data[BLOCK_W-1:0]
       };
@@ -795,7 +798,8 @@ module gva_keys
   // Register response
   assign keys_svc_rsp_valid = stage2_valid_q && (stage2_step_q == STEP_REGISTER);
   always_comb begin
-    keys_svc_rdata = request_q.write ? '0 : stage2_operand_q;
+    keys_svc_rdata = request_q.write ? '0 :
+        (stage2_table_target ? stage2_table_value : stage2_operand_q);
     if (!request_q.write && stage2_target_q == TARGET_CONTEXT_STATUS) begin
       keys_svc_rdata[5] = stage2_at_least;
     end
@@ -870,6 +874,7 @@ module gva_keys
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= '0;
+      salts_equal_q <= '1;
       active_q <= '0;
       pending_q <= '0;
       record_open_q <= '0;
@@ -883,6 +888,12 @@ module gva_keys
         logic standby_cleared;
         rolls = stage2_rolls && (stage2_context_q == context_id[CONTEXT_W-1:0]);
         standby_cleared = slot_clear[{context_id[CONTEXT_W-1:0], !active_q[context_id]}];
+
+        // Compare a written salt with the other one
+        if ((salt_send_write || salt_receive_write) &&
+            stage2_context_q == context_id[CONTEXT_W-1:0]) begin
+          salts_equal_q[context_id] <= stage2_merged == stage2_salt;
+        end
 
         // Flip on rollover
         if (rolls) begin
