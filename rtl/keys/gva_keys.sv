@@ -91,6 +91,7 @@ module gva_keys
   localparam int unsigned MICROSECOND_W = 12;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned BYTES_PER_WORD = WORD_W / 8;
+  localparam int unsigned NUM_GLOBALS = 3;
 
   typedef enum logic [1:0] {
     CLIENT_OUT = 2'd0,
@@ -174,7 +175,11 @@ module gva_keys
 
   // Global registers
   logic            [      GRACE_W-1:0] grace_us_q;
+  logic            [  NUM_GLOBALS-1:0] global_write;
+  logic            [  NUM_GLOBALS-1:0] global_clk;
   record_counter_t                     limit_q;
+  logic            [       WORD_W-1:0] limit_low_q;
+  logic            [       WORD_W-1:0] limit_high_q;
   refusal_t                            refusal_q;
 
   // Grace timing
@@ -209,6 +214,8 @@ module gva_keys
   gva_sec_req_t                        request_q;
   logic            [   REG_ADDR_W-1:0] request_offset;
   logic                                request_in_range;
+  logic                                request_capture;
+  logic                                request_clk;
 
   // Stage 0: arbitration
   logic                                lookup_valid          [ NUM_CLIENTS];
@@ -362,14 +369,30 @@ module gva_keys
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_pending_q <= 1'b0;
-      request_q <= '0;
     end else begin
-      if (svc_sec_valid && request_in_range) begin
+      if (request_capture) begin
         request_pending_q <= 1'b1;
-        request_q <= svc_sec_req;
       end else if (take_register) begin
         request_pending_q <= 1'b0;
       end
+    end
+  end
+
+  // Gate the request clock instead of a hold mux on every bit
+  assign request_capture = svc_sec_valid && request_in_range;
+
+  gva_clock_gate u_request_gate (
+      .clk        (clk),
+      .enable     (request_capture),
+      .test_enable(1'b0),
+      .clk_gated  (request_clk)
+  );
+
+  always_ff @(posedge request_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q <= svc_sec_req;
     end
   end
 
@@ -813,21 +836,51 @@ module gva_keys
           key_refused: key_refused_event
       };
 
-  // Global registers
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Gate the clocks of the grace and limit registers
+  assign global_write[0] = stage2_register_write && (stage2_target_q == TARGET_GRACE);
+  assign global_write[1] = stage2_register_write && (stage2_target_q == TARGET_LIMIT_LOW);
+  assign global_write[2] = stage2_register_write && (stage2_target_q == TARGET_LIMIT_HIGH);
+
+  for (genvar index = 0; index < NUM_GLOBALS; index++) begin : gen_global_gate
+    gva_clock_gate u_global_gate (
+        .clk        (clk),
+        .enable     (global_write[index]),
+        .test_enable(1'b0),
+        .clk_gated  (global_clk[index])
+    );
+  end
+
+  always_ff @(posedge global_clk[0] or negedge rst_n) begin
     if (!rst_n) begin
       grace_us_q <= SEAL_GRACE_RESET;
-      limit_q <= '1;
+    end else begin
+      grace_us_q <= stage2_operand_q[GRACE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge global_clk[1] or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_low_q <= '1;
+    end else begin
+      limit_low_q <= stage2_operand_q;
+    end
+  end
+
+  always_ff @(posedge global_clk[2] or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_high_q <= '1;
+    end else begin
+      limit_high_q <= stage2_operand_q;
+    end
+  end
+
+  assign limit_q = {limit_high_q, limit_low_q};
+
+  // Latest refused key write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       refusal_q <= '0;
     end else begin
-      if (stage2_register_write) begin
-        unique case (stage2_target_q)
-          TARGET_GRACE: grace_us_q <= stage2_operand_q[GRACE_W-1:0];
-          TARGET_LIMIT_LOW: limit_q[WORD_W-1:0] <= stage2_operand_q;
-          TARGET_LIMIT_HIGH: limit_q[2*WORD_W-1:WORD_W] <= stage2_operand_q;
-          default: ;
-        endcase
-      end
       if (refusal_valid) begin
         refusal_q <= '{
             valid: 1'b1,
