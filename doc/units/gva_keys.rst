@@ -9,9 +9,9 @@ key reads, loads H and H squared for every new key, and owns the key registers o
 BAR0. The rules it implements are those of the interface specification, sections "Keys,
 epochs and counters", "Key port" and "Sealed-path registers".
 
-The unit has two modules. ``gva_keys_loader`` runs the key port, the key store, the key load
-and the zeroize sweep. ``gva_keys`` runs the lookup pipeline, the context tables, the flags
-and the registers.
+The unit has three modules. ``gva_keys_loader`` runs the key port, the key store, the key load
+and the zeroize sweep. ``gva_keys_holds`` keeps the slot hold counts. ``gva_keys`` runs the
+lookup pipeline, the context tables, the flags and the registers.
 
 Storage
 -------
@@ -31,12 +31,21 @@ Storage
    * - counter, epoch, send salt, receive salt, held counter half
      - one table per field, 16 entries each
      - six ``fakeregfile_32x46``
-   * - valid bits, active pointers, pending, open, grace timers, hold counts
+   * - holds taken, holds released by each verifier
+     - one table per source, 16 entries of both slots' counts
+     - three ``fakeregfile_32x46``
+   * - copies of the two release tables
+     - read only by hold queries
+     - two ``fakeregfile_32x46``
+   * - valid bits, active pointers, pending, open, equal salts, grace timers
      - reset flops
      - none
 
-The tables are split by field so that a write touches only its own field and no stage has to
-carry the whole context word for a read-modify-write.
+The context tables are split by field so that a write touches only its own field and no stage
+has to carry the whole context word for a read-modify-write. The epoch table is read when a
+step is accepted, and the other context tables are read in stage 1, so that stage 2 takes the
+counter and the salts straight from the tables. A flag per context records whether the two
+salts are equal. It is set at reset and recomputed on every salt write.
 
 Ports
 -----
@@ -78,11 +87,10 @@ cycles when nothing else waits.
 zero unless the slot was valid and the epoch and salts were accepted, because such a lookup
 reads the zero word of the H store. ``EXHAUSTED`` still carries the slot's H.
 
-The counter compare and increment work on 32-bit halves. Stage 1 compares the halves with the
-limit and registers the low-half carry, and stage 2 combines the compares and adds the carry
-to the high half. A lookup, rollover or register access is held back while an allocation or a
-rollover of the same context is in stage 1 or 2, so back-to-back allocations of one context
-are taken every third cycle and always see the counter just written. A register access waits
+Stage 2 compares the counter with the limit and writes the incremented counter back. A
+lookup, rollover or register access is held back while an allocation or a rollover of the same
+context is in stage 1 or 2, so back-to-back allocations of one context are taken every third
+cycle and always see the counter just written. A register access waits
 until the pipeline is empty, and nothing enters behind it until it has been answered.
 
 Key port and key load
@@ -118,6 +126,23 @@ until the engine takes it and its response is ignored.
 
 After reset the same sweep runs over both stores and zeroes the context tables. The key port
 stays not ready for the first 96 cycles after reset.
+
+Hold counts
+-----------
+
+A slot's hold count is the number of holds taken less the number released by each verifier,
+modulo 64. Each of the three sources has its own table, so at most one write reaches a table
+in a cycle. A take reads its table in stage 1 and writes it in stage 2, and a release reads
+its table in the cycle it arrives and writes it in the next. A read does not see a write of the
+same cycle, so the count of the slot written in the previous cycle is taken from a register
+instead.
+
+A query returns both counts of one context a cycle after its address. It reads the take table
+while stage 1 is empty and the copies of the release tables, and then applies the write of the
+previous cycle and the update in progress, so the counts include every event up to the
+previous cycle. A register access queries in the cycle it is accepted, and the key port queries
+the written context in every cycle, which the refusal check uses in the transfer cycle. Hold
+counts are zeroed on the post-reset sweep together with the context tables.
 
 Grace timer
 -----------
@@ -183,6 +208,8 @@ load, and random lookups from all three clients. It ends with ``N passed, M fail
 The bound checker ``gva_keys_sva`` asserts stable lookup, key-port and key-load requests, one
 result within 8 cycles for each lookup, allocations below the limit and increasing per context,
 counter writes that only raise the counter, holds released only when taken, one register
-response per request, a quiet key port in reset, and no engine read in a key-store write.
+response per request, a quiet key port in reset, and no engine read in a key-store write. It
+counts holds on its own from the verifier results and the releases, and checks the refusal
+check's hold against that count on every key write.
 
 Run it with ``make test ONLY=keys``.
