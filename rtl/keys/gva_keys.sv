@@ -91,6 +91,7 @@ module gva_keys
   localparam int unsigned MICROSECOND_W = 12;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned BYTES_PER_WORD = WORD_W / 8;
+  localparam int unsigned NUM_GLOBALS = 3;
 
   typedef enum logic [1:0] {
     CLIENT_OUT = 2'd0,
@@ -121,12 +122,11 @@ module gva_keys
     TARGET_HOLDS          = 4'd13
   } target_e;
 
-  // Context table word, one per context
+  // Context table fields read in stage 1
   typedef struct packed {
     logic [WORD_W-1:0] counter_low_held;
     salt_t             salt_receive;
     salt_t             salt_send;
-    epoch_t            epoch;
     record_counter_t   counter;
   } context_word_t;
 
@@ -163,17 +163,23 @@ module gva_keys
   logic            [ NUM_CONTEXTS-1:0] active_q;
   logic            [ NUM_CONTEXTS-1:0] pending_q;
   logic            [ NUM_CONTEXTS-1:0] record_open_q;
+  logic            [ NUM_CONTEXTS-1:0] salts_equal_q;
   logic            [GRACE_COUNT_W-1:0] grace_count_q         [NUM_CONTEXTS];
-  logic            [ HOLD_COUNT_W-1:0] hold_count_q          [   NUM_SLOTS];
   logic            [ NUM_CONTEXTS-1:0] grace_running;
-  logic            [    NUM_SLOTS-1:0] slot_held;
+  context_t                            hold_query_context;
+  logic            [ HOLD_COUNT_W-1:0] hold_counts           [           2];
+  logic                                write_held;
   logic            [    NUM_SLOTS-1:0] slot_valid_now;
   logic            [ NUM_CONTEXTS-1:0] rollover_ready;
   logic            [ NUM_CONTEXTS-1:0] context_enabled;
 
   // Global registers
   logic            [      GRACE_W-1:0] grace_us_q;
+  logic            [  NUM_GLOBALS-1:0] global_write;
+  logic            [  NUM_GLOBALS-1:0] global_clk;
   record_counter_t                     limit_q;
+  logic            [       WORD_W-1:0] limit_low_q;
+  logic            [       WORD_W-1:0] limit_high_q;
   refusal_t                            refusal_q;
 
   // Grace timing
@@ -208,6 +214,8 @@ module gva_keys
   gva_sec_req_t                        request_q;
   logic            [   REG_ADDR_W-1:0] request_offset;
   logic                                request_in_range;
+  logic                                request_capture;
+  logic                                request_clk;
 
   // Stage 0: arbitration
   logic                                lookup_valid          [ NUM_CLIENTS];
@@ -235,7 +243,7 @@ module gva_keys
   context_t                            stage1_context_q;
   logic                                stage1_slot_q;
   logic            [       WORD_W-1:0] stage1_operand_q;
-  context_word_t                       stage1_word;
+  epoch_t                              stage1_epoch;
   logic                                stage1_writes;
   logic                                stage1_active;
   logic                                stage1_roll;
@@ -249,12 +257,7 @@ module gva_keys
   logic            [       WORD_W-1:0] stage1_read_data;
   logic            [       WORD_W-1:0] stage1_merged;
   epoch_t                              stage1_epoch_new;
-  logic            [       WORD_W-1:0] stage1_merged_high;
-  logic            [       WORD_W-1:0] stage1_merged_low;
-  logic                                stage1_restore;
-  record_counter_t                     stage1_counter_next;
   logic            [       WORD_W-1:0] stage1_operand_next;
-  record_counter_t                     compare_right;
   logic            [ SLOT_INDEX_W-1:0] stage1_index;
 
   // Stage 2: decision, write-back and result
@@ -269,13 +272,17 @@ module gva_keys
   logic                                stage2_take_hold_q;
   logic                                stage2_set_pending_q;
   target_e                             stage2_target_q;
-  record_counter_t                     stage2_counter_q;
-  salt_t                               stage2_salt_q;
+  context_word_t                       stage2_word;
   logic            [       WORD_W-1:0] stage2_operand_q;
-  logic                                stage2_carry_q;
-  logic                                stage2_high_greater_q;
-  logic                                stage2_high_equal_q;
-  logic                                stage2_low_at_least_q;
+  logic                                stage2_table_target;
+  logic            [       WORD_W-1:0] stage2_table_value;
+  logic            [       WORD_W-1:0] stage2_merged;
+  logic                                stage2_restore;
+  record_counter_t                     stage2_restore_value;
+  record_counter_t                     compare_right;
+  logic                                stage2_pick_receive;
+  salt_t                               stage2_salt;
+  logic            [       WORD_W-1:0] table_write_word;
   logic                                stage2_writes;
   logic                                stage2_at_least;
   lookup_status_e                      stage2_status;
@@ -313,7 +320,7 @@ module gva_keys
       .context_active        (active_q),
       .slot_valid            (slot_valid_q),
       .grace_running         (grace_running),
-      .slot_held             (slot_held),
+      .write_held            (write_held),
       .stage1_busy           (stage1_valid_q),
       .stage2_busy           (stage2_valid_q),
       .block_lookups         (block_lookups),
@@ -337,9 +344,6 @@ module gva_keys
 
   // Derived context state
   always_comb begin
-    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_held[slot] = hold_count_q[slot] != '0;
-    end
     for (int unsigned context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
       grace_running[context_id] = grace_count_q[context_id] != '0;
       context_enabled[context_id] = slot_valid_q[{context_id[CONTEXT_W-1:0], active_q[context_id]}];
@@ -365,14 +369,30 @@ module gva_keys
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_pending_q <= 1'b0;
-      request_q <= '0;
     end else begin
-      if (svc_sec_valid && request_in_range) begin
+      if (request_capture) begin
         request_pending_q <= 1'b1;
-        request_q <= svc_sec_req;
       end else if (take_register) begin
         request_pending_q <= 1'b0;
       end
+    end
+  end
+
+  // Gate the request clock instead of a hold mux on every bit
+  assign request_capture = svc_sec_valid && request_in_range;
+
+  gva_clock_gate u_request_gate (
+      .clk        (clk),
+      .enable     (request_capture),
+      .test_enable(1'b0),
+      .clk_gated  (request_clk)
+  );
+
+  always_ff @(posedge request_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q <= svc_sec_req;
     end
   end
 
@@ -486,7 +506,8 @@ module gva_keys
     stage1_operand_q <= granted_lookup.epoch;
   end
 
-  // Context tables, one per field so that each write touches only its own field
+  // Context tables, one per field so that each write touches only its own field. Only the
+  // epoch is read at acceptance, the others are read in stage 1 and feed stage 2 directly.
   gva_ram_1r1w #(
       .WIDTH(RECORD_COUNTER_W),
       .DEPTH(NUM_CONTEXTS),
@@ -495,10 +516,10 @@ module gva_keys
       .clk         (clk),
       .write_enable(counter_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : counter_write_value),
-      .read_enable (take_any),
-      .read_addr   (take_context),
-      .read_data   (stage1_word.counter)
+      .write_data  (counter_write_value & {RECORD_COUNTER_W{!table_init_write}}),
+      .read_enable (stage1_valid_q),
+      .read_addr   (stage1_context_q),
+      .read_data   (stage2_word.counter)
   );
 
   gva_ram_1r1w #(
@@ -509,10 +530,10 @@ module gva_keys
       .clk         (clk),
       .write_enable(epoch_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : stage2_operand_q),
+      .write_data  (table_write_word),
       .read_enable (take_any),
       .read_addr   (take_context),
-      .read_data   (stage1_word.epoch)
+      .read_data   (stage1_epoch)
   );
 
   gva_ram_1r1w #(
@@ -523,10 +544,10 @@ module gva_keys
       .clk         (clk),
       .write_enable(salt_send_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : stage2_operand_q),
-      .read_enable (take_any),
-      .read_addr   (take_context),
-      .read_data   (stage1_word.salt_send)
+      .write_data  (table_write_word),
+      .read_enable (stage1_valid_q),
+      .read_addr   (stage1_context_q),
+      .read_data   (stage2_word.salt_send)
   );
 
   gva_ram_1r1w #(
@@ -537,10 +558,10 @@ module gva_keys
       .clk         (clk),
       .write_enable(salt_receive_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : stage2_operand_q),
-      .read_enable (take_any),
-      .read_addr   (take_context),
-      .read_data   (stage1_word.salt_receive)
+      .write_data  (table_write_word),
+      .read_enable (stage1_valid_q),
+      .read_addr   (stage1_context_q),
+      .read_data   (stage2_word.salt_receive)
   );
 
   gva_ram_1r1w #(
@@ -551,19 +572,19 @@ module gva_keys
       .clk         (clk),
       .write_enable(counter_low_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (table_init_write ? '0 : stage2_operand_q),
-      .read_enable (take_any),
-      .read_addr   (take_context),
-      .read_data   (stage1_word.counter_low_held)
+      .write_data  (table_write_word),
+      .read_enable (stage1_valid_q),
+      .read_addr   (stage1_context_q),
+      .read_data   (stage2_word.counter_low_held)
   );
 
   // Choose the slot of a lookup
   assign stage1_active = active_q[stage1_context_q];
   assign stage1_roll = rollover_ready[stage1_context_q] && ((stage1_step_q == STEP_ROLLOVER) ||
       ((stage1_step_q == STEP_LOOKUP) && (stage1_op_q == LOOKUP_ALLOCATE)));
-  assign stage1_salts_equal = stage1_word.salt_send == stage1_word.salt_receive;
-  assign stage1_epoch_current = stage1_operand_q == stage1_word.epoch;
-  assign stage1_epoch_previous = ((stage1_operand_q ^ stage1_word.epoch) == increment_mask(
+  assign stage1_salts_equal = salts_equal_q[stage1_context_q];
+  assign stage1_epoch_current = stage1_operand_q == stage1_epoch;
+  assign stage1_epoch_previous = ((stage1_operand_q ^ stage1_epoch) == increment_mask(
       stage1_operand_q
   )) && grace_running[stage1_context_q];
 
@@ -636,9 +657,7 @@ module gva_keys
         stage1_read_data[1:0] = refusal_q.reason;
       end
       TARGET_KEY_STATUS: stage1_read_data = WORD_W'(context_enabled);
-      TARGET_SALT_SEND: stage1_read_data = stage1_word.salt_send;
-      TARGET_SALT_RECEIVE: stage1_read_data = stage1_word.salt_receive;
-      TARGET_EPOCH: stage1_read_data = stage1_word.epoch;
+      TARGET_EPOCH: stage1_read_data = stage1_epoch;
       TARGET_CONTEXT_STATUS: begin
         stage1_read_data[0] = slot_valid_q[{stage1_context_q, 1'b0}];
         stage1_read_data[1] = slot_valid_q[{stage1_context_q, 1'b1}];
@@ -647,11 +666,9 @@ module gva_keys
         stage1_read_data[4] = grace_running[stage1_context_q];
         stage1_read_data[6] = record_open_q[stage1_context_q];
       end
-      TARGET_COUNTER_LOW: stage1_read_data = stage1_word.counter[WORD_W-1:0];
-      TARGET_COUNTER_HIGH: stage1_read_data = stage1_word.counter[2*WORD_W-1:WORD_W];
       TARGET_HOLDS: begin
-        stage1_read_data[HOLD_COUNT_W-1:0] = hold_count_q[{stage1_context_q, 1'b0}];
-        stage1_read_data[8+:HOLD_COUNT_W]  = hold_count_q[{stage1_context_q, 1'b1}];
+        stage1_read_data[HOLD_COUNT_W-1:0] = hold_counts[0];
+        stage1_read_data[8+:HOLD_COUNT_W]  = hold_counts[1];
       end
       default: stage1_read_data = '0;
     endcase
@@ -659,15 +676,7 @@ module gva_keys
 
   // Merge a register write with its old value
   assign stage1_merged = merge_bytes(stage1_read_data, request_q.data, request_q.byte_enable);
-  assign stage1_merged_high = merge_bytes(
-      stage1_word.counter[2*WORD_W-1:WORD_W], request_q.data, request_q.byte_enable
-  );
-  assign stage1_merged_low = merge_bytes(
-      stage1_word.counter_low_held, request_q.data, request_q.byte_enable
-  );
-  assign stage1_restore = (stage1_step_q == STEP_REGISTER) && request_q.write &&
-      (stage1_target == TARGET_COUNTER_HIGH);
-  assign stage1_epoch_new = stage1_roll ? stage1_word.epoch + 1'b1 : stage1_word.epoch;
+  assign stage1_epoch_new = stage1_roll ? stage1_epoch + 1'b1 : stage1_epoch;
 
   // Operand of stage 2: result epoch, read data or new register value
   always_comb begin
@@ -676,8 +685,6 @@ module gva_keys
         stage1_operand_next = stage1_read_data;
       end else if (stage1_target == TARGET_KEY_REFUSAL) begin
         stage1_operand_next = merge_bytes('0, request_q.data, request_q.byte_enable);
-      end else if (stage1_target == TARGET_COUNTER_LOW) begin
-        stage1_operand_next = stage1_merged_low;
       end else begin
         stage1_operand_next = stage1_merged;
       end
@@ -687,10 +694,6 @@ module gva_keys
       stage1_operand_next = stage1_operand_q;
     end
   end
-
-  // Compare counter halves: with the limit, or with a restore
-  assign stage1_counter_next = {stage1_merged_high, stage1_word.counter_low_held};
-  assign compare_right = stage1_restore ? stage1_counter_next : limit_q;
 
   // Advance stage 2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -716,16 +719,7 @@ module gva_keys
         request_q.byte_enable[0] && request_q.data[0] &&
         slot_valid_now[{stage1_context_q, !stage1_active}];
     stage2_target_q <= stage1_target;
-    stage2_counter_q <= stage1_restore ? stage1_counter_next : stage1_word.counter;
-    stage2_salt_q <= (stage1_op_q == LOOKUP_RECEIVE) ? stage1_word.salt_receive :
-        stage1_word.salt_send;
     stage2_operand_q <= stage1_operand_next;
-    stage2_carry_q <= &stage1_word.counter[WORD_W-1:0];
-    stage2_high_greater_q <=
-        stage1_word.counter[2*WORD_W-1:WORD_W] > compare_right[2*WORD_W-1:WORD_W];
-    stage2_high_equal_q <=
-        stage1_word.counter[2*WORD_W-1:WORD_W] == compare_right[2*WORD_W-1:WORD_W];
-    stage2_low_at_least_q <= stage1_word.counter[WORD_W-1:0] >= compare_right[WORD_W-1:0];
   end
 
   // H store, read in stage 1
@@ -742,12 +736,42 @@ module gva_keys
       .read_data (h_read_data)
   );
 
-  // Finish the counter compare and increment on 32-bit halves
-  assign stage2_at_least = stage2_high_greater_q || (stage2_high_equal_q && stage2_low_at_least_q);
-  assign stage2_counter_next = {
-    stage2_counter_q[2*WORD_W-1:WORD_W] + WORD_W'(stage2_carry_q),
-    stage2_counter_q[WORD_W-1:0] + 1'b1
-  };
+  // Pick the table field of a register access
+  assign stage2_table_target = (stage2_step_q == STEP_REGISTER) &&
+      ((stage2_target_q == TARGET_SALT_SEND) || (stage2_target_q == TARGET_SALT_RECEIVE) ||
+       (stage2_target_q == TARGET_COUNTER_LOW) || (stage2_target_q == TARGET_COUNTER_HIGH));
+
+  always_comb begin
+    unique case (stage2_target_q)
+      TARGET_SALT_SEND: stage2_table_value = stage2_word.salt_send;
+      TARGET_SALT_RECEIVE: stage2_table_value = stage2_word.salt_receive;
+      TARGET_COUNTER_LOW:
+      stage2_table_value =
+          request_q.write ? stage2_word.counter_low_held : stage2_word.counter[WORD_W-1:0];
+      default: stage2_table_value = stage2_word.counter[2*WORD_W-1:WORD_W];
+    endcase
+  end
+
+  // Merge a register write into its field; a rollover passes its new epoch through
+  assign stage2_merged = merge_bytes(
+      stage2_table_target ? stage2_table_value : stage2_operand_q,
+      request_q.data,
+      request_q.byte_enable & {BYTES_PER_WORD{stage2_table_target}}
+  );
+  assign table_write_word = stage2_merged & {WORD_W{!table_init_write}};
+
+  // Compare the counter with the limit, or with a restore
+  assign stage2_restore_value = {stage2_merged, stage2_word.counter_low_held};
+  assign stage2_restore = (stage2_step_q == STEP_REGISTER) && request_q.write &&
+      (stage2_target_q == TARGET_COUNTER_HIGH);
+  assign compare_right = stage2_restore ? stage2_restore_value : limit_q;
+  assign stage2_at_least = stage2_word.counter >= compare_right;
+  assign stage2_counter_next = stage2_word.counter + 1'b1;
+
+  // Pick a salt: the receive salt for receive lookups, the other salt for a salt write
+  assign stage2_pick_receive = (stage2_step_q == STEP_REGISTER) ?
+      (stage2_target_q == TARGET_SALT_SEND) : (stage2_op_q == LOOKUP_RECEIVE);
+  assign stage2_salt = stage2_pick_receive ? stage2_word.salt_receive : stage2_word.salt_send;
 
   always_comb begin
     stage2_status = stage2_status_q;
@@ -771,15 +795,15 @@ module gva_keys
   // A restore raises only: the compare was the old counter against the written value
   assign counter_write = stage2_allocated ||
       (stage2_register_write && (stage2_target_q == TARGET_COUNTER_HIGH) && !stage2_at_least);
-  assign counter_write_value = stage2_allocated ? stage2_counter_next : stage2_counter_q;
+  assign counter_write_value = stage2_allocated ? stage2_counter_next : stage2_restore_value;
 
   // Lookup results
   assign result = '{
           status: stage2_status,
           slot: stage2_slot_q,
           epoch: stage2_operand_q,
-          counter: stage2_counter_q,
-          salt: stage2_salt_q,
+          counter: stage2_word.counter,
+          salt: stage2_salt,
           h_squared: h_read_data[2*BLOCK_W-1:BLOCK_W],
           h: h_read_data[BLOCK_W-1:0]
       };
@@ -797,7 +821,8 @@ module gva_keys
   // Register response
   assign keys_svc_rsp_valid = stage2_valid_q && (stage2_step_q == STEP_REGISTER);
   always_comb begin
-    keys_svc_rdata = request_q.write ? '0 : stage2_operand_q;
+    keys_svc_rdata = request_q.write ? '0 :
+        (stage2_table_target ? stage2_table_value : stage2_operand_q);
     if (!request_q.write && stage2_target_q == TARGET_CONTEXT_STATUS) begin
       keys_svc_rdata[5] = stage2_at_least;
     end
@@ -811,21 +836,51 @@ module gva_keys
           key_refused: key_refused_event
       };
 
-  // Global registers
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Gate the clocks of the grace and limit registers
+  assign global_write[0] = stage2_register_write && (stage2_target_q == TARGET_GRACE);
+  assign global_write[1] = stage2_register_write && (stage2_target_q == TARGET_LIMIT_LOW);
+  assign global_write[2] = stage2_register_write && (stage2_target_q == TARGET_LIMIT_HIGH);
+
+  for (genvar index = 0; index < NUM_GLOBALS; index++) begin : gen_global_gate
+    gva_clock_gate u_global_gate (
+        .clk        (clk),
+        .enable     (global_write[index]),
+        .test_enable(1'b0),
+        .clk_gated  (global_clk[index])
+    );
+  end
+
+  always_ff @(posedge global_clk[0] or negedge rst_n) begin
     if (!rst_n) begin
       grace_us_q <= SEAL_GRACE_RESET;
-      limit_q <= '1;
+    end else begin
+      grace_us_q <= stage2_operand_q[GRACE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge global_clk[1] or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_low_q <= '1;
+    end else begin
+      limit_low_q <= stage2_operand_q;
+    end
+  end
+
+  always_ff @(posedge global_clk[2] or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_high_q <= '1;
+    end else begin
+      limit_high_q <= stage2_operand_q;
+    end
+  end
+
+  assign limit_q = {limit_high_q, limit_low_q};
+
+  // Latest refused key write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       refusal_q <= '0;
     end else begin
-      if (stage2_register_write) begin
-        unique case (stage2_target_q)
-          TARGET_GRACE: grace_us_q <= stage2_operand_q[GRACE_W-1:0];
-          TARGET_LIMIT_LOW: limit_q[WORD_W-1:0] <= stage2_operand_q;
-          TARGET_LIMIT_HIGH: limit_q[2*WORD_W-1:WORD_W] <= stage2_operand_q;
-          default: ;
-        endcase
-      end
       if (refusal_valid) begin
         refusal_q <= '{
             valid: 1'b1,
@@ -872,6 +927,7 @@ module gva_keys
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= '0;
+      salts_equal_q <= '1;
       active_q <= '0;
       pending_q <= '0;
       record_open_q <= '0;
@@ -885,6 +941,12 @@ module gva_keys
         logic standby_cleared;
         rolls = stage2_rolls && (stage2_context_q == context_id[CONTEXT_W-1:0]);
         standby_cleared = slot_clear[{context_id[CONTEXT_W-1:0], !active_q[context_id]}];
+
+        // Compare a written salt with the other one
+        if ((salt_send_write || salt_receive_write) &&
+            stage2_context_q == context_id[CONTEXT_W-1:0]) begin
+          salts_equal_q[context_id] <= stage2_merged == stage2_salt;
+        end
 
         // Flip on rollover
         if (rolls) begin
@@ -920,27 +982,27 @@ module gva_keys
     end
   end
 
-  // Slot hold counts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        hold_count_q[slot] <= '0;
-      end
-    end else begin
-      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        logic take;
-        logic release_inbound;
-        logic release_read;
-        take = stage2_valid_q && stage2_take_hold_q &&
-            ({stage2_context_q, stage2_slot_q} == SLOT_INDEX_W'(slot));
-        release_inbound = inb_keys_release_valid &&
-            ({inb_keys_release.context_id, inb_keys_release.slot} == SLOT_INDEX_W'(slot));
-        release_read = rd_keys_release_valid &&
-            ({rd_keys_release.context_id, rd_keys_release.slot} == SLOT_INDEX_W'(slot));
-        hold_count_q[slot] <= hold_count_q[slot] + HOLD_COUNT_W'(take) -
-            HOLD_COUNT_W'(release_inbound) - HOLD_COUNT_W'(release_read);
-      end
-    end
-  end
+  // Slot hold counts, queried for a register read or for the key port's refusal check
+  assign hold_query_context = take_register ? take_context : kmgr_keys_write.context_id;
+
+  gva_keys_holds u_holds (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stage1_valid      (stage1_valid_q),
+      .stage1_context    (stage1_context_q),
+      .take_valid        (stage2_valid_q && stage2_take_hold_q),
+      .take_context      (stage2_context_q),
+      .take_slot         (stage2_slot_q),
+      .inb_release_valid (inb_keys_release_valid),
+      .inb_release       (inb_keys_release),
+      .rd_release_valid  (rd_keys_release_valid),
+      .rd_release        (rd_keys_release),
+      .table_init_write  (table_init_write),
+      .table_init_context(table_init_context),
+      .query_context     (hold_query_context),
+      .query_counts      (hold_counts)
+  );
+
+  assign write_held = hold_counts[kmgr_keys_write.slot] != '0;
 
 endmodule
