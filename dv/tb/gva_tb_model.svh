@@ -493,14 +493,14 @@ class gva_tb_model;
         bit [13:0] address = offset + 14'(4 * i);
         item.data[i] = register_read(side, address, care);
         item.care[i] = care;
-        if (address >= 14'h200 && address < 14'h240 && counter_slack[side][address[5:2]] > 0) begin
+        if (address inside {[REG_COUNTER : REG_COUNTER_LAST]} && counter_slack[side][address[5:2]] > 0) begin
           item.use_range[i] = 1;
           item.low[i] = item.data[i];
           item.high[i] = item.data[i] + 32'(counter_slack[side][address[5:2]]);
           item.data[i] = item.data[i] + 32'(counter_low_slack[side][address[5:2]]);
           item.high[i] = item.data[i] + 32'(counter_slack[side][address[5:2]]);
         end
-        if (side == SIDE_E && address >= 14'h300 && address < 14'h340 &&
+        if (side == SIDE_E && address inside {[REG_PEER_COUNTER : REG_PEER_COUNTER_LAST]} &&
             counter_slack[SIDE_H][address[5:2]] > 0) begin
           item.use_range[i] = 1;
           item.low[i] = item.data[i];
@@ -522,7 +522,7 @@ class gva_tb_model;
     bit [31:0] value;
     if (enables == 0) return;
     case (address) inside
-      14'h010: begin
+      REG_DOORBELL_RING: begin
         set_bits = data & enables & ~doorbell_status[other];
         if ((data & enables & ~doorbell_mask[other]) != 0)
           raise(other, VECTOR_SOURCE_DOORBELL, (set_bits & ~doorbell_mask[other]) != 0, 1);
@@ -531,19 +531,19 @@ class gva_tb_model;
         doorbell_cycle[other] = cycle;
         doorbell_set[other] |= data & enables;
       end
-      14'h014: begin
+      REG_DOORBELL_STATUS: begin
         // A bit rung in the same cycle stays set
         value = data & enables;
         if (doorbell_cycle[side] == cycle) value &= ~doorbell_set[side];
         doorbell_status[side] &= ~value;
       end
-      14'h018: begin
+      REG_DOORBELL_MASK: begin
         value = merge(doorbell_mask[side], data, enables);
         if ((doorbell_mask[side] & ~value & doorbell_status[side]) != 0)
           raise(side, VECTOR_SOURCE_DOORBELL, 1, 0);
         doorbell_mask[side] = value;
       end
-      [14'h020 : 14'h02C]: begin
+      [REG_MESSAGE_OUT : REG_MESSAGE_OUT_LAST]: begin
         int index = int'(address[3:2]);
         message_in[other][index] = merge(message_in[other][index], data, enables);
         if (!message_mask[other][index])
@@ -553,22 +553,22 @@ class gva_tb_model;
         message_cycle[other] = cycle;
         message_set[other][index] = 1;
       end
-      14'h040: begin
+      REG_MESSAGE_STATUS: begin
         value = {28'h0, data[3:0] & enables[3:0]};
         if (message_cycle[side] == cycle) value[3:0] &= ~message_set[side];
         message_status[side] &= ~value[3:0];
       end
-      14'h044: begin
+      REG_MESSAGE_MASK: begin
         value = merge({28'h0, message_mask[side]}, data, enables);
         if ((message_mask[side] & ~value[3:0] & message_status[side]) != 0)
           raise(side, VECTOR_SOURCE_MESSAGE, 1, 0);
         message_mask[side] = value[3:0];
       end
-      14'h054: begin
+      REG_LINK_EVENT: begin
         link_event[side] &= ~(data[1:0] & enables[1:0]);
         if (data[1:0] == 2'b11 && enables[0]) link_event_unknown[side] = 0;
       end
-      14'h058: begin
+      REG_LINK_EVENT_MASK: begin
         value = merge({30'h0, link_event_mask[side]}, data, enables);
         if ((link_event_mask[side] & ~value[1:0] & link_event[side]) != 0)
           raise(side, VECTOR_SOURCE_LINK, 1, 0);
@@ -576,17 +576,17 @@ class gva_tb_model;
           raise(side, VECTOR_SOURCE_LINK, 0, 0);
         link_event_mask[side] = value[1:0];
       end
-      [14'h060 : 14'h06C]: begin
+      [REG_VECTOR_DOORBELL : REG_VECTOR_ERROR]: begin
         value = merge({27'h0, vector[side][address[3:2]]}, data, enables);
         vector[side][address[3:2]] = value[4:0];
       end
-      14'h070: begin
+      REG_FIRST_ERROR: begin
         if (data[31] && enables[31]) begin
           first_error_valid[side]   = 0;
           first_error_unknown[side] = 0;
         end
       end
-      14'h074: begin
+      REG_ERROR_MASK: begin
         if (enables[0]) begin
           if (error_mask[side] && !data[0] && first_error_valid[side])
             raise(side, VECTOR_SOURCE_ERROR, 1, 0);
@@ -595,7 +595,7 @@ class gva_tb_model;
           error_mask[side] = data[0];
         end
       end
-      [14'h100 : 14'h13C]: begin
+      [REG_SCRATCHPAD : REG_SCRATCHPAD_LAST]: begin
         // Side E wins a write in the same cycle
         int index = int'(address[5:2]);
         if (!(side == SIDE_H && scratchpad_cycle[index] == cycle && scratchpad_side[index] == SIDE_E))
@@ -603,7 +603,7 @@ class gva_tb_model;
         scratchpad_cycle[index] = cycle;
         scratchpad_side[index]  = side;
       end
-      [14'h200 : 14'h23C]: begin
+      [REG_COUNTER : REG_COUNTER_LAST]: begin
         counter[side][address[5:2]] = '0;
         counter_slack[side][address[5:2]] = 0;
         counter_low_slack[side][address[5:2]] = 0;
@@ -620,40 +620,41 @@ class gva_tb_model;
   function void control_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int block;
     bit [31:0] value;
-    if (address >= 14'h400 && address < 14'h600) note_config(address >= 14'h500);
-    if (address >= 14'h1000 && address < 14'h1800) note_config(address >= 14'h1400);
-    if (address >= 14'h1800 && address < 14'h1900) note_config(address >= 14'h1880);
-    if (address >= 14'h400 && address < 14'h600) begin
-      block = (address >= 14'h500) ? SIDE_H : SIDE_E;
+    if (address >= REG_XLATE_E && address < REG_XLATE_END) note_config(address >= REG_XLATE_H);
+    if (address >= REG_SEGMENT_E && address < REG_SEGMENT_END) note_config(address >= REG_SEGMENT_H);
+    if (address >= REG_REQUESTER_E && address < REG_REQUESTER_END)
+      note_config(address >= REG_REQUESTER_H);
+    if (address >= REG_XLATE_E && address < REG_XLATE_END) begin
+      block = (address >= REG_XLATE_H) ? SIDE_H : SIDE_E;
       case (address[7:0])
-        8'h00, 8'h10: begin
+        8'(XLATE_DIRECT0_CTRL), 8'(XLATE_DIRECT1_CTRL): begin
           int w = int'(address[4]);
           value =
               merge({18'h0, direct_size[block][w], 7'h0, direct_enable[block][w]}, data, enables);
           direct_enable[block][w] = value[0];
           direct_size[block][w] = value[13:8];
         end
-        8'h08, 8'h18: begin
+        8'(XLATE_DIRECT0_BASE_LO), 8'(XLATE_DIRECT1_BASE_LO): begin
           int w = int'(address[4]);
           direct_base[block][w][31:0] = merge(direct_base[block][w][31:0], data, enables);
         end
-        8'h0C, 8'h1C: begin
+        8'(XLATE_DIRECT0_BASE_HI), 8'(XLATE_DIRECT1_BASE_HI): begin
           int w = int'(address[4]);
           direct_base[block][w][63:32] = merge(direct_base[block][w][63:32], data, enables);
         end
-        8'h20: begin
+        8'(XLATE_LUT_CTRL): begin
           value = merge({18'h0, lut_size[block], 7'h0, lut_enable[block]}, data, enables);
           lut_enable[block] = value[0];
           lut_size[block] = value[13:8];
         end
-        8'h24: begin
+        8'(XLATE_REQUESTER_CTRL): begin
           value = merge({31'h0, requester_check[block]}, data, enables);
           requester_check[block] = value[0];
         end
-        8'h28: if (block == SIDE_E) metadata_base[31:0] = merge(metadata_base[31:0], data, enables);
-        8'h2C:
+        8'(XLATE_METADATA_BASE_LO): if (block == SIDE_E) metadata_base[31:0] = merge(metadata_base[31:0], data, enables);
+        8'(XLATE_METADATA_BASE_HI):
         if (block == SIDE_E) metadata_base[63:32] = merge(metadata_base[63:32], data, enables);
-        8'h30: begin
+        8'(XLATE_METADATA_CTRL): begin
           if (block == SIDE_E) begin
             value = merge({18'h0, metadata_size, 8'h0}, data, enables);
             metadata_size = value[13:8];
@@ -661,35 +662,35 @@ class gva_tb_model;
         end
         default: ;
       endcase
-    end else if (address == 14'h600) begin
+    end else if (address == REG_TIME_BASE) begin
       value = merge({22'h0, time_base}, data, enables);
       time_base = value[9:0];
-    end else if (address == 14'h604) begin
+    end else if (address == REG_CPL_TIMEOUT) begin
       value = merge({16'h0, cpl_timeout}, data, enables);
       cpl_timeout = value[15:0];
       if (cpl_timeout < 50) cpl_timeout = 50;
       if (cpl_timeout > 50000) cpl_timeout = 50000;
-    end else if (address >= 14'h1000 && address < 14'h1800) begin
+    end else if (address >= REG_SEGMENT_E && address < REG_SEGMENT_END) begin
       int n = int'(address[9:4]);
-      block = (address >= 14'h1400) ? SIDE_H : SIDE_E;
-      case (address[3:2])
-        2'd0: begin
+      block = (address >= REG_SEGMENT_H) ? SIDE_H : SIDE_E;
+      case (address[3:0])
+        4'(SEGMENT_CTRL): begin
           value = merge({20'h0, segment_ctrl[block][n]}, data, enables);
           segment_ctrl[block][n] = value[11:0] & 12'hF0F;
         end
-        2'd1: begin
+        4'(SEGMENT_BASE_LO): begin
           value = merge({segment_low_held[block][n], 12'h0}, data, enables);
           segment_low_held[block][n] = value[31:12];
         end
-        2'd2: begin
+        4'(SEGMENT_BASE_HI): begin
           value = merge(segment_base[block][n][63:32], data, enables);
           segment_base[block][n] = {value, segment_low_held[block][n]};
         end
         default: ;
       endcase
-    end else if (address >= 14'h1800 && address < 14'h1900) begin
+    end else if (address >= REG_REQUESTER_E && address < REG_REQUESTER_END) begin
       int n = int'(address[6:2]);
-      block = (address >= 14'h1880) ? SIDE_H : SIDE_E;
+      block = (address >= REG_REQUESTER_H) ? SIDE_H : SIDE_E;
       value = merge({13'h0, requester[block][n]}, data, enables);
       requester[block][n] = value[18:0];
     end
@@ -704,38 +705,38 @@ class gva_tb_model;
     int other = 1 - side;
     care = '1;
     case (address) inside
-      14'h000: return 32'h4756_4E42;
-      14'h004: return {7'h0, 1'(side), 8'(NUM_HOLD_BUFFERS), 8'(NUM_TAGS), 8'(NUM_CONTEXTS)};
-      14'h010, [14'h020 : 14'h02C]: begin
+      REG_ID: return 32'h4756_4E42;
+      REG_CAPS: return {7'h0, 1'(side), 8'(NUM_HOLD_BUFFERS), 8'(NUM_TAGS), 8'(NUM_CONTEXTS)};
+      REG_DOORBELL_RING, [REG_MESSAGE_OUT : REG_MESSAGE_OUT_LAST]: begin
         care = '0;
         return '0;
       end
-      14'h014: return doorbell_status[side];
-      14'h018: return doorbell_mask[side];
-      [14'h030 : 14'h03C]: return message_in[side][address[3:2]];
-      14'h040: return {28'h0, message_status[side]};
-      14'h044: return {28'h0, message_mask[side]};
-      14'h050: return {31'h0, cfg[other].link_up};
-      14'h054: begin
+      REG_DOORBELL_STATUS: return doorbell_status[side];
+      REG_DOORBELL_MASK: return doorbell_mask[side];
+      [REG_MESSAGE_IN : REG_MESSAGE_IN_LAST]: return message_in[side][address[3:2]];
+      REG_MESSAGE_STATUS: return {28'h0, message_status[side]};
+      REG_MESSAGE_MASK: return {28'h0, message_mask[side]};
+      REG_LINK_STATUS: return {31'h0, cfg[other].link_up};
+      REG_LINK_EVENT: begin
         // Whether the link that was up at reset counts as an event is left open
         if (link_event_unknown[side]) care = 32'hFFFF_FFFC;
         return {30'h0, link_event[side]};
       end
-      14'h058: return {30'h0, link_event_mask[side]};
-      [14'h060 : 14'h06C]: return {27'h0, vector[side][address[3:2]]};
-      14'h070: begin
+      REG_LINK_EVENT_MASK: return {30'h0, link_event_mask[side]};
+      [REG_VECTOR_DOORBELL : REG_VECTOR_ERROR]: return {27'h0, vector[side][address[3:2]]};
+      REG_FIRST_ERROR: begin
         // The event number of an empty log is left open
         if (first_error_unknown[side]) care = '0;
         else if (!first_error_valid[side]) care = 32'hFFFF_FFF0;
         return {first_error_valid[side], 27'h0, first_error_cause[side]};
       end
-      14'h074: return {31'h0, error_mask[side]};
-      [14'h080 : 14'h08C]: begin
+      REG_ERROR_MASK: return {31'h0, error_mask[side]};
+      [REG_FIRST_ERROR_HEADER : REG_FIRST_ERROR_HEADER_LAST]: begin
         if (first_error_unknown[side] || !first_error_valid[side]) care = '0;
         return first_error_header[side][32*address[3:2]+:32];
       end
-      [14'h100 : 14'h13C]: return scratchpad[address[5:2]];
-      [14'h200 : 14'h23C]: return counter[side][address[5:2]];
+      [REG_SCRATCHPAD : REG_SCRATCHPAD_LAST]: return scratchpad[address[5:2]];
+      [REG_COUNTER : REG_COUNTER_LAST]: return counter[side][address[5:2]];
       default: return control_read(side, address, care);
     endcase
   endfunction
@@ -746,39 +747,39 @@ class gva_tb_model;
       care = '0;
       return '0;
     end
-    if (side == SIDE_E && address >= 14'h300 && address < 14'h340)
+    if (side == SIDE_E && address inside {[REG_PEER_COUNTER : REG_PEER_COUNTER_LAST]})
       return counter[SIDE_H][address[5:2]];
-    if (address >= 14'h400 && address < 14'h600) begin
-      block = (address >= 14'h500) ? SIDE_H : SIDE_E;
+    if (address >= REG_XLATE_E && address < REG_XLATE_END) begin
+      block = (address >= REG_XLATE_H) ? SIDE_H : SIDE_E;
       if (side == SIDE_H && block == SIDE_E) return '0;
       case (address[7:0])
-        8'h00, 8'h10:
+        8'(XLATE_DIRECT0_CTRL), 8'(XLATE_DIRECT1_CTRL):
         return {18'h0, direct_size[block][address[4]], 7'h0, direct_enable[block][address[4]]};
-        8'h08, 8'h18: return direct_base[block][address[4]][31:0];
-        8'h0C, 8'h1C: return direct_base[block][address[4]][63:32];
-        8'h20: return {18'h0, lut_size[block], 7'h0, lut_enable[block]};
-        8'h24: return {31'h0, requester_check[block]};
-        8'h28: return (block == SIDE_E) ? metadata_base[31:0] : 32'h0;
-        8'h2C: return (block == SIDE_E) ? metadata_base[63:32] : 32'h0;
-        8'h30: return (block == SIDE_E) ? {18'h0, metadata_size, 8'h0} : 32'h0;
+        8'(XLATE_DIRECT0_BASE_LO), 8'(XLATE_DIRECT1_BASE_LO): return direct_base[block][address[4]][31:0];
+        8'(XLATE_DIRECT0_BASE_HI), 8'(XLATE_DIRECT1_BASE_HI): return direct_base[block][address[4]][63:32];
+        8'(XLATE_LUT_CTRL): return {18'h0, lut_size[block], 7'h0, lut_enable[block]};
+        8'(XLATE_REQUESTER_CTRL): return {31'h0, requester_check[block]};
+        8'(XLATE_METADATA_BASE_LO): return (block == SIDE_E) ? metadata_base[31:0] : 32'h0;
+        8'(XLATE_METADATA_BASE_HI): return (block == SIDE_E) ? metadata_base[63:32] : 32'h0;
+        8'(XLATE_METADATA_CTRL): return (block == SIDE_E) ? {18'h0, metadata_size, 8'h0} : 32'h0;
         default: return '0;
       endcase
     end
-    if (side == SIDE_E && address == 14'h600) return {22'h0, time_base};
-    if (side == SIDE_E && address == 14'h604) return {16'h0, cpl_timeout};
-    if (address >= 14'h1000 && address < 14'h1800) begin
+    if (side == SIDE_E && address == REG_TIME_BASE) return {22'h0, time_base};
+    if (side == SIDE_E && address == REG_CPL_TIMEOUT) return {16'h0, cpl_timeout};
+    if (address >= REG_SEGMENT_E && address < REG_SEGMENT_END) begin
       int n = int'(address[9:4]);
-      block = (address >= 14'h1400) ? SIDE_H : SIDE_E;
+      block = (address >= REG_SEGMENT_H) ? SIDE_H : SIDE_E;
       if (side == SIDE_H && block == SIDE_E) return '0;
-      case (address[3:2])
-        2'd0: return {20'h0, segment_ctrl[block][n]};
-        2'd1: return {segment_base[block][n][31:12], 12'h0};
-        2'd2: return segment_base[block][n][63:32];
+      case (address[3:0])
+        4'(SEGMENT_CTRL): return {20'h0, segment_ctrl[block][n]};
+        4'(SEGMENT_BASE_LO): return {segment_base[block][n][31:12], 12'h0};
+        4'(SEGMENT_BASE_HI): return segment_base[block][n][63:32];
         default: return '0;
       endcase
     end
-    if (address >= 14'h1800 && address < 14'h1900) begin
-      block = (address >= 14'h1880) ? SIDE_H : SIDE_E;
+    if (address >= REG_REQUESTER_E && address < REG_REQUESTER_END) begin
+      block = (address >= REG_REQUESTER_H) ? SIDE_H : SIDE_E;
       if (side == SIDE_H && block == SIDE_E) return '0;
       return {13'h0, requester[block][address[6:2]]};
     end

@@ -4,6 +4,7 @@ package gva_tb_pkg;
   import gva_pkg::*;
 
   `include "gva_tb_tlp.svh"
+  `include "gva_tb_regs.svh"
   `include "gva_tb_scoreboard.svh"
   `include "gva_tb_side_cfg.svh"
   `include "gva_tb_model.svh"

@@ -8,8 +8,8 @@ endtask
 // Identity registers on both sides
 task automatic test_smoke();
   for (int s = 0; s < 2; s++) begin
-    reg_read(s, 14'h000);
-    reg_read(s, 14'h004);
+    reg_read(s, REG_ID);
+    reg_read(s, REG_CAPS);
   end
   wait_idle();
   setup_windows(0);
@@ -74,8 +74,8 @@ task automatic test_requester_filter();
   set_requester(SIDE_H, 5, ids[1], 1, 0, 1);
   set_requester(SIDE_H, 7, ids[2], 0, 1, 1);
   set_requester(SIDE_H, 31, ids[3], 1, 1, 1);
-  reg_write(SIDE_E, 14'h524, 32'h1);
-  reg_read(SIDE_E, 14'h524);
+  reg_write(SIDE_E, xlate_reg(SIDE_H, XLATE_REQUESTER_CTRL), 32'h1);
+  reg_read(SIDE_E, xlate_reg(SIDE_H, XLATE_REQUESTER_CTRL));
   wait_idle();
   for (int i = 0; i < 4; i++) begin
     progress($sformatf("requester %04h", ids[i]));
@@ -103,8 +103,8 @@ task automatic test_requester_filter();
     end
     wait_idle();
   end
-  reg_write(SIDE_E, 14'h1880 + 14'd20, {13'h0, 3'b111, 16'h0202});
-  reg_read(SIDE_E, 14'h000);
+  reg_write(SIDE_E, requester_reg(SIDE_H, 5), {13'h0, 3'b111, 16'h0202});
+  reg_read(SIDE_E, REG_ID);
   wait_idle();
   progress("entry added");
   begin
@@ -114,19 +114,19 @@ task automatic test_requester_filter();
     tlp.requester_id = 16'h0202;
     send(SIDE_H, tlp);
   end
-  for (int e = 0; e < 4; e++) reg_read(SIDE_H, 14'h200 + 14'(4 * e));
-  reg_read(SIDE_E, 14'h30C);
+  for (int e = 0; e < 4; e++) reg_read(SIDE_H, counter_reg(e));
+  reg_read(SIDE_E, peer_counter_reg(EVENT_REQUESTER_DENIED));
   wait_idle();
 endtask
 
 // Every malformed and unsupported case, with its counter and log
 task automatic refused_case(int side, gva_tb_tlp tlp);
-  reg_write(side, 14'h070, 32'h8000_0000);
+  reg_write(side, REG_FIRST_ERROR, 32'h8000_0000);
   send(side, tlp);
   wait_idle();
-  reg_read(side, 14'h070);
-  reg_read(side, 14'h080, 2);
-  reg_read(side, 14'h088, 2);
+  reg_read(side, REG_FIRST_ERROR);
+  reg_read(side, REG_FIRST_ERROR_HEADER, 2);
+  reg_read(side, first_error_header_reg(2), 2);
 endtask
 
 task automatic test_malformed();
@@ -265,7 +265,7 @@ task automatic test_malformed();
     refused_case(s, tlp);
 
     // Disabled window
-    reg_write(SIDE_E, 14'h410 + 14'(s * 'h100), 32'(DIRECT1_LOG2) << 8);
+    reg_write(SIDE_E, direct_ctrl_reg(s, 1), 32'(DIRECT1_LOG2) << 8);
     read_back();
     tlp = new_request(s, FMT_TYPE_MWR32, 2, window_address(2, 64'h40), 1, 4'hF, 4'h0);
     fill(tlp, 1);
@@ -288,10 +288,10 @@ task automatic test_malformed();
     wait_cycles(4);
 
     // Counters of this side, and of side H from side E
-    for (int e = 0; e < 16; e++) reg_read(s, 14'h200 + 14'(4 * e));
+    for (int e = 0; e < 16; e++) reg_read(s, counter_reg(e));
     wait_idle();
   end
-  for (int e = 0; e < 16; e++) reg_read(SIDE_E, 14'h300 + 14'(4 * e));
+  for (int e = 0; e < 16; e++) reg_read(SIDE_E, peer_counter_reg(e));
   wait_idle();
 endtask
 
@@ -314,7 +314,7 @@ task automatic test_poisoned();
     send(side, tlp);
   end
   wait_idle();
-  for (int s = 0; s < 2; s++) for (int e = 0; e < 8; e++) reg_read(s, 14'h200 + 14'(4 * e));
+  for (int s = 0; s < 2; s++) for (int e = 0; e < 8; e++) reg_read(s, counter_reg(e));
   wait_idle();
 endtask
 
@@ -391,123 +391,123 @@ task automatic test_registers();
 
   progress("identity and scratchpads");
   for (int s = 0; s < 2; s++) begin
-    reg_read(s, 14'h000);
-    reg_read(s, 14'h004);
+    reg_read(s, REG_ID);
+    reg_read(s, REG_CAPS);
   end
   wait_idle();
-  for (int i = 0; i < 16; i++) reg_write(i % 2, 14'h100 + 14'(4 * i), 32'h1111_0000 * i + 32'(i));
-  reg_write(SIDE_H, 14'h104, 32'hAABB_CCDD, 4'b0101);
-  reg_write2(SIDE_E, 14'h110, 32'h0102_0304, 32'h0506_0708);
-  for (int i = 0; i < 16; i++) reg_read(1 - i % 2, 14'h100 + 14'(4 * i));
-  reg_read(SIDE_H, 14'h110, 2);
-  reg_read(SIDE_E, 14'h104, 1, 4'b0110);
+  for (int i = 0; i < 16; i++) reg_write(i % 2, scratchpad_reg(i), 32'h1111_0000 * i + 32'(i));
+  reg_write(SIDE_H, scratchpad_reg(1), 32'hAABB_CCDD, 4'b0101);
+  reg_write2(SIDE_E, scratchpad_reg(4), 32'h0102_0304, 32'h0506_0708);
+  for (int i = 0; i < 16; i++) reg_read(1 - i % 2, scratchpad_reg(i));
+  reg_read(SIDE_H, scratchpad_reg(4), 2);
+  reg_read(SIDE_E, scratchpad_reg(1), 1, 4'b0110);
   wait_idle();
 
   progress("doorbells");
   for (int s = 0; s < 2; s++) begin
-    reg_write(1 - s, 14'h060, 32'(7 + s));
-    reg_write(1 - s, 14'h018, 32'hFFFF_00F0);
-    reg_read(1 - s, 14'h018);
+    reg_write(1 - s, REG_VECTOR_DOORBELL, 32'(7 + s));
+    reg_write(1 - s, REG_DOORBELL_MASK, 32'hFFFF_00F0);
+    reg_read(1 - s, REG_DOORBELL_MASK);
     wait_idle();
-    reg_write(s, 14'h010, 32'h0000_0015);
-    reg_read(s, 14'h010);
+    reg_write(s, REG_DOORBELL_RING, 32'h0000_0015);
+    reg_read(s, REG_DOORBELL_RING);
     wait_idle();
-    reg_read(1 - s, 14'h014);
-    reg_write(1 - s, 14'h014, 32'h0000_0001);
-    reg_read(1 - s, 14'h014);
-    reg_write(s, 14'h010, 32'h0001_0000);
-    reg_read(1 - s, 14'h014);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
+    reg_write(1 - s, REG_DOORBELL_STATUS, 32'h0000_0001);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
+    reg_write(s, REG_DOORBELL_RING, 32'h0001_0000);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
     wait_idle();
-    reg_write(1 - s, 14'h018, 32'h0000_0000);
-    reg_read(1 - s, 14'h014);
+    reg_write(1 - s, REG_DOORBELL_MASK, 32'h0000_0000);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
     wait_idle();
   end
 
   progress("messages");
   for (int s = 0; s < 2; s++) begin
-    reg_write(1 - s, 14'h064, 32'd12);
-    reg_write(1 - s, 14'h044, 32'h0000_0002);
-    for (int i = 0; i < 4; i++) reg_write(s, 14'h020 + 14'(4 * i), 32'hC0DE_0000 + 32'(i + 16 * s));
-    reg_write(s, 14'h024, 32'h0000_BEEF, 4'b0011);
+    reg_write(1 - s, REG_VECTOR_MESSAGE, 32'd12);
+    reg_write(1 - s, REG_MESSAGE_MASK, 32'h0000_0002);
+    for (int i = 0; i < 4; i++) reg_write(s, message_out_reg(i), 32'hC0DE_0000 + 32'(i + 16 * s));
+    reg_write(s, message_out_reg(1), 32'h0000_BEEF, 4'b0011);
     wait_idle();
-    for (int i = 0; i < 4; i++) reg_read(1 - s, 14'h030 + 14'(4 * i));
-    reg_read(1 - s, 14'h040);
+    for (int i = 0; i < 4; i++) reg_read(1 - s, message_in_reg(i));
+    reg_read(1 - s, REG_MESSAGE_STATUS);
     wait_idle();
-    reg_write(1 - s, 14'h040, 32'h0000_0005);
-    reg_read(1 - s, 14'h040);
-    reg_write(1 - s, 14'h044, 32'h0000_0000);
+    reg_write(1 - s, REG_MESSAGE_STATUS, 32'h0000_0005);
+    reg_read(1 - s, REG_MESSAGE_STATUS);
+    reg_write(1 - s, REG_MESSAGE_MASK, 32'h0000_0000);
     wait_idle();
   end
 
   progress("counters, first error and the error interrupt");
   for (int s = 0; s < 2; s++) begin
     gva_tb_tlp tlp;
-    reg_write(s, 14'h06C, 32'd20 + 32'(s));
-    reg_write(s, 14'h074, 32'h0);
-    reg_write(s, 14'h070, 32'h8000_0000);
+    reg_write(s, REG_VECTOR_ERROR, 32'd20 + 32'(s));
+    reg_write(s, REG_ERROR_MASK, 32'h0);
+    reg_write(s, REG_FIRST_ERROR, 32'h8000_0000);
     tlp = new_request(s, FMT_TYPE_MWR32, 3, window_address(3, 64'h80), 1, 4'hF, 4'h0);
     fill(tlp, 1);
     send(s, tlp);
     tlp = new_request(s, FMT_TYPE_MRD32, 6, window_address(6, 64'h80), 1, 4'hF, 4'h0);
     send(s, tlp);
-    reg_read(s, 14'h070);
-    for (int i = 0; i < 4; i++) reg_read(s, 14'h080 + 14'(4 * i));
-    reg_read(s, 14'h204);
-    reg_read(s, 14'h208);
+    reg_read(s, REG_FIRST_ERROR);
+    for (int i = 0; i < 4; i++) reg_read(s, first_error_header_reg(i));
+    reg_read(s, counter_reg(EVENT_UNSUPPORTED_POSTED));
+    reg_read(s, counter_reg(EVENT_UR_SENT));
     wait_idle();
-    reg_write(s, 14'h204, 32'h0);
-    reg_write(s, 14'h070, 32'h8000_0000);
-    reg_read(s, 14'h204);
-    reg_read(s, 14'h208);
-    reg_read(s, 14'h070);
+    reg_write(s, counter_reg(EVENT_UNSUPPORTED_POSTED), 32'h0);
+    reg_write(s, REG_FIRST_ERROR, 32'h8000_0000);
+    reg_read(s, counter_reg(EVENT_UNSUPPORTED_POSTED));
+    reg_read(s, counter_reg(EVENT_UR_SENT));
+    reg_read(s, REG_FIRST_ERROR);
     wait_idle();
-    reg_write(s, 14'h074, 32'h1);
+    reg_write(s, REG_ERROR_MASK, 32'h1);
   end
 
   progress("host view of the enclave-only controls");
-  reg_write(SIDE_E, 14'h1880 + 14'd8, {13'h0, 3'b101, 16'h0277});
+  reg_write(SIDE_E, requester_reg(SIDE_H, 2), {13'h0, 3'b101, 16'h0277});
   read_back();
-  for (int i = 0; i < 12; i++) reg_read(SIDE_H, 14'h500 + 14'(4 * i));
-  for (int i = 0; i < 12; i++) reg_read(SIDE_H, 14'h400 + 14'(4 * i));
+  for (int i = 0; i < 12; i++) reg_read(SIDE_H, REG_XLATE_H + reg_offset_t'(4 * i));
+  for (int i = 0; i < 12; i++) reg_read(SIDE_H, REG_XLATE_E + reg_offset_t'(4 * i));
   for (int n = 0; n < 64; n += 9) begin
-    reg_read(SIDE_H, 14'h1400 + 14'(16 * n), 2);
-    reg_read(SIDE_H, 14'h1408 + 14'(16 * n), 2);
-    reg_read(SIDE_H, 14'h1000 + 14'(16 * n), 2);
+    reg_read(SIDE_H, segment_reg(SIDE_H, n, SEGMENT_CTRL), 2);
+    reg_read(SIDE_H, segment_reg(SIDE_H, n, SEGMENT_BASE_HI), 2);
+    reg_read(SIDE_H, segment_reg(SIDE_E, n, SEGMENT_CTRL), 2);
   end
-  reg_read(SIDE_H, 14'h1888);
-  reg_read(SIDE_H, 14'h1808);
-  reg_read(SIDE_H, 14'h600);
-  reg_read(SIDE_H, 14'h300);
-  reg_read(SIDE_E, 14'h600);
-  reg_read(SIDE_E, 14'h604);
+  reg_read(SIDE_H, requester_reg(SIDE_H, 2));
+  reg_read(SIDE_H, requester_reg(SIDE_E, 2));
+  reg_read(SIDE_H, REG_TIME_BASE);
+  reg_read(SIDE_H, peer_counter_reg(EVENT_MALFORMED));
+  reg_read(SIDE_E, REG_TIME_BASE);
+  reg_read(SIDE_E, REG_CPL_TIMEOUT);
   wait_idle();
   progress("host writes to enclave-only controls are ignored");
-  reg_write(SIDE_H, 14'h500, 32'h0);
-  reg_write(SIDE_H, 14'h508, 32'hDEAD_0000);
-  reg_write(SIDE_H, 14'h400, 32'h0);
-  reg_write(SIDE_H, 14'h1400, 32'h0);
-  reg_write(SIDE_H, 14'h1888, 32'h0);
-  reg_write(SIDE_H, 14'h600, 32'h5);
-  reg_write(SIDE_H, 14'h604, 32'h60);
-  reg_read(SIDE_H, 14'h000);
+  reg_write(SIDE_H, direct_ctrl_reg(SIDE_H, 0), 32'h0);
+  reg_write(SIDE_H, direct_base_lo_reg(SIDE_H, 0), 32'hDEAD_0000);
+  reg_write(SIDE_H, direct_ctrl_reg(SIDE_E, 0), 32'h0);
+  reg_write(SIDE_H, segment_reg(SIDE_H, 0, SEGMENT_CTRL), 32'h0);
+  reg_write(SIDE_H, requester_reg(SIDE_H, 2), 32'h0);
+  reg_write(SIDE_H, REG_TIME_BASE, 32'h5);
+  reg_write(SIDE_H, REG_CPL_TIMEOUT, 32'h60);
+  reg_read(SIDE_H, REG_ID);
   wait_idle();
-  reg_read(SIDE_E, 14'h500);
-  reg_read(SIDE_E, 14'h508);
-  reg_read(SIDE_E, 14'h400);
-  reg_read(SIDE_E, 14'h1400);
-  reg_read(SIDE_E, 14'h1888);
-  reg_read(SIDE_E, 14'h600);
-  reg_read(SIDE_E, 14'h604);
+  reg_read(SIDE_E, direct_ctrl_reg(SIDE_H, 0));
+  reg_read(SIDE_E, direct_base_lo_reg(SIDE_H, 0));
+  reg_read(SIDE_E, direct_ctrl_reg(SIDE_E, 0));
+  reg_read(SIDE_E, segment_reg(SIDE_H, 0, SEGMENT_CTRL));
+  reg_read(SIDE_E, requester_reg(SIDE_H, 2));
+  reg_read(SIDE_E, REG_TIME_BASE);
+  reg_read(SIDE_E, REG_CPL_TIMEOUT);
   write_dw(SIDE_H, 1, window_address(1, 64'h500), 2, 4'hF, 4'hF);
   write_dw(SIDE_H, 4, segment_address(0, 64'h500), 2, 4'hF, 4'hF);
-  reg_write(SIDE_E, 14'h604, 32'd100);
-  reg_write(SIDE_E, 14'h600, 32'd200);
-  reg_read(SIDE_E, 14'h600);
-  reg_read(SIDE_E, 14'h604);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd100);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd200);
+  reg_read(SIDE_E, REG_TIME_BASE);
+  reg_read(SIDE_E, REG_CPL_TIMEOUT);
   wait_idle();
 
   progress("link status");
-  for (int s = 0; s < 2; s++) reg_read(s, 14'h050);
+  for (int s = 0; s < 2; s++) reg_read(s, REG_LINK_STATUS);
   wait_idle();
 endtask
 
@@ -518,27 +518,27 @@ task automatic test_collisions();
   for (int round = 0; round < 4; round++) begin
     progress($sformatf("scratchpad collision %0d", round));
     wait_idle();
-    reg_write(SIDE_E, 14'h100 + 14'(4 * round), 32'hE000_0000 + 32'(round));
-    reg_write(SIDE_H, 14'h100 + 14'(4 * round), 32'hF000_0000 + 32'(round));
+    reg_write(SIDE_E, scratchpad_reg(round), 32'hE000_0000 + 32'(round));
+    reg_write(SIDE_H, scratchpad_reg(round), 32'hF000_0000 + 32'(round));
     wait_idle();
-    reg_read(SIDE_E, 14'h100 + 14'(4 * round));
-    reg_read(SIDE_H, 14'h100 + 14'(4 * round));
+    reg_read(SIDE_E, scratchpad_reg(round));
+    reg_read(SIDE_H, scratchpad_reg(round));
     wait_idle();
   end
   progress("doorbell rung and cleared together");
-  reg_write(SIDE_H, 14'h018, 32'h0);
+  reg_write(SIDE_H, REG_DOORBELL_MASK, 32'h0);
   wait_idle();
-  reg_write(SIDE_E, 14'h010, 32'h0000_0100);
-  reg_write(SIDE_H, 14'h014, 32'h0000_0100);
+  reg_write(SIDE_E, REG_DOORBELL_RING, 32'h0000_0100);
+  reg_write(SIDE_H, REG_DOORBELL_STATUS, 32'h0000_0100);
   wait_idle();
-  reg_read(SIDE_H, 14'h014);
+  reg_read(SIDE_H, REG_DOORBELL_STATUS);
   wait_idle();
   progress("message arrives while its status is cleared");
-  reg_write(SIDE_E, 14'h020, 32'h1234_5678);
-  reg_write(SIDE_H, 14'h040, 32'h0000_0001);
+  reg_write(SIDE_E, REG_MESSAGE_OUT, 32'h1234_5678);
+  reg_write(SIDE_H, REG_MESSAGE_STATUS, 32'h0000_0001);
   wait_idle();
-  reg_read(SIDE_H, 14'h040);
-  reg_read(SIDE_H, 14'h030);
+  reg_read(SIDE_H, REG_MESSAGE_STATUS);
+  reg_read(SIDE_H, REG_MESSAGE_IN);
   wait_idle();
 endtask
 
@@ -586,7 +586,7 @@ task automatic test_credits();
   env.cfg[SIDE_E].withhold[4] = 1;
   env.cfg[SIDE_E].withhold[5] = 1;
   for (int i = 0; i < 8; i++) random_access(SIDE_E, 0, 4, 512);
-  for (int i = 0; i < 4; i++) reg_read(SIDE_E, 14'h100 + 14'(4 * i));
+  for (int i = 0; i < 4; i++) reg_read(SIDE_E, scratchpad_reg(i));
   wait_cycles(1500);
   env.cfg[SIDE_E].withhold[4] = 0;
   env.cfg[SIDE_E].withhold[5] = 0;
@@ -610,9 +610,9 @@ task automatic link_cycle(int lost);
   int peer = 1 - lost;
   setup_windows();
   set_noise(10, 70, 70);
-  reg_write(peer, 14'h058, 32'h0);
-  reg_write(peer, 14'h054, 32'h3);
-  reg_write(peer, 14'h068, 32'd9);
+  reg_write(peer, REG_LINK_EVENT_MASK, 32'h0);
+  reg_write(peer, REG_LINK_EVENT, 32'h3);
+  reg_write(peer, REG_VECTOR_LINK, 32'd9);
   wait_idle();
   progress($sformatf("traffic both ways before side %0d goes down", lost));
   for (int i = 0; i < 80; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
@@ -623,16 +623,16 @@ task automatic link_cycle(int lost);
   env.set_link(lost, 0);
   for (int i = 0; i < 20; i++) random_access(peer, 1, random_bar(), 256);
   wait_cycles(200);
-  reg_read(peer, 14'h050);
-  reg_read(peer, 14'h054);
+  reg_read(peer, REG_LINK_STATUS);
+  reg_read(peer, REG_LINK_EVENT);
   wait_idle(40000);
-  for (int e = 0; e < 10; e++) reg_read(peer, 14'h200 + 14'(4 * e));
+  for (int e = 0; e < 10; e++) reg_read(peer, counter_reg(e));
   wait_idle(40000);
   progress($sformatf("side %0d link up", lost));
   env.set_link(lost, 1);
   wait_cycles(50);
-  reg_read(peer, 14'h050);
-  reg_read(peer, 14'h054);
+  reg_read(peer, REG_LINK_STATUS);
+  reg_read(peer, REG_LINK_EVENT);
   for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
   wait_idle(40000);
 endtask
@@ -659,13 +659,13 @@ task automatic test_reset_traffic();
     env.reset();
     wait_cycles(5);
     // Offered in the first cycle after reset
-    reg_read(SIDE_E, 14'h000);
-    reg_read(SIDE_H, 14'h004);
-    reg_write(SIDE_E, 14'h100, 32'h5A5A_0000 + 32'(round));
-    reg_write(SIDE_H, 14'h104, 32'hA5A5_0000 + 32'(round));
-    reg_read(SIDE_E, 14'h100);
-    reg_read(SIDE_H, 14'h104);
-    reg_read(SIDE_E, 14'h400);
+    reg_read(SIDE_E, REG_ID);
+    reg_read(SIDE_H, REG_CAPS);
+    reg_write(SIDE_E, scratchpad_reg(0), 32'h5A5A_0000 + 32'(round));
+    reg_write(SIDE_H, scratchpad_reg(1), 32'hA5A5_0000 + 32'(round));
+    reg_read(SIDE_E, scratchpad_reg(0));
+    reg_read(SIDE_H, scratchpad_reg(1));
+    reg_read(SIDE_E, direct_ctrl_reg(SIDE_E, 0));
     @(negedge clk);
     rst_n = 1'b1;
     wait_idle();
@@ -680,7 +680,7 @@ task automatic test_random_init();
   progress("enable both LUT windows with no segment programmed");
   set_lut(SIDE_E, LUT_LOG2);
   set_lut(SIDE_H, LUT_LOG2);
-  reg_read(SIDE_E, 14'h000);
+  reg_read(SIDE_E, REG_ID);
   wait_idle();
   for (int s = 1; s >= 0; s--) begin
     progress($sformatf("side %0d touches every segment", s));
@@ -689,8 +689,8 @@ task automatic test_random_init();
       read_dw(s, 4, segment_address(n, 64'(n * 8)), 1, 4'hF, 4'h0);
     end
     wait_idle();
-    for (int e = 0; e < 4; e++) reg_read(s, 14'h200 + 14'(4 * e));
-    for (int n = 0; n < 64; n += 5) reg_read(SIDE_E, 14'h1000 + 14'(s * 'h400) + 14'(16 * n));
+    for (int e = 0; e < 4; e++) reg_read(s, counter_reg(e));
+    for (int n = 0; n < 64; n += 5) reg_read(SIDE_E, segment_reg(s, n, SEGMENT_CTRL));
     wait_idle();
   end
 endtask
@@ -738,8 +738,8 @@ endtask
 task automatic test_ordering();
   setup_windows();
   set_noise(0, 30, 100);
-  reg_write(SIDE_H, 14'h018, 32'h0);
-  reg_write(SIDE_E, 14'h018, 32'h0);
+  reg_write(SIDE_H, REG_DOORBELL_MASK, 32'h0);
+  reg_write(SIDE_E, REG_DOORBELL_MASK, 32'h0);
   wait_idle();
   for (int round = 0; round < 10; round++) begin
     int s = round % 2;
@@ -747,9 +747,9 @@ task automatic test_ordering();
     progress($sformatf("side %0d writes, reads back and rings", s));
     for (int i = 0; i < 8; i++) access_bytes(s, 1, 1, window_address(1, offset + 64'(i * 64)), 64);
     access_bytes(s, 0, 1, window_address(1, offset), 512);
-    reg_write(s, 14'h010, 32'(1 << round));
+    reg_write(s, REG_DOORBELL_RING, 32'(1 << round));
     wait_cycles(40);
-    reg_read(1 - s, 14'h014);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
     wait_idle();
   end
 endtask
@@ -758,8 +758,8 @@ endtask
 task automatic test_random();
   setup_windows();
   set_noise(25, 60, 50);
-  reg_write(SIDE_H, 14'h018, 32'h0);
-  reg_write(SIDE_E, 14'h018, 32'h0);
+  reg_write(SIDE_H, REG_DOORBELL_MASK, 32'h0);
+  reg_write(SIDE_E, REG_DOORBELL_MASK, 32'h0);
   for (int round = 0; round < 4; round++) begin
     for (int s = 0; s < 2; s++)
     set_sizes(s, size_code_e'($urandom_range(2)), size_code_e'($urandom_range(5, 2)));
@@ -772,9 +772,9 @@ task automatic test_random();
       else if (pick < 80) random_access(side, 0, random_bar(), 512);
       // Each side keeps to its own scratchpads, because cross-side order is free
       else if (pick < 88)
-        reg_write(side, 14'h100 + 14'(32 * side + 4 * $urandom_range(7)), $urandom());
-      else if (pick < 96) reg_read(side, 14'h100 + 14'(32 * side + 4 * $urandom_range(7)));
-      else reg_write(side, 14'h010, 32'(1 << $urandom_range(31)));
+        reg_write(side, scratchpad_reg(8 * side + $urandom_range(7)), $urandom());
+      else if (pick < 96) reg_read(side, scratchpad_reg(8 * side + $urandom_range(7)));
+      else reg_write(side, REG_DOORBELL_RING, 32'(1 << $urandom_range(31)));
     end
     wait_idle(100000);
   end
@@ -785,11 +785,11 @@ task automatic test_register_burst();
   for (int round = 0; round < 4; round++) begin
     progress($sformatf("burst %0d", round));
     for (int s = 0; s < 2; s++) begin
-      reg_read(s, 14'h000);
-      reg_read(s, 14'h000);
+      reg_read(s, REG_ID);
+      reg_read(s, REG_ID);
     end
-    for (int i = 0; i < 8; i++) reg_write(i % 2, 14'h100 + 14'(4 * i), 32'(i + 16 * round));
-    for (int i = 0; i < 8; i++) reg_read(i % 2, 14'h100 + 14'(4 * i));
+    for (int i = 0; i < 8; i++) reg_write(i % 2, scratchpad_reg(i), 32'(i + 16 * round));
+    for (int i = 0; i < 8; i++) reg_read(i % 2, scratchpad_reg(i));
     wait_idle();
   end
 endtask
@@ -823,16 +823,16 @@ task automatic test_read_errors();
     env.cfg[egress].error_poison = 0;
     env.cfg[egress].error_base   = '1;
     env.cfg[egress].error_limit  = '0;
-    reg_read(egress, 14'h224);
-    reg_read(s, 14'h21C);
+    reg_read(egress, counter_reg(EVENT_CPL_ERROR));
+    reg_read(s, counter_reg(EVENT_UNEXPECTED_CPL));
     wait_idle();
   end
 
   // A silent completer ends each read with one Completer Abort after the timeout
   progress("completion timeout");
-  reg_write(SIDE_E, 14'h600, 32'd2);
-  reg_write(SIDE_E, 14'h604, 32'd50);
-  reg_read(SIDE_E, 14'h604);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd2);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50);
+  reg_read(SIDE_E, REG_CPL_TIMEOUT);
   wait_idle();
   for (int s = 0; s < 2; s++) begin
     int egress = 1 - s;
@@ -862,16 +862,16 @@ task automatic test_irq_credits();
   env.cfg[SIDE_H].irq_own_credit = 1;
   env.cfg[SIDE_H].credit_return_delay = 200;
   set_noise(10, 70, 70);
-  reg_write(SIDE_H, 14'h060, 32'd5);
-  reg_write(SIDE_H, 14'h018, 32'h0);
-  reg_read(SIDE_H, 14'h018);
+  reg_write(SIDE_H, REG_VECTOR_DOORBELL, 32'd5);
+  reg_write(SIDE_H, REG_DOORBELL_MASK, 32'h0);
+  reg_read(SIDE_H, REG_DOORBELL_MASK);
   wait_idle();
   start = env.scoreboard.irq_seen[SIDE_H];
   progress($sformatf("%0d doorbells from E with writes toward H", rings));
   for (int i = 0; i < rings; i++) begin
     int seen = env.scoreboard.irq_seen[SIDE_H];
     int waited = 0;
-    reg_write(SIDE_E, 14'h010, 32'h1 << (i % 32));
+    reg_write(SIDE_E, REG_DOORBELL_RING, 32'h1 << (i % 32));
     for (int k = 0; k < 6; k++) random_access(SIDE_E, 1, random_bar(), 128);
 
     // Wait for this doorbell's interrupt so that no two events merge
@@ -883,8 +883,8 @@ task automatic test_irq_credits();
 
     // Clear every status bit once all 32 are set, so that each ring sets a bit again
     if (i % 32 == 31) begin
-      reg_write(SIDE_H, 14'h014, 32'hFFFF_FFFF);
-      reg_read(SIDE_H, 14'h014);
+      reg_write(SIDE_H, REG_DOORBELL_STATUS, 32'hFFFF_FFFF);
+      reg_read(SIDE_H, REG_DOORBELL_STATUS);
       wait_idle();
       progress($sformatf("%0d interrupts taken on side H", env.scoreboard.irq_seen[SIDE_H] - start
                ));
@@ -973,7 +973,7 @@ task automatic tag_link_cycle(int lost);
                        env.scoreboard.read_errors[requester] - errors_before,
                        lost
                        ));
-  reg_read(requester, 14'h050);
+  reg_read(requester, REG_LINK_STATUS);
   wait_idle();
 
   // Link up, and reads work again
@@ -1000,7 +1000,7 @@ endtask
 task automatic test_late_completion();
   setup_windows();
   set_noise(10, 80, 100);
-  reg_write(SIDE_E, 14'h600, 32'd2);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd2);
   for (int s = 0; s < 2; s++) begin
     int egress = 1 - s;
     bit [63:0] base = (s == SIDE_E) ? 64'h0000_0000_4000_0000 : 64'h0000_0000_2000_0000;
@@ -1013,8 +1013,8 @@ task automatic test_late_completion();
 
     // Hold the completion until the read has timed out
     progress($sformatf("side %0d read times out", s));
-    reg_write(SIDE_E, 14'h604, 32'd50);
-    reg_read(SIDE_E, 14'h604);
+    reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50);
+    reg_read(SIDE_E, REG_CPL_TIMEOUT);
     wait_idle();
     env.cfg[egress].error_base = base + 64'hB_0000;
     env.cfg[egress].error_limit = base + 64'hC_0000;
@@ -1043,8 +1043,8 @@ task automatic test_late_completion();
     env.model.expect_timeouts = 0;
 
     // Lengthen the timeout so that queued completions of the normal reads cannot expire
-    reg_write(SIDE_E, 14'h604, 32'd2000);
-    reg_read(SIDE_E, 14'h604);
+    reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd2000);
+    reg_read(SIDE_E, REG_CPL_TIMEOUT);
 
     // Send the late completion while normal reads use the tags
     progress($sformatf("side %0d late completion for tag %02h among new reads", egress, tag));
@@ -1068,7 +1068,7 @@ task automatic test_late_completion();
     env.scoreboard.check(env.scoreboard.read_errors[s] == errors_before + 1, $sformatf(
                          "side %0d reads after the timeout ended with an error", s));
     progress($sformatf("tag index %0d reused %0d times", tag[4:0], reused));
-    reg_read(egress, 14'h21C);
+    reg_read(egress, counter_reg(EVENT_UNEXPECTED_CPL));
     wait_idle();
   end
 endtask

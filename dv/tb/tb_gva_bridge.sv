@@ -307,7 +307,9 @@ module tb_gva_bridge;
   // Read ID on side E and wait for the completion. A register write takes effect some cycles
   // after it is taken, and only a later read of the same side guarantees that it has.
   task automatic read_back();
-    gva_tb_tlp tlp = new_request(SIDE_E, FMT_TYPE_MRD32, 0, BAR0_BASE[SIDE_E], 1, 4'hF, 4'h0);
+    gva_tb_tlp tlp = new_request(
+        SIDE_E, FMT_TYPE_MRD32, 0, BAR0_BASE[SIDE_E] | 64'(REG_ID), 1, 4'hF, 4'h0
+    );
     int waited = 0;
     send(SIDE_E, tlp);
     while ((tlp.eop_cycle == 0 || env.scoreboard.completion_open(
@@ -322,29 +324,27 @@ module tb_gva_bridge;
 
   // Standard window setup, written by the enclave
   task automatic set_direct(int block, int window, int size_log2, bit [63:0] base, bit settle = 1);
-    bit [13:0] offset = 14'h400 + 14'(block * 'h100) + 14'(window * 'h10);
-    reg_write(SIDE_E, offset + 14'h8, base[31:0]);
-    reg_write(SIDE_E, offset + 14'hC, base[63:32]);
-    reg_write(SIDE_E, offset, 32'(size_log2) << 8 | 32'h1);
+    reg_write(SIDE_E, direct_base_lo_reg(block, window), base[31:0]);
+    reg_write(SIDE_E, direct_base_hi_reg(block, window), base[63:32]);
+    reg_write(SIDE_E, direct_ctrl_reg(block, window), 32'(size_log2) << 8 | 32'h1);
     if (settle) read_back();
   endtask
 
   task automatic set_lut(int block, int size_log2, bit settle = 1);
-    reg_write(SIDE_E, 14'h420 + 14'(block * 'h100), 32'(size_log2) << 8 | 32'h1);
+    reg_write(SIDE_E, xlate_reg(block, XLATE_LUT_CTRL), 32'(size_log2) << 8 | 32'h1);
     if (settle) read_back();
   endtask
 
   task automatic set_segment(int block, int n, bit [11:0] control, bit [63:0] base, bit settle = 1);
-    bit [13:0] offset = 14'h1000 + 14'(block * 'h400) + 14'(n * 16);
-    reg_write(SIDE_E, offset + 14'h4, base[31:0]);
-    reg_write(SIDE_E, offset + 14'h8, base[63:32]);
-    reg_write(SIDE_E, offset, 32'(control));
+    reg_write(SIDE_E, segment_reg(block, n, SEGMENT_BASE_LO), base[31:0]);
+    reg_write(SIDE_E, segment_reg(block, n, SEGMENT_BASE_HI), base[63:32]);
+    reg_write(SIDE_E, segment_reg(block, n, SEGMENT_CTRL), 32'(control));
     if (settle) read_back();
   endtask
 
   task automatic set_requester(int block, int n, bit [15:0] id, bit valid, bit read_enable,
                                bit write_enable, bit settle = 1);
-    reg_write(SIDE_E, 14'h1800 + 14'(block * 'h80) + 14'(n * 4), {
+    reg_write(SIDE_E, requester_reg(block, n), {
               13'h0, write_enable, read_enable, valid, id});
     if (settle) read_back();
   endtask
