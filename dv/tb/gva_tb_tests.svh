@@ -1139,6 +1139,103 @@ task automatic test_model_link_down_ca();
   wait_idle();
 endtask
 
+// Read throughput with a 1 us memory round trip
+localparam int READ_PERF_ROUND_TRIP = 533;
+localparam int READ_PERF_READS = 160;
+localparam int READ_PERF_WARM_UP = 4000;
+localparam int READ_PERF_WINDOW = 32768;
+localparam real READ_PERF_TARGET = 63.0;
+
+// Completion payload taken from the TX of one side, with the cycle of each eop
+task automatic watch_completions(int side, ref bit stop, ref longint eop_cycles[$],
+                                 ref int eop_bytes[$]);
+  bit in_completion = 0;
+  int bytes = 0;
+  while (!stop) begin
+    @(posedge clk);
+    if (side == SIDE_E ? (brg_ectl_tx_valid && ectl_brg_tx_ready) :
+        (brg_hctl_tx_valid && hctl_brg_tx_ready)) begin
+      gva_beat_t beat = (side == SIDE_E) ? brg_ectl_tx_beat : brg_hctl_tx_beat;
+      if (beat.sop) begin
+        in_completion = beat.data[31:24] == FMT_TYPE_CPLD;
+        bytes = 4 * ((beat.data[9:0] == 0) ? 1024 : int'(beat.data[9:0])) - int'(beat.data[65:64]);
+      end
+      if (beat.eop && in_completion && !beat.nullify) begin
+        eop_cycles.push_back(cycle);
+        eop_bytes.push_back(bytes);
+      end
+    end
+  end
+endtask
+
+task automatic read_perf_direction(int requester, string direction);
+  int egress = 1 - requester;
+  bit stop = 0;
+  longint eop_cycles[$];
+  int eop_bytes[$];
+  longint window_start;
+  longint window_end;
+  longint window_bytes = 0;
+  real gbps;
+
+  // Size each completion to its whole 256-byte sub-request, and time its last beat
+  set_sizes(requester, SIZE_512, SIZE_4096);
+  set_sizes(egress, SIZE_512, SIZE_4096);
+  env.cfg[egress].rcb = MAX_READ_BYTES;
+  env.cfg[egress].completion_delay_min = READ_PERF_ROUND_TRIP - 17;
+  env.cfg[egress].completion_delay_max = READ_PERF_ROUND_TRIP - 17;
+  env.cfg[requester].infinite[4] = 1;
+  env.cfg[requester].infinite[5] = 1;
+  wait_idle();
+
+  progress($sformatf("%s: %0d reads of 4 KiB from side %0d", direction, READ_PERF_READS,
+           requester));
+  fork
+    watch_completions(requester, stop, eop_cycles, eop_bytes);
+  join_none
+  for (int i = 0; i < READ_PERF_READS; i++)
+    access_bytes(requester, 0, 2, window_address(2, 64'h20_0000 + 64'(i) * 4096), 4096);
+  wait_idle(400000);
+  stop = 1;
+  @(posedge clk);
+
+  // Count the payload whose last beat left inside the window
+  if (eop_cycles.size() == 0) begin
+    env.scoreboard.check(0, $sformatf("read_perf: no %s completion seen", direction));
+    return;
+  end
+  window_start = eop_cycles[0] + READ_PERF_WARM_UP;
+  window_end = window_start + READ_PERF_WINDOW;
+  env.scoreboard.check(eop_cycles[$] >= window_end, $sformatf(
+                       "read_perf: %s completions ended at cycle %0d, before the window end %0d",
+                       direction,
+                       eop_cycles[$],
+                       window_end
+                       ));
+  foreach (eop_cycles[i])
+    if (eop_cycles[i] >= window_start && eop_cycles[i] < window_end) window_bytes += eop_bytes[i];
+  gbps = real'(window_bytes) * 8.0 * 0.533 / real'(READ_PERF_WINDOW);
+  $display("read_perf: %s %0.2f Gb/s", direction, gbps);
+  progress($sformatf("%s: %0d bytes in %0d cycles from cycle %0d", direction, window_bytes,
+           READ_PERF_WINDOW, window_start));
+  env.scoreboard.check(gbps >= READ_PERF_TARGET, $sformatf(
+                       "read_perf: %s %0.2f Gb/s below %0.1f Gb/s",
+                       direction,
+                       gbps,
+                       READ_PERF_TARGET
+                       ));
+  env.cfg[egress].rcb = 64;
+  env.cfg[egress].completion_delay_min = 4;
+  env.cfg[egress].completion_delay_max = 30;
+endtask
+
+task automatic test_read_perf();
+  setup_windows(0);
+  set_noise(0, 100, 100);
+  read_perf_direction(SIDE_E, "outbound");
+  read_perf_direction(SIDE_H, "inbound");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "register_burst": test_register_burst();
@@ -1166,6 +1263,7 @@ task automatic run_test(string name);
     "late_completion": test_late_completion();
     "model_split_order": test_model_split_order();
     "model_link_down_ca": test_model_link_down_ca();
+    "read_perf": test_read_perf();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "unknown test");
