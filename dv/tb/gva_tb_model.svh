@@ -54,12 +54,22 @@ class gva_tb_model;
   bit link_seen[2];
   longint link_change_cycle[2];
   longint cycle;
-  longint scratchpad_cycle[16];
-  int scratchpad_side[16];
-  longint doorbell_cycle[2];
-  bit [31:0] doorbell_set[2];
-  longint message_cycle[2];
-  bit [3:0] message_set[2];
+
+  // Register accesses whose effect may still be reordered against events or the other side
+  int access_seq;
+  int counter_clear_seq[2][16];
+  longint counter_event_cycle[2][16][$];
+  int first_error_clear_seq[2];
+  bit first_error_late[2];
+  longint first_error_cycle[2];
+  bit [31:0] first_error_alt_status[2][$];
+  bit [31:0] first_error_alt_status_care[2][$];
+  bit [127:0] first_error_alt_header[2][$];
+  bit first_error_alt_header_care[2][$];
+  bit last_error_late[2];
+  longint last_error_cycle[2];
+  event_e last_error_cause[2];
+  bit [127:0] last_error_header[2];
   int reads_forwarded;
   bit expect_timeouts;
   int writes_forwarded;
@@ -106,13 +116,17 @@ class gva_tb_model;
       for (int n = 0; n < 32; n++) requester[s][n] = '0;
       link_seen[s] = cfg[s].link_up;
     end
-    for (int i = 0; i < 16; i++) begin
-      scratchpad[i] = '0;
-      scratchpad_cycle[i] = -1;
-    end
+    for (int i = 0; i < 16; i++) scratchpad[i] = '0;
     for (int s = 0; s < 2; s++) begin
-      doorbell_cycle[s] = -1;
-      message_cycle[s]  = -1;
+      for (int e = 0; e < 16; e++) begin
+        counter_clear_seq[s][e] = -1;
+        counter_event_cycle[s][e].delete();
+      end
+      first_error_clear_seq[s] = -1;
+      first_error_late[s] = 0;
+      last_error_cycle[s] = -CROSS_SIDE_MARGIN;
+      last_error_late[s] = 0;
+      clear_first_error_alternatives(s);
     end
     metadata_base = '0;
     metadata_size = '0;
@@ -122,7 +136,15 @@ class gva_tb_model;
 
   // Events, log and interrupts
   function void count(int side, event_e event_id);
-    if (counter[side][event_id] != '1) counter[side][event_id]++;
+    int clear_seq = counter_clear_seq[side][event_id];
+    counter_event_cycle[side][event_id].push_back(cycle);
+    while (counter_event_cycle[side][event_id][0] < cycle - CROSS_SIDE_MARGIN)
+    void'(counter_event_cycle[side][event_id].pop_front());
+
+    // A clear not yet confirmed by a read of its side may still land after this event
+    if (clear_seq >= 0 && !scoreboard.reg_order.settled(side, clear_seq))
+      counter_slack[side][event_id]++;
+    else if (counter[side][event_id] != '1) counter[side][event_id]++;
   endfunction
 
   function void raise(int side, int source, bit required, bit same_stream);
@@ -132,12 +154,62 @@ class gva_tb_model;
     scoreboard.expect_irq(side, int'(vector[side][source]), source, required, writes);
   endfunction
 
-  function void log_error(int side, event_e event_id, bit [127:0] header);
-    if (first_error_valid[side] || first_error_unknown[side]) return;
+  // Errors from completion matching are late, because that stage follows RX decode
+  function void log_error(int side, event_e event_id, bit [127:0] header, bit late = 0);
+    int clear_seq = first_error_clear_seq[side];
+    bit clear_open = clear_seq >= 0 && !scoreboard.reg_order.settled(side, clear_seq);
+    bit beside_late = first_error_valid[side] && first_error_late[side] &&
+        cycle - first_error_cycle[side] < CROSS_SIDE_MARGIN;
+    last_error_late[side] = late;
+    last_error_cycle[side] = cycle;
+    last_error_cause[side] = event_id;
+    last_error_header[side] = header;
+    if (first_error_unknown[side]) return;
+
+    // An alternative empty log takes the error as well
+    foreach (first_error_alt_status[side][i])
+    if (!first_error_alt_status[side][i][31]) begin
+      if (!clear_open) first_error_alt_status[side].delete(i);
+      add_first_error_alternative(side, 1, event_id, header);
+      break;
+    end
+
+    // A decode error beside a completion-matching error may be logged in its place
+    if (first_error_valid[side]) begin
+      if (beside_late && !late) add_first_error_alternative(side, 1, event_id, header);
+      return;
+    end
     first_error_valid[side]  = 1;
     first_error_cause[side]  = 4'(event_id);
     first_error_header[side] = header;
-    if (!error_mask[side]) raise(side, VECTOR_SOURCE_ERROR, 1, 0);
+    first_error_late[side]   = late;
+    first_error_cycle[side]  = cycle;
+
+    // The error may have been logged before the clear took effect, and then cleared
+    if (clear_open) add_first_error_alternative(side, 0, event_id, header);
+    if (!error_mask[side]) raise(side, VECTOR_SOURCE_ERROR, !clear_open, 0);
+  endfunction
+
+  function void add_first_error_alternative(int side, bit valid, event_e event_id,
+                                            bit [127:0] header);
+    if (!valid) begin
+      first_error_alt_status[side].push_back('0);
+      first_error_alt_status_care[side].push_back(32'hFFFF_FFF0);
+      first_error_alt_header[side].push_back('0);
+      first_error_alt_header_care[side].push_back(0);
+    end else begin
+      first_error_alt_status[side].push_back({1'b1, 27'h0, 4'(event_id)});
+      first_error_alt_status_care[side].push_back('1);
+      first_error_alt_header[side].push_back(header);
+      first_error_alt_header_care[side].push_back(1);
+    end
+  endfunction
+
+  function void clear_first_error_alternatives(int side);
+    first_error_alt_status[side].delete();
+    first_error_alt_status_care[side].delete();
+    first_error_alt_header[side].delete();
+    first_error_alt_header_care[side].delete();
   endfunction
 
   // Event that may or may not be logged
@@ -438,7 +510,7 @@ class gva_tb_model;
       found = i;
     if (found < 0) begin
       count(side, EVENT_UNEXPECTED_CPL);
-      log_error(side, EVENT_UNEXPECTED_CPL, tlp.header);
+      log_error(side, EVENT_UNEXPECTED_CPL, tlp.header, 1);
       return;
     end
     sub  = scoreboard.subs[side][found];
@@ -460,7 +532,7 @@ class gva_tb_model;
       bytes = sub.bytes_expected - sub.bytes_received;
     if (tlp.byte_count > 12'(sub.bytes_expected - sub.bytes_received) || tlp.length_dw() == 0) begin
       count(side, EVENT_UNEXPECTED_CPL);
-      log_error(side, EVENT_UNEXPECTED_CPL, tlp.header);
+      log_error(side, EVENT_UNEXPECTED_CPL, tlp.header, 1);
       return;
     end
     if (tlp.ep) read.poisoned = 1;
@@ -475,6 +547,7 @@ class gva_tb_model;
   function void register_access(int side, gva_tb_tlp tlp);
     int len = tlp.length_dw();
     bit [13:0] offset = {tlp.address[13:2], 2'b00};
+    access_seq = scoreboard.reg_order.take_seq(side);
     if (tlp.is_posted()) begin
       for (int i = 0; i < len; i++) begin
         bit [31:0] enables = '0;
@@ -488,11 +561,27 @@ class gva_tb_model;
       item.request = tlp;
       item.required_writes = scoreboard.writes_before(side, tlp.sop_cycle - CROSS_SIDE_MARGIN);
       if (side == SIDE_E) item.config_serial = scoreboard.config_serial;
+      item.access_seq = access_seq;
       for (int i = 0; i < len; i++) begin
         bit [31:0] care;
         bit [13:0] address = offset + 14'(4 * i);
+        int key = scoreboard.reg_order.key_of(side, address);
         item.data[i] = register_read(side, address, care);
         item.care[i] = care;
+        if (key >= 0) begin
+          item.track_key[i]  = key;
+          item.track_read[i] = scoreboard.reg_order.open_read(key, tlp.eop_cycle);
+        end
+        if (address == REG_FIRST_ERROR) begin
+          item.alt_value[i] = first_error_alt_status[side];
+          item.alt_care[i]  = first_error_alt_status_care[side];
+        end
+        if (address inside {[REG_FIRST_ERROR_HEADER : REG_FIRST_ERROR_HEADER_LAST]}) begin
+          foreach (first_error_alt_header[side][k]) begin
+            item.alt_value[i].push_back(first_error_alt_header[side][k][32*address[3:2]+:32]);
+            item.alt_care[i].push_back(first_error_alt_header_care[side][k] ? '1 : '0);
+          end
+        end
         if (address inside {[REG_COUNTER : REG_COUNTER_LAST]} && counter_slack[side][address[5:2]] > 0) begin
           item.use_range[i] = 1;
           item.low[i] = item.data[i];
@@ -516,52 +605,75 @@ class gva_tb_model;
     return (old_value & ~enables) | (data & enables);
   endfunction
 
+  function int reg_order_key(int side, bit [13:0] address);
+    return scoreboard.reg_order.key_of(side, address);
+  endfunction
+
+  // Status bits set in some and in every order of the accesses that may still move
+  function void status_bits(int key, int side, output bit [31:0] set_any,
+                            output bit [31:0] set_all);
+    bit [31:0] values[$];
+    scoreboard.reg_order.values(key, side, access_seq, cycle, gva_tb_reg_order::NEVER, values);
+    set_any = '0;
+    set_all = '1;
+    foreach (values[i]) begin
+      set_any |= values[i];
+      set_all &= values[i];
+    end
+  endfunction
+
   function void register_write(int side, bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int other = 1 - side;
     bit [31:0] set_bits;
+    bit [31:0] set_any;
+    bit [31:0] set_all;
     bit [31:0] value;
     if (enables == 0) return;
     case (address) inside
       REG_DOORBELL_RING: begin
-        set_bits = data & enables & ~doorbell_status[other];
+        int key = reg_order_key(other, REG_DOORBELL_STATUS);
+        status_bits(key, side, set_any, set_all);
+        set_bits = data & enables & ~set_any;
         if ((data & enables & ~doorbell_mask[other]) != 0)
           raise(other, VECTOR_SOURCE_DOORBELL, (set_bits & ~doorbell_mask[other]) != 0, 1);
         doorbell_status[other] |= data & enables;
-        if (doorbell_cycle[other] != cycle) doorbell_set[other] = '0;
-        doorbell_cycle[other] = cycle;
-        doorbell_set[other] |= data & enables;
+        scoreboard.reg_order.add(key, side, access_seq, cycle, REG_OP_SET, data & enables, '1);
       end
       REG_DOORBELL_STATUS: begin
-        // A bit rung in the same cycle stays set
-        value = data & enables;
-        if (doorbell_cycle[side] == cycle) value &= ~doorbell_set[side];
-        doorbell_status[side] &= ~value;
+        doorbell_status[side] &= ~(data & enables);
+        scoreboard.reg_order.add(reg_order_key(side, address), side, access_seq, cycle,
+                                 REG_OP_CLEAR, data & enables, '1);
       end
       REG_DOORBELL_MASK: begin
         value = merge(doorbell_mask[side], data, enables);
-        if ((doorbell_mask[side] & ~value & doorbell_status[side]) != 0)
-          raise(side, VECTOR_SOURCE_DOORBELL, 1, 0);
+        status_bits(reg_order_key(side, REG_DOORBELL_STATUS), side, set_any, set_all);
+        if ((doorbell_mask[side] & ~value & set_any) != 0)
+          raise(side, VECTOR_SOURCE_DOORBELL, (doorbell_mask[side] & ~value & set_all) != 0, 0);
         doorbell_mask[side] = value;
       end
       [REG_MESSAGE_OUT : REG_MESSAGE_OUT_LAST]: begin
         int index = int'(address[3:2]);
+        int key = reg_order_key(other, REG_MESSAGE_STATUS);
+        status_bits(key, side, set_any, set_all);
         message_in[other][index] = merge(message_in[other][index], data, enables);
-        if (!message_mask[other][index])
-          raise(other, VECTOR_SOURCE_MESSAGE, !message_status[other][index], 1);
+        if (!message_mask[other][index]) raise(other, VECTOR_SOURCE_MESSAGE, !set_any[index], 1);
         message_status[other][index] = 1;
-        if (message_cycle[other] != cycle) message_set[other] = '0;
-        message_cycle[other] = cycle;
-        message_set[other][index] = 1;
+        scoreboard.reg_order.add(key, side, access_seq, cycle, REG_OP_SET, 32'h1 << index, '1);
+        scoreboard.reg_order.add(reg_order_key(other, message_in_reg(index)), side, access_seq,
+                                 cycle, REG_OP_MERGE, data, enables);
       end
       REG_MESSAGE_STATUS: begin
         value = {28'h0, data[3:0] & enables[3:0]};
-        if (message_cycle[side] == cycle) value[3:0] &= ~message_set[side];
         message_status[side] &= ~value[3:0];
+        scoreboard.reg_order.add(reg_order_key(side, address), side, access_seq, cycle,
+                                 REG_OP_CLEAR, value, '1);
       end
       REG_MESSAGE_MASK: begin
         value = merge({28'h0, message_mask[side]}, data, enables);
-        if ((message_mask[side] & ~value[3:0] & message_status[side]) != 0)
-          raise(side, VECTOR_SOURCE_MESSAGE, 1, 0);
+        status_bits(reg_order_key(side, REG_MESSAGE_STATUS), side, set_any, set_all);
+        if ((message_mask[side] & ~value[3:0] & set_any[3:0]) != 0)
+          raise(side, VECTOR_SOURCE_MESSAGE, (message_mask[side] & ~value[3:0] & set_all[3:0]) != 0,
+                0);
         message_mask[side] = value[3:0];
       end
       REG_LINK_EVENT: begin
@@ -584,6 +696,12 @@ class gva_tb_model;
         if (data[31] && enables[31]) begin
           first_error_valid[side]   = 0;
           first_error_unknown[side] = 0;
+          first_error_clear_seq[side] = access_seq;
+          clear_first_error_alternatives(side);
+
+          // A completion-matching error just before the clear may be logged after it
+          if (last_error_late[side] && cycle - last_error_cycle[side] < CROSS_SIDE_MARGIN)
+            add_first_error_alternative(side, 1, last_error_cause[side], last_error_header[side]);
         end
       end
       REG_ERROR_MASK: begin
@@ -596,17 +714,22 @@ class gva_tb_model;
         end
       end
       [REG_SCRATCHPAD : REG_SCRATCHPAD_LAST]: begin
-        // Side E wins a write in the same cycle
         int index = int'(address[5:2]);
-        if (!(side == SIDE_H && scratchpad_cycle[index] == cycle && scratchpad_side[index] == SIDE_E))
-          scratchpad[index] = merge(scratchpad[index], data, enables);
-        scratchpad_cycle[index] = cycle;
-        scratchpad_side[index]  = side;
+        scratchpad[index] = merge(scratchpad[index], data, enables);
+        scoreboard.reg_order.add(reg_order_key(side, address), side, access_seq, cycle,
+                                 REG_OP_MERGE, data, enables);
       end
       [REG_COUNTER : REG_COUNTER_LAST]: begin
-        counter[side][address[5:2]] = '0;
-        counter_slack[side][address[5:2]] = 0;
-        counter_low_slack[side][address[5:2]] = 0;
+        int index = int'(address[5:2]);
+        counter[side][index] = '0;
+        counter_clear_seq[side][index] = access_seq;
+
+        // Events just before the clear may be counted after it
+        counter_slack[side][index] = 0;
+        foreach (counter_event_cycle[side][index][i])
+        if (counter_event_cycle[side][index][i] >= cycle - CROSS_SIDE_MARGIN)
+          counter_slack[side][index]++;
+        counter_low_slack[side][index] = 0;
       end
       default: if (side == SIDE_E) control_write(address, data, enables);
     endcase

@@ -5,6 +5,7 @@ package gva_tb_pkg;
 
   `include "gva_tb_tlp.svh"
   `include "gva_tb_regs.svh"
+  `include "gva_tb_reg_order.svh"
   `include "gva_tb_scoreboard.svh"
   `include "gva_tb_side_cfg.svh"
   `include "gva_tb_model.svh"

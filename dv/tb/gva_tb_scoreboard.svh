@@ -59,6 +59,13 @@ class gva_tb_cpl_expect;
   bit optional;
   int config_serial;
 
+  // Register reads whose value depends on the order of the two sides' accesses
+  int access_seq;
+  int track_key[2] = '{-1, -1};
+  gva_tb_reg_pending_read track_read[2];
+  bit [31:0] alt_value[2][$];
+  bit [31:0] alt_care[2][$];
+
   function bit order_ok(int writes_done, bit enabled);
     if (!enabled || optional || kind == EXPECT_READ) return 1;
     return writes_done >= required_writes;
@@ -110,6 +117,8 @@ class gva_tb_scoreboard;
   int config_settled;
   int config_block_serial[2];
 
+  gva_tb_reg_order reg_order = new();
+
   int bdf[2];
   int mps_bytes[2];
   int mrrs_bytes[2];
@@ -160,6 +169,7 @@ class gva_tb_scoreboard;
     end
     config_serial  = 0;
     config_settled = 0;
+    reg_order.reset();
   endfunction
 
   // A request through a window may rely only on control writes that were read back
@@ -318,7 +328,10 @@ class gva_tb_scoreboard;
             ));
     case (item.kind)
       EXPECT_REGISTER: begin
+        resolve_register_read(side, item);
         check_register_completion(side, item, tlp);
+        learn_register_order(item, tlp);
+        reg_order.read_done(side, item.access_seq, cycle);
         if (item.config_serial > config_settled) config_settled = item.config_serial;
         completions[side].delete(found);
       end
@@ -341,6 +354,31 @@ class gva_tb_scoreboard;
     endcase
   endfunction
 
+  // Values that a register read may return, now that its completion has been seen
+  function void resolve_register_read(int side, gva_tb_cpl_expect item);
+    for (int i = 0; i < 2; i++) begin
+      bit [31:0] values[$];
+      if (item.track_key[i] < 0) continue;
+      reg_order.values(item.track_key[i], side, item.access_seq, item.request.eop_cycle, cycle,
+                       values);
+      reg_order.close_read(item.track_read[i]);
+      if (values.size() == 0) continue;
+      item.data[i] = values[0];
+      for (int k = 1; k < values.size(); k++) begin
+        item.alt_value[i].push_back(values[k]);
+        item.alt_care[i].push_back(item.care[i]);
+      end
+    end
+  endfunction
+
+  function void learn_register_order(gva_tb_cpl_expect item, gva_tb_tlp tlp);
+    for (int i = 0; i < 2; i++)
+    if (item.track_key[i] >= 0 && item.alt_value[i].size() > 0 && i < tlp.payload.size() &&
+        item.request.byte_enabled(i, 0) && item.request.byte_enabled(i, 1) &&
+        item.request.byte_enabled(i, 2) && item.request.byte_enabled(i, 3))
+      reg_order.learn(item.track_key[i], item.request.eop_cycle, tlp.payload[i]);
+  endfunction
+
   function void check_register_completion(int side, gva_tb_cpl_expect item, gva_tb_tlp tlp);
     gva_tb_tlp request = item.request;
     int len = request.length_dw();
@@ -357,6 +395,8 @@ class gva_tb_scoreboard;
       for (int b = 0; b < 4; b++) if (request.byte_enabled(i, b)) enables[8*b+:8] = 8'hFF;
       if (item.use_range[i]) ok = tlp.payload[i] >= item.low[i] && tlp.payload[i] <= item.high[i];
       else ok = ((tlp.payload[i] ^ item.data[i]) & enables & item.care[i]) == 0;
+      foreach (item.alt_value[i][k])
+      if (((tlp.payload[i] ^ item.alt_value[i][k]) & enables & item.alt_care[i][k]) == 0) ok = 1;
       check(ok, $sformatf(
             "side %0d register read %05h DW%0d returned %08h, expected %08h (care %08h)",
             side,
@@ -562,7 +602,6 @@ class gva_tb_scoreboard;
 
   function void observe_irq(int side, int vector);
     int closed = 0;
-    bit [3:0] sources = '0;
     bit satisfied;
     irq_seen[side]++;
     satisfied = irq_events[side][vector].size() > 0 &&
@@ -592,18 +631,13 @@ class gva_tb_scoreboard;
       gva_tb_irq_event item = irq_events[side][vector][i];
       if (i == 0 || !order_check[side] || writes_done[side] >= item.required_writes) begin
         closed++;
-        sources[item.source] = 1;
         irq_events[side][vector].delete(i);
       end
     end
 
-    // Each source may still have one more request in flight for the events closed here
-    if (closed > 1)
-      irq_spare[side][vector] += ($countones(
-          sources
-      ) < closed - 1) ? $countones(
-          sources
-      ) : closed - 1;
+    // The model raises events before the bridge does, so each event closed here beside the answered
+    // one may still bring its own request when the bridge did not merge it
+    if (closed > 1) irq_spare[side][vector] += closed - 1;
     if (irq_spare[side][vector] > 4) irq_spare[side][vector] = 4;
   endfunction
 endclass

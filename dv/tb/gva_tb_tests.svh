@@ -427,6 +427,10 @@ task automatic test_registers();
   for (int s = 0; s < 2; s++) begin
     reg_write(1 - s, REG_VECTOR_MESSAGE, 32'd12);
     reg_write(1 - s, REG_MESSAGE_MASK, 32'h0000_0002);
+
+    // Settle the mask and vector first, because the other side's messages may pass them
+    reg_read(1 - s, REG_MESSAGE_MASK);
+    wait_idle();
     for (int i = 0; i < 4; i++) reg_write(s, message_out_reg(i), 32'hC0DE_0000 + 32'(i + 16 * s));
     reg_write(s, message_out_reg(1), 32'h0000_BEEF, 4'b0011);
     wait_idle();
@@ -511,35 +515,173 @@ task automatic test_registers();
   wait_idle();
 endtask
 
-// Accesses that meet in the same cycle
+// Skew one side per round with valid gaps, TX backpressure and a stall of a few cycles
+int skew_late;
+int skew_stall;
+
+task automatic skew_sides(int round);
+  int gaps[3] = '{0, 30, 60};
+  int ready[3] = '{100, 40, 15};
+  skew_late  = round % 2;
+  skew_stall = (round / 2) % 6;
+  set_noise(0, 100, 100);
+  env.cfg[skew_late].rx_gap_pct   = gaps[round%3];
+  env.cfg[skew_late].tx_ready_pct = ready[(round/2)%3];
+endtask
+
+function automatic gva_tb_tlp reg_write_tlp(int side, reg_offset_t offset, bit [31:0] value);
+  gva_tb_tlp tlp = new_request(
+      side, FMT_TYPE_MWR32, 0, BAR0_BASE[side] | 64'(offset), 1, 4'hF, 4'h0
+  );
+  tlp.payload.push_back(value);
+  return tlp;
+endfunction
+
+// Offer one access per side, the late side's behind reads that wait for its slow TX
+task automatic collide(int round, gva_tb_tlp access_e, gva_tb_tlp access_h);
+  gva_tb_tlp access[2] = '{access_e, access_h};
+  for (int i = 0; i < round % 3; i++) reg_read(skew_late, REG_ID);
+  send(1 - skew_late, access[1-skew_late]);
+  wait_cycles(skew_stall);
+  send(skew_late, access[skew_late]);
+endtask
+
+// Offer two accesses on one side, the second after a stall
+task automatic in_turn(int side, gva_tb_tlp first, gva_tb_tlp second);
+  send(side, first);
+  wait_cycles(skew_stall);
+  send(side, second);
+endtask
+
+// Settle every register write of both sides
+task automatic settle();
+  wait_idle();
+  set_noise(0, 100, 100);
+  reg_read(SIDE_E, REG_ID);
+  reg_read(SIDE_H, REG_ID);
+  wait_idle();
+endtask
+
+function automatic gva_tb_tlp unsupported_write(int side);
+  gva_tb_tlp tlp = new_request(side, FMT_TYPE_MWR32, 3, window_address(3, 64'h80), 1, 4'hF, 4'h0);
+  fill(tlp, 1);
+  return tlp;
+endfunction
+
+function automatic gva_tb_tlp unexpected_completion(int side);
+  gva_tb_tlp tlp = new();
+  tlp.fmt_type = FMT_TYPE_CPLD;
+  tlp.requester_id = env.cfg[side].bdf;
+  tlp.tag = 8'h1F;
+  tlp.length = 1;
+  tlp.byte_count = 12'd4;
+  fill(tlp, 1);
+  return tlp;
+endfunction
+
+// Accesses that meet in the same cycle, with the two sides' timing skewed
 task automatic test_collisions();
+  int rounds = 12;
   setup_windows(0);
   set_noise(0, 100, 100);
-  for (int round = 0; round < 4; round++) begin
-    progress($sformatf("scratchpad collision %0d", round));
-    wait_idle();
-    reg_write(SIDE_E, scratchpad_reg(round), 32'hE000_0000 + 32'(round));
-    reg_write(SIDE_H, scratchpad_reg(round), 32'hF000_0000 + 32'(round));
-    wait_idle();
-    reg_read(SIDE_E, scratchpad_reg(round));
-    reg_read(SIDE_H, scratchpad_reg(round));
-    wait_idle();
+  for (int s = 0; s < 2; s++) begin
+    reg_write(s, REG_VECTOR_DOORBELL, 32'd6 + 32'(s));
+    reg_write(s, REG_VECTOR_MESSAGE, 32'd16 + 32'(s));
+    reg_write(s, REG_DOORBELL_MASK, 32'h0);
+    reg_write(s, REG_MESSAGE_MASK, 32'h0);
   end
-  progress("doorbell rung and cleared together");
-  reg_write(SIDE_H, REG_DOORBELL_MASK, 32'h0);
-  wait_idle();
-  reg_write(SIDE_E, REG_DOORBELL_RING, 32'h0000_0100);
-  reg_write(SIDE_H, REG_DOORBELL_STATUS, 32'h0000_0100);
-  wait_idle();
-  reg_read(SIDE_H, REG_DOORBELL_STATUS);
-  wait_idle();
-  progress("message arrives while its status is cleared");
-  reg_write(SIDE_E, REG_MESSAGE_OUT, 32'h1234_5678);
-  reg_write(SIDE_H, REG_MESSAGE_STATUS, 32'h0000_0001);
-  wait_idle();
-  reg_read(SIDE_H, REG_MESSAGE_STATUS);
-  reg_read(SIDE_H, REG_MESSAGE_IN);
-  wait_idle();
+  settle();
+
+  for (int round = 0; round < rounds; round++) begin
+    int pad = round % 16;
+    skew_sides(round);
+    progress($sformatf("round %0d: scratchpad %0d written by both sides, side %0d late by %0d",
+                       round, pad, skew_late, skew_stall));
+    collide(round, reg_write_tlp(SIDE_E, scratchpad_reg(pad), 32'hE000_0000 + 32'(round)),
+            reg_write_tlp(SIDE_H, scratchpad_reg(pad), 32'hF000_0000 + 32'(round)));
+    reg_read(SIDE_E, scratchpad_reg(pad));
+    reg_read(SIDE_H, scratchpad_reg(pad));
+    settle();
+    reg_read(SIDE_E, scratchpad_reg(pad));
+    reg_read(SIDE_H, scratchpad_reg(pad));
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int owner = (round / 2) % 2;
+    int ringer = 1 - owner;
+    bit [31:0] bit_value = 32'h1 << (round % 32);
+    gva_tb_tlp access[2];
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d rings while side %0d clears, side %0d late by %0d",
+                       round, ringer, owner, skew_late, skew_stall));
+    access[ringer] = reg_write_tlp(ringer, REG_DOORBELL_RING, bit_value);
+    access[owner] = reg_write_tlp(owner, REG_DOORBELL_STATUS, bit_value);
+    collide(round, access[SIDE_E], access[SIDE_H]);
+    reg_read(owner, REG_DOORBELL_STATUS);
+    settle();
+    reg_write(owner, REG_DOORBELL_STATUS, 32'hFFFF_FFFF);
+    reg_read(owner, REG_DOORBELL_STATUS);
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int owner = (round / 2) % 2;
+    int sender = 1 - owner;
+    int index = round % 4;
+    gva_tb_tlp access[2];
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d sends message %0d while side %0d clears it", round,
+                       sender, index, owner));
+    access[sender] = reg_write_tlp(sender, message_out_reg(index), 32'hC0DE_0000 + 32'(round));
+    access[owner] = reg_write_tlp(owner, REG_MESSAGE_STATUS, 32'h1 << index);
+    collide(round, access[SIDE_E], access[SIDE_H]);
+    reg_read(owner, REG_MESSAGE_STATUS);
+    reg_read(owner, message_in_reg(index));
+    settle();
+    reg_write(owner, REG_MESSAGE_STATUS, 32'hF);
+    reg_read(owner, REG_MESSAGE_STATUS);
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int side = (round / 2) % 2;
+    reg_offset_t counter = counter_reg(EVENT_UNSUPPORTED_POSTED);
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d clears a counter beside its event", round, side));
+    if (round % 2 == 0) in_turn(side, reg_write_tlp(side, counter, 32'h0), unsupported_write(side));
+    else in_turn(side, unsupported_write(side), reg_write_tlp(side, counter, 32'h0));
+    reg_read(side, counter);
+    settle();
+    reg_read(side, counter);
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int side = (round / 2) % 2;
+    gva_tb_tlp clear = reg_write_tlp(side, REG_FIRST_ERROR, 32'h8000_0000);
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d clears FIRST_ERROR beside an error", round, side));
+    if (round % 2 == 0) in_turn(side, clear, unsupported_write(side));
+    else in_turn(side, unexpected_completion(side), clear);
+    reg_read(side, REG_FIRST_ERROR);
+    reg_read(side, REG_FIRST_ERROR_HEADER, 2);
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int side = (round / 2) % 2;
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d logs a decode error beside a completion error", round,
+                       side));
+    reg_write(side, REG_FIRST_ERROR, 32'h8000_0000);
+    settle();
+    skew_sides(round);
+    in_turn(side, unexpected_completion(side), unsupported_write(side));
+    reg_read(side, REG_FIRST_ERROR);
+    for (int i = 0; i < 4; i++) reg_read(side, first_error_header_reg(i));
+    settle();
+  end
 endtask
 
 // Credit starvation and backpressure on every stream
@@ -782,16 +924,24 @@ endtask
 
 // Back-to-back register reads on both sides followed by scratchpad writes from both sides
 task automatic test_register_burst();
-  for (int round = 0; round < 4; round++) begin
-    progress($sformatf("burst %0d", round));
+  for (int round = 0; round < 6; round++) begin
+    skew_sides(round);
+    progress($sformatf("burst %0d, side %0d late", round, skew_late));
     for (int s = 0; s < 2; s++) begin
       reg_read(s, REG_ID);
       reg_read(s, REG_ID);
     end
+    wait_cycles(skew_stall);
     for (int i = 0; i < 8; i++) reg_write(i % 2, scratchpad_reg(i), 32'(i + 16 * round));
-    for (int i = 0; i < 8; i++) reg_read(i % 2, scratchpad_reg(i));
+
+    // Reads of the other side may pass the writes
+    for (int i = 0; i < 8; i++) begin
+      reg_read(i % 2, scratchpad_reg(i));
+      reg_read(1 - i % 2, scratchpad_reg(i));
+    end
     wait_idle();
   end
+  set_noise(0, 100, 100);
 endtask
 
 // Completer errors, poisoned completions and completion timeout
@@ -1147,11 +1297,14 @@ localparam int READ_PERF_WINDOW = 32768;
 localparam real READ_PERF_TARGET = 63.0;
 
 // Completion payload taken from the TX of one side, with the cycle of each eop
-task automatic watch_completions(int side, ref bit stop, ref longint eop_cycles[$],
-                                 ref int eop_bytes[$]);
+bit read_perf_stop;
+longint read_perf_eop_cycles[$];
+int read_perf_eop_bytes[$];
+
+task automatic watch_completions(int side);
   bit in_completion = 0;
   int bytes = 0;
-  while (!stop) begin
+  while (!read_perf_stop) begin
     @(posedge clk);
     if (side == SIDE_E ? (brg_ectl_tx_valid && ectl_brg_tx_ready) :
         (brg_hctl_tx_valid && hctl_brg_tx_ready)) begin
@@ -1161,8 +1314,8 @@ task automatic watch_completions(int side, ref bit stop, ref longint eop_cycles[
         bytes = 4 * ((beat.data[9:0] == 0) ? 1024 : int'(beat.data[9:0])) - int'(beat.data[65:64]);
       end
       if (beat.eop && in_completion && !beat.nullify) begin
-        eop_cycles.push_back(cycle);
-        eop_bytes.push_back(bytes);
+        read_perf_eop_cycles.push_back(cycle);
+        read_perf_eop_bytes.push_back(bytes);
       end
     end
   end
@@ -1170,9 +1323,6 @@ endtask
 
 task automatic read_perf_direction(int requester, string direction);
   int egress = 1 - requester;
-  bit stop = 0;
-  longint eop_cycles[$];
-  int eop_bytes[$];
   longint window_start;
   longint window_end;
   longint window_bytes = 0;
@@ -1190,30 +1340,34 @@ task automatic read_perf_direction(int requester, string direction);
 
   progress($sformatf("%s: %0d reads of 4 KiB from side %0d", direction, READ_PERF_READS,
            requester));
+  read_perf_stop = 0;
+  read_perf_eop_cycles.delete();
+  read_perf_eop_bytes.delete();
   fork
-    watch_completions(requester, stop, eop_cycles, eop_bytes);
+    watch_completions(requester);
   join_none
   for (int i = 0; i < READ_PERF_READS; i++)
     access_bytes(requester, 0, 2, window_address(2, 64'h20_0000 + 64'(i) * 4096), 4096);
   wait_idle(400000);
-  stop = 1;
+  read_perf_stop = 1;
   @(posedge clk);
 
   // Count the payload whose last beat left inside the window
-  if (eop_cycles.size() == 0) begin
+  if (read_perf_eop_cycles.size() == 0) begin
     env.scoreboard.check(0, $sformatf("read_perf: no %s completion seen", direction));
     return;
   end
-  window_start = eop_cycles[0] + READ_PERF_WARM_UP;
+  window_start = read_perf_eop_cycles[0] + READ_PERF_WARM_UP;
   window_end = window_start + READ_PERF_WINDOW;
-  env.scoreboard.check(eop_cycles[$] >= window_end, $sformatf(
+  env.scoreboard.check(read_perf_eop_cycles[$] >= window_end, $sformatf(
                        "read_perf: %s completions ended at cycle %0d, before the window end %0d",
                        direction,
-                       eop_cycles[$],
+                       read_perf_eop_cycles[$],
                        window_end
                        ));
-  foreach (eop_cycles[i])
-    if (eop_cycles[i] >= window_start && eop_cycles[i] < window_end) window_bytes += eop_bytes[i];
+  foreach (read_perf_eop_cycles[i])
+    if (read_perf_eop_cycles[i] >= window_start && read_perf_eop_cycles[i] < window_end)
+      window_bytes += read_perf_eop_bytes[i];
   gbps = real'(window_bytes) * 8.0 * 0.533 / real'(READ_PERF_WINDOW);
   $display("read_perf: %s %0.2f Gb/s", direction, gbps);
   progress($sformatf("%s: %0d bytes in %0d cycles from cycle %0d", direction, window_bytes,
