@@ -23,7 +23,7 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
    * - Memory models
      - Take forwarded writes and answer forwarded reads with completions split at a read completion boundary of 64 or 128 bytes, after a programmable delay. An address range can be set to answer UR or CA, to poison, or to stay silent. A test can also hold every completion back and release those of one bridge tag ahead of the rest. A memory model whose link is down answers no read.
    * - Reference model
-     - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories. It applies a register write at once.
+     - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories. It applies a register write at once, except where the order of accesses is open (see Register order).
    * - Scoreboard
      - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule.
 
@@ -89,10 +89,10 @@ Tests
      - Scratchpads with byte enables and 2-DW accesses, doorbells with masks and interrupts, messages, vector registers, counters and their clearing, ``FIRST_ERROR`` and the error interrupt, the host read-only view of its translation block, LUT and requester table, and host writes to enclave-only registers being ignored.
      - Register map, Interrupts, Enclave-only controls
    * - ``collisions``
-     - Both sides write one scratchpad in the same cycle, a doorbell is rung while its status bit is cleared, and a message arrives while its status bit is cleared.
+     - Twelve rounds of each case of the simultaneous-access table: both sides write one scratchpad and read it at once, a doorbell is rung while its status bit is cleared, a message arrives while its status bit is cleared, a counter is cleared beside its event, ``FIRST_ERROR`` is cleared beside an error, and an unexpected completion is followed by a decode error. In every round one side has RX valid gaps (0, 30 or 60 percent), a slow TX (100, 40 or 15 percent ready), up to two register reads queued ahead and a stall of 0 to 5 cycles. The late side alternates from round to round.
      - Simultaneous accesses
    * - ``register_burst``
-     - Two register reads on each side followed at once by scratchpad writes from both sides, then reads of the scratchpads, four times.
+     - Two register reads on each side followed at once by scratchpad writes from both sides, then reads of each scratchpad from both sides, six times with one side skewed as in ``collisions``.
      - Register map, Simultaneous accesses
    * - ``credits``
      - Small TX credit windows with own consumption, PH and PD withheld on H, NPH withheld on H while posted writes pass, CPLH and CPLD withheld on E, small RX credit advertisements, and a slow TX ready.
@@ -115,6 +115,9 @@ Tests
    * - ``perf``
      - 64 back-to-back 256-byte writes from E to H. The test prints the worst and mean first-beat latency and the idle cycles on H TX, and checks them against 12 cycles and zero.
      - Forwarding
+   * - ``read_perf``
+     - 160 reads of 4 KiB from side E toward H, and then from H toward E, with max payload sizes of 512, a max read request size of 4096, infinite completion credits at the requester and one completion per 256-byte sub-request. The memory model times each completion so that its last beat arrives 533 cycles (1 us) after the sub-request's last beat. The test prints ``read_perf: outbound NN.NN Gb/s`` and ``read_perf: inbound NN.NN Gb/s``, the completion payload delivered to the requester in a window of 32,768 cycles that starts 4,000 cycles after the first completion, at 533 MHz. Each direction must reach 63.0 Gb/s.
+     - Reads
    * - ``ordering``
      - Posted writes followed by a read of the same data and a doorbell, with a slow TX, so that the read data and the interrupt must wait for the writes.
      - Ordering
@@ -180,6 +183,15 @@ Where the specification leaves a choice open, the model takes the reading below,
 - Whether a link-down drop, an error completion from the completer, or a read answered after link down is logged in ``FIRST_ERROR`` is left open. The log is not compared until it is cleared again, and the counters affected by a link event are compared against a range.
 - A read that reaches the bridge while the egress link is down is answered with one Completer Abort.
 - Which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT`` is left open, so those counters are compared against a range on both sides.
+- "In the same cycle" in the simultaneous-access table refers to the bridge's internal execution, which is not seen at the ports. Each same-cycle outcome is one of the orders that the model accepts anyway (see Register order).
+- How long after its TLP an event is counted or an error logged is not given. The model allows 16 cycles.
+
+Register order
+--------------
+
+Register accesses of one side execute in arrival order, and the order between the sides is free. The model therefore keeps each write to a scratchpad, a doorbell status, a message status or a message register with the cycle it was taken and, once a later read of its side has completed, the cycle that proves it has taken effect. When the completion of a read of one of these registers arrives, the scoreboard accepts every value that some interleaving of the pending writes gives. That interleaving must include every write of the read's side that arrived before it and every write of the other side that had taken effect before the read arrived. It may include any other write of the other side that was taken before the read completed. A read that follows every pending write fixes the order, and later reads must agree with it.
+
+The interrupt of a doorbell or message is required when its bit is clear in every such order, and it is optional otherwise. A counter clear that is not yet confirmed by a read of its side allows the next event to be lost, so the counter is compared against a range. An event up to 16 cycles before a clear may also survive it. A ``FIRST_ERROR`` clear that is not yet confirmed allows the next error to be logged or lost. An unexpected completion logged up to 16 cycles before a decode error allows either of the two in the log, and a completion error up to 16 cycles before a clear may be logged after it. Masks and vector registers are not tracked this way, so a test reads them back before it relies on them.
 
 Planned tests of the sealed path
 --------------------------------
