@@ -518,7 +518,9 @@ The controls of the sealed path are specified with it and occupy 0x640 to 0x7FF.
 Simultaneous accesses
 ~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Outcomes when accesses meet
+The register accesses of the two sides execute in any order that keeps each side's own arrival order. A write takes effect after its last beat has been taken and before any later read of its own side completes. An event is counted, and an error logged, before any register access that arrives on its side after the event's TLP has been taken. The bridge's execution cycle cannot be seen at the ports, so the table below states what happens when two accesses execute in the same cycle, and a testbench must accept either order wherever the two could have executed in different cycles.
+
+.. list-table:: Outcomes when accesses execute together
    :header-rows: 1
    :widths: 50 50
 
@@ -533,7 +535,7 @@ Simultaneous accesses
    * - a counter is cleared and its event occurs
      - the counter reads 1
    * - an error is logged and ``FIRST_ERROR`` is cleared
-     - the log is cleared, and the new error is logged in the next error's place
+     - the clear applies first, and the log then holds the new error
    * - two errors of one side occur together
      - the one from the earlier stage (RX decode before completion matching) is logged
    * - a register read and a write to the same register
