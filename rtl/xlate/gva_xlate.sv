@@ -11,7 +11,10 @@ module gva_xlate
     // Decoded stream from the parser
     input  logic      rxp_xlt_valid,
     input  gva_beat_t rxp_xlt_beat,
+    // The parser sets only the header, BAR, window, verdict and posted number
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gva_desc_t rxp_xlt_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      xlt_rxp_ready,
 
     // Translated stream back to the parser
@@ -45,9 +48,9 @@ module gva_xlate
   localparam int unsigned OFFSET_W = APERTURE_SHIFT;
 
   // Tables
-  logic                              table_base_busy;
+  logic                              table_ram_busy;
   gva_segment_base_t                 table_base;
-  gva_segment_ctl_t                  segment_ctl         [  NUM_SEGMENTS];
+  gva_segment_ctl_t                  table_control;
   gva_requester_t                    requester           [NUM_REQUESTERS];
 
   // Input stage
@@ -55,11 +58,17 @@ module gva_xlate
   logic                              in_lookup;
   logic              [ OFFSET_W-1:0] in_offset_field;
   logic              [SEGMENT_W-1:0] in_segment_field;
+  logic              [SEGMENT_W-1:0] in_control_index;
   logic                              in_fire;
 
   // First stage
   logic                              x1_valid_q;
   gva_beat_t                         x1_beat_q;
+  gva_req_hdr_t                      x1_header_q;
+  logic              [    BAR_W-1:0] x1_bar_q;
+  window_e                           x1_window_q;
+  verdict_e                          x1_verdict_q;
+  pnum_t                             x1_pnum_q;
   gva_desc_t                         x1_desc_q;
   logic              [ OFFSET_W-1:0] x1_offset_q;
   logic              [SEGMENT_W-1:0] x1_segment;
@@ -71,6 +80,7 @@ module gva_xlate
   logic                              x1_hold_clk;
   gva_segment_base_t                 x1_base_hold_q;
   gva_segment_base_t                 x1_base;
+  gva_segment_ctl_t                  x1_control_hold_q;
   logic                              x1_load;
 
   // Window masks
@@ -119,11 +129,12 @@ module gva_xlate
       .xlt_svc_view_ready     (xlt_svc_view_ready),
       .xlt_svc_view_rsp_valid (xlt_svc_view_rsp_valid),
       .xlt_svc_view_rdata     (xlt_svc_view_rdata),
-      .tbl_pipe_base_busy     (table_base_busy),
-      .pipe_tbl_base_read     (in_fire && in_lookup),
+      .tbl_pipe_ram_busy      (table_ram_busy),
+      .pipe_tbl_lookup        (in_fire && in_lookup),
       .pipe_tbl_base_index    (in_segment_field),
+      .pipe_tbl_control_index (in_control_index),
       .tbl_pipe_base          (table_base),
-      .tbl_pipe_segment_ctl   (segment_ctl),
+      .tbl_pipe_control       (table_control),
       .tbl_pipe_requester     (requester)
   );
 
@@ -143,11 +154,13 @@ module gva_xlate
   assign in_offset_field =
       OFFSET_W'(in_address >> (svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(APERTURE_SHIFT)));
   assign in_segment_field = in_offset_field[APERTURE_SHIFT-2-:SEGMENT_W];
+  assign in_control_index =
+      in_offset_field[APERTURE_SHIFT-1] ? in_offset_field[SEGMENT_W-1:0] : in_segment_field;
 
-  // Hold a LUT header for one cycle while a table read owns the RAM
+  // Hold a LUT header for one cycle while a table read owns the RAMs
   assign x2_load = !x2_valid_q || rxp_xlt_ready;
   assign x1_load = !x1_valid_q || x2_load;
-  assign xlt_rxp_ready = x1_load && !(in_lookup && table_base_busy);
+  assign xlt_rxp_ready = x1_load && !(in_lookup && table_ram_busy);
   assign in_fire = rxp_xlt_valid && xlt_rxp_ready;
 
   // First stage registers
@@ -182,16 +195,31 @@ module gva_xlate
     x1_beat_q <= rxp_xlt_beat;
   end
 
+  // Register only the fields that the parser sets
   always_ff @(posedge x1_desc_clk) begin
-    x1_desc_q   <= rxp_xlt_desc;
-    x1_offset_q <= in_offset_field;
+    x1_header_q  <= rxp_xlt_desc.hdr;
+    x1_bar_q     <= rxp_xlt_desc.bar;
+    x1_window_q  <= rxp_xlt_desc.window;
+    x1_verdict_q <= rxp_xlt_desc.verdict;
+    x1_pnum_q    <= rxp_xlt_desc.pnum;
+    x1_offset_q  <= in_offset_field;
+  end
+
+  always_comb begin
+    x1_desc_q         = '0;
+    x1_desc_q.hdr     = x1_header_q;
+    x1_desc_q.bar     = x1_bar_q;
+    x1_desc_q.window  = x1_window_q;
+    x1_desc_q.verdict = x1_verdict_q;
+    x1_desc_q.pnum    = x1_pnum_q;
+    x1_desc_q.last    = 1'b1;
   end
 
   assign x1_upper = x1_offset_q[APERTURE_SHIFT-1];
   assign x1_segment = x1_offset_q[APERTURE_SHIFT-2-:SEGMENT_W];
   assign x1_aperture_segment = x1_offset_q[SEGMENT_W-1:0];
 
-  // Keep the base when the first stage stalls
+  // Keep the base and control when the first stage stalls
   gva_clock_gate u_x1_hold_gate (
       .clk        (clk),
       .enable     (x1_base_fresh_q && !x1_load),
@@ -200,10 +228,12 @@ module gva_xlate
   );
 
   always_ff @(posedge x1_hold_clk) begin
-    x1_base_hold_q <= table_base;
+    x1_base_hold_q    <= table_base;
+    x1_control_hold_q <= table_control;
   end
 
   assign x1_base = x1_base_fresh_q ? table_base : x1_base_hold_q;
+  assign x1_control = x1_base_fresh_q ? table_control : x1_control_hold_q;
 
   // Check the requester and the segment
   assign x1_address = {x1_desc_q.hdr.address, 2'b00};
@@ -211,7 +241,6 @@ module gva_xlate
   assign x1_checked = x1_beat_q.sop && (x1_desc_q.verdict == VERDICT_FORWARD)
       && ((x1_desc_q.window == WIN_DIRECT0) || (x1_desc_q.window == WIN_DIRECT1)
           || (x1_desc_q.window == WIN_LUT));
-  assign x1_control = segment_ctl[x1_upper?x1_aperture_segment : x1_segment];
 
   always_comb begin
     x1_admitted = !svc_xlt_cfg.requester_check;
