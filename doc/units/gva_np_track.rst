@@ -15,7 +15,7 @@ Structure
    * - Splitter (``gva_np_split``)
      - holds the read being issued, computes the byte range of the read and the address, length and byte enables of each sub-request
    * - Tag table (``gva_np_tags``)
-     - state, generation, owner, whether data has arrived, progress, poison, starting phase and output chain of each tag, in flops, with the timeout sweep and the choice of the next data piece
+     - state, generation, owner, whether data has arrived, progress, poison, starting phase, due flag and output chain of each tag, in flops, with the timeout compare and the choice of the next data piece
    * - Range and pointer tables
      - first and end byte of each tag, written at issue, and the next expected byte, written by each accepted completion, in register files read with a completion header
    * - Piece table
@@ -68,7 +68,13 @@ Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` 
 Completion timeout
 ------------------
 
-``svc_npt_timeout_us`` is clamped to 50 to 50,000. A phase counter counts ``svc_npt_tick_us`` pulses up to a quarter of the timeout, rounded up, and a 3-bit phase number advances on each phase. Each tag records the phase number (after any advance in that cycle) when it is issued and when it starts to rest, and its age is the phase number minus that record, modulo 8. A sweep visits one tag per cycle and expires a tag in WAIT whose data is incomplete and whose age has reached 5. An age of 5 lasts at least three phases (39 ticks) before it wraps, while the sweep comes back to a tag within 32 cycles plus one cycle for each timeout held back by a completer error, so the expiry is never missed. A sub-request therefore times out between the set timeout and 1.25 times it, plus up to 32 cycles. The expiry ends the read with CA, stamped with ``completer_pnum_next``, and counts ``CPL_TIMEOUT`` once per read. Only one read can end in a cycle, so a timeout waits a cycle when a completer error ends a read in the same cycle.
+``svc_npt_timeout_us`` is clamped to 50 to 50,000. The timeout is cut into 32 phases. A phase lasts the timeout divided by 32 in ``svc_npt_tick_us`` pulses, and a 5-bit remainder accumulator lengthens a phase by one pulse whenever it carries, so any 32 phases in a row last exactly the timeout. A 6-bit phase number advances on each phase.
+
+Each tag records the phase number (after any advance in that cycle) when it is issued and when it starts to rest. In every cycle every tag compares its record with the phase number minus 33, so a tag is due more than one timeout and at most one phase after it was issued. The compare cannot miss a tag however short a phase is, because the phase number holds for at least one cycle. A tag in WAIT that becomes due sets a due flag, and a resting tag that becomes due returns to FREE with generation 0 at once.
+
+The first due tag in WAIT whose data is incomplete is expired in each cycle. If its read is still open, the read ends with CA, stamped with ``completer_pnum_next``, and ``CPL_TIMEOUT`` is counted once for the read. Only one read can end in a cycle, so a timeout waits a cycle when a completer error or a link down at issue ends a read in the same cycle. The due flags keep every waiting timeout until it is taken.
+
+A sub-request therefore times out after more than the set timeout and at most one phase (the timeout over 32, plus one pulse) later, plus one cycle for each tag that became due in the same phase and is taken first. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 57 to 58 cycles after their sub-request, inside the 62.5 cycles that the interface allows.
 
 Link events
 -----------

@@ -72,8 +72,11 @@ module gva_np_tags
     output logic                          select_poisoned
 );
 
-  localparam int unsigned AGE_W = 3;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(5);
+  localparam int unsigned PHASE_SHIFT = 5;
+  localparam int unsigned PHASES = 2 ** PHASE_SHIFT;
+  localparam int unsigned AGE_W = PHASE_SHIFT + 1;
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(PHASES + 1);
+  localparam int unsigned PHASE_COUNT_W = 16 - PHASE_SHIFT;
   localparam logic [15:0] TIMEOUT_MIN_US = 16'd50;
   localparam logic [15:0] TIMEOUT_MAX_US = 16'd50000;
 
@@ -84,39 +87,43 @@ module gva_np_tags
   } tag_state_e;
 
   // Tag table
-  tag_state_e             tag_state_q      [NUM_TAGS];
-  tag_gen_t               tag_gen_q        [NUM_TAGS];
-  tag_index_t             tag_request_q    [NUM_TAGS];
-  logic                   tag_detached_q   [NUM_TAGS];
-  logic                   tag_expired_q    [NUM_TAGS];
-  logic                   tag_last_q       [NUM_TAGS];
-  logic                   tag_straddle_q   [NUM_TAGS];
-  logic                   tag_started_q    [NUM_TAGS];
-  logic                   tag_half_done_q  [NUM_TAGS];
-  logic                   tag_all_done_q   [NUM_TAGS];
-  logic       [      1:0] tag_poison_q     [NUM_TAGS];
-  logic       [AGE_W-1:0] tag_since_q      [NUM_TAGS];
-  logic                   tag_head_q       [NUM_TAGS];
-  logic                   tag_half_sent_q  [NUM_TAGS];
-  tag_index_t             tag_link_q       [NUM_TAGS];
-  logic                   tag_linked_q     [NUM_TAGS];
+  tag_state_e                     tag_state_q      [NUM_TAGS];
+  tag_gen_t                       tag_gen_q        [NUM_TAGS];
+  tag_index_t                     tag_request_q    [NUM_TAGS];
+  logic                           tag_detached_q   [NUM_TAGS];
+  logic                           tag_expired_q    [NUM_TAGS];
+  logic                           tag_last_q       [NUM_TAGS];
+  logic                           tag_straddle_q   [NUM_TAGS];
+  logic                           tag_started_q    [NUM_TAGS];
+  logic                           tag_half_done_q  [NUM_TAGS];
+  logic                           tag_all_done_q   [NUM_TAGS];
+  logic       [              1:0] tag_poison_q     [NUM_TAGS];
+  logic       [        AGE_W-1:0] tag_since_q      [NUM_TAGS];
+  logic                           tag_head_q       [NUM_TAGS];
+  logic                           tag_half_sent_q  [NUM_TAGS];
+  tag_index_t                     tag_link_q       [NUM_TAGS];
+  logic                           tag_linked_q     [NUM_TAGS];
 
   // Timeout
-  logic       [     15:0] timeout_clamped;
-  logic       [     13:0] quarter_us;
-  logic       [     13:0] phase_count_q;
-  logic                   phase;
-  logic       [AGE_W-1:0] phase_index_q;
-  logic       [AGE_W-1:0] phase_index_next;
-  logic       [AGE_W-1:0] sweep_age;
-  tag_index_t             sweep_q;
-  logic                   sweep_timeout;
-  logic                   sweep_rest_end;
-  logic                   sweep_blocked;
+  logic       [             15:0] timeout_clamped;
+  logic       [PHASE_COUNT_W-1:0] phase_length;
+  logic       [  PHASE_SHIFT-1:0] phase_remainder;
+  logic       [  PHASE_SHIFT-1:0] phase_error_q;
+  logic                           phase_long;
+  logic       [PHASE_COUNT_W-1:0] phase_count_q;
+  logic                           phase;
+  logic       [        AGE_W-1:0] phase_index_q;
+  logic       [        AGE_W-1:0] phase_index_next;
+  logic       [        AGE_W-1:0] due_phase;
+  logic       [     NUM_TAGS-1:0] tag_due_q;
+  logic       [     NUM_TAGS-1:0] due_vector;
+  tag_index_t                     due_tag;
+  logic                           sweep_timeout;
+  logic                           sweep_blocked;
 
   // Selection
-  tag_index_t             rr_q;
-  logic                   prev_final_now;
+  tag_index_t                     rr_q;
+  logic                           prev_final_now;
 
   // First set bit, and first set bit at or above a start index
   function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
@@ -158,7 +165,7 @@ module gva_np_tags
   assign cpl_detached = tag_detached_q[cpl_tag];
   assign cpl_request = tag_request_q[cpl_tag];
 
-  // Timeout base: a phase is a quarter of the timeout, rounded up
+  // Timeout base: 32 phases make exactly one timeout
   always_comb begin
     if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
       timeout_clamped = TIMEOUT_MIN_US;
@@ -169,8 +176,13 @@ module gva_np_tags
     end
   end
 
-  assign quarter_us = 14'((timeout_clamped + 16'd3) >> 2);
-  assign phase = svc_npt_tick_us && (phase_count_q + 1'b1 >= quarter_us);
+  // Lengthen the phases by one tick in turn, so that any 32 phases in a row add up to the timeout
+  assign phase_length = timeout_clamped[15:PHASE_SHIFT];
+  assign phase_remainder = timeout_clamped[PHASE_SHIFT-1:0];
+  assign phase_long =
+      ((PHASE_SHIFT + 1)'(phase_error_q) + (PHASE_SHIFT + 1)'(phase_remainder)) >= (PHASE_SHIFT + 1)'(PHASES);
+  assign phase = svc_npt_tick_us &&
+      (phase_count_q + 1'b1 >= phase_length + PHASE_COUNT_W'(phase_long));
   assign phase_index_next = phase ? phase_index_q + 1'b1 : phase_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,31 +197,33 @@ module gva_np_tags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_index_q <= '0;
+      phase_error_q <= '0;
     end else if (phase) begin
       phase_index_q <= phase_index_next;
+      phase_error_q <= phase_error_q + phase_remainder;
     end
   end
 
-  // Sweep one tag per cycle for timeout and rest end
-  // The age wraps after eight phases, while the sweep visits every tag within a few dozen cycles
-  // and a phase is at least 13 ticks, so a tag is always seen at an age of 5 to 7.
-  assign sweep_age = phase_index_q - tag_since_q[sweep_q];
-  assign sweep_timeout = (tag_state_q[sweep_q] == TAG_WAIT) && !tag_all_done_q[sweep_q] &&
-      !tag_expired_q[sweep_q] && (sweep_age >= AGE_LIMIT);
-  assign sweep_rest_end = (tag_state_q[sweep_q] == TAG_REST) && (sweep_age >= AGE_LIMIT);
-  assign sweep_request = tag_request_q[sweep_q];
-  assign sweep_end = sweep_timeout && !tag_detached_q[sweep_q] &&
+  // A tag is due 33 phases after the one it started in, more than one timeout and at most one
+  // phase later. Every tag compares its start phase in every cycle, so none is missed however
+  // short a phase is, and the due flags queue the timeouts that wait for the end port.
+  assign due_phase = phase_index_q - AGE_LIMIT;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      due_vector[i] = tag_due_q[i] && (tag_state_q[i] == TAG_WAIT) && !tag_all_done_q[i] &&
+          !tag_expired_q[i];
+    end
+  end
+
+  // Expire the first due tag and end its read
+  assign due_tag = first_set(due_vector);
+  assign sweep_timeout = (due_vector != '0);
+  assign sweep_request = tag_request_q[due_tag];
+  assign sweep_end = sweep_timeout && !tag_detached_q[due_tag] &&
       request_active_q[sweep_request] && !request_ended_q[sweep_request];
   assign sweep_blocked = sweep_end && end_other;
   assign sweep_fire = sweep_end && !sweep_blocked;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_q <= '0;
-    end else if (!sweep_blocked) begin
-      sweep_q <= (32'(sweep_q) == NUM_TAGS - 1) ? '0 : sweep_q + 1'b1;
-    end
-  end
 
   // Pieces ready for output
   always_comb begin
@@ -261,6 +275,7 @@ module gva_np_tags
         tag_all_done_q[t]  <= 1'b0;
         tag_poison_q[t]    <= '0;
         tag_since_q[t]     <= '0;
+        tag_due_q[t]       <= 1'b0;
         tag_head_q[t]      <= 1'b0;
         tag_half_sent_q[t] <= 1'b0;
         tag_link_q[t]      <= '0;
@@ -268,6 +283,15 @@ module gva_np_tags
       end
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
+        // Mark a waiting tag due, and end a rest
+        if ((tag_state_q[t] == TAG_WAIT) && (tag_since_q[t] == due_phase)) begin
+          tag_due_q[t] <= 1'b1;
+        end
+        if ((tag_state_q[t] == TAG_REST) && (tag_since_q[t] == due_phase)) begin
+          tag_state_q[t] <= TAG_FREE;
+          tag_gen_q[t]   <= '0;
+        end
+
         // Detach from an ended request
         if ((tag_state_q[t] == TAG_WAIT) &&
             (requester_down || completer_down ||
@@ -297,13 +321,9 @@ module gva_np_tags
         end
       end
 
-      // Sweep: expire a timed-out tag or end a rest
+      // Expire the chosen due tag
       if (sweep_timeout && !sweep_blocked) begin
-        tag_expired_q[sweep_q] <= 1'b1;
-      end
-      if (sweep_rest_end) begin
-        tag_state_q[sweep_q] <= TAG_FREE;
-        tag_gen_q[sweep_q]   <= '0;
+        tag_expired_q[due_tag] <= 1'b1;
       end
 
       // Accepted completion
@@ -350,6 +370,7 @@ module gva_np_tags
         tag_all_done_q[issue_tag]  <= 1'b0;
         tag_poison_q[issue_tag]    <= '0;
         tag_since_q[issue_tag]     <= phase_index_next;
+        tag_due_q[issue_tag]       <= 1'b0;
         tag_head_q[issue_tag]      <= issue_fields.head;
         tag_half_sent_q[issue_tag] <= 1'b0;
         tag_linked_q[issue_tag]    <= 1'b0;

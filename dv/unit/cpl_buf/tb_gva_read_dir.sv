@@ -99,6 +99,10 @@ module tb_gva_read_dir;
   bit                 cfg_whole_completion = 1'b0;
   bit                 cfg_hold_completions = 1'b0;
   int                 cfg_fixed_round_trip = 0;
+  bit                 cfg_exact_timeout = 1'b0;
+  int                 exact_timeouts              [           3] = '{50, 77, 1000};
+  longint             exact_shortest;
+  longint             exact_longest;
   int                 cfg_release_id = 0;
   longint             cfg_release_below = 0;
   longint             requester_down_cycle = -1;
@@ -133,12 +137,12 @@ module tb_gva_read_dir;
   bit                 req_abort_ok                [MAX_REQUESTS];
   pnum_t              req_last_stamp              [MAX_REQUESTS];
   bit                 req_has_stamp               [MAX_REQUESTS];
-  longint             req_part_lo                 [MAX_REQUESTS] [MAX_POISON];
-  longint             req_part_hi                 [MAX_REQUESTS] [MAX_POISON];
-  pnum_t              req_part_stamp              [MAX_REQUESTS] [MAX_POISON];
+  longint             req_part_lo                 [MAX_REQUESTS]                   [MAX_POISON];
+  longint             req_part_hi                 [MAX_REQUESTS]                   [MAX_POISON];
+  pnum_t              req_part_stamp              [MAX_REQUESTS]                   [MAX_POISON];
   int                 req_part_count              [MAX_REQUESTS];
-  longint             req_poison_lo               [MAX_REQUESTS] [MAX_POISON];
-  longint             req_poison_hi               [MAX_REQUESTS] [MAX_POISON];
+  longint             req_poison_lo               [MAX_REQUESTS]                   [MAX_POISON];
+  longint             req_poison_hi               [MAX_REQUESTS]                   [MAX_POISON];
   int                 req_poison_count            [MAX_REQUESTS];
   longint             req_timeout_issue           [MAX_REQUESTS];
   cpl_status_e        req_final_status            [MAX_REQUESTS];
@@ -559,6 +563,20 @@ module tb_gva_read_dir;
               elapsed <= longint'(cfg_timeout_us) * cfg_tick_cycles * 5 / 4 +
               4 * cfg_tick_cycles + 200,
             $sformatf("read %0d timed out after %0d cycles", id, elapsed));
+        // Interface tolerance, from the sub-request on the completer side to the Completer Abort
+        if (cfg_exact_timeout) begin
+          if (elapsed < exact_shortest) exact_shortest = elapsed;
+          if (elapsed > exact_longest) exact_longest = elapsed;
+          check(
+              elapsed >= longint'(cfg_timeout_us) * cfg_tick_cycles &&
+                elapsed * 4 <= longint'(cfg_timeout_us) * cfg_tick_cycles * 5,
+              $sformatf(
+              "read %0d timed out after %0d cycles, outside %0d to 1.25 times that",
+              id,
+              elapsed,
+              longint'(cfg_timeout_us) * cfg_tick_cycles
+              ));
+        end
       end
       req_final[id] = 1'b1;
       req_final_status[id] = desc.hdr.status;
@@ -1177,6 +1195,43 @@ module tb_gva_read_dir;
       wait_cycles(cfg_timeout_us * cfg_tick_cycles * 2);
       count_check("generation rest");
     end
+
+    // Every tag times out together with a tick in every cycle, at the shortest and a longer timeout
+    foreach (exact_timeouts[k]) begin
+      int timeout_us;
+      int count;
+      timeout_us = exact_timeouts[k];
+      start_phase($sformatf("every tag times out, %0d us at one cycle per us", timeout_us));
+      set_sizes(256, 512, 64);
+      cfg_txo_ready_percent = 100;
+      cfg_cpb_ready_percent = 100;
+      cfg_request_gap_percent = 0;
+      cfg_tick_cycles = 1;
+      cfg_timeout_us = timeout_us;
+      svc_npt_timeout_us <= 16'(timeout_us);
+      cfg_exact_timeout = 1'b1;
+      exact_shortest = longint'(timeout_us) * 2;
+      exact_longest = 0;
+      seen_timeouts = 0;
+      wait_cycles(10);
+      for (int i = 0; i < 32; i++) void'(make_read(64'h3800_0000 + i * 256, 256, FAULT_DROP));
+      drain("every tag times out", 20000);
+      count = 0;
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        if (req_final[id] && req_final_status[id] == CPL_CA) count++;
+      end
+      check(count == 32, $sformatf("every tag times out: %0d of 32 reads ended with CA", count));
+      check(seen_timeouts == 32, $sformatf(
+            "every tag times out: %0d timeouts counted", seen_timeouts));
+      $display("tb_gva_read_dir: timeouts of %0d cycles came after %0d to %0d cycles", timeout_us,
+               exact_shortest, exact_longest);
+      cfg_exact_timeout = 1'b0;
+      // Let the indexes that rest run out
+      wait_cycles(timeout_us * 3);
+    end
+    cfg_tick_cycles = 64;
+    cfg_timeout_us  = 50;
+    svc_npt_timeout_us <= 16'd50;
 
     // Upper timeout limit: 60,000 us is taken as 50,000 us
     begin
