@@ -54,7 +54,13 @@ The queue keeps its descriptors in a ``fakeregfile_64x64`` register file behind 
 Registers
 ---------
 
-The wide beat, header and descriptor registers are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable. The routing stage keeps only the raw header of the TLP in progress. It reads the descriptor straight from the translation unit, which holds it for every beat of a TLP. The header held for the TLP in progress is also the header of the error log, since it still names that TLP in the cycle after its eop, when ``rxp_svc_error.valid`` is pulsed. Between pulses the log header follows the TLP in progress.
+The wide beat, header and descriptor registers are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable.
+
+The decode stage registers the beat and, with the sop beat, only the kind, BAR, window, verdict and stamp. The header fields of ``rxp_xlt_desc`` are taken from the registered beat, so they are valid with the sop beat only, which is the only beat whose descriptor the translation unit reads. In the same way ``rxp_cpl_desc`` is taken from the sop beat in the completion output register, and only its stamp is registered.
+
+A register request carries its write data straight from the two collection registers. A data beat of a register write therefore waits until the request before it has been taken, which costs at most one cycle and only when two register writes follow each other closely.
+
+The routing stage keeps only the raw header of the TLP in progress. It reads the descriptor straight from the translation unit, which holds it for every beat of a TLP. The header held for the TLP in progress is also the header of the error log, since it still names that TLP in the cycle after its eop, when ``rxp_svc_error.valid`` is pulsed. Between pulses the log header follows the TLP in progress.
 
 Length errors
 -------------

@@ -50,7 +50,7 @@ module gva_rx_decode
   logic [LENGTH_FULL_W-1:0] length_dw;
   logic [3:0] first_be;
   logic [3:0] last_be;
-  logic [ADDR_W-1:2] address;
+  logic [11:2] address;
   logic [1:0] first_lane;
 
   // Encodings
@@ -80,6 +80,15 @@ module gva_rx_decode
   verdict_e verdict;
   gva_req_hdr_t header;
 
+  // Header fields of the registered sop beat
+  // Reserved header bits are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] out_dw0;
+  logic [31:0] out_dw1;
+  logic [31:0] out_dw2;
+  logic [31:0] out_dw3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Beat framing
   logic [BEATS_W-1:0] beats_expected;
   logic [BEATS_W-1:0] beats_left_q;
@@ -100,7 +109,7 @@ module gva_rx_decode
   // Output stage
   logic beat_clk;
   logic header_clk;
-  gva_req_hdr_t header_q;
+  kind_e kind_q;
   logic [BAR_W-1:0] bar_q;
   window_e window_q;
   verdict_e verdict_q;
@@ -121,7 +130,7 @@ module gva_rx_decode
   assign length_dw = (header_dw0[9:0] == '0) ? LENGTH_FULL_W'(1024) : LENGTH_FULL_W'(header_dw0[9:0]);
   assign first_be = header_dw1[3:0];
   assign last_be = header_dw1[7:4];
-  assign address = header_4dw ? {header_dw2, header_dw3[31:2]} : {32'd0, header_dw2[31:2]};
+  assign address = header_4dw ? header_dw3[11:2] : header_dw2[11:2];
   assign first_lane = header_4dw ? header_dw3[3:2] : header_dw2[3:2];
 
   // Classify Fmt and Type
@@ -189,20 +198,6 @@ module gva_rx_decode
     end
   end
 
-  // Build the header fields
-  always_comb begin
-    header.kind = kind;
-    header.tc = header_dw0[22:20];
-    header.attr = {header_dw0[18], header_dw0[13:12]};
-    header.poisoned = header_dw0[14];
-    header.length_dw = header_dw0[9:0];
-    header.requester_id = header_dw1[31:16];
-    header.tag = header_dw1[15:8];
-    header.last_be = last_be;
-    header.first_be = first_be;
-    header.address = address;
-  end
-
   // Count beats from the length field
   assign beats_expected = with_data
       ? BEATS_W'((LENGTH_FULL_W + 1)'(first_lane) + (LENGTH_FULL_W + 1)'(length_dw)
@@ -268,17 +263,36 @@ module gva_rx_decode
   end
 
   always_ff @(posedge header_clk) begin
-    header_q  <= header;
+    kind_q    <= kind;
     bar_q     <= ctl_rxp_bar;
     window_q  <= window;
     verdict_q <= verdict;
     stamp_q   <= pnum_q;
   end
 
+  // Take the header fields from the registered beat, since translation reads them with sop only
+  assign out_dw0 = dec_xlt_beat.data[31:0];
+  assign out_dw1 = dec_xlt_beat.data[63:32];
+  assign out_dw2 = dec_xlt_beat.data[95:64];
+  assign out_dw3 = dec_xlt_beat.data[127:96];
+
+  always_comb begin
+    header.kind = kind_q;
+    header.tc = out_dw0[22:20];
+    header.attr = {out_dw0[18], out_dw0[13:12]};
+    header.poisoned = out_dw0[14];
+    header.length_dw = out_dw0[9:0];
+    header.requester_id = out_dw1[31:16];
+    header.tag = out_dw1[15:8];
+    header.last_be = out_dw1[7:4];
+    header.first_be = out_dw1[3:0];
+    header.address = out_dw0[29] ? {out_dw2, out_dw3[31:2]} : {32'd0, out_dw2[31:2]};
+  end
+
   // Register only the fields that decode sets
   always_comb begin
     dec_xlt_desc         = '0;
-    dec_xlt_desc.hdr     = header_q;
+    dec_xlt_desc.hdr     = header;
     dec_xlt_desc.bar     = bar_q;
     dec_xlt_desc.window  = window_q;
     dec_xlt_desc.verdict = verdict_q;

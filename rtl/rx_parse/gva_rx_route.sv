@@ -68,6 +68,21 @@ module gva_rx_route
     ROUTE_CPL_DROP = 3'd6
   } route_e;
 
+  // Register request without its data, which stays in the collection registers
+  typedef struct packed {
+    logic                  write;
+    logic [REG_ADDR_W-1:2] dw_addr;
+    logic [1:0]            length_dw;
+    logic [3:0]            first_be;
+    logic [3:0]            last_be;
+    bdf_t                  requester_id;
+    logic [7:0]            tag;
+    logic [2:0]            tc;
+    logic [2:0]            attr;
+    logic [1:0]            lower_addr_dw;
+    pnum_t                 stamp;
+  } reg_fields_t;
+
   // Held state of the TLP in progress
   route_e route_q;
   route_e route_now;
@@ -102,6 +117,7 @@ module gva_rx_route
   logic act_cpl_beat;
   logic act_np_queue;
   logic act_register;
+  logic act_register_data;
   logic act_marker;
   logic act_ur;
   logic act_event;
@@ -147,8 +163,15 @@ module gva_rx_route
   logic [1:0] first_byte;
   logic [1:0] last_byte_gap;
   gva_cpl_hdr_t ur_hdr;
-  gva_cpl_desc_t cpl_desc;
-  gva_reg_req_t reg_req;
+  pnum_t cpl_stamp_q;
+  // Reserved header bits of a completion are not passed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] cpl_dw0;
+  logic [31:0] cpl_dw1;
+  logic [31:0] cpl_dw2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg_fields_t reg_fields;
+  reg_fields_t reg_fields_q;
   gva_desc_t marker_desc;
 
   // Pick the route at sop
@@ -262,6 +285,9 @@ module gva_rx_route
   assign act_cpl_beat = (route_now == ROUTE_CPL);
   assign act_np_queue = (route_now == ROUTE_NP_QUEUE) && beat_eop && !beat_bad;
   assign act_register = (route_now == ROUTE_REGISTER) && beat_eop && !beat_bad;
+  // Write data waits until the request before it is taken, because the request carries the
+  // collection registers as its data
+  assign act_register_data = (route_now == ROUTE_REGISTER) && !xlt_rte_beat.sop;
   assign act_marker = beat_eop && (((route_now == ROUTE_REGISTER) && register_write)
       || (route_now == ROUTE_DROP));
   assign act_ur = beat_eop && ((route_now == ROUTE_UR)
@@ -290,7 +316,7 @@ module gva_rx_route
     if (act_np_queue) begin
       rte_xlt_ready = rte_xlt_ready && npq_rte_ready;
     end
-    if (act_register) begin
+    if (act_register || act_register_data) begin
       rte_xlt_ready = rte_xlt_ready && svc_load;
     end
     if (act_ur) begin
@@ -390,23 +416,6 @@ module gva_rx_route
   assign rxp_seal_valid = seal_valid_q;
 
   // Completion output
-  always_comb begin
-    cpl_desc                  = '0;
-    cpl_desc.hdr.status       = cpl_status_e'(header_dw1[15:13]);
-    cpl_desc.hdr.bcm          = header_dw1[12];
-    cpl_desc.hdr.byte_count   = header_dw1[11:0];
-    cpl_desc.hdr.completer_id = header_dw1[31:16];
-    cpl_desc.hdr.requester_id = header_dw2[31:16];
-    cpl_desc.hdr.tag          = header_dw2[15:8];
-    cpl_desc.hdr.lower_addr   = header_dw2[6:0];
-    cpl_desc.hdr.length_dw    = header_dw0[9:0];
-    cpl_desc.hdr.tc           = header_dw0[22:20];
-    cpl_desc.hdr.attr         = {header_dw0[18], header_dw0[13:12]};
-    cpl_desc.hdr.poisoned     = header_dw0[14];
-    cpl_desc.hdr.with_data    = header_dw0[30];
-    cpl_desc.stamp            = desc_now.pnum;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_valid_q <= 1'b0;
@@ -434,7 +443,29 @@ module gva_rx_route
   end
 
   always_ff @(posedge cpl_desc_clk) begin
-    rxp_cpl_desc <= cpl_desc;
+    cpl_stamp_q <= desc_now.pnum;
+  end
+
+  // Take the descriptor from the registered sop beat, since the tracker reads it with sop only
+  assign cpl_dw0 = rxp_cpl_beat.data[31:0];
+  assign cpl_dw1 = rxp_cpl_beat.data[63:32];
+  assign cpl_dw2 = rxp_cpl_beat.data[95:64];
+
+  always_comb begin
+    rxp_cpl_desc                  = '0;
+    rxp_cpl_desc.hdr.status       = cpl_status_e'(cpl_dw1[15:13]);
+    rxp_cpl_desc.hdr.bcm          = cpl_dw1[12];
+    rxp_cpl_desc.hdr.byte_count   = cpl_dw1[11:0];
+    rxp_cpl_desc.hdr.completer_id = cpl_dw1[31:16];
+    rxp_cpl_desc.hdr.requester_id = cpl_dw2[31:16];
+    rxp_cpl_desc.hdr.tag          = cpl_dw2[15:8];
+    rxp_cpl_desc.hdr.lower_addr   = cpl_dw2[6:0];
+    rxp_cpl_desc.hdr.length_dw    = cpl_dw0[9:0];
+    rxp_cpl_desc.hdr.tc           = cpl_dw0[22:20];
+    rxp_cpl_desc.hdr.attr         = {cpl_dw0[18], cpl_dw0[13:12]};
+    rxp_cpl_desc.hdr.poisoned     = cpl_dw0[14];
+    rxp_cpl_desc.hdr.with_data    = cpl_dw0[30];
+    rxp_cpl_desc.stamp            = cpl_stamp_q;
   end
 
   assign rxp_cpl_valid = cpl_valid_q;
@@ -444,19 +475,17 @@ module gva_rx_route
 
   // Register access output
   always_comb begin
-    reg_req               = '0;
-    reg_req.write         = register_write;
-    reg_req.dw_addr       = desc_now.hdr.address[REG_ADDR_W-1:2];
-    reg_req.length_dw     = desc_now.hdr.length_dw[1:0];
-    reg_req.first_be      = desc_now.hdr.first_be;
-    reg_req.last_be       = desc_now.hdr.last_be;
-    reg_req.data          = {data_dw1_now, data_dw0_now};
-    reg_req.requester_id  = desc_now.hdr.requester_id;
-    reg_req.tag           = desc_now.hdr.tag;
-    reg_req.tc            = desc_now.hdr.tc;
-    reg_req.attr          = desc_now.hdr.attr;
-    reg_req.lower_addr_dw = desc_now.hdr.address[3:2];
-    reg_req.stamp         = peer_pnum_next;
+    reg_fields.write         = register_write;
+    reg_fields.dw_addr       = desc_now.hdr.address[REG_ADDR_W-1:2];
+    reg_fields.length_dw     = desc_now.hdr.length_dw[1:0];
+    reg_fields.first_be      = desc_now.hdr.first_be;
+    reg_fields.last_be       = desc_now.hdr.last_be;
+    reg_fields.requester_id  = desc_now.hdr.requester_id;
+    reg_fields.tag           = desc_now.hdr.tag;
+    reg_fields.tc            = desc_now.hdr.tc;
+    reg_fields.attr          = desc_now.hdr.attr;
+    reg_fields.lower_addr_dw = desc_now.hdr.address[3:2];
+    reg_fields.stamp         = peer_pnum_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -477,7 +506,23 @@ module gva_rx_route
   );
 
   always_ff @(posedge svc_clk) begin
-    rxp_svc_req <= reg_req;
+    reg_fields_q <= reg_fields;
+  end
+
+  always_comb begin
+    rxp_svc_req               = '0;
+    rxp_svc_req.write         = reg_fields_q.write;
+    rxp_svc_req.dw_addr       = reg_fields_q.dw_addr;
+    rxp_svc_req.length_dw     = reg_fields_q.length_dw;
+    rxp_svc_req.first_be      = reg_fields_q.first_be;
+    rxp_svc_req.last_be       = reg_fields_q.last_be;
+    rxp_svc_req.data          = {data_dw1_q, data_dw0_q};
+    rxp_svc_req.requester_id  = reg_fields_q.requester_id;
+    rxp_svc_req.tag           = reg_fields_q.tag;
+    rxp_svc_req.tc            = reg_fields_q.tc;
+    rxp_svc_req.attr          = reg_fields_q.attr;
+    rxp_svc_req.lower_addr_dw = reg_fields_q.lower_addr_dw;
+    rxp_svc_req.stamp         = reg_fields_q.stamp;
   end
 
   assign rxp_svc_valid = svc_valid_q;
