@@ -52,7 +52,9 @@ module gva_tx_order_sva
     input logic           [              1:0] out_count,
     input logic                               stage_valid,
     input logic                               fifo_push,
-    input logic           [              1:0] fifo_count
+    input logic           [              1:0] fifo_count,
+    input logic                               retire_push,
+    input logic                               retire_room
 );
 
   // Handshake stability on TX
@@ -159,7 +161,7 @@ module gva_tx_order_sva
   assert property (@(posedge clk) disable iff (!rst_n) np_count <= 5'd17);
 
   out_level_a :
-  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, out_count} + 3'(stage_valid) <= 3'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, out_count} + 3'(stage_valid) <= 3'd2);
 
   // Queues stay empty once the link has been down a cycle, reset included
   np_flushed_a :
@@ -168,7 +170,10 @@ module gva_tx_order_sva
   ) |-> np_count == 5'd0 && posted_desc_count == 3'd0);
 
   fifo_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_count < 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_count == 2'd0);
+
+  retire_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> retire_room);
 
 endmodule
 
@@ -221,5 +226,7 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .out_count          (out_count),
     .stage_valid        (stage_valid_q),
     .fifo_push          (fifo_push),
-    .fifo_count         (fifo_count)
+    .fifo_count         (fifo_count),
+    .retire_push        (issue_posted_data && posted_data_eop && !link_down),
+    .retire_room        (u_retire_fifo.push_ready)
 );

@@ -47,7 +47,7 @@ module gva_tx_order
     output gva_events_t                     txo_svc_events
 );
 
-  localparam int unsigned OutSlots = 3;
+  localparam int unsigned OutSlots = 2;
 
   typedef enum logic [1:0] {
     STREAM_NONE,
@@ -261,6 +261,7 @@ module gva_tx_order
   logic [1:0] local_beat_q;
   logic [1:0] local_beats_q;
   logic [1:0] out_count;
+  logic out_fire;
   logic stage_valid_q;
   gva_txo_stage_t stage_q;
   gva_txo_stage_t stage_next;
@@ -280,8 +281,9 @@ module gva_tx_order
   logic [2*DATA_W-1:0] stream_payload;
   logic [1:0] local_grant_beats;
 
+  // The beat leaving in this cycle frees its slot, so a full-rate stream needs only two slots
   assign issue_room = active_q && !link_down &&
-      ({1'b0, out_count} + 3'(stage_valid_q) < 3'(OutSlots));
+      ({1'b0, out_count} + 3'(stage_valid_q) - 3'(out_fire) < 3'(OutSlots));
   assign grant = issue_room && (stream_q == STREAM_NONE) && class_any;
   assign grant_posted = grant && (class_pick == CLASS_POSTED);
   assign grant_np = grant && (class_pick == CLASS_NP);
@@ -444,12 +446,9 @@ module gva_tx_order
     end
   end
 
-  // Output queue
-  localparam int unsigned FifoDepth = 2;
-
+  // Output skid entry, which takes the landing beat while the output register is full
   gva_txo_out_t landing;
   gva_txo_out_t fifo_head;
-  gva_txo_out_t fifo_entry_q[FifoDepth];
   logic out_sop_q;
   logic out_eop_q;
   logic out_nullify_q;
@@ -461,10 +460,9 @@ module gva_tx_order
   logic fifo_push;
   logic fifo_pop;
   logic [1:0] fifo_count;
-  logic fifo_write_q;
-  logic fifo_read_q;
+  logic fifo_valid_q;
+  logic fifo_clk;
   logic out_valid_q;
-  logic out_fire;
   logic out_free;
   logic out_load;
   logic abort_pending_q;
@@ -490,51 +488,31 @@ module gva_tx_order
   assign out_load = load_abort || load_fifo || load_landing;
   assign fifo_pop = load_fifo;
   assign fifo_push = landing_valid && !load_landing;
-  assign fifo_valid = (fifo_count != 2'd0);
-  assign fifo_head = fifo_entry_q[fifo_read_q];
+  assign fifo_valid = fifo_valid_q;
+  assign fifo_count = {1'b0, fifo_valid_q};
   assign out_count = fifo_count + 2'(out_valid_q);
 
-  // Queue pointers, where room is guaranteed by the issue slot count
+  // Skid state, where room is guaranteed by the issue slot count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_write_q <= 1'b0;
-      fifo_read_q  <= 1'b0;
-      fifo_count   <= '0;
+      fifo_valid_q <= 1'b0;
     end else if (link_down) begin
-      fifo_write_q <= 1'b0;
-      fifo_read_q  <= 1'b0;
-      fifo_count   <= '0;
-    end else begin
-      if (fifo_push) begin
-        fifo_write_q <= !fifo_write_q;
-      end
-      if (fifo_pop) begin
-        fifo_read_q <= !fifo_read_q;
-      end
-      if (fifo_push != fifo_pop) begin
-        fifo_count <= fifo_push ? fifo_count + 1'b1 : fifo_count - 1'b1;
-      end
+      fifo_valid_q <= 1'b0;
+    end else if (fifo_push != fifo_pop) begin
+      fifo_valid_q <= fifo_push;
     end
   end
 
-  // Queue entries on gated clocks
-  for (genvar entry = 0; entry < FifoDepth; entry++) begin : gen_fifo_entry
-    logic entry_clk;
+  // Skid entry on a gated clock
+  gva_clock_gate u_fifo_clock_gate (
+      .clk        (clk),
+      .enable     (fifo_push),
+      .test_enable(1'b0),
+      .clk_gated  (fifo_clk)
+  );
 
-    gva_clock_gate u_clock_gate (
-        .clk        (clk),
-        .enable     (fifo_push && (fifo_write_q == 1'(entry))),
-        .test_enable(1'b0),
-        .clk_gated  (entry_clk)
-    );
-
-    gva_txo_out_t entry_hold_q;
-
-    always_ff @(posedge entry_clk) begin
-      entry_hold_q <= landing;
-    end
-
-    assign fifo_entry_q[entry] = entry_hold_q;
+  always_ff @(posedge fifo_clk) begin
+    fifo_head <= landing;
   end
 
   // Output register control
@@ -619,7 +597,7 @@ module gva_tx_order
 
   gva_fifo #(
       .WIDTH(PNUM_W),
-      .DEPTH(4)
+      .DEPTH(OutSlots)
   ) u_retire_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
