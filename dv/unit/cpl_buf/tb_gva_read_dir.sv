@@ -1241,6 +1241,9 @@ module tb_gva_read_dir;
       svc_npt_timeout_us <= 16'd60000;
       void'(make_read(64'h3000_0000, 8, FAULT_DROP));
       drain("timeout limit", 80000);
+      // Let an index that rests after this timeout run out before the setting changes, because
+      // a rest follows the setting of the moment and the model keeps the one of the issue
+      wait_cycles(cfg_timeout_us * cfg_tick_cycles * 5 / 4);
       cfg_tick_cycles = 64;
       cfg_timeout_us  = 50;
       svc_npt_timeout_us <= 16'd50;
