@@ -38,7 +38,7 @@ The tracker hands over one job at a time. A data job names a slot and a byte ran
 
 A data piece is the part of one sub-request that fits the requester side's max payload size. With a max payload size of 256 bytes or more, each sub-request leaves as one completion. With 128 bytes, a sub-request that spans the middle of its 256-byte block leaves as two completions, split at that middle. Every piece therefore ends on a 64-byte boundary or at the end of the read, and the pieces of one read leave in address order because the tracker offers only the head piece of each read. A read whose data is ready is never held behind another read, since every read's head piece takes part in the rotation.
 
-The issue stage sends a header token and then reads one line per cycle. The output stage registers the header or the line read in the cycle before, clears the DW lanes outside the completion and pushes the beat into a 3-entry output queue. A queue entry holds either the data of a beat or the descriptor of a header beat, and the raw header is rebuilt from the descriptor at the queue output. A new job is taken in the cycle that reads the last line of the previous one, so completions leave back to back.
+The issue stage sends a header token and then reads one line per cycle, in every cycle in which the output is empty or being taken. The output stage is the output of the completion (``cpb_txo_*``). It registers the header descriptor, from which the raw header is rebuilt, or it shows the line read in the cycle before straight from the bank's read register with the DW lanes outside the completion cleared. While the output stalls, no line is read, and a write to the bank leaves its read register unchanged, so the beat holds without a copy. A new job is taken in the cycle that reads the last line of the previous one, so completions leave back to back.
 
 Slot reuse
 ----------

@@ -15,7 +15,7 @@ Structure
    * - Splitter (``gva_np_split``)
      - holds the read being issued, computes the byte range of the read and the address, length and byte enables of each sub-request
    * - Tag table (``gva_np_tags``)
-     - state, generation, owner, whether data has arrived, progress, poison, starting phase, due flag and output chain of each tag, in flops, with the timeout compare and the choice of the next data piece
+     - state, generation, owner, whether data has arrived, progress, poison, starting phase, due flag and whether a next tag is chained, in flops, with the timeout compare and the choice of the next data piece. The chained tag itself sits in a register file, read when the last piece of a tag is chosen, and it becomes the head in the next cycle. The owner, last flag, straddle flag and starting phase are loaded on a clock gate per tag.
    * - Range and pointer tables
      - first and end byte of each tag, written at issue, and the next expected byte, written by each accepted completion, in register files read with a completion header
    * - Piece table
@@ -63,7 +63,7 @@ A completion header is checked in the cycle after it is taken, when the range an
 - With status SC, it carries data, its lower address equals the next expected byte, and its byte count equals the bytes still missing from the sub-request.
 - With status SC, it either ends the sub-request with a length that covers exactly the remaining bytes, or it ends on a 64-byte boundary.
 
-Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` and puts the raw header on ``npt_completer_error``. A completion with status CA ends the read with CA, and any other non-SC status ends it with UR. Both count ``CPL_ERROR`` on the requester side. The remaining sub-requests of an ended read stay tracked but detached, and their tags are released when their data is complete or they time out. Their data is written but never read.
+Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` and puts the raw header on ``npt_completer_error``. Both are driven in the check cycle, from the header register of the check stage, and are registered by the receiver. A completion with status CA ends the read with CA, and any other non-SC status ends it with UR. Both count ``CPL_ERROR`` on the requester side. The remaining sub-requests of an ended read stay tracked but detached, and their tags are released when their data is complete or they time out. Their data is written but never read.
 
 Completion timeout
 ------------------

@@ -17,7 +17,6 @@ module gva_cpl_buf_sva
     input gva_cpl_desc_t   cpb_txo_desc,
     input logic            txo_cpb_ready,
     input logic            out_valid_q,
-    input logic            out_push_ready,
     input logic            issue_line,
     input logic            issue_header,
     input logic            write_go,
@@ -64,9 +63,9 @@ module gva_cpl_buf_sva
   assert property (cpb_txo_valid && cpb_txo_beat.sop && !cpb_txo_desc.hdr.with_data |->
                    cpb_txo_beat.eop);
 
-  // Output queue never overflows
+  // A beat is issued only into an output that is free in the next cycle
   a_out_room :
-  assert property (out_valid_q |-> out_push_ready);
+  assert property (issue_header || issue_line |-> !out_valid_q || txo_cpb_ready);
 
   // Job handshake
   a_job_stable :

@@ -42,7 +42,9 @@ module gva_np_track_sva
     input logic                           requester_down,
     input logic                           take_keep,
     input tag_index_t                     free_request,
-    input tag_index_t                     tag_link_q           [NUM_TAGS],
+    input logic                           link_write,
+    input tag_index_t                     link_from,
+    input tag_index_t                     link_to,
     input logic                           tag_linked_q         [NUM_TAGS],
     input logic                           tag_head_q           [NUM_TAGS]
 );
@@ -76,9 +78,11 @@ module gva_np_track_sva
   a_issue_one_state :
   assert property ((tag_free_vector & tag_wait_vector) == '0);
 
+  // A chain never points back to the tag it leaves
+  a_chain_no_loop :
+  assert property (link_write |-> link_from != link_to);
+
   for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_tag
-    a_chain_no_loop :
-    assert property (tag_wait_vector[t] && tag_linked_q[t] |-> (32'(tag_link_q[t]) != t));
     a_head_in_use :
     assert property (tag_head_q[t] |-> tag_wait_vector[t]);
     a_wait_only_by_issue :
@@ -137,7 +141,9 @@ bind gva_np_track gva_np_track_sva #(
     .write_valid_q(npt_cpb_write_valid),
     .write_hold   (npt_cpb_write_valid && cpb_npt_write_stall),
     .write_q      (npt_cpb_write),
-    .tag_link_q   (u_tags.tag_link_q),
+    .link_write   (u_tags.link_write),
+    .link_from    (u_tags.split_prev_tag),
+    .link_to      (u_tags.issue_tag),
     .tag_linked_q (u_tags.tag_linked_q),
     .tag_head_q   (u_tags.tag_head_q)
 );

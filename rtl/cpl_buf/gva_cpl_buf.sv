@@ -32,17 +32,7 @@ module gva_cpl_buf
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned SLOT_W = $clog2(NUM_TAGS);
   localparam string BANK_MACRO = (NUM_TAGS == 32) ? "fakeram_256x128" : "flops";
-  localparam int unsigned OUT_DEPTH = 3;
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned DESC_W = $bits(gva_cpl_desc_t);
   localparam int unsigned LANES = DATA_BYTES / 4;
-
-  // A queue entry holds the descriptor of a header beat or the data of a data beat
-  typedef struct packed {
-    logic              sop;
-    logic              eop;
-    logic [DATA_W-1:0] payload;
-  } out_entry_t;
 
   // Issue stage
   logic                                active_q;
@@ -51,7 +41,7 @@ module gva_cpl_buf
   gva_read_origin_t                    origin_q;
   logic             [LINE_INDEX_W-1:0] line_q;
   logic             [LINE_INDEX_W-1:0] last_line;
-  logic                                room;
+  logic                                out_free;
   logic                                issue_header;
   logic                                issue_line;
   logic                                finish;
@@ -89,13 +79,6 @@ module gva_cpl_buf
   gva_cpl_desc_t                       out_desc_q;
   logic             [      DATA_W-1:0] bank_read_data   [BANKS];
   logic             [      DATA_W-1:0] out_line;
-  out_entry_t                          out_push;
-  out_entry_t                          out_pop;
-  logic             [ OUT_COUNT_W-1:0] out_count;
-  // The bound checker reads this, so lint sees it unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                out_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold a write to a line that an earlier occupant of the slot still has to read
   assign queued_first = npt_cpb_job.start[SLOT_OFFSET_W-1:4];
@@ -138,12 +121,14 @@ module gva_cpl_buf
     );
   end
 
-  // Issue: one header token, then one line per cycle
-  assign room = (32'(out_count) + 32'(out_valid_q)) < OUT_DEPTH;
+  // Issue: one header token, then one line per cycle, whenever the output is free in the next cycle
+  // The bank read register is the output register of a data beat. It holds while the output
+  // stalls, because no line is read then and a write leaves it unchanged.
+  assign out_free = !out_valid_q || txo_cpb_ready;
   assign last_byte = job_q.stop - 1'b1;
   assign last_line = last_byte[SLOT_OFFSET_W-1:4];
-  assign issue_header = active_q && header_q && room;
-  assign issue_line = active_q && !header_q && room && !conflict;
+  assign issue_header = active_q && header_q && out_free;
+  assign issue_line = active_q && !header_q && out_free && !conflict;
   assign finish = (issue_header && job_q.status_only) || (issue_line && (line_q == last_line));
   assign take_job = npt_cpb_job_valid && (!active_q || finish);
   assign cpb_npt_job_ready = take_job;
@@ -203,7 +188,7 @@ module gva_cpl_buf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
-    end else begin
+    end else if (out_free) begin
       out_valid_q <= issue_header || issue_line;
     end
   end
@@ -234,31 +219,9 @@ module gva_cpl_buf
     end
   end
 
-  always_comb begin
-    out_push = '0;
-    out_push.sop = out_header_q;
-    out_push.eop = out_last_q;
-    out_push.payload = out_header_q ? DATA_W'(out_desc_q) : out_line;
-  end
-
-  gva_fifo #(
-      .WIDTH($bits(out_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(out_valid_q),
-      .push_ready(out_push_ready),
-      .push_data (out_push),
-      .pop_valid (cpb_txo_valid),
-      .pop_ready (txo_cpb_ready),
-      .pop_data  (out_pop),
-      .count     (out_count)
-  );
-
-  // Raw header as it will leave, completer ID filled in downstream
-  assign cpb_txo_desc = out_pop.payload[DESC_W-1:0];
+  // Completion to the requester, completer ID filled in downstream
+  assign cpb_txo_valid = out_valid_q;
+  assign cpb_txo_desc  = out_desc_q;
 
   always_comb begin
     header_data        = '0;
@@ -277,9 +240,9 @@ module gva_cpl_buf
 
   always_comb begin
     cpb_txo_beat      = '0;
-    cpb_txo_beat.sop  = out_pop.sop;
-    cpb_txo_beat.eop  = out_pop.eop;
-    cpb_txo_beat.data = out_pop.sop ? header_data : out_pop.payload;
+    cpb_txo_beat.sop  = out_header_q;
+    cpb_txo_beat.eop  = out_last_q;
+    cpb_txo_beat.data = out_header_q ? header_data : out_line;
   end
 
 endmodule

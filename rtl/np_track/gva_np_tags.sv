@@ -72,6 +72,8 @@ module gva_np_tags
     output logic                          select_poisoned
 );
 
+  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
+  localparam string LINK_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
   localparam int unsigned PHASE_SHIFT = 5;
   localparam int unsigned PHASES = 2 ** PHASE_SHIFT;
   localparam int unsigned AGE_W = PHASE_SHIFT + 1;
@@ -101,8 +103,13 @@ module gva_np_tags
   logic       [        AGE_W-1:0] tag_since_q      [NUM_TAGS];
   logic                           tag_head_q       [NUM_TAGS];
   logic                           tag_half_sent_q  [NUM_TAGS];
-  tag_index_t                     tag_link_q       [NUM_TAGS];
   logic                           tag_linked_q     [NUM_TAGS];
+
+  // Output chain: next tag of each tag, in a register file read when its last piece leaves
+  logic                           link_write;
+  tag_index_t                     link_next;
+  logic                           link_follow_q;
+  logic       [     NUM_TAGS-1:0] releasing;
 
   // Timeout
   logic       [             15:0] timeout_clamped;
@@ -259,26 +266,108 @@ module gva_np_tags
   assign prev_final_now = select_data && select_final && (select_tag == split_prev_tag);
   assign prev_sent = prev_final_now && split_valid && !split_first && !tag_linked_q[select_tag];
 
+  // Tags that will get no more data
+  always_comb begin
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      releasing[i] = (tag_state_q[i] == TAG_WAIT) &&
+          (tag_expired_q[i] || (tag_detached_q[i] && tag_all_done_q[i]));
+    end
+  end
+
+  // Chain a new sub-request behind the previous one unless its data has already been sent
+  assign link_write = issue && !split_first && (tag_state_q[split_prev_tag] == TAG_WAIT) &&
+      !prev_final_now;
+
+  gva_ram_1r1w #(
+      .WIDTH(TAG_INDEX_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO(LINK_MACRO)
+  ) u_link (
+      .clk         (clk),
+      .write_enable(link_write),
+      .write_addr  (split_prev_tag[INDEX_W-1:0]),
+      .write_data  (issue_tag),
+      .read_enable (select_data && select_final),
+      .read_addr   (select_tag[INDEX_W-1:0]),
+      .read_data   (link_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_follow_q <= 1'b0;
+    end else begin
+      link_follow_q <= select_data && select_final && tag_linked_q[select_tag];
+    end
+  end
+
+  // Fields loaded at issue, and the start phase also when a rest starts, on gated clocks
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_issue_fields
+    logic issue_here;
+    logic issue_clk;
+    logic since_clk;
+
+    assign issue_here = issue && (32'(issue_tag) == t);
+
+    gva_clock_gate u_issue_gate (
+        .clk        (clk),
+        .enable     (issue_here),
+        .test_enable(1'b0),
+        .clk_gated  (issue_clk)
+    );
+
+    gva_clock_gate u_since_gate (
+        .clk        (clk),
+        .enable     (issue_here || (releasing[t] && tag_expired_q[t] && (tag_gen_q[t] == '1))),
+        .test_enable(1'b0),
+        .clk_gated  (since_clk)
+    );
+
+    tag_index_t request_q;
+    logic last_q;
+    logic straddle_q;
+    logic [AGE_W-1:0] since_q;
+
+    always_ff @(posedge issue_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_q  <= '0;
+        last_q     <= 1'b0;
+        straddle_q <= 1'b0;
+      end else begin
+        request_q  <= issue_fields.request;
+        last_q     <= issue_fields.last;
+        straddle_q <= issue_fields.straddle;
+      end
+    end
+
+    always_ff @(posedge since_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_q <= '0;
+      end else begin
+        since_q <= phase_index_next;
+      end
+    end
+
+    assign tag_request_q[t]  = request_q;
+    assign tag_last_q[t]     = last_q;
+    assign tag_straddle_q[t] = straddle_q;
+    assign tag_since_q[t]    = since_q;
+  end
+
   // Tag table updates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         tag_state_q[t]     <= TAG_FREE;
         tag_gen_q[t]       <= '0;
-        tag_request_q[t]   <= '0;
         tag_detached_q[t]  <= 1'b0;
         tag_expired_q[t]   <= 1'b0;
-        tag_last_q[t]      <= 1'b0;
-        tag_straddle_q[t]  <= 1'b0;
         tag_started_q[t]   <= 1'b0;
         tag_half_done_q[t] <= 1'b0;
         tag_all_done_q[t]  <= 1'b0;
         tag_poison_q[t]    <= '0;
-        tag_since_q[t]     <= '0;
         tag_due_q[t]       <= 1'b0;
         tag_head_q[t]      <= 1'b0;
         tag_half_sent_q[t] <= 1'b0;
-        tag_link_q[t]      <= '0;
         tag_linked_q[t]    <= 1'b0;
       end
     end else begin
@@ -305,15 +394,13 @@ module gva_np_tags
         end
 
         // Release a tag that will get no more data
-        if ((tag_state_q[t] == TAG_WAIT) &&
-            (tag_expired_q[t] || (tag_detached_q[t] && tag_all_done_q[t]))) begin
+        if (releasing[t]) begin
           tag_head_q[t] <= 1'b0;
           if (!tag_expired_q[t]) begin
             tag_state_q[t] <= TAG_FREE;
           end else if (tag_gen_q[t] == '1) begin
             // The generation would wrap, so the index rests for a timeout period
             tag_state_q[t] <= TAG_REST;
-            tag_since_q[t] <= phase_index_next;
           end else begin
             tag_state_q[t] <= TAG_FREE;
             tag_gen_q[t]   <= tag_gen_q[t] + 1'b1;
@@ -349,9 +436,6 @@ module gva_np_tags
         if (select_final) begin
           tag_state_q[select_tag] <= TAG_FREE;
           tag_head_q[select_tag]  <= 1'b0;
-          if (tag_linked_q[select_tag]) begin
-            tag_head_q[tag_link_q[select_tag]] <= 1'b1;
-          end
         end else begin
           tag_half_sent_q[select_tag] <= 1'b1;
         end
@@ -360,25 +444,24 @@ module gva_np_tags
       // New sub-request
       if (issue) begin
         tag_state_q[issue_tag]     <= TAG_WAIT;
-        tag_request_q[issue_tag]   <= issue_fields.request;
         tag_detached_q[issue_tag]  <= issue_fields.detached;
         tag_expired_q[issue_tag]   <= 1'b0;
-        tag_last_q[issue_tag]      <= issue_fields.last;
-        tag_straddle_q[issue_tag]  <= issue_fields.straddle;
         tag_started_q[issue_tag]   <= 1'b0;
         tag_half_done_q[issue_tag] <= 1'b0;
         tag_all_done_q[issue_tag]  <= 1'b0;
         tag_poison_q[issue_tag]    <= '0;
-        tag_since_q[issue_tag]     <= phase_index_next;
         tag_due_q[issue_tag]       <= 1'b0;
         tag_head_q[issue_tag]      <= issue_fields.head;
         tag_half_sent_q[issue_tag] <= 1'b0;
         tag_linked_q[issue_tag]    <= 1'b0;
-        // Chain behind the previous sub-request unless its data has already been sent
-        if (!split_first && (tag_state_q[split_prev_tag] == TAG_WAIT) && !prev_final_now) begin
-          tag_link_q[split_prev_tag]   <= issue_tag;
+        if (link_write) begin
           tag_linked_q[split_prev_tag] <= 1'b1;
         end
+      end
+
+      // Pass the head to the next tag of the chain, read in the cycle before
+      if (link_follow_q && (tag_state_q[link_next] == TAG_WAIT) && !releasing[link_next]) begin
+        tag_head_q[link_next] <= 1'b1;
       end
     end
   end

@@ -190,8 +190,6 @@ module gva_np_track
   logic           [SLOT_OFFSET_W-1:0] job_piece_start;
 
   gva_events_t                        requester_events_q;
-  gva_events_t                        completer_events_q;
-  gva_error_log_t                     completer_error_q;
 
   // First set bit
   function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
@@ -571,26 +569,28 @@ module gva_np_track
     end
   end
 
-  // Events and error log
+  // Events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       requester_events_q <= '0;
-      completer_events_q <= '0;
-      completer_error_q  <= '0;
     end else begin
-      requester_events_q                       <= '0;
-      completer_events_q                       <= '0;
-      requester_events_q[EVENT_CPL_TIMEOUT]    <= sweep_fire;
-      requester_events_q[EVENT_CPL_ERROR]      <= cpl_accept_error;
-      completer_events_q[EVENT_UNEXPECTED_CPL] <= cpl_unexpected;
-      completer_error_q.valid                  <= cpl_unexpected;
-      completer_error_q.cause                  <= 4'(EVENT_UNEXPECTED_CPL);
-      completer_error_q.header                 <= check_header;
+      requester_events_q                    <= '0;
+      requester_events_q[EVENT_CPL_TIMEOUT] <= sweep_fire;
+      requester_events_q[EVENT_CPL_ERROR]   <= cpl_accept_error;
     end
   end
 
   assign npt_requester_events = requester_events_q;
-  assign npt_completer_events = completer_events_q;
-  assign npt_completer_error  = completer_error_q;
+
+  // Report an unexpected completion in its check cycle, where the check stage still holds its
+  // header, so the header needs no second register
+  always_comb begin
+    npt_completer_events                       = '0;
+    npt_completer_events[EVENT_UNEXPECTED_CPL] = cpl_unexpected;
+    npt_completer_error                        = '0;
+    npt_completer_error.valid                  = cpl_unexpected;
+    npt_completer_error.cause                  = 4'(EVENT_UNEXPECTED_CPL);
+    npt_completer_error.header                 = check_header;
+  end
 
 endmodule
