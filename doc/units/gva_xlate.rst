@@ -6,13 +6,13 @@ The translation unit checks and translates the requests of one side. It is a fix
 Structure
 ---------
 
-In the input cycle the segment index (``offset[n-2:n-7]`` for a window of ``2^n`` bytes) is found. The segment base is read from a ``fakeregfile_64x64`` register file of 64 x 52 bits, and the segment control (valid, sealed, read enable, write enable, context) of the same segment, or of the aperture segment in the upper half, from a second one of 64 x 8 bits. In the first stage the base, the segment control, the requester table and the window settings are combined into the verdict, the translated address and the descriptor fields, which are registered in the second stage. When the first stage stalls, the base and control are copied into a holding register, so a table read can use the RAM ports.
+In the input cycle the segment index (``offset[n-2:n-7]`` for a window of ``2^n`` bytes) is found. The segment base is read from a ``fakeregfile_64x64`` register file of 64 x 52 bits, and the segment control (valid, sealed, read enable, write enable, context) of the same segment, or of the aperture segment in the upper half, from the word file described below. In the first stage the base, the segment control, the requester table and the window settings are combined into the verdict, the translated address and the descriptor fields, which are registered in the second stage. When a table read takes the RAM ports while the first stage stalls on a LUT request, the first stage reads its base and control again in the next cycle without a table read, and it moves on only with fresh RAM outputs. This costs a cycle only when the stall ends right behind such a read.
 
 The first stage registers only the descriptor fields that the parser sets (header, BAR, window, verdict and posted number). The parser leaves the other fields at zero and ``last`` at one, so the first stage takes them as constants.
 
-A reset flop per segment records that its control has been written since reset. It is read with the control RAM, and a segment whose flag is clear reads as zero, so a segment that was never written refuses traffic after reset. The 32 requester entries need a parallel compare and stay in reset flops.
+The word file is a ``fakeregfile_128x64`` of 128 x 19 bits. Its lower half holds the segment control words and its upper half a copy of the requester words, so every table read is answered from a RAM. A reset flop per entry records that the entry has been written since reset. It is read with the RAM, and an entry whose flag is clear reads as zero, so a segment that was never written refuses traffic after reset. The 32 requester entries need a parallel compare, so they also stay in reset flops, which are read by the requester check only.
 
-The stage registers, the holding register, the read data register and every requester entry are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable. Each requester entry has its own gate, which opens only when the table port writes that entry.
+The stage registers and every requester entry are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable. Each requester entry has its own gate, which opens only when the table port writes that entry.
 
 The output descriptor is loaded with the sop beat only and holds for every later beat of the TLP. The parser reads it at eop (for markers, register requests and UR completions) and keeps no copy of its own, so you must keep this property if you change the second stage.
 
@@ -73,7 +73,7 @@ The descriptor has no field for the metadata address on side E. The sealed path 
 Table and view ports
 --------------------
 
-A table access is taken in the cycle it is offered, and a read is answered one cycle later with ``rsp_valid``. Reads of the segment base or control take the RAM read ports ahead of a lookup, and the parser's sop beat of a LUT request waits for that one cycle. A control write reaches a lookup whose RAM read is in a later cycle. The view port is read-only and waits while the table port reads in the same cycle, because both ports share one read mux and one read data register. View writes are ignored. The read data outputs of both ports carry the same register, so they are only meaningful with their own ``rsp_valid``.
+A table access is taken in the cycle it is offered, and a read is answered one cycle later with ``rsp_valid``. Every table read takes the RAM read ports ahead of a lookup, and the parser's sop beat of a LUT request waits for that one cycle. A control write reaches a lookup whose RAM read is in a later cycle. The view port is read-only and waits while the table port reads in the same cycle, because both ports share the RAM read ports. View writes are ignored. The read data outputs of both ports carry the same RAM outputs, so they are only meaningful with their own ``rsp_valid``.
 
 .. list-table:: Table words
    :header-rows: 1

@@ -74,13 +74,14 @@ module gva_xlate
   logic              [SEGMENT_W-1:0] x1_segment;
   logic              [SEGMENT_W-1:0] x1_aperture_segment;
   logic                              x1_upper;
-  logic                              x1_base_fresh_q;
+  logic                              x1_lookup_q;
+  logic                              x1_ram_valid_q;
+  logic                              x1_reread;
+  logic                              x1_ready;
+  logic              [SEGMENT_W-1:0] x1_control_index;
   logic                              x1_beat_clk;
   logic                              x1_desc_clk;
-  logic                              x1_hold_clk;
-  gva_segment_base_t                 x1_base_hold_q;
   gva_segment_base_t                 x1_base;
-  gva_segment_ctl_t                  x1_control_hold_q;
   logic                              x1_load;
 
   // Window masks
@@ -130,9 +131,9 @@ module gva_xlate
       .xlt_svc_view_rsp_valid (xlt_svc_view_rsp_valid),
       .xlt_svc_view_rdata     (xlt_svc_view_rdata),
       .tbl_pipe_ram_busy      (table_ram_busy),
-      .pipe_tbl_lookup        (in_fire && in_lookup),
-      .pipe_tbl_base_index    (in_segment_field),
-      .pipe_tbl_control_index (in_control_index),
+      .pipe_tbl_lookup        ((in_fire && in_lookup) || x1_reread),
+      .pipe_tbl_base_index    (x1_reread ? x1_segment : in_segment_field),
+      .pipe_tbl_control_index (x1_reread ? x1_control_index : in_control_index),
       .tbl_pipe_base          (table_base),
       .tbl_pipe_control       (table_control),
       .tbl_pipe_requester     (requester)
@@ -159,20 +160,29 @@ module gva_xlate
 
   // Hold a LUT header for one cycle while a table read owns the RAMs
   assign x2_load = !x2_valid_q || rxp_xlt_ready;
-  assign x1_load = !x1_valid_q || x2_load;
+  assign x1_load = !x1_valid_q || (x2_load && x1_ready);
   assign xlt_rxp_ready = x1_load && !(in_lookup && table_ram_busy);
   assign in_fire = rxp_xlt_valid && xlt_rxp_ready;
+
+  // A table read while the first stage stalls replaces the RAM outputs, so the lookup is read
+  // again in the next free cycle rather than held in a copy
+  assign x1_ready = !x1_lookup_q || x1_ram_valid_q;
+  assign x1_reread = x1_valid_q && !x1_ready && !table_ram_busy;
 
   // First stage registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      x1_valid_q      <= 1'b0;
-      x1_base_fresh_q <= 1'b0;
+      x1_valid_q     <= 1'b0;
+      x1_lookup_q    <= 1'b0;
+      x1_ram_valid_q <= 1'b0;
     end else if (x1_load) begin
-      x1_valid_q      <= in_fire;
-      x1_base_fresh_q <= in_fire && in_lookup;
-    end else begin
-      x1_base_fresh_q <= 1'b0;
+      x1_valid_q     <= in_fire;
+      x1_lookup_q    <= in_fire && in_lookup;
+      x1_ram_valid_q <= in_fire && in_lookup;
+    end else if (table_ram_busy) begin
+      x1_ram_valid_q <= 1'b0;
+    end else if (x1_reread) begin
+      x1_ram_valid_q <= 1'b1;
     end
   end
 
@@ -219,21 +229,9 @@ module gva_xlate
   assign x1_segment = x1_offset_q[APERTURE_SHIFT-2-:SEGMENT_W];
   assign x1_aperture_segment = x1_offset_q[SEGMENT_W-1:0];
 
-  // Keep the base and control when the first stage stalls
-  gva_clock_gate u_x1_hold_gate (
-      .clk        (clk),
-      .enable     (x1_base_fresh_q && !x1_load),
-      .test_enable(1'b0),
-      .clk_gated  (x1_hold_clk)
-  );
-
-  always_ff @(posedge x1_hold_clk) begin
-    x1_base_hold_q    <= table_base;
-    x1_control_hold_q <= table_control;
-  end
-
-  assign x1_base = x1_base_fresh_q ? table_base : x1_base_hold_q;
-  assign x1_control = x1_base_fresh_q ? table_control : x1_control_hold_q;
+  assign x1_control_index = x1_upper ? x1_aperture_segment : x1_segment;
+  assign x1_base = table_base;
+  assign x1_control = table_control;
 
   // Check the requester and the segment
   assign x1_address = {x1_desc_q.hdr.address, 2'b00};
@@ -314,7 +312,7 @@ module gva_xlate
     if (!rst_n) begin
       x2_valid_q <= 1'b0;
     end else if (x2_load) begin
-      x2_valid_q <= x1_valid_q;
+      x2_valid_q <= x1_valid_q && x1_ready;
     end
   end
 
@@ -322,14 +320,14 @@ module gva_xlate
   // reads it at eop and keeps no copy of its own.
   gva_clock_gate u_x2_beat_gate (
       .clk        (clk),
-      .enable     (x2_load && x1_valid_q),
+      .enable     (x2_load && x1_valid_q && x1_ready),
       .test_enable(1'b0),
       .clk_gated  (x2_beat_clk)
   );
 
   gva_clock_gate u_x2_desc_gate (
       .clk        (clk),
-      .enable     (x2_load && x1_valid_q && x1_beat_q.sop),
+      .enable     (x2_load && x1_valid_q && x1_ready && x1_beat_q.sop),
       .test_enable(1'b0),
       .clk_gated  (x2_desc_clk)
   );

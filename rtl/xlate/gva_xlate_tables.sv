@@ -32,43 +32,53 @@ module gva_xlate_tables
     output gva_requester_t tbl_pipe_requester[NUM_REQUESTERS]
 );
 
+  // Word file: segment control words in the lower half, requester words above them
+  localparam int unsigned WORD_W = 19;
+  localparam int unsigned WORD_DEPTH = 2 * NUM_SEGMENTS;
+  localparam int unsigned WORD_ADDR_W = $clog2(WORD_DEPTH);
+  localparam logic [WORD_W-1:0] CONTROL_BITS = WORD_W'(32'h0000_0F0F);
+
   // Table state
-  gva_requester_t                        requester_q            [NUM_REQUESTERS];
-  logic             [             31:12] base_low_stage_q;
-  logic             [  NUM_SEGMENTS-1:0] control_written_q;
+  gva_requester_t                      requester_q          [NUM_REQUESTERS];
+  logic           [             31:12] base_low_stage_q;
+  logic           [  NUM_SEGMENTS-1:0] control_written_q;
+  logic           [NUM_REQUESTERS-1:0] requester_written_q;
 
   // Access decode
-  logic                                  table_fire;
-  logic                                  view_fire;
-  logic                                  table_ram_read;
-  logic                                  view_ram_read;
-  logic                                  base_write;
-  logic             [       ADDR_W-1:12] base_write_data;
-  logic                                  control_write;
-  logic                                  ram_read_enable;
-  logic             [     SEGMENT_W-1:0] ram_read_index;
-  logic             [     SEGMENT_W-1:0] control_read_index;
-  logic                                  control_written_read_q;
-  gva_segment_ctl_t                      control_read_data;
+  logic                                table_fire;
+  logic                                view_fire;
+  logic                                table_read;
+  logic                                view_read;
+  logic                                base_write;
+  logic           [       ADDR_W-1:12] base_write_data;
+  logic                                control_write;
+  logic                                requester_write_any;
+  logic                                ram_read_enable;
+  logic           [     SEGMENT_W-1:0] ram_read_index;
+
+  // Word file ports
+  logic                                word_write;
+  logic           [   WORD_ADDR_W-1:0] word_write_addr;
+  logic           [        WORD_W-1:0] word_write_data;
+  logic           [   WORD_ADDR_W-1:0] word_read_addr;
+  logic           [        WORD_W-1:0] word_read_data;
+  logic                                word_written;
+  logic                                word_written_read_q;
+  logic           [        WORD_W-1:0] word;
 
   // Entry writes
-  logic             [NUM_REQUESTERS-1:0] requester_write;
-  logic             [NUM_REQUESTERS-1:0] requester_clk;
-  gva_segment_ctl_t                      segment_write_data;
-  gva_requester_t                        requester_write_data;
+  logic           [NUM_REQUESTERS-1:0] requester_write;
+  logic           [NUM_REQUESTERS-1:0] requester_clk;
+  gva_requester_t                      requester_write_data;
 
   // Responses
-  logic                                  table_read;
-  logic                                  read_fire;
-  gva_table_req_t                        read_req;
-  logic                                  read_clk;
-  logic                                  table_rsp_q;
-  logic                                  view_rsp_q;
-  logic                                  rsp_ram_q;
-  logic                                  rsp_control_q;
-  logic                                  rsp_high_q;
-  logic             [              31:0] flop_data_q;
-  logic             [              31:0] rsp_data;
+  logic                                read_fire;
+  gva_table_req_t                      read_req;
+  logic                                table_rsp_q;
+  logic                                view_rsp_q;
+  logic                                rsp_base_q;
+  logic                                rsp_high_q;
+  logic           [              31:0] rsp_data;
 
   // Each function reads only the request fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -77,65 +87,34 @@ module gva_xlate_tables
         || (request.table_id == TABLE_SEGMENT_BASE_HI));
   endfunction
 
-  function automatic logic is_ram_read(gva_table_req_t request);
-    return is_base_read(request) || (!request.write && (request.table_id == TABLE_SEGMENT_CTL));
-  endfunction
-
-  // Read a requester word, which sits in flops
-  function automatic logic [31:0] flop_word(gva_table_req_t request,
-                                            gva_requester_t requester[NUM_REQUESTERS]);
-    logic [31:0] word;
-    gva_requester_t entry;
-    word  = '0;
-    entry = requester[request.index[REQUESTER_INDEX_W-1:0]];
-    if ((request.table_id == TABLE_REQUESTER) && (request.index < 6'(NUM_REQUESTERS))) begin
-      word[15:0] = entry.requester_id;
-      word[16]   = entry.valid;
-      word[17]   = entry.read_enable;
-      word[18]   = entry.write_enable;
-    end
-    return word;
+  // Word file address of a control or requester entry, where a requester index past the table
+  // lands on a word that is never written
+  function automatic logic [WORD_ADDR_W-1:0] word_addr(gva_table_req_t request);
+    return {request.table_id == TABLE_REQUESTER, request.index};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Give table reads priority over lookups and the view port
-  assign table_ram_read = svc_xlt_table_valid && is_ram_read(svc_xlt_table_req);
   assign table_read = svc_xlt_table_valid && !svc_xlt_table_req.write;
   assign xlt_svc_table_ready = 1'b1;
   assign xlt_svc_view_ready = !table_read;
   assign table_fire = svc_xlt_table_valid;
   assign view_fire = svc_xlt_view_valid && xlt_svc_view_ready;
-  assign view_ram_read = view_fire && is_ram_read(svc_xlt_view_req);
-  assign tbl_pipe_ram_busy = table_ram_read || (svc_xlt_view_valid && is_ram_read(
-      svc_xlt_view_req
-  ));
+  assign view_read = view_fire && !svc_xlt_view_req.write;
+  assign tbl_pipe_ram_busy = table_read || (svc_xlt_view_valid && !svc_xlt_view_req.write);
+
+  // Both ports share one read mux, since the view port waits for a table read
+  assign read_fire = table_read || view_read;
+  assign read_req = table_read ? svc_xlt_table_req : svc_xlt_view_req;
 
   // Share the read ports of both RAMs
   always_comb begin
-    ram_read_enable    = 1'b0;
-    ram_read_index     = pipe_tbl_base_index;
-    control_read_index = pipe_tbl_control_index;
-    if (table_ram_read) begin
-      ram_read_enable    = 1'b1;
-      ram_read_index     = svc_xlt_table_req.index;
-      control_read_index = svc_xlt_table_req.index;
-    end else if (view_ram_read) begin
-      ram_read_enable    = 1'b1;
-      ram_read_index     = svc_xlt_view_req.index;
-      control_read_index = svc_xlt_view_req.index;
-    end else if (pipe_tbl_lookup) begin
-      ram_read_enable = 1'b1;
-    end
+    ram_read_enable = read_fire || pipe_tbl_lookup;
+    ram_read_index  = read_fire ? read_req.index : pipe_tbl_base_index;
+    word_read_addr  = read_fire ? word_addr(read_req) : {1'b0, pipe_tbl_control_index};
   end
 
   // Decode the entry writes
-  assign segment_write_data = '{
-          valid: svc_xlt_table_req.data[0],
-          sealed: svc_xlt_table_req.data[1],
-          read_enable: svc_xlt_table_req.data[2],
-          write_enable: svc_xlt_table_req.data[3],
-          context_id: svc_xlt_table_req.data[8+:CONTEXT_W]
-      };
   assign requester_write_data = '{
           valid: svc_xlt_table_req.data[16],
           read_enable: svc_xlt_table_req.data[17],
@@ -145,50 +124,77 @@ module gva_xlate_tables
 
   assign control_write = table_fire && svc_xlt_table_req.write
       && (svc_xlt_table_req.table_id == TABLE_SEGMENT_CTL);
+  assign requester_write_any = table_fire && svc_xlt_table_req.write
+      && (svc_xlt_table_req.table_id == TABLE_REQUESTER)
+      && (svc_xlt_table_req.index < 6'(NUM_REQUESTERS));
 
   always_comb begin
     requester_write = '0;
-    if (table_fire && svc_xlt_table_req.write) begin
-      if ((svc_xlt_table_req.table_id == TABLE_REQUESTER)
-          && (svc_xlt_table_req.index < 6'(NUM_REQUESTERS))) begin
-        requester_write[svc_xlt_table_req.index[REQUESTER_INDEX_W-1:0]] = 1'b1;
+    if (requester_write_any) begin
+      requester_write[svc_xlt_table_req.index[REQUESTER_INDEX_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Table words for read back and lookup, with a reset flag per entry since the RAM has no reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_written_q   <= '0;
+      requester_written_q <= '0;
+    end else begin
+      if (control_write) begin
+        control_written_q[svc_xlt_table_req.index] <= 1'b1;
+      end
+      if (requester_write_any) begin
+        requester_written_q[svc_xlt_table_req.index[REQUESTER_INDEX_W-1:0]] <= 1'b1;
       end
     end
   end
 
-  // Segment control, with a reset flag per entry since the RAM has no reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      control_written_q <= '0;
-    end else if (control_write) begin
-      control_written_q[svc_xlt_table_req.index] <= 1'b1;
-    end
-  end
+  assign word_write = control_write || requester_write_any;
+  assign word_write_addr = word_addr(svc_xlt_table_req);
+  assign word_write_data = control_write ? (svc_xlt_table_req.data[WORD_W-1:0] & CONTROL_BITS) :
+      svc_xlt_table_req.data[WORD_W-1:0];
 
   gva_ram_1r1w #(
-      .WIDTH($bits(gva_segment_ctl_t)),
-      .DEPTH(NUM_SEGMENTS),
-      .MACRO("fakeregfile_64x64")
-  ) u_control_ram (
+      .WIDTH(WORD_W),
+      .DEPTH(WORD_DEPTH),
+      .MACRO("fakeregfile_128x64")
+  ) u_word_ram (
       .clk         (clk),
-      .write_enable(control_write),
-      .write_addr  (svc_xlt_table_req.index),
-      .write_data  (segment_write_data),
+      .write_enable(word_write),
+      .write_addr  (word_write_addr),
+      .write_data  (word_write_data),
       .read_enable (ram_read_enable),
-      .read_addr   (control_read_index),
-      .read_data   (control_read_data)
+      .read_addr   (word_read_addr),
+      .read_data   (word_read_data)
   );
 
   // Read the flag with the RAM, so a never-written entry reads as zero
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      control_written_read_q <= 1'b0;
-    end else if (ram_read_enable) begin
-      control_written_read_q <= control_written_q[control_read_index];
+  always_comb begin
+    if (word_read_addr[WORD_ADDR_W-1]) begin
+      word_written = !word_read_addr[WORD_ADDR_W-2] &&
+          requester_written_q[word_read_addr[REQUESTER_INDEX_W-1:0]];
+    end else begin
+      word_written = control_written_q[word_read_addr[SEGMENT_W-1:0]];
     end
   end
 
-  assign tbl_pipe_control = control_written_read_q ? control_read_data : '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_written_read_q <= 1'b0;
+    end else if (ram_read_enable) begin
+      word_written_read_q <= word_written;
+    end
+  end
+
+  assign word = word_written_read_q ? word_read_data : '0;
+  assign tbl_pipe_control = '{
+          valid: word[0],
+          sealed: word[1],
+          read_enable: word[2],
+          write_enable: word[3],
+          context_id: word[8+:CONTEXT_W]
+      };
 
   // Clock each requester entry only when it is written
   for (genvar entry = 0; entry < NUM_REQUESTERS; entry++) begin : gen_requester
@@ -241,49 +247,26 @@ module gva_xlate_tables
       .read_data   (tbl_pipe_base)
   );
 
-  // Both ports share one read mux, since the view port waits for a table read
-  assign read_fire = table_read || (view_fire && !svc_xlt_view_req.write);
-  assign read_req  = table_read ? svc_xlt_table_req : svc_xlt_view_req;
-
   // Answer reads one cycle after they are taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_rsp_q   <= 1'b0;
-      view_rsp_q    <= 1'b0;
-      rsp_ram_q     <= 1'b0;
-      rsp_control_q <= 1'b0;
-      rsp_high_q    <= 1'b0;
+      table_rsp_q <= 1'b0;
+      view_rsp_q  <= 1'b0;
+      rsp_base_q  <= 1'b0;
+      rsp_high_q  <= 1'b0;
     end else begin
-      table_rsp_q   <= table_read;
-      view_rsp_q    <= view_fire && !svc_xlt_view_req.write;
-      rsp_ram_q     <= table_ram_read || view_ram_read;
-      rsp_control_q <= (read_req.table_id == TABLE_SEGMENT_CTL);
-      rsp_high_q    <= (read_req.table_id == TABLE_SEGMENT_BASE_HI);
+      table_rsp_q <= table_read;
+      view_rsp_q  <= view_read;
+      rsp_base_q  <= is_base_read(read_req);
+      rsp_high_q  <= (read_req.table_id == TABLE_SEGMENT_BASE_HI);
     end
   end
 
-  gva_clock_gate u_read_gate (
-      .clk        (clk),
-      .enable     (read_fire && !is_ram_read(read_req)),
-      .test_enable(1'b0),
-      .clk_gated  (read_clk)
-  );
-
-  always_ff @(posedge read_clk) begin
-    flop_data_q <= flop_word(read_req, requester_q);
-  end
-
   always_comb begin
-    rsp_data = flop_data_q;
-    if (rsp_ram_q && rsp_control_q) begin
-      rsp_data = '0;
-      rsp_data[0] = tbl_pipe_control.valid;
-      rsp_data[1] = tbl_pipe_control.sealed;
-      rsp_data[2] = tbl_pipe_control.read_enable;
-      rsp_data[3] = tbl_pipe_control.write_enable;
-      rsp_data[8+:CONTEXT_W] = tbl_pipe_control.context_id;
-    end else if (rsp_ram_q) begin
+    if (rsp_base_q) begin
       rsp_data = rsp_high_q ? tbl_pipe_base[ADDR_W-1:32] : {tbl_pipe_base[31:12], 12'h000};
+    end else begin
+      rsp_data = 32'(word);
     end
   end
 

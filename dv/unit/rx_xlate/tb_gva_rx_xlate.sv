@@ -207,6 +207,42 @@ module tb_gva_rx_xlate;
     end
   end
 
+  // Read the tables in every cycle while reader_on is set, and check every answer
+  bit reader_on = 1'b0;
+  int reader_answers = 0;
+  logic [31:0] reader_expect[$];
+
+  always @(negedge clk) begin
+    if (rst_n && table_rsp_q && reader_expect.size() > 0) begin
+      check(table_rdata_q == reader_expect.pop_front(), "table read beside LUT traffic");
+      reader_answers++;
+    end
+    if (reader_on) begin
+      case ($urandom_range(
+          3
+      ))
+        0: begin
+          table_req = '{write: 1'b0, table_id: TABLE_SEGMENT_BASE_HI, index: 6'd5, data: 32'd0};
+          reader_expect.push_back(32'h0000_0099);
+        end
+        1: begin
+          table_req = '{write: 1'b0, table_id: TABLE_SEGMENT_BASE_LO, index: 6'd5, data: 32'd0};
+          reader_expect.push_back(32'h7654_4000);
+        end
+        2: begin
+          table_req = '{write: 1'b0, table_id: TABLE_SEGMENT_CTL, index: 6'd5, data: 32'd0};
+          reader_expect.push_back(32'h0000_030D);
+        end
+        default: begin
+          table_req = '{write: 1'b0, table_id: TABLE_REQUESTER, index: 6'd2, data: 32'd0};
+          reader_expect.push_back(32'h0005_BEEF);
+        end
+      endcase
+      table_valid = ($urandom_range(1) == 0);
+      if (!table_valid) void'(reader_expect.pop_back());
+    end
+  end
+
   // Record one check
   task automatic check(input bit condition, input string what);
     if (condition) begin
@@ -545,6 +581,38 @@ module tb_gva_rx_xlate;
     end
     check(first_seal == 12, "twelve numbers reach the posted stream");
     random_stall = 1'b0;
+    idle(10);
+
+    // A table read that takes the RAMs under a stalled LUT request makes it read them again
+    $display("tb_gva_rx_xlate: LUT writes beside table reads");
+    seal_beats.delete();
+    seal_descs.delete();
+    seal_cycles.delete();
+    random_stall = 1'b1;
+    reader_on = 1'b1;
+    for (int index = 0; index < 16; index++) begin
+      send_tlp(mwr32(32'h8000_A000 + 32'(index * 64), 16, 4'hF, 4'hF), 3'd4, 0, 16);
+    end
+    idle(100);
+    reader_on = 1'b0;
+    @(negedge clk);
+    table_valid  = 1'b0;
+    random_stall = 1'b0;
+    idle(10);
+    first_seal = 0;
+    for (int index = 0; index < seal_descs.size(); index++) begin
+      if (seal_beats[index].sop) begin
+        check(
+            !seal_descs[index].marker && seal_descs[index].segment == 6'd5 &&
+                seal_descs[index].hdr.address ==
+                62'(64'h0000_0099_7654_4000 >> 2) + 62'(first_seal * 16),
+            $sformatf("LUT write %0d translated beside table reads", first_seal));
+        first_seal++;
+      end
+    end
+    check(first_seal == 16, "sixteen LUT writes forwarded beside table reads");
+    check(reader_expect.size() == 0 && reader_answers > 50, $sformatf(
+          "%0d table reads answered beside LUT traffic", reader_answers));
 
     $display("tb_gva_rx_xlate: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
