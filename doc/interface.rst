@@ -569,7 +569,7 @@ After a bridge reset you restore each context's counter with ``CTX_COUNTER_LO`` 
 Key port
 --------
 
-A transfer takes place when ``kmgr_brg_key_valid`` and ``brg_kmgr_key_ready`` are both high. With ``kmgr_brg_key_zeroize`` low it writes ``kmgr_brg_key_data`` into slot ``kmgr_brg_key_slot`` of context ``kmgr_brg_key_context``. With zeroize high it zeroizes the context, and the slot and data are ignored. Key bytes are in GCM order: byte 0 of the AES-256 key is in bits 255:248.
+A transfer takes place when ``kmgr_brg_key_valid`` and ``brg_kmgr_key_ready`` are both high. The bridge raises ready only while valid is high, because the cycle in which it is ready is taken from the AES engine to write the key store. You must therefore raise valid without waiting for ready and hold it with the other key-port inputs until the transfer. When no key load or zeroize is in progress, ready follows valid within 8 cycles. With ``kmgr_brg_key_zeroize`` low it writes ``kmgr_brg_key_data`` into slot ``kmgr_brg_key_slot`` of context ``kmgr_brg_key_context``. With zeroize high it zeroizes the context, and the slot and data are ignored. Key bytes are in GCM order: byte 0 of the AES-256 key is in bits 255:248.
 
 A key write is refused when any of these holds:
 
@@ -586,9 +586,9 @@ A key write is refused when any of these holds:
    * - 3
      - a record or sealed read that was verified, or is being verified, under the slot has not finished (the slot's hold count in ``CTX_HOLDS`` is not zero)
 
-A refused write is taken and discarded. The bridge records it in ``KEY_REFUSAL`` and sets ``SEAL_EVENT[0]``, which raises the sealed-path interrupt when unmasked. Any other write clears the slot's valid bit at once, stores the key, and sets the valid bit again when H and H squared have been computed. Ready stays low from the transfer until then, which takes at most 200 cycles.
+A refused write is taken and discarded. The bridge records it in ``KEY_REFUSAL`` and sets ``SEAL_EVENT[0]``, which raises the sealed-path interrupt when unmasked. Any other write clears the slot's valid bit at once, stores the key, and sets the valid bit again when H and H squared have been computed, at most 200 cycles after the transfer. Until then ready stays low, so the next transfer is taken at most 208 cycles after a key write.
 
-A zeroize clears both slots of the context and their H values, clears the valid bits, cancels a pending rollover and ends the grace period. The context's open outbound record is abandoned, and its sealed TLPs in the outbound stage are discarded (counted as ``ZEROIZE_DISCARD`` on side E), or nullified if they have started to leave. Its inbound records that are open, waiting for verify, in verify or waiting for release are dropped and their buffers scrubbed (counted as ``ZEROIZE_DISCARD`` on side H), except that a record already in the anti-replay check finishes its window update first. A release that has started to leave either completes or ends with ``nullify``. Ready stays low until the zeroize has finished, which takes at most 16 cycles. When the enclave link goes down, every context is zeroized in the same way within 80 cycles, and ready stays low meanwhile. Counters, epochs, salts and anti-replay state are kept.
+A zeroize clears both slots of the context and their H values, clears the valid bits, cancels a pending rollover and ends the grace period. The context's open outbound record is abandoned, and its sealed TLPs in the outbound stage are discarded (counted as ``ZEROIZE_DISCARD`` on side E), or nullified if they have started to leave. Its inbound records that are open, waiting for verify, in verify or waiting for release are dropped and their buffers scrubbed (counted as ``ZEROIZE_DISCARD`` on side H), except that a record already in the anti-replay check finishes its window update first. A release that has started to leave either completes or ends with ``nullify``. The zeroize finishes at most 16 cycles after the transfer, and ready stays low until then. When the enclave link goes down, every context is zeroized in the same way within 80 cycles, and ready stays low meanwhile. Counters, epochs, salts and anti-replay state are kept.
 
 While reset is asserted, and until the post-reset scrub of the hold buffers has finished, the key port is not ready.
 
