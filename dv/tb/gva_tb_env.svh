@@ -87,6 +87,7 @@ class gva_tb_env;
     case (kind)
       TLP_MWR: begin
         scoreboard.observe_posted(side, tlp);
+        if (side == SIDE_E) model.inbound.observe_enclave_write();
         memory_write(side, tlp);
       end
       TLP_MRD: begin

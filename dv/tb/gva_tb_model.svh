@@ -10,6 +10,8 @@ localparam int VECTOR_SOURCE_ERROR = 3;
 // Cycles by which a completion or interrupt made on one side may trail a write on the other
 localparam int CROSS_SIDE_MARGIN = 16;
 
+typedef class gva_tb_inbound;
+
 class gva_tb_model;
   gva_tb_side_cfg cfg[2];
   gva_tb_scoreboard scoreboard;
@@ -63,6 +65,7 @@ class gva_tb_model;
   int reads_forwarded;
   bit expect_timeouts;
   int writes_forwarded;
+  gva_tb_inbound inbound;
 
   function new(gva_tb_side_cfg cfg_e, gva_tb_side_cfg cfg_h, gva_tb_scoreboard scoreboard);
     cfg[0] = cfg_e;
@@ -70,6 +73,7 @@ class gva_tb_model;
     this.scoreboard = scoreboard;
     shadow[0] = new(8'h3C);
     shadow[1] = new(8'hA5);
+    inbound = new(this);
     reset();
   endfunction
 
@@ -118,6 +122,7 @@ class gva_tb_model;
     metadata_size = '0;
     time_base = 10'd533;
     cpl_timeout = 16'd50000;
+    if (inbound != null) inbound.reset();
   endfunction
 
   // Events, log and interrupts
@@ -182,6 +187,7 @@ class gva_tb_model;
     int segment;
     bit upper;
     bit is_read = (kind == TLP_MRD);
+    inbound.expire();
 
     // Malformed
     if (kind == TLP_RESERVED) begin
@@ -285,6 +291,12 @@ class gva_tb_model;
     // Bus master enable of the egress controller
     if (!cfg[other].bus_master_enable) begin
       refuse(side, tlp, EVENT_UNSUPPORTED_POSTED, EVENT_UR_SENT);
+      return;
+    end
+
+    // Inbound sealed records
+    if (side == SIDE_H && !is_read && (upper || (tlp.bar == 4 && segment_ctrl[side][segment][1]))) begin
+      inbound.piece(tlp, upper, segment, offset, window_log2);
       return;
     end
 
@@ -620,6 +632,7 @@ class gva_tb_model;
   function void control_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int block;
     bit [31:0] value;
+    inbound.register_write(address, data, enables);
     if (address >= 14'h400 && address < 14'h600) note_config(address >= 14'h500);
     if (address >= 14'h1000 && address < 14'h1800) note_config(address >= 14'h1400);
     if (address >= 14'h1800 && address < 14'h1900) note_config(address >= 14'h1880);
@@ -742,6 +755,8 @@ class gva_tb_model;
 
   function bit [31:0] control_read(int side, bit [13:0] address, inout bit [31:0] care);
     int block;
+    bit [31:0] sealed_value;
+    if (side == SIDE_E && inbound.register_read(address, care, sealed_value)) return sealed_value;
     if (address >= 14'h640 && address < 14'h800) begin
       care = '0;
       return '0;
@@ -807,5 +822,6 @@ class gva_tb_model;
       counter_slack[other][EVENT_CPL_TIMEOUT] += 32;
       log_unknown(other);
     end
+    inbound.link_change(side, up);
   endfunction
 endclass

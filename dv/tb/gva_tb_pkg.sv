@@ -7,5 +7,6 @@ package gva_tb_pkg;
   `include "gva_tb_scoreboard.svh"
   `include "gva_tb_side_cfg.svh"
   `include "gva_tb_model.svh"
+  `include "gva_tb_inbound.svh"
   `include "gva_tb_env.svh"
 endpackage

@@ -440,6 +440,7 @@ module tb_gva_bridge;
   endtask
 
   `include "gva_tb_tests.svh"
+  `include "gva_tb_inbound_tests.svh"
 
   // Test selection
   initial begin
@@ -466,7 +467,8 @@ module tb_gva_bridge;
     @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(80);
-    run_test(test_name);
+    if (is_inbound_test(test_name)) run_inbound_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 
