@@ -25,6 +25,7 @@ class gva_tb_env;
     cfg[0].bdf = 16'h0A00;
     cfg[1].bdf = 16'h0B00;
     scoreboard = new();
+    gcm_scoreboard = scoreboard;
     model = new(cfg[0], cfg[1], scoreboard);
     memory[0] = new(8'h3C);
     memory[1] = new(8'hA5);

@@ -5,6 +5,7 @@ package gva_tb_pkg;
 
   `include "gva_tb_tlp.svh"
   `include "gva_tb_scoreboard.svh"
+  `include "gva_tb_gcm.svh"
   `include "gva_tb_side_cfg.svh"
   `include "gva_tb_model.svh"
   `include "gva_tb_env.svh"
