@@ -87,6 +87,7 @@ class gva_tb_env;
                        "side %0d TX sent while its link is down: %s", side, tlp.describe()));
     case (kind)
       TLP_MWR: begin
+        if (side == SIDE_H) model.seal.observe_host_write(tlp);
         scoreboard.observe_posted(side, tlp);
         memory_write(side, tlp);
       end
@@ -230,6 +231,27 @@ class gva_tb_env;
           nph_available[s] == cfg[s].nph_advertised, $sformatf(
           "side %0d NPH credits %0d of %0d returned", s, nph_available[s], cfg[s].nph_advertised));
     end
+  endfunction
+
+  // Host memory holds the ciphertext and metadata of every sealed record
+  function void check_sealed_memory();
+    int bytes = 0;
+    int wrong = 0;
+    foreach (model.seal.sealed_byte[address]) begin
+      bytes++;
+      if (memory[SIDE_H].read_byte(address) != model.shadow[SIDE_H].read_byte(address)) begin
+        if (wrong == 0)
+          scoreboard.check(0, $sformatf(
+                           "host memory at %h holds %02h, sealed record expects %02h",
+                           address,
+                           memory[SIDE_H].read_byte(address),
+                           model.shadow[SIDE_H].read_byte(address)
+                           ));
+        wrong++;
+      end
+    end
+    scoreboard.check(wrong == 0, $sformatf(
+                     "%0d of %0d sealed bytes in host memory differ from the model", wrong, bytes));
   endfunction
 
   function bit idle();

@@ -6,14 +6,18 @@ localparam int VECTOR_SOURCE_DOORBELL = 0;
 localparam int VECTOR_SOURCE_MESSAGE = 1;
 localparam int VECTOR_SOURCE_LINK = 2;
 localparam int VECTOR_SOURCE_ERROR = 3;
+localparam int VECTOR_SOURCE_SEAL = 4;
 
 // Cycles by which a completion or interrupt made on one side may trail a write on the other
 localparam int CROSS_SIDE_MARGIN = 16;
+
+typedef class gva_tb_seal_model;
 
 class gva_tb_model;
   gva_tb_side_cfg cfg[2];
   gva_tb_scoreboard scoreboard;
   gva_tb_memory shadow[2];
+  gva_tb_seal_model seal;
 
   // Register state per side
   bit [31:0] doorbell_status[2];
@@ -70,6 +74,7 @@ class gva_tb_model;
     this.scoreboard = scoreboard;
     shadow[0] = new(8'h3C);
     shadow[1] = new(8'hA5);
+    seal = new(this);
     reset();
   endfunction
 
@@ -116,6 +121,7 @@ class gva_tb_model;
     end
     metadata_base = '0;
     metadata_size = '0;
+    seal.reset();
     time_base = 10'd533;
     cpl_timeout = 16'd50000;
   endfunction
@@ -288,7 +294,18 @@ class gva_tb_model;
       return;
     end
 
-    // Sealed segments and the metadata aperture are not built yet
+    // Outbound sealed writes
+    if (side == SIDE_E && !upper && !is_read && tlp.bar == 4 && segment_ctrl[side][segment][1] &&
+        cfg[other].link_up) begin
+      bit [63:0] segment_mask = (64'h1 << (window_log2 - 7)) - 1;
+      bit [63:0] lower = offset & ((64'h1 << (window_log2 - 1)) - 1);
+      translated = ({segment_base[side][segment], 12'h000} & ~segment_mask) | (offset & segment_mask);
+      seal.outbound(tlp, int'(segment_ctrl[side][segment][11:8]), lower >> 8, int'(lower[7:0]),
+                    translated);
+      return;
+    end
+
+    // Sealed reads are answered with UR, and inbound sealed writes are not modeled here
     if (upper || (tlp.bar == 4 && segment_ctrl[side][segment][1])) begin
       if (is_read) begin
         count(side, EVENT_UR_SENT);
@@ -500,6 +517,10 @@ class gva_tb_model;
           item.data[i] = item.data[i] + 32'(counter_low_slack[side][address[5:2]]);
           item.high[i] = item.data[i] + 32'(counter_slack[side][address[5:2]]);
         end
+        if (side == SIDE_E && seal.read_range(address, item.low[i], item.high[i])) begin
+          item.use_range[i] = 1;
+          item.data[i] = item.low[i];
+        end
         if (side == SIDE_E && address >= 14'h300 && address < 14'h340 &&
             counter_slack[SIDE_H][address[5:2]] > 0) begin
           item.use_range[i] = 1;
@@ -620,6 +641,7 @@ class gva_tb_model;
   function void control_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int block;
     bit [31:0] value;
+    if (seal.register_write(address, data, enables)) return;
     if (address >= 14'h400 && address < 14'h600) note_config(address >= 14'h500);
     if (address >= 14'h1000 && address < 14'h1800) note_config(address >= 14'h1400);
     if (address >= 14'h1800 && address < 14'h1900) note_config(address >= 14'h1880);
@@ -742,10 +764,8 @@ class gva_tb_model;
 
   function bit [31:0] control_read(int side, bit [13:0] address, inout bit [31:0] care);
     int block;
-    if (address >= 14'h640 && address < 14'h800) begin
-      care = '0;
-      return '0;
-    end
+    if (seal.owns(address))
+      return (side == SIDE_E) ? seal.register_read(address, care) : 32'h0;
     if (side == SIDE_E && address >= 14'h300 && address < 14'h340)
       return counter[SIDE_H][address[5:2]];
     if (address >= 14'h400 && address < 14'h600) begin
@@ -804,6 +824,7 @@ class gva_tb_model;
       for (int i = 0; i < scoreboard.reads[other].size(); i++)
       scoreboard.reads[other][i].optional = 1;
       counter_slack[other][EVENT_LINK_DOWN_DROP] += 64;
+      if (side == SIDE_E) seal.link_down();
       counter_slack[other][EVENT_CPL_TIMEOUT] += 32;
       log_unknown(other);
     end

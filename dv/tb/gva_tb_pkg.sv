@@ -8,5 +8,6 @@ package gva_tb_pkg;
   `include "gva_tb_gcm.svh"
   `include "gva_tb_side_cfg.svh"
   `include "gva_tb_model.svh"
+  `include "gva_tb_sealed.svh"
   `include "gva_tb_env.svh"
 endpackage

@@ -79,6 +79,7 @@ class gva_tb_posted_expect;
   int write_index;
   bit last_piece;
   bit optional;
+  int seal_context = -1;
 endclass
 
 class gva_tb_scoreboard;
@@ -562,7 +563,7 @@ class gva_tb_scoreboard;
 
   function void observe_irq(int side, int vector);
     int closed = 0;
-    bit [3:0] sources = '0;
+    bit [7:0] sources = '0;
     bit satisfied;
     irq_seen[side]++;
     satisfied = irq_events[side][vector].size() > 0 &&

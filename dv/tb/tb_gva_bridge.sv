@@ -75,11 +75,20 @@ module tb_gva_bridge;
   logic kmgr_brg_key_zeroize;
   logic [255:0] kmgr_brg_key_data;
 
-  assign kmgr_brg_key_valid = 1'b0;
-  assign kmgr_brg_key_context = '0;
-  assign kmgr_brg_key_slot = 1'b0;
-  assign kmgr_brg_key_zeroize = 1'b0;
-  assign kmgr_brg_key_data = '0;
+  // Key port state seen by the monitor
+  bit key_loading;
+  bit key_loading_zeroize;
+  int key_load_cycles;
+  int key_load_worst;
+  longint key_ready_low_since;
+
+  initial begin
+    kmgr_brg_key_valid = 1'b0;
+    kmgr_brg_key_context = '0;
+    kmgr_brg_key_slot = 1'b0;
+    kmgr_brg_key_zeroize = 1'b0;
+    kmgr_brg_key_data = '0;
+  end
 
   gva_bridge u_bridge (
       .clk                 (clk),
@@ -195,11 +204,72 @@ module tb_gva_bridge;
     end
   end
 
-  // Sealed path is not built, so the key port never takes a write
+  // Key port monitor: transfers go to the model, and ready must return in time
   always @(posedge clk) begin
-    if (env != null && rst_n && brg_kmgr_key_ready === 1'b1)
-      env.scoreboard.require(0, "key port ready although the sealed path is absent");
+    if (env != null && env.reset_seen) begin
+      if (!rst_n) begin
+        key_loading = 0;
+      end else if (kmgr_brg_key_valid && brg_kmgr_key_ready === 1'b1) begin
+        env.model.seal.key_taken(int'(kmgr_brg_key_context), int'(kmgr_brg_key_slot),
+                                 kmgr_brg_key_zeroize, kmgr_brg_key_data);
+        key_loading = 1;
+        key_loading_zeroize = kmgr_brg_key_zeroize;
+        key_load_cycles = 0;
+      end else if (key_loading) begin
+        key_load_cycles++;
+        if (brg_kmgr_key_ready === 1'b1) begin
+          env.model.seal.key_ready();
+          key_loading = 0;
+          if (key_load_cycles > key_load_worst) key_load_worst = key_load_cycles;
+        end else if (key_load_cycles == (key_loading_zeroize ? ZEROIZE_CYCLES : KEY_LOAD_CYCLES) + 1
+                     && env.cfg[SIDE_E].link_up) begin
+          env.scoreboard.check(0, $sformatf(
+                               "key port not ready %0d cycles after a %s",
+                               key_load_cycles,
+                               key_loading_zeroize ? "zeroize" : "key write"
+                               ));
+        end
+      end
+      if (rst_n && !key_loading && !kmgr_brg_key_valid && env.model.seal.key_busy &&
+          brg_kmgr_key_ready === 1'b1)
+        env.model.seal.key_ready();
+    end
   end
+
+  // Key port driver
+  task automatic key_transfer(bit zeroize, int context_id, int slot, logic [255:0] key);
+    @(negedge clk);
+    kmgr_brg_key_valid = 1'b1;
+    kmgr_brg_key_context = 4'(context_id);
+    kmgr_brg_key_slot = 1'(slot);
+    kmgr_brg_key_zeroize = zeroize;
+    kmgr_brg_key_data = key;
+    @(posedge clk);
+    while (!(rst_n && brg_kmgr_key_ready === 1'b1)) @(posedge clk);
+    @(negedge clk);
+    kmgr_brg_key_valid = 1'b0;
+    kmgr_brg_key_data = '0;
+  endtask
+
+  task automatic key_write(int context_id, int slot, logic [255:0] key);
+    key_transfer(0, context_id, slot, key);
+  endtask
+
+  task automatic key_zeroize(int context_id);
+    key_transfer(1, context_id, 0, '0);
+  endtask
+
+  task automatic wait_key_ready();
+    @(posedge clk);
+    while (!(rst_n && brg_kmgr_key_ready === 1'b1)) @(posedge clk);
+  endtask
+
+  // Sealed LUT segment of side E: valid, sealed, read and write enables, context
+  task automatic set_sealed_segment(int n, int context_id, bit [63:0] base, bit read_enable = 1,
+                                    bit write_enable = 1, bit settle = 1);
+    bit [11:0] control = {4'(context_id), 4'h0, write_enable, read_enable, 2'b11};
+    set_segment(SIDE_E, n, control, base, settle);
+  endtask
 
   // TLP builders
   int next_tag[2];
@@ -473,6 +543,7 @@ module tb_gva_bridge;
   task automatic finish_test();
     wait_idle();
     env.check_credits();
+    env.check_sealed_memory();
     env.scoreboard.report_pending();
     $display("%s: %0d passed, %0d failed", test_name, env.scoreboard.passed, env.scoreboard.failed);
     if (env.scoreboard.failed > 0) $fatal(1, "%s failed", test_name);
