@@ -181,6 +181,55 @@ Where the specification leaves a choice open, the model takes the reading below,
 - A read that reaches the bridge while the egress link is down is answered with one Completer Abort.
 - Which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT`` is left open, so those counters are compared against a range on both sides.
 
+Inbound sealed records
+----------------------
+
+The inbound record model (``gva_tb_inbound``) sits beside the sealed-path model of keys, epochs and registers, and follows every host piece that the verdict table sends to the sealed path. It keeps the hold buffers as far as you can see them from outside: which records are open, their data granules and metadata, and the time of their first piece. When a piece completes a record, the model selects the key slot by the record's epoch, decrypts the ciphertext with its own AES-256-GCM, seals the plaintext again and compares the tag. A record that passes is then checked against the context's anti-replay window, which the model keeps as the set of accepted counters and any restored mark. An accepted record becomes one expected posted write of 256 bytes toward the enclave, split at the enclave's max payload size, in the posted order of the piece that closed it. Because the expectation only exists from that moment, a release that leaves before its record is complete, or ahead of an earlier posted write, fails the in-order comparison. At the end of each test every released byte in the enclave memory model is compared with the model.
+
+The model decides each outcome when the record closes, with the key state of that moment. A test must therefore leave the key state alone while a record is on its way through verify. Where the outcome is left open by timing, the model reports a testbench error, so a test that depends on it fails instead of passing by luck. The cases are a record of the previous epoch that reaches verify near the end of grace, a key slot that is loading, a piece that reaches a buffer near its hold timeout, and a record whose verdict depends on whether a zeroized record updated the window.
+
+.. list-table:: Inbound sealed-record tests
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``sealed_in``
+     - Records of all 16 contexts with data pieces in random order, metadata before, between and after the data, repeated pieces and metadata with other bytes ahead of the real ones, metadata TLPs of 2 to 16 records, and plain writes mixed in. The enclave's max payload size, credits and ready change between rounds. One metadata TLP closes two records while one enclave posted credit is left, and a host read behind it must wait for both releases.
+     - Inbound records, Record format, Ordering
+   * - ``sealed_in_forge``
+     - A forged tag while the next record of the context is in flight, a forged tag followed by the authentic record with the same counter, forged data, epochs other than the current one, a zeroized context, a context with equal salts, and the same record after a key returns.
+     - Inbound records, Keys, epochs and counters
+   * - ``sealed_in_replay``
+     - Counters exactly 64, 63 and 0 below the mark, each accepted at most once. Two records with one counter closed by one metadata TLP, 16 records closed back to back with counters out of order and one repeated, and runs of one context. After a reset the marks are restored (a lower restore is ignored), the old keys return, and the old records and the whole window below the mark are refused.
+     - Inbound records, Rules of the sealed path
+   * - ``sealed_in_rollover``
+     - Rollover with records of both epochs in flight, a key write refused during grace, a record of the previous epoch failing after grace, and a key write to the previous slot refused after grace because a verified record waits for withheld enclave credits. The record is then released with its original key. Outbound records of the same contexts run during a second rollover.
+     - Keys, epochs and counters, Key port
+   * - ``sealed_in_rewrite``
+     - A data piece rewritten after its record closed opens a new buffer, the released plaintext is the authenticated one, and the new buffer is freed by the hold timeout. A record written twice is a replay, and another authentic record at the same index is released after the first.
+     - Inbound records
+   * - ``sealed_in_full``
+     - With enclave posted credits withheld, 16 closed records hold every buffer, and the next host piece and a plain write behind it must stay on H RX. Then 16 open records hold every buffer, and the next record's piece is dropped as ``HOLD_FULL_DROP``.
+     - Inbound records
+   * - ``sealed_in_events``
+     - Hold timeout at 20 cycles per microsecond, a new record at the same index that must not see the old granules, quarantine after three tag failures with its interrupt and release, a poisoned piece, each rule of data and metadata pieces with its first-error log, zeroize and enclave link down with records open, waiting for release and in verify, host link down with open buffers, and a reset in mid-traffic with a sealed piece offered in the first cycle after it.
+     - Inbound records, Sealed-path registers, Link events, Clock and reset
+   * - ``sealed_in_perf``
+     - 2,000 records with data pieces of 256 bytes and one metadata TLP per 8 records, with infinite credits. The test prints the cycles per record from the first piece on H RX to the last release on E TX, and checks at most 24 with only the inbound direction sealing and at most 40 per direction with 2,000 outbound records at the same time.
+     - Inbound records
+
+Every inbound test first checks the GCM model against the record vectors and runs the inbound model alone on a few records, and ends by reading the side H counters, ``HOLD_STATUS``, ``QUARANTINE_STATUS``, ``KEY_STATUS`` and the per-context counts, marks and hold counts of every context.
+
+Where the specification leaves a choice open, the inbound tests take these readings:
+
+- A hold buffer is freed by the hold timeout between the set time and 1.5 times it plus 2 us, and grace ends between half the set time and 1.5 times it plus 2 us.
+- Whether an inbound piece dropped for quarantine sets ``SEAL_EVENT[3]`` is left open.
+- A record that zeroize or enclave link down drops while enclave credits are withheld counts as ``ZEROIZE_DISCARD``, and after enclave link down the count may appear as ``ZEROIZE_DISCARD`` or ``LINK_DOWN_DROP``.
+- Tag failures, replays and hold timeouts may or may not be logged in ``FIRST_ERROR``. Dropped pieces are logged.
+- A metadata piece of a segment that is not sealed has no context, so no per-context drop count is compared for it.
+
 Planned tests of the sealed path
 --------------------------------
 

@@ -404,7 +404,7 @@ class gva_tb_inbound;
     model.seal.replay_status[record.context_id] = 1;
     record.accepted = 1;
     model.seal.holds[record.context_id][record.slot]++;
-    release(record, segment_log2);
+    release_record(record, segment_log2);
   endfunction
 
   function bit quarantine_changing(int context_id);
@@ -428,7 +428,7 @@ class gva_tb_inbound;
   endfunction
 
   // Plaintext of an accepted record toward the enclave, split at its max payload size
-  function void release(gva_tb_in_record record, int segment_log2);
+  function void release_record(gva_tb_in_record record, int segment_log2);
     gva_tb_scoreboard scoreboard = model.scoreboard;
     bit [63:0] segment_mask = (64'h1 << segment_log2) - 1;
     bit [63:0] base = {model.segment_base[SIDE_H][record.segment], 12'h000};

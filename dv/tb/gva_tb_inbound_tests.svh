@@ -5,6 +5,7 @@ localparam bit [63:0] IN_APERTURE = 64'h1 << (LUT_LOG2 - 1);
 localparam int IN_PERF_RECORDS = 2000;
 localparam bit [63:0] IN_METADATA_BASE = 64'h0000_0000_3000_0000;
 localparam int IN_METADATA_LOG2 = 22;
+localparam int IN_KEY_PORT_LIMIT = 5000;
 
 // Record as the host seals it
 class gva_tb_host_record;
@@ -129,14 +130,32 @@ task automatic wait_taken(gva_tb_tlp tlp, int limit = 20000);
 endtask
 
 // Key port with the host's copy of the keys
+// End the test when the key port never takes a transfer, rather than wait for the watchdog
+task automatic in_key_transfer(bit zeroize, int context_id, int slot, bit [255:0] key);
+  bit done = 0;
+  fork
+    begin
+      if (zeroize) key_zeroize(context_id);
+      else key_write(context_id, slot, key);
+      done = 1;
+    end
+    wait_cycles(IN_KEY_PORT_LIMIT);
+  join_any
+  disable fork;
+  if (!done) begin
+    env.scoreboard.check(0, $sformatf("key port took no transfer in %0d cycles", IN_KEY_PORT_LIMIT));
+    finish_test();
+  end
+endtask
+
 task automatic in_key_write(int context_id, int slot, bit [255:0] key, bit refused = 0);
-  key_write(context_id, slot, key);
+  in_key_transfer(0, context_id, slot, key);
   wait_key_ready();
   if (!refused) host_key[context_id][slot] = key;
 endtask
 
 task automatic in_zeroize(int context_id);
-  key_zeroize(context_id);
+  in_key_transfer(1, context_id, 0, '0);
   env.model.inbound.zeroize(context_id);
   wait_key_ready();
 endtask
@@ -214,6 +233,87 @@ task automatic in_finish();
   env.model.inbound.report();
 endtask
 
+// Reference model alone: records fed to a private model must give the host's plaintext
+function automatic bit in_release_matches(gva_tb_scoreboard board, gva_tb_host_record record);
+  gva_tb_posted_expect item;
+  if (board.posted[SIDE_E].size() == 0) return 0;
+  item = board.posted[SIDE_E].pop_front();
+  for (int i = 0; i < 64; i++)
+  for (int b = 0; b < 4; b++)
+  if (item.tlp.payload[i][8*b+:8] !== record.plaintext[4*i+b]) return 0;
+  return 1;
+endfunction
+
+task automatic in_model_self_check();
+  gva_tb_side_cfg cfg_e = new();
+  gva_tb_side_cfg cfg_h = new();
+  gva_tb_scoreboard board = new();
+  gva_tb_model check = new(cfg_e, cfg_h, board);
+  gva_tb_host_record record;
+  gva_tb_host_record forged;
+  gva_tb_host_record pair[$];
+  gva_tb_tlp tlp;
+  int c = 5;
+  int n = in_segment(c);
+  bit [255:0] saved_key = host_key[c][0];
+  bit [63:0] saved_counter = host_counter[c];
+  cfg_e.bdf = env.cfg[SIDE_E].bdf;
+  check.lut_enable[SIDE_H] = 1;
+  check.lut_size[SIDE_H] = 6'(LUT_LOG2);
+  check.segment_ctrl[SIDE_H][n] = 12'h00F | 12'(c) << 8;
+  check.segment_base[SIDE_H][n] = segment_base(SIDE_H, n) >> 12;
+  host_key[c][0] = random_key();
+  host_salt[c] = 32'hA0C0_FFEE;
+  check.seal.ctx[c].key[0] = host_key[c][0];
+  check.seal.ctx[c].slot_valid[0] = 1;
+  check.seal.ctx[c].salt_send = 32'h5E00_0005;
+  check.seal.ctx[c].salt_receive = host_salt[c];
+
+  // Pieces out of order, the release and its replay
+  record = in_new_record(c);
+  tlp = in_data_piece(record, 2, 2);
+  tlp.pack();
+  check.rx_tlp(SIDE_H, tlp);
+  tlp = in_meta_one(record);
+  tlp.pack();
+  check.rx_tlp(SIDE_H, tlp);
+  tlp = in_data_piece(record, 0, 2);
+  tlp.pack();
+  check.rx_tlp(SIDE_H, tlp);
+  env.scoreboard.check(in_release_matches(board, record),
+                       "inbound model self-check: release differs from the host plaintext");
+  for (int k = 0; k < 2; k++) begin
+    tlp = (k == 0) ? in_data_piece(record, 0, 4) : in_meta_one(record);
+    tlp.pack();
+    check.rx_tlp(SIDE_H, tlp);
+  end
+  env.scoreboard.check(board.posted[SIDE_E].size() == 0 && check.counter[SIDE_H][EVENT_REPLAY] == 1,
+                       "inbound model self-check: replay not refused");
+
+  // A forged tag, and two records closed by one metadata piece
+  forged = in_new_record(c);
+  forged.tag ^= 128'h1;
+  gcm_metadata(forged.counter, forged.epoch, forged.tag, forged.metadata);
+  pair.push_back(in_new_record(c, forged.number + 1));
+  pair.push_back(in_new_record(c, forged.number + 2));
+  foreach (pair[i]) begin
+    tlp = in_data_piece(pair[i], 0, 4);
+    tlp.pack();
+    check.rx_tlp(SIDE_H, tlp);
+  end
+  for (int k = 0; k < 3; k++) begin
+    tlp = (k == 0) ? in_data_piece(forged, 0, 4) : (k == 1) ? in_meta_one(forged) : in_meta_piece(pair);
+    tlp.pack();
+    check.rx_tlp(SIDE_H, tlp);
+  end
+  env.scoreboard.check(check.counter[SIDE_H][EVENT_TAG_FAIL] == 1 &&
+                       in_release_matches(board, pair[0]) && in_release_matches(board, pair[1]),
+                       "inbound model self-check: forged tag or shared metadata mispredicted");
+  host_key[c][0] = saved_key;
+  host_counter[c] = saved_counter;
+  progress("inbound model self-check done");
+endtask
+
 // Send the pieces of some records in random order, with repeats and plain writes mixed in.
 // Records listed next to each other with consecutive numbers may share one metadata TLP.
 task automatic in_send_batch(gva_tb_host_record records[$], int plain_pct, int repeat_pct,
@@ -222,7 +322,7 @@ task automatic in_send_batch(gva_tb_host_record records[$], int plain_pct, int r
   int covers_first[$];
   int covers_last[$];
   int order[$];
-  gva_tb_tlp sequence[$];
+  gva_tb_tlp ordered[$];
   int seq_first[$];
   int seq_last[$];
   int max_group = env.cfg[SIDE_H].mps_bytes() / 32;
@@ -263,7 +363,7 @@ task automatic in_send_batch(gva_tb_host_record records[$], int plain_pct, int r
   foreach (tlps[i]) order.push_back(i);
   order.shuffle();
   foreach (order[i]) begin
-    sequence.push_back(tlps[order[i]]);
+    ordered.push_back(tlps[order[i]]);
     seq_first.push_back(covers_first[order[i]]);
     seq_last.push_back(covers_last[order[i]]);
   end
@@ -278,15 +378,15 @@ task automatic in_send_batch(gva_tb_host_record records[$], int plain_pct, int r
     if ($urandom_range(99) >= repeat_pct || covers_first[i] != covers_last[i]) continue;
     if (tlps[i].address & IN_APERTURE) continue;
     k = covers_first[i];
-    foreach (sequence[j]) begin
-      if (sequence[j] == tlps[i]) position = j;
+    foreach (ordered[j]) begin
+      if (ordered[j] == tlps[i]) position = j;
       if (seq_first[j] <= k && seq_last[j] >= k) close = j;
     end
     if ($urandom_range(1) == 0) begin
       int first = int'(tlps[i].address[7:0]) / 64;
       int place = $urandom_range(position);
       copy = in_data_piece(records[k], first, tlps[i].length_dw() / 16, 1);
-      sequence.insert(place, copy);
+      ordered.insert(place, copy);
       seq_first.insert(place, k);
       seq_last.insert(place, k);
     end else begin
@@ -294,15 +394,15 @@ task automatic in_send_batch(gva_tb_host_record records[$], int plain_pct, int r
       copy = new_request(SIDE_H, FMT_TYPE_MWR32, 4, tlps[i].address, tlps[i].length_dw(), 4'hF,
                          4'hF);
       copy.payload = tlps[i].payload;
-      sequence.insert(place, copy);
+      ordered.insert(place, copy);
       seq_first.insert(place, k);
       seq_last.insert(place, k);
     end
   end
 
-  foreach (sequence[i]) begin
+  foreach (ordered[i]) begin
     if ($urandom_range(99) < plain_pct) random_access(SIDE_H, 1, 1 + $urandom_range(1), 256);
-    send(SIDE_H, sequence[i]);
+    send(SIDE_H, ordered[i]);
   end
 endtask
 
@@ -347,6 +447,7 @@ task automatic test_sealed_in();
   gva_tb_host_record group[$];
   watchdog_limit = 4000000;
   gcm_self_check();
+  in_model_self_check();
   in_setup();
 
   progress("one record per context, data then metadata");
@@ -451,6 +552,7 @@ task automatic test_sealed_in_forge();
   gva_tb_tlp tlp;
   watchdog_limit = 2000000;
   gcm_self_check();
+  in_model_self_check();
   in_setup();
 
   progress("forged tag while the next record of the context is in flight");
@@ -546,6 +648,7 @@ task automatic test_sealed_in_replay();
   int first;
   watchdog_limit = 2000000;
   gcm_self_check();
+  in_model_self_check();
   in_setup();
 
   progress("counters 64, 63 and 0 behind the mark");
@@ -648,6 +751,7 @@ task automatic test_sealed_in_rollover();
   longint grace_cycles;
   watchdog_limit = 2000000;
   gcm_self_check();
+  in_model_self_check();
   in_setup();
   reg_write(SIDE_E, 14'h600, 32'd10);
   reg_write(SIDE_E, HOLD_TIMEOUT, 32'd60000);
@@ -783,6 +887,7 @@ task automatic test_sealed_in_rewrite();
   gva_tb_tlp tlp;
   watchdog_limit = 2000000;
   gcm_self_check();
+  in_model_self_check();
   in_setup();
   reg_write(SIDE_E, 14'h600, 32'd20);
   reg_write(SIDE_E, HOLD_TIMEOUT, 32'd50);
@@ -855,6 +960,7 @@ task automatic test_sealed_in_full();
   int free_before;
   watchdog_limit = 2000000;
   gcm_self_check();
+  in_model_self_check();
   in_setup();
 
   progress("sixteen closed records wait for withheld enclave credits");
@@ -923,6 +1029,7 @@ task automatic test_sealed_in_events();
   longint opened;
   watchdog_limit = 3000000;
   gcm_self_check();
+  in_model_self_check();
   in_setup();
 
   progress("hold timeout of 10 us at 20 cycles per us");
@@ -1191,6 +1298,7 @@ task automatic test_sealed_in_perf();
   real outbound;
   watchdog_limit = 4000000;
   gcm_self_check();
+  in_model_self_check();
   in_setup();
   set_sizes(SIDE_E, SIZE_256, SIZE_512);
   set_sizes(SIDE_H, SIZE_256, SIZE_512);
