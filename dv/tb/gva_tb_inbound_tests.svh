@@ -130,22 +130,19 @@ task automatic wait_taken(gva_tb_tlp tlp, int limit = 20000);
 endtask
 
 // Key port with the host's copy of the keys
-// End the test when the key port never takes a transfer, rather than wait for the watchdog
+// End the test when the key port stays not ready, rather than wait for the watchdog
 task automatic in_key_transfer(bit zeroize, int context_id, int slot, bit [255:0] key);
-  bit done = 0;
-  fork
-    begin
-      if (zeroize) key_zeroize(context_id);
-      else key_write(context_id, slot, key);
-      done = 1;
-    end
-    wait_cycles(IN_KEY_PORT_LIMIT);
-  join_any
-  disable fork;
-  if (!done) begin
-    env.scoreboard.check(0, $sformatf("key port took no transfer in %0d cycles", IN_KEY_PORT_LIMIT));
+  int waited = 0;
+  while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < IN_KEY_PORT_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= IN_KEY_PORT_LIMIT) begin
+    env.scoreboard.check(0, $sformatf("key port not ready for %0d cycles", IN_KEY_PORT_LIMIT));
     finish_test();
   end
+  if (zeroize) key_zeroize(context_id);
+  else key_write(context_id, slot, key);
 endtask
 
 task automatic in_key_write(int context_id, int slot, bit [255:0] key, bit refused = 0);

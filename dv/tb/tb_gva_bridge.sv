@@ -510,7 +510,18 @@ module tb_gva_bridge;
   endtask
 
   `include "gva_tb_tests.svh"
+
+  // The inbound tests run in the team simulator only, because Verilator inlines their timed tasks
+`ifndef VERILATOR
   `include "gva_tb_inbound_tests.svh"
+`else
+  function automatic bit is_inbound_test(string name);
+    return 0;
+  endfunction
+
+  task automatic run_inbound_test(string name);
+  endtask
+`endif
 
   // Test selection
   initial begin
