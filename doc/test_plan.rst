@@ -26,6 +26,12 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
      - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories. It applies a register write at once.
    * - Scoreboard
      - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule.
+   * - GCM model
+     - AES-256 and GHASH written from FIPS-197 and SP 800-38D. It seals a 256-byte record and builds its 32-byte metadata. Every sealed test first checks it against the 64 vectors of the record vector file and fails on any difference, so expected ciphertexts and tags stay tied to the vectors that the Python cryptography package produced.
+   * - Key port driver
+     - Offers key writes and zeroizes with the valid/ready handshake, hands each transfer to the model, and checks that ready returns within 200 cycles of a key write and 16 cycles of a zeroize while the enclave link is up.
+   * - Sealed-path model
+     - Keeps per context the key slots and their valid bits as the driver wrote them, the active slot, epoch, counter, salts, pending rollover, grace period and quarantine, and the sealed-path registers. For each outbound sealed TLP it applies the precedence table, allocates counters, and predicts the ciphertext TLP and, after a record's last TLP, the metadata write. At the end of every test the host memory image of each sealed byte is compared with the model, and metadata counters of a context must rise strictly.
 
 Running a test
 --------------
@@ -136,6 +142,24 @@ Tests
    * - ``model_link_down_ca``
      - The enclave reads 256 bytes from the host, the host holds the completion, and the host link goes down. The enclave must get exactly one Completer Abort, and a read after the link returns must complete.
      - Link events, Reads
+   * - ``sealed_out``
+     - One-TLP, four-TLP and randomly split records of all 16 contexts with plain writes between them, RX gaps, TX ready gaps, small host posted credit windows returned late, and host max payload sizes 128, 256 and 512. The metadata region is placed above and below 4 GiB. Sealed reads on both sides get UR. Key state, counters and ``CTX_DROP_COUNT`` are read back after each phase.
+     - Sealed windows, Outbound sealing
+   * - ``sealed_interleave``
+     - A four-TLP record interleaved TLP by TLP with a four-TLP record of another context, and with one-TLP records of another context, at each host max payload size.
+     - Outbound sealing
+   * - ``sealed_drops``
+     - Each row of the outbound precedence table: poison at a record start and inside a record, each rule break (offset, length, overrun, byte enables) with the open record kept, no key, equal salts, the exhaustion limit, a record abandoned by a new start, TLPs that continue no record, and a quarantined context. Each drop is followed by reads of ``FIRST_ERROR``, its header and ``SEAL_EVENT``, with every sealed event unmasked on its own vector. The quarantine comes from one inbound record with a bad tag and a threshold of one.
+     - Outbound sealing, Sealed-path registers
+   * - ``sealed_keys``
+     - A key write refused for the active slot and for the previous slot during grace, and accepted after grace. A rollover requested while a record is open, which takes effect at the record's end (epoch in the metadata). Exhaustion one below and at the limit. A counter restore that tries to lower the counter. A zeroize while a sealed TLP leaves H TX slowly, and one between the TLPs of a four-TLP record. The enclave link going down and up, with the same keys reloaded and the counters kept. A context with equal salts. The worst key load time is printed.
+     - Keys, epochs and counters, Key port
+   * - ``sealed_reset``
+     - Reset in the middle of sealed traffic twice, with a key write and a sealed write offered in the first cycle after reset. The counters are restored above their old values before the old keys are loaded again.
+     - Clock and reset, Keys, epochs and counters
+   * - ``sealed_perf``
+     - 2,000 one-TLP and 2,000 four-TLP records with only the outbound direction sealing, host credits infinite and ready always high. The test prints the cycles per record (target 24) and the idle cycles on H TX, then the first-beat latency (target 12) and idle cycles (target 0) of 64 back-to-back plain 256-byte writes. It fails when a target is missed.
+     - Outbound sealing, Forwarding
 
 Checks
 ------
@@ -180,6 +204,11 @@ Where the specification leaves a choice open, the model takes the reading below,
 - Whether a link-down drop, an error completion from the completer, or a read answered after link down is logged in ``FIRST_ERROR`` is left open. The log is not compared until it is cleared again, and the counters affected by a link event are compared against a range.
 - A read that reaches the bridge while the egress link is down is answered with one Completer Abort.
 - Which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT`` is left open, so those counters are compared against a range on both sides.
+- A sealed TLP that enters within 48 cycles of a zeroize of its context (128 cycles after the enclave link goes down) may be sealed under the old key state or dropped under the new one. Both are accepted, its counters are compared against a range, and the test restores the counter above both values before the context seals again.
+- A sealed TLP that a zeroize discards or nullifies may or may not count in ``ZEROIZE_DISCARD`` and ``CTX_DROP_COUNT``, so both are compared against a range.
+- The grace period is taken to end between ``SEAL_GRACE`` microseconds and 1.25 times that plus 2 microseconds. No test writes a key in that interval.
+- ``CTX_KEY_STATUS[5]`` reads 1 when the counter is at or above ``SEAL_LIMIT``.
+- Whether a tag failure is logged in ``FIRST_ERROR`` is left open.
 
 Planned tests of the sealed path
 --------------------------------
@@ -192,8 +221,6 @@ These tests need the sealed path (gva_seal, gva_keys and the key port), which is
 
    * - Test
      - Case
-   * - ``sealed_interleave``
-     - A four-TLP outbound record interleaved with another context's record.
    * - ``sealed_forge_inflight``
      - A forged tag while the next record of the same context is in flight.
    * - ``sealed_rollover``

@@ -135,6 +135,9 @@ class gva_tb_seal_model;
   bit [7:0] quarantine_fails[SEAL_CONTEXTS];
   int holds[SEAL_CONTEXTS][2];
 
+  // Inbound sealed writes whose outcome a test predicts itself
+  bit inbound_by_test;
+
   // Key port transfer being loaded
   bit key_busy;
   int key_context;
@@ -515,6 +518,19 @@ class gva_tb_seal_model;
   function bit owns(bit [13:0] address);
     return (address >= 14'h640 && address < 14'h800) || (address >= 14'h2000 && address < 14'h2C00)
         || address inside {VECTOR_SEAL, SEAL_EVENT, SEAL_EVENT_MASK};
+  endfunction
+
+  // Inbound record of a context that fails its tag check
+  function void inbound_tag_failure(int c);
+    model.count(SIDE_H, EVENT_TAG_FAIL);
+    model.log_unknown(SIDE_H);
+    if (tag_fail_count[c] != '1) tag_fail_count[c]++;
+    if (quarantine_fails[c] != '1) quarantine_fails[c]++;
+    if (quarantine_threshold != 0 && quarantine_fails[c] >= quarantine_threshold && !quarantine[c])
+    begin
+      quarantine[c] = 1;
+      raise_event(SEAL_EVENT_QUARANTINE_ENTERED);
+    end
   endfunction
 
   // Register writes of side E; return 1 when the offset belongs to the sealed path

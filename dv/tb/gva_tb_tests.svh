@@ -1167,8 +1167,12 @@ task automatic run_test(string name);
     "model_split_order": test_model_split_order();
     "model_link_down_ca": test_model_link_down_ca();
     default: begin
-      $display("unknown test %s", name);
-      $fatal(1, "unknown test");
+      if (sealed_test_known(name)) begin
+        run_sealed_test(name);
+      end else begin
+        $display("unknown test %s", name);
+        $fatal(1, "unknown test");
+      end
     end
   endcase
 endtask

@@ -8,6 +8,7 @@ module tb_gva_bridge;
   localparam int RESET_FILL_CYCLES = 4;
   localparam int RESET_LOW_CYCLES = 8;
   localparam int READ_BACK_LIMIT = 20000;
+  localparam int KEY_PORT_LIMIT = 2000;
   localparam bit [63:0] BAR0_BASE[2] = '{64'h0000_0000_F000_0000, 64'h0000_0000_E000_0000};
   localparam bit [63:0] BAR_BASE[8] = '{
       64'h0000_0000_F000_0000,
@@ -238,6 +239,7 @@ module tb_gva_bridge;
 
   // Key port driver
   task automatic key_transfer(bit zeroize, int context_id, int slot, logic [255:0] key);
+    int waited = 0;
     @(negedge clk);
     kmgr_brg_key_valid = 1'b1;
     kmgr_brg_key_context = 4'(context_id);
@@ -245,7 +247,16 @@ module tb_gva_bridge;
     kmgr_brg_key_zeroize = zeroize;
     kmgr_brg_key_data = key;
     @(posedge clk);
-    while (!(rst_n && brg_kmgr_key_ready === 1'b1)) @(posedge clk);
+    while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < KEY_PORT_LIMIT) begin
+      @(posedge clk);
+      if (rst_n) waited++;
+    end
+    env.scoreboard.check(waited < KEY_PORT_LIMIT, $sformatf(
+                         "key port took no %s of context %0d in %0d cycles",
+                         zeroize ? "zeroize" : "key write",
+                         context_id,
+                         KEY_PORT_LIMIT
+                         ));
     @(negedge clk);
     kmgr_brg_key_valid = 1'b0;
     kmgr_brg_key_data = '0;
@@ -260,8 +271,14 @@ module tb_gva_bridge;
   endtask
 
   task automatic wait_key_ready();
+    int waited = 0;
     @(posedge clk);
-    while (!(rst_n && brg_kmgr_key_ready === 1'b1)) @(posedge clk);
+    while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < KEY_PORT_LIMIT) begin
+      @(posedge clk);
+      if (rst_n) waited++;
+    end
+    env.scoreboard.check(waited < KEY_PORT_LIMIT, $sformatf(
+                         "key port not ready again after %0d cycles", KEY_PORT_LIMIT));
   endtask
 
   // Sealed LUT segment of side E: valid, sealed, read and write enables, context
@@ -509,6 +526,7 @@ module tb_gva_bridge;
     rst_n = 1'b1;
   endtask
 
+  `include "gva_tb_sealed_tests.svh"
   `include "gva_tb_tests.svh"
 
   // Test selection
