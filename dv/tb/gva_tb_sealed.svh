@@ -286,6 +286,8 @@ class gva_tb_seal_model;
       gva_tb_posted_expect item = model.scoreboard.posted[SIDE_H][i];
       if (item.seal_context == c && !item.optional) begin
         item.optional = 1;
+        if (item.write_index < model.scoreboard.write_required[SIDE_H].size())
+          model.scoreboard.write_required[SIDE_H][item.write_index] = 0;
         pending++;
         forget_sealed(item.tlp);
       end
@@ -423,6 +425,8 @@ class gva_tb_seal_model;
     gva_tb_tlp sealed = new();
     int bytes = tlp.length_dw() * 4;
     sealed.fmt_type = tlp.fmt_type;
+    sealed.sop_cycle = tlp.sop_cycle;
+    sealed.eop_cycle = tlp.eop_cycle;
     sealed.tc = tlp.tc;
     sealed.attr = tlp.attr;
     sealed.length = tlp.length;
@@ -459,6 +463,8 @@ class gva_tb_seal_model;
       gcm_metadata(state.open_counter, state.open_epoch, tag, metadata);
       address = (model.metadata_base & ~mask) | ((64'd32 * state.open_index) & mask);
       write.fmt_type = FMT_TYPE_MWR32;
+      write.sop_cycle = tlp.sop_cycle;
+      write.eop_cycle = tlp.eop_cycle;
       write.tc = tlp.tc;
       write.attr = tlp.attr;
       write.length = 10'd8;
@@ -500,9 +506,12 @@ class gva_tb_seal_model;
   // Metadata seen on side H TX: counters of a context strictly increase
   function void observe_host_write(gva_tb_tlp tlp);
     bit [63:0] counter;
-    int c;
+    int c = -1;
     if (!metadata_context.exists(tlp.address) || tlp.length_dw() != 8) return;
-    c = metadata_context[tlp.address];
+    for (int i = 0; i < model.scoreboard.posted[SIDE_H].size() && i < 64 && c < 0; i++)
+    if (model.scoreboard.same_write(model.scoreboard.posted[SIDE_H][i].tlp, tlp))
+      c = model.scoreboard.posted[SIDE_H][i].seal_context;
+    if (c < 0) return;
     counter = {tlp.payload[1], tlp.payload[0]};
     if (metadata_seen[c])
       model.scoreboard.check(counter > metadata_last_counter[c], $sformatf(
