@@ -210,6 +210,8 @@ task automatic drop_case(gva_tb_tlp tlp);
   reg_read(SIDE_E, 14'h080, 2);
   reg_read(SIDE_E, 14'h088, 2);
   reg_read(SIDE_E, SEAL_EVENT);
+  reg_read(SIDE_E, 14'h200 + 14'(4 * EVENT_SEALED_DROP), 2);
+  for (int c = 0; c < SEAL_CONTEXTS; c++) reg_read(SIDE_E, ctx_seal_reg(c, CTX_DROP_COUNT));
   wait_idle();
 endtask
 
@@ -335,6 +337,43 @@ task automatic quarantine_context(int c);
   wait_idle();
 endtask
 
+// Inbound record of context c sealed with its receive salt, released toward E when it passes
+task automatic inbound_record(int c, int segment, int slot, bit [63:0] counter, bit [31:0] epoch);
+  bit [63:0] lower = 64'(segment) << SEGMENT_LOG2;
+  bit [63:0] index = lower >> 8;
+  bit [63:0] segment_mask = (64'h1 << SEGMENT_LOG2) - 1;
+  logic [7:0] plaintext[256];
+  logic [7:0] ciphertext[256];
+  logic [7:0] metadata[32];
+  logic [127:0] tag;
+  gva_tb_tlp data;
+  gva_tb_tlp meta;
+  gva_tb_tlp released;
+  for (int i = 0; i < 256; i++) plaintext[i] = 8'($urandom());
+  gcm_seal_record(context_key[c][slot], env.model.seal.ctx[c].salt_receive, counter, index, 4'(c),
+                  epoch, plaintext, ciphertext, tag);
+  gcm_metadata(counter, epoch, tag, metadata);
+  data = new_request(SIDE_H, FMT_TYPE_MWR32, 4, BAR_BASE[4] | lower, 64, 4'hF, 4'hF);
+  for (int i = 0; i < 64; i++)
+  data.payload.push_back({ciphertext[4*i+3], ciphertext[4*i+2], ciphertext[4*i+1], ciphertext[4*i]});
+  meta = new_request(SIDE_H, FMT_TYPE_MWR32, 4, BAR_BASE[4] | (64'h1 << (LUT_LOG2 - 1)) |
+                     (64'd32 * index), 8, 4'hF, 4'hF);
+  for (int i = 0; i < 8; i++)
+  meta.payload.push_back({metadata[4*i+3], metadata[4*i+2], metadata[4*i+1], metadata[4*i]});
+
+  // The release is one 256-byte write with TC 0 and no attributes
+  released = new_request(SIDE_E, FMT_TYPE_MWR32, 4, 64'h0, 64, 4'hF, 4'hF);
+  released.tc = 0;
+  released.attr = 0;
+  released.eop_cycle = cycle;
+  for (int i = 0; i < 64; i++)
+  released.payload.push_back({plaintext[4*i+3], plaintext[4*i+2], plaintext[4*i+1], plaintext[4*i]});
+  env.model.forward_write(SIDE_H, released, segment_base(SIDE_H, segment) & ~segment_mask);
+  env.model.seal.inbound_by_test = 1;
+  send(SIDE_H, data);
+  send(SIDE_H, meta);
+endtask
+
 // Key refusals, load time, rollover, exhaustion, restore, zeroize and link events
 task automatic test_sealed_keys();
   int c = 2;
@@ -390,6 +429,9 @@ task automatic test_sealed_keys();
   reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
   wait_idle();
   $display("%s: worst key load %0d cycles (bound %0d)", test_name, key_load_worst, KEY_LOAD_CYCLES);
+
+  progress("refused write to a slot whose record waits for release");
+  held_slot_refusal(6);
 
   progress("exhaustion at one below the limit and at the limit");
   counter = env.model.seal.ctx[c].counter;
@@ -488,6 +530,41 @@ task automatic test_sealed_keys();
   sealed_write(9, 3, 0, 256);
   wait_idle();
   read_seal_state();
+endtask
+
+// A verified record that cannot leave holds its slot past the grace period
+task automatic held_slot_refusal(int c);
+  int segment = 52;
+  set_segment(SIDE_H, segment, {4'(c), 8'h0F}, segment_base(SIDE_H, segment));
+  reg_write(SIDE_E, SEAL_GRACE, 32'd2);
+  load_key(c, 1);
+  read_back();
+  wait_idle();
+
+  // Hold back posted credits of E, so the release waits and no register read can complete
+  env.cfg[SIDE_E].window[0] = 0;
+  wait_cycles(20);
+  inbound_record(c, segment, 0, 64'd100, env.model.seal.ctx[c].epoch);
+  wait_cycles(3000);
+  env.model.seal.holds[c][0] = 1;
+  reg_write(SIDE_E, ctx_key_reg(c, CTX_CONTROL), 32'h1);
+  wait_cycles(2 * 533 * 5 / 4 + 3000);
+  key_write(c, 0, random_key());
+  wait_key_ready();
+
+  // Let the release go, then the slot may be written
+  env.cfg[SIDE_E].window[0] = 16;
+  wait_idle();
+  env.model.seal.holds[c][0] = 0;
+  env.model.seal.inbound_by_test = 0;
+  reg_read(SIDE_E, KEY_REFUSAL);
+  reg_read(SIDE_E, ctx_key_reg(c, CTX_HOLDS));
+  reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
+  wait_idle();
+  reg_write(SIDE_E, KEY_REFUSAL, 32'h8000_0000);
+  load_key(c, 0);
+  reg_read(SIDE_E, KEY_REFUSAL);
+  wait_idle();
 endtask
 
 // Reset in the middle of sealed traffic
