@@ -40,6 +40,14 @@ task automatic load_key(int c, int slot);
   wait_key_ready();
 endtask
 
+// Zeroize and wait until no later TLP can see the old key state
+task automatic zeroize_settled(int c);
+  key_zeroize(c);
+  wait_key_ready();
+  wait_cycles(ZEROIZE_MARGIN);
+  read_back();
+endtask
+
 task automatic restore_counter(int c, bit [63:0] value);
   reg_write(SIDE_E, ctx_key_reg(c, CTX_COUNTER_LO), value[31:0]);
   reg_write(SIDE_E, ctx_key_reg(c, CTX_COUNTER_HI), value[63:32]);
@@ -253,9 +261,7 @@ task automatic test_sealed_drops();
   wait_idle();
 
   progress("no key and equal salts");
-  key_zeroize(c);
-  wait_key_ready();
-  read_back();
+  zeroize_settled(c);
   drop_case(sealed_tlp(c, r + 2, 0, 256));
   load_key(c, 0);
   set_salts(c, 32'h1234_5678, 32'h1234_5678);
@@ -471,6 +477,7 @@ task automatic test_sealed_keys();
   for (int i = 0; i < 5000 && !u_ctl_h.tx_in_tlp; i++) @(posedge clk);
   key_zeroize(c);
   wait_key_ready();
+  wait_cycles(ZEROIZE_MARGIN);
   set_noise(0, 100, 100);
   wait_idle();
   restore_counter(c, env.model.seal.ctx[c].counter + 8);
@@ -483,9 +490,7 @@ task automatic test_sealed_keys();
   sealed_write(c, 17, 0, 64);
   sealed_write(c, 17, 64, 64);
   wait_idle();
-  key_zeroize(c);
-  wait_key_ready();
-  read_back();
+  zeroize_settled(c);
   sealed_write(c, 17, 128, 64);
   sealed_write(c, 17, 192, 64);
   wait_idle();
