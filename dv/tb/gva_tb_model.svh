@@ -508,6 +508,8 @@ class gva_tb_model;
       if (side == SIDE_E) item.config_serial = scoreboard.config_serial;
       for (int i = 0; i < len; i++) begin
         bit [31:0] care;
+        bit [31:0] low;
+        bit [31:0] high;
         bit [13:0] address = offset + 14'(4 * i);
         item.data[i] = register_read(side, address, care);
         item.care[i] = care;
@@ -518,9 +520,11 @@ class gva_tb_model;
           item.data[i] = item.data[i] + 32'(counter_low_slack[side][address[5:2]]);
           item.high[i] = item.data[i] + 32'(counter_slack[side][address[5:2]]);
         end
-        if (side == SIDE_E && seal.read_range(address, item.low[i], item.high[i])) begin
+        if (side == SIDE_E && seal.read_range(address, low, high)) begin
           item.use_range[i] = 1;
-          item.data[i] = item.low[i];
+          item.low[i] = low;
+          item.high[i] = high;
+          item.data[i] = low;
         end
         if (side == SIDE_E && address >= 14'h300 && address < 14'h340 &&
             counter_slack[SIDE_H][address[5:2]] > 0) begin

@@ -69,12 +69,12 @@ module tb_gva_bridge;
   gva_link_status_t hctl_brg_status;
 
   // Key port
-  logic kmgr_brg_key_valid;
+  logic kmgr_brg_key_valid = 1'b0;
   logic brg_kmgr_key_ready;
-  logic [3:0] kmgr_brg_key_context;
-  logic kmgr_brg_key_slot;
-  logic kmgr_brg_key_zeroize;
-  logic [255:0] kmgr_brg_key_data;
+  logic [3:0] kmgr_brg_key_context = '0;
+  logic kmgr_brg_key_slot = 1'b0;
+  logic kmgr_brg_key_zeroize = 1'b0;
+  logic [255:0] kmgr_brg_key_data = '0;
 
   // Key port state seen by the monitor
   bit key_loading;
@@ -82,14 +82,6 @@ module tb_gva_bridge;
   int key_load_cycles;
   int key_load_worst;
   longint key_ready_low_since;
-
-  initial begin
-    kmgr_brg_key_valid = 1'b0;
-    kmgr_brg_key_context = '0;
-    kmgr_brg_key_slot = 1'b0;
-    kmgr_brg_key_zeroize = 1'b0;
-    kmgr_brg_key_data = '0;
-  end
 
   gva_bridge u_bridge (
       .clk                 (clk),
