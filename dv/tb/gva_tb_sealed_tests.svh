@@ -516,7 +516,8 @@ task automatic test_sealed_keys();
   reg_read(SIDE_E, KEY_STATUS);
   wait_idle();
   for (int k = 0; k < 4; k++) begin
-    key_write(k, 0, context_key[k][0]);
+    int slot = env.model.seal.ctx[k].active;
+    key_write(k, slot, context_key[k][slot]);
     wait_key_ready();
   end
   read_back();
