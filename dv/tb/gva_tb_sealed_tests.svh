@@ -64,6 +64,7 @@ task automatic sealed_setup(bit keys = 1);
   for (int c = 0; c < SEAL_CONTEXTS; c++) set_salts(c, 32'h5E00_0000 | 32'(c), 32'hAE00_0000 | 32'(c));
   set_sizes(SIDE_E, SIZE_512, SIZE_512);
   read_back();
+  read_seal_registers();
   if (keys) begin
     progress("loading a key into slot 0 of every context");
     for (int c = 0; c < SEAL_CONTEXTS; c++) load_key(c, 0);
@@ -107,6 +108,25 @@ endtask
 task automatic plain_write_mix();
   int bar = ($urandom_range(1) == 0) ? 1 : 2;
   random_access(SIDE_E, 1, bar, 256);
+endtask
+
+// Reset values of the global sealed-path registers and the salts, from both sides
+task automatic read_seal_registers();
+  bit [13:0] globals[12] = '{VECTOR_SEAL, SEAL_EVENT, SEAL_EVENT_MASK, SEAL_GRACE, SEAL_LIMIT_LO,
+                             SEAL_LIMIT_HI, KEY_REFUSAL, KEY_STATUS, HOLD_TIMEOUT,
+                             QUARANTINE_THRESHOLD, QUARANTINE_STATUS, HOLD_STATUS};
+  foreach (globals[i]) begin
+    reg_read(SIDE_E, globals[i]);
+    reg_read(SIDE_H, globals[i]);
+  end
+  for (int c = 0; c < SEAL_CONTEXTS; c++) begin
+    reg_read(SIDE_E, ctx_key_reg(c, CTX_SALT_SEND), 2);
+    reg_read(SIDE_H, ctx_key_reg(c, CTX_SALT_SEND), 2);
+    reg_read(SIDE_E, ctx_seal_reg(c, CTX_REPLAY_MARK_LO), 2);
+    reg_read(SIDE_E, ctx_seal_reg(c, CTX_REPLAY_STATUS));
+    reg_read(SIDE_E, ctx_seal_reg(c, CTX_QUARANTINE_FAILS));
+  end
+  wait_idle();
 endtask
 
 // Counters, key state and events of every context
