@@ -40,7 +40,7 @@ function automatic int in_segment(int context_id);
   return (context_id < 12) ? 52 + context_id : 32 + context_id;
 endfunction
 
-function automatic bit [255:0] random_key();
+function automatic bit [255:0] host_random_key();
   bit [255:0] key;
   for (int i = 0; i < 8; i++) key[32*i+:32] = $urandom();
   return key;
@@ -189,7 +189,7 @@ task automatic in_setup(bit load_keys = 1);
   read_back();
   if (load_keys) begin
     progress("loading a key into slot 0 of every context");
-    for (int c = 0; c < NUM_CONTEXTS; c++) in_key_write(c, 0, random_key());
+    for (int c = 0; c < NUM_CONTEXTS; c++) in_key_write(c, 0, host_random_key());
   end
   wait_idle();
 endtask
@@ -259,7 +259,7 @@ task automatic in_model_self_check();
   check.lut_size[SIDE_H] = 6'(LUT_LOG2);
   check.segment_ctrl[SIDE_H][n] = 12'h00F | 12'(c) << 8;
   check.segment_base[SIDE_H][n] = segment_base(SIDE_H, n) >> 12;
-  host_key[c][0] = random_key();
+  host_key[c][0] = host_random_key();
   host_salt[c] = 32'hA0C0_FFEE;
   check.seal.ctx[c].key[0] = host_key[c][0];
   check.seal.ctx[c].slot_valid[0] = 1;
@@ -619,7 +619,7 @@ task automatic test_sealed_in_forge();
   in_send_full(in_new_record(8));
 
   progress("a key in slot 0 again, and the record that failed for want of it");
-  in_key_write(7, 0, random_key());
+  in_key_write(7, 0, host_random_key());
   record.key = host_key[7][0];
   in_seal(record);
   in_send_full(record);
@@ -758,7 +758,7 @@ task automatic test_sealed_in_rollover();
   grace_cycles = 400 * 10;
 
   progress("slot 1 of context 4 loaded, records of epoch 0 in flight");
-  in_key_write(4, 1, random_key());
+  in_key_write(4, 1, host_random_key());
   for (int j = 0; j < 2; j++) begin
     early.push_back(in_new_record(4));
     send(SIDE_H, in_data_piece(early[j], 0, 4));
@@ -788,7 +788,7 @@ task automatic test_sealed_in_rollover();
   end
   wait_idle();
   reg_read(SIDE_E, ctx_key_reg(4, CTX_KEY_STATUS));
-  in_key_write(4, 0, random_key(), 1);
+  in_key_write(4, 0, host_random_key(), 1);
   reg_read(SIDE_E, KEY_REFUSAL);
   reg_read(SIDE_E, SEAL_EVENT);
   wait_idle();
@@ -807,7 +807,7 @@ task automatic test_sealed_in_rollover();
   wait_idle();
 
   progress("key write to the previous slot while a verified record waits, after grace");
-  in_key_write(5, 1, random_key());
+  in_key_write(5, 1, host_random_key());
   in_block_enclave(1);
   record = in_new_record(5);
   in_send_full(record);
@@ -817,7 +817,7 @@ task automatic test_sealed_in_rollover();
   host_epoch[5] = 1;
   host_slot[5] = 1;
   wait_cycles(int'(grace_cycles * 2 + 1200));
-  next_key = random_key();
+  next_key = host_random_key();
   in_key_write(5, 0, next_key, 1);
 
   // These completions wait behind the held release
@@ -838,7 +838,7 @@ task automatic test_sealed_in_rollover();
 
   progress("both directions during a rollover");
   in_outbound_setup();
-  in_key_write(6, 1, random_key());
+  in_key_write(6, 1, host_random_key());
   reg_write(SIDE_E, ctx_key_reg(6, CTX_CONTROL), 32'h1);
   read_back();
   host_epoch[6] = 1;
