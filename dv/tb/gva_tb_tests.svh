@@ -8,8 +8,8 @@ endtask
 // Identity registers on both sides
 task automatic test_smoke();
   for (int s = 0; s < 2; s++) begin
-    reg_read(s, 14'h000);
-    reg_read(s, 14'h004);
+    reg_read(s, REG_ID);
+    reg_read(s, REG_CAPS);
   end
   wait_idle();
   setup_windows(0);
@@ -74,8 +74,8 @@ task automatic test_requester_filter();
   set_requester(SIDE_H, 5, ids[1], 1, 0, 1);
   set_requester(SIDE_H, 7, ids[2], 0, 1, 1);
   set_requester(SIDE_H, 31, ids[3], 1, 1, 1);
-  reg_write(SIDE_E, 14'h524, 32'h1);
-  reg_read(SIDE_E, 14'h524);
+  reg_write(SIDE_E, xlate_reg(SIDE_H, XLATE_REQUESTER_CTRL), 32'h1);
+  reg_read(SIDE_E, xlate_reg(SIDE_H, XLATE_REQUESTER_CTRL));
   wait_idle();
   for (int i = 0; i < 4; i++) begin
     progress($sformatf("requester %04h", ids[i]));
@@ -103,8 +103,8 @@ task automatic test_requester_filter();
     end
     wait_idle();
   end
-  reg_write(SIDE_E, 14'h1880 + 14'd20, {13'h0, 3'b111, 16'h0202});
-  reg_read(SIDE_E, 14'h000);
+  reg_write(SIDE_E, requester_reg(SIDE_H, 5), {13'h0, 3'b111, 16'h0202});
+  reg_read(SIDE_E, REG_ID);
   wait_idle();
   progress("entry added");
   begin
@@ -114,19 +114,19 @@ task automatic test_requester_filter();
     tlp.requester_id = 16'h0202;
     send(SIDE_H, tlp);
   end
-  for (int e = 0; e < 4; e++) reg_read(SIDE_H, 14'h200 + 14'(4 * e));
-  reg_read(SIDE_E, 14'h30C);
+  for (int e = 0; e < 4; e++) reg_read(SIDE_H, counter_reg(e));
+  reg_read(SIDE_E, peer_counter_reg(EVENT_REQUESTER_DENIED));
   wait_idle();
 endtask
 
 // Every malformed and unsupported case, with its counter and log
 task automatic refused_case(int side, gva_tb_tlp tlp);
-  reg_write(side, 14'h070, 32'h8000_0000);
+  reg_write(side, REG_FIRST_ERROR, 32'h8000_0000);
   send(side, tlp);
   wait_idle();
-  reg_read(side, 14'h070);
-  reg_read(side, 14'h080, 2);
-  reg_read(side, 14'h088, 2);
+  reg_read(side, REG_FIRST_ERROR);
+  reg_read(side, REG_FIRST_ERROR_HEADER, 2);
+  reg_read(side, first_error_header_reg(2), 2);
 endtask
 
 task automatic test_malformed();
@@ -265,7 +265,7 @@ task automatic test_malformed();
     refused_case(s, tlp);
 
     // Disabled window
-    reg_write(SIDE_E, 14'h410 + 14'(s * 'h100), 32'(DIRECT1_LOG2) << 8);
+    reg_write(SIDE_E, direct_ctrl_reg(s, 1), 32'(DIRECT1_LOG2) << 8);
     read_back();
     tlp = new_request(s, FMT_TYPE_MWR32, 2, window_address(2, 64'h40), 1, 4'hF, 4'h0);
     fill(tlp, 1);
@@ -288,10 +288,10 @@ task automatic test_malformed();
     wait_cycles(4);
 
     // Counters of this side, and of side H from side E
-    for (int e = 0; e < 16; e++) reg_read(s, 14'h200 + 14'(4 * e));
+    for (int e = 0; e < 16; e++) reg_read(s, counter_reg(e));
     wait_idle();
   end
-  for (int e = 0; e < 16; e++) reg_read(SIDE_E, 14'h300 + 14'(4 * e));
+  for (int e = 0; e < 16; e++) reg_read(SIDE_E, peer_counter_reg(e));
   wait_idle();
 endtask
 
@@ -314,7 +314,7 @@ task automatic test_poisoned();
     send(side, tlp);
   end
   wait_idle();
-  for (int s = 0; s < 2; s++) for (int e = 0; e < 8; e++) reg_read(s, 14'h200 + 14'(4 * e));
+  for (int s = 0; s < 2; s++) for (int e = 0; e < 8; e++) reg_read(s, counter_reg(e));
   wait_idle();
 endtask
 
@@ -391,155 +391,297 @@ task automatic test_registers();
 
   progress("identity and scratchpads");
   for (int s = 0; s < 2; s++) begin
-    reg_read(s, 14'h000);
-    reg_read(s, 14'h004);
+    reg_read(s, REG_ID);
+    reg_read(s, REG_CAPS);
   end
   wait_idle();
-  for (int i = 0; i < 16; i++) reg_write(i % 2, 14'h100 + 14'(4 * i), 32'h1111_0000 * i + 32'(i));
-  reg_write(SIDE_H, 14'h104, 32'hAABB_CCDD, 4'b0101);
-  reg_write2(SIDE_E, 14'h110, 32'h0102_0304, 32'h0506_0708);
-  for (int i = 0; i < 16; i++) reg_read(1 - i % 2, 14'h100 + 14'(4 * i));
-  reg_read(SIDE_H, 14'h110, 2);
-  reg_read(SIDE_E, 14'h104, 1, 4'b0110);
+  for (int i = 0; i < 16; i++) reg_write(i % 2, scratchpad_reg(i), 32'h1111_0000 * i + 32'(i));
+  reg_write(SIDE_H, scratchpad_reg(1), 32'hAABB_CCDD, 4'b0101);
+  reg_write2(SIDE_E, scratchpad_reg(4), 32'h0102_0304, 32'h0506_0708);
+  for (int i = 0; i < 16; i++) reg_read(1 - i % 2, scratchpad_reg(i));
+  reg_read(SIDE_H, scratchpad_reg(4), 2);
+  reg_read(SIDE_E, scratchpad_reg(1), 1, 4'b0110);
   wait_idle();
 
   progress("doorbells");
   for (int s = 0; s < 2; s++) begin
-    reg_write(1 - s, 14'h060, 32'(7 + s));
-    reg_write(1 - s, 14'h018, 32'hFFFF_00F0);
-    reg_read(1 - s, 14'h018);
+    reg_write(1 - s, REG_VECTOR_DOORBELL, 32'(7 + s));
+    reg_write(1 - s, REG_DOORBELL_MASK, 32'hFFFF_00F0);
+    reg_read(1 - s, REG_DOORBELL_MASK);
     wait_idle();
-    reg_write(s, 14'h010, 32'h0000_0015);
-    reg_read(s, 14'h010);
+    reg_write(s, REG_DOORBELL_RING, 32'h0000_0015);
+    reg_read(s, REG_DOORBELL_RING);
     wait_idle();
-    reg_read(1 - s, 14'h014);
-    reg_write(1 - s, 14'h014, 32'h0000_0001);
-    reg_read(1 - s, 14'h014);
-    reg_write(s, 14'h010, 32'h0001_0000);
-    reg_read(1 - s, 14'h014);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
+    reg_write(1 - s, REG_DOORBELL_STATUS, 32'h0000_0001);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
+    reg_write(s, REG_DOORBELL_RING, 32'h0001_0000);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
     wait_idle();
-    reg_write(1 - s, 14'h018, 32'h0000_0000);
-    reg_read(1 - s, 14'h014);
+    reg_write(1 - s, REG_DOORBELL_MASK, 32'h0000_0000);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
     wait_idle();
   end
 
   progress("messages");
   for (int s = 0; s < 2; s++) begin
-    reg_write(1 - s, 14'h064, 32'd12);
-    reg_write(1 - s, 14'h044, 32'h0000_0002);
-    for (int i = 0; i < 4; i++) reg_write(s, 14'h020 + 14'(4 * i), 32'hC0DE_0000 + 32'(i + 16 * s));
-    reg_write(s, 14'h024, 32'h0000_BEEF, 4'b0011);
+    reg_write(1 - s, REG_VECTOR_MESSAGE, 32'd12);
+    reg_write(1 - s, REG_MESSAGE_MASK, 32'h0000_0002);
+
+    // Settle the mask and vector first, because the other side's messages may pass them
+    reg_read(1 - s, REG_MESSAGE_MASK);
     wait_idle();
-    for (int i = 0; i < 4; i++) reg_read(1 - s, 14'h030 + 14'(4 * i));
-    reg_read(1 - s, 14'h040);
+    for (int i = 0; i < 4; i++) reg_write(s, message_out_reg(i), 32'hC0DE_0000 + 32'(i + 16 * s));
+    reg_write(s, message_out_reg(1), 32'h0000_BEEF, 4'b0011);
     wait_idle();
-    reg_write(1 - s, 14'h040, 32'h0000_0005);
-    reg_read(1 - s, 14'h040);
-    reg_write(1 - s, 14'h044, 32'h0000_0000);
+    for (int i = 0; i < 4; i++) reg_read(1 - s, message_in_reg(i));
+    reg_read(1 - s, REG_MESSAGE_STATUS);
+    wait_idle();
+    reg_write(1 - s, REG_MESSAGE_STATUS, 32'h0000_0005);
+    reg_read(1 - s, REG_MESSAGE_STATUS);
+    reg_write(1 - s, REG_MESSAGE_MASK, 32'h0000_0000);
     wait_idle();
   end
 
   progress("counters, first error and the error interrupt");
   for (int s = 0; s < 2; s++) begin
     gva_tb_tlp tlp;
-    reg_write(s, 14'h06C, 32'd20 + 32'(s));
-    reg_write(s, 14'h074, 32'h0);
-    reg_write(s, 14'h070, 32'h8000_0000);
+    reg_write(s, REG_VECTOR_ERROR, 32'd20 + 32'(s));
+    reg_write(s, REG_ERROR_MASK, 32'h0);
+    reg_write(s, REG_FIRST_ERROR, 32'h8000_0000);
     tlp = new_request(s, FMT_TYPE_MWR32, 3, window_address(3, 64'h80), 1, 4'hF, 4'h0);
     fill(tlp, 1);
     send(s, tlp);
     tlp = new_request(s, FMT_TYPE_MRD32, 6, window_address(6, 64'h80), 1, 4'hF, 4'h0);
     send(s, tlp);
-    reg_read(s, 14'h070);
-    for (int i = 0; i < 4; i++) reg_read(s, 14'h080 + 14'(4 * i));
-    reg_read(s, 14'h204);
-    reg_read(s, 14'h208);
+    reg_read(s, REG_FIRST_ERROR);
+    for (int i = 0; i < 4; i++) reg_read(s, first_error_header_reg(i));
+    reg_read(s, counter_reg(EVENT_UNSUPPORTED_POSTED));
+    reg_read(s, counter_reg(EVENT_UR_SENT));
     wait_idle();
-    reg_write(s, 14'h204, 32'h0);
-    reg_write(s, 14'h070, 32'h8000_0000);
-    reg_read(s, 14'h204);
-    reg_read(s, 14'h208);
-    reg_read(s, 14'h070);
+    reg_write(s, counter_reg(EVENT_UNSUPPORTED_POSTED), 32'h0);
+    reg_write(s, REG_FIRST_ERROR, 32'h8000_0000);
+    reg_read(s, counter_reg(EVENT_UNSUPPORTED_POSTED));
+    reg_read(s, counter_reg(EVENT_UR_SENT));
+    reg_read(s, REG_FIRST_ERROR);
     wait_idle();
-    reg_write(s, 14'h074, 32'h1);
+    reg_write(s, REG_ERROR_MASK, 32'h1);
   end
 
   progress("host view of the enclave-only controls");
-  reg_write(SIDE_E, 14'h1880 + 14'd8, {13'h0, 3'b101, 16'h0277});
+  reg_write(SIDE_E, requester_reg(SIDE_H, 2), {13'h0, 3'b101, 16'h0277});
   read_back();
-  for (int i = 0; i < 12; i++) reg_read(SIDE_H, 14'h500 + 14'(4 * i));
-  for (int i = 0; i < 12; i++) reg_read(SIDE_H, 14'h400 + 14'(4 * i));
+  for (int i = 0; i < 12; i++) reg_read(SIDE_H, REG_XLATE_H + reg_offset_t'(4 * i));
+  for (int i = 0; i < 12; i++) reg_read(SIDE_H, REG_XLATE_E + reg_offset_t'(4 * i));
   for (int n = 0; n < 64; n += 9) begin
-    reg_read(SIDE_H, 14'h1400 + 14'(16 * n), 2);
-    reg_read(SIDE_H, 14'h1408 + 14'(16 * n), 2);
-    reg_read(SIDE_H, 14'h1000 + 14'(16 * n), 2);
+    reg_read(SIDE_H, segment_reg(SIDE_H, n, SEGMENT_CTRL), 2);
+    reg_read(SIDE_H, segment_reg(SIDE_H, n, SEGMENT_BASE_HI), 2);
+    reg_read(SIDE_H, segment_reg(SIDE_E, n, SEGMENT_CTRL), 2);
   end
-  reg_read(SIDE_H, 14'h1888);
-  reg_read(SIDE_H, 14'h1808);
-  reg_read(SIDE_H, 14'h600);
-  reg_read(SIDE_H, 14'h300);
-  reg_read(SIDE_E, 14'h600);
-  reg_read(SIDE_E, 14'h604);
+  reg_read(SIDE_H, requester_reg(SIDE_H, 2));
+  reg_read(SIDE_H, requester_reg(SIDE_E, 2));
+  reg_read(SIDE_H, REG_TIME_BASE);
+  reg_read(SIDE_H, peer_counter_reg(EVENT_MALFORMED));
+  reg_read(SIDE_E, REG_TIME_BASE);
+  reg_read(SIDE_E, REG_CPL_TIMEOUT);
   wait_idle();
   progress("host writes to enclave-only controls are ignored");
-  reg_write(SIDE_H, 14'h500, 32'h0);
-  reg_write(SIDE_H, 14'h508, 32'hDEAD_0000);
-  reg_write(SIDE_H, 14'h400, 32'h0);
-  reg_write(SIDE_H, 14'h1400, 32'h0);
-  reg_write(SIDE_H, 14'h1888, 32'h0);
-  reg_write(SIDE_H, 14'h600, 32'h5);
-  reg_write(SIDE_H, 14'h604, 32'h60);
-  reg_read(SIDE_H, 14'h000);
+  reg_write(SIDE_H, direct_ctrl_reg(SIDE_H, 0), 32'h0);
+  reg_write(SIDE_H, direct_base_lo_reg(SIDE_H, 0), 32'hDEAD_0000);
+  reg_write(SIDE_H, direct_ctrl_reg(SIDE_E, 0), 32'h0);
+  reg_write(SIDE_H, segment_reg(SIDE_H, 0, SEGMENT_CTRL), 32'h0);
+  reg_write(SIDE_H, requester_reg(SIDE_H, 2), 32'h0);
+  reg_write(SIDE_H, REG_TIME_BASE, 32'h5);
+  reg_write(SIDE_H, REG_CPL_TIMEOUT, 32'h60);
+  reg_read(SIDE_H, REG_ID);
   wait_idle();
-  reg_read(SIDE_E, 14'h500);
-  reg_read(SIDE_E, 14'h508);
-  reg_read(SIDE_E, 14'h400);
-  reg_read(SIDE_E, 14'h1400);
-  reg_read(SIDE_E, 14'h1888);
-  reg_read(SIDE_E, 14'h600);
-  reg_read(SIDE_E, 14'h604);
+  reg_read(SIDE_E, direct_ctrl_reg(SIDE_H, 0));
+  reg_read(SIDE_E, direct_base_lo_reg(SIDE_H, 0));
+  reg_read(SIDE_E, direct_ctrl_reg(SIDE_E, 0));
+  reg_read(SIDE_E, segment_reg(SIDE_H, 0, SEGMENT_CTRL));
+  reg_read(SIDE_E, requester_reg(SIDE_H, 2));
+  reg_read(SIDE_E, REG_TIME_BASE);
+  reg_read(SIDE_E, REG_CPL_TIMEOUT);
   write_dw(SIDE_H, 1, window_address(1, 64'h500), 2, 4'hF, 4'hF);
   write_dw(SIDE_H, 4, segment_address(0, 64'h500), 2, 4'hF, 4'hF);
-  reg_write(SIDE_E, 14'h604, 32'd100);
-  reg_write(SIDE_E, 14'h600, 32'd200);
-  reg_read(SIDE_E, 14'h600);
-  reg_read(SIDE_E, 14'h604);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd100);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd200);
+  reg_read(SIDE_E, REG_TIME_BASE);
+  reg_read(SIDE_E, REG_CPL_TIMEOUT);
   wait_idle();
 
   progress("link status");
-  for (int s = 0; s < 2; s++) reg_read(s, 14'h050);
+  for (int s = 0; s < 2; s++) reg_read(s, REG_LINK_STATUS);
   wait_idle();
 endtask
 
-// Accesses that meet in the same cycle
+// Skew one side per round with valid gaps, TX backpressure and a stall of a few cycles
+int skew_late;
+int skew_stall;
+
+task automatic skew_sides(int round);
+  int gaps[3] = '{0, 30, 60};
+  int ready[3] = '{100, 40, 15};
+  skew_late  = round % 2;
+  skew_stall = (round / 2) % 6;
+  set_noise(0, 100, 100);
+  env.cfg[skew_late].rx_gap_pct   = gaps[round%3];
+  env.cfg[skew_late].tx_ready_pct = ready[(round/2)%3];
+endtask
+
+function automatic gva_tb_tlp reg_write_tlp(int side, reg_offset_t offset, bit [31:0] value);
+  gva_tb_tlp tlp = new_request(
+      side, FMT_TYPE_MWR32, 0, BAR0_BASE[side] | 64'(offset), 1, 4'hF, 4'h0
+  );
+  tlp.payload.push_back(value);
+  return tlp;
+endfunction
+
+// Offer one access per side, the late side's behind reads that wait for its slow TX
+task automatic collide(int round, gva_tb_tlp access_e, gva_tb_tlp access_h);
+  gva_tb_tlp access[2] = '{access_e, access_h};
+  for (int i = 0; i < round % 3; i++) reg_read(skew_late, REG_ID);
+  send(1 - skew_late, access[1-skew_late]);
+  wait_cycles(skew_stall);
+  send(skew_late, access[skew_late]);
+endtask
+
+// Offer two accesses on one side, the second after a stall
+task automatic in_turn(int side, gva_tb_tlp first, gva_tb_tlp second);
+  send(side, first);
+  wait_cycles(skew_stall);
+  send(side, second);
+endtask
+
+// Settle every register write of both sides
+task automatic settle();
+  wait_idle();
+  set_noise(0, 100, 100);
+  reg_read(SIDE_E, REG_ID);
+  reg_read(SIDE_H, REG_ID);
+  wait_idle();
+endtask
+
+function automatic gva_tb_tlp unsupported_write(int side);
+  gva_tb_tlp tlp = new_request(side, FMT_TYPE_MWR32, 3, window_address(3, 64'h80), 1, 4'hF, 4'h0);
+  fill(tlp, 1);
+  return tlp;
+endfunction
+
+function automatic gva_tb_tlp unexpected_completion(int side);
+  gva_tb_tlp tlp = new();
+  tlp.fmt_type = FMT_TYPE_CPLD;
+  tlp.requester_id = env.cfg[side].bdf;
+  tlp.tag = 8'h1F;
+  tlp.length = 1;
+  tlp.byte_count = 12'd4;
+  fill(tlp, 1);
+  return tlp;
+endfunction
+
+// Accesses that meet in the same cycle, with the two sides' timing skewed
 task automatic test_collisions();
+  int rounds = 12;
   setup_windows(0);
   set_noise(0, 100, 100);
-  for (int round = 0; round < 4; round++) begin
-    progress($sformatf("scratchpad collision %0d", round));
-    wait_idle();
-    reg_write(SIDE_E, 14'h100 + 14'(4 * round), 32'hE000_0000 + 32'(round));
-    reg_write(SIDE_H, 14'h100 + 14'(4 * round), 32'hF000_0000 + 32'(round));
-    wait_idle();
-    reg_read(SIDE_E, 14'h100 + 14'(4 * round));
-    reg_read(SIDE_H, 14'h100 + 14'(4 * round));
-    wait_idle();
+  for (int s = 0; s < 2; s++) begin
+    reg_write(s, REG_VECTOR_DOORBELL, 32'd6 + 32'(s));
+    reg_write(s, REG_VECTOR_MESSAGE, 32'd16 + 32'(s));
+    reg_write(s, REG_DOORBELL_MASK, 32'h0);
+    reg_write(s, REG_MESSAGE_MASK, 32'h0);
   end
-  progress("doorbell rung and cleared together");
-  reg_write(SIDE_H, 14'h018, 32'h0);
-  wait_idle();
-  reg_write(SIDE_E, 14'h010, 32'h0000_0100);
-  reg_write(SIDE_H, 14'h014, 32'h0000_0100);
-  wait_idle();
-  reg_read(SIDE_H, 14'h014);
-  wait_idle();
-  progress("message arrives while its status is cleared");
-  reg_write(SIDE_E, 14'h020, 32'h1234_5678);
-  reg_write(SIDE_H, 14'h040, 32'h0000_0001);
-  wait_idle();
-  reg_read(SIDE_H, 14'h040);
-  reg_read(SIDE_H, 14'h030);
-  wait_idle();
+  settle();
+
+  for (int round = 0; round < rounds; round++) begin
+    int pad = round % 16;
+    skew_sides(round);
+    progress($sformatf("round %0d: scratchpad %0d written by both sides, side %0d late by %0d",
+                       round, pad, skew_late, skew_stall));
+    collide(round, reg_write_tlp(SIDE_E, scratchpad_reg(pad), 32'hE000_0000 + 32'(round)),
+            reg_write_tlp(SIDE_H, scratchpad_reg(pad), 32'hF000_0000 + 32'(round)));
+    reg_read(SIDE_E, scratchpad_reg(pad));
+    reg_read(SIDE_H, scratchpad_reg(pad));
+    settle();
+    reg_read(SIDE_E, scratchpad_reg(pad));
+    reg_read(SIDE_H, scratchpad_reg(pad));
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int owner = (round / 2) % 2;
+    int ringer = 1 - owner;
+    bit [31:0] bit_value = 32'h1 << (round % 32);
+    gva_tb_tlp access[2];
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d rings while side %0d clears, side %0d late by %0d",
+                       round, ringer, owner, skew_late, skew_stall));
+    access[ringer] = reg_write_tlp(ringer, REG_DOORBELL_RING, bit_value);
+    access[owner] = reg_write_tlp(owner, REG_DOORBELL_STATUS, bit_value);
+    collide(round, access[SIDE_E], access[SIDE_H]);
+    reg_read(owner, REG_DOORBELL_STATUS);
+    settle();
+    reg_write(owner, REG_DOORBELL_STATUS, 32'hFFFF_FFFF);
+    reg_read(owner, REG_DOORBELL_STATUS);
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int owner = (round / 2) % 2;
+    int sender = 1 - owner;
+    int index = round % 4;
+    gva_tb_tlp access[2];
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d sends message %0d while side %0d clears it", round,
+                       sender, index, owner));
+    access[sender] = reg_write_tlp(sender, message_out_reg(index), 32'hC0DE_0000 + 32'(round));
+    access[owner] = reg_write_tlp(owner, REG_MESSAGE_STATUS, 32'h1 << index);
+    collide(round, access[SIDE_E], access[SIDE_H]);
+    reg_read(owner, REG_MESSAGE_STATUS);
+    reg_read(owner, message_in_reg(index));
+    settle();
+    reg_write(owner, REG_MESSAGE_STATUS, 32'hF);
+    reg_read(owner, REG_MESSAGE_STATUS);
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int side = (round / 2) % 2;
+    reg_offset_t counter = counter_reg(EVENT_UNSUPPORTED_POSTED);
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d clears a counter beside its event", round, side));
+    if (round % 2 == 0) in_turn(side, reg_write_tlp(side, counter, 32'h0), unsupported_write(side));
+    else in_turn(side, unsupported_write(side), reg_write_tlp(side, counter, 32'h0));
+    reg_read(side, counter);
+    settle();
+    reg_read(side, counter);
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int side = (round / 2) % 2;
+    gva_tb_tlp clear = reg_write_tlp(side, REG_FIRST_ERROR, 32'h8000_0000);
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d clears FIRST_ERROR beside an error", round, side));
+    if (round % 2 == 0) in_turn(side, clear, unsupported_write(side));
+    else in_turn(side, unexpected_completion(side), clear);
+    reg_read(side, REG_FIRST_ERROR);
+    reg_read(side, REG_FIRST_ERROR_HEADER, 2);
+    settle();
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int side = (round / 2) % 2;
+    skew_sides(round);
+    progress($sformatf("round %0d: side %0d logs a decode error beside a completion error", round,
+                       side));
+    reg_write(side, REG_FIRST_ERROR, 32'h8000_0000);
+    settle();
+    skew_sides(round);
+    in_turn(side, unexpected_completion(side), unsupported_write(side));
+    reg_read(side, REG_FIRST_ERROR);
+    for (int i = 0; i < 4; i++) reg_read(side, first_error_header_reg(i));
+    settle();
+  end
 endtask
 
 // Credit starvation and backpressure on every stream
@@ -586,7 +728,7 @@ task automatic test_credits();
   env.cfg[SIDE_E].withhold[4] = 1;
   env.cfg[SIDE_E].withhold[5] = 1;
   for (int i = 0; i < 8; i++) random_access(SIDE_E, 0, 4, 512);
-  for (int i = 0; i < 4; i++) reg_read(SIDE_E, 14'h100 + 14'(4 * i));
+  for (int i = 0; i < 4; i++) reg_read(SIDE_E, scratchpad_reg(i));
   wait_cycles(1500);
   env.cfg[SIDE_E].withhold[4] = 0;
   env.cfg[SIDE_E].withhold[5] = 0;
@@ -610,9 +752,9 @@ task automatic link_cycle(int lost);
   int peer = 1 - lost;
   setup_windows();
   set_noise(10, 70, 70);
-  reg_write(peer, 14'h058, 32'h0);
-  reg_write(peer, 14'h054, 32'h3);
-  reg_write(peer, 14'h068, 32'd9);
+  reg_write(peer, REG_LINK_EVENT_MASK, 32'h0);
+  reg_write(peer, REG_LINK_EVENT, 32'h3);
+  reg_write(peer, REG_VECTOR_LINK, 32'd9);
   wait_idle();
   progress($sformatf("traffic both ways before side %0d goes down", lost));
   for (int i = 0; i < 80; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
@@ -623,16 +765,16 @@ task automatic link_cycle(int lost);
   env.set_link(lost, 0);
   for (int i = 0; i < 20; i++) random_access(peer, 1, random_bar(), 256);
   wait_cycles(200);
-  reg_read(peer, 14'h050);
-  reg_read(peer, 14'h054);
+  reg_read(peer, REG_LINK_STATUS);
+  reg_read(peer, REG_LINK_EVENT);
   wait_idle(40000);
-  for (int e = 0; e < 10; e++) reg_read(peer, 14'h200 + 14'(4 * e));
+  for (int e = 0; e < 10; e++) reg_read(peer, counter_reg(e));
   wait_idle(40000);
   progress($sformatf("side %0d link up", lost));
   env.set_link(lost, 1);
   wait_cycles(50);
-  reg_read(peer, 14'h050);
-  reg_read(peer, 14'h054);
+  reg_read(peer, REG_LINK_STATUS);
+  reg_read(peer, REG_LINK_EVENT);
   for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
   wait_idle(40000);
 endtask
@@ -659,13 +801,13 @@ task automatic test_reset_traffic();
     env.reset();
     wait_cycles(5);
     // Offered in the first cycle after reset
-    reg_read(SIDE_E, 14'h000);
-    reg_read(SIDE_H, 14'h004);
-    reg_write(SIDE_E, 14'h100, 32'h5A5A_0000 + 32'(round));
-    reg_write(SIDE_H, 14'h104, 32'hA5A5_0000 + 32'(round));
-    reg_read(SIDE_E, 14'h100);
-    reg_read(SIDE_H, 14'h104);
-    reg_read(SIDE_E, 14'h400);
+    reg_read(SIDE_E, REG_ID);
+    reg_read(SIDE_H, REG_CAPS);
+    reg_write(SIDE_E, scratchpad_reg(0), 32'h5A5A_0000 + 32'(round));
+    reg_write(SIDE_H, scratchpad_reg(1), 32'hA5A5_0000 + 32'(round));
+    reg_read(SIDE_E, scratchpad_reg(0));
+    reg_read(SIDE_H, scratchpad_reg(1));
+    reg_read(SIDE_E, direct_ctrl_reg(SIDE_E, 0));
     @(negedge clk);
     rst_n = 1'b1;
     wait_idle();
@@ -680,7 +822,7 @@ task automatic test_random_init();
   progress("enable both LUT windows with no segment programmed");
   set_lut(SIDE_E, LUT_LOG2);
   set_lut(SIDE_H, LUT_LOG2);
-  reg_read(SIDE_E, 14'h000);
+  reg_read(SIDE_E, REG_ID);
   wait_idle();
   for (int s = 1; s >= 0; s--) begin
     progress($sformatf("side %0d touches every segment", s));
@@ -689,8 +831,8 @@ task automatic test_random_init();
       read_dw(s, 4, segment_address(n, 64'(n * 8)), 1, 4'hF, 4'h0);
     end
     wait_idle();
-    for (int e = 0; e < 4; e++) reg_read(s, 14'h200 + 14'(4 * e));
-    for (int n = 0; n < 64; n += 5) reg_read(SIDE_E, 14'h1000 + 14'(s * 'h400) + 14'(16 * n));
+    for (int e = 0; e < 4; e++) reg_read(s, counter_reg(e));
+    for (int n = 0; n < 64; n += 5) reg_read(SIDE_E, segment_reg(s, n, SEGMENT_CTRL));
     wait_idle();
   end
 endtask
@@ -738,8 +880,8 @@ endtask
 task automatic test_ordering();
   setup_windows();
   set_noise(0, 30, 100);
-  reg_write(SIDE_H, 14'h018, 32'h0);
-  reg_write(SIDE_E, 14'h018, 32'h0);
+  reg_write(SIDE_H, REG_DOORBELL_MASK, 32'h0);
+  reg_write(SIDE_E, REG_DOORBELL_MASK, 32'h0);
   wait_idle();
   for (int round = 0; round < 10; round++) begin
     int s = round % 2;
@@ -747,9 +889,9 @@ task automatic test_ordering();
     progress($sformatf("side %0d writes, reads back and rings", s));
     for (int i = 0; i < 8; i++) access_bytes(s, 1, 1, window_address(1, offset + 64'(i * 64)), 64);
     access_bytes(s, 0, 1, window_address(1, offset), 512);
-    reg_write(s, 14'h010, 32'(1 << round));
+    reg_write(s, REG_DOORBELL_RING, 32'(1 << round));
     wait_cycles(40);
-    reg_read(1 - s, 14'h014);
+    reg_read(1 - s, REG_DOORBELL_STATUS);
     wait_idle();
   end
 endtask
@@ -758,8 +900,8 @@ endtask
 task automatic test_random();
   setup_windows();
   set_noise(25, 60, 50);
-  reg_write(SIDE_H, 14'h018, 32'h0);
-  reg_write(SIDE_E, 14'h018, 32'h0);
+  reg_write(SIDE_H, REG_DOORBELL_MASK, 32'h0);
+  reg_write(SIDE_E, REG_DOORBELL_MASK, 32'h0);
   for (int round = 0; round < 4; round++) begin
     for (int s = 0; s < 2; s++)
     set_sizes(s, size_code_e'($urandom_range(2)), size_code_e'($urandom_range(5, 2)));
@@ -772,9 +914,9 @@ task automatic test_random();
       else if (pick < 80) random_access(side, 0, random_bar(), 512);
       // Each side keeps to its own scratchpads, because cross-side order is free
       else if (pick < 88)
-        reg_write(side, 14'h100 + 14'(32 * side + 4 * $urandom_range(7)), $urandom());
-      else if (pick < 96) reg_read(side, 14'h100 + 14'(32 * side + 4 * $urandom_range(7)));
-      else reg_write(side, 14'h010, 32'(1 << $urandom_range(31)));
+        reg_write(side, scratchpad_reg(8 * side + $urandom_range(7)), $urandom());
+      else if (pick < 96) reg_read(side, scratchpad_reg(8 * side + $urandom_range(7)));
+      else reg_write(side, REG_DOORBELL_RING, 32'(1 << $urandom_range(31)));
     end
     wait_idle(100000);
   end
@@ -782,16 +924,24 @@ endtask
 
 // Back-to-back register reads on both sides followed by scratchpad writes from both sides
 task automatic test_register_burst();
-  for (int round = 0; round < 4; round++) begin
-    progress($sformatf("burst %0d", round));
+  for (int round = 0; round < 6; round++) begin
+    skew_sides(round);
+    progress($sformatf("burst %0d, side %0d late", round, skew_late));
     for (int s = 0; s < 2; s++) begin
-      reg_read(s, 14'h000);
-      reg_read(s, 14'h000);
+      reg_read(s, REG_ID);
+      reg_read(s, REG_ID);
     end
-    for (int i = 0; i < 8; i++) reg_write(i % 2, 14'h100 + 14'(4 * i), 32'(i + 16 * round));
-    for (int i = 0; i < 8; i++) reg_read(i % 2, 14'h100 + 14'(4 * i));
+    wait_cycles(skew_stall);
+    for (int i = 0; i < 8; i++) reg_write(i % 2, scratchpad_reg(i), 32'(i + 16 * round));
+
+    // Reads of the other side may pass the writes
+    for (int i = 0; i < 8; i++) begin
+      reg_read(i % 2, scratchpad_reg(i));
+      reg_read(1 - i % 2, scratchpad_reg(i));
+    end
     wait_idle();
   end
+  set_noise(0, 100, 100);
 endtask
 
 // Completer errors, poisoned completions and completion timeout
@@ -823,16 +973,16 @@ task automatic test_read_errors();
     env.cfg[egress].error_poison = 0;
     env.cfg[egress].error_base   = '1;
     env.cfg[egress].error_limit  = '0;
-    reg_read(egress, 14'h224);
-    reg_read(s, 14'h21C);
+    reg_read(egress, counter_reg(EVENT_CPL_ERROR));
+    reg_read(s, counter_reg(EVENT_UNEXPECTED_CPL));
     wait_idle();
   end
 
   // A silent completer ends each read with one Completer Abort after the timeout
   progress("completion timeout");
-  reg_write(SIDE_E, 14'h600, 32'd2);
-  reg_write(SIDE_E, 14'h604, 32'd50);
-  reg_read(SIDE_E, 14'h604);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd2);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50);
+  reg_read(SIDE_E, REG_CPL_TIMEOUT);
   wait_idle();
   for (int s = 0; s < 2; s++) begin
     int egress = 1 - s;
@@ -862,16 +1012,16 @@ task automatic test_irq_credits();
   env.cfg[SIDE_H].irq_own_credit = 1;
   env.cfg[SIDE_H].credit_return_delay = 200;
   set_noise(10, 70, 70);
-  reg_write(SIDE_H, 14'h060, 32'd5);
-  reg_write(SIDE_H, 14'h018, 32'h0);
-  reg_read(SIDE_H, 14'h018);
+  reg_write(SIDE_H, REG_VECTOR_DOORBELL, 32'd5);
+  reg_write(SIDE_H, REG_DOORBELL_MASK, 32'h0);
+  reg_read(SIDE_H, REG_DOORBELL_MASK);
   wait_idle();
   start = env.scoreboard.irq_seen[SIDE_H];
   progress($sformatf("%0d doorbells from E with writes toward H", rings));
   for (int i = 0; i < rings; i++) begin
     int seen = env.scoreboard.irq_seen[SIDE_H];
     int waited = 0;
-    reg_write(SIDE_E, 14'h010, 32'h1 << (i % 32));
+    reg_write(SIDE_E, REG_DOORBELL_RING, 32'h1 << (i % 32));
     for (int k = 0; k < 6; k++) random_access(SIDE_E, 1, random_bar(), 128);
 
     // Wait for this doorbell's interrupt so that no two events merge
@@ -883,8 +1033,8 @@ task automatic test_irq_credits();
 
     // Clear every status bit once all 32 are set, so that each ring sets a bit again
     if (i % 32 == 31) begin
-      reg_write(SIDE_H, 14'h014, 32'hFFFF_FFFF);
-      reg_read(SIDE_H, 14'h014);
+      reg_write(SIDE_H, REG_DOORBELL_STATUS, 32'hFFFF_FFFF);
+      reg_read(SIDE_H, REG_DOORBELL_STATUS);
       wait_idle();
       progress($sformatf("%0d interrupts taken on side H", env.scoreboard.irq_seen[SIDE_H] - start
                ));
@@ -973,7 +1123,7 @@ task automatic tag_link_cycle(int lost);
                        env.scoreboard.read_errors[requester] - errors_before,
                        lost
                        ));
-  reg_read(requester, 14'h050);
+  reg_read(requester, REG_LINK_STATUS);
   wait_idle();
 
   // Link up, and reads work again
@@ -1000,7 +1150,7 @@ endtask
 task automatic test_late_completion();
   setup_windows();
   set_noise(10, 80, 100);
-  reg_write(SIDE_E, 14'h600, 32'd2);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd2);
   for (int s = 0; s < 2; s++) begin
     int egress = 1 - s;
     bit [63:0] base = (s == SIDE_E) ? 64'h0000_0000_4000_0000 : 64'h0000_0000_2000_0000;
@@ -1013,8 +1163,8 @@ task automatic test_late_completion();
 
     // Hold the completion until the read has timed out
     progress($sformatf("side %0d read times out", s));
-    reg_write(SIDE_E, 14'h604, 32'd50);
-    reg_read(SIDE_E, 14'h604);
+    reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50);
+    reg_read(SIDE_E, REG_CPL_TIMEOUT);
     wait_idle();
     env.cfg[egress].error_base = base + 64'hB_0000;
     env.cfg[egress].error_limit = base + 64'hC_0000;
@@ -1043,8 +1193,8 @@ task automatic test_late_completion();
     env.model.expect_timeouts = 0;
 
     // Lengthen the timeout so that queued completions of the normal reads cannot expire
-    reg_write(SIDE_E, 14'h604, 32'd2000);
-    reg_read(SIDE_E, 14'h604);
+    reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd2000);
+    reg_read(SIDE_E, REG_CPL_TIMEOUT);
 
     // Send the late completion while normal reads use the tags
     progress($sformatf("side %0d late completion for tag %02h among new reads", egress, tag));
@@ -1068,7 +1218,7 @@ task automatic test_late_completion();
     env.scoreboard.check(env.scoreboard.read_errors[s] == errors_before + 1, $sformatf(
                          "side %0d reads after the timeout ended with an error", s));
     progress($sformatf("tag index %0d reused %0d times", tag[4:0], reused));
-    reg_read(egress, 14'h21C);
+    reg_read(egress, counter_reg(EVENT_UNEXPECTED_CPL));
     wait_idle();
   end
 endtask
@@ -1139,6 +1289,107 @@ task automatic test_model_link_down_ca();
   wait_idle();
 endtask
 
+// Read throughput with a 1 us memory round trip
+localparam int READ_PERF_ROUND_TRIP = 533;
+localparam int READ_PERF_READS = 160;
+localparam int READ_PERF_WARM_UP = 4000;
+localparam int READ_PERF_WINDOW = 32768;
+localparam real READ_PERF_TARGET = 63.0;
+
+// Completion payload taken from the TX of one side, with the cycle of each eop
+bit read_perf_stop;
+longint read_perf_eop_cycles[$];
+int read_perf_eop_bytes[$];
+
+task automatic watch_completions(int side);
+  bit in_completion = 0;
+  int bytes = 0;
+  while (!read_perf_stop) begin
+    @(posedge clk);
+    if (side == SIDE_E ? (brg_ectl_tx_valid && ectl_brg_tx_ready) :
+        (brg_hctl_tx_valid && hctl_brg_tx_ready)) begin
+      gva_beat_t beat = (side == SIDE_E) ? brg_ectl_tx_beat : brg_hctl_tx_beat;
+      if (beat.sop) begin
+        in_completion = beat.data[31:24] == FMT_TYPE_CPLD;
+        bytes = 4 * ((beat.data[9:0] == 0) ? 1024 : int'(beat.data[9:0])) - int'(beat.data[65:64]);
+      end
+      if (beat.eop && in_completion && !beat.nullify) begin
+        read_perf_eop_cycles.push_back(cycle);
+        read_perf_eop_bytes.push_back(bytes);
+      end
+    end
+  end
+endtask
+
+task automatic read_perf_direction(int requester, string direction);
+  int egress = 1 - requester;
+  longint window_start;
+  longint window_end;
+  longint window_bytes = 0;
+  real gbps;
+
+  // Size each completion to its whole 256-byte sub-request, and time its last beat
+  set_sizes(requester, SIZE_512, SIZE_4096);
+  set_sizes(egress, SIZE_512, SIZE_4096);
+  env.cfg[egress].rcb = MAX_READ_BYTES;
+  env.cfg[egress].completion_delay_min = READ_PERF_ROUND_TRIP - 17;
+  env.cfg[egress].completion_delay_max = READ_PERF_ROUND_TRIP - 17;
+  env.cfg[requester].infinite[4] = 1;
+  env.cfg[requester].infinite[5] = 1;
+  wait_idle();
+
+  progress($sformatf("%s: %0d reads of 4 KiB from side %0d", direction, READ_PERF_READS,
+           requester));
+  read_perf_stop = 0;
+  read_perf_eop_cycles.delete();
+  read_perf_eop_bytes.delete();
+  fork
+    watch_completions(requester);
+  join_none
+  for (int i = 0; i < READ_PERF_READS; i++)
+    access_bytes(requester, 0, 2, window_address(2, 64'h20_0000 + 64'(i) * 4096), 4096);
+  wait_idle(400000);
+  read_perf_stop = 1;
+  @(posedge clk);
+
+  // Count the payload whose last beat left inside the window
+  if (read_perf_eop_cycles.size() == 0) begin
+    env.scoreboard.check(0, $sformatf("read_perf: no %s completion seen", direction));
+    return;
+  end
+  window_start = read_perf_eop_cycles[0] + READ_PERF_WARM_UP;
+  window_end = window_start + READ_PERF_WINDOW;
+  env.scoreboard.check(read_perf_eop_cycles[$] >= window_end, $sformatf(
+                       "read_perf: %s completions ended at cycle %0d, before the window end %0d",
+                       direction,
+                       read_perf_eop_cycles[$],
+                       window_end
+                       ));
+  foreach (read_perf_eop_cycles[i])
+    if (read_perf_eop_cycles[i] >= window_start && read_perf_eop_cycles[i] < window_end)
+      window_bytes += read_perf_eop_bytes[i];
+  gbps = real'(window_bytes) * 8.0 * 0.533 / real'(READ_PERF_WINDOW);
+  $display("read_perf: %s %0.2f Gb/s", direction, gbps);
+  progress($sformatf("%s: %0d bytes in %0d cycles from cycle %0d", direction, window_bytes,
+           READ_PERF_WINDOW, window_start));
+  env.scoreboard.check(gbps >= READ_PERF_TARGET, $sformatf(
+                       "read_perf: %s %0.2f Gb/s below %0.1f Gb/s",
+                       direction,
+                       gbps,
+                       READ_PERF_TARGET
+                       ));
+  env.cfg[egress].rcb = 64;
+  env.cfg[egress].completion_delay_min = 4;
+  env.cfg[egress].completion_delay_max = 30;
+endtask
+
+task automatic test_read_perf();
+  setup_windows(0);
+  set_noise(0, 100, 100);
+  read_perf_direction(SIDE_E, "outbound");
+  read_perf_direction(SIDE_H, "inbound");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "register_burst": test_register_burst();
@@ -1166,6 +1417,7 @@ task automatic run_test(string name);
     "late_completion": test_late_completion();
     "model_split_order": test_model_split_order();
     "model_link_down_ca": test_model_link_down_ca();
+    "read_perf": test_read_perf();
     default: begin
       if (sealed_test_known(name)) begin
         run_sealed_test(name);
