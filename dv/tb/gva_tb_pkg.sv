@@ -4,6 +4,8 @@ package gva_tb_pkg;
   import gva_pkg::*;
 
   `include "gva_tb_tlp.svh"
+  `include "gva_tb_regs.svh"
+  `include "gva_tb_reg_order.svh"
   `include "gva_tb_scoreboard.svh"
   `include "gva_tb_gcm.svh"
   `include "gva_tb_side_cfg.svh"
