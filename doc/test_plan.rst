@@ -26,6 +26,12 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
      - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories. It applies a register write at once, except where the order of accesses is open (see Register order).
    * - Scoreboard
      - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule.
+   * - GCM model
+     - AES-256 and GHASH written from FIPS-197 and SP 800-38D. It seals a 256-byte record and builds its 32-byte metadata. Every sealed test first checks it against the 64 vectors of the record vector file and fails on any difference, so expected ciphertexts and tags stay tied to the vectors that the Python cryptography package produced.
+   * - Key port driver
+     - Offers key writes and zeroizes with the valid/ready handshake, hands each transfer to the model, and checks that ready returns within 200 cycles of a key write and 16 cycles of a zeroize while the enclave link is up.
+   * - Sealed-path model
+     - Keeps per context the key slots and their valid bits as the driver wrote them, the active slot, epoch, counter, salts, pending rollover, grace period and quarantine, and the sealed-path registers. For each outbound sealed TLP it applies the precedence table, allocates counters, and predicts the ciphertext TLP and, after a record's last TLP, the metadata write. At the end of every test the host memory image of each sealed byte is compared with the model, and metadata counters of a context must rise strictly.
 
 Running a test
 --------------
@@ -139,6 +145,24 @@ Tests
    * - ``model_link_down_ca``
      - The enclave reads 256 bytes from the host, the host holds the completion, and the host link goes down. The enclave must get exactly one Completer Abort, and a read after the link returns must complete.
      - Link events, Reads
+   * - ``sealed_out``
+     - One-TLP, four-TLP and randomly split records of all 16 contexts with plain writes between them, RX gaps, TX ready gaps, small host posted credit windows returned late, and host max payload sizes 128, 256 and 512. The metadata region is placed above and below 4 GiB. Sealed reads on both sides get UR. Key state, counters and ``CTX_DROP_COUNT`` are read back after each phase.
+     - Sealed windows, Outbound sealing
+   * - ``sealed_interleave``
+     - A four-TLP record interleaved TLP by TLP with a four-TLP record of another context, and with one-TLP records of another context, at each host max payload size.
+     - Outbound sealing
+   * - ``sealed_drops``
+     - Each row of the outbound precedence table: poison at a record start and inside a record, each rule break (offset, length, overrun, byte enables) with the open record kept, no key, equal salts, the exhaustion limit, a record abandoned by a new start, TLPs that continue no record, and a quarantined context. Each drop is followed by reads of ``FIRST_ERROR``, its header and ``SEAL_EVENT``, with every sealed event unmasked on its own vector. The quarantine comes from one inbound record with a bad tag and a threshold of one.
+     - Outbound sealing, Sealed-path registers
+   * - ``sealed_keys``
+     - A key write refused for the active slot and for the previous slot during grace, and accepted after grace. A rollover requested while a record is open, which takes effect at the record's end (epoch in the metadata). Exhaustion one below and at the limit. A counter restore that tries to lower the counter. A zeroize while a sealed TLP leaves H TX slowly, and one between the TLPs of a four-TLP record. The enclave link going down and up, with the same keys reloaded and the counters kept. A context with equal salts. The worst key load time is printed.
+     - Keys, epochs and counters, Key port
+   * - ``sealed_reset``
+     - Reset in the middle of sealed traffic twice, with a key write and a sealed write offered in the first cycle after reset. The counters are restored above their old values before the old keys are loaded again.
+     - Clock and reset, Keys, epochs and counters
+   * - ``sealed_perf``
+     - 2,000 one-TLP and 2,000 four-TLP records with only the outbound direction sealing, host credits infinite and ready always high. The test prints the cycles per record (target 24) and the idle cycles on H TX, then the first-beat latency (target 12) and idle cycles (target 0) of 64 back-to-back plain 256-byte writes. It fails when a target is missed.
+     - Outbound sealing, Forwarding
 
 Checks
 ------
@@ -185,6 +209,11 @@ Where the specification leaves a choice open, the model takes the reading below,
 - Which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT`` is left open, so those counters are compared against a range on both sides.
 - "In the same cycle" in the simultaneous-access table refers to the bridge's internal execution, which is not seen at the ports. Each same-cycle outcome is one of the orders that the model accepts anyway (see Register order).
 - How long after its TLP an event is counted or an error logged is not given. The model allows 16 cycles.
+- A sealed TLP that enters within 48 cycles of a zeroize of its context (128 cycles after the enclave link goes down) may be sealed under the old key state or dropped under the new one. Both are accepted, its counters are compared against a range, and the test restores the counter above both values before the context seals again.
+- A sealed TLP that a zeroize discards or nullifies may or may not count in ``ZEROIZE_DISCARD`` and ``CTX_DROP_COUNT``, so both are compared against a range.
+- The grace period is taken to end between ``SEAL_GRACE`` microseconds and 1.25 times that plus 2 microseconds. No test writes a key in that interval.
+- ``CTX_KEY_STATUS[5]`` reads 1 when the counter is at or above ``SEAL_LIMIT``.
+- Whether a tag failure is logged in ``FIRST_ERROR`` is left open.
 
 Register order
 --------------
@@ -192,6 +221,55 @@ Register order
 Register accesses of one side execute in arrival order, and the order between the sides is free. The model therefore keeps each write to a scratchpad, a doorbell status, a message status or a message register with the cycle it was taken and, once a later read of its side has completed, the cycle that proves it has taken effect. When the completion of a read of one of these registers arrives, the scoreboard accepts every value that some interleaving of the pending writes gives. That interleaving must include every write of the read's side that arrived before it and every write of the other side that had taken effect before the read arrived. It may include any other write of the other side that was taken before the read completed. A read that follows every pending write fixes the order, and later reads must agree with it.
 
 The interrupt of a doorbell or message is required when its bit is clear in every such order, and it is optional otherwise. A counter clear that is not yet confirmed by a read of its side allows the next event to be lost, so the counter is compared against a range. An event up to 16 cycles before a clear may also survive it. A ``FIRST_ERROR`` clear that is not yet confirmed allows the next error to be logged or lost. An unexpected completion logged up to 16 cycles before a decode error allows either of the two in the log, and a completion error up to 16 cycles before a clear may be logged after it. Masks and vector registers are not tracked this way, so a test reads them back before it relies on them.
+
+Inbound sealed records
+----------------------
+
+The inbound record model (``gva_tb_inbound``) sits beside the sealed-path model of keys, epochs and registers, and follows every host piece that the verdict table sends to the sealed path. It keeps the hold buffers as far as you can see them from outside: which records are open, their data granules and metadata, and the time of their first piece. When a piece completes a record, the model selects the key slot by the record's epoch, decrypts the ciphertext with its own AES-256-GCM, seals the plaintext again and compares the tag. A record that passes is then checked against the context's anti-replay window, which the model keeps as the set of accepted counters and any restored mark. An accepted record becomes one expected posted write of 256 bytes toward the enclave, split at the enclave's max payload size, in the posted order of the piece that closed it. Because the expectation only exists from that moment, a release that leaves before its record is complete, or ahead of an earlier posted write, fails the in-order comparison. At the end of each test every released byte in the enclave memory model is compared with the model.
+
+The model decides each outcome when the record closes, with the key state of that moment. A test must therefore leave the key state alone while a record is on its way through verify. Where the outcome is left open by timing, the model reports a testbench error, so a test that depends on it fails instead of passing by luck. The cases are a record of the previous epoch that reaches verify near the end of grace, a key slot that is loading, a piece that reaches a buffer near its hold timeout, and a record whose verdict depends on whether a zeroized record updated the window.
+
+.. list-table:: Inbound sealed-record tests
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``sealed_in``
+     - Records of all 16 contexts with data pieces in random order, metadata before, between and after the data, repeated pieces and metadata with other bytes ahead of the real ones, metadata TLPs of 2 to 16 records, and plain writes mixed in. The enclave's max payload size, credits and ready change between rounds. One metadata TLP closes two records while one enclave posted credit is left, and a host read behind it must wait for both releases.
+     - Inbound records, Record format, Ordering
+   * - ``sealed_in_forge``
+     - A forged tag while the next record of the context is in flight, a forged tag followed by the authentic record with the same counter, forged data, epochs other than the current one, a zeroized context, a context with equal salts, and the same record after a key returns.
+     - Inbound records, Keys, epochs and counters
+   * - ``sealed_in_replay``
+     - Counters exactly 64, 63 and 0 below the mark, each accepted at most once. Two records with one counter closed by one metadata TLP, 16 records closed back to back with counters out of order and one repeated, and runs of one context. After a reset the marks are restored (a lower restore is ignored), the old keys return, and the old records and the whole window below the mark are refused.
+     - Inbound records, Rules of the sealed path
+   * - ``sealed_in_rollover``
+     - Rollover with records of both epochs in flight, a key write refused during grace, a record of the previous epoch failing after grace, and a key write to the previous slot refused after grace because a verified record waits for withheld enclave credits. The record is then released with its original key. Outbound records of the same contexts run during a second rollover.
+     - Keys, epochs and counters, Key port
+   * - ``sealed_in_rewrite``
+     - A data piece rewritten after its record closed opens a new buffer, the released plaintext is the authenticated one, and the new buffer is freed by the hold timeout. A record written twice is a replay, and another authentic record at the same index is released after the first.
+     - Inbound records
+   * - ``sealed_in_full``
+     - With enclave posted credits withheld, 16 closed records hold every buffer, and the next host piece and a plain write behind it must stay on H RX. Then 16 open records hold every buffer, and the next record's piece is dropped as ``HOLD_FULL_DROP``.
+     - Inbound records
+   * - ``sealed_in_events``
+     - Hold timeout at 20 cycles per microsecond, a new record at the same index that must not see the old granules, quarantine after three tag failures with its interrupt and release, a poisoned piece, each rule of data and metadata pieces with its first-error log, zeroize and enclave link down with records open, waiting for release and in verify, host link down with open buffers, and a reset in mid-traffic with a sealed piece offered in the first cycle after it.
+     - Inbound records, Sealed-path registers, Link events, Clock and reset
+   * - ``sealed_in_perf``
+     - 2,000 records with data pieces of 256 bytes and one metadata TLP per 8 records, with infinite credits. The test prints the cycles per record from the first piece on H RX to the last release on E TX, and checks at most 24 with only the inbound direction sealing and at most 40 per direction with 2,000 outbound records at the same time.
+     - Inbound records
+
+Every inbound test first checks the GCM model against the record vectors and runs the inbound model alone on a few records, and ends by reading the side H counters, ``HOLD_STATUS``, ``QUARANTINE_STATUS``, ``KEY_STATUS`` and the per-context counts, marks and hold counts of every context.
+
+Where the specification leaves a choice open, the inbound tests take these readings:
+
+- A hold buffer is freed by the hold timeout between the set time and 1.5 times it plus 2 us, and grace ends between half the set time and 1.5 times it plus 2 us.
+- Whether an inbound piece dropped for quarantine sets ``SEAL_EVENT[3]`` is left open.
+- A record that zeroize or enclave link down drops while enclave credits are withheld counts as ``ZEROIZE_DISCARD``, and after enclave link down the count may appear as ``ZEROIZE_DISCARD`` or ``LINK_DOWN_DROP``.
+- Tag failures, replays and hold timeouts may or may not be logged in ``FIRST_ERROR``. Dropped pieces are logged.
+- A metadata piece of a segment that is not sealed has no context, so no per-context drop count is compared for it.
 
 Planned tests of the sealed path
 --------------------------------
@@ -204,8 +282,6 @@ These tests need the sealed path (gva_seal, gva_keys and the key port), which is
 
    * - Test
      - Case
-   * - ``sealed_interleave``
-     - A four-TLP outbound record interleaved with another context's record.
    * - ``sealed_forge_inflight``
      - A forged tag while the next record of the same context is in flight.
    * - ``sealed_rollover``

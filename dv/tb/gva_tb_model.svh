@@ -6,14 +6,19 @@ localparam int VECTOR_SOURCE_DOORBELL = 0;
 localparam int VECTOR_SOURCE_MESSAGE = 1;
 localparam int VECTOR_SOURCE_LINK = 2;
 localparam int VECTOR_SOURCE_ERROR = 3;
+localparam int VECTOR_SOURCE_SEAL = 4;
 
 // Cycles by which a completion or interrupt made on one side may trail a write on the other
 localparam int CROSS_SIDE_MARGIN = 16;
+
+typedef class gva_tb_seal_model;
+typedef class gva_tb_inbound;
 
 class gva_tb_model;
   gva_tb_side_cfg cfg[2];
   gva_tb_scoreboard scoreboard;
   gva_tb_memory shadow[2];
+  gva_tb_seal_model seal;
 
   // Register state per side
   bit [31:0] doorbell_status[2];
@@ -73,6 +78,7 @@ class gva_tb_model;
   int reads_forwarded;
   bit expect_timeouts;
   int writes_forwarded;
+  gva_tb_inbound inbound;
 
   function new(gva_tb_side_cfg cfg_e, gva_tb_side_cfg cfg_h, gva_tb_scoreboard scoreboard);
     cfg[0] = cfg_e;
@@ -80,6 +86,8 @@ class gva_tb_model;
     this.scoreboard = scoreboard;
     shadow[0] = new(8'h3C);
     shadow[1] = new(8'hA5);
+    seal = new(this);
+    inbound = new(this);
     reset();
   endfunction
 
@@ -130,8 +138,10 @@ class gva_tb_model;
     end
     metadata_base = '0;
     metadata_size = '0;
+    seal.reset();
     time_base = 10'd533;
     cpl_timeout = 16'd50000;
+    if (inbound != null) inbound.reset();
   endfunction
 
   // Events, log and interrupts
@@ -254,6 +264,7 @@ class gva_tb_model;
     int segment;
     bit upper;
     bit is_read = (kind == TLP_MRD);
+    inbound.expire();
 
     // Malformed
     if (kind == TLP_RESERVED) begin
@@ -360,8 +371,26 @@ class gva_tb_model;
       return;
     end
 
-    // Sealed segments and the metadata aperture are not built yet
+    // Inbound sealed records
+    if (side == SIDE_H && !is_read && (upper || (tlp.bar == 4 && segment_ctrl[side][segment][1]))) begin
+      inbound.piece(tlp, upper, segment, offset, window_log2);
+      return;
+    end
+
+    // Outbound sealed writes
+    if (side == SIDE_E && !upper && !is_read && tlp.bar == 4 && segment_ctrl[side][segment][1] &&
+        cfg[other].link_up) begin
+      bit [63:0] segment_mask = (64'h1 << (window_log2 - 7)) - 1;
+      bit [63:0] lower = offset & ((64'h1 << (window_log2 - 1)) - 1);
+      translated = ({segment_base[side][segment], 12'h000} & ~segment_mask) | (offset & segment_mask);
+      seal.outbound(tlp, int'(segment_ctrl[side][segment][11:8]), lower >> 8, int'(lower[7:0]),
+                    translated);
+      return;
+    end
+
+    // Sealed reads are answered with UR
     if (upper || (tlp.bar == 4 && segment_ctrl[side][segment][1])) begin
+      if (side == SIDE_H && !is_read && seal.inbound_by_test) return;
       if (is_read) begin
         count(side, EVENT_UR_SENT);
         log_error(side, EVENT_UR_SENT, tlp.header);
@@ -564,6 +593,8 @@ class gva_tb_model;
       item.access_seq = access_seq;
       for (int i = 0; i < len; i++) begin
         bit [31:0] care;
+        bit [31:0] low;
+        bit [31:0] high;
         bit [13:0] address = offset + 14'(4 * i);
         int key = scoreboard.reg_order.key_of(side, address);
         item.data[i] = register_read(side, address, care);
@@ -588,6 +619,12 @@ class gva_tb_model;
           item.high[i] = item.data[i] + 32'(counter_slack[side][address[5:2]]);
           item.data[i] = item.data[i] + 32'(counter_low_slack[side][address[5:2]]);
           item.high[i] = item.data[i] + 32'(counter_slack[side][address[5:2]]);
+        end
+        if (side == SIDE_E && seal.read_range(address, low, high)) begin
+          item.use_range[i] = 1;
+          item.low[i] = low;
+          item.high[i] = high;
+          item.data[i] = low;
         end
         if (side == SIDE_E && address inside {[REG_PEER_COUNTER : REG_PEER_COUNTER_LAST]} &&
             counter_slack[SIDE_H][address[5:2]] > 0) begin
@@ -743,6 +780,8 @@ class gva_tb_model;
   function void control_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int block;
     bit [31:0] value;
+    inbound.register_write(address, data, enables);
+    if (seal.register_write(address, data, enables)) return;
     if (address >= REG_XLATE_E && address < REG_XLATE_END) note_config(address >= REG_XLATE_H);
     if (address >= REG_SEGMENT_E && address < REG_SEGMENT_END) note_config(address >= REG_SEGMENT_H);
     if (address >= REG_REQUESTER_E && address < REG_REQUESTER_END)
@@ -866,10 +905,10 @@ class gva_tb_model;
 
   function bit [31:0] control_read(int side, bit [13:0] address, inout bit [31:0] care);
     int block;
-    if (address >= 14'h640 && address < 14'h800) begin
-      care = '0;
-      return '0;
-    end
+    bit [31:0] sealed_value;
+    if (side == SIDE_E && inbound.register_read(address, care, sealed_value)) return sealed_value;
+    if (seal.owns(address))
+      return (side == SIDE_E) ? seal.register_read(address, care) : 32'h0;
     if (side == SIDE_E && address inside {[REG_PEER_COUNTER : REG_PEER_COUNTER_LAST]})
       return counter[SIDE_H][address[5:2]];
     if (address >= REG_XLATE_E && address < REG_XLATE_END) begin
@@ -928,8 +967,10 @@ class gva_tb_model;
       for (int i = 0; i < scoreboard.reads[other].size(); i++)
       scoreboard.reads[other][i].optional = 1;
       counter_slack[other][EVENT_LINK_DOWN_DROP] += 64;
+      if (side == SIDE_E) seal.link_down();
       counter_slack[other][EVENT_CPL_TIMEOUT] += 32;
       log_unknown(other);
     end
+    inbound.link_change(side, up);
   endfunction
 endclass

@@ -7,7 +7,10 @@ package gva_tb_pkg;
   `include "gva_tb_regs.svh"
   `include "gva_tb_reg_order.svh"
   `include "gva_tb_scoreboard.svh"
+  `include "gva_tb_gcm.svh"
   `include "gva_tb_side_cfg.svh"
   `include "gva_tb_model.svh"
+  `include "gva_tb_sealed.svh"
+  `include "gva_tb_inbound.svh"
   `include "gva_tb_env.svh"
 endpackage

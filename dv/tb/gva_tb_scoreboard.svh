@@ -86,6 +86,7 @@ class gva_tb_posted_expect;
   int write_index;
   bit last_piece;
   bit optional;
+  int seal_context = -1;
 endclass
 
 class gva_tb_scoreboard;

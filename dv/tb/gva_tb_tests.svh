@@ -1419,8 +1419,12 @@ task automatic run_test(string name);
     "model_link_down_ca": test_model_link_down_ca();
     "read_perf": test_read_perf();
     default: begin
-      $display("unknown test %s", name);
-      $fatal(1, "unknown test");
+      if (sealed_test_known(name)) begin
+        run_sealed_test(name);
+      end else begin
+        $display("unknown test %s", name);
+        $fatal(1, "unknown test");
+      end
     end
   endcase
 endtask

@@ -8,6 +8,7 @@ module tb_gva_bridge;
   localparam int RESET_FILL_CYCLES = 4;
   localparam int RESET_LOW_CYCLES = 8;
   localparam int READ_BACK_LIMIT = 20000;
+  localparam int KEY_PORT_LIMIT = 2000;
   localparam bit [63:0] BAR0_BASE[2] = '{64'h0000_0000_F000_0000, 64'h0000_0000_E000_0000};
   localparam bit [63:0] BAR_BASE[8] = '{
       64'h0000_0000_F000_0000,
@@ -68,18 +69,19 @@ module tb_gva_bridge;
   gva_link_status_t hctl_brg_status;
 
   // Key port
-  logic kmgr_brg_key_valid;
+  logic kmgr_brg_key_valid = 1'b0;
   logic brg_kmgr_key_ready;
-  logic [3:0] kmgr_brg_key_context;
-  logic kmgr_brg_key_slot;
-  logic kmgr_brg_key_zeroize;
-  logic [255:0] kmgr_brg_key_data;
+  logic [3:0] kmgr_brg_key_context = '0;
+  logic kmgr_brg_key_slot = 1'b0;
+  logic kmgr_brg_key_zeroize = 1'b0;
+  logic [255:0] kmgr_brg_key_data = '0;
 
-  assign kmgr_brg_key_valid = 1'b0;
-  assign kmgr_brg_key_context = '0;
-  assign kmgr_brg_key_slot = 1'b0;
-  assign kmgr_brg_key_zeroize = 1'b0;
-  assign kmgr_brg_key_data = '0;
+  // Key port state seen by the monitor
+  bit key_loading;
+  bit key_loading_zeroize;
+  int key_load_cycles;
+  int key_load_worst;
+  longint key_ready_low_since;
 
   gva_bridge u_bridge (
       .clk                 (clk),
@@ -195,11 +197,88 @@ module tb_gva_bridge;
     end
   end
 
-  // Sealed path is not built, so the key port never takes a write
+  // Key port monitor: transfers go to the model, and ready must return in time
   always @(posedge clk) begin
-    if (env != null && rst_n && brg_kmgr_key_ready === 1'b1)
-      env.scoreboard.require(0, "key port ready although the sealed path is absent");
+    if (env != null && env.reset_seen) begin
+      if (!rst_n) begin
+        key_loading = 0;
+      end else if (kmgr_brg_key_valid && brg_kmgr_key_ready === 1'b1) begin
+        env.model.seal.key_taken(int'(kmgr_brg_key_context), int'(kmgr_brg_key_slot),
+                                 kmgr_brg_key_zeroize, kmgr_brg_key_data);
+        key_loading = 1;
+        key_loading_zeroize = kmgr_brg_key_zeroize;
+        key_load_cycles = 0;
+      end else if (key_loading) begin
+        key_load_cycles++;
+        if (brg_kmgr_key_ready === 1'b1) begin
+          env.model.seal.key_ready();
+          key_loading = 0;
+          if (key_load_cycles > key_load_worst) key_load_worst = key_load_cycles;
+        end else if (key_load_cycles == (key_loading_zeroize ? ZEROIZE_CYCLES : KEY_LOAD_CYCLES) + 1
+                     && env.cfg[SIDE_E].link_up) begin
+          env.scoreboard.check(0, $sformatf(
+                               "key port not ready %0d cycles after a %s",
+                               key_load_cycles,
+                               key_loading_zeroize ? "zeroize" : "key write"
+                               ));
+        end
+      end
+      if (rst_n && !key_loading && !kmgr_brg_key_valid && env.model.seal.key_busy &&
+          brg_kmgr_key_ready === 1'b1)
+        env.model.seal.key_ready();
+    end
   end
+
+  // Key port driver
+  task automatic key_transfer(bit zeroize, int context_id, int slot, logic [255:0] key);
+    int waited = 0;
+    @(negedge clk);
+    kmgr_brg_key_valid = 1'b1;
+    kmgr_brg_key_context = 4'(context_id);
+    kmgr_brg_key_slot = 1'(slot);
+    kmgr_brg_key_zeroize = zeroize;
+    kmgr_brg_key_data = key;
+    @(posedge clk);
+    while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < KEY_PORT_LIMIT) begin
+      @(posedge clk);
+      if (rst_n) waited++;
+    end
+    env.scoreboard.check(waited < KEY_PORT_LIMIT, $sformatf(
+                         "key port took no %s of context %0d in %0d cycles",
+                         zeroize ? "zeroize" : "key write",
+                         context_id,
+                         KEY_PORT_LIMIT
+                         ));
+    @(negedge clk);
+    kmgr_brg_key_valid = 1'b0;
+    kmgr_brg_key_data = '0;
+  endtask
+
+  task automatic key_write(int context_id, int slot, logic [255:0] key);
+    key_transfer(0, context_id, slot, key);
+  endtask
+
+  task automatic key_zeroize(int context_id);
+    key_transfer(1, context_id, 0, '0);
+  endtask
+
+  task automatic wait_key_ready();
+    int waited = 0;
+    @(posedge clk);
+    while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < KEY_PORT_LIMIT) begin
+      @(posedge clk);
+      if (rst_n) waited++;
+    end
+    env.scoreboard.check(waited < KEY_PORT_LIMIT, $sformatf(
+                         "key port not ready again after %0d cycles", KEY_PORT_LIMIT));
+  endtask
+
+  // Sealed LUT segment of side E: valid, sealed, read and write enables, context
+  task automatic set_sealed_segment(int n, int context_id, bit [63:0] base, bit read_enable = 1,
+                                    bit write_enable = 1, bit settle = 1);
+    bit [11:0] control = {4'(context_id), 4'h0, write_enable, read_enable, 2'b11};
+    set_segment(SIDE_E, n, control, base, settle);
+  endtask
 
   // TLP builders
   int next_tag[2];
@@ -439,7 +518,20 @@ module tb_gva_bridge;
     rst_n = 1'b1;
   endtask
 
+  `include "gva_tb_sealed_tests.svh"
   `include "gva_tb_tests.svh"
+
+  // The inbound tests run in the team simulator only, because Verilator inlines their timed tasks
+`ifndef VERILATOR
+  `include "gva_tb_inbound_tests.svh"
+`else
+  function automatic bit is_inbound_test(string name);
+    return 0;
+  endfunction
+
+  task automatic run_inbound_test(string name);
+  endtask
+`endif
 
   // Test selection
   initial begin
@@ -466,13 +558,15 @@ module tb_gva_bridge;
     @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(80);
-    run_test(test_name);
+    if (is_inbound_test(test_name)) run_inbound_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 
   task automatic finish_test();
     wait_idle();
     env.check_credits();
+    env.check_sealed_memory();
     env.scoreboard.report_pending();
     $display("%s: %0d passed, %0d failed", test_name, env.scoreboard.passed, env.scoreboard.failed);
     if (env.scoreboard.failed > 0) $fatal(1, "%s failed", test_name);
