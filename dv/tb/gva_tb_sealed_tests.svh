@@ -454,7 +454,12 @@ task automatic test_sealed_keys();
   reg_read(SIDE_E, KEY_REFUSAL);
   reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
   wait_idle();
-  $display("%s: worst key load %0d cycles (bound %0d)", test_name, key_load_worst, KEY_LOAD_CYCLES);
+  progress("two key writes back to back");
+  key_write(13, 1, random_key());
+  key_write(14, 1, random_key());
+  wait_key_ready();
+  $display("%s: worst time from a key write to the next transfer %0d cycles (bound %0d)", test_name,
+           key_load_worst, KEY_LOAD_CYCLES + KEY_READY_CYCLES);
 
   progress("refused write to a slot whose record waits for release");
   held_slot_refusal(6);

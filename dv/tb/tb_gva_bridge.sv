@@ -197,7 +197,8 @@ module tb_gva_bridge;
     end
   end
 
-  // Key port monitor: transfers go to the model, and ready must return in time
+  // Key port monitor: transfers go to the model, which takes a load or zeroize as finished at the
+  // specification's bound, since ready is only raised while a transfer is offered
   always @(posedge clk) begin
     if (env != null && env.reset_seen) begin
       if (!rst_n) begin
@@ -210,38 +211,39 @@ module tb_gva_bridge;
         key_load_cycles = 0;
       end else if (key_loading) begin
         key_load_cycles++;
-        if (brg_kmgr_key_ready === 1'b1) begin
+        if (key_load_cycles == (key_loading_zeroize ? ZEROIZE_CYCLES : KEY_LOAD_CYCLES)) begin
           env.model.seal.key_ready();
           key_loading = 0;
-          if (key_load_cycles > key_load_worst) key_load_worst = key_load_cycles;
-        end else if (key_load_cycles == (key_loading_zeroize ? ZEROIZE_CYCLES : KEY_LOAD_CYCLES) + 1
-                     && env.cfg[SIDE_E].link_up) begin
-          env.scoreboard.check(0, $sformatf(
-                               "key port not ready %0d cycles after a %s",
-                               key_load_cycles,
-                               key_loading_zeroize ? "zeroize" : "key write"
-                               ));
         end
       end
-      if (rst_n && !key_loading && !kmgr_brg_key_valid && env.model.seal.key_busy &&
-          brg_kmgr_key_ready === 1'b1)
-        env.model.seal.key_ready();
+      if (rst_n && !key_loading && env.model.seal.key_busy) env.model.seal.key_ready();
     end
   end
 
   // Key port driver
   task automatic key_transfer(bit zeroize, int context_id, int slot, logic [255:0] key);
     int waited = 0;
+    int allowed;
+    int since_last;
     @(negedge clk);
     kmgr_brg_key_valid = 1'b1;
     kmgr_brg_key_context = 4'(context_id);
     kmgr_brg_key_slot = 1'(slot);
     kmgr_brg_key_zeroize = zeroize;
     kmgr_brg_key_data = key;
+    since_last = key_loading ? key_load_cycles : -1;
     @(posedge clk);
     while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < KEY_PORT_LIMIT) begin
       @(posedge clk);
       if (rst_n) waited++;
+    end
+
+    // Ready follows valid within 8 cycles once the previous load or zeroize has finished
+    allowed = KEY_READY_CYCLES;
+    if (since_last >= 0) begin
+      allowed += (key_loading_zeroize ? ZEROIZE_CYCLES : KEY_LOAD_CYCLES) - since_last;
+      if (!key_loading_zeroize && since_last + waited + 1 > key_load_worst)
+        key_load_worst = since_last + waited + 1;
     end
     env.scoreboard.check(waited < KEY_PORT_LIMIT, $sformatf(
                          "key port took no %s of context %0d in %0d cycles",
@@ -249,6 +251,13 @@ module tb_gva_bridge;
                          context_id,
                          KEY_PORT_LIMIT
                          ));
+    if (env.cfg[SIDE_E].link_up && waited < KEY_PORT_LIMIT)
+      env.scoreboard.check(waited <= allowed, $sformatf(
+                           "key port took a %s after %0d cycles, %0d allowed",
+                           zeroize ? "zeroize" : "key write",
+                           waited,
+                           allowed
+                           ));
     @(negedge clk);
     kmgr_brg_key_valid = 1'b0;
     kmgr_brg_key_data = '0;
@@ -263,14 +272,8 @@ module tb_gva_bridge;
   endtask
 
   task automatic wait_key_ready();
-    int waited = 0;
     @(posedge clk);
-    while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < KEY_PORT_LIMIT) begin
-      @(posedge clk);
-      if (rst_n) waited++;
-    end
-    env.scoreboard.check(waited < KEY_PORT_LIMIT, $sformatf(
-                         "key port not ready again after %0d cycles", KEY_PORT_LIMIT));
+    while (key_loading) @(posedge clk);
   endtask
 
   // Sealed LUT segment of side E: valid, sealed, read and write enables, context
