@@ -1,6 +1,12 @@
 rtl/seal/gva_seal_pkg.sv
 rtl/seal/gva_seal_pass.sv
 rtl/seal/gva_seal_outbound.sv
+rtl/seal/gva_seal_inbound_pkg.sv
+rtl/seal/gva_seal_replay.sv
+rtl/seal/gva_seal_inbound_table.sv
+rtl/seal/gva_seal_inbound_intake.sv
+rtl/seal/gva_seal_inbound_verify.sv
+rtl/seal/gva_seal_inbound_release.sv
 rtl/seal/gva_seal_inbound.sv
 rtl/seal/gva_seal_ctx.sv
 rtl/seal/gva_seal.sv

@@ -2,6 +2,7 @@
 module gva_seal_inbound
   import gva_pkg::*;
   import gva_seal_pkg::*;
+  import gva_seal_inbound_pkg::*;
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
@@ -71,44 +72,451 @@ module gva_seal_inbound
     output gva_error_log_t seal_svc_error
 );
 
-  // Placeholder until the hold buffers are built: drop sealed writes as before
-  logic unused_inputs;
+  // Buffer table
+  context_t                  query_context;
+  logic [RECORD_INDEX_W-1:0] query_index;
+  logic                      query_hit;
+  buffer_t                   query_buffer;
+  logic                      free_any;
+  buffer_t                   free_buffer;
+  logic                      busy_any;
+  logic                      alloc_valid;
+  buffer_t                   alloc_buffer;
+  buffer_t                   fill_buffer;
+  quarter_mask_t             fill_set_quarters;
+  quarter_mask_t             fill_clear_quarters;
+  logic                      fill_set_metadata;
+  logic                      fill_valid;
+  logic                      fill_open;
+  logic                      fill_closes;
+  logic                      abandon_valid;
+  buffer_t                   abandon_buffer;
+  logic                      done_valid;
+  buffer_t                   done_buffer;
+  scrub_reason_e             done_reason;
+  logic [NUM_BANKS-1:0]      scrub_write;
+  bank_addr_t                scrub_addr[NUM_BANKS];
+  logic [NUM_BANKS-1:0]      scrub_grant;
+  logic                      running;
+  logic                      scrub_event_valid;
+  scrub_reason_e             scrub_event_reason;
+  context_t                  scrub_event_context;
+  context_t                  buffer_context[NUM_HOLD_BUFFERS];
+  logic [RECORD_INDEX_W-1:0] buffer_index[NUM_HOLD_BUFFERS];
+  buffer_mask_t              buffer_doomed;
 
-  assign unused_inputs = ^{host_link_up, tick_us, ctx_hold_timeout_us, keys_inb_lookup_ready,
-      keys_inb_result_valid, keys_inb_result, keys_seal_zeroize, ctx_quarantined,
-      ctx_inb_mark_valid, ctx_inb_mark_context, ctx_inb_mark, ctx_inb_read_context,
-      aes_in_req_ready, aes_in_rsp_valid, aes_in_rsp, ghash_inb_blk_ready, ghash_inb_result_valid,
-      ghash_inb_result};
+  // Intake
+  logic              ticket_push_valid;
+  logic              ticket_push_ready;
+  ticket_t           ticket_push;
+  logic              verify_push_valid;
+  buffer_t           verify_push_buffer;
+  logic              pass_valid;
+  gva_beat_t         pass_beat;
+  gva_desc_t         pass_desc;
+  logic              pass_ready;
+  logic              word_write_valid;
+  buffer_t           word_write_buffer;
+  word_index_t       word_write_word;
+  logic [WORD_W-1:0] word_write_data;
+  logic              address_write_valid;
+  buffer_t           address_write_buffer;
+  record_addr_t      address_write_data;
+  logic              meta_write_valid;
+  buffer_t           meta_write_buffer;
+  record_meta_t      meta_write_data;
+  logic [BLOCK_W-1:0] tag_write_data;
+  logic              drop_now;
+  logic              drop_event_valid;
+  logic [3:0]        drop_event_cause;
+  context_t          drop_event_context;
 
-  gva_seal_pass u_pass (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rxp_seal_valid (rxp_seal_valid),
-      .rxp_seal_beat  (rxp_seal_beat),
-      .rxp_seal_desc  (rxp_seal_desc),
-      .seal_rxp_ready (seal_rxp_ready),
-      .seal_txo_valid (seal_txo_valid),
-      .seal_txo_beat  (seal_txo_beat),
-      .seal_txo_desc  (seal_txo_desc),
-      .txo_seal_ready (txo_seal_ready),
-      .seal_svc_events(seal_svc_events),
-      .seal_svc_error (seal_svc_error)
+  // Verify
+  logic             meta_read_enable;
+  buffer_t          meta_read_buffer;
+  record_meta_t     meta_read_data;
+  logic             tag_read_enable;
+  buffer_t          tag_read_buffer;
+  logic [BLOCK_W-1:0] tag_read_data;
+  logic             j0_request_valid;
+  logic             j0_request_ready;
+  aes_req_t         j0_request;
+  logic             j0_response_valid;
+  logic             verify_read_valid;
+  logic             verify_read_bank;
+  bank_addr_t       verify_read_addr;
+  logic             verify_read_grant;
+  logic             check_valid;
+  logic             check_ready;
+  context_t         check_context;
+  record_counter_t  check_counter;
+  logic             check_result_valid;
+  logic             check_result_accept;
+  logic             record_valid;
+  logic             record_ready;
+  verified_record_t record;
+
+  // Release
+  logic             keystream_request_valid;
+  logic             keystream_request_ready;
+  aes_req_t         keystream_request;
+  logic             keystream_response_valid;
+  logic             release_read_valid;
+  logic             release_read_bank;
+  bank_addr_t       release_read_addr;
+  logic             release_read_grant;
+  logic             address_read_enable;
+  buffer_t          address_read_buffer;
+  record_addr_t     address_read_data;
+
+  // The bound checker reads these, so lint sees them unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  buffer_state_e    sva_buffer_state[NUM_HOLD_BUFFERS];
+  buffer_t          sva_checked_buffer;
+  logic             sva_stream_load;
+  buffer_t          sva_stream_buffer;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold buffer banks
+  logic       [NUM_BANKS-1:0] bank_enable;
+  logic       [NUM_BANKS-1:0] bank_write;
+  bank_addr_t                 bank_addr      [NUM_BANKS];
+  logic       [ WORD_W-1:0]   bank_write_data[NUM_BANKS];
+  logic       [ WORD_W-1:0]   bank_read_data [NUM_BANKS];
+  logic       [NUM_BANKS-1:0] release_grant;
+  logic       [NUM_BANKS-1:0] verify_grant;
+
+  // Grant each bank: write, release read, verify read, scrub
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+    logic write_request;
+    logic release_request;
+    logic verify_request;
+
+    assign write_request = word_write_valid && (word_write_word[0] == 1'(bank));
+    assign release_request = release_read_valid && (release_read_bank == 1'(bank));
+    assign verify_request = verify_read_valid && (verify_read_bank == 1'(bank));
+    assign release_grant[bank] = release_request && !write_request;
+    assign verify_grant[bank] = verify_request && !write_request && !release_request;
+    assign scrub_grant[bank] = scrub_write[bank] && !write_request && !release_request &&
+        !verify_request;
+
+    assign bank_enable[bank] = write_request || release_request || verify_request ||
+        scrub_write[bank];
+    assign bank_write[bank] = write_request || scrub_grant[bank];
+    assign bank_write_data[bank] = write_request ? word_write_data : '0;
+
+    always_comb begin
+      if (write_request) begin
+        bank_addr[bank] = {word_write_buffer, word_write_word[WORD_INDEX_W-1:1]};
+      end else if (release_request) begin
+        bank_addr[bank] = release_read_addr;
+      end else if (verify_request) begin
+        bank_addr[bank] = verify_read_addr;
+      end else begin
+        bank_addr[bank] = scrub_addr[bank];
+      end
+    end
+
+    gva_ram_sp #(
+        .WIDTH(WORD_W),
+        .DEPTH(BANK_DEPTH),
+        .MACRO("fakeram7_64x256")
+    ) u_bank (
+        .clk       (clk),
+        .enable    (bank_enable[bank]),
+        .write     (bank_write[bank]),
+        .addr      (bank_addr[bank]),
+        .write_data(bank_write_data[bank]),
+        .read_data (bank_read_data[bank])
+    );
+  end
+
+  assign release_read_grant = |release_grant;
+  assign verify_read_grant  = |verify_grant;
+
+  // Record fields
+  gva_ram_1r1w #(
+      .WIDTH($bits(record_meta_t)),
+      .DEPTH(NUM_HOLD_BUFFERS),
+      .MACRO("fakeregfile_64x64")
+  ) u_meta (
+      .clk         (clk),
+      .write_enable(meta_write_valid),
+      .write_addr  (meta_write_buffer),
+      .write_data  (meta_write_data),
+      .read_enable (meta_read_enable),
+      .read_addr   (meta_read_buffer),
+      .read_data   (meta_read_data)
   );
 
-  assign inb_keys_lookup_valid = 1'b0;
-  assign inb_keys_lookup = '0;
-  assign inb_keys_release_valid = 1'b0;
-  assign inb_keys_release = '0;
-  assign inb_ctx_read_mark = '0;
-  assign inb_ctx_read_seen = 1'b0;
-  assign in_aes_req_valid = 1'b0;
-  assign in_aes_req = '0;
-  assign inb_ghash_blk_valid = 1'b0;
-  assign inb_ghash_blk = '0;
-  assign inb_ghash_key = '0;
-  assign inb_ghash_ekj0 = '0;
-  assign inb_ghash_expected_tag = '0;
-  assign inb_ctx_event = '0;
-  assign inb_ctx_free_buffers = 5'd16;
+  gva_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(NUM_HOLD_BUFFERS),
+      .MACRO("fakeregfile_64x64")
+  ) u_tag (
+      .clk         (clk),
+      .write_enable(meta_write_valid),
+      .write_addr  (meta_write_buffer),
+      .write_data  (tag_write_data),
+      .read_enable (tag_read_enable),
+      .read_addr   (tag_read_buffer),
+      .read_data   (tag_read_data)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH(RECORD_ADDR_W),
+      .DEPTH(NUM_HOLD_BUFFERS),
+      .MACRO("fakeregfile_64x64")
+  ) u_address (
+      .clk         (clk),
+      .write_enable(address_write_valid),
+      .write_addr  (address_write_buffer),
+      .write_data  (address_write_data),
+      .read_enable (address_read_enable),
+      .read_addr   (address_read_buffer),
+      .read_data   (address_read_data)
+  );
+
+  gva_seal_inbound_table u_table (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .query_context      (query_context),
+      .query_index        (query_index),
+      .query_hit          (query_hit),
+      .query_buffer       (query_buffer),
+      .free_any           (free_any),
+      .free_buffer        (free_buffer),
+      .busy_any           (busy_any),
+      .alloc_valid        (alloc_valid),
+      .alloc_buffer       (alloc_buffer),
+      .alloc_context      (query_context),
+      .alloc_index        (query_index),
+      .fill_buffer        (fill_buffer),
+      .fill_set_quarters  (fill_set_quarters),
+      .fill_clear_quarters(fill_clear_quarters),
+      .fill_set_metadata  (fill_set_metadata),
+      .fill_valid         (fill_valid),
+      .fill_open          (fill_open),
+      .fill_closes        (fill_closes),
+      .abandon_valid      (abandon_valid),
+      .abandon_buffer     (abandon_buffer),
+      .done_valid         (done_valid),
+      .done_buffer        (done_buffer),
+      .done_reason        (done_reason),
+      .keys_seal_zeroize  (keys_seal_zeroize),
+      .host_link_up       (host_link_up),
+      .tick_us            (tick_us),
+      .hold_timeout_us    (ctx_hold_timeout_us),
+      .scrub_write        (scrub_write),
+      .scrub_addr         (scrub_addr),
+      .scrub_grant        (scrub_grant),
+      .running            (running),
+      .scrub_event_hold   (drop_now),
+      .scrub_event_valid  (scrub_event_valid),
+      .scrub_event_reason (scrub_event_reason),
+      .scrub_event_context(scrub_event_context),
+      .buffer_state       (sva_buffer_state),
+      .buffer_context     (buffer_context),
+      .buffer_index       (buffer_index),
+      .buffer_doomed      (buffer_doomed),
+      .free_count         (inb_ctx_free_buffers)
+  );
+
+  gva_seal_inbound_intake u_intake (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .running             (running),
+      .rxp_seal_valid      (rxp_seal_valid),
+      .rxp_seal_beat       (rxp_seal_beat),
+      .rxp_seal_desc       (rxp_seal_desc),
+      .seal_rxp_ready      (seal_rxp_ready),
+      .ctx_quarantined     (ctx_quarantined),
+      .query_context       (query_context),
+      .query_index         (query_index),
+      .query_hit           (query_hit),
+      .query_buffer        (query_buffer),
+      .free_any            (free_any),
+      .free_buffer         (free_buffer),
+      .busy_any            (busy_any),
+      .alloc_valid         (alloc_valid),
+      .alloc_buffer        (alloc_buffer),
+      .fill_buffer         (fill_buffer),
+      .fill_set_quarters   (fill_set_quarters),
+      .fill_clear_quarters (fill_clear_quarters),
+      .fill_set_metadata   (fill_set_metadata),
+      .fill_valid          (fill_valid),
+      .fill_open           (fill_open),
+      .fill_closes         (fill_closes),
+      .abandon_valid       (abandon_valid),
+      .abandon_buffer      (abandon_buffer),
+      .ticket_push_valid   (ticket_push_valid),
+      .ticket_push_ready   (ticket_push_ready),
+      .ticket_push         (ticket_push),
+      .verify_push_valid   (verify_push_valid),
+      .verify_push_buffer  (verify_push_buffer),
+      .pass_valid          (pass_valid),
+      .pass_beat           (pass_beat),
+      .pass_desc           (pass_desc),
+      .pass_ready          (pass_ready),
+      .word_write_valid    (word_write_valid),
+      .word_write_buffer   (word_write_buffer),
+      .word_write_word     (word_write_word),
+      .word_write_data     (word_write_data),
+      .address_write_valid (address_write_valid),
+      .address_write_buffer(address_write_buffer),
+      .address_write_data  (address_write_data),
+      .meta_write_valid    (meta_write_valid),
+      .meta_write_buffer   (meta_write_buffer),
+      .meta_write_data     (meta_write_data),
+      .tag_write_data      (tag_write_data),
+      .drop_now            (drop_now),
+      .drop_event_valid    (drop_event_valid),
+      .drop_event_cause    (drop_event_cause),
+      .drop_event_context  (drop_event_context),
+      .seal_svc_error      (seal_svc_error)
+  );
+
+  gva_seal_inbound_verify u_verify (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .verify_push_valid     (verify_push_valid),
+      .verify_push_buffer    (verify_push_buffer),
+      .buffer_context        (buffer_context),
+      .buffer_index          (buffer_index),
+      .buffer_doomed         (buffer_doomed),
+      .meta_read_enable      (meta_read_enable),
+      .meta_read_buffer      (meta_read_buffer),
+      .meta_read_data        (meta_read_data),
+      .tag_read_enable       (tag_read_enable),
+      .tag_read_buffer       (tag_read_buffer),
+      .tag_read_data         (tag_read_data),
+      .inb_keys_lookup_valid (inb_keys_lookup_valid),
+      .keys_inb_lookup_ready (keys_inb_lookup_ready),
+      .inb_keys_lookup       (inb_keys_lookup),
+      .keys_inb_result_valid (keys_inb_result_valid),
+      .keys_inb_result       (keys_inb_result),
+      .j0_request_valid      (j0_request_valid),
+      .j0_request_ready      (j0_request_ready),
+      .j0_request            (j0_request),
+      .j0_response_valid     (j0_response_valid),
+      .j0_response           (aes_in_rsp),
+      .read_valid            (verify_read_valid),
+      .read_bank             (verify_read_bank),
+      .read_addr             (verify_read_addr),
+      .read_grant            (verify_read_grant),
+      .bank_read_data        (bank_read_data),
+      .inb_ghash_blk_valid   (inb_ghash_blk_valid),
+      .inb_ghash_blk         (inb_ghash_blk),
+      .ghash_inb_blk_ready   (ghash_inb_blk_ready),
+      .inb_ghash_key         (inb_ghash_key),
+      .inb_ghash_ekj0        (inb_ghash_ekj0),
+      .inb_ghash_expected_tag(inb_ghash_expected_tag),
+      .ghash_inb_result_valid(ghash_inb_result_valid),
+      .ghash_inb_result      (ghash_inb_result),
+      .check_valid           (check_valid),
+      .check_ready           (check_ready),
+      .check_context         (check_context),
+      .check_counter         (check_counter),
+      .check_result_valid    (check_result_valid),
+      .check_result_accept   (check_result_accept),
+      .record_valid          (record_valid),
+      .record_ready          (record_ready),
+      .record                (record),
+      .checked_buffer        (sva_checked_buffer)
+  );
+
+  gva_seal_replay u_replay (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check_valid    (check_valid),
+      .check_ready    (check_ready),
+      .check_context  (check_context),
+      .check_counter  (check_counter),
+      .result_valid   (check_result_valid),
+      .result_accept  (check_result_accept),
+      .restore_valid  (ctx_inb_mark_valid),
+      .restore_context(ctx_inb_mark_context),
+      .restore_mark   (ctx_inb_mark),
+      .read_context   (ctx_inb_read_context),
+      .read_mark      (inb_ctx_read_mark),
+      .read_seen      (inb_ctx_read_seen)
+  );
+
+  gva_seal_inbound_release u_release (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .record_valid            (record_valid),
+      .record_ready            (record_ready),
+      .record                  (record),
+      .buffer_doomed           (buffer_doomed),
+      .ticket_push_valid       (ticket_push_valid),
+      .ticket_push_ready       (ticket_push_ready),
+      .ticket_push             (ticket_push),
+      .pass_valid              (pass_valid),
+      .pass_beat               (pass_beat),
+      .pass_desc               (pass_desc),
+      .pass_ready              (pass_ready),
+      .keystream_request_valid (keystream_request_valid),
+      .keystream_request_ready (keystream_request_ready),
+      .keystream_request       (keystream_request),
+      .keystream_response_valid(keystream_response_valid),
+      .keystream_response      (aes_in_rsp),
+      .read_valid              (release_read_valid),
+      .read_bank               (release_read_bank),
+      .read_addr               (release_read_addr),
+      .read_grant              (release_read_grant),
+      .bank_read_data          (bank_read_data),
+      .address_read_enable     (address_read_enable),
+      .address_read_buffer     (address_read_buffer),
+      .address_read_data       (address_read_data),
+      .seal_txo_valid          (seal_txo_valid),
+      .seal_txo_beat           (seal_txo_beat),
+      .seal_txo_desc           (seal_txo_desc),
+      .txo_seal_ready          (txo_seal_ready),
+      .done_valid              (done_valid),
+      .done_buffer             (done_buffer),
+      .done_reason             (done_reason),
+      .inb_keys_release_valid  (inb_keys_release_valid),
+      .inb_keys_release        (inb_keys_release),
+      .stream_load             (sva_stream_load),
+      .stream_buffer           (sva_stream_buffer)
+  );
+
+  // Share the inbound AES direction, J0 first
+  assign in_aes_req_valid = j0_request_valid || keystream_request_valid;
+  assign in_aes_req = j0_request_valid ? j0_request : keystream_request;
+  assign j0_request_ready = aes_in_req_ready;
+  assign keystream_request_ready = aes_in_req_ready && !j0_request_valid;
+  assign keystream_response_valid = aes_in_rsp_valid && aes_in_rsp.tag[AES_TAG_KEYSTREAM];
+  assign j0_response_valid = aes_in_rsp_valid && !aes_in_rsp.tag[AES_TAG_KEYSTREAM];
+
+  // Side H counters and context events
+  always_comb begin
+    seal_svc_events = '0;
+    if (drop_event_valid) begin
+      seal_svc_events[drop_event_cause] = 1'b1;
+    end
+    if (scrub_event_valid) begin
+      case (scrub_event_reason)
+        SCRUB_TIMEOUT:   seal_svc_events[EVENT_HOLD_TIMEOUT] = 1'b1;
+        SCRUB_LINK_DOWN: seal_svc_events[EVENT_LINK_DOWN_DROP] = 1'b1;
+        SCRUB_ZEROIZE:   seal_svc_events[EVENT_ZEROIZE_DISCARD] = 1'b1;
+        SCRUB_TAG_FAIL:  seal_svc_events[EVENT_TAG_FAIL] = 1'b1;
+        SCRUB_REPLAY:    seal_svc_events[EVENT_REPLAY] = 1'b1;
+        default:         ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    inb_ctx_event = '0;
+    if (drop_event_valid) begin
+      inb_ctx_event = '{valid: 1'b1, kind: CTX_EVENT_DROP, context_id: drop_event_context};
+    end else if (scrub_event_valid && (scrub_event_reason == SCRUB_TAG_FAIL)) begin
+      inb_ctx_event = '{valid: 1'b1, kind: CTX_EVENT_TAG_FAIL, context_id: scrub_event_context};
+    end else if (scrub_event_valid && (scrub_event_reason == SCRUB_REPLAY)) begin
+      inb_ctx_event = '{valid: 1'b1, kind: CTX_EVENT_REPLAY, context_id: scrub_event_context};
+    end
+  end
 
 endmodule

@@ -1,0 +1,370 @@
+// Inbound piece intake
+module gva_seal_inbound_intake
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_seal_inbound_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic running,
+
+    // Posted stream from rx_parse
+    input  logic      rxp_seal_valid,
+    input  gva_beat_t rxp_seal_beat,
+    input  gva_desc_t rxp_seal_desc,
+    output logic      seal_rxp_ready,
+
+    input context_mask_t ctx_quarantined,
+
+    // Buffer table
+    output context_t                  query_context,
+    output logic [RECORD_INDEX_W-1:0] query_index,
+    input  logic                      query_hit,
+    input  buffer_t                   query_buffer,
+    input  logic                      free_any,
+    input  buffer_t                   free_buffer,
+    input  logic                      busy_any,
+    output logic                      alloc_valid,
+    output buffer_t                   alloc_buffer,
+    output buffer_t                   fill_buffer,
+    output quarter_mask_t             fill_set_quarters,
+    output quarter_mask_t             fill_clear_quarters,
+    output logic                      fill_set_metadata,
+    output logic                      fill_valid,
+    input  logic                      fill_open,
+    input  logic                      fill_closes,
+    output logic                      abandon_valid,
+    output buffer_t                   abandon_buffer,
+
+    // Tickets and verify queue
+    output logic    ticket_push_valid,
+    input  logic    ticket_push_ready,
+    output ticket_t ticket_push,
+    output logic    verify_push_valid,
+    output buffer_t verify_push_buffer,
+
+    // Plain TLPs and markers toward the output
+    output logic      pass_valid,
+    output gva_beat_t pass_beat,
+    output gva_desc_t pass_desc,
+    input  logic      pass_ready,
+
+    // Buffer word and field writes
+    output logic         word_write_valid,
+    output buffer_t      word_write_buffer,
+    output word_index_t  word_write_word,
+    output logic [WORD_W-1:0] word_write_data,
+    output logic         address_write_valid,
+    output buffer_t      address_write_buffer,
+    output record_addr_t address_write_data,
+    output logic         meta_write_valid,
+    output buffer_t      meta_write_buffer,
+    output record_meta_t meta_write_data,
+    output logic [BLOCK_W-1:0] tag_write_data,
+
+    // Drops
+    output logic           drop_now,
+    output logic           drop_event_valid,
+    output logic [3:0]     drop_event_cause,
+    output context_t       drop_event_context,
+    output gva_error_log_t seal_svc_error
+);
+
+  typedef enum logic [2:0] {
+    MODE_IDLE = 3'd0,
+    MODE_PASS = 3'd1,
+    MODE_DATA = 3'd2,
+    MODE_META = 3'd3,
+    MODE_DROP = 3'd4
+  } mode_e;
+
+  localparam int unsigned BEAT_COUNT_W = 5;
+
+  // Input register
+  logic                      in_valid_q;
+  gva_beat_t                 in_beat_q;
+  gva_desc_t                 in_desc_q;
+  logic                      in_take;
+  logic                      in_fire;
+
+  assign seal_rxp_ready = running && (!in_valid_q || in_take);
+  assign in_fire = rxp_seal_valid && seal_rxp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_beat_q  <= '0;
+      in_desc_q  <= '0;
+    end else begin
+      if (in_fire || in_take) begin
+        in_valid_q <= in_fire;
+      end
+      if (in_fire) begin
+        in_beat_q <= rxp_seal_beat;
+        if (rxp_seal_beat.sop) begin
+          in_desc_q <= rxp_seal_desc;
+        end
+      end
+    end
+  end
+
+  // Piece state
+  mode_e mode_q;
+  mode_e mode;
+  buffer_t buffer_q;
+  logic unit_open_q;
+  logic [BEAT_COUNT_W-1:0] beat_q;
+  logic [DATA_W-1:0] pair_low_q;
+  quarter_mask_t quarters_q;
+
+  // Classify the TLP at sop
+  logic sop;
+  logic eop;
+  logic is_data;
+  logic is_meta;
+  logic is_pass;
+  logic poisoned;
+  logic data_rules_ok;
+  logic meta_rules_ok;
+  logic rules_ok;
+  logic quarantined;
+  logic [2:0] data_start_quarter;
+  logic [2:0] data_quarter_count;
+  logic [4:0] meta_units;
+  quarter_mask_t data_quarters;
+
+  assign sop = in_beat_q.sop;
+  assign eop = in_beat_q.eop;
+  assign is_data = !in_desc_q.marker && (in_desc_q.verdict == VERDICT_SEALED);
+  assign is_meta = !in_desc_q.marker && (in_desc_q.verdict == VERDICT_METADATA);
+  assign is_pass = !is_data && !is_meta;
+  assign poisoned = in_desc_q.hdr.poisoned;
+  assign quarantined = ctx_quarantined[in_desc_q.context_id];
+
+  // Check the rules of a data piece
+  assign data_start_quarter = {1'b0, in_desc_q.hdr.address[7:6]};
+  assign data_quarter_count = 3'(in_desc_q.hdr.length_dw[LENGTH_W-1:4]);
+  assign data_rules_ok = (in_desc_q.hdr.kind == KIND_MWR) && (in_desc_q.hdr.address[5:2] == '0) &&
+      (in_desc_q.hdr.length_dw[3:0] == '0) && (in_desc_q.hdr.length_dw != '0) &&
+      (in_desc_q.hdr.length_dw <= LENGTH_W'(RECORD_BYTES / 4)) &&
+      (data_start_quarter + data_quarter_count <= 3'(RECORD_QUARTERS)) &&
+      (in_desc_q.hdr.first_be == 4'hF) && (in_desc_q.hdr.last_be == 4'hF);
+
+  always_comb begin
+    data_quarters = '0;
+    for (int unsigned quarter = 0; quarter < RECORD_QUARTERS; quarter++) begin
+      data_quarters[quarter] = (3'(quarter) >= data_start_quarter) &&
+          (3'(quarter) < data_start_quarter + data_quarter_count);
+    end
+  end
+
+  // Check the rules of a metadata piece
+  assign meta_units = 5'(in_desc_q.hdr.length_dw[LENGTH_W-1:3]);
+  assign meta_rules_ok = in_desc_q.sealed && (in_desc_q.hdr.kind == KIND_MWR) && (in_desc_q.hdr.address[4:2] == '0) &&
+      (in_desc_q.hdr.length_dw[2:0] == '0) && (in_desc_q.hdr.length_dw != '0) &&
+      (in_desc_q.hdr.length_dw <= LENGTH_W'(16 * METADATA_BYTES / 4)) &&
+      (5'(in_desc_q.record_index[3:0]) + meta_units <= 5'd16) &&
+      (in_desc_q.hdr.first_be == 4'hF) && (in_desc_q.hdr.last_be == 4'hF);
+
+  assign rules_ok = is_data ? data_rules_ok : meta_rules_ok;
+
+  // Mode of the current beat
+  always_comb begin
+    mode = mode_q;
+    if (sop) begin
+      if (is_pass) begin
+        mode = MODE_PASS;
+      end else if (poisoned || !rules_ok || quarantined || eop) begin
+        mode = MODE_DROP;
+      end else if (is_data) begin
+        mode = MODE_DATA;
+      end else begin
+        mode = MODE_META;
+      end
+    end
+  end
+
+  // Record index of this beat
+  logic [3:0] unit_index;
+  logic meta_first_beat;
+  logic meta_second_beat;
+  logic needs_buffer;
+  logic hold_full;
+  logic stall_buffer;
+
+  assign unit_index = in_desc_q.record_index[3:0] + 4'(beat_q[BEAT_COUNT_W-1:1]);
+  assign query_context = in_desc_q.context_id;
+  assign query_index = (mode_q == MODE_META && !sop) ?
+      {in_desc_q.record_index[RECORD_INDEX_W-1:4], unit_index} : in_desc_q.record_index;
+
+  assign meta_first_beat = (mode == MODE_META) && !sop && !beat_q[0];
+  assign meta_second_beat = (mode == MODE_META) && !sop && beat_q[0];
+  assign needs_buffer = ((mode == MODE_DATA) && sop) || (meta_first_beat && !eop);
+  assign hold_full = needs_buffer && !query_hit && !free_any && !busy_any;
+  assign stall_buffer = needs_buffer && !query_hit && !free_any && busy_any;
+
+  // Ticket at the end of a piece, or a record closed by metadata
+  logic data_end;
+  logic closes;
+  logic ticket_needed;
+
+  assign data_end = (mode == MODE_DATA) && !sop && eop;
+  assign fill_buffer = buffer_q;
+  assign fill_set_quarters = (data_end && !in_beat_q.nullify) ? quarters_q : '0;
+  assign fill_clear_quarters = (data_end && in_beat_q.nullify) ? quarters_q : '0;
+  assign fill_set_metadata = meta_second_beat && unit_open_q && !in_beat_q.nullify;
+  assign closes = (data_end || (meta_second_beat && unit_open_q)) && fill_closes;
+  assign ticket_needed = closes || (eop && (mode != MODE_PASS));
+
+  always_comb begin
+    ticket_push = '0;
+    ticket_push.release_record = closes;
+    ticket_push.buffer = buffer_q;
+    ticket_push.pnum = in_desc_q.pnum;
+    ticket_push.last = eop;
+  end
+
+  // Take the beat
+  always_comb begin
+    in_take = 1'b0;
+    if (in_valid_q) begin
+      if (mode == MODE_PASS) begin
+        in_take = pass_ready;
+      end else if (stall_buffer) begin
+        in_take = 1'b0;
+      end else begin
+        in_take = !ticket_needed || ticket_push_ready;
+      end
+    end
+  end
+
+  assign ticket_push_valid = in_valid_q && in_take && ticket_needed;
+  assign verify_push_valid = in_valid_q && in_take && closes;
+  assign verify_push_buffer = buffer_q;
+  assign fill_valid = in_valid_q && in_take && (data_end || meta_second_beat);
+
+  // Allocate on a miss
+  assign alloc_valid = in_valid_q && in_take && needs_buffer && !query_hit && free_any;
+  assign alloc_buffer = free_buffer;
+
+  // Abandon the open record of a poisoned piece
+  assign abandon_valid = in_valid_q && in_take && sop && !is_pass && poisoned && query_hit;
+  assign abandon_buffer = query_buffer;
+
+  // Plain TLPs and markers pass unchanged
+  assign pass_valid = in_valid_q && (mode == MODE_PASS);
+  assign pass_beat = in_beat_q;
+  assign pass_desc = in_desc_q;
+
+  // Track the piece
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q      <= MODE_IDLE;
+      buffer_q    <= '0;
+      unit_open_q <= 1'b0;
+      beat_q      <= '0;
+      quarters_q  <= '0;
+    end else if (in_valid_q && in_take) begin
+      mode_q <= eop ? MODE_IDLE : mode;
+      if (hold_full) begin
+        mode_q <= eop ? MODE_IDLE : MODE_DROP;
+      end
+      if (sop) begin
+        beat_q     <= '0;
+        quarters_q <= data_quarters;
+      end else begin
+        beat_q <= beat_q + 1'b1;
+      end
+      if (needs_buffer) begin
+        buffer_q    <= query_hit ? query_buffer : free_buffer;
+        unit_open_q <= query_hit || free_any;
+      end
+    end
+  end
+
+  // Write buffer words two beats at a time
+  always_ff @(posedge clk) begin
+    if (in_valid_q && in_take && !beat_q[0]) begin
+      pair_low_q <= in_beat_q.data;
+    end
+  end
+
+  assign word_write_valid = in_valid_q && in_take && (mode == MODE_DATA) && !sop && beat_q[0] &&
+      fill_open;
+  assign word_write_buffer = buffer_q;
+  assign word_write_word = word_index_t'({in_desc_q.hdr.address[7:6], 1'b0}) +
+      word_index_t'(beat_q[BEAT_COUNT_W-1:1]);
+  assign word_write_data = {in_beat_q.data, pair_low_q};
+
+  // Record address from data pieces
+  assign address_write_valid = in_valid_q && in_take && (mode == MODE_DATA) && sop &&
+      (query_hit || free_any);
+  assign address_write_buffer = query_hit ? query_buffer : free_buffer;
+  assign address_write_data = in_desc_q.hdr.address[ADDR_W-1:8];
+
+  // Metadata fields: counter and epoch, then the tag
+  logic [RECORD_COUNTER_W+EPOCH_W-1:0] meta_low_q;
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q && in_take && meta_first_beat) begin
+      meta_low_q <= in_beat_q.data[95:0];
+    end
+  end
+
+  assign meta_write_valid = in_valid_q && in_take && meta_second_beat && unit_open_q && fill_open &&
+      !in_beat_q.nullify;
+  assign meta_write_buffer = buffer_q;
+  assign meta_write_data = '{counter: meta_low_q[63:0], epoch: meta_low_q[95:64]};
+  assign tag_write_data = beat_to_block(in_beat_q.data);
+
+  // Drop causes
+  logic drop_sop;
+  logic [3:0] drop_cause;
+
+  assign drop_sop = sop && !is_pass;
+  always_comb begin
+    drop_now = 1'b0;
+    drop_cause = 4'(EVENT_SEALED_DROP);
+    if (in_valid_q && in_take) begin
+      if (drop_sop && poisoned) begin
+        drop_now   = 1'b1;
+        drop_cause = 4'(EVENT_POISON_DROP);
+      end else if (drop_sop && (!rules_ok || quarantined || eop)) begin
+        drop_now = 1'b1;
+      end else if (hold_full) begin
+        drop_now   = 1'b1;
+        drop_cause = 4'(EVENT_HOLD_FULL_DROP);
+      end
+    end
+  end
+
+  // Count and log drops
+  logic              error_valid_q;
+  logic [3:0]        error_cause_q;
+  logic [DATA_W-1:0] error_header_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_valid_q      <= 1'b0;
+      error_cause_q      <= 4'(EVENT_SEALED_DROP);
+      drop_event_context <= '0;
+    end else begin
+      error_valid_q <= drop_now;
+      if (drop_now) begin
+        error_cause_q      <= drop_cause;
+        drop_event_context <= in_desc_q.context_id;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q && in_take && sop) begin
+      error_header_q <= in_beat_q.data;
+    end
+  end
+
+  assign drop_event_valid = error_valid_q;
+  assign drop_event_cause = error_cause_q;
+  assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: error_header_q};
+
+endmodule

@@ -1,0 +1,486 @@
+// Inbound record release
+module gva_seal_inbound_release
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_seal_inbound_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+  import gva_aes_pkg::aes_rsp_t;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Verified records
+    input  logic             record_valid,
+    output logic             record_ready,
+    input  verified_record_t record,
+    input  buffer_mask_t     buffer_doomed,
+
+    // Tickets from intake
+    input  logic    ticket_push_valid,
+    output logic    ticket_push_ready,
+    input  ticket_t ticket_push,
+
+    // Plain TLPs and markers
+    input  logic      pass_valid,
+    input  gva_beat_t pass_beat,
+    input  gva_desc_t pass_desc,
+    output logic      pass_ready,
+
+    // AES keystream
+    output logic     keystream_request_valid,
+    input  logic     keystream_request_ready,
+    output aes_req_t keystream_request,
+    input  logic     keystream_response_valid,
+    input  aes_rsp_t keystream_response,
+
+    // Buffer reads
+    output logic                    read_valid,
+    output logic                    read_bank,
+    output bank_addr_t              read_addr,
+    input  logic                    read_grant,
+    input  logic       [WORD_W-1:0] bank_read_data[NUM_BANKS],
+
+    // Record address
+    output logic         address_read_enable,
+    output buffer_t      address_read_buffer,
+    input  record_addr_t address_read_data,
+
+    // Posted stream to tx_order
+    output logic      seal_txo_valid,
+    output gva_beat_t seal_txo_beat,
+    output gva_desc_t seal_txo_desc,
+    input  logic      txo_seal_ready,
+
+    // Finished records
+    output logic          done_valid,
+    output buffer_t       done_buffer,
+    output scrub_reason_e done_reason,
+    output logic          inb_keys_release_valid,
+    output gva_slot_ref_t inb_keys_release,
+
+    // Payload beat loaded, for the bound checker
+    output logic    stream_load,
+    output buffer_t stream_buffer
+);
+
+  localparam int unsigned PLAIN_DEPTH = 4;
+  localparam int unsigned BEAT_INDEX_W = $clog2(RECORD_BEATS);
+  localparam int unsigned RESERVE_W = KEYSTREAM_INDEX_W + 1;
+  localparam int unsigned RECORD_DW = RECORD_BYTES / 4;
+
+  // Ticket queue
+  logic    ticket_valid;
+  logic    ticket_pop;
+  ticket_t ticket;
+  logic [BUFFER_W:0] ticket_count;
+
+  gva_fifo #(
+      .WIDTH($bits(ticket_t)),
+      .DEPTH(NUM_HOLD_BUFFERS)
+  ) u_tickets (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(ticket_push_valid),
+      .push_ready(ticket_push_ready),
+      .push_data (ticket_push),
+      .pop_valid (ticket_valid),
+      .pop_ready (ticket_pop),
+      .pop_data  (ticket),
+      .count     (ticket_count)
+  );
+
+  // Decide each verified record in order
+  logic            decided_push_ready;
+  logic            decided_valid;
+  logic            decided_pop;
+  decided_record_t decided;
+  decided_record_t decided_push;
+  logic [2:0]      decided_count;
+  logic            record_fire;
+  logic            record_release;
+
+  // Keystream issue
+  logic                      issue_active_q;
+  context_t                  issue_context_q;
+  logic                      issue_slot_q;
+  salt_t                     issue_salt_q;
+  record_counter_t           issue_counter_q;
+  logic [BEAT_INDEX_W-1:0]   issue_index_q;
+  logic [RESERVE_W-1:0]      reserved_q;
+  logic                      issue_fire;
+  logic                      fetch_fire;
+
+  assign record_ready = !issue_active_q && decided_push_ready;
+  assign record_fire = record_valid && record_ready;
+  assign record_release = (record.verdict == RECORD_ACCEPT) && !buffer_doomed[record.buffer];
+
+  always_comb begin
+    decided_push = '{
+        buffer: record.buffer,
+        context_id: record.context_id,
+        slot: record.slot,
+        hold: record.hold,
+        release_record: record_release,
+        reason: SCRUB_QUIET
+    };
+    if (buffer_doomed[record.buffer]) begin
+      decided_push.reason = SCRUB_ZEROIZE;
+    end else if (record.verdict == RECORD_TAG_FAIL) begin
+      decided_push.reason = SCRUB_TAG_FAIL;
+    end else if (record.verdict == RECORD_REPLAY) begin
+      decided_push.reason = SCRUB_REPLAY;
+    end
+  end
+
+  gva_fifo #(
+      .WIDTH($bits(decided_record_t)),
+      .DEPTH(4)
+  ) u_decided (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(record_fire),
+      .push_ready(decided_push_ready),
+      .push_data (decided_push),
+      .pop_valid (decided_valid),
+      .pop_ready (decided_pop),
+      .pop_data  (decided),
+      .count     (decided_count)
+  );
+
+  // Request the 16 keystream blocks of a released record
+  assign keystream_request_valid = issue_active_q && (reserved_q < RESERVE_W'(KEYSTREAM_DEPTH));
+  assign keystream_request = '{
+          context_id: issue_context_q,
+          slot: issue_slot_q,
+          block: counter_block(issue_salt_q, issue_counter_q, 32'(issue_index_q) + 32'd2),
+          tag: 8'((1 << AES_TAG_KEYSTREAM) | int'(issue_index_q))
+      };
+  assign issue_fire = keystream_request_valid && keystream_request_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_active_q <= 1'b0;
+      issue_index_q  <= '0;
+      reserved_q     <= '0;
+    end else begin
+      if (record_fire && record_release) begin
+        issue_active_q <= 1'b1;
+        issue_index_q  <= '0;
+      end else if (issue_fire) begin
+        issue_index_q <= issue_index_q + 1'b1;
+        if (issue_index_q == BEAT_INDEX_W'(RECORD_BEATS - 1)) begin
+          issue_active_q <= 1'b0;
+        end
+      end
+      if (issue_fire != fetch_fire) begin
+        reserved_q <= issue_fire ? reserved_q + 1'b1 : reserved_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_fire) begin
+      issue_context_q <= record.context_id;
+      issue_slot_q    <= record.slot;
+      issue_salt_q    <= record.salt;
+      issue_counter_q <= record.counter;
+    end
+  end
+
+  // Keystream store
+  logic [KEYSTREAM_INDEX_W-1:0] keystream_write_q;
+  logic [KEYSTREAM_INDEX_W-1:0] keystream_read_q;
+  logic [RESERVE_W-1:0]         keystream_count_q;
+  logic [KEYSTREAM_DEPTH-1:0]   keystream_slot_valid_q;
+  logic [BLOCK_W-1:0]           keystream_block;
+
+  gva_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(KEYSTREAM_DEPTH),
+      .MACRO("fakeregfile_64x64")
+  ) u_keystream (
+      .clk         (clk),
+      .write_enable(keystream_response_valid),
+      .write_addr  (keystream_write_q),
+      .write_data  (keystream_response.block),
+      .read_enable (fetch_fire),
+      .read_addr   (keystream_read_q),
+      .read_data   (keystream_block)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keystream_write_q      <= '0;
+      keystream_read_q       <= '0;
+      keystream_count_q      <= '0;
+      keystream_slot_valid_q <= '0;
+    end else begin
+      if (keystream_response_valid) begin
+        keystream_write_q <= keystream_write_q + 1'b1;
+        keystream_slot_valid_q[keystream_write_q] <= keystream_response.slot_valid;
+      end
+      if (fetch_fire) begin
+        keystream_read_q <= keystream_read_q + 1'b1;
+      end
+      if (keystream_response_valid != fetch_fire) begin
+        keystream_count_q <= keystream_response_valid ? keystream_count_q + 1'b1 :
+            keystream_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Output engine
+  typedef enum logic [1:0] {
+    OUT_IDLE    = 2'd0,
+    OUT_HEADER  = 2'd1,
+    OUT_PAYLOAD = 2'd2
+  } out_state_e;
+
+  out_state_e              out_state_q;
+  logic [BEAT_INDEX_W-1:0] out_beat_q;
+  logic                    out_invalid_q;
+  logic                    out_valid_q;
+  gva_beat_t               out_beat_r;
+  gva_desc_t               out_desc_r;
+  logic                    out_load;
+  logic                    load_marker;
+  logic                    load_pass;
+  logic                    load_header;
+  logic                    load_payload;
+  logic                    start_release;
+  logic                    finish_release;
+  logic                    finish_drop;
+  logic                    plain_valid;
+  logic [DATA_W-1:0]       plain_data;
+  logic                    plain_invalid;
+  logic                    plain_pop;
+  logic                    payload_invalid;
+
+  assign out_load = !out_valid_q || txo_seal_ready;
+
+  always_comb begin
+    load_marker   = 1'b0;
+    load_pass     = 1'b0;
+    load_header   = 1'b0;
+    load_payload  = 1'b0;
+    start_release = 1'b0;
+    finish_drop   = 1'b0;
+    case (out_state_q)
+      OUT_IDLE: begin
+        if (!ticket_valid) begin
+          load_pass = pass_valid && out_load;
+        end else if (!ticket.release_record) begin
+          load_marker = out_load;
+        end else if (decided_valid && decided.release_record) begin
+          start_release = 1'b1;
+        end else if (decided_valid) begin
+          load_marker = out_load;
+          finish_drop = out_load;
+        end
+      end
+      OUT_HEADER: load_header = out_load;
+      default: load_payload = out_load && plain_valid;
+    endcase
+  end
+
+  assign finish_release = load_payload && (out_beat_q == BEAT_INDEX_W'(RECORD_BEATS - 1));
+  assign pass_ready = (out_state_q == OUT_IDLE) && !ticket_valid && out_load;
+  assign ticket_pop = (load_marker && ticket_valid) || finish_release;
+  assign decided_pop = finish_drop || finish_release;
+  assign plain_pop = load_payload;
+  assign payload_invalid = plain_invalid || out_invalid_q;
+
+  assign address_read_enable = start_release;
+  assign address_read_buffer = ticket.buffer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_state_q   <= OUT_IDLE;
+      out_beat_q    <= '0;
+      out_invalid_q <= 1'b0;
+    end else begin
+      case (out_state_q)
+        OUT_IDLE: begin
+          if (start_release) begin
+            out_state_q   <= OUT_HEADER;
+            out_beat_q    <= '0;
+            out_invalid_q <= 1'b0;
+          end
+        end
+        OUT_HEADER: begin
+          if (load_header) begin
+            out_state_q <= OUT_PAYLOAD;
+          end
+        end
+        default: begin
+          if (load_payload) begin
+            out_beat_q    <= out_beat_q + 1'b1;
+            out_invalid_q <= payload_invalid;
+            if (finish_release) begin
+              out_state_q <= OUT_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Output register
+  gva_desc_t marker_desc;
+  gva_desc_t release_desc;
+
+  always_comb begin
+    marker_desc        = '0;
+    marker_desc.pnum   = ticket.pnum;
+    marker_desc.last   = ticket.last;
+    marker_desc.marker = 1'b1;
+
+    release_desc                = '0;
+    release_desc.hdr.kind       = KIND_MWR;
+    release_desc.hdr.address    = {address_read_data, 6'b000000};
+    release_desc.hdr.length_dw  = LENGTH_W'(RECORD_DW);
+    release_desc.hdr.first_be   = 4'hF;
+    release_desc.hdr.last_be    = 4'hF;
+    release_desc.window         = WIN_LUT;
+    release_desc.verdict        = VERDICT_FORWARD;
+    release_desc.context_id     = decided.context_id;
+    release_desc.pnum           = ticket.pnum;
+    release_desc.last           = ticket.last;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_beat_r  <= '0;
+      out_desc_r  <= '0;
+    end else begin
+      if (out_load) begin
+        out_valid_q <= load_marker || load_pass || load_header || load_payload;
+      end
+      if (load_marker) begin
+        out_beat_r     <= '0;
+        out_beat_r.sop <= 1'b1;
+        out_beat_r.eop <= 1'b1;
+        out_desc_r     <= marker_desc;
+      end else if (load_pass) begin
+        out_beat_r <= pass_beat;
+        if (pass_beat.sop) begin
+          out_desc_r <= pass_desc;
+        end
+      end else if (load_header) begin
+        out_beat_r     <= '0;
+        out_beat_r.sop <= 1'b1;
+        out_desc_r     <= release_desc;
+      end else if (load_payload) begin
+        out_beat_r.data    <= payload_invalid ? '0 : plain_data;
+        out_beat_r.sop     <= 1'b0;
+        out_beat_r.eop     <= finish_release;
+        out_beat_r.nullify <= finish_release && payload_invalid;
+      end
+    end
+  end
+
+  assign seal_txo_valid = out_valid_q;
+  assign seal_txo_beat  = out_beat_r;
+  assign seal_txo_desc  = out_desc_r;
+
+  // Fetch buffer words and keystream into the plaintext queue
+  logic [BEAT_INDEX_W:0]   fetch_index_q;
+  logic                    fetch_pending_q;
+  logic                    fetch_even_q;
+  logic                    fetch_bank_q;
+  logic                    fetch_slot_valid_q;
+  logic [DATA_W-1:0]       upper_q;
+  logic                    fetch_active;
+  logic                    fetch_room;
+  logic                    fetch_even;
+  logic [$clog2(PLAIN_DEPTH+1)-1:0] plain_count;
+  logic                    plain_push_ready;
+  logic [DATA_W-1:0]       cipher_beat;
+  logic [DATA_W:0]         plain_push;
+
+  assign fetch_active = (out_state_q != OUT_IDLE) &&
+      (fetch_index_q != (BEAT_INDEX_W + 1)'(RECORD_BEATS));
+  assign fetch_room = (32'(plain_count) + 32'(fetch_pending_q) < PLAIN_DEPTH) &&
+      (keystream_count_q != '0);
+  assign fetch_even = !fetch_index_q[0];
+  assign read_valid = fetch_active && fetch_room && fetch_even;
+  assign read_bank = fetch_index_q[1];
+  assign read_addr = {ticket.buffer, fetch_index_q[BEAT_INDEX_W-1:2]};
+  assign fetch_fire = fetch_active && fetch_room && (!fetch_even || read_grant);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_index_q   <= '0;
+      fetch_pending_q <= 1'b0;
+      fetch_even_q    <= 1'b0;
+      fetch_bank_q    <= 1'b0;
+      fetch_slot_valid_q <= 1'b0;
+    end else begin
+      if (start_release) begin
+        fetch_index_q <= '0;
+      end else if (fetch_fire) begin
+        fetch_index_q <= fetch_index_q + 1'b1;
+      end
+      fetch_pending_q <= fetch_fire;
+      if (fetch_fire) begin
+        fetch_even_q       <= fetch_even;
+        fetch_bank_q       <= read_bank;
+        fetch_slot_valid_q <= keystream_slot_valid_q[keystream_read_q];
+      end
+    end
+  end
+
+  assign cipher_beat = fetch_even_q ? bank_read_data[fetch_bank_q][DATA_W-1:0] : upper_q;
+  assign plain_push = {!fetch_slot_valid_q, cipher_beat ^ block_to_beat(keystream_block)};
+
+  always_ff @(posedge clk) begin
+    if (fetch_pending_q && fetch_even_q) begin
+      upper_q <= bank_read_data[fetch_bank_q][WORD_W-1:DATA_W];
+    end
+  end
+
+  gva_fifo #(
+      .WIDTH(DATA_W + 1),
+      .DEPTH(PLAIN_DEPTH)
+  ) u_plain (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(fetch_pending_q),
+      .push_ready(plain_push_ready),
+      .push_data (plain_push),
+      .pop_valid (plain_valid),
+      .pop_ready (plain_pop),
+      .pop_data  ({plain_invalid, plain_data}),
+      .count     (plain_count)
+  );
+
+  // Finish a record: scrub its buffer and release its slot hold
+  assign done_valid  = finish_release || finish_drop;
+  assign done_buffer = ticket.buffer;
+  assign done_reason = finish_release ? SCRUB_QUIET : decided.reason;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inb_keys_release_valid <= 1'b0;
+      inb_keys_release       <= '0;
+    end else begin
+      inb_keys_release_valid <= done_valid && decided.hold;
+      if (done_valid) begin
+        inb_keys_release <= '{context_id: decided.context_id, slot: decided.slot};
+      end
+    end
+  end
+
+  assign stream_load = load_payload;
+  assign stream_buffer = ticket.buffer;
+
+  // Queue levels and the engine tag are not needed here
+  logic unused_outputs;
+  assign unused_outputs = ^{plain_push_ready, ticket_count, decided_count, decided.buffer,
+      keystream_response.tag};
+
+endmodule

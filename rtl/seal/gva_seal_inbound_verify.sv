@@ -1,0 +1,405 @@
+// Inbound record verify
+module gva_seal_inbound_verify
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_seal_inbound_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+  import gva_aes_pkg::aes_rsp_t;
+  import gva_ghash_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Closed records
+    input logic     verify_push_valid,
+    input buffer_t  verify_push_buffer,
+    input context_t buffer_context[NUM_HOLD_BUFFERS],
+    input logic [RECORD_INDEX_W-1:0] buffer_index[NUM_HOLD_BUFFERS],
+    input buffer_mask_t buffer_doomed,
+
+    // Record fields
+    output logic               meta_read_enable,
+    output buffer_t            meta_read_buffer,
+    input  record_meta_t       meta_read_data,
+    output logic               tag_read_enable,
+    output buffer_t            tag_read_buffer,
+    input  logic [BLOCK_W-1:0] tag_read_data,
+
+    // Keys
+    output logic            inb_keys_lookup_valid,
+    input  logic            keys_inb_lookup_ready,
+    output gva_key_lookup_t inb_keys_lookup,
+    input  logic            keys_inb_result_valid,
+    input  gva_key_result_t keys_inb_result,
+
+    // AES J0
+    output logic     j0_request_valid,
+    input  logic     j0_request_ready,
+    output aes_req_t j0_request,
+    input  logic     j0_response_valid,
+    input  aes_rsp_t j0_response,
+
+    // Buffer reads
+    output logic                   read_valid,
+    output logic                   read_bank,
+    output bank_addr_t             read_addr,
+    input  logic                   read_grant,
+    input  logic       [WORD_W-1:0] bank_read_data[NUM_BANKS],
+
+    // GHASH
+    output logic              inb_ghash_blk_valid,
+    output gva_ghash_blk_t    inb_ghash_blk,
+    input  logic              ghash_inb_blk_ready,
+    output gva_ghash_key_t    inb_ghash_key,
+    output gva_ghash_word_t   inb_ghash_ekj0,
+    output gva_ghash_word_t   inb_ghash_expected_tag,
+    input  logic              ghash_inb_result_valid,
+    input  gva_ghash_result_t ghash_inb_result,
+
+    // Anti-replay
+    output logic            check_valid,
+    input  logic            check_ready,
+    output context_t        check_context,
+    output record_counter_t check_counter,
+    input  logic            check_result_valid,
+    input  logic            check_result_accept,
+
+    // Verified records
+    output logic             record_valid,
+    input  logic             record_ready,
+    output verified_record_t record,
+    output buffer_t          checked_buffer
+);
+
+  localparam int unsigned BLOCK_COUNT_W = 5;
+  localparam int unsigned LAST_BLOCK = RECORD_BEATS + 1;
+
+  // Verify queue, one entry per buffer
+  logic    queue_valid;
+  logic    queue_pop;
+  buffer_t queue_buffer;
+  logic    queue_push_ready;
+  logic [BUFFER_W:0] queue_count;
+
+  gva_fifo #(
+      .WIDTH(BUFFER_W),
+      .DEPTH(NUM_HOLD_BUFFERS)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(verify_push_valid),
+      .push_ready(queue_push_ready),
+      .push_data (verify_push_buffer),
+      .pop_valid (queue_valid),
+      .pop_ready (queue_pop),
+      .pop_data  (queue_buffer),
+      .count     (queue_count)
+  );
+
+  // Key lookup and J0
+  typedef enum logic [2:0] {
+    PREP_IDLE   = 3'd0,
+    PREP_READ   = 3'd1,
+    PREP_LOOKUP = 3'd2,
+    PREP_WAIT   = 3'd3,
+    PREP_J0     = 3'd4,
+    PREP_HELD   = 3'd5
+  } prep_state_e;
+
+  prep_state_e        prep_state_q;
+  buffer_t            prep_buffer_q;
+  record_meta_t       prep_meta_q;
+  logic               prep_status_ok_q;
+  logic               prep_slot_q;
+  salt_t              prep_salt_q;
+  gva_ghash_key_t     prep_key_q;
+  logic               hash_take;
+
+  assign queue_pop = (prep_state_q == PREP_IDLE) && queue_valid;
+  assign meta_read_enable = queue_pop;
+  assign meta_read_buffer = queue_buffer;
+
+  assign inb_keys_lookup_valid = (prep_state_q == PREP_LOOKUP);
+  assign inb_keys_lookup = '{
+          op: LOOKUP_RECEIVE,
+          context_id: buffer_context[prep_buffer_q],
+          slot: 1'b0,
+          epoch: prep_meta_q.epoch
+      };
+
+  assign j0_request_valid = (prep_state_q == PREP_J0);
+  assign j0_request = '{
+          context_id: buffer_context[prep_buffer_q],
+          slot: prep_slot_q,
+          block: counter_block(prep_salt_q, prep_meta_q.counter, 32'd1),
+          tag: '0
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_state_q <= PREP_IDLE;
+      prep_buffer_q <= '0;
+    end else begin
+      case (prep_state_q)
+        PREP_IDLE: begin
+          if (queue_valid) begin
+            prep_state_q  <= PREP_READ;
+            prep_buffer_q <= queue_buffer;
+          end
+        end
+        PREP_READ: prep_state_q <= PREP_LOOKUP;
+        PREP_LOOKUP: begin
+          if (keys_inb_lookup_ready) begin
+            prep_state_q <= PREP_WAIT;
+          end
+        end
+        PREP_WAIT: begin
+          if (keys_inb_result_valid) begin
+            prep_state_q <= PREP_J0;
+          end
+        end
+        PREP_J0: begin
+          if (j0_request_ready) begin
+            prep_state_q <= PREP_HELD;
+          end
+        end
+        default: begin
+          if (hash_take) begin
+            prep_state_q <= PREP_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prep_state_q == PREP_READ) begin
+      prep_meta_q <= meta_read_data;
+    end
+    if ((prep_state_q == PREP_WAIT) && keys_inb_result_valid) begin
+      prep_status_ok_q <= (keys_inb_result.status == LOOKUP_OK);
+      prep_slot_q      <= keys_inb_result.slot;
+      prep_salt_q      <= keys_inb_result.salt;
+      prep_key_q       <= '{h_squared: keys_inb_result.h_squared, h: keys_inb_result.h};
+    end
+  end
+
+  // E(K,J0) in request order
+  logic     ekj0_valid;
+  aes_rsp_t ekj0_head;
+  logic     ekj0_pop;
+  logic     ekj0_push_ready;
+  logic [1:0] ekj0_count;
+
+  gva_fifo #(
+      .WIDTH($bits(aes_rsp_t)),
+      .DEPTH(2)
+  ) u_ekj0 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(j0_response_valid),
+      .push_ready(ekj0_push_ready),
+      .push_data (j0_response),
+      .pop_valid (ekj0_valid),
+      .pop_ready (ekj0_pop),
+      .pop_data  (ekj0_head),
+      .count     (ekj0_count)
+  );
+
+  // Hash stage
+  logic                     hash_valid_q;
+  buffer_t                  hash_buffer_q;
+  context_t                 hash_context_q;
+  record_meta_t             hash_meta_q;
+  logic                     hash_status_ok_q;
+  logic                     hash_slot_q;
+  salt_t                    hash_salt_q;
+  gva_ghash_key_t           hash_key_q;
+  logic [BLOCK_COUNT_W-1:0] hash_block_q;
+  logic                     block_fire;
+  logic                     last_fire;
+  logic                     data_block;
+  logic                     upper_half;
+  logic                     result_free;
+
+  // Words fetched for the hash
+  logic                  word_valid_q;
+  logic [WORD_W-1:0]     word_q;
+  logic [WORD_INDEX_W:0] fetch_word_q;
+  logic                  fetch_pending_q;
+  logic                  fetch_bank_q;
+  logic                  word_consumed;
+
+  assign data_block = (hash_block_q != '0) && (hash_block_q != BLOCK_COUNT_W'(LAST_BLOCK));
+  assign upper_half = !hash_block_q[0];
+  assign block_fire = inb_ghash_blk_valid && ghash_inb_blk_ready;
+  assign last_fire = block_fire && (hash_block_q == BLOCK_COUNT_W'(LAST_BLOCK));
+  assign word_consumed = block_fire && data_block && upper_half;
+  assign hash_take = (prep_state_q == PREP_HELD) && (!hash_valid_q || last_fire);
+  assign ekj0_pop = last_fire;
+
+  assign tag_read_enable = hash_take;
+  assign tag_read_buffer = prep_buffer_q;
+
+  // Present blocks: AAD, the 16 ciphertext blocks, then the length
+  always_comb begin
+    inb_ghash_blk_valid = 1'b0;
+    inb_ghash_blk = '0;
+    if (hash_block_q == '0) begin
+      inb_ghash_blk_valid = hash_valid_q;
+      inb_ghash_blk.data = aad_block(64'(buffer_index[hash_buffer_q]), hash_context_q,
+                                     hash_meta_q.epoch);
+      inb_ghash_blk.first = 1'b1;
+    end else if (data_block) begin
+      inb_ghash_blk_valid = hash_valid_q && word_valid_q;
+      inb_ghash_blk.data = beat_to_block(upper_half ? word_q[WORD_W-1:DATA_W] : word_q[DATA_W-1:0]);
+    end else begin
+      inb_ghash_blk_valid = hash_valid_q && ekj0_valid && result_free;
+      inb_ghash_blk.data = LENGTH_BLOCK;
+      inb_ghash_blk.last = 1'b1;
+    end
+  end
+
+  assign inb_ghash_key = hash_key_q;
+  assign inb_ghash_ekj0 = ekj0_head.block;
+  assign inb_ghash_expected_tag = tag_read_data;
+
+  // Fetch the next word while the last one drains
+  assign read_valid = hash_valid_q && (fetch_word_q != (WORD_INDEX_W + 1)'(RECORD_WORDS)) &&
+      !fetch_pending_q && (!word_valid_q || word_consumed);
+  assign read_bank = fetch_word_q[0];
+  assign read_addr = {hash_buffer_q, fetch_word_q[WORD_INDEX_W-1:1]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hash_valid_q    <= 1'b0;
+      hash_block_q    <= '0;
+      word_valid_q    <= 1'b0;
+      fetch_word_q    <= '0;
+      fetch_pending_q <= 1'b0;
+      fetch_bank_q    <= 1'b0;
+    end else begin
+      if (hash_take) begin
+        hash_valid_q    <= 1'b1;
+        hash_block_q    <= '0;
+        word_valid_q    <= 1'b0;
+        fetch_word_q    <= '0;
+        fetch_pending_q <= 1'b0;
+      end else begin
+        if (last_fire) begin
+          hash_valid_q <= 1'b0;
+        end
+        if (block_fire) begin
+          hash_block_q <= hash_block_q + 1'b1;
+        end
+        fetch_pending_q <= read_valid && read_grant;
+        if (read_valid && read_grant) begin
+          fetch_word_q <= fetch_word_q + 1'b1;
+          fetch_bank_q <= read_bank;
+        end
+        if (fetch_pending_q) begin
+          word_valid_q <= 1'b1;
+        end else if (word_consumed) begin
+          word_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_pending_q) begin
+      word_q <= bank_read_data[fetch_bank_q];
+    end
+    if (hash_take) begin
+      hash_buffer_q    <= prep_buffer_q;
+      hash_context_q   <= buffer_context[prep_buffer_q];
+      hash_meta_q      <= prep_meta_q;
+      hash_status_ok_q <= prep_status_ok_q;
+      hash_slot_q      <= prep_slot_q;
+      hash_salt_q      <= prep_salt_q;
+      hash_key_q       <= prep_key_q;
+    end
+  end
+
+  // Tag result and anti-replay
+  typedef enum logic [1:0] {
+    RESULT_WAIT   = 2'd0,
+    RESULT_CHECK  = 2'd1,
+    RESULT_REPLAY = 2'd2,
+    RESULT_DONE   = 2'd3
+  } result_state_e;
+
+  logic             result_valid_q;
+  result_state_e    result_state_q;
+  logic             result_j0_valid_q;
+  verified_record_t result_q;
+  logic             tag_pass;
+
+  assign result_free = !result_valid_q;
+  assign tag_pass = ghash_inb_result.match && result_j0_valid_q && result_q.hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+      result_state_q <= RESULT_WAIT;
+      result_q       <= '0;
+      result_j0_valid_q <= 1'b0;
+    end else begin
+      if (last_fire) begin
+        result_valid_q    <= 1'b1;
+        result_state_q    <= RESULT_WAIT;
+        result_j0_valid_q <= ekj0_head.slot_valid;
+        result_q          <= '{
+            buffer: hash_buffer_q,
+            context_id: hash_context_q,
+            slot: hash_slot_q,
+            hold: hash_status_ok_q,
+            salt: hash_salt_q,
+            counter: hash_meta_q.counter,
+            verdict: RECORD_TAG_FAIL
+        };
+      end else begin
+        case (result_state_q)
+          RESULT_WAIT: begin
+            if (ghash_inb_result_valid) begin
+              result_state_q <= (tag_pass && !buffer_doomed[result_q.buffer]) ?
+                  RESULT_CHECK : RESULT_DONE;
+            end
+          end
+          RESULT_CHECK: begin
+            if (check_ready) begin
+              result_state_q <= RESULT_REPLAY;
+            end
+          end
+          RESULT_REPLAY: begin
+            if (check_result_valid) begin
+              result_state_q   <= RESULT_DONE;
+              result_q.verdict <= check_result_accept ? RECORD_ACCEPT : RECORD_REPLAY;
+            end
+          end
+          default: begin
+            if (record_ready) begin
+              result_valid_q <= 1'b0;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign check_valid = result_valid_q && (result_state_q == RESULT_CHECK);
+  assign check_context = result_q.context_id;
+  assign check_counter = result_q.counter;
+
+  assign record_valid = result_valid_q && (result_state_q == RESULT_DONE);
+  assign record = result_q;
+  assign checked_buffer = result_q.buffer;
+
+  // Queue levels, key fields and the engine tags are not needed here
+  logic unused_outputs;
+  assign unused_outputs = ^{queue_push_ready, queue_count, ekj0_push_ready, ekj0_count,
+      keys_inb_result.epoch, keys_inb_result.counter, ghash_inb_result.tag, ekj0_head.tag};
+
+endmodule
