@@ -64,6 +64,7 @@ module gva_seal_inbound_release
 );
 
   localparam int unsigned PLAIN_DEPTH = 4;
+  localparam int unsigned TICKET_DEPTH = 2 * NUM_HOLD_BUFFERS;
   localparam int unsigned BEAT_INDEX_W = $clog2(RECORD_BEATS);
   localparam int unsigned RESERVE_W = KEYSTREAM_INDEX_W + 1;
   localparam int unsigned RECORD_DW = RECORD_BYTES / 4;
@@ -72,11 +73,11 @@ module gva_seal_inbound_release
   logic    ticket_valid;
   logic    ticket_pop;
   ticket_t ticket;
-  logic [BUFFER_W:0] ticket_count;
+  logic [$clog2(TICKET_DEPTH+1)-1:0] ticket_count;
 
   gva_fifo #(
       .WIDTH($bits(ticket_t)),
-      .DEPTH(NUM_HOLD_BUFFERS)
+      .DEPTH(TICKET_DEPTH)
   ) u_tickets (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -188,9 +188,11 @@ module gva_seal_inbound_table
         scrub_active_q    <= 1'b1;
         scrub_buffer_q    <= scrub_pick;
         scrub_bank_done_q <= '0;
-      end else if (scrub_finish) begin
-        scrub_active_q <= 1'b0;
+        for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+          scrub_count_q[bank] <= '0;
+        end
       end else if (scrub_active_q) begin
+        scrub_active_q <= !scrub_finish;
         for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
           if (scrub_grant[bank] && !scrub_bank_done_q[bank]) begin
             scrub_count_q[bank] <= scrub_count_q[bank] + 1'b1;

@@ -1,0 +1,139 @@
+// Inbound record stage checks
+module gva_seal_inbound_sva
+  import gva_pkg::*;
+  import gva_seal_inbound_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         rxp_seal_valid,
+    input gva_beat_t                    rxp_seal_beat,
+    input logic                         seal_rxp_ready,
+    input logic                         seal_txo_valid,
+    input gva_beat_t                    seal_txo_beat,
+    input gva_desc_t                    seal_txo_desc,
+    input logic                         txo_seal_ready,
+    input logic       [NUM_BANKS-1:0]   bank_enable,
+    input logic       [NUM_BANKS-1:0]   bank_write,
+    input bank_addr_t                   bank_addr        [NUM_BANKS],
+    input logic       [   WORD_W-1:0]   bank_write_data  [NUM_BANKS],
+    input logic                         alloc_valid,
+    input buffer_t                      alloc_buffer,
+    input buffer_state_e                sva_buffer_state [NUM_HOLD_BUFFERS],
+    input logic                         ghash_inb_result_valid,
+    input logic                         ghash_inb_result_match,
+    input buffer_t                      sva_checked_buffer,
+    input logic                         sva_stream_load,
+    input buffer_t                      sva_stream_buffer,
+    input logic                         ticket_push_valid,
+    input logic                         ticket_push_ready,
+    input logic                         word_write_valid,
+    input buffer_t                      word_write_buffer
+);
+
+  // Shadow of nonzero words, and of records whose tag matched
+  logic [BANK_DEPTH-1:0] nonzero_q[NUM_BANKS];
+  buffer_mask_t tag_passed_q;
+  buffer_mask_t buffer_nonzero;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_passed_q <= '0;
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        nonzero_q[bank] <= '1;
+      end
+    end else begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank_enable[bank] && bank_write[bank]) begin
+          nonzero_q[bank][bank_addr[bank]] <= (bank_write_data[bank] != '0);
+        end
+      end
+      if (ghash_inb_result_valid && ghash_inb_result_match) begin
+        tag_passed_q[sva_checked_buffer] <= 1'b1;
+      end
+      if (alloc_valid) begin
+        tag_passed_q[alloc_buffer] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned buffer = 0; buffer < NUM_HOLD_BUFFERS; buffer++) begin
+      buffer_nonzero[buffer] = 1'b0;
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        buffer_nonzero[buffer] |= |nonzero_q[bank][buffer*BANK_WORDS+:BANK_WORDS];
+      end
+    end
+  end
+
+  // Quiet in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !seal_rxp_ready && !seal_txo_valid);
+
+  // A buffer is zero when it is allocated
+  a_allocated_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |->
+                   !buffer_nonzero[alloc_buffer] && sva_buffer_state[alloc_buffer] == BUFFER_FREE)
+  else $error("buffer %0d allocated with state %0d, nonzero words %b %b", alloc_buffer,
+              sva_buffer_state[alloc_buffer], nonzero_q[0][alloc_buffer*BANK_WORDS+:BANK_WORDS],
+              nonzero_q[1][alloc_buffer*BANK_WORDS+:BANK_WORDS]);
+
+  // Only open buffers take data
+  a_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) word_write_valid |->
+                   sva_buffer_state[word_write_buffer] == BUFFER_OPEN);
+
+  // No release beat leaves for a record whose tag check did not pass
+  a_release_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_stream_load |->
+                   tag_passed_q[sva_stream_buffer]);
+
+  // Output holds until taken
+  a_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seal_txo_valid && !txo_seal_ready |=>
+                   seal_txo_valid && $stable(seal_txo_beat) && $stable(seal_txo_desc));
+
+  // A marker is one beat
+  a_marker_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seal_txo_valid && seal_txo_beat.sop && seal_txo_desc.marker |->
+                   seal_txo_beat.eop);
+
+  // Tickets never overflow
+  a_ticket_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ticket_push_valid |-> ticket_push_ready);
+
+  // Input follows the stream rules
+  m_input_stable :
+  assume property (@(posedge clk) disable iff (!rst_n)
+                   rxp_seal_valid && !seal_rxp_ready |=> rxp_seal_valid && $stable(rxp_seal_beat));
+
+endmodule
+
+bind gva_seal_inbound gva_seal_inbound_sva u_gva_seal_inbound_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rxp_seal_valid        (rxp_seal_valid),
+    .rxp_seal_beat         (rxp_seal_beat),
+    .seal_rxp_ready        (seal_rxp_ready),
+    .seal_txo_valid        (seal_txo_valid),
+    .seal_txo_beat         (seal_txo_beat),
+    .seal_txo_desc         (seal_txo_desc),
+    .txo_seal_ready        (txo_seal_ready),
+    .bank_enable           (bank_enable),
+    .bank_write            (bank_write),
+    .bank_addr             (bank_addr),
+    .bank_write_data       (bank_write_data),
+    .alloc_valid           (alloc_valid),
+    .alloc_buffer          (alloc_buffer),
+    .sva_buffer_state      (sva_buffer_state),
+    .ghash_inb_result_valid(ghash_inb_result_valid),
+    .ghash_inb_result_match(ghash_inb_result.match),
+    .sva_checked_buffer    (sva_checked_buffer),
+    .sva_stream_load       (sva_stream_load),
+    .sva_stream_buffer     (sva_stream_buffer),
+    .ticket_push_valid     (ticket_push_valid),
+    .ticket_push_ready     (ticket_push_ready),
+    .word_write_valid      (word_write_valid),
+    .word_write_buffer     (word_write_buffer)
+);
