@@ -574,7 +574,7 @@ module tb_gva_seal_inbound;
     int pnum = -1;
     while (quarter < 4) begin
       int size = rand_range(1, 4 - quarter);
-      pieces.push_back(quarter * 4 + size);
+      pieces.push_back(quarter * 8 + size);
       quarter += size;
     end
     pieces.shuffle();
@@ -586,10 +586,10 @@ module tb_gva_seal_inbound;
         pnum = queue_tlp(meta_piece(group));
       end
       if (i < pieces.size()) begin
-        pnum = queue_tlp(data_piece(record, pieces[i] / 4, pieces[i] % 4));
+        pnum = queue_tlp(data_piece(record, pieces[i] / 8, pieces[i] % 8));
         if (rand_range(0, 9) == 0 && i + 1 < pieces.size()) begin
           // Repeat a piece before the record closes
-          pnum = queue_tlp(data_piece(record, pieces[i] / 4, pieces[i] % 4));
+          pnum = queue_tlp(data_piece(record, pieces[i] / 8, pieces[i] % 8));
         end
       end
       for (int j = 0; j < plain_between; j++) send_plain(rand_range(1, 4));
