@@ -224,19 +224,23 @@ module gva_seal_inbound_verify
   logic                     upper_half;
   logic                     result_free;
 
-  // Words fetched for the hash
+  // Words fetched for the hash, the upper half kept apart so the next read can start early
   logic                  word_valid_q;
   logic [WORD_W-1:0]     word_q;
+  logic                  upper_valid_q;
+  logic [DATA_W-1:0]     upper_q;
   logic [WORD_INDEX_W:0] fetch_word_q;
   logic                  fetch_pending_q;
   logic                  fetch_bank_q;
-  logic                  word_consumed;
+  logic                  lower_consumed;
+  logic                  upper_consumed;
 
   assign data_block = (hash_block_q != '0) && (hash_block_q != BLOCK_COUNT_W'(LAST_BLOCK));
   assign upper_half = !hash_block_q[0];
   assign block_fire = inb_ghash_blk_valid && ghash_inb_blk_ready;
   assign last_fire = block_fire && (hash_block_q == BLOCK_COUNT_W'(LAST_BLOCK));
-  assign word_consumed = block_fire && data_block && upper_half;
+  assign lower_consumed = block_fire && data_block && !upper_half;
+  assign upper_consumed = block_fire && data_block && upper_half;
   assign hash_take = (prep_state_q == PREP_HELD) && (!hash_valid_q || last_fire);
   assign ekj0_pop = last_fire;
 
@@ -253,8 +257,8 @@ module gva_seal_inbound_verify
                                      hash_meta_q.epoch);
       inb_ghash_blk.first = 1'b1;
     end else if (data_block) begin
-      inb_ghash_blk_valid = hash_valid_q && word_valid_q;
-      inb_ghash_blk.data = beat_to_block(upper_half ? word_q[WORD_W-1:DATA_W] : word_q[DATA_W-1:0]);
+      inb_ghash_blk_valid = hash_valid_q && (upper_half ? upper_valid_q : word_valid_q);
+      inb_ghash_blk.data = beat_to_block(upper_half ? upper_q : word_q[DATA_W-1:0]);
     end else begin
       inb_ghash_blk_valid = hash_valid_q && ekj0_valid && result_free;
       inb_ghash_blk.data = LENGTH_BLOCK;
@@ -268,7 +272,7 @@ module gva_seal_inbound_verify
 
   // Fetch the next word while the last one drains
   assign read_valid = hash_valid_q && (fetch_word_q != (WORD_INDEX_W + 1)'(RECORD_WORDS)) &&
-      !fetch_pending_q && (!word_valid_q || word_consumed);
+      !fetch_pending_q && (!word_valid_q || lower_consumed);
   assign read_bank = fetch_word_q[0];
   assign read_addr = {hash_buffer_q, fetch_word_q[WORD_INDEX_W-1:1]};
 
@@ -277,6 +281,7 @@ module gva_seal_inbound_verify
       hash_valid_q    <= 1'b0;
       hash_block_q    <= '0;
       word_valid_q    <= 1'b0;
+      upper_valid_q   <= 1'b0;
       fetch_word_q    <= '0;
       fetch_pending_q <= 1'b0;
       fetch_bank_q    <= 1'b0;
@@ -285,6 +290,7 @@ module gva_seal_inbound_verify
         hash_valid_q    <= 1'b1;
         hash_block_q    <= '0;
         word_valid_q    <= 1'b0;
+        upper_valid_q   <= 1'b0;
         fetch_word_q    <= '0;
         fetch_pending_q <= 1'b0;
       end else begin
@@ -301,8 +307,13 @@ module gva_seal_inbound_verify
         end
         if (fetch_pending_q) begin
           word_valid_q <= 1'b1;
-        end else if (word_consumed) begin
+        end else if (lower_consumed) begin
           word_valid_q <= 1'b0;
+        end
+        if (lower_consumed) begin
+          upper_valid_q <= 1'b1;
+        end else if (upper_consumed) begin
+          upper_valid_q <= 1'b0;
         end
       end
     end
@@ -311,6 +322,9 @@ module gva_seal_inbound_verify
   always_ff @(posedge clk) begin
     if (fetch_pending_q) begin
       word_q <= bank_read_data[fetch_bank_q];
+    end
+    if (lower_consumed) begin
+      upper_q <= word_q[WORD_W-1:DATA_W];
     end
     if (hash_take) begin
       hash_buffer_q    <= prep_buffer_q;
