@@ -3,31 +3,31 @@ module gva_seal_inbound_sva
   import gva_pkg::*;
   import gva_seal_inbound_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         rxp_seal_valid,
-    input gva_beat_t                    rxp_seal_beat,
-    input logic                         seal_rxp_ready,
-    input logic                         seal_txo_valid,
-    input gva_beat_t                    seal_txo_beat,
-    input gva_desc_t                    seal_txo_desc,
-    input logic                         txo_seal_ready,
-    input logic       [NUM_BANKS-1:0]   bank_enable,
-    input logic       [NUM_BANKS-1:0]   bank_write,
-    input bank_addr_t                   bank_addr        [NUM_BANKS],
-    input logic       [   WORD_W-1:0]   bank_write_data  [NUM_BANKS],
-    input logic                         alloc_valid,
-    input buffer_t                      alloc_buffer,
-    input buffer_state_e                sva_buffer_state [NUM_HOLD_BUFFERS],
-    input logic                         ghash_inb_result_valid,
-    input logic                         ghash_inb_result_match,
-    input buffer_t                      sva_checked_buffer,
-    input logic                         sva_stream_load,
-    input buffer_t                      sva_stream_buffer,
-    input logic                         ticket_push_valid,
-    input logic                         ticket_push_ready,
-    input logic                         word_write_valid,
-    input buffer_t                      word_write_buffer
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          rxp_seal_valid,
+    input gva_beat_t                     rxp_seal_beat,
+    input logic                          seal_rxp_ready,
+    input logic                          seal_txo_valid,
+    input gva_beat_t                     seal_txo_beat,
+    input gva_desc_t                     seal_txo_desc,
+    input logic                          txo_seal_ready,
+    input logic          [NUM_BANKS-1:0] bank_enable,
+    input logic          [NUM_BANKS-1:0] bank_write,
+    input bank_addr_t                    bank_addr             [       NUM_BANKS],
+    input logic          [   WORD_W-1:0] bank_write_data       [       NUM_BANKS],
+    input logic                          alloc_valid,
+    input buffer_t                       alloc_buffer,
+    input buffer_state_e                 sva_buffer_state      [NUM_HOLD_BUFFERS],
+    input logic                          ghash_inb_result_valid,
+    input logic                          ghash_inb_result_match,
+    input buffer_t                       sva_checked_buffer,
+    input logic                          sva_stream_load,
+    input buffer_t                       sva_stream_buffer,
+    input logic                          ticket_push_valid,
+    input logic                          ticket_push_ready,
+    input logic                          word_write_valid,
+    input buffer_t                       word_write_buffer
 );
 
   // Shadow of nonzero words, and of records whose tag matched
@@ -73,9 +73,14 @@ module gva_seal_inbound_sva
   a_allocated_zero :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |->
                    !buffer_nonzero[alloc_buffer] && sva_buffer_state[alloc_buffer] == BUFFER_FREE)
-  else $error("buffer %0d allocated with state %0d, nonzero words %b %b", alloc_buffer,
-              sva_buffer_state[alloc_buffer], nonzero_q[0][alloc_buffer*BANK_WORDS+:BANK_WORDS],
-              nonzero_q[1][alloc_buffer*BANK_WORDS+:BANK_WORDS]);
+  else
+    $error(
+        "buffer %0d allocated with state %0d, nonzero words %b %b",
+        alloc_buffer,
+        sva_buffer_state[alloc_buffer],
+        nonzero_q[0][alloc_buffer*BANK_WORDS+:BANK_WORDS],
+        nonzero_q[1][alloc_buffer*BANK_WORDS+:BANK_WORDS]
+    );
 
   // Only open buffers take data
   a_write_open :
@@ -91,7 +96,11 @@ module gva_seal_inbound_sva
   a_output_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    seal_txo_valid && !txo_seal_ready |=>
-                   seal_txo_valid && $stable(seal_txo_beat) && $stable(seal_txo_desc));
+                   seal_txo_valid && $stable(
+      seal_txo_beat
+  ) && $stable(
+      seal_txo_desc
+  ));
 
   // A marker is one beat
   a_marker_shape :
@@ -106,7 +115,9 @@ module gva_seal_inbound_sva
   // Input follows the stream rules
   m_input_stable :
   assume property (@(posedge clk) disable iff (!rst_n)
-                   rxp_seal_valid && !seal_rxp_ready |=> rxp_seal_valid && $stable(rxp_seal_beat));
+                   rxp_seal_valid && !seal_rxp_ready |=> rxp_seal_valid && $stable(
+      rxp_seal_beat
+  ));
 
 endmodule
 

@@ -66,125 +66,125 @@ module gva_seal_inbound
     input  gva_ghash_result_t ghash_inb_result,
 
     // Events
-    output gva_ctx_event_t inb_ctx_event,
-    output logic [4:0]     inb_ctx_free_buffers,
-    output gva_events_t    seal_svc_events,
-    output gva_error_log_t seal_svc_error
+    output gva_ctx_event_t       inb_ctx_event,
+    output logic           [4:0] inb_ctx_free_buffers,
+    output gva_events_t          seal_svc_events,
+    output gva_error_log_t       seal_svc_error
 );
 
   // Buffer table
-  context_t                  query_context;
-  logic [RECORD_INDEX_W-1:0] query_index;
-  logic                      query_hit;
-  buffer_t                   query_buffer;
-  logic                      free_any;
-  buffer_t                   free_buffer;
-  logic                      busy_any;
-  logic                      alloc_valid;
-  buffer_t                   alloc_buffer;
-  buffer_t                   fill_buffer;
-  quarter_mask_t             fill_set_quarters;
-  quarter_mask_t             fill_clear_quarters;
-  logic                      fill_set_metadata;
-  logic                      fill_valid;
-  logic                      fill_open;
-  logic                      fill_closes;
-  logic                      abandon_valid;
-  buffer_t                   abandon_buffer;
-  logic                      done_valid;
-  buffer_t                   done_buffer;
-  scrub_reason_e             done_reason;
-  logic [NUM_BANKS-1:0]      scrub_write;
-  bank_addr_t                scrub_addr[NUM_BANKS];
-  logic [NUM_BANKS-1:0]      scrub_grant;
-  logic                      running;
-  logic                      scrub_event_valid;
-  scrub_reason_e             scrub_event_reason;
-  context_t                  scrub_event_context;
-  context_t                  buffer_context[NUM_HOLD_BUFFERS];
-  logic [RECORD_INDEX_W-1:0] buffer_index[NUM_HOLD_BUFFERS];
-  buffer_mask_t              buffer_doomed;
+  context_t                              query_context;
+  logic             [RECORD_INDEX_W-1:0] query_index;
+  logic                                  query_hit;
+  buffer_t                               query_buffer;
+  logic                                  free_any;
+  buffer_t                               free_buffer;
+  logic                                  busy_any;
+  logic                                  alloc_valid;
+  buffer_t                               alloc_buffer;
+  buffer_t                               fill_buffer;
+  quarter_mask_t                         fill_set_quarters;
+  quarter_mask_t                         fill_clear_quarters;
+  logic                                  fill_set_metadata;
+  logic                                  fill_valid;
+  logic                                  fill_open;
+  logic                                  fill_closes;
+  logic                                  abandon_valid;
+  buffer_t                               abandon_buffer;
+  logic                                  done_valid;
+  buffer_t                               done_buffer;
+  scrub_reason_e                         done_reason;
+  logic             [     NUM_BANKS-1:0] scrub_write;
+  bank_addr_t                            scrub_addr               [       NUM_BANKS];
+  logic             [     NUM_BANKS-1:0] scrub_grant;
+  logic                                  running;
+  logic                                  scrub_event_valid;
+  scrub_reason_e                         scrub_event_reason;
+  context_t                              scrub_event_context;
+  context_t                              buffer_context           [NUM_HOLD_BUFFERS];
+  logic             [RECORD_INDEX_W-1:0] buffer_index             [NUM_HOLD_BUFFERS];
+  buffer_mask_t                          buffer_doomed;
 
   // Intake
-  logic              ticket_push_valid;
-  logic              ticket_push_ready;
-  ticket_t           ticket_push;
-  logic              verify_push_valid;
-  buffer_t           verify_push_buffer;
-  logic              pass_valid;
-  gva_beat_t         pass_beat;
-  gva_desc_t         pass_desc;
-  logic              pass_ready;
-  logic              word_write_valid;
-  buffer_t           word_write_buffer;
-  word_index_t       word_write_word;
-  logic [WORD_W-1:0] word_write_data;
-  logic              address_write_valid;
-  buffer_t           address_write_buffer;
-  record_addr_t      address_write_data;
-  logic              meta_write_valid;
-  buffer_t           meta_write_buffer;
-  record_meta_t      meta_write_data;
-  logic [BLOCK_W-1:0] tag_write_data;
-  logic              drop_now;
-  logic              drop_event_valid;
-  logic [3:0]        drop_event_cause;
-  context_t          drop_event_context;
+  logic                                  ticket_push_valid;
+  logic                                  ticket_push_ready;
+  ticket_t                               ticket_push;
+  logic                                  verify_push_valid;
+  buffer_t                               verify_push_buffer;
+  logic                                  pass_valid;
+  gva_beat_t                             pass_beat;
+  gva_desc_t                             pass_desc;
+  logic                                  pass_ready;
+  logic                                  word_write_valid;
+  buffer_t                               word_write_buffer;
+  word_index_t                           word_write_word;
+  logic             [        WORD_W-1:0] word_write_data;
+  logic                                  address_write_valid;
+  buffer_t                               address_write_buffer;
+  record_addr_t                          address_write_data;
+  logic                                  meta_write_valid;
+  buffer_t                               meta_write_buffer;
+  record_meta_t                          meta_write_data;
+  logic             [       BLOCK_W-1:0] tag_write_data;
+  logic                                  drop_now;
+  logic                                  drop_event_valid;
+  logic             [               3:0] drop_event_cause;
+  context_t                              drop_event_context;
 
   // Verify
-  logic             meta_read_enable;
-  buffer_t          meta_read_buffer;
-  record_meta_t     meta_read_data;
-  logic             tag_read_enable;
-  buffer_t          tag_read_buffer;
-  logic [BLOCK_W-1:0] tag_read_data;
-  logic             j0_request_valid;
-  logic             j0_request_ready;
-  aes_req_t         j0_request;
-  logic             j0_response_valid;
-  logic             verify_read_valid;
-  logic             verify_read_bank;
-  bank_addr_t       verify_read_addr;
-  logic             verify_read_grant;
-  logic             check_valid;
-  logic             check_ready;
-  context_t         check_context;
-  record_counter_t  check_counter;
-  logic             check_result_valid;
-  logic             check_result_accept;
-  logic             record_valid;
-  logic             record_ready;
-  verified_record_t record;
+  logic                                  meta_read_enable;
+  buffer_t                               meta_read_buffer;
+  record_meta_t                          meta_read_data;
+  logic                                  tag_read_enable;
+  buffer_t                               tag_read_buffer;
+  logic             [       BLOCK_W-1:0] tag_read_data;
+  logic                                  j0_request_valid;
+  logic                                  j0_request_ready;
+  aes_req_t                              j0_request;
+  logic                                  j0_response_valid;
+  logic                                  verify_read_valid;
+  logic                                  verify_read_bank;
+  bank_addr_t                            verify_read_addr;
+  logic                                  verify_read_grant;
+  logic                                  check_valid;
+  logic                                  check_ready;
+  context_t                              check_context;
+  record_counter_t                       check_counter;
+  logic                                  check_result_valid;
+  logic                                  check_result_accept;
+  logic                                  record_valid;
+  logic                                  record_ready;
+  verified_record_t                      record;
 
   // Release
-  logic             keystream_request_valid;
-  logic             keystream_request_ready;
-  aes_req_t         keystream_request;
-  logic             keystream_response_valid;
-  logic             release_read_valid;
-  logic             release_read_bank;
-  bank_addr_t       release_read_addr;
-  logic             release_read_grant;
-  logic             address_read_enable;
-  buffer_t          address_read_buffer;
-  record_addr_t     address_read_data;
+  logic                                  keystream_request_valid;
+  logic                                  keystream_request_ready;
+  aes_req_t                              keystream_request;
+  logic                                  keystream_response_valid;
+  logic                                  release_read_valid;
+  logic                                  release_read_bank;
+  bank_addr_t                            release_read_addr;
+  logic                                  release_read_grant;
+  logic                                  address_read_enable;
+  buffer_t                               address_read_buffer;
+  record_addr_t                          address_read_data;
 
   // The bound checker reads these, so lint sees them unused
   /* verilator lint_off UNUSEDSIGNAL */
-  buffer_state_e    sva_buffer_state[NUM_HOLD_BUFFERS];
-  buffer_t          sva_checked_buffer;
-  logic             sva_stream_load;
-  buffer_t          sva_stream_buffer;
+  buffer_state_e                         sva_buffer_state         [NUM_HOLD_BUFFERS];
+  buffer_t                               sva_checked_buffer;
+  logic                                  sva_stream_load;
+  buffer_t                               sva_stream_buffer;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold buffer banks
-  logic       [NUM_BANKS-1:0] bank_enable;
-  logic       [NUM_BANKS-1:0] bank_write;
-  bank_addr_t                 bank_addr      [NUM_BANKS];
-  logic       [ WORD_W-1:0]   bank_write_data[NUM_BANKS];
-  logic       [ WORD_W-1:0]   bank_read_data [NUM_BANKS];
-  logic       [NUM_BANKS-1:0] release_grant;
-  logic       [NUM_BANKS-1:0] verify_grant;
+  logic             [     NUM_BANKS-1:0] bank_enable;
+  logic             [     NUM_BANKS-1:0] bank_write;
+  bank_addr_t                            bank_addr                [       NUM_BANKS];
+  logic             [        WORD_W-1:0] bank_write_data          [       NUM_BANKS];
+  logic             [        WORD_W-1:0] bank_read_data           [       NUM_BANKS];
+  logic             [     NUM_BANKS-1:0] release_grant;
+  logic             [     NUM_BANKS-1:0] verify_grant;
 
   // Grant each bank: write, release read, verify read, scrub
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank

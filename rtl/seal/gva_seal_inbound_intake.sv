@@ -17,24 +17,24 @@ module gva_seal_inbound_intake
     input context_mask_t ctx_quarantined,
 
     // Buffer table
-    output context_t                  query_context,
-    output logic [RECORD_INDEX_W-1:0] query_index,
-    input  logic                      query_hit,
-    input  buffer_t                   query_buffer,
-    input  logic                      free_any,
-    input  buffer_t                   free_buffer,
-    input  logic                      busy_any,
-    output logic                      alloc_valid,
-    output buffer_t                   alloc_buffer,
-    output buffer_t                   fill_buffer,
-    output quarter_mask_t             fill_set_quarters,
-    output quarter_mask_t             fill_clear_quarters,
-    output logic                      fill_set_metadata,
-    output logic                      fill_valid,
-    input  logic                      fill_open,
-    input  logic                      fill_closes,
-    output logic                      abandon_valid,
-    output buffer_t                   abandon_buffer,
+    output context_t                           query_context,
+    output logic          [RECORD_INDEX_W-1:0] query_index,
+    input  logic                               query_hit,
+    input  buffer_t                            query_buffer,
+    input  logic                               free_any,
+    input  buffer_t                            free_buffer,
+    input  logic                               busy_any,
+    output logic                               alloc_valid,
+    output buffer_t                            alloc_buffer,
+    output buffer_t                            fill_buffer,
+    output quarter_mask_t                      fill_set_quarters,
+    output quarter_mask_t                      fill_clear_quarters,
+    output logic                               fill_set_metadata,
+    output logic                               fill_valid,
+    input  logic                               fill_open,
+    input  logic                               fill_closes,
+    output logic                               abandon_valid,
+    output buffer_t                            abandon_buffer,
 
     // Tickets and verify queue
     output logic    ticket_push_valid,
@@ -50,24 +50,24 @@ module gva_seal_inbound_intake
     input  logic      pass_ready,
 
     // Buffer word and field writes
-    output logic         word_write_valid,
-    output buffer_t      word_write_buffer,
-    output word_index_t  word_write_word,
-    output logic [WORD_W-1:0] word_write_data,
-    output logic         address_write_valid,
-    output buffer_t      address_write_buffer,
-    output record_addr_t address_write_data,
-    output logic         meta_write_valid,
-    output buffer_t      meta_write_buffer,
-    output record_meta_t meta_write_data,
-    output logic [BLOCK_W-1:0] tag_write_data,
+    output logic                       word_write_valid,
+    output buffer_t                    word_write_buffer,
+    output word_index_t                word_write_word,
+    output logic         [ WORD_W-1:0] word_write_data,
+    output logic                       address_write_valid,
+    output buffer_t                    address_write_buffer,
+    output record_addr_t               address_write_data,
+    output logic                       meta_write_valid,
+    output buffer_t                    meta_write_buffer,
+    output record_meta_t               meta_write_data,
+    output logic         [BLOCK_W-1:0] tag_write_data,
 
     // Drops
-    output logic           drop_now,
-    output logic           drop_event_valid,
-    output logic [3:0]     drop_event_cause,
-    output context_t       drop_event_context,
-    output gva_error_log_t seal_svc_error
+    output logic                 drop_now,
+    output logic                 drop_event_valid,
+    output logic           [3:0] drop_event_cause,
+    output context_t             drop_event_context,
+    output gva_error_log_t       seal_svc_error
 );
 
   typedef enum logic [2:0] {
@@ -81,11 +81,11 @@ module gva_seal_inbound_intake
   localparam int unsigned BEAT_COUNT_W = 5;
 
   // Input register
-  logic                      in_valid_q;
-  gva_beat_t                 in_beat_q;
-  gva_desc_t                 in_desc_q;
-  logic                      in_take;
-  logic                      in_fire;
+  logic      in_valid_q;
+  gva_beat_t in_beat_q;
+  gva_desc_t in_desc_q;
+  logic      in_take;
+  logic      in_fire;
 
   assign seal_rxp_ready = running && (!in_valid_q || in_take);
   assign in_fire = rxp_seal_valid && seal_rxp_ready;
@@ -323,7 +323,7 @@ module gva_seal_inbound_intake
 
   assign drop_sop = sop && !is_pass;
   always_comb begin
-    drop_now = 1'b0;
+    drop_now   = 1'b0;
     drop_cause = 4'(EVENT_SEALED_DROP);
     if (in_valid_q && in_take) begin
       if (drop_sop && poisoned) begin
@@ -340,7 +340,7 @@ module gva_seal_inbound_intake
 
   // Count and log drops
   logic              error_valid_q;
-  logic [3:0]        error_cause_q;
+  logic [       3:0] error_cause_q;
   logic [DATA_W-1:0] error_header_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -365,6 +365,6 @@ module gva_seal_inbound_intake
 
   assign drop_event_valid = error_valid_q;
   assign drop_event_cause = error_cause_q;
-  assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: error_header_q};
+  assign seal_svc_error   = '{valid: error_valid_q, cause: error_cause_q, header: error_header_q};
 
 endmodule

@@ -92,25 +92,25 @@ module gva_seal_inbound_release
   );
 
   // Decide each verified record in order
-  logic            decided_push_ready;
-  logic            decided_valid;
-  logic            decided_pop;
-  decided_record_t decided;
-  decided_record_t decided_push;
-  logic [2:0]      decided_count;
-  logic            record_fire;
-  logic            record_release;
+  logic                               decided_push_ready;
+  logic                               decided_valid;
+  logic                               decided_pop;
+  decided_record_t                    decided;
+  decided_record_t                    decided_push;
+  logic            [             2:0] decided_count;
+  logic                               record_fire;
+  logic                               record_release;
 
   // Keystream issue
-  logic                      issue_active_q;
-  context_t                  issue_context_q;
-  logic                      issue_slot_q;
-  salt_t                     issue_salt_q;
-  record_counter_t           issue_counter_q;
-  logic [BEAT_INDEX_W-1:0]   issue_index_q;
-  logic [RESERVE_W-1:0]      reserved_q;
-  logic                      issue_fire;
-  logic                      fetch_fire;
+  logic                               issue_active_q;
+  context_t                           issue_context_q;
+  logic                               issue_slot_q;
+  salt_t                              issue_salt_q;
+  record_counter_t                    issue_counter_q;
+  logic            [BEAT_INDEX_W-1:0] issue_index_q;
+  logic            [   RESERVE_W-1:0] reserved_q;
+  logic                               issue_fire;
+  logic                               fetch_fire;
 
   assign record_ready = !issue_active_q && decided_push_ready;
   assign record_fire = record_valid && record_ready;
@@ -193,9 +193,9 @@ module gva_seal_inbound_release
   // Keystream store
   logic [KEYSTREAM_INDEX_W-1:0] keystream_write_q;
   logic [KEYSTREAM_INDEX_W-1:0] keystream_read_q;
-  logic [RESERVE_W-1:0]         keystream_count_q;
-  logic [KEYSTREAM_DEPTH-1:0]   keystream_slot_valid_q;
-  logic [BLOCK_W-1:0]           keystream_block;
+  logic [        RESERVE_W-1:0] keystream_count_q;
+  logic [  KEYSTREAM_DEPTH-1:0] keystream_slot_valid_q;
+  logic [          BLOCK_W-1:0] keystream_block;
 
   gva_ram_1r1w #(
       .WIDTH(BLOCK_W),
@@ -239,25 +239,25 @@ module gva_seal_inbound_release
     OUT_PAYLOAD = 2'd2
   } out_state_e;
 
-  out_state_e              out_state_q;
-  logic [BEAT_INDEX_W-1:0] out_beat_q;
-  logic                    out_invalid_q;
-  logic                    out_valid_q;
-  gva_beat_t               out_beat_r;
-  gva_desc_t               out_desc_r;
-  logic                    out_load;
-  logic                    load_marker;
-  logic                    load_pass;
-  logic                    load_header;
-  logic                    load_payload;
-  logic                    start_release;
-  logic                    finish_release;
-  logic                    finish_drop;
-  logic                    plain_valid;
-  logic [DATA_W-1:0]       plain_data;
-  logic                    plain_invalid;
-  logic                    plain_pop;
-  logic                    payload_invalid;
+  out_state_e                    out_state_q;
+  logic       [BEAT_INDEX_W-1:0] out_beat_q;
+  logic                          out_invalid_q;
+  logic                          out_valid_q;
+  gva_beat_t                     out_beat_r;
+  gva_desc_t                     out_desc_r;
+  logic                          out_load;
+  logic                          load_marker;
+  logic                          load_pass;
+  logic                          load_header;
+  logic                          load_payload;
+  logic                          start_release;
+  logic                          finish_release;
+  logic                          finish_drop;
+  logic                          plain_valid;
+  logic       [      DATA_W-1:0] plain_data;
+  logic                          plain_invalid;
+  logic                          plain_pop;
+  logic                          payload_invalid;
 
   assign out_load = !out_valid_q || txo_seal_ready;
 
@@ -333,22 +333,22 @@ module gva_seal_inbound_release
   gva_desc_t release_desc;
 
   always_comb begin
-    marker_desc        = '0;
-    marker_desc.pnum   = ticket.pnum;
-    marker_desc.last   = ticket.last;
-    marker_desc.marker = 1'b1;
+    marker_desc                = '0;
+    marker_desc.pnum           = ticket.pnum;
+    marker_desc.last           = ticket.last;
+    marker_desc.marker         = 1'b1;
 
-    release_desc                = '0;
-    release_desc.hdr.kind       = KIND_MWR;
-    release_desc.hdr.address    = {address_read_data, 6'b000000};
-    release_desc.hdr.length_dw  = LENGTH_W'(RECORD_DW);
-    release_desc.hdr.first_be   = 4'hF;
-    release_desc.hdr.last_be    = 4'hF;
-    release_desc.window         = WIN_LUT;
-    release_desc.verdict        = VERDICT_FORWARD;
-    release_desc.context_id     = decided.context_id;
-    release_desc.pnum           = ticket.pnum;
-    release_desc.last           = ticket.last;
+    release_desc               = '0;
+    release_desc.hdr.kind      = KIND_MWR;
+    release_desc.hdr.address   = {address_read_data, 6'b000000};
+    release_desc.hdr.length_dw = LENGTH_W'(RECORD_DW);
+    release_desc.hdr.first_be  = 4'hF;
+    release_desc.hdr.last_be   = 4'hF;
+    release_desc.window        = WIN_LUT;
+    release_desc.verdict       = VERDICT_FORWARD;
+    release_desc.context_id    = decided.context_id;
+    release_desc.pnum          = ticket.pnum;
+    release_desc.last          = ticket.last;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,19 +388,19 @@ module gva_seal_inbound_release
   assign seal_txo_desc  = out_desc_r;
 
   // Fetch buffer words and keystream into the plaintext queue
-  logic [BEAT_INDEX_W:0]   fetch_index_q;
-  logic                    fetch_pending_q;
-  logic                    fetch_even_q;
-  logic                    fetch_bank_q;
-  logic                    fetch_slot_valid_q;
-  logic [DATA_W-1:0]       upper_q;
-  logic                    fetch_active;
-  logic                    fetch_room;
-  logic                    fetch_even;
+  logic [           BEAT_INDEX_W:0] fetch_index_q;
+  logic                             fetch_pending_q;
+  logic                             fetch_even_q;
+  logic                             fetch_bank_q;
+  logic                             fetch_slot_valid_q;
+  logic [               DATA_W-1:0] upper_q;
+  logic                             fetch_active;
+  logic                             fetch_room;
+  logic                             fetch_even;
   logic [$clog2(PLAIN_DEPTH+1)-1:0] plain_count;
-  logic                    plain_push_ready;
-  logic [DATA_W-1:0]       cipher_beat;
-  logic [DATA_W:0]         plain_push;
+  logic                             plain_push_ready;
+  logic [               DATA_W-1:0] cipher_beat;
+  logic [                 DATA_W:0] plain_push;
 
   assign fetch_active = (out_state_q != OUT_IDLE) &&
       (fetch_index_q != (BEAT_INDEX_W + 1)'(RECORD_BEATS));
@@ -435,7 +435,7 @@ module gva_seal_inbound_release
   end
 
   assign cipher_beat = fetch_even_q ? bank_read_data[fetch_bank_q][DATA_W-1:0] : upper_q;
-  assign plain_push = {!fetch_slot_valid_q, cipher_beat ^ block_to_beat(keystream_block)};
+  assign plain_push  = {!fetch_slot_valid_q, cipher_beat ^ block_to_beat(keystream_block)};
 
   always_ff @(posedge clk) begin
     if (fetch_pending_q && fetch_even_q) begin
@@ -476,7 +476,7 @@ module gva_seal_inbound_release
     end
   end
 
-  assign stream_load = load_payload;
+  assign stream_load   = load_payload;
   assign stream_buffer = ticket.buffer;
 
   // Queue levels and the engine tag are not needed here

@@ -8,28 +8,28 @@ module gva_seal_inbound_table
     input logic rst_n,
 
     // Match and allocation query
-    input  context_t                  query_context,
-    input  logic [RECORD_INDEX_W-1:0] query_index,
-    output logic                      query_hit,
-    output buffer_t                   query_buffer,
-    output logic                      free_any,
-    output buffer_t                   free_buffer,
-    output logic                      busy_any,
+    input  context_t                      query_context,
+    input  logic     [RECORD_INDEX_W-1:0] query_index,
+    output logic                          query_hit,
+    output buffer_t                       query_buffer,
+    output logic                          free_any,
+    output buffer_t                       free_buffer,
+    output logic                          busy_any,
 
     // Allocation, fill and abandon from intake
-    input  logic                      alloc_valid,
-    input  buffer_t                   alloc_buffer,
-    input  context_t                  alloc_context,
-    input  logic [RECORD_INDEX_W-1:0] alloc_index,
-    input  buffer_t                   fill_buffer,
-    input  quarter_mask_t             fill_set_quarters,
-    input  quarter_mask_t             fill_clear_quarters,
-    input  logic                      fill_set_metadata,
-    input  logic                      fill_valid,
-    output logic                      fill_open,
-    output logic                      fill_closes,
-    input  logic                      abandon_valid,
-    input  buffer_t                   abandon_buffer,
+    input  logic                               alloc_valid,
+    input  buffer_t                            alloc_buffer,
+    input  context_t                           alloc_context,
+    input  logic          [RECORD_INDEX_W-1:0] alloc_index,
+    input  buffer_t                            fill_buffer,
+    input  quarter_mask_t                      fill_set_quarters,
+    input  quarter_mask_t                      fill_clear_quarters,
+    input  logic                               fill_set_metadata,
+    input  logic                               fill_valid,
+    output logic                               fill_open,
+    output logic                               fill_closes,
+    input  logic                               abandon_valid,
+    input  buffer_t                            abandon_buffer,
 
     // Records finished by the release stage
     input logic          done_valid,
@@ -37,10 +37,10 @@ module gva_seal_inbound_table
     input scrub_reason_e done_reason,
 
     // Drops from outside
-    input context_mask_t keys_seal_zeroize,
-    input logic          host_link_up,
-    input logic          tick_us,
-    input logic [15:0]   hold_timeout_us,
+    input context_mask_t        keys_seal_zeroize,
+    input logic                 host_link_up,
+    input logic                 tick_us,
+    input logic          [15:0] hold_timeout_us,
 
     // Scrub writes, one per bank
     output logic       [NUM_BANKS-1:0] scrub_write,
@@ -55,10 +55,10 @@ module gva_seal_inbound_table
     output context_t      scrub_event_context,
 
     // Buffer fields
-    output buffer_state_e                            buffer_state  [NUM_HOLD_BUFFERS],
-    output context_t                                 buffer_context[NUM_HOLD_BUFFERS],
-    output logic          [RECORD_INDEX_W-1:0]       buffer_index  [NUM_HOLD_BUFFERS],
-    output buffer_mask_t                             buffer_doomed,
+    output buffer_state_e                              buffer_state  [NUM_HOLD_BUFFERS],
+    output context_t                                   buffer_context[NUM_HOLD_BUFFERS],
+    output logic          [        RECORD_INDEX_W-1:0] buffer_index  [NUM_HOLD_BUFFERS],
+    output buffer_mask_t                               buffer_doomed,
     output logic          [$clog2(NUM_HOLD_BUFFERS):0] free_count
 );
 
@@ -110,8 +110,8 @@ module gva_seal_inbound_table
   end
 
   assign query_hit = |match_mask;
-  assign free_any  = |free_mask;
-  assign busy_any  = |busy_mask;
+  assign free_any = |free_mask;
+  assign busy_any = |busy_mask;
 
   // Decide whether a fill closes its record
   assign fill_open = (state_q[fill_buffer] == BUFFER_OPEN);
@@ -258,7 +258,7 @@ module gva_seal_inbound_table
           metadata_q[index] <= metadata_q[index] || fill_set_metadata;
         end
         if (closing) begin
-          state_q[index] <= BUFFER_CLOSED;
+          state_q[index]  <= BUFFER_CLOSED;
           doomed_q[index] <= zeroize_mask[index];
         end
 

@@ -11,19 +11,19 @@ module gva_seal_inbound_verify
     input logic rst_n,
 
     // Closed records
-    input logic     verify_push_valid,
-    input buffer_t  verify_push_buffer,
-    input context_t buffer_context[NUM_HOLD_BUFFERS],
-    input logic [RECORD_INDEX_W-1:0] buffer_index[NUM_HOLD_BUFFERS],
-    input buffer_mask_t buffer_doomed,
+    input logic                              verify_push_valid,
+    input buffer_t                           verify_push_buffer,
+    input context_t                          buffer_context    [NUM_HOLD_BUFFERS],
+    input logic         [RECORD_INDEX_W-1:0] buffer_index      [NUM_HOLD_BUFFERS],
+    input buffer_mask_t                      buffer_doomed,
 
     // Record fields
-    output logic               meta_read_enable,
-    output buffer_t            meta_read_buffer,
-    input  record_meta_t       meta_read_data,
-    output logic               tag_read_enable,
-    output buffer_t            tag_read_buffer,
-    input  logic [BLOCK_W-1:0] tag_read_data,
+    output logic                       meta_read_enable,
+    output buffer_t                    meta_read_buffer,
+    input  record_meta_t               meta_read_data,
+    output logic                       tag_read_enable,
+    output buffer_t                    tag_read_buffer,
+    input  logic         [BLOCK_W-1:0] tag_read_data,
 
     // Keys
     output logic            inb_keys_lookup_valid,
@@ -40,10 +40,10 @@ module gva_seal_inbound_verify
     input  aes_rsp_t j0_response,
 
     // Buffer reads
-    output logic                   read_valid,
-    output logic                   read_bank,
-    output bank_addr_t             read_addr,
-    input  logic                   read_grant,
+    output logic                    read_valid,
+    output logic                    read_bank,
+    output bank_addr_t              read_addr,
+    input  logic                    read_grant,
     input  logic       [WORD_W-1:0] bank_read_data[NUM_BANKS],
 
     // GHASH
@@ -107,14 +107,14 @@ module gva_seal_inbound_verify
     PREP_HELD   = 3'd5
   } prep_state_e;
 
-  prep_state_e        prep_state_q;
-  buffer_t            prep_buffer_q;
-  record_meta_t       prep_meta_q;
-  logic               prep_status_ok_q;
-  logic               prep_slot_q;
-  salt_t              prep_salt_q;
-  gva_ghash_key_t     prep_key_q;
-  logic               hash_take;
+  prep_state_e    prep_state_q;
+  buffer_t        prep_buffer_q;
+  record_meta_t   prep_meta_q;
+  logic           prep_status_ok_q;
+  logic           prep_slot_q;
+  salt_t          prep_salt_q;
+  gva_ghash_key_t prep_key_q;
+  logic           hash_take;
 
   assign queue_pop = (prep_state_q == PREP_IDLE) && queue_valid;
   assign meta_read_enable = queue_pop;
@@ -138,7 +138,7 @@ module gva_seal_inbound_verify
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prep_state_q <= PREP_IDLE;
+      prep_state_q  <= PREP_IDLE;
       prep_buffer_q <= '0;
     end else begin
       case (prep_state_q)
@@ -186,11 +186,11 @@ module gva_seal_inbound_verify
   end
 
   // E(K,J0) in request order
-  logic     ekj0_valid;
-  aes_rsp_t ekj0_head;
-  logic     ekj0_pop;
-  logic     ekj0_push_ready;
-  logic [1:0] ekj0_count;
+  logic           ekj0_valid;
+  aes_rsp_t       ekj0_head;
+  logic           ekj0_pop;
+  logic           ekj0_push_ready;
+  logic     [1:0] ekj0_count;
 
   gva_fifo #(
       .WIDTH($bits(aes_rsp_t)),
@@ -209,31 +209,31 @@ module gva_seal_inbound_verify
   );
 
   // Hash stage
-  logic                     hash_valid_q;
-  buffer_t                  hash_buffer_q;
-  context_t                 hash_context_q;
-  record_meta_t             hash_meta_q;
-  logic                     hash_status_ok_q;
-  logic                     hash_slot_q;
-  salt_t                    hash_salt_q;
-  gva_ghash_key_t           hash_key_q;
-  logic [BLOCK_COUNT_W-1:0] hash_block_q;
-  logic                     block_fire;
-  logic                     last_fire;
-  logic                     data_block;
-  logic                     upper_half;
-  logic                     result_free;
+  logic                               hash_valid_q;
+  buffer_t                            hash_buffer_q;
+  context_t                           hash_context_q;
+  record_meta_t                       hash_meta_q;
+  logic                               hash_status_ok_q;
+  logic                               hash_slot_q;
+  salt_t                              hash_salt_q;
+  gva_ghash_key_t                     hash_key_q;
+  logic           [BLOCK_COUNT_W-1:0] hash_block_q;
+  logic                               block_fire;
+  logic                               last_fire;
+  logic                               data_block;
+  logic                               upper_half;
+  logic                               result_free;
 
   // Words fetched for the hash, the upper half kept apart so the next read can start early
-  logic                  word_valid_q;
-  logic [WORD_W-1:0]     word_q;
-  logic                  upper_valid_q;
-  logic [DATA_W-1:0]     upper_q;
-  logic [WORD_INDEX_W:0] fetch_word_q;
-  logic                  fetch_pending_q;
-  logic                  fetch_bank_q;
-  logic                  lower_consumed;
-  logic                  upper_consumed;
+  logic                               word_valid_q;
+  logic           [       WORD_W-1:0] word_q;
+  logic                               upper_valid_q;
+  logic           [       DATA_W-1:0] upper_q;
+  logic           [   WORD_INDEX_W:0] fetch_word_q;
+  logic                               fetch_pending_q;
+  logic                               fetch_bank_q;
+  logic                               lower_consumed;
+  logic                               upper_consumed;
 
   assign data_block = (hash_block_q != '0) && (hash_block_q != BLOCK_COUNT_W'(LAST_BLOCK));
   assign upper_half = !hash_block_q[0];
@@ -253,16 +253,16 @@ module gva_seal_inbound_verify
     inb_ghash_blk = '0;
     if (hash_block_q == '0) begin
       inb_ghash_blk_valid = hash_valid_q;
-      inb_ghash_blk.data = aad_block(64'(buffer_index[hash_buffer_q]), hash_context_q,
-                                     hash_meta_q.epoch);
+      inb_ghash_blk.data =
+          aad_block(64'(buffer_index[hash_buffer_q]), hash_context_q, hash_meta_q.epoch);
       inb_ghash_blk.first = 1'b1;
     end else if (data_block) begin
       inb_ghash_blk_valid = hash_valid_q && (upper_half ? upper_valid_q : word_valid_q);
-      inb_ghash_blk.data = beat_to_block(upper_half ? upper_q : word_q[DATA_W-1:0]);
+      inb_ghash_blk.data  = beat_to_block(upper_half ? upper_q : word_q[DATA_W-1:0]);
     end else begin
       inb_ghash_blk_valid = hash_valid_q && ekj0_valid && result_free;
-      inb_ghash_blk.data = LENGTH_BLOCK;
-      inb_ghash_blk.last = 1'b1;
+      inb_ghash_blk.data  = LENGTH_BLOCK;
+      inb_ghash_blk.last  = 1'b1;
     end
   end
 
@@ -356,16 +356,16 @@ module gva_seal_inbound_verify
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_q <= 1'b0;
-      result_state_q <= RESULT_WAIT;
-      result_q       <= '0;
+      result_valid_q    <= 1'b0;
+      result_state_q    <= RESULT_WAIT;
+      result_q          <= '0;
       result_j0_valid_q <= 1'b0;
     end else begin
       if (last_fire) begin
-        result_valid_q    <= 1'b1;
-        result_state_q    <= RESULT_WAIT;
+        result_valid_q <= 1'b1;
+        result_state_q <= RESULT_WAIT;
         result_j0_valid_q <= ekj0_head.slot_valid;
-        result_q          <= '{
+        result_q <= '{
             buffer: hash_buffer_q,
             context_id: hash_context_q,
             slot: hash_slot_q,

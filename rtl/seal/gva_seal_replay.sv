@@ -30,38 +30,38 @@ module gva_seal_replay
   typedef logic [WINDOW-1:0] window_t;
 
   // Window state, bit k stands for mark - k
-  record_counter_t mark_q  [NUM_CONTEXTS];
-  window_t         window_q[NUM_CONTEXTS];
-  context_mask_t   seen_q;
+  record_counter_t            mark_q            [NUM_CONTEXTS];
+  window_t                    window_q          [NUM_CONTEXTS];
+  context_mask_t              seen_q;
 
   // Pending restore
-  logic            restore_pending_q;
-  context_t        restore_context_q;
-  record_counter_t restore_mark_q;
+  logic                       restore_pending_q;
+  context_t                   restore_context_q;
+  record_counter_t            restore_mark_q;
 
   // Stage 1: state read
-  logic            read_valid_q;
-  logic            read_restore_q;
-  context_t        read_context_q;
-  record_counter_t read_value_q;
-  record_counter_t read_mark_q;
-  window_t         read_window_q;
-  logic            read_seen_q;
+  logic                       read_valid_q;
+  logic                       read_restore_q;
+  context_t                   read_context_q;
+  record_counter_t            read_value_q;
+  record_counter_t            read_mark_q;
+  window_t                    read_window_q;
+  logic                       read_seen_q;
 
   // Stage 2: compare halves
-  logic            compare_valid_q;
-  logic            compare_restore_q;
-  context_t        compare_context_q;
-  record_counter_t compare_value_q;
-  window_t         compare_window_q;
-  logic            compare_seen_q;
-  logic [HALF_W:0] low_difference_q;
-  logic            high_equal_q;
-  logic            high_one_below_q;
-  logic            high_greater_q;
+  logic                       compare_valid_q;
+  logic                       compare_restore_q;
+  context_t                   compare_context_q;
+  record_counter_t            compare_value_q;
+  window_t                    compare_window_q;
+  logic                       compare_seen_q;
+  logic            [HALF_W:0] low_difference_q;
+  logic                       high_equal_q;
+  logic                       high_one_below_q;
+  logic                       high_greater_q;
 
-  logic            start;
-  logic            start_restore;
+  logic                       start;
+  logic                       start_restore;
 
   assign check_ready = !read_valid_q && !compare_valid_q && !restore_pending_q;
   assign start_restore = restore_pending_q && !read_valid_q && !compare_valid_q;
@@ -123,10 +123,10 @@ module gva_seal_replay
       if (read_valid_q) begin
         compare_restore_q <= read_restore_q;
         compare_context_q <= read_context_q;
-        compare_value_q   <= read_value_q;
-        compare_window_q  <= read_window_q;
-        compare_seen_q    <= read_seen_q;
-        low_difference_q  <= {1'b0, read_value_q[HALF_W-1:0]} - {1'b0, read_mark_q[HALF_W-1:0]};
+        compare_value_q <= read_value_q;
+        compare_window_q <= read_window_q;
+        compare_seen_q <= read_seen_q;
+        low_difference_q <= {1'b0, read_value_q[HALF_W-1:0]} - {1'b0, read_mark_q[HALF_W-1:0]};
         high_equal_q      <= read_value_q[RECORD_COUNTER_W-1:HALF_W] ==
             read_mark_q[RECORD_COUNTER_W-1:HALF_W];
         high_one_below_q  <= read_value_q[RECORD_COUNTER_W-1:HALF_W] + 1'b1 ==
@@ -138,18 +138,18 @@ module gva_seal_replay
   end
 
   // Classify the value against the mark
-  logic               borrow;
-  logic               low_zero;
-  logic               above;
-  logic               above_near;
-  logic               below_near;
-  logic               equal;
-  logic [SHIFT_W-1:0] distance;
-  logic               accept;
-  logic               write_state;
-  logic               write_mark;
-  record_counter_t    next_mark;
-  window_t            next_window;
+  logic                          borrow;
+  logic                          low_zero;
+  logic                          above;
+  logic                          above_near;
+  logic                          below_near;
+  logic                          equal;
+  logic            [SHIFT_W-1:0] distance;
+  logic                          accept;
+  logic                          write_state;
+  logic                          write_mark;
+  record_counter_t               next_mark;
+  window_t                       next_window;
 
   assign borrow = low_difference_q[HALF_W];
   assign low_zero = (low_difference_q[HALF_W-1:0] == '0);
@@ -209,7 +209,7 @@ module gva_seal_replay
     end
   end
 
-  assign result_valid  = compare_valid_q && !compare_restore_q;
+  assign result_valid = compare_valid_q && !compare_restore_q;
   assign result_accept = accept;
 
   // Read-back is combinational

@@ -58,74 +58,74 @@ module tb_gva_seal_inbound;
     block_t          plain[Blocks];
   } release_t;
 
-  logic clk;
-  logic rst_n;
+  logic                      clk;
+  logic                      rst_n;
 
   // DUT ports
-  logic            rxp_seal_valid;
-  gva_beat_t       rxp_seal_beat;
-  gva_desc_t       rxp_seal_desc;
-  logic            seal_rxp_ready;
-  logic            seal_txo_valid;
-  gva_beat_t       seal_txo_beat;
-  gva_desc_t       seal_txo_desc;
-  logic            txo_seal_ready;
-  logic            host_link_up;
-  logic            tick_us;
-  logic [15:0]     ctx_hold_timeout_us;
-  logic            inb_keys_lookup_valid;
-  logic            keys_inb_lookup_ready;
-  gva_key_lookup_t inb_keys_lookup;
-  logic            keys_inb_result_valid;
-  gva_key_result_t keys_inb_result;
-  logic            inb_keys_release_valid;
-  gva_slot_ref_t   inb_keys_release;
-  context_mask_t   keys_seal_zeroize;
-  context_mask_t   ctx_quarantined;
-  logic            ctx_inb_mark_valid;
-  context_t        ctx_inb_mark_context;
-  record_counter_t ctx_inb_mark;
-  context_t        ctx_inb_read_context;
-  record_counter_t inb_ctx_read_mark;
-  logic            inb_ctx_read_seen;
-  logic            in_aes_req_valid;
-  logic            aes_in_req_ready;
-  aes_req_t        in_aes_req;
-  logic            aes_in_rsp_valid;
-  aes_rsp_t        aes_in_rsp;
-  logic            inb_ghash_blk_valid;
-  gva_ghash_blk_t  inb_ghash_blk;
-  logic            ghash_inb_blk_ready;
-  gva_ghash_key_t  inb_ghash_key;
-  gva_ghash_word_t inb_ghash_ekj0;
-  gva_ghash_word_t inb_ghash_expected_tag;
-  logic            ghash_inb_result_valid;
-  gva_ghash_result_t ghash_inb_result;
-  gva_ctx_event_t  inb_ctx_event;
-  logic [4:0]      inb_ctx_free_buffers;
-  gva_events_t     seal_svc_events;
-  gva_error_log_t  seal_svc_error;
+  logic                      rxp_seal_valid;
+  gva_beat_t                 rxp_seal_beat;
+  gva_desc_t                 rxp_seal_desc;
+  logic                      seal_rxp_ready;
+  logic                      seal_txo_valid;
+  gva_beat_t                 seal_txo_beat;
+  gva_desc_t                 seal_txo_desc;
+  logic                      txo_seal_ready;
+  logic                      host_link_up;
+  logic                      tick_us;
+  logic              [ 15:0] ctx_hold_timeout_us;
+  logic                      inb_keys_lookup_valid;
+  logic                      keys_inb_lookup_ready;
+  gva_key_lookup_t           inb_keys_lookup;
+  logic                      keys_inb_result_valid;
+  gva_key_result_t           keys_inb_result;
+  logic                      inb_keys_release_valid;
+  gva_slot_ref_t             inb_keys_release;
+  context_mask_t             keys_seal_zeroize;
+  context_mask_t             ctx_quarantined;
+  logic                      ctx_inb_mark_valid;
+  context_t                  ctx_inb_mark_context;
+  record_counter_t           ctx_inb_mark;
+  context_t                  ctx_inb_read_context;
+  record_counter_t           inb_ctx_read_mark;
+  logic                      inb_ctx_read_seen;
+  logic                      in_aes_req_valid;
+  logic                      aes_in_req_ready;
+  aes_req_t                  in_aes_req;
+  logic                      aes_in_rsp_valid;
+  aes_rsp_t                  aes_in_rsp;
+  logic                      inb_ghash_blk_valid;
+  gva_ghash_blk_t            inb_ghash_blk;
+  logic                      ghash_inb_blk_ready;
+  gva_ghash_key_t            inb_ghash_key;
+  gva_ghash_word_t           inb_ghash_ekj0;
+  gva_ghash_word_t           inb_ghash_expected_tag;
+  logic                      ghash_inb_result_valid;
+  gva_ghash_result_t         ghash_inb_result;
+  gva_ctx_event_t            inb_ctx_event;
+  logic              [  4:0] inb_ctx_free_buffers;
+  gva_events_t               seal_svc_events;
+  gva_error_log_t            seal_svc_error;
 
   // Engine ports
-  logic            aes_keys_rd_valid;
-  logic [3:0]      aes_keys_rd_context;
-  logic            aes_keys_rd_slot;
-  logic [255:0]    keys_aes_rd_key;
-  logic            keys_aes_rd_slot_valid;
-  logic            aes_out_req_ready;
-  logic            aes_out_rsp_valid;
-  aes_rsp_t        aes_out_rsp;
-  logic            aes_kld_req_ready;
-  logic            aes_kld_rsp_valid;
-  aes_rsp_t        aes_kld_rsp;
-  logic            ghash_out_blk_ready;
-  logic            ghash_out_tag_valid;
-  gva_ghash_word_t ghash_out_tag;
-  logic            ghash_out_save_valid;
-  gva_ghash_word_t ghash_out_save_state;
-  logic            ghash_rd_blk_ready;
-  logic            ghash_rd_result_valid;
-  gva_ghash_result_t ghash_rd_result;
+  logic                      aes_keys_rd_valid;
+  logic              [  3:0] aes_keys_rd_context;
+  logic                      aes_keys_rd_slot;
+  logic              [255:0] keys_aes_rd_key;
+  logic                      keys_aes_rd_slot_valid;
+  logic                      aes_out_req_ready;
+  logic                      aes_out_rsp_valid;
+  aes_rsp_t                  aes_out_rsp;
+  logic                      aes_kld_req_ready;
+  logic                      aes_kld_rsp_valid;
+  aes_rsp_t                  aes_kld_rsp;
+  logic                      ghash_out_blk_ready;
+  logic                      ghash_out_tag_valid;
+  gva_ghash_word_t           ghash_out_tag;
+  logic                      ghash_out_save_valid;
+  gva_ghash_word_t           ghash_out_save_state;
+  logic                      ghash_rd_blk_ready;
+  logic                      ghash_rd_result_valid;
+  gva_ghash_result_t         ghash_rd_result;
 
   gva_seal_inbound dut (
       .clk                   (clk),
@@ -370,7 +370,7 @@ module tb_gva_seal_inbound;
             logic [7:0] a1 = next[4*c+1];
             logic [7:0] a2 = next[4*c+2];
             logic [7:0] a3 = next[4*c+3];
-            next[4*c] = gf8_mul(a0, 2) ^ gf8_mul(a1, 3) ^ a2 ^ a3;
+            next[4*c]   = gf8_mul(a0, 2) ^ gf8_mul(a1, 3) ^ a2 ^ a3;
             next[4*c+1] = a0 ^ gf8_mul(a1, 2) ^ gf8_mul(a2, 3) ^ a3;
             next[4*c+2] = a0 ^ a1 ^ gf8_mul(a2, 2) ^ gf8_mul(a3, 3);
             next[4*c+3] = gf8_mul(a0, 3) ^ a1 ^ a2 ^ gf8_mul(a3, 2);
@@ -644,8 +644,8 @@ module tb_gva_seal_inbound;
     if (rst_n && inb_keys_release_valid) begin
       automatic int context_id = int'(inb_keys_release.context_id);
       automatic int slot = int'(inb_keys_release.slot);
-      check(holds[context_id][slot] > 0, $sformatf("hold release of context %0d slot %0d without a hold",
-                                                   context_id, slot));
+      check(holds[context_id][slot] > 0, $sformatf(
+            "hold release of context %0d slot %0d without a hold", context_id, slot));
       holds[context_id][slot]--;
     end
   end
@@ -655,20 +655,46 @@ module tb_gva_seal_inbound;
   always @(posedge clk) begin
     if (trace && rst_n) begin
       if (inb_keys_lookup_valid && keys_inb_lookup_ready)
-        $display("TRACE %0d lookup ctx %0d epoch %h", cycle, inb_keys_lookup.context_id,
-                 inb_keys_lookup.epoch);
+        $display(
+            "TRACE %0d lookup ctx %0d epoch %h",
+            cycle,
+            inb_keys_lookup.context_id,
+            inb_keys_lookup.epoch
+        );
       if (keys_inb_result_valid)
-        $display("TRACE %0d result status %0d slot %0d salt %h", cycle, keys_inb_result.status,
-                 keys_inb_result.slot, keys_inb_result.salt);
+        $display(
+            "TRACE %0d result status %0d slot %0d salt %h",
+            cycle,
+            keys_inb_result.status,
+            keys_inb_result.slot,
+            keys_inb_result.salt
+        );
       if (in_aes_req_valid && aes_in_req_ready)
-        $display("TRACE %0d aes ctx %0d slot %0d block %h tag %h", cycle, in_aes_req.context_id,
-                 in_aes_req.slot, in_aes_req.block, in_aes_req.tag);
+        $display(
+            "TRACE %0d aes ctx %0d slot %0d block %h tag %h",
+            cycle,
+            in_aes_req.context_id,
+            in_aes_req.slot,
+            in_aes_req.block,
+            in_aes_req.tag
+        );
       if (inb_ghash_blk_valid && ghash_inb_blk_ready)
-        $display("TRACE %0d ghash %h first %0d last %0d ekj0 %h tag %h", cycle, inb_ghash_blk.data,
-                 inb_ghash_blk.first, inb_ghash_blk.last, inb_ghash_ekj0, inb_ghash_expected_tag);
+        $display(
+            "TRACE %0d ghash %h first %0d last %0d ekj0 %h tag %h",
+            cycle,
+            inb_ghash_blk.data,
+            inb_ghash_blk.first,
+            inb_ghash_blk.last,
+            inb_ghash_ekj0,
+            inb_ghash_expected_tag
+        );
       if (ghash_inb_result_valid)
-        $display("TRACE %0d ghash result %h match %0d", cycle, ghash_inb_result.tag,
-                 ghash_inb_result.match);
+        $display(
+            "TRACE %0d ghash result %h match %0d",
+            cycle,
+            ghash_inb_result.tag,
+            ghash_inb_result.match
+        );
       if (seal_svc_events != 0) $display("TRACE %0d events %b", cycle, seal_svc_events);
     end
   end
@@ -701,8 +727,8 @@ module tb_gva_seal_inbound;
           beat.eop = (driver_beat + 1 == send_queue[0].data.size());
           beat.nullify = beat.eop && send_queue[0].nullify;
           rxp_seal_valid <= 1'b1;
-          rxp_seal_beat <= beat;
-          rxp_seal_desc <= send_queue[0].desc;
+          rxp_seal_beat  <= beat;
+          rxp_seal_desc  <= send_queue[0].desc;
           driver_beat++;
           if (beat.eop) begin
             void'(send_queue.pop_front());
@@ -729,8 +755,8 @@ module tb_gva_seal_inbound;
       if (seal_txo_beat.sop) begin
         out_desc = seal_txo_desc;
         out_data.delete();
-        check(int'(seal_txo_desc.pnum) == (retired_pnum % (1 << PNUM_W)),
-              $sformatf("output number %0d, expected %0d", seal_txo_desc.pnum, retired_pnum));
+        check(int'(seal_txo_desc.pnum) == (retired_pnum % (1 << PNUM_W)), $sformatf(
+              "output number %0d, expected %0d", seal_txo_desc.pnum, retired_pnum));
       end else begin
         out_data.push_back(seal_txo_beat.data);
       end
@@ -771,16 +797,17 @@ module tb_gva_seal_inbound;
       end
       check(found >= 0, $sformatf("release to %h without an expectation", address));
       if (found < 0) return;
-      check(expected_releases[found].pnum % (1 << PNUM_W) == int'(out_desc.pnum),
-            $sformatf("release number %0d, expected %0d", out_desc.pnum,
-                      expected_releases[found].pnum));
-      check(out_desc.hdr.length_dw == 10'd64 && out_desc.hdr.first_be == 4'hF &&
+      check(expected_releases[found].pnum % (1 << PNUM_W) == int'(out_desc.pnum), $sformatf(
+            "release number %0d, expected %0d", out_desc.pnum, expected_releases[found].pnum));
+      check(
+          out_desc.hdr.length_dw == 10'd64 && out_desc.hdr.first_be == 4'hF &&
             out_desc.hdr.last_be == 4'hF && out_desc.hdr.tc == 0 && out_desc.hdr.attr == 0 &&
-            !out_desc.hdr.poisoned && out_desc.hdr.kind == KIND_MWR, "release header");
+            !out_desc.hdr.poisoned && out_desc.hdr.kind == KIND_MWR,
+          "release header");
       check(out_data.size() == Blocks, "release length");
       for (int i = 0; i < Blocks && i < out_data.size(); i++) begin
-        check(out_data[i] == block_to_beat(expected_releases[found].plain[i]),
-              $sformatf("release plaintext beat %0d", i));
+        check(out_data[i] == block_to_beat(expected_releases[found].plain[i]), $sformatf(
+              "release plaintext beat %0d", i));
       end
       expected_releases.delete(found);
       releases_seen++;
@@ -795,8 +822,8 @@ module tb_gva_seal_inbound;
       @(posedge clk);
       waited++;
     end
-    check(retired_pnum == next_pnum, $sformatf("%0d numbers retired of %0d", retired_pnum,
-                                               next_pnum));
+    check(retired_pnum == next_pnum, $sformatf("%0d numbers retired of %0d", retired_pnum, next_pnum
+          ));
     repeat (5) @(posedge clk);
   endtask
 
@@ -806,8 +833,8 @@ module tb_gva_seal_inbound;
   endtask
 
   task automatic end_test(string name);
-    check(expected_releases.size() == 0, $sformatf("%0d releases missing",
-                                                   expected_releases.size()));
+    check(expected_releases.size() == 0, $sformatf("%0d releases missing", expected_releases.size()
+          ));
     check(expected_plain.size() == 0, "plain TLPs missing");
     expected_releases.delete();
     expected_plain.delete();
@@ -894,7 +921,7 @@ module tb_gva_seal_inbound;
     clear_events();
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       counters[c] = {rand32(), rand32()} >> 2;
-      indexes[c] = 32'(c) * 32'h1000;
+      indexes[c]  = 32'(c) * 32'h1000;
     end
     for (int n = 0; n < count; n++) begin
       int c = rand_range(0, NUM_CONTEXTS - 1);
@@ -925,8 +952,8 @@ module tb_gva_seal_inbound;
       end else begin
         send_record(random_record(c, counters[c]++, indexes[c]++), 1'b1, rand_range(0, 1));
       end
-      if (n % 200 == 199) $display("tb_gva_seal_inbound: %0d records sent, %0d released", n + 1,
-                                   releases_seen);
+      if (n % 200 == 199)
+        $display("tb_gva_seal_inbound: %0d records sent, %0d released", n + 1, releases_seen);
       while (send_queue.size() > 40) @(posedge clk);
     end
     drain(200000);
@@ -951,8 +978,8 @@ module tb_gva_seal_inbound;
     send_record(random_record(c, base + 37, 8), 1'b1, 0);
     send_record(random_record(c, base + 37, 9), 1'b1, 0);
     drain(20000);
-    check(event_count[EVENT_REPLAY] == 4, $sformatf("%0d replays counted, expected 4",
-                                                    event_count[EVENT_REPLAY]));
+    check(event_count[EVENT_REPLAY] == 4, $sformatf(
+          "%0d replays counted, expected 4", event_count[EVENT_REPLAY]));
     check(ctx_event_count[int'(CTX_EVENT_REPLAY)] == 4, "replay context events");
     ctx_inb_read_context = context_t'(c);
     #1;
@@ -981,8 +1008,9 @@ module tb_gva_seal_inbound;
     clear_events();
     ready_percent = 0;
     for (int i = 0; i < 20; i++) begin
-      record_t record = random_record(i % NUM_CONTEXTS, model_mark[i%NUM_CONTEXTS] + 1,
-                                      32'h8000 + 32'(i));
+      record_t record = random_record(
+          i % NUM_CONTEXTS, model_mark[i%NUM_CONTEXTS] + 1, 32'h8000 + 32'(i)
+      );
       record_t group[$];
       int pnum;
       void'(queue_tlp(data_piece(record, 0, 4)));
@@ -1009,8 +1037,8 @@ module tb_gva_seal_inbound;
       void'(queue_tlp(data_piece(records[i], 0, 2)));
     end
     drain(5000);
-    check(event_count[EVENT_HOLD_FULL_DROP] == 1, $sformatf("%0d hold-full drops, expected 1",
-                                                            event_count[EVENT_HOLD_FULL_DROP]));
+    check(event_count[EVENT_HOLD_FULL_DROP] == 1, $sformatf(
+          "%0d hold-full drops, expected 1", event_count[EVENT_HOLD_FULL_DROP]));
     check(seal_svc_error.cause == 4'(EVENT_HOLD_FULL_DROP), "hold-full drop logged");
     check(inb_ctx_free_buffers == 0, "free buffers");
 
@@ -1041,8 +1069,8 @@ module tb_gva_seal_inbound;
     while (event_count[EVENT_HOLD_TIMEOUT] == 0 && cycle - start < 100000) @(posedge clk);
     freed = cycle - start;
     // The time base ticks every 20 cycles in this testbench
-    check(freed >= 10 * 20 - 20 && freed <= (15 + 2) * 20 + 40,
-          $sformatf("hold timeout after %0d cycles", freed));
+    check(freed >= 10 * 20 - 20 && freed <= (15 + 2) * 20 + 40, $sformatf(
+          "hold timeout after %0d cycles", freed));
     check(event_count[EVENT_HOLD_TIMEOUT] == 1, "one hold timeout");
     repeat (40) @(posedge clk);
     check(inb_ctx_free_buffers == 16, "buffer freed after timeout");
@@ -1081,8 +1109,10 @@ module tb_gva_seal_inbound;
     repeat (200) @(posedge clk);
     $display("tb_gva_seal_inbound: zeroize left %0d of 6 records unreleased, %0d nullified",
              expected_releases.size(), nullified_seen - nullified_before);
-    check(event_count[EVENT_ZEROIZE_DISCARD] >= 1 + expected_releases.size() -
-          (nullified_seen - nullified_before), "zeroize discards counted");
+    check(
+        event_count[EVENT_ZEROIZE_DISCARD] >= 1 + expected_releases.size() -
+          (nullified_seen - nullified_before),
+        "zeroize discards counted");
     // Zeroized records may or may not have been released, but never twice
     expected_releases.delete();
     check(inb_ctx_free_buffers == 16, "every buffer freed after zeroize");
@@ -1119,8 +1149,8 @@ module tb_gva_seal_inbound;
       void'(queue_tlp(tlp));
     end
     drain(2000);
-    check(event_count[EVENT_SEALED_DROP] == 3, $sformatf("%0d sealed drops, expected 3",
-                                                         event_count[EVENT_SEALED_DROP]));
+    check(event_count[EVENT_SEALED_DROP] == 3, $sformatf(
+          "%0d sealed drops, expected 3", event_count[EVENT_SEALED_DROP]));
     check(ctx_event_count[int'(CTX_EVENT_DROP)] == 3, "drop context events");
     // Poison abandons the open record
     void'(queue_tlp(data_piece(record, 0, 2)));
@@ -1250,9 +1280,9 @@ module tb_gva_seal_inbound;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       store_valid[c][0] = 1'b0;
       store_valid[c][1] = 1'b0;
-      store_key[c][0] = '0;
-      store_key[c][1] = '0;
-      store_active[c] = 0;
+      store_key[c][0]   = '0;
+      store_key[c][1]   = '0;
+      store_active[c]   = 0;
     end
     releases_seen = 0;
     markers_seen = 0;
