@@ -1,0 +1,250 @@
+gva_seal_inbound
+================
+
+gva_seal_inbound is the inbound record stage of the sealed path. It holds the data and metadata
+pieces of host records in 16 hold buffers of 256 bytes, verifies each closed record with the
+bridge's AES and GHASH engines, checks its counter against the context's anti-replay window and
+releases the plaintext to tx_order(E) as one 256-byte posted write. Plain TLPs and markers pass
+through it, and every output leaves in posted-number order.
+
+The stage is split into six modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gva_seal_inbound``
+     - the two buffer banks and their port arbitration, the field register files, the AES
+       direction shared by J0 and keystream, and the event outputs
+   * - ``gva_seal_inbound_intake``
+     - input register, piece rules, matching and allocation, buffer and field writes, tickets,
+       drop events and the first-error log
+   * - ``gva_seal_inbound_table``
+     - per-buffer state in flops, the hold timeout, zeroize and link-down drops, and the scrub
+       engine with the post-reset scrub
+   * - ``gva_seal_inbound_verify``
+     - the verify queue, key lookup and J0, the GHASH feed, and the tag and anti-replay result
+   * - ``gva_seal_replay``
+     - anti-replay windows of the 16 contexts, mark restore and read-back
+   * - ``gva_seal_inbound_release``
+     - the ticket queue, keystream requests and store, and the output engine
+
+Shared types are in ``gva_seal_inbound_pkg``.
+
+Hold buffers
+------------
+
+The buffers live in two ``fakeram7_64x256`` macros of 64 words of 256 bits. Word ``w`` (two
+beats) of buffer ``b`` is in bank ``w[0]`` at address ``{b, w[2:1]}``, so the eight words of a
+buffer alternate between the banks. A data piece writes one word every two beats. Each bank
+grants one access per cycle in this order: piece write, release read, verify read, scrub write.
+
+Each buffer has a state in flops (free, open, closed, scrubbing), its context, its 32-bit record
+index, four quarter bits, a metadata bit, a two-bit age, a scrub reason and a doomed bit. The
+counter and epoch (96 bits), the tag (128 bits) and the record address above bit 7 (56 bits) of
+each buffer are kept in three ``fakeregfile_64x64`` register files.
+
+A buffer is zero whenever it is free. After reset the table writes zero to all 64 words of both
+banks, which takes 64 cycles, and the stage raises ``seal_rxp_ready`` only after that scrub.
+Every record that ends, whatever the outcome, sends its buffer to the scrub engine, which writes
+its eight words of zero and then frees it.
+
+Intake
+------
+
+A TLP is classified at sop. A marker or a TLP whose verdict is neither ``VERDICT_SEALED`` nor
+``VERDICT_METADATA`` is plain and passes unchanged. It waits while any ticket is queued, so it
+never overtakes a release or marker of an earlier TLP.
+
+A sealed piece is checked in this order:
+
+#. A poisoned piece is dropped as ``POISON_DROP``, and the open buffer of its first record is
+   abandoned and scrubbed.
+#. A piece that breaks the rules of the interface specification, a piece of a quarantined
+   context, and a piece without payload are dropped as ``SEALED_DROP``.
+#. A data piece is matched by context and record index against the open buffers. A miss
+   allocates the lowest free buffer. When no buffer is free the stage stalls if any buffer is
+   closed or scrubbing, and otherwise drops the piece as ``HOLD_FULL_DROP``.
+
+A metadata piece carries up to 16 records of 32 bytes. Each 32-byte unit is matched and allocated
+on its own, at the beat with the counter and epoch, and its fields are written at the beat with
+the tag. When a unit needs a buffer while all 16 are open, the rest of the piece is dropped as
+``HOLD_FULL_DROP``.
+
+A data piece sets its quarter bits at eop, and a piece that ends with ``nullify`` clears them
+instead. A record whose four quarters and metadata are in is closed. It enters the verify queue
+and gets a release ticket with the posted number of the piece that closed it.
+
+Posted order
+------------
+
+Output order is kept by a 32-entry ticket queue. Every sealed piece retires its number with
+exactly one ticket that carries ``last``:
+
+* a piece that closes no record gets a marker ticket at eop;
+* a record closed by a piece gets a release ticket, with ``last`` set when it closes at eop;
+* a metadata piece whose last unit closes nothing ends with a marker ticket after the release
+  tickets of its earlier units.
+
+The head ticket owns the output until its marker, its release or its drop marker has left.
+
+Verify
+------
+
+Records are verified in close order by a three-stage pipeline:
+
+#. Prepare: read the counter and epoch, look up the key (``LOOKUP_RECEIVE``), and request
+   E(K,J0) with ``counter_block(salt, counter, 1)``.
+#. Hash: send the AAD block with ``first``, the 16 ciphertext blocks read from the buffer, and
+   ``LENGTH_BLOCK`` with ``last``, E(K,J0) and the tag from the metadata.
+#. Result: take ``{tag, match}`` two cycles after the last block, then run the anti-replay check.
+
+Prepare works on the next record while hash runs, so lookup and J0 are hidden. The J0 responses
+queue in a two-entry FIFO, because at most two records have issued J0 ahead of the hash.
+A record fails its tag when GHASH does not match, when the lookup status is not ``LOOKUP_OK``,
+or when the J0 response has ``slot_valid`` low. Only a lookup with status ``LOOKUP_OK`` takes a
+slot hold, and it is released with ``inb_keys_release`` when the record leaves the output.
+
+Anti-replay
+-----------
+
+Each context has a 64-bit mark, a 64-bit window in which bit ``k`` stands for ``mark - k``, and a
+seen bit, all in flops. A check takes three cycles: read the context's state, subtract the low
+32 bits and compare the high 32 bits, then classify, shift and write. A new check starts only
+when the pipeline is empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter against the mark
+     - Outcome
+   * - nothing seen yet, or above the mark
+     - accept, the counter becomes the mark and the window shifts
+   * - equal to the mark
+     - replay
+   * - 1 to 63 below, bit clear
+     - accept and set the bit
+   * - 1 to 63 below, bit set, or 64 or more below
+     - replay
+
+A restore on ``ctx_inb_mark_valid`` is held until the pipeline is empty and then runs through it
+ahead of any waiting check. It sets the mark when nothing has been seen or the restored value is
+at or above the mark, and then sets the whole window. A second restore that arrives within four
+cycles of the first replaces it. ``inb_ctx_read_mark`` and ``inb_ctx_read_seen`` follow
+``ctx_inb_read_context`` combinationally, in the same cycle.
+
+Release
+-------
+
+An accepted record whose context has not been zeroized is committed when the keystream issuer
+takes it. The issuer requests the 16 blocks ``counter_block(salt, counter, i + 2)`` on the
+inbound AES direction, with bit 7 of the AES tag set to tell them from J0. It issues only while
+the 32-entry keystream register file has room, so it can run one record ahead of the output. The
+output engine reads the record address, sends the header beat and then 16 payload beats, each
+the stored beat XOR the keystream. A beat whose keystream came back with ``slot_valid`` low and
+every later beat are sent as zero, and the TLP ends with ``nullify``.
+
+The release is a ``KIND_MWR`` of 64 DW to the record address, with byte enables 0xF, TC 0, no
+attributes and not poisoned. A record that fails its tag, a replay and a zeroized record leave
+as a marker with the ticket's number and ``last``.
+
+Drops and events
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Action
+     - Counted when
+   * - ``SEALED_DROP``, ``POISON_DROP``, ``HOLD_FULL_DROP``
+     - piece dropped, logged, context ``DROP`` event
+     - the piece is taken
+   * - ``TAG_FAIL``, ``REPLAY``
+     - marker, buffer scrubbed, context event
+     - the scrub starts
+   * - ``HOLD_TIMEOUT``
+     - open buffer scrubbed
+     - the scrub starts
+   * - ``LINK_DOWN_DROP``
+     - every open buffer scrubbed while ``host_link_up`` is low
+     - the scrub starts
+   * - ``ZEROIZE_DISCARD``
+     - open buffers scrubbed, closed records dropped as markers
+     - the scrub starts
+
+Every buffer event is counted as its scrub starts, one buffer at a time, which serializes the
+events of a zeroize or link down. A scrub waits one cycle when a piece drop reports its context
+event in the same cycle.
+
+The hold timeout runs on a shared phase of ``ceil(HOLD_TIMEOUT / 2)`` microseconds. An open
+buffer is scrubbed after three phase ends, which is no earlier than the timeout and no later than
+1.5 times the timeout plus 1.5 microseconds. A timeout of 0 frees a buffer after one phase end.
+
+A zeroize of context ``c`` scrubs its open buffers at once and marks its closed buffers doomed.
+A doomed record is still hashed, so the engine timing stays the same, but it skips the
+anti-replay update unless it was already in the anti-replay pipeline, and it leaves as a marker
+counted as ``ZEROIZE_DISCARD``. A record that the keystream issuer has already committed is
+released, and when the key store has cleared the slot its keystream comes back invalid and the
+TLP ends with ``nullify``.
+
+Performance
+-----------
+
+The unit testbench sends 2,000 records, each as one 256-byte data piece and one metadata piece,
+with the output always ready. The stage takes 20.0 cycles per record, limited by the 20 input
+beats of a record.
+
+Verification
+------------
+
+The unit testbench ``tb_gva_seal_inbound`` drives the stage together with the real
+``gva_aes_ctr`` and ``gva_ghash`` and a key store model. It carries an AES-256-GCM reference of
+its own, which it first checks against every vector of ``dv/tests/cases/gcm_records.hex``. It
+checks the released plaintext of every record, the header fields, the posted number and
+``last`` of every output, the order of numbers, the events and the slot holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - reference model against the vectors
+     - the testbench's AES-GCM gives the ciphertext, H and tag of every vector
+   * - vector records
+     - 63 vector records in random pieces with metadata before, between or after them,
+       repeated pieces and plain writes, released with the vector plaintext
+   * - random records
+     - 300 records and metadata groups of 2 to 4 records, forged tags, random gaps on the input
+       and random backpressure on the output
+   * - anti-replay window
+     - counters equal to the mark, 63 and 64 below, a repeat inside the window, read-back, and a
+       restored mark
+   * - sixteen closed buffers with the output stalled
+     - the stage stops taking TLPs and drops nothing
+   * - sixteen open buffers
+     - the next new record is dropped and logged as ``HOLD_FULL_DROP``, the others complete
+   * - rewrite after close
+     - the rewrite opens a new buffer, the first record is released with its authenticated data
+       and the second fails its tag
+   * - hold timeout
+     - freed within the bound and counted once
+   * - rule breaks, poison and quarantine
+     - drops, counts, context events and the abandoned buffer
+   * - zeroize in every buffer state
+     - closed records in the queue, in verify and waiting for release, and an open record
+   * - throughput
+     - 2,000 records at no more than 24 cycles per record
+
+It takes ``+seed=N`` and ``+trace``, prints each test as it runs, ends with the line
+``tb_gva_seal_inbound: N passed, M failed`` and exits non-zero on a failure, an assertion or the
+watchdog. The bound checker ``gva_seal_inbound_sva`` keeps a shadow of nonzero buffer words and
+asserts that a buffer is free and zero when it is allocated, that only open buffers take data,
+and that no release beat leaves for a buffer whose GHASH check did not match since allocation.
+
+With Verilator, from the repository root and with ``BUILD`` set to a folder outside it::
+
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     -f dv/unit/seal_in/tb.f --top-module tb_gva_seal_inbound -Mdir $BUILD/seal_in
+   $BUILD/seal_in/Vtb_gva_seal_inbound +seed=1
