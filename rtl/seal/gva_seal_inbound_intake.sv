@@ -302,7 +302,7 @@ module gva_seal_inbound_intake
   assign address_write_buffer = query_hit ? query_buffer : free_buffer;
   assign address_write_data = in_desc_q.hdr.address[ADDR_W-1:8];
 
-  // Metadata fields: counter and epoch, then the tag
+  // Hold the counter and epoch until the tag beat
   logic [RECORD_COUNTER_W+EPOCH_W-1:0] meta_low_q;
 
   always_ff @(posedge clk) begin

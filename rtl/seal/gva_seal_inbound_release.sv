@@ -459,7 +459,7 @@ module gva_seal_inbound_release
       .count     (plain_count)
   );
 
-  // Finish a record: scrub its buffer and release its slot hold
+  // Scrub a finished record and release its slot hold
   assign done_valid  = finish_release || finish_drop;
   assign done_buffer = ticket.buffer;
   assign done_reason = finish_release ? SCRUB_QUIET : decided.reason;

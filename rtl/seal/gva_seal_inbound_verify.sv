@@ -247,7 +247,7 @@ module gva_seal_inbound_verify
   assign tag_read_enable = hash_take;
   assign tag_read_buffer = prep_buffer_q;
 
-  // Present blocks: AAD, the 16 ciphertext blocks, then the length
+  // Present the AAD, ciphertext and length blocks
   always_comb begin
     inb_ghash_blk_valid = 1'b0;
     inb_ghash_blk = '0;

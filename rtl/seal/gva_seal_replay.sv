@@ -50,11 +50,6 @@ module gva_seal_replay
 
   // Stage 2: compare halves
   logic                       compare_valid_q;
-  logic                       compare_restore_q;
-  context_t                   compare_context_q;
-  record_counter_t            compare_value_q;
-  window_t                    compare_window_q;
-  logic                       compare_seen_q;
   logic            [HALF_W:0] low_difference_q;
   logic                       high_equal_q;
   logic                       high_one_below_q;
@@ -108,24 +103,14 @@ module gva_seal_replay
   // Compare the low half, and the high half three ways
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      compare_valid_q   <= 1'b0;
-      compare_restore_q <= 1'b0;
-      compare_context_q <= '0;
-      compare_value_q   <= '0;
-      compare_window_q  <= '0;
-      compare_seen_q    <= 1'b0;
-      low_difference_q  <= '0;
-      high_equal_q      <= 1'b0;
-      high_one_below_q  <= 1'b0;
-      high_greater_q    <= 1'b0;
+      compare_valid_q  <= 1'b0;
+      low_difference_q <= '0;
+      high_equal_q     <= 1'b0;
+      high_one_below_q <= 1'b0;
+      high_greater_q   <= 1'b0;
     end else begin
       compare_valid_q <= read_valid_q;
       if (read_valid_q) begin
-        compare_restore_q <= read_restore_q;
-        compare_context_q <= read_context_q;
-        compare_value_q <= read_value_q;
-        compare_window_q <= read_window_q;
-        compare_seen_q <= read_seen_q;
         low_difference_q <= {1'b0, read_value_q[HALF_W-1:0]} - {1'b0, read_mark_q[HALF_W-1:0]};
         high_equal_q      <= read_value_q[RECORD_COUNTER_W-1:HALF_W] ==
             read_mark_q[RECORD_COUNTER_W-1:HALF_W];
@@ -137,7 +122,8 @@ module gva_seal_replay
     end
   end
 
-  // Classify the value against the mark
+  // Classify the value against the mark. Stage 1 keeps its fields until the next start, which
+  // waits for an empty pipeline, so the write stage reads them from there.
   logic                          borrow;
   logic                          low_zero;
   logic                          above;
@@ -169,13 +155,13 @@ module gva_seal_replay
     accept      = 1'b0;
     write_state = 1'b0;
     write_mark  = 1'b0;
-    next_mark   = compare_value_q;
-    next_window = compare_window_q;
-    if (compare_restore_q) begin
-      write_state = !compare_seen_q || above || equal;
+    next_mark   = read_value_q;
+    next_window = read_window_q;
+    if (read_restore_q) begin
+      write_state = !read_seen_q || above || equal;
       write_mark  = write_state;
       next_window = '1;
-    end else if (!compare_seen_q) begin
+    end else if (!read_seen_q) begin
       accept      = 1'b1;
       write_state = 1'b1;
       write_mark  = 1'b1;
@@ -184,11 +170,11 @@ module gva_seal_replay
       accept      = 1'b1;
       write_state = 1'b1;
       write_mark  = 1'b1;
-      next_window = above_near ? ((compare_window_q << distance) | window_t'(1)) : window_t'(1);
-    end else if (below_near && !compare_window_q[distance]) begin
+      next_window = above_near ? ((read_window_q << distance) | window_t'(1)) : window_t'(1);
+    end else if (below_near && !read_window_q[distance]) begin
       accept      = 1'b1;
       write_state = 1'b1;
-      next_window = compare_window_q | (window_t'(1) << distance);
+      next_window = read_window_q | (window_t'(1) << distance);
     end
   end
 
@@ -202,14 +188,14 @@ module gva_seal_replay
       end
     end else if (compare_valid_q && write_state) begin
       if (write_mark) begin
-        mark_q[compare_context_q] <= next_mark;
+        mark_q[read_context_q] <= next_mark;
       end
-      window_q[compare_context_q] <= next_window;
-      seen_q[compare_context_q]   <= 1'b1;
+      window_q[read_context_q] <= next_window;
+      seen_q[read_context_q]   <= 1'b1;
     end
   end
 
-  assign result_valid = compare_valid_q && !compare_restore_q;
+  assign result_valid = compare_valid_q && !read_restore_q;
   assign result_accept = accept;
 
   // Read-back is combinational

@@ -1087,7 +1087,8 @@ module tb_gva_seal_inbound;
     begin_test("zeroize in every buffer state");
     clear_events();
     ready_percent = 0;
-    // Closed records that wait for the output, and one open record
+    // One open record, then closed records that wait for the output
+    void'(queue_tlp(data_piece(random_record(c, model_mark[c] + 1, 32'h7100), 0, 1)));
     for (int i = 0; i < 6; i++) begin
       record_t record = random_record(c, model_mark[c] + 1, 32'h7000 + 32'(i));
       void'(queue_tlp(data_piece(record, 0, 4)));
@@ -1096,8 +1097,7 @@ module tb_gva_seal_inbound;
       pnum = queue_tlp(meta_piece(group));
       expect_close(record, pnum, 1'b1);
     end
-    void'(queue_tlp(data_piece(random_record(c, model_mark[c] + 1, 32'h7100), 0, 1)));
-    repeat (rand_range(100, 400)) @(posedge clk);
+    repeat (rand_range(10, 300)) @(posedge clk);
     // Zeroize clears the slot as the key store does
     @(posedge clk);
     keys_seal_zeroize <= context_mask_t'(1 << c);
@@ -1109,12 +1109,17 @@ module tb_gva_seal_inbound;
     repeat (200) @(posedge clk);
     $display("tb_gva_seal_inbound: zeroize left %0d of 6 records unreleased, %0d nullified",
              expected_releases.size(), nullified_seen - nullified_before);
+    // Each unreleased record is discarded, fails for the cleared key, or is nullified
     check(
-        event_count[EVENT_ZEROIZE_DISCARD] >= 1 + expected_releases.size() -
-          (nullified_seen - nullified_before),
-        "zeroize discards counted");
+        event_count[EVENT_ZEROIZE_DISCARD] + event_count[EVENT_TAG_FAIL] +
+              (nullified_seen - nullified_before) == 1 + expected_releases.size(),
+        "zeroize outcomes counted");
     // Zeroized records may or may not have been released, but never twice
     expected_releases.delete();
+    // A piece that arrived after the zeroize opened a buffer, which the hold timeout reclaims
+    ctx_hold_timeout_us = 16'd10;
+    repeat (500) @(posedge clk);
+    ctx_hold_timeout_us = 16'd1000;
     check(inb_ctx_free_buffers == 16, "every buffer freed after zeroize");
     for (int s = 0; s < 2; s++) check(holds[c][s] == 0, "slot holds released");
     // The context works again with a new key
