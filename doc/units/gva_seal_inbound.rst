@@ -189,6 +189,23 @@ counted as ``ZEROIZE_DISCARD``. A record that the keystream issuer has already c
 released, and when the key store has cleared the slot its keystream comes back invalid and the
 TLP ends with ``nullify``.
 
+Limits
+------
+
+These choices go beyond or narrow the interface specification:
+
+* A metadata piece whose last unit closes no record retires its number with a marker after the
+  releases of its earlier units, so that marker carries ``last`` in place of the last release.
+* When a metadata unit finds all 16 buffers open, the units before it are kept and only the rest
+  of the piece is dropped.
+* A poisoned metadata piece abandons the open buffer of its first record only.
+* The record index is the 32-bit ``record_index`` of the descriptor, and the upper four bytes of
+  the AAD index are zero.
+* A release counts as started once its keystream requests have begun, which can be before its
+  header leaves.
+* The ticket queue holds 32 entries. While it is full the stage takes no TLP, which can happen
+  only while the output is stalled.
+
 Performance
 -----------
 
