@@ -213,6 +213,13 @@ The unit testbench sends 2,000 records, each as one 256-byte data piece and one 
 with the output always ready. The stage takes 20.0 cycles per record, limited by the 20 input
 beats of a record.
 
+Synthesis of ``gva_seal_inbound`` against the ASAP7 slow-corner RVT libraries with a clock of
+1,876 ps gives 28,718 cells besides the macros, of which 7,309 are registers, and meets the clock
+with 12 ps to spare. The anti-replay windows take 2,064 of the registers. The worst paths run
+through the low-half subtraction of the anti-replay check and from the input descriptor through
+the 16-way match to ``seal_rxp_ready``. The command is kept with the other synthesis commands
+under ``tools/``.
+
 Verification
 ------------
 
