@@ -217,8 +217,8 @@ Synthesis of ``gva_seal_inbound`` against the ASAP7 slow-corner RVT libraries wi
 1,876 ps gives 28,718 cells besides the macros, of which 7,309 are registers, and meets the clock
 with 12 ps to spare. The anti-replay windows take 2,064 of the registers. The worst paths run
 through the low-half subtraction of the anti-replay check and from the input descriptor through
-the 16-way match to ``seal_rxp_ready``. The command is kept with the other synthesis commands
-under ``tools/``.
+the 16-way match to ``seal_rxp_ready``. The synthesis script under ``tools/`` builds the
+unit when you pass it ``gva_seal_inbound`` with the AES, GHASH and sealed-path file lists.
 
 Verification
 ------------
