@@ -52,6 +52,7 @@ localparam int KEY_LOAD_CYCLES = 200;
 localparam int ZEROIZE_CYCLES = 16;
 localparam int KEY_READY_CYCLES = 8;
 localparam int LINK_ZEROIZE_CYCLES = 80;
+localparam int RESET_SCRUB_CYCLES = 96;
 
 // Cycles around a zeroize in which a sealed TLP may see the old or the new key state
 localparam int ZEROIZE_MARGIN = 48;

@@ -81,7 +81,7 @@ module tb_gva_bridge;
   bit key_loading_zeroize;
   int key_load_cycles;
   int key_load_worst;
-  longint key_ready_low_since;
+  longint reset_rise_cycle;
 
   gva_bridge u_bridge (
       .clk                 (clk),
@@ -203,6 +203,7 @@ module tb_gva_bridge;
     if (env != null && env.reset_seen) begin
       if (!rst_n) begin
         key_loading = 0;
+        reset_rise_cycle = cycle + 1;
       end else if (kmgr_brg_key_valid && brg_kmgr_key_ready === 1'b1) begin
         env.model.seal.key_taken(int'(kmgr_brg_key_context), int'(kmgr_brg_key_slot),
                                  kmgr_brg_key_zeroize, kmgr_brg_key_data);
@@ -225,6 +226,7 @@ module tb_gva_bridge;
     int waited = 0;
     int allowed;
     int since_last;
+    longint offered;
     @(negedge clk);
     kmgr_brg_key_valid = 1'b1;
     kmgr_brg_key_context = 4'(context_id);
@@ -232,6 +234,7 @@ module tb_gva_bridge;
     kmgr_brg_key_zeroize = zeroize;
     kmgr_brg_key_data = key;
     since_last = key_loading ? key_load_cycles : -1;
+    offered = cycle;
     @(posedge clk);
     while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < KEY_PORT_LIMIT) begin
       @(posedge clk);
@@ -240,6 +243,11 @@ module tb_gva_bridge;
 
     // Ready follows valid within 8 cycles once the previous load or zeroize has finished
     allowed = KEY_READY_CYCLES;
+
+    // The port stays not ready while the hold buffers are scrubbed after reset
+    if (offered < reset_rise_cycle) offered = reset_rise_cycle;
+    if (offered < reset_rise_cycle + RESET_SCRUB_CYCLES)
+      allowed += int'(reset_rise_cycle + RESET_SCRUB_CYCLES - offered);
     if (since_last >= 0) begin
       allowed += (key_loading_zeroize ? ZEROIZE_CYCLES : KEY_LOAD_CYCLES) - since_last;
       if (!key_loading_zeroize && since_last + waited + 1 > key_load_worst)
