@@ -390,7 +390,6 @@ class gva_tb_model;
 
     // Sealed reads are answered with UR
     if (upper || (tlp.bar == 4 && segment_ctrl[side][segment][1])) begin
-      if (side == SIDE_H && !is_read && seal.inbound_by_test) return;
       if (is_read) begin
         count(side, EVENT_UR_SENT);
         log_error(side, EVENT_UR_SENT, tlp.header);

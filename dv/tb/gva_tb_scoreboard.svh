@@ -1,5 +1,8 @@
 // Expected traffic and comparison
 
+// Cycles by which a sealed-path interrupt may come before the model sees its TLP end
+localparam int IRQ_EARLY_CYCLES = 40;
+
 typedef enum int {
   EXPECT_REGISTER,
   EXPECT_STATUS,
@@ -106,6 +109,12 @@ class gva_tb_scoreboard;
   bit order_check[2];
 
   gva_tb_irq_event irq_events[2][32][$];
+
+  // Vectors whose request may come before the model sees the end of the TLP that raised it, since
+  // the bridge may decide a drop from the header
+  bit irq_early_allowed[2][32];
+  int irq_early[2][32];
+  longint irq_early_cycle[2][32];
   int irq_spare[2][32];
   int irq_seen[2];
 
@@ -165,6 +174,7 @@ class gva_tb_scoreboard;
       for (int v = 0; v < 32; v++) begin
         irq_events[s][v].delete();
         irq_spare[s][v] = 0;
+        irq_early[s][v] = 0;
       end
       config_block_serial[s] = 0;
     end
@@ -246,10 +256,14 @@ class gva_tb_scoreboard;
               v,
               irq_events[s][v][i].cycle
               ));
+      for (int v = 0; v < 32; v++)
+      if (irq_early[s][v] > 0)
+        check(0, $sformatf("side %0d interrupt vector %0d without an event", s, v));
       relax_side(s);
       for (int v = 0; v < 32; v++) begin
         irq_events[s][v].delete();
         irq_spare[s][v] = 0;
+        irq_early[s][v] = 0;
       end
       order_check[s] = 1;
     end
@@ -594,6 +608,16 @@ class gva_tb_scoreboard;
   // Interrupts
   function void expect_irq(int side, int vector, int source, bit required, int required_writes);
     gva_tb_irq_event item = new();
+    if (irq_early[side][vector] > 0) begin
+      check(cycle - irq_early_cycle[side][vector] <= IRQ_EARLY_CYCLES, $sformatf(
+            "side %0d interrupt vector %0d came %0d cycles before its event",
+            side,
+            vector,
+            cycle - irq_early_cycle[side][vector]
+            ));
+      irq_early[side][vector]--;
+      return;
+    end
     item.source = source;
     item.required = required;
     item.required_writes = required_writes;
@@ -611,6 +635,11 @@ class gva_tb_scoreboard;
     // A second request of a source whose events an earlier request already answered
     if (!satisfied && irq_spare[side][vector] > 0) begin
       irq_spare[side][vector]--;
+      return;
+    end
+    if (irq_events[side][vector].size() == 0 && irq_early_allowed[side][vector]) begin
+      irq_early[side][vector]++;
+      irq_early_cycle[side][vector] = cycle;
       return;
     end
     if (irq_events[side][vector].size() == 0) begin

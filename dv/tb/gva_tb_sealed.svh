@@ -137,9 +137,6 @@ class gva_tb_seal_model;
   bit [7:0] quarantine_fails[SEAL_CONTEXTS];
   int holds[SEAL_CONTEXTS][2];
 
-  // Inbound sealed writes whose outcome a test predicts itself
-  bit inbound_by_test;
-
   // Key port transfer being loaded
   bit key_busy;
   int key_context;
@@ -178,7 +175,7 @@ class gva_tb_seal_model;
       holds[c][1] = 0;
       metadata_seen[c] = 0;
     end
-    vector_seal = 5'd4;
+    set_vector(5'd4);
     seal_event = '0;
     seal_event_unknown = '0;
     seal_event_mask = 5'h1F;
@@ -195,6 +192,12 @@ class gva_tb_seal_model;
   endfunction
 
   // Events and interrupt
+  function void set_vector(bit [4:0] vector);
+    model.scoreboard.irq_early_allowed[SIDE_E][vector_seal] = 0;
+    vector_seal = vector;
+    model.scoreboard.irq_early_allowed[SIDE_E][vector_seal] = 1;
+  endfunction
+
   function void raise_event(int bit_index, bit certain = 1);
     bit was_set = seal_event[bit_index];
     if (certain) seal_event[bit_index] = 1;
@@ -531,19 +534,6 @@ class gva_tb_seal_model;
         || address inside {VECTOR_SEAL, SEAL_EVENT, SEAL_EVENT_MASK};
   endfunction
 
-  // Inbound record of a context that fails its tag check
-  function void inbound_tag_failure(int c);
-    model.count(SIDE_H, EVENT_TAG_FAIL);
-    model.log_unknown(SIDE_H);
-    if (tag_fail_count[c] != '1) tag_fail_count[c]++;
-    if (quarantine_fails[c] != '1) quarantine_fails[c]++;
-    if (quarantine_threshold != 0 && quarantine_fails[c] >= quarantine_threshold && !quarantine[c])
-    begin
-      quarantine[c] = 1;
-      raise_event(SEAL_EVENT_QUARANTINE_ENTERED);
-    end
-  endfunction
-
   // Register writes of side E; return 1 when the offset belongs to the sealed path
   function bit register_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     bit [31:0] value;
@@ -552,7 +542,7 @@ class gva_tb_seal_model;
     case (address) inside
       VECTOR_SEAL: begin
         value = model.merge({27'h0, vector_seal}, data, enables);
-        vector_seal = value[4:0];
+        set_vector(value[4:0]);
       end
       SEAL_EVENT: begin
         value = data & enables;

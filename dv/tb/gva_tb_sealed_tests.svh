@@ -343,7 +343,6 @@ task automatic quarantine_context(int c);
   set_segment(SIDE_H, segment, {4'(c), 8'h0F}, segment_base(SIDE_H, segment));
   reg_write(SIDE_E, QUARANTINE_THRESHOLD, 32'd1);
   read_back();
-  env.model.seal.inbound_by_test = 1;
   tlp = new_request(SIDE_H, FMT_TYPE_MWR32, 4, BAR_BASE[4] | lower, 64, 4'hF, 4'hF);
   fill(tlp, 64);
   send(SIDE_H, tlp);
@@ -351,10 +350,8 @@ task automatic quarantine_context(int c);
                     (64'd32 * index), 8, 4'hF, 4'hF);
   fill(tlp, 8);
   send(SIDE_H, tlp);
-  env.model.seal.inbound_tag_failure(c);
   wait_idle();
   wait_cycles(2000);
-  env.model.seal.inbound_by_test = 0;
   reg_read(SIDE_E, QUARANTINE_STATUS);
   reg_read(SIDE_E, ctx_seal_reg(c, CTX_QUARANTINE_FAILS));
   reg_read(SIDE_E, ctx_seal_reg(c, CTX_TAG_FAIL_COUNT));
@@ -363,18 +360,16 @@ task automatic quarantine_context(int c);
   wait_idle();
 endtask
 
-// Inbound record of context c sealed with its receive salt, released toward E when it passes
+// Inbound record of context c sealed with its receive salt, which the inbound model follows
 task automatic inbound_record(int c, int segment, int slot, bit [63:0] counter, bit [31:0] epoch);
   bit [63:0] lower = 64'(segment) << SEGMENT_LOG2;
   bit [63:0] index = lower >> 8;
-  bit [63:0] segment_mask = (64'h1 << SEGMENT_LOG2) - 1;
   logic [7:0] plaintext[256];
   logic [7:0] ciphertext[256];
   logic [7:0] metadata[32];
   logic [127:0] tag;
   gva_tb_tlp data;
   gva_tb_tlp meta;
-  gva_tb_tlp released;
   for (int i = 0; i < 256; i++) plaintext[i] = 8'($urandom());
   gcm_seal_record(context_key[c][slot], env.model.seal.ctx[c].salt_receive, counter, index, 4'(c),
                   epoch, plaintext, ciphertext, tag);
@@ -386,16 +381,6 @@ task automatic inbound_record(int c, int segment, int slot, bit [63:0] counter, 
                      (64'd32 * index), 8, 4'hF, 4'hF);
   for (int i = 0; i < 8; i++)
   meta.payload.push_back({metadata[4*i+3], metadata[4*i+2], metadata[4*i+1], metadata[4*i]});
-
-  // The release is one 256-byte write with TC 0 and no attributes
-  released = new_request(SIDE_E, FMT_TYPE_MWR32, 4, 64'h0, 64, 4'hF, 4'hF);
-  released.tc = 0;
-  released.attr = 0;
-  released.eop_cycle = cycle;
-  for (int i = 0; i < 64; i++)
-  released.payload.push_back({plaintext[4*i+3], plaintext[4*i+2], plaintext[4*i+1], plaintext[4*i]});
-  env.model.forward_write(SIDE_H, released, segment_base(SIDE_H, segment) & ~segment_mask);
-  env.model.seal.inbound_by_test = 1;
   send(SIDE_H, data);
   send(SIDE_H, meta);
 endtask
@@ -577,7 +562,6 @@ task automatic held_slot_refusal(int c);
   wait_cycles(20);
   inbound_record(c, segment, 0, 64'd100, env.model.seal.ctx[c].epoch);
   wait_cycles(3000);
-  env.model.seal.holds[c][0] = 1;
   reg_write(SIDE_E, ctx_key_reg(c, CTX_CONTROL), 32'h1);
   wait_cycles(2 * 533 * 5 / 4 + 3000);
   key_write(c, 0, random_key());
@@ -586,8 +570,6 @@ task automatic held_slot_refusal(int c);
   // Let the release go, then the slot may be written
   env.cfg[SIDE_E].window[0] = 16;
   wait_idle();
-  env.model.seal.holds[c][0] = 0;
-  env.model.seal.inbound_by_test = 0;
   reg_read(SIDE_E, KEY_REFUSAL);
   reg_read(SIDE_E, ctx_key_reg(c, CTX_HOLDS));
   reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
