@@ -232,6 +232,9 @@ class gva_tb_seal_model;
     gva_tb_seal_context state = ctx[c];
     int reason = 0;
     int grace;
+
+    // A new transfer means the previous load or zeroize has finished
+    if (key_busy) key_ready();
     if (zeroize) begin
       zeroize_context(c, ZEROIZE_MARGIN);
       key_busy = 1;

@@ -361,8 +361,9 @@ task automatic quarantine_context(int c);
 endtask
 
 // Inbound record of context c sealed with its receive salt, which the inbound model follows
-task automatic inbound_record(int c, int segment, int slot, bit [63:0] counter, bit [31:0] epoch);
-  bit [63:0] lower = 64'(segment) << SEGMENT_LOG2;
+task automatic inbound_record(int c, int segment, int r, int slot, bit [63:0] counter,
+                              bit [31:0] epoch);
+  bit [63:0] lower = (64'(segment) << SEGMENT_LOG2) | 64'(r * 256);
   bit [63:0] index = lower >> 8;
   logic [7:0] plaintext[256];
   logic [7:0] ciphertext[256];
@@ -557,11 +558,13 @@ task automatic held_slot_refusal(int c);
   read_back();
   wait_idle();
 
-  // Hold back posted credits of E, so the release waits and no register read can complete
+  // Hold back posted credits of E, so the releases back up into the hold buffers and no register
+  // read can complete
   env.cfg[SIDE_E].window[0] = 0;
   wait_cycles(20);
-  inbound_record(c, segment, 0, 64'd100, env.model.seal.ctx[c].epoch);
-  wait_cycles(3000);
+  for (int r = 0; r < 6; r++)
+  inbound_record(c, segment, r, 0, 64'(100 + r), env.model.seal.ctx[c].epoch);
+  wait_cycles(4000);
   reg_write(SIDE_E, ctx_key_reg(c, CTX_CONTROL), 32'h1);
   wait_cycles(2 * 533 * 5 / 4 + 3000);
   key_write(c, 0, random_key());
