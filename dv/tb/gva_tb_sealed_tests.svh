@@ -485,6 +485,7 @@ task automatic test_sealed_keys();
   progress("zeroize while a sealed TLP leaves");
   set_noise(0, 8, 100);
   sealed_write(c, 16, 0, 256);
+  for (int r = 40; r < 43; r++) sealed_write(c, r, 0, 256);
   for (int i = 0; i < 5000 && !u_ctl_h.tx_in_tlp; i++) @(posedge clk);
   key_zeroize(c);
   wait_key_ready();
