@@ -549,7 +549,7 @@ A sealed window divides its segments into 256-byte records. Outbound, an enclave
 Record format
 ~~~~~~~~~~~~~
 
-A record is 256 bytes of plaintext at a record-aligned offset, sealed with AES-256-GCM under the context's key. The record index is the record's offset in the lower half of the LUT window divided by 256. The IV is 96 bits: a 32-bit salt followed by the 64-bit counter, both big-endian. J0 is the IV followed by the 32-bit block counter 1, and data block ``i`` (0 to 15) is encrypted with block counter ``i + 2``. The AAD is one 16-byte block: the record index (8 bytes, little-endian), the context number (1 byte), three zero bytes and the key epoch (4 bytes, little-endian). The tag is the full 128-bit GCM tag. Python's ``AESGCM`` with ``nonce = IV`` and this AAD gives the same ciphertext and tag.
+A record is 256 bytes of plaintext at a record-aligned offset, sealed with AES-256-GCM under the context's key. The record index is the record's offset in the lower half of the LUT window divided by 256. It is 32 bits wide, so a LUT window that holds sealed segments must be at most 2^41 bytes. The IV is 96 bits: a 32-bit salt followed by the 64-bit counter, both big-endian. J0 is the IV followed by the 32-bit block counter 1, and data block ``i`` (0 to 15) is encrypted with block counter ``i + 2``. The AAD is one 16-byte block: the record index (8 bytes, little-endian), the context number (1 byte), three zero bytes and the key epoch (4 bytes, little-endian). The tag is the full 128-bit GCM tag. Python's ``AESGCM`` with ``nonce = IV`` and this AAD gives the same ciphertext and tag.
 
 The 32-byte metadata record holds the counter (bytes 0 to 7, little-endian), the key epoch (bytes 8 to 11, little-endian), four zero bytes that the receiver ignores, and the tag (bytes 16 to 31, in GCM byte order). On side E the metadata of record ``i`` is written to ``(METADATA_BASE & ~(2^m - 1)) | ((32 i) & (2^m - 1))``, where ``m`` is the size_log2 of ``METADATA_CTRL``. On side H the host writes it into the metadata aperture at offset ``32 i``.
 
@@ -640,9 +640,9 @@ A read or completion on side H never passes the metadata write of a record whose
 Inbound records
 ~~~~~~~~~~~~~~~
 
-Every posted TLP from side H passes the inbound stage in arrival order. A posted write to a sealed segment is a data piece, and a posted write to the metadata aperture is a metadata piece. Data pieces must start on a 64-byte boundary of their record, be a multiple of 64 bytes and stay within the record. Metadata pieces must start on a 32-byte boundary, be a multiple of 32 bytes, stay within one 512-byte block of the aperture, and belong to a segment that is valid, sealed and write-enabled. A segment's metadata fills whole 512-byte blocks, so such a piece never covers records of two segments. The context of a metadata piece is that of its segment. Every byte enable must be 0xF. A piece that breaks these rules is dropped and counted as ``SEALED_DROP``. A poisoned piece is dropped and counted as ``POISON_DROP``, and the open record that it belongs to is abandoned. A piece for a quarantined context is dropped and counted as ``SEALED_DROP``. Each of these drops also counts in the context's ``CTX_DROP_COUNT``.
+Every posted TLP from side H passes the inbound stage in arrival order. A posted write to a sealed segment is a data piece, and a posted write to the metadata aperture is a metadata piece. Data pieces must start on a 64-byte boundary of their record, be a multiple of 64 bytes and stay within the record. Metadata pieces must start on a 32-byte boundary, be a multiple of 32 bytes, stay within one 512-byte block of the aperture, and belong to a segment that is valid, sealed and write-enabled. A segment's metadata fills whole 512-byte blocks, so such a piece never covers records of two segments. The context of a metadata piece is that of its segment. Every byte enable must be 0xF. A piece that breaks these rules is dropped and counted as ``SEALED_DROP``. A poisoned piece is dropped and counted as ``POISON_DROP``, and the open record that it belongs to (for a metadata piece, the record of its first 32 bytes) is abandoned. A piece for a quarantined context is dropped and counted as ``SEALED_DROP``. Each of these drops also counts in the context's ``CTX_DROP_COUNT``.
 
-A record is held in one of 16 hold buffers of 256 bytes. A piece is matched by context and record index against the open buffers. A piece that matches no open buffer opens a new one. Data pieces may arrive in any order, and a repeated piece overwrites the earlier one. The metadata may come before, between or after the data pieces. A record is closed when all of its data and its metadata are in. A closed record takes no further writes, and a later piece for the same record opens a new buffer. When no buffer is free and at least one is closed or being scrubbed, the stage stops taking posted TLPs from H RX, which holds back posted credits. When every buffer holds an open record, a piece that would open a new one is dropped and counted as ``HOLD_FULL_DROP``.
+A record is held in one of 16 hold buffers of 256 bytes. A piece is matched by context and record index against the open buffers. A piece that matches no open buffer opens a new one. Data pieces may arrive in any order, and a repeated piece overwrites the earlier one. The metadata may come before, between or after the data pieces. A record is closed when all of its data and its metadata are in. A closed record takes no further writes, and a later piece for the same record opens a new buffer. When no buffer is free and at least one is closed or being scrubbed, the stage stops taking posted TLPs from H RX, which holds back posted credits. When every buffer holds an open record, a piece that would open a new one is dropped and counted as ``HOLD_FULL_DROP``. A metadata piece is handled 32 bytes at a time in record order, each part as a piece of its own record. When one part finds every buffer open, the parts before it are kept, and that part and the rest of the piece are dropped and counted once as ``HOLD_FULL_DROP``.
 
 A closed record is verified with the slot of its epoch (see Keys, epochs and counters) and the receive salt. A tag failure, including a missing key or an unknown epoch, drops the record and counts ``TAG_FAIL`` on side H and in the context's ``CTX_TAG_FAIL_COUNT``. A record that passes is checked against the context's anti-replay window:
 

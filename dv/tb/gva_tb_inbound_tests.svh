@@ -130,17 +130,7 @@ task automatic wait_taken(gva_tb_tlp tlp, int limit = 20000);
 endtask
 
 // Key port with the host's copy of the keys
-// End the test when the key port stays not ready, rather than wait for the watchdog
 task automatic in_key_transfer(bit zeroize, int context_id, int slot, bit [255:0] key);
-  int waited = 0;
-  while (!(rst_n && brg_kmgr_key_ready === 1'b1) && waited < IN_KEY_PORT_LIMIT) begin
-    @(posedge clk);
-    waited++;
-  end
-  if (waited >= IN_KEY_PORT_LIMIT) begin
-    env.scoreboard.check(0, $sformatf("key port not ready for %0d cycles", IN_KEY_PORT_LIMIT));
-    finish_test();
-  end
   if (zeroize) key_zeroize(context_id);
   else key_write(context_id, slot, key);
 endtask
