@@ -51,6 +51,7 @@ localparam int SEAL_CONTEXTS = 16;
 localparam int KEY_LOAD_CYCLES = 200;
 localparam int ZEROIZE_CYCLES = 16;
 localparam int KEY_READY_CYCLES = 8;
+localparam int RESET_SCRUB_CYCLES = 96;
 localparam int LINK_ZEROIZE_CYCLES = 80;
 
 // Cycles around a zeroize in which a sealed TLP may see the old or the new key state

@@ -81,6 +81,7 @@ module tb_gva_bridge;
   bit key_loading_zeroize;
   int key_load_cycles;
   int key_load_worst;
+  longint key_reset_end;
   longint key_ready_low_since;
 
   gva_bridge u_bridge (
@@ -203,6 +204,7 @@ module tb_gva_bridge;
     if (env != null && env.reset_seen) begin
       if (!rst_n) begin
         key_loading = 0;
+        key_reset_end = cycle + 1;
       end else if (kmgr_brg_key_valid && brg_kmgr_key_ready === 1'b1) begin
         env.model.seal.key_taken(int'(kmgr_brg_key_context), int'(kmgr_brg_key_slot),
                                  kmgr_brg_key_zeroize, kmgr_brg_key_data);
@@ -238,8 +240,11 @@ module tb_gva_bridge;
       if (rst_n) waited++;
     end
 
-    // Ready follows valid within 8 cycles once the previous load or zeroize has finished
+    // Ready follows valid within 8 cycles once the previous load or zeroize, or the scrub after
+    // reset, has finished
     allowed = KEY_READY_CYCLES;
+    if (key_reset_end + RESET_SCRUB_CYCLES > cycle - waited)
+      allowed += int'(key_reset_end + RESET_SCRUB_CYCLES - (cycle - waited));
     if (since_last >= 0) begin
       allowed += (key_loading_zeroize ? ZEROIZE_CYCLES : KEY_LOAD_CYCLES) - since_last;
       if (!key_loading_zeroize && since_last + waited + 1 > key_load_worst)
