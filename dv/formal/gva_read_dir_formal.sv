@@ -29,20 +29,15 @@ module gva_read_dir_formal
   // The design gates clocks, so the proof runs on the solver step: the clock
   // toggles every step and every check is made in the low half, where the
   // values are those that the next rising edge samples.
-  (* gclk *) logic global_clock;
-  logic clk = 1'b0;
-  logic [1:0] reset_steps = '0;
+  logic clk;
   logic rst_n;
   logic sample;
 
-  always_ff @(posedge global_clock) begin
-    clk <= !clk;
-    if (reset_steps != 2'd3) begin
-      reset_steps <= reset_steps + 1'b1;
-    end
-  end
+  gva_formal_clock u_clock (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
-  assign rst_n  = (reset_steps == 2'd3);
   assign sample = rst_n && !clk;
 
   // Unit under proof

@@ -39,20 +39,15 @@ module gva_tx_order_formal
   // The design gates clocks, so the proof runs on the solver step: the clock
   // toggles every step and every check is made in the low half, where the
   // values are those that the next rising edge samples.
-  (* gclk *) logic global_clock;
-  logic clk = 1'b0;
-  logic [1:0] reset_steps = '0;
+  logic clk;
   logic rst_n;
   logic sample;
 
-  always_ff @(posedge global_clock) begin
-    clk <= !clk;
-    if (reset_steps != 2'd3) begin
-      reset_steps <= reset_steps + 1'b1;
-    end
-  end
+  gva_formal_clock u_clock (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
-  assign rst_n  = (reset_steps == 2'd3);
   assign sample = rst_n && !clk;
 
   // Unit under proof
@@ -204,7 +199,7 @@ module gva_tx_order_formal
     if (sample) begin
       // Numbers made stay within half the number space of every open one
       if (number_made) begin
-        assume (pnum_t'(number_next_q + 1'b1 - posted_next_q) < HalfRange);
+        assume (pnum_t'(number_next_q + 1'b1 - txo_pnum_done) < HalfRange);
         assume (!watch_chosen_q || (pnum_t'(number_next_q + 1'b1 - watch_number_q) < HalfRange));
       end
 
@@ -350,6 +345,382 @@ module gva_tx_order_formal
       completion_after_posted_a : assert (!(out_completion && out_dw2[16] && watch_pending));
       irq_after_posted_a : assert (!(txo_ctl_irq_valid && irq_above_q && watch_pending));
       posted_in_order_a : assert (!(out_posted && out_address_low[13] && watch_pending));
+    end
+  end
+
+
+  // Induction invariants
+  // These relate the shadow counters and the watch to the queues, the output
+  // path and the retire FIFO of the unit, so that k-induction closes in a few
+  // cycles. Every one of them holds in every reachable state.
+  localparam int unsigned DescDepth = 4;
+  localparam int unsigned NpDepth = 16;
+  localparam int unsigned RetireDepth = 4;
+  localparam int unsigned Slots = 4;
+
+  // Mark the watched final beat through the output path
+  // The flags follow the stage, the output FIFO, the output register and the
+  // retire FIFO exactly as the unit moves their entries.
+  logic ghost_next;
+  logic ghost_stage_q;
+  logic [1:0] ghost_entry_q;
+  logic ghost_out_q;
+  logic [RetireDepth-1:0] ghost_retire_q;
+  logic active_seen_q;
+
+  assign ghost_next = u_dut.u_posted.entry_done && u_dut.u_posted.head.req.address[12];
+
+  always_ff @(posedge clk) begin
+    ghost_stage_q <= ghost_next;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (u_dut.fifo_push && (u_dut.fifo_write_q == 1'(entry))) begin
+        ghost_entry_q[entry] <= ghost_stage_q;
+      end
+    end
+    if (u_dut.load_abort) begin
+      ghost_out_q <= 1'b0;
+    end else if (u_dut.load_fifo) begin
+      ghost_out_q <= ghost_entry_q[u_dut.fifo_read_q];
+    end else if (u_dut.load_landing) begin
+      ghost_out_q <= ghost_stage_q;
+    end
+    if (u_dut.u_retire_fifo.push_fire) begin
+      ghost_retire_q[u_dut.u_retire_fifo.write_index] <= ghost_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_seen_q <= 1'b0;
+    end else begin
+      active_seen_q <= 1'b1;
+    end
+  end
+
+  // Output path slots, oldest first
+  logic [Slots-1:0] slot_valid;
+  logic [Slots-1:0] slot_sop;
+  logic [Slots-1:0] slot_eop;
+  logic [Slots-1:0] slot_retire;
+  logic [Slots-1:0] slot_ghost;
+  logic [DATA_W-1:0] slot_data[Slots];
+
+  always_comb begin
+    slot_valid[0]  = u_dut.out_valid_q;
+    slot_sop[0]    = u_dut.out_sop_q;
+    slot_eop[0]    = u_dut.out_eop_q;
+    slot_retire[0] = u_dut.out_retire_q;
+    slot_ghost[0]  = ghost_out_q;
+    slot_data[0]   = u_dut.out_data_q;
+    slot_valid[1]  = (u_dut.fifo_count != 2'd0);
+    slot_sop[1]    = u_dut.fifo_entry_q[u_dut.fifo_read_q].sop;
+    slot_eop[1]    = u_dut.fifo_entry_q[u_dut.fifo_read_q].eop;
+    slot_retire[1] = u_dut.fifo_entry_q[u_dut.fifo_read_q].retire;
+    slot_ghost[1]  = ghost_entry_q[u_dut.fifo_read_q];
+    slot_data[1]   = u_dut.fifo_entry_q[u_dut.fifo_read_q].data;
+    slot_valid[2]  = (u_dut.fifo_count == 2'd2);
+    slot_sop[2]    = u_dut.fifo_entry_q[!u_dut.fifo_read_q].sop;
+    slot_eop[2]    = u_dut.fifo_entry_q[!u_dut.fifo_read_q].eop;
+    slot_retire[2] = u_dut.fifo_entry_q[!u_dut.fifo_read_q].retire;
+    slot_ghost[2]  = ghost_entry_q[!u_dut.fifo_read_q];
+    slot_data[2]   = u_dut.fifo_entry_q[!u_dut.fifo_read_q].data;
+    slot_valid[3]  = u_dut.landing_valid;
+    slot_sop[3]    = u_dut.stage_q.sop;
+    slot_eop[3]    = u_dut.stage_q.eop;
+    slot_retire[3] = u_dut.stage_q.retire;
+    slot_ghost[3]  = ghost_stage_q;
+    slot_data[3]   = u_dut.landing.data;
+  end
+
+  // Decode the header of each slot
+  logic [Slots-1:0] slot_read_mark;
+  logic [Slots-1:0] slot_cpl_mark;
+  logic [Slots-1:0] slot_posted;
+  logic [Slots-1:0] slot_after_mark;
+  logic [Slots-1:0] slot_watch_final;
+  logic [Slots-1:0] slot_marked;
+  logic [Slots-1:0] slot_watch_any;
+  logic [Slots-1:0] ghost_before;
+  logic ghost_in_pipe;
+  logic final_in_pipe;
+  logic [2:0] retire_beats;
+
+  always_comb begin
+    retire_beats = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      logic [31:0] dw0;
+      logic [31:0] address_low;
+      dw0 = slot_data[slot][31:0];
+      address_low = dw0[29] ? slot_data[slot][127:96] : slot_data[slot][95:64];
+      slot_read_mark[slot] = slot_valid[slot] && slot_sop[slot] && !dw0[30] &&
+          (dw0[28:24] == 5'h00) && slot_data[slot][40];
+      slot_cpl_mark[slot] = slot_valid[slot] && slot_sop[slot] && (dw0[28:24] == 5'h0A) &&
+          slot_data[slot][80];
+      slot_posted[slot] = slot_valid[slot] && slot_sop[slot] && dw0[30] &&
+          (dw0[28:24] == 5'h00);
+      slot_after_mark[slot] = slot_posted[slot] && address_low[13];
+      slot_watch_any[slot] = slot_posted[slot] && address_low[12];
+      slot_watch_final[slot] = slot_posted[slot] && address_low[12] &&
+          ((LENGTH_W + 1)'(address_low[11:2]) + full_length(dw0[LENGTH_W-1:0]) == watch_end_q);
+      slot_marked[slot] = slot_read_mark[slot] || slot_cpl_mark[slot] || slot_after_mark[slot];
+      if (slot + 1 < Slots) begin
+        retire_beats = retire_beats + 3'(slot_valid[slot] && slot_retire[slot]);
+      end
+    end
+    // A stage beat still counts in the cycle in which the link falls
+    retire_beats = retire_beats + 3'(u_dut.stage_valid_q && u_dut.stage_q.retire);
+    ghost_before[0] = 1'b0;
+    for (int slot = 1; slot < Slots; slot++) begin
+      ghost_before[slot] = ghost_before[slot-1] || (slot_valid[slot-1] && slot_ghost[slot-1]);
+    end
+  end
+
+  assign ghost_in_pipe = |(slot_valid & slot_ghost);
+  assign final_in_pipe = |slot_watch_final;
+
+  // Posted descriptor queue, oldest first
+  logic [2:0] desc_count;
+  logic [DescDepth-1:0] desc_valid;
+  gva_txo_posted_entry_t desc_entry[DescDepth];
+  logic [DescDepth-1:0] desc_watched;
+  logic [DescDepth-1:0] desc_tail_valid;
+  logic [DescDepth-1:0] desc_tail_nullify;
+  logic watch_in_queue;
+  logic watch_live;
+  logic head_watched;
+  logic head_final_piece;
+
+  assign desc_count = u_dut.u_posted.desc_write_q - u_dut.u_posted.desc_read_q;
+
+  always_comb begin
+    for (int position = 0; position < DescDepth; position++) begin
+      logic [1:0] index;
+      index = 2'(u_dut.u_posted.desc_read_q) + 2'(position);
+      desc_valid[position] = (3'(position) < desc_count);
+      desc_entry[position] = u_dut.u_posted.entry_q[index];
+      desc_tail_valid[position] = u_dut.u_posted.tail_valid_q[index];
+      desc_tail_nullify[position] = u_dut.u_posted.tail_nullify_q[index];
+      desc_watched[position] = desc_valid[position] && desc_entry[position].req.address[12];
+    end
+  end
+
+  assign watch_in_queue = |desc_watched;
+  assign watch_live = watch_pending && link_q;
+  assign head_watched = desc_watched[0];
+  assign head_final_piece = !desc_entry[0].split || u_dut.u_posted.piece_final_q;
+
+  // Non-posted queue entries and the head register
+  logic [4:0] np_count;
+  logic [NpDepth-1:0] np_valid;
+  logic [NpDepth-1:0] np_mark_ok;
+  logic np_head_mark_ok;
+
+  assign np_count = u_dut.u_np.write_q - u_dut.u_np.read_q;
+
+  always_comb begin
+    for (int index = 0; index < NpDepth; index++) begin
+      logic [$bits(gva_txo_req_t)+PNUM_W-1:0] word;
+      pnum_t stamp;
+      logic [3:0] offset;
+      word = u_dut.u_np.u_request_ram.gen_exact.memory[index];
+      stamp = word[PNUM_W-1:0];
+      offset = 4'(index) - 4'(u_dut.u_np.read_q);
+      np_valid[index] = (5'(offset) < np_count);
+      np_mark_ok[index] = !word[PNUM_W] ||
+          stamp_above(stamp, watch_chosen_q, watch_number_q, number_next_q);
+    end
+  end
+
+  assign np_head_mark_ok = !u_dut.u_np.np_head_req.tag[0] ||
+      stamp_above(u_dut.u_np.np_head_stamp, watch_chosen_q, watch_number_q, number_next_q);
+
+  // Retire FIFO entries, oldest first
+  logic [2:0] retire_count;
+  logic [RetireDepth-1:0] retire_valid;
+  pnum_t retire_value[RetireDepth];
+  logic [RetireDepth-1:0] retire_ghost;
+
+  assign retire_count = u_dut.u_retire_fifo.count;
+
+  always_comb begin
+    for (int position = 0; position < RetireDepth; position++) begin
+      logic [1:0] index;
+      index = 2'(u_dut.u_retire_fifo.read_index) + 2'(position);
+      retire_valid[position] = (3'(position) < retire_count);
+      retire_value[position] = u_dut.u_retire_fifo.entries[index];
+      retire_ghost[position] = ghost_retire_q[index];
+    end
+  end
+
+  // Number relations
+  pnum_t issued;
+  pnum_t done;
+  logic issued_above_watch;
+  logic done_above_watch;
+
+  assign issued = u_dut.u_posted.pnum_issued_q;
+  assign done = txo_pnum_done;
+  assign issued_above_watch = watch_chosen_q &&
+      (pnum_t'(issued - watch_number_q - 1'b1) < HalfRange);
+  assign done_above_watch = watch_chosen_q && (pnum_t'(done - watch_number_q - 1'b1) < HalfRange);
+
+  always_comb begin
+    if (sample) begin
+      // Link, framing and counters
+      link_a : assert (link_q == u_dut.link_up_q);
+      status_a : assert (status_q.link_up == link_q);
+      active_a : assert (u_dut.active_q == active_seen_q);
+      framing_a : assert (in_open_q == (u_dut.u_posted.in_open_q || u_dut.u_posted.in_drop_q));
+      framing_one_a : assert (!(u_dut.u_posted.in_open_q && u_dut.u_posted.in_drop_q));
+      accepted_a : assert (posted_next_q == u_dut.u_posted.pnum_accepted_q);
+      open_numbers_a : assert (pnum_t'(number_next_q - done) < HalfRange);
+      done_issued_a : assert (pnum_t'(issued - done) <= pnum_t'(posted_next_q - done));
+      issued_posted_a : assert (pnum_t'(posted_next_q - done) <= pnum_t'(number_next_q - done));
+      watch_made_a : assert (!watch_chosen_q || (pnum_t'(number_next_q - watch_number_q) < HalfRange));
+      in_watched_open_a : assert (!in_watched_q || (in_open_q && watch_chosen_q &&
+          (watch_state_q != WATCH_IDLE)));
+      watch_picked_a : assert (watch_chosen_q || (watch_state_q == WATCH_IDLE));
+
+      // Posted queue chain
+      desc_count_a : assert (desc_count <= 3'(DescDepth));
+      desc_head_a : assert (!desc_valid[0] || (desc_entry[0].pnum == issued));
+      desc_empty_a : assert (desc_valid[0] || (posted_next_q == issued));
+      for (int position = 0; position < DescDepth; position++) begin
+        if (position + 1 < DescDepth) begin
+          assert (!desc_valid[position+1] ||
+              (desc_entry[position+1].pnum == desc_entry[position].pnum +
+              pnum_t'(desc_entry[position].last)));
+        end
+        assert (!(desc_count == 3'(position + 1)) ||
+            (posted_next_q == desc_entry[position].pnum + pnum_t'(desc_entry[position].last)));
+        assert (!desc_watched[position] || (watch_chosen_q &&
+            (desc_entry[position].pnum == watch_number_q) && !desc_entry[position].retire_only &&
+            (watch_state_q != WATCH_IDLE)));
+        assert (!desc_valid[position] ||
+            ((full_length(desc_entry[position].req.length_dw) <=
+            (LENGTH_W + 1)'(MAX_PAYLOAD_BYTES / 4)) &&
+            ((LENGTH_W + 2)'(desc_entry[position].req.address[11:2]) +
+            (LENGTH_W + 2)'(full_length(desc_entry[position].req.length_dw)) <=
+            (LENGTH_W + 2)'(1024))));
+        assert (!(desc_watched[position] && watch_pending) || (watch_end_q ==
+            (LENGTH_W + 1)'(desc_entry[position].req.address[11:2]) +
+            full_length(desc_entry[position].req.length_dw)));
+        assert (!(desc_watched[position] && desc_tail_valid[position] &&
+            desc_tail_nullify[position]) || (watch_state_q == WATCH_GONE));
+        assert (!(desc_valid[position] && (watch_state_q == WATCH_IDLE)) ||
+            (!desc_entry[position].req.address[12] && !desc_entry[position].req.address[13]));
+        assert (!(watch_live && desc_valid[position] && !watch_in_queue) ||
+            desc_entry[position].req.address[13]);
+        for (int other = 0; other < DescDepth; other++) begin
+          if (other != position) begin
+            assert (!(desc_watched[position] && desc_valid[other]) ||
+                (desc_entry[other].req.address[13] == (other > position)));
+          end
+        end
+      end
+
+      // Arriving TLP
+      in_slot_a : assert (!u_dut.u_posted.in_open_q || ((desc_count != '0) &&
+          (u_dut.u_posted.in_index_q == 2'(u_dut.u_posted.desc_write_q - 1'b1)) &&
+          !u_dut.u_posted.tail_valid_q[u_dut.u_posted.in_index_q] &&
+          !u_dut.u_posted.entry_q[u_dut.u_posted.in_index_q].retire_only));
+      in_watched_a : assert (!u_dut.u_posted.in_open_q || (in_watched_q ==
+          u_dut.u_posted.entry_q[u_dut.u_posted.in_index_q].req.address[12]));
+
+      // Streaming and split pieces
+      stream_a : assert ((u_dut.stream_q == 2'd1) == u_dut.u_posted.streaming_q);
+      streaming_head_a : assert (!u_dut.u_posted.streaming_q || desc_valid[0]);
+      piece_head_a : assert (!u_dut.u_posted.piece_ready_q || (desc_valid[0] && desc_entry[0].split));
+      piece_offset_a : assert (!link_q || (u_dut.u_posted.piece_offset_q == '0) || (desc_valid[0] &&
+          desc_entry[0].split && (u_dut.u_posted.piece_offset_q <
+          full_length(desc_entry[0].req.length_dw))));
+      payload_a : assert (u_dut.max_payload_q == status_q.max_payload);
+      piece_tail_a : assert (!(u_dut.u_posted.piece_ready_q ||
+          (u_dut.u_posted.piece_offset_q != '0)) || (desc_tail_valid[0] && !desc_tail_nullify[0] &&
+          !desc_entry[0].retire_only));
+      streaming_retire_a : assert (!u_dut.u_posted.streaming_q || !desc_entry[0].retire_only);
+      piece_stream_a : assert (!(u_dut.u_posted.streaming_q && desc_entry[0].split) ||
+          u_dut.u_posted.piece_ready_q);
+      piece_exact_a : assert (!(link_q && u_dut.u_posted.piece_ready_q) ||
+          ((u_dut.u_posted.piece_address_q == u_dut.u_posted.piece_address) &&
+          (u_dut.u_posted.piece_length_q == u_dut.u_posted.piece_length) &&
+          (u_dut.u_posted.piece_final_q == u_dut.u_posted.piece_final)));
+      for (int position = 0; position < DescDepth; position++) begin
+        assert (!(link_q && desc_valid[position]) || (desc_entry[position].split ==
+            (full_length(desc_entry[position].req.length_dw) >
+            payload_limit_dw(u_dut.max_payload_q))));
+      end
+      piece_final_a : assert (!(head_watched && u_dut.u_posted.piece_ready_q &&
+          u_dut.u_posted.piece_final_q) || ((LENGTH_W + 1)'(u_dut.u_posted.piece_address_q) +
+          u_dut.u_posted.piece_length_q == (LENGTH_W + 1)'(desc_entry[0].req.address[11:2]) +
+          full_length(desc_entry[0].req.length_dw)));
+
+      // Output path
+      stage_ram_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.from_ram) || !u_dut.stage_q.sop);
+      fifo_count_a : assert (u_dut.fifo_count <= 2'd2);
+      fifo_pointer_a : assert (u_dut.fifo_write_q == (u_dut.fifo_read_q ^ u_dut.fifo_count[0]));
+      out_room_a : assert (3'(u_dut.fifo_count) + 3'(u_dut.out_valid_q) +
+          3'(u_dut.stage_valid_q) <= 3'd3);
+      retire_beats_a : assert (retire_count == retire_beats);
+      for (int slot = 0; slot < Slots; slot++) begin
+        assert (!(slot_valid[slot] && slot_ghost[slot]) ||
+            (slot_eop[slot] && !slot_sop[slot] && (slot_retire[slot] || !watch_live)));
+        assert (!(slot_valid[slot] && slot_ghost[slot] && ghost_before[slot]));
+        assert (!(watch_pending && slot_marked[slot]) || ghost_before[slot]);
+        assert (!(slot_read_mark[slot] || slot_cpl_mark[slot]) ||
+            issued_above_watch);
+        assert (!(watch_state_q == WATCH_IDLE) ||
+            !(slot_after_mark[slot] || slot_watch_any[slot]));
+        assert (!(slot_watch_final[slot] && (watch_state_q == WATCH_PENDING)) ||
+            !ghost_before[slot]);
+        assert (!((watch_state_q == WATCH_PENDING) && slot_valid[slot] &&
+            slot_ghost[slot]) || |(slot_watch_final & ~ghost_before & ((4'b1 << slot) - 1'b1)));
+      end
+      idle_ghost_a : assert (!(watch_state_q == WATCH_IDLE) ||
+          !(ghost_in_pipe || (u_dut.stage_valid_q && ghost_stage_q) ||
+          |(retire_valid & retire_ghost)));
+      final_one_a : assert (((slot_watch_final & (slot_watch_final - 1'b1)) == '0) || (watch_state_q == WATCH_GONE));
+      final_a : assert ((watch_state_q != WATCH_FINAL) || !final_in_pipe);
+
+      // Where the watched TLP is
+      pending_where_a : assert (!watch_live || (watch_in_queue != ghost_in_pipe));
+      streaming_final_a : assert (!(watch_live && (watch_state_q == WATCH_PENDING) && head_watched &&
+          u_dut.u_posted.streaming_q && head_final_piece) || final_in_pipe);
+      queued_final_a : assert (!(watch_in_queue && !(head_watched &&
+          u_dut.u_posted.streaming_q && head_final_piece)) || !final_in_pipe ||
+          (watch_state_q == WATCH_GONE));
+
+      // Retire FIFO
+      for (int position = 0; position < RetireDepth; position++) begin
+        if (position + 1 < RetireDepth) begin
+          assert (!retire_valid[position+1] || (pnum_t'(retire_value[position] - done) <=
+              pnum_t'(retire_value[position+1] - done)));
+        end
+        assert (!retire_valid[position] ||
+            (pnum_t'(retire_value[position] - done) <= pnum_t'(issued - done)));
+        assert (!(retire_valid[position] && retire_ghost[position]) ||
+            (retire_value[position] == watch_number_q));
+      end
+      retire_count_a : assert (retire_count <= 3'(RetireDepth));
+      retire_pointer_a : assert (u_dut.u_retire_fifo.write_index ==
+          2'(u_dut.u_retire_fifo.read_index + retire_count));
+      retire_ghost_pipe_a : assert (!watch_live ||
+          (ghost_in_pipe == |(retire_valid & retire_ghost)));
+      done_watch_a : assert (!watch_pending || !done_above_watch);
+      issued_watch_a : assert (!(watch_pending && watch_in_queue) || !issued_above_watch);
+      idle_done_a : assert (!((watch_state_q == WATCH_IDLE) && issued_above_watch) ||
+          (pnum_t'(posted_next_q - watch_number_q - 1'b1) < HalfRange));
+
+      // Non-posted queue
+      np_count_a : assert (np_count <= 5'(NpDepth));
+      np_fetch_a : assert (!(u_dut.u_np.fetch_q && u_dut.u_np.head_valid_q));
+      np_head_a : assert (!(u_dut.u_np.fetch_q || u_dut.u_np.head_valid_q) || np_head_mark_ok);
+      for (int index = 0; index < NpDepth; index++) begin
+        assert (!np_valid[index] || np_mark_ok[index]);
+      end
+
+      // Interrupt
+      irq_a : assert (!(u_dut.irq_valid_q && irq_above_q) || done_above_watch);
     end
   end
 
