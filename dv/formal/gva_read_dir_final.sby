@@ -4,9 +4,9 @@ bmc
 
 [options]
 prove: mode prove
-prove: timeout 1200
+prove: timeout 600
 bmc: mode bmc
-bmc: depth 31
+bmc: depth 36
 bmc: timeout 900
 multiclock on
 

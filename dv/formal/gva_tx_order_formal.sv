@@ -444,6 +444,7 @@ module gva_tx_order_formal
   logic ghost_in_pipe;
   logic final_in_pipe;
   logic [2:0] retire_beats;
+  logic [1:0] retire_rank[Slots];
 
   always_comb begin
     retire_beats = '0;
@@ -465,6 +466,12 @@ module gva_tx_order_formal
       slot_marked[slot] = slot_read_mark[slot] || slot_cpl_mark[slot] || slot_after_mark[slot];
       if (slot + 1 < Slots) begin
         retire_beats = retire_beats + 3'(slot_valid[slot] && slot_retire[slot]);
+      end
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      retire_rank[slot] = '0;
+      for (int older = 0; older < slot; older++) begin
+        retire_rank[slot] = retire_rank[slot] + 2'(slot_valid[older] && slot_retire[older]);
       end
     end
     // A stage beat still counts in the cycle in which the link falls
@@ -595,6 +602,7 @@ module gva_tx_order_formal
             (posted_next_q == desc_entry[position].pnum + pnum_t'(desc_entry[position].last)));
         assert (!desc_watched[position] || (watch_chosen_q &&
             (desc_entry[position].pnum == watch_number_q) && !desc_entry[position].retire_only &&
+            !desc_entry[position].req.address[13] &&
             (watch_state_q != WATCH_IDLE)));
         assert (!desc_valid[position] ||
             ((full_length(desc_entry[position].req.length_dw) <=
@@ -665,8 +673,9 @@ module gva_tx_order_formal
       for (int slot = 0; slot < Slots; slot++) begin
         assert (!(slot_valid[slot] && slot_ghost[slot]) ||
             (slot_eop[slot] && !slot_sop[slot] && (slot_retire[slot] || !watch_live)));
-        assert (!(slot_valid[slot] && slot_ghost[slot] && ghost_before[slot]));
+        assert (!(watch_pending && slot_valid[slot] && slot_ghost[slot] && ghost_before[slot]));
         assert (!(watch_pending && slot_marked[slot]) || ghost_before[slot]);
+        assert (!(slot_watch_any[slot] && slot_after_mark[slot]));
         assert (!(slot_read_mark[slot] || slot_cpl_mark[slot]) ||
             issued_above_watch);
         assert (!(watch_state_q == WATCH_IDLE) ||
@@ -680,6 +689,8 @@ module gva_tx_order_formal
           !(ghost_in_pipe || (u_dut.stage_valid_q && ghost_stage_q) ||
           |(retire_valid & retire_ghost)));
       final_one_a : assert (((slot_watch_final & (slot_watch_final - 1'b1)) == '0) || (watch_state_q == WATCH_GONE));
+      final_where_a : assert (!(watch_live && (watch_state_q == WATCH_FINAL)) || ghost_in_pipe ||
+          (head_watched && u_dut.u_posted.streaming_q && head_final_piece));
       final_a : assert ((watch_state_q != WATCH_FINAL) || !final_in_pipe);
 
       // Where the watched TLP is
@@ -704,6 +715,10 @@ module gva_tx_order_formal
       retire_count_a : assert (retire_count <= 3'(RetireDepth));
       retire_pointer_a : assert (u_dut.u_retire_fifo.write_index ==
           2'(u_dut.u_retire_fifo.read_index + retire_count));
+      for (int slot = 0; slot < Slots; slot++) begin
+        assert (!(watch_live && slot_valid[slot] && slot_retire[slot]) ||
+            (slot_ghost[slot] == retire_ghost[retire_rank[slot]]));
+      end
       retire_ghost_pipe_a : assert (!watch_live ||
           (ghost_in_pipe == |(retire_valid & retire_ghost)));
       done_watch_a : assert (!watch_pending || !done_above_watch);

@@ -4,14 +4,15 @@ bmc
 
 [options]
 prove: mode prove
-prove: timeout 1200
+prove: depth 4
+prove: timeout 600
 bmc: mode bmc
-bmc: depth 23
+bmc: depth 25
 bmc: timeout 900
 multiclock on
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 bmc: smtbmc bitwuzla
 
 [script]
