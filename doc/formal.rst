@@ -6,32 +6,32 @@ Two ordering and completion properties of the plain path are checked with SymbiY
 Running the proofs
 ------------------
 
-Each ``.sby`` file has two tasks. The ``bmc`` task searches for a counterexample with smtbmc and Bitwuzla up to a fixed depth, and the ``prove`` task tries to close the property for every depth with abc pdr, with a time limit of 1,200 s. You run the ``bmc`` task of every proof with ``make formal``, which calls ``dv/formal/run.sh`` with ``build/formal`` as its output folder. Set ``FORMAL_PROVE=1`` to run the ``prove`` tasks as well.
+Each ``.sby`` file has two tasks. The ``bmc`` task searches for a counterexample with smtbmc and Bitwuzla up to a fixed depth. The ``prove`` task tries to close the property for every depth. You run the ``bmc`` task of every proof with ``make formal``, which calls ``dv/formal/run.sh`` with ``build/formal`` as its output folder. Set ``FORMAL_PROVE=1`` to run the ``prove`` tasks as well.
 
 .. code-block:: sh
 
    make formal
-   FORMAL_PROVE=1 make formal
+   make formal FORMAL_PROVE=1
 
-The script runs each task in turn, prints its result and run time, and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task that ran reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``.
+The script runs each task in turn, prints its result and run time, and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task that ran reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``, and a failed induction step in ``trace_induct.vcd`` beside it.
 
-Both units gate clocks through ``gva_clock_gate``, so the proofs run with ``multiclock on``. The harness toggles the clock on every solver step and makes every check in the low half of the cycle, where the values are those that the next rising edge samples. A depth of ``n`` solver steps is therefore ``n/2`` clock cycles. Reset is held for the first three steps, and the first check is made at step 4.
+Both units gate clocks through ``gva_clock_gate``, so the proofs run with ``multiclock on``. The clock and reset come from ``gva_formal_clock.v``, which is read with the Verilog frontend because its flops run on ``$global_clock``. read_slang ignores the ``gclk`` attribute, and a clock built from it could stall for any number of solver steps, which leaves k-induction with too little to work with. The clock toggles on every solver step, and every check is made in the low half of the cycle, where the values are those that the next rising edge samples. A depth of ``n`` solver steps is therefore ``n/2`` clock cycles. Reset is held for the first three steps, and the first check is made at step 4.
 
 Results
 -------
 
-The bounded depths were chosen so that each ``bmc`` task finishes in about five minutes on an 8-core build machine. The time per step grows quickly with depth, and the last step of the TX task alone takes over two minutes. The sizes are the flop, memory and free input bits of the flattened model, harness included.
+The bounded depths were chosen so that each ``bmc`` task finishes in about five minutes on an 8-core build machine shared with other jobs. The time per step grows quickly with depth, and the last step of each task takes about two minutes. The sizes are the flop, memory and free input bits of the flattened model, harness included, before the clock transformation.
 
-=========================  ==================  =========  ===========  ==========  ======================  ==================
-Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth           ``bmc`` result
-=========================  ==================  =========  ===========  ==========  ======================  ==================
-``gva_tx_order_order``     ``gva_tx_order``    1,178      1,760        701         23 steps (11.5 cycles)  PASS in 322 s
-``gva_read_dir_final``     ``gva_read_dir``    1,492      894          425         31 steps (15.5 cycles)  PASS in 290 s
-=========================  ==================  =========  ===========  ==========  ======================  ==================
+=========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
+Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
+=========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
+``gva_tx_order_order``     ``gva_tx_order``    1,441      1,760        1,208       25 steps (11 cycles)  PASS in 333 s    undecided (TIMEOUT at 600 s)
+``gva_read_dir_final``     ``gva_read_dir``    981        894          470         36 steps (16 cycles)  PASS in 332 s    undecided (TIMEOUT at 600 s)
+=========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 
-The TX depth checks the first 10 cycles after reset, and the read depth the first 14. ``make formal`` took 612 s on the current RTL, with both tasks run one after the other.
+The TX depth checks the first 11 cycles after reset, and the read depth the first 16. ``make formal`` took 665 s with both tasks run one after the other.
 
-Neither property is proven for every depth. On the current RTL the ``prove`` task of each proof was given 1,200 s of abc pdr and ended undecided (TIMEOUT), with the TX proof at frame 16 and the read proof at frame 19 and neither closing. Both properties therefore hold only up to the bounded depths above, and ``FORMAL_PROVE=1 make formal`` fails until the ``prove`` tasks converge.
+Neither property is proven for every depth, so both hold only up to the bounded depths above, and ``make formal FORMAL_PROVE=1`` fails until the ``prove`` tasks converge. The ``prove`` task of the TX proof runs k-induction with smtbmc and Yices over 4 steps, backed by the invariants listed under TX ordering. The invariants remove every induction counterexample that the solver has returned, but the last induction query, at 4 steps as at 10, did not return within 15 minutes. abc pdr on the same harness had closed 15 of its 160 assertions after 6 minutes. The ``prove`` task of the read proof runs abc pdr, which was still at frame 16 with no assertion closed after 5 minutes. An earlier run of 1,200 s, with the harness clock of the previous version, ended at frame 19.
 
 TX ordering
 -----------
@@ -43,11 +43,37 @@ The harness keeps two shadow counters: the numbers that rx_parse has handed out,
 The environment follows the interface:
 
 - Posted TLPs arrive in number order, a number ends with the TLP or marker that has ``last`` set, and a marker is one transfer.
-- Stamps and posted numbers are never ahead of the numbers made, and fewer than 2,048 numbers are open at once.
+- Stamps and posted numbers are never ahead of the numbers made, and fewer than 2,048 numbers are open at once. A number is open from the time it is made until ``txo_pnum_done`` has passed it. Only posted TLPs take a number, so the buffers between rx_parse and TX bound the open numbers far below this limit.
 - Writes carry at most 128 DWs, do not cross 4 KiB and have as many payload beats as their length asks for, unless they end with ``nullify``.
 - Credits, TX ready, interrupt ready, link state and the bus/device/function number are free. The max payload size changes only while the link is down.
 
 Valid and payload stability are not assumed, so the proof also covers sources that break the handshake rules.
+
+Induction invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The ``prove`` task uses k-induction, so the harness asserts the invariants below besides the four properties. Each holds in every reachable state, and the ``bmc`` task checks them from reset like the properties. The harness marks the last beat of the watched TLP as it enters the issue stage, and moves the mark along with the beat through the output FIFO, the output register and the retire FIFO, exactly as the unit moves its entries.
+
+.. list-table:: TX induction invariants
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariant
+   * - Counters
+     - The shadow link and input framing match the unit. The posted number taken (``pnum_accepted_q``) equals the next number that the posted stream must carry. Counted from ``txo_pnum_done``, the retire FIFO entries, ``pnum_issued_q``, the posted number taken and the numbers made never decrease in that order, and the numbers made are less than 2,048 ahead.
+   * - Posted queue
+     - The head entry carries ``pnum_issued_q``, each entry carries the number of the one before plus its ``last`` bit, and the number taken follows the tail entry. Every entry is at most 128 DWs and does not cross 4 KiB, and its split flag matches the current max payload size while the link is up. The open entry is the newest, is no marker and has no recorded end.
+   * - Split pieces
+     - A piece in progress belongs to a split head entry that ended without ``nullify``, and its offset lies inside the entry. A latched piece has the address, length and final flag that the current offset gives.
+   * - Watched TLP
+     - At most one entry carries the watch mark, with the watched number and the end address that the harness recorded, and entries after it carry the after mark while entries before it do not. While the watch is open and the link is up, the TLP is either in the queue or its marked last beat is in the output path, never both. Its final header is in the output path while the watch waits for it, and it is gone once the harness has seen it leave.
+   * - Output path
+     - The FIFO pointers and count agree, and the stage, the FIFO and the output register hold at most three beats. The retire FIFO holds one entry for each retiring beat in the output path, in the same order, and the entry of the watched last beat carries the watched number.
+   * - Marked requests
+     - Every queued read with a mark has a stamp above the watched number. A marked read or completion header in the output path means that ``pnum_issued_q`` has passed the watched number, and while the watch is open it sits behind the watched last beat, as does every posted header with the after mark.
+   * - Interrupt
+     - A held interrupt with a mark means that ``txo_pnum_done`` has passed the watched number, which never happens while the watch is open.
 
 Completion of forwarded reads
 -----------------------------
@@ -55,6 +81,8 @@ Completion of forwarded reads
 The property is the one of the Reads section: every forwarded read gets exactly one final completion, either its last successful completion or one completion with status UR or CA, through timeout and link down on either side. The proof covers the safety half. One request, picked freely as it is offered, carries tag bit 7, and the harness checks that no completion to the requester carries that tag before the request was offered or after its final completion. A completion is final when its status is not SC or when its byte count (zero meaning 4,096) fits in its own payload. Once the requester link has been down, the read is no longer checked, because the TX orderer of the requester side drops what the read path sends for it.
 
 The proof uses 4 tags (``NUM_TAGS = 4``) and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. The timeout is set to its minimum of 50 us and the microsecond tick is free. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The size settings stay fixed for a run.
+
+The read property has no induction invariants yet. A proof by k-induction needs them for the request and tag tables, the job register and the completion buffer queue, which together hold the ordering of the completions of one read, so the property is checked only up to the bounded depth.
 
 Abstractions
 ------------

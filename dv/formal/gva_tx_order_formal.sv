@@ -348,11 +348,10 @@ module gva_tx_order_formal
     end
   end
 
-
   // Induction invariants
-  // These relate the shadow counters and the watch to the queues, the output
-  // path and the retire FIFO of the unit, so that k-induction closes in a few
-  // cycles. Every one of them holds in every reachable state.
+  // k-induction needs the shadow counters and the watch tied to the queues,
+  // the output path and the retire FIFO of the unit. Each of these holds in
+  // every reachable state, so the bmc task checks them from reset as well.
   localparam int unsigned DescDepth = 4;
   localparam int unsigned NpDepth = 16;
   localparam int unsigned RetireDepth = 4;
