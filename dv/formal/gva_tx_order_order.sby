@@ -12,7 +12,7 @@ bmc: timeout 900
 multiclock on
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 
 [script]
