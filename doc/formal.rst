@@ -25,13 +25,15 @@ The bounded depths were chosen so that each ``bmc`` task finishes in about five 
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
-``gva_tx_order_order``     ``gva_tx_order``    1,441      1,760        1,208       25 steps (11 cycles)  PASS in 333 s    undecided (TIMEOUT at 600 s)
+``gva_tx_order_order``     ``gva_tx_order``    1,441      1,760        1,208       25 steps (11 cycles)  PASS in 333 s    PASS in 333 s (k-induction)
 ``gva_read_dir_final``     ``gva_read_dir``    981        894          470         36 steps (16 cycles)  PASS in 332 s    undecided (TIMEOUT at 600 s)
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 
 The TX depth checks the first 11 cycles after reset, and the read depth the first 16. ``make formal`` took 665 s with both tasks run one after the other.
 
-Neither property is proven for every depth, so both hold only up to the bounded depths above, and ``make formal FORMAL_PROVE=1`` fails until the ``prove`` tasks converge. The ``prove`` task of the TX proof runs k-induction with smtbmc and Yices over 4 steps, backed by the invariants listed under TX ordering. The invariants remove every induction counterexample that the solver has returned, but the last induction query, at 4 steps as at 10, did not return within 15 minutes. abc pdr on the same harness had closed 15 of its 160 assertions after 6 minutes. The ``prove`` task of the read proof runs abc pdr, which was still at frame 16 with no assertion closed after 5 minutes. An earlier run of 1,200 s, with the harness clock of the previous version, ended at frame 19.
+The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the same induction query did not return within 15 minutes, and abc pdr on the same harness had closed 15 of its 160 assertions after 6 minutes.
+
+The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 17 in 600 s without closing any assertion, and an earlier run of 1,200 s with the previous harness clock ended at frame 19. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
 
 TX ordering
 -----------
