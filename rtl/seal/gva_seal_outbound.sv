@@ -5,6 +5,7 @@ module gva_seal_outbound
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
+  import gva_seal_outbound_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -62,41 +63,198 @@ module gva_seal_outbound
     output gva_sec_events_t out_svc_sec_events
 );
 
-  // Placeholder until sealing is built: drop sealed writes as before
-  logic unused_inputs;
+  // Accept after reset
+  logic running_q;
 
-  assign unused_inputs = ^{metadata_base, metadata_size_log2, keys_out_lookup_ready,
-      keys_out_result_valid, keys_out_result, keys_seal_zeroize, ctx_quarantined,
-      aes_out_req_ready, aes_out_rsp_valid, aes_out_rsp, ghash_out_blk_ready, ghash_out_tag_valid,
-      ghash_out_tag, ghash_out_save_valid, ghash_out_save_state};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
 
-  gva_seal_pass u_pass (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rxp_seal_valid (rxp_seal_valid),
-      .rxp_seal_beat  (rxp_seal_beat),
-      .rxp_seal_desc  (rxp_seal_desc),
-      .seal_rxp_ready (seal_rxp_ready),
-      .seal_txo_valid (seal_txo_valid),
-      .seal_txo_beat  (seal_txo_beat),
-      .seal_txo_desc  (seal_txo_desc),
-      .txo_seal_ready (txo_seal_ready),
-      .seal_svc_events(seal_svc_events),
-      .seal_svc_error (seal_svc_error)
+  logic                                            beat_room;
+  out_entry_ptr_t                                  write_ptr_q;
+  out_entry_ptr_t                                  decide_ptr;
+  out_entry_ptr_t                                  free_ptr;
+  logic                                            entry_room;
+  logic                                            input_fire;
+  logic                                            entry_open;
+  out_entry_t                                      write_entry;
+  logic           [OUT_ENTRIES-1:0]                entry_candidate_q;
+  logic           [OUT_ENTRIES-1:0]                entry_kill_q;
+  logic           [OUT_ENTRIES-1:0]                entry_chain_q;
+  logic           [OUT_ENTRIES-1:0][CONTEXT_W-1:0] entry_context_q;
+  logic                                            chain_set;
+  out_entry_t                                      chain_entry;
+  logic                                            entry_free;
+  out_entry_t                                      entry_free_entry;
+  logic                                            verdict_write;
+  out_entry_t                                      verdict_entry;
+  out_verdict_t                                    verdict_data;
+  context_mask_t                                   emit_abandon;
+  context_mask_t                                   abandon;
+  logic                                            keystream_room;
+  logic                                            hash_key_read;
+  context_t                                        hash_key_context;
+  gva_ghash_key_t                                  hash_key;
+
+  // Take beats while the buffers have room
+  assign entry_room = (write_ptr_q - free_ptr) < (OUT_ENTRY_W + 1)'(OUT_ENTRIES);
+  assign seal_rxp_ready = running_q && beat_room && entry_room;
+  assign input_fire = rxp_seal_valid && seal_rxp_ready;
+  assign entry_open = input_fire && rxp_seal_beat.sop;
+  assign write_entry = write_ptr_q[OUT_ENTRY_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+    end else if (entry_open) begin
+      write_ptr_q <= write_ptr_q + 1'b1;
+    end
+  end
+
+  // Classify and check a TLP on arrival
+  logic                         candidate;
+  logic       [OUT_CHUNK_W-1:0] chunks;
+  logic       [OUT_CHUNK_W-1:0] first_chunk;
+  logic       [OUT_CHUNK_W-1:0] end_chunk;
+  logic                         shape_ok;
+  out_check_t                   check;
+
+  assign candidate = rxp_seal_desc.sealed && !rxp_seal_desc.marker &&
+      (rxp_seal_desc.verdict == VERDICT_SEALED) && (rxp_seal_desc.window == WIN_LUT);
+  assign chunks = rxp_seal_desc.hdr.length_dw[6:4];
+  assign first_chunk = {1'b0, rxp_seal_desc.hdr.address[7:6]};
+  assign end_chunk = first_chunk + chunks;
+  assign shape_ok = (rxp_seal_desc.hdr.address[5:2] == '0) && (rxp_seal_desc.hdr.length_dw[3:0] == '0) &&
+      (rxp_seal_desc.hdr.length_dw[LENGTH_W-1:7] == '0) && (chunks != '0) && (end_chunk <= OUT_RECORD_CHUNKS) &&
+      (rxp_seal_desc.hdr.first_be == 4'hF) && (rxp_seal_desc.hdr.last_be == 4'hF);
+
+  always_comb begin
+    check.record_index = rxp_seal_desc.record_index;
+    check.rule_break   = !shape_ok;
+    check.poisoned     = rxp_seal_desc.hdr.poisoned;
+    check.first_chunk  = first_chunk;
+    check.end_chunk    = end_chunk;
+  end
+
+  // Mark each entry, and kill the sealed ones of an abandoned context
+  assign abandon = keys_seal_zeroize | emit_abandon;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_candidate_q <= '0;
+      entry_kill_q      <= '0;
+      entry_chain_q     <= '0;
+      entry_context_q   <= '0;
+    end else begin
+      for (int unsigned index = 0; index < OUT_ENTRIES; index++) begin
+        if (abandon[entry_context_q[index]] && entry_candidate_q[index]) begin
+          entry_kill_q[index] <= 1'b1;
+        end
+      end
+      if (chain_set) begin
+        entry_chain_q[chain_entry] <= 1'b1;
+      end
+      if (entry_free) begin
+        entry_chain_q[entry_free_entry] <= 1'b0;
+      end
+      if (entry_open) begin
+        entry_candidate_q[write_entry] <= candidate;
+        entry_kill_q[write_entry]      <= 1'b0;
+        entry_chain_q[write_entry]     <= 1'b0;
+        entry_context_q[write_entry]   <= rxp_seal_desc.context_id;
+      end
+    end
+  end
+
+  // Decide records and request keystream
+  gva_seal_outbound_decide u_decide (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .check_write            (entry_open),
+      .check_write_entry      (write_entry),
+      .check_write_data       (check),
+      .write_ptr              (write_ptr_q),
+      .entry_candidate        (entry_candidate_q),
+      .entry_kill             (entry_kill_q),
+      .entry_context          (entry_context_q),
+      .decide_ptr             (decide_ptr),
+      .chain_set              (chain_set),
+      .chain_entry            (chain_entry),
+      .verdict_write          (verdict_write),
+      .verdict_entry          (verdict_entry),
+      .verdict_data           (verdict_data),
+      .abandon                (abandon),
+      .ctx_quarantined        (ctx_quarantined),
+      .out_keys_lookup_valid  (out_keys_lookup_valid),
+      .keys_out_lookup_ready  (keys_out_lookup_ready),
+      .out_keys_lookup        (out_keys_lookup),
+      .keys_out_result_valid  (keys_out_result_valid),
+      .keys_out_result        (keys_out_result),
+      .out_keys_record_done   (out_keys_record_done),
+      .out_keys_record_context(out_keys_record_context),
+      .keystream_room         (keystream_room),
+      .out_aes_req_valid      (out_aes_req_valid),
+      .aes_out_req_ready      (aes_out_req_ready),
+      .out_aes_req            (out_aes_req),
+      .hash_key_read          (hash_key_read),
+      .hash_key_context       (hash_key_context),
+      .hash_key               (hash_key)
   );
 
-  assign out_keys_lookup_valid = 1'b0;
-  assign out_keys_lookup = '0;
-  assign out_keys_record_done = 1'b0;
-  assign out_keys_record_context = '0;
-  assign out_aes_req_valid = 1'b0;
-  assign out_aes_req = '0;
-  assign out_ghash_blk_valid = 1'b0;
-  assign out_ghash_blk = '0;
-  assign out_ghash_key = '0;
-  assign out_ghash_ekj0 = '0;
-  assign out_ghash_restore_state = '0;
-  assign out_ctx_event = '0;
-  assign out_svc_sec_events = '0;
+  // Encrypt, hash and send
+  gva_seal_outbound_emit u_emit (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .beat_push              (input_fire),
+      .beat_push_data         (rxp_seal_beat),
+      .beat_room              (beat_room),
+      .desc_write             (entry_open),
+      .desc_write_entry       (write_entry),
+      .desc_write_data        (rxp_seal_desc),
+      .write_ptr              (write_ptr_q),
+      .decide_ptr             (decide_ptr),
+      .entry_candidate        (entry_candidate_q),
+      .entry_kill             (entry_kill_q),
+      .entry_chain            (entry_chain_q),
+      .entry_context          (entry_context_q),
+      .verdict_write          (verdict_write),
+      .verdict_entry          (verdict_entry),
+      .verdict_data           (verdict_data),
+      .free_ptr               (free_ptr),
+      .entry_free             (entry_free),
+      .entry_free_entry       (entry_free_entry),
+      .abandon                (emit_abandon),
+      .keystream_reserve      (out_aes_req_valid && aes_out_req_ready),
+      .keystream_room         (keystream_room),
+      .aes_out_rsp_valid      (aes_out_rsp_valid),
+      .aes_out_rsp            (aes_out_rsp),
+      .hash_key_read          (hash_key_read),
+      .hash_key_context       (hash_key_context),
+      .hash_key               (hash_key),
+      .seal_txo_valid         (seal_txo_valid),
+      .seal_txo_beat          (seal_txo_beat),
+      .seal_txo_desc          (seal_txo_desc),
+      .txo_seal_ready         (txo_seal_ready),
+      .metadata_base          (metadata_base),
+      .metadata_size_log2     (metadata_size_log2),
+      .out_ghash_blk_valid    (out_ghash_blk_valid),
+      .out_ghash_blk          (out_ghash_blk),
+      .ghash_out_blk_ready    (ghash_out_blk_ready),
+      .out_ghash_key          (out_ghash_key),
+      .out_ghash_ekj0         (out_ghash_ekj0),
+      .out_ghash_restore_state(out_ghash_restore_state),
+      .ghash_out_tag_valid    (ghash_out_tag_valid),
+      .ghash_out_tag          (ghash_out_tag),
+      .ghash_out_save_valid   (ghash_out_save_valid),
+      .ghash_out_save_state   (ghash_out_save_state),
+      .out_ctx_event          (out_ctx_event),
+      .seal_svc_events        (seal_svc_events),
+      .seal_svc_error         (seal_svc_error),
+      .out_svc_sec_events     (out_svc_sec_events)
+  );
 
 endmodule

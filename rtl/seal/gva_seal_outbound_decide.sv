@@ -1,0 +1,436 @@
+// Outbound record decisions and keystream requests
+module gva_seal_outbound_decide
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_seal_outbound_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+  import gva_ghash_pkg::gva_ghash_key_t;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Entries written on arrival
+    input  logic                                            check_write,
+    input  out_entry_t                                      check_write_entry,
+    input  out_check_t                                      check_write_data,
+    input  out_entry_ptr_t                                  write_ptr,
+    input  logic           [OUT_ENTRIES-1:0]                entry_candidate,
+    input  logic           [OUT_ENTRIES-1:0]                entry_kill,
+    input  logic           [OUT_ENTRIES-1:0][CONTEXT_W-1:0] entry_context,
+    output out_entry_ptr_t                                  decide_ptr,
+    output logic                                            chain_set,
+    output out_entry_t                                      chain_entry,
+
+    // Decisions toward the emit stage
+    output logic         verdict_write,
+    output out_entry_t   verdict_entry,
+    output out_verdict_t verdict_data,
+
+    // Contexts whose open record ends now
+    input context_mask_t abandon,
+    input context_mask_t ctx_quarantined,
+
+    // Keys
+    output logic            out_keys_lookup_valid,
+    input  logic            keys_out_lookup_ready,
+    output gva_key_lookup_t out_keys_lookup,
+    input  logic            keys_out_result_valid,
+    input  gva_key_result_t keys_out_result,
+    output logic            out_keys_record_done,
+    output context_t        out_keys_record_context,
+
+    // Keystream requests
+    input  logic     keystream_room,
+    output logic     out_aes_req_valid,
+    input  logic     aes_out_req_ready,
+    output aes_req_t out_aes_req,
+
+    // Hash keys toward the emit stage
+    input  logic           hash_key_read,
+    input  context_t       hash_key_context,
+    output gva_ghash_key_t hash_key
+);
+
+  typedef enum logic [2:0] {
+    DECIDE_IDLE,
+    DECIDE_CHECK,
+    DECIDE_LOOKUP,
+    DECIDE_WAIT,
+    DECIDE_REREAD,
+    DECIDE_HAND
+  } decide_state_e;
+
+  decide_state_e                                      state_q;
+  out_entry_ptr_t                                     decide_ptr_q;
+  logic                                               new_record_q;
+  logic                                               chain_open_q;
+  context_t                                           chain_context_q;
+
+  out_entry_t                                         entry;
+  logic                                               entry_present;
+  logic                                               entry_is_candidate;
+  logic                                               entry_killed;
+  context_t                                           context_id;
+  out_check_t                                         check;
+  out_record_t                                        record;
+  logic                                               check_read;
+  logic                                               record_read;
+  logic                                               record_write;
+  out_record_t                                        record_write_data;
+
+  // Per-context record state
+  context_mask_t                                      open_q;
+  logic           [NUM_CONTEXTS-1:0][OUT_CHUNK_W-1:0] next_chunk_q;
+
+  // Current entry
+  assign entry = decide_ptr_q[OUT_ENTRY_W-1:0];
+  assign entry_present = (decide_ptr_q != write_ptr);
+  assign entry_is_candidate = entry_candidate[entry];
+  assign entry_killed = entry_kill[entry];
+  assign context_id = entry_context[entry];
+  assign decide_ptr = decide_ptr_q;
+
+  // Request issue state
+  logic                  issue_active_q;
+  logic                  issue_j0_q;
+  logic                  issue_final_q;
+  context_t              issue_context_q;
+  logic                  issue_slot_q;
+  salt_t                 issue_salt_q;
+  record_counter_t       issue_counter_q;
+  logic            [3:0] issue_block_q;
+  logic            [3:0] issue_last_block_q;
+  logic                  issue_fire;
+  logic                  issue_finish;
+  logic                  issue_free;
+  logic                  issue_closes;
+
+  // Decide step
+  logic                  continues;
+  logic                  needs_abandon;
+  logic                  abandon_now;
+  logic                  done_busy;
+  logic                  advance;
+  logic                  check_stall;
+  logic                  abandon_take;
+  logic                  hand;
+  logic                  final_piece;
+  out_outcome_e          outcome;
+  out_sec_cause_e        sec_cause;
+  logic                  decided;
+  lookup_status_e        status;
+
+  assign continues = open_q[context_id] && (check.record_index == record.record_index) &&
+      (check.first_chunk == next_chunk_q[context_id]);
+  assign final_piece = (check.end_chunk == OUT_RECORD_CHUNKS);
+  assign done_busy = issue_fire && issue_closes;
+  assign status = keys_out_result.status;
+
+  always_comb begin
+    needs_abandon = 1'b0;
+    decided = 1'b0;
+    outcome = OUTCOME_SEALED_DROP;
+    sec_cause = SEC_NONE;
+    hand = 1'b0;
+    unique case (state_q)
+      DECIDE_CHECK: begin
+        if (entry_killed) begin
+          decided = 1'b1;
+          outcome = OUTCOME_DISCARD;
+        end else if (check.poisoned) begin
+          decided = 1'b1;
+          outcome = OUTCOME_POISON_DROP;
+          needs_abandon = 1'b1;
+        end else if (check.rule_break) begin
+          decided = 1'b1;
+        end else if (ctx_quarantined[context_id]) begin
+          decided = 1'b1;
+          sec_cause = SEC_QUARANTINED;
+          needs_abandon = 1'b1;
+        end else if (check.first_chunk == '0) begin
+          needs_abandon = 1'b1;
+        end else if (!continues) begin
+          decided = 1'b1;
+        end
+      end
+      DECIDE_WAIT: begin
+        if (keys_out_result_valid) begin
+          if (entry_killed) begin
+            decided = 1'b1;
+            outcome = OUTCOME_DISCARD;
+          end else if (status == LOOKUP_EXHAUSTED) begin
+            decided   = 1'b1;
+            sec_cause = SEC_EXHAUSTED;
+          end else if (status != LOOKUP_OK) begin
+            decided   = 1'b1;
+            sec_cause = SEC_NO_KEY;
+          end
+        end
+      end
+      DECIDE_HAND: begin
+        if (entry_killed) begin
+          decided = 1'b1;
+          outcome = OUTCOME_DISCARD;
+        end else if (issue_free) begin
+          decided = 1'b1;
+          hand = 1'b1;
+          outcome = OUTCOME_SEAL;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Hold a decision that abandons while the request side closes a record
+  assign abandon_now = needs_abandon && open_q[context_id] && !abandon[context_id];
+  assign check_stall = abandon_now && done_busy;
+  assign abandon_take = (state_q == DECIDE_CHECK) && needs_abandon && !check_stall;
+  assign advance = (state_q == DECIDE_IDLE && entry_present && !entry_is_candidate) ||
+      (decided && !check_stall);
+
+  // Step the decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= DECIDE_IDLE;
+      decide_ptr_q <= '0;
+      new_record_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        DECIDE_IDLE: begin
+          if (entry_present && entry_is_candidate) begin
+            state_q <= DECIDE_CHECK;
+          end
+          new_record_q <= 1'b0;
+        end
+        DECIDE_CHECK: begin
+          if (!check_stall) begin
+            if (decided) begin
+              state_q <= DECIDE_IDLE;
+            end else if (check.first_chunk == '0) begin
+              state_q <= DECIDE_LOOKUP;
+            end else begin
+              state_q <= DECIDE_HAND;
+            end
+          end
+        end
+        DECIDE_LOOKUP: begin
+          if (keys_out_lookup_ready) begin
+            state_q <= DECIDE_WAIT;
+          end
+        end
+        DECIDE_WAIT: begin
+          if (keys_out_result_valid) begin
+            state_q <= decided ? DECIDE_IDLE : DECIDE_REREAD;
+            new_record_q <= 1'b1;
+          end
+        end
+        DECIDE_REREAD: state_q <= DECIDE_HAND;
+        DECIDE_HAND: begin
+          if (decided) begin
+            state_q <= DECIDE_IDLE;
+          end
+        end
+        default: state_q <= DECIDE_IDLE;
+      endcase
+      if (advance) begin
+        decide_ptr_q <= decide_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Update the open records
+  context_mask_t context_bit;
+  context_mask_t open_next;
+
+  assign context_bit = NUM_CONTEXTS'(1) << context_id;
+
+  always_comb begin
+    open_next = open_q;
+    if (abandon_take) begin
+      open_next = open_next & ~context_bit;
+    end
+    if (hand) begin
+      open_next = final_piece ? (open_next & ~context_bit) : (open_next | context_bit);
+    end
+    open_next = open_next & ~abandon;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q       <= '0;
+      next_chunk_q <= '0;
+    end else begin
+      open_q <= open_next;
+      if (hand) begin
+        next_chunk_q[context_id] <= check.end_chunk;
+      end
+    end
+  end
+
+  // Track whether the next piece follows its record directly
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_open_q    <= 1'b0;
+      chain_context_q <= '0;
+    end else if (advance) begin
+      chain_open_q    <= hand && !final_piece;
+      chain_context_q <= context_id;
+    end
+  end
+
+  assign chain_set = hand && !new_record_q && chain_open_q && (chain_context_q == context_id);
+  assign chain_entry = entry;
+
+  // Write the decision
+  assign verdict_write = decided && advance;
+  assign verdict_entry = entry;
+
+  always_comb begin
+    verdict_data             = '0;
+    verdict_data.outcome     = outcome;
+    verdict_data.sec_cause   = sec_cause;
+    verdict_data.new_record  = new_record_q;
+    verdict_data.final_piece = final_piece;
+    verdict_data.epoch       = record.epoch;
+    verdict_data.counter     = record.counter;
+  end
+
+  // Allocate a record
+  assign out_keys_lookup_valid = (state_q == DECIDE_LOOKUP);
+
+  always_comb begin
+    out_keys_lookup            = '0;
+    out_keys_lookup.op         = LOOKUP_ALLOCATE;
+    out_keys_lookup.context_id = context_id;
+  end
+
+  // Report closed and abandoned records
+  logic     record_done_q;
+  context_t record_context_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_done_q    <= 1'b0;
+      record_context_q <= '0;
+    end else begin
+      record_done_q <= (abandon_now && abandon_take) || done_busy;
+      if (done_busy) begin
+        record_context_q <= issue_context_q;
+      end else if (abandon_now && abandon_take) begin
+        record_context_q <= context_id;
+      end
+    end
+  end
+
+  assign out_keys_record_done = record_done_q;
+  assign out_keys_record_context = record_context_q;
+
+  // Rule checks of each entry
+  assign check_read = (state_q == DECIDE_IDLE) && entry_present && entry_is_candidate;
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(out_check_t)),
+      .DEPTH(OUT_ENTRIES),
+      .MACRO("fakeregfile_32x46")
+  ) u_check_ram (
+      .clk         (clk),
+      .write_enable(check_write),
+      .write_addr  (check_write_entry),
+      .write_data  (check_write_data),
+      .read_enable (check_read),
+      .read_addr   (entry),
+      .read_data   (check)
+  );
+
+  // Record table
+  assign record_read  = check_read || (state_q == DECIDE_REREAD);
+  assign record_write = (state_q == DECIDE_WAIT) && keys_out_result_valid && !decided;
+
+  always_comb begin
+    record_write_data.record_index = check.record_index;
+    record_write_data.slot         = keys_out_result.slot;
+    record_write_data.epoch        = keys_out_result.epoch;
+    record_write_data.counter      = keys_out_result.counter;
+    record_write_data.salt         = keys_out_result.salt;
+  end
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(out_record_t)),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_64x64")
+  ) u_record_ram (
+      .clk         (clk),
+      .write_enable(record_write),
+      .write_addr  (context_id),
+      .write_data  (record_write_data),
+      .read_enable (record_read),
+      .read_addr   (context_id),
+      .read_data   (record)
+  );
+
+  // Hash keys of the open records
+  gva_ghash_key_t hash_key_write_data;
+
+  assign hash_key_write_data.h = keys_out_result.h;
+  assign hash_key_write_data.h_squared = keys_out_result.h_squared;
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(gva_ghash_key_t)),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_64x64")
+  ) u_hash_key_ram (
+      .clk         (clk),
+      .write_enable(record_write),
+      .write_addr  (context_id),
+      .write_data  (hash_key_write_data),
+      .read_enable (hash_key_read),
+      .read_addr   (hash_key_context),
+      .read_data   (hash_key)
+  );
+
+  // Issue keystream blocks, then J0 for a record's last piece
+  assign out_aes_req_valid = issue_active_q && keystream_room;
+  assign issue_fire = out_aes_req_valid && aes_out_req_ready;
+  assign issue_closes = issue_j0_q;
+  assign issue_finish = issue_fire && (issue_j0_q ||
+      ((issue_block_q == issue_last_block_q) && !issue_final_q));
+  assign issue_free = !issue_active_q || issue_finish;
+
+  always_comb begin
+    out_aes_req = '0;
+    out_aes_req.context_id = issue_context_q;
+    out_aes_req.slot = issue_slot_q;
+    out_aes_req.block = counter_block(issue_salt_q, issue_counter_q,
+                                      issue_j0_q ? 32'd1 : 32'(issue_block_q) + 32'd2);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_active_q <= 1'b0;
+      issue_j0_q     <= 1'b0;
+    end else if (hand) begin
+      issue_active_q <= 1'b1;
+      issue_j0_q     <= 1'b0;
+    end else if (issue_finish) begin
+      issue_active_q <= 1'b0;
+      issue_j0_q     <= 1'b0;
+    end else if (issue_fire && (issue_block_q == issue_last_block_q)) begin
+      issue_j0_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hand) begin
+      issue_final_q      <= final_piece;
+      issue_context_q    <= context_id;
+      issue_slot_q       <= record.slot;
+      issue_salt_q       <= record.salt;
+      issue_counter_q    <= record.counter;
+      issue_block_q      <= {check.first_chunk[1:0], 2'b00};
+      issue_last_block_q <= {check.end_chunk[1:0] - 2'd1, 2'b11};
+    end else if (issue_fire && !issue_j0_q) begin
+      issue_block_q <= issue_block_q + 1'b1;
+    end
+  end
+
+endmodule

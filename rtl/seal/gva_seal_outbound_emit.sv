@@ -1,0 +1,728 @@
+// Outbound ciphertext, hashing and metadata writes
+module gva_seal_outbound_emit
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_seal_outbound_pkg::*;
+  import gva_aes_pkg::aes_rsp_t;
+  import gva_ghash_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Beats and descriptors on arrival
+    input  logic           beat_push,
+    input  gva_beat_t      beat_push_data,
+    output logic           beat_room,
+    input  logic           desc_write,
+    input  out_entry_t     desc_write_entry,
+    input  gva_desc_t      desc_write_data,
+    input  out_entry_ptr_t write_ptr,
+
+    // Entries and decisions
+    input  out_entry_ptr_t                                  decide_ptr,
+    input  logic           [OUT_ENTRIES-1:0]                entry_candidate,
+    input  logic           [OUT_ENTRIES-1:0]                entry_kill,
+    input  logic           [OUT_ENTRIES-1:0]                entry_chain,
+    input  logic           [OUT_ENTRIES-1:0][CONTEXT_W-1:0] entry_context,
+    input  logic                                            verdict_write,
+    input  out_entry_t                                      verdict_entry,
+    input  out_verdict_t                                    verdict_data,
+    output out_entry_ptr_t                                  free_ptr,
+    output logic                                            entry_free,
+    output out_entry_t                                      entry_free_entry,
+    output context_mask_t                                   abandon,
+
+    // Keystream
+    input  logic     keystream_reserve,
+    output logic     keystream_room,
+    input  logic     aes_out_rsp_valid,
+    input  aes_rsp_t aes_out_rsp,
+
+    // Hash keys of the records
+    output logic           hash_key_read,
+    output context_t       hash_key_context,
+    input  gva_ghash_key_t hash_key,
+
+    // Posted stream to tx_order(H)
+    output logic      seal_txo_valid,
+    output gva_beat_t seal_txo_beat,
+    output gva_desc_t seal_txo_desc,
+    input  logic      txo_seal_ready,
+
+    // Metadata region on the host
+    input logic [       ADDR_W-1:0] metadata_base,
+    input logic [WINDOW_LOG2_W-1:0] metadata_size_log2,
+
+    // GHASH engine, outbound client
+    output logic               out_ghash_blk_valid,
+    output gva_ghash_out_blk_t out_ghash_blk,
+    input  logic               ghash_out_blk_ready,
+    output gva_ghash_key_t     out_ghash_key,
+    output gva_ghash_word_t    out_ghash_ekj0,
+    output gva_ghash_word_t    out_ghash_restore_state,
+    input  logic               ghash_out_tag_valid,
+    input  gva_ghash_word_t    ghash_out_tag,
+    input  logic               ghash_out_save_valid,
+    input  gva_ghash_word_t    ghash_out_save_state,
+
+    // Events
+    output gva_ctx_event_t  out_ctx_event,
+    output gva_events_t     seal_svc_events,
+    output gva_error_log_t  seal_svc_error,
+    output gva_sec_events_t out_svc_sec_events
+);
+
+  localparam int unsigned BeatIndexW = $clog2(OUT_BEATS);
+  localparam int unsigned KeyIndexW = $clog2(OUT_KEYSTREAM);
+  localparam int unsigned StateDepth = 2 * NUM_CONTEXTS;
+  localparam int unsigned StateIndexW = $clog2(StateDepth);
+  localparam logic [StateIndexW-1:0] TagRow = StateIndexW'(NUM_CONTEXTS);
+  localparam logic [LENGTH_W-1:0] MetadataLengthDw = LENGTH_W'(METADATA_BYTES / 4);
+
+  typedef enum logic [2:0] {
+    EMIT_HEAD,
+    EMIT_DATA,
+    EMIT_DRAIN,
+    EMIT_J0,
+    EMIT_MARKER,
+    EMIT_META_HEADER,
+    EMIT_META_COUNTER,
+    EMIT_META_TAG
+  } emit_phase_e;
+
+  // Beat buffer with a one-beat head
+  logic      [BeatIndexW:0] beat_write_q;
+  logic      [BeatIndexW:0] beat_read_q;
+  logic                     head_valid_q;
+  gva_beat_t                head;
+  logic                     head_pop;
+  logic                     head_fetch;
+
+  assign beat_room  = (beat_write_q - beat_read_q) < (BeatIndexW + 1)'(OUT_BEATS);
+  assign head_fetch = (!head_valid_q || head_pop) && (beat_write_q != beat_read_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_write_q <= '0;
+      beat_read_q  <= '0;
+      head_valid_q <= 1'b0;
+    end else begin
+      if (beat_push) begin
+        beat_write_q <= beat_write_q + 1'b1;
+      end
+      if (head_fetch) begin
+        beat_read_q <= beat_read_q + 1'b1;
+      end
+      if (head_fetch || head_pop) begin
+        head_valid_q <= head_fetch;
+      end
+    end
+  end
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(gva_beat_t)),
+      .DEPTH(OUT_BEATS),
+      .MACRO("fakeregfile_64x64")
+  ) u_beat_ram (
+      .clk         (clk),
+      .write_enable(beat_push),
+      .write_addr  (beat_write_q[BeatIndexW-1:0]),
+      .write_data  (beat_push_data),
+      .read_enable (head_fetch),
+      .read_addr   (beat_read_q[BeatIndexW-1:0]),
+      .read_data   (head)
+  );
+
+  // Keystream buffer with a one-block head
+  typedef struct packed {
+    logic               slot_valid;
+    logic [BLOCK_W-1:0] block;
+  } keystream_t;
+
+  logic       [KeyIndexW:0] key_write_q;
+  logic       [KeyIndexW:0] key_read_q;
+  logic       [KeyIndexW:0] key_reserved_q;
+  logic                     key_valid_q;
+  keystream_t               key_head;
+  keystream_t               key_write_data;
+  logic                     key_pop;
+  logic                     key_fetch;
+  logic                     key_more;
+
+  assign keystream_room = (key_reserved_q < (KeyIndexW + 1)'(OUT_KEYSTREAM));
+  assign key_fetch = (!key_valid_q || key_pop) && (key_write_q != key_read_q);
+  assign key_more = (key_write_q != key_read_q);
+  assign key_write_data = '{slot_valid: aes_out_rsp.slot_valid, block: aes_out_rsp.block};
+
+  // The outbound stage routes no tags
+  logic unused_rsp_tag;
+
+  assign unused_rsp_tag = ^aes_out_rsp.tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_write_q    <= '0;
+      key_read_q     <= '0;
+      key_reserved_q <= '0;
+      key_valid_q    <= 1'b0;
+    end else begin
+      if (aes_out_rsp_valid) begin
+        key_write_q <= key_write_q + 1'b1;
+      end
+      if (key_fetch) begin
+        key_read_q <= key_read_q + 1'b1;
+      end
+      if (key_fetch || key_pop) begin
+        key_valid_q <= key_fetch;
+      end
+      if (keystream_reserve != key_pop) begin
+        key_reserved_q <= keystream_reserve ? key_reserved_q + 1'b1 : key_reserved_q - 1'b1;
+      end
+    end
+  end
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(keystream_t)),
+      .DEPTH(OUT_KEYSTREAM),
+      .MACRO("fakeregfile_32x46")
+  ) u_keystream_ram (
+      .clk         (clk),
+      .write_enable(aes_out_rsp_valid),
+      .write_addr  (key_write_q[KeyIndexW-1:0]),
+      .write_data  (key_write_data),
+      .read_enable (key_fetch),
+      .read_addr   (key_read_q[KeyIndexW-1:0]),
+      .read_data   (key_head)
+  );
+
+  // Entry in flight
+  out_entry_ptr_t       start_ptr_q;
+  out_entry_ptr_t       current_ptr_q;
+  logic                 current_valid_q;
+  emit_phase_e          phase_q;
+  logic                 head_first_q;
+  logic                 discard_q;
+  logic                 bad_q;
+  logic                 tx_done_q;
+  logic                 hash_done_q;
+  logic                 first_data_q;
+  logic                 restore_q;
+  logic                 length_done_q;
+  logic                 tag_wait_q;
+  logic                 tag_read_q;
+  logic                 tag_ready_q;
+  logic                 chain_hold_q;
+  logic                 chain_q;
+
+  // Hash chain left open by the previous piece
+  logic                 hash_open_q;
+  context_t             hash_context_q;
+  logic           [1:0] save_wait_q;
+  context_t             save_context_q;
+
+  logic                 hash_open_next;
+  context_t             hash_context_next;
+  logic                 pausing;
+  logic                 drop_marker;
+  out_entry_t           start_entry;
+  out_entry_t           current_entry;
+  out_entry_t           next_entry;
+  logic                 start_present;
+  logic                 start_decided;
+  logic                 start;
+  logic                 done;
+  gva_desc_t            desc;
+  out_verdict_t         verdict;
+  logic                 candidate;
+  logic                 killed;
+  context_t             context_id;
+  logic                 seal;
+  logic                 discard;
+  logic                 final_piece;
+
+  assign start_entry = start_ptr_q[OUT_ENTRY_W-1:0];
+  assign current_entry = current_ptr_q[OUT_ENTRY_W-1:0];
+  assign next_entry = current_entry + 1'b1;
+  assign start_present = (start_ptr_q != write_ptr);
+  assign start_decided = !entry_candidate[start_entry] || (start_ptr_q != decide_ptr);
+  assign start = start_present && start_decided &&
+      !(entry_candidate[start_entry] && ((save_wait_q != '0) || pausing)) &&
+      (!current_valid_q || done);
+  assign free_ptr = current_valid_q ? current_ptr_q : start_ptr_q;
+  assign entry_free = current_valid_q && done;
+  assign entry_free_entry = current_entry;
+
+  assign candidate = entry_candidate[current_entry];
+  assign killed = entry_kill[current_entry];
+  assign context_id = entry_context[current_entry];
+  assign final_piece = verdict.final_piece;
+  assign seal = candidate && (verdict.outcome == OUTCOME_SEAL);
+
+  // Settle a discard in the first head cycle, so the offered beat stays stable
+  assign discard = head_first_q ? (candidate && (killed || (verdict.outcome != OUTCOME_SEAL))) :
+      discard_q;
+
+  // Descriptor and decision of the entry
+  gva_ram_1r1w #(
+      .WIDTH($bits(gva_desc_t)),
+      .DEPTH(OUT_ENTRIES),
+      .MACRO("fakeregfile_64x64")
+  ) u_desc_ram (
+      .clk         (clk),
+      .write_enable(desc_write),
+      .write_addr  (desc_write_entry),
+      .write_data  (desc_write_data),
+      .read_enable (start),
+      .read_addr   (start_entry),
+      .read_data   (desc)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(out_verdict_t)),
+      .DEPTH(OUT_ENTRIES),
+      .MACRO("fakeregfile_64x64")
+  ) u_verdict_ram (
+      .clk         (clk),
+      .write_enable(verdict_write),
+      .write_addr  (verdict_entry),
+      .write_data  (verdict_data),
+      .read_enable (start),
+      .read_addr   (start_entry),
+      .read_data   (verdict)
+  );
+
+  assign hash_key_read = start && entry_candidate[start_entry];
+  assign hash_key_context = entry_context[start_entry];
+
+  // Partial hashes of paused records, and the tag of the record being closed
+  logic                              state_write;
+  logic            [StateIndexW-1:0] state_write_row;
+  gva_ghash_word_t                   state_write_data;
+  logic                              state_read;
+  logic            [StateIndexW-1:0] state_read_row;
+  gva_ghash_word_t                   state_row;
+
+  assign state_write = ghash_out_save_valid || (ghash_out_tag_valid && tag_wait_q);
+  assign state_write_row = ghash_out_save_valid ? StateIndexW'(save_context_q) : TagRow;
+  assign state_write_data = ghash_out_save_valid ? ghash_out_save_state : ghash_out_tag;
+  assign state_read = hash_key_read || tag_read_q;
+  assign state_read_row = tag_read_q ? TagRow : StateIndexW'(hash_key_context);
+
+  gva_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(StateDepth),
+      .MACRO("fakeregfile_64x64")
+  ) u_state_ram (
+      .clk         (clk),
+      .write_enable(state_write),
+      .write_addr  (state_write_row),
+      .write_data  (state_write_data),
+      .read_enable (state_read),
+      .read_addr   (state_read_row),
+      .read_data   (state_row)
+  );
+
+  // Ciphertext of the head beat
+  logic              beat_bad;
+  logic [DATA_W-1:0] cipher;
+
+  assign beat_bad = bad_q || !key_head.slot_valid || head.nullify;
+  assign cipher   = beat_bad ? '0 : (head.data ^ block_to_beat(key_head.block));
+
+  // Metadata address and contents
+  logic [ADDR_W-1:0] metadata_mask;
+  logic [ADDR_W-1:0] metadata_offset;
+  logic [ADDR_W-1:0] metadata_address;
+  logic              unused_metadata_low;
+
+  assign metadata_mask = ~({ADDR_W{1'b1}} << metadata_size_log2);
+  assign metadata_offset = ADDR_W'({desc.record_index, 5'b00000});
+  assign metadata_address = (metadata_base & ~metadata_mask) | (metadata_offset & metadata_mask);
+  assign unused_metadata_low = ^metadata_address[1:0];
+
+  // Handshakes of the current step
+  logic tx_valid;
+  logic tx_fire;
+  logic hash_valid;
+  logic hash_fire;
+  logic step_tx;
+  logic step_hash;
+  logic step;
+  logic chain_now;
+
+  assign tx_fire   = seal_txo_valid && txo_seal_ready;
+  assign hash_fire = out_ghash_blk_valid && ghash_out_blk_ready;
+  assign step_tx   = tx_done_q || tx_fire;
+  assign step_hash = hash_done_q || hash_fire;
+
+  // Keep the pause decision once a block is offered
+  assign chain_now = chain_hold_q ? chain_q : entry_chain[next_entry];
+
+  always_comb begin
+    tx_valid = 1'b0;
+    seal_txo_beat = head;
+    seal_txo_desc = desc;
+    hash_valid = 1'b0;
+    out_ghash_blk = '0;
+    step = 1'b0;
+    head_pop = 1'b0;
+    key_pop = 1'b0;
+    done = 1'b0;
+    if (current_valid_q) begin
+      unique case (phase_q)
+        EMIT_HEAD: begin
+          if (discard) begin
+            tx_valid = head_valid_q;
+            seal_txo_beat = '0;
+            seal_txo_beat.sop = 1'b1;
+            seal_txo_beat.eop = 1'b1;
+            seal_txo_desc = '0;
+            seal_txo_desc.pnum = desc.pnum;
+            seal_txo_desc.last = 1'b1;
+            seal_txo_desc.marker = 1'b1;
+            step = tx_fire;
+            head_pop = tx_fire;
+            done = tx_fire && head.eop && !(seal && final_piece);
+          end else if (seal) begin
+            tx_valid = head_valid_q && !tx_done_q;
+            seal_txo_desc.last = !final_piece;
+            hash_valid = verdict.new_record && !hash_done_q;
+            out_ghash_blk.data = aad_block(64'(desc.record_index), context_id, verdict.epoch);
+            out_ghash_blk.first = 1'b1;
+            step = step_tx && (step_hash || !verdict.new_record);
+            head_pop = step;
+          end else begin
+            tx_valid = head_valid_q;
+            step = tx_fire;
+            head_pop = tx_fire;
+            done = tx_fire && head.eop;
+          end
+        end
+        EMIT_DATA: begin
+          if (seal) begin
+            tx_valid = head_valid_q && key_valid_q && !tx_done_q &&
+                !(head.eop && final_piece && !key_more);
+            seal_txo_beat.data = cipher;
+            seal_txo_beat.nullify = head.eop && beat_bad;
+            hash_valid = head_valid_q && key_valid_q && !hash_done_q &&
+                !(head.eop && final_piece && !key_more);
+            out_ghash_blk.data = beat_to_block(cipher);
+            out_ghash_blk.first = first_data_q && restore_q;
+            out_ghash_blk.resume = first_data_q && restore_q;
+            out_ghash_blk.pause = head.eop && !final_piece && !chain_now;
+            step = step_tx && step_hash;
+            head_pop = step;
+            key_pop = step;
+            done = step && head.eop && !final_piece;
+          end else begin
+            tx_valid = head_valid_q;
+            step = tx_fire;
+            head_pop = tx_fire;
+            done = tx_fire && head.eop;
+          end
+        end
+        EMIT_DRAIN: begin
+          step = head_valid_q && (key_valid_q || !seal);
+          head_pop = step;
+          key_pop = step && seal;
+          done = step && head.eop && !(seal && final_piece);
+        end
+        EMIT_J0: begin
+          key_pop = key_valid_q;
+          done = key_valid_q && discard_q;
+        end
+        EMIT_MARKER: begin
+          tx_valid = 1'b1;
+          seal_txo_beat = '0;
+          seal_txo_beat.sop = 1'b1;
+          seal_txo_beat.eop = 1'b1;
+          seal_txo_desc = '0;
+          seal_txo_desc.pnum = desc.pnum;
+          seal_txo_desc.last = 1'b1;
+          seal_txo_desc.marker = 1'b1;
+          done = tx_fire;
+        end
+        EMIT_META_HEADER, EMIT_META_COUNTER, EMIT_META_TAG: begin
+          seal_txo_beat = '0;
+          seal_txo_desc.hdr.kind = KIND_MWR;
+          seal_txo_desc.hdr.poisoned = 1'b0;
+          seal_txo_desc.hdr.length_dw = MetadataLengthDw;
+          seal_txo_desc.hdr.first_be = 4'hF;
+          seal_txo_desc.hdr.last_be = 4'hF;
+          seal_txo_desc.hdr.address = metadata_address[ADDR_W-1:2];
+          seal_txo_desc.last = 1'b1;
+          seal_txo_desc.marker = 1'b0;
+          hash_valid = !length_done_q && key_valid_q;
+          out_ghash_blk.data = LENGTH_BLOCK;
+          out_ghash_blk.last = 1'b1;
+          key_pop = hash_fire;
+          if (phase_q == EMIT_META_HEADER) begin
+            tx_valid = 1'b1;
+            seal_txo_beat.sop = 1'b1;
+          end else if (phase_q == EMIT_META_COUNTER) begin
+            tx_valid = 1'b1;
+            seal_txo_beat.data = {32'h0, verdict.epoch, verdict.counter};
+          end else begin
+            tx_valid = tag_ready_q;
+            seal_txo_beat.data = block_to_beat(state_row);
+            seal_txo_beat.eop = 1'b1;
+            done = tx_fire;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign seal_txo_valid = tx_valid;
+  assign out_ghash_blk_valid = hash_valid;
+  assign out_ghash_key = hash_key;
+  assign out_ghash_ekj0 = key_head.block;
+  assign out_ghash_restore_state = state_row;
+
+  // Close the piece's hash on its last data beat
+  logic piece_end;
+  logic bad_next;
+
+  assign piece_end = current_valid_q && (phase_q == EMIT_DATA) && seal && step && head.eop;
+  assign bad_next  = bad_q || killed || (seal && (phase_q == EMIT_DATA) && step && beat_bad);
+
+  // Step through the entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ptr_q     <= '0;
+      current_ptr_q   <= '0;
+      current_valid_q <= 1'b0;
+      phase_q         <= EMIT_HEAD;
+      head_first_q    <= 1'b0;
+      discard_q       <= 1'b0;
+      bad_q           <= 1'b0;
+      tx_done_q       <= 1'b0;
+      hash_done_q     <= 1'b0;
+      first_data_q    <= 1'b0;
+      restore_q       <= 1'b0;
+      length_done_q   <= 1'b0;
+      chain_hold_q    <= 1'b0;
+      chain_q         <= 1'b0;
+    end else begin
+      head_first_q <= start;
+      if (head_first_q) begin
+        discard_q <= discard;
+      end
+      chain_hold_q <= hash_valid && !ghash_out_blk_ready;
+      chain_q      <= chain_now;
+      if (tx_fire && !step) begin
+        tx_done_q <= 1'b1;
+      end
+      if (hash_fire && !step) begin
+        hash_done_q <= 1'b1;
+      end
+      if (step) begin
+        tx_done_q   <= 1'b0;
+        hash_done_q <= 1'b0;
+      end
+      if (current_valid_q && (phase_q != EMIT_HEAD) && step) begin
+        bad_q <= bad_next;
+      end
+      if (hash_fire && out_ghash_blk.last) begin
+        length_done_q <= 1'b1;
+      end
+
+      // Move to the next phase
+      if (current_valid_q) begin
+        unique case (phase_q)
+          EMIT_HEAD: begin
+            if (step) begin
+              phase_q <= discard ? EMIT_DRAIN : EMIT_DATA;
+              if (head.eop) begin
+                phase_q <= EMIT_J0;
+              end
+              first_data_q <= 1'b1;
+              bad_q <= killed;
+            end
+          end
+          EMIT_DATA: begin
+            if (step) begin
+              first_data_q <= 1'b0;
+              if (head.eop && seal && final_piece) begin
+                phase_q <= bad_next ? EMIT_J0 : EMIT_META_HEADER;
+              end
+            end
+          end
+          EMIT_DRAIN: begin
+            if (step && head.eop) begin
+              phase_q <= EMIT_J0;
+            end
+          end
+          EMIT_J0: begin
+            if (key_valid_q) begin
+              phase_q <= EMIT_MARKER;
+            end
+          end
+          EMIT_META_HEADER: begin
+            if (tx_fire) begin
+              phase_q <= EMIT_META_COUNTER;
+            end
+          end
+          EMIT_META_COUNTER: begin
+            if (tx_fire) begin
+              phase_q <= EMIT_META_TAG;
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // Take the next entry
+      if (done) begin
+        current_valid_q <= 1'b0;
+      end
+      if (start) begin
+        start_ptr_q     <= start_ptr_q + 1'b1;
+        current_ptr_q   <= start_ptr_q;
+        current_valid_q <= 1'b1;
+        phase_q         <= EMIT_HEAD;
+        discard_q       <= 1'b0;
+        bad_q           <= 1'b0;
+        tx_done_q       <= 1'b0;
+        hash_done_q     <= 1'b0;
+        first_data_q    <= 1'b0;
+        length_done_q   <= 1'b0;
+        restore_q       <= !(hash_open_next && (hash_context_next == entry_context[start_entry]));
+      end
+    end
+  end
+
+  // Follow the hash chain across pieces
+
+  assign pausing = piece_end && out_ghash_blk.pause;
+
+  always_comb begin
+    hash_open_next = hash_open_q;
+    hash_context_next = hash_context_q;
+    if (current_valid_q && seal && (phase_q == EMIT_HEAD) && step && verdict.new_record) begin
+      hash_open_next = 1'b0;
+    end
+    if (drop_marker && (hash_context_q == context_id)) begin
+      hash_open_next = 1'b0;
+    end
+    if (piece_end) begin
+      hash_open_next = !final_piece && !out_ghash_blk.pause && !bad_next;
+      hash_context_next = context_id;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hash_open_q    <= 1'b0;
+      hash_context_q <= '0;
+      save_wait_q    <= '0;
+      save_context_q <= '0;
+    end else begin
+      hash_open_q    <= hash_open_next;
+      hash_context_q <= hash_context_next;
+      if (pausing) begin
+        save_wait_q    <= 2'd3;
+        save_context_q <= context_id;
+      end else if (save_wait_q != '0) begin
+        save_wait_q <= save_wait_q - 1'b1;
+      end
+    end
+  end
+
+  // Read the tag back two cycles after the length block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_wait_q  <= 1'b0;
+      tag_read_q  <= 1'b0;
+      tag_ready_q <= 1'b0;
+    end else begin
+      if (hash_fire && out_ghash_blk.last) begin
+        tag_wait_q <= 1'b1;
+      end else if (ghash_out_tag_valid) begin
+        tag_wait_q <= 1'b0;
+      end
+      tag_read_q <= ghash_out_tag_valid && tag_wait_q;
+      if (tag_read_q) begin
+        tag_ready_q <= 1'b1;
+      end else if (done) begin
+        tag_ready_q <= 1'b0;
+      end
+    end
+  end
+
+  // Abandon a record whose slot was cleared under it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandon <= '0;
+    end else begin
+      abandon <= '0;
+      if (current_valid_q && seal && (phase_q == EMIT_DATA) && step && !key_head.slot_valid) begin
+        abandon[context_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Count drops and log their headers
+  logic                        nullified;
+  logic                        drop_event;
+  logic           [       3:0] drop_cause;
+  out_sec_cause_e              drop_sec;
+  logic                        header_capture;
+  logic           [DATA_W-1:0] header_q;
+  logic                        error_valid_q;
+  logic           [       3:0] error_cause_q;
+
+  assign drop_marker = current_valid_q && (phase_q == EMIT_HEAD) && discard && tx_fire;
+  assign nullified = current_valid_q && seal && (phase_q == EMIT_DATA) && tx_fire &&
+      seal_txo_beat.nullify;
+  assign drop_event = drop_marker || nullified;
+  assign header_capture = current_valid_q && candidate && (phase_q == EMIT_HEAD) && tx_fire;
+
+  always_comb begin
+    drop_cause = 4'(EVENT_ZEROIZE_DISCARD);
+    drop_sec   = SEC_NONE;
+    if (drop_marker) begin
+      if (verdict.outcome == OUTCOME_POISON_DROP) begin
+        drop_cause = 4'(EVENT_POISON_DROP);
+      end else if (verdict.outcome == OUTCOME_SEALED_DROP) begin
+        drop_cause = 4'(EVENT_SEALED_DROP);
+        drop_sec   = verdict.sec_cause;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seal_svc_events    <= '0;
+      out_ctx_event      <= '0;
+      out_svc_sec_events <= '0;
+      error_valid_q      <= 1'b0;
+      error_cause_q      <= '0;
+    end else begin
+      seal_svc_events    <= '0;
+      out_ctx_event      <= '0;
+      out_svc_sec_events <= '0;
+      error_valid_q      <= drop_event;
+      if (drop_event) begin
+        seal_svc_events[drop_cause]         <= 1'b1;
+        out_ctx_event.valid                 <= 1'b1;
+        out_ctx_event.kind                  <= CTX_EVENT_DROP;
+        out_ctx_event.context_id            <= context_id;
+        error_cause_q                       <= drop_cause;
+        out_svc_sec_events.no_key_drop      <= (drop_sec == SEC_NO_KEY);
+        out_svc_sec_events.exhausted_drop   <= (drop_sec == SEC_EXHAUSTED);
+        out_svc_sec_events.quarantined_drop <= (drop_sec == SEC_QUARANTINED);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_capture) begin
+      header_q <= head.data;
+    end
+  end
+
+  assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: header_q};
+
+endmodule
