@@ -96,8 +96,8 @@ module gva_seal_outbound
   context_mask_t                                   emit_abandon;
   context_mask_t                                   abandon;
   logic                                            keystream_room;
-  logic                                            hash_key_read;
-  context_t                                        hash_key_context;
+  logic                                            hash_key_write;
+  out_entry_t                                      hash_key_entry;
   gva_ghash_key_t                                  hash_key;
 
   // Take beats while the buffers have room
@@ -200,8 +200,8 @@ module gva_seal_outbound
       .out_aes_req_valid      (out_aes_req_valid),
       .aes_out_req_ready      (aes_out_req_ready),
       .out_aes_req            (out_aes_req),
-      .hash_key_read          (hash_key_read),
-      .hash_key_context       (hash_key_context),
+      .hash_key_write         (hash_key_write),
+      .hash_key_entry         (hash_key_entry),
       .hash_key               (hash_key)
   );
 
@@ -232,9 +232,9 @@ module gva_seal_outbound
       .keystream_room         (keystream_room),
       .aes_out_rsp_valid      (aes_out_rsp_valid),
       .aes_out_rsp            (aes_out_rsp),
-      .hash_key_read          (hash_key_read),
-      .hash_key_context       (hash_key_context),
-      .hash_key               (hash_key),
+      .hash_key_write         (hash_key_write),
+      .hash_key_entry         (hash_key_entry),
+      .hash_key_data          (hash_key),
       .seal_txo_valid         (seal_txo_valid),
       .seal_txo_beat          (seal_txo_beat),
       .seal_txo_desc          (seal_txo_desc),

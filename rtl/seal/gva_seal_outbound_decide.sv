@@ -45,9 +45,9 @@ module gva_seal_outbound_decide
     input  logic     aes_out_req_ready,
     output aes_req_t out_aes_req,
 
-    // Hash keys toward the emit stage
-    input  logic           hash_key_read,
-    input  context_t       hash_key_context,
+    // Hash key of each sealed entry
+    output logic           hash_key_write,
+    output out_entry_t     hash_key_entry,
     output gva_ghash_key_t hash_key
 );
 
@@ -352,6 +352,7 @@ module gva_seal_outbound_decide
     record_write_data.epoch        = keys_out_result.epoch;
     record_write_data.counter      = keys_out_result.counter;
     record_write_data.salt         = keys_out_result.salt;
+    record_write_data.hash_key     = '{h_squared: keys_out_result.h_squared, h: keys_out_result.h};
   end
 
   gva_ram_1r1w #(
@@ -368,25 +369,10 @@ module gva_seal_outbound_decide
       .read_data   (record)
   );
 
-  // Hash keys of the open records
-  gva_ghash_key_t hash_key_write_data;
-
-  assign hash_key_write_data.h = keys_out_result.h;
-  assign hash_key_write_data.h_squared = keys_out_result.h_squared;
-
-  gva_ram_1r1w #(
-      .WIDTH($bits(gva_ghash_key_t)),
-      .DEPTH(NUM_CONTEXTS),
-      .MACRO("fakeregfile_64x64")
-  ) u_hash_key_ram (
-      .clk         (clk),
-      .write_enable(record_write),
-      .write_addr  (context_id),
-      .write_data  (hash_key_write_data),
-      .read_enable (hash_key_read),
-      .read_addr   (hash_key_context),
-      .read_data   (hash_key)
-  );
+  // Pass the record's hash key to the entry
+  assign hash_key_write = hand;
+  assign hash_key_entry = entry;
+  assign hash_key = record.hash_key;
 
   // Issue keystream blocks, then J0 for a record's last piece
   assign out_aes_req_valid = issue_active_q && keystream_room;

@@ -38,10 +38,10 @@ module gva_seal_outbound_emit
     input  logic     aes_out_rsp_valid,
     input  aes_rsp_t aes_out_rsp,
 
-    // Hash keys of the records
-    output logic           hash_key_read,
-    output context_t       hash_key_context,
-    input  gva_ghash_key_t hash_key,
+    // Hash key of each sealed entry
+    input logic           hash_key_write,
+    input out_entry_t     hash_key_entry,
+    input gva_ghash_key_t hash_key_data,
 
     // Posted stream to tx_order(H)
     output logic      seal_txo_valid,
@@ -291,8 +291,27 @@ module gva_seal_outbound_emit
       .read_data   (verdict)
   );
 
+  // Hash key and partial hash are read as the entry starts
+  logic           hash_key_read;
+  context_t       hash_key_context;
+  gva_ghash_key_t hash_key;
+
   assign hash_key_read = start && entry_candidate[start_entry];
   assign hash_key_context = entry_context[start_entry];
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(gva_ghash_key_t)),
+      .DEPTH(OUT_ENTRIES),
+      .MACRO("fakeregfile_64x64")
+  ) u_hash_key_ram (
+      .clk         (clk),
+      .write_enable(hash_key_write),
+      .write_addr  (hash_key_entry),
+      .write_data  (hash_key_data),
+      .read_enable (hash_key_read),
+      .read_addr   (start_entry),
+      .read_data   (hash_key)
+  );
 
   // Partial hashes of paused records, and the tag of the record being closed
   logic                              state_write;
@@ -407,8 +426,8 @@ module gva_seal_outbound_emit
             hash_valid = head_valid_q && key_valid_q && !hash_done_q &&
                 !(head.eop && final_piece && !key_more);
             out_ghash_blk.data = beat_to_block(cipher);
-            out_ghash_blk.first = first_data_q && restore_q;
-            out_ghash_blk.resume = first_data_q && restore_q;
+            out_ghash_blk.first = first_data_q && restore_q && !verdict.new_record;
+            out_ghash_blk.resume = first_data_q && restore_q && !verdict.new_record;
             out_ghash_blk.pause = head.eop && !final_piece && !chain_now;
             step = step_tx && step_hash;
             head_pop = step;

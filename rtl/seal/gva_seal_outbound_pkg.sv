@@ -3,6 +3,7 @@ package gva_seal_outbound_pkg;
 
   import gva_pkg::*;
   import gva_seal_pkg::*;
+  import gva_ghash_pkg::gva_ghash_key_t;
 
   // Queue sizes
   localparam int unsigned OUT_ENTRIES = 16;
@@ -59,6 +60,7 @@ package gva_seal_outbound_pkg;
     epoch_t                    epoch;
     record_counter_t           counter;
     salt_t                     salt;
+    gva_ghash_key_t            hash_key;
   } out_record_t;
 
 endpackage

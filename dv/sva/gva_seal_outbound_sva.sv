@@ -1,0 +1,140 @@
+// Outbound sealing stage checks
+module gva_seal_outbound_sva
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+  import gva_ghash_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               rxp_seal_valid,
+    input gva_beat_t          rxp_seal_beat,
+    input gva_desc_t          rxp_seal_desc,
+    input logic               seal_rxp_ready,
+    input logic               seal_txo_valid,
+    input gva_beat_t          seal_txo_beat,
+    input gva_desc_t          seal_txo_desc,
+    input logic               txo_seal_ready,
+    input logic               out_keys_lookup_valid,
+    input logic               keys_out_lookup_ready,
+    input gva_key_lookup_t    out_keys_lookup,
+    input logic               out_aes_req_valid,
+    input logic               aes_out_req_ready,
+    input aes_req_t           out_aes_req,
+    input logic               out_ghash_blk_valid,
+    input gva_ghash_out_blk_t out_ghash_blk,
+    input logic               ghash_out_blk_ready,
+    input gva_events_t        seal_svc_events
+);
+
+  logic output_sop;
+  logic aes_fire;
+  logic j0_fire;
+
+  assign output_sop = seal_txo_valid && txo_seal_ready && seal_txo_beat.sop;
+  assign aes_fire = out_aes_req_valid && aes_out_req_ready;
+  assign j0_fire = aes_fire && (out_aes_req.block[31:0] == 32'd1);
+
+  // Quiet in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !seal_rxp_ready && !seal_txo_valid &&
+                   !out_aes_req_valid && !out_ghash_blk_valid && !out_keys_lookup_valid &&
+                   seal_svc_events == '0);
+
+  // Input follows the stream rules
+  m_input_stable :
+  assume property (@(posedge clk) disable iff (!rst_n)
+                   rxp_seal_valid && !seal_rxp_ready |=> rxp_seal_valid && $stable(
+      rxp_seal_beat
+  ) && (!rxp_seal_beat.sop || $stable(
+      rxp_seal_desc
+  )));
+
+  // Every request holds until taken
+  a_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seal_txo_valid && !txo_seal_ready |=> seal_txo_valid && $stable(
+      seal_txo_beat
+  ) && $stable(
+      seal_txo_desc
+  ));
+
+  a_aes_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_aes_req_valid && !aes_out_req_ready |=> out_aes_req_valid && $stable(
+      out_aes_req
+  ));
+
+  a_ghash_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_ghash_blk_valid && !ghash_out_blk_ready |=> out_ghash_blk_valid && $stable(
+      out_ghash_blk
+  ));
+
+  a_lookup_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_keys_lookup_valid && !keys_out_lookup_ready |=> out_keys_lookup_valid &&
+                   $stable(
+      out_keys_lookup
+  ));
+
+  // Known values on every valid
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seal_txo_valid |-> !$isunknown(
+      {seal_txo_beat.sop, seal_txo_beat.eop, seal_txo_beat.nullify}
+  ) && (!seal_txo_beat.sop || !$isunknown(
+      {seal_txo_desc.pnum, seal_txo_desc.last, seal_txo_desc.marker}
+  )));
+
+  // Posted numbers leave in order, and a TLP with last clear is followed by its own number
+  logic  pnum_known_q;
+  pnum_t pnum_next_q;
+  logic  follow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pnum_known_q <= 1'b0;
+      pnum_next_q  <= '0;
+      follow_q     <= 1'b0;
+    end else if (output_sop) begin
+      pnum_known_q <= 1'b1;
+      pnum_next_q  <= seal_txo_desc.last ? seal_txo_desc.pnum + 1'b1 : seal_txo_desc.pnum;
+      follow_q     <= !seal_txo_desc.last;
+    end
+  end
+
+  a_pnum_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   output_sop && pnum_known_q |-> seal_txo_desc.pnum == pnum_next_q);
+
+  a_last_followed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   output_sop && follow_q |-> seal_txo_desc.last &&
+                   (seal_txo_desc.marker || seal_txo_desc.hdr.kind == KIND_MWR));
+
+  // Two records of one context never share a counter
+  logic            [NUM_CONTEXTS-1:0]                       counter_known_q;
+  record_counter_t [NUM_CONTEXTS-1:0]                       counter_last_q;
+  record_counter_t                                          request_counter;
+
+  assign request_counter = out_aes_req.block[95:32];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_known_q <= '0;
+      counter_last_q  <= '0;
+    end else if (j0_fire) begin
+      counter_known_q[out_aes_req.context_id[CONTEXT_W-1:0]] <= 1'b1;
+      counter_last_q[out_aes_req.context_id[CONTEXT_W-1:0]]  <= request_counter;
+    end
+  end
+
+  a_counter_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   j0_fire && counter_known_q[out_aes_req.context_id[CONTEXT_W-1:0]] |->
+                   counter_last_q[out_aes_req.context_id[CONTEXT_W-1:0]] != request_counter);
+
+endmodule
+
+bind gva_seal_outbound gva_seal_outbound_sva u_gva_seal_outbound_sva (.*);
