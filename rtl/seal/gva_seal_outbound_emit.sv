@@ -74,9 +74,6 @@ module gva_seal_outbound_emit
 
   localparam int unsigned BeatIndexW = $clog2(OUT_BEATS);
   localparam int unsigned KeyIndexW = $clog2(OUT_KEYSTREAM);
-  localparam int unsigned StateDepth = 2 * NUM_CONTEXTS;
-  localparam int unsigned StateIndexW = $clog2(StateDepth);
-  localparam logic [StateIndexW-1:0] TagRow = StateIndexW'(NUM_CONTEXTS);
   localparam logic [LENGTH_W-1:0] MetadataLengthDw = LENGTH_W'(METADATA_BYTES / 4);
 
   typedef enum logic [2:0] {
@@ -209,8 +206,8 @@ module gva_seal_outbound_emit
   logic                 restore_q;
   logic                 length_done_q;
   logic                 tag_wait_q;
-  logic                 tag_read_q;
-  logic                 tag_ready_q;
+  logic                 tag_held_q;
+  logic                 tag_now;
   logic                 chain_hold_q;
   logic                 chain_q;
 
@@ -313,31 +310,20 @@ module gva_seal_outbound_emit
       .read_data   (hash_key)
   );
 
-  // Partial hashes of paused records, and the tag of the record being closed
-  logic                              state_write;
-  logic            [StateIndexW-1:0] state_write_row;
-  gva_ghash_word_t                   state_write_data;
-  logic                              state_read;
-  logic            [StateIndexW-1:0] state_read_row;
-  gva_ghash_word_t                   state_row;
-
-  assign state_write = ghash_out_save_valid || (ghash_out_tag_valid && tag_wait_q);
-  assign state_write_row = ghash_out_save_valid ? StateIndexW'(save_context_q) : TagRow;
-  assign state_write_data = ghash_out_save_valid ? ghash_out_save_state : ghash_out_tag;
-  assign state_read = hash_key_read || tag_read_q;
-  assign state_read_row = tag_read_q ? TagRow : StateIndexW'(hash_key_context);
+  // Partial hashes of paused records
+  gva_ghash_word_t state_row;
 
   gva_ram_1r1w #(
       .WIDTH(BLOCK_W),
-      .DEPTH(StateDepth),
+      .DEPTH(NUM_CONTEXTS),
       .MACRO("fakeregfile_64x64")
   ) u_state_ram (
       .clk         (clk),
-      .write_enable(state_write),
-      .write_addr  (state_write_row),
-      .write_data  (state_write_data),
-      .read_enable (state_read),
-      .read_addr   (state_read_row),
+      .write_enable(ghash_out_save_valid),
+      .write_addr  (save_context_q),
+      .write_data  (ghash_out_save_state),
+      .read_enable (hash_key_read),
+      .read_addr   (hash_key_context),
       .read_data   (state_row)
   );
 
@@ -482,8 +468,8 @@ module gva_seal_outbound_emit
             tx_valid = 1'b1;
             seal_txo_beat.data = {32'h0, verdict.epoch, verdict.counter};
           end else begin
-            tx_valid = tag_ready_q;
-            seal_txo_beat.data = block_to_beat(state_row);
+            tx_valid = tag_held_q || tag_now;
+            seal_txo_beat.data = block_to_beat(tag_held_q ? tag_q : ghash_out_tag);
             seal_txo_beat.eop = 1'b1;
             done = tx_fire;
           end
@@ -614,7 +600,7 @@ module gva_seal_outbound_emit
 
   // Follow the hash chain across pieces
 
-  assign pausing = piece_end && out_ghash_blk.pause;
+  assign pausing = hash_fire && out_ghash_blk.pause;
 
   always_comb begin
     hash_open_next = hash_open_q;
@@ -649,24 +635,32 @@ module gva_seal_outbound_emit
     end
   end
 
-  // Read the tag back two cycles after the length block
+  // Hold the tag, which the engine shows for one cycle only
+  logic [BLOCK_W-1:0] tag_q;
+
+  assign tag_now = ghash_out_tag_valid && tag_wait_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_wait_q  <= 1'b0;
-      tag_read_q  <= 1'b0;
-      tag_ready_q <= 1'b0;
+      tag_wait_q <= 1'b0;
+      tag_held_q <= 1'b0;
     end else begin
       if (hash_fire && out_ghash_blk.last) begin
         tag_wait_q <= 1'b1;
       end else if (ghash_out_tag_valid) begin
         tag_wait_q <= 1'b0;
       end
-      tag_read_q <= ghash_out_tag_valid && tag_wait_q;
-      if (tag_read_q) begin
-        tag_ready_q <= 1'b1;
-      end else if (done) begin
-        tag_ready_q <= 1'b0;
+      if (done) begin
+        tag_held_q <= 1'b0;
+      end else if (tag_now) begin
+        tag_held_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_now) begin
+      tag_q <= ghash_out_tag;
     end
   end
 

@@ -241,7 +241,7 @@ module tb_gva_seal_outbound;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    watchdog <= watchdog + 1;
+    watchdog = watchdog + 1;
     if (watchdog > WatchdogCycles) begin
       $display("tb_gva_seal_outbound: %0d passed, %0d failed", tests_passed, tests_failed + 1);
       $fatal(1, "tb_gva_seal_outbound: watchdog expired at cycle %0d", cycle);
@@ -998,10 +998,12 @@ module tb_gva_seal_outbound;
   endtask
 
   // Reset between tests so record tables start empty
-  task automatic reset_dut();
+  task automatic reset_dut(bit load = 1'b0);
     @(negedge clk);
     rst_n = 1'b0;
+    engine_load = 1'b0;
     repeat (3) @(negedge clk);
+    engine_load = load;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
     clear_counts();
@@ -1249,17 +1251,30 @@ module tb_gva_seal_outbound;
     foreach (last_vector[index]) last_vector[index] = -1;
     for (int round = 0; round < rounds; round++) begin
       int context_a;
+      int context_b;
       int wait_cycles;
+      int records_a[$];
+      int records_b[$];
       vector_a = pick_vector(1'b0, last_vector);
       context_a = int'(vector_context[vector_a]);
       do vector_b = pick_vector(1'b0, last_vector); while (vector_context[vector_b] == context_a);
-      zeroized[context_a] = 1'b0;
+      context_b = int'(vector_context[vector_b]);
+      for (int vector = 0; vector < VectorCount; vector++) begin
+        if (!vector_usable[vector]) continue;
+        if (vector_context[vector] == context_a && records_a.size() < 3) records_a.push_back(vector);
+        if (vector_context[vector] == context_b && records_b.size() < 3) records_b.push_back(vector);
+      end
+      foreach (zeroized[index]) zeroized[index] = 1'b0;
       for (int record = 0; record < 3; record++) begin
-        for (int piece = 0; piece < 2; piece++) begin
-          send_piece('{vector: vector_a, first_chunk: piece * 2, chunks: 2, poisoned: 0, rule: 0,
-                       alloc: AllocOk, zeroize: 1});
-          send_piece('{vector: vector_b, first_chunk: piece * 2, chunks: 2, poisoned: 0, rule: 0,
-                       alloc: AllocOk, zeroize: 0});
+        for (int piece = 0; piece < 4; piece++) begin
+          if (record < records_a.size()) begin
+            send_piece('{vector: records_a[record], first_chunk: piece, chunks: 1, poisoned: 0,
+                         rule: 0, alloc: AllocOk, zeroize: 1});
+          end
+          if (record < records_b.size()) begin
+            send_piece('{vector: records_b[record], first_chunk: piece, chunks: 1, poisoned: 0,
+                         rule: 0, alloc: AllocOk, zeroize: 0});
+          end
         end
       end
 
@@ -1295,12 +1310,11 @@ module tb_gva_seal_outbound;
     int last_vector[NUM_CONTEXTS];
     longint span;
     real per_record;
-    reset_dut();
+    reset_dut(shared);
     rx_gap_percent = 0;
     tx_stall_percent = 0;
     lookup_stall_percent = 0;
     lookup_latency_max = 2;
-    engine_load = shared;
     foreach (last_vector[index]) last_vector[index] = -1;
     vector = 0;
     for (int index = 0; index < count; index++) begin
@@ -1318,7 +1332,6 @@ module tb_gva_seal_outbound;
     $display("tb_gva_seal_outbound: %s: %0d records of %0d TLPs in %0d cycles, %0.2f cycles per record (limit %0d)",
              name, count, pieces, span, per_record, limit);
     if (per_record > real'(limit)) fail($sformatf("%0.2f cycles per record", per_record));
-    engine_load = 1'b0;
     lookup_stall_percent = 10;
     lookup_latency_max = 4;
     check_records_done();
@@ -1407,17 +1420,5 @@ module tb_gva_seal_outbound;
     if (tests_failed != 0) $fatal(1, "tb_gva_seal_outbound: failures");
     $finish;
   end
-
-  // DEBUGTRACE
-  always @(posedge clk) begin
-    if (cycle > 6500 && cycle < 6800) begin
-      if (out_ghash_blk_valid && ghash_out_blk_ready)
-        $display("%0d GH %h f%0d l%0d p%0d r%0d key %h", cycle, out_ghash_blk.data,
-          out_ghash_blk.first, out_ghash_blk.last, out_ghash_blk.pause, out_ghash_blk.resume, out_ghash_key.h);
-      if (ghash_out_tag_valid) $display("%0d TAG %h", cycle, ghash_out_tag);
-      if (seal_txo_valid && txo_seal_ready && seal_txo_beat.sop) $display("%0d TXSOP pnum %0d", cycle, seal_txo_desc.pnum);
-    end
-  end
-  // ENDDEBUG
 
 endmodule
