@@ -80,8 +80,7 @@ module gva_seal_outbound_sva
 
   // Known values on every valid
   a_output_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   seal_txo_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) seal_txo_valid |-> !$isunknown(
       {seal_txo_beat.sop, seal_txo_beat.eop, seal_txo_beat.nullify}
   ) && (!seal_txo_beat.sop || !$isunknown(
       {seal_txo_desc.pnum, seal_txo_desc.last, seal_txo_desc.marker}
@@ -114,9 +113,9 @@ module gva_seal_outbound_sva
                    (seal_txo_desc.marker || seal_txo_desc.hdr.kind == KIND_MWR));
 
   // Two records of one context never share a counter
-  logic            [NUM_CONTEXTS-1:0]                       counter_known_q;
-  record_counter_t [NUM_CONTEXTS-1:0]                       counter_last_q;
-  record_counter_t                                          request_counter;
+  logic            [NUM_CONTEXTS-1:0] counter_known_q;
+  record_counter_t [NUM_CONTEXTS-1:0] counter_last_q;
+  record_counter_t                    request_counter;
 
   assign request_counter = out_aes_req.block[95:32];
 

@@ -419,7 +419,8 @@ module tb_gva_seal_outbound;
         result_queue.push_back(answer_lookup(out_keys_lookup.context_id));
         due = cycle + 1 + random_below(lookup_latency_max);
         last_due = (due > last_due) ? due : last_due + 1;
-        lookup_queue.push_back('{due: last_due, allocate: 1'b1, context_id: out_keys_lookup.context_id});
+        lookup_queue.push_back('{due: last_due, allocate: 1'b1,
+                               context_id: out_keys_lookup.context_id});
       end
       keys_out_result_valid <= 1'b0;
       if (lookup_queue.size() != 0 && lookup_queue[0].due <= cycle) begin
@@ -517,7 +518,8 @@ module tb_gva_seal_outbound;
     for (int index = 0; index < count; index++) begin
       expect_beat_t expected = expect_beats[index];
       if (observed[index].sop != expected.beat.sop || observed[index].eop != expected.beat.eop ||
-          observed[index].nullify != expected.beat.nullify) ok = 1'b0;
+          observed[index].nullify != expected.beat.nullify)
+        ok = 1'b0;
       if (expected.check_data && observed[index].data != expected.beat.data) ok = 1'b0;
     end
     if (ok && pop) begin
@@ -545,45 +547,65 @@ module tb_gva_seal_outbound;
         expect_events[EVENT_ZEROIZE_DISCARD] += 0;
         if (zeroize_meta > 0) drop_beats(zeroize_meta);
       end else if (zeroize_meta > 0 && observed_desc.pnum == zeroize_pnum && observed_desc.last &&
-                   beats_match(zeroize_meta, 1'b1)) begin
+                   beats_match(
+              zeroize_meta, 1'b1
+          )) begin
       end else begin
-        fail($sformatf("pnum %0d: neither metadata nor marker after last-clear TLP",
-                       zeroize_pnum));
+        fail($sformatf("pnum %0d: neither metadata nor marker after last-clear TLP", zeroize_pnum));
         if (zeroize_meta > 0) drop_beats(zeroize_meta);
       end
       zeroize_follow = 0;
       return;
     end
     if (expect_queue.size() == 0) begin
-      fail($sformatf("unexpected TLP pnum %0d marker %0d", observed_desc.pnum,
-                     observed_desc.marker));
+      fail($sformatf("unexpected TLP pnum %0d marker %0d", observed_desc.pnum, observed_desc.marker
+           ));
       return;
     end
     expected = expect_queue.pop_front();
     case (expected.kind)
       ExpectExact: begin
         if (!desc_matches(observed_desc, expected.desc, expected.full_desc)) begin
-          fail($sformatf("pnum %0d: descriptor differs (address %h/%h length %0d/%0d last %0d/%0d marker %0d)",
-                         expected.desc.pnum, observed_desc.hdr.address, expected.desc.hdr.address,
-                         observed_desc.hdr.length_dw, expected.desc.hdr.length_dw,
-                         observed_desc.last, expected.desc.last, observed_desc.marker));
+          fail($sformatf(
+               "pnum %0d: descriptor differs (address %h/%h length %0d/%0d last %0d/%0d marker %0d)",
+               expected.desc.pnum,
+               observed_desc.hdr.address,
+               expected.desc.hdr.address,
+               observed_desc.hdr.length_dw,
+               expected.desc.hdr.length_dw,
+               observed_desc.last,
+               expected.desc.last,
+               observed_desc.marker
+               ));
         end
         if (!beats_match(expected.beats, 1'b1)) begin
-          fail($sformatf("pnum %0d: %0d beats seen, %0d expected, or data differs",
-                         expected.desc.pnum, observed_count, expected.beats));
+          fail($sformatf(
+               "pnum %0d: %0d beats seen, %0d expected, or data differs",
+               expected.desc.pnum,
+               observed_count,
+               expected.beats
+               ));
           for (int index = 0; index < observed_count && index < expected.beats; index++) begin
             if (expect_beats[index].check_data && observed[index].data != expect_beats[index].beat.data)
-              $display("  beat %0d seen %h expected %h", index, observed[index].data,
-                       expect_beats[index].beat.data);
+              $display(
+                  "  beat %0d seen %h expected %h",
+                  index,
+                  observed[index].data,
+                  expect_beats[index].beat.data
+              );
           end
           drop_beats(expected.beats);
         end
       end
       ExpectMarker: begin
         if (!is_marker(expected.desc.pnum)) begin
-          fail($sformatf("pnum %0d: expected a marker, saw %0d beats marker %0d pnum %0d",
-                         expected.desc.pnum, observed_count, observed_desc.marker,
-                         observed_desc.pnum));
+          fail($sformatf(
+               "pnum %0d: expected a marker, saw %0d beats marker %0d pnum %0d",
+               expected.desc.pnum,
+               observed_count,
+               observed_desc.marker,
+               observed_desc.pnum
+               ));
         end
       end
       default: begin
@@ -599,20 +621,24 @@ module tb_gva_seal_outbound;
           expect_ctx_events++;
           if (!observed_desc.last) begin
             zeroize_follow = 1;
-            zeroize_pnum = expected.desc.pnum;
-            zeroize_meta = 0;
+            zeroize_pnum   = expected.desc.pnum;
+            zeroize_meta   = 0;
             drop_beats(expected.meta_beats);
           end
-        end else if (desc_matches(observed_desc, expected.desc, 1'b1) &&
-                     beats_match(expected.beats, 1'b1)) begin
+        end else if (desc_matches(
+                observed_desc, expected.desc, 1'b1
+            ) && beats_match(
+                expected.beats, 1'b1
+            )) begin
           if (expected.meta_beats > 0) begin
             zeroize_follow = 1;
-            zeroize_pnum = expected.desc.pnum;
-            zeroize_meta = expected.meta_beats;
+            zeroize_pnum   = expected.desc.pnum;
+            zeroize_meta   = expected.meta_beats;
           end
         end else begin
-          fail($sformatf("pnum %0d: zeroized TLP neither discarded, nullified nor intact",
-                         expected.desc.pnum));
+          fail($sformatf(
+               "pnum %0d: zeroized TLP neither discarded, nullified nor intact", expected.desc.pnum
+               ));
           drop_beats(expected.beats + expected.meta_beats);
         end
       end
@@ -664,7 +690,7 @@ module tb_gva_seal_outbound;
 
   function automatic void push_exact(gva_desc_t desc, bit full, int beats);
     expect_queue.push_back('{kind: ExpectExact, desc: desc, full_desc: full, beats: beats,
-                             meta_beats: 0});
+                           meta_beats: 0});
   endfunction
 
   function automatic void push_beat(gva_beat_t beat, bit check_data);
@@ -681,10 +707,10 @@ module tb_gva_seal_outbound;
     address = random_word();
     address[11:0] = 12'h000;
     if (!aligned) address[11:2] = 10'(random_below(4));
-    desc = plain_desc(length_dw, address);
-    lane = int'(address[3:2]);
+    desc  = plain_desc(length_dw, address);
+    lane  = int'(address[3:2]);
     beats = 1 + (lane + length_dw + 3) / 4;
-    beat = '{data: random_word(), sop: 1'b1, eop: 1'b0, nullify: 1'b0};
+    beat  = '{data: random_word(), sop: 1'b1, eop: 1'b0, nullify: 1'b0};
     rx_queue.push_back('{beat: beat, desc: desc});
     push_beat(beat, 1'b1);
     for (int index = 1; index < beats; index++) begin
@@ -723,13 +749,13 @@ module tb_gva_seal_outbound;
 
   // A sealed piece, with its expected result from the reference record table
   typedef struct packed {
-    int  vector;
-    int  first_chunk;
-    int  chunks;
-    bit  poisoned;
-    int  rule;
-    int  alloc;
-    bit  zeroize;
+    int vector;
+    int first_chunk;
+    int chunks;
+    bit poisoned;
+    int rule;
+    int alloc;
+    bit zeroize;
   } piece_t;
 
   function automatic void send_piece(piece_t piece);
@@ -824,11 +850,15 @@ module tb_gva_seal_outbound;
     for (int index = 1; index < beats; index++) begin
       int block;
       block = piece.first_chunk * 4 + index - 1;
-      beat = '{data: block_to_beat(vector_plain[vector][block % 16]), sop: 1'b0,
-               eop: index == beats - 1, nullify: 1'b0};
+      beat = '{
+          data: block_to_beat(vector_plain[vector][block%16]),
+          sop: 1'b0,
+          eop: index == beats - 1,
+          nullify: 1'b0
+      };
       rx_queue.push_back('{beat: beat, desc: '0});
       if (sealed) begin
-        beat.data = block_to_beat(vector_cipher[record_vector][block % 16]);
+        beat.data = block_to_beat(vector_cipher[record_vector][block%16]);
         push_beat(beat, 1'b1);
       end
     end
@@ -836,7 +866,7 @@ module tb_gva_seal_outbound;
     // Expect ciphertext and metadata, or a marker
     if (!sealed) begin
       expect_queue.push_back('{kind: ExpectMarker, desc: desc, full_desc: 1'b0, beats: 0,
-                               meta_beats: 0});
+                             meta_beats: 0});
       return;
     end
     expected = desc;
@@ -855,19 +885,31 @@ module tb_gva_seal_outbound;
       meta.marker = 1'b0;
       if (piece.zeroize) begin
         expect_queue.push_back('{kind: ExpectZeroize, desc: expected, full_desc: 1'b1,
-                                 beats: beats, meta_beats: 3});
+                               beats: beats, meta_beats: 3});
       end else begin
         push_exact(expected, 1'b1, beats);
         push_exact(meta, 1'b0, 3);
       end
       push_beat('{data: '0, sop: 1'b1, eop: 1'b0, nullify: 1'b0}, 1'b0);
-      push_beat('{data: {32'h0, vector_epoch[record_vector], vector_counter[record_vector]},
-                  sop: 1'b0, eop: 1'b0, nullify: 1'b0}, 1'b1);
-      push_beat('{data: block_to_beat(vector_tag[record_vector]), sop: 1'b0, eop: 1'b1,
-                  nullify: 1'b0}, 1'b1);
+      push_beat(
+          '{
+              data: {32'h0, vector_epoch[record_vector], vector_counter[record_vector]},
+              sop: 1'b0,
+              eop: 1'b0,
+              nullify: 1'b0
+          },
+          1'b1);
+      push_beat(
+          '{
+              data: block_to_beat(vector_tag[record_vector]),
+              sop: 1'b0,
+              eop: 1'b1,
+              nullify: 1'b0
+          },
+          1'b1);
     end else if (piece.zeroize) begin
-      expect_queue.push_back('{kind: ExpectZeroize, desc: expected, full_desc: 1'b1, beats: beats,
-                               meta_beats: 0});
+      expect_queue.push_back('{kind: ExpectZeroize, desc: expected, full_desc: 1'b1,
+                             beats: beats, meta_beats: 0});
     end else begin
       push_exact(expected, 1'b1, beats);
     end
@@ -875,13 +917,14 @@ module tb_gva_seal_outbound;
 
   // A whole record in one to four pieces
   function automatic void send_record(int vector, int pieces);
-    int cuts[5];
+    int cuts  [5];
     int count;
-    count = 0;
+    count   = 0;
     cuts[0] = 0;
     for (int chunk = 1; chunk < 4; chunk++) begin
-      if (count < pieces - 1 && (random_below(4 - chunk) < pieces - 1 - count ||
-                                 4 - chunk == pieces - 1 - count)) begin
+      if (count < pieces - 1 && (random_below(
+              4 - chunk
+          ) < pieces - 1 - count || 4 - chunk == pieces - 1 - count)) begin
         count++;
         cuts[count] = chunk;
       end
@@ -890,7 +933,7 @@ module tb_gva_seal_outbound;
     cuts[count] = 4;
     for (int piece = 0; piece < count; piece++) begin
       send_piece('{vector: vector, first_chunk: cuts[piece], chunks: cuts[piece+1] - cuts[piece],
-                   poisoned: 1'b0, rule: 0, alloc: AllocOk, zeroize: 1'b0});
+                 poisoned: 1'b0, rule: 0, alloc: AllocOk, zeroize: 1'b0});
     end
   endfunction
 
@@ -913,8 +956,12 @@ module tb_gva_seal_outbound;
 
   // Compare event counts and close a test
   function automatic void check_events();
-    int events_of_interest[4] = '{EVENT_SEALED_DROP, EVENT_POISON_DROP, EVENT_ZEROIZE_DISCARD,
-                                  EVENT_UNSUPPORTED_POSTED};
+    int events_of_interest[4] = '{
+        EVENT_SEALED_DROP,
+        EVENT_POISON_DROP,
+        EVENT_ZEROIZE_DISCARD,
+        EVENT_UNSUPPORTED_POSTED
+    };
     if (relaxed_events) begin
       int seen_drops;
       int expected_drops;
@@ -922,32 +969,39 @@ module tb_gva_seal_outbound;
       expected_drops = expect_events[EVENT_SEALED_DROP] + expect_events[EVENT_ZEROIZE_DISCARD] +
           expect_any_drop;
       if (seen_drops != expected_drops) begin
-        fail($sformatf("%0d sealed and zeroize drops counted, expected %0d", seen_drops,
-                       expected_drops));
+        fail($sformatf(
+             "%0d sealed and zeroize drops counted, expected %0d", seen_drops, expected_drops));
       end
       if (seen_events[EVENT_ZEROIZE_DISCARD] == 0) fail("no zeroize discard counted");
       if (seen_ctx_events != expect_ctx_events) begin
-        fail($sformatf("%0d context drop events, expected %0d", seen_ctx_events,
-                       expect_ctx_events));
+        fail($sformatf("%0d context drop events, expected %0d", seen_ctx_events, expect_ctx_events
+             ));
       end
       return;
     end
     foreach (events_of_interest[index]) begin
       int event_id = events_of_interest[index];
       if (seen_events[event_id] != expect_events[event_id]) begin
-        fail($sformatf("event %0d counted %0d times, expected %0d", event_id,
-                       seen_events[event_id], expect_events[event_id]));
+        fail($sformatf(
+             "event %0d counted %0d times, expected %0d",
+             event_id,
+             seen_events[event_id],
+             expect_events[event_id]
+             ));
       end
     end
     for (int index = 0; index < 3; index++) begin
       if (seen_sec[index] != expect_sec[index]) begin
-        fail($sformatf("sealed-path event %0d seen %0d times, expected %0d", index,
-                       seen_sec[index], expect_sec[index]));
+        fail($sformatf(
+             "sealed-path event %0d seen %0d times, expected %0d",
+             index,
+             seen_sec[index],
+             expect_sec[index]
+             ));
       end
     end
     if (seen_ctx_events != expect_ctx_events) begin
-      fail($sformatf("%0d context drop events, expected %0d", seen_ctx_events,
-                     expect_ctx_events));
+      fail($sformatf("%0d context drop events, expected %0d", seen_ctx_events, expect_ctx_events));
     end
     if (seen_errors != expect_ctx_events) begin
       fail($sformatf("%0d error logs, expected %0d", seen_errors, expect_ctx_events));
@@ -957,19 +1011,23 @@ module tb_gva_seal_outbound;
   function automatic void check_records_done();
     for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
       if (records_done[context_id] != allocations_ok[context_id]) begin
-        fail($sformatf("context %0d: %0d records done, %0d allocated", context_id,
-                       records_done[context_id], allocations_ok[context_id]));
+        fail($sformatf(
+             "context %0d: %0d records done, %0d allocated",
+             context_id,
+             records_done[context_id],
+             allocations_ok[context_id]
+             ));
       end
     end
   endfunction
 
   task automatic clear_counts();
     for (int index = 0; index < NUM_EVENTS; index++) begin
-      seen_events[index] = 0;
+      seen_events[index]   = 0;
       expect_events[index] = 0;
     end
     for (int index = 0; index < 3; index++) begin
-      seen_sec[index] = 0;
+      seen_sec[index]   = 0;
       expect_sec[index] = 0;
     end
     seen_ctx_events = 0;
@@ -1037,7 +1095,7 @@ module tb_gva_seal_outbound;
     longint latency;
     int tlps;
     reset_dut();
-    rx_gap_percent = 0;
+    rx_gap_percent   = 0;
     tx_stall_percent = 0;
 
     // Latency of one write through an idle stage
@@ -1060,7 +1118,7 @@ module tb_gva_seal_outbound;
     if (tx_last_cycle - tx_first_cycle + 1 != tx_beats) fail("idle beats between plain writes");
 
     // Random writes and markers with gaps and backpressure
-    rx_gap_percent = 30;
+    rx_gap_percent   = 30;
     tx_stall_percent = 30;
     for (int index = 0; index < 300; index++) begin
       if (random_below(4) == 0) send_marker();
@@ -1070,11 +1128,11 @@ module tb_gva_seal_outbound;
     finish_test("plain");
   endtask
 
-  task automatic test_records(string name, int count, int max_pieces, int plain_percent,
-                              int gap, int stall);
+  task automatic test_records(string name, int count, int max_pieces, int plain_percent, int gap,
+                              int stall);
     int last_vector[NUM_CONTEXTS];
     reset_dut();
-    rx_gap_percent = gap;
+    rx_gap_percent   = gap;
     tx_stall_percent = stall;
     foreach (last_vector[index]) last_vector[index] = -1;
     for (int index = 0; index < count; index++) begin
@@ -1100,7 +1158,7 @@ module tb_gva_seal_outbound;
     int active_piece[4];
     int started;
     reset_dut();
-    rx_gap_percent = 20;
+    rx_gap_percent   = 20;
     tx_stall_percent = 20;
     foreach (last_vector[index]) last_vector[index] = -1;
     foreach (active_vector[index]) active_vector[index] = -1;
@@ -1117,7 +1175,8 @@ module tb_gva_seal_outbound;
         if (model_open[vector_context[vector]]) continue;
         foreach (active_vector[other]) begin
           if (active_vector[other] >= 0 &&
-              vector_context[active_vector[other]] == vector_context[vector]) vector = -1;
+              vector_context[active_vector[other]] == vector_context[vector])
+            vector = -1;
         end
         if (vector < 0) continue;
         last_vector[vector_context[vector]] = vector;
@@ -1136,11 +1195,10 @@ module tb_gva_seal_outbound;
         active_vector[lane] = vector;
         started++;
       end
-      send_piece('{vector: active_vector[lane],
-                   first_chunk: active_cuts[lane][active_piece[lane]],
-                   chunks: active_cuts[lane][active_piece[lane]+1] -
-                       active_cuts[lane][active_piece[lane]],
-                   poisoned: 1'b0, rule: 0, alloc: AllocOk, zeroize: 1'b0});
+      send_piece(
+          '{vector: active_vector[lane], first_chunk: active_cuts[lane][active_piece[lane]],
+          chunks: active_cuts[lane][active_piece[lane]+1] - active_cuts[lane][active_piece[lane]],
+          poisoned: 1'b0, rule: 0, alloc: AllocOk, zeroize: 1'b0});
       active_piece[lane]++;
       if (active_piece[lane] == active_pieces[lane]) active_vector[lane] = -1;
       if (random_below(10) == 0) send_plain(1 + random_below(32), 1'b0);
@@ -1157,82 +1215,83 @@ module tb_gva_seal_outbound;
     int context_a;
     int last_vector[NUM_CONTEXTS];
     reset_dut();
-    rx_gap_percent = 10;
+    rx_gap_percent   = 10;
     tx_stall_percent = 10;
     foreach (last_vector[index]) last_vector[index] = -1;
-    vector_a = pick_vector(1'b0, last_vector);
+    vector_a  = pick_vector(1'b0, last_vector);
     context_a = int'(vector_context[vector_a]);
-    vector_b = -1;
+    vector_b  = -1;
     for (int vector = 0; vector < VectorCount; vector++) begin
       if (vector_usable[vector] && vector != vector_a && vector_context[vector] == context_a &&
-          vector_record[vector] != vector_record[vector_a]) vector_b = vector;
+          vector_record[vector] != vector_record[vector_a])
+        vector_b = vector;
     end
     if (vector_b < 0) vector_b = vector_a;
     $display("tb_gva_seal_outbound: drops on context %0d with vectors %0d and %0d", context_a,
              vector_a, vector_b);
 
     // Row 1: poison abandons the open record, so its next piece falls to row 8
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 1, poisoned: 1, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 1, chunks: 1, poisoned: 1, rule: 0,
+               alloc: AllocOk, zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     drain(20000);
 
     // Row 2: each shape rule, with the open record kept open
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     for (int rule = 1; rule <= 4; rule++) begin
       send_piece('{vector: vector_a, first_chunk: 1, chunks: 1, poisoned: 0, rule: rule,
-                   alloc: AllocOk, zeroize: 0});
+                 alloc: AllocOk, zeroize: 0});
     end
-    send_piece('{vector: vector_a, first_chunk: 3, chunks: 2, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 3, chunks: 2, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
 
     // Row 8 keeps the record open, and row 7 then completes it
-    send_piece('{vector: vector_a, first_chunk: 2, chunks: 1, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 2, chunks: 1, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     drain(20000);
 
     // Row 3: quarantine abandons the open record
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 2, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 0, chunks: 2, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     drain(20000);
-    ctx_quarantined[context_a] = 1'b1;
+    ctx_quarantined[context_a]   = 1'b1;
     model_quarantined[context_a] = 1'b1;
-    send_piece('{vector: vector_a, first_chunk: 2, chunks: 2, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 2, chunks: 2, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     drain(20000);
-    ctx_quarantined[context_a] = 1'b0;
+    ctx_quarantined[context_a]   = 1'b0;
     model_quarantined[context_a] = 1'b0;
 
     // Rows 4 and 5: no key and exhausted, each abandoning the open record
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
-                 alloc: AllocNoKey, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 2, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+               alloc: AllocNoKey, zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 0, chunks: 2, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
-                 alloc: AllocExhausted, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 2, chunks: 2, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+               alloc: AllocExhausted, zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 2, chunks: 2, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     drain(20000);
 
     // Row 6: a new record abandons the open one
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
-    send_piece('{vector: vector_b, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0, alloc: AllocOk,
-                 zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
+    send_piece('{vector: vector_b, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
+    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
+               alloc: AllocOk, zeroize: 0});
     drain(20000);
     check_records_done();
     if (seal_svc_error.header == '0) fail("error log header is zero");
@@ -1245,8 +1304,8 @@ module tb_gva_seal_outbound;
     int vector_b;
     int last_vector[NUM_CONTEXTS];
     reset_dut();
-    relaxed_events = 1'b1;
-    rx_gap_percent = 0;
+    relaxed_events   = 1'b1;
+    rx_gap_percent   = 0;
     tx_stall_percent = 20;
     foreach (last_vector[index]) last_vector[index] = -1;
     for (int round = 0; round < rounds; round++) begin
@@ -1255,25 +1314,27 @@ module tb_gva_seal_outbound;
       int wait_cycles;
       int records_a[$];
       int records_b[$];
-      vector_a = pick_vector(1'b0, last_vector);
+      vector_a  = pick_vector(1'b0, last_vector);
       context_a = int'(vector_context[vector_a]);
       do vector_b = pick_vector(1'b0, last_vector); while (vector_context[vector_b] == context_a);
       context_b = int'(vector_context[vector_b]);
       for (int vector = 0; vector < VectorCount; vector++) begin
         if (!vector_usable[vector]) continue;
-        if (vector_context[vector] == context_a && records_a.size() < 3) records_a.push_back(vector);
-        if (vector_context[vector] == context_b && records_b.size() < 3) records_b.push_back(vector);
+        if (vector_context[vector] == context_a && records_a.size() < 3)
+          records_a.push_back(vector);
+        if (vector_context[vector] == context_b && records_b.size() < 3)
+          records_b.push_back(vector);
       end
       foreach (zeroized[index]) zeroized[index] = 1'b0;
       for (int record = 0; record < 3; record++) begin
         for (int piece = 0; piece < 4; piece++) begin
           if (record < records_a.size()) begin
             send_piece('{vector: records_a[record], first_chunk: piece, chunks: 1, poisoned: 0,
-                         rule: 0, alloc: AllocOk, zeroize: 1});
+                       rule: 0, alloc: AllocOk, zeroize: 1});
           end
           if (record < records_b.size()) begin
             send_piece('{vector: records_b[record], first_chunk: piece, chunks: 1, poisoned: 0,
-                         rule: 0, alloc: AllocOk, zeroize: 0});
+                       rule: 0, alloc: AllocOk, zeroize: 0});
           end
         end
       end
@@ -1285,10 +1346,11 @@ module tb_gva_seal_outbound;
         wait_cycles++;
         if (seal_txo_valid && !seal_txo_beat.sop && observed_count > 1 + round % 5 &&
             observed_desc.sealed && observed_desc.context_id == context_t'(context_a) &&
-            !observed_desc.marker && observed_desc.hdr.length_dw != 10'd8) break;
+            !observed_desc.marker && observed_desc.hdr.length_dw != 10'd8)
+          break;
       end
       keys_seal_zeroize[context_a] <= 1'b1;
-      zeroized[context_a] = 1'b1;
+      zeroized[context_a]   = 1'b1;
       slot_ok[context_a][0] = 1'b0;
       slot_ok[context_a][1] = 1'b0;
       @(posedge clk);
@@ -1299,7 +1361,7 @@ module tb_gva_seal_outbound;
     end
     for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
       allocations_ok[context_id] = 0;
-      records_done[context_id] = 0;
+      records_done[context_id]   = 0;
     end
     finish_test("zeroize");
   endtask
@@ -1318,22 +1380,24 @@ module tb_gva_seal_outbound;
     foreach (last_vector[index]) last_vector[index] = -1;
     vector = 0;
     for (int index = 0; index < count; index++) begin
-      do vector = (vector + 1) % VectorCount;
+      do
+      vector = (vector + 1) % VectorCount;
       while (!vector_usable[vector] || last_vector[vector_context[vector]] == vector);
       last_vector[vector_context[vector]] = vector;
       for (int piece = 0; piece < pieces; piece++) begin
         send_piece('{vector: vector, first_chunk: piece * (4 / pieces), chunks: 4 / pieces,
-                     poisoned: 0, rule: 0, alloc: AllocOk, zeroize: 0});
+                   poisoned: 0, rule: 0, alloc: AllocOk, zeroize: 0});
       end
     end
     drain(count * 60 + 2000);
     span = tx_last_cycle - rx_first_sop_cycle + 1;
     per_record = real'(span) / real'(count);
-    $display("tb_gva_seal_outbound: %s: %0d records of %0d TLPs in %0d cycles, %0.2f cycles per record (limit %0d)",
-             name, count, pieces, span, per_record, limit);
+    $display(
+        "tb_gva_seal_outbound: %s: %0d records of %0d TLPs in %0d cycles, %0.2f cycles per record (limit %0d)",
+        name, count, pieces, span, per_record, limit);
     if (per_record > real'(limit)) fail($sformatf("%0.2f cycles per record", per_record));
     lookup_stall_percent = 10;
-    lookup_latency_max = 4;
+    lookup_latency_max   = 4;
     check_records_done();
     finish_test(name);
   endtask
@@ -1360,7 +1424,7 @@ module tb_gva_seal_outbound;
       vector_epoch[vector] = aad[127:96];
       vector_h[vector] = vectors[base+WordH];
       for (int block = 0; block < 16; block++) begin
-        vector_plain[vector][block] = vectors[base+WordPlain+block];
+        vector_plain[vector][block]  = vectors[base+WordPlain+block];
         vector_cipher[vector][block] = vectors[base+WordCipher+block];
       end
       vector_tag[vector] = vectors[base+WordTag];
@@ -1389,7 +1453,10 @@ module tb_gva_seal_outbound;
     ctx_quarantined = '0;
     metadata_base = 64'h0000_0080_0004_0000;
     metadata_size_log2 = 6'd16;
-    rst_n = 1'b0;
+
+    // Make a falling edge, so the asynchronous reset takes effect whatever the initial state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
       next_slot[context_id] = 1'b0;
       slot_ok[context_id][0] = 1'b0;
