@@ -193,49 +193,50 @@ module gva_seal_outbound_emit
   );
 
   // Entry in flight
-  out_entry_ptr_t       start_ptr_q;
-  out_entry_ptr_t       current_ptr_q;
-  logic                 current_valid_q;
-  emit_phase_e          phase_q;
-  logic                 head_first_q;
-  logic                 discard_q;
-  logic                 bad_q;
-  logic                 tx_done_q;
-  logic                 hash_done_q;
-  logic                 first_data_q;
-  logic                 restore_q;
-  logic                 length_done_q;
-  logic                 tag_wait_q;
-  logic                 tag_held_q;
-  logic                 tag_now;
-  logic                 chain_hold_q;
-  logic                 chain_q;
+  out_entry_ptr_t               start_ptr_q;
+  out_entry_ptr_t               current_ptr_q;
+  logic                         current_valid_q;
+  emit_phase_e                  phase_q;
+  logic                         head_first_q;
+  logic                         discard_q;
+  logic                         bad_q;
+  logic                         tx_done_q;
+  logic                         hash_done_q;
+  logic                         first_data_q;
+  logic                         restore_q;
+  logic                         length_done_q;
+  logic                         tag_wait_q;
+  logic                         tag_held_q;
+  logic                         tag_now;
+  logic           [BLOCK_W-1:0] tag_q;
+  logic                         chain_hold_q;
+  logic                         chain_q;
 
   // Hash chain left open by the previous piece
-  logic                 hash_open_q;
-  context_t             hash_context_q;
-  logic           [1:0] save_wait_q;
-  context_t             save_context_q;
+  logic                         hash_open_q;
+  context_t                     hash_context_q;
+  logic           [        1:0] save_wait_q;
+  context_t                     save_context_q;
 
-  logic                 hash_open_next;
-  context_t             hash_context_next;
-  logic                 pausing;
-  logic                 drop_marker;
-  out_entry_t           start_entry;
-  out_entry_t           current_entry;
-  out_entry_t           next_entry;
-  logic                 start_present;
-  logic                 start_decided;
-  logic                 start;
-  logic                 done;
-  gva_desc_t            desc;
-  out_verdict_t         verdict;
-  logic                 candidate;
-  logic                 killed;
-  context_t             context_id;
-  logic                 seal;
-  logic                 discard;
-  logic                 final_piece;
+  logic                         hash_open_next;
+  context_t                     hash_context_next;
+  logic                         pausing;
+  logic                         drop_marker;
+  out_entry_t                   start_entry;
+  out_entry_t                   current_entry;
+  out_entry_t                   next_entry;
+  logic                         start_present;
+  logic                         start_decided;
+  logic                         start;
+  logic                         done;
+  gva_desc_t                    desc;
+  out_verdict_t                 verdict;
+  logic                         candidate;
+  logic                         killed;
+  context_t                     context_id;
+  logic                         seal;
+  logic                         discard;
+  logic                         final_piece;
 
   assign start_entry = start_ptr_q[OUT_ENTRY_W-1:0];
   assign current_entry = current_ptr_q[OUT_ENTRY_W-1:0];
@@ -636,7 +637,6 @@ module gva_seal_outbound_emit
   end
 
   // Hold the tag, which the engine shows for one cycle only
-  logic [BLOCK_W-1:0] tag_q;
 
   assign tag_now = ghash_out_tag_valid && tag_wait_q;
 
