@@ -1,0 +1,229 @@
+gva_seal_outbound
+=================
+
+gva_seal_outbound is the posted stage between rx_parse on side E and tx_order on side H. It passes
+plain writes and markers unchanged, and it encrypts writes to sealed segments with AES-256-GCM as
+they stream, followed by each record's 32-byte metadata write. Every TLP leaves in arrival order.
+The stage owns no cipher. It drives the outbound client of ``gva_aes_ctr`` and ``gva_ghash`` and
+asks ``gva_keys`` for a record's slot, epoch, counter, salt and hash key.
+
+The stage is split into three modules. The top module takes beats, checks the shape of each
+sealed TLP on arrival and keeps a small flag set per queued TLP. ``gva_seal_outbound_decide``
+applies the precedence table, holds the record table and issues the keystream requests.
+``gva_seal_outbound_emit`` buffers the payload and keystream, forms ciphertext, feeds GHASH and
+sends TLPs, markers and metadata writes. Shared types are in ``gva_seal_outbound_pkg``.
+
+Queues
+------
+
+Up to 16 TLPs and 64 beats wait in the stage. A TLP takes an entry when its sop beat arrives, and
+the entry is freed when its last beat (or its metadata write) has left. Four pointers walk the
+entries in order: arrival, decision, start of output, and free.
+
+.. list-table:: Storage
+   :header-rows: 1
+
+   * - Contents
+     - Shape
+     - Written
+     - Read
+   * - payload beats with sop, eop and nullify
+     - 64 x 131, register file
+     - on arrival
+     - by the output stage, one beat ahead
+   * - descriptors
+     - 16 x 181, register file
+     - on arrival
+     - when the TLP starts to leave
+   * - shape check and record index
+     - 16 x 39, register file
+     - on arrival
+     - by the decision
+   * - decision, epoch and counter
+     - 16 x 102, register file
+     - by the decision
+     - when the TLP starts to leave
+   * - hash key (H and H squared) of each sealed TLP
+     - 16 x 256, register file
+     - when the TLP is handed to the request issuer
+     - when the TLP starts to leave
+   * - record table (record index, slot, epoch, counter, salt, hash key)
+     - 16 x 417, register file
+     - with each allocation
+     - by the decision, once per TLP
+   * - partial GHASH of paused records
+     - 16 x 128, register file
+     - two cycles after a ``pause`` block
+     - when a resumed piece starts
+   * - keystream blocks with their slot-valid bit
+     - 32 x 129, register file
+     - by the AES response
+     - by the output stage, one block ahead
+   * - open bit and next 64-byte offset of each context
+     - 16 x 4, flops
+     - by the decision
+     - by the decision
+
+A sealed TLP is one with ``sealed`` set, verdict ``VERDICT_SEALED`` and window ``WIN_LUT``. Every
+other TLP passes through the same queues without a decision, so a plain TLP that arrives at an
+empty stage leaves two cycles later.
+
+Decision
+--------
+
+The decision takes one sealed TLP at a time, in arrival order, and follows the precedence table
+of the interface specification. It reads the entry's shape check and the context's row of the
+record table in one cycle and decides in the next. A record start first abandons the open record
+of the context and then sends ``LOOKUP_ALLOCATE``. The answer is written to the record table and
+read back, so that a new record and a continuation reach the request issuer the same way. A
+continuation uses the slot, salt and counter from the table and needs no lookup.
+
+``out_keys_record_done`` pulses with the context when the request issuer has sent the last
+request of a record's final TLP, and when a decision abandons an open record (poison, quarantine
+or a new record). A record abandoned by zeroize gets no pulse, because the key store cleared the
+context itself.
+
+The request issuer works one TLP behind the decision, so the next record's lookup overlaps the
+current record's requests. For a TLP covering data blocks ``i`` to ``j`` it requests
+``counter_block(salt, counter, i + 2)`` up to ``j + 2``. For the TLP that completes its record it
+then requests J0. E(K,J0) therefore comes back right behind the record's last keystream block and
+is used for the length block at once, so it is never stored. A request is made only while the
+keystream buffer has a free place for its response, counting requests in flight.
+
+Output
+------
+
+The output stage works on one entry at a time. It reads the entry's descriptor, decision, hash key
+and partial GHASH in the cycle it starts the entry, and the RAM output registers hold them for the
+whole entry. A sealed TLP leaves as follows:
+
+#. The header beat leaves unchanged, with ``last`` cleared on the TLP that completes its record.
+   A new record sends its AAD block to GHASH with ``first`` in the same cycle.
+#. Each payload beat leaves as the plaintext XOR the keystream block, and the same ciphertext
+   goes to GHASH. A beat advances once both sides have taken it, so TX backpressure and GHASH
+   arbitration do not block each other.
+#. The last block of a piece that does not complete the record carries ``pause``, unless the next
+   entry has already been decided as this record's next piece. In that case the hash chain stays
+   open and the next piece continues it without a restore. A piece whose chain was paused resumes
+   with ``first`` and ``resume`` and the saved state. A resumed TLP waits three cycles after a
+   pause, so that the save is in the register file before it is read.
+#. After a completing TLP the length block goes to GHASH with E(K,J0) while the metadata header
+   leaves. The counter and epoch beat follows, and the tag beat leaves in the cycle the engine
+   shows the tag, or from a holding register if TX is stalled then.
+
+The metadata write goes to ``(metadata_base & ~(2^m - 1)) | ((32 i) & (2^m - 1))`` for record
+``i`` and ``m`` equal to ``metadata_size_log2``, with length 8 DW, byte enables 0xF and the TC and
+attributes of the data TLP. Its sop beat carries no header bytes, because tx_order builds every
+header from the descriptor.
+
+.. list-table:: Posted numbers on the output
+   :header-rows: 1
+
+   * - TLP
+     - ``pnum``
+     - ``last``
+   * - plain TLP, marker, or sealed TLP that leaves a record open
+     - its own
+     - 1
+   * - sealed TLP that completes its record
+     - its own
+     - 0
+   * - metadata write of that record
+     - the data TLP's
+     - 1
+   * - dropped TLP (sent as a marker)
+     - its own
+     - 1
+   * - marker after a completing TLP that was nullified
+     - the data TLP's
+     - 1
+
+Drops and zeroize
+-----------------
+
+A dropped sealed TLP leaves as a single-beat marker with its number, and its payload is
+discarded. The stage pulses the event in ``seal_svc_events`` (``SEALED_DROP``, ``POISON_DROP`` or
+``ZEROIZE_DISCARD``), logs the header beat in ``seal_svc_error``, reports ``CTX_EVENT_DROP`` with
+the context on ``out_ctx_event`` and, for rows 3 to 5, pulses ``quarantined_drop``,
+``no_key_drop`` or ``exhausted_drop``. All of these are registered and appear one cycle after the
+marker leaves.
+
+A pulse of ``keys_seal_zeroize[c]`` clears the open record of context ``c`` and marks every
+queued sealed TLP of ``c`` as killed. A killed TLP whose header has not yet been offered on TX
+leaves as a marker and counts as ``ZEROIZE_DISCARD``. Its keystream blocks, if already requested,
+are read and thrown away. A killed TLP that has started to leave has zeros in place of the
+remaining payload and ends with ``nullify``. A keystream block with ``slot_valid`` low does the
+same, and also abandons the context's record as a zeroize would. A nullified TLP counts as
+``ZEROIZE_DISCARD`` and is logged. When it was the completing TLP of its record, a marker with its
+number follows instead of the metadata write. A completing TLP whose last beat left intact is
+followed by its metadata write even if the zeroize comes during the metadata.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - plain TLP, first beat in to first beat out, empty stage
+     - 2 cycles
+   * - back-to-back 256-byte plain writes
+     - 544 beats in 544 cycles
+   * - one-TLP records, engines alone (2,000 records)
+     - 20.01 cycles per record
+   * - four-TLP records of 64 bytes, engines alone (2,000 records)
+     - 23.01 cycles per record
+   * - one-TLP records, engines shared with a busy inbound side (500 records)
+     - 37.05 cycles per record
+   * - four-TLP records, engines shared (500 records)
+     - 37.05 cycles per record
+   * - cells (ASAP7 RVT, slow corner), register files excluded
+     - 3,980, of which 668 are flip-flops
+   * - timing at 1,876 ps, 375 ps port delays
+     - met with 43 ps to spare
+
+A one-TLP record is 20 beats on TX, and a four-TLP record 23, so the stage sends without an idle
+beat when the engines serve it alone. Shared, GHASH limits the record to its 18 blocks at one
+block every other cycle. The worst path runs from ``ghash_out_tag_valid`` through the tag bypass
+to ``seal_txo_valid``.
+
+Verification
+------------
+
+The unit testbench ``tb_gva_seal_outbound`` connects the stage to the real ``gva_aes_ctr`` and
+``gva_ghash`` and models the key store and its lookups. Records come from the AES-GCM vectors in
+``dv/tests/cases/gcm_records.hex``. The record index, context and epoch are taken from each
+vector's AAD, and the key model answers each allocation with the vector's key, salt, counter and
+H, so every ciphertext beat and tag is compared with the vector. A reference record table in the
+testbench applies the precedence table to predict each TLP's outcome, and the event counts are
+compared at the end of every test. It takes ``+seed=N`` and ``+vectors=FILE``, prints each test
+and the measured figures, ends with ``tb_gva_seal_outbound: N passed, M failed``, and exits
+non-zero on a failure, an assertion or the watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``plain``
+     - two-cycle latency, no idle beat between 256-byte writes, random writes and markers with
+       gaps and backpressure
+   * - ``one_piece``, ``split``
+     - records in one to four random pieces with plain TLPs between them
+   * - ``interleave``
+     - four records of different contexts interleaved TLP by TLP, with pause and resume
+   * - ``drops``
+     - each row of the precedence table, including rule breaks that keep a record open and row 8
+       followed by the correct piece
+   * - ``zeroize``
+     - zeroize in the middle of a sealed TLP on TX, while another context keeps sealing
+   * - ``throughput_one``, ``throughput_four``
+     - cycles per record with the engines alone, limit 24
+   * - ``shared_one``, ``shared_four``
+     - cycles per record with the inbound side of both engines always busy, limit 40
+
+The bound checker ``gva_seal_outbound_sva`` asserts quiet outputs in reset, stable TX, AES, GHASH
+and lookup requests until taken, posted numbers in order on TX, a metadata write or marker with
+the same number after every TLP with ``last`` clear, and that two successive records of a context
+never use the same counter. The testbench also binds the checkers of both engines.
