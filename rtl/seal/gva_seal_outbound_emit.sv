@@ -80,7 +80,7 @@ module gva_seal_outbound_emit
     EMIT_HEAD,
     EMIT_DATA,
     EMIT_DRAIN,
-    EMIT_J0,
+    EMIT_FLUSH,
     EMIT_MARKER,
     EMIT_META_HEADER,
     EMIT_META_COUNTER,
@@ -207,6 +207,11 @@ module gva_seal_outbound_emit
   logic                         length_done_q;
   logic                         tag_wait_q;
   logic                         tag_held_q;
+  logic           [        4:0] blocks_left_q;
+  logic                         j0_left_q;
+  logic                         have_key;
+  logic           [        4:0] blocks_after;
+  logic                         wait_j0;
   logic                         tag_now;
   logic           [BLOCK_W-1:0] tag_q;
   logic                         chain_hold_q;
@@ -332,8 +337,12 @@ module gva_seal_outbound_emit
   logic              beat_bad;
   logic [DATA_W-1:0] cipher;
 
-  assign beat_bad = bad_q || !key_head.slot_valid || head.nullify;
-  assign cipher   = beat_bad ? '0 : (head.data ^ block_to_beat(key_head.block));
+  // Beats past the length field have no keystream block and leave as zeros
+  assign have_key = (blocks_left_q != '0);
+  assign blocks_after = blocks_left_q - 5'(key_pop && have_key);
+  assign wait_j0 = head.eop && final_piece && (blocks_left_q == 5'd1) && !key_more;
+  assign beat_bad = bad_q || head.nullify || !have_key || !key_head.slot_valid;
+  assign cipher = beat_bad ? '0 : (head.data ^ block_to_beat(key_head.block));
 
   // Metadata address and contents
   logic [ADDR_W-1:0] metadata_mask;
@@ -406,20 +415,18 @@ module gva_seal_outbound_emit
         end
         EMIT_DATA: begin
           if (seal) begin
-            tx_valid = head_valid_q && key_valid_q && !tx_done_q &&
-                !(head.eop && final_piece && !key_more);
+            tx_valid = head_valid_q && (key_valid_q || !have_key) && !tx_done_q && !wait_j0;
             seal_txo_beat.data = cipher;
             seal_txo_beat.nullify = head.eop && beat_bad;
-            hash_valid = head_valid_q && key_valid_q && !hash_done_q &&
-                !(head.eop && final_piece && !key_more);
+            hash_valid = head_valid_q && key_valid_q && have_key && !hash_done_q && !wait_j0;
             out_ghash_blk.data = beat_to_block(cipher);
             out_ghash_blk.first = first_data_q && restore_q && !verdict.new_record;
             out_ghash_blk.resume = first_data_q && restore_q && !verdict.new_record;
             out_ghash_blk.pause = head.eop && !final_piece && !chain_now;
-            step = step_tx && step_hash;
+            step = step_tx && (step_hash || !have_key);
             head_pop = step;
-            key_pop = step;
-            done = step && head.eop && !final_piece;
+            key_pop = step && have_key;
+            done = step && head.eop && !final_piece && (blocks_after == '0);
           end else begin
             tx_valid = head_valid_q;
             step = tx_fire;
@@ -428,14 +435,14 @@ module gva_seal_outbound_emit
           end
         end
         EMIT_DRAIN: begin
-          step = head_valid_q && (key_valid_q || !seal);
+          step = head_valid_q && (key_valid_q || !have_key);
           head_pop = step;
-          key_pop = step && seal;
-          done = step && head.eop && !(seal && final_piece);
+          key_pop = step && have_key;
+          done = step && head.eop && (blocks_after == '0) && !j0_left_q;
         end
-        EMIT_J0: begin
-          key_pop = key_valid_q;
-          done = key_valid_q && discard_q;
+        EMIT_FLUSH: begin
+          key_pop = key_valid_q && (have_key || j0_left_q);
+          done = !have_key && !j0_left_q && (discard_q || !final_piece);
         end
         EMIT_MARKER: begin
           tx_valid = 1'b1;
@@ -510,6 +517,8 @@ module gva_seal_outbound_emit
       length_done_q   <= 1'b0;
       chain_hold_q    <= 1'b0;
       chain_q         <= 1'b0;
+      blocks_left_q   <= '0;
+      j0_left_q       <= 1'b0;
     end else begin
       head_first_q <= start;
       if (head_first_q) begin
@@ -533,6 +542,13 @@ module gva_seal_outbound_emit
       if (hash_fire && out_ghash_blk.last) begin
         length_done_q <= 1'b1;
       end
+      if (key_pop) begin
+        if (have_key) begin
+          blocks_left_q <= blocks_left_q - 1'b1;
+        end else begin
+          j0_left_q <= 1'b0;
+        end
+      end
 
       // Move to the next phase
       if (current_valid_q) begin
@@ -541,27 +557,30 @@ module gva_seal_outbound_emit
             if (step) begin
               phase_q <= discard ? EMIT_DRAIN : EMIT_DATA;
               if (head.eop) begin
-                phase_q <= EMIT_J0;
+                phase_q <= EMIT_FLUSH;
               end
               first_data_q <= 1'b1;
               bad_q <= killed;
+              blocks_left_q <= seal ? desc.hdr.length_dw[6:2] : '0;
+              j0_left_q <= seal && final_piece;
             end
           end
           EMIT_DATA: begin
             if (step) begin
               first_data_q <= 1'b0;
-              if (head.eop && seal && final_piece) begin
-                phase_q <= bad_next ? EMIT_J0 : EMIT_META_HEADER;
+              if (head.eop && seal && (final_piece || (blocks_after != '0))) begin
+                phase_q <= (bad_next || (blocks_after != '0) || !final_piece) ?
+                    EMIT_FLUSH : EMIT_META_HEADER;
               end
             end
           end
           EMIT_DRAIN: begin
             if (step && head.eop) begin
-              phase_q <= EMIT_J0;
+              phase_q <= EMIT_FLUSH;
             end
           end
-          EMIT_J0: begin
-            if (key_valid_q) begin
+          EMIT_FLUSH: begin
+            if (!have_key && !j0_left_q && !discard_q && final_piece) begin
               phase_q <= EMIT_MARKER;
             end
           end
@@ -664,13 +683,15 @@ module gva_seal_outbound_emit
     end
   end
 
-  // Abandon a record whose slot was cleared under it
+  // Abandon the rest of a record whose piece failed, as a zeroize would. A record's last piece
+  // needs nothing, because the record closed when its requests went out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abandon <= '0;
     end else begin
       abandon <= '0;
-      if (current_valid_q && seal && (phase_q == EMIT_DATA) && step && !key_head.slot_valid) begin
+      if (current_valid_q && seal && !final_piece && (phase_q == EMIT_DATA) && step &&
+          (head.nullify || !have_key || !key_head.slot_valid)) begin
         abandon[context_id] <= 1'b1;
       end
     end
@@ -688,7 +709,7 @@ module gva_seal_outbound_emit
 
   assign drop_marker = current_valid_q && (phase_q == EMIT_HEAD) && discard && tx_fire;
   assign nullified = current_valid_q && seal && (phase_q == EMIT_DATA) && tx_fire &&
-      seal_txo_beat.nullify;
+      seal_txo_beat.nullify && !head.nullify;
   assign drop_event = drop_marker || nullified;
   assign header_capture = current_valid_q && candidate && (phase_q == EMIT_HEAD) && tx_fire;
 

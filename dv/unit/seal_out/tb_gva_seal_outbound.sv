@@ -26,6 +26,7 @@ module tb_gva_seal_outbound;
   localparam int ExpectExact = 0;
   localparam int ExpectMarker = 1;
   localparam int ExpectZeroize = 2;
+  localparam int ExpectMalformed = 3;
 
   // Allocation answers of the key model
   localparam int AllocOk = 0;
@@ -608,6 +609,23 @@ module tb_gva_seal_outbound;
                ));
         end
       end
+      ExpectMalformed: begin
+        // A payload that disagrees with its length ends nullified
+        if (!desc_matches(
+                observed_desc, expected.desc, 1'b1
+            ) || observed_count != expected.beats || !observed[observed_count-1].nullify) begin
+          fail($sformatf(
+               "pnum %0d: malformed sealed TLP not ended with nullify (%0d beats)",
+               expected.desc.pnum,
+               observed_count
+               ));
+        end
+        if (!observed_desc.last) begin
+          zeroize_follow = 1;
+          zeroize_pnum   = expected.desc.pnum;
+          zeroize_meta   = 0;
+        end
+      end
       default: begin
         // A zeroized TLP is discarded, nullified or sent whole
         if (is_marker(expected.desc.pnum)) begin
@@ -794,9 +812,11 @@ module tb_gva_seal_outbound;
       end
       3: desc.hdr.first_be = 4'h7;
       4: desc.hdr.last_be = 4'h3;
+      5: beats = beats - 1 - random_below(piece.chunks * 4 - 1);
+      6: beats = beats + 1;
       default: ;
     endcase
-    rule_break = piece.rule != 0 || end_chunk > 4;
+    rule_break = (piece.rule != 0 && piece.rule < 5) || end_chunk > 4;
 
     // Decide as the precedence table says
     sealed = 1'b0;
@@ -806,6 +826,7 @@ module tb_gva_seal_outbound;
       sealed = 1'b1;
       if (piece.first_chunk == 0) begin
         plan_queue[context_id].push_back('{status: AllocOk, vector: vector});
+        note_vector(context_id, vector);
       end
     end else if (piece.poisoned) begin
       expect_events[EVENT_POISON_DROP]++;
@@ -819,6 +840,7 @@ module tb_gva_seal_outbound;
     end else if (piece.first_chunk == 0) begin
       model_open[context_id] = 1'b0;
       plan_queue[context_id].push_back('{status: piece.alloc, vector: vector});
+      note_vector(context_id, vector);
       if (piece.alloc == AllocNoKey) begin
         expect_events[EVENT_SEALED_DROP]++;
         expect_sec[0]++;
@@ -854,10 +876,10 @@ module tb_gva_seal_outbound;
           data: block_to_beat(vector_plain[vector][block%16]),
           sop: 1'b0,
           eop: index == beats - 1,
-          nullify: 1'b0
+          nullify: piece.rule >= 5 && index == beats - 1
       };
       rx_queue.push_back('{beat: beat, desc: '0});
-      if (sealed) begin
+      if (sealed && piece.rule < 5) begin
         beat.data = block_to_beat(vector_cipher[record_vector][block%16]);
         push_beat(beat, 1'b1);
       end
@@ -871,6 +893,12 @@ module tb_gva_seal_outbound;
     end
     expected = desc;
     expected.last = !final_piece;
+    if (piece.rule >= 5) begin
+      void'(expect_beats.pop_back());
+      expect_queue.push_back('{kind: ExpectMalformed, desc: expected, full_desc: 1'b1,
+                             beats: beats, meta_beats: 0});
+      return;
+    end
     if (final_piece) begin
       gva_desc_t meta;
       meta = desc;
@@ -1078,6 +1106,22 @@ module tb_gva_seal_outbound;
   endtask
 
   // Pick a usable vector whose context has no open record in the model
+  // Keep the counters of a context's last records apart, as the key store would
+  int recent_vectors[NUM_CONTEXTS][$];
+
+  function automatic bit vector_recent(int vector);
+    foreach (recent_vectors[vector_context[vector]][index]) begin
+      if (vector_counter[recent_vectors[vector_context[vector]][index]] == vector_counter[vector])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void note_vector(int context_id, int vector);
+    recent_vectors[context_id].push_back(vector);
+    if (recent_vectors[context_id].size() > 3) void'(recent_vectors[context_id].pop_front());
+  endfunction
+
   function automatic int pick_vector(bit avoid_open, int last_vector[NUM_CONTEXTS]);
     int vector;
     for (int attempt = 0; attempt < 1000; attempt++) begin
@@ -1085,6 +1129,7 @@ module tb_gva_seal_outbound;
       if (!vector_usable[vector]) continue;
       if (avoid_open && model_open[vector_context[vector]]) continue;
       if (last_vector[vector_context[vector]] == vector) continue;
+      if (attempt < 500 && vector_recent(vector)) continue;
       return vector;
     end
     return 0;
@@ -1298,6 +1343,33 @@ module tb_gva_seal_outbound;
     finish_test("drops");
   endtask
 
+  // Sealed TLPs whose payload disagrees with the length field, on a record's last piece
+  task automatic test_malformed(int count);
+    int last_vector[NUM_CONTEXTS];
+    reset_dut();
+    rx_gap_percent   = 20;
+    tx_stall_percent = 20;
+    foreach (last_vector[index]) last_vector[index] = -1;
+    for (int index = 0; index < count; index++) begin
+      int vector;
+      int first_chunk;
+      vector = pick_vector(1'b0, last_vector);
+      last_vector[vector_context[vector]] = vector;
+      first_chunk = random_below(4);
+      if (first_chunk != 0) begin
+        send_piece('{vector: vector, first_chunk: 0, chunks: first_chunk, poisoned: 0, rule: 0,
+                   alloc: AllocOk, zeroize: 0});
+      end
+      send_piece('{vector: vector, first_chunk: first_chunk, chunks: 4 - first_chunk,
+                 poisoned: 0, rule: (random_below(3) == 0) ? 0 : 5 + random_below(2),
+                 alloc: AllocOk, zeroize: 0});
+      if (random_below(4) == 0) send_plain(1 + random_below(64), 1'b0);
+    end
+    drain(100000);
+    check_records_done();
+    finish_test("malformed");
+  endtask
+
   // Zeroize one context while its records stream out
   task automatic test_zeroize(int rounds);
     int vector_a;
@@ -1478,6 +1550,7 @@ module tb_gva_seal_outbound;
     test_interleave(60);
     test_drops();
     test_zeroize(6);
+    test_malformed(60);
     test_throughput("throughput_one", 2000, 1, 1'b0, 24);
     test_throughput("throughput_four", 2000, 4, 1'b0, 24);
     test_throughput("shared_one", 500, 1, 1'b1, 40);
