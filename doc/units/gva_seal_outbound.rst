@@ -158,6 +158,15 @@ same, and also abandons the context's record as a zeroize would. A nullified TLP
 number follows instead of the metadata write. A completing TLP whose last beat left intact is
 followed by its metadata write even if the zeroize comes during the metadata.
 
+rx_parse ends a TLP whose payload is shorter or longer than its length field with ``nullify`` on
+its eop beat, and counts it as ``MALFORMED``. The output stage counts the payload beats of every
+sealed TLP against its length field, so that the keystream stays in step. Beats past the length
+leave as zeros, and keystream blocks left over after an early eop are read and thrown away. The
+TLP ends with ``nullify``, a marker follows when it was the completing TLP, and the stage counts
+no event of its own. When such a TLP, or a keystream block with ``slot_valid`` low, belongs to a
+piece that leaves its record open, the context's open record is abandoned and its queued sealed
+TLPs are killed as by a zeroize.
+
 Performance
 -----------
 
@@ -179,14 +188,16 @@ Performance
    * - four-TLP records, engines shared (500 records)
      - 37.05 cycles per record
    * - cells (ASAP7 RVT, slow corner), register files excluded
-     - 3,980, of which 668 are flip-flops
+     - 4,041, of which 674 are flip-flops
    * - timing at 1,876 ps, 375 ps port delays
-     - met with 43 ps to spare
+     - met with 9 ps to spare
 
 A one-TLP record is 20 beats on TX, and a four-TLP record 23, so the stage sends without an idle
 beat when the engines serve it alone. Shared, GHASH limits the record to its 18 blocks at one
-block every other cycle. The worst path runs from ``ghash_out_tag_valid`` through the tag bypass
-to ``seal_txo_valid``.
+block every other cycle. The worst path runs from ``ghash_out_tag_valid`` through the tag bypass,
+the end of the entry and the start of the next to the start pointer. The cells and timing come
+from synthesis of the stage's files against the ASAP7 slow-corner RVT libraries, with the
+register files as library macros and the constraints of the other units.
 
 Verification
 ------------
@@ -218,6 +229,9 @@ non-zero on a failure, an assertion or the watchdog.
        followed by the correct piece
    * - ``zeroize``
      - zeroize in the middle of a sealed TLP on TX, while another context keeps sealing
+   * - ``malformed``
+     - completing TLPs with a short or long payload and ``nullify`` from rx_parse, between
+       correct records
    * - ``throughput_one``, ``throughput_four``
      - cycles per record with the engines alone, limit 24
    * - ``shared_one``, ``shared_four``
