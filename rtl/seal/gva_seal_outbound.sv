@@ -188,6 +188,7 @@ module gva_seal_outbound
       .verdict_entry          (verdict_entry),
       .verdict_data           (verdict_data),
       .abandon                (abandon),
+      .failed                 (emit_abandon),
       .ctx_quarantined        (ctx_quarantined),
       .out_keys_lookup_valid  (out_keys_lookup_valid),
       .keys_out_lookup_ready  (keys_out_lookup_ready),

@@ -28,6 +28,7 @@ module gva_seal_outbound_decide
 
     // Contexts whose open record ends now
     input context_mask_t abandon,
+    input context_mask_t failed,
     input context_mask_t ctx_quarantined,
 
     // Keys
@@ -305,19 +306,49 @@ module gva_seal_outbound_decide
   end
 
   // Report closed and abandoned records
-  logic     record_done_q;
-  context_t record_context_q;
+  logic          record_done_q;
+  context_t      record_context_q;
+
+  // A record whose piece failed on output is reported when the port is free
+  logic          fail_pending_q;
+  context_t      fail_context_q;
+  context_mask_t fail_open;
+  context_t      fail_context;
+  logic          fail_send;
+
+  assign fail_open = failed & open_q;
+
+  always_comb begin
+    fail_context = '0;
+    for (int unsigned index = 0; index < NUM_CONTEXTS; index++) begin
+      if (fail_open[index]) begin
+        fail_context = context_t'(index);
+      end
+    end
+  end
+
+  assign fail_send = fail_pending_q && !done_busy && !(abandon_now && abandon_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_done_q    <= 1'b0;
       record_context_q <= '0;
+      fail_pending_q   <= 1'b0;
+      fail_context_q   <= '0;
     end else begin
-      record_done_q <= (abandon_now && abandon_take) || done_busy;
+      record_done_q <= (abandon_now && abandon_take) || done_busy || fail_send;
       if (done_busy) begin
         record_context_q <= issue_context_q;
       end else if (abandon_now && abandon_take) begin
         record_context_q <= context_id;
+      end else if (fail_send) begin
+        record_context_q <= fail_context_q;
+      end
+      if (fail_open != '0) begin
+        fail_pending_q <= 1'b1;
+        fail_context_q <= fail_context;
+      end else if (fail_send) begin
+        fail_pending_q <= 1'b0;
       end
     end
   end
