@@ -79,9 +79,9 @@ read back, so that a new record and a continuation reach the request issuer the 
 continuation uses the slot, salt and counter from the table and needs no lookup.
 
 ``out_keys_record_done`` pulses with the context when the request issuer has sent the last
-request of a record's final TLP, and when a decision abandons an open record (poison, quarantine
-or a new record). A record abandoned by zeroize gets no pulse, because the key store cleared the
-context itself.
+request of a record's final TLP, when a decision abandons an open record (poison, quarantine
+or a new record), and when the output stage abandons a record whose piece failed. A record
+abandoned by zeroize gets no pulse, because the key store cleared the context itself.
 
 The request issuer works one TLP behind the decision, so the next record's lookup overlaps the
 current record's requests. For a TLP covering data blocks ``i`` to ``j`` it requests

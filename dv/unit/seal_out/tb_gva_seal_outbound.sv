@@ -1366,6 +1366,21 @@ module tb_gva_seal_outbound;
       if (random_below(4) == 0) send_plain(1 + random_below(64), 1'b0);
     end
     drain(100000);
+
+    // A failed piece that leaves its record open abandons the record
+    for (int index = 0; index < 8; index++) begin
+      int vector;
+      int first_chunk;
+      vector = pick_vector(1'b0, last_vector);
+      last_vector[vector_context[vector]] = vector;
+      first_chunk = 1 + random_below(2);
+      send_piece('{vector: vector, first_chunk: 0, chunks: first_chunk, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector, first_chunk: first_chunk, chunks: 1, poisoned: 0,
+                 rule: 5 + random_below(2), alloc: AllocOk, zeroize: 0});
+      drain(10000);
+      model_open[vector_context[vector]] = 1'b0;
+    end
     check_records_done();
     finish_test("malformed");
   endtask
