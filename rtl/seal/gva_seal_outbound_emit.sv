@@ -72,7 +72,6 @@ module gva_seal_outbound_emit
     output gva_sec_events_t out_svc_sec_events
 );
 
-  localparam int unsigned BeatIndexW = $clog2(OUT_BEATS);
   localparam int unsigned KeyIndexW = $clog2(OUT_KEYSTREAM);
   localparam logic [LENGTH_W-1:0] MetadataLengthDw = LENGTH_W'(METADATA_BYTES / 4);
 
@@ -88,46 +87,25 @@ module gva_seal_outbound_emit
   } emit_phase_e;
 
   // Beat buffer with a one-beat head
-  logic      [BeatIndexW:0] beat_write_q;
-  logic      [BeatIndexW:0] beat_read_q;
-  logic                     head_valid_q;
-  gva_beat_t                head;
-  logic                     head_pop;
-  logic                     head_fetch;
+  logic      head_valid_q;
+  gva_beat_t head;
+  logic      head_pop;
+  logic      unused_beat_more;
 
-  assign beat_room  = (beat_write_q - beat_read_q) < (BeatIndexW + 1)'(OUT_BEATS);
-  assign head_fetch = (!head_valid_q || head_pop) && (beat_write_q != beat_read_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_write_q <= '0;
-      beat_read_q  <= '0;
-      head_valid_q <= 1'b0;
-    end else begin
-      if (beat_push) begin
-        beat_write_q <= beat_write_q + 1'b1;
-      end
-      if (head_fetch) begin
-        beat_read_q <= beat_read_q + 1'b1;
-      end
-      if (head_fetch || head_pop) begin
-        head_valid_q <= head_fetch;
-      end
-    end
-  end
-
-  gva_ram_1r1w #(
+  gva_seal_outbound_queue #(
       .WIDTH($bits(gva_beat_t)),
       .DEPTH(OUT_BEATS),
       .MACRO("fakeregfile_64x64")
-  ) u_beat_ram (
-      .clk         (clk),
-      .write_enable(beat_push),
-      .write_addr  (beat_write_q[BeatIndexW-1:0]),
-      .write_data  (beat_push_data),
-      .read_enable (head_fetch),
-      .read_addr   (beat_read_q[BeatIndexW-1:0]),
-      .read_data   (head)
+  ) u_beat_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (beat_push),
+      .push_data (beat_push_data),
+      .room      (beat_room),
+      .head_valid(head_valid_q),
+      .head      (head),
+      .pop       (head_pop),
+      .more      (unused_beat_more)
   );
 
   // Keystream buffer with a one-block head
@@ -136,61 +114,47 @@ module gva_seal_outbound_emit
     logic [BLOCK_W-1:0] block;
   } keystream_t;
 
-  logic       [KeyIndexW:0] key_write_q;
-  logic       [KeyIndexW:0] key_read_q;
   logic       [KeyIndexW:0] key_reserved_q;
   logic                     key_valid_q;
   keystream_t               key_head;
   keystream_t               key_write_data;
   logic                     key_pop;
-  logic                     key_fetch;
   logic                     key_more;
+  logic                     unused_key_room;
 
-  assign keystream_room = (key_reserved_q < (KeyIndexW + 1)'(OUT_KEYSTREAM));
-  assign key_fetch = (!key_valid_q || key_pop) && (key_write_q != key_read_q);
-  assign key_more = (key_write_q != key_read_q);
   assign key_write_data = '{slot_valid: aes_out_rsp.slot_valid, block: aes_out_rsp.block};
+
+  gva_seal_outbound_queue #(
+      .WIDTH($bits(keystream_t)),
+      .DEPTH(OUT_KEYSTREAM),
+      .MACRO("fakeregfile_32x46")
+  ) u_keystream_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (aes_out_rsp_valid),
+      .push_data (key_write_data),
+      .room      (unused_key_room),
+      .head_valid(key_valid_q),
+      .head      (key_head),
+      .pop       (key_pop),
+      .more      (key_more)
+  );
 
   // The outbound stage routes no tags
   logic unused_rsp_tag;
 
   assign unused_rsp_tag = ^aes_out_rsp.tag;
 
+  // Count requests in flight, so that every response has a place
+  assign keystream_room = (key_reserved_q < (KeyIndexW + 1)'(OUT_KEYSTREAM));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      key_write_q    <= '0;
-      key_read_q     <= '0;
       key_reserved_q <= '0;
-      key_valid_q    <= 1'b0;
-    end else begin
-      if (aes_out_rsp_valid) begin
-        key_write_q <= key_write_q + 1'b1;
-      end
-      if (key_fetch) begin
-        key_read_q <= key_read_q + 1'b1;
-      end
-      if (key_fetch || key_pop) begin
-        key_valid_q <= key_fetch;
-      end
-      if (keystream_reserve != key_pop) begin
-        key_reserved_q <= keystream_reserve ? key_reserved_q + 1'b1 : key_reserved_q - 1'b1;
-      end
+    end else if (keystream_reserve != key_pop) begin
+      key_reserved_q <= keystream_reserve ? key_reserved_q + 1'b1 : key_reserved_q - 1'b1;
     end
   end
-
-  gva_ram_1r1w #(
-      .WIDTH($bits(keystream_t)),
-      .DEPTH(OUT_KEYSTREAM),
-      .MACRO("fakeregfile_32x46")
-  ) u_keystream_ram (
-      .clk         (clk),
-      .write_enable(aes_out_rsp_valid),
-      .write_addr  (key_write_q[KeyIndexW-1:0]),
-      .write_data  (key_write_data),
-      .read_enable (key_fetch),
-      .read_addr   (key_read_q[KeyIndexW-1:0]),
-      .read_data   (key_head)
-  );
 
   // Entry in flight
   out_entry_ptr_t               start_ptr_q;
