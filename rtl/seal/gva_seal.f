@@ -2,6 +2,7 @@ rtl/seal/gva_seal_pkg.sv
 rtl/seal/gva_seal_pass.sv
 rtl/seal/gva_seal_outbound_pkg.sv
 rtl/seal/gva_seal_outbound_queue.sv
+rtl/seal/gva_seal_outbound_events.sv
 rtl/seal/gva_seal_outbound_decide.sv
 rtl/seal/gva_seal_outbound_emit.sv
 rtl/seal/gva_seal_outbound.sv

@@ -662,65 +662,28 @@ module gva_seal_outbound_emit
   end
 
   // Count drops and log their headers
-  logic                        nullified;
-  logic                        drop_event;
-  logic           [       3:0] drop_cause;
-  out_sec_cause_e              drop_sec;
-  logic                        header_capture;
-  logic           [DATA_W-1:0] header_q;
-  logic                        error_valid_q;
-  logic           [       3:0] error_cause_q;
+  logic nullified;
+  logic header_capture;
 
   assign drop_marker = current_valid_q && (phase_q == EMIT_HEAD) && discard && tx_fire;
   assign nullified = current_valid_q && seal && (phase_q == EMIT_DATA) && tx_fire &&
       seal_txo_beat.nullify && !head.nullify;
-  assign drop_event = drop_marker || nullified;
   assign header_capture = current_valid_q && candidate && (phase_q == EMIT_HEAD) && tx_fire;
 
-  always_comb begin
-    drop_cause = 4'(EVENT_ZEROIZE_DISCARD);
-    drop_sec   = SEC_NONE;
-    if (drop_marker) begin
-      if (verdict.outcome == OUTCOME_POISON_DROP) begin
-        drop_cause = 4'(EVENT_POISON_DROP);
-      end else if (verdict.outcome == OUTCOME_SEALED_DROP) begin
-        drop_cause = 4'(EVENT_SEALED_DROP);
-        drop_sec   = verdict.sec_cause;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seal_svc_events    <= '0;
-      out_ctx_event      <= '0;
-      out_svc_sec_events <= '0;
-      error_valid_q      <= 1'b0;
-      error_cause_q      <= '0;
-    end else begin
-      seal_svc_events    <= '0;
-      out_ctx_event      <= '0;
-      out_svc_sec_events <= '0;
-      error_valid_q      <= drop_event;
-      if (drop_event) begin
-        seal_svc_events[drop_cause]         <= 1'b1;
-        out_ctx_event.valid                 <= 1'b1;
-        out_ctx_event.kind                  <= CTX_EVENT_DROP;
-        out_ctx_event.context_id            <= context_id;
-        error_cause_q                       <= drop_cause;
-        out_svc_sec_events.no_key_drop      <= (drop_sec == SEC_NO_KEY);
-        out_svc_sec_events.exhausted_drop   <= (drop_sec == SEC_EXHAUSTED);
-        out_svc_sec_events.quarantined_drop <= (drop_sec == SEC_QUARANTINED);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (header_capture) begin
-      header_q <= head.data;
-    end
-  end
-
-  assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: header_q};
+  gva_seal_outbound_events u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .drop_marker       (drop_marker),
+      .nullified         (nullified),
+      .outcome           (verdict.outcome),
+      .sec_cause         (verdict.sec_cause),
+      .context_id        (context_id),
+      .header_capture    (header_capture),
+      .header            (head.data),
+      .out_ctx_event     (out_ctx_event),
+      .seal_svc_events   (seal_svc_events),
+      .seal_svc_error    (seal_svc_error),
+      .out_svc_sec_events(out_svc_sec_events)
+  );
 
 endmodule
