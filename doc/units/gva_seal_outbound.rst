@@ -11,7 +11,9 @@ The stage is split into three modules. The top module takes beats, checks the sh
 sealed TLP on arrival and keeps a small flag set per queued TLP. ``gva_seal_outbound_decide``
 applies the precedence table, holds the record table and issues the keystream requests.
 ``gva_seal_outbound_emit`` buffers the payload and keystream, forms ciphertext, feeds GHASH and
-sends TLPs, markers and metadata writes. Shared types are in ``gva_seal_outbound_pkg``.
+sends TLPs, markers and metadata writes. It uses ``gva_seal_outbound_queue`` for its beat and
+keystream buffers and ``gva_seal_outbound_events`` for the event pulses and the error log. Shared
+types are in ``gva_seal_outbound_pkg``.
 
 Queues
 ------
@@ -188,14 +190,15 @@ Performance
    * - four-TLP records, engines shared (500 records)
      - 37.05 cycles per record
    * - cells (ASAP7 RVT, slow corner), register files excluded
-     - 4,041, of which 674 are flip-flops
+     - 4,056, of which 674 are flip-flops
    * - timing at 1,876 ps, 375 ps port delays
-     - met with 9 ps to spare
+     - met with 6 ps to spare
 
 A one-TLP record is 20 beats on TX, and a four-TLP record 23, so the stage sends without an idle
 beat when the engines serve it alone. Shared, GHASH limits the record to its 18 blocks at one
-block every other cycle. The worst path runs from ``ghash_out_tag_valid`` through the tag bypass,
-the end of the entry and the start of the next to the start pointer. The cells and timing come
+block every other cycle. The worst paths run from the entry pointer through the entry flags to
+the TX descriptor, and from ``ghash_out_tag_valid`` through the tag bypass and the end of the
+entry to the start of the next. The cells and timing come
 from synthesis of the stage's files against the ASAP7 slow-corner RVT libraries, with the
 register files as library macros and the constraints of the other units.
 
