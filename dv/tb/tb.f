@@ -7,6 +7,7 @@ dv/sva/gva_seal_pass_sva.sv
 dv/sva/gva_keys_sva.sv
 dv/sva/gva_seal_ctx_sva.sv
 dv/sva/gva_seal_inbound_sva.sv
+dv/sva/gva_seal_outbound_sva.sv
 dv/sva/gva_svc_sva.sv
 dv/sva/gva_tx_order_sva.sv
 dv/sva/gva_xlate_sva.sv

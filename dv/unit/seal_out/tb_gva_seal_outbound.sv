@@ -315,7 +315,8 @@ module tb_gva_seal_outbound;
       .aes_keys_rd_context   (aes_keys_rd_context),
       .aes_keys_rd_slot      (aes_keys_rd_slot),
       .keys_aes_rd_key       (keys_aes_rd_key),
-      .keys_aes_rd_slot_valid(keys_aes_rd_slot_valid)
+      .keys_aes_rd_slot_valid(keys_aes_rd_slot_valid),
+      .keys_aes_hold         (1'b0)
   );
 
   gva_ghash u_ghash (
