@@ -155,7 +155,7 @@ Tests
      - Each row of the outbound precedence table: poison at a record start and inside a record, each rule break (offset, length, overrun, byte enables) with the open record kept, no key, equal salts, the exhaustion limit, a record abandoned by a new start, TLPs that continue no record, and a quarantined context. Each drop is followed by reads of ``FIRST_ERROR``, its header and ``SEAL_EVENT``, with every sealed event unmasked on its own vector. The quarantine comes from one inbound record with a bad tag and a threshold of one.
      - Outbound sealing, Sealed-path registers
    * - ``sealed_keys``
-     - A key write refused for the active slot and for the previous slot during grace, and accepted after grace. A rollover requested while a record is open, which takes effect at the record's end (epoch in the metadata). Exhaustion one below and at the limit. A counter restore that tries to lower the counter. A zeroize while a sealed TLP leaves H TX slowly, and one between the TLPs of a four-TLP record. The enclave link going down and up, with the same keys reloaded and the counters kept. A context with equal salts. The worst key load time is printed.
+     - A key write refused for the active slot and for the previous slot during grace, and accepted after grace. Two key writes back to back. A key write refused for a slot whose records wait for release, with the enclave's posted credits held back until six verified inbound records have backed up into the hold buffers, and accepted once they have left. A rollover requested while a record is open, which takes effect at the record's end (epoch in the metadata). Exhaustion one below and at the limit. A counter restore that tries to lower the counter. A zeroize while a sealed TLP leaves H TX slowly with more records queued behind it, and one between the TLPs of a four-TLP record. The enclave link going down and up, with the same keys reloaded and the counters kept. A context with equal salts. The worst time from a key write to the next transfer is printed.
      - Keys, epochs and counters, Key port
    * - ``sealed_reset``
      - Reset in the middle of sealed traffic twice, with a key write and a sealed write offered in the first cycle after reset. The counters are restored above their old values before the old keys are loaded again.
