@@ -13,6 +13,11 @@ class gva_tb_env;
   // Set once rst_n has fallen; before that the bridge outputs hold random start values
   bit reset_seen;
 
+  // Probe writes kept from the model, and the writes side H sent while a probe runs
+  gva_tb_tlp probe_rx[$];
+  gva_tb_tlp probe_tx[$];
+  bit probe_host;
+
   // Per-side credit state of the RX link partner
   int ph_available[2];
   int pd_available[2];
@@ -76,6 +81,12 @@ class gva_tb_env;
 
   // RX side: a TLP whose eop beat was taken
   function void rx_accepted(int side, gva_tb_tlp tlp);
+    foreach (probe_rx[i]) begin
+      if (probe_rx[i] == tlp) begin
+        probe_rx.delete(i);
+        return;
+      end
+    end
     model.rx_tlp(side, tlp);
   endfunction
 
@@ -85,6 +96,10 @@ class gva_tb_env;
     if (!cfg[side].link_up)
       scoreboard.check(cycle - link_down_cycle[side] < 64, $sformatf(
                        "side %0d TX sent while its link is down: %s", side, tlp.describe()));
+    if (probe_host && side == SIDE_H && kind == TLP_MWR) begin
+      probe_tx.push_back(tlp);
+      return;
+    end
     case (kind)
       TLP_MWR: begin
         if (side == SIDE_H) model.seal.observe_host_write(tlp);

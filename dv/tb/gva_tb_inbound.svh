@@ -5,6 +5,7 @@ localparam int IN_RECORD_BYTES = 256;
 localparam int IN_GRANULE_BYTES = 64;
 localparam int IN_METADATA_BYTES = 32;
 localparam int IN_WINDOW = 64;
+localparam int IN_LUT_LOG2_LIMIT = 41;
 
 // A closed record has surely passed verify and anti-replay this many cycles after it closed
 localparam int IN_VERIFY_SETTLE = 1000;
@@ -149,7 +150,6 @@ class gva_tb_inbound;
     bit rules_ok;
     bit [63:0] first_record;
     int record_count;
-    int needed = 0;
 
     if (upper) begin
       bit [63:0] aperture = offset - half;
@@ -171,13 +171,22 @@ class gva_tb_inbound;
     context_id = int'(control[11:8]);
     if (!model.cfg[SIDE_E].link_up) test_error("sealed piece while the enclave link is down");
 
-    // Poison abandons the open records of the piece
+    // A 32-bit record index covers a LUT window of at most 2^41 bytes
+    if (window_log2 > IN_LUT_LOG2_LIMIT)
+      test_error($sformatf("sealed piece through a LUT window of 2^%0d bytes", window_log2));
+
+    // Whether poison or a rule break decides first is left open
+    if (tlp.ep && !rules_ok) test_error("poisoned piece that also breaks the rules of the path");
+
+    // Poison abandons the open record of the piece, or of its first 32 bytes for metadata
     if (tlp.ep) begin
-      count_drop(context_id, EVENT_POISON_DROP, tlp.header);
-      for (int r = 0; r < record_count; r++) begin
-        int found = find_open(context_id, first_record + 64'(r));
-        if (found >= 0) open.delete(found);
-      end
+      bit sealed_segment = !upper || (control[0] && control[1] && control[3]);
+      int found = find_open(context_id, first_record);
+      pieces_dropped++;
+      model.count(SIDE_H, EVENT_POISON_DROP);
+      model.log_error(SIDE_H, EVENT_POISON_DROP, tlp.header);
+      count_context_drop(context_id, sealed_segment);
+      if (sealed_segment && found >= 0) open.delete(found);
       return;
     end
 
@@ -206,26 +215,22 @@ class gva_tb_inbound;
       return;
     end
 
-    // Buffers that the piece needs
-    for (int r = 0; r < record_count; r++) begin
-      int found = find_open(context_id, first_record + 64'(r));
-      if (found >= 0 && timeout_open(open[found]))
-        test_error($sformatf("piece of context %0d record %0d near its hold timeout", context_id,
-                             first_record + 64'(r)));
-      if (found < 0) needed++;
-    end
-    if (needed > 0 && open.size() + needed > IN_HOLD_BUFFERS) begin
-      if (open.size() < IN_HOLD_BUFFERS || needed < record_count)
-        test_error("metadata piece that fits the free buffers only in part");
-      count_drop(context_id, EVENT_HOLD_FULL_DROP, tlp.header);
-      return;
-    end
-
-    // Write the piece into its buffers, in record order
+    // Write each record's part in record order. A part that finds every buffer open is dropped
+    // with the rest of the piece, and the parts before it are kept.
     for (int r = 0; r < record_count; r++) begin
       bit [63:0] record_index = first_record + 64'(r);
       int found = find_open(context_id, record_index);
       gva_tb_in_record record;
+      if (found >= 0 && timeout_open(open[found]))
+        test_error($sformatf("piece of context %0d record %0d near its hold timeout", context_id,
+                             record_index));
+      if (found < 0 && open.size() >= IN_HOLD_BUFFERS) begin
+        foreach (open[i])
+        if (timeout_open(open[i]))
+          test_error("piece that needs a buffer while an open one may be timing out");
+        count_drop(context_id, EVENT_HOLD_FULL_DROP, tlp.header);
+        return;
+      end
       if (found < 0) begin
         record = new();
         record.context_id = context_id;
@@ -663,5 +668,9 @@ class gva_tb_inbound;
     $display("[%0t] inbound model: %0d records closed, %0d released, %0d tag failures, %0d replays, %0d pieces dropped, %0d open",
              $time, records_closed, records_released, records_failed, records_replayed,
              pieces_dropped, open.size());
+    foreach (open[i])
+    $display("[%0t] inbound model: open record of context %0d index %0d, data %b, metadata %0d, since %0d",
+             $time, open[i].context_id, open[i].record_index, open[i].granules,
+             open[i].have_metadata, open[i].first_cycle);
   endfunction
 endclass

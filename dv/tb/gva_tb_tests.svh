@@ -255,11 +255,22 @@ task automatic test_malformed();
     refused_case(s, tlp);
     tlp = new_request(s, FMT_TYPE_MWR32, 4, segment_address(SEGMENT_SEALED, 64'h0), 64, 4'hF, 4'hF);
     fill(tlp, 64);
-    refused_case(s, tlp);
-    tlp =
-        new_request(s, FMT_TYPE_MWR32, 4, segment_address(SEGMENT_SEALED, 64'h100), 4, 4'hF, 4'hF);
+    if (s == SIDE_E) begin
+      refused_case(s, tlp);
+    end else begin
+      // A whole record of data from the host is held in a buffer until its metadata comes
+      reg_write(s, REG_FIRST_ERROR, 32'h8000_0000);
+      send(s, tlp);
+      wait_idle();
+      reg_read(s, REG_FIRST_ERROR);
+      reg_read(SIDE_E, HOLD_STATUS);
+    end
+
+    // A poisoned host piece keeps the piece rules, because poison beside a rule break is open
+    tlp = new_request(s, FMT_TYPE_MWR32, 4, segment_address(SEGMENT_SEALED, 64'h100),
+                      (s == SIDE_E) ? 4 : 16, 4'hF, 4'hF);
     tlp.ep = 1;
-    fill(tlp, 4);
+    fill(tlp, (s == SIDE_E) ? 4 : 16);
     refused_case(s, tlp);
     tlp = new_request(s, FMT_TYPE_MRD32, 4, segment_address(SEGMENT_SEALED, 64'h0), 64, 4'hF, 4'hF);
     refused_case(s, tlp);
