@@ -588,7 +588,7 @@ A key write is refused when any of these holds:
 
 A refused write is taken and discarded. The bridge records it in ``KEY_REFUSAL`` and sets ``SEAL_EVENT[0]``, which raises the sealed-path interrupt when unmasked. Any other write clears the slot's valid bit at once, stores the key, and sets the valid bit again when H and H squared have been computed, at most 200 cycles after the transfer. Until then ready stays low, so the next transfer is taken at most 208 cycles after a key write.
 
-A zeroize clears both slots of the context and their H values, clears the valid bits, cancels a pending rollover and ends the grace period. The context's open outbound record is abandoned, and its sealed TLPs in the outbound stage are discarded (counted as ``ZEROIZE_DISCARD`` on side E), or nullified if they have started to leave. Its inbound records that are open, waiting for verify, in verify or waiting for release are dropped and their buffers scrubbed (counted as ``ZEROIZE_DISCARD`` on side H), except that a record already in the anti-replay check finishes its window update first. A release that has started to leave either completes or ends with ``nullify``. The zeroize finishes at most 16 cycles after the transfer, and ready stays low until then. When the enclave link goes down, every context is zeroized in the same way within 80 cycles, and ready stays low meanwhile. Counters, epochs, salts and anti-replay state are kept.
+A zeroize clears both slots of the context and their H values, clears the valid bits, cancels a pending rollover and ends the grace period. The context's open outbound record is abandoned, and its sealed TLPs in the outbound stage are discarded (counted as ``ZEROIZE_DISCARD`` on side E), or nullified if they have started to leave. Its inbound records that are open, waiting for verify, in verify or accepted with their release not yet started are dropped and their buffers scrubbed (counted as ``ZEROIZE_DISCARD`` on side H), except that a record already in the anti-replay check finishes its window update first. A release that has started completes, or ends with ``nullify`` when part of its keystream was made after the slot was cleared. The zeroize finishes at most 16 cycles after the transfer, and ready stays low until then. When the enclave link goes down, every context is zeroized in the same way within 80 cycles, and ready stays low meanwhile. Counters, epochs, salts and anti-replay state are kept.
 
 While reset is asserted, and until the post-reset scrub of the hold buffers has finished, the key port is not ready.
 
@@ -640,9 +640,9 @@ A read or completion on side H never passes the metadata write of a record whose
 Inbound records
 ~~~~~~~~~~~~~~~
 
-Every posted TLP from side H passes the inbound stage in arrival order. A posted write to a sealed segment is a data piece, and a posted write to the metadata aperture is a metadata piece. Data pieces must start on a 64-byte boundary of their record, be a multiple of 64 bytes and stay within the record. Metadata pieces must start on a 32-byte boundary, be a multiple of 32 bytes, stay within one 512-byte block of the aperture, and belong to a segment that is valid, sealed and write-enabled. A segment's metadata fills whole 512-byte blocks, so such a piece never covers records of two segments. The context of a metadata piece is that of its segment. Every byte enable must be 0xF. A piece that breaks these rules is dropped and counted as ``SEALED_DROP``. A poisoned piece is dropped and counted as ``POISON_DROP``, and the open record that it belongs to (for a metadata piece, the record of its first 32 bytes) is abandoned. A piece for a quarantined context is dropped and counted as ``SEALED_DROP``. Each of these drops also counts in the context's ``CTX_DROP_COUNT``.
+Every posted TLP from side H passes the inbound stage in arrival order. A posted write to a sealed segment is a data piece, and a posted write to the metadata aperture is a metadata piece. Data pieces must start on a 64-byte boundary of their record, be a multiple of 64 bytes and stay within the record. Metadata pieces must start on a 32-byte boundary, be a multiple of 32 bytes, stay within one 512-byte block of the aperture, and belong to a segment that is valid, sealed and write-enabled. A segment's metadata fills whole 512-byte blocks, so such a piece never covers records of two segments. The context of a metadata piece is that of its segment. Every byte enable must be 0xF. A piece that breaks these rules is dropped and counted as ``SEALED_DROP``. A poisoned piece is dropped and counted as ``POISON_DROP`` whether or not it also breaks these rules, and the open record that it belongs to (for a metadata piece, the record of its first 32 bytes) is abandoned. A piece for a quarantined context is dropped and counted as ``SEALED_DROP``. Each of these drops also counts in the context's ``CTX_DROP_COUNT``.
 
-A record is held in one of 16 hold buffers of 256 bytes. A piece is matched by context and record index against the open buffers. A piece that matches no open buffer opens a new one. Data pieces may arrive in any order, and a repeated piece overwrites the earlier one. The metadata may come before, between or after the data pieces. A record is closed when all of its data and its metadata are in. A closed record takes no further writes, and a later piece for the same record opens a new buffer. When no buffer is free and at least one is closed or being scrubbed, the stage stops taking posted TLPs from H RX, which holds back posted credits. When every buffer holds an open record, a piece that would open a new one is dropped and counted as ``HOLD_FULL_DROP``. A metadata piece is handled 32 bytes at a time in record order, each part as a piece of its own record. When one part finds every buffer open, the parts before it are kept, and that part and the rest of the piece are dropped and counted once as ``HOLD_FULL_DROP``.
+A record is held in one of 16 hold buffers of 256 bytes. A piece is matched by context and record index against the open buffers. A piece that matches no open buffer opens a new one. Data pieces may arrive in any order, and a repeated piece overwrites the earlier one. The metadata may come before, between or after the data pieces. A record is closed when all of its data and its metadata are in. A closed record takes no further writes, and a later piece for the same record opens a new buffer. A record closed by one 32-byte part of a metadata piece can be verified and released before the rest of that piece has been taken. When no buffer is free and at least one is closed or being scrubbed, the stage stops taking posted TLPs from H RX, which holds back posted credits. When every buffer holds an open record, a piece that would open a new one is dropped and counted as ``HOLD_FULL_DROP``. A metadata piece is handled 32 bytes at a time in record order, each part as a piece of its own record. When one part finds every buffer open, the parts before it are kept, and that part and the rest of the piece are dropped and counted once as ``HOLD_FULL_DROP``.
 
 A closed record is verified with the slot of its epoch (see Keys, epochs and counters) and the receive salt. A tag failure, including a missing key or an unknown epoch, drops the record and counts ``TAG_FAIL`` on side H and in the context's ``CTX_TAG_FAIL_COUNT``. A record that passes is checked against the context's anti-replay window:
 
@@ -651,6 +651,8 @@ A closed record is verified with the slot of its epoch (see Keys, epochs and cou
 - When the counter equals the mark, or is 64 or more below it, the record is a replay.
 
 A replay is dropped and counts ``REPLAY`` on side H and in ``CTX_REPLAY_COUNT``. An accepted record is decrypted and written to the translated enclave address of its first byte as one 256-byte posted write with TC 0, no attributes and byte enables 0xF, which is split at the enclave's max payload size like any other write. No byte of a record leaves before its tag check has passed. Every buffer is scrubbed to zero before it is reused, whatever the outcome.
+
+The release of an accepted record starts when its keystream is requested, and it finishes when its last beat has entered the enclave's posted TX queue, which holds up to four TLPs while enclave posted credits are withheld. A record keeps its hold buffer and its slot hold until its release has finished or the record has been dropped. So while the enclave withholds posted credits, up to four released records wait in the TX queue, a fifth can have started, and every later verified record waits in its buffer.
 
 An open buffer that has waited longer than ``HOLD_TIMEOUT`` microseconds since its first piece is scrubbed, freed and counted as ``HOLD_TIMEOUT`` on side H. It is freed no earlier than the set time and no later than 1.5 times the set time plus 2 microseconds. When the host link goes down, every open buffer is scrubbed and freed, and each one counts as ``LINK_DOWN_DROP`` on side H.
 
