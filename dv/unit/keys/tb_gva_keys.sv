@@ -85,6 +85,7 @@ module tb_gva_keys;
   int unsigned                   tests_failed;
   int unsigned                   zeroize_pulses         [            NUM_CONTEXTS];
   int unsigned                   refusal_events;
+  int unsigned                   stray_events;
   int unsigned                   load_cycles_max;
   int unsigned                   zeroize_cycles_max;
   int unsigned                   link_down_cycles_max;
@@ -201,6 +202,13 @@ module tb_gva_keys;
       end
       if (keys_svc_sec_events.key_refused) begin
         refusal_events++;
+      end
+
+      // Report only the key-refusal event, since the stages raise the others
+      if ((keys_svc_sec_events & ~gva_sec_events_t'(
+          '{key_refused: 1'b1, default: 1'b0}
+          )) != '0) begin
+        stray_events++;
       end
     end
   end
@@ -1044,6 +1052,8 @@ module tb_gva_keys;
     test_random_lookups();
 
     repeat (20) @(posedge clk);
+    check(stray_events == 0, $sformatf(
+          "%0d cycles with an event other than key refusal", stray_events));
     $display("tb_gva_keys: key load took at most %0d cycles", load_cycles_max);
     $display("tb_gva_keys: zeroize of one context freed the port after at most %0d cycles",
              zeroize_cycles_max);
