@@ -16,6 +16,23 @@ localparam int IN_VERIFY_LATENCY = 300;
 // Cycles between a TLP's eop on RX and the bridge acting on it
 localparam int IN_INGRESS_MARGIN = 32;
 
+// Posted TLPs that the enclave TX queue holds while its credits are withheld
+localparam int IN_TX_QUEUE_TLPS = 4;
+
+// A record is hashed for 18 blocks, one a cycle, and its result and anti-replay check take five
+// more cycles, so its release starts no earlier than this many cycles after it closes
+localparam int IN_RELEASE_EARLIEST = 23;
+
+// Cycles between a key port transfer and the model hearing of it
+localparam int IN_KEY_PORT_MARGIN = 2;
+
+// Release of an accepted record while enclave credits are withheld
+typedef enum int {
+  RELEASE_WAITING,
+  RELEASE_MAYBE,
+  RELEASE_FINISHED
+} release_phase_e;
+
 // One record as held by the bridge, from its first piece to its outcome
 class gva_tb_in_record;
   int context_id;
@@ -35,6 +52,7 @@ class gva_tb_in_record;
   bit passed;
   bit accepted;
   bit uncertain;
+  bit finished;
   bit [63:0] destination;
   bit [7:0] plaintext[IN_RECORD_BYTES];
   gva_tb_posted_expect releases[$];
@@ -175,10 +193,8 @@ class gva_tb_inbound;
     if (window_log2 > IN_LUT_LOG2_LIMIT)
       test_error($sformatf("sealed piece through a LUT window of 2^%0d bytes", window_log2));
 
-    // Whether poison or a rule break decides first is left open
-    if (tlp.ep && !rules_ok) test_error("poisoned piece that also breaks the rules of the path");
-
-    // Poison abandons the open record of the piece, or of its first 32 bytes for metadata
+    // Poison decides ahead of the rules, and abandons the open record of the piece, or of its
+    // first 32 bytes for metadata
     if (tlp.ep) begin
       bit sealed_segment = !upper || (control[0] && control[1] && control[3]);
       int found = find_open(context_id, first_record);
@@ -488,6 +504,53 @@ class gva_tb_inbound;
     return record.releases.size() > 0 && !expected_on_e(record.releases[0]);
   endfunction
 
+  // Position of an expected write on E TX, counting every expected write ahead of it or only
+  // the required ones
+  function int posted_position(gva_tb_posted_expect item, bit required_only);
+    int position = 0;
+    foreach (model.scoreboard.posted[SIDE_E][k]) begin
+      gva_tb_posted_expect ahead = model.scoreboard.posted[SIDE_E][k];
+      if (ahead == item) return position;
+      if (!required_only || !ahead.optional) position++;
+    end
+    return -1;
+  endfunction
+
+  function bit release_waits(gva_tb_in_record record);
+    return record.accepted && !record.uncertain && !record.finished && release_pending(record);
+  endfunction
+
+  // Phase of a release while enclave credits are withheld. It finishes once its last TLP fits in
+  // the TX queue, and none starts behind a release that surely has not finished.
+  function release_phase_e release_phase(gva_tb_in_record record);
+    gva_tb_posted_expect last = record.releases[$];
+    int most = posted_position(last, 0);
+    if (record.finished) return RELEASE_FINISHED;
+    if (most >= 0 && most < IN_TX_QUEUE_TLPS &&
+        model.cycle - record.close_cycle > IN_VERIFY_SETTLE)
+      return RELEASE_FINISHED;
+    foreach (closed[i]) begin
+      gva_tb_in_record earlier = closed[i];
+      if (earlier == record) break;
+      if (release_waits(earlier) &&
+          posted_position(earlier.releases[$], 1) >= IN_TX_QUEUE_TLPS)
+        return RELEASE_WAITING;
+    end
+    return RELEASE_MAYBE;
+  endfunction
+
+  // A release whose last TLP has entered the TX queue frees its slot's hold
+  function void settle_releases();
+    if (!release_blocked) return;
+    foreach (closed[i]) begin
+      gva_tb_in_record record = closed[i];
+      if (!release_waits(record) || release_phase(record) != RELEASE_FINISHED) continue;
+      record.finished = 1;
+      if (record.slot >= 0) model.seal.holds[record.context_id][record.slot]--;
+      record.slot = -1;
+    end
+  endfunction
+
   // A write seen on E TX may finish a release, which frees its slot's hold
   function void observe_enclave_write();
     for (int i = closed.size() - 1; i >= 0; i--) begin
@@ -497,6 +560,7 @@ class gva_tb_inbound;
         record.slot = -1;
       end
     end
+    settle_releases();
     prune_closed();
   endfunction
 
@@ -510,22 +574,30 @@ class gva_tb_inbound;
     end
   endfunction
 
-  // Hold count of a slot; known is cleared when a record may still be in verify
+  // Hold count of a slot; known is cleared while a record may be in verify or may have handed
+  // its release to the TX queue
   function int hold_count(int context_id, int slot, output bit known);
     known = 1;
+    settle_releases();
     foreach (closed[i]) begin
-      if (closed[i].context_id == context_id && !closed[i].accepted &&
-          model.cycle - closed[i].close_cycle < IN_VERIFY_SETTLE)
+      gva_tb_in_record record = closed[i];
+      if (record.context_id != context_id) continue;
+      if (!record.accepted && model.cycle - record.close_cycle < IN_VERIFY_SETTLE) known = 0;
+      if (record.uncertain && release_pending(record)) known = 0;
+      if (release_waits(record) && record.slot >= 0 &&
+          (!release_blocked || release_phase(record) != RELEASE_WAITING))
         known = 0;
     end
     return model.seal.holds[context_id][slot];
   endfunction
 
-  // Drop every record of a context that has not been released
+  // Drop every record of a context whose release has not started. A release that has started
+  // completes, or ends with nullify, so its TLPs may or may not leave.
   function void discard_context(int context_id, bit link_down);
     gva_tb_in_window window = windows[context_id];
     int certain = 0;
     int possible = 0;
+    settle_releases();
     for (int i = open.size() - 1; i >= 0; i--) begin
       if (open[i].context_id == context_id) begin
         certain++;
@@ -534,20 +606,33 @@ class gva_tb_inbound;
     end
     foreach (closed[i]) begin
       gva_tb_in_record record = closed[i];
+      longint age = model.cycle - record.close_cycle;
+      bit dropped;
       if (record.context_id != context_id) continue;
 
       // A record in verify or anti-replay may or may not update the window
-      if (model.cycle - record.close_cycle < IN_VERIFY_SETTLE && record.accepted) begin
+      if (age < IN_VERIFY_SETTLE && record.accepted) begin
         window.accepted.delete(record.counter);
         window.uncertain[record.counter] = 1;
       end
-      if (!record.accepted || !release_pending(record)) continue;
+      if (!record.accepted || !release_pending(record) || record.uncertain) continue;
+
+      // A release in the TX queue has finished and still leaves, unless the link flushes it
+      if (record.finished && !link_down) continue;
+      if (link_down) begin
+        dropped = release_blocked && !release_started(record);
+      end else if (release_blocked) begin
+        dropped = age + IN_KEY_PORT_MARGIN < IN_RELEASE_EARLIEST ||
+            release_phase(record) == RELEASE_WAITING;
+      end else begin
+        dropped = 0;
+      end
       record.uncertain = 1;
       model.scoreboard.write_required[SIDE_E][record.releases[0].write_index] = 0;
       if (record.slot >= 0) model.seal.holds[context_id][record.slot]--;
       record.slot = -1;
       for (int b = 0; b < IN_RECORD_BYTES; b++) released_unknown[record.destination+64'(b)] = 1;
-      if (release_blocked && !release_started(record)) begin
+      if (dropped) begin
         // A piece of this release that still leaves fails the comparison
         foreach (record.releases[k]) begin
           record.releases[k].tlp.header = '1;
@@ -617,6 +702,7 @@ class gva_tb_inbound;
     care  = '1;
     if (address == HOLD_STATUS) begin
       // Closed records hold their buffers until released and scrubbed
+      settle_releases();
       prune_closed();
       value = 32'(IN_HOLD_BUFFERS - open.size());
       foreach (closed[i])

@@ -165,8 +165,34 @@ task automatic in_block_enclave(bit block);
   end
 endtask
 
+// Give the model a metadata TLP of several records at its first beat, because a record that one
+// of its parts closes can be released before the TLP's last beat
+bit in_watching;
+
+task automatic in_watch_metadata();
+  gva_tb_tlp seen;
+  forever begin
+    gva_tb_tlp tlp;
+    @(posedge clk);
+    tlp = u_ctl_h.rx_tlp;
+    if (!u_ctl_h.rx_active || tlp == null || tlp == seen) continue;
+    if (tlp.sop_cycle == 0 || tlp.eop_cycle != 0) continue;
+    seen = tlp;
+    if (tlp.classify() != TLP_MWR || tlp.bar != 4 || (tlp.address & IN_APERTURE) == 0) continue;
+    if (tlp.length_dw() <= 8) continue;
+    env.model.rx_tlp(SIDE_H, tlp);
+    env.probe_rx.push_back(tlp);
+  end
+endtask
+
 // Windows, sealed segments of side H, salts and a key in slot 0 of every context
 task automatic in_setup(bit load_keys = 1);
+  if (!in_watching) begin
+    in_watching = 1;
+    fork
+      in_watch_metadata();
+    join_none
+  end
   setup_windows();
   for (int c = 0; c < NUM_CONTEXTS; c++) begin
     int n = in_segment(c);
@@ -417,8 +443,7 @@ endtask
 
 // A metadata TLP of four records meets fourteen open buffers of another context. The first two
 // parts open the last free buffers, and the other two find every buffer open and are dropped
-// together. No part closes a record, because the model decides a piece at its last beat and a
-// release may leave before that.
+// together.
 task automatic in_partial_metadata_case();
   gva_tb_host_record waiting[$];
   gva_tb_host_record group[$];
@@ -845,8 +870,15 @@ task automatic test_sealed_in_rollover();
   progress("key write to the previous slot while a verified record waits, after grace");
   in_key_write(5, 1, host_random_key());
   in_block_enclave(1);
+  env.model.inbound.release_blocked = 1;
+
+  // Fill the enclave TX queue, so that the record of context 5 keeps its buffer and slot hold
+  for (int j = 0; j < 5; j++) in_send_full(in_new_record(7));
+  in_wait_host_sent();
+  wait_cycles(IN_VERIFY_SETTLE + 200);
   record = in_new_record(5);
   in_send_full(record);
+  in_wait_host_sent();
   wait_cycles(IN_VERIFY_SETTLE + 200);
   reg_write(SIDE_E, ctx_key_reg(5, CTX_CONTROL), 32'h1);
   wait_cycles(100);
@@ -856,12 +888,13 @@ task automatic test_sealed_in_rollover();
   next_key = host_random_key();
   in_key_write(5, 0, next_key, 1);
 
-  // These completions wait behind the held release
+  // These completions wait behind the held releases
   reg_read(SIDE_E, KEY_REFUSAL);
   reg_read(SIDE_E, ctx_key_reg(5, CTX_HOLDS));
   reg_read(SIDE_E, SEAL_EVENT);
   wait_cycles(400);
   in_block_enclave(0);
+  env.model.inbound.release_blocked = 0;
   wait_idle(40000);
   wait_cycles(100);
   in_key_write(5, 0, next_key);
@@ -1245,13 +1278,14 @@ task automatic test_sealed_in_events();
   reg_read(SIDE_E, ctx_seal_reg(14, CTX_DROP_COUNT));
   wait_idle();
 
-  progress("zeroize with records open, waiting for release and in verify");
+  progress("zeroize with a released record in the TX queue, one open and one in verify");
   in_block_enclave(1);
   env.model.inbound.release_blocked = 1;
   held = in_new_record(9);
   in_send_full(held);
   in_wait_host_sent();
   wait_cycles(IN_VERIFY_SETTLE + 100);
+  reg_read(SIDE_E, ctx_key_reg(9, CTX_HOLDS));
   open_record = in_new_record(9);
   send(SIDE_H, in_data_piece(open_record, 0, 1));
   waiting = in_new_record(9);
@@ -1267,6 +1301,26 @@ task automatic test_sealed_in_events();
   reg_read(SIDE_E, 14'h300 + 14'(4 * int'(EVENT_ZEROIZE_DISCARD)));
   reg_read(SIDE_E, ctx_key_reg(9, CTX_HOLDS));
   reg_read(SIDE_E, ctx_key_reg(9, CTX_KEY_STATUS));
+  wait_idle();
+  in_key_write(9, host_slot[9], host_key[9][host_slot[9]]);
+
+  progress("zeroize of a verified record that waits behind a full enclave TX queue");
+  in_block_enclave(1);
+  env.model.inbound.release_blocked = 1;
+  for (int j = 0; j < 5; j++) in_send_full(in_new_record(2));
+  in_wait_host_sent();
+  wait_cycles(IN_VERIFY_SETTLE + 100);
+  waiting = in_new_record(9);
+  in_send_full(waiting);
+  in_wait_host_sent();
+  wait_cycles(IN_VERIFY_SETTLE + 100);
+  in_zeroize(9);
+  wait_cycles(300);
+  in_block_enclave(0);
+  env.model.inbound.release_blocked = 0;
+  wait_idle(40000);
+  reg_read(SIDE_E, 14'h300 + 14'(4 * int'(EVENT_ZEROIZE_DISCARD)));
+  reg_read(SIDE_E, ctx_key_reg(9, CTX_HOLDS));
   wait_idle();
   in_key_write(9, host_slot[9], host_key[9][host_slot[9]]);
   in_send_full(held);
