@@ -227,7 +227,7 @@ Inbound sealed records
 
 The inbound record model (``gva_tb_inbound``) sits beside the sealed-path model of keys, epochs and registers, and follows every host piece that the verdict table sends to the sealed path. It keeps the hold buffers as far as you can see them from outside: which records are open, their data granules and metadata, and the time of their first piece. When a piece completes a record, the model selects the key slot by the record's epoch, decrypts the ciphertext with its own AES-256-GCM, seals the plaintext again and compares the tag. A record that passes is then checked against the context's anti-replay window, which the model keeps as the set of accepted counters and any restored mark. An accepted record becomes one expected posted write of 256 bytes toward the enclave, split at the enclave's max payload size, in the posted order of the piece that closed it. Because the expectation only exists from that moment, a release that leaves before its record is complete, or ahead of an earlier posted write, fails the in-order comparison. At the end of each test every released byte in the enclave memory model is compared with the model.
 
-The model decides each outcome when the record closes, with the key state of that moment. A test must therefore leave the key state alone while a record is on its way through verify. Where the outcome is left open by timing, the model reports a testbench error, so a test that depends on it fails instead of passing by luck. The cases are a record of the previous epoch that reaches verify near the end of grace, a key slot that is loading, a piece that reaches a buffer near its hold timeout, a piece that needs a buffer while every buffer is open and one of them may be timing out, a sealed piece through a LUT window larger than 2^41 bytes (the record index is 32 bits wide), and a record whose verdict depends on whether a zeroized record updated the window.
+The model decides each outcome when the record closes, with the key state of that moment. A test must therefore leave the key state alone while a record is on its way through verify. While a test withholds enclave posted credits, the model follows each accepted record into the enclave TX queue of four TLPs. A record whose last TLP fits in the queue has finished its release and freed its slot hold, the next one may have started, and every later one waits in its buffer. A zeroize drops the records of its context that wait, and a record that may have started may or may not leave. Where the outcome is left open by timing, the model reports a testbench error, so a test that depends on it fails instead of passing by luck. The cases are a record of the previous epoch that reaches verify near the end of grace, a key slot that is loading, a piece that reaches a buffer near its hold timeout, a piece that needs a buffer while every buffer is open and one of them may be timing out, a sealed piece through a LUT window larger than 2^41 bytes (the record index is 32 bits wide), and a record whose verdict depends on whether a zeroized record updated the window.
 
 .. list-table:: Inbound sealed-record tests
    :header-rows: 1
@@ -246,7 +246,7 @@ The model decides each outcome when the record closes, with the key state of tha
      - Counters exactly 64, 63 and 0 below the mark, each accepted at most once. Two records with one counter closed by one metadata TLP, 16 records closed back to back with counters out of order and one repeated, and runs of one context. After a reset the marks are restored (a lower restore is ignored), the old keys return, and the old records and the whole window below the mark are refused.
      - Inbound records, Rules of the sealed path
    * - ``sealed_in_rollover``
-     - Rollover with records of both epochs in flight, a key write refused during grace, a record of the previous epoch failing after grace, and a key write to the previous slot refused after grace because a verified record waits for withheld enclave credits. The record is then released with its original key. Outbound records of the same contexts run during a second rollover, which is skipped with a printed line while the outbound stage does not seal.
+     - Rollover with records of both epochs in flight, a key write refused during grace, a record of the previous epoch failing after grace, and a key write to the previous slot after grace while a verified record waits behind five released records of another context that fill the enclave TX queue. The write is refused with reason 3, ``KEY_REFUSAL`` reads 0x8005_0003, ``CTX_HOLDS`` reads 1, ``SEAL_EVENT[0]`` is set and the sealed-path interrupt is requested. When credits return the record is released with its original key, ``CTX_HOLDS`` reads 0 and the same key write is taken. Outbound records of the same contexts run during a second rollover, which is skipped with a printed line while the outbound stage does not seal.
      - Keys, epochs and counters, Key port
    * - ``sealed_in_rewrite``
      - A data piece rewritten after its record closed opens a new buffer, the released plaintext is the authenticated one, and the new buffer is freed by the hold timeout. A record written twice is a replay, and another authentic record at the same index is released after the first.
@@ -255,7 +255,7 @@ The model decides each outcome when the record closes, with the key state of tha
      - With enclave posted credits withheld, closed records are sent one at a time until a host piece stays on H RX, which must happen within 64 records. A plain write behind it must stay there too, and nothing is dropped. The test prints how many records were taken before the stall. Then 16 open records hold every buffer, and the next record's piece is dropped as ``HOLD_FULL_DROP``.
      - Inbound records
    * - ``sealed_in_events``
-     - Hold timeout at 20 cycles per microsecond, a new record at the same index that must not see the old granules, quarantine after three tag failures with its interrupt and release, a poisoned piece, each rule of data and metadata pieces with its first-error log, zeroize and enclave link down with records open, waiting for release and in verify, host link down with open buffers, and a reset in mid-traffic with a sealed piece offered in the first cycle after it.
+     - Hold timeout at 20 cycles per microsecond, a new record at the same index that must not see the old granules, quarantine after three tag failures with its interrupt and release, a poisoned piece, each rule of data and metadata pieces with its first-error log, a zeroize that lets a record already in the enclave TX queue leave and drops an open record and one in verify (``ZEROIZE_DISCARD`` rises by 2), a zeroize of a verified record that waits behind five records filling the TX queue and must never reach E TX, enclave link down with records open, waiting for release and in verify, host link down with open buffers, and a reset in mid-traffic with a sealed piece offered in the first cycle after it.
      - Inbound records, Sealed-path registers, Link events, Clock and reset
    * - ``sealed_in_perf``
      - 2,000 records with data pieces of 256 bytes and one metadata TLP per 8 records, with infinite credits. The test prints the cycles per record from the first piece on H RX to the last release on E TX, and checks at most 24 with only the inbound direction sealing and at most 40 per direction with 2,000 outbound records at the same time. The second part is skipped with a printed line while the outbound stage does not seal.
@@ -270,12 +270,12 @@ Where the specification leaves a choice open, the inbound tests take these readi
 - A record that zeroize or enclave link down drops while enclave credits are withheld counts as ``ZEROIZE_DISCARD``, and after enclave link down the count may appear as ``ZEROIZE_DISCARD`` or ``LINK_DOWN_DROP``.
 - Tag failures, replays and hold timeouts may or may not be logged in ``FIRST_ERROR``. Dropped pieces are logged.
 - A metadata piece of a segment that is not sealed has no context, so no per-context drop count is compared for it.
-- Whether a poisoned piece that also breaks the piece rules counts as ``POISON_DROP`` or ``SEALED_DROP``, and whether it abandons its record, is left open. The model reports such a piece as a testbench error.
-- Whether a verified record that waits for enclave credits keeps its hold buffer is left open, so ``sealed_in_full`` looks for the stall record by record.
+- A record's release starts no earlier than 23 cycles after it closes, the time to hash its 18 blocks, take the result and run the anti-replay check. A zeroize whose transfer comes sooner finds the record in verify.
+- ``sealed_in_full`` looks for the stall record by record, because the records that wait in the enclave TX queue free their buffers.
 
 A test learns whether the outbound stage seals by sending one outbound record of context 15 past the model. When no ciphertext and metadata write leave H TX, the parts that need both directions sealing are skipped.
 
-The model decides a metadata piece at its last beat. A record that one part of a long metadata piece closes may be released before that beat, which the model would report as an unexpected write, so no test lets a later part of such a piece wait for a buffer.
+A record that one part of a metadata piece closes can be released before the piece's last beat. The inbound tests therefore hand every metadata piece of more than one record to the model at its first beat, and the model ignores the piece when its last beat is taken.
 
 Planned tests of the sealed path
 --------------------------------
