@@ -652,7 +652,7 @@ A closed record is verified with the slot of its epoch (see Keys, epochs and cou
 
 A replay is dropped and counts ``REPLAY`` on side H and in ``CTX_REPLAY_COUNT``. An accepted record is decrypted and written to the translated enclave address of its first byte as one 256-byte posted write with TC 0, no attributes and byte enables 0xF, which is split at the enclave's max payload size like any other write. No byte of a record leaves before its tag check has passed. Every buffer is scrubbed to zero before it is reused, whatever the outcome.
 
-The release of an accepted record starts when its keystream is requested, and it finishes when its last beat has entered the enclave's posted TX queue, which holds up to four TLPs while enclave posted credits are withheld. A record keeps its hold buffer and its slot hold until its release has finished or the record has been dropped. So while the enclave withholds posted credits, up to four released records wait in the TX queue, a fifth can have started, and every later verified record waits in its buffer.
+Verify and the anti-replay check take at least 23 cycles from the cycle in which a record closes. The release of an accepted record starts when its keystream is requested, and it finishes when its last beat has entered the enclave's posted TX queue, which holds up to four TLPs while enclave posted credits are withheld. A record keeps its hold buffer and its slot hold until its release has finished or the record has been dropped. So while the enclave withholds posted credits, up to four released records wait in the TX queue, a fifth can have started, and every later verified record waits in its buffer.
 
 An open buffer that has waited longer than ``HOLD_TIMEOUT`` microseconds since its first piece is scrubbed, freed and counted as ``HOLD_TIMEOUT`` on side H. It is freed no earlier than the set time and no later than 1.5 times the set time plus 2 microseconds. When the host link goes down, every open buffer is scrubbed and freed, and each one counts as ``LINK_DOWN_DROP`` on side H.
 
