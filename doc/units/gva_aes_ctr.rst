@@ -7,10 +7,10 @@ and the AES-256 key schedule runs beside the data, one expansion step per stage.
 carries its own key, so the context and key slot can change on every cycle. There is no inverse
 cipher, because counter mode and GHASH need only the forward direction.
 
-The S-boxes are computed in the tower field GF(((2^2)^2)^2). An input byte is mapped into the
-tower basis, inverted through the GF(2^4) norm with Karatsuba multipliers over GF(2^2), and mapped
-back with the affine transform folded into the return matrix. The engine holds 276 S-boxes: 224
-in the data rounds and 52 in the 13 key-expansion steps.
+The S-boxes use the depth-16 gate circuit of Boyar and Peralta ("A depth-16 circuit for the AES
+S-box"), with 34 AND and 94 XOR or XNOR gates. Its middle inverts in GF(2^4) through a tower
+basis, and the affine constant is folded into the XNOR gates of the output layer. The engine
+holds 276 S-boxes: 224 in the data rounds and 52 in the 13 key-expansion steps.
 
 Ports
 -----
@@ -179,7 +179,8 @@ cells.
 Verification
 ------------
 
-The unit testbench ``tb_gva_aes_ctr`` checks every response against the AES-GCM vectors in
+The unit testbench ``tb_gva_aes_ctr`` first checks the S-box circuit on all 256 inputs
+against the table of FIPS-197, section 5.1.1. It then checks every response against the AES-GCM vectors in
 ``dv/tests/cases/gcm_records.hex``. For each vector it knows 18 input and output pairs:
 zero and H, J0 and E(K, J0), and the 16 keystream blocks, which are the XOR of plaintext and
 ciphertext with the block counter i + 2 as input. It models the key store, which returns a
@@ -191,6 +192,8 @@ response.
 
    * - Test
      - What it checks
+   * - S-box against the table, all 256 inputs
+     - one stand-alone S-box, every input
    * - outbound alone, every vector block
      - 544 blocks from 32 vectors at one per cycle
    * - inbound alone, every vector block

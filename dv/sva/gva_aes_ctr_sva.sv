@@ -142,8 +142,7 @@ module gva_aes_ctr_sva
 
   // Neither direction reads the key store while it is written
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    keys_aes_hold |-> !out_accept && !in_accept);
+  assert property (@(posedge clk) disable iff (!rst_n) keys_aes_hold |-> !out_accept && !in_accept);
 
   // Both directions alternate
   a_alternate :

@@ -39,43 +39,6 @@ package gva_aes_pkg;
     logic [AES_TAG_W-1:0]   tag;
   } aes_rsp_t;
 
-  // S-box basis changes
-  // Row i gives the input bits whose parity forms output bit i. The field is
-  // GF(((2^2)^2)^2) with w^2 = w + 1, z^2 = z + w^2 and y^2 = y + w*z, and the
-  // AES generator x maps to 0x5a. SBOX_OUT_ROWS folds the affine matrix into
-  // the return map, so only the constant 0x63 is added afterwards.
-  localparam logic [7:0][7:0] SBOX_IN_ROWS = {
-    8'b10100000,
-    8'b01111110,
-    8'b10101100,
-    8'b00000010,
-    8'b11000110,
-    8'b01011000,
-    8'b01010010,
-    8'b00010001
-  };
-  localparam logic [7:0][7:0] SBOX_OUT_ROWS = {
-    8'b10000100,
-    8'b01010000,
-    8'b10001100,
-    8'b10110001,
-    8'b00001101,
-    8'b11010111,
-    8'b10000011,
-    8'b01001101
-  };
-  localparam logic [7:0] SBOX_AFFINE_CONST = 8'h63;
-
-  // Apply a GF(2) matrix
-  function automatic logic [7:0] gf2_matrix_apply(input logic [7:0][7:0] rows,
-                                                  input logic [7:0] value);
-    logic [7:0] result;
-    for (int bit_index = 0; bit_index < 8; bit_index++) begin
-      result[bit_index] = ^(rows[bit_index] & value);
-    end
-    return result;
-  endfunction
-
   // Round constant of key-expansion step
   function automatic logic [7:0] aes_rcon(input int unsigned index);
     logic [7:0] value;
