@@ -83,8 +83,11 @@ module gva_aes_ctr
   client_mask_t                   round_client_q  [1:AES_ROUNDS];
   stage_t                         round_stage_q   [1:AES_ROUNDS];
   stage_t                         round_stage_d   [1:AES_ROUNDS];
-  client_mask_t                   rsp_client_q;
-  aes_rsp_t                       rsp_q;
+  client_mask_t                   rsp_client_n_q;
+  aes_rsp_t                       rsp_n_q;
+  client_mask_t                   round_client    [1:AES_ROUNDS];
+  logic                           last_slot_valid;
+  logic         [      TAG_W-1:0] last_tag;
   logic         [AES_BLOCK_W-1:0] last_state;
   logic         [AES_BLOCK_W-1:0] rsp_block_mask;
   aes_rsp_t                       rsp_d;
@@ -166,25 +169,45 @@ module gva_aes_ctr
 
   // Round stages
   for (genvar round = 1; round <= AES_ROUNDS; round++) begin : gen_round
-    logic [AES_BLOCK_W-1:0] round_state;
+    localparam bit COPY_INVERTED = (round % 2) == 1;
+    localparam client_mask_t CLIENT_POLARITY = {AES_NUM_CLIENTS{COPY_INVERTED}};
+    localparam stage_t POLARITY = '{
+        state: '0,
+        key_window: {{AES_BLOCK_W{round > 1}}, AES_BLOCK_W'(0)},
+        slot_valid: COPY_INVERTED,
+        tag: {TAG_W{COPY_INVERTED}}
+    };
+
+    client_mask_t                   round_client_d;
+    stage_t                         stage;
+    logic         [AES_BLOCK_W-1:0] round_state;
+
+    // Restore the stored polarity
+    // The flops have only an inverted output, so a bit copied unchanged from one
+    // stage to the next would need an inverter. Copied fields are stored inverted
+    // in odd stages and the previous round key from stage 2 on, to avoid them.
+    assign round_client[round] = round_client_q[round] ^ CLIENT_POLARITY;
+    assign stage = round_stage_q[round] ^ POLARITY;
+
+    assign round_client_d = ((round == 1) ? issue_client_q : round_client[round-1]) ^ CLIENT_POLARITY;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        round_client_q[round] <= '0;
+        round_client_q[round] <= CLIENT_POLARITY;
       end else begin
-        round_client_q[round] <= (round == 1) ? issue_client_q : round_client_q[round-1];
+        round_client_q[round] <= round_client_d;
       end
     end
 
     always_ff @(posedge clk) begin
-      round_stage_q[round] <= round_stage_d[round];
+      round_stage_q[round] <= round_stage_d[round] ^ POLARITY;
     end
 
     gva_aes_round #(
         .LAST_ROUND(round == AES_ROUNDS)
     ) u_round (
-        .round_state_in (round_stage_q[round].state),
-        .round_key      (round_stage_q[round].key_window[AES_BLOCK_W-1:0]),
+        .round_state_in (stage.state),
+        .round_key      (stage.key_window[AES_BLOCK_W-1:0]),
         .round_state_out(round_state)
     );
 
@@ -194,47 +217,51 @@ module gva_aes_ctr
       gva_aes_key_step #(
           .KEY_INDEX(round + 1)
       ) u_key_step (
-          .key_window_in (round_stage_q[round].key_window),
+          .key_window_in (stage.key_window),
           .key_window_out(key_window)
       );
 
       assign round_stage_d[round+1] = '{
               state: round_state,
               key_window: key_window,
-              slot_valid: round_stage_q[round].slot_valid,
-              tag: round_stage_q[round].tag
+              slot_valid: stage.slot_valid,
+              tag: stage.tag
           };
     end else begin : gen_last
       assign last_state = round_state;
+      assign last_slot_valid = stage.slot_valid;
+      assign last_tag = stage.tag;
     end
   end
 
   // Zero the block of an invalid slot
-  assign rsp_block_mask = {AES_BLOCK_W{round_stage_q[AES_ROUNDS].slot_valid}};
+  assign rsp_block_mask = {AES_BLOCK_W{last_slot_valid}};
   assign rsp_d = '{
           block: last_state & rsp_block_mask,
-          slot_valid: round_stage_q[AES_ROUNDS].slot_valid,
-          tag: round_stage_q[AES_ROUNDS].tag
+          slot_valid: last_slot_valid,
+          tag: last_tag
       };
 
   // Output stage
+  // The response is stored inverted so that the inverted flop outputs drive the
+  // ports without an inverter.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_client_q <= '0;
+      rsp_client_n_q <= '1;
     end else begin
-      rsp_client_q <= round_client_q[AES_ROUNDS];
+      rsp_client_n_q <= ~round_client[AES_ROUNDS];
     end
   end
 
   always_ff @(posedge clk) begin
-    rsp_q <= rsp_d;
+    rsp_n_q <= ~rsp_d;
   end
 
-  assign aes_out_rsp_valid = rsp_client_q[AES_CLIENT_OUT];
-  assign aes_in_rsp_valid = rsp_client_q[AES_CLIENT_IN];
-  assign aes_kld_rsp_valid = rsp_client_q[AES_CLIENT_KLD];
-  assign aes_out_rsp = rsp_q;
-  assign aes_in_rsp = rsp_q;
-  assign aes_kld_rsp = rsp_q;
+  assign aes_out_rsp_valid = ~rsp_client_n_q[AES_CLIENT_OUT];
+  assign aes_in_rsp_valid = ~rsp_client_n_q[AES_CLIENT_IN];
+  assign aes_kld_rsp_valid = ~rsp_client_n_q[AES_CLIENT_KLD];
+  assign aes_out_rsp = ~rsp_n_q;
+  assign aes_in_rsp = ~rsp_n_q;
+  assign aes_kld_rsp = ~rsp_n_q;
 
 endmodule
