@@ -159,22 +159,27 @@ Performance
    * - key-load wait, both directions saturated
      - at most 2 cycles
    * - cells (ASAP7 RVT, slow corner), built against 1,876 ps
-     - 49,947, of which 5,699 are flip-flops
-   * - cells, built against 1,600 ps
-     - 52,394
+     - 43,406, of which 5,699 are flip-flops
+   * - slack at 1,876 ps, layout estimate
+     - +12 ps
 
-The cycle figures are printed by the unit testbench. The cells come from synthesis of
+The cycle figures are printed by the unit testbench. The cells and slack come from synthesis of
 ``rtl/aes/gva_aes_ctr.f`` against the ASAP7 slow-corner RVT libraries with a clock of 1,876 ps
-on ``clk`` and 375 ps delays on every other port. The command is kept with the other synthesis
-commands under ``tools/``.
+on ``clk`` and 375 ps delays on every other port. From the repository root::
 
-Built against 1,876 ps, the synthesizer's layout estimate meets the clock with 17 ps to spare,
-but its timing report with wire loads taken from the area shows a worst slack of -167 ps at
-1,876 ps. Built against 1,600 ps, the same report shows +85 ps at 1,876 ps, and against
-1,550 ps +186 ps for 52,776 cells. The worst path is one data round, from a stage register
-through the S-box, MixColumns and AddRoundKey to the next stage register. You should therefore
-synthesize the engine against a target about 15% below the bridge clock, which costs some 2,500
-cells.
+   bash tools/synth.sh build/synth "gva_aes_ctr rtl/aes/gva_aes_ctr.f"
+
+The slack is the synthesizer's estimate of the layout, and it is small because the synthesizer
+trades spare time for area. Its timing report with wire loads taken from the area is more
+pessimistic for this engine, so you should check the engine with that report before layout and,
+if it fails, synthesize against a target some 15% below the bridge clock. The worst path is one
+data round, from a stage register through the S-box, MixColumns and AddRoundKey to the next
+stage register.
+
+The flip-flops have only an inverted output. Fields that are copied unchanged from stage to
+stage (the previous round key, the tag, the slot-valid bit and the client) and the response
+register are therefore stored in alternating polarity, which removes an inverter per copied
+bit. The polarity is internal and no port sees it.
 
 Verification
 ------------

@@ -16,6 +16,7 @@ module gva_aes_key_step
 
   logic [NUM_WORDS-1:0][AES_WORD_W-1:0] previous_words;
   logic [NUM_WORDS-1:0][AES_WORD_W-1:0] current_words;
+  logic [NUM_WORDS-1:0][AES_WORD_W-1:0] previous_sums;
   logic [NUM_WORDS-1:0][AES_WORD_W-1:0] next_words;
   logic [AES_WORD_W-1:0] last_word;
   logic [AES_WORD_W-1:0] selected_word;
@@ -40,12 +41,15 @@ module gva_aes_key_step
 
   assign mixed_word = substituted_word ^ {RCON, 24'h000000};
 
-  // Chain the new words as parallel sums to keep the step shallow
-  assign next_words[3] = previous_words[3] ^ mixed_word;
-  assign next_words[2] = previous_words[2] ^ previous_words[3] ^ mixed_word;
-  assign next_words[1] = previous_words[1] ^ previous_words[2] ^ previous_words[3] ^ mixed_word;
-  assign next_words[0] = previous_words[0] ^ previous_words[1] ^ previous_words[2]
-      ^ previous_words[3] ^ mixed_word;
+  // Sum the previous words ahead of the S-box result, then add it to every word
+  assign previous_sums[3] = previous_words[3];
+  assign previous_sums[2] = previous_words[2] ^ previous_sums[3];
+  assign previous_sums[1] = previous_words[1] ^ previous_sums[2];
+  assign previous_sums[0] = previous_words[0] ^ previous_sums[1];
+
+  for (genvar word = 0; word < NUM_WORDS; word++) begin : gen_next_word
+    assign next_words[word] = previous_sums[word] ^ mixed_word;
+  end
 
   assign key_window_out = {current_words, next_words};
 

@@ -48,19 +48,24 @@ module gva_aes_round
     for (genvar column = 0; column < 4; column++) begin : gen_mix_column
       logic [3:0][AES_BYTE_W-1:0] column_in;
       logic [3:0][AES_BYTE_W-1:0] column_key;
+      logic [3:0][AES_BYTE_W-1:0] pair_sum;
 
       for (genvar row = 0; row < 4; row++) begin : gen_column_in
         assign column_in[row]  = shifted[NUM_BYTES-1-(4*column+row)];
         assign column_key[row] = key_bytes[NUM_BYTES-1-(4*column+row)];
       end
 
-      // Form 2a + 3b + c + d as 2(a + b) + b + c + d
+      // Form 2a + 3b + c + d as 2(a + b) + b + (c + d) from the pair sums
+      for (genvar row = 0; row < 4; row++) begin : gen_pair_sum
+        assign pair_sum[row] = column_in[row] ^ column_in[(row+1)%4];
+      end
+
       for (genvar row = 0; row < 4; row++) begin : gen_column_out
         logic [AES_BYTE_W-1:0] doubled;
 
-        assign doubled = aes_xtime(column_in[row] ^ column_in[(row+1)%4]);
+        assign doubled = aes_xtime(pair_sum[row]);
         assign round_state_out[AES_BLOCK_W-1-8*(4*column+row)-:8] = doubled
-            ^ column_in[(row+1)%4] ^ column_key[row] ^ column_in[(row+2)%4] ^ column_in[(row+3)%4];
+            ^ column_in[(row+1)%4] ^ pair_sum[(row+2)%4] ^ column_key[row];
       end
     end
   end
