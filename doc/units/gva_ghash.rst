@@ -186,17 +186,26 @@ Performance
    * - 18-block record, first block to result, outbound busy
      - 36 cycles, pass and fail alike
    * - cells (ASAP7 RVT, slow corner)
-     - 17,961, of which 1,558 are flip-flops
+     - 18,228, of which 1,558 are flip-flops
    * - timing at 1,876 ps
-     - met with 38 ps to spare, 375 ps input and output delays
+     - met with 51 ps to spare, 375 ps input and output delays
 
 The cycle figures are printed by the unit testbench. The cells and timing come from synthesis
 of ``rtl/ghash/gva_ghash.f`` against the ASAP7 slow-corner RVT libraries with a clock of
-1,876 ps on ``clk`` and 375 ps delays on every other port. The command is kept with the other
-synthesis commands under ``tools/``. The synthesizer met the clock at the smallest area it
-found, so the slack is small by design. It estimates some 800 ps more for a build aimed at
-speed. The worst path runs from a verifier's ``first`` input through the grant to a stage-1
-product bit.
+1,876 ps on ``clk`` and 375 ps delays on every other port. From the repository root::
+
+   bash tools/synth.sh build/synth "gva_ghash rtl/ghash/gva_ghash.f"
+
+The synthesizer met the clock at the smallest area it found, so the slack is small by design.
+The worst path runs from a client's block input through the grant and the operand select to a
+stage-1 product bit. A ``KaratsubaLevels`` of 3 or 5 costs some 400 to 600 cells more than the
+default of 4.
+
+The operands are selected by the grant without a zero default. An idle cycle therefore
+multiplies the operands of a client that was not granted, and the product registers load that
+value. Nothing reads it, because the write, the result and the save are all qualified by the
+stage-1 valid bit, and a zero default would cost a gate in front of each of the 381 product
+registers.
 
 Verification
 ------------

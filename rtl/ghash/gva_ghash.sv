@@ -167,10 +167,8 @@ module gva_ghash
   assign ghash_inb_blk_ready = grant_s0[GhashClientInb];
   assign ghash_rd_blk_ready  = grant_s0[GhashClientRd];
 
-  // Select the granted client's operands
+  // Select the granted client's controls and record keys
   always_comb begin
-    mul_a_s0 = '0;
-    mul_b_s0 = '0;
     ekj0_s0 = '0;
     expected_s0 = '0;
     issue_target_s0 = 1'b0;
@@ -178,8 +176,6 @@ module gva_ghash
     issue_pause_s0 = 1'b0;
     issue_client_s0 = '0;
     for (int unsigned client = 0; client < GhashClients; client++) begin
-      mul_a_s0 |= client_a_s0[client];
-      mul_b_s0 |= client_b_s0[client];
       if (grant_s0[client]) begin
         issue_target_s0 = client_target_s0[client];
         issue_last_s0   = client_blk[client].last;
@@ -192,6 +188,13 @@ module gva_ghash
       end
     end
   end
+
+  // Select the operands without zeroing them when idle, because a zero default
+  // would add a gate in front of every product register
+  assign mul_a_s0 = outbound_grant_s0 ? client_a_s0[GhashClientOut] :
+      request_s0[GhashClientRd] ? client_a_s0[GhashClientRd] : client_a_s0[GhashClientInb];
+  assign mul_b_s0 = outbound_grant_s0 ? client_b_s0[GhashClientOut] :
+      request_s0[GhashClientRd] ? client_b_s0[GhashClientRd] : client_b_s0[GhashClientInb];
 
   gva_ghash_mul #(
       .KaratsubaLevels(KaratsubaLevels)

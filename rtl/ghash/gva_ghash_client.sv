@@ -68,9 +68,8 @@ module gva_ghash_client
     end
   end
 
-  assign client_mul_a_s0 = issue_s0 ? client_ghash_blk.data ^ base_s0 : '0;
-  assign client_mul_b_s0 = !issue_s0 ? '0 :
-      use_h_s0 ? client_ghash_key.h : client_ghash_key.h_squared;
+  assign client_mul_a_s0 = client_ghash_blk.data ^ base_s0;
+  assign client_mul_b_s0 = use_h_s0 ? client_ghash_key.h : client_ghash_key.h_squared;
   assign client_pipe_target_s0 = target_s0;
 
   // Track the chain form
