@@ -81,7 +81,7 @@ def main():
     existing = [l.split("\t") for l in open(args.table).read().splitlines()
                 if l.strip() and not l.startswith("#")][1:]
     taken = {(r[2], r[3]) for r in existing}
-    next_id = len(existing) + 1
+    next_id = max((int(r[0][1:]) for r in existing), default=0) + 1
 
     rows = [r for r in candidates(args.files) if (r[0], str(r[1])) not in taken]
     rng = random.Random(args.seed)
