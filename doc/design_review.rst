@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the bridge was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. A second reading of the plan against the requirements added six more cases. Each fault below changed the plan or the specification. The last column names the test or run that covers it, and says so where the part is not built yet and the case waits in the test plan.
+The plan of the bridge was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. A second reading of the plan against the requirements added six more cases. Each fault below changed the plan or the specification. The last column names the test or run that covers it, and says so where the part is not built yet.
 
 .. list-table:: Faults found in the plan
    :header-rows: 1
@@ -16,42 +16,42 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - critical
      - A host record is verified, then the host rewrites one data piece before the release pass reads the buffer again, so unauthenticated plaintext reaches the enclave.
      - A complete record closes its hold buffer, which takes no writes until scrubbed. The verify queue carries counter, epoch and tag. A later piece opens a new buffer.
-     - Murphi inbound pipeline model (``make model``). Top-level rewrite test not built yet (sealed path).
+     - ``top_sealed_in_rewrite`` (a rewrite of a closed record's piece opens a new buffer, and the authenticated plaintext is released), the Murphi inbound pipeline model (``make model``), and the inbound checker's assertion that no release beat leaves for a record whose tag did not match (``gva_seal_inbound_sva``, in every test).
    * - R2
      - critical
      - Link down zeroizes a context and resets its counter, the same key is reloaded, and the next record reuses an IV.
      - Counters, epochs and anti-replay state survive zeroize and link down. An enclave-only raise-only write restores a counter after reset.
-     - Specification, rules of the sealed path. Not built yet (gva_keys).
+     - ``top_sealed_keys`` (enclave link down and up keeps the counter, and no counter is used twice after the key is reloaded), listed as a known failure for one register check in another step, and the ``keys`` unit test (counters never decrease and a restore never lowers one, checked by ``gva_keys_sva``).
    * - R3
      - critical
      - Zeroize lands in the middle of a sealed TLP, and later blocks use an all-zero key.
      - A slot-valid bit travels with every key read through the AES pipeline. An invalid keystream block is sent as zeros, the TLP is nullified, and verifiers fail the record.
-     - ``aes`` unit test (invalid slots give zero blocks with slot-valid low, checker ``a_*_invalid_zero``). Top-level zeroize tests not built yet.
+     - ``aes`` unit test (invalid slots give zero blocks with slot-valid low), ``seal_out`` unit test (zeroize in the middle of a TLP: zeros and ``nullify``), ``seal_in`` unit test (zeroize at random points), ``top_sealed_keys`` (zeroize while a sealed TLP leaves and inside a four-TLP record) and ``top_sealed_in_events`` (zeroize with records open, in verify and waiting).
    * - R4
      - critical
      - After reset the LUT macro holds random contents, and an unprogrammed segment reads as valid and plain.
      - Segment valid and enable bits, requester-ID entries and key-slot valid bits are reset flops.
-     - ``top_random_init`` and ``top_random_init_2state`` (simulator's random start state): the host touches every unprogrammed segment and gets UR or a drop.
+     - ``top_random_init`` and ``top_random_init_2state`` (simulator's random start state): the host touches every unprogrammed segment and gets UR or a drop. Segment control now sits in a register file behind a reset flop per segment that records a write since reset, so an unwritten segment reads as zero.
    * - R5
      - high
      - Enclave credits stall and all 16 hold buffers fill with complete records, so the next authentic record is dropped.
      - With no buffer free and one closed, the inbound stage stops taking posted TLPs. Drop only when every buffer is open.
-     - Murphi inbound pipeline model. Directed test not built yet.
+     - ``top_sealed_in_full`` (closed records wait for withheld enclave credits: host posted TLPs stall and nothing is dropped, then every buffer open and the next record's piece is dropped as ``HOLD_FULL_DROP``) and the Murphi inbound pipeline model.
    * - R6
      - high
      - An outbound record's metadata write follows its data, and a read stamped after the data passes the metadata write.
      - Each posted TLP or marker carries a last flag, and a number counts as sent only when its last-flagged TLP or marker has gone.
-     - Murphi ordering model (``make model``), ``tx_order`` unit test, ``top_ordering`` and ``top_random``, and the posted-ordering proof (``make formal``).
+     - Murphi ordering model (``make model``), ``tx_order`` unit test, ``top_ordering``, ``top_random``, ``top_sealed_out`` (metadata write behind its record's data), ``top_sealed_in`` (one metadata TLP releasing several records with a read behind it), and the posted-ordering proof of gva_tx_order (``make formal FORMAL_PROVE=1``, k-induction).
    * - R7
      - high
      - A sealed read holds the inbound GHASH accumulator while its second completion waits behind posted writes that wait for an inbound record's verify.
      - Three GHASH clients, each with its own accumulators.
-     - ``ghash`` unit test (three clients with random gaps). Top-level test not built yet.
+     - ``ghash`` unit test (three clients with random gaps). The top-level case needs sealed reads, which are not built.
    * - R8
      - high
      - The enclave's max payload size is 128 bytes, and a 256-byte write is sent as one TLP.
      - tx_order splits posted writes at the egress max payload size.
-     - ``tx_order`` unit test (splits at 128, 256 and 512) and ``top_mps_split``.
+     - ``tx_order`` unit test (splits at 128, 256 and 512), ``top_mps_split``, ``top_sealed_out`` (host max payload 128, 256 and 512 with data and metadata split) and ``top_sealed_in`` (releases split at the enclave's max payload size).
    * - R9
      - high
      - A sealed read's metadata arrives after its data, so the first plaintext beat leaves 34 to 38 cycles after the last completion beat.
@@ -66,17 +66,17 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - medium
      - The area table underestimated AES and the flop-based per-context state.
      - Per-record state goes to register-file macros, and the crypto cores are synthesized first.
-     - ``make synth`` (figures in the README).
+     - ``make synth`` (figures in the README). The target is missed and listed as a known issue.
    * - R12
      - medium
      - Buffers of one single-port hold macro need 32 accesses per record, over the 24-cycle target.
      - Buffer words are interleaved across both macros and written two beats at a time.
-     - Not built yet (gva_seal). Throughput measurement in the test plan.
+     - ``top_sealed_in_perf``: 20.36 cycles per record with only the inbound direction sealing, and 35.16 with both, over 2,000 records.
    * - R13
      - medium
      - A single-cycle anti-replay check does not fit the clock period.
      - The check runs in up to three stages, with an interlock.
-     - Murphi inbound pipeline model. Timing not built yet.
+     - ``top_sealed_in_replay`` (back-to-back records of one context through the anti-replay pipeline), the Murphi inbound pipeline model, and ``make synth`` (gva_seal meets the clock with +8 ps).
    * - R14
      - low
      - With a 128-byte max read request size, a 256-byte data read per sealed record is illegal.
@@ -101,14 +101,14 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - Both directions of a context share one key and salt, so the bridge's record ``n`` and the peer's record ``n`` use the same key and IV.
      - Each context has separate send and receive salts that must differ. Sealed reads use the send salt.
-     - Specification, record format. Not built yet (gva_keys).
+     - ``top_sealed_keys`` and ``top_sealed_in_forge`` (a context with equal salts seals and opens nothing), ``top_sealed_in`` (records opened with the receive salt).
    * - S5
      - high
      - A verified record waits for enclave credits past the grace period, the key manager reloads the previous slot, and the release pass makes keystream from the new key.
      - A key write to a slot is refused while any record or sealed read verified under it has not finished.
-     - Specification, rules of the sealed path. Not built yet (gva_keys).
+     - ``top_sealed_in_rollover`` (a key write to the previous slot after grace is refused with reason 3 while a verified record of that slot waits, and taken once the record has left).
    * - S6
      - high
      - After a bridge reset the anti-replay mark is lost, so the host replays saved records that still verify.
      - An enclave-only raise-only restore of the replay mark, which marks the window below it as seen, is required before a used key is reloaded.
-     - Specification, rules of the sealed path. Not built yet (gva_keys, gva_seal).
+     - ``top_sealed_in_replay`` (records kept for after a reset are replays once the mark has been restored, and the whole window below it is seen).

@@ -1,7 +1,7 @@
 gva_bridge
 ==========
 
-The top connects the units of both sides and both directions. The reset input passes through ``gva_reset_sync`` (two stages), and the synchronized reset drives every unit. The key port is not used yet, so ``brg_kmgr_key_ready`` is tied low.
+The top connects the units of both sides and both directions, the crypto engines and the key store. The reset input passes through ``gva_reset_sync`` (two stages), and the synchronized reset drives every unit. The key port goes to ``gva_keys``.
 
 Instances
 ---------
@@ -18,12 +18,18 @@ Instances
    * - ``u_xlate_enclave``, ``u_xlate_host``
      - ``gva_xlate``
      - translation of each side's requests
-   * - ``u_seal_outbound``
-     - ``gva_seal_pass``
-     - posted stage from rx_parse(E) to tx_order(H)
-   * - ``u_seal_inbound``
-     - ``gva_seal_pass``
-     - posted stage from rx_parse(H) to tx_order(E)
+   * - ``u_seal``
+     - ``gva_seal``
+     - outbound sealing stage (rx_parse(E) to tx_order(H)), inbound record stage (rx_parse(H) to tx_order(E)), quarantine, per-context counters and the seal-side registers
+   * - ``u_keys``
+     - ``gva_keys``
+     - key port, key store, H and H squared, epochs, salts, counters, rollover, grace, zeroize and the key-side registers
+   * - ``u_aes``
+     - ``gva_aes_ctr``
+     - AES-256 engine shared by the outbound stage, the inbound stage and key load
+   * - ``u_ghash``
+     - ``gva_ghash``
+     - GHASH engine with the outbound and inbound-record clients; the sealed-read client is tied off
    * - ``u_read_outbound``
      - ``gva_read_dir``
      - reads from E to H: requests from rx_parse(E), completions from rx_parse(H)
@@ -71,7 +77,7 @@ The outbound and inbound posted stages (``u_seal_outbound`` and ``u_seal_inbound
 Ports that stay unused
 ----------------------
 
-Side H's instance of ``gva_svc`` has no table ports and no controls, and side E's has no view port. These ports are tied off or left on wires named ``*_unused_*``, and the view port of xlate(E) is tied off. ``txo_pnum_done`` of both tx_order instances is not used at the top.
+Side H's instance of ``gva_svc`` has no table ports and no controls, and side E's has no view port. These ports are tied off or left on wires named ``*_unused_*``, and the view port of xlate(E) is tied off. ``txo_pnum_done`` of both tx_order instances is not used at the top. Sealed reads are answered with UR, so the sealed-read lookup port of ``gva_keys`` and the sealed-read client of ``gva_ghash`` are tied off. The AES engine refuses both directions in a cycle in which ``gva_keys`` writes its key store (``keys_aes_hold``).
 
 File lists
 ----------

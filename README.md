@@ -1,35 +1,36 @@
 # Guava-NTB
 
-Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave appliance. It sits between an enclave-facing (E) and a host-facing (H) endpoint controller and forwards plain traffic through translated windows. Its sealed windows will carry traffic sealed with AES-256-GCM; the two crypto cores exist and are tested on their own, and the sealing units that use them are not built yet. The design is hand-written SystemVerilog for ASAP7 at 533 MHz.
+Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave appliance. It sits between an enclave-facing (E) and a host-facing (H) endpoint controller, forwards plain traffic through translated windows, and seals the traffic of sealed windows with AES-256-GCM. Outbound writes are encrypted as they stream and followed by a metadata write, and inbound records are held, verified and replay-checked before a byte reaches enclave memory. Sealed reads are not built yet. The design is hand-written SystemVerilog for ASAP7 at 533 MHz.
 
 ```
-             E RX                                                     H TX
-  enclave ──> rx_parse(E) ─> xlate(E) ─> seal outbound (pass) ─> tx_order(H) ──> host
-  controller      │  │                                      NP ▲  ▲ Cpl
-                  │  └─ NP ─> np_track + cpl_buf (outbound reads)┘  │
-                  └─ BAR0 ─> svc(E) <──── doorbells, messages ────> svc(H)
-                                                                    │
-  enclave <── tx_order(E) <─ seal inbound (pass) <─ xlate(H) <─ rx_parse(H) <── host
-  controller    ▲  ▲ Cpl                                         │  │  controller
-             NP │  └─ cpl_buf + np_track (inbound reads) <── NP ─┘  └─ BAR0
-             E TX                                                     H RX
-
-  gva_aes_ctr (AES-256, one block per cycle) and gva_ghash (GF(2^128), three clients)
-  are built and tested alone; they are not yet connected to the bridge.
+             E RX                                                          H TX
+  enclave ──> rx_parse(E) ─> xlate(E) ─> seal outbound ───────────> tx_order(H) ──> host
+  controller      │  │                  (encrypt, hash, metadata)  NP ▲  ▲ Cpl
+                  │  └─ NP ─> np_track + cpl_buf (outbound reads) ─────┘  │
+                  └─ BAR0 ─> svc(E) <──── doorbells, messages ────> svc(H)  │
+                               │ sealed-path registers                     │
+                               ▼                                           │
+              gva_keys (key port) ── gva_aes_ctr ── gva_ghash              │
+                               ▲                                           │
+  enclave <── tx_order(E) <─ seal inbound <──────────── xlate(H) <─ rx_parse(H) <── host
+  controller    ▲  ▲ Cpl    (hold, verify, replay, release)     │  │  controller
+             NP │  └─ cpl_buf + np_track (inbound reads) <── NP ┘  └─ BAR0
+             E TX                                                          H RX
 ```
 
 ## Features that work
 
 - Plain posted writes in both directions through two direct windows with 64-bit bases and a 64-segment LUT window, with translation by bit replacement, a 32-entry requester-ID filter per side, and splitting at the egress max payload size (128, 256 or 512 bytes). Plain 256-byte writes pass cut-through.
 - Forwarded reads in both directions: 256-byte sub-requests within the egress max read request size, 32 tags per direction with generation bits, an 8 KiB completion buffer per direction, completions re-split at the 64-byte read completion boundary, completion timeout from 50 us to 50 ms, completer errors, and one final completion per read through timeout and link down.
-- PCIe ordering by posted numbers and stamps: reads, completions and interrupts never pass an earlier posted write of the same direction.
+- PCIe ordering by posted numbers and stamps: reads, completions and interrupts never pass an earlier posted write of the same direction, including the metadata write of a sealed record and the releases of inbound records.
+- Keys: a write-only key port, 16 contexts with two key slots each, H and H squared computed at key load, refused key writes reported in `KEY_REFUSAL` and by interrupt, epochs with rollover at a record boundary and a receive grace period, send and receive salts, 64-bit counters with an exhaustion limit, raise-only counter restore, and zeroize by the key port or enclave link down.
+- Outbound sealing: records of one to four TLPs, records of different contexts interleaved TLP by TLP, ciphertext streamed to the host, and a 32-byte metadata write behind each record. Every drop rule of the specification, counted per side and per context.
+- Inbound records: 16 hold buffers, pieces in any order with the metadata before, between or after the data, verify, a 64-record anti-replay window per context with raise-only restore, release of plaintext to enclave memory only after the tag check, scrub of every buffer before reuse, hold timeout, quarantine after a programmable number of tag failures, and back-pressure instead of drops while closed records wait.
 - Malformed, unsupported and refused requests answered with UR or dropped, counted and logged in a first-error header log.
-- BAR0 registers on each side: 32 doorbells each way with masks, 4 message registers each way, 16 shared scratchpads, link events of the other side, interrupt vectors, 16 event counters, and the enclave-only translation controls. The register header is `sw/include/gva_regs.h`.
-- Link down of either side: posted writes toward it dropped and counted, its TX queues flushed, reads toward it answered once with a Completer Abort.
-- Credits: per-type TX credit gating that includes the credits the controller spends on its own TLPs, and RX credit release.
-- The crypto cores on their own: gva_aes_ctr (14-stage AES-256 forward cipher, round keys expanded beside the data, slot-valid bit carried with every block) and gva_ghash (two-stage multiplier, three clients with their own accumulators, save and restore, constant-time tag compare).
+- BAR0 registers on each side: 32 doorbells each way with masks, 4 message registers each way, 16 shared scratchpads, link events of the other side, interrupt vectors, 16 event counters, the enclave-only translation controls, and on side E the sealed-path registers and interrupt. The register header is `sw/include/gva_regs.h`.
+- Link down of either side: posted writes toward it dropped and counted, its TX queues flushed, reads toward it answered once with a Completer Abort, and on enclave link down every context zeroized.
 
-Everything in the list above is checked by `make test`. See [Known issues](#known-issues) for what is not built.
+Everything in the list above is checked by `make test`. See [Known issues](#known-issues) for what is not built or not met.
 
 ## Using it
 
@@ -41,19 +42,19 @@ Everything in the list above is checked by `make test`. See [Known issues](#know
 | `make elab` | whole-design elaboration that refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted-fault table, each mutant run on a copy against its test |
 | `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner |
-| `make formal` | SymbiYosys bounded checks of posted ordering (10 cycles after reset) and of at most one final completion per read (14 cycles); `FORMAL_PROVE=1` adds the unbounded attempts |
+| `make formal` | SymbiYosys checks (see `doc/formal.rst`); `FORMAL_PROVE=1` adds the unbounded proofs |
 | `make coverage` | line and branch coverage of the RTL with Verilator, over the unit and top-level tests |
 | `make model` | Murphi models of the ordering protocol and the inbound record pipeline (needs the Debian package rumur) |
 
-The test command is `make check`; on a clean clone with 8 cores it took about 3.5 minutes. `make test ONLY=REGEX` runs a subset of `dv/tests.list`. The tools that run each step are listed in `tools/README.rst`, and `tools/flow.mk` holds their commands.
+The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/tests.list`. The tools that run each step are listed in `tools/README.rst`, and `tools/flow.mk` holds their commands.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, one folder per unit, with `.f` file lists; `rtl/gva_bridge.f` is the whole design and `rtl/gva_sim_models.f` the macro models for simulation |
-| `dv/tb/` | top-level testbench, controller and memory models, reference model, scoreboard and tests |
-| `dv/unit/` | unit testbenches of the crypto cores, rx_parse with xlate, tx_order, the read path and svc |
+| `dv/tb/` | top-level testbench, controller and memory models, reference model with an AES-GCM record model of its own, scoreboard and tests |
+| `dv/unit/` | unit testbenches of the crypto cores, keys, both sealing stages, the seal registers, rx_parse with xlate, tx_order, the read path and svc |
 | `dv/sva/` | checker modules bound to the units |
 | `dv/formal/`, `dv/model/` | formal harnesses and Murphi models |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
@@ -65,30 +66,32 @@ The test command is `make check`; on a clean clone with 8 cores it took about 3.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| first beat of a plain write, RX to TX | at most 12 cycles | 9 cycles | `make test` (top_perf) |
-| idle beats between back-to-back 256-byte plain writes | none | 0 over 64 writes (1088 beats in 1088 cycles) | `make test` (top_perf) |
-| read payload with a 1 us round trip, 4 KiB reads | at least 63 Gb/s | 63.54 Gb/s (read path unit testbench) | `make test` (read_dir) |
-| AES blocks per cycle | 1 | 1.000 (544 blocks in 544 cycles) | `make test` (aes) |
-| GHASH multiplies per cycle, lone client | 1 | 1.000; two directions alternate at 0.5 each | `make test` (ghash) |
-| tag compare time | same for pass and fail | 19 cycles alone, 36 with the other direction busy, both outcomes | `make test` (ghash) |
-| area | at most 130,000 cells | see the synthesis table | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 25 drawn, 23 killed, 2 waived as equivalent | `make mutants` |
-| line and branch coverage | 90% | 98.9% of line points and 98.5% of branch points (Verilator's points; continuous assignments carry none) | `make coverage` |
-| formal | proofs at formal sizes | bounded checks pass at 10 and 14 cycles after reset in 612 s; unbounded proofs undecided after 1,200 s each | `make formal` |
+| first beat of a plain write, RX to TX | at most 12 cycles | 9 cycles, also with sealed traffic present | `make test` (top_perf, top_sealed_perf) |
+| idle beats between back-to-back 256-byte plain writes | none | 0 | `make test` (top_perf, top_sealed_perf) |
+| outbound sealing, one direction, 2,000 one-TLP records | at most 24 cycles per record | 20.01 | `make test` (top_sealed_perf) |
+| outbound sealing, one direction, 2,000 four-TLP records | at most 24 cycles per record | 23.01 | `make test` (top_sealed_perf) |
+| inbound records, one direction, 2,000 records | at most 24 cycles per record | 20.36 | `make test` (top_sealed_in_perf) |
+| both directions sealing, 2,000 records each way | at most 40 cycles per record per direction | 35.16 inbound, 36.12 outbound | `make test` (top_sealed_in_perf) |
+| read payload with a 1 us round trip, 4 KiB reads | at least 63.0 Gb/s | 63.99 Gb/s in each direction | `make test` (top_read_perf) |
+| sealed-read latency | at most 32 cycles | not measured, sealed reads are not built | |
+| area | at most 130,000 cells | 158,724 cells, 29,503 of them flip-flops (missed) | `make synth` |
+| mutants | 30, none surviving without a test or a proof | 30 drawn; see `dv/mutants/mutants.tsv` | `make mutants` |
+| formal | five proofs at formal sizes | see `doc/formal.rst` | `make formal` |
 
-Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted:
+Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
-| unit | cells per instance | plan budget per instance | instances | worst slack |
-|---|---|---|---|---|
-| gva_aes_ctr | 48,552 | 52,000 | 1 | +18 ps |
-| gva_ghash | 18,382 | 18,000 | 1 | +32 ps |
-| gva_rx_parse | 3,670 | 2,500 | 2 | +19 ps |
-| gva_xlate | 5,820 | 2,000 | 2 | +23 ps |
-| gva_tx_order | 4,793 | 4,500 | 2 | +12 ps |
-| gva_read_dir (gva_np_track and gva_cpl_buf) | 11,584 | 6,000 | 2 | +33 ps |
-| gva_svc, side E | 9,400 | 4,000 | 2 | +9 ps |
-| gva_bridge as built (both sides, without the crypto cores) | 68,203 | | 1 | +45 ps |
-| gva_bridge plus gva_aes_ctr plus gva_ghash | 135,137 | 130,000 (target) | | |
+| unit | cells per instance | flip-flops | plan budget per instance | instances | worst slack |
+|---|---|---|---|---|---|
+| gva_aes_ctr | 43,406 | 5,699 | 47,000 | 1 | +12 ps |
+| gva_ghash | 18,228 | 1,558 | 17,500 | 1 | +51 ps |
+| gva_seal (outbound, inbound, registers) | 34,247 | 8,246 | 15,000 | 1 | +8 ps |
+| gva_keys | 5,603 | 548 | 3,000 | 1 | +52 ps |
+| gva_rx_parse | 3,261 | 1,028 | 2,500 | 2 | +24 ps |
+| gva_xlate | 4,311 | 1,320 | 3,500 | 2 | +33 ps |
+| gva_tx_order | 4,459 | 1,111 | 4,500 | 2 | +16 ps |
+| gva_read_dir (gva_np_track and gva_cpl_buf) | 9,682 | 1,876 | 7,000 | 2 | +36 ps |
+| gva_svc, side E | 9,725 | 2,249 | 4,500 | 2 | +7 ps |
+| gva_bridge, whole design | 158,724 | 29,503 | 130,000 (target) | 1 | +61 ps |
 
 The slack figures are the synthesis tool's estimate of the layout. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout (`make pnr`) has not been run.
 
@@ -96,18 +99,16 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | The sealed path is not built: gva_seal's sealing, the hold buffers, anti-replay, sealed reads, gva_keys and the key port. | Writes to sealed segments and the metadata aperture are dropped and counted as `SEALED_DROP`, sealed reads get UR, and `brg_kmgr_key_ready` stays low. The sealed-path rules are in the specification and its tests in the test plan. |
-| 2 | gva_aes_ctr and gva_ghash are not connected to the bridge. | They are tested by their own testbenches only. |
-| 3 | Area target missed: 135,137 cells for the bridge as built plus both crypto cores, against 130,000, before the sealed path is added. | Two rounds of area work were made (clock-gated register banks in rx_parse, xlate, tx_order and np_track; per-tag state of np_track moved into register files; svc settings stored per field). The largest overruns against the plan's budgets are gva_np_track, gva_svc and gva_xlate. |
-| 4 | The sealed-throughput and sealed-read latency targets are not measured. | They need the sealed path. |
-| 5 | Only 25 of the 30 mutants are drawn. | The shares of gva_keys (2) and of gva_seal's sealing logic (3) are drawn when those units' tests first pass. Two ghash mutants (M02, M03) are waived as equivalent, with the reasons in the table; the equivalence was argued from the RTL, because the equivalence checker did not finish on the whole multiplier. |
-| 6 | The unbounded formal proofs are undecided after 1,200 s each, and the bounded checks reach only 10 and 14 cycles after reset. Only two of the five required proofs exist; the other three need the sealed path. | Formal and coverage join CI once every unit, the crypto cores included, runs at the top level. |
-| 7 | Coverage has no exclusion list and no covergroups for the test plan's cover points yet, and `make coverage` is not part of CI. | The cover points are reached by named tests (see the test plan) but are not counted. |
-| 8 | `make pnr` and the equivalence check of routed netlists have not been run. | They belong to a release. The plain timing report of gva_aes_ctr alone shows about -167 ps on one round, while the layout estimate shows +18 ps; the layout run decides. |
-| 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock (SV-258 in the synthesis tool's words). | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results, and the warnings are not errors. |
-| 10 | The shared age count of gva_np_track is exact only if the timeout sweep returns to an expired tag within three phases. | That holds unless the microsecond tick is set to every cycle and more than seven timeouts in a row are held back. Found by reading the RTL; no test covers it. |
-| 11 | When the completion buffer holds a read's data but has not yet chosen its last piece, a completer link down ends that read with a Completer Abort instead of its data. | It is still exactly one final completion. |
-| 12 | The same-cycle collision tests rely on both sides having equal register pipeline latency, so their pass may be partly coincidental. | Found while writing the testbench. |
+| 1 | Sealed reads are not built. | A read of a sealed segment gets UR on both sides. The sealed-read lookup port of gva_keys and the sealed-read client of gva_ghash exist and are tied off. The sealed-read latency target is not measured. |
+| 2 | Area target missed: 158,724 cells for the whole design against 130,000. | Three rounds of area work were made (clock-gated banks and narrower stage registers in the plain units, register files for per-tag, per-segment and per-slot state, a smaller S-box and alternating register polarity in the AES engine). The largest overruns are the inbound record stage (about 28,700 cells against 7,000, of which 2,064 flip-flops are the anti-replay windows the plan keeps in flops), gva_svc and gva_read_dir. |
+| 3 | `top_sealed_keys` fails one check and is listed as a known failure. | The register read of `CTX_KEY_STATUS` of context 6 in the exhaustion step returns 0x7 where the model expects 0x6. The model's slot-hold bookkeeping around a refused write to a held slot is the likely cause; not yet resolved. |
+| 4 | `top_random` with seeds 6 and 7 fails (wrong read data and an unexpected interrupt) and is listed as a known failure. | Seen on the plain path before the sealed path was added; not yet analysed. |
+| 5 | The read path's "exactly one final completion" is a bounded check (16 cycles after reset), not a proof. | abc pdr timed out after 600 s; induction invariants for the tag tables are not written. Posted ordering in gva_tx_order is proved by k-induction. |
+| 6 | Formal, coverage and the sealed-path proofs are not part of CI. | They join CI once every unit runs at the top level, which needs sealed reads. Coverage was last measured before the sealed path was added and is not re-run. |
+| 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
+| 8 | Timing margins are thin: gva_seal +8 ps and gva_svc +7 ps in the synthesis estimate, and gva_aes_ctr +12 ps. | The worst path runs from the inbound stage's input descriptor through its 16-way buffer match to the H RX ready. `make pnr` and the equivalence check have not been run. |
+| 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
+| 10 | The outbound stage kills every queued sealed TLP of a context whose TLP fails on output (invalid slot or wrong payload length), including later records. | Found by reading the design; within the specification, but coarser than needed. |
 
 ## Documents
 
