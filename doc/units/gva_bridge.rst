@@ -72,7 +72,7 @@ The error log of side E takes rx_parse(E) and the completer error of the inbound
 Posted stages
 -------------
 
-The outbound and inbound posted stages (``u_seal_outbound`` and ``u_seal_inbound``) are both instances of ``gva_seal_pass``, a two-register pass stage, until the sealed path is built. A beat leaves two cycles after it enters when the output is free, one beat passes per cycle, and every beat, number, marker and last flag is kept in order. A TLP whose descriptor has ``sealed`` set or window ``WIN_META`` is replaced by a marker with its number and ``last`` set, its other beats are discarded, and it is counted as ``SEALED_DROP``, or ``POISON_DROP`` when it is poisoned. Markers pass unchanged.
+Plain posted TLPs and markers pass both stages of ``gva_seal`` in arrival order, two cycles after they enter when nothing is ahead of them. The sealing rules are in the unit notes of ``gva_seal_outbound`` and ``gva_seal_inbound``.
 
 Ports that stay unused
 ----------------------

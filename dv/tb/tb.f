@@ -3,7 +3,6 @@
 dv/sva/gva_cpl_buf_sva.sv
 dv/sva/gva_np_track_sva.sv
 dv/sva/gva_rx_parse_sva.sv
-dv/sva/gva_seal_pass_sva.sv
 dv/sva/gva_keys_sva.sv
 dv/sva/gva_seal_ctx_sva.sv
 dv/sva/gva_seal_inbound_sva.sv

@@ -1,5 +1,4 @@
 rtl/seal/gva_seal_pkg.sv
-rtl/seal/gva_seal_pass.sv
 rtl/seal/gva_seal_outbound_pkg.sv
 rtl/seal/gva_seal_outbound_queue.sv
 rtl/seal/gva_seal_outbound_events.sv
