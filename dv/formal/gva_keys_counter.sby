@@ -1,0 +1,34 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 4
+prove: timeout 600
+bmc: mode bmc
+bmc: depth 20
+bmc: timeout 900
+multiclock on
+
+[engines]
+prove: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+
+[script]
+read_verilog -formal gva_formal_clock.v
+read_slang --top gva_keys_counter_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_watched.sv gva_aes_pkg.sv gva_seal_pkg.sv gva_keys_holds.sv gva_keys_loader.sv gva_keys.sv gva_keys_counter_formal.sv
+prep -top gva_keys_counter_formal
+
+[files]
+gva_formal_clock.v
+../../rtl/common/gva_pkg.sv
+../../rtl/common/gva_clock_gate.sv
+gva_ram_1r1w_watched.sv
+gva_ram_sp_watched.sv
+../../rtl/aes/gva_aes_pkg.sv
+../../rtl/seal/gva_seal_pkg.sv
+../../rtl/keys/gva_keys_holds.sv
+../../rtl/keys/gva_keys_loader.sv
+../../rtl/keys/gva_keys.sv
+gva_keys_counter_formal.sv
