@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 4
 prove: timeout 600
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 30
 bmc: timeout 900
 multiclock on
 
