@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Two ordering and completion properties of the plain path are checked with SymbiYosys on the unit RTL. Each proof has a harness in ``dv/formal`` that drives the unit's inputs with free values under the interface rules, and each property is also written as concurrent SVA in a checker in ``dv/sva``, so that the simulator checks it in the unit and top-level testbenches too.
+Two ordering and completion properties of the plain path and three properties of the sealed path are checked with SymbiYosys on the unit RTL. Each proof has a harness in ``dv/formal`` that drives the unit's inputs with free values under the interface rules, and each property is also written as concurrent SVA in a checker in ``dv/sva``, so that the simulator checks it in the unit and top-level testbenches too.
 
 Running the proofs
 ------------------
@@ -15,7 +15,7 @@ Each ``.sby`` file has two tasks. The ``bmc`` task searches for a counterexample
 
 The script runs each task in turn, prints its result and run time, and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task that ran reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``, and a failed induction step in ``trace_induct.vcd`` beside it.
 
-Both units gate clocks through ``gva_clock_gate``, so the proofs run with ``multiclock on``. The clock and reset come from ``gva_formal_clock.v``, which is read with the Verilog frontend because its flops run on ``$global_clock``. read_slang ignores the ``gclk`` attribute, and a clock built from it could stall for any number of solver steps, which leaves k-induction with too little to work with. The clock toggles on every solver step, and every check is made in the low half of the cycle, where the values are those that the next rising edge samples. A depth of ``n`` solver steps is therefore ``n/2`` clock cycles. Reset is held for the first three steps, and the first check is made at step 4.
+The plain-path units and gva_keys gate clocks through ``gva_clock_gate``, so every proof runs with ``multiclock on``. The clock and reset come from ``gva_formal_clock.v``, which is read with the Verilog frontend because its flops run on ``$global_clock``. read_slang ignores the ``gclk`` attribute, and a clock built from it could stall for any number of solver steps, which leaves k-induction with too little to work with. The clock toggles on every solver step, and every check is made in the low half of the cycle, where the values are those that the next rising edge samples. A depth of ``n`` solver steps is therefore ``n/2`` clock cycles. Reset is held for the first three steps, and the first check is made at step 4.
 
 Results
 -------
@@ -86,12 +86,96 @@ The proof uses 4 tags (``NUM_TAGS = 4``) and reads of 1 to 8 DWs, which still sp
 
 The read property has no induction invariants yet. A proof by k-induction needs them for the request and tag tables, the job register and the completion buffer queue, which together hold the ordering of the completions of one read, so the property is checked only up to the bounded depth.
 
+Sealed path
+-----------
+
+Three rules of the sealed path are proven on gva_keys and gva_seal_inbound: record counters are never reused and never wrap, no inbound sealed beat leaves before its tag check has passed, and a hold buffer is zero before it is reused.
+
+Sizes
+~~~~~
+
+The proofs run at the product's sizes: 16 contexts, 16 hold buffers and 256-byte records. These sizes are constants of ``gva_pkg`` (``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``) and not module parameters, so smaller sizes cannot be reached without a change to the RTL. The harnesses keep the state small by abstraction instead, as described below.
+
+Two RAM models with one watched word replace the RAM wrappers in these proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. Each store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
+
+With the clock of ``gva_formal_clock.v``, the post-reset sweep of gva_keys (33 cycles, one slot per cycle, with lookups held off) and the post-reset scrub of gva_seal_inbound (64 cycles) take longer than any depth that ``bmc`` reaches in a few minutes. No allocation, release or buffer reuse happens within the bounded depths, so the ``bmc`` tasks of these proofs check only the reset behaviour and the induction invariants, and the ``prove`` tasks carry the result.
+
+.. list-table:: Sealed-path results
+   :header-rows: 1
+   :widths: 26 18 20 18 18
+
+   * - Proof
+     - Unit
+     - ``bmc`` depth
+     - ``bmc`` result
+     - ``prove`` result
+   * - ``gva_keys_counter``
+     - ``gva_keys``
+     - 30 steps (13 cycles)
+     - PASS in BMC_COUNTER
+     - PASS in PROVE_COUNTER (k-induction, 4 steps)
+   * - ``gva_seal_inbound_release``
+     - ``gva_seal_inbound``
+     - 30 steps (13 cycles)
+     - PASS in BMC_RELEASE
+     - PROVE_RELEASE
+   * - ``gva_seal_inbound_zero``
+     - ``gva_seal_inbound``
+     - 30 steps (13 cycles)
+     - PASS in BMC_ZERO
+     - PASS in PROVE_ZERO (k-induction, 4 steps)
+
+Record counters
+~~~~~~~~~~~~~~~
+
+The harness drives gva_keys with free lookups from all three clients, free register requests, a free key port, free engine responses and a free link. The only rule assumed is that each client waits for the result of its lookup before it offers the next one. The harness keeps the operation and context of each accepted lookup, so it knows which result answers an allocation. The counter table watches one context, and the checks apply to that context:
+
+.. list-table:: Record counter assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``allocate_below_limit_a``
+     - an allocation with status ``LOOKUP_OK`` returns a counter below ``SEAL_LIMIT``
+   * - ``allocate_new_a``
+     - it returns a counter above the one of the previous allocation, so no (context, counter) pair is returned twice
+   * - ``allocate_initialized_a``
+     - it comes after the post-reset sweep has cleared the counter
+   * - ``counter_raised_a``
+     - every write of the counter, by an allocation or a restore, stores a value above the stored one, so the counter never decreases, never passes from 2^64-1 to 0, and a restore never lowers it
+   * - ``counter_cleared_once_a``
+     - the sweep clears the counter only once after reset
+
+The induction uses these invariants. While the reset sweep runs, the loader is in its sweep state with the pipeline empty, and the watched context has been cleared exactly when the sweep index has passed it. The last counter handed out is below the stored counter. A step of the watched context in stage 2 carries the stored counter as its table read data. A register access is alone in the pipeline, and stage 1 never holds the context that stage 2 writes. Each lookup in stages 1 and 2 belongs to a different client, matches the operation and context that the harness recorded for it, and the clients with a lookup open are exactly those in the pipeline.
+
+Tag check before release
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness drives gva_seal_inbound with free TLPs from rx_parse, free link, tick, zeroize, quarantine and mark-restore inputs, and free output ready. The engines follow their interface rules with free data: the AES engine answers every request exactly 16 cycles later with the request's tag and a free block and slot-valid bit, GHASH gives exactly one result two cycles after each last block with a free ``match``, and the key store answers each lookup once after any delay. The buffer of each GHASH result is the buffer being hashed when its last block was taken.
+
+The harness keeps one bit per buffer that is set when the latest GHASH result of that buffer matched and cleared when the buffer is allocated. It marks each beat as it is loaded into the output register, so that it knows which beats on ``seal_txo`` belong to a release and not to a plain TLP or a marker, and which buffer the release reads (the head ticket's buffer). ``release_passed_a`` asserts that every release beat, header included, leaves while the bit of its buffer is set.
+
+This property is not proven. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The ``prove`` task runs abc pdr, which did not converge (see the table). A proof by k-induction needs invariants that tie the per-buffer bit to the verify result register, the decided-record FIFO and the ticket queue, which hold the order of the records between the GHASH result and the release, and these are not written yet. The property is therefore checked in simulation by the bound checker only.
+
+Hold buffer scrub
+~~~~~~~~~~~~~~~~~
+
+The harness drives gva_seal_inbound with every input free, engine and key responses included, because the scrub does not depend on them. The two bank models watch the same address, so they hold word pair ``p`` of buffer ``b`` for a free ``b`` and ``p``. ``allocated_zero_a`` asserts that both watched words are zero whenever buffer ``b`` is allocated.
+
+The induction uses these invariants. While the post-reset scrub runs, the intake holds no beat and no buffer scrub is active, and the watched words are zero once the scrub address has passed them. After the post-reset scrub, the watched words are zero while buffer ``b`` is free. The buffer that the scrub engine works on is in the scrub state, and while it is buffer ``b``, the watched word of each bank is zero once that bank's scrub count has passed pair ``p``.
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+The same properties are concurrent SVA in bound checkers, so that the unit and top-level testbenches check them for every context and buffer. ``gva_keys_sva`` holds the counter rules (``a_allocate_below_limit``, ``a_allocate_increasing`` and ``a_counter_monotonic``), and ``gva_seal_inbound_sva`` holds the scrub rule (``a_allocated_zero``). ``gva_seal_inbound_formal_sva`` holds the release rule (``a_release_after_tag``) in the form of the harness.
+
 Abstractions
 ------------
 
-The proofs replace the RAM wrappers with ``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``. A store one bus beat wide returns free data on every read, because it only holds payload, which no property reads. Every other store is an exact flop array of its real depth and width, so the TX request queue and the read tables behave as in the RTL.
+The plain-path proofs replace the RAM wrappers with ``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``. A store one bus beat wide returns free data on every read, because it only holds payload, which no property reads. Every other store is an exact flop array of its real depth and width, so the TX request queue and the read tables behave as in the RTL.
 
-The TX proof runs the unit with its default sizes and only as the device-side instance (``SIDE_IS_HOST = 0``). The read proof runs with the reduced sizes, timeout and free microsecond tick given above. No other part of either unit is cut or replaced.
+The sealed-path proofs use the watched-word models described under Sealed path. The TX proof runs the unit with its default sizes and only as the device-side instance (``SIDE_IS_HOST = 0``). The read proof runs with the reduced sizes, timeout and free microsecond tick given above. No other part of either unit is cut or replaced.
 
 Faults found by the proofs
 --------------------------
