@@ -4,6 +4,7 @@ bmc
 
 [options]
 prove: mode prove
+prove: depth 4
 prove: timeout 600
 bmc: mode bmc
 bmc: depth 30
@@ -11,7 +12,7 @@ bmc: timeout 900
 multiclock on
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 
 [script]

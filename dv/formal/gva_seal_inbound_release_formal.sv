@@ -190,27 +190,234 @@ module gva_seal_inbound_release_formal
     end
   end
 
-  // Follow the output register: release beats and their buffer
+  // Follow the output register
   // Plain TLPs and markers also leave through this register, so each beat is
-  // marked as it is loaded.
+  // marked as it is loaded, together with whether its record had passed. A
+  // release passes when the bit of its buffer was set as its header was
+  // loaded and is still set as each later beat is loaded, which also shows
+  // that the buffer was not reallocated in between. The bit travels with the
+  // beat because the buffer can be scrubbed and reused while the last beat
+  // still waits for ready.
+  logic load_release;
+  buffer_t load_buffer;
+  logic header_passed_q;
   logic release_out_q;
-  buffer_t release_buffer_q;
+  logic release_passed_q;
+
+  assign load_release = u_dut.u_release.load_header || u_dut.u_release.load_payload;
+  assign load_buffer = u_dut.u_release.ticket.buffer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      header_passed_q <= 1'b0;
       release_out_q <= 1'b0;
-      release_buffer_q <= '0;
+      release_passed_q <= 1'b0;
     end else if (u_dut.u_release.out_load) begin
-      release_out_q <= u_dut.u_release.load_header || u_dut.u_release.load_payload;
-      release_buffer_q <= u_dut.u_release.ticket.buffer;
+      release_out_q <= load_release;
+      if (u_dut.u_release.load_header) begin
+        header_passed_q <= passed_q[load_buffer];
+        release_passed_q <= passed_q[load_buffer];
+      end else begin
+        release_passed_q <= header_passed_q && passed_q[load_buffer];
+      end
     end
   end
 
-  // Every release beat belongs to a record whose tag matched
+  // Every release beat belongs to a record whose tag matched before its header
   always_comb begin
     if (sample) begin
-      release_passed_a : assert (!(seal_txo_valid && release_out_q) || passed_q[release_buffer_q]);
+      release_passed_a : assert (!(seal_txo_valid && release_out_q) || release_passed_q);
     end
   end
 
+  // Induction invariants
+  // Records are numbered in close order (mod 64). The harness keeps the
+  // buffer of each number, the number of each buffer and the number of each
+  // ticket, and ties the ticket
+  // queue, the verify queue and stages and the decided FIFO to that order,
+  // so the head release ticket and the head decided record are one record.
+  localparam int unsigned SEQ_W = 6;
+  localparam int unsigned TICKETS = 2 * NUM_HOLD_BUFFERS;
+  localparam int unsigned DECIDED = 4;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  seq_t closes_q;
+  seq_t popped_q;
+  buffer_t seq_buffer_q[2**SEQ_W];
+  seq_t buffer_seq_q[NUM_HOLD_BUFFERS];
+  seq_t ticket_seq_q[TICKETS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closes_q <= '0;
+      popped_q <= '0;
+    end else begin
+      if (u_dut.verify_push_valid) begin
+        closes_q <= closes_q + 1'b1;
+      end
+      if (u_dut.u_release.decided_pop) begin
+        popped_q <= popped_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u_dut.verify_push_valid) begin
+      seq_buffer_q[closes_q] <= u_dut.verify_push_buffer;
+      buffer_seq_q[u_dut.verify_push_buffer] <= closes_q;
+    end
+    if (u_dut.u_release.u_tickets.push_fire) begin
+      ticket_seq_q[u_dut.u_release.u_tickets.write_index] <= closes_q;
+    end
+  end
+
+  // Records in order: decided FIFO, result, hash, prepare, verify queue
+  logic [2:0] decided_count;
+  logic [4:0] queue_count;
+  logic result_held;
+  logic hash_held;
+  logic prep_held;
+  seq_t result_seq;
+  seq_t hash_seq;
+  seq_t prep_seq;
+  seq_t queue_seq;
+  logic [5:0] ticket_count;
+  logic [4:0] closed_count;
+
+  assign decided_count = 3'(u_dut.u_release.u_decided.count);
+  assign queue_count = 5'(u_dut.u_verify.u_queue.count);
+  assign ticket_count = 6'(u_dut.u_release.u_tickets.count);
+  assign result_held = u_dut.u_verify.result_valid_q;
+  assign hash_held = u_dut.u_verify.hash_valid_q;
+  assign prep_held = (u_dut.u_verify.prep_state_q != 3'd0);
+  assign result_seq = popped_q + seq_t'(decided_count);
+  assign hash_seq = result_seq + seq_t'(result_held);
+  assign prep_seq = hash_seq + seq_t'(hash_held);
+  assign queue_seq = prep_seq + seq_t'(prep_held);
+
+  always_comb begin
+    closed_count = '0;
+    for (int buffer = 0; buffer < NUM_HOLD_BUFFERS; buffer++) begin
+      closed_count += 5'(u_dut.u_table.state_q[buffer] == BUFFER_CLOSED);
+    end
+  end
+
+  always_comb begin
+    if (sample) begin
+      // Scrub engine and post-reset scrub
+      scrub_state_a : assert (!u_dut.u_table.scrub_active_q ||
+          (u_dut.u_table.state_q[u_dut.u_table.scrub_buffer_q] == BUFFER_SCRUB));
+      init_quiet_a : assert (!u_dut.u_table.init_q || (!u_dut.u_intake.in_valid_q &&
+          (closes_q == popped_q) && (ticket_count == '0) && (closed_count == '0)));
+
+      // A metadata unit that reaches its second beat has its buffer
+      meta_unit_open_a : assert (!((u_dut.u_intake.mode_q == 3'd3) && u_dut.u_intake.beat_q[0]) ||
+          u_dut.u_intake.unit_open_q);
+
+      // Counts and pointers
+      closed_count_a : assert (seq_t'(closes_q - popped_q) == seq_t'(closed_count));
+      queue_end_a : assert (queue_seq + seq_t'(queue_count) == closes_q);
+      tickets_ptr_a : assert (u_dut.u_release.u_tickets.write_index ==
+          5'(u_dut.u_release.u_tickets.read_index + ticket_count));
+      decided_ptr_a : assert (u_dut.u_release.u_decided.write_index ==
+          2'(u_dut.u_release.u_decided.read_index + decided_count));
+      queue_ptr_a : assert (u_dut.u_verify.u_queue.write_index ==
+          4'(u_dut.u_verify.u_queue.read_index + queue_count));
+      tickets_count_a : assert (ticket_count <= 6'(TICKETS));
+      decided_count_a : assert (decided_count <= 3'(DECIDED));
+      ekj0_count_a : assert (u_dut.u_verify.u_ekj0.count <= 2'd2);
+
+      // Stages hold the buffer of their number, and that buffer is closed
+      result_buffer_a : assert (!result_held || ((seq_buffer_q[result_seq] ==
+          u_dut.u_verify.result_q.buffer) && (buffer_seq_q[u_dut.u_verify.result_q.buffer] == result_seq) &&
+          (u_dut.u_table.state_q[u_dut.u_verify.result_q.buffer] == BUFFER_CLOSED)));
+      hash_buffer_a : assert (!hash_held || ((seq_buffer_q[hash_seq] ==
+          u_dut.u_verify.hash_buffer_q) && (buffer_seq_q[u_dut.u_verify.hash_buffer_q] == hash_seq) &&
+          (u_dut.u_table.state_q[u_dut.u_verify.hash_buffer_q] == BUFFER_CLOSED)));
+      prep_buffer_a : assert (!prep_held || ((seq_buffer_q[prep_seq] ==
+          u_dut.u_verify.prep_buffer_q) && (buffer_seq_q[u_dut.u_verify.prep_buffer_q] == prep_seq) &&
+          (u_dut.u_table.state_q[u_dut.u_verify.prep_buffer_q] == BUFFER_CLOSED)));
+
+      // Tag result in flight and its outcome
+      ghash_first_a : assert (!ghash_valid_q[0] || (result_held &&
+          (u_dut.u_verify.result_state_q == 2'd0) && !ghash_valid_q[1] &&
+          (ghash_buffer_q[0] == u_dut.u_verify.result_q.buffer)));
+      ghash_second_a : assert (!ghash_valid_q[1] || (result_held &&
+          (u_dut.u_verify.result_state_q == 2'd0) &&
+          (ghash_buffer_q[1] == u_dut.u_verify.result_q.buffer)));
+      result_passed_a : assert (!(result_held && ((u_dut.u_verify.result_state_q == 2'd1) ||
+          (u_dut.u_verify.result_state_q == 2'd2) ||
+          (u_dut.u_verify.result_q.verdict == RECORD_ACCEPT))) ||
+          passed_q[u_dut.u_verify.result_q.buffer]);
+      result_verdict_a : assert (!(result_held && (u_dut.u_verify.result_state_q != 2'd3)) ||
+          (u_dut.u_verify.result_q.verdict == RECORD_TAG_FAIL));
+
+      // Release in progress
+      release_head_a : assert ((u_dut.u_release.out_state_q == 2'd0) ||
+          (u_dut.u_release.ticket_valid && u_dut.u_release.ticket.release_record &&
+          u_dut.u_release.decided_valid && u_dut.u_release.decided.release_record));
+      release_header_a : assert (!(u_dut.u_release.out_state_q == 2'd2) || header_passed_q);
+      release_state_a : assert (u_dut.u_release.out_state_q != 2'd3);
+    end
+  end
+
+  // Verify queue entries
+  for (genvar entry = 0; entry < NUM_HOLD_BUFFERS; entry++) begin : gen_queue
+    buffer_t queue_buffer;
+    logic queue_live;
+    assign queue_buffer = u_dut.u_verify.u_queue.entries[4'(u_dut.u_verify.u_queue.read_index + entry)];
+    assign queue_live = 5'(entry) < queue_count;
+    always_comb begin
+      if (sample) begin
+        queue_entry_a : assert (!queue_live || ((seq_buffer_q[queue_seq + seq_t'(entry)] == queue_buffer) &&
+            (buffer_seq_q[queue_buffer] == queue_seq + seq_t'(entry)) &&
+            (u_dut.u_table.state_q[queue_buffer] == BUFFER_CLOSED)));
+      end
+    end
+  end
+
+  // Decided FIFO entries
+  for (genvar entry = 0; entry < DECIDED; entry++) begin : gen_decided
+    decided_record_t decided;
+    logic decided_live;
+    assign decided = u_dut.u_release.u_decided.entries[2'(u_dut.u_release.u_decided.read_index + entry)];
+    assign decided_live = 3'(entry) < decided_count;
+    always_comb begin
+      if (sample) begin
+        decided_entry_a : assert (!decided_live || ((seq_buffer_q[popped_q + seq_t'(entry)] == decided.buffer) &&
+            (buffer_seq_q[decided.buffer] == popped_q + seq_t'(entry)) &&
+            (u_dut.u_table.state_q[decided.buffer] == BUFFER_CLOSED) &&
+            (!decided.release_record || passed_q[decided.buffer])));
+      end
+    end
+  end
+
+  // Ticket queue entries: numbers run on by one after each release ticket
+  for (genvar entry = 0; entry < TICKETS; entry++) begin : gen_ticket
+    ticket_t ticket;
+    seq_t ticket_seq;
+    seq_t next_seq;
+    logic ticket_live;
+    logic next_live;
+    logic [4:0] index;
+    assign index = 5'(u_dut.u_release.u_tickets.read_index + entry);
+    assign ticket = u_dut.u_release.u_tickets.entries[index];
+    assign ticket_seq = ticket_seq_q[index];
+    assign next_seq = ticket_seq_q[5'(index + 1)];
+    assign ticket_live = 6'(entry) < ticket_count;
+    assign next_live = 6'(entry + 1) < ticket_count;
+    always_comb begin
+      if (sample) begin
+        ticket_entry_a : assert (!ticket_live || ((!ticket.release_record ||
+            ((seq_buffer_q[ticket_seq] == ticket.buffer) &&
+            (buffer_seq_q[ticket.buffer] == ticket_seq))) &&
+            (!next_live || (next_seq == ticket_seq + seq_t'(ticket.release_record))) &&
+            (next_live || (closes_q == ticket_seq + seq_t'(ticket.release_record)))));
+        if (entry == 0) begin
+          ticket_head_a : assert (ticket_live ? (ticket_seq == popped_q) : (closes_q == popped_q));
+        end
+      end
+    end
+  end
 endmodule

@@ -13,7 +13,8 @@ module gva_seal_inbound_formal_sva
     input logic    alloc_valid,
     input buffer_t alloc_buffer,
     input logic    out_load,
-    input logic    load_release,
+    input logic    load_header,
+    input logic    load_payload,
     input buffer_t ticket_buffer
 );
 
@@ -46,24 +47,33 @@ module gva_seal_inbound_formal_sva
   end
 
   // Mark release beats as they enter the output register
-  logic    release_out_q;
-  buffer_t release_buffer_q;
+  // The pass bit travels with the beat, because the buffer can be scrubbed
+  // and reused while the last beat still waits for ready.
+  logic header_passed_q;
+  logic release_out_q;
+  logic release_passed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      header_passed_q  <= 1'b0;
       release_out_q    <= 1'b0;
-      release_buffer_q <= '0;
+      release_passed_q <= 1'b0;
     end else if (out_load) begin
-      release_out_q    <= load_release;
-      release_buffer_q <= ticket_buffer;
+      release_out_q <= load_header || load_payload;
+      if (load_header) begin
+        header_passed_q  <= passed_q[ticket_buffer];
+        release_passed_q <= passed_q[ticket_buffer];
+      end else begin
+        release_passed_q <= header_passed_q && passed_q[ticket_buffer];
+      end
     end
   end
 
-  // Every release beat, header included, follows a matching tag of its buffer
+  // Every release beat follows a matching tag of its record, taken before the header
   a_release_after_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   seal_txo_valid && release_out_q |-> passed_q[release_buffer_q])
-  else $error("release beat of buffer %0d without a matching tag", release_buffer_q);
+                   seal_txo_valid && release_out_q |-> release_passed_q)
+  else $error("release beat of buffer %0d without a matching tag", ticket_buffer);
 
 endmodule
 
@@ -78,6 +88,7 @@ bind gva_seal_inbound gva_seal_inbound_formal_sva u_gva_seal_inbound_formal_sva 
     .alloc_valid           (alloc_valid),
     .alloc_buffer          (alloc_buffer),
     .out_load              (u_release.out_load),
-    .load_release          (u_release.load_header || u_release.load_payload),
+    .load_header           (u_release.load_header),
+    .load_payload          (u_release.load_payload),
     .ticket_buffer         (u_release.ticket.buffer)
 );
