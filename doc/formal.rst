@@ -112,18 +112,18 @@ With the clock of ``gva_formal_clock.v``, the post-reset sweep of gva_keys (33 c
    * - ``gva_keys_counter``
      - ``gva_keys``
      - 30 steps (13 cycles)
-     - PASS in BMC_COUNTER
-     - PASS in PROVE_COUNTER (k-induction, 4 steps)
+     - PASS in 19 s
+     - PASS in 12 s (k-induction, 4 steps)
    * - ``gva_seal_inbound_release``
      - ``gva_seal_inbound``
      - 30 steps (13 cycles)
-     - PASS in BMC_RELEASE
-     - PROVE_RELEASE
+     - PASS in 37 s
+     - undecided (TIMEOUT at 600 s)
    * - ``gva_seal_inbound_zero``
      - ``gva_seal_inbound``
      - 30 steps (13 cycles)
-     - PASS in BMC_ZERO
-     - PASS in PROVE_ZERO (k-induction, 4 steps)
+     - PASS in 35 s
+     - PASS in 20 s (k-induction, 4 steps)
 
 Record counters
 ~~~~~~~~~~~~~~~
@@ -154,9 +154,30 @@ Tag check before release
 
 The harness drives gva_seal_inbound with free TLPs from rx_parse, free link, tick, zeroize, quarantine and mark-restore inputs, and free output ready. The engines follow their interface rules with free data: the AES engine answers every request exactly 16 cycles later with the request's tag and a free block and slot-valid bit, GHASH gives exactly one result two cycles after each last block with a free ``match``, and the key store answers each lookup once after any delay. The buffer of each GHASH result is the buffer being hashed when its last block was taken.
 
-The harness keeps one bit per buffer that is set when the latest GHASH result of that buffer matched and cleared when the buffer is allocated. It marks each beat as it is loaded into the output register, so that it knows which beats on ``seal_txo`` belong to a release and not to a plain TLP or a marker, and which buffer the release reads (the head ticket's buffer). ``release_passed_a`` asserts that every release beat, header included, leaves while the bit of its buffer is set.
+The harness keeps one bit per buffer that is set when the latest GHASH result of that buffer matched and cleared when the buffer is allocated. Plain TLPs and markers leave through the same output register as releases, so the harness marks each beat as it is loaded into that register and takes the buffer of a release from the head ticket, which is the buffer that the release reads. A release passes when the bit of its buffer was set as its header was loaded and is still set as each later beat is loaded, which also shows that the buffer was not reallocated in between. The result travels with the beat, because a buffer can be scrubbed and reused while the last beat of its release still waits for ready. ``release_passed_a`` asserts that every release beat on ``seal_txo``, header included, has passed.
 
-This property is not proven. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The ``prove`` task runs abc pdr, which did not converge (see the table). A proof by k-induction needs invariants that tie the per-buffer bit to the verify result register, the decided-record FIFO and the ticket queue, which hold the order of the records between the GHASH result and the release, and these are not written yet. The property is therefore checked in simulation by the bound checker only.
+The ``prove`` task runs k-induction over 4 steps with the invariants below. The harness numbers records in close order (modulo 64) and keeps the buffer of each number, the number of each buffer and the number of each ticket.
+
+.. list-table:: Release induction invariants
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariant
+   * - Record order
+     - The decided FIFO, the result register, the hash stage, the prepare stage and the verify queue hold consecutive numbers from the next number to be released up to the number of closes, and each holds the buffer of its number, which is closed. The number of closed buffers equals the number of records in flight.
+   * - Tickets
+     - The head ticket carries the next number to be released, each ticket carries the number of the one before plus its release bit, and the last one plus its release bit gives the number of closes. A release ticket holds the buffer of its number.
+   * - Tag result
+     - A GHASH result in flight belongs to the record in the result register, which waits for it. A record past its tag check with a match, or accepted, has its buffer bit set, and so has every decided record marked for release.
+   * - Release
+     - While a release runs, the head ticket and the head decided record are both marked for release, and after the header the header's bit was set.
+   * - Scrub and intake
+     - The scrub engine works on a buffer in the scrub state, nothing is in flight during the post-reset scrub, and a metadata unit that reaches its second beat has a buffer.
+   * - FIFOs
+     - Pointers and counts of the ticket queue, the decided FIFO and the verify queue agree.
+
+The property is not proven. The induction step with these invariants did not return within 600 s. abc pdr on the same harness reached frame 13 in 500 s and had closed 3 of its 75 assertions. ``make formal FORMAL_PROVE=1`` therefore fails until this task converges. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
 
 Hold buffer scrub
 ~~~~~~~~~~~~~~~~~
