@@ -89,7 +89,7 @@ The read property has no induction invariants yet. A proof by k-induction needs 
 Sealed path
 -----------
 
-Three rules of the sealed path are proven on gva_keys and gva_seal_inbound: record counters are never reused and never wrap, no inbound sealed beat leaves before its tag check has passed, and a hold buffer is zero before it is reused.
+Three rules of the sealed path are checked on gva_keys and gva_seal_inbound: record counters are never reused and never wrap, no inbound sealed beat leaves before its tag check has passed, and a hold buffer is zero before it is reused. The first and the last are proven, and the second holds only up to its bounded depth.
 
 Sizes
 ~~~~~
