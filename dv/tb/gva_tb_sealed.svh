@@ -221,9 +221,7 @@ class gva_tb_seal_model;
     if (!ctx[c].grace_on) return 0;
     if (age < length - 64) return 1;
     if (age > length + length / 4 + 2 * longint'(model.time_base) + 64) begin
-      // The previous slot is retired when grace ends
       ctx[c].grace_on = 0;
-      ctx[c].slot_valid[!ctx[c].active] = 0;
       return 0;
     end
     return 2;
@@ -256,8 +254,6 @@ class gva_tb_seal_model;
       raise_event(SEAL_EVENT_KEY_REFUSED);
       return;
     end
-    // A write to the other slot is taken only once grace has ended, so it must not be retired later
-    if (slot != state.active) state.grace_on = 0;
     state.slot_valid[slot] = 0;
     state.slot_loading[slot] = 1;
     state.key[slot] = key;
@@ -693,10 +689,7 @@ class gva_tb_seal_model;
       CTX_SALT_RECEIVE: return state.salt_receive;
       CTX_EPOCH: return state.epoch;
       CTX_KEY_STATUS: begin
-        if (grace_state(c) == 2) begin
-          care[4] = 0;
-          care[!state.active] = 0;
-        end
+        if (grace_state(c) == 2) care[4] = 0;
 
         // A slot being loaded turns valid at any time up to the load bound
         for (int slot = 0; slot < 2; slot++) if (state.slot_loading[slot]) care[slot] = 0;

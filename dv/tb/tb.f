@@ -6,6 +6,7 @@ dv/sva/gva_rx_parse_sva.sv
 dv/sva/gva_keys_sva.sv
 dv/sva/gva_seal_ctx_sva.sv
 dv/sva/gva_seal_inbound_sva.sv
+dv/sva/gva_seal_inbound_formal_sva.sv
 dv/sva/gva_seal_outbound_sva.sv
 dv/sva/gva_svc_sva.sv
 dv/sva/gva_tx_order_sva.sv

@@ -14,4 +14,5 @@ rtl/seal/gva_seal_inbound_verify.sv
 rtl/seal/gva_seal_inbound_release.sv
 rtl/seal/gva_seal_inbound.sv
 dv/sva/gva_seal_inbound_sva.sv
+dv/sva/gva_seal_inbound_formal_sva.sv
 dv/unit/seal_in/tb_gva_seal_inbound.sv
