@@ -86,6 +86,7 @@ module tb_gva_keys;
   int unsigned                   zeroize_pulses         [            NUM_CONTEXTS];
   int unsigned                   refusal_events;
   int unsigned                   stray_events;
+  gva_sec_events_t               other_events;
   int unsigned                   load_cycles_max;
   int unsigned                   zeroize_cycles_max;
   int unsigned                   link_down_cycles_max;
@@ -205,9 +206,9 @@ module tb_gva_keys;
       end
 
       // Report only the key-refusal event, since the stages raise the others
-      if ((keys_svc_sec_events & ~gva_sec_events_t'(
-          '{key_refused: 1'b1, default: 1'b0}
-          )) != '0) begin
+      other_events = keys_svc_sec_events;
+      other_events.key_refused = 1'b0;
+      if (other_events != '0) begin
         stray_events++;
       end
     end
