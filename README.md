@@ -75,8 +75,8 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | read payload with a 1 us round trip, 4 KiB reads | at least 63.0 Gb/s | 63.99 Gb/s in each direction | `make test` (top_read_perf) |
 | sealed-read latency | at most 32 cycles | not measured, sealed reads are not built | |
 | area | at most 130,000 cells | 158,724 cells, 29,503 of them flip-flops (missed) | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 30 drawn; see `dv/mutants/mutants.tsv` | `make mutants` |
-| formal | five proofs at formal sizes | see `doc/formal.rst` | `make formal` |
+| mutants | 30, none surviving without a test or a proof | 28 killed, 2 waived as equivalent (ghash M02, M03) | `make mutants` |
+| formal | five proofs at formal sizes | proved at product size: key and IV pairs never reused and counters never wrap, hold buffer zero before reuse; bounded only: one final completion per read (16 cycles), no inbound beat before its tag check (13 cycles); posted ordering proved on the earlier tx_order, harness to be reworked | `make formal FORMAL_PROVE=1` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
@@ -101,10 +101,10 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 |---|---|---|
 | 1 | Sealed reads are not built. | A read of a sealed segment gets UR on both sides. The sealed-read lookup port of gva_keys and the sealed-read client of gva_ghash exist and are tied off. The sealed-read latency target is not measured. |
 | 2 | Area target missed: 158,724 cells for the whole design against 130,000. | Three rounds of area work were made (clock-gated banks and narrower stage registers in the plain units, register files for per-tag, per-segment and per-slot state, a smaller S-box and alternating register polarity in the AES engine). The largest overruns are the inbound record stage (about 28,700 cells against 7,000, of which 2,064 flip-flops are the anti-replay windows the plan keeps in flops), gva_svc and gva_read_dir. |
-| 3 | `top_sealed_keys` fails one check and is listed as a known failure. | The register read of `CTX_KEY_STATUS` of context 6 in the exhaustion step returns 0x7 where the model expects 0x6. The model's slot-hold bookkeeping around a refused write to a held slot is the likely cause; not yet resolved. |
+| 3 | `top_sealed_keys` fails one check and is listed as a known failure. | After a key write to the previous slot once grace has ended, `CTX_KEY_STATUS` of context 2 reads 0x6 (slot 0 not valid) where the model expects 0x7. Whether the write was taken as a load still in progress or the model misjudges the end of grace is not yet resolved. |
 | 4 | `top_random` with seeds 6 and 7 fails (wrong read data and an unexpected interrupt) and is listed as a known failure. | Seen on the plain path before the sealed path was added; not yet analysed. |
-| 5 | The read path's "exactly one final completion" is a bounded check (16 cycles after reset), not a proof. | abc pdr timed out after 600 s; induction invariants for the tag tables are not written. Posted ordering in gva_tx_order is proved by k-induction. |
-| 6 | Formal, coverage and the sealed-path proofs are not part of CI. | They join CI once every unit runs at the top level, which needs sealed reads. Coverage was last measured before the sealed path was added and is not re-run. |
+| 5 | Of the five required proofs, two are proofs (no key and IV pair used twice with counters that never wrap, and a hold buffer zero before reuse, both by k-induction at product size), and two are bounded checks: one final completion per read (16 cycles after reset) and no inbound beat before its tag check (13 cycles, which ends before the first release can happen, so only the simulation checker `gva_seal_inbound_formal_sva` covers that rule in practice). | The proofs run at the product's sizes with abstracted engines and RAMs, because the sizes are package constants, not module parameters. abc pdr and k-induction timed out on the two bounded properties after 600 s. |
+| 6 | The posted-ordering proof harness of gva_tx_order no longer elaborates, so `make formal` fails. | The proof (k-induction over 4 steps) was obtained on the earlier tx_order; its output queue has since shrunk to one skid entry, and the harness's invariants name the removed queue. Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
 | 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
 | 8 | Timing margins are thin: gva_seal +8 ps and gva_svc +7 ps in the synthesis estimate, and gva_aes_ctr +12 ps. | The worst path runs from the inbound stage's input descriptor through its 16-way buffer match to the H RX ready. `make pnr` and the equivalence check have not been run. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
