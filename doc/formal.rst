@@ -31,7 +31,7 @@ Proof                      Unit                Flop bits  Memory bits  Input bit
 
 The TX depth checks the first 11 cycles after reset, and the read depth the first 16. ``make formal`` took 665 s with both tasks run one after the other.
 
-The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the same induction query did not return within 15 minutes, and abc pdr on the same harness had closed 15 of its 160 assertions after 6 minutes.
+The TX property was proven for every depth on the earlier gva_tx_order. Its output queue has since been reduced to one skid entry, and the harness's invariants still name the removed queue registers, so ``gva_tx_order_order`` no longer elaborates and ``make formal`` fails until the harness is reworked. The figures of this paragraph are from that earlier run. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the same induction query did not return within 15 minutes, and abc pdr on the same harness had closed 15 of its 160 assertions after 6 minutes.
 
 The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 17 in 600 s without closing any assertion, and an earlier run of 1,200 s with the previous harness clock ended at frame 19. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
 
