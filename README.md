@@ -102,7 +102,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 1 | Sealed reads are not built. | A read of a sealed segment gets UR on both sides. The sealed-read lookup port of gva_keys and the sealed-read client of gva_ghash exist and are tied off. The sealed-read latency target is not measured. |
 | 2 | Area target missed: 158,724 cells for the whole design against 130,000. | Three rounds of area work were made (clock-gated banks and narrower stage registers in the plain units, register files for per-tag, per-segment and per-slot state, a smaller S-box and alternating register polarity in the AES engine). The largest overruns are the inbound record stage (about 28,700 cells against 7,000, of which 2,064 flip-flops are the anti-replay windows the plan keeps in flops), gva_svc and gva_read_dir. |
 | 3 | `top_sealed_keys` fails one check and is listed as a known failure. | After a key write to the previous slot once grace has ended, `CTX_KEY_STATUS` of context 2 reads 0x6 (slot 0 not valid) where the model expects 0x7. Whether the write was taken as a load still in progress or the model misjudges the end of grace is not yet resolved. |
-| 4 | `top_random` with seeds 6 and 7 fails (wrong read data and an unexpected interrupt) and is listed as a known failure. | Seen on the plain path before the sealed path was added; not yet analysed. |
+| 4 | `top_random` with seeds 6 and 7 failed on an intermediate tree (wrong read data and an unexpected interrupt). | Both seeds pass on the final tree and run in `make test` as `top_random_more`; the cause of the earlier failure was not analysed. |
 | 5 | Of the five required proofs, two are proofs (no key and IV pair used twice with counters that never wrap, and a hold buffer zero before reuse, both by k-induction at product size), and two are bounded checks: one final completion per read (16 cycles after reset) and no inbound beat before its tag check (13 cycles, which ends before the first release can happen, so only the simulation checker `gva_seal_inbound_formal_sva` covers that rule in practice). | The proofs run at the product's sizes with abstracted engines and RAMs, because the sizes are package constants, not module parameters. abc pdr and k-induction timed out on the two bounded properties after 600 s. |
 | 6 | The posted-ordering proof harness of gva_tx_order no longer elaborates, so `make formal` fails. | The proof (k-induction over 4 steps) was obtained on the earlier tx_order; its output queue has since shrunk to one skid entry, and the harness's invariants name the removed queue. Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
 | 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
