@@ -5,7 +5,6 @@ localparam bit [63:0] IN_APERTURE = 64'h1 << (LUT_LOG2 - 1);
 localparam int IN_PERF_RECORDS = 2000;
 localparam bit [63:0] IN_METADATA_BASE = 64'h0000_0000_3000_0000;
 localparam int IN_METADATA_LOG2 = 22;
-localparam int IN_KEY_PORT_LIMIT = 5000;
 localparam int IN_STALL_RECORDS = 64;
 
 // Record as the host seals it
@@ -136,19 +135,14 @@ task automatic wait_taken(gva_tb_tlp tlp, int limit = 20000);
 endtask
 
 // Key port with the host's copy of the keys
-task automatic in_key_transfer(bit zeroize, int context_id, int slot, bit [255:0] key);
-  if (zeroize) key_zeroize(context_id);
-  else key_write(context_id, slot, key);
-endtask
-
 task automatic in_key_write(int context_id, int slot, bit [255:0] key, bit refused = 0);
-  in_key_transfer(0, context_id, slot, key);
+  key_write(context_id, slot, key);
   wait_key_ready();
   if (!refused) host_key[context_id][slot] = key;
 endtask
 
 task automatic in_zeroize(int context_id);
-  in_key_transfer(1, context_id, 0, '0);
+  key_zeroize(context_id);
   env.model.inbound.zeroize(context_id);
   wait_key_ready();
 endtask
