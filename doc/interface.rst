@@ -544,7 +544,7 @@ The register accesses of the two sides execute in any order that keeps each side
 Sealed windows
 --------------
 
-A sealed window divides its segments into 256-byte records. Outbound, an enclave write to a sealed segment is encrypted as it streams and followed by a 32-byte metadata write. Inbound, a host record is held until its data and metadata are both in, verified and checked against a 64-record anti-replay window before it is released. Sealed reads are not built yet, and the bridge answers a read of a sealed segment with UR on either side.
+A sealed window divides its segments into 256-byte records. Outbound, an enclave write to a sealed segment is encrypted as it streams and followed by a 32-byte metadata write. Inbound, a host record is held until its data and metadata are both in, verified and checked against a 64-record anti-replay window before it is released. An enclave read of a sealed segment fetches the records that it touches with their metadata, verifies them and returns plaintext or one Completer Abort. A host read of a sealed segment or of the metadata aperture gets UR.
 
 Record format
 ~~~~~~~~~~~~~
@@ -657,6 +657,47 @@ Verify and the anti-replay check take at least 23 cycles from the cycle in which
 An open buffer that has waited longer than ``HOLD_TIMEOUT`` microseconds since its first piece is scrubbed, freed and counted as ``HOLD_TIMEOUT`` on side H. It is freed no earlier than the set time and no later than 1.5 times the set time plus 2 microseconds. When the host link goes down, every open buffer is scrubbed and freed, and each one counts as ``LINK_DOWN_DROP`` on side H.
 
 Posted ordering is kept across the stage. A piece that closes no record retires its posted number at once. A piece that closes records gives its number to their releases or drops, in record order, and posted TLPs that arrived after the piece leave after those releases. Sealed TLPs toward the enclave on side E are therefore in the order in which their records were closed.
+
+Sealed reads
+~~~~~~~~~~~~
+
+A memory read from side E to a valid, read-enabled sealed segment is a sealed read. The bridge reads every record that the request touches from the host in whole, with its metadata, checks the tag and returns the requested bytes decrypted. Sealed reads use the translated address of the record, the metadata address of Record format (``m`` must be at least 8), the context's send salt, and the key slot of the epoch found in the metadata: the current epoch or, during grace, the previous one. Metadata bytes 12 to 15 are ignored. Sealed reads are not checked against the anti-replay window.
+
+Each record costs the host these reads, and each read takes one of the 32 outbound tags until its data has been used:
+
+.. list-table:: Host reads of a sealed read
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Read
+     - Content
+   * - metadata group
+     - the metadata of the records of the request that lie in one aligned block of eight records (four when the host's max read request size is 128 bytes), as one read of 32 bytes per record. At most three groups are read ahead of the record whose data is being read.
+   * - record data
+     - the whole 256-byte record, issued only after the metadata of its group has arrived. When the host's max read request size is 128 bytes, the record is read as two 128-byte halves with the same tag, and the second half is requested after the first has fully arrived.
+
+Completions of different records may arrive interleaved in any order that PCIe allows, and completions of one record may be split at any RCB. On a pass the requested bytes leave as completions that follow the rules of Reads. Records of one request are returned in address order, and the first data beat of a record's first completion leaves within 32 cycles of the record's last completion beat on H RX, when E TX has no earlier TLP queued and credits are available.
+
+A sealed read ends with exactly one Completer Abort, and its remaining data is discarded, when one of its records meets any of these cases. Completions for records before the failing one may already have left.
+
+.. list-table:: Sealed-read failures
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case
+     - Counted as
+   * - the tag does not match, the epoch is neither the current nor (during grace) the previous one, the slot holds no valid key, the salts are equal, or the context is zeroized between the data read and the tag check
+     - ``TAG_FAIL`` on side E, ``CTX_TAG_FAIL_COUNT`` and ``CTX_QUARANTINE_FAILS``
+   * - the context is quarantined when the tag is checked
+     - ``SEALED_DROP`` on side E and ``CTX_DROP_COUNT``
+   * - a metadata or data completion is poisoned
+     - ``POISON_DROP`` on side E
+   * - a metadata or data completion has status UR or CA
+     - ``CPL_ERROR`` on side E
+   * - completion timeout or host link down
+     - as for plain reads
+
+A record holds its key slot (``CTX_HOLDS``) from the issue of its data read until its tag check has finished or its read has ended, so a key write to that slot is refused meanwhile. Timeout, link down and the rule of one final completion apply to sealed reads as they do to plain reads.
 
 Sealed-path registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -772,11 +813,11 @@ These registers exist only in side E's BAR0. Side H reads zero at these offsets 
    * - +0x10
      - ``CTX_DROP_COUNT``
      - RO, write clears
-     - sealed TLPs of the context dropped in either direction for any reason other than a tag failure or replay; 16 bits, saturating
+     - sealed TLPs of the context dropped in either direction for any reason other than a tag failure or replay, and sealed reads aborted because the context was quarantined; 16 bits, saturating
    * - +0x14
      - ``CTX_TAG_FAIL_COUNT``
      - RO, write clears
-     - inbound records that failed their tag check; 16 bits, saturating
+     - inbound records and sealed-read records that failed their tag check; 16 bits, saturating
    * - +0x18
      - ``CTX_REPLAY_COUNT``
      - RO, write clears
@@ -786,7 +827,7 @@ These registers exist only in side E's BAR0. Side H reads zero at these offsets 
      - RO
      - [7:0] tag failures since the context was last released from quarantine, saturating
 
-A context is quarantined when ``CTX_QUARANTINE_FAILS`` reaches a nonzero ``QUARANTINE_THRESHOLD``, and ``SEAL_EVENT[4]`` is set. A quarantined context drops its sealed writes in both directions until you release it.
+A context is quarantined when ``CTX_QUARANTINE_FAILS`` reaches a nonzero ``QUARANTINE_THRESHOLD``, and ``SEAL_EVENT[4]`` is set. A quarantined context drops its sealed writes in both directions and aborts its sealed reads until you release it.
 
 The sealed-path interrupt follows the rules of the other interrupt sources: an unmasked ``SEAL_EVENT`` bit that is set by an event requests vector ``VECTOR_SEAL`` on side E.
 
@@ -818,6 +859,8 @@ When several of these meet in one cycle, the outcome is as follows:
      - free: the record uses the counter before or after the restore, and the counter afterwards is above every counter used
    * - a quarantine release and a tag failure of the same context
      - the context is released and the failure counts toward the next quarantine
+   * - a zeroize and the tag check of a sealed read of the same context
+     - free: the read passes or ends with a Completer Abort, and no byte decrypted with a cleared key leaves
    * - a counter clear and an event of that counter
      - the counter reads 1
 

@@ -38,6 +38,7 @@ package gva_read_pkg;
 
   // One completion to build: a data piece of a slot, or a status-only end
   typedef struct packed {
+    logic              sealed;
     logic              status_only;
     cpl_status_e       status;
     logic              poisoned;
@@ -46,5 +47,43 @@ package gva_read_pkg;
     logic [PAGE_W:0]   stop;
     pnum_t             stamp;
   } gva_read_job_t;
+
+  // Sealed reads: metadata groups in flight and records per group
+  localparam int unsigned META_SLOTS = 4;
+  localparam int unsigned META_SLOT_W = $clog2(META_SLOTS);
+  localparam int unsigned GROUP_RECORDS = 8;
+  localparam int unsigned GROUP_POSITION_W = $clog2(GROUP_RECORDS);
+  localparam int unsigned KEYSTREAM_ADDR_W = TAG_INDEX_W + LINE_INDEX_W;
+
+  // Sub-request kinds of the read tracker
+  typedef enum logic [1:0] {
+    READ_PLAIN = 2'd0,
+    READ_META  = 2'd1,
+    READ_DATA  = 2'd2
+  } read_kind_e;
+
+  // Record whose data read is being issued, handed to the sealed-read verifier
+  typedef struct packed {
+    tag_index_t                  tag;
+    logic [META_SLOT_W-1:0]      meta_slot;
+    logic [GROUP_POSITION_W-1:0] position;
+    context_t                    context_id;
+    logic [RECORD_INDEX_W-1:0]   record_index;
+  } gva_rd_record_t;
+
+  // Line of a metadata or data sub-request, seen as it is written into the completion store
+  typedef struct packed {
+    read_kind_e              kind;
+    tag_index_t              tag;
+    logic [META_SLOT_W-1:0]  meta_slot;
+    logic [LINE_INDEX_W-1:0] line;
+    logic [DATA_W-1:0]       data;
+  } gva_rd_line_t;
+
+  // Tag check outcome of one record
+  typedef struct packed {
+    tag_index_t tag;
+    logic       pass;
+  } gva_rd_result_t;
 
 endpackage
