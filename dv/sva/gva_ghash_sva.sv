@@ -13,7 +13,7 @@ module gva_ghash_sva
     input logic               [GhashClients-1:0] last,
     input gva_ghash_out_blk_t                    out_blk,
     input gva_ghash_blk_t                        inb_blk,
-    input gva_ghash_blk_t                        rd_blk,
+    input gva_ghash_out_blk_t                    rd_blk,
     input gva_ghash_key_t                        out_key,
     input gva_ghash_key_t                        inb_key,
     input gva_ghash_key_t                        rd_key,
@@ -23,6 +23,7 @@ module gva_ghash_sva
     input logic                                  pipe_target,
     input logic               [GhashClients-1:0] result_valid,
     input logic                                  save_valid,
+    input logic                                  rd_save_valid,
     input logic                                  last_inbound
 );
 
@@ -101,6 +102,12 @@ module gva_ghash_sva
   a_save_has_pause :
   assert property (save_valid |-> $past(ready[Out] && out_blk.pause && !out_blk.last, 2));
 
+  a_rd_save_has_pause :
+  assert property (rd_save_valid |-> $past(ready[Rd] && rd_blk.pause && !rd_blk.last, 2));
+
+  a_rd_pause_makes_save :
+  assert property (ready[Rd] && rd_blk.pause && !rd_blk.last |-> ##2 rd_save_valid);
+
 endmodule
 
 bind gva_ghash gva_ghash_sva u_gva_ghash_sva (
@@ -123,6 +130,7 @@ bind gva_ghash gva_ghash_sva u_gva_ghash_sva (
     .recent      (sva_recent),
     .pipe_target (pipe_target_s1),
     .result_valid(result_valid_q),
-    .save_valid  (save_valid_q),
+    .save_valid  (out_save_valid_q),
+    .rd_save_valid(rd_save_valid_q),
     .last_inbound(last_direction_q == DirInbound)
 );

@@ -29,13 +29,16 @@ module gva_ghash
     output gva_ghash_result_t  ghash_inb_result,
     // Sealed-read verifier
     input  logic               rd_ghash_blk_valid,
-    input  gva_ghash_blk_t     rd_ghash_blk,
+    input  gva_ghash_out_blk_t rd_ghash_blk,
     output logic               ghash_rd_blk_ready,
     input  gva_ghash_key_t     rd_ghash_key,
     input  gva_ghash_word_t    rd_ghash_ekj0,
     input  gva_ghash_word_t    rd_ghash_expected_tag,
+    input  gva_ghash_word_t    rd_ghash_restore_state,
     output logic               ghash_rd_result_valid,
-    output gva_ghash_result_t  ghash_rd_result
+    output gva_ghash_result_t  ghash_rd_result,
+    output logic               ghash_rd_save_valid,
+    output gva_ghash_word_t    ghash_rd_save_state
 );
 
   typedef enum logic {
@@ -47,6 +50,7 @@ module gva_ghash
   gva_ghash_key_t client_key[GhashClients];
   gva_ghash_word_t client_ekj0[GhashClients];
   gva_ghash_word_t client_expected[GhashClients];
+  gva_ghash_word_t client_restore[GhashClients];
   logic [GhashClients-1:0] client_valid;
   logic [GhashClients-1:0] request_s0;
   logic [GhashClients-1:0] grant_s0;
@@ -88,7 +92,8 @@ module gva_ghash
   gva_ghash_word_t tag_s1;
 
   logic [GhashClients-1:0] result_valid_q;
-  logic save_valid_q;
+  logic out_save_valid_q;
+  logic rd_save_valid_q;
   gva_ghash_word_t result_tag_q;
   logic result_match_q;
 
@@ -96,7 +101,7 @@ module gva_ghash
   assign client_valid = {rd_ghash_blk_valid, inb_ghash_blk_valid, out_ghash_blk_valid};
   assign client_blk[GhashClientOut] = out_ghash_blk;
   assign client_blk[GhashClientInb] = widen_blk(inb_ghash_blk);
-  assign client_blk[GhashClientRd] = widen_blk(rd_ghash_blk);
+  assign client_blk[GhashClientRd] = rd_ghash_blk;
   assign client_key[GhashClientOut] = out_ghash_key;
   assign client_key[GhashClientInb] = inb_ghash_key;
   assign client_key[GhashClientRd] = rd_ghash_key;
@@ -106,6 +111,9 @@ module gva_ghash
   assign client_expected[GhashClientOut] = '0;
   assign client_expected[GhashClientInb] = inb_ghash_expected_tag;
   assign client_expected[GhashClientRd] = rd_ghash_expected_tag;
+  assign client_restore[GhashClientOut] = out_ghash_restore_state;
+  assign client_restore[GhashClientInb] = '0;
+  assign client_restore[GhashClientRd] = rd_ghash_restore_state;
 
   // Hold every ready low until the first clock after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,14 +129,14 @@ module gva_ghash
     assign write_s1[client] = pipe_valid_s1 && pipe_client_s1 == GhashClientWidth'(client);
 
     gva_ghash_client #(
-        .SaveEnable(client == GhashClientOut)
+        .SaveEnable(client != GhashClientInb)
     ) u_client (
         .clk                       (clk),
         .rst_n                     (rst_n),
         .client_ghash_blk_valid    (client_valid[client] & run_q),
         .client_ghash_blk          (client_blk[client]),
         .client_ghash_key          (client_key[client]),
-        .client_ghash_restore_state(out_ghash_restore_state),
+        .client_ghash_restore_state(client_restore[client]),
         .arb_client_grant_s0       (grant_s0[client]),
         .pipe_client_write_s1      (write_s1[client]),
         .pipe_client_target_s1     (pipe_target_s1),
@@ -247,22 +255,26 @@ module gva_ghash
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= '0;
-      save_valid_q   <= 1'b0;
+      out_save_valid_q <= 1'b0;
+      rd_save_valid_q <= 1'b0;
     end else begin
       result_valid_q <= write_s1 & {GhashClients{pipe_last_s1}};
-      save_valid_q   <= write_s1[GhashClientOut] & pipe_pause_s1 & ~pipe_last_s1;
+      out_save_valid_q <= write_s1[GhashClientOut] & pipe_pause_s1 & ~pipe_last_s1;
+      rd_save_valid_q <= write_s1[GhashClientRd] & pipe_pause_s1 & ~pipe_last_s1;
     end
   end
 
   // Results
   assign ghash_out_tag_valid = result_valid_q[GhashClientOut];
   assign ghash_out_tag = result_tag_q;
-  assign ghash_out_save_valid = save_valid_q;
+  assign ghash_out_save_valid = out_save_valid_q;
   assign ghash_out_save_state = result_tag_q;
   assign ghash_inb_result_valid = result_valid_q[GhashClientInb];
   assign ghash_inb_result = '{tag: result_tag_q, match: result_match_q};
   assign ghash_rd_result_valid = result_valid_q[GhashClientRd];
   assign ghash_rd_result = '{tag: result_tag_q, match: result_match_q};
+  assign ghash_rd_save_valid = rd_save_valid_q;
+  assign ghash_rd_save_state = result_tag_q;
 
   function automatic gva_ghash_out_blk_t widen_blk(gva_ghash_blk_t blk);
     return '{data: blk.data, first: blk.first, last: blk.last, pause: 1'b0, resume: 1'b0};

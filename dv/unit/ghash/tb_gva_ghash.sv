@@ -68,13 +68,16 @@ module tb_gva_ghash;
   gva_ghash_result_t ghash_inb_result;
 
   logic rd_ghash_blk_valid;
-  gva_ghash_blk_t rd_ghash_blk;
+  gva_ghash_out_blk_t rd_ghash_blk;
   logic ghash_rd_blk_ready;
   gva_ghash_key_t rd_ghash_key;
   gva_ghash_word_t rd_ghash_ekj0;
   gva_ghash_word_t rd_ghash_expected_tag;
+  gva_ghash_word_t rd_ghash_restore_state;
   logic ghash_rd_result_valid;
   gva_ghash_result_t ghash_rd_result;
+  logic ghash_rd_save_valid;
+  gva_ghash_word_t ghash_rd_save_state;
 
   logic [Clients-1:0] tb_valid;
   logic [Clients-1:0] tb_ready;
@@ -83,7 +86,7 @@ module tb_gva_ghash;
   gva_ghash_word_t vectors[VectorCount*VectorWords];
   item_t items[Clients][$];
   result_t expected_results[Clients][$];
-  save_t expected_saves[$];
+  save_t expected_saves[Clients][$];
   gva_ghash_word_t saved_state[int];
   int accept_cycles[Clients][$];
   int result_cycles[Clients][$];
@@ -132,8 +135,11 @@ module tb_gva_ghash;
       .rd_ghash_key           (rd_ghash_key),
       .rd_ghash_ekj0          (rd_ghash_ekj0),
       .rd_ghash_expected_tag  (rd_ghash_expected_tag),
+      .rd_ghash_restore_state (rd_ghash_restore_state),
       .ghash_rd_result_valid  (ghash_rd_result_valid),
-      .ghash_rd_result        (ghash_rd_result)
+      .ghash_rd_result        (ghash_rd_result),
+      .ghash_rd_save_valid    (ghash_rd_save_valid),
+      .ghash_rd_save_state    (ghash_rd_save_state)
   );
 
   assign tb_valid = {rd_ghash_blk_valid, inb_ghash_blk_valid, out_ghash_blk_valid};
@@ -221,7 +227,13 @@ module tb_gva_ghash;
       end
       default: begin
         rd_ghash_blk_valid <= 1'b0;
-        rd_ghash_blk <= '{data: junk_word(), first: 1'b1, last: 1'b1};
+        rd_ghash_blk <= '{
+            data: junk_word(),
+            first: 1'b1,
+            last: 1'b1,
+            pause: 1'b1,
+            resume: 1'b1
+        };
         rd_ghash_ekj0 <= junk_word();
         rd_ghash_expected_tag <= junk_word();
       end
@@ -256,10 +268,17 @@ module tb_gva_ghash;
       end
       default: begin
         rd_ghash_blk_valid <= 1'b1;
-        rd_ghash_blk <= '{data: item.data, first: item.first, last: item.last};
+        rd_ghash_blk <= '{
+            data: item.data,
+            first: item.first,
+            last: item.last,
+            pause: item.pause,
+            resume: item.resume
+        };
         rd_ghash_key <= item.key;
         rd_ghash_ekj0 <= ekj0;
         rd_ghash_expected_tag <= expected;
+        rd_ghash_restore_state <= item.resume ? saved_state[item.record] : junk_word();
       end
     endcase
   endtask
@@ -344,24 +363,31 @@ module tb_gva_ghash;
         end
       end
 
-      if (ghash_out_save_valid && !ignore_results) begin
-        if (expected_saves.size() == 0) begin
-          errors++;
-          $error("tb_gva_ghash: unexpected save %h", ghash_out_save_state);
-        end else begin
-          saved = expected_saves.pop_front();
-          if (ghash_out_save_state !== saved.state) begin
+      for (int client = 0; client < Clients; client++) begin
+        logic save_valid;
+        gva_ghash_word_t save_state;
+        save_valid = client == Out ? ghash_out_save_valid : client == Rd ? ghash_rd_save_valid : 1'b0;
+        save_state = client == Out ? ghash_out_save_state : ghash_rd_save_state;
+        if (save_valid && !ignore_results) begin
+          if (expected_saves[client].size() == 0) begin
             errors++;
-            $error("tb_gva_ghash: record %0d saved %h, expected %h", saved.record,
-                   ghash_out_save_state, saved.state);
+            $error("tb_gva_ghash: client %0d gave an unexpected save %h", client, save_state);
           end else begin
-            checks++;
+            saved = expected_saves[client].pop_front();
+            if (save_state !== saved.state) begin
+              errors++;
+              $error("tb_gva_ghash: client %0d record %0d saved %h, expected %h", client,
+                     saved.record, save_state, saved.state);
+            end else begin
+              checks++;
+            end
+            saved_state[saved.record] = save_state;
           end
-          saved_state[saved.record] = ghash_out_save_state;
         end
       end
     end else if (cycle > 0) begin
-      if (tb_ready != '0 || tb_result_valid != '0 || ghash_out_save_valid) begin
+      if (tb_ready != '0 || tb_result_valid != '0 || ghash_out_save_valid || ghash_rd_save_valid)
+      begin
         errors++;
         $error("tb_gva_ghash: ready or result asserted in reset");
       end
@@ -441,7 +467,7 @@ module tb_gva_ghash;
     for (int client = 0; client < Clients; client++) begin
       if (items[client].size() != 0 || expected_results[client].size() != 0) return 1'b0;
     end
-    return expected_saves.size() == 0;
+    return expected_saves[Out].size() == 0 && expected_saves[Rd].size() == 0;
   endfunction
 
   task automatic wait_drain();
@@ -667,7 +693,7 @@ module tb_gva_ghash;
         previous = -1;
       end else begin
         saved = '{state: ghash_model(h[record], '0, 0, to), record: record};
-        expected_saves.push_back(saved);
+        expected_saves[Out].push_back(saved);
         previous = record;
       end
       if (rand32() % 3 == 0) queue_random_record(Inb, 1, 20, 2);
@@ -696,6 +722,103 @@ module tb_gva_ghash;
     end
     wait_drain();
     end_test("save_restore");
+  endtask
+
+  // Sealed-read client in H-only mode: every block saves, and a change of record restores
+  task automatic test_read_hash_only();
+    int open[$];
+    int position[int];
+    int next_record;
+    int record;
+    int pick;
+    int previous;
+    int switches;
+    gva_ghash_word_t h[int];
+    gva_ghash_word_t ekj0[int];
+    gva_ghash_word_t blocks[int][$];
+    item_t item;
+    result_t want;
+    save_t saved;
+    bit pass;
+    start_test("read_hash_only");
+    next_record = 5000;
+    previous = -1;
+    switches = 0;
+    for (int step = 0; step < 600; step++) begin
+      if (open.size() < 4 && (open.size() == 0 || rand32() % 4 == 0)) begin
+        record = next_record++;
+        open.push_back(record);
+        h[record] = rand_word();
+        ekj0[record] = rand_word();
+        position[record] = 0;
+        for (int i = 0; i < RecordBlocks; i++) blocks[record].push_back(rand_word());
+      end
+
+      // Take one block of a random open record
+      pick = rand_range(0, open.size() - 1);
+      record = open[pick];
+      record_blocks = blocks[record];
+      item = '{
+          data: blocks[record][position[record]],
+          first: position[record] == 0 || record != previous,
+          last: position[record] == RecordBlocks - 1,
+          pause: position[record] != RecordBlocks - 1,
+          resume: position[record] != 0 && record != previous,
+          record: record,
+          gap: rand32() % 5 == 0 ? rand_range(1, 2) : 0,
+          key: make_key(h[record]),
+          ekj0: ekj0[record],
+          expected: '0
+      };
+      if (item.resume) switches++;
+      position[record]++;
+      if (item.last) begin
+        pass = rand32() % 2 == 0;
+        want = '{tag: ghash_model(h[record], '0, 0, RecordBlocks) ^ ekj0[record], match: pass};
+        item.expected = pass ? want.tag : ~want.tag;
+        expected_results[Rd].push_back(want);
+        open.delete(pick);
+        previous = -1;
+      end else begin
+        saved = '{state: ghash_model(h[record], '0, 0, position[record]), record: record};
+        expected_saves[Rd].push_back(saved);
+        previous = record;
+      end
+      items[Rd].push_back(item);
+      if (rand32() % 4 == 0) queue_random_record(Out, 2, 30, 0);
+    end
+    while (open.size() != 0) begin
+      record = open.pop_front();
+      record_blocks = blocks[record];
+      for (int i = position[record]; i < RecordBlocks; i++) begin
+        item = '{
+            data: blocks[record][i],
+            first: i == 0 || i == position[record],
+            last: i == RecordBlocks - 1,
+            pause: i != RecordBlocks - 1,
+            resume: i != 0 && i == position[record],
+            record: record,
+            gap: 0,
+            key: make_key(h[record]),
+            ekj0: ekj0[record],
+            expected: '0
+        };
+        if (item.last) begin
+          want = '{tag: ghash_model(h[record], '0, 0, RecordBlocks) ^ ekj0[record], match: 1'b1};
+          item.expected = want.tag;
+          expected_results[Rd].push_back(want);
+        end else begin
+          saved = '{state: ghash_model(h[record], '0, 0, i + 1), record: record};
+          expected_saves[Rd].push_back(saved);
+        end
+        items[Rd].push_back(item);
+      end
+    end
+    wait_drain();
+    $display("tb_gva_ghash: H-only reads: %0d blocks, %0d record switches restored",
+             accept_cycles[Rd].size(), switches);
+    check(switches > 50, "too few record switches in the H-only test");
+    end_test("read_hash_only");
   endtask
 
   task automatic test_tag_timing();
@@ -736,7 +859,8 @@ module tb_gva_ghash;
       items[client].delete();
       expected_results[client].delete();
     end
-    expected_saves.delete();
+    expected_saves[Out].delete();
+    expected_saves[Rd].delete();
     repeat (3) @(posedge clk);
 
     // Present a record on every client from the first cycle after reset
@@ -817,6 +941,7 @@ module tb_gva_ghash;
     inb_ghash_key = '0;
     rd_ghash_key = '0;
     out_ghash_restore_state = '0;
+    rd_ghash_restore_state = '0;
     fork
       run_driver(Out);
       run_driver(Inb);
@@ -834,6 +959,7 @@ module tb_gva_ghash;
     test_mode_switch();
     test_three_random();
     test_save_restore();
+    test_read_hash_only();
     test_tag_timing();
     test_reset();
 
