@@ -8,9 +8,9 @@ rtl/common/gva_clock_gate.sv
 -f rtl/xlate/gva_xlate.f
 -f rtl/aes/gva_aes_ctr.f
 -f rtl/ghash/gva_ghash.f
+-f rtl/np_track/gva_np_track.f
 -f rtl/seal/gva_seal.f
 -f rtl/keys/gva_keys.f
--f rtl/np_track/gva_np_track.f
 -f rtl/cpl_buf/gva_cpl_buf.f
 -f rtl/tx_order/gva_tx_order.f
 -f rtl/svc/gva_svc.f

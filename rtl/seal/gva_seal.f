@@ -14,4 +14,7 @@ rtl/seal/gva_seal_inbound_release.sv
 rtl/seal/gva_seal_inbound.sv
 rtl/seal/gva_seal_ctx_counts.sv
 rtl/seal/gva_seal_ctx.sv
+rtl/seal/gva_seal_read_start.sv
+rtl/seal/gva_seal_read_hash.sv
+rtl/seal/gva_seal_read.sv
 rtl/seal/gva_seal.sv

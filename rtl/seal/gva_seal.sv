@@ -5,6 +5,7 @@ module gva_seal
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
+  import gva_read_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,23 @@ module gva_seal
     output gva_desc_t seal_enclave_txo_desc,
     input  logic      txo_enclave_seal_ready,
 
+    // Sealed reads
+    input  logic                        npt_rd_record_valid,
+    input  gva_rd_record_t              npt_rd_record,
+    output logic                        rd_npt_record_ready,
+    input  logic                        npt_rd_line_valid,
+    input  gva_rd_line_t                npt_rd_line,
+    output logic                        rd_npt_line_ready,
+    output logic                        rd_npt_result_valid,
+    output gva_rd_result_t              rd_npt_result,
+    input  logic                        npt_rd_result_ready,
+    input  logic                        npt_rd_release_valid,
+    input  tag_index_t                  npt_rd_release_tag,
+    output logic        [NUM_TAGS-1:0]  rd_npt_busy,
+    input  logic                        cpb_rd_keystream_read,
+    input  logic [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
+    output logic        [  DATA_W-1:0]  rd_cpb_keystream_data,
+
     // Settings and link state
     input logic [       ADDR_W-1:0] metadata_base,
     input logic [WINDOW_LOG2_W-1:0] metadata_size_log2,
@@ -50,6 +68,13 @@ module gva_seal
     input  gva_key_result_t keys_inb_result,
     output logic            inb_keys_release_valid,
     output gva_slot_ref_t   inb_keys_release,
+    output logic            rd_keys_lookup_valid,
+    input  logic            keys_rd_lookup_ready,
+    output gva_key_lookup_t rd_keys_lookup,
+    input  logic            keys_rd_result_valid,
+    input  gva_key_result_t keys_rd_result,
+    output logic            rd_keys_release_valid,
+    output gva_slot_ref_t   rd_keys_release,
     input  context_mask_t   keys_seal_zeroize,
 
     // AES engine
@@ -83,6 +108,17 @@ module gva_seal
     output gva_ghash_word_t    inb_ghash_expected_tag,
     input  logic               ghash_inb_result_valid,
     input  gva_ghash_result_t  ghash_inb_result,
+    output logic               rd_ghash_blk_valid,
+    output gva_ghash_out_blk_t rd_ghash_blk,
+    input  logic               ghash_rd_blk_ready,
+    output gva_ghash_key_t     rd_ghash_key,
+    output gva_ghash_word_t    rd_ghash_ekj0,
+    output gva_ghash_word_t    rd_ghash_expected_tag,
+    output gva_ghash_word_t    rd_ghash_restore_state,
+    input  logic               ghash_rd_result_valid,
+    input  gva_ghash_result_t  ghash_rd_result,
+    input  logic               ghash_rd_save_valid,
+    input  gva_ghash_word_t    ghash_rd_save_state,
 
     // Sealed-path registers
     input  logic                svc_sec_valid,
@@ -111,6 +147,18 @@ module gva_seal
   context_t        ctx_inb_read_context;
   record_counter_t inb_ctx_read_mark;
   logic            inb_ctx_read_seen;
+  gva_ctx_event_t  rd_ctx_event;
+  logic            ctx_rd_event_ready;
+  gva_events_t     out_svc_events;
+  gva_events_t     rd_svc_events;
+  logic            inb_aes_req_valid;
+  logic            aes_inb_req_ready;
+  aes_req_t        inb_aes_req;
+  logic            aes_inb_rsp_valid;
+  logic            rd_aes_req_valid;
+  logic            aes_rd_req_ready;
+  aes_req_t        rd_aes_req;
+  logic            aes_rd_rsp_valid;
 
   // Outbound sealing
   gva_seal_outbound u_outbound (
@@ -151,7 +199,7 @@ module gva_seal
       .ghash_out_save_valid   (ghash_out_save_valid),
       .ghash_out_save_state   (ghash_out_save_state),
       .out_ctx_event          (out_ctx_event),
-      .seal_svc_events        (seal_enclave_svc_events),
+      .seal_svc_events        (out_svc_events),
       .seal_svc_error         (seal_enclave_svc_error),
       .out_svc_sec_events     (out_svc_sec_events)
   );
@@ -186,10 +234,10 @@ module gva_seal
       .ctx_inb_read_context  (ctx_inb_read_context),
       .inb_ctx_read_mark     (inb_ctx_read_mark),
       .inb_ctx_read_seen     (inb_ctx_read_seen),
-      .in_aes_req_valid      (in_aes_req_valid),
-      .aes_in_req_ready      (aes_in_req_ready),
-      .in_aes_req            (in_aes_req),
-      .aes_in_rsp_valid      (aes_in_rsp_valid),
+      .in_aes_req_valid      (inb_aes_req_valid),
+      .aes_in_req_ready      (aes_inb_req_ready),
+      .in_aes_req            (inb_aes_req),
+      .aes_in_rsp_valid      (aes_inb_rsp_valid),
       .aes_in_rsp            (aes_in_rsp),
       .inb_ghash_blk_valid   (inb_ghash_blk_valid),
       .inb_ghash_blk         (inb_ghash_blk),
@@ -205,6 +253,67 @@ module gva_seal
       .seal_svc_error        (seal_host_svc_error)
   );
 
+  // Sealed-read verifier
+  gva_seal_read u_read (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .npt_rd_record_valid   (npt_rd_record_valid),
+      .npt_rd_record         (npt_rd_record),
+      .rd_npt_record_ready   (rd_npt_record_ready),
+      .npt_rd_line_valid     (npt_rd_line_valid),
+      .npt_rd_line           (npt_rd_line),
+      .rd_npt_line_ready     (rd_npt_line_ready),
+      .rd_npt_result_valid   (rd_npt_result_valid),
+      .rd_npt_result         (rd_npt_result),
+      .npt_rd_result_ready   (npt_rd_result_ready),
+      .npt_rd_release_valid  (npt_rd_release_valid),
+      .npt_rd_release_tag    (npt_rd_release_tag),
+      .rd_npt_busy           (rd_npt_busy),
+      .cpb_rd_keystream_read (cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr (cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data (rd_cpb_keystream_data),
+      .rd_keys_lookup_valid  (rd_keys_lookup_valid),
+      .keys_rd_lookup_ready  (keys_rd_lookup_ready),
+      .rd_keys_lookup        (rd_keys_lookup),
+      .keys_rd_result_valid  (keys_rd_result_valid),
+      .keys_rd_result        (keys_rd_result),
+      .rd_keys_release_valid (rd_keys_release_valid),
+      .rd_keys_release       (rd_keys_release),
+      .keys_seal_zeroize     (keys_seal_zeroize),
+      .ctx_quarantined       (ctx_quarantined),
+      .rd_aes_req_valid      (rd_aes_req_valid),
+      .aes_rd_req_ready      (aes_rd_req_ready),
+      .rd_aes_req            (rd_aes_req),
+      .aes_rd_rsp_valid      (aes_rd_rsp_valid),
+      .aes_rd_rsp            (aes_in_rsp),
+      .rd_ghash_blk_valid    (rd_ghash_blk_valid),
+      .rd_ghash_blk          (rd_ghash_blk),
+      .ghash_rd_blk_ready    (ghash_rd_blk_ready),
+      .rd_ghash_key          (rd_ghash_key),
+      .rd_ghash_ekj0         (rd_ghash_ekj0),
+      .rd_ghash_expected_tag (rd_ghash_expected_tag),
+      .rd_ghash_restore_state(rd_ghash_restore_state),
+      .ghash_rd_result_valid (ghash_rd_result_valid),
+      .ghash_rd_result       (ghash_rd_result),
+      .ghash_rd_save_valid   (ghash_rd_save_valid),
+      .ghash_rd_save_state   (ghash_rd_save_state),
+      .rd_ctx_event          (rd_ctx_event),
+      .ctx_rd_event_ready    (ctx_rd_event_ready &&
+                              !out_svc_events[EVENT_SEALED_DROP] && !out_svc_events[EVENT_TAG_FAIL]),
+      .rd_svc_events         (rd_svc_events)
+  );
+
+  // Share the inbound AES port, verifier first, and route responses by the verifier's tag bit
+  assign in_aes_req_valid = rd_aes_req_valid || inb_aes_req_valid;
+  assign in_aes_req = rd_aes_req_valid ? rd_aes_req : inb_aes_req;
+  assign aes_rd_req_ready = aes_in_req_ready;
+  assign aes_inb_req_ready = aes_in_req_ready && !rd_aes_req_valid;
+  assign aes_rd_rsp_valid = aes_in_rsp_valid && aes_in_rsp.tag[AES_TAG_READ];
+  assign aes_inb_rsp_valid = aes_in_rsp_valid && !aes_in_rsp.tag[AES_TAG_READ];
+
+  // Side E counts the outbound stage's events and the verifier's
+  assign seal_enclave_svc_events = out_svc_events | rd_svc_events;
+
   // Registers, quarantine and per-context counters
   gva_seal_ctx u_ctx (
       .clk                 (clk),
@@ -216,6 +325,8 @@ module gva_seal
       .ctx_svc_sec_events  (ctx_svc_sec_events),
       .out_ctx_event       (out_ctx_event),
       .inb_ctx_event       (inb_ctx_event),
+      .rd_ctx_event        (rd_ctx_event),
+      .ctx_rd_event_ready  (ctx_rd_event_ready),
       .ctx_quarantined     (ctx_quarantined),
       .ctx_hold_timeout_us (ctx_hold_timeout_us),
       .inb_ctx_free_buffers(inb_ctx_free_buffers),

@@ -13,9 +13,11 @@ module gva_seal_ctx
     output logic            [31:0] seal_svc_rdata,
     output gva_sec_events_t        ctx_svc_sec_events,
 
-    // Per-context events of both stages
-    input gva_ctx_event_t out_ctx_event,
-    input gva_ctx_event_t inb_ctx_event,
+    // Per-context events of the stages and the sealed-read verifier
+    input  gva_ctx_event_t out_ctx_event,
+    input  gva_ctx_event_t inb_ctx_event,
+    input  gva_ctx_event_t rd_ctx_event,
+    output logic           ctx_rd_event_ready,
 
     // Settings and state toward the stages
     output context_mask_t ctx_quarantined,
@@ -184,12 +186,18 @@ module gva_seal_ctx
 
   assign view_start = (state_q == ACCESS_APPLY) && !request_q.write && context_hit;
 
+  // Count the verifier's events in the cycles that the inbound stage leaves free
+  gva_ctx_event_t record_event;
+
+  assign ctx_rd_event_ready = !inb_ctx_event.valid;
+  assign record_event = inb_ctx_event.valid ? inb_ctx_event : rd_ctx_event;
+
   gva_seal_ctx_counts #(
       .RECORD_FIELDS(1'b1)
   ) u_inbound_counts (
       .clk(clk),
       .rst_n(rst_n),
-      .stage_event(inb_ctx_event),
+      .stage_event(record_event),
       .clear(inbound_clear),
       .view_start(view_start),
       .view_context(access_context),

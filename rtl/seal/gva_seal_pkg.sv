@@ -58,6 +58,17 @@ package gva_seal_pkg;
     logic [BLOCK_W-1:0]   h;
   } gva_key_result_t;
 
+  // AES tag bit of the sealed-read verifier; the low bits carry the read tag
+  localparam int unsigned AES_TAG_READ = 6;
+
+  // Fields of a sealed-read record kept for its hash
+  typedef struct packed {
+    logic [BLOCK_W-1:0]        expected;
+    logic [RECORD_INDEX_W-1:0] record_index;
+    context_t                  context_id;
+    epoch_t                    epoch;
+  } gva_rd_record_word_t;
+
   // Slot hold release
   typedef struct packed {
     context_t context_id;

@@ -6,6 +6,11 @@ module gva_bridge
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
+  import gva_read_pkg::gva_rd_record_t;
+  import gva_read_pkg::gva_rd_line_t;
+  import gva_read_pkg::gva_rd_result_t;
+  import gva_read_pkg::tag_index_t;
+  import gva_read_pkg::KEYSTREAM_ADDR_W;
 (
     input logic clk,
     input logic rst_n,
@@ -413,9 +418,6 @@ module gva_bridge
   gva_key_result_t        keys_inb_result;
   logic                   inb_keys_release_valid;
   gva_slot_ref_t          inb_keys_release;
-  logic                   keys_rd_lookup_ready;
-  logic                   keys_rd_result_valid;
-  gva_key_result_t        keys_rd_result;
   context_mask_t          keys_seal_zeroize;
   logic                   keys_aes_hold;
   logic                   svc_sec_valid;
@@ -495,9 +497,56 @@ module gva_bridge
   gva_ghash_word_t    seal_ghash_inb_expected;
   logic               ghash_inb_result_valid;
   gva_ghash_result_t  ghash_inb_result;
-  logic               ghash_rd_blk_ready;
-  logic               ghash_rd_result_valid;
-  gva_ghash_result_t  ghash_rd_result;
+
+  // Sealed-read verifier links
+  logic                                npt_rd_record_valid;
+  gva_rd_record_t                      npt_rd_record;
+  logic                                rd_npt_record_ready;
+  logic                                npt_rd_line_valid;
+  gva_rd_line_t                        npt_rd_line;
+  logic                                rd_npt_line_ready;
+  logic                                rd_npt_result_valid;
+  gva_rd_result_t                      rd_npt_result;
+  logic                                npt_rd_result_ready;
+  logic                                npt_rd_release_valid;
+  tag_index_t                          npt_rd_release_tag;
+  logic               [NUM_TAGS-1:0]   rd_npt_busy;
+  logic                                cpb_rd_keystream_read;
+  logic               [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
+  logic               [  DATA_W-1:0]   rd_cpb_keystream_data;
+  logic                                rd_keys_lookup_valid;
+  logic                                keys_rd_lookup_ready;
+  gva_key_lookup_t                     rd_keys_lookup;
+  logic                                keys_rd_result_valid;
+  gva_key_result_t                     keys_rd_result;
+  logic                                rd_keys_release_valid;
+  gva_slot_ref_t                       rd_keys_release;
+  logic                                rd_ghash_blk_valid;
+  gva_ghash_out_blk_t                  rd_ghash_blk;
+  logic                                ghash_rd_blk_ready;
+  gva_ghash_key_t                      rd_ghash_key;
+  gva_ghash_word_t                     rd_ghash_ekj0;
+  gva_ghash_word_t                     rd_ghash_expected_tag;
+  gva_ghash_word_t                     rd_ghash_restore_state;
+  logic                                ghash_rd_result_valid;
+  gva_ghash_result_t                   ghash_rd_result;
+  logic                                ghash_rd_save_valid;
+  gva_ghash_word_t                     ghash_rd_save_state;
+
+  // Read tracker tie-off
+  logic unused_read_tracker;
+
+  assign npt_rd_record_valid = 1'b0;
+  assign npt_rd_record = '0;
+  assign npt_rd_line_valid = 1'b0;
+  assign npt_rd_line = '0;
+  assign npt_rd_result_ready = 1'b1;
+  assign npt_rd_release_valid = 1'b0;
+  assign npt_rd_release_tag = '0;
+  assign cpb_rd_keystream_read = 1'b0;
+  assign cpb_rd_keystream_addr = '0;
+  assign unused_read_tracker = ^{rd_npt_record_ready, rd_npt_line_ready, rd_npt_result_valid,
+      rd_npt_result, rd_npt_busy, rd_cpb_keystream_data};
 
   gva_ghash u_ghash (
       .clk                    (clk),
@@ -520,21 +569,18 @@ module gva_bridge
       .inb_ghash_expected_tag (seal_ghash_inb_expected),
       .ghash_inb_result_valid (ghash_inb_result_valid),
       .ghash_inb_result       (ghash_inb_result),
-      .rd_ghash_blk_valid     (1'b0),
-      .rd_ghash_blk           ('0),
+      .rd_ghash_blk_valid     (rd_ghash_blk_valid),
+      .rd_ghash_blk           (rd_ghash_blk),
       .ghash_rd_blk_ready     (ghash_rd_blk_ready),
-      .rd_ghash_key           ('0),
-      .rd_ghash_ekj0          ('0),
-      .rd_ghash_expected_tag  ('0),
+      .rd_ghash_key           (rd_ghash_key),
+      .rd_ghash_ekj0          (rd_ghash_ekj0),
+      .rd_ghash_expected_tag  (rd_ghash_expected_tag),
+      .rd_ghash_restore_state (rd_ghash_restore_state),
       .ghash_rd_result_valid  (ghash_rd_result_valid),
-      .ghash_rd_result        (ghash_rd_result)
+      .ghash_rd_result        (ghash_rd_result),
+      .ghash_rd_save_valid    (ghash_rd_save_valid),
+      .ghash_rd_save_state    (ghash_rd_save_state)
   );
-
-  // Sealed reads are answered with UR, so their lookup port and GHASH client stay idle
-  logic unused_read_verifier;
-
-  assign unused_read_verifier = ^{keys_rd_lookup_ready, keys_rd_result_valid, keys_rd_result,
-      ghash_rd_blk_ready, ghash_rd_result_valid, ghash_rd_result};
 
   // Keys, epochs and counters
   gva_keys u_keys (
@@ -567,17 +613,17 @@ module gva_bridge
       .inb_keys_lookup        (inb_keys_lookup),
       .keys_inb_result_valid  (keys_inb_result_valid),
       .keys_inb_result        (keys_inb_result),
-      .rd_keys_lookup_valid   (1'b0),
+      .rd_keys_lookup_valid   (rd_keys_lookup_valid),
       .keys_rd_lookup_ready   (keys_rd_lookup_ready),
-      .rd_keys_lookup         ('0),
+      .rd_keys_lookup         (rd_keys_lookup),
       .keys_rd_result_valid   (keys_rd_result_valid),
       .keys_rd_result         (keys_rd_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
       .inb_keys_release_valid (inb_keys_release_valid),
       .inb_keys_release       (inb_keys_release),
-      .rd_keys_release_valid  (1'b0),
-      .rd_keys_release        ('0),
+      .rd_keys_release_valid  (rd_keys_release_valid),
+      .rd_keys_release        (rd_keys_release),
       .keys_seal_zeroize      (keys_seal_zeroize),
       .svc_sec_valid          (svc_sec_valid),
       .svc_sec_req            (svc_sec_req),
@@ -606,6 +652,21 @@ module gva_bridge
       .seal_enclave_txo_beat  (seal_inbound_txo_beat),
       .seal_enclave_txo_desc  (seal_inbound_txo_desc),
       .txo_enclave_seal_ready (txo_enclave_seal_ready),
+      .npt_rd_record_valid    (npt_rd_record_valid),
+      .npt_rd_record          (npt_rd_record),
+      .rd_npt_record_ready    (rd_npt_record_ready),
+      .npt_rd_line_valid      (npt_rd_line_valid),
+      .npt_rd_line            (npt_rd_line),
+      .rd_npt_line_ready      (rd_npt_line_ready),
+      .rd_npt_result_valid    (rd_npt_result_valid),
+      .rd_npt_result          (rd_npt_result),
+      .npt_rd_result_ready    (npt_rd_result_ready),
+      .npt_rd_release_valid   (npt_rd_release_valid),
+      .npt_rd_release_tag     (npt_rd_release_tag),
+      .rd_npt_busy            (rd_npt_busy),
+      .cpb_rd_keystream_read  (cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr  (cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data  (rd_cpb_keystream_data),
       .metadata_base          (svc_xlt_enclave_cfg.metadata_base),
       .metadata_size_log2     (svc_xlt_enclave_cfg.metadata_size_log2),
       .host_link_up           (hctl_brg_status.link_up),
@@ -624,6 +685,13 @@ module gva_bridge
       .keys_inb_result        (keys_inb_result),
       .inb_keys_release_valid (inb_keys_release_valid),
       .inb_keys_release       (inb_keys_release),
+      .rd_keys_lookup_valid   (rd_keys_lookup_valid),
+      .keys_rd_lookup_ready   (keys_rd_lookup_ready),
+      .rd_keys_lookup         (rd_keys_lookup),
+      .keys_rd_result_valid   (keys_rd_result_valid),
+      .keys_rd_result         (keys_rd_result),
+      .rd_keys_release_valid  (rd_keys_release_valid),
+      .rd_keys_release        (rd_keys_release),
       .keys_seal_zeroize      (keys_seal_zeroize),
       .out_aes_req_valid      (seal_aes_out_valid),
       .aes_out_req_ready      (aes_out_ready),
@@ -653,6 +721,17 @@ module gva_bridge
       .inb_ghash_expected_tag (seal_ghash_inb_expected),
       .ghash_inb_result_valid (ghash_inb_result_valid),
       .ghash_inb_result       (ghash_inb_result),
+      .rd_ghash_blk_valid     (rd_ghash_blk_valid),
+      .rd_ghash_blk           (rd_ghash_blk),
+      .ghash_rd_blk_ready     (ghash_rd_blk_ready),
+      .rd_ghash_key           (rd_ghash_key),
+      .rd_ghash_ekj0          (rd_ghash_ekj0),
+      .rd_ghash_expected_tag  (rd_ghash_expected_tag),
+      .rd_ghash_restore_state (rd_ghash_restore_state),
+      .ghash_rd_result_valid  (ghash_rd_result_valid),
+      .ghash_rd_result        (ghash_rd_result),
+      .ghash_rd_save_valid    (ghash_rd_save_valid),
+      .ghash_rd_save_state    (ghash_rd_save_state),
       .svc_sec_valid          (svc_sec_valid),
       .svc_sec_req            (svc_sec_req),
       .seal_svc_rsp_valid     (seal_svc_rsp_valid),

@@ -57,6 +57,8 @@ module tb_gva_seal_ctx;
       .ctx_svc_sec_events(sec_events),
       .out_ctx_event(out_event),
       .inb_ctx_event(inb_event),
+      .rd_ctx_event('0),
+      .ctx_rd_event_ready(),
       .ctx_quarantined(quarantined),
       .ctx_hold_timeout_us(hold_timeout_us),
       .inb_ctx_free_buffers(free_buffers),

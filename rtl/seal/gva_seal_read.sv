@@ -1,0 +1,424 @@
+// Sealed-read verifier
+module gva_seal_read
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_read_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+  import gva_aes_pkg::aes_rsp_t;
+  import gva_ghash_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Read tracker
+    input  logic                        npt_rd_record_valid,
+    input  gva_rd_record_t              npt_rd_record,
+    output logic                        rd_npt_record_ready,
+    input  logic                        npt_rd_line_valid,
+    input  gva_rd_line_t                npt_rd_line,
+    output logic                        rd_npt_line_ready,
+    output logic                        rd_npt_result_valid,
+    output gva_rd_result_t              rd_npt_result,
+    input  logic                        npt_rd_result_ready,
+    input  logic                        npt_rd_release_valid,
+    input  tag_index_t                  npt_rd_release_tag,
+    output logic        [NUM_TAGS-1:0]  rd_npt_busy,
+    input  logic                        cpb_rd_keystream_read,
+    input  logic [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
+    output logic        [  DATA_W-1:0]  rd_cpb_keystream_data,
+
+    // Keys
+    output logic            rd_keys_lookup_valid,
+    input  logic            keys_rd_lookup_ready,
+    output gva_key_lookup_t rd_keys_lookup,
+    input  logic            keys_rd_result_valid,
+    input  gva_key_result_t keys_rd_result,
+    output logic            rd_keys_release_valid,
+    output gva_slot_ref_t   rd_keys_release,
+    input  context_mask_t   keys_seal_zeroize,
+    input  context_mask_t   ctx_quarantined,
+
+    // AES engine
+    output logic     rd_aes_req_valid,
+    input  logic     aes_rd_req_ready,
+    output aes_req_t rd_aes_req,
+    input  logic     aes_rd_rsp_valid,
+    input  aes_rsp_t aes_rd_rsp,
+
+    // GHASH engine
+    output logic               rd_ghash_blk_valid,
+    output gva_ghash_out_blk_t rd_ghash_blk,
+    input  logic               ghash_rd_blk_ready,
+    output gva_ghash_key_t     rd_ghash_key,
+    output gva_ghash_word_t    rd_ghash_ekj0,
+    output gva_ghash_word_t    rd_ghash_expected_tag,
+    output gva_ghash_word_t    rd_ghash_restore_state,
+    input  logic               ghash_rd_result_valid,
+    input  gva_ghash_result_t  ghash_rd_result,
+    input  logic               ghash_rd_save_valid,
+    input  gva_ghash_word_t    ghash_rd_save_state,
+
+    // Events
+    output gva_ctx_event_t rd_ctx_event,
+    input  logic           ctx_rd_event_ready,
+    output gva_events_t    rd_svc_events
+);
+
+  localparam int unsigned EVENT_DEPTH = 4;
+
+  typedef logic [NUM_TAGS-1:0] tag_mask_t;
+
+  // Lowest set bit of a tag mask
+  function automatic tag_index_t first_tag(tag_mask_t mask);
+    tag_index_t index;
+    index = '0;
+    for (int tag = NUM_TAGS - 1; tag >= 0; tag--) begin
+      if (mask[tag]) begin
+        index = tag_index_t'(tag);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic tag_mask_t tag_bit(logic valid, tag_index_t tag);
+    return valid ? (tag_mask_t'(1) << tag) : '0;
+  endfunction
+
+  // Split the lines by kind
+  logic line_fire;
+  logic meta_line_valid;
+  logic data_line_valid;
+
+  assign line_fire = npt_rd_line_valid && rd_npt_line_ready;
+  assign meta_line_valid = line_fire && (npt_rd_line.kind == READ_META);
+  assign data_line_valid = line_fire && (npt_rd_line.kind == READ_DATA);
+
+  // Record start, lookup and AES requests
+  logic                        start_valid;
+  tag_index_t                  start_tag;
+  context_t                    start_context;
+  logic                        record_write_valid;
+  tag_index_t                  record_write_tag;
+  gva_rd_record_word_t         record_write_data;
+  logic                        lookup_done_valid;
+  tag_index_t                  lookup_done_tag;
+  logic                        lookup_done_ok;
+  logic                        lookup_done_slot;
+  logic [         BLOCK_W-1:0] lookup_done_h;
+  logic                        ekj0_write_valid;
+  tag_index_t                  ekj0_write_tag;
+  logic [         BLOCK_W-1:0] ekj0_write_data;
+  logic                        keystream_write_valid;
+  logic [KEYSTREAM_ADDR_W-1:0] keystream_write_addr;
+  logic [          DATA_W-1:0] keystream_write_data;
+  logic                        response_bad_valid;
+  tag_index_t                  response_tag;
+  logic                        response_last_valid;
+
+  gva_seal_read_start u_start (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .npt_rd_record_valid  (npt_rd_record_valid),
+      .npt_rd_record        (npt_rd_record),
+      .rd_npt_record_ready  (rd_npt_record_ready),
+      .meta_line_valid      (meta_line_valid),
+      .meta_line            (npt_rd_line),
+      .rd_keys_lookup_valid (rd_keys_lookup_valid),
+      .keys_rd_lookup_ready (keys_rd_lookup_ready),
+      .rd_keys_lookup       (rd_keys_lookup),
+      .keys_rd_result_valid (keys_rd_result_valid),
+      .keys_rd_result       (keys_rd_result),
+      .rd_aes_req_valid     (rd_aes_req_valid),
+      .aes_rd_req_ready     (aes_rd_req_ready),
+      .rd_aes_req           (rd_aes_req),
+      .aes_rd_rsp_valid     (aes_rd_rsp_valid),
+      .aes_rd_rsp           (aes_rd_rsp),
+      .start_valid          (start_valid),
+      .start_tag            (start_tag),
+      .start_context        (start_context),
+      .record_write_valid   (record_write_valid),
+      .record_write_tag     (record_write_tag),
+      .record_write_data    (record_write_data),
+      .lookup_done_valid    (lookup_done_valid),
+      .lookup_done_tag      (lookup_done_tag),
+      .lookup_done_ok       (lookup_done_ok),
+      .lookup_done_slot     (lookup_done_slot),
+      .lookup_done_h        (lookup_done_h),
+      .ekj0_write_valid     (ekj0_write_valid),
+      .ekj0_write_tag       (ekj0_write_tag),
+      .ekj0_write_data      (ekj0_write_data),
+      .keystream_write_valid(keystream_write_valid),
+      .keystream_write_addr (keystream_write_addr),
+      .keystream_write_data (keystream_write_data),
+      .response_bad_valid   (response_bad_valid),
+      .response_tag         (response_tag),
+      .response_last_valid  (response_last_valid)
+  );
+
+  // Keystream buffer, read by the completion buffer
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(NUM_TAGS * (SLOT_BYTES / DATA_BYTES)),
+      .MACRO("fakeregfile_128x64")
+  ) u_keystream (
+      .clk         (clk),
+      .write_enable(keystream_write_valid),
+      .write_addr  (keystream_write_addr),
+      .write_data  (keystream_write_data),
+      .read_enable (cpb_rd_keystream_read),
+      .read_addr   (cpb_rd_keystream_addr),
+      .read_data   (rd_cpb_keystream_data)
+  );
+
+  // Lines, GHASH and tag check
+  tag_mask_t  dead_q;
+  tag_mask_t  aes_pending_q;
+  tag_mask_t  hash_busy;
+  logic       check_valid;
+  tag_index_t check_tag;
+  logic       check_match;
+
+  gva_seal_read_hash u_hash (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .data_line_valid       (data_line_valid),
+      .data_line             (npt_rd_line),
+      .line_ready            (rd_npt_line_ready),
+      .start_valid           (start_valid),
+      .start_tag             (start_tag),
+      .record_write_valid    (record_write_valid),
+      .record_write_tag      (record_write_tag),
+      .record_write_data     (record_write_data),
+      .lookup_done_valid     (lookup_done_valid),
+      .lookup_done_tag       (lookup_done_tag),
+      .lookup_done_ok        (lookup_done_ok),
+      .lookup_done_h         (lookup_done_h),
+      .ekj0_write_valid      (ekj0_write_valid),
+      .ekj0_write_tag        (ekj0_write_tag),
+      .ekj0_write_data       (ekj0_write_data),
+      .dead                  (dead_q),
+      .aes_pending           (aes_pending_q),
+      .rd_ghash_blk_valid    (rd_ghash_blk_valid),
+      .rd_ghash_blk          (rd_ghash_blk),
+      .ghash_rd_blk_ready    (ghash_rd_blk_ready),
+      .rd_ghash_key          (rd_ghash_key),
+      .rd_ghash_ekj0         (rd_ghash_ekj0),
+      .rd_ghash_expected_tag (rd_ghash_expected_tag),
+      .rd_ghash_restore_state(rd_ghash_restore_state),
+      .ghash_rd_result_valid (ghash_rd_result_valid),
+      .ghash_rd_result       (ghash_rd_result),
+      .ghash_rd_save_valid   (ghash_rd_save_valid),
+      .ghash_rd_save_state   (ghash_rd_save_state),
+      .check_valid           (check_valid),
+      .check_tag             (check_tag),
+      .check_match           (check_match),
+      .hash_busy             (hash_busy)
+  );
+
+  // Result register
+  logic       result_valid_q;
+  tag_index_t result_tag_q;
+  logic       result_pass_q;
+  logic       result_drop_q;
+  context_t   result_context_q;
+  logic       result_fire;
+  logic       result_load;
+  tag_index_t result_load_tag;
+  logic       result_load_pass;
+  tag_mask_t  result_candidates;
+  logic       release_fire;
+  logic       result_abandon;
+  logic       event_room;
+  logic [$clog2(EVENT_DEPTH+1)-1:0] event_count;
+
+  assign release_fire = npt_rd_release_valid;
+  assign result_fire = result_valid_q && npt_rd_result_ready;
+  assign result_abandon = result_valid_q && !result_fire && release_fire &&
+      (npt_rd_release_tag == result_tag_q);
+
+  // Per-tag record state
+  tag_mask_t live_q;
+  tag_mask_t owed_q;
+  tag_mask_t held_q;
+  tag_mask_t release_due_q;
+  tag_mask_t checked_q;
+  tag_mask_t match_q;
+  tag_mask_t early_fail_q;
+  tag_mask_t bad_q;
+  tag_mask_t zeroized_q;
+  context_t  context_q [NUM_TAGS];
+  logic      slot_q    [NUM_TAGS];
+  tag_mask_t start_mask;
+  tag_mask_t release_mask;
+  tag_mask_t result_done_mask;
+  tag_mask_t result_load_mask;
+  tag_mask_t lookup_mask;
+  tag_mask_t check_mask;
+  tag_mask_t zeroize_hit;
+  tag_mask_t release_pick_mask;
+  tag_index_t release_pick;
+  tag_mask_t hold_mask;
+  tag_mask_t settle_mask;
+
+  assign start_mask = tag_bit(start_valid, start_tag);
+  assign release_mask = tag_bit(release_fire, npt_rd_release_tag);
+  assign result_done_mask = tag_bit(result_fire, result_tag_q);
+  assign result_load_mask = tag_bit(result_load, result_load_tag);
+  assign lookup_mask = tag_bit(lookup_done_valid, lookup_done_tag);
+  assign check_mask = tag_bit(check_valid, check_tag);
+  assign hold_mask = held_q | (lookup_done_ok ? lookup_mask : '0);
+  assign settle_mask = ~owed_q | release_mask | result_done_mask;
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      zeroize_hit[tag] = keys_seal_zeroize[context_q[tag]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q        <= '0;
+      owed_q        <= '0;
+      held_q        <= '0;
+      release_due_q <= '0;
+      checked_q     <= '0;
+      match_q       <= '0;
+      early_fail_q  <= '0;
+      bad_q         <= '0;
+      zeroized_q    <= '0;
+      dead_q        <= '0;
+      aes_pending_q <= '0;
+    end else begin
+      live_q <= (live_q | start_mask) & ~release_mask;
+      owed_q <= (owed_q | start_mask) & ~release_mask & ~result_done_mask;
+
+      // A hold is taken by a good lookup and given back once the record is settled
+      held_q <= hold_mask & ~settle_mask;
+      release_due_q <= (release_due_q & ~release_pick_mask) | (hold_mask & settle_mask);
+
+      // Outcomes waiting for the result register
+      checked_q <= (checked_q | (check_mask & owed_q)) & ~start_mask & ~result_load_mask;
+      if (check_valid) begin
+        match_q[check_tag] <= check_match;
+      end
+      early_fail_q <= (early_fail_q & ~start_mask & ~result_load_mask) |
+          (lookup_done_ok ? '0 : lookup_mask & owed_q);
+      bad_q <= (bad_q & ~start_mask) | tag_bit(response_bad_valid, response_tag);
+      zeroized_q <= (zeroized_q & ~start_mask) | (zeroize_hit & owed_q);
+
+      // Lines of a failed or released record are dropped
+      dead_q <= (dead_q & ~start_mask) | release_mask | (lookup_done_ok ? '0 : lookup_mask);
+      aes_pending_q <= (aes_pending_q | start_mask) &
+          ~tag_bit(response_last_valid, response_tag) & (lookup_done_ok ? '1 : ~lookup_mask);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        context_q[tag] <= '0;
+        slot_q[tag]    <= 1'b0;
+      end
+    end else begin
+      if (start_valid) begin
+        context_q[start_tag] <= start_context;
+      end
+      if (lookup_done_valid) begin
+        slot_q[lookup_done_tag] <= lookup_done_slot;
+      end
+    end
+  end
+
+  // Report one outcome at a time, a tag check straight from the engine first
+  logic check_now;
+
+  assign check_now = check_valid && owed_q[check_tag] && !release_mask[check_tag];
+  assign result_candidates = (checked_q | early_fail_q) & owed_q & ~release_mask &
+      ~(result_valid_q ? tag_bit(1'b1, result_tag_q) : '0);
+  assign event_room = event_count < ($clog2(EVENT_DEPTH + 1))'(EVENT_DEPTH - 1);
+  assign result_load = (!result_valid_q || result_fire || result_abandon) &&
+      (check_now || result_candidates != '0) && event_room;
+  assign result_load_tag = check_now ? check_tag : first_tag(result_candidates);
+  assign result_load_pass = (check_now ? check_match :
+      checked_q[result_load_tag] && match_q[result_load_tag]) &&
+      !early_fail_q[result_load_tag] && !bad_q[result_load_tag] &&
+      !zeroized_q[result_load_tag] && !ctx_quarantined[context_q[result_load_tag]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q   <= 1'b0;
+      result_tag_q     <= '0;
+      result_pass_q    <= 1'b0;
+      result_drop_q    <= 1'b0;
+      result_context_q <= '0;
+    end else if (result_load) begin
+      result_valid_q   <= 1'b1;
+      result_tag_q     <= result_load_tag;
+      result_pass_q    <= result_load_pass;
+      result_drop_q    <= ctx_quarantined[context_q[result_load_tag]];
+      result_context_q <= context_q[result_load_tag];
+    end else if (result_fire || result_abandon) begin
+      result_valid_q <= 1'b0;
+    end
+  end
+
+  assign rd_npt_result_valid = result_valid_q;
+  assign rd_npt_result = '{tag: result_tag_q, pass: result_pass_q};
+
+  // Give back one hold per cycle
+  assign release_pick = first_tag(release_due_q);
+  assign release_pick_mask = tag_bit(release_due_q != '0, release_pick);
+  assign rd_keys_release_valid = release_due_q != '0;
+  assign rd_keys_release = '{context_id: context_q[release_pick], slot: slot_q[release_pick]};
+
+  // Busy until every response of the record is back and its hold is given back
+  assign rd_npt_busy = live_q | aes_pending_q | held_q | release_due_q | hash_busy;
+
+  // Failure events wait for a free cycle of the context counters
+  typedef struct packed {
+    logic     drop;
+    context_t context_id;
+  } read_event_t;
+
+  logic        event_push;
+  logic        event_valid;
+  read_event_t event_head;
+  logic        event_pop;
+  logic        event_push_ready;
+
+  assign event_push = result_fire && !result_pass_q;
+
+  gva_fifo #(
+      .WIDTH($bits(read_event_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_events (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(event_push),
+      .push_ready(event_push_ready),
+      .push_data (read_event_t'{drop: result_drop_q, context_id: result_context_q}),
+      .pop_valid (event_valid),
+      .pop_ready (event_pop),
+      .pop_data  (event_head),
+      .count     (event_count)
+  );
+
+  assign event_pop = event_valid && ctx_rd_event_ready;
+  assign rd_ctx_event = '{
+          valid: event_pop,
+          kind: event_head.drop ? CTX_EVENT_DROP : CTX_EVENT_TAG_FAIL,
+          context_id: event_head.context_id
+      };
+
+  always_comb begin
+    rd_svc_events = '0;
+    rd_svc_events[EVENT_SEALED_DROP] = event_pop && event_head.drop;
+    rd_svc_events[EVENT_TAG_FAIL] = event_pop && !event_head.drop;
+  end
+
+  // Queue flag covered by the room check
+  logic unused_signals;
+  assign unused_signals = ^{event_push_ready, npt_rd_line.meta_slot};
+
+endmodule

@@ -1,0 +1,314 @@
+// Sealed-read record start
+module gva_seal_read_start
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_read_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+  import gva_aes_pkg::aes_rsp_t;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Record starts and metadata lines
+    input  logic           npt_rd_record_valid,
+    input  gva_rd_record_t npt_rd_record,
+    output logic           rd_npt_record_ready,
+    input  logic           meta_line_valid,
+    input  gva_rd_line_t   meta_line,
+
+    // Keys
+    output logic            rd_keys_lookup_valid,
+    input  logic            keys_rd_lookup_ready,
+    output gva_key_lookup_t rd_keys_lookup,
+    input  logic            keys_rd_result_valid,
+    input  gva_key_result_t keys_rd_result,
+
+    // AES engine
+    output logic     rd_aes_req_valid,
+    input  logic     aes_rd_req_ready,
+    output aes_req_t rd_aes_req,
+    input  logic     aes_rd_rsp_valid,
+    input  aes_rsp_t aes_rd_rsp,
+
+    // Record taken
+    output logic       start_valid,
+    output tag_index_t start_tag,
+    output context_t   start_context,
+
+    // Record fields for the hash
+    output logic                   record_write_valid,
+    output tag_index_t             record_write_tag,
+    output gva_rd_record_word_t    record_write_data,
+
+    // Lookup outcome
+    output logic               lookup_done_valid,
+    output tag_index_t         lookup_done_tag,
+    output logic               lookup_done_ok,
+    output logic               lookup_done_slot,
+    output logic [BLOCK_W-1:0] lookup_done_h,
+
+    // AES responses
+    output logic                        ekj0_write_valid,
+    output tag_index_t                  ekj0_write_tag,
+    output logic [         BLOCK_W-1:0] ekj0_write_data,
+    output logic                        keystream_write_valid,
+    output logic [KEYSTREAM_ADDR_W-1:0] keystream_write_addr,
+    output logic [          DATA_W-1:0] keystream_write_data,
+    output logic                        response_bad_valid,
+    output tag_index_t                  response_tag,
+    output logic                        response_last_valid
+);
+
+  localparam int unsigned META_ADDR_W = META_SLOT_W + LINE_INDEX_W;
+  localparam int unsigned META_DEPTH = META_SLOTS * (SLOT_BYTES / DATA_BYTES);
+  localparam int unsigned RECORD_AES_BLOCKS = RECORD_BLOCKS + 1;
+  localparam int unsigned AES_INDEX_W = $clog2(RECORD_AES_BLOCKS);
+
+  // AES job of one record
+  typedef struct packed {
+    tag_index_t      tag;
+    context_t        context_id;
+    logic            slot;
+    salt_t           salt;
+    record_counter_t counter;
+  } aes_job_t;
+
+  // Metadata store
+  logic                   meta_read_enable;
+  logic [META_ADDR_W-1:0] meta_read_addr;
+  logic [     DATA_W-1:0] meta_read_data;
+
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(META_DEPTH),
+      .MACRO("fakeregfile_64x64")
+  ) u_meta_store (
+      .clk         (clk),
+      .write_enable(meta_line_valid),
+      .write_addr  ({meta_line.meta_slot, meta_line.line}),
+      .write_data  (meta_line.data),
+      .read_enable (meta_read_enable),
+      .read_addr   (meta_read_addr),
+      .read_data   (meta_read_data)
+  );
+
+  // Take a record and read its counter line, then its tag line
+  logic           fetch_valid_q;
+  logic           fetch_tag_line_q;
+  gva_rd_record_t fetch_record_q;
+  logic           record_take;
+  logic           counter_step;
+  logic           lookup_free;
+
+  assign rd_npt_record_ready = !fetch_valid_q;
+  assign record_take = npt_rd_record_valid && !fetch_valid_q;
+  assign counter_step = fetch_valid_q && !fetch_tag_line_q && lookup_free;
+
+  always_comb begin
+    meta_read_enable = 1'b0;
+    meta_read_addr   = {npt_rd_record.meta_slot, npt_rd_record.position, 1'b0};
+    if (record_take) begin
+      meta_read_enable = 1'b1;
+    end else if (counter_step) begin
+      meta_read_enable = 1'b1;
+      meta_read_addr   = {fetch_record_q.meta_slot, fetch_record_q.position, 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q    <= 1'b0;
+      fetch_tag_line_q <= 1'b0;
+    end else if (record_take) begin
+      fetch_valid_q    <= 1'b1;
+      fetch_tag_line_q <= 1'b0;
+    end else if (counter_step) begin
+      fetch_tag_line_q <= 1'b1;
+    end else if (fetch_tag_line_q) begin
+      fetch_valid_q    <= 1'b0;
+      fetch_tag_line_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_take) begin
+      fetch_record_q <= npt_rd_record;
+    end
+  end
+
+  assign start_valid   = record_take;
+  assign start_tag     = npt_rd_record.tag;
+  assign start_context = npt_rd_record.context_id;
+
+  // Lookup stage
+  typedef enum logic [1:0] {
+    LOOKUP_IDLE = 2'd0,
+    LOOKUP_ASK  = 2'd1,
+    LOOKUP_WAIT = 2'd2
+  } lookup_state_e;
+
+  lookup_state_e   lookup_state_q;
+  tag_index_t      lookup_tag_q;
+  context_t        lookup_context_q;
+  record_counter_t lookup_counter_q;
+  epoch_t          lookup_epoch_q;
+  logic            lookup_result;
+  logic            job_push;
+  logic            job_room;
+  logic            job_valid;
+  logic            job_pop;
+  aes_job_t        job_head;
+  logic            job_push_ready;
+  logic [1:0]      job_count;
+
+  assign lookup_result = (lookup_state_q == LOOKUP_WAIT) && keys_rd_result_valid;
+  assign lookup_free = (lookup_state_q == LOOKUP_IDLE) || lookup_result;
+
+  // Ask only with room for the job, since the result cannot wait
+  assign job_room = (job_count == '0) || (job_count == 2'd1 && !job_push);
+  assign rd_keys_lookup_valid = (lookup_state_q == LOOKUP_ASK) && job_room;
+  assign rd_keys_lookup = '{
+          op: LOOKUP_READ,
+          context_id: lookup_context_q,
+          slot: 1'b0,
+          epoch: lookup_epoch_q
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_state_q <= LOOKUP_IDLE;
+    end else begin
+      unique case (lookup_state_q)
+        LOOKUP_ASK: begin
+          if (rd_keys_lookup_valid && keys_rd_lookup_ready) begin
+            lookup_state_q <= LOOKUP_WAIT;
+          end
+        end
+        LOOKUP_WAIT: begin
+          if (keys_rd_result_valid) begin
+            lookup_state_q <= counter_step ? LOOKUP_ASK : LOOKUP_IDLE;
+          end
+        end
+        default: begin
+          if (counter_step) begin
+            lookup_state_q <= LOOKUP_ASK;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Counter line: bytes 0-7 counter and 8-11 epoch, both little-endian
+  always_ff @(posedge clk) begin
+    if (counter_step) begin
+      lookup_tag_q     <= fetch_record_q.tag;
+      lookup_context_q <= fetch_record_q.context_id;
+      lookup_counter_q <= meta_read_data[RECORD_COUNTER_W-1:0];
+      lookup_epoch_q   <= meta_read_data[RECORD_COUNTER_W+:EPOCH_W];
+    end
+  end
+
+  // Store the expected tag and the AAD fields beside it
+  assign record_write_valid = fetch_tag_line_q;
+  assign record_write_tag = fetch_record_q.tag;
+  assign record_write_data = '{
+          expected: beat_to_block(meta_read_data),
+          record_index: fetch_record_q.record_index,
+          context_id: fetch_record_q.context_id,
+          epoch: lookup_epoch_q
+      };
+
+  assign lookup_done_valid = lookup_result;
+  assign lookup_done_tag = lookup_tag_q;
+  assign lookup_done_ok = keys_rd_result.status == LOOKUP_OK;
+  assign lookup_done_slot = keys_rd_result.slot;
+  assign lookup_done_h = keys_rd_result.h;
+
+  // AES jobs
+  assign job_push = lookup_result && lookup_done_ok;
+
+  gva_fifo #(
+      .WIDTH($bits(aes_job_t)),
+      .DEPTH(2)
+  ) u_jobs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(job_push),
+      .push_ready(job_push_ready),
+      .push_data (aes_job_t'{
+          tag: lookup_tag_q,
+          context_id: lookup_context_q,
+          slot: keys_rd_result.slot,
+          salt: keys_rd_result.salt,
+          counter: lookup_counter_q
+      }),
+      .pop_valid (job_valid),
+      .pop_ready (job_pop),
+      .pop_data  (job_head),
+      .count     (job_count)
+  );
+
+  // Issue J0, then the keystream blocks with block counters 2 to 17
+  logic [AES_INDEX_W-1:0] issue_index_q;
+  logic                   issue_fire;
+
+  assign rd_aes_req_valid = job_valid;
+  assign rd_aes_req = '{
+          context_id: job_head.context_id,
+          slot: job_head.slot,
+          block: counter_block(job_head.salt, job_head.counter, 32'(issue_index_q) + 32'd1),
+          tag: 8'((1 << AES_TAG_READ) | int'(job_head.tag))
+      };
+  assign issue_fire = rd_aes_req_valid && aes_rd_req_ready;
+  assign job_pop = issue_fire && (issue_index_q == AES_INDEX_W'(RECORD_AES_BLOCKS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_index_q <= '0;
+    end else if (job_pop) begin
+      issue_index_q <= '0;
+    end else if (issue_fire) begin
+      issue_index_q <= issue_index_q + 1'b1;
+    end
+  end
+
+  // Responses come back in issue order, so one count places them
+  logic [AES_INDEX_W-1:0] response_index_q;
+  logic                   response_j0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_index_q <= '0;
+    end else if (aes_rd_rsp_valid) begin
+      response_index_q <= response_last_valid ? '0 : response_index_q + 1'b1;
+    end
+  end
+
+  assign response_j0 = (response_index_q == '0);
+  assign response_tag = aes_rd_rsp.tag[TAG_INDEX_W-1:0];
+  assign ekj0_write_valid = aes_rd_rsp_valid && response_j0;
+  assign ekj0_write_tag = response_tag;
+  assign ekj0_write_data = aes_rd_rsp.block;
+  assign keystream_write_valid = aes_rd_rsp_valid && !response_j0;
+  assign keystream_write_addr = {
+    response_tag, LINE_INDEX_W'(response_index_q - AES_INDEX_W'(1))
+  };
+  assign keystream_write_data = block_to_beat(aes_rd_rsp.block);
+  assign response_bad_valid = aes_rd_rsp_valid && !aes_rd_rsp.slot_valid;
+  assign response_last_valid = aes_rd_rsp_valid &&
+      (response_index_q == AES_INDEX_W'(RECORD_AES_BLOCKS - 1));
+
+  // Unused result fields and queue flags
+  logic unused_signals;
+  assign unused_signals = ^{
+    keys_rd_result.epoch,
+    keys_rd_result.counter,
+    keys_rd_result.h_squared,
+    job_push_ready,
+    aes_rd_rsp.tag[7:TAG_INDEX_W],
+    meta_line.kind,
+    meta_line.tag
+  };
+
+endmodule
