@@ -1,0 +1,1051 @@
+// Sealed-read verifier testbench
+
+// The record model checks itself through this small scoreboard
+package tb_seal_read_pkg;
+  class gva_tb_scoreboard;
+    int passed;
+    int failed;
+
+    function void check(bit ok, string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        $error("tb_gva_seal_read: %s", what);
+      end
+    endfunction
+  endclass
+
+  `include "gva_tb_gcm.svh"
+endpackage
+
+module tb_gva_seal_read;
+  import gva_pkg::*;
+  import gva_seal_pkg::*;
+  import gva_read_pkg::*;
+  import gva_aes_pkg::aes_req_t;
+  import gva_aes_pkg::aes_rsp_t;
+  import gva_ghash_pkg::*;
+  import tb_seal_read_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int RESPONSE_TIMEOUT = 64;
+  localparam int RECORD_LINES = 16;
+  localparam logic [13:0] KEYS_CONTEXT_BASE = 14'h2000;
+  localparam logic [13:0] SEAL_CONTEXT_BASE = 14'h2800;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  // Read tracker side
+  logic                        npt_rd_record_valid;
+  gva_rd_record_t              npt_rd_record;
+  logic                        rd_npt_record_ready;
+  logic                        npt_rd_line_valid;
+  gva_rd_line_t                npt_rd_line;
+  logic                        rd_npt_line_ready;
+  logic                        rd_npt_result_valid;
+  gva_rd_result_t              rd_npt_result;
+  logic                        npt_rd_result_ready;
+  logic                        npt_rd_release_valid;
+  tag_index_t                  npt_rd_release_tag;
+  logic [NUM_TAGS-1:0]         rd_npt_busy;
+  logic                        cpb_rd_keystream_read;
+  logic [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
+  logic [DATA_W-1:0]           rd_cpb_keystream_data;
+
+  // Keys
+  logic            kmgr_keys_valid;
+  logic            keys_kmgr_ready;
+  gva_key_write_t  kmgr_keys_write;
+  logic            out_keys_lookup_valid;
+  logic            keys_out_lookup_ready;
+  gva_key_lookup_t out_keys_lookup;
+  logic            keys_out_result_valid;
+  gva_key_result_t keys_out_result;
+  logic            out_keys_record_done;
+  context_t        out_keys_record_context;
+  logic            inb_keys_lookup_valid;
+  logic            keys_inb_lookup_ready;
+  gva_key_lookup_t inb_keys_lookup;
+  logic            keys_inb_result_valid;
+  gva_key_result_t keys_inb_result;
+  logic            inb_keys_release_valid;
+  gva_slot_ref_t   inb_keys_release;
+  logic            rd_keys_lookup_valid;
+  logic            keys_rd_lookup_ready;
+  gva_key_lookup_t rd_keys_lookup;
+  logic            keys_rd_result_valid;
+  gva_key_result_t keys_rd_result;
+  logic            rd_keys_release_valid;
+  gva_slot_ref_t   rd_keys_release;
+  context_mask_t   keys_seal_zeroize;
+  logic            keys_aes_hold;
+
+  // AES engine
+  logic         seal_aes_out_valid;
+  logic         aes_out_ready;
+  aes_req_t     seal_aes_out_req;
+  logic         aes_seal_out_rsp_valid;
+  aes_rsp_t     aes_seal_out_rsp;
+  logic         seal_aes_in_valid;
+  logic         aes_in_ready;
+  aes_req_t     seal_aes_in_req;
+  logic         aes_seal_in_rsp_valid;
+  aes_rsp_t     aes_seal_in_rsp;
+  logic         keys_aes_req_valid;
+  logic         aes_keys_req_ready;
+  aes_req_t     keys_aes_req;
+  logic         aes_keys_rsp_valid;
+  aes_rsp_t     aes_keys_rsp;
+  logic         aes_keys_rd_valid;
+  context_t     aes_keys_rd_context;
+  logic         aes_keys_rd_slot;
+  logic [255:0] keys_aes_rd_key;
+  logic         keys_aes_rd_slot_valid;
+
+  // GHASH engine; the testbench can load the outbound client itself
+  logic               seal_ghash_out_valid;
+  gva_ghash_out_blk_t seal_ghash_out_blk;
+  gva_ghash_key_t     seal_ghash_out_key;
+  gva_ghash_word_t    seal_ghash_out_ekj0;
+  gva_ghash_word_t    seal_ghash_out_restore;
+  logic               ghash_out_blk_ready;
+  logic               ghash_out_tag_valid;
+  gva_ghash_word_t    ghash_out_tag;
+  logic               ghash_out_save_valid;
+  gva_ghash_word_t    ghash_out_save_state;
+  logic               seal_ghash_inb_valid;
+  gva_ghash_blk_t     seal_ghash_inb_blk;
+  logic               ghash_inb_blk_ready;
+  gva_ghash_key_t     seal_ghash_inb_key;
+  gva_ghash_word_t    seal_ghash_inb_ekj0;
+  gva_ghash_word_t    seal_ghash_inb_expected;
+  logic               ghash_inb_result_valid;
+  gva_ghash_result_t  ghash_inb_result;
+  logic               rd_ghash_blk_valid;
+  gva_ghash_out_blk_t rd_ghash_blk;
+  logic               ghash_rd_blk_ready;
+  gva_ghash_key_t     rd_ghash_key;
+  gva_ghash_word_t    rd_ghash_ekj0;
+  gva_ghash_word_t    rd_ghash_expected_tag;
+  gva_ghash_word_t    rd_ghash_restore_state;
+  logic               ghash_rd_result_valid;
+  gva_ghash_result_t  ghash_rd_result;
+  logic               ghash_rd_save_valid;
+  gva_ghash_word_t    ghash_rd_save_state;
+  logic               load_valid;
+  gva_ghash_out_blk_t load_blk;
+  int                 load_index;
+  bit                 outbound_load;
+
+  // Registers and events
+  logic                   svc_sec_valid;
+  gva_sec_req_t           svc_sec_req;
+  logic                   keys_svc_rsp_valid;
+  logic            [31:0] keys_svc_rdata;
+  logic                   seal_svc_rsp_valid;
+  logic            [31:0] seal_svc_rdata;
+  gva_sec_events_t        keys_svc_sec_events;
+  gva_sec_events_t        seal_svc_sec_events;
+  gva_events_t            seal_enclave_svc_events;
+  gva_error_log_t         seal_enclave_svc_error;
+  gva_events_t            seal_host_svc_events;
+  gva_error_log_t         seal_host_svc_error;
+  gva_beat_t              unused_beat [2];
+  gva_desc_t              unused_desc [2];
+  logic                   unused_valid[2];
+  logic                   unused_ready[2];
+
+  gva_aes_ctr u_aes (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .out_aes_req_valid     (seal_aes_out_valid),
+      .aes_out_req_ready     (aes_out_ready),
+      .out_aes_req           (seal_aes_out_req),
+      .aes_out_rsp_valid     (aes_seal_out_rsp_valid),
+      .aes_out_rsp           (aes_seal_out_rsp),
+      .in_aes_req_valid      (seal_aes_in_valid),
+      .aes_in_req_ready      (aes_in_ready),
+      .in_aes_req            (seal_aes_in_req),
+      .aes_in_rsp_valid      (aes_seal_in_rsp_valid),
+      .aes_in_rsp            (aes_seal_in_rsp),
+      .kld_aes_req_valid     (keys_aes_req_valid),
+      .aes_kld_req_ready     (aes_keys_req_ready),
+      .kld_aes_req           (keys_aes_req),
+      .aes_kld_rsp_valid     (aes_keys_rsp_valid),
+      .aes_kld_rsp           (aes_keys_rsp),
+      .aes_keys_rd_valid     (aes_keys_rd_valid),
+      .aes_keys_rd_context   (aes_keys_rd_context),
+      .aes_keys_rd_slot      (aes_keys_rd_slot),
+      .keys_aes_rd_key       (keys_aes_rd_key),
+      .keys_aes_rd_slot_valid(keys_aes_rd_slot_valid),
+      .keys_aes_hold         (keys_aes_hold)
+  );
+
+  gva_ghash u_ghash (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .out_ghash_blk_valid    (outbound_load ? load_valid : seal_ghash_out_valid),
+      .out_ghash_blk          (outbound_load ? load_blk : seal_ghash_out_blk),
+      .ghash_out_blk_ready    (ghash_out_blk_ready),
+      .out_ghash_key          (outbound_load ? '{h_squared: 128'h5, h: 128'h3} : seal_ghash_out_key),
+      .out_ghash_ekj0         (outbound_load ? '0 : seal_ghash_out_ekj0),
+      .out_ghash_restore_state(outbound_load ? '0 : seal_ghash_out_restore),
+      .ghash_out_tag_valid    (ghash_out_tag_valid),
+      .ghash_out_tag          (ghash_out_tag),
+      .ghash_out_save_valid   (ghash_out_save_valid),
+      .ghash_out_save_state   (ghash_out_save_state),
+      .inb_ghash_blk_valid    (seal_ghash_inb_valid),
+      .inb_ghash_blk          (seal_ghash_inb_blk),
+      .ghash_inb_blk_ready    (ghash_inb_blk_ready),
+      .inb_ghash_key          (seal_ghash_inb_key),
+      .inb_ghash_ekj0         (seal_ghash_inb_ekj0),
+      .inb_ghash_expected_tag (seal_ghash_inb_expected),
+      .ghash_inb_result_valid (ghash_inb_result_valid),
+      .ghash_inb_result       (ghash_inb_result),
+      .rd_ghash_blk_valid     (rd_ghash_blk_valid),
+      .rd_ghash_blk           (rd_ghash_blk),
+      .ghash_rd_blk_ready     (ghash_rd_blk_ready),
+      .rd_ghash_key           (rd_ghash_key),
+      .rd_ghash_ekj0          (rd_ghash_ekj0),
+      .rd_ghash_expected_tag  (rd_ghash_expected_tag),
+      .rd_ghash_restore_state (rd_ghash_restore_state),
+      .ghash_rd_result_valid  (ghash_rd_result_valid),
+      .ghash_rd_result        (ghash_rd_result),
+      .ghash_rd_save_valid    (ghash_rd_save_valid),
+      .ghash_rd_save_state    (ghash_rd_save_state)
+  );
+
+  gva_keys u_keys (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .kmgr_keys_valid        (kmgr_keys_valid),
+      .keys_kmgr_ready        (keys_kmgr_ready),
+      .kmgr_keys_write        (kmgr_keys_write),
+      .enclave_link_up        (1'b1),
+      .tick_us                (1'b0),
+      .aes_keys_rd_valid      (aes_keys_rd_valid),
+      .aes_keys_rd_context    (aes_keys_rd_context),
+      .aes_keys_rd_slot       (aes_keys_rd_slot),
+      .keys_aes_rd_key        (keys_aes_rd_key),
+      .keys_aes_rd_slot_valid (keys_aes_rd_slot_valid),
+      .keys_aes_req_valid     (keys_aes_req_valid),
+      .aes_keys_req_ready     (aes_keys_req_ready),
+      .keys_aes_req           (keys_aes_req),
+      .aes_keys_rsp_valid     (aes_keys_rsp_valid),
+      .aes_keys_rsp           (aes_keys_rsp),
+      .keys_aes_hold          (keys_aes_hold),
+      .out_keys_lookup_valid  (out_keys_lookup_valid),
+      .keys_out_lookup_ready  (keys_out_lookup_ready),
+      .out_keys_lookup        (out_keys_lookup),
+      .keys_out_result_valid  (keys_out_result_valid),
+      .keys_out_result        (keys_out_result),
+      .inb_keys_lookup_valid  (inb_keys_lookup_valid),
+      .keys_inb_lookup_ready  (keys_inb_lookup_ready),
+      .inb_keys_lookup        (inb_keys_lookup),
+      .keys_inb_result_valid  (keys_inb_result_valid),
+      .keys_inb_result        (keys_inb_result),
+      .rd_keys_lookup_valid   (rd_keys_lookup_valid),
+      .keys_rd_lookup_ready   (keys_rd_lookup_ready),
+      .rd_keys_lookup         (rd_keys_lookup),
+      .keys_rd_result_valid   (keys_rd_result_valid),
+      .keys_rd_result         (keys_rd_result),
+      .out_keys_record_done   (out_keys_record_done),
+      .out_keys_record_context(out_keys_record_context),
+      .inb_keys_release_valid (inb_keys_release_valid),
+      .inb_keys_release       (inb_keys_release),
+      .rd_keys_release_valid  (rd_keys_release_valid),
+      .rd_keys_release        (rd_keys_release),
+      .keys_seal_zeroize      (keys_seal_zeroize),
+      .svc_sec_valid          (svc_sec_valid),
+      .svc_sec_req            (svc_sec_req),
+      .keys_svc_rsp_valid     (keys_svc_rsp_valid),
+      .keys_svc_rdata         (keys_svc_rdata),
+      .keys_svc_sec_events    (keys_svc_sec_events)
+  );
+
+  gva_seal u_seal (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rxp_enclave_seal_valid (1'b0),
+      .rxp_enclave_seal_beat  ('0),
+      .rxp_enclave_seal_desc  ('0),
+      .seal_rxp_enclave_ready (unused_ready[0]),
+      .seal_host_txo_valid    (unused_valid[0]),
+      .seal_host_txo_beat     (unused_beat[0]),
+      .seal_host_txo_desc     (unused_desc[0]),
+      .txo_host_seal_ready    (1'b1),
+      .rxp_host_seal_valid    (1'b0),
+      .rxp_host_seal_beat     ('0),
+      .rxp_host_seal_desc     ('0),
+      .seal_rxp_host_ready    (unused_ready[1]),
+      .seal_enclave_txo_valid (unused_valid[1]),
+      .seal_enclave_txo_beat  (unused_beat[1]),
+      .seal_enclave_txo_desc  (unused_desc[1]),
+      .txo_enclave_seal_ready (1'b1),
+      .npt_rd_record_valid    (npt_rd_record_valid),
+      .npt_rd_record          (npt_rd_record),
+      .rd_npt_record_ready    (rd_npt_record_ready),
+      .npt_rd_line_valid      (npt_rd_line_valid),
+      .npt_rd_line            (npt_rd_line),
+      .rd_npt_line_ready      (rd_npt_line_ready),
+      .rd_npt_result_valid    (rd_npt_result_valid),
+      .rd_npt_result          (rd_npt_result),
+      .npt_rd_result_ready    (npt_rd_result_ready),
+      .npt_rd_release_valid   (npt_rd_release_valid),
+      .npt_rd_release_tag     (npt_rd_release_tag),
+      .rd_npt_busy            (rd_npt_busy),
+      .cpb_rd_keystream_read  (cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr  (cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data  (rd_cpb_keystream_data),
+      .metadata_base          ('0),
+      .metadata_size_log2     (WINDOW_LOG2_W'(12)),
+      .host_link_up           (1'b1),
+      .tick_us                (1'b0),
+      .out_keys_lookup_valid  (out_keys_lookup_valid),
+      .keys_out_lookup_ready  (keys_out_lookup_ready),
+      .out_keys_lookup        (out_keys_lookup),
+      .keys_out_result_valid  (keys_out_result_valid),
+      .keys_out_result        (keys_out_result),
+      .out_keys_record_done   (out_keys_record_done),
+      .out_keys_record_context(out_keys_record_context),
+      .inb_keys_lookup_valid  (inb_keys_lookup_valid),
+      .keys_inb_lookup_ready  (keys_inb_lookup_ready),
+      .inb_keys_lookup        (inb_keys_lookup),
+      .keys_inb_result_valid  (keys_inb_result_valid),
+      .keys_inb_result        (keys_inb_result),
+      .inb_keys_release_valid (inb_keys_release_valid),
+      .inb_keys_release       (inb_keys_release),
+      .rd_keys_lookup_valid   (rd_keys_lookup_valid),
+      .keys_rd_lookup_ready   (keys_rd_lookup_ready),
+      .rd_keys_lookup         (rd_keys_lookup),
+      .keys_rd_result_valid   (keys_rd_result_valid),
+      .keys_rd_result         (keys_rd_result),
+      .rd_keys_release_valid  (rd_keys_release_valid),
+      .rd_keys_release        (rd_keys_release),
+      .keys_seal_zeroize      (keys_seal_zeroize),
+      .out_aes_req_valid      (seal_aes_out_valid),
+      .aes_out_req_ready      (aes_out_ready),
+      .out_aes_req            (seal_aes_out_req),
+      .aes_out_rsp_valid      (aes_seal_out_rsp_valid),
+      .aes_out_rsp            (aes_seal_out_rsp),
+      .in_aes_req_valid       (seal_aes_in_valid),
+      .aes_in_req_ready       (aes_in_ready),
+      .in_aes_req             (seal_aes_in_req),
+      .aes_in_rsp_valid       (aes_seal_in_rsp_valid),
+      .aes_in_rsp             (aes_seal_in_rsp),
+      .out_ghash_blk_valid    (seal_ghash_out_valid),
+      .out_ghash_blk          (seal_ghash_out_blk),
+      .ghash_out_blk_ready    (ghash_out_blk_ready && !outbound_load),
+      .out_ghash_key          (seal_ghash_out_key),
+      .out_ghash_ekj0         (seal_ghash_out_ekj0),
+      .out_ghash_restore_state(seal_ghash_out_restore),
+      .ghash_out_tag_valid    (ghash_out_tag_valid && !outbound_load),
+      .ghash_out_tag          (ghash_out_tag),
+      .ghash_out_save_valid   (ghash_out_save_valid && !outbound_load),
+      .ghash_out_save_state   (ghash_out_save_state),
+      .inb_ghash_blk_valid    (seal_ghash_inb_valid),
+      .inb_ghash_blk          (seal_ghash_inb_blk),
+      .ghash_inb_blk_ready    (ghash_inb_blk_ready),
+      .inb_ghash_key          (seal_ghash_inb_key),
+      .inb_ghash_ekj0         (seal_ghash_inb_ekj0),
+      .inb_ghash_expected_tag (seal_ghash_inb_expected),
+      .ghash_inb_result_valid (ghash_inb_result_valid),
+      .ghash_inb_result       (ghash_inb_result),
+      .rd_ghash_blk_valid     (rd_ghash_blk_valid),
+      .rd_ghash_blk           (rd_ghash_blk),
+      .ghash_rd_blk_ready     (ghash_rd_blk_ready),
+      .rd_ghash_key           (rd_ghash_key),
+      .rd_ghash_ekj0          (rd_ghash_ekj0),
+      .rd_ghash_expected_tag  (rd_ghash_expected_tag),
+      .rd_ghash_restore_state (rd_ghash_restore_state),
+      .ghash_rd_result_valid  (ghash_rd_result_valid),
+      .ghash_rd_result        (ghash_rd_result),
+      .ghash_rd_save_valid    (ghash_rd_save_valid),
+      .ghash_rd_save_state    (ghash_rd_save_state),
+      .svc_sec_valid          (svc_sec_valid),
+      .svc_sec_req            (svc_sec_req),
+      .seal_svc_rsp_valid     (seal_svc_rsp_valid),
+      .seal_svc_rdata         (seal_svc_rdata),
+      .seal_svc_sec_events    (seal_svc_sec_events),
+      .seal_enclave_svc_events(seal_enclave_svc_events),
+      .seal_enclave_svc_error (seal_enclave_svc_error),
+      .seal_host_svc_events   (seal_host_svc_events),
+      .seal_host_svc_error    (seal_host_svc_error)
+  );
+
+  // Bookkeeping
+  gva_tb_scoreboard board;
+  int unsigned rng_state;
+  int tests_passed;
+  int tests_failed;
+  int test_failures_before;
+
+  // One sealed record as the host holds it
+  typedef struct {
+    int          context_id;
+    logic [31:0] record_index;
+    logic [63:0] counter;
+    logic [31:0] epoch;
+    logic [7:0]  ciphertext[256];
+    logic [7:0]  metadata[32];
+    logic [7:0]  stream[256];
+    bit          expect_pass;
+    bit          expect_drop;
+    bit          abandon;
+    int          tag;
+  } record_t;
+
+  // Keys and salts the testbench has loaded
+  logic [255:0] context_key[NUM_CONTEXTS];
+  logic [31:0] context_send_salt[NUM_CONTEXTS];
+
+  // Traffic state
+  gva_rd_line_t meta_queue[$];
+  gva_rd_line_t data_queue[NUM_TAGS][$];
+  int result_count[NUM_TAGS];
+  bit result_pass[NUM_TAGS];
+  longint unsigned result_cycle[NUM_TAGS];
+  longint unsigned last_line_cycle[NUM_TAGS];
+  bit started[NUM_TAGS];
+  bit released[NUM_TAGS];
+  int release_queue[$];
+  int result_ready_percent;
+  int line_gap_percent;
+  int tag_fail_events;
+  int sealed_drop_events;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(rand32() % (high - low + 1));
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    board.check(ok, what);
+  endfunction
+
+  // Clock, cycle count and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_gva_seal_read: watchdog expired");
+  end
+
+  // Count the side-E events of the verifier
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (seal_enclave_svc_events[EVENT_TAG_FAIL]) tag_fail_events++;
+      if (seal_enclave_svc_events[EVENT_SEALED_DROP]) sealed_drop_events++;
+    end
+  end
+
+  // Register access
+  task automatic register_access(input bit write, input logic [13:0] offset,
+                                 input logic [31:0] data, output logic [31:0] read_data);
+    bit answered;
+    @(negedge clk);
+    svc_sec_valid = 1'b1;
+    svc_sec_req   = '{write: write, dw_addr: offset[13:2], byte_enable: 4'hF, data: data};
+    @(negedge clk);
+    svc_sec_valid = 1'b0;
+    answered = 1'b0;
+    read_data = '0;
+    for (int waited = 0; waited < RESPONSE_TIMEOUT; waited++) begin
+      @(posedge clk);
+      if (keys_svc_rsp_valid || seal_svc_rsp_valid) begin
+        answered  = 1'b1;
+        read_data = keys_svc_rsp_valid ? keys_svc_rdata : seal_svc_rdata;
+        break;
+      end
+    end
+    check(answered, $sformatf("register 0x%04x answered", offset));
+  endtask
+
+  task automatic register_write(input logic [13:0] offset, input logic [31:0] data);
+    logic [31:0] unused;
+    register_access(1'b1, offset, data, unused);
+  endtask
+
+  task automatic register_read(input logic [13:0] offset, output logic [31:0] data);
+    register_access(1'b0, offset, '0, data);
+  endtask
+
+  function automatic logic [13:0] keys_register(int context_id, logic [5:0] register);
+    return KEYS_CONTEXT_BASE + 14'(context_id * SEC_CONTEXT_STRIDE) + 14'(register);
+  endfunction
+
+  function automatic logic [13:0] seal_register(int context_id, logic [5:0] register);
+    return SEAL_CONTEXT_BASE + 14'(context_id * SEC_CONTEXT_STRIDE) + 14'(register);
+  endfunction
+
+  // Key port
+  task automatic key_transfer(input int context_id, input logic slot, input logic zeroize,
+                              input logic [255:0] key);
+    @(negedge clk);
+    kmgr_keys_valid = 1'b1;
+    kmgr_keys_write = '{context_id: context_t'(context_id), slot: slot, zeroize: zeroize, key: key};
+    do @(posedge clk); while (!keys_kmgr_ready);
+    @(negedge clk);
+    kmgr_keys_valid = 1'b0;
+  endtask
+
+  task automatic load_key(input int context_id);
+    logic [31:0] status;
+    context_key[context_id] = {rand32(), rand32(), rand32(), rand32(), rand32(), rand32(),
+                               rand32(), rand32()};
+    context_send_salt[context_id] = rand32();
+    register_write(keys_register(context_id, CTX_SALT_SEND), context_send_salt[context_id]);
+    register_write(keys_register(context_id, CTX_SALT_RECEIVE), ~context_send_salt[context_id]);
+    key_transfer(context_id, 1'b0, 1'b0, context_key[context_id]);
+    for (int waited = 0; waited < 40; waited++) begin
+      register_read(keys_register(context_id, CTX_KEY_STATUS), status);
+      if (status[0]) break;
+    end
+    check(status[0], $sformatf("key of context %0d loaded", context_id));
+  endtask
+
+  task automatic zeroize_context(input int context_id);
+    key_transfer(context_id, 1'b0, 1'b1, '0);
+  endtask
+
+  // Seal a record under a context's key and send salt
+  function automatic void make_record(output record_t record, input int context_id,
+                                      input logic [31:0] record_index, input logic [31:0] epoch);
+    logic [7:0] plaintext[256];
+    logic [127:0] tag;
+    record.context_id = context_id;
+    record.record_index = record_index;
+    record.counter = {rand32(), rand32()};
+    record.epoch = epoch;
+    for (int i = 0; i < 256; i++) plaintext[i] = 8'(rand32());
+    gcm_seal_record(context_key[context_id], context_send_salt[context_id], record.counter,
+                    64'(record_index), 4'(context_id), epoch, plaintext, record.ciphertext, tag);
+    gcm_metadata(record.counter, epoch, tag, record.metadata);
+    gcm_keystream(context_key[context_id], context_send_salt[context_id], record.counter,
+                  record.stream);
+    record.expect_pass = 1'b1;
+    record.expect_drop = 1'b0;
+    record.abandon = 1'b0;
+    record.tag = -1;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] bytes_to_line(logic [7:0] bytes[], int first);
+    logic [DATA_W-1:0] line;
+    for (int i = 0; i < DATA_BYTES; i++) line[8*i+:8] = bytes[first+i];
+    return line;
+  endfunction
+
+  // Line port: metadata first, then data lines of random tags in line order
+  task automatic run_line_driver();
+    int candidates[$];
+    int pick;
+    gva_rd_line_t line;
+    forever begin
+      @(negedge clk);
+      npt_rd_line_valid = 1'b0;
+      npt_rd_line = '{kind: read_kind_e'(rand32() % 3), tag: 5'(rand32()), meta_slot: 2'(rand32()),
+                      line: 4'(rand32()), data: {4{rand32()}}};
+      candidates.delete();
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (data_queue[tag].size() != 0) candidates.push_back(tag);
+      end
+      if (meta_queue.size() != 0) begin
+        line = meta_queue.pop_front();
+      end else if (rand_range(0, 99) < line_gap_percent) begin
+        continue;
+      end else if (candidates.size() != 0) begin
+        pick = candidates[rand_range(0, candidates.size() - 1)];
+        line = data_queue[pick].pop_front();
+      end else begin
+        continue;
+      end
+      npt_rd_line_valid = 1'b1;
+      npt_rd_line = line;
+      do @(posedge clk); while (!rd_npt_line_ready);
+      if (line.kind == READ_DATA && line.line == 4'(RECORD_LINES - 1)) begin
+        last_line_cycle[line.tag] = cycle;
+      end
+    end
+  endtask
+
+  // Result port with random back-pressure
+  task automatic run_result_taker();
+    forever begin
+      @(negedge clk);
+      npt_rd_result_ready = rand_range(0, 99) < result_ready_percent;
+      @(posedge clk);
+      if (rst_n && rd_npt_result_valid && npt_rd_result_ready) begin
+        result_count[rd_npt_result.tag]++;
+        result_pass[rd_npt_result.tag] = rd_npt_result.pass;
+        result_cycle[rd_npt_result.tag] = cycle;
+      end
+    end
+  endtask
+
+  // Release port
+  task automatic run_releaser();
+    forever begin
+      @(negedge clk);
+      npt_rd_release_valid = 1'b0;
+      npt_rd_release_tag = 5'(rand32());
+      if (release_queue.size() != 0) begin
+        npt_rd_release_valid = 1'b1;
+        npt_rd_release_tag = tag_index_t'(release_queue.pop_front());
+        released[npt_rd_release_tag] = 1'b1;
+      end
+    end
+  endtask
+
+  // Busy must hold from the record start until the release
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (started[tag] && !released[tag] && !rd_npt_busy[tag]) begin
+          check(1'b0, $sformatf("busy of tag %0d dropped before its release", tag));
+        end
+      end
+    end
+  end
+
+  // Keystream read port, as the completion buffer uses it
+  task automatic check_keystream(input record_t record);
+    bit ok = 1'b1;
+    for (int line = 0; line < RECORD_LINES; line++) begin
+      @(negedge clk);
+      cpb_rd_keystream_read = 1'b1;
+      cpb_rd_keystream_addr = {tag_index_t'(record.tag), 4'(line)};
+      @(negedge clk);
+      cpb_rd_keystream_read = 1'b0;
+      cpb_rd_keystream_addr = '0;
+      if (rd_cpb_keystream_data !== bytes_to_line(record.stream, 16 * line)) ok = 1'b0;
+      @(negedge clk);
+      if (rd_cpb_keystream_data !== bytes_to_line(record.stream, 16 * line)) ok = 1'b0;
+    end
+    check(ok, $sformatf("keystream of tag %0d matches the model", record.tag));
+  endtask
+
+  // Free tag, never one still busy
+  task automatic take_tag(output int tag, input bit used[NUM_TAGS]);
+    int candidates[$];
+    forever begin
+      candidates.delete();
+      for (int t = 0; t < NUM_TAGS; t++) if (!used[t] && !rd_npt_busy[t]) candidates.push_back(t);
+      if (candidates.size() != 0) break;
+      @(posedge clk);
+    end
+    tag = candidates[rand_range(0, candidates.size() - 1)];
+  endtask
+
+  // Run records as groups of one metadata slot each and check every outcome
+  task automatic run_records(ref record_t records[$], input int group_size,
+                             input bit check_stream);
+    bit used[NUM_TAGS];
+    int meta_slot;
+    int first;
+    int count;
+    int waited;
+    for (int t = 0; t < NUM_TAGS; t++) used[t] = 1'b0;
+    meta_slot = rand_range(0, META_SLOTS - 1);
+    first = 0;
+    while (first < records.size()) begin
+      count = records.size() - first < group_size ? records.size() - first : group_size;
+
+      // Metadata of the group, two lines per record
+      for (int position = 0; position < count; position++) begin
+        for (int half = 0; half < 2; half++) begin
+          meta_queue.push_back('{kind: READ_META, tag: 5'(rand32()), meta_slot: 2'(meta_slot),
+                                 line: 4'(2 * position + half),
+                                 data: bytes_to_line(records[first+position].metadata, 16 * half)});
+        end
+      end
+      while (meta_queue.size() != 0 || npt_rd_line_valid && npt_rd_line.kind == READ_META) begin
+        @(posedge clk);
+      end
+
+      // Record starts, each followed by its data lines
+      for (int position = 0; position < count; position++) begin
+        int tag;
+        take_tag(tag, used);
+        used[tag] = 1'b1;
+        records[first+position].tag = tag;
+        result_count[tag] = 0;
+        released[tag] = 1'b0;
+        @(negedge clk);
+        npt_rd_record_valid = 1'b1;
+        npt_rd_record = '{tag: tag_index_t'(tag), meta_slot: 2'(meta_slot),
+                          position: 3'(position),
+                          context_id: context_t'(records[first+position].context_id),
+                          record_index: records[first+position].record_index};
+        do @(posedge clk); while (!rd_npt_record_ready);
+        started[tag] = 1'b1;
+        @(negedge clk);
+        npt_rd_record_valid = 1'b0;
+        npt_rd_record = '{tag: 5'(rand32()), meta_slot: 2'(rand32()), position: 3'(rand32()),
+                          context_id: 4'(rand32()), record_index: rand32()};
+        if (records[first+position].abandon) begin
+          release_queue.push_back(tag);
+        end else begin
+          for (int line = 0; line < RECORD_LINES; line++) begin
+            data_queue[tag].push_back('{kind: READ_DATA, tag: tag_index_t'(tag),
+                                        meta_slot: 2'(rand32()), line: 4'(line),
+                                        data: bytes_to_line(records[first+position].ciphertext,
+                                                            16 * line)});
+          end
+        end
+      end
+      first += count;
+      meta_slot = (meta_slot + 1) % META_SLOTS;
+    end
+
+    // Wait for every outcome, check it and release the tag
+    foreach (records[index]) begin
+      int tag = records[index].tag;
+      if (records[index].abandon) continue;
+      waited = 0;
+      while (result_count[tag] == 0 && waited < 3000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(result_count[tag] == 1, $sformatf("record %0d on tag %0d has one result", index, tag));
+      check(result_pass[tag] == records[index].expect_pass, $sformatf(
+            "record %0d on tag %0d: pass %0d, expected %0d", index, tag, result_pass[tag],
+            records[index].expect_pass));
+      if (records[index].expect_pass && check_stream) check_keystream(records[index]);
+      release_queue.push_back(tag);
+    end
+
+    // Every tag goes idle after its release, and no second result comes
+    waited = 0;
+    while (rd_npt_busy != '0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(rd_npt_busy == '0, $sformatf("every tag idle after release (busy %08x)", rd_npt_busy));
+    foreach (records[index]) begin
+      started[records[index].tag] = 1'b0;
+      if (!records[index].abandon) begin
+        check(result_count[records[index].tag] == 1, $sformatf(
+              "record %0d has exactly one result", index));
+      end else begin
+        check(result_count[records[index].tag] == 0, $sformatf(
+              "abandoned record %0d has no result", index));
+      end
+    end
+  endtask
+
+  task automatic expect_holds(input int context_id, input int count, input string what);
+    logic [31:0] holds;
+    register_read(keys_register(context_id, CTX_HOLDS), holds);
+    check(holds[5:0] + holds[13:8] == 6'(count), $sformatf(
+          "%s: CTX_HOLDS of context %0d reads %08x, expected %0d in all", what, context_id,
+          holds, count));
+  endtask
+
+  task automatic start_test(string name);
+    $display("[%0t] tb_gva_seal_read: test %s", $time, name);
+    test_failures_before = board.failed;
+  endtask
+
+  task automatic end_test(string name);
+    if (board.failed == test_failures_before) begin
+      tests_passed++;
+      $display("[%0t] tb_gva_seal_read: test %s passed", $time, name);
+    end else begin
+      tests_failed++;
+      $display("[%0t] tb_gva_seal_read: test %s FAILED", $time, name);
+    end
+  endtask
+
+  // Tests
+  task automatic test_model();
+    start_test("model");
+    gcm_self_check();
+    end_test("model");
+  endtask
+
+  task automatic test_single_pass();
+    record_t records[$];
+    record_t record;
+    start_test("single_pass");
+    make_record(record, 1, 32'h0000_0040, 0);
+    records.push_back(record);
+    run_records(records, 1, 1'b1);
+    expect_holds(1, 0, "after one record");
+    end_test("single_pass");
+  endtask
+
+  task automatic test_interleaved();
+    record_t records[$];
+    record_t record;
+    start_test("interleaved");
+    result_ready_percent = 60;
+    line_gap_percent = 20;
+    for (int round = 0; round < 3; round++) begin
+      records.delete();
+      for (int i = 0; i < 20; i++) begin
+        make_record(record, 1 + i % 3, 32'(rand32()), 0);
+        records.push_back(record);
+      end
+      run_records(records, rand_range(2, GROUP_RECORDS), 1'b1);
+    end
+    for (int context_id = 1; context_id <= 3; context_id++) expect_holds(context_id, 0, "interleaved");
+    result_ready_percent = 100;
+    line_gap_percent = 0;
+    end_test("interleaved");
+  endtask
+
+  task automatic test_failures();
+    record_t records[$];
+    record_t record;
+    logic [31:0] count;
+    int fails_before;
+    start_test("failures");
+    fails_before = tag_fail_events;
+
+    // Forged tag, forged data, wrong epoch, no key
+    make_record(record, 2, 32'h100, 0);
+    record.metadata[16 + rand_range(0, 15)] ^= 8'h01 << rand_range(0, 7);
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    make_record(record, 2, 32'h101, 0);
+    record.ciphertext[rand_range(0, 255)] ^= 8'h80;
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    make_record(record, 2, 32'h102, 3);
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    make_record(record, 2, 32'h103, 0);
+    records.push_back(record);
+    make_record(record, 5, 32'h104, 0);
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    run_records(records, 8, 1'b1);
+    repeat (20) @(posedge clk);
+    check(tag_fail_events - fails_before == 4, $sformatf(
+          "TAG_FAIL counted %0d times, expected 4", tag_fail_events - fails_before));
+    register_read(seal_register(2, CTX_TAG_FAIL_COUNT), count);
+    check(count == 3, $sformatf("CTX_TAG_FAIL_COUNT of context 2 reads %0d, expected 3", count));
+    register_read(seal_register(5, CTX_TAG_FAIL_COUNT), count);
+    check(count == 1, $sformatf("CTX_TAG_FAIL_COUNT of context 5 reads %0d, expected 1", count));
+    register_write(seal_register(2, CTX_TAG_FAIL_COUNT), 0);
+    register_write(seal_register(5, CTX_TAG_FAIL_COUNT), 0);
+    register_write(OFFSET_QUARANTINE_STATUS, 32'hFFFF);
+    expect_holds(2, 0, "after failures");
+    end_test("failures");
+  endtask
+
+  // Zeroize while the record's lines are still coming
+  task automatic test_zeroize();
+    record_t records[$];
+    record_t record;
+    start_test("zeroize");
+    make_record(record, 6, 32'h200, 0);
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    line_gap_percent = 90;
+    fork
+      run_records(records, 1, 1'b0);
+      begin
+        while (!started[records[0].tag] || data_queue[records[0].tag].size() > 8) @(posedge clk);
+        zeroize_context(6);
+      end
+    join
+    line_gap_percent = 0;
+    expect_holds(6, 0, "after zeroize");
+    load_key(6);
+    end_test("zeroize");
+  endtask
+
+  // Quarantine after two failures; the next good record is dropped
+  task automatic test_quarantine();
+    record_t records[$];
+    record_t record;
+    logic [31:0] value;
+    int drops_before;
+    start_test("quarantine");
+    register_write(OFFSET_QUARANTINE_THRESHOLD, 2);
+    for (int i = 0; i < 2; i++) begin
+      make_record(record, 3, 32'(300 + i), 0);
+      record.metadata[20] ^= 8'h10;
+      record.expect_pass = 1'b0;
+      records.push_back(record);
+    end
+    run_records(records, 2, 1'b0);
+    repeat (10) @(posedge clk);
+    register_read(OFFSET_QUARANTINE_STATUS, value);
+    check(value[3], $sformatf("context 3 quarantined (status %04x)", value));
+    drops_before = sealed_drop_events;
+    records.delete();
+    make_record(record, 3, 32'h310, 0);
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    run_records(records, 1, 1'b0);
+    repeat (10) @(posedge clk);
+    check(sealed_drop_events - drops_before == 1, "SEALED_DROP counted once for quarantine");
+    register_read(seal_register(3, CTX_DROP_COUNT), value);
+    check(value == 1, $sformatf("CTX_DROP_COUNT of context 3 reads %0d, expected 1", value));
+    register_write(OFFSET_QUARANTINE_STATUS, 32'h0008);
+    register_write(OFFSET_QUARANTINE_THRESHOLD, 16);
+    records.delete();
+    make_record(record, 3, 32'h311, 0);
+    records.push_back(record);
+    run_records(records, 1, 1'b1);
+    end_test("quarantine");
+  endtask
+
+  // Release right after the record start, with the lookup and AES still in flight
+  task automatic test_abandon();
+    record_t records[$];
+    record_t record;
+    start_test("abandon");
+    for (int i = 0; i < 6; i++) begin
+      make_record(record, 1, 32'(400 + i), 0);
+      record.abandon = i % 2 == 0;
+      records.push_back(record);
+    end
+    run_records(records, 6, 1'b1);
+    expect_holds(1, 0, "after abandon");
+    end_test("abandon");
+  endtask
+
+  // Hold count while a record waits for its lines
+  task automatic test_holds();
+    record_t records[$];
+    record_t record;
+    start_test("holds");
+    make_record(record, 4, 32'h500, 0);
+    records.push_back(record);
+    line_gap_percent = 100;
+    fork
+      run_records(records, 1, 1'b0);
+      begin
+        while (!started[records[0].tag]) @(posedge clk);
+        repeat (40) @(posedge clk);
+        expect_holds(4, 1, "while the record waits for its lines");
+        line_gap_percent = 0;
+      end
+    join
+    expect_holds(4, 0, "after the record");
+    end_test("holds");
+  endtask
+
+  // Last data line to result, with the outbound client idle and then busy
+  task automatic test_latency();
+    record_t records[$];
+    record_t record;
+    int latency[2];
+    start_test("latency");
+    for (int busy = 0; busy < 2; busy++) begin
+      outbound_load = busy == 1;
+      records.delete();
+      make_record(record, 1, 32'(600 + busy), 0);
+      records.push_back(record);
+      line_gap_percent = 100;
+      fork
+        run_records(records, 1, 1'b0);
+        begin
+          while (!started[records[0].tag]) @(posedge clk);
+          repeat (80) @(posedge clk);
+          line_gap_percent = 0;
+        end
+      join
+      latency[busy] = int'(result_cycle[records[0].tag] - last_line_cycle[records[0].tag]);
+      $display("tb_gva_seal_read: last data line to result %0d cycles with the outbound client %s",
+               latency[busy], busy == 1 ? "busy" : "idle");
+    end
+    outbound_load = 1'b0;
+    check(latency[0] <= 20, $sformatf("latency %0d cycles with the outbound client idle", latency[0]));
+    check(latency[1] <= 24, $sformatf("latency %0d cycles with the outbound client busy", latency[1]));
+    end_test("latency");
+  endtask
+
+  // Outbound client load: long records back to back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_index <= 0;
+    end else if (ghash_out_blk_ready && outbound_load) begin
+      load_index <= load_index == 40 ? 0 : load_index + 1;
+    end
+  end
+
+  assign load_valid = outbound_load;
+  assign load_blk = '{data: {4{32'(load_index)}}, first: load_index == 0, last: load_index == 40,
+                      pause: 1'b0, resume: 1'b0};
+
+  initial begin
+    int unsigned seed;
+    string only;
+    board = new();
+    gcm_scoreboard = board;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = seed == 0 ? 32'h1 : seed;
+    $display("tb_gva_seal_read: seed %0d", seed);
+    rst_n = 1'b0;
+    cycle = 0;
+    outbound_load = 1'b0;
+    npt_rd_record_valid = 1'b0;
+    npt_rd_record = '0;
+    npt_rd_line_valid = 1'b0;
+    npt_rd_line = '0;
+    npt_rd_result_ready = 1'b1;
+    npt_rd_release_valid = 1'b0;
+    npt_rd_release_tag = '0;
+    cpb_rd_keystream_read = 1'b0;
+    cpb_rd_keystream_addr = '0;
+    kmgr_keys_valid = 1'b0;
+    kmgr_keys_write = '0;
+    svc_sec_valid = 1'b0;
+    svc_sec_req = '0;
+    result_ready_percent = 100;
+    line_gap_percent = 0;
+    tag_fail_events = 0;
+    sealed_drop_events = 0;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      started[tag] = 1'b0;
+      released[tag] = 1'b0;
+      result_count[tag] = 0;
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // The key store sweeps its tables after reset
+    repeat (100) @(posedge clk);
+    fork
+      run_line_driver();
+      run_result_taker();
+      run_releaser();
+    join_none
+
+    test_model();
+    for (int context_id = 1; context_id <= 4; context_id++) load_key(context_id);
+    load_key(6);
+    if (!$value$plusargs("test=%s", only)) only = "";
+    if (only == "" || only == "single_pass") test_single_pass();
+    if (only == "" || only == "interleaved") test_interleaved();
+    if (only == "" || only == "failures") test_failures();
+    if (only == "" || only == "abandon") test_abandon();
+    if (only == "" || only == "holds") test_holds();
+    if (only == "" || only == "zeroize") test_zeroize();
+    if (only == "" || only == "quarantine") test_quarantine();
+    if (only == "" || only == "latency") test_latency();
+
+    $display("tb_gva_seal_read: %0d checks passed, %0d failed", board.passed, board.failed);
+    $display("tb_gva_seal_read: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "tb_gva_seal_read: failures");
+    $finish;
+  end
+
+endmodule
