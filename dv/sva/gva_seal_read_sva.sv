@@ -7,30 +7,30 @@ module gva_seal_read_sva
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                npt_rd_record_valid,
-    input gva_rd_record_t      npt_rd_record,
-    input logic                rd_npt_record_ready,
-    input logic                npt_rd_line_valid,
-    input gva_rd_line_t        npt_rd_line,
-    input logic                rd_npt_line_ready,
-    input logic                rd_npt_result_valid,
-    input gva_rd_result_t      rd_npt_result,
-    input logic                npt_rd_result_ready,
-    input logic                npt_rd_release_valid,
-    input tag_index_t          npt_rd_release_tag,
-    input logic [NUM_TAGS-1:0] rd_npt_busy,
-    input logic                rd_keys_lookup_valid,
-    input logic                keys_rd_lookup_ready,
-    input gva_key_lookup_t     rd_keys_lookup,
-    input logic                keys_rd_result_valid,
-    input logic                rd_aes_req_valid,
-    input logic                aes_rd_req_ready,
-    input aes_req_t            rd_aes_req,
-    input logic                aes_rd_rsp_valid,
-    input aes_rsp_t            aes_rd_rsp,
-    input tag_index_t          lookup_tag
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           npt_rd_record_valid,
+    input gva_rd_record_t                 npt_rd_record,
+    input logic                           rd_npt_record_ready,
+    input logic                           npt_rd_line_valid,
+    input gva_rd_line_t                   npt_rd_line,
+    input logic                           rd_npt_line_ready,
+    input logic                           rd_npt_result_valid,
+    input gva_rd_result_t                 rd_npt_result,
+    input logic                           npt_rd_result_ready,
+    input logic                           npt_rd_release_valid,
+    input tag_index_t                     npt_rd_release_tag,
+    input logic            [NUM_TAGS-1:0] rd_npt_busy,
+    input logic                           rd_keys_lookup_valid,
+    input logic                           keys_rd_lookup_ready,
+    input gva_key_lookup_t                rd_keys_lookup,
+    input logic                           keys_rd_result_valid,
+    input logic                           rd_aes_req_valid,
+    input logic                           aes_rd_req_ready,
+    input aes_req_t                       rd_aes_req,
+    input logic                           aes_rd_rsp_valid,
+    input aes_rsp_t                       aes_rd_rsp,
+    input tag_index_t                     lookup_tag
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -54,22 +54,29 @@ module gva_seal_read_sva
 
   // Handshakes hold their offer until it is taken
   a_record_hold :
-  assert property (npt_rd_record_valid && !rd_npt_record_ready |=>
-                   npt_rd_record_valid && $stable(npt_rd_record));
+  assert property (npt_rd_record_valid && !rd_npt_record_ready |=> npt_rd_record_valid && $stable(
+      npt_rd_record
+  ));
   a_line_hold :
-  assert property (npt_rd_line_valid && !rd_npt_line_ready |=>
-                   npt_rd_line_valid && $stable(npt_rd_line));
+  assert property (npt_rd_line_valid && !rd_npt_line_ready |=> npt_rd_line_valid && $stable(
+      npt_rd_line
+  ));
   a_lookup_hold :
   assert property (rd_keys_lookup_valid && !keys_rd_lookup_ready |=>
-                   rd_keys_lookup_valid && $stable(rd_keys_lookup));
+                   rd_keys_lookup_valid && $stable(
+      rd_keys_lookup
+  ));
   a_aes_hold :
-  assert property (rd_aes_req_valid && !aes_rd_req_ready |=>
-                   rd_aes_req_valid && $stable(rd_aes_req));
+  assert property (rd_aes_req_valid && !aes_rd_req_ready |=> rd_aes_req_valid && $stable(
+      rd_aes_req
+  ));
 
   // A result stays offered until taken, unless its record is released
   a_result_hold :
   assert property (rd_npt_result_valid && !npt_rd_result_ready && !result_released |=>
-                   rd_npt_result_valid && $stable(rd_npt_result));
+                   rd_npt_result_valid && $stable(
+      rd_npt_result
+  ));
 
   // Lookup results come back in order, one at a time
   logic lookup_open_q;
@@ -125,8 +132,7 @@ module gva_seal_read_sva
         end else if (result_here || release_here) begin
           owed_q[tag] <= 1'b0;
         end
-        aes_count_q[tag] <= aes_count_q[tag] + COUNT_W'(aes_issue_here) -
-            COUNT_W'(aes_return_here);
+        aes_count_q[tag] <= aes_count_q[tag] + COUNT_W'(aes_issue_here) - COUNT_W'(aes_return_here);
       end
     end
 

@@ -11,21 +11,21 @@ module gva_seal_read
     input logic rst_n,
 
     // Read tracker
-    input  logic                        npt_rd_record_valid,
-    input  gva_rd_record_t              npt_rd_record,
-    output logic                        rd_npt_record_ready,
-    input  logic                        npt_rd_line_valid,
-    input  gva_rd_line_t                npt_rd_line,
-    output logic                        rd_npt_line_ready,
-    output logic                        rd_npt_result_valid,
-    output gva_rd_result_t              rd_npt_result,
-    input  logic                        npt_rd_result_ready,
-    input  logic                        npt_rd_release_valid,
-    input  tag_index_t                  npt_rd_release_tag,
-    output logic        [NUM_TAGS-1:0]  rd_npt_busy,
-    input  logic                        cpb_rd_keystream_read,
-    input  logic [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
-    output logic        [  DATA_W-1:0]  rd_cpb_keystream_data,
+    input  logic                                  npt_rd_record_valid,
+    input  gva_rd_record_t                        npt_rd_record,
+    output logic                                  rd_npt_record_ready,
+    input  logic                                  npt_rd_line_valid,
+    input  gva_rd_line_t                          npt_rd_line,
+    output logic                                  rd_npt_line_ready,
+    output logic                                  rd_npt_result_valid,
+    output gva_rd_result_t                        rd_npt_result,
+    input  logic                                  npt_rd_result_ready,
+    input  logic                                  npt_rd_release_valid,
+    input  tag_index_t                            npt_rd_release_tag,
+    output logic           [        NUM_TAGS-1:0] rd_npt_busy,
+    input  logic                                  cpb_rd_keystream_read,
+    input  logic           [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
+    output logic           [          DATA_W-1:0] rd_cpb_keystream_data,
 
     // Keys
     output logic            rd_keys_lookup_valid,
@@ -94,26 +94,26 @@ module gva_seal_read
   assign data_line_valid = line_fire && (npt_rd_line.kind == READ_DATA);
 
   // Record start, lookup and AES requests
-  logic                        start_valid;
-  tag_index_t                  start_tag;
-  context_t                    start_context;
-  logic                        record_write_valid;
-  tag_index_t                  record_write_tag;
-  gva_rd_record_word_t         record_write_data;
-  logic                        lookup_done_valid;
-  tag_index_t                  lookup_done_tag;
-  logic                        lookup_done_ok;
-  logic                        lookup_done_slot;
-  logic [         BLOCK_W-1:0] lookup_done_h;
-  logic                        ekj0_write_valid;
-  tag_index_t                  ekj0_write_tag;
-  logic [         BLOCK_W-1:0] ekj0_write_data;
-  logic                        keystream_write_valid;
-  logic [KEYSTREAM_ADDR_W-1:0] keystream_write_addr;
-  logic [          DATA_W-1:0] keystream_write_data;
-  logic                        response_bad_valid;
-  tag_index_t                  response_tag;
-  logic                        response_last_valid;
+  logic                                       start_valid;
+  tag_index_t                                 start_tag;
+  context_t                                   start_context;
+  logic                                       record_write_valid;
+  tag_index_t                                 record_write_tag;
+  gva_rd_record_word_t                        record_write_data;
+  logic                                       lookup_done_valid;
+  tag_index_t                                 lookup_done_tag;
+  logic                                       lookup_done_ok;
+  logic                                       lookup_done_slot;
+  logic                [         BLOCK_W-1:0] lookup_done_h;
+  logic                                       ekj0_write_valid;
+  tag_index_t                                 ekj0_write_tag;
+  logic                [         BLOCK_W-1:0] ekj0_write_data;
+  logic                                       keystream_write_valid;
+  logic                [KEYSTREAM_ADDR_W-1:0] keystream_write_addr;
+  logic                [          DATA_W-1:0] keystream_write_data;
+  logic                                       response_bad_valid;
+  tag_index_t                                 response_tag;
+  logic                                       response_last_valid;
 
   gva_seal_read_start u_start (
       .clk                  (clk),
@@ -216,49 +216,50 @@ module gva_seal_read
   );
 
   // Result register
-  logic       result_valid_q;
-  tag_index_t result_tag_q;
-  logic       result_pass_q;
-  logic       result_drop_q;
-  context_t   result_context_q;
-  logic       result_fire;
-  logic       result_load;
-  tag_index_t result_load_tag;
-  logic       result_load_pass;
-  tag_mask_t  result_candidates;
-  logic       release_fire;
-  logic       result_abandon;
-  logic       event_room;
-  logic [$clog2(EVENT_DEPTH+1)-1:0] event_count;
-
-  assign release_fire = npt_rd_release_valid;
-  assign result_fire = result_valid_q && npt_rd_result_ready;
-  assign result_abandon = result_valid_q && !result_fire && release_fire &&
-      (npt_rd_release_tag == result_tag_q);
+  logic                                   result_valid_q;
+  tag_index_t                             result_tag_q;
+  logic                                   result_pass_q;
+  logic                                   result_drop_q;
+  context_t                               result_context_q;
+  logic                                   result_fire;
+  logic                                   result_load;
+  tag_index_t                             result_load_tag;
+  logic                                   result_load_pass;
+  tag_mask_t                              result_candidates;
+  logic                                   release_fire;
+  logic                                   result_live;
+  logic                                   event_room;
+  logic       [$clog2(EVENT_DEPTH+1)-1:0] event_count;
 
   // Per-tag record state
-  tag_mask_t live_q;
-  tag_mask_t owed_q;
-  tag_mask_t held_q;
-  tag_mask_t release_due_q;
-  tag_mask_t checked_q;
-  tag_mask_t match_q;
-  tag_mask_t early_fail_q;
-  tag_mask_t bad_q;
-  tag_mask_t zeroized_q;
-  context_t  context_q [NUM_TAGS];
-  logic      slot_q    [NUM_TAGS];
-  tag_mask_t start_mask;
-  tag_mask_t release_mask;
-  tag_mask_t result_done_mask;
-  tag_mask_t result_load_mask;
-  tag_mask_t lookup_mask;
-  tag_mask_t check_mask;
-  tag_mask_t zeroize_hit;
-  tag_mask_t release_pick_mask;
-  tag_index_t release_pick;
-  tag_mask_t hold_mask;
-  tag_mask_t settle_mask;
+  tag_mask_t                              live_q;
+  tag_mask_t                              owed_q;
+  tag_mask_t                              held_q;
+  tag_mask_t                              release_due_q;
+  tag_mask_t                              checked_q;
+  tag_mask_t                              match_q;
+  tag_mask_t                              early_fail_q;
+  tag_mask_t                              bad_q;
+  tag_mask_t                              zeroized_q;
+  context_t                               context_q         [NUM_TAGS];
+  logic                                   slot_q            [NUM_TAGS];
+  tag_mask_t                              start_mask;
+  tag_mask_t                              release_mask;
+  tag_mask_t                              result_done_mask;
+  tag_mask_t                              result_load_mask;
+  tag_mask_t                              lookup_mask;
+  tag_mask_t                              check_mask;
+  tag_mask_t                              zeroize_hit;
+  tag_mask_t                              release_pick_mask;
+  tag_index_t                             release_pick;
+  tag_mask_t                              hold_mask;
+  tag_mask_t                              settle_mask;
+
+  assign release_fire = npt_rd_release_valid;
+  assign result_fire = result_live && npt_rd_result_ready;
+
+  // A result whose record was released meanwhile is withdrawn
+  assign result_live = result_valid_q && owed_q[result_tag_q];
 
   assign start_mask = tag_bit(start_valid, start_tag);
   assign release_mask = tag_bit(release_fire, npt_rd_release_tag);
@@ -308,8 +309,9 @@ module gva_seal_read
 
       // Lines of a failed or released record are dropped
       dead_q <= (dead_q & ~start_mask) | release_mask | (lookup_done_ok ? '0 : lookup_mask);
-      aes_pending_q <= (aes_pending_q | start_mask) &
-          ~tag_bit(response_last_valid, response_tag) & (lookup_done_ok ? '1 : ~lookup_mask);
+      aes_pending_q <= (aes_pending_q | start_mask) & ~tag_bit(
+          response_last_valid, response_tag
+      ) & (lookup_done_ok ? '1 : ~lookup_mask);
     end
   end
 
@@ -332,11 +334,12 @@ module gva_seal_read
   // Report one outcome at a time, a tag check straight from the engine first
   logic check_now;
 
-  assign check_now = check_valid && owed_q[check_tag] && !release_mask[check_tag];
-  assign result_candidates = (checked_q | early_fail_q) & owed_q & ~release_mask &
-      ~(result_valid_q ? tag_bit(1'b1, result_tag_q) : '0);
+  assign check_now = check_valid && owed_q[check_tag];
+  assign result_candidates = (checked_q | early_fail_q) & owed_q & ~tag_bit(
+      result_live, result_tag_q
+  );
   assign event_room = event_count < ($clog2(EVENT_DEPTH + 1))'(EVENT_DEPTH - 1);
-  assign result_load = (!result_valid_q || result_fire || result_abandon) &&
+  assign result_load = (!result_live || npt_rd_result_ready) &&
       (check_now || result_candidates != '0) && event_room;
   assign result_load_tag = check_now ? check_tag : first_tag(result_candidates);
   assign result_load_pass = (check_now ? check_match :
@@ -357,12 +360,12 @@ module gva_seal_read
       result_pass_q    <= result_load_pass;
       result_drop_q    <= ctx_quarantined[context_q[result_load_tag]];
       result_context_q <= context_q[result_load_tag];
-    end else if (result_fire || result_abandon) begin
+    end else if (result_fire || !result_live) begin
       result_valid_q <= 1'b0;
     end
   end
 
-  assign rd_npt_result_valid = result_valid_q;
+  assign rd_npt_result_valid = result_live;
   assign rd_npt_result = '{tag: result_tag_q, pass: result_pass_q};
 
   // Give back one hold per cycle

@@ -12,23 +12,23 @@ module gva_seal_read_hash
     input logic rst_n,
 
     // Data lines
-    input  logic                    data_line_valid,
-    input  gva_rd_line_t            data_line,
-    output logic                    line_ready,
+    input  logic         data_line_valid,
+    input  gva_rd_line_t data_line,
+    output logic         line_ready,
 
     // Per-record words
-    input logic                       start_valid,
-    input tag_index_t                 start_tag,
-    input logic                       record_write_valid,
-    input tag_index_t                 record_write_tag,
-    input gva_rd_record_word_t        record_write_data,
-    input logic                       lookup_done_valid,
-    input tag_index_t                 lookup_done_tag,
-    input logic                       lookup_done_ok,
-    input logic       [BLOCK_W-1:0]   lookup_done_h,
-    input logic                       ekj0_write_valid,
-    input tag_index_t                 ekj0_write_tag,
-    input logic       [BLOCK_W-1:0]   ekj0_write_data,
+    input logic                              start_valid,
+    input tag_index_t                        start_tag,
+    input logic                              record_write_valid,
+    input tag_index_t                        record_write_tag,
+    input gva_rd_record_word_t               record_write_data,
+    input logic                              lookup_done_valid,
+    input tag_index_t                        lookup_done_tag,
+    input logic                              lookup_done_ok,
+    input logic                [BLOCK_W-1:0] lookup_done_h,
+    input logic                              ekj0_write_valid,
+    input tag_index_t                        ekj0_write_tag,
+    input logic                [BLOCK_W-1:0] ekj0_write_data,
 
     // Record state of the verifier
     input logic [NUM_TAGS-1:0] dead,
@@ -48,10 +48,10 @@ module gva_seal_read_hash
     input  gva_ghash_word_t    ghash_rd_save_state,
 
     // Tag check
-    output logic                check_valid,
-    output tag_index_t          check_tag,
-    output logic                check_match,
-    output logic [NUM_TAGS-1:0] hash_busy
+    output logic                      check_valid,
+    output tag_index_t                check_tag,
+    output logic                      check_match,
+    output logic       [NUM_TAGS-1:0] hash_busy
 );
 
   localparam int unsigned LAST_LINE = (SLOT_BYTES / DATA_BYTES) - 1;
@@ -77,16 +77,16 @@ module gva_seal_read_hash
   endfunction
 
   // Line queue: tags and line numbers in flops, data in a register file
-  tag_index_t                  queue_tag_q  [LINE_DEPTH];
-  logic       [LINE_INDEX_W-1:0] queue_line_q [LINE_DEPTH];
-  logic       [  LINE_PTR_W:0] queue_count_q;
-  logic       [LINE_PTR_W-1:0] queue_write_q;
-  logic       [LINE_PTR_W-1:0] queue_read_q;
-  logic                        line_ready_q;
-  logic                        queue_push;
-  logic                        queue_pop;
-  logic       [  LINE_PTR_W:0] queue_count_next;
-  logic       [    DATA_W-1:0] queue_read_data;
+  tag_index_t                    queue_tag_q      [LINE_DEPTH];
+  logic       [LINE_INDEX_W-1:0] queue_line_q     [LINE_DEPTH];
+  logic       [    LINE_PTR_W:0] queue_count_q;
+  logic       [  LINE_PTR_W-1:0] queue_write_q;
+  logic       [  LINE_PTR_W-1:0] queue_read_q;
+  logic                          line_ready_q;
+  logic                          queue_push;
+  logic                          queue_pop;
+  logic       [    LINE_PTR_W:0] queue_count_next;
+  logic       [      DATA_W-1:0] queue_read_data;
 
   assign line_ready = line_ready_q;
   assign queue_push = data_line_valid;
@@ -125,24 +125,24 @@ module gva_seal_read_hash
   end
 
   // Load stage: pick the next block and read its words
-  logic              issue_valid_q;
-  block_kind_e       issue_kind_q;
-  tag_index_t        issue_tag_q;
-  logic              issue_fire;
-  logic              load_enable;
-  logic              load;
-  block_kind_e       load_kind;
-  tag_index_t        load_tag;
-  tag_mask_t         aad_due_q;
-  tag_mask_t         hashing_q;
-  tag_mask_t         length_due_q;
-  tag_mask_t         length_ready;
-  tag_mask_t         aad_ready;
-  logic              head_valid;
-  tag_index_t        head_tag;
-  logic              head_last;
-  logic              head_discard;
-  logic              head_ready;
+  logic        issue_valid_q;
+  block_kind_e issue_kind_q;
+  tag_index_t  issue_tag_q;
+  logic        issue_fire;
+  logic        load_enable;
+  logic        load;
+  block_kind_e load_kind;
+  tag_index_t  load_tag;
+  tag_mask_t   aad_due_q;
+  tag_mask_t   hashing_q;
+  tag_mask_t   length_due_q;
+  tag_mask_t   length_ready;
+  tag_mask_t   aad_ready;
+  logic        head_valid;
+  tag_index_t  head_tag;
+  logic        head_last;
+  logic        head_discard;
+  logic        head_ready;
 
   assign head_valid = queue_count_q != '0;
   assign head_tag = queue_tag_q[queue_read_q];
@@ -215,11 +215,13 @@ module gva_seal_read_hash
   end
 
   // Per-record words, read when a block is loaded
-  gva_rd_record_word_t record_word;
-  logic [BLOCK_W-1:0]  h_word;
-  logic [BLOCK_W-1:0]  ekj0_word;
-  logic [BLOCK_W-1:0]  partial_word;
-  tag_index_t          save_tag;
+  gva_rd_record_word_t               record_word;
+  logic                [BLOCK_W-1:0] h_word;
+  logic                [BLOCK_W-1:0] ekj0_word;
+  logic                [BLOCK_W-1:0] partial_word;
+  tag_index_t                        save_tag;
+  tag_index_t                        partial_tag;
+  logic                              partial_reread;
 
   gva_ram_1r1w #(
       .WIDTH($bits(gva_rd_record_word_t)),
@@ -272,8 +274,8 @@ module gva_seal_read_hash
       .write_enable(ghash_rd_save_valid),
       .write_addr  (save_tag),
       .write_data  (ghash_rd_save_state),
-      .read_enable (load),
-      .read_addr   (load_tag),
+      .read_enable (load || partial_reread),
+      .read_addr   (partial_tag),
       .read_data   (partial_word)
   );
 
@@ -291,34 +293,27 @@ module gva_seal_read_hash
       .read_data   (queue_read_data)
   );
 
-  // Keep a save of the loaded record that the partial read missed
-  logic            fix_valid_q;
-  gva_ghash_word_t fix_state_q;
-  logic            fix_capture;
-  tag_index_t      fix_tag;
+  // Read the partial again when a save of the loaded record lands after its read
+  logic partial_stale_q;
+  logic partial_save_hit;
 
-  assign fix_tag = load ? load_tag : issue_tag_q;
-  assign fix_capture = ghash_rd_save_valid && (save_tag == fix_tag);
+  assign partial_tag = load ? load_tag : issue_tag_q;
+  assign partial_save_hit = ghash_rd_save_valid && (save_tag == partial_tag);
+  assign partial_reread = partial_stale_q && !load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fix_valid_q <= 1'b0;
-    end else if (load || fix_capture) begin
-      fix_valid_q <= fix_capture;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fix_capture) begin
-      fix_state_q <= ghash_rd_save_state;
+      partial_stale_q <= 1'b0;
+    end else begin
+      partial_stale_q <= partial_save_hit;
     end
   end
 
   // Track the client's chain and the blocks in the engine
   logic       chain_valid_q;
   tag_index_t chain_tag_q;
-  logic       engine_valid_q [2];
-  tag_index_t engine_tag_q   [2];
+  logic       engine_valid_q[2];
+  tag_index_t engine_tag_q  [2];
   logic       issue_first;
   logic       issue_resume;
   logic       save_pending;
@@ -358,20 +353,19 @@ module gva_seal_read_hash
     rd_ghash_blk.pause  = issue_kind_q != BLOCK_LENGTH;
     unique case (issue_kind_q)
       BLOCK_AAD:
-      rd_ghash_blk.data = aad_block(
-          64'(record_word.record_index), record_word.context_id, record_word.epoch
-      );
+      rd_ghash_blk.data =
+          aad_block(64'(record_word.record_index), record_word.context_id, record_word.epoch);
       BLOCK_DATA: rd_ghash_blk.data = beat_to_block(queue_read_data);
       default: rd_ghash_blk.data = LENGTH_BLOCK;
     endcase
   end
 
-  assign rd_ghash_blk_valid = issue_valid_q && !(issue_resume && save_pending);
+  assign rd_ghash_blk_valid = issue_valid_q && !(issue_resume && (save_pending || partial_stale_q));
   assign issue_fire = rd_ghash_blk_valid && ghash_rd_blk_ready;
   assign rd_ghash_key = '{h_squared: h_word, h: h_word};
   assign rd_ghash_ekj0 = ekj0_word;
   assign rd_ghash_expected_tag = record_word.expected;
-  assign rd_ghash_restore_state = fix_valid_q ? fix_state_q : partial_word;
+  assign rd_ghash_restore_state = partial_word;
 
   // Tag check of a length block
   assign check_valid = ghash_rd_result_valid;

@@ -36,27 +36,27 @@ module gva_seal_read_start
     output context_t   start_context,
 
     // Record fields for the hash
-    output logic                   record_write_valid,
-    output tag_index_t             record_write_tag,
-    output gva_rd_record_word_t    record_write_data,
+    output logic                record_write_valid,
+    output tag_index_t          record_write_tag,
+    output gva_rd_record_word_t record_write_data,
 
     // Lookup outcome
-    output logic               lookup_done_valid,
-    output tag_index_t         lookup_done_tag,
-    output logic               lookup_done_ok,
-    output logic               lookup_done_slot,
-    output logic [BLOCK_W-1:0] lookup_done_h,
+    output logic                     lookup_done_valid,
+    output tag_index_t               lookup_done_tag,
+    output logic                     lookup_done_ok,
+    output logic                     lookup_done_slot,
+    output logic       [BLOCK_W-1:0] lookup_done_h,
 
     // AES responses
-    output logic                        ekj0_write_valid,
-    output tag_index_t                  ekj0_write_tag,
-    output logic [         BLOCK_W-1:0] ekj0_write_data,
-    output logic                        keystream_write_valid,
-    output logic [KEYSTREAM_ADDR_W-1:0] keystream_write_addr,
-    output logic [          DATA_W-1:0] keystream_write_data,
-    output logic                        response_bad_valid,
-    output tag_index_t                  response_tag,
-    output logic                        response_last_valid
+    output logic                              ekj0_write_valid,
+    output tag_index_t                        ekj0_write_tag,
+    output logic       [         BLOCK_W-1:0] ekj0_write_data,
+    output logic                              keystream_write_valid,
+    output logic       [KEYSTREAM_ADDR_W-1:0] keystream_write_addr,
+    output logic       [          DATA_W-1:0] keystream_write_data,
+    output logic                              response_bad_valid,
+    output tag_index_t                        response_tag,
+    output logic                              response_last_valid
 );
 
   localparam int unsigned META_ADDR_W = META_SLOT_W + LINE_INDEX_W;
@@ -147,19 +147,19 @@ module gva_seal_read_start
     LOOKUP_WAIT = 2'd2
   } lookup_state_e;
 
-  lookup_state_e   lookup_state_q;
-  tag_index_t      lookup_tag_q;
-  context_t        lookup_context_q;
-  record_counter_t lookup_counter_q;
-  epoch_t          lookup_epoch_q;
-  logic            lookup_result;
-  logic            job_push;
-  logic            job_room;
-  logic            job_valid;
-  logic            job_pop;
-  aes_job_t        job_head;
-  logic            job_push_ready;
-  logic [1:0]      job_count;
+  lookup_state_e         lookup_state_q;
+  tag_index_t            lookup_tag_q;
+  context_t              lookup_context_q;
+  record_counter_t       lookup_counter_q;
+  epoch_t                lookup_epoch_q;
+  logic                  lookup_result;
+  logic                  job_push;
+  logic                  job_room;
+  logic                  job_valid;
+  logic                  job_pop;
+  aes_job_t              job_head;
+  logic                  job_push_ready;
+  logic            [1:0] job_count;
 
   assign lookup_result = (lookup_state_q == LOOKUP_WAIT) && keys_rd_result_valid;
   assign lookup_free = (lookup_state_q == LOOKUP_IDLE) || lookup_result;
@@ -231,22 +231,24 @@ module gva_seal_read_start
       .WIDTH($bits(aes_job_t)),
       .DEPTH(2)
   ) u_jobs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
       .push_valid(job_push),
       .push_ready(job_push_ready),
-      .push_data (aes_job_t'{
+      .push_data(aes_job_t
+'{
           tag: lookup_tag_q,
           context_id: lookup_context_q,
           slot: keys_rd_result.slot,
           salt: keys_rd_result.salt,
           counter: lookup_counter_q
-      }),
-      .pop_valid (job_valid),
-      .pop_ready (job_pop),
-      .pop_data  (job_head),
-      .count     (job_count)
+      }
+      ),
+      .pop_valid(job_valid),
+      .pop_ready(job_pop),
+      .pop_data(job_head),
+      .count(job_count)
   );
 
   // Issue J0, then the keystream blocks with block counters 2 to 17
@@ -291,9 +293,7 @@ module gva_seal_read_start
   assign ekj0_write_tag = response_tag;
   assign ekj0_write_data = aes_rd_rsp.block;
   assign keystream_write_valid = aes_rd_rsp_valid && !response_j0;
-  assign keystream_write_addr = {
-    response_tag, LINE_INDEX_W'(response_index_q - AES_INDEX_W'(1))
-  };
+  assign keystream_write_addr = {response_tag, LINE_INDEX_W'(response_index_q - AES_INDEX_W'(1))};
   assign keystream_write_data = block_to_beat(aes_rd_rsp.block);
   assign response_bad_valid = aes_rd_rsp_valid && !aes_rd_rsp.slot_valid;
   assign response_last_valid = aes_rd_rsp_valid &&

@@ -34,129 +34,129 @@ module tb_gva_seal_read;
   localparam logic [13:0] KEYS_CONTEXT_BASE = 14'h2000;
   localparam logic [13:0] SEAL_CONTEXT_BASE = 14'h2800;
 
-  logic clk;
-  logic rst_n;
-  longint unsigned cycle;
+  logic                                      clk;
+  logic                                      rst_n;
+  longint unsigned                           cycle;
 
   // Read tracker side
-  logic                        npt_rd_record_valid;
-  gva_rd_record_t              npt_rd_record;
-  logic                        rd_npt_record_ready;
-  logic                        npt_rd_line_valid;
-  gva_rd_line_t                npt_rd_line;
-  logic                        rd_npt_line_ready;
-  logic                        rd_npt_result_valid;
-  gva_rd_result_t              rd_npt_result;
-  logic                        npt_rd_result_ready;
-  logic                        npt_rd_release_valid;
-  tag_index_t                  npt_rd_release_tag;
-  logic [NUM_TAGS-1:0]         rd_npt_busy;
-  logic                        cpb_rd_keystream_read;
-  logic [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
-  logic [DATA_W-1:0]           rd_cpb_keystream_data;
+  logic                                      npt_rd_record_valid;
+  gva_rd_record_t                            npt_rd_record;
+  logic                                      rd_npt_record_ready;
+  logic                                      npt_rd_line_valid;
+  gva_rd_line_t                              npt_rd_line;
+  logic                                      rd_npt_line_ready;
+  logic                                      rd_npt_result_valid;
+  gva_rd_result_t                            rd_npt_result;
+  logic                                      npt_rd_result_ready;
+  logic                                      npt_rd_release_valid;
+  tag_index_t                                npt_rd_release_tag;
+  logic               [        NUM_TAGS-1:0] rd_npt_busy;
+  logic                                      cpb_rd_keystream_read;
+  logic               [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
+  logic               [          DATA_W-1:0] rd_cpb_keystream_data;
 
   // Keys
-  logic            kmgr_keys_valid;
-  logic            keys_kmgr_ready;
-  gva_key_write_t  kmgr_keys_write;
-  logic            out_keys_lookup_valid;
-  logic            keys_out_lookup_ready;
-  gva_key_lookup_t out_keys_lookup;
-  logic            keys_out_result_valid;
-  gva_key_result_t keys_out_result;
-  logic            out_keys_record_done;
-  context_t        out_keys_record_context;
-  logic            inb_keys_lookup_valid;
-  logic            keys_inb_lookup_ready;
-  gva_key_lookup_t inb_keys_lookup;
-  logic            keys_inb_result_valid;
-  gva_key_result_t keys_inb_result;
-  logic            inb_keys_release_valid;
-  gva_slot_ref_t   inb_keys_release;
-  logic            rd_keys_lookup_valid;
-  logic            keys_rd_lookup_ready;
-  gva_key_lookup_t rd_keys_lookup;
-  logic            keys_rd_result_valid;
-  gva_key_result_t keys_rd_result;
-  logic            rd_keys_release_valid;
-  gva_slot_ref_t   rd_keys_release;
-  context_mask_t   keys_seal_zeroize;
-  logic            keys_aes_hold;
+  logic                                      kmgr_keys_valid;
+  logic                                      keys_kmgr_ready;
+  gva_key_write_t                            kmgr_keys_write;
+  logic                                      out_keys_lookup_valid;
+  logic                                      keys_out_lookup_ready;
+  gva_key_lookup_t                           out_keys_lookup;
+  logic                                      keys_out_result_valid;
+  gva_key_result_t                           keys_out_result;
+  logic                                      out_keys_record_done;
+  context_t                                  out_keys_record_context;
+  logic                                      inb_keys_lookup_valid;
+  logic                                      keys_inb_lookup_ready;
+  gva_key_lookup_t                           inb_keys_lookup;
+  logic                                      keys_inb_result_valid;
+  gva_key_result_t                           keys_inb_result;
+  logic                                      inb_keys_release_valid;
+  gva_slot_ref_t                             inb_keys_release;
+  logic                                      rd_keys_lookup_valid;
+  logic                                      keys_rd_lookup_ready;
+  gva_key_lookup_t                           rd_keys_lookup;
+  logic                                      keys_rd_result_valid;
+  gva_key_result_t                           keys_rd_result;
+  logic                                      rd_keys_release_valid;
+  gva_slot_ref_t                             rd_keys_release;
+  context_mask_t                             keys_seal_zeroize;
+  logic                                      keys_aes_hold;
 
   // AES engine
-  logic         seal_aes_out_valid;
-  logic         aes_out_ready;
-  aes_req_t     seal_aes_out_req;
-  logic         aes_seal_out_rsp_valid;
-  aes_rsp_t     aes_seal_out_rsp;
-  logic         seal_aes_in_valid;
-  logic         aes_in_ready;
-  aes_req_t     seal_aes_in_req;
-  logic         aes_seal_in_rsp_valid;
-  aes_rsp_t     aes_seal_in_rsp;
-  logic         keys_aes_req_valid;
-  logic         aes_keys_req_ready;
-  aes_req_t     keys_aes_req;
-  logic         aes_keys_rsp_valid;
-  aes_rsp_t     aes_keys_rsp;
-  logic         aes_keys_rd_valid;
-  context_t     aes_keys_rd_context;
-  logic         aes_keys_rd_slot;
-  logic [255:0] keys_aes_rd_key;
-  logic         keys_aes_rd_slot_valid;
+  logic                                      seal_aes_out_valid;
+  logic                                      aes_out_ready;
+  aes_req_t                                  seal_aes_out_req;
+  logic                                      aes_seal_out_rsp_valid;
+  aes_rsp_t                                  aes_seal_out_rsp;
+  logic                                      seal_aes_in_valid;
+  logic                                      aes_in_ready;
+  aes_req_t                                  seal_aes_in_req;
+  logic                                      aes_seal_in_rsp_valid;
+  aes_rsp_t                                  aes_seal_in_rsp;
+  logic                                      keys_aes_req_valid;
+  logic                                      aes_keys_req_ready;
+  aes_req_t                                  keys_aes_req;
+  logic                                      aes_keys_rsp_valid;
+  aes_rsp_t                                  aes_keys_rsp;
+  logic                                      aes_keys_rd_valid;
+  context_t                                  aes_keys_rd_context;
+  logic                                      aes_keys_rd_slot;
+  logic               [               255:0] keys_aes_rd_key;
+  logic                                      keys_aes_rd_slot_valid;
 
   // GHASH engine; the testbench can load the outbound client itself
-  logic               seal_ghash_out_valid;
-  gva_ghash_out_blk_t seal_ghash_out_blk;
-  gva_ghash_key_t     seal_ghash_out_key;
-  gva_ghash_word_t    seal_ghash_out_ekj0;
-  gva_ghash_word_t    seal_ghash_out_restore;
-  logic               ghash_out_blk_ready;
-  logic               ghash_out_tag_valid;
-  gva_ghash_word_t    ghash_out_tag;
-  logic               ghash_out_save_valid;
-  gva_ghash_word_t    ghash_out_save_state;
-  logic               seal_ghash_inb_valid;
-  gva_ghash_blk_t     seal_ghash_inb_blk;
-  logic               ghash_inb_blk_ready;
-  gva_ghash_key_t     seal_ghash_inb_key;
-  gva_ghash_word_t    seal_ghash_inb_ekj0;
-  gva_ghash_word_t    seal_ghash_inb_expected;
-  logic               ghash_inb_result_valid;
-  gva_ghash_result_t  ghash_inb_result;
-  logic               rd_ghash_blk_valid;
-  gva_ghash_out_blk_t rd_ghash_blk;
-  logic               ghash_rd_blk_ready;
-  gva_ghash_key_t     rd_ghash_key;
-  gva_ghash_word_t    rd_ghash_ekj0;
-  gva_ghash_word_t    rd_ghash_expected_tag;
-  gva_ghash_word_t    rd_ghash_restore_state;
-  logic               ghash_rd_result_valid;
-  gva_ghash_result_t  ghash_rd_result;
-  logic               ghash_rd_save_valid;
-  gva_ghash_word_t    ghash_rd_save_state;
-  logic               load_valid;
-  gva_ghash_out_blk_t load_blk;
-  int                 load_index;
-  bit                 outbound_load;
+  logic                                      seal_ghash_out_valid;
+  gva_ghash_out_blk_t                        seal_ghash_out_blk;
+  gva_ghash_key_t                            seal_ghash_out_key;
+  gva_ghash_word_t                           seal_ghash_out_ekj0;
+  gva_ghash_word_t                           seal_ghash_out_restore;
+  logic                                      ghash_out_blk_ready;
+  logic                                      ghash_out_tag_valid;
+  gva_ghash_word_t                           ghash_out_tag;
+  logic                                      ghash_out_save_valid;
+  gva_ghash_word_t                           ghash_out_save_state;
+  logic                                      seal_ghash_inb_valid;
+  gva_ghash_blk_t                            seal_ghash_inb_blk;
+  logic                                      ghash_inb_blk_ready;
+  gva_ghash_key_t                            seal_ghash_inb_key;
+  gva_ghash_word_t                           seal_ghash_inb_ekj0;
+  gva_ghash_word_t                           seal_ghash_inb_expected;
+  logic                                      ghash_inb_result_valid;
+  gva_ghash_result_t                         ghash_inb_result;
+  logic                                      rd_ghash_blk_valid;
+  gva_ghash_out_blk_t                        rd_ghash_blk;
+  logic                                      ghash_rd_blk_ready;
+  gva_ghash_key_t                            rd_ghash_key;
+  gva_ghash_word_t                           rd_ghash_ekj0;
+  gva_ghash_word_t                           rd_ghash_expected_tag;
+  gva_ghash_word_t                           rd_ghash_restore_state;
+  logic                                      ghash_rd_result_valid;
+  gva_ghash_result_t                         ghash_rd_result;
+  logic                                      ghash_rd_save_valid;
+  gva_ghash_word_t                           ghash_rd_save_state;
+  logic                                      load_valid;
+  gva_ghash_out_blk_t                        load_blk;
+  int                                        load_index;
+  bit                                        outbound_load;
 
   // Registers and events
-  logic                   svc_sec_valid;
-  gva_sec_req_t           svc_sec_req;
-  logic                   keys_svc_rsp_valid;
-  logic            [31:0] keys_svc_rdata;
-  logic                   seal_svc_rsp_valid;
-  logic            [31:0] seal_svc_rdata;
-  gva_sec_events_t        keys_svc_sec_events;
-  gva_sec_events_t        seal_svc_sec_events;
-  gva_events_t            seal_enclave_svc_events;
-  gva_error_log_t         seal_enclave_svc_error;
-  gva_events_t            seal_host_svc_events;
-  gva_error_log_t         seal_host_svc_error;
-  gva_beat_t              unused_beat [2];
-  gva_desc_t              unused_desc [2];
-  logic                   unused_valid[2];
-  logic                   unused_ready[2];
+  logic                                      svc_sec_valid;
+  gva_sec_req_t                              svc_sec_req;
+  logic                                      keys_svc_rsp_valid;
+  logic               [                31:0] keys_svc_rdata;
+  logic                                      seal_svc_rsp_valid;
+  logic               [                31:0] seal_svc_rdata;
+  gva_sec_events_t                           keys_svc_sec_events;
+  gva_sec_events_t                           seal_svc_sec_events;
+  gva_events_t                               seal_enclave_svc_events;
+  gva_error_log_t                            seal_enclave_svc_error;
+  gva_events_t                               seal_host_svc_events;
+  gva_error_log_t                            seal_host_svc_error;
+  gva_beat_t                                 unused_beat             [2];
+  gva_desc_t                                 unused_desc             [2];
+  logic                                      unused_valid            [2];
+  logic                                      unused_ready            [2];
 
   gva_aes_ctr u_aes (
       .clk                   (clk),
@@ -185,37 +185,37 @@ module tb_gva_seal_read;
   );
 
   gva_ghash u_ghash (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .out_ghash_blk_valid    (outbound_load ? load_valid : seal_ghash_out_valid),
-      .out_ghash_blk          (outbound_load ? load_blk : seal_ghash_out_blk),
-      .ghash_out_blk_ready    (ghash_out_blk_ready),
-      .out_ghash_key          (outbound_load ? '{h_squared: 128'h5, h: 128'h3} : seal_ghash_out_key),
-      .out_ghash_ekj0         (outbound_load ? '0 : seal_ghash_out_ekj0),
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_ghash_blk_valid(outbound_load ? load_valid : seal_ghash_out_valid),
+      .out_ghash_blk(outbound_load ? load_blk : seal_ghash_out_blk),
+      .ghash_out_blk_ready(ghash_out_blk_ready),
+      .out_ghash_key(outbound_load ? '{h_squared: 128'h5, h: 128'h3} : seal_ghash_out_key),
+      .out_ghash_ekj0(outbound_load ? '0 : seal_ghash_out_ekj0),
       .out_ghash_restore_state(outbound_load ? '0 : seal_ghash_out_restore),
-      .ghash_out_tag_valid    (ghash_out_tag_valid),
-      .ghash_out_tag          (ghash_out_tag),
-      .ghash_out_save_valid   (ghash_out_save_valid),
-      .ghash_out_save_state   (ghash_out_save_state),
-      .inb_ghash_blk_valid    (seal_ghash_inb_valid),
-      .inb_ghash_blk          (seal_ghash_inb_blk),
-      .ghash_inb_blk_ready    (ghash_inb_blk_ready),
-      .inb_ghash_key          (seal_ghash_inb_key),
-      .inb_ghash_ekj0         (seal_ghash_inb_ekj0),
-      .inb_ghash_expected_tag (seal_ghash_inb_expected),
-      .ghash_inb_result_valid (ghash_inb_result_valid),
-      .ghash_inb_result       (ghash_inb_result),
-      .rd_ghash_blk_valid     (rd_ghash_blk_valid),
-      .rd_ghash_blk           (rd_ghash_blk),
-      .ghash_rd_blk_ready     (ghash_rd_blk_ready),
-      .rd_ghash_key           (rd_ghash_key),
-      .rd_ghash_ekj0          (rd_ghash_ekj0),
-      .rd_ghash_expected_tag  (rd_ghash_expected_tag),
-      .rd_ghash_restore_state (rd_ghash_restore_state),
-      .ghash_rd_result_valid  (ghash_rd_result_valid),
-      .ghash_rd_result        (ghash_rd_result),
-      .ghash_rd_save_valid    (ghash_rd_save_valid),
-      .ghash_rd_save_state    (ghash_rd_save_state)
+      .ghash_out_tag_valid(ghash_out_tag_valid),
+      .ghash_out_tag(ghash_out_tag),
+      .ghash_out_save_valid(ghash_out_save_valid),
+      .ghash_out_save_state(ghash_out_save_state),
+      .inb_ghash_blk_valid(seal_ghash_inb_valid),
+      .inb_ghash_blk(seal_ghash_inb_blk),
+      .ghash_inb_blk_ready(ghash_inb_blk_ready),
+      .inb_ghash_key(seal_ghash_inb_key),
+      .inb_ghash_ekj0(seal_ghash_inb_ekj0),
+      .inb_ghash_expected_tag(seal_ghash_inb_expected),
+      .ghash_inb_result_valid(ghash_inb_result_valid),
+      .ghash_inb_result(ghash_inb_result),
+      .rd_ghash_blk_valid(rd_ghash_blk_valid),
+      .rd_ghash_blk(rd_ghash_blk),
+      .ghash_rd_blk_ready(ghash_rd_blk_ready),
+      .rd_ghash_key(rd_ghash_key),
+      .rd_ghash_ekj0(rd_ghash_ekj0),
+      .rd_ghash_expected_tag(rd_ghash_expected_tag),
+      .rd_ghash_restore_state(rd_ghash_restore_state),
+      .ghash_rd_result_valid(ghash_rd_result_valid),
+      .ghash_rd_result(ghash_rd_result),
+      .ghash_rd_save_valid(ghash_rd_save_valid),
+      .ghash_rd_save_state(ghash_rd_save_state)
   );
 
   gva_keys u_keys (
@@ -416,6 +416,10 @@ module tb_gva_seal_read;
   int line_gap_percent;
   int tag_fail_events;
   int sealed_drop_events;
+  int line_stall_cycles;
+  int header_every;
+  int lines_since_header;
+  int result_stall_cycles;
 
   function automatic int unsigned rand32();
     rng_state ^= rng_state << 13;
@@ -448,6 +452,8 @@ module tb_gva_seal_read;
     if (rst_n) begin
       if (seal_enclave_svc_events[EVENT_TAG_FAIL]) tag_fail_events++;
       if (seal_enclave_svc_events[EVENT_SEALED_DROP]) sealed_drop_events++;
+      if (npt_rd_line_valid && !rd_npt_line_ready) line_stall_cycles++;
+      if (rd_npt_result_valid && !npt_rd_result_ready) result_stall_cycles++;
     end
   end
 
@@ -495,7 +501,12 @@ module tb_gva_seal_read;
                               input logic [255:0] key);
     @(negedge clk);
     kmgr_keys_valid = 1'b1;
-    kmgr_keys_write = '{context_id: context_t'(context_id), slot: slot, zeroize: zeroize, key: key};
+    kmgr_keys_write = '{
+        context_id: context_t'(context_id),
+        slot: slot,
+        zeroize: zeroize,
+        key: key
+    };
     do @(posedge clk); while (!keys_kmgr_ready);
     @(negedge clk);
     kmgr_keys_valid = 1'b0;
@@ -503,8 +514,9 @@ module tb_gva_seal_read;
 
   task automatic load_key(input int context_id);
     logic [31:0] status;
-    context_key[context_id] = {rand32(), rand32(), rand32(), rand32(), rand32(), rand32(),
-                               rand32(), rand32()};
+    context_key[context_id] = {
+      rand32(), rand32(), rand32(), rand32(), rand32(), rand32(), rand32(), rand32()
+    };
     context_send_salt[context_id] = rand32();
     register_write(keys_register(context_id, CTX_SALT_SEND), context_send_salt[context_id]);
     register_write(keys_register(context_id, CTX_SALT_RECEIVE), ~context_send_salt[context_id]);
@@ -523,7 +535,7 @@ module tb_gva_seal_read;
   // Seal a record under a context's key and send salt
   function automatic void make_record(output record_t record, input int context_id,
                                       input logic [31:0] record_index, input logic [31:0] epoch);
-    logic [7:0] plaintext[256];
+    logic [  7:0] plaintext[256];
     logic [127:0] tag;
     record.context_id = context_id;
     record.record_index = record_index;
@@ -555,8 +567,13 @@ module tb_gva_seal_read;
     forever begin
       @(negedge clk);
       npt_rd_line_valid = 1'b0;
-      npt_rd_line = '{kind: read_kind_e'(rand32() % 3), tag: 5'(rand32()), meta_slot: 2'(rand32()),
-                      line: 4'(rand32()), data: {4{rand32()}}};
+      npt_rd_line = '{
+          kind: read_kind_e'(rand32() % 3),
+          tag: 5'(rand32()),
+          meta_slot: 2'(rand32()),
+          line: 4'(rand32()),
+          data: {4{rand32()}}
+      };
       candidates.delete();
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         if (data_queue[tag].size() != 0) candidates.push_back(tag);
@@ -565,12 +582,16 @@ module tb_gva_seal_read;
         line = meta_queue.pop_front();
       end else if (rand_range(0, 99) < line_gap_percent) begin
         continue;
+      end else if (header_every != 0 && lines_since_header == header_every) begin
+        lines_since_header = 0;
+        continue;
       end else if (candidates.size() != 0) begin
-        pick = candidates[rand_range(0, candidates.size() - 1)];
+        pick = candidates[rand_range(0, candidates.size()-1)];
         line = data_queue[pick].pop_front();
       end else begin
         continue;
       end
+      if (line.kind == READ_DATA) lines_since_header++;
       npt_rd_line_valid = 1'b1;
       npt_rd_line = line;
       do @(posedge clk); while (!rd_npt_line_ready);
@@ -588,7 +609,7 @@ module tb_gva_seal_read;
       @(posedge clk);
       if (rst_n && rd_npt_result_valid && npt_rd_result_ready) begin
         result_count[rd_npt_result.tag]++;
-        result_pass[rd_npt_result.tag] = rd_npt_result.pass;
+        result_pass[rd_npt_result.tag]  = rd_npt_result.pass;
         result_cycle[rd_npt_result.tag] = cycle;
       end
     end
@@ -599,7 +620,7 @@ module tb_gva_seal_read;
     forever begin
       @(negedge clk);
       npt_rd_release_valid = 1'b0;
-      npt_rd_release_tag = 5'(rand32());
+      npt_rd_release_tag   = 5'(rand32());
       if (release_queue.size() != 0) begin
         npt_rd_release_valid = 1'b1;
         npt_rd_release_tag = tag_index_t'(release_queue.pop_front());
@@ -645,12 +666,11 @@ module tb_gva_seal_read;
       if (candidates.size() != 0) break;
       @(posedge clk);
     end
-    tag = candidates[rand_range(0, candidates.size() - 1)];
+    tag = candidates[rand_range(0, candidates.size()-1)];
   endtask
 
   // Run records as groups of one metadata slot each and check every outcome
-  task automatic run_records(ref record_t records[$], input int group_size,
-                             input bit check_stream);
+  task automatic run_records(ref record_t records[$], input int group_size, input bit check_stream);
     bit used[NUM_TAGS];
     int meta_slot;
     int first;
@@ -666,8 +686,8 @@ module tb_gva_seal_read;
       for (int position = 0; position < count; position++) begin
         for (int half = 0; half < 2; half++) begin
           meta_queue.push_back('{kind: READ_META, tag: 5'(rand32()), meta_slot: 2'(meta_slot),
-                                 line: 4'(2 * position + half),
-                                 data: bytes_to_line(records[first+position].metadata, 16 * half)});
+                               line: 4'(2 * position + half),
+                               data: bytes_to_line(records[first+position].metadata, 16 * half)});
         end
       end
       while (meta_queue.size() != 0 || npt_rd_line_valid && npt_rd_line.kind == READ_META) begin
@@ -684,24 +704,32 @@ module tb_gva_seal_read;
         released[tag] = 1'b0;
         @(negedge clk);
         npt_rd_record_valid = 1'b1;
-        npt_rd_record = '{tag: tag_index_t'(tag), meta_slot: 2'(meta_slot),
-                          position: 3'(position),
-                          context_id: context_t'(records[first+position].context_id),
-                          record_index: records[first+position].record_index};
+        npt_rd_record = '{
+            tag: tag_index_t'(tag),
+            meta_slot: 2'(meta_slot),
+            position: 3'(position),
+            context_id: context_t'(records[first+position].context_id),
+            record_index: records[first+position].record_index
+        };
         do @(posedge clk); while (!rd_npt_record_ready);
         started[tag] = 1'b1;
         @(negedge clk);
         npt_rd_record_valid = 1'b0;
-        npt_rd_record = '{tag: 5'(rand32()), meta_slot: 2'(rand32()), position: 3'(rand32()),
-                          context_id: 4'(rand32()), record_index: rand32()};
+        npt_rd_record = '{
+            tag: 5'(rand32()),
+            meta_slot: 2'(rand32()),
+            position: 3'(rand32()),
+            context_id: 4'(rand32()),
+            record_index: rand32()
+        };
         if (records[first+position].abandon) begin
           release_queue.push_back(tag);
         end else begin
           for (int line = 0; line < RECORD_LINES; line++) begin
-            data_queue[tag].push_back('{kind: READ_DATA, tag: tag_index_t'(tag),
-                                        meta_slot: 2'(rand32()), line: 4'(line),
-                                        data: bytes_to_line(records[first+position].ciphertext,
-                                                            16 * line)});
+            data_queue[tag].push_back(
+                '{kind: READ_DATA, tag: tag_index_t'(tag), meta_slot: 2'(rand32()),
+                line: 4'(line), data: bytes_to_line(records[first+position].ciphertext, 16 * line)
+                });
           end
         end
       end
@@ -720,8 +748,12 @@ module tb_gva_seal_read;
       end
       check(result_count[tag] == 1, $sformatf("record %0d on tag %0d has one result", index, tag));
       check(result_pass[tag] == records[index].expect_pass, $sformatf(
-            "record %0d on tag %0d: pass %0d, expected %0d", index, tag, result_pass[tag],
-            records[index].expect_pass));
+            "record %0d on tag %0d: pass %0d, expected %0d",
+            index,
+            tag,
+            result_pass[tag],
+            records[index].expect_pass
+            ));
       if (records[index].expect_pass && check_stream) check_keystream(records[index]);
       release_queue.push_back(tag);
     end
@@ -749,8 +781,12 @@ module tb_gva_seal_read;
     logic [31:0] holds;
     register_read(keys_register(context_id, CTX_HOLDS), holds);
     check(holds[5:0] + holds[13:8] == 6'(count), $sformatf(
-          "%s: CTX_HOLDS of context %0d reads %08x, expected %0d in all", what, context_id,
-          holds, count));
+          "%s: CTX_HOLDS of context %0d reads %08x, expected %0d in all",
+          what,
+          context_id,
+          holds,
+          count
+          ));
   endtask
 
   task automatic start_test(string name);
@@ -790,6 +826,8 @@ module tb_gva_seal_read;
     record_t records[$];
     record_t record;
     start_test("interleaved");
+    line_stall_cycles = 0;
+    result_stall_cycles = 0;
     result_ready_percent = 60;
     line_gap_percent = 20;
     for (int round = 0; round < 3; round++) begin
@@ -800,9 +838,14 @@ module tb_gva_seal_read;
       end
       run_records(records, rand_range(2, GROUP_RECORDS), 1'b1);
     end
-    for (int context_id = 1; context_id <= 3; context_id++) expect_holds(context_id, 0, "interleaved");
+    for (int context_id = 1; context_id <= 3; context_id++)
+      expect_holds(context_id, 0, "interleaved");
     result_ready_percent = 100;
     line_gap_percent = 0;
+    $display("tb_gva_seal_read: %0d line cycles held back, %0d result cycles held back",
+             line_stall_cycles, result_stall_cycles);
+    check(line_stall_cycles > 0 && result_stall_cycles > 0,
+          "lines and results were held back at least once");
     end_test("interleaved");
   endtask
 
@@ -816,7 +859,7 @@ module tb_gva_seal_read;
 
     // Forged tag, forged data, wrong epoch, no key
     make_record(record, 2, 32'h100, 0);
-    record.metadata[16 + rand_range(0, 15)] ^= 8'h01 << rand_range(0, 7);
+    record.metadata[16+rand_range(0, 15)] ^= 8'h01 << rand_range(0, 7);
     record.expect_pass = 1'b0;
     records.push_back(record);
     make_record(record, 2, 32'h101, 0);
@@ -942,11 +985,11 @@ module tb_gva_seal_read;
   endtask
 
   // Last data line to result, with the outbound client idle and then busy
-  task automatic test_latency();
+  task automatic measure_latency(input int lines_per_header, output int latency[2]);
     record_t records[$];
     record_t record;
-    int latency[2];
-    start_test("latency");
+    header_every = lines_per_header;
+    lines_since_header = 0;
     for (int busy = 0; busy < 2; busy++) begin
       outbound_load = busy == 1;
       records.delete();
@@ -962,13 +1005,39 @@ module tb_gva_seal_read;
         end
       join
       latency[busy] = int'(result_cycle[records[0].tag] - last_line_cycle[records[0].tag]);
-      $display("tb_gva_seal_read: last data line to result %0d cycles with the outbound client %s",
-               latency[busy], busy == 1 ? "busy" : "idle");
     end
     outbound_load = 1'b0;
-    check(latency[0] <= 20, $sformatf("latency %0d cycles with the outbound client idle", latency[0]));
-    check(latency[1] <= 24, $sformatf("latency %0d cycles with the outbound client busy", latency[1]));
+    header_every  = 0;
+  endtask
+
+  // Lines back to back, as from one completion of the whole record
+  task automatic test_latency();
+    int latency[2];
+    start_test("latency");
+    measure_latency(0, latency);
+    $display(
+        "tb_gva_seal_read: lines back to back: last data line to result %0d cycles idle, %0d busy",
+        latency[0], latency[1]);
+    check(latency[0] <= 20, $sformatf("latency %0d cycles with the outbound client idle", latency[0]
+          ));
+    check(latency[1] <= 24, $sformatf("latency %0d cycles with the outbound client busy", latency[1]
+          ));
     end_test("latency");
+  endtask
+
+  // Lines of 64-byte completions, a header cycle before every four lines
+  task automatic test_latency_split();
+    int latency[2];
+    start_test("latency_split");
+    measure_latency(4, latency);
+    $display(
+        "tb_gva_seal_read: 64-byte completions: last data line to result %0d cycles idle, %0d busy",
+        latency[0], latency[1]);
+    check(latency[0] <= 20, $sformatf("latency %0d cycles with the outbound client idle", latency[0]
+          ));
+    check(latency[1] <= 24, $sformatf("latency %0d cycles with the outbound client busy", latency[1]
+          ));
+    end_test("latency_split");
   endtask
 
   // Outbound client load: long records back to back
@@ -981,8 +1050,13 @@ module tb_gva_seal_read;
   end
 
   assign load_valid = outbound_load;
-  assign load_blk = '{data: {4{32'(load_index)}}, first: load_index == 0, last: load_index == 40,
-                      pause: 1'b0, resume: 1'b0};
+  assign load_blk = '{
+          data: {4{32'(load_index)}},
+          first: load_index == 0,
+          last: load_index == 40,
+          pause: 1'b0,
+          resume: 1'b0
+      };
 
   initial begin
     int unsigned seed;
@@ -1012,6 +1086,10 @@ module tb_gva_seal_read;
     line_gap_percent = 0;
     tag_fail_events = 0;
     sealed_drop_events = 0;
+    line_stall_cycles = 0;
+    result_stall_cycles = 0;
+    header_every = 0;
+    lines_since_header = 0;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       started[tag] = 1'b0;
       released[tag] = 1'b0;
@@ -1041,6 +1119,7 @@ module tb_gva_seal_read;
     if (only == "" || only == "zeroize") test_zeroize();
     if (only == "" || only == "quarantine") test_quarantine();
     if (only == "" || only == "latency") test_latency();
+    if (only == "" || only == "latency_split") test_latency_split();
 
     $display("tb_gva_seal_read: %0d checks passed, %0d failed", board.passed, board.failed);
     $display("tb_gva_seal_read: %0d passed, %0d failed", tests_passed, tests_failed);
