@@ -105,6 +105,7 @@ module gva_seal_read
   logic                                       lookup_done_ok;
   logic                                       lookup_done_slot;
   logic                [         BLOCK_W-1:0] lookup_done_h;
+  logic                [         BLOCK_W-1:0] lookup_done_h_squared;
   logic                                       ekj0_write_valid;
   tag_index_t                                 ekj0_write_tag;
   logic                [         BLOCK_W-1:0] ekj0_write_data;
@@ -144,6 +145,7 @@ module gva_seal_read
       .lookup_done_ok       (lookup_done_ok),
       .lookup_done_slot     (lookup_done_slot),
       .lookup_done_h        (lookup_done_h),
+      .lookup_done_h_squared(lookup_done_h_squared),
       .ekj0_write_valid     (ekj0_write_valid),
       .ekj0_write_tag       (ekj0_write_tag),
       .ekj0_write_data      (ekj0_write_data),
@@ -193,6 +195,7 @@ module gva_seal_read
       .lookup_done_tag       (lookup_done_tag),
       .lookup_done_ok        (lookup_done_ok),
       .lookup_done_h         (lookup_done_h),
+      .lookup_done_h_squared (lookup_done_h_squared),
       .ekj0_write_valid      (ekj0_write_valid),
       .ekj0_write_tag        (ekj0_write_tag),
       .ekj0_write_data       (ekj0_write_data),

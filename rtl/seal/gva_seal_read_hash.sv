@@ -26,6 +26,7 @@ module gva_seal_read_hash
     input tag_index_t                        lookup_done_tag,
     input logic                              lookup_done_ok,
     input logic                [BLOCK_W-1:0] lookup_done_h,
+    input logic                [BLOCK_W-1:0] lookup_done_h_squared,
     input logic                              ekj0_write_valid,
     input tag_index_t                        ekj0_write_tag,
     input logic                [BLOCK_W-1:0] ekj0_write_data,
@@ -57,9 +58,10 @@ module gva_seal_read_hash
   localparam int unsigned LAST_LINE = (SLOT_BYTES / DATA_BYTES) - 1;
 
   typedef enum logic [1:0] {
-    BLOCK_AAD    = 2'd0,
-    BLOCK_DATA   = 2'd1,
-    BLOCK_LENGTH = 2'd2
+    BLOCK_AAD          = 2'd0,
+    BLOCK_DATA         = 2'd1,
+    BLOCK_LENGTH       = 2'd2,
+    BLOCK_LENGTH_TIMES = 2'd3
   } block_kind_e;
 
   typedef logic [NUM_TAGS-1:0] tag_mask_t;
@@ -125,9 +127,17 @@ module gva_seal_read_hash
   end
 
   // Load stage: pick the next block and read its words
+  tag_index_t  save_tag;
+  logic        times_save;
   logic        issue_valid_q;
   block_kind_e issue_kind_q;
   tag_index_t  issue_tag_q;
+  logic        issue_final_q;
+  logic        load_final;
+  tag_mask_t   times_due_q;
+  tag_mask_t   times_ready_q;
+  tag_mask_t   times_candidates;
+  tag_mask_t   final_ready;
   logic        issue_fire;
   logic        load_enable;
   logic        load;
@@ -151,6 +161,8 @@ module gva_seal_read_hash
   assign head_ready = head_valid && !dead[head_tag] && hashing_q[head_tag];
   assign length_ready = length_due_q & ~aes_pending & ~dead;
   assign aad_ready = aad_due_q & ~dead;
+  assign times_candidates = times_due_q & ~dead;
+  assign final_ready = times_ready_q & ~aes_pending;
   assign load_enable = !issue_valid_q || issue_fire;
 
   // Finish records first, then open new ones, then hash lines
@@ -166,32 +178,50 @@ module gva_seal_read_hash
       load = load_enable;
       load_kind = BLOCK_AAD;
       load_tag = first_tag(aad_ready);
+    end else if (times_candidates != '0) begin
+      load = load_enable;
+      load_kind = BLOCK_LENGTH_TIMES;
+      load_tag = first_tag(times_candidates);
     end else if (head_ready) begin
       load = load_enable;
     end
   end
 
-  assign queue_pop = head_discard || (load && load_kind == BLOCK_DATA);
+  // The last line ends the record itself once its keystream and L times H are in
+  assign load_final = head_last && final_ready[head_tag];
+
+  assign queue_pop  = head_discard || (load && load_kind == BLOCK_DATA);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aad_due_q    <= '0;
-      hashing_q    <= '0;
-      length_due_q <= '0;
+      aad_due_q     <= '0;
+      hashing_q     <= '0;
+      length_due_q  <= '0;
+      times_due_q   <= '0;
+      times_ready_q <= '0;
     end else begin
       if (start_valid) begin
-        aad_due_q[start_tag]    <= 1'b0;
-        hashing_q[start_tag]    <= 1'b0;
-        length_due_q[start_tag] <= 1'b0;
+        aad_due_q[start_tag]     <= 1'b0;
+        hashing_q[start_tag]     <= 1'b0;
+        length_due_q[start_tag]  <= 1'b0;
+        times_due_q[start_tag]   <= 1'b0;
+        times_ready_q[start_tag] <= 1'b0;
       end
       if (lookup_done_valid && lookup_done_ok) begin
-        aad_due_q[lookup_done_tag] <= 1'b1;
+        aad_due_q[lookup_done_tag]   <= 1'b1;
+        times_due_q[lookup_done_tag] <= 1'b1;
+      end
+      if (load && load_kind == BLOCK_LENGTH_TIMES) begin
+        times_due_q[load_tag] <= 1'b0;
+      end
+      if (times_save) begin
+        times_ready_q[save_tag] <= 1'b1;
       end
       if (load && load_kind == BLOCK_AAD) begin
         aad_due_q[load_tag] <= 1'b0;
         hashing_q[load_tag] <= 1'b1;
       end
-      if (load && load_kind == BLOCK_DATA && head_last) begin
+      if (load && load_kind == BLOCK_DATA && head_last && !load_final) begin
         length_due_q[load_tag] <= 1'b1;
       end
       if (load && load_kind == BLOCK_LENGTH) begin
@@ -205,10 +235,12 @@ module gva_seal_read_hash
       issue_valid_q <= 1'b0;
       issue_kind_q  <= BLOCK_DATA;
       issue_tag_q   <= '0;
+      issue_final_q <= 1'b0;
     end else if (load) begin
       issue_valid_q <= 1'b1;
       issue_kind_q  <= load_kind;
       issue_tag_q   <= load_tag;
+      issue_final_q <= load_kind == BLOCK_DATA && load_final;
     end else if (issue_fire) begin
       issue_valid_q <= 1'b0;
     end
@@ -216,10 +248,10 @@ module gva_seal_read_hash
 
   // Per-record words, read when a block is loaded
   gva_rd_record_word_t               record_word;
-  logic                [BLOCK_W-1:0] h_word;
+  gva_ghash_key_t                    key_word;
+  logic                [BLOCK_W-1:0] times_word;
   logic                [BLOCK_W-1:0] ekj0_word;
   logic                [BLOCK_W-1:0] partial_word;
-  tag_index_t                        save_tag;
   tag_index_t                        partial_tag;
   logic                              partial_reread;
 
@@ -238,17 +270,32 @@ module gva_seal_read_hash
   );
 
   gva_ram_1r1w #(
-      .WIDTH(BLOCK_W),
+      .WIDTH($bits(gva_ghash_key_t)),
       .DEPTH(NUM_TAGS),
       .MACRO("fakeregfile_32x46")
   ) u_hash_keys (
       .clk         (clk),
       .write_enable(lookup_done_valid && lookup_done_ok),
       .write_addr  (lookup_done_tag),
-      .write_data  (lookup_done_h),
+      .write_data  (gva_ghash_key_t'{h_squared: lookup_done_h_squared, h: lookup_done_h}),
       .read_enable (load),
       .read_addr   (load_tag),
-      .read_data   (h_word)
+      .read_data   (key_word)
+  );
+
+  // L times H of each record, so that its last line can end the hash
+  gva_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_32x46")
+  ) u_length_times (
+      .clk         (clk),
+      .write_enable(times_save),
+      .write_addr  (save_tag),
+      .write_data  (ghash_rd_save_state),
+      .read_enable (load),
+      .read_addr   (load_tag),
+      .read_data   (times_word)
   );
 
   gva_ram_1r1w #(
@@ -271,7 +318,7 @@ module gva_seal_read_hash
       .MACRO("fakeregfile_32x46")
   ) u_partials (
       .clk         (clk),
-      .write_enable(ghash_rd_save_valid),
+      .write_enable(ghash_rd_save_valid && !times_save),
       .write_addr  (save_tag),
       .write_data  (ghash_rd_save_state),
       .read_enable (load || partial_reread),
@@ -298,7 +345,7 @@ module gva_seal_read_hash
   logic partial_save_hit;
 
   assign partial_tag = load ? load_tag : issue_tag_q;
-  assign partial_save_hit = ghash_rd_save_valid && (save_tag == partial_tag);
+  assign partial_save_hit = ghash_rd_save_valid && !times_save && (save_tag == partial_tag);
   assign partial_reread = partial_stale_q && !load;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -314,6 +361,8 @@ module gva_seal_read_hash
   tag_index_t chain_tag_q;
   logic       engine_valid_q[2];
   tag_index_t engine_tag_q  [2];
+  logic       engine_times_q[2];
+  logic       issue_fresh;
   logic       issue_first;
   logic       issue_resume;
   logic       save_pending;
@@ -326,31 +375,36 @@ module gva_seal_read_hash
       engine_valid_q[1] <= 1'b0;
       engine_tag_q[0]   <= '0;
       engine_tag_q[1]   <= '0;
+      engine_times_q[0] <= 1'b0;
+      engine_times_q[1] <= 1'b0;
     end else begin
       if (issue_fire) begin
-        chain_valid_q <= issue_kind_q != BLOCK_LENGTH;
+        chain_valid_q <= !rd_ghash_blk.last && (issue_kind_q != BLOCK_LENGTH_TIMES);
         chain_tag_q   <= issue_tag_q;
       end
       engine_valid_q[0] <= issue_fire;
       engine_valid_q[1] <= engine_valid_q[0];
       engine_tag_q[0]   <= issue_tag_q;
       engine_tag_q[1]   <= engine_tag_q[0];
+      engine_times_q[0] <= issue_fire && (issue_kind_q == BLOCK_LENGTH_TIMES);
+      engine_times_q[1] <= engine_times_q[0];
     end
   end
 
   assign save_tag = engine_tag_q[1];
+  assign times_save = ghash_rd_save_valid && engine_times_q[1];
 
   // Present the block; a resumed record waits for a save still on its way
-  assign issue_first = (issue_kind_q == BLOCK_AAD) || !chain_valid_q ||
-      (chain_tag_q != issue_tag_q);
-  assign issue_resume = issue_first && (issue_kind_q != BLOCK_AAD);
+  assign issue_fresh = (issue_kind_q == BLOCK_AAD) || (issue_kind_q == BLOCK_LENGTH_TIMES);
+  assign issue_first = issue_fresh || !chain_valid_q || (chain_tag_q != issue_tag_q);
+  assign issue_resume = issue_first && !issue_fresh;
   assign save_pending = engine_valid_q[1] && (engine_tag_q[1] == issue_tag_q);
 
   always_comb begin
     rd_ghash_blk.first  = issue_first;
     rd_ghash_blk.resume = issue_resume;
-    rd_ghash_blk.last   = issue_kind_q == BLOCK_LENGTH;
-    rd_ghash_blk.pause  = issue_kind_q != BLOCK_LENGTH;
+    rd_ghash_blk.last   = (issue_kind_q == BLOCK_LENGTH) || issue_final_q;
+    rd_ghash_blk.pause  = !rd_ghash_blk.last;
     unique case (issue_kind_q)
       BLOCK_AAD:
       rd_ghash_blk.data =
@@ -362,12 +416,16 @@ module gva_seal_read_hash
 
   assign rd_ghash_blk_valid = issue_valid_q && !(issue_resume && (save_pending || partial_stale_q));
   assign issue_fire = rd_ghash_blk_valid && ghash_rd_blk_ready;
-  assign rd_ghash_key = '{h_squared: h_word, h: h_word};
-  assign rd_ghash_ekj0 = ekj0_word;
+  // The last line takes H squared and adds L times H to E(K,J0) in place of a length block
+  assign rd_ghash_key = '{
+          h_squared: key_word.h,
+          h: issue_final_q ? key_word.h_squared : key_word.h
+      };
+  assign rd_ghash_ekj0 = issue_final_q ? (ekj0_word ^ times_word) : ekj0_word;
   assign rd_ghash_expected_tag = record_word.expected;
   assign rd_ghash_restore_state = partial_word;
 
-  // Tag check of a length block
+  // Tag check of the last block
   assign check_valid = ghash_rd_result_valid;
   assign check_tag = engine_tag_q[1];
   assign check_match = ghash_rd_result.match;

@@ -46,6 +46,7 @@ module gva_seal_read_start
     output logic                     lookup_done_ok,
     output logic                     lookup_done_slot,
     output logic       [BLOCK_W-1:0] lookup_done_h,
+    output logic       [BLOCK_W-1:0] lookup_done_h_squared,
 
     // AES responses
     output logic                              ekj0_write_valid,
@@ -66,7 +67,6 @@ module gva_seal_read_start
 
   // AES job of one record
   typedef struct packed {
-    tag_index_t      tag;
     context_t        context_id;
     logic            slot;
     salt_t           salt;
@@ -147,26 +147,22 @@ module gva_seal_read_start
     LOOKUP_WAIT = 2'd2
   } lookup_state_e;
 
-  lookup_state_e         lookup_state_q;
-  tag_index_t            lookup_tag_q;
-  context_t              lookup_context_q;
-  record_counter_t       lookup_counter_q;
-  epoch_t                lookup_epoch_q;
-  logic                  lookup_result;
-  logic                  job_push;
-  logic                  job_room;
-  logic                  job_valid;
-  logic                  job_pop;
-  aes_job_t              job_head;
-  logic                  job_push_ready;
-  logic            [1:0] job_count;
+  lookup_state_e                   lookup_state_q;
+  tag_index_t                      lookup_tag_q;
+  context_t                        lookup_context_q;
+  record_counter_t                 lookup_counter_q;
+  epoch_t                          lookup_epoch_q;
+  logic                            lookup_result;
+  logic                            job_push;
+  logic                            job_valid;
+  tag_index_t                      job_head;
+  logic                            job_push_ready;
+  logic            [TAG_INDEX_W:0] job_count;
 
   assign lookup_result = (lookup_state_q == LOOKUP_WAIT) && keys_rd_result_valid;
   assign lookup_free = (lookup_state_q == LOOKUP_IDLE) || lookup_result;
 
-  // Ask only with room for the job, since the result cannot wait
-  assign job_room = (job_count == '0) || (job_count == 2'd1 && !job_push);
-  assign rd_keys_lookup_valid = (lookup_state_q == LOOKUP_ASK) && job_room;
+  assign rd_keys_lookup_valid = (lookup_state_q == LOOKUP_ASK);
   assign rd_keys_lookup = '{
           op: LOOKUP_READ,
           context_id: lookup_context_q,
@@ -223,52 +219,88 @@ module gva_seal_read_start
   assign lookup_done_ok = keys_rd_result.status == LOOKUP_OK;
   assign lookup_done_slot = keys_rd_result.slot;
   assign lookup_done_h = keys_rd_result.h;
+  assign lookup_done_h_squared = keys_rd_result.h_squared;
 
-  // AES jobs
+  // AES jobs: the fields in a register file, the tags in arrival order
+  logic     job_read;
+  aes_job_t job_word;
+  logic     job_active_q;
+  logic     job_last;
+
   assign job_push = lookup_result && lookup_done_ok;
 
-  gva_fifo #(
+  gva_ram_1r1w #(
       .WIDTH($bits(aes_job_t)),
-      .DEPTH(2)
-  ) u_jobs (
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_32x46")
+  ) u_job_words (
       .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push_valid(job_push),
-      .push_ready(job_push_ready),
-      .push_data(aes_job_t
+      .write_enable(job_push),
+      .write_addr(lookup_tag_q),
+      .write_data(aes_job_t
 '{
-          tag: lookup_tag_q,
           context_id: lookup_context_q,
           slot: keys_rd_result.slot,
           salt: keys_rd_result.salt,
           counter: lookup_counter_q
       }
       ),
-      .pop_valid(job_valid),
-      .pop_ready(job_pop),
-      .pop_data(job_head),
-      .count(job_count)
+      .read_enable(job_read),
+      .read_addr(job_head),
+      .read_data(job_word)
+  );
+
+  // Every tag has at most one job, so the queue never overflows
+  gva_fifo #(
+      .WIDTH(TAG_INDEX_W),
+      .DEPTH(NUM_TAGS)
+  ) u_jobs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(job_push),
+      .push_ready(job_push_ready),
+      .push_data (lookup_tag_q),
+      .pop_valid (job_valid),
+      .pop_ready (job_read),
+      .pop_data  (job_head),
+      .count     (job_count)
   );
 
   // Issue J0, then the keystream blocks with block counters 2 to 17
-  logic [AES_INDEX_W-1:0] issue_index_q;
-  logic                   issue_fire;
+  logic       [AES_INDEX_W-1:0] issue_index_q;
+  tag_index_t                   issue_tag_q;
+  logic                         issue_fire;
 
-  assign rd_aes_req_valid = job_valid;
+  assign rd_aes_req_valid = job_active_q;
   assign rd_aes_req = '{
-          context_id: job_head.context_id,
-          slot: job_head.slot,
-          block: counter_block(job_head.salt, job_head.counter, 32'(issue_index_q) + 32'd1),
-          tag: 8'((1 << AES_TAG_READ) | int'(job_head.tag))
+          context_id: job_word.context_id,
+          slot: job_word.slot,
+          block: counter_block(job_word.salt, job_word.counter, 32'(issue_index_q) + 32'd1),
+          tag: 8'((1 << AES_TAG_READ) | int'(issue_tag_q))
       };
   assign issue_fire = rd_aes_req_valid && aes_rd_req_ready;
-  assign job_pop = issue_fire && (issue_index_q == AES_INDEX_W'(RECORD_AES_BLOCKS - 1));
+  assign job_last = issue_fire && (issue_index_q == AES_INDEX_W'(RECORD_AES_BLOCKS - 1));
+
+  // Read the next job's fields as the last block of the current one goes
+  assign job_read = job_valid && (!job_active_q || job_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active_q <= 1'b0;
+      issue_tag_q  <= '0;
+    end else if (job_read) begin
+      job_active_q <= 1'b1;
+      issue_tag_q  <= job_head;
+    end else if (job_last) begin
+      job_active_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_index_q <= '0;
-    end else if (job_pop) begin
+    end else if (job_last) begin
       issue_index_q <= '0;
     end else if (issue_fire) begin
       issue_index_q <= issue_index_q + 1'b1;
@@ -304,8 +336,8 @@ module gva_seal_read_start
   assign unused_signals = ^{
     keys_rd_result.epoch,
     keys_rd_result.counter,
-    keys_rd_result.h_squared,
     job_push_ready,
+    job_count,
     aes_rd_rsp.tag[7:TAG_INDEX_W],
     meta_line.kind,
     meta_line.tag
