@@ -85,6 +85,8 @@ module tb_gva_seal_read;
 
   // AES engine
   logic                                      seal_aes_out_valid;
+  bit                                        aes_load;
+  int                                        aes_drain;
   logic                                      aes_out_ready;
   aes_req_t                                  seal_aes_out_req;
   logic                                      aes_seal_out_rsp_valid;
@@ -161,9 +163,9 @@ module tb_gva_seal_read;
   gva_aes_ctr u_aes (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .out_aes_req_valid     (seal_aes_out_valid),
+      .out_aes_req_valid     (aes_load || seal_aes_out_valid),
       .aes_out_req_ready     (aes_out_ready),
-      .out_aes_req           (seal_aes_out_req),
+      .out_aes_req           (aes_load ? aes_req_t'('0) : seal_aes_out_req),
       .aes_out_rsp_valid     (aes_seal_out_rsp_valid),
       .aes_out_rsp           (aes_seal_out_rsp),
       .in_aes_req_valid      (seal_aes_in_valid),
@@ -327,9 +329,9 @@ module tb_gva_seal_read;
       .rd_keys_release        (rd_keys_release),
       .keys_seal_zeroize      (keys_seal_zeroize),
       .out_aes_req_valid      (seal_aes_out_valid),
-      .aes_out_req_ready      (aes_out_ready),
+      .aes_out_req_ready      (aes_out_ready && !aes_load),
       .out_aes_req            (seal_aes_out_req),
-      .aes_out_rsp_valid      (aes_seal_out_rsp_valid),
+      .aes_out_rsp_valid      (aes_seal_out_rsp_valid && aes_drain == 0),
       .aes_out_rsp            (aes_seal_out_rsp),
       .in_aes_req_valid       (seal_aes_in_valid),
       .aes_in_req_ready       (aes_in_ready),
@@ -417,6 +419,8 @@ module tb_gva_seal_read;
   int tag_fail_events;
   int sealed_drop_events;
   int line_stall_cycles;
+  int length_blocks;
+  int last_line_ends;
   int header_every;
   int lines_since_header;
   int result_stall_cycles;
@@ -453,6 +457,10 @@ module tb_gva_seal_read;
       if (seal_enclave_svc_events[EVENT_TAG_FAIL]) tag_fail_events++;
       if (seal_enclave_svc_events[EVENT_SEALED_DROP]) sealed_drop_events++;
       if (npt_rd_line_valid && !rd_npt_line_ready) line_stall_cycles++;
+      if (rd_ghash_blk_valid && ghash_rd_blk_ready && rd_ghash_blk.last) begin
+        if (rd_ghash_blk.data == GCM_LENGTH_BLOCK) length_blocks++;
+        else last_line_ends++;
+      end
       if (rd_npt_result_valid && !npt_rd_result_ready) result_stall_cycles++;
     end
   end
@@ -822,6 +830,29 @@ module tb_gva_seal_read;
     end_test("single_pass");
   endtask
 
+  // Lines right behind the record starts, with the outbound direction taking half the AES engine
+  task automatic test_early_lines();
+    record_t records[$];
+    record_t record;
+    int length_before;
+    start_test("early_lines");
+    length_before = length_blocks;
+    for (int i = 0; i < 6; i++) begin
+      make_record(record, 1 + i % 2, 32'(700 + i), 0);
+      records.push_back(record);
+    end
+    @(negedge clk);
+    aes_load = 1'b1;
+    run_records(records, 6, 1'b1);
+    @(negedge clk);
+    aes_load = 1'b0;
+    $display("tb_gva_seal_read: %0d of 6 records started together ended by a length block",
+             length_blocks - length_before);
+    check(length_blocks - length_before > 0,
+          "a record whose last line beats its keystream ends by a length block");
+    end_test("early_lines");
+  endtask
+
   task automatic test_interleaved();
     record_t records[$];
     record_t record;
@@ -830,14 +861,20 @@ module tb_gva_seal_read;
     result_stall_cycles = 0;
     result_ready_percent = 60;
     line_gap_percent = 20;
+    // The middle round sends lines back to back while the outbound client halves the hash rate
     for (int round = 0; round < 3; round++) begin
       records.delete();
       for (int i = 0; i < 20; i++) begin
         make_record(record, 1 + i % 3, 32'(rand32()), 0);
         records.push_back(record);
       end
+      @(negedge clk);
+      outbound_load = round == 1;
+      line_gap_percent = round == 1 ? 0 : 20;
       run_records(records, rand_range(2, GROUP_RECORDS), 1'b1);
     end
+    @(negedge clk);
+    outbound_load = 1'b0;
     for (int context_id = 1; context_id <= 3; context_id++)
       expect_holds(context_id, 0, "interleaved");
     result_ready_percent = 100;
@@ -991,6 +1028,7 @@ module tb_gva_seal_read;
     header_every = lines_per_header;
     lines_since_header = 0;
     for (int busy = 0; busy < 2; busy++) begin
+      @(negedge clk);
       outbound_load = busy == 1;
       records.delete();
       make_record(record, 1, 32'(600 + busy), 0);
@@ -1006,6 +1044,7 @@ module tb_gva_seal_read;
       join
       latency[busy] = int'(result_cycle[records[0].tag] - last_line_cycle[records[0].tag]);
     end
+    @(negedge clk);
     outbound_load = 1'b0;
     header_every  = 0;
   endtask
@@ -1040,6 +1079,12 @@ module tb_gva_seal_read;
     end_test("latency_split");
   endtask
 
+  // Outbound AES load; its responses stay away from the outbound stage
+  always @(posedge clk) begin
+    if (aes_load) aes_drain <= 64;
+    else if (aes_drain != 0) aes_drain <= aes_drain - 1;
+  end
+
   // Outbound client load: long records back to back
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1069,6 +1114,8 @@ module tb_gva_seal_read;
     rst_n = 1'b0;
     cycle = 0;
     outbound_load = 1'b0;
+    aes_load = 1'b0;
+    aes_drain = 0;
     npt_rd_record_valid = 1'b0;
     npt_rd_record = '0;
     npt_rd_line_valid = 1'b0;
@@ -1088,6 +1135,8 @@ module tb_gva_seal_read;
     sealed_drop_events = 0;
     line_stall_cycles = 0;
     result_stall_cycles = 0;
+    length_blocks = 0;
+    last_line_ends = 0;
     header_every = 0;
     lines_since_header = 0;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
@@ -1112,6 +1161,7 @@ module tb_gva_seal_read;
     load_key(6);
     if (!$value$plusargs("test=%s", only)) only = "";
     if (only == "" || only == "single_pass") test_single_pass();
+    if (only == "" || only == "early_lines") test_early_lines();
     if (only == "" || only == "interleaved") test_interleaved();
     if (only == "" || only == "failures") test_failures();
     if (only == "" || only == "abandon") test_abandon();
@@ -1121,6 +1171,14 @@ module tb_gva_seal_read;
     if (only == "" || only == "latency") test_latency();
     if (only == "" || only == "latency_split") test_latency_split();
 
+    // Both ways of ending a record's hash were taken
+    $display("tb_gva_seal_read: %0d records ended by their last line, %0d by a length block",
+             last_line_ends, length_blocks);
+    if (only == "") begin
+      start_test("hash_endings");
+      check(last_line_ends > 0 && length_blocks > 0, "both hash endings were exercised");
+      end_test("hash_endings");
+    end
     $display("tb_gva_seal_read: %0d checks passed, %0d failed", board.passed, board.failed);
     $display("tb_gva_seal_read: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "tb_gva_seal_read: failures");
