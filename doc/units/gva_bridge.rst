@@ -77,7 +77,7 @@ Plain posted TLPs and markers pass both stages of ``gva_seal`` in arrival order,
 Ports that stay unused
 ----------------------
 
-Side H's instance of ``gva_svc`` has no table ports and no controls, and side E's has no view port. These ports are tied off or left on wires named ``*_unused_*``, and the view port of xlate(E) is tied off. ``txo_pnum_done`` of both tx_order instances is not used at the top. Sealed reads are answered with UR, so the sealed-read lookup port of ``gva_keys`` and the sealed-read client of ``gva_ghash`` are tied off. The AES engine refuses both directions in a cycle in which ``gva_keys`` writes its key store (``keys_aes_hold``).
+Side H's instance of ``gva_svc`` has no table ports and no controls, and side E's has no view port. These ports are tied off or left on wires named ``*_unused_*``, and the view port of xlate(E) is tied off. ``txo_pnum_done`` of both tx_order instances is not used at the top. The sealed-read verifier in ``gva_seal`` is connected to the sealed-read lookup and release ports of ``gva_keys`` and to the sealed-read client of ``gva_ghash``. Its read-tracker side is driven by a tie-off block (no record start, no line, result always taken, no release, no keystream read) until the read tracker is connected. The AES engine refuses both directions in a cycle in which ``gva_keys`` writes its key store (``keys_aes_hold``).
 
 File lists
 ----------

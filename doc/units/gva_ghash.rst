@@ -71,13 +71,29 @@ the cycle a block is taken. E(K,J0) and the expected tag are read only with a bl
      - out
      - ``gva_ghash_result_t``
      - ``tag`` and ``match``
-   * - ``rd_ghash_*``, ``ghash_rd_*``
+   * - ``rd_ghash_blk_valid``, ``ghash_rd_blk_ready``, ``rd_ghash_blk``
+     - in, out, in
+     - ``gva_ghash_out_blk_t``
+     - sealed-read verifier block, with ``pause`` and ``resume`` as for ``out``
+   * - ``rd_ghash_key``, ``rd_ghash_ekj0``, ``rd_ghash_expected_tag``
+     - in
      - as ``inb``
-     - as ``inb``
-     - sealed-read verifier
+     - hash key, E(K,J0) and expected tag
+   * - ``rd_ghash_restore_state``
+     - in
+     - 128 bits
+     - partial GHASH, read with a block that has ``first`` and ``resume``
+   * - ``ghash_rd_result_valid``, ``ghash_rd_result``
+     - out
+     - ``gva_ghash_result_t``
+     - ``tag`` and ``match``
+   * - ``ghash_rd_save_valid``, ``ghash_rd_save_state``
+     - out
+     - logic, 128 bits
+     - partial GHASH after a ``pause`` block
 
-``first`` clears the client's accumulators, or for the outbound client with ``resume`` also set,
-loads ``out_ghash_restore_state``. ``last`` marks the length block. The result and save outputs
+``first`` clears the client's accumulators, or for the outbound and sealed-read clients with
+``resume`` also set, loads the client's restore state. ``last`` marks the length block. The result and save outputs
 of all clients share one register, so their data is only valid in the cycle that their valid
 is asserted. They have no ready and must be taken in that cycle.
 
@@ -152,6 +168,12 @@ is marked ``first`` and ``resume``, and you drive the stored value on
 ``out_ghash_restore_state`` in that cycle. Pieces of other records can run in between. A
 block that has both ``pause`` and ``last`` set counts as ``last``.
 
+The sealed-read client has the same save and restore on its own ports. The sealed-read verifier
+marks every block ``pause`` except the one that ends a record, so every block multiplies by H,
+the client holds at most one block of work, and lines of different records can follow each
+other in any order. Such a client takes a block of one record every two cycles, because each
+block reads the product of the one before it.
+
 Tag compare
 -----------
 
@@ -186,9 +208,9 @@ Performance
    * - 18-block record, first block to result, outbound busy
      - 36 cycles, pass and fail alike
    * - cells (ASAP7 RVT, slow corner)
-     - 18,228, of which 1,558 are flip-flops
+     - 18,258, of which 1,559 are flip-flops
    * - timing at 1,876 ps
-     - met with 51 ps to spare, 375 ps input and output delays
+     - met with 27 ps to spare, 375 ps input and output delays
 
 The cycle figures are printed by the unit testbench. The cells and timing come from synthesis
 of ``rtl/ghash/gva_ghash.f`` against the ASAP7 slow-corner RVT libraries with a clock of
@@ -214,11 +236,12 @@ The unit testbench ``tb_gva_ghash`` checks every result against a bit-serial GF(
 its own and against the AES-GCM vectors in ``dv/tests/cases/gcm_records.hex``. It takes
 ``+seed=N`` (default 1) and ``+vectors=FILE``. It covers each client alone, both directions
 together, the sealed-read priority, grant changes in mid-record, random records of 1 to 24
-blocks with random gaps on all three clients, split outbound records of 1 to 4 pieces, tag
-pass and fail timing, and reset in mid-stream. It ends with a line of passed and failed tests
+blocks with random gaps on all three clients, split outbound records of 1 to 4 pieces,
+sealed-read records of four open records interleaved block by block with a save after every
+block, tag pass and fail timing, and reset in mid-stream. It ends with a line of passed and failed tests
 and exits non-zero on a failure. The bound checker ``gva_ghash_sva`` asserts handshake
-stability, one grant per cycle, alternation, sealed-read priority, accumulator ownership and
-the two-cycle result.
+stability, one grant per cycle, alternation, sealed-read priority, accumulator ownership,
+the two-cycle result and a save two cycles after every ``pause`` block.
 
 With Verilator, from the repository root and with ``BUILD`` set to a folder outside it::
 

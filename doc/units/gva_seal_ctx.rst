@@ -34,6 +34,9 @@ Ports
    * - ``out_ctx_event``, ``inb_ctx_event``
      - in
      - per-context events of the outbound and inbound stages, at most one each per cycle
+   * - ``rd_ctx_event``, ``ctx_rd_event_ready``
+     - in, out
+     - per-context event of the sealed-read verifier; ready is low while the inbound stage reports an event
    * - ``ctx_quarantined``
      - out
      - one bit per context, to both stages
@@ -91,7 +94,7 @@ A write of ``CTX_REPLAY_MARK_LO`` stores its enabled bytes in one low-half regis
 Counters
 --------
 
-Each stage has its own count pipeline, because both stages can report an event in the same cycle. The inbound words hold the drop, tag-fail and replay counts (16 bits each) and the quarantine fails (8 bits) in a ``fakeregfile_64x64``. The outbound words hold the drop count in a ``fakeregfile_32x46``. ``CTX_DROP_COUNT`` reads the saturated sum of both drop counts, which equals one saturating count of every drop, and a clear clears both.
+Each stage has its own count pipeline, because both stages can report an event in the same cycle. The sealed-read verifier's tag failures and quarantine drops go into the inbound pipeline in the cycles that the inbound stage leaves free, so both kinds of failure count toward one quarantine. The verifier queues its events until then. The inbound words hold the drop, tag-fail and replay counts (16 bits each) and the quarantine fails (8 bits) in a ``fakeregfile_64x64``. The outbound words hold the drop count in a ``fakeregfile_32x46``. ``CTX_DROP_COUNT`` reads the saturated sum of both drop counts, which equals one saturating count of every drop, and a clear clears both.
 
 An event reads its context's word in the cycle it arrives and writes the updated word in the next cycle. An event of the context that is being written in that cycle is added to that write instead of reading the word again. One context is therefore never written in two consecutive cycles, and no value has to be forwarded from a later stage.
 
