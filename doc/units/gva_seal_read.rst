@@ -71,11 +71,12 @@ Record start
 
 A metadata line is written into the metadata store at {slot, line} in the cycle it is shown.
 The ready of the line port covers both kinds of line, so a full line queue holds metadata lines
-back too. A record start is taken when the start stage is free. The stage reads the counter and epoch line
-of the record's position, then its tag line, and writes the expected tag and the AAD fields
-(record index, context, epoch) into the record words of the tag. It then asks ``gva_keys`` for
-``LOOKUP_READ`` with the record's context and epoch. One lookup is open at a time, and the next
-record can be taken and its counter line read while it runs.
+back too. A record start is taken only while no lookup is open. The start stage then reads the
+counter and epoch line of the record's position and its tag line in the two cycles after the
+take, before the tracker can give the metadata slot to another group, and writes the expected
+tag and the AAD fields (record index, context, epoch) into the record words of the tag. It then
+asks ``gva_keys`` for ``LOOKUP_READ`` with the record's context and epoch. A record start
+therefore takes at least 5 cycles, well inside the 16 line cycles of a record.
 
 A good lookup takes a hold on the slot, writes H and H squared into the key words of the tag and
 queues the record for the AES engine. A failed lookup (no key, equal salts, unknown epoch) makes

@@ -92,16 +92,19 @@ module gva_seal_read_start
       .read_data   (meta_read_data)
   );
 
-  // Take a record and read its counter line, then its tag line
+  // Take a record and read its counter line, then its tag line. A record is taken only while
+  // the lookup stage is idle, so both lines are read in the two cycles after the take, before
+  // the tracker can give the metadata slot to another group.
   logic           fetch_valid_q;
   logic           fetch_tag_line_q;
   gva_rd_record_t fetch_record_q;
   logic           record_take;
   logic           counter_step;
   logic           lookup_free;
+  logic           lookup_idle;
 
-  assign rd_npt_record_ready = !fetch_valid_q;
-  assign record_take = npt_rd_record_valid && !fetch_valid_q;
+  assign rd_npt_record_ready = !fetch_valid_q && lookup_idle;
+  assign record_take = npt_rd_record_valid && rd_npt_record_ready;
   assign counter_step = fetch_valid_q && !fetch_tag_line_q && lookup_free;
 
   always_comb begin
@@ -160,7 +163,8 @@ module gva_seal_read_start
   logic            [TAG_INDEX_W:0] job_count;
 
   assign lookup_result = (lookup_state_q == LOOKUP_WAIT) && keys_rd_result_valid;
-  assign lookup_free = (lookup_state_q == LOOKUP_IDLE) || lookup_result;
+  assign lookup_idle = (lookup_state_q == LOOKUP_IDLE);
+  assign lookup_free = lookup_idle || lookup_result;
 
   assign rd_keys_lookup_valid = (lookup_state_q == LOOKUP_ASK);
   assign rd_keys_lookup = '{

@@ -741,6 +741,11 @@ module tb_gva_seal_read;
           end
         end
       end
+      // The tracker may give the slot to another group once every record start is taken
+      for (int line = 0; line < 16; line++) begin
+        meta_queue.push_back('{kind: READ_META, tag: 5'(rand32()), meta_slot: 2'(meta_slot),
+                             line: 4'(line), data: {4{rand32()}}});
+      end
       first += count;
       meta_slot = (meta_slot + 1) % META_SLOTS;
     end
