@@ -206,7 +206,8 @@ line read through the completion-buffer port, the side-E events, ``CTX_TAG_FAIL_
 ``CTX_DROP_COUNT``, ``QUARANTINE_STATUS`` and ``CTX_HOLDS``. Its tests cover records interleaved
 line by line across tags with random gaps and back-pressure on lines and results, lines that
 arrive ahead of the keystream, forged tags and data, a wrong epoch, a context without a key, a
-zeroize in mid-record, quarantine, records released with the lookup and the AES requests in
+rollover with records of the previous and the current epoch open on both slots, a zeroize in
+mid-record, quarantine, records released with the lookup and the AES requests in
 flight, the hold count while a record waits, and the latency. It takes ``+seed=N`` and
 ``+test=NAME``. The bound checker ``gva_seal_read_sva`` asserts handshake stability, one lookup
 at a time, at most one result per record start, no record start on a busy tag, and busy while a

@@ -543,6 +543,12 @@ module tb_gva_seal_read;
   // Seal a record under a context's key and send salt
   function automatic void make_record(output record_t record, input int context_id,
                                       input logic [31:0] record_index, input logic [31:0] epoch);
+    make_record_with_key(record, context_id, record_index, epoch, context_key[context_id]);
+  endfunction
+
+  function automatic void make_record_with_key(
+      output record_t record, input int context_id, input logic [31:0] record_index,
+      input logic [31:0] epoch, input logic [255:0] record_key);
     logic [  7:0] plaintext[256];
     logic [127:0] tag;
     record.context_id = context_id;
@@ -550,11 +556,10 @@ module tb_gva_seal_read;
     record.counter = {rand32(), rand32()};
     record.epoch = epoch;
     for (int i = 0; i < 256; i++) plaintext[i] = 8'(rand32());
-    gcm_seal_record(context_key[context_id], context_send_salt[context_id], record.counter,
-                    64'(record_index), 4'(context_id), epoch, plaintext, record.ciphertext, tag);
+    gcm_seal_record(record_key, context_send_salt[context_id], record.counter, 64'(record_index),
+                    4'(context_id), epoch, plaintext, record.ciphertext, tag);
     gcm_metadata(record.counter, epoch, tag, record.metadata);
-    gcm_keystream(context_key[context_id], context_send_salt[context_id], record.counter,
-                  record.stream);
+    gcm_keystream(record_key, context_send_salt[context_id], record.counter, record.stream);
     record.expect_pass = 1'b1;
     record.expect_drop = 1'b0;
     record.abandon = 1'b0;
@@ -931,6 +936,57 @@ module tb_gva_seal_read;
     end_test("failures");
   endtask
 
+  // A rollover: the previous epoch verifies with the previous slot during grace
+  task automatic test_rollover();
+    record_t records[$];
+    record_t record;
+    logic [255:0] old_key;
+    logic [255:0] new_key;
+    logic [31:0] value;
+    logic [31:0] holds;
+    start_test("rollover");
+    old_key = context_key[4];
+    new_key = {rand32(), rand32(), rand32(), rand32(), rand32(), rand32(), rand32(), rand32()};
+    key_transfer(4, 1'b1, 1'b0, new_key);
+    for (int waited = 0; waited < 40; waited++) begin
+      register_read(keys_register(4, CTX_KEY_STATUS), value);
+      if (value[1]) break;
+    end
+    register_write(keys_register(4, CTX_CONTROL), 1);
+    register_read(keys_register(4, CTX_EPOCH), value);
+    check(value == 1, $sformatf("epoch of context 4 after the rollover reads %0d", value));
+    make_record_with_key(record, 4, 32'h800, 0, old_key);
+    records.push_back(record);
+    make_record_with_key(record, 4, 32'h801, 1, new_key);
+    records.push_back(record);
+    make_record_with_key(record, 4, 32'h802, 1, old_key);
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    make_record_with_key(record, 4, 32'h803, 2, new_key);
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    make_record_with_key(record, 4, 32'h804, 0, old_key);
+    records.push_back(record);
+    line_gap_percent = 100;
+    fork
+      run_records(records, 5, 1'b1);
+      begin
+        while (!started[records[4].tag]) @(posedge clk);
+        repeat (20) @(posedge clk);
+        register_read(keys_register(4, CTX_HOLDS), holds);
+        // The record of epoch 1 under the old key holds its slot until its tag check
+        check(holds[5:0] == 2 && holds[13:8] == 2, $sformatf(
+              "CTX_HOLDS of context 4 reads %08x with two records open on each slot", holds));
+        line_gap_percent = 0;
+      end
+    join
+    expect_holds(4, 0, "after the rollover records");
+    context_key[4] = new_key;
+    register_write(seal_register(4, CTX_TAG_FAIL_COUNT), 0);
+    register_write(OFFSET_QUARANTINE_STATUS, 32'hFFFF);
+    end_test("rollover");
+  endtask
+
   // Zeroize while the record's lines are still coming
   task automatic test_zeroize();
     record_t records[$];
@@ -1171,6 +1227,7 @@ module tb_gva_seal_read;
     if (only == "" || only == "failures") test_failures();
     if (only == "" || only == "abandon") test_abandon();
     if (only == "" || only == "holds") test_holds();
+    if (only == "" || only == "rollover") test_rollover();
     if (only == "" || only == "zeroize") test_zeroize();
     if (only == "" || only == "quarantine") test_quarantine();
     if (only == "" || only == "latency") test_latency();
