@@ -67,6 +67,7 @@ module gva_seal_read_start
 
   // AES job of one record
   typedef struct packed {
+    tag_index_t      tag;
     context_t        context_id;
     logic            slot;
     salt_t           salt;
@@ -158,9 +159,8 @@ module gva_seal_read_start
   logic                            lookup_result;
   logic                            job_push;
   logic                            job_valid;
-  tag_index_t                      job_head;
-  logic                            job_push_ready;
-  logic            [TAG_INDEX_W:0] job_count;
+  logic            [TAG_INDEX_W:0] job_write_q;
+  logic            [TAG_INDEX_W:0] job_read_q;
 
   assign lookup_result = (lookup_state_q == LOOKUP_WAIT) && keys_rd_result_valid;
   assign lookup_idle = (lookup_state_q == LOOKUP_IDLE);
@@ -225,13 +225,38 @@ module gva_seal_read_start
   assign lookup_done_h = keys_rd_result.h;
   assign lookup_done_h_squared = keys_rd_result.h_squared;
 
-  // AES jobs: the fields in a register file, the tags in arrival order
+  // AES jobs in arrival order, in a register file used as a ring
   logic     job_read;
   aes_job_t job_word;
+  aes_job_t job_new;
   logic     job_active_q;
   logic     job_last;
 
   assign job_push = lookup_result && lookup_done_ok;
+  assign job_new = '{
+          tag: lookup_tag_q,
+          context_id: lookup_context_q,
+          slot: keys_rd_result.slot,
+          salt: keys_rd_result.salt,
+          counter: lookup_counter_q
+      };
+
+  // Every tag has at most one job, so the ring never overflows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_write_q <= '0;
+      job_read_q  <= '0;
+    end else begin
+      if (job_push) begin
+        job_write_q <= job_write_q + 1'b1;
+      end
+      if (job_read) begin
+        job_read_q <= job_read_q + 1'b1;
+      end
+    end
+  end
+
+  assign job_valid = job_write_q != job_read_q;
 
   gva_ram_1r1w #(
       .WIDTH($bits(aes_job_t)),
@@ -240,48 +265,23 @@ module gva_seal_read_start
   ) u_job_words (
       .clk(clk),
       .write_enable(job_push),
-      .write_addr(lookup_tag_q),
-      .write_data(aes_job_t
-'{
-          context_id: lookup_context_q,
-          slot: keys_rd_result.slot,
-          salt: keys_rd_result.salt,
-          counter: lookup_counter_q
-      }
-      ),
+      .write_addr(job_write_q[TAG_INDEX_W-1:0]),
+      .write_data(job_new),
       .read_enable(job_read),
-      .read_addr(job_head),
+      .read_addr(job_read_q[TAG_INDEX_W-1:0]),
       .read_data(job_word)
   );
 
-  // Every tag has at most one job, so the queue never overflows
-  gva_fifo #(
-      .WIDTH(TAG_INDEX_W),
-      .DEPTH(NUM_TAGS)
-  ) u_jobs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(job_push),
-      .push_ready(job_push_ready),
-      .push_data (lookup_tag_q),
-      .pop_valid (job_valid),
-      .pop_ready (job_read),
-      .pop_data  (job_head),
-      .count     (job_count)
-  );
-
   // Issue J0, then the keystream blocks with block counters 2 to 17
-  logic       [AES_INDEX_W-1:0] issue_index_q;
-  tag_index_t                   issue_tag_q;
-  logic                         issue_fire;
+  logic [AES_INDEX_W-1:0] issue_index_q;
+  logic                   issue_fire;
 
   assign rd_aes_req_valid = job_active_q;
   assign rd_aes_req = '{
           context_id: job_word.context_id,
           slot: job_word.slot,
           block: counter_block(job_word.salt, job_word.counter, 32'(issue_index_q) + 32'd1),
-          tag: 8'((1 << AES_TAG_READ) | int'(issue_tag_q))
+          tag: 8'((1 << AES_TAG_READ) | int'(job_word.tag))
       };
   assign issue_fire = rd_aes_req_valid && aes_rd_req_ready;
   assign job_last = issue_fire && (issue_index_q == AES_INDEX_W'(RECORD_AES_BLOCKS - 1));
@@ -292,10 +292,8 @@ module gva_seal_read_start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_active_q <= 1'b0;
-      issue_tag_q  <= '0;
     end else if (job_read) begin
       job_active_q <= 1'b1;
-      issue_tag_q  <= job_head;
     end else if (job_last) begin
       job_active_q <= 1'b0;
     end
@@ -340,8 +338,6 @@ module gva_seal_read_start
   assign unused_signals = ^{
     keys_rd_result.epoch,
     keys_rd_result.counter,
-    job_push_ready,
-    job_count,
     aes_rd_rsp.tag[7:TAG_INDEX_W],
     meta_line.kind,
     meta_line.tag
