@@ -160,16 +160,16 @@ Storage
    * - E(K,J0), partial GHASH, L·H
      - 32 x 128 bits each
      - 3 ``fakeregfile_32x46`` each
-   * - AES job words (context, slot, salt, counter)
-     - 32 x 101 bits
+   * - AES job ring (tag, context, slot, salt, counter)
+     - 32 x 106 bits
      - 3 ``fakeregfile_32x46``
    * - line queue data
      - 16 x 128 bits
      - 3 ``fakeregfile_32x46``
 
 Flops hold only what is needed in parallel: the per-tag control bits, the context and slot of
-each tag for the zeroize check and the hold release, the line queue's tags, and the tag queue of
-the AES stage.
+each tag for the zeroize check and the hold release, and the tags and line numbers of the line
+queue.
 
 Performance
 -----------
@@ -188,7 +188,7 @@ Performance
    * - AES requests per record
      - 17, one per granted cycle
    * - cells (ASAP7 RVT, slow corner), without the register files
-     - 7,842, of which 1,248 are flip-flops
+     - 7,121, of which 1,079 are flip-flops
 
 The latency figures are printed by the unit testbench and assume that the record's keystream is
 complete when its last line arrives, as it is when the host takes longer than about 40 cycles to
