@@ -86,6 +86,11 @@ module tb_gva_seal_read;
   // AES engine
   logic                                      seal_aes_out_valid;
   bit                                        aes_load;
+  bit                                        lookup_load;
+  logic                                      load_lookup_valid;
+  logic                                      load_lookup_open;
+  int                                        lookup_drain;
+  gva_key_lookup_t                           load_lookup;
   int                                        aes_drain;
   logic                                      aes_out_ready;
   aes_req_t                                  seal_aes_out_req;
@@ -239,9 +244,9 @@ module tb_gva_seal_read;
       .aes_keys_rsp_valid     (aes_keys_rsp_valid),
       .aes_keys_rsp           (aes_keys_rsp),
       .keys_aes_hold          (keys_aes_hold),
-      .out_keys_lookup_valid  (out_keys_lookup_valid),
+      .out_keys_lookup_valid  (load_lookup_valid || out_keys_lookup_valid),
       .keys_out_lookup_ready  (keys_out_lookup_ready),
-      .out_keys_lookup        (out_keys_lookup),
+      .out_keys_lookup        (load_lookup_valid ? load_lookup : out_keys_lookup),
       .keys_out_result_valid  (keys_out_result_valid),
       .keys_out_result        (keys_out_result),
       .inb_keys_lookup_valid  (inb_keys_lookup_valid),
@@ -307,9 +312,9 @@ module tb_gva_seal_read;
       .host_link_up           (1'b1),
       .tick_us                (1'b0),
       .out_keys_lookup_valid  (out_keys_lookup_valid),
-      .keys_out_lookup_ready  (keys_out_lookup_ready),
+      .keys_out_lookup_ready  (keys_out_lookup_ready && !lookup_load),
       .out_keys_lookup        (out_keys_lookup),
-      .keys_out_result_valid  (keys_out_result_valid),
+      .keys_out_result_valid  (keys_out_result_valid && lookup_drain == 0),
       .keys_out_result        (keys_out_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
@@ -414,6 +419,7 @@ module tb_gva_seal_read;
   bit started[NUM_TAGS];
   bit released[NUM_TAGS];
   int release_queue[$];
+  int last_released;
   int result_ready_percent;
   int line_gap_percent;
   int tag_fail_events;
@@ -638,6 +644,7 @@ module tb_gva_seal_read;
         npt_rd_release_valid = 1'b1;
         npt_rd_release_tag = tag_index_t'(release_queue.pop_front());
         released[npt_rd_release_tag] = 1'b1;
+        last_released = npt_rd_release_tag;
       end
     end
   endtask
@@ -680,6 +687,13 @@ module tb_gva_seal_read;
       @(posedge clk);
     end
     tag = candidates[rand_range(0, candidates.size()-1)];
+
+    // Take the tag released last again when it is free, as a tracker may
+    if (last_released >= 0 && !used[last_released] && !rd_npt_busy[last_released] && rand_range(
+            0, 1
+        ) == 0) begin
+      tag = last_released;
+    end
   endtask
 
   // Run records as groups of one metadata slot each and check every outcome
@@ -871,7 +885,8 @@ module tb_gva_seal_read;
     result_stall_cycles = 0;
     result_ready_percent = 60;
     line_gap_percent = 20;
-    // The middle round sends lines back to back while the outbound client halves the hash rate
+    // The middle round sends lines back to back while the outbound client halves the hash rate,
+    // and the last one runs beside outbound key lookups
     for (int round = 0; round < 3; round++) begin
       records.delete();
       for (int i = 0; i < 20; i++) begin
@@ -880,11 +895,13 @@ module tb_gva_seal_read;
       end
       @(negedge clk);
       outbound_load = round == 1;
+      lookup_load = round == 2;
       line_gap_percent = round == 1 ? 0 : 20;
       run_records(records, rand_range(2, GROUP_RECORDS), 1'b1);
     end
     @(negedge clk);
     outbound_load = 1'b0;
+    lookup_load   = 1'b0;
     for (int context_id = 1; context_id <= 3; context_id++)
       expect_holds(context_id, 0, "interleaved");
     result_ready_percent = 100;
@@ -1140,6 +1157,29 @@ module tb_gva_seal_read;
     end_test("latency_split");
   endtask
 
+  // Outbound key lookups of a keyed context, which leave good results on the shared result bus
+  assign load_lookup = '{op: LOOKUP_SLOT, context_id: context_t'(1), slot: 1'b0, epoch: '0};
+
+  always @(posedge clk) begin
+    if (lookup_load) lookup_drain <= 4;
+    else if (lookup_drain != 0) lookup_drain <= lookup_drain - 1;
+  end
+
+  // One lookup at a time, as every client of the key store must
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_lookup_valid <= 1'b0;
+      load_lookup_open  <= 1'b0;
+    end else if (load_lookup_valid && keys_out_lookup_ready) begin
+      load_lookup_valid <= 1'b0;
+      load_lookup_open  <= 1'b1;
+    end else if (load_lookup_open && keys_out_result_valid) begin
+      load_lookup_open <= 1'b0;
+    end else if (lookup_load && !load_lookup_valid && !load_lookup_open) begin
+      load_lookup_valid <= 1'b1;
+    end
+  end
+
   // Outbound AES load; its responses stay away from the outbound stage
   always @(posedge clk) begin
     if (aes_load) aes_drain <= 64;
@@ -1177,6 +1217,9 @@ module tb_gva_seal_read;
     outbound_load = 1'b0;
     aes_load = 1'b0;
     aes_drain = 0;
+    lookup_load = 1'b0;
+    lookup_drain = 0;
+    last_released = -1;
     npt_rd_record_valid = 1'b0;
     npt_rd_record = '0;
     npt_rd_line_valid = 1'b0;
