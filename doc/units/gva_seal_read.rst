@@ -208,7 +208,8 @@ line by line across tags with random gaps and back-pressure on lines and results
 arrive ahead of the keystream, forged tags and data, a wrong epoch, a context without a key, a
 rollover with records of the previous and the current epoch open on both slots, a zeroize in
 mid-record, quarantine, records released with the lookup and the AES requests in
-flight, the hold count while a record waits, and the latency. It takes ``+seed=N`` and
+flight, the hold count while a record waits, a tag taken again right after its release, key
+lookups of the outbound client on the shared result bus, and the latency. It takes ``+seed=N`` and
 ``+test=NAME``. The bound checker ``gva_seal_read_sva`` asserts handshake stability, one lookup
 at a time, at most one result per record start, no record start on a busy tag, and busy while a
 record is open or has AES responses or a lookup outstanding.
