@@ -334,21 +334,21 @@ module gva_seal_read
     end
   end
 
-  // Report one outcome at a time, a tag check straight from the engine first
-  logic check_now;
+  // Report one outcome at a time, a tag check straight from the engine first. The tag in the
+  // result register has neither outcome bit set, since loading clears them.
+  logic      check_now;
+  tag_mask_t record_sound;
 
   assign check_now = check_valid && owed_q[check_tag];
-  assign result_candidates = (checked_q | early_fail_q) & owed_q & ~tag_bit(
-      result_live, result_tag_q
-  );
+  assign result_candidates = (checked_q | early_fail_q) & owed_q;
   assign event_room = event_count < ($clog2(EVENT_DEPTH + 1))'(EVENT_DEPTH - 1);
   assign result_load = (!result_live || npt_rd_result_ready) &&
       (check_now || result_candidates != '0) && event_room;
   assign result_load_tag = check_now ? check_tag : first_tag(result_candidates);
-  assign result_load_pass = (check_now ? check_match :
-      checked_q[result_load_tag] && match_q[result_load_tag]) &&
-      !early_fail_q[result_load_tag] && !bad_q[result_load_tag] &&
-      !zeroized_q[result_load_tag] && !ctx_quarantined[context_q[result_load_tag]];
+  assign record_sound = ~early_fail_q & ~bad_q & ~zeroized_q;
+  assign result_load_pass = (check_now ? check_match : checked_q[result_load_tag] &&
+      match_q[result_load_tag]) && record_sound[result_load_tag] &&
+      !ctx_quarantined[context_q[result_load_tag]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
