@@ -371,14 +371,34 @@ module gva_seal_read
   assign rd_npt_result_valid = result_live;
   assign rd_npt_result = '{tag: result_tag_q, pass: result_pass_q};
 
-  // Give back one hold per cycle
+  // Give back one hold per cycle, from a register because the key store reads its count table
+  // with the release
+  logic          release_valid_q;
+  tag_index_t    release_tag_q;
+  gva_slot_ref_t release_q;
+
   assign release_pick = first_tag(release_due_q);
   assign release_pick_mask = tag_bit(release_due_q != '0, release_pick);
-  assign rd_keys_release_valid = release_due_q != '0;
-  assign rd_keys_release = '{context_id: context_q[release_pick], slot: slot_q[release_pick]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_tag_q   <= '0;
+      release_q       <= '0;
+    end else begin
+      release_valid_q <= release_due_q != '0;
+      release_tag_q   <= release_pick;
+      release_q       <= '{context_id: context_q[release_pick], slot: slot_q[release_pick]};
+    end
+  end
+
+  assign rd_keys_release_valid = release_valid_q;
+  assign rd_keys_release = release_q;
 
   // Busy until every response of the record is back and its hold is given back
-  assign rd_npt_busy = live_q | aes_pending_q | held_q | release_due_q | hash_busy;
+  assign rd_npt_busy = live_q | aes_pending_q | held_q | release_due_q | tag_bit(
+      release_valid_q, release_tag_q
+  ) | hash_busy;
 
   // Failure events wait for a free cycle of the context counters
   typedef struct packed {
