@@ -129,8 +129,8 @@ the outbound stage reports an event of the same kind.
 
 A release ends the record. A record released before its result was taken is abandoned. Its
 result is withdrawn or never formed, its lines are dropped, and no event is counted. The key
-hold is given back, one per cycle, when the result is taken or the record is abandoned. A lookup
-that comes back good after the release gives its hold back at once.
+hold is given back, one per cycle and from a register, when the result is taken or the record
+is abandoned. A lookup that comes back good after the release gives its hold back at once.
 
 A tag stays busy from its record start until its release, and after that until every AES
 response, every GHASH block and the lookup of the record have come back and its hold has been
@@ -188,7 +188,7 @@ Performance
    * - AES requests per record
      - 17, one per granted cycle
    * - cells (ASAP7 RVT, slow corner), without the register files
-     - 7,121, of which 1,079 are flip-flops
+     - 7,191, of which 1,090 are flip-flops
 
 The latency figures are printed by the unit testbench and assume that the record's keystream is
 complete when its last line arrives, as it is when the host takes longer than about 40 cycles to
