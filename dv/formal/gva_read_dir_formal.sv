@@ -55,30 +55,47 @@ module gva_read_dir_formal
   gva_read_dir #(
       .NUM_TAGS(FormalTags)
   ) u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .rxp_npt_valid       (rxp_npt_valid),
-      .rxp_npt_desc        (rxp_npt_desc),
-      .npt_rxp_ready       (npt_rxp_ready),
-      .npt_txo_valid       (npt_txo_valid),
-      .npt_txo_desc        (npt_txo_desc),
-      .txo_npt_ready       (txo_npt_ready),
-      .rxp_cpl_valid       (rxp_cpl_valid),
-      .rxp_cpl_beat        (rxp_cpl_beat),
-      .rxp_cpl_desc        (rxp_cpl_desc),
-      .cpl_rxp_ready       (cpl_rxp_ready),
-      .cpb_txo_valid       (cpb_txo_valid),
-      .cpb_txo_beat        (cpb_txo_beat),
-      .cpb_txo_desc        (cpb_txo_desc),
-      .txo_cpb_ready       (txo_cpb_ready),
-      .requester_status    (requester_status),
-      .completer_status    (completer_status),
-      .completer_pnum_next (completer_pnum_next),
-      .svc_npt_tick_us     (svc_npt_tick_us),
-      .svc_npt_timeout_us  (16'd50),
-      .npt_requester_events(npt_requester_events),
-      .npt_completer_events(npt_completer_events),
-      .npt_completer_error (npt_completer_error)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rxp_npt_valid        (rxp_npt_valid),
+      .rxp_npt_desc         (rxp_npt_desc),
+      .npt_rxp_ready        (npt_rxp_ready),
+      .npt_txo_valid        (npt_txo_valid),
+      .npt_txo_desc         (npt_txo_desc),
+      .txo_npt_ready        (txo_npt_ready),
+      .rxp_cpl_valid        (rxp_cpl_valid),
+      .rxp_cpl_beat         (rxp_cpl_beat),
+      .rxp_cpl_desc         (rxp_cpl_desc),
+      .cpl_rxp_ready        (cpl_rxp_ready),
+      .cpb_txo_valid        (cpb_txo_valid),
+      .cpb_txo_beat         (cpb_txo_beat),
+      .cpb_txo_desc         (cpb_txo_desc),
+      .txo_cpb_ready        (txo_cpb_ready),
+      .requester_status     (requester_status),
+      .completer_status     (completer_status),
+      .completer_pnum_next  (completer_pnum_next),
+      .svc_npt_tick_us      (svc_npt_tick_us),
+      .svc_npt_timeout_us   (16'd50),
+      .npt_requester_events (npt_requester_events),
+      .npt_completer_events (npt_completer_events),
+      .npt_completer_error  (npt_completer_error),
+      .metadata_base        ('0),
+      .metadata_size_log2   ('0),
+      .npt_rd_record_valid  (),
+      .npt_rd_record        (),
+      .rd_npt_record_ready  (1'b0),
+      .npt_rd_line_valid    (),
+      .npt_rd_line          (),
+      .rd_npt_line_ready    (1'b1),
+      .rd_npt_result_valid  (1'b0),
+      .rd_npt_result        ('0),
+      .npt_rd_result_ready  (),
+      .npt_rd_release_valid (),
+      .npt_rd_release_tag   (),
+      .rd_npt_busy          ('0),
+      .cpb_rd_keystream_read(),
+      .cpb_rd_keystream_addr(),
+      .rd_cpb_keystream_data('0)
   );
 
   // Watched request
@@ -110,8 +127,7 @@ module gva_read_dir_formal
       (LENGTH_W + 3)'(cpb_txo_desc.hdr.byte_count);
   assign out_room = (LENGTH_W + 3)'({cpb_txo_desc.hdr.length_dw, 2'b00}) -
       (LENGTH_W + 3)'(cpb_txo_desc.hdr.lower_addr[1:0]);
-  assign out_final = (cpb_txo_desc.hdr.status != CPL_SC) ||
-      (out_bytes <= out_room);
+  assign out_final = (cpb_txo_desc.hdr.status != CPL_SC) || (out_bytes <= out_room);
 
   // Request shape and completion framing
   logic [LENGTH_W:0] request_length;
@@ -176,14 +192,14 @@ module gva_read_dir_formal
   // Follow the watched request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      watch_state_q  <= WATCH_IDLE;
-      watch_final_q  <= 1'b0;
+      watch_state_q   <= WATCH_IDLE;
+      watch_final_q   <= 1'b0;
       watch_excused_q <= 1'b0;
-      request_held_q <= 1'b0;
-      request_desc_q <= '0;
-      cpl_open_q     <= 1'b0;
-      cpl_beats_q    <= '0;
-      cpl_expected_q <= '0;
+      request_held_q  <= 1'b0;
+      request_desc_q  <= '0;
+      cpl_open_q      <= 1'b0;
+      cpl_beats_q     <= '0;
+      cpl_expected_q  <= '0;
     end else begin
       request_held_q <= rxp_npt_valid && !npt_rxp_ready;
       request_desc_q <= rxp_npt_desc;
@@ -239,8 +255,8 @@ module gva_read_dir_formal
   always_comb begin
     if (sample) begin
       completion_needs_request_a : assert (!(out_watched && (watch_state_q == WATCH_IDLE)));
-      nothing_after_final_a : assert (!(out_watched && watch_final_q && !watch_excused_q &&
-          requester_status.link_up));
+      nothing_after_final_a :
+      assert (!(out_watched && watch_final_q && !watch_excused_q && requester_status.link_up));
     end
   end
 

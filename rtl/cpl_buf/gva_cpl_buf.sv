@@ -6,25 +6,32 @@ module gva_cpl_buf
 #(
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
+    parameter bit SEALED_READS = 1'b0
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // Line stream from the tracker
-    input  logic             npt_cpb_write_valid,
-    input  gva_line_write_t  npt_cpb_write,
+    input  logic                                    npt_cpb_write_valid,
+    input  gva_line_write_t                         npt_cpb_write,
     // Completions to build
-    input  logic             npt_cpb_job_valid,
-    input  gva_read_job_t    npt_cpb_job,
-    input  gva_read_origin_t npt_cpb_origin,
-    output logic             cpb_npt_job_ready,
-    output logic             cpb_npt_write_stall,
+    input  logic                                    npt_cpb_job_valid,
+    input  gva_read_job_t                           npt_cpb_job,
+    input  gva_read_origin_t                        npt_cpb_origin,
+    output logic                                    cpb_npt_job_ready,
+    output logic                                    cpb_npt_write_stall,
+    output logic                                    cpb_npt_read_valid,
+    output tag_index_t                              cpb_npt_read_slot,
     // Completions to the requester
-    output logic             cpb_txo_valid,
-    output gva_beat_t        cpb_txo_beat,
-    output gva_cpl_desc_t    cpb_txo_desc,
-    input  logic             txo_cpb_ready
+    output logic                                    cpb_txo_valid,
+    output gva_beat_t                               cpb_txo_beat,
+    output gva_cpl_desc_t                           cpb_txo_desc,
+    input  logic                                    txo_cpb_ready,
+    // Keystream of sealed slots, read with the line
+    output logic                                    cpb_rd_keystream_read,
+    output logic             [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
+    input  logic             [          DATA_W-1:0] rd_cpb_keystream_data
 );
 
   localparam int unsigned BANKS = 2;
@@ -79,6 +86,7 @@ module gva_cpl_buf
   gva_cpl_desc_t                       out_desc_q;
   logic             [      DATA_W-1:0] bank_read_data   [BANKS];
   logic             [      DATA_W-1:0] out_line;
+  logic                                out_sealed_q;
 
   // Hold a write to a line that an earlier occupant of the slot still has to read
   assign queued_first = npt_cpb_job.start[SLOT_OFFSET_W-1:4];
@@ -132,6 +140,14 @@ module gva_cpl_buf
   assign finish = (issue_header && job_q.status_only) || (issue_line && (line_q == last_line));
   assign take_job = npt_cpb_job_valid && (!active_q || finish);
   assign cpb_npt_job_ready = take_job;
+
+  // Slot being read, which a sealed read must not take
+  assign cpb_npt_read_valid = active_q && !job_q.status_only;
+  assign cpb_npt_read_slot = job_q.slot;
+
+  // Read the keystream of a sealed line in the cycle of its bank read
+  assign cpb_rd_keystream_read = SEALED_READS && issue_line && job_q.sealed;
+  assign cpb_rd_keystream_addr = {job_q.slot, line_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,6 +217,7 @@ module gva_cpl_buf
     end else if (issue_line) begin
       out_header_q     <= 1'b0;
       out_bank_q       <= read_bank;
+      out_sealed_q     <= SEALED_READS && job_q.sealed;
       out_first_q      <= (line_q == job_q.start[SLOT_OFFSET_W-1:4]);
       out_last_q       <= (line_q == last_line);
       out_first_lane_q <= job_q.start[3:2];
@@ -208,9 +225,12 @@ module gva_cpl_buf
     end
   end
 
-  // Clear the lanes outside the completion
+  // Decrypt a sealed line, then clear the lanes outside the completion
   always_comb begin
     out_line = bank_read_data[out_bank_q];
+    if (SEALED_READS && out_sealed_q) begin
+      out_line = out_line ^ rd_cpb_keystream_data;
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       if ((out_first_q && (2'(lane) < out_first_lane_q)) ||
           (out_last_q && (2'(lane) > out_last_lane_q))) begin

@@ -6,39 +6,58 @@ module gva_read_dir
 #(
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TAGS = 32
+    parameter int unsigned NUM_TAGS = 32,
     /* verilator lint_on VARHIDDEN */
+    parameter bit SEALED_READS = 1'b0
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // Requests from the requester side
-    input  logic                    rxp_npt_valid,
-    input  gva_desc_t               rxp_npt_desc,
-    output logic                    npt_rxp_ready,
+    input  logic                                    rxp_npt_valid,
+    input  gva_desc_t                               rxp_npt_desc,
+    output logic                                    npt_rxp_ready,
     // Forwarded requests to the completer side
-    output logic                    npt_txo_valid,
-    output gva_desc_t               npt_txo_desc,
-    input  logic                    txo_npt_ready,
+    output logic                                    npt_txo_valid,
+    output gva_desc_t                               npt_txo_desc,
+    input  logic                                    txo_npt_ready,
     // Completions from the completer side
-    input  logic                    rxp_cpl_valid,
-    input  gva_beat_t               rxp_cpl_beat,
-    input  gva_cpl_desc_t           rxp_cpl_desc,
-    output logic                    cpl_rxp_ready,
+    input  logic                                    rxp_cpl_valid,
+    input  gva_beat_t                               rxp_cpl_beat,
+    input  gva_cpl_desc_t                           rxp_cpl_desc,
+    output logic                                    cpl_rxp_ready,
     // Completions to the requester side
-    output logic                    cpb_txo_valid,
-    output gva_beat_t               cpb_txo_beat,
-    output gva_cpl_desc_t           cpb_txo_desc,
-    input  logic                    txo_cpb_ready,
+    output logic                                    cpb_txo_valid,
+    output gva_beat_t                               cpb_txo_beat,
+    output gva_cpl_desc_t                           cpb_txo_desc,
+    input  logic                                    txo_cpb_ready,
     // Link state and settings
-    input  gva_link_status_t        requester_status,
-    input  gva_link_status_t        completer_status,
-    input  pnum_t                   completer_pnum_next,
-    input  logic                    svc_npt_tick_us,
-    input  logic             [15:0] svc_npt_timeout_us,
+    input  gva_link_status_t                        requester_status,
+    input  gva_link_status_t                        completer_status,
+    input  pnum_t                                   completer_pnum_next,
+    input  logic                                    svc_npt_tick_us,
+    input  logic             [                15:0] svc_npt_timeout_us,
     // Events
-    output gva_events_t             npt_requester_events,
-    output gva_events_t             npt_completer_events,
-    output gva_error_log_t          npt_completer_error
+    output gva_events_t                             npt_requester_events,
+    output gva_events_t                             npt_completer_events,
+    output gva_error_log_t                          npt_completer_error,
+    // Sealed reads
+    input  logic             [          ADDR_W-1:0] metadata_base,
+    input  logic             [   WINDOW_LOG2_W-1:0] metadata_size_log2,
+    output logic                                    npt_rd_record_valid,
+    output gva_rd_record_t                          npt_rd_record,
+    input  logic                                    rd_npt_record_ready,
+    output logic                                    npt_rd_line_valid,
+    output gva_rd_line_t                            npt_rd_line,
+    input  logic                                    rd_npt_line_ready,
+    input  logic                                    rd_npt_result_valid,
+    input  gva_rd_result_t                          rd_npt_result,
+    output logic                                    npt_rd_result_ready,
+    output logic                                    npt_rd_release_valid,
+    output tag_index_t                              npt_rd_release_tag,
+    input  logic             [        NUM_TAGS-1:0] rd_npt_busy,
+    output logic                                    cpb_rd_keystream_read,
+    output logic             [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
+    input  logic             [          DATA_W-1:0] rd_cpb_keystream_data
 );
 
   logic             npt_cpb_write_valid;
@@ -48,9 +67,12 @@ module gva_read_dir
   gva_read_origin_t npt_cpb_origin;
   logic             cpb_npt_job_ready;
   logic             cpb_npt_write_stall;
+  logic             cpb_npt_read_valid;
+  tag_index_t       cpb_npt_read_slot;
 
   gva_np_track #(
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS    (NUM_TAGS),
+      .SEALED_READS(SEALED_READS)
   ) u_np_track (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -71,6 +93,8 @@ module gva_read_dir
       .npt_cpb_origin      (npt_cpb_origin),
       .cpb_npt_job_ready   (cpb_npt_job_ready),
       .cpb_npt_write_stall (cpb_npt_write_stall),
+      .cpb_npt_read_valid  (cpb_npt_read_valid),
+      .cpb_npt_read_slot   (cpb_npt_read_slot),
       .requester_status    (requester_status),
       .completer_status    (completer_status),
       .completer_pnum_next (completer_pnum_next),
@@ -78,25 +102,45 @@ module gva_read_dir
       .svc_npt_timeout_us  (svc_npt_timeout_us),
       .npt_requester_events(npt_requester_events),
       .npt_completer_events(npt_completer_events),
-      .npt_completer_error (npt_completer_error)
+      .npt_completer_error (npt_completer_error),
+      .metadata_base       (metadata_base),
+      .metadata_size_log2  (metadata_size_log2),
+      .npt_rd_record_valid (npt_rd_record_valid),
+      .npt_rd_record       (npt_rd_record),
+      .rd_npt_record_ready (rd_npt_record_ready),
+      .npt_rd_line_valid   (npt_rd_line_valid),
+      .npt_rd_line         (npt_rd_line),
+      .rd_npt_line_ready   (rd_npt_line_ready),
+      .rd_npt_result_valid (rd_npt_result_valid),
+      .rd_npt_result       (rd_npt_result),
+      .npt_rd_result_ready (npt_rd_result_ready),
+      .npt_rd_release_valid(npt_rd_release_valid),
+      .npt_rd_release_tag  (npt_rd_release_tag),
+      .rd_npt_busy         (rd_npt_busy)
   );
 
   gva_cpl_buf #(
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS    (NUM_TAGS),
+      .SEALED_READS(SEALED_READS)
   ) u_cpl_buf (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .npt_cpb_write_valid(npt_cpb_write_valid),
-      .npt_cpb_write      (npt_cpb_write),
-      .npt_cpb_job_valid  (npt_cpb_job_valid),
-      .npt_cpb_job        (npt_cpb_job),
-      .npt_cpb_origin     (npt_cpb_origin),
-      .cpb_npt_job_ready  (cpb_npt_job_ready),
-      .cpb_npt_write_stall(cpb_npt_write_stall),
-      .cpb_txo_valid      (cpb_txo_valid),
-      .cpb_txo_beat       (cpb_txo_beat),
-      .cpb_txo_desc       (cpb_txo_desc),
-      .txo_cpb_ready      (txo_cpb_ready)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .npt_cpb_write_valid  (npt_cpb_write_valid),
+      .npt_cpb_write        (npt_cpb_write),
+      .npt_cpb_job_valid    (npt_cpb_job_valid),
+      .npt_cpb_job          (npt_cpb_job),
+      .npt_cpb_origin       (npt_cpb_origin),
+      .cpb_npt_job_ready    (cpb_npt_job_ready),
+      .cpb_npt_write_stall  (cpb_npt_write_stall),
+      .cpb_npt_read_valid   (cpb_npt_read_valid),
+      .cpb_npt_read_slot    (cpb_npt_read_slot),
+      .cpb_txo_valid        (cpb_txo_valid),
+      .cpb_txo_beat         (cpb_txo_beat),
+      .cpb_txo_desc         (cpb_txo_desc),
+      .txo_cpb_ready        (txo_cpb_ready),
+      .cpb_rd_keystream_read(cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr(cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data(rd_cpb_keystream_data)
   );
 
 endmodule

@@ -6,8 +6,9 @@ module gva_np_tags
 #(
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
+    parameter bit SEALED_READS = 1'b0
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -20,12 +21,32 @@ module gva_np_tags
     // Free and waiting tags
     output logic           [NUM_TAGS-1:0] tag_free_vector,
     output logic           [NUM_TAGS-1:0] tag_wait_vector,
-    // New sub-request
+    // New sub-request, or the second half of a sealed record on its own tag
     input  logic                          issue,
+    input  logic                          reissue,
     input  gva_tag_issue_t                issue_fields,
-    output tag_index_t                    issue_tag,
-    output logic                          issue_any,
+    input  logic                          issue_chained,
+    // Sealed fields, left unused without sealed reads
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  read_kind_e                    issue_kind,
+    input  logic                          issue_whole,
+    input  tag_index_t                    result_tag,
+    input  logic                          pass_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tag_index_t                    issue_tag,
     output tag_gen_t                      issue_gen,
+    // Sealed tags
+    input  logic                          meta_free,
+    input  tag_index_t                    meta_free_tag,
+    output logic           [NUM_TAGS-1:0] tag_done_vector,
+    output logic           [NUM_TAGS-1:0] release_pending,
+    output logic                          release_valid,
+    output tag_index_t                    release_tag,
+    output logic                          write_show,
+    output read_kind_e                    write_kind,
+    output logic                          cpl_sealed,
+    output logic                          result_live,
+    output tag_index_t                    result_request,
     // Splitter state, for the output chain
     input  logic                          split_valid,
     input  logic                          split_first,
@@ -69,7 +90,8 @@ module gva_np_tags
     output logic                          select_split,
     output logic                          select_final,
     output logic                          select_request_done,
-    output logic                          select_poisoned
+    output logic                          select_poisoned,
+    output logic                          select_sealed
 );
 
   localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
@@ -132,6 +154,10 @@ module gva_np_tags
   tag_index_t                     rr_q;
   logic                           prev_final_now;
 
+  // Sealed tags
+  logic       [     NUM_TAGS-1:0] sealed_ready;
+  logic       [     NUM_TAGS-1:0] reissue_vector;
+
   // First set bit, and first set bit at or above a start index
   function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
     tag_index_t index;
@@ -158,8 +184,6 @@ module gva_np_tags
     end
   end
 
-  assign issue_tag = first_set(tag_free_vector);
-  assign issue_any = (tag_free_vector != '0);
   assign issue_gen = tag_gen_q[issue_tag];
 
   // Completion lookups
@@ -238,7 +262,8 @@ module gva_np_tags
       logic split_here;
       split_here = max_payload_128 && tag_straddle_q[i];
       data_eligible[i] = (tag_state_q[i] == TAG_WAIT) && tag_head_q[i] && !tag_detached_q[i] &&
-          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]);
+          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]) &&
+          sealed_ready[i];
     end
   end
 
@@ -275,8 +300,8 @@ module gva_np_tags
   end
 
   // Chain a new sub-request behind the previous one unless its data has already been sent
-  assign link_write = issue && !split_first && (tag_state_q[split_prev_tag] == TAG_WAIT) &&
-      !prev_final_now;
+  assign link_write = issue && issue_chained && !split_first &&
+      (tag_state_q[split_prev_tag] == TAG_WAIT) && !prev_final_now;
 
   gva_ram_1r1w #(
       .WIDTH(TAG_INDEX_W),
@@ -316,10 +341,11 @@ module gva_np_tags
     );
 
     gva_clock_gate u_since_gate (
-        .clk        (clk),
-        .enable     (issue_here || (releasing[t] && tag_expired_q[t] && (tag_gen_q[t] == '1))),
+        .clk(clk),
+        .enable     (issue_here || reissue_vector[t] ||
+                     (releasing[t] && tag_expired_q[t] && (tag_gen_q[t] == '1))),
         .test_enable(1'b0),
-        .clk_gated  (since_clk)
+        .clk_gated(since_clk)
     );
 
     tag_index_t request_q;
@@ -430,6 +456,17 @@ module gva_np_tags
         tag_all_done_q[write_slot]  <= write_final;
       end
 
+      // Second half of a sealed record: a new timeout and more data on the same tag
+      if (reissue) begin
+        tag_all_done_q[issue_tag] <= 1'b0;
+        tag_due_q[issue_tag]      <= 1'b0;
+      end
+
+      // Metadata tag whose records have all started
+      if (meta_free) begin
+        tag_state_q[meta_free_tag] <= TAG_FREE;
+      end
+
       // Piece selected for output
       // The buffer holds back writes to lines still to be read, so the slot is free at once
       if (select_data) begin
@@ -464,6 +501,83 @@ module gva_np_tags
         tag_head_q[link_next] <= 1'b1;
       end
     end
+  end
+
+  // Sealed tags: kind, pass and whole record, kept in flops because every tag is looked at at once
+  if (SEALED_READS) begin : gen_sealed
+    logic [NUM_TAGS-1:0] meta_q;
+    logic [NUM_TAGS-1:0] data_q;
+    logic [NUM_TAGS-1:0] pass_q;
+    logic [NUM_TAGS-1:0] whole_q;
+    logic [NUM_TAGS-1:0] release_q;
+    logic [NUM_TAGS-1:0] leaving;
+    logic [NUM_TAGS-1:0] live;
+
+    always_comb begin
+      for (int i = 0; i < NUM_TAGS; i++) begin
+        live[i] = (tag_state_q[i] == TAG_WAIT) && !tag_detached_q[i];
+        sealed_ready[i] = !meta_q[i] && (!data_q[i] || (pass_q[i] && whole_q[i]));
+        tag_done_vector[i] = live[i] && tag_all_done_q[i] && !tag_expired_q[i];
+        reissue_vector[i] = reissue && (issue_tag == tag_index_t'(i));
+        leaving[i] = data_q[i] && (tag_state_q[i] == TAG_WAIT) &&
+            (releasing[i] || (select_data && select_final && (select_tag == tag_index_t'(i))));
+      end
+    end
+
+    // Set the kind at issue and the pass when the verifier reports it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        meta_q    <= '0;
+        data_q    <= '0;
+        pass_q    <= '0;
+        whole_q   <= '0;
+        release_q <= '0;
+      end else begin
+        release_q <= release_q | leaving;
+        if (release_valid) begin
+          release_q[release_tag] <= 1'b0;
+        end
+        if (pass_valid && result_live) begin
+          pass_q[result_tag] <= 1'b1;
+        end
+        if (reissue) begin
+          whole_q[issue_tag] <= 1'b1;
+        end
+        if (issue) begin
+          meta_q[issue_tag]  <= (issue_kind == READ_META);
+          data_q[issue_tag]  <= (issue_kind == READ_DATA);
+          pass_q[issue_tag]  <= 1'b0;
+          whole_q[issue_tag] <= issue_whole;
+        end
+      end
+    end
+
+    // One release per cycle, in index order
+    assign release_pending = release_q;
+    assign release_valid = (release_q != '0);
+    assign release_tag = first_set(release_q);
+
+    // Lines of a live sealed tag are shown to the verifier
+    assign write_kind = meta_q[write_slot] ? READ_META : data_q[write_slot] ? READ_DATA : READ_PLAIN;
+    assign write_show = (meta_q[write_slot] || data_q[write_slot]) && live[write_slot] &&
+        (tag_gen_q[write_slot] == write_gen);
+    assign cpl_sealed = meta_q[cpl_tag] || data_q[cpl_tag];
+    assign result_live = live[result_tag] && data_q[result_tag];
+    assign result_request = tag_request_q[result_tag];
+    assign select_sealed = data_q[select_tag];
+  end else begin : gen_plain
+    assign sealed_ready    = '1;
+    assign tag_done_vector = '0;
+    assign reissue_vector  = '0;
+    assign release_pending = '0;
+    assign release_valid   = 1'b0;
+    assign release_tag     = '0;
+    assign write_kind      = READ_PLAIN;
+    assign write_show      = 1'b0;
+    assign cpl_sealed      = 1'b0;
+    assign result_live     = 1'b0;
+    assign result_request  = '0;
+    assign select_sealed   = 1'b0;
   end
 
 endmodule

@@ -6,49 +6,69 @@ module gva_np_track
 #(
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
+    parameter bit SEALED_READS = 1'b0
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // Requests from the requester side
-    input  logic                    rxp_npt_valid,
-    input  gva_desc_t               rxp_npt_desc,
-    output logic                    npt_rxp_ready,
+    input  logic                                 rxp_npt_valid,
+    input  gva_desc_t                            rxp_npt_desc,
+    output logic                                 npt_rxp_ready,
     // Sub-requests to the completer side
-    output logic                    npt_txo_valid,
-    output gva_desc_t               npt_txo_desc,
-    input  logic                    txo_npt_ready,
+    output logic                                 npt_txo_valid,
+    output gva_desc_t                            npt_txo_desc,
+    input  logic                                 txo_npt_ready,
     // Completions from the completer side
-    input  logic                    rxp_cpl_valid,
+    input  logic                                 rxp_cpl_valid,
     // Nullify is not used on receive streams
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gva_beat_t               rxp_cpl_beat,
+    input  gva_beat_t                            rxp_cpl_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gva_cpl_desc_t           rxp_cpl_desc,
-    output logic                    cpl_rxp_ready,
+    input  gva_cpl_desc_t                        rxp_cpl_desc,
+    output logic                                 cpl_rxp_ready,
     // Line stream into the completion store
-    output logic                    npt_cpb_write_valid,
-    output gva_line_write_t         npt_cpb_write,
+    output logic                                 npt_cpb_write_valid,
+    output gva_line_write_t                      npt_cpb_write,
     // Completions to build
-    output logic                    npt_cpb_job_valid,
-    output gva_read_job_t           npt_cpb_job,
-    output gva_read_origin_t        npt_cpb_origin,
-    input  logic                    cpb_npt_job_ready,
-    input  logic                    cpb_npt_write_stall,
+    output logic                                 npt_cpb_job_valid,
+    output gva_read_job_t                        npt_cpb_job,
+    output gva_read_origin_t                     npt_cpb_origin,
+    input  logic                                 cpb_npt_job_ready,
+    input  logic                                 cpb_npt_write_stall,
+    input  logic                                 cpb_npt_read_valid,
+    input  tag_index_t                           cpb_npt_read_slot,
     // Link state and settings
     // Only link state, own BDF and the size settings are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gva_link_status_t        requester_status,
-    input  gva_link_status_t        completer_status,
+    input  gva_link_status_t                     requester_status,
+    input  gva_link_status_t                     completer_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  pnum_t                   completer_pnum_next,
-    input  logic                    svc_npt_tick_us,
-    input  logic             [15:0] svc_npt_timeout_us,
+    input  pnum_t                                completer_pnum_next,
+    input  logic                                 svc_npt_tick_us,
+    input  logic             [             15:0] svc_npt_timeout_us,
     // Events
-    output gva_events_t             npt_requester_events,
-    output gva_events_t             npt_completer_events,
-    output gva_error_log_t          npt_completer_error
+    output gva_events_t                          npt_requester_events,
+    output gva_events_t                          npt_completer_events,
+    output gva_error_log_t                       npt_completer_error,
+    // Sealed reads; the walker inputs are left unused without sealed reads
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             [       ADDR_W-1:0] metadata_base,
+    input  logic             [WINDOW_LOG2_W-1:0] metadata_size_log2,
+    input  logic                                 rd_npt_record_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                 npt_rd_record_valid,
+    output gva_rd_record_t                       npt_rd_record,
+    output logic                                 npt_rd_line_valid,
+    output gva_rd_line_t                         npt_rd_line,
+    input  logic                                 rd_npt_line_ready,
+    input  logic                                 rd_npt_result_valid,
+    input  gva_rd_result_t                       rd_npt_result,
+    output logic                                 npt_rd_result_ready,
+    output logic                                 npt_rd_release_valid,
+    output tag_index_t                           npt_rd_release_tag,
+    input  logic             [     NUM_TAGS-1:0] rd_npt_busy
 );
 
   localparam logic [SLOT_OFFSET_W:0] HALF = (SLOT_OFFSET_W + 1)'(SLOT_BYTES / 2);
@@ -77,119 +97,181 @@ module gva_np_track
   } sub_request_t;
 
   // Original-request table state
-  logic           [     NUM_TAGS-1:0] request_active_q;
-  logic           [     NUM_TAGS-1:0] request_ended_q;
-  logic           [     NUM_TAGS-1:0] request_end_pending_q;
-  cpl_status_e                        end_job_status;
-  logic           [       PAGE_W-1:0] end_job_start;
-  pnum_t                              data_job_stamp;
+  logic           [            NUM_TAGS-1:0] request_active_q;
+  logic           [            NUM_TAGS-1:0] request_ended_q;
+  logic           [            NUM_TAGS-1:0] request_end_pending_q;
+  cpl_status_e                               end_job_status;
+  logic           [              PAGE_W-1:0] end_job_start;
+  pnum_t                                     data_job_stamp;
 
-  logic                               ready_q;
-  logic                               requester_up_q;
-  logic                               completer_up_q;
-  logic                               requester_down;
-  logic                               completer_down;
+  logic                                      ready_q;
+  logic                                      requester_up_q;
+  logic                                      completer_up_q;
+  logic                                      requester_down;
+  logic                                      completer_down;
 
   // Request intake and split
-  logic                               take;
-  logic                               take_keep;
-  tag_index_t                         free_request;
-  logic                               free_request_any;
-  logic           [     NUM_TAGS-1:0] request_free_vector;
-  logic           [       PAGE_W-1:0] take_byte_start;
-  logic           [         PAGE_W:0] take_byte_end;
-  logic                               split_valid;
-  tag_index_t                         split_request;
-  logic                               split_first;
-  tag_index_t                         split_prev_tag;
-  logic                               split_head_pending;
-  logic                               split_abandon;
-  logic                               split_link_down;
-  logic                               issue;
-  tag_index_t                         issue_tag;
-  logic                               issue_any;
-  tag_gen_t                           issue_gen;
-  gva_tag_issue_t                     issue_fields;
+  logic                                      take;
+  logic                                      take_keep;
+  tag_index_t                                free_request;
+  logic                                      free_request_any;
+  logic           [            NUM_TAGS-1:0] request_free_vector;
+  logic           [              PAGE_W-1:0] take_byte_start;
+  logic           [                PAGE_W:0] take_byte_end;
+  logic                                      split_valid;
+  tag_index_t                                split_request;
+  logic                                      split_first;
+  tag_index_t                                split_prev_tag;
+  logic                                      split_head_pending;
+  logic                                      split_abandon;
+  logic                                      split_link_down;
+  logic                                      issue;
+  tag_index_t                                issue_tag;
+  tag_gen_t                                  issue_gen;
+  gva_tag_issue_t                            issue_fields;
   // The bound checker and the testbench read these, so lint sees them unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [     NUM_TAGS-1:0] tag_free_vector;
-  logic           [     NUM_TAGS-1:0] data_eligible;
-  logic                               select_final;
-  logic           [     NUM_TAGS-1:0] tag_wait_vector;
+  logic           [            NUM_TAGS-1:0] tag_free_vector;
+  logic           [            NUM_TAGS-1:0] data_eligible;
+  logic                                      select_final;
+  logic           [            NUM_TAGS-1:0] tag_wait_vector;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               issue_detached;
-  logic                               prev_sent;
-  logic                               sub_last;
+  logic                                      issue_detached;
+  logic                                      prev_sent;
+  logic                                      sub_last;
   // Only the fields read by the transmit side are registered
   /* verilator lint_off UNUSEDSIGNAL */
-  gva_desc_t                          sub_desc;
+  gva_desc_t                                 sub_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [       PAGE_W-1:0] sub_start;
-  logic           [         PAGE_W:0] sub_stop;
-  logic                               txo_valid_q;
-  logic                               txo_clk;
-  sub_request_t                       txo_sub_q;
-  logic                               txo_room;
-  logic           [  SLOT_OFFSET_W:0] issue_stop;
+  logic           [              PAGE_W-1:0] sub_start;
+  logic           [                PAGE_W:0] sub_stop;
+  logic                                      txo_valid_q;
+  logic                                      txo_clk;
+  sub_request_t                              txo_sub_q;
+  logic                                      txo_room;
+  logic           [         SLOT_OFFSET_W:0] issue_stop;
 
   // Completion intake
-  tag_index_t                         intake_tag;
-  logic                               intake_open;
-  tag_index_t                         cpl_tag;
-  logic                               cpl_live;
-  tag_gen_t                           cpl_gen;
-  logic                               cpl_started;
-  logic                               cpl_detached;
-  tag_index_t                         cpl_request;
-  logic                               cpl_accept_data;
-  logic                               cpl_accept_error;
-  logic                               cpl_unexpected;
-  logic                               cpl_abort;
-  pnum_t                              cpl_stamp;
-  logic           [              1:0] cpl_poison;
-  logic           [       DATA_W-1:0] check_header;
-  logic                               cpl_owned;
-  logic                               write_commit;
-  tag_index_t                         write_slot;
-  tag_gen_t                           write_gen;
-  logic                               write_half;
-  logic                               write_final;
+  tag_index_t                                intake_tag;
+  logic                                      intake_open;
+  tag_index_t                                cpl_tag;
+  logic                                      cpl_live;
+  tag_gen_t                                  cpl_gen;
+  logic                                      cpl_started;
+  logic                                      cpl_detached;
+  tag_index_t                                cpl_request;
+  logic                                      cpl_accept_data;
+  logic                                      cpl_accept_error;
+  logic                                      cpl_unexpected;
+  logic                                      cpl_abort;
+  pnum_t                                     cpl_stamp;
+  logic           [                     1:0] cpl_poison;
+  logic           [              DATA_W-1:0] check_header;
+  logic                                      cpl_owned;
+  logic                                      write_commit;
+  tag_index_t                                write_slot;
+  tag_gen_t                                  write_gen;
+  logic                                      write_half;
+  logic                                      write_final;
 
   // Request ends
-  logic                               end_valid;
-  tag_index_t                         end_request;
-  cpl_status_e                        end_status;
-  logic                               end_from_cpl;
-  logic                               end_from_split;
-  logic                               sweep_end;
-  logic                               sweep_fire;
-  tag_index_t                         sweep_request;
+  logic                                      end_valid;
+  tag_index_t                                end_request;
+  cpl_status_e                               end_status;
+  logic                                      end_from_cpl;
+  logic                                      end_from_split;
+  logic                                      sweep_end;
+  logic                                      sweep_fire;
+  tag_index_t                                sweep_request;
 
   // Completion selection
-  logic           [     NUM_TAGS-1:0] end_eligible;
-  logic                               select_open;
-  logic                               select_end;
-  logic                               select_data;
-  tag_index_t                         select_tag;
-  tag_index_t                         select_request;
-  tag_index_t                         select_end_request;
-  logic                               select_split;
-  logic                               select_request_done;
-  logic                               select_half_sent;
-  logic                               select_poisoned;
-  logic                               job_valid_q;
-  logic                               job_clk;
-  gva_read_job_t                      job_q;
-  gva_read_job_t                      job_next;
-  logic                               job_half_sent_q;
-  logic                               job_split_q;
-  logic                               sent_valid_q;
-  tag_index_t                         sent_request_q;
-  piece_entry_t                       piece_write_data;
-  piece_entry_t                       piece_read_data;
-  logic           [SLOT_OFFSET_W-1:0] job_piece_start;
+  logic           [            NUM_TAGS-1:0] end_eligible;
+  logic                                      select_open;
+  logic                                      select_end;
+  logic                                      select_data;
+  tag_index_t                                select_tag;
+  tag_index_t                                select_request;
+  tag_index_t                                select_end_request;
+  logic                                      select_split;
+  logic                                      select_request_done;
+  logic                                      select_half_sent;
+  logic                                      select_poisoned;
+  logic                                      job_valid_q;
+  logic                                      job_clk;
+  gva_read_job_t                             job_q;
+  gva_read_job_t                             job_next;
+  logic                                      job_half_sent_q;
+  logic                                      job_split_q;
+  logic                                      sent_valid_q;
+  tag_index_t                                sent_request_q;
+  piece_entry_t                              piece_write_data;
+  piece_entry_t                              piece_read_data;
+  logic           [       SLOT_OFFSET_W-1:0] job_piece_start;
 
-  gva_events_t                        requester_events_q;
+  gva_events_t                               requester_events_q;
+
+  // Sealed reads
+  logic                                      take_sealed;
+  logic                                      cur_valid;
+  tag_index_t                                cur_request;
+  logic                                      cur_abandon;
+  logic                                      cur_link_down;
+  logic                                      split_issue;
+  logic           [            NUM_TAGS-1:0] issue_open;
+  // Read by the walker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [            NUM_TAGS-1:0] walk_open;
+  logic           [            NUM_TAGS-1:0] tag_done_vector;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [            NUM_TAGS-1:0] buffer_slots;
+  tag_index_t                                plain_tag;
+  logic                                      plain_any;
+  logic                                      reissue;
+  logic                                      sub_issue;
+  logic                                      chain_first;
+  tag_index_t                                chain_prev_tag;
+  logic                                      chain_head_pending;
+  logic                                      walk_valid;
+  tag_index_t                                walk_request;
+  logic                                      walk_issue;
+  logic                                      walk_reissue;
+  tag_index_t                                walk_tag;
+  read_kind_e                                walk_kind;
+  logic                                      walk_chained;
+  logic                                      walk_last;
+  logic                                      walk_first;
+  logic                                      walk_head_pending;
+  tag_index_t                                walk_prev_tag;
+  logic                                      walk_whole;
+  logic                                      walk_done;
+  gva_desc_t                                 walk_desc;
+  logic           [       SLOT_OFFSET_W-1:0] walk_range_start;
+  logic           [         SLOT_OFFSET_W:0] walk_range_stop;
+  logic           [PAGE_W-SLOT_OFFSET_W-1:0] walk_piece_block;
+  logic           [       SLOT_OFFSET_W-1:0] walk_piece_start;
+  logic           [         SLOT_OFFSET_W:0] walk_piece_stop;
+  logic                                      meta_free;
+  tag_index_t                                meta_free_tag;
+  logic           [         META_SLOT_W-1:0] line_meta_slot;
+  // Only the fields read by the transmit side are registered
+  /* verilator lint_off UNUSEDSIGNAL */
+  gva_desc_t                                 issue_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [       SLOT_OFFSET_W-1:0] range_start;
+  logic           [         SLOT_OFFSET_W:0] range_stop;
+  logic           [            NUM_TAGS-1:0] release_pending;
+  logic                                      write_show;
+  read_kind_e                                write_kind;
+  logic                                      line_block;
+  logic                                      intake_write_valid;
+  logic                                      intake_stall;
+  logic                                      cpl_sealed;
+  logic                                      cpl_seal_poison;
+  logic                                      result_take;
+  logic                                      result_live;
+  tag_index_t                                result_request;
+  logic                                      end_from_result;
+  logic                                      select_sealed;
 
   // First set bit
   function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
@@ -223,42 +305,77 @@ module gva_np_track
   assign free_request_any = (request_free_vector != '0);
 
   // Start the request at the queue head; it leaves the queue with its last sub-request
-  assign take_keep = ready_q && rxp_npt_valid && !split_valid && requester_status.link_up &&
+  assign cur_valid = split_valid || walk_valid;
+  assign take_keep = ready_q && rxp_npt_valid && !cur_valid && requester_status.link_up &&
       free_request_any;
-  assign take = ready_q && rxp_npt_valid && !split_valid && !requester_status.link_up;
-  assign npt_rxp_ready = take || (issue && sub_last) || split_abandon;
+  assign take = ready_q && rxp_npt_valid && !cur_valid && !requester_status.link_up;
+  assign take_sealed = SEALED_READS && rxp_npt_desc.sealed &&
+      (rxp_npt_desc.verdict == VERDICT_SEALED);
+  assign npt_rxp_ready = take || (split_issue && sub_last) || walk_done || cur_abandon;
 
   // Issue or abandon the current sub-request
   assign txo_room = !txo_valid_q || txo_npt_ready;
   assign issue_stop = (SLOT_OFFSET_W + 1)'(sub_stop - {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], 8'd0});
+  assign cur_request = walk_valid ? walk_request : split_request;
   // A read ended by completer link down is dropped in the cycle after its end
-  assign split_abandon = split_valid &&
-      (!request_active_q[split_request] || request_ended_q[split_request]);
-  assign split_link_down = split_valid && request_active_q[split_request] &&
-      !request_ended_q[split_request] && !completer_status.link_up;
-  assign issue = split_valid && !split_abandon && !split_link_down && issue_any && txo_room;
+  assign cur_abandon = cur_valid &&
+      (!request_active_q[cur_request] || request_ended_q[cur_request]);
+  assign cur_link_down = cur_valid && request_active_q[cur_request] &&
+      !request_ended_q[cur_request] && !completer_status.link_up;
+  assign split_abandon = split_valid && cur_abandon;
+  assign split_link_down = split_valid && cur_link_down;
+
+  // Tags open for a new sub-request: never one that the verifier still uses or that still has
+  // a release to send, and for sealed reads never a slot that the buffer is still reading,
+  // because the verifier rewrites the keystream of the slot
+  assign issue_open = tag_free_vector & ~(SEALED_READS ? rd_npt_busy : '0) & ~release_pending;
+  assign plain_tag = first_set(issue_open);
+  assign plain_any = (issue_open != '0);
+  always_comb begin
+    buffer_slots = '0;
+    if (job_valid_q && !job_q.status_only) begin
+      buffer_slots[job_q.slot] = 1'b1;
+    end
+    if (cpb_npt_read_valid) begin
+      buffer_slots[cpb_npt_read_slot] = 1'b1;
+    end
+  end
+  assign walk_open = issue_open & ~buffer_slots;
+
+  assign split_issue = split_valid && !split_abandon && !split_link_down && plain_any && txo_room;
+  assign issue = split_issue || walk_issue;
+  assign reissue = walk_reissue;
+  assign sub_issue = issue || reissue;
+  assign issue_tag = walk_valid ? walk_tag : plain_tag;
+  assign issue_desc = walk_valid ? walk_desc : sub_desc;
+  assign range_start = walk_valid ? walk_range_start : sub_start[SLOT_OFFSET_W-1:0];
+  assign range_stop = walk_valid ? walk_range_stop : issue_stop;
+  assign chain_first = walk_valid ? walk_first : split_first;
+  assign chain_prev_tag = walk_valid ? walk_prev_tag : split_prev_tag;
+  assign chain_head_pending = walk_valid ? walk_head_pending : split_head_pending;
   assign issue_detached = requester_down || completer_down ||
-      (end_valid && (end_request == split_request));
+      (end_valid && (end_request == cur_request));
   assign issue_fields = '{
-          request: split_request,
+          request: cur_request,
           detached: issue_detached,
-          last: sub_last,
+          last: walk_valid ? walk_last : sub_last,
           straddle:
-          (
-          sub_start[SLOT_OFFSET_W-1:0] < HALF[SLOT_OFFSET_W-1:0]
-          ) && (
-          issue_stop > HALF
+          walk_valid
+          ?
+          ((walk_piece_start < HALF[SLOT_OFFSET_W-1:0]) && (walk_piece_stop > HALF))
+          : (
+          (sub_start[SLOT_OFFSET_W-1:0] < HALF[SLOT_OFFSET_W-1:0]) && (issue_stop > HALF)
           ),
-          head: split_first || split_head_pending || prev_sent
+          head: (!walk_valid || walk_chained) && (chain_first || chain_head_pending || prev_sent)
       };
 
   gva_np_split u_split (
       .clk               (clk),
       .rst_n             (rst_n),
-      .take              (take_keep),
+      .take              (take_keep && !take_sealed),
       .take_desc         (rxp_npt_desc),
       .take_request      (free_request),
-      .issue             (issue),
+      .issue             (split_issue),
       .abandon           (split_abandon),
       .max_read_128      (completer_status.max_read_request == SIZE_128),
       .split_valid       (split_valid),
@@ -276,11 +393,87 @@ module gva_np_track
       .take_byte_end     (take_byte_end)
   );
 
+  // Sealed walker
+  if (SEALED_READS) begin : gen_walk
+    gva_np_seal_walk #(
+        .NUM_TAGS(NUM_TAGS)
+    ) u_walk (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .take               (take_keep && take_sealed),
+        .take_desc          (rxp_npt_desc),
+        .take_request       (free_request),
+        .take_byte_start    (take_byte_start),
+        .take_byte_end      (take_byte_end),
+        .max_read_128       (completer_status.max_read_request == SIZE_128),
+        .metadata_base      (metadata_base),
+        .metadata_size_log2 (metadata_size_log2),
+        .abandon            (cur_abandon),
+        .link_down          (cur_link_down),
+        .tag_any            (walk_open != '0),
+        .tag_next           (first_set(walk_open)),
+        .tag_done_vector    (tag_done_vector),
+        .txo_room           (txo_room),
+        .prev_sent          (prev_sent),
+        .walk_valid         (walk_valid),
+        .walk_request       (walk_request),
+        .walk_issue         (walk_issue),
+        .walk_reissue       (walk_reissue),
+        .walk_tag           (walk_tag),
+        .walk_kind          (walk_kind),
+        .walk_chained       (walk_chained),
+        .walk_last          (walk_last),
+        .walk_first         (walk_first),
+        .walk_head_pending  (walk_head_pending),
+        .walk_prev_tag      (walk_prev_tag),
+        .walk_whole         (walk_whole),
+        .walk_done          (walk_done),
+        .walk_desc          (walk_desc),
+        .range_start        (walk_range_start),
+        .range_stop         (walk_range_stop),
+        .piece_block        (walk_piece_block),
+        .piece_start        (walk_piece_start),
+        .piece_stop         (walk_piece_stop),
+        .meta_free          (meta_free),
+        .meta_free_tag      (meta_free_tag),
+        .line_tag           (npt_cpb_write.slot),
+        .line_meta_slot     (line_meta_slot),
+        .npt_rd_record_valid(npt_rd_record_valid),
+        .npt_rd_record      (npt_rd_record),
+        .rd_npt_record_ready(rd_npt_record_ready)
+    );
+  end else begin : gen_no_walk
+    assign walk_valid          = 1'b0;
+    assign walk_request        = '0;
+    assign walk_issue          = 1'b0;
+    assign walk_reissue        = 1'b0;
+    assign walk_tag            = '0;
+    assign walk_kind           = READ_PLAIN;
+    assign walk_chained        = 1'b0;
+    assign walk_last           = 1'b0;
+    assign walk_first          = 1'b0;
+    assign walk_head_pending   = 1'b0;
+    assign walk_prev_tag       = '0;
+    assign walk_whole          = 1'b0;
+    assign walk_done           = 1'b0;
+    assign walk_desc           = '0;
+    assign walk_range_start    = '0;
+    assign walk_range_stop     = '0;
+    assign walk_piece_block    = '0;
+    assign walk_piece_start    = '0;
+    assign walk_piece_stop     = '0;
+    assign meta_free           = 1'b0;
+    assign meta_free_tag       = '0;
+    assign line_meta_slot      = '0;
+    assign npt_rd_record_valid = 1'b0;
+    assign npt_rd_record       = '0;
+  end
+
   // Sub-request output register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txo_valid_q <= 1'b0;
-    end else if (issue) begin
+    end else if (sub_issue) begin
       txo_valid_q <= 1'b1;
     end else if (txo_npt_ready) begin
       txo_valid_q <= 1'b0;
@@ -289,22 +482,22 @@ module gva_np_track
 
   gva_clock_gate u_txo_gate (
       .clk        (clk),
-      .enable     (issue),
+      .enable     (sub_issue),
       .test_enable(1'b0),
       .clk_gated  (txo_clk)
   );
 
   always_ff @(posedge txo_clk) begin
-    txo_sub_q.tc           <= sub_desc.hdr.tc;
-    txo_sub_q.attr         <= sub_desc.hdr.attr;
-    txo_sub_q.poisoned     <= sub_desc.hdr.poisoned;
-    txo_sub_q.length_dw    <= sub_desc.hdr.length_dw;
-    txo_sub_q.requester_id <= sub_desc.hdr.requester_id;
+    txo_sub_q.tc           <= issue_desc.hdr.tc;
+    txo_sub_q.attr         <= issue_desc.hdr.attr;
+    txo_sub_q.poisoned     <= issue_desc.hdr.poisoned;
+    txo_sub_q.length_dw    <= issue_desc.hdr.length_dw;
+    txo_sub_q.requester_id <= issue_desc.hdr.requester_id;
     txo_sub_q.tag          <= {issue_gen, issue_tag};
-    txo_sub_q.last_be      <= sub_desc.hdr.last_be;
-    txo_sub_q.first_be     <= sub_desc.hdr.first_be;
-    txo_sub_q.address      <= sub_desc.hdr.address;
-    txo_sub_q.pnum         <= sub_desc.pnum;
+    txo_sub_q.last_be      <= issue_desc.hdr.last_be;
+    txo_sub_q.first_be     <= issue_desc.hdr.first_be;
+    txo_sub_q.address      <= issue_desc.hdr.address;
+    txo_sub_q.pnum         <= issue_desc.pnum;
   end
 
   assign npt_txo_valid = txo_valid_q;
@@ -360,7 +553,8 @@ module gva_np_track
 
   // Tag table, timeout and piece selection
   gva_np_tags #(
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS    (NUM_TAGS),
+      .SEALED_READS(SEALED_READS)
   ) u_tags (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -372,17 +566,33 @@ module gva_np_track
       .tag_free_vector    (tag_free_vector),
       .tag_wait_vector    (tag_wait_vector),
       .issue              (issue),
+      .reissue            (reissue),
       .issue_fields       (issue_fields),
+      .issue_chained      (!walk_valid || walk_chained),
+      .issue_kind         (walk_valid ? walk_kind : READ_PLAIN),
+      .issue_whole        (walk_whole),
       .issue_tag          (issue_tag),
-      .issue_any          (issue_any),
       .issue_gen          (issue_gen),
-      .split_valid        (split_valid),
-      .split_first        (split_first),
-      .split_prev_tag     (split_prev_tag),
+      .meta_free          (meta_free),
+      .meta_free_tag      (meta_free_tag),
+      .tag_done_vector    (tag_done_vector),
+      .release_pending    (release_pending),
+      .release_valid      (npt_rd_release_valid),
+      .release_tag        (npt_rd_release_tag),
+      .write_show         (write_show),
+      .write_kind         (write_kind),
+      .cpl_sealed         (cpl_sealed),
+      .result_tag         (rd_npt_result.tag),
+      .result_live        (result_live),
+      .result_request     (result_request),
+      .pass_valid         (result_take && rd_npt_result.pass),
+      .split_valid        (cur_valid),
+      .split_first        (chain_first),
+      .split_prev_tag     (chain_prev_tag),
       .prev_sent          (prev_sent),
       .end_valid          (end_valid),
       .end_request        (end_request),
-      .end_other          (end_from_cpl || end_from_split),
+      .end_other          (end_from_cpl || end_from_split || end_from_result),
       .request_active_q   (request_active_q),
       .request_ended_q    (request_ended_q),
       .sweep_end          (sweep_end),
@@ -413,7 +623,8 @@ module gva_np_track
       .select_split       (select_split),
       .select_final       (select_final),
       .select_request_done(select_request_done),
-      .select_poisoned    (select_poisoned)
+      .select_poisoned    (select_poisoned),
+      .select_sealed      (select_sealed)
   );
 
   // Completion intake and header check
@@ -428,13 +639,13 @@ module gva_np_track
       .rxp_cpl_beat       (rxp_cpl_beat),
       .rxp_cpl_desc       (rxp_cpl_desc),
       .cpl_rxp_ready      (cpl_rxp_ready),
-      .npt_cpb_write_valid(npt_cpb_write_valid),
+      .npt_cpb_write_valid(intake_write_valid),
       .npt_cpb_write      (npt_cpb_write),
-      .cpb_npt_write_stall(cpb_npt_write_stall),
-      .issue              (issue),
+      .cpb_npt_write_stall(intake_stall),
+      .issue              (sub_issue),
       .issue_tag          (issue_tag),
-      .issue_start        (sub_start[SLOT_OFFSET_W-1:0]),
-      .issue_stop         (issue_stop),
+      .issue_start        (range_start),
+      .issue_stop         (range_stop),
       .intake_tag         (intake_tag),
       .intake_open        (intake_open),
       .cpl_tag            (cpl_tag),
@@ -457,9 +668,31 @@ module gva_np_track
 
   assign cpl_owned = !cpl_detached && request_active_q[cpl_request] && !request_ended_q[cpl_request];
 
-  // One request end per cycle: completer error, then link down at issue, then timeout
-  assign end_from_cpl = cpl_accept_error && cpl_owned;
-  assign end_from_split = split_link_down && !end_from_cpl;
+  // Lines of sealed tags go to the verifier as they are written, and wait for it
+  assign npt_rd_line_valid = intake_write_valid && write_show;
+  assign npt_rd_line = '{
+          kind: write_kind,
+          tag: npt_cpb_write.slot,
+          meta_slot: line_meta_slot,
+          line: npt_cpb_write.line,
+          data: npt_cpb_write.data
+      };
+  assign line_block = npt_rd_line_valid && !rd_npt_line_ready;
+  assign intake_stall = cpb_npt_write_stall || line_block;
+  // Metadata lines are never sent, so they stay out of the banks
+  assign npt_cpb_write_valid = intake_write_valid && !line_block && (write_kind != READ_META);
+
+  // Verifier results: a pass opens the tag for output, a fail ends the read
+  assign cpl_seal_poison = cpl_accept_data && cpl_sealed && (cpl_poison != 2'b00);
+  assign npt_rd_result_ready = SEALED_READS && !end_from_cpl && !end_from_split;
+  assign result_take = rd_npt_result_valid && npt_rd_result_ready;
+  assign end_from_result = result_take && !rd_npt_result.pass && result_live &&
+      request_active_q[result_request] && !request_ended_q[result_request];
+
+  // One request end per cycle: completer error or sealed poison, then link down at issue, then
+  // a verifier fail, then timeout
+  assign end_from_cpl = (cpl_accept_error || cpl_seal_poison) && cpl_owned;
+  assign end_from_split = cur_link_down && !end_from_cpl;
   always_comb begin
     end_valid   = 1'b0;
     end_request = '0;
@@ -467,10 +700,14 @@ module gva_np_track
     if (end_from_cpl) begin
       end_valid   = 1'b1;
       end_request = cpl_request;
-      end_status  = cpl_abort ? CPL_CA : CPL_UR;
+      // A sealed read ends with a Completer Abort whatever the completer sent
+      end_status  = (cpl_abort || cpl_sealed) ? CPL_CA : CPL_UR;
     end else if (end_from_split) begin
       end_valid   = 1'b1;
-      end_request = split_request;
+      end_request = cur_request;
+    end else if (end_from_result) begin
+      end_valid   = 1'b1;
+      end_request = result_request;
     end else if (sweep_end) begin
       end_valid   = 1'b1;
       end_request = sweep_request;
@@ -494,6 +731,7 @@ module gva_np_track
       job_next.status   = CPL_SC;
       job_next.poisoned = select_poisoned;
       job_next.slot     = select_tag;
+      job_next.sealed   = select_sealed;
     end
   end
 
@@ -521,7 +759,9 @@ module gva_np_track
   end
 
   // Piece table, written at issue and read at selection
-  assign piece_write_data = '{
+  assign piece_write_data = walk_valid ?
+      '{block: walk_piece_block, start: walk_piece_start, stop: walk_piece_stop} :
+      '{
           block: sub_start[PAGE_W-1:SLOT_OFFSET_W],
           start: sub_start[SLOT_OFFSET_W-1:0],
           stop: issue_stop
@@ -577,6 +817,7 @@ module gva_np_track
       requester_events_q                    <= '0;
       requester_events_q[EVENT_CPL_TIMEOUT] <= sweep_fire;
       requester_events_q[EVENT_CPL_ERROR]   <= cpl_accept_error;
+      requester_events_q[EVENT_POISON_DROP] <= cpl_seal_poison;
     end
   end
 
