@@ -2,7 +2,9 @@
 
 module gva_rx_parse
   import gva_pkg::*;
-(
+#(
+    parameter bit SIDE_IS_HOST = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -95,7 +97,9 @@ module gva_rx_parse
   );
 
   // Routing stage
-  gva_rx_route u_route (
+  gva_rx_route #(
+      .SIDE_IS_HOST(SIDE_IS_HOST)
+  ) u_route (
       .clk                 (clk),
       .rst_n               (rst_n),
       .xlt_rte_valid       (xlt_rxp_valid),

@@ -2,7 +2,9 @@
 
 module gva_rx_route
   import gva_pkg::*;
-(
+#(
+    parameter bit SIDE_IS_HOST = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -209,8 +211,8 @@ module gva_rx_route
           end
         end
         VERDICT_SEALED: begin
-          // Sealed reads are answered with UR until the sealed-read verifier exists
-          route_sop = posted ? ROUTE_SEAL : ROUTE_UR;
+          // Sealed reads are served on side E only
+          route_sop = posted ? ROUTE_SEAL : (SIDE_IS_HOST ? ROUTE_UR : ROUTE_NP_QUEUE);
           event_sop = posted ? EVENT_UNSUPPORTED_POSTED : EVENT_UR_SENT;
         end
         VERDICT_REGISTER: begin

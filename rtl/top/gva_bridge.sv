@@ -263,7 +263,9 @@ module gva_bridge
       svc_host_unused_sec_valid, svc_host_unused_sec_req};
 
   // Side E ingress
-  gva_rx_parse u_rx_parse_enclave (
+  gva_rx_parse #(
+      .SIDE_IS_HOST(1'b0)
+  ) u_rx_parse_enclave (
       .clk(clk),
       .rst_n(rst_n_sync),
       .ctl_rxp_valid(ectl_brg_rx_valid && ports_open_q),
@@ -331,7 +333,9 @@ module gva_bridge
   );
 
   // Side H ingress
-  gva_rx_parse u_rx_parse_host (
+  gva_rx_parse #(
+      .SIDE_IS_HOST(1'b1)
+  ) u_rx_parse_host (
       .clk(clk),
       .rst_n(rst_n_sync),
       .ctl_rxp_valid(hctl_brg_rx_valid && ports_open_q),
@@ -664,9 +668,39 @@ module gva_bridge
       .seal_host_svc_error    (seal_inbound_svc_error)
   );
 
+  // Sealed-read verifier links
+  logic                                   npt_rd_record_valid;
+  gva_read_pkg::gva_rd_record_t           npt_rd_record;
+  logic                                   rd_npt_record_ready;
+  logic                                   npt_rd_line_valid;
+  gva_read_pkg::gva_rd_line_t             npt_rd_line;
+  logic                                   rd_npt_line_ready;
+  logic                                   rd_npt_result_valid;
+  gva_read_pkg::gva_rd_result_t           rd_npt_result;
+  logic                                   npt_rd_result_ready;
+  logic                                   npt_rd_release_valid;
+  gva_read_pkg::tag_index_t               npt_rd_release_tag;
+  logic [NUM_TAGS-1:0]                    rd_npt_busy;
+  logic                                   cpb_rd_keystream_read;
+  logic [gva_read_pkg::KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
+  logic [DATA_W-1:0]                      rd_cpb_keystream_data;
+
+  // Verifier tie-off
+  assign rd_npt_record_ready   = 1'b0;
+  assign rd_npt_line_ready     = 1'b1;
+  assign rd_npt_result_valid   = 1'b0;
+  assign rd_npt_result         = '0;
+  assign rd_npt_busy           = '0;
+  assign rd_cpb_keystream_data = '0;
+  logic unused_verifier_links;
+  assign unused_verifier_links = ^{npt_rd_record_valid, npt_rd_record, npt_rd_line_valid,
+      npt_rd_line, npt_rd_result_ready, npt_rd_release_valid, npt_rd_release_tag,
+      cpb_rd_keystream_read, cpb_rd_keystream_addr};
+
   // Outbound reads, requester E and completer H
   gva_read_dir #(
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS    (NUM_TAGS),
+      .SEALED_READS(1'b1)
   ) u_read_outbound (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -691,12 +725,46 @@ module gva_bridge
       .svc_npt_timeout_us(svc_npt_timeout_us),
       .npt_requester_events(npt_outbound_requester_events),
       .npt_completer_events(npt_outbound_completer_events),
-      .npt_completer_error(npt_outbound_completer_error)
+      .npt_completer_error(npt_outbound_completer_error),
+      .metadata_base(svc_xlt_enclave_cfg.metadata_base),
+      .metadata_size_log2(svc_xlt_enclave_cfg.metadata_size_log2),
+      .npt_rd_record_valid(npt_rd_record_valid),
+      .npt_rd_record(npt_rd_record),
+      .rd_npt_record_ready(rd_npt_record_ready),
+      .npt_rd_line_valid(npt_rd_line_valid),
+      .npt_rd_line(npt_rd_line),
+      .rd_npt_line_ready(rd_npt_line_ready),
+      .rd_npt_result_valid(rd_npt_result_valid),
+      .rd_npt_result(rd_npt_result),
+      .npt_rd_result_ready(npt_rd_result_ready),
+      .npt_rd_release_valid(npt_rd_release_valid),
+      .npt_rd_release_tag(npt_rd_release_tag),
+      .rd_npt_busy(rd_npt_busy),
+      .cpb_rd_keystream_read(cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr(cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data(rd_cpb_keystream_data)
   );
 
   // Inbound reads, requester H and completer E
+  logic                                      inbound_unused_record_valid;
+  gva_read_pkg::gva_rd_record_t              inbound_unused_record;
+  logic                                      inbound_unused_line_valid;
+  gva_read_pkg::gva_rd_line_t                inbound_unused_line;
+  logic                                      inbound_unused_result_ready;
+  logic                                      inbound_unused_release_valid;
+  gva_read_pkg::tag_index_t                  inbound_unused_release_tag;
+  logic                                      inbound_unused_keystream_read;
+  logic [gva_read_pkg::KEYSTREAM_ADDR_W-1:0] inbound_unused_keystream_addr;
+  logic                                      unused_inbound_reads;
+
+  assign unused_inbound_reads = ^{inbound_unused_record_valid, inbound_unused_record,
+      inbound_unused_line_valid, inbound_unused_line, inbound_unused_result_ready,
+      inbound_unused_release_valid, inbound_unused_release_tag, inbound_unused_keystream_read,
+      inbound_unused_keystream_addr};
+
   gva_read_dir #(
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS    (NUM_TAGS),
+      .SEALED_READS(1'b0)
   ) u_read_inbound (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -721,7 +789,24 @@ module gva_bridge
       .svc_npt_timeout_us(svc_npt_timeout_us),
       .npt_requester_events(npt_inbound_requester_events),
       .npt_completer_events(npt_inbound_completer_events),
-      .npt_completer_error(npt_inbound_completer_error)
+      .npt_completer_error(npt_inbound_completer_error),
+      .metadata_base('0),
+      .metadata_size_log2('0),
+      .npt_rd_record_valid(inbound_unused_record_valid),
+      .npt_rd_record(inbound_unused_record),
+      .rd_npt_record_ready(1'b0),
+      .npt_rd_line_valid(inbound_unused_line_valid),
+      .npt_rd_line(inbound_unused_line),
+      .rd_npt_line_ready(1'b1),
+      .rd_npt_result_valid(1'b0),
+      .rd_npt_result('0),
+      .npt_rd_result_ready(inbound_unused_result_ready),
+      .npt_rd_release_valid(inbound_unused_release_valid),
+      .npt_rd_release_tag(inbound_unused_release_tag),
+      .rd_npt_busy('0),
+      .cpb_rd_keystream_read(inbound_unused_keystream_read),
+      .cpb_rd_keystream_addr(inbound_unused_keystream_addr),
+      .rd_cpb_keystream_data('0)
   );
 
   // Side E egress
