@@ -4,27 +4,30 @@ module gva_cpl_buf_sva
   import gva_pkg::*;
   import gva_read_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            npt_cpb_write_valid,
-    input gva_line_write_t npt_cpb_write,
-    input logic            npt_cpb_job_valid,
-    input gva_read_job_t   npt_cpb_job,
-    input logic            cpb_npt_job_ready,
-    input logic            cpb_npt_write_stall,
-    input logic            cpb_txo_valid,
-    input gva_beat_t       cpb_txo_beat,
-    input gva_cpl_desc_t   cpb_txo_desc,
-    input logic            txo_cpb_ready,
-    input logic            out_valid_q,
-    input logic            issue_line,
-    input logic            issue_header,
-    input logic            write_go,
-    input logic            write_bank,
-    input logic            read_bank,
-    input logic            active_q,
-    input logic            header_q,
-    input gva_read_job_t   job_q
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   npt_cpb_write_valid,
+    input gva_line_write_t                        npt_cpb_write,
+    input logic                                   npt_cpb_job_valid,
+    input gva_read_job_t                          npt_cpb_job,
+    input logic                                   cpb_npt_job_ready,
+    input logic                                   cpb_npt_write_stall,
+    input logic                                   cpb_txo_valid,
+    input gva_beat_t                              cpb_txo_beat,
+    input gva_cpl_desc_t                          cpb_txo_desc,
+    input logic                                   txo_cpb_ready,
+    input logic                                   out_valid_q,
+    input logic                                   issue_line,
+    input logic                                   issue_header,
+    input logic                                   write_go,
+    input logic                                   write_bank,
+    input logic                                   read_bank,
+    input logic                                   active_q,
+    input logic                                   header_q,
+    input gva_read_job_t                          job_q,
+    input logic                                   cpb_rd_keystream_read,
+    input logic            [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
+    input logic            [    LINE_INDEX_W-1:0] line_q
 );
 
   default clocking cb @(posedge clk);
@@ -86,6 +89,13 @@ module gva_cpl_buf_sva
   assert property (issue_line |-> active_q && !header_q && !job_q.status_only);
   a_stall_only_write :
   assert property (cpb_npt_write_stall |-> npt_cpb_write_valid);
+
+  // The keystream of a sealed line is read with the line, at its slot and line
+  a_keystream_with_line :
+  assert property (cpb_rd_keystream_read |-> issue_line && job_q.sealed &&
+                   (cpb_rd_keystream_addr == {job_q.slot, line_q}));
+  a_keystream_every_line :
+  assert property (issue_line && job_q.sealed |-> cpb_rd_keystream_read);
 
 endmodule
 

@@ -46,7 +46,28 @@ module gva_np_track_sva
     input tag_index_t                     link_from,
     input tag_index_t                     link_to,
     input logic                           tag_linked_q         [NUM_TAGS],
-    input logic                           tag_head_q           [NUM_TAGS]
+    input logic                           tag_head_q           [NUM_TAGS],
+    // Sealed reads
+    input logic                           walk_valid,
+    input read_kind_e                     walk_kind,
+    input logic                           reissue,
+    input logic                           txo_valid_q,
+    input logic                           select_sealed,
+    input logic                           npt_rd_record_valid,
+    input gva_rd_record_t                 npt_rd_record,
+    input logic                           rd_npt_record_ready,
+    input logic                           npt_rd_line_valid,
+    input gva_rd_line_t                   npt_rd_line,
+    input logic                           rd_npt_line_ready,
+    input logic                           rd_npt_result_valid,
+    input gva_rd_result_t                 rd_npt_result,
+    input logic                           npt_rd_result_ready,
+    input logic                           npt_rd_release_valid,
+    input tag_index_t                     npt_rd_release_tag,
+    input logic            [NUM_TAGS-1:0] rd_npt_busy,
+    input logic                           cpb_npt_write_stall,
+    input logic                           end_valid,
+    input logic                           end_from_result
 );
 
   default clocking cb @(posedge clk);
@@ -131,6 +152,68 @@ module gva_np_track_sva
     assert property (select_request_done && (32'(select_request) == r) |=>
                      !request_end_pending_q[r]);
   end
+
+  // Sealed reads: a record start goes with exactly one data read, issued in the same cycle
+  logic record_fire;
+  logic data_issue;
+  logic [NUM_TAGS-1:0] passed_q;
+
+  assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
+  assign data_issue  = issue && walk_valid && (walk_kind == READ_DATA);
+
+  a_record_issues_data :
+  assert property (record_fire |-> data_issue && (issue_tag == npt_rd_record.tag));
+  a_data_has_record :
+  assert property (data_issue |-> record_fire);
+  a_record_room :
+  assert property (npt_rd_record_valid |-> !txo_valid_q);
+  a_record_stable :
+  assert property (npt_rd_record_valid && !rd_npt_record_ready |=> !npt_rd_record_valid || $stable(
+      npt_rd_record
+  ));
+  a_record_free_tag :
+  assert property (npt_rd_record_valid |-> tag_free_vector[npt_rd_record.tag]);
+
+  // No sub-request opens a tag that the verifier still holds
+  a_issue_not_busy :
+  assert property (issue |-> !rd_npt_busy[issue_tag]);
+  a_reissue_waiting :
+  assert property (reissue |-> tag_wait_vector[issue_tag] && !issue);
+
+  // A shown line is written in the same cycle, and a held line stays
+  a_line_written :
+  assert property (npt_rd_line_valid |-> !cpb_npt_write_stall);
+  a_line_held :
+  assert property (npt_rd_line_valid && !rd_npt_line_ready |=> !npt_rd_line_valid || $stable(
+      npt_rd_line
+  ));
+  a_line_sealed :
+  assert property (npt_rd_line_valid |-> npt_rd_line.kind != READ_PLAIN);
+
+  // A verifier fail takes the end port
+  a_fail_ends :
+  assert property (end_from_result |-> end_valid);
+
+  // A sealed piece leaves only after a pass for its tag since the tag was issued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else begin
+      if (rd_npt_result_valid && npt_rd_result_ready && rd_npt_result.pass) begin
+        passed_q[rd_npt_result.tag] <= 1'b1;
+      end
+      if (issue) begin
+        passed_q[issue_tag] <= 1'b0;
+      end
+    end
+  end
+
+  a_sealed_after_pass :
+  assert property (select_data && select_sealed |-> passed_q[select_tag]);
+
+  // A release names a tag that has just left its waiting state
+  a_release_left :
+  assert property (npt_rd_release_valid |-> !tag_wait_vector[npt_rd_release_tag]);
 
 endmodule
 
