@@ -1,0 +1,1261 @@
+// Sealed read unit testbench
+
+// The model mixes int and longint arithmetic on purpose, so width growth is not flagged here
+/* verilator lint_off WIDTHEXPAND */
+module tb_gva_read_dir_sealed;
+
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+
+  localparam int MAX_REQUESTS = 4096;
+  localparam longint WATCHDOG_CYCLES = 4_000_000;
+  localparam bdf_t COMPLETER_BDF = 16'h0A18;
+  localparam bdf_t REQUESTER_BDF = 16'h0300;
+  localparam logic [63:0] SEALED_BASE = 64'h0000_0012_3400_0000;
+  localparam logic [63:0] PLAIN_BASE = 64'h0000_0034_5600_0000;
+  localparam logic [63:0] METADATA_REGION = 64'h0000_00F0_0000_0000;
+  localparam logic [63:0] METADATA_NOISE = 64'h0000_0000_0005_1234;
+  localparam int METADATA_LOG2 = 20;
+  localparam int INDEX_BASE = 32'h0000_7C00;
+  localparam int CONTEXT_OF_READS = 5;
+
+  // Fault injected into one record of a sealed read
+  typedef enum int {
+    FAULT_NONE = 0,
+    FAULT_META_POISON = 1,
+    FAULT_META_UR = 2,
+    FAULT_META_CA = 3,
+    FAULT_META_DROP = 4,
+    FAULT_DATA_POISON = 5,
+    FAULT_DATA_UR = 6,
+    FAULT_DATA_CA = 7,
+    FAULT_DATA_DROP = 8,
+    FAULT_FAIL = 9,
+    FAULT_FAIL_EARLY = 10,
+    FAULT_SECOND_POISON = 11
+  } fault_e;
+
+  typedef enum int {
+    SUB_PLAIN = 0,
+    SUB_META  = 1,
+    SUB_DATA  = 2
+  } sub_kind_e;
+
+  logic                                    clk = 1'b0;
+  logic                                    rst_n = 1'b0;
+  logic                                    rxp_npt_valid;
+  gva_desc_t                               rxp_npt_desc;
+  logic                                    npt_rxp_ready;
+  logic                                    npt_txo_valid;
+  gva_desc_t                               npt_txo_desc;
+  logic                                    txo_npt_ready;
+  logic                                    rxp_cpl_valid;
+  gva_beat_t                               rxp_cpl_beat;
+  gva_cpl_desc_t                           rxp_cpl_desc;
+  logic                                    cpl_rxp_ready;
+  logic                                    cpb_txo_valid;
+  gva_beat_t                               cpb_txo_beat;
+  gva_cpl_desc_t                           cpb_txo_desc;
+  logic                                    txo_cpb_ready;
+  gva_link_status_t                        requester_status;
+  gva_link_status_t                        completer_status;
+  pnum_t                                   completer_pnum_next;
+  logic                                    svc_npt_tick_us;
+  logic             [                15:0] svc_npt_timeout_us;
+  gva_events_t                             npt_requester_events;
+  gva_events_t                             npt_completer_events;
+  gva_error_log_t                          npt_completer_error;
+  logic                                    npt_rd_record_valid;
+  gva_rd_record_t                          npt_rd_record;
+  logic                                    rd_npt_record_ready;
+  logic                                    npt_rd_line_valid;
+  gva_rd_line_t                            npt_rd_line;
+  logic                                    rd_npt_line_ready;
+  logic                                    rd_npt_result_valid;
+  gva_rd_result_t                          rd_npt_result;
+  logic                                    npt_rd_result_ready;
+  logic                                    npt_rd_release_valid;
+  tag_index_t                              npt_rd_release_tag;
+  logic             [        NUM_TAGS-1:0] rd_npt_busy;
+  logic                                    cpb_rd_keystream_read;
+  logic             [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
+  logic             [          DATA_W-1:0] rd_cpb_keystream_data;
+
+  gva_read_dir #(
+      .NUM_TAGS    (32),
+      .SEALED_READS(1'b1)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rxp_npt_valid        (rxp_npt_valid),
+      .rxp_npt_desc         (rxp_npt_desc),
+      .npt_rxp_ready        (npt_rxp_ready),
+      .npt_txo_valid        (npt_txo_valid),
+      .npt_txo_desc         (npt_txo_desc),
+      .txo_npt_ready        (txo_npt_ready),
+      .rxp_cpl_valid        (rxp_cpl_valid),
+      .rxp_cpl_beat         (rxp_cpl_beat),
+      .rxp_cpl_desc         (rxp_cpl_desc),
+      .cpl_rxp_ready        (cpl_rxp_ready),
+      .cpb_txo_valid        (cpb_txo_valid),
+      .cpb_txo_beat         (cpb_txo_beat),
+      .cpb_txo_desc         (cpb_txo_desc),
+      .txo_cpb_ready        (txo_cpb_ready),
+      .requester_status     (requester_status),
+      .completer_status     (completer_status),
+      .completer_pnum_next  (completer_pnum_next),
+      .svc_npt_tick_us      (svc_npt_tick_us),
+      .svc_npt_timeout_us   (svc_npt_timeout_us),
+      .npt_requester_events (npt_requester_events),
+      .npt_completer_events (npt_completer_events),
+      .npt_completer_error  (npt_completer_error),
+      .metadata_base        (METADATA_REGION | METADATA_NOISE),
+      .metadata_size_log2   (6'(METADATA_LOG2)),
+      .npt_rd_record_valid  (npt_rd_record_valid),
+      .npt_rd_record        (npt_rd_record),
+      .rd_npt_record_ready  (rd_npt_record_ready),
+      .npt_rd_line_valid    (npt_rd_line_valid),
+      .npt_rd_line          (npt_rd_line),
+      .rd_npt_line_ready    (rd_npt_line_ready),
+      .rd_npt_result_valid  (rd_npt_result_valid),
+      .rd_npt_result        (rd_npt_result),
+      .npt_rd_result_ready  (npt_rd_result_ready),
+      .npt_rd_release_valid (npt_rd_release_valid),
+      .npt_rd_release_tag   (npt_rd_release_tag),
+      .rd_npt_busy          (rd_npt_busy),
+      .cpb_rd_keystream_read(cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr(cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data(rd_cpb_keystream_data)
+  );
+
+  always #1 clk = ~clk;
+
+  // Settings of the running phase
+  int                 cfg_mps = 512;
+  int                 cfg_mrrs = 4096;
+  int                 cfg_rcb = 64;
+  int                 cfg_delay_min = 4;
+  int                 cfg_delay_max = 120;
+  int                 cfg_tick_cycles = 16;
+  int                 cfg_timeout_us = 50;
+  int                 cfg_txo_ready_percent = 100;
+  int                 cfg_cpb_ready_percent = 100;
+  int                 cfg_record_ready_percent = 100;
+  int                 cfg_line_ready_percent = 100;
+  int                 cfg_result_delay_max = 20;
+  int                 cfg_busy_delay_max = 20;
+  bit                 cfg_hold_completions = 1'b0;
+  longint             requester_down_cycle = -1;
+
+  int                 passed = 0;
+  int                 failed = 0;
+  longint             cycle = 0;
+  int                 pending_ids                    [           $];
+  int                 next_id = 1;
+  int                 first_id_of_phase = 1;
+  int                 next_page = 0;
+
+  // Reference model of every read
+  bit                 req_used                       [MAX_REQUESTS];
+  bit                 req_sealed                     [MAX_REQUESTS];
+  logic        [63:0] req_address                    [MAX_REQUESTS];
+  logic        [ 9:0] req_length                     [MAX_REQUESTS];
+  logic        [ 3:0] req_first_be                   [MAX_REQUESTS];
+  logic        [ 3:0] req_last_be                    [MAX_REQUESTS];
+  logic        [ 7:0] req_tag                        [MAX_REQUESTS];
+  logic        [ 2:0] req_tc                         [MAX_REQUESTS];
+  logic        [ 2:0] req_attr                       [MAX_REQUESTS];
+  longint             req_start                      [MAX_REQUESTS];
+  longint             req_end                        [MAX_REQUESTS];
+  longint             req_next                       [MAX_REQUESTS];
+  bit                 req_sent                       [MAX_REQUESTS];
+  bit                 req_final                      [MAX_REQUESTS];
+  bit                 req_excused                    [MAX_REQUESTS];
+  bit                 req_abort_ok                   [MAX_REQUESTS];
+  cpl_status_e        req_final_status               [MAX_REQUESTS];
+  fault_e             req_fault                      [MAX_REQUESTS];
+  int                 req_fault_record               [MAX_REQUESTS];
+  longint             req_fail_byte                  [MAX_REQUESTS];
+  longint             req_plain_cursor               [MAX_REQUESTS];
+  // Sealed walk as seen at the completer
+  int                 req_records                    [MAX_REQUESTS];
+  int                 req_meta_next                  [MAX_REQUESTS];
+  int                 req_data_next                  [MAX_REQUESTS];
+  int                 req_half_next                  [MAX_REQUESTS];
+  int                 req_groups_open                [MAX_REQUESTS];
+  int                 req_group_first                [MAX_REQUESTS] [16];
+  int                 req_group_count                [MAX_REQUESTS] [16];
+  int                 req_group_tag                  [MAX_REQUESTS] [16];
+  int                 req_groups                     [MAX_REQUESTS];
+  int                 req_record_tag                 [MAX_REQUESTS] [16];
+
+  // Sub-requests outstanding at the completer, by bridge tag
+  bit                 sub_live                       [         256];
+  int                 sub_req                        [         256];
+  sub_kind_e          sub_kind                       [         256];
+  int                 sub_record                     [         256];
+  int                 sub_group                      [         256];
+  bit                 sub_delivered                  [         256];
+  int                 sub_items_left                 [         256];
+
+  typedef struct {
+    longint      ready;
+    logic [7:0]  tag;
+    longint      lo;
+    longint      hi;
+    longint      sub_hi;
+    cpl_status_e status;
+    bit          poisoned;
+  } item_t;
+  item_t                  items                 [         $];
+
+  bit                     send_active = 1'b0;
+  item_t                  send_item;
+  int                     send_beat;
+  int                     send_beats;
+
+  bit                     mon_active = 1'b0;
+  int                     mon_id;
+  int                     mon_beat;
+  int                     mon_beats;
+  longint                 mon_lo;
+  longint                 mon_hi;
+
+  int                     expect_poison = 0;
+  int                     seen_poison = 0;
+  int                     expect_errors = 0;
+  int                     seen_errors = 0;
+  int                     seen_timeouts = 0;
+  int                     tick_count = 0;
+  pnum_t                  completer_pnum = '0;
+
+  // Verifier stub state, by data tag
+  bit                     stub_open             [        32];
+  int                     stub_index            [        32];
+  int                     stub_req              [        32];
+  int                     stub_lines            [        32];
+  bit                     stub_result_due       [        32];
+  longint                 stub_result_at        [        32];
+  bit                     stub_result_pass      [        32];
+  bit                     stub_result_done      [        32];
+  longint                 stub_busy_until       [        32];
+  bit                     stub_busy             [        32];
+  int                     stub_key_index        [        32];
+  logic           [127:0] stub_meta             [META_SLOTS] [16];
+  int                     stub_starts = 0;
+  int                     stub_releases = 0;
+  int                     stub_passes = 0;
+  int                     stub_fails = 0;
+  bit                     result_valid_q = 1'b0;
+  gva_rd_result_t         result_q;
+  logic           [127:0] keystream_q = '0;
+  int                     fail_of_index         [int];
+  int                     req_of_index          [int];
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL @%0d: %s", cycle, what);
+      if (failed > 40) $fatal(1, "tb_gva_read_dir_sealed: too many failures");
+    end
+  endtask
+
+  // Memory contents: plaintext, keystream, ciphertext and metadata
+  function automatic logic [7:0] plain_byte(longint address);
+    logic [63:0] a;
+    a = 64'(address);
+    return 8'(a[7:0] * 8'd29 + a[15:8] * 8'd13 + a[23:16] * 8'd7 + 8'hC3);
+  endfunction
+
+  function automatic logic [7:0] key_byte(int index, int line, int b);
+    return 8'(index * 71 + line * 17 + b * 5 + (index >> 8) * 3 + 8'h3D);
+  endfunction
+
+  function automatic int index_of(longint address);
+    return int'((64'(address) - SEALED_BASE) >> 8) + INDEX_BASE;
+  endfunction
+
+  function automatic logic [7:0] cipher_byte(longint address);
+    return plain_byte(address) ^
+        key_byte(index_of(address), int'((address % 256) / 16), int'(address % 16));
+  endfunction
+
+  function automatic logic [63:0] meta_address(int index);
+    logic [63:0] mask;
+    mask = (64'd1 << METADATA_LOG2) - 1;
+    return ((METADATA_REGION | METADATA_NOISE) & ~mask) | ((64'(index) << 5) & mask);
+  endfunction
+
+  function automatic logic [7:0] meta_byte(longint address);
+    logic [63:0] a;
+    a = 64'(address);
+    return 8'(a[7:0] * 8'd53 + a[15:8] * 8'd3 + a[19:16] + 8'h11);
+  endfunction
+
+  function automatic logic [127:0] meta_line(int index, int half);
+    logic [127:0] line;
+    for (int b = 0; b < 16; b++) line[8*b+:8] = meta_byte(meta_address(index) + 16 * half + b);
+    return line;
+  endfunction
+
+  function automatic logic [127:0] keystream_line(int index, int line);
+    logic [127:0] value;
+    for (int b = 0; b < 16; b++) value[8*b+:8] = key_byte(index, line, b);
+    return value;
+  endfunction
+
+  function automatic logic [7:0] completer_byte(int id, longint address);
+    if (!req_sealed[id]) return plain_byte(address);
+    if ((64'(address) >> METADATA_LOG2) == (METADATA_REGION >> METADATA_LOG2)) begin
+      return meta_byte(address);
+    end
+    return cipher_byte(address);
+  endfunction
+
+  function automatic int size_code_of(int bytes);
+    case (bytes)
+      128: return 0;
+      256: return 1;
+      512: return 2;
+      1024: return 3;
+      2048: return 4;
+      default: return 5;
+    endcase
+  endfunction
+
+  // Add a read of count bytes at a page offset of a fresh page
+  function automatic int make_read(bit sealed, int offset, int count, fault_e fault,
+                                   int fault_record);
+    int id;
+    longint address;
+    longint last;
+    int len;
+    logic [3:0] fbe;
+    logic [3:0] lbe;
+    // A read never crosses 4 KiB
+    if (offset + count > 4096) count = 4096 - offset;
+    id = next_id;
+    next_id = (next_id == MAX_REQUESTS - 1) ? 1 : next_id + 1;
+    address = (sealed ? SEALED_BASE : PLAIN_BASE) + longint'(next_page % 96) * 4096 + offset;
+    next_page++;
+    last = address + count - 1;
+    len  = int'((last >> 2) - (address >> 2) + 1);
+    fbe  = 4'b0;
+    lbe  = 4'b0;
+    for (int b = 0; b < 4; b++) begin
+      if (b >= (address % 4) && (len > 1 || b <= (last % 4))) fbe[b] = 1'b1;
+      if (len > 1 && b <= (last % 4)) lbe[b] = 1'b1;
+    end
+    req_used[id] = 1'b1;
+    req_sealed[id] = sealed;
+    req_address[id] = 64'(address) & ~64'h3;
+    req_length[id] = 10'(len);
+    req_first_be[id] = fbe;
+    req_last_be[id] = lbe;
+    req_tag[id] = 8'($urandom);
+    req_tc[id] = 3'($urandom);
+    req_attr[id] = 3'($urandom);
+    req_start[id] = address;
+    req_end[id] = last + 1;
+    req_next[id] = address;
+    req_sent[id] = 1'b0;
+    req_final[id] = 1'b0;
+    req_excused[id] = 1'b0;
+    req_abort_ok[id] = 1'b0;
+    req_fault[id] = fault;
+    req_records[id] = int'(last / 256 - address / 256 + 1);
+    req_fault_record[id] = (fault_record < req_records[id]) ? fault_record : req_records[id] - 1;
+    req_fail_byte[id] = -1;
+    req_plain_cursor[id] = address;
+    req_meta_next[id] = 0;
+    req_data_next[id] = 0;
+    req_half_next[id] = 0;
+    req_groups_open[id] = 0;
+    req_groups[id] = 0;
+    if (sealed) begin
+      for (int r = 0; r < req_records[id]; r++) begin
+        int index;
+        index = index_of(address) + r;
+        req_of_index[index] = id;
+        if (r == req_fault_record[id] && (fault == FAULT_FAIL || fault == FAULT_FAIL_EARLY)) begin
+          fail_of_index[index] = int'(fault);
+        end else if (fail_of_index.exists(index)) begin
+          fail_of_index.delete(index);
+        end
+      end
+      if (fault != FAULT_NONE) begin
+        req_fail_byte[id] = (address / 256 + req_fault_record[id]) * 256;
+      end
+    end
+    pending_ids.push_back(id);
+    return id;
+  endfunction
+
+  // Schedule the completions of one sub-request
+  task automatic schedule_sub(logic [7:0] tag, longint lo, longint hi, bit poison, int status,
+                              bit drop);
+    longint cur;
+    longint at;
+    longint stop;
+    item_t  item;
+    at = cycle + longint'(cfg_delay_min) + longint'($urandom_range(cfg_delay_max - cfg_delay_min));
+    sub_items_left[tag] = 0;
+    if (drop) return;
+    if (status != 0) begin
+      item = '{
+          ready: at,
+          tag: tag,
+          lo: lo,
+          hi: lo,
+          sub_hi: hi,
+          status: (status == 1) ? CPL_UR : CPL_CA,
+          poisoned: 1'b0
+      };
+      items.push_back(item);
+      sub_items_left[tag] = 1;
+      return;
+    end
+    cur = lo;
+    while (cur < hi) begin
+      stop = (cur / cfg_rcb + 1) * cfg_rcb + longint'(cfg_rcb) * $urandom_range(2);
+      if (stop > hi) stop = hi;
+      item = '{
+          ready: at,
+          tag: tag,
+          lo: cur,
+          hi: stop,
+          sub_hi: hi,
+          status: CPL_SC,
+          poisoned: poison
+      };
+      items.push_back(item);
+      sub_items_left[tag]++;
+      at  = at + $urandom_range(3);
+      cur = stop;
+    end
+  endtask
+
+  // Record start and data read expected next at the completer
+  int expect_data_tag  [$];
+  int expect_data_index[$];
+
+  // Sub-request seen leaving toward the completer
+  task automatic observe_sub(gva_desc_t desc);
+    int id;
+    longint lo;
+    longint hi;
+    logic [7:0] tag;
+    logic [63:0] address;
+    int length;
+    id = id_of(desc.hdr.requester_id);
+    check(req_used[id] && req_sent[id], $sformatf("sub-request of unknown read %0d", id));
+    if (!(req_used[id] && req_sent[id])) return;
+    tag = desc.hdr.tag;
+    check(!sub_live[tag], $sformatf("tag %02x issued while still outstanding", tag));
+    check(desc.pnum == pnum_t'(id * 3), "sub-request stamp changed");
+    check(desc.hdr.tc == req_tc[id] && desc.hdr.attr == req_attr[id],
+          "sub-request TC or attributes");
+    address = {desc.hdr.address, 2'b00};
+    length  = (desc.hdr.length_dw == 0) ? 1024 : int'(desc.hdr.length_dw);
+    check(length * 4 <= cfg_mrrs, "sub-request above max read request size");
+    sub_live[tag] = 1'b1;
+    sub_req[tag] = id;
+    sub_delivered[tag] = 1'b0;
+    if (!req_sealed[id]) begin
+      // Plain reads are checked for coverage of the request, in order
+      sub_kind[tag] = SUB_PLAIN;
+      lo = req_plain_cursor[id];
+      hi = (lo / 256 + 1) * 256;
+      if (cfg_mrrs < 256) hi = (lo / cfg_mrrs + 1) * cfg_mrrs;
+      if (hi > req_end[id]) hi = req_end[id];
+      check(address == (lo & ~64'h3), $sformatf("plain read %0d sub address %x", id, address));
+      req_plain_cursor[id] = hi;
+      schedule_sub(tag, lo, hi, 1'b0, 0, 1'b0);
+      return;
+    end
+    check(desc.hdr.first_be == 4'hF && desc.hdr.last_be == 4'hF, "sealed sub-request byte enables");
+    lo = address;
+    hi = address + length * 4;
+    if ((address >> METADATA_LOG2) == (METADATA_REGION >> METADATA_LOG2)) begin
+      int first;
+      int group_size;
+      int count;
+      int index;
+      bit fault_here;
+      // Metadata of the records of one aligned group
+      sub_kind[tag] = SUB_META;
+      first = req_meta_next[id];
+      index = index_of(req_start[id]) + first;
+      group_size = (cfg_mrrs == 128) ? 4 : 8;
+      count = group_size - index % group_size;
+      if (count > req_records[id] - first) count = req_records[id] - first;
+      check(first < req_records[id], $sformatf("read %0d metadata read past its records", id));
+      check(address == meta_address(index), $sformatf(
+            "read %0d metadata address %x expected %x", id, address, meta_address(index)));
+      check(length == 8 * count, $sformatf(
+            "read %0d metadata length %0d DW for %0d records", id, length, count));
+      check(req_groups_open[id] < META_SLOTS, $sformatf(
+            "read %0d has %0d metadata groups open", id, req_groups_open[id] + 1));
+      sub_record[tag] = first;
+      sub_group[tag] = req_groups[id];
+      req_group_first[id][req_groups[id]] = first;
+      req_group_count[id][req_groups[id]] = count;
+      req_group_tag[id][req_groups[id]] = tag;
+      req_groups[id]++;
+      req_groups_open[id]++;
+      req_meta_next[id] = first + count;
+      fault_here = req_fault_record[id] >= first && req_fault_record[id] < first + count;
+      schedule_sub(tag, lo, hi, fault_here && req_fault[id] == FAULT_META_POISON,
+                   (fault_here && req_fault[id] == FAULT_META_UR) ? 1 :
+                   (fault_here && req_fault[id] == FAULT_META_CA) ? 2 : 0,
+                   fault_here && req_fault[id] == FAULT_META_DROP);
+    end else begin
+      int record;
+      bit second;
+      bit fault_here;
+      sub_kind[tag] = SUB_DATA;
+      record = int'(address / 256 - req_start[id] / 256);
+      second = (address % 256) == 128;
+      check(address % 128 == 0, $sformatf("read %0d data read off a record", id));
+      if (second) begin
+        // Second half on the tag of the first, once the first has arrived
+        check(cfg_mrrs == 128 && length == 32, "second half outside 128-byte mode");
+        check(record == req_half_next[id], $sformatf(
+              "read %0d second half of record %0d expected %0d", id, record, req_half_next[id]));
+        check(req_record_tag[id][record] == int'(tag), $sformatf(
+              "read %0d second half on tag %02x, first half on %02x",
+              id,
+              tag,
+              req_record_tag[id][record]
+              ));
+        req_half_next[id]++;
+      end else begin
+        int group;
+        int index;
+        check(record == req_data_next[id], $sformatf(
+              "read %0d data read of record %0d expected %0d", id, record, req_data_next[id]));
+        check(length == ((cfg_mrrs == 128) ? 32 : 64), $sformatf(
+              "read %0d data length %0d", id, length));
+        index = index_of(address);
+        check(expect_data_tag.size() > 0, "data read without a record start");
+        if (expect_data_tag.size() > 0) begin
+          int start_tag;
+          int start_index;
+          start_tag   = expect_data_tag.pop_front();
+          start_index = expect_data_index.pop_front();
+          check(start_tag == int'(tag[4:0]) && start_index == index, $sformatf(
+                "read %0d data read on tag %02x of record %0d, record start on %0d of %0d",
+                id,
+                tag,
+                index,
+                start_tag,
+                start_index
+                ));
+        end
+        // The group of the record must have arrived
+        group = -1;
+        for (int g = 0; g < req_groups[id]; g++) begin
+          if (record >= req_group_first[id][g] &&
+              record < req_group_first[id][g] + req_group_count[id][g])
+            group = g;
+        end
+        check(group >= 0, $sformatf("read %0d record %0d read before its metadata", id, record));
+        if (group >= 0) begin
+          check(sub_delivered[req_group_tag[id][group]] || !sub_live[req_group_tag[id][group]],
+                $sformatf("read %0d record %0d read before its metadata arrived", id, record));
+          if (record == req_group_first[id][group] + req_group_count[id][group] - 1) begin
+            req_groups_open[id]--;
+          end
+        end
+        req_record_tag[id][record] = int'(tag);
+        req_data_next[id]++;
+      end
+      sub_record[tag] = record;
+      fault_here = (record == req_fault_record[id]) && (second == (req_fault[id] == FAULT_SECOND_POISON));
+      if (cfg_mrrs != 128 && req_fault[id] == FAULT_SECOND_POISON)
+        fault_here = (record == req_fault_record[id]);
+      schedule_sub(tag, lo, hi,
+                   fault_here && (req_fault[id] == FAULT_DATA_POISON ||
+                                  req_fault[id] == FAULT_SECOND_POISON),
+                   (fault_here && req_fault[id] == FAULT_DATA_UR) ? 1 :
+                   (fault_here && req_fault[id] == FAULT_DATA_CA) ? 2 : 0,
+                   fault_here && req_fault[id] == FAULT_DATA_DROP);
+    end
+    if (sub_items_left[tag] == 0) sub_live[tag] = 1'b0;
+  endtask
+
+  function automatic int id_of(bdf_t requester);
+    return int'(requester);
+  endfunction
+
+  function automatic int pick_item();
+    int best;
+    best = -1;
+    if (cfg_hold_completions) return -1;
+    for (int i = 0; i < items.size(); i++) begin
+      if (items[i].ready <= cycle && (best < 0 || items[i].ready < items[best].ready)) best = i;
+    end
+    return best;
+  endfunction
+
+  function automatic gva_cpl_desc_t item_desc(item_t item);
+    gva_cpl_desc_t desc;
+    desc = '0;
+    desc.hdr.status = item.status;
+    desc.hdr.requester_id = COMPLETER_BDF;
+    desc.hdr.tag = item.tag;
+    desc.hdr.completer_id = 16'h0001;
+    desc.hdr.lower_addr = 7'(item.lo);
+    desc.hdr.byte_count = 12'(item.sub_hi - item.lo);
+    desc.hdr.poisoned = item.poisoned;
+    desc.stamp = completer_pnum;
+    if (item.status == CPL_SC) begin
+      desc.hdr.length_dw = 10'((item.hi + 3) / 4 - item.lo / 4);
+      desc.hdr.with_data = 1'b1;
+    end
+    return desc;
+  endfunction
+
+  function automatic logic [127:0] item_line(item_t item, int beat);
+    logic [127:0] line;
+    longint base;
+    int id;
+    id   = sub_req[item.tag];
+    base = (item.lo / 16 + beat - 1) * 16;
+    for (int b = 0; b < 16; b++) begin
+      if (base + b >= (item.lo / 4) * 4 && base + b < ((item.hi + 3) / 4) * 4) begin
+        line[8*b+:8] = completer_byte(id, base + b);
+      end else begin
+        line[8*b+:8] = 8'($urandom);
+      end
+    end
+    return line;
+  endfunction
+
+  // Completion arriving at the requester
+  task automatic monitor_header(gva_cpl_desc_t desc);
+    int id;
+    longint n;
+    longint remain;
+    id = id_of(desc.hdr.requester_id);
+    mon_id = id;
+    check(req_used[id] && req_sent[id], $sformatf("completion for unknown read %0d", id));
+    if (!(req_used[id] && req_sent[id])) return;
+    check(!req_final[id], $sformatf("read %0d completed twice", id));
+    check(!req_excused[id] || requester_down_cycle < 0 || cycle < requester_down_cycle + 40,
+          $sformatf("read %0d answered after its requester link went down", id));
+    check(desc.hdr.tag == req_tag[id] && desc.hdr.tc == req_tc[id] && desc.hdr.attr == req_attr[id],
+          $sformatf("read %0d tag, TC or attributes", id));
+    remain = req_end[id] - req_next[id];
+    check(desc.hdr.lower_addr == 7'(req_next[id]), $sformatf(
+          "read %0d lower address %x expected %x", id, desc.hdr.lower_addr, 7'(req_next[id])));
+    check(desc.hdr.byte_count == 12'(remain), $sformatf(
+          "read %0d byte count %0d expected %0d", id, desc.hdr.byte_count, remain));
+    if (desc.hdr.status != CPL_SC) begin
+      check(!desc.hdr.with_data, "error completion with data");
+      check(desc.hdr.status == CPL_CA, $sformatf(
+            "read %0d ended with status %0d, expected CA", id, desc.hdr.status));
+      check(req_fault[id] != FAULT_NONE || req_abort_ok[id], $sformatf(
+            "read %0d ended with CA without a fault", id));
+      req_final[id] = 1'b1;
+      req_final_status[id] = desc.hdr.status;
+      mon_active = 1'b0;
+      return;
+    end
+    check(desc.hdr.with_data, "successful completion without data");
+    check(!desc.hdr.poisoned, $sformatf("read %0d completion poisoned", id));
+    n = longint'(desc.hdr.length_dw) * 4 - longint'(desc.hdr.lower_addr[1:0]);
+    if (n > remain) n = remain;
+    check(desc.hdr.length_dw * 4 <= cfg_mps, $sformatf("read %0d completion above max payload", id
+          ));
+    check(n == remain || ((req_next[id] + n) % 64) == 0, $sformatf(
+          "read %0d completion ends off a 64-byte boundary", id));
+    check(int'(desc.hdr.length_dw) == int'((req_next[id] + n + 3) / 4 - req_next[id] / 4),
+          $sformatf("read %0d completion length", id));
+    if (req_fail_byte[id] >= 0) begin
+      check(req_next[id] + n <= req_fail_byte[id], $sformatf(
+            "read %0d sent bytes of its failing record (up to %x, record at %x)",
+            id,
+            req_next[id] + n,
+            req_fail_byte[id]
+            ));
+    end
+    mon_lo = req_next[id];
+    mon_hi = req_next[id] + n;
+    mon_beat = 0;
+    mon_beats = int'((mon_lo % 16 / 4 + desc.hdr.length_dw + 3) / 4);
+    mon_active = 1'b1;
+    req_next[id] = mon_hi;
+    if (n == remain) begin
+      req_final[id] = 1'b1;
+      req_final_status[id] = CPL_SC;
+      check(req_fault[id] == FAULT_NONE, $sformatf("read %0d completed in spite of its fault", id));
+    end
+  endtask
+
+  task automatic monitor_data(gva_beat_t beat);
+    longint base;
+    bit ok;
+    mon_beat++;
+    base = (mon_lo / 16 + mon_beat - 1) * 16;
+    ok   = 1'b1;
+    for (int b = 0; b < 16; b++) begin
+      if (base + b >= (mon_lo / 4) * 4 && base + b < ((mon_hi + 3) / 4) * 4) begin
+        if (beat.data[8*b+:8] !== plain_byte(base + b)) ok = 1'b0;
+      end else if (base + b < (mon_lo / 4) * 4 || base + b >= ((mon_hi + 3) / 4) * 4) begin
+        if (beat.data[8*b+:8] !== 8'h00) ok = 1'b0;
+      end
+    end
+    check(ok, $sformatf("read %0d data beat %0d", mon_id, mon_beat));
+    check(!beat.sop, "sop inside a completion");
+    check(beat.eop == (mon_beat == mon_beats), $sformatf("read %0d eop placement", mon_id));
+    if (beat.eop || mon_beat >= mon_beats) mon_active = 1'b0;
+  endtask
+
+  // Verifier stub: record starts, lines, results, releases, busy and keystream
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 32; t++) begin
+        stub_open[t] = 1'b0;
+        stub_busy[t] = 1'b0;
+        stub_result_due[t] = 1'b0;
+        stub_result_done[t] = 1'b0;
+        stub_busy_until[t] = 0;
+      end
+      result_valid_q = 1'b0;
+      rd_npt_busy <= '0;
+      rd_npt_result_valid <= 1'b0;
+    end else begin
+      // Keystream: read data in the next cycle, held otherwise
+      if (cpb_rd_keystream_read) begin
+        int t;
+        int line;
+        t = int'(cpb_rd_keystream_addr[KEYSTREAM_ADDR_W-1:LINE_INDEX_W]);
+        line = int'(cpb_rd_keystream_addr[LINE_INDEX_W-1:0]);
+        keystream_q <= keystream_line(stub_key_index[t], line);
+      end
+
+      // Result taken
+      if (result_valid_q && npt_rd_result_ready) begin
+        int t;
+        t = int'(result_q.tag);
+        result_valid_q = 1'b0;
+        stub_result_done[t] = 1'b1;
+        stub_busy_until[t] = cycle + $urandom_range(cfg_busy_delay_max);
+        if (result_q.pass) stub_passes++;
+        else stub_fails++;
+      end
+
+      // Record start
+      if (npt_rd_record_valid && rd_npt_record_ready) begin
+        int t;
+        int index;
+        int position;
+        int slot;
+        bit meta_ok;
+        t = int'(npt_rd_record.tag);
+        index = int'(npt_rd_record.record_index);
+        position = int'(npt_rd_record.position);
+        slot = int'(npt_rd_record.meta_slot);
+        stub_starts++;
+        check(!stub_busy[t], $sformatf("record start on busy tag %0d", t));
+        check(!stub_open[t], $sformatf("record start on tag %0d with a record open", t));
+        check(req_of_index.exists(index), $sformatf("record start of unknown record %0d", index));
+        check(npt_rd_record.context_id == context_t'(CONTEXT_OF_READS), "record start context");
+        check(position == index % 8, $sformatf("record %0d at position %0d", index, position));
+        meta_ok = (stub_meta[slot][2*position] == meta_line(index, 0)) &&
+            (stub_meta[slot][2*position+1] == meta_line(index, 1));
+        check(meta_ok, $sformatf(
+              "record %0d: metadata of slot %0d position %0d not in", index, slot, position));
+        stub_open[t] = 1'b1;
+        stub_busy[t] = 1'b1;
+        stub_busy_until[t] = -1;
+        stub_index[t] = index;
+        stub_key_index[t] = index;
+        stub_req[t] = req_of_index.exists(index) ? req_of_index[index] : 0;
+        stub_lines[t] = 0;
+        stub_result_done[t] = 1'b0;
+        stub_result_due[t] = 1'b0;
+        expect_data_tag.push_back(t);
+        expect_data_index.push_back(index);
+        if (fail_of_index.exists(index) && fail_of_index[index] == int'(FAULT_FAIL_EARLY)) begin
+          stub_result_due[t]  = 1'b1;
+          stub_result_pass[t] = 1'b0;
+          stub_result_at[t]   = cycle + 1 + $urandom_range(cfg_result_delay_max);
+        end
+      end
+
+      // Lines
+      if (npt_rd_line_valid && rd_npt_line_ready) begin
+        int t;
+        t = int'(npt_rd_line.tag);
+        if (npt_rd_line.kind == READ_META) begin
+          stub_meta[npt_rd_line.meta_slot][npt_rd_line.line] = npt_rd_line.data;
+        end else begin
+          check(npt_rd_line.kind == READ_DATA, "line of a plain tag shown");
+          check(stub_open[t], $sformatf("data line for tag %0d without a record", t));
+          check(int'(npt_rd_line.line) == stub_lines[t], $sformatf(
+                "tag %0d line %0d expected %0d", t, npt_rd_line.line, stub_lines[t]));
+          begin
+            logic [127:0] expect_line;
+            for (int b = 0; b < 16; b++) begin
+              expect_line[8*b+:8] = cipher_byte((longint'(stub_index[t] - INDEX_BASE) << 8) +
+                                                SEALED_BASE + 16 * stub_lines[t] + b);
+            end
+            check(npt_rd_line.data == expect_line, $sformatf(
+                  "tag %0d line %0d ciphertext", t, npt_rd_line.line));
+          end
+          stub_lines[t]++;
+          if (stub_lines[t] == 16 && !stub_result_due[t] && !stub_result_done[t]) begin
+            stub_result_due[t]  = 1'b1;
+            stub_result_pass[t] = !fail_of_index.exists(stub_index[t]);
+            stub_result_at[t]   = cycle + 1 + $urandom_range(cfg_result_delay_max);
+          end
+        end
+      end
+
+      // Release: the record is over, and an answer not yet given is dropped
+      if (npt_rd_release_valid) begin
+        int t;
+        t = int'(npt_rd_release_tag);
+        stub_releases++;
+        check(stub_open[t], $sformatf("release of tag %0d without a record", t));
+        stub_open[t] = 1'b0;
+        if (!stub_result_done[t]) begin
+          stub_result_due[t] = 1'b0;
+          if (result_valid_q && result_q.tag == tag_index_t'(t)) result_valid_q = 1'b0;
+          stub_busy_until[t] = cycle + $urandom_range(cfg_busy_delay_max);
+        end
+      end
+
+      // Offer the next due result
+      if (!result_valid_q) begin
+        for (int t = 0; t < 32; t++) begin
+          if (!result_valid_q && stub_result_due[t] && stub_result_at[t] <= cycle) begin
+            stub_result_due[t] = 1'b0;
+            result_valid_q = 1'b1;
+            result_q = '{tag: tag_index_t'(t), pass: stub_result_pass[t]};
+          end
+        end
+      end
+      rd_npt_result_valid <= result_valid_q;
+      rd_npt_result <= result_q;
+
+      // Busy from record start until the answer or the release, and a while after
+      for (int t = 0; t < 32; t++) begin
+        if (stub_busy[t] && stub_busy_until[t] >= 0 && cycle >= stub_busy_until[t]) begin
+          stub_busy[t] = 1'b0;
+        end
+        rd_npt_busy[t] <= stub_busy[t];
+      end
+    end
+    rd_npt_record_ready <= ($urandom_range(99) < cfg_record_ready_percent);
+    rd_npt_line_ready   <= ($urandom_range(99) < cfg_line_ready_percent);
+  end
+
+  assign rd_cpb_keystream_data = keystream_q;
+
+  // Requester, completer and monitor
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_gva_read_dir_sealed: watchdog at cycle %0d", cycle);
+    tick_count = (tick_count + 1) % cfg_tick_cycles;
+    svc_npt_tick_us <= (tick_count == 0);
+    completer_pnum_next <= completer_pnum;
+    if (!rst_n) begin
+      rxp_npt_valid <= 1'b0;
+      rxp_cpl_valid <= 1'b0;
+      send_active = 1'b0;
+      mon_active  = 1'b0;
+    end else begin
+      if (npt_requester_events[EVENT_POISON_DROP]) seen_poison++;
+      if (npt_requester_events[EVENT_CPL_ERROR]) seen_errors++;
+      if (npt_requester_events[EVENT_CPL_TIMEOUT]) seen_timeouts++;
+      check(!npt_completer_events[EVENT_UNEXPECTED_CPL], "completion counted as unexpected");
+
+      // Requester: offer reads
+      if (rxp_npt_valid && npt_rxp_ready) begin
+        if (!requester_status.link_up) req_excused[id_of(rxp_npt_desc.hdr.requester_id)] = 1'b1;
+        rxp_npt_valid <= 1'b0;
+      end
+      if ((!rxp_npt_valid || npt_rxp_ready) && pending_ids.size() > 0 && requester_status.link_up
+          && $urandom_range(
+              3
+          ) != 0) begin
+        int id;
+        gva_desc_t desc;
+        id = pending_ids.pop_front();
+        desc = '0;
+        desc.hdr.kind = KIND_MRD;
+        desc.hdr.tc = req_tc[id];
+        desc.hdr.attr = req_attr[id];
+        desc.hdr.length_dw = req_length[id];
+        desc.hdr.requester_id = bdf_t'(id);
+        desc.hdr.tag = req_tag[id];
+        desc.hdr.first_be = req_first_be[id];
+        desc.hdr.last_be = req_last_be[id];
+        desc.hdr.address = req_address[id][63:2];
+        desc.verdict = req_sealed[id] ? VERDICT_SEALED : VERDICT_FORWARD;
+        desc.sealed = req_sealed[id];
+        desc.context_id = context_t'(CONTEXT_OF_READS);
+        desc.record_index = req_sealed[id] ? 32'(index_of(req_start[id])) : 32'h0BAD_0BAD;
+        desc.pnum = pnum_t'(id * 3);
+        req_sent[id] = 1'b1;
+        rxp_npt_valid <= 1'b1;
+        rxp_npt_desc  <= desc;
+      end
+
+      // Completer: take sub-requests
+      if (npt_txo_valid && txo_npt_ready) observe_sub(npt_txo_desc);
+      txo_npt_ready <= ($urandom_range(99) < cfg_txo_ready_percent);
+
+      // Completer: send completions
+      if (rxp_cpl_valid && cpl_rxp_ready) begin
+        if (send_beat == 0) completer_pnum = completer_pnum + 1'b1;
+        if (send_beat == send_beats - 1) begin
+          send_active = 1'b0;
+          sub_items_left[send_item.tag]--;
+          if (sub_items_left[send_item.tag] == 0) begin
+            sub_live[send_item.tag] = 1'b0;
+            sub_delivered[send_item.tag] = 1'b1;
+          end
+        end
+        send_beat++;
+        rxp_cpl_valid <= 1'b0;
+      end
+      if (!send_active && completer_status.link_up) begin
+        int pick;
+        pick = pick_item();
+        if (pick >= 0) begin
+          send_item = items[pick];
+          items.delete(pick);
+          send_active = 1'b1;
+          send_beat = 0;
+          send_beats = (send_item.status == CPL_SC) ?
+              1 + int'((send_item.lo % 16 / 4 + (send_item.hi + 3) / 4 - send_item.lo / 4 + 3) / 4) : 1;
+          if (send_item.status != CPL_SC) expect_errors++;
+          else if (send_item.poisoned && req_sealed[sub_req[send_item.tag]]) expect_poison++;
+        end
+      end
+      if (send_active && (!rxp_cpl_valid || cpl_rxp_ready)) begin
+        gva_beat_t beat;
+        beat = '0;
+        beat.sop = (send_beat == 0);
+        beat.eop = (send_beat == send_beats - 1);
+        if (send_beat == 0) begin
+          beat.data = 128'(item_desc(send_item));
+          rxp_cpl_desc <= item_desc(send_item);
+        end else begin
+          beat.data = item_line(send_item, send_beat);
+        end
+        rxp_cpl_valid <= 1'b1;
+        rxp_cpl_beat  <= beat;
+      end
+
+      // Requester: receive completions
+      if (cpb_txo_valid && txo_cpb_ready) begin
+        if (cpb_txo_beat.sop) begin
+          check(!mon_active, "sop before the previous completion ended");
+          monitor_header(cpb_txo_desc);
+        end else if (mon_active) begin
+          monitor_data(cpb_txo_beat);
+        end else begin
+          check(req_excused[mon_id], "data beat outside a completion");
+        end
+      end
+      txo_cpb_ready <= ($urandom_range(99) < cfg_cpb_ready_percent);
+    end
+  end
+
+  task automatic set_sizes(int mps, int mrrs, int rcb);
+    cfg_mps  = mps;
+    cfg_mrrs = mrrs;
+    cfg_rcb  = rcb;
+    requester_status.max_payload <= size_code_e'(size_code_of(mps));
+    completer_status.max_read_request <= size_code_e'(size_code_of(mrrs));
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until every read of the phase has ended, then check the verifier links are idle
+  task automatic drain(string phase, longint limit);
+    longint start;
+    bit busy;
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      busy = (pending_ids.size() > 0) || mon_active || send_active;
+      for (
+          int id = first_id_of_phase; id != next_id; id = (id == MAX_REQUESTS - 1) ? 1 : id + 1
+      ) begin
+        if (req_used[id] && !req_final[id] && !req_excused[id]) busy = 1'b1;
+      end
+    end while (busy && cycle - start < limit);
+    for (
+        int id = first_id_of_phase; id != next_id; id = (id == MAX_REQUESTS - 1) ? 1 : id + 1
+    ) begin
+      if (req_used[id] && !req_excused[id]) begin
+        check(req_final[id], $sformatf("%s: read %0d got no final completion", phase, id));
+      end
+    end
+  endtask
+
+  // After the completer has answered everything, every record start has had its release
+  task automatic settle(string phase);
+    longint start;
+    int open;
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      open = 0;
+      for (int t = 0; t < 32; t++) if (stub_open[t]) open++;
+    end while ((open > 0 || items.size() > 0 || send_active) && cycle - start < 200000);
+    check(open == 0, $sformatf("%s: %0d record starts without a release", phase, open));
+    check(stub_starts == stub_releases, $sformatf(
+          "%s: %0d record starts, %0d releases", phase, stub_starts, stub_releases));
+    check(expect_data_tag.size() == 0, $sformatf(
+          "%s: %0d record starts without a data read", phase, expect_data_tag.size()));
+  endtask
+
+  task automatic start_phase(string name);
+    first_id_of_phase = next_id;
+    $display("tb_gva_read_dir_sealed: phase %s at cycle %0d (%0d passed, %0d failed)", name, cycle,
+             passed, failed);
+  endtask
+
+  // A mix of sealed reads of every size and alignment, with plain reads between them
+  task automatic random_reads(int count, int fault_percent, int plain_percent);
+    for (int i = 0; i < count; i++) begin
+      int offset;
+      int bytes;
+      fault_e fault;
+      bit sealed;
+      sealed = ($urandom_range(99) >= plain_percent);
+      case ($urandom_range(
+          5
+      ))
+        0: begin
+          offset = 0;
+          bytes  = 4096;
+        end
+        1: begin
+          offset = 256 * $urandom_range(15);
+          bytes  = 256 * (1 + $urandom_range(15 - offset / 256));
+        end
+        2: begin
+          offset = $urandom_range(4095);
+          bytes  = 1 + $urandom_range(63);
+        end
+        default: begin
+          offset = $urandom_range(4095);
+          bytes  = 1 + $urandom_range(4095);
+        end
+      endcase
+      if (offset + bytes > 4096) bytes = 4096 - offset;
+      fault = FAULT_NONE;
+      if (sealed && $urandom_range(99) < fault_percent) fault = fault_e'(1 + $urandom_range(10));
+      void'(make_read(sealed, offset, bytes, fault, $urandom_range(15)));
+    end
+  endtask
+
+  task automatic count_check(string phase);
+    check(seen_poison == expect_poison, $sformatf(
+          "%s: %0d poison drops counted, %0d sent", phase, seen_poison, expect_poison));
+    check(seen_errors == expect_errors, $sformatf(
+          "%s: %0d completer errors counted, %0d sent", phase, seen_errors, expect_errors));
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    rxp_npt_valid = 1'b0;
+    rxp_npt_desc = '0;
+    rxp_cpl_valid = 1'b0;
+    rxp_cpl_beat = '0;
+    rxp_cpl_desc = '0;
+    txo_npt_ready = 1'b1;
+    txo_cpb_ready = 1'b1;
+    svc_npt_tick_us = 1'b0;
+    svc_npt_timeout_us = 16'd50;
+    completer_pnum_next = '0;
+    rd_npt_record_ready = 1'b1;
+    rd_npt_line_ready = 1'b1;
+    rd_npt_result = '0;
+    for (int s = 0; s < META_SLOTS; s++) for (int l = 0; l < 16; l++) stub_meta[s][l] = '0;
+    for (int t = 0; t < 32; t++) stub_key_index[t] = 0;
+    requester_status = '{
+        link_up: 1'b1,
+        bus_master_enable: 1'b1,
+        bdf: REQUESTER_BDF,
+        max_payload: SIZE_512,
+        max_read_request: SIZE_512
+    };
+    completer_status = '{
+        link_up: 1'b1,
+        bus_master_enable: 1'b1,
+        bdf: COMPLETER_BDF,
+        max_payload: SIZE_256,
+        max_read_request: SIZE_4096
+    };
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Whole and partial records, one at a time
+    begin
+      start_phase("directed records");
+      void'(make_read(1'b1, 0, 256, FAULT_NONE, 0));
+      drain("whole record", 20000);
+      void'(make_read(1'b1, 'h13, 100, FAULT_NONE, 0));
+      drain("part of a record", 20000);
+      void'(make_read(1'b1, 200, 300, FAULT_NONE, 0));
+      drain("two records", 20000);
+      void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      drain("4 KiB", 40000);
+      void'(make_read(1'b1, 'h5FE, 3, FAULT_NONE, 0));
+      drain("three bytes", 20000);
+      void'(make_read(1'b1, 'h700, 2304, FAULT_NONE, 0));
+      drain("group boundary", 40000);
+      settle("directed records");
+    end
+
+    // Random reads over the size settings, interleaved completions and back-pressure
+    begin
+      static
+      int
+      sizes[6][3] = '{
+          '{512, 4096, 64},
+          '{128, 128, 64},
+          '{256, 512, 128},
+          '{128, 4096, 128},
+          '{512, 256, 64},
+          '{256, 128, 128}
+      };
+      cfg_txo_ready_percent = 70;
+      cfg_cpb_ready_percent = 80;
+      cfg_record_ready_percent = 60;
+      cfg_line_ready_percent = 75;
+      for (int s = 0; s < 6; s++) begin
+        set_sizes(sizes[s][0], sizes[s][1], sizes[s][2]);
+        start_phase($sformatf("random mps %0d mrrs %0d rcb %0d", cfg_mps, cfg_mrrs, cfg_rcb));
+        random_reads(40, 0, 25);
+        drain("random", 600000);
+        settle("random");
+      end
+    end
+
+    // Faults: verifier fail, poisoned, UR and CA metadata and data, dropped completions
+    begin
+      static int fault_sizes[2] = '{4096, 128};
+      svc_npt_timeout_us <= 16'd50;
+      cfg_tick_cycles = 16;
+      for (int s = 0; s < 2; s++) begin
+        set_sizes(256, fault_sizes[s], 64);
+        start_phase($sformatf("faults mrrs %0d", cfg_mrrs));
+        seen_poison   = 0;
+        expect_poison = 0;
+        seen_errors   = 0;
+        expect_errors = 0;
+        seen_timeouts = 0;
+        for (int f = 1; f <= 11; f++) begin
+          for (int k = 0; k < 3; k++) begin
+            void'(make_read(
+                1'b1,
+                256 * $urandom_range(
+                    3
+                ) + $urandom_range(
+                    255
+                ),
+                512 + $urandom_range(
+                    3000
+                ),
+                fault_e'(f),
+                $urandom_range(
+                    8)
+            ));
+          end
+        end
+        random_reads(30, 30, 20);
+        drain("faults", 800000);
+        settle("faults");
+        count_check("faults");
+        begin
+          int drops;
+          drops = 0;
+          for (int id = first_id_of_phase; id != next_id; id++) begin
+            if (req_fault[id] == FAULT_META_DROP || req_fault[id] == FAULT_DATA_DROP) drops++;
+          end
+          check(seen_timeouts == drops, $sformatf(
+                "faults: %0d timeouts counted, %0d dropped", seen_timeouts, drops));
+        end
+      end
+    end
+
+    // Completer link down with sealed reads out
+    begin
+      set_sizes(512, 4096, 64);
+      start_phase("completer link down");
+      cfg_record_ready_percent = 100;
+      cfg_line_ready_percent   = 100;
+      for (int i = 0; i < 12; i++) void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      wait_cycles(400);
+      cfg_hold_completions = 1'b1;
+      wait_cycles(200);
+      wait (!send_active);
+      @(posedge clk);
+      completer_status.link_up <= 1'b0;
+      for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
+      wait_cycles(2);
+      items.delete();
+      for (int t = 0; t < 256; t++) sub_live[t] = 1'b0;
+      wait_cycles(300);
+      completer_status.link_up <= 1'b1;
+      cfg_hold_completions = 1'b0;
+      drain("completer link down", 200000);
+      expect_data_tag.delete();
+      expect_data_index.delete();
+      settle("completer link down");
+      start_phase("after completer link down");
+      random_reads(20, 0, 20);
+      drain("after completer link down", 400000);
+      settle("after completer link down");
+    end
+
+    // Requester link down with sealed reads out
+    begin
+      start_phase("requester link down");
+      for (int i = 0; i < 12; i++) void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      wait_cycles(600);
+      @(posedge clk);
+      requester_status.link_up <= 1'b0;
+      requester_down_cycle = cycle;
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        if (req_sent[id]) req_excused[id] = 1'b1;
+      end
+      wait_cycles(3000);
+      requester_status.link_up <= 1'b1;
+      wait_cycles(10);
+      drain("requester link down", 200000);
+      settle("requester link down");
+      expect_data_tag.delete();
+      expect_data_index.delete();
+      start_phase("after requester link down");
+      requester_down_cycle = -1;
+      random_reads(20, 0, 20);
+      drain("after requester link down", 400000);
+      settle("after requester link down");
+    end
+
+    $display("tb_gva_read_dir_sealed: %0d record starts, %0d passes, %0d fails", stub_starts,
+             stub_passes, stub_fails);
+    $display("tb_gva_read_dir_sealed: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_gva_read_dir_sealed: failures");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on WIDTHEXPAND */
