@@ -43,7 +43,6 @@ module gva_np_seal_walk
     output logic                                      walk_first,
     output logic                                      walk_head_pending,
     output tag_index_t                                walk_prev_tag,
-    output logic                                      walk_whole,
     output logic                                      walk_done,
     output gva_desc_t                                 walk_desc,
     output logic           [       SLOT_OFFSET_W-1:0] range_start,
@@ -101,6 +100,7 @@ module gva_np_seal_walk
   logic                             meta_go;
   logic                             start_go;
   logic                             record_fire;
+  logic       [ RECORD_INDEX_W-1:0] walk_index;
   logic       [ RECORD_INDEX_W-1:0] meta_index;
   logic       [ RECORD_INDEX_W-1:0] data_index;
   logic       [                3:0] group_room;
@@ -123,7 +123,10 @@ module gva_np_seal_walk
   assign take_last_record = take_last_byte[PAGE_W-1:SLOT_OFFSET_W];
 
   // Metadata group of the next record without metadata
-  assign meta_index = take_desc.record_index + RECORD_INDEX_W'(meta_next_q);
+  // One index adder serves both cursors: a record start holds the walk, so no metadata read is
+  // issued while the data cursor is used
+  assign walk_index = take_desc.record_index + RECORD_INDEX_W'(start_q ? data_next_q : meta_next_q);
+  assign meta_index = walk_index;
   assign group_room = half_mode_q ? 4'd4 - {2'b00, meta_index[1:0]} : 4'd8 - {1'b0, meta_index[2:0]};
   assign records_left = records_q - meta_next_q;
   assign meta_count = (records_left < COUNT_W'(group_room)) ? records_left : COUNT_W'(group_room);
@@ -134,7 +137,7 @@ module gva_np_seal_walk
       ((ADDR_W'(meta_index) << META_BYTES_W) & meta_mask);
 
   // Record whose data read is next, and the last record of its group
-  assign data_index = take_desc.record_index + RECORD_INDEX_W'(data_next_q);
+  assign data_index = walk_index;
   assign data_record = first_record_q + data_next_q[RECORD_NUMBER_W-1:0];
   assign group_end = (half_mode_q ? (data_index[1:0] == 2'b11) : (data_index[2:0] == 3'b111)) ||
       (data_next_q + 1'b1 == records_q);
@@ -175,10 +178,10 @@ module gva_np_seal_walk
   assign walk_first = first_q;
   assign walk_head_pending = head_pending_q;
   assign walk_prev_tag = prev_tag_q;
-  assign walk_whole = !half_mode_q;
   assign walk_done = half_mode_q ? (half_go && (half_next_q + 1'b1 == records_q)) :
       (record_fire && walk_last);
 
+  // Tag of the step
   always_comb begin
     if (half_go) begin
       walk_tag = half_tag;
@@ -189,6 +192,9 @@ module gva_np_seal_walk
     end
   end
 
+  // Address, length and slot range of the step
+  // A metadata range starts at the record's place in its block of eight, so that the slot
+  // offset equals address bits 7:0 as the completion check expects.
   always_comb begin
     walk_desc              = '0;
     walk_desc.hdr          = take_desc.hdr;

@@ -29,7 +29,6 @@ module gva_np_tags
     // Sealed fields, left unused without sealed reads
     /* verilator lint_off UNUSEDSIGNAL */
     input  read_kind_e                    issue_kind,
-    input  logic                          issue_whole,
     input  tag_index_t                    result_tag,
     input  logic                          pass_valid,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -503,12 +502,11 @@ module gva_np_tags
     end
   end
 
-  // Sealed tags: kind, pass and whole record, kept in flops because every tag is looked at at once
+  // Sealed tags: kind and pass, kept in flops because every tag is looked at at once
   if (SEALED_READS) begin : gen_sealed
     logic [NUM_TAGS-1:0] meta_q;
     logic [NUM_TAGS-1:0] data_q;
     logic [NUM_TAGS-1:0] pass_q;
-    logic [NUM_TAGS-1:0] whole_q;
     logic [NUM_TAGS-1:0] release_q;
     logic [NUM_TAGS-1:0] leaving;
     logic [NUM_TAGS-1:0] live;
@@ -516,7 +514,7 @@ module gva_np_tags
     always_comb begin
       for (int i = 0; i < NUM_TAGS; i++) begin
         live[i] = (tag_state_q[i] == TAG_WAIT) && !tag_detached_q[i];
-        sealed_ready[i] = !meta_q[i] && (!data_q[i] || (pass_q[i] && whole_q[i]));
+        sealed_ready[i] = !meta_q[i] && (!data_q[i] || pass_q[i]);
         tag_done_vector[i] = live[i] && tag_all_done_q[i] && !tag_expired_q[i];
         reissue_vector[i] = reissue && (issue_tag == tag_index_t'(i));
         leaving[i] = data_q[i] && (tag_state_q[i] == TAG_WAIT) &&
@@ -530,7 +528,6 @@ module gva_np_tags
         meta_q    <= '0;
         data_q    <= '0;
         pass_q    <= '0;
-        whole_q   <= '0;
         release_q <= '0;
       end else begin
         release_q <= release_q | leaving;
@@ -540,14 +537,14 @@ module gva_np_tags
         if (pass_valid && result_live) begin
           pass_q[result_tag] <= 1'b1;
         end
+        // A pass counts only for the whole record, so one before the second half is dropped
         if (reissue) begin
-          whole_q[issue_tag] <= 1'b1;
+          pass_q[issue_tag] <= 1'b0;
         end
         if (issue) begin
-          meta_q[issue_tag]  <= (issue_kind == READ_META);
-          data_q[issue_tag]  <= (issue_kind == READ_DATA);
-          pass_q[issue_tag]  <= 1'b0;
-          whole_q[issue_tag] <= issue_whole;
+          meta_q[issue_tag] <= (issue_kind == READ_META);
+          data_q[issue_tag] <= (issue_kind == READ_DATA);
+          pass_q[issue_tag] <= 1'b0;
         end
       end
     end

@@ -242,7 +242,6 @@ module gva_np_track
   logic                                      walk_first;
   logic                                      walk_head_pending;
   tag_index_t                                walk_prev_tag;
-  logic                                      walk_whole;
   logic                                      walk_done;
   gva_desc_t                                 walk_desc;
   logic           [       SLOT_OFFSET_W-1:0] walk_range_start;
@@ -426,7 +425,6 @@ module gva_np_track
         .walk_first         (walk_first),
         .walk_head_pending  (walk_head_pending),
         .walk_prev_tag      (walk_prev_tag),
-        .walk_whole         (walk_whole),
         .walk_done          (walk_done),
         .walk_desc          (walk_desc),
         .range_start        (walk_range_start),
@@ -454,7 +452,6 @@ module gva_np_track
     assign walk_first          = 1'b0;
     assign walk_head_pending   = 1'b0;
     assign walk_prev_tag       = '0;
-    assign walk_whole          = 1'b0;
     assign walk_done           = 1'b0;
     assign walk_desc           = '0;
     assign walk_range_start    = '0;
@@ -570,7 +567,6 @@ module gva_np_track
       .issue_fields       (issue_fields),
       .issue_chained      (!walk_valid || walk_chained),
       .issue_kind         (walk_valid ? walk_kind : READ_PLAIN),
-      .issue_whole        (walk_whole),
       .issue_tag          (issue_tag),
       .issue_gen          (issue_gen),
       .meta_free          (meta_free),
