@@ -177,6 +177,8 @@ module tb_gva_read_dir_sealed;
   int                 req_fault_record               [MAX_REQUESTS];
   longint             req_fail_byte                  [MAX_REQUESTS];
   longint             req_plain_cursor               [MAX_REQUESTS];
+  longint             first_record_in                [MAX_REQUESTS];
+  longint             first_beat_out                 [MAX_REQUESTS];
   // Sealed walk as seen at the completer
   int                 req_records                    [MAX_REQUESTS];
   int                 req_meta_next                  [MAX_REQUESTS];
@@ -369,6 +371,8 @@ module tb_gva_read_dir_sealed;
     req_fault_record[id] = (fault_record < req_records[id]) ? fault_record : req_records[id] - 1;
     req_fail_byte[id] = -1;
     req_plain_cursor[id] = address;
+    first_record_in[id] = -1;
+    first_beat_out[id] = -1;
     req_meta_next[id] = 0;
     req_data_next[id] = 0;
     req_half_next[id] = 0;
@@ -699,6 +703,7 @@ module tb_gva_read_dir_sealed;
     longint base;
     bit ok;
     mon_beat++;
+    if (first_beat_out[mon_id] < 0) first_beat_out[mon_id] = cycle;
     base = (mon_lo / 16 + mon_beat - 1) * 16;
     ok   = 1'b1;
     for (int b = 0; b < 16; b++) begin
@@ -920,6 +925,9 @@ module tb_gva_read_dir_sealed;
           if (sub_items_left[send_item.tag] == 0) begin
             sub_live[send_item.tag] = 1'b0;
             sub_delivered[send_item.tag] = 1'b1;
+            if (sub_kind[send_item.tag] == SUB_DATA && sub_record[send_item.tag] == 0) begin
+              first_record_in[sub_req[send_item.tag]] = cycle;
+            end
           end
         end
         send_beat++;
@@ -1108,6 +1116,7 @@ module tb_gva_read_dir_sealed;
     // Whole and partial records, one at a time
     begin
       start_phase("directed records");
+      cfg_result_delay_max = 0;
       void'(make_read(1'b1, 0, 256, FAULT_NONE, 0));
       drain("whole record", 20000);
       void'(make_read(1'b1, 'h13, 100, FAULT_NONE, 0));
@@ -1121,6 +1130,17 @@ module tb_gva_read_dir_sealed;
       void'(make_read(1'b1, 'h700, 2304, FAULT_NONE, 0));
       drain("group boundary", 40000);
       settle("directed records");
+      // First plaintext beat within 32 cycles of the last beat of the first record
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        $display("tb_gva_read_dir_sealed: read %0d first beat %0d cycles after its first record",
+                 id, first_beat_out[id] - first_record_in[id]);
+        check(first_record_in[id] >= 0 && first_beat_out[id] - first_record_in[id] <= 32, $sformatf(
+              "read %0d first beat %0d cycles after its first record",
+              id,
+              first_beat_out[id] - first_record_in[id]
+              ));
+      end
+      cfg_result_delay_max = 20;
     end
 
     // Random reads over the size settings, interleaved completions and back-pressure
@@ -1191,8 +1211,30 @@ module tb_gva_read_dir_sealed;
           end
           check(seen_timeouts == drops, $sformatf(
                 "faults: %0d timeouts counted, %0d dropped", seen_timeouts, drops));
+          $display("tb_gva_read_dir_sealed: %0d poison drops, %0d completer errors, %0d timeouts",
+                   seen_poison, seen_errors, seen_timeouts);
+          check(seen_poison > 0 && seen_errors > 0 && seen_timeouts > 0,
+                "faults: some kind of fault was never seen");
         end
       end
+    end
+
+    // A slow verifier: late answers and long busy times, so that tags wait for it
+    begin
+      set_sizes(256, 512, 64);
+      start_phase("slow verifier");
+      cfg_result_delay_max = 400;
+      cfg_busy_delay_max = 300;
+      cfg_record_ready_percent = 20;
+      cfg_line_ready_percent = 30;
+      // The held completion stream delays data far beyond the shortest timeout
+      svc_npt_timeout_us <= 16'd2000;
+      random_reads(30, 10, 20);
+      drain("slow verifier", 800000);
+      settle("slow verifier");
+      cfg_result_delay_max = 20;
+      cfg_busy_delay_max   = 20;
+      svc_npt_timeout_us <= 16'd50;
     end
 
     // Completer link down with sealed reads out
