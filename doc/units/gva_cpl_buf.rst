@@ -45,6 +45,11 @@ Slot reuse
 
 A tag is freed as soon as its last piece is selected, before its lines are read. To keep the next occupant from overwriting lines still to be read, the buffer stalls a write whose slot and line fall inside the unread range of the job being read or of the job waiting to be taken. The tracker then holds the line and stops taking completions. The stall ends when the read passes that line, and the read never waits for a stalled write, so the two cannot block each other. Only lines written by the current occupant are read, because a piece is offered only after all of its lines have been written.
 
+Sealed slots
+------------
+
+With ``SEALED_READS`` set, the buffer reads the keystream of a job marked ``sealed`` in the same cycle as each of its lines (``cpb_rd_keystream_read``, address ``{slot, line}``). The verifier returns the keystream in the next cycle and holds it while no read is made, as the bank read register does. The output stage XORs it with the line before it clears the lanes outside the completion. ``cpb_npt_read_valid`` and ``cpb_npt_read_slot`` tell the tracker which slot is being read, so that no sealed record starts on it.
+
 Throughput
 ----------
 

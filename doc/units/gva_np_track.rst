@@ -122,6 +122,49 @@ The line stream is registered and carries the slot and line of every written bea
 
 A data job takes its byte range from the piece table and its stamp from the request table, both read in the cycle after the piece is chosen. The next unsent byte of the read is written back in that same cycle. A status job chosen in that cycle for the same read takes the byte from the write instead of the register file.
 
+Sealed reads
+------------
+
+The tracker of the outbound read path is built with ``SEALED_READS`` set. It then serves a read with ``desc.sealed`` and verdict ``VERDICT_SEALED`` through the sealed walker (``gva_np_seal_walk``) in place of the splitter. Without the parameter the walker is not built, and the sealed fields of the tag table are constants that synthesis removes, so the inbound read path keeps its size.
+
+The walker owns the read from its start until the issue of its last data sub-request, which is also when ``npt_rxp_ready`` takes the read from the queue. It reads the metadata of the records in groups. A group holds the records of the read that lie in one aligned block of eight record indexes, or four when the host's max read request size is 128 bytes. A metadata sub-request reads 32 bytes per record from the metadata address of the group's first record, with byte enables 0xF. Its slot range starts at 32 times the record index modulo 8, which keeps the slot offset equal to the address bits 7:0 that the completion check compares. So line ``2p`` of the slot holds the counter and epoch of the record at position ``p`` (index modulo 8) and line ``2p + 1`` its tag. At most four groups are read at a time, one per metadata slot, so three are read ahead of the record whose data is next.
+
+A record is started when the metadata of its group has been written and shown to the verifier. The walker first holds a free tag and waits until the output register toward tx_order is empty, then raises ``npt_rd_record_valid``. The data sub-request (the whole 256-byte record, or its first half at a max read request size of 128 bytes) is issued in the cycle in which the verifier takes the record start. When the last record of a group has started, the metadata slot and its tag are freed. At 128 bytes, the second half is issued on the same tag, in record order, once the first half has arrived. It keeps the tag's pointer and clears its completion flag, and it restarts the tag's timeout.
+
+The data tags of a read are chained in address order as the sub-requests of a plain read are, and a data tag becomes eligible for output only after the verifier's pass for it. Its piece is the part of the read inside the record, and its job carries ``sealed`` so that the buffer decrypts it. Metadata tags are never chained and never chosen for output.
+
+A tag is taken for any sub-request only when the verifier does not mark it busy and no release for it is still queued. The walker also skips the slots that the buffer is reading or is about to read, because the verifier rewrites the keystream of the slot when the next record starts on it.
+
+.. list-table:: Verifier ports of the tracker
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``metadata_base``, ``metadata_size_log2``
+     - in
+     - metadata region of side E, as the outbound sealing stage gets it
+   * - ``npt_rd_record_valid``, ``npt_rd_record``, ``rd_npt_record_ready``
+     - out, out, in
+     - record start: data tag, metadata slot, position, context and record index
+   * - ``npt_rd_line_valid``, ``npt_rd_line``, ``rd_npt_line_ready``
+     - out, out, in
+     - every line of a metadata or data tag in the cycle it is written, with kind, tag, metadata slot and line index
+   * - ``rd_npt_result_valid``, ``rd_npt_result``, ``npt_rd_result_ready``
+     - in, in, out
+     - pass or fail of a record; ready is low while a completer error or a link down at issue takes the end port
+   * - ``npt_rd_release_valid``, ``npt_rd_release_tag``
+     - out
+     - one pulse each time a data tag leaves WAIT, one tag per cycle in index order
+   * - ``rd_npt_busy``
+     - in
+     - tags that no sub-request may take
+
+A line of a sealed tag is written and shown only while ``rd_npt_line_ready`` is high. Otherwise the line-write stage holds and the intake stops taking completions, as for a buffer stall. Lines of a tag whose read has ended are written but not shown. Metadata lines are not written into the buffer banks.
+
+A fail result for a live data tag ends its read with CA. So do a poisoned completion and a UR or CA completion of a metadata or data tag, whatever status the completer sent. A poisoned sealed completion counts ``POISON_DROP`` on the requester side, and a UR or CA status counts ``CPL_ERROR`` as for plain reads. The end port serves a completer error or poison first, then a link down at issue, then a verifier fail, then a timeout. A result for a tag that is not a live data tag is taken and ignored.
+
 Design decisions
 ----------------
 
@@ -145,3 +188,13 @@ Design decisions
      - latest stamp accepted for the read when the completion is chosen (see Stamps)
    * - tag reuse
      - a tag is free when its last piece is chosen, and the buffer holds back writes that would overtake the reads of the previous occupant
+   * - metadata slot range
+     - starts at 32 times the record index modulo 8 rather than at 0, so the completion check needs no offset for a group that starts inside its block
+   * - second halves
+     - issued in record order, from a table of the tags of the read's records, since the pieces leave in that order anyway
+   * - record start withdrawn
+     - ``npt_rd_record_valid`` falls without a transfer when the read ends or the completer link goes down while the start waits
+   * - sub-request on a busy tag
+     - the second half of a record is issued on its own tag while the verifier marks the tag busy
+   * - pass before the second half
+     - dropped at the second half's issue, because a pass covers the whole record
