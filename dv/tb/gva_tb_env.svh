@@ -34,6 +34,7 @@ class gva_tb_env;
     model = new(cfg[0], cfg[1], scoreboard);
     memory[0] = new(8'h3C);
     memory[1] = new(8'hA5);
+    model.sealed_read.host_memory = memory[SIDE_H];
     reset_credits();
   endfunction
 
@@ -68,6 +69,7 @@ class gva_tb_env;
     model.cycle = now;
     scoreboard.cycle = now;
     update_sizes();
+    model.sealed_read.tick();
   endfunction
 
   function void set_link(int side, bit up);
@@ -108,6 +110,7 @@ class gva_tb_env;
         memory_write(side, tlp);
       end
       TLP_MRD: begin
+        if (side == SIDE_H && model.sealed_read.observe_host_read(tlp)) return;
         scoreboard.observe_read(side, tlp);
         memory_respond(side, tlp);
       end
@@ -183,6 +186,8 @@ class gva_tb_env;
   function void queue_completion(int side, gva_tb_tlp cpl, longint due);
     if (cfg[side].hold_completions) begin
       cfg[side].held.push_back(cpl);
+    end else if (side == SIDE_H && model.sealed_read.shaping()) begin
+      model.sealed_read.pool_add(cpl, 0);
     end else begin
       cfg[side].completions.push_back(cpl);
       cfg[side].completion_due.push_back(due);

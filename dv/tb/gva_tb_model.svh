@@ -13,6 +13,7 @@ localparam int CROSS_SIDE_MARGIN = 16;
 
 typedef class gva_tb_seal_model;
 typedef class gva_tb_inbound;
+typedef class gva_tb_sealed_read;
 
 class gva_tb_model;
   gva_tb_side_cfg cfg[2];
@@ -79,6 +80,7 @@ class gva_tb_model;
   bit expect_timeouts;
   int writes_forwarded;
   gva_tb_inbound inbound;
+  gva_tb_sealed_read sealed_read;
 
   function new(gva_tb_side_cfg cfg_e, gva_tb_side_cfg cfg_h, gva_tb_scoreboard scoreboard);
     cfg[0] = cfg_e;
@@ -88,6 +90,7 @@ class gva_tb_model;
     shadow[1] = new(8'hA5);
     seal = new(this);
     inbound = new(this);
+    sealed_read = new(this);
     reset();
   endfunction
 
@@ -142,6 +145,7 @@ class gva_tb_model;
     time_base = 10'd533;
     cpl_timeout = 16'd50000;
     if (inbound != null) inbound.reset();
+    if (sealed_read != null) sealed_read.reset();
   endfunction
 
   // Events, log and interrupts
@@ -388,7 +392,13 @@ class gva_tb_model;
       return;
     end
 
-    // Sealed reads are answered with UR
+    // Enclave reads of sealed segments
+    if (side == SIDE_E && is_read && !upper && tlp.bar == 4 && segment_ctrl[side][segment][1]) begin
+      sealed_read.request(tlp, int'(segment_ctrl[side][segment][11:8]), offset, window_log2);
+      return;
+    end
+
+    // Host reads of sealed segments or the metadata aperture are answered with UR
     if (upper || (tlp.bar == 4 && segment_ctrl[side][segment][1])) begin
       if (is_read) begin
         count(side, EVENT_UR_SENT);
@@ -532,6 +542,7 @@ class gva_tb_model;
     gva_tb_read read;
     int other = 1 - side;
     int bytes;
+    if (side == SIDE_H && sealed_read.completion(tlp)) return;
     for (int i = 0; i < scoreboard.subs[side].size(); i++)
     if (found < 0 && scoreboard.subs[side][i].tag == tlp.tag &&
         scoreboard.subs[side][i].requester_id == tlp.requester_id)
@@ -967,6 +978,7 @@ class gva_tb_model;
       scoreboard.reads[other][i].optional = 1;
       counter_slack[other][EVENT_LINK_DOWN_DROP] += 64;
       if (side == SIDE_E) seal.link_down();
+      if (side == SIDE_H) sealed_read.link_down();
       counter_slack[other][EVENT_CPL_TIMEOUT] += 32;
       log_unknown(other);
     end

@@ -12,5 +12,6 @@ package gva_tb_pkg;
   `include "gva_tb_model.svh"
   `include "gva_tb_sealed.svh"
   `include "gva_tb_inbound.svh"
+  `include "gva_tb_sealed_read.svh"
   `include "gva_tb_env.svh"
 endpackage

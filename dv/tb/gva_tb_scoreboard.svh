@@ -31,6 +31,9 @@ class gva_tb_read;
   bit may_abort;
   bit optional;
   bit done;
+
+  // A sealed read ends with a Completer Abort and returns no byte from this offset on
+  int abort_at = -1;
 endclass
 
 // Sub-request seen on the egress side
@@ -436,7 +439,7 @@ class gva_tb_scoreboard;
       check(
           tlp.fmt_type == 8'h0A &&
             ((read.error_seen && tlp.status == read.error_status) ||
-             (read.may_abort && tlp.status == 3'(CPL_CA))),
+             ((read.may_abort || read.abort_at >= 0) && tlp.status == 3'(CPL_CA))),
           $sformatf(
           "side %0d read ended with %s (error seen %0d status %0d, abort allowed %0d)",
           side,
@@ -473,6 +476,14 @@ class gva_tb_scoreboard;
           ));
     count = tlp.length_dw() * 4 - first_lane;
     if (count > remaining) count = remaining;
+    if (read.abort_at >= 0)
+      check(read.start_offset + read.delivered + count <= read.abort_at, $sformatf(
+            "side %0d sealed read %s returned bytes of its failing record at %h: %s",
+            side,
+            read.request.describe(),
+            read.translated + 64'(read.abort_at),
+            tlp.describe()
+            ));
     if (count < remaining)
       check(((current + 64'(count)) & 64'h3F) == 0, $sformatf(
             "side %0d read completion ends at %h, not on a 64-byte boundary",

@@ -188,7 +188,7 @@ task automatic test_sealed_out();
   end
   wait_idle(60000);
 
-  // Sealed reads are refused on both sides
+  // Enclave sealed reads of records that may never have been sealed, and a refused host read
   progress("sealed reads");
   for (int c = 0; c < 4; c++) read_dw(SIDE_E, 4, record_address(c, 1, 0), 16, 4'hF, 4'hF);
   read_dw(SIDE_H, 4, segment_address(SEGMENT_SEALED, 64'h100), 4, 4'hF, 4'hF);

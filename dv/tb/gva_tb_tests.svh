@@ -272,8 +272,9 @@ task automatic test_malformed();
     tlp.ep = 1;
     fill(tlp, (s == SIDE_E) ? 4 : 16);
     refused_case(s, tlp);
+    // Only a host read of a sealed segment is refused, since the enclave's is a sealed read
     tlp = new_request(s, FMT_TYPE_MRD32, 4, segment_address(SEGMENT_SEALED, 64'h0), 64, 4'hF, 4'hF);
-    refused_case(s, tlp);
+    if (s == SIDE_H) refused_case(s, tlp);
 
     // Disabled window
     reg_write(SIDE_E, direct_ctrl_reg(s, 1), 32'(DIRECT1_LOG2) << 8);
@@ -1432,6 +1433,8 @@ task automatic run_test(string name);
     default: begin
       if (sealed_test_known(name)) begin
         run_sealed_test(name);
+      end else if (sealed_read_test_known(name)) begin
+        run_sealed_read_test(name);
       end else begin
         $display("unknown test %s", name);
         $fatal(1, "unknown test");

@@ -527,6 +527,7 @@ module tb_gva_bridge;
   endtask
 
   `include "gva_tb_sealed_tests.svh"
+  `include "gva_tb_sealed_read_tests.svh"
   `include "gva_tb_tests.svh"
 
   // The inbound tests run in the team simulator only, because Verilator inlines their timed tasks

@@ -1,0 +1,394 @@
+// Sealed-read tests
+
+localparam int SR_RECORDS = SEALED_RECORDS_PER_SEGMENT;
+localparam int SR_STATE_WAIT = 200000;
+
+// Epoch and key slot that the testbench expects each context to seal with
+bit [31:0] sr_epoch[SEAL_CONTEXTS];
+int sr_slot[SEAL_CONTEXTS];
+
+function automatic bit [63:0] sr_index(int c, int r);
+  return 64'(sealed_segment(c)) * SR_RECORDS + 64'(r);
+endfunction
+
+function automatic bit [31:0] sr_send_salt(int c);
+  return 32'h5E00_0000 | 32'(c);
+endfunction
+
+function automatic bit [31:0] sr_receive_salt(int c);
+  return 32'hAE00_0000 | 32'(c);
+endfunction
+
+// Seal record r of context c under the key, send salt and epoch that the testbench loaded, with a
+// random counter, and place it in host memory unless asked not to
+function automatic gva_tb_sealed_record sr_make(int c, int r, bit place = 1,
+                                                bit [31:0] epoch_step = 0);
+  logic [7:0] plaintext[SR_RECORD_BYTES];
+  gva_tb_sealed_record record;
+  for (int i = 0; i < SR_RECORD_BYTES; i++) plaintext[i] = 8'($urandom());
+  record = env.model.sealed_read.seal_record(c, sr_index(c, r), plaintext,
+                                             context_key[c][sr_slot[c]], sr_send_salt(c),
+                                             {$urandom(), $urandom()}, sr_epoch[c] + epoch_step);
+  if (place) env.model.sealed_read.place(record);
+  return record;
+endfunction
+
+// Fresh contents for records first to first + count - 1 of a context
+task automatic sr_fill(int c, int first, int count);
+  for (int r = first; r < first + count; r++) void'(sr_make(c, r));
+endtask
+
+// Enclave read of bytes from offset of record r on; the request may span records
+task automatic sr_read(int c, int r, int offset, int bytes);
+  access_bytes(SIDE_E, 0, 4, record_address(c, r, offset), bytes);
+endtask
+
+// Random read inside records 0 to records - 1 of a context, within one 4 KiB page
+task automatic sr_random_read(int c, int records, int max_bytes);
+  int start = $urandom_range(records * SR_RECORD_BYTES - 1);
+  int room = 4096 - start % 4096;
+  int bytes = $urandom_range(max_bytes, 1);
+  if (start + bytes > records * SR_RECORD_BYTES) bytes = records * SR_RECORD_BYTES - start;
+  if (bytes > room) bytes = room;
+  sr_read(c, start / SR_RECORD_BYTES, start % SR_RECORD_BYTES, bytes);
+endtask
+
+// Plain read toward the host through a direct window
+task automatic sr_plain_read(int max_bytes);
+  random_access(SIDE_E, 0, ($urandom_range(1) == 0) ? 1 : 2, max_bytes);
+endtask
+
+// Outbound setup with a key in slot 0 of every context, and enclave reads of up to 4 KiB
+task automatic sr_setup();
+  sealed_setup();
+  foreach (sr_epoch[c]) begin
+    sr_epoch[c] = 0;
+    sr_slot[c]  = 0;
+  end
+  set_sizes(SIDE_E, SIZE_256, SIZE_4096);
+  env.model.sealed_read.set_order(SR_ORDER_ARRIVAL);
+endtask
+
+// Counters that sealed reads touch on both sides, and every context's counts and holds
+task automatic sr_read_state();
+  event_e events[7] = '{
+      EVENT_TAG_FAIL,
+      EVENT_SEALED_DROP,
+      EVENT_POISON_DROP,
+      EVENT_CPL_ERROR,
+      EVENT_UR_SENT,
+      EVENT_UNEXPECTED_CPL,
+      EVENT_CPL_TIMEOUT
+  };
+  wait_idle(SR_STATE_WAIT);
+  foreach (events[e]) begin
+    reg_read(SIDE_E, counter_reg(events[e]));
+    reg_read(SIDE_E, peer_counter_reg(events[e]));
+  end
+  reg_read(SIDE_E, SEAL_EVENT);
+  reg_read(SIDE_E, QUARANTINE_STATUS);
+  reg_read(SIDE_E, KEY_STATUS);
+  for (int c = 0; c < SEAL_CONTEXTS; c++) begin
+    reg_read(SIDE_E, ctx_seal_reg(c, CTX_DROP_COUNT));
+    reg_read(SIDE_E, ctx_seal_reg(c, CTX_TAG_FAIL_COUNT));
+    reg_read(SIDE_E, ctx_seal_reg(c, CTX_QUARANTINE_FAILS));
+    reg_read(SIDE_E, ctx_key_reg(c, CTX_HOLDS));
+  end
+  wait_idle(SR_STATE_WAIT);
+endtask
+
+task automatic sr_finish();
+  sr_read_state();
+  env.model.sealed_read.report();
+endtask
+
+// Directed reads of one context: whole, partial, spanning records and groups, 4 KiB and 1 DW
+task automatic sr_directed_reads(int c);
+  sr_read(c, 0, 0, 256);
+  sr_read(c, 5, 0, 256);
+  sr_read(c, 1, 4, 100);
+  sr_read(c, 2, 1, 3);
+  sr_read(c, 3, 77, 179);
+  sr_read(c, 6, 200, 112);
+  sr_read(c, 3, 100, 600);
+  sr_read(c, 3, 128, 300);
+  sr_read(c, 6, 16, 900);
+  sr_read(c, 7, 0, 2048);
+  sr_read(c, 16, 0, 4096);
+  sr_read(c, 0, 0, 4096);
+  sr_read(c, 4, 8, 4);
+  sr_read(c, 4, 13, 2);
+  sr_read(c, 7, 255, 1);
+  sr_read(c, 9, 0, 1);
+  sr_read(c, 9, 6, 2);
+  sr_read(c, 10, 252, 4);
+endtask
+
+// Whole and partial records, spans, 4 KiB and 1-DW reads at every size pairing
+task automatic test_sealed_read();
+  size_code_e host_sizes[3] = '{SIZE_128, SIZE_256, SIZE_512};
+  size_code_e payloads[2] = '{SIZE_128, SIZE_256};
+  int pieces[$];
+  sr_setup();
+  set_noise(10, 80, 100);
+  foreach (host_sizes[h]) begin
+    foreach (payloads[p]) begin
+      int c = (2 * h + p) % 8;
+      set_sizes(SIDE_H, SIZE_256, host_sizes[h]);
+      set_sizes(SIDE_E, payloads[p], SIZE_4096);
+      env.cfg[SIDE_H].rcb = ((h + p) % 2 == 0) ? 64 : 128;
+      progress($sformatf(
+               "context %0d, host max read request %0d, enclave max payload %0d, host RCB %0d",
+               c,
+               env.cfg[SIDE_H].mrrs_bytes(),
+               env.cfg[SIDE_E].mps_bytes(),
+               env.cfg[SIDE_H].rcb
+               ));
+      sr_fill(c, 0, 32);
+      sr_directed_reads(c);
+      wait_idle(100000);
+      progress("random reads of up to 4 KiB");
+      for (int i = 0; i < 24; i++) sr_random_read(c, 32, (i % 3 == 0) ? 4096 : 300);
+      wait_idle(100000);
+    end
+  end
+
+  // Records sealed by the bridge and read back behind their writes
+  progress("records written by the enclave and read back at once");
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  for (int i = 0; i < 16; i++) begin
+    int c = 8 + i % 8;
+    int r = 40 + i;
+    random_pieces(4, pieces);
+    sealed_record(c, r, pieces);
+    sr_read(c, r, 0, 256);
+    sr_read(c, r, 64 * (i % 4), 64);
+  end
+  wait_idle(100000);
+  sr_finish();
+endtask
+
+// Run one failing read, then read the context's good records again
+task automatic sr_forge_case(string label, int c, int first, int count);
+  progress(label);
+  sr_read(c, first, 0, count * SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_read(c, first, 0, SR_RECORD_BYTES);
+  if (count > 1) sr_read(c, first + count - 1, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+endtask
+
+// Forged records, missing keys, quarantine and completion errors, each ending one read
+task automatic test_sealed_read_forge();
+  gva_tb_sealed_record record;
+  gva_tb_sealed_record moved;
+  sr_setup();
+  set_noise(10, 80, 100);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  env.cfg[SIDE_H].rcb = 64;
+  for (int c = 0; c < SEAL_CONTEXTS; c++) sr_fill(c, 40, 3);
+  wait_idle();
+
+  // Record contents, each in the middle of a three-record read
+  record = sr_make(0, 41, 0);
+  record.ciphertext[77] ^= 8'h01;
+  env.model.sealed_read.place(record);
+  sr_forge_case("forged data", 0, 40, 3);
+
+  record = sr_make(1, 41, 0);
+  record.metadata[21] ^= 8'h80;
+  env.model.sealed_read.place(record);
+  sr_forge_case("forged metadata tag", 1, 40, 3);
+
+  record = sr_make(2, 41, 0);
+  record.metadata[0] ^= 8'h01;
+  env.model.sealed_read.place(record);
+  sr_forge_case("changed counter", 2, 40, 3);
+
+  void'(sr_make(3, 41, 1, 1));
+  sr_forge_case("epoch one above the current one", 3, 40, 3);
+
+  void'(sr_make(4, 41, 1, '1));
+  sr_forge_case("epoch one below the current one, no grace", 4, 40, 3);
+
+  moved = sr_make(5, 44, 0);
+  record = sr_make(5, 41, 0);
+  moved.data_address = record.data_address;
+  moved.metadata_address = record.metadata_address;
+  env.model.sealed_read.place(moved);
+  sr_forge_case("record moved to another index", 5, 40, 3);
+
+  // Metadata bytes 12 to 15 are ignored
+  record = sr_make(5, 41, 0);
+  record.metadata[13] = 8'h5A;
+  env.model.sealed_read.place(record);
+  sr_forge_case("nonzero metadata bytes 12 to 15 pass", 5, 40, 3);
+  sr_read_state();
+
+  // Context state: no key, equal salts
+  progress("no key after a zeroize");
+  zeroize_settled(6);
+  sr_read(6, 40, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+  load_key(6, 0);
+  read_back();
+  sr_fill(6, 40, 3);
+  sr_forge_case("new key after the zeroize", 6, 40, 3);
+
+  progress("equal salts");
+  set_salts(7, 32'h1234_5678, 32'h1234_5678);
+  read_back();
+  sr_read(7, 41, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+  set_salts(7, sr_send_salt(7), sr_receive_salt(7));
+  read_back();
+  sr_forge_case("distinct salts again", 7, 40, 3);
+  sr_read_state();
+
+  // Quarantine after two tag failures, then release
+  progress("quarantine at a threshold of two");
+  reg_write(SIDE_E, QUARANTINE_THRESHOLD, 32'd2);
+  read_back();
+  for (int i = 0; i < 2; i++) begin
+    record = sr_make(8, 50 + i, 0);
+    record.ciphertext[i] ^= 8'h10;
+    env.model.sealed_read.place(record);
+    sr_read(8, 50 + i, 0, SR_RECORD_BYTES);
+    wait_idle(100000);
+  end
+  reg_read(SIDE_E, QUARANTINE_STATUS);
+  reg_read(SIDE_E, SEAL_EVENT);
+  wait_idle();
+  progress("reads of a quarantined context");
+  sr_read(8, 40, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_read(8, 40, 0, 3 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_read_state();
+  reg_write(SIDE_E, QUARANTINE_STATUS, 32'h1 << 8);
+  reg_write(SIDE_E, QUARANTINE_THRESHOLD, 32'd16);
+  read_back();
+  sr_forge_case("released context", 8, 40, 3);
+
+  // Host completion errors on metadata and data reads
+  env.model.sealed_read.add_fault(1, sr_index(9, 41), SR_FAULT_POISON);
+  sr_forge_case("poisoned metadata completion", 9, 40, 3);
+  env.model.sealed_read.add_fault(0, sr_index(10, 41), SR_FAULT_POISON);
+  sr_forge_case("poisoned data completion", 10, 40, 3);
+  env.model.sealed_read.add_fault(1, sr_index(11, 41), SR_FAULT_UR);
+  sr_forge_case("metadata read answered with UR", 11, 40, 3);
+  env.model.sealed_read.add_fault(1, sr_index(12, 40), SR_FAULT_CA);
+  sr_forge_case("metadata read answered with CA", 12, 40, 3);
+  env.model.sealed_read.add_fault(0, sr_index(13, 41), SR_FAULT_UR);
+  sr_forge_case("data read answered with UR", 13, 40, 3);
+  env.model.sealed_read.add_fault(0, sr_index(14, 42), SR_FAULT_CA);
+  sr_forge_case("data read answered with CA", 14, 40, 3);
+  sr_read_state();
+
+  // The same errors when records are read in two halves
+  progress("host max read request 128");
+  set_sizes(SIDE_H, SIZE_256, SIZE_128);
+  env.cfg[SIDE_H].rcb = 128;
+  env.model.sealed_read.add_fault(0, sr_index(15, 41), SR_FAULT_POISON);
+  sr_forge_case("poisoned first half of a record", 15, 40, 3);
+  env.model.sealed_read.add_fault(1, sr_index(15, 42), SR_FAULT_POISON);
+  sr_forge_case("poisoned metadata, four-record groups", 15, 40, 3);
+  env.model.sealed_read.add_fault(0, sr_index(9, 40), SR_FAULT_CA);
+  sr_forge_case("first half answered with CA", 9, 40, 3);
+  record = sr_make(10, 42, 0);
+  record.ciphertext[200] ^= 8'h04;
+  env.model.sealed_read.place(record);
+  sr_forge_case("forged second half", 10, 40, 3);
+  sr_finish();
+endtask
+
+// Completion order, split and interleave, many reads at once, and host reads of 128 bytes
+task automatic test_sealed_read_order();
+  int rcbs[2] = '{64, 128};
+  int pairs;
+  sr_setup();
+  set_noise(10, 80, 100);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  for (int c = 0; c < 8; c++) sr_fill(c, 0, 32);
+  wait_idle();
+
+  // Completions split at the RCB and returned in random legal order
+  foreach (rcbs[k]) begin
+    env.cfg[SIDE_H].rcb = rcbs[k];
+    env.model.sealed_read.set_order(SR_ORDER_RANDOM, 8, 400, 30 * k);
+    progress($sformatf("random completion order, host RCB %0d", rcbs[k]));
+    for (int i = 0; i < 12; i++) begin
+      sr_random_read(i % 8, 32, (i % 4 == 0) ? 4096 : 700);
+      if (i % 3 == 0) sr_plain_read(512);
+    end
+    wait_idle(200000);
+  end
+  env.scoreboard.check(env.model.sealed_read.completions_reordered > 0,
+                       "no host completion was returned out of order");
+
+  // Two reads whose data completions come line by line: A0, B0, A1, B1
+  env.cfg[SIDE_H].rcb = 64;
+  env.model.sealed_read.set_order(SR_ORDER_INTERLEAVE, 0, 3000);
+  progress("data completions of two sealed reads interleaved line by line");
+  pairs = env.model.sealed_read.interleaved_pairs;
+  sr_read(0, 3, 0, SR_RECORD_BYTES);
+  sr_read(1, 7, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_read(2, 8, 0, 4 * SR_RECORD_BYTES);
+  sr_read(3, 12, 16, 3 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  set_sizes(SIDE_H, SIZE_256, SIZE_128);
+  sr_read(4, 1, 0, 2 * SR_RECORD_BYTES);
+  sr_read(5, 2, 0, 2 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  env.scoreboard.check(env.model.sealed_read.interleaved_pairs > pairs, $sformatf(
+                       "no two sealed data reads were outstanding together (%0d pairs)",
+                       env.model.sealed_read.interleaved_pairs - pairs));
+  progress($sformatf("%0d pairs of data reads interleaved",
+                     env.model.sealed_read.interleaved_pairs - pairs));
+
+  // Many sealed reads outstanding at once, plain reads mixed in, completions held back
+  env.model.sealed_read.set_order(SR_ORDER_RANDOM, 2, 1500);
+  progress("sixteen sealed reads outstanding with plain reads mixed in");
+  for (int i = 0; i < 16; i++) begin
+    sr_read(i % 8, 16 * ((i / 8) % 2), 0, 4096);
+    if (i % 4 == 0) sr_plain_read(1024);
+  end
+  wait_idle(400000);
+  for (int i = 0; i < 24; i++) begin
+    sr_random_read(i % 8, 32, 2048);
+    if (i % 2 == 0) sr_plain_read(256);
+  end
+  wait_idle(400000);
+  progress($sformatf("at most %0d sealed-read host reads were outstanding together",
+                     env.model.sealed_read.most_outstanding));
+
+  // Host max read request 128: four-record metadata groups and records in two halves
+  set_sizes(SIDE_H, SIZE_256, SIZE_128);
+  foreach (rcbs[k]) begin
+    env.cfg[SIDE_H].rcb = rcbs[k];
+    env.model.sealed_read.set_order(SR_ORDER_RANDOM, 6, 600);
+    progress($sformatf("host max read request 128, RCB %0d, random order", rcbs[k]));
+    for (int i = 0; i < 12; i++) begin
+      sr_random_read(i % 8, 32, (i % 3 == 0) ? 4096 : 900);
+      if (i % 3 == 1) sr_plain_read(512);
+    end
+    wait_idle(400000);
+  end
+  env.model.sealed_read.set_order(SR_ORDER_ARRIVAL);
+  sr_finish();
+endtask
+
+function automatic bit sealed_read_test_known(string name);
+  return name inside {"sealed_read", "sealed_read_forge", "sealed_read_order"};
+endfunction
+
+task automatic run_sealed_read_test(string name);
+  case (name)
+    "sealed_read": test_sealed_read();
+    "sealed_read_forge": test_sealed_read_forge();
+    "sealed_read_order": test_sealed_read_order();
+    default: ;
+  endcase
+endtask
