@@ -101,6 +101,9 @@ class gva_tb_scoreboard;
   int fail_limit = 20;
   string test_name;
 
+  // A private scoreboard of a model self-check counts its planted mismatches without printing them
+  bit quiet;
+
   gva_tb_posted_expect posted[2][$];
   gva_tb_cpl_expect completions[2][$];
   gva_tb_read reads[2][$];
@@ -147,6 +150,7 @@ class gva_tb_scoreboard;
       passed++;
     end else begin
       failed++;
+      if (quiet) return;
       $display("[%0t] MISMATCH %s", $time, what);
       if (failed >= fail_limit) begin
         $display("%s: %0d passed, %0d failed (stopped at the failure limit)", test_name, passed,

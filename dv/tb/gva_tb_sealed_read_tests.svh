@@ -60,6 +60,7 @@ endtask
 
 // Outbound setup with a key in slot 0 of every context, and enclave reads of up to 4 KiB
 task automatic sr_setup();
+  sr_model_self_check();
   sealed_setup();
   foreach (sr_epoch[c]) begin
     sr_epoch[c] = 0;
@@ -100,6 +101,186 @@ endtask
 task automatic sr_finish();
   sr_read_state();
   env.model.sealed_read.report();
+endtask
+
+// Self-check of the sealed-read model on a private copy, with the testbench acting as the bridge
+
+// Completions that the bridge would send for bytes first to end - 1 of a read
+function automatic void sr_emulate_completions(gva_tb_scoreboard board, gva_tb_tlp request,
+                                               bit [7:0] data[$], int first, int finish,
+                                               int corrupt = -1);
+  int total = request.request_bytes();
+  int start = request.first_byte_offset();
+  int current = first;
+  while (current < finish) begin
+    gva_tb_tlp cpl = new();
+    bit [63:0] address = request.address + 64'(current);
+    int chunk_end = int'(((address / 64) + 1) * 64 - request.address);
+    int lane = int'(address[1:0]);
+    if (chunk_end > finish) chunk_end = finish;
+    cpl.fmt_type = 8'h4A;
+    cpl.tc = request.tc;
+    cpl.attr = request.attr;
+    cpl.requester_id = request.requester_id;
+    cpl.tag = request.tag;
+    cpl.completer_id = board.bdf[SIDE_E];
+    cpl.byte_count = 12'(total - (current - start));
+    cpl.lower_addr = address[6:0];
+    cpl.length = 10'((chunk_end - current + lane + 3) / 4);
+    for (int i = 0; i < cpl.length_dw(); i++) begin
+      bit [31:0] word = '0;
+      for (int b = 0; b < 4; b++) begin
+        int k = current - lane + 4 * i + b;
+        if (k >= 0 && k < data.size()) word[8*b+:8] = data[k] ^ ((k == corrupt) ? 8'h01 : 8'h00);
+      end
+      cpl.payload.push_back(word);
+    end
+    cpl.pack();
+    board.observe_completion(SIDE_E, cpl);
+    current = chunk_end;
+  end
+endfunction
+
+// Issue every expected host read of the newest sealed read and return its completions
+function automatic void sr_emulate_host(gva_tb_model check, int first_tag, bit stop_at_fault = 0);
+  gva_tb_sr_request sr = check.sealed_read.requests[$];
+  foreach (sr.host_reads[k]) begin
+    gva_tb_sr_host_read expected = sr.host_reads[k];
+    gva_tb_tlp tlp = new();
+    tlp.fmt_type = (expected.address[63:32] != 0) ? FMT_TYPE_MRD64 : FMT_TYPE_MRD32;
+    tlp.requester_id = check.cfg[SIDE_H].bdf;
+    tlp.tag = 8'(first_tag + k);
+    if (expected.half == 1) tlp.tag = sr.host_reads[k-1].tag;
+    tlp.length = 10'(expected.bytes / 4);
+    tlp.first_be = 4'hF;
+    tlp.last_be = 4'hF;
+    tlp.address = expected.address;
+    tlp.pack();
+    check.scoreboard.require(check.sealed_read.observe_host_read(tlp),
+                             "sealed-read self-check: expected host read not claimed");
+    while (check.cfg[SIDE_H].completions.size() > 0) begin
+      gva_tb_tlp cpl = check.cfg[SIDE_H].completions.pop_front();
+      void'(check.cfg[SIDE_H].completion_due.pop_front());
+      check.rx_tlp(SIDE_H, cpl);
+    end
+    if (stop_at_fault && sr.fail_record >= 0) return;
+  end
+endfunction
+
+task automatic sr_model_self_check();
+  gva_tb_side_cfg cfg_e = new();
+  gva_tb_side_cfg cfg_h = new();
+  gva_tb_scoreboard board = new();
+  gva_tb_model check = new(cfg_e, cfg_h, board);
+  gva_tb_sealed_read model = check.sealed_read;
+  gva_tb_sealed_record records[3];
+  gva_tb_tlp tlp;
+  bit [7:0] data[$];
+  logic [7:0] plaintext[SR_RECORD_BYTES];
+  int c = 3;
+  int n = sealed_segment(c);
+  int failed;
+  int expected_failures;
+  bit [255:0] key = random_key();
+  cfg_e.bdf = env.cfg[SIDE_E].bdf;
+  cfg_h.bdf = env.cfg[SIDE_H].bdf;
+  cfg_e.max_read_request = SIZE_4096;
+  board.bdf[SIDE_E] = cfg_e.bdf;
+  board.mps_bytes[SIDE_E] = 256;
+  board.fail_limit = 1000;
+  board.quiet = 1;
+  model.host_memory = new(8'hA5);
+  check.lut_enable[SIDE_E] = 1;
+  check.lut_size[SIDE_E] = 6'(LUT_LOG2);
+  check.segment_ctrl[SIDE_E][n] = 12'h00F | 12'(c) << 8;
+  check.segment_base[SIDE_E][n] = segment_base(SIDE_E, n) >> 12;
+  check.metadata_base = METADATA_HIGH_BASE;
+  check.metadata_size = 6'(METADATA_LOG2);
+  check.seal.ctx[c].key[0] = key;
+  check.seal.ctx[c].slot_valid[0] = 1;
+  check.seal.ctx[c].salt_send = sr_send_salt(c);
+  check.seal.ctx[c].salt_receive = sr_receive_salt(c);
+  for (int r = 0; r < 3; r++) begin
+    for (int i = 0; i < SR_RECORD_BYTES; i++) plaintext[i] = 8'($urandom());
+    records[r] = model.seal_record(c, sr_index(c, 7 + r), plaintext, key, sr_send_salt(c),
+                                   64'(100 + r), 0);
+    model.place(records[r]);
+  end
+
+  // Three records from byte 16 of the first: the plaintext comes back, and a wrong byte is caught
+  for (int pass = 0; pass < 2; pass++) begin
+    tlp = new_request(SIDE_E, FMT_TYPE_MRD32, 4, record_address(c, 7, 16), 188, 4'hF, 4'hF);
+    tlp.pack();
+    tlp.eop_cycle = 1;
+    check.rx_tlp(SIDE_E, tlp);
+    // Record 7 ends a group of eight, so records 8 and 9 share the second metadata read
+    env.scoreboard.check(model.requests[$].host_reads.size() == 5 &&
+                         model.requests[$].host_reads[0].bytes == 32 &&
+                         model.requests[$].host_reads[0].address == records[0].metadata_address &&
+                         model.requests[$].host_reads[1].address == records[0].data_address &&
+                         model.requests[$].host_reads[2].bytes == 64 &&
+                         model.requests[$].host_reads[2].address == records[1].metadata_address &&
+                         model.requests[$].host_reads[4].address == records[2].data_address,
+                         "sealed-read self-check: host reads of three records mispredicted");
+    sr_emulate_host(check, 8 * pass);
+    data.delete();
+    for (int k = 0; k < 188 * 4; k++) data.push_back(records[(16 + k) / 256].plaintext[(16 + k) % 256]);
+    failed = board.failed;
+    sr_emulate_completions(board, tlp, data, 0, 188 * 4, (pass == 1) ? 300 : -1);
+    env.scoreboard.check(board.failed - failed == pass && board.completions[SIDE_E].size() == 0,
+                         $sformatf("sealed-read self-check: good read pass %0d gave %0d mismatches",
+                                   pass, board.failed - failed));
+  end
+
+  // A forged middle record: the first record may come back, then one Completer Abort
+  records[1].ciphertext[9] ^= 8'h20;
+  model.place(records[1]);
+  for (int pass = 0; pass < 2; pass++) begin
+    gva_tb_tlp abort = new();
+    tlp = new_request(SIDE_E, FMT_TYPE_MRD32, 4, record_address(c, 7, 0), 192, 4'hF, 4'hF);
+    tlp.pack();
+    tlp.eop_cycle = 1;
+    check.rx_tlp(SIDE_E, tlp);
+    sr_emulate_host(check, 16 + 8 * pass);
+    data.delete();
+    for (int k = 0; k < 768; k++) data.push_back(records[k / 256].plaintext[k % 256]);
+    failed = board.failed;
+    sr_emulate_completions(board, tlp, data, 0, (pass == 0) ? 256 : 320);
+    abort.fmt_type = 8'h0A;
+    abort.status = 3'(CPL_CA);
+    abort.tc = tlp.tc;
+    abort.attr = tlp.attr;
+    abort.requester_id = tlp.requester_id;
+    abort.tag = tlp.tag;
+    abort.completer_id = board.bdf[SIDE_E];
+    abort.pack();
+    board.observe_completion(SIDE_E, abort);
+    expected_failures = (pass == 0) ? 0 : 2;
+    env.scoreboard.check(board.failed - failed == expected_failures &&
+                         board.completions[SIDE_E].size() == 0, $sformatf(
+                         "sealed-read self-check: forged record pass %0d gave %0d mismatches",
+                         pass, board.failed - failed));
+  end
+  env.scoreboard.check(check.counter[SIDE_E][EVENT_TAG_FAIL] == 2 &&
+                       check.seal.tag_fail_count[c] == 2 && check.seal.quarantine_fails[c] == 2,
+                       "sealed-read self-check: tag failures not counted");
+
+  // A poisoned data completion of the third record ends the read there
+  records[1].ciphertext[9] ^= 8'h20;
+  model.place(records[1]);
+  model.add_fault(0, sr_index(c, 9), SR_FAULT_POISON);
+  tlp = new_request(SIDE_E, FMT_TYPE_MRD32, 4, record_address(c, 7, 0), 192, 4'hF, 4'hF);
+  tlp.pack();
+  tlp.eop_cycle = 1;
+  check.rx_tlp(SIDE_E, tlp);
+  sr_emulate_host(check, 40);
+  env.scoreboard.check(model.requests[$].read.abort_at == 512 &&
+                       check.counter[SIDE_E][EVENT_POISON_DROP] == 1,
+                       "sealed-read self-check: poisoned data completion mispredicted");
+  env.scoreboard.check(board.failed == 3, $sformatf(
+                       "sealed-read self-check: %0d mismatches on the private scoreboard, 3 planted",
+                       board.failed));
+  progress("sealed-read model self-check done");
 endtask
 
 // Directed reads of one context: whole, partial, spanning records and groups, 4 KiB and 1 DW
@@ -311,6 +492,13 @@ task automatic test_sealed_read_order();
   set_sizes(SIDE_H, SIZE_256, SIZE_512);
   for (int c = 0; c < 8; c++) sr_fill(c, 0, 32);
   wait_idle();
+
+  // Plain reads alone with host completions in random order
+  env.cfg[SIDE_H].rcb = 64;
+  env.model.sealed_read.set_order(SR_ORDER_RANDOM, 8, 400);
+  progress("plain reads with host completions in random order");
+  for (int i = 0; i < 16; i++) sr_plain_read(1024);
+  wait_idle(200000);
 
   // Completions split at the RCB and returned in random legal order
   foreach (rcbs[k]) begin
