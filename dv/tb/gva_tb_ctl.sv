@@ -63,6 +63,7 @@ module gva_tb_ctl
 
   // Statistics for the measurement test
   longint tx_first_beat_cycle[$];
+  longint tx_first_data_cycle[$];
   longint tx_eop_cycle[$];
   longint rx_sop_cycle[$];
   int tx_idle_between;
@@ -316,9 +317,11 @@ module gva_tb_ctl
           if (tx_eop_cycle.size() > 0 && cycle - tx_eop_cycle[$] > 1)
             tx_idle_between += int'(cycle - tx_eop_cycle[$] - 1);
           tx_first_beat_cycle.push_back(cycle);
+          tx_first_data_cycle.push_back(-1);
         end else if (!tx_in_tlp) begin
           env.scoreboard.check(0, $sformatf("side %0d TX beat outside a TLP", SIDE));
         end else begin
+          if (tx_data.size() == 0) tx_first_data_cycle[$] = cycle;
           tx_data.push_back(tx_beat.data);
         end
         if (tx_beat.nullify)

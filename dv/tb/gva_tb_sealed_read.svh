@@ -13,7 +13,8 @@ localparam int SR_FORGET_CYCLES = 1000;
 typedef enum int {
   SR_FAULT_POISON,
   SR_FAULT_UR,
-  SR_FAULT_CA
+  SR_FAULT_CA,
+  SR_FAULT_SILENT
 } sr_fault_e;
 
 // Order in which host completions are returned to the bridge
@@ -57,6 +58,7 @@ class gva_tb_sr_record;
   int end_byte;
   int metadata_read;
   int data_reads[$];
+  longint arrival_cycle;
 endclass
 
 // Host read that a sealed read is expected to issue
@@ -72,6 +74,7 @@ class gva_tb_sr_host_read;
   bit [7:0] tag;
   int received;
   bit finished;
+  bit silent;
   longint finish_cycle;
   gva_tb_sub tag_entry;
 endclass
@@ -379,8 +382,8 @@ class gva_tb_sealed_read;
     sr.fail_record = r;
     sr.fail_event = event_id;
     sr.read.abort_at = sr.records[r].first_byte;
-    model.count(SIDE_E, event_id);
     model.log_unknown(SIDE_E);
+    if (event_id != EVENT_CPL_TIMEOUT) model.count(SIDE_E, event_id);
     case (event_id)
       EVENT_TAG_FAIL: begin
         if (model.seal.tag_fail_count[c] != '1) model.seal.tag_fail_count[c]++;
@@ -395,6 +398,12 @@ class gva_tb_sealed_read;
       end
       EVENT_SEALED_DROP: begin
         if (model.seal.drop_count[c] != '1) model.seal.drop_count[c]++;
+      end
+      EVENT_CPL_TIMEOUT: begin
+        // As for plain reads, the side that counts a timeout is left open
+        model.counter_slack[SIDE_E][EVENT_CPL_TIMEOUT]++;
+        model.counter_slack[SIDE_H][EVENT_CPL_TIMEOUT]++;
+        model.log_unknown(SIDE_H);
       end
       default: begin
         // Whether an aborted read also counts as a dropped TLP of the context is left open
@@ -526,7 +535,28 @@ class gva_tb_sealed_read;
         cfg.completion_delay_max, cfg.completion_delay_min
     ));
     gva_tb_sr_fault fault = (read != null) ? take_fault(read) : null;
+    bit in_error = request.address >= cfg.error_base && request.address < cfg.error_limit;
+    bit poison_all = 0;
     if (!cfg.link_up) return;
+
+    // The responder's error window applies to sealed-read host reads as well
+    if (fault == null && read != null && in_error) begin
+      fault = new();
+      fault.metadata = read.metadata;
+      fault.record_index = read.owner.records[read.first_record].index;
+      if (cfg.error_silent) fault.kind = SR_FAULT_SILENT;
+      else if (cfg.error_status == 3'(CPL_UR)) fault.kind = SR_FAULT_UR;
+      else if (cfg.error_status != 3'(CPL_SC)) fault.kind = SR_FAULT_CA;
+      else if (cfg.error_poison) fault.kind = SR_FAULT_POISON;
+      else fault = null;
+      poison_all = fault != null && fault.kind == SR_FAULT_POISON;
+    end
+    if (fault != null && fault.kind == SR_FAULT_SILENT) begin
+      faults_applied++;
+      read.silent = 1;
+      fail(read.owner, read.first_record, EVENT_CPL_TIMEOUT);
+      return;
+    end
     if (fault != null) begin
       faults_applied++;
       if (fault.kind != SR_FAULT_POISON) begin
@@ -569,6 +599,7 @@ class gva_tb_sealed_read;
         if (read.metadata) first += int'((current - read.address) / SR_METADATA_BYTES);
         fail(read.owner, first, EVENT_POISON_DROP);
       end
+      if (poison_all) cpl.ep = 1;
       cpl.pack();
       deliver(cpl, due, read);
       remaining -= int'(chunk_end - current);
@@ -665,10 +696,26 @@ class gva_tb_sealed_read;
       gva_tb_sr_request sr = requests[i];
       bit open = 0;
       if (!sr.read.done) continue;
+
+      // A host read that was never answered timed out, and its tag is free again
+      foreach (sr.host_reads[k]) begin
+        if (sr.host_reads[k].silent && !sr.host_reads[k].finished) begin
+          sr.host_reads[k].finished = 1;
+          release_tag(sr.host_reads[k]);
+        end
+      end
       foreach (sr.host_reads[k]) if (sr.host_reads[k].issued && !sr.host_reads[k].finished) open = 1;
       if (open) continue;
       if (sr.done_cycle == 0) sr.done_cycle = model.cycle;
       if (model.cycle - sr.done_cycle > SR_FORGET_CYCLES) requests.delete(i);
+    end
+  endfunction
+
+  function void release_tag(gva_tb_sr_host_read read);
+    foreach (model.scoreboard.subs[SIDE_H][i])
+    if (model.scoreboard.subs[SIDE_H][i] == read.tag_entry) begin
+      model.scoreboard.subs[SIDE_H].delete(i);
+      break;
     end
   endfunction
 
@@ -695,11 +742,7 @@ class gva_tb_sealed_read;
     if (read.received < read.bytes) return 1;
     read.finished = 1;
     read.finish_cycle = model.cycle;
-    foreach (model.scoreboard.subs[SIDE_H][i])
-    if (model.scoreboard.subs[SIDE_H][i] == read.tag_entry) begin
-      model.scoreboard.subs[SIDE_H].delete(i);
-      break;
-    end
+    release_tag(read);
 
     // A record whose data is all in may leave, after every posted write toward E before it
     if (!read.metadata) begin
@@ -707,6 +750,7 @@ class gva_tb_sealed_read;
       bit all_in = 1;
       foreach (record.data_reads[d]) if (!sr.host_reads[record.data_reads[d]].finished) all_in = 0;
       if (all_in) begin
+        record.arrival_cycle = tlp.eop_cycle;
         sr.read.piece_start.push_back(record.first_byte);
         sr.read.piece_end.push_back(record.end_byte);
         sr.read.piece_writes.push_back(model.scoreboard.writes_entered[SIDE_E]);

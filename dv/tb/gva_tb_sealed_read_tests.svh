@@ -305,6 +305,34 @@ task automatic sr_directed_reads(int c);
   sr_read(c, 10, 252, 4);
 endtask
 
+// First data beat of a read's first completion against its first record's last host completion
+task automatic sr_latency_reads();
+  int worst = 0;
+  set_noise(0, 100, 100);
+  env.model.sealed_read.set_order(SR_ORDER_ARRIVAL);
+  for (int i = 0; i < 8; i++) begin
+    int c = i % 4;
+    int first = u_ctl_e.tx_first_data_cycle.size();
+    gva_tb_sr_request sr;
+    int latency;
+    sr_read(c, 2 + i, (i % 2) * 64, (i < 4) ? SR_RECORD_BYTES : 96);
+    wait_idle(20000);
+    sr = env.model.sealed_read.requests[$];
+    env.scoreboard.check(u_ctl_e.tx_first_data_cycle.size() > first &&
+                         sr.records[0].arrival_cycle > 0, $sformatf(
+                         "sealed read %0d of the latency run has no completion or no record data", i
+                         ));
+    if (u_ctl_e.tx_first_data_cycle.size() <= first) continue;
+    latency = int'(u_ctl_e.tx_first_data_cycle[first] - sr.records[0].arrival_cycle);
+    if (latency > worst) worst = latency;
+    env.scoreboard.check(latency <= 32, $sformatf(
+                         "sealed read %0d: first data beat %0d cycles after its record's last host completion, limit 32",
+                         i, latency));
+  end
+  progress($sformatf("worst first-beat latency of a record %0d cycles (limit 32)", worst));
+  set_noise(10, 80, 100);
+endtask
+
 // Whole and partial records, spans, 4 KiB and 1-DW reads at every size pairing
 task automatic test_sealed_read();
   size_code_e host_sizes[3] = '{SIZE_128, SIZE_256, SIZE_512};
@@ -333,6 +361,12 @@ task automatic test_sealed_read();
       wait_idle(100000);
     end
   end
+
+  // Quiet link: a record's first completion follows its data within 32 cycles
+  progress("latency of single reads on a quiet link");
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  set_sizes(SIDE_E, SIZE_256, SIZE_4096);
+  sr_latency_reads();
 
   // Records sealed by the bridge and read back behind their writes
   progress("records written by the enclave and read back at once");
