@@ -916,6 +916,7 @@ class gva_tb_model;
   function bit [31:0] control_read(int side, bit [13:0] address, inout bit [31:0] care);
     int block;
     bit [31:0] sealed_value;
+    if (side == SIDE_E && sealed_read.register_read(address, care, sealed_value)) return sealed_value;
     if (side == SIDE_E && inbound.register_read(address, care, sealed_value)) return sealed_value;
     if (seal.owns(address))
       return (side == SIDE_E) ? seal.register_read(address, care) : 32'h0;

@@ -249,6 +249,10 @@ class gva_tb_seal_model;
     if (slot == state.active && state.enabled()) reason = REFUSAL_ACTIVE;
     else if (slot != state.active && grace != 0) reason = REFUSAL_GRACE;
     else if (holds[c][slot] != 0) reason = REFUSAL_HELD;
+    if (reason inside {0, REFUSAL_HELD} && !model.sealed_read.holds_settled(c))
+      model.sealed_read.test_error($sformatf(
+                                   "key write to context %0d while a sealed read may take or end a slot hold",
+                                   c));
     if (reason != 0) begin
       key_refusal = {1'b1, 11'h0, 4'(c), 7'h0, 1'(slot), 6'h0, 2'(reason)};
       raise_event(SEAL_EVENT_KEY_REFUSED);
@@ -275,6 +279,7 @@ class gva_tb_seal_model;
   function void zeroize_context(int c, int margin);
     gva_tb_seal_context state = ctx[c];
     int pending = 0;
+    model.sealed_read.zeroize(c);
     if (state.enabled() || state.open) before_zeroize[c] = state.copy();
     zeroize_cycle[c] = model.cycle;
     zeroize_margin[c] = margin;

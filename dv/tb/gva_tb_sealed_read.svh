@@ -9,6 +9,9 @@ localparam bit [15:0] SR_HOST_COMPLETER = 16'h0200;
 // A finished sealed read is forgotten this many cycles after its last host completion
 localparam int SR_FORGET_CYCLES = 1000;
 
+// Cycles within which a record's tag check follows its data, or its slot hold ends after the read
+localparam int SR_CHECK_MARGIN = 100;
+
 // Fault that the host puts on a metadata or data read
 typedef enum int {
   SR_FAULT_POISON,
@@ -59,6 +62,11 @@ class gva_tb_sr_record;
   int metadata_read;
   int data_reads[$];
   longint arrival_cycle;
+
+  // Key slot that the record's epoch selects, and its hold on it in CTX_HOLDS
+  int slot = -1;
+  bit holding;
+  longint hold_cycle;
 endclass
 
 // Host read that a sealed read is expected to issue
@@ -128,6 +136,9 @@ class gva_tb_sealed_read;
   int most_outstanding;
   int ambiguous;
 
+  // Tag-failure counts of a context that a zeroize under a read in flight left open
+  bit tag_counts_open[SEAL_CONTEXTS];
+
   function new(gva_tb_model model);
     this.model = model;
     reset();
@@ -137,6 +148,7 @@ class gva_tb_sealed_read;
     requests.delete();
     faults.delete();
     pool.delete();
+    foreach (tag_counts_open[c]) tag_counts_open[c] = 0;
   endfunction
 
   // Report a stimulus whose outcome the specification leaves open; the test must avoid it
@@ -349,11 +361,12 @@ class gva_tb_sealed_read;
     epoch[8*i+:8] = model.shadow[SIDE_H].read_byte(record.metadata_address + 64'(8 + i));
     for (int i = 0; i < 16; i++)
     tag_seen[127-8*i-:8] = model.shadow[SIDE_H].read_byte(record.metadata_address + 64'(16 + i));
+    slot = select_slot(sr.context_id, epoch);
+    record.slot = slot;
     if (model.seal.quarantine[sr.context_id]) begin
       fail(sr, r, EVENT_SEALED_DROP);
       return;
     end
-    slot = select_slot(sr.context_id, epoch);
     if (slot >= 0) begin
       gcm_seal_record(state.key[slot], state.salt_send, counter, record.index, 4'(sr.context_id),
                       epoch, ciphertext, plaintext, tag);
@@ -481,6 +494,11 @@ class gva_tb_sealed_read;
                   tlp.describe(), board.writes_done[SIDE_H], sr.required_writes));
     read.issued = 1;
     read.tag = tlp.tag;
+    if (!read.metadata && record.slot >= 0 && !record.holding) begin
+      model.seal.holds[sr.context_id][record.slot]++;
+      record.holding = 1;
+      record.hold_cycle = model.cycle;
+    end
     begin
       int outstanding = 0;
       foreach (requests[i])
@@ -706,9 +724,72 @@ class gva_tb_sealed_read;
       end
       foreach (sr.host_reads[k]) if (sr.host_reads[k].issued && !sr.host_reads[k].finished) open = 1;
       if (open) continue;
-      if (sr.done_cycle == 0) sr.done_cycle = model.cycle;
+      if (sr.done_cycle == 0) begin
+        sr.done_cycle = model.cycle;
+        foreach (sr.records[r]) end_hold(sr, sr.records[r]);
+      end
       if (model.cycle - sr.done_cycle > SR_FORGET_CYCLES) requests.delete(i);
     end
+  endfunction
+
+  // A record's slot hold ends at its tag check or when its read ends
+  function void end_hold(gva_tb_sr_request sr, gva_tb_sr_record record);
+    if (!record.holding) return;
+    model.seal.holds[sr.context_id][record.slot]--;
+    record.holding = 0;
+    record.hold_cycle = model.cycle;
+  endfunction
+
+  // Is the slot hold count of a context fixed: no record of an open read may take or end a hold
+  function bit holds_settled(int context_id);
+    foreach (requests[i]) begin
+      gva_tb_sr_request sr = requests[i];
+      if (sr.context_id != context_id) continue;
+      if (sr.done_cycle != 0 && model.cycle - sr.done_cycle < SR_CHECK_MARGIN) return 0;
+      foreach (sr.records[r]) begin
+        gva_tb_sr_record record = sr.records[r];
+        bit data_issued = sr.host_reads[record.data_reads[0]].issued;
+        bit metadata_in = sr.host_reads[record.metadata_read].finished;
+        if (model.cycle - record.hold_cycle < SR_CHECK_MARGIN) return 0;
+        if (sr.read.done) continue;
+        if (metadata_in && !data_issued) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Zeroize of a context: a read in flight may pass or end with a Completer Abort at any record
+  // whose tag check has not surely been made
+  function void zeroize(int context_id);
+    foreach (requests[i]) begin
+      gva_tb_sr_request sr = requests[i];
+      if (sr.context_id != context_id || sr.read.done) continue;
+      sr.read.may_abort = 1;
+      tag_counts_open[context_id] = 1;
+      model.counter_slack[SIDE_E][EVENT_TAG_FAIL]++;
+      model.log_unknown(SIDE_E);
+      if (model.seal.quarantine_threshold != 0 &&
+          model.seal.quarantine_fails[context_id] + 1 >= model.seal.quarantine_threshold)
+        test_error($sformatf("zeroize of context %0d under a read one failure from quarantine",
+                             context_id));
+    end
+  endfunction
+
+  // Register reads of side E that sealed reads leave open; return 1 with care cleared
+  function bit register_read(bit [13:0] address, inout bit [31:0] care, output bit [31:0] value);
+    int c = int'(address[9:6]);
+    value = '0;
+    if (address >= 14'h2000 && address < 14'h2400 && address[5:0] == 6'(CTX_HOLDS) &&
+        !holds_settled(c)) begin
+      care = '0;
+      return 1;
+    end
+    if (address >= 14'h2800 && address < 14'h2C00 && tag_counts_open[c] &&
+        address[5:0] inside {6'(CTX_TAG_FAIL_COUNT), 6'(CTX_QUARANTINE_FAILS)}) begin
+      care = '0;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function void release_tag(gva_tb_sr_host_read read);
@@ -750,6 +831,7 @@ class gva_tb_sealed_read;
       bit all_in = 1;
       foreach (record.data_reads[d]) if (!sr.host_reads[record.data_reads[d]].finished) all_in = 0;
       if (all_in) begin
+        end_hold(sr, record);
         record.arrival_cycle = tlp.eop_cycle;
         sr.read.piece_start.push_back(record.first_byte);
         sr.read.piece_end.push_back(record.end_byte);

@@ -514,6 +514,71 @@ task automatic test_sealed_read_forge();
   record.ciphertext[200] ^= 8'h04;
   env.model.sealed_read.place(record);
   sr_forge_case("forged second half", 10, 40, 3);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  env.cfg[SIDE_H].rcb = 64;
+  sr_read_state();
+
+  // Epochs across two rollovers: the previous epoch passes during grace and fails after it
+  progress("rollover to slot 1: records of both epochs during grace");
+  load_key(12, 1);
+  reg_write(SIDE_E, ctx_key_reg(12, CTX_CONTROL), 32'h1);
+  read_back();
+  sr_fill(12, 60, 2);
+  sr_epoch[12] = 1;
+  sr_slot[12] = 1;
+  sr_fill(12, 62, 2);
+  sr_read(12, 60, 0, 4 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_read(12, 61, 128, 2 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  progress("rollover back to slot 0 with a grace of 2 us, reads after grace");
+  reg_write(SIDE_E, SEAL_GRACE, 32'd2);
+  reg_write(SIDE_E, ctx_key_reg(12, CTX_CONTROL), 32'h1);
+  read_back();
+  sr_epoch[12] = 2;
+  sr_slot[12] = 0;
+  wait_cycles(8 * 533);
+  reg_read(SIDE_E, ctx_key_reg(12, CTX_KEY_STATUS));
+  reg_read(SIDE_E, ctx_key_reg(12, CTX_EPOCH));
+  wait_idle();
+  sr_read(12, 62, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_read(12, 60, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_fill(12, 64, 2);
+  sr_read(12, 64, 0, 2 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  reg_write(SIDE_E, SEAL_GRACE, 32'd1000);
+  read_back();
+
+  // A record holds its slot from its data read until its tag check
+  progress("slot hold while a record's data is held back");
+  env.model.sealed_read.set_order(SR_ORDER_INTERLEAVE, 0, 1000000);
+  sr_read(0, 40, 0, SR_RECORD_BYTES);
+  wait_cycles(600);
+  env.scoreboard.check(env.model.sealed_read.holds_settled(0) && env.model.seal.holds[0][0] == 1,
+                       $sformatf("hold check cannot run: context 0 holds %0d, settled %0d",
+                                 env.model.seal.holds[0][0],
+                                 env.model.sealed_read.holds_settled(0)));
+  reg_read(SIDE_E, ctx_key_reg(0, CTX_HOLDS));
+  wait_cycles(300);
+  env.model.sealed_read.set_order(SR_ORDER_ARRIVAL);
+  wait_idle(100000);
+  reg_read(SIDE_E, ctx_key_reg(0, CTX_HOLDS));
+  wait_idle();
+
+  // Host reads that are never answered time out like plain reads
+  progress("metadata and data reads that time out");
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd2);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50);
+  read_back();
+  env.model.sealed_read.add_fault(1, sr_index(13, 41), SR_FAULT_SILENT);
+  sr_forge_case("metadata read never answered", 13, 40, 3);
+  env.model.sealed_read.add_fault(0, sr_index(14, 41), SR_FAULT_SILENT);
+  sr_forge_case("data read never answered", 14, 40, 3);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd533);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50000);
+  read_back();
   sr_finish();
 endtask
 
