@@ -445,12 +445,16 @@ class gva_tb_sealed_read;
     gva_tb_sr_request sr;
     gva_tb_sr_record record;
     int bytes = tlp.length_dw() * 4;
-    foreach (requests[i]) begin
-      foreach (requests[i].host_reads[k]) begin
-        gva_tb_sr_host_read candidate = requests[i].host_reads[k];
-        if (read == null && !candidate.issued && candidate.address == tlp.address &&
-            candidate.bytes == bytes)
-          read = candidate;
+
+    // Reads of one record by two requests look alike, so prefer one that may be issued now
+    for (int pass = 0; pass < 2 && read == null; pass++) begin
+      foreach (requests[i]) begin
+        foreach (requests[i].host_reads[k]) begin
+          gva_tb_sr_host_read candidate = requests[i].host_reads[k];
+          if (read == null && !candidate.issued && candidate.address == tlp.address &&
+              candidate.bytes == bytes && (pass == 1 || may_issue(candidate, tlp)))
+            read = candidate;
+        end
       end
     end
     if (read == null) begin
@@ -514,6 +518,16 @@ class gva_tb_sealed_read;
     read.tag_entry.tag = tlp.tag;
     board.subs[SIDE_H].push_back(read.tag_entry);
     respond(read, tlp);
+    return 1;
+  endfunction
+
+  function bit may_issue(gva_tb_sr_host_read read, gva_tb_tlp tlp);
+    gva_tb_sr_request sr = read.owner;
+    gva_tb_sr_record record = sr.records[read.first_record];
+    gva_tb_sr_host_read first = sr.host_reads[record.data_reads[0]];
+    if (read.metadata) return 1;
+    if (!sr.host_reads[record.metadata_read].finished) return 0;
+    if (read.half == 1) return first.finished && first.tag == tlp.tag;
     return 1;
   endfunction
 
