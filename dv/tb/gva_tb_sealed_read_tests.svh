@@ -445,6 +445,7 @@ task automatic test_sealed_read_forge();
   zeroize_settled(6);
   sr_read(6, 40, 0, SR_RECORD_BYTES);
   wait_idle(100000);
+  wait_cycles(SR_CHECK_MARGIN);
   load_key(6, 0);
   read_back();
   sr_fill(6, 40, 3);
@@ -520,6 +521,7 @@ task automatic test_sealed_read_forge();
 
   // Epochs across two rollovers: the previous epoch passes during grace and fails after it
   progress("rollover to slot 1: records of both epochs during grace");
+  wait_cycles(SR_CHECK_MARGIN);
   load_key(12, 1);
   reg_write(SIDE_E, ctx_key_reg(12, CTX_CONTROL), 32'h1);
   read_back();
