@@ -581,6 +581,18 @@ task automatic test_sealed_read_forge();
   reg_write(SIDE_E, REG_TIME_BASE, 32'd533);
   reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50000);
   read_back();
+  sr_read_state();
+
+  // Reads that never become sealed reads are refused with UR
+  progress("refused reads: read enable clear, upper half on side E, host reads of sealed data");
+  set_sealed_segment(sealed_segment(15), 15, segment_base(SIDE_E, sealed_segment(15)), 0, 1);
+  sr_read(15, 40, 0, SR_RECORD_BYTES);
+  read_dw(SIDE_E, 4, BAR_BASE[4] | (64'h1 << (LUT_LOG2 - 1)) | 64'h200, 8, 4'hF, 4'hF);
+  read_dw(SIDE_H, 4, BAR_BASE[4] | (64'h1 << (LUT_LOG2 - 1)) | 64'h200, 8, 4'hF, 4'hF);
+  read_dw(SIDE_H, 4, segment_address(SEGMENT_SEALED, 64'h300), 16, 4'hF, 4'hF);
+  wait_idle();
+  set_sealed_segment(sealed_segment(15), 15, segment_base(SIDE_E, sealed_segment(15)));
+  sr_read(15, 40, 0, SR_RECORD_BYTES);
   sr_finish();
 endtask
 
