@@ -362,6 +362,21 @@ task automatic test_sealed_read();
     end
   end
 
+  // Metadata region below 4 GiB, with low base bits that the mask drops
+  progress("metadata region of 64 KiB below 4 GiB");
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  env.cfg[SIDE_H].rcb = 64;
+  set_metadata(METADATA_LOW_BASE | 64'h1234, 16);
+  read_back();
+  for (int c = 8; c < 12; c++) begin
+    sr_fill(c, 0, 16);
+    sr_read(c, 0, 0, 4096);
+    sr_read(c, 7, 40, 300);
+  end
+  wait_idle(100000);
+  set_metadata(METADATA_HIGH_BASE, METADATA_LOG2);
+  read_back();
+
   // Quiet link: a record's first completion follows its data within 32 cycles
   progress("latency of single reads on a quiet link");
   set_sizes(SIDE_H, SIZE_256, SIZE_512);
