@@ -30,6 +30,8 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
      - AES-256 and GHASH written from FIPS-197 and SP 800-38D. It seals a 256-byte record and builds its 32-byte metadata. Every sealed test first checks it against the 64 vectors of the record vector file and fails on any difference, so expected ciphertexts and tags stay tied to the vectors that the Python cryptography package produced.
    * - Key port driver
      - Offers key writes and zeroizes with the valid/ready handshake, hands each transfer to the model, and checks that ready returns within 200 cycles of a key write and 16 cycles of a zeroize while the enclave link is up.
+   * - Sealed-read model
+     - Follows every enclave read of a sealed segment (``gva_tb_sealed_read``). It predicts the host reads, the plaintext or the one Completer Abort, and the counters, and it answers the host reads with completions that a test can split, reorder, interleave, poison or fail.
    * - Sealed-path model
      - Keeps per context the key slots and their valid bits as the driver wrote them, the active slot, epoch, counter, salts, pending rollover, grace period and quarantine, and the sealed-path registers. For each outbound sealed TLP it applies the precedence table, allocates counters, and predicts the ciphertext TLP and, after a record's last TLP, the metadata write. At the end of every test the host memory image of each sealed byte is compared with the model, and metadata counters of a context must rise strictly.
 
@@ -276,6 +278,45 @@ Where the specification leaves a choice open, the inbound tests take these readi
 A test learns whether the outbound stage seals by sending one outbound record of context 15 past the model. When no ciphertext and metadata write leave H TX, the parts that need both directions sealing are skipped.
 
 A record that one part of a metadata piece closes can be released before the piece's last beat. The inbound tests therefore hand every metadata piece of more than one record to the model at its first beat, and the model ignores the piece when its last beat is taken.
+
+Sealed reads
+------------
+
+The sealed-read model takes each enclave read of a valid, read-enabled sealed segment when its last beat is taken. It lists the records that the read touches, their metadata group reads (eight records, or four at a host max read request size of 128) and their data reads (one of 256 bytes, or two halves of 128). It then opens each record from the host memory image with its own AES-256-GCM under the slot that the record's epoch selects and the context's send salt. A record that passes gives the expected bytes, and the first record that fails sets the point from which no byte may come back, so the read must end there with one Completer Abort. Bytes of the records before it may come back or not. The failure is counted as the Sealed-read failures table says.
+
+Every read that the bridge sends to the host is matched with one of these expected reads by address and length. The model checks its requester ID, byte enables, tag index against every outstanding host read, that a data read follows the arrival of its metadata group, that a second half follows its first half with the same tag, and that the read does not pass a posted write toward the host. The model answers it from the host memory and can apply a planned fault: a poisoned completion, one completion with UR or CA, or no answer at all. The completions are split at the RCB, and can be kept in a pool that releases them in a random legal order or pairs two data reads line by line.
+
+You place records with ``seal_record`` and ``place``, which write the ciphertext at the record's translated address and the metadata at its metadata address, in the host memory and in the model's image. A forged record is placed by changing its fields between the two calls. ``add_fault`` plans a fault on the next metadata or data read of a record, and ``set_order`` chooses the completion order.
+
+.. list-table:: Sealed-read tests
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``sealed_read``
+     - Whole and partial records, reads across records and metadata groups, 4 KiB and 1-DW reads, at host max read request sizes of 128, 256 and 512 with enclave max payload sizes of 128 and 256 and host RCB 64 or 128, 24 random reads per pairing, a metadata region below 4 GiB behind a masked base, the first-beat latency of single reads on a quiet link (at most 32 cycles), and records sealed by the bridge and read back at once.
+     - Sealed reads, Reads, Record format
+   * - ``sealed_read_forge``
+     - Forged data and tag, a changed counter, epochs one above and one below the current one, a record moved to another index, nonzero metadata bytes 12 to 15 (which pass), no key after a zeroize, equal salts, quarantine at a threshold of two with its release, poisoned metadata and data completions, metadata and data reads answered with UR or CA, the same at a host max read request size of 128, both epochs during grace and the previous one after it, a slot hold shown in ``CTX_HOLDS`` while a record's data is held back, metadata and data reads that time out, and reads that stay refused with UR. Each failing read sits between good records, and the good records are read again afterwards.
+     - Sealed reads, Keys, epochs and counters, Sealed-path registers
+   * - ``sealed_read_order``
+     - Plain reads with reordered host completions, sealed and plain reads with completions split at 64 and 128 bytes in random legal order, two sealed reads whose data completions come line by line (A0, B0, A1, B1), sixteen 4 KiB sealed reads outstanding with completions held back and plain reads mixed in, and all of it at a host max read request size of 128.
+     - Sealed reads, Reads
+
+Every sealed-read test first runs the model alone on three records, with the testbench acting as the bridge, and ends by reading the counters of both sides, ``SEAL_EVENT``, ``QUARANTINE_STATUS``, ``KEY_STATUS`` and the counts and hold counts of every context.
+
+Where the specification leaves a choice open, the sealed-read tests take these readings:
+
+- The outcome is decided from the host image and the key state when the read is taken. A test leaves both alone while the read is in flight. After a zeroize of the context a read in flight may pass or end with a Completer Abort, and its tag-failure counts are not compared.
+- Only one record of a read may fail, except that a quarantined context aborts a read once. A test that makes two records of one read fail is reported as a testbench error.
+- A poisoned or failed host completion counts ``POISON_DROP`` or ``CPL_ERROR`` on side E only. Whether it also counts in ``CTX_DROP_COUNT`` is left open, and so is whether a sealed-read failure is logged in ``FIRST_ERROR``.
+- A poisoned metadata completion fails the first record whose metadata it carries.
+- A host read that times out is counted as a plain read's timeout, so ``CPL_TIMEOUT`` is compared against a range on both sides.
+- A tag index counts as in use from the host read until its last completion.
+- ``CTX_HOLDS`` is compared only while no open read of the context can take or end a hold. A key write in that state is reported as a testbench error when reasons 1 and 2 do not decide it.
+- The verdict table still answers sealed reads with UR in row 10. The model follows the Sealed reads section instead.
 
 Planned tests of the sealed path
 --------------------------------
