@@ -82,6 +82,7 @@ task automatic sr_read_state();
       EVENT_CPL_TIMEOUT
   };
   wait_idle(SR_STATE_WAIT);
+  wait_cycles(SR_CHECK_MARGIN);
   foreach (events[e]) begin
     reg_read(SIDE_E, counter_reg(events[e]));
     reg_read(SIDE_E, peer_counter_reg(events[e]));
