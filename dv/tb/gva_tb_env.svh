@@ -112,6 +112,9 @@ class gva_tb_env;
       TLP_MRD: begin
         if (side == SIDE_H && model.sealed_read.observe_host_read(tlp)) return;
         scoreboard.observe_read(side, tlp);
+        if (side == SIDE_H && scoreboard.subs[side].size() > 0 &&
+            scoreboard.subs[side][$].address == tlp.address && scoreboard.subs[side][$].read != null)
+          model.sealed_read.check_queue_order(scoreboard.subs[side][$].read.request, tlp);
         memory_respond(side, tlp);
       end
       TLP_CPL: scoreboard.observe_completion(side, tlp);

@@ -64,6 +64,7 @@ class gva_tb_sr_record;
   longint arrival_cycle;
 
   // Key slot that the record's epoch selects, and its hold on it in CTX_HOLDS
+  bit [31:0] epoch;
   int slot = -1;
   bit holding;
   longint hold_cycle;
@@ -362,6 +363,7 @@ class gva_tb_sealed_read;
     for (int i = 0; i < 16; i++)
     tag_seen[127-8*i-:8] = model.shadow[SIDE_H].read_byte(record.metadata_address + 64'(16 + i));
     slot = select_slot(sr.context_id, epoch);
+    record.epoch = epoch;
     record.slot = slot;
     if (model.seal.quarantine[sr.context_id]) begin
       fail(sr, r, EVENT_SEALED_DROP);
@@ -496,6 +498,12 @@ class gva_tb_sealed_read;
       board.check(board.writes_done[SIDE_H] >= sr.required_writes, $sformatf(
                   "side 1 sealed-read host read %s passed a posted write (%0d of %0d written)",
                   tlp.describe(), board.writes_done[SIDE_H], sr.required_writes));
+    check_queue_order(sr.request, tlp);
+
+    // The slot is looked up when the data read is issued; the model looked it up at the request
+    if (!read.metadata && read.half != 1 && select_slot(sr.context_id, record.epoch) != record.slot)
+      test_error($sformatf("context %0d key state changed between a read and its data read of record %0d",
+                           sr.context_id, record.index));
     read.issued = 1;
     read.tag = tlp.tag;
     if (!read.metadata && record.slot >= 0 && !record.holding) begin
@@ -519,6 +527,22 @@ class gva_tb_sealed_read;
     board.subs[SIDE_H].push_back(read.tag_entry);
     respond(read, tlp);
     return 1;
+  endfunction
+
+  // A sealed read holds the head of the enclave's NP queue until all its data reads are issued,
+  // so no host read of a later read may leave before that, unless the sealed read has failed
+  function void check_queue_order(gva_tb_tlp later, gva_tb_tlp host_read);
+    foreach (requests[i]) begin
+      gva_tb_sr_request sr = requests[i];
+      int waiting = 0;
+      if (sr.request.sop_cycle >= later.sop_cycle || sr.read.done || sr.fail_record >= 0 ||
+          sr.read.may_abort)
+        continue;
+      foreach (sr.host_reads[k]) if (!sr.host_reads[k].metadata && !sr.host_reads[k].issued) waiting++;
+      model.scoreboard.check(waiting == 0, $sformatf(
+                             "side 1 TX %s for a later read while %0d data reads of the sealed read %s are not issued",
+                             host_read.describe(), waiting, sr.request.describe()));
+    end
   endfunction
 
   function bit may_issue(gva_tb_sr_host_read read, gva_tb_tlp tlp);
