@@ -284,7 +284,7 @@ Sealed reads
 
 The sealed-read model takes each enclave read of a valid, read-enabled sealed segment when its last beat is taken. It lists the records that the read touches, their metadata group reads (eight records, or four at a host max read request size of 128) and their data reads (one of 256 bytes, or two halves of 128). It then opens each record from the host memory image with its own AES-256-GCM under the slot that the record's epoch selects and the context's send salt. A record that passes gives the expected bytes, and the first record that fails sets the point from which no byte may come back, so the read must end there with one Completer Abort. Bytes of the records before it may come back or not. The failure is counted as the Sealed-read failures table says.
 
-Every read that the bridge sends to the host is matched with one of these expected reads by address and length. The model checks its requester ID, byte enables, tag index against every outstanding host read, that a data read follows the arrival of its metadata group, that a second half follows its first half with the same tag, and that the read does not pass a posted write toward the host. The model answers it from the host memory and can apply a planned fault: a poisoned completion, one completion with UR or CA, or no answer at all. The completions are split at the RCB, and can be kept in a pool that releases them in a random legal order or pairs two data reads line by line.
+Every read that the bridge sends to the host is matched with one of these expected reads by address and length. The model checks its requester ID, byte enables, tag index against every outstanding host read, that a data read follows the arrival of its metadata group, that a second half follows its first half with the same tag, and that the read does not pass a posted write toward the host. No host read of a later enclave read, plain or sealed, may leave while an earlier sealed read that has not failed still has data reads to issue, because that read holds the head of the NP queue. The model answers it from the host memory and can apply a planned fault: a poisoned completion, one completion with UR or CA, or no answer at all. The completions are split at the RCB, and can be kept in a pool that releases them in a random legal order or pairs two data reads line by line.
 
 You place records with ``seal_record`` and ``place``, which write the ciphertext at the record's translated address and the metadata at its metadata address, in the host memory and in the model's image. A forged record is placed by changing its fields between the two calls. ``add_fault`` plans a fault on the next metadata or data read of a record, and ``set_order`` chooses the completion order.
 
