@@ -532,12 +532,20 @@ module tb_gva_bridge;
   // The inbound tests run in the team simulator only, because Verilator inlines their timed tasks
 `ifndef VERILATOR
   `include "gva_tb_inbound_tests.svh"
+  `include "gva_tb_sealed_read_tests2.svh"
 `else
   function automatic bit is_inbound_test(string name);
     return 0;
   endfunction
 
   task automatic run_inbound_test(string name);
+  endtask
+
+  function automatic bit is_sealed_read_test2(string name);
+    return 0;
+  endfunction
+
+  task automatic run_sealed_read_test2(string name);
   endtask
 `endif
 
@@ -567,6 +575,7 @@ module tb_gva_bridge;
     rst_n = 1'b1;
     wait_cycles(80);
     if (is_inbound_test(test_name)) run_inbound_test(test_name);
+    else if (is_sealed_read_test2(test_name)) run_sealed_read_test2(test_name);
     else run_test(test_name);
     finish_test();
   end
