@@ -11,6 +11,7 @@ class fetch_completion;
   gva_tb_tlp tlp;
   longint sop_cycle;
   longint data_cycle;
+  longint eop_cycle;
   bit [7:0] bytes[$];
   bit last;
 endclass
@@ -26,6 +27,7 @@ class fetch_track;
   longint first_data_cycle;
   longint last_data_cycle;
   longint final_cycle;
+  longint final_eop_cycle;
   bit replaced;
   bit [7:0] data[$];
   bit [31:0] words[$];
@@ -55,7 +57,7 @@ fetch_host_read fetch_host_reads[$];
 fetch_host_completion fetch_host_completions[$];
 
 // Plaintext of every placed record, by enclave address, and counters of placed records
-bit [7:0] fetch_plain[bit [63:0]];
+bit [7:0] fetch_plaintext[bit [63:0]];
 bit [63:0] fetch_counter[SEAL_CONTEXTS];
 
 // Monitor state
@@ -104,6 +106,7 @@ function automatic void fetch_attach(fetch_completion cpl);
     track.finals++;
     track.final_status = tlp.status;
     track.final_cycle = cpl.sop_cycle;
+    track.final_eop_cycle = cpl.eop_cycle;
   end
 endfunction
 
@@ -136,6 +139,7 @@ function automatic void fetch_watch_enclave_tx(gva_beat_t beat);
   end
   if (!beat.eop || !fetch_e_in_tlp) return;
   fetch_e_in_tlp = 0;
+  fetch_e_cpl.eop_cycle = cycle;
   if (beat.nullify || fetch_e_tlp.classify() != TLP_CPL ||
       fetch_e_tlp.requester_id != PARTNER_ID[SIDE_E])
     return;
@@ -234,27 +238,25 @@ endfunction
 
 // Seal a record of context c with a slot's key and an epoch, and place it in host memory
 function automatic void fetch_place(int c, int r, int slot, bit [31:0] epoch);
-  logic [7:0] plaintext[256];
-  logic [7:0] ciphertext[256];
-  logic [7:0] metadata[32];
-  logic [127:0] tag;
-  bit [63:0] data_address = fetch_host_address(c, r);
-  bit [63:0] metadata_address = fetch_metadata_address(c, r);
-  bit [63:0] counter = FETCH_COUNTER_BASE + fetch_counter[c];
+  logic [7:0] plaintext[SR_RECORD_BYTES];
+  gva_tb_sealed_record record;
+  for (int i = 0; i < SR_RECORD_BYTES; i++) plaintext[i] = 8'($urandom());
+  record = env.model.sealed_read.seal_record(c, fetch_record_index(c, r), plaintext,
+                                             context_key[c][slot], env.model.seal.ctx[c].salt_send,
+                                             FETCH_COUNTER_BASE + fetch_counter[c], epoch);
   fetch_counter[c]++;
-  for (int i = 0; i < 256; i++) plaintext[i] = 8'($urandom());
-  gcm_seal_record(context_key[c][slot], env.model.seal.ctx[c].salt_send, counter,
-                  fetch_record_index(c, r), 4'(c), epoch, plaintext, ciphertext, tag);
-  gcm_metadata(counter, epoch, tag, metadata);
-  for (int i = 0; i < 256; i++) begin
-    env.memory[SIDE_H].write_byte(data_address + 64'(i), ciphertext[i]);
-    env.model.shadow[SIDE_H].write_byte(data_address + 64'(i), ciphertext[i]);
-    fetch_plain[record_address(c, r, i)] = plaintext[i];
-  end
-  for (int i = 0; i < 32; i++) begin
-    env.memory[SIDE_H].write_byte(metadata_address + 64'(i), metadata[i]);
-    env.model.shadow[SIDE_H].write_byte(metadata_address + 64'(i), metadata[i]);
-  end
+  env.model.sealed_read.place(record);
+  env.scoreboard.check(record.data_address == fetch_host_address(c, r) &&
+                           record.metadata_address == fetch_metadata_address(c, r), $sformatf(
+                       "testbench: context %0d record %0d placed at %h and %h, expected %h and %h",
+                       c,
+                       r,
+                       record.data_address,
+                       record.metadata_address,
+                       fetch_host_address(c, r),
+                       fetch_metadata_address(c, r)
+                       ));
+  for (int i = 0; i < SR_RECORD_BYTES; i++) fetch_plaintext[record_address(c, r, i)] = plaintext[i];
 endfunction
 
 function automatic void fetch_place_range(int c, int first, int count, int slot, bit [31:0] epoch);
@@ -311,6 +313,47 @@ task automatic fetch_wait_final(fetch_track track, int limit = 20000);
     waited++;
   end
 endtask
+
+// The model's sealed read for a followed request
+function automatic gva_tb_sr_request fetch_model_request(fetch_track track);
+  foreach (env.model.sealed_read.requests[i])
+  if (env.model.sealed_read.requests[i].request == track.request)
+    return env.model.sealed_read.requests[i];
+  env.scoreboard.check(0, $sformatf("testbench: the model holds no sealed read for %s", track.label));
+  return null;
+endfunction
+
+// A record whose key state changed after the request fails its tag check
+function automatic void fetch_model_fail(fetch_track track, int record, event_e event_id);
+  gva_tb_sr_request sr = fetch_model_request(track);
+  if (sr != null) env.model.sealed_read.fail(sr, record, event_id);
+endfunction
+
+// A read whose host read is held past the completion timeout ends with one Completer Abort, and
+// its late completions match nothing
+function automatic void fetch_model_timeout(fetch_track track);
+  gva_tb_sr_request sr = fetch_model_request(track);
+  if (sr == null) return;
+  sr.read.may_abort = 1;
+  foreach (sr.host_reads[k]) begin
+    gva_tb_sr_host_read read = sr.host_reads[k];
+    if (!read.issued || read.finished) continue;
+    read.finished = 1;
+    foreach (env.scoreboard.subs[SIDE_H][i])
+    if (env.scoreboard.subs[SIDE_H][i] == read.tag_entry) begin
+      env.scoreboard.subs[SIDE_H].delete(i);
+      break;
+    end
+  end
+  env.model.counter_slack[SIDE_E][EVENT_CPL_TIMEOUT]++;
+  env.model.counter_slack[SIDE_H][EVENT_CPL_TIMEOUT]++;
+  env.model.log_unknown(SIDE_E);
+endfunction
+
+// Hold count of a slot, from the issue of a record's data read to the end of its tag check
+function automatic void fetch_model_hold(int c, int slot, int change);
+  env.model.seal.holds[c][slot] += change;
+endfunction
 
 // Reads seen on H TX since an index, of one kind, for one address range
 function automatic int fetch_find_read(int since, bit metadata, bit [63:0] low, bit [63:0] high);
@@ -405,10 +448,10 @@ function automatic void fetch_check_plaintext(fetch_track track);
   if (track.request.bar != 4) return;
   foreach (track.data[i]) begin
     bit [63:0] address = start + 64'(i);
-    if (!fetch_plain.exists(address) || fetch_plain[address] != track.data[i]) begin
+    if (!fetch_plaintext.exists(address) || fetch_plaintext[address] != track.data[i]) begin
       env.scoreboard.check(0, $sformatf("%s: byte at %h is %02h, plaintext %02h", track.label,
                                         address, track.data[i],
-                                        fetch_plain.exists(address) ? fetch_plain[address] : 8'h00
+                                        fetch_plaintext.exists(address) ? fetch_plaintext[address] : 8'h00
                                         ));
       return;
     end
@@ -602,11 +645,12 @@ task automatic test_sealed_read_link();
   read_back();
   wait_idle();
   env.cfg[SIDE_H].hold_completions = 1;
-  env.model.expect_timeouts = 1;
   released_completions = 0;
   since = fetch_host_reads.size();
   fetch_read(4, 0, 0, 256, single);
   fetch_wait_read(since, 1, 4, 0, index);
+  wait_cycles(2);
+  fetch_model_timeout(single);
   fetch_wait_final(single, 4000);
   fetch_expect(single, 1);
   released_completions += env.cfg[SIDE_H].held.size();
@@ -616,13 +660,14 @@ task automatic test_sealed_read_link();
   since = fetch_host_reads.size();
   fetch_read(5, 1, 0, 256, single);
   fetch_to_data(since, 5, 1, index);
+  wait_cycles(2);
+  fetch_model_timeout(single);
   fetch_wait_final(single, 4000);
   fetch_expect(single, 1);
   released_completions += env.cfg[SIDE_H].held.size();
   fetch_release(index);
   wait_cycles(200);
   env.cfg[SIDE_H].hold_completions = 0;
-  env.model.expect_timeouts = 0;
   reg_write(SIDE_E, REG_TIME_BASE, 32'd533);
   reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50000);
   read_back();
@@ -680,16 +725,18 @@ task automatic test_sealed_read_keys();
   since = fetch_host_reads.size();
   fetch_read(c, 0, 0, 256, track);
   fetch_to_data(since, c, 0, index);
+  fetch_model_hold(c, 0, 1);
   wait_cycles(40);
   fetch_register(ctx_key_reg(c, CTX_HOLDS), value);
   env.scoreboard.check(value[5:0] != 0, $sformatf(
                        "CTX_HOLDS of context %0d is %08h while its slot 0 verifies a record", c,
                        value));
 
-  // Move to slot 1 and let the grace period end, so that only the hold refuses
+  // Move to slot 1 and let the grace period end, so that only the hold refuses. The wait covers
+  // 1.5 times the grace period plus 2 us, the latest end that the models accept.
   reg_write(SIDE_E, ctx_key_reg(c, CTX_CONTROL), 32'h1);
   read_back();
-  wait_cycles(3 * 533 * 5 / 4 + 2 * 533 + 600);
+  wait_cycles(3 * 533 * 3 / 2 + 2 * 533 + 1000);
   reg_write(SIDE_E, KEY_REFUSAL, 32'h8000_0000);
   reg_write(SIDE_E, SEAL_EVENT, 32'h1);
   read_back();
@@ -707,8 +754,10 @@ task automatic test_sealed_read_keys();
   reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
 
   // The record now fails, because its epoch is past its grace period
+  fetch_model_fail(track, 0, EVENT_TAG_FAIL);
   fetch_release(index);
   fetch_wait_final(track);
+  fetch_model_hold(c, 0, -1);
   fetch_expect(track, 1);
   wait_cycles(100);
   fetch_register(ctx_key_reg(c, CTX_HOLDS), value);
@@ -734,10 +783,13 @@ task automatic test_sealed_read_keys();
   since = fetch_host_reads.size();
   fetch_read(c, 0, 0, 256, track);
   fetch_to_data(since, c, 0, index);
+  fetch_model_hold(c, 0, 1);
   key_zeroize(c);
   wait_key_ready();
+  fetch_model_fail(track, 0, EVENT_TAG_FAIL);
   fetch_release(index);
   fetch_wait_final(track);
+  fetch_model_hold(c, 0, -1);
   fetch_expect(track, 1);
   fetch_rekey(c, 0);
 
@@ -747,6 +799,7 @@ task automatic test_sealed_read_keys();
   fetch_wait_read(since, 1, c, 1, index);
   key_zeroize(c);
   wait_key_ready();
+  fetch_model_fail(track, 0, EVENT_TAG_FAIL);
   fetch_release(index);
   wait_cycles(300);
   fetch_release_all();
@@ -758,14 +811,14 @@ task automatic test_sealed_read_keys();
   since = fetch_host_reads.size();
   fetch_read(c, 2, 0, 256, track);
   fetch_to_data(since, c, 2, index);
-  void'(env.release_held(SIDE_H, fetch_host_reads[index].tag, 128));
-  for (int i = 0; i < FETCH_WAIT_LIMIT && (env.cfg[SIDE_H].completions.size() > 0 ||
-                                           env.rx_busy[SIDE_H] != 0); i++)
-  @(posedge clk);
+  fetch_model_hold(c, 0, 1);
+  fetch_release(index, 128);
   key_zeroize(c);
   wait_key_ready();
+  fetch_model_fail(track, 0, EVENT_TAG_FAIL);
   fetch_release(index);
   fetch_wait_final(track);
+  fetch_model_hold(c, 0, -1);
   fetch_expect(track, 1);
   fetch_rekey(c, 0);
 
@@ -805,7 +858,7 @@ task automatic test_sealed_read_keys();
   passes.delete();
 
   progress("previous epoch after the grace period");
-  wait_cycles(20 * 533 * 5 / 4 + 2 * 533 + 600);
+  wait_cycles(20 * 533 * 3 / 2 + 2 * 533 + 1000);
   fetch_read(c, 1, 0, 256, track);
   fetch_wait_final(track);
   fetch_expect(track, 1);
@@ -864,10 +917,9 @@ task automatic test_sealed_read_mix();
       since = fetch_host_reads.size();
       fetch_read(9 + (round % 2), 7, 0, 256, other);
       fetch_to_data(since, 9 + (round % 2), 7, other_index);
-      void'(env.release_held(SIDE_H, fetch_host_reads[other_index].tag, 128));
+      fetch_release(other_index, 128);
     end
-    void'(env.release_held(SIDE_H, fetch_host_reads[index].tag, 128));
-    while (env.cfg[SIDE_H].completions.size() > 0 || env.rx_busy[SIDE_H] != 0) @(posedge clk);
+    fetch_release(index, 128);
 
     // Inbound record and plain posted writes from the host
     inbound_record(inbound_context, segment, round, 0, 64'(100 + round),
@@ -875,7 +927,9 @@ task automatic test_sealed_read_mix();
     for (int i = 0; i < 3; i++)
     write_dw(SIDE_H, 1, window_address(1, 64'h3_0000 + 64'(round * 1024 + i * 256)), 64, 4'hF,
              4'hF);
-    while (env.cfg[SIDE_H].requests.size() > 0 || env.rx_busy[SIDE_H] != 0) @(posedge clk);
+    for (int i = 0; i < FETCH_WAIT_LIMIT && (env.cfg[SIDE_H].requests.size() > 0 ||
+                                             env.rx_busy[SIDE_H] != 0); i++)
+    @(posedge clk);
     wait_cycles(round * 20);
 
     // Second completions
@@ -994,10 +1048,10 @@ task automatic test_sealed_read_perf();
     bytes += reads[i].data_bytes;
     if (first_cycle == 0 || reads[i].first_data_cycle < first_cycle)
       first_cycle = reads[i].first_data_cycle;
-    if (reads[i].final_cycle > last_cycle) last_cycle = reads[i].final_cycle;
+    if (reads[i].final_eop_cycle > last_cycle) last_cycle = reads[i].final_eop_cycle;
   end
   if (last_cycle > first_cycle) begin
-    gbps = real'(bytes) * 8.0 * 0.533 / real'(last_cycle - first_cycle);
+    gbps = real'(bytes) * 8.0 * 0.533 / real'(last_cycle - first_cycle + 1);
     $display("sealed read throughput with a 1 us host round trip: %0.2f Gb/s over %0d records",
              gbps, records);
   end else begin
