@@ -969,13 +969,15 @@ task automatic fetch_outbound_stream();
   end
 endtask
 
-// Latency of single-record reads, one at a time; return the worst
-task automatic fetch_latency(string label, int c, int first, output longint worst);
+// Latency of single-record reads, one at a time; return the worst and how many were measured
+task automatic fetch_latency(string label, int c, int first, output longint worst,
+                             output int measured);
   fetch_track track;
   int since;
   int index;
   longint latency;
   worst = 0;
+  measured = 0;
   for (int r = first; r < first + 16; r++) begin
     since = fetch_host_reads.size();
     fetch_read(c, r, 0, 256, track);
@@ -987,6 +989,7 @@ task automatic fetch_latency(string label, int c, int first, output longint wors
       continue;
     end
     latency = track.first_data_cycle - fetch_last_beat(index);
+    measured++;
     if (latency > worst) worst = latency;
     env.scoreboard.check(latency <= FETCH_LATENCY_LIMIT, $sformatf(
                          "%s: record %0d latency %0d cycles, over %0d",
@@ -1004,6 +1007,7 @@ task automatic test_sealed_read_perf();
   fetch_track track;
   longint alone;
   longint beside;
+  int measured;
   longint first_cycle = 0;
   longint last_cycle = 0;
   longint bytes = 0;
@@ -1017,8 +1021,8 @@ task automatic test_sealed_read_perf();
   for (int c = 0; c < 4; c++) fetch_place_range(c, 0, 64, 0, 0);
 
   progress("latency of single-record sealed reads");
-  fetch_latency("alone", 0, 0, alone);
-  $display("sealed read latency alone: %0d cycles", alone);
+  fetch_latency("alone", 0, 0, alone, measured);
+  $display("sealed read latency alone: %0d cycles (worst of %0d records)", alone, measured);
 
   progress("latency while the outbound direction seals at full rate");
   fetch_outbound_on = 1;
@@ -1026,9 +1030,10 @@ task automatic test_sealed_read_perf();
     fetch_outbound_stream();
   join_none
   wait_cycles(200);
-  fetch_latency("with outbound sealing", 1, 0, beside);
+  fetch_latency("with outbound sealing", 1, 0, beside, measured);
   fetch_outbound_on = 0;
-  $display("sealed read latency with outbound sealing: %0d cycles", beside);
+  $display("sealed read latency with outbound sealing: %0d cycles (worst of %0d records)", beside,
+           measured);
   progress($sformatf("%0d outbound records sealed beside the reads", fetch_outbound_records));
   wait_idle(60000);
 
@@ -1054,6 +1059,9 @@ task automatic test_sealed_read_perf();
     gbps = real'(bytes) * 8.0 * 0.533 / real'(last_cycle - first_cycle + 1);
     $display("sealed read throughput with a 1 us host round trip: %0.2f Gb/s over %0d records",
              gbps, records);
+    progress($sformatf("%0d bytes from cycle %0d to %0d, %0.2f Gb/s counted from the first request",
+                       bytes, first_cycle, last_cycle, real'(bytes) * 8.0 * 0.533 /
+                       real'(last_cycle - reads[0].request.eop_cycle + 1)));
   end else begin
     env.scoreboard.check(0, "no sealed-read data for the throughput figure");
   end
