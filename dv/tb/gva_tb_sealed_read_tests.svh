@@ -82,6 +82,7 @@ task automatic sr_read_state();
       EVENT_CPL_TIMEOUT
   };
   wait_idle(SR_STATE_WAIT);
+  wait_cycles(SR_CHECK_MARGIN);
   foreach (events[e]) begin
     reg_read(SIDE_E, counter_reg(events[e]));
     reg_read(SIDE_E, peer_counter_reg(events[e]));
@@ -305,6 +306,34 @@ task automatic sr_directed_reads(int c);
   sr_read(c, 10, 252, 4);
 endtask
 
+// First data beat of a read's first completion against its first record's last host completion
+task automatic sr_latency_reads();
+  int worst = 0;
+  set_noise(0, 100, 100);
+  env.model.sealed_read.set_order(SR_ORDER_ARRIVAL);
+  for (int i = 0; i < 8; i++) begin
+    int c = i % 4;
+    int first = u_ctl_e.tx_first_data_cycle.size();
+    gva_tb_sr_request sr;
+    int latency;
+    sr_read(c, 2 + i, (i % 2) * 64, (i < 4) ? SR_RECORD_BYTES : 96);
+    wait_idle(20000);
+    sr = env.model.sealed_read.requests[$];
+    env.scoreboard.check(u_ctl_e.tx_first_data_cycle.size() > first &&
+                         sr.records[0].arrival_cycle > 0, $sformatf(
+                         "sealed read %0d of the latency run has no completion or no record data", i
+                         ));
+    if (u_ctl_e.tx_first_data_cycle.size() <= first) continue;
+    latency = int'(u_ctl_e.tx_first_data_cycle[first] - sr.records[0].arrival_cycle);
+    if (latency > worst) worst = latency;
+    env.scoreboard.check(latency <= 32, $sformatf(
+                         "sealed read %0d: first data beat %0d cycles after its record's last host completion, limit 32",
+                         i, latency));
+  end
+  progress($sformatf("worst first-beat latency of a record %0d cycles (limit 32)", worst));
+  set_noise(10, 80, 100);
+endtask
+
 // Whole and partial records, spans, 4 KiB and 1-DW reads at every size pairing
 task automatic test_sealed_read();
   size_code_e host_sizes[3] = '{SIZE_128, SIZE_256, SIZE_512};
@@ -333,6 +362,27 @@ task automatic test_sealed_read();
       wait_idle(100000);
     end
   end
+
+  // Metadata region below 4 GiB, with low base bits that the mask drops
+  progress("metadata region of 64 KiB below 4 GiB");
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  env.cfg[SIDE_H].rcb = 64;
+  set_metadata(METADATA_LOW_BASE | 64'h1234, 16);
+  read_back();
+  for (int c = 8; c < 12; c++) begin
+    sr_fill(c, 0, 16);
+    sr_read(c, 0, 0, 4096);
+    sr_read(c, 7, 40, 300);
+  end
+  wait_idle(100000);
+  set_metadata(METADATA_HIGH_BASE, METADATA_LOG2);
+  read_back();
+
+  // Quiet link: a record's first completion follows its data within 32 cycles
+  progress("latency of single reads on a quiet link");
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  set_sizes(SIDE_E, SIZE_256, SIZE_4096);
+  sr_latency_reads();
 
   // Records sealed by the bridge and read back behind their writes
   progress("records written by the enclave and read back at once");
@@ -411,6 +461,7 @@ task automatic test_sealed_read_forge();
   zeroize_settled(6);
   sr_read(6, 40, 0, SR_RECORD_BYTES);
   wait_idle(100000);
+  wait_cycles(SR_CHECK_MARGIN);
   load_key(6, 0);
   read_back();
   sr_fill(6, 40, 3);
@@ -480,6 +531,84 @@ task automatic test_sealed_read_forge();
   record.ciphertext[200] ^= 8'h04;
   env.model.sealed_read.place(record);
   sr_forge_case("forged second half", 10, 40, 3);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  env.cfg[SIDE_H].rcb = 64;
+  sr_read_state();
+
+  // Epochs across two rollovers: the previous epoch passes during grace and fails after it
+  progress("rollover to slot 1: records of both epochs during grace");
+  wait_cycles(SR_CHECK_MARGIN);
+  load_key(12, 1);
+  reg_write(SIDE_E, ctx_key_reg(12, CTX_CONTROL), 32'h1);
+  read_back();
+  sr_fill(12, 60, 2);
+  sr_epoch[12] = 1;
+  sr_slot[12] = 1;
+  sr_fill(12, 62, 2);
+  sr_read(12, 60, 0, 4 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_read(12, 61, 128, 2 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  progress("rollover back to slot 0 with a grace of 2 us, reads after grace");
+  reg_write(SIDE_E, SEAL_GRACE, 32'd2);
+  reg_write(SIDE_E, ctx_key_reg(12, CTX_CONTROL), 32'h1);
+  read_back();
+  sr_epoch[12] = 2;
+  sr_slot[12] = 0;
+  wait_cycles(8 * 533);
+  reg_read(SIDE_E, ctx_key_reg(12, CTX_KEY_STATUS));
+  reg_read(SIDE_E, ctx_key_reg(12, CTX_EPOCH));
+  wait_idle();
+  sr_read(12, 62, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_read(12, 60, 0, SR_RECORD_BYTES);
+  wait_idle(100000);
+  sr_fill(12, 64, 2);
+  sr_read(12, 64, 0, 2 * SR_RECORD_BYTES);
+  wait_idle(100000);
+  reg_write(SIDE_E, SEAL_GRACE, 32'd1000);
+  read_back();
+
+  // A record holds its slot from its data read until its tag check
+  progress("slot hold while a record's data is held back");
+  env.model.sealed_read.set_order(SR_ORDER_INTERLEAVE, 0, 1000000);
+  sr_read(0, 40, 0, SR_RECORD_BYTES);
+  wait_cycles(600);
+  env.scoreboard.check(env.model.sealed_read.holds_settled(0) && env.model.seal.holds[0][0] == 1,
+                       $sformatf("hold check cannot run: context 0 holds %0d, settled %0d",
+                                 env.model.seal.holds[0][0],
+                                 env.model.sealed_read.holds_settled(0)));
+  reg_read(SIDE_E, ctx_key_reg(0, CTX_HOLDS));
+  wait_cycles(300);
+  env.model.sealed_read.set_order(SR_ORDER_ARRIVAL);
+  wait_idle(100000);
+  reg_read(SIDE_E, ctx_key_reg(0, CTX_HOLDS));
+  wait_idle();
+
+  // Host reads that are never answered time out like plain reads
+  progress("metadata and data reads that time out");
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd2);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50);
+  read_back();
+  env.model.sealed_read.add_fault(1, sr_index(13, 41), SR_FAULT_SILENT);
+  sr_forge_case("metadata read never answered", 13, 40, 3);
+  env.model.sealed_read.add_fault(0, sr_index(14, 41), SR_FAULT_SILENT);
+  sr_forge_case("data read never answered", 14, 40, 3);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd533);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50000);
+  read_back();
+  sr_read_state();
+
+  // Reads that never become sealed reads are refused with UR
+  progress("refused reads: read enable clear, upper half on side E, host reads of sealed data");
+  set_sealed_segment(sealed_segment(15), 15, segment_base(SIDE_E, sealed_segment(15)), 0, 1);
+  sr_read(15, 40, 0, SR_RECORD_BYTES);
+  read_dw(SIDE_E, 4, BAR_BASE[4] | (64'h1 << (LUT_LOG2 - 1)) | 64'h200, 8, 4'hF, 4'hF);
+  read_dw(SIDE_H, 4, BAR_BASE[4] | (64'h1 << (LUT_LOG2 - 1)) | 64'h200, 8, 4'hF, 4'hF);
+  read_dw(SIDE_H, 4, segment_address(SEGMENT_SEALED, 64'h300), 16, 4'hF, 4'hF);
+  wait_idle();
+  set_sealed_segment(sealed_segment(15), 15, segment_base(SIDE_E, sealed_segment(15)));
+  sr_read(15, 40, 0, SR_RECORD_BYTES);
   sr_finish();
 endtask
 
