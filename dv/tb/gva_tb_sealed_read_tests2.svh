@@ -334,25 +334,12 @@ endfunction
 function automatic void fetch_model_timeout(fetch_track track);
   gva_tb_sr_request sr = fetch_model_request(track);
   if (sr == null) return;
-  sr.read.may_abort = 1;
+  env.model.sealed_read.fail(sr, 0, EVENT_CPL_TIMEOUT);
   foreach (sr.host_reads[k]) begin
-    gva_tb_sr_host_read read = sr.host_reads[k];
-    if (!read.issued || read.finished) continue;
-    read.finished = 1;
-    foreach (env.scoreboard.subs[SIDE_H][i])
-    if (env.scoreboard.subs[SIDE_H][i] == read.tag_entry) begin
-      env.scoreboard.subs[SIDE_H].delete(i);
-      break;
-    end
+    if (!sr.host_reads[k].issued || sr.host_reads[k].finished) continue;
+    sr.host_reads[k].finished = 1;
+    env.model.sealed_read.release_tag(sr.host_reads[k]);
   end
-  env.model.counter_slack[SIDE_E][EVENT_CPL_TIMEOUT]++;
-  env.model.counter_slack[SIDE_H][EVENT_CPL_TIMEOUT]++;
-  env.model.log_unknown(SIDE_E);
-endfunction
-
-// Hold count of a slot, from the issue of a record's data read to the end of its tag check
-function automatic void fetch_model_hold(int c, int slot, int change);
-  env.model.seal.holds[c][slot] += change;
 endfunction
 
 // Reads seen on H TX since an index, of one kind, for one address range
@@ -386,6 +373,19 @@ task automatic fetch_wait_read(int since, bit metadata, int c, int r, output int
   end
   env.scoreboard.check(index >= 0, $sformatf("no %s read of context %0d record %0d on H TX",
                                              metadata ? "metadata" : "data", c, r));
+endtask
+
+// Wait for the host read of a plain read at a direct window 0 offset
+task automatic fetch_wait_plain(int since, bit [63:0] offset, int limit, output int index);
+  bit [63:0] base = 64'h0000_0000_4001_2345 & ~((64'h1 << DIRECT0_LOG2) - 1);
+  bit [63:0] address = base | offset;
+  int waited = 0;
+  index = fetch_find_read(since, 0, address, address + 64'd4);
+  while (index < 0 && waited < limit) begin
+    @(posedge clk);
+    waited++;
+    index = fetch_find_read(since, 0, address, address + 64'd4);
+  end
 endtask
 
 // Send the held completions of one host read ahead of the rest, and wait until H RX took them
@@ -497,15 +497,15 @@ task automatic test_sealed_read_link();
   fetch_track partial;
   fetch_track pair;
   fetch_track plain[$];
+  fetch_track queued[$];
   fetch_track after[$];
   fetch_track track;
   int index;
   int since;
-  int stall;
   int seen_reads;
+  bit stalled;
   int outstanding;
   int meta_released;
-  int plain_sent;
   bit distinct;
   longint down_cycle;
   bit [31:0] value;
@@ -544,46 +544,58 @@ task automatic test_sealed_read_link();
                        "4 KiB sealed read delivered %0d bytes before the link event, expected 2048",
                        whole.data_bytes));
 
-  // The second group's metadata, so that data reads of the other half wait at the host
+  // The second group's metadata, so that the other half's data reads wait at the host and the
+  // read leaves the head of the NP queue
   fetch_wait_read(since, 1, 0, 8, index);
   fetch_release(index);
-  fetch_wait_read(since, 0, 0, 8, index);
+  fetch_wait_read(since, 0, 0, 15, index);
 
-  // Sealed reads waiting for data and for metadata, and plain reads for the rest of the tags
-  progress("sealed reads waiting for data and metadata, plain reads fill the tags");
+  // A sealed read waiting for its data
+  progress("sealed read waiting for its data, plain reads until the tags run out");
   fetch_read(1, 0, 0, 256, single);
   fetch_to_data(since, 1, 0, index);
+
+  // Plain reads of one sub-request each, until one finds no tag
+  stalled = 0;
+  while (!stalled && plain.size() < 2 * FETCH_TAGS) begin
+    bit [63:0] offset = 64'h6_0000 + 64'(plain.size() * 512);
+    fetch_plain_read(offset, 256, track);
+    plain.push_back(track);
+    fetch_wait_plain(since, offset, 400, index);
+    stalled = index < 0;
+  end
+  env.scoreboard.check(stalled, $sformatf("%0d plain reads all reached the host", plain.size()));
+
+  // Two plain reads complete, one tag goes to the waiting plain read and one stays free
+  fetch_wait_plain(since, 64'h6_0000, 1, index);
+  fetch_release(index);
+  fetch_wait_plain(since, 64'h6_0200, 1, index);
+  fetch_release(index);
+  fetch_wait_final(plain[0]);
+  fetch_wait_final(plain[1]);
+  fetch_wait_plain(since, 64'h6_0000 + 64'((plain.size() - 1) * 512), FETCH_WAIT_LIMIT, index);
+  env.scoreboard.check(index >= 0, "the waiting plain read found no tag after two reads completed");
+
+  // A sealed read whose metadata the host keeps takes the last tag, and later reads wait behind it
+  progress("sealed read waiting for its metadata takes the last tag");
   fetch_read(2, 0, 64, 64, partial);
   fetch_wait_read(since, 1, 2, 0, index);
   fetch_read(3, 0, 0, 512, pair);
-  fetch_wait_read(since, 1, 3, 0, index);
-  for (int i = 0; i < 16; i++) begin
-    fetch_plain_read(64'h6_0000 + 64'(i * 1024), 512, track);
-    plain.push_back(track);
-  end
-
-  // Wait until the bridge sends no more reads
-  stall = 0;
+  fetch_plain_read(64'h7_0000, 256, track);
+  queued.push_back(track);
+  fetch_plain_read(64'h7_0400, 512, track);
+  queued.push_back(track);
   seen_reads = fetch_host_reads.size();
-  while (stall < 1000) begin
-    @(posedge clk);
-    if (fetch_host_reads.size() != seen_reads) begin
-      seen_reads = fetch_host_reads.size();
-      stall = 0;
-    end else begin
-      stall++;
-    end
-  end
+  wait_cycles(1000);
+  env.scoreboard.check(fetch_host_reads.size() == seen_reads, $sformatf(
+                       "%0d reads left on H TX with every tag in use",
+                       fetch_host_reads.size() - seen_reads));
   outstanding = fetch_unreleased(since, distinct);
   meta_released = 0;
-  plain_sent = 0;
-  for (int i = since; i < fetch_host_reads.size(); i++) begin
-    if (fetch_host_reads[i].metadata && fetch_host_reads[i].released) meta_released++;
-    if (fetch_host_reads[i].address >= 64'h4000_0000 && fetch_host_reads[i].address < 64'h4010_0000)
-      plain_sent++;
-  end
-  progress($sformatf("%0d host reads unanswered, %0d answered metadata reads, %0d of 32 plain sub-requests sent",
-                     outstanding, meta_released, plain_sent));
+  for (int i = since; i < fetch_host_reads.size(); i++)
+  if (fetch_host_reads[i].metadata && fetch_host_reads[i].released) meta_released++;
+  progress($sformatf("%0d host reads unanswered, %0d answered metadata reads, %0d plain reads",
+                     outstanding, meta_released, plain.size()));
   env.scoreboard.check(distinct, "two unanswered host reads share a tag index");
   env.scoreboard.check(outstanding <= FETCH_TAGS && outstanding + meta_released >= FETCH_TAGS,
                        $sformatf(
@@ -592,7 +604,6 @@ task automatic test_sealed_read_link();
                        meta_released,
                        FETCH_TAGS
                        ));
-  env.scoreboard.check(plain_sent < 32, "every plain sub-request reached the host, so the tags were never all in use");
 
   // Host link down
   progress("host link down with every tag in use");
@@ -605,7 +616,8 @@ task automatic test_sealed_read_link();
   fetch_expect(single, 1);
   fetch_expect(partial, 1);
   fetch_expect(pair, 1);
-  foreach (plain[i]) fetch_expect(plain[i], 1);
+  foreach (plain[i]) fetch_expect(plain[i], i >= 2);
+  foreach (queued[i]) fetch_expect(queued[i], 1);
   foreach (fetch_tracked[i])
   if (fetch_tracked[i].request.bar != 0 && fetch_tracked[i].last_data_cycle > down_cycle)
     env.scoreboard.check(0, $sformatf("%s: data left after the host link went down",
@@ -725,8 +737,7 @@ task automatic test_sealed_read_keys();
   since = fetch_host_reads.size();
   fetch_read(c, 0, 0, 256, track);
   fetch_to_data(since, c, 0, index);
-  fetch_model_hold(c, 0, 1);
-  wait_cycles(40);
+  wait_cycles(SR_CHECK_MARGIN + 20);
   fetch_register(ctx_key_reg(c, CTX_HOLDS), value);
   env.scoreboard.check(value[5:0] != 0, $sformatf(
                        "CTX_HOLDS of context %0d is %08h while its slot 0 verifies a record", c,
@@ -753,13 +764,11 @@ task automatic test_sealed_read_keys();
   reg_read(SIDE_E, SEAL_EVENT);
   reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
 
-  // The record now fails, because its epoch is past its grace period
-  fetch_model_fail(track, 0, EVENT_TAG_FAIL);
+  // The record passes, because its key was looked up when its data read was issued
   fetch_release(index);
   fetch_wait_final(track);
-  fetch_model_hold(c, 0, -1);
-  fetch_expect(track, 1);
-  wait_cycles(100);
+  fetch_expect(track, 0);
+  wait_cycles(SR_CHECK_MARGIN + 20);
   fetch_register(ctx_key_reg(c, CTX_HOLDS), value);
   env.scoreboard.check(value[5:0] == 0, $sformatf(
                        "CTX_HOLDS of context %0d is %08h after its sealed read ended", c, value));
@@ -783,13 +792,11 @@ task automatic test_sealed_read_keys();
   since = fetch_host_reads.size();
   fetch_read(c, 0, 0, 256, track);
   fetch_to_data(since, c, 0, index);
-  fetch_model_hold(c, 0, 1);
   key_zeroize(c);
   wait_key_ready();
   fetch_model_fail(track, 0, EVENT_TAG_FAIL);
   fetch_release(index);
   fetch_wait_final(track);
-  fetch_model_hold(c, 0, -1);
   fetch_expect(track, 1);
   fetch_rekey(c, 0);
 
@@ -811,14 +818,12 @@ task automatic test_sealed_read_keys();
   since = fetch_host_reads.size();
   fetch_read(c, 2, 0, 256, track);
   fetch_to_data(since, c, 2, index);
-  fetch_model_hold(c, 0, 1);
   fetch_release(index, 128);
   key_zeroize(c);
   wait_key_ready();
   fetch_model_fail(track, 0, EVENT_TAG_FAIL);
   fetch_release(index);
   fetch_wait_final(track);
-  fetch_model_hold(c, 0, -1);
   fetch_expect(track, 1);
   fetch_rekey(c, 0);
 
@@ -873,16 +878,17 @@ task automatic test_sealed_read_keys();
   env.scoreboard.check(value == 1, $sformatf(
                        "CTX_QUARANTINE_FAILS of context %0d is %0d, expected one", c, value));
 
-  // Tag failures of side E: one for the held slot, three zeroizes, one past grace
+  // Tag failures of side E: three zeroizes and one past grace
   fetch_register(counter_reg(EVENT_TAG_FAIL), tag_fails_after);
-  env.scoreboard.check(tag_fails_after - tag_fails_before == 5, $sformatf(
-                       "side E counted %0d tag failures, expected 5",
+  env.scoreboard.check(tag_fails_after - tag_fails_before == 4, $sformatf(
+                       "side E counted %0d tag failures, expected 4",
                        tag_fails_after - tag_fails_before));
   read_seal_state();
 endtask
 
 // Load a context's slot again with the key that its placed records use
 task automatic fetch_rekey(int c, int slot);
+  wait_cycles(SR_CHECK_MARGIN + 20);
   key_write(c, slot, context_key[c][slot]);
   wait_key_ready();
   read_back();
