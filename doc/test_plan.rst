@@ -304,6 +304,18 @@ You place records with ``seal_record`` and ``place``, which write the ciphertext
    * - ``sealed_read_order``
      - Plain reads with reordered host completions, sealed and plain reads with completions split at 64 and 128 bytes in random legal order, two sealed reads whose data completions come line by line (A0, B0, A1, B1), sixteen 4 KiB sealed reads outstanding with completions held back and plain reads mixed in, and all of it at a host max read request size of 128.
      - Sealed reads, Reads
+   * - ``sealed_read_link``
+     - The host link goes down while every outbound tag is in use: a 4 KiB sealed read whose first eight records have returned, a sealed read whose data is held back, a sealed read whose metadata is held back and takes the last tag, and plain reads. Every read gets exactly one final completion, a Completer Abort, and nothing leaves on either TX afterwards. Sealed reads pass again once the link is back. A metadata read and a data read are then held past the completion timeout, each read ends with one Completer Abort, and their late completions are dropped and counted as ``UNEXPECTED_CPL`` on side H.
+     - Sealed reads, Link events, Reads
+   * - ``sealed_read_keys``
+     - A key write to slot 0 after a rollover and the end of grace, while a sealed read's record holds slot 0 with its data held back, is refused with reason 3 and ``CTX_HOLDS`` nonzero, the record still passes, and the same write is taken once the read has finished. Zeroizes while a record's data is held, while its metadata is held and between two completions of a record each end the read with one Completer Abort and no data. Reads of both epochs pass during grace, and a read of the previous epoch after grace ends with a Completer Abort counted as a tag failure.
+     - Keys, epochs and counters, Key port, Sealed reads
+   * - ``sealed_read_mix``
+     - A sealed read whose record arrives as two 128-byte completions, with an inbound record of the same or another context and three plain host writes taken between them, in later rounds with a second sealed read interleaved. Every read, release and write completes with the expected data and order.
+     - Sealed reads, Inbound records, Ordering
+   * - ``sealed_read_perf``
+     - Cycles from a record's last completion beat on H RX to the first data beat of its plaintext on E TX, for single-record reads alone and while the enclave streams sealed records at full rate (at most 32 cycles each), and the sealed-read throughput of sixteen 4 KiB reads with a 1 us host round trip, which is printed with no limit.
+     - Sealed reads
 
 Every sealed-read test first runs the model alone on three records, with the testbench acting as the bridge, and ends by reading the counters of both sides, ``SEAL_EVENT``, ``QUARANTINE_STATUS``, ``KEY_STATUS`` and the counts and hold counts of every context.
 
@@ -317,6 +329,8 @@ Where the specification leaves a choice open, the sealed-read tests take these r
 - A tag index counts as in use from the host read until its last completion.
 - ``CTX_HOLDS`` is compared only while no open read of the context can take or end a hold. A key write in that state is reported as a testbench error when reasons 1 and 2 do not decide it.
 - The verdict table still answers sealed reads with UR in row 10. The model follows the Sealed reads section instead.
+
+The link, key, mix and perf tests follow every enclave request to its final completion on E TX themselves, and they compare the plaintext of each passing read with the records that they placed. They tell the model what the key state and the host do after a read was taken: a test that holds a host read past the completion timeout, or zeroizes a context between a record's data read and its tag check, marks that read as ending with a Completer Abort. When a metadata group's tag is freed is left open, so the link test takes every tag as in use when the unanswered host reads and the answered metadata reads together reach 32.
 
 Planned tests of the sealed path
 --------------------------------
