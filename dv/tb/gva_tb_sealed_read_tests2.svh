@@ -329,6 +329,14 @@ function automatic void fetch_model_fail(fetch_track track, int record, event_e 
   if (sr != null) env.model.sealed_read.fail(sr, record, event_id);
 endfunction
 
+// A zeroize before a record's data read leaves its key lookup at the data read with no valid slot
+function automatic void fetch_model_no_key(fetch_track track, int record);
+  gva_tb_sr_request sr = fetch_model_request(track);
+  if (sr == null) return;
+  sr.records[record].slot = -1;
+  env.model.sealed_read.fail(sr, record, EVENT_TAG_FAIL);
+endfunction
+
 // A read whose host read is held past the completion timeout ends with one Completer Abort, and
 // its late completions match nothing
 function automatic void fetch_model_timeout(fetch_track track);
@@ -806,7 +814,7 @@ task automatic test_sealed_read_keys();
   fetch_wait_read(since, 1, c, 1, index);
   key_zeroize(c);
   wait_key_ready();
-  fetch_model_fail(track, 0, EVENT_TAG_FAIL);
+  fetch_model_no_key(track, 0);
   fetch_release(index);
   wait_cycles(300);
   fetch_release_all();
