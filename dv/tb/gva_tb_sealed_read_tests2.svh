@@ -516,7 +516,6 @@ task automatic test_sealed_read_link();
   int meta_released;
   bit distinct;
   longint down_cycle;
-  bit [31:0] value;
   bit [31:0] unexpected_before;
   bit [31:0] unexpected_after;
   bit [31:0] timeouts_before[2];
