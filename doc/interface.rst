@@ -588,6 +588,8 @@ A key write is refused when any of these holds:
 
 A refused write is taken and discarded. The bridge records it in ``KEY_REFUSAL`` and sets ``SEAL_EVENT[0]``, which raises the sealed-path interrupt when unmasked. Any other write clears the slot's valid bit at once, stores the key, and sets the valid bit again when H and H squared have been computed, at most 200 cycles after the transfer. Until then ready stays low, so the next transfer is taken at most 208 cycles after a key write.
 
+A register read of side E that has arrived on RX but not yet completed when a transfer is taken may return the key state from before or after that transfer. A read that arrives after the transfer returns the state after it.
+
 A zeroize clears both slots of the context and their H values, clears the valid bits, cancels a pending rollover and ends the grace period. The context's open outbound record is abandoned, and its sealed TLPs in the outbound stage are discarded (counted as ``ZEROIZE_DISCARD`` on side E), or nullified if they have started to leave. Its inbound records that are open, waiting for verify, in verify or accepted with their release not yet started are dropped and their buffers scrubbed (counted as ``ZEROIZE_DISCARD`` on side H), except that a record already in the anti-replay check finishes its window update first. A release that has started completes, or ends with ``nullify`` when part of its keystream was made after the slot was cleared. The zeroize finishes at most 16 cycles after the transfer, and ready stays low until then. When the enclave link goes down, every context is zeroized in the same way within 80 cycles, and ready stays low meanwhile. Counters, epochs, salts and anti-replay state are kept.
 
 While reset is asserted, and until the post-reset scrub of the hold buffers has finished, the key port is not ready.

@@ -227,8 +227,35 @@ class gva_tb_seal_model;
     return 2;
   endfunction
 
-  // Key port transfer
+  // Key port transfer, which register reads of side E in flight may see or miss
   function void key_taken(int c, int slot, bit zeroize, bit [255:0] key);
+    gva_tb_cpl_expect reads[$];
+    foreach (model.scoreboard.completions[SIDE_E][i])
+    if (model.scoreboard.completions[SIDE_E][i].kind == EXPECT_REGISTER)
+      reads.push_back(model.scoreboard.completions[SIDE_E][i]);
+    key_apply(c, slot, zeroize, key);
+    accept_later_state(reads);
+  endfunction
+
+  // Add the state after a key transfer as a second value of reads that were in flight
+  function void accept_later_state(gva_tb_cpl_expect reads[$]);
+    foreach (reads[k]) begin
+      gva_tb_cpl_expect item = reads[k];
+      bit [13:0] offset = {item.request.address[13:2], 2'b00};
+      for (int i = 0; i < item.request.length_dw() && i < 2; i++) begin
+        bit [13:0] address = offset + 14'(4 * i);
+        bit [31:0] care;
+        bit [31:0] value;
+        if (!owns(address) || item.use_range[i]) continue;
+        value = model.register_read(SIDE_E, address, care);
+        if (value == item.data[i] && care == item.care[i]) continue;
+        item.alt_value[i].push_back(value);
+        item.alt_care[i].push_back(care);
+      end
+    end
+  endfunction
+
+  function void key_apply(int c, int slot, bit zeroize, bit [255:0] key);
     gva_tb_seal_context state = ctx[c];
     int reason = 0;
     int grace;

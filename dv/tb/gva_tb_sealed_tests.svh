@@ -435,7 +435,10 @@ task automatic test_sealed_keys();
   reg_write(SIDE_E, KEY_REFUSAL, 32'h8000_0000);
   wait_cycles(20 * 533 * 5 / 4 + 2000);
   progress("write to the previous slot after its grace period");
+
+  // Finish the status read before the key write, which would otherwise overtake it
   reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
+  read_back();
   load_key(c, 0);
   reg_read(SIDE_E, KEY_REFUSAL);
   reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
