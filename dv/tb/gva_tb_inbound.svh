@@ -483,6 +483,7 @@ class gva_tb_inbound;
     for (int i = 0; i < IN_RECORD_BYTES; i++) begin
       bit [63:0] address = record.destination + 64'(i);
       model.shadow[SIDE_E].write_byte(address, record.plaintext[i]);
+      model.scoreboard.write_after_read(SIDE_E, address, record.plaintext[i]);
       released_bytes[address] = record.plaintext[i];
       if (released_unknown.exists(address)) released_unknown.delete(address);
     end

@@ -484,12 +484,14 @@ class gva_tb_model;
       done += piece_len;
     end
 
-    // Update the image of the egress memory
+    // Update the image of the egress memory, and let reads that this write may pass see it
     if (!tlp.ep) begin
       for (int i = 0; i < len; i++)
       for (int b = 0; b < 4; b++)
-      if (tlp.byte_enabled(i, b))
+      if (tlp.byte_enabled(i, b)) begin
         shadow[other].write_byte(translated + 64'(i * 4 + b), tlp.payload[i][8*b+:8]);
+        scoreboard.write_after_read(other, translated + 64'(i * 4 + b), tlp.payload[i][8*b+:8]);
+      end
     end
   endfunction
 

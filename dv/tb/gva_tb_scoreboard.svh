@@ -19,6 +19,7 @@ class gva_tb_read;
   int start_offset;
   int total_bytes;
   bit [7:0] data[$];
+  bit later_byte[int];
   bit [7:0] dw_covered[];
   int required_writes;
   int delivered;
@@ -502,7 +503,7 @@ class gva_tb_scoreboard;
         int index = (first_lane + k) / 4;
         int lane = (first_lane + k) % 4;
         bit [7:0] seen = (index < tlp.payload.size()) ? tlp.payload[index][8*lane+:8] : 8'hxx;
-        if (seen !== read.data[offset]) begin
+        if (seen !== read.data[offset] && !later_write_seen(read, offset, seen)) begin
           check(0, $sformatf(
                 "side %0d read data at %h is %02h, expected %02h",
                 side,
@@ -521,6 +522,25 @@ class gva_tb_scoreboard;
       return 1;
     end
     return 0;
+  endfunction
+
+  // Bytes written after a read entered are kept by offset and value
+  function bit later_write_seen(gva_tb_read read, int offset, logic [7:0] seen);
+    if ($isunknown(seen)) return 0;
+    return read.later_byte.exists(offset * 256 + int'(seen));
+  endfunction
+
+  // Offer a byte written after a read entered to the read, whose sub-request for it has not left
+  function void write_after_read(int egress, bit [63:0] address, bit [7:0] value);
+    foreach (reads[egress][i]) begin
+      gva_tb_read read = reads[egress][i];
+      int offset;
+      if (read.done || address < read.translated ||
+          address >= read.translated + 64'(read.length_bytes))
+        continue;
+      offset = int'(address - read.translated);
+      if (read.dw_covered[offset/4] == 0) read.later_byte[offset*256+int'(value)] = 1;
+    end
   endfunction
 
   // Sub-request of a forwarded read on the egress side
