@@ -637,6 +637,8 @@ A sealed TLP leaves toward the host with its translated address, length, TC and 
 
 Zeroize can clear a slot while a TLP is being sealed with it. The bridge then sends zeros in place of every block that was encrypted after the slot was cleared, ends the TLP with ``nullify`` and abandons the record.
 
+A sealed TLP that ends with ``nullify`` for another reason, such as a payload longer or shorter than its length field or a slot cleared by a key write, also abandons its record. The later TLPs of that record that are still in the outbound stage are discarded as by a zeroize, and later records of the context are sealed as usual.
+
 A read or completion on side H never passes the metadata write of a record whose data TLP entered before it.
 
 Inbound records

@@ -65,6 +65,14 @@ entries in order: arrival, decision, start of output, and free.
      - 16 x 4, flops
      - by the decision
      - by the decision
+   * - record number of each entry and of each context's latest record start
+     - 16 x 4 and 16 x 4, flops
+     - on arrival
+     - when a piece fails on output
+   * - record number of each context's open record
+     - 16 x 4, flops
+     - by the decision
+     - when a piece fails on output
 
 A sealed TLP is one with ``sealed`` set, verdict ``VERDICT_SEALED`` and window ``WIN_LUT``. Every
 other TLP passes through the same queues without a decision, so a plain TLP that arrives at an
@@ -166,8 +174,14 @@ sealed TLP against its length field, so that the keystream stays in step. Beats 
 leave as zeros, and keystream blocks left over after an early eop are read and thrown away. The
 TLP ends with ``nullify``, a marker follows when it was the completing TLP, and the stage counts
 no event of its own. When such a TLP, or a keystream block with ``slot_valid`` low, belongs to a
-piece that leaves its record open, the context's open record is abandoned and its queued sealed
-TLPs are killed as by a zeroize.
+piece that leaves its record open, its record is abandoned and the queued sealed TLPs of that
+record are killed as by a zeroize. Later records of the context are decided and sealed as usual.
+
+To tell the records apart, each sealed TLP gets a 4-bit record number on arrival. The number of a
+context advances with every TLP at record offset 0 that passes the shape check, so a later record
+always has a different number while both are queued. A failed piece kills the queued entries of
+its context with its own number, and the decision drops its open record only when that record
+has the same number. A later record that the decision has already opened therefore stays open.
 
 Performance
 -----------

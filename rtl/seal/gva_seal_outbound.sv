@@ -94,7 +94,7 @@ module gva_seal_outbound
   out_entry_t                                      verdict_entry;
   out_verdict_t                                    verdict_data;
   context_mask_t                                   emit_abandon;
-  context_mask_t                                   abandon;
+  out_entry_t                                      emit_abandon_entry;
   logic                                            keystream_room;
   logic                                            hash_key_write;
   out_entry_t                                      hash_key_entry;
@@ -140,9 +140,37 @@ module gva_seal_outbound
     check.end_chunk    = end_chunk;
   end
 
-  // Mark each entry, and kill the sealed ones of an abandoned context
-  assign abandon = keys_seal_zeroize | emit_abandon;
+  // Number the record starts of each context on arrival
+  logic                                  record_start;
+  out_record_number_t                    arrival_number;
+  out_record_number_t [NUM_CONTEXTS-1:0] context_number_q;
+  out_record_number_t [ OUT_ENTRIES-1:0] entry_number_q;
 
+  assign record_start = candidate && shape_ok && (first_chunk == '0);
+  assign arrival_number = context_number_q[rxp_seal_desc.context_id] +
+      out_record_number_t'(record_start);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_number_q <= '0;
+      entry_number_q   <= '0;
+    end else if (entry_open && candidate) begin
+      context_number_q[rxp_seal_desc.context_id] <= arrival_number;
+      entry_number_q[write_entry]                <= arrival_number;
+    end
+  end
+
+  // Find the record whose piece failed on output
+  logic               failed;
+  context_t           failed_context;
+  out_record_number_t failed_number;
+
+  assign failed = emit_abandon != '0;
+  assign failed_context = entry_context_q[emit_abandon_entry];
+  assign failed_number = entry_number_q[emit_abandon_entry];
+
+  // Mark each entry. A zeroize kills every sealed entry of its context, and a failed piece kills
+  // only the rest of its own record, so that later records of the context are still sealed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_candidate_q <= '0;
@@ -151,7 +179,9 @@ module gva_seal_outbound
       entry_context_q   <= '0;
     end else begin
       for (int unsigned index = 0; index < OUT_ENTRIES; index++) begin
-        if (abandon[entry_context_q[index]] && entry_candidate_q[index]) begin
+        if (entry_candidate_q[index] && (keys_seal_zeroize[entry_context_q[index]] ||
+            (failed && (entry_context_q[index] == failed_context) &&
+             (entry_number_q[index] == failed_number)))) begin
           entry_kill_q[index] <= 1'b1;
         end
       end
@@ -181,14 +211,16 @@ module gva_seal_outbound
       .entry_candidate        (entry_candidate_q),
       .entry_kill             (entry_kill_q),
       .entry_context          (entry_context_q),
+      .entry_number           (entry_number_q),
       .decide_ptr             (decide_ptr),
       .chain_set              (chain_set),
       .chain_entry            (chain_entry),
       .verdict_write          (verdict_write),
       .verdict_entry          (verdict_entry),
       .verdict_data           (verdict_data),
-      .abandon                (abandon),
+      .zeroize                (keys_seal_zeroize),
       .failed                 (emit_abandon),
+      .failed_number          (failed_number),
       .ctx_quarantined        (ctx_quarantined),
       .out_keys_lookup_valid  (out_keys_lookup_valid),
       .keys_out_lookup_ready  (keys_out_lookup_ready),
@@ -229,6 +261,7 @@ module gva_seal_outbound
       .entry_free             (entry_free),
       .entry_free_entry       (entry_free_entry),
       .abandon                (emit_abandon),
+      .abandon_entry          (emit_abandon_entry),
       .keystream_reserve      (out_aes_req_valid && aes_out_req_ready),
       .keystream_room         (keystream_room),
       .aes_out_rsp_valid      (aes_out_rsp_valid),

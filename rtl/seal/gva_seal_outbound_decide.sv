@@ -21,15 +21,19 @@ module gva_seal_outbound_decide
     output logic                                            chain_set,
     output out_entry_t                                      chain_entry,
 
+    // Record number of each entry
+    input out_record_number_t [OUT_ENTRIES-1:0] entry_number,
+
     // Decisions toward the emit stage
     output logic         verdict_write,
     output out_entry_t   verdict_entry,
     output out_verdict_t verdict_data,
 
-    // Contexts whose open record ends now
-    input context_mask_t abandon,
-    input context_mask_t failed,
-    input context_mask_t ctx_quarantined,
+    // Contexts whose open record ends now, by zeroize or by a piece that failed on output
+    input context_mask_t      zeroize,
+    input context_mask_t      failed,
+    input out_record_number_t failed_number,
+    input context_mask_t      ctx_quarantined,
 
     // Keys
     output logic            out_keys_lookup_valid,
@@ -182,6 +186,19 @@ module gva_seal_outbound_decide
     endcase
   end
 
+  // Take a failure only for the record that is still open, since a later record may have started
+  out_record_number_t [NUM_CONTEXTS-1:0] open_number_q;
+  context_mask_t                         failed_open;
+  context_mask_t                         abandon;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_CONTEXTS; index++) begin
+      failed_open[index] = failed[index] && open_q[index] && (open_number_q[index] == failed_number);
+    end
+  end
+
+  assign abandon = zeroize | failed_open;
+
   // Hold a decision that abandons while the request side closes a record
   assign abandon_now = needs_abandon && open_q[context_id] && !abandon[context_id];
   assign check_stall = abandon_now && done_busy;
@@ -258,12 +275,14 @@ module gva_seal_outbound_decide
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q       <= '0;
-      next_chunk_q <= '0;
+      open_q        <= '0;
+      next_chunk_q  <= '0;
+      open_number_q <= '0;
     end else begin
       open_q <= open_next;
       if (hand) begin
-        next_chunk_q[context_id] <= check.end_chunk;
+        next_chunk_q[context_id]  <= check.end_chunk;
+        open_number_q[context_id] <= entry_number[entry];
       end
     end
   end
@@ -306,22 +325,19 @@ module gva_seal_outbound_decide
   end
 
   // Report closed and abandoned records
-  logic          record_done_q;
-  context_t      record_context_q;
+  logic     record_done_q;
+  context_t record_context_q;
 
   // A record whose piece failed on output is reported when the port is free
-  logic          fail_pending_q;
-  context_t      fail_context_q;
-  context_mask_t fail_open;
-  context_t      fail_context;
-  logic          fail_send;
-
-  assign fail_open = failed & open_q;
+  logic     fail_pending_q;
+  context_t fail_context_q;
+  context_t fail_context;
+  logic     fail_send;
 
   always_comb begin
     fail_context = '0;
     for (int unsigned index = 0; index < NUM_CONTEXTS; index++) begin
-      if (fail_open[index]) begin
+      if (failed_open[index]) begin
         fail_context = context_t'(index);
       end
     end
@@ -344,7 +360,7 @@ module gva_seal_outbound_decide
       end else if (fail_send) begin
         record_context_q <= fail_context_q;
       end
-      if (fail_open != '0) begin
+      if (failed_open != '0) begin
         fail_pending_q <= 1'b1;
         fail_context_q <= fail_context;
       end else if (fail_send) begin

@@ -31,6 +31,7 @@ module gva_seal_outbound_emit
     output logic                                            entry_free,
     output out_entry_t                                      entry_free_entry,
     output context_mask_t                                   abandon,
+    output out_entry_t                                      abandon_entry,
 
     // Keystream
     input  logic     keystream_reserve,
@@ -651,12 +652,14 @@ module gva_seal_outbound_emit
   // needs nothing, because the record closed when its requests went out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abandon <= '0;
+      abandon       <= '0;
+      abandon_entry <= '0;
     end else begin
       abandon <= '0;
       if (current_valid_q && seal && !final_piece && (phase_q == EMIT_DATA) && step &&
           (head.nullify || !have_key || !key_head.slot_valid)) begin
         abandon[context_id] <= 1'b1;
+        abandon_entry       <= current_entry;
       end
     end
   end

@@ -18,6 +18,11 @@ package gva_seal_outbound_pkg;
   typedef logic [OUT_ENTRY_W:0] out_entry_ptr_t;
   typedef logic [OUT_ENTRY_W-1:0] out_entry_t;
 
+  // Record starts are numbered per context modulo the queue depth. At most OUT_ENTRIES - 1
+  // entries follow a queued one, so two queued records of one context never share a number.
+  localparam int unsigned OUT_RECORD_NUMBER_W = OUT_ENTRY_W;
+  typedef logic [OUT_RECORD_NUMBER_W-1:0] out_record_number_t;
+
   // Outcome of a sealed TLP
   typedef enum logic [1:0] {
     OUTCOME_SEAL        = 2'd0,
