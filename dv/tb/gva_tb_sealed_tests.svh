@@ -713,9 +713,54 @@ task automatic test_sealed_perf();
   env.scoreboard.check(idle == 0, $sformatf("%0d idle cycles between plain writes", idle));
 endtask
 
+// A piece that fails on output ends its own record, and the next record of the context is sealed
+task automatic test_sealed_failed_piece();
+  gva_tb_tlp tlp;
+  int c = 7;
+  int payload_dw[4] = '{20, 24, 12, 20};
+  sealed_setup();
+  reg_write(SIDE_E, counter_reg(EVENT_MALFORMED), 32'h0);
+  reg_write(SIDE_E, counter_reg(EVENT_ZEROIZE_DISCARD), 32'h0);
+  read_back();
+
+  for (int round = 0; round < 4; round++) begin
+    progress($sformatf("round %0d: a middle piece of %0d DW for 16, the next record behind it", round,
+                       payload_dw[round]));
+
+    // Hold H TX so that the next record is queued when the long piece reaches the output
+    env.cfg[SIDE_H].tx_ready_pct = 0;
+    sealed_write(c, 20 + 2 * round, 0, 64);
+    tlp = new_request(SIDE_E, FMT_TYPE_MWR32, 4, record_address(c, 20 + 2 * round, 64), 16, 4'hF,
+                      4'hF);
+    fill(tlp, payload_dw[round]);
+    send(SIDE_E, tlp);
+    if (round >= 2) sealed_write(c + 1, 20 + 2 * round, 0, 256);
+    sealed_write(c, 21 + 2 * round, 0, 256);
+    wait_cycles(200 + 40 * round);
+    env.cfg[SIDE_H].tx_ready_pct = 100;
+    wait_idle();
+
+    // Check counters, drops and key state of both contexts
+    reg_read(SIDE_E, counter_reg(EVENT_MALFORMED));
+    reg_read(SIDE_E, counter_reg(EVENT_ZEROIZE_DISCARD));
+    reg_read(SIDE_E, counter_reg(EVENT_SEALED_DROP));
+    reg_read(SIDE_E, ctx_seal_reg(c, CTX_DROP_COUNT));
+    reg_read(SIDE_E, ctx_seal_reg(c + 1, CTX_DROP_COUNT));
+    reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
+    reg_read(SIDE_E, ctx_key_reg(c, CTX_COUNTER_LO), 2);
+    wait_idle();
+  end
+
+  progress("the context seals on after the failed pieces");
+  sealed_write(c, 30, 0, 128);
+  sealed_write(c, 30, 128, 128);
+  wait_idle();
+  read_seal_state();
+endtask
+
 function automatic bit sealed_test_known(string name);
   return name inside {"sealed_out", "sealed_interleave", "sealed_drops", "sealed_keys",
-                      "sealed_reset", "sealed_perf"};
+                      "sealed_reset", "sealed_perf", "sealed_failed_piece"};
 endfunction
 
 task automatic run_sealed_test(string name);
@@ -726,6 +771,7 @@ task automatic run_sealed_test(string name);
     "sealed_keys": test_sealed_keys();
     "sealed_reset": test_sealed_reset();
     "sealed_perf": test_sealed_perf();
+    "sealed_failed_piece": test_sealed_failed_piece();
     default: ;
   endcase
 endtask
