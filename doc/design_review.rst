@@ -21,7 +21,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - critical
      - Link down zeroizes a context and resets its counter, the same key is reloaded, and the next record reuses an IV.
      - Counters, epochs and anti-replay state survive zeroize and link down. An enclave-only raise-only write restores a counter after reset.
-     - ``top_sealed_keys`` (enclave link down and up keeps the counter, and no counter is used twice after the key is reloaded), listed as a known failure for one register check in another step, and the ``keys`` unit test (counters never decrease and a restore never lowers one, checked by ``gva_keys_sva``).
+     - ``top_sealed_keys`` (enclave link down and up keeps the counter, and no counter is used twice after the key is reloaded) and the ``keys`` unit test (counters never decrease and a restore never lowers one, checked by ``gva_keys_sva``).
    * - R3
      - critical
      - Zeroize lands in the middle of a sealed TLP, and later blocks use an all-zero key.

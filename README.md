@@ -101,14 +101,12 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 |---|---|---|
 | 1 | Sealed reads are not built. | A read of a sealed segment gets UR on both sides. The sealed-read lookup port of gva_keys and the sealed-read client of gva_ghash exist and are tied off. The sealed-read latency target is not measured. |
 | 2 | Area target missed: 158,724 cells for the whole design against 130,000. | Three rounds of area work were made (clock-gated banks and narrower stage registers in the plain units, register files for per-tag, per-segment and per-slot state, a smaller S-box and alternating register polarity in the AES engine). The largest overruns are the inbound record stage (about 28,700 cells against 7,000, of which 2,064 flip-flops are the anti-replay windows the plan keeps in flops), gva_svc and gva_read_dir. |
-| 3 | `top_sealed_keys` fails one check and is listed as a known failure. | After a key write to the previous slot once grace has ended, `CTX_KEY_STATUS` of context 2 reads 0x6 (slot 0 not valid) where the model expects 0x7. Whether the write was taken as a load still in progress or the model misjudges the end of grace is not yet resolved. |
-| 4 | `top_random` with seeds 6 and 7 failed on an intermediate tree (wrong read data and an unexpected interrupt). | Both seeds pass on the final tree and run in `make test` as `top_random_more`; the cause of the earlier failure was not analysed. |
-| 5 | Of the five required proofs, two are proofs (no key and IV pair used twice with counters that never wrap, and a hold buffer zero before reuse, both by k-induction at product size), and two are bounded checks: one final completion per read (16 cycles after reset) and no inbound beat before its tag check (13 cycles, which ends before the first release can happen, so only the simulation checker `gva_seal_inbound_formal_sva` covers that rule in practice). | The proofs run at the product's sizes with abstracted engines and RAMs, because the sizes are package constants, not module parameters. abc pdr and k-induction timed out on the two bounded properties after 600 s. |
-| 6 | The posted-ordering proof harness of gva_tx_order no longer elaborates, so `make formal` fails. | The proof (k-induction over 4 steps) was obtained on the earlier tx_order; its output queue has since shrunk to one skid entry, and the harness's invariants name the removed queue. Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
-| 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
-| 8 | Timing margins are thin: gva_seal +8 ps and gva_svc +7 ps in the synthesis estimate, and gva_aes_ctr +12 ps. | The worst path runs from the inbound stage's input descriptor through its 16-way buffer match to the H RX ready. `make pnr` and the equivalence check have not been run. |
-| 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
-| 10 | The outbound stage kills every queued sealed TLP of a context whose TLP fails on output (invalid slot or wrong payload length), including later records. | Found by reading the design; within the specification, but coarser than needed. |
+| 3 | `top_random` with seeds 6 and 7 failed once on an intermediate tree (wrong read data and an unexpected interrupt), and the interrupt was never reproduced. | Seed 17 failed on read data in the same way: a host write passed an earlier host read of the same bytes, which the specification allows, and the model did not accept it. The model now does, and seeds 5 to 30 pass. Seed 17 runs in `make test` with 6 and 7 as `top_random_more`. |
+| 4 | Of the five required proofs, two are proofs (no key and IV pair used twice with counters that never wrap, and a hold buffer zero before reuse, both by k-induction at product size), and two are bounded checks: one final completion per read (16 cycles after reset) and no inbound beat before its tag check (13 cycles, which ends before the first release can happen, so only the simulation checker `gva_seal_inbound_formal_sva` covers that rule in practice). | The proofs run at the product's sizes with abstracted engines and RAMs, because the sizes are package constants, not module parameters. abc pdr and k-induction timed out on the two bounded properties after 600 s. |
+| 5 | The posted-ordering proof harness of gva_tx_order no longer elaborates, so `make formal` fails. | The proof (k-induction over 4 steps) was obtained on the earlier tx_order; its output queue has since shrunk to one skid entry, and the harness's invariants name the removed queue. Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
+| 6 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
+| 7 | Timing margins are thin: gva_seal +8 ps and gva_svc +7 ps in the synthesis estimate, and gva_aes_ctr +12 ps. | The worst path runs from the inbound stage's input descriptor through its 16-way buffer match to the H RX ready. `make pnr` and the equivalence check have not been run. |
+| 8 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 
 ## Documents
 
