@@ -158,7 +158,7 @@ Tests
      - A key write refused for the active slot and for the previous slot during grace, and accepted after grace. Two key writes back to back. A key write refused for a slot whose records wait for release, with the enclave's posted credits held back until six verified inbound records have backed up into the hold buffers, and accepted once they have left. A rollover requested while a record is open, which takes effect at the record's end (epoch in the metadata). Exhaustion one below and at the limit. A counter restore that tries to lower the counter. A zeroize while a sealed TLP leaves H TX slowly with more records queued behind it, and one between the TLPs of a four-TLP record. The enclave link going down and up, with the same keys reloaded and the counters kept. A context with equal salts. The worst time from a key write to the next transfer is printed.
      - Keys, epochs and counters, Key port
    * - ``sealed_failed_piece``
-     - H TX is held while a record's first 64-byte TLP, a second TLP one beat shorter or one or two beats longer than its length field, and the next one-TLP record of the same context are queued, in two rounds also with a record of another context between them. The long TLP must be dropped as ``MALFORMED``, and the next record must be sealed with the following counter and its metadata, with no ``ZEROIZE_DISCARD`` and no drop counted for the context. The context then seals a two-TLP record.
+     - H TX is held while a record's first 64-byte TLP, a second TLP one beat shorter or one or two beats longer than its length field, and the next one-TLP record of the same context are queued, in two rounds also with a record of another context between them. The long TLP must be dropped as ``MALFORMED``, and the next record must be sealed with the following counter and its metadata, with no ``ZEROIZE_DISCARD`` and no drop counted for the context. In two more rounds only the first TLP of the next record is queued, and its second TLP is sent after H TX resumes, so the record must stay open across the failure and be sealed whole. The context then seals a two-TLP record.
      - Outbound sealing, Request handling
    * - ``sealed_reset``
      - Reset in the middle of sealed traffic twice, with a key write and a sealed write offered in the first cycle after reset. The counters are restored above their old values before the old keys are loaded again.

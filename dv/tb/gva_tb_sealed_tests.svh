@@ -751,6 +751,28 @@ task automatic test_sealed_failed_piece();
     wait_idle();
   end
 
+  // Leave the next record open across the failure, and finish it afterwards
+  for (int round = 0; round < 2; round++) begin
+    progress($sformatf("next record open across a middle piece of %0d DW for 16", payload_dw[round]));
+    env.cfg[SIDE_H].tx_ready_pct = 0;
+    sealed_write(c, 40 + 2 * round, 0, 64);
+    tlp = new_request(SIDE_E, FMT_TYPE_MWR32, 4, record_address(c, 40 + 2 * round, 64), 16, 4'hF,
+                      4'hF);
+    fill(tlp, payload_dw[round]);
+    send(SIDE_E, tlp);
+    sealed_write(c, 41 + 2 * round, 0, 128);
+    wait_cycles(200);
+    env.cfg[SIDE_H].tx_ready_pct = 100;
+    wait_idle();
+    sealed_write(c, 41 + 2 * round, 128, 128);
+    wait_idle();
+    reg_read(SIDE_E, counter_reg(EVENT_ZEROIZE_DISCARD));
+    reg_read(SIDE_E, counter_reg(EVENT_SEALED_DROP));
+    reg_read(SIDE_E, ctx_seal_reg(c, CTX_DROP_COUNT));
+    reg_read(SIDE_E, ctx_key_reg(c, CTX_KEY_STATUS));
+    wait_idle();
+  end
+
   progress("the context seals on after the failed pieces");
   sealed_write(c, 30, 0, 128);
   sealed_write(c, 30, 128, 128);
