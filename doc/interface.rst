@@ -588,6 +588,8 @@ A key write is refused when any of these holds:
 
 A refused write is taken and discarded. The bridge records it in ``KEY_REFUSAL`` and sets ``SEAL_EVENT[0]``, which raises the sealed-path interrupt when unmasked. Any other write clears the slot's valid bit at once, stores the key, and sets the valid bit again when H and H squared have been computed, at most 200 cycles after the transfer. Until then ready stays low, so the next transfer is taken at most 208 cycles after a key write.
 
+A register read of side E that has arrived on RX but not yet completed when a transfer is taken may return the key state from before or after that transfer. A read that arrives after the transfer returns the state after it.
+
 A zeroize clears both slots of the context and their H values, clears the valid bits, cancels a pending rollover and ends the grace period. The context's open outbound record is abandoned, and its sealed TLPs in the outbound stage are discarded (counted as ``ZEROIZE_DISCARD`` on side E), or nullified if they have started to leave. Its inbound records that are open, waiting for verify, in verify or accepted with their release not yet started are dropped and their buffers scrubbed (counted as ``ZEROIZE_DISCARD`` on side H), except that a record already in the anti-replay check finishes its window update first. A release that has started completes, or ends with ``nullify`` when part of its keystream was made after the slot was cleared. The zeroize finishes at most 16 cycles after the transfer, and ready stays low until then. When the enclave link goes down, every context is zeroized in the same way within 80 cycles, and ready stays low meanwhile. Counters, epochs, salts and anti-replay state are kept.
 
 While reset is asserted, and until the post-reset scrub of the hold buffers has finished, the key port is not ready.
@@ -634,6 +636,8 @@ Every drop of a sealed TLP is also counted in the context's ``CTX_DROP_COUNT`` a
 A sealed TLP leaves toward the host with its translated address, length, TC and attributes, and its payload replaced by the ciphertext. When a TLP completes its record, the bridge sends the metadata write right behind it: a 32-byte MWr to the metadata address of the record, with byte enables 0xF, the TC and attributes of the record's last TLP, and a 4DW header when the address is 4 GiB or above. An abandoned record gets no metadata write.
 
 Zeroize can clear a slot while a TLP is being sealed with it. The bridge then sends zeros in place of every block that was encrypted after the slot was cleared, ends the TLP with ``nullify`` and abandons the record.
+
+A sealed TLP that ends with ``nullify`` for another reason, such as a payload longer or shorter than its length field or a slot cleared by a key write, also abandons its record. The later TLPs of that record that are still in the outbound stage are discarded as by a zeroize, and later records of the context are sealed as usual.
 
 A read or completion on side H never passes the metadata write of a record whose data TLP entered before it.
 
