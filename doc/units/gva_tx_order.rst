@@ -20,7 +20,7 @@ Structure
    * - ``gva_tx_order_pkg``
      - internal types, credit check and header formatting
 
-Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and lands in the output register or, while that is full, in a one-entry skid register in front of it. A beat is issued only when the stage, the skid register and the output register hold fewer than two beats after the beat leaving in this cycle. The ready input therefore reaches the arbiter and the payload RAM's read enable, through a single gate at the end of the issue condition. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
+Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and lands in the output register or, while that is full, in a one-entry skid register in front of it. A beat is issued only when the stage, the skid register and the output register hold fewer than two beats after the beat leaving in this cycle. A pending abort beat after a link drop counts as one of them, because it takes the output register ahead of the skid register. The ready input therefore reaches the arbiter and the payload RAM's read enable, through a single gate at the end of the issue condition. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
 
 Posted path
 -----------

@@ -262,6 +262,7 @@ module gva_tx_order
   logic [1:0] local_beats_q;
   logic [1:0] out_count;
   logic out_fire;
+  logic abort_pending_q;
   logic stage_valid_q;
   gva_txo_stage_t stage_q;
   gva_txo_stage_t stage_next;
@@ -281,9 +282,12 @@ module gva_tx_order
   logic [2*DATA_W-1:0] stream_payload;
   logic [1:0] local_grant_beats;
 
-  // The beat leaving in this cycle frees its slot, so a full-rate stream needs only two slots
+  // The beat leaving in this cycle frees its slot, so a full-rate stream needs only two slots.
+  // A pending abort beat takes the output register ahead of the skid entry, so it counts as a
+  // beat, or a link that comes back up before the abort has left overruns the skid entry.
   assign issue_room = active_q && !link_down &&
-      ({1'b0, out_count} + 3'(stage_valid_q) - 3'(out_fire) < 3'(OutSlots));
+      ({1'b0, out_count} + 3'(stage_valid_q) + 3'(abort_pending_q) - 3'(out_fire) <
+      3'(OutSlots));
   assign grant = issue_room && (stream_q == STREAM_NONE) && class_any;
   assign grant_posted = grant && (class_pick == CLASS_POSTED);
   assign grant_np = grant && (class_pick == CLASS_NP);
@@ -465,7 +469,6 @@ module gva_tx_order
   logic out_valid_q;
   logic out_free;
   logic out_load;
-  logic abort_pending_q;
   logic tx_open_q;
   logic load_abort;
   logic load_fifo;
