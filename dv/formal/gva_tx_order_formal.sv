@@ -354,15 +354,15 @@ module gva_tx_order_formal
   // every reachable state, so the bmc task checks them from reset as well.
   localparam int unsigned DescDepth = 4;
   localparam int unsigned NpDepth = 16;
-  localparam int unsigned RetireDepth = 4;
-  localparam int unsigned Slots = 4;
+  localparam int unsigned RetireDepth = 2;
+  localparam int unsigned Slots = 3;
 
   // Mark the watched final beat through the output path
   // The flags follow the stage, the output FIFO, the output register and the
   // retire FIFO exactly as the unit moves their entries.
   logic ghost_next;
   logic ghost_stage_q;
-  logic [1:0] ghost_entry_q;
+  logic ghost_fifo_q;
   logic ghost_out_q;
   logic [RetireDepth-1:0] ghost_retire_q;
   logic active_seen_q;
@@ -371,15 +371,13 @@ module gva_tx_order_formal
 
   always_ff @(posedge clk) begin
     ghost_stage_q <= ghost_next;
-    for (int entry = 0; entry < 2; entry++) begin
-      if (u_dut.fifo_push && (u_dut.fifo_write_q == 1'(entry))) begin
-        ghost_entry_q[entry] <= ghost_stage_q;
-      end
+    if (u_dut.fifo_push) begin
+      ghost_fifo_q <= ghost_stage_q;
     end
     if (u_dut.load_abort) begin
       ghost_out_q <= 1'b0;
     end else if (u_dut.load_fifo) begin
-      ghost_out_q <= ghost_entry_q[u_dut.fifo_read_q];
+      ghost_out_q <= ghost_fifo_q;
     end else if (u_dut.load_landing) begin
       ghost_out_q <= ghost_stage_q;
     end
@@ -411,24 +409,18 @@ module gva_tx_order_formal
     slot_retire[0] = u_dut.out_retire_q;
     slot_ghost[0]  = ghost_out_q;
     slot_data[0]   = u_dut.out_data_q;
-    slot_valid[1]  = (u_dut.fifo_count != 2'd0);
-    slot_sop[1]    = u_dut.fifo_entry_q[u_dut.fifo_read_q].sop;
-    slot_eop[1]    = u_dut.fifo_entry_q[u_dut.fifo_read_q].eop;
-    slot_retire[1] = u_dut.fifo_entry_q[u_dut.fifo_read_q].retire;
-    slot_ghost[1]  = ghost_entry_q[u_dut.fifo_read_q];
-    slot_data[1]   = u_dut.fifo_entry_q[u_dut.fifo_read_q].data;
-    slot_valid[2]  = (u_dut.fifo_count == 2'd2);
-    slot_sop[2]    = u_dut.fifo_entry_q[!u_dut.fifo_read_q].sop;
-    slot_eop[2]    = u_dut.fifo_entry_q[!u_dut.fifo_read_q].eop;
-    slot_retire[2] = u_dut.fifo_entry_q[!u_dut.fifo_read_q].retire;
-    slot_ghost[2]  = ghost_entry_q[!u_dut.fifo_read_q];
-    slot_data[2]   = u_dut.fifo_entry_q[!u_dut.fifo_read_q].data;
-    slot_valid[3]  = u_dut.landing_valid;
-    slot_sop[3]    = u_dut.stage_q.sop;
-    slot_eop[3]    = u_dut.stage_q.eop;
-    slot_retire[3] = u_dut.stage_q.retire;
-    slot_ghost[3]  = ghost_stage_q;
-    slot_data[3]   = u_dut.landing.data;
+    slot_valid[1]  = u_dut.fifo_valid_q;
+    slot_sop[1]    = u_dut.fifo_head.sop;
+    slot_eop[1]    = u_dut.fifo_head.eop;
+    slot_retire[1] = u_dut.fifo_head.retire;
+    slot_ghost[1]  = ghost_fifo_q;
+    slot_data[1]   = u_dut.fifo_head.data;
+    slot_valid[2]  = u_dut.landing_valid;
+    slot_sop[2]    = u_dut.stage_q.sop;
+    slot_eop[2]    = u_dut.stage_q.eop;
+    slot_retire[2] = u_dut.stage_q.retire;
+    slot_ghost[2]  = ghost_stage_q;
+    slot_data[2]   = u_dut.landing.data;
   end
 
   // Decode the header of each slot
@@ -541,7 +533,7 @@ module gva_tx_order_formal
       stamp_above(u_dut.u_np.np_head_stamp, watch_chosen_q, watch_number_q, number_next_q);
 
   // Retire FIFO entries, oldest first
-  logic [2:0] retire_count;
+  logic [1:0] retire_count;
   logic [RetireDepth-1:0] retire_valid;
   pnum_t retire_value[RetireDepth];
   logic [RetireDepth-1:0] retire_ghost;
@@ -550,9 +542,9 @@ module gva_tx_order_formal
 
   always_comb begin
     for (int position = 0; position < RetireDepth; position++) begin
-      logic [1:0] index;
-      index = 2'(u_dut.u_retire_fifo.read_index) + 2'(position);
-      retire_valid[position] = (3'(position) < retire_count);
+      logic index;
+      index = u_dut.u_retire_fifo.read_index + 1'(position);
+      retire_valid[position] = (2'(position) < retire_count);
       retire_value[position] = u_dut.u_retire_fifo.entries[index];
       retire_ghost[position] = ghost_retire_q[index];
     end
@@ -664,12 +656,18 @@ module gva_tx_order_formal
 
       // Output path
       stage_ram_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.from_ram) || !u_dut.stage_q.sop);
-      fifo_count_a : assert (u_dut.fifo_count <= 2'd2);
-      fifo_pointer_a : assert (u_dut.fifo_write_q == (u_dut.fifo_read_q ^ u_dut.fifo_count[0]));
-      out_room_a : assert (3'(u_dut.fifo_count) + 3'(u_dut.out_valid_q) +
-          3'(u_dut.stage_valid_q) <= 3'd3);
-      retire_beats_a : assert (retire_count == retire_beats);
+      skid_behind_a : assert (!u_dut.fifo_valid_q || u_dut.out_valid_q);
+      out_room_a : assert (2'(u_dut.fifo_valid_q) + 2'(u_dut.out_valid_q) +
+          2'(u_dut.stage_valid_q) + 2'(u_dut.abort_pending_q) <= 2'd2);
+      retire_beats_a : assert (3'(retire_count) == retire_beats);
+      retire_one_a : assert (retire_count <= 2'd1);
+      stage_retire_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.retire) ||
+          (u_dut.stage_q.eop && !u_dut.stage_q.sop));
       for (int slot = 0; slot < Slots; slot++) begin
+        assert (!(slot_valid[slot] && slot_retire[slot]) || (slot_eop[slot] && !slot_sop[slot]));
+        assert (!(slot_valid[slot] && slot_retire[slot] && u_dut.u_posted.streaming_q) ||
+            |(slot_valid & slot_sop & ~((Slots'(2) << slot) - 1'b1)) ||
+            ((slot + 1 < Slots) && u_dut.stage_valid_q && u_dut.stage_q.sop));
         assert (!(slot_valid[slot] && slot_ghost[slot]) ||
             (slot_eop[slot] && !slot_sop[slot] && (slot_retire[slot] || !watch_live)));
         assert (!(watch_pending && slot_valid[slot] && slot_ghost[slot] && ghost_before[slot]));
@@ -682,7 +680,7 @@ module gva_tx_order_formal
         assert (!(slot_watch_final[slot] && (watch_state_q == WATCH_PENDING)) ||
             !ghost_before[slot]);
         assert (!((watch_state_q == WATCH_PENDING) && slot_valid[slot] &&
-            slot_ghost[slot]) || |(slot_watch_final & ~ghost_before & ((4'b1 << slot) - 1'b1)));
+            slot_ghost[slot]) || |(slot_watch_final & ~ghost_before & ((Slots'(1) << slot) - 1'b1)));
       end
       idle_ghost_a : assert (!(watch_state_q == WATCH_IDLE) ||
           !(ghost_in_pipe || (u_dut.stage_valid_q && ghost_stage_q) ||
@@ -711,12 +709,13 @@ module gva_tx_order_formal
         assert (!(retire_valid[position] && retire_ghost[position]) ||
             (retire_value[position] == watch_number_q));
       end
-      retire_count_a : assert (retire_count <= 3'(RetireDepth));
+      retire_count_a : assert (retire_count <= 2'(RetireDepth));
       retire_pointer_a : assert (u_dut.u_retire_fifo.write_index ==
-          2'(u_dut.u_retire_fifo.read_index + retire_count));
+          1'(u_dut.u_retire_fifo.read_index + retire_count));
       for (int slot = 0; slot < Slots; slot++) begin
         assert (!(watch_live && slot_valid[slot] && slot_retire[slot]) ||
-            (slot_ghost[slot] == retire_ghost[retire_rank[slot]]));
+            ((retire_rank[slot] < 2'(RetireDepth)) &&
+            (slot_ghost[slot] == retire_ghost[1'(retire_rank[slot])])));
       end
       retire_ghost_pipe_a : assert (!watch_live ||
           (ghost_in_pipe == |(retire_valid & retire_ghost)));
