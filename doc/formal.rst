@@ -25,13 +25,13 @@ The bounded depths were chosen so that each ``bmc`` task finishes in about five 
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
-``gva_tx_order_order``     ``gva_tx_order``    1,441      1,760        1,208       25 steps (11 cycles)  PASS in 333 s    PASS in 333 s (k-induction)
+``gva_tx_order_order``     ``gva_tx_order``    1,261      1,736        1,208       25 steps (11 cycles)  PASS in 624 s    PASS in 517 s (k-induction)
 ``gva_read_dir_final``     ``gva_read_dir``    981        894          470         36 steps (16 cycles)  PASS in 332 s    undecided (TIMEOUT at 600 s)
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 
-The TX depth checks the first 11 cycles after reset, and the read depth the first 16. ``make formal`` took 665 s with both tasks run one after the other.
+The TX depth checks the first 11 cycles after reset, and the read depth the first 16. The TX figures were taken while other jobs kept the machine's load average near 35. Run alone, the TX ``bmc`` task took about 200 s of solver time and its ``prove`` task 146 s, so its ``prove`` task has a time-out of 1,200 s.
 
-The TX property was proven for every depth on the earlier gva_tx_order. Its output queue has since been reduced to one skid entry, and the harness's invariants still name the removed queue registers, so ``gva_tx_order_order`` no longer elaborates and ``make formal`` fails until the harness is reworked. The figures of this paragraph are from that earlier run. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the same induction query did not return within 15 minutes, and abc pdr on the same harness had closed 15 of its 160 assertions after 6 minutes.
+The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the induction query of an earlier harness did not return within 15 minutes, and abc pdr had closed 15 of its 160 assertions after 6 minutes, so Bitwuzla is kept.
 
 The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 17 in 600 s without closing any assertion, and an earlier run of 1,200 s with the previous harness clock ended at frame 19. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
 
@@ -54,7 +54,7 @@ Valid and payload stability are not assumed, so the proof also covers sources th
 Induction invariants
 ~~~~~~~~~~~~~~~~~~~~
 
-The ``prove`` task uses k-induction, so the harness asserts the invariants below besides the four properties. Each holds in every reachable state, and the ``bmc`` task checks them from reset like the properties. The harness marks the last beat of the watched TLP as it enters the issue stage, and moves the mark along with the beat through the output FIFO, the output register and the retire FIFO, exactly as the unit moves its entries.
+The ``prove`` task uses k-induction, so the harness asserts the invariants below besides the four properties. Each holds in every reachable state, and the ``bmc`` task checks them from reset like the properties. The harness marks the last beat of the watched TLP as it enters the issue stage, and moves the mark along with the beat through the skid register, the output register and the retire FIFO, exactly as the unit moves its entries.
 
 .. list-table:: TX induction invariants
    :header-rows: 1
@@ -71,11 +71,16 @@ The ``prove`` task uses k-induction, so the harness asserts the invariants below
    * - Watched TLP
      - At most one entry carries the watch mark, with the watched number and the end address that the harness recorded, and entries after it carry the after mark while entries before it do not. While the watch is open and the link is up, the TLP is either in the queue or its marked last beat is in the output path, never both. Its final header is in the output path while the watch waits for it, and it is gone once the harness has seen it leave.
    * - Output path
-     - The FIFO pointers and count agree, and the stage, the FIFO and the output register hold at most three beats. The retire FIFO holds one entry for each retiring beat in the output path, in the same order, and the entry of the watched last beat carries the watched number.
+     - The skid register is used only while the output register is full, and the stage, the skid register, the output register and a pending abort beat hold at most two beats. A retiring beat is the last beat of a posted TLP and never its header, at most one is on its way out, and while the posted stream is open a header lies behind it. The retire FIFO holds one entry for each retiring beat in the output path, in the same order, and the entry of the watched last beat carries the watched number.
    * - Marked requests
      - Every queued read with a mark has a stamp above the watched number. A marked read or completion header in the output path means that ``pnum_issued_q`` has passed the watched number, and while the watch is open it sits behind the watched last beat, as does every posted header with the after mark.
    * - Interrupt
      - A held interrupt with a mark means that ``txo_pnum_done`` has passed the watched number, which never happens while the watch is open.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+The simulator checks the same four properties with ``gva_tx_order_order_sva``, which is bound to every gva_tx_order in the unit and top-level testbenches. Instead of one watched TLP, it keeps every posted TLP, read and completion that the unit has taken, with its number or stamp, and checks every TX header and interrupt against them.
 
 Completion of forwarded reads
 -----------------------------
@@ -201,8 +206,10 @@ The sealed-path proofs use the watched-word models described under Sealed path. 
 Faults found by the proofs
 --------------------------
 
-Both harnesses found a fault in the RTL, and both faults are fixed. The ``bmc`` depths above are deeper than either counterexample was.
+The harnesses found three faults in the RTL, and all three are fixed. The ``bmc`` depths above are deeper than every counterexample was.
 
 The TX proof found an interrupt request raised while a posted TLP of an earlier number was still in the TX output queue (``irq_after_posted_a`` at step 15). A number that ended with a retire marker, or with a write retired by ``nullify``, after an earlier TLP of the same number advanced ``txo_pnum_done`` at once. The orderer now holds the posted-number count back until every posted TLP of a number has left TX.
+
+The reworked TX harness found a completion that passed a posted write (``completion_after_posted_a`` at step 24 with only the four properties asserted, and ``out_room_a`` at step 16 with the invariants). A completion header sat in the output register with TX ready low when the link dropped for one cycle, which left an abort beat pending. After the link came back up, a posted write was issued into the skid register behind the abort, and its data beat then overwrote its header there. The write left TX without a header, and a completion stamped behind it was sent. The issue stage now counts a pending abort beat as one of its two beats.
 
 The read proof found a read that got two final completions (``nothing_after_final_a`` at step 27). The completer link went down while the last successful completion was held by backpressure, and the read path then also ended the read with a Completer Abort. The read path no longer ends a read with an abort in the cycle its last piece is chosen.

@@ -5,7 +5,7 @@ bmc
 [options]
 prove: mode prove
 prove: depth 4
-prove: timeout 600
+prove: timeout 1200
 bmc: mode bmc
 bmc: depth 25
 bmc: timeout 900

@@ -13,7 +13,7 @@ if ! command -v sby > /dev/null; then
 fi
 
 # Choose the tasks
-# The unbounded proofs run for up to 10 minutes each, so they run only on request.
+# The unbounded proofs run for up to 20 minutes each, so they run only on request.
 tasks=(bmc)
 if [ "${FORMAL_PROVE:-0}" = "1" ]; then
   tasks+=(prove)

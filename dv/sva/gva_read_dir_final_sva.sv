@@ -87,3 +87,5 @@ module gva_read_dir_final_sva
   else $error("completion to the requester after the final one or without a request");
 
 endmodule
+
+bind gva_read_dir gva_read_dir_final_sva u_gva_read_dir_final_sva (.*);

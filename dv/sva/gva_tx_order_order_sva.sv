@@ -332,3 +332,5 @@ module gva_tx_order_order_sva
   else $error("posted TLP leaves TX out of number order");
 
 endmodule
+
+bind gva_tx_order gva_tx_order_order_sva u_gva_tx_order_order_sva (.*);

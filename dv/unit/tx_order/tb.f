@@ -10,4 +10,5 @@ rtl/tx_order/gva_tx_order_posted.sv
 rtl/tx_order/gva_tx_order_np.sv
 rtl/tx_order/gva_tx_order.sv
 dv/sva/gva_tx_order_sva.sv
+dv/sva/gva_tx_order_order_sva.sv
 dv/unit/tx_order/tb_gva_tx_order.sv
