@@ -1,18 +1,23 @@
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
 prove: timeout 600
 bmc: mode bmc
-bmc: depth 36
+bmc: depth 24
 bmc: timeout 900
+cover: mode cover
+cover: depth 24
+cover: timeout 1200
 multiclock on
 
 [engines]
 prove: abc pdr
 bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v

@@ -2,6 +2,7 @@
 
 module gva_read_dir_formal
   import gva_pkg::*;
+  import gva_read_pkg::*;
 (
     input logic             rxp_npt_valid,
     input gva_desc_t        rxp_npt_desc,
@@ -13,11 +14,20 @@ module gva_read_dir_formal
     input gva_link_status_t requester_status,
     input gva_link_status_t completer_status,
     input pnum_t            completer_pnum_next,
-    input logic             svc_npt_tick_us
+    input logic             svc_npt_tick_us,
+    input logic [ADDR_W-1:0] metadata_base,
+    input logic [WINDOW_LOG2_W-1:0] metadata_size_log2,
+    input logic             rd_npt_record_ready,
+    input logic             rd_npt_line_ready,
+    input logic             rd_npt_result_valid,
+    input gva_rd_result_t   rd_npt_result,
+    input logic [3:0]       rd_npt_busy,
+    input logic [DATA_W-1:0] rd_cpb_keystream_data
 );
 
   localparam int unsigned FormalTags = 4;
   localparam int unsigned ReadMaxDw = 8;
+  localparam int unsigned BusyLimit = 6;
 
   typedef enum logic [1:0] {
     WATCH_IDLE,
@@ -51,9 +61,19 @@ module gva_read_dir_formal
   gva_events_t    npt_requester_events;
   gva_events_t    npt_completer_events;
   gva_error_log_t npt_completer_error;
+  logic           npt_rd_record_valid;
+  gva_rd_record_t npt_rd_record;
+  logic           npt_rd_line_valid;
+  gva_rd_line_t   npt_rd_line;
+  logic           npt_rd_result_ready;
+  logic           npt_rd_release_valid;
+  tag_index_t     npt_rd_release_tag;
+  logic           cpb_rd_keystream_read;
+  logic [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
 
   gva_read_dir #(
-      .NUM_TAGS(FormalTags)
+      .NUM_TAGS    (FormalTags),
+      .SEALED_READS(1'b1)
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -79,23 +99,23 @@ module gva_read_dir_formal
       .npt_requester_events (npt_requester_events),
       .npt_completer_events (npt_completer_events),
       .npt_completer_error  (npt_completer_error),
-      .metadata_base        ('0),
-      .metadata_size_log2   ('0),
-      .npt_rd_record_valid  (),
-      .npt_rd_record        (),
-      .rd_npt_record_ready  (1'b0),
-      .npt_rd_line_valid    (),
-      .npt_rd_line          (),
-      .rd_npt_line_ready    (1'b1),
-      .rd_npt_result_valid  (1'b0),
-      .rd_npt_result        ('0),
-      .npt_rd_result_ready  (),
-      .npt_rd_release_valid (),
-      .npt_rd_release_tag   (),
-      .rd_npt_busy          ('0),
-      .cpb_rd_keystream_read(),
-      .cpb_rd_keystream_addr(),
-      .rd_cpb_keystream_data('0)
+      .metadata_base        (metadata_base),
+      .metadata_size_log2   (metadata_size_log2),
+      .npt_rd_record_valid  (npt_rd_record_valid),
+      .npt_rd_record        (npt_rd_record),
+      .rd_npt_record_ready  (rd_npt_record_ready),
+      .npt_rd_line_valid    (npt_rd_line_valid),
+      .npt_rd_line          (npt_rd_line),
+      .rd_npt_line_ready    (rd_npt_line_ready),
+      .rd_npt_result_valid  (rd_npt_result_valid),
+      .rd_npt_result        (rd_npt_result),
+      .npt_rd_result_ready  (npt_rd_result_ready),
+      .npt_rd_release_valid (npt_rd_release_valid),
+      .npt_rd_release_tag   (npt_rd_release_tag),
+      .rd_npt_busy          (rd_npt_busy),
+      .cpb_rd_keystream_read(cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr(cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data(rd_cpb_keystream_data)
   );
 
   // Watched request
@@ -105,6 +125,7 @@ module gva_read_dir_formal
   watch_e watch_state_q;
   logic watch_final_q;
   logic watch_excused_q;
+  logic watch_sealed_q;
   logic request_held_q;
   gva_desc_t request_desc_q;
   gva_link_status_t requester_q;
@@ -112,6 +133,8 @@ module gva_read_dir_formal
   logic cpl_open_q;
   logic [2:0] cpl_beats_q;
   logic [2:0] cpl_expected_q;
+  logic [ADDR_W-1:0] metadata_base_q;
+  logic [WINDOW_LOG2_W-1:0] metadata_size_log2_q;
 
   // Completion to the requester
   logic out_fire;
@@ -186,6 +209,9 @@ module gva_read_dir_formal
       assume (completer_status.bdf == completer_q.bdf);
       assume (requester_status.max_payload <= SIZE_4096);
       assume (completer_status.max_read_request <= SIZE_4096);
+      assume (metadata_base == metadata_base_q);
+      assume (metadata_size_log2 == metadata_size_log2_q);
+      assume (metadata_size_log2 >= WINDOW_LOG2_W'(8));
     end
   end
 
@@ -195,6 +221,7 @@ module gva_read_dir_formal
       watch_state_q   <= WATCH_IDLE;
       watch_final_q   <= 1'b0;
       watch_excused_q <= 1'b0;
+      watch_sealed_q  <= 1'b0;
       request_held_q  <= 1'b0;
       request_desc_q  <= '0;
       cpl_open_q      <= 1'b0;
@@ -204,7 +231,8 @@ module gva_read_dir_formal
       request_held_q <= rxp_npt_valid && !npt_rxp_ready;
       request_desc_q <= rxp_npt_desc;
       if (rxp_npt_valid && rxp_npt_desc.hdr.tag[7]) begin
-        watch_state_q <= npt_rxp_ready ? WATCH_TAKEN : WATCH_OFFERED;
+        watch_state_q  <= npt_rxp_ready ? WATCH_TAKEN : WATCH_OFFERED;
+        watch_sealed_q <= rxp_npt_desc.sealed && (rxp_npt_desc.verdict == VERDICT_SEALED);
       end
       if (out_watched && out_final) begin
         watch_final_q <= 1'b1;
@@ -246,6 +274,66 @@ module gva_read_dir_formal
     if (!settings_seen_q) begin
       requester_q <= requester_status;
       completer_q <= completer_status;
+      metadata_base_q <= metadata_base;
+      metadata_size_log2_q <= metadata_size_log2;
+    end
+  end
+
+  // Sealed-read verifier
+  // The verifier side is free under the handshake rules of the read tracker.
+  // A record may get a pass or a fail at any time after its start, at most
+  // once, and the result is held until it is taken or the tag is released.
+  // Busy is free but never stays high for more than BusyLimit cycles. Line
+  // ready, record ready and the keystream are free.
+  logic [FormalTags-1:0] record_open_q;
+  logic result_held_q;
+  gva_rd_result_t result_q;
+  logic [2:0] busy_cycles_q[FormalTags];
+  logic result_fire;
+  logic result_dropped;
+
+  assign result_fire = rd_npt_result_valid && npt_rd_result_ready;
+  assign result_dropped = npt_rd_release_valid && (npt_rd_release_tag == rd_npt_result.tag);
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (!rd_npt_result_valid);
+    end
+    if (sample) begin
+      if (rd_npt_result_valid) begin
+        assume (rd_npt_result.tag < tag_index_t'(FormalTags));
+        assume (record_open_q[rd_npt_result.tag[1:0]]);
+      end
+      if (result_held_q) begin
+        assume (rd_npt_result_valid);
+        assume (rd_npt_result == result_q);
+      end
+      for (int tag = 0; tag < FormalTags; tag++) begin
+        assume (!rd_npt_busy[tag] || (busy_cycles_q[tag] < 3'(BusyLimit)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_open_q <= '0;
+      result_held_q <= 1'b0;
+      result_q      <= '0;
+      for (int tag = 0; tag < FormalTags; tag++) begin
+        busy_cycles_q[tag] <= '0;
+      end
+    end else begin
+      result_held_q <= rd_npt_result_valid && !npt_rd_result_ready && !result_dropped;
+      result_q      <= rd_npt_result;
+      for (int tag = 0; tag < FormalTags; tag++) begin
+        if (npt_rd_record_valid && rd_npt_record_ready && (npt_rd_record.tag == tag_index_t'(tag))) begin
+          record_open_q[tag] <= 1'b1;
+        end else if ((result_fire && (rd_npt_result.tag == tag_index_t'(tag))) ||
+                     (npt_rd_release_valid && (npt_rd_release_tag == tag_index_t'(tag)))) begin
+          record_open_q[tag] <= 1'b0;
+        end
+        busy_cycles_q[tag] <= rd_npt_busy[tag] ? busy_cycles_q[tag] + 1'b1 : '0;
+      end
     end
   end
 
@@ -257,6 +345,15 @@ module gva_read_dir_formal
       completion_needs_request_a : assert (!(out_watched && (watch_state_q == WATCH_IDLE)));
       nothing_after_final_a :
       assert (!(out_watched && watch_final_q && !watch_excused_q && requester_status.link_up));
+    end
+  end
+
+  // Sealed reads are reached
+  always_comb begin
+    if (sample) begin
+      record_start_c : cover (npt_rd_record_valid && rd_npt_record_ready);
+      result_pass_c : cover (result_fire && rd_npt_result.pass);
+      sealed_final_c : cover (out_watched && out_final && watch_sealed_q);
     end
   end
 
