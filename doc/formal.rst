@@ -26,14 +26,14 @@ The bounded depths were chosen so that each ``bmc`` task finishes in about five 
 Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 ``gva_tx_order_order``     ``gva_tx_order``    1,261      1,736        1,208       25 steps (11 cycles)  PASS in 624 s    PASS in 517 s (k-induction)
-``gva_read_dir_final``     ``gva_read_dir``    981        894          470         36 steps (16 cycles)  PASS in 332 s    undecided (TIMEOUT at 600 s)
+``gva_read_dir_final``     ``gva_read_dir``    1,146      624          681         28 steps (12 cycles)  PASS in 215 s    not yet run with sealed reads
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 
-The TX depth checks the first 11 cycles after reset, and the read depth the first 16. The TX figures were taken while other jobs kept the machine's load average near 35. Run alone, the TX ``bmc`` task took about 200 s of solver time and its ``prove`` task 146 s, so its ``prove`` task has a time-out of 1,200 s.
+The TX depth checks the first 11 cycles after reset, and the read depth the first 12. The TX figures were taken while other jobs kept the machine's load average near 35. Run alone, the TX ``bmc`` task took about 200 s of solver time and its ``prove`` task 146 s, so its ``prove`` task has a time-out of 1,200 s.
 
 The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the induction query of an earlier harness did not return within 15 minutes, and abc pdr had closed 15 of its 160 assertions after 6 minutes, so Bitwuzla is kept.
 
-The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 17 in 600 s without closing any assertion, and an earlier run of 1,200 s with the previous harness clock ended at frame 19. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
+The read property is not proven. Its ``prove`` task runs abc pdr. On the harness without sealed reads it reached frame 17 in 600 s without closing any assertion, and a run of 1,200 s with the previous harness clock ended at frame 19. The read ``bmc`` depth of 32 steps also passes, but it took 896 s. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
 
 TX ordering
 -----------
@@ -89,7 +89,37 @@ The property is the one of the Reads section: every forwarded read gets exactly 
 
 The proof uses 4 tags (``NUM_TAGS = 4``) and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. The timeout is set to its minimum of 50 us and the microsecond tick is free. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The size settings stay fixed for a run.
 
-The read property has no induction invariants yet. A proof by k-induction needs them for the request and tag tables, the job register and the completion buffer queue, which together hold the ordering of the completions of one read, so the property is checked only up to the bounded depth.
+The unit is built with sealed reads (``SEALED_READS = 1``), and every request is free to be a sealed read (``sealed`` set with verdict ``VERDICT_SEALED``), so the same checks cover plain and sealed reads. The harness takes the side of the sealed-read verifier and drives it with free values under the handshake rules of the read tracker:
+
+- Record ready and line ready are free, and so is the keystream.
+- A record gets at most one result, pass or fail, at any time after its record start. The result is held until the read tracker takes it or releases the tag.
+- Busy of each tag is free, but it never stays high for more than 6 cycles.
+- The metadata base and size are free and fixed for a run, with a size of at least 256 bytes.
+
+A pass may therefore come before the record's data has arrived, which the verifier never does, so the harness allows more than the verifier can do. The ``cover`` task shows that sealed reads are reached within the bounded depth. It is not run by ``make formal``, and you run it with ``sby -f gva_read_dir_final.sby cover`` in ``dv/formal``.
+
+.. list-table:: Read cover statements
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover
+     - Event
+     - First step
+   * - ``sealed_final_c``
+     - a final completion of the watched read, which is sealed
+     - 16
+   * - ``record_start_c``
+     - a record start taken by the verifier
+     - 20
+   * - ``result_pass_c``
+     - a pass taken by the read tracker
+     - 22
+
+The bounded depth covers the early part of a sealed read: the metadata read, the record start, early results, and the ends by link down or by a UR or CA completion. A record's data read needs at least 16 completion beats before the pass that the verifier can give, and a sub-request times out at the earliest 33 ticks after its issue, so neither a decrypted completion nor a timeout, of a plain or a sealed read, is reached within the bounded depth.
+
+The read property has no induction invariants yet. A proof by k-induction needs them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the ordering of the completions of one read, so the property is checked only up to the bounded depth.
+
+The simulator checks the safety half with ``gva_read_dir_final_sva``, which is bound to every gva_read_dir in the unit, sealed-read and top-level testbenches. It keeps every offered request by requester ID and tag and fails when a completion to the requester matches no open request.
 
 Sealed path
 -----------
