@@ -3,29 +3,31 @@
 module gva_read_dir_formal
   import gva_pkg::*;
   import gva_read_pkg::*;
-(
-    input logic             rxp_npt_valid,
-    input gva_desc_t        rxp_npt_desc,
-    input logic             txo_npt_ready,
-    input logic             rxp_cpl_valid,
-    input gva_beat_t        rxp_cpl_beat,
-    input gva_cpl_desc_t    rxp_cpl_desc,
-    input logic             txo_cpb_ready,
-    input gva_link_status_t requester_status,
-    input gva_link_status_t completer_status,
-    input pnum_t            completer_pnum_next,
-    input logic             svc_npt_tick_us,
-    input logic [ADDR_W-1:0] metadata_base,
-    input logic [WINDOW_LOG2_W-1:0] metadata_size_log2,
-    input logic             rd_npt_record_ready,
-    input logic             rd_npt_line_ready,
-    input logic             rd_npt_result_valid,
-    input gva_rd_result_t   rd_npt_result,
-    input logic [3:0]       rd_npt_busy,
-    input logic [DATA_W-1:0] rd_cpb_keystream_data
+#(
+    localparam int unsigned FormalTags = 4,
+    localparam int unsigned FormalTagW = $clog2(FormalTags)
+) (
+    input logic                                 rxp_npt_valid,
+    input gva_desc_t                            rxp_npt_desc,
+    input logic                                 txo_npt_ready,
+    input logic                                 rxp_cpl_valid,
+    input gva_beat_t                            rxp_cpl_beat,
+    input gva_cpl_desc_t                        rxp_cpl_desc,
+    input logic                                 txo_cpb_ready,
+    input gva_link_status_t                     requester_status,
+    input gva_link_status_t                     completer_status,
+    input pnum_t                                completer_pnum_next,
+    input logic                                 svc_npt_tick_us,
+    input logic             [       ADDR_W-1:0] metadata_base,
+    input logic             [WINDOW_LOG2_W-1:0] metadata_size_log2,
+    input logic                                 rd_npt_record_ready,
+    input logic                                 rd_npt_line_ready,
+    input logic                                 rd_npt_result_valid,
+    input gva_rd_result_t                       rd_npt_result,
+    input logic             [   FormalTags-1:0] rd_npt_busy,
+    input logic             [       DATA_W-1:0] rd_cpb_keystream_data
 );
 
-  localparam int unsigned FormalTags = 4;
   localparam int unsigned ReadMaxDw = 8;
   localparam int unsigned BusyLimit = 6;
 
@@ -51,25 +53,25 @@ module gva_read_dir_formal
   assign sample = rst_n && !clk;
 
   // Unit under proof
-  logic           npt_rxp_ready;
-  logic           npt_txo_valid;
-  gva_desc_t      npt_txo_desc;
-  logic           cpl_rxp_ready;
-  logic           cpb_txo_valid;
-  gva_beat_t      cpb_txo_beat;
-  gva_cpl_desc_t  cpb_txo_desc;
-  gva_events_t    npt_requester_events;
-  gva_events_t    npt_completer_events;
-  gva_error_log_t npt_completer_error;
-  logic           npt_rd_record_valid;
-  gva_rd_record_t npt_rd_record;
-  logic           npt_rd_line_valid;
-  gva_rd_line_t   npt_rd_line;
-  logic           npt_rd_result_ready;
-  logic           npt_rd_release_valid;
-  tag_index_t     npt_rd_release_tag;
-  logic           cpb_rd_keystream_read;
-  logic [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
+  logic                                  npt_rxp_ready;
+  logic                                  npt_txo_valid;
+  gva_desc_t                             npt_txo_desc;
+  logic                                  cpl_rxp_ready;
+  logic                                  cpb_txo_valid;
+  gva_beat_t                             cpb_txo_beat;
+  gva_cpl_desc_t                         cpb_txo_desc;
+  gva_events_t                           npt_requester_events;
+  gva_events_t                           npt_completer_events;
+  gva_error_log_t                        npt_completer_error;
+  logic                                  npt_rd_record_valid;
+  gva_rd_record_t                        npt_rd_record;
+  logic                                  npt_rd_line_valid;
+  gva_rd_line_t                          npt_rd_line;
+  logic                                  npt_rd_result_ready;
+  logic                                  npt_rd_release_valid;
+  tag_index_t                            npt_rd_release_tag;
+  logic                                  cpb_rd_keystream_read;
+  logic           [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
 
   gva_read_dir #(
       .NUM_TAGS    (FormalTags),
@@ -302,7 +304,7 @@ module gva_read_dir_formal
     if (sample) begin
       if (rd_npt_result_valid) begin
         assume (rd_npt_result.tag < tag_index_t'(FormalTags));
-        assume (record_open_q[rd_npt_result.tag[1:0]]);
+        assume (record_open_q[rd_npt_result.tag[FormalTagW-1:0]]);
       end
       if (result_held_q) begin
         assume (rd_npt_result_valid);
