@@ -26,14 +26,14 @@ The bounded depths were chosen so that each ``bmc`` task finishes in about five 
 Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 ``gva_tx_order_order``     ``gva_tx_order``    1,261      1,736        1,208       25 steps (11 cycles)  PASS in 624 s    PASS in 517 s (k-induction)
-``gva_read_dir_final``     ``gva_read_dir``    1,146      624          681         28 steps (12 cycles)  PASS in 215 s    not yet run with sealed reads
+``gva_read_dir_final``     ``gva_read_dir``    1,146      624          681         28 steps (12 cycles)  PASS in 215 s    undecided (TIMEOUT at 600 s)
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 
 The TX depth checks the first 11 cycles after reset, and the read depth the first 12. The TX figures were taken while other jobs kept the machine's load average near 35. Run alone, the TX ``bmc`` task took about 200 s of solver time and its ``prove`` task 146 s, so its ``prove`` task has a time-out of 1,200 s.
 
 The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the induction query of an earlier harness did not return within 15 minutes, and abc pdr had closed 15 of its 160 assertions after 6 minutes, so Bitwuzla is kept.
 
-The read property is not proven. Its ``prove`` task runs abc pdr. On the harness without sealed reads it reached frame 17 in 600 s without closing any assertion, and a run of 1,200 s with the previous harness clock ended at frame 19. The read ``bmc`` depth of 32 steps also passes, but it took 896 s. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
+The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 15 in 600 s without closing either assertion. On the harness without sealed reads it had reached frame 17 in the same time. The read ``bmc`` depth of 32 steps also passes, but it took 896 s. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
 
 TX ordering
 -----------
