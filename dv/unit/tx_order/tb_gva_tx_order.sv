@@ -947,6 +947,36 @@ module tb_gva_tx_order;
     check_empty(phase);
   endtask
 
+  // Bring the link back up while the abort of a held TLP is still pending
+  task automatic link_flap_test(int rounds);
+    $display("tb_gva_tx_order: link back up before the abort has left (%0d rounds)", rounds);
+    for (int round = 0; round < rounds; round++) begin
+      drain(2000);
+
+      // Hold the header of a started completion with TX ready low
+      ready_percent = 0;
+      repeat (2) @(posedge clk);
+      fork
+        add_cpb(16);
+      join_none
+      do @(negedge clk); while (!(txo_ctl_valid && txo_ctl_beat.sop));
+
+      // Drop the link for one cycle, so that the abort waits behind the held header
+      link_up = 1'b0;
+      @(negedge clk);
+      cpl_expect[0].entries.delete();
+      restart_credits();
+      link_up = 1'b1;
+      wait fork;
+
+      // Issue new traffic behind the abort while ready toggles
+      ready_percent = 50;
+      mixed_traffic(12, 256, 1'b0);
+      drain(20000);
+      check_empty($sformatf("link flap %0d", round));
+    end
+  endtask
+
   // Sequence of tests
   initial begin
     rst_n = 1'b0;
@@ -1037,6 +1067,7 @@ module tb_gva_tx_order;
     gap_percent   = 0;
     cut_input_test(1'b0, "rest after link up");
     cut_input_test(1'b1, "eop while down");
+    link_flap_test(20);
 
     $display("tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
