@@ -6,7 +6,7 @@ Two ordering and completion properties of the plain path and three properties of
 Running the proofs
 ------------------
 
-Each ``.sby`` file has two tasks. The ``bmc`` task searches for a counterexample with smtbmc and Bitwuzla up to a fixed depth. The ``prove`` task tries to close the property for every depth. You run the ``bmc`` task of every proof with ``make formal``, which calls ``dv/formal/run.sh`` with ``build/formal`` as its output folder. Set ``FORMAL_PROVE=1`` to run the ``prove`` tasks as well.
+Each ``.sby`` file has a ``bmc`` and a ``prove`` task. The ``bmc`` task searches for a counterexample with smtbmc and Bitwuzla up to a fixed depth. The ``prove`` task tries to close the property for every depth. You run the ``bmc`` task of every proof with ``make formal``, which calls ``dv/formal/run.sh`` with ``build/formal`` as its output folder. Set ``FORMAL_PROVE=1`` to run the ``prove`` tasks as well.
 
 .. code-block:: sh
 
@@ -25,15 +25,15 @@ The bounded depths were chosen so that each ``bmc`` task finishes in about five 
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
-``gva_tx_order_order``     ``gva_tx_order``    1,261      1,736        1,208       25 steps (11 cycles)  PASS in 624 s    PASS in 517 s (k-induction)
-``gva_read_dir_final``     ``gva_read_dir``    1,146      624          681         28 steps (12 cycles)  PASS in 215 s    undecided (TIMEOUT at 600 s)
+``gva_tx_order_order``     ``gva_tx_order``    1,261      1,736        1,208       27 steps (12 cycles)  PASS in 284 s    PASS in 517 s (k-induction)
+``gva_read_dir_final``     ``gva_read_dir``    1,146      624          681         34 steps (15 cycles)  PASS in 236 s    undecided (TIMEOUT at 600 s)
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 
-The TX depth checks the first 11 cycles after reset, and the read depth the first 12. The TX figures were taken while other jobs kept the machine's load average near 35. Run alone, the TX ``bmc`` task took about 200 s of solver time and its ``prove`` task 146 s, so its ``prove`` task has a time-out of 1,200 s.
+The TX depth checks the first 12 cycles after reset, and the read depth the first 15. ``make formal`` took 633 s for the five ``bmc`` tasks, while other jobs kept the machine's load average near 30. The times vary widely with that load. The TX ``prove`` task took 146 s on a quieter machine and 517 s at a load average near 35, so its time-out is 1,200 s.
 
 The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the induction query of an earlier harness did not return within 15 minutes, and abc pdr had closed 15 of its 160 assertions after 6 minutes, so Bitwuzla is kept.
 
-The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 15 in 600 s without closing either assertion. On the harness without sealed reads it had reached frame 17 in the same time. The read ``bmc`` depth of 32 steps also passes, but it took 896 s. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
+The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 15 in 600 s without closing either assertion. On the harness without sealed reads it had reached frame 17 in the same time. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
 
 TX ordering
 -----------
@@ -96,7 +96,7 @@ The unit is built with sealed reads (``SEALED_READS = 1``), and every request is
 - Busy of each tag is free, but it never stays high for more than 6 cycles.
 - The metadata base and size are free and fixed for a run, with a size of at least 256 bytes.
 
-A pass may therefore come before the record's data has arrived, which the verifier never does, so the harness allows more than the verifier can do. The ``cover`` task shows that sealed reads are reached within the bounded depth. It is not run by ``make formal``, and you run it with ``sby -f gva_read_dir_final.sby cover`` in ``dv/formal``.
+A pass may therefore come before the record's data has arrived, which the verifier never does, so the harness allows more than the verifier can do. The ``cover`` task shows that sealed reads are reached within the bounded depth. It is not run by ``make formal``, and you run it with ``sby -f gva_read_dir_final.sby cover`` in ``dv/formal``. It took about 17 minutes to reach the last of these covers, so its time-out is 2,400 s.
 
 .. list-table:: Read cover statements
    :header-rows: 1
@@ -240,6 +240,6 @@ The harnesses found three faults in the RTL, and all three are fixed. The ``bmc`
 
 The TX proof found an interrupt request raised while a posted TLP of an earlier number was still in the TX output queue (``irq_after_posted_a`` at step 15). A number that ended with a retire marker, or with a write retired by ``nullify``, after an earlier TLP of the same number advanced ``txo_pnum_done`` at once. The orderer now holds the posted-number count back until every posted TLP of a number has left TX.
 
-The reworked TX harness found a completion that passed a posted write (``completion_after_posted_a`` at step 24 with only the four properties asserted, and ``out_room_a`` at step 16 with the invariants). A completion header sat in the output register with TX ready low when the link dropped for one cycle, which left an abort beat pending. After the link came back up, a posted write was issued into the skid register behind the abort, and its data beat then overwrote its header there. The write left TX without a header, and a completion stamped behind it was sent. The issue stage now counts a pending abort beat as one of its two beats.
+The reworked TX harness found a completion that passed a posted write (``completion_after_posted_a`` at step 24 with only the four properties asserted, and ``out_room_a`` at step 16 with the invariants). A completion header sat in the output register with TX ready low when the link dropped for one cycle, which left an abort beat pending. After the link came back up, a posted write was issued into the skid register behind the abort, and its data beat then overwrote its header there. The write left TX without a header, and a completion stamped behind it was sent. The issue stage now counts a pending abort beat as one of its two beats, and the link-flap test of the unit testbench repeats the case in simulation.
 
 The read proof found a read that got two final completions (``nothing_after_final_a`` at step 27). The completer link went down while the last successful completion was held by backpressure, and the read path then also ended the read with a Completer Abort. The read path no longer ends a read with an abort in the cycle its last piece is chosen.

@@ -7,11 +7,11 @@ cover
 prove: mode prove
 prove: timeout 600
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 34
 bmc: timeout 900
 cover: mode cover
 cover: depth 24
-cover: timeout 1200
+cover: timeout 2400
 multiclock on
 
 [engines]

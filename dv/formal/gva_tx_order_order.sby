@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 4
 prove: timeout 1200
 bmc: mode bmc
-bmc: depth 25
+bmc: depth 27
 bmc: timeout 900
 multiclock on
 
