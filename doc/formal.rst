@@ -6,7 +6,7 @@ Two ordering and completion properties of the plain path and three properties of
 Running the proofs
 ------------------
 
-Each ``.sby`` file has two tasks. The ``bmc`` task searches for a counterexample with smtbmc and Bitwuzla up to a fixed depth. The ``prove`` task tries to close the property for every depth. You run the ``bmc`` task of every proof with ``make formal``, which calls ``dv/formal/run.sh`` with ``build/formal`` as its output folder. Set ``FORMAL_PROVE=1`` to run the ``prove`` tasks as well.
+Each ``.sby`` file has a ``bmc`` and a ``prove`` task. The ``bmc`` task searches for a counterexample with smtbmc and Bitwuzla up to a fixed depth. The ``prove`` task tries to close the property for every depth. You run the ``bmc`` task of every proof with ``make formal``, which calls ``dv/formal/run.sh`` with ``build/formal`` as its output folder. Set ``FORMAL_PROVE=1`` to run the ``prove`` tasks as well.
 
 .. code-block:: sh
 
@@ -25,15 +25,15 @@ The bounded depths were chosen so that each ``bmc`` task finishes in about five 
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
-``gva_tx_order_order``     ``gva_tx_order``    1,441      1,760        1,208       25 steps (11 cycles)  PASS in 333 s    PASS in 333 s (k-induction)
-``gva_read_dir_final``     ``gva_read_dir``    981        894          470         36 steps (16 cycles)  PASS in 332 s    undecided (TIMEOUT at 600 s)
+``gva_tx_order_order``     ``gva_tx_order``    1,261      1,736        1,208       27 steps (12 cycles)  PASS in 284 s    PASS in 517 s (k-induction)
+``gva_read_dir_final``     ``gva_read_dir``    1,146      624          681         34 steps (15 cycles)  PASS in 236 s    undecided (TIMEOUT at 600 s)
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 
-The TX depth checks the first 11 cycles after reset, and the read depth the first 16. ``make formal`` took 665 s with both tasks run one after the other.
+The TX depth checks the first 12 cycles after reset, and the read depth the first 15. ``make formal`` took 633 s for the five ``bmc`` tasks, while other jobs kept the machine's load average near 30. The times vary widely with that load. The TX ``prove`` task took 146 s on a quieter machine and 517 s at a load average near 35, so its time-out is 1,200 s.
 
-The TX property was proven for every depth on the earlier gva_tx_order. Its output queue has since been reduced to one skid entry, and the harness's invariants still name the removed queue registers, so ``gva_tx_order_order`` no longer elaborates and ``make formal`` fails until the harness is reworked. The figures of this paragraph are from that earlier run. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the same induction query did not return within 15 minutes, and abc pdr on the same harness had closed 15 of its 160 assertions after 6 minutes.
+The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the induction query of an earlier harness did not return within 15 minutes, and abc pdr had closed 15 of its 160 assertions after 6 minutes, so Bitwuzla is kept.
 
-The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 17 in 600 s without closing any assertion, and an earlier run of 1,200 s with the previous harness clock ended at frame 19. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
+The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 15 in 600 s without closing either assertion. On the harness without sealed reads it had reached frame 17 in the same time. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
 
 TX ordering
 -----------
@@ -54,7 +54,7 @@ Valid and payload stability are not assumed, so the proof also covers sources th
 Induction invariants
 ~~~~~~~~~~~~~~~~~~~~
 
-The ``prove`` task uses k-induction, so the harness asserts the invariants below besides the four properties. Each holds in every reachable state, and the ``bmc`` task checks them from reset like the properties. The harness marks the last beat of the watched TLP as it enters the issue stage, and moves the mark along with the beat through the output FIFO, the output register and the retire FIFO, exactly as the unit moves its entries.
+The ``prove`` task uses k-induction, so the harness asserts the invariants below besides the four properties. Each holds in every reachable state, and the ``bmc`` task checks them from reset like the properties. The harness marks the last beat of the watched TLP as it enters the issue stage, and moves the mark along with the beat through the skid register, the output register and the retire FIFO, exactly as the unit moves its entries.
 
 .. list-table:: TX induction invariants
    :header-rows: 1
@@ -71,11 +71,16 @@ The ``prove`` task uses k-induction, so the harness asserts the invariants below
    * - Watched TLP
      - At most one entry carries the watch mark, with the watched number and the end address that the harness recorded, and entries after it carry the after mark while entries before it do not. While the watch is open and the link is up, the TLP is either in the queue or its marked last beat is in the output path, never both. Its final header is in the output path while the watch waits for it, and it is gone once the harness has seen it leave.
    * - Output path
-     - The FIFO pointers and count agree, and the stage, the FIFO and the output register hold at most three beats. The retire FIFO holds one entry for each retiring beat in the output path, in the same order, and the entry of the watched last beat carries the watched number.
+     - The skid register is used only while the output register is full, and the stage, the skid register, the output register and a pending abort beat hold at most two beats. A retiring beat is the last beat of a posted TLP and never its header, at most one is on its way out, and while the posted stream is open a header lies behind it. The retire FIFO holds one entry for each retiring beat in the output path, in the same order, and the entry of the watched last beat carries the watched number.
    * - Marked requests
      - Every queued read with a mark has a stamp above the watched number. A marked read or completion header in the output path means that ``pnum_issued_q`` has passed the watched number, and while the watch is open it sits behind the watched last beat, as does every posted header with the after mark.
    * - Interrupt
      - A held interrupt with a mark means that ``txo_pnum_done`` has passed the watched number, which never happens while the watch is open.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+The simulator checks the same four properties with ``gva_tx_order_order_sva``, which is bound to every gva_tx_order in the unit and top-level testbenches. Instead of one watched TLP, it keeps every posted TLP, read and completion that the unit has taken, with its number or stamp, and checks every TX header and interrupt against them.
 
 Completion of forwarded reads
 -----------------------------
@@ -84,7 +89,37 @@ The property is the one of the Reads section: every forwarded read gets exactly 
 
 The proof uses 4 tags (``NUM_TAGS = 4``) and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. The timeout is set to its minimum of 50 us and the microsecond tick is free. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The size settings stay fixed for a run.
 
-The read property has no induction invariants yet. A proof by k-induction needs them for the request and tag tables, the job register and the completion buffer queue, which together hold the ordering of the completions of one read, so the property is checked only up to the bounded depth.
+The unit is built with sealed reads (``SEALED_READS = 1``), and every request is free to be a sealed read (``sealed`` set with verdict ``VERDICT_SEALED``), so the same checks cover plain and sealed reads. The harness takes the side of the sealed-read verifier and drives it with free values under the handshake rules of the read tracker:
+
+- Record ready and line ready are free, and so is the keystream.
+- A record gets at most one result, pass or fail, at any time after its record start. The result is held until the read tracker takes it or releases the tag.
+- Busy of each tag is free, but it never stays high for more than 6 cycles.
+- The metadata base and size are free and fixed for a run, with a size of at least 256 bytes.
+
+A pass may therefore come before the record's data has arrived, which the verifier never does, so the harness allows more than the verifier can do. The ``cover`` task shows that sealed reads are reached within the bounded depth. It is not run by ``make formal``, and you run it with ``sby -f gva_read_dir_final.sby cover`` in ``dv/formal``. It took about 17 minutes to reach the last of these covers, so its time-out is 2,400 s.
+
+.. list-table:: Read cover statements
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover
+     - Event
+     - First step
+   * - ``sealed_final_c``
+     - a final completion of the watched read, which is sealed
+     - 16
+   * - ``record_start_c``
+     - a record start taken by the verifier
+     - 20
+   * - ``result_pass_c``
+     - a pass taken by the read tracker
+     - 22
+
+The bounded depth covers the early part of a sealed read: the metadata read, the record start, early results, and the ends by link down or by a UR or CA completion. A record's data read needs at least 16 completion beats before the pass that the verifier can give, and a sub-request times out at the earliest 33 ticks after its issue, so neither a decrypted completion nor a timeout, of a plain or a sealed read, is reached within the bounded depth.
+
+The read property has no induction invariants yet. A proof by k-induction needs them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the ordering of the completions of one read, so the property is checked only up to the bounded depth.
+
+The simulator checks the safety half with ``gva_read_dir_final_sva``, which is bound to every gva_read_dir in the unit, sealed-read and top-level testbenches. It keeps every offered request by requester ID and tag and fails when a completion to the requester matches no open request.
 
 Sealed path
 -----------
@@ -201,8 +236,10 @@ The sealed-path proofs use the watched-word models described under Sealed path. 
 Faults found by the proofs
 --------------------------
 
-Both harnesses found a fault in the RTL, and both faults are fixed. The ``bmc`` depths above are deeper than either counterexample was.
+The harnesses found three faults in the RTL, and all three are fixed. The ``bmc`` depths above are deeper than every counterexample was.
 
 The TX proof found an interrupt request raised while a posted TLP of an earlier number was still in the TX output queue (``irq_after_posted_a`` at step 15). A number that ended with a retire marker, or with a write retired by ``nullify``, after an earlier TLP of the same number advanced ``txo_pnum_done`` at once. The orderer now holds the posted-number count back until every posted TLP of a number has left TX.
+
+The reworked TX harness found a completion that passed a posted write (``completion_after_posted_a`` at step 24 with only the four properties asserted, and ``out_room_a`` at step 16 with the invariants). A completion header sat in the output register with TX ready low when the link dropped for one cycle, which left an abort beat pending. After the link came back up, a posted write was issued into the skid register behind the abort, and its data beat then overwrote its header there. The write left TX without a header, and a completion stamped behind it was sent. The issue stage now counts a pending abort beat as one of its two beats, and the link-flap test of the unit testbench repeats the case in simulation.
 
 The read proof found a read that got two final completions (``nothing_after_final_a`` at step 27). The completer link went down while the last successful completion was held by backpressure, and the read path then also ended the read with a Completer Abort. The read path no longer ends a read with an abort in the cycle its last piece is chosen.

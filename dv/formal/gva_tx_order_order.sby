@@ -5,9 +5,9 @@ bmc
 [options]
 prove: mode prove
 prove: depth 4
-prove: timeout 600
+prove: timeout 1200
 bmc: mode bmc
-bmc: depth 25
+bmc: depth 27
 bmc: timeout 900
 multiclock on
 
