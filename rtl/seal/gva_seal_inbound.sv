@@ -73,118 +73,124 @@ module gva_seal_inbound
 );
 
   // Buffer table
-  context_t                              query_context;
-  logic             [RECORD_INDEX_W-1:0] query_index;
-  logic                                  query_hit;
-  buffer_t                               query_buffer;
-  logic                                  free_any;
-  buffer_t                               free_buffer;
-  logic                                  busy_any;
-  logic                                  alloc_valid;
-  buffer_t                               alloc_buffer;
-  buffer_t                               fill_buffer;
-  quarter_mask_t                         fill_set_quarters;
-  quarter_mask_t                         fill_clear_quarters;
-  logic                                  fill_set_metadata;
-  logic                                  fill_valid;
-  logic                                  fill_open;
-  logic                                  fill_closes;
-  logic                                  abandon_valid;
-  buffer_t                               abandon_buffer;
-  logic                                  done_valid;
-  buffer_t                               done_buffer;
-  scrub_reason_e                         done_reason;
-  logic             [     NUM_BANKS-1:0] scrub_write;
-  bank_addr_t                            scrub_addr               [       NUM_BANKS];
-  logic             [     NUM_BANKS-1:0] scrub_grant;
-  logic                                  running;
-  logic                                  scrub_event_valid;
-  scrub_reason_e                         scrub_event_reason;
-  context_t                              scrub_event_context;
-  context_t                              buffer_context           [NUM_HOLD_BUFFERS];
-  logic             [RECORD_INDEX_W-1:0] buffer_index             [NUM_HOLD_BUFFERS];
-  buffer_mask_t                          buffer_doomed;
+  context_t                                query_context;
+  logic               [RECORD_INDEX_W-1:0] query_index;
+  logic                                    query_hit;
+  buffer_t                                 query_buffer;
+  logic                                    free_any;
+  buffer_t                                 free_buffer;
+  logic                                    busy_any;
+  logic                                    alloc_valid;
+  buffer_t                                 alloc_buffer;
+  buffer_t                                 fill_buffer;
+  quarter_mask_t                           fill_set_quarters;
+  quarter_mask_t                           fill_clear_quarters;
+  logic                                    fill_set_metadata;
+  logic                                    fill_valid;
+  logic                                    fill_open;
+  logic                                    fill_closes;
+  logic                                    abandon_valid;
+  buffer_t                                 abandon_buffer;
+  logic                                    done_valid;
+  buffer_t                                 done_buffer;
+  scrub_reason_e                           done_reason;
+  logic               [     NUM_BANKS-1:0] scrub_write;
+  bank_addr_t                              scrub_addr               [       NUM_BANKS];
+  logic               [     NUM_BANKS-1:0] scrub_grant;
+  logic                                    running;
+  logic                                    scrub_event_valid;
+  scrub_reason_e                           scrub_event_reason;
+  context_t                                scrub_event_context;
+  context_t                                buffer_context           [NUM_HOLD_BUFFERS];
+  logic               [RECORD_INDEX_W-1:0] buffer_index             [NUM_HOLD_BUFFERS];
+  buffer_mask_t                            buffer_doomed;
 
   // Intake
-  logic                                  ticket_push_valid;
-  logic                                  ticket_push_ready;
-  ticket_t                               ticket_push;
-  logic                                  verify_push_valid;
-  buffer_t                               verify_push_buffer;
-  logic                                  pass_valid;
-  gva_beat_t                             pass_beat;
-  gva_desc_t                             pass_desc;
-  logic                                  pass_ready;
-  logic                                  word_write_valid;
-  buffer_t                               word_write_buffer;
-  word_index_t                           word_write_word;
-  logic             [        WORD_W-1:0] word_write_data;
-  logic                                  address_write_valid;
-  buffer_t                               address_write_buffer;
-  record_addr_t                          address_write_data;
-  logic                                  meta_write_valid;
-  buffer_t                               meta_write_buffer;
-  record_meta_t                          meta_write_data;
-  logic             [       BLOCK_W-1:0] tag_write_data;
-  logic                                  drop_now;
-  logic                                  drop_event_valid;
-  logic             [               3:0] drop_event_cause;
-  context_t                              drop_event_context;
+  logic                                    ticket_push_valid;
+  logic                                    ticket_push_ready;
+  ticket_t                                 ticket_push;
+  logic                                    verify_push_valid;
+  buffer_t                                 verify_push_buffer;
+  logic                                    pass_valid;
+  gva_beat_t                               pass_beat;
+  gva_desc_t                               pass_desc;
+  logic                                    pass_ready;
+  logic                                    word_write_valid;
+  buffer_t                                 word_write_buffer;
+  word_index_t                             word_write_word;
+  logic               [        WORD_W-1:0] word_write_data;
+  logic                                    address_write_valid;
+  buffer_t                                 address_write_buffer;
+  record_addr_t                            address_write_data;
+  logic                                    meta_write_valid;
+  buffer_t                                 meta_write_buffer;
+  record_meta_t                            meta_write_data;
+  logic               [       BLOCK_W-1:0] tag_write_data;
+  logic                                    drop_now;
+  logic                                    drop_event_valid;
+  logic               [               3:0] drop_event_cause;
+  context_t                                drop_event_context;
 
   // Verify
-  logic                                  meta_read_enable;
-  buffer_t                               meta_read_buffer;
-  record_meta_t                          meta_read_data;
-  logic                                  tag_read_enable;
-  buffer_t                               tag_read_buffer;
-  logic             [       BLOCK_W-1:0] tag_read_data;
-  logic                                  j0_request_valid;
-  logic                                  j0_request_ready;
-  aes_req_t                              j0_request;
-  logic                                  j0_response_valid;
-  logic                                  verify_read_valid;
-  logic                                  verify_read_bank;
-  bank_addr_t                            verify_read_addr;
-  logic                                  verify_read_grant;
-  logic                                  check_valid;
-  logic                                  check_ready;
-  context_t                              check_context;
-  record_counter_t                       check_counter;
-  logic                                  check_result_valid;
-  logic                                  check_result_accept;
-  logic                                  record_valid;
-  logic                                  record_ready;
-  verified_record_t                      record;
+  logic                                    meta_read_enable;
+  buffer_t                                 meta_read_buffer;
+  record_meta_t                            meta_read_data;
+  logic                                    tag_read_enable;
+  buffer_t                                 tag_read_buffer;
+  logic               [       BLOCK_W-1:0] tag_read_data;
+  logic                                    j0_request_valid;
+  logic                                    j0_request_ready;
+  aes_req_t                                j0_request;
+  logic                                    j0_response_valid;
+  logic                                    verify_read_valid;
+  logic                                    verify_read_bank;
+  bank_addr_t                              verify_read_addr;
+  logic                                    verify_read_grant;
+  logic                                    check_valid;
+  logic                                    check_ready;
+  context_t                                check_context;
+  record_counter_t                         check_counter;
+  logic                                    check_result_valid;
+  logic                                    check_result_accept;
+  logic                                    record_valid;
+  logic                                    record_ready;
+  verified_record_t                        record;
+  logic                                    key_fields_write_valid;
+  buffer_t                                 key_fields_write_buffer;
+  record_key_fields_t                      key_fields_write_data;
 
   // Release
-  logic                                  keystream_request_valid;
-  logic                                  keystream_request_ready;
-  aes_req_t                              keystream_request;
-  logic                                  keystream_response_valid;
-  logic                                  release_read_valid;
-  logic                                  release_read_bank;
-  bank_addr_t                            release_read_addr;
-  logic                                  release_read_grant;
-  logic                                  address_read_enable;
-  buffer_t                               address_read_buffer;
-  record_addr_t                          address_read_data;
+  logic                                    keystream_request_valid;
+  logic                                    keystream_request_ready;
+  aes_req_t                                keystream_request;
+  logic                                    keystream_response_valid;
+  logic                                    release_read_valid;
+  logic                                    release_read_bank;
+  bank_addr_t                              release_read_addr;
+  logic                                    release_read_grant;
+  logic                                    address_read_enable;
+  buffer_t                                 address_read_buffer;
+  record_addr_t                            address_read_data;
+  logic                                    key_fields_read_enable;
+  buffer_t                                 key_fields_read_buffer;
+  record_key_fields_t                      key_fields;
 
   // The bound checker reads these, so lint sees them unused
   /* verilator lint_off UNUSEDSIGNAL */
-  buffer_state_e                         sva_buffer_state         [NUM_HOLD_BUFFERS];
-  buffer_t                               sva_checked_buffer;
-  logic                                  sva_stream_load;
-  buffer_t                               sva_stream_buffer;
+  buffer_state_e                           sva_buffer_state         [NUM_HOLD_BUFFERS];
+  buffer_t                                 sva_checked_buffer;
+  logic                                    sva_stream_load;
+  buffer_t                                 sva_stream_buffer;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold buffer banks
-  logic             [     NUM_BANKS-1:0] bank_enable;
-  logic             [     NUM_BANKS-1:0] bank_write;
-  bank_addr_t                            bank_addr                [       NUM_BANKS];
-  logic             [        WORD_W-1:0] bank_write_data          [       NUM_BANKS];
-  logic             [        WORD_W-1:0] bank_read_data           [       NUM_BANKS];
-  logic             [     NUM_BANKS-1:0] release_grant;
-  logic             [     NUM_BANKS-1:0] verify_grant;
+  logic               [     NUM_BANKS-1:0] bank_enable;
+  logic               [     NUM_BANKS-1:0] bank_write;
+  bank_addr_t                              bank_addr                [       NUM_BANKS];
+  logic               [        WORD_W-1:0] bank_write_data          [       NUM_BANKS];
+  logic               [        WORD_W-1:0] bank_read_data           [       NUM_BANKS];
+  logic               [     NUM_BANKS-1:0] release_grant;
+  logic               [     NUM_BANKS-1:0] verify_grant;
 
   // Grant each bank: write, release read, verify read, scrub
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
@@ -275,6 +281,20 @@ module gva_seal_inbound
       .read_enable (address_read_enable),
       .read_addr   (address_read_buffer),
       .read_data   (address_read_data)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(record_key_fields_t)),
+      .DEPTH(NUM_HOLD_BUFFERS),
+      .MACRO("fakeregfile_64x64")
+  ) u_key_fields (
+      .clk         (clk),
+      .write_enable(key_fields_write_valid),
+      .write_addr  (key_fields_write_buffer),
+      .write_data  (key_fields_write_data),
+      .read_enable (key_fields_read_enable),
+      .read_addr   (key_fields_read_buffer),
+      .read_data   (key_fields)
   );
 
   gva_seal_inbound_table u_table (
@@ -377,52 +397,55 @@ module gva_seal_inbound
   );
 
   gva_seal_inbound_verify u_verify (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .verify_push_valid     (verify_push_valid),
-      .verify_push_buffer    (verify_push_buffer),
-      .buffer_context        (buffer_context),
-      .buffer_index          (buffer_index),
-      .buffer_doomed         (buffer_doomed),
-      .meta_read_enable      (meta_read_enable),
-      .meta_read_buffer      (meta_read_buffer),
-      .meta_read_data        (meta_read_data),
-      .tag_read_enable       (tag_read_enable),
-      .tag_read_buffer       (tag_read_buffer),
-      .tag_read_data         (tag_read_data),
-      .inb_keys_lookup_valid (inb_keys_lookup_valid),
-      .keys_inb_lookup_ready (keys_inb_lookup_ready),
-      .inb_keys_lookup       (inb_keys_lookup),
-      .keys_inb_result_valid (keys_inb_result_valid),
-      .keys_inb_result       (keys_inb_result),
-      .j0_request_valid      (j0_request_valid),
-      .j0_request_ready      (j0_request_ready),
-      .j0_request            (j0_request),
-      .j0_response_valid     (j0_response_valid),
-      .j0_response           (aes_in_rsp),
-      .read_valid            (verify_read_valid),
-      .read_bank             (verify_read_bank),
-      .read_addr             (verify_read_addr),
-      .read_grant            (verify_read_grant),
-      .bank_read_data        (bank_read_data),
-      .inb_ghash_blk_valid   (inb_ghash_blk_valid),
-      .inb_ghash_blk         (inb_ghash_blk),
-      .ghash_inb_blk_ready   (ghash_inb_blk_ready),
-      .inb_ghash_key         (inb_ghash_key),
-      .inb_ghash_ekj0        (inb_ghash_ekj0),
-      .inb_ghash_expected_tag(inb_ghash_expected_tag),
-      .ghash_inb_result_valid(ghash_inb_result_valid),
-      .ghash_inb_result      (ghash_inb_result),
-      .check_valid           (check_valid),
-      .check_ready           (check_ready),
-      .check_context         (check_context),
-      .check_counter         (check_counter),
-      .check_result_valid    (check_result_valid),
-      .check_result_accept   (check_result_accept),
-      .record_valid          (record_valid),
-      .record_ready          (record_ready),
-      .record                (record),
-      .checked_buffer        (sva_checked_buffer)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .verify_push_valid      (verify_push_valid),
+      .verify_push_buffer     (verify_push_buffer),
+      .buffer_context         (buffer_context),
+      .buffer_index           (buffer_index),
+      .buffer_doomed          (buffer_doomed),
+      .meta_read_enable       (meta_read_enable),
+      .meta_read_buffer       (meta_read_buffer),
+      .meta_read_data         (meta_read_data),
+      .tag_read_enable        (tag_read_enable),
+      .tag_read_buffer        (tag_read_buffer),
+      .tag_read_data          (tag_read_data),
+      .key_fields_write_valid (key_fields_write_valid),
+      .key_fields_write_buffer(key_fields_write_buffer),
+      .key_fields_write_data  (key_fields_write_data),
+      .inb_keys_lookup_valid  (inb_keys_lookup_valid),
+      .keys_inb_lookup_ready  (keys_inb_lookup_ready),
+      .inb_keys_lookup        (inb_keys_lookup),
+      .keys_inb_result_valid  (keys_inb_result_valid),
+      .keys_inb_result        (keys_inb_result),
+      .j0_request_valid       (j0_request_valid),
+      .j0_request_ready       (j0_request_ready),
+      .j0_request             (j0_request),
+      .j0_response_valid      (j0_response_valid),
+      .j0_response            (aes_in_rsp),
+      .read_valid             (verify_read_valid),
+      .read_bank              (verify_read_bank),
+      .read_addr              (verify_read_addr),
+      .read_grant             (verify_read_grant),
+      .bank_read_data         (bank_read_data),
+      .inb_ghash_blk_valid    (inb_ghash_blk_valid),
+      .inb_ghash_blk          (inb_ghash_blk),
+      .ghash_inb_blk_ready    (ghash_inb_blk_ready),
+      .inb_ghash_key          (inb_ghash_key),
+      .inb_ghash_ekj0         (inb_ghash_ekj0),
+      .inb_ghash_expected_tag (inb_ghash_expected_tag),
+      .ghash_inb_result_valid (ghash_inb_result_valid),
+      .ghash_inb_result       (ghash_inb_result),
+      .check_valid            (check_valid),
+      .check_ready            (check_ready),
+      .check_context          (check_context),
+      .check_counter          (check_counter),
+      .check_result_valid     (check_result_valid),
+      .check_result_accept    (check_result_accept),
+      .record_valid           (record_valid),
+      .record_ready           (record_ready),
+      .record                 (record),
+      .checked_buffer         (sva_checked_buffer)
   );
 
   gva_seal_replay u_replay (
@@ -449,6 +472,9 @@ module gva_seal_inbound
       .record_ready            (record_ready),
       .record                  (record),
       .buffer_doomed           (buffer_doomed),
+      .key_fields_read_enable  (key_fields_read_enable),
+      .key_fields_read_buffer  (key_fields_read_buffer),
+      .key_fields              (key_fields),
       .ticket_push_valid       (ticket_push_valid),
       .ticket_push_ready       (ticket_push_ready),
       .ticket_push             (ticket_push),

@@ -70,14 +70,18 @@ package gva_seal_inbound_pkg;
     epoch_t          epoch;
   } record_meta_t;
 
+  // Key fields of a record, kept by buffer until its keystream is issued
+  typedef struct packed {
+    salt_t           salt;
+    record_counter_t counter;
+  } record_key_fields_t;
+
   // Record leaving verify
   typedef struct packed {
     buffer_t         buffer;
     context_t        context_id;
     logic            slot;
     logic            hold;
-    salt_t           salt;
-    record_counter_t counter;
     record_verdict_e verdict;
   } verified_record_t;
 

@@ -15,6 +15,11 @@ module gva_seal_inbound_release
     input  verified_record_t record,
     input  buffer_mask_t     buffer_doomed,
 
+    // Key fields of the record being released
+    output logic               key_fields_read_enable,
+    output buffer_t            key_fields_read_buffer,
+    input  record_key_fields_t key_fields,
+
     // Tickets from intake
     input  logic    ticket_push_valid,
     output logic    ticket_push_ready,
@@ -105,8 +110,6 @@ module gva_seal_inbound_release
   logic                               issue_active_q;
   context_t                           issue_context_q;
   logic                               issue_slot_q;
-  salt_t                              issue_salt_q;
-  record_counter_t                    issue_counter_q;
   logic            [BEAT_INDEX_W-1:0] issue_index_q;
   logic            [   RESERVE_W-1:0] reserved_q;
   logic                               issue_fire;
@@ -155,7 +158,7 @@ module gva_seal_inbound_release
   assign keystream_request = '{
           context_id: issue_context_q,
           slot: issue_slot_q,
-          block: counter_block(issue_salt_q, issue_counter_q, 32'(issue_index_q) + 32'd2),
+          block: counter_block(key_fields.salt, key_fields.counter, 32'(issue_index_q) + 32'd2),
           tag: 8'((1 << AES_TAG_KEYSTREAM) | int'(issue_index_q))
       };
   assign issue_fire = keystream_request_valid && keystream_request_ready;
@@ -185,10 +188,13 @@ module gva_seal_inbound_release
     if (record_fire) begin
       issue_context_q <= record.context_id;
       issue_slot_q    <= record.slot;
-      issue_salt_q    <= record.salt;
-      issue_counter_q <= record.counter;
     end
   end
+
+  // The RAM keeps the salt and counter at its read port until the next record is taken, which
+  // waits for the issue to finish.
+  assign key_fields_read_enable = record_fire;
+  assign key_fields_read_buffer = record.buffer;
 
   // Keystream store
   logic [KEYSTREAM_INDEX_W-1:0] keystream_write_q;

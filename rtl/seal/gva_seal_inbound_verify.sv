@@ -32,6 +32,11 @@ module gva_seal_inbound_verify
     input  logic            keys_inb_result_valid,
     input  gva_key_result_t keys_inb_result,
 
+    // Key fields for the release stage
+    output logic               key_fields_write_valid,
+    output buffer_t            key_fields_write_buffer,
+    output record_key_fields_t key_fields_write_data,
+
     // AES J0
     output logic     j0_request_valid,
     input  logic     j0_request_ready,
@@ -107,32 +112,33 @@ module gva_seal_inbound_verify
     PREP_HELD   = 3'd5
   } prep_state_e;
 
-  prep_state_e    prep_state_q;
-  buffer_t        prep_buffer_q;
-  record_meta_t   prep_meta_q;
-  logic           prep_status_ok_q;
-  logic           prep_slot_q;
-  salt_t          prep_salt_q;
-  gva_ghash_key_t prep_key_q;
-  logic           hash_take;
+  prep_state_e prep_state_q;
+  buffer_t     prep_buffer_q;
+  logic        prep_slot_q;
+  salt_t       prep_salt_q;
+  logic        key_result_take;
+  logic        hash_take;
 
+  // The metadata RAM keeps its read data until the next pop, which waits for PREP_IDLE, so the
+  // lookup and the J0 request read the fields straight from it.
   assign queue_pop = (prep_state_q == PREP_IDLE) && queue_valid;
   assign meta_read_enable = queue_pop;
   assign meta_read_buffer = queue_buffer;
+  assign key_result_take = (prep_state_q == PREP_WAIT) && keys_inb_result_valid;
 
   assign inb_keys_lookup_valid = (prep_state_q == PREP_LOOKUP);
   assign inb_keys_lookup = '{
           op: LOOKUP_RECEIVE,
           context_id: buffer_context[prep_buffer_q],
           slot: 1'b0,
-          epoch: prep_meta_q.epoch
+          epoch: meta_read_data.epoch
       };
 
   assign j0_request_valid = (prep_state_q == PREP_J0);
   assign j0_request = '{
           context_id: buffer_context[prep_buffer_q],
           slot: prep_slot_q,
-          block: counter_block(prep_salt_q, prep_meta_q.counter, 32'd1),
+          block: counter_block(prep_salt_q, meta_read_data.counter, 32'd1),
           tag: '0
       };
 
@@ -174,66 +180,129 @@ module gva_seal_inbound_verify
   end
 
   always_ff @(posedge clk) begin
-    if (prep_state_q == PREP_READ) begin
-      prep_meta_q <= meta_read_data;
-    end
-    if ((prep_state_q == PREP_WAIT) && keys_inb_result_valid) begin
-      prep_status_ok_q <= (keys_inb_result.status == LOOKUP_OK);
-      prep_slot_q      <= keys_inb_result.slot;
-      prep_salt_q      <= keys_inb_result.salt;
-      prep_key_q       <= '{h_squared: keys_inb_result.h_squared, h: keys_inb_result.h};
+    if (key_result_take) begin
+      prep_slot_q <= keys_inb_result.slot;
+      prep_salt_q <= keys_inb_result.salt;
     end
   end
 
-  // E(K,J0) in request order
-  logic           ekj0_valid;
-  aes_rsp_t       ekj0_head;
-  logic           ekj0_pop;
-  logic           ekj0_push_ready;
-  logic     [1:0] ekj0_count;
+  // Hash fields by buffer, read when the hash starts and held by the RAM until the next start
+  typedef struct packed {
+    logic [BLOCK_W-1:0] h_squared;
+    logic [BLOCK_W-1:0] h;
+    epoch_t             epoch;
+    record_counter_t    counter;
+    logic               status_ok;
+    logic               slot;
+  } hash_fields_t;
 
-  gva_fifo #(
-      .WIDTH($bits(aes_rsp_t)),
-      .DEPTH(2)
-  ) u_ekj0 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(j0_response_valid),
-      .push_ready(ekj0_push_ready),
-      .push_data (j0_response),
-      .pop_valid (ekj0_valid),
-      .pop_ready (ekj0_pop),
-      .pop_data  (ekj0_head),
-      .count     (ekj0_count)
+  hash_fields_t hash_fields_write;
+  hash_fields_t hash_fields;
+
+  assign hash_fields_write = '{
+          h_squared: keys_inb_result.h_squared,
+          h: keys_inb_result.h,
+          epoch: meta_read_data.epoch,
+          counter: meta_read_data.counter,
+          status_ok: (keys_inb_result.status == LOOKUP_OK),
+          slot: keys_inb_result.slot
+      };
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(hash_fields_t)),
+      .DEPTH(NUM_HOLD_BUFFERS),
+      .MACRO("fakeregfile_64x64")
+  ) u_hash_fields (
+      .clk         (clk),
+      .write_enable(key_result_take),
+      .write_addr  (prep_buffer_q),
+      .write_data  (hash_fields_write),
+      .read_enable (hash_take),
+      .read_addr   (prep_buffer_q),
+      .read_data   (hash_fields)
   );
 
+  // Salt and counter go to the release stage by buffer
+  assign key_fields_write_valid  = key_result_take;
+  assign key_fields_write_buffer = prep_buffer_q;
+  assign key_fields_write_data   = '{salt: keys_inb_result.salt, counter: meta_read_data.counter};
+
+  // E(K,J0) in request order, two in the RAM and one at its read port
+  logic               ekj0_valid;
+  logic               ekj0_pop;
+  logic               ekj0_read;
+  logic [BLOCK_W-1:0] ekj0_block;
+  logic               ekj0_slot_valid_q;
+  logic [        1:0] ekj0_stored_q;
+  logic               ekj0_write_q;
+  logic               ekj0_read_q;
+  logic [        1:0] ekj0_entry_slot_valid_q;
+  logic               ekj0_valid_q;
+
+  assign ekj0_valid = ekj0_valid_q;
+  assign ekj0_read  = (ekj0_stored_q != '0) && (!ekj0_valid_q || ekj0_pop);
+
+  gva_ram_1r1w #(
+      .WIDTH(BLOCK_W),
+      .DEPTH(2),
+      .MACRO("fakeregfile_64x64")
+  ) u_ekj0 (
+      .clk         (clk),
+      .write_enable(j0_response_valid),
+      .write_addr  (ekj0_write_q),
+      .write_data  (j0_response.block),
+      .read_enable (ekj0_read),
+      .read_addr   (ekj0_read_q),
+      .read_data   (ekj0_block)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ekj0_stored_q           <= '0;
+      ekj0_write_q            <= 1'b0;
+      ekj0_read_q             <= 1'b0;
+      ekj0_entry_slot_valid_q <= '0;
+      ekj0_valid_q            <= 1'b0;
+      ekj0_slot_valid_q       <= 1'b0;
+    end else begin
+      if (j0_response_valid) begin
+        ekj0_write_q <= !ekj0_write_q;
+        ekj0_entry_slot_valid_q[ekj0_write_q] <= j0_response.slot_valid;
+      end
+      if (j0_response_valid != ekj0_read) begin
+        ekj0_stored_q <= j0_response_valid ? ekj0_stored_q + 1'b1 : ekj0_stored_q - 1'b1;
+      end
+      if (ekj0_read) begin
+        ekj0_read_q       <= !ekj0_read_q;
+        ekj0_valid_q      <= 1'b1;
+        ekj0_slot_valid_q <= ekj0_entry_slot_valid_q[ekj0_read_q];
+      end else if (ekj0_pop) begin
+        ekj0_valid_q <= 1'b0;
+      end
+    end
+  end
+
   // Hash stage
-  logic                               hash_valid_q;
-  buffer_t                            hash_buffer_q;
-  context_t                           hash_context_q;
-  record_meta_t                       hash_meta_q;
-  logic                               hash_status_ok_q;
-  logic                               hash_slot_q;
-  salt_t                              hash_salt_q;
-  gva_ghash_key_t                     hash_key_q;
-  logic           [BLOCK_COUNT_W-1:0] hash_block_q;
-  logic                               block_fire;
-  logic                               last_fire;
-  logic                               data_block;
-  logic                               upper_half;
-  logic                               result_free;
+  logic                         hash_valid_q;
+  buffer_t                      hash_buffer_q;
+  context_t                     hash_context_q;
+  logic     [BLOCK_COUNT_W-1:0] hash_block_q;
+  logic                         block_fire;
+  logic                         last_fire;
+  logic                         data_block;
+  logic                         upper_half;
+  logic                         result_free;
 
   // Words fetched for the hash, the upper half kept apart so the next read can start early
-  logic                               word_valid_q;
-  logic           [       WORD_W-1:0] word_q;
-  logic                               upper_valid_q;
-  logic           [       DATA_W-1:0] upper_q;
-  logic           [   WORD_INDEX_W:0] fetch_word_q;
-  logic                               fetch_pending_q;
-  logic                               fetch_bank_q;
-  logic                               lower_consumed;
-  logic                               upper_consumed;
+  logic                         word_valid_q;
+  logic     [       WORD_W-1:0] word_q;
+  logic                         upper_valid_q;
+  logic     [       DATA_W-1:0] upper_q;
+  logic     [   WORD_INDEX_W:0] fetch_word_q;
+  logic                         fetch_pending_q;
+  logic                         fetch_bank_q;
+  logic                         lower_consumed;
+  logic                         upper_consumed;
 
   assign data_block = (hash_block_q != '0) && (hash_block_q != BLOCK_COUNT_W'(LAST_BLOCK));
   assign upper_half = !hash_block_q[0];
@@ -254,7 +323,7 @@ module gva_seal_inbound_verify
     if (hash_block_q == '0) begin
       inb_ghash_blk_valid = hash_valid_q;
       inb_ghash_blk.data =
-          aad_block(64'(buffer_index[hash_buffer_q]), hash_context_q, hash_meta_q.epoch);
+          aad_block(64'(buffer_index[hash_buffer_q]), hash_context_q, hash_fields.epoch);
       inb_ghash_blk.first = 1'b1;
     end else if (data_block) begin
       inb_ghash_blk_valid = hash_valid_q && (upper_half ? upper_valid_q : word_valid_q);
@@ -266,8 +335,8 @@ module gva_seal_inbound_verify
     end
   end
 
-  assign inb_ghash_key = hash_key_q;
-  assign inb_ghash_ekj0 = ekj0_head.block;
+  assign inb_ghash_key = '{h_squared: hash_fields.h_squared, h: hash_fields.h};
+  assign inb_ghash_ekj0 = ekj0_block;
   assign inb_ghash_expected_tag = tag_read_data;
 
   // Fetch the next word while the last one drains
@@ -327,13 +396,8 @@ module gva_seal_inbound_verify
       upper_q <= word_q[WORD_W-1:DATA_W];
     end
     if (hash_take) begin
-      hash_buffer_q    <= prep_buffer_q;
-      hash_context_q   <= buffer_context[prep_buffer_q];
-      hash_meta_q      <= prep_meta_q;
-      hash_status_ok_q <= prep_status_ok_q;
-      hash_slot_q      <= prep_slot_q;
-      hash_salt_q      <= prep_salt_q;
-      hash_key_q       <= prep_key_q;
+      hash_buffer_q  <= prep_buffer_q;
+      hash_context_q <= buffer_context[prep_buffer_q];
     end
   end
 
@@ -349,6 +413,7 @@ module gva_seal_inbound_verify
   result_state_e    result_state_q;
   logic             result_j0_valid_q;
   verified_record_t result_q;
+  record_counter_t  result_counter_q;
   logic             tag_pass;
 
   assign result_free = !result_valid_q;
@@ -359,19 +424,19 @@ module gva_seal_inbound_verify
       result_valid_q    <= 1'b0;
       result_state_q    <= RESULT_WAIT;
       result_q          <= '0;
+      result_counter_q  <= '0;
       result_j0_valid_q <= 1'b0;
     end else begin
       if (last_fire) begin
         result_valid_q <= 1'b1;
         result_state_q <= RESULT_WAIT;
-        result_j0_valid_q <= ekj0_head.slot_valid;
+        result_j0_valid_q <= ekj0_slot_valid_q;
+        result_counter_q <= hash_fields.counter;
         result_q <= '{
             buffer: hash_buffer_q,
             context_id: hash_context_q,
-            slot: hash_slot_q,
-            hold: hash_status_ok_q,
-            salt: hash_salt_q,
-            counter: hash_meta_q.counter,
+            slot: hash_fields.slot,
+            hold: hash_fields.status_ok,
             verdict: RECORD_TAG_FAIL
         };
       end else begin
@@ -405,7 +470,7 @@ module gva_seal_inbound_verify
 
   assign check_valid = result_valid_q && (result_state_q == RESULT_CHECK);
   assign check_context = result_q.context_id;
-  assign check_counter = result_q.counter;
+  assign check_counter = result_counter_q;
 
   assign record_valid = result_valid_q && (result_state_q == RESULT_DONE);
   assign record = result_q;
@@ -413,7 +478,7 @@ module gva_seal_inbound_verify
 
   // Queue levels, key fields and the engine tags are not needed here
   logic unused_outputs;
-  assign unused_outputs = ^{queue_push_ready, queue_count, ekj0_push_ready, ekj0_count,
-      keys_inb_result.epoch, keys_inb_result.counter, ghash_inb_result.tag, ekj0_head.tag};
+  assign unused_outputs = ^{queue_push_ready, queue_count, keys_inb_result.epoch,
+      keys_inb_result.counter, ghash_inb_result.tag, j0_response.tag};
 
 endmodule

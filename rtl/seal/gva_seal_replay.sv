@@ -45,7 +45,6 @@ module gva_seal_replay
   context_t                   read_context_q;
   record_counter_t            read_value_q;
   record_counter_t            read_mark_q;
-  window_t                    read_window_q;
   logic                       read_seen_q;
 
   // Stage 2: compare halves
@@ -54,6 +53,7 @@ module gva_seal_replay
   logic                       high_equal_q;
   logic                       high_one_below_q;
   logic                       high_greater_q;
+  logic                       window_bit_q;
 
   logic                       start;
   logic                       start_restore;
@@ -85,7 +85,6 @@ module gva_seal_replay
       read_context_q <= '0;
       read_value_q   <= '0;
       read_mark_q    <= '0;
-      read_window_q  <= '0;
       read_seen_q    <= 1'b0;
     end else begin
       read_valid_q <= start;
@@ -94,11 +93,18 @@ module gva_seal_replay
         read_context_q <= start_restore ? restore_context_q : check_context;
         read_value_q   <= start_restore ? restore_mark_q : check_counter;
         read_mark_q    <= mark_q[start_restore ? restore_context_q : check_context];
-        read_window_q  <= window_q[start_restore ? restore_context_q : check_context];
         read_seen_q    <= seen_q[start_restore ? restore_context_q : check_context];
       end
     end
   end
+
+  // The window cannot change while an operation is in the pipeline, so the later stages read it
+  // in place rather than from a copy taken at stage 1.
+  window_t               current_window;
+  logic    [SHIFT_W-1:0] below_index;
+
+  assign current_window = window_q[read_context_q];
+  assign below_index = read_mark_q[SHIFT_W-1:0] - read_value_q[SHIFT_W-1:0];
 
   // Compare the low half, and the high half three ways
   always_ff @(posedge clk or negedge rst_n) begin
@@ -108,9 +114,11 @@ module gva_seal_replay
       high_equal_q     <= 1'b0;
       high_one_below_q <= 1'b0;
       high_greater_q   <= 1'b0;
+      window_bit_q     <= 1'b0;
     end else begin
       compare_valid_q <= read_valid_q;
       if (read_valid_q) begin
+        window_bit_q <= current_window[below_index];
         low_difference_q <= {1'b0, read_value_q[HALF_W-1:0]} - {1'b0, read_mark_q[HALF_W-1:0]};
         high_equal_q      <= read_value_q[RECORD_COUNTER_W-1:HALF_W] ==
             read_mark_q[RECORD_COUNTER_W-1:HALF_W];
@@ -156,7 +164,7 @@ module gva_seal_replay
     write_state = 1'b0;
     write_mark  = 1'b0;
     next_mark   = read_value_q;
-    next_window = read_window_q;
+    next_window = current_window;
     if (read_restore_q) begin
       write_state = !read_seen_q || above || equal;
       write_mark  = write_state;
@@ -170,11 +178,11 @@ module gva_seal_replay
       accept      = 1'b1;
       write_state = 1'b1;
       write_mark  = 1'b1;
-      next_window = above_near ? ((read_window_q << distance) | window_t'(1)) : window_t'(1);
-    end else if (below_near && !read_window_q[distance]) begin
+      next_window = above_near ? ((current_window << distance) | window_t'(1)) : window_t'(1);
+    end else if (below_near && !window_bit_q) begin
       accept      = 1'b1;
       write_state = 1'b1;
-      next_window = read_window_q | (window_t'(1) << distance);
+      next_window = current_window | (window_t'(1) << distance);
     end
   end
 
