@@ -69,32 +69,94 @@ module gva_seal_inbound_release
 );
 
   localparam int unsigned PLAIN_DEPTH = 4;
+  localparam int unsigned PLAIN_INDEX_W = $clog2(PLAIN_DEPTH);
   localparam int unsigned TICKET_DEPTH = 2 * NUM_HOLD_BUFFERS;
   localparam int unsigned BEAT_INDEX_W = $clog2(RECORD_BEATS);
   localparam int unsigned RESERVE_W = KEYSTREAM_INDEX_W + 1;
   localparam int unsigned RECORD_DW = RECORD_BYTES / 4;
 
-  // Ticket queue
-  logic    ticket_valid;
-  logic    ticket_pop;
-  ticket_t ticket;
-  logic [$clog2(TICKET_DEPTH+1)-1:0] ticket_count;
+  // Ticket queue in a register file, with the head at the RAM port or in a bypass register
+  localparam int unsigned TICKET_INDEX_W = $clog2(TICKET_DEPTH);
+  localparam int unsigned TICKET_COUNT_W = $clog2(TICKET_DEPTH + 1);
 
-  gva_fifo #(
+  logic                         ticket_valid;
+  logic                         ticket_pop;
+  ticket_t                      ticket;
+  logic                         ticket_push_fire;
+  logic                         ticket_pop_fire;
+  logic                         ticket_bypass;
+  logic                         ticket_read;
+  logic                         ticket_write;
+  ticket_t                      ticket_read_data;
+  ticket_t                      ticket_bypass_q;
+  logic                         ticket_from_ram_q;
+  logic                         ticket_valid_q;
+  logic    [TICKET_INDEX_W-1:0] ticket_write_q;
+  logic    [TICKET_INDEX_W-1:0] ticket_read_q;
+  logic    [TICKET_COUNT_W-1:0] ticket_count_q;
+  logic    [TICKET_COUNT_W-1:0] ticket_stored_q;
+
+  assign ticket_push_ready = (ticket_count_q != TICKET_COUNT_W'(TICKET_DEPTH));
+  assign ticket_push_fire = ticket_push_valid && ticket_push_ready;
+  assign ticket_valid = ticket_valid_q;
+  assign ticket_pop_fire = ticket_valid_q && ticket_pop;
+  assign ticket = ticket_from_ram_q ? ticket_read_data : ticket_bypass_q;
+
+  // Refill the head from the RAM, or take a push straight into it when the RAM is empty
+  assign ticket_read = (ticket_stored_q != '0) && (!ticket_valid_q || ticket_pop_fire);
+  assign ticket_bypass = ticket_push_fire && (ticket_stored_q == '0) &&
+      (!ticket_valid_q || ticket_pop_fire);
+  assign ticket_write = ticket_push_fire && !ticket_bypass;
+
+  gva_ram_1r1w #(
       .WIDTH($bits(ticket_t)),
-      .DEPTH(TICKET_DEPTH)
+      .DEPTH(TICKET_DEPTH),
+      .MACRO("fakeregfile_32x46")
   ) u_tickets (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(ticket_push_valid),
-      .push_ready(ticket_push_ready),
-      .push_data (ticket_push),
-      .pop_valid (ticket_valid),
-      .pop_ready (ticket_pop),
-      .pop_data  (ticket),
-      .count     (ticket_count)
+      .clk         (clk),
+      .write_enable(ticket_write),
+      .write_addr  (ticket_write_q),
+      .write_data  (ticket_push),
+      .read_enable (ticket_read),
+      .read_addr   (ticket_read_q),
+      .read_data   (ticket_read_data)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticket_valid_q    <= 1'b0;
+      ticket_from_ram_q <= 1'b0;
+      ticket_write_q    <= '0;
+      ticket_read_q     <= '0;
+      ticket_count_q    <= '0;
+      ticket_stored_q   <= '0;
+    end else begin
+      if (ticket_read || ticket_bypass) begin
+        ticket_valid_q    <= 1'b1;
+        ticket_from_ram_q <= ticket_read;
+      end else if (ticket_pop_fire) begin
+        ticket_valid_q <= 1'b0;
+      end
+      if (ticket_write) begin
+        ticket_write_q <= ticket_write_q + 1'b1;
+      end
+      if (ticket_read) begin
+        ticket_read_q <= ticket_read_q + 1'b1;
+      end
+      if (ticket_write != ticket_read) begin
+        ticket_stored_q <= ticket_write ? ticket_stored_q + 1'b1 : ticket_stored_q - 1'b1;
+      end
+      if (ticket_push_fire != ticket_pop_fire) begin
+        ticket_count_q <= ticket_push_fire ? ticket_count_q + 1'b1 : ticket_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ticket_bypass) begin
+      ticket_bypass_q <= ticket_push;
+    end
+  end
 
   // Decide each verified record in order
   logic                               decided_push_ready;
@@ -245,25 +307,31 @@ module gva_seal_inbound_release
     OUT_PAYLOAD = 2'd2
   } out_state_e;
 
-  out_state_e                    out_state_q;
-  logic       [BEAT_INDEX_W-1:0] out_beat_q;
-  logic                          out_invalid_q;
-  logic                          out_valid_q;
-  gva_beat_t                     out_beat_r;
-  gva_desc_t                     out_desc_r;
-  logic                          out_load;
-  logic                          load_marker;
-  logic                          load_pass;
-  logic                          load_header;
-  logic                          load_payload;
-  logic                          start_release;
-  logic                          finish_release;
-  logic                          finish_drop;
-  logic                          plain_valid;
-  logic       [      DATA_W-1:0] plain_data;
-  logic                          plain_invalid;
-  logic                          plain_pop;
-  logic                          payload_invalid;
+  out_state_e                     out_state_q;
+  logic       [ BEAT_INDEX_W-1:0] out_beat_q;
+  logic                           out_invalid_q;
+  logic                           out_valid_q;
+  logic                           out_payload_q;
+  logic                           out_zero_q;
+  gva_beat_t                      out_beat_r;
+  gva_desc_t                      out_desc_r;
+  logic                           out_load;
+  logic                           load_marker;
+  logic                           load_pass;
+  logic                           load_header;
+  logic                           load_payload;
+  logic                           start_release;
+  logic                           finish_release;
+  logic                           finish_drop;
+  logic                           plain_valid;
+  logic       [PLAIN_INDEX_W-1:0] plain_write_q;
+  logic       [PLAIN_INDEX_W-1:0] plain_read_q;
+  logic       [  PLAIN_INDEX_W:0] plain_count_q;
+  logic       [  PLAIN_DEPTH-1:0] plain_invalid_q;
+  logic       [       DATA_W-1:0] plain_data;
+  logic                           plain_invalid;
+  logic                           plain_pop;
+  logic                           payload_invalid;
 
   assign out_load = !out_valid_q || txo_seal_ready;
 
@@ -357,14 +425,22 @@ module gva_seal_inbound_release
     release_desc.last          = ticket.last;
   end
 
+  // Payload data stays at the read port of the plaintext RAM, so the register keeps only the
+  // data of markers, headers and plain TLPs.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_beat_r  <= '0;
-      out_desc_r  <= '0;
+      out_valid_q   <= 1'b0;
+      out_payload_q <= 1'b0;
+      out_zero_q    <= 1'b0;
+      out_beat_r    <= '0;
+      out_desc_r    <= '0;
     end else begin
       if (out_load) begin
-        out_valid_q <= load_marker || load_pass || load_header || load_payload;
+        out_valid_q   <= load_marker || load_pass || load_header || load_payload;
+        out_payload_q <= load_payload;
+      end
+      if (load_payload) begin
+        out_zero_q <= payload_invalid;
       end
       if (load_marker) begin
         out_beat_r     <= '0;
@@ -381,7 +457,6 @@ module gva_seal_inbound_release
         out_beat_r.sop <= 1'b1;
         out_desc_r     <= release_desc;
       end else if (load_payload) begin
-        out_beat_r.data    <= payload_invalid ? '0 : plain_data;
         out_beat_r.sop     <= 1'b0;
         out_beat_r.eop     <= finish_release;
         out_beat_r.nullify <= finish_release && payload_invalid;
@@ -389,28 +464,32 @@ module gva_seal_inbound_release
     end
   end
 
+  always_comb begin
+    seal_txo_beat = out_beat_r;
+    if (out_payload_q) begin
+      seal_txo_beat.data = out_zero_q ? '0 : plain_data;
+    end
+  end
+
   assign seal_txo_valid = out_valid_q;
-  assign seal_txo_beat  = out_beat_r;
   assign seal_txo_desc  = out_desc_r;
 
   // Fetch buffer words and keystream into the plaintext queue
-  logic [           BEAT_INDEX_W:0] fetch_index_q;
-  logic                             fetch_pending_q;
-  logic                             fetch_even_q;
-  logic                             fetch_bank_q;
-  logic                             fetch_slot_valid_q;
-  logic [               DATA_W-1:0] upper_q;
-  logic                             fetch_active;
-  logic                             fetch_room;
-  logic                             fetch_even;
-  logic [$clog2(PLAIN_DEPTH+1)-1:0] plain_count;
-  logic                             plain_push_ready;
-  logic [               DATA_W-1:0] cipher_beat;
-  logic [                 DATA_W:0] plain_push;
+  logic [BEAT_INDEX_W:0] fetch_index_q;
+  logic                  fetch_pending_q;
+  logic                  fetch_even_q;
+  logic                  fetch_bank_q;
+  logic                  fetch_slot_valid_q;
+  logic [    DATA_W-1:0] upper_q;
+  logic                  fetch_active;
+  logic                  fetch_room;
+  logic                  fetch_even;
+  logic [    DATA_W-1:0] cipher_beat;
+  logic [    DATA_W-1:0] plain_push;
 
   assign fetch_active = (out_state_q != OUT_IDLE) &&
       (fetch_index_q != (BEAT_INDEX_W + 1)'(RECORD_BEATS));
-  assign fetch_room = (32'(plain_count) + 32'(fetch_pending_q) < PLAIN_DEPTH) &&
+  assign fetch_room = (32'(plain_count_q) + 32'(fetch_pending_q) < PLAIN_DEPTH) &&
       (keystream_count_q != '0);
   assign fetch_even = !fetch_index_q[0];
   assign read_valid = fetch_active && fetch_room && fetch_even;
@@ -441,7 +520,7 @@ module gva_seal_inbound_release
   end
 
   assign cipher_beat = fetch_even_q ? bank_read_data[fetch_bank_q][DATA_W-1:0] : upper_q;
-  assign plain_push  = {!fetch_slot_valid_q, cipher_beat ^ block_to_beat(keystream_block)};
+  assign plain_push  = cipher_beat ^ block_to_beat(keystream_block);
 
   always_ff @(posedge clk) begin
     if (fetch_pending_q && fetch_even_q) begin
@@ -449,21 +528,43 @@ module gva_seal_inbound_release
     end
   end
 
-  gva_fifo #(
-      .WIDTH(DATA_W + 1),
-      .DEPTH(PLAIN_DEPTH)
+  // Plaintext queue, read into the output when a payload beat is loaded
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(PLAIN_DEPTH),
+      .MACRO("fakeregfile_64x64")
   ) u_plain (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(fetch_pending_q),
-      .push_ready(plain_push_ready),
-      .push_data (plain_push),
-      .pop_valid (plain_valid),
-      .pop_ready (plain_pop),
-      .pop_data  ({plain_invalid, plain_data}),
-      .count     (plain_count)
+      .clk         (clk),
+      .write_enable(fetch_pending_q),
+      .write_addr  (plain_write_q),
+      .write_data  (plain_push),
+      .read_enable (plain_pop),
+      .read_addr   (plain_read_q),
+      .read_data   (plain_data)
   );
+
+  assign plain_valid   = (plain_count_q != '0);
+  assign plain_invalid = plain_invalid_q[plain_read_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_write_q   <= '0;
+      plain_read_q    <= '0;
+      plain_count_q   <= '0;
+      plain_invalid_q <= '0;
+    end else begin
+      if (fetch_pending_q) begin
+        plain_write_q <= plain_write_q + 1'b1;
+        plain_invalid_q[plain_write_q] <= !fetch_slot_valid_q;
+      end
+      if (plain_pop) begin
+        plain_read_q <= plain_read_q + 1'b1;
+      end
+      if (fetch_pending_q != plain_pop) begin
+        plain_count_q <= fetch_pending_q ? plain_count_q + 1'b1 : plain_count_q - 1'b1;
+      end
+    end
+  end
 
   // Scrub a finished record and release its slot hold
   assign done_valid  = finish_release || finish_drop;
@@ -487,7 +588,6 @@ module gva_seal_inbound_release
 
   // Queue levels and the engine tag are not needed here
   logic unused_outputs;
-  assign unused_outputs = ^{plain_push_ready, ticket_count, decided_count, decided.buffer,
-      keystream_response.tag};
+  assign unused_outputs = ^{decided_count, decided.buffer, keystream_response.tag};
 
 endmodule
