@@ -113,8 +113,9 @@ module gva_seal_inbound
   buffer_t                                 verify_push_buffer;
   logic                                    pass_valid;
   gva_beat_t                               pass_beat;
-  gva_desc_t                               pass_desc;
   logic                                    pass_ready;
+  logic               [        DATA_W-1:0] pass_data;
+  gva_desc_t                               pass_desc;
   logic                                    word_write_valid;
   buffer_t                                 word_write_buffer;
   word_index_t                             word_write_word;
@@ -376,8 +377,9 @@ module gva_seal_inbound
       .verify_push_buffer  (verify_push_buffer),
       .pass_valid          (pass_valid),
       .pass_beat           (pass_beat),
-      .pass_desc           (pass_desc),
       .pass_ready          (pass_ready),
+      .pass_data           (pass_data),
+      .pass_desc           (pass_desc),
       .word_write_valid    (word_write_valid),
       .word_write_buffer   (word_write_buffer),
       .word_write_word     (word_write_word),
@@ -480,8 +482,9 @@ module gva_seal_inbound
       .ticket_push             (ticket_push),
       .pass_valid              (pass_valid),
       .pass_beat               (pass_beat),
-      .pass_desc               (pass_desc),
       .pass_ready              (pass_ready),
+      .pass_data               (pass_data),
+      .pass_desc               (pass_desc),
       .keystream_request_valid (keystream_request_valid),
       .keystream_request_ready (keystream_request_ready),
       .keystream_request       (keystream_request),

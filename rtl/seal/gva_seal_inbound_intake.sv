@@ -44,10 +44,11 @@ module gva_seal_inbound_intake
     output buffer_t verify_push_buffer,
 
     // Plain TLPs and markers toward the output
-    output logic      pass_valid,
-    output gva_beat_t pass_beat,
-    output gva_desc_t pass_desc,
-    input  logic      pass_ready,
+    output logic                   pass_valid,
+    output gva_beat_t              pass_beat,
+    input  logic                   pass_ready,
+    output logic      [DATA_W-1:0] pass_data,
+    output gva_desc_t              pass_desc,
 
     // Buffer word and field writes
     output logic                       word_write_valid,
@@ -254,7 +255,6 @@ module gva_seal_inbound_intake
   // Plain TLPs and markers pass unchanged
   assign pass_valid = in_valid_q && (mode == MODE_PASS);
   assign pass_beat = in_beat_q;
-  assign pass_desc = in_desc_q;
 
   // Track the piece
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,9 +339,8 @@ module gva_seal_inbound_intake
   end
 
   // Count and log drops
-  logic              error_valid_q;
-  logic [       3:0] error_cause_q;
-  logic [DATA_W-1:0] error_header_q;
+  logic       error_valid_q;
+  logic [3:0] error_cause_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,14 +356,81 @@ module gva_seal_inbound_intake
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_valid_q && in_take && sop) begin
-      error_header_q <= in_beat_q.data;
+  // Copy each beat and descriptor into register files as they arrive. A drop reads the header
+  // out for the error log, and a plain TLP leaves from them, so the output stage needs no copy of
+  // its data. The two entries alternate, so the entry of the beat in the input register is never
+  // the one that the next beat writes in the same cycle.
+  logic              beat_write_q;
+  logic              sop_write_q;
+  logic              sop_arrives;
+  logic              pass_take;
+  logic [DATA_W-1:0] error_header;
+
+  assign sop_arrives = in_fire && rxp_seal_beat.sop;
+  assign pass_take   = pass_valid && pass_ready;
+
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(2),
+      .MACRO("fakeregfile_64x64")
+  ) u_header (
+      .clk         (clk),
+      .write_enable(sop_arrives),
+      .write_addr  (sop_write_q),
+      .write_data  (rxp_seal_beat.data),
+      .read_enable (drop_now),
+      .read_addr   (!sop_write_q),
+      .read_data   (error_header)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(gva_desc_t)),
+      .DEPTH(2),
+      .MACRO("fakeregfile_64x64")
+  ) u_pass_desc (
+      .clk         (clk),
+      .write_enable(sop_arrives),
+      .write_addr  (sop_write_q),
+      .write_data  (rxp_seal_desc),
+      .read_enable (pass_take && sop),
+      .read_addr   (!sop_write_q),
+      .read_data   (pass_desc)
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(2),
+      .MACRO("fakeregfile_64x64")
+  ) u_pass_data (
+      .clk         (clk),
+      .write_enable(in_fire),
+      .write_addr  (beat_write_q),
+      .write_data  (rxp_seal_beat.data),
+      .read_enable (pass_take),
+      .read_addr   (!beat_write_q),
+      .read_data   (pass_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_write_q <= 1'b0;
+      sop_write_q  <= 1'b0;
+    end else begin
+      if (in_fire) begin
+        beat_write_q <= !beat_write_q;
+      end
+      if (sop_arrives) begin
+        sop_write_q <= !sop_write_q;
+      end
     end
   end
 
+  // Fields that only plain TLPs carry leave through the descriptor RAM
+  logic unused_fields;
+  assign unused_fields = ^{in_desc_q.bar, in_desc_q.window, in_desc_q.segment, in_desc_q.last};
+
   assign drop_event_valid = error_valid_q;
   assign drop_event_cause = error_cause_q;
-  assign seal_svc_error   = '{valid: error_valid_q, cause: error_cause_q, header: error_header_q};
+  assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: error_header};
 
 endmodule

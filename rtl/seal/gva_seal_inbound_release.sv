@@ -26,10 +26,11 @@ module gva_seal_inbound_release
     input  ticket_t ticket_push,
 
     // Plain TLPs and markers
-    input  logic      pass_valid,
-    input  gva_beat_t pass_beat,
-    input  gva_desc_t pass_desc,
-    output logic      pass_ready,
+    input  logic                   pass_valid,
+    input  gva_beat_t              pass_beat,
+    output logic                   pass_ready,
+    input  logic      [DATA_W-1:0] pass_data,
+    input  gva_desc_t              pass_desc,
 
     // AES keystream
     output logic     keystream_request_valid,
@@ -311,10 +312,6 @@ module gva_seal_inbound_release
   logic       [ BEAT_INDEX_W-1:0] out_beat_q;
   logic                           out_invalid_q;
   logic                           out_valid_q;
-  logic                           out_payload_q;
-  logic                           out_zero_q;
-  gva_beat_t                      out_beat_r;
-  gva_desc_t                      out_desc_r;
   logic                           out_load;
   logic                           load_marker;
   logic                           load_pass;
@@ -367,7 +364,8 @@ module gva_seal_inbound_release
   assign plain_pop = load_payload;
   assign payload_invalid = plain_invalid || out_invalid_q;
 
-  assign address_read_enable = start_release;
+  // Read the record address with the header, so it stays at the RAM port until the next header
+  assign address_read_enable = load_header;
   assign address_read_buffer = ticket.buffer;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -402,77 +400,109 @@ module gva_seal_inbound_release
     end
   end
 
-  // Output register
-  gva_desc_t marker_desc;
-  gva_desc_t release_desc;
+  // Output register. Data and plain descriptors stay at the read ports of their register files,
+  // so the register keeps the flags of the beat and the fields of markers and release headers.
+  typedef enum logic [1:0] {
+    DESC_NONE    = 2'd0,
+    DESC_MARKER  = 2'd1,
+    DESC_RELEASE = 2'd2,
+    DESC_PASS    = 2'd3
+  } desc_source_e;
 
-  always_comb begin
-    marker_desc                = '0;
-    marker_desc.pnum           = ticket.pnum;
-    marker_desc.last           = ticket.last;
-    marker_desc.marker         = 1'b1;
+  typedef enum logic [1:0] {
+    DATA_ZERO    = 2'd0,
+    DATA_PASS    = 2'd1,
+    DATA_PAYLOAD = 2'd2
+  } data_source_e;
 
-    release_desc               = '0;
-    release_desc.hdr.kind      = KIND_MWR;
-    release_desc.hdr.address   = {address_read_data, 6'b000000};
-    release_desc.hdr.length_dw = LENGTH_W'(RECORD_DW);
-    release_desc.hdr.first_be  = 4'hF;
-    release_desc.hdr.last_be   = 4'hF;
-    release_desc.window        = WIN_LUT;
-    release_desc.verdict       = VERDICT_FORWARD;
-    release_desc.context_id    = decided.context_id;
-    release_desc.pnum          = ticket.pnum;
-    release_desc.last          = ticket.last;
-  end
+  desc_source_e desc_source_q;
+  data_source_e data_source_q;
+  logic         out_sop_q;
+  logic         out_eop_q;
+  logic         out_nullify_q;
+  logic         out_zero_q;
+  pnum_t        out_pnum_q;
+  logic         out_last_q;
+  context_t     out_context_q;
 
-  // Payload data stays at the read port of the plaintext RAM, so the register keeps only the
-  // data of markers, headers and plain TLPs.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q   <= 1'b0;
-      out_payload_q <= 1'b0;
+      desc_source_q <= DESC_NONE;
+      data_source_q <= DATA_ZERO;
+      out_sop_q     <= 1'b0;
+      out_eop_q     <= 1'b0;
+      out_nullify_q <= 1'b0;
       out_zero_q    <= 1'b0;
-      out_beat_r    <= '0;
-      out_desc_r    <= '0;
+      out_pnum_q    <= '0;
+      out_last_q    <= 1'b0;
+      out_context_q <= '0;
     end else begin
       if (out_load) begin
-        out_valid_q   <= load_marker || load_pass || load_header || load_payload;
-        out_payload_q <= load_payload;
+        out_valid_q <= load_marker || load_pass || load_header || load_payload;
       end
-      if (load_payload) begin
-        out_zero_q <= payload_invalid;
-      end
-      if (load_marker) begin
-        out_beat_r     <= '0;
-        out_beat_r.sop <= 1'b1;
-        out_beat_r.eop <= 1'b1;
-        out_desc_r     <= marker_desc;
+      if (load_marker || load_header) begin
+        desc_source_q <= load_marker ? DESC_MARKER : DESC_RELEASE;
+        data_source_q <= DATA_ZERO;
+        out_sop_q     <= 1'b1;
+        out_eop_q     <= load_marker;
+        out_nullify_q <= 1'b0;
+        out_pnum_q    <= ticket.pnum;
+        out_last_q    <= ticket.last;
+        out_context_q <= decided.context_id;
       end else if (load_pass) begin
-        out_beat_r <= pass_beat;
         if (pass_beat.sop) begin
-          out_desc_r <= pass_desc;
+          desc_source_q <= DESC_PASS;
         end
-      end else if (load_header) begin
-        out_beat_r     <= '0;
-        out_beat_r.sop <= 1'b1;
-        out_desc_r     <= release_desc;
+        data_source_q <= DATA_PASS;
+        out_sop_q     <= pass_beat.sop;
+        out_eop_q     <= pass_beat.eop;
+        out_nullify_q <= pass_beat.nullify;
       end else if (load_payload) begin
-        out_beat_r.sop     <= 1'b0;
-        out_beat_r.eop     <= finish_release;
-        out_beat_r.nullify <= finish_release && payload_invalid;
+        data_source_q <= DATA_PAYLOAD;
+        out_sop_q     <= 1'b0;
+        out_eop_q     <= finish_release;
+        out_nullify_q <= finish_release && payload_invalid;
+        out_zero_q    <= payload_invalid;
       end
     end
   end
 
   always_comb begin
-    seal_txo_beat = out_beat_r;
-    if (out_payload_q) begin
-      seal_txo_beat.data = out_zero_q ? '0 : plain_data;
+    seal_txo_beat = '{data: '0, sop: out_sop_q, eop: out_eop_q, nullify: out_nullify_q};
+    if (data_source_q == DATA_PASS) begin
+      seal_txo_beat.data = pass_data;
+    end else if ((data_source_q == DATA_PAYLOAD) && !out_zero_q) begin
+      seal_txo_beat.data = plain_data;
     end
   end
 
+  always_comb begin
+    seal_txo_desc = '0;
+    case (desc_source_q)
+      DESC_PASS: seal_txo_desc = pass_desc;
+      DESC_MARKER: begin
+        seal_txo_desc.pnum   = out_pnum_q;
+        seal_txo_desc.last   = out_last_q;
+        seal_txo_desc.marker = 1'b1;
+      end
+      DESC_RELEASE: begin
+        seal_txo_desc.hdr.kind      = KIND_MWR;
+        seal_txo_desc.hdr.address   = {address_read_data, 6'b000000};
+        seal_txo_desc.hdr.length_dw = LENGTH_W'(RECORD_DW);
+        seal_txo_desc.hdr.first_be  = 4'hF;
+        seal_txo_desc.hdr.last_be   = 4'hF;
+        seal_txo_desc.window        = WIN_LUT;
+        seal_txo_desc.verdict       = VERDICT_FORWARD;
+        seal_txo_desc.context_id    = out_context_q;
+        seal_txo_desc.pnum          = out_pnum_q;
+        seal_txo_desc.last          = out_last_q;
+      end
+      default:   ;
+    endcase
+  end
+
   assign seal_txo_valid = out_valid_q;
-  assign seal_txo_desc  = out_desc_r;
 
   // Fetch buffer words and keystream into the plaintext queue
   logic [BEAT_INDEX_W:0] fetch_index_q;
@@ -586,8 +616,8 @@ module gva_seal_inbound_release
   assign stream_load   = load_payload;
   assign stream_buffer = ticket.buffer;
 
-  // Queue levels and the engine tag are not needed here
+  // Queue levels, the engine tag and plain data, which comes from its RAM, are not needed here
   logic unused_outputs;
-  assign unused_outputs = ^{decided_count, decided.buffer, keystream_response.tag};
+  assign unused_outputs = ^{pass_beat.data, decided_count, decided.buffer, keystream_response.tag};
 
 endmodule
