@@ -109,13 +109,35 @@ module gva_seal_inbound_intake
     end
   end
 
+  // Copy each beat and descriptor into register files as they arrive. The two entries alternate,
+  // so the entry of the beat in the input register is never the one that the next beat writes in
+  // the same cycle.
+  logic beat_write_q;
+  logic sop_write_q;
+  logic sop_arrives;
+
+  assign sop_arrives = in_fire && rxp_seal_beat.sop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_write_q <= 1'b0;
+      sop_write_q  <= 1'b0;
+    end else begin
+      if (in_fire) begin
+        beat_write_q <= !beat_write_q;
+      end
+      if (sop_arrives) begin
+        sop_write_q <= !sop_write_q;
+      end
+    end
+  end
+
   // Piece state
   mode_e mode_q;
   mode_e mode;
   buffer_t buffer_q;
   logic unit_open_q;
   logic [BEAT_COUNT_W-1:0] beat_q;
-  logic [DATA_W-1:0] pair_low_q;
   quarter_mask_t quarters_q;
 
   // Classify the TLP at sop
@@ -282,19 +304,31 @@ module gva_seal_inbound_intake
     end
   end
 
-  // Write buffer words two beats at a time
-  always_ff @(posedge clk) begin
-    if (in_valid_q && in_take && !beat_q[0]) begin
-      pair_low_q <= in_beat_q.data;
-    end
-  end
+  // Write buffer words two beats at a time. The first beat of a pair, or the counter and epoch
+  // of a metadata unit, is read back from its copy as it is taken and stays at the RAM port for
+  // the second beat.
+  logic [DATA_W-1:0] pair_low;
+
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(2),
+      .MACRO("fakeregfile_64x64")
+  ) u_pair (
+      .clk         (clk),
+      .write_enable(in_fire),
+      .write_addr  (beat_write_q),
+      .write_data  (rxp_seal_beat.data),
+      .read_enable (in_valid_q && in_take && !beat_q[0]),
+      .read_addr   (!beat_write_q),
+      .read_data   (pair_low)
+  );
 
   assign word_write_valid = in_valid_q && in_take && (mode == MODE_DATA) && !sop && beat_q[0] &&
       fill_open;
   assign word_write_buffer = buffer_q;
   assign word_write_word = word_index_t'({in_desc_q.hdr.address[7:6], 1'b0}) +
       word_index_t'(beat_q[BEAT_COUNT_W-1:1]);
-  assign word_write_data = {in_beat_q.data, pair_low_q};
+  assign word_write_data = {in_beat_q.data, pair_low};
 
   // Record address from data pieces
   assign address_write_valid = in_valid_q && in_take && (mode == MODE_DATA) && sop &&
@@ -302,19 +336,10 @@ module gva_seal_inbound_intake
   assign address_write_buffer = query_hit ? query_buffer : free_buffer;
   assign address_write_data = in_desc_q.hdr.address[ADDR_W-1:8];
 
-  // Hold the counter and epoch until the tag beat
-  logic [RECORD_COUNTER_W+EPOCH_W-1:0] meta_low_q;
-
-  always_ff @(posedge clk) begin
-    if (in_valid_q && in_take && meta_first_beat) begin
-      meta_low_q <= in_beat_q.data[95:0];
-    end
-  end
-
   assign meta_write_valid = in_valid_q && in_take && meta_second_beat && unit_open_q && fill_open &&
       !in_beat_q.nullify;
   assign meta_write_buffer = buffer_q;
-  assign meta_write_data = '{counter: meta_low_q[63:0], epoch: meta_low_q[95:64]};
+  assign meta_write_data = '{counter: pair_low[63:0], epoch: pair_low[95:64]};
   assign tag_write_data = beat_to_block(in_beat_q.data);
 
   // Drop causes
@@ -356,18 +381,12 @@ module gva_seal_inbound_intake
     end
   end
 
-  // Copy each beat and descriptor into register files as they arrive. A drop reads the header
-  // out for the error log, and a plain TLP leaves from them, so the output stage needs no copy of
-  // its data. The two entries alternate, so the entry of the beat in the input register is never
-  // the one that the next beat writes in the same cycle.
-  logic              beat_write_q;
-  logic              sop_write_q;
-  logic              sop_arrives;
+  // A drop reads the header out for the error log, and a plain TLP leaves from the copies, so
+  // the output stage needs no register for its data or descriptor.
   logic              pass_take;
   logic [DATA_W-1:0] error_header;
 
-  assign sop_arrives = in_fire && rxp_seal_beat.sop;
-  assign pass_take   = pass_valid && pass_ready;
+  assign pass_take = pass_valid && pass_ready;
 
   gva_ram_1r1w #(
       .WIDTH(DATA_W),
@@ -410,20 +429,6 @@ module gva_seal_inbound_intake
       .read_addr   (!beat_write_q),
       .read_data   (pass_data)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_write_q <= 1'b0;
-      sop_write_q  <= 1'b0;
-    end else begin
-      if (in_fire) begin
-        beat_write_q <= !beat_write_q;
-      end
-      if (sop_arrives) begin
-        sop_write_q <= !sop_write_q;
-      end
-    end
-  end
 
   // Fields that only plain TLPs carry leave through the descriptor RAM
   logic unused_fields;

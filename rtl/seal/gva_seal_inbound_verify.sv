@@ -79,28 +79,74 @@ module gva_seal_inbound_verify
   localparam int unsigned BLOCK_COUNT_W = 5;
   localparam int unsigned LAST_BLOCK = RECORD_BEATS + 1;
 
-  // Verify queue, one entry per buffer
-  logic    queue_valid;
-  logic    queue_pop;
-  buffer_t queue_buffer;
-  logic    queue_push_ready;
-  logic [BUFFER_W:0] queue_count;
+  // Verify queue, one entry per buffer, in a register file with the head at the RAM port or in a
+  // bypass register when the queue was empty
+  logic                 queue_valid;
+  logic                 queue_pop;
+  buffer_t              queue_buffer;
+  logic                 queue_read;
+  logic                 queue_bypass;
+  logic                 queue_write;
+  buffer_t              queue_read_data;
+  buffer_t              queue_bypass_q;
+  logic                 queue_from_ram_q;
+  logic                 queue_valid_q;
+  buffer_t              queue_write_q;
+  buffer_t              queue_read_q;
+  logic    [BUFFER_W:0] queue_stored_q;
 
-  gva_fifo #(
+  assign queue_valid = queue_valid_q;
+  assign queue_buffer = queue_from_ram_q ? queue_read_data : queue_bypass_q;
+  assign queue_read = (queue_stored_q != '0) && (!queue_valid_q || queue_pop);
+  assign queue_bypass = verify_push_valid && (queue_stored_q == '0) &&
+      (!queue_valid_q || queue_pop);
+  assign queue_write = verify_push_valid && !queue_bypass;
+
+  gva_ram_1r1w #(
       .WIDTH(BUFFER_W),
-      .DEPTH(NUM_HOLD_BUFFERS)
+      .DEPTH(NUM_HOLD_BUFFERS),
+      .MACRO("fakeregfile_64x64")
   ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(verify_push_valid),
-      .push_ready(queue_push_ready),
-      .push_data (verify_push_buffer),
-      .pop_valid (queue_valid),
-      .pop_ready (queue_pop),
-      .pop_data  (queue_buffer),
-      .count     (queue_count)
+      .clk         (clk),
+      .write_enable(queue_write),
+      .write_addr  (queue_write_q),
+      .write_data  (verify_push_buffer),
+      .read_enable (queue_read),
+      .read_addr   (queue_read_q),
+      .read_data   (queue_read_data)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q    <= 1'b0;
+      queue_from_ram_q <= 1'b0;
+      queue_write_q    <= '0;
+      queue_read_q     <= '0;
+      queue_stored_q   <= '0;
+    end else begin
+      if (queue_read || queue_bypass) begin
+        queue_valid_q    <= 1'b1;
+        queue_from_ram_q <= queue_read;
+      end else if (queue_pop) begin
+        queue_valid_q <= 1'b0;
+      end
+      if (queue_write) begin
+        queue_write_q <= queue_write_q + 1'b1;
+      end
+      if (queue_read) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+      if (queue_write != queue_read) begin
+        queue_stored_q <= queue_write ? queue_stored_q + 1'b1 : queue_stored_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_bypass) begin
+      queue_bypass_q <= verify_push_buffer;
+    end
+  end
 
   // Key lookup and J0
   typedef enum logic [2:0] {
@@ -191,7 +237,6 @@ module gva_seal_inbound_verify
     logic [BLOCK_W-1:0] h_squared;
     logic [BLOCK_W-1:0] h;
     epoch_t             epoch;
-    record_counter_t    counter;
     logic               status_ok;
     logic               slot;
   } hash_fields_t;
@@ -203,7 +248,6 @@ module gva_seal_inbound_verify
           h_squared: keys_inb_result.h_squared,
           h: keys_inb_result.h,
           epoch: meta_read_data.epoch,
-          counter: meta_read_data.counter,
           status_ok: (keys_inb_result.status == LOOKUP_OK),
           slot: keys_inb_result.slot
       };
@@ -401,6 +445,22 @@ module gva_seal_inbound_verify
     end
   end
 
+  // The counter for the anti-replay check is read when the hash ends and stays at the RAM port
+  // until the next hash ends, which waits for the check to finish.
+  gva_ram_1r1w #(
+      .WIDTH(RECORD_COUNTER_W),
+      .DEPTH(NUM_HOLD_BUFFERS),
+      .MACRO("fakeregfile_64x64")
+  ) u_check_counter (
+      .clk         (clk),
+      .write_enable(key_result_take),
+      .write_addr  (prep_buffer_q),
+      .write_data  (meta_read_data.counter),
+      .read_enable (last_fire),
+      .read_addr   (hash_buffer_q),
+      .read_data   (check_counter)
+  );
+
   // Tag result and anti-replay
   typedef enum logic [1:0] {
     RESULT_WAIT   = 2'd0,
@@ -413,7 +473,6 @@ module gva_seal_inbound_verify
   result_state_e    result_state_q;
   logic             result_j0_valid_q;
   verified_record_t result_q;
-  record_counter_t  result_counter_q;
   logic             tag_pass;
 
   assign result_free = !result_valid_q;
@@ -424,14 +483,12 @@ module gva_seal_inbound_verify
       result_valid_q    <= 1'b0;
       result_state_q    <= RESULT_WAIT;
       result_q          <= '0;
-      result_counter_q  <= '0;
       result_j0_valid_q <= 1'b0;
     end else begin
       if (last_fire) begin
         result_valid_q <= 1'b1;
         result_state_q <= RESULT_WAIT;
         result_j0_valid_q <= ekj0_slot_valid_q;
-        result_counter_q <= hash_fields.counter;
         result_q <= '{
             buffer: hash_buffer_q,
             context_id: hash_context_q,
@@ -470,15 +527,14 @@ module gva_seal_inbound_verify
 
   assign check_valid = result_valid_q && (result_state_q == RESULT_CHECK);
   assign check_context = result_q.context_id;
-  assign check_counter = result_counter_q;
 
   assign record_valid = result_valid_q && (result_state_q == RESULT_DONE);
   assign record = result_q;
   assign checked_buffer = result_q.buffer;
 
-  // Queue levels, key fields and the engine tags are not needed here
+  // Key fields and the engine tags are not needed here
   logic unused_outputs;
-  assign unused_outputs = ^{queue_push_ready, queue_count, keys_inb_result.epoch,
+  assign unused_outputs = ^{keys_inb_result.epoch,
       keys_inb_result.counter, ghash_inb_result.tag, j0_response.tag};
 
 endmodule
