@@ -263,33 +263,31 @@ module gva_seal_inbound_release
   logic [KEYSTREAM_INDEX_W-1:0] keystream_write_q;
   logic [KEYSTREAM_INDEX_W-1:0] keystream_read_q;
   logic [        RESERVE_W-1:0] keystream_count_q;
-  logic [  KEYSTREAM_DEPTH-1:0] keystream_slot_valid_q;
   logic [          BLOCK_W-1:0] keystream_block;
+  logic                         keystream_slot_valid;
 
   gva_ram_1r1w #(
-      .WIDTH(BLOCK_W),
+      .WIDTH(BLOCK_W + 1),
       .DEPTH(KEYSTREAM_DEPTH),
       .MACRO("fakeregfile_64x64")
   ) u_keystream (
       .clk         (clk),
       .write_enable(keystream_response_valid),
       .write_addr  (keystream_write_q),
-      .write_data  (keystream_response.block),
+      .write_data  ({keystream_response.slot_valid, keystream_response.block}),
       .read_enable (fetch_fire),
       .read_addr   (keystream_read_q),
-      .read_data   (keystream_block)
+      .read_data   ({keystream_slot_valid, keystream_block})
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      keystream_write_q      <= '0;
-      keystream_read_q       <= '0;
-      keystream_count_q      <= '0;
-      keystream_slot_valid_q <= '0;
+      keystream_write_q <= '0;
+      keystream_read_q  <= '0;
+      keystream_count_q <= '0;
     end else begin
       if (keystream_response_valid) begin
         keystream_write_q <= keystream_write_q + 1'b1;
-        keystream_slot_valid_q[keystream_write_q] <= keystream_response.slot_valid;
       end
       if (fetch_fire) begin
         keystream_read_q <= keystream_read_q + 1'b1;
@@ -509,7 +507,6 @@ module gva_seal_inbound_release
   logic                  fetch_pending_q;
   logic                  fetch_even_q;
   logic                  fetch_bank_q;
-  logic                  fetch_slot_valid_q;
   logic [    DATA_W-1:0] upper_q;
   logic                  fetch_active;
   logic                  fetch_room;
@@ -533,7 +530,6 @@ module gva_seal_inbound_release
       fetch_pending_q <= 1'b0;
       fetch_even_q    <= 1'b0;
       fetch_bank_q    <= 1'b0;
-      fetch_slot_valid_q <= 1'b0;
     end else begin
       if (start_release) begin
         fetch_index_q <= '0;
@@ -542,9 +538,8 @@ module gva_seal_inbound_release
       end
       fetch_pending_q <= fetch_fire;
       if (fetch_fire) begin
-        fetch_even_q       <= fetch_even;
-        fetch_bank_q       <= read_bank;
-        fetch_slot_valid_q <= keystream_slot_valid_q[keystream_read_q];
+        fetch_even_q <= fetch_even;
+        fetch_bank_q <= read_bank;
       end
     end
   end
@@ -585,7 +580,7 @@ module gva_seal_inbound_release
     end else begin
       if (fetch_pending_q) begin
         plain_write_q <= plain_write_q + 1'b1;
-        plain_invalid_q[plain_write_q] <= !fetch_slot_valid_q;
+        plain_invalid_q[plain_write_q] <= !keystream_slot_valid;
       end
       if (plain_pop) begin
         plain_read_q <= plain_read_q + 1'b1;
