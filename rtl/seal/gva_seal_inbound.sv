@@ -245,7 +245,7 @@ module gva_seal_inbound
   gva_ram_1r1w #(
       .WIDTH($bits(record_meta_t)),
       .DEPTH(NUM_HOLD_BUFFERS),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_meta (
       .clk         (clk),
       .write_enable(meta_write_valid),
@@ -259,7 +259,7 @@ module gva_seal_inbound
   gva_ram_1r1w #(
       .WIDTH(BLOCK_W),
       .DEPTH(NUM_HOLD_BUFFERS),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_tag (
       .clk         (clk),
       .write_enable(meta_write_valid),
@@ -273,7 +273,7 @@ module gva_seal_inbound
   gva_ram_1r1w #(
       .WIDTH(RECORD_ADDR_W),
       .DEPTH(NUM_HOLD_BUFFERS),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_address (
       .clk         (clk),
       .write_enable(address_write_valid),
@@ -287,7 +287,7 @@ module gva_seal_inbound
   gva_ram_1r1w #(
       .WIDTH($bits(record_key_fields_t)),
       .DEPTH(NUM_HOLD_BUFFERS),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_key_fields (
       .clk         (clk),
       .write_enable(key_fields_write_valid),

@@ -312,7 +312,7 @@ module gva_seal_inbound_intake
   gva_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(2),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_pair (
       .clk         (clk),
       .write_enable(in_fire),
@@ -391,7 +391,7 @@ module gva_seal_inbound_intake
   gva_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(2),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_header (
       .clk         (clk),
       .write_enable(sop_arrives),
@@ -405,7 +405,7 @@ module gva_seal_inbound_intake
   gva_ram_1r1w #(
       .WIDTH($bits(gva_desc_t)),
       .DEPTH(2),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_pass_desc (
       .clk         (clk),
       .write_enable(sop_arrives),
@@ -419,7 +419,7 @@ module gva_seal_inbound_intake
   gva_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(2),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_pass_data (
       .clk         (clk),
       .write_enable(in_fire),

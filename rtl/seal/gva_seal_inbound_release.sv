@@ -269,7 +269,7 @@ module gva_seal_inbound_release
   gva_ram_1r1w #(
       .WIDTH(BLOCK_W + 1),
       .DEPTH(KEYSTREAM_DEPTH),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_keystream (
       .clk         (clk),
       .write_enable(keystream_response_valid),
@@ -557,7 +557,7 @@ module gva_seal_inbound_release
   gva_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(PLAIN_DEPTH),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_plain (
       .clk         (clk),
       .write_enable(fetch_pending_q),

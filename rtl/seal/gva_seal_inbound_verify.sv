@@ -105,7 +105,7 @@ module gva_seal_inbound_verify
   gva_ram_1r1w #(
       .WIDTH(BUFFER_W),
       .DEPTH(NUM_HOLD_BUFFERS),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_queue (
       .clk         (clk),
       .write_enable(queue_write),
@@ -255,7 +255,7 @@ module gva_seal_inbound_verify
   gva_ram_1r1w #(
       .WIDTH($bits(hash_fields_t)),
       .DEPTH(NUM_HOLD_BUFFERS),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_hash_fields (
       .clk         (clk),
       .write_enable(key_result_take),
@@ -289,7 +289,7 @@ module gva_seal_inbound_verify
   gva_ram_1r1w #(
       .WIDTH(BLOCK_W),
       .DEPTH(2),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_ekj0 (
       .clk         (clk),
       .write_enable(j0_response_valid),
@@ -450,7 +450,7 @@ module gva_seal_inbound_verify
   gva_ram_1r1w #(
       .WIDTH(RECORD_COUNTER_W),
       .DEPTH(NUM_HOLD_BUFFERS),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_check_counter (
       .clk         (clk),
       .write_enable(key_result_take),
