@@ -15,16 +15,22 @@ module gva_seal_inbound_release
     input  verified_record_t record,
     input  buffer_mask_t     buffer_doomed,
 
+    // Key fields of the record being released
+    output logic               key_fields_read_enable,
+    output buffer_t            key_fields_read_buffer,
+    input  record_key_fields_t key_fields,
+
     // Tickets from intake
     input  logic    ticket_push_valid,
     output logic    ticket_push_ready,
     input  ticket_t ticket_push,
 
     // Plain TLPs and markers
-    input  logic      pass_valid,
-    input  gva_beat_t pass_beat,
-    input  gva_desc_t pass_desc,
-    output logic      pass_ready,
+    input  logic                   pass_valid,
+    input  gva_beat_t              pass_beat,
+    output logic                   pass_ready,
+    input  logic      [DATA_W-1:0] pass_data,
+    input  gva_desc_t              pass_desc,
 
     // AES keystream
     output logic     keystream_request_valid,
@@ -64,32 +70,94 @@ module gva_seal_inbound_release
 );
 
   localparam int unsigned PLAIN_DEPTH = 4;
+  localparam int unsigned PLAIN_INDEX_W = $clog2(PLAIN_DEPTH);
   localparam int unsigned TICKET_DEPTH = 2 * NUM_HOLD_BUFFERS;
   localparam int unsigned BEAT_INDEX_W = $clog2(RECORD_BEATS);
   localparam int unsigned RESERVE_W = KEYSTREAM_INDEX_W + 1;
   localparam int unsigned RECORD_DW = RECORD_BYTES / 4;
 
-  // Ticket queue
-  logic    ticket_valid;
-  logic    ticket_pop;
-  ticket_t ticket;
-  logic [$clog2(TICKET_DEPTH+1)-1:0] ticket_count;
+  // Ticket queue in a register file, with the head at the RAM port or in a bypass register
+  localparam int unsigned TICKET_INDEX_W = $clog2(TICKET_DEPTH);
+  localparam int unsigned TICKET_COUNT_W = $clog2(TICKET_DEPTH + 1);
 
-  gva_fifo #(
+  logic                         ticket_valid;
+  logic                         ticket_pop;
+  ticket_t                      ticket;
+  logic                         ticket_push_fire;
+  logic                         ticket_pop_fire;
+  logic                         ticket_bypass;
+  logic                         ticket_read;
+  logic                         ticket_write;
+  ticket_t                      ticket_read_data;
+  ticket_t                      ticket_bypass_q;
+  logic                         ticket_from_ram_q;
+  logic                         ticket_valid_q;
+  logic    [TICKET_INDEX_W-1:0] ticket_write_q;
+  logic    [TICKET_INDEX_W-1:0] ticket_read_q;
+  logic    [TICKET_COUNT_W-1:0] ticket_count_q;
+  logic    [TICKET_COUNT_W-1:0] ticket_stored_q;
+
+  assign ticket_push_ready = (ticket_count_q != TICKET_COUNT_W'(TICKET_DEPTH));
+  assign ticket_push_fire = ticket_push_valid && ticket_push_ready;
+  assign ticket_valid = ticket_valid_q;
+  assign ticket_pop_fire = ticket_valid_q && ticket_pop;
+  assign ticket = ticket_from_ram_q ? ticket_read_data : ticket_bypass_q;
+
+  // Refill the head from the RAM, or take a push straight into it when the RAM is empty
+  assign ticket_read = (ticket_stored_q != '0) && (!ticket_valid_q || ticket_pop_fire);
+  assign ticket_bypass = ticket_push_fire && (ticket_stored_q == '0) &&
+      (!ticket_valid_q || ticket_pop_fire);
+  assign ticket_write = ticket_push_fire && !ticket_bypass;
+
+  gva_ram_1r1w #(
       .WIDTH($bits(ticket_t)),
-      .DEPTH(TICKET_DEPTH)
+      .DEPTH(TICKET_DEPTH),
+      .MACRO("fakeregfile_32x46")
   ) u_tickets (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(ticket_push_valid),
-      .push_ready(ticket_push_ready),
-      .push_data (ticket_push),
-      .pop_valid (ticket_valid),
-      .pop_ready (ticket_pop),
-      .pop_data  (ticket),
-      .count     (ticket_count)
+      .clk         (clk),
+      .write_enable(ticket_write),
+      .write_addr  (ticket_write_q),
+      .write_data  (ticket_push),
+      .read_enable (ticket_read),
+      .read_addr   (ticket_read_q),
+      .read_data   (ticket_read_data)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticket_valid_q    <= 1'b0;
+      ticket_from_ram_q <= 1'b0;
+      ticket_write_q    <= '0;
+      ticket_read_q     <= '0;
+      ticket_count_q    <= '0;
+      ticket_stored_q   <= '0;
+    end else begin
+      if (ticket_read || ticket_bypass) begin
+        ticket_valid_q    <= 1'b1;
+        ticket_from_ram_q <= ticket_read;
+      end else if (ticket_pop_fire) begin
+        ticket_valid_q <= 1'b0;
+      end
+      if (ticket_write) begin
+        ticket_write_q <= ticket_write_q + 1'b1;
+      end
+      if (ticket_read) begin
+        ticket_read_q <= ticket_read_q + 1'b1;
+      end
+      if (ticket_write != ticket_read) begin
+        ticket_stored_q <= ticket_write ? ticket_stored_q + 1'b1 : ticket_stored_q - 1'b1;
+      end
+      if (ticket_push_fire != ticket_pop_fire) begin
+        ticket_count_q <= ticket_push_fire ? ticket_count_q + 1'b1 : ticket_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ticket_bypass) begin
+      ticket_bypass_q <= ticket_push;
+    end
+  end
 
   // Decide each verified record in order
   logic                               decided_push_ready;
@@ -105,8 +173,6 @@ module gva_seal_inbound_release
   logic                               issue_active_q;
   context_t                           issue_context_q;
   logic                               issue_slot_q;
-  salt_t                              issue_salt_q;
-  record_counter_t                    issue_counter_q;
   logic            [BEAT_INDEX_W-1:0] issue_index_q;
   logic            [   RESERVE_W-1:0] reserved_q;
   logic                               issue_fire;
@@ -155,7 +221,7 @@ module gva_seal_inbound_release
   assign keystream_request = '{
           context_id: issue_context_q,
           slot: issue_slot_q,
-          block: counter_block(issue_salt_q, issue_counter_q, 32'(issue_index_q) + 32'd2),
+          block: counter_block(key_fields.salt, key_fields.counter, 32'(issue_index_q) + 32'd2),
           tag: 8'((1 << AES_TAG_KEYSTREAM) | int'(issue_index_q))
       };
   assign issue_fire = keystream_request_valid && keystream_request_ready;
@@ -185,42 +251,43 @@ module gva_seal_inbound_release
     if (record_fire) begin
       issue_context_q <= record.context_id;
       issue_slot_q    <= record.slot;
-      issue_salt_q    <= record.salt;
-      issue_counter_q <= record.counter;
     end
   end
+
+  // The RAM keeps the salt and counter at its read port until the next record is taken, which
+  // waits for the issue to finish.
+  assign key_fields_read_enable = record_fire;
+  assign key_fields_read_buffer = record.buffer;
 
   // Keystream store
   logic [KEYSTREAM_INDEX_W-1:0] keystream_write_q;
   logic [KEYSTREAM_INDEX_W-1:0] keystream_read_q;
   logic [        RESERVE_W-1:0] keystream_count_q;
-  logic [  KEYSTREAM_DEPTH-1:0] keystream_slot_valid_q;
   logic [          BLOCK_W-1:0] keystream_block;
+  logic                         keystream_slot_valid;
 
   gva_ram_1r1w #(
-      .WIDTH(BLOCK_W),
+      .WIDTH(BLOCK_W + 1),
       .DEPTH(KEYSTREAM_DEPTH),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeregfile_32x46")
   ) u_keystream (
       .clk         (clk),
       .write_enable(keystream_response_valid),
       .write_addr  (keystream_write_q),
-      .write_data  (keystream_response.block),
+      .write_data  ({keystream_response.slot_valid, keystream_response.block}),
       .read_enable (fetch_fire),
       .read_addr   (keystream_read_q),
-      .read_data   (keystream_block)
+      .read_data   ({keystream_slot_valid, keystream_block})
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      keystream_write_q      <= '0;
-      keystream_read_q       <= '0;
-      keystream_count_q      <= '0;
-      keystream_slot_valid_q <= '0;
+      keystream_write_q <= '0;
+      keystream_read_q  <= '0;
+      keystream_count_q <= '0;
     end else begin
       if (keystream_response_valid) begin
         keystream_write_q <= keystream_write_q + 1'b1;
-        keystream_slot_valid_q[keystream_write_q] <= keystream_response.slot_valid;
       end
       if (fetch_fire) begin
         keystream_read_q <= keystream_read_q + 1'b1;
@@ -239,25 +306,27 @@ module gva_seal_inbound_release
     OUT_PAYLOAD = 2'd2
   } out_state_e;
 
-  out_state_e                    out_state_q;
-  logic       [BEAT_INDEX_W-1:0] out_beat_q;
-  logic                          out_invalid_q;
-  logic                          out_valid_q;
-  gva_beat_t                     out_beat_r;
-  gva_desc_t                     out_desc_r;
-  logic                          out_load;
-  logic                          load_marker;
-  logic                          load_pass;
-  logic                          load_header;
-  logic                          load_payload;
-  logic                          start_release;
-  logic                          finish_release;
-  logic                          finish_drop;
-  logic                          plain_valid;
-  logic       [      DATA_W-1:0] plain_data;
-  logic                          plain_invalid;
-  logic                          plain_pop;
-  logic                          payload_invalid;
+  out_state_e                     out_state_q;
+  logic       [ BEAT_INDEX_W-1:0] out_beat_q;
+  logic                           out_invalid_q;
+  logic                           out_valid_q;
+  logic                           out_load;
+  logic                           load_marker;
+  logic                           load_pass;
+  logic                           load_header;
+  logic                           load_payload;
+  logic                           start_release;
+  logic                           finish_release;
+  logic                           finish_drop;
+  logic                           plain_valid;
+  logic       [PLAIN_INDEX_W-1:0] plain_write_q;
+  logic       [PLAIN_INDEX_W-1:0] plain_read_q;
+  logic       [  PLAIN_INDEX_W:0] plain_count_q;
+  logic       [  PLAIN_DEPTH-1:0] plain_invalid_q;
+  logic       [       DATA_W-1:0] plain_data;
+  logic                           plain_invalid;
+  logic                           plain_pop;
+  logic                           payload_invalid;
 
   assign out_load = !out_valid_q || txo_seal_ready;
 
@@ -293,7 +362,8 @@ module gva_seal_inbound_release
   assign plain_pop = load_payload;
   assign payload_invalid = plain_invalid || out_invalid_q;
 
-  assign address_read_enable = start_release;
+  // Read the record address with the header, so it stays at the RAM port until the next header
+  assign address_read_enable = load_header;
   assign address_read_buffer = ticket.buffer;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,83 +398,125 @@ module gva_seal_inbound_release
     end
   end
 
-  // Output register
-  gva_desc_t marker_desc;
-  gva_desc_t release_desc;
+  // Output register. Data and plain descriptors stay at the read ports of their register files,
+  // so the register keeps the flags of the beat and the fields of markers and release headers.
+  typedef enum logic [1:0] {
+    DESC_NONE    = 2'd0,
+    DESC_MARKER  = 2'd1,
+    DESC_RELEASE = 2'd2,
+    DESC_PASS    = 2'd3
+  } desc_source_e;
 
-  always_comb begin
-    marker_desc                = '0;
-    marker_desc.pnum           = ticket.pnum;
-    marker_desc.last           = ticket.last;
-    marker_desc.marker         = 1'b1;
+  typedef enum logic [1:0] {
+    DATA_ZERO    = 2'd0,
+    DATA_PASS    = 2'd1,
+    DATA_PAYLOAD = 2'd2
+  } data_source_e;
 
-    release_desc               = '0;
-    release_desc.hdr.kind      = KIND_MWR;
-    release_desc.hdr.address   = {address_read_data, 6'b000000};
-    release_desc.hdr.length_dw = LENGTH_W'(RECORD_DW);
-    release_desc.hdr.first_be  = 4'hF;
-    release_desc.hdr.last_be   = 4'hF;
-    release_desc.window        = WIN_LUT;
-    release_desc.verdict       = VERDICT_FORWARD;
-    release_desc.context_id    = decided.context_id;
-    release_desc.pnum          = ticket.pnum;
-    release_desc.last          = ticket.last;
-  end
+  desc_source_e desc_source_q;
+  data_source_e data_source_q;
+  logic         out_sop_q;
+  logic         out_eop_q;
+  logic         out_nullify_q;
+  logic         out_zero_q;
+  pnum_t        out_pnum_q;
+  logic         out_last_q;
+  context_t     out_context_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_beat_r  <= '0;
-      out_desc_r  <= '0;
+      out_valid_q   <= 1'b0;
+      desc_source_q <= DESC_NONE;
+      data_source_q <= DATA_ZERO;
+      out_sop_q     <= 1'b0;
+      out_eop_q     <= 1'b0;
+      out_nullify_q <= 1'b0;
+      out_zero_q    <= 1'b0;
+      out_pnum_q    <= '0;
+      out_last_q    <= 1'b0;
+      out_context_q <= '0;
     end else begin
       if (out_load) begin
         out_valid_q <= load_marker || load_pass || load_header || load_payload;
       end
-      if (load_marker) begin
-        out_beat_r     <= '0;
-        out_beat_r.sop <= 1'b1;
-        out_beat_r.eop <= 1'b1;
-        out_desc_r     <= marker_desc;
+      if (load_marker || load_header) begin
+        desc_source_q <= load_marker ? DESC_MARKER : DESC_RELEASE;
+        data_source_q <= DATA_ZERO;
+        out_sop_q     <= 1'b1;
+        out_eop_q     <= load_marker;
+        out_nullify_q <= 1'b0;
+        out_pnum_q    <= ticket.pnum;
+        out_last_q    <= ticket.last;
+        out_context_q <= decided.context_id;
       end else if (load_pass) begin
-        out_beat_r <= pass_beat;
         if (pass_beat.sop) begin
-          out_desc_r <= pass_desc;
+          desc_source_q <= DESC_PASS;
         end
-      end else if (load_header) begin
-        out_beat_r     <= '0;
-        out_beat_r.sop <= 1'b1;
-        out_desc_r     <= release_desc;
+        data_source_q <= DATA_PASS;
+        out_sop_q     <= pass_beat.sop;
+        out_eop_q     <= pass_beat.eop;
+        out_nullify_q <= pass_beat.nullify;
       end else if (load_payload) begin
-        out_beat_r.data    <= payload_invalid ? '0 : plain_data;
-        out_beat_r.sop     <= 1'b0;
-        out_beat_r.eop     <= finish_release;
-        out_beat_r.nullify <= finish_release && payload_invalid;
+        data_source_q <= DATA_PAYLOAD;
+        out_sop_q     <= 1'b0;
+        out_eop_q     <= finish_release;
+        out_nullify_q <= finish_release && payload_invalid;
+        out_zero_q    <= payload_invalid;
       end
     end
   end
 
+  always_comb begin
+    seal_txo_beat = '{data: '0, sop: out_sop_q, eop: out_eop_q, nullify: out_nullify_q};
+    if (data_source_q == DATA_PASS) begin
+      seal_txo_beat.data = pass_data;
+    end else if ((data_source_q == DATA_PAYLOAD) && !out_zero_q) begin
+      seal_txo_beat.data = plain_data;
+    end
+  end
+
+  always_comb begin
+    seal_txo_desc = '0;
+    case (desc_source_q)
+      DESC_PASS: seal_txo_desc = pass_desc;
+      DESC_MARKER: begin
+        seal_txo_desc.pnum   = out_pnum_q;
+        seal_txo_desc.last   = out_last_q;
+        seal_txo_desc.marker = 1'b1;
+      end
+      DESC_RELEASE: begin
+        seal_txo_desc.hdr.kind      = KIND_MWR;
+        seal_txo_desc.hdr.address   = {address_read_data, 6'b000000};
+        seal_txo_desc.hdr.length_dw = LENGTH_W'(RECORD_DW);
+        seal_txo_desc.hdr.first_be  = 4'hF;
+        seal_txo_desc.hdr.last_be   = 4'hF;
+        seal_txo_desc.window        = WIN_LUT;
+        seal_txo_desc.verdict       = VERDICT_FORWARD;
+        seal_txo_desc.context_id    = out_context_q;
+        seal_txo_desc.pnum          = out_pnum_q;
+        seal_txo_desc.last          = out_last_q;
+      end
+      default:   ;
+    endcase
+  end
+
   assign seal_txo_valid = out_valid_q;
-  assign seal_txo_beat  = out_beat_r;
-  assign seal_txo_desc  = out_desc_r;
 
   // Fetch buffer words and keystream into the plaintext queue
-  logic [           BEAT_INDEX_W:0] fetch_index_q;
-  logic                             fetch_pending_q;
-  logic                             fetch_even_q;
-  logic                             fetch_bank_q;
-  logic                             fetch_slot_valid_q;
-  logic [               DATA_W-1:0] upper_q;
-  logic                             fetch_active;
-  logic                             fetch_room;
-  logic                             fetch_even;
-  logic [$clog2(PLAIN_DEPTH+1)-1:0] plain_count;
-  logic                             plain_push_ready;
-  logic [               DATA_W-1:0] cipher_beat;
-  logic [                 DATA_W:0] plain_push;
+  logic [BEAT_INDEX_W:0] fetch_index_q;
+  logic                  fetch_pending_q;
+  logic                  fetch_even_q;
+  logic                  fetch_bank_q;
+  logic [    DATA_W-1:0] upper_q;
+  logic                  fetch_active;
+  logic                  fetch_room;
+  logic                  fetch_even;
+  logic [    DATA_W-1:0] cipher_beat;
+  logic [    DATA_W-1:0] plain_push;
 
   assign fetch_active = (out_state_q != OUT_IDLE) &&
       (fetch_index_q != (BEAT_INDEX_W + 1)'(RECORD_BEATS));
-  assign fetch_room = (32'(plain_count) + 32'(fetch_pending_q) < PLAIN_DEPTH) &&
+  assign fetch_room = (32'(plain_count_q) + 32'(fetch_pending_q) < PLAIN_DEPTH) &&
       (keystream_count_q != '0);
   assign fetch_even = !fetch_index_q[0];
   assign read_valid = fetch_active && fetch_room && fetch_even;
@@ -418,7 +530,6 @@ module gva_seal_inbound_release
       fetch_pending_q <= 1'b0;
       fetch_even_q    <= 1'b0;
       fetch_bank_q    <= 1'b0;
-      fetch_slot_valid_q <= 1'b0;
     end else begin
       if (start_release) begin
         fetch_index_q <= '0;
@@ -427,15 +538,14 @@ module gva_seal_inbound_release
       end
       fetch_pending_q <= fetch_fire;
       if (fetch_fire) begin
-        fetch_even_q       <= fetch_even;
-        fetch_bank_q       <= read_bank;
-        fetch_slot_valid_q <= keystream_slot_valid_q[keystream_read_q];
+        fetch_even_q <= fetch_even;
+        fetch_bank_q <= read_bank;
       end
     end
   end
 
   assign cipher_beat = fetch_even_q ? bank_read_data[fetch_bank_q][DATA_W-1:0] : upper_q;
-  assign plain_push  = {!fetch_slot_valid_q, cipher_beat ^ block_to_beat(keystream_block)};
+  assign plain_push  = cipher_beat ^ block_to_beat(keystream_block);
 
   always_ff @(posedge clk) begin
     if (fetch_pending_q && fetch_even_q) begin
@@ -443,21 +553,43 @@ module gva_seal_inbound_release
     end
   end
 
-  gva_fifo #(
-      .WIDTH(DATA_W + 1),
-      .DEPTH(PLAIN_DEPTH)
+  // Plaintext queue, read into the output when a payload beat is loaded
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(PLAIN_DEPTH),
+      .MACRO("fakeregfile_32x46")
   ) u_plain (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(fetch_pending_q),
-      .push_ready(plain_push_ready),
-      .push_data (plain_push),
-      .pop_valid (plain_valid),
-      .pop_ready (plain_pop),
-      .pop_data  ({plain_invalid, plain_data}),
-      .count     (plain_count)
+      .clk         (clk),
+      .write_enable(fetch_pending_q),
+      .write_addr  (plain_write_q),
+      .write_data  (plain_push),
+      .read_enable (plain_pop),
+      .read_addr   (plain_read_q),
+      .read_data   (plain_data)
   );
+
+  assign plain_valid   = (plain_count_q != '0);
+  assign plain_invalid = plain_invalid_q[plain_read_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_write_q   <= '0;
+      plain_read_q    <= '0;
+      plain_count_q   <= '0;
+      plain_invalid_q <= '0;
+    end else begin
+      if (fetch_pending_q) begin
+        plain_write_q <= plain_write_q + 1'b1;
+        plain_invalid_q[plain_write_q] <= !keystream_slot_valid;
+      end
+      if (plain_pop) begin
+        plain_read_q <= plain_read_q + 1'b1;
+      end
+      if (fetch_pending_q != plain_pop) begin
+        plain_count_q <= fetch_pending_q ? plain_count_q + 1'b1 : plain_count_q - 1'b1;
+      end
+    end
+  end
 
   // Scrub a finished record and release its slot hold
   assign done_valid  = finish_release || finish_drop;
@@ -479,9 +611,8 @@ module gva_seal_inbound_release
   assign stream_load   = load_payload;
   assign stream_buffer = ticket.buffer;
 
-  // Queue levels and the engine tag are not needed here
+  // Queue levels, the engine tag and plain data, which comes from its RAM, are not needed here
   logic unused_outputs;
-  assign unused_outputs = ^{plain_push_ready, ticket_count, decided_count, decided.buffer,
-      keystream_response.tag};
+  assign unused_outputs = ^{pass_beat.data, decided_count, decided.buffer, keystream_response.tag};
 
 endmodule
