@@ -537,21 +537,6 @@ module gva_bridge
   logic                                ghash_rd_save_valid;
   gva_ghash_word_t                     ghash_rd_save_state;
 
-  // Read tracker tie-off
-  logic unused_read_tracker;
-
-  assign npt_rd_record_valid = 1'b0;
-  assign npt_rd_record = '0;
-  assign npt_rd_line_valid = 1'b0;
-  assign npt_rd_line = '0;
-  assign npt_rd_result_ready = 1'b1;
-  assign npt_rd_release_valid = 1'b0;
-  assign npt_rd_release_tag = '0;
-  assign cpb_rd_keystream_read = 1'b0;
-  assign cpb_rd_keystream_addr = '0;
-  assign unused_read_tracker = ^{rd_npt_record_ready, rd_npt_line_ready, rd_npt_result_valid,
-      rd_npt_result, rd_npt_busy, rd_cpb_keystream_data};
-
   gva_ghash u_ghash (
       .clk                    (clk),
       .rst_n                  (rst_n_sync),
@@ -746,35 +731,6 @@ module gva_bridge
       .seal_host_svc_events   (seal_inbound_svc_events),
       .seal_host_svc_error    (seal_inbound_svc_error)
   );
-
-  // Sealed-read verifier links
-  logic                                   npt_rd_record_valid;
-  gva_read_pkg::gva_rd_record_t           npt_rd_record;
-  logic                                   rd_npt_record_ready;
-  logic                                   npt_rd_line_valid;
-  gva_read_pkg::gva_rd_line_t             npt_rd_line;
-  logic                                   rd_npt_line_ready;
-  logic                                   rd_npt_result_valid;
-  gva_read_pkg::gva_rd_result_t           rd_npt_result;
-  logic                                   npt_rd_result_ready;
-  logic                                   npt_rd_release_valid;
-  gva_read_pkg::tag_index_t               npt_rd_release_tag;
-  logic [NUM_TAGS-1:0]                    rd_npt_busy;
-  logic                                   cpb_rd_keystream_read;
-  logic [gva_read_pkg::KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
-  logic [DATA_W-1:0]                      rd_cpb_keystream_data;
-
-  // Verifier tie-off
-  assign rd_npt_record_ready   = 1'b0;
-  assign rd_npt_line_ready     = 1'b1;
-  assign rd_npt_result_valid   = 1'b0;
-  assign rd_npt_result         = '0;
-  assign rd_npt_busy           = '0;
-  assign rd_cpb_keystream_data = '0;
-  logic unused_verifier_links;
-  assign unused_verifier_links = ^{npt_rd_record_valid, npt_rd_record, npt_rd_line_valid,
-      npt_rd_line, npt_rd_result_ready, npt_rd_release_valid, npt_rd_release_tag,
-      cpb_rd_keystream_read, cpb_rd_keystream_addr};
 
   // Outbound reads, requester E and completer H
   gva_read_dir #(
