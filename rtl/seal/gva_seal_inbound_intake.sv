@@ -94,18 +94,42 @@ module gva_seal_inbound_intake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= 1'b0;
-      in_beat_q  <= '0;
-      in_desc_q  <= '0;
+    end else if (in_fire || in_take) begin
+      in_valid_q <= in_fire;
+    end
+  end
+
+  // Gate the clock of the beat and descriptor registers instead of a hold mux on every bit
+  logic beat_clk;
+  logic desc_clk;
+
+  gva_clock_gate u_beat_gate (
+      .clk        (clk),
+      .enable     (in_fire),
+      .test_enable(1'b0),
+      .clk_gated  (beat_clk)
+  );
+
+  gva_clock_gate u_desc_gate (
+      .clk        (clk),
+      .enable     (in_fire && rxp_seal_beat.sop),
+      .test_enable(1'b0),
+      .clk_gated  (desc_clk)
+  );
+
+  always_ff @(posedge beat_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_beat_q <= '0;
     end else begin
-      if (in_fire || in_take) begin
-        in_valid_q <= in_fire;
-      end
-      if (in_fire) begin
-        in_beat_q <= rxp_seal_beat;
-        if (rxp_seal_beat.sop) begin
-          in_desc_q <= rxp_seal_desc;
-        end
-      end
+      in_beat_q <= rxp_seal_beat;
+    end
+  end
+
+  always_ff @(posedge desc_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_desc_q <= '0;
+    end else begin
+      in_desc_q <= rxp_seal_desc;
     end
   end
 

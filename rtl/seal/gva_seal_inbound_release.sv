@@ -547,10 +547,18 @@ module gva_seal_inbound_release
   assign cipher_beat = fetch_even_q ? bank_read_data[fetch_bank_q][DATA_W-1:0] : upper_q;
   assign plain_push  = cipher_beat ^ block_to_beat(keystream_block);
 
-  always_ff @(posedge clk) begin
-    if (fetch_pending_q && fetch_even_q) begin
-      upper_q <= bank_read_data[fetch_bank_q][WORD_W-1:DATA_W];
-    end
+  // Gate the clock of the upper half instead of a hold mux on every bit
+  logic upper_clk;
+
+  gva_clock_gate u_upper_gate (
+      .clk        (clk),
+      .enable     (fetch_pending_q && fetch_even_q),
+      .test_enable(1'b0),
+      .clk_gated  (upper_clk)
+  );
+
+  always_ff @(posedge upper_clk) begin
+    upper_q <= bank_read_data[fetch_bank_q][WORD_W-1:DATA_W];
   end
 
   // Plaintext queue, read into the output when a payload beat is loaded

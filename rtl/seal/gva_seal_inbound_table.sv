@@ -220,6 +220,35 @@ module gva_seal_inbound_table
     end
   end
 
+  // Context and record index change only at allocation, so each buffer's copy sits behind its
+  // own clock gate
+  for (genvar index = 0; index < NUM_HOLD_BUFFERS; index++) begin : gen_buffer_fields
+    logic fields_clk;
+
+    gva_clock_gate u_fields_gate (
+        .clk        (clk),
+        .enable     (alloc_valid && (alloc_buffer == buffer_t'(index))),
+        .test_enable(1'b0),
+        .clk_gated  (fields_clk)
+    );
+
+    context_t                      context_r;
+    logic     [RECORD_INDEX_W-1:0] index_r;
+
+    always_ff @(posedge fields_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_r <= '0;
+        index_r   <= '0;
+      end else begin
+        context_r <= alloc_context;
+        index_r   <= alloc_index;
+      end
+    end
+
+    assign context_q[index] = context_r;
+    assign index_q[index]   = index_r;
+  end
+
   // Buffer state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,8 +256,6 @@ module gva_seal_inbound_table
       doomed_q   <= '0;
       for (int unsigned index = 0; index < NUM_HOLD_BUFFERS; index++) begin
         state_q[index]    <= BUFFER_FREE;
-        context_q[index]  <= '0;
-        index_q[index]    <= '0;
         quarters_q[index] <= '0;
         reason_q[index]   <= SCRUB_QUIET;
         age_q[index]      <= '0;
@@ -243,8 +270,6 @@ module gva_seal_inbound_table
         // Allocate
         if (alloc_valid && (alloc_buffer == buffer_t'(index))) begin
           state_q[index]    <= BUFFER_OPEN;
-          context_q[index]  <= alloc_context;
-          index_q[index]    <= alloc_index;
           quarters_q[index] <= '0;
           metadata_q[index] <= 1'b0;
           doomed_q[index]   <= 1'b0;

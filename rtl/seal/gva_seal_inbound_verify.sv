@@ -432,13 +432,33 @@ module gva_seal_inbound_verify
     end
   end
 
+  // Gate the clock of the word registers instead of a hold mux on every bit
+  logic word_clk;
+  logic upper_clk;
+
+  gva_clock_gate u_word_gate (
+      .clk        (clk),
+      .enable     (fetch_pending_q),
+      .test_enable(1'b0),
+      .clk_gated  (word_clk)
+  );
+
+  gva_clock_gate u_upper_gate (
+      .clk        (clk),
+      .enable     (lower_consumed),
+      .test_enable(1'b0),
+      .clk_gated  (upper_clk)
+  );
+
+  always_ff @(posedge word_clk) begin
+    word_q <= bank_read_data[fetch_bank_q];
+  end
+
+  always_ff @(posedge upper_clk) begin
+    upper_q <= word_q[WORD_W-1:DATA_W];
+  end
+
   always_ff @(posedge clk) begin
-    if (fetch_pending_q) begin
-      word_q <= bank_read_data[fetch_bank_q];
-    end
-    if (lower_consumed) begin
-      upper_q <= word_q[WORD_W-1:DATA_W];
-    end
     if (hash_take) begin
       hash_buffer_q  <= prep_buffer_q;
       hash_context_q <= buffer_context[prep_buffer_q];

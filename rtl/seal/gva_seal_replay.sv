@@ -77,24 +77,37 @@ module gva_seal_replay
     end
   end
 
-  // Read the context's window
+  // Read the context's window, the fields behind a clock gate
+  logic read_clk;
+
+  gva_clock_gate u_read_gate (
+      .clk        (clk),
+      .enable     (start),
+      .test_enable(1'b0),
+      .clk_gated  (read_clk)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q   <= 1'b0;
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= start;
+    end
+  end
+
+  always_ff @(posedge read_clk or negedge rst_n) begin
+    if (!rst_n) begin
       read_restore_q <= 1'b0;
       read_context_q <= '0;
       read_value_q   <= '0;
       read_mark_q    <= '0;
       read_seen_q    <= 1'b0;
     end else begin
-      read_valid_q <= start;
-      if (start) begin
-        read_restore_q <= start_restore;
-        read_context_q <= start_restore ? restore_context_q : check_context;
-        read_value_q   <= start_restore ? restore_mark_q : check_counter;
-        read_mark_q    <= mark_q[start_restore ? restore_context_q : check_context];
-        read_seen_q    <= seen_q[start_restore ? restore_context_q : check_context];
-      end
+      read_restore_q <= start_restore;
+      read_context_q <= start_restore ? restore_context_q : check_context;
+      read_value_q   <= start_restore ? restore_mark_q : check_counter;
+      read_mark_q    <= mark_q[start_restore ? restore_context_q : check_context];
+      read_seen_q    <= seen_q[start_restore ? restore_context_q : check_context];
     end
   end
 
@@ -186,21 +199,56 @@ module gva_seal_replay
     end
   end
 
-  // Write the window back
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seen_q <= '0;
-      for (int unsigned index = 0; index < NUM_CONTEXTS; index++) begin
-        mark_q[index]   <= '0;
-        window_q[index] <= '0;
+  // Write the window back through one clock gate per context and field
+  context_mask_t state_enable;
+  context_mask_t mark_enable;
+  logic          state_clk    [NUM_CONTEXTS];
+  logic          mark_clk     [NUM_CONTEXTS];
+
+  for (genvar index = 0; index < NUM_CONTEXTS; index++) begin : gen_context
+    assign state_enable[index] = compare_valid_q && write_state &&
+        (read_context_q == context_t'(index));
+    assign mark_enable[index] = state_enable[index] && write_mark;
+
+    gva_clock_gate u_state_gate (
+        .clk        (clk),
+        .enable     (state_enable[index]),
+        .test_enable(1'b0),
+        .clk_gated  (state_clk[index])
+    );
+
+    gva_clock_gate u_mark_gate (
+        .clk        (clk),
+        .enable     (mark_enable[index]),
+        .test_enable(1'b0),
+        .clk_gated  (mark_clk[index])
+    );
+
+    window_t         window_r;
+    record_counter_t mark_r;
+    logic            seen_r;
+
+    always_ff @(posedge state_clk[index] or negedge rst_n) begin
+      if (!rst_n) begin
+        window_r <= '0;
+        seen_r   <= 1'b0;
+      end else begin
+        window_r <= next_window;
+        seen_r   <= 1'b1;
       end
-    end else if (compare_valid_q && write_state) begin
-      if (write_mark) begin
-        mark_q[read_context_q] <= next_mark;
-      end
-      window_q[read_context_q] <= next_window;
-      seen_q[read_context_q]   <= 1'b1;
     end
+
+    always_ff @(posedge mark_clk[index] or negedge rst_n) begin
+      if (!rst_n) begin
+        mark_r <= '0;
+      end else begin
+        mark_r <= next_mark;
+      end
+    end
+
+    assign window_q[index] = window_r;
+    assign mark_q[index]   = mark_r;
+    assign seen_q[index]   = seen_r;
   end
 
   assign result_valid = compare_valid_q && !read_restore_q;

@@ -2,6 +2,7 @@ rtl/common/gva_pkg.sv
 rtl/common/gva_fifo.sv
 rtl/common/gva_ram_1r1w.sv
 rtl/common/gva_ram_sp.sv
+rtl/common/gva_clock_gate.sv
 -f rtl/aes/gva_aes_ctr.f
 -f rtl/ghash/gva_ghash.f
 -f rtl/gva_sim_models.f
