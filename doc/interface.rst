@@ -210,7 +210,7 @@ Every TLP that arrives on RX gets exactly one verdict. The checks are made in th
    * - 10
      - sealed segment, or the metadata aperture (side H writes)
      - sealed path
-     - UR (sealed reads are not built yet)
+     - sealed read on side E (see Sealed reads), UR on side H
    * - 11
      - anything else
      - forwarded

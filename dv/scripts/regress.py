@@ -65,7 +65,7 @@ def run_one(test, build, timeout, binaries):
     if test["simulator"] == "sim":
         command = sim_command(test)
     else:
-        binary = binaries.get((test["filelist"], test["top"]))
+        binary = binaries[(test["filelist"], test["top"])].result()
         if binary is None:
             return test, False, "Verilator build failed", 0.0
         command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
@@ -107,17 +107,18 @@ def main():
     if not tests:
         sys.exit("regress: no test selected")
 
-    # Build the Verilator binaries side by side
+    # Build the Verilator binaries side by side while the simulator tests run
     keys = sorted({(t["filelist"], t["top"]) for t in tests if t["simulator"] == "vlt"})
     for key in keys:
         print(f"regress: building {key[1]} with Verilator", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(keys))) as pool:
-        built = pool.map(lambda key: verilator_build(key[0], key[1], args.build), keys)
-        binaries = dict(zip(keys, built))
+    builder = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(keys)))
+    binaries = {key: builder.submit(verilator_build, key[0], key[1], args.build) for key in keys}
 
+    # Start the simulator tests first, so that no job waits on a build it could skip
+    tests.sort(key=lambda t: t["simulator"] != "sim")
     print(f"regress: running {len(tests)} tests on {args.jobs} jobs", flush=True)
     passed = failed = known_failed = known_passed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    with builder, concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, args.build, args.timeout, binaries) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             test, ok, detail, elapsed = future.result()
