@@ -666,7 +666,7 @@ task automatic test_sealed_read_order();
                      env.model.sealed_read.interleaved_pairs - pairs));
 
   // Many sealed reads outstanding at once, plain reads mixed in, completions held back
-  env.model.sealed_read.set_order(SR_ORDER_RANDOM, 2, 1500);
+  env.model.sealed_read.set_order(SR_ORDER_RANDOM, 4, 800);
   progress("sixteen sealed reads outstanding with plain reads mixed in");
   for (int i = 0; i < 16; i++) begin
     sr_read(i % 8, 16 * ((i / 8) % 2), 0, 4096);
