@@ -17,7 +17,7 @@ bmc: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v
-read_slang --top gva_seal_inbound_release_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_watched.sv gva_aes_pkg.sv gva_ghash_pkg.sv gva_seal_pkg.sv gva_seal_inbound_pkg.sv gva_seal_replay.sv gva_seal_inbound_table.sv gva_seal_inbound_intake.sv gva_seal_inbound_verify.sv gva_seal_inbound_release.sv gva_seal_inbound.sv gva_seal_inbound_release_formal.sv
+read_slang --top gva_seal_inbound_release_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_ram_sp_abstract.sv gva_aes_pkg.sv gva_ghash_pkg.sv gva_seal_pkg.sv gva_seal_inbound_pkg.sv gva_seal_replay.sv gva_seal_inbound_table.sv gva_seal_inbound_intake.sv gva_seal_inbound_verify.sv gva_seal_inbound_release.sv gva_seal_inbound.sv gva_seal_inbound_release_formal.sv
 prep -top gva_seal_inbound_release_formal
 
 [files]
@@ -25,8 +25,8 @@ gva_formal_clock.v
 ../../rtl/common/gva_pkg.sv
 ../../rtl/common/gva_fifo.sv
 ../../rtl/common/gva_clock_gate.sv
-gva_ram_1r1w_watched.sv
-gva_ram_sp_watched.sv
+gva_ram_1r1w_abstract.sv
+gva_ram_sp_abstract.sv
 ../../rtl/aes/gva_aes_pkg.sv
 ../../rtl/ghash/gva_ghash_pkg.sv
 ../../rtl/seal/gva_seal_pkg.sv

@@ -159,6 +159,16 @@ module gva_seal_inbound_release_formal
 
   assign ghash_inb_result_valid = ghash_valid_q[GHASH_LATENCY-1];
 
+  // Count the J0 responses still in the AES pipeline
+  logic [4:0] aes_j0_count;
+
+  always_comb begin
+    aes_j0_count = '0;
+    for (int stage = 0; stage < AES_LATENCY; stage++) begin
+      aes_j0_count += 5'(aes_valid_q[stage] && !aes_tag_q[stage][AES_TAG_KEYSTREAM]);
+    end
+  end
+
   // Key results, one for each lookup
   logic lookup_open_q;
 
@@ -246,6 +256,7 @@ module gva_seal_inbound_release_formal
   seq_t popped_q;
   buffer_t seq_buffer_q[2**SEQ_W];
   seq_t buffer_seq_q[NUM_HOLD_BUFFERS];
+  seq_t ticket_head_seq_q;
   seq_t ticket_seq_q[TICKETS];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,8 +278,13 @@ module gva_seal_inbound_release_formal
       seq_buffer_q[closes_q] <= u_dut.verify_push_buffer;
       buffer_seq_q[u_dut.verify_push_buffer] <= closes_q;
     end
-    if (u_dut.u_release.u_tickets.push_fire) begin
-      ticket_seq_q[u_dut.u_release.u_tickets.write_index] <= closes_q;
+    if (u_dut.u_release.ticket_write) begin
+      ticket_seq_q[u_dut.u_release.ticket_write_q] <= closes_q;
+    end
+    if (u_dut.u_release.ticket_bypass) begin
+      ticket_head_seq_q <= closes_q;
+    end else if (u_dut.u_release.ticket_read) begin
+      ticket_head_seq_q <= ticket_seq_q[u_dut.u_release.ticket_read_q];
     end
   end
 
@@ -286,8 +302,8 @@ module gva_seal_inbound_release_formal
   logic [4:0] closed_count;
 
   assign decided_count = 3'(u_dut.u_release.u_decided.count);
-  assign queue_count = 5'(u_dut.u_verify.u_queue.count);
-  assign ticket_count = 6'(u_dut.u_release.u_tickets.count);
+  assign queue_count = 5'(u_dut.u_verify.queue_stored_q) + 5'(u_dut.u_verify.queue_valid_q);
+  assign ticket_count = 6'(u_dut.u_release.ticket_count_q);
   assign result_held = u_dut.u_verify.result_valid_q;
   assign hash_held = u_dut.u_verify.hash_valid_q;
   assign prep_held = (u_dut.u_verify.prep_state_q != 3'd0);
@@ -318,15 +334,26 @@ module gva_seal_inbound_release_formal
       // Counts and pointers
       closed_count_a : assert (seq_t'(closes_q - popped_q) == seq_t'(closed_count));
       queue_end_a : assert (queue_seq + seq_t'(queue_count) == closes_q);
-      tickets_ptr_a : assert (u_dut.u_release.u_tickets.write_index ==
-          5'(u_dut.u_release.u_tickets.read_index + ticket_count));
+      tickets_ptr_a : assert (u_dut.u_release.ticket_write_q ==
+          5'(u_dut.u_release.ticket_read_q + u_dut.u_release.ticket_stored_q));
+      tickets_stored_a : assert (ticket_count ==
+          6'(u_dut.u_release.ticket_stored_q) + 6'(u_dut.u_release.ticket_valid_q));
+      tickets_head_a : assert ((u_dut.u_release.ticket_stored_q == '0) ||
+          u_dut.u_release.ticket_valid_q);
       decided_ptr_a : assert (u_dut.u_release.u_decided.write_index ==
           2'(u_dut.u_release.u_decided.read_index + decided_count));
-      queue_ptr_a : assert (u_dut.u_verify.u_queue.write_index ==
-          4'(u_dut.u_verify.u_queue.read_index + queue_count));
+      queue_ptr_a : assert (u_dut.u_verify.queue_write_q ==
+          4'(u_dut.u_verify.queue_read_q + u_dut.u_verify.queue_stored_q));
+      queue_head_a : assert ((u_dut.u_verify.queue_stored_q == '0) || u_dut.u_verify.queue_valid_q);
+      queue_stored_a : assert (u_dut.u_verify.queue_stored_q <= 5'(NUM_HOLD_BUFFERS));
       tickets_count_a : assert (ticket_count <= 6'(TICKETS));
       decided_count_a : assert (decided_count <= 3'(DECIDED));
-      ekj0_count_a : assert (u_dut.u_verify.u_ekj0.count <= 2'd2);
+      ekj0_count_a : assert (u_dut.u_verify.ekj0_stored_q <= 2'd2);
+      ekj0_records_a : assert (aes_j0_count + 5'(u_dut.u_verify.ekj0_stored_q) +
+          5'(u_dut.u_verify.ekj0_valid_q) ==
+          5'(u_dut.u_verify.prep_state_q == 3'd5) + 5'(u_dut.u_verify.hash_valid_q));
+      ekj0_ptr_a : assert (u_dut.u_verify.ekj0_write_q ==
+          (u_dut.u_verify.ekj0_read_q ^ u_dut.u_verify.ekj0_stored_q[0]));
 
       // Stages hold the buffer of their number, and that buffer is closed
       result_buffer_a : assert (!result_held || ((seq_buffer_q[result_seq] ==
@@ -366,7 +393,12 @@ module gva_seal_inbound_release_formal
   for (genvar entry = 0; entry < NUM_HOLD_BUFFERS; entry++) begin : gen_queue
     buffer_t queue_buffer;
     logic queue_live;
-    assign queue_buffer = u_dut.u_verify.u_queue.entries[4'(u_dut.u_verify.u_queue.read_index + entry)];
+    if (entry == 0) begin : gen_head
+      assign queue_buffer = u_dut.u_verify.queue_buffer;
+    end else begin : gen_stored
+      assign queue_buffer =
+          u_dut.u_verify.u_queue.gen_exact.memory[4'(u_dut.u_verify.queue_read_q + entry - 1)];
+    end
     assign queue_live = 5'(entry) < queue_count;
     always_comb begin
       if (sample) begin
@@ -394,6 +426,7 @@ module gva_seal_inbound_release_formal
   end
 
   // Ticket queue entries: numbers run on by one after each release ticket
+  // Entry 0 is the head register and the others sit in the register file.
   for (genvar entry = 0; entry < TICKETS; entry++) begin : gen_ticket
     ticket_t ticket;
     seq_t ticket_seq;
@@ -401,9 +434,14 @@ module gva_seal_inbound_release_formal
     logic ticket_live;
     logic next_live;
     logic [4:0] index;
-    assign index = 5'(u_dut.u_release.u_tickets.read_index + entry);
-    assign ticket = u_dut.u_release.u_tickets.entries[index];
-    assign ticket_seq = ticket_seq_q[index];
+    assign index = 5'(u_dut.u_release.ticket_read_q + entry - 1);
+    if (entry == 0) begin : gen_head
+      assign ticket = u_dut.u_release.ticket;
+      assign ticket_seq = ticket_head_seq_q;
+    end else begin : gen_stored
+      assign ticket = u_dut.u_release.u_tickets.gen_exact.memory[index];
+      assign ticket_seq = ticket_seq_q[index];
+    end
     assign next_seq = ticket_seq_q[5'(index + 1)];
     assign ticket_live = 6'(entry) < ticket_count;
     assign next_live = 6'(entry + 1) < ticket_count;
