@@ -336,8 +336,9 @@ module gva_seal_inbound_release_formal
       queue_end_a : assert (queue_seq + seq_t'(queue_count) == closes_q);
       tickets_ptr_a : assert (u_dut.u_release.ticket_write_q ==
           5'(u_dut.u_release.ticket_read_q + u_dut.u_release.ticket_stored_q));
-      tickets_stored_a : assert (ticket_count ==
-          6'(u_dut.u_release.ticket_stored_q) + 6'(u_dut.u_release.ticket_valid_q));
+      tickets_stored_a : assert ((7'(ticket_count) ==
+          7'(u_dut.u_release.ticket_stored_q) + 7'(u_dut.u_release.ticket_valid_q)) &&
+          (u_dut.u_release.ticket_stored_q <= 6'(TICKETS)));
       tickets_head_a : assert ((u_dut.u_release.ticket_stored_q == '0) ||
           u_dut.u_release.ticket_valid_q);
       decided_ptr_a : assert (u_dut.u_release.u_decided.write_index ==
