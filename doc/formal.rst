@@ -131,7 +131,9 @@ Sizes
 
 The proofs run at the product's sizes: 16 contexts, 16 hold buffers and 256-byte records. These sizes are constants of ``gva_pkg`` (``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``) and not module parameters, so smaller sizes cannot be reached without a change to the RTL. The harnesses keep the state small by abstraction instead, as described below.
 
-Two RAM models with one watched word replace the RAM wrappers in these proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. Each store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
+Two RAM models with one watched word replace the RAM wrappers in the counter and scrub proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. Each store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
+
+The release proof uses the exact models of the plain-path proofs instead (``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``). The ticket queue, the verify queue and the E(K,J0) store of gva_seal_inbound are register files, and their induction invariants must see every queued entry, not one watched word. The hold buffer banks and the other stores one bus beat wide return free data, because the release rule does not depend on payload.
 
 With the clock of ``gva_formal_clock.v``, the post-reset sweep of gva_keys (33 cycles, one slot per cycle, with lookups held off) and the post-reset scrub of gva_seal_inbound (64 cycles) take longer than any depth that ``bmc`` reaches in a few minutes. No allocation, release or buffer reuse happens within the bounded depths, so the ``bmc`` tasks of these proofs check only the reset behaviour and the induction invariants, and the ``prove`` tasks carry the result.
 
@@ -152,13 +154,15 @@ With the clock of ``gva_formal_clock.v``, the post-reset sweep of gva_keys (33 c
    * - ``gva_seal_inbound_release``
      - ``gva_seal_inbound``
      - 30 steps (13 cycles)
-     - PASS in 37 s
+     - PASS in 38 s
      - undecided (TIMEOUT at 600 s)
    * - ``gva_seal_inbound_zero``
      - ``gva_seal_inbound``
      - 30 steps (13 cycles)
-     - PASS in 35 s
-     - PASS in 20 s (k-induction, 4 steps)
+     - PASS in 38 s
+     - PASS in 12 s (k-induction, 4 steps)
+
+The flattened models of the two inbound proofs, harness included and counted as in the table under Results, have these sizes. The release model has 3,970 flop bits, 8,576 memory bits and 1,086 input bits, and the scrub model has 5,317 flop bits, 56 memory bits and 1,096 input bits. The inbound times were measured while other proof tasks ran on the same 8-core machine.
 
 Record counters
 ~~~~~~~~~~~~~~~
@@ -209,10 +213,12 @@ The ``prove`` task runs k-induction over 4 steps with the invariants below. The 
      - While a release runs, the head ticket and the head decided record are both marked for release, and after the header the header's bit was set.
    * - Scrub and intake
      - The scrub engine works on a buffer in the scrub state, nothing is in flight during the post-reset scrub, and a metadata unit that reaches its second beat has a buffer.
-   * - FIFOs
-     - Pointers and counts of the ticket queue, the decided FIFO and the verify queue agree.
+   * - Queues
+     - Pointers and counts of the ticket queue, the decided FIFO and the verify queue agree. The ticket and verify queues keep their head in a register, which is full whenever the register file holds an entry, so the count of each is its stored count plus its head bit.
+   * - E(K,J0)
+     - The J0 responses in the AES pipeline, in the E(K,J0) register file and at its head add up to the records in the hash stage and the held prepare stage, so the two-entry store never overflows.
 
-The property is not proven. The induction step with these invariants did not return within 600 s. abc pdr on the same harness reached frame 13 in 500 s and had closed 3 of its 75 assertions. ``make formal FORMAL_PROVE=1`` therefore fails until this task converges. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
+The property is not proven. The base case passes, but the induction step with these invariants did not return within the 600 s timeout of the ``prove`` task, and runs of the same task with yices and boolector in place of bitwuzla did not return within 600 s either. ``make formal FORMAL_PROVE=1`` therefore fails until this task converges. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
 
 Hold buffer scrub
 ~~~~~~~~~~~~~~~~~
@@ -231,7 +237,7 @@ Abstractions
 
 The plain-path proofs replace the RAM wrappers with ``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``. A store one bus beat wide returns free data on every read, because it only holds payload, which no property reads. Every other store is an exact flop array of its real depth and width, so the TX request queue and the read tables behave as in the RTL.
 
-The sealed-path proofs use the watched-word models described under Sealed path. The TX proof runs the unit with its default sizes and only as the device-side instance (``SIDE_IS_HOST = 0``). The read proof runs with the reduced sizes, timeout and free microsecond tick given above. No other part of either unit is cut or replaced.
+The counter and scrub proofs use the watched-word models and the release proof uses the exact models, as described under Sealed path. The TX proof runs the unit with its default sizes and only as the device-side instance (``SIDE_IS_HOST = 0``). The read proof runs with the reduced sizes, timeout and free microsecond tick given above. No other part of either unit is cut or replaced.
 
 Faults found by the proofs
 --------------------------
