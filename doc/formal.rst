@@ -218,7 +218,7 @@ The ``prove`` task runs k-induction over 4 steps with the invariants below. The 
    * - E(K,J0)
      - The J0 responses in the AES pipeline, in the E(K,J0) register file and at its head add up to the records in the hash stage and the held prepare stage, so the two-entry store never overflows.
 
-The property is not proven. The base case passes, but the induction step with these invariants did not return within the 600 s timeout of the ``prove`` task, and runs of the same task with yices and boolector in place of bitwuzla did not return within 600 s either. ``make formal FORMAL_PROVE=1`` therefore fails until this task converges. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
+The property is not proven. The base case passes, but the induction step with these invariants did not return within the 600 s timeout of the ``prove`` task, and runs of the same task with yices and boolector in place of bitwuzla did not return within 600 s either. A run with every register file of at least a bus beat's width cut to free data (the keystream and hash-field stores) also timed out at 600 s, so the size of those stores is not what holds the induction back. ``make formal FORMAL_PROVE=1`` therefore fails until this task converges. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
 
 Hold buffer scrub
 ~~~~~~~~~~~~~~~~~
