@@ -26,10 +26,10 @@ The bounded depths were chosen so that each ``bmc`` task finishes in about five 
 Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 ``gva_tx_order_order``     ``gva_tx_order``    1,261      1,736        1,208       27 steps (12 cycles)  PASS in 284 s    PASS in 517 s (k-induction)
-``gva_read_dir_final``     ``gva_read_dir``    1,146      624          681         34 steps (15 cycles)  PASS in 236 s    undecided (TIMEOUT at 600 s)
+``gva_read_dir_final``     ``gva_read_dir``    1,142      624          681         34 steps (15 cycles)  PASS in 292 s    undecided (TIMEOUT at 600 s)
 =========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
 
-The TX depth checks the first 12 cycles after reset, and the read depth the first 15. ``make formal`` took 633 s for the five ``bmc`` tasks, while other jobs kept the machine's load average near 30. The times vary widely with that load. The TX ``prove`` task took 146 s on a quieter machine and 517 s at a load average near 35, so its time-out is 1,200 s.
+The TX depth checks the first 12 cycles after reset, and the read depth the first 15. ``make formal`` took 633 s for the five ``bmc`` tasks, while other jobs kept the machine's load average near 30. The read figures are from a later run on the current read tracker, which took 292 s instead of 236 s with a unit regression running beside it. The times vary widely with that load. The TX ``prove`` task took 146 s on a quieter machine and 517 s at a load average near 35, so its time-out is 1,200 s.
 
 The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the induction query of an earlier harness did not return within 15 minutes, and abc pdr had closed 15 of its 160 assertions after 6 minutes, so Bitwuzla is kept.
 
