@@ -96,7 +96,7 @@ The unit is built with sealed reads (``SEALED_READS = 1``), and every request is
 - Busy of each tag is free, but it never stays high for more than 6 cycles.
 - The metadata base and size are free and fixed for a run, with a size of at least 256 bytes.
 
-A pass may therefore come before the record's data has arrived, which the verifier never does, so the harness allows more than the verifier can do. The ``cover`` task shows that sealed reads are reached within the bounded depth. It is not run by ``make formal``, and you run it with ``sby -f gva_read_dir_final.sby cover`` in ``dv/formal``. It took about 17 minutes to reach the last of these covers, so its time-out is 2,400 s.
+A pass may therefore come before the record's data has arrived, which the verifier never does, so the harness allows more than the verifier can do. The ``cover`` task shows that sealed reads are reached within the bounded depth. It is not run by ``make formal``, and you run it with ``sby -f gva_read_dir_final.sby cover`` in ``dv/formal``. It passed in 331 s on the current read tracker, but it needed 17 minutes under a heavier load, so its time-out is 2,400 s.
 
 .. list-table:: Read cover statements
    :header-rows: 1
