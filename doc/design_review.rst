@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the bridge was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. A second reading of the plan against the requirements added six more cases. Each fault below changed the plan or the specification. The last column names the test or run that covers it, and says so where the part is not built yet.
+The plan of the bridge was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. A second reading of the plan against the requirements added six more cases. Each fault below changed the plan or the specification. The last column names the test or run that covers it.
 
 .. list-table:: Faults found in the plan
    :header-rows: 1
@@ -26,7 +26,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - critical
      - Zeroize lands in the middle of a sealed TLP, and later blocks use an all-zero key.
      - A slot-valid bit travels with every key read through the AES pipeline. An invalid keystream block is sent as zeros, the TLP is nullified, and verifiers fail the record.
-     - ``aes`` unit test (invalid slots give zero blocks with slot-valid low), ``seal_out`` unit test (zeroize in the middle of a TLP: zeros and ``nullify``), ``seal_in`` unit test (zeroize at random points), ``top_sealed_keys`` (zeroize while a sealed TLP leaves and inside a four-TLP record) and ``top_sealed_in_events`` (zeroize with records open, in verify and waiting).
+     - ``aes`` unit test (invalid slots give zero blocks with slot-valid low), ``seal_out`` unit test (zeroize in the middle of a TLP: zeros and ``nullify``), ``seal_in`` unit test (zeroize at random points), ``top_sealed_keys`` (zeroize while a sealed TLP leaves and inside a four-TLP record) ``top_sealed_in_events`` (zeroize with records open, in verify and waiting), and ``top_sealed_read_keys`` and the ``seal_read`` unit test (zeroize while a sealed read's data or metadata is held and between two completions of a record: one Completer Abort and no plaintext).
    * - R4
      - critical
      - After reset the LUT macro holds random contents, and an unprogrammed segment reads as valid and plain.
@@ -46,7 +46,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - A sealed read holds the inbound GHASH accumulator while its second completion waits behind posted writes that wait for an inbound record's verify.
      - Three GHASH clients, each with its own accumulators.
-     - ``ghash`` unit test (three clients with random gaps). The top-level case needs sealed reads, which are not built.
+     - ``ghash`` unit test (three clients with random gaps) and ``top_sealed_read_mix`` (a sealed read whose data arrives as two completions, with an inbound sealed record and plain host writes taken between them, in six rounds).
    * - R8
      - high
      - The enclave's max payload size is 128 bytes, and a 256-byte write is sent as one TLP.
@@ -56,12 +56,12 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - A sealed read's metadata arrives after its data, so the first plaintext beat leaves 34 to 38 cycles after the last completion beat.
      - Data is read only after its metadata, and the verifier hashes lines as they are written.
-     - Not built yet (sealed reads). Latency measurement in the test plan.
+     - ``top_sealed_read_perf``: 29 cycles alone and 34 cycles with the outbound direction sealing at full rate, so the 32-cycle target is missed with both directions busy (listed as a known failure in the README).
    * - R10
      - medium
      - A 32-byte metadata read per record ties up a tag and a 256-byte slot, which halves sealed-read throughput.
      - Metadata is fetched in groups of eight records, up to three groups ahead.
-     - Not built yet (sealed reads).
+     - ``top_sealed_read_order`` (sixteen sealed reads out at once with plain reads mixed in, up to 24 sealed-read host reads outstanding) and ``top_sealed_read_perf`` (17.83 Gb/s with a 1 us host round trip over 256 records, limited because one sealed read at a time holds the NP queue head).
    * - R11
      - medium
      - The area table underestimated AES and the flop-based per-context state.
@@ -81,7 +81,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - low
      - With a 128-byte max read request size, a 256-byte data read per sealed record is illegal.
      - The record's data is read as two sequential halves.
-     - Not built yet (sealed reads).
+     - ``top_sealed_read`` (host max read request sizes 128, 256 and 512), ``top_sealed_read_order`` (a step at 128), ``top_sealed_read_forge`` (poisoned first half, failed first half and forged second half at 128; listed as a known failure for another step) and the ``read_sealed`` unit test (both halves on one tag).
    * - S1
      - high
      - The controller's own MSI-X writes use posted credits that the bridge does not count, so after about 98 interrupts the credit test fails and posted writes to the host stop for good.
@@ -96,7 +96,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - Completions of two sealed reads interleave, and the verifier's single GHASH state mixes them.
      - The sealed-read verifier keeps a partial GHASH per data-read tag.
-     - Specification, rules of the sealed path. Not built yet (sealed reads).
+     - ``top_sealed_read_order`` (completions of two sealed reads interleaved line by line, A0, B0, A1, B1, both pass) and the ``seal_read`` unit test (lines of several records interleaved line by line with back-pressure).
    * - S4
      - high
      - Both directions of a context share one key and salt, so the bridge's record ``n`` and the peer's record ``n`` use the same key and IV.
@@ -106,7 +106,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - A verified record waits for enclave credits past the grace period, the key manager reloads the previous slot, and the release pass makes keystream from the new key.
      - A key write to a slot is refused while any record or sealed read verified under it has not finished.
-     - ``top_sealed_in_rollover`` (a key write to the previous slot after grace is refused with reason 3 while a verified record of that slot waits, and taken once the record has left).
+     - ``top_sealed_in_rollover`` (a key write to the previous slot after grace is refused with reason 3 while a verified record of that slot waits, and taken once the record has left) and ``top_sealed_read_keys`` (the same refusal while a sealed read's record holds the slot, and the write taken once the read has ended).
    * - S6
      - high
      - After a bridge reset the anti-replay mark is lost, so the host replays saved records that still verify.

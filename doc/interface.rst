@@ -680,7 +680,7 @@ Each record costs the host these reads, and each read takes one of the 32 outbou
    * - record data
      - the whole 256-byte record, issued only after the metadata of its group has arrived. When the host's max read request size is 128 bytes, the record is read as two 128-byte halves with the same tag, and the second half is requested after the first has fully arrived.
 
-Reads leave the enclave's NP queue in order, and a sealed read stays at its head until the data reads of all its records have been issued, so a later read waits behind a sealed read whose metadata has not arrived. Completions of different records may arrive interleaved in any order that PCIe allows, and completions of one record may be split at any RCB. On a pass the requested bytes leave as completions that follow the rules of Reads. Records of one request are returned in address order, and the first data beat of a record's first completion leaves within 32 cycles of the record's last completion beat on H RX, when E TX has no earlier TLP queued and credits are available.
+Reads leave the enclave's NP queue in order, and a sealed read stays at its head until the data reads of all its records have been issued or the read has ended, so a later read waits behind a sealed read whose metadata has not arrived. Completions of different records may arrive interleaved in any order that PCIe allows, and completions of one record may be split at any RCB. On a pass the requested bytes leave as completions that follow the rules of Reads. Records of one request are returned in address order, and the first data beat of a record's first completion leaves within 32 cycles of the record's last completion beat on H RX, when E TX has no earlier TLP queued and credits are available.
 
 A sealed read ends with exactly one Completer Abort, and its remaining data is discarded, when one of its records meets any of these cases. Completions for records before the failing one may already have left.
 
