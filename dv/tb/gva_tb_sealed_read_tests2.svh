@@ -73,6 +73,11 @@ function automatic bit fetch_is_metadata(bit [63:0] address);
   return (address & ~mask) == (METADATA_HIGH_BASE & ~mask);
 endfunction
 
+// Byte count of a completion, where 0 stands for 4,096
+function automatic int fetch_byte_count(gva_tb_tlp tlp);
+  return (tlp.byte_count == 0) ? 4096 : int'(tlp.byte_count);
+endfunction
+
 // Bytes that one completion carries, from its length, lower address and byte count
 function automatic int fetch_completion_bytes(gva_tb_tlp tlp);
   int count = tlp.length_dw() * 4 - int'(tlp.lower_addr[1:0]);
@@ -155,7 +160,7 @@ function automatic void fetch_watch_enclave_tx(gva_beat_t beat);
       if (position / 16 < fetch_e_beats.size())
         fetch_e_cpl.bytes.push_back(fetch_e_beats[position/16][8*(position%16)+:8]);
     end
-    fetch_e_cpl.last = fetch_e_tlp.status == 3'(CPL_SC) && int'(fetch_e_tlp.byte_count) <= count;
+    fetch_e_cpl.last = fetch_e_tlp.status == 3'(CPL_SC) && fetch_byte_count(fetch_e_tlp) <= count;
   end
   fetch_enclave_completions.push_back(fetch_e_cpl);
   fetch_attach(fetch_e_cpl);
@@ -191,7 +196,7 @@ function automatic void fetch_watch_host_rx(gva_beat_t beat);
   cpl.tag = fetch_h_tlp.tag;
   cpl.eop_cycle = cycle;
   cpl.last = fetch_h_tlp.status != 3'(CPL_SC) ||
-      int'(fetch_h_tlp.byte_count) <= fetch_completion_bytes(fetch_h_tlp);
+      fetch_byte_count(fetch_h_tlp) <= fetch_completion_bytes(fetch_h_tlp);
   fetch_host_completions.push_back(cpl);
   fetch_h_in_cpl = 0;
 endfunction

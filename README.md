@@ -76,7 +76,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | read payload with a 1 us round trip, 4 KiB reads | at least 63.0 Gb/s | 63.99 Gb/s in each direction | `make test` (top_read_perf) |
 | sealed-read latency, last completion beat to first plaintext beat | at most 32 cycles | 29 cycles alone, 34 with the outbound direction sealing at full rate (missed) | `make test` (top_sealed_read_perf) |
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | none stated | 17.83 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
-| area | at most 130,000 cells | 158,724 cells, 29,503 of them flip-flops (missed) | `make synth` |
+| area | at most 130,000 cells | 157,697 cells, 28,437 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 36 in the table (six drawn on the sealed-read verifier), 34 killed, 2 waived as equivalent (ghash M02, M03) | `make mutants` |
 | formal | five proofs at formal sizes | proved: key and IV pairs never reused and counters never wrap, hold buffer zero before reuse, posted ordering of gva_tx_order (k-induction); bounded only: one final completion per read including sealed reads (15 cycles), no inbound beat before its tag check (13 cycles) | `make formal FORMAL_PROVE=1` |
 
@@ -85,15 +85,15 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | unit | cells per instance | flip-flops | plan budget per instance | instances | worst slack |
 |---|---|---|---|---|---|
 | gva_aes_ctr | 43,406 | 5,699 | 47,000 | 1 | +12 ps |
-| gva_ghash | 18,228 | 1,558 | 17,500 | 1 | +51 ps |
-| gva_seal (outbound, inbound, registers) | 34,247 | 8,246 | 15,000 | 1 | +8 ps |
+| gva_ghash | 18,258 | 1,559 | 17,500 | 1 | +27 ps |
+| gva_seal (outbound, inbound, sealed-read verifier, registers) | 27,562 | 6,452 | 15,000 | 1 | +39 ps |
 | gva_keys | 5,603 | 548 | 3,000 | 1 | +52 ps |
-| gva_rx_parse | 3,261 | 1,028 | 2,500 | 2 | +24 ps |
+| gva_rx_parse | 3,261 | 1,028 | 2,500 | 2 | +10 ps |
 | gva_xlate | 4,311 | 1,320 | 3,500 | 2 | +33 ps |
-| gva_tx_order | 4,459 | 1,111 | 4,500 | 2 | +16 ps |
-| gva_read_dir (gva_np_track and gva_cpl_buf) | 9,682 | 1,876 | 7,000 | 2 | +36 ps |
+| gva_tx_order | 4,469 | 1,111 | 4,500 | 2 | +20 ps |
+| gva_read_dir (gva_np_track and gva_cpl_buf), built without sealed reads | 9,724 | 1,876 | 7,000 | 2 | +29 ps |
 | gva_svc, side E | 9,725 | 2,249 | 4,500 | 2 | +7 ps |
-| gva_bridge, whole design | 158,724 | 29,503 | 130,000 (target) | 1 | +61 ps |
+| gva_bridge, whole design | 157,697 | 28,437 | 130,000 (target) | 1 | +50 ps |
 
 The slack figures are the synthesis tool's estimate of the layout. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout (`make pnr`) has not been run.
 
@@ -102,13 +102,13 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | # | issue | reason or best figure |
 |---|---|---|
 | 1 | Sealed-read latency with the outbound direction sealing at full rate is 34 cycles against 32, so `top_sealed_read_perf` fails and is listed as a known failure. Alone it is 29 cycles. | The verifier's GHASH client hashes one line every two cycles, which is its share while the outbound direction seals, so the record's last line is hashed about 16 cycles after it arrives. The last line is hashed with H squared and a precomputed length term, which saves the length block. The remaining path through the read tracker, the completion buffer and the enclave TX queue takes about 10 cycles. |
-| 2 | `top_sealed_read_forge` and `top_sealed_read_link` fail and are listed as known failures. | forge: after a poisoned or failed metadata completion ends a sealed read with its Completer Abort, the read leaves the NP queue and a later read is issued, which the test's queue-head check does not yet allow (the specification now states that an ended read leaves the queue). link: the test counts two final completions for a 4 KiB sealed read, and the throughput step of `top_sealed_read_perf` reports the same for 4 KiB reads, while `top_sealed_read` checks 4 KiB reads without error. Whether the test's completion monitor or the design is wrong was not analysed. |
+| 2 | `top_sealed_read_forge` and `top_sealed_read_link` fail and are listed as known failures. | forge: after a poisoned or failed metadata completion, the test sees a later read issued to the host while a single-record sealed read of the same step still waits for its data read, which the rule that a sealed read holds the NP queue head forbids; whether the test attributes the host reads to the right request or the design lets a read pass was not analysed. link: link down with every tag in use passes; in the timeout steps the test expects a `CPL_TIMEOUT` count that the design does not show, and flags a tag index reused after a timeout although its generation has advanced. Neither was analysed further. |
 | 3 | Sealed reads are walked one request at a time: a sealed read stays at the head of the enclave's NP queue until all its data reads are issued, and a 4 KiB sealed read costs two host round trips (metadata, then data). | The sealed-read throughput with a 1 us round trip is 17.83 Gb/s. The plan's read-ahead of three metadata groups is built but one request never needs more than two groups. |
-| 4 | Area target missed: 158,724 cells for the whole design against 130,000 in the last full synthesis, before sealed reads. | The inbound record stage was cut from 28,718 to 13,730 cells (register files and clock gating, figures from synthesis of the unit alone), while sealed reads add about 7,200 cells in the verifier and 2,500 in the outbound read tracker. The whole design was not re-synthesized with both changes in this tree. |
+| 4 | Area target missed: 157,697 cells for the whole design against 130,000, with sealed reads built. | The inbound record stage was cut from 28,718 to about 13,700 cells (register files and clock gating), which paid for the sealed-read verifier (about 7,200 cells) and the sealed walker of the outbound read tracker (about 2,500). The largest overruns against the plan are gva_seal, gva_svc and gva_keys. |
 | 5 | The TX ordering checker `gva_tx_order_order_sva` fires in `top_sealed_in_events` (after an enclave link down) and `top_sealed_failed_piece`, while the scoreboard sees no misordered TLP. | The checker is therefore bound only in the tx_order unit testbench. Whether it misses a retire case (link-down flush or nullify on output) or the design reorders was not analysed. |
 | 6 | Of the five required proofs, three are proofs (no key and IV pair used twice with counters that never wrap, a hold buffer zero before reuse, posted ordering of gva_tx_order, all by k-induction) and two are bounded checks: one final completion per read, sealed reads included (15 cycles after reset, which reaches no timeout and no decrypted completion), and no inbound beat before its tag check (13 cycles, before the first release can happen, so only the simulation checkers cover that rule in practice). | abc pdr and k-induction time out at 600 s on the two bounded properties. The read checker covers only the safety half of "exactly one". Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
 | 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
-| 8 | Timing margins are thin in the synthesis estimate (gva_seal +5 to +25 ps depending on the run, gva_svc +7 ps, gva_aes_ctr +12 ps). | `make pnr` and the equivalence check have not been run. |
+| 8 | Timing margins are thin in the synthesis estimate (gva_svc +7 ps, gva_rx_parse +10 ps, gva_aes_ctr +12 ps). | `make pnr` and the equivalence check have not been run. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seed 17 failed on read data: a host write passed an earlier host read of the same bytes, which the specification allows, and the model now accepts it. Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
 | 11 | The sealed-read verifier goes first on the inbound direction's AES port and GHASH slot, so sustained sealed reads can slow inbound record verification. | As the plan orders them. Not measured. |
