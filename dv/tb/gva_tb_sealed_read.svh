@@ -448,12 +448,15 @@ class gva_tb_sealed_read;
     gva_tb_sr_record record;
     int bytes = tlp.length_dw() * 4;
 
-    // Reads of one record by two requests look alike, so prefer one that may be issued now
+    // Reads of one record by two requests look alike, so prefer one that may be issued now.
+    // Skip host reads that a link down closed, and prefer reads that have not ended, because an
+    // ended read stays in the list for a while with its unissued reads.
     for (int pass = 0; pass < 2 && read == null; pass++) begin
       foreach (requests[i]) begin
         foreach (requests[i].host_reads[k]) begin
           gva_tb_sr_host_read candidate = requests[i].host_reads[k];
-          if (read == null && !candidate.issued && candidate.address == tlp.address &&
+          if (read == null && !candidate.issued && !candidate.finished &&
+              candidate.address == tlp.address &&
               candidate.bytes == bytes && (pass == 1 || may_issue(candidate, tlp)))
             read = candidate;
         end
@@ -549,6 +552,7 @@ class gva_tb_sealed_read;
     gva_tb_sr_request sr = read.owner;
     gva_tb_sr_record record = sr.records[read.first_record];
     gva_tb_sr_host_read first = sr.host_reads[record.data_reads[0]];
+    if (sr.read.done) return 0;
     if (read.metadata) return 1;
     if (!sr.host_reads[record.metadata_read].finished) return 0;
     if (read.half == 1) return first.finished && first.tag == tlp.tag;
