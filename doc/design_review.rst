@@ -81,7 +81,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - low
      - With a 128-byte max read request size, a 256-byte data read per sealed record is illegal.
      - The record's data is read as two sequential halves.
-     - ``top_sealed_read`` (host max read request sizes 128, 256 and 512), ``top_sealed_read_order`` (a step at 128), ``top_sealed_read_forge`` (poisoned first half, failed first half and forged second half at 128; listed as a known failure for another step) and the ``read_sealed`` unit test (both halves on one tag).
+     - ``top_sealed_read`` (host max read request sizes 128, 256 and 512), ``top_sealed_read_order`` (a step at 128), ``top_sealed_read_forge`` (poisoned first half, failed first half and forged second half at 128) and the ``read_sealed`` unit test (both halves on one tag).
    * - S1
      - high
      - The controller's own MSI-X writes use posted credits that the bridge does not count, so after about 98 interrupts the credit test fails and posted writes to the host stop for good.

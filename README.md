@@ -102,16 +102,15 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | # | issue | reason or best figure |
 |---|---|---|
 | 1 | Sealed-read latency with the outbound direction sealing at full rate is 34 cycles against 32, so `top_sealed_read_perf` fails and is listed as a known failure. Alone it is 29 cycles. | The verifier's GHASH client hashes one line every two cycles, which is its share while the outbound direction seals, so the record's last line is hashed about 16 cycles after it arrives. The last line is hashed with H squared and a precomputed length term, which saves the length block. The remaining path through the read tracker, the completion buffer and the enclave TX queue takes about 10 cycles. |
-| 2 | `top_sealed_read_forge` and `top_sealed_read_link` fail and are listed as known failures. | forge: after a poisoned or failed metadata completion, the test sees a later read issued to the host while a single-record sealed read of the same step still waits for its data read, which the rule that a sealed read holds the NP queue head forbids; whether the test attributes the host reads to the right request or the design lets a read pass was not analysed. link: link down with every tag in use passes; in the timeout steps the test expects a `CPL_TIMEOUT` count that the design does not show, and flags a tag index reused after a timeout although its generation has advanced. Neither was analysed further. |
-| 3 | Sealed reads are walked one request at a time: a sealed read stays at the head of the enclave's NP queue until all its data reads are issued, and a 4 KiB sealed read costs two host round trips (metadata, then data). | The sealed-read throughput with a 1 us round trip is 17.83 Gb/s. The plan's read-ahead of three metadata groups is built but one request never needs more than two groups. |
-| 4 | Area target missed: 157,697 cells for the whole design against 130,000, with sealed reads built. | The inbound record stage was cut from 28,718 to about 13,700 cells (register files and clock gating), which paid for the sealed-read verifier (about 7,200 cells) and the sealed walker of the outbound read tracker (about 2,500). The largest overruns against the plan are gva_seal, gva_svc and gva_keys. |
-| 5 | The TX ordering checker `gva_tx_order_order_sva` fires in `top_sealed_in_events` (after an enclave link down) and `top_sealed_failed_piece`, while the scoreboard sees no misordered TLP. | The checker is therefore bound only in the tx_order unit testbench. Whether it misses a retire case (link-down flush or nullify on output) or the design reorders was not analysed. |
-| 6 | Of the five required proofs, three are proofs (no key and IV pair used twice with counters that never wrap, a hold buffer zero before reuse, posted ordering of gva_tx_order, all by k-induction) and two are bounded checks: one final completion per read, sealed reads included (15 cycles after reset, which reaches no timeout and no decrypted completion), and no inbound beat before its tag check (13 cycles, before the first release can happen, so only the simulation checkers cover that rule in practice). | abc pdr and k-induction time out at 600 s on the two bounded properties. The read checker covers only the safety half of "exactly one". Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
-| 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
-| 8 | Timing margins are thin in the synthesis estimate (gva_svc +7 ps, gva_rx_parse +10 ps, gva_aes_ctr +12 ps). | `make pnr` and the equivalence check have not been run. |
-| 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
-| 10 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seed 17 failed on read data: a host write passed an earlier host read of the same bytes, which the specification allows, and the model now accepts it. Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
-| 11 | The sealed-read verifier goes first on the inbound direction's AES port and GHASH slot, so sustained sealed reads can slow inbound record verification. | As the plan orders them. Not measured. |
+| 2 | Sealed reads are walked one request at a time: a sealed read stays at the head of the enclave's NP queue until all its data reads are issued, and a 4 KiB sealed read costs two host round trips (metadata, then data). | The sealed-read throughput with a 1 us round trip is 17.83 Gb/s. The plan's read-ahead of three metadata groups is built but one request never needs more than two groups. |
+| 3 | Area target missed: 157,697 cells for the whole design against 130,000, with sealed reads built. | The inbound record stage was cut from 28,718 to about 13,700 cells (register files and clock gating), which paid for the sealed-read verifier (about 7,200 cells) and the sealed walker of the outbound read tracker (about 2,500). The largest overruns against the plan are gva_seal, gva_svc and gva_keys. |
+| 4 | The TX ordering checker `gva_tx_order_order_sva` fires in `top_sealed_in_events` (after an enclave link down) and `top_sealed_failed_piece`, while the scoreboard sees no misordered TLP. | The checker is therefore bound only in the tx_order unit testbench. Whether it misses a retire case (link-down flush or nullify on output) or the design reorders was not analysed. |
+| 5 | Of the five required proofs, three are proofs (no key and IV pair used twice with counters that never wrap, a hold buffer zero before reuse, posted ordering of gva_tx_order, all by k-induction) and two are bounded checks: one final completion per read, sealed reads included (15 cycles after reset, which reaches no timeout and no decrypted completion), and no inbound beat before its tag check (13 cycles, before the first release can happen, so only the simulation checkers cover that rule in practice). | abc pdr and k-induction time out at 600 s on the two bounded properties. The read checker covers only the safety half of "exactly one". Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
+| 6 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
+| 7 | Timing margins are thin in the synthesis estimate (gva_svc +7 ps, gva_rx_parse +10 ps, gva_aes_ctr +12 ps). | `make pnr` and the equivalence check have not been run. |
+| 8 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
+| 9 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seed 17 failed on read data: a host write passed an earlier host read of the same bytes, which the specification allows, and the model now accepts it. Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
+| 10 | The sealed-read verifier goes first on the inbound direction's AES port and GHASH slot, so sustained sealed reads can slow inbound record verification. | As the plan orders them. Not measured. |
 
 ## Documents
 
