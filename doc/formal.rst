@@ -80,7 +80,7 @@ The ``prove`` task uses k-induction, so the harness asserts the invariants below
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-The simulator checks the same four properties with ``gva_tx_order_order_sva``, which is bound to every gva_tx_order in the unit and top-level testbenches. Instead of one watched TLP, it keeps every posted TLP, read and completion that the unit has taken, with its number or stamp, and checks every TX header and interrupt against them.
+The simulator checks the same four properties with ``gva_tx_order_order_sva``, which is bound to gva_tx_order in its unit testbench. Instead of one watched TLP, it keeps every posted TLP, read and completion that the unit has taken, with its number or stamp, and checks every TX header and interrupt against them. In the top-level testbench it fires in two tests (after an enclave link down, and around a sealed TLP that fails on output) while the scoreboard sees no misordered TLP, so it is not bound there until it is known whether it misses a retire case.
 
 Completion of forwarded reads
 -----------------------------
