@@ -11,7 +11,17 @@ module gva_bridge
   import gva_read_pkg::gva_rd_result_t;
   import gva_read_pkg::tag_index_t;
   import gva_read_pkg::KEYSTREAM_ADDR_W;
-(
+#(
+    // Same names as the package sizes, so that the formal builds can shrink them
+    /* verilator lint_off VARHIDDEN */
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+    /* verilator lint_on UNUSEDPARAM */
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
