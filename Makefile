@@ -5,6 +5,7 @@ include tools/flow.mk
 BUILD ?= build
 JOBS ?= $(shell nproc)
 ONLY ?=
+SIMULATORS ?= sim,vlt
 
 DESIGN_F := rtl/gva_bridge.f
 MODELS_F := rtl/gva_sim_models.f
@@ -18,7 +19,23 @@ SHIPPED := gva_bridge:$(DESIGN_F) gva_aes_ctr:rtl/aes/gva_aes_ctr.f gva_ghash:rt
 all: check
 
 # Everything that CI runs
-check: tool-check lint elab mutants test
+# The Verilator runs of the test list are the coverage runs, so the test step runs the simulator's tests
+# only. The proofs are single-threaded and run beside the other steps when the machine has cores to spare.
+check: tool-check lint elab
+	@mkdir -p $(BUILD); status=0; formal_pid=; \
+	if [ "$$(nproc)" -ge 6 ]; then \
+	  echo "check: formal proofs run in the background, log in $(BUILD)/formal.log"; \
+	  $(MAKE) --no-print-directory formal FORMAL_JOBS=3 >$(BUILD)/formal.log 2>&1 & formal_pid=$$!; \
+	fi; \
+	$(MAKE) --no-print-directory test SIMULATORS=sim || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	if [ -n "$$formal_pid" ]; then \
+	  wait $$formal_pid || status=1; cat $(BUILD)/formal.log; \
+	else \
+	  $(MAKE) --no-print-directory formal || status=1; \
+	fi; \
+	if [ $$status -ne 0 ]; then echo "check: FAILED"; exit 1; fi; echo "check: every step passed"
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -39,7 +56,7 @@ vectors:
 
 # Unit and top-level tests
 test: vectors
-	python3 dv/scripts/regress.py --list dv/tests.list --build $(BUILD) --jobs $(JOBS) --only '$(ONLY)'
+	python3 dv/scripts/regress.py --list dv/tests.list --build $(BUILD) --jobs $(JOBS) --only '$(ONLY)' --simulators $(SIMULATORS)
 
 # Elaborate the whole design and refuse latches, loops and bad nets
 elab:
@@ -68,4 +85,4 @@ clean:
 
 # Measure line and branch coverage of the RTL with Verilator
 coverage:
-	bash dv/scripts/coverage.sh $(BUILD)/coverage
+	JOBS=$(JOBS) bash dv/scripts/coverage.sh $(BUILD)/coverage

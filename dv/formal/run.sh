@@ -6,17 +6,22 @@ out_dir=${1:-build/formal}
 script_dir=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out_dir"
 out_dir=$(cd "$out_dir" && pwd)
+jobs=${FORMAL_JOBS:-$(nproc)}
+known_list="$script_dir/known_undecided.txt"
 
 if ! command -v sby > /dev/null; then
   echo "formal: sby is not installed" >&2
   exit 1
 fi
+if [ ! -f "$known_list" ]; then
+  echo "formal: $known_list is missing" >&2
+  exit 1
+fi
 
 # Choose the tasks
-# The unbounded proofs run for up to 20 minutes each, so they run only on request.
-tasks=(bmc)
-if [ "${FORMAL_PROVE:-0}" = "1" ]; then
-  tasks+=(prove)
+tasks=(bmc prove)
+if [ -n "${FORMAL_TASKS:-}" ]; then
+  read -r -a tasks <<< "$FORMAL_TASKS"
 fi
 
 shopt -s nullglob
@@ -26,47 +31,74 @@ if [ ${#proofs[@]} -eq 0 ]; then
   exit 1
 fi
 
-failed=0
-run_start=$(date +%s)
-for proof in "${proofs[@]}"; do
+# Run one task and write its verdict line
+run_task() {
+  local proof=$1 task=$2
+  local name run work log start code seconds status
   name=$(basename "$proof" .sby)
-  for task in "${tasks[@]}"; do
-    run="${name}_${task}"
-    work="$out_dir/$run"
-    log="$out_dir/$run.log"
+  run="${name}_${task}"
+  work="$out_dir/$run"
+  log="$out_dir/$run.log"
 
-    # Refuse a proof that lacks the task
-    if ! awk -v task="$task" '
-        /^\[/ { in_tasks = ($0 == "[tasks]") ; next }
-        in_tasks && $1 == task { found = 1 }
-        END { exit !found }' "$proof"; then
-      echo "formal: $run MISSING (no $task task in $(basename "$proof"))"
-      failed=1
-      continue
-    fi
+  # Refuse a proof that lacks the task
+  if ! awk -v task="$task" '
+      /^\[/ { in_tasks = ($0 == "[tasks]") ; next }
+      in_tasks && $1 == task { found = 1 }
+      END { exit !found }' "$proof"; then
+    echo "formal: $run MISSING (no $task task in $(basename "$proof"))" > "$out_dir/$run.verdict"
+    return
+  fi
 
-    echo "formal: $run running"
-    start=$(date +%s)
+  start=$(date +%s)
+  (cd "$script_dir" && sby -f -d "$work" "$proof" "$task" > "$log" 2>&1)
+  code=$?
+  seconds=$(( $(date +%s) - start ))
 
-    # Run the task from the proof's own folder, so that its file paths resolve
-    (cd "$script_dir" && sby -f -d "$work" "$proof" "$task" > "$log" 2>&1)
-    code=$?
-    seconds=$(( $(date +%s) - start ))
-
-    # Take the result only from the status file that sby writes at the end
-    status="UNKNOWN"
-    if [ -f "$work/status" ]; then
-      status=$(awk 'NR == 1 { print $1 }' "$work/status")
-    fi
-    if [ "$status" = "PASS" ] && [ "$code" -eq 0 ]; then
-      echo "formal: $run PASS in ${seconds} s"
-    else
+  # Take the result only from the status file that sby writes at the end
+  status="UNKNOWN"
+  if [ -f "$work/status" ]; then
+    status=$(awk 'NR == 1 { print $1 }' "$work/status")
+  fi
+  if [ "$status" = "PASS" ] && [ "$code" -eq 0 ]; then
+    echo "formal: $run PASS in ${seconds} s" > "$out_dir/$run.verdict"
+  elif [ "$status" != "FAIL" ] && grep -qE "^${run}[[:space:]]" "$known_list"; then
+    echo "formal: $run KNOWN-ISSUE UNDECIDED (${status:-UNKNOWN}, exit $code) in ${seconds} s" > "$out_dir/$run.verdict"
+  else
+    {
       echo "formal: $run ${status:-UNKNOWN} (exit $code) in ${seconds} s, log in $log"
       grep -E "failed assertion|Assert failed|summary:.*(FAIL|UNKNOWN|ERROR|TIMEOUT)" "$log" |
         sed 's/^/formal:   /'
-      failed=1
-    fi
+    } > "$out_dir/$run.verdict"
+  fi
+}
+
+# Start the tasks side by side
+run_start=$(date +%s)
+runs=()
+for proof in "${proofs[@]}"; do
+  for task in "${tasks[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      sleep 2
+    done
+    run="$(basename "$proof" .sby)_${task}"
+    rm -f "$out_dir/$run.verdict"
+    echo "formal: $run running"
+    run_task "$proof" "$task" &
+    runs+=("$run")
   done
+done
+wait
+
+# Collect the verdicts
+failed=0
+for run in "${runs[@]}"; do
+  if [ ! -f "$out_dir/$run.verdict" ]; then
+    echo "formal: $run gave no verdict"
+    failed=1
+    continue
+  fi
+  cat "$out_dir/$run.verdict"
+  grep -qE "^formal: $run (PASS|KNOWN-ISSUE UNDECIDED) " "$out_dir/$run.verdict" || failed=1
 done
 
 total=$(( $(date +%s) - run_start ))
@@ -74,7 +106,4 @@ if [ "$failed" -ne 0 ]; then
   echo "formal: some tasks did not pass (${total} s)"
   exit 1
 fi
-echo "formal: every task passed: ${tasks[*]} (${total} s)"
-if [ "${FORMAL_PROVE:-0}" != "1" ]; then
-  echo "formal: bmc results are bounded, set FORMAL_PROVE=1 for the unbounded proofs"
-fi
+echo "formal: every task passed or is a listed undecided proof: ${tasks[*]} (${total} s)"

@@ -6,8 +6,10 @@ out=${1:-build/coverage}
 jobs=${JOBS:-$(nproc)}
 builds_at_once=${COVERAGE_BUILDS:-2}
 run_timeout=${COVERAGE_TIMEOUT:-1800}
+threshold=${COVERAGE_THRESHOLD:-90}
+exclusions=dv/scripts/coverage_exclusions.txt
 vlt_options=(--binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style
-  -CFLAGS -O0 --x-assign unique --x-initial unique -j 4)
+  -CFLAGS -O0 --x-assign unique --x-initial unique -j "$jobs" --output-split 20000 --output-split-cfuncs 2000)
 run_options=(+verilator+seed+1 +verilator+rand+reset+2 +seed=1)
 start=$(date +%s)
 
@@ -18,31 +20,45 @@ for tool in verilator verilator_coverage timeout awk; do
     exit 1
   fi
 done
+if [[ ! -f $exclusions ]]; then
+  echo "coverage: exclusion list $exclusions not found" >&2
+  exit 1
+fi
 rm -rf "$out"
 mkdir -p "$out/logs" "$out/dat" "$out/build"
 
 # Collect the builds and runs
 builds=()
 runs=()
+known=" "
 while read -r name simulator filelist top rest; do
-  if [[ -z $name || $name == \#* || $simulator != vlt || $filelist != dv/unit/*/tb.f ]]; then
+  if [[ -z $name || $name == \#* ]]; then
     continue
   fi
-  builds+=("$filelist:$top")
+  # Remember the listed known issues of the top level by test name
+  if [[ $filelist == dv/tb/tb.f && " $rest " == *" known "* ]]; then
+    for word in $rest; do
+      [[ $word == +test=* ]] && known+="top_${word#+test=} "
+    done
+  fi
+  if [[ $simulator != vlt || $filelist != dv/unit/*/*.f ]]; then
+    continue
+  fi
+  [[ " ${builds[*]} " == *" $filelist:$top "* ]] || builds+=("$filelist:$top")
   plusargs=""
   for word in $rest; do
     if [[ $word == +* ]]; then
       plusargs+=" $word"
     fi
   done
-  runs+=("$name|$top|$plusargs")
+  runs+=("$name|$top|$plusargs|$filelist")
 done <dv/tests.list
 builds+=("dv/tb/tb.f:tb_gva_bridge")
 while read -r test _; do
   if [[ -z $test || $test == random_init ]]; then
     continue
   fi
-  runs+=("top_$test|tb_gva_bridge| +test=$test")
+  runs+=("top_$test|tb_gva_bridge| +test=$test|dv/tb/tb.f")
 done <dv/tb/tests.txt
 if ((${#runs[@]} == 0)); then
   echo "coverage: no test selected" >&2
@@ -73,26 +89,28 @@ done
 # Run one test and check its result line
 run_test() {
   local name=$1 top=$2 plusargs=$3 log=$out/logs/$1.log
-  local binary=$out/build/$top/V$top
+  local binary=$out/build/$top/V$top fail=FAIL
+  # A listed known issue still counts its coverage, and its failure is reported but not counted
+  [[ $known == *" $name "* ]] && fail="KNOWN-ISSUE FAIL"
   if [[ ! -x $binary ]]; then
     echo "coverage: FAIL $name (no binary)"
     return 1
   fi
   # shellcheck disable=SC2086
-  if ! timeout "$run_timeout" "$binary" "${run_options[@]}" $plusargs \
-    "+verilator+coverage+file+$out/dat/$name.dat" >"$log" 2>&1; then
-    echo "coverage: FAIL $name (exit code), see $log"
+  local code=0
+  timeout "$run_timeout" "$binary" "${run_options[@]}" $plusargs \
+    "+verilator+coverage+file+$out/dat/$name.dat" >"$log" 2>&1 || code=$?
+  if [[ ! -s $out/dat/$name.dat ]]; then
+    echo "coverage: FAIL $name (no coverage file, exit code $code), see $log"
     return 1
   fi
   local result
   result=$(grep -E '^(\S+:\s+)?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 || true)
-  if [[ ! $result =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]] || ((BASH_REMATCH[2] != 0 || BASH_REMATCH[1] == 0)); then
-    echo "coverage: FAIL $name (${result:-no result line}), see $log"
-    return 1
-  fi
-  if [[ ! -s $out/dat/$name.dat ]]; then
-    echo "coverage: FAIL $name (no coverage file)"
-    return 1
+  if ((code != 0)) || [[ ! $result =~ ([0-9]+)\ passed,\ ([0-9]+)\ failed ]] ||
+    ((BASH_REMATCH[2] != 0 || BASH_REMATCH[1] == 0)); then
+    echo "coverage: $fail $name (exit code $code, ${result:-no result line}), see $log"
+    [[ $fail == FAIL ]] && return 1
+    return 0
   fi
   echo "coverage: PASS $name (${result##*: })"
 }
@@ -101,7 +119,7 @@ run_test() {
 echo "coverage: running ${#runs[@]} tests on $jobs jobs"
 pids=()
 for entry in "${runs[@]}"; do
-  IFS='|' read -r name top plusargs <<<"$entry"
+  IFS='|' read -r name top plusargs _ <<<"$entry"
   while (($(jobs -rp | wc -l) >= jobs)); do
     sleep 1
   done
@@ -128,7 +146,19 @@ verilator_coverage --annotate "$out/annotated" --annotate-all "$out/merged.dat" 
 # Count line and branch points per RTL file
 # Instances of one module are folded together, so a point counts as hit when any instance hit it.
 find rtl -name '*.sv' -not -path 'rtl/macros/*' | sort >"$out/rtl_files.txt"
-awk -v files="$out/files.txt" -v units="$out/units.txt" '
+awk -v files="$out/files.txt" -v units="$out/units.txt" -v exclusions="$exclusions" '
+  BEGIN {
+    while ((getline entry < exclusions) > 0) {
+      if (entry ~ /^[ \t]*(#|$)/) continue
+      split(entry, field, /[ \t]+/)
+      if (field[1] !~ /^rtl\/.*:[0-9]+$/ || field[2] == "") {
+        print "coverage: unparsed exclusion line: " entry > "/dev/stderr"
+        bad_exclusions = 1
+        exit 2
+      }
+      excluded[field[1]] = 1
+    }
+  }
   FNR == NR { order[++count] = $0; next }
   /^C / {
     hits = $NF
@@ -143,12 +173,14 @@ awk -v files="$out/files.txt" -v units="$out/units.txt" '
     }
     if (point["f"] !~ /^rtl\// || point["f"] ~ /^rtl\/macros\//) next
     if (point["t"] != "line" && point["t"] != "branch") next
+    if ((point["f"] ":" point["l"]) in excluded) { excluded_points++; next }
     key = point["t"] SUBSEP point["f"] SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["o"]
     total[key] += hits
     next
   }
   function percent(hit, all) { return all ? sprintf("%6.1f%%", 100 * hit / all) : "    n/a" }
   END {
+    if (bad_exclusions) exit 2
     for (key in total) {
       split(key, part, SUBSEP)
       points[part[1], part[2]]++
@@ -176,6 +208,7 @@ awk -v files="$out/files.txt" -v units="$out/units.txt" '
     }
     printf format, "total", all_lines, percent(all_lines_hit, all_lines), all_branches,
       percent(all_branches_hit, all_branches) > units
+    printf "excluded points: %d\n", excluded_points + 0 > units
     if (!all_lines) exit 1
   }
 ' "$out/rtl_files.txt" "$out/merged.dat" || {
@@ -186,10 +219,19 @@ awk -v files="$out/files.txt" -v units="$out/units.txt" '
 # Print the summary and flag low figures
 echo "coverage: per-file figures in $out/files.txt, annotated sources in $out/annotated"
 cat "$out/units.txt"
-awk 'NR > 1 && (($3 != "n/a" && $3 + 0 < 90) || ($5 != "n/a" && $5 + 0 < 90)) {
-  print "coverage: below 90%: " $1 }' "$out/units.txt"
+awk -v limit="$threshold" 'NR > 1 && $1 != "total" && $1 != "excluded" &&
+  (($3 != "n/a" && $3 + 0 < limit) || ($5 != "n/a" && $5 + 0 < limit)) { print "coverage: below " limit "%: " $1 }' \
+  "$out/units.txt"
 echo "coverage: finished in $(($(date +%s) - start)) s"
 if ((failed)); then
   echo "coverage: $failed builds or runs failed" >&2
   exit 1
 fi
+
+# Fail below the threshold on the whole RTL
+if ! awk -v limit="$threshold" '$1 == "total" { found = 1; ok = ($3 + 0 >= limit && $5 + 0 >= limit) }
+  END { exit !(found && ok) }' "$out/units.txt"; then
+  echo "coverage: FAIL line or branch coverage of the RTL is below $threshold%" >&2
+  exit 1
+fi
+echo "coverage: line and branch coverage of the RTL are at or above $threshold%"

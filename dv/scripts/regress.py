@@ -47,12 +47,14 @@ def sim_command(test):
     return command + [f"+seed={test['seed']}"] + test["plusargs"]
 
 
-def verilator_build(filelist, top, build):
+def verilator_build(filelist, top, build, jobs):
     folder = os.path.join(build, "vlt", top)
     binary = os.path.join(folder, "V" + top)
     os.makedirs(folder, exist_ok=True)
+    # Split the C++ output so that the compile of a large testbench runs on every core
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", "2", "-CFLAGS", "-O0", "--x-assign", "unique", "--x-initial", "unique",
+               "-j", str(jobs), "--output-split", "20000", "--output-split-cfuncs", "2000",
+               "-CFLAGS", "-O0", "--x-assign", "unique", "--x-initial", "unique",
                "-f", filelist, "--top-module", top, "-Mdir", folder, "-o", "V" + top]
     log = os.path.join(build, "logs", f"vlt_build_{top}.log")
     with open(log, "w") as out:
@@ -98,12 +100,14 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--simulators", default="sim,vlt", help="comma-separated simulators to run")
     args = parser.parse_args()
     for name in ("SIM_CMD", "SIM_TOP_OPT", "SIM_SEED_OPT", "SIM_RANDOM_INIT_OPT"):
         if name not in os.environ:
             sys.exit(f"regress: {name} is not set; run the tests through make")
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
-    tests = parse_list(args.list, args.only)
+    simulators = set(args.simulators.split(","))
+    tests = [t for t in parse_list(args.list, args.only) if t["simulator"] in simulators]
     if not tests:
         sys.exit("regress: no test selected")
 
@@ -112,7 +116,7 @@ def main():
     for key in keys:
         print(f"regress: building {key[1]} with Verilator", flush=True)
     builder = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(keys)))
-    binaries = {key: builder.submit(verilator_build, key[0], key[1], args.build) for key in keys}
+    binaries = {key: builder.submit(verilator_build, key[0], key[1], args.build, args.jobs) for key in keys}
 
     # Start the simulator tests first, so that no job waits on a build it could skip
     tests.sort(key=lambda t: t["simulator"] != "sim")
