@@ -228,6 +228,38 @@ if ((failed)); then
   exit 1
 fi
 
+# Check the test plan's cover points
+cover_file=dv/sva/gva_bridge_cover.sv
+if ! awk -v cover_file="$cover_file" -v report="$out/cover_points.txt" '
+  /^C / {
+    hits = $NF
+    text = $0
+    sub(/^C \047/, "", text)
+    sub(/\047 [0-9]+$/, "", text)
+    split(text, pairs, "\001")
+    delete point
+    for (i in pairs) {
+      split(pairs[i], pair, "\002")
+      point[pair[1]] = pair[2]
+    }
+    if (point["t"] != "user" || point["f"] != cover_file) next
+    key = point["l"] " " point["h"]
+    total[key] += hits
+  }
+  END {
+    for (key in total) {
+      points++
+      if (total[key] > 0) hit++
+      else print "coverage: cover point not reached: " cover_file ":" key
+      print key, total[key] > report
+    }
+    printf "coverage: %d of %d cover points of the test plan reached\n", hit, points
+    exit !(points > 0 && hit == points)
+  }' "$out/merged.dat"; then
+  echo "coverage: FAIL a cover point of the test plan was not reached, or none was found" >&2
+  exit 1
+fi
+
 # Fail below the threshold on the whole RTL
 if ! awk -v limit="$threshold" '$1 == "total" { found = 1; ok = ($3 + 0 >= limit && $5 + 0 >= limit) }
   END { exit !(found && ok) }' "$out/units.txt"; then
