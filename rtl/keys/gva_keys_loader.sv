@@ -138,6 +138,7 @@ module gva_keys_loader
   logic          [SLOT_INDEX_W-1:0] key_ram_addr;
   logic          [       KEY_W-1:0] key_ram_write_data;
   logic          [     BLOCK_W-1:0] h_value;
+  logic          [       KEY_W-1:0] store_write_data;
 
   // Square in GF(2^128) with GCM bit order (bit 127 holds x^0)
   function automatic logic [BLOCK_W-1:0] gf128_square(input logic [BLOCK_W-1:0] value);
@@ -348,10 +349,16 @@ module gva_keys_loader
   assign keys_aes_req_valid = state_q == LOADER_REQUEST;
   assign keys_aes_req = '{context_id: context_q, slot: slot_q, block: '0, tag: LOAD_TAG};
 
+  // Share one write bus between both stores: the key in the transfer cycle, H while waiting for
+  // it, and zeros in the sweep. No cycle writes both stores with different data.
+  assign store_write_data =
+      (kmgr_keys_write.key & {KEY_W{state_q == LOADER_READY}}) |
+      ({gf128_square(h_value), h_value} & {KEY_W{state_q == LOADER_WAIT}});
+
   // Key store, read by the engine and written only under hold
   assign key_ram_write = key_write || (sweep_step && (sweep_index_q < H_ADDR_W'(NUM_SLOTS)));
   assign key_ram_addr = (state_q == LOADER_READY) ? write_index : SLOT_INDEX_W'(sweep_index_q);
-  assign key_ram_write_data = kmgr_keys_write.key & {KEY_W{state_q == LOADER_READY}};
+  assign key_ram_write_data = store_write_data;
 
   gva_ram_sp #(
       .WIDTH(KEY_W),
@@ -379,10 +386,10 @@ module gva_keys_loader
   assign keys_aes_rd_slot_valid = read_slot_valid_q;
 
   // Store H and H squared, or zeros while sweeping
-  assign h_value = aes_keys_rsp.block & {BLOCK_W{state_q == LOADER_WAIT}};
+  assign h_value = aes_keys_rsp.block;
   assign h_write = sweep_step || load_response;
   assign h_write_addr = (state_q == LOADER_SWEEP) ? sweep_index_q : H_ADDR_W'({context_q, slot_q});
-  assign h_write_data = {gf128_square(h_value), h_value};
+  assign h_write_data = store_write_data;
 
   assign slot_set = load_response && aes_keys_rsp.slot_valid && !link_event;
   assign slot_set_index = {context_q, slot_q};

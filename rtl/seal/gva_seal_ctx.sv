@@ -64,10 +64,22 @@ module gva_seal_ctx
                   (request_offset <= SEC_SEAL_GLOBAL_LAST)) ||
       (request_offset[REG_ADDR_W-1:RANGE_LSB] == SEC_SEAL_CONTEXT_BASE[REG_ADDR_W-1:RANGE_LSB]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic request_capture;
+  logic request_clk;
+
+  assign request_capture = svc_sec_valid && owned && (state_q == ACCESS_IDLE);
+
+  gva_clock_gate u_request_gate (
+      .clk        (clk),
+      .enable     (request_capture),
+      .test_enable(1'b0),
+      .clk_gated  (request_clk)
+  );
+
+  always_ff @(posedge request_clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= '0;
-    end else if (svc_sec_valid && owned && (state_q == ACCESS_IDLE)) begin
+    end else begin
       request_q <= svc_sec_req;
     end
   end
@@ -321,9 +333,7 @@ module gva_seal_ctx
       rsp_data_q  <= '0;
     end else begin
       rsp_valid_q <= (state_q == ACCESS_READ) && (request_q.write || read_ready);
-      if ((state_q == ACCESS_READ) && (request_q.write || read_ready)) begin
-        rsp_data_q <= request_q.write ? '0 : read_data;
-      end
+      rsp_data_q  <= request_q.write ? '0 : read_data;
     end
   end
 

@@ -153,10 +153,31 @@ module gva_seal_outbound
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       context_number_q <= '0;
-      entry_number_q   <= '0;
     end else if (entry_open && candidate) begin
       context_number_q[rxp_seal_desc.context_id] <= arrival_number;
-      entry_number_q[write_entry]                <= arrival_number;
+    end
+  end
+
+  // Gate the clock of each entry's context and number, which load only when the entry opens.
+  // A plain entry also takes a number, which nothing reads.
+  for (genvar index = 0; index < OUT_ENTRIES; index++) begin : gen_entry
+    logic entry_clk;
+
+    gva_clock_gate u_entry_gate (
+        .clk        (clk),
+        .enable     (entry_open && (write_entry == out_entry_t'(index))),
+        .test_enable(1'b0),
+        .clk_gated  (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_context_q[index] <= '0;
+        entry_number_q[index]  <= '0;
+      end else begin
+        entry_context_q[index] <= rxp_seal_desc.context_id;
+        entry_number_q[index]  <= arrival_number;
+      end
     end
   end
 
@@ -176,7 +197,6 @@ module gva_seal_outbound
       entry_candidate_q <= '0;
       entry_kill_q      <= '0;
       entry_chain_q     <= '0;
-      entry_context_q   <= '0;
     end else begin
       for (int unsigned index = 0; index < OUT_ENTRIES; index++) begin
         if (entry_candidate_q[index] && (keys_seal_zeroize[entry_context_q[index]] ||
@@ -195,7 +215,6 @@ module gva_seal_outbound
         entry_candidate_q[write_entry] <= candidate;
         entry_kill_q[write_entry]      <= 1'b0;
         entry_chain_q[write_entry]     <= 1'b0;
-        entry_context_q[write_entry]   <= rxp_seal_desc.context_id;
       end
     end
   end

@@ -452,15 +452,28 @@ module gva_seal_outbound_decide
     end
   end
 
+  // Gate the clock of the piece registers, which change only when a piece is handed over
+  logic issue_clk;
+
+  gva_clock_gate u_issue_gate (
+      .clk        (clk),
+      .enable     (hand),
+      .test_enable(1'b0),
+      .clk_gated  (issue_clk)
+  );
+
+  always_ff @(posedge issue_clk) begin
+    issue_final_q      <= final_piece;
+    issue_context_q    <= context_id;
+    issue_slot_q       <= record.slot;
+    issue_salt_q       <= record.salt;
+    issue_counter_q    <= record.counter;
+    issue_last_block_q <= {check.end_chunk[1:0] - 2'd1, 2'b11};
+  end
+
   always_ff @(posedge clk) begin
     if (hand) begin
-      issue_final_q      <= final_piece;
-      issue_context_q    <= context_id;
-      issue_slot_q       <= record.slot;
-      issue_salt_q       <= record.salt;
-      issue_counter_q    <= record.counter;
-      issue_block_q      <= {check.first_chunk[1:0], 2'b00};
-      issue_last_block_q <= {check.end_chunk[1:0] - 2'd1, 2'b11};
+      issue_block_q <= {check.first_chunk[1:0], 2'b00};
     end else if (issue_fire && !issue_j0_q) begin
       issue_block_q <= issue_block_q + 1'b1;
     end

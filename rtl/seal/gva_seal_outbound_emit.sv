@@ -642,10 +642,18 @@ module gva_seal_outbound_emit
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (tag_now) begin
-      tag_q <= ghash_out_tag;
-    end
+  // Gate the tag register, since it loads once per record
+  logic tag_clk;
+
+  gva_clock_gate u_tag_gate (
+      .clk        (clk),
+      .enable     (tag_now),
+      .test_enable(1'b0),
+      .clk_gated  (tag_clk)
+  );
+
+  always_ff @(posedge tag_clk) begin
+    tag_q <= ghash_out_tag;
   end
 
   // Abandon the rest of a record whose piece failed, as a zeroize would. A record's last piece

@@ -73,10 +73,17 @@ module gva_seal_outbound_events
   end
 
   // Log the header of the sealed TLP that last started to leave
-  always_ff @(posedge clk) begin
-    if (header_capture) begin
-      header_q <= header;
-    end
+  logic header_clk;
+
+  gva_clock_gate u_header_gate (
+      .clk        (clk),
+      .enable     (header_capture),
+      .test_enable(1'b0),
+      .clk_gated  (header_clk)
+  );
+
+  always_ff @(posedge header_clk) begin
+    header_q <= header;
   end
 
   assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: header_q};

@@ -1,5 +1,6 @@
 rtl/common/gva_pkg.sv
 rtl/common/gva_ram_1r1w.sv
+rtl/common/gva_clock_gate.sv
 rtl/seal/gva_seal_pkg.sv
 -f rtl/aes/gva_aes_ctr.f
 -f rtl/ghash/gva_ghash.f
