@@ -1,6 +1,7 @@
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
@@ -9,11 +10,15 @@ prove: timeout 600
 bmc: mode bmc
 bmc: depth 30
 bmc: timeout 900
+cover: mode cover
+cover: depth 120
+cover: timeout 1800
 multiclock on
 
 [engines]
 prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v

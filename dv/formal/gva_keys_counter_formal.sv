@@ -31,8 +31,13 @@ module gva_keys_counter_formal
     input gva_sec_req_t    svc_sec_req
 );
 
+  // Formal sizes
+  localparam int unsigned FORMAL_CONTEXTS = 2;
+  localparam int unsigned FORMAL_HOLD_BUFFERS = 2;
+  localparam int unsigned FORMAL_RECORD_BYTES = 64;
   localparam int unsigned NUM_CLIENTS = 3;
-  localparam int unsigned SWEEP_LAST = 2 * NUM_CONTEXTS;
+  localparam int unsigned SWEEP_LAST = 2 * FORMAL_CONTEXTS;
+  localparam logic [7:0] LOAD_TAG = 8'h4b;
 
   // Clock and reset
   logic clk;
@@ -55,11 +60,18 @@ module gva_keys_counter_formal
   logic            keys_rd_result_valid;
   gva_key_result_t keys_out_result;
 
-  gva_keys u_dut (
+  logic keys_aes_req_valid;
+  logic keys_kmgr_ready;
+
+  gva_keys #(
+      .NUM_CONTEXTS    (FORMAL_CONTEXTS),
+      .NUM_HOLD_BUFFERS(FORMAL_HOLD_BUFFERS),
+      .RECORD_BYTES    (FORMAL_RECORD_BYTES)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .kmgr_keys_valid       (kmgr_keys_valid),
-      .keys_kmgr_ready       (),
+      .keys_kmgr_ready       (keys_kmgr_ready),
       .kmgr_keys_write       (kmgr_keys_write),
       .enclave_link_up       (enclave_link_up),
       .tick_us               (tick_us),
@@ -68,7 +80,7 @@ module gva_keys_counter_formal
       .aes_keys_rd_slot      (aes_keys_rd_slot),
       .keys_aes_rd_key       (),
       .keys_aes_rd_slot_valid(),
-      .keys_aes_req_valid    (),
+      .keys_aes_req_valid    (keys_aes_req_valid),
       .aes_keys_req_ready    (aes_keys_req_ready),
       .keys_aes_req          (),
       .aes_keys_rsp_valid    (aes_keys_rsp_valid),
@@ -163,6 +175,44 @@ module gva_keys_counter_formal
     end
   end
 
+  // Every context number lies within the formal sizes
+  always_comb begin
+    if (sample) begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        assume (lookup[client].context_id < FORMAL_CONTEXTS);
+      end
+      assume (kmgr_keys_write.context_id < FORMAL_CONTEXTS);
+      assume (aes_keys_rd_context < FORMAL_CONTEXTS);
+      assume (out_keys_record_context < FORMAL_CONTEXTS);
+      assume (inb_keys_release.context_id < FORMAL_CONTEXTS);
+      assume (rd_keys_release.context_id < FORMAL_CONTEXTS);
+    end
+  end
+
+  // The engine is cut at its ports. Its results are free, but a key-load result comes only for
+  // a load request that the engine has taken and not yet answered, as its interface states.
+  logic [1:0] loads_open_q;
+  logic       load_accept;
+  logic       load_response;
+
+  assign load_accept = keys_aes_req_valid && aes_keys_req_ready;
+  assign load_response = aes_keys_rsp_valid && (aes_keys_rsp.tag == LOAD_TAG);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loads_open_q <= '0;
+    end else begin
+      loads_open_q <= loads_open_q + 2'(load_accept) - 2'(load_response);
+    end
+  end
+
+  always_comb begin
+    if (sample) begin
+      assume (!load_response || (loads_open_q != '0));
+      assume (!(load_accept && (loads_open_q == '1)));
+    end
+  end
+
   // Allocations of the watched context
   logic [NUM_CLIENTS-1:0] allocated_client;
   logic allocated;
@@ -199,6 +249,24 @@ module gva_keys_counter_formal
       if (init_write) begin
         init_done_q <= 1'b1;
       end
+    end
+  end
+
+  // Reach an allocation after a zeroize and reload of the watched context
+  logic zeroized_after_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zeroized_after_q <= 1'b0;
+    end else if (seen_q && u_dut.u_loader.context_zeroize[watched]) begin
+      zeroized_after_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (sample) begin
+      cover (allocated && !seen_q);
+      cover (allocated && zeroized_after_q);
     end
   end
 

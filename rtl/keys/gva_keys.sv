@@ -4,7 +4,14 @@ module gva_keys
   import gva_seal_pkg::*;
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -166,7 +173,7 @@ module gva_keys
   logic            [ NUM_CONTEXTS-1:0] salts_equal_q;
   logic            [GRACE_COUNT_W-1:0] grace_count_q         [NUM_CONTEXTS];
   logic            [ NUM_CONTEXTS-1:0] grace_running;
-  context_t                            hold_query_context;
+  logic [CONTEXT_W-1:0] hold_query_context;
   logic            [ HOLD_COUNT_W-1:0] hold_counts           [           2];
   logic                                write_held;
   logic            [    NUM_SLOTS-1:0] slot_valid_now;
@@ -202,9 +209,9 @@ module gva_keys
   logic            [    2*BLOCK_W-1:0] h_write_data;
   logic            [    2*BLOCK_W-1:0] h_read_data;
   logic                                table_init_write;
-  context_t                            table_init_context;
+  logic [CONTEXT_W-1:0] table_init_context;
   logic                                refusal_valid;
-  context_t                            refusal_context;
+  logic [CONTEXT_W-1:0] refusal_context;
   logic                                refusal_slot;
   logic            [              1:0] refusal_reason;
   logic                                key_refused_event;
@@ -230,17 +237,17 @@ module gva_keys
   logic                                take_lookup;
   logic                                take_any;
   logic            [ NUM_CONTEXTS-1:0] rollover_candidates;
-  context_t                            rollover_context;
+  logic [CONTEXT_W-1:0] rollover_context;
   client_e                             grant_client;
   gva_key_lookup_t                     granted_lookup;
-  context_t                            take_context;
+  logic [CONTEXT_W-1:0] take_context;
 
   // Stage 1: context word read
   logic                                stage1_valid_q;
   step_e                               stage1_step_q;
   lookup_op_e                          stage1_op_q;
   client_e                             stage1_client_q;
-  context_t                            stage1_context_q;
+  logic [CONTEXT_W-1:0] stage1_context_q;
   logic                                stage1_slot_q;
   logic            [       WORD_W-1:0] stage1_operand_q;
   epoch_t                              stage1_epoch;
@@ -265,7 +272,7 @@ module gva_keys
   step_e                               stage2_step_q;
   lookup_op_e                          stage2_op_q;
   client_e                             stage2_client_q;
-  context_t                            stage2_context_q;
+  logic [CONTEXT_W-1:0] stage2_context_q;
   logic                                stage2_slot_q;
   lookup_status_e                      stage2_status_q;
   logic                                stage2_roll_q;
@@ -299,7 +306,11 @@ module gva_keys
   gva_key_result_t                     result;
 
   // Loader
-  gva_keys_loader u_loader (
+  gva_keys_loader #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_loader (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .kmgr_keys_valid       (kmgr_keys_valid),
@@ -432,7 +443,7 @@ module gva_keys
     rollover_context = '0;
     for (int index = NUM_CONTEXTS - 1; index >= 0; index--) begin
       if (rollover_candidates[index]) begin
-        rollover_context = context_t'(index);
+        rollover_context = CONTEXT_W'(index);
       end
     end
   end
@@ -441,7 +452,7 @@ module gva_keys
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       lookup_eligible[client] = lookup_valid[client] && !block_lookups && !register_in_flight &&
           !take_register && !take_rollover &&
-          !busy_contexts[lookup_request[client].context_id];
+          !busy_contexts[lookup_request[client].context_id[CONTEXT_W-1:0]];
     end
   end
 
@@ -480,7 +491,7 @@ module gva_keys
     end else if (take_rollover) begin
       take_context = rollover_context;
     end else begin
-      take_context = granted_lookup.context_id;
+      take_context = granted_lookup.context_id[CONTEXT_W-1:0];
     end
   end
 
@@ -983,9 +994,12 @@ module gva_keys
   end
 
   // Slot hold counts, queried for a register read or for the key port's refusal check
-  assign hold_query_context = take_register ? take_context : kmgr_keys_write.context_id;
+  assign hold_query_context = take_register ? take_context :
+      kmgr_keys_write.context_id[CONTEXT_W-1:0];
 
-  gva_keys_holds u_holds (
+  gva_keys_holds #(
+      .NUM_CONTEXTS(NUM_CONTEXTS)
+  ) u_holds (
       .clk               (clk),
       .rst_n             (rst_n),
       .stage1_valid      (stage1_valid_q),

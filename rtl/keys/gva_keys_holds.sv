@@ -3,6 +3,10 @@ module gva_keys_holds
   import gva_pkg::*;
   import gva_seal_pkg::*;
 #(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    /* verilator lint_on VARHIDDEN */
     localparam int unsigned NUM_SOURCES = 3,
     localparam int unsigned WORD_W = 2 * HOLD_COUNT_W
 ) (
@@ -11,9 +15,9 @@ module gva_keys_holds
 
     // Take of a verifier lookup, read in stage 1 and counted in stage 2
     input logic     stage1_valid,
-    input context_t stage1_context,
+    input logic [CONTEXT_W-1:0] stage1_context,
     input logic     take_valid,
-    input context_t take_context,
+    input logic [CONTEXT_W-1:0] take_context,
     input logic     take_slot,
 
     // Releases of the verifiers
@@ -24,10 +28,10 @@ module gva_keys_holds
 
     // Zero the tables on the reset sweep
     input logic     table_init_write,
-    input context_t table_init_context,
+    input logic [CONTEXT_W-1:0] table_init_context,
 
     // Counts of both slots of a context, one cycle after its query
-    input  context_t                    query_context,
+    input  logic [CONTEXT_W-1:0] query_context,
     output logic     [HOLD_COUNT_W-1:0] query_counts [2]
 );
 
@@ -39,14 +43,14 @@ module gva_keys_holds
 
   // Update of one source in its count stage
   logic                             update_valid      [NUM_SOURCES];
-  context_t                         update_context    [NUM_SOURCES];
+  logic [CONTEXT_W-1:0] update_context    [NUM_SOURCES];
   logic                             update_slot       [NUM_SOURCES];
   logic          [      WORD_W-1:0] update_read       [NUM_SOURCES];
   logic          [      WORD_W-1:0] update_word       [NUM_SOURCES];
 
   // Last count written by each source
   logic                             written_valid_q   [NUM_SOURCES];
-  context_t                         written_context_q [NUM_SOURCES];
+  logic [CONTEXT_W-1:0] written_context_q [NUM_SOURCES];
   logic                             written_slot_q    [NUM_SOURCES];
   logic          [HOLD_COUNT_W-1:0] written_count_q   [NUM_SOURCES];
 
@@ -59,8 +63,8 @@ module gva_keys_holds
   logic          [      WORD_W-1:0] count_read        [NUM_SOURCES];
   logic          [      WORD_W-1:0] query_read        [NUM_SOURCES];
   logic          [      WORD_W-1:0] query_word        [NUM_SOURCES];
-  context_t                         query_context_q;
-  context_t                         take_read_context;
+  logic [CONTEXT_W-1:0] query_context_q;
+  logic [CONTEXT_W-1:0] take_read_context;
 
   // Replace the half of a word written in the last cycle, which a read in that cycle missed
   function automatic logic [WORD_W-1:0] patch(input logic [WORD_W-1:0] word, input logic valid,
@@ -95,10 +99,10 @@ module gva_keys_holds
   assign update_context[SOURCE_TAKE] = take_context;
   assign update_slot[SOURCE_TAKE] = take_slot;
   assign update_valid[SOURCE_INBOUND] = inb_valid_q;
-  assign update_context[SOURCE_INBOUND] = inb_release_q.context_id;
+  assign update_context[SOURCE_INBOUND] = inb_release_q.context_id[CONTEXT_W-1:0];
   assign update_slot[SOURCE_INBOUND] = inb_release_q.slot;
   assign update_valid[SOURCE_READ] = rd_valid_q;
-  assign update_context[SOURCE_READ] = rd_release_q.context_id;
+  assign update_context[SOURCE_READ] = rd_release_q.context_id[CONTEXT_W-1:0];
   assign update_slot[SOURCE_READ] = rd_release_q.slot;
 
   // The take table is read by stage 1, and by queries while stage 1 is empty
@@ -146,7 +150,8 @@ module gva_keys_holds
         .write_data(update_word[source] & {WORD_W{!table_init_write}}),
         .read_enable(1'b1),
         .read_addr   ((source == SOURCE_TAKE) ? take_read_context :
-                      (source == SOURCE_INBOUND) ? inb_release.context_id : rd_release.context_id),
+                      (source == SOURCE_INBOUND) ? inb_release.context_id[CONTEXT_W-1:0] :
+                      rd_release.context_id[CONTEXT_W-1:0]),
         .read_data(count_read[source])
     );
 

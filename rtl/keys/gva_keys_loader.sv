@@ -5,6 +5,12 @@ module gva_keys_loader
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
 #(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    /* verilator lint_on VARHIDDEN */
     localparam int unsigned NUM_SLOTS = 2 * NUM_CONTEXTS,
     localparam int unsigned SLOT_INDEX_W = $clog2(NUM_SLOTS),
     localparam int unsigned H_DEPTH = NUM_SLOTS + 1,
@@ -65,11 +71,11 @@ module gva_keys_loader
 
     // Context table scrub after reset
     output logic     table_init_write,
-    output context_t table_init_context,
+    output logic [CONTEXT_W-1:0] table_init_context,
 
     // Refused key write
     output logic           refusal_valid,
-    output context_t       refusal_context,
+    output logic [CONTEXT_W-1:0] refusal_context,
     output logic           refusal_slot,
     output logic     [1:0] refusal_reason,
     output logic           key_refused_event
@@ -80,7 +86,9 @@ module gva_keys_loader
   localparam int unsigned WAIT_COUNT_W = $clog2(AES_LATENCY + 1) + 1;
   // Lookups stop in the cycles just before the response so that the H store is free for it
   localparam logic [WAIT_COUNT_W-1:0] WAIT_BLOCK_FROM = WAIT_COUNT_W'(AES_LATENCY - 4);
-  localparam int unsigned STARTUP_CYCLES = 96;
+  // The key port waits for the scrub of the hold buffers, which takes 96 cycles at the product
+  // sizes and shrinks with the buffers
+  localparam int unsigned STARTUP_CYCLES = (96 * NUM_HOLD_BUFFERS * RECORD_BYTES) / (16 * 256);
   localparam int unsigned STARTUP_W = $clog2(STARTUP_CYCLES + 1);
   localparam logic [H_ADDR_W-1:0] SWEEP_LAST_ALL = H_ADDR_W'(NUM_SLOTS);
   localparam logic [7:0] LOAD_TAG = 8'h4b;
@@ -100,7 +108,7 @@ module gva_keys_loader
 
   loader_state_e                    state_q;
   loader_state_e                    state_d;
-  context_t                         context_q;
+  logic [CONTEXT_W-1:0] context_q;
   logic                             slot_q;
   logic          [    H_ADDR_W-1:0] sweep_index_q;
   logic          [    H_ADDR_W-1:0] sweep_last_q;
@@ -118,7 +126,7 @@ module gva_keys_loader
   logic                             full_sweep;
 
   // Transfer on the key port
-  context_t                         write_context;
+  logic [CONTEXT_W-1:0] write_context;
   logic                             write_slot;
   logic          [SLOT_INDEX_W-1:0] write_index;
   logic                             transfer;
@@ -188,7 +196,7 @@ module gva_keys_loader
   assign startup_done = startup_count_q == STARTUP_W'(STARTUP_CYCLES);
 
   // Decode the transfer
-  assign write_context = kmgr_keys_write.context_id;
+  assign write_context = kmgr_keys_write.context_id[CONTEXT_W-1:0];
   assign write_slot = kmgr_keys_write.slot;
   assign write_index = {write_context, write_slot};
   assign transfer = (state_q == LOADER_READY) && kmgr_keys_valid;
@@ -222,7 +230,7 @@ module gva_keys_loader
     end
     if (link_event) begin
       slot_clear = '1;
-      context_zeroize = '1;
+      context_zeroize[NUM_CONTEXTS-1:0] = '1;
     end
   end
 
@@ -368,7 +376,7 @@ module gva_keys_loader
       .clk       (clk),
       .enable    (key_ram_write || aes_keys_rd_valid),
       .write     (key_ram_write),
-      .addr      (key_ram_write ? key_ram_addr : {aes_keys_rd_context, aes_keys_rd_slot}),
+      .addr      (key_ram_write ? key_ram_addr : {aes_keys_rd_context[CONTEXT_W-1:0], aes_keys_rd_slot}),
       .write_data(key_ram_write_data),
       .read_data (keys_aes_rd_key)
   );
@@ -378,7 +386,7 @@ module gva_keys_loader
     if (!rst_n) begin
       read_slot_valid_q <= 1'b0;
     end else begin
-      read_slot_valid_q <= (slot_valid[{aes_keys_rd_context, aes_keys_rd_slot}] && !link_event) ||
+      read_slot_valid_q <= (slot_valid[{aes_keys_rd_context[CONTEXT_W-1:0], aes_keys_rd_slot}] && !link_event) ||
           load_accept;
     end
   end

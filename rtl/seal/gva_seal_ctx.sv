@@ -2,7 +2,17 @@
 module gva_seal_ctx
   import gva_pkg::*;
   import gva_seal_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -90,7 +100,7 @@ module gva_seal_ctx
   logic                      context_hit;
   logic     [          31:0] write_mask;
   logic                      write_any;
-  context_t                  access_context;
+  logic [CONTEXT_W-1:0] access_context;
   logic                      apply_write;
 
   assign offset = {request_q.dw_addr, 2'b00};
@@ -190,10 +200,10 @@ module gva_seal_ctx
   logic     [INBOUND_W-1:0] inbound_view;
   logic     [  COUNT_W-1:0] outbound_view;
   logic                     count_write_failure;
-  context_t                 count_write_context;
+  logic [CONTEXT_W-1:0] count_write_context;
   logic     [  FAILS_W-1:0] count_write_fails;
   logic                     unused_outbound_failure;
-  context_t                 unused_outbound_context;
+  logic [CONTEXT_W-1:0] unused_outbound_context;
   logic     [  FAILS_W-1:0] unused_outbound_fails;
 
   assign view_start = (state_q == ACCESS_APPLY) && !request_q.write && context_hit;
@@ -205,6 +215,7 @@ module gva_seal_ctx
   assign record_event = inb_ctx_event.valid ? inb_ctx_event : rd_ctx_event;
 
   gva_seal_ctx_counts #(
+      .NUM_CONTEXTS (NUM_CONTEXTS),
       .RECORD_FIELDS(1'b1)
   ) u_inbound_counts (
       .clk(clk),
@@ -221,6 +232,7 @@ module gva_seal_ctx
   );
 
   gva_seal_ctx_counts #(
+      .NUM_CONTEXTS (NUM_CONTEXTS),
       .RECORD_FIELDS(1'b0)
   ) u_outbound_counts (
       .clk(clk),

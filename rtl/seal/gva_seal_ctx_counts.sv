@@ -3,6 +3,10 @@ module gva_seal_ctx_counts
   import gva_pkg::*;
   import gva_seal_pkg::*;
 #(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    /* verilator lint_on VARHIDDEN */
     parameter bit RECORD_FIELDS = 1'b1,
     localparam int unsigned NUM_FIELDS = RECORD_FIELDS ? 4 : 1,
     localparam int unsigned WIDTH = RECORD_FIELDS ? 56 : 16
@@ -18,13 +22,13 @@ module gva_seal_ctx_counts
 
     // Register read of one context
     input  logic                 view_start,
-    input  context_t             view_context,
+    input  logic [CONTEXT_W-1:0] view_context,
     output logic                 view_ready,
     output logic     [WIDTH-1:0] view_value,
 
     // Tag failures as they are counted, for the quarantine
     output logic           count_write_failure,
-    output context_t       count_write_context,
+    output logic [CONTEXT_W-1:0] count_write_context,
     output logic     [7:0] count_write_fails
 );
 
@@ -54,7 +58,7 @@ module gva_seal_ctx_counts
 
   // Update stage: the event whose word arrives from the register file
   logic                                          update_valid_q;
-  context_t                                      update_context_q;
+  logic [CONTEXT_W-1:0] update_context_q;
   ctx_event_e                                    update_kind_q;
   logic                                          absorb;
   logic       [       WIDTH-1:0]                 count_read_data;
@@ -66,7 +70,7 @@ module gva_seal_ctx_counts
   // Fold an event of the context being written into that write, so that
   // one context is never written in two consecutive cycles
   assign absorb = stage_event.valid && update_valid_q &&
-      (stage_event.context_id == update_context_q);
+      (stage_event.context_id[CONTEXT_W-1:0] == update_context_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,7 +80,7 @@ module gva_seal_ctx_counts
     end else begin
       update_valid_q <= stage_event.valid && !absorb;
       if (stage_event.valid && !absorb) begin
-        update_context_q <= stage_event.context_id;
+        update_context_q <= stage_event.context_id[CONTEXT_W-1:0];
         update_kind_q <= stage_event.kind;
       end
     end
@@ -143,7 +147,7 @@ module gva_seal_ctx_counts
       .write_addr(update_context_q),
       .write_data(count_next),
       .read_enable(stage_event.valid && !absorb),
-      .read_addr(stage_event.context_id),
+      .read_addr(stage_event.context_id[CONTEXT_W-1:0]),
       .read_data(count_read_data)
   );
 

@@ -6,7 +6,17 @@ module gva_seal_outbound
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
   import gva_seal_outbound_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -63,6 +73,11 @@ module gva_seal_outbound
     output gva_sec_events_t out_svc_sec_events
 );
 
+  // Only the product record size is built
+  if (RECORD_BYTES != 256) begin : gen_bad_record
+    $error("gva_seal_outbound: RECORD_BYTES must be 256");
+  end
+
   // Accept after reset
   logic running_q;
 
@@ -85,7 +100,8 @@ module gva_seal_outbound
   logic           [OUT_ENTRIES-1:0]                entry_candidate_q;
   logic           [OUT_ENTRIES-1:0]                entry_kill_q;
   logic           [OUT_ENTRIES-1:0]                entry_chain_q;
-  logic           [OUT_ENTRIES-1:0][CONTEXT_W-1:0] entry_context_q;
+  logic           [  CONTEXT_W-1:0]                entry_context_q    [OUT_ENTRIES];
+  logic           [OUT_ENTRIES-1:0][CONTEXT_W-1:0] entry_context;
   logic                                            chain_set;
   out_entry_t                                      chain_entry;
   logic                                            entry_free;
@@ -144,17 +160,18 @@ module gva_seal_outbound
   logic                                  record_start;
   out_record_number_t                    arrival_number;
   out_record_number_t [NUM_CONTEXTS-1:0] context_number_q;
-  out_record_number_t [ OUT_ENTRIES-1:0] entry_number_q;
+  out_record_number_t                    entry_number_q  [OUT_ENTRIES];
+  out_record_number_t [ OUT_ENTRIES-1:0] entry_number;
 
   assign record_start = candidate && shape_ok && (first_chunk == '0);
-  assign arrival_number = context_number_q[rxp_seal_desc.context_id] +
+  assign arrival_number = context_number_q[rxp_seal_desc.context_id[CONTEXT_W-1:0]] +
       out_record_number_t'(record_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       context_number_q <= '0;
     end else if (entry_open && candidate) begin
-      context_number_q[rxp_seal_desc.context_id] <= arrival_number;
+      context_number_q[rxp_seal_desc.context_id[CONTEXT_W-1:0]] <= arrival_number;
     end
   end
 
@@ -170,20 +187,34 @@ module gva_seal_outbound
         .clk_gated  (entry_clk)
     );
 
+    logic               [CONTEXT_W-1:0] context_r;
+    out_record_number_t                 number_r;
+
     always_ff @(posedge entry_clk or negedge rst_n) begin
       if (!rst_n) begin
-        entry_context_q[index] <= '0;
-        entry_number_q[index]  <= '0;
+        context_r <= '0;
+        number_r  <= '0;
       end else begin
-        entry_context_q[index] <= rxp_seal_desc.context_id;
-        entry_number_q[index]  <= arrival_number;
+        context_r <= rxp_seal_desc.context_id[CONTEXT_W-1:0];
+        number_r  <= arrival_number;
       end
+    end
+
+    assign entry_context_q[index] = context_r;
+    assign entry_number_q[index]  = number_r;
+  end
+
+  // Pack the entry fields for the decision and the output stage
+  always_comb begin
+    for (int unsigned index = 0; index < OUT_ENTRIES; index++) begin
+      entry_context[index] = entry_context_q[index];
+      entry_number[index]  = entry_number_q[index];
     end
   end
 
   // Find the record whose piece failed on output
   logic               failed;
-  context_t           failed_context;
+  logic [CONTEXT_W-1:0] failed_context;
   out_record_number_t failed_number;
 
   assign failed = emit_abandon != '0;
@@ -220,7 +251,9 @@ module gva_seal_outbound
   end
 
   // Decide records and request keystream
-  gva_seal_outbound_decide u_decide (
+  gva_seal_outbound_decide #(
+      .NUM_CONTEXTS(NUM_CONTEXTS)
+  ) u_decide (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .check_write            (entry_open),
@@ -229,8 +262,8 @@ module gva_seal_outbound
       .write_ptr              (write_ptr_q),
       .entry_candidate        (entry_candidate_q),
       .entry_kill             (entry_kill_q),
-      .entry_context          (entry_context_q),
-      .entry_number           (entry_number_q),
+      .entry_context          (entry_context),
+      .entry_number           (entry_number),
       .decide_ptr             (decide_ptr),
       .chain_set              (chain_set),
       .chain_entry            (chain_entry),
@@ -258,7 +291,9 @@ module gva_seal_outbound
   );
 
   // Encrypt, hash and send
-  gva_seal_outbound_emit u_emit (
+  gva_seal_outbound_emit #(
+      .NUM_CONTEXTS(NUM_CONTEXTS)
+  ) u_emit (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .beat_push              (input_fire),
@@ -272,7 +307,7 @@ module gva_seal_outbound
       .entry_candidate        (entry_candidate_q),
       .entry_kill             (entry_kill_q),
       .entry_chain            (entry_chain_q),
-      .entry_context          (entry_context_q),
+      .entry_context          (entry_context),
       .verdict_write          (verdict_write),
       .verdict_entry          (verdict_entry),
       .verdict_data           (verdict_data),

@@ -5,7 +5,12 @@ module gva_seal_outbound_decide
   import gva_seal_outbound_pkg::*;
   import gva_aes_pkg::aes_req_t;
   import gva_ghash_pkg::gva_ghash_key_t;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -69,13 +74,13 @@ module gva_seal_outbound_decide
   out_entry_ptr_t                                     decide_ptr_q;
   logic                                               new_record_q;
   logic                                               chain_open_q;
-  context_t                                           chain_context_q;
+  logic [CONTEXT_W-1:0] chain_context_q;
 
   out_entry_t                                         entry;
   logic                                               entry_present;
   logic                                               entry_is_candidate;
   logic                                               entry_killed;
-  context_t                                           context_id;
+  logic [CONTEXT_W-1:0] context_id;
   out_check_t                                         check;
   out_record_t                                        record;
   logic                                               check_read;
@@ -85,7 +90,7 @@ module gva_seal_outbound_decide
 
   // Per-context record state
   context_mask_t                                      open_q;
-  logic           [NUM_CONTEXTS-1:0][OUT_CHUNK_W-1:0] next_chunk_q;
+  logic           [ OUT_CHUNK_W-1:0]                next_chunk_q       [NUM_CONTEXTS];
 
   // Current entry
   assign entry = decide_ptr_q[OUT_ENTRY_W-1:0];
@@ -99,7 +104,7 @@ module gva_seal_outbound_decide
   logic                  issue_active_q;
   logic                  issue_j0_q;
   logic                  issue_final_q;
-  context_t              issue_context_q;
+  logic [CONTEXT_W-1:0] issue_context_q;
   logic                  issue_slot_q;
   salt_t                 issue_salt_q;
   record_counter_t       issue_counter_q;
@@ -187,7 +192,7 @@ module gva_seal_outbound_decide
   end
 
   // Take a failure only for the record that is still open, since a later record may have started
-  out_record_number_t [NUM_CONTEXTS-1:0] open_number_q;
+  out_record_number_t                    open_number_q[NUM_CONTEXTS];
   context_mask_t                         failed_open;
   context_mask_t                         abandon;
 
@@ -275,16 +280,38 @@ module gva_seal_outbound_decide
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q        <= '0;
-      next_chunk_q  <= '0;
-      open_number_q <= '0;
+      open_q <= '0;
     end else begin
       open_q <= open_next;
-      if (hand) begin
-        next_chunk_q[context_id]  <= check.end_chunk;
-        open_number_q[context_id] <= entry_number[entry];
+    end
+  end
+
+  // Gate the clock of each context's piece position, which loads only when a piece is handed over
+  for (genvar index = 0; index < NUM_CONTEXTS; index++) begin : gen_context
+    logic context_clk;
+
+    gva_clock_gate u_context_gate (
+        .clk        (clk),
+        .enable     (hand && context_bit[index]),
+        .test_enable(1'b0),
+        .clk_gated  (context_clk)
+    );
+
+    logic               [OUT_CHUNK_W-1:0] chunk_r;
+    out_record_number_t                   number_r;
+
+    always_ff @(posedge context_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chunk_r  <= '0;
+        number_r <= '0;
+      end else begin
+        chunk_r  <= check.end_chunk;
+        number_r <= entry_number[entry];
       end
     end
+
+    assign next_chunk_q[index]  = chunk_r;
+    assign open_number_q[index] = number_r;
   end
 
   // Track whether the next piece follows its record directly
@@ -326,19 +353,19 @@ module gva_seal_outbound_decide
 
   // Report closed and abandoned records
   logic     record_done_q;
-  context_t record_context_q;
+  logic [CONTEXT_W-1:0] record_context_q;
 
   // A record whose piece failed on output is reported when the port is free
   logic     fail_pending_q;
-  context_t fail_context_q;
-  context_t fail_context;
+  logic [CONTEXT_W-1:0] fail_context_q;
+  logic [CONTEXT_W-1:0] fail_context;
   logic     fail_send;
 
   always_comb begin
     fail_context = '0;
     for (int unsigned index = 0; index < NUM_CONTEXTS; index++) begin
       if (failed_open[index]) begin
-        fail_context = context_t'(index);
+        fail_context = CONTEXT_W'(index);
       end
     end
   end

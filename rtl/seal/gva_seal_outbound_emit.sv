@@ -5,7 +5,12 @@ module gva_seal_outbound_emit
   import gva_seal_outbound_pkg::*;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -184,12 +189,12 @@ module gva_seal_outbound_emit
 
   // Hash chain left open by the previous piece
   logic                         hash_open_q;
-  context_t                     hash_context_q;
+  logic [CONTEXT_W-1:0] hash_context_q;
   logic           [        1:0] save_wait_q;
-  context_t                     save_context_q;
+  logic [CONTEXT_W-1:0] save_context_q;
 
   logic                         hash_open_next;
-  context_t                     hash_context_next;
+  logic [CONTEXT_W-1:0] hash_context_next;
   logic                         pausing;
   logic                         drop_marker;
   out_entry_t                   start_entry;
@@ -203,7 +208,7 @@ module gva_seal_outbound_emit
   out_verdict_t                 verdict;
   logic                         candidate;
   logic                         killed;
-  context_t                     context_id;
+  logic [CONTEXT_W-1:0] context_id;
   logic                         seal;
   logic                         discard;
   logic                         final_piece;
@@ -261,7 +266,7 @@ module gva_seal_outbound_emit
 
   // Hash key and partial hash are read as the entry starts
   logic           hash_key_read;
-  context_t       hash_key_context;
+  logic [CONTEXT_W-1:0] hash_key_context;
   gva_ghash_key_t hash_key;
 
   assign hash_key_read = start && entry_candidate[start_entry];

@@ -466,7 +466,9 @@ module gva_bridge
   logic     keys_aes_rd_slot_valid;
 
   // AES engine
-  gva_aes_ctr u_aes (
+  gva_aes_ctr #(
+      .NUM_CONTEXTS(NUM_CONTEXTS)
+  ) u_aes (
       .clk                   (clk),
       .rst_n                 (rst_n_sync),
       .out_aes_req_valid     (seal_aes_out_valid),
@@ -582,7 +584,11 @@ module gva_bridge
   );
 
   // Keys, epochs and counters
-  gva_keys u_keys (
+  gva_keys #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_keys (
       .clk                    (clk),
       .rst_n                  (rst_n_sync),
       .kmgr_keys_valid        (kmgr_brg_key_valid),
