@@ -38,11 +38,10 @@ module gva_keys_sva
     input logic          rd_keys_release_valid,
     input gva_slot_ref_t rd_keys_release,
 
-    // Counter write-back and limit
+    // Counter write-back
     input logic            counter_write,
     input context_t        counter_write_context,
     input record_counter_t counter_write_value,
-    input record_counter_t limit,
 
     // Registers
     input logic         svc_sec_valid,
@@ -100,6 +99,33 @@ module gva_keys_sva
   assign register_offset = {svc_sec_req.dw_addr, 2'b00};
   assign register_in_range = (register_offset >= 14'h0640 && register_offset <= 14'h069F) ||
       (register_offset >= 14'h2000 && register_offset <= 14'h27FF);
+
+  // Model SEAL_LIMIT from the register writes, which take effect with their response
+  gva_sec_req_t    request_q;
+  record_counter_t limit;
+
+  always_ff @(posedge clk) begin
+    if (svc_sec_valid && register_in_range) begin
+      request_q <= svc_sec_req;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit <= '1;
+    end else if (keys_svc_rsp_valid && request_q.write) begin
+      for (int byte_index = 0; byte_index < 4; byte_index++) begin
+        if (request_q.byte_enable[byte_index]) begin
+          if ({request_q.dw_addr, 2'b00} == OFFSET_SEAL_LIMIT_LO) begin
+            limit[8*byte_index+:8] <= request_q.data[8*byte_index+:8];
+          end
+          if ({request_q.dw_addr, 2'b00} == OFFSET_SEAL_LIMIT_HI) begin
+            limit[32+8*byte_index+:8] <= request_q.data[8*byte_index+:8];
+          end
+        end
+      end
+    end
+  end
 
   // Remember the last counter that each context allocated
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,7 +310,6 @@ bind gva_keys gva_keys_sva u_gva_keys_sva (
     .counter_write         (counter_write),
     .counter_write_context (stage2_context_q),
     .counter_write_value   (counter_write_value),
-    .limit                 (limit_q),
     .svc_sec_valid         (svc_sec_valid),
     .svc_sec_req           (svc_sec_req),
     .keys_svc_rsp_valid    (keys_svc_rsp_valid)
