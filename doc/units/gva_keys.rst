@@ -13,6 +13,27 @@ The unit has three modules. ``gva_keys_loader`` runs the key port, the key store
 and the zeroize sweep. ``gva_keys_holds`` keeps the slot hold counts. ``gva_keys`` runs the
 lookup pipeline, the context tables, the flags and the registers.
 
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``NUM_CONTEXTS``
+     - 16
+     - contexts, slots (twice as many), table depths and context index widths
+   * - ``NUM_HOLD_BUFFERS``, ``RECORD_BYTES``
+     - 16, 256
+     - length of the post-reset wait of the key port, which covers the scrub of the hold buffers
+
+The bridge passes its own values, and the formal harness builds the unit with 2 contexts, 2 hold
+buffers and 64-byte records. Context fields of the port structs keep their 4 bits, and their upper
+bits are zero at the smaller sizes. The register blocks of contexts at or above ``NUM_CONTEXTS``
+read zero and ignore writes.
+
 Storage
 -------
 
@@ -103,6 +124,10 @@ is checked against the refusal rules in that cycle. An accepted write clears the
 bit and is written to the key store at once, and a refused one is logged in ``KEY_REFUSAL`` and
 pulses ``key_refused``.
 
+The key store and the H store share one write bus: the key in the transfer cycle, {H squared, H}
+while the load waits for the engine, and zeros in the sweep. No cycle writes the two stores with
+different data, so one AND-OR per bit replaces two masked buses.
+
 The loader then requests E(K, 0) on the engine's key-load port. The engine's read for that
 request returns ``slot_valid`` high, although the slot is still invalid. H arrives 16 cycles
 after the grant. H squared is formed by a fixed XOR network in the same cycle, because squaring
@@ -125,7 +150,9 @@ load in progress is abandoned. If its request is still waiting for the engine, i
 until the engine takes it and its response is ignored.
 
 After reset the same sweep runs over both stores and zeroes the context tables. The key port
-stays not ready for the first 96 cycles after reset.
+stays not ready for the first 96 cycles after reset. The wait scales with the hold buffers'
+size, 96 x ``NUM_HOLD_BUFFERS`` x ``RECORD_BYTES`` / 4,096 cycles, which is 3 cycles at the formal
+sizes.
 
 Hold counts
 -----------
@@ -206,10 +233,53 @@ beside verifier lookups, counter restore and the limit (one below, at and above 
 load, and random lookups from all three clients. It ends with ``N passed, M failed``.
 
 The bound checker ``gva_keys_sva`` asserts stable lookup, key-port and key-load requests, one
-result within 8 cycles for each lookup, allocations below the limit and increasing per context,
+result within 8 cycles for each lookup, allocations below the limit and increasing per context
+(the checker keeps ``SEAL_LIMIT`` itself from the register writes it sees answered),
 counter writes that only raise the counter, holds released only when taken, one register
 response per request, a quiet key port in reset, and no engine read in a key-store write. It
 counts holds on its own from the verifier results and the releases, and checks the refusal
 check's hold against that count on every key write.
 
-Run it with ``make test ONLY=keys``.
+Run it with ``make test ONLY=keys``. The counter rules are also proven on the unit at the formal
+sizes (see the formal notes, section "Record counters").
+
+Area
+----
+
+Synthesis of the unit alone (``tools/synth.sh`` with the gva_keys entry of ``make synth``) gives
+5,468 cells, 548 of them flip-flops, with 28 ps of slack, against 5,603 cells before the shared
+write bus and a plan budget of 3,500, which is not met. 914 of the cells are port buffers: the
+three lookup results are one bus that leaves on three output ports, which costs two buffers per
+bit, and the constant fields of the key-load request take one each. They vanish in the whole
+design. One result port for all clients would remove 774 of them, but the sealed-read unit
+testbench connects the three ports by name, so the port list is unchanged.
+
+The largest flip-flop groups are the same before and after:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Note
+   * - ``grace_count_q``
+     - 80
+     - grace timers, decremented in parallel
+   * - ``request_q``
+     - 49
+     - register request, clock gated
+   * - ``stage1_operand_q``, ``stage2_operand_q``
+     - 32 each
+     - lookup epoch, register data
+   * - ``slot_valid_q``
+     - 32
+     - must be safe after reset
+   * - ``limit_low_q``, ``limit_high_q``
+     - 32 each
+     - ``SEAL_LIMIT``, clock gated
+   * - ``u_holds.written_count_q``
+     - 18
+     - counts of the last write of each hold table
+   * - ``u_loader.zeroize_pulse_q``, ``salts_equal_q``, ``record_open_q``, ``pending_q``, ``grace_us_q``, ``active_q``
+     - 16 each
+     - per-context flags read in parallel, and ``SEAL_GRACE``

@@ -62,15 +62,19 @@ entries in order: arrival, decision, start of output, and free.
      - by the AES response
      - by the output stage, one block ahead
    * - open bit and next 64-byte offset of each context
-     - 16 x 4, flops
+     - 16 x 4, flops, the offset clock gated per context
      - by the decision
      - by the decision
-   * - record number of each entry and of each context's latest record start
-     - 16 x 4 and 16 x 4, flops
+   * - context and record number of each entry
+     - 16 x 8, flops clock gated per entry
      - on arrival
-     - when a piece fails on output
-   * - record number of each context's open record
+     - by the kill check of every entry, and when a piece fails on output
+   * - record number of each context's latest record start
      - 16 x 4, flops
+     - on arrival
+     - on arrival
+   * - record number of each context's open record
+     - 16 x 4, flops clock gated per context
      - by the decision
      - when a piece fails on output
 
@@ -183,6 +187,22 @@ always has a different number while both are queued. A failed piece kills the qu
 its context with its own number, and the decision drops its open record only when that record
 has the same number. A later record that the decision has already opened therefore stays open.
 
+The per-entry and per-context fields stay in flops because a zeroize or a failed piece compares
+every entry, and every open record, in the same cycle. They load only when their entry opens or
+their context takes a piece, so each group is clocked through its own ``gva_clock_gate`` instead
+of a hold multiplexer per bit. The same holds for the request issuer's piece registers (slot,
+salt, counter, context and last block, loaded when a piece is handed over), the tag holding
+register and the logged header.
+
+Parameters
+----------
+
+The stage takes ``NUM_CONTEXTS``, ``NUM_TAGS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``, as every
+submodule of gva_seal does. ``NUM_CONTEXTS`` sets the record table depth, the per-context fields
+and the context index width, and the decision and the output stage take it too. The stage is built
+for 256-byte records only (four 64-byte pieces of 16 blocks), and elaboration stops with an error
+for any other ``RECORD_BYTES``. ``NUM_TAGS`` and ``NUM_HOLD_BUFFERS`` are not used.
+
 Performance
 -----------
 
@@ -203,18 +223,60 @@ Performance
      - 37.05 cycles per record
    * - four-TLP records, engines shared (500 records)
      - 37.05 cycles per record
-   * - cells (ASAP7 RVT, slow corner), register files excluded
-     - 4,056, of which 674 are flip-flops
-   * - timing at 1,876 ps, 375 ps port delays
-     - met with 6 ps to spare
 
 A one-TLP record is 20 beats on TX, and a four-TLP record 23, so the stage sends without an idle
 beat when the engines serve it alone. Shared, GHASH limits the record to its 18 blocks at one
 block every other cycle. The worst paths run from the entry pointer through the entry flags to
 the TX descriptor, and from ``ghash_out_tag_valid`` through the tag bypass and the end of the
-entry to the start of the next. The cells and timing come
-from synthesis of the stage's files against the ASAP7 slow-corner RVT libraries, with the
-register files as library macros and the constraints of the other units.
+entry to the start of the next.
+
+Area
+----
+
+The stage is synthesized as part of gva_seal (``make synth``). The table lists its largest
+flip-flop groups in the whole-design netlist before the clock gates were added, and the groups of
+the gva_seal netlist after them. The bit counts do not change, and the gated groups lose their
+hold multiplexers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits before
+     - Bits after
+     - After the change
+   * - ``u_emit.u_events.header_q`` (logged header)
+     - 128
+     - 128
+     - clock gated
+   * - ``u_emit.tag_q`` (tag holding register)
+     - 128
+     - 128
+     - clock gated
+   * - ``u_decide.issue_counter_q``, ``issue_salt_q``
+     - 64, 32
+     - 64, 32
+     - clock gated with the other piece registers
+   * - ``u_decide.open_number_q``, ``next_chunk_q``
+     - 64, 48
+     - 64, 48
+     - clock gated per context
+   * - ``entry_number_q``, ``entry_context_q``
+     - 64, 64
+     - 64, 64
+     - clock gated per entry
+   * - ``context_number_q``
+     - 64
+     - 64
+     - unchanged
+   * - ``entry_kill_q``, ``entry_chain_q``, ``entry_candidate_q``, ``u_decide.open_q``, ``u_emit.abandon``
+     - 16 each
+     - 16 each
+     - unchanged
+
+gva_seal went from 27,562 to 26,754 cells (6,454 flip-flops, 29 ps of slack) with these gates and
+those of the context block, measured with the gva_seal entry of ``tools/synth.sh``. The plan's
+budget of 16,000 cells for the whole of gva_seal is not met.
 
 Verification
 ------------

@@ -22,7 +22,8 @@ cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v
-read_slang --top gva_keys_counter_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_watched.sv gva_aes_pkg.sv gva_seal_pkg.sv gva_keys_holds.sv gva_keys_loader.sv gva_keys.sv gva_keys_counter_formal.sv
+~cover: read_slang --top gva_keys_counter_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_watched.sv gva_aes_pkg.sv gva_seal_pkg.sv gva_keys_holds.sv gva_keys_loader.sv gva_keys.sv gva_keys_counter_formal.sv
+cover: read_slang -D GUIDE_COVER --top gva_keys_counter_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_watched.sv gva_aes_pkg.sv gva_seal_pkg.sv gva_keys_holds.sv gva_keys_loader.sv gva_keys.sv gva_keys_counter_formal.sv
 prep -top gva_keys_counter_formal
 
 [files]

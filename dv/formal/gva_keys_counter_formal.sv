@@ -252,6 +252,22 @@ module gva_keys_counter_formal
     end
   end
 
+`ifdef GUIDE_COVER
+  // Narrow the inputs for the cover task only, which keeps its search short. A trace found under
+  // these assumptions is still a trace of the unit.
+  always_comb begin
+    if (sample) begin
+      assume (!inb_keys_lookup_valid && !rd_keys_lookup_valid);
+      assume (!inb_keys_release_valid && !rd_keys_release_valid);
+      assume (!out_keys_record_done && !tick_us && !aes_keys_rd_valid);
+      assume (enclave_link_up);
+      assume (kmgr_keys_write.key == '0);
+      assume (aes_keys_rsp.block == '0);
+      assume (!svc_sec_valid || (svc_sec_req.write && (svc_sec_req.byte_enable == 4'hF)));
+    end
+  end
+`endif
+
   // Reach an allocation after a zeroize and reload of the watched context
   logic zeroized_after_q;
 
