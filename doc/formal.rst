@@ -129,13 +129,13 @@ Three rules of the sealed path are checked on gva_keys and gva_seal_inbound: rec
 Sizes
 ~~~~~
 
-The proofs run at the product's sizes: 16 contexts, 16 hold buffers and 256-byte records. These sizes are constants of ``gva_pkg`` (``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``) and not module parameters, so smaller sizes cannot be reached without a change to the RTL. The harnesses keep the state small by abstraction instead, as described below.
+The counter proof builds gva_keys at the formal sizes of the specification's proofs: 2 contexts, 2 hold buffers and 64-byte records, passed as the unit's parameters ``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``. The two inbound proofs run at the product's sizes (16 contexts, 16 hold buffers and 256-byte records), because gva_seal_inbound does not take these parameters yet. Those harnesses keep the state small by abstraction instead, as described below.
 
 Two RAM models with one watched word replace the RAM wrappers in the counter and scrub proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. Each store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
 
 The release proof uses the exact models of the plain-path proofs instead (``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``). The ticket queue, the verify queue and the E(K,J0) store of gva_seal_inbound are register files, and their induction invariants must see every queued entry, not one watched word. The hold buffer banks and the other stores one bus beat wide return free data, because the release rule does not depend on payload.
 
-With the clock of ``gva_formal_clock.v``, the post-reset sweep of gva_keys (33 cycles, one slot per cycle, with lookups held off) and the post-reset scrub of gva_seal_inbound (64 cycles) take longer than any depth that ``bmc`` reaches in a few minutes. No allocation, release or buffer reuse happens within the bounded depths, so the ``bmc`` tasks of these proofs check only the reset behaviour and the induction invariants, and the ``prove`` tasks carry the result.
+With the clock of ``gva_formal_clock.v``, the post-reset scrub of gva_seal_inbound (64 cycles) takes longer than any depth that ``bmc`` reaches in a few minutes. No release or buffer reuse happens within the bounded depths, so the ``bmc`` tasks of the inbound proofs check only the reset behaviour and the induction invariants, and the ``prove`` tasks carry the result. At 2 contexts the post-reset sweep of gva_keys takes 5 cycles and the key port opens 3 cycles after it, so the bounded depth reaches allocations (see Record counters).
 
 .. list-table:: Sealed-path results
    :header-rows: 1
@@ -167,7 +167,7 @@ The flattened models of the two inbound proofs, harness included and counted as 
 Record counters
 ~~~~~~~~~~~~~~~
 
-The harness drives gva_keys with free lookups from all three clients, free register requests, a free key port, free engine responses and a free link. The only rule assumed is that each client waits for the result of its lookup before it offers the next one. The harness keeps the operation and context of each accepted lookup, so it knows which result answers an allocation. The counter table watches one context, and the checks apply to that context:
+The harness drives gva_keys with free lookups from all three clients, free register requests, a free key port, free engine responses and a free link. Every context number on the inputs lies below 2, and each client waits for the result of its lookup before it offers the next one. The AES engine is cut at the unit's ports, because the property does not depend on the cipher. Its key-store reads, its request ready and its results are free, and the harness assumes only what its interface promises to the key load: a result with the load tag comes only for a load request that the engine has taken and not yet answered, and at most three are open. The harness keeps the operation and context of each accepted lookup, so it knows which result answers an allocation. The counter table watches one context, and the checks apply to that context:
 
 .. list-table:: Record counter assertions
    :header-rows: 1
@@ -185,6 +185,10 @@ The harness drives gva_keys with free lookups from all three clients, free regis
      - every write of the counter, by an allocation or a restore, stores a value above the stored one, so the counter never decreases, never passes from 2^64-1 to 0, and a restore never lowers it
    * - ``counter_cleared_once_a``
      - the sweep clears the counter only once after reset
+
+Together these rules say that a context never seals two records under one counter, so it never uses one key and IV pair twice, whatever keys are loaded into it, and that no counter wraps. Two contexts loaded with the same key and salt are outside the property, because keeping them apart is the key manager's task.
+
+The ``cover`` task shows that the ``bmc`` depth reaches the cases that matter. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 28 (14 cycles) and the second at step 48 (24 cycles), so the ``bmc`` depth of 50 steps (25 cycles) covers a key load, an allocation, a zeroize, a reload and the next allocation. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness. You run it with ``sby -f gva_keys_counter.sby cover`` in ``dv/formal``, and ``make formal`` does not run it.
 
 The induction uses these invariants. While the reset sweep runs, the loader is in its sweep state with the pipeline empty, and the watched context has been cleared exactly when the sweep index has passed it. The last counter handed out is below the stored counter. A step of the watched context in stage 2 carries the stored counter as its table read data. A register access is alone in the pipeline, and stage 1 never holds the context that stage 2 writes. Each lookup in stages 1 and 2 belongs to a different client, matches the operation and context that the harness recorded for it, and the clients with a lookup open are exactly those in the pipeline.
 

@@ -8,8 +8,8 @@ prove: mode prove
 prove: depth 4
 prove: timeout 600
 bmc: mode bmc
-bmc: depth 30
-bmc: timeout 900
+bmc: depth 50
+bmc: timeout 3000
 cover: mode cover
 cover: depth 120
 cover: timeout 1800
