@@ -131,7 +131,7 @@ Sizes
 
 The counter proof builds gva_keys at the formal sizes of the specification's proofs: 2 contexts, 2 hold buffers and 64-byte records, passed as the unit's parameters ``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``. The two inbound proofs run at the product's sizes (16 contexts, 16 hold buffers and 256-byte records), because gva_seal_inbound does not take these parameters yet. Those harnesses keep the state small by abstraction instead, as described below.
 
-Two RAM models with one watched word replace the RAM wrappers in the counter and scrub proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. The counter proof uses ``gva_ram_sp_free.sv`` for the key store and the H store instead, which keeps nothing and returns free data on every read, because the counter rules do not depend on keys or hash keys. The free model shortened the ``bmc`` steps by about a factor of three. Each store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
+Two RAM models with one watched word replace the RAM wrappers in the counter and scrub proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. The counter proof uses ``gva_ram_sp_free.sv`` for the key store and the H store instead, which keeps nothing and returns free data on every read, because the counter rules do not depend on keys or hash keys. Each store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
 
 The release proof uses the exact models of the plain-path proofs instead (``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``). The ticket queue, the verify queue and the E(K,J0) store of gva_seal_inbound are register files, and their induction invariants must see every queued entry, not one watched word. The hold buffer banks and the other stores one bus beat wide return free data, because the release rule does not depend on payload.
 
