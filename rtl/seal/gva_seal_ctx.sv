@@ -2,7 +2,17 @@
 module gva_seal_ctx
   import gva_pkg::*;
   import gva_seal_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -64,10 +74,22 @@ module gva_seal_ctx
                   (request_offset <= SEC_SEAL_GLOBAL_LAST)) ||
       (request_offset[REG_ADDR_W-1:RANGE_LSB] == SEC_SEAL_CONTEXT_BASE[REG_ADDR_W-1:RANGE_LSB]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic request_capture;
+  logic request_clk;
+
+  assign request_capture = svc_sec_valid && owned && (state_q == ACCESS_IDLE);
+
+  gva_clock_gate u_request_gate (
+      .clk        (clk),
+      .enable     (request_capture),
+      .test_enable(1'b0),
+      .clk_gated  (request_clk)
+  );
+
+  always_ff @(posedge request_clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= '0;
-    end else if (svc_sec_valid && owned && (state_q == ACCESS_IDLE)) begin
+    end else begin
       request_q <= svc_sec_req;
     end
   end
@@ -78,7 +100,7 @@ module gva_seal_ctx
   logic                      context_hit;
   logic     [          31:0] write_mask;
   logic                      write_any;
-  context_t                  access_context;
+  logic [CONTEXT_W-1:0] access_context;
   logic                      apply_write;
 
   assign offset = {request_q.dw_addr, 2'b00};
@@ -178,10 +200,10 @@ module gva_seal_ctx
   logic     [INBOUND_W-1:0] inbound_view;
   logic     [  COUNT_W-1:0] outbound_view;
   logic                     count_write_failure;
-  context_t                 count_write_context;
+  logic [CONTEXT_W-1:0] count_write_context;
   logic     [  FAILS_W-1:0] count_write_fails;
   logic                     unused_outbound_failure;
-  context_t                 unused_outbound_context;
+  logic [CONTEXT_W-1:0] unused_outbound_context;
   logic     [  FAILS_W-1:0] unused_outbound_fails;
 
   assign view_start = (state_q == ACCESS_APPLY) && !request_q.write && context_hit;
@@ -193,6 +215,7 @@ module gva_seal_ctx
   assign record_event = inb_ctx_event.valid ? inb_ctx_event : rd_ctx_event;
 
   gva_seal_ctx_counts #(
+      .NUM_CONTEXTS (NUM_CONTEXTS),
       .RECORD_FIELDS(1'b1)
   ) u_inbound_counts (
       .clk(clk),
@@ -209,6 +232,7 @@ module gva_seal_ctx
   );
 
   gva_seal_ctx_counts #(
+      .NUM_CONTEXTS (NUM_CONTEXTS),
       .RECORD_FIELDS(1'b0)
   ) u_outbound_counts (
       .clk(clk),
@@ -321,9 +345,7 @@ module gva_seal_ctx
       rsp_data_q  <= '0;
     end else begin
       rsp_valid_q <= (state_q == ACCESS_READ) && (request_q.write || read_ready);
-      if ((state_q == ACCESS_READ) && (request_q.write || read_ready)) begin
-        rsp_data_q <= request_q.write ? '0 : read_data;
-      end
+      rsp_data_q  <= request_q.write ? '0 : read_data;
     end
   end
 
