@@ -1,6 +1,7 @@
 // Register service checks
 module gva_svc_sva
   import gva_pkg::*;
+  import gva_svc_pkg::*;
   import gva_seal_pkg::*;
 #(
     parameter bit SIDE_IS_HOST = 1'b0
@@ -28,14 +29,26 @@ module gva_svc_sva
     input logic           svc_sec_valid,
     input gva_sec_req_t   svc_sec_req,
     input logic           keys_svc_rsp_valid,
-    input logic           seal_svc_rsp_valid
+    input logic           seal_svc_rsp_valid,
+    input logic           svc_peer_word_valid,
+    input svc_word_op_t   svc_peer_word,
+    input logic           peer_svc_word_ready,
+    input logic           peer_svc_word_rsp_valid,
+    input logic           svc_peer_word_ready,
+    input logic           words_swept
 );
 
   // Quiet in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !svc_rxp_ready && !svc_txo_cpl_valid &&
                    !svc_txo_irq_valid && !svc_xlt_enclave_table_valid &&
-                   !svc_xlt_host_table_valid && !svc_xlt_view_valid);
+                   !svc_xlt_host_table_valid && !svc_xlt_view_valid && !svc_peer_word_valid &&
+                   !svc_peer_word_ready);
+
+  // Nothing is taken before the stored words are swept
+  a_sweep_quiet :
+  assert property (@(posedge clk) !words_swept |-> !svc_rxp_ready && !svc_peer_word_ready &&
+                   !svc_peer_word_valid);
 
   // Offers hold until taken
   a_cpl_stable :
@@ -141,6 +154,28 @@ module gva_svc_sva
     assert property (@(posedge clk) !svc_sec_valid);
   end
 
+  // Word accesses to the other side hold until taken, and each read taken
+  // there is answered in the next cycle
+  logic peer_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_read_q <= 1'b0;
+    end else begin
+      peer_read_q <= svc_peer_word_valid && peer_svc_word_ready && !svc_peer_word.write;
+    end
+  end
+
+  a_peer_word_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   svc_peer_word_valid && !peer_svc_word_ready |=>
+                   svc_peer_word_valid && $stable(
+      svc_peer_word
+  ));
+
+  a_peer_word_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_svc_word_rsp_valid == peer_read_q);
+
   // Requests are 1 or 2 DW
   a_req_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,5 +209,77 @@ bind gva_svc gva_svc_sva #(
     .svc_sec_valid(svc_sec_valid),
     .svc_sec_req(svc_sec_req),
     .keys_svc_rsp_valid(keys_svc_rsp_valid),
-    .seal_svc_rsp_valid(seal_svc_rsp_valid)
+    .seal_svc_rsp_valid(seal_svc_rsp_valid),
+    .svc_peer_word_valid(svc_peer_word_valid),
+    .svc_peer_word(svc_peer_word),
+    .peer_svc_word_ready(peer_svc_word_ready),
+    .peer_svc_word_rsp_valid(peer_svc_word_rsp_valid),
+    .svc_peer_word_ready(svc_peer_word_ready),
+    .words_swept(words_swept)
+);
+
+// Event counter checks
+module gva_svc_counters_sva
+  import gva_pkg::*;
+  import gva_svc_pkg::*;
+#(
+    parameter int unsigned PENDING_W = 7
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 clear_valid,
+    input logic              [EVENT_INDEX_W-1:0]                clear_index,
+    input svc_counter_view_t                                    counter_view,
+    input logic              [   NUM_EVENTS-1:0][PENDING_W-1:0] pending_q
+);
+
+  logic [NUM_EVENTS-1:0][COUNTER_W-1:0] last_value_q;
+  logic [NUM_EVENTS-1:0]                seen_q;
+  logic [NUM_EVENTS-1:0]                cleared_q;
+
+  // Remember the last value offered for each counter and any clear since
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_value_q <= '0;
+      seen_q <= '0;
+      cleared_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_EVENTS; index++) begin
+        if (clear_valid && (clear_index == EVENT_INDEX_W'(index))) begin
+          cleared_q[index] <= 1'b1;
+        end else if (counter_view.valid && (counter_view.index == EVENT_INDEX_W'(index))) begin
+          cleared_q[index] <= 1'b0;
+        end
+      end
+      if (counter_view.valid) begin
+        last_value_q[counter_view.index] <= counter_view.value;
+        seen_q[counter_view.index] <= 1'b1;
+      end
+    end
+  end
+
+  // A counter never decreases except when it is cleared
+  a_counter_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counter_view.valid && seen_q[counter_view.index] &&
+                   !cleared_q[counter_view.index] |->
+                   counter_view.value >= last_value_q[counter_view.index]);
+
+  // No pending count reaches its limit, so no event is lost
+  for (genvar index = 0; index < NUM_EVENTS; index++) begin : gen_pending
+    a_pending_below_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) pending_q[index] != '1);
+  end
+
+endmodule
+
+bind gva_svc_counters gva_svc_counters_sva #(
+    .PENDING_W(PENDING_W)
+) u_gva_svc_counters_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear_valid(clear_valid),
+    .clear_index(clear_index),
+    .counter_view(counter_view),
+    .pending_q(pending_q)
 );

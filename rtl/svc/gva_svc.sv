@@ -4,7 +4,13 @@ module gva_svc
   import gva_svc_pkg::*;
   import gva_seal_pkg::*;
 #(
-    parameter bit SIDE_IS_HOST = 1'b0
+    parameter bit SIDE_IS_HOST = 1'b0,
+    // Same names as the package sizes, so that the formal builds can shrink them
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,17 +46,21 @@ module gva_svc
     input gva_error_log_t npt_svc_error,
 
     // Other side
-    output logic             [NUM_DOORBELLS-1:0] svc_peer_doorbell_ring,
-    input  logic             [NUM_DOORBELLS-1:0] peer_svc_doorbell_ring,
-    output svc_word_write_t                      svc_peer_message_write,
-    input  svc_word_write_t                      peer_svc_message_write,
-    output svc_word_write_t                      svc_peer_scratchpad_write,
-    input  svc_word_write_t                      peer_svc_scratchpad_write,
-    output svc_scratchpads_t                     svc_peer_scratchpads,
-    input  svc_scratchpads_t                     peer_svc_scratchpads,
-    output svc_counters_t                        svc_peer_counters,
-    input  svc_counters_t                        peer_svc_counters,
-    input  gva_xlate_cfg_t                       peer_svc_host_cfg,
+    output logic              [NUM_DOORBELLS-1:0] svc_peer_doorbell_ring,
+    input  logic              [NUM_DOORBELLS-1:0] peer_svc_doorbell_ring,
+    output logic                                  svc_peer_word_valid,
+    output svc_word_op_t                          svc_peer_word,
+    input  logic                                  peer_svc_word_ready,
+    input  logic                                  peer_svc_word_rsp_valid,
+    input  logic              [             31:0] peer_svc_word_rdata,
+    input  logic                                  peer_svc_word_valid,
+    input  svc_word_op_t                          peer_svc_word,
+    output logic                                  svc_peer_word_ready,
+    output logic                                  svc_peer_word_rsp_valid,
+    output logic              [             31:0] svc_peer_word_rdata,
+    output svc_counter_view_t                     svc_peer_counter_view,
+    input  svc_counter_view_t                     peer_svc_counter_view,
+    input  gva_xlate_cfg_t                        peer_svc_host_cfg,
 
     // Translation settings, side E only
     output gva_xlate_cfg_t svc_xlt_enclave_cfg,
@@ -107,22 +117,10 @@ module gva_svc
 
   localparam logic [1:0] SEGMENT_FIELD_NONE = 2'd3;
 
-  // Accept after reset
-  logic running_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
   // Request stage, one DW per step
   gva_reg_req_t        req_s1;
   logic                req_valid_s1;
   logic                phase_s1;
-  logic         [31:0] read_low_s1;
   svc_access_t         access_s1;
   logic                last_phase_s1;
   logic                step_ready_s1;
@@ -130,6 +128,7 @@ module gva_svc
   logic                cpl_free;
   logic                request_accept;
   logic         [31:0] step_read_data_s1;
+  logic         [31:0] step_data_q;
 
   assign access_s1.write = req_s1.write;
   assign access_s1.offset = {req_s1.dw_addr + (REG_ADDR_W - 2)'(phase_s1), 2'b00};
@@ -168,7 +167,6 @@ module gva_svc
 
   // Table access, read-modify-write for a partial write
   table_state_e        table_state_q;
-  logic         [31:0] table_data_q;
   logic                table_valid;
   logic                table_ready;
   logic                table_rsp_valid;
@@ -189,7 +187,7 @@ module gva_svc
       table_req_s1.table_id = TABLE_REQUESTER;
     end
     if (table_state_q == TABLE_WRITE) begin
-      table_req_s1.data = merge_bytes(table_data_q, access_s1.data, access_s1.byte_enable);
+      table_req_s1.data = merge_bytes(step_data_q, access_s1.data, access_s1.byte_enable);
     end
   end
 
@@ -233,14 +231,6 @@ module gva_svc
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_data_q <= '0;
-    end else if (table_rsp_valid && ((table_state_q == TABLE_READ) || (table_state_q == TABLE_WAIT))) begin
-      table_data_q <= table_rdata;
-    end
-  end
-
   // Route the table access
   always_comb begin
     svc_xlt_enclave_table_valid = 1'b0;
@@ -275,7 +265,8 @@ module gva_svc
   logic        sec_hit_s1;
   logic        sec_needed_s1;
   logic        sec_done_s1;
-  logic [31:0] sec_read_data_s1;
+  logic        sec_capture_s1;
+  logic [31:0] sec_capture_data_s1;
 
   gva_svc_sec #(
       .SIDE_IS_HOST(SIDE_IS_HOST)
@@ -288,7 +279,8 @@ module gva_svc
       .sec_hit(sec_hit_s1),
       .sec_needed(sec_needed_s1),
       .sec_done(sec_done_s1),
-      .sec_read_data(sec_read_data_s1),
+      .sec_capture(sec_capture_s1),
+      .sec_capture_data(sec_capture_data_s1),
       .svc_sec_valid(svc_sec_valid),
       .svc_sec_req(svc_sec_req),
       .keys_svc_rsp_valid(keys_svc_rsp_valid),
@@ -297,14 +289,158 @@ module gva_svc
       .seal_svc_rdata(seal_svc_rdata)
   );
 
+  // Stored words, counters and the logged header
+  typedef enum logic [1:0] {
+    LOCAL_IDLE,
+    LOCAL_WAIT,
+    LOCAL_DONE
+  } local_state_e;
+
+  logic                                 scratchpad_hit;
+  logic                                 message_in_hit;
+  logic                                 message_out_hit;
+  logic                                 header_hit;
+  logic                                 counter_hit;
+  logic                                 peer_counter_hit;
+  logic                                 word_access;
+  logic                                 own_word_needed;
+  logic                                 peer_word_needed;
+  logic                                 counter_needed;
+  logic                                 header_needed;
+  logic                                 local_needed;
+  svc_word_op_t                         word_op;
+  local_state_e                         local_state_q;
+  logic                                 local_capture;
+  logic              [            31:0] local_capture_data;
+  logic                                 own_word_valid;
+  logic                                 own_word_ready;
+  logic                                 own_word_rsp_valid;
+  logic              [            31:0] words_rdata;
+  logic                                 words_swept;
+  logic              [NUM_MESSAGES-1:0] message_arrived;
+  logic                                 error_header_read;
+  logic              [            31:0] error_header_rdata;
+  svc_counter_view_t                    counter_view;
+  svc_counter_view_t                    view_read;
+  logic                                 view_match;
+
+  assign scratchpad_hit = (access_s1.offset[13:6] == OFFSET_SCRATCHPAD[13:6]);
+  assign message_in_hit = (access_s1.offset[13:4] == OFFSET_MESSAGE_IN[13:4]);
+  assign message_out_hit = (access_s1.offset[13:4] == OFFSET_MESSAGE_OUT[13:4]);
+  assign header_hit = (access_s1.offset[13:4] == OFFSET_FIRST_ERROR_HEADER[13:4]);
+  assign counter_hit = (access_s1.offset[13:6] == OFFSET_COUNTER[13:6]);
+  assign peer_counter_hit = !SIDE_IS_HOST && (access_s1.offset[13:6] == OFFSET_PEER_COUNTER[13:6]);
+
+  // Side E holds the scratchpads, and every message goes to the words of the other side
+  assign word_access = !req_s1.write || (access_s1.byte_enable != '0);
+  assign own_word_needed = word_access &&
+      ((!SIDE_IS_HOST && scratchpad_hit) || (message_in_hit && !req_s1.write));
+  assign peer_word_needed = word_access &&
+      ((SIDE_IS_HOST && scratchpad_hit) || (message_out_hit && req_s1.write));
+  assign counter_needed = !req_s1.write && (counter_hit || peer_counter_hit);
+  assign header_needed = !req_s1.write && header_hit;
+  assign local_needed = own_word_needed || peer_word_needed || counter_needed || header_needed;
+
+  always_comb begin
+    word_op = '0;
+    word_op.write = req_s1.write;
+    word_op.index = scratchpad_hit ? WORD_SCRATCHPAD + WORD_INDEX_W'(access_s1.offset[5:2]) :
+        WORD_MESSAGE_IN + WORD_INDEX_W'(access_s1.offset[3:2]);
+    word_op.byte_enable = access_s1.byte_enable;
+    word_op.data = access_s1.data;
+  end
+
+  assign own_word_valid = req_valid_s1 && own_word_needed && (local_state_q == LOCAL_IDLE);
+  assign svc_peer_word_valid = req_valid_s1 && peer_word_needed && (local_state_q == LOCAL_IDLE);
+  assign svc_peer_word = word_op;
+  assign error_header_read = req_valid_s1 && header_needed && (local_state_q == LOCAL_IDLE);
+
+  // Pick the counter pipeline of the accessed side
+  assign view_read = peer_counter_hit ? peer_svc_counter_view : counter_view;
+  assign view_match = view_read.valid && (view_read.index == access_s1.offset[5:2]);
+
+  // Issue, wait for the answer and hold its data until the step completes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_state_q <= LOCAL_IDLE;
+    end else begin
+      case (local_state_q)
+        LOCAL_IDLE: begin
+          if (req_valid_s1) begin
+            if ((own_word_valid && own_word_ready) || (svc_peer_word_valid && peer_svc_word_ready)) begin
+              local_state_q <= req_s1.write ? LOCAL_DONE : LOCAL_WAIT;
+            end else if (header_needed) begin
+              local_state_q <= LOCAL_WAIT;
+            end else if (counter_needed && view_match) begin
+              local_state_q <= LOCAL_DONE;
+            end
+          end
+        end
+        LOCAL_WAIT: begin
+          if (local_capture) begin
+            local_state_q <= LOCAL_DONE;
+          end
+        end
+        LOCAL_DONE: begin
+          if (complete_s1) begin
+            local_state_q <= LOCAL_IDLE;
+          end
+        end
+        default: local_state_q <= LOCAL_IDLE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    local_capture = 1'b0;
+    local_capture_data = view_read.value;
+    if (local_state_q == LOCAL_IDLE) begin
+      local_capture = req_valid_s1 && counter_needed && view_match;
+    end else if (local_state_q == LOCAL_WAIT) begin
+      if (header_needed) begin
+        local_capture = 1'b1;
+        local_capture_data = error_header_rdata;
+      end else if (own_word_needed) begin
+        local_capture = own_word_rsp_valid;
+        local_capture_data = words_rdata;
+      end else begin
+        local_capture = peer_svc_word_rsp_valid;
+        local_capture_data = peer_svc_word_rdata;
+      end
+    end
+  end
+
+  // Keep the answer of a table, forwarded or local read until the step completes
+  logic        table_capture;
+  logic        step_capture;
+  logic [31:0] step_capture_data;
+
+  assign table_capture = table_rsp_valid &&
+      ((table_state_q == TABLE_READ) || (table_state_q == TABLE_WAIT));
+  assign step_capture = table_capture || sec_capture_s1 || local_capture;
+  assign step_capture_data = table_capture ? table_rdata :
+      sec_capture_s1 ? sec_capture_data_s1 : local_capture_data;
+
+  gva_svc_gated_reg #(
+      .WIDTH(32)
+  ) u_step_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(step_capture),
+      .d(step_capture_data),
+      .q(step_data_q)
+  );
+
   // Step control
   assign step_ready_s1 = (!table_needed_s1 || (table_state_q == TABLE_DONE) ||
                           ((table_state_q == TABLE_WRITE) && table_ready)) &&
-      (!sec_needed_s1 || sec_done_s1);
+      (!sec_needed_s1 || sec_done_s1) && (!local_needed || (local_state_q == LOCAL_DONE));
   assign cpl_free = !svc_txo_cpl_valid || txo_svc_cpl_ready;
-  assign complete_s1 = req_valid_s1 && step_ready_s1 && (req_s1.write || !last_phase_s1 || cpl_free);
+  assign complete_s1 = req_valid_s1 && step_ready_s1 && (req_s1.write || cpl_free);
   assign request_accept = rxp_svc_valid && svc_rxp_ready;
-  assign svc_rxp_ready = running_q && (!req_valid_s1 || (complete_s1 && last_phase_s1));
+
+  // Take no request until the stored words have been swept after reset
+  assign svc_rxp_ready = words_swept && (!req_valid_s1 || (complete_s1 && last_phase_s1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,28 +465,22 @@ module gva_svc
       .q(req_s1)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_low_s1 <= '0;
-    end else if (complete_s1 && !last_phase_s1 && !req_s1.write) begin
-      read_low_s1 <= step_read_data_s1;
-    end
-  end
-
   // Register blocks
   logic                                     access_write_valid;
   logic [               31:0]               regs_read_data;
-  logic [               31:0]               counters_read_data;
   logic [               31:0]               ctrl_read_data;
   logic [NUM_IRQ_SOURCES-1:0]               regs_irq_raise;
   logic [NUM_IRQ_SOURCES-1:0][VECTOR_W-1:0] regs_irq_vector;
 
   assign access_write_valid = complete_s1 && req_s1.write && !table_hit_s1 && !sec_hit_s1;
-  assign step_read_data_s1 = table_hit_s1 ? (table_needed_s1 ? table_data_q : '0) :
-      sec_hit_s1 ? sec_read_data_s1 : (regs_read_data | counters_read_data | ctrl_read_data);
+  assign step_read_data_s1 = (table_needed_s1 || sec_needed_s1 || local_needed) ? step_data_q :
+      (table_hit_s1 || sec_hit_s1) ? '0 : (regs_read_data | ctrl_read_data);
 
   gva_svc_regs #(
-      .SIDE_IS_HOST(SIDE_IS_HOST)
+      .SIDE_IS_HOST(SIDE_IS_HOST),
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -359,13 +489,10 @@ module gva_svc
       .regs_read_data(regs_read_data),
       .svc_peer_doorbell_ring(svc_peer_doorbell_ring),
       .peer_svc_doorbell_ring(peer_svc_doorbell_ring),
-      .svc_peer_message_write(svc_peer_message_write),
-      .peer_svc_message_write(peer_svc_message_write),
-      .svc_peer_scratchpad_write(svc_peer_scratchpad_write),
-      .peer_svc_scratchpad_write(peer_svc_scratchpad_write),
-      .svc_peer_scratchpads(svc_peer_scratchpads),
-      .peer_svc_scratchpads(peer_svc_scratchpads),
+      .message_arrived(message_arrived),
       .peer_svc_status(peer_svc_status),
+      .error_header_read(error_header_read),
+      .error_header_rdata(error_header_rdata),
       .rxp_svc_error(rxp_svc_error),
       .seal_svc_error(seal_svc_error),
       .npt_svc_error(npt_svc_error),
@@ -374,9 +501,25 @@ module gva_svc
       .regs_irq_vector(regs_irq_vector)
   );
 
-  gva_svc_counters #(
-      .SIDE_IS_HOST(SIDE_IS_HOST)
-  ) u_counters (
+  gva_svc_words u_words (
+      .clk(clk),
+      .rst_n(rst_n),
+      .words_swept(words_swept),
+      .own_valid(own_word_valid),
+      .own_op(word_op),
+      .own_ready(own_word_ready),
+      .own_rsp_valid(own_word_rsp_valid),
+      .peer_valid(peer_svc_word_valid),
+      .peer_op(peer_svc_word),
+      .peer_ready(svc_peer_word_ready),
+      .peer_rsp_valid(svc_peer_word_rsp_valid),
+      .words_rdata(words_rdata),
+      .message_arrived(message_arrived)
+  );
+
+  assign svc_peer_word_rdata = words_rdata;
+
+  gva_svc_counters u_counters (
       .clk(clk),
       .rst_n(rst_n),
       .svc_events({
@@ -386,12 +529,12 @@ module gva_svc
         seal_svc_events,
         rxp_svc_events
       }),
-      .access_write_valid(access_write_valid),
-      .access(access_s1),
-      .counters_read_data(counters_read_data),
-      .svc_peer_counters(svc_peer_counters),
-      .peer_svc_counters(peer_svc_counters)
+      .clear_valid(access_write_valid && counter_hit && (access_s1.byte_enable != '0)),
+      .clear_index(access_s1.offset[5:2]),
+      .counter_view(counter_view)
   );
+
+  assign svc_peer_counter_view = counter_view;
 
   gva_svc_ctrl #(
       .SIDE_IS_HOST(SIDE_IS_HOST)
@@ -420,15 +563,21 @@ module gva_svc
   );
 
   // Completion
+  localparam int unsigned CPL_W = $bits(gva_local_cpl_t);
+
   gva_local_cpl_t       cpl_next;
   gva_local_cpl_t       cpl_q;
   logic                 cpl_valid_q;
   logic                 cpl_load;
+  logic                 cpl_low_load;
   logic           [1:0] first_skip;
   logic           [1:0] last_skip;
   logic           [3:0] two_dw_bytes;
 
+  // DW0 is loaded by the first step of a read, which waits for a free completion
+  // register, so a 2 DW read needs no register of its own for DW0
   assign cpl_load = complete_s1 && last_phase_s1 && !req_s1.write;
+  assign cpl_low_load = complete_s1 && !phase_s1 && !req_s1.write;
 
   // Count the disabled bytes at the start and end of the access
   always_comb begin
@@ -462,7 +611,7 @@ module gva_svc
     cpl_next.stamp = peer_pnum_next;
     if (req_s1.length_dw == 2'd2) begin
       cpl_next.hdr.byte_count = BYTE_COUNT_W'(two_dw_bytes);
-      cpl_next.data = {step_read_data_s1, read_low_s1};
+      cpl_next.data = {step_read_data_s1, 32'd0};
     end else begin
       casez (req_s1.first_be)
         4'b1??1: cpl_next.hdr.byte_count = BYTE_COUNT_W'(4);
@@ -470,7 +619,7 @@ module gva_svc
         4'b0011, 4'b0110, 4'b1100: cpl_next.hdr.byte_count = BYTE_COUNT_W'(2);
         default: cpl_next.hdr.byte_count = BYTE_COUNT_W'(1);
       endcase
-      cpl_next.data = {32'd0, step_read_data_s1};
+      cpl_next.data = '0;
     end
   end
 
@@ -483,13 +632,23 @@ module gva_svc
   end
 
   gva_svc_gated_reg #(
-      .WIDTH($bits(gva_local_cpl_t))
+      .WIDTH(32)
+  ) u_cpl_low (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(cpl_low_load),
+      .d(step_read_data_s1),
+      .q(cpl_q[31:0])
+  );
+
+  gva_svc_gated_reg #(
+      .WIDTH(CPL_W - 32)
   ) u_cpl (
       .clk(clk),
       .rst_n(rst_n),
       .enable(cpl_load),
-      .d(cpl_next),
-      .q(cpl_q)
+      .d(cpl_next[CPL_W-1:32]),
+      .q(cpl_q[CPL_W-1:32])
   );
 
   assign svc_txo_cpl_valid = cpl_valid_q;
@@ -499,7 +658,7 @@ module gva_svc
 
   assign unused_fields = ^{ctl_svc_status.link_up, ctl_svc_status.bus_master_enable,
       ctl_svc_status.max_payload, ctl_svc_status.max_read_request, req_s1.lower_addr_dw, req_s1.stamp,
-      requester_enclave_hit};
+      requester_enclave_hit, peer_svc_counter_view, cpl_next[31:0]};
   assign svc_txo_cpl = cpl_q;
 
 endmodule

@@ -2,36 +2,50 @@
 module gva_svc_counters
   import gva_pkg::*;
   import gva_svc_pkg::*;
-#(
-    parameter bit SIDE_IS_HOST = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
 
     // Event pulses of every unit that counts on this side
     input gva_events_t [NUM_EVENT_SOURCES-1:0] svc_events,
 
-    // Register access
-    input  logic               access_write_valid,
-    input  svc_access_t        access,
-    output logic        [31:0] counters_read_data,
+    // Counter clear by a register write
+    input logic                     clear_valid,
+    input logic [EVENT_INDEX_W-1:0] clear_index,
 
-    // Side H's counters, read by side E
-    output svc_counters_t svc_peer_counters,
-    input  svc_counters_t peer_svc_counters
+    // Current value of one counter per cycle
+    output svc_counter_view_t counter_view
 );
 
   localparam int unsigned INCREMENT_W = $clog2(NUM_EVENT_SOURCES + 1);
 
-  svc_counters_t counter_q;
-  logic          write_counter;
+  // Every counter is updated once per round of NUM_EVENTS cycles, so the
+  // pending count holds one round of events from every source
+  localparam int unsigned PENDING_W = $clog2(NUM_EVENTS * NUM_EVENT_SOURCES + 1);
+  localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
 
-  assign write_counter = access_write_valid && (access.byte_enable != '0) &&
-      (access.offset[13:6] == OFFSET_COUNTER[13:6]);
+  typedef logic [PENDING_W-1:0] pending_t;
 
-  for (genvar event_index = 0; event_index < NUM_EVENTS; event_index++) begin : gen_counter
+  // Update slot, one counter per cycle in turn
+  logic [EVENT_INDEX_W-1:0] slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= slot_q + 1'b1;
+    end
+  end
+
+  // Pending counts and clear flags. The flags reset to 1, so the first round
+  // after reset writes every stored count from zero.
+  pending_t [NUM_EVENTS-1:0] pending_q;
+  logic     [NUM_EVENTS-1:0] cleared_q;
+
+  for (genvar event_index = 0; event_index < NUM_EVENTS; event_index++) begin : gen_pending
     logic [INCREMENT_W-1:0] increment;
-    logic [    COUNTER_W:0] sum;
+    logic [    PENDING_W:0] sum;
+    logic                   take;
     logic                   clear;
 
     // Count the sources that pulse this event
@@ -42,35 +56,103 @@ module gva_svc_counters
       end
     end
 
-    // Saturate, and let a same-cycle event survive a clear
-    assign clear = write_counter && (access.offset[5:2] == 4'(event_index));
-    assign sum   = (clear ? '0 : {1'b0, counter_q[event_index]}) + (COUNTER_W + 1)'(increment);
+    // Restart from this cycle's events when the pipeline takes the count or
+    // the counter is cleared, so that an event with a clear is counted after it
+    assign take  = (slot_q == EVENT_INDEX_W'(event_index));
+    assign clear = clear_valid && (clear_index == EVENT_INDEX_W'(event_index));
+    assign sum   = {1'b0, pending_q[event_index]} + (PENDING_W + 1)'(increment);
 
-    gva_svc_gated_reg #(
-        .WIDTH(COUNTER_W)
-    ) u_counter (
-        .clk(clk),
-        .rst_n(rst_n),
-        .enable(clear || (increment != '0)),
-        .d(sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0]),
-        .q(counter_q[event_index])
-    );
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[event_index] <= '0;
+        cleared_q[event_index] <= 1'b1;
+      end else begin
+        if (take || clear) begin
+          pending_q[event_index] <= PENDING_W'(increment);
+        end else begin
+          pending_q[event_index] <= sum[PENDING_W] ? PENDING_MAX : sum[PENDING_W-1:0];
+        end
+        cleared_q[event_index] <= clear || (cleared_q[event_index] && !take);
+      end
+    end
   end
 
-  assign svc_peer_counters = counter_q;
+  // Take the pending count and flag of the slot
+  logic                         update_valid_q;
+  logic     [EVENT_INDEX_W-1:0] update_index_q;
+  pending_t                     update_pending_q;
+  logic                         update_cleared_q;
 
-  // Fields that the counters do not need
-  logic unused_fields;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q   <= 1'b0;
+      update_index_q   <= '0;
+      update_pending_q <= '0;
+      update_cleared_q <= 1'b0;
+    end else begin
+      update_valid_q   <= 1'b1;
+      update_index_q   <= slot_q;
+      update_pending_q <= pending_q[slot_q];
+      update_cleared_q <= cleared_q[slot_q];
+    end
+  end
 
-  assign unused_fields = ^{access.write, access.data};
+  // Add, saturate and write back
+  logic [COUNTER_W-1:0] stored_count;
+  logic [  COUNTER_W:0] update_sum;
+  logic [COUNTER_W-1:0] update_count;
+  logic                 update_write;
 
-  // Read data
+  assign update_sum = {1'b0, stored_count} + (COUNTER_W + 1)'(update_pending_q);
+  assign update_count = update_cleared_q ? COUNTER_W'(update_pending_q) :
+      update_sum[COUNTER_W] ? '1 : update_sum[COUNTER_W-1:0];
+  assign update_write = update_valid_q && (update_cleared_q || (update_pending_q != '0));
+
+  gva_ram_1r1w #(
+      .WIDTH(COUNTER_W),
+      .DEPTH(NUM_EVENTS),
+      .MACRO("fakeregfile_32x46")
+  ) u_store (
+      .clk         (clk),
+      .write_enable(update_write),
+      .write_addr  (update_index_q),
+      .write_data  (update_count),
+      .read_enable (1'b1),
+      .read_addr   (slot_q),
+      .read_data   (stored_count)
+  );
+
+  // Offer the written count plus the events that arrived since the pipeline
+  // took them, which is the count that a read must return
+  logic                         view_valid_q;
+  logic     [EVENT_INDEX_W-1:0] view_index_q;
+  logic     [    COUNTER_W-1:0] view_count_q;
+  logic     [      COUNTER_W:0] view_sum;
+  pending_t                     view_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_valid_q <= 1'b0;
+      view_index_q <= '0;
+      view_count_q <= '0;
+    end else begin
+      view_valid_q <= update_valid_q;
+      view_index_q <= update_index_q;
+      view_count_q <= update_count;
+    end
+  end
+
+  assign view_pending = pending_q[view_index_q];
+  assign view_sum = {1'b0, view_count_q} + (COUNTER_W + 1)'(view_pending);
+
   always_comb begin
-    counters_read_data = '0;
-    if (access.offset[13:6] == OFFSET_COUNTER[13:6]) begin
-      counters_read_data = counter_q[access.offset[5:2]];
-    end else if (!SIDE_IS_HOST && (access.offset[13:6] == OFFSET_PEER_COUNTER[13:6])) begin
-      counters_read_data = peer_svc_counters[access.offset[5:2]];
+    counter_view = '0;
+    counter_view.valid = view_valid_q;
+    counter_view.index = view_index_q;
+    if (cleared_q[view_index_q]) begin
+      counter_view.value = COUNTER_W'(view_pending);
+    end else begin
+      counter_view.value = view_sum[COUNTER_W] ? '1 : view_sum[COUNTER_W-1:0];
     end
   end
 

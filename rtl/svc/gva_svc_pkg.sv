@@ -94,16 +94,29 @@ package gva_svc_pkg;
     logic [31:0] data;
   } svc_access_t;
 
-  // One DW written into a register of the other side
-  typedef struct packed {
-    logic        valid;
-    logic [3:0]  index;
-    logic [3:0]  byte_enable;
-    logic [31:0] data;
-  } svc_word_write_t;
+  // Words held in the register file of one side
+  localparam int unsigned WORD_INDEX_W = 5;
+  localparam int unsigned NUM_WORD_SLOTS = 2 ** WORD_INDEX_W;
+  localparam logic [WORD_INDEX_W-1:0] WORD_SCRATCHPAD = 5'd0;
+  localparam logic [WORD_INDEX_W-1:0] WORD_MESSAGE_IN = 5'd16;
+  localparam int unsigned NUM_STORED_WORDS = NUM_SCRATCHPADS + NUM_MESSAGES;
 
-  typedef logic [NUM_SCRATCHPADS-1:0][31:0] svc_scratchpads_t;
-  typedef logic [NUM_EVENTS-1:0][COUNTER_W-1:0] svc_counters_t;
+  // One DW access to a stored word
+  typedef struct packed {
+    logic                    write;
+    logic [WORD_INDEX_W-1:0] index;
+    logic [3:0]              byte_enable;
+    logic [31:0]             data;
+  } svc_word_op_t;
+
+  // Counter value offered by the update pipeline, one counter per cycle
+  localparam int unsigned EVENT_INDEX_W = $clog2(NUM_EVENTS);
+
+  typedef struct packed {
+    logic                     valid;
+    logic [EVENT_INDEX_W-1:0] index;
+    logic [COUNTER_W-1:0]     value;
+  } svc_counter_view_t;
 
   // Expand byte enables to a bit mask
   function automatic logic [31:0] byte_mask(logic [3:0] byte_enable);

@@ -4,7 +4,13 @@ module gva_svc_regs
   import gva_svc_pkg::*;
   import gva_seal_pkg::*;
 #(
-    parameter bit SIDE_IS_HOST = 1'b0
+    parameter bit SIDE_IS_HOST = 1'b0,
+    // Same names as the package sizes, so that the formal builds can shrink them
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,13 +23,12 @@ module gva_svc_regs
     // Other side
     output logic             [NUM_DOORBELLS-1:0] svc_peer_doorbell_ring,
     input  logic             [NUM_DOORBELLS-1:0] peer_svc_doorbell_ring,
-    output svc_word_write_t                      svc_peer_message_write,
-    input  svc_word_write_t                      peer_svc_message_write,
-    output svc_word_write_t                      svc_peer_scratchpad_write,
-    input  svc_word_write_t                      peer_svc_scratchpad_write,
-    output svc_scratchpads_t                     svc_peer_scratchpads,
-    input  svc_scratchpads_t                     peer_svc_scratchpads,
+    input  logic             [ NUM_MESSAGES-1:0] message_arrived,
     input  gva_link_status_t                     peer_svc_status,
+
+    // Logged header, read one cycle after the request
+    input  logic        error_header_read,
+    output logic [31:0] error_header_rdata,
 
     // Error logs, earlier stage first
     input gva_error_log_t rxp_svc_error,
@@ -42,14 +47,12 @@ module gva_svc_regs
   logic        write_ring;
   logic        write_doorbell_status;
   logic        write_doorbell_mask;
-  logic        write_message_out;
   logic        write_message_status;
   logic        write_message_mask;
   logic        write_link_event;
   logic        write_link_event_mask;
   logic        write_first_error;
   logic        write_error_mask;
-  logic        write_scratchpad;
   logic        write_seal_event;
   logic        write_seal_event_mask;
   logic        write_vector          [NUM_IRQ_SOURCES];
@@ -59,14 +62,12 @@ module gva_svc_regs
   assign write_ring = access_write_valid && (access.offset == OFFSET_DOORBELL_RING);
   assign write_doorbell_status = access_write_valid && (access.offset == OFFSET_DOORBELL_STATUS);
   assign write_doorbell_mask = access_write_valid && (access.offset == OFFSET_DOORBELL_MASK);
-  assign write_message_out = access_write_valid && (access.offset[13:4] == OFFSET_MESSAGE_OUT[13:4]);
   assign write_message_status = access_write_valid && (access.offset == OFFSET_MESSAGE_STATUS);
   assign write_message_mask = access_write_valid && (access.offset == OFFSET_MESSAGE_MASK);
   assign write_link_event = access_write_valid && (access.offset == OFFSET_LINK_EVENT);
   assign write_link_event_mask = access_write_valid && (access.offset == OFFSET_LINK_EVENT_MASK);
   assign write_first_error = access_write_valid && (access.offset == OFFSET_FIRST_ERROR);
   assign write_error_mask = access_write_valid && (access.offset == OFFSET_ERROR_MASK);
-  assign write_scratchpad = access_write_valid && (access.offset[13:6] == OFFSET_SCRATCHPAD[13:6]);
   assign write_vector[IRQ_DOORBELL] = access_write_valid && (access.offset == OFFSET_VECTOR_DOORBELL);
   assign write_vector[IRQ_MESSAGE] = access_write_valid && (access.offset == OFFSET_VECTOR_MESSAGE);
   assign write_vector[IRQ_LINK] = access_write_valid && (access.offset == OFFSET_VECTOR_LINK);
@@ -121,40 +122,11 @@ module gva_svc_regs
       ((peer_svc_doorbell_ring & ~doorbell_mask_q) != '0) ||
       (write_doorbell_mask && ((doorbell_mask_q & ~doorbell_mask_next & doorbell_status_q) != '0));
 
-  // Outgoing messages
-  always_comb begin
-    svc_peer_message_write = '0;
-    svc_peer_message_write.valid = write_message_out;
-    svc_peer_message_write.index = 4'(access.offset[3:2]);
-    svc_peer_message_write.byte_enable = access.byte_enable;
-    svc_peer_message_write.data = access.data;
-  end
-
-  // Incoming messages
-  logic [NUM_MESSAGES-1:0][31:0] message_in_q;
-  logic [NUM_MESSAGES-1:0]       message_status_q;
-  logic [NUM_MESSAGES-1:0]       message_mask_q;
-  logic [NUM_MESSAGES-1:0]       message_arrived;
-  logic [NUM_MESSAGES-1:0]       message_clear;
-  logic [NUM_MESSAGES-1:0]       message_mask_next;
-
-  for (genvar index = 0; index < NUM_MESSAGES; index++) begin : gen_message
-    assign message_arrived[index] = peer_svc_message_write.valid &&
-        (peer_svc_message_write.index[1:0] == 2'(index)) &&
-        (peer_svc_message_write.byte_enable != '0);
-
-    for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : gen_byte
-      gva_svc_gated_reg #(
-          .WIDTH(8)
-      ) u_byte (
-          .clk(clk),
-          .rst_n(rst_n),
-          .enable(message_arrived[index] && peer_svc_message_write.byte_enable[byte_index]),
-          .d(peer_svc_message_write.data[8*byte_index+:8]),
-          .q(message_in_q[index][8*byte_index+:8])
-      );
-    end
-  end
+  // Message status
+  logic [NUM_MESSAGES-1:0] message_status_q;
+  logic [NUM_MESSAGES-1:0] message_mask_q;
+  logic [NUM_MESSAGES-1:0] message_clear;
+  logic [NUM_MESSAGES-1:0] message_mask_next;
 
   assign message_clear = write_message_status ? access.data[NUM_MESSAGES-1:0] & write_mask[NUM_MESSAGES-1:0] : '0;
   assign message_mask_next = write_mask[NUM_MESSAGES-1:0] & access.data[NUM_MESSAGES-1:0] |
@@ -275,15 +247,19 @@ module gva_svc_regs
 
   assign regs_irq_vector = vector_q;
 
-  // First-error log
+  // First-error log, with the header in a register file
+  localparam int unsigned HEADER_WORDS = DATA_W / 32;
+  localparam int unsigned HEADER_WORD_W = $clog2(HEADER_WORDS);
+
   logic                        error_logged_q;
   logic           [       3:0] error_cause_q;
-  logic           [DATA_W-1:0] error_header_q;
   logic                        error_mask_q;
   logic                        error_mask_next;
   logic                        error_clear;
   logic                        error_load;
   gva_error_log_t              error_new;
+  logic           [DATA_W-1:0] error_header;
+  logic                        header_logged_q;
 
   assign error_clear = write_first_error && access.byte_enable[3] && access.data[31];
   assign error_new = rxp_svc_error.valid ? rxp_svc_error :
@@ -300,14 +276,41 @@ module gva_svc_regs
   end
 
   gva_svc_gated_reg #(
-      .WIDTH(4 + DATA_W)
-  ) u_error_entry (
+      .WIDTH(4)
+  ) u_error_cause (
       .clk(clk),
       .rst_n(rst_n),
       .enable(error_load),
-      .d({error_new.cause, error_new.header}),
-      .q({error_cause_q, error_header_q})
+      .d(error_new.cause),
+      .q(error_cause_q)
   );
+
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(1),
+      .MACRO("fakeregfile_64x64")
+  ) u_error_header (
+      .clk         (clk),
+      .write_enable(error_load),
+      .write_addr  (1'b0),
+      .write_data  (error_new.header),
+      .read_enable (error_header_read),
+      .read_addr   (1'b0),
+      .read_data   (error_header)
+  );
+
+  // Keep whether the log held a header when the read was made, because a
+  // header loaded in that cycle is not in the read data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_logged_q <= 1'b0;
+    end else if (error_header_read) begin
+      header_logged_q <= error_logged_q;
+    end
+  end
+
+  assign error_header_rdata = header_logged_q ?
+      error_header[32*access.offset[HEADER_WORD_W+1:2]+:32] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,60 +323,11 @@ module gva_svc_regs
   assign regs_irq_raise[IRQ_ERROR] = (error_load && !error_mask_q) ||
       (write_error_mask && error_mask_q && !error_mask_next && error_logged_q);
 
-  // Outgoing scratchpad writes
-  always_comb begin
-    svc_peer_scratchpad_write = '0;
-    if (SIDE_IS_HOST) begin
-      svc_peer_scratchpad_write.valid = write_scratchpad;
-      svc_peer_scratchpad_write.index = access.offset[5:2];
-      svc_peer_scratchpad_write.byte_enable = access.byte_enable;
-      svc_peer_scratchpad_write.data = access.data;
-    end
-  end
-
-  // Scratchpads, held on side E only
-  svc_scratchpads_t scratchpads;
-
-  if (SIDE_IS_HOST) begin : gen_scratchpad_view
-    assign scratchpads = peer_svc_scratchpads;
-    assign svc_peer_scratchpads = '0;
-  end else begin : gen_scratchpad_store
-    svc_scratchpads_t scratchpad_q;
-
-    for (genvar index = 0; index < NUM_SCRATCHPADS; index++) begin : gen_word
-      logic [3:0] own_bytes;
-      logic [3:0] peer_bytes;
-
-      assign own_bytes = (write_scratchpad && (access.offset[5:2] == 4'(index))) ?
-          access.byte_enable : '0;
-      assign peer_bytes = (peer_svc_scratchpad_write.valid &&
-                           (peer_svc_scratchpad_write.index == 4'(index))) ?
-          peer_svc_scratchpad_write.byte_enable : '0;
-
-      // Take side E's byte over side H's in the same cycle
-      for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : gen_byte
-        gva_svc_gated_reg #(
-            .WIDTH(8)
-        ) u_byte (
-            .clk(clk),
-            .rst_n(rst_n),
-            .enable(own_bytes[byte_index] || peer_bytes[byte_index]),
-            .d(own_bytes[byte_index] ? access.data[8*byte_index+:8] :
-                                       peer_svc_scratchpad_write.data[8*byte_index+:8]),
-            .q(scratchpad_q[index][8*byte_index+:8])
-        );
-      end
-    end
-
-    assign scratchpads = scratchpad_q;
-    assign svc_peer_scratchpads = scratchpad_q;
-  end
-
   // Fields that these registers do not need
   logic unused_fields;
 
-  assign unused_fields = ^{access.write, peer_svc_scratchpads, peer_svc_scratchpad_write, peer_svc_status.bus_master_enable,
-      peer_svc_status.bdf, peer_svc_status.max_payload, peer_svc_status.max_read_request};
+  assign unused_fields = ^{access.write, peer_svc_status.bus_master_enable, peer_svc_status.bdf,
+      peer_svc_status.max_payload, peer_svc_status.max_read_request};
 
   // Read data
   logic [31:0] caps;
@@ -381,37 +335,28 @@ module gva_svc_regs
   assign caps = {7'd0, SIDE_IS_HOST, 8'(NUM_HOLD_BUFFERS), 8'(NUM_TAGS), 8'(NUM_CONTEXTS)};
 
   always_comb begin
-    regs_read_data = '0;
-    if (access.offset[13:6] == OFFSET_SCRATCHPAD[13:6]) begin
-      regs_read_data = scratchpads[access.offset[5:2]];
-    end else if (access.offset[13:4] == OFFSET_MESSAGE_IN[13:4]) begin
-      regs_read_data = message_in_q[access.offset[3:2]];
-    end else if (access.offset[13:4] == OFFSET_FIRST_ERROR_HEADER[13:4]) begin
-      regs_read_data = error_logged_q ? error_header_q[32*access.offset[3:2]+:32] : '0;
-    end else begin
-      case (access.offset)
-        OFFSET_ID: regs_read_data = ID_VALUE;
-        OFFSET_CAPS: regs_read_data = caps;
-        OFFSET_DOORBELL_STATUS: regs_read_data = doorbell_status_q;
-        OFFSET_DOORBELL_MASK: regs_read_data = doorbell_mask_q;
-        OFFSET_MESSAGE_STATUS: regs_read_data = 32'(message_status_q);
-        OFFSET_MESSAGE_MASK: regs_read_data = 32'(message_mask_q);
-        OFFSET_LINK_STATUS: regs_read_data = 32'(peer_link_up_q);
-        OFFSET_LINK_EVENT: regs_read_data = 32'(link_event_q);
-        OFFSET_LINK_EVENT_MASK: regs_read_data = 32'(link_event_mask_q);
-        OFFSET_VECTOR_DOORBELL: regs_read_data = 32'(vector_q[IRQ_DOORBELL]);
-        OFFSET_VECTOR_MESSAGE: regs_read_data = 32'(vector_q[IRQ_MESSAGE]);
-        OFFSET_VECTOR_LINK: regs_read_data = 32'(vector_q[IRQ_LINK]);
-        OFFSET_VECTOR_ERROR: regs_read_data = 32'(vector_q[IRQ_ERROR]);
-        OFFSET_VECTOR_SEAL: regs_read_data = SIDE_IS_HOST ? '0 : 32'(vector_q[IRQ_SEAL]);
-        OFFSET_SEAL_EVENT: regs_read_data = SIDE_IS_HOST ? '0 : 32'(seal_event_q);
-        OFFSET_SEAL_EVENT_MASK: regs_read_data = SIDE_IS_HOST ? '0 : 32'(seal_event_mask_q);
-        OFFSET_FIRST_ERROR:
-        regs_read_data = {error_logged_q, 27'd0, error_logged_q ? error_cause_q : 4'd0};
-        OFFSET_ERROR_MASK: regs_read_data = 32'(error_mask_q);
-        default: regs_read_data = '0;
-      endcase
-    end
+    case (access.offset)
+      OFFSET_ID: regs_read_data = ID_VALUE;
+      OFFSET_CAPS: regs_read_data = caps;
+      OFFSET_DOORBELL_STATUS: regs_read_data = doorbell_status_q;
+      OFFSET_DOORBELL_MASK: regs_read_data = doorbell_mask_q;
+      OFFSET_MESSAGE_STATUS: regs_read_data = 32'(message_status_q);
+      OFFSET_MESSAGE_MASK: regs_read_data = 32'(message_mask_q);
+      OFFSET_LINK_STATUS: regs_read_data = 32'(peer_link_up_q);
+      OFFSET_LINK_EVENT: regs_read_data = 32'(link_event_q);
+      OFFSET_LINK_EVENT_MASK: regs_read_data = 32'(link_event_mask_q);
+      OFFSET_VECTOR_DOORBELL: regs_read_data = 32'(vector_q[IRQ_DOORBELL]);
+      OFFSET_VECTOR_MESSAGE: regs_read_data = 32'(vector_q[IRQ_MESSAGE]);
+      OFFSET_VECTOR_LINK: regs_read_data = 32'(vector_q[IRQ_LINK]);
+      OFFSET_VECTOR_ERROR: regs_read_data = 32'(vector_q[IRQ_ERROR]);
+      OFFSET_VECTOR_SEAL: regs_read_data = SIDE_IS_HOST ? '0 : 32'(vector_q[IRQ_SEAL]);
+      OFFSET_SEAL_EVENT: regs_read_data = SIDE_IS_HOST ? '0 : 32'(seal_event_q);
+      OFFSET_SEAL_EVENT_MASK: regs_read_data = SIDE_IS_HOST ? '0 : 32'(seal_event_mask_q);
+      OFFSET_FIRST_ERROR:
+      regs_read_data = {error_logged_q, 27'd0, error_logged_q ? error_cause_q : 4'd0};
+      OFFSET_ERROR_MASK: regs_read_data = 32'(error_mask_q);
+      default: regs_read_data = '0;
+    endcase
   end
 
 endmodule

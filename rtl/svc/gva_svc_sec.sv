@@ -16,7 +16,8 @@ module gva_svc_sec
     output logic               sec_hit,
     output logic               sec_needed,
     output logic               sec_done,
-    output logic        [31:0] sec_read_data,
+    output logic               sec_capture,
+    output logic        [31:0] sec_capture_data,
 
     // Request to gva_keys and gva_seal, and their responses
     output logic                svc_sec_valid,
@@ -36,7 +37,6 @@ module gva_svc_sec
   sec_state_e        state_q;
   logic              rsp_valid;
   logic       [31:0] rsp_data;
-  logic       [31:0] data_q;
 
   // Decode the sealed-path ranges
   assign sec_hit =
@@ -78,16 +78,10 @@ module gva_svc_sec
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_q <= '0;
-    end else if (((state_q == SEC_WAIT) || svc_sec_valid) && rsp_valid) begin
-      data_q <= access.write ? '0 : rsp_data;
-    end
-  end
-
+  // The request stage keeps the read data of the answer
+  assign sec_capture = ((state_q == SEC_WAIT) || svc_sec_valid) && rsp_valid;
+  assign sec_capture_data = access.write ? '0 : rsp_data;
   assign sec_done = (state_q == SEC_DONE);
-  assign sec_read_data = sec_needed ? data_q : '0;
 
   // Drive the request port
   assign svc_sec_valid = (state_q == SEC_IDLE) && step_valid && sec_needed;

@@ -226,14 +226,18 @@ module gva_bridge
   logic                                 txo_svc_host_irq_ready;
   logic             [NUM_DOORBELLS-1:0] svc_enclave_host_doorbell_ring;
   logic             [NUM_DOORBELLS-1:0] svc_host_enclave_doorbell_ring;
-  svc_word_write_t                      svc_enclave_host_message_write;
-  svc_word_write_t                      svc_host_enclave_message_write;
-  svc_word_write_t                      svc_enclave_host_scratchpad_write;
-  svc_word_write_t                      svc_host_enclave_scratchpad_write;
-  svc_scratchpads_t                     svc_enclave_host_scratchpads;
-  svc_scratchpads_t                     svc_host_enclave_scratchpads;
-  svc_counters_t                        svc_enclave_host_counters;
-  svc_counters_t                        svc_host_enclave_counters;
+  logic                                 svc_enclave_host_word_valid;
+  svc_word_op_t                         svc_enclave_host_word;
+  logic                                 svc_host_enclave_word_ready;
+  logic                                 svc_host_enclave_word_rsp_valid;
+  logic             [             31:0] svc_host_enclave_word_rdata;
+  logic                                 svc_host_enclave_word_valid;
+  svc_word_op_t                         svc_host_enclave_word;
+  logic                                 svc_enclave_host_word_ready;
+  logic                                 svc_enclave_host_word_rsp_valid;
+  logic             [             31:0] svc_enclave_host_word_rdata;
+  svc_counter_view_t                    svc_enclave_host_counter_view;
+  svc_counter_view_t                    svc_host_enclave_counter_view;
   gva_xlate_cfg_t                       svc_xlt_enclave_cfg;
   gva_xlate_cfg_t                       svc_xlt_host_cfg;
   gva_xlate_cfg_t                       svc_host_unused_enclave_cfg;
@@ -947,7 +951,10 @@ module gva_bridge
   // where the TLP entered: tx_order(H) drops outbound TLPs, so its events
   // belong to side E, and completions for inbound reads arrive on E RX.
   gva_svc #(
-      .SIDE_IS_HOST(1'b0)
+      .SIDE_IS_HOST(1'b0),
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS)
   ) u_svc_enclave (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -973,14 +980,18 @@ module gva_bridge
       .npt_svc_error(npt_inbound_completer_error),
       .svc_peer_doorbell_ring(svc_enclave_host_doorbell_ring),
       .peer_svc_doorbell_ring(svc_host_enclave_doorbell_ring),
-      .svc_peer_message_write(svc_enclave_host_message_write),
-      .peer_svc_message_write(svc_host_enclave_message_write),
-      .svc_peer_scratchpad_write(svc_enclave_host_scratchpad_write),
-      .peer_svc_scratchpad_write(svc_host_enclave_scratchpad_write),
-      .svc_peer_scratchpads(svc_enclave_host_scratchpads),
-      .peer_svc_scratchpads(svc_host_enclave_scratchpads),
-      .svc_peer_counters(svc_enclave_host_counters),
-      .peer_svc_counters(svc_host_enclave_counters),
+      .svc_peer_word_valid(svc_enclave_host_word_valid),
+      .svc_peer_word(svc_enclave_host_word),
+      .peer_svc_word_ready(svc_host_enclave_word_ready),
+      .peer_svc_word_rsp_valid(svc_host_enclave_word_rsp_valid),
+      .peer_svc_word_rdata(svc_host_enclave_word_rdata),
+      .peer_svc_word_valid(svc_host_enclave_word_valid),
+      .peer_svc_word(svc_host_enclave_word),
+      .svc_peer_word_ready(svc_enclave_host_word_ready),
+      .svc_peer_word_rsp_valid(svc_enclave_host_word_rsp_valid),
+      .svc_peer_word_rdata(svc_enclave_host_word_rdata),
+      .svc_peer_counter_view(svc_enclave_host_counter_view),
+      .peer_svc_counter_view(svc_host_enclave_counter_view),
       .peer_svc_host_cfg('0),
       .svc_xlt_enclave_cfg(svc_xlt_enclave_cfg),
       .svc_xlt_host_cfg(svc_xlt_host_cfg),
@@ -1012,7 +1023,10 @@ module gva_bridge
 
   // Side H registers
   gva_svc #(
-      .SIDE_IS_HOST(1'b1)
+      .SIDE_IS_HOST(1'b1),
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .NUM_TAGS(NUM_TAGS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS)
   ) u_svc_host (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -1038,14 +1052,18 @@ module gva_bridge
       .npt_svc_error(npt_outbound_completer_error),
       .svc_peer_doorbell_ring(svc_host_enclave_doorbell_ring),
       .peer_svc_doorbell_ring(svc_enclave_host_doorbell_ring),
-      .svc_peer_message_write(svc_host_enclave_message_write),
-      .peer_svc_message_write(svc_enclave_host_message_write),
-      .svc_peer_scratchpad_write(svc_host_enclave_scratchpad_write),
-      .peer_svc_scratchpad_write(svc_enclave_host_scratchpad_write),
-      .svc_peer_scratchpads(svc_host_enclave_scratchpads),
-      .peer_svc_scratchpads(svc_enclave_host_scratchpads),
-      .svc_peer_counters(svc_host_enclave_counters),
-      .peer_svc_counters(svc_enclave_host_counters),
+      .svc_peer_word_valid(svc_host_enclave_word_valid),
+      .svc_peer_word(svc_host_enclave_word),
+      .peer_svc_word_ready(svc_enclave_host_word_ready),
+      .peer_svc_word_rsp_valid(svc_enclave_host_word_rsp_valid),
+      .peer_svc_word_rdata(svc_enclave_host_word_rdata),
+      .peer_svc_word_valid(svc_enclave_host_word_valid),
+      .peer_svc_word(svc_enclave_host_word),
+      .svc_peer_word_ready(svc_host_enclave_word_ready),
+      .svc_peer_word_rsp_valid(svc_host_enclave_word_rsp_valid),
+      .svc_peer_word_rdata(svc_host_enclave_word_rdata),
+      .svc_peer_counter_view(svc_host_enclave_counter_view),
+      .peer_svc_counter_view(svc_enclave_host_counter_view),
       .peer_svc_host_cfg(svc_xlt_host_cfg),
       .svc_xlt_enclave_cfg(svc_host_unused_enclave_cfg),
       .svc_xlt_host_cfg(svc_host_unused_host_cfg),

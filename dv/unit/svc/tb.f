@@ -1,5 +1,8 @@
 rtl/common/gva_pkg.sv
 rtl/common/gva_clock_gate.sv
+rtl/common/gva_ram_1r1w.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
 rtl/seal/gva_seal_pkg.sv
 -f rtl/svc/gva_svc.f
 dv/sva/gva_svc_sva.sv

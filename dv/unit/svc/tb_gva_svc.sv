@@ -35,9 +35,11 @@ module tb_gva_svc;
 
   // Cross-side wires
   logic [NUM_DOORBELLS-1:0] ring_eh, ring_he;
-  svc_word_write_t message_eh, message_he, scratch_write_eh, scratch_write_he;
-  svc_scratchpads_t scratch_eh, scratch_he;
-  svc_counters_t counters_eh, counters_he;
+  logic word_valid_eh, word_valid_he, word_ready_eh, word_ready_he;
+  logic word_rsp_valid_eh, word_rsp_valid_he;
+  svc_word_op_t word_eh, word_he;
+  logic [31:0] word_rdata_eh, word_rdata_he;
+  svc_counter_view_t view_eh, view_he;
   gva_xlate_cfg_t enclave_cfg, host_cfg, unused_cfg_enclave, unused_cfg_host;
   logic tick_us, unused_tick;
   logic [15:0] timeout_us, unused_timeout;
@@ -91,14 +93,18 @@ module tb_gva_svc;
       .npt_svc_error(npt_error[ENCLAVE]),
       .svc_peer_doorbell_ring(ring_eh),
       .peer_svc_doorbell_ring(ring_he),
-      .svc_peer_message_write(message_eh),
-      .peer_svc_message_write(message_he),
-      .svc_peer_scratchpad_write(scratch_write_eh),
-      .peer_svc_scratchpad_write(scratch_write_he),
-      .svc_peer_scratchpads(scratch_eh),
-      .peer_svc_scratchpads(scratch_he),
-      .svc_peer_counters(counters_eh),
-      .peer_svc_counters(counters_he),
+      .svc_peer_word_valid(word_valid_eh),
+      .svc_peer_word(word_eh),
+      .peer_svc_word_ready(word_ready_he),
+      .peer_svc_word_rsp_valid(word_rsp_valid_he),
+      .peer_svc_word_rdata(word_rdata_he),
+      .peer_svc_word_valid(word_valid_he),
+      .peer_svc_word(word_he),
+      .svc_peer_word_ready(word_ready_eh),
+      .svc_peer_word_rsp_valid(word_rsp_valid_eh),
+      .svc_peer_word_rdata(word_rdata_eh),
+      .svc_peer_counter_view(view_eh),
+      .peer_svc_counter_view(view_he),
       .peer_svc_host_cfg('0),
       .svc_xlt_enclave_cfg(enclave_cfg),
       .svc_xlt_host_cfg(host_cfg),
@@ -155,14 +161,18 @@ module tb_gva_svc;
       .npt_svc_error(npt_error[HOST]),
       .svc_peer_doorbell_ring(ring_he),
       .peer_svc_doorbell_ring(ring_eh),
-      .svc_peer_message_write(message_he),
-      .peer_svc_message_write(message_eh),
-      .svc_peer_scratchpad_write(scratch_write_he),
-      .peer_svc_scratchpad_write(scratch_write_eh),
-      .svc_peer_scratchpads(scratch_he),
-      .peer_svc_scratchpads(scratch_eh),
-      .svc_peer_counters(counters_he),
-      .peer_svc_counters(counters_eh),
+      .svc_peer_word_valid(word_valid_he),
+      .svc_peer_word(word_he),
+      .peer_svc_word_ready(word_ready_eh),
+      .peer_svc_word_rsp_valid(word_rsp_valid_eh),
+      .peer_svc_word_rdata(word_rdata_eh),
+      .peer_svc_word_valid(word_valid_eh),
+      .peer_svc_word(word_eh),
+      .svc_peer_word_ready(word_ready_he),
+      .svc_peer_word_rsp_valid(word_rsp_valid_he),
+      .svc_peer_word_rdata(word_rdata_he),
+      .svc_peer_counter_view(view_he),
+      .peer_svc_counter_view(view_eh),
       .peer_svc_host_cfg(host_cfg),
       .svc_xlt_enclave_cfg(unused_cfg_enclave),
       .svc_xlt_host_cfg(unused_cfg_host),
@@ -332,6 +342,11 @@ module tb_gva_svc;
 
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
+      if (!rst_n) begin
+        cpl_queue[side].delete();
+        cpl_cycle[side].delete();
+        irq_queue[side].delete();
+      end
       if (cpl_valid[side] && cpl_ready[side]) begin
         cpl_queue[side].push_back(cpl[side]);
         cpl_cycle[side].push_back(cycle);
@@ -618,11 +633,10 @@ module tb_gva_svc;
 
   task automatic test_counter_saturation();
     $display("tb_gva_svc: counter saturation");
-    // Start one counter near its limit
+    // Start one counter near its limit. Nothing writes a counter without
+    // events, so the stored word can be set directly.
     @(negedge clk);
-    force dut_host.u_counters.gen_counter[9].u_counter.q = 32'hFFFF_FFFE;
-    @(negedge clk);
-    release dut_host.u_counters.gen_counter[9].u_counter.q;
+    dut_host.u_counters.u_store.gen_macro.gen_row[0].gen_column[0].gen_32x46.u_macro.memory[9] = 46'(32'hFFFF_FFFE);
     events[HOST][0][9] = 1'b1;
     events[HOST][3][9] = 1'b1;
     events[HOST][4][9] = 1'b1;
@@ -633,6 +647,319 @@ module tb_gva_svc;
     expect_reg(HOST, 14'h224, 32'hFFFF_FFFF, "counter saturates");
     pulse_event(HOST, 1, 9, 1);
     expect_reg(HOST, 14'h224, 32'hFFFF_FFFF, "counter stays saturated");
+  endtask
+
+  // Independent count of the events of each side, saturating like the counters
+  localparam longint unsigned COUNT_LIMIT = 64'hFFFF_FFFF;
+
+  longint unsigned model_count[2][NUM_EVENTS];
+
+  always @(posedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      for (int index = 0; index < NUM_EVENTS; index++) begin
+        if (!rst_n) begin
+          model_count[side][index] = 0;
+        end else begin
+          for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
+            model_count[side][index] += 64'(events[side][source][index]);
+          end
+          if (model_count[side][index] > COUNT_LIMIT) model_count[side][index] = COUNT_LIMIT;
+        end
+      end
+    end
+  end
+
+  // Clear every counter while no event arrives, then start the count from zero
+  task automatic clear_counters();
+    logic [31:0] data;
+    for (int side = 0; side < 2; side++) begin
+      for (int index = 0; index < NUM_EVENTS; index++)
+      write_reg(side, 14'h200 + 14'(4 * index), '0);
+      read_reg(side, 14'h000, data);
+    end
+    for (int side = 0; side < 2; side++) begin
+      for (int index = 0; index < NUM_EVENTS; index++) model_count[side][index] = 0;
+    end
+  endtask
+
+  // Compare every counter of both sides, and side E's view of side H, with the count
+  task automatic expect_counts(string what);
+    logic [31:0] data;
+    for (int side = 0; side < 2; side++) begin
+      for (int index = 0; index < NUM_EVENTS; index++) begin
+        read_reg(side, 14'h200 + 14'(4 * index), data);
+        check(data == 32'(model_count[side][index]), $sformatf(
+              "%s: side %0d counter %0d read %0d, counted %0d",
+              what,
+              side,
+              index,
+              data,
+              model_count[side][index]
+              ));
+      end
+    end
+    for (int index = 0; index < NUM_EVENTS; index++) begin
+      read_reg(ENCLAVE, 14'h300 + 14'(4 * index), data);
+      check(data == 32'(model_count[HOST][index]), $sformatf(
+            "%s: side E reads side H counter %0d as %0d, counted %0d",
+            what,
+            index,
+            data,
+            model_count[HOST][index]
+            ));
+    end
+  endtask
+
+  // Drive random events on every counter of both sides, percent of 100 per pulse
+  bit events_running = 1'b0;
+
+  task automatic drive_events(int unsigned cycles, int unsigned percent);
+    events_running = 1'b1;
+    repeat (cycles) begin
+      @(negedge clk);
+      for (int side = 0; side < 2; side++) begin
+        for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
+          for (int index = 0; index < NUM_EVENTS; index++) begin
+            events[side][source][index] = ($urandom_range(99, 0) < percent);
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    for (int side = 0; side < 2; side++) begin
+      for (int source = 0; source < NUM_EVENT_SOURCES; source++) events[side][source] = '0;
+    end
+    events_running = 1'b0;
+  endtask
+
+  // Read one counter while its events arrive. The gap before each read runs
+  // from 0 to 17 cycles after the previous completion, so that the reads are
+  // taken in every step of the update pipeline. Each value must lie between
+  // the count before the read was taken and the count when it completed, and
+  // must never be below an earlier read.
+  task automatic stream_counter_reads(int unsigned side, logic [13:0] offset, int unsigned reads,
+                                      string what);
+    int unsigned     counted_side;
+    int unsigned     index;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned previous;
+    gva_local_cpl_t  value;
+    counted_side = (offset[13:8] == 6'h03) ? HOST : side;
+    index = offset[5:2];
+    previous = 0;
+    for (int number = 0; number < reads; number++) begin
+      idle(number % 18);
+      req_valid[side] = 1'b1;
+      req[side] = make_req(1'b0, offset, 2'd1, 4'hF, 4'h0, '0);
+      while (!req_ready[side]) @(negedge clk);
+      low = model_count[counted_side][index];
+      @(negedge clk);
+      req_valid[side] = 1'b0;
+      wait_cpl(side, value);
+      high = model_count[counted_side][index];
+      check(value.data[31:0] >= low && value.data[31:0] <= high, $sformatf(
+            "%s: read %0d of offset 0x%03h is %0d, outside %0d to %0d",
+            what,
+            number,
+            offset,
+            value.data[31:0],
+            low,
+            high
+            ));
+      check(value.data[31:0] >= previous, $sformatf(
+            "%s: read %0d of offset 0x%03h is %0d, below the earlier %0d",
+            what,
+            number,
+            offset,
+            value.data[31:0],
+            previous
+            ));
+      previous = value.data[31:0];
+    end
+  endtask
+
+  task automatic test_counter_consecutive();
+    logic [31:0] data;
+    $display("tb_gva_svc: one counter in consecutive cycles");
+    clear_counters();
+    // Every number of sources from 0 to 5, one cycle after the other
+    for (int cycle_index = 0; cycle_index < 48; cycle_index++) begin
+      @(negedge clk);
+      for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
+        events[ENCLAVE][source][5] = (source < cycle_index % 6);
+        events[HOST][source][12]   = 1'b1;
+      end
+    end
+    @(negedge clk);
+    for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
+      events[ENCLAVE][source] = '0;
+      events[HOST][source] = '0;
+    end
+    check(model_count[ENCLAVE][5] == 120 && model_count[HOST][12] == 240, $sformatf(
+          "consecutive events counted %0d and %0d, expected 120 and 240",
+          model_count[ENCLAVE][5],
+          model_count[HOST][12]
+          ));
+    expect_counts("consecutive events");
+    // Single pulses in consecutive cycles from one source
+    for (int cycle_index = 0; cycle_index < 37; cycle_index++) begin
+      @(negedge clk);
+      events[ENCLAVE][cycle_index%NUM_EVENT_SOURCES][5] = 1'b1;
+      @(negedge clk);
+      events[ENCLAVE][cycle_index%NUM_EVENT_SOURCES][5] = 1'b0;
+    end
+    read_reg(ENCLAVE, 14'h214, data);
+    check(data == 32'(model_count[ENCLAVE][5]), $sformatf(
+          "single pulses: counter 5 read %0d, counted %0d", data, model_count[ENCLAVE][5]));
+  endtask
+
+  task automatic test_counter_flood();
+    $display("tb_gva_svc: events on every counter in every cycle");
+    clear_counters();
+    // Every source on every counter in every cycle, the most that pending counts hold
+    fork
+      drive_events(3000, 100);
+      stream_counter_reads(ENCLAVE, 14'h20C, 120, "flood, own counter");
+      stream_counter_reads(HOST, 14'h23C, 120, "flood, side H counter");
+    join
+    expect_counts("after the flood");
+    $display("tb_gva_svc: random events with reads of every kind of counter");
+    fork
+      drive_events(2000, 40);
+      stream_counter_reads(ENCLAVE, 14'h31C, 80, "random, side E reads side H");
+      stream_counter_reads(HOST, 14'h200, 80, "random, side H counter");
+    join
+    expect_counts("after random events");
+    for (int index = 0; index < NUM_EVENTS; index++) begin
+      check(model_count[ENCLAVE][index] >= 15_000, $sformatf(
+            "flood reached counter %0d only %0d times", index, model_count[ENCLAVE][index]));
+    end
+  endtask
+
+  // Byte writes of both sides to one word, in the same or adjacent cycles, must
+  // keep every written byte, whichever of them the store takes first
+  task automatic test_scratchpad_races();
+    logic [31:0] data;
+    int unsigned same_cycle;
+    $display("tb_gva_svc: scratchpad writes of both sides in one cycle and in adjacent cycles");
+    same_cycle = 0;
+    for (int skew = -3; skew <= 3; skew++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        logic [13:0] offset;
+        logic [ 3:0] enclave_be;
+        logic [ 3:0] host_be;
+        offset = 14'h100 + 14'(4 * ((skew + 3 + lane) % NUM_SCRATCHPADS));
+        enclave_be = 4'(1 << lane);
+        host_be = 4'(1 << ((lane + 1) % 4));
+        write_reg(ENCLAVE, offset, 32'h0);
+        fork
+          begin
+            if (skew > 0) idle(skew);
+            write_reg(ENCLAVE, offset, 32'hA5A5_A5A5, enclave_be);
+          end
+          begin
+            if (skew < 0) idle(-skew);
+            write_reg(HOST, offset, 32'h3C3C_3C3C, host_be);
+          end
+          begin
+            repeat (8) begin
+              @(posedge clk);
+              if (dut_enclave.own_word_valid && dut_host.svc_peer_word_valid) same_cycle++;
+            end
+          end
+        join
+        read_reg(HOST, offset, data);
+        check(data == ((32'hA5A5_A5A5 & byte_mask(enclave_be)) | (32'h3C3C_3C3C & byte_mask(host_be
+              ))), $sformatf("skew %0d lane %0d: word 0x%08h lost a byte", skew, lane, data));
+      end
+    end
+    check(same_cycle >= 4, $sformatf(
+          "both sides offered a scratchpad write in one cycle only %0d times", same_cycle));
+    // Same word and bytes in one cycle: side E wins
+    fork
+      write_reg(ENCLAVE, 14'h124, 32'h1234_5678, 4'h3);
+      write_reg(HOST, 14'h124, 32'h9ABC_DEF0, 4'hE);
+    join
+    expect_reg(ENCLAVE, 14'h124, 32'h9ABC_5678, "side E wins shared bytes");
+    // Different words in one cycle both land
+    fork
+      write_reg(ENCLAVE, 14'h128, 32'h1111_0000);
+      write_reg(HOST, 14'h12C, 32'h2222_0000);
+    join
+    expect_reg(HOST, 14'h128, 32'h1111_0000, "side E word of a same-cycle pair");
+    expect_reg(ENCLAVE, 14'h12C, 32'h2222_0000, "side H word of a same-cycle pair");
+  endtask
+
+  // Reset while every counter updates and reads are in flight, then check the
+  // sweep and an access offered in the first cycle after reset
+  task automatic test_reset_mid_update();
+    int unsigned           waited;
+    logic           [31:0] data;
+    gva_local_cpl_t        value;
+    $display("tb_gva_svc: reset in the middle of updates");
+    write_reg(ENCLAVE, 14'h104, 32'hDEAD_BEEF);
+    write_reg(HOST, 14'h13C, 32'hFEED_F00D);
+    write_reg(ENCLAVE, 14'h02C, 32'h0BAD_CAFE);
+    write_reg(HOST, 14'h024, 32'h7777_7777);
+    fork
+      drive_events(400, 100);
+      begin
+        idle(150);
+        // Reads of counters in flight on both sides
+        fork
+          send(ENCLAVE, make_req(1'b0, 14'h218, 2'd2, 4'hF, 4'hF, '0));
+          send(HOST, make_req(1'b0, 14'h200, 2'd1, 4'hF, 4'h0, '0));
+        join
+        @(posedge clk);
+        #3;
+        rst_n = 1'b0;
+        repeat (3) begin
+          @(posedge clk);
+          check(!req_ready[ENCLAVE] && !req_ready[HOST] && !cpl_valid[ENCLAVE] && !cpl_valid[HOST],
+                "no request taken and no completion in reset");
+        end
+        // Offer an access from the first cycle after reset on both sides
+        @(negedge clk);
+        rst_n = 1'b1;
+        req_valid[ENCLAVE] = 1'b1;
+        req[ENCLAVE] = make_req(1'b0, 14'h104, 2'd1, 4'hF, 4'h0, '0);
+        req_valid[HOST] = 1'b1;
+        req[HOST] = make_req(1'b1, 14'h108, 2'd1, 4'hF, 4'h0, 64'h5555_AAAA);
+        waited = 0;
+        while (!req_ready[ENCLAVE]) begin
+          check(!req_ready[HOST], "side H takes no request during the sweep");
+          @(negedge clk);
+          waited++;
+        end
+        check(req_ready[HOST], "both sides ready when the sweep ends");
+        check(waited == NUM_STORED_WORDS, $sformatf(
+              "first access taken after %0d cycles, expected %0d", waited, NUM_STORED_WORDS));
+        @(negedge clk);
+        req_valid[ENCLAVE] = 1'b0;
+        req_valid[HOST] = 1'b0;
+        wait_cpl(ENCLAVE, value);
+        check(value.data[31:0] == 32'h0, $sformatf(
+              "scratchpad read in the first cycle after the sweep: 0x%08h", value.data[31:0]));
+        check(cpl_queue[ENCLAVE].size() == 0 && cpl_queue[HOST].size() == 0,
+              "no completion of a read taken before reset");
+      end
+    join
+    expect_reg(ENCLAVE, 14'h108, 32'h5555_AAAA, "side H write in the first cycle after the sweep");
+    expect_reg(HOST, 14'h13C, 32'h0, "scratchpad swept");
+    expect_reg(ENCLAVE, 14'h13C, 32'h0, "scratchpad swept, side E");
+    expect_reg(ENCLAVE, 14'h034, 32'h0, "MESSAGE_IN swept");
+    expect_reg(HOST, 14'h03C, 32'h0, "MESSAGE_IN swept, side H");
+    expect_reg(HOST, 14'h040, 32'h0, "MESSAGE_STATUS reset");
+    expect_reg(ENCLAVE, 14'h070, 32'h0, "FIRST_ERROR reset");
+    expect_reg(ENCLAVE, 14'h080, 32'h0, "FIRST_ERROR_HEADER after reset");
+    expect_counts("after reset in the middle of updates");
+    // Every stored word reads zero after the sweep
+    for (int index = 0; index < NUM_SCRATCHPADS; index++) begin
+      read_reg(index % 2, 14'h100 + 14'(4 * index), data);
+      check(data == ((index == 2) ? 32'h5555_AAAA : 32'h0), $sformatf(
+            "scratchpad %0d after the sweep: 0x%08h", index, data));
+    end
   endtask
 
   function automatic gva_error_log_t make_error(logic [3:0] cause, logic [31:0] tag);
@@ -1148,6 +1475,10 @@ module tb_gva_svc;
     test_seal_interrupt();
     test_five_sources();
     test_sec_random();
+    test_counter_consecutive();
+    test_counter_flood();
+    test_scratchpad_races();
+    test_reset_mid_update();
 
     $display("tb_gva_svc: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_gva_svc: failures");
