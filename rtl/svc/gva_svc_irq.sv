@@ -78,13 +78,15 @@ module gva_svc_irq
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp_q[source] <= '0;
-      end else if (regs_irq_raise[source]) begin
-        stamp_q[source] <= peer_pnum_next;
-      end
-    end
+    gva_svc_gated_reg #(
+        .WIDTH($bits(pnum_t))
+    ) u_stamp (
+        .clk(clk),
+        .rst_n(rst_n),
+        .enable(regs_irq_raise[source]),
+        .d(peer_pnum_next),
+        .q(stamp_q[source])
+    );
   end
 
   // Hold the offered request stable until it is taken
@@ -96,16 +98,15 @@ module gva_svc_irq
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      output_q     <= '0;
-      last_grant_q <= '0;
-    end else if (output_load) begin
-      output_q.vector <= grant_vector;
-      output_q.stamp  <= grant_stamp;
-      last_grant_q    <= grant_index;
-    end
-  end
+  gva_svc_gated_reg #(
+      .WIDTH($bits(gva_irq_t) + SOURCE_W)
+  ) u_output (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(output_load),
+      .d({grant_vector, grant_stamp, grant_index}),
+      .q({output_q.vector, output_q.stamp, last_grant_q})
+  );
 
   assign svc_txo_irq_valid = output_valid_q;
   assign svc_txo_irq = output_q;

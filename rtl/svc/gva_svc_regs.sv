@@ -235,14 +235,16 @@ module gva_svc_regs
   logic [NUM_IRQ_SOURCES-1:0][VECTOR_W-1:0] vector_q;
 
   for (genvar source = 0; source < NUM_IRQ_SOURCES; source++) begin : gen_vector
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        vector_q[source] <= VECTOR_W'(source);
-      end else if (write_vector[source]) begin
-        vector_q[source] <=
-            VECTOR_W'(merge_bytes(32'(vector_q[source]), access.data, access.byte_enable));
-      end
-    end
+    gva_svc_gated_reg #(
+        .WIDTH(VECTOR_W),
+        .RESET_VALUE(VECTOR_W'(source))
+    ) u_vector (
+        .clk(clk),
+        .rst_n(rst_n),
+        .enable(write_vector[source] && access.byte_enable[0]),
+        .d(access.data[VECTOR_W-1:0]),
+        .q(vector_q[source])
+    );
   end
 
   assign regs_irq_vector = vector_q;
