@@ -423,6 +423,8 @@ These exist on both sides at the same offsets. "Other side" means the peer of th
      - 15
      - ``REGISTER_UNSUPPORTED``
 
+Every event is counted, also when every unit of a side reports every event in every cycle. A counter saturates at 0xFFFF_FFFF, and a write with any byte enable set clears it. A counter read may include events that arrive while the read is in progress, and it never returns less than an earlier read of the same counter unless the counter was cleared between the two. Side E's view of side H's counters at 0x300 follows the same rules.
+
 Interrupts
 ~~~~~~~~~~
 

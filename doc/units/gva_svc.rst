@@ -1,7 +1,7 @@
 gva_svc
 =======
 
-The register service answers the BAR0 accesses of one side. It holds the doorbells, messages, link events, interrupt vectors, first-error log and event counters of its side, and it makes the completions of register reads and the interrupt requests of its side. One instance runs per side, with ``SIDE_IS_HOST`` set on side H. The instance of side E also holds the enclave-only controls and the 16 scratchpads that both sides share.
+The register service answers the BAR0 accesses of one side. It holds the doorbells, messages, link events, interrupt vectors, first-error log and event counters of its side, and it makes the completions of register reads and the interrupt requests of its side. One instance runs per side, with ``SIDE_IS_HOST`` set on side H. The instance of side E also holds the enclave-only controls and the 16 scratchpads that both sides share. Event counters, scratchpads, incoming messages and the first-error header are kept in register-file macros behind ``gva_ram_1r1w``, and only the bits that feed logic in every cycle or must be known right after reset are flops.
 
 .. list-table:: Submodules
    :header-rows: 1
@@ -11,9 +11,11 @@ The register service answers the BAR0 accesses of one side. It holds the doorbel
    * - ``gva_svc``
      - request stage, table accesses, read completions
    * - ``gva_svc_regs``
-     - doorbells, messages, link events, vectors, first-error log, scratchpads
+     - doorbells, message status, link events, vectors, first-error log with its header register file
+   * - ``gva_svc_words``
+     - register file of the scratchpads (side E) and the incoming messages, with a port for each side
    * - ``gva_svc_counters``
-     - the 16 event counters, and side E's view of side H's counters
+     - the 16 event counters in a register file, with their update pipeline
    * - ``gva_svc_ctrl``
      - translation settings of both sides, ``TIME_BASE``, the microsecond tick and ``CPL_TIMEOUT``
    * - ``gva_svc_irq``
@@ -28,7 +30,23 @@ The register service answers the BAR0 accesses of one side. It holds the doorbel
 Register accesses
 -----------------
 
-A request from the parser is taken into the request stage when the stage is empty or finishes in that cycle. The stage handles one DW per cycle, so a 2 DW access takes two steps at consecutive addresses with the first and the last byte enables. A write takes effect in its step. A read step adds the register value to the completion, and the last step of a read loads the completion register when it is free. An access to a plain register therefore takes one cycle per DW, and accesses that follow each other are taken without a gap.
+A request from the parser is taken into the request stage when the stage is empty or finishes in that cycle. The stage handles one DW per cycle, so a 2 DW access takes two steps at consecutive addresses with the first and the last byte enables. A write takes effect in its step. A read step adds the register value to the completion. The first step of a read waits for a free completion register, because it loads DW0 there, and the last step loads the rest and offers the completion. An access to a flop register therefore takes one cycle per DW, and accesses that follow each other are taken without a gap.
+
+Registers in a register file are answered a cycle or more after the step starts, and the step keeps the answer in its data register until it completes.
+
+.. list-table:: Step length of stored registers
+   :header-rows: 1
+
+   * - Registers
+     - Step
+   * - ``SCRATCHPAD``, ``MESSAGE_IN``, ``MESSAGE_OUT``
+     - the word port takes the access, then a read is answered in the next cycle, so a read takes 3 cycles and a write 2 cycles when the port is free
+   * - ``FIRST_ERROR_HEADER``
+     - 3 cycles
+   * - ``COUNTER`` and side H's counters at 0x300
+     - 2 to 17 cycles, until the update pipeline offers the counter
+
+After reset the stored words are swept to zero for 20 cycles (``NUM_STORED_WORDS``), and ``svc_rxp_ready`` stays low until the sweep ends. A request offered in the first cycle after reset is taken in the 21st cycle.
 
 The completion carries status SC, the requester ID, tag, TC and attributes of the request, the own bus/device/function number as completer ID, the length of the request and the byte count and lower address that PCIe gives for a 1 or 2 DW memory read. DW0 of the data is in bits 31:0 and DW1 in bits 63:32. The stamp is ``peer_pnum_next`` in the cycle the completion is made, so the completion leaves after every posted write toward this side that entered before it.
 
@@ -69,7 +87,7 @@ The owner answers with a one-cycle pulse, in the request cycle or any later cycl
 Side effects on the other side
 ------------------------------
 
-The doorbell ring, message writes and side H's scratchpad writes leave the request stage in the step that makes them, and the other instance takes them at the next clock edge. A read of the other side that is taken one cycle later therefore sees the effect.
+A doorbell ring leaves the request stage in the step that makes it, and the other instance takes it at the next clock edge. Message writes and side H's scratchpad accesses go to the word port of the other instance (``svc_peer_word``), which takes one access per cycle with valid and ready and answers a read in the next cycle with ``svc_peer_word_rsp_valid``. Because every access to a word passes through the one port of its register file, a read that is taken after a write sees it, whichever side made the write.
 
 .. list-table:: Cross-side signals
    :header-rows: 1
@@ -78,18 +96,29 @@ The doorbell ring, message writes and side H's scratchpad writes leave the reque
      - Content
    * - ``svc_peer_doorbell_ring``
      - bits to set in the other side's ``DOORBELL_STATUS``, one cycle
-   * - ``svc_peer_message_write``
-     - valid, message index, byte enables and data of a ``MESSAGE_OUT`` write
-   * - ``svc_peer_scratchpad_write``
-     - valid, index, byte enables and data of a scratchpad write by side H
-   * - ``svc_peer_scratchpads``
-     - the 16 scratchpads, driven by side E
-   * - ``svc_peer_counters``
-     - the 16 counters, read by side E at 0x300
+   * - ``svc_peer_word_valid``, ``svc_peer_word``, ``peer_svc_word_ready``
+     - a word access to the other instance: write bit, word index, byte enables and data
+   * - ``peer_svc_word_rsp_valid``, ``peer_svc_word_rdata``
+     - the answer to a word read, one cycle after it was taken
+   * - ``svc_peer_counter_view``
+     - the counter that the update pipeline offers in this cycle, read by side E at 0x300
    * - ``peer_svc_host_cfg``
      - side H's translation settings, read by side H at 0x500
 
-When both sides write one scratchpad in the same cycle, side H's bytes are applied first and side E's bytes over them, so side E wins every byte that both write.
+.. list-table:: Stored words
+   :header-rows: 1
+
+   * - Index
+     - Word
+     - Held by
+   * - 0 to 15
+     - ``SCRATCHPAD[0..15]``
+     - side E, read and written by both sides
+   * - 16 to 19
+     - ``MESSAGE_IN[0..3]``
+     - each side, written by the other side's ``MESSAGE_OUT``
+
+The word port reads the word of the access in the cycle it takes it and writes the merged bytes in the next cycle, so byte writes need no read by the request stage. An access to the word that is being written in that cycle is held back one cycle. When both sides offer an access in the same cycle, side H's is taken first and side E's in the next cycle, so side E wins every byte that both write. While both keep offering, the port alternates between them. The receiving side sets the ``MESSAGE_STATUS`` bit of a message write in the cycle the port takes it.
 
 Status bits and interrupts
 --------------------------
@@ -121,12 +150,28 @@ Each of the five sources (doorbell 0, message 1, link 2, error 3, seal 4) has a 
 First-error log
 ---------------
 
-The log takes the header and event number of the first error while it is empty. When the parser and the read path report an error in the same cycle, the parser's error is logged, because RX decode comes before completion matching. Writing 1 to bit 31 of ``FIRST_ERROR`` empties the log, and an error in the same cycle is logged in its place. While the log is empty, ``FIRST_ERROR`` and ``FIRST_ERROR_HEADER`` read as zero.
+The log takes the header and event number of the first error while it is empty. The 128-bit header is written into a one-entry register file (two ``fakeregfile_64x64`` columns), and the event number and the logged bit are flops. When the parser and the read path report an error in the same cycle, the parser's error is logged, because RX decode comes before completion matching. Writing 1 to bit 31 of ``FIRST_ERROR`` empties the log, and an error in the same cycle is logged in its place. While the log is empty, ``FIRST_ERROR`` and ``FIRST_ERROR_HEADER`` read as zero.
 
 Counters
 --------
 
-Each counter adds the number of units that pulse its event in a cycle (up to 5) and saturates at 0xFFFF_FFFF. A write with any byte enable set clears the counter, and an event in the same cycle is counted after the clear.
+The stored counts are in a ``fakeregfile_32x46``. Each counter has a pending count of 7 bits in flops, which adds the number of units that pulse its event in a cycle (up to 5). An update pipeline visits one counter per cycle in turn:
+
+.. list-table:: Update pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - read the stored count, take the pending count and clear flag, restart the pending count from this cycle's events
+   * - 1
+     - add the taken count, saturate at 0xFFFF_FFFF and write back
+   * - 2
+     - offer the written count plus the pending count on ``counter_view``
+
+Every counter is visited once in 16 cycles, so its pending count never holds more than 80 events and never reaches its limit of 127. A read takes the offered value of its counter, which is the stored count plus every event that has not reached the register file yet, so a read never returns less than an earlier one.
+
+A write with any byte enable set sets the clear flag of the counter and restarts its pending count from the events of that cycle, so an event in the same cycle as the clear is counted after it. The next visit writes the pending count in place of the sum. The clear flags reset to 1, so the first round after reset writes every count from zero, and no separate sweep is needed.
 
 .. list-table:: Event inputs
    :header-rows: 1
@@ -163,11 +208,64 @@ The translation settings of both sides are reset flops in ``gva_svc_ctrl`` and d
 Clock gating
 ------------
 
-ASAP7 flops have no enable, so a bank that holds its value most of the time is clocked through ``gva_clock_gate`` instead of feeding its output back through a mux. The gated banks are the counters, the scratchpad and message bytes, the doorbell status and mask, the first-error entry, the translation settings of each side, the request register and the completion register. The wrapper latches the enable while ``clk`` is low and holds it while ``clk`` is high, so a change of the enable within the cycle cannot cut or add a clock pulse, and the enable only has to meet setup to the rising edge like a flop input. In simulation the gated clock is made by continuous assignments, so the gated flops sample their inputs in the same time step as the flops on ``clk``, before any of them is updated. The gated flops keep their asynchronous reset, so reset does not depend on the clock. ``test_enable`` is tied low until scan is added. Small control flops (status bits that change often, the request stage state and the interrupt state) keep a plain enable.
+ASAP7 flops have no enable, so a bank that holds its value most of the time is clocked through ``gva_clock_gate`` instead of feeding its output back through a mux. The gated banks are the doorbell status and mask, the event number of the first-error log, the translation settings of each side, the request register, the completion register, the step data register and the held word access of ``gva_svc_words``. The wrapper latches the enable while ``clk`` is low and holds it while ``clk`` is high, so a change of the enable within the cycle cannot cut or add a clock pulse, and the enable only has to meet setup to the rising edge like a flop input. In simulation the gated clock is made by continuous assignments, so the gated flops sample their inputs in the same time step as the flops on ``clk``, before any of them is updated. The gated flops keep their asynchronous reset, so reset does not depend on the clock. ``test_enable`` is tied low until scan is added. Small control flops (status bits that change often, the request stage state and the interrupt state) keep a plain enable.
+
+Area
+----
+
+The table lists the largest flop groups of the register service in the whole-design netlist of ``make synth``, before the counters, scratchpads, messages and error header were moved into register files and after.
+
+.. list-table:: Flop groups, whole design (``make synth``)
+   :header-rows: 1
+
+   * - Group
+     - Before
+     - After
+   * - event counters (``u_svc_*.u_counters``)
+     - 512 a side
+     - 180 a side (pending counts 112, clear flags 16, update pipeline 52)
+   * - ``u_svc_enclave.u_regs``
+     - 885
+     - 118
+   * - ``u_svc_enclave.u_ctrl``
+     - 407
+     - 407
+   * - ``u_svc_host.u_regs``
+     - 359
+     - 104
+   * - request and completion registers (``u_req_s1``, ``u_cpl``)
+     - 237 a side
+     - 237 a side
+   * - read data of tables, sealed-path registers and DW0
+     - 96 side E, 64 side H
+     - 32 a side (``u_step_data``)
+   * - word port (``u_words``)
+     - none
+     - 51 a side
+   * - all flops of both instances
+     - 3,521
+     - 1,806
+
+.. list-table:: Cells (``make synth``)
+   :header-rows: 1
+
+   * - Build
+     - Before
+     - After
+   * - ``gva_svc``, side E alone
+     - 9,725 cells, 2,249 flops, +7 ps
+     - 4,945 cells, 1,140 flops, +22 ps
+   * - ``gva_bridge``, whole design
+     - 157,697 cells, 28,437 flops
+     - 149,635 cells, 26,762 flops, +19 ps
+
+The plan's budget for both instances is 9,000 cells. The synthesis script builds only side E alone, so the figure for both instances is not measured by a make target.
 
 Checks
 ------
 
-The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8. For the sealed-path port it asserts that a request is in a forwarded range, that no second request is made while one waits, that every response answers a waiting request, that the request is held until its response, and that side H never forwards.
+The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8. It asserts that nothing is taken before the stored words are swept, that a word access to the other instance is held until taken and that every read taken there is answered in the next cycle. The checker ``gva_svc_counters_sva``, bound to ``gva_svc_counters``, asserts that an offered counter value never decreases except when the counter was cleared, and that no pending count reaches its limit. For the sealed-path port it asserts that a request is in a forwarded range, that no second request is made while one waits, that every response answers a waiting request, that the request is held until its response, and that side H never forwards.
 
 The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports. A responder model of its own answers the sealed-path requests of side E after 1 to 8 cycles, and for part of the random accesses in the request cycle. The testbench checks the forwarded requests field by field, 2 DW accesses, the range edges, reads behind forwarded writes, side H's view of the sealed-path offsets, the ``SEAL_EVENT`` bits, mask, vector, merging and collision with a clear, and all five interrupt sources pending at once.
+
+The counter tests keep an independent count of the events of each side. They drive one counter in consecutive cycles with 0 to 5 sources, every source on every counter of both sides in every cycle for 3,000 cycles and random events for 2,000 more, and compare every counter of both sides and side E's view of side H with the count. Meanwhile a read of one counter follows the previous one after 0 to 17 cycles, so that reads are taken in every step of the update pipeline, and each value must lie between the count when the read was taken and the count at its completion and must not be below the earlier read. Further tests write a scratchpad word from both sides in the same cycle and up to 3 cycles apart with different byte enables and check that no byte is lost, and assert reset while every counter is updating and reads are in flight. After that reset the testbench checks that no request is taken during the 20-cycle sweep, that requests offered in the first cycle after reset are taken in the first cycle after the sweep, and that scratchpads, messages, counters and the log read zero.
