@@ -208,7 +208,7 @@ The translation settings of both sides are reset flops in ``gva_svc_ctrl`` and d
 Clock gating
 ------------
 
-ASAP7 flops have no enable, so a bank that holds its value most of the time is clocked through ``gva_clock_gate`` instead of feeding its output back through a mux. The gated banks are the doorbell status and mask, the event number of the first-error log, the translation settings of each side, the request register, the completion register, the step data register and the held word access of ``gva_svc_words``. The wrapper latches the enable while ``clk`` is low and holds it while ``clk`` is high, so a change of the enable within the cycle cannot cut or add a clock pulse, and the enable only has to meet setup to the rising edge like a flop input. In simulation the gated clock is made by continuous assignments, so the gated flops sample their inputs in the same time step as the flops on ``clk``, before any of them is updated. The gated flops keep their asynchronous reset, so reset does not depend on the clock. ``test_enable`` is tied low until scan is added. Small control flops (status bits that change often, the request stage state and the interrupt state) keep a plain enable.
+ASAP7 flops have no enable, so a bank that holds its value most of the time is clocked through ``gva_clock_gate`` instead of feeding its output back through a mux. The gated banks are the doorbell status and mask, the interrupt vectors, the interrupt stamps and request register, the event number of the first-error log, the translation settings of each side, the request register, the completion register, the step data register and the held word access of ``gva_svc_words``. The wrapper latches the enable while ``clk`` is low and holds it while ``clk`` is high, so a change of the enable within the cycle cannot cut or add a clock pulse, and the enable only has to meet setup to the rising edge like a flop input. In simulation the gated clock is made by continuous assignments, so the gated flops sample their inputs in the same time step as the flops on ``clk``, before any of them is updated. The gated flops keep their asynchronous reset, so reset does not depend on the clock. ``test_enable`` is tied low until scan is added. Small control flops (status bits that change often, the request stage state and the interrupt state) keep a plain enable.
 
 Area
 ----
