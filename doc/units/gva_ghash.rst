@@ -169,10 +169,10 @@ is marked ``first`` and ``resume``, and you drive the stored value on
 block that has both ``pause`` and ``last`` set counts as ``last``.
 
 The sealed-read client has the same save and restore on its own ports. The sealed-read verifier
-marks every block ``pause`` except the one that ends a record, so every block multiplies by H,
-the client holds at most one block of work, and lines of different records can follow each
-other in any order. Such a client takes a block of one record every two cycles, because each
-block reads the product of the one before it.
+leaves ``pause`` off a line only when the next line of the same record is already waiting, so
+the lines of one record run in the lagged form at one per granted slot, and it marks every other
+block ``pause``. Lines of different records can therefore follow each other in any order, and a
+record that waits for its next line holds no state in the client.
 
 Tag compare
 -----------

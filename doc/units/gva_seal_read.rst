@@ -4,8 +4,8 @@ gva_seal_read
 The sealed-read verifier sits inside ``gva_seal`` and checks the records that the outbound read
 tracker fetches for a sealed read. It copies each metadata group as the tracker writes it,
 looks up the key of a record when the record's data read is issued, requests E(K,J0) and the
-record's 16 keystream blocks from the AES engine, hashes the ciphertext lines as they arrive,
-and reports a pass or a fail per record. The completion buffer reads the keystream from the
+record's keystream blocks from the AES engine, hashes the ciphertext lines as they arrive, and
+reports a pass or a fail per record. The completion buffer reads the keystream from the
 verifier to decrypt the lines of a record that passed.
 
 .. list-table:: Submodules
@@ -18,7 +18,31 @@ verifier to decrypt the lines of a record that passed.
    * - ``gva_seal_read_start``
      - metadata store, record start, key lookup and AES requests
    * - ``gva_seal_read_hash``
-     - line queue, per-record words, GHASH client and tag check
+     - line queue, preparation queue, per-record words, GHASH client and tag check
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Product
+     - Effect
+   * - ``NUM_TAGS``
+     - 32
+     - per-tag state, register-file depths, keystream buffer rows
+   * - ``NUM_CONTEXTS``
+     - 16
+     - width of the stored context of each tag
+   * - ``RECORD_BYTES``
+     - 256
+     - lines per record, AES blocks per record (lines plus one), keystream buffer size and the
+       length block
+
+The port types keep their product widths at every size. The upper bits of a tag or context
+field are zero when the parameters are smaller, and the keystream address keeps the line in
+its low four bits and the tag above them.
 
 Ports
 -----
@@ -71,61 +95,75 @@ Record start
 
 A metadata line is written into the metadata store at {slot, line} in the cycle it is shown.
 The ready of the line port covers both kinds of line, so a full line queue holds metadata lines
-back too. A record start is taken only while no lookup is open. The start stage then reads the
-counter and epoch line of the record's position and its tag line in the two cycles after the
-take, before the tracker can give the metadata slot to another group, and writes the expected
-tag and the AAD fields (record index, context, epoch) into the record words of the tag. It then
+back too. A record start is taken only while no lookup is open and the preparation queue of the
+hash stage has room. The start stage then reads the counter and epoch line of the record's
+position and its tag line in the two cycles after the take, before the tracker can give the
+metadata slot to another group. The record index and context are written into the AAD words of
+the tag at the take, the counter goes straight into the AES job ring at its free position, and
+the expected tag and epoch are written into the record words with the tag line. The stage then
 asks ``gva_keys`` for ``LOOKUP_READ`` with the record's context and epoch. A record start
-therefore takes at least 5 cycles, well inside the 16 line cycles of a record.
+therefore takes at least 5 cycles, well inside the line cycles of a record.
 
-A good lookup takes a hold on the slot, writes H and H squared into the key words of the tag and
-queues the record for the AES engine. A failed lookup (no key, equal salts, unknown epoch) makes
-the record fail at once. The AES stage takes queued records in order and issues J0 (block
-counter 1) and then the keystream blocks with block counters 2 to 17, one request per cycle
-that the engine grants. The request tag carries bit 6 and the read tag in bits 4 to 0. The
-engine answers in request order, so a count of the responses places each block. E(K,J0) goes to
-the tag's word in a register file, the keystream blocks go to the keystream buffer in stream lane
-order, and a response without a valid slot marks the record as failed.
+A good lookup takes a hold on the slot, writes H and H squared into the key words of the tag,
+queues the record for the AES engine and queues its preparation for the hash. A failed lookup
+(no key, equal salts, unknown epoch) makes the record fail at once. The AES stage takes queued
+records in order and issues J0 (block counter 1) and then the keystream blocks with block
+counters 2 to 17, one request per cycle that the engine grants. The request tag carries bit 6
+and the read tag in the bits below it. The engine answers in request order, so a count of the
+responses places each block. E(K,J0) goes to the tag's word in a register file, the keystream
+blocks go to the keystream buffer in stream lane order, and a response without a valid slot
+makes the record fail.
 
 Hash
 ----
 
-Data lines wait in a 16-entry queue. Their tags and line numbers are kept in flops and their
+Data lines wait in a 16-entry queue. Their tags and last-line flags are kept in flops and their
 data in a register file. The load stage picks one block per cycle that the GHASH client takes,
-in this order: a length block, an AAD block, the L·H block of a record, then the line at the
-head of the queue. A line whose record has failed or was released is dropped from the queue.
-A line whose record has not reached its AAD block yet waits at the head.
+in this order:
 
-Every block is hashed with H and marked ``pause``, so the client saves the partial GHASH two
-cycles later into the tag's partial word. When a block belongs to another record than the
-client's previous block, it is issued with ``first`` and ``resume``, and the record's partial
-word is read with it. A partial word whose save lands after that read is read again before the
-block is offered.
+#. the line at the head of the queue, when its record is ready for lines;
+#. the next preparation block: the AAD block of a record, then its L·H block.
 
-The L·H block hashes the length block from zero once per record, right after the AAD block,
-and its save goes to a word of its own. The last line of a record then ends the hash by itself
-when its keystream is complete. It is issued with ``last``, with H squared in place of H and
-with E(K,J0) xor L·H in place of E(K,J0), which gives the same tag as a length block would, two
-cycles sooner. When the last line is taken before the record's keystream is complete, it is
-hashed like the other lines and a length block follows once the keystream is in.
+A line whose record has failed or was released is dropped from the queue. A line whose record
+has not finished its preparation waits at the head, and the preparation blocks then take the
+slot. The L·H block hashes the length block from zero, and its save goes to a word of its own.
+A record takes lines once that save has landed.
+
+A line is hashed with H squared and without a save when the next line in the queue, or the line
+being written in the same cycle, is the next line of the same record. This is the engine's
+lagged chain form, so the lines of one record go one per granted slot. Any other line is
+marked ``pause``, hashed with H, and saved two cycles later into the tag's partial word. The
+line before a record's last line is always saved, because the last line must find the chain in
+sum form. A block of another record than the client's previous block is issued with ``first``
+and ``resume``, and the record's partial word is read with it. A partial word whose save lands
+after that read is read again before the block is offered, which costs up to two cycles when
+the client switches back to a record it left on the block before.
+
+The last line of a record ends the hash by itself. It waits at the head until E(K,J0) is in,
+and is issued with ``last``, with H squared in place of H and with E(K,J0) xor L·H in place of
+E(K,J0), which gives the same tag as a length block would, without the extra block.
 
 Results
 -------
 
-The tag check of a record passes only when all of these hold:
+A record passes only when all of these hold:
 
 - the 128-bit tag matches;
 - the lookup was good and every AES response had a valid slot;
-- no zeroize of the record's context came between the record start and the check;
+- no zeroize of the record's context came between the record start and the result;
+- every keystream block of the record is in the buffer;
 - the context is not quarantined when the result is formed.
 
-A result is formed from the check straight out of the GHASH engine, or from a failed lookup, and
-is held in one register until the tracker takes it. Checks that find the register taken wait in
-per-tag bits and leave one per cycle. A failure counts ``TAG_FAIL`` on side E and sends
-``CTX_EVENT_TAG_FAIL`` to ``gva_seal_ctx``. A failure of a quarantined context counts
-``SEALED_DROP`` and sends ``CTX_EVENT_DROP`` instead. Events are counted when the tracker takes
-the result, and they wait in a 4-entry queue for a cycle in which neither the inbound stage nor
-the outbound stage reports an event of the same kind.
+A failed lookup, an invalid slot and a zeroize make the record fail as soon as they are seen,
+and the record's remaining lines are dropped. A tag check that passes waits until the record's
+last keystream block is in. A result is formed from the check straight out of the GHASH engine
+or from the per-tag outcome bits, and is held in one register until the tracker takes it.
+Outcomes that find the register taken wait in the per-tag bits and leave one per cycle. A
+failure counts ``TAG_FAIL`` on side E and sends ``CTX_EVENT_TAG_FAIL`` to ``gva_seal_ctx``. A
+failure of a quarantined context counts ``SEALED_DROP`` and sends ``CTX_EVENT_DROP`` instead.
+Events are counted when the tracker takes the result, and they wait in a 4-entry queue for a
+cycle in which neither the inbound stage nor the outbound stage reports an event of the same
+kind.
 
 A release ends the record. A record released before its result was taken is abandoned. Its
 result is withdrawn or never formed, its lines are dropped, and no event is counted. The key
@@ -133,8 +171,11 @@ hold is given back, one per cycle and from a register, when the result is taken 
 is abandoned. A lookup that comes back good after the release gives its hold back at once.
 
 A tag stays busy from its record start until its release, and after that until every AES
-response, every GHASH block and the lookup of the record have come back and its hold has been
-given back.
+response, every GHASH block, its preparation and the lookup of the record have come back and its
+hold has been given back. A released tag also stays busy until the line queue has drained past
+the point of its release, so that a line left in the queue is never taken for the tag's next
+record. Releases are gathered in two windows for this, and the newer window starts to drain when
+the older one has, so a tag waits at most for two passes of the queue.
 
 Storage
 -------
@@ -151,25 +192,91 @@ Storage
    * - keystream buffer
      - 512 x 128 bits ({tag, line})
      - 8 ``fakeregfile_128x64``, 4 rows of 2
-   * - record words (expected tag, AAD fields)
-     - 32 x 196 bits
-     - 5 ``fakeregfile_32x46``
+   * - AAD words (record index, context)
+     - 32 x 36 bits
+     - 1 ``fakeregfile_32x46``
+   * - record words (expected tag, epoch)
+     - 32 x 160 bits
+     - 4 ``fakeregfile_32x46``
    * - key words (H, H squared)
      - 32 x 256 bits
      - 6 ``fakeregfile_32x46``
    * - E(K,J0), partial GHASH, L·H
      - 32 x 128 bits each
      - 3 ``fakeregfile_32x46`` each
-   * - AES job ring (tag, context, slot, salt, counter)
-     - 32 x 106 bits
-     - 3 ``fakeregfile_32x46``
+   * - AES job ring (tag, context, slot, salt) and its counters
+     - 32 x 42 bits and 32 x 64 bits
+     - 1 and 2 ``fakeregfile_32x46``
+   * - key slot of each tag, read by the hold release
+     - 32 x 1 bit
+     - 1 ``fakeregfile_32x46``
    * - line queue data
      - 16 x 128 bits
      - 3 ``fakeregfile_32x46``
 
-Flops hold only what is needed in parallel: the per-tag control bits, the context and slot of
-each tag for the zeroize check and the hold release, and the tags and line numbers of the line
-queue.
+Flops hold only what is needed in parallel or in the same cycle: the per-tag control bits, the
+context of each tag for the zeroize check, the tags and last-line flags of the line queue, the
+preparation queue and the release windows. The record fields that stay put for a whole lookup
+and the epoch sit behind clock gates.
+
+Flop groups of the verifier in the whole-design netlist before this layout, and the same
+registers after it in the netlist of ``gva_seal_read`` synthesized alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Flops before
+     - Flops after
+   * - ``context_q``
+     - 128
+     - 128
+   * - ``u_hash.queue_tag_q``
+     - 80
+     - 80
+   * - ``u_start.lookup_counter_q``
+     - 64
+     - 0 (job counter register file)
+   * - ``u_hash.queue_line_q``
+     - 64
+     - 16 (``queue_last_q``)
+   * - ``u_start.fetch_record_q``
+     - 43
+     - 14 (``fetch_q``, clock-gated)
+   * - ``u_start.lookup_epoch_q``
+     - 32
+     - 32 (clock-gated)
+   * - ``slot_q``
+     - 32
+     - 0 (slot register file)
+   * - ``u_hash`` ``aad_due_q``, ``times_due_q``, ``times_ready_q``, ``length_due_q``
+     - 128
+     - 20 (``prep_tag_q``)
+   * - ``match_q``, ``early_fail_q``, ``bad_q``, ``zeroized_q``, ``dead_q``
+     - 160
+     - 32 (``failed_q``)
+   * - ``live_q``, ``owed_q``, ``held_q``, ``release_due_q``, ``checked_q``,
+       ``aes_pending_q``, ``u_hash.hashing_q``
+     - 224
+     - 224
+   * - ``ekj0_ready_q``
+     - 0
+     - 32
+   * - ``u_hash`` ``older_mask_q``, ``newer_mask_q``
+     - 0
+     - 64
+   * - ``u_events.entries``
+     - 20
+     - 20
+   * - all of ``u_seal.u_read``
+     - 1,090
+     - 776
+
+The GHASH clients' largest groups are their accumulators, ``acc_q`` with 256 flops in each of
+``g_client[0]``, ``g_client[1]`` and ``g_client[2]``, then ``result_tag_q``, ``ekj0_s1`` and
+``expected_s1`` with 128 each and the three 127-bit product registers. They are unchanged,
+because ``gva_ghash`` is built and linted alone from its own file list, which does not carry the
+clock-gate wrapper.
 
 Performance
 -----------
@@ -179,22 +286,38 @@ Performance
 
    * - Figure
      - Value
-   * - last data line to result, lines back to back, outbound GHASH client idle or busy
+   * - last data line taken to result valid, lines back to back, outbound GHASH client idle
+     - 6 cycles
+   * - the same with the outbound client busy on every other slot
      - 20 cycles
-   * - last data line to result, 64-byte completions (a header cycle before every 4 lines)
-     - 17 cycles
-   * - lines of one record hashed, per cycle
-     - 0.5
+   * - last data line to result, 64-byte completions (a header cycle before every 4 lines), idle
+       and busy
+     - 6 and 17 cycles
+   * - lines of one record hashed per granted slot
+     - 1
    * - AES requests per record
      - 17, one per granted cycle
    * - cells (ASAP7 RVT, slow corner), without the register files
-     - 7,191, of which 1,090 are flip-flops
+     - 5,367, of which 776 are flip-flops, with 72 ps to spare at 1,876 ps
 
-The latency figures are printed by the unit testbench and assume that the record's keystream is
-complete when its last line arrives, as it is when the host takes longer than about 40 cycles to
-answer the data read. Lines of one record that arrive faster than one every two cycles queue up,
-so the back-to-back figure is set by the hash rate. The cell count comes from synthesis of the
-three modules at 1,876 ps.
+The latency figures are printed by the unit testbench (``make test ONLY=seal_read``) and hold
+when the record's E(K,J0) and keystream are in when its last line arrives. With the outbound
+client busy the verifier gets every other GHASH slot, so 16 lines that arrive back to back are
+hashed over 32 cycles and the last one about 16 cycles after it arrives. That is the rate the
+engine gives, and only the line queue and load stage (2 cycles) and the engine and result
+registers (3 cycles) add to it. Presenting the engine's result on the port in the cycle it
+arrives would save one more cycle, but it puts the tag compare and the outcome bits in one path
+with the tracker's logic, so the result stays registered.
+
+The top-level figure, from the record's last completion beat on H RX to its first plaintext
+beat on E TX, is printed by ``make test ONLY=top_sealed_read_perf``: 18 cycles alone and 29
+with the outbound direction sealing at full rate, against 32. In that test the host answers in
+4 to 30 cycles, so the AES engine, which the outbound direction also halves, is still delivering
+the keystream when the last line arrives, and the pass waits for it.
+
+The cell count comes from synthesis of the three modules at 1,876 ps::
+
+   bash tools/synth.sh build/synth "gva_seal_read rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"
 
 Verification
 ------------
@@ -207,9 +330,17 @@ line read through the completion-buffer port, the side-E events, ``CTX_TAG_FAIL_
 line by line across tags with random gaps and back-pressure on lines and results, lines that
 arrive ahead of the keystream, forged tags and data, a wrong epoch, a context without a key, a
 rollover with records of the previous and the current epoch open on both slots, a zeroize in
-mid-record, quarantine, records released with the lookup and the AES requests in
-flight, the hold count while a record waits, a tag taken again right after its release, key
-lookups of the outbound client on the shared result bus, and the latency. It takes ``+seed=N`` and
-``+test=NAME``. The bound checker ``gva_seal_read_sva`` asserts handshake stability, one lookup
-at a time, at most one result per record start, no record start on a busy tag, and busy while a
-record is open or has AES responses or a lookup outstanding.
+mid-record, quarantine, records released with the lookup and the AES requests in flight, the
+hold count while a record waits, a tag taken again right after its release, key lookups of the
+outbound client on the shared result bus, and the latency. Three tests exercise the hash order:
+``outbound_load`` runs twelve records interleaved line by line with the outbound client on every
+other GHASH slot and half of the AES engine, ``switch`` makes four records take turns line by
+line so that every block saves and restores, and ``late_fail`` fails a record by a forged last
+line and another by a zeroize after its last line has arrived. The testbench takes ``+seed=N``
+and ``+test=NAME``.
+
+The bound checker ``gva_seal_read_sva`` asserts handshake stability, one lookup at a time and
+no record start while one is open, at most one result per record start, no record start on a
+busy tag, busy while a record is open or has AES responses or a lookup outstanding, and no pass
+before every AES response of the record has come back. It follows the lookup's tag from the
+record starts it sees, not from the design.

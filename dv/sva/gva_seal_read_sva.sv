@@ -6,7 +6,11 @@ module gva_seal_read_sva
   import gva_read_pkg::*;
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           npt_rd_record_valid,
@@ -29,8 +33,7 @@ module gva_seal_read_sva
     input logic                           aes_rd_req_ready,
     input aes_req_t                       rd_aes_req,
     input logic                           aes_rd_rsp_valid,
-    input aes_rsp_t                       aes_rd_rsp,
-    input tag_index_t                     lookup_tag
+    input aes_rsp_t                       aes_rd_rsp
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -78,8 +81,9 @@ module gva_seal_read_sva
       rd_npt_result
   ));
 
-  // Lookup results come back in order, one at a time
-  logic lookup_open_q;
+  // Lookup results come back in order, one at a time, each for the record taken last
+  logic       lookup_open_q;
+  tag_index_t lookup_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,6 +94,17 @@ module gva_seal_read_sva
       lookup_open_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_tag_q <= '0;
+    end else if (record_fire) begin
+      lookup_tag_q <= npt_rd_record.tag;
+    end
+  end
+
+  a_take_after_lookup :
+  assert property (record_fire |-> !lookup_open_q && !rd_keys_lookup_valid);
 
   a_lookup_result_expected :
   assert property (keys_rd_result_valid |-> lookup_open_q);
@@ -148,14 +163,20 @@ module gva_seal_read_sva
     a_busy_aes :
     assert property (aes_count_q[tag] != '0 || aes_issue_here |-> rd_npt_busy[tag]);
     a_busy_lookup :
-    assert property (lookup_open_q && lookup_tag == tag_index_t'(tag) |-> rd_npt_busy[tag]);
+    assert property (lookup_open_q && lookup_tag_q == tag_index_t'(tag) |-> rd_npt_busy[tag]);
     a_aes_balanced :
     assert property (!aes_return_here || aes_count_q[tag] != '0);
+
+    // A pass only once every keystream block of the record is in the buffer
+    a_pass_after_keystream :
+    assert property (result_here && rd_npt_result.pass |-> aes_count_q[tag] == '0);
   end
 
 endmodule
 
-bind gva_seal_read gva_seal_read_sva u_gva_seal_read_sva (
+bind gva_seal_read gva_seal_read_sva #(
+    .NUM_TAGS(NUM_TAGS)
+) u_gva_seal_read_sva (
     .clk                 (clk),
     .rst_n               (rst_n),
     .npt_rd_record_valid (npt_rd_record_valid),
@@ -178,6 +199,5 @@ bind gva_seal_read gva_seal_read_sva u_gva_seal_read_sva (
     .aes_rd_req_ready    (aes_rd_req_ready),
     .rd_aes_req          (rd_aes_req),
     .aes_rd_rsp_valid    (aes_rd_rsp_valid),
-    .aes_rd_rsp          (aes_rd_rsp),
-    .lookup_tag          (u_start.lookup_tag_q)
+    .aes_rd_rsp          (aes_rd_rsp)
 );

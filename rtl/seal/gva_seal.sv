@@ -6,7 +6,16 @@ module gva_seal
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
   import gva_read_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+    /* verilator lint_on UNUSEDPARAM */
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -254,7 +263,11 @@ module gva_seal
   );
 
   // Sealed-read verifier
-  gva_seal_read u_read (
+  gva_seal_read #(
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .NUM_TAGS    (NUM_TAGS),
+      .RECORD_BYTES(RECORD_BYTES)
+  ) u_read (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .npt_rd_record_valid   (npt_rd_record_valid),

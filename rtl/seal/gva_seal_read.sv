@@ -6,7 +6,13 @@ module gva_seal_read
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -65,22 +71,28 @@ module gva_seal_read
 );
 
   localparam int unsigned EVENT_DEPTH = 4;
+  localparam int unsigned TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
+  localparam int unsigned CONTEXT_BITS = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1;
+  localparam int unsigned LINES = RECORD_BYTES / DATA_BYTES;
+  localparam int unsigned LINE_W = (LINES > 1) ? $clog2(LINES) : 1;
 
+  typedef logic [TAG_W-1:0] tag_t;
   typedef logic [NUM_TAGS-1:0] tag_mask_t;
+  typedef logic [CONTEXT_BITS-1:0] context_index_t;
 
   // Lowest set bit of a tag mask
-  function automatic tag_index_t first_tag(tag_mask_t mask);
-    tag_index_t index;
+  function automatic tag_t first_tag(tag_mask_t mask);
+    tag_t index;
     index = '0;
     for (int tag = NUM_TAGS - 1; tag >= 0; tag--) begin
       if (mask[tag]) begin
-        index = tag_index_t'(tag);
+        index = tag_t'(tag);
       end
     end
     return index;
   endfunction
 
-  function automatic tag_mask_t tag_bit(logic valid, tag_index_t tag);
+  function automatic tag_mask_t tag_bit(logic valid, tag_t tag);
     return valid ? (tag_mask_t'(1) << tag) : '0;
   endfunction
 
@@ -94,29 +106,35 @@ module gva_seal_read
   assign data_line_valid = line_fire && (npt_rd_line.kind == READ_DATA);
 
   // Record start, lookup and AES requests
-  logic                                       start_valid;
-  tag_index_t                                 start_tag;
-  context_t                                   start_context;
-  logic                                       record_write_valid;
-  tag_index_t                                 record_write_tag;
-  gva_rd_record_word_t                        record_write_data;
-  logic                                       lookup_done_valid;
-  tag_index_t                                 lookup_done_tag;
-  logic                                       lookup_done_ok;
-  logic                                       lookup_done_slot;
-  logic                [         BLOCK_W-1:0] lookup_done_h;
-  logic                [         BLOCK_W-1:0] lookup_done_h_squared;
-  logic                                       ekj0_write_valid;
-  tag_index_t                                 ekj0_write_tag;
-  logic                [         BLOCK_W-1:0] ekj0_write_data;
-  logic                                       keystream_write_valid;
-  logic                [KEYSTREAM_ADDR_W-1:0] keystream_write_addr;
-  logic                [          DATA_W-1:0] keystream_write_data;
-  logic                                       response_bad_valid;
-  tag_index_t                                 response_tag;
-  logic                                       response_last_valid;
+  logic                                  start_valid;
+  tag_t                                  start_tag;
+  context_t                              start_context;
+  logic           [RECORD_INDEX_W-1:0]   start_record_index;
+  logic                                  record_write_valid;
+  tag_t                                  record_write_tag;
+  logic           [       BLOCK_W-1:0]   record_write_expected;
+  epoch_t                                record_write_epoch;
+  logic                                  lookup_done_valid;
+  tag_t                                  lookup_done_tag;
+  logic                                  lookup_done_ok;
+  logic                                  lookup_done_slot;
+  logic           [       BLOCK_W-1:0]   lookup_done_h;
+  logic           [       BLOCK_W-1:0]   lookup_done_h_squared;
+  logic                                  ekj0_write_valid;
+  tag_t                                  ekj0_write_tag;
+  logic           [       BLOCK_W-1:0]   ekj0_write_data;
+  logic                                  keystream_write_valid;
+  logic           [  TAG_W+LINE_W-1:0]   keystream_write_addr;
+  logic           [        DATA_W-1:0]   keystream_write_data;
+  logic                                  response_bad_valid;
+  tag_t                                  response_tag;
+  logic                                  response_last_valid;
+  logic                                  prep_room;
 
-  gva_seal_read_start u_start (
+  gva_seal_read_start #(
+      .NUM_TAGS    (NUM_TAGS),
+      .RECORD_BYTES(RECORD_BYTES)
+  ) u_start (
       .clk                  (clk),
       .rst_n                (rst_n),
       .npt_rd_record_valid  (npt_rd_record_valid),
@@ -124,6 +142,7 @@ module gva_seal_read
       .rd_npt_record_ready  (rd_npt_record_ready),
       .meta_line_valid      (meta_line_valid),
       .meta_line            (npt_rd_line),
+      .prep_room            (prep_room),
       .rd_keys_lookup_valid (rd_keys_lookup_valid),
       .keys_rd_lookup_ready (keys_rd_lookup_ready),
       .rd_keys_lookup       (rd_keys_lookup),
@@ -137,9 +156,11 @@ module gva_seal_read
       .start_valid          (start_valid),
       .start_tag            (start_tag),
       .start_context        (start_context),
+      .start_record_index   (start_record_index),
       .record_write_valid   (record_write_valid),
       .record_write_tag     (record_write_tag),
-      .record_write_data    (record_write_data),
+      .record_write_expected(record_write_expected),
+      .record_write_epoch   (record_write_epoch),
       .lookup_done_valid    (lookup_done_valid),
       .lookup_done_tag      (lookup_done_tag),
       .lookup_done_ok       (lookup_done_ok),
@@ -157,10 +178,10 @@ module gva_seal_read
       .response_last_valid  (response_last_valid)
   );
 
-  // Keystream buffer, read by the completion buffer
+  // Keystream buffer, read by the completion buffer at {tag, line}
   gva_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(NUM_TAGS * (SLOT_BYTES / DATA_BYTES)),
+      .DEPTH(NUM_TAGS * LINES),
       .MACRO("fakeregfile_128x64")
   ) u_keystream (
       .clk         (clk),
@@ -168,19 +189,49 @@ module gva_seal_read
       .write_addr  (keystream_write_addr),
       .write_data  (keystream_write_data),
       .read_enable (cpb_rd_keystream_read),
-      .read_addr   (cpb_rd_keystream_addr),
+      .read_addr   ({
+        cpb_rd_keystream_addr[LINE_INDEX_W+:TAG_W], cpb_rd_keystream_addr[LINE_W-1:0]
+      }),
       .read_data   (rd_cpb_keystream_data)
   );
 
-  // Lines, GHASH and tag check
-  tag_mask_t  dead_q;
-  tag_mask_t  aes_pending_q;
-  tag_mask_t  hash_busy;
-  logic       check_valid;
-  tag_index_t check_tag;
-  logic       check_match;
+  // Per-tag record state
+  tag_mask_t      live_q;
+  tag_mask_t      owed_q;
+  tag_mask_t      held_q;
+  tag_mask_t      release_due_q;
+  tag_mask_t      checked_q;
+  tag_mask_t      failed_q;
+  tag_mask_t      aes_pending_q;
+  tag_mask_t      ekj0_ready_q;
+  context_index_t context_q      [NUM_TAGS];
+  tag_mask_t      dead;
+  tag_mask_t      start_mask;
+  tag_mask_t      release_mask;
+  tag_mask_t      result_done_mask;
+  tag_mask_t      result_load_mask;
+  tag_mask_t      lookup_mask;
+  tag_mask_t      lookup_fail_mask;
+  tag_mask_t      check_mask;
+  tag_mask_t      check_fail_mask;
+  tag_mask_t      zeroize_hit;
+  tag_mask_t      release_pick_mask;
+  tag_mask_t      hold_mask;
+  tag_mask_t      settle_mask;
+  tag_mask_t      hash_busy;
+  tag_t           release_pick;
+  logic           release_fire;
+  tag_t           release_tag;
 
-  gva_seal_read_hash u_hash (
+  // Lines, GHASH and tag check
+  logic check_valid;
+  tag_t check_tag;
+  logic check_match;
+
+  gva_seal_read_hash #(
+      .NUM_TAGS    (NUM_TAGS),
+      .RECORD_BYTES(RECORD_BYTES)
+  ) u_hash (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .data_line_valid       (data_line_valid),
@@ -188,9 +239,12 @@ module gva_seal_read
       .line_ready            (rd_npt_line_ready),
       .start_valid           (start_valid),
       .start_tag             (start_tag),
+      .start_context         (start_context),
+      .start_record_index    (start_record_index),
       .record_write_valid    (record_write_valid),
       .record_write_tag      (record_write_tag),
-      .record_write_data     (record_write_data),
+      .record_write_expected (record_write_expected),
+      .record_write_epoch    (record_write_epoch),
       .lookup_done_valid     (lookup_done_valid),
       .lookup_done_tag       (lookup_done_tag),
       .lookup_done_ok        (lookup_done_ok),
@@ -199,8 +253,10 @@ module gva_seal_read
       .ekj0_write_valid      (ekj0_write_valid),
       .ekj0_write_tag        (ekj0_write_tag),
       .ekj0_write_data       (ekj0_write_data),
-      .dead                  (dead_q),
-      .aes_pending           (aes_pending_q),
+      .prep_room             (prep_room),
+      .dead                  (dead),
+      .ekj0_ready            (ekj0_ready_q),
+      .release_mask          (release_mask),
       .rd_ghash_blk_valid    (rd_ghash_blk_valid),
       .rd_ghash_blk          (rd_ghash_blk),
       .ghash_rd_blk_ready    (ghash_rd_blk_ready),
@@ -220,62 +276,45 @@ module gva_seal_read
 
   // Result register
   logic                                   result_valid_q;
-  tag_index_t                             result_tag_q;
+  tag_t                                   result_tag_q;
   logic                                   result_pass_q;
   logic                                   result_drop_q;
-  context_t                               result_context_q;
+  context_index_t                         result_context_q;
   logic                                   result_fire;
-  logic                                   result_load;
-  tag_index_t                             result_load_tag;
-  logic                                   result_load_pass;
-  tag_mask_t                              result_candidates;
-  logic                                   release_fire;
   logic                                   result_live;
+  logic                                   result_load;
+  tag_t                                   result_load_tag;
+  logic                                   result_load_pass;
+  logic                                   result_load_drop;
+  tag_mask_t                              result_candidates;
+  logic                                   check_now;
   logic                                   event_room;
   logic       [$clog2(EVENT_DEPTH+1)-1:0] event_count;
 
-  // Per-tag record state
-  tag_mask_t                              live_q;
-  tag_mask_t                              owed_q;
-  tag_mask_t                              held_q;
-  tag_mask_t                              release_due_q;
-  tag_mask_t                              checked_q;
-  tag_mask_t                              match_q;
-  tag_mask_t                              early_fail_q;
-  tag_mask_t                              bad_q;
-  tag_mask_t                              zeroized_q;
-  context_t                               context_q         [NUM_TAGS];
-  logic                                   slot_q            [NUM_TAGS];
-  tag_mask_t                              start_mask;
-  tag_mask_t                              release_mask;
-  tag_mask_t                              result_done_mask;
-  tag_mask_t                              result_load_mask;
-  tag_mask_t                              lookup_mask;
-  tag_mask_t                              check_mask;
-  tag_mask_t                              zeroize_hit;
-  tag_mask_t                              release_pick_mask;
-  tag_index_t                             release_pick;
-  tag_mask_t                              hold_mask;
-  tag_mask_t                              settle_mask;
-
   assign release_fire = npt_rd_release_valid;
+  assign release_tag = tag_t'(npt_rd_release_tag);
   assign result_fire = result_live && npt_rd_result_ready;
 
   // A result whose record was released meanwhile is withdrawn
   assign result_live = result_valid_q && owed_q[result_tag_q];
 
   assign start_mask = tag_bit(start_valid, start_tag);
-  assign release_mask = tag_bit(release_fire, npt_rd_release_tag);
+  assign release_mask = tag_bit(release_fire, release_tag);
   assign result_done_mask = tag_bit(result_fire, result_tag_q);
   assign result_load_mask = tag_bit(result_load, result_load_tag);
   assign lookup_mask = tag_bit(lookup_done_valid, lookup_done_tag);
+  assign lookup_fail_mask = lookup_done_ok ? '0 : lookup_mask;
   assign check_mask = tag_bit(check_valid, check_tag);
+  assign check_fail_mask = check_match ? '0 : check_mask;
   assign hold_mask = held_q | (lookup_done_ok ? lookup_mask : '0);
   assign settle_mask = ~owed_q | release_mask | result_done_mask;
 
+  // Lines of a released or failed record are dropped
+  assign dead = ~live_q | failed_q;
+
   always_comb begin
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      zeroize_hit[tag] = keys_seal_zeroize[context_q[tag]];
+      zeroize_hit[tag] = keys_seal_zeroize[context_t'(context_q[tag])];
     end
   end
 
@@ -286,12 +325,9 @@ module gva_seal_read
       held_q        <= '0;
       release_due_q <= '0;
       checked_q     <= '0;
-      match_q       <= '0;
-      early_fail_q  <= '0;
-      bad_q         <= '0;
-      zeroized_q    <= '0;
-      dead_q        <= '0;
+      failed_q      <= '0;
       aes_pending_q <= '0;
+      ekj0_ready_q  <= '0;
     end else begin
       live_q <= (live_q | start_mask) & ~release_mask;
       owed_q <= (owed_q | start_mask) & ~release_mask & ~result_done_mask;
@@ -300,21 +336,14 @@ module gva_seal_read
       held_q <= hold_mask & ~settle_mask;
       release_due_q <= (release_due_q & ~release_pick_mask) | (hold_mask & settle_mask);
 
-      // Outcomes waiting for the result register
-      checked_q <= (checked_q | (check_mask & owed_q)) & ~start_mask & ~result_load_mask;
-      if (check_valid) begin
-        match_q[check_tag] <= check_match;
-      end
-      early_fail_q <= (early_fail_q & ~start_mask & ~result_load_mask) |
-          (lookup_done_ok ? '0 : lookup_mask & owed_q);
-      bad_q <= (bad_q & ~start_mask) | tag_bit(response_bad_valid, response_tag);
-      zeroized_q <= (zeroized_q & ~start_mask) | (zeroize_hit & owed_q);
+      // A failure decides the record at once, a check when the keystream is complete
+      failed_q <= (failed_q & ~start_mask) | lookup_fail_mask | check_fail_mask |
+          tag_bit(response_bad_valid, response_tag) | (zeroize_hit & owed_q);
+      checked_q <= (checked_q | check_mask | lookup_fail_mask) & ~start_mask & ~result_load_mask;
 
-      // Lines of a failed or released record are dropped
-      dead_q <= (dead_q & ~start_mask) | release_mask | (lookup_done_ok ? '0 : lookup_mask);
-      aes_pending_q <= (aes_pending_q | start_mask) & ~tag_bit(
-          response_last_valid, response_tag
-      ) & (lookup_done_ok ? '1 : ~lookup_mask);
+      aes_pending_q <= (aes_pending_q | start_mask) &
+          ~tag_bit(response_last_valid, response_tag) & ~lookup_fail_mask;
+      ekj0_ready_q <= (ekj0_ready_q & ~start_mask) | tag_bit(ekj0_write_valid, ekj0_write_tag);
     end
   end
 
@@ -322,33 +351,23 @@ module gva_seal_read
     if (!rst_n) begin
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         context_q[tag] <= '0;
-        slot_q[tag]    <= 1'b0;
       end
-    end else begin
-      if (start_valid) begin
-        context_q[start_tag] <= start_context;
-      end
-      if (lookup_done_valid) begin
-        slot_q[lookup_done_tag] <= lookup_done_slot;
-      end
+    end else if (start_valid) begin
+      context_q[start_tag] <= context_index_t'(start_context);
     end
   end
 
-  // Report one outcome at a time, a tag check straight from the engine first. The tag in the
-  // result register has neither outcome bit set, since loading clears them.
-  logic      check_now;
-  tag_mask_t record_sound;
-
-  assign check_now = check_valid && owed_q[check_tag];
-  assign result_candidates = (checked_q | early_fail_q) & owed_q;
+  // Report one outcome at a time, a tag check straight from the engine first. A failure goes
+  // out at once, and a pass waits until every keystream block of the record is in.
+  assign check_now = check_valid && owed_q[check_tag] && !aes_pending_q[check_tag];
+  assign result_candidates = (checked_q | failed_q) & owed_q & (failed_q | ~aes_pending_q);
   assign event_room = event_count < ($clog2(EVENT_DEPTH + 1))'(EVENT_DEPTH - 1);
   assign result_load = (!result_live || npt_rd_result_ready) &&
       (check_now || result_candidates != '0) && event_room;
   assign result_load_tag = check_now ? check_tag : first_tag(result_candidates);
-  assign record_sound = ~early_fail_q & ~bad_q & ~zeroized_q;
-  assign result_load_pass = (check_now ? check_match : checked_q[result_load_tag] &&
-      match_q[result_load_tag]) && record_sound[result_load_tag] &&
-      !ctx_quarantined[context_q[result_load_tag]];
+  assign result_load_drop = ctx_quarantined[context_t'(context_q[result_load_tag])];
+  assign result_load_pass = (!check_now || check_match) && !failed_q[result_load_tag] &&
+      !result_load_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,7 +380,7 @@ module gva_seal_read
       result_valid_q   <= 1'b1;
       result_tag_q     <= result_load_tag;
       result_pass_q    <= result_load_pass;
-      result_drop_q    <= ctx_quarantined[context_q[result_load_tag]];
+      result_drop_q    <= result_load_drop;
       result_context_q <= context_q[result_load_tag];
     end else if (result_fire || !result_live) begin
       result_valid_q <= 1'b0;
@@ -369,31 +388,46 @@ module gva_seal_read
   end
 
   assign rd_npt_result_valid = result_live;
-  assign rd_npt_result = '{tag: result_tag_q, pass: result_pass_q};
+  assign rd_npt_result = '{tag: tag_index_t'(result_tag_q), pass: result_pass_q};
 
-  // Give back one hold per cycle, from a register because the key store reads its count table
-  // with the release
-  logic          release_valid_q;
-  tag_index_t    release_tag_q;
-  gva_slot_ref_t release_q;
+  // Give back one hold per cycle, from registers because the key store reads its count table
+  // with the release. The slot comes from a register file read with the pick.
+  logic           release_valid_q;
+  tag_t           release_tag_q;
+  context_index_t release_context_q;
+  logic           release_slot;
 
   assign release_pick = first_tag(release_due_q);
   assign release_pick_mask = tag_bit(release_due_q != '0, release_pick);
 
+  gva_ram_1r1w #(
+      .WIDTH(1),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_32x46")
+  ) u_slots (
+      .clk         (clk),
+      .write_enable(lookup_done_valid),
+      .write_addr  (lookup_done_tag),
+      .write_data  (lookup_done_slot),
+      .read_enable (release_due_q != '0),
+      .read_addr   (release_pick),
+      .read_data   (release_slot)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid_q <= 1'b0;
-      release_tag_q   <= '0;
-      release_q       <= '0;
+      release_valid_q   <= 1'b0;
+      release_tag_q     <= '0;
+      release_context_q <= '0;
     end else begin
-      release_valid_q <= release_due_q != '0;
-      release_tag_q   <= release_pick;
-      release_q       <= '{context_id: context_q[release_pick], slot: slot_q[release_pick]};
+      release_valid_q   <= release_due_q != '0;
+      release_tag_q     <= release_pick;
+      release_context_q <= context_q[release_pick];
     end
   end
 
   assign rd_keys_release_valid = release_valid_q;
-  assign rd_keys_release = release_q;
+  assign rd_keys_release = '{context_id: context_t'(release_context_q), slot: release_slot};
 
   // Busy until every response of the record is back and its hold is given back
   assign rd_npt_busy = live_q | aes_pending_q | held_q | release_due_q | tag_bit(
@@ -423,7 +457,7 @@ module gva_seal_read
       .flush     (1'b0),
       .push_valid(event_push),
       .push_ready(event_push_ready),
-      .push_data (read_event_t'{drop: result_drop_q, context_id: result_context_q}),
+      .push_data (read_event_t'{drop: result_drop_q, context_id: context_t'(result_context_q)}),
       .pop_valid (event_valid),
       .pop_ready (event_pop),
       .pop_data  (event_head),
@@ -443,8 +477,13 @@ module gva_seal_read
     rd_svc_events[EVENT_TAG_FAIL] = event_pop && !event_head.drop;
   end
 
-  // Queue flag covered by the room check
+  // Queue flag covered by the room check, and tag bits above the local width
   logic unused_signals;
-  assign unused_signals = ^{event_push_ready, npt_rd_line.meta_slot};
+  assign unused_signals = ^{
+    event_push_ready,
+    npt_rd_line.meta_slot,
+    npt_rd_release_tag,
+    cpb_rd_keystream_addr
+  };
 
 endmodule

@@ -5,8 +5,11 @@ module gva_seal_read_hash
   import gva_read_pkg::*;
   import gva_ghash_pkg::*;
 #(
-    localparam int unsigned LINE_DEPTH = 16,
-    localparam int unsigned LINE_PTR_W = $clog2(LINE_DEPTH)
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,23 +20,28 @@ module gva_seal_read_hash
     output logic         line_ready,
 
     // Per-record words
-    input logic                              start_valid,
-    input tag_index_t                        start_tag,
-    input logic                              record_write_valid,
-    input tag_index_t                        record_write_tag,
-    input gva_rd_record_word_t               record_write_data,
-    input logic                              lookup_done_valid,
-    input tag_index_t                        lookup_done_tag,
-    input logic                              lookup_done_ok,
-    input logic                [BLOCK_W-1:0] lookup_done_h,
-    input logic                [BLOCK_W-1:0] lookup_done_h_squared,
-    input logic                              ekj0_write_valid,
-    input tag_index_t                        ekj0_write_tag,
-    input logic                [BLOCK_W-1:0] ekj0_write_data,
+    input  logic                                start_valid,
+    input  logic          [         TAG_W-1:0] start_tag,
+    input  context_t                           start_context,
+    input  logic          [RECORD_INDEX_W-1:0] start_record_index,
+    input  logic                               record_write_valid,
+    input  logic          [         TAG_W-1:0] record_write_tag,
+    input  logic          [       BLOCK_W-1:0] record_write_expected,
+    input  epoch_t                             record_write_epoch,
+    input  logic                               lookup_done_valid,
+    input  logic          [         TAG_W-1:0] lookup_done_tag,
+    input  logic                               lookup_done_ok,
+    input  logic          [       BLOCK_W-1:0] lookup_done_h,
+    input  logic          [       BLOCK_W-1:0] lookup_done_h_squared,
+    input  logic                               ekj0_write_valid,
+    input  logic          [         TAG_W-1:0] ekj0_write_tag,
+    input  logic          [       BLOCK_W-1:0] ekj0_write_data,
+    output logic                               prep_room,
 
     // Record state of the verifier
     input logic [NUM_TAGS-1:0] dead,
-    input logic [NUM_TAGS-1:0] aes_pending,
+    input logic [NUM_TAGS-1:0] ekj0_ready,
+    input logic [NUM_TAGS-1:0] release_mask,
 
     // GHASH
     output logic               rd_ghash_blk_valid,
@@ -50,183 +58,194 @@ module gva_seal_read_hash
 
     // Tag check
     output logic                      check_valid,
-    output tag_index_t                check_tag,
+    output logic       [   TAG_W-1:0] check_tag,
     output logic                      check_match,
     output logic       [NUM_TAGS-1:0] hash_busy
 );
 
-  localparam int unsigned LAST_LINE = (SLOT_BYTES / DATA_BYTES) - 1;
+  localparam int unsigned LINE_DEPTH = 16;
+  localparam int unsigned LINE_PTR_W = $clog2(LINE_DEPTH);
+  localparam int unsigned PREP_DEPTH = 4;
+  localparam int unsigned PREP_PTR_W = $clog2(PREP_DEPTH);
+  localparam int unsigned LAST_LINE = RECORD_BYTES / DATA_BYTES - 1;
+  localparam logic [BLOCK_W-1:0] RECORD_LENGTH_BLOCK = {64'd128, 64'(RECORD_BYTES * 8)};
 
   typedef enum logic [1:0] {
-    BLOCK_AAD          = 2'd0,
-    BLOCK_DATA         = 2'd1,
-    BLOCK_LENGTH       = 2'd2,
-    BLOCK_LENGTH_TIMES = 2'd3
+    BLOCK_AAD    = 2'd0,
+    BLOCK_DATA   = 2'd1,
+    BLOCK_LENGTH = 2'd2
   } block_kind_e;
 
+  typedef logic [TAG_W-1:0] tag_t;
   typedef logic [NUM_TAGS-1:0] tag_mask_t;
+  typedef logic [LINE_PTR_W:0] line_ptr_t;
 
-  // Lowest set bit of a tag mask
-  function automatic tag_index_t first_tag(tag_mask_t mask);
-    tag_index_t index;
-    index = '0;
-    for (int tag = NUM_TAGS - 1; tag >= 0; tag--) begin
-      if (mask[tag]) begin
-        index = tag_index_t'(tag);
-      end
-    end
-    return index;
+  function automatic tag_mask_t tag_bit(logic valid, tag_t tag);
+    return valid ? (tag_mask_t'(1) << tag) : '0;
   endfunction
 
-  // Line queue: tags and line numbers in flops, data in a register file
-  tag_index_t                    queue_tag_q      [LINE_DEPTH];
-  logic       [LINE_INDEX_W-1:0] queue_line_q     [LINE_DEPTH];
-  logic       [    LINE_PTR_W:0] queue_count_q;
-  logic       [  LINE_PTR_W-1:0] queue_write_q;
-  logic       [  LINE_PTR_W-1:0] queue_read_q;
-  logic                          line_ready_q;
-  logic                          queue_push;
-  logic                          queue_pop;
-  logic       [    LINE_PTR_W:0] queue_count_next;
-  logic       [      DATA_W-1:0] queue_read_data;
+  // Line queue: tags and last flags in flops, data in a register file
+  tag_t                  queue_tag_q  [LINE_DEPTH];
+  logic [LINE_DEPTH-1:0] queue_last_q;
+  line_ptr_t             queue_write_q;
+  line_ptr_t             queue_read_q;
+  line_ptr_t             queue_count;
+  line_ptr_t             queue_count_next;
+  line_ptr_t             queue_write_next;
+  logic                  line_ready_q;
+  logic                  queue_push;
+  logic                  queue_pop;
+  logic                  data_last;
+  logic [    DATA_W-1:0] queue_read_data;
 
   assign line_ready = line_ready_q;
   assign queue_push = data_line_valid;
-  assign queue_count_next = queue_count_q + (LINE_PTR_W + 1)'(queue_push) -
-      (LINE_PTR_W + 1)'(queue_pop);
+  assign data_last = data_line.line == LINE_INDEX_W'(LAST_LINE);
+  assign queue_count = queue_write_q - queue_read_q;
+  assign queue_write_next = queue_write_q + line_ptr_t'(queue_push);
+  assign queue_count_next = queue_write_next - queue_read_q - line_ptr_t'(queue_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_count_q <= '0;
       queue_write_q <= '0;
       queue_read_q  <= '0;
       line_ready_q  <= 1'b0;
     end else begin
-      queue_count_q <= queue_count_next;
-      line_ready_q  <= queue_count_next < (LINE_PTR_W + 1)'(LINE_DEPTH);
-      if (queue_push) begin
-        queue_write_q <= queue_write_q + 1'b1;
-      end
+      queue_write_q <= queue_write_next;
+      line_ready_q  <= queue_count_next < line_ptr_t'(LINE_DEPTH);
       if (queue_pop) begin
         queue_read_q <= queue_read_q + 1'b1;
       end
     end
   end
 
-  // Entries are reset so that the busy decode never sees unknown tags
+  // Entries are reset so that the head never shows an unknown tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int entry = 0; entry < LINE_DEPTH; entry++) begin
-        queue_tag_q[entry]  <= '0;
-        queue_line_q[entry] <= '0;
+        queue_tag_q[entry] <= '0;
       end
+      queue_last_q <= '0;
     end else if (queue_push) begin
-      queue_tag_q[queue_write_q]  <= data_line.tag;
-      queue_line_q[queue_write_q] <= data_line.line;
+      queue_tag_q[queue_write_q[LINE_PTR_W-1:0]]  <= tag_t'(data_line.tag);
+      queue_last_q[queue_write_q[LINE_PTR_W-1:0]] <= data_last;
     end
   end
 
-  // Load stage: pick the next block and read its words
-  tag_index_t  save_tag;
-  logic        times_save;
+  // Head of the queue and the line behind it, which may be arriving now
+  logic [LINE_PTR_W-1:0] head_index;
+  logic [LINE_PTR_W-1:0] next_index;
+  logic                  head_valid;
+  tag_t                  head_tag;
+  logic                  head_last;
+  logic                  head_discard;
+  logic                  head_ready;
+  logic                  next_valid;
+  tag_t                  next_tag;
+  logic                  next_last;
+  logic                  next_continues;
+  tag_mask_t             hashing_q;
+
+  assign head_index = queue_read_q[LINE_PTR_W-1:0];
+  assign next_index = head_index + 1'b1;
+  assign head_valid = queue_count != '0;
+  assign head_tag = queue_tag_q[head_index];
+  assign head_last = queue_last_q[head_index];
+  assign head_discard = head_valid && dead[head_tag];
+
+  // The last line waits for E(K,J0), because it ends the hash by itself
+  assign head_ready = head_valid && !dead[head_tag] && hashing_q[head_tag] &&
+      (!head_last || ekj0_ready[head_tag]);
+
+  assign next_valid = (queue_count > line_ptr_t'(1)) || (queue_count == line_ptr_t'(1) && queue_push);
+  assign next_tag = (queue_count > line_ptr_t'(1)) ? queue_tag_q[next_index] : tag_t'(data_line.tag);
+  assign next_last = (queue_count > line_ptr_t'(1)) ? queue_last_q[next_index] : data_last;
+
+  // A line is hashed without a save only when the next line of its record is already here,
+  // and never right before the record's last line, which must find the hash in sum form
+  assign next_continues = next_valid && (next_tag == head_tag) && !next_last && !head_last;
+
+  // Preparation queue: the AAD block and the L times H block of each record with a good lookup
+  tag_t                  prep_tag_q [PREP_DEPTH];
+  logic [PREP_PTR_W:0]   prep_write_q;
+  logic [PREP_PTR_W:0]   prep_read_q;
+  logic                  prep_length_q;
+  logic                  prep_valid;
+  tag_t                  prep_tag;
+  logic                  prep_discard;
+  logic                  prep_pop;
+  logic                  prep_push;
+
+  assign prep_push = lookup_done_valid && lookup_done_ok;
+  assign prep_valid = prep_write_q != prep_read_q;
+  assign prep_tag = prep_tag_q[prep_read_q[PREP_PTR_W-1:0]];
+  assign prep_discard = prep_valid && dead[prep_tag];
+
+  // One lookup is open at a time, so room at the take is room at the push
+  assign prep_room = (prep_write_q - prep_read_q) < (PREP_PTR_W + 1)'(PREP_DEPTH);
+
+  // Load stage: lines first, then the preparation of new records
   logic        issue_valid_q;
   block_kind_e issue_kind_q;
-  tag_index_t  issue_tag_q;
+  tag_t        issue_tag_q;
   logic        issue_final_q;
-  logic        load_final;
-  tag_mask_t   times_due_q;
-  tag_mask_t   times_ready_q;
-  tag_mask_t   times_candidates;
-  tag_mask_t   final_ready;
+  logic        issue_pause_q;
   logic        issue_fire;
   logic        load_enable;
   logic        load;
   block_kind_e load_kind;
-  tag_index_t  load_tag;
-  tag_mask_t   aad_due_q;
-  tag_mask_t   hashing_q;
-  tag_mask_t   length_due_q;
-  tag_mask_t   length_ready;
-  tag_mask_t   aad_ready;
-  logic        head_valid;
-  tag_index_t  head_tag;
-  logic        head_last;
-  logic        head_discard;
-  logic        head_ready;
+  tag_t        load_tag;
+  logic        times_save;
+  tag_t        save_tag;
 
-  assign head_valid = queue_count_q != '0;
-  assign head_tag = queue_tag_q[queue_read_q];
-  assign head_last = queue_line_q[queue_read_q] == LINE_INDEX_W'(LAST_LINE);
-  assign head_discard = head_valid && dead[head_tag];
-  assign head_ready = head_valid && !dead[head_tag] && hashing_q[head_tag];
-  assign length_ready = length_due_q & ~aes_pending & ~dead;
-  assign aad_ready = aad_due_q & ~dead;
-  assign times_candidates = times_due_q & ~dead;
-  assign final_ready = times_ready_q & ~aes_pending;
   assign load_enable = !issue_valid_q || issue_fire;
 
-  // Finish records first, then open new ones, then hash lines
   always_comb begin
     load = 1'b0;
     load_kind = BLOCK_DATA;
     load_tag = head_tag;
-    if (length_ready != '0) begin
+    if (head_ready) begin
       load = load_enable;
-      load_kind = BLOCK_LENGTH;
-      load_tag = first_tag(length_ready);
-    end else if (aad_ready != '0) begin
+    end else if (prep_valid && !prep_discard) begin
       load = load_enable;
-      load_kind = BLOCK_AAD;
-      load_tag = first_tag(aad_ready);
-    end else if (times_candidates != '0) begin
-      load = load_enable;
-      load_kind = BLOCK_LENGTH_TIMES;
-      load_tag = first_tag(times_candidates);
-    end else if (head_ready) begin
-      load = load_enable;
+      load_kind = prep_length_q ? BLOCK_LENGTH : BLOCK_AAD;
+      load_tag = prep_tag;
     end
   end
 
-  // The last line ends the record itself once its keystream and L times H are in
-  assign load_final = head_last && final_ready[head_tag];
-
-  assign queue_pop  = head_discard || (load && load_kind == BLOCK_DATA);
+  assign queue_pop = head_discard || (load && load_kind == BLOCK_DATA);
+  assign prep_pop = prep_discard || (load && load_kind == BLOCK_LENGTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aad_due_q     <= '0;
-      hashing_q     <= '0;
-      length_due_q  <= '0;
-      times_due_q   <= '0;
-      times_ready_q <= '0;
+      prep_write_q  <= '0;
+      prep_read_q   <= '0;
+      prep_length_q <= 1'b0;
     end else begin
-      if (start_valid) begin
-        aad_due_q[start_tag]     <= 1'b0;
-        hashing_q[start_tag]     <= 1'b0;
-        length_due_q[start_tag]  <= 1'b0;
-        times_due_q[start_tag]   <= 1'b0;
-        times_ready_q[start_tag] <= 1'b0;
+      if (prep_push) begin
+        prep_write_q <= prep_write_q + 1'b1;
       end
-      if (lookup_done_valid && lookup_done_ok) begin
-        aad_due_q[lookup_done_tag]   <= 1'b1;
-        times_due_q[lookup_done_tag] <= 1'b1;
+      if (prep_pop) begin
+        prep_read_q   <= prep_read_q + 1'b1;
+        prep_length_q <= 1'b0;
+      end else if (load && load_kind == BLOCK_AAD) begin
+        prep_length_q <= 1'b1;
       end
-      if (load && load_kind == BLOCK_LENGTH_TIMES) begin
-        times_due_q[load_tag] <= 1'b0;
-      end
-      if (times_save) begin
-        times_ready_q[save_tag] <= 1'b1;
-      end
-      if (load && load_kind == BLOCK_AAD) begin
-        aad_due_q[load_tag] <= 1'b0;
-        hashing_q[load_tag] <= 1'b1;
-      end
-      if (load && load_kind == BLOCK_DATA && head_last && !load_final) begin
-        length_due_q[load_tag] <= 1'b1;
-      end
-      if (load && load_kind == BLOCK_LENGTH) begin
-        length_due_q[load_tag] <= 1'b0;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prep_push) begin
+      prep_tag_q[prep_write_q[PREP_PTR_W-1:0]] <= lookup_done_tag;
+    end
+  end
+
+  // A record takes lines once its L times H is saved
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hashing_q <= '0;
+    end else begin
+      hashing_q <= (hashing_q & ~tag_bit(start_valid, start_tag)) | tag_bit(times_save, save_tag);
     end
   end
 
@@ -236,37 +255,56 @@ module gva_seal_read_hash
       issue_kind_q  <= BLOCK_DATA;
       issue_tag_q   <= '0;
       issue_final_q <= 1'b0;
+      issue_pause_q <= 1'b1;
     end else if (load) begin
       issue_valid_q <= 1'b1;
       issue_kind_q  <= load_kind;
       issue_tag_q   <= load_tag;
-      issue_final_q <= load_kind == BLOCK_DATA && load_final;
+      issue_final_q <= load_kind == BLOCK_DATA && head_last;
+      issue_pause_q <= !(load_kind == BLOCK_DATA && next_continues);
     end else if (issue_fire) begin
       issue_valid_q <= 1'b0;
     end
   end
 
   // Per-record words, read when a block is loaded
-  gva_rd_record_word_t               record_word;
-  gva_ghash_key_t                    key_word;
-  logic                [BLOCK_W-1:0] times_word;
-  logic                [BLOCK_W-1:0] ekj0_word;
-  logic                [BLOCK_W-1:0] partial_word;
-  tag_index_t                        partial_tag;
-  logic                              partial_reread;
+  logic            [RECORD_INDEX_W-1:0] aad_index;
+  context_t                             aad_context;
+  logic            [       BLOCK_W-1:0] expected_word;
+  epoch_t                               epoch_word;
+  gva_ghash_key_t                       key_word;
+  logic            [       BLOCK_W-1:0] times_word;
+  logic            [       BLOCK_W-1:0] ekj0_word;
+  logic            [       BLOCK_W-1:0] partial_word;
+  tag_t                                 partial_tag;
+  logic                                 partial_reread;
 
   gva_ram_1r1w #(
-      .WIDTH($bits(gva_rd_record_word_t)),
+      .WIDTH(RECORD_INDEX_W + CONTEXT_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_32x46")
+  ) u_aad_words (
+      .clk         (clk),
+      .write_enable(start_valid),
+      .write_addr  (start_tag),
+      .write_data  ({start_record_index, start_context}),
+      .read_enable (load),
+      .read_addr   (load_tag),
+      .read_data   ({aad_index, aad_context})
+  );
+
+  gva_ram_1r1w #(
+      .WIDTH(BLOCK_W + EPOCH_W),
       .DEPTH(NUM_TAGS),
       .MACRO("fakeregfile_32x46")
   ) u_record_words (
       .clk         (clk),
       .write_enable(record_write_valid),
       .write_addr  (record_write_tag),
-      .write_data  (record_write_data),
+      .write_data  ({record_write_expected, record_write_epoch}),
       .read_enable (load),
       .read_addr   (load_tag),
-      .read_data   (record_word)
+      .read_data   ({expected_word, epoch_word})
   );
 
   gva_ram_1r1w #(
@@ -333,10 +371,10 @@ module gva_seal_read_hash
   ) u_line_data (
       .clk         (clk),
       .write_enable(queue_push),
-      .write_addr  (queue_write_q),
+      .write_addr  (queue_write_q[LINE_PTR_W-1:0]),
       .write_data  (data_line.data),
       .read_enable (load && load_kind == BLOCK_DATA),
-      .read_addr   (queue_read_q),
+      .read_addr   (head_index),
       .read_data   (queue_read_data)
   );
 
@@ -357,15 +395,15 @@ module gva_seal_read_hash
   end
 
   // Track the client's chain and the blocks in the engine
-  logic       chain_valid_q;
-  tag_index_t chain_tag_q;
-  logic       engine_valid_q[2];
-  tag_index_t engine_tag_q  [2];
-  logic       engine_times_q[2];
-  logic       issue_fresh;
-  logic       issue_first;
-  logic       issue_resume;
-  logic       save_pending;
+  logic chain_valid_q;
+  tag_t chain_tag_q;
+  logic engine_valid_q[2];
+  tag_t engine_tag_q  [2];
+  logic engine_times_q[2];
+  logic issue_fresh;
+  logic issue_first;
+  logic issue_resume;
+  logic save_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,14 +417,14 @@ module gva_seal_read_hash
       engine_times_q[1] <= 1'b0;
     end else begin
       if (issue_fire) begin
-        chain_valid_q <= !rd_ghash_blk.last && (issue_kind_q != BLOCK_LENGTH_TIMES);
+        chain_valid_q <= !issue_final_q && (issue_kind_q != BLOCK_LENGTH);
         chain_tag_q   <= issue_tag_q;
       end
       engine_valid_q[0] <= issue_fire;
       engine_valid_q[1] <= engine_valid_q[0];
       engine_tag_q[0]   <= issue_tag_q;
       engine_tag_q[1]   <= engine_tag_q[0];
-      engine_times_q[0] <= issue_fire && (issue_kind_q == BLOCK_LENGTH_TIMES);
+      engine_times_q[0] <= issue_fire && (issue_kind_q == BLOCK_LENGTH);
       engine_times_q[1] <= engine_times_q[0];
     end
   end
@@ -395,7 +433,7 @@ module gva_seal_read_hash
   assign times_save = ghash_rd_save_valid && engine_times_q[1];
 
   // Present the block; a resumed record waits for a save still on its way
-  assign issue_fresh = (issue_kind_q == BLOCK_AAD) || (issue_kind_q == BLOCK_LENGTH_TIMES);
+  assign issue_fresh = (issue_kind_q == BLOCK_AAD) || (issue_kind_q == BLOCK_LENGTH);
   assign issue_first = issue_fresh || !chain_valid_q || (chain_tag_q != issue_tag_q);
   assign issue_resume = issue_first && !issue_fresh;
   assign save_pending = engine_valid_q[1] && (engine_tag_q[1] == issue_tag_q);
@@ -403,26 +441,26 @@ module gva_seal_read_hash
   always_comb begin
     rd_ghash_blk.first  = issue_first;
     rd_ghash_blk.resume = issue_resume;
-    rd_ghash_blk.last   = (issue_kind_q == BLOCK_LENGTH) || issue_final_q;
-    rd_ghash_blk.pause  = !rd_ghash_blk.last;
+    rd_ghash_blk.last   = issue_final_q;
+    rd_ghash_blk.pause  = issue_pause_q && !issue_final_q;
     unique case (issue_kind_q)
-      BLOCK_AAD:
-      rd_ghash_blk.data =
-          aad_block(64'(record_word.record_index), record_word.context_id, record_word.epoch);
+      BLOCK_AAD:  rd_ghash_blk.data = aad_block(64'(aad_index), aad_context, epoch_word);
       BLOCK_DATA: rd_ghash_blk.data = beat_to_block(queue_read_data);
-      default: rd_ghash_blk.data = LENGTH_BLOCK;
+      default:    rd_ghash_blk.data = RECORD_LENGTH_BLOCK;
     endcase
   end
 
   assign rd_ghash_blk_valid = issue_valid_q && !(issue_resume && (save_pending || partial_stale_q));
   assign issue_fire = rd_ghash_blk_valid && ghash_rd_blk_ready;
-  // The last line takes H squared and adds L times H to E(K,J0) in place of a length block
+
+  // The last line takes H squared and adds L times H to E(K,J0) in place of a length block.
+  // The engine reads E(K,J0) only with a last block, so the sum needs no select.
   assign rd_ghash_key = '{
-          h_squared: key_word.h,
+          h_squared: key_word.h_squared,
           h: issue_final_q ? key_word.h_squared : key_word.h
       };
-  assign rd_ghash_ekj0 = issue_final_q ? (ekj0_word ^ times_word) : ekj0_word;
-  assign rd_ghash_expected_tag = record_word.expected;
+  assign rd_ghash_ekj0 = ekj0_word ^ times_word;
+  assign rd_ghash_expected_tag = expected_word;
   assign rd_ghash_restore_state = partial_word;
 
   // Tag check of the last block
@@ -430,13 +468,41 @@ module gva_seal_read_hash
   assign check_tag = engine_tag_q[1];
   assign check_match = ghash_rd_result.match;
 
-  // Tags with a line queued or a block in flight
+  // Released tags whose lines may still be queued, in two windows that each end when the
+  // queue has drained to the point of their latest release. The newer window waits behind the
+  // older one, so a steady stream of releases cannot hold a tag busy for long.
+  tag_mask_t older_mask_q;
+  tag_mask_t newer_mask_q;
+  line_ptr_t older_mark_q;
+  line_ptr_t newer_mark_q;
+  logic      older_done;
+
+  assign older_done = queue_read_q == older_mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_mask_q <= '0;
+      newer_mask_q <= '0;
+      older_mark_q <= '0;
+      newer_mark_q <= '0;
+    end else if (older_mask_q == '0 || older_done) begin
+      older_mask_q <= newer_mask_q | release_mask;
+      older_mark_q <= (release_mask != '0) ? queue_write_next : newer_mark_q;
+      newer_mask_q <= '0;
+    end else begin
+      newer_mask_q <= newer_mask_q | release_mask;
+      if (release_mask != '0) begin
+        newer_mark_q <= queue_write_next;
+      end
+    end
+  end
+
+  // Tags with lines that may be queued, a preparation waiting or a block in flight
   always_comb begin
-    hash_busy = '0;
-    for (int entry = 0; entry < LINE_DEPTH; entry++) begin
-      if (LINE_PTR_W'(entry - int'(queue_read_q)) < queue_count_q[LINE_PTR_W-1:0] ||
-          queue_count_q[LINE_PTR_W]) begin
-        hash_busy[queue_tag_q[entry]] = 1'b1;
+    hash_busy = older_mask_q | newer_mask_q;
+    for (int entry = 0; entry < PREP_DEPTH; entry++) begin
+      if ((PREP_PTR_W + 1)'(entry) < prep_write_q - prep_read_q) begin
+        hash_busy[prep_tag_q[PREP_PTR_W'(prep_read_q[PREP_PTR_W-1:0] + PREP_PTR_W'(entry))]] = 1'b1;
       end
     end
     if (issue_valid_q) begin
@@ -451,6 +517,6 @@ module gva_seal_read_hash
 
   // The result tag and the line's own fields are not needed here
   logic unused_signals;
-  assign unused_signals = ^{ghash_rd_result.tag, data_line.kind, data_line.meta_slot};
+  assign unused_signals = ^{ghash_rd_result.tag, data_line.kind, data_line.meta_slot, data_line.tag};
 
 endmodule

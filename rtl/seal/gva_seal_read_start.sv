@@ -5,7 +5,15 @@ module gva_seal_read_start
   import gva_read_pkg::*;
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam int unsigned LINES = RECORD_BYTES / DATA_BYTES,
+    localparam int unsigned LINE_W = (LINES > 1) ? $clog2(LINES) : 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,6 +23,7 @@ module gva_seal_read_start
     output logic           rd_npt_record_ready,
     input  logic           meta_line_valid,
     input  gva_rd_line_t   meta_line,
+    input  logic           prep_room,
 
     // Keys
     output logic            rd_keys_lookup_valid,
@@ -30,49 +39,60 @@ module gva_seal_read_start
     input  logic     aes_rd_rsp_valid,
     input  aes_rsp_t aes_rd_rsp,
 
-    // Record taken
-    output logic       start_valid,
-    output tag_index_t start_tag,
-    output context_t   start_context,
+    // Record taken, with its AAD fields
+    output logic                              start_valid,
+    output logic     [           TAG_W-1:0]   start_tag,
+    output context_t                          start_context,
+    output logic     [  RECORD_INDEX_W-1:0]   start_record_index,
 
-    // Record fields for the hash
-    output logic                record_write_valid,
-    output tag_index_t          record_write_tag,
-    output gva_rd_record_word_t record_write_data,
+    // Expected tag and epoch
+    output logic                     record_write_valid,
+    output logic     [  TAG_W-1:0]   record_write_tag,
+    output logic     [BLOCK_W-1:0]   record_write_expected,
+    output epoch_t                   record_write_epoch,
 
     // Lookup outcome
     output logic                     lookup_done_valid,
-    output tag_index_t               lookup_done_tag,
+    output logic     [  TAG_W-1:0]   lookup_done_tag,
     output logic                     lookup_done_ok,
     output logic                     lookup_done_slot,
-    output logic       [BLOCK_W-1:0] lookup_done_h,
-    output logic       [BLOCK_W-1:0] lookup_done_h_squared,
+    output logic     [BLOCK_W-1:0]   lookup_done_h,
+    output logic     [BLOCK_W-1:0]   lookup_done_h_squared,
 
     // AES responses
-    output logic                              ekj0_write_valid,
-    output tag_index_t                        ekj0_write_tag,
-    output logic       [         BLOCK_W-1:0] ekj0_write_data,
-    output logic                              keystream_write_valid,
-    output logic       [KEYSTREAM_ADDR_W-1:0] keystream_write_addr,
-    output logic       [          DATA_W-1:0] keystream_write_data,
-    output logic                              response_bad_valid,
-    output tag_index_t                        response_tag,
-    output logic                              response_last_valid
+    output logic                        ekj0_write_valid,
+    output logic [         TAG_W-1:0]   ekj0_write_tag,
+    output logic [       BLOCK_W-1:0]   ekj0_write_data,
+    output logic                        keystream_write_valid,
+    output logic [TAG_W+LINE_W-1:0]     keystream_write_addr,
+    output logic [        DATA_W-1:0]   keystream_write_data,
+    output logic                        response_bad_valid,
+    output logic [         TAG_W-1:0]   response_tag,
+    output logic                        response_last_valid
 );
 
   localparam int unsigned META_ADDR_W = META_SLOT_W + LINE_INDEX_W;
   localparam int unsigned META_DEPTH = META_SLOTS * (SLOT_BYTES / DATA_BYTES);
-  localparam int unsigned RECORD_AES_BLOCKS = RECORD_BLOCKS + 1;
+  localparam int unsigned RECORD_AES_BLOCKS = LINES + 1;
   localparam int unsigned AES_INDEX_W = $clog2(RECORD_AES_BLOCKS);
 
-  // AES job of one record
+  typedef logic [TAG_W-1:0] tag_t;
+
+  // AES job of one record, without its counter
   typedef struct packed {
-    tag_index_t      tag;
-    context_t        context_id;
-    logic            slot;
-    salt_t           salt;
-    record_counter_t counter;
+    tag_t     tag;
+    context_t context_id;
+    logic     slot;
+    salt_t    salt;
   } aes_job_t;
+
+  // Record fields kept while its lookup is open
+  typedef struct packed {
+    tag_t                        tag;
+    logic [META_SLOT_W-1:0]      meta_slot;
+    logic [GROUP_POSITION_W-1:0] position;
+    context_t                    context_id;
+  } fetch_t;
 
   // Metadata store
   logic                   meta_read_enable;
@@ -95,18 +115,19 @@ module gva_seal_read_start
 
   // Take a record and read its counter line, then its tag line. A record is taken only while
   // the lookup stage is idle, so both lines are read in the two cycles after the take, before
-  // the tracker can give the metadata slot to another group.
-  logic           fetch_valid_q;
-  logic           fetch_tag_line_q;
-  gva_rd_record_t fetch_record_q;
-  logic           record_take;
-  logic           counter_step;
-  logic           lookup_free;
-  logic           lookup_idle;
+  // the tracker can give the metadata slot to another group. The take also waits for room in
+  // the hash stage's preparation queue, which the lookup fills.
+  logic   fetch_valid_q;
+  logic   fetch_tag_line_q;
+  fetch_t fetch_q;
+  logic   record_take;
+  logic   counter_step;
+  logic   lookup_idle;
+  logic   fetch_clk;
 
-  assign rd_npt_record_ready = !fetch_valid_q && lookup_idle;
+  assign rd_npt_record_ready = !fetch_valid_q && lookup_idle && prep_room;
   assign record_take = npt_rd_record_valid && rd_npt_record_ready;
-  assign counter_step = fetch_valid_q && !fetch_tag_line_q && lookup_free;
+  assign counter_step = fetch_valid_q && !fetch_tag_line_q;
 
   always_comb begin
     meta_read_enable = 1'b0;
@@ -115,7 +136,7 @@ module gva_seal_read_start
       meta_read_enable = 1'b1;
     end else if (counter_step) begin
       meta_read_enable = 1'b1;
-      meta_read_addr   = {fetch_record_q.meta_slot, fetch_record_q.position, 1'b1};
+      meta_read_addr   = {fetch_q.meta_slot, fetch_q.position, 1'b1};
     end
   end
 
@@ -134,15 +155,27 @@ module gva_seal_read_start
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (record_take) begin
-      fetch_record_q <= npt_rd_record;
-    end
+  // Gate the clock of the record fields, which stay put for the whole lookup
+  gva_clock_gate u_fetch_gate (
+      .clk        (clk),
+      .enable     (record_take),
+      .test_enable(1'b0),
+      .clk_gated  (fetch_clk)
+  );
+
+  always_ff @(posedge fetch_clk) begin
+    fetch_q <= '{
+        tag: tag_t'(npt_rd_record.tag),
+        meta_slot: npt_rd_record.meta_slot,
+        position: npt_rd_record.position,
+        context_id: npt_rd_record.context_id
+    };
   end
 
-  assign start_valid   = record_take;
-  assign start_tag     = npt_rd_record.tag;
+  assign start_valid = record_take;
+  assign start_tag = tag_t'(npt_rd_record.tag);
   assign start_context = npt_rd_record.context_id;
+  assign start_record_index = npt_rd_record.record_index;
 
   // Lookup stage
   typedef enum logic [1:0] {
@@ -151,25 +184,18 @@ module gva_seal_read_start
     LOOKUP_WAIT = 2'd2
   } lookup_state_e;
 
-  lookup_state_e                   lookup_state_q;
-  tag_index_t                      lookup_tag_q;
-  context_t                        lookup_context_q;
-  record_counter_t                 lookup_counter_q;
-  epoch_t                          lookup_epoch_q;
-  logic                            lookup_result;
-  logic                            job_push;
-  logic                            job_valid;
-  logic            [TAG_INDEX_W:0] job_write_q;
-  logic            [TAG_INDEX_W:0] job_read_q;
+  lookup_state_e lookup_state_q;
+  epoch_t        lookup_epoch_q;
+  logic          lookup_result;
+  logic          epoch_clk;
 
   assign lookup_result = (lookup_state_q == LOOKUP_WAIT) && keys_rd_result_valid;
   assign lookup_idle = (lookup_state_q == LOOKUP_IDLE);
-  assign lookup_free = lookup_idle || lookup_result;
 
   assign rd_keys_lookup_valid = (lookup_state_q == LOOKUP_ASK);
   assign rd_keys_lookup = '{
           op: LOOKUP_READ,
-          context_id: lookup_context_q,
+          context_id: fetch_q.context_id,
           slot: 1'b0,
           epoch: lookup_epoch_q
       };
@@ -186,7 +212,7 @@ module gva_seal_read_start
         end
         LOOKUP_WAIT: begin
           if (keys_rd_result_valid) begin
-            lookup_state_q <= counter_step ? LOOKUP_ASK : LOOKUP_IDLE;
+            lookup_state_q <= LOOKUP_IDLE;
           end
         end
         default: begin
@@ -199,46 +225,49 @@ module gva_seal_read_start
   end
 
   // Counter line: bytes 0-7 counter and 8-11 epoch, both little-endian
-  always_ff @(posedge clk) begin
-    if (counter_step) begin
-      lookup_tag_q     <= fetch_record_q.tag;
-      lookup_context_q <= fetch_record_q.context_id;
-      lookup_counter_q <= meta_read_data[RECORD_COUNTER_W-1:0];
-      lookup_epoch_q   <= meta_read_data[RECORD_COUNTER_W+:EPOCH_W];
-    end
+  gva_clock_gate u_epoch_gate (
+      .clk        (clk),
+      .enable     (counter_step),
+      .test_enable(1'b0),
+      .clk_gated  (epoch_clk)
+  );
+
+  always_ff @(posedge epoch_clk) begin
+    lookup_epoch_q <= meta_read_data[RECORD_COUNTER_W+:EPOCH_W];
   end
 
-  // Store the expected tag and the AAD fields beside it
+  // Store the expected tag beside the epoch
   assign record_write_valid = fetch_tag_line_q;
-  assign record_write_tag = fetch_record_q.tag;
-  assign record_write_data = '{
-          expected: beat_to_block(meta_read_data),
-          record_index: fetch_record_q.record_index,
-          context_id: fetch_record_q.context_id,
-          epoch: lookup_epoch_q
-      };
+  assign record_write_tag = fetch_q.tag;
+  assign record_write_expected = beat_to_block(meta_read_data);
+  assign record_write_epoch = lookup_epoch_q;
 
   assign lookup_done_valid = lookup_result;
-  assign lookup_done_tag = lookup_tag_q;
+  assign lookup_done_tag = fetch_q.tag;
   assign lookup_done_ok = keys_rd_result.status == LOOKUP_OK;
   assign lookup_done_slot = keys_rd_result.slot;
   assign lookup_done_h = keys_rd_result.h;
   assign lookup_done_h_squared = keys_rd_result.h_squared;
 
-  // AES jobs in arrival order, in a register file used as a ring
-  logic     job_read;
-  aes_job_t job_word;
-  aes_job_t job_new;
-  logic     job_active_q;
-  logic     job_last;
+  // AES jobs in arrival order, in register files used as a ring. The counter is written at
+  // the free position as soon as it is read, and the job is pushed there if the lookup is good.
+  logic                  job_push;
+  logic                  job_valid;
+  logic [       TAG_W:0] job_write_q;
+  logic [       TAG_W:0] job_read_q;
+  logic                  job_read;
+  aes_job_t              job_word;
+  aes_job_t              job_new;
+  record_counter_t       job_counter;
+  logic                  job_active_q;
+  logic                  job_last;
 
   assign job_push = lookup_result && lookup_done_ok;
   assign job_new = '{
-          tag: lookup_tag_q,
-          context_id: lookup_context_q,
+          tag: fetch_q.tag,
+          context_id: fetch_q.context_id,
           slot: keys_rd_result.slot,
-          salt: keys_rd_result.salt,
-          counter: lookup_counter_q
+          salt: keys_rd_result.salt
       };
 
   // Every tag has at most one job, so the ring never overflows
@@ -263,16 +292,30 @@ module gva_seal_read_start
       .DEPTH(NUM_TAGS),
       .MACRO("fakeregfile_32x46")
   ) u_job_words (
-      .clk(clk),
+      .clk         (clk),
       .write_enable(job_push),
-      .write_addr(job_write_q[TAG_INDEX_W-1:0]),
-      .write_data(job_new),
-      .read_enable(job_read),
-      .read_addr(job_read_q[TAG_INDEX_W-1:0]),
-      .read_data(job_word)
+      .write_addr  (job_write_q[TAG_W-1:0]),
+      .write_data  (job_new),
+      .read_enable (job_read),
+      .read_addr   (job_read_q[TAG_W-1:0]),
+      .read_data   (job_word)
   );
 
-  // Issue J0, then the keystream blocks with block counters 2 to 17
+  gva_ram_1r1w #(
+      .WIDTH(RECORD_COUNTER_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_32x46")
+  ) u_job_counters (
+      .clk         (clk),
+      .write_enable(counter_step),
+      .write_addr  (job_write_q[TAG_W-1:0]),
+      .write_data  (meta_read_data[RECORD_COUNTER_W-1:0]),
+      .read_enable (job_read),
+      .read_addr   (job_read_q[TAG_W-1:0]),
+      .read_data   (job_counter)
+  );
+
+  // Issue J0, then the keystream blocks with block counters 2 to LINES + 1
   logic [AES_INDEX_W-1:0] issue_index_q;
   logic                   issue_fire;
 
@@ -280,7 +323,7 @@ module gva_seal_read_start
   assign rd_aes_req = '{
           context_id: job_word.context_id,
           slot: job_word.slot,
-          block: counter_block(job_word.salt, job_word.counter, 32'(issue_index_q) + 32'd1),
+          block: counter_block(job_word.salt, job_counter, 32'(issue_index_q) + 32'd1),
           tag: 8'((1 << AES_TAG_READ) | int'(job_word.tag))
       };
   assign issue_fire = rd_aes_req_valid && aes_rd_req_ready;
@@ -322,25 +365,26 @@ module gva_seal_read_start
   end
 
   assign response_j0 = (response_index_q == '0);
-  assign response_tag = aes_rd_rsp.tag[TAG_INDEX_W-1:0];
+  assign response_tag = aes_rd_rsp.tag[TAG_W-1:0];
   assign ekj0_write_valid = aes_rd_rsp_valid && response_j0;
   assign ekj0_write_tag = response_tag;
   assign ekj0_write_data = aes_rd_rsp.block;
   assign keystream_write_valid = aes_rd_rsp_valid && !response_j0;
-  assign keystream_write_addr = {response_tag, LINE_INDEX_W'(response_index_q - AES_INDEX_W'(1))};
+  assign keystream_write_addr = {response_tag, LINE_W'(response_index_q - AES_INDEX_W'(1))};
   assign keystream_write_data = block_to_beat(aes_rd_rsp.block);
   assign response_bad_valid = aes_rd_rsp_valid && !aes_rd_rsp.slot_valid;
   assign response_last_valid = aes_rd_rsp_valid &&
       (response_index_q == AES_INDEX_W'(RECORD_AES_BLOCKS - 1));
 
-  // Unused result fields and queue flags
+  // Unused result fields, upper tag bits and queue flags
   logic unused_signals;
   assign unused_signals = ^{
     keys_rd_result.epoch,
     keys_rd_result.counter,
-    aes_rd_rsp.tag[7:TAG_INDEX_W],
+    aes_rd_rsp.tag,
     meta_line.kind,
-    meta_line.tag
+    meta_line.tag,
+    npt_rd_record.tag
   };
 
 endmodule

@@ -430,6 +430,9 @@ module tb_gva_seal_read;
   int header_every;
   int lines_since_header;
   int result_stall_cycles;
+  bit strict_interleave;
+  int outbound_grants;
+  int next_pick;
 
   function automatic int unsigned rand32();
     rng_state ^= rng_state << 13;
@@ -468,6 +471,7 @@ module tb_gva_seal_read;
         else last_line_ends++;
       end
       if (rd_npt_result_valid && !npt_rd_result_ready) result_stall_cycles++;
+      if (outbound_load && ghash_out_blk_ready) outbound_grants++;
     end
   end
 
@@ -606,6 +610,17 @@ module tb_gva_seal_read;
         continue;
       end else if (candidates.size() != 0) begin
         pick = candidates[rand_range(0, candidates.size()-1)];
+        // Rotate over the tags, so that every line switches record
+        if (strict_interleave) begin
+          pick = candidates[0];
+          foreach (candidates[i]) begin
+            if (candidates[i] > next_pick) begin
+              pick = candidates[i];
+              break;
+            end
+          end
+          next_pick = pick;
+        end
         line = data_queue[pick].pop_front();
       end else begin
         continue;
@@ -870,10 +885,8 @@ module tb_gva_seal_read;
     run_records(records, 6, 1'b1);
     @(negedge clk);
     aes_load = 1'b0;
-    $display("tb_gva_seal_read: %0d of 6 records started together ended by a length block",
-             length_blocks - length_before);
-    check(length_blocks - length_before > 0,
-          "a record whose last line beats its keystream ends by a length block");
+    check(length_blocks == length_before,
+          "a last line that beats its keystream still ends the hash by itself");
     end_test("early_lines");
   endtask
 
@@ -1157,6 +1170,116 @@ module tb_gva_seal_read;
     end_test("latency_split");
   endtask
 
+  // Records interleaved line by line under full outbound load, so that the verifier gets every
+  // other GHASH slot and half of the AES engine and every block switches record
+  task automatic test_outbound_load();
+    record_t records[$];
+    record_t record;
+    int grants_before;
+    int cycles_before;
+    start_test("outbound_load");
+    for (int i = 0; i < 12; i++) begin
+      make_record(record, 1 + i % 3, 32'(900 + i), 0);
+      if (i % 4 == 3) begin
+        record.ciphertext[16 * rand_range(0, 15) + rand_range(0, 15)] ^= 8'h04;
+        record.expect_pass = 1'b0;
+      end
+      records.push_back(record);
+    end
+    @(negedge clk);
+    outbound_load = 1'b1;
+    aes_load = 1'b1;
+    strict_interleave = 1'b1;
+    grants_before = outbound_grants;
+    cycles_before = int'(cycle);
+    run_records(records, 6, 1'b1);
+    @(negedge clk);
+    check(outbound_grants - grants_before >= (int'(cycle) - cycles_before) / 2 - 2, $sformatf(
+          "outbound client granted %0d times in %0d cycles", outbound_grants - grants_before,
+          int'(cycle) - cycles_before));
+    outbound_load = 1'b0;
+    aes_load = 1'b0;
+    strict_interleave = 1'b0;
+    register_write(seal_register(3, CTX_TAG_FAIL_COUNT), 0);
+    register_write(seal_register(1, CTX_TAG_FAIL_COUNT), 0);
+    register_write(seal_register(2, CTX_TAG_FAIL_COUNT), 0);
+    register_write(OFFSET_QUARANTINE_STATUS, 32'hFFFF);
+    for (int context_id = 1; context_id <= 3; context_id++)
+      expect_holds(context_id, 0, "outbound load");
+    end_test("outbound_load");
+  endtask
+
+  // Save and restore across tags: four records take turns line by line, with gaps that let
+  // some lines run on from the same record and others switch back right after a save
+  task automatic test_switch();
+    record_t records[$];
+    record_t record;
+    int contexts[4] = '{1, 2, 3, 6};
+    start_test("switch");
+    for (int round = 0; round < 4; round++) begin
+      records.delete();
+      for (int i = 0; i < 4; i++) begin
+        make_record(record, contexts[(i + round) % 4], 32'(1000 + 4 * round + i), 0);
+        if (round == 3 && i == 1) begin
+          record.ciphertext[rand_range(0, 255)] ^= 8'h20;
+          record.expect_pass = 1'b0;
+        end
+        records.push_back(record);
+      end
+      @(negedge clk);
+      strict_interleave = round != 1;
+      line_gap_percent = round == 2 ? 30 : 0;
+      run_records(records, 4, 1'b1);
+    end
+    strict_interleave = 1'b0;
+    line_gap_percent = 0;
+    register_write(seal_register(contexts[(1 + 3) % 4], CTX_TAG_FAIL_COUNT), 0);
+    register_write(OFFSET_QUARANTINE_STATUS, 32'hFFFF);
+    end_test("switch");
+  endtask
+
+  // Failures decided after the last line has arrived: a forged last line, and a zeroize that
+  // lands between the last line and the end of a keystream slowed by the outbound client
+  task automatic test_late_fail();
+    record_t records[$];
+    record_t record;
+    int fails_before;
+    start_test("late_fail");
+    fails_before = tag_fail_events;
+    make_record(record, 2, 32'h1100, 0);
+    record.ciphertext[240+rand_range(0, 15)] ^= 8'h01;
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    run_records(records, 1, 1'b0);
+    records.delete();
+    make_record(record, 6, 32'h1101, 0);
+    record.expect_pass = 1'b0;
+    records.push_back(record);
+    @(negedge clk);
+    aes_load = 1'b1;
+    fork
+      run_records(records, 1, 1'b0);
+      begin
+        while (!started[records[0].tag]) @(posedge clk);
+        while (data_queue[records[0].tag].size() != 0) @(posedge clk);
+        @(posedge clk);
+        check(result_count[records[0].tag] == 0, "no result before the zeroize");
+        zeroize_context(6);
+      end
+    join
+    @(negedge clk);
+    aes_load = 1'b0;
+    repeat (20) @(posedge clk);
+    check(tag_fail_events - fails_before == 2, $sformatf(
+          "TAG_FAIL counted %0d times, expected 2", tag_fail_events - fails_before));
+    expect_holds(6, 0, "after the late zeroize");
+    load_key(6);
+    register_write(seal_register(2, CTX_TAG_FAIL_COUNT), 0);
+    register_write(seal_register(6, CTX_TAG_FAIL_COUNT), 0);
+    register_write(OFFSET_QUARANTINE_STATUS, 32'hFFFF);
+    end_test("late_fail");
+  endtask
+
   // Outbound key lookups of a keyed context, which leave good results on the shared result bus
   assign load_lookup = '{op: LOOKUP_SLOT, context_id: context_t'(1), slot: 1'b0, epoch: '0};
 
@@ -1243,6 +1366,9 @@ module tb_gva_seal_read;
     last_line_ends = 0;
     header_every = 0;
     lines_since_header = 0;
+    strict_interleave = 1'b0;
+    next_pick = -1;
+    outbound_grants = 0;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       started[tag] = 1'b0;
       released[tag] = 1'b0;
@@ -1275,13 +1401,16 @@ module tb_gva_seal_read;
     if (only == "" || only == "quarantine") test_quarantine();
     if (only == "" || only == "latency") test_latency();
     if (only == "" || only == "latency_split") test_latency_split();
+    if (only == "" || only == "outbound_load") test_outbound_load();
+    if (only == "" || only == "switch") test_switch();
+    if (only == "" || only == "late_fail") test_late_fail();
 
-    // Both ways of ending a record's hash were taken
+    // Every record's hash ended with its last line
     $display("tb_gva_seal_read: %0d records ended by their last line, %0d by a length block",
              last_line_ends, length_blocks);
     if (only == "") begin
       start_test("hash_endings");
-      check(last_line_ends > 0 && length_blocks > 0, "both hash endings were exercised");
+      check(last_line_ends > 0 && length_blocks == 0, "every hash ended with the last line");
       end_test("hash_endings");
     end
     $display("tb_gva_seal_read: %0d checks passed, %0d failed", board.passed, board.failed);
