@@ -311,9 +311,9 @@ with the tracker's logic, so the result stays registered.
 
 The top-level figure, from the record's last completion beat on H RX to its first plaintext
 beat on E TX, is printed by ``make test ONLY=top_sealed_read_perf``: 18 cycles alone and 29
-with the outbound direction sealing at full rate, against 32. In that test the host answers in
-4 to 30 cycles, so the AES engine, which the outbound direction also halves, is still delivering
-the keystream when the last line arrives, and the pass waits for it.
+with the outbound direction sealing at full rate, against 32. That test splits completions at
+64 bytes, so the verifier's share is the 6 and 17 cycles of the third row, and the other 12
+cycles are spent between H RX and the line port and between the result and E TX.
 
 The cell count comes from synthesis of the three modules at 1,876 ps::
 

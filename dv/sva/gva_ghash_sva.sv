@@ -23,8 +23,7 @@ module gva_ghash_sva
     input logic                                  pipe_target,
     input logic               [GhashClients-1:0] result_valid,
     input logic                                  save_valid,
-    input logic                                  rd_save_valid,
-    input logic                                  last_inbound
+    input logic                                  rd_save_valid
 );
 
   localparam int unsigned Out = int'(GhashClientOut);
@@ -63,7 +62,17 @@ module gva_ghash_sva
   a_one_grant :
   assert property ($onehot0(ready));
 
-  // Directions alternate when both request
+  // Directions alternate when both request, judged by the grants seen here
+  logic last_inbound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_inbound <= 1'b0;
+    end else if (ready != '0) begin
+      last_inbound <= !ready[Out];
+    end
+  end
+
   a_alternate_to_inbound :
   assert property (request[Out] && (request[Inb] || request[Rd]) && !last_inbound |-> !ready[Out]);
   a_alternate_to_outbound :
@@ -131,6 +140,5 @@ bind gva_ghash gva_ghash_sva u_gva_ghash_sva (
     .pipe_target (pipe_target_s1),
     .result_valid(result_valid_q),
     .save_valid  (out_save_valid_q),
-    .rd_save_valid(rd_save_valid_q),
-    .last_inbound(last_direction_q == DirInbound)
+    .rd_save_valid(rd_save_valid_q)
 );
