@@ -632,7 +632,12 @@ module gva_bridge
   );
 
   // Outbound sealing, inbound records, quarantine and their registers
-  gva_seal u_seal (
+  gva_seal #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_TAGS        (NUM_TAGS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_seal (
       .clk                    (clk),
       .rst_n                  (rst_n_sync),
       .rxp_enclave_seal_valid (rxp_enclave_seal_valid),
