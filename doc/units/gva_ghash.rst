@@ -223,6 +223,13 @@ The worst path runs from a client's block input through the grant and the operan
 stage-1 product bit. A ``KaratsubaLevels`` of 3 or 5 costs some 400 to 600 cells more than the
 default of 4.
 
+The accumulators are the largest flop groups, 256 flops per client, and each bit carries a
+hold mux because ASAP7 flops have no enable. A trial synthesis on a copy of the sources with the
+clock of each of the six chains gated through ``gva_clock_gate`` gave 16,617 cells with 52 ps to
+spare. It is not built in, because the lint build of ``gva_ghash`` is made from
+``rtl/ghash/gva_ghash.f`` alone, and that list cannot carry the wrapper without declaring it a
+second time in the whole-design list.
+
 The operands are selected by the grant without a zero default. An idle cycle therefore
 multiplies the operands of a client that was not granted, and the product registers load that
 value. Nothing reads it, because the write, the result and the save are all qualified by the

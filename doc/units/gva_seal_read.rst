@@ -207,8 +207,8 @@ Storage
    * - AES job ring (tag, context, slot, salt) and its counters
      - 32 x 42 bits and 32 x 64 bits
      - 1 and 2 ``fakeregfile_32x46``
-   * - key slot of each tag, read by the hold release
-     - 32 x 1 bit
+   * - context and key slot of each good lookup, read by the hold release
+     - 32 x 5 bits
      - 1 ``fakeregfile_32x46``
    * - line queue data
      - 16 x 128 bits
@@ -246,9 +246,9 @@ registers after it in the netlist of ``gva_seal_read`` synthesized alone:
    * - ``u_start.lookup_epoch_q``
      - 32
      - 32 (clock-gated)
-   * - ``slot_q``
-     - 32
-     - 0 (slot register file)
+   * - ``slot_q``, ``release_q``
+     - 37
+     - 0 (hold register file)
    * - ``u_hash`` ``aad_due_q``, ``times_due_q``, ``times_ready_q``, ``length_due_q``
      - 128
      - 20 (``prep_tag_q``)
@@ -270,7 +270,7 @@ registers after it in the netlist of ``gva_seal_read`` synthesized alone:
      - 20
    * - all of ``u_seal.u_read``
      - 1,090
-     - 776
+     - 777
 
 The GHASH clients' largest groups are their accumulators, ``acc_q`` with 256 flops in each of
 ``g_client[0]``, ``g_client[1]`` and ``g_client[2]``, then ``result_tag_q``, ``ekj0_s1`` and
@@ -298,7 +298,7 @@ Performance
    * - AES requests per record
      - 17, one per granted cycle
    * - cells (ASAP7 RVT, slow corner), without the register files
-     - 5,367, of which 776 are flip-flops, with 72 ps to spare at 1,876 ps
+     - 5,414, of which 777 are flip-flops, with 156 ps to spare at 1,876 ps
 
 The latency figures are printed by the unit testbench (``make test ONLY=seal_read``) and hold
 when the record's E(K,J0) and keystream are in when its last line arrives. With the outbound
@@ -318,6 +318,10 @@ cycles are spent between H RX and the line port and between the result and E TX.
 The cell count comes from synthesis of the three modules at 1,876 ps::
 
    bash tools/synth.sh build/synth "gva_seal_read rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"
+
+With the same command and ``gva_seal`` as the top, the whole sealing unit measured 25,738 cells
+and 6,139 flip-flops with 28 ps to spare, against 27,562 cells before this layout and a plan
+budget of 16,000.
 
 Verification
 ------------

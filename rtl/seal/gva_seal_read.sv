@@ -106,30 +106,31 @@ module gva_seal_read
   assign data_line_valid = line_fire && (npt_rd_line.kind == READ_DATA);
 
   // Record start, lookup and AES requests
-  logic                                  start_valid;
-  tag_t                                  start_tag;
-  context_t                              start_context;
-  logic           [RECORD_INDEX_W-1:0]   start_record_index;
-  logic                                  record_write_valid;
-  tag_t                                  record_write_tag;
-  logic           [       BLOCK_W-1:0]   record_write_expected;
-  epoch_t                                record_write_epoch;
-  logic                                  lookup_done_valid;
-  tag_t                                  lookup_done_tag;
-  logic                                  lookup_done_ok;
-  logic                                  lookup_done_slot;
-  logic           [       BLOCK_W-1:0]   lookup_done_h;
-  logic           [       BLOCK_W-1:0]   lookup_done_h_squared;
-  logic                                  ekj0_write_valid;
-  tag_t                                  ekj0_write_tag;
-  logic           [       BLOCK_W-1:0]   ekj0_write_data;
-  logic                                  keystream_write_valid;
-  logic           [  TAG_W+LINE_W-1:0]   keystream_write_addr;
-  logic           [        DATA_W-1:0]   keystream_write_data;
-  logic                                  response_bad_valid;
-  tag_t                                  response_tag;
-  logic                                  response_last_valid;
-  logic                                  prep_room;
+  logic                          start_valid;
+  tag_t                          start_tag;
+  context_t                      start_context;
+  logic     [RECORD_INDEX_W-1:0] start_record_index;
+  logic                          record_write_valid;
+  tag_t                          record_write_tag;
+  logic     [       BLOCK_W-1:0] record_write_expected;
+  epoch_t                        record_write_epoch;
+  logic                          lookup_done_valid;
+  tag_t                          lookup_done_tag;
+  logic                          lookup_done_ok;
+  logic                          lookup_done_slot;
+  context_t                      lookup_done_context;
+  logic     [       BLOCK_W-1:0] lookup_done_h;
+  logic     [       BLOCK_W-1:0] lookup_done_h_squared;
+  logic                          ekj0_write_valid;
+  tag_t                          ekj0_write_tag;
+  logic     [       BLOCK_W-1:0] ekj0_write_data;
+  logic                          keystream_write_valid;
+  logic     [  TAG_W+LINE_W-1:0] keystream_write_addr;
+  logic     [        DATA_W-1:0] keystream_write_data;
+  logic                          response_bad_valid;
+  tag_t                          response_tag;
+  logic                          response_last_valid;
+  logic                          prep_room;
 
   gva_seal_read_start #(
       .NUM_TAGS    (NUM_TAGS),
@@ -165,6 +166,7 @@ module gva_seal_read
       .lookup_done_tag      (lookup_done_tag),
       .lookup_done_ok       (lookup_done_ok),
       .lookup_done_slot     (lookup_done_slot),
+      .lookup_done_context  (lookup_done_context),
       .lookup_done_h        (lookup_done_h),
       .lookup_done_h_squared(lookup_done_h_squared),
       .ekj0_write_valid     (ekj0_write_valid),
@@ -184,15 +186,13 @@ module gva_seal_read
       .DEPTH(NUM_TAGS * LINES),
       .MACRO("fakeregfile_128x64")
   ) u_keystream (
-      .clk         (clk),
+      .clk(clk),
       .write_enable(keystream_write_valid),
-      .write_addr  (keystream_write_addr),
-      .write_data  (keystream_write_data),
-      .read_enable (cpb_rd_keystream_read),
-      .read_addr   ({
-        cpb_rd_keystream_addr[LINE_INDEX_W+:TAG_W], cpb_rd_keystream_addr[LINE_W-1:0]
-      }),
-      .read_data   (rd_cpb_keystream_data)
+      .write_addr(keystream_write_addr),
+      .write_data(keystream_write_data),
+      .read_enable(cpb_rd_keystream_read),
+      .read_addr({cpb_rd_keystream_addr[LINE_INDEX_W+:TAG_W], cpb_rd_keystream_addr[LINE_W-1:0]}),
+      .read_data(rd_cpb_keystream_data)
   );
 
   // Per-tag record state
@@ -204,7 +204,15 @@ module gva_seal_read
   tag_mask_t      failed_q;
   tag_mask_t      aes_pending_q;
   tag_mask_t      ekj0_ready_q;
-  context_index_t context_q      [NUM_TAGS];
+  tag_mask_t      live_d;
+  tag_mask_t      owed_d;
+  tag_mask_t      held_d;
+  tag_mask_t      release_due_d;
+  tag_mask_t      checked_d;
+  tag_mask_t      failed_d;
+  tag_mask_t      aes_pending_d;
+  tag_mask_t      ekj0_ready_d;
+  context_index_t context_q         [NUM_TAGS];
   tag_mask_t      dead;
   tag_mask_t      start_mask;
   tag_mask_t      release_mask;
@@ -224,9 +232,10 @@ module gva_seal_read
   tag_t           release_tag;
 
   // Lines, GHASH and tag check
-  logic check_valid;
-  tag_t check_tag;
-  logic check_match;
+  logic           check_valid;
+  tag_t           check_tag;
+  logic           check_match;
+  tag_t           check_next_tag;
 
   gva_seal_read_hash #(
       .NUM_TAGS    (NUM_TAGS),
@@ -271,25 +280,27 @@ module gva_seal_read
       .check_valid           (check_valid),
       .check_tag             (check_tag),
       .check_match           (check_match),
+      .check_next_tag        (check_next_tag),
       .hash_busy             (hash_busy)
   );
 
   // Result register
-  logic                                   result_valid_q;
-  tag_t                                   result_tag_q;
-  logic                                   result_pass_q;
-  logic                                   result_drop_q;
-  context_index_t                         result_context_q;
-  logic                                   result_fire;
-  logic                                   result_live;
-  logic                                   result_load;
-  tag_t                                   result_load_tag;
-  logic                                   result_load_pass;
-  logic                                   result_load_drop;
-  tag_mask_t                              result_candidates;
-  logic                                   check_now;
-  logic                                   event_room;
-  logic       [$clog2(EVENT_DEPTH+1)-1:0] event_count;
+  logic                                       result_valid_q;
+  tag_t                                       result_tag_q;
+  logic                                       result_pass_q;
+  logic                                       result_drop_q;
+  context_index_t                             result_context_q;
+  logic                                       result_fire;
+  logic                                       result_live;
+  logic                                       result_load;
+  tag_t                                       result_load_tag;
+  logic                                       result_load_pass;
+  logic                                       result_load_drop;
+  context_index_t                             result_load_context;
+  tag_mask_t                                  result_candidates;
+  logic                                       check_now;
+  logic                                       event_room;
+  logic           [$clog2(EVENT_DEPTH+1)-1:0] event_count;
 
   assign release_fire = npt_rd_release_valid;
   assign release_tag = tag_t'(npt_rd_release_tag);
@@ -318,6 +329,24 @@ module gva_seal_read
     end
   end
 
+  always_comb begin
+    live_d = (live_q | start_mask) & ~release_mask;
+    owed_d = (owed_q | start_mask) & ~release_mask & ~result_done_mask;
+
+    // A hold is taken by a good lookup and given back once the record is settled
+    held_d = hold_mask & ~settle_mask;
+    release_due_d = (release_due_q & ~release_pick_mask) | (hold_mask & settle_mask);
+
+    // A failure decides the record at once, a check when the keystream is complete
+    failed_d = (failed_q & ~start_mask) | lookup_fail_mask | check_fail_mask |
+        tag_bit(response_bad_valid, response_tag) | (zeroize_hit & owed_q);
+    checked_d = (checked_q | check_mask | lookup_fail_mask) & ~start_mask & ~result_load_mask;
+
+    aes_pending_d = (aes_pending_q |
+                     start_mask) & ~tag_bit(response_last_valid, response_tag) & ~lookup_fail_mask;
+    ekj0_ready_d = (ekj0_ready_q & ~start_mask) | tag_bit(ekj0_write_valid, ekj0_write_tag);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q        <= '0;
@@ -329,21 +358,14 @@ module gva_seal_read
       aes_pending_q <= '0;
       ekj0_ready_q  <= '0;
     end else begin
-      live_q <= (live_q | start_mask) & ~release_mask;
-      owed_q <= (owed_q | start_mask) & ~release_mask & ~result_done_mask;
-
-      // A hold is taken by a good lookup and given back once the record is settled
-      held_q <= hold_mask & ~settle_mask;
-      release_due_q <= (release_due_q & ~release_pick_mask) | (hold_mask & settle_mask);
-
-      // A failure decides the record at once, a check when the keystream is complete
-      failed_q <= (failed_q & ~start_mask) | lookup_fail_mask | check_fail_mask |
-          tag_bit(response_bad_valid, response_tag) | (zeroize_hit & owed_q);
-      checked_q <= (checked_q | check_mask | lookup_fail_mask) & ~start_mask & ~result_load_mask;
-
-      aes_pending_q <= (aes_pending_q | start_mask) &
-          ~tag_bit(response_last_valid, response_tag) & ~lookup_fail_mask;
-      ekj0_ready_q <= (ekj0_ready_q & ~start_mask) | tag_bit(ekj0_write_valid, ekj0_write_tag);
+      live_q        <= live_d;
+      owed_q        <= owed_d;
+      held_q        <= held_d;
+      release_due_q <= release_due_d;
+      checked_q     <= checked_d;
+      failed_q      <= failed_d;
+      aes_pending_q <= aes_pending_d;
+      ekj0_ready_q  <= ekj0_ready_d;
     end
   end
 
@@ -358,16 +380,34 @@ module gva_seal_read
   end
 
   // Report one outcome at a time, a tag check straight from the engine first. A failure goes
-  // out at once, and a pass waits until every keystream block of the record is in.
-  assign check_now = check_valid && owed_q[check_tag] && !aes_pending_q[check_tag];
+  // out at once, and a pass waits until every keystream block of the record is in. The state of
+  // the record in the engine's last stage is looked up a cycle ahead, from the next-state bits,
+  // because the tag check arrives late in the cycle.
+  logic           check_ready_q;
+  context_index_t check_context_q;
+  tag_t           candidate_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_ready_q   <= 1'b0;
+      check_context_q <= '0;
+    end else begin
+      check_ready_q   <= owed_d[check_next_tag] && !aes_pending_d[check_next_tag];
+      check_context_q <= context_q[check_next_tag];
+    end
+  end
+
+  assign check_now = check_valid && check_ready_q;
   assign result_candidates = (checked_q | failed_q) & owed_q & (failed_q | ~aes_pending_q);
+  assign candidate_tag = first_tag(result_candidates);
   assign event_room = event_count < ($clog2(EVENT_DEPTH + 1))'(EVENT_DEPTH - 1);
   assign result_load = (!result_live || npt_rd_result_ready) &&
       (check_now || result_candidates != '0) && event_room;
-  assign result_load_tag = check_now ? check_tag : first_tag(result_candidates);
-  assign result_load_drop = ctx_quarantined[context_t'(context_q[result_load_tag])];
-  assign result_load_pass = (!check_now || check_match) && !failed_q[result_load_tag] &&
-      !result_load_drop;
+  assign result_load_tag = check_now ? check_tag : candidate_tag;
+  assign result_load_context = check_now ? check_context_q : context_q[candidate_tag];
+  assign result_load_drop = ctx_quarantined[context_t'(result_load_context)];
+  assign result_load_pass = !result_load_drop &&
+      !failed_q[result_load_tag] && (!check_now || check_match);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,7 +421,7 @@ module gva_seal_read
       result_tag_q     <= result_load_tag;
       result_pass_q    <= result_load_pass;
       result_drop_q    <= result_load_drop;
-      result_context_q <= context_q[result_load_tag];
+      result_context_q <= result_load_context;
     end else if (result_fire || !result_live) begin
       result_valid_q <= 1'b0;
     end
@@ -391,46 +431,45 @@ module gva_seal_read
   assign rd_npt_result = '{tag: tag_index_t'(result_tag_q), pass: result_pass_q};
 
   // Give back one hold per cycle, from registers because the key store reads its count table
-  // with the release. The slot comes from a register file read with the pick.
-  logic           release_valid_q;
-  tag_t           release_tag_q;
-  context_index_t release_context_q;
-  logic           release_slot;
+  // with the release. Only a good lookup takes a hold, so the lookup writes the context and slot
+  // to give back into a register file, which is read with the pick.
+  logic          release_valid_q;
+  tag_t          release_tag_q;
+  gva_slot_ref_t release_word;
 
   assign release_pick = first_tag(release_due_q);
   assign release_pick_mask = tag_bit(release_due_q != '0, release_pick);
 
   gva_ram_1r1w #(
-      .WIDTH(1),
+      .WIDTH($bits(gva_slot_ref_t)),
       .DEPTH(NUM_TAGS),
       .MACRO("fakeregfile_32x46")
-  ) u_slots (
+  ) u_holds (
       .clk         (clk),
       .write_enable(lookup_done_valid),
       .write_addr  (lookup_done_tag),
-      .write_data  (lookup_done_slot),
+      .write_data  (gva_slot_ref_t'{context_id: lookup_done_context, slot: lookup_done_slot}),
       .read_enable (release_due_q != '0),
       .read_addr   (release_pick),
-      .read_data   (release_slot)
+      .read_data   (release_word)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid_q   <= 1'b0;
-      release_tag_q     <= '0;
-      release_context_q <= '0;
+      release_valid_q <= 1'b0;
+      release_tag_q   <= '0;
     end else begin
-      release_valid_q   <= release_due_q != '0;
-      release_tag_q     <= release_pick;
-      release_context_q <= context_q[release_pick];
+      release_valid_q <= release_due_q != '0;
+      release_tag_q   <= release_pick;
     end
   end
 
   assign rd_keys_release_valid = release_valid_q;
-  assign rd_keys_release = '{context_id: context_t'(release_context_q), slot: release_slot};
+  assign rd_keys_release = release_word;
 
-  // Busy until every response of the record is back and its hold is given back
-  assign rd_npt_busy = live_q | aes_pending_q | held_q | release_due_q | tag_bit(
+  // Busy until every response of the record is back and its hold is given back. A held tag is
+  // always owed and so live, which covers the hold.
+  assign rd_npt_busy = live_q | aes_pending_q | release_due_q | tag_bit(
       release_valid_q, release_tag_q
   ) | hash_busy;
 

@@ -20,23 +20,23 @@ module gva_seal_read_hash
     output logic         line_ready,
 
     // Per-record words
-    input  logic                                start_valid,
-    input  logic          [         TAG_W-1:0] start_tag,
-    input  context_t                           start_context,
-    input  logic          [RECORD_INDEX_W-1:0] start_record_index,
-    input  logic                               record_write_valid,
-    input  logic          [         TAG_W-1:0] record_write_tag,
-    input  logic          [       BLOCK_W-1:0] record_write_expected,
-    input  epoch_t                             record_write_epoch,
-    input  logic                               lookup_done_valid,
-    input  logic          [         TAG_W-1:0] lookup_done_tag,
-    input  logic                               lookup_done_ok,
-    input  logic          [       BLOCK_W-1:0] lookup_done_h,
-    input  logic          [       BLOCK_W-1:0] lookup_done_h_squared,
-    input  logic                               ekj0_write_valid,
-    input  logic          [         TAG_W-1:0] ekj0_write_tag,
-    input  logic          [       BLOCK_W-1:0] ekj0_write_data,
-    output logic                               prep_room,
+    input  logic                          start_valid,
+    input  logic     [         TAG_W-1:0] start_tag,
+    input  context_t                      start_context,
+    input  logic     [RECORD_INDEX_W-1:0] start_record_index,
+    input  logic                          record_write_valid,
+    input  logic     [         TAG_W-1:0] record_write_tag,
+    input  logic     [       BLOCK_W-1:0] record_write_expected,
+    input  epoch_t                        record_write_epoch,
+    input  logic                          lookup_done_valid,
+    input  logic     [         TAG_W-1:0] lookup_done_tag,
+    input  logic                          lookup_done_ok,
+    input  logic     [       BLOCK_W-1:0] lookup_done_h,
+    input  logic     [       BLOCK_W-1:0] lookup_done_h_squared,
+    input  logic                          ekj0_write_valid,
+    input  logic     [         TAG_W-1:0] ekj0_write_tag,
+    input  logic     [       BLOCK_W-1:0] ekj0_write_data,
+    output logic                          prep_room,
 
     // Record state of the verifier
     input logic [NUM_TAGS-1:0] dead,
@@ -57,10 +57,11 @@ module gva_seal_read_hash
     input  gva_ghash_word_t    ghash_rd_save_state,
 
     // Tag check
-    output logic                      check_valid,
-    output logic       [   TAG_W-1:0] check_tag,
-    output logic                      check_match,
-    output logic       [NUM_TAGS-1:0] hash_busy
+    output logic                check_valid,
+    output logic [   TAG_W-1:0] check_tag,
+    output logic                check_match,
+    output logic [   TAG_W-1:0] check_next_tag,
+    output logic [NUM_TAGS-1:0] hash_busy
 );
 
   localparam int unsigned LINE_DEPTH = 16;
@@ -85,18 +86,18 @@ module gva_seal_read_hash
   endfunction
 
   // Line queue: tags and last flags in flops, data in a register file
-  tag_t                  queue_tag_q  [LINE_DEPTH];
-  logic [LINE_DEPTH-1:0] queue_last_q;
-  line_ptr_t             queue_write_q;
-  line_ptr_t             queue_read_q;
-  line_ptr_t             queue_count;
-  line_ptr_t             queue_count_next;
-  line_ptr_t             queue_write_next;
-  logic                  line_ready_q;
-  logic                  queue_push;
-  logic                  queue_pop;
-  logic                  data_last;
-  logic [    DATA_W-1:0] queue_read_data;
+  tag_t                       queue_tag_q      [LINE_DEPTH];
+  logic      [LINE_DEPTH-1:0] queue_last_q;
+  line_ptr_t                  queue_write_q;
+  line_ptr_t                  queue_read_q;
+  line_ptr_t                  queue_count;
+  line_ptr_t                  queue_count_next;
+  line_ptr_t                  queue_write_next;
+  logic                       line_ready_q;
+  logic                       queue_push;
+  logic                       queue_pop;
+  logic                       data_last;
+  logic      [    DATA_W-1:0] queue_read_data;
 
   assign line_ready = line_ready_q;
   assign queue_push = data_line_valid;
@@ -133,18 +134,19 @@ module gva_seal_read_hash
   end
 
   // Head of the queue and the line behind it, which may be arriving now
-  logic [LINE_PTR_W-1:0] head_index;
-  logic [LINE_PTR_W-1:0] next_index;
-  logic                  head_valid;
-  tag_t                  head_tag;
-  logic                  head_last;
-  logic                  head_discard;
-  logic                  head_ready;
-  logic                  next_valid;
-  tag_t                  next_tag;
-  logic                  next_last;
-  logic                  next_continues;
-  tag_mask_t             hashing_q;
+  logic      [LINE_PTR_W-1:0] head_index;
+  logic      [LINE_PTR_W-1:0] next_index;
+  logic                       head_valid;
+  tag_t                       head_tag;
+  logic                       head_last;
+  logic                       head_discard;
+  logic                       head_ready;
+  logic                       next_queued;
+  logic                       next_valid;
+  tag_t                       next_tag;
+  logic                       next_last;
+  logic                       next_continues;
+  tag_mask_t                  hashing_q;
 
   assign head_index = queue_read_q[LINE_PTR_W-1:0];
   assign next_index = head_index + 1'b1;
@@ -157,24 +159,25 @@ module gva_seal_read_hash
   assign head_ready = head_valid && !dead[head_tag] && hashing_q[head_tag] &&
       (!head_last || ekj0_ready[head_tag]);
 
-  assign next_valid = (queue_count > line_ptr_t'(1)) || (queue_count == line_ptr_t'(1) && queue_push);
-  assign next_tag = (queue_count > line_ptr_t'(1)) ? queue_tag_q[next_index] : tag_t'(data_line.tag);
-  assign next_last = (queue_count > line_ptr_t'(1)) ? queue_last_q[next_index] : data_last;
+  assign next_queued = queue_count > line_ptr_t'(1);
+  assign next_valid = next_queued || (queue_count == line_ptr_t'(1) && queue_push);
+  assign next_tag = next_queued ? queue_tag_q[next_index] : tag_t'(data_line.tag);
+  assign next_last = next_queued ? queue_last_q[next_index] : data_last;
 
   // A line is hashed without a save only when the next line of its record is already here,
   // and never right before the record's last line, which must find the hash in sum form
   assign next_continues = next_valid && (next_tag == head_tag) && !next_last && !head_last;
 
   // Preparation queue: the AAD block and the L times H block of each record with a good lookup
-  tag_t                  prep_tag_q [PREP_DEPTH];
-  logic [PREP_PTR_W:0]   prep_write_q;
-  logic [PREP_PTR_W:0]   prep_read_q;
-  logic                  prep_length_q;
-  logic                  prep_valid;
-  tag_t                  prep_tag;
-  logic                  prep_discard;
-  logic                  prep_pop;
-  logic                  prep_push;
+  tag_t                prep_tag_q    [PREP_DEPTH];
+  logic [PREP_PTR_W:0] prep_write_q;
+  logic [PREP_PTR_W:0] prep_read_q;
+  logic                prep_length_q;
+  logic                prep_valid;
+  tag_t                prep_tag;
+  logic                prep_discard;
+  logic                prep_pop;
+  logic                prep_push;
 
   assign prep_push = lookup_done_valid && lookup_done_ok;
   assign prep_valid = prep_write_q != prep_read_q;
@@ -214,7 +217,7 @@ module gva_seal_read_hash
   end
 
   assign queue_pop = head_discard || (load && load_kind == BLOCK_DATA);
-  assign prep_pop = prep_discard || (load && load_kind == BLOCK_LENGTH);
+  assign prep_pop  = prep_discard || (load && load_kind == BLOCK_LENGTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,16 +271,16 @@ module gva_seal_read_hash
   end
 
   // Per-record words, read when a block is loaded
-  logic            [RECORD_INDEX_W-1:0] aad_index;
-  context_t                             aad_context;
-  logic            [       BLOCK_W-1:0] expected_word;
-  epoch_t                               epoch_word;
-  gva_ghash_key_t                       key_word;
-  logic            [       BLOCK_W-1:0] times_word;
-  logic            [       BLOCK_W-1:0] ekj0_word;
-  logic            [       BLOCK_W-1:0] partial_word;
-  tag_t                                 partial_tag;
-  logic                                 partial_reread;
+  logic           [RECORD_INDEX_W-1:0] aad_index;
+  context_t                            aad_context;
+  logic           [       BLOCK_W-1:0] expected_word;
+  epoch_t                              epoch_word;
+  gva_ghash_key_t                      key_word;
+  logic           [       BLOCK_W-1:0] times_word;
+  logic           [       BLOCK_W-1:0] ekj0_word;
+  logic           [       BLOCK_W-1:0] partial_word;
+  tag_t                                partial_tag;
+  logic                                partial_reread;
 
   gva_ram_1r1w #(
       .WIDTH(RECORD_INDEX_W + CONTEXT_W),
@@ -467,6 +470,7 @@ module gva_seal_read_hash
   assign check_valid = ghash_rd_result_valid;
   assign check_tag = engine_tag_q[1];
   assign check_match = ghash_rd_result.match;
+  assign check_next_tag = engine_tag_q[0];
 
   // Released tags whose lines may still be queued, in two windows that each end when the
   // queue has drained to the point of their latest release. The newer window waits behind the
@@ -502,7 +506,7 @@ module gva_seal_read_hash
     hash_busy = older_mask_q | newer_mask_q;
     for (int entry = 0; entry < PREP_DEPTH; entry++) begin
       if ((PREP_PTR_W + 1)'(entry) < prep_write_q - prep_read_q) begin
-        hash_busy[prep_tag_q[PREP_PTR_W'(prep_read_q[PREP_PTR_W-1:0] + PREP_PTR_W'(entry))]] = 1'b1;
+        hash_busy[prep_tag_q[PREP_PTR_W'(prep_read_q[PREP_PTR_W-1:0]+PREP_PTR_W'(entry))]] = 1'b1;
       end
     end
     if (issue_valid_q) begin
@@ -517,6 +521,11 @@ module gva_seal_read_hash
 
   // The result tag and the line's own fields are not needed here
   logic unused_signals;
-  assign unused_signals = ^{ghash_rd_result.tag, data_line.kind, data_line.meta_slot, data_line.tag};
+  assign unused_signals = ^{
+    ghash_rd_result.tag,
+    data_line.kind,
+    data_line.meta_slot,
+    data_line.tag
+  };
 
 endmodule

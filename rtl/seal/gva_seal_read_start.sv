@@ -40,35 +40,36 @@ module gva_seal_read_start
     input  aes_rsp_t aes_rd_rsp,
 
     // Record taken, with its AAD fields
-    output logic                              start_valid,
-    output logic     [           TAG_W-1:0]   start_tag,
-    output context_t                          start_context,
-    output logic     [  RECORD_INDEX_W-1:0]   start_record_index,
+    output logic                          start_valid,
+    output logic     [         TAG_W-1:0] start_tag,
+    output context_t                      start_context,
+    output logic     [RECORD_INDEX_W-1:0] start_record_index,
 
     // Expected tag and epoch
-    output logic                     record_write_valid,
-    output logic     [  TAG_W-1:0]   record_write_tag,
-    output logic     [BLOCK_W-1:0]   record_write_expected,
-    output epoch_t                   record_write_epoch,
+    output logic                 record_write_valid,
+    output logic   [  TAG_W-1:0] record_write_tag,
+    output logic   [BLOCK_W-1:0] record_write_expected,
+    output epoch_t               record_write_epoch,
 
     // Lookup outcome
-    output logic                     lookup_done_valid,
-    output logic     [  TAG_W-1:0]   lookup_done_tag,
-    output logic                     lookup_done_ok,
-    output logic                     lookup_done_slot,
-    output logic     [BLOCK_W-1:0]   lookup_done_h,
-    output logic     [BLOCK_W-1:0]   lookup_done_h_squared,
+    output logic                   lookup_done_valid,
+    output logic     [  TAG_W-1:0] lookup_done_tag,
+    output logic                   lookup_done_ok,
+    output logic                   lookup_done_slot,
+    output context_t               lookup_done_context,
+    output logic     [BLOCK_W-1:0] lookup_done_h,
+    output logic     [BLOCK_W-1:0] lookup_done_h_squared,
 
     // AES responses
-    output logic                        ekj0_write_valid,
-    output logic [         TAG_W-1:0]   ekj0_write_tag,
-    output logic [       BLOCK_W-1:0]   ekj0_write_data,
-    output logic                        keystream_write_valid,
-    output logic [TAG_W+LINE_W-1:0]     keystream_write_addr,
-    output logic [        DATA_W-1:0]   keystream_write_data,
-    output logic                        response_bad_valid,
-    output logic [         TAG_W-1:0]   response_tag,
-    output logic                        response_last_valid
+    output logic                    ekj0_write_valid,
+    output logic [       TAG_W-1:0] ekj0_write_tag,
+    output logic [     BLOCK_W-1:0] ekj0_write_data,
+    output logic                    keystream_write_valid,
+    output logic [TAG_W+LINE_W-1:0] keystream_write_addr,
+    output logic [      DATA_W-1:0] keystream_write_data,
+    output logic                    response_bad_valid,
+    output logic [       TAG_W-1:0] response_tag,
+    output logic                    response_last_valid
 );
 
   localparam int unsigned META_ADDR_W = META_SLOT_W + LINE_INDEX_W;
@@ -246,21 +247,22 @@ module gva_seal_read_start
   assign lookup_done_tag = fetch_q.tag;
   assign lookup_done_ok = keys_rd_result.status == LOOKUP_OK;
   assign lookup_done_slot = keys_rd_result.slot;
+  assign lookup_done_context = fetch_q.context_id;
   assign lookup_done_h = keys_rd_result.h;
   assign lookup_done_h_squared = keys_rd_result.h_squared;
 
   // AES jobs in arrival order, in register files used as a ring. The counter is written at
   // the free position as soon as it is read, and the job is pushed there if the lookup is good.
-  logic                  job_push;
-  logic                  job_valid;
-  logic [       TAG_W:0] job_write_q;
-  logic [       TAG_W:0] job_read_q;
-  logic                  job_read;
-  aes_job_t              job_word;
-  aes_job_t              job_new;
-  record_counter_t       job_counter;
-  logic                  job_active_q;
-  logic                  job_last;
+  logic                      job_push;
+  logic                      job_valid;
+  logic            [TAG_W:0] job_write_q;
+  logic            [TAG_W:0] job_read_q;
+  logic                      job_read;
+  aes_job_t                  job_word;
+  aes_job_t                  job_new;
+  record_counter_t           job_counter;
+  logic                      job_active_q;
+  logic                      job_last;
 
   assign job_push = lookup_result && lookup_done_ok;
   assign job_new = '{

@@ -1181,7 +1181,7 @@ module tb_gva_seal_read;
     for (int i = 0; i < 12; i++) begin
       make_record(record, 1 + i % 3, 32'(900 + i), 0);
       if (i % 4 == 3) begin
-        record.ciphertext[16 * rand_range(0, 15) + rand_range(0, 15)] ^= 8'h04;
+        record.ciphertext[16*rand_range(0, 15)+rand_range(0, 15)] ^= 8'h04;
         record.expect_pass = 1'b0;
       end
       records.push_back(record);
@@ -1195,8 +1195,10 @@ module tb_gva_seal_read;
     run_records(records, 6, 1'b1);
     @(negedge clk);
     check(outbound_grants - grants_before >= (int'(cycle) - cycles_before) / 2 - 2, $sformatf(
-          "outbound client granted %0d times in %0d cycles", outbound_grants - grants_before,
-          int'(cycle) - cycles_before));
+          "outbound client granted %0d times in %0d cycles",
+          outbound_grants - grants_before,
+          int'(cycle) - cycles_before
+          ));
     outbound_load = 1'b0;
     aes_load = 1'b0;
     strict_interleave = 1'b0;
@@ -1219,7 +1221,7 @@ module tb_gva_seal_read;
     for (int round = 0; round < 4; round++) begin
       records.delete();
       for (int i = 0; i < 4; i++) begin
-        make_record(record, contexts[(i + round) % 4], 32'(1000 + 4 * round + i), 0);
+        make_record(record, contexts[(i+round)%4], 32'(1000 + 4 * round + i), 0);
         if (round == 3 && i == 1) begin
           record.ciphertext[rand_range(0, 255)] ^= 8'h20;
           record.expect_pass = 1'b0;
@@ -1228,12 +1230,12 @@ module tb_gva_seal_read;
       end
       @(negedge clk);
       strict_interleave = round != 1;
-      line_gap_percent = round == 2 ? 30 : 0;
+      line_gap_percent  = round == 2 ? 30 : 0;
       run_records(records, 4, 1'b1);
     end
     strict_interleave = 1'b0;
-    line_gap_percent = 0;
-    register_write(seal_register(contexts[(1 + 3) % 4], CTX_TAG_FAIL_COUNT), 0);
+    line_gap_percent  = 0;
+    register_write(seal_register(contexts[(1+3)%4], CTX_TAG_FAIL_COUNT), 0);
     register_write(OFFSET_QUARANTINE_STATUS, 32'hFFFF);
     end_test("switch");
   endtask
