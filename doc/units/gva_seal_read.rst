@@ -177,6 +177,31 @@ the point of its release, so that a line left in the queue is never taken for th
 record. Releases are gathered in two windows for this, and the newer window starts to drain when
 the older one has, so a tag waits at most for two passes of the queue.
 
+Inbound engine share
+--------------------
+
+``gva_seal`` gives the inbound direction's AES port to the verifier and the inbound stage block
+by block, the verifier first, and ``gva_ghash`` does the same with the inbound GHASH slot. A
+client asks for a slot only with a block that is ready to go, so a record whose next line is
+still on the link holds neither engine, and closed inbound records behind it are verified in the
+slots it leaves.
+
+The verifier goes first, so sealed reads could take every inbound slot. While the inbound
+stage's verify queue holds a closed record, ``gva_seal`` raises ``sea_npt_verify_waiting``, and
+the read tracker then issues new sealed data reads at no more than half of the inbound
+direction's hash rate, which leaves inbound verify at least half of the slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``gva_seal``
+     - Dir
+     - Meaning
+   * - ``sea_npt_verify_waiting``
+     - out
+     - ``inbound_verify_waiting`` of ``gva_seal_inbound``, high while a closed record waits for
+       verify, for the outbound read tracker
+
 Storage
 -------
 
@@ -340,8 +365,9 @@ outbound client on the shared result bus, and the latency. Three tests exercise 
 ``outbound_load`` runs twelve records interleaved line by line with the outbound client on every
 other GHASH slot and half of the AES engine, ``switch`` makes four records take turns line by
 line so that every block saves and restores, and ``late_fail`` fails a record by a forged last
-line and another by a zeroize after its last line has arrived. The testbench takes ``+seed=N``
-and ``+test=NAME``.
+line and another by a zeroize after its last line has arrived. The testbench sends no inbound
+record, so it checks that ``sea_npt_verify_waiting`` stays low throughout, and the read tracker's
+throttle is not exercised here. It takes ``+seed=N`` and ``+test=NAME``.
 
 The bound checker ``gva_seal_read_sva`` asserts handshake stability, one lookup at a time and
 no record start while one is open, at most one result per record start, no record start on a

@@ -8,12 +8,10 @@ module gva_seal
   import gva_read_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
-    /* verilator lint_on UNUSEDPARAM */
     /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
@@ -55,6 +53,7 @@ module gva_seal
     input  logic                        cpb_rd_keystream_read,
     input  logic [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
     output logic        [  DATA_W-1:0]  rd_cpb_keystream_data,
+    output logic                        sea_npt_verify_waiting,
 
     // Settings and link state
     input logic [       ADDR_W-1:0] metadata_base,
@@ -170,7 +169,12 @@ module gva_seal
   logic            aes_rd_rsp_valid;
 
   // Outbound sealing
-  gva_seal_outbound u_outbound (
+  gva_seal_outbound #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_TAGS        (NUM_TAGS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_outbound (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .rxp_seal_valid         (rxp_enclave_seal_valid),
@@ -214,7 +218,12 @@ module gva_seal
   );
 
   // Inbound records
-  gva_seal_inbound u_inbound (
+  gva_seal_inbound #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_TAGS        (NUM_TAGS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_inbound (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .rxp_seal_valid        (rxp_host_seal_valid),
@@ -259,7 +268,8 @@ module gva_seal
       .inb_ctx_event         (inb_ctx_event),
       .inb_ctx_free_buffers  (inb_ctx_free_buffers),
       .seal_svc_events       (seal_host_svc_events),
-      .seal_svc_error        (seal_host_svc_error)
+      .seal_svc_error        (seal_host_svc_error),
+      .inbound_verify_waiting(sea_npt_verify_waiting)
   );
 
   // Sealed-read verifier
@@ -328,7 +338,12 @@ module gva_seal
   assign seal_enclave_svc_events = out_svc_events | rd_svc_events;
 
   // Registers, quarantine and per-context counters
-  gva_seal_ctx u_ctx (
+  gva_seal_ctx #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_TAGS        (NUM_TAGS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_ctx (
       .clk                 (clk),
       .rst_n               (rst_n),
       .svc_sec_valid       (svc_sec_valid),

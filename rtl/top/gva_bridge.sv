@@ -632,6 +632,8 @@ module gva_bridge
   );
 
   // Outbound sealing, inbound records, quarantine and their registers
+  logic sea_npt_verify_waiting;
+
   gva_seal #(
       .NUM_CONTEXTS    (NUM_CONTEXTS),
       .NUM_TAGS        (NUM_TAGS),
@@ -671,6 +673,7 @@ module gva_bridge
       .cpb_rd_keystream_read  (cpb_rd_keystream_read),
       .cpb_rd_keystream_addr  (cpb_rd_keystream_addr),
       .rd_cpb_keystream_data  (rd_cpb_keystream_data),
+      .sea_npt_verify_waiting (sea_npt_verify_waiting),
       .metadata_base          (svc_xlt_enclave_cfg.metadata_base),
       .metadata_size_log2     (svc_xlt_enclave_cfg.metadata_size_log2),
       .host_link_up           (hctl_brg_status.link_up),

@@ -54,6 +54,7 @@ module tb_gva_seal_read;
   logic                                      cpb_rd_keystream_read;
   logic               [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
   logic               [          DATA_W-1:0] rd_cpb_keystream_data;
+  logic                                      inbound_verify_waiting;
 
   // Keys
   logic                                      kmgr_keys_valid;
@@ -307,6 +308,7 @@ module tb_gva_seal_read;
       .cpb_rd_keystream_read  (cpb_rd_keystream_read),
       .cpb_rd_keystream_addr  (cpb_rd_keystream_addr),
       .rd_cpb_keystream_data  (rd_cpb_keystream_data),
+      .sea_npt_verify_waiting (inbound_verify_waiting),
       .metadata_base          ('0),
       .metadata_size_log2     (WINDOW_LOG2_W'(12)),
       .host_link_up           (1'b1),
@@ -432,6 +434,7 @@ module tb_gva_seal_read;
   int result_stall_cycles;
   bit strict_interleave;
   int outbound_grants;
+  int verify_waiting_cycles;
   int next_pick;
 
   function automatic int unsigned rand32();
@@ -472,6 +475,7 @@ module tb_gva_seal_read;
       end
       if (rd_npt_result_valid && !npt_rd_result_ready) result_stall_cycles++;
       if (outbound_load && ghash_out_blk_ready) outbound_grants++;
+      if (inbound_verify_waiting !== 1'b0) verify_waiting_cycles++;
     end
   end
 
@@ -1371,6 +1375,7 @@ module tb_gva_seal_read;
     strict_interleave = 1'b0;
     next_pick = -1;
     outbound_grants = 0;
+    verify_waiting_cycles = 0;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       started[tag] = 1'b0;
       released[tag] = 1'b0;
@@ -1406,6 +1411,14 @@ module tb_gva_seal_read;
     if (only == "" || only == "outbound_load") test_outbound_load();
     if (only == "" || only == "switch") test_switch();
     if (only == "" || only == "late_fail") test_late_fail();
+
+    // No inbound record is ever sent here, so verify never waits
+    start_test("verify_waiting");
+    check(verify_waiting_cycles == 0, $sformatf(
+          "verify-waiting output high or unknown in %0d cycles without inbound records",
+          verify_waiting_cycles
+          ));
+    end_test("verify_waiting");
 
     // Every record's hash ended with its last line
     $display("tb_gva_seal_read: %0d records ended by their last line, %0d by a length block",
