@@ -169,10 +169,10 @@ is marked ``first`` and ``resume``, and you drive the stored value on
 block that has both ``pause`` and ``last`` set counts as ``last``.
 
 The sealed-read client has the same save and restore on its own ports. The sealed-read verifier
-marks every block ``pause`` except the one that ends a record, so every block multiplies by H,
-the client holds at most one block of work, and lines of different records can follow each
-other in any order. Such a client takes a block of one record every two cycles, because each
-block reads the product of the one before it.
+leaves ``pause`` off a line only when the next line of the same record is already waiting, so
+the lines of one record run in the lagged form at one per granted slot, and it marks every other
+block ``pause``. Lines of different records can therefore follow each other in any order, and a
+record that waits for its next line holds no state in the client.
 
 Tag compare
 -----------
@@ -222,6 +222,13 @@ The synthesizer met the clock at the smallest area it found, so the slack is sma
 The worst path runs from a client's block input through the grant and the operand select to a
 stage-1 product bit. A ``KaratsubaLevels`` of 3 or 5 costs some 400 to 600 cells more than the
 default of 4.
+
+The accumulators are the largest flop groups, 256 flops per client, and each bit carries a
+hold mux because ASAP7 flops have no enable. A trial synthesis on a copy of the sources with the
+clock of each of the six chains gated through ``gva_clock_gate`` gave 16,617 cells with 52 ps to
+spare. It is not built in, because the lint build of ``gva_ghash`` is made from
+``rtl/ghash/gva_ghash.f`` alone, and that list cannot carry the wrapper without declaring it a
+second time in the whole-design list.
 
 The operands are selected by the grant without a zero default. An idle cycle therefore
 multiplies the operands of a client that was not granted, and the product registers load that

@@ -642,7 +642,14 @@ module gva_bridge
   );
 
   // Outbound sealing, inbound records, quarantine and their registers
-  gva_seal u_seal (
+  logic sea_npt_verify_waiting;
+
+  gva_seal #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_TAGS        (NUM_TAGS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_seal (
       .clk                    (clk),
       .rst_n                  (rst_n_sync),
       .rxp_enclave_seal_valid (rxp_enclave_seal_valid),
@@ -676,6 +683,7 @@ module gva_bridge
       .cpb_rd_keystream_read  (cpb_rd_keystream_read),
       .cpb_rd_keystream_addr  (cpb_rd_keystream_addr),
       .rd_cpb_keystream_data  (rd_cpb_keystream_data),
+      .sea_npt_verify_waiting (sea_npt_verify_waiting),
       .metadata_base          (svc_xlt_enclave_cfg.metadata_base),
       .metadata_size_log2     (svc_xlt_enclave_cfg.metadata_size_log2),
       .host_link_up           (hctl_brg_status.link_up),
