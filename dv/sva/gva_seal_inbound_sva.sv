@@ -148,3 +148,107 @@ bind gva_seal_inbound gva_seal_inbound_sva u_gva_seal_inbound_sva (
     .word_write_valid      (word_write_valid),
     .word_write_buffer     (word_write_buffer)
 );
+
+// Anti-replay pipeline checks
+module gva_seal_replay_sva #(
+    parameter int unsigned INDEX_W = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               check_valid,
+    input logic               check_ready,
+    input logic [INDEX_W-1:0] check_index,
+    input logic               restore_valid,
+    input logic               restore_pending_q,
+    input logic               start,
+    input logic               start_restore,
+    input logic               start_check,
+    input logic [INDEX_W-1:0] entry_read_index,
+    input logic               decide_valid_q,
+    input logic               write_valid_q,
+    input logic [INDEX_W-1:0] op_index_q,
+    input logic               op_restore_q,
+    input logic               sweep_active_q,
+    input logic               entry_write,
+    input logic               result_valid
+);
+
+  // Nothing enters while an operation of the same context is in stage 2 or 3
+  a_same_context_order :
+  assert property (@(posedge clk) disable iff (!rst_n) start |->
+                   !((decide_valid_q || write_valid_q) && (op_index_q == entry_read_index)));
+
+  // Stage 3 reads the register file output, so nothing is read while stage 2 is busy
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_valid_q |-> !start);
+
+  // No check enters during the sweep
+  a_sweep_no_check :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_active_q |-> !check_ready && !start);
+
+  // One result per check, two cycles after it enters
+  a_result_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) start_check |-> ##2 result_valid);
+  a_result_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> $past(start_check, 2));
+
+  // A held restore is never overwritten
+  a_restore_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restore_valid && restore_pending_q |-> start_restore);
+
+  // A held restore goes ahead of checks and starts within two cycles of the sweep end
+  a_restore_first :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_pending_q |-> !start_check);
+  a_restore_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restore_pending_q && !sweep_active_q |-> ##[0:2] start_restore);
+
+  // The check handshake holds its request until taken
+  m_check_stable :
+  assume property (@(posedge clk) disable iff (!rst_n) check_valid && !check_ready |=>
+                   check_valid && $stable(
+      check_index
+  ));
+
+  // The register file is written by the sweep or by stage 3 only
+  a_write_source :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write |->
+                   sweep_active_q || write_valid_q);
+
+  // A restore gives no result
+  a_restore_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_q && op_restore_q |->
+                   !result_valid);
+
+  // Cover the same-context wait and a restore that meets a check
+  c_restore_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  restore_pending_q && write_valid_q && op_index_q == entry_read_index);
+  c_restore_meets_check :
+  cover property (@(posedge clk) disable iff (!rst_n) restore_valid && check_valid);
+
+endmodule
+
+bind gva_seal_replay gva_seal_replay_sva #(
+    .INDEX_W(INDEX_W)
+) u_gva_seal_replay_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .check_valid      (check_valid),
+    .check_ready      (check_ready),
+    .check_index      (check_index),
+    .restore_valid    (restore_valid),
+    .restore_pending_q(restore_pending_q),
+    .start            (start),
+    .start_restore    (start_restore),
+    .start_check      (start_check),
+    .entry_read_index (entry_read_index),
+    .decide_valid_q   (decide_valid_q),
+    .write_valid_q    (write_valid_q),
+    .op_index_q       (op_index_q),
+    .op_restore_q     (op_restore_q),
+    .sweep_active_q   (sweep_active_q),
+    .entry_write      (entry_write),
+    .result_valid     (result_valid)
+);

@@ -6,7 +6,16 @@ module gva_seal_inbound
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+    /* verilator lint_on UNUSEDPARAM */
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -69,8 +78,19 @@ module gva_seal_inbound
     output gva_ctx_event_t       inb_ctx_event,
     output logic           [4:0] inb_ctx_free_buffers,
     output gva_events_t          seal_svc_events,
-    output gva_error_log_t       seal_svc_error
+    output gva_error_log_t       seal_svc_error,
+    output logic                 inbound_verify_waiting
 );
+
+  // Refuse hold-buffer and record sizes that the stage does not build yet
+  if (NUM_HOLD_BUFFERS != gva_pkg::NUM_HOLD_BUFFERS || RECORD_BYTES != gva_pkg::RECORD_BYTES)
+  begin : gen_size_check
+    $error(
+        "gva_seal_inbound: %0d hold buffers of %0d bytes are not built",
+        NUM_HOLD_BUFFERS,
+        RECORD_BYTES
+    );
+  end
 
   // Buffer table
   context_t                                query_context;
@@ -447,10 +467,13 @@ module gva_seal_inbound
       .record_valid           (record_valid),
       .record_ready           (record_ready),
       .record                 (record),
-      .checked_buffer         (sva_checked_buffer)
+      .checked_buffer         (sva_checked_buffer),
+      .verify_waiting         (inbound_verify_waiting)
   );
 
-  gva_seal_replay u_replay (
+  gva_seal_replay #(
+      .NUM_CONTEXTS(NUM_CONTEXTS)
+  ) u_replay (
       .clk            (clk),
       .rst_n          (rst_n),
       .check_valid    (check_valid),

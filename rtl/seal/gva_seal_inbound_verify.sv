@@ -73,7 +73,10 @@ module gva_seal_inbound_verify
     output logic             record_valid,
     input  logic             record_ready,
     output verified_record_t record,
-    output buffer_t          checked_buffer
+    output buffer_t          checked_buffer,
+
+    // Closed records not yet started
+    output logic verify_waiting
 );
 
   localparam int unsigned BLOCK_COUNT_W = 5;
@@ -147,6 +150,8 @@ module gva_seal_inbound_verify
       queue_bypass_q <= verify_push_buffer;
     end
   end
+
+  assign verify_waiting = queue_valid_q || (queue_stored_q != '0);
 
   // Key lookup and J0
   typedef enum logic [2:0] {
