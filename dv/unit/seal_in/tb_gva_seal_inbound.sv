@@ -105,6 +105,7 @@ module tb_gva_seal_inbound;
   logic              [  4:0] inb_ctx_free_buffers;
   gva_events_t               seal_svc_events;
   gva_error_log_t            seal_svc_error;
+  logic                      inbound_verify_waiting;
 
   // Engine ports
   logic                      aes_keys_rd_valid;
@@ -172,7 +173,8 @@ module tb_gva_seal_inbound;
       .inb_ctx_event         (inb_ctx_event),
       .inb_ctx_free_buffers  (inb_ctx_free_buffers),
       .seal_svc_events       (seal_svc_events),
-      .seal_svc_error        (seal_svc_error)
+      .seal_svc_error        (seal_svc_error),
+      .inbound_verify_waiting(inbound_verify_waiting)
   );
 
   gva_aes_ctr u_aes (
@@ -479,6 +481,18 @@ module tb_gva_seal_inbound;
     return 1'b0;
   endfunction
 
+  // Apply a mark restore to the model: the larger mark, and every counter up to the restored one
+  function automatic void replay_restore(int context_id, longint unsigned value);
+    longint unsigned mark = model_mark[context_id];
+    if (!model_seen[context_id] || value > mark) begin
+      model_mark[context_id]   = value;
+      model_window[context_id] = '1;
+      model_seen[context_id]   = 1'b1;
+    end else if (mark - value < 64) begin
+      model_window[context_id] |= ~64'd0 << (mark - value);
+    end
+  endfunction
+
   // Queue a TLP and return its posted number
   function automatic int queue_tlp(tlp_t tlp);
     tlp.desc.pnum = pnum_t'(next_pnum);
@@ -719,9 +733,13 @@ module tb_gva_seal_inbound;
     driver_beat = 0;
     forever begin
       @(posedge clk);
-      if (!(rxp_seal_valid && !seal_rxp_ready)) begin
+      if (!rst_n) begin
+        // Reset discards the TLP being sent
         rxp_seal_valid <= 1'b0;
-        if (rst_n && send_queue.size() != 0 && rand_range(0, 99) >= input_gap_percent) begin
+        driver_beat = 0;
+      end else if (!(rxp_seal_valid && !seal_rxp_ready)) begin
+        rxp_seal_valid <= 1'b0;
+        if (send_queue.size() != 0 && rand_range(0, 99) >= input_gap_percent) begin
           gva_beat_t beat;
           beat.data = send_queue[0].data[driver_beat];
           beat.sop = (driver_beat == 0);
@@ -754,6 +772,14 @@ module tb_gva_seal_inbound;
   always @(posedge clk) begin
     if (rst_n && seal_txo_valid && txo_seal_ready) begin
       if (seal_txo_beat.sop) begin
+        if (trace)
+          $display(
+              "TRACE %0d output number %0d marker %0d last %0d",
+              cycle,
+              seal_txo_desc.pnum,
+              seal_txo_desc.marker,
+              seal_txo_desc.last
+          );
         out_desc = seal_txo_desc;
         out_data.delete();
         check(int'(seal_txo_desc.pnum) == (retired_pnum % (1 << PNUM_W)), $sformatf(
@@ -967,6 +993,7 @@ module tb_gva_seal_inbound;
   task automatic test_replay();
     int c = 3;
     longint unsigned base = model_mark[3] + 1000;
+    longint unsigned mark;
     begin_test("anti-replay window");
     clear_events();
     send_record(random_record(c, base, 1), 1'b1, 0);
@@ -982,25 +1009,279 @@ module tb_gva_seal_inbound;
     check(event_count[EVENT_REPLAY] == 4, $sformatf(
           "%0d replays counted, expected 4", event_count[EVENT_REPLAY]));
     check(ctx_event_count[int'(CTX_EVENT_REPLAY)] == 4, "replay context events");
-    ctx_inb_read_context = context_t'(c);
-    #1;
-    check(inb_ctx_read_mark == base + 100 && inb_ctx_read_seen, "mark read-back");
+    read_mark_back(c, mark);
+    check(mark == base + 100 && inb_ctx_read_seen, "mark read-back");
 
     // A restored mark raises the window
-    @(posedge clk);
-    ctx_inb_mark_valid <= 1'b1;
-    ctx_inb_mark_context <= context_t'(c);
-    ctx_inb_mark <= base + 200;
-    @(posedge clk);
-    ctx_inb_mark_valid <= 1'b0;
+    restore_mark(c, base + 200);
     repeat (6) @(posedge clk);
-    check(inb_ctx_read_mark == base + 200, "restored mark");
-    void'(replay_accept(c, base + 200));
-    model_window[c] = '1;
+    read_mark_back(c, mark);
+    check(mark == base + 200, "restored mark");
     send_record(random_record(c, base + 150, 10), 1'b1, 0);
     drain(20000);
     check(event_count[EVENT_REPLAY] == 5, "record below a restored mark is a replay");
+
+    // The same window across a carry of the low half of the counter
+    clear_events();
+    base = {model_mark[c][63:32] + 32'd1, 32'h0000_0020};
+    restore_mark(c, base);
+    repeat (6) @(posedge clk);
+    send_record(random_record(c, base - 63, 11), 1'b1, 0);
+    send_record(random_record(c, base - 64, 12), 1'b1, 0);
+    send_record(random_record(c, base + 40, 13), 1'b1, 0);
+    send_record(random_record(c, base - 23, 14), 1'b1, 0);
+    send_record(random_record(c, base - 24, 15), 1'b1, 0);
+    send_record(random_record(c, base + 40, 16), 1'b1, 0);
+    drain(20000);
+    check(event_count[EVENT_REPLAY] == 5, $sformatf(
+          "%0d replays across the low-half carry, expected 5", event_count[EVENT_REPLAY]));
     end_test("anti-replay window");
+  endtask
+
+  // Read a context's mark back, one cycle after the context is presented
+  task automatic read_mark_back(int context_id, output longint unsigned mark);
+    @(negedge clk);
+    ctx_inb_read_context = context_t'(context_id);
+    @(negedge clk);
+    mark = inb_ctx_read_mark;
+  endtask
+
+  // Restore a mark at the next clock edge and apply it to the model
+  task automatic restore_mark(int context_id, longint unsigned value);
+    @(negedge clk);
+    ctx_inb_mark_valid = 1'b1;
+    ctx_inb_mark_context = context_t'(context_id);
+    ctx_inb_mark = value;
+    @(negedge clk);
+    ctx_inb_mark_valid = 1'b0;
+    replay_restore(context_id, value);
+  endtask
+
+  // Cycle of the first GHASH block of the latest record and of the latest check offer, sampled
+  // at the falling edge, where restores are driven
+  longint first_block_cycle;
+  longint check_offer_cycle;
+  logic   check_offered;
+  always @(negedge clk) begin
+    if (rst_n && inb_ghash_blk_valid && ghash_inb_blk_ready && inb_ghash_blk.first)
+      first_block_cycle = cycle;
+    if (rst_n && dut.u_replay.check_valid && !check_offered) check_offer_cycle = cycle;
+    check_offered = rst_n && dut.u_replay.check_valid;
+  end
+
+  // Send one record as a whole data piece and one metadata piece, returning the number
+  function automatic int queue_record(record_t record);
+    record_t group[$];
+    void'(queue_tlp(data_piece(record, 0, 4)));
+    group.push_back(record);
+    return queue_tlp(meta_piece(group));
+  endfunction
+
+  // Expect a release of a record whose verdict the caller has decided
+  function automatic void expect_release(record_t record, int pnum);
+    release_t expected;
+    expected.address = record.address;
+    expected.pnum = pnum;
+    expected.plain = record.plain;
+    expected_releases.push_back(expected);
+  endfunction
+
+  // Phase: a restore at every offset from three cycles before to three after a check
+  task automatic test_restore_offsets();
+    int c = 12;
+    int delta;
+    int pnum;
+    longint start;
+    record_t warm;
+    longint unsigned probes[3];
+    begin_test("restore around a check of the same context");
+    clear_events();
+
+    // Learn the distance from the first GHASH block to the check offer
+    restore_mark(c, model_mark[c] + 1000);
+    warm = random_record(c, model_mark[c] + 1, 32'hA000);
+    first_block_cycle = -1;
+    start = cycle;
+    expect_close(warm, queue_record(warm), 1'b1);
+    while (first_block_cycle < start) @(negedge clk);
+    while (check_offer_cycle < first_block_cycle) @(negedge clk);
+    delta = int'(check_offer_cycle - first_block_cycle);
+    $display("tb_gva_seal_inbound: check offered %0d cycles after the first GHASH block", delta);
+    drain(5000);
+
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int scenario = 0; scenario < 2; scenario++) begin
+        longint unsigned base = model_mark[c] + 1000;
+        longint unsigned value = (scenario == 0) ? base + 95 : base + 105;
+        longint unsigned restored = base + 100;
+        record_t record = random_record(c, value, 32'hA010 + 32'((offset + 3) * 2 + scenario));
+        longint restore_cycle;
+        bit accept;
+        int replays_before;
+
+        restore_mark(c, base);
+        repeat (6) @(posedge clk);
+        replays_before = event_count[EVENT_REPLAY];
+        first_block_cycle = -1;
+        start = cycle;
+        pnum = queue_record(record);
+
+        // Drive the restore at the chosen distance from the expected check offer
+        while (first_block_cycle < start) @(negedge clk);
+        while (cycle < first_block_cycle + delta + offset) @(negedge clk);
+        ctx_inb_mark_valid = 1'b1;
+        ctx_inb_mark_context = context_t'(c);
+        ctx_inb_mark = restored;
+        restore_cycle = cycle;
+        @(negedge clk);
+        ctx_inb_mark_valid = 1'b0;
+
+        // A restore in the cycle of the offer goes first, so expect the outcome of that order
+        if (offset <= 0) replay_restore(c, restored);
+        accept = replay_accept(c, value);
+        if (offset > 0) replay_restore(c, restored);
+        if (accept) expect_release(record, pnum);
+        drain(5000);
+        check(restore_cycle - check_offer_cycle == offset, $sformatf(
+              "restore at offset %0d, wanted %0d", restore_cycle - check_offer_cycle, offset));
+        check(event_count[EVENT_REPLAY] - replays_before == (accept ? 0 : 1), $sformatf(
+              "offset %0d counter mark plus %0d: %s expected",
+              offset,
+              int'(value - restored),
+              accept ? "accept" : "replay"
+              ));
+
+        // Probe the window below the restored mark, in the gap above it, and far below
+        probes[0] = base + 99;
+        probes[1] = base + 103;
+        probes[2] = base + 90;
+        foreach (probes[i]) begin
+          int expected_before = expected_releases.size();
+          replays_before = event_count[EVENT_REPLAY];
+          send_record(random_record(
+                      c, probes[i], 32'hA100 + 32'((offset + 3) * 8 + scenario * 4 + i)), 1'b1, 0);
+          accept = expected_releases.size() > expected_before;
+          drain(5000);
+          check(event_count[EVENT_REPLAY] - replays_before == (accept ? 0 : 1), $sformatf(
+                "offset %0d counter mark plus %0d: probe mark plus %0d",
+                offset,
+                int'(value - restored),
+                int'(probes[i] - restored)
+                ));
+        end
+      end
+    end
+    end_test("restore around a check of the same context");
+  endtask
+
+  // Phase: records of one context back to back, out of order, with repeats
+  task automatic test_back_to_back();
+    int c = 13;
+    longint unsigned base;
+    record_t group[$];
+    int pnum;
+    begin_test("back-to-back records of one context");
+    clear_events();
+    base = model_mark[c] + 1000;
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned counters[4];
+      group.delete();
+      // One metadata piece closes four records, which reach the check one after another
+      counters[0] = base + 64'(rand_range(0, 70));
+      counters[1] = base + 64'(rand_range(0, 70));
+      counters[2] = counters[rand_range(0, 1)];
+      counters[3] = base + 64'(rand_range(0, 70));
+      for (int i = 0; i < 4; i++) begin
+        group.push_back(random_record(c, counters[i], 32'hB000 + 32'(round * 16 + i)));
+        void'(queue_tlp(data_piece(group[i], 0, 4)));
+      end
+      pnum = queue_tlp(meta_piece(group));
+      foreach (group[i]) expect_close(group[i], pnum, 1'b1);
+      base += 40;
+    end
+    drain(50000);
+    check(event_count[EVENT_REPLAY] != 0, "no replay among repeated counters");
+    end_test("back-to-back records of one context");
+  endtask
+
+  // Phase: reset while the anti-replay pipeline updates, then the sweep and the first cycles
+  task automatic test_replay_reset();
+    int c = 14;
+    longint unsigned mark;
+    longint sweep_cycles;
+    int replays;
+    record_t record;
+    begin_test("reset during anti-replay updates");
+    clear_events();
+    for (int k = 0; k < NUM_CONTEXTS; k++) restore_mark(k, model_mark[k] + 5000);
+    repeat (6) @(negedge clk);
+
+    // Start a check and assert reset while it writes its entry
+    record = random_record(c, model_mark[c] + 1, 32'hC000);
+    expect_close(record, queue_record(record), 1'b1);
+    while (!(dut.u_replay.write_valid_q && !dut.u_replay.op_restore_q)) @(negedge clk);
+    expected_releases.delete();
+    rst_n = 1'b0;
+    send_queue.delete();
+    next_pnum = 0;
+    retired_pnum = 0;
+    for (int k = 0; k < NUM_CONTEXTS; k++) begin
+      model_seen[k] = 1'b0;
+      model_mark[k] = 0;
+      model_window[k] = 0;
+      holds[k][0] = 0;
+      holds[k][1] = 0;
+    end
+    repeat (3) @(negedge clk);
+
+    // Offer a restore and a plain TLP in the first cycle after reset, which wait for the sweep
+    // and the scrub
+    send_plain(2);
+    rst_n = 1'b1;
+    ctx_inb_mark_valid = 1'b1;
+    ctx_inb_mark_context = context_t'(c);
+    ctx_inb_mark = 64'h55;
+    @(negedge clk);
+    ctx_inb_mark_valid = 1'b0;
+    replay_restore(c, 64'h55);
+    sweep_cycles = 0;
+    while (dut.u_replay.sweep_active_q) begin
+      check(!dut.u_replay.check_ready, "check ready during the sweep");
+      sweep_cycles++;
+      @(negedge clk);
+    end
+    check(sweep_cycles + 1 == NUM_CONTEXTS, $sformatf(
+          "sweep of %0d cycles after reset", sweep_cycles + 1));
+
+    // Restore in the first cycle after the sweep ends
+    ctx_inb_mark_valid = 1'b1;
+    ctx_inb_mark_context = context_t'(c + 1);
+    ctx_inb_mark = 64'h77;
+    @(negedge clk);
+    ctx_inb_mark_valid = 1'b0;
+    replay_restore(c + 1, 64'h77);
+    repeat (4) @(negedge clk);
+
+    // Every entry is cleared but the two restored ones
+    for (int k = 0; k < NUM_CONTEXTS; k++) begin
+      read_mark_back(k, mark);
+      check(mark == model_mark[k] && inb_ctx_read_seen == model_seen[k], $sformatf(
+            "context %0d reads mark %0h seen %0d after reset", k, mark, inb_ctx_read_seen));
+    end
+    repeat (96) @(posedge clk);
+    check(seal_rxp_ready, "input not ready 96 cycles after reset");
+
+    // The windows work from their cleared or restored state
+    replays = 0;
+    for (int k = 0; k < NUM_CONTEXTS; k++) begin
+      int expected_before = expected_releases.size();
+      send_record(random_record(k, 64'h60, 32'hC100 + 32'(k)), 1'b1, 0);
+      if (expected_releases.size() == expected_before) replays++;
+    end
+    drain(50000);
+    check(replays == 1 && event_count[EVENT_REPLAY] == replays, $sformatf(
+          "%0d replays after reset, expected %0d", event_count[EVENT_REPLAY], replays));
+    end_test("reset during anti-replay updates");
   endtask
 
   // Phase: all 16 buffers closed while the output is stalled
@@ -1023,8 +1304,10 @@ module tb_gva_seal_inbound;
     check(event_count[EVENT_HOLD_FULL_DROP] == 0, "drop while buffers are closed");
     check(send_queue.size() != 0, "the stage kept taking TLPs with every buffer closed");
     check(inb_ctx_free_buffers == 0, "free buffers with every buffer closed");
+    check(inbound_verify_waiting, "no closed record waiting for verify with the output stalled");
     ready_percent = 100;
     drain(50000);
+    check(!inbound_verify_waiting, "a record waiting for verify after the drain");
     end_test("sixteen closed buffers with the output stalled");
   endtask
 
@@ -1254,9 +1537,19 @@ module tb_gva_seal_inbound;
     end
   end
 
+  // Assert reset with a falling edge before the first clock edge, so that no monitor or
+  // assertion ever samples the random start state
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    #1
+    if (seal_rxp_ready || seal_txo_valid) begin
+      $fatal(1, "tb_gva_seal_inbound: outputs active in the first reset");
+    end
+  end
+
   initial begin
     int unsigned seed;
-    rst_n = 1'b1;
     trace = $test$plusargs("trace");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = (seed == 0) ? 32'h1 : seed * 32'h9e3779b9;
@@ -1301,12 +1594,15 @@ module tb_gva_seal_inbound;
     load_random_keys();
     test_random(300);
     test_replay();
+    test_restore_offsets();
+    test_back_to_back();
     test_full_closed();
     test_full_open();
     test_rewrite_after_close();
     test_timeout();
     test_drops();
     test_zeroize();
+    test_replay_reset();
     reset_dut();
     load_random_keys();
     test_throughput(2000);
@@ -1314,7 +1610,8 @@ module tb_gva_seal_inbound;
     $display("tb_gva_seal_inbound: %0d checks, %0d errors, %0d releases, %0d markers, %0d plain",
              checks, errors, releases_seen, markers_seen, plain_seen);
     $display("tb_gva_seal_inbound: %0d passed, %0d failed", tests_passed, tests_failed);
-    if (tests_failed != 0) $fatal(1, "tb_gva_seal_inbound: failures");
+    // A check that failed outside a test, before the first reset included, fails the run
+    if (tests_failed != 0 || errors != 0) $fatal(1, "tb_gva_seal_inbound: failures");
     $finish;
   end
 
