@@ -8,7 +8,7 @@ const
   WINDOW: 3;
   VERIFY_CYCLES: 1;
   -- host TLPs and control events the environment makes in one run
-  PIECES: 5;
+  PIECES: 4;
   CONTROLS: 2;
 
 type
@@ -43,8 +43,10 @@ type
   end;
 
   -- record in verify, anti-replay or release
+  Phase: enum { PHASE_HASH, PHASE_CHECK, PHASE_REPLAY, PHASE_DONE };
   Work: record
     valid: boolean;
+    phase: Phase;
     buffer: BufferIndex;
     counter: Counter;
     slot: Slot;
@@ -60,9 +62,13 @@ type
     bitmap: array [WindowBit] of boolean;
   end;
 
+  -- operation in the decide or write stage of the anti-replay pipeline
   ReplayStage: record
-    work: Work;
+    valid: boolean;
+    restore: boolean;
+    value: Counter;
     snapshot: Window;
+    expect: boolean;
   end;
 
   KeySlot: record
@@ -85,10 +91,15 @@ var
   queue: array [BufferIndex] of QueueEntry;
   queue_count: BufferCount;
   verifier: Work;
-  replay: array [1..3] of ReplayStage;
+  replay: array [2..3] of ReplayStage;
   release: Work;
   window: Window;
   window_start: Window;
+  -- the window that applying every operation at its entry, one at a time, gives
+  reference: Window;
+  restore_pending: boolean;
+  restore_value: Counter;
+  sweep: boolean;
   slots: array [Slot] of KeySlot;
   active: Slot;
   epoch: Epoch;
@@ -114,7 +125,7 @@ end;
 procedure clear_stage(var stage: ReplayStage);
 begin
   undefine stage;
-  stage.work.valid := false;
+  stage.valid := false;
 end;
 
 procedure clear_buffer(b: BufferIndex);
@@ -136,16 +147,13 @@ end;
 function slot_busy(s: Slot): boolean;
 begin
   if verifier.valid & verifier.slot = s then return true; endif;
-  for i: 1..3 do
-    if replay[i].work.valid & replay[i].work.slot = s then return true; endif;
-  endfor;
   if release.valid & release.slot = s then return true; endif;
   return false;
 end;
 
 function replay_busy(): boolean;
 begin
-  return replay[1].work.valid | replay[2].work.valid | replay[3].work.valid;
+  return replay[2].valid | replay[3].valid | restore_pending;
 end;
 
 -- Decide a counter against a window snapshot
@@ -188,31 +196,55 @@ begin
   return next;
 end;
 
+-- Merge a restored mark: the larger mark, with every counter up to the restored one seen
+function window_restore(w: Window; c: Counter): Window;
+var next: Window;
+begin
+  next := w;
+  if !w.seen | c >= w.mark then
+    next.seen := true;
+    next.mark := c;
+    for i: WindowBit do next.bitmap[i] := true; endfor;
+  else
+    for i: WindowBit do
+      if w.mark - c <= i + 1 then next.bitmap[i] := true; endif;
+    endfor;
+  endif;
+  return next;
+end;
+
+function window_equal(a: Window; b: Window): boolean;
+begin
+  if a.seen != b.seen then return false; endif;
+  if !a.seen then return true; endif;
+  if a.mark != b.mark then return false; endif;
+  for i: WindowBit do
+    if a.bitmap[i] != b.bitmap[i] then return false; endif;
+  endfor;
+  return true;
+end;
+
 -- Scrub every buffer and drop records in flight
 procedure zeroize_records();
 var held: boolean;
 begin
+  held := verifier.valid & verifier.phase = PHASE_REPLAY;
   for b: BufferIndex do
-    held := false;
-    for i: 1..3 do
-      if replay[i].work.valid & replay[i].work.buffer = b then held := true; endif;
-    endfor;
-    if buffers[b].state != BUFFER_FREE & !held then
+    if buffers[b].state != BUFFER_FREE & !(held & verifier.buffer = b) then
       buffers[b].state := BUFFER_SCRUB;
       buffers[b].verified := false;
     endif;
   endfor;
   for i: BufferIndex do undefine queue[i]; endfor;
   queue_count := 0;
-  clear_work(verifier);
   clear_work(release);
   -- let a record in anti-replay finish its window update, then drop it
-  for i: 1..3 do
-    if replay[i].work.valid then
-      replay[i].work.pass := false;
-      buffers[replay[i].work.buffer].verified := false;
-    endif;
-  endfor;
+  if held then
+    verifier.pass := false;
+    buffers[verifier.buffer].verified := false;
+  else
+    clear_work(verifier);
+  endif;
 end;
 
 -- One clock cycle with the host's TLP choice and the enclave's posted credit
@@ -222,6 +254,8 @@ var found: boolean;
 var stall: boolean;
 var written: boolean;
 var entry: QueueEntry;
+var can_enter: boolean;
+var in_flight: boolean;
 begin
   written := false;
   window_start := window;
@@ -243,48 +277,100 @@ begin
     endif;
   endif;
 
-  -- advance the anti-replay pipeline: read, compare, write
-  if replay[3].work.valid & !release.valid then
-    release := replay[3].work;
-    clear_stage(replay[3]);
-  endif;
-  if replay[2].work.valid & !replay[3].work.valid then
-    replay[3] := replay[2];
-    if replay[3].work.pass then
-      replay[3].work.pass := window_accepts(replay[3].snapshot, replay[3].work.counter);
-    endif;
-    if window_accepts(replay[3].snapshot, replay[3].work.counter) then
-      assert !accepted[replay[3].work.counter] "counter accepted twice";
-      assert !(replay[3].snapshot.seen & replay[3].work.counter + WINDOW = replay[3].snapshot.mark)
-        "counter exactly one window behind the mark accepted";
-      accepted[replay[3].work.counter] := true;
-      window := window_update(replay[3].snapshot, replay[3].work.counter);
+  -- an operation enters only while no operation of the context is in the decide or write stage
+  in_flight := replay[2].valid | replay[3].valid;
+  can_enter := !in_flight & !sweep;
+
+  -- write stage: decide against the entry read at entry and write it back
+  if replay[3].valid then
+    if replay[3].restore then
+      window := window_restore(replay[3].snapshot, replay[3].value);
     else
-      assert accepted[replay[3].work.counter] |
-             (replay[3].snapshot.seen & replay[3].work.counter + WINDOW <= replay[3].snapshot.mark) |
-             (restored & replay[3].work.counter <= restored_mark)
-        "fresh counter refused";
+      assert verifier.valid & verifier.phase = PHASE_REPLAY "check result without its record";
+      if window_accepts(replay[3].snapshot, replay[3].value) then
+        assert replay[3].expect "check accepted against the order of entry";
+        assert !accepted[replay[3].value] "counter accepted twice";
+        assert !(replay[3].snapshot.seen & replay[3].value + WINDOW = replay[3].snapshot.mark)
+          "counter exactly one window behind the mark accepted";
+        accepted[replay[3].value] := true;
+        window := window_update(replay[3].snapshot, replay[3].value);
+      else
+        assert !replay[3].expect "check refused against the order of entry";
+        assert accepted[replay[3].value] |
+               (replay[3].snapshot.seen & replay[3].value + WINDOW <= replay[3].snapshot.mark) |
+               (restored & replay[3].value <= restored_mark)
+          "fresh counter refused";
+        verifier.pass := false;
+      endif;
+      verifier.phase := PHASE_DONE;
     endif;
-    clear_stage(replay[2]);
-  endif;
-  if replay[1].work.valid & !replay[2].work.valid then
-    replay[2] := replay[1];
-    replay[2].snapshot := window_start;
-    clear_stage(replay[1]);
   endif;
 
-  -- finish verify, start anti-replay only when its pipeline is empty
-  if verifier.valid & verifier.cycles > 0 then
-    verifier.cycles := verifier.cycles - 1;
-  elsif verifier.valid then
+  -- hand a decided record to release, or drop it
+  if verifier.valid & verifier.phase = PHASE_DONE then
     if !verifier.pass then
       buffers[verifier.buffer].state := BUFFER_SCRUB;
+      buffers[verifier.buffer].verified := false;
       clear_work(verifier);
-    elsif !replay_busy() then
+    elsif !release.valid then
+      release := verifier;
+      undefine release.phase;
+      clear_work(verifier);
+    endif;
+  endif;
+
+  -- the pipeline has drained: the window must be what the operations give in order of entry
+  if replay[3].valid & !replay[2].valid then
+    assert window_equal(window, reference) "window differs from its operations in order of entry";
+  endif;
+
+  -- enter the read stage, a held restore first; the entry is read at the end of this cycle
+  replay[3] := replay[2];
+  clear_stage(replay[2]);
+  if !in_flight then
+    undefine reference;
+    if (can_enter & restore_pending) | (can_enter & verifier.valid & verifier.phase = PHASE_CHECK) then
+      reference := window;
+    endif;
+  endif;
+  if can_enter & restore_pending then
+    replay[2].valid := true;
+    replay[2].restore := true;
+    replay[2].value := restore_value;
+    replay[2].snapshot := window_start;
+    replay[2].expect := false;
+    reference := window_restore(reference, restore_value);
+    if !restored then
+      restored := true;
+      restored_mark := restore_value;
+    elsif restore_value > restored_mark then
+      restored_mark := restore_value;
+    endif;
+    restore_pending := false;
+    undefine restore_value;
+  elsif can_enter & verifier.valid & verifier.phase = PHASE_CHECK then
+    replay[2].valid := true;
+    replay[2].restore := false;
+    replay[2].value := verifier.counter;
+    replay[2].snapshot := window_start;
+    replay[2].expect := window_accepts(reference, verifier.counter);
+    if replay[2].expect then
+      reference := window_update(reference, verifier.counter);
+    endif;
+    verifier.phase := PHASE_REPLAY;
+  endif;
+
+  -- finish verify
+  if verifier.valid & verifier.phase = PHASE_HASH then
+    if verifier.cycles > 0 then
+      verifier.cycles := verifier.cycles - 1;
+    elsif !verifier.pass then
+      buffers[verifier.buffer].state := BUFFER_SCRUB;
+      clear_work(verifier);
+    else
       buffers[verifier.buffer].verified := true;
-      replay[1].work := verifier;
-      undefine replay[1].snapshot;
-      clear_work(verifier);
+      verifier.phase := PHASE_CHECK;
+      undefine verifier.cycles;
     endif;
   endif;
 
@@ -300,6 +386,7 @@ begin
     endfor;
     queue_count := queue_count - 1;
     verifier.valid := true;
+    verifier.phase := PHASE_HASH;
     verifier.buffer := entry.buffer;
     verifier.counter := entry.counter;
     verifier.cycles := VERIFY_CYCLES - 1;
@@ -466,6 +553,28 @@ begin
   cycle(false);
 end;
 
+-- Enclave restores the anti-replay mark
+ruleset value: 1..MAX_COUNTER - 1 do
+  rule "mark restore"
+    controls_used < CONTROLS & !restore_pending
+  ==>
+  begin
+    controls_used := controls_used + 1;
+    restore_pending := true;
+    restore_value := value;
+    cycle(false);
+  end;
+endruleset;
+
+-- Post-reset sweep of the anti-replay entries ends
+rule "sweep end"
+  sweep
+==>
+begin
+  sweep := false;
+  cycle(false);
+end;
+
 -- Zeroize of the context
 rule "zeroize"
   controls_used < CONTROLS
@@ -503,9 +612,12 @@ begin
   for i: BufferIndex do undefine queue[i]; endfor;
   queue_count := 0;
   clear_work(verifier);
-  for i: 1..3 do clear_stage(replay[i]); endfor;
+  for i: 2..3 do clear_stage(replay[i]); endfor;
   clear_work(release);
   clear_rx();
+  restore_pending := false;
+  undefine restore_value;
+  sweep := true;
   for s: Slot do slots[s].valid := false; endfor;
   grace := false;
   link_up := true;
@@ -519,9 +631,12 @@ begin
   for i: WindowBit do window.bitmap[i] := any; endfor;
   if any then
     window.mark := highest;
-    restored := true;
-    restored_mark := highest;
+    if !restored | highest > restored_mark then
+      restored := true;
+      restored_mark := highest;
+    endif;
   endif;
+  undefine reference;
 end;
 
 rule "enclave link up"
@@ -538,11 +653,15 @@ begin
   for i: BufferIndex do undefine queue[i]; endfor;
   queue_count := 0;
   clear_work(verifier);
-  for i: 1..3 do clear_stage(replay[i]); endfor;
+  for i: 2..3 do clear_stage(replay[i]); endfor;
   clear_work(release);
   undefine window;
   window.seen := false;
   for i: WindowBit do window.bitmap[i] := false; endfor;
+  undefine reference;
+  restore_pending := false;
+  undefine restore_value;
+  sweep := false;
   slots[0].valid := true;
   slots[0].version := 0;
   slots[1].valid := true;
@@ -564,8 +683,6 @@ invariant "closed buffer is outside the match set and unchanged"
     buffers[b].verified -> (buffers[b].state = BUFFER_CLOSED & buffers[b].data = CONTENT_AUTHENTIC)
   endforall;
 
-invariant "anti-replay holds one record at a time"
-  (replay[1].work.valid ? 1 : 0) + (replay[2].work.valid ? 1 : 0) + (replay[3].work.valid ? 1 : 0) <= 1;
 
 function drained(): boolean;
 begin
