@@ -66,6 +66,7 @@ module gva_seal_replay
   logic            [        HALF_W:0] low_difference_q;
   logic                               high_equal_q;
   logic                               high_one_below_q;
+  logic                               high_one_above_q;
   logic                               high_greater_q;
   logic                               window_bit_q;
 
@@ -181,6 +182,8 @@ module gva_seal_replay
           entry_read_data.mark[RECORD_COUNTER_W-1:HALF_W];
       high_one_below_q <= op_value_q[RECORD_COUNTER_W-1:HALF_W] + 1'b1 ==
           entry_read_data.mark[RECORD_COUNTER_W-1:HALF_W];
+      high_one_above_q <= op_value_q[RECORD_COUNTER_W-1:HALF_W] ==
+          entry_read_data.mark[RECORD_COUNTER_W-1:HALF_W] + 1'b1;
       high_greater_q   <= op_value_q[RECORD_COUNTER_W-1:HALF_W] >
           entry_read_data.mark[RECORD_COUNTER_W-1:HALF_W];
     end
@@ -201,7 +204,9 @@ module gva_seal_replay
   assign borrow = low_difference_q[HALF_W];
   assign low_zero = (low_difference_q[HALF_W-1:0] == '0);
   assign above = high_greater_q || (high_equal_q && !borrow && !low_zero);
-  assign above_near = high_equal_q && !borrow && !low_zero &&
+  // A value just above a mark can sit across a carry of the low half, so that its high half is
+  // one above the mark's and the low half borrows.
+  assign above_near = ((high_equal_q && !borrow && !low_zero) || (high_one_above_q && borrow)) &&
       (low_difference_q[HALF_W-1:SHIFT_W] == '0);
   assign below_near = (low_difference_q[HALF_W-1:SHIFT_W] == '1) &&
       (low_difference_q[SHIFT_W-1:0] != '0) &&
