@@ -994,6 +994,8 @@ module tb_gva_seal_inbound;
     int c = 3;
     longint unsigned base = model_mark[3] + 1000;
     longint unsigned mark;
+    int replays;
+    int carry_offsets[6] = '{0, 40, 40, 63, 64, 47};
     begin_test("anti-replay window");
     clear_events();
     send_record(random_record(c, base, 1), 1'b1, 0);
@@ -1021,20 +1023,22 @@ module tb_gva_seal_inbound;
     drain(20000);
     check(event_count[EVENT_REPLAY] == 5, "record below a restored mark is a replay");
 
-    // The same window across a carry of the low half of the counter
+    // The same window across a carry of the low half of the counter: restore just below the
+    // carry, accept a counter just above it, and check counters on both sides
     clear_events();
-    base = {model_mark[c][63:32] + 32'd1, 32'h0000_0020};
-    restore_mark(c, base);
+    base = {model_mark[c][63:32] + 32'd2, 32'h0000_0020};
+    restore_mark(c, {base[63:32] - 32'd1, 32'hFFFF_FFF0});
     repeat (6) @(posedge clk);
-    send_record(random_record(c, base - 63, 11), 1'b1, 0);
-    send_record(random_record(c, base - 64, 12), 1'b1, 0);
-    send_record(random_record(c, base + 40, 13), 1'b1, 0);
-    send_record(random_record(c, base - 23, 14), 1'b1, 0);
-    send_record(random_record(c, base - 24, 15), 1'b1, 0);
-    send_record(random_record(c, base + 40, 16), 1'b1, 0);
+    replays = 0;
+    foreach (carry_offsets[i]) begin
+      int expected_before = expected_releases.size();
+      send_record(random_record(c, base - 64'(carry_offsets[i]), 32'(11 + i)), 1'b1, 0);
+      if (expected_releases.size() == expected_before) replays++;
+    end
     drain(20000);
-    check(event_count[EVENT_REPLAY] == 5, $sformatf(
-          "%0d replays across the low-half carry, expected 5", event_count[EVENT_REPLAY]));
+    check(replays == 3 && event_count[EVENT_REPLAY] == replays, $sformatf(
+          "%0d replays across the low-half carry, expected %0d", event_count[EVENT_REPLAY], replays
+          ));
     end_test("anti-replay window");
   endtask
 
