@@ -654,6 +654,10 @@ A closed record is verified with the slot of its epoch (see Keys, epochs and cou
 - When the counter is 1 to 63 below the mark, the record is accepted once. A second record with that counter is a replay.
 - When the counter equals the mark, or is 64 or more below it, the record is a replay.
 
+A mark restore (a write of ``CTX_REPLAY_MARK_HI``) sets the mark to the larger of the stored mark and the written value, and marks every counter at or below the written value as seen. The restore and the check of a record are applied one at a time, and the window that results from a restore and a check of the same context does not depend on their order. Only the outcome of the record can differ: when its counter is at or below the restored value, it is a replay if the restore was applied first, and it is judged against the earlier window otherwise. A restore that you write while a record of its context is between close and release can be applied on either side of that record's check, so a testbench must accept both outcomes for such a record. A restore written after the record has been released, dropped or counted as a replay is applied after its check.
+
+After reset the stage clears the anti-replay windows of all contexts, one per cycle. No record is checked until the sweep has ended, and a restore written during the sweep is applied when it ends. The sweep ends before the hold buffers have been scrubbed, so you cannot see it at the ports. A read of ``CTX_REPLAY_MARK_LO``, ``_HI`` or ``CTX_REPLAY_STATUS`` after reset returns zero until a record of the context is accepted or its mark is restored.
+
 A replay is dropped and counts ``REPLAY`` on side H and in ``CTX_REPLAY_COUNT``. An accepted record is decrypted and written to the translated enclave address of its first byte as one 256-byte posted write with TC 0, no attributes and byte enables 0xF, which is split at the enclave's max payload size like any other write. No byte of a record leaves before its tag check has passed. Every buffer is scrubbed to zero before it is reused, whatever the outcome.
 
 Verify and the anti-replay check take at least 23 cycles from the cycle in which a record closes. The release of an accepted record starts when its keystream is requested, and it finishes when its last beat has entered the enclave's posted TX queue, which holds up to four TLPs while enclave posted credits are withheld. A record keeps its hold buffer and its slot hold until its release has finished or the record has been dropped. So while the enclave withholds posted credits, up to four released records wait in the TX queue, a fifth can have started, and every later verified record waits in its buffer.
@@ -809,7 +813,7 @@ These registers exist only in side E's BAR0. Side H reads zero at these offsets 
    * - +0x00, +0x04
      - ``CTX_REPLAY_MARK_LO``, ``_HI``
      - RW
-     - the anti-replay high-water mark; a write of ``_LO`` is held, and the next write of ``_HI`` raises the mark to the written value if that is higher, or if no record has been accepted, and marks the whole window below it as seen
+     - the anti-replay high-water mark; a write of ``_LO`` is held, and the next write of ``_HI`` restores the mark: the mark becomes the larger of the stored and the written value, and every counter at or below the written value counts as seen (see Inbound records)
    * - +0x08
      - ``CTX_REPLAY_STATUS``
      - RO

@@ -24,12 +24,12 @@ The verifiers are generated without Rumur's deadlock check, because the environm
      - 24 s
      - no error
    * - ``gva_inbound.m``
-     - 2,632,820
-     - 23,331,687
-     - 90 s
+     - 2,485,572
+     - 21,376,955
+     - 171 s
      - no error
 
-On two cores the same runs took 33 s and 108 s.
+The inbound figure was measured while other jobs loaded the machine, by running the verifier that ``make model`` builds. The ordering model was not run again. Before restores were added, the inbound model took 90 s for 2,632,820 states with five host TLPs per run, and on two cores the two runs took 33 s and 108 s.
 
 Ordering model
 --------------
@@ -66,13 +66,13 @@ Inbound model
 The inbound model (``dv/model/gva_inbound.m``) steps the inbound stage one cycle per rule. In a cycle the host can offer one TLP, and the enclave either grants or withholds one posted credit. The stages are processed from release back to ingress:
 
 #. Release. A record that passed sends its plaintext when the enclave link is up and a credit is granted, and its buffer starts scrubbing. A record that failed scrubs at once.
-#. Anti-replay. Three stages read the window, compare, and write the updated window.
-#. Verify. The verifier selects the key slot by the epoch in the queue entry and checks the record. A record enters anti-replay only when all three anti-replay stages are empty.
+#. Anti-replay. An operation reads the window in the cycle it enters, decides in the next and writes the window back in the third. A check or a mark restore enters only while neither the decide nor the write stage holds an operation, a held restore first, and no check enters during the post-reset sweep. A restore keeps the larger mark and merges the windows.
+#. Verify. The verifier selects the key slot by the epoch in the queue entry and checks the record. A record that passes waits for the anti-replay pipeline and keeps its place in verify until its check has a result.
 #. Verify queue. The oldest closed record starts verify.
 #. Ingress. The offered TLP is matched against the open buffers. A miss allocates a free buffer. When no buffer is free and one is closed or scrubbing, the TLP stays on H RX, which holds back the posted credit. When every buffer is open, the TLP is dropped. A buffer whose record has both data and metadata is closed and enters the verify queue with its counter and epoch.
 #. Scrub. One scrubbing buffer is zeroed and freed in a cycle without a buffer write.
 
-Outside the cycle, the environment can time out an open buffer, write a key into a slot, roll over to the next slot, end the grace period, zeroize the context, take the enclave link down and up again, or reset the bridge. After a reset the anti-replay mark is restored before a key is loaded (see the rules below).
+Outside the cycle, the environment can time out an open buffer, write a key into a slot, roll over to the next slot, end the grace period, zeroize the context, take the enclave link down and up again, restore the anti-replay mark to 1 or 2, end the post-reset sweep, or reset the bridge. A restore can arrive in any cycle, also while a record is in verify or anti-replay. After a reset the anti-replay mark is restored before a key is loaded (see the rules below).
 
 .. list-table:: Sizes of the inbound model
    :header-rows: 1
@@ -105,8 +105,11 @@ Outside the cycle, the environment can time out an open buffer, write a key into
      - 1 cycle
      - about 20 cycles
    * - host TLPs per run
-     - 5
+     - 4
      - any
+   * - mark restores
+     - values 1 and 2, counted as control events
+     - any 64-bit value
    * - control events per run
      - 2
      - any
@@ -120,12 +123,14 @@ The inbound model checks that:
 - a buffer is zero before it is allocated again;
 - a counter is accepted at most once, a counter exactly one window below the mark is refused, and a counter is refused only when it was accepted before, lies one window or more below the mark, or was covered by a restored mark;
 - a release uses the same key (slot and version) that its verify used;
-- anti-replay holds one record at a time;
+- a check gives the outcome that applying every check and restore one at a time, in the order in which they entered the pipeline, gives, and the window equals that reference once the pipeline has drained;
 - every state can reach a state with no closed or scrubbing buffer and no record in verify, anti-replay or release.
 
 The inbound model leaves out the following:
 
-- A second context, so zeroize of one context beside another context's records is not checked.
+- A second context, so zeroize of one context beside another context's records is not checked, and the anti-replay pipeline never holds two operations at once. Operations of different contexts that overlap in the pipeline are checked only by the unit testbench and its bound checker.
+- A fifth host TLP. With restores added, five TLPs per run took the model past the five-minute limit, so a complete record followed by a rewrite of one of its pieces and a second complete record no longer fit in one run.
+- Restores to the values 0 and 3.
 - Records of several data pieces, so pieces that arrive out of order within a record are not checked. A repeated data piece before close is checked.
 - Plain TLPs on the inbound path, and the ordering of releases against markers, which the ordering model covers.
 - The timing of GHASH, AES and the release beats, and the buffer port priority other than scrub giving way to a write.
@@ -194,6 +199,9 @@ Each of the following counterexamples appears when one rule of the plan is taken
    * - Anti-replay interlock (design review R13)
      - Two complete records with the same counter close in consecutive cycles, and their verifies finish one cycle apart.
      - The first is released and the second is dropped as a replay.
+   * - No operation enters while one of its context writes its entry (design review T2)
+     - After reset, the enclave restores the mark to 2 and, while that restore is in the write stage, restores it to 1.
+     - The mark stays 2 with every counter up to 2 seen. With the rule taken out, the second restore reads the window before the first has written it, the mark ends at 1, and the model reports that the window differs from its operations in order of entry. The unit testbench drives the same hazard between a restore and a check at every offset from three cycles before to three after the check.
    * - Last flag on a sealed record's metadata write (design review R6)
      - The enclave writes a one-TLP sealed record, then reads the record's metadata from the host.
      - The read leaves H TX after the metadata write.

@@ -26,11 +26,18 @@ The stage is split into six modules:
    * - ``gva_seal_inbound_verify``
      - the verify queue, key lookup and J0, the GHASH feed, and the tag and anti-replay result
    * - ``gva_seal_replay``
-     - anti-replay windows of the 16 contexts, mark restore and read-back
+     - anti-replay windows of the 16 contexts in a register file, the post-reset sweep, mark
+       restore and read-back
    * - ``gva_seal_inbound_release``
      - the ticket queue, keystream requests and store, and the output engine
 
 Shared types are in ``gva_seal_inbound_pkg``.
+
+The stage takes the parameters ``NUM_CONTEXTS``, ``NUM_TAGS``, ``NUM_HOLD_BUFFERS`` and
+``RECORD_BYTES``. The anti-replay register file follows ``NUM_CONTEXTS``. The hold buffers, the
+tables and the buffer banks are still sized from the package, so elaboration stops with an error
+when ``NUM_HOLD_BUFFERS`` or ``RECORD_BYTES`` differs from the product value. ``NUM_TAGS`` is not
+used.
 
 Hold buffers
 ------------
@@ -100,6 +107,9 @@ Records are verified in close order by a three-stage pipeline:
    ``LENGTH_BLOCK`` with ``last``, E(K,J0) and the tag from the metadata.
 #. Result: take ``{tag, match}`` two cycles after the last block, then run the anti-replay check.
 
+The verify queue raises ``inbound_verify_waiting`` while it holds a closed record whose prepare
+step has not started. The output comes from registers.
+
 Prepare works on the next record while hash runs, so lookup and J0 are hidden. The J0 responses
 queue in a two-entry FIFO, because at most two records have issued J0 ahead of the hash.
 A record fails its tag when GHASH does not match, when the lookup status is not ``LOOKUP_OK``,
@@ -109,30 +119,63 @@ slot hold, and it is released with ``inb_keys_release`` when the record leaves t
 Anti-replay
 -----------
 
-Each context has a 64-bit mark, a 64-bit window in which bit ``k`` stands for ``mark - k``, and a
-seen bit, all in flops. A check takes three cycles: read the context's state, subtract the low
-32 bits and compare the high 32 bits, then classify, shift and write. A new check starts only
-when the pipeline is empty.
+Each context has a 64-bit mark and a 64-bit window in which bit ``k`` stands for ``mark - k``.
+The marks and windows of all contexts are kept in a ``fakeregfile_64x64`` register file of
+``NUM_CONTEXTS`` entries (two macro columns), and one seen bit per context stays in a reset flop.
+A check or a restore runs through three stages:
+
+#. Read: the operation is chosen and the context's entry is read.
+#. Decide: subtract the low 32 bits and compare the high 32 bits of the value and the mark, and
+   pick the window bit of the value.
+#. Write: classify, shift or merge the window and write the entry back. A check returns its
+   result in this cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Counter against the mark
-     - Outcome
+   * - Value against the mark
+     - Check
+     - Restore
    * - nothing seen yet, or above the mark
-     - accept, the counter becomes the mark and the window shifts
+     - accept, the value becomes the mark and the window shifts
+     - the value becomes the mark and the whole window is set
    * - equal to the mark
      - replay
+     - the whole window is set
    * - 1 to 63 below, bit clear
      - accept and set the bit
+     - the bits of the value and of every counter below it are set
    * - 1 to 63 below, bit set, or 64 or more below
      - replay
+     - the same, or no change when 64 or more below
 
-A restore on ``ctx_inb_mark_valid`` is held until the pipeline is empty and then runs through it
-ahead of any waiting check. It sets the mark when nothing has been seen or the restored value is
-at or above the mark, and then sets the whole window. A second restore that arrives within four
-cycles of the first replaces it. ``inb_ctx_read_mark`` and ``inb_ctx_read_seen`` follow
-``ctx_inb_read_context`` combinationally, in the same cycle.
+Stage 3 writes from the register file output that stage 2 read. No operation therefore enters
+while stage 2 is busy, and an operation of the context in stage 3 holds back the next one of the
+same context for one more cycle. That next operation reads the entry at the end of its first
+stage, after the write has landed, so it needs no bypass. Operations of different contexts can
+enter every other cycle, and operations of one context every third cycle. A check enters at
+most once per record, about every 20 cycles.
+
+A restore on ``ctx_inb_mark_valid`` enters in its own cycle when it can, and otherwise waits in a
+one-entry hold for at most two cycles. A held restore enters ahead of a waiting check, and a new
+restore may arrive in the cycle in which the held one enters. The register block sends restores
+at least three cycles apart, and ``gva_seal_replay_sva`` asserts that no restore is lost. At the
+ports of this unit, a restore that arrives no later than the cycle in which the check of a record
+is first offered is applied before that check, and a later one after it.
+
+After reset the replay unit writes zero to every entry, one per cycle, for ``NUM_CONTEXTS``
+cycles. Checks and restores wait until the sweep has ended. The sweep is over long before the
+hold buffers have been scrubbed, so no record can reach the check during it.
+
+``inb_ctx_read_mark`` comes from a second register file that holds only the marks. It is written
+with every entry and read every cycle at ``ctx_inb_read_context``, so the mark follows the context
+one cycle later. A write that lands at the same edge as that read is bypassed for one cycle.
+``inb_ctx_read_seen`` follows the context in the same cycle.
+
+A value just above the mark can lie across a carry of the low half (its high half one above the
+mark's and the low subtraction borrowing). Stage 2 compares the high halves for one above and
+one below as well as for equal and greater, so the window shifts correctly on both sides of the
+carry.
 
 Release
 -------
@@ -213,12 +256,51 @@ The unit testbench sends 2,000 records, each as one 256-byte data piece and one 
 with the output always ready. The stage takes 20.0 cycles per record, limited by the 20 input
 beats of a record.
 
-Synthesis of ``gva_seal_inbound`` against the ASAP7 slow-corner RVT libraries with a clock of
-1,876 ps gives 28,718 cells besides the macros, of which 7,309 are registers, and meets the clock
-with 12 ps to spare. The anti-replay windows take 2,064 of the registers. The worst paths run
-through the low-half subtraction of the anti-replay check and from the input descriptor through
-the 16-way match to ``seal_rxp_ready``. The synthesis script under ``tools/`` builds the
-unit when you pass it ``gva_seal_inbound`` with the AES, GHASH and sealed-path file lists.
+Area
+----
+
+The stage is measured inside ``gva_seal``, which the synthesis script under ``tools/`` builds
+when you pass it ``gva_seal`` with ``rtl/np_track/gva_read_pkg.sv`` and the AES, GHASH and
+sealed-path file lists. At the ASAP7 slow corner with a clock of 1,876 ps, ``gva_seal`` measures
+24,344 cells besides the macros, of which 4,419 are flops, with 25 ps of slack. Before the
+anti-replay windows moved into the register file it measured 27,562 cells and 6,452 flops. The
+worst path runs from the entry register file through the low-half subtraction of the anti-replay
+decide stage.
+
+The largest register groups of the stage, before the move (from the whole-design netlist) and
+after it (from the ``gva_seal`` netlist), are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Bits before
+     - Bits after
+   * - anti-replay windows, marks and pipeline (``u_replay``)
+     - 2,306
+     - 273
+   * - verify word and its upper half (``u_verify.word_q``, ``upper_q``)
+     - 384
+     - 384
+   * - intake descriptor and beat (``u_intake.in_desc_q``, ``in_beat_q``)
+     - 269
+     - 269
+   * - release upper half (``u_release.upper_q``)
+     - 128
+     - 128
+   * - buffer table (record indexes 512, quarter bits 64, scrub reasons 48, states, ages and
+       phases)
+     - 831
+     - 830
+   * - whole stage
+     - 4,225
+     - 2,273
+
+The other groups are unchanged. The verify registers hold up to three ciphertext blocks, so
+that the next buffer read can start while GHASH, which may stall, still takes the previous word.
+Reading each word twice instead would cost about four cycles per record, which the 24-cycle
+target has no room for. The record indexes stay in flops because every piece compares them in
+parallel. The intake registers and the release upper half were not reworked.
 
 Verification
 ------------
@@ -243,8 +325,17 @@ checks the released plaintext of every record, the header fields, the posted num
      - 300 records and metadata groups of 2 to 4 records, forged tags, random gaps on the input
        and random backpressure on the output
    * - anti-replay window
-     - counters equal to the mark, 63 and 64 below, a repeat inside the window, read-back, and a
-       restored mark
+     - counters equal to the mark, 63 and 64 below, a repeat inside the window, read-back, a
+       restored mark, and counters on both sides of a carry of the low half
+   * - restore around a check of the same context
+     - a restore in every cycle from three before to three after the check is offered, with a
+       counter below and one above the restored value, and three probes of the window after each
+   * - back-to-back records of one context
+     - metadata pieces that close four records of one context with repeated counters
+   * - reset during anti-replay updates
+     - reset while a check writes its entry, the sweep length and that checks wait for it, every
+       mark cleared, a restore and a TLP offered in the first cycle after reset, a restore in the
+       first cycle after the sweep, and records checked from the cleared windows
    * - sixteen closed buffers with the output stalled
      - the stage stops taking TLPs and drops nothing
    * - sixteen open buffers
@@ -262,10 +353,17 @@ checks the released plaintext of every record, the header fields, the posted num
      - 2,000 records at no more than 24 cycles per record
 
 It takes ``+seed=N`` and ``+trace``, prints each test as it runs, ends with the line
-``tb_gva_seal_inbound: N passed, M failed`` and exits non-zero on a failure, an assertion or the
-watchdog. The bound checker ``gva_seal_inbound_sva`` keeps a shadow of nonzero buffer words and
+``tb_gva_seal_inbound: N passed, M failed`` and exits non-zero on a failed test, a failed check
+outside a test, an assertion or the watchdog. Reset is asserted before the first clock edge, so
+that no check or assertion samples the random start state. The restore test learns the distance
+from the first GHASH block to the check offer on a first record and checks the offset it reached
+for every restore. The bound checker ``gva_seal_inbound_sva`` keeps a shadow of nonzero buffer words and
 asserts that a buffer is free and zero when it is allocated, that only open buffers take data,
 and that no release beat leaves for a buffer whose GHASH check did not match since allocation.
+``gva_seal_replay_sva`` checks the anti-replay pipeline: no operation enters while one of its
+context is in stage 2 or 3, nothing is read while stage 2 is busy, nothing enters during the sweep,
+every check has one result two cycles later, and no restore is lost or waits more than two
+cycles after the sweep.
 
 With Verilator, from the repository root and with ``BUILD`` set to a folder outside it::
 
