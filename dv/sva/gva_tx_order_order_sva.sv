@@ -40,6 +40,7 @@ module gva_tx_order_order_sva
     logic [LENGTH_W:0]       start;
     logic [LENGTH_W:0]       finish;
     logic                    dead;
+    logic                    flushed;
   } posted_t;
 
   typedef struct {
@@ -63,6 +64,7 @@ module gva_tx_order_order_sva
   logic        link_q;
   logic        in_open_q;
   logic        final_open_q;
+  logic        flush_window_q;
   logic        rxp_held_q;
   logic        svc_held_q;
   pnum_t       irq_stamp_q;
@@ -162,15 +164,26 @@ module gva_tx_order_order_sva
     irq_clear = stamp_clear(irq_stamp_q);
   end
 
-  // Take the oldest posted TLP that can still leave, skipping the dead
+  // Find the posted TLP of a leaving header
+  // A dead TLP can still leave when its header was issued before it died. A TLP flushed by a link
+  // drop can do so only as the first header after the drop, because the flush empties everything
+  // behind the output register.
+  function automatic logic posted_covers(int index);
+    return posted_q[index].page == out_address[ADDR_W-1:12] &&
+        (LENGTH_W + 1)'(out_address[11:2]) >= posted_q[index].start &&
+        (LENGTH_W + 1)'(out_address[11:2]) + out_length <= posted_q[index].finish;
+  endfunction
+
+  int posted_match;
+
   always_comb begin
     posted_first = 1'b0;
+    posted_match = -1;
     begin : find_first
       foreach (posted_q[index]) begin
-        if (posted_q[index].page == out_address[ADDR_W-1:12] &&
-            (LENGTH_W + 1)'(out_address[11:2]) >= posted_q[index].start &&
-            (LENGTH_W + 1)'(out_address[11:2]) + out_length <= posted_q[index].finish) begin
+        if (posted_covers(index) && (!posted_q[index].flushed || flush_window_q)) begin
           posted_first = 1'b1;
+          posted_match = index;
           disable find_first;
         end
         if (!posted_q[index].dead) begin
@@ -192,6 +205,7 @@ module gva_tx_order_order_sva
       link_q         <= 1'b0;
       in_open_q      <= 1'b0;
       final_open_q   <= 1'b0;
+      flush_window_q <= 1'b0;
       rxp_held_q     <= 1'b0;
       svc_held_q     <= 1'b0;
       irq_stamp_q    <= '0;
@@ -203,8 +217,14 @@ module gva_tx_order_order_sva
       if (!link_q) begin
         final_open_q <= 1'b0;
         foreach (posted_q[index]) begin
-          posted_q[index].dead = 1'b1;
+          posted_q[index].dead    = 1'b1;
+          posted_q[index].flushed = 1'b1;
         end
+      end
+      if (link_q && !ctl_txo_status.link_up) begin
+        flush_window_q <= 1'b1;
+      end else if (out_header) begin
+        flush_window_q <= 1'b0;
       end
 
       // Take posted TLPs and markers
@@ -220,7 +240,8 @@ module gva_tx_order_order_sva
                 start: (LENGTH_W + 1)'(seal_txo_desc.hdr.address[11:2]),
                 finish: (LENGTH_W + 1)'(seal_txo_desc.hdr.address[11:2]) +
                     field_length(seal_txo_desc.hdr.length_dw),
-                dead: 1'b0
+                dead: 1'b0,
+                flushed: 1'b0
             });
           end
           in_open_q <= !seal_txo_beat.eop;
@@ -233,14 +254,13 @@ module gva_tx_order_order_sva
       end
 
       // Retire leaving posted TLPs
-      if (out_posted) begin
-        while (posted_q.size() != 0 && posted_q[0].dead &&
-               !(posted_q[0].page == out_address[ADDR_W-1:12] &&
-                 (LENGTH_W + 1)'(out_address[11:2]) >= posted_q[0].start)) begin
+      // Entries ahead of the match are dead and never leave. The matched entry leaves with the
+      // piece that reaches its end, and it is dropped once that piece has left.
+      if (out_posted && posted_first) begin
+        for (int index = 0; index < posted_match; index++) begin
           void'(posted_q.pop_front());
         end
-        if (posted_q.size() != 0 &&
-            (LENGTH_W + 1)'(out_address[11:2]) + out_length == posted_q[0].finish) begin
+        if ((LENGTH_W + 1)'(out_address[11:2]) + out_length == posted_q[0].finish) begin
           if (txo_ctl_beat.eop) begin
             void'(posted_q.pop_front());
           end else begin
