@@ -894,6 +894,22 @@ module tb_gva_tx_order;
   endtask
 
   // Drop the link between beats of an arriving posted write
+  // A write cut on its way in before its header was issued is never sent. Later writes to the same
+  // page and to another page must still leave in order.
+  task automatic dead_same_page_test();
+    $display("tb_gva_tx_order: cut write ahead of writes to the same page");
+    drain(2000);
+    ready_percent = 0;
+    add_posted(64'h0000_0000_B000_0000, 16, 1'b0, 1'b0);
+    add_posted(64'h0000_0000_B000_0040, 16, 1'b1, 1'b0);
+    add_posted(64'h0000_0000_B000_0100, 16, 1'b0, 1'b0);
+    add_posted(64'h0000_0000_B000_1000, 16, 1'b0, 1'b0);
+    repeat (200) @(posedge clk);
+    ready_percent = 100;
+    drain(2000);
+    check_empty("cut write on a shared page");
+  endtask
+
   task automatic cut_input_test(bit eop_while_down, string phase);
     posted_item item;
     int count;
@@ -1065,6 +1081,7 @@ module tb_gva_tx_order;
 
     ready_percent = 100;
     gap_percent   = 0;
+    dead_same_page_test();
     cut_input_test(1'b0, "rest after link up");
     cut_input_test(1'b1, "eop while down");
     link_flap_test(20);
