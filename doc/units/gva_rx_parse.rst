@@ -18,7 +18,7 @@ The RX parser takes TLPs from one controller, decodes and checks their headers, 
 Operation
 ---------
 
-A beat is taken from RX into the decode register and sent to the translation unit. The beat returns two cycles later and is registered once more in the routing stage, so the parser adds 2 cycles to the first beat of a TLP and the path through parser and translation takes 4 cycles. Every stage holds on backpressure and passes one beat per cycle, so back-to-back 256-byte writes leave without a bubble.
+A beat is taken from RX into the decode register and sent to the translation unit, which returns it two cycles later from its second stage. The routing stage has no beat register of its own. It decides the route of each beat from the registers of the translation unit and drives the posted stream, the completion stream and the NP queue from them, so the path through parser and translation takes 3 cycles. Every stage holds on backpressure and passes one beat per cycle, so back-to-back 256-byte writes leave without a bubble.
 
 Every posted TLP (memory writes, messages and TLPs with a reserved Fmt/Type) gets the next posted number when its sop beat is taken, and ``rxp_pnum_next`` is the number that the next one will get. Every other TLP carries the current counter in ``desc.pnum`` as its stamp. Each number leaves on the posted stream exactly once with ``last`` set: as the TLP itself, or as a marker (one transfer with sop, eop, ``marker`` and ``last`` set) for register writes and dropped TLPs.
 
@@ -42,7 +42,29 @@ Every posted TLP (memory writes, messages and TLPs with a reserved Fmt/Type) get
    * - Cpl or CplD
      - completion stream, every beat, stamped with the own counter taken at entry
 
-The bus master enable of the other side is checked in the routing stage, after the translation unit's checks, which keeps the precedence of the verdict table.
+The bus master enable of the other side is checked in the routing stage, after the translation unit's checks, which keeps the precedence of the verdict table. It is sampled into a register in every cycle except while a sop beat waits for its destination, so that a change never takes back a beat that is already offered.
+
+A beat that needs two destinations (a register write at eop needs the register request and the marker) is offered to the posted stream only while the register request register is free, so both are taken in the same cycle.
+
+Interface to translation
+------------------------
+
+The parser and the translation unit exchange the beat and separate descriptor fields instead of a whole ``gva_desc_t``, so that no header field travels twice beside the beat that carries it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction
+     - Fields
+     - Valid
+   * - to translation
+     - ``kind``, ``bar``, ``window``, ``verdict``, ``pnum``
+     - with sop
+   * - from translation
+     - ``kind``, ``bar``, ``window``, ``verdict``, ``pnum``, translated ``address``, ``segment``, ``sealed``, ``context``, ``record_index``
+     - with sop, and held for every beat of the TLP
+
+The routing stage builds ``gva_desc_t`` for the posted stream and the NP queue from these fields and from the header fields of the sop beat, or of the held header on later beats.
 
 Credits
 -------
@@ -54,13 +76,50 @@ The queue keeps its descriptors in a ``fakeregfile_64x64`` register file behind 
 Registers
 ---------
 
-The wide beat, header and descriptor registers are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable.
+The wide beat and header registers are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable.
 
-The decode stage registers the beat and, with the sop beat, only the kind, BAR, window, verdict and stamp. The header fields of ``rxp_xlt_desc`` are taken from the registered beat, so they are valid with the sop beat only, which is the only beat whose descriptor the translation unit reads. In the same way ``rxp_cpl_desc`` is taken from the sop beat in the completion output register, and only its stamp is registered.
+The decode stage registers the beat and, with the sop beat, only the kind, BAR, window, verdict and stamp. The translation unit reads the header fields from the registered beat.
+
+The posted and completion streams are driven from the second stage of the translation unit through the routing logic, so ``rxp_seal_*``, ``rxp_cpl_*`` and the NP queue push are combinational outputs of registers one stage back. ``rxp_cpl_desc`` is taken from the sop beat, which is the only beat whose descriptor the read path reads. In the same way ``rxp_seal_desc`` is read with sop, and for a marker it carries the fields of the TLP that the marker retires. A marker carries the data of the eop beat that it replaces, which no unit reads.
 
 A register request carries its write data straight from the two collection registers. A data beat of a register write therefore waits until the request before it has been taken, which costs at most one cycle and only when two register writes follow each other closely.
 
-The routing stage keeps only the raw header of the TLP in progress. It reads the descriptor straight from the translation unit, which holds it for every beat of a TLP. The header held for the TLP in progress is also the header of the error log, since it still names that TLP in the cycle after its eop, when ``rxp_svc_error.valid`` is pulsed. Between pulses the log header follows the TLP in progress.
+The routing stage keeps only the raw header of the TLP in progress. It reads the translated fields straight from the translation unit, which holds them for every beat of a TLP. The held header is also the header of the error log, since it still names that TLP in the cycle after its eop, when ``rxp_svc_error.valid`` is pulsed. Between pulses the log header follows the TLP in progress.
+
+The table gives the largest register groups of one instance in the whole-design netlist (``make synth``) before and after the routing stage lost its output registers and the descriptor stopped travelling beside the beat.
+
+.. list-table:: Register groups of one instance, in flip-flops
+   :header-rows: 1
+
+   * - Group
+     - Before
+     - After
+   * - posted stream descriptor (``rxp_seal_desc``)
+     - 180
+     - 0
+   * - posted stream beat (``rxp_seal_beat``)
+     - 131
+     - 0
+   * - completion stream beat (``rxp_cpl_beat``)
+     - 130
+     - 0
+   * - decode beat (``dec_xlt_beat``)
+     - 131
+     - 131
+   * - held header (``header_q``)
+     - 128
+     - 128
+   * - register request fields and write data
+     - 117
+     - 117
+   * - UR completion header and stamp
+     - 61
+     - 61
+   * - whole instance, unit synthesized alone
+     - 1,028
+     - 572
+
+Synthesized alone (``bash tools/synth.sh build/synth "gva_rx_parse rtl/rx_parse/gva_rx_parse.f"``), the unit has 2,524 cells and meets 1,876 ps with 9 ps to spare, against 3,261 cells before. Of these cells, 602 are buffers in front of output ports that repeat another port, an input or a constant (294 before). The posted and completion streams repeat the beat and fields of the translation unit, ``rxp_cpl_desc`` repeats bits of the beat, and ``rxp_txo_cpl`` carries 96 constant bits. These buffers disappear in the whole design.
 
 Length errors
 -------------
@@ -82,3 +141,4 @@ These points are not fixed by the specification:
 - A completion whose payload does not match its length field is passed to the read path with ``nullify`` on its eop beat. The read path must discard it.
 - A posted BAR0 write with a length error only retires its number and does not reach the registers.
 - ``rxp_svc_req.stamp`` carries ``peer_pnum_next`` at hand-off for reads and writes.
+- A change of the other side's bus master enable reaches the routing stage one cycle later.

@@ -22,6 +22,35 @@ Structure
 
 Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and lands in the output register or, while that is full, in a one-entry skid register in front of it. A beat is issued only when the stage, the skid register and the output register hold fewer than two beats after the beat leaving in this cycle. A pending abort beat after a link drop counts as one of them, because it takes the output register ahead of the skid register. The ready input therefore reaches the arbiter and the payload RAM's read enable, through a single gate at the end of the issue condition. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
 
+The table gives the largest register groups of one instance in the whole-design netlist (``make synth``). The unit meets its share of the area plan and was left as it is, so the figures after the area work on the parser and the translation unit are the same.
+
+.. list-table:: Register groups of one instance, in flip-flops
+   :header-rows: 1
+
+   * - Group
+     - Before
+     - After
+   * - posted descriptor queue (4 entries of 111 bits)
+     - 444
+     - 444
+   * - issue stage
+     - 133
+     - 133
+   * - skid register
+     - 132
+     - 132
+   * - output data register
+     - 128
+     - 128
+   * - retire FIFO and posted tail end
+     - 48
+     - 48
+   * - whole instance, unit synthesized alone
+     - 1,111
+     - 1,111
+
+Synthesized alone (``bash tools/synth.sh build/synth "gva_tx_order rtl/tx_order/gva_tx_order.f"``), the unit has 4,469 cells and meets 1,876 ps with 20 ps to spare.
+
 Posted path
 -----------
 

@@ -6,15 +6,63 @@ The translation unit checks and translates the requests of one side. It is a fix
 Structure
 ---------
 
-In the input cycle the segment index (``offset[n-2:n-7]`` for a window of ``2^n`` bytes) is found. The segment base is read from a ``fakeregfile_64x64`` register file of 64 x 52 bits, and the segment control (valid, sealed, read enable, write enable, context) of the same segment, or of the aperture segment in the upper half, from the word file described below. In the first stage the base, the segment control, the requester table and the window settings are combined into the verdict, the translated address and the descriptor fields, which are registered in the second stage. When a table read takes the RAM ports while the first stage stalls on a LUT request, the first stage reads its base and control again in the next cycle without a table read, and it moves on only with fresh RAM outputs. This costs a cycle only when the stall ends right behind such a read.
+In the input cycle the address is read from the header of the sop beat and the segment index (``offset[n-2:n-7]`` for a window of ``2^n`` bytes) is found. The segment base is read from a ``fakeregfile_64x64`` register file of 64 x 52 bits, and the segment control (valid, sealed, read enable, write enable, context) of the same segment, or of the aperture segment in the upper half, from the word file described below. In the first stage the base, the segment control, the requester table and the window settings are combined into the verdict, the translated address and the other fields, which are registered in the second stage. When a table read takes the RAM ports while the first stage stalls on a LUT request, the first stage reads its base and control again in the next cycle without a table read, and it moves on only with fresh RAM outputs. This costs a cycle only when the stall ends right behind such a read.
 
-The first stage registers only the descriptor fields that the parser sets (header, BAR, window, verdict and posted number). The parser leaves the other fields at zero and ``last`` at one, so the first stage takes them as constants.
+The first stage registers the beat, and with the sop beat only the fields that the parser sets (kind, BAR, window, verdict and posted number) and the segment offset. It reads the requester ID and the address from the registered sop beat itself. The direct windows and the LUT segment share one mask, built from the size of the window that the request hit, and one base multiplexer.
 
-The word file is a ``fakeregfile_128x64`` of 128 x 19 bits. Its lower half holds the segment control words and its upper half a copy of the requester words, so every table read is answered from a RAM. A reset flop per entry records that the entry has been written since reset. It is read with the RAM, and an entry whose flag is clear reads as zero, so a segment that was never written refuses traffic after reset. The 32 requester entries need a parallel compare, so they also stay in reset flops, which are read by the requester check only.
+The word file is a ``fakeregfile_128x64`` of 128 x 19 bits. Its lower half holds the segment control words and its upper half a copy of the requester words, so every table read is answered from a RAM. A reset flop per entry records that the entry has been written since reset. It is read with the RAM, and an entry whose flag is clear reads as zero, so a segment that was never written refuses traffic after reset. The 32 requester entries need a parallel compare, so they also stay in reset flops, which are read by the requester check only. Each entry keeps the requester ID and its read and write enables, each already ANDed with the valid bit when the entry is written, so the compare needs no valid bit.
 
 The stage registers and every requester entry are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable. Each requester entry has its own gate, which opens only when the table port writes that entry.
 
-The output descriptor is loaded with the sop beat only and holds for every later beat of the TLP. The parser reads it at eop (for markers, register requests and UR completions) and keeps no copy of its own, so you must keep this property if you change the second stage.
+The output fields are loaded with the sop beat only and hold for every later beat of the TLP. The parser reads them at eop (for markers, register requests and UR completions) and keeps no copy of its own, so you must keep this property if you change the second stage.
+
+.. list-table:: Output fields, valid with sop and held for the TLP
+   :header-rows: 1
+
+   * - Port
+     - Contents
+   * - ``xlt_rxp_beat``
+     - the beat, unchanged
+   * - ``xlt_rxp_kind``, ``xlt_rxp_bar``, ``xlt_rxp_pnum``
+     - as set by the parser
+   * - ``xlt_rxp_window``, ``xlt_rxp_verdict``
+     - as set by the parser, or as the checks below change them
+   * - ``xlt_rxp_address``
+     - the translated address, or the address of the header when the TLP is not translated
+   * - ``xlt_rxp_segment``, ``xlt_rxp_sealed``, ``xlt_rxp_context``, ``xlt_rxp_record_index``
+     - as in the descriptor table below
+
+The table gives the largest register groups of one instance in the whole-design netlist (``make synth``) before and after the change.
+
+.. list-table:: Register groups of one instance, in flip-flops
+   :header-rows: 1
+
+   * - Group
+     - Before
+     - After
+   * - requester entries
+     - 608
+     - 576
+   * - second stage descriptor (``xlt_rxp_desc``, now separate fields)
+     - 179
+     - 130
+   * - second stage beat
+     - 131
+     - 131
+   * - first stage beat
+     - 131
+     - 131
+   * - first stage header (``x1_header_q``)
+     - 114
+     - 0
+   * - segment and requester written flags
+     - 96
+     - 96
+   * - whole instance, unit synthesized alone
+     - 1,320
+     - 1,128
+
+Synthesized alone (``bash tools/synth.sh build/synth "gva_xlate rtl/xlate/gva_xlate.f"``), the unit has 3,554 cells and meets 1,876 ps with 55 ps to spare, against 4,311 cells before.
 
 Checks
 ------

@@ -11,7 +11,10 @@ module gva_rx_parse_sva
     input logic           rxp_xlt_valid,
     input logic           xlt_rxp_ready,
     input gva_beat_t      rxp_xlt_beat,
-    input gva_desc_t      rxp_xlt_desc,
+    input kind_e          rxp_xlt_kind,
+    input window_e        rxp_xlt_window,
+    input verdict_e       rxp_xlt_verdict,
+    input pnum_t          rxp_xlt_pnum,
     input logic           rxp_seal_valid,
     input logic           seal_rxp_ready,
     input gva_beat_t      rxp_seal_beat,
@@ -53,7 +56,7 @@ module gva_rx_parse_sva
   assert property (rxp_xlt_valid && !xlt_rxp_ready |=> rxp_xlt_valid && $stable(
       rxp_xlt_beat
   ) && (!rxp_xlt_beat.sop || $stable(
-      rxp_xlt_desc
+      {rxp_xlt_kind, rxp_xlt_window, rxp_xlt_verdict, rxp_xlt_pnum}
   )));
   a_seal_hold :
   assert property (rxp_seal_valid && !seal_rxp_ready |=> rxp_seal_valid && $stable(
@@ -122,7 +125,7 @@ module gva_rx_parse_sva
       posted_taken_q <= posted_taken_q + int'(ctl_rxp_valid && rxp_ctl_ready && ctl_rxp_beat.eop);
       posted_credited_q <= posted_credited_q + int'(rxp_ctl_credit.ph_valid);
       np_taken_q <= np_taken_q + int'(rxp_xlt_valid && xlt_rxp_ready && rxp_xlt_beat.sop
-          && ((rxp_xlt_desc.hdr.kind == KIND_MRD) || (rxp_xlt_desc.hdr.kind == KIND_OTHER_NP)));
+          && ((rxp_xlt_kind == KIND_MRD) || (rxp_xlt_kind == KIND_OTHER_NP)));
       np_credited_q <= np_credited_q
           + (rxp_ctl_credit.nph_valid ? int'(rxp_ctl_credit.nph_count) : 0);
     end

@@ -17,11 +17,15 @@ module gva_rx_decode
     input gva_link_status_t ctl_rxp_status,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Decoded stream toward translation
-    output logic      dec_xlt_valid,
-    output gva_beat_t dec_xlt_beat,
-    output gva_desc_t dec_xlt_desc,
-    input  logic      xlt_dec_ready,
+    // Decoded stream toward translation, with its fields valid with sop
+    output logic                  dec_xlt_valid,
+    output gva_beat_t             dec_xlt_beat,
+    output kind_e                 dec_xlt_kind,
+    output logic      [BAR_W-1:0] dec_xlt_bar,
+    output window_e               dec_xlt_window,
+    output verdict_e              dec_xlt_verdict,
+    output pnum_t                 dec_xlt_pnum,
+    input  logic                  xlt_dec_ready,
 
     // Posted numbering
     output pnum_t dec_pnum_next,
@@ -78,16 +82,6 @@ module gva_rx_decode
   // Routing
   window_e window;
   verdict_e verdict;
-  gva_req_hdr_t header;
-
-  // Header fields of the registered sop beat
-  // Reserved header bits are not checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] out_dw0;
-  logic [31:0] out_dw1;
-  logic [31:0] out_dw2;
-  logic [31:0] out_dw3;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Beat framing
   logic [BEATS_W-1:0] beats_expected;
@@ -270,37 +264,14 @@ module gva_rx_decode
     stamp_q   <= pnum_q;
   end
 
-  // Take the header fields from the registered beat, since translation reads them with sop only
-  assign out_dw0 = dec_xlt_beat.data[31:0];
-  assign out_dw1 = dec_xlt_beat.data[63:32];
-  assign out_dw2 = dec_xlt_beat.data[95:64];
-  assign out_dw3 = dec_xlt_beat.data[127:96];
+  // Translation reads the header fields from the registered beat itself
+  assign dec_xlt_kind    = kind_q;
+  assign dec_xlt_bar     = bar_q;
+  assign dec_xlt_window  = window_q;
+  assign dec_xlt_verdict = verdict_q;
+  assign dec_xlt_pnum    = stamp_q;
 
-  always_comb begin
-    header.kind = kind_q;
-    header.tc = out_dw0[22:20];
-    header.attr = {out_dw0[18], out_dw0[13:12]};
-    header.poisoned = out_dw0[14];
-    header.length_dw = out_dw0[9:0];
-    header.requester_id = out_dw1[31:16];
-    header.tag = out_dw1[15:8];
-    header.last_be = out_dw1[7:4];
-    header.first_be = out_dw1[3:0];
-    header.address = out_dw0[29] ? {out_dw2, out_dw3[31:2]} : {32'd0, out_dw2[31:2]};
-  end
-
-  // Register only the fields that decode sets
-  always_comb begin
-    dec_xlt_desc         = '0;
-    dec_xlt_desc.hdr     = header;
-    dec_xlt_desc.bar     = bar_q;
-    dec_xlt_desc.window  = window_q;
-    dec_xlt_desc.verdict = verdict_q;
-    dec_xlt_desc.pnum    = stamp_q;
-    dec_xlt_desc.last    = 1'b1;
-  end
-
-  assign dec_xlt_valid = out_valid_q;
+  assign dec_xlt_valid   = out_valid_q;
 
   // Number posted TLPs
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,11 +8,20 @@ module gva_rx_route
     input logic clk,
     input logic rst_n,
 
-    // Translated stream
-    input  logic      xlt_rte_valid,
-    input  gva_beat_t xlt_rte_beat,
-    input  gva_desc_t xlt_rte_desc,
-    output logic      rte_xlt_ready,
+    // Translated stream, with its fields held for every beat of a TLP
+    input  logic                           xlt_rte_valid,
+    input  gva_beat_t                      xlt_rte_beat,
+    input  kind_e                          xlt_rte_kind,
+    input  logic      [         BAR_W-1:0] xlt_rte_bar,
+    input  window_e                        xlt_rte_window,
+    input  verdict_e                       xlt_rte_verdict,
+    input  pnum_t                          xlt_rte_pnum,
+    input  logic      [        ADDR_W-1:2] xlt_rte_address,
+    input  logic                           xlt_rte_sealed,
+    input  logic      [     SEGMENT_W-1:0] xlt_rte_segment,
+    input  context_t                       xlt_rte_context,
+    input  logic      [RECORD_INDEX_W-1:0] xlt_rte_record_index,
+    output logic                           rte_xlt_ready,
 
     // Only bus master enable is used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -95,6 +104,7 @@ module gva_rx_route
   event_e event_sop;
   event_e event_q;
   event_e event_now;
+  logic peer_master_q;
 
   // Header fields of the TLP in progress
   // Reserved header bits are not checked
@@ -121,6 +131,7 @@ module gva_rx_route
   logic act_register;
   logic act_register_data;
   logic act_marker;
+  logic marker_free;
   logic act_ur;
   logic act_event;
 
@@ -132,27 +143,17 @@ module gva_rx_route
   logic [31:0] data_dw0_now;
   logic [31:0] data_dw1_now;
 
-  // Output registers
+  // Output registers of the single-transfer outputs
   logic held_clk;
   logic data_clk;
-  logic seal_beat_clk;
-  logic seal_desc_clk;
-  logic cpl_beat_clk;
-  logic cpl_desc_clk;
   logic svc_clk;
   logic ur_clk;
-  gva_beat_t seal_beat;
-  gva_desc_t seal_desc;
   gva_cpl_hdr_t ur_hdr_q;
   pnum_t ur_stamp_q;
   logic error_valid_q;
   logic [3:0] error_cause_q;
-  logic seal_valid_q;
-  logic cpl_valid_q;
   logic svc_valid_q;
   logic ur_valid_q;
-  logic seal_load;
-  logic cpl_load;
   logic svc_load;
   logic ur_load;
 
@@ -165,7 +166,6 @@ module gva_rx_route
   logic [1:0] first_byte;
   logic [1:0] last_byte_gap;
   gva_cpl_hdr_t ur_hdr;
-  pnum_t cpl_stamp_q;
   // Reserved header bits of a completion are not passed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] cpl_dw0;
@@ -174,22 +174,31 @@ module gva_rx_route
   /* verilator lint_on UNUSEDSIGNAL */
   reg_fields_t reg_fields;
   reg_fields_t reg_fields_q;
-  gva_desc_t marker_desc;
+
+  // Sample the bus master enable of the other side, except while a sop waits, so that a change
+  // never moves a TLP that is already offered to another output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_master_q <= 1'b0;
+    end else if (!(xlt_rte_valid && xlt_rte_beat.sop && !rte_xlt_ready)) begin
+      peer_master_q <= peer_status.bus_master_enable;
+    end
+  end
 
   // Pick the route at sop
-  assign posted = (xlt_rte_desc.hdr.kind == KIND_MWR) || (xlt_rte_desc.hdr.kind == KIND_OTHER_POSTED)
-      || (xlt_rte_desc.hdr.kind == KIND_MALFORMED);
-  assign bus_master_blocked = !peer_status.bus_master_enable
-      && ((xlt_rte_desc.hdr.kind == KIND_MWR) || (xlt_rte_desc.hdr.kind == KIND_MRD))
-      && ((xlt_rte_desc.verdict == VERDICT_FORWARD) || (xlt_rte_desc.verdict == VERDICT_SEALED)
-          || (xlt_rte_desc.verdict == VERDICT_METADATA));
+  assign posted = (xlt_rte_kind == KIND_MWR) || (xlt_rte_kind == KIND_OTHER_POSTED)
+      || (xlt_rte_kind == KIND_MALFORMED);
+  assign bus_master_blocked = !peer_master_q
+      && ((xlt_rte_kind == KIND_MWR) || (xlt_rte_kind == KIND_MRD))
+      && ((xlt_rte_verdict == VERDICT_FORWARD) || (xlt_rte_verdict == VERDICT_SEALED)
+          || (xlt_rte_verdict == VERDICT_METADATA));
   assign completion_lock = xlt_rte_beat.data[24];
 
   always_comb begin
     route_sop = ROUTE_DROP;
     event_sop = EVENT_UNSUPPORTED_POSTED;
-    if (xlt_rte_desc.hdr.kind == KIND_CPL) begin
-      if (xlt_rte_desc.verdict == VERDICT_MALFORMED) begin
+    if (xlt_rte_kind == KIND_CPL) begin
+      if (xlt_rte_verdict == VERDICT_MALFORMED) begin
         route_sop = ROUTE_CPL_DROP;
         event_sop = EVENT_MALFORMED;
       end else if (completion_lock) begin
@@ -202,11 +211,11 @@ module gva_rx_route
       route_sop = posted ? ROUTE_DROP : ROUTE_UR;
       event_sop = posted ? EVENT_UNSUPPORTED_POSTED : EVENT_UR_SENT;
     end else begin
-      case (xlt_rte_desc.verdict)
+      case (xlt_rte_verdict)
         VERDICT_FORWARD, VERDICT_METADATA: begin
           route_sop = posted ? ROUTE_SEAL : ROUTE_NP_QUEUE;
           event_sop = posted ? EVENT_UNSUPPORTED_POSTED : EVENT_UR_SENT;
-          if (!posted && (xlt_rte_desc.verdict == VERDICT_METADATA)) begin
+          if (!posted && (xlt_rte_verdict == VERDICT_METADATA)) begin
             route_sop = ROUTE_UR;
           end
         end
@@ -230,7 +239,7 @@ module gva_rx_route
           route_sop = posted ? ROUTE_DROP : ROUTE_UR;
           if (!posted) begin
             event_sop = EVENT_UR_SENT;
-          end else if (xlt_rte_desc.window == WIN_REGS) begin
+          end else if (xlt_rte_window == WIN_REGS) begin
             event_sop = EVENT_REGISTER_UNSUPPORTED;
           end else begin
             event_sop = EVENT_UNSUPPORTED_POSTED;
@@ -241,8 +250,6 @@ module gva_rx_route
   end
 
   assign route_now = xlt_rte_beat.sop ? route_sop : route_q;
-  // The translation unit holds the descriptor for every beat of a TLP, so no copy is kept here
-  assign desc_now = xlt_rte_desc;
   assign header_now = xlt_rte_beat.sop ? xlt_rte_beat.data[HEADER_NOW_W-1:0] : header_q[HEADER_NOW_W-1:0];
   assign event_now = xlt_rte_beat.sop ? event_sop : event_q;
 
@@ -269,7 +276,7 @@ module gva_rx_route
     header_q <= xlt_rte_beat.data;
   end
 
-  // Decode the held header
+  // Decode the header of the TLP in progress
   assign header_dw0 = header_now[31:0];
   assign header_dw1 = header_now[63:32];
   assign header_dw2 = header_now[95:64];
@@ -277,12 +284,37 @@ module gva_rx_route
   assign memory_read = (header_dw0[31:30] == 2'b00) && (header_dw0[28:25] == 4'b0000);
   assign io_or_config = !header_dw0[31] && !header_dw0[29]
       && ((header_dw0[28:24] == 5'b00010) || (header_dw0[28:25] == 4'b0010));
-  assign first_lane = desc_now.hdr.address[3:2];
+
+  // Rebuild the descriptor from the header and the fields of translation
+  always_comb begin
+    desc_now                  = '0;
+    desc_now.hdr.kind         = xlt_rte_kind;
+    desc_now.hdr.tc           = header_dw0[22:20];
+    desc_now.hdr.attr         = {header_dw0[18], header_dw0[13:12]};
+    desc_now.hdr.poisoned     = header_dw0[14];
+    desc_now.hdr.length_dw    = header_dw0[9:0];
+    desc_now.hdr.requester_id = header_dw1[31:16];
+    desc_now.hdr.tag          = header_dw1[15:8];
+    desc_now.hdr.last_be      = header_dw1[7:4];
+    desc_now.hdr.first_be     = header_dw1[3:0];
+    desc_now.hdr.address      = xlt_rte_address;
+    desc_now.bar              = xlt_rte_bar;
+    desc_now.window           = xlt_rte_window;
+    desc_now.verdict          = xlt_rte_verdict;
+    desc_now.segment          = xlt_rte_segment;
+    desc_now.sealed           = xlt_rte_sealed;
+    desc_now.context_id       = xlt_rte_context;
+    desc_now.record_index     = xlt_rte_record_index;
+    desc_now.pnum             = xlt_rte_pnum;
+    desc_now.last             = 1'b1;
+  end
+
+  assign first_lane = xlt_rte_address[3:2];
 
   // Decide the action of this beat
   assign beat_eop = xlt_rte_beat.eop;
   assign beat_bad = xlt_rte_beat.eop && xlt_rte_beat.nullify;
-  assign register_write = (desc_now.hdr.kind == KIND_MWR);
+  assign register_write = (xlt_rte_kind == KIND_MWR);
   assign act_seal_beat = (route_now == ROUTE_SEAL);
   assign act_cpl_beat = (route_now == ROUTE_CPL);
   assign act_np_queue = (route_now == ROUTE_NP_QUEUE) && beat_eop && !beat_bad;
@@ -298,33 +330,46 @@ module gva_rx_route
   assign act_event = beat_eop && (beat_bad || (route_now == ROUTE_DROP) || (route_now == ROUTE_UR)
       || (route_now == ROUTE_CPL_DROP));
 
-  // Load an output register when it is free
-  assign seal_load = !seal_valid_q || seal_rxp_ready;
-  assign cpl_load = !cpl_valid_q || cpl_rxp_ready;
   // Single-transfer outputs take a new request only when empty, which keeps the TX credit check
   // of tx_order and the register pipeline of svc off the RX ready path
   assign svc_load = !svc_valid_q;
   assign ur_load = !ur_valid_q;
-  assign rte_npq_valid = xlt_rte_valid && act_np_queue;
 
-  always_comb begin
-    rte_xlt_ready = 1'b1;
-    if (act_seal_beat || act_marker) begin
-      rte_xlt_ready = rte_xlt_ready && seal_load;
-    end
-    if (act_cpl_beat) begin
-      rte_xlt_ready = rte_xlt_ready && cpl_load;
-    end
-    if (act_np_queue) begin
-      rte_xlt_ready = rte_xlt_ready && npq_rte_ready;
-    end
-    if (act_register || act_register_data) begin
-      rte_xlt_ready = rte_xlt_ready && svc_load;
-    end
-    if (act_ur) begin
-      rte_xlt_ready = rte_xlt_ready && ur_load;
-    end
-  end
+  // Find the outputs that a beat of either route needs. Each ready of an output meets them in the
+  // last gates and sop picks the result, because the readies of the sealing stage and the read path
+  // arrive late and sop comes with the fields of translation.
+  typedef struct packed {
+    logic seal;
+    logic cpl;
+    logic np_queue;
+    logic svc;
+    logic ur;
+  } needs_t;
+
+  function automatic needs_t route_needs(route_e route, logic first);
+    needs_t needs;
+    needs.seal = (route == ROUTE_SEAL)
+        || (beat_eop && (((route == ROUTE_REGISTER) && register_write) || (route == ROUTE_DROP)));
+    needs.cpl = (route == ROUTE_CPL);
+    needs.np_queue = (route == ROUTE_NP_QUEUE) && beat_eop && !beat_bad;
+    needs.svc = (route == ROUTE_REGISTER) && ((beat_eop && !beat_bad) || !first);
+    needs.ur = beat_eop && ((route == ROUTE_UR)
+        || (((route == ROUTE_NP_QUEUE) || ((route == ROUTE_REGISTER) && !register_write))
+            && beat_bad));
+    return needs;
+  endfunction
+
+  function automatic logic needs_met(needs_t needs);
+    return (!needs.seal || seal_rxp_ready) && (!needs.cpl || cpl_rxp_ready)
+        && (!needs.np_queue || npq_rte_ready) && (!needs.svc || svc_load) && (!needs.ur || ur_load);
+  endfunction
+
+  needs_t needs_sop;
+  needs_t needs_held;
+
+  assign needs_sop = route_needs(route_sop, 1'b1);
+  assign needs_held = route_needs(route_q, 1'b0);
+  assign rte_xlt_ready = xlt_rte_beat.sop ? needs_met(needs_sop) : needs_met(needs_held);
 
   assign beat_fire = xlt_rte_valid && rte_xlt_ready;
 
@@ -366,92 +411,30 @@ module gva_rx_route
     data_dw1_q <= data_dw1_now;
   end
 
-  // Posted stream output
-  always_comb begin
-    marker_desc        = desc_now;
-    marker_desc.marker = 1'b1;
-    marker_desc.last   = 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seal_valid_q <= 1'b0;
-    end else if (seal_load) begin
-      seal_valid_q <= beat_fire && (act_seal_beat || act_marker);
-    end
-  end
+  // Posted stream, straight from the translation registers
+  // A marker of a register write is offered only with the register request, because both leave
+  // with the same beat. The marker keeps the data of the eop beat, which no unit reads.
+  assign marker_free = !(act_register || act_register_data) || svc_load;
+  assign rxp_seal_valid = xlt_rte_valid && (act_seal_beat || (act_marker && marker_free));
 
   always_comb begin
-    seal_beat = xlt_rte_beat;
-    seal_desc = desc_now;
+    rxp_seal_beat = xlt_rte_beat;
+    rxp_seal_desc = desc_now;
     if (!act_seal_beat) begin
-      seal_beat     = '0;
-      seal_beat.sop = 1'b1;
-      seal_beat.eop = 1'b1;
-      seal_desc     = marker_desc;
+      rxp_seal_beat.sop     = 1'b1;
+      rxp_seal_beat.eop     = 1'b1;
+      rxp_seal_beat.nullify = 1'b0;
+      rxp_seal_desc.marker  = 1'b1;
     end
   end
 
-  // The descriptor only loads with a sop beat or a marker
-  gva_clock_gate u_seal_beat_gate (
-      .clk        (clk),
-      .enable     (beat_fire && (act_seal_beat || act_marker)),
-      .test_enable(1'b0),
-      .clk_gated  (seal_beat_clk)
-  );
-
-  gva_clock_gate u_seal_desc_gate (
-      .clk        (clk),
-      .enable     (beat_fire && ((act_seal_beat && xlt_rte_beat.sop) || act_marker)),
-      .test_enable(1'b0),
-      .clk_gated  (seal_desc_clk)
-  );
-
-  always_ff @(posedge seal_beat_clk) begin
-    rxp_seal_beat <= seal_beat;
-  end
-
-  always_ff @(posedge seal_desc_clk) begin
-    rxp_seal_desc <= seal_desc;
-  end
-
-  assign rxp_seal_valid = seal_valid_q;
-
-  // Completion output
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_valid_q <= 1'b0;
-    end else if (cpl_load) begin
-      cpl_valid_q <= beat_fire && act_cpl_beat;
-    end
-  end
-
-  gva_clock_gate u_cpl_beat_gate (
-      .clk        (clk),
-      .enable     (beat_fire && act_cpl_beat),
-      .test_enable(1'b0),
-      .clk_gated  (cpl_beat_clk)
-  );
-
-  gva_clock_gate u_cpl_desc_gate (
-      .clk        (clk),
-      .enable     (beat_fire && act_cpl_beat && xlt_rte_beat.sop),
-      .test_enable(1'b0),
-      .clk_gated  (cpl_desc_clk)
-  );
-
-  always_ff @(posedge cpl_beat_clk) begin
-    rxp_cpl_beat <= xlt_rte_beat;
-  end
-
-  always_ff @(posedge cpl_desc_clk) begin
-    cpl_stamp_q <= desc_now.pnum;
-  end
-
-  // Take the descriptor from the registered sop beat, since the tracker reads it with sop only
-  assign cpl_dw0 = rxp_cpl_beat.data[31:0];
-  assign cpl_dw1 = rxp_cpl_beat.data[63:32];
-  assign cpl_dw2 = rxp_cpl_beat.data[95:64];
+  // Completion stream, with the descriptor taken from the sop beat, since the tracker reads it
+  // with sop only
+  assign rxp_cpl_valid = xlt_rte_valid && act_cpl_beat;
+  assign rxp_cpl_beat = xlt_rte_beat;
+  assign cpl_dw0 = xlt_rte_beat.data[31:0];
+  assign cpl_dw1 = xlt_rte_beat.data[63:32];
+  assign cpl_dw2 = xlt_rte_beat.data[95:64];
 
   always_comb begin
     rxp_cpl_desc                  = '0;
@@ -467,18 +450,17 @@ module gva_rx_route
     rxp_cpl_desc.hdr.attr         = {cpl_dw0[18], cpl_dw0[13:12]};
     rxp_cpl_desc.hdr.poisoned     = cpl_dw0[14];
     rxp_cpl_desc.hdr.with_data    = cpl_dw0[30];
-    rxp_cpl_desc.stamp            = cpl_stamp_q;
+    rxp_cpl_desc.stamp            = xlt_rte_pnum;
   end
 
-  assign rxp_cpl_valid = cpl_valid_q;
-
   // NP queue push
+  assign rte_npq_valid = xlt_rte_valid && act_np_queue;
   assign rte_npq_desc  = desc_now;
 
   // Register access output
   always_comb begin
     reg_fields.write         = register_write;
-    reg_fields.dw_addr       = desc_now.hdr.address[REG_ADDR_W-1:2];
+    reg_fields.dw_addr       = xlt_rte_address[REG_ADDR_W-1:2];
     reg_fields.length_dw     = desc_now.hdr.length_dw[1:0];
     reg_fields.first_be      = desc_now.hdr.first_be;
     reg_fields.last_be       = desc_now.hdr.last_be;
@@ -486,7 +468,7 @@ module gva_rx_route
     reg_fields.tag           = desc_now.hdr.tag;
     reg_fields.tc            = desc_now.hdr.tc;
     reg_fields.attr          = desc_now.hdr.attr;
-    reg_fields.lower_addr_dw = desc_now.hdr.address[3:2];
+    reg_fields.lower_addr_dw = xlt_rte_address[3:2];
     reg_fields.stamp         = peer_pnum_next;
   end
 
@@ -561,7 +543,7 @@ module gva_rx_route
         ur_byte_count = {length_dw, 2'b00} - (BYTE_COUNT_W + 1)'(first_byte)
             - (BYTE_COUNT_W + 1)'(last_byte_gap);
       end
-      ur_lower_addr = {desc_now.hdr.address[6:2], first_byte};
+      ur_lower_addr = {xlt_rte_address[6:2], first_byte};
     end else if (io_or_config) begin
       ur_byte_count = (BYTE_COUNT_W + 1)'(4);
     end else begin

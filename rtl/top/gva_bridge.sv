@@ -110,11 +110,24 @@ module gva_bridge
   // rx_parse(E) and xlate(E)
   logic                                 rxp_enclave_xlt_valid;
   gva_beat_t                            rxp_enclave_xlt_beat;
-  gva_desc_t                            rxp_enclave_xlt_desc;
+  kind_e                                rxp_enclave_xlt_kind;
+  logic              [       BAR_W-1:0] rxp_enclave_xlt_bar;
+  window_e                              rxp_enclave_xlt_window;
+  verdict_e                             rxp_enclave_xlt_verdict;
+  pnum_t                                rxp_enclave_xlt_pnum;
   logic                                 xlt_enclave_rxp_ready;
   logic                                 xlt_enclave_rxp_valid;
   gva_beat_t                            xlt_enclave_rxp_beat;
-  gva_desc_t                            xlt_enclave_rxp_desc;
+  kind_e                                xlt_enclave_rxp_kind;
+  logic              [       BAR_W-1:0] xlt_enclave_rxp_bar;
+  window_e                              xlt_enclave_rxp_window;
+  verdict_e                             xlt_enclave_rxp_verdict;
+  pnum_t                                xlt_enclave_rxp_pnum;
+  logic              [      ADDR_W-1:2] xlt_enclave_rxp_address;
+  logic                                 xlt_enclave_rxp_sealed;
+  logic              [   SEGMENT_W-1:0] xlt_enclave_rxp_segment;
+  context_t                             xlt_enclave_rxp_context;
+  logic              [RECORD_INDEX_W-1:0] xlt_enclave_rxp_record_index;
   logic                                 rxp_enclave_xlt_ready;
   logic                                 rxp_enclave_seal_valid;
   gva_beat_t                            rxp_enclave_seal_beat;
@@ -139,11 +152,24 @@ module gva_bridge
   // rx_parse(H) and xlate(H)
   logic                                 rxp_host_xlt_valid;
   gva_beat_t                            rxp_host_xlt_beat;
-  gva_desc_t                            rxp_host_xlt_desc;
+  kind_e                                rxp_host_xlt_kind;
+  logic              [       BAR_W-1:0] rxp_host_xlt_bar;
+  window_e                              rxp_host_xlt_window;
+  verdict_e                             rxp_host_xlt_verdict;
+  pnum_t                                rxp_host_xlt_pnum;
   logic                                 xlt_host_rxp_ready;
   logic                                 xlt_host_rxp_valid;
   gva_beat_t                            xlt_host_rxp_beat;
-  gva_desc_t                            xlt_host_rxp_desc;
+  kind_e                                xlt_host_rxp_kind;
+  logic              [       BAR_W-1:0] xlt_host_rxp_bar;
+  window_e                              xlt_host_rxp_window;
+  verdict_e                             xlt_host_rxp_verdict;
+  pnum_t                                xlt_host_rxp_pnum;
+  logic              [      ADDR_W-1:2] xlt_host_rxp_address;
+  logic                                 xlt_host_rxp_sealed;
+  logic              [   SEGMENT_W-1:0] xlt_host_rxp_segment;
+  context_t                             xlt_host_rxp_context;
+  logic              [RECORD_INDEX_W-1:0] xlt_host_rxp_record_index;
   logic                                 rxp_host_xlt_ready;
   logic                                 rxp_host_seal_valid;
   gva_beat_t                            rxp_host_seal_beat;
@@ -292,11 +318,24 @@ module gva_bridge
       .peer_status(hctl_brg_status),
       .rxp_xlt_valid(rxp_enclave_xlt_valid),
       .rxp_xlt_beat(rxp_enclave_xlt_beat),
-      .rxp_xlt_desc(rxp_enclave_xlt_desc),
+      .rxp_xlt_kind(rxp_enclave_xlt_kind),
+      .rxp_xlt_bar(rxp_enclave_xlt_bar),
+      .rxp_xlt_window(rxp_enclave_xlt_window),
+      .rxp_xlt_verdict(rxp_enclave_xlt_verdict),
+      .rxp_xlt_pnum(rxp_enclave_xlt_pnum),
       .xlt_rxp_ready(xlt_enclave_rxp_ready),
       .xlt_rxp_valid(xlt_enclave_rxp_valid),
       .xlt_rxp_beat(xlt_enclave_rxp_beat),
-      .xlt_rxp_desc(xlt_enclave_rxp_desc),
+      .xlt_rxp_kind(xlt_enclave_rxp_kind),
+      .xlt_rxp_bar(xlt_enclave_rxp_bar),
+      .xlt_rxp_window(xlt_enclave_rxp_window),
+      .xlt_rxp_verdict(xlt_enclave_rxp_verdict),
+      .xlt_rxp_pnum(xlt_enclave_rxp_pnum),
+      .xlt_rxp_address(xlt_enclave_rxp_address),
+      .xlt_rxp_sealed(xlt_enclave_rxp_sealed),
+      .xlt_rxp_segment(xlt_enclave_rxp_segment),
+      .xlt_rxp_context(xlt_enclave_rxp_context),
+      .xlt_rxp_record_index(xlt_enclave_rxp_record_index),
       .rxp_xlt_ready(rxp_enclave_xlt_ready),
       .rxp_seal_valid(rxp_enclave_seal_valid),
       .rxp_seal_beat(rxp_enclave_seal_beat),
@@ -328,11 +367,24 @@ module gva_bridge
       .rst_n(rst_n_sync),
       .rxp_xlt_valid(rxp_enclave_xlt_valid),
       .rxp_xlt_beat(rxp_enclave_xlt_beat),
-      .rxp_xlt_desc(rxp_enclave_xlt_desc),
+      .rxp_xlt_kind(rxp_enclave_xlt_kind),
+      .rxp_xlt_bar(rxp_enclave_xlt_bar),
+      .rxp_xlt_window(rxp_enclave_xlt_window),
+      .rxp_xlt_verdict(rxp_enclave_xlt_verdict),
+      .rxp_xlt_pnum(rxp_enclave_xlt_pnum),
       .xlt_rxp_ready(xlt_enclave_rxp_ready),
       .xlt_rxp_valid(xlt_enclave_rxp_valid),
       .xlt_rxp_beat(xlt_enclave_rxp_beat),
-      .xlt_rxp_desc(xlt_enclave_rxp_desc),
+      .xlt_rxp_kind(xlt_enclave_rxp_kind),
+      .xlt_rxp_bar(xlt_enclave_rxp_bar),
+      .xlt_rxp_window(xlt_enclave_rxp_window),
+      .xlt_rxp_verdict(xlt_enclave_rxp_verdict),
+      .xlt_rxp_pnum(xlt_enclave_rxp_pnum),
+      .xlt_rxp_address(xlt_enclave_rxp_address),
+      .xlt_rxp_sealed(xlt_enclave_rxp_sealed),
+      .xlt_rxp_segment(xlt_enclave_rxp_segment),
+      .xlt_rxp_context(xlt_enclave_rxp_context),
+      .xlt_rxp_record_index(xlt_enclave_rxp_record_index),
       .rxp_xlt_ready(rxp_enclave_xlt_ready),
       .svc_xlt_cfg(svc_xlt_enclave_cfg),
       .svc_xlt_table_valid(svc_xlt_enclave_table_valid),
@@ -362,11 +414,24 @@ module gva_bridge
       .peer_status(ectl_brg_status),
       .rxp_xlt_valid(rxp_host_xlt_valid),
       .rxp_xlt_beat(rxp_host_xlt_beat),
-      .rxp_xlt_desc(rxp_host_xlt_desc),
+      .rxp_xlt_kind(rxp_host_xlt_kind),
+      .rxp_xlt_bar(rxp_host_xlt_bar),
+      .rxp_xlt_window(rxp_host_xlt_window),
+      .rxp_xlt_verdict(rxp_host_xlt_verdict),
+      .rxp_xlt_pnum(rxp_host_xlt_pnum),
       .xlt_rxp_ready(xlt_host_rxp_ready),
       .xlt_rxp_valid(xlt_host_rxp_valid),
       .xlt_rxp_beat(xlt_host_rxp_beat),
-      .xlt_rxp_desc(xlt_host_rxp_desc),
+      .xlt_rxp_kind(xlt_host_rxp_kind),
+      .xlt_rxp_bar(xlt_host_rxp_bar),
+      .xlt_rxp_window(xlt_host_rxp_window),
+      .xlt_rxp_verdict(xlt_host_rxp_verdict),
+      .xlt_rxp_pnum(xlt_host_rxp_pnum),
+      .xlt_rxp_address(xlt_host_rxp_address),
+      .xlt_rxp_sealed(xlt_host_rxp_sealed),
+      .xlt_rxp_segment(xlt_host_rxp_segment),
+      .xlt_rxp_context(xlt_host_rxp_context),
+      .xlt_rxp_record_index(xlt_host_rxp_record_index),
       .rxp_xlt_ready(rxp_host_xlt_ready),
       .rxp_seal_valid(rxp_host_seal_valid),
       .rxp_seal_beat(rxp_host_seal_beat),
@@ -398,11 +463,24 @@ module gva_bridge
       .rst_n(rst_n_sync),
       .rxp_xlt_valid(rxp_host_xlt_valid),
       .rxp_xlt_beat(rxp_host_xlt_beat),
-      .rxp_xlt_desc(rxp_host_xlt_desc),
+      .rxp_xlt_kind(rxp_host_xlt_kind),
+      .rxp_xlt_bar(rxp_host_xlt_bar),
+      .rxp_xlt_window(rxp_host_xlt_window),
+      .rxp_xlt_verdict(rxp_host_xlt_verdict),
+      .rxp_xlt_pnum(rxp_host_xlt_pnum),
       .xlt_rxp_ready(xlt_host_rxp_ready),
       .xlt_rxp_valid(xlt_host_rxp_valid),
       .xlt_rxp_beat(xlt_host_rxp_beat),
-      .xlt_rxp_desc(xlt_host_rxp_desc),
+      .xlt_rxp_kind(xlt_host_rxp_kind),
+      .xlt_rxp_bar(xlt_host_rxp_bar),
+      .xlt_rxp_window(xlt_host_rxp_window),
+      .xlt_rxp_verdict(xlt_host_rxp_verdict),
+      .xlt_rxp_pnum(xlt_host_rxp_pnum),
+      .xlt_rxp_address(xlt_host_rxp_address),
+      .xlt_rxp_sealed(xlt_host_rxp_sealed),
+      .xlt_rxp_segment(xlt_host_rxp_segment),
+      .xlt_rxp_context(xlt_host_rxp_context),
+      .xlt_rxp_record_index(xlt_host_rxp_record_index),
       .rxp_xlt_ready(rxp_host_xlt_ready),
       .svc_xlt_cfg(svc_xlt_host_cfg),
       .svc_xlt_table_valid(svc_xlt_host_table_valid),

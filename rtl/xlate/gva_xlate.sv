@@ -8,20 +8,30 @@ module gva_xlate
     input logic clk,
     input logic rst_n,
 
-    // Decoded stream from the parser
-    input  logic      rxp_xlt_valid,
-    input  gva_beat_t rxp_xlt_beat,
-    // The parser sets only the header, BAR, window, verdict and posted number
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  gva_desc_t rxp_xlt_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic      xlt_rxp_ready,
+    // Decoded stream from the parser, with its fields valid with sop
+    input  logic                  rxp_xlt_valid,
+    input  gva_beat_t             rxp_xlt_beat,
+    input  kind_e                 rxp_xlt_kind,
+    input  logic      [BAR_W-1:0] rxp_xlt_bar,
+    input  window_e               rxp_xlt_window,
+    input  verdict_e              rxp_xlt_verdict,
+    input  pnum_t                 rxp_xlt_pnum,
+    output logic                  xlt_rxp_ready,
 
-    // Translated stream back to the parser
-    output logic      xlt_rxp_valid,
-    output gva_beat_t xlt_rxp_beat,
-    output gva_desc_t xlt_rxp_desc,
-    input  logic      rxp_xlt_ready,
+    // Translated stream back to the parser, with its fields held for every beat of a TLP
+    output logic                           xlt_rxp_valid,
+    output gva_beat_t                      xlt_rxp_beat,
+    output kind_e                          xlt_rxp_kind,
+    output logic      [         BAR_W-1:0] xlt_rxp_bar,
+    output window_e                        xlt_rxp_window,
+    output verdict_e                       xlt_rxp_verdict,
+    output pnum_t                          xlt_rxp_pnum,
+    output logic      [        ADDR_W-1:2] xlt_rxp_address,
+    output logic                           xlt_rxp_sealed,
+    output logic      [     SEGMENT_W-1:0] xlt_rxp_segment,
+    output context_t                       xlt_rxp_context,
+    output logic      [RECORD_INDEX_W-1:0] xlt_rxp_record_index,
+    input  logic                           rxp_xlt_ready,
 
     // The metadata region is used by the sealed path only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -48,65 +58,69 @@ module gva_xlate
   localparam int unsigned OFFSET_W = APERTURE_SHIFT;
 
   // Tables
-  logic                              table_ram_busy;
-  gva_segment_base_t                 table_base;
-  gva_segment_ctl_t                  table_control;
-  gva_requester_t                    requester           [NUM_REQUESTERS];
+  logic                                   table_ram_busy;
+  gva_segment_base_t                      table_base;
+  gva_segment_ctl_t                       table_control;
+  gva_requester_t                         requester           [NUM_REQUESTERS];
 
   // Input stage
-  logic              [   ADDR_W-1:0] in_address;
-  logic                              in_lookup;
-  logic              [ OFFSET_W-1:0] in_offset_field;
-  logic              [SEGMENT_W-1:0] in_segment_field;
-  logic              [SEGMENT_W-1:0] in_control_index;
-  logic                              in_fire;
+  logic              [        ADDR_W-1:0] in_address;
+  logic                                   in_lookup;
+  logic              [      OFFSET_W-1:0] in_offset_field;
+  logic              [     SEGMENT_W-1:0] in_segment_field;
+  logic              [     SEGMENT_W-1:0] in_control_index;
+  logic                                   in_fire;
 
   // First stage
-  logic                              x1_valid_q;
-  gva_beat_t                         x1_beat_q;
-  gva_req_hdr_t                      x1_header_q;
-  logic              [    BAR_W-1:0] x1_bar_q;
-  window_e                           x1_window_q;
-  verdict_e                          x1_verdict_q;
-  pnum_t                             x1_pnum_q;
-  gva_desc_t                         x1_desc_q;
-  logic              [ OFFSET_W-1:0] x1_offset_q;
-  logic              [SEGMENT_W-1:0] x1_segment;
-  logic              [SEGMENT_W-1:0] x1_aperture_segment;
-  logic                              x1_upper;
-  logic                              x1_lookup_q;
-  logic                              x1_ram_valid_q;
-  logic                              x1_reread;
-  logic                              x1_ready;
-  logic              [SEGMENT_W-1:0] x1_control_index;
-  logic                              x1_beat_clk;
-  logic                              x1_desc_clk;
-  gva_segment_base_t                 x1_base;
-  logic                              x1_load;
+  logic                                   x1_valid_q;
+  gva_beat_t                              x1_beat_q;
+  kind_e                                  x1_kind_q;
+  logic              [         BAR_W-1:0] x1_bar_q;
+  window_e                                x1_window_q;
+  verdict_e                               x1_verdict_q;
+  pnum_t                                  x1_pnum_q;
+  logic              [      OFFSET_W-1:0] x1_offset_q;
+  logic              [     SEGMENT_W-1:0] x1_segment;
+  logic              [     SEGMENT_W-1:0] x1_aperture_segment;
+  logic                                   x1_upper;
+  logic                                   x1_lookup_q;
+  logic                                   x1_ram_valid_q;
+  logic                                   x1_reread;
+  logic                                   x1_ready;
+  logic              [     SEGMENT_W-1:0] x1_control_index;
+  logic                                   x1_beat_clk;
+  logic                                   x1_sop_clk;
+  logic                                   x1_load;
 
-  // Window masks
-  logic              [   ADDR_W-1:0] direct0_mask;
-  logic              [   ADDR_W-1:0] direct1_mask;
-  logic              [   ADDR_W-1:0] lower_half_mask;
-  logic              [   ADDR_W-1:0] segment_mask;
+  // Header fields of the first stage, valid with sop
+  logic              [        ADDR_W-1:0] x1_address;
+  bdf_t                                   x1_requester_id;
 
   // Checks of the first stage
-  logic              [   ADDR_W-1:0] x1_address;
-  logic                              x1_write;
-  logic                              x1_checked;
-  logic                              x1_admitted;
+  logic                                   x1_write;
+  logic                                   x1_checked;
+  logic                                   x1_admitted;
+  logic                                   x1_translate;
+  logic              [        ADDR_W-1:0] x1_base;
+  logic              [ WINDOW_LOG2_W-1:0] x1_size_log2;
+  logic              [        ADDR_W-1:0] x1_mask;
+  logic              [        ADDR_W-1:0] lower_half_mask;
   // Translation keeps bits 1:0 at zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              [   ADDR_W-1:0] translated;
+  logic              [        ADDR_W-1:0] translated;
   /* verilator lint_on UNUSEDSIGNAL */
-  gva_segment_ctl_t                  x1_control;
-  gva_desc_t                         x1_desc_out;
+  window_e                                x1_window;
+  verdict_e                               x1_verdict;
+  logic              [     SEGMENT_W-1:0] x1_segment_out;
+  logic                                   x1_sealed;
+  context_t                               x1_context;
+  logic              [RECORD_INDEX_W-1:0] x1_record_index;
 
   // Second stage
-  logic                              x2_valid_q;
-  logic                              x2_load;
-  logic                              x2_beat_clk;
-  logic                              x2_desc_clk;
+  logic                                   x2_valid_q;
+  logic                                   x2_load;
+  logic                                   x2_beat_clk;
+  logic                                   x2_sop_clk;
 
   function automatic logic [ADDR_W-1:0] size_mask(logic [WINDOW_LOG2_W-1:0] size_log2);
     logic [ADDR_W-1:0] mask;
@@ -115,6 +129,17 @@ module gva_xlate
     end
     return mask;
   endfunction
+
+  // Address of a 3DW or 4DW header
+  // Only Fmt bit 29 and the address DWs are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ADDR_W-1:0] header_address(logic [DATA_W-1:0] header);
+    if (header[29]) begin
+      return {header[95:64], header[127:98], 2'b00};
+    end
+    return {32'h0, header[95:66], 2'b00};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Table storage
   gva_xlate_tables u_tables (
@@ -139,16 +164,10 @@ module gva_xlate
       .tbl_pipe_requester     (requester)
   );
 
-  // Derive masks from the window sizes
-  assign direct0_mask = size_mask(svc_xlt_cfg.direct0.size_log2);
-  assign direct1_mask = size_mask(svc_xlt_cfg.direct1.size_log2);
-  assign lower_half_mask = size_mask(svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(1));
-  assign segment_mask = size_mask(svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(SEGMENT_SHIFT));
-
   // Find the segment of a LUT request
-  assign in_address = {rxp_xlt_desc.hdr.address, 2'b00};
-  assign in_lookup = rxp_xlt_beat.sop && (rxp_xlt_desc.window == WIN_LUT)
-      && (rxp_xlt_desc.verdict == VERDICT_FORWARD);
+  assign in_address = header_address(rxp_xlt_beat.data);
+  assign in_lookup = rxp_xlt_beat.sop && (rxp_xlt_window == WIN_LUT)
+      && (rxp_xlt_verdict == VERDICT_FORWARD);
 
   // One shifter serves both halves: bit 9 is the upper-half flag, bits 8:3 the segment and bits 5:0
   // the aperture segment.
@@ -194,116 +213,127 @@ module gva_xlate
       .clk_gated  (x1_beat_clk)
   );
 
-  gva_clock_gate u_x1_desc_gate (
+  gva_clock_gate u_x1_sop_gate (
       .clk        (clk),
       .enable     (in_fire && rxp_xlt_beat.sop),
       .test_enable(1'b0),
-      .clk_gated  (x1_desc_clk)
+      .clk_gated  (x1_sop_clk)
   );
 
   always_ff @(posedge x1_beat_clk) begin
     x1_beat_q <= rxp_xlt_beat;
   end
 
-  // Register only the fields that the parser sets
-  always_ff @(posedge x1_desc_clk) begin
-    x1_header_q  <= rxp_xlt_desc.hdr;
-    x1_bar_q     <= rxp_xlt_desc.bar;
-    x1_window_q  <= rxp_xlt_desc.window;
-    x1_verdict_q <= rxp_xlt_desc.verdict;
-    x1_pnum_q    <= rxp_xlt_desc.pnum;
+  // Register the parser fields with sop, and read the header from the beat itself
+  always_ff @(posedge x1_sop_clk) begin
+    x1_kind_q    <= rxp_xlt_kind;
+    x1_bar_q     <= rxp_xlt_bar;
+    x1_window_q  <= rxp_xlt_window;
+    x1_verdict_q <= rxp_xlt_verdict;
+    x1_pnum_q    <= rxp_xlt_pnum;
     x1_offset_q  <= in_offset_field;
   end
 
-  always_comb begin
-    x1_desc_q         = '0;
-    x1_desc_q.hdr     = x1_header_q;
-    x1_desc_q.bar     = x1_bar_q;
-    x1_desc_q.window  = x1_window_q;
-    x1_desc_q.verdict = x1_verdict_q;
-    x1_desc_q.pnum    = x1_pnum_q;
-    x1_desc_q.last    = 1'b1;
-  end
+  assign x1_address = header_address(x1_beat_q.data);
+  assign x1_requester_id = x1_beat_q.data[63:48];
 
   assign x1_upper = x1_offset_q[APERTURE_SHIFT-1];
   assign x1_segment = x1_offset_q[APERTURE_SHIFT-2-:SEGMENT_W];
   assign x1_aperture_segment = x1_offset_q[SEGMENT_W-1:0];
-
   assign x1_control_index = x1_upper ? x1_aperture_segment : x1_segment;
-  assign x1_base = table_base;
-  assign x1_control = table_control;
 
-  // Check the requester and the segment
-  assign x1_address = {x1_desc_q.hdr.address, 2'b00};
-  assign x1_write = (x1_desc_q.hdr.kind == KIND_MWR);
-  assign x1_checked = x1_beat_q.sop && (x1_desc_q.verdict == VERDICT_FORWARD)
-      && ((x1_desc_q.window == WIN_DIRECT0) || (x1_desc_q.window == WIN_DIRECT1)
-          || (x1_desc_q.window == WIN_LUT));
+  // Check the requester against every entry, whose enables are only set while it is valid
+  assign x1_write = (x1_kind_q == KIND_MWR);
+  assign x1_checked = x1_beat_q.sop && (x1_verdict_q == VERDICT_FORWARD)
+      && ((x1_window_q == WIN_DIRECT0) || (x1_window_q == WIN_DIRECT1) || (x1_window_q == WIN_LUT));
 
   always_comb begin
     x1_admitted = !svc_xlt_cfg.requester_check;
     for (int index = 0; index < NUM_REQUESTERS; index++) begin
-      if (requester[index].valid && (requester[index].requester_id == x1_desc_q.hdr.requester_id)
+      if ((requester[index].requester_id == x1_requester_id)
           && (x1_write ? requester[index].write_enable : requester[index].read_enable)) begin
         x1_admitted = 1'b1;
       end
     end
   end
 
+  // Pick the base and size of the window, so that one mask serves every window
+  always_comb begin
+    case (x1_window_q)
+      WIN_DIRECT0: begin
+        x1_base      = svc_xlt_cfg.direct0.base;
+        x1_size_log2 = svc_xlt_cfg.direct0.size_log2;
+      end
+      WIN_DIRECT1: begin
+        x1_base      = svc_xlt_cfg.direct1.base;
+        x1_size_log2 = svc_xlt_cfg.direct1.size_log2;
+      end
+      default: begin
+        x1_base      = {table_base, 12'h000};
+        x1_size_log2 = svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(SEGMENT_SHIFT);
+      end
+    endcase
+  end
+
+  assign x1_mask = size_mask(x1_size_log2);
+  assign lower_half_mask = size_mask(svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(1));
+  assign x1_translate = x1_checked && !((x1_window_q == WIN_LUT) && x1_upper);
+  assign translated = x1_translate ? ((x1_base & ~x1_mask) | (x1_address & x1_mask)) : x1_address;
+
   // Apply the window checks in order of precedence
   always_comb begin
-    x1_desc_out = x1_desc_q;
-    translated  = x1_address;
+    x1_window       = x1_window_q;
+    x1_verdict      = x1_verdict_q;
+    x1_segment_out  = '0;
+    x1_sealed       = 1'b0;
+    x1_context      = '0;
+    x1_record_index = '0;
     if (x1_checked) begin
-      case (x1_desc_q.window)
+      case (x1_window_q)
         WIN_DIRECT0: begin
-          translated = (svc_xlt_cfg.direct0.base & ~direct0_mask) | (x1_address & direct0_mask);
           if (!svc_xlt_cfg.direct0.enable) begin
-            x1_desc_out.verdict = VERDICT_WINDOW_MISS;
+            x1_verdict = VERDICT_WINDOW_MISS;
           end else if (!x1_admitted) begin
-            x1_desc_out.verdict = VERDICT_REQUESTER_DENIED;
+            x1_verdict = VERDICT_REQUESTER_DENIED;
           end
         end
         WIN_DIRECT1: begin
-          translated = (svc_xlt_cfg.direct1.base & ~direct1_mask) | (x1_address & direct1_mask);
           if (!svc_xlt_cfg.direct1.enable) begin
-            x1_desc_out.verdict = VERDICT_WINDOW_MISS;
+            x1_verdict = VERDICT_WINDOW_MISS;
           end else if (!x1_admitted) begin
-            x1_desc_out.verdict = VERDICT_REQUESTER_DENIED;
+            x1_verdict = VERDICT_REQUESTER_DENIED;
           end
         end
         default: begin
-          x1_desc_out.context_id = x1_control.context_id;
-          x1_desc_out.sealed = x1_control.sealed;
+          x1_context = table_control.context_id;
+          x1_sealed  = table_control.sealed;
           if (x1_upper) begin
             // Metadata counts as sealed only for a segment that may take a sealed write
-            x1_desc_out.sealed = x1_control.valid && x1_control.sealed && x1_control.write_enable;
-            x1_desc_out.window = WIN_META;
-            x1_desc_out.segment = x1_aperture_segment;
-            x1_desc_out.record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 5);
+            x1_sealed = table_control.valid && table_control.sealed && table_control.write_enable;
+            x1_window = WIN_META;
+            x1_segment_out = x1_aperture_segment;
+            x1_record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 5);
           end else begin
-            translated = ({x1_base, 12'h000} & ~segment_mask) | (x1_address & segment_mask);
-            x1_desc_out.segment = x1_segment;
-            x1_desc_out.record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 8);
+            x1_segment_out  = x1_segment;
+            x1_record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 8);
           end
           if (!svc_xlt_cfg.lut_enable) begin
-            x1_desc_out.verdict = VERDICT_WINDOW_MISS;
+            x1_verdict = VERDICT_WINDOW_MISS;
           end else if (x1_upper && (!SIDE_IS_HOST || !x1_write)) begin
-            x1_desc_out.verdict = VERDICT_WINDOW_MISS;
+            x1_verdict = VERDICT_WINDOW_MISS;
           end else if (!x1_admitted) begin
-            x1_desc_out.verdict = VERDICT_REQUESTER_DENIED;
+            x1_verdict = VERDICT_REQUESTER_DENIED;
           end else if (x1_upper) begin
-            x1_desc_out.verdict = VERDICT_METADATA;
-          end else if (!x1_control.valid) begin
-            x1_desc_out.verdict = VERDICT_SEGMENT_MISS;
-          end else if (!(x1_write ? x1_control.write_enable : x1_control.read_enable)) begin
-            x1_desc_out.verdict = VERDICT_ACCESS_DENIED;
-          end else if (x1_control.sealed) begin
-            x1_desc_out.verdict = VERDICT_SEALED;
+            x1_verdict = VERDICT_METADATA;
+          end else if (!table_control.valid) begin
+            x1_verdict = VERDICT_SEGMENT_MISS;
+          end else if (!(x1_write ? table_control.write_enable : table_control.read_enable)) begin
+            x1_verdict = VERDICT_ACCESS_DENIED;
+          end else if (table_control.sealed) begin
+            x1_verdict = VERDICT_SEALED;
           end
         end
       endcase
-      x1_desc_out.hdr.address = translated[ADDR_W-1:2];
     end
   end
 
@@ -316,8 +346,8 @@ module gva_xlate
     end
   end
 
-  // Load the descriptor with the sop beat only, so it holds for every beat of the TLP. The parser
-  // reads it at eop and keeps no copy of its own.
+  // Load the fields with the sop beat only, so they hold for every beat of the TLP. The parser
+  // reads them at eop and keeps no copy of its own.
   gva_clock_gate u_x2_beat_gate (
       .clk        (clk),
       .enable     (x2_load && x1_valid_q && x1_ready),
@@ -325,19 +355,28 @@ module gva_xlate
       .clk_gated  (x2_beat_clk)
   );
 
-  gva_clock_gate u_x2_desc_gate (
+  gva_clock_gate u_x2_sop_gate (
       .clk        (clk),
       .enable     (x2_load && x1_valid_q && x1_ready && x1_beat_q.sop),
       .test_enable(1'b0),
-      .clk_gated  (x2_desc_clk)
+      .clk_gated  (x2_sop_clk)
   );
 
   always_ff @(posedge x2_beat_clk) begin
     xlt_rxp_beat <= x1_beat_q;
   end
 
-  always_ff @(posedge x2_desc_clk) begin
-    xlt_rxp_desc <= x1_desc_out;
+  always_ff @(posedge x2_sop_clk) begin
+    xlt_rxp_kind         <= x1_kind_q;
+    xlt_rxp_bar          <= x1_bar_q;
+    xlt_rxp_window       <= x1_window;
+    xlt_rxp_verdict      <= x1_verdict;
+    xlt_rxp_pnum         <= x1_pnum_q;
+    xlt_rxp_address      <= translated[ADDR_W-1:2];
+    xlt_rxp_segment      <= x1_segment_out;
+    xlt_rxp_sealed       <= x1_sealed;
+    xlt_rxp_context      <= x1_context;
+    xlt_rxp_record_index <= x1_record_index;
   end
 
   assign xlt_rxp_valid = x2_valid_q;

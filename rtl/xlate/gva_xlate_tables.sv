@@ -114,11 +114,12 @@ module gva_xlate_tables
     word_read_addr  = read_fire ? word_addr(read_req) : {1'b0, pipe_tbl_control_index};
   end
 
-  // Decode the entry writes
+  // Decode the entry writes, with the valid bit folded into both enables so that the lookup
+  // compares one bit less
   assign requester_write_data = '{
           valid: svc_xlt_table_req.data[16],
-          read_enable: svc_xlt_table_req.data[17],
-          write_enable: svc_xlt_table_req.data[18],
+          read_enable: svc_xlt_table_req.data[17] && svc_xlt_table_req.data[16],
+          write_enable: svc_xlt_table_req.data[18] && svc_xlt_table_req.data[16],
           requester_id: svc_xlt_table_req.data[15:0]
       };
 

@@ -20,11 +20,24 @@ module tb_gva_rx_xlate;
   // Parser and translation link
   logic rxp_xlt_valid;
   gva_beat_t rxp_xlt_beat;
-  gva_desc_t rxp_xlt_desc;
+  kind_e rxp_xlt_kind;
+  logic [BAR_W-1:0] rxp_xlt_bar;
+  window_e rxp_xlt_window;
+  verdict_e rxp_xlt_verdict;
+  pnum_t rxp_xlt_pnum;
   logic xlt_rxp_ready;
   logic xlt_rxp_valid;
   gva_beat_t xlt_rxp_beat;
-  gva_desc_t xlt_rxp_desc;
+  kind_e xlt_rxp_kind;
+  logic [BAR_W-1:0] xlt_rxp_bar;
+  window_e xlt_rxp_window;
+  verdict_e xlt_rxp_verdict;
+  pnum_t xlt_rxp_pnum;
+  logic [ADDR_W-1:2] xlt_rxp_address;
+  logic xlt_rxp_sealed;
+  logic [SEGMENT_W-1:0] xlt_rxp_segment;
+  context_t xlt_rxp_context;
+  logic [RECORD_INDEX_W-1:0] xlt_rxp_record_index;
   logic rxp_xlt_ready;
 
   // Sinks
@@ -84,44 +97,57 @@ module tb_gva_rx_xlate;
   bit random_stall;
 
   gva_rx_parse u_rx_parse (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctl_rxp_valid    (ctl_rxp_valid),
-      .ctl_rxp_beat     (ctl_rxp_beat),
-      .ctl_rxp_bar      (ctl_rxp_bar),
-      .rxp_ctl_ready    (rxp_ctl_ready),
-      .rxp_ctl_credit   (rxp_ctl_credit),
-      .ctl_rxp_status   (ctl_status),
-      .peer_status      (peer_status),
-      .rxp_xlt_valid    (rxp_xlt_valid),
-      .rxp_xlt_beat     (rxp_xlt_beat),
-      .rxp_xlt_desc     (rxp_xlt_desc),
-      .xlt_rxp_ready    (xlt_rxp_ready),
-      .xlt_rxp_valid    (xlt_rxp_valid),
-      .xlt_rxp_beat     (xlt_rxp_beat),
-      .xlt_rxp_desc     (xlt_rxp_desc),
-      .rxp_xlt_ready    (rxp_xlt_ready),
-      .rxp_seal_valid   (rxp_seal_valid),
-      .rxp_seal_beat    (rxp_seal_beat),
-      .rxp_seal_desc    (rxp_seal_desc),
-      .seal_rxp_ready   (seal_rxp_ready),
-      .rxp_npt_valid    (rxp_npt_valid),
-      .rxp_npt_desc     (rxp_npt_desc),
-      .npt_rxp_ready    (npt_rxp_ready),
-      .rxp_cpl_valid    (rxp_cpl_valid),
-      .rxp_cpl_beat     (rxp_cpl_beat),
-      .rxp_cpl_desc     (rxp_cpl_desc),
-      .cpl_rxp_ready    (cpl_rxp_ready),
-      .rxp_svc_valid    (rxp_svc_valid),
-      .rxp_svc_req      (rxp_svc_req),
-      .svc_rxp_ready    (svc_rxp_ready),
-      .rxp_txo_cpl_valid(rxp_txo_cpl_valid),
-      .rxp_txo_cpl      (rxp_txo_cpl),
-      .txo_rxp_cpl_ready(txo_rxp_cpl_ready),
-      .rxp_pnum_next    (rxp_pnum_next),
-      .peer_pnum_next   (peer_pnum_next),
-      .rxp_svc_events   (rxp_svc_events),
-      .rxp_svc_error    (rxp_svc_error)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_rxp_valid       (ctl_rxp_valid),
+      .ctl_rxp_beat        (ctl_rxp_beat),
+      .ctl_rxp_bar         (ctl_rxp_bar),
+      .rxp_ctl_ready       (rxp_ctl_ready),
+      .rxp_ctl_credit      (rxp_ctl_credit),
+      .ctl_rxp_status      (ctl_status),
+      .peer_status         (peer_status),
+      .rxp_xlt_valid       (rxp_xlt_valid),
+      .rxp_xlt_beat        (rxp_xlt_beat),
+      .rxp_xlt_kind        (rxp_xlt_kind),
+      .rxp_xlt_bar         (rxp_xlt_bar),
+      .rxp_xlt_window      (rxp_xlt_window),
+      .rxp_xlt_verdict     (rxp_xlt_verdict),
+      .rxp_xlt_pnum        (rxp_xlt_pnum),
+      .xlt_rxp_ready       (xlt_rxp_ready),
+      .xlt_rxp_valid       (xlt_rxp_valid),
+      .xlt_rxp_beat        (xlt_rxp_beat),
+      .xlt_rxp_kind        (xlt_rxp_kind),
+      .xlt_rxp_bar         (xlt_rxp_bar),
+      .xlt_rxp_window      (xlt_rxp_window),
+      .xlt_rxp_verdict     (xlt_rxp_verdict),
+      .xlt_rxp_pnum        (xlt_rxp_pnum),
+      .xlt_rxp_address     (xlt_rxp_address),
+      .xlt_rxp_sealed      (xlt_rxp_sealed),
+      .xlt_rxp_segment     (xlt_rxp_segment),
+      .xlt_rxp_context     (xlt_rxp_context),
+      .xlt_rxp_record_index(xlt_rxp_record_index),
+      .rxp_xlt_ready       (rxp_xlt_ready),
+      .rxp_seal_valid      (rxp_seal_valid),
+      .rxp_seal_beat       (rxp_seal_beat),
+      .rxp_seal_desc       (rxp_seal_desc),
+      .seal_rxp_ready      (seal_rxp_ready),
+      .rxp_npt_valid       (rxp_npt_valid),
+      .rxp_npt_desc        (rxp_npt_desc),
+      .npt_rxp_ready       (npt_rxp_ready),
+      .rxp_cpl_valid       (rxp_cpl_valid),
+      .rxp_cpl_beat        (rxp_cpl_beat),
+      .rxp_cpl_desc        (rxp_cpl_desc),
+      .cpl_rxp_ready       (cpl_rxp_ready),
+      .rxp_svc_valid       (rxp_svc_valid),
+      .rxp_svc_req         (rxp_svc_req),
+      .svc_rxp_ready       (svc_rxp_ready),
+      .rxp_txo_cpl_valid   (rxp_txo_cpl_valid),
+      .rxp_txo_cpl         (rxp_txo_cpl),
+      .txo_rxp_cpl_ready   (txo_rxp_cpl_ready),
+      .rxp_pnum_next       (rxp_pnum_next),
+      .peer_pnum_next      (peer_pnum_next),
+      .rxp_svc_events      (rxp_svc_events),
+      .rxp_svc_error       (rxp_svc_error)
   );
 
   gva_xlate #(
@@ -131,11 +157,24 @@ module tb_gva_rx_xlate;
       .rst_n                  (rst_n),
       .rxp_xlt_valid          (rxp_xlt_valid),
       .rxp_xlt_beat           (rxp_xlt_beat),
-      .rxp_xlt_desc           (rxp_xlt_desc),
+      .rxp_xlt_kind           (rxp_xlt_kind),
+      .rxp_xlt_bar            (rxp_xlt_bar),
+      .rxp_xlt_window         (rxp_xlt_window),
+      .rxp_xlt_verdict        (rxp_xlt_verdict),
+      .rxp_xlt_pnum           (rxp_xlt_pnum),
       .xlt_rxp_ready          (xlt_rxp_ready),
       .xlt_rxp_valid          (xlt_rxp_valid),
       .xlt_rxp_beat           (xlt_rxp_beat),
-      .xlt_rxp_desc           (xlt_rxp_desc),
+      .xlt_rxp_kind           (xlt_rxp_kind),
+      .xlt_rxp_bar            (xlt_rxp_bar),
+      .xlt_rxp_window         (xlt_rxp_window),
+      .xlt_rxp_verdict        (xlt_rxp_verdict),
+      .xlt_rxp_pnum           (xlt_rxp_pnum),
+      .xlt_rxp_address        (xlt_rxp_address),
+      .xlt_rxp_sealed         (xlt_rxp_sealed),
+      .xlt_rxp_segment        (xlt_rxp_segment),
+      .xlt_rxp_context        (xlt_rxp_context),
+      .xlt_rxp_record_index   (xlt_rxp_record_index),
       .rxp_xlt_ready          (rxp_xlt_ready),
       .svc_xlt_cfg            (cfg),
       .svc_xlt_table_valid    (table_valid),
@@ -392,7 +431,7 @@ module tb_gva_rx_xlate;
             "write 0 numbered 0");
       check(seal_descs[17].pnum == 1, "write 1 numbered 1");
       check(seal_cycles[33] - seal_cycles[0] == 33, "no bubble between the writes");
-      check(seal_cycles[0] - sop_in_cycles[0] == 4, "first beat leaves 4 cycles after entry");
+      check(seal_cycles[0] - sop_in_cycles[0] == 3, "first beat leaves 3 cycles after entry");
       check(seal_beats[16].eop && !seal_beats[16].nullify, "write 0 ends cleanly");
       check(seal_beats[1].data[31:0] == 32'hD000_0000, "payload lane 0 kept");
     end
@@ -482,6 +521,7 @@ module tb_gva_rx_xlate;
             "LUT write translated");
       check(seal_descs[0].segment == 6'd5 && seal_descs[0].context_id == 4'd3,
             "segment and context");
+      check(seal_descs[0].record_index == 32'h0000_00B0, "record index is the offset over 256");
       check(seal_descs[2].marker && seal_descs[2].pnum == 5, "invalid segment retires number 5");
     end
     check(event_counts[EVENT_UNSUPPORTED_POSTED] == 2, "segment miss counted");
@@ -613,6 +653,25 @@ module tb_gva_rx_xlate;
     check(first_seal == 16, "sixteen LUT writes forwarded beside table reads");
     check(reader_expect.size() == 0 && reader_answers > 50, $sformatf(
           "%0d table reads answered beside LUT traffic", reader_answers));
+
+    // A register request that waits keeps its data while a forwarded write passes behind it
+    $display("tb_gva_rx_xlate: forwarded write beside a waiting register write");
+    svc_reqs.delete();
+    seal_beats.delete();
+    seal_descs.delete();
+    seal_cycles.delete();
+    svc_rxp_ready = 1'b0;
+    send_tlp(mwr32(32'h0000_0010, 2, 4'hF, 4'hF), 3'd0, 0, 2);
+    send_tlp(mwr32(32'hF001_2500, 16, 4'hF, 4'hF), 3'd1, 0, 16);
+    idle(10);
+    check(seal_beats.size() == 6, "marker and forwarded write pass the waiting request");
+    svc_rxp_ready = 1'b1;
+    idle(4);
+    check(svc_reqs.size() == 1, "one register request");
+    if (svc_reqs.size() == 1) begin
+      check(svc_reqs[0].write && svc_reqs[0].data == 64'hD000_0001_D000_0000,
+            "waiting register write keeps its data");
+    end
 
     $display("tb_gva_rx_xlate: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
