@@ -2,7 +2,6 @@
 
 module gva_tx_order_sva
   import gva_pkg::*;
-  import gva_tx_order_pkg::*;
 (
     input logic                               clk,
     input logic                               rst_n,
@@ -32,9 +31,9 @@ module gva_tx_order_sva
     input logic                               grant_rxp,
     input logic                               grant_svc,
     input logic           [DATA_CREDIT_W-1:0] posted_head_credits,
-    input logic           [DATA_CREDIT_W-1:0] cpb_credits,
-    input logic           [DATA_CREDIT_W-1:0] rxp_credits,
-    input logic           [DATA_CREDIT_W-1:0] svc_credits,
+    input gva_cpl_hdr_t                       cpb_hdr,
+    input gva_cpl_hdr_t                       rxp_hdr,
+    input gva_cpl_hdr_t                       svc_hdr,
     input logic           [ HDR_CREDIT_W-1:0] consumed_ph,
     input logic           [DATA_CREDIT_W-1:0] consumed_pd,
     input logic           [ HDR_CREDIT_W-1:0] consumed_nph,
@@ -56,6 +55,31 @@ module gva_tx_order_sva
     input logic                               retire_push,
     input logic                               retire_room
 );
+
+  // Credit rule of the interface specification, written apart from the unit's own functions
+  function automatic logic header_fits(gva_hdr_credit_t credit, logic [HDR_CREDIT_W-1:0] consumed,
+                                       logic [HDR_CREDIT_W-1:0] need);
+    logic [HDR_CREDIT_W-1:0] room;
+    room = credit.limit - (consumed + credit.own_consumed + need);
+    return credit.infinite || (room <= HDR_CREDIT_W'(1 << (HDR_CREDIT_W - 1)));
+  endfunction
+
+  function automatic logic data_fits(gva_data_credit_t credit, logic [DATA_CREDIT_W-1:0] consumed,
+                                     logic [DATA_CREDIT_W-1:0] need);
+    logic [DATA_CREDIT_W-1:0] room;
+    room = credit.limit - (consumed + credit.own_consumed + need);
+    return credit.infinite || (room <= DATA_CREDIT_W'(1 << (DATA_CREDIT_W - 1)));
+  endfunction
+
+  // Data credits of a completion, in 4-DW units with a length of zero meaning 1,024 DWs
+  // Only the length and the data flag are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [DATA_CREDIT_W-1:0] completion_need(gva_cpl_hdr_t hdr);
+    int length;
+    length = (hdr.length_dw == '0) ? 1024 : int'(hdr.length_dw);
+    return hdr.with_data ? DATA_CREDIT_W'((length + 3) / 4) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Handshake stability on TX
   tx_stable_a :
@@ -84,27 +108,30 @@ module gva_tx_order_sva
                    txo_svc_cpl_ready || txo_svc_irq_ready || txo_ctl_valid || txo_ctl_irq_valid));
 
   // No header without credit
+  // The data credits of a posted piece are the unit's own count, since the piece length comes from
+  // its split logic
   posted_credit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_posted |-> header_credit_fits(
+  assert property (@(posedge clk) disable iff (!rst_n) grant_posted |-> header_fits(
       ctl_txo_credit.ph, consumed_ph, 8'd1
-  ) && data_credit_fits(
+  ) && data_fits(
       ctl_txo_credit.pd, consumed_pd, posted_head_credits
   ));
 
   np_credit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_np |-> header_credit_fits(
+  assert property (@(posedge clk) disable iff (!rst_n) grant_np |-> header_fits(
       ctl_txo_credit.nph, consumed_nph, 8'd1
   ));
 
   cpl_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_cpb || grant_rxp || grant_svc) |->
-      header_credit_fits(
+      header_fits(
       ctl_txo_credit.cplh, consumed_cplh, 8'd1
-  ) && data_credit_fits(
+  ) && data_fits(
       ctl_txo_credit.cpld,
       consumed_cpld,
-      grant_cpb ? cpb_credits : grant_rxp ? rxp_credits : svc_credits
+      completion_need(
+          grant_cpb ? cpb_hdr : grant_rxp ? rxp_hdr : svc_hdr)
   ));
 
   one_grant_a :
@@ -206,9 +233,9 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .grant_rxp          (grant_rxp),
     .grant_svc          (grant_svc),
     .posted_head_credits(posted_head_credits),
-    .cpb_credits        (cpb_credits),
-    .rxp_credits        (rxp_credits),
-    .svc_credits        (svc_credits),
+    .cpb_hdr            (cpb_txo_desc.hdr),
+    .rxp_hdr            (rxp_txo_cpl.hdr),
+    .svc_hdr            (svc_txo_cpl.hdr),
     .consumed_ph        (consumed_ph_q),
     .consumed_pd        (consumed_pd_q),
     .consumed_nph       (consumed_nph_q),
