@@ -84,6 +84,8 @@ The simulator checks the same four properties with ``gva_tx_order_order_sva``, w
 
 A posted TLP that the checker has taken can be dead, because it arrived with ``nullify`` or because the link dropped while it was queued. A dead TLP still leaves TX when its header was issued before it died, and then it ends with ``nullify``. A TLP flushed by a link drop can leave only as the first header after the drop, since the flush empties everything behind the output register. A leaving header is therefore matched to the first queued TLP that covers its address range, looking past dead TLPs but not past a live one, and every dead TLP ahead of the match is dropped from the queue as the header leaves. An earlier version dropped only the dead TLPs that did not share the 4 KiB page of the leaving header. After a write that was nullified on its way in and never sent, or a write flushed by an enclave link down, a later write to the same page left the dead TLP at the head of the queue, and the next posted header, read or completion was reported out of order (in ``top_sealed_failed_piece`` and ``top_sealed_in_events``). The unit sent every TLP in order in both tests.
 
+The area work on the parser and the translation unit left gva_tx_order as it was. The TX ``prove`` task was run again on that tree with ``sby -f gva_tx_order_order.sby prove`` and passed by k-induction in 1,107 s, at a load average near 60, which is close to its time-out of 1,200 s.
+
 Completion of forwarded reads
 -----------------------------
 
