@@ -19,6 +19,14 @@ module gva_cpl_buf_sva
     input logic                                   out_valid_q,
     input logic                                   issue_line,
     input logic                                   issue_header,
+    input logic                                   prep_read,
+    input logic                                   prep_show,
+    input logic                                   hold_q,
+    input logic                                   out_held_q,
+    input logic                                   out_header_q,
+    input logic                                   npt_cpb_release,
+    input logic                                   npt_cpb_discard,
+    input logic            [    LINE_INDEX_W-1:0] first_line,
     input logic                                   write_go,
     input logic                                   write_bank,
     input logic                                   read_bank,
@@ -68,13 +76,33 @@ module gva_cpl_buf_sva
 
   // A beat is issued only into an output that is free in the next cycle
   a_out_room :
-  assert property (issue_header || issue_line |-> !out_valid_q || txo_cpb_ready);
+  assert property (issue_header || issue_line |-> !out_valid_q || (cpb_txo_valid && txo_cpb_ready));
+
+  // A held header stays hidden until its release, and its prepared line waits behind it
+  a_held_hidden :
+  assert property (out_held_q |-> !cpb_txo_valid && out_valid_q && out_header_q && hold_q);
+  a_prep_behind_header :
+  assert property (prep_read |-> out_held_q);
+  a_release_discard :
+  assert property (!(npt_cpb_release && npt_cpb_discard));
 
   // Job handshake
+  // A waiting job holds, except that a prepared job loses its hold at its pass, and is
+  // withdrawn when its read ends
+  gva_read_job_t job_fixed;
+
+  always_comb begin
+    job_fixed      = npt_cpb_job;
+    job_fixed.held = 1'b0;
+  end
+
   a_job_stable :
-  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=> npt_cpb_job_valid && $stable(
-      npt_cpb_job
-  ));
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=>
+                   (npt_cpb_job_valid && $stable(job_fixed)) ||
+                   ($past(npt_cpb_job.held) && npt_cpb_discard));
+  a_job_hold_once :
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready && !npt_cpb_job.held |=>
+                   !npt_cpb_job_valid || !npt_cpb_job.held);
   a_job_in_range :
   assert property (npt_cpb_job_valid && !npt_cpb_job.status_only |->
                    ({1'b0, npt_cpb_job.start} < npt_cpb_job.stop) &&
@@ -82,9 +110,9 @@ module gva_cpl_buf_sva
 
   // One bank access per cycle, and a write never races a read of its line
   a_bank_single :
-  assert property (issue_line && write_go |-> write_bank != read_bank);
+  assert property ((issue_line || prep_read) && write_go |-> write_bank != read_bank);
   a_issue_one :
-  assert property (!(issue_line && issue_header));
+  assert property (!(issue_line && issue_header) && !(issue_line && prep_read));
   a_read_owner :
   assert property (issue_line |-> active_q && !header_q && !job_q.status_only);
   a_stall_only_write :
@@ -92,10 +120,11 @@ module gva_cpl_buf_sva
 
   // The keystream of a sealed line is read with the line, at its slot and line
   a_keystream_with_line :
-  assert property (cpb_rd_keystream_read |-> issue_line && job_q.sealed &&
-                   (cpb_rd_keystream_addr == {job_q.slot, line_q}));
+  assert property (cpb_rd_keystream_read |-> job_q.sealed &&
+                   ((issue_line && (cpb_rd_keystream_addr == {job_q.slot, line_q})) ||
+                    (prep_show && (cpb_rd_keystream_addr == {job_q.slot, first_line}))));
   a_keystream_every_line :
-  assert property (issue_line && job_q.sealed |-> cpb_rd_keystream_read);
+  assert property ((issue_line || prep_show) && job_q.sealed |-> cpb_rd_keystream_read);
 
 endmodule
 

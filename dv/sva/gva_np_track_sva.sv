@@ -21,6 +21,7 @@ module gva_np_track_sva
     input logic                           npt_cpb_job_valid,
     input gva_read_job_t                  npt_cpb_job,
     input logic                           cpb_npt_job_ready,
+    input logic                           npt_cpb_discard,
     input logic                           write_valid_q,
     input logic                           write_hold,
     input gva_line_write_t                write_q,
@@ -29,6 +30,9 @@ module gva_np_track_sva
     input logic                           issue,
     input tag_index_t                     issue_tag,
     input logic                           select_data,
+    input logic                           commit,
+    input logic                           prep_pick,
+    input logic                           prep_pending_q,
     input logic                           select_final,
     input logic                           select_request_done,
     input tag_index_t                     select_tag,
@@ -48,10 +52,9 @@ module gva_np_track_sva
     input logic                           tag_linked_q         [NUM_TAGS],
     input logic                           tag_head_q           [NUM_TAGS],
     // Sealed reads
-    input logic                           walk_valid,
+    input logic                           walk_sub,
     input read_kind_e                     walk_kind,
     input logic                           reissue,
-    input logic                           txo_valid_q,
     input logic                           select_sealed,
     input logic                           npt_rd_record_valid,
     input gva_rd_record_t                 npt_rd_record,
@@ -86,10 +89,22 @@ module gva_np_track_sva
   ) && $stable(
       rxp_cpl_desc
   ));
+  // A waiting job holds, except that a prepared job loses its hold at its pass, and is
+  // withdrawn when its read ends
+  gva_read_job_t job_fixed;
+
+  always_comb begin
+    job_fixed      = npt_cpb_job;
+    job_fixed.held = 1'b0;
+  end
+
   a_job_stable :
-  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=> npt_cpb_job_valid && $stable(
-      npt_cpb_job
-  ));
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=>
+                   (npt_cpb_job_valid && $stable(job_fixed)) ||
+                   ($past(npt_cpb_job.held) && npt_cpb_discard));
+  a_job_hold_once :
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready && !npt_cpb_job.held |=>
+                   !npt_cpb_job_valid || !npt_cpb_job.held);
   a_write_held :
   assert property (write_valid_q && write_hold |=> write_valid_q && $stable(write_q));
 
@@ -120,13 +135,20 @@ module gva_np_track_sva
   a_select_eligible :
   assert property (select_data |-> data_eligible[select_tag]);
   a_select_final_frees :
-  assert property (select_data && select_final |=> !tag_wait_vector[$past(select_tag)]);
+  assert property (commit && select_final |=> !tag_wait_vector[$past(select_tag)]);
+
+  // A prepared piece is alone: nothing else is chosen until its pass commits it or its read
+  // ends
+  a_prep_alone :
+  assert property (prep_pending_q |-> !select_data && !select_end && !prep_pick);
+  a_prep_sealed :
+  assert property (prep_pick |-> select_sealed && tag_wait_vector[select_tag]);
 
   // Exactly one final completion per original request
   a_take_free_entry :
   assert property (take_keep |-> !request_active_q[free_request]);
   a_data_open_request :
-  assert property (select_data |-> request_active_q[select_request] &&
+  assert property (select_data || commit |-> request_active_q[select_request] &&
                    !request_ended_q[select_request]);
   a_end_once :
   assert property (select_end |-> request_active_q[select_end_request] &&
@@ -153,20 +175,34 @@ module gva_np_track_sva
                      !request_end_pending_q[r]);
   end
 
-  // Sealed reads: a record start goes with exactly one data read, issued in the same cycle
+  // Sealed reads: a record start goes with exactly one data read on its tag, issued in the
+  // cycle of the start or later, and no other record starts before it
   logic record_fire;
   logic data_issue;
+  logic started_q;
+  tag_index_t started_tag_q;
   logic [NUM_TAGS-1:0] passed_q;
 
   assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
-  assign data_issue  = issue && walk_valid && (walk_kind == READ_DATA);
+  assign data_issue  = issue && walk_sub && (walk_kind == READ_DATA);
 
-  a_record_issues_data :
-  assert property (record_fire |-> data_issue && (issue_tag == npt_rd_record.tag));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q     <= 1'b0;
+      started_tag_q <= '0;
+    end else if (record_fire && !data_issue) begin
+      started_q     <= 1'b1;
+      started_tag_q <= npt_rd_record.tag;
+    end else if (data_issue) begin
+      started_q <= 1'b0;
+    end
+  end
+
+  a_record_once :
+  assert property (record_fire |-> !started_q);
   a_data_has_record :
-  assert property (data_issue |-> record_fire);
-  a_record_room :
-  assert property (npt_rd_record_valid |-> !txo_valid_q);
+  assert property (data_issue |-> (record_fire && (issue_tag == npt_rd_record.tag)) ||
+                   (started_q && (issue_tag == started_tag_q)));
   a_record_stable :
   assert property (npt_rd_record_valid && !rd_npt_record_ready |=> !npt_rd_record_valid || $stable(
       npt_rd_record
@@ -174,9 +210,10 @@ module gva_np_track_sva
   a_record_free_tag :
   assert property (npt_rd_record_valid |-> tag_free_vector[npt_rd_record.tag]);
 
-  // No sub-request opens a tag that the verifier still holds
+  // No sub-request opens a tag that the verifier still holds, except the data read of a record
+  // that it has just taken
   a_issue_not_busy :
-  assert property (issue |-> !rd_npt_busy[issue_tag]);
+  assert property (issue && !(data_issue && started_q) |-> !rd_npt_busy[issue_tag]);
   a_reissue_waiting :
   assert property (reissue |-> tag_wait_vector[issue_tag] && !issue);
 
@@ -209,7 +246,9 @@ module gva_np_track_sva
   end
 
   a_sealed_after_pass :
-  assert property (select_data && select_sealed |-> passed_q[select_tag]);
+  assert property (commit && select_sealed |-> passed_q[select_tag] ||
+                   (rd_npt_result_valid && npt_rd_result_ready && rd_npt_result.pass &&
+                    (rd_npt_result.tag == select_tag)));
 
   // A release names a tag that has just left its waiting state
   a_release_left :
@@ -225,7 +264,7 @@ bind gva_np_track gva_np_track_sva #(
     .write_hold   (npt_cpb_write_valid && cpb_npt_write_stall),
     .write_q      (npt_cpb_write),
     .link_write   (u_tags.link_write),
-    .link_from    (u_tags.split_prev_tag),
+    .link_from    (u_tags.chain_prev_tag),
     .link_to      (u_tags.issue_tag),
     .tag_linked_q (u_tags.tag_linked_q),
     .tag_head_q   (u_tags.tag_head_q)

@@ -20,6 +20,8 @@ module gva_cpl_buf
     input  gva_read_job_t                           npt_cpb_job,
     input  gva_read_origin_t                        npt_cpb_origin,
     output logic                                    cpb_npt_job_ready,
+    input  logic                                    npt_cpb_release,
+    input  logic                                    npt_cpb_discard,
     output logic                                    cpb_npt_write_stall,
     output logic                                    cpb_npt_read_valid,
     output tag_index_t                              cpb_npt_read_slot,
@@ -44,7 +46,10 @@ module gva_cpl_buf
   // Issue stage
   logic                                active_q;
   logic                                header_q;
+  // The hold of a job is kept in its own flag from the take on
+  /* verilator lint_off UNUSEDSIGNAL */
   gva_read_job_t                       job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   gva_read_origin_t                    origin_q;
   logic             [LINE_INDEX_W-1:0] line_q;
   logic             [LINE_INDEX_W-1:0] last_line;
@@ -53,6 +58,15 @@ module gva_cpl_buf
   logic                                issue_line;
   logic                                finish;
   logic                                take_job;
+  logic                                hold_q;
+  logic                                out_held_q;
+  logic                                prep_line_q;
+  logic                                prep_read;
+  logic                                prep_show;
+  logic                                prep_last;
+  logic                                drop;
+  logic                                out_take;
+  logic             [LINE_INDEX_W-1:0] first_line;
   logic                                read_bank;
   logic                                write_bank;
   logic                                conflict;
@@ -75,18 +89,19 @@ module gva_cpl_buf
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [      PAGE_W-1:0] stop_dw_end;
 
-  // Output stage
+  // Output stage: a header, or a line read into the bank read register. The line fields are
+  // kept apart from the header, so a prepared line can wait behind its header.
   logic                                out_valid_q;
   logic                                out_header_q;
-  logic                                out_first_q;
-  logic                                out_last_q;
-  logic                                out_bank_q;
-  logic             [             1:0] out_first_lane_q;
-  logic             [             1:0] out_last_lane_q;
+  logic                                line_first_q;
+  logic                                line_last_q;
+  logic                                line_bank_q;
+  logic             [             1:0] line_first_lane_q;
+  logic             [             1:0] line_last_lane_q;
   gva_cpl_desc_t                       out_desc_q;
   logic             [      DATA_W-1:0] bank_read_data   [BANKS];
   logic             [      DATA_W-1:0] out_line;
-  logic                                out_sealed_q;
+  logic                                line_sealed_q;
 
   // Hold a write to a line that an earlier occupant of the slot still has to read
   assign queued_first = npt_cpb_job.start[SLOT_OFFSET_W-1:4];
@@ -110,7 +125,7 @@ module gva_cpl_buf
     logic [BANK_ADDR_W-1:0] bank_addr;
 
     assign bank_write = write_go && (write_bank == 1'(bank));
-    assign bank_read = issue_line && (read_bank == 1'(bank));
+    assign bank_read = (issue_line || prep_read) && (read_bank == 1'(bank));
     assign bank_addr = bank_write ?
         {npt_cpb_write.slot[SLOT_W-1:0], npt_cpb_write.line[LINE_INDEX_W-1:1]} :
         {job_q.slot[SLOT_W-1:0], line_q[LINE_INDEX_W-1:1]};
@@ -132,12 +147,25 @@ module gva_cpl_buf
   // Issue: one header token, then one line per cycle, whenever the output is free in the next cycle
   // The bank read register is the output register of a data beat. It holds while the output
   // stalls, because no line is read then and a write leaves it unchanged.
-  assign out_free = !out_valid_q || txo_cpb_ready;
+  assign out_take = cpb_txo_valid && txo_cpb_ready;
+  assign out_free = !out_valid_q || out_take;
   assign last_byte = job_q.stop - 1'b1;
   assign last_line = last_byte[SLOT_OFFSET_W-1:4];
-  assign issue_header = active_q && header_q && out_free;
-  assign issue_line = active_q && !header_q && out_free && !conflict;
-  assign finish = (issue_header && job_q.status_only) || (issue_line && (line_q == last_line));
+  assign first_line = job_q.start[SLOT_OFFSET_W-1:4];
+  assign issue_header = active_q && header_q && out_free && !drop;
+  assign issue_line = active_q && !header_q && out_free && !conflict && !prep_line_q && !drop;
+
+  // A job held for its verdict reads its first line behind its waiting header. The line becomes
+  // the output beat when the released header leaves, and its keystream is read then, because
+  // the keystream of a record is complete only by its verdict.
+  assign prep_read = active_q && !header_q && hold_q && out_held_q && !prep_line_q &&
+      (line_q == first_line) && !conflict && !drop;
+  assign prep_show = out_take && out_header_q && prep_line_q;
+  assign prep_last = (first_line == last_line);
+  assign drop = npt_cpb_discard && hold_q;
+
+  assign finish = (issue_header && job_q.status_only) || (issue_line && (line_q == last_line)) ||
+      (prep_show && prep_last);
   assign take_job = npt_cpb_job_valid && (!active_q || finish);
   assign cpb_npt_job_ready = take_job;
 
@@ -145,29 +173,54 @@ module gva_cpl_buf
   assign cpb_npt_read_valid = active_q && !job_q.status_only;
   assign cpb_npt_read_slot = job_q.slot;
 
-  // Read the keystream of a sealed line in the cycle of its bank read
-  assign cpb_rd_keystream_read = SEALED_READS && issue_line && job_q.sealed;
-  assign cpb_rd_keystream_addr = {job_q.slot, line_q};
+  // Read the keystream of a sealed line in the cycle of its bank read, or of a prepared line as
+  // it is shown
+  assign cpb_rd_keystream_read = SEALED_READS && (issue_line || prep_show) && job_q.sealed;
+  assign cpb_rd_keystream_addr = {job_q.slot, prep_show ? first_line : line_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-      header_q <= 1'b0;
-      line_q   <= '0;
+      active_q    <= 1'b0;
+      header_q    <= 1'b0;
+      line_q      <= '0;
+      hold_q      <= 1'b0;
+      out_held_q  <= 1'b0;
+      prep_line_q <= 1'b0;
     end else begin
+      if (issue_header) begin
+        out_held_q <= hold_q && !npt_cpb_release;
+      end else if (npt_cpb_release || drop) begin
+        out_held_q <= 1'b0;
+      end
       if (issue_header) begin
         header_q <= 1'b0;
       end
-      if (issue_line) begin
+      if (issue_line || prep_read) begin
         line_q <= line_q + 1'b1;
+      end
+      if (prep_read) begin
+        prep_line_q <= 1'b1;
+      end else if (prep_show) begin
+        prep_line_q <= 1'b0;
+      end
+      if (npt_cpb_release) begin
+        hold_q <= 1'b0;
       end
       if (finish) begin
         active_q <= 1'b0;
+      end
+
+      // Drop a held job whose read has ended
+      if (drop) begin
+        active_q    <= 1'b0;
+        hold_q      <= 1'b0;
+        prep_line_q <= 1'b0;
       end
       if (take_job) begin
         active_q <= 1'b1;
         header_q <= 1'b1;
         line_q   <= npt_cpb_job.start[SLOT_OFFSET_W-1:4];
+        hold_q   <= npt_cpb_job.held && !npt_cpb_release;
       end
     end
   end
@@ -203,44 +256,47 @@ module gva_cpl_buf
   // Output stage: header or the line read in the cycle before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_header_q <= 1'b0;
+    end else if (drop && out_held_q) begin
+      out_valid_q  <= 1'b0;
+      out_header_q <= 1'b0;
     end else if (out_free) begin
-      out_valid_q <= issue_header || issue_line;
+      out_valid_q  <= issue_header || issue_line || prep_show;
+      out_header_q <= issue_header;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_header) begin
-      out_header_q <= 1'b1;
-      out_last_q   <= job_q.status_only;
-      out_desc_q   <= header_desc;
-    end else if (issue_line) begin
-      out_header_q     <= 1'b0;
-      out_bank_q       <= read_bank;
-      out_sealed_q     <= SEALED_READS && job_q.sealed;
-      out_first_q      <= (line_q == job_q.start[SLOT_OFFSET_W-1:4]);
-      out_last_q       <= (line_q == last_line);
-      out_first_lane_q <= job_q.start[3:2];
-      out_last_lane_q  <= last_byte[3:2];
+      out_desc_q <= header_desc;
+    end
+    if (issue_line || prep_read) begin
+      line_bank_q       <= read_bank;
+      line_sealed_q     <= SEALED_READS && job_q.sealed;
+      line_first_q      <= (line_q == first_line);
+      line_last_q       <= (line_q == last_line);
+      line_first_lane_q <= job_q.start[3:2];
+      line_last_lane_q  <= last_byte[3:2];
     end
   end
 
   // Decrypt a sealed line, then clear the lanes outside the completion
   always_comb begin
-    out_line = bank_read_data[out_bank_q];
-    if (SEALED_READS && out_sealed_q) begin
+    out_line = bank_read_data[line_bank_q];
+    if (SEALED_READS && line_sealed_q) begin
       out_line = out_line ^ rd_cpb_keystream_data;
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      if ((out_first_q && (2'(lane) < out_first_lane_q)) ||
-          (out_last_q && (2'(lane) > out_last_lane_q))) begin
+      if ((line_first_q && (2'(lane) < line_first_lane_q)) ||
+          (line_last_q && (2'(lane) > line_last_lane_q))) begin
         out_line[32*lane+:32] = '0;
       end
     end
   end
 
-  // Completion to the requester, completer ID filled in downstream
-  assign cpb_txo_valid = out_valid_q;
+  // Completion to the requester, completer ID filled in downstream; a held header waits
+  assign cpb_txo_valid = out_valid_q && !out_held_q;
   assign cpb_txo_desc  = out_desc_q;
 
   always_comb begin
@@ -261,7 +317,7 @@ module gva_cpl_buf
   always_comb begin
     cpb_txo_beat      = '0;
     cpb_txo_beat.sop  = out_header_q;
-    cpb_txo_beat.eop  = out_last_q;
+    cpb_txo_beat.eop  = out_header_q ? !out_desc_q.hdr.with_data : line_last_q;
     cpb_txo_beat.data = out_header_q ? header_data : out_line;
   end
 

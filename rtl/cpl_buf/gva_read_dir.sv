@@ -46,6 +46,7 @@ module gva_read_dir
     output logic                                    npt_rd_record_valid,
     output gva_rd_record_t                          npt_rd_record,
     input  logic                                    rd_npt_record_ready,
+    input  logic                                    sea_npt_verify_waiting,
     output logic                                    npt_rd_line_valid,
     output gva_rd_line_t                            npt_rd_line,
     input  logic                                    rd_npt_line_ready,
@@ -66,6 +67,8 @@ module gva_read_dir
   gva_read_job_t    npt_cpb_job;
   gva_read_origin_t npt_cpb_origin;
   logic             cpb_npt_job_ready;
+  logic             npt_cpb_release;
+  logic             npt_cpb_discard;
   logic             cpb_npt_write_stall;
   logic             cpb_npt_read_valid;
   tag_index_t       cpb_npt_read_slot;
@@ -92,6 +95,8 @@ module gva_read_dir
       .npt_cpb_job         (npt_cpb_job),
       .npt_cpb_origin      (npt_cpb_origin),
       .cpb_npt_job_ready   (cpb_npt_job_ready),
+      .npt_cpb_release     (npt_cpb_release),
+      .npt_cpb_discard     (npt_cpb_discard),
       .cpb_npt_write_stall (cpb_npt_write_stall),
       .cpb_npt_read_valid  (cpb_npt_read_valid),
       .cpb_npt_read_slot   (cpb_npt_read_slot),
@@ -108,6 +113,7 @@ module gva_read_dir
       .npt_rd_record_valid (npt_rd_record_valid),
       .npt_rd_record       (npt_rd_record),
       .rd_npt_record_ready (rd_npt_record_ready),
+      .sea_npt_verify_waiting(sea_npt_verify_waiting),
       .npt_rd_line_valid   (npt_rd_line_valid),
       .npt_rd_line         (npt_rd_line),
       .rd_npt_line_ready   (rd_npt_line_ready),
@@ -131,6 +137,8 @@ module gva_read_dir
       .npt_cpb_job          (npt_cpb_job),
       .npt_cpb_origin       (npt_cpb_origin),
       .cpb_npt_job_ready    (cpb_npt_job_ready),
+      .npt_cpb_release      (npt_cpb_release),
+      .npt_cpb_discard      (npt_cpb_discard),
       .cpb_npt_write_stall  (cpb_npt_write_stall),
       .cpb_npt_read_valid   (cpb_npt_read_valid),
       .cpb_npt_read_slot    (cpb_npt_read_slot),

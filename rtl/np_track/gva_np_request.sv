@@ -28,8 +28,9 @@ module gva_np_request
     input  logic                            end_valid,
     input  tag_index_t                      end_index,
     input  cpl_status_e                     end_status,
-    // Completion chosen for output
+    // Completion chosen for output, and committed (at once, or by the pass of a prepared one)
     input  logic                            select_data,
+    input  logic                            commit,
     input  tag_index_t                      select_data_index,
     input  logic                            select_done,
     // Byte range sent, in the cycle after the data is chosen
@@ -106,7 +107,7 @@ module gva_np_request
       end
 
       // Data sent
-      if (select_data) begin
+      if (commit) begin
         sent_any_q[select_data_index] <= 1'b1;
         if (select_done) begin
           request_active_q[select_data_index] <= 1'b0;

@@ -11,48 +11,59 @@ module gva_np_seal_walk
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
-    // Sealed request at the queue head, held there until its last data read
+    // Sealed request taken off the queue head
+    output logic                                      take_room,
     input  logic                                      take,
     // Only the header fields copied into sub-requests and the record fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  gva_desc_t                                 take_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [                PAGE_W:0] take_byte_end,
     input  tag_index_t                                take_request,
     input  logic           [              PAGE_W-1:0] take_byte_start,
-    input  logic           [                PAGE_W:0] take_byte_end,
     input  logic                                      max_read_128,
     input  logic           [              ADDR_W-1:0] metadata_base,
     input  logic           [       WINDOW_LOG2_W-1:0] metadata_size_log2,
-    // State of the request and of the tags
-    input  logic                                      abandon,
-    input  logic                                      link_down,
+    // Requests, completer link and inbound verify
+    input  logic           [            NUM_TAGS-1:0] request_active_q,
+    input  logic           [            NUM_TAGS-1:0] request_ended_q,
+    input  logic                                      completer_up,
+    input  logic                                      verify_waiting,
+    // Tags
     input  logic                                      tag_any,
     input  tag_index_t                                tag_next,
     input  logic           [            NUM_TAGS-1:0] tag_done_vector,
+    input  logic                                      meta_done,
     input  logic                                      txo_room,
-    input  logic                                      prev_sent,
+    // Output chain
+    input  logic                                      commit_final,
+    input  tag_index_t                                commit_tag,
+    input  logic                                      commit_linked,
     // Sub-request to issue
-    output logic                                      walk_valid,
-    output tag_index_t                                walk_request,
+    output logic                                      walk_hold,
+    output tag_index_t                                walk_hold_tag,
+    output logic                                      walk_pick,
     output logic                                      walk_issue,
     output logic                                      walk_reissue,
     output tag_index_t                                walk_tag,
     output read_kind_e                                walk_kind,
+    output tag_index_t                                walk_request,
     output logic                                      walk_chained,
     output logic                                      walk_last,
     output logic                                      walk_first,
     output logic                                      walk_head_pending,
     output tag_index_t                                walk_prev_tag,
-    output logic                                      walk_done,
+    output logic                                      walk_prev_sent,
     output gva_desc_t                                 walk_desc,
     output logic           [       SLOT_OFFSET_W-1:0] range_start,
     output logic           [         SLOT_OFFSET_W:0] range_stop,
     output logic           [PAGE_W-SLOT_OFFSET_W-1:0] piece_block,
     output logic           [       SLOT_OFFSET_W-1:0] piece_start,
     output logic           [         SLOT_OFFSET_W:0] piece_stop,
-    // Metadata slots
-    output logic                                      meta_free,
-    output tag_index_t                                meta_free_tag,
+    // Read to end because the completer link is down
+    output logic                                      walk_end_valid,
+    output tag_index_t                                walk_end_request,
+    // Metadata slot of a line
     input  tag_index_t                                line_tag,
     output logic           [         META_SLOT_W-1:0] line_meta_slot,
     // Record start toward the verifier
@@ -61,276 +72,593 @@ module gva_np_seal_walk
     input  logic                                      rd_npt_record_ready
 );
 
+  // Walker depth and metadata groups in flight follow the tag count, so that metadata never
+  // holds every tag
+  localparam int unsigned HALF_TAGS = (NUM_TAGS > 1) ? NUM_TAGS / 2 : 1;
+  localparam int unsigned DEPTH = (HALF_TAGS < 4) ? HALF_TAGS : 4;
+  localparam int unsigned GROUPS = (HALF_TAGS < META_SLOTS) ? HALF_TAGS : META_SLOTS;
+  localparam int unsigned ENTRY_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam int unsigned RECORD_NUMBER_W = PAGE_W - SLOT_OFFSET_W;
-  localparam int unsigned RECORDS = 2 ** RECORD_NUMBER_W;
   localparam int unsigned COUNT_W = RECORD_NUMBER_W + 1;
+  localparam int unsigned RECORD_TAG_DEPTH = DEPTH * (2 ** RECORD_NUMBER_W);
+  localparam string WORD_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
+  localparam string RECORD_TAG_MACRO = (NUM_TAGS == 32) ? "fakeregfile_64x64" : "flops";
   localparam logic [SLOT_OFFSET_W:0] HALF = (SLOT_OFFSET_W + 1)'(SLOT_BYTES / 2);
   localparam logic [SLOT_OFFSET_W:0] FULL = (SLOT_OFFSET_W + 1)'(SLOT_BYTES);
   localparam int unsigned META_BYTES_W = 5;
   localparam logic [LENGTH_W-1:0] RECORD_DW = LENGTH_W'(SLOT_BYTES / 4);
   localparam logic [LENGTH_W-1:0] HALF_DW = LENGTH_W'(SLOT_BYTES / 8);
+  localparam int unsigned PACE_W = $clog2(VERIFY_SHARE_CYCLES);
 
-  // Request being walked
-  logic                             valid_q;
-  tag_index_t                       request_q;
-  logic                             half_mode_q;
-  logic       [RECORD_NUMBER_W-1:0] first_record_q;
-  logic       [        COUNT_W-1:0] records_q;
-  logic       [        COUNT_W-1:0] meta_next_q;
-  logic       [        COUNT_W-1:0] data_next_q;
-  logic       [        COUNT_W-1:0] half_next_q;
-  tag_index_t                       record_tag_q     [   RECORDS];
-  logic                             first_q;
-  tag_index_t                       prev_tag_q;
-  logic                             head_pending_q;
+  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
-  // Metadata groups in flight, oldest first
-  tag_index_t                       ring_tag_q       [META_SLOTS];
-  logic       [     META_SLOTS-1:0] ring_valid_q;
-  logic       [    META_SLOT_W-1:0] ring_head_q;
-  logic       [    META_SLOT_W-1:0] ring_tail_q;
-  logic       [      META_SLOT_W:0] ring_count_q;
+  // Request fields read when a step of the request is issued
+  typedef struct packed {
+    bdf_t                      requester_id;
+    logic [2:0]                tc;
+    logic [2:0]                attr;
+    logic                      poisoned;
+    pnum_t                     pnum;
+    logic [ADDR_W-1:PAGE_W]    page;
+    context_t                  context_id;
+    logic [RECORD_INDEX_W-1:0] record_index;
+    logic [SLOT_OFFSET_W-1:0]  byte_start;
+    logic [SLOT_OFFSET_W-1:0]  byte_end;
+  } walk_word_t;
 
-  // Record start waiting for the verifier, on a tag held for it
-  logic                             start_q;
-  tag_index_t                       start_tag_q;
+  typedef enum logic [1:0] {
+    STEP_NONE = 2'd0,
+    STEP_META = 2'd1,
+    STEP_DATA = 2'd2,
+    STEP_HALF = 2'd3
+  } step_e;
 
-  logic                             stop;
-  logic                             half_go;
-  logic                             meta_go;
-  logic                             start_go;
-  logic                             record_fire;
-  logic       [ RECORD_INDEX_W-1:0] walk_index;
-  logic       [ RECORD_INDEX_W-1:0] meta_index;
-  logic       [ RECORD_INDEX_W-1:0] data_index;
-  logic       [                3:0] group_room;
-  logic       [        COUNT_W-1:0] records_left;
-  logic       [        COUNT_W-1:0] meta_count;
-  logic                             group_end;
-  logic       [RECORD_NUMBER_W-1:0] data_record;
-  logic       [RECORD_NUMBER_W-1:0] half_record;
-  tag_index_t                       half_tag;
-  logic       [         ADDR_W-1:0] meta_mask;
-  logic       [RECORD_NUMBER_W-1:0] take_last_record;
-  // The DW address and the record number of the last byte are used
+  // Requests in flight
+  logic                   [   DEPTH-1:0] valid_q;
+  tag_index_t                            request_q        [ DEPTH];
+  logic                   [   DEPTH-1:0] half_mode_q;
+  logic                   [         2:0] index_low_q      [ DEPTH];
+  logic [RECORD_NUMBER_W-1:0]            first_record_q   [ DEPTH];
+  count_t                                records_q        [ DEPTH];
+  count_t                                meta_next_q      [ DEPTH];
+  count_t                                data_next_q      [ DEPTH];
+  count_t                                half_next_q      [ DEPTH];
+  count_t                                group_first_q    [ DEPTH];
+  logic                   [   DEPTH-1:0] first_q;
+  tag_index_t                            prev_tag_q       [ DEPTH];
+  logic                   [   DEPTH-1:0] head_pending_q;
+  tag_index_t                            half_tag_q       [ DEPTH];
+  logic                   [   DEPTH-1:0] half_tag_valid_q;
+  logic                   [   DEPTH-1:0] ahead_q          [ DEPTH];
+
+  // Metadata groups in flight
+  logic                   [  GROUPS-1:0] slot_valid_q;
+  logic                   [  GROUPS-1:0] slot_arrived_q;
+  entry_t                                slot_entry_q     [GROUPS];
+  count_t                                slot_first_q     [GROUPS];
+  tag_index_t                            slot_tag_q       [GROUPS];
+
+  // Step being issued
+  logic                                  pend_q;
+  step_e                                 pend_step_q;
+  entry_t                                pend_entry_q;
+  tag_index_t                            pend_tag_q;
+  logic [META_SLOT_W-1:0]                pend_slot_q;
+  count_t                                pend_record_q;
+  logic                   [         3:0] pend_count_q;
+  logic                                  pend_group_end_q;
+  logic                                  pend_last_q;
+  logic                                  pend_started_q;
+  logic [PACE_W-1:0]                     pace_q;
+
+  // Second-half tag lookup in flight
+  logic                                  lookup_q;
+  entry_t                                lookup_entry_q;
+
+  logic                   [   DEPTH-1:0] entry_free;
+  logic                   [   DEPTH-1:0] ending;
+  logic                   [   DEPTH-1:0] retire;
+  logic                   [   DEPTH-1:0] prev_sent;
+  logic                   [   DEPTH-1:0] can_half;
+  logic                   [   DEPTH-1:0] can_meta;
+  logic                   [   DEPTH-1:0] can_data;
+  step_e                                 pick_step;
+  logic                   [   DEPTH-1:0] group_hit;
+  logic [META_SLOT_W-1:0]                group_slot     [ DEPTH];
+  logic                   [         3:0] group_room     [ DEPTH];
+  logic                   [   DEPTH-1:0] group_last;
+  logic                                  slot_free_any;
+  logic [META_SLOT_W-1:0]                slot_free;
+  logic                                  pick;
+  entry_t                                pick_entry;
+  entry_t                                free_entry;
+  logic                                  pace_ok;
+  logic                                  pend_cancel;
+  logic                                  record_fire;
+  logic                                  issue_go;
+  logic                                  lookup_go;
+  entry_t                                lookup_entry;
+  walk_word_t                            take_word;
+  walk_word_t                            word;
+  tag_index_t                            record_tag_read;
+  logic [RECORD_INDEX_W-1:0]             step_index;
+  logic [RECORD_NUMBER_W-1:0]            step_record;
+  logic                   [  ADDR_W-1:0] meta_mask;
+  // The DW address is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [         ADDR_W-1:0] meta_address;
-  logic       [           PAGE_W:0] take_last_byte;
+  logic                   [  ADDR_W-1:0] meta_address;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The record number of the last byte is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   [  PAGE_W:0]   take_last_byte;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RECORD_NUMBER_W-1:0]            take_last_record;
+
+  // Oldest entry of a mask: none of the others in the mask is ahead of it
+  function automatic entry_t oldest(logic [DEPTH-1:0] mask, logic [DEPTH-1:0] ahead[DEPTH]);
+    entry_t index;
+    index = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (mask[e] && ((mask & ahead[e]) == '0)) index = entry_t'(e);
+    end
+    return index;
+  endfunction
 
   // Records of the new request
   assign take_last_byte = take_byte_end - 1'b1;
   assign take_last_record = take_last_byte[PAGE_W-1:SLOT_OFFSET_W];
 
-  // Metadata group of the next record without metadata
-  // One index adder serves both cursors: a record start holds the walk, so no metadata read is
-  // issued while the data cursor is used
-  assign walk_index = take_desc.record_index + RECORD_INDEX_W'(start_q ? data_next_q : meta_next_q);
-  assign meta_index = walk_index;
-  assign group_room = half_mode_q ? 4'd4 - {2'b00, meta_index[1:0]} : 4'd8 - {1'b0, meta_index[2:0]};
-  assign records_left = records_q - meta_next_q;
-  assign meta_count = (records_left < COUNT_W'(group_room)) ? records_left : COUNT_W'(group_room);
+  // Free entry for a new request; a data read whose record has started may still be issued for
+  // an entry that has just ended
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      entry_free[e] = !valid_q[e] && !(pend_q && (pend_entry_q == entry_t'(e)));
+    end
+    free_entry = '0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (entry_free[e]) free_entry = entry_t'(e);
+    end
+  end
+
+  assign take_room = (entry_free != '0);
+
+  // A request that has ended gives up its entry, its metadata slots and its step at once; one
+  // whose reads are all issued gives up its entry in the next cycle
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      ending[e] = valid_q[e] &&
+          (!request_active_q[request_q[e]] || request_ended_q[request_q[e]]);
+      retire[e] = ending[e] || (valid_q[e] && !(pend_q && (pend_entry_q == entry_t'(e))) &&
+          (half_mode_q[e] ? (half_next_q[e] == records_q[e]) :
+          (data_next_q[e] == records_q[e])));
+    end
+  end
+
+  // Reads taken while the completer link is down end at once
+  always_comb begin
+    walk_end_valid   = 1'b0;
+    walk_end_request = '0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (valid_q[e] && !ending[e] && !completer_up) begin
+        walk_end_valid   = 1'b1;
+        walk_end_request = request_q[e];
+      end
+    end
+  end
+
+  // Free metadata slot
+  always_comb begin
+    slot_free_any = 1'b0;
+    slot_free     = '0;
+    for (int s = GROUPS - 1; s >= 0; s--) begin
+      if (!slot_valid_q[s]) begin
+        slot_free_any = 1'b1;
+        slot_free     = META_SLOT_W'(s);
+      end
+    end
+  end
+
+  // New sealed data reads are spaced while inbound records wait for verify
+  assign pace_ok = !verify_waiting || (pace_q == '0);
+
+  // Steps that each request could take now: second half, then data, then metadata
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      logic [2:0] meta_position;
+      logic [2:0] data_position;
+      count_t     meta_left;
+      meta_position = index_low_q[e] + meta_next_q[e][2:0];
+      data_position = index_low_q[e] + data_next_q[e][2:0];
+      if (half_mode_q[e]) begin
+        group_room[e] = 4'd4 - {2'b00, meta_position[1:0]};
+        group_last[e] = (data_position[1:0] == 2'b11);
+      end else begin
+        group_room[e] = 4'd8 - {1'b0, meta_position};
+        group_last[e] = (data_position == 3'b111);
+      end
+      meta_left = records_q[e] - meta_next_q[e];
+      if (meta_left < count_t'(group_room[e])) begin
+        group_room[e] = meta_left[3:0];
+      end
+
+      // Group of the next data read
+      group_hit[e]  = 1'b0;
+      group_slot[e] = '0;
+      for (int s = 0; s < GROUPS; s++) begin
+        if (slot_valid_q[s] && slot_arrived_q[s] && (slot_entry_q[s] == entry_t'(e)) &&
+            (slot_first_q[s] == group_first_q[e])) begin
+          group_hit[e]  = 1'b1;
+          group_slot[e] = META_SLOT_W'(s);
+        end
+      end
+
+      can_half[e] = valid_q[e] && !retire[e] && completer_up && half_tag_valid_q[e] &&
+          tag_done_vector[half_tag_q[e]];
+      can_meta[e] = valid_q[e] && !retire[e] && completer_up && (meta_next_q[e] < records_q[e]) &&
+          slot_free_any && tag_any;
+      can_data[e] = valid_q[e] && !retire[e] && completer_up && (data_next_q[e] < records_q[e]) &&
+          group_hit[e] && tag_any && pace_ok;
+    end
+  end
+
+  // Pick a step: a second half, which needs no new tag, then metadata, which the free slots
+  // keep at most a few groups ahead, then data, each for the oldest request that can take it.
+  // Metadata goes ahead of data, or the data reads of the oldest requests would hold every tag
+  // and the metadata of the next ones would wait a whole round trip.
+  always_comb begin
+    if (can_half != '0) begin
+      pick_step  = STEP_HALF;
+      pick_entry = oldest(can_half, ahead_q);
+    end else if (can_meta != '0) begin
+      pick_step  = STEP_META;
+      pick_entry = oldest(can_meta, ahead_q);
+    end else begin
+      pick_step  = STEP_DATA;
+      pick_entry = oldest(can_data, ahead_q);
+    end
+  end
+
+  assign pick = !pend_q && ((can_half | can_meta | can_data) != '0);
+  assign walk_pick = pick && (pick_step != STEP_HALF);
+
+  // Issue the step, or drop it when its read has ended. A record that the verifier has taken
+  // always gets its data read, so that its tag is released through the usual path.
+  assign pend_cancel = pend_q && ending[pend_entry_q] &&
+      !((pend_step_q == STEP_DATA) && pend_started_q);
+  assign npt_rd_record_valid = pend_q && (pend_step_q == STEP_DATA) && !pend_started_q &&
+      !ending[pend_entry_q];
+  assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
+  assign issue_go = pend_q && !pend_cancel && txo_room &&
+      ((pend_step_q != STEP_DATA) || pend_started_q || record_fire);
+
+  assign walk_hold = pend_q && (pend_step_q != STEP_HALF);
+  assign walk_hold_tag = pend_tag_q;
+  assign walk_issue = issue_go && (pend_step_q != STEP_HALF);
+  assign walk_reissue = issue_go && (pend_step_q == STEP_HALF);
+  assign walk_tag = pend_tag_q;
+  assign walk_kind = (pend_step_q == STEP_META) ? READ_META : READ_DATA;
+  assign walk_request = request_q[pend_entry_q];
+  assign walk_chained = (pend_step_q == STEP_DATA);
+  assign walk_last = pend_last_q;
+  assign walk_first = first_q[pend_entry_q];
+  assign walk_head_pending = head_pending_q[pend_entry_q];
+  assign walk_prev_tag = prev_tag_q[pend_entry_q];
+  assign walk_prev_sent = prev_sent[pend_entry_q];
+
+  // The previous data tag of a request was sent without a successor linked to it
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      prev_sent[e] = valid_q[e] && !first_q[e] && commit_final && !commit_linked &&
+          (commit_tag == prev_tag_q[e]);
+    end
+  end
+
+  // Request fields, one word per read
+  assign take_word = '{
+          requester_id: take_desc.hdr.requester_id,
+          tc: take_desc.hdr.tc,
+          attr: take_desc.hdr.attr,
+          poisoned: take_desc.hdr.poisoned,
+          pnum: take_desc.pnum,
+          page: take_desc.hdr.address[ADDR_W-1:PAGE_W],
+          context_id: take_desc.context_id,
+          record_index: take_desc.record_index,
+          byte_start: take_byte_start[SLOT_OFFSET_W-1:0],
+          byte_end: take_byte_end[SLOT_OFFSET_W-1:0]
+      };
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(walk_word_t)),
+      .DEPTH(NUM_TAGS),
+      .MACRO(WORD_MACRO)
+  ) u_words (
+      .clk         (clk),
+      .write_enable(take),
+      .write_addr  (take_request[INDEX_W-1:0]),
+      .write_data  (take_word),
+      .read_enable (pick),
+      .read_addr   (request_q[pick_entry][INDEX_W-1:0]),
+      .read_data   (word)
+  );
+
+  // Record index and record number of the step
+  assign step_index = word.record_index + RECORD_INDEX_W'(pend_record_q);
+  assign step_record = first_record_q[pend_entry_q] + pend_record_q[RECORD_NUMBER_W-1:0];
 
   // Metadata address of a record: the low m bits come from 32 times the index
   assign meta_mask = ~({ADDR_W{1'b1}} << metadata_size_log2);
   assign meta_address = (metadata_base & ~meta_mask) |
-      ((ADDR_W'(meta_index) << META_BYTES_W) & meta_mask);
+      ((ADDR_W'(step_index) << META_BYTES_W) & meta_mask);
 
-  // Record whose data read is next, and the last record of its group
-  assign data_index = walk_index;
-  assign data_record = first_record_q + data_next_q[RECORD_NUMBER_W-1:0];
-  assign group_end = (half_mode_q ? (data_index[1:0] == 2'b11) : (data_index[2:0] == 3'b111)) ||
-      (data_next_q + 1'b1 == records_q);
-
-  // Record whose second half is next
-  assign half_tag = record_tag_q[half_next_q[RECORD_NUMBER_W-1:0]];
-  assign half_record = first_record_q + half_next_q[RECORD_NUMBER_W-1:0];
-
-  // Pick the step: second half, then metadata read-ahead, then the next record start
-  assign stop = abandon || link_down;
-  assign half_go = valid_q && !stop && !start_q && half_mode_q && (half_next_q < data_next_q) &&
-      tag_done_vector[half_tag] && txo_room;
-  assign meta_go = valid_q && !stop && !start_q && !half_go && (meta_next_q < records_q) &&
-      (ring_count_q < (META_SLOT_W + 1)'(META_SLOTS)) && tag_any && txo_room;
-  assign start_go = valid_q && !stop && !start_q && !half_go && !meta_go &&
-      (data_next_q < records_q) && (ring_count_q != '0) &&
-      tag_done_vector[ring_tag_q[ring_head_q]] && tag_any && txo_room;
-
-  // The data read leaves in the cycle the verifier takes the record start
-  assign npt_rd_record_valid = start_q && !stop;
-  assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
+  // Record start
   assign npt_rd_record = '{
-          tag: start_tag_q,
-          meta_slot: ring_head_q,
-          position: data_index[GROUP_POSITION_W-1:0],
-          context_id: take_desc.context_id,
-          record_index: data_index
+          tag: pend_tag_q,
+          meta_slot: pend_slot_q,
+          position: step_index[GROUP_POSITION_W-1:0],
+          context_id: word.context_id,
+          record_index: step_index
       };
-
-  // Sub-request
-  assign walk_valid = valid_q;
-  assign walk_request = request_q;
-  assign walk_issue = record_fire || meta_go;
-  assign walk_reissue = half_go;
-  assign walk_kind = meta_go ? READ_META : READ_DATA;
-  assign walk_chained = record_fire;
-  assign walk_last = (data_next_q + 1'b1 == records_q);
-  assign walk_first = first_q;
-  assign walk_head_pending = head_pending_q;
-  assign walk_prev_tag = prev_tag_q;
-  assign walk_done = half_mode_q ? (half_go && (half_next_q + 1'b1 == records_q)) :
-      (record_fire && walk_last);
-
-  // Tag of the step
-  always_comb begin
-    if (half_go) begin
-      walk_tag = half_tag;
-    end else if (start_q) begin
-      walk_tag = start_tag_q;
-    end else begin
-      walk_tag = tag_next;
-    end
-  end
 
   // Address, length and slot range of the step
   // A metadata range starts at the record's place in its block of eight, so that the slot
   // offset equals address bits 7:0 as the completion check expects.
   always_comb begin
-    walk_desc              = '0;
-    walk_desc.hdr          = take_desc.hdr;
-    walk_desc.pnum         = take_desc.pnum;
-    walk_desc.hdr.first_be = 4'hF;
-    walk_desc.hdr.last_be  = 4'hF;
-    if (meta_go) begin
-      walk_desc.hdr.address = meta_address[ADDR_W-1:2];
-      walk_desc.hdr.length_dw = LENGTH_W'({meta_count, 3'b000});
-      range_start = {meta_index[GROUP_POSITION_W-1:0], 5'd0};
-      range_stop = {1'b0, range_start} + {meta_count[3:0], 5'd0};
-    end else if (half_go) begin
-      walk_desc.hdr.address = {take_desc.hdr.address[ADDR_W-1:PAGE_W], half_record, HALF[7:2]};
-      walk_desc.hdr.length_dw = HALF_DW;
-      range_start = HALF[SLOT_OFFSET_W-1:0];
-      range_stop = FULL;
-    end else begin
-      walk_desc.hdr.address = {take_desc.hdr.address[ADDR_W-1:PAGE_W], data_record, 6'd0};
-      walk_desc.hdr.length_dw = half_mode_q ? HALF_DW : RECORD_DW;
-      range_start = '0;
-      range_stop = half_mode_q ? HALF : FULL;
-    end
+    walk_desc                  = '0;
+    walk_desc.hdr.kind         = KIND_MRD;
+    walk_desc.hdr.tc           = word.tc;
+    walk_desc.hdr.attr         = word.attr;
+    walk_desc.hdr.poisoned     = word.poisoned;
+    walk_desc.hdr.requester_id = word.requester_id;
+    walk_desc.hdr.first_be     = 4'hF;
+    walk_desc.hdr.last_be      = 4'hF;
+    walk_desc.pnum             = word.pnum;
+    unique case (pend_step_q)
+      STEP_META: begin
+        walk_desc.hdr.address = meta_address[ADDR_W-1:2];
+        walk_desc.hdr.length_dw = LENGTH_W'({pend_count_q, 3'b000});
+        range_start = {step_index[GROUP_POSITION_W-1:0], 5'd0};
+        range_stop = {1'b0, range_start} + {pend_count_q, 5'd0};
+      end
+      STEP_HALF: begin
+        walk_desc.hdr.address = {word.page, step_record, HALF[7:2]};
+        walk_desc.hdr.length_dw = HALF_DW;
+        range_start = HALF[SLOT_OFFSET_W-1:0];
+        range_stop = FULL;
+      end
+      default: begin
+        walk_desc.hdr.address = {word.page, step_record, 6'd0};
+        walk_desc.hdr.length_dw = half_mode_q[pend_entry_q] ? HALF_DW : RECORD_DW;
+        range_start = '0;
+        range_stop = half_mode_q[pend_entry_q] ? HALF : FULL;
+      end
+    endcase
   end
 
   // Requested bytes inside the record
-  assign piece_block = data_record;
-  assign piece_start = (data_next_q == '0) ? take_byte_start[SLOT_OFFSET_W-1:0] : '0;
-  assign piece_stop = (data_next_q + 1'b1 != records_q) ? FULL :
-      {(take_byte_end[SLOT_OFFSET_W-1:0] == '0), take_byte_end[SLOT_OFFSET_W-1:0]};
+  assign piece_block = step_record;
+  assign piece_start = (pend_record_q == '0) ? word.byte_start : '0;
+  assign piece_stop = !pend_last_q ? FULL : {(word.byte_end == '0), word.byte_end};
 
-  // Metadata slot of a line, by its tag
+  // Metadata slot of a line, by its tag. The tag of a group is free again once the group has
+  // arrived, so only groups still in flight are matched.
   always_comb begin
     line_meta_slot = '0;
-    for (int s = 0; s < META_SLOTS; s++) begin
-      if (ring_valid_q[s] && (ring_tag_q[s] == line_tag)) begin
+    for (int s = 0; s < GROUPS; s++) begin
+      if (slot_valid_q[s] && !slot_arrived_q[s] && (slot_tag_q[s] == line_tag)) begin
         line_meta_slot = META_SLOT_W'(s);
       end
     end
   end
 
-  // The group is done when its last record has started
-  assign meta_free = record_fire && group_end;
-  assign meta_free_tag = ring_tag_q[ring_head_q];
-
-  // Walk state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q        <= 1'b0;
-      request_q      <= '0;
-      half_mode_q    <= 1'b0;
-      first_record_q <= '0;
-      records_q      <= '0;
-      meta_next_q    <= '0;
-      data_next_q    <= '0;
-      half_next_q    <= '0;
-      first_q        <= 1'b0;
-      prev_tag_q     <= '0;
-      head_pending_q <= 1'b0;
-      ring_valid_q   <= '0;
-      ring_head_q    <= '0;
-      ring_tail_q    <= '0;
-      ring_count_q   <= '0;
-      start_q        <= 1'b0;
-      start_tag_q    <= '0;
-    end else begin
-      if (valid_q && prev_sent) begin
-        head_pending_q <= 1'b1;
-      end
-
-      // Hold a free tag for the record start
-      if (start_go) begin
-        start_q     <= 1'b1;
-        start_tag_q <= tag_next;
-      end
-
-      // Metadata read issued
-      if (meta_go) begin
-        ring_valid_q[ring_tail_q] <= 1'b1;
-        ring_tail_q               <= ring_tail_q + 1'b1;
-        ring_count_q              <= ring_count_q + 1'b1;
-        meta_next_q               <= meta_next_q + meta_count;
-      end
-
-      // Data read issued with its record start
-      if (record_fire) begin
-        start_q        <= 1'b0;
-        data_next_q    <= data_next_q + 1'b1;
-        first_q        <= 1'b0;
-        prev_tag_q     <= start_tag_q;
-        head_pending_q <= 1'b0;
-        if (group_end) begin
-          ring_valid_q[ring_head_q] <= 1'b0;
-          ring_head_q               <= ring_head_q + 1'b1;
-          ring_count_q              <= ring_count_q - 1'b1;
-        end
-      end
-
-      // Second half issued
-      if (half_go) begin
-        half_next_q <= half_next_q + 1'b1;
-      end
-
-      // Request done or ended
-      if (walk_done || (valid_q && abandon)) begin
-        valid_q      <= 1'b0;
-        start_q      <= 1'b0;
-        ring_valid_q <= '0;
-        ring_head_q  <= '0;
-        ring_tail_q  <= '0;
-        ring_count_q <= '0;
-      end
-
-      // New request
-      if (take) begin
-        valid_q <= 1'b1;
-        request_q <= take_request;
-        half_mode_q <= max_read_128;
-        first_record_q <= take_byte_start[PAGE_W-1:SLOT_OFFSET_W];
-        records_q <= COUNT_W'(take_last_record - take_byte_start[PAGE_W-1:SLOT_OFFSET_W]) + 1'b1;
-        meta_next_q <= '0;
-        data_next_q <= '0;
-        half_next_q <= '0;
-        first_q <= 1'b1;
-        head_pending_q <= 1'b0;
-        start_q <= 1'b0;
+  // Data tag of each record, read back for its second half
+  always_comb begin
+    lookup_go    = 1'b0;
+    lookup_entry = '0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (valid_q[e] && !retire[e] && half_mode_q[e] && !half_tag_valid_q[e] &&
+          (half_next_q[e] < data_next_q[e]) && !(lookup_q && (lookup_entry_q == entry_t'(e)))) begin
+        lookup_go    = 1'b1;
+        lookup_entry = entry_t'(e);
       end
     end
   end
 
-  // Tags of the metadata groups and of the records, written as they are issued
-  always_ff @(posedge clk) begin
-    if (meta_go) begin
-      ring_tag_q[ring_tail_q] <= tag_next;
+  gva_ram_1r1w #(
+      .WIDTH(TAG_INDEX_W),
+      .DEPTH(RECORD_TAG_DEPTH),
+      .MACRO(RECORD_TAG_MACRO)
+  ) u_record_tags (
+      .clk         (clk),
+      .write_enable(walk_issue && (pend_step_q == STEP_DATA) && half_mode_q[pend_entry_q]),
+      .write_addr  ({pend_entry_q, pend_record_q[RECORD_NUMBER_W-1:0]}),
+      .write_data  (pend_tag_q),
+      .read_enable (lookup_go),
+      .read_addr   ({lookup_entry, half_next_q[lookup_entry][RECORD_NUMBER_W-1:0]}),
+      .read_data   (record_tag_read)
+  );
+
+  // Step state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q           <= 1'b0;
+      pend_step_q      <= STEP_NONE;
+      pend_entry_q     <= '0;
+      pend_tag_q       <= '0;
+      pend_slot_q      <= '0;
+      pend_record_q    <= '0;
+      pend_count_q     <= '0;
+      pend_group_end_q <= 1'b0;
+      pend_last_q      <= 1'b0;
+      pend_started_q   <= 1'b0;
+      pace_q           <= '0;
+      lookup_q         <= 1'b0;
+      lookup_entry_q   <= '0;
+    end else begin
+      if (pick) begin
+        pend_q       <= 1'b1;
+        pend_step_q  <= pick_step;
+        pend_entry_q <= pick_entry;
+        pend_started_q <= 1'b0;
+        unique case (pick_step)
+          STEP_HALF: begin
+            pend_tag_q       <= half_tag_q[pick_entry];
+            pend_record_q    <= half_next_q[pick_entry];
+            pend_last_q      <= 1'b0;
+            pend_group_end_q <= 1'b0;
+          end
+          STEP_DATA: begin
+            pend_tag_q       <= tag_next;
+            pend_slot_q      <= group_slot[pick_entry];
+            pend_record_q    <= data_next_q[pick_entry];
+            pend_last_q      <= (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
+            pend_group_end_q <= group_last[pick_entry] ||
+                (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
+          end
+          default: begin
+            pend_tag_q       <= tag_next;
+            pend_slot_q      <= slot_free;
+            pend_record_q    <= meta_next_q[pick_entry];
+            pend_count_q     <= group_room[pick_entry];
+            pend_last_q      <= 1'b0;
+            pend_group_end_q <= 1'b0;
+          end
+        endcase
+      end else if (issue_go || pend_cancel) begin
+        pend_q <= 1'b0;
+      end
+      if (record_fire) begin
+        pend_started_q <= 1'b1;
+      end
+
+      // Space record starts by the verify share
+      if (record_fire) begin
+        pace_q <= PACE_W'(VERIFY_SHARE_CYCLES - 1);
+      end else if (pace_q != '0) begin
+        pace_q <= pace_q - 1'b1;
+      end
+
+      lookup_q <= lookup_go;
+      if (lookup_go) begin
+        lookup_entry_q <= lookup_entry;
+      end
     end
-    if (record_fire) begin
-      record_tag_q[data_next_q[RECORD_NUMBER_W-1:0]] <= start_tag_q;
+  end
+
+  // Request state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q          <= '0;
+      half_mode_q      <= '0;
+      first_q          <= '0;
+      head_pending_q   <= '0;
+      half_tag_valid_q <= '0;
+      for (int e = 0; e < DEPTH; e++) begin
+        request_q[e]      <= '0;
+        index_low_q[e]    <= '0;
+        first_record_q[e] <= '0;
+        records_q[e]      <= '0;
+        meta_next_q[e]    <= '0;
+        data_next_q[e]    <= '0;
+        half_next_q[e]    <= '0;
+        group_first_q[e]  <= '0;
+        prev_tag_q[e]     <= '0;
+        half_tag_q[e]     <= '0;
+        ahead_q[e]        <= '0;
+      end
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (prev_sent[e]) begin
+          head_pending_q[e] <= 1'b1;
+        end
+        if (retire[e]) begin
+          valid_q[e] <= 1'b0;
+        end
+      end
+
+      // Tag of the next second half, read in the cycle before
+      if (lookup_q && valid_q[lookup_entry_q] && !retire[lookup_entry_q]) begin
+        half_tag_valid_q[lookup_entry_q] <= 1'b1;
+        half_tag_q[lookup_entry_q]       <= record_tag_read;
+      end
+
+      // Step issued
+      if (issue_go) begin
+        unique case (pend_step_q)
+          STEP_META: begin
+            meta_next_q[pend_entry_q] <= meta_next_q[pend_entry_q] + count_t'(pend_count_q);
+          end
+          STEP_HALF: begin
+            half_next_q[pend_entry_q]      <= half_next_q[pend_entry_q] + 1'b1;
+            half_tag_valid_q[pend_entry_q] <= 1'b0;
+          end
+          default: begin
+            data_next_q[pend_entry_q]    <= data_next_q[pend_entry_q] + 1'b1;
+            first_q[pend_entry_q]        <= 1'b0;
+            prev_tag_q[pend_entry_q]     <= pend_tag_q;
+            head_pending_q[pend_entry_q] <= 1'b0;
+            if (pend_group_end_q) begin
+              group_first_q[pend_entry_q] <= pend_record_q + 1'b1;
+            end
+          end
+        endcase
+      end
+
+      // New request, younger than every other
+      if (take) begin
+        valid_q[free_entry]          <= 1'b1;
+        request_q[free_entry]        <= take_request;
+        half_mode_q[free_entry]      <= max_read_128;
+        index_low_q[free_entry]      <= take_desc.record_index[2:0];
+        first_record_q[free_entry]   <= take_byte_start[PAGE_W-1:SLOT_OFFSET_W];
+        records_q[free_entry]        <= count_t'(take_last_record -
+            take_byte_start[PAGE_W-1:SLOT_OFFSET_W]) + 1'b1;
+        meta_next_q[free_entry]      <= '0;
+        data_next_q[free_entry]      <= '0;
+        half_next_q[free_entry]      <= '0;
+        group_first_q[free_entry]    <= '0;
+        first_q[free_entry]          <= 1'b1;
+        head_pending_q[free_entry]   <= 1'b0;
+        half_tag_valid_q[free_entry] <= 1'b0;
+        for (int e = 0; e < DEPTH; e++) begin
+          ahead_q[free_entry][e] <= (e != int'(free_entry));
+          ahead_q[e][free_entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Metadata slots: taken when the group is read, arrived with its last line, given back when
+  // the last record of the group starts or the read ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q   <= '0;
+      slot_arrived_q <= '0;
+      for (int s = 0; s < GROUPS; s++) begin
+        slot_entry_q[s] <= '0;
+        slot_first_q[s] <= '0;
+        slot_tag_q[s]   <= '0;
+      end
+    end else begin
+      for (int s = 0; s < GROUPS; s++) begin
+        if (retire[slot_entry_q[s]]) begin
+          slot_valid_q[s] <= 1'b0;
+        end
+        if (meta_done && (line_meta_slot == META_SLOT_W'(s))) begin
+          slot_arrived_q[s] <= 1'b1;
+        end
+      end
+      if (issue_go && (pend_step_q == STEP_DATA) && pend_group_end_q) begin
+        slot_valid_q[pend_slot_q] <= 1'b0;
+      end
+      if (issue_go && (pend_step_q == STEP_META)) begin
+        slot_valid_q[pend_slot_q]   <= 1'b1;
+        slot_arrived_q[pend_slot_q] <= 1'b0;
+        slot_entry_q[pend_slot_q]   <= pend_entry_q;
+        slot_first_q[pend_slot_q]   <= pend_record_q;
+        slot_tag_q[pend_slot_q]     <= pend_tag_q;
+      end
     end
   end
 

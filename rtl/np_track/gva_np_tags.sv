@@ -31,13 +31,13 @@ module gva_np_tags
     input  read_kind_e                    issue_kind,
     input  tag_index_t                    result_tag,
     input  logic                          pass_valid,
+    input  logic                          issue_halves,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tag_index_t                    issue_tag,
     output tag_gen_t                      issue_gen,
     // Sealed tags
-    input  logic                          meta_free,
-    input  tag_index_t                    meta_free_tag,
     output logic           [NUM_TAGS-1:0] tag_done_vector,
+    output logic                          meta_done,
     output logic           [NUM_TAGS-1:0] release_pending,
     output logic                          release_valid,
     output tag_index_t                    release_tag,
@@ -46,11 +46,11 @@ module gva_np_tags
     output logic                          cpl_sealed,
     output logic                          result_live,
     output tag_index_t                    result_request,
-    // Splitter state, for the output chain
-    input  logic                          split_valid,
-    input  logic                          split_first,
-    input  tag_index_t                    split_prev_tag,
-    output logic                          prev_sent,
+    output logic                          prep_passed,
+    // Output chain of the issuing read
+    input  logic                          chain_first,
+    input  logic                          chain_head_pending,
+    input  tag_index_t                    chain_prev_tag,
     // Request ends
     input  logic                          end_valid,
     input  tag_index_t                    end_request,
@@ -79,10 +79,17 @@ module gva_np_tags
     input  tag_gen_t                      write_gen,
     input  logic                          write_half,
     input  logic                          write_final,
-    // Piece selection
+    // Piece selection, and a sealed piece prepared before its verdict
     input  logic                          select_allow,
+    input  logic                          prep_allow,
+    input  logic                          prep_commit,
+    input  tag_index_t                    prep_tag,
     output logic           [NUM_TAGS-1:0] data_eligible,
     output logic                          select_data,
+    output logic                          prep_pick,
+    output logic                          commit,
+    output logic                          commit_final,
+    output logic                          select_linked,
     output tag_index_t                    select_tag,
     output tag_index_t                    select_request,
     output logic                          select_half_sent,
@@ -152,10 +159,15 @@ module gva_np_tags
   // Selection
   tag_index_t                     rr_q;
   logic                           prev_final_now;
+  logic       [     NUM_TAGS-1:0] piece_done;
+  logic       [     NUM_TAGS-1:0] prep_eligible;
+  logic                           pick_any;
 
   // Sealed tags
   logic       [     NUM_TAGS-1:0] sealed_ready;
+  logic       [     NUM_TAGS-1:0] sealed_held;
   logic       [     NUM_TAGS-1:0] reissue_vector;
+  logic                           meta_arrive;
 
   // First set bit, and first set bit at or above a start index
   function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
@@ -255,25 +267,42 @@ module gva_np_tags
   assign sweep_blocked = sweep_end && end_other;
   assign sweep_fire = sweep_end && !sweep_blocked;
 
-  // Pieces ready for output
+  // Pieces ready for output, and sealed first pieces whose data is in but whose verdict is not
   always_comb begin
     for (int i = 0; i < NUM_TAGS; i++) begin
       logic split_here;
       split_here = max_payload_128 && tag_straddle_q[i];
-      data_eligible[i] = (tag_state_q[i] == TAG_WAIT) && tag_head_q[i] && !tag_detached_q[i] &&
-          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]) &&
-          sealed_ready[i];
+      piece_done[i] = (tag_state_q[i] == TAG_WAIT) && tag_head_q[i] && !tag_detached_q[i] &&
+          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]);
+      data_eligible[i] = piece_done[i] && sealed_ready[i];
+      prep_eligible[i] = piece_done[i] && sealed_held[i] && !tag_half_sent_q[i];
     end
   end
 
-  // Pick the next piece in rotation
-  assign select_data = select_allow && (data_eligible != '0);
-  assign select_tag = round_robin(data_eligible, rr_q);
+  // Pick the next piece in rotation. Only when no piece is ready, a sealed piece waiting for its
+  // verdict is prepared, and its bookkeeping is done when the pass commits it.
+  assign pick_any = (data_eligible != '0);
+  assign select_data = select_allow && pick_any;
+  assign prep_pick = prep_allow && !pick_any && (prep_eligible != '0);
+  assign commit = select_data || prep_commit;
+
+  always_comb begin
+    if (prep_commit) begin
+      select_tag = prep_tag;
+    end else if (select_data) begin
+      select_tag = round_robin(data_eligible, rr_q);
+    end else begin
+      select_tag = first_set(prep_eligible);
+    end
+  end
+
   assign select_request = tag_request_q[select_tag];
   assign select_half_sent = tag_half_sent_q[select_tag];
   assign select_split = max_payload_128 && tag_straddle_q[select_tag] && !select_half_sent;
   assign select_final = !select_split;
-  assign select_request_done = select_data && select_final && tag_last_q[select_tag];
+  assign select_request_done = commit && select_final && tag_last_q[select_tag];
+  assign commit_final = commit && select_final;
+  assign select_linked = tag_linked_q[select_tag];
   // Poison of a half is only recorded when the sub-request has bytes in that half
   assign select_poisoned = (tag_poison_q[select_tag][0] && !select_half_sent) ||
       (tag_poison_q[select_tag][1] && !select_split);
@@ -286,9 +315,8 @@ module gva_np_tags
     end
   end
 
-  // Output chain of the read being split
-  assign prev_final_now = select_data && select_final && (select_tag == split_prev_tag);
-  assign prev_sent = prev_final_now && split_valid && !split_first && !tag_linked_q[select_tag];
+  // The previous tag of the issuing read leaves in this cycle
+  assign prev_final_now = commit_final && (select_tag == chain_prev_tag);
 
   // Tags that will get no more data
   always_comb begin
@@ -299,8 +327,8 @@ module gva_np_tags
   end
 
   // Chain a new sub-request behind the previous one unless its data has already been sent
-  assign link_write = issue && issue_chained && !split_first &&
-      (tag_state_q[split_prev_tag] == TAG_WAIT) && !prev_final_now;
+  assign link_write = issue && issue_chained && !chain_first && !chain_head_pending &&
+      (tag_state_q[chain_prev_tag] == TAG_WAIT) && !prev_final_now;
 
   gva_ram_1r1w #(
       .WIDTH(TAG_INDEX_W),
@@ -309,9 +337,9 @@ module gva_np_tags
   ) u_link (
       .clk         (clk),
       .write_enable(link_write),
-      .write_addr  (split_prev_tag[INDEX_W-1:0]),
+      .write_addr  (chain_prev_tag[INDEX_W-1:0]),
       .write_data  (issue_tag),
-      .read_enable (select_data && select_final),
+      .read_enable (commit_final),
       .read_addr   (select_tag[INDEX_W-1:0]),
       .read_data   (link_next)
   );
@@ -320,7 +348,7 @@ module gva_np_tags
     if (!rst_n) begin
       link_follow_q <= 1'b0;
     end else begin
-      link_follow_q <= select_data && select_final && tag_linked_q[select_tag];
+      link_follow_q <= commit_final && tag_linked_q[select_tag];
     end
   end
 
@@ -448,11 +476,15 @@ module gva_np_tags
         tag_detached_q[cpl_tag] <= 1'b1;
       end
 
-      // Data written: mark the halves that are complete
+      // Data written: mark the halves that are complete. A metadata tag is free once its lines
+      // are with the verifier, since its slot there keeps them.
       if (write_commit && (tag_state_q[write_slot] == TAG_WAIT) &&
           (tag_gen_q[write_slot] == write_gen)) begin
         tag_half_done_q[write_slot] <= write_half;
         tag_all_done_q[write_slot]  <= write_final;
+        if (meta_arrive) begin
+          tag_state_q[write_slot] <= TAG_FREE;
+        end
       end
 
       // Second half of a sealed record: a new timeout and more data on the same tag
@@ -461,14 +493,9 @@ module gva_np_tags
         tag_due_q[issue_tag]      <= 1'b0;
       end
 
-      // Metadata tag whose records have all started
-      if (meta_free) begin
-        tag_state_q[meta_free_tag] <= TAG_FREE;
-      end
-
-      // Piece selected for output
+      // Piece committed for output
       // The buffer holds back writes to lines still to be read, so the slot is free at once
-      if (select_data) begin
+      if (commit) begin
         if (select_final) begin
           tag_state_q[select_tag] <= TAG_FREE;
           tag_head_q[select_tag]  <= 1'b0;
@@ -491,7 +518,7 @@ module gva_np_tags
         tag_half_sent_q[issue_tag] <= 1'b0;
         tag_linked_q[issue_tag]    <= 1'b0;
         if (link_write) begin
-          tag_linked_q[split_prev_tag] <= 1'b1;
+          tag_linked_q[chain_prev_tag] <= 1'b1;
         end
       end
 
@@ -507,6 +534,7 @@ module gva_np_tags
     logic [NUM_TAGS-1:0] meta_q;
     logic [NUM_TAGS-1:0] data_q;
     logic [NUM_TAGS-1:0] pass_q;
+    logic [NUM_TAGS-1:0] halves_q;
     logic [NUM_TAGS-1:0] release_q;
     logic [NUM_TAGS-1:0] leaving;
     logic [NUM_TAGS-1:0] live;
@@ -515,12 +543,18 @@ module gva_np_tags
       for (int i = 0; i < NUM_TAGS; i++) begin
         live[i] = (tag_state_q[i] == TAG_WAIT) && !tag_detached_q[i];
         sealed_ready[i] = !meta_q[i] && (!data_q[i] || pass_q[i]);
+        sealed_held[i] = data_q[i] && !pass_q[i] && !halves_q[i];
         tag_done_vector[i] = live[i] && tag_all_done_q[i] && !tag_expired_q[i];
         reissue_vector[i] = reissue && (issue_tag == tag_index_t'(i));
         leaving[i] = data_q[i] && (tag_state_q[i] == TAG_WAIT) &&
-            (releasing[i] || (select_data && select_final && (select_tag == tag_index_t'(i))));
+            (releasing[i] || (commit_final && (select_tag == tag_index_t'(i))));
       end
     end
+
+    // The last line of a metadata tag is written
+    assign meta_arrive = meta_q[write_slot] && write_final;
+    assign meta_done = write_commit && meta_arrive && live[write_slot] &&
+        (tag_gen_q[write_slot] == write_gen);
 
     // Set the kind at issue and the pass when the verifier reports it
     always_ff @(posedge clk or negedge rst_n) begin
@@ -528,6 +562,7 @@ module gva_np_tags
         meta_q    <= '0;
         data_q    <= '0;
         pass_q    <= '0;
+        halves_q  <= '0;
         release_q <= '0;
       end else begin
         release_q <= release_q | leaving;
@@ -539,12 +574,14 @@ module gva_np_tags
         end
         // A pass counts only for the whole record, so one before the second half is dropped
         if (reissue) begin
-          pass_q[issue_tag] <= 1'b0;
+          pass_q[issue_tag]   <= 1'b0;
+          halves_q[issue_tag] <= 1'b0;
         end
         if (issue) begin
-          meta_q[issue_tag] <= (issue_kind == READ_META);
-          data_q[issue_tag] <= (issue_kind == READ_DATA);
-          pass_q[issue_tag] <= 1'b0;
+          meta_q[issue_tag]   <= (issue_kind == READ_META);
+          data_q[issue_tag]   <= (issue_kind == READ_DATA);
+          pass_q[issue_tag]   <= 1'b0;
+          halves_q[issue_tag] <= issue_halves;
         end
       end
     end
@@ -561,9 +598,13 @@ module gva_np_tags
     assign cpl_sealed = meta_q[cpl_tag] || data_q[cpl_tag];
     assign result_live = live[result_tag] && data_q[result_tag];
     assign result_request = tag_request_q[result_tag];
+    assign prep_passed = pass_q[prep_tag];
     assign select_sealed = data_q[select_tag];
   end else begin : gen_plain
     assign sealed_ready    = '1;
+    assign sealed_held     = '0;
+    assign meta_arrive     = 1'b0;
+    assign meta_done       = 1'b0;
     assign tag_done_vector = '0;
     assign reissue_vector  = '0;
     assign release_pending = '0;
@@ -574,6 +615,7 @@ module gva_np_tags
     assign cpl_sealed      = 1'b0;
     assign result_live     = 1'b0;
     assign result_request  = '0;
+    assign prep_passed     = 1'b0;
     assign select_sealed   = 1'b0;
   end
 

@@ -36,6 +36,8 @@ module gva_np_track
     output gva_read_job_t                        npt_cpb_job,
     output gva_read_origin_t                     npt_cpb_origin,
     input  logic                                 cpb_npt_job_ready,
+    output logic                                 npt_cpb_release,
+    output logic                                 npt_cpb_discard,
     input  logic                                 cpb_npt_write_stall,
     input  logic                                 cpb_npt_read_valid,
     input  tag_index_t                           cpb_npt_read_slot,
@@ -57,6 +59,7 @@ module gva_np_track
     input  logic             [       ADDR_W-1:0] metadata_base,
     input  logic             [WINDOW_LOG2_W-1:0] metadata_size_log2,
     input  logic                                 rd_npt_record_ready,
+    input  logic                                 sea_npt_verify_waiting,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                 npt_rd_record_valid,
     output gva_rd_record_t                       npt_rd_record,
@@ -113,6 +116,8 @@ module gva_np_track
   // Request intake and split
   logic                                      take;
   logic                                      take_keep;
+  logic                                      take_sealed;
+  logic                                      take_walk;
   tag_index_t                                free_request;
   logic                                      free_request_any;
   logic           [            NUM_TAGS-1:0] request_free_vector;
@@ -123,12 +128,23 @@ module gva_np_track
   logic                                      split_first;
   tag_index_t                                split_prev_tag;
   logic                                      split_head_pending;
+  logic                                      split_prev_sent;
   logic                                      split_abandon;
   logic                                      split_link_down;
+  logic                                      split_issue;
   logic                                      issue;
+  logic                                      reissue;
+  logic                                      sub_issue;
   tag_index_t                                issue_tag;
   tag_gen_t                                  issue_gen;
   gva_tag_issue_t                            issue_fields;
+  tag_index_t                                issue_request;
+  logic                                      issue_detached;
+  logic                                      issue_chained;
+  logic                                      chain_first;
+  tag_index_t                                chain_prev_tag;
+  logic                                      chain_head_pending;
+  logic                                      chain_prev_sent;
   // The bound checker and the testbench read these, so lint sees them unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [            NUM_TAGS-1:0] tag_free_vector;
@@ -136,12 +152,11 @@ module gva_np_track
   logic                                      select_final;
   logic           [            NUM_TAGS-1:0] tag_wait_vector;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      issue_detached;
-  logic                                      prev_sent;
   logic                                      sub_last;
   // Only the fields read by the transmit side are registered
   /* verilator lint_off UNUSEDSIGNAL */
   gva_desc_t                                 sub_desc;
+  gva_desc_t                                 issue_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [              PAGE_W-1:0] sub_start;
   logic           [                PAGE_W:0] sub_stop;
@@ -150,6 +165,24 @@ module gva_np_track
   sub_request_t                              txo_sub_q;
   logic                                      txo_room;
   logic           [         SLOT_OFFSET_W:0] issue_stop;
+  logic           [       SLOT_OFFSET_W-1:0] range_start;
+  logic           [         SLOT_OFFSET_W:0] range_stop;
+  logic           [       SLOT_OFFSET_W-1:0] piece_start;
+  logic           [         SLOT_OFFSET_W:0] piece_stop;
+
+  // Tags open for a new sub-request
+  logic           [            NUM_TAGS-1:0] issue_open;
+  logic           [            NUM_TAGS-1:0] buffer_slots;
+  logic           [            NUM_TAGS-1:0] hold_mask;
+  // Read by the walker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [            NUM_TAGS-1:0] walk_open;
+  logic           [            NUM_TAGS-1:0] tag_done_vector;
+  logic                                      meta_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tag_index_t                                plain_tag;
+  logic                                      plain_any;
+  logic           [            NUM_TAGS-1:0] release_pending;
 
   // Completion intake
   tag_index_t                                intake_tag;
@@ -173,22 +206,38 @@ module gva_np_track
   tag_gen_t                                  write_gen;
   logic                                      write_half;
   logic                                      write_final;
+  logic                                      write_show;
+  read_kind_e                                write_kind;
+  logic                                      line_block;
+  logic                                      intake_write_valid;
+  logic                                      intake_stall;
+  logic                                      cpl_sealed;
+  logic                                      cpl_seal_poison;
 
   // Request ends
   logic                                      end_valid;
   tag_index_t                                end_request;
   cpl_status_e                               end_status;
   logic                                      end_from_cpl;
-  logic                                      end_from_split;
+  logic                                      end_from_issue;
+  tag_index_t                                issue_end_request;
   logic                                      sweep_end;
   logic                                      sweep_fire;
   tag_index_t                                sweep_request;
+  logic                                      result_take;
+  logic                                      result_live;
+  tag_index_t                                result_request;
+  logic                                      end_from_result;
 
   // Completion selection
   logic           [            NUM_TAGS-1:0] end_eligible;
   logic                                      select_open;
   logic                                      select_end;
   logic                                      select_data;
+  logic                                      prep_pick;
+  logic                                      commit;
+  logic                                      commit_final;
+  logic                                      select_linked;
   tag_index_t                                select_tag;
   tag_index_t                                select_request;
   tag_index_t                                select_end_request;
@@ -196,7 +245,10 @@ module gva_np_track
   logic                                      select_request_done;
   logic                                      select_half_sent;
   logic                                      select_poisoned;
+  logic                                      select_sealed;
+  logic                                      job_load;
   logic                                      job_valid_q;
+  logic                                      job_held_q;
   logic                                      job_clk;
   gva_read_job_t                             job_q;
   gva_read_job_t                             job_next;
@@ -208,69 +260,43 @@ module gva_np_track
   piece_entry_t                              piece_read_data;
   logic           [       SLOT_OFFSET_W-1:0] job_piece_start;
 
+  // Sealed piece prepared before its verdict
+  logic                                      prep_pending_q;
+  tag_index_t                                prep_tag_q;
+  tag_index_t                                prep_request_q;
+  logic                                      prep_open;
+  logic                                      prep_passed;
+  logic                                      prep_commit;
+  logic                                      prep_discard;
+
   gva_events_t                               requester_events_q;
 
-  // Sealed reads
-  logic                                      take_sealed;
-  logic                                      cur_valid;
-  tag_index_t                                cur_request;
-  logic                                      cur_abandon;
-  logic                                      cur_link_down;
-  logic                                      split_issue;
-  logic           [            NUM_TAGS-1:0] issue_open;
-  // Read by the walker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic           [            NUM_TAGS-1:0] walk_open;
-  logic           [            NUM_TAGS-1:0] tag_done_vector;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           [            NUM_TAGS-1:0] buffer_slots;
-  tag_index_t                                plain_tag;
-  logic                                      plain_any;
-  logic                                      reissue;
-  logic                                      sub_issue;
-  logic                                      chain_first;
-  tag_index_t                                chain_prev_tag;
-  logic                                      chain_head_pending;
-  logic                                      walk_valid;
-  tag_index_t                                walk_request;
+  // Sealed walker
+  logic                                      walk_room;
+  logic                                      walk_hold;
+  tag_index_t                                walk_hold_tag;
+  logic                                      walk_pick;
   logic                                      walk_issue;
   logic                                      walk_reissue;
+  logic                                      walk_sub;
   tag_index_t                                walk_tag;
   read_kind_e                                walk_kind;
+  tag_index_t                                walk_request;
   logic                                      walk_chained;
   logic                                      walk_last;
   logic                                      walk_first;
   logic                                      walk_head_pending;
   tag_index_t                                walk_prev_tag;
-  logic                                      walk_done;
+  logic                                      walk_prev_sent;
   gva_desc_t                                 walk_desc;
   logic           [       SLOT_OFFSET_W-1:0] walk_range_start;
   logic           [         SLOT_OFFSET_W:0] walk_range_stop;
   logic           [PAGE_W-SLOT_OFFSET_W-1:0] walk_piece_block;
   logic           [       SLOT_OFFSET_W-1:0] walk_piece_start;
   logic           [         SLOT_OFFSET_W:0] walk_piece_stop;
-  logic                                      meta_free;
-  tag_index_t                                meta_free_tag;
+  logic                                      walk_end_valid;
+  tag_index_t                                walk_end_request;
   logic           [         META_SLOT_W-1:0] line_meta_slot;
-  // Only the fields read by the transmit side are registered
-  /* verilator lint_off UNUSEDSIGNAL */
-  gva_desc_t                                 issue_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           [       SLOT_OFFSET_W-1:0] range_start;
-  logic           [         SLOT_OFFSET_W:0] range_stop;
-  logic           [            NUM_TAGS-1:0] release_pending;
-  logic                                      write_show;
-  read_kind_e                                write_kind;
-  logic                                      line_block;
-  logic                                      intake_write_valid;
-  logic                                      intake_stall;
-  logic                                      cpl_sealed;
-  logic                                      cpl_seal_poison;
-  logic                                      result_take;
-  logic                                      result_live;
-  tag_index_t                                result_request;
-  logic                                      end_from_result;
-  logic                                      select_sealed;
 
   // First set bit
   function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
@@ -303,34 +329,31 @@ module gva_np_track
   assign free_request = first_set(request_free_vector);
   assign free_request_any = (request_free_vector != '0);
 
-  // Start the request at the queue head; it leaves the queue with its last sub-request
-  assign cur_valid = split_valid || walk_valid;
-  assign take_keep = ready_q && rxp_npt_valid && !cur_valid && requester_status.link_up &&
-      free_request_any;
-  assign take = ready_q && rxp_npt_valid && !cur_valid && !requester_status.link_up;
+  // Take the request at the queue head. A plain read leaves the queue with its last
+  // sub-request; a sealed read leaves at once for a free walker entry.
   assign take_sealed = SEALED_READS && rxp_npt_desc.sealed &&
       (rxp_npt_desc.verdict == VERDICT_SEALED);
-  assign npt_rxp_ready = take || (split_issue && sub_last) || walk_done || cur_abandon;
+  assign take = ready_q && rxp_npt_valid && !split_valid && !requester_status.link_up;
+  assign take_keep = ready_q && rxp_npt_valid && !split_valid && requester_status.link_up &&
+      free_request_any && (!take_sealed || walk_room);
+  assign take_walk = take_keep && take_sealed;
+  assign npt_rxp_ready = take || take_walk || (split_issue && sub_last) || split_abandon;
 
-  // Issue or abandon the current sub-request
+  // Abandon a read ended meanwhile, or end it when the completer link is down
   assign txo_room = !txo_valid_q || txo_npt_ready;
   assign issue_stop = (SLOT_OFFSET_W + 1)'(sub_stop - {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], 8'd0});
-  assign cur_request = walk_valid ? walk_request : split_request;
-  // A read ended by completer link down is dropped in the cycle after its end
-  assign cur_abandon = cur_valid &&
-      (!request_active_q[cur_request] || request_ended_q[cur_request]);
-  assign cur_link_down = cur_valid && request_active_q[cur_request] &&
-      !request_ended_q[cur_request] && !completer_status.link_up;
-  assign split_abandon = split_valid && cur_abandon;
-  assign split_link_down = split_valid && cur_link_down;
+  assign split_abandon = split_valid &&
+      (!request_active_q[split_request] || request_ended_q[split_request]);
+  assign split_link_down = split_valid && !split_abandon && !completer_status.link_up;
 
-  // Tags open for a new sub-request: never one that the verifier still uses or that still has
-  // a release to send, and for sealed reads never a slot that the buffer is still reading,
-  // because the verifier rewrites the keystream of the slot
-  assign issue_open = tag_free_vector & ~(SEALED_READS ? rd_npt_busy : '0) & ~release_pending;
-  assign plain_tag = first_set(issue_open);
-  assign plain_any = (issue_open != '0);
+  // Tags open for a new sub-request: never one that the verifier still uses, that still has a
+  // release to send or that the walker holds, and for sealed reads never a slot that the
+  // buffer is still reading, because the verifier rewrites the keystream of the slot
   always_comb begin
+    hold_mask = '0;
+    if (walk_hold) begin
+      hold_mask[walk_hold_tag] = 1'b1;
+    end
     buffer_slots = '0;
     if (job_valid_q && !job_q.status_only) begin
       buffer_slots[job_q.slot] = 1'b1;
@@ -339,34 +362,46 @@ module gva_np_track
       buffer_slots[cpb_npt_read_slot] = 1'b1;
     end
   end
+
+  assign issue_open = tag_free_vector & ~(SEALED_READS ? rd_npt_busy : '0) & ~release_pending &
+      ~hold_mask;
+  assign plain_tag = first_set(issue_open);
+  assign plain_any = (issue_open != '0);
   assign walk_open = issue_open & ~buffer_slots;
 
-  assign split_issue = split_valid && !split_abandon && !split_link_down && plain_any && txo_room;
+  // One sub-request a cycle: the walker's reads are older than the read being split, so the
+  // walker goes first, also when it takes a tag
+  assign walk_sub = walk_issue || walk_reissue;
+  assign split_issue = split_valid && !split_abandon && !split_link_down && plain_any && txo_room &&
+      !walk_sub && !walk_pick;
   assign issue = split_issue || walk_issue;
   assign reissue = walk_reissue;
   assign sub_issue = issue || reissue;
-  assign issue_tag = walk_valid ? walk_tag : plain_tag;
-  assign issue_desc = walk_valid ? walk_desc : sub_desc;
-  assign range_start = walk_valid ? walk_range_start : sub_start[SLOT_OFFSET_W-1:0];
-  assign range_stop = walk_valid ? walk_range_stop : issue_stop;
-  assign chain_first = walk_valid ? walk_first : split_first;
-  assign chain_prev_tag = walk_valid ? walk_prev_tag : split_prev_tag;
-  assign chain_head_pending = walk_valid ? walk_head_pending : split_head_pending;
+  assign issue_tag = walk_sub ? walk_tag : plain_tag;
+  assign issue_desc = walk_sub ? walk_desc : sub_desc;
+  assign issue_request = walk_sub ? walk_request : split_request;
+  assign issue_chained = walk_sub ? walk_chained : 1'b1;
+  assign range_start = walk_sub ? walk_range_start : sub_start[SLOT_OFFSET_W-1:0];
+  assign range_stop = walk_sub ? walk_range_stop : issue_stop;
+  assign piece_start = walk_sub ? walk_piece_start : sub_start[SLOT_OFFSET_W-1:0];
+  assign piece_stop = walk_sub ? walk_piece_stop : issue_stop;
+  assign chain_first = walk_sub ? walk_first : split_first;
+  assign chain_prev_tag = walk_sub ? walk_prev_tag : split_prev_tag;
+  assign chain_head_pending = walk_sub ? walk_head_pending : split_head_pending;
+  assign chain_prev_sent = walk_sub ? walk_prev_sent : split_prev_sent;
   assign issue_detached = requester_down || completer_down ||
-      (end_valid && (end_request == cur_request));
+      (end_valid && (end_request == issue_request));
   assign issue_fields = '{
-          request: cur_request,
+          request: issue_request,
           detached: issue_detached,
-          last: walk_valid ? walk_last : sub_last,
-          straddle:
-          walk_valid
-          ?
-          ((walk_piece_start < HALF[SLOT_OFFSET_W-1:0]) && (walk_piece_stop > HALF))
-          : (
-          (sub_start[SLOT_OFFSET_W-1:0] < HALF[SLOT_OFFSET_W-1:0]) && (issue_stop > HALF)
-          ),
-          head: (!walk_valid || walk_chained) && (chain_first || chain_head_pending || prev_sent)
+          last: walk_sub ? walk_last : sub_last,
+          straddle: (piece_start < HALF[SLOT_OFFSET_W-1:0]) && (piece_stop > HALF),
+          head: issue_chained && (chain_first || chain_head_pending || chain_prev_sent)
       };
+
+  // Chain of the read being split: its previous tag left without a successor linked to it
+  assign split_prev_sent = split_valid && !split_first && commit_final && !select_linked &&
+      (select_tag == split_prev_tag);
 
   gva_np_split u_split (
       .clk               (clk),
@@ -382,7 +417,7 @@ module gva_np_track
       .split_first       (split_first),
       .split_prev_tag    (split_prev_tag),
       .split_head_pending(split_head_pending),
-      .prev_sent         (prev_sent),
+      .prev_sent         (split_prev_sent),
       .issue_tag         (issue_tag),
       .sub_last          (sub_last),
       .sub_desc          (sub_desc),
@@ -399,7 +434,8 @@ module gva_np_track
     ) u_walk (
         .clk                (clk),
         .rst_n              (rst_n),
-        .take               (take_keep && take_sealed),
+        .take_room          (walk_room),
+        .take               (take_walk),
         .take_desc          (rxp_npt_desc),
         .take_request       (free_request),
         .take_byte_start    (take_byte_start),
@@ -407,33 +443,40 @@ module gva_np_track
         .max_read_128       (completer_status.max_read_request == SIZE_128),
         .metadata_base      (metadata_base),
         .metadata_size_log2 (metadata_size_log2),
-        .abandon            (cur_abandon),
-        .link_down          (cur_link_down),
+        .request_active_q   (request_active_q),
+        .request_ended_q    (request_ended_q),
+        .completer_up       (completer_status.link_up),
+        .verify_waiting     (sea_npt_verify_waiting),
         .tag_any            (walk_open != '0),
         .tag_next           (first_set(walk_open)),
         .tag_done_vector    (tag_done_vector),
+        .meta_done          (meta_done),
         .txo_room           (txo_room),
-        .prev_sent          (prev_sent),
-        .walk_valid         (walk_valid),
-        .walk_request       (walk_request),
+        .commit_final       (commit_final),
+        .commit_tag         (select_tag),
+        .commit_linked      (select_linked),
+        .walk_hold          (walk_hold),
+        .walk_hold_tag      (walk_hold_tag),
+        .walk_pick          (walk_pick),
         .walk_issue         (walk_issue),
         .walk_reissue       (walk_reissue),
         .walk_tag           (walk_tag),
         .walk_kind          (walk_kind),
+        .walk_request       (walk_request),
         .walk_chained       (walk_chained),
         .walk_last          (walk_last),
         .walk_first         (walk_first),
         .walk_head_pending  (walk_head_pending),
         .walk_prev_tag      (walk_prev_tag),
-        .walk_done          (walk_done),
+        .walk_prev_sent     (walk_prev_sent),
         .walk_desc          (walk_desc),
         .range_start        (walk_range_start),
         .range_stop         (walk_range_stop),
         .piece_block        (walk_piece_block),
         .piece_start        (walk_piece_start),
         .piece_stop         (walk_piece_stop),
-        .meta_free          (meta_free),
-        .meta_free_tag      (meta_free_tag),
+        .walk_end_valid     (walk_end_valid),
+        .walk_end_request   (walk_end_request),
         .line_tag           (npt_cpb_write.slot),
         .line_meta_slot     (line_meta_slot),
         .npt_rd_record_valid(npt_rd_record_valid),
@@ -441,26 +484,29 @@ module gva_np_track
         .rd_npt_record_ready(rd_npt_record_ready)
     );
   end else begin : gen_no_walk
-    assign walk_valid          = 1'b0;
-    assign walk_request        = '0;
+    assign walk_room           = 1'b0;
+    assign walk_hold           = 1'b0;
+    assign walk_hold_tag       = '0;
+    assign walk_pick           = 1'b0;
     assign walk_issue          = 1'b0;
     assign walk_reissue        = 1'b0;
     assign walk_tag            = '0;
     assign walk_kind           = READ_PLAIN;
+    assign walk_request        = '0;
     assign walk_chained        = 1'b0;
     assign walk_last           = 1'b0;
     assign walk_first          = 1'b0;
     assign walk_head_pending   = 1'b0;
     assign walk_prev_tag       = '0;
-    assign walk_done           = 1'b0;
+    assign walk_prev_sent      = 1'b0;
     assign walk_desc           = '0;
     assign walk_range_start    = '0;
     assign walk_range_stop     = '0;
     assign walk_piece_block    = '0;
     assign walk_piece_start    = '0;
     assign walk_piece_stop     = '0;
-    assign meta_free           = 1'b0;
-    assign meta_free_tag       = '0;
+    assign walk_end_valid      = 1'b0;
+    assign walk_end_request    = '0;
     assign line_meta_slot      = '0;
     assign npt_rd_record_valid = 1'b0;
     assign npt_rd_record       = '0;
@@ -529,7 +575,8 @@ module gva_np_track
       .end_valid            (end_valid),
       .end_index            (end_request),
       .end_status           (end_status),
-      .select_data          (select_data),
+      .select_data          (select_data || prep_pick),
+      .commit               (commit),
       .select_data_index    (select_request),
       .sent_valid           (sent_valid_q),
       .sent_index           (sent_request_q),
@@ -565,13 +612,13 @@ module gva_np_track
       .issue              (issue),
       .reissue            (reissue),
       .issue_fields       (issue_fields),
-      .issue_chained      (!walk_valid || walk_chained),
-      .issue_kind         (walk_valid ? walk_kind : READ_PLAIN),
+      .issue_chained      (issue_chained),
+      .issue_kind         (walk_sub ? walk_kind : READ_PLAIN),
+      .issue_halves       (walk_sub && (walk_kind == READ_DATA) && (walk_range_stop == HALF)),
       .issue_tag          (issue_tag),
       .issue_gen          (issue_gen),
-      .meta_free          (meta_free),
-      .meta_free_tag      (meta_free_tag),
       .tag_done_vector    (tag_done_vector),
+      .meta_done          (meta_done),
       .release_pending    (release_pending),
       .release_valid      (npt_rd_release_valid),
       .release_tag        (npt_rd_release_tag),
@@ -581,14 +628,14 @@ module gva_np_track
       .result_tag         (rd_npt_result.tag),
       .result_live        (result_live),
       .result_request     (result_request),
+      .prep_passed        (prep_passed),
       .pass_valid         (result_take && rd_npt_result.pass),
-      .split_valid        (cur_valid),
-      .split_first        (chain_first),
-      .split_prev_tag     (chain_prev_tag),
-      .prev_sent          (prev_sent),
+      .chain_first        (chain_first),
+      .chain_head_pending (chain_head_pending),
+      .chain_prev_tag     (chain_prev_tag),
       .end_valid          (end_valid),
       .end_request        (end_request),
-      .end_other          (end_from_cpl || end_from_split || end_from_result),
+      .end_other          (end_from_cpl || end_from_issue || end_from_result),
       .request_active_q   (request_active_q),
       .request_ended_q    (request_ended_q),
       .sweep_end          (sweep_end),
@@ -611,8 +658,15 @@ module gva_np_track
       .write_half         (write_half),
       .write_final        (write_final),
       .select_allow       (select_open && !select_end),
+      .prep_allow         (SEALED_READS && select_open && (end_eligible == '0)),
+      .prep_commit        (prep_commit),
+      .prep_tag           (prep_tag_q),
       .data_eligible      (data_eligible),
       .select_data        (select_data),
+      .prep_pick          (prep_pick),
+      .commit             (commit),
+      .commit_final       (commit_final),
+      .select_linked      (select_linked),
       .select_tag         (select_tag),
       .select_request     (select_request),
       .select_half_sent   (select_half_sent),
@@ -680,7 +734,7 @@ module gva_np_track
 
   // Verifier results: a pass opens the tag for output, a fail ends the read
   assign cpl_seal_poison = cpl_accept_data && cpl_sealed && (cpl_poison != 2'b00);
-  assign npt_rd_result_ready = SEALED_READS && !end_from_cpl && !end_from_split;
+  assign npt_rd_result_ready = SEALED_READS && !end_from_cpl && !end_from_issue;
   assign result_take = rd_npt_result_valid && npt_rd_result_ready;
   assign end_from_result = result_take && !rd_npt_result.pass && result_live &&
       request_active_q[result_request] && !request_ended_q[result_request];
@@ -688,7 +742,8 @@ module gva_np_track
   // One request end per cycle: completer error or sealed poison, then link down at issue, then
   // a verifier fail, then timeout
   assign end_from_cpl = (cpl_accept_error || cpl_seal_poison) && cpl_owned;
-  assign end_from_split = cur_link_down && !end_from_cpl;
+  assign end_from_issue = (split_link_down || walk_end_valid) && !end_from_cpl;
+  assign issue_end_request = split_link_down ? split_request : walk_end_request;
   always_comb begin
     end_valid   = 1'b0;
     end_request = '0;
@@ -698,9 +753,9 @@ module gva_np_track
       end_request = cpl_request;
       // A sealed read ends with a Completer Abort whatever the completer sent
       end_status  = (cpl_abort || cpl_sealed) ? CPL_CA : CPL_UR;
-    end else if (end_from_split) begin
+    end else if (end_from_issue) begin
       end_valid   = 1'b1;
-      end_request = cur_request;
+      end_request = issue_end_request;
     end else if (end_from_result) begin
       end_valid   = 1'b1;
       end_request = result_request;
@@ -710,11 +765,38 @@ module gva_np_track
     end
   end
 
-  // Completion selection: request ends first, then ready data in rotation
+  // Completion selection: request ends first, then ready data in rotation, then a sealed piece
+  // prepared before its verdict. Nothing else is chosen while a prepared piece waits.
   assign end_eligible = request_end_pending_q;
-  assign select_open = ready_q && (!job_valid_q || cpb_npt_job_ready);
+  assign select_open = ready_q && !prep_pending_q && (!job_valid_q || cpb_npt_job_ready);
   assign select_end = select_open && (end_eligible != '0);
   assign select_end_request = first_set(end_eligible);
+  assign job_load = select_end || select_data || prep_pick;
+
+  // The prepared piece is committed by the pass of its record, and dropped when its read ends
+  // first
+  assign prep_open = request_active_q[prep_request_q] && !request_ended_q[prep_request_q] &&
+      !requester_down;
+  assign prep_commit = prep_pending_q && prep_open &&
+      (prep_passed || (result_take && rd_npt_result.pass && result_live &&
+      (rd_npt_result.tag == prep_tag_q)));
+  assign prep_discard = prep_pending_q && !prep_open;
+  assign npt_cpb_release = prep_commit;
+  assign npt_cpb_discard = prep_discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_pending_q <= 1'b0;
+      prep_tag_q     <= '0;
+      prep_request_q <= '0;
+    end else if (prep_pick) begin
+      prep_pending_q <= 1'b1;
+      prep_tag_q     <= select_tag;
+      prep_request_q <= select_request;
+    end else if (prep_commit || prep_discard) begin
+      prep_pending_q <= 1'b0;
+    end
+  end
 
   // Job for the completion buffer, with the byte range read from the piece table a cycle later
   always_comb begin
@@ -734,16 +816,24 @@ module gva_np_track
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_valid_q <= 1'b0;
-    end else if (select_end || select_data) begin
-      job_valid_q <= 1'b1;
-    end else if (cpb_npt_job_ready) begin
-      job_valid_q <= 1'b0;
+      job_held_q  <= 1'b0;
+    end else begin
+      if (job_load) begin
+        job_valid_q <= 1'b1;
+      end else if (cpb_npt_job_ready || prep_discard) begin
+        job_valid_q <= 1'b0;
+      end
+      if (job_load) begin
+        job_held_q <= prep_pick;
+      end else if (prep_commit) begin
+        job_held_q <= 1'b0;
+      end
     end
   end
 
   gva_clock_gate u_job_gate (
       .clk        (clk),
-      .enable     (select_end || select_data),
+      .enable     (job_load),
       .test_enable(1'b0),
       .clk_gated  (job_clk)
   );
@@ -755,7 +845,7 @@ module gva_np_track
   end
 
   // Piece table, written at issue and read at selection
-  assign piece_write_data = walk_valid ?
+  assign piece_write_data = walk_sub ?
       '{block: walk_piece_block, start: walk_piece_start, stop: walk_piece_stop} :
       '{
           block: sub_start[PAGE_W-1:SLOT_OFFSET_W],
@@ -772,7 +862,7 @@ module gva_np_track
       .write_enable(issue),
       .write_addr  (issue_tag[INDEX_W-1:0]),
       .write_data  (piece_write_data),
-      .read_enable (select_data),
+      .read_enable (select_data || prep_pick),
       .read_addr   (select_tag[INDEX_W-1:0]),
       .read_data   (piece_read_data)
   );
@@ -783,18 +873,20 @@ module gva_np_track
       sent_valid_q   <= 1'b0;
       sent_request_q <= '0;
     end else begin
-      sent_valid_q <= select_data;
-      if (select_data) begin
+      sent_valid_q <= commit;
+      if (commit) begin
         sent_request_q <= select_request;
       end
     end
   end
 
-  assign npt_cpb_job_valid = job_valid_q;
+  // A dropped prepared piece never reaches the buffer
+  assign npt_cpb_job_valid = job_valid_q && !prep_discard;
   // Table fields read in the cycle after selection
   assign job_piece_start   = job_half_sent_q ? HALF[SLOT_OFFSET_W-1:0] : piece_read_data.start;
   always_comb begin
     npt_cpb_job = job_q;
+    npt_cpb_job.held = job_held_q;
     if (job_q.status_only) begin
       npt_cpb_job.start = end_job_start;
     end else begin

@@ -38,6 +38,7 @@ package gva_read_pkg;
 
   // One completion to build: a data piece of a slot, or a status-only end
   typedef struct packed {
+    logic              held;
     logic              sealed;
     logic              status_only;
     cpl_status_e       status;
@@ -48,12 +49,18 @@ package gva_read_pkg;
     pnum_t             stamp;
   } gva_read_job_t;
 
-  // Sealed reads: metadata groups in flight and records per group
+  // Sealed reads: metadata slots of the verifier and records per group
   localparam int unsigned META_SLOTS = 4;
   localparam int unsigned META_SLOT_W = $clog2(META_SLOTS);
   localparam int unsigned GROUP_RECORDS = 8;
   localparam int unsigned GROUP_POSITION_W = $clog2(GROUP_RECORDS);
   localparam int unsigned KEYSTREAM_ADDR_W = TAG_INDEX_W + LINE_INDEX_W;
+
+  // Hash blocks of one record (AAD and data), and the spacing of new sealed data reads while
+  // inbound records wait for verify: four cycles a block keeps at least half of the inbound
+  // direction's GHASH slots, which come every other cycle while the outbound direction hashes
+  localparam int unsigned RECORD_HASH_BLOCKS = 1 + SLOT_BYTES / DATA_BYTES;
+  localparam int unsigned VERIFY_SHARE_CYCLES = 4 * RECORD_HASH_BLOCKS;
 
   // Sub-request kinds of the read tracker
   typedef enum logic [1:0] {

@@ -743,6 +743,10 @@ module gva_bridge
   );
 
   // Outbound reads, requester E and completer H
+  logic sea_npt_verify_waiting;
+
+  assign sea_npt_verify_waiting = 1'b0;
+
   gva_read_dir #(
       .NUM_TAGS    (NUM_TAGS),
       .SEALED_READS(1'b1)
@@ -776,6 +780,7 @@ module gva_bridge
       .npt_rd_record_valid(npt_rd_record_valid),
       .npt_rd_record(npt_rd_record),
       .rd_npt_record_ready(rd_npt_record_ready),
+      .sea_npt_verify_waiting(sea_npt_verify_waiting),
       .npt_rd_line_valid(npt_rd_line_valid),
       .npt_rd_line(npt_rd_line),
       .rd_npt_line_ready(rd_npt_line_ready),
@@ -840,6 +845,7 @@ module gva_bridge
       .npt_rd_record_valid(inbound_unused_record_valid),
       .npt_rd_record(inbound_unused_record),
       .rd_npt_record_ready(1'b0),
+      .sea_npt_verify_waiting(1'b0),
       .npt_rd_line_valid(inbound_unused_line_valid),
       .npt_rd_line(inbound_unused_line),
       .rd_npt_line_ready(1'b1),

@@ -84,6 +84,7 @@ module tb_gva_read_dir;
       .npt_rd_record_valid  (),
       .npt_rd_record        (),
       .rd_npt_record_ready  (1'b0),
+      .sea_npt_verify_waiting(1'b0),
       .npt_rd_line_valid    (),
       .npt_rd_line          (),
       .rd_npt_line_ready    (1'b1),

@@ -68,6 +68,7 @@ module tb_gva_read_dir_sealed;
   logic                                    npt_rd_record_valid;
   gva_rd_record_t                          npt_rd_record;
   logic                                    rd_npt_record_ready;
+  logic                                    sea_npt_verify_waiting = 1'b0;
   logic                                    npt_rd_line_valid;
   gva_rd_line_t                            npt_rd_line;
   logic                                    rd_npt_line_ready;
@@ -114,6 +115,7 @@ module tb_gva_read_dir_sealed;
       .npt_rd_record_valid  (npt_rd_record_valid),
       .npt_rd_record        (npt_rd_record),
       .rd_npt_record_ready  (rd_npt_record_ready),
+      .sea_npt_verify_waiting(sea_npt_verify_waiting),
       .npt_rd_line_valid    (npt_rd_line_valid),
       .npt_rd_line          (npt_rd_line),
       .rd_npt_line_ready    (rd_npt_line_ready),
@@ -188,6 +190,7 @@ module tb_gva_read_dir_sealed;
   int                 req_group_first                [MAX_REQUESTS] [16];
   int                 req_group_count                [MAX_REQUESTS] [16];
   int                 req_group_tag                  [MAX_REQUESTS] [16];
+  bit                 req_group_in                   [MAX_REQUESTS] [16];
   int                 req_groups                     [MAX_REQUESTS];
   int                 req_record_tag                 [MAX_REQUESTS] [16];
 
@@ -507,6 +510,7 @@ module tb_gva_read_dir_sealed;
       req_group_first[id][req_groups[id]] = first;
       req_group_count[id][req_groups[id]] = count;
       req_group_tag[id][req_groups[id]] = tag;
+      req_group_in[id][req_groups[id]] = 1'b0;
       req_groups[id]++;
       req_groups_open[id]++;
       req_meta_next[id] = first + count;
@@ -567,8 +571,8 @@ module tb_gva_read_dir_sealed;
         end
         check(group >= 0, $sformatf("read %0d record %0d read before its metadata", id, record));
         if (group >= 0) begin
-          check(sub_delivered[req_group_tag[id][group]] || !sub_live[req_group_tag[id][group]],
-                $sformatf("read %0d record %0d read before its metadata arrived", id, record));
+          check(req_group_in[id][group], $sformatf(
+                "read %0d record %0d read before its metadata arrived", id, record));
           if (record == req_group_first[id][group] + req_group_count[id][group] - 1) begin
             req_groups_open[id]--;
           end
@@ -925,6 +929,9 @@ module tb_gva_read_dir_sealed;
           if (sub_items_left[send_item.tag] == 0) begin
             sub_live[send_item.tag] = 1'b0;
             sub_delivered[send_item.tag] = 1'b1;
+            if (sub_kind[send_item.tag] == SUB_META) begin
+              req_group_in[sub_req[send_item.tag]][sub_group[send_item.tag]] = 1'b1;
+            end
             if (sub_kind[send_item.tag] == SUB_DATA && sub_record[send_item.tag] == 0) begin
               first_record_in[sub_req[send_item.tag]] = cycle;
             end
