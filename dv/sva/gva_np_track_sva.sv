@@ -59,6 +59,7 @@ module gva_np_track_sva
     input logic                           npt_rd_record_valid,
     input gva_rd_record_t                 npt_rd_record,
     input logic                           rd_npt_record_ready,
+    input logic                           sea_npt_verify_waiting,
     input logic                           npt_rd_line_valid,
     input gva_rd_line_t                   npt_rd_line,
     input logic                           rd_npt_line_ready,
@@ -200,6 +201,26 @@ module gva_np_track_sva
 
   a_record_once :
   assert property (record_fire |-> !started_q);
+
+  // While inbound records wait for verify, a record start is picked no sooner than the verify
+  // share after the previous one
+  logic [$clog2(VERIFY_SHARE_CYCLES+2)-1:0] since_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start_q <= '1;
+    end else if (record_fire) begin
+      since_start_q <= 1;
+    end else if (since_start_q != '1) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  a_verify_share :
+  assert property ($rose(npt_rd_record_valid) && $past(sea_npt_verify_waiting) |->
+                   since_start_q >= VERIFY_SHARE_CYCLES);
+  c_verify_share :
+  cover property (record_fire && sea_npt_verify_waiting);
   a_data_has_record :
   assert property (data_issue |-> (record_fire && (issue_tag == npt_rd_record.tag)) ||
                    (started_q && (issue_tag == started_tag_q)));

@@ -18,6 +18,7 @@ module tb_gva_read_dir_sealed;
   localparam int METADATA_LOG2 = 20;
   localparam int INDEX_BASE = 32'h0000_7C00;
   localparam int CONTEXT_OF_READS = 5;
+  localparam int ROUND_TRIP = 533;
 
   // Fault injected into one record of a sealed read
   typedef enum int {
@@ -147,6 +148,7 @@ module tb_gva_read_dir_sealed;
   int                 cfg_result_delay_max = 20;
   int                 cfg_busy_delay_max = 20;
   bit                 cfg_hold_completions = 1'b0;
+  int                 cfg_verify_waiting_percent = 0;
   longint             requester_down_cycle = -1;
 
   int                 passed = 0;
@@ -181,6 +183,7 @@ module tb_gva_read_dir_sealed;
   longint             req_plain_cursor               [MAX_REQUESTS];
   longint             first_record_in                [MAX_REQUESTS];
   longint             first_beat_out                 [MAX_REQUESTS];
+  longint             last_beat_out                  [MAX_REQUESTS];
   // Sealed walk as seen at the completer
   int                 req_records                    [MAX_REQUESTS];
   int                 req_meta_next                  [MAX_REQUESTS];
@@ -255,6 +258,15 @@ module tb_gva_read_dir_sealed;
   gva_rd_result_t         result_q;
   logic           [127:0] keystream_q = '0;
   int                     fail_of_index         [int];
+
+  // Occupancy seen by the requester side: walker entries and tags in use, by kind
+  int                     most_walk = 0;
+  int                     most_tags = 0;
+  int                     most_tags_sealed = 0;
+  int                     most_tags_plain = 0;
+  int                     full_mixed = 0;
+  int                     discards = 0;
+  int                     prepared = 0;
   int                     req_of_index          [int];
 
   task automatic check(bit condition, string what);
@@ -376,6 +388,7 @@ module tb_gva_read_dir_sealed;
     req_plain_cursor[id] = address;
     first_record_in[id] = -1;
     first_beat_out[id] = -1;
+    last_beat_out[id] = -1;
     req_meta_next[id] = 0;
     req_data_next[id] = 0;
     req_half_next[id] = 0;
@@ -720,6 +733,7 @@ module tb_gva_read_dir_sealed;
     check(ok, $sformatf("read %0d data beat %0d", mon_id, mon_beat));
     check(!beat.sop, "sop inside a completion");
     check(beat.eop == (mon_beat == mon_beats), $sformatf("read %0d eop placement", mon_id));
+    if (beat.eop) last_beat_out[mon_id] = cycle;
     if (beat.eop || mon_beat >= mon_beats) mon_active = 1'b0;
   endtask
 
@@ -865,6 +879,36 @@ module tb_gva_read_dir_sealed;
   end
 
   assign rd_cpb_keystream_data = keystream_q;
+
+  // Inbound records waiting for verify, in stretches of a few hundred cycles
+  always @(posedge clk) begin
+    if (cycle % 256 == 0) begin
+      sea_npt_verify_waiting <= ($urandom_range(99) < cfg_verify_waiting_percent);
+    end
+  end
+
+  // Count walker entries, tags in use with both kinds of read, and prepared pieces
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int walk;
+      int sealed_tags;
+      int plain_tags;
+      walk = $countones(dut.u_np_track.gen_walk.u_walk.valid_q);
+      sealed_tags = 0;
+      plain_tags = 0;
+      for (int t = 0; t < 256; t++) begin
+        if (sub_live[t] && sub_kind[t] == SUB_PLAIN) plain_tags++;
+        else if (sub_live[t]) sealed_tags++;
+      end
+      if (walk > most_walk) most_walk = walk;
+      if ($countones(dut.u_np_track.tag_wait_vector) > most_tags)
+        most_tags = $countones(dut.u_np_track.tag_wait_vector);
+      if ($countones(dut.u_np_track.tag_wait_vector) == 32 && sealed_tags > 0 && plain_tags > 0)
+        full_mixed++;
+      if (dut.u_np_track.prep_discard) discards++;
+      if (dut.u_np_track.prep_pick) prepared++;
+    end
+  end
 
   // Requester, completer and monitor
   always @(posedge clk) begin
@@ -1166,6 +1210,7 @@ module tb_gva_read_dir_sealed;
       cfg_cpb_ready_percent = 80;
       cfg_record_ready_percent = 60;
       cfg_line_ready_percent = 75;
+      cfg_verify_waiting_percent = 30;
       for (int s = 0; s < 6; s++) begin
         set_sizes(sizes[s][0], sizes[s][1], sizes[s][2]);
         start_phase($sformatf("random mps %0d mrrs %0d rcb %0d", cfg_mps, cfg_mrrs, cfg_rcb));
@@ -1173,6 +1218,11 @@ module tb_gva_read_dir_sealed;
         drain("random", 600000);
         settle("random");
       end
+      $display("tb_gva_read_dir_sealed: at most %0d walker entries and %0d tags in use, %0d cycles with every tag taken by sealed and plain reads",
+               most_walk, most_tags, full_mixed);
+      check(most_walk == 4, "the walker never held four sealed reads");
+      check(full_mixed > 0, "never were all 32 tags in use by sealed and plain reads together");
+      cfg_verify_waiting_percent = 0;
     end
 
     // Faults: verifier fail, poisoned, UR and CA metadata and data, dropped completions
@@ -1241,6 +1291,92 @@ module tb_gva_read_dir_sealed;
       settle("slow verifier");
       cfg_result_delay_max = 20;
       cfg_busy_delay_max   = 20;
+      svc_npt_timeout_us <= 16'd50;
+    end
+
+    // Verifier fails that come after the first beat of their record was prepared
+    begin
+      set_sizes(256, 4096, 64);
+      start_phase("fail after a prepared beat");
+      cfg_record_ready_percent = 100;
+      cfg_line_ready_percent = 100;
+      cfg_result_delay_max = 60;
+      discards = 0;
+      for (int k = 0; k < 12; k++) begin
+        void'(make_read(1'b1, 0, 1024, FAULT_FAIL, $urandom_range(3)));
+        void'(make_read(1'b0, $urandom_range(255), 300, FAULT_NONE, 0));
+      end
+      drain("fail after a prepared beat", 200000);
+      settle("fail after a prepared beat");
+      $display("tb_gva_read_dir_sealed: %0d prepared pieces dropped at a fail", discards);
+      check(discards > 0, "no prepared piece was dropped by its fail");
+      cfg_result_delay_max = 20;
+    end
+
+    // Timeout with the walker full, then a full load
+    begin
+      set_sizes(512, 4096, 64);
+      start_phase("timeout with the walker full");
+      cfg_record_ready_percent = 100;
+      cfg_line_ready_percent   = 100;
+      cfg_hold_completions     = 1'b1;
+      for (int i = 0; i < 8; i++) begin
+        void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+        void'(make_read(1'b0, 0, 2048, FAULT_NONE, 0));
+      end
+      wait_cycles(600);
+      check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == 4,
+            "timeout: the walker is not full");
+      for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
+      items.delete();
+      seen_timeouts = 0;
+      drain("timeout with the walker full", 200000);
+      items.delete();
+      cfg_hold_completions = 1'b0;
+      for (int t = 0; t < 256; t++) sub_live[t] = 1'b0;
+      expect_data_tag.delete();
+      expect_data_index.delete();
+      settle("timeout with the walker full");
+      check(seen_timeouts > 0, "timeout: no timeout counted");
+      start_phase("after the timeout");
+      random_reads(30, 0, 20);
+      drain("after the timeout", 400000);
+      settle("after the timeout");
+    end
+
+    // Throughput of 4 KiB sealed reads with a 1 us round trip and a verifier at line rate
+    begin
+      longint first;
+      longint last;
+      longint bytes;
+      real gbps;
+      set_sizes(512, 4096, 256);
+      start_phase("throughput");
+      cfg_txo_ready_percent = 100;
+      cfg_cpb_ready_percent = 100;
+      cfg_delay_min = ROUND_TRIP - 17;
+      cfg_delay_max = ROUND_TRIP - 17;
+      cfg_result_delay_max = 4;
+      cfg_busy_delay_max = 4;
+      svc_npt_timeout_us <= 16'd2000;
+      for (int i = 0; i < 16; i++) void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      drain("throughput", 200000);
+      settle("throughput");
+      first = -1;
+      last = 0;
+      bytes = 0;
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        if (first < 0 || first_beat_out[id] < first) first = first_beat_out[id];
+        if (last_beat_out[id] > last) last = last_beat_out[id];
+        bytes += req_end[id] - req_start[id];
+      end
+      gbps = real'(bytes) * 8.0 * 0.533 / real'(last - first + 1);
+      $display("tb_gva_read_dir_sealed: sealed-read throughput %0.2f Gb/s over %0d bytes", gbps, bytes);
+      check(gbps >= 45.0, $sformatf("sealed-read throughput %0.2f Gb/s, under 45", gbps));
+      cfg_delay_min = 4;
+      cfg_delay_max = 120;
+      cfg_result_delay_max = 20;
+      cfg_busy_delay_max = 20;
       svc_npt_timeout_us <= 16'd50;
     end
 
