@@ -225,11 +225,35 @@ module gva_cpl_buf
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take_job) begin
-      job_q    <= npt_cpb_job;
-      origin_q <= npt_cpb_origin;
-    end
+  // Wide registers load on gated clocks, so they need no hold multiplexer
+  logic job_clk;
+  logic desc_clk;
+  logic line_clk;
+
+  gva_clock_gate u_job_gate (
+      .clk        (clk),
+      .enable     (take_job),
+      .test_enable(1'b0),
+      .clk_gated  (job_clk)
+  );
+
+  gva_clock_gate u_desc_gate (
+      .clk        (clk),
+      .enable     (issue_header),
+      .test_enable(1'b0),
+      .clk_gated  (desc_clk)
+  );
+
+  gva_clock_gate u_line_gate (
+      .clk        (clk),
+      .enable     (issue_line || prep_read),
+      .test_enable(1'b0),
+      .clk_gated  (line_clk)
+  );
+
+  always_ff @(posedge job_clk) begin
+    job_q    <= npt_cpb_job;
+    origin_q <= npt_cpb_origin;
   end
 
   // Completion header for the requester
@@ -267,18 +291,17 @@ module gva_cpl_buf
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (issue_header) begin
-      out_desc_q <= header_desc;
-    end
-    if (issue_line || prep_read) begin
-      line_bank_q       <= read_bank;
-      line_sealed_q     <= SEALED_READS && job_q.sealed;
-      line_first_q      <= (line_q == first_line);
-      line_last_q       <= (line_q == last_line);
-      line_first_lane_q <= job_q.start[3:2];
-      line_last_lane_q  <= last_byte[3:2];
-    end
+  always_ff @(posedge desc_clk) begin
+    out_desc_q <= header_desc;
+  end
+
+  always_ff @(posedge line_clk) begin
+    line_bank_q       <= read_bank;
+    line_sealed_q     <= SEALED_READS && job_q.sealed;
+    line_first_q      <= (line_q == first_line);
+    line_last_q       <= (line_q == last_line);
+    line_first_lane_q <= job_q.start[3:2];
+    line_last_lane_q  <= last_byte[3:2];
   end
 
   // Decrypt a sealed line, then clear the lanes outside the completion

@@ -31,6 +31,7 @@ module gva_np_intake
     input  logic            [SLOT_OFFSET_W-1:0] issue_start,
     input  logic            [  SLOT_OFFSET_W:0] issue_stop,
     // Tag lookups, at the header and at the check
+    output logic                                intake_read,
     output tag_index_t                          intake_tag,
     input  logic                                intake_open,
     output tag_index_t                          cpl_tag,
@@ -44,6 +45,7 @@ module gva_np_intake
     output logic                                cpl_abort,
     output pnum_t                               cpl_stamp,
     output logic            [              1:0] cpl_poison,
+    output logic            [              1:0] cpl_poison_all,
     output logic            [       DATA_W-1:0] check_header,
     // Data written
     output logic                                write_commit,
@@ -63,6 +65,12 @@ module gva_np_intake
     logic [SLOT_OFFSET_W:0]   stop;
   } range_entry_t;
 
+  // Next expected byte and the halves poisoned so far, written by each accepted completion
+  typedef struct packed {
+    logic [1:0]             poison;
+    logic [SLOT_OFFSET_W:0] next;
+  } next_entry_t;
+
   logic                               cpl_fire;
   logic                               intake_header;
   logic                               data_beat;
@@ -74,10 +82,12 @@ module gva_np_intake
   logic            [      DATA_W-1:0] check_header_q;
   range_entry_t                       range_write_data;
   range_entry_t                       range_read_data;
-  logic            [ SLOT_OFFSET_W:0] next_read_data;
+  next_entry_t                        next_read_data;
+  next_entry_t                        next_write_data;
   logic                               next_forward_q;
-  logic            [ SLOT_OFFSET_W:0] next_forward_value_q;
+  next_entry_t                        next_forward_value_q;
   logic            [ SLOT_OFFSET_W:0] check_next;
+  logic            [              1:0] check_poison;
   logic                               match_data;
   logic                               match_error;
   logic            [ SLOT_OFFSET_W:0] match_next_after;
@@ -105,6 +115,7 @@ module gva_np_intake
   // Read the range and pointer of the tag with the header
   assign cpl_fire = rxp_cpl_valid && cpl_rxp_ready;
   assign intake_header = cpl_fire && rxp_cpl_beat.sop;
+  assign intake_read = intake_header;
   assign intake_tag = rxp_cpl_desc.hdr.tag[TAG_INDEX_W-1:0];
   assign data_beat = cpl_fire && !rxp_cpl_beat.sop;
 
@@ -124,15 +135,17 @@ module gva_np_intake
       .read_data   (range_read_data)
   );
 
+  assign next_write_data = '{poison: cpl_poison_all, next: match_next_after};
+
   gva_ram_1r1w #(
-      .WIDTH(SLOT_OFFSET_W + 1),
+      .WIDTH($bits(next_entry_t)),
       .DEPTH(NUM_TAGS),
       .MACRO(RANGE_MACRO)
   ) u_next (
       .clk         (clk),
       .write_enable(cpl_accept_data),
       .write_addr  (cpl_tag[INDEX_W-1:0]),
-      .write_data  (match_next_after),
+      .write_data  (next_write_data),
       .read_enable (intake_header),
       .read_addr   (intake_tag[INDEX_W-1:0]),
       .read_data   (next_read_data)
@@ -155,7 +168,7 @@ module gva_np_intake
     check_eop_q          <= rxp_cpl_beat.eop;
     check_desc_q         <= rxp_cpl_desc;
     check_header_q       <= rxp_cpl_beat.data;
-    next_forward_value_q <= match_next_after;
+    next_forward_value_q <= next_write_data;
   end
 
   // Completion header check, in the cycle after the header
@@ -166,11 +179,14 @@ module gva_np_intake
   // Take the pointer being written by the previous header, or the start before any data
   always_comb begin
     if (!cpl_started) begin
-      check_next = {1'b0, range_read_data.start};
+      check_next   = {1'b0, range_read_data.start};
+      check_poison = 2'b00;
     end else if (next_forward_q) begin
-      check_next = next_forward_value_q;
+      check_next   = next_forward_value_q.next;
+      check_poison = next_forward_value_q.poison;
     end else begin
-      check_next = next_read_data;
+      check_next   = next_read_data.next;
+      check_poison = next_read_data.poison;
     end
   end
 
@@ -193,6 +209,7 @@ module gva_np_intake
   assign cpl_stamp = check_desc_q.stamp;
   assign cpl_poison = check_desc_q.hdr.poisoned ?
       {match_next_after > HALF, check_next < HALF} : 2'b00;
+  assign cpl_poison_all = check_poison | cpl_poison;
   assign check_header = check_header_q;
   assign write_hold = write_valid_q && cpb_npt_write_stall;
   assign cpl_rxp_ready = ready && !write_hold;

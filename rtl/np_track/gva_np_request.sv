@@ -55,7 +55,8 @@ module gva_np_request
   localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam string ORIGIN_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
 
-  cpl_status_e end_status_q[NUM_TAGS];
+  // A read ends with UR or CA, so one bit keeps its end status
+  logic [NUM_TAGS-1:0] end_ur_q;
   typedef struct packed {
     gva_read_origin_t  origin;
     logic [PAGE_W-1:0] byte_start;
@@ -73,7 +74,7 @@ module gva_np_request
   logic          [NUM_TAGS-1:0] finishing;
 
   // Fields of the chosen entry
-  assign end_job_status = end_status_q[select_end_index];
+  assign end_job_status = end_ur_q[select_end_index] ? CPL_UR : CPL_CA;
 
   // Reads whose last piece is chosen in this cycle
   // Their final completion is already decided, so a link down or an end in the same cycle must
@@ -95,15 +96,13 @@ module gva_np_request
       request_end_pending_q <= '0;
       sent_any_q            <= '0;
       from_origin_q         <= 1'b0;
-      for (int r = 0; r < NUM_TAGS; r++) begin
-        end_status_q[r] <= CPL_CA;
-      end
+      end_ur_q              <= '0;
     end else begin
       // End with a status completion
       if (end_open) begin
         request_ended_q[end_index]       <= 1'b1;
         request_end_pending_q[end_index] <= 1'b1;
-        end_status_q[end_index]          <= end_status;
+        end_ur_q[end_index]              <= (end_status == CPL_UR);
       end
 
       // Data sent
@@ -127,7 +126,7 @@ module gva_np_request
           if (request_active_q[r] && !request_ended_q[r] && !finishing[r]) begin
             request_ended_q[r]       <= 1'b1;
             request_end_pending_q[r] <= 1'b1;
-            end_status_q[r]          <= CPL_CA;
+            end_ur_q[r]              <= 1'b0;
           end
         end
       end

@@ -61,6 +61,7 @@ module gva_np_tags
     output logic                          sweep_fire,
     output tag_index_t                    sweep_request,
     // Completion lookups, at the header and at the check
+    input  logic                          intake_read,
     input  tag_index_t                    intake_tag,
     output logic                          intake_open,
     input  tag_index_t                    cpl_tag,
@@ -72,7 +73,7 @@ module gva_np_tags
     // Accepted completion
     input  logic                          cpl_accept_data,
     input  logic                          cpl_accept_error,
-    input  logic           [         1:0] cpl_poison,
+    input  logic           [         1:0] cpl_poison_all,
     // Data written
     input  logic                          write_commit,
     input  tag_index_t                    write_slot,
@@ -96,7 +97,7 @@ module gva_np_tags
     output logic                          select_split,
     output logic                          select_final,
     output logic                          select_request_done,
-    output logic                          select_poisoned,
+    output logic           [         1:0] select_poison,
     output logic                          select_sealed
 );
 
@@ -127,7 +128,6 @@ module gva_np_tags
   logic                           tag_started_q    [NUM_TAGS];
   logic                           tag_half_done_q  [NUM_TAGS];
   logic                           tag_all_done_q   [NUM_TAGS];
-  logic       [              1:0] tag_poison_q     [NUM_TAGS];
   logic       [        AGE_W-1:0] tag_since_q      [NUM_TAGS];
   logic                           tag_head_q       [NUM_TAGS];
   logic                           tag_half_sent_q  [NUM_TAGS];
@@ -153,6 +153,9 @@ module gva_np_tags
   logic       [     NUM_TAGS-1:0] tag_due_q;
   logic       [     NUM_TAGS-1:0] due_vector;
   tag_index_t                     due_tag;
+  logic       [     NUM_TAGS-1:0] due_pick_vector;
+  logic                           due_pick_q;
+  tag_index_t                     due_tag_q;
   logic                           sweep_timeout;
   logic                           sweep_blocked;
 
@@ -202,10 +205,43 @@ module gva_np_tags
       !tag_expired_q[intake_tag] && !tag_all_done_q[intake_tag];
   assign cpl_live = (tag_state_q[cpl_tag] == TAG_WAIT) && !tag_expired_q[cpl_tag] &&
       !tag_all_done_q[cpl_tag];
-  assign cpl_gen = tag_gen_q[cpl_tag];
   assign cpl_started = tag_started_q[cpl_tag];
   assign cpl_detached = tag_detached_q[cpl_tag];
-  assign cpl_request = tag_request_q[cpl_tag];
+
+  // Owner of each tag occupancy, written at issue and read with a completion header, so the
+  // check needs no wide selection among the tags. The generation is fixed while a tag waits.
+  typedef struct packed {
+    tag_index_t request;
+    tag_gen_t   gen;
+    logic       sealed;
+  } owner_t;
+
+  owner_t owner_issue;
+  owner_t owner_check;
+
+  assign owner_issue = '{
+          request: issue_fields.request,
+          gen: issue_gen,
+          sealed: issue_kind != READ_PLAIN
+      };
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(owner_t)),
+      .DEPTH(NUM_TAGS),
+      .MACRO(LINK_MACRO)
+  ) u_owner (
+      .clk         (clk),
+      .write_enable(issue),
+      .write_addr  (issue_tag[INDEX_W-1:0]),
+      .write_data  (owner_issue),
+      .read_enable (intake_read),
+      .read_addr   (intake_tag[INDEX_W-1:0]),
+      .read_data   (owner_check)
+  );
+
+  assign cpl_gen = owner_check.gen;
+  assign cpl_request = owner_check.request;
+  assign cpl_sealed = SEALED_READS && owner_check.sealed;
 
   // Timeout base: 32 phases make exactly one timeout
   always_comb begin
@@ -258,11 +294,43 @@ module gva_np_tags
     end
   end
 
-  // Expire the first due tag and end its read
-  assign due_tag = first_set(due_vector);
-  assign sweep_timeout = (due_vector != '0);
-  assign sweep_request = tag_request_q[due_tag];
-  assign sweep_end = sweep_timeout && !tag_detached_q[due_tag] &&
+  // Pick the first due tag and read its read from a register file, then expire it in the next
+  // cycle if it is still due, and end its read
+  always_comb begin
+    due_pick_vector = due_vector;
+    if (due_pick_q && !sweep_blocked) begin
+      due_pick_vector[due_tag_q] = 1'b0;
+    end
+  end
+
+  assign due_tag = first_set(due_pick_vector);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_pick_q <= 1'b0;
+      due_tag_q  <= '0;
+    end else if (!sweep_blocked) begin
+      due_pick_q <= (due_pick_vector != '0);
+      due_tag_q  <= due_tag;
+    end
+  end
+
+  gva_ram_1r1w #(
+      .WIDTH(TAG_INDEX_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO(LINK_MACRO)
+  ) u_due_owner (
+      .clk         (clk),
+      .write_enable(issue),
+      .write_addr  (issue_tag[INDEX_W-1:0]),
+      .write_data  (issue_fields.request),
+      .read_enable (!sweep_blocked),
+      .read_addr   (due_tag[INDEX_W-1:0]),
+      .read_data   (sweep_request)
+  );
+
+  assign sweep_timeout = due_pick_q && due_vector[due_tag_q];
+  assign sweep_end = sweep_timeout && !tag_detached_q[due_tag_q] &&
       request_active_q[sweep_request] && !request_ended_q[sweep_request];
   assign sweep_blocked = sweep_end && end_other;
   assign sweep_fire = sweep_end && !sweep_blocked;
@@ -303,9 +371,20 @@ module gva_np_tags
   assign select_request_done = commit && select_final && tag_last_q[select_tag];
   assign commit_final = commit && select_final;
   assign select_linked = tag_linked_q[select_tag];
-  // Poison of a half is only recorded when the sub-request has bytes in that half
-  assign select_poisoned = (tag_poison_q[select_tag][0] && !select_half_sent) ||
-      (tag_poison_q[select_tag][1] && !select_split);
+  // Poison of each half, written with each accepted completion and read with the piece
+  gva_ram_1r1w #(
+      .WIDTH(2),
+      .DEPTH(NUM_TAGS),
+      .MACRO(LINK_MACRO)
+  ) u_poison (
+      .clk         (clk),
+      .write_enable(cpl_accept_data),
+      .write_addr  (cpl_tag[INDEX_W-1:0]),
+      .write_data  (cpl_poison_all),
+      .read_enable (select_data || prep_pick),
+      .read_addr   (select_tag[INDEX_W-1:0]),
+      .read_data   (select_poison)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -417,7 +496,6 @@ module gva_np_tags
         tag_started_q[t]   <= 1'b0;
         tag_half_done_q[t] <= 1'b0;
         tag_all_done_q[t]  <= 1'b0;
-        tag_poison_q[t]    <= '0;
         tag_due_q[t]       <= 1'b0;
         tag_head_q[t]      <= 1'b0;
         tag_half_sent_q[t] <= 1'b0;
@@ -463,13 +541,12 @@ module gva_np_tags
 
       // Expire the chosen due tag
       if (sweep_timeout && !sweep_blocked) begin
-        tag_expired_q[due_tag] <= 1'b1;
+        tag_expired_q[due_tag_q] <= 1'b1;
       end
 
       // Accepted completion
       if (cpl_accept_data) begin
         tag_started_q[cpl_tag] <= 1'b1;
-        tag_poison_q[cpl_tag]  <= tag_poison_q[cpl_tag] | cpl_poison;
       end
       if (cpl_accept_error) begin
         tag_all_done_q[cpl_tag] <= 1'b1;
@@ -512,7 +589,6 @@ module gva_np_tags
         tag_started_q[issue_tag]   <= 1'b0;
         tag_half_done_q[issue_tag] <= 1'b0;
         tag_all_done_q[issue_tag]  <= 1'b0;
-        tag_poison_q[issue_tag]    <= '0;
         tag_due_q[issue_tag]       <= 1'b0;
         tag_head_q[issue_tag]      <= issue_fields.head;
         tag_half_sent_q[issue_tag] <= 1'b0;
@@ -595,7 +671,6 @@ module gva_np_tags
     assign write_kind = meta_q[write_slot] ? READ_META : data_q[write_slot] ? READ_DATA : READ_PLAIN;
     assign write_show = (meta_q[write_slot] || data_q[write_slot]) && live[write_slot] &&
         (tag_gen_q[write_slot] == write_gen);
-    assign cpl_sealed = meta_q[cpl_tag] || data_q[cpl_tag];
     assign result_live = live[result_tag] && data_q[result_tag];
     assign result_request = tag_request_q[result_tag];
     assign prep_passed = pass_q[prep_tag];
@@ -612,7 +687,6 @@ module gva_np_tags
     assign release_tag     = '0;
     assign write_kind      = READ_PLAIN;
     assign write_show      = 1'b0;
-    assign cpl_sealed      = 1'b0;
     assign result_live     = 1'b0;
     assign result_request  = '0;
     assign prep_passed     = 1'b0;

@@ -185,6 +185,7 @@ module gva_np_track
   logic           [            NUM_TAGS-1:0] release_pending;
 
   // Completion intake
+  logic                                      intake_read;
   tag_index_t                                intake_tag;
   logic                                      intake_open;
   tag_index_t                                cpl_tag;
@@ -199,6 +200,7 @@ module gva_np_track
   logic                                      cpl_abort;
   pnum_t                                     cpl_stamp;
   logic           [                     1:0] cpl_poison;
+  logic           [                     1:0] cpl_poison_all;
   logic           [              DATA_W-1:0] check_header;
   logic                                      cpl_owned;
   logic                                      write_commit;
@@ -244,7 +246,7 @@ module gva_np_track
   logic                                      select_split;
   logic                                      select_request_done;
   logic                                      select_half_sent;
-  logic                                      select_poisoned;
+  logic           [                     1:0] select_poison;
   logic                                      select_sealed;
   logic                                      job_load;
   logic                                      job_valid_q;
@@ -641,6 +643,7 @@ module gva_np_track
       .sweep_end          (sweep_end),
       .sweep_fire         (sweep_fire),
       .sweep_request      (sweep_request),
+      .intake_read        (intake_read),
       .intake_tag         (intake_tag),
       .intake_open        (intake_open),
       .cpl_tag            (cpl_tag),
@@ -651,7 +654,7 @@ module gva_np_track
       .cpl_request        (cpl_request),
       .cpl_accept_data    (cpl_accept_data),
       .cpl_accept_error   (cpl_accept_error),
-      .cpl_poison         (cpl_poison),
+      .cpl_poison_all     (cpl_poison_all),
       .write_commit       (write_commit),
       .write_slot         (write_slot),
       .write_gen          (write_gen),
@@ -673,7 +676,7 @@ module gva_np_track
       .select_split       (select_split),
       .select_final       (select_final),
       .select_request_done(select_request_done),
-      .select_poisoned    (select_poisoned),
+      .select_poison      (select_poison),
       .select_sealed      (select_sealed)
   );
 
@@ -696,6 +699,7 @@ module gva_np_track
       .issue_tag          (issue_tag),
       .issue_start        (range_start),
       .issue_stop         (range_stop),
+      .intake_read        (intake_read),
       .intake_tag         (intake_tag),
       .intake_open        (intake_open),
       .cpl_tag            (cpl_tag),
@@ -708,6 +712,7 @@ module gva_np_track
       .cpl_abort          (cpl_abort),
       .cpl_stamp          (cpl_stamp),
       .cpl_poison         (cpl_poison),
+      .cpl_poison_all     (cpl_poison_all),
       .check_header       (check_header),
       .write_commit       (write_commit),
       .write_slot         (write_slot),
@@ -807,7 +812,6 @@ module gva_np_track
       job_next.stamp       = completer_pnum_next;
     end else begin
       job_next.status   = CPL_SC;
-      job_next.poisoned = select_poisoned;
       job_next.slot     = select_tag;
       job_next.sealed   = select_sealed;
     end
@@ -887,6 +891,9 @@ module gva_np_track
   always_comb begin
     npt_cpb_job = job_q;
     npt_cpb_job.held = job_held_q;
+    // Poison of a half is only recorded when the piece has bytes in that half
+    npt_cpb_job.poisoned = !job_q.status_only &&
+        ((select_poison[0] && !job_half_sent_q) || (select_poison[1] && !job_split_q));
     if (job_q.status_only) begin
       npt_cpb_job.start = end_job_start;
     end else begin
