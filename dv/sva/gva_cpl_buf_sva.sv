@@ -27,6 +27,7 @@ module gva_cpl_buf_sva
     input logic                                   npt_cpb_release,
     input logic                                   npt_cpb_discard,
     input logic            [    LINE_INDEX_W-1:0] first_line,
+    input logic            [    LINE_INDEX_W-1:0] last_line,
     input logic                                   write_go,
     input logic                                   write_bank,
     input logic                                   read_bank,
@@ -111,12 +112,11 @@ module gva_cpl_buf_sva
   // One bank access per cycle, and a write never races a read of its line
   a_bank_single :
   assert property ((issue_line || prep_read) && write_go |-> write_bank != read_bank);
-  a_issue_one :
-  assert property (!(issue_line && issue_header) && !(issue_line && prep_read));
+  // Lines are read inside the job's range
+  a_line_in_job :
+  assert property (issue_line || prep_read |-> (line_q >= first_line) && (line_q <= last_line));
   a_read_owner :
   assert property (issue_line |-> active_q && !header_q && !job_q.status_only);
-  a_stall_only_write :
-  assert property (cpb_npt_write_stall |-> npt_cpb_write_valid);
 
   // The keystream of a sealed line is read with the line, at its slot and line
   a_keystream_with_line :

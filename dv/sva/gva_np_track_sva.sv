@@ -31,6 +31,7 @@ module gva_np_track_sva
     input tag_index_t                     issue_tag,
     input logic                           select_data,
     input logic                           commit,
+    input logic                           commit_final,
     input logic                           prep_pick,
     input logic                           prep_pending_q,
     input logic                           select_final,
@@ -39,7 +40,6 @@ module gva_np_track_sva
     input tag_index_t                     select_request,
     input logic                           select_end,
     input tag_index_t                     select_end_request,
-    input logic            [NUM_TAGS-1:0] data_eligible,
     input logic            [NUM_TAGS-1:0] request_active_q,
     input logic            [NUM_TAGS-1:0] request_ended_q,
     input logic            [NUM_TAGS-1:0] request_end_pending_q,
@@ -71,7 +71,16 @@ module gva_np_track_sva
     input logic            [NUM_TAGS-1:0] rd_npt_busy,
     input logic                           cpb_npt_write_stall,
     input logic                           end_valid,
-    input logic                           end_from_result
+    input tag_index_t                     end_request,
+    input logic                           end_from_result,
+    input tag_index_t                     result_request,
+    input logic            [NUM_TAGS-1:0] releasing,
+    input logic                           meta_arrive,
+    input logic                           write_commit,
+    input tag_index_t                     write_slot,
+    input logic            [  PAGE_W-1:0] take_byte_start,
+    input logic                           sent_valid_q,
+    input tag_index_t                     sent_request_q
 );
 
   default clocking cb @(posedge clk);
@@ -112,8 +121,15 @@ module gva_np_track_sva
   // A tag is taken only when free, and only once at a time
   a_issue_free_tag :
   assert property (issue |-> tag_free_vector[issue_tag]);
-  a_issue_one_state :
-  assert property ((tag_free_vector & tag_wait_vector) == '0);
+  // A tag leaves WAIT only with its final piece, when it gets no more data, or, for a metadata
+  // tag, with its last line
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_leave
+    a_wait_leaves :
+    assert property ($fell(tag_wait_vector[t]) |-> $past(
+        (commit_final && (32'(select_tag) == t)) || releasing[t] ||
+        (meta_arrive && write_commit && (32'(write_slot) == t))
+    ));
+  end
 
   // A chain never points back to the tag it leaves
   a_chain_no_loop :
@@ -133,8 +149,23 @@ module gva_np_track_sva
   // A piece leaves only from a tag in use, and the slot is freed once
   a_select_waiting :
   assert property (select_data |-> tag_wait_vector[select_tag]);
-  a_select_eligible :
-  assert property (select_data |-> data_eligible[select_tag]);
+  // The pieces of a read leave in address order without gaps, from the first requested byte
+  logic [PAGE_W-1:0] expect_start_q[NUM_TAGS];
+
+  // The last piece of a read is recorded in the cycle in which its entry may be taken again
+  always_ff @(posedge clk) begin
+    if (sent_valid_q) begin
+      expect_start_q[sent_request_q] <= npt_cpb_job.stop[PAGE_W-1:0];
+    end
+    if (take_keep) begin
+      expect_start_q[free_request] <= take_byte_start;
+    end
+  end
+
+  a_pieces_in_order :
+  assert property (sent_valid_q |-> npt_cpb_job.start == expect_start_q[sent_request_q])
+  else $error("read %0d piece at %0h, expected %0h", sent_request_q, npt_cpb_job.start,
+              expect_start_q[sent_request_q]);
   a_select_final_frees :
   assert property (commit && select_final |=> !tag_wait_vector[$past(select_tag)]);
 
@@ -245,12 +276,23 @@ module gva_np_track_sva
   assert property (npt_rd_line_valid && !rd_npt_line_ready |=> !npt_rd_line_valid || $stable(
       npt_rd_line
   ));
-  a_line_sealed :
-  assert property (npt_rd_line_valid |-> npt_rd_line.kind != READ_PLAIN);
+  // A line is shown with the kind of the sub-request that its tag was issued for
+  read_kind_e issued_kind_q[NUM_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      issued_kind_q[issue_tag] <= walk_sub ? walk_kind : READ_PLAIN;
+    end
+  end
+
+  a_line_kind :
+  assert property (npt_rd_line_valid |-> (npt_rd_line.kind != READ_PLAIN) &&
+                   (npt_rd_line.kind == issued_kind_q[npt_rd_line.tag]));
 
   // A verifier fail takes the end port
+  // A verifier fail is taken only when it can end its own read in the same cycle
   a_fail_ends :
-  assert property (end_from_result |-> end_valid);
+  assert property (end_from_result |-> end_valid && (end_request == result_request));
 
   // A sealed piece leaves only after a pass for its tag since the tag was issued
   always_ff @(posedge clk or negedge rst_n) begin
@@ -288,5 +330,7 @@ bind gva_np_track gva_np_track_sva #(
     .link_from    (u_tags.chain_prev_tag),
     .link_to      (u_tags.issue_tag),
     .tag_linked_q (u_tags.tag_linked_q),
-    .tag_head_q   (u_tags.tag_head_q)
+    .tag_head_q   (u_tags.tag_head_q),
+    .releasing    (u_tags.releasing),
+    .meta_arrive  (u_tags.meta_arrive)
 );

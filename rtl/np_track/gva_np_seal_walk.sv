@@ -483,48 +483,14 @@ module gva_np_seal_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q           <= 1'b0;
-      pend_step_q      <= STEP_NONE;
-      pend_entry_q     <= '0;
-      pend_tag_q       <= '0;
-      pend_slot_q      <= '0;
-      pend_record_q    <= '0;
-      pend_count_q     <= '0;
-      pend_group_end_q <= 1'b0;
-      pend_last_q      <= 1'b0;
       pend_started_q   <= 1'b0;
       pace_q           <= '0;
       lookup_q         <= 1'b0;
       lookup_entry_q   <= '0;
     end else begin
       if (pick) begin
-        pend_q       <= 1'b1;
-        pend_step_q  <= pick_step;
-        pend_entry_q <= pick_entry;
+        pend_q         <= 1'b1;
         pend_started_q <= 1'b0;
-        unique case (pick_step)
-          STEP_HALF: begin
-            pend_tag_q       <= half_tag_q[pick_entry];
-            pend_record_q    <= half_next_q[pick_entry];
-            pend_last_q      <= 1'b0;
-            pend_group_end_q <= 1'b0;
-          end
-          STEP_DATA: begin
-            pend_tag_q       <= tag_next;
-            pend_slot_q      <= group_slot[pick_entry];
-            pend_record_q    <= data_next_q[pick_entry];
-            pend_last_q      <= (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
-            pend_group_end_q <= group_last[pick_entry] ||
-                (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
-          end
-          default: begin
-            pend_tag_q       <= tag_next;
-            pend_slot_q      <= slot_free;
-            pend_record_q    <= meta_next_q[pick_entry];
-            pend_count_q     <= group_room[pick_entry];
-            pend_last_q      <= 1'b0;
-            pend_group_end_q <= 1'b0;
-          end
-        endcase
       end else if (issue_go || pend_cancel) begin
         pend_q <= 1'b0;
       end
@@ -546,19 +512,63 @@ module gva_np_seal_walk
     end
   end
 
+  // Fields of the step, loaded on a gated clock when it is picked
+  logic pick_clk;
+
+  gva_clock_gate u_pick_gate (
+      .clk        (clk),
+      .enable     (pick),
+      .test_enable(1'b0),
+      .clk_gated  (pick_clk)
+  );
+
+  always_ff @(posedge pick_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_step_q      <= STEP_NONE;
+      pend_entry_q     <= '0;
+      pend_tag_q       <= '0;
+      pend_slot_q      <= '0;
+      pend_record_q    <= '0;
+      pend_count_q     <= '0;
+      pend_group_end_q <= 1'b0;
+      pend_last_q      <= 1'b0;
+    end else begin
+      pend_step_q      <= pick_step;
+      pend_entry_q     <= pick_entry;
+      pend_count_q     <= group_room[pick_entry];
+      pend_last_q      <= 1'b0;
+      pend_group_end_q <= 1'b0;
+      unique case (pick_step)
+        STEP_HALF: begin
+          pend_tag_q    <= half_tag_q[pick_entry];
+          pend_slot_q   <= group_slot[pick_entry];
+          pend_record_q <= half_next_q[pick_entry];
+        end
+        STEP_DATA: begin
+          pend_tag_q       <= tag_next;
+          pend_slot_q      <= group_slot[pick_entry];
+          pend_record_q    <= data_next_q[pick_entry];
+          pend_last_q      <= (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
+          pend_group_end_q <= group_last[pick_entry] ||
+              (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
+        end
+        default: begin
+          pend_tag_q    <= tag_next;
+          pend_slot_q   <= slot_free;
+          pend_record_q <= meta_next_q[pick_entry];
+        end
+      endcase
+    end
+  end
+
   // Request state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q          <= '0;
-      half_mode_q      <= '0;
       first_q          <= '0;
       head_pending_q   <= '0;
       half_tag_valid_q <= '0;
       for (int e = 0; e < DEPTH; e++) begin
-        request_q[e]      <= '0;
-        index_low_q[e]    <= '0;
-        first_record_q[e] <= '0;
-        records_q[e]      <= '0;
         meta_next_q[e]    <= '0;
         data_next_q[e]    <= '0;
         half_next_q[e]    <= '0;
@@ -608,12 +618,6 @@ module gva_np_seal_walk
       // New request, younger than every other
       if (take) begin
         valid_q[free_entry]          <= 1'b1;
-        request_q[free_entry]        <= take_request;
-        half_mode_q[free_entry]      <= max_read_128;
-        index_low_q[free_entry]      <= take_desc.record_index[2:0];
-        first_record_q[free_entry]   <= take_byte_start[PAGE_W-1:SLOT_OFFSET_W];
-        records_q[free_entry]        <= count_t'(take_last_record -
-            take_byte_start[PAGE_W-1:SLOT_OFFSET_W]) + 1'b1;
         meta_next_q[free_entry]      <= '0;
         data_next_q[free_entry]      <= '0;
         half_next_q[free_entry]      <= '0;
@@ -627,6 +631,45 @@ module gva_np_seal_walk
         end
       end
     end
+  end
+
+  // Fields of a request, loaded on a gated clock when it is taken
+  for (genvar e = 0; e < DEPTH; e++) begin : gen_entry
+    logic                       take_clk;
+    tag_index_t                 request;
+    logic                       half_mode;
+    logic [                2:0] index_low;
+    logic [RECORD_NUMBER_W-1:0] first_record;
+    count_t                     records;
+
+    gva_clock_gate u_take_gate (
+        .clk        (clk),
+        .enable     (take && (free_entry == entry_t'(e))),
+        .test_enable(1'b0),
+        .clk_gated  (take_clk)
+    );
+
+    always_ff @(posedge take_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request      <= '0;
+        half_mode    <= 1'b0;
+        index_low    <= '0;
+        first_record <= '0;
+        records      <= '0;
+      end else begin
+        request      <= take_request;
+        half_mode    <= max_read_128;
+        index_low    <= take_desc.record_index[2:0];
+        first_record <= take_byte_start[PAGE_W-1:SLOT_OFFSET_W];
+        records      <= count_t'(take_last_record - take_byte_start[PAGE_W-1:SLOT_OFFSET_W]) + 1'b1;
+      end
+    end
+
+    assign request_q[e]      = request;
+    assign half_mode_q[e]    = half_mode;
+    assign index_low_q[e]    = index_low;
+    assign first_record_q[e] = first_record;
+    assign records_q[e]      = records;
   end
 
   // Metadata slots: taken when the group is read, arrived with its last line, given back when
