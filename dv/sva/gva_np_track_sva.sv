@@ -21,6 +21,7 @@ module gva_np_track_sva
     input logic                           npt_cpb_job_valid,
     input gva_read_job_t                  npt_cpb_job,
     input logic                           cpb_npt_job_ready,
+    input logic                           npt_cpb_discard,
     input logic                           write_valid_q,
     input logic                           write_hold,
     input gva_line_write_t                write_q,
@@ -29,13 +30,16 @@ module gva_np_track_sva
     input logic                           issue,
     input tag_index_t                     issue_tag,
     input logic                           select_data,
+    input logic                           commit,
+    input logic                           commit_final,
+    input logic                           prep_pick,
+    input logic                           prep_pending_q,
     input logic                           select_final,
     input logic                           select_request_done,
     input tag_index_t                     select_tag,
     input tag_index_t                     select_request,
     input logic                           select_end,
     input tag_index_t                     select_end_request,
-    input logic            [NUM_TAGS-1:0] data_eligible,
     input logic            [NUM_TAGS-1:0] request_active_q,
     input logic            [NUM_TAGS-1:0] request_ended_q,
     input logic            [NUM_TAGS-1:0] request_end_pending_q,
@@ -48,14 +52,14 @@ module gva_np_track_sva
     input logic                           tag_linked_q         [NUM_TAGS],
     input logic                           tag_head_q           [NUM_TAGS],
     // Sealed reads
-    input logic                           walk_valid,
+    input logic                           walk_sub,
     input read_kind_e                     walk_kind,
     input logic                           reissue,
-    input logic                           txo_valid_q,
     input logic                           select_sealed,
     input logic                           npt_rd_record_valid,
     input gva_rd_record_t                 npt_rd_record,
     input logic                           rd_npt_record_ready,
+    input logic                           sea_npt_verify_waiting,
     input logic                           npt_rd_line_valid,
     input gva_rd_line_t                   npt_rd_line,
     input logic                           rd_npt_line_ready,
@@ -67,7 +71,16 @@ module gva_np_track_sva
     input logic            [NUM_TAGS-1:0] rd_npt_busy,
     input logic                           cpb_npt_write_stall,
     input logic                           end_valid,
-    input logic                           end_from_result
+    input tag_index_t                     end_request,
+    input logic                           end_from_result,
+    input tag_index_t                     result_request,
+    input logic            [NUM_TAGS-1:0] releasing,
+    input logic                           meta_arrive,
+    input logic                           write_commit,
+    input tag_index_t                     write_slot,
+    input logic            [  PAGE_W-1:0] take_byte_start,
+    input logic                           sent_valid_q,
+    input tag_index_t                     sent_request_q
 );
 
   default clocking cb @(posedge clk);
@@ -86,18 +99,37 @@ module gva_np_track_sva
   ) && $stable(
       rxp_cpl_desc
   ));
+  // A waiting job holds, except that a prepared job loses its hold at its pass, and is
+  // withdrawn when its read ends
+  gva_read_job_t job_fixed;
+
+  always_comb begin
+    job_fixed      = npt_cpb_job;
+    job_fixed.held = 1'b0;
+  end
+
   a_job_stable :
-  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=> npt_cpb_job_valid && $stable(
-      npt_cpb_job
-  ));
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=>
+                   (npt_cpb_job_valid && $stable(job_fixed)) ||
+                   ($past(npt_cpb_job.held) && npt_cpb_discard));
+  a_job_hold_once :
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready && !npt_cpb_job.held |=>
+                   !npt_cpb_job_valid || !npt_cpb_job.held);
   a_write_held :
   assert property (write_valid_q && write_hold |=> write_valid_q && $stable(write_q));
 
   // A tag is taken only when free, and only once at a time
   a_issue_free_tag :
   assert property (issue |-> tag_free_vector[issue_tag]);
-  a_issue_one_state :
-  assert property ((tag_free_vector & tag_wait_vector) == '0);
+  // A tag leaves WAIT only with its final piece, when it gets no more data, or, for a metadata
+  // tag, with its last line
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_leave
+    a_wait_leaves :
+    assert property ($fell(tag_wait_vector[t]) |-> $past(
+        (commit_final && (32'(select_tag) == t)) || releasing[t] ||
+        (meta_arrive && write_commit && (32'(write_slot) == t))
+    ));
+  end
 
   // A chain never points back to the tag it leaves
   a_chain_no_loop :
@@ -117,16 +149,38 @@ module gva_np_track_sva
   // A piece leaves only from a tag in use, and the slot is freed once
   a_select_waiting :
   assert property (select_data |-> tag_wait_vector[select_tag]);
-  a_select_eligible :
-  assert property (select_data |-> data_eligible[select_tag]);
+  // The pieces of a read leave in address order without gaps, from the first requested byte
+  logic [PAGE_W-1:0] expect_start_q[NUM_TAGS];
+
+  // The last piece of a read is recorded in the cycle in which its entry may be taken again
+  always_ff @(posedge clk) begin
+    if (sent_valid_q) begin
+      expect_start_q[sent_request_q] <= npt_cpb_job.stop[PAGE_W-1:0];
+    end
+    if (take_keep) begin
+      expect_start_q[free_request] <= take_byte_start;
+    end
+  end
+
+  a_pieces_in_order :
+  assert property (sent_valid_q |-> npt_cpb_job.start == expect_start_q[sent_request_q])
+  else $error("read %0d piece at %0h, expected %0h", sent_request_q, npt_cpb_job.start,
+              expect_start_q[sent_request_q]);
   a_select_final_frees :
-  assert property (select_data && select_final |=> !tag_wait_vector[$past(select_tag)]);
+  assert property (commit && select_final |=> !tag_wait_vector[$past(select_tag)]);
+
+  // A prepared piece is alone: nothing else is chosen until its pass commits it or its read
+  // ends
+  a_prep_alone :
+  assert property (prep_pending_q |-> !select_data && !select_end && !prep_pick);
+  a_prep_sealed :
+  assert property (prep_pick |-> select_sealed && tag_wait_vector[select_tag]);
 
   // Exactly one final completion per original request
   a_take_free_entry :
   assert property (take_keep |-> !request_active_q[free_request]);
   a_data_open_request :
-  assert property (select_data |-> request_active_q[select_request] &&
+  assert property (select_data || commit |-> request_active_q[select_request] &&
                    !request_ended_q[select_request]);
   a_end_once :
   assert property (select_end |-> request_active_q[select_end_request] &&
@@ -153,20 +207,54 @@ module gva_np_track_sva
                      !request_end_pending_q[r]);
   end
 
-  // Sealed reads: a record start goes with exactly one data read, issued in the same cycle
+  // Sealed reads: a record start goes with exactly one data read on its tag, issued in the
+  // cycle of the start or later, and no other record starts before it
   logic record_fire;
   logic data_issue;
+  logic started_q;
+  tag_index_t started_tag_q;
   logic [NUM_TAGS-1:0] passed_q;
 
   assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
-  assign data_issue  = issue && walk_valid && (walk_kind == READ_DATA);
+  assign data_issue  = issue && walk_sub && (walk_kind == READ_DATA);
 
-  a_record_issues_data :
-  assert property (record_fire |-> data_issue && (issue_tag == npt_rd_record.tag));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q     <= 1'b0;
+      started_tag_q <= '0;
+    end else if (record_fire && !data_issue) begin
+      started_q     <= 1'b1;
+      started_tag_q <= npt_rd_record.tag;
+    end else if (data_issue) begin
+      started_q <= 1'b0;
+    end
+  end
+
+  a_record_once :
+  assert property (record_fire |-> !started_q);
+
+  // While inbound records wait for verify, a record start is picked no sooner than the verify
+  // share after the previous one
+  logic [$clog2(VERIFY_SHARE_CYCLES+2)-1:0] since_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start_q <= '1;
+    end else if (record_fire) begin
+      since_start_q <= 1;
+    end else if (since_start_q != '1) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  a_verify_share :
+  assert property ($rose(npt_rd_record_valid) && $past(sea_npt_verify_waiting) |->
+                   since_start_q >= VERIFY_SHARE_CYCLES);
+  c_verify_share :
+  cover property (record_fire && sea_npt_verify_waiting);
   a_data_has_record :
-  assert property (data_issue |-> record_fire);
-  a_record_room :
-  assert property (npt_rd_record_valid |-> !txo_valid_q);
+  assert property (data_issue |-> (record_fire && (issue_tag == npt_rd_record.tag)) ||
+                   (started_q && (issue_tag == started_tag_q)));
   a_record_stable :
   assert property (npt_rd_record_valid && !rd_npt_record_ready |=> !npt_rd_record_valid || $stable(
       npt_rd_record
@@ -174,9 +262,10 @@ module gva_np_track_sva
   a_record_free_tag :
   assert property (npt_rd_record_valid |-> tag_free_vector[npt_rd_record.tag]);
 
-  // No sub-request opens a tag that the verifier still holds
+  // No sub-request opens a tag that the verifier still holds, except the data read of a record
+  // that it has just taken
   a_issue_not_busy :
-  assert property (issue |-> !rd_npt_busy[issue_tag]);
+  assert property (issue && !(data_issue && started_q) |-> !rd_npt_busy[issue_tag]);
   a_reissue_waiting :
   assert property (reissue |-> tag_wait_vector[issue_tag] && !issue);
 
@@ -187,12 +276,23 @@ module gva_np_track_sva
   assert property (npt_rd_line_valid && !rd_npt_line_ready |=> !npt_rd_line_valid || $stable(
       npt_rd_line
   ));
-  a_line_sealed :
-  assert property (npt_rd_line_valid |-> npt_rd_line.kind != READ_PLAIN);
+  // A line is shown with the kind of the sub-request that its tag was issued for
+  read_kind_e issued_kind_q[NUM_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      issued_kind_q[issue_tag] <= walk_sub ? walk_kind : READ_PLAIN;
+    end
+  end
+
+  a_line_kind :
+  assert property (npt_rd_line_valid |-> (npt_rd_line.kind != READ_PLAIN) &&
+                   (npt_rd_line.kind == issued_kind_q[npt_rd_line.tag]));
 
   // A verifier fail takes the end port
+  // A verifier fail is taken only when it can end its own read in the same cycle
   a_fail_ends :
-  assert property (end_from_result |-> end_valid);
+  assert property (end_from_result |-> end_valid && (end_request == result_request));
 
   // A sealed piece leaves only after a pass for its tag since the tag was issued
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,7 +309,9 @@ module gva_np_track_sva
   end
 
   a_sealed_after_pass :
-  assert property (select_data && select_sealed |-> passed_q[select_tag]);
+  assert property (commit && select_sealed |-> passed_q[select_tag] ||
+                   (rd_npt_result_valid && npt_rd_result_ready && rd_npt_result.pass &&
+                    (rd_npt_result.tag == select_tag)));
 
   // A release names a tag that has just left its waiting state
   a_release_left :
@@ -225,8 +327,10 @@ bind gva_np_track gva_np_track_sva #(
     .write_hold   (npt_cpb_write_valid && cpb_npt_write_stall),
     .write_q      (npt_cpb_write),
     .link_write   (u_tags.link_write),
-    .link_from    (u_tags.split_prev_tag),
+    .link_from    (u_tags.chain_prev_tag),
     .link_to      (u_tags.issue_tag),
     .tag_linked_q (u_tags.tag_linked_q),
-    .tag_head_q   (u_tags.tag_head_q)
+    .tag_head_q   (u_tags.tag_head_q),
+    .releasing    (u_tags.releasing),
+    .meta_arrive  (u_tags.meta_arrive)
 );

@@ -28,8 +28,9 @@ module gva_np_request
     input  logic                            end_valid,
     input  tag_index_t                      end_index,
     input  cpl_status_e                     end_status,
-    // Completion chosen for output
+    // Completion chosen for output, and committed (at once, or by the pass of a prepared one)
     input  logic                            select_data,
+    input  logic                            commit,
     input  tag_index_t                      select_data_index,
     input  logic                            select_done,
     // Byte range sent, in the cycle after the data is chosen
@@ -54,7 +55,8 @@ module gva_np_request
   localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam string ORIGIN_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
 
-  cpl_status_e end_status_q[NUM_TAGS];
+  // A read ends with UR or CA, so one bit keeps its end status
+  logic [NUM_TAGS-1:0] end_ur_q;
   typedef struct packed {
     gva_read_origin_t  origin;
     logic [PAGE_W-1:0] byte_start;
@@ -72,7 +74,7 @@ module gva_np_request
   logic          [NUM_TAGS-1:0] finishing;
 
   // Fields of the chosen entry
-  assign end_job_status = end_status_q[select_end_index];
+  assign end_job_status = end_ur_q[select_end_index] ? CPL_UR : CPL_CA;
 
   // Reads whose last piece is chosen in this cycle
   // Their final completion is already decided, so a link down or an end in the same cycle must
@@ -94,19 +96,17 @@ module gva_np_request
       request_end_pending_q <= '0;
       sent_any_q            <= '0;
       from_origin_q         <= 1'b0;
-      for (int r = 0; r < NUM_TAGS; r++) begin
-        end_status_q[r] <= CPL_CA;
-      end
+      end_ur_q              <= '0;
     end else begin
       // End with a status completion
       if (end_open) begin
         request_ended_q[end_index]       <= 1'b1;
         request_end_pending_q[end_index] <= 1'b1;
-        end_status_q[end_index]          <= end_status;
+        end_ur_q[end_index]              <= (end_status == CPL_UR);
       end
 
       // Data sent
-      if (select_data) begin
+      if (commit) begin
         sent_any_q[select_data_index] <= 1'b1;
         if (select_done) begin
           request_active_q[select_data_index] <= 1'b0;
@@ -126,7 +126,7 @@ module gva_np_request
           if (request_active_q[r] && !request_ended_q[r] && !finishing[r]) begin
             request_ended_q[r]       <= 1'b1;
             request_end_pending_q[r] <= 1'b1;
-            end_status_q[r]          <= CPL_CA;
+            end_ur_q[r]              <= 1'b0;
           end
         end
       end
