@@ -70,6 +70,11 @@ class gva_tb_env;
     scoreboard.cycle = now;
     update_sizes();
     model.sealed_read.tick();
+    for (int s = 0; s < 2; s++)
+    for (int e = 0; e < 16; e++) begin
+      longint high = longint'(model.counter[s][e]) + longint'(model.counter_slack[s][e]);
+      scoreboard.counter_high[s][e] = (high > longint'(32'hFFFF_FFFF)) ? '1 : 32'(high);
+    end
   endfunction
 
   function void set_link(int side, bit up);

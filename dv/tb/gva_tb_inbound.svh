@@ -16,6 +16,10 @@ localparam int IN_VERIFY_LATENCY = 300;
 // Cycles between a TLP's eop on RX and the bridge acting on it
 localparam int IN_INGRESS_MARGIN = 32;
 
+// A mark restore may execute before or after the anti-replay check of a record of its context
+// that closed this many cycles before the restore was taken
+localparam int IN_RESTORE_RACE = 64;
+
 // Posted TLPs that the enclave TX queue holds while its credits are withheld
 localparam int IN_TX_QUEUE_TLPS = 4;
 
@@ -90,6 +94,7 @@ class gva_tb_inbound;
   int records_replayed;
   int pieces_dropped;
   int ambiguous;
+  int restore_races;
 
   function new(gva_tb_model model);
     this.model = model;
@@ -679,18 +684,47 @@ class gva_tb_inbound;
   function void register_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int c = int'(address[9:6]);
     bit [63:0] mark;
+    bit [63:0] value;
     bit known;
     bit seen;
+    gva_tb_in_record racing[$];
     if (address < 14'h2800 || address >= 14'h2C00 || address[5:0] != 6'(CTX_REPLAY_MARK_HI)) return;
     seen = window_seen(windows[c], mark, known);
     if (!known) test_error($sformatf("mark restore of context %0d with an open window", c));
-    begin
-      bit [63:0] value = {data & enables, model.seal.replay_mark_low_held[c]};
-      if (!seen || value > mark) begin
-        windows[c].restored = 1;
-        windows[c].restored_mark = value;
-      end
+    value = {data & enables, model.seal.replay_mark_low_held[c]};
+
+    // Records accepted shortly before the restore, at or below its value, would be replays if
+    // the restore executed first; the mark is then judged without them
+    foreach (closed[i]) begin
+      gva_tb_in_record record = closed[i];
+      if (record.context_id != c || !record.accepted || record.uncertain) continue;
+      if (model.cycle - record.close_cycle >= IN_RESTORE_RACE || release_started(record)) continue;
+      if (record.counter <= value) racing.push_back(record);
     end
+    foreach (racing[i]) windows[c].accepted.delete(racing[i].counter);
+    seen = window_seen(windows[c], mark, known);
+    foreach (racing[i]) windows[c].accepted[racing[i].counter] = 1;
+    if (seen && value <= mark) return;
+    windows[c].restored = 1;
+    windows[c].restored_mark = value;
+    foreach (racing[i]) open_restore_race(c, racing[i]);
+  endfunction
+
+  // The outcome of a record that raced a restore is open: it may have been accepted and
+  // released, or refused as a replay
+  function void open_restore_race(int c, gva_tb_in_record record);
+    windows[c].accepted.delete(record.counter);
+    windows[c].uncertain[record.counter] = 1;
+    record.uncertain = 1;
+    model.scoreboard.write_required[SIDE_E][record.releases[0].write_index] = 0;
+    foreach (record.releases[k]) record.releases[k].optional = 1;
+    if (record.slot >= 0) model.seal.holds[c][record.slot]--;
+    record.slot = -1;
+    for (int b = 0; b < IN_RECORD_BYTES; b++) released_unknown[record.destination+64'(b)] = 1;
+    model.counter_slack[SIDE_H][EVENT_REPLAY]++;
+    model.seal.replay_slack[c]++;
+    model.log_unknown(SIDE_H);
+    restore_races++;
   endfunction
 
   // Register reads of side E that depend on the hold buffers or on open outcomes

@@ -645,6 +645,28 @@ class gva_tb_model;
           item.data[i] = item.data[i] + 32'(counter_low_slack[SIDE_H][address[5:2]]);
           item.high[i] = item.data[i] + 32'(counter_slack[SIDE_H][address[5:2]]);
         end
+
+        // An event whose TLP is taken after this read may be counted before the read executes,
+        // so the upper bound is the count when the completion leaves. The two sides execute in
+        // either order, so a side H event taken just before a read from side E may also be
+        // counted after it.
+        if (address inside {[REG_COUNTER : REG_COUNTER_LAST]} ||
+            (side == SIDE_E && address inside {[REG_PEER_COUNTER : REG_PEER_COUNTER_LAST]})) begin
+          int index = int'(address[5:2]);
+          int counted = (address >= REG_PEER_COUNTER) ? SIDE_H : side;
+          int recent = 0;
+          if (counted != side)
+            foreach (counter_event_cycle[counted][index][k])
+            if (counter_event_cycle[counted][index][k] >= cycle - CROSS_SIDE_MARGIN) recent++;
+          if (!item.use_range[i]) begin
+            item.use_range[i] = 1;
+            item.low[i] = item.data[i];
+            item.high[i] = item.data[i];
+          end
+          item.low[i] = (item.low[i] > 32'(recent)) ? item.low[i] - 32'(recent) : '0;
+          item.counter_side[i] = counted;
+          item.counter_index[i] = index;
+        end
       end
       scoreboard.expect_completion(item);
     end

@@ -66,6 +66,10 @@ class gva_tb_cpl_expect;
   bit optional;
   int config_serial;
 
+  // Counter read by each DW, whose upper bound is taken when the completion leaves
+  int counter_side[2] = '{-1, -1};
+  int counter_index[2] = '{-1, -1};
+
   // Register reads whose value depends on the order of the two sides' accesses
   int access_seq;
   int track_key[2] = '{-1, -1};
@@ -135,6 +139,14 @@ class gva_tb_scoreboard;
   int config_block_serial[2];
 
   gva_tb_reg_order reg_order = new();
+
+  // Highest value each counter may show, kept by the environment every cycle
+  bit [31:0] counter_high[2][16];
+
+  // Register-read values in the order their completions left, kept while a test asks for them
+  bit keep_register_values;
+  gva_tb_tlp register_requests[2][$];
+  bit [31:0] register_values[2][$];
 
   int bdf[2];
   int mps_bytes[2];
@@ -352,7 +364,15 @@ class gva_tb_scoreboard;
     case (item.kind)
       EXPECT_REGISTER: begin
         resolve_register_read(side, item);
+        for (int i = 0; i < 2; i++)
+        if (item.counter_index[i] >= 0 &&
+            counter_high[item.counter_side[i]][item.counter_index[i]] > item.high[i])
+          item.high[i] = counter_high[item.counter_side[i]][item.counter_index[i]];
         check_register_completion(side, item, tlp);
+        if (keep_register_values && tlp.payload.size() > 0) begin
+          register_requests[side].push_back(item.request);
+          register_values[side].push_back(tlp.payload[0]);
+        end
         learn_register_order(item, tlp);
         reg_order.read_done(side, item.access_seq, cycle);
         if (item.config_serial > config_settled) config_settled = item.config_serial;

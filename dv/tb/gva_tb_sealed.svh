@@ -134,6 +134,7 @@ class gva_tb_seal_model;
   int drop_slack[SEAL_CONTEXTS];
   bit [15:0] tag_fail_count[SEAL_CONTEXTS];
   bit [15:0] replay_count[SEAL_CONTEXTS];
+  int replay_slack[SEAL_CONTEXTS];
   bit [7:0] quarantine_fails[SEAL_CONTEXTS];
   int holds[SEAL_CONTEXTS][2];
 
@@ -170,6 +171,7 @@ class gva_tb_seal_model;
       drop_slack[c] = 0;
       tag_fail_count[c] = '0;
       replay_count[c] = '0;
+      replay_slack[c] = 0;
       quarantine_fails[c] = '0;
       holds[c][0] = 0;
       holds[c][1] = 0;
@@ -664,7 +666,10 @@ class gva_tb_seal_model;
         drop_slack[c] = 0;
       end
       CTX_TAG_FAIL_COUNT: tag_fail_count[c] = '0;
-      CTX_REPLAY_COUNT: replay_count[c] = '0;
+      CTX_REPLAY_COUNT: begin
+        replay_count[c] = '0;
+        replay_slack[c] = 0;
+      end
       default: ;
     endcase
   endfunction
@@ -757,6 +762,13 @@ class gva_tb_seal_model;
         drop_slack[c] > 0) begin
       low  = 32'(drop_count[c]);
       high = low + 32'(drop_slack[c]);
+      if (high > 32'hFFFF) high = 32'hFFFF;
+      return 1;
+    end
+    if (address >= 14'h2800 && address < 14'h2C00 && address[5:0] == 6'(CTX_REPLAY_COUNT) &&
+        replay_slack[c] > 0) begin
+      low  = 32'(replay_count[c]);
+      high = low + 32'(replay_slack[c]);
       if (high > 32'hFFFF) high = 32'hFFFF;
       return 1;
     end

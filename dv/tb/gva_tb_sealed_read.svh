@@ -135,6 +135,7 @@ class gva_tb_sealed_read;
   int interleaved_pairs;
   int faults_applied;
   int most_outstanding;
+  int most_requests_open;
   int ambiguous;
 
   // Tag-failure counts of a context that a zeroize under a read in flight left open
@@ -503,8 +504,10 @@ class gva_tb_sealed_read;
                   tlp.describe(), board.writes_done[SIDE_H], sr.required_writes));
     check_queue_order(sr.request, tlp);
 
-    // The slot is looked up when the data read is issued; the model looked it up at the request
-    if (!read.metadata && read.half != 1 && select_slot(sr.context_id, record.epoch) != record.slot)
+    // The slot is looked up when the data read is issued; the model looked it up at the request.
+    // A read that a zeroize has left free to abort needs no second look.
+    if (!read.metadata && read.half != 1 && !sr.read.may_abort &&
+        select_slot(sr.context_id, record.epoch) != record.slot)
       test_error($sformatf("context %0d key state changed between a read and its data read of record %0d",
                            sr.context_id, record.index));
     read.issued = 1;
@@ -748,7 +751,20 @@ class gva_tb_sealed_read;
       end
       default: while (pool.size() > 0) release_all(0);
     endcase
+    count_open();
     forget();
+  endfunction
+
+  // Sealed reads that have a host read out and no final completion yet
+  function void count_open();
+    int count = 0;
+    foreach (requests[i]) begin
+      bit started = 0;
+      if (requests[i].read.done) continue;
+      foreach (requests[i].host_reads[k]) if (requests[i].host_reads[k].issued) started = 1;
+      count += started;
+    end
+    if (count > most_requests_open) most_requests_open = count;
   endfunction
 
   function void forget();

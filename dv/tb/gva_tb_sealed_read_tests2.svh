@@ -4,6 +4,7 @@ localparam int FETCH_TAGS = 32;
 localparam int FETCH_WAIT_LIMIT = 4000;
 localparam int FETCH_LATENCY_LIMIT = 32;
 localparam int FETCH_ROUND_TRIP = 533;
+localparam real FETCH_GOAL_GBPS = 45.0;
 localparam bit [63:0] FETCH_COUNTER_BASE = 64'h0000_0001_0000_0000;
 
 // Completion seen on E TX, with the cycles of its first beat and first data beat
@@ -1077,6 +1078,9 @@ task automatic test_sealed_read_perf();
     gbps = real'(bytes) * 8.0 * 0.533 / real'(last_cycle - first_cycle + 1);
     $display("sealed read throughput with a 1 us host round trip: %0.2f Gb/s over %0d records",
              gbps, records);
+    env.scoreboard.check(gbps >= FETCH_GOAL_GBPS, $sformatf(
+                         "sealed-read throughput %0.2f Gb/s with a 1 us round trip, goal %0.1f",
+                         gbps, FETCH_GOAL_GBPS));
     progress($sformatf("%0d bytes from cycle %0d to %0d, %0.2f Gb/s counted from the first request",
                        bytes, first_cycle, last_cycle, real'(bytes) * 8.0 * 0.533 /
                        real'(last_cycle - reads[0].request.eop_cycle + 1)));

@@ -534,6 +534,8 @@ module tb_gva_bridge;
 `ifndef VERILATOR
   `include "gva_tb_inbound_tests.svh"
   `include "gva_tb_sealed_read_tests2.svh"
+  `include "gva_tb_sealed_read_tests3.svh"
+  `include "gva_tb_register_file_tests.svh"
 `else
   function automatic bit is_inbound_test(string name);
     return 0;
@@ -547,6 +549,20 @@ module tb_gva_bridge;
   endfunction
 
   task automatic run_sealed_read_test2(string name);
+  endtask
+
+  function automatic bit is_sealed_read_test3(string name);
+    return 0;
+  endfunction
+
+  task automatic run_sealed_read_test3(string name);
+  endtask
+
+  function automatic bit is_register_file_test(string name);
+    return 0;
+  endfunction
+
+  task automatic run_register_file_test(string name);
   endtask
 `endif
 
@@ -577,6 +593,8 @@ module tb_gva_bridge;
     wait_cycles(80);
     if (is_inbound_test(test_name)) run_inbound_test(test_name);
     else if (is_sealed_read_test2(test_name)) run_sealed_read_test2(test_name);
+    else if (is_sealed_read_test3(test_name)) run_sealed_read_test3(test_name);
+    else if (is_register_file_test(test_name)) run_register_file_test(test_name);
     else run_test(test_name);
     finish_test();
   end
