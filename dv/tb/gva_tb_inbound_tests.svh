@@ -903,7 +903,7 @@ task automatic test_sealed_in_rollover();
   in_outbound_setup();
   in_probe_outbound();
   if (!in_outbound_sealing) begin
-    progress("skipped both directions during a rollover, because the outbound stage does not seal");
+    env.scoreboard.check(0, "the outbound stage does not seal, so the rollover with both directions cannot run");
     reg_write(SIDE_E, 14'h600, 32'd533);
     read_back();
     in_finish();
@@ -1450,7 +1450,7 @@ task automatic test_sealed_in_perf();
   for (int c = 0; c < NUM_CONTEXTS; c++) outbound_number[c] = 0;
   in_probe_outbound();
   if (!in_outbound_sealing) begin
-    progress("skipped both directions, because the outbound stage does not seal");
+    env.scoreboard.check(0, "the outbound stage does not seal, so both directions cannot be measured");
     in_finish();
     return;
   end

@@ -988,6 +988,13 @@ class gva_tb_model;
     int other = 1 - side;
     if (up == link_seen[side]) return;
     link_seen[side] = up;
+
+    // Every write toward the side that entered before now has left or was dropped, so the
+    // ordering checks that the link-down relaxed apply again from here
+    if (up) begin
+      scoreboard.writes_done[side] = scoreboard.writes_entered[side];
+      scoreboard.order_check[side] = 1;
+    end
     link_change_cycle[side] = cycle;
     link_event[other] |= up ? 2'b10 : 2'b01;
     if (!link_event_mask[other][up?1 : 0]) raise(other, VECTOR_SOURCE_LINK, 1, 0);

@@ -133,6 +133,8 @@ class gva_tb_seal_model;
   bit [15:0] drop_count[SEAL_CONTEXTS];
   int drop_slack[SEAL_CONTEXTS];
   bit [15:0] tag_fail_count[SEAL_CONTEXTS];
+  int tag_fail_slack[SEAL_CONTEXTS];
+  int quarantine_slack[SEAL_CONTEXTS];
   bit [15:0] replay_count[SEAL_CONTEXTS];
   int replay_slack[SEAL_CONTEXTS];
   bit [7:0] quarantine_fails[SEAL_CONTEXTS];
@@ -172,6 +174,8 @@ class gva_tb_seal_model;
       tag_fail_count[c] = '0;
       replay_count[c] = '0;
       replay_slack[c] = 0;
+      tag_fail_slack[c] = 0;
+      quarantine_slack[c] = 0;
       quarantine_fails[c] = '0;
       holds[c][0] = 0;
       holds[c][1] = 0;
@@ -621,6 +625,7 @@ class gva_tb_seal_model;
           if (value[q]) begin
             quarantine[q] = 0;
             quarantine_fails[q] = '0;
+            quarantine_slack[q] = 0;
           end
         end
       end
@@ -665,7 +670,10 @@ class gva_tb_seal_model;
         drop_count[c] = '0;
         drop_slack[c] = 0;
       end
-      CTX_TAG_FAIL_COUNT: tag_fail_count[c] = '0;
+      CTX_TAG_FAIL_COUNT: begin
+        tag_fail_count[c] = '0;
+        tag_fail_slack[c]  = 0;
+      end
       CTX_REPLAY_COUNT: begin
         replay_count[c] = '0;
         replay_slack[c] = 0;
@@ -763,6 +771,20 @@ class gva_tb_seal_model;
       low  = 32'(drop_count[c]);
       high = low + 32'(drop_slack[c]);
       if (high > 32'hFFFF) high = 32'hFFFF;
+      return 1;
+    end
+    if (address >= 14'h2800 && address < 14'h2C00 && address[5:0] == 6'(CTX_TAG_FAIL_COUNT) &&
+        tag_fail_slack[c] > 0) begin
+      low  = 32'(tag_fail_count[c]);
+      high = low + 32'(tag_fail_slack[c]);
+      if (high > 32'hFFFF) high = 32'hFFFF;
+      return 1;
+    end
+    if (address >= 14'h2800 && address < 14'h2C00 && address[5:0] == 6'(CTX_QUARANTINE_FAILS) &&
+        quarantine_slack[c] > 0) begin
+      low  = 32'(quarantine_fails[c]);
+      high = low + 32'(quarantine_slack[c]);
+      if (high > 32'hFF) high = 32'hFF;
       return 1;
     end
     if (address >= 14'h2800 && address < 14'h2C00 && address[5:0] == 6'(CTX_REPLAY_COUNT) &&

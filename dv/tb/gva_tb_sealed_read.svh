@@ -138,8 +138,6 @@ class gva_tb_sealed_read;
   int most_requests_open;
   int ambiguous;
 
-  // Tag-failure counts of a context that a zeroize under a read in flight left open
-  bit tag_counts_open[SEAL_CONTEXTS];
 
   function new(gva_tb_model model);
     this.model = model;
@@ -150,7 +148,6 @@ class gva_tb_sealed_read;
     requests.delete();
     faults.delete();
     pool.delete();
-    foreach (tag_counts_open[c]) tag_counts_open[c] = 0;
   endfunction
 
   // Report a stimulus whose outcome the specification leaves open; the test must avoid it
@@ -823,7 +820,8 @@ class gva_tb_sealed_read;
       gva_tb_sr_request sr = requests[i];
       if (sr.context_id != context_id || sr.read.done) continue;
       sr.read.may_abort = 1;
-      tag_counts_open[context_id] = 1;
+      model.seal.tag_fail_slack[context_id]++;
+      model.seal.quarantine_slack[context_id]++;
       model.counter_slack[SIDE_E][EVENT_TAG_FAIL]++;
       model.log_unknown(SIDE_E);
       if (model.seal.quarantine_threshold != 0 &&
@@ -839,11 +837,6 @@ class gva_tb_sealed_read;
     value = '0;
     if (address >= 14'h2000 && address < 14'h2400 && address[5:0] == 6'(CTX_HOLDS) &&
         !holds_settled(c)) begin
-      care = '0;
-      return 1;
-    end
-    if (address >= 14'h2800 && address < 14'h2C00 && tag_counts_open[c] &&
-        address[5:0] inside {6'(CTX_TAG_FAIL_COUNT), 6'(CTX_QUARANTINE_FAILS)}) begin
       care = '0;
       return 1;
     end

@@ -182,9 +182,14 @@ module tb_gva_bridge;
     end
   end
 
-  // Nothing leaves the bridge while it is in reset
+  // Nothing leaves the bridge while it is in reset. An unknown output counts as a violation from
+  // the second cycle of reset, which leaves one edge for flops with a synchronous reset.
+  int reset_cycles;
+
   always @(posedge clk) begin
-    if (env != null && !rst_n) begin
+    if (rst_n) reset_cycles = 0;
+    else reset_cycles++;
+    if (env != null && !rst_n && reset_cycles == 1) begin
       env.scoreboard.require(brg_ectl_rx_ready !== 1'b1 && brg_hctl_rx_ready !== 1'b1,
                              "RX ready during reset");
       env.scoreboard.require(brg_ectl_tx_valid !== 1'b1 && brg_hctl_tx_valid !== 1'b1,
@@ -192,9 +197,26 @@ module tb_gva_bridge;
       env.scoreboard.require(brg_ectl_irq_valid !== 1'b1 && brg_hctl_irq_valid !== 1'b1,
                              "interrupt valid during reset");
       env.scoreboard.require(brg_kmgr_key_ready !== 1'b1, "key port ready during reset");
-      env.scoreboard.require(brg_ectl_rx_credit[$bits(gva_rx_credit_t
-                             )-1] !== 1'b1 && brg_hctl_rx_credit[$bits(gva_rx_credit_t)-1] !== 1'b1,
-                             "credit release during reset");
+      env.scoreboard.require(
+          brg_ectl_rx_credit.ph_valid !== 1'b1 && brg_ectl_rx_credit.pd_valid !== 1'b1 &&
+          brg_ectl_rx_credit.nph_valid !== 1'b1 && brg_ectl_rx_credit.npd_valid !== 1'b1 &&
+          brg_hctl_rx_credit.ph_valid !== 1'b1 && brg_hctl_rx_credit.pd_valid !== 1'b1 &&
+          brg_hctl_rx_credit.nph_valid !== 1'b1 && brg_hctl_rx_credit.npd_valid !== 1'b1,
+          "credit release during reset");
+    end
+    if (env != null && !rst_n && reset_cycles > 1) begin
+      env.scoreboard.require(brg_ectl_rx_ready === 1'b0 && brg_hctl_rx_ready === 1'b0,
+                             "RX ready not low during reset");
+      env.scoreboard.require(brg_ectl_tx_valid === 1'b0 && brg_hctl_tx_valid === 1'b0,
+                             "TX valid not low during reset");
+      env.scoreboard.require(brg_ectl_irq_valid === 1'b0 && brg_hctl_irq_valid === 1'b0,
+                             "interrupt valid not low during reset");
+      env.scoreboard.require(brg_kmgr_key_ready === 1'b0, "key port ready not low during reset");
+      env.scoreboard.require(
+          {brg_ectl_rx_credit.ph_valid, brg_ectl_rx_credit.pd_valid, brg_ectl_rx_credit.nph_valid,
+           brg_ectl_rx_credit.npd_valid, brg_hctl_rx_credit.ph_valid, brg_hctl_rx_credit.pd_valid,
+           brg_hctl_rx_credit.nph_valid, brg_hctl_rx_credit.npd_valid} === 8'h00,
+          "credit release not low during reset");
     end
   end
 
