@@ -180,6 +180,8 @@ Expected values come from the reference model, never from the design. The scoreb
 - A forwarded read, a completion or an interrupt never leaves ahead of a posted write toward the same side that entered before it. A completion or interrupt made by the bridge from a request on the other side is compared with the writes that entered at least 16 cycles before it.
 - Each vector keeps a queue of open events with their source and the writes that must be done before them. An interrupt must satisfy the oldest open event, and it closes every open event whose writes are done. When one interrupt closes events that may have had their own requests, each of those sources may send one more request. Every event that must raise an interrupt has one by the end of the test.
 - Every credit that the link partner used is returned by the end of a test.
+- While a link is down, nothing is compared for order toward its side. When it returns, every earlier write toward it has left or was dropped, and the ordering checks apply again.
+- From the second cycle of reset every ready, valid and credit-release output is 0, not unknown.
 
 Cover points
 ------------
@@ -219,6 +221,7 @@ Where the specification leaves a choice open, the model takes the reading below,
 - The grace period is taken to end between ``SEAL_GRACE`` microseconds and 1.25 times that plus 2 microseconds. No test writes a key in that interval.
 - ``CTX_KEY_STATUS[5]`` reads 1 when the counter is at or above ``SEAL_LIMIT``.
 - Whether a tag failure is logged in ``FIRST_ERROR`` is left open.
+- Whether the TX credit counts start again when a link returns is not specified. A test that takes the enclave link down after many completions toward the enclave makes the enclave's completion credits infinite, as an endpoint advertises them.
 
 Register order
 --------------
@@ -251,7 +254,7 @@ The model decides each outcome when the record closes, with the key state of tha
      - Counters exactly 64, 63 and 0 below the mark, each accepted at most once. Two records with one counter closed by one metadata TLP, 16 records closed back to back with counters out of order and one repeated, and runs of one context. After a reset the marks are restored (a lower restore is ignored), the old keys return, and the old records and the whole window below the mark are refused.
      - Inbound records, Rules of the sealed path
    * - ``sealed_in_rollover``
-     - Rollover with records of both epochs in flight, a key write refused during grace, a record of the previous epoch failing after grace, and a key write to the previous slot after grace while a verified record waits behind five released records of another context that fill the enclave TX queue. The write is refused with reason 3, ``KEY_REFUSAL`` reads 0x8005_0003, ``CTX_HOLDS`` reads 1, ``SEAL_EVENT[0]`` is set and the sealed-path interrupt is requested. When credits return the record is released with its original key, ``CTX_HOLDS`` reads 0 and the same key write is taken. Outbound records of the same contexts run during a second rollover, which is skipped with a printed line while the outbound stage does not seal.
+     - Rollover with records of both epochs in flight, a key write refused during grace, a record of the previous epoch failing after grace, and a key write to the previous slot after grace while a verified record waits behind five released records of another context that fill the enclave TX queue. The write is refused with reason 3, ``KEY_REFUSAL`` reads 0x8005_0003, ``CTX_HOLDS`` reads 1, ``SEAL_EVENT[0]`` is set and the sealed-path interrupt is requested. When credits return the record is released with its original key, ``CTX_HOLDS`` reads 0 and the same key write is taken. Outbound records of the same contexts run during a second rollover, and the test fails when the outbound stage does not seal.
      - Keys, epochs and counters, Key port
    * - ``sealed_in_rewrite``
      - A data piece rewritten after its record closed opens a new buffer, the released plaintext is the authenticated one, and the new buffer is freed by the hold timeout. A record written twice is a replay, and another authentic record at the same index is released after the first.
@@ -263,7 +266,7 @@ The model decides each outcome when the record closes, with the key state of tha
      - Hold timeout at 20 cycles per microsecond, a new record at the same index that must not see the old granules, quarantine after three tag failures with its interrupt and release, a poisoned piece, each rule of data and metadata pieces with its first-error log, a zeroize that lets a record already in the enclave TX queue leave and drops an open record and one in verify (``ZEROIZE_DISCARD`` rises by 2), a zeroize of a verified record that waits behind five records filling the TX queue and must never reach E TX, enclave link down with records open, waiting for release and in verify, host link down with open buffers, and a reset in mid-traffic with a sealed piece offered in the first cycle after it.
      - Inbound records, Sealed-path registers, Link events, Clock and reset
    * - ``sealed_in_perf``
-     - 2,000 records with data pieces of 256 bytes and one metadata TLP per 8 records, with infinite credits. The test prints the cycles per record from the first piece on H RX to the last release on E TX, and checks at most 24 with only the inbound direction sealing and at most 40 per direction with 2,000 outbound records at the same time. The second part is skipped with a printed line while the outbound stage does not seal.
+     - 2,000 records with data pieces of 256 bytes and one metadata TLP per 8 records, with infinite credits. The test prints the cycles per record from the first piece on H RX to the last release on E TX, and checks at most 24 with only the inbound direction sealing and at most 40 per direction with 2,000 outbound records at the same time. The second part fails when the outbound stage does not seal.
      - Inbound records
 
 Every inbound test first checks the GCM model against the record vectors and runs the inbound model alone on a few records, and ends by reading the side H counters, ``HOLD_STATUS``, ``QUARANTINE_STATUS``, ``KEY_STATUS`` and the per-context counts, marks and hold counts of every context.
@@ -278,7 +281,7 @@ Where the specification leaves a choice open, the inbound tests take these readi
 - A record's release starts no earlier than 23 cycles after it closes, the time to hash its 18 blocks, take the result and run the anti-replay check. A zeroize whose transfer comes sooner finds the record in verify.
 - ``sealed_in_full`` looks for the stall record by record, because the records that wait in the enclave TX queue free their buffers.
 
-A test learns whether the outbound stage seals by sending one outbound record of context 15 past the model. When no ciphertext and metadata write leave H TX, the parts that need both directions sealing are skipped.
+A test learns whether the outbound stage seals by sending one outbound record of context 15 past the model. When no ciphertext and metadata write leave H TX, the parts that need both directions sealing fail.
 
 A record that one part of a metadata piece closes can be released before the piece's last beat. The inbound tests therefore hand every metadata piece of more than one record to the model at its first beat, and the model ignores the piece when its last beat is taken.
 
@@ -317,14 +320,41 @@ You place records with ``seal_record`` and ``place``, which write the ciphertext
      - A sealed read whose record arrives as two 128-byte completions, with an inbound record of the same or another context and three plain host writes taken between them, in later rounds with a second sealed read interleaved. Every read, release and write completes with the expected data and order.
      - Sealed reads, Inbound records, Ordering
    * - ``sealed_read_perf``
-     - Cycles from a record's last completion beat on H RX to the first data beat of its plaintext on E TX, for single-record reads alone and while the enclave streams sealed records at full rate (at most 32 cycles each), and the sealed-read throughput of sixteen 4 KiB reads with a 1 us host round trip, which is printed with no limit.
+     - Cycles from a record's last completion beat on H RX to the first data beat of its plaintext on E TX, for single-record reads alone and while the enclave streams sealed records at full rate (at most 32 cycles each), and the sealed-read throughput of sixteen 4 KiB reads with a 1 us host round trip, which must reach the goal of 45 Gb/s.
      - Sealed reads
+   * - ``sealed_read_pipeline``
+     - Four or more sealed reads in flight at once (the test fails below four), with a plain read after each, at host max read request sizes of 512, 256 and 128 and RCB 64 and 128. Host completions of all reads are released one at a time in random order and sometimes merged across RCB units, and both TX streams have ready gaps of 10 to 75 percent.
+     - Sealed reads, Reads
+   * - ``sealed_read_tags``
+     - Sealed reads of two and four records and plain reads are sent with their data held at the host until no read leaves H TX. The unanswered host reads must use distinct tags and, with the answered metadata reads, account for all 32, and both kinds must hold tags. Four more reads queue behind them, then every host read is answered in random order and every read completes, followed by a load. This is run at host max read request sizes of 512 and 128, where only second halves are held.
+     - Sealed reads, Reads
+   * - ``sealed_read_link_stages``
+     - Four sealed reads of two records, each followed by a plain read, are taken to one stage before the host link goes down: metadata reads out, data reads out, every completion taken and the tag checks running (0 to 8 cycles after the last beat), or the first plaintext on E TX with E TX at 15 percent ready. Every read gets exactly one final completion, a Completer Abort up to the data stage, and nothing leaves H TX afterwards. After the link returns, eight sealed reads of 96 bytes to 4 KiB and eight plain reads must complete. The four stages run twice. ``+first_stage=N`` starts the first round at stage N.
+     - Sealed reads, Link events, Reads
+   * - ``sealed_read_timeout_stages``
+     - The completion timeout is 500 to 625 cycles. Four sealed reads wait for their metadata, then four wait for their data, and each ends with one Completer Abort. Then one read waits for its data while a stream of sealed reads keeps three more verifying, and again with E TX at 15 percent ready so that they are sending, and only the waiting read is aborted. The late completions of every timed-out read are counted as ``UNEXPECTED_CPL`` on side H, the timeouts on both sides add up to the reads aborted, and a load follows each step.
+     - Sealed reads, Reads
+   * - ``sealed_read_forge_last``
+     - In each of 12 rounds one record of a read of one to four records is forged in its last ciphertext byte, its tag or its counter, and three good sealed reads and plain reads are in flight beside it. The good reads complete first, the records before the forged one are answered, and the forged record's last 64-byte completion follows 60 cycles after its other three, with E TX idle. The read ends with one Completer Abort and no byte at or after the forged record. Four rounds read only 4 or 64 bytes of the forged record, so the whole request fits in the first plaintext beat.
+     - Sealed reads
+   * - ``sealed_read_zeroize_edge``
+     - A record's last completion is released and the context is zeroized 0 to 11 cycles later, so that the transfer lands from 2 cycles before to 9 cycles after the last beat on H RX (the spread is printed). The read either passes with correct plaintext or ends with one Completer Abort. Then the enclave link goes down at 2 to 7 cycles after the release, the read gets at most one final completion, and after the link returns and the keys are reloaded a load must complete. The enclave's completion credits are infinite in this test.
+     - Sealed reads, Keys, epochs and counters, Link events
+   * - ``sealed_read_abort_load``
+     - Four sealed reads of four records in flight with completions in random order: one with a forged record, one with a poisoned data completion, one whose context is zeroized once it has a data read out, and one good, with plain reads between them. Each failing read ends with one Completer Abort, and a load of 16 sealed reads and plain reads that follows must pass. Four rounds, the last at a host max read request size of 128.
+     - Sealed reads
+   * - ``sealed_read_split_wait``
+     - Three sealed reads hold their data at the host while a fourth read's record arrives as two completions (two host reads at a host max read request size of 128). Between them the host sends one inbound record, or 16 records closed by one metadata TLP, and three plain writes, which H RX takes before the second completion, except in every fourth round where the second completion follows at once. Every read, release and write completes with the expected data and order.
+     - Sealed reads, Inbound records, Ordering
+   * - ``sealed_read_inbound_perf``
+     - 2,000 inbound records in groups of eight arrive at full rate while 4 KiB sealed reads run continuously, four at a time, with a 1 us host round trip and infinite credits. The test prints ``sealed_read_inbound_perf: inbound N cycles per record while 4 KiB sealed reads run`` (from the first piece on H RX to the last release on E TX) and ``sealed_read_inbound_perf: sealed-read throughput N Gb/s while inbound records arrive at full rate``, with no limit. Then replays of one accepted record arrive at full rate, which verify in full but release nothing, so E TX stays free, and 32 single-record reads each measure the cycles from the last completion beat on H RX to the first plaintext beat on E TX. Each must be at most 32, and the worst is printed as ``sealed-read latency``.
+     - Sealed reads, Inbound records
 
 Every sealed-read test first runs the model alone on three records, with the testbench acting as the bridge, and ends by reading the counters of both sides, ``SEAL_EVENT``, ``QUARANTINE_STATUS``, ``KEY_STATUS`` and the counts and hold counts of every context.
 
 Where the specification leaves a choice open, the sealed-read tests take these readings:
 
-- The outcome is decided from the host image and the key state when the read is taken. A test leaves both alone while the read is in flight. After a zeroize of the context a read in flight may pass or end with a Completer Abort, and its tag-failure counts are not compared.
+- The outcome is decided from the host image and the key state when the read is taken. A test leaves both alone while the read is in flight. After a zeroize of the context a read in flight may pass or end with a Completer Abort, and ``CTX_TAG_FAIL_COUNT`` and ``CTX_QUARANTINE_FAILS`` of the context are compared against a range that allows one more failure for each read that was in flight.
 - Only one record of a read may fail, except that a quarantined context aborts a read once. A test that makes two records of one read fail is reported as a testbench error.
 - A poisoned or failed host completion counts ``POISON_DROP`` or ``CPL_ERROR`` on side E only. Whether it also counts in ``CTX_DROP_COUNT`` is left open, and so is whether a sealed-read failure is logged in ``FIRST_ERROR``.
 - A poisoned metadata completion fails the first record whose metadata it carries.
@@ -335,10 +365,36 @@ Where the specification leaves a choice open, the sealed-read tests take these r
 
 The link, key, mix and perf tests follow every enclave request to its final completion on E TX themselves, and they compare the plaintext of each passing read with the records that they placed. They tell the model what the key state and the host do after a read was taken: a test that holds a host read past the completion timeout, or zeroizes a context between a record's data read and its tag check, marks that read as ending with a Completer Abort. When a metadata group's tag is freed is left open, so the link test takes every tag as in use when the unanswered host reads and the answered metadata reads together reach 32.
 
+Counters, scratchpads and anti-replay state
+-------------------------------------------
+
+These tests hold for counters, scratchpads, messages and anti-replay state kept in flops or in register files. A counter read is compared with the model against a range: no lower than the count of every event whose TLP was taken on the read's side before the read, and no higher than the count when the read's completion leaves, because an event taken after the read may be counted before it executes. A read of side H counters from side E may also miss events taken on side H in the 16 cycles before it.
+
+A mark restore and the anti-replay check of a record of the same context may execute in either order. A record accepted in the 64 cycles before a restore that raises the mark to its counter or above is therefore given an open outcome: its release is optional, and ``REPLAY`` and ``CTX_REPLAY_COUNT`` are compared against a range. Later records whose verdict is the same in both orders are compared exactly.
+
+.. list-table:: Counter and anti-replay tests
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``counter_storm``
+     - For 40,000 cycles both sides send short TLPs back to back that raise ``MALFORMED``, ``UNSUPPORTED_POSTED``, ``UR_SENT``, ``UNEXPECTED_CPL``, ``REGISTER_UNSUPPORTED``, ``SEALED_DROP`` and ``POISON_DROP``, and side H adds replays of one accepted record. Every 400 cycles each side reads its counters of decode events. At the end every counter of both sides, side H's counters from side E and the per-context counts are compared with the model, and again after every counter is cleared and a shorter storm runs. ``+storm_picks=MASK`` limits the kinds of TLP.
+     - Register map, Request handling, Inbound records
+   * - ``counter_monotonic``
+     - 3,000 reads of a counter, offered as fast as the link takes them, while its events occur: side H's ``UNSUPPORTED_POSTED`` and ``UR_SENT`` read from side E, then each side's own counters read between its own events with a clear every 97 reads. No read may return less than an earlier read of the same counter, except after a clear, and every read is compared with the model. The cycles per read are printed.
+     - Register map, Simultaneous accesses
+   * - ``sealed_replay_edge``
+     - Marks of 100, 191, 255, 4,095, 2^32 - 1, 2^32 and 2^32 + 63, each followed by counters 64, 63, 62, 1 and 0 below it, a repeat of 63, a jump of 64 and the counters that the jump leaves 63 and 64 behind. Sixteen records closed by one metadata TLP with counters that move the mark inside the burst. Then 24 mark restores to 100 above the mark, each racing the close of one record from 44 cycles before to 2 cycles after the restore, with counters above, at, and below the restored value and below the old mark. Afterwards the racing counter, and below the restored value also the restored value and one between the marks, must be refused, and the mark must read back as expected. Every record must close without a dropped piece.
+     - Inbound records, Sealed-path registers, Rules of the sealed path
+   * - ``register_file_reset``
+     - Scratchpads, messages, counters, inbound records and a restored mark are written, and reset comes in the middle of that traffic three times. Reads of counters, scratchpads, messages, marks and counts on both sides, an event, and a scratchpad and message write with reads behind them are offered in the first cycle after reset. Every value must be its reset value or the newly written one, and an inbound record with counter 0 of each context must be accepted. It also runs with the simulator's random initial state, seeds 3 and 4 (``top_register_file_reset_init`` in the test list).
+     - Clock and reset, Register map, Inbound records
 Planned tests of the sealed path
 --------------------------------
 
-These tests need the sealed path (gva_seal, gva_keys and the key port), which is not built yet. They are listed here so that the cases are not lost, and none of them runs today. The counterexamples of the Murphi models (see the model checking notes, section Counterexamples) join this list as directed tests. The two that need only the plain path already run as ``model_split_order`` and ``model_link_down_ca``.
+These cases have no test of their own yet. They are listed here so that the cases are not lost. The counterexamples of the Murphi models (see the model checking notes, section Counterexamples) join this list as directed tests. The two that need only the plain path already run as ``model_split_order`` and ``model_link_down_ca``.
 
 .. list-table:: Planned sealed-path tests
    :header-rows: 1
@@ -350,8 +406,6 @@ These tests need the sealed path (gva_seal, gva_keys and the key port), which is
      - A forged tag while the next record of the same context is in flight.
    * - ``sealed_rollover``
      - Rollover with records in flight under both epochs, and a record of the previous epoch that reaches verify after grace (tag failure).
-   * - ``sealed_replay_edge``
-     - Counters exactly 63 and exactly 64 behind the anti-replay high-water mark (accepted once, and refused).
    * - ``sealed_rewrite``
      - The host rewrites a data piece after the record closed (design review R1).
    * - ``sealed_counter_persist``
@@ -360,8 +414,6 @@ These tests need the sealed path (gva_seal, gva_keys and the key port), which is
      - Zeroize in the middle of an outbound TLP, an inbound record and a sealed read (design review R3).
    * - ``sealed_hold_stall``
      - Enclave credits withheld until every hold buffer is closed; the next authentic record waits, it is not dropped (design review R5).
-   * - ``sealed_read_split_wait``
-     - A sealed read split into two completions with an inbound record and plain writes between them (design review R7).
    * - ``sealed_read_interleave``
      - Completions of two sealed reads interleaved A0, B0, A1, B1; both verify.
    * - ``sealed_read_latency``

@@ -102,6 +102,7 @@ endtask
 
 // Held host completions, released by the filter, and records placed for contexts 0 to 7
 task automatic flight_setup();
+  sr_model_self_check();
   fetch_setup();
   flight_clear();
   reg_write(SIDE_E, QUARANTINE_THRESHOLD, 32'd0);
@@ -338,7 +339,7 @@ task automatic test_sealed_read_tags();
     flight_load("load after every tag was in use");
   end
   set_sizes(SIDE_H, SIZE_256, SIZE_512);
-  read_seal_state();
+  sr_finish();
 endtask
 
 // Four sealed reads of two records with a plain read after each, taken to a stage before the
@@ -415,7 +416,7 @@ task automatic test_sealed_read_link_stages();
   set_noise(10, 80, 100);
   for (int round = 0; round < 2; round++)
   for (int stage = (round == 0) ? first_stage : 0; stage < 4; stage++) flight_link_stage(stage);
-  read_seal_state();
+  sr_finish();
 endtask
 
 // Model's view of a read whose host read stays silent past the completion timeout
@@ -521,7 +522,7 @@ task automatic test_sealed_read_timeout_stages();
   flight_setup();
   set_noise(10, 80, 100);
   for (int stage = 0; stage < 4; stage++) flight_timeout_stage(stage);
-  read_seal_state();
+  sr_finish();
 endtask
 
 // Place a record of context c whose last ciphertext byte, tag or counter was changed after
@@ -627,7 +628,7 @@ task automatic test_sealed_read_forge_last();
     fetch_place(c, first + forged_record, 0, 0);
   end
   flight_load("load after the forged records");
-  read_seal_state();
+  sr_finish();
 endtask
 
 // Zeroize or enclave link down in the cycles around a record's last completion beat on H RX
@@ -724,7 +725,7 @@ task automatic test_sealed_read_zeroize_edge();
   end
   progress($sformatf("enclave link down from %0d to %0d cycles after the last completion beat",
                      earliest, latest));
-  read_seal_state();
+  sr_finish();
 endtask
 
 // A tag failure, a poisoned completion and a zeroize among four sealed reads in flight
@@ -912,7 +913,7 @@ task automatic test_sealed_read_split_wait();
   env.cfg[SIDE_H].rcb = 64;
   set_sizes(SIDE_H, SIZE_256, SIZE_512);
   flight_load("load after the split reads");
-  read_seal_state();
+  sr_finish();
   env.model.inbound.check_memory(env.memory[SIDE_E]);
 endtask
 
@@ -973,6 +974,7 @@ task automatic test_sealed_read_inbound_perf();
   real gbps;
   longint worst = 0;
   int measured = 0;
+  int over = 0;
   watchdog_limit = 6000000;
   flight_setup();
   flight_inbound_setup();
@@ -1068,16 +1070,21 @@ task automatic test_sealed_read_inbound_perf();
     latency = track.first_data_cycle - fetch_last_beat(index);
     measured++;
     if (latency > worst) worst = latency;
-    env.scoreboard.check(latency <= FETCH_LATENCY_LIMIT, $sformatf(
-                         "record %0d of context %0d: latency %0d cycles while inbound records verify, over %0d",
-                         r, c, latency, FETCH_LATENCY_LIMIT));
+    if (latency > FETCH_LATENCY_LIMIT) begin
+      over++;
+      progress($sformatf("record %0d of context %0d: latency %0d cycles, over %0d", r, c, latency,
+                         FETCH_LATENCY_LIMIT));
+    end
   end
   flight_replays_on = 0;
   wait_idle(FLIGHT_IDLE_LIMIT);
   $display("sealed_read_inbound_perf: sealed-read latency %0d cycles worst of %0d reads while inbound records verify (%0d replays)",
            worst, measured, flight_replays);
+  env.scoreboard.check(over == 0 && measured == FLIGHT_LATENCY_READS, $sformatf(
+                       "%0d of %0d sealed reads over %0d cycles while inbound records verify, worst %0d",
+                       over, measured, FETCH_LATENCY_LIMIT, worst));
   env.cfg[SIDE_H].rcb = 64;
-  read_seal_state();
+  sr_finish();
   env.model.inbound.check_memory(env.memory[SIDE_E]);
 endtask
 
