@@ -135,10 +135,9 @@ class gva_tb_sealed_read;
   int interleaved_pairs;
   int faults_applied;
   int most_outstanding;
+  int most_requests_open;
   int ambiguous;
 
-  // Tag-failure counts of a context that a zeroize under a read in flight left open
-  bit tag_counts_open[SEAL_CONTEXTS];
 
   function new(gva_tb_model model);
     this.model = model;
@@ -149,7 +148,6 @@ class gva_tb_sealed_read;
     requests.delete();
     faults.delete();
     pool.delete();
-    foreach (tag_counts_open[c]) tag_counts_open[c] = 0;
   endfunction
 
   // Report a stimulus whose outcome the specification leaves open; the test must avoid it
@@ -503,8 +501,10 @@ class gva_tb_sealed_read;
                   tlp.describe(), board.writes_done[SIDE_H], sr.required_writes));
     check_queue_order(sr.request, tlp);
 
-    // The slot is looked up when the data read is issued; the model looked it up at the request
-    if (!read.metadata && read.half != 1 && select_slot(sr.context_id, record.epoch) != record.slot)
+    // The slot is looked up when the data read is issued; the model looked it up at the request.
+    // A read that a zeroize has left free to abort needs no second look.
+    if (!read.metadata && read.half != 1 && !sr.read.may_abort &&
+        select_slot(sr.context_id, record.epoch) != record.slot)
       test_error($sformatf("context %0d key state changed between a read and its data read of record %0d",
                            sr.context_id, record.index));
     read.issued = 1;
@@ -748,7 +748,20 @@ class gva_tb_sealed_read;
       end
       default: while (pool.size() > 0) release_all(0);
     endcase
+    count_open();
     forget();
+  endfunction
+
+  // Sealed reads that have a host read out and no final completion yet
+  function void count_open();
+    int count = 0;
+    foreach (requests[i]) begin
+      bit started = 0;
+      if (requests[i].read.done) continue;
+      foreach (requests[i].host_reads[k]) if (requests[i].host_reads[k].issued) started = 1;
+      count += started;
+    end
+    if (count > most_requests_open) most_requests_open = count;
   endfunction
 
   function void forget();
@@ -807,7 +820,8 @@ class gva_tb_sealed_read;
       gva_tb_sr_request sr = requests[i];
       if (sr.context_id != context_id || sr.read.done) continue;
       sr.read.may_abort = 1;
-      tag_counts_open[context_id] = 1;
+      model.seal.tag_fail_slack[context_id]++;
+      model.seal.quarantine_slack[context_id]++;
       model.counter_slack[SIDE_E][EVENT_TAG_FAIL]++;
       model.log_unknown(SIDE_E);
       if (model.seal.quarantine_threshold != 0 &&
@@ -823,11 +837,6 @@ class gva_tb_sealed_read;
     value = '0;
     if (address >= 14'h2000 && address < 14'h2400 && address[5:0] == 6'(CTX_HOLDS) &&
         !holds_settled(c)) begin
-      care = '0;
-      return 1;
-    end
-    if (address >= 14'h2800 && address < 14'h2C00 && tag_counts_open[c] &&
-        address[5:0] inside {6'(CTX_TAG_FAIL_COUNT), 6'(CTX_QUARANTINE_FAILS)}) begin
       care = '0;
       return 1;
     end

@@ -182,9 +182,14 @@ module tb_gva_bridge;
     end
   end
 
-  // Nothing leaves the bridge while it is in reset
+  // Nothing leaves the bridge while it is in reset. An unknown output counts as a violation from
+  // the second cycle of reset, which leaves one edge for flops with a synchronous reset.
+  int reset_cycles;
+
   always @(posedge clk) begin
-    if (env != null && !rst_n) begin
+    if (rst_n) reset_cycles = 0;
+    else reset_cycles++;
+    if (env != null && !rst_n && reset_cycles == 1) begin
       env.scoreboard.require(brg_ectl_rx_ready !== 1'b1 && brg_hctl_rx_ready !== 1'b1,
                              "RX ready during reset");
       env.scoreboard.require(brg_ectl_tx_valid !== 1'b1 && brg_hctl_tx_valid !== 1'b1,
@@ -192,9 +197,26 @@ module tb_gva_bridge;
       env.scoreboard.require(brg_ectl_irq_valid !== 1'b1 && brg_hctl_irq_valid !== 1'b1,
                              "interrupt valid during reset");
       env.scoreboard.require(brg_kmgr_key_ready !== 1'b1, "key port ready during reset");
-      env.scoreboard.require(brg_ectl_rx_credit[$bits(gva_rx_credit_t
-                             )-1] !== 1'b1 && brg_hctl_rx_credit[$bits(gva_rx_credit_t)-1] !== 1'b1,
-                             "credit release during reset");
+      env.scoreboard.require(
+          brg_ectl_rx_credit.ph_valid !== 1'b1 && brg_ectl_rx_credit.pd_valid !== 1'b1 &&
+          brg_ectl_rx_credit.nph_valid !== 1'b1 && brg_ectl_rx_credit.npd_valid !== 1'b1 &&
+          brg_hctl_rx_credit.ph_valid !== 1'b1 && brg_hctl_rx_credit.pd_valid !== 1'b1 &&
+          brg_hctl_rx_credit.nph_valid !== 1'b1 && brg_hctl_rx_credit.npd_valid !== 1'b1,
+          "credit release during reset");
+    end
+    if (env != null && !rst_n && reset_cycles > 1) begin
+      env.scoreboard.require(brg_ectl_rx_ready === 1'b0 && brg_hctl_rx_ready === 1'b0,
+                             "RX ready not low during reset");
+      env.scoreboard.require(brg_ectl_tx_valid === 1'b0 && brg_hctl_tx_valid === 1'b0,
+                             "TX valid not low during reset");
+      env.scoreboard.require(brg_ectl_irq_valid === 1'b0 && brg_hctl_irq_valid === 1'b0,
+                             "interrupt valid not low during reset");
+      env.scoreboard.require(brg_kmgr_key_ready === 1'b0, "key port ready not low during reset");
+      env.scoreboard.require(
+          {brg_ectl_rx_credit.ph_valid, brg_ectl_rx_credit.pd_valid, brg_ectl_rx_credit.nph_valid,
+           brg_ectl_rx_credit.npd_valid, brg_hctl_rx_credit.ph_valid, brg_hctl_rx_credit.pd_valid,
+           brg_hctl_rx_credit.nph_valid, brg_hctl_rx_credit.npd_valid} === 8'h00,
+          "credit release not low during reset");
     end
   end
 
@@ -534,6 +556,8 @@ module tb_gva_bridge;
 `ifndef VERILATOR
   `include "gva_tb_inbound_tests.svh"
   `include "gva_tb_sealed_read_tests2.svh"
+  `include "gva_tb_sealed_read_tests3.svh"
+  `include "gva_tb_register_file_tests.svh"
 `else
   function automatic bit is_inbound_test(string name);
     return 0;
@@ -547,6 +571,20 @@ module tb_gva_bridge;
   endfunction
 
   task automatic run_sealed_read_test2(string name);
+  endtask
+
+  function automatic bit is_sealed_read_test3(string name);
+    return 0;
+  endfunction
+
+  task automatic run_sealed_read_test3(string name);
+  endtask
+
+  function automatic bit is_register_file_test(string name);
+    return 0;
+  endfunction
+
+  task automatic run_register_file_test(string name);
   endtask
 `endif
 
@@ -577,6 +615,8 @@ module tb_gva_bridge;
     wait_cycles(80);
     if (is_inbound_test(test_name)) run_inbound_test(test_name);
     else if (is_sealed_read_test2(test_name)) run_sealed_read_test2(test_name);
+    else if (is_sealed_read_test3(test_name)) run_sealed_read_test3(test_name);
+    else if (is_register_file_test(test_name)) run_register_file_test(test_name);
     else run_test(test_name);
     finish_test();
   end
