@@ -13,8 +13,15 @@ SYNTH_SCRIPT := tools/synth.sh
 
 # Equivalence
 EQUIV_CMD ?= eqcheck
+EQUIV_SCRIPT := tools/equiv.sh
 
-export SIM_CMD SIM_TOP_OPT SIM_SEED_OPT SIM_RANDOM_INIT_OPT SYNTH_CMD
+# Layout and sign-off
+PNR_SCRIPT := tools/pnr.sh
+
+# Gate-level simulation with the kit's cell models, whose timing blocks stay off
+SIM_GATE_OPT := -nospecify
+
+export SIM_CMD SIM_TOP_OPT SIM_SEED_OPT SIM_RANDOM_INIT_OPT SYNTH_CMD SIM_GATE_OPT
 
 # Check that the flow's tools are installed
 .PHONY: tool-check

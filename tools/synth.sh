@@ -50,8 +50,13 @@ for entry in "${units[@]}"; do
   done
   [ "$top" = gva_bridge ] || args=("${common[@]}" "${args[@]}")
   echo "synth: $top"
-  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" --sdc syn/gva.sdc --same-polarity --threads "$(nproc)" \
-    -o "$out/$top.v" "${args[@]}" >"$out/$top.log" 2>&1; then
+
+  # Keep the inner stages for the equivalence check when asked
+  stages=()
+  [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--stages "$out/$top.stages")
+
+  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" --sdc syn/gva.sdc --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" \
+    ${stages[@]+"${stages[@]}"} -o "$out/$top.v" "${args[@]}" >"$out/$top.log" 2>&1; then
     echo "synth: $top failed, see $out/$top.log"
     status=1
     continue

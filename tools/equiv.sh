@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+# Equivalence of a netlist of the whole bridge with the RTL
+set -euo pipefail
+[ $# -eq 3 ] || { echo "usage: equiv.sh NETLIST STAGES_FOLDER WORK_FOLDER"; exit 1; }
+netlist=$1
+stages=$2
+work=$3
+budget=${EQUIV_BUDGET_S:-3600}
+[ -f "$netlist" ] || { echo "equiv: netlist $netlist is missing"; exit 1; }
+[ -d "$stages" ] || { echo "equiv: stages folder $stages is missing"; exit 1; }
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+[ -d "$lib_dir" ] || { echo "equiv: ASAP7 libraries not found in $lib_dir"; exit 1; }
+
+# Slow-corner libraries as in synthesis, macros last
+lib_files=()
+for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  lib_files+=("$lib_dir/asap7sc7p5t_$name")
+done
+for macro in fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeregfile_128x64; do
+  lib_files+=("$lib_dir/$macro.lib")
+done
+
+# Lay out a real work folder with the inputs one level below, as eqcheck needs
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+cp "$netlist" "$work/in/net.v"
+cp -r "$stages" "$work/in/stages"
+
+# Write the reference from the RTL
+echo "equiv: writing the reference of gva_bridge"
+lib_args=()
+for file in "${lib_files[@]}"; do
+  lib_args+=(--lib "$file")
+done
+if ! gatesyn ref --top gva_bridge "${lib_args[@]}" -o "$work/in/ref.v" \
+  --findings "$work/in/findings.txt" -f rtl/gva_bridge.f >"$work/ref.log" 2>&1; then
+  echo "equiv: the reference could not be written, see $work/ref.log"
+  exit 1
+fi
+
+# Write the job
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: 'gva_bridge'"
+  echo "verilog_design2_top: 'gva_bridge'"
+  printf "liberty_files: ["
+  printf "'%s', " "${lib_files[@]}" | sed 's/, $//'
+  echo "]"
+  echo "mode: replace"
+  echo "golden_x: ${EQUIV_GOLDEN_X:-free}"
+  echo "coarse_cells: true"
+  echo "clock: ['clk']"
+  echo "hints: ['in/stages']"
+  echo "threads: ${EQUIV_THREADS:-2}"
+  echo "budget_wall_s: $budget"
+  echo "report_json: 'report.json'"
+  echo "log_file: 'eqcheck.log'"
+} >"$work/job.yaml"
+
+# Prove it; only exit 0 is a pass
+echo "equiv: proving $(basename "$netlist") against the RTL, budget $budget s"
+start=$(date +%s)
+status=0
+(cd "$work" && eqcheck --config job.yaml) >"$work/eqcheck.out" 2>&1 || status=$?
+elapsed=$(( $(date +%s) - start ))
+tail -n 5 "$work/eqcheck.out"
+case $status in
+  0) echo "equiv: equivalent, $elapsed s" ;;
+  1) echo "equiv: NOT equivalent, $elapsed s, see $work/eqcheck.out" ;;
+  2) echo "equiv: no answer within the budget, $elapsed s, which is not a pass" ;;
+  *) echo "equiv: eqcheck could not run (exit $status), see $work/eqcheck.out" ;;
+esac
+exit $status

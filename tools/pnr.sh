@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Layout and sign-off of the whole bridge
+set -euo pipefail
+root=$(pwd)
+out=$root/${1:-build/pnr}
+cores=${PNR_CORES:-4}
+flow=$out/flow
+[ -d "${FLOW_HOME:-}" ] || { echo "pnr: FLOW_HOME does not name the OpenROAD flow"; exit 1; }
+for tool in gatesyn laypnr eqcheck yosys; do
+  command -v $tool >/dev/null || { echo "pnr: $tool is missing"; exit 1; }
+done
+mkdir -p "$out"
+start=$(date +%s)
+
+# Synthesize the bridge with the stages that eqcheck reads
+if [ "${PNR_SKIP_SYNTH:-0}" = 1 ] && [ -f "$out/synth/gva_bridge.v" ]; then
+  echo "pnr: synthesis kept from the last run"
+else
+  SYNTH_STAGES=1 bash tools/synth.sh "$out/synth" "gva_bridge rtl/gva_bridge.f"
+fi
+
+# Place and route from the netlist, in a fresh work folder
+echo "pnr: layout of gva_bridge on $cores cores, about five minutes per 150,000 cells when the machine is idle"
+rm -rf "$flow"
+mkdir -p "$flow"
+layout_start=$(date +%s)
+if ! (cd "$flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$flow" \
+  GVA_NETLIST="$out/synth/gva_bridge.v" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
+  finish) >"$out/layout.log" 2>&1; then
+  echo "pnr: layout failed, see $out/layout.log"
+  tail -20 "$out/layout.log"
+  exit 1
+fi
+echo "pnr: layout took $(( $(date +%s) - layout_start )) s"
+
+# Read the sign-off figures
+status=0
+python3 tools/pnr_summary.py --flow "$flow" --out "$out/summary.txt" || status=1
+
+# Prove the routed netlist equal to the RTL
+routed=$(find "$flow/results" -name 6_final.v | head -n 1)
+if [ -z "$routed" ]; then
+  echo "pnr: the routed netlist 6_final.v is missing"
+  status=1
+elif ! bash tools/equiv.sh "$routed" "$out/synth/gva_bridge.stages" "$out/equiv"; then
+  status=1
+fi
+
+echo "pnr: total $(( $(date +%s) - start )) s"
+if [ $status -ne 0 ]; then
+  echo "pnr: FAILED, see the lines above"
+fi
+exit $status
