@@ -13,7 +13,7 @@ WAIVERS := rtl/lint/verilator_waivers.vlt
 # Shipped builds: top and file list
 SHIPPED := gva_bridge:$(DESIGN_F) gva_aes_ctr:rtl/aes/gva_aes_ctr.f gva_ghash:rtl/ghash/gva_ghash.f
 
-.PHONY: all check lint test vectors elab synth model formal mutants clean coverage
+.PHONY: all check lint test vectors elab synth model formal mutants clean coverage pnr gates
 
 all: check
 
@@ -50,6 +50,16 @@ elab:
 # Synthesize each unit and the whole design at the slow corner
 synth:
 	bash $(SYNTH_SCRIPT) $(BUILD)/synth
+
+# Lay out the whole design and check timing, routing and equivalence
+pnr:
+	bash $(PNR_SCRIPT) $(BUILD)/pnr
+
+# Simulate the synthesized netlist: top-level tests and reset from an unknown state
+gates:
+	bash $(SYNTH_SCRIPT) $(BUILD)/gates "gva_bridge $(DESIGN_F)"
+	GATE_NETLIST=$(BUILD)/gates/gva_bridge.v SIM_CMD="$(SIM_CMD) $(SIM_GATE_OPT)" \
+	  python3 dv/scripts/regress.py --list dv/gate/tests.list --build $(BUILD)/gates --jobs $(JOBS)
 
 # Model-check the ordering protocol and the inbound record pipeline
 model:

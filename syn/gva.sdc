@@ -3,14 +3,26 @@
 # Clock of 533 MHz
 set clock_period 1876
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Clock margins
+# Hold is checked against the same edge, so jitter drops out of it and only the clock tree's
+# variation is left. The hold margin is therefore smaller than the setup margin.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port budgets: the controllers register both sides of every stream
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max [expr {0.30 * $clock_period}] -clock clk $data_inputs
 set_input_delay -min [expr {0.05 * $clock_period}] -clock clk $data_inputs
 set_output_delay -max [expr {0.30 * $clock_period}] -clock clk [all_outputs]
 set_output_delay -min [expr {0.05 * $clock_period}] -clock clk [all_outputs]
 
-# Reset is asynchronous and unbuffered before placement
+# Clock gates
+# Every gated clock comes from the clock-gate wrapper (latch and AND gate), so the check is set
+# for the whole design. The latch output must be steady from before the clock rises until it falls.
+set_clock_gating_check -setup 20 -hold 10
+
+# Timing exceptions
+# The reset input feeds only the reset synchronizer, whose first stage may go metastable by
+# design. The synchronized reset that leaves it is timed for recovery and removal.
 set_false_path -from [get_ports rst_n]
