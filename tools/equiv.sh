@@ -1,10 +1,13 @@
 #!/usr/bin/env bash
 # Equivalence of a netlist of the whole bridge with the RTL
 set -euo pipefail
-[ $# -eq 3 ] || { echo "usage: equiv.sh NETLIST STAGES_FOLDER WORK_FOLDER"; exit 1; }
+[ $# -ge 3 ] || { echo "usage: equiv.sh NETLIST STAGES_FOLDER WORK_FOLDER [TOP SOURCES..]"; exit 1; }
 netlist=$1
 stages=$2
 work=$3
+top=${4:-gva_bridge}
+sources=("${@:5}")
+[ ${#sources[@]} -gt 0 ] || sources=(-f rtl/gva_bridge.f)
 budget=${EQUIV_BUDGET_S:-3600}
 [ -f "$netlist" ] || { echo "equiv: netlist $netlist is missing"; exit 1; }
 [ -d "$stages" ] || { echo "equiv: stages folder $stages is missing"; exit 1; }
@@ -30,13 +33,13 @@ cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
 
 # Write the reference from the RTL
-echo "equiv: writing the reference of gva_bridge"
+echo "equiv: writing the reference of $top"
 lib_args=()
 for file in "${lib_files[@]}"; do
   lib_args+=(--lib "$file")
 done
-if ! gatesyn ref --top gva_bridge "${lib_args[@]}" -o "$work/in/ref.v" \
-  --findings "$work/in/findings.txt" -f rtl/gva_bridge.f >"$work/ref.log" 2>&1; then
+if ! gatesyn ref --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" \
+  --findings "$work/in/findings.txt" "${sources[@]}" >"$work/ref.log" 2>&1; then
   echo "equiv: the reference could not be written, see $work/ref.log"
   exit 1
 fi
@@ -46,8 +49,8 @@ fi
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: 'gva_bridge'"
-  echo "verilog_design2_top: 'gva_bridge'"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
   printf "liberty_files: ["
   printf "'%s', " "${lib_files[@]}" | sed 's/, $//'
   echo "]"
