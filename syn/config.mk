@@ -32,5 +32,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Timing repair keeps the logic and pin order of synthesis, so that the routed netlist stays
+# close to the synthesized one for the equivalence check
+export SKIP_PIN_SWAP = 1
+
 # Sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl

@@ -1,0 +1,89 @@
+Layout and sign-off
+===================
+
+The whole bridge (``gva_bridge``) is synthesized, placed and routed in one piece on the ASAP7 platform of OpenROAD-flow-scripts at 1,876 ps (533 MHz). The routed netlist is then proved equal to the RTL, and the synthesized netlist is simulated at gate level. ``make pnr`` runs the layout and the equivalence check, and ``make gates`` runs the gate-level tests. Neither is part of ``make check``, and both must pass before a release.
+
+Running the layout
+------------------
+
+You need ``FLOW_HOME`` set to the ``flow`` folder of OpenROAD-flow-scripts. Then run:
+
+.. code-block:: sh
+
+   make pnr
+   PNR_CORES=8 make pnr
+
+The layout uses four cores unless ``PNR_CORES`` says otherwise. On an idle machine it takes about five minutes per 150,000 cells, and much longer when other jobs share the machine (see Results). Everything is written below ``build/pnr``:
+
+.. list-table:: Outputs of ``make pnr``
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Path
+     - Contents
+   * - ``build/pnr/synth``
+     - the synthesized netlist of ``gva_bridge``, its log and the inner stages of synthesis that guide the equivalence check
+   * - ``build/pnr/flow``
+     - the work folder of the flow (``results``, ``reports``, ``logs`` and ``objects`` below ``asap7/gva_bridge/base``)
+   * - ``build/pnr/layout.log``
+     - the output of every layout step
+   * - ``build/pnr/summary.txt``
+     - the sign-off figures and the targets that were missed
+   * - ``build/pnr/equiv``
+     - the reference written from the RTL, the job file and the log of the equivalence check
+
+The settings of the flow are in ``syn/config.mk`` and the constraints in ``syn/gva.sdc``. The same constraints are used for synthesis. ``syn/signoff.tcl`` runs after the flow's final report and writes the figures that the summary reads to ``6_signoff.rpt``, and the five worst setup and hold paths of each corner to ``6_signoff_paths.rpt``.
+
+What is checked
+---------------
+
+``make pnr`` fails unless every one of these holds:
+
+.. list-table:: Sign-off targets
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Target
+   * - routing
+     - every signal net routed, and no DRC violation left by the detailed router
+   * - setup
+     - no negative slack at the slow corner (WC, 0.63 V, 100 C) or the fast corner (BC, 0.77 V, 25 C)
+   * - hold
+     - no negative slack at either corner
+   * - equivalence
+     - the routed netlist is proved equal to the RTL, with the RAM and register-file macros compared at their pins
+
+A report or a line that the summary expects and cannot find fails the run, and so does an equivalence check that ends without an answer.
+
+Constraints
+-----------
+
+Every input except ``clk`` and every output has a maximum delay of 30 % and a minimum delay of 5 % of the period. The delays refer to a virtual clock (``clk_ports``) for the controllers' registers. During layout its latency follows the arrival of ``clk`` at the bridge's registers, because the controllers are clocked through a tree like the bridge's. The setup uncertainty is 50 ps and the hold uncertainty 20 ps.
+
+Every gated clock comes from the clock-gate wrapper, a latch and an AND gate, so the clock-gating check (20 ps setup, 10 ps hold) is set for the whole design.
+
+The only timing exception is a false path from ``rst_n``, which feeds nothing but the reset synchronizer. The synchronized reset is timed for recovery and removal at every register.
+
+Macros
+------
+
+The RAM and register-file macros of the platform are placed as macros, with a halo of 2 um, and their libraries are read at both corners. The platform has no layout for them, so the GDS merge accepts empty cells named ``fake*``. The macro libraries have one set of figures, which is used at both corners.
+
+Gate-level tests
+----------------
+
+``make gates`` synthesizes ``gva_bridge`` into ``build/gates`` and runs the tests of ``dv/gate/tests.list`` on that netlist, with the platform's cell models (their timing blocks off) and the project's macro models:
+
+.. list-table:: Gate-level tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``gate_smoke``, ``gate_sealed_out``, ``gate_sealed_in``
+     - the top-level tests ``smoke``, ``sealed_out`` and ``sealed_in`` of ``tb_gva_bridge``, with the file list ``dv/gate/tb.f`` in place of the RTL
+   * - ``gate_reset``
+     - ``tb_gva_gate_reset``: every register starts unknown, and the data inputs are unknown while their valid is low. In the last cycle of reset and in each of 200 cycles after it, the RX ready, TX valid, interrupt valid and the four credit releases of both sides and the key port's ready must be known.
+
+The netlist that the tests read is named by ``GATE_NETLIST``, so the same file lists run the routed netlist too.
