@@ -839,10 +839,6 @@ module gva_bridge
   );
 
   // Outbound reads, requester E and completer H
-  logic sea_npt_verify_waiting;
-
-  assign sea_npt_verify_waiting = 1'b0;
-
   gva_read_dir #(
       .NUM_TAGS    (NUM_TAGS),
       .SEALED_READS(1'b1)
