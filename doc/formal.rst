@@ -124,7 +124,7 @@ The simulator checks the safety half with ``gva_read_dir_final_sva``, which is b
 Sealed path
 -----------
 
-Three rules of the sealed path are checked on gva_keys and gva_seal_inbound: record counters are never reused and never wrap, no inbound sealed beat leaves before its tag check has passed, and a hold buffer is zero before it is reused. The first and the last are proven, and the second holds only up to its bounded depth.
+Three rules of the sealed path are checked on gva_keys and gva_seal_inbound: record counters are never reused and never wrap, no inbound sealed beat leaves before its tag check has passed, and a hold buffer is zero before it is reused. The first and the last are proven, and the second holds only up to its bounded depth. The counter proof was also run on a copy with the increment of an allocation removed, and its ``prove`` task did not pass (the induction step failed on ``counter_raised_a``).
 
 Sizes
 ~~~~~
@@ -147,9 +147,9 @@ With the clock of ``gva_formal_clock.v``, the post-reset scrub of gva_seal_inbou
      - ``bmc`` result
      - ``prove`` result
    * - ``gva_keys_counter``
-     - ``gva_keys``
-     - 30 steps (13 cycles)
-     - PASS in 19 s
+     - ``gva_keys`` at 2 contexts
+     - 50 steps (25 cycles)
+     - undecided (TIMEOUT at 3,000 s after step 39)
      - PASS in 12 s (k-induction, 4 steps)
    * - ``gva_seal_inbound_release``
      - ``gva_seal_inbound``
@@ -188,7 +188,9 @@ The harness drives gva_keys with free lookups from all three clients, free regis
 
 Together these rules say that a context never seals two records under one counter, so it never uses one key and IV pair twice, whatever keys are loaded into it, and that no counter wraps. Two contexts loaded with the same key and salt are outside the property, because keeping them apart is the key manager's task.
 
-The ``cover`` task shows that the ``bmc`` depth reaches the cases that matter. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 28 (14 cycles) and the second at step 48 (24 cycles), so the ``bmc`` depth of 50 steps (25 cycles) covers a key load, an allocation, a zeroize, a reload and the next allocation. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness. You run it with ``sby -f gva_keys_counter.sby cover`` in ``dv/formal``, and ``make formal`` does not run it.
+The ``bmc`` task of the counter proof does not finish. Its steps slow down sharply past step 30, and at a load average near 60 it checked steps 0 to 39 (19 cycles, past the first allocation) in 33 minutes and spent the remaining 17 minutes of its 3,000 s time-out on step 40. A run with the same harness and the free store model reached step 40 in the same time. ``make formal`` therefore fails on this task until it completes on a quieter machine or with a faster engine. abc ``bmc3`` could not be tried, because the model that sby writes for it still holds undefined bits.
+
+The ``cover`` task shows which depth the ``bmc`` task needs. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 28 (14 cycles) and the second at step 48 (24 cycles), so a ``bmc`` depth of 50 steps (25 cycles) covers a key load, an allocation, a zeroize, a reload and the next allocation. The guided search took 7.5 minutes. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness. You run it with ``sby -f gva_keys_counter.sby cover`` in ``dv/formal``, and ``make formal`` does not run it.
 
 The induction uses these invariants. While the reset sweep runs, the loader is in its sweep state with the pipeline empty, and the watched context has been cleared exactly when the sweep index has passed it. The last counter handed out is below the stored counter. A step of the watched context in stage 2 carries the stored counter as its table read data. A register access is alone in the pipeline, and stage 1 never holds the context that stage 2 writes. Each lookup in stages 1 and 2 belongs to a different client, matches the operation and context that the harness recorded for it, and the clients with a lookup open are exactly those in the pipeline.
 
