@@ -190,7 +190,7 @@ Together these rules say that a context never seals two records under one counte
 
 The ``bmc`` task of the counter proof does not finish. Its steps slow down sharply past step 30, and at a load average near 60 it checked steps 0 to 39 (19 cycles, past the first allocation) in 33 minutes and spent the remaining 17 minutes of its 3,000 s time-out on step 40. A run with the same harness and the free store model reached step 40 in the same time. ``make formal`` therefore fails on this task until it completes on a quieter machine or with a faster engine. abc ``bmc3`` could not be tried, because the model that sby writes for it still holds undefined bits.
 
-The ``cover`` task shows which depth the ``bmc`` task needs. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 28 (14 cycles) and the second at step 48 (24 cycles), so a ``bmc`` depth of 50 steps (25 cycles) covers a key load, an allocation, a zeroize, a reload and the next allocation. The guided search took 7.5 minutes. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness. You run it with ``sby -f gva_keys_counter.sby cover`` in ``dv/formal``, and ``make formal`` does not run it.
+The ``cover`` task shows which depth the ``bmc`` task needs. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 28 (14 cycles) and the second at step 48 (24 cycles), so a ``bmc`` depth of 50 steps (25 cycles) covers a key load, an allocation, a zeroize, a reload and the next allocation. The guided search reached both in 7.5 minutes with the watched store model, and in 19 minutes with the free store model that the proof now uses, at a load average near 60. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness. You run it with ``sby -f gva_keys_counter.sby cover`` in ``dv/formal``, and ``make formal`` does not run it.
 
 The induction uses these invariants. While the reset sweep runs, the loader is in its sweep state with the pipeline empty, and the watched context has been cleared exactly when the sweep index has passed it. The last counter handed out is below the stored counter. A step of the watched context in stage 2 carries the stored counter as its table read data. A register access is alone in the pipeline, and stage 1 never holds the context that stage 2 writes. Each lookup in stages 1 and 2 belongs to a different client, matches the operation and context that the harness recorded for it, and the clients with a lookup open are exactly those in the pipeline.
 
