@@ -129,7 +129,7 @@ Three rules of the sealed path are checked on gva_keys and gva_seal_inbound: rec
 Sizes
 ~~~~~
 
-The proofs run at the product's sizes: 16 contexts, 16 hold buffers and 256-byte records. These sizes are constants of ``gva_pkg`` (``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``) and not module parameters, so smaller sizes cannot be reached without a change to the RTL. The harnesses keep the state small by abstraction instead, as described below.
+The proofs run at the product's sizes: 16 contexts, 16 hold buffers and 256-byte records. gva_seal_inbound takes ``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES`` as parameters, but only its anti-replay register file follows ``NUM_CONTEXTS``. The hold buffers, tables and banks are still sized from ``gva_pkg``, so the inbound proofs cannot run at 2 hold buffers and 64-byte records yet, and their harnesses use the product values. The harnesses keep the state small by abstraction instead, as described below.
 
 Two RAM models with one watched word replace the RAM wrappers in the counter and scrub proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. Each store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
 
@@ -193,6 +193,8 @@ Tag check before release
 
 The harness drives gva_seal_inbound with free TLPs from rx_parse, free link, tick, zeroize, quarantine and mark-restore inputs, and free output ready. The engines follow their interface rules with free data: the AES engine answers every request exactly 16 cycles later with the request's tag and a free block and slot-valid bit, GHASH gives exactly one result two cycles after each last block with a free ``match``, and the key store answers each lookup once after any delay. The buffer of each GHASH result is the buffer being hashed when its last block was taken.
 
+The anti-replay entries are 128 bits wide, one bus beat, so the proof's RAM model returns free data for them and every anti-replay check reads a free entry in this proof. The release rule does not depend on the outcome of the check.
+
 The harness keeps one bit per buffer that is set when the latest GHASH result of that buffer matched and cleared when the buffer is allocated. Plain TLPs and markers leave through the same output register as releases, so the harness marks each beat as it is loaded into that register and takes the buffer of a release from the head ticket, which is the buffer that the release reads. A release passes when the bit of its buffer was set as its header was loaded and is still set as each later beat is loaded, which also shows that the buffer was not reallocated in between. The result travels with the beat, because a buffer can be scrubbed and reused while the last beat of its release still waits for ready. ``release_passed_a`` asserts that every release beat on ``seal_txo``, header included, has passed.
 
 The ``prove`` task runs k-induction over 4 steps with the invariants below. The harness numbers records in close order (modulo 64) and keeps the buffer of each number, the number of each buffer and the number of each ticket.
@@ -218,7 +220,7 @@ The ``prove`` task runs k-induction over 4 steps with the invariants below. The 
    * - E(K,J0)
      - The J0 responses in the AES pipeline, in the E(K,J0) register file and at its head add up to the records in the hash stage and the held prepare stage, so the two-entry store never overflows.
 
-The property is not proven. The base case passes, but the induction step with these invariants did not return within the 600 s timeout of the ``prove`` task, and runs of the same task with yices and boolector in place of bitwuzla did not return within 600 s either. A run with every register file of at least a bus beat's width cut to free data (the keystream and hash-field stores) also timed out at 600 s, so the size of those stores is not what holds the induction back. ``make formal FORMAL_PROVE=1`` therefore fails until this task converges. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
+The property is not proven. The base case passes, but the induction step with these invariants did not return within the 600 s timeout of the ``prove`` task, and runs of the same task with yices and boolector in place of bitwuzla did not return within 600 s either. A run with every register file of at least a bus beat's width cut to free data (the keystream and hash-field stores) also timed out at 600 s, so the size of those stores is not what holds the induction back. ``make formal FORMAL_PROVE=1`` therefore fails until this task converges. After the anti-replay windows moved into a register file, both inbound ``prove`` tasks were run again with sby: the scrub proof passed by k-induction, and the induction step of the release proof again did not return within 600 s. Both ``bmc`` tasks passed to their 30 steps. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
 
 Hold buffer scrub
 ~~~~~~~~~~~~~~~~~
