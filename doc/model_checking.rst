@@ -26,10 +26,10 @@ The verifiers are generated without Rumur's deadlock check, because the environm
    * - ``gva_inbound.m``
      - 2,485,572
      - 21,376,955
-     - 171 s
+     - 327 s
      - no error
 
-The inbound figure was measured while other jobs loaded the machine, by running the verifier that ``make model`` builds. The ordering model was not run again. Before restores were added, the inbound model took 90 s for 2,632,820 states with five host TLPs per run, and on two cores the two runs took 33 s and 108 s.
+The times were measured while other jobs loaded the machine. The same ``make model`` run took 71 s for the ordering model, which took 24 s on the idle machine, and the inbound verifier alone took 171 s in an earlier run under a lighter load. Before restores were added, the inbound model took 90 s for 2,632,820 states with five host TLPs per run on the idle machine, and on two cores the two runs took 33 s and 108 s. The inbound run has not been timed on an idle machine since restores were added, so whether it stays within five minutes there is expected from its state count but not measured.
 
 Ordering model
 --------------
