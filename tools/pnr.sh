@@ -20,15 +20,20 @@ else
 fi
 
 # Place and route from the netlist, in a fresh work folder
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 gives the port clock clk_ports the latency of the tree at the registers,
-# as the constraints ask, at every step from placement on.
+# Each timed step first gives the port clock clk_ports the latency of the tree at the registers, as
+# the constraints ask. PNR_ALIGN_VIRTUAL_CLOCKS=1 on the make line left the latency at 0.
+align=()
+for step in FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE \
+  FINAL_REPORT; do
+  align+=("PRE_${step}_TCL=$root/tools/pnr_align.tcl")
+done
 echo "pnr: layout of gva_bridge on $cores cores, about five minutes per 150,000 cells when the machine is idle"
 rm -rf "$flow"
 mkdir -p "$flow"
 layout_start=$(date +%s)
 if ! (cd "$flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$flow" \
   GVA_NETLIST="$out/synth/gva_bridge.v" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1 finish) >"$out/layout.log" 2>&1; then
+  "${align[@]}" finish) >"$out/layout.log" 2>&1; then
   echo "pnr: layout failed, see $out/layout.log"
   tail -20 "$out/layout.log"
   exit 1
