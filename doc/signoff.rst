@@ -87,3 +87,39 @@ Gate-level tests
      - ``tb_gva_gate_reset``: every register starts unknown, and the data inputs are unknown while their valid is low. In the last cycle of reset and in each of 200 cycles after it, the RX ready, TX valid, interrupt valid and the four credit releases of both sides and the key port's ready must be known.
 
 The netlist that the tests read is named by ``GATE_NETLIST``, so the same file lists run the routed netlist too.
+
+Results
+-------
+
+``make gates`` passes on the current RTL: the four tests pass on a netlist of 157,473 cells, in 13 minutes of wall time with the machine's load average near 80.
+
+``make pnr`` has not yet run to its end. The runs so far stopped at these points, with the figures that the flow's own reports give:
+
+.. list-table:: Layout figures of the runs so far (``make pnr``)
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - cells after synthesis for layout, macros not counted
+     - 157,473
+   * - macros
+     - 164 (4 fakeram7_64x256, 4 fakeram_256x128, 10 fakeregfile_128x64, 109 fakeregfile_32x46, 37 fakeregfile_64x64)
+   * - die and core
+     - 364.9 um square, core 129,983 um2 at a utilization target of 45 %
+   * - clock tree at WC
+     - 29,252 sinks, latency 320 to 613 ps, skew 293 ps
+   * - cells after clock tree and hold repair, macros, fill and taps not counted
+     - 222,763, of them 37,912 hold buffers and about 24,000 tie cells, at 49.3 % utilization
+   * - worst setup slack after the clock tree, WC and BC
+     - -452 ps and +25 ps
+   * - worst hold slack after the clock tree, WC and BC
+     - 0 ps at both
+   * - worst setup slack after global routing, WC
+     - -428 ps
+   * - router DRC violations
+     - 1,643 after the fourth of up to 64 detailed routing passes, when the run was stopped
+
+In that run the port clock had no latency, because ``PNR_ALIGN_VIRTUAL_CLOCKS=1`` on the make line did not take effect. The hold buffers pad the inputs against the whole clock tree, and the worst setup path ends at ``brg_hctl_rx_ready``. The flow now aligns the port clock at every step, and a complete run with it has not been made. Besides the port paths, paths between registers fail setup at WC by up to 234 ps after the clock tree, in ``gva_aes_ctr`` (round stage 1 to 2), ``gva_cpl_buf`` (inbound read direction), ``gva_tx_order`` (enclave side) and the clock-gate enables of ``gva_svc`` (host side, -131 ps).
+
+The equivalence check of the whole synthesized netlist (before layout) gave no answer within 1,800 s in ``mode: replace`` and within 2,400 s with registers paired, on a machine whose load average was between 50 and 90. Single units prove quickly: ``gva_xlate`` in 20 s and ``gva_ghash`` in 149 s. The routed netlist has not been checked.
