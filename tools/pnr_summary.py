@@ -42,7 +42,9 @@ def main():
         if not words:
             continue
         if words[0] in ("setup_slack", "hold_slack") and len(words) == 3:
+            # Keep the sign of a slack that rounds to -0.000
             figures[(words[0], words[1])] = float(words[2])
+            figures[("negative", words[0], words[1])] = words[2].startswith("-")
         elif len(words) == 2:
             figures[words[0]] = float(words[1])
         else:
@@ -71,8 +73,10 @@ def main():
     for corner in CORNERS:
         setup = figures[("setup_slack", corner)]
         hold = figures[("hold_slack", corner)]
-        rows.append((f"worst setup slack, {corner}", f"{setup:+.1f} ps", setup >= 0))
-        rows.append((f"worst hold slack, {corner}", f"{hold:+.1f} ps", hold >= 0))
+        setup_met = not figures[("negative", "setup_slack", corner)]
+        hold_met = not figures[("negative", "hold_slack", corner)]
+        rows.append((f"worst setup slack, {corner}", f"{setup:+.3f} ps", setup_met))
+        rows.append((f"worst hold slack, {corner}", f"{hold:+.3f} ps", hold_met))
     rows.append(("router DRC violations", str(drc_count), drc_count == 0))
     rows.append(("unrouted nets", f"{figures['unrouted_nets']:.0f}", figures["unrouted_nets"] == 0))
 
