@@ -23,7 +23,7 @@ foreach inst [$block getInsts] {
   set cell_area [expr { $cell_area + [$master getWidth] * [$master getHeight] }]
 }
 
-# Area used inside the core
+# Measure the area used inside the core
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 set core_area [expr { double([$core dx]) * [$core dy] }]
@@ -50,8 +50,8 @@ puts $out "macros $macro_count"
 puts $out [format "utilization %.1f" $utilization]
 puts $out [format "core_area_um2 %.0f" [expr { $core_area / $dbu / $dbu }]]
 foreach corner $::env(CORNERS) {
-  puts $out [format "setup_slack %s %.1f" $corner [sta::worst_slack -corner $corner -max]]
-  puts $out [format "hold_slack %s %.1f" $corner [sta::worst_slack -corner $corner -min]]
+  puts $out [format "setup_slack %s %.3f" $corner [sta::worst_slack -corner $corner -max]]
+  puts $out [format "hold_slack %s %.3f" $corner [sta::worst_slack -corner $corner -min]]
 }
 puts $out "unrouted_nets $unrouted"
 close $out
