@@ -2,7 +2,8 @@
 # Layout and sign-off of the whole bridge
 set -euo pipefail
 root=$(pwd)
-out=$root/${1:-build/pnr}
+out=${1:-build/pnr}
+[[ $out = /* ]] || out=$root/$out
 cores=${PNR_CORES:-4}
 flow=$out/flow
 [ -d "${FLOW_HOME:-}" ] || { echo "pnr: FLOW_HOME does not name the OpenROAD flow"; exit 1; }
