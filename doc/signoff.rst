@@ -93,7 +93,7 @@ Results
 
 ``make gates`` passes on the current RTL: the four tests pass on a netlist of 157,473 cells, in 13 minutes of wall time with the machine's load average near 80.
 
-``make pnr`` has not yet run to its end. The runs so far stopped at these points, with the figures that the flow's own reports give:
+``make pnr`` has not yet passed. Its second run ended in detailed routing, and an earlier one was stopped during hold repair. The table gives the figures of the second run from the flow's own reports:
 
 .. list-table:: Layout figures of the runs so far (``make pnr``)
    :header-rows: 1
@@ -118,7 +118,9 @@ Results
    * - worst setup slack after global routing, WC
      - -428 ps
    * - router DRC violations
-     - 1,643 after the fourth of up to 64 detailed routing passes, when the run was stopped
+     - 1,310, when the router gave up because the count no longer fell, with nets left unrouted, so the flow stopped there
+
+Of the violations, 1,144 are on M4, and nearly all lie in one cluster (x from 290 to 330 um, y from 180 to 260 um) where the macro placer set five fakeregfile_128x64 macros of ``u_seal.u_read.u_keystream`` side by side, 2.2 um apart. Each has 212 pins on M4 along one 33.6 um edge, which face the next macro across that gap. A halo of 2 um leaves too little room for them, so the next run needs either wider gaps on the pin side of these macros or a lower utilization.
 
 In that run the port clock had no latency, because ``PNR_ALIGN_VIRTUAL_CLOCKS=1`` on the make line did not take effect. The hold buffers pad the inputs against the whole clock tree, and the worst setup path ends at ``brg_hctl_rx_ready``. The flow now aligns the port clock at every step, and a complete run with it has not been made. Besides the port paths, paths between registers fail setup at WC by up to 234 ps after the clock tree, in ``gva_aes_ctr`` (round stage 1 to 2), ``gva_cpl_buf`` (inbound read direction), ``gva_tx_order`` (enclave side) and the clock-gate enables of ``gva_svc`` (host side, -131 ps).
 
