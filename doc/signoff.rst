@@ -122,6 +122,6 @@ Results
 
 Of the violations, 1,144 are on M4, and nearly all lie in one cluster (x from 290 to 330 um, y from 180 to 260 um) where the macro placer set five fakeregfile_128x64 macros of ``u_seal.u_read.u_keystream`` side by side, 2.2 um apart. Each has 212 pins on M4 along one 33.6 um edge, which face the next macro across that gap. A halo of 2 um leaves too little room for them, so the next run needs either wider gaps on the pin side of these macros or a lower utilization.
 
-In that run the port clock had no latency, because ``PNR_ALIGN_VIRTUAL_CLOCKS=1`` on the make line did not take effect. The hold buffers pad the inputs against the whole clock tree, and the worst setup path ends at ``brg_hctl_rx_ready``. The flow now aligns the port clock at every step, and a complete run with it has not been made. Besides the port paths, paths between registers fail setup at WC by up to 234 ps after the clock tree, in ``gva_aes_ctr`` (round stage 1 to 2), ``gva_cpl_buf`` (inbound read direction), ``gva_tx_order`` (enclave side) and the clock-gate enables of ``gva_svc`` (host side, -131 ps).
+In that run the port clock had no latency, because the flow option meant to align it did not take effect (see ``tools/README.rst``). The hold buffers pad the inputs against the whole clock tree, and the worst setup path ends at ``brg_hctl_rx_ready``. The flow now aligns the port clock at every step, and a complete run with it has not been made. Besides the port paths, paths between registers fail setup at WC by up to 234 ps after the clock tree, in ``gva_aes_ctr`` (round stage 1 to 2), ``gva_cpl_buf`` (inbound read direction), ``gva_tx_order`` (enclave side) and the clock-gate enables of ``gva_svc`` (host side, -131 ps).
 
 The equivalence check of the whole synthesized netlist (before layout) gave no answer within 1,800 s in ``mode: replace`` and within 2,400 s with registers paired, on a machine whose load average was between 50 and 90. Single units prove quickly: ``gva_xlate`` in 20 s and ``gva_ghash`` in 149 s. The routed netlist has not been checked.
