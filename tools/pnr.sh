@@ -2,7 +2,8 @@
 # Layout and sign-off of the whole bridge
 set -euo pipefail
 root=$(pwd)
-out=$root/${1:-build/pnr}
+out=${1:-build/pnr}
+[[ $out = /* ]] || out=$root/$out
 cores=${PNR_CORES:-4}
 flow=$out/flow
 [ -d "${FLOW_HOME:-}" ] || { echo "pnr: FLOW_HOME does not name the OpenROAD flow"; exit 1; }
@@ -20,15 +21,20 @@ else
 fi
 
 # Place and route from the netlist, in a fresh work folder
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 gives the port clock clk_ports the latency of the tree at the registers,
-# as the constraints ask, at every step from placement on.
+# Each timed step first gives the port clock clk_ports the latency of the tree at the registers, as
+# the constraints ask. PNR_ALIGN_VIRTUAL_CLOCKS=1 on the make line left the latency at 0.
+align=()
+for step in FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE \
+  FINAL_REPORT; do
+  align+=("PRE_${step}_TCL=$root/tools/pnr_align.tcl")
+done
 echo "pnr: layout of gva_bridge on $cores cores, about five minutes per 150,000 cells when the machine is idle"
 rm -rf "$flow"
 mkdir -p "$flow"
 layout_start=$(date +%s)
 if ! (cd "$flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$flow" \
   GVA_NETLIST="$out/synth/gva_bridge.v" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1 finish) >"$out/layout.log" 2>&1; then
+  "${align[@]}" finish) >"$out/layout.log" 2>&1; then
   echo "pnr: layout failed, see $out/layout.log"
   tail -20 "$out/layout.log"
   exit 1
