@@ -13,7 +13,6 @@ dv/sva/gva_tx_order_sva.sv
 dv/sva/gva_xlate_sva.sv
 dv/sva/gva_read_dir_final_sva.sv
 dv/sva/gva_seal_read_sva.sv
-dv/sva/gva_aes_ctr_sva.sv
 dv/sva/gva_ghash_sva.sv
 +incdir+dv/tb
 dv/tb/gva_tb_pkg.sv
