@@ -112,3 +112,43 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - After a bridge reset the anti-replay mark is lost, so the host replays saved records that still verify.
      - An enclave-only raise-only restore of the replay mark, which marks the window below it as seen, is required before a used key is reloaded.
      - ``top_sealed_in_replay`` (records kept for after a reset are replays once the mark has been restored, and the whole window below it is seen).
+
+Review of the area, sealed-read and formal-size changes
+-------------------------------------------------------
+
+The plan was changed to move the anti-replay state and the event counters into register files, to pipeline sealed reads across requests, to prepare the first plaintext beat of a sealed read before its verdict, and to make the formal sizes module parameters. A reviewer with only the requirements and the changed plan worked cases through it, and each fault below changed the plan.
+
+.. list-table:: Faults found in the changed plan
+   :header-rows: 1
+   :widths: 5 9 34 28 24
+
+   * - #
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - T1
+     - critical
+     - A started record keeps the inbound AES port and GHASH slot until its last block. With every hold buffer closed, a sealed read's next completion waits behind a host posted write that the full inbound stage will not take, and the closed records wait for the engines that the sealed read holds. The same rule delays a sealed read's hash by about 36 cycles.
+     - The inbound engines are arbitrated block by block among clients with a block ready, sealed reads first. While closed inbound records wait for verify, the walker spaces the data reads of new records at least 68 cycles apart, so inbound verify keeps at least half of the slots.
+     - ``top_sealed_read_split_wait`` (a sealed read split into two completions with an inbound record and plain writes between them, four sealed reads in flight), ``top_sealed_read_inbound_perf`` (inbound records per cycle while sealed reads run, and sealed-read latency while inbound records verify), the ``read_sealed`` unit test (spacing of new data reads while verify waits) and the ``seal_read`` unit test (``verify_waiting`` and results under full outbound load).
+   * - T2
+     - high
+     - A check writes mark 1,005 two cycles after a restore to 1,000 read the old entry, and the restore then writes 1,000 over 1,005, so a replay of counter 1,005 is accepted.
+     - No operation enters the anti-replay pipeline while one on the same context is in it. A restore keeps the larger mark and marks the window below the restored value as seen. Checks wait for the post-reset sweep.
+     - The ``seal_in`` unit test (a restore at every offset from -3 to +3 cycles around a check of the same context, back-to-back records of one context, reset in mid-update, the sweep, and an access in the first cycle after the sweep and after reset), the inbound Murphi model with restores (``make model``), ``gva_seal_replay_sva`` in every test, and ``top_sealed_replay_edge`` (counters 64, 63 and 0 behind the mark, back-to-back records and a restore racing records of the same context).
+   * - T3
+     - high
+     - Host link down with a 4 KiB sealed read in the walker, two metadata groups held and four data reads out. The read gets its Completer Abort, but its groups, keystream entries and walker entry are never freed, and after a few link flaps every enclave read hangs.
+     - A sealed read that ends retires its walker entry within a fixed bound, cancels its unissued host reads, frees its groups and keystream entries at once, and lets issued tags drain through the timeout and generation path. The link-down flush answers walker entries without tags.
+     - ``top_sealed_read_link_stages`` and ``top_sealed_read_timeout_stages`` (host link down and completion timeout with four sealed reads in flight at each stage, then a full sealed and plain read load that must complete), ``top_sealed_read_abort_load`` (tag failure, poison and zeroize with four reads in flight, then a full load) and the ``read_sealed`` unit test (walker full at link down and timeout, then a full load).
+   * - T4
+     - high
+     - At 4 tags two sealed reads spend every tag on metadata groups before any data read can go, the groups are held until their records verify, and every read hangs.
+     - Metadata groups hold at most the tag count minus one tags and slots, and the walker's depth and look-ahead follow the tag count.
+     - ``top_sealed_read_tags`` (all 32 tags in use by sealed and plain reads), the ``read_sealed`` unit test (every tag in use with the walker full) and the read-final proof at 4 tags (see the formal notes for its status).
+   * - T5
+     - medium
+     - Counter k holds 10 with 2 pending. The update pipeline takes the pending 2, and a register read in the next cycle returns 10, between two reads of 12.
+     - A register read adds the stored count, the pending count and any increment of the same counter still in the update pipeline.
+     - The ``svc`` unit test (a counter read in every cycle of its updates, events on every counter in every cycle against an independent count, reset in mid-update and the first access after the sweep) with the never-decrease assertion of ``gva_svc_sva``, and ``top_counter_monotonic`` (a counter read in every cycle while its events occur).
