@@ -12,7 +12,7 @@ MODELS_F := rtl/gva_sim_models.f
 WAIVERS := rtl/lint/verilator_waivers.vlt
 
 # Shipped builds: top and file list
-SHIPPED := gva_bridge:$(DESIGN_F) gva_aes_ctr:rtl/aes/gva_aes_ctr.f gva_ghash:rtl/ghash/gva_ghash.f
+SHIPPED := gva_bridge:$(DESIGN_F) gva_aes_ctr:rtl/aes/gva_aes_ctr.f gva_ghash:rtl/ghash/gva_ghash.f+rtl/common/gva_clock_gate.sv
 
 .PHONY: all check lint test vectors elab synth model formal mutants clean coverage pnr gates
 
@@ -40,11 +40,12 @@ check: tool-check lint elab
 # Lint every shipped build with Verilator and slang
 lint:
 	@set -e; for build in $(SHIPPED); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
+	  top=$${build%%:*}; files=$${build#*:}; list=$${files%%+*}; \
+	  extra=$$(echo "$$files+" | cut -d+ -f2- | tr '+' ' '); \
 	  echo "lint: Verilator -Wall on $$top"; \
-	  verilator --lint-only -Wall $(WAIVERS) -f $$list -f $(MODELS_F) --top-module $$top; \
+	  verilator --lint-only -Wall $(WAIVERS) -f $$list $$extra -f $(MODELS_F) --top-module $$top; \
 	  echo "lint: slang on $$top"; \
-	  slang -q -f $$list -f $(MODELS_F) --top $$top; \
+	  slang -q -f $$list $$extra -f $(MODELS_F) --top $$top; \
 	done; echo "lint: every shipped build is clean"
 
 # Regenerate and cross-check the sealed-record vectors

@@ -208,13 +208,14 @@ Performance
    * - 18-block record, first block to result, outbound busy
      - 36 cycles, pass and fail alike
    * - cells (ASAP7 RVT, slow corner)
-     - 18,258, of which 1,559 are flip-flops
+     - 17,685, of which 1,559 are flip-flops
    * - timing at 1,876 ps
-     - met with 27 ps to spare, 375 ps input and output delays
+     - met with 29 ps to spare, 375 ps input and output delays
 
-The cycle figures are printed by the unit testbench. The cells and timing come from synthesis
-of ``rtl/ghash/gva_ghash.f`` against the ASAP7 slow-corner RVT libraries with a clock of
-1,876 ps on ``clk`` and 375 ps delays on every other port. From the repository root::
+The cycle figures are printed by the unit testbench (``make test``). The cells and timing come
+from ``make synth``, which synthesizes ``rtl/ghash/gva_ghash.f`` and the common wrappers against
+the ASAP7 slow-corner RVT libraries with a clock of 1,876 ps on ``clk`` and 375 ps delays on every
+other port. To synthesize this unit alone, run from the repository root::
 
    bash tools/synth.sh build/synth "gva_ghash rtl/ghash/gva_ghash.f"
 
@@ -223,12 +224,29 @@ The worst path runs from a client's block input through the grant and the operan
 stage-1 product bit. A ``KaratsubaLevels`` of 3 or 5 costs some 400 to 600 cells more than the
 default of 4.
 
-The accumulators are the largest flop groups, 256 flops per client, and each bit carries a
-hold mux because ASAP7 flops have no enable. A trial synthesis on a copy of the sources with the
-clock of each of the six chains gated through ``gva_clock_gate`` gave 16,617 cells with 52 ps to
-spare. It is not built in, because the lint build of ``gva_ghash`` is made from
-``rtl/ghash/gva_ghash.f`` alone, and that list cannot carry the wrapper without declaring it a
-second time in the whole-design list.
+The accumulators are the largest flop groups, 256 flops per client. ASAP7 flops have no enable,
+so each chain is clocked through ``gva_clock_gate`` and loads only when its client's product is
+written, which removes a hold mux from every accumulator bit. The other wide registers (the
+products, E(K,J0), the expected tag and the result) load every cycle and need no gate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Flip-flops
+     - Slack
+   * - accumulators with hold muxes
+     - 18,717
+     - 1,559
+     - +22 ps
+   * - accumulators on gated clocks
+     - 17,685
+     - 1,559
+     - +29 ps
+
+Both rows were measured with the command above on the same synthesis version. The plan budget
+is 18,500 cells.
 
 The operands are selected by the grant without a zero default. An idle cycle therefore
 multiplies the operands of a client that was not granted, and the product registers load that

@@ -102,13 +102,25 @@ module gva_ghash_client
     end
   end
 
-  // Write back products
+  // Write back products on a gated clock, because a hold mux on every accumulator bit
+  // costs more than one gate per chain
   for (genvar chain = 0; chain < Chains; chain++) begin : g_chain
-    always_ff @(posedge clk) begin
-      if (pipe_client_write_s1 && pipe_client_target_s1 == 1'(chain)) begin
-        acc_q[chain] <= mul_client_product_s1;
-      end
+    logic chain_clk;
+
+    gva_clock_gate u_chain_gate (
+        .clk        (clk),
+        .enable     (pipe_client_write_s1 && pipe_client_target_s1 == 1'(chain)),
+        .test_enable(1'b0),
+        .clk_gated  (chain_clk)
+    );
+
+    gva_ghash_word_t chain_q;
+
+    always_ff @(posedge chain_clk) begin
+      chain_q <= mul_client_product_s1;
     end
+
+    assign acc_q[chain] = chain_q;
   end
 
   // Other chain for the final sum
