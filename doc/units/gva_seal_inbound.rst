@@ -110,6 +110,12 @@ Records are verified in close order by a three-stage pipeline:
 The verify queue raises ``inbound_verify_waiting`` while it holds a closed record whose prepare
 step has not started. The output comes from registers.
 
+The hash stage reads the first word of a record from the buffer bank in the cycle it takes the
+record, and each later word while one of its two word entries is free. The two halves of every
+word are written to two register files of two entries each, and each file's output holds the
+next block of its half, so a GHASH stall holds no block in flops. An entry is free again once its
+upper half has been read out.
+
 Prepare works on the next record while hash runs, so lookup and J0 are hidden. The J0 responses
 queue in a two-entry FIFO, because at most two records have issued J0 ahead of the hash.
 A record fails its tag when GHASH does not match, when the lookup status is not ``LOOKUP_OK``,
@@ -185,8 +191,9 @@ takes it. The issuer requests the 16 blocks ``counter_block(salt, counter, i + 2
 inbound AES direction, with bit 7 of the AES tag set to tell them from J0. It issues only while
 the 32-entry keystream register file has room, so it can run one record ahead of the output. The
 output engine reads the record address, sends the header beat and then 16 payload beats, each
-the stored beat XOR the keystream. A beat whose keystream came back with ``slot_valid`` low and
-every later beat are sent as zero, and the TLP ends with ``nullify``.
+the stored beat XOR the keystream. The buffer word of a payload beat is read from its bank once
+for each beat, so that the upper half needs no register. A beat whose keystream came back with
+``slot_valid`` low and every later beat are sent as zero, and the TLP ends with ``nullify``.
 
 The release is a ``KIND_MWR`` of 64 DW to the record address, with byte enables 0xF, TC 0, no
 attributes and not poisoned. A record that fails its tag, a replay and a zeroized record leave
@@ -259,48 +266,92 @@ beats of a record.
 Area
 ----
 
-The stage is measured inside ``gva_seal``, which the synthesis script under ``tools/`` builds
-when you pass it ``gva_seal`` with ``rtl/np_track/gva_read_pkg.sv`` and the AES, GHASH and
-sealed-path file lists. At the ASAP7 slow corner with a clock of 1,876 ps, ``gva_seal`` measures
-24,344 cells besides the macros, of which 4,419 are flops, with 25 ps of slack. Before the
-anti-replay windows moved into the register file it measured 27,562 cells and 6,452 flops. The
-worst path runs from the entry register file through the low-half subtraction of the anti-replay
-decide stage.
+The stage is measured inside ``gva_seal``, which ``make synth`` builds from
+``rtl/np_track/gva_read_pkg.sv`` and the AES, GHASH and sealed-path file lists at the ASAP7 slow
+corner with a clock of 1,876 ps. To synthesize it alone, run from the repository root::
 
-The largest register groups of the stage, before the move (from the whole-design netlist) and
-after it (from the ``gva_seal`` netlist), are:
+   bash tools/synth.sh build/synth "gva_seal rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build of ``gva_seal``
+     - Cells
+     - Flip-flops
+     - Slack
+   * - anti-replay windows in flops
+     - 27,562
+     - 6,452
+     - +39 ps
+   * - anti-replay windows in a register file
+     - 24,344
+     - 4,419
+     - +25 ps
+   * - the same stage with the current outbound stage, sealed-read verifier and GHASH
+     - 21,644
+     - 4,108
+     - -6 ps
+   * - verify words in register files and release words read once per beat
+     - 20,953
+     - 3,609
+     - +14 ps
+
+The plan budget of ``gva_seal`` is 16,000 cells, which is still missed. The last two rows were
+measured with the command above on the same synthesis version, and only the inbound stage differs
+between them. The worst path of both runs from the anti-replay entry register file through the
+low-half subtraction of the decide stage.
+
+The largest register groups of the stage are listed below. The first column is from the
+whole-design netlist before the anti-replay move, the others are from the ``gva_seal`` netlists
+of the last three rows above.
 
 .. list-table::
    :header-rows: 1
 
    * - Registers
-     - Bits before
-     - Bits after
+     - Windows in flops
+     - Windows in a register file
+     - Current, before
+     - Current, after
    * - anti-replay windows, marks and pipeline (``u_replay``)
      - 2,306
+     - 273
+     - 273
      - 273
    * - verify word and its upper half (``u_verify.word_q``, ``upper_q``)
      - 384
      - 384
+     - 384
+     - 0
    * - intake descriptor and beat (``u_intake.in_desc_q``, ``in_beat_q``)
+     - 269
+     - 269
      - 269
      - 269
    * - release upper half (``u_release.upper_q``)
      - 128
      - 128
-   * - buffer table (record indexes 512, quarter bits 64, scrub reasons 48, states, ages and
-       phases)
-     - 831
-     - 830
+     - 128
+     - 0
+   * - quarter bits of the buffer table (``u_table``)
+     - 64
+     - 64
+     - 64
+     - 64
    * - whole stage
      - 4,225
      - 2,273
+     - 2,195
+     - 1,696
 
-The other groups are unchanged. The verify registers hold up to three ciphertext blocks, so
-that the next buffer read can start while GHASH, which may stall, still takes the previous word.
-Reading each word twice instead would cost about four cycles per record, which the 24-cycle
-target has no room for. The record indexes stay in flops because every piece compares them in
-parallel. The intake registers and the release upper half were not reworked.
+The verify stage keeps the halves of up to two fetched words in two register files of two entries
+each, so that the next buffer read can start while GHASH, which may stall, still takes the
+previous word. The release stage reads each buffer word once per beat. Each bank then serves two
+release reads for every word instead of one, which leaves fewer free cycles for the verify reads
+and the scrub. The intake descriptor and beat registers load on gated clocks, the descriptor once
+per TLP, and every field that remains is read while the TLP is in the intake. The record indexes
+and quarter bits stay in flops because every piece compares or updates them in the cycle it is
+taken.
 
 Verification
 ------------

@@ -507,7 +507,6 @@ module gva_seal_inbound_release
   logic                  fetch_pending_q;
   logic                  fetch_even_q;
   logic                  fetch_bank_q;
-  logic [    DATA_W-1:0] upper_q;
   logic                  fetch_active;
   logic                  fetch_room;
   logic                  fetch_even;
@@ -519,10 +518,11 @@ module gva_seal_inbound_release
   assign fetch_room = (32'(plain_count_q) + 32'(fetch_pending_q) < PLAIN_DEPTH) &&
       (keystream_count_q != '0);
   assign fetch_even = !fetch_index_q[0];
-  assign read_valid = fetch_active && fetch_room && fetch_even;
+  // Read the word once for each of its beats, so no half of it waits in flops
+  assign read_valid = fetch_active && fetch_room;
   assign read_bank = fetch_index_q[1];
   assign read_addr = {ticket.buffer, fetch_index_q[BEAT_INDEX_W-1:2]};
-  assign fetch_fire = fetch_active && fetch_room && (!fetch_even || read_grant);
+  assign fetch_fire = fetch_active && fetch_room && read_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -544,22 +544,9 @@ module gva_seal_inbound_release
     end
   end
 
-  assign cipher_beat = fetch_even_q ? bank_read_data[fetch_bank_q][DATA_W-1:0] : upper_q;
-  assign plain_push  = cipher_beat ^ block_to_beat(keystream_block);
-
-  // Gate the clock of the upper half instead of a hold mux on every bit
-  logic upper_clk;
-
-  gva_clock_gate u_upper_gate (
-      .clk        (clk),
-      .enable     (fetch_pending_q && fetch_even_q),
-      .test_enable(1'b0),
-      .clk_gated  (upper_clk)
-  );
-
-  always_ff @(posedge upper_clk) begin
-    upper_q <= bank_read_data[fetch_bank_q][WORD_W-1:DATA_W];
-  end
+  assign cipher_beat = fetch_even_q ? bank_read_data[fetch_bank_q][DATA_W-1:0] :
+      bank_read_data[fetch_bank_q][WORD_W-1:DATA_W];
+  assign plain_push = cipher_beat ^ block_to_beat(keystream_block);
 
   // Plaintext queue, read into the output when a payload beat is loaded
   gva_ram_1r1w #(

@@ -342,14 +342,21 @@ module gva_seal_inbound_verify
   logic                         upper_half;
   logic                         result_free;
 
-  // Words fetched for the hash, the upper half kept apart so the next read can start early
-  logic                         word_valid_q;
-  logic     [       WORD_W-1:0] word_q;
-  logic                         upper_valid_q;
-  logic     [       DATA_W-1:0] upper_q;
+  // Words fetched for the hash. Each half goes to a register file of two words, whose output
+  // holds the block that the hash takes next.
   logic     [   WORD_INDEX_W:0] fetch_word_q;
   logic                         fetch_pending_q;
   logic                         fetch_bank_q;
+  logic                         fetch_room;
+  logic     [   WORD_INDEX_W:0] landed_q;
+  logic     [   WORD_INDEX_W:0] lower_next_q;
+  logic     [   WORD_INDEX_W:0] upper_next_q;
+  logic                         lower_shown_q;
+  logic                         upper_shown_q;
+  logic                         lower_load;
+  logic                         upper_load;
+  logic     [       DATA_W-1:0] lower_block;
+  logic     [       DATA_W-1:0] upper_block;
   logic                         lower_consumed;
   logic                         upper_consumed;
 
@@ -375,8 +382,8 @@ module gva_seal_inbound_verify
           aad_block(64'(buffer_index[hash_buffer_q]), hash_context_q, hash_fields.epoch);
       inb_ghash_blk.first = 1'b1;
     end else if (data_block) begin
-      inb_ghash_blk_valid = hash_valid_q && (upper_half ? upper_valid_q : word_valid_q);
-      inb_ghash_blk.data  = beat_to_block(upper_half ? upper_q : word_q[DATA_W-1:0]);
+      inb_ghash_blk_valid = hash_valid_q && (upper_half ? upper_shown_q : lower_shown_q);
+      inb_ghash_blk.data  = beat_to_block(upper_half ? upper_block : lower_block);
     end else begin
       inb_ghash_blk_valid = hash_valid_q && ekj0_valid && result_free;
       inb_ghash_blk.data  = LENGTH_BLOCK;
@@ -388,29 +395,45 @@ module gva_seal_inbound_verify
   assign inb_ghash_ekj0 = ekj0_block;
   assign inb_ghash_expected_tag = tag_read_data;
 
-  // Fetch the next word while the last one drains
-  assign read_valid = hash_valid_q && (fetch_word_q != (WORD_INDEX_W + 1)'(RECORD_WORDS)) &&
-      !fetch_pending_q && (!word_valid_q || lower_consumed);
-  assign read_bank = fetch_word_q[0];
-  assign read_addr = {hash_buffer_q, fetch_word_q[WORD_INDEX_W-1:1]};
+  // Fetch the first word as the record is taken, then each next word while a register file
+  // entry is free. An entry is free once its upper half has been read out.
+  assign fetch_room = hash_valid_q && (fetch_word_q != (WORD_INDEX_W + 1)'(RECORD_WORDS)) &&
+      (fetch_word_q - upper_next_q < (WORD_INDEX_W + 1)'(2));
+  assign read_valid = hash_take || fetch_room;
+  assign read_bank = hash_take ? 1'b0 : fetch_word_q[0];
+  assign read_addr = hash_take ? {prep_buffer_q, (WORD_INDEX_W - 1)'(0)} :
+      {hash_buffer_q, fetch_word_q[WORD_INDEX_W-1:1]};
+
+  // Show the next block of each half as soon as its word has landed
+  assign lower_load = (lower_next_q != landed_q) && (!lower_shown_q || lower_consumed);
+  assign upper_load = (upper_next_q != landed_q) && (!upper_shown_q || upper_consumed);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hash_valid_q    <= 1'b0;
       hash_block_q    <= '0;
-      word_valid_q    <= 1'b0;
-      upper_valid_q   <= 1'b0;
       fetch_word_q    <= '0;
       fetch_pending_q <= 1'b0;
       fetch_bank_q    <= 1'b0;
+      landed_q        <= '0;
+      lower_next_q    <= '0;
+      upper_next_q    <= '0;
+      lower_shown_q   <= 1'b0;
+      upper_shown_q   <= 1'b0;
     end else begin
+      fetch_pending_q <= read_valid && read_grant;
+      if (read_valid && read_grant) begin
+        fetch_bank_q <= read_bank;
+      end
       if (hash_take) begin
-        hash_valid_q    <= 1'b1;
-        hash_block_q    <= '0;
-        word_valid_q    <= 1'b0;
-        upper_valid_q   <= 1'b0;
-        fetch_word_q    <= '0;
-        fetch_pending_q <= 1'b0;
+        hash_valid_q  <= 1'b1;
+        hash_block_q  <= '0;
+        fetch_word_q  <= (WORD_INDEX_W + 1)'(read_grant);
+        landed_q      <= '0;
+        lower_next_q  <= '0;
+        upper_next_q  <= '0;
+        lower_shown_q <= 1'b0;
+        upper_shown_q <= 1'b0;
       end else begin
         if (last_fire) begin
           hash_valid_q <= 1'b0;
@@ -418,50 +441,56 @@ module gva_seal_inbound_verify
         if (block_fire) begin
           hash_block_q <= hash_block_q + 1'b1;
         end
-        fetch_pending_q <= read_valid && read_grant;
         if (read_valid && read_grant) begin
           fetch_word_q <= fetch_word_q + 1'b1;
-          fetch_bank_q <= read_bank;
         end
         if (fetch_pending_q) begin
-          word_valid_q <= 1'b1;
-        end else if (lower_consumed) begin
-          word_valid_q <= 1'b0;
+          landed_q <= landed_q + 1'b1;
         end
-        if (lower_consumed) begin
-          upper_valid_q <= 1'b1;
+        if (lower_load) begin
+          lower_next_q  <= lower_next_q + 1'b1;
+          lower_shown_q <= 1'b1;
+        end else if (lower_consumed) begin
+          lower_shown_q <= 1'b0;
+        end
+        if (upper_load) begin
+          upper_next_q  <= upper_next_q + 1'b1;
+          upper_shown_q <= 1'b1;
         end else if (upper_consumed) begin
-          upper_valid_q <= 1'b0;
+          upper_shown_q <= 1'b0;
         end
       end
     end
   end
 
-  // Gate the clock of the word registers instead of a hold mux on every bit
-  logic word_clk;
-  logic upper_clk;
-
-  gva_clock_gate u_word_gate (
-      .clk        (clk),
-      .enable     (fetch_pending_q),
-      .test_enable(1'b0),
-      .clk_gated  (word_clk)
+  // Write both halves of a landed word
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(2),
+      .MACRO("fakeregfile_32x46")
+  ) u_lower (
+      .clk         (clk),
+      .write_enable(fetch_pending_q),
+      .write_addr  (landed_q[0]),
+      .write_data  (bank_read_data[fetch_bank_q][DATA_W-1:0]),
+      .read_enable (lower_load),
+      .read_addr   (lower_next_q[0]),
+      .read_data   (lower_block)
   );
 
-  gva_clock_gate u_upper_gate (
-      .clk        (clk),
-      .enable     (lower_consumed),
-      .test_enable(1'b0),
-      .clk_gated  (upper_clk)
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(2),
+      .MACRO("fakeregfile_32x46")
+  ) u_upper (
+      .clk         (clk),
+      .write_enable(fetch_pending_q),
+      .write_addr  (landed_q[0]),
+      .write_data  (bank_read_data[fetch_bank_q][WORD_W-1:DATA_W]),
+      .read_enable (upper_load),
+      .read_addr   (upper_next_q[0]),
+      .read_data   (upper_block)
   );
-
-  always_ff @(posedge word_clk) begin
-    word_q <= bank_read_data[fetch_bank_q];
-  end
-
-  always_ff @(posedge upper_clk) begin
-    upper_q <= word_q[WORD_W-1:DATA_W];
-  end
 
   always_ff @(posedge clk) begin
     if (hash_take) begin
