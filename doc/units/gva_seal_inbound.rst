@@ -188,7 +188,9 @@ Release
 
 An accepted record whose context has not been zeroized is committed when the keystream issuer
 takes it. The issuer requests the 16 blocks ``counter_block(salt, counter, i + 2)`` on the
-inbound AES direction, with bit 7 of the AES tag set to tell them from J0. It issues only while
+inbound AES direction, with bit 7 of the AES tag set to tell them from J0. J0 requests go first,
+except that a keystream request the engine has refused keeps the port until it is taken, so a
+request never changes while it waits. The issuer issues only while
 the 32-entry keystream register file has room, so it can run one record ahead of the output. The
 output engine reads the record address, sends the header beat and then 16 payload beats, each
 the stored beat XOR the keystream. The buffer word of a payload beat is read from its bank once

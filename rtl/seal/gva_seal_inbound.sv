@@ -534,11 +534,25 @@ module gva_seal_inbound
       .stream_buffer           (sva_stream_buffer)
   );
 
-  // Share the inbound AES direction, J0 first
+  // Share the inbound AES direction, J0 first. A keystream request that the engine refused keeps
+  // the port until it is taken, so that the request never changes while it waits.
+  logic keystream_held_q;
+  logic j0_pick;
+
+  assign j0_pick = j0_request_valid && !keystream_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keystream_held_q <= 1'b0;
+    end else begin
+      keystream_held_q <= keystream_request_valid && !j0_pick && !aes_in_req_ready;
+    end
+  end
+
   assign in_aes_req_valid = j0_request_valid || keystream_request_valid;
-  assign in_aes_req = j0_request_valid ? j0_request : keystream_request;
-  assign j0_request_ready = aes_in_req_ready;
-  assign keystream_request_ready = aes_in_req_ready && !j0_request_valid;
+  assign in_aes_req = j0_pick ? j0_request : keystream_request;
+  assign j0_request_ready = aes_in_req_ready && j0_pick;
+  assign keystream_request_ready = aes_in_req_ready && !j0_pick;
   assign keystream_response_valid = aes_in_rsp_valid && aes_in_rsp.tag[AES_TAG_KEYSTREAM];
   assign j0_response_valid = aes_in_rsp_valid && !aes_in_rsp.tag[AES_TAG_KEYSTREAM];
 
