@@ -1,7 +1,7 @@
 Top-level test plan
 ===================
 
-The top-level testbench drives the whole bridge (``gva_bridge``) through models of both endpoint controllers and both memories, and checks every TLP that leaves against one transaction-level reference model written from the interface specification. The design's bound checkers run in every test, except two that run only in their unit testbenches. The TX ordering checker is one (see the README's known issues). The AES pipeline checker is the other, because its request-hold assertion ``a_in_hold`` fires in ``sealed_in_perf`` while both directions seal, and whether the inbound AES port may change a request before it is taken has not been settled.
+The top-level testbench drives the whole bridge (``gva_bridge``) through models of both endpoint controllers and both memories, and checks every TLP that leaves against one transaction-level reference model written from the interface specification. The design's bound checkers run in every test. The AES pipeline checker's request-hold assertion ``a_in_hold`` once fired in ``sealed_in_perf`` while both directions sealed, because the inbound stage replaced a refused keystream request with a J0 request. The inbound stage now keeps a refused request until it is taken, and the checker is bound at the top level again.
 
 Testbench
 ---------

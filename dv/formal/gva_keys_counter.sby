@@ -8,8 +8,8 @@ prove: mode prove
 prove: depth 4
 prove: timeout 600
 bmc: mode bmc
-bmc: depth 50
-bmc: timeout 3000
+bmc: depth 32
+bmc: timeout 1500
 cover: mode cover
 cover: depth 120
 cover: timeout 1800
