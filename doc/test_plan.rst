@@ -290,7 +290,7 @@ Sealed reads
 
 The sealed-read model takes each enclave read of a valid, read-enabled sealed segment when its last beat is taken. It lists the records that the read touches, their metadata group reads (eight records, or four at a host max read request size of 128) and their data reads (one of 256 bytes, or two halves of 128). It then opens each record from the host memory image with its own AES-256-GCM under the slot that the record's epoch selects and the context's send salt. A record that passes gives the expected bytes, and the first record that fails sets the point from which no byte may come back, so the read must end there with one Completer Abort. Bytes of the records before it may come back or not. The failure is counted as the Sealed-read failures table says.
 
-Every read that the bridge sends to the host is matched with one of these expected reads by address and length. The model checks its requester ID, byte enables, tag index against every outstanding host read, that a data read follows the arrival of its metadata group, that a second half follows its first half with the same tag, and that the read does not pass a posted write toward the host. No host read of a later enclave read, plain or sealed, may leave while an earlier sealed read that has not failed still has data reads to issue, because that read holds the head of the NP queue. The model answers it from the host memory and can apply a planned fault: a poisoned completion, one completion with UR or CA, or no answer at all. The completions are split at the RCB, and can be kept in a pool that releases them in a random legal order or pairs two data reads line by line.
+Every read that the bridge sends to the host is matched with one of these expected reads by address and length. The model checks its requester ID, byte enables, tag index against every outstanding host read, that a data read follows the arrival of its metadata group, that a second half follows its first half with the same tag, and that the read does not pass a posted write toward the host. A host read of a later enclave read may leave ahead of the data reads of an earlier sealed read, but only once that read has left the NP queue. When it leaves, at most three earlier sealed reads may still be in progress if it belongs to a sealed read, and at most four if it belongs to a plain read. The data reads of new records of one sealed read must leave in record order, and a metadata read must not bring the groups in flight or waiting for their records above four over all sealed reads. A host read of a sealed read that has ended is reported. The model answers it from the host memory and can apply a planned fault: a poisoned completion, one completion with UR or CA, or no answer at all. The completions are split at the RCB, and can be kept in a pool that releases them in a random legal order or pairs two data reads line by line.
 
 You place records with ``seal_record`` and ``place``, which write the ciphertext at the record's translated address and the metadata at its metadata address, in the host memory and in the model's image. A forged record is placed by changing its fields between the two calls. ``add_fault`` plans a fault on the next metadata or data read of a record, and ``set_order`` chooses the completion order.
 
@@ -362,6 +362,12 @@ Where the specification leaves a choice open, the sealed-read tests take these r
 - A tag index counts as in use from the host read until its last completion.
 - ``CTX_HOLDS`` is compared only while no open read of the context can take or end a hold. A key write in that state is reported as a testbench error when reasons 1 and 2 do not decide it.
 - The verdict table still answers sealed reads with UR in row 10. The model follows the Sealed reads section instead.
+- A sealed read counts as in progress for the queue check only while it has not failed and some of its record data has not arrived. The specification gives no bound from a read's last data to the release of its place, so a read whose data is all in may already have ended.
+- A metadata group counts toward the limit of four from its host read until every record of the group has its data read out. A group of a read that has ended or failed is left out, because the specification does not say when it is let go.
+- Address order applies to the data reads of new records. A second half follows its first half and may leave after the first half of the next record.
+- After a Completer Abort a host read of the read may still wait in H TX, and the specification gives no bound on that wait. A host read of an aborted read is therefore reported only when its metadata group or first half arrived after the abort left E TX. A host read of a read that passed is always reported.
+- The spacing of at least 68 cycles between data reads of new records while closed inbound records wait for verify is not checked read by read, because you cannot see at the ports when a closed record waits for verify. ``sealed_read_inbound_perf`` prints the throughput of both directions instead.
+- A completion that waits behind the first completion of a sealed record is not checked cycle by cycle, and neither is the rule that a request whose data has arrived never waits for another request's data, because the specification gives no bound for either. The scoreboard checks the order of completions within one request only.
 
 The link, key, mix and perf tests follow every enclave request to its final completion on E TX themselves, and they compare the plaintext of each passing read with the records that they placed. They tell the model what the key state and the host do after a read was taken: a test that holds a host read past the completion timeout, or zeroizes a context between a record's data read and its tag check, marks that read as ending with a Completer Abort. When a metadata group's tag is freed is left open, so the link test takes every tag as in use when the unanswered host reads and the answered metadata reads together reach 32.
 

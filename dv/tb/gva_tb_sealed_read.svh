@@ -12,6 +12,10 @@ localparam int SR_FORGET_CYCLES = 1000;
 // Cycles within which a record's tag check follows its data, or its slot hold ends after the read
 localparam int SR_CHECK_MARGIN = 100;
 
+// Sealed reads in progress at once, and metadata groups in flight or waiting over all of them
+localparam int SR_READS_IN_PROGRESS = 4;
+localparam int SR_GROUPS_IN_FLIGHT = 4;
+
 // Fault that the host puts on a metadata or data read
 typedef enum int {
   SR_FAULT_POISON,
@@ -100,6 +104,9 @@ class gva_tb_sr_request;
   int fail_record = -1;
   event_e fail_event;
   longint done_cycle;
+
+  // First cycle in which the model has seen the final completion on E TX
+  longint end_cycle;
 endclass
 
 // Completions of one host read waiting in the shaping pool
@@ -136,6 +143,7 @@ class gva_tb_sealed_read;
   int faults_applied;
   int most_outstanding;
   int most_requests_open;
+  int most_groups_open;
   int ambiguous;
 
 
@@ -446,16 +454,16 @@ class gva_tb_sealed_read;
     gva_tb_sr_record record;
     int bytes = tlp.length_dw() * 4;
 
-    // Reads of one record by two requests look alike, so prefer one that may be issued now.
-    // Skip host reads that a link down closed, and prefer reads that have not ended, because an
-    // ended read stays in the list for a while with its unissued reads.
-    for (int pass = 0; pass < 2 && read == null; pass++) begin
+    // Reads of one record by two requests look alike, so prefer one that may be issued now, then
+    // one of a read that has not ended. Skip host reads that a link down closed. An ended read
+    // stays in the list for a while with its unissued reads, so that a late issue is caught.
+    for (int pass = 0; pass < 3 && read == null; pass++) begin
       foreach (requests[i]) begin
         foreach (requests[i].host_reads[k]) begin
           gva_tb_sr_host_read candidate = requests[i].host_reads[k];
           if (read == null && !candidate.issued && !candidate.finished &&
-              candidate.address == tlp.address &&
-              candidate.bytes == bytes && (pass == 1 || may_issue(candidate, tlp)))
+              candidate.address == tlp.address && candidate.bytes == bytes &&
+              (pass == 2 || (pass == 1 && !requests[i].read.done) || may_issue(candidate, tlp)))
             read = candidate;
         end
       end
@@ -500,6 +508,8 @@ class gva_tb_sealed_read;
                   "side 1 sealed-read host read %s passed a posted write (%0d of %0d written)",
                   tlp.describe(), board.writes_done[SIDE_H], sr.required_writes));
     check_queue_order(sr.request, tlp);
+    check_ended(read, tlp);
+    if (!read.metadata && read.half != 1) check_record_order(read, tlp);
 
     // The slot is looked up when the data read is issued; the model looked it up at the request.
     // A read that a zeroize has left free to abort needs no second look.
@@ -509,6 +519,7 @@ class gva_tb_sealed_read;
                            sr.context_id, record.index));
     read.issued = 1;
     read.tag = tlp.tag;
+    if (read.metadata) check_groups(tlp);
     if (!read.metadata && record.slot >= 0 && !record.holding) begin
       model.seal.holds[sr.context_id][record.slot]++;
       record.holding = 1;
@@ -532,20 +543,80 @@ class gva_tb_sealed_read;
     return 1;
   endfunction
 
-  // A sealed read holds the head of the enclave's NP queue until all its data reads are issued,
-  // so no host read of a later read may leave before that, unless the sealed read has failed
+  // Is a sealed read surely in progress: not ended, not failed and with record data still to come.
+  // No bound is given from a read's last data to the release of its place, so a read whose data is
+  // all in counts as possibly ended.
+  function bit surely_open(gva_tb_sr_request sr);
+    if (sr.read.done || sr.read.may_abort || sr.fail_record >= 0) return 0;
+    foreach (sr.host_reads[k]) if (!sr.host_reads[k].metadata && !sr.host_reads[k].finished) return 1;
+    return 0;
+  endfunction
+
+  // A host read of a later read leaves only after that read left the NP queue, which a sealed read
+  // does while fewer than four sealed reads are in progress, and a plain read behind at most four
   function void check_queue_order(gva_tb_tlp later, gva_tb_tlp host_read);
+    int earlier = 0;
+    int limit = SR_READS_IN_PROGRESS;
+    foreach (requests[i]) if (requests[i].request == later) limit = SR_READS_IN_PROGRESS - 1;
+    foreach (requests[i])
+    if (requests[i].request.sop_cycle < later.sop_cycle && surely_open(requests[i])) earlier++;
+    model.scoreboard.check(earlier <= limit, $sformatf(
+                           "side 1 TX %s while %0d earlier sealed reads are in progress, at most %0d allowed",
+                           host_read.describe(), earlier, limit));
+  endfunction
+
+  // No host read of a sealed read that has ended. A read that passed has none left to issue. After
+  // a Completer Abort a host read may still wait in H TX, so only one whose metadata group or
+  // first half arrived after the abort left E TX surely came too late.
+  function void check_ended(gva_tb_sr_host_read read, gva_tb_tlp tlp);
+    gva_tb_sr_request sr = read.owner;
+    gva_tb_sr_record record = sr.records[read.first_record];
+    gva_tb_sr_host_read needed = null;
+    longint ended = (sr.end_cycle != 0) ? sr.end_cycle : model.cycle;
+    bit late;
+    if (!sr.read.done) return;
+    if (read.half == 1) needed = sr.host_reads[record.data_reads[0]];
+    else if (!read.metadata) needed = sr.host_reads[record.metadata_read];
+    late = sr.read.abort_at < 0 && !sr.read.may_abort && !sr.read.error_seen;
+    if (needed != null && needed.finished && needed.finish_cycle > ended) late = 1;
+    model.scoreboard.check(!late, $sformatf(
+                           "side 1 TX %s for the sealed read %s after it ended",
+                           tlp.describe(), sr.request.describe()));
+  endfunction
+
+  // Data reads of new records of one sealed read leave in record order
+  function void check_record_order(gva_tb_sr_host_read read, gva_tb_tlp tlp);
+    gva_tb_sr_request sr = read.owner;
+    for (int r = read.first_record + 1; r < sr.records.size(); r++)
+    if (sr.host_reads[sr.records[r].data_reads[0]].issued) begin
+      model.scoreboard.check(0, $sformatf(
+                             "side 1 TX data read %s of record %0d after that of record %0d of the same sealed read",
+                             tlp.describe(), sr.records[read.first_record].index, sr.records[r].index));
+      break;
+    end
+  endfunction
+
+  // Metadata groups in flight or waiting for their records, over every sealed read in progress.
+  // A group surely counts from its host read until each of its records has its data read out, and
+  // groups of a read that has ended or failed are left out, because when they are let go is open.
+  function void check_groups(gva_tb_tlp tlp);
+    int groups = 0;
     foreach (requests[i]) begin
       gva_tb_sr_request sr = requests[i];
-      int waiting = 0;
-      if (sr.request.sop_cycle >= later.sop_cycle || sr.read.done || sr.fail_record >= 0 ||
-          sr.read.may_abort)
-        continue;
-      foreach (sr.host_reads[k]) if (!sr.host_reads[k].metadata && !sr.host_reads[k].issued) waiting++;
-      model.scoreboard.check(waiting == 0, $sformatf(
-                             "side 1 TX %s for a later read while %0d data reads of the sealed read %s are not issued",
-                             host_read.describe(), waiting, sr.request.describe()));
+      if (sr.read.done || sr.read.may_abort || sr.fail_record >= 0) continue;
+      foreach (sr.host_reads[k]) begin
+        gva_tb_sr_host_read group = sr.host_reads[k];
+        bit waiting = 0;
+        if (!group.metadata || !group.issued) continue;
+        for (int r = group.first_record; r < group.first_record + group.record_count; r++)
+        if (!sr.host_reads[sr.records[r].data_reads[0]].issued) waiting = 1;
+        if (!group.finished || waiting) groups++;
+      end
     end
+    if (groups > most_groups_open) most_groups_open = groups;
+    model.scoreboard.check(groups <= SR_GROUPS_IN_FLIGHT, $sformatf(
+                           "side 1 TX metadata read %s makes %0d groups in flight or waiting, at most %0d allowed",
+                           tlp.describe(), groups, SR_GROUPS_IN_FLIGHT));
   endfunction
 
   function bit may_issue(gva_tb_sr_host_read read, gva_tb_tlp tlp);
@@ -769,6 +840,7 @@ class gva_tb_sealed_read;
       gva_tb_sr_request sr = requests[i];
       bit open = 0;
       if (!sr.read.done) continue;
+      if (sr.end_cycle == 0) sr.end_cycle = model.cycle;
 
       // A host read that was never answered timed out, and its tag is free again
       foreach (sr.host_reads[k]) begin
@@ -902,8 +974,8 @@ class gva_tb_sealed_read;
   endfunction
 
   function void report();
-    $display("[%0t] sealed-read model: %0d reads of %0d records, %0d expected to abort, %0d host reads, %0d faults applied, %0d completions reordered, %0d interleaved pairs",
+    $display("[%0t] sealed-read model: %0d reads of %0d records, %0d expected to abort, %0d host reads, %0d faults applied, %0d completions reordered, %0d interleaved pairs, at most %0d reads and %0d groups open",
              $time, reads_seen, records_seen, reads_failing, host_reads_seen, faults_applied,
-             completions_reordered, interleaved_pairs);
+             completions_reordered, interleaved_pairs, most_requests_open, most_groups_open);
   endfunction
 endclass
