@@ -369,6 +369,8 @@ Where the specification leaves a choice open, the sealed-read tests take these r
 - The spacing of at least 68 cycles between data reads of new records while closed inbound records wait for verify is not checked read by read, because you cannot see at the ports when a closed record waits for verify. ``sealed_read_inbound_perf`` prints the throughput of both directions instead.
 - A completion that waits behind the first completion of a sealed record is not checked cycle by cycle, and neither is the rule that a request whose data has arrived never waits for another request's data, because the specification gives no bound for either. The scoreboard checks the order of completions within one request only.
 
+On the integrated design, every sealed-read test that keeps more than four sealed reads open fails the in-progress check, because the design lets a fifth sealed read leave the NP queue while four earlier ones still wait for record data. These tests are listed as known failures in ``dv/tests.list``. In a trial run with that check alone switched off, the record order, group limit and late-issue checks raised no failure in any sealed-read test. ``sealed_read_abort_load`` still failed there, on the record handshake assertion of the read verifier and on ``TAG_FAIL`` and the context's tag-failure counts, which rose by three for each zeroized read instead of at most one.
+
 The link, key, mix and perf tests follow every enclave request to its final completion on E TX themselves, and they compare the plaintext of each passing read with the records that they placed. They tell the model what the key state and the host do after a read was taken: a test that holds a host read past the completion timeout, or zeroizes a context between a record's data read and its tag check, marks that read as ending with a Completer Abort. When a metadata group's tag is freed is left open, so the link test takes every tag as in use when the unanswered host reads and the answered metadata reads together reach 32.
 
 Counters, scratchpads and anti-replay state
