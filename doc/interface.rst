@@ -688,7 +688,7 @@ Each record costs the host these reads, and each read takes one of the 32 outbou
    * - record data
      - the whole 256-byte record, issued only after the metadata of its group has arrived. When the host's max read request size is 128 bytes, the record is read as two 128-byte halves with the same tag, and the second half is requested after the first has fully arrived.
 
-Reads leave the enclave's NP queue in order. A sealed read leaves it as soon as fewer than four sealed reads are in progress, so a later read is never held behind a sealed read whose metadata has not arrived, and a plain read behind it is split as soon as a tag is free. The host reads of the sealed reads in progress are issued as their metadata arrives and tags are free, one a cycle at most: a second half first, then a metadata read while fewer than four groups are in flight, then the data read of a record whose group has arrived, each for the oldest sealed read that can take it. Host reads of a later read, plain or sealed, can therefore leave before the data reads of an earlier sealed read, and the data reads of one sealed read leave in address order.
+Reads leave the enclave's NP queue in order. A sealed read is in progress from the cycle in which it leaves the queue until its last host read has been issued or it has ended, and its data and tag checks may still be running after that. A sealed read leaves the queue as soon as fewer than four sealed reads are in progress, so a later read is never held behind a sealed read whose metadata has not arrived, and a plain read behind it is split as soon as a tag is free. The host reads of the sealed reads in progress are issued as their metadata arrives and tags are free, one a cycle at most: a second half first, then a metadata read while fewer than four groups are in flight, then the data read of a record whose group has arrived, each for the oldest sealed read that can take it. Host reads of a later read, plain or sealed, can therefore leave before the data reads of an earlier sealed read, and the data reads of one sealed read leave in address order.
 
 While closed inbound records wait for verify, the data reads of new records (not second halves) are spaced at least 68 cycles apart, four cycles for each of the 17 blocks that a record's tag check hashes. Inbound verification then keeps at least half of the inbound direction's GHASH slots, which come every other cycle while the outbound direction hashes.
 

@@ -362,7 +362,7 @@ Where the specification leaves a choice open, the sealed-read tests take these r
 - A tag index counts as in use from the host read until its last completion.
 - ``CTX_HOLDS`` is compared only while no open read of the context can take or end a hold. A key write in that state is reported as a testbench error when reasons 1 and 2 do not decide it.
 - The verdict table still answers sealed reads with UR in row 10. The model follows the Sealed reads section instead.
-- A sealed read counts as in progress for the queue check only while it has not failed and some of its record data has not arrived. The specification gives no bound from a read's last data to the release of its place, so a read whose data is all in may already have ended.
+- A sealed read counts as in progress for the queue check while it has not failed and some of its host reads have not been seen on H TX. The host reads of the walker reach H TX in the order in which they are issued, so a read whose last host read has been seen has surely released its place.
 - A metadata group counts toward the limit of four from its host read until every record of the group has its data read out. A group of a read that has ended or failed is left out, because the specification does not say when it is let go.
 - Address order applies to the data reads of new records. A second half follows its first half and may leave after the first half of the next record.
 - After a Completer Abort a host read of the read may still wait in H TX, and the specification gives no bound on that wait. A host read of an aborted read is therefore reported only when its metadata group or first half arrived after the abort left E TX. A host read of a read that passed is always reported.

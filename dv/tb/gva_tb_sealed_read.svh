@@ -543,12 +543,10 @@ class gva_tb_sealed_read;
     return 1;
   endfunction
 
-  // Is a sealed read surely in progress: not ended, not failed and with record data still to come.
-  // No bound is given from a read's last data to the release of its place, so a read whose data is
-  // all in counts as possibly ended.
+  // Is a sealed read surely in progress: not ended, not failed and with a host read still to issue
   function bit surely_open(gva_tb_sr_request sr);
     if (sr.read.done || sr.read.may_abort || sr.fail_record >= 0) return 0;
-    foreach (sr.host_reads[k]) if (!sr.host_reads[k].metadata && !sr.host_reads[k].finished) return 1;
+    foreach (sr.host_reads[k]) if (!sr.host_reads[k].issued) return 1;
     return 0;
   endfunction
 
