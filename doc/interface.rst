@@ -243,7 +243,9 @@ Reads
 
 A forwarded read is split into sub-requests that end on 256-byte boundaries and are no larger than the egress side's max read request size. Each sub-request carries a bridge tag: bits 4:0 are the tag index (32 per direction) and bits 7:5 a generation. The bridge keeps the original requester ID, tag, TC, attributes, address and length, and sends completions to the requester with its own bus/device/function number as completer ID.
 
-Completions to the requester are at most the requester side's max payload size, end on 64-byte boundaries (the read completion boundary), and carry the recomputed byte count and lower address. Completions of one request leave in address order. Completions of different requests are not ordered against each other, and a request whose data has arrived never waits for another request's data.
+Completions to the requester are at most the requester side's max payload size, end on 64-byte boundaries (the read completion boundary), and carry the recomputed byte count and lower address. Completions of one request leave in address order. Completions of different requests are not ordered against each other, and a request whose data has arrived never waits for another request's data, except behind the first completion of a sealed record whose tag check has not yet ended (see Sealed reads).
+
+A free tag goes first to the sealed reads in progress, in the order that Sealed reads gives, and then to the plain read being split, which left the NP ingress queue after them.
 
 A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out.
 
@@ -676,11 +678,17 @@ Each record costs the host these reads, and each read takes one of the 32 outbou
    * - Read
      - Content
    * - metadata group
-     - the metadata of the records of the request that lie in one aligned block of eight records (four when the host's max read request size is 128 bytes), as one read of 32 bytes per record. At most three groups are read ahead of the record whose data is being read.
+     - the metadata of the records of the request that lie in one aligned block of eight records (four when the host's max read request size is 128 bytes), as one read of 32 bytes per record. At most four groups, over all sealed reads in progress, are in flight or waiting for their records, so up to three are read ahead of the group whose records are next. The tag of a group is free again once its metadata has arrived.
    * - record data
      - the whole 256-byte record, issued only after the metadata of its group has arrived. When the host's max read request size is 128 bytes, the record is read as two 128-byte halves with the same tag, and the second half is requested after the first has fully arrived.
 
-Reads leave the enclave's NP queue in order, and a sealed read stays at its head until the data reads of all its records have been issued or the read has ended, so a later read waits behind a sealed read whose metadata has not arrived. Completions of different records may arrive interleaved in any order that PCIe allows, and completions of one record may be split at any RCB. On a pass the requested bytes leave as completions that follow the rules of Reads. Records of one request are returned in address order, and the first data beat of a record's first completion leaves within 32 cycles of the record's last completion beat on H RX, when E TX has no earlier TLP queued and credits are available.
+Reads leave the enclave's NP queue in order. A sealed read leaves it as soon as fewer than four sealed reads are in progress, so a later read is never held behind a sealed read whose metadata has not arrived, and a plain read behind it is split as soon as a tag is free. The host reads of the sealed reads in progress are issued as their metadata arrives and tags are free, one a cycle at most: a second half first, then a metadata read while fewer than four groups are in flight, then the data read of a record whose group has arrived, each for the oldest sealed read that can take it. Host reads of a later read, plain or sealed, can therefore leave before the data reads of an earlier sealed read, and the data reads of one sealed read leave in address order.
+
+While closed inbound records wait for verify, the data reads of new records (not second halves) are spaced at least 68 cycles apart, four cycles for each of the 17 blocks that a record's tag check hashes. Inbound verification then keeps at least half of the inbound direction's GHASH slots, which come every other cycle while the outbound direction hashes.
+
+Completions of different records may arrive interleaved in any order that PCIe allows, and completions of one record may be split at any RCB. On a pass the requested bytes leave as completions that follow the rules of Reads. Records of one request are returned in address order, and the first data beat of a record's first completion leaves within 32 cycles of the record's last completion beat on H RX, when E TX has no earlier TLP queued and credits are available. The first completion of a record is prepared while its tag check runs and leaves only after a pass, so a completion of another read can wait behind it until that check ends.
+
+When a sealed read ends, by its last completion or by its Completer Abort, its host reads that have not been issued are never issued. Host reads already issued are tracked until their data arrives or they time out, and their data is discarded.
 
 A sealed read ends with exactly one Completer Abort, and its remaining data is discarded, when one of its records meets any of these cases. Completions for records before the failing one may already have left.
 

@@ -38,7 +38,7 @@ The tracker hands over one job at a time. A data job names a slot and a byte ran
 
 A data piece is the part of one sub-request that fits the requester side's max payload size. With a max payload size of 256 bytes or more, each sub-request leaves as one completion. With 128 bytes, a sub-request that spans the middle of its 256-byte block leaves as two completions, split at that middle. Every piece therefore ends on a 64-byte boundary or at the end of the read, and the pieces of one read leave in address order because the tracker offers only the head piece of each read. A read whose data is ready is never held behind another read, since every read's head piece takes part in the rotation.
 
-The issue stage sends a header token and then reads one line per cycle, in every cycle in which the output is empty or being taken. The output stage is the output of the completion (``cpb_txo_*``). It registers the header descriptor, from which the raw header is rebuilt, or it shows the line read in the cycle before straight from the bank's read register with the DW lanes outside the completion cleared. While the output stalls, no line is read, and a write to the bank leaves its read register unchanged, so the beat holds without a copy. A new job is taken in the cycle that reads the last line of the previous one, so completions leave back to back.
+The issue stage sends a header token and then reads one line per cycle, in every cycle in which the output is empty or being taken. The output stage is the output of the completion (``cpb_txo_*``). It registers the header descriptor, from which the raw header is rebuilt, or it shows the line read in the cycle before straight from the bank's read register with the DW lanes outside the completion cleared. The fields of the line (bank, first and last lane, sealed) are kept apart from the header. While the output stalls, no line is read, and a write to the bank leaves its read register unchanged, so the beat holds without a copy. A new job is taken in the cycle that reads the last line of the previous one, so completions leave back to back. The job, its original-request fields, the header descriptor and the line fields load on gated clocks.
 
 Slot reuse
 ----------
@@ -50,7 +50,9 @@ Sealed slots
 
 With ``SEALED_READS`` set, the buffer reads the keystream of a job marked ``sealed`` in the same cycle as each of its lines (``cpb_rd_keystream_read``, address ``{slot, line}``). The verifier returns the keystream in the next cycle and holds it while no read is made, as the bank read register does. The output stage XORs it with the line before it clears the lanes outside the completion. ``cpb_npt_read_valid`` and ``cpb_npt_read_slot`` tell the tracker which slot is being read, so that no sealed record starts on it.
 
+A job marked ``held`` is the first piece of a sealed record whose tag check is still running. The buffer takes it as any job, puts its header into the output stage with valid held low, and reads its first line into the bank read register behind the header. ``npt_cpb_release`` lets the header leave. As the header leaves, the keystream of the prepared line is read, and the line follows the header in the next cycle with no gap. The keystream is read only then, because the verifier completes the keystream of a record by its verdict and not before, so before the pass the buffer holds ciphertext only and no plaintext of the record exists in any register. ``npt_cpb_discard`` drops the job: the hidden header and the job are cleared, and the bank read register keeps ciphertext that the next read overwrites. From the pass to the first data beat on E TX takes four cycles: the release is registered, the header is granted by ``tx_order`` in the next cycle, and header and line follow through its issue and output stages.
+
 Throughput
 ----------
 
-With a 1 us completion round trip (request taken to the last completion beat) and 4 KiB reads, the unit testbench measures 63.5 Gb/s of payload. A slot is busy for the round trip plus about six cycles, and the output carries 256 data bytes in 17 beats.
+With a 1 us completion round trip (request taken to the last completion beat) and 4 KiB reads, the unit testbench measures 63.5 Gb/s of payload. A slot is busy for the round trip plus about six cycles, and the output carries 256 data bytes in 17 beats. A prepared piece holds the output until its verdict, which the tracker allows only when no other piece is ready.

@@ -13,23 +13,25 @@ Structure
    * - Part
      - Role
    * - Splitter (``gva_np_split``)
-     - holds the read being issued, computes the byte range of the read and the address, length and byte enables of each sub-request
+     - holds the plain read being issued, computes the byte range of the read and the address, length and byte enables of each sub-request
+   * - Sealed walker (``gva_np_seal_walk``)
+     - only in the outbound read path: up to four sealed reads in progress, their metadata groups and the next host read of each (see Sealed reads)
    * - Tag table (``gva_np_tags``)
-     - state, generation, owner, whether data has arrived, progress, poison, starting phase, due flag and whether a next tag is chained, in flops, with the timeout compare and the choice of the next data piece. The chained tag itself sits in a register file, read when the last piece of a tag is chosen, and it becomes the head in the next cycle. The owner, last flag, straddle flag and starting phase are loaded on a clock gate per tag.
+     - state, generation, owner, whether data has arrived, progress, starting phase, due flag and whether a next tag is chained, in flops, with the timeout compare and the choice of the next data piece. The owner, last flag, straddle flag and starting phase are loaded on a clock gate per tag. The chained tag, a copy of the owner and generation read with each completion header, a copy of the owner read for the timeout, and the poison of each half sit in register files.
    * - Range and pointer tables
-     - first and end byte of each tag, written at issue, and the next expected byte, written by each accepted completion, in register files read with a completion header
+     - first and end byte of each tag, written at issue, and the next expected byte with the halves poisoned so far, written by each accepted completion, in register files read with a completion header
    * - Piece table
      - block, first byte and end byte of each tag in a register file, written at issue and read when a piece is chosen
    * - Original-request table (``gva_np_request``)
-     - one entry per outstanding read: open, ended, end pending, end status and whether data has been sent in flops, and in register files the requester ID, tag, TC, attributes, first and end byte, the latest stamp and the next unsent byte
+     - one entry per outstanding read: open, ended, end pending, whether it ends with UR and whether data has been sent in flops, and in register files the requester ID, tag, TC, attributes, first and end byte, the latest stamp and the next unsent byte
    * - Completion intake (``gva_np_intake``)
      - reads the range and pointer tables with each header, checks the header in the next cycle and drives the registered line stream
    * - Completion check (``gva_np_match``)
      - tag, generation, requester ID, byte count, lower address and length of an incoming completion
    * - Selection
-     - picks the next completion to build, status ends first, then ready data pieces in rotation
+     - picks the next completion to build, status ends first, then ready data pieces in rotation, then a sealed piece prepared before its verdict
 
-A read is started when the splitter is idle and a request entry is free. The read stays at the head of the NP ingress queue while it is split, and ``npt_rxp_ready`` takes it in the cycle that issues its last sub-request, so the queue releases its credits only then. From the cycle after the start, the splitter issues one sub-request per cycle while a tag is free and the output register toward ``tx_order`` is empty or being taken. A sub-request carries the TC, attributes, poison bit, requester ID and upper address of the read and its ``desc.pnum``, with the address, length and byte enables of the sub-request and ``hdr.tag`` set to the bridge tag. The other descriptor fields are zero (``hdr.kind`` included), and the requester ID is replaced downstream. While the requester link is down, a read at the queue head is taken and dropped at once.
+A plain read is started when the splitter is idle and a request entry is free. The read stays at the head of the NP ingress queue while it is split, and ``npt_rxp_ready`` takes it in the cycle that issues its last sub-request, so the queue releases its credits only then. From the cycle after the start, the splitter issues one sub-request per cycle while a tag is free and the output register toward ``tx_order`` is empty or being taken. The sealed walker goes first: the splitter waits in a cycle in which the walker issues or takes a tag, because the walker's reads left the queue earlier. A sub-request carries the TC, attributes, poison bit, requester ID and upper address of the read and its ``desc.pnum``, with the address, length and byte enables of the sub-request and ``hdr.tag`` set to the bridge tag. The other descriptor fields are zero (``hdr.kind`` included), and the requester ID is replaced downstream. While the requester link is down, a read at the queue head is taken and dropped at once.
 
 Sub-requests end on multiples of the smaller of 256 bytes and the completer side's max read request size. The interface specification (section Reads) asks for sub-requests that end on 256-byte boundaries and are no larger than the max read request size, which cannot both hold when that size is 128 bytes, so the tracker then splits on 128-byte boundaries. The first sub-request keeps the first byte enable of the read and the last keeps its last byte enable. A one-DW sub-request has a last byte enable of zero and carries the original first (or, at the end of the read, last) byte enable. A zero-length read is forwarded as it is.
 
@@ -51,12 +53,12 @@ A bridge tag is ``{generation[2:0], index[4:0]}``. Index ``t`` owns completion-b
    * - REST
      - timed out with generation 7; waits a full timeout period, then returns to FREE with generation 0
 
-The generation advances only when a tag is released after it expired, which happens on a completion timeout and on completer link down. It does not change on ordinary reuse. A tag whose generation would wrap rests instead, so a late completion can never carry the generation of a later read on the same index. A tag goes back to FREE when the last piece of its data is selected for output. The buffer holds back any write to a line that an earlier occupant still has to read (see the completion buffer), so the tag can be issued again at once.
+The generation advances only when a tag is released after it expired, which happens on a completion timeout and on completer link down. It does not change on ordinary reuse. A tag whose generation would wrap rests instead, so a late completion can never carry the generation of a later read on the same index. Since the generation holds while a tag waits, a copy written at issue serves the completion check. A tag goes back to FREE when the last piece of its data is committed for output, and a metadata tag when its last line has gone to the verifier. The buffer holds back any write to a line that an earlier occupant still has to read (see the completion buffer), so the tag can be issued again at once.
 
 Completion matching
 -------------------
 
-A completion header is checked in the cycle after it is taken, when the range and pointer of its tag have been read from the register files. Its first data beat can be taken in that same cycle, so completions are received at the full rate. A header that arrives right after an accepted header of the same tag takes the pointer from the check instead of the register file. A completion is accepted when all of these hold:
+A completion header is checked in the cycle after it is taken, when the range, pointer, owner and generation of its tag have been read from the register files. Its first data beat can be taken in that same cycle, so completions are received at the full rate. A header that arrives right after an accepted header of the same tag takes the pointer from the check instead of the register file. A completion is accepted when all of these hold:
 
 - The index is in WAIT, not expired and not yet complete, both when the header is taken and when it is checked, and the generation matches.
 - The requester ID equals the completer side's own BDF.
@@ -72,9 +74,9 @@ Completion timeout
 
 Each tag records the phase number (after any advance in that cycle) when it is issued and when it starts to rest. In every cycle every tag compares its record with the phase number minus 33, so a tag is due more than one timeout and at most one phase after it was issued. The compare cannot miss a tag however short a phase is, because the phase number holds for at least one cycle. A tag in WAIT that becomes due sets a due flag, and a resting tag that becomes due returns to FREE with generation 0 at once.
 
-The first due tag in WAIT whose data is incomplete is expired in each cycle. If its read is still open, the read ends with CA, stamped with ``completer_pnum_next``, and ``CPL_TIMEOUT`` is counted once for the read. Only one read can end in a cycle, so a timeout waits a cycle when a completer error or a link down at issue ends a read in the same cycle. The due flags keep every waiting timeout until it is taken.
+The first due tag in WAIT whose data is incomplete is picked in each cycle, and its owner is read from a register file. In the next cycle the tag is expired if it is still due. If its read is still open, the read ends with CA, stamped with ``completer_pnum_next``, and ``CPL_TIMEOUT`` is counted once for the read. Only one read can end in a cycle, so a timeout waits a cycle when a completer error, a link down at issue or a verifier fail ends a read in the same cycle. The due flags keep every waiting timeout until it is taken.
 
-A sub-request therefore times out after more than the set timeout and at most one phase (the timeout over 32, plus one pulse) later, plus one cycle for each tag that became due in the same phase and is taken first. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 57 to 58 cycles after their sub-request, inside the 62.5 cycles that the interface allows.
+A sub-request therefore times out after more than the set timeout and at most one phase (the timeout over 32, plus one pulse) and one cycle later, plus one cycle for each tag that became due in the same phase and is taken first. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 57 to 58 cycles after their sub-request, inside the 62.5 cycles that the interface allows.
 
 Link events
 -----------
@@ -113,27 +115,41 @@ Interface to the completion buffer
      - the buffer holds the current line, so completion intake stops
    * - ``npt_cpb_job_valid``, ``npt_cpb_job``, ``npt_cpb_origin``
      - out
-     - next completion to build, with the original-request fields read from the register file
+     - next completion to build, with the original-request fields read from the register file; ``held`` marks a sealed piece prepared before its verdict
    * - ``cpb_npt_job_ready``
      - in
      - the buffer takes the job
+   * - ``npt_cpb_release``, ``npt_cpb_discard``
+     - out
+     - one pulse when the pass of a prepared piece commits it, or when its read ends first
 
 The line stream is registered and carries the slot and line of every written beat, so a sealed-read verifier can be attached to it.
 
-A data job takes its byte range from the piece table and its stamp from the request table, both read in the cycle after the piece is chosen. The next unsent byte of the read is written back in that same cycle. A status job chosen in that cycle for the same read takes the byte from the write instead of the register file.
+A data job takes its byte range and poison from the piece and poison tables and its stamp from the request table, all read in the cycle after the piece is chosen. The next unsent byte of the read is written back in the cycle after the piece is committed. A status job chosen in that cycle for the same read takes the byte from the write instead of the register file.
+
+Prepared pieces
+---------------
+
+When no piece and no status job is ready, the first piece of a sealed record whose data is all in and whose tag check has not yet reported is chosen as a prepared piece. Its job goes to the buffer marked ``held``, but its tag, read and chain are left as they are, and nothing else is chosen until the piece is committed or dropped. The pass of the record commits it: the tag is freed and the read updated as for any chosen piece, and ``npt_cpb_release`` lets the buffer send it. If the read ends first, by a fail of this record or any other end, ``npt_cpb_discard`` drops the job, the read gets its status completion, and the tag is released as a tag of an ended read. The stamp of the job is read when it is prepared, after the completions that brought its data, so the stamp rule of Stamps holds.
 
 Sealed reads
 ------------
 
 The tracker of the outbound read path is built with ``SEALED_READS`` set. It then serves a read with ``desc.sealed`` and verdict ``VERDICT_SEALED`` through the sealed walker (``gva_np_seal_walk``) in place of the splitter. Without the parameter the walker is not built, and the sealed fields of the tag table are constants that synthesis removes, so the inbound read path keeps its size.
 
-The walker owns the read from its start until the issue of its last data sub-request, which is also when ``npt_rxp_ready`` takes the read from the queue. It reads the metadata of the records in groups. A group holds the records of the read that lie in one aligned block of eight record indexes, or four when the host's max read request size is 128 bytes. A metadata sub-request reads 32 bytes per record from the metadata address of the group's first record, with byte enables 0xF. Its slot range starts at 32 times the record index modulo 8, which keeps the slot offset equal to the address bits 7:0 that the completion check compares. So line ``2p`` of the slot holds the counter and epoch of the record at position ``p`` (index modulo 8) and line ``2p + 1`` its tag. At most four groups are read at a time, one per metadata slot, so three are read ahead of the record whose data is next.
+The walker takes a sealed read off the queue head in the cycle it arrives there, when one of its entries and a request entry are free, and writes the read's fields (requester ID, TC, attributes, poison, stamp, page, context, record index and byte range) into a register file indexed by the request entry. The walker's depth and its number of metadata groups follow the tag count: four reads and four groups at 32 tags, two and two at 4 tags. So metadata never holds more than half the tags, and a data read whose metadata is in can always get a tag.
 
-A record is started when the metadata of its group has been written and shown to the verifier. The walker first holds a free tag and waits until the output register toward tx_order is empty, then raises ``npt_rd_record_valid``. The data sub-request (the whole 256-byte record, or its first half at a max read request size of 128 bytes) is issued in the cycle in which the verifier takes the record start. When the last record of a group has started, the metadata slot and its tag are freed. At 128 bytes, the second half is issued on the same tag, in record order, once the first half has arrived. It keeps the tag's pointer and clears its completion flag, and it restarts the tag's timeout.
+A group holds the records of a read that lie in one aligned block of eight record indexes, or four when the host's max read request size is 128 bytes. A metadata sub-request reads 32 bytes per record from the metadata address of the group's first record, with byte enables 0xF. Its slot range starts at 32 times the record index modulo 8, which keeps the slot offset equal to the address bits 7:0 that the completion check compares. So line ``2p`` of the slot holds the counter and epoch of the record at position ``p`` (index modulo 8) and line ``2p + 1`` its tag. The group's lines go to the verifier's metadata slot of the group, and its tag is free once the last line is there. The slot is given back when the last record of the group starts or when the read ends.
 
-The data tags of a read are chained in address order as the sub-requests of a plain read are, and a data tag becomes eligible for output only after the verifier's pass for it. Its piece is the part of the read inside the record, and its job carries ``sealed`` so that the buffer decrypts it. Metadata tags are never chained and never chosen for output.
+The walker picks one step a cycle while no step is pending, for the oldest read that can take it: a second half whose first half has arrived, then a metadata read while a group is free and a tag is free, then the data read of the next record whose group has arrived. Metadata goes ahead of data, because the data reads of the oldest reads would otherwise hold every tag and the next groups would wait for a whole round trip. The pick reserves a free tag, which no other sub-request may take, and reads the read's fields, so the step is issued from the next cycle on. A data step first raises ``npt_rd_record_valid``, and the data sub-request (the whole record, or its first half at a max read request size of 128 bytes) follows in the cycle in which the verifier takes the record start, or in the first later cycle in which the output register is free. At 128 bytes, the second half is issued on the same tag once the first half has arrived. It keeps the tag's pointer and clears its completion flag, and it restarts the tag's timeout. The tag of each record is kept in a register file per read and read back one at a time for the second halves, which leave in record order.
+
+While ``sea_npt_verify_waiting`` is high, a data step is picked only when at least ``VERIFY_SHARE_CYCLES`` (68) cycles have passed since the previous record start.
+
+The data tags of a read are chained in address order as the sub-requests of a plain read are, and a data tag becomes eligible for output only after the verifier's pass for it, or as a prepared piece before it. Its piece is the part of the read inside the record, and its job carries ``sealed`` so that the buffer decrypts it. Metadata tags are never chained and never chosen for output.
 
 A tag is taken for any sub-request only when the verifier does not mark it busy and no release for it is still queued. The walker also skips the slots that the buffer is reading or is about to read, because the verifier rewrites the keystream of the slot when the next record starts on it.
+
+A read leaves the walker in the cycle after its last data read (or last second half) is issued, or at most two cycles after its end is decided: its end sets ``request_ended_q`` in the next cycle, and the entry, its metadata slots and its pending step are cleared in the cycle after. A record start that the verifier has not yet taken is withdrawn. A record that it has taken still gets its data sub-request, detached, so that its tag is released through the usual path. Its tags that have data outstanding stay detached until the data arrives or they time out, and a detached data tag sends its release to the verifier when it leaves WAIT. The keystream buffer has one entry per tag, so a tag's keystream is free when the tag is. A read taken while the completer link is down is ended with CA through the end port, one a cycle.
 
 .. list-table:: Verifier ports of the tracker
    :header-rows: 1
@@ -165,6 +181,109 @@ A line of a sealed tag is written and shown only while ``rd_npt_line_ready`` is 
 
 A fail result for a live data tag ends its read with CA. So do a poisoned completion and a UR or CA completion of a metadata or data tag, whatever status the completer sent. A poisoned sealed completion counts ``POISON_DROP`` on the requester side, and a UR or CA status counts ``CPL_ERROR`` as for plain reads. The end port serves a completer error or poison first, then a link down at issue, then a verifier fail, then a timeout. A result for a tag that is not a live data tag is taken and ignored.
 
+Area
+----
+
+The tables give the figures of synthesis at the ASAP7 slow corner with a clock of 1,876 ps. Register-file macros are not counted. The flop groups are those of the whole-design netlist, before the sealed walker took reads off the queue head and after, in the outbound (sealed) and inbound (plain) read paths.
+
+.. list-table:: Largest flop groups of the read paths
+   :header-rows: 1
+   :widths: 46 14 14 13 13
+
+   * - Group
+     - outbound before
+     - outbound after
+     - inbound before
+     - inbound after
+   * - tag start phase (``since_q``, clock-gated)
+     - 192
+     - 192
+     - 192
+     - 192
+   * - tag owner (``request_q``, clock-gated, compared by every tag at a read's end)
+     - 160
+     - 160
+     - 160
+     - 160
+   * - line write stage (``write_q``, clock-gated)
+     - 137
+     - 137
+     - 137
+     - 137
+   * - completion header of the check stage (``check_header_q``)
+     - 128
+     - 128
+     - 47
+     - 47
+   * - sub-request output register (``txo_sub_q``, clock-gated)
+     - 107
+     - 107
+     - 107
+     - 107
+   * - tag generation (``tag_gen_q``)
+     - 96
+     - 96
+     - 96
+     - 96
+   * - completion header descriptor (``out_desc_q``, clock-gated after)
+     - 75
+     - 75
+     - 75
+     - 75
+   * - tag state (``tag_state_q``)
+     - 64
+     - 64
+     - 64
+     - 64
+   * - tag poison (``tag_poison_q``), now in a register file
+     - 64
+     - 0
+     - 64
+     - 0
+   * - completion-buffer job and original-request fields (clock-gated after)
+     - 88
+     - 88
+     - 87
+     - 87
+   * - end status of each read (3 bits, now 1)
+     - 32
+     - 32 (1 bit each)
+     - 32
+     - 32 (1 bit each)
+   * - sealed walker
+     - 154
+     - 295
+     - 0
+     - 0
+   * - all flops of the read path
+     - 2,085
+     - 2,216
+     - 1,799
+     - 1,742
+
+.. list-table:: Cells of gva_read_dir synthesized alone
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - before
+     - after
+     - worst slack after
+   * - plain (inbound, the default parameters)
+     - 9,724
+     - 8,802
+     - +28 ps
+   * - with ``SEALED_READS`` (outbound)
+     - 12,186
+     - 13,714
+     - +62 ps
+   * - both read paths
+     - 21,910
+     - 22,516
+     -
+
+The pipelined walker (about 2,400 cells alone, from about 1,300), the prepared pieces and the verify share cost about 2,200 cells in the outbound path. Against that, register files now hold the owner and generation read with each completion header, the owner read for the timeout and the poison of each half, one bit keeps a read's end status, the timeout takes its owner a cycle later, and the wide registers of the completion buffer and the walker load on gated clocks, which saved about 900 cells a path. The whole design came to 157,299 cells with 28,511 flip-flops at +33 ps. The budget of 15,000 cells for both paths is not met. The remaining large items are the per-tag state in flops (start phase, owner, generation and eleven flags, about 900 bits with their update logic), the wide selections among 32 tags by index, and the check and write stages of the intake.
+
 Design decisions
 ----------------
 
@@ -187,7 +306,7 @@ Design decisions
    * - data completion stamp
      - latest stamp accepted for the read when the completion is chosen (see Stamps)
    * - tag reuse
-     - a tag is free when its last piece is chosen, and the buffer holds back writes that would overtake the reads of the previous occupant
+     - a tag is free when its last piece is committed, and the buffer holds back writes that would overtake the reads of the previous occupant
    * - metadata slot range
      - starts at 32 times the record index modulo 8 rather than at 0, so the completion check needs no offset for a group that starts inside its block
    * - second halves
@@ -198,3 +317,11 @@ Design decisions
      - the second half of a record is issued on its own tag while the verifier marks the tag busy
    * - pass before the second half
      - dropped at the second half's issue, because a pass covers the whole record
+   * - metadata tag
+     - free once the group's lines are with the verifier, which keeps them in its metadata slot, so metadata holds tags for a round trip only
+   * - metadata and data steps
+     - metadata goes first across all reads, limited by the four groups, so the next groups are read while data of earlier records is in flight
+   * - prepared piece
+     - only when nothing else is ready, and alone until its verdict, so that its bookkeeping can wait for the pass without a second commit port
+   * - end of a read chosen in the cycle of its last piece
+     - the piece is committed and the end is not taken, as before; a prepared piece whose read ends first is dropped

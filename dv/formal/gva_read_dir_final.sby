@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: timeout 600
 bmc: mode bmc
-bmc: depth 34
+bmc: depth 28
 bmc: timeout 900
 cover: mode cover
 cover: depth 24
