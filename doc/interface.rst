@@ -245,7 +245,7 @@ A forwarded read is split into sub-requests that end on 256-byte boundaries and 
 
 Completions to the requester are at most the requester side's max payload size, end on 64-byte boundaries (the read completion boundary), and carry the recomputed byte count and lower address. Completions of one request leave in address order. Completions of different requests are not ordered against each other, and a request whose data has arrived never waits for another request's data, except behind the first completion of a sealed record whose tag check has not yet ended (see Sealed reads).
 
-A free tag goes to the reads in the order in which they left the NP ingress queue: the sealed reads in progress first, oldest first, then the plain read being split.
+A free tag goes first to the sealed reads in progress, in the order that Sealed reads gives, and then to the plain read being split, which left the NP ingress queue after them.
 
 A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out.
 
