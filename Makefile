@@ -25,7 +25,7 @@ check: tool-check lint elab
 	@mkdir -p $(BUILD); status=0; formal_pid=; \
 	if [ "$$(nproc)" -ge 6 ]; then \
 	  echo "check: formal proofs run in the background, log in $(BUILD)/formal.log"; \
-	  $(MAKE) --no-print-directory formal FORMAL_JOBS=3 >$(BUILD)/formal.log 2>&1 & formal_pid=$$!; \
+	  $(MAKE) --no-print-directory formal FORMAL_JOBS=5 >$(BUILD)/formal.log 2>&1 & formal_pid=$$!; \
 	fi; \
 	$(MAKE) --no-print-directory test SIMULATORS=sim || status=1; \
 	$(MAKE) --no-print-directory mutants || status=1; \
