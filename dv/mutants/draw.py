@@ -41,8 +41,16 @@ HEADER = ("# Deliberate test bugs: each row is one planted fault, applied only t
 def candidates(files):
     rows = []
     for path in files:
+        in_reset = False
         for number, text in enumerate(open(path), 1):
             body = text.rstrip("\n")
+            # Skip reset values: a register loaded before it is read makes them equivalent mutants
+            if re.search(r"!\s*rst_n", body):
+                in_reset = True
+                continue
+            if in_reset:
+                in_reset = not re.match(r"\s*end\b", body)
+                continue
             if SKIP.match(body) or "//" in body:
                 continue
             operators = [op for op in OPERATORS if re.search(op[0], body)]
