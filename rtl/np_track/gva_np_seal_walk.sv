@@ -263,7 +263,7 @@ module gva_np_seal_walk
   // New sealed data reads are spaced while inbound records wait for verify
   assign pace_ok = !verify_waiting || (pace_q == '0);
 
-  // Steps that each request could take now: second half, then data, then metadata
+  // Steps that each request could take now, with the size of its next group
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       logic [2:0] meta_position;
