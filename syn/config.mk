@@ -17,7 +17,9 @@ LAYOUT_MACROS = fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeregfile_64x64
   fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Keep the platform's 10 um halo, because the register files carry about 200 M4 pins along one edge
+# and a 2 um gap in front of them left the router no room. The lower utilization pays for the halos.
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow and fast corners, both with the macro libraries
@@ -27,7 +29,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 45
+export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
