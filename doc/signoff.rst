@@ -68,7 +68,7 @@ The only timing exception is a false path from ``rst_n``, which feeds nothing bu
 Macros
 ------
 
-The RAM and register-file macros of the platform are placed as macros, with a halo of 2 um, and their libraries are read at both corners. The platform has no layout for them, so the GDS merge accepts empty cells named ``fake*``. The macro libraries have one set of figures, which is used at both corners.
+The RAM and register-file macros of the platform are placed as macros, with the platform's halo of 10 um, and their libraries are read at both corners. The register files have their pins on one edge (about 200 pins on M4), so the macro placer sets them back to back in pairs and leaves at least the halo in front of each pin edge. The platform has no layout for the macros, so the GDS merge accepts empty cells named ``fake*``. The macro libraries have one set of figures, which is used at both corners.
 
 Gate-level tests
 ----------------
@@ -91,37 +91,80 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make gates`` passes on the current RTL: the four tests pass on a netlist of 157,473 cells, in 13 minutes of wall time with the machine's load average near 80.
+The gate-level tests last passed on an earlier RTL, whose netlist had 157,473 cells, in 13 minutes of wall time with the machine's load average near 80. They have not been run on the RTL of the layout run below.
 
-``make pnr`` has not yet passed. Its second run ended in detailed routing, and an earlier one was stopped during hold repair. The table gives the figures of the second run from the flow's own reports:
+``make pnr`` has not yet passed. Its latest run used the RTL of commit 474c931 with ``PNR_CORES=4`` and took 20.5 minutes (1 for synthesis, 19.5 for the layout) at a load average of 25 to 60. The router stopped with violations left, and the parasitic extraction of the final report then refused the layout because of the shorts among them. ``6_signoff.rpt`` was therefore not written, and the equivalence check did not run. The figures after detailed routing were read by running ``syn/signoff.tcl`` on ``5_2_route.odb`` by hand, with parasitics estimated from placement. The other figures come from the flow's reports and logs.
 
-.. list-table:: Layout figures of the runs so far (``make pnr``)
+.. list-table:: Layout figures of the latest run (RTL 474c931)
    :header-rows: 1
    :widths: 45 55
 
    * - Figure
      - Value
    * - cells after synthesis for layout, macros not counted
-     - 157,473
+     - 141,186, of them 23,210 flip-flops
    * - macros
-     - 164 (4 fakeram7_64x256, 4 fakeram_256x128, 10 fakeregfile_128x64, 109 fakeregfile_32x46, 37 fakeregfile_64x64)
+     - 186 (4 fakeram7_64x256, 4 fakeram_256x128, 10 fakeregfile_128x64, 123 fakeregfile_32x46, 45 fakeregfile_64x64)
    * - die and core
-     - 364.9 um square, core 129,983 um2 at a utilization target of 45 %
+     - 387.7 um square, core 147,078 um2 at a utilization target of 40 %
+   * - space in front of a macro pin edge
+     - 10.0 um at the least
    * - clock tree at WC
-     - 29,252 sinks, latency 320 to 613 ps, skew 293 ps
-   * - cells after clock tree and hold repair, macros, fill and taps not counted
-     - 222,763, of them 37,912 hold buffers and about 24,000 tie cells, at 49.3 % utilization
-   * - worst setup slack after the clock tree, WC and BC
-     - -452 ps and +25 ps
-   * - worst hold slack after the clock tree, WC and BC
-     - 0 ps at both
-   * - worst setup slack after global routing, WC
-     - -428 ps
+     - 23,975 sinks, 1,873 clock buffers, latency 285 to 548 ps, which the port clock takes on
+   * - hold buffers
+     - 12,004 (7,315 after the clock tree, 4,684 after global routing, 5 before placement)
+   * - cells after routing, macros, fill and taps not counted
+     - 183,758, at 42.4 % utilization
+   * - worst setup slack at WC, after the clock tree, after global routing and after detailed routing
+     - -281 ps, -238 ps and -291 ps
+   * - worst setup slack at BC after detailed routing
+     - -0.000 ps
+   * - worst hold slack after global routing
+     - +2.2 ps (WC)
+   * - worst hold slack after detailed routing, WC and BC
+     - +28.9 ps and +4.9 ps
+   * - worst hold slack of an input, WC and BC
+     - +28.9 ps and +121 ps
    * - router DRC violations
-     - 1,310, when the router gave up because the count no longer fell, with nets left unrouted, so the flow stopped there
+     - 837
+   * - unrouted nets
+     - 0
 
-Of the violations, 1,144 are on M4, and nearly all lie in one cluster (x from 290 to 330 um, y from 180 to 260 um) where the macro placer set five fakeregfile_128x64 macros of ``u_seal.u_read.u_keystream`` side by side, 2.2 um apart. Each has 212 pins on M4 along one 33.6 um edge, which face the next macro across that gap. A halo of 2 um leaves too little room for them, so the next run needs either wider gaps on the pin side of these macros or a lower utilization.
+The failing and the closest paths after detailed routing are:
 
-In that run the port clock had no latency, because the flow option meant to align it did not take effect (see ``tools/README.rst``). The hold buffers pad the inputs against the whole clock tree, and the worst setup path ends at ``brg_hctl_rx_ready``. The flow now aligns the port clock at every step, and a complete run with it has not been made. Besides the port paths, paths between registers fail setup at WC by up to 234 ps after the clock tree, in ``gva_aes_ctr`` (round stage 1 to 2), ``gva_cpl_buf`` (inbound read direction), ``gva_tx_order`` (enclave side) and the clock-gate enables of ``gva_svc`` (host side, -131 ps).
+.. list-table:: Worst paths after detailed routing
+   :header-rows: 1
+   :widths: 14 38 34 14
 
-The equivalence check of the whole synthesized netlist (before layout) gave no answer within 1,800 s in ``mode: replace`` and within 2,400 s with registers paired, on a machine whose load average was between 50 and 90. Single units prove quickly: ``gva_xlate`` in 20 s and ``gva_ghash`` in 149 s. The routed netlist has not been checked.
+   * - Check
+     - Start
+     - End
+     - Slack
+   * - setup, WC
+     - ``u_seal.u_inbound.u_intake.in_desc_q[20]``
+     - output ``brg_hctl_rx_ready``
+     - -291 ps
+   * - setup, WC
+     - input ``ectl_brg_tx_credit[112]``
+     - ``u_read_outbound.u_np_track.u_request.sent_any_q[8]``
+     - -15 ps
+   * - setup, BC
+     - input ``hctl_brg_status[23]``
+     - clock-gate latch of ``u_read_outbound.u_np_track.u_tags.gen_issue_fields[10]``
+     - -0.000 ps
+   * - hold, WC
+     - input ``kmgr_brg_key_context[1]``
+     - ``u_keys.slot_valid_q[25]``
+     - +28.9 ps
+   * - hold, BC
+     - ``u_aes.round_stage_q[5][3]``
+     - ``u_aes.round_stage_q[6][3]``
+     - +4.9 ps
+
+The host RX ready is the only endpoint that fails after global routing. The ready is combinational from the descriptor register of the inbound intake of ``gva_seal`` (``seal_rxp_ready``) through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to the port. After global routing that path takes about 1,200 ps from the register's clock pin, where the output delay leaves about 950 ps. It must be fixed in the RTL, for example with a skid buffer that cuts the ready chain. The credit input to the outbound ``np_track`` misses by 15 ps only with the placement estimates. The BC setup figure comes from the clock-gate latches of ``np_track``, whose enables borrow time from the open latch. The timing reports show these paths as met with a slack of 0.00, but the worst slack is slightly below zero, so the sign-off summary counts it as missed. The register paths that failed in the previous run (``gva_aes_ctr``, ``gva_cpl_buf``, ``gva_tx_order`` and the clock gates of ``gva_svc``) meet timing on this RTL.
+
+The port clock now follows the clock tree, so the inputs no longer need the tree's delay in hold padding. The previous run, with an ideal port clock, inserted 37,912 hold buffers, against 12,004 here.
+
+All 837 violations lie within 1 um of the pin edges of the ten fakeregfile_128x64 macros (eight in ``u_seal.u_read.u_keystream`` and one in each ``u_xlate_*.u_tables.u_word_ram``), and 774 of them are on M4. Most are spacing faults and shorts between the wire that reaches a pin and a power strap or obstruction of the macro. The wider halo gave these edges 10 um of room but did not clear them, because the fault sits at the edge itself. This macro has a pin on every third M4 track (144 nm apart), and its M4 power straps begin 48 nm from the edge, 24 nm past the pins. The fakeregfile_64x64 macros, whose straps begin 96 nm from the edge, route without a fault, although their pins are closer still (96 nm apart). The next run needs those ten arrays on another macro, for example two fakeregfile_64x64 each through the RAM wrapper, which is a change to the RTL.
+
+The equivalence check of the whole synthesized netlist (before layout) gave no answer within 1,800 s with the registers left free and within 2,400 s with them paired, on an earlier RTL and a machine whose load average was between 50 and 90. Single units prove quickly: ``gva_xlate`` in 20 s and ``gva_ghash`` in 149 s. The routed netlist has not been checked.

@@ -97,7 +97,7 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | gva_svc, side E | 9,725 | 2,249 | 4,500 | 2 | +7 ps |
 | gva_bridge, whole design | 157,697 | 28,437 | 130,000 (target) | 1 | +50 ps |
 
-The slack figures are the synthesis tool's estimate of the layout. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout (`make pnr`) has been run as far as detailed routing, where it failed, and `doc/signoff.rst` gives the figures so far.
+The slack figures are the synthesis tool's estimate of the layout. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout (`make pnr`) has been run through detailed routing, which left violations, and `doc/signoff.rst` gives the figures so far.
 
 ## Known issues
 
@@ -109,7 +109,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 4 | The TX ordering checker `gva_tx_order_order_sva` fires in `top_sealed_in_events` (after an enclave link down) and `top_sealed_failed_piece`, while the scoreboard sees no misordered TLP. | The checker is therefore bound only in the tx_order unit testbench. Whether it misses a retire case (link-down flush or nullify on output) or the design reorders was not analysed. |
 | 5 | Of the five required proofs, three are proofs (no key and IV pair used twice with counters that never wrap, a hold buffer zero before reuse, posted ordering of gva_tx_order, all by k-induction) and two are bounded checks: one final completion per read, sealed reads included (15 cycles after reset, which reaches no timeout and no decrypted completion), and no inbound beat before its tag check (13 cycles, before the first release can happen, so only the simulation checkers cover that rule in practice). | abc pdr and k-induction time out at 600 s on the two bounded properties. The read checker covers only the safety half of "exactly one". Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
 | 6 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
-| 7 | Timing margins are thin in the synthesis estimate (gva_svc +7 ps, gva_rx_parse +10 ps, gva_aes_ctr +12 ps), and after the clock tree the layout misses setup at the slow corner by up to 234 ps between registers and 452 ps at `brg_hctl_rx_ready`. | `make pnr` fails: the router leaves 1,310 DRC violations and unrouted nets between closely placed register-file macros, and the equivalence check of the whole design gave no answer within 40 minutes. See `doc/signoff.rst`. |
+| 7 | Timing margins are thin in the synthesis estimate (gva_svc +7 ps, gva_rx_parse +10 ps, gva_aes_ctr +12 ps), and after global routing the layout misses setup at the slow corner by 238 ps at `brg_hctl_rx_ready`, whose ready is combinational from the inbound intake of gva_seal through gva_rx_route, gva_xlate and gva_rx_decode. | `make pnr` fails: the router leaves 837 DRC violations at the pin edges of the ten fakeregfile_128x64 macros, so the final report and the equivalence check do not run. The equivalence check of the whole synthesized design gave no answer within 40 minutes. See `doc/signoff.rst`. |
 | 8 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 9 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seed 17 failed on read data: a host write passed an earlier host read of the same bytes, which the specification allows, and the model now accepts it. Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
 | 10 | The sealed-read verifier goes first on the inbound direction's AES port and GHASH slot, so sustained sealed reads can slow inbound record verification. | As the plan orders them. Not measured. |
