@@ -26,30 +26,30 @@ Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave applianc
 - Keys: a write-only key port, 16 contexts with two key slots each, H and H squared computed at key load, refused key writes reported in `KEY_REFUSAL` and by interrupt, epochs with rollover at a record boundary and a receive grace period, send and receive salts, 64-bit counters with an exhaustion limit, raise-only counter restore, and zeroize by the key port or enclave link down.
 - Outbound sealing: records of one to four TLPs, records of different contexts interleaved TLP by TLP, ciphertext streamed to the host, and a 32-byte metadata write behind each record. Every drop rule of the specification, counted per side and per context.
 - Inbound records: 16 hold buffers, pieces in any order with the metadata before, between or after the data, verify, a 64-record anti-replay window per context with raise-only restore, release of plaintext to enclave memory only after the tag check, scrub of every buffer before reuse, hold timeout, quarantine after a programmable number of tag failures, and back-pressure instead of drops while closed records wait.
-- Sealed reads: an enclave read of a sealed segment fetches the metadata of its records in groups of up to eight, then each whole record (two 128-byte halves at a host max read request size of 128), verifies every record with a per-tag partial GHASH so that completions of different records may interleave in any order, and returns the requested bytes decrypted, or one Completer Abort on a tag failure, a missing key, a quarantined context, a poisoned or failed completion, timeout or link down. A record holds its key slot until its tag check ends.
+- Sealed reads: an enclave read of a sealed segment fetches the metadata of its records in groups of up to eight, then each whole record (two 128-byte halves at a host max read request size of 128), verifies every record with a per-tag partial GHASH so that completions of different records may interleave in any order, and returns the requested bytes decrypted, or one Completer Abort on a tag failure, a missing key, a quarantined context, a poisoned or failed completion, timeout or link down. Up to four sealed reads are in progress at once, later reads are not held behind them, and the first completion of a record is prepared while its tag is checked. A record holds its key slot until its tag check ends.
 - Malformed, unsupported and refused requests answered with UR or dropped, counted and logged in a first-error header log.
-- BAR0 registers on each side: 32 doorbells each way with masks, 4 message registers each way, 16 shared scratchpads, link events of the other side, interrupt vectors, 16 event counters, the enclave-only translation controls, and on side E the sealed-path registers and interrupt. The register header is `sw/include/gva_regs.h`.
+- BAR0 registers on each side: 32 doorbells each way with masks, 4 message registers each way, 16 shared scratchpads, link events of the other side, interrupt vectors, 16 event counters kept in a register file with pending counts so that no event is lost and no read goes backward, the enclave-only translation controls, and on side E the sealed-path registers and interrupt. The register header is `sw/include/gva_regs.h`.
 - Link down of either side: posted writes toward it dropped and counted, its TX queues flushed, reads toward it answered once with a Completer Abort, and on enclave link down every context zeroized.
 
-Everything in the list above is checked by `make test`. See [Known issues](#known-issues) for what is not built or not met.
+Everything in the list above is checked by `make test`, apart from the cases in the known issues. See [Known issues](#known-issues) for what is not built or not met.
 
 ## Using it
 
 | command | what it does |
 |---|---|
-| `make check` | the CI run: tool check, lint, elaboration check, mutants and tests |
-| `make test` | vectors regenerated and cross-checked with OpenSSL, then every unit and top-level test |
+| `make check` | the CI run: tool check, lint, elaboration check, the simulator's tests, mutants, coverage (which runs the Verilator tests) and the proofs |
+| `make test` | vectors regenerated and cross-checked with OpenSSL, then every unit and top-level test in both simulators |
 | `make lint` | Verilator `-Wall` and slang on each shipped build (`gva_bridge`, `gva_aes_ctr`, `gva_ghash`) |
 | `make elab` | whole-design elaboration that refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted-fault table, each mutant run on a copy against its test |
+| `make coverage` | line and branch coverage of the RTL with Verilator over the unit and top-level tests, failing below 90% or when a cover point of the test plan is not reached |
+| `make formal` | the bounded and unbounded SymbiYosys tasks side by side (see `doc/formal.rst`), failing on any result but a pass or a listed undecided proof |
 | `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner |
-| `make pnr` | layout of the whole design in one piece (about five minutes per 150,000 cells on an idle machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
+| `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (about 20 minutes for 140,000 cells on a loaded 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
 | `make gates` | top-level tests and a reset check from unknown state on the synthesized netlist |
-| `make formal` | SymbiYosys checks (see `doc/formal.rst`); `FORMAL_PROVE=1` adds the unbounded proofs |
-| `make coverage` | line and branch coverage of the RTL with Verilator, over the unit and top-level tests |
 | `make model` | Murphi models of the ordering protocol and the inbound record pipeline (needs the Debian package rumur) |
 
-The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/tests.list`. The tools that run each step are listed in `tools/README.rst`, and `tools/flow.mk` holds their commands.
+The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/tests.list`, and `SIMULATORS=sim` leaves out the Verilator runs. The tools that run each step are listed in `tools/README.rst`, and `tools/flow.mk` holds their commands.
 
 ## Layout
 
