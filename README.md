@@ -69,50 +69,58 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| first beat of a plain write, RX to TX | at most 12 cycles | 9 cycles, also with sealed traffic present | `make test` (top_perf, top_sealed_perf) |
+| first beat of a plain write, RX to TX | at most 12 cycles | 8 cycles, also with sealed traffic present | `make test` (top_perf, top_sealed_perf) |
 | idle beats between back-to-back 256-byte plain writes | none | 0 | `make test` (top_perf, top_sealed_perf) |
 | outbound sealing, one direction, 2,000 one-TLP records | at most 24 cycles per record | 20.01 | `make test` (top_sealed_perf) |
 | outbound sealing, one direction, 2,000 four-TLP records | at most 24 cycles per record | 23.01 | `make test` (top_sealed_perf) |
-| inbound records, one direction, 2,000 records | at most 24 cycles per record | 20.36 | `make test` (top_sealed_in_perf) |
-| both directions sealing, 2,000 records each way | at most 40 cycles per record per direction | 35.16 inbound, 36.12 outbound | `make test` (top_sealed_in_perf) |
-| read payload with a 1 us round trip, 4 KiB reads | at least 63.0 Gb/s | 63.99 Gb/s in each direction | `make test` (top_read_perf) |
-| sealed-read latency, last completion beat to first plaintext beat | at most 32 cycles | 29 cycles alone, 34 with the outbound direction sealing at full rate (missed) | `make test` (top_sealed_read_perf) |
-| sealed-read throughput with a 1 us host round trip, 4 KiB reads | none stated | 17.83 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
-| area | at most 130,000 cells | 157,697 cells, 28,437 of them flip-flops (missed) | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 36 in the table (six drawn on the sealed-read verifier), 34 killed, 2 waived as equivalent (ghash M02, M03) | `make mutants` |
-| formal | five proofs at formal sizes | proved: key and IV pairs never reused and counters never wrap, hold buffer zero before reuse, posted ordering of gva_tx_order (k-induction); bounded only: one final completion per read including sealed reads (15 cycles), no inbound beat before its tag check (13 cycles) | `make formal FORMAL_PROVE=1` |
+| inbound records, one direction, 2,000 records | at most 24 cycles per record | 21.34 | `make test` (top_sealed_in_perf) |
+| both directions sealing, 2,000 records each way | at most 40 cycles per record per direction | 36.05 inbound, 35.98 outbound | `make test` (top_sealed_in_perf) |
+| read payload with a 1 us round trip, 4 KiB reads | at least 63.0 Gb/s | 64.09 Gb/s | `make test` (top_read_perf) |
+| sealed-read latency, last completion beat to first plaintext beat, E TX free | at most 32 cycles | 14 cycles alone, 25 with the outbound direction sealing at full rate, 54 at worst while inbound records verify (missed) | `make test` (top_sealed_read_perf, top_sealed_read_inbound_perf) |
+| sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
+| inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
+| area | at most 130,000 cells | 139,002 cells, 22,711 of them flip-flops (missed) | `make synth` |
+| mutants | 30, none surviving without a test or a proof | MUTANT_FIGURE | `make mutants` |
+| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | COVERAGE_FIGURE | `make coverage` |
+| formal | five proofs at formal sizes | proved by k-induction: no key and IV pair used twice and counters never wrap (2 contexts), a hold buffer zero before reuse (product size), posted ordering of gva_tx_order; bounded only: one final completion per read including sealed reads (4 tags, 28 steps, about 12 cycles) and no inbound beat before its tag check (product size, 30 steps, 13 cycles) | `make formal` |
+| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not met on the RTL before the last area round (141,186 cells): 837 router DRC violations, setup -291 ps at the slow corner, hold +28.9 ps and +4.9 ps | `make pnr` |
+| CI (`make check`) | about 30 minutes on 8 cores | CI_FIGURE | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
-| unit | cells per instance | flip-flops | plan budget per instance | instances | worst slack |
+| unit | cells per instance | flip-flops | plan budget | instances | worst slack |
 |---|---|---|---|---|---|
-| gva_aes_ctr | 43,406 | 5,699 | 47,000 | 1 | +12 ps |
-| gva_ghash | 18,258 | 1,559 | 17,500 | 1 | +27 ps |
-| gva_seal (outbound, inbound, sealed-read verifier, registers) | 27,562 | 6,452 | 15,000 | 1 | +39 ps |
-| gva_keys | 5,603 | 548 | 3,000 | 1 | +52 ps |
-| gva_rx_parse | 3,261 | 1,028 | 2,500 | 2 | +10 ps |
-| gva_xlate | 4,311 | 1,320 | 3,500 | 2 | +33 ps |
-| gva_tx_order | 4,469 | 1,111 | 4,500 | 2 | +20 ps |
-| gva_read_dir (gva_np_track and gva_cpl_buf), built without sealed reads | 9,724 | 1,876 | 7,000 | 2 | +29 ps |
-| gva_svc, side E | 9,725 | 2,249 | 4,500 | 2 | +7 ps |
-| gva_bridge, whole design | 157,697 | 28,437 | 130,000 (target) | 1 | +50 ps |
+| gva_aes_ctr | 43,407 | 5,699 | 44,000 | 1 | +12 ps |
+| gva_ghash | 17,685 | 1,559 | 18,500 | 1 | +29 ps |
+| gva_seal (outbound, inbound, sealed-read verifier, registers) | 20,953 | 3,609 | 16,000 | 1 | +14 ps |
+| gva_keys | 5,498 | 548 | 3,500 | 1 | +2 ps |
+| gva_rx_parse | 2,529 | 572 | 5,500 for both | 2 | +26 ps |
+| gva_xlate | 3,521 | 1,128 | 7,500 for both | 2 | +21 ps |
+| gva_tx_order | 4,428 | 1,111 | 9,000 for both | 2 | +24 ps |
+| gva_read_dir (gva_np_track and gva_cpl_buf), built without sealed reads | 8,920 | 1,819 | 15,000 for both | 2 | +20 ps |
+| gva_svc, side E | 4,898 | 1,140 | 9,000 for both | 2 | +12 ps |
+| gva_bridge, whole design | 139,002 | 22,711 | 130,000 (target) | 1 | +43 ps |
 
-The slack figures are the synthesis tool's estimate of the layout. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout (`make pnr`) has been run through detailed routing, which left violations, and `doc/signoff.rst` gives the figures so far.
+The slack figures are the synthesis tool's estimate of the layout. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The unit entry of gva_read_dir is built without sealed reads, so the outbound read path with the sealed walker is larger than its row. The layout is described in `doc/signoff.rst`.
 
 ## Known issues
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | Sealed-read latency with the outbound direction sealing at full rate is 34 cycles against 32, so `top_sealed_read_perf` fails and is listed as a known failure. Alone it is 29 cycles. | The verifier's GHASH client hashes one line every two cycles, which is its share while the outbound direction seals, so the record's last line is hashed about 16 cycles after it arrives. The last line is hashed with H squared and a precomputed length term, which saves the length block. The remaining path through the read tracker, the completion buffer and the enclave TX queue takes about 10 cycles. |
-| 2 | Sealed reads are walked one request at a time: a sealed read stays at the head of the enclave's NP queue until all its data reads are issued, and a 4 KiB sealed read costs two host round trips (metadata, then data). | The sealed-read throughput with a 1 us round trip is 17.83 Gb/s. The plan's read-ahead of three metadata groups is built but one request never needs more than two groups. |
-| 3 | Area target missed: 157,697 cells for the whole design against 130,000, with sealed reads built. | The inbound record stage was cut from 28,718 to about 13,700 cells (register files and clock gating), which paid for the sealed-read verifier (about 7,200 cells) and the sealed walker of the outbound read tracker (about 2,500). The largest overruns against the plan are gva_seal, gva_svc and gva_keys. |
-| 4 | The TX ordering checker `gva_tx_order_order_sva` fires in `top_sealed_in_events` (after an enclave link down) and `top_sealed_failed_piece`, while the scoreboard sees no misordered TLP. | The checker is therefore bound only in the tx_order unit testbench. Whether it misses a retire case (link-down flush or nullify on output) or the design reorders was not analysed. |
-| 5 | Of the five required proofs, three are proofs (no key and IV pair used twice with counters that never wrap, a hold buffer zero before reuse, posted ordering of gva_tx_order, all by k-induction) and two are bounded checks: one final completion per read, sealed reads included (15 cycles after reset, which reaches no timeout and no decrypted completion), and no inbound beat before its tag check (13 cycles, before the first release can happen, so only the simulation checkers cover that rule in practice). | abc pdr and k-induction time out at 600 s on the two bounded properties. The read checker covers only the safety half of "exactly one". Formal and coverage are not part of CI, and coverage was last measured before the sealed path was added. |
-| 6 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
-| 7 | Timing margins are thin in the synthesis estimate (gva_svc +7 ps, gva_rx_parse +10 ps, gva_aes_ctr +12 ps), and after global routing the layout misses setup at the slow corner by 238 ps at `brg_hctl_rx_ready`, whose ready is combinational from the inbound intake of gva_seal through gva_rx_route, gva_xlate and gva_rx_decode. | `make pnr` fails: the router leaves 837 DRC violations at the pin edges of the ten fakeregfile_128x64 macros, so the final report and the equivalence check do not run. The equivalence check of the whole synthesized design gave no answer within 40 minutes. See `doc/signoff.rst`. |
-| 8 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
-| 9 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seed 17 failed on read data: a host write passed an earlier host read of the same bytes, which the specification allows, and the model now accepts it. Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
-| 10 | The sealed-read verifier goes first on the inbound direction's AES port and GHASH slot, so sustained sealed reads can slow inbound record verification. | As the plan orders them. Not measured. |
+| 1 | Area target missed: 139,002 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The largest overruns against the plan are gva_seal (20,953 against 16,000), the two read paths with the sealed walker, and gva_keys (5,498 against 3,500). |
+| 2 | Sealed-read latency while inbound records verify is up to 54 cycles against 32, so `top_sealed_read_inbound_perf` is a known failure. Alone it is 14 cycles and with the outbound direction sealing 25. | The verifier goes first on the inbound GHASH slot, but a record's last line waits behind inbound blocks already in the multiplier and behind the other sealed records that share the slot. Not analysed further. |
+| 3 | Both RX streams can stop for good when both sides send reads that the bridge answers itself (UR completions or register reads) while posted writes flow both ways (`top_counter_storm`, known failure). | A completion that the bridge makes is stamped with the other side's posted number and waits in a single register for that side's posted writes, and while it waits the RX stream of its side stops, which holds back the posted writes that the other side's completion waits for. A fix with 16-entry queues for UR and register-read completions, which return their NPH credit as they leave, passed the test, but in flops it costs about 8,400 register bits, so it was not taken. It needs the queues in register files. |
+| 4 | After the host link goes down and comes back two or three times with four sealed reads in flight, no read leaves H TX any more (`top_sealed_read_link_stages`, known failure). | Not analysed. The `read_sealed` unit test of link down with the walker full, followed by a full load, passes. |
+| 5 | A zeroize with four sealed reads in flight makes the verifier checker's `a_record_hold` fire, and counts up to three tag failures per zeroized read in `TAG_FAIL`, `CTX_TAG_FAIL_COUNT` and `CTX_QUARANTINE_FAILS` (`top_sealed_read_abort_load`, known failure). | The specification does not say whether a failing sealed read counts one failure or one per record whose tag check was running. The checker finding is not analysed. |
+| 6 | Reads of `UNSUPPORTED_POSTED` on side E under a stream of events and clears come back 1 to 10 above the count that the model allows (`top_counter_monotonic`, known failure). | Not analysed. The svc unit test of reads in every cycle of an update passes, with the assertion that a counter never decreases except when cleared. |
+| 7 | Of the five required proofs, three are proofs and two are bounded checks: one final completion per read (4 tags, 28 steps, about 12 cycles after reset, which reaches no timeout and no decrypted completion) and no inbound beat before its tag check (30 steps, 13 cycles, before the first release). Both inbound proofs run at the product's sizes. | The two `prove` tasks time out at 600 s and are listed as known in `dv/formal/known_undecided.txt`. The inbound stage takes the size parameters but sizes its hold buffers and banks from the package, and the outbound stage accepts only 256-byte records, so gva_seal cannot be built at 2 hold buffers and 64-byte records yet. The read checker covers only the safety half of "exactly one". |
+| 8 | `make pnr` fails after two attempts. The best run routes every net but leaves 837 router DRC violations, misses setup by 291 ps at the slow corner, and never reaches the routed netlist's equivalence check. | The violations lie at the pin edges of the ten fakeregfile_128x64 macros (verifier keystream buffer and the xlate tables), whose M4 power straps start 24 nm past their pins. The worst path is the combinational ready chain from the inbound intake's `in_desc_q` through rx_route, xlate and rx_decode to `brg_hctl_rx_ready`. The equivalence check of the whole synthesized netlist gave no answer within 2,400 s, while single units pass. See `doc/signoff.rst`. |
+| 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
+| 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
+| 11 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
+| 12 | The top-level testbench in Verilator compiles as one C++ function of about 1.4 million lines, which takes most of the coverage step's time. | Every top-level test is a task of the testbench module, and Verilator inlines them into the initial block's coroutine, which its output split cannot divide. |
+| 13 | The controller model restarts no credit limits after a link comes back, so the tests that take a link down use infinite completion credits on that side. | The specification now states that consumed counts restart with the link. |
+| 14 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
 
 ## Documents
 
