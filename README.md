@@ -58,12 +58,13 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | `rtl/` | the design, one folder per unit, with `.f` file lists; `rtl/gva_bridge.f` is the whole design and `rtl/gva_sim_models.f` the macro models for simulation |
 | `dv/tb/` | top-level testbench, controller and memory models, reference model with an AES-GCM record model of its own, scoreboard and tests |
 | `dv/unit/` | unit testbenches of the crypto cores, keys, both sealing stages, the seal registers, rx_parse with xlate, tx_order, the read path and svc |
-| `dv/sva/` | checker modules bound to the units |
+| `dv/sva/` | checker modules bound to the units, and the test plan's cover points at the bridge ports |
+| `dv/gate/` | gate-level test lists and the reset check of the synthesized netlist |
 | `dv/formal/`, `dv/model/` | formal harnesses and Murphi models |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
 | `dv/tests/cases/` | sealed-record test vectors and their generator's output |
-| `doc/` | specification, design review, test plan, model checking, formal notes and unit notes |
-| `syn/` | timing constraints |
+| `doc/` | specification, design review, test plan, model checking, formal notes, sign-off notes and unit notes |
+| `syn/` | timing constraints and the layout's settings |
 
 ## Measured results
 
