@@ -91,7 +91,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-The gate-level tests last passed on an earlier RTL, whose netlist had 157,473 cells, in 13 minutes of wall time with the machine's load average near 80. They have not been run on the RTL of the layout run below.
+The four gate-level tests pass on the netlist of the current RTL (139,002 cells), in 3.5 minutes of wall time with four jobs while a regression ran on the same machine. The netlist of that run is not the one of the layout run below, which used an earlier RTL.
 
 ``make pnr`` has not yet passed. Its latest run used the RTL of commit 474c931 with ``PNR_CORES=4`` and took 20.5 minutes (1 for synthesis, 19.5 for the layout) at a load average of 25 to 60. The router stopped with violations left, and the parasitic extraction of the final report then refused the layout because of the shorts among them. ``6_signoff.rpt`` was therefore not written, and the equivalence check did not run. The figures after detailed routing were read by running ``syn/signoff.tcl`` on ``5_2_route.odb`` by hand, with parasitics estimated from placement. The other figures come from the flow's reports and logs.
 

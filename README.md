@@ -85,6 +85,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | COVERAGE_FIGURE | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction: no key and IV pair used twice and counters never wrap (2 contexts), a hold buffer zero before reuse (product size), posted ordering of gva_tx_order; bounded only: one final completion per read including sealed reads (4 tags, 28 steps, about 12 cycles) and no inbound beat before its tag check (product size, 30 steps, 13 cycles) | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not met on the RTL before the last area round (141,186 cells): 837 router DRC violations, setup -291 ps at the slow corner, hold +28.9 ps and +4.9 ps | `make pnr` |
+| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | CI_FIGURE | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
