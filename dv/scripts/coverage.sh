@@ -9,7 +9,8 @@ run_timeout=${COVERAGE_TIMEOUT:-1800}
 threshold=${COVERAGE_THRESHOLD:-90}
 exclusions=dv/scripts/coverage_exclusions.txt
 vlt_options=(--binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style
-  -CFLAGS -O0 --x-assign unique --x-initial unique -j "$jobs" --output-split 20000 --output-split-cfuncs 2000)
+  -CFLAGS -O0 --x-assign unique --x-initial unique -j "$jobs" --output-split 20000 --output-split-cfuncs 2000
+  dv/scripts/coverage_scope.vlt)
 run_options=(+verilator+seed+1 +verilator+rand+reset+2 +seed=1)
 start=$(date +%s)
 
