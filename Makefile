@@ -20,19 +20,22 @@ all: check
 
 # Everything that CI runs
 # The Verilator runs of the test list are the coverage runs, so the test step runs the simulator's tests
-# only. The proofs are single-threaded and run beside the other steps when the machine has cores to spare.
+# only. The coverage build of the top-level testbench is one long single-threaded compile, and the
+# proofs are single-threaded too, so both run beside the other steps when the machine has cores to spare.
 check: tool-check lint elab
-	@mkdir -p $(BUILD); status=0; formal_pid=; \
+	@mkdir -p $(BUILD); status=0; coverage_pid=; formal_pid=; \
 	if [ "$$(nproc)" -ge 6 ]; then \
-	  echo "check: formal proofs run in the background, log in $(BUILD)/formal.log"; \
-	  $(MAKE) --no-print-directory formal FORMAL_JOBS=5 >$(BUILD)/formal.log 2>&1 & formal_pid=$$!; \
+	  echo "check: coverage and formal proofs run in the background, logs in $(BUILD)/coverage.log and $(BUILD)/formal.log"; \
+	  $(MAKE) --no-print-directory coverage >$(BUILD)/coverage.log 2>&1 & coverage_pid=$$!; \
+	  $(MAKE) --no-print-directory formal FORMAL_JOBS=4 >$(BUILD)/formal.log 2>&1 & formal_pid=$$!; \
 	fi; \
 	$(MAKE) --no-print-directory test SIMULATORS=sim || status=1; \
 	$(MAKE) --no-print-directory mutants || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	if [ -n "$$formal_pid" ]; then \
+	if [ -n "$$coverage_pid" ]; then \
+	  wait $$coverage_pid || status=1; cat $(BUILD)/coverage.log; \
 	  wait $$formal_pid || status=1; cat $(BUILD)/formal.log; \
 	else \
+	  $(MAKE) --no-print-directory coverage || status=1; \
 	  $(MAKE) --no-print-directory formal || status=1; \
 	fi; \
 	if [ $$status -ne 0 ]; then echo "check: FAILED"; exit 1; fi; echo "check: every step passed"
