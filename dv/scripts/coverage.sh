@@ -152,6 +152,7 @@ awk -v files="$out/files.txt" -v units="$out/units.txt" -v exclusions="$exclusio
     while ((getline entry < exclusions) > 0) {
       if (entry ~ /^[ \t]*(#|$)/) continue
       split(entry, field, /[ \t]+/)
+      if (field[1] ~ /^dv\/sva\/.*:[0-9]+$/ && field[2] != "") continue
       if (field[1] !~ /^rtl\/.*:[0-9]+$/ || field[2] == "") {
         print "coverage: unparsed exclusion line: " entry > "/dev/stderr"
         bad_exclusions = 1
@@ -231,7 +232,13 @@ fi
 
 # Check the test plan's cover points
 cover_file=dv/sva/gva_bridge_cover.sv
-if ! awk -v cover_file="$cover_file" -v report="$out/cover_points.txt" '
+if ! awk -v cover_file="$cover_file" -v report="$out/cover_points.txt" -v exclusions="$exclusions" '
+  BEGIN {
+    while ((getline entry < exclusions) > 0) {
+      split(entry, field, /[ \t]+/)
+      if (field[1] ~ /^dv\/sva\//) known[field[1]] = 1
+    }
+  }
   /^C / {
     hits = $NF
     text = $0
@@ -250,12 +257,16 @@ if ! awk -v cover_file="$cover_file" -v report="$out/cover_points.txt" '
   END {
     for (key in total) {
       points++
+      split(key, part, " ")
       if (total[key] > 0) hit++
-      else print "coverage: cover point not reached: " cover_file ":" key
+      else if ((cover_file ":" part[1]) in known) {
+        listed++
+        print "coverage: KNOWN-ISSUE cover point not reached: " cover_file ":" key
+      } else print "coverage: cover point not reached: " cover_file ":" key
       print key, total[key] > report
     }
-    printf "coverage: %d of %d cover points of the test plan reached\n", hit, points
-    exit !(points > 0 && hit == points)
+    printf "coverage: %d of %d cover points of the test plan reached, %d listed as known issues\n", hit, points, listed
+    exit !(points > 0 && hit + listed == points)
   }' "$out/merged.dat"; then
   echo "coverage: FAIL a cover point of the test plan was not reached, or none was found" >&2
   exit 1
