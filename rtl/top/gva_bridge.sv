@@ -14,12 +14,10 @@ module gva_bridge
 #(
     // Same names as the package sizes, so that the formal builds can shrink them
     /* verilator lint_off VARHIDDEN */
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
-    /* verilator lint_on UNUSEDPARAM */
     /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
