@@ -186,7 +186,7 @@ Expected values come from the reference model, never from the design. The scoreb
 Cover points
 ------------
 
-The tests are written so that each of these is reached. The test that reaches it is named in brackets. The points that can be seen at the bridge ports are also cover properties in ``dv/sva/gva_bridge_cover.sv``, which is bound in every top-level test: each window type and each translated header form, each pair of max payload sizes on a forwarded write, each egress max read request size, reads of one byte, one DW and 4 KiB, UR and CA completions, poisoned and nullified TLPs, interrupts, each link going down, reset with traffic offered, and an access in the first cycle after reset. ``make coverage`` fails when one of them is not reached. The verdicts that end in a drop, the event counters, withheld credits and the wrap of the own PH count are not visible at the ports, and are reached only by the named tests.
+The tests are written so that each of these is reached. The test that reaches it is named in brackets. The points that can be seen at the bridge ports are also cover properties in ``dv/sva/gva_bridge_cover.sv``, which is bound in every top-level test: each window type and each translated header form, each pair of max payload sizes on a forwarded write, each egress max read request size, reads of one byte, one DW and 4 KiB, UR and CA completions, poisoned and nullified TLPs, interrupts, each link going down, reset with traffic offered, and an access in the first cycle after reset. ``make coverage`` reports each one that no test reached. It does not fail on them yet, because their first full run had not finished when they were added (see the README's known issues). The verdicts that end in a drop, the event counters, withheld credits and the wrap of the own PH count are not visible at the ports, and are reached only by the named tests.
 
 - Each verdict of the verdict table for a posted and a non-posted request on each side (``malformed``, ``requester_filter``).
 - Each event counter on each side that the plain path can raise (``malformed``, ``link_down_host``, ``link_down_enclave``).

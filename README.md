@@ -42,7 +42,7 @@ Everything in the list above is checked by `make test`, apart from the cases in 
 | `make lint` | Verilator `-Wall` and slang on each shipped build (`gva_bridge`, `gva_aes_ctr`, `gva_ghash`) |
 | `make elab` | whole-design elaboration that refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted-fault table, each mutant run on a copy against its test |
-| `make coverage` | line and branch coverage of the RTL with Verilator over the unit and top-level tests, failing below 90% or when a cover point of the test plan is not reached |
+| `make coverage` | line and branch coverage of the RTL with Verilator over the unit and top-level tests, failing below 90%, and a report of the test plan's cover points |
 | `make formal` | the bounded and unbounded SymbiYosys tasks side by side (see `doc/formal.rst`), failing on any result but a pass or a listed undecided proof |
 | `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner |
 | `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (about 20 minutes for 140,000 cells on a loaded 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
@@ -122,7 +122,8 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 11 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
 | 12 | The top-level testbench in Verilator compiles as one C++ function of about 1.4 million lines, which takes most of the coverage step's time. | Every top-level test is a task of the testbench module, and Verilator inlines them into the initial block's coroutine, which its output split cannot divide. |
 | 13 | The controller model restarts no credit limits after a link comes back, so the tests that take a link down use infinite completion credits on that side. | The specification now states that consumed counts restart with the link. |
-| 14 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
+| 14 | The coverage run reports the test plan's cover points at the bridge ports that no test reached, but does not yet fail on them. | The cover points are new, and their first full run had not finished when they were added. Once its unreached points have each been reached by a test or listed in `dv/scripts/coverage_exclusions.txt`, the report becomes a failure. |
+| 15 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
 
 ## Documents
 
