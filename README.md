@@ -81,12 +81,12 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
 | area | at most 130,000 cells | 139,002 cells, 22,711 of them flip-flops (missed) | `make synth` |
-| mutants | 30, none surviving without a test or a proof | MUTANT_FIGURE | `make mutants` |
-| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | COVERAGE_FIGURE | `make coverage` |
+| mutants | 30, none surviving without a test or a proof | 48 in the table, new rows drawn on every changed unit, 46 killed, 2 waived as equivalent (ghash M02, M03) | `make mutants` |
+| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | not yet measured to the end: the first full run with the top-level tests had not finished; the unit testbenches of that run alone reach 96.3% of the line points and 97.1% of the branch points, run by hand | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction: no key and IV pair used twice and counters never wrap (2 contexts), a hold buffer zero before reuse (product size), posted ordering of gva_tx_order; bounded only: one final completion per read including sealed reads (4 tags, 28 steps, about 12 cycles) and no inbound beat before its tag check (product size, 30 steps, 13 cycles) | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not met on the RTL before the last area round (141,186 cells): 837 router DRC violations, setup -291 ps at the slow corner, hold +28.9 ps and +4.9 ps | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist | `make gates` |
-| CI (`make check`) | about 30 minutes on 8 cores | CI_FIGURE | `.ci/run` |
+| CI (`make check`) | about 30 minutes on 8 cores | not met: in a clean-clone run on 8 cores, lint, elaboration, the simulator's tests and the mutants took 8.5 minutes and the proofs 11 minutes beside them, but the coverage build of the top-level testbench alone took more than 35 minutes, so the check takes about an hour; on 2 cores it is expected to take more than two hours | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
@@ -120,7 +120,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
 | 11 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
-| 12 | The top-level testbench in Verilator compiles as one C++ function of about 1.4 million lines, which takes most of the coverage step's time. | Every top-level test is a task of the testbench module, and Verilator inlines them into the initial block's coroutine, which its output split cannot divide. |
+| 12 | The top-level testbench in Verilator compiles as one C++ function of about 1.4 million lines, which takes more than 35 minutes and makes the check take about an hour on 8 cores and more than two hours on 2, against the aim of half an hour. | Every top-level test is a task of the testbench module, and Verilator inlines them into the initial block's coroutine, which its output split cannot divide. |
 | 13 | The controller model restarts no credit limits after a link comes back, so the tests that take a link down use infinite completion credits on that side. | The specification now states that consumed counts restart with the link. |
 | 14 | The coverage run reports the test plan's cover points at the bridge ports that no test reached, but does not yet fail on them. | The cover points are new, and their first full run had not finished when they were added. Once its unreached points have each been reached by a test or listed in `dv/scripts/coverage_exclusions.txt`, the report becomes a failure. |
 | 15 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
