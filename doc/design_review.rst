@@ -41,7 +41,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - An outbound record's metadata write follows its data, and a read stamped after the data passes the metadata write.
      - Each posted TLP or marker carries a last flag, and a number counts as sent only when its last-flagged TLP or marker has gone.
-     - Murphi ordering model (``make model``), ``tx_order`` unit test, ``top_ordering``, ``top_random``, ``top_sealed_out`` (metadata write behind its record's data), ``top_sealed_in`` (one metadata TLP releasing several records with a read behind it), and the posted-ordering proof of gva_tx_order (``make formal FORMAL_PROVE=1``, k-induction).
+     - Murphi ordering model (``make model``), ``tx_order`` unit test, ``top_ordering``, ``top_random``, ``top_sealed_out`` (metadata write behind its record's data), ``top_sealed_in`` (one metadata TLP releasing several records with a read behind it), and the posted-ordering proof of gva_tx_order (``make formal``, k-induction).
    * - R7
      - high
      - A sealed read holds the inbound GHASH accumulator while its second completion waits behind posted writes that wait for an inbound record's verify.

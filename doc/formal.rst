@@ -33,7 +33,7 @@ These times are from one run of ``dv/formal/run.sh`` with five tasks at once on 
 
 The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the induction query of an earlier harness did not return within 15 minutes, and abc pdr had closed 15 of its 160 assertions after 6 minutes, so Bitwuzla is kept.
 
-The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 15 in 600 s without closing either assertion. On the harness without sealed reads it had reached frame 17 in the same time. The read property therefore holds only up to the bounded depth above, and ``make formal FORMAL_PROVE=1`` fails until its ``prove`` task converges.
+The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 15 in 600 s without closing either assertion. On the harness without sealed reads it had reached frame 17 in the same time. The read property therefore holds only up to the bounded depth above, and its ``prove`` task is listed in ``dv/formal/known_undecided.txt`` until it converges.
 
 TX ordering
 -----------
@@ -230,7 +230,7 @@ The ``prove`` task runs k-induction over 4 steps with the invariants below. The 
    * - E(K,J0)
      - The J0 responses in the AES pipeline, in the E(K,J0) register file and at its head add up to the records in the hash stage and the held prepare stage, so the two-entry store never overflows.
 
-The property is not proven. The base case passes, but the induction step with these invariants did not return within the 600 s timeout of the ``prove`` task, and runs of the same task with yices and boolector in place of bitwuzla did not return within 600 s either. A run with every register file of at least a bus beat's width cut to free data (the keystream and hash-field stores) also timed out at 600 s, so the size of those stores is not what holds the induction back. ``make formal FORMAL_PROVE=1`` therefore fails until this task converges. After the anti-replay windows moved into a register file, both inbound ``prove`` tasks were run again with sby: the scrub proof passed by k-induction, and the induction step of the release proof again did not return within 600 s. Both ``bmc`` tasks passed to their 30 steps. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
+The property is not proven. The base case passes, but the induction step with these invariants did not return within the 600 s timeout of the ``prove`` task, and runs of the same task with yices and boolector in place of bitwuzla did not return within 600 s either. A run with every register file of at least a bus beat's width cut to free data (the keystream and hash-field stores) also timed out at 600 s, so the size of those stores is not what holds the induction back. The task is therefore listed in ``dv/formal/known_undecided.txt`` until it converges. After the anti-replay windows moved into a register file, both inbound ``prove`` tasks were run again with sby: the scrub proof passed by k-induction, and the induction step of the release proof again did not return within 600 s. Both ``bmc`` tasks passed to their 30 steps. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
 
 Hold buffer scrub
 ~~~~~~~~~~~~~~~~~
