@@ -4,14 +4,12 @@ set -euo pipefail
 
 out=${1:-build/coverage}
 jobs=${JOBS:-$(nproc)}
-builds_at_once=${COVERAGE_BUILDS:-2}
 run_timeout=${COVERAGE_TIMEOUT:-1800}
 threshold=${COVERAGE_THRESHOLD:-90}
 exclusions=dv/scripts/coverage_exclusions.txt
 vlt_options=(--binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style
-  -CFLAGS -O0 --x-assign unique --x-initial unique -j "$jobs" --output-split 20000 --output-split-cfuncs 2000
+  -CFLAGS -O0 --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
   dv/scripts/coverage_scope.vlt)
-run_options=(+verilator+seed+1 +verilator+rand+reset+2 +seed=1)
 start=$(date +%s)
 
 # Check the tools
@@ -29,67 +27,63 @@ rm -rf "$out"
 mkdir -p "$out/logs" "$out/dat" "$out/build"
 
 # Collect the builds and runs
-builds=()
+# Every Verilator unit test runs, and every top-level test of the simulator's list runs once, with its
+# own options and first seed. Runs from a random start state are left to the simulator.
+unit_builds=()
 runs=()
 known=" "
+declare -A top_seen
 while read -r name simulator filelist top rest; do
   if [[ -z $name || $name == \#* ]]; then
     continue
   fi
-  # Remember the listed known issues of the top level by test name
-  if [[ $filelist == dv/tb/tb.f && " $rest " == *" known "* ]]; then
-    for word in $rest; do
-      [[ $word == +test=* ]] && known+="top_${word#+test=} "
-    done
-  fi
-  if [[ $simulator != vlt || $filelist != dv/unit/*/*.f ]]; then
+  if [[ $simulator == vlt && $filelist == dv/unit/*/*.f ]]; then
+    [[ " ${unit_builds[*]} " == *" $filelist:$top "* ]] || unit_builds+=("$filelist:$top")
+  elif [[ $simulator != sim || $filelist != dv/tb/tb.f || " $rest " == *" random-init "* ]]; then
     continue
   fi
-  [[ " ${builds[*]} " == *" $filelist:$top "* ]] || builds+=("$filelist:$top")
   plusargs=""
+  seed=""
+  test=""
+  limit=0
   for word in $rest; do
-    if [[ $word == +* ]]; then
-      plusargs+=" $word"
-    fi
+    case $word in
+      +test=*) test=${word#+test=} ;;&
+      +watchdog=*) limit=${word#+watchdog=} ;;&
+      +*) plusargs+=" $word" ;;
+      seed=*) [[ -n $seed ]] || seed=${word#seed=} ;;
+    esac
   done
-  runs+=("$name|$top|$plusargs|$filelist")
-done <dv/tests.list
-builds+=("dv/tb/tb.f:tb_gva_bridge")
-while read -r test _; do
-  if [[ -z $test || $test == random_init ]]; then
-    continue
+  if [[ $filelist == dv/tb/tb.f ]]; then
+    if [[ -z $test || -n ${top_seen[$test]:-} ]]; then
+      continue
+    fi
+    top_seen[$test]=1
+    top=tb_gva_bridge
+    [[ " $rest " == *" known "* ]] && known+="$name "
   fi
-  runs+=("top_$test|tb_gva_bridge| +test=$test|dv/tb/tb.f")
-done <dv/tb/tests.txt
+  runs+=("$limit|$name|$top|$plusargs|${seed:-1}")
+done <dv/tests.list
 if ((${#runs[@]} == 0)); then
   echo "coverage: no test selected" >&2
   exit 1
 fi
 
-# Build every testbench with coverage
-failed=0
-pids=()
-for build in "${builds[@]}"; do
-  filelist=${build%%:*}
-  top=${build#*:}
-  while (($(jobs -rp | wc -l) >= builds_at_once)); do
-    sleep 1
-  done
+# Build one testbench with coverage
+build() {
+  local filelist=$1 top=$2 jobs=$3
   echo "coverage: building $top"
-  verilator "${vlt_options[@]}" -f "$filelist" --top-module "$top" -Mdir "$out/build/$top" -o "V$top" \
-    >"$out/logs/build_$top.log" 2>&1 &
-  pids+=("$!:$top")
-done
-for entry in "${pids[@]}"; do
-  if ! wait "${entry%%:*}"; then
-    echo "coverage: FAIL build of ${entry#*:}, see $out/logs/build_${entry#*:}.log"
-    failed=$((failed + 1))
+  if ! verilator "${vlt_options[@]}" -j "$jobs" -f "$filelist" --top-module "$top" -Mdir "$out/build/$top" \
+    -o "V$top" >"$out/logs/build_$top.log" 2>&1; then
+    echo "coverage: FAIL build of $top, see $out/logs/build_$top.log"
+    return 1
   fi
-done
+  echo "coverage: built $top in $(($(date +%s) - start)) s from the start"
+}
 
 # Run one test and check its result line
 run_test() {
-  local name=$1 top=$2 plusargs=$3 log=$out/logs/$1.log
+  local name=$1 top=$2 plusargs=$3 seed=$4 log=$out/logs/$1.log
   local binary=$out/build/$top/V$top fail=FAIL
   # A listed known issue still counts its coverage, and its failure is reported but not counted
   [[ $known == *" $name "* ]] && fail="KNOWN-ISSUE FAIL"
@@ -97,13 +91,15 @@ run_test() {
     echo "coverage: FAIL $name (no binary)"
     return 1
   fi
+  local code=0 begin
+  begin=$(date +%s)
   # shellcheck disable=SC2086
-  local code=0
-  timeout "$run_timeout" "$binary" "${run_options[@]}" $plusargs \
+  timeout "$run_timeout" "$binary" "+verilator+seed+$seed" +verilator+rand+reset+2 "+seed=$seed" $plusargs \
     "+verilator+coverage+file+$out/dat/$name.dat" >"$log" 2>&1 || code=$?
   if [[ ! -s $out/dat/$name.dat ]]; then
-    echo "coverage: FAIL $name (no coverage file, exit code $code), see $log"
-    return 1
+    echo "coverage: $fail $name (no coverage file, exit code $code), see $log"
+    [[ $fail == FAIL ]] && return 1
+    return 0
   fi
   local result
   result=$(grep -E '^(\S+:\s+)?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 || true)
@@ -113,25 +109,41 @@ run_test() {
     [[ $fail == FAIL ]] && return 1
     return 0
   fi
-  echo "coverage: PASS $name (${result##*: })"
+  echo "coverage: PASS $name (${result##*: }, $(($(date +%s) - begin)) s)"
 }
 
-# Run the tests side by side
-echo "coverage: running ${#runs[@]} tests on $jobs jobs"
-pids=()
-for entry in "${runs[@]}"; do
-  IFS='|' read -r name top plusargs _ <<<"$entry"
-  while (($(jobs -rp | wc -l) >= jobs)); do
-    sleep 1
+# Run a group of tests side by side, longest watchdog first
+run_group() {
+  local top_filter=$1 entry limit name top plusargs seed failures=0 pids=()
+  while IFS='|' read -r limit name top plusargs seed; do
+    if [[ ($top_filter == top && $top != tb_gva_bridge) || ($top_filter == unit && $top == tb_gva_bridge) ]]; then
+      continue
+    fi
+    while (($(jobs -rp | wc -l) >= jobs)); do
+      sleep 1
+    done
+    run_test "$name" "$top" "$plusargs" "$seed" &
+    pids+=("$!")
+  done < <(printf '%s\n' "${runs[@]}" | sort -t'|' -k1,1nr)
+  for pid in "${pids[@]}"; do
+    wait "$pid" || failures=$((failures + 1))
   done
-  run_test "$name" "$top" "$plusargs" &
-  pids+=("$!")
+  return "$failures"
+}
+
+# Start the top-level build first, because it is the longest, and run the unit tests beside it
+failed=0
+echo "coverage: ${#runs[@]} runs on $jobs jobs"
+build dv/tb/tb.f tb_gva_bridge "$jobs" &
+top_build=$!
+unit_failed=0
+for entry in "${unit_builds[@]}"; do
+  build "${entry%%:*}" "${entry#*:}" 2 || unit_failed=$((unit_failed + 1))
 done
-for pid in "${pids[@]}"; do
-  if ! wait "$pid"; then
-    failed=$((failed + 1))
-  fi
-done
+run_group unit || unit_failed=$((unit_failed + $?))
+wait "$top_build" || failed=$((failed + 1))
+run_group top || failed=$((failed + $?))
+failed=$((failed + unit_failed))
 
 # Merge the runs and annotate the sources
 dats=("$out"/dat/*.dat)

@@ -202,7 +202,7 @@ function automatic void fetch_watch_host_rx(gva_beat_t beat);
   fetch_h_in_cpl = 0;
 endfunction
 
-always @(posedge clk) begin
+function void fetch_sample();
   if (!rst_n || !fetch_watching) begin
     fetch_e_in_tlp = 0;
     fetch_h_in_cpl = 0;
@@ -216,7 +216,7 @@ always @(posedge clk) begin
       fetch_watch_host_tx(brg_hctl_tx_beat.data);
     if (hctl_brg_rx_valid === 1'b1 && brg_hctl_rx_ready === 1'b1) fetch_watch_host_rx(hctl_brg_rx_beat);
   end
-end
+endfunction
 
 // Start the monitors and forget what earlier steps saw
 task automatic fetch_clear();

@@ -1,9 +1,9 @@
 // Directed and random tests
 
-task automatic progress(string text);
+function automatic void progress(string text);
   $display("[%0t] %s: %s (%0d checks passed, %0d failed)", $time, test_name, text,
            env.scoreboard.passed, env.scoreboard.failed);
-endtask
+endfunction
 
 // Identity registers on both sides
 task automatic test_smoke();

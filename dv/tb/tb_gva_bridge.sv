@@ -244,6 +244,9 @@ module tb_gva_bridge;
     end
   end
 
+  // Tests and their helpers are methods of one class, so that the simulator keeps each of them a
+  // function of its own instead of copying every task into the initial block that calls it
+  class gva_tb_tests;
   // Key port driver
   task automatic key_transfer(bit zeroize, int context_id, int slot, logic [255:0] key);
     int waited = 0;
@@ -552,45 +555,21 @@ module tb_gva_bridge;
   `include "gva_tb_sealed_read_tests.svh"
   `include "gva_tb_tests.svh"
 
-  // The inbound tests run in the team simulator only, because Verilator inlines their timed tasks
-`ifndef VERILATOR
   `include "gva_tb_inbound_tests.svh"
   `include "gva_tb_sealed_read_tests2.svh"
   `include "gva_tb_sealed_read_tests3.svh"
   `include "gva_tb_register_file_tests.svh"
-`else
-  function automatic bit is_inbound_test(string name);
-    return 0;
-  endfunction
+  endclass
 
-  task automatic run_inbound_test(string name);
-  endtask
+  gva_tb_tests tests;
 
-  function automatic bit is_sealed_read_test2(string name);
-    return 0;
-  endfunction
-
-  task automatic run_sealed_read_test2(string name);
-  endtask
-
-  function automatic bit is_sealed_read_test3(string name);
-    return 0;
-  endfunction
-
-  task automatic run_sealed_read_test3(string name);
-  endtask
-
-  function automatic bit is_register_file_test(string name);
-    return 0;
-  endfunction
-
-  task automatic run_register_file_test(string name);
-  endtask
-`endif
+  // Sample the sealed-read fetch monitors of the tests
+  always @(posedge clk) if (tests != null) tests.fetch_sample();
 
   // Test selection
   initial begin
     env = new();
+    tests = new();
     test_name = "smoke";
     void'($value$plusargs("test=%s", test_name));
     watchdog_limit = DEFAULT_WATCHDOG;
@@ -612,17 +591,17 @@ module tb_gva_bridge;
     $asserton(0, u_bridge);
     @(negedge clk);
     rst_n = 1'b1;
-    wait_cycles(80);
-    if (is_inbound_test(test_name)) run_inbound_test(test_name);
-    else if (is_sealed_read_test2(test_name)) run_sealed_read_test2(test_name);
-    else if (is_sealed_read_test3(test_name)) run_sealed_read_test3(test_name);
-    else if (is_register_file_test(test_name)) run_register_file_test(test_name);
-    else run_test(test_name);
+    tests.wait_cycles(80);
+    if (tests.is_inbound_test(test_name)) tests.run_inbound_test(test_name);
+    else if (tests.is_sealed_read_test2(test_name)) tests.run_sealed_read_test2(test_name);
+    else if (tests.is_sealed_read_test3(test_name)) tests.run_sealed_read_test3(test_name);
+    else if (tests.is_register_file_test(test_name)) tests.run_register_file_test(test_name);
+    else tests.run_test(test_name);
     finish_test();
   end
 
   task automatic finish_test();
-    wait_idle();
+    tests.wait_idle();
     env.check_credits();
     env.check_sealed_memory();
     env.scoreboard.report_pending();
