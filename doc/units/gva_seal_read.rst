@@ -184,7 +184,9 @@ Inbound engine share
 by block, the verifier first, and ``gva_ghash`` does the same with the inbound GHASH slot. A
 client asks for a slot only with a block that is ready to go, so a record whose next line is
 still on the link holds neither engine, and closed inbound records behind it are verified in the
-slots it leaves.
+slots it leaves. Note that a record's J0 and keystream requests go out back to back once its
+lookup is done, so an inbound J0 request that arrives meanwhile waits up to 17 cycles, and the
+inbound stage starts no hash until its J0 request has gone.
 
 The verifier goes first, so sealed reads could take every inbound slot. While the inbound
 stage's verify queue holds a closed record, ``gva_seal`` raises ``sea_npt_verify_waiting``, and
