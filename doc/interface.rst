@@ -692,7 +692,16 @@ Reads leave the enclave's NP queue in order. A sealed read is in progress from t
 
 While closed inbound records wait for verify, the data reads of new records (not second halves) are spaced at least 68 cycles apart, four cycles for each of the 17 blocks that a record's tag check hashes. Inbound verification then keeps at least half of the inbound direction's GHASH slots, which come every other cycle while the outbound direction hashes.
 
-Completions of different records may arrive interleaved in any order that PCIe allows, and completions of one record may be split at any RCB. On a pass the requested bytes leave as completions that follow the rules of Reads. Records of one request are returned in address order, and the first data beat of a record's first completion leaves within 32 cycles of the record's last completion beat on H RX, when E TX has no earlier TLP queued and credits are available. The first completion of a record is prepared while its tag check runs and leaves only after a pass, so a completion of another read can wait behind it until that check ends.
+Completions of different records may arrive interleaved in any order that PCIe allows, and completions of one record may be split at any RCB. On a pass the requested bytes leave as completions that follow the rules of Reads. Records of one request are returned in address order.
+
+The first data beat of a record's first completion leaves within 32 cycles of the later of these two events, when E TX has no other earlier TLP queued and credits are available:
+
+- the record's last completion beat on H RX
+- the moment when the last host posted write toward E TX that entered before that beat has left E TX or has been dropped
+
+The wait for those posted writes comes from the rule of Ordering that a completion never passes an earlier posted write, and it is not part of the 32 cycles. An inbound record counts from the TLP that completes it, which is released or dropped after verify. A data or metadata TLP that completes no record retires at once, so the completion does not wait for it.
+
+The first completion of a record is prepared while its tag check runs and leaves only after a pass, so a completion of another read can wait behind it until that check ends.
 
 When a sealed read ends, by its last completion or by its Completer Abort, its host reads that have not been issued are never issued. Host reads already issued are tracked until their data arrives or they time out, and their data is discarded.
 

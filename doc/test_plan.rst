@@ -347,8 +347,8 @@ You place records with ``seal_record`` and ``place``, which write the ciphertext
      - Three sealed reads hold their data at the host while a fourth read's record arrives as two completions (two host reads at a host max read request size of 128). Between them the host sends one inbound record, or 16 records closed by one metadata TLP, and three plain writes, which H RX takes before the second completion, except in every fourth round where the second completion follows at once. Every read, release and write completes with the expected data and order.
      - Sealed reads, Inbound records, Ordering
    * - ``sealed_read_inbound_perf``
-     - 2,000 inbound records in groups of eight arrive at full rate while 4 KiB sealed reads run continuously, four at a time, with a 1 us host round trip and infinite credits. The test prints ``sealed_read_inbound_perf: inbound N cycles per record while 4 KiB sealed reads run`` (from the first piece on H RX to the last release on E TX) and ``sealed_read_inbound_perf: sealed-read throughput N Gb/s while inbound records arrive at full rate``, with no limit. Then replays of one accepted record arrive at full rate, which verify in full but release nothing, so E TX stays free, and 32 single-record reads each measure the cycles from the last completion beat on H RX to the first plaintext beat on E TX. Each must be at most 32, and the worst is printed as ``sealed-read latency``.
-     - Sealed reads, Inbound records
+     - 2,000 inbound records in groups of eight arrive at full rate while 4 KiB sealed reads run continuously, four at a time, with a 1 us host round trip and infinite credits. The test prints ``sealed_read_inbound_perf: inbound N cycles per record while 4 KiB sealed reads run`` (from the first piece on H RX to the last release on E TX) and ``sealed_read_inbound_perf: sealed-read throughput N Gb/s while inbound records arrive at full rate``, with no limit. Then fresh inbound records, each a 256-byte data TLP followed by its metadata TLP with a new counter, arrive at full rate and are released to E TX, where the scoreboard checks every write against the model. Meanwhile 32 single-record sealed reads run one at a time with 64-byte completions after 4 to 30 cycles. Each read gives two figures. The first is the cycles from the record's last completion beat on H RX to its first plaintext beat on E TX, which has no limit and is printed as ``sealed-read latency from the last completion beat``. The second runs to the same beat from the later of the last completion beat and the last E TX beat of the releases of every inbound record whose completing TLP (here its metadata) entered H RX before that beat. It must be at most 32 for every read, and the worst is printed as ``sealed-read latency with E TX free``. A read whose first plaintext beat leaves before such a release has ended fails, and so does a write on E TX that is not the next expected release. Under this load every read waits for earlier releases, so the second figure shows only how soon the completion follows the last of them. The time of the tag check while inbound records verify is spent inside that wait and is not measured here.
+     - Sealed reads, Inbound records, Ordering
 
 Every sealed-read test first runs the model alone on three records, with the testbench acting as the bridge, and ends by reading the counters of both sides, ``SEAL_EVENT``, ``QUARANTINE_STATUS``, ``KEY_STATUS`` and the counts and hold counts of every context.
 

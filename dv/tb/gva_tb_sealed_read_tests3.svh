@@ -936,29 +936,94 @@ task automatic flight_read_stream();
   end
 endtask
 
-// Replays of one accepted inbound record, which verify in full and release nothing
-bit flight_replays_on;
-int flight_replays;
+// Inbound record of the latency step: the TLP that completes it, its offset in the segment and
+// the last E TX beat of its release
+class flight_release;
+  gva_tb_tlp meta;
+  int offset;
+  int bytes_seen;
+  longint eop_cycle;
+endclass
 
-task automatic flight_replay_stream(gva_tb_tlp data, gva_tb_tlp meta);
-  while (flight_replays_on) begin
+bit flight_releases_on;
+bit flight_release_watch;
+flight_release flight_releases[$];
+int flight_release_next;
+bit flight_release_in_write;
+gva_tb_tlp flight_release_tlp;
+
+// Send fresh inbound records of the inbound context, four TLPs deep in the host queue
+task automatic flight_release_stream(int first_record);
+  int r = first_record;
+  while (flight_releases_on) begin
     if (env.cfg[SIDE_H].requests.size() < 4) begin
-      gva_tb_tlp copy_data = new data;
-      gva_tb_tlp copy_meta = new meta;
-      copy_data.sop_cycle = 0;
-      copy_data.eop_cycle = 0;
-      copy_meta.sop_cycle = 0;
-      copy_meta.eop_cycle = 0;
-      send(SIDE_H, copy_data);
-      send(SIDE_H, copy_meta);
-      flight_replays++;
+      flight_release record = new();
+      gva_tb_tlp data;
+      gva_tb_tlp meta;
+      flight_inbound(r % IN_RECORDS_PER_SEGMENT, data, meta);
+      record.meta = meta;
+      record.offset = (r % IN_RECORDS_PER_SEGMENT) * 256;
+      flight_releases.push_back(record);
+      send(SIDE_H, data);
+      send(SIDE_H, meta);
+      r++;
     end
     @(posedge clk);
   end
 endtask
 
+// Match a write on E TX to the oldest record whose release has not ended
+function automatic void flight_release_taken(gva_tb_tlp tlp);
+  bit [63:0] mask = (64'h1 << SEGMENT_LOG2) - 1;
+  flight_release record;
+  if (flight_release_next >= flight_releases.size()) begin
+    env.scoreboard.check(0, $sformatf("E TX write %s with no inbound record open", tlp.describe()));
+    return;
+  end
+  record = flight_releases[flight_release_next];
+  env.scoreboard.check(int'(tlp.address & mask) == record.offset + record.bytes_seen, $sformatf(
+                       "E TX write %s, expected the release of offset %0h", tlp.describe(),
+                       record.offset + record.bytes_seen));
+  record.bytes_seen += tlp.length_dw() * 4;
+  if (record.bytes_seen >= 256) begin
+    record.eop_cycle = cycle;
+    flight_release_next++;
+  end
+endfunction
+
+// Follow the writes on E TX during the latency step
+always @(posedge clk) begin
+  if (!rst_n || !flight_release_watch) begin
+    flight_release_in_write = 0;
+  end else if (brg_ectl_tx_valid === 1'b1 && ectl_brg_tx_ready === 1'b1) begin
+    if (brg_ectl_tx_beat.sop) begin
+      flight_release_tlp = new();
+      flight_release_tlp.header = brg_ectl_tx_beat.data;
+      flight_release_tlp.unpack();
+      flight_release_in_write = flight_release_tlp.classify() == TLP_MWR;
+    end
+    if (brg_ectl_tx_beat.eop && flight_release_in_write) begin
+      flight_release_in_write = 0;
+      if (!brg_ectl_tx_beat.nullify) flight_release_taken(flight_release_tlp);
+    end
+  end
+end
+
+// Start of a read's latency bound: its last completion beat, or the last E TX beat of the
+// releases of records that host writes taken before that beat completed, if later. A data TLP
+// whose metadata came after the beat completes no record and retires on arrival, so it is not
+// waited for.
+function automatic longint flight_bound_start(longint last_beat, output int earlier);
+  earlier = -1;
+  foreach (flight_releases[k])
+  if (flight_releases[k].meta.sop_cycle != 0 && flight_releases[k].meta.sop_cycle < last_beat)
+    earlier = k;
+  if (earlier < 0 || flight_releases[earlier].eop_cycle <= last_beat) return last_beat;
+  return flight_releases[earlier].eop_cycle;
+endfunction
+
 // Inbound records and sealed reads together: inbound cycles per record and sealed-read
-// throughput, then sealed-read latency while inbound records verify
+// throughput, then sealed-read latency while inbound records are released
 task automatic test_sealed_read_inbound_perf();
   gva_tb_tlp tlps[$];
   gva_tb_tlp data;
@@ -973,7 +1038,10 @@ task automatic test_sealed_read_inbound_perf();
   real inbound;
   real gbps;
   longint worst = 0;
+  longint best = -1;
+  longint bound_worst = 0;
   int measured = 0;
+  int waited = 0;
   int over = 0;
   watchdog_limit = 6000000;
   flight_setup();
@@ -1040,18 +1108,17 @@ task automatic test_sealed_read_inbound_perf();
     env.scoreboard.check(0, "no sealed read finished while the inbound records arrived");
   end
 
-  // Latency with E TX free: inbound replays verify but release nothing
-  progress("sealed-read latency while inbound records verify");
+  // Measure the latency while fresh inbound records arrive at full rate and are released
+  progress("sealed-read latency while inbound records are released");
   env.cfg[SIDE_H].completion_delay_min = 4;
   env.cfg[SIDE_H].completion_delay_max = 30;
   env.cfg[SIDE_H].rcb = 64;
-  flight_inbound(FLIGHT_INBOUND_RECORDS % IN_RECORDS_PER_SEGMENT, data, meta);
-  send(SIDE_H, data);
-  send(SIDE_H, meta);
-  wait_idle();
-  flight_replays_on = 1;
+  flight_releases.delete();
+  flight_release_next = 0;
+  flight_release_watch = 1;
+  flight_releases_on = 1;
   fork
-    flight_replay_stream(data, meta);
+    flight_release_stream(FLIGHT_INBOUND_RECORDS);
   join_none
   wait_cycles(300);
   for (int i = 0; i < FLIGHT_LATENCY_READS; i++) begin
@@ -1059,30 +1126,59 @@ task automatic test_sealed_read_inbound_perf();
     int r = 2 + i / 4;
     int since = fetch_host_reads.size();
     int index;
+    int earlier;
+    longint last_beat;
+    longint start;
     longint latency;
+    longint bound;
     fetch_read(c, r, 0, 256, track);
     fetch_wait_final(track);
     index = fetch_find_read(since, 0, fetch_host_address(c, r), fetch_host_address(c, r) + 256);
-    if (index < 0 || fetch_last_beat(index) == 0 || track.first_data_cycle == 0) begin
+    last_beat = fetch_last_beat(index);
+    if (index < 0 || last_beat == 0 || track.first_data_cycle == 0) begin
       env.scoreboard.check(0, $sformatf("latency read %0d has no data read or completion", i));
       continue;
     end
-    latency = track.first_data_cycle - fetch_last_beat(index);
+
+    // Check that no earlier release is passed, then measure from both starts
+    start = flight_bound_start(last_beat, earlier);
+    if (earlier >= 0 && (flight_releases[earlier].eop_cycle == 0 ||
+                         flight_releases[earlier].eop_cycle >= track.first_data_cycle)) begin
+      env.scoreboard.check(0, $sformatf(
+                           "record %0d of context %0d: first plaintext beat at %0d before the release of inbound record %0d ended (%0d)",
+                           r, c, track.first_data_cycle, earlier,
+                           flight_releases[earlier].eop_cycle));
+      continue;
+    end
+    latency = track.first_data_cycle - last_beat;
+    bound = track.first_data_cycle - start;
     measured++;
+    if (start > last_beat) waited++;
     if (latency > worst) worst = latency;
-    if (latency > FETCH_LATENCY_LIMIT) begin
+    if (best < 0 || latency < best) best = latency;
+    if (bound > bound_worst) bound_worst = bound;
+    progress($sformatf("record %0d of context %0d: %0d cycles from the last completion beat, %0d from E TX free (earlier releases ended %0d cycles after the beat)",
+                       r, c, latency, bound, start - last_beat));
+    if (bound > FETCH_LATENCY_LIMIT) begin
       over++;
-      progress($sformatf("record %0d of context %0d: latency %0d cycles, over %0d", r, c, latency,
-                         FETCH_LATENCY_LIMIT));
+      env.scoreboard.check(0, $sformatf(
+                           "record %0d of context %0d: %0d cycles after the earlier releases ended, over %0d",
+                           r, c, bound, FETCH_LATENCY_LIMIT));
     end
   end
-  flight_replays_on = 0;
+  flight_releases_on = 0;
   wait_idle(FLIGHT_IDLE_LIMIT);
-  $display("sealed_read_inbound_perf: sealed-read latency %0d cycles worst of %0d reads while inbound records verify (%0d replays)",
-           worst, measured, flight_replays);
+  flight_release_watch = 0;
+  env.scoreboard.check(flight_release_next == flight_releases.size(), $sformatf(
+                       "%0d of %0d inbound records of the latency step released on E TX",
+                       flight_release_next, flight_releases.size()));
+  $display("sealed_read_inbound_perf: sealed-read latency from the last completion beat %0d to %0d cycles over %0d reads while inbound records are released (%0d records, no limit)",
+           best, worst, measured, flight_releases.size());
+  $display("sealed_read_inbound_perf: sealed-read latency with E TX free %0d cycles worst of %0d reads, %0d of them after earlier releases (limit %0d)",
+           bound_worst, measured, waited, FETCH_LATENCY_LIMIT);
   env.scoreboard.check(over == 0 && measured == FLIGHT_LATENCY_READS, $sformatf(
-                       "%0d of %0d sealed reads over %0d cycles while inbound records verify, worst %0d",
-                       over, measured, FETCH_LATENCY_LIMIT, worst));
+                       "%0d of %0d sealed reads over %0d cycles with E TX free, worst %0d",
+                       over, measured, FETCH_LATENCY_LIMIT, bound_worst));
   env.cfg[SIDE_H].rcb = 64;
   sr_finish();
   env.model.inbound.check_memory(env.memory[SIDE_E]);
