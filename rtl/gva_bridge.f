@@ -1,5 +1,6 @@
 rtl/common/gva_pkg.sv
 rtl/common/gva_fifo.sv
+rtl/common/gva_fifo_ram.sv
 rtl/common/gva_ram_1r1w.sv
 rtl/common/gva_ram_sp.sv
 rtl/common/gva_reset_sync.sv
