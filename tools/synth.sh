@@ -17,8 +17,8 @@ for macro in fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeregfile_64x64 fa
   libs+=(--lib "$lib_dir/$macro.lib")
 done
 dont_use=(--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*')
-common=(rtl/common/gva_pkg.sv rtl/common/gva_fifo.sv rtl/common/gva_ram_1r1w.sv rtl/common/gva_ram_sp.sv
-  rtl/common/gva_reset_sync.sv rtl/common/gva_clock_gate.sv)
+common=(rtl/common/gva_pkg.sv rtl/common/gva_fifo.sv rtl/common/gva_fifo_ram.sv rtl/common/gva_ram_1r1w.sv
+  rtl/common/gva_ram_sp.sv rtl/common/gva_reset_sync.sv rtl/common/gva_clock_gate.sv)
 
 # Units: top and file list
 units=(
