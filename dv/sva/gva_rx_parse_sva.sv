@@ -133,6 +133,34 @@ module gva_rx_parse_sva
 
 endmodule
 
+// Routing stage checker
+module gva_rx_route_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic xlt_rte_valid,
+    input logic act_ur,
+    input logic ur_load,
+    input logic ur_pop,
+    input logic rte_credit_nph_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // A UR request never waits for room, as long as the controller keeps within its NPH credits
+  a_ur_queue_room :
+  assert property (xlt_rte_valid && act_ur |-> ur_load);
+
+  // One NPH per UR completion that leaves
+  a_ur_credit_on_pop :
+  assert property (ur_pop |=> rte_credit_nph_valid);
+  a_ur_credit_only_on_pop :
+  assert property (rte_credit_nph_valid |-> $past(ur_pop));
+
+endmodule
+
 // NP ingress queue checker
 module gva_rx_np_queue_sva
   import gva_pkg::*;
@@ -187,6 +215,8 @@ module gva_rx_np_queue_sva
 endmodule
 
 bind gva_rx_parse gva_rx_parse_sva u_gva_rx_parse_sva (.*);
+
+bind gva_rx_route gva_rx_route_sva u_gva_rx_route_sva (.*);
 
 bind gva_rx_np_queue gva_rx_np_queue_sva #(
     .DEPTH  (DEPTH),

@@ -35,7 +35,12 @@ module gva_svc_sva
     input logic           peer_svc_word_ready,
     input logic           peer_svc_word_rsp_valid,
     input logic           svc_peer_word_ready,
-    input logic           words_swept
+    input logic           words_swept,
+    input logic           svc_rxp_credit_nph_valid,
+    input logic           req_valid_s1,
+    input gva_reg_req_t   req_s1,
+    input logic           step_ready_s1,
+    input logic           cpl_free
 );
 
   // Quiet in reset
@@ -176,6 +181,21 @@ module gva_svc_sva
   a_peer_word_answered :
   assert property (@(posedge clk) disable iff (!rst_n) peer_svc_word_rsp_valid == peer_read_q);
 
+  // A read step never waits for room in the completion queue, as long as the controller keeps
+  // within its NPH credits
+  a_cpl_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid_s1 && !req_s1.write && step_ready_s1 |-> cpl_free);
+
+  // One NPH per completion that leaves
+  a_cpl_credit_on_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   svc_txo_cpl_valid && txo_svc_cpl_ready |=> svc_rxp_credit_nph_valid);
+
+  a_cpl_credit_only_on_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   svc_rxp_credit_nph_valid |-> $past(svc_txo_cpl_valid && txo_svc_cpl_ready));
+
   // Requests are 1 or 2 DW
   a_req_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -215,7 +235,12 @@ bind gva_svc gva_svc_sva #(
     .peer_svc_word_ready(peer_svc_word_ready),
     .peer_svc_word_rsp_valid(peer_svc_word_rsp_valid),
     .svc_peer_word_ready(svc_peer_word_ready),
-    .words_swept(words_swept)
+    .words_swept(words_swept),
+    .svc_rxp_credit_nph_valid(svc_rxp_credit_nph_valid),
+    .req_valid_s1(req_valid_s1),
+    .req_s1(req_s1),
+    .step_ready_s1(step_ready_s1),
+    .cpl_free(cpl_free)
 );
 
 // Event counter checks

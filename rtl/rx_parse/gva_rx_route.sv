@@ -3,7 +3,9 @@
 module gva_rx_route
   import gva_pkg::*;
 #(
-    parameter bit SIDE_IS_HOST = 1'b0
+    parameter bit          SIDE_IS_HOST   = 1'b0,
+    // As many entries as the NPH credits that a controller may advertise
+    parameter int unsigned UR_QUEUE_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,7 +58,7 @@ module gva_rx_route
     output gva_local_cpl_t rxp_txo_cpl,
     input  logic           txo_rxp_cpl_ready,
 
-    // NP credits of requests answered here
+    // NP credits of UR requests
     output logic                     rte_credit_nph_valid,
     output logic                     rte_credit_npd_valid,
     output logic [DATA_CREDIT_W-1:0] rte_credit_npd_count,
@@ -147,15 +149,27 @@ module gva_rx_route
   logic held_clk;
   logic data_clk;
   logic svc_clk;
-  logic ur_clk;
-  gva_cpl_hdr_t ur_hdr_q;
-  pnum_t ur_stamp_q;
   logic error_valid_q;
   logic [3:0] error_cause_q;
   logic svc_valid_q;
-  logic ur_valid_q;
   logic svc_load;
   logic ur_load;
+
+  // UR completion queue
+  typedef struct packed {
+    logic [BYTE_COUNT_W-1:0] byte_count;
+    bdf_t                    requester_id;
+    logic [7:0]              tag;
+    logic [LOWER_ADDR_W-1:0] lower_addr;
+    logic [2:0]              tc;
+    logic [2:0]              attr;
+    pnum_t                   stamp;
+  } ur_entry_t;
+
+  ur_entry_t ur_entry;
+  ur_entry_t ur_head;
+  logic ur_head_valid;
+  logic ur_pop;
 
   // UR completion fields
   // A byte count of 4096 is sent as zero, so the top bit is dropped
@@ -165,7 +179,6 @@ module gva_rx_route
   logic [LOWER_ADDR_W-1:0] ur_lower_addr;
   logic [1:0] first_byte;
   logic [1:0] last_byte_gap;
-  gva_cpl_hdr_t ur_hdr;
   // Reserved header bits of a completion are not passed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] cpl_dw0;
@@ -330,10 +343,11 @@ module gva_rx_route
   assign act_event = beat_eop && (beat_bad || (route_now == ROUTE_DROP) || (route_now == ROUTE_UR)
       || (route_now == ROUTE_CPL_DROP));
 
-  // Single-transfer outputs take a new request only when empty, which keeps the TX credit check
-  // of tx_order and the register pipeline of svc off the RX ready path
+  // The register output takes a new request only when empty, which keeps the register pipeline
+  // of svc off the RX ready path. The UR queue never fills while the controller keeps within its
+  // NPH credits, because a UR holds its credit until its completion leaves. A UR that waits at TX
+  // for posted writes of the other side therefore never stops this RX stream.
   assign svc_load = !svc_valid_q;
-  assign ur_load = !ur_valid_q;
 
   // Find the outputs that a beat of either route needs. Each ready of an output meets them in the
   // last gates and sop picks the result, because the readies of the sealing stage and the read path
@@ -551,62 +565,62 @@ module gva_rx_route
     end
   end
 
-  // UR completion output
+  // Queue UR completions with the number of the next posted TLP of the other side
   always_comb begin
-    ur_hdr              = '0;
-    ur_hdr.status       = CPL_UR;
-    ur_hdr.byte_count   = ur_byte_count[BYTE_COUNT_W-1:0];
-    ur_hdr.requester_id = desc_now.hdr.requester_id;
-    ur_hdr.tag          = desc_now.hdr.tag;
-    ur_hdr.lower_addr   = ur_lower_addr;
-    ur_hdr.tc           = desc_now.hdr.tc;
-    ur_hdr.attr         = desc_now.hdr.attr;
+    ur_entry              = '0;
+    ur_entry.byte_count   = ur_byte_count[BYTE_COUNT_W-1:0];
+    ur_entry.requester_id = desc_now.hdr.requester_id;
+    ur_entry.tag          = desc_now.hdr.tag;
+    ur_entry.lower_addr   = ur_lower_addr;
+    ur_entry.tc           = desc_now.hdr.tc;
+    ur_entry.attr         = desc_now.hdr.attr;
+    ur_entry.stamp        = peer_pnum_next;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ur_valid_q <= 1'b0;
-    end else if (ur_load) begin
-      ur_valid_q <= beat_fire && act_ur;
-    end else if (txo_rxp_cpl_ready) begin
-      ur_valid_q <= 1'b0;
-    end
-  end
-
-  gva_clock_gate u_ur_gate (
-      .clk        (clk),
-      .enable     (beat_fire && act_ur),
-      .test_enable(1'b0),
-      .clk_gated  (ur_clk)
+  gva_fifo_ram #(
+      .WIDTH($bits(ur_entry_t)),
+      .DEPTH(UR_QUEUE_DEPTH),
+      .MACRO("fakeregfile_64x64")
+  ) u_ur_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(beat_fire && act_ur),
+      .push_ready(ur_load),
+      .push_data (ur_entry),
+      .pop_valid (ur_head_valid),
+      .pop_ready (txo_rxp_cpl_ready),
+      .pop_data  (ur_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  always_ff @(posedge ur_clk) begin
-    ur_hdr_q   <= ur_hdr;
-    ur_stamp_q <= peer_pnum_next;
-  end
+  assign ur_pop = ur_head_valid && txo_rxp_cpl_ready;
 
+  // UR completion output
   always_comb begin
     rxp_txo_cpl                  = '0;
-    rxp_txo_cpl.hdr              = ur_hdr_q;
     rxp_txo_cpl.hdr.status       = CPL_UR;
-    rxp_txo_cpl.hdr.bcm          = 1'b0;
-    rxp_txo_cpl.hdr.completer_id = '0;
-    rxp_txo_cpl.hdr.length_dw    = '0;
-    rxp_txo_cpl.hdr.poisoned     = 1'b0;
-    rxp_txo_cpl.hdr.with_data    = 1'b0;
-    rxp_txo_cpl.stamp            = ur_stamp_q;
+    rxp_txo_cpl.hdr.byte_count   = ur_head.byte_count;
+    rxp_txo_cpl.hdr.requester_id = ur_head.requester_id;
+    rxp_txo_cpl.hdr.tag          = ur_head.tag;
+    rxp_txo_cpl.hdr.lower_addr   = ur_head.lower_addr;
+    rxp_txo_cpl.hdr.tc           = ur_head.tc;
+    rxp_txo_cpl.hdr.attr         = ur_head.attr;
+    rxp_txo_cpl.stamp            = ur_head.stamp;
   end
 
-  assign rxp_txo_cpl_valid = ur_valid_q;
+  assign rxp_txo_cpl_valid = ur_head_valid;
 
-  // Release NP credits of requests answered here
+  // Release NPD of a UR request at once, since its data is dropped, and NPH as its completion
+  // leaves. A register read returns its NPH from svc.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rte_credit_nph_valid <= 1'b0;
       rte_credit_npd_valid <= 1'b0;
       rte_credit_npd_count <= '0;
     end else begin
-      rte_credit_nph_valid <= beat_fire && (act_ur || (act_register && !register_write));
+      rte_credit_nph_valid <= ur_pop;
       rte_credit_npd_valid <= beat_fire && act_ur && header_dw0[30];
       rte_credit_npd_count <= DATA_CREDIT_W'((length_dw + LENGTH_FULL_W'(3)) >> 2);
     end

@@ -6,4 +6,5 @@ rtl/svc/gva_svc_counters.sv
 rtl/svc/gva_svc_ctrl.sv
 rtl/svc/gva_svc_irq.sv
 rtl/svc/gva_svc_sec.sv
+rtl/svc/gva_svc_cpl.sv
 rtl/svc/gva_svc.sv

@@ -5,6 +5,8 @@ module gva_svc
   import gva_seal_pkg::*;
 #(
     parameter bit SIDE_IS_HOST = 1'b0,
+    // As many entries as the NPH credits that a controller may advertise
+    parameter int unsigned CPL_QUEUE_DEPTH = 16,
     // Same names as the package sizes, so that the formal builds can shrink them
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
@@ -24,6 +26,7 @@ module gva_svc
     output logic           svc_txo_cpl_valid,
     output gva_local_cpl_t svc_txo_cpl,
     input  logic           txo_svc_cpl_ready,
+    output logic           svc_rxp_credit_nph_valid,
 
     // Interrupt requests
     output logic     svc_txo_irq_valid,
@@ -435,7 +438,6 @@ module gva_svc
   assign step_ready_s1 = (!table_needed_s1 || (table_state_q == TABLE_DONE) ||
                           ((table_state_q == TABLE_WRITE) && table_ready)) &&
       (!sec_needed_s1 || sec_done_s1) && (!local_needed || (local_state_q == LOCAL_DONE));
-  assign cpl_free = !svc_txo_cpl_valid || txo_svc_cpl_ready;
   assign complete_s1 = req_valid_s1 && step_ready_s1 && (req_s1.write || cpl_free);
   assign request_accept = rxp_svc_valid && svc_rxp_ready;
 
@@ -562,103 +564,30 @@ module gva_svc
       .txo_svc_irq_ready(txo_svc_irq_ready)
   );
 
-  // Completion
-  localparam int unsigned CPL_W = $bits(gva_local_cpl_t);
-
-  gva_local_cpl_t       cpl_next;
-  gva_local_cpl_t       cpl_q;
-  logic                 cpl_valid_q;
-  logic                 cpl_load;
-  logic                 cpl_low_load;
-  logic           [1:0] first_skip;
-  logic           [1:0] last_skip;
-  logic           [3:0] two_dw_bytes;
-
-  // DW0 is loaded by the first step of a read, which waits for a free completion
-  // register, so a 2 DW read needs no register of its own for DW0
-  assign cpl_load = complete_s1 && last_phase_s1 && !req_s1.write;
-  assign cpl_low_load = complete_s1 && !phase_s1 && !req_s1.write;
-
-  // Count the disabled bytes at the start and end of the access
-  always_comb begin
-    casez (req_s1.first_be)
-      4'b???1: first_skip = 2'd0;
-      4'b??10: first_skip = 2'd1;
-      4'b?100: first_skip = 2'd2;
-      default: first_skip = 2'd3;
-    endcase
-    casez (req_s1.last_be)
-      4'b1???: last_skip = 2'd0;
-      4'b01??: last_skip = 2'd1;
-      4'b001?: last_skip = 2'd2;
-      default: last_skip = 2'd3;
-    endcase
-  end
-
-  assign two_dw_bytes = 4'd8 - {2'd0, first_skip} - {2'd0, last_skip};
-
-  always_comb begin
-    cpl_next = '0;
-    cpl_next.hdr.status = CPL_SC;
-    cpl_next.hdr.completer_id = ctl_svc_status.bdf;
-    cpl_next.hdr.requester_id = req_s1.requester_id;
-    cpl_next.hdr.tag = req_s1.tag;
-    cpl_next.hdr.lower_addr = {req_s1.dw_addr[6:2], (req_s1.first_be == '0) ? 2'd0 : first_skip};
-    cpl_next.hdr.length_dw = LENGTH_W'(req_s1.length_dw);
-    cpl_next.hdr.tc = req_s1.tc;
-    cpl_next.hdr.attr = req_s1.attr;
-    cpl_next.hdr.with_data = 1'b1;
-    cpl_next.stamp = peer_pnum_next;
-    if (req_s1.length_dw == 2'd2) begin
-      cpl_next.hdr.byte_count = BYTE_COUNT_W'(two_dw_bytes);
-      cpl_next.data = {step_read_data_s1, 32'd0};
-    end else begin
-      casez (req_s1.first_be)
-        4'b1??1: cpl_next.hdr.byte_count = BYTE_COUNT_W'(4);
-        4'b01?1, 4'b1?10: cpl_next.hdr.byte_count = BYTE_COUNT_W'(3);
-        4'b0011, 4'b0110, 4'b1100: cpl_next.hdr.byte_count = BYTE_COUNT_W'(2);
-        default: cpl_next.hdr.byte_count = BYTE_COUNT_W'(1);
-      endcase
-      cpl_next.data = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_valid_q <= 1'b0;
-    end else if (cpl_free) begin
-      cpl_valid_q <= cpl_load;
-    end
-  end
-
-  gva_svc_gated_reg #(
-      .WIDTH(32)
-  ) u_cpl_low (
-      .clk(clk),
-      .rst_n(rst_n),
-      .enable(cpl_low_load),
-      .d(step_read_data_s1),
-      .q(cpl_q[31:0])
-  );
-
-  gva_svc_gated_reg #(
-      .WIDTH(CPL_W - 32)
+  // Completion queue
+  gva_svc_cpl #(
+      .QUEUE_DEPTH(CPL_QUEUE_DEPTH)
   ) u_cpl (
       .clk(clk),
       .rst_n(rst_n),
-      .enable(cpl_load),
-      .d(cpl_next[CPL_W-1:32]),
-      .q(cpl_q[CPL_W-1:32])
+      .step_complete(complete_s1),
+      .step_last(last_phase_s1),
+      .step_req(req_s1),
+      .step_read_data(step_read_data_s1),
+      .cpl_free(cpl_free),
+      .peer_pnum_next(peer_pnum_next),
+      .completer_id(ctl_svc_status.bdf),
+      .svc_txo_cpl_valid(svc_txo_cpl_valid),
+      .svc_txo_cpl(svc_txo_cpl),
+      .txo_svc_cpl_ready(txo_svc_cpl_ready),
+      .svc_rxp_credit_nph_valid(svc_rxp_credit_nph_valid)
   );
-
-  assign svc_txo_cpl_valid = cpl_valid_q;
 
   // Fields that a register access does not need
   logic unused_fields;
 
   assign unused_fields = ^{ctl_svc_status.link_up, ctl_svc_status.bus_master_enable,
       ctl_svc_status.max_payload, ctl_svc_status.max_read_request, req_s1.lower_addr_dw, req_s1.stamp,
-      requester_enclave_hit, peer_svc_counter_view, cpl_next[31:0]};
-  assign svc_txo_cpl = cpl_q;
+      requester_enclave_hit, peer_svc_counter_view};
 
 endmodule

@@ -248,6 +248,10 @@ module gva_bridge
   logic                                 svc_host_txo_irq_valid;
   gva_irq_t                             svc_host_txo_irq;
   logic                                 txo_svc_host_irq_ready;
+  logic                                 svc_rxp_enclave_credit_nph_valid;
+  logic                                 svc_rxp_host_credit_nph_valid;
+  gva_rx_credit_t                       rxp_enclave_ctl_credit;
+  gva_rx_credit_t                       rxp_host_ctl_credit;
   logic             [NUM_DOORBELLS-1:0] svc_enclave_host_doorbell_ring;
   logic             [NUM_DOORBELLS-1:0] svc_host_enclave_doorbell_ring;
   logic                                 svc_enclave_host_word_valid;
@@ -315,7 +319,7 @@ module gva_bridge
       .ctl_rxp_beat(ectl_brg_rx_beat),
       .ctl_rxp_bar(ectl_brg_rx_bar),
       .rxp_ctl_ready(rxp_enclave_ctl_ready),
-      .rxp_ctl_credit(brg_ectl_rx_credit),
+      .rxp_ctl_credit(rxp_enclave_ctl_credit),
       .ctl_rxp_status(ectl_brg_status),
       .peer_status(hctl_brg_status),
       .rxp_xlt_valid(rxp_enclave_xlt_valid),
@@ -411,7 +415,7 @@ module gva_bridge
       .ctl_rxp_beat(hctl_brg_rx_beat),
       .ctl_rxp_bar(hctl_brg_rx_bar),
       .rxp_ctl_ready(rxp_host_ctl_ready),
-      .rxp_ctl_credit(brg_hctl_rx_credit),
+      .rxp_ctl_credit(rxp_host_ctl_credit),
       .ctl_rxp_status(hctl_brg_status),
       .peer_status(ectl_brg_status),
       .rxp_xlt_valid(rxp_host_xlt_valid),
@@ -1039,6 +1043,19 @@ module gva_bridge
   assign brg_ectl_tx_valid = txo_enclave_ctl_valid;
   assign brg_hctl_tx_valid = txo_host_ctl_valid;
 
+  // Add the NPH of register reads, which svc returns as their completions leave
+  always_comb begin
+    brg_ectl_rx_credit = rxp_enclave_ctl_credit;
+    brg_ectl_rx_credit.nph_valid = rxp_enclave_ctl_credit.nph_valid ||
+        svc_rxp_enclave_credit_nph_valid;
+    brg_ectl_rx_credit.nph_count = rxp_enclave_ctl_credit.nph_count +
+        HDR_CREDIT_W'(svc_rxp_enclave_credit_nph_valid);
+    brg_hctl_rx_credit = rxp_host_ctl_credit;
+    brg_hctl_rx_credit.nph_valid = rxp_host_ctl_credit.nph_valid || svc_rxp_host_credit_nph_valid;
+    brg_hctl_rx_credit.nph_count = rxp_host_ctl_credit.nph_count +
+        HDR_CREDIT_W'(svc_rxp_host_credit_nph_valid);
+  end
+
   // Side E registers and enclave-only controls. Events count on the side
   // where the TLP entered: tx_order(H) drops outbound TLPs, so its events
   // belong to side E, and completions for inbound reads arrive on E RX.
@@ -1056,6 +1073,7 @@ module gva_bridge
       .svc_txo_cpl_valid(svc_enclave_txo_cpl_valid),
       .svc_txo_cpl(svc_enclave_txo_cpl),
       .txo_svc_cpl_ready(txo_svc_enclave_cpl_ready),
+      .svc_rxp_credit_nph_valid(svc_rxp_enclave_credit_nph_valid),
       .svc_txo_irq_valid(svc_enclave_txo_irq_valid),
       .svc_txo_irq(svc_enclave_txo_irq),
       .txo_svc_irq_ready(txo_svc_enclave_irq_ready),
@@ -1128,6 +1146,7 @@ module gva_bridge
       .svc_txo_cpl_valid(svc_host_txo_cpl_valid),
       .svc_txo_cpl(svc_host_txo_cpl),
       .txo_svc_cpl_ready(txo_svc_host_cpl_ready),
+      .svc_rxp_credit_nph_valid(svc_rxp_host_credit_nph_valid),
       .svc_txo_irq_valid(svc_host_txo_irq_valid),
       .svc_txo_irq(svc_host_txo_irq),
       .txo_svc_irq_ready(txo_svc_host_irq_ready),

@@ -88,11 +88,13 @@ module tb_gva_rx_xlate;
   gva_beat_t cpl_beats[$];
   gva_reg_req_t svc_reqs[$];
   gva_local_cpl_t ur_cpls[$];
+  int ur_cycles[$];
   int event_counts[NUM_EVENTS];
   gva_error_log_t last_error;
   int ph_released;
   int pd_released;
   int nph_released;
+  int npd_released;
   int sop_in_cycles[$];
   bit random_stall;
 
@@ -234,7 +236,10 @@ module tb_gva_rx_xlate;
         if (rxp_cpl_beat.sop) cpl_descs.push_back(rxp_cpl_desc);
       end
       if (rxp_svc_valid && svc_rxp_ready) svc_reqs.push_back(rxp_svc_req);
-      if (rxp_txo_cpl_valid && txo_rxp_cpl_ready) ur_cpls.push_back(rxp_txo_cpl);
+      if (rxp_txo_cpl_valid && txo_rxp_cpl_ready) begin
+        ur_cpls.push_back(rxp_txo_cpl);
+        ur_cycles.push_back(cycle);
+      end
       for (int index = 0; index < NUM_EVENTS; index++) begin
         if (rxp_svc_events[index]) event_counts[index]++;
       end
@@ -242,6 +247,7 @@ module tb_gva_rx_xlate;
       if (rxp_ctl_credit.ph_valid) ph_released += int'(rxp_ctl_credit.ph_count);
       if (rxp_ctl_credit.pd_valid) pd_released += int'(rxp_ctl_credit.pd_count);
       if (rxp_ctl_credit.nph_valid) nph_released += int'(rxp_ctl_credit.nph_count);
+      if (rxp_ctl_credit.npd_valid) npd_released += int'(rxp_ctl_credit.npd_count);
       if (ctl_rxp_valid && rxp_ctl_ready && ctl_rxp_beat.sop) sop_in_cycles.push_back(cycle);
     end
   end
@@ -349,6 +355,12 @@ module tb_gva_rx_xlate;
     return {32'd0, address[31:2], 2'b00, 16'h0100, tag, last_be, first_be, dw0};
   endfunction
 
+  function automatic logic [127:0] iowr(input logic [31:0] address, input logic [7:0] tag);
+    logic [31:0] dw0;
+    dw0 = {8'h42, 14'd0, 10'd1};
+    return {32'd0, address[31:2], 2'b00, 16'h0100, tag, 4'h0, 4'hF, dw0};
+  endfunction
+
   // Table access through the enclave port
   task automatic table_write(input table_e table_id, input int index, input logic [31:0] data);
     table_valid = 1'b1;
@@ -378,6 +390,8 @@ module tb_gva_rx_xlate;
     int malformed_count;
     int unsupported_count;
     int ph_count;
+    int nph_count;
+    int npd_count;
     gva_desc_t desc;
     passed = 0;
     failed = 0;
@@ -672,6 +686,41 @@ module tb_gva_rx_xlate;
       check(svc_reqs[0].write && svc_reqs[0].data == 64'hD000_0001_D000_0000,
             "waiting register write keeps its data");
     end
+
+    // Fill the UR queue while TX holds it, as it does while the posted writes of the other side
+    // wait, and check that a posted write still passes
+    $display("tb_gva_rx_xlate: posted write passes a full UR queue");
+    seal_beats.delete();
+    seal_descs.delete();
+    ur_cpls.delete();
+    ur_cycles.delete();
+    nph_count = nph_released;
+    npd_count = npd_released;
+    txo_rxp_cpl_ready = 1'b0;
+    for (int index = 0; index < 15; index++) begin
+      send_tlp(mrd32(32'h0000_1000 + 32'(4 * index), 1, 8'(8'h60 + index), 4'hF, 4'h0), 3'd3, 0,
+               0);
+    end
+    send_tlp(iowr(32'h0000_2000, 8'h6F), 3'd3, 0, 1);
+    send_tlp(mwr32(32'hF001_2600, 16, 4'hF, 4'hF), 3'd1, 0, 16);
+    idle(10);
+    check(u_rx_parse.u_route.u_ur_queue.count == 5'd16, "UR queue full");
+    check(seal_beats.size() == 5 && !seal_descs[0].marker, "posted write passes the full UR queue");
+    check(ur_cpls.size() == 0, "no UR completion leaves while TX holds them");
+    check(nph_released == nph_count, "held UR completions keep their NPH");
+    check(npd_released == npd_count + 1, "NPD of the refused write released at once");
+    txo_rxp_cpl_ready = 1'b1;
+    idle(40);
+    check(ur_cpls.size() == 16, $sformatf("%0d of 16 UR completions leave", ur_cpls.size()));
+    for (int index = 0; index < ur_cpls.size(); index++) begin
+      check(ur_cpls[index].hdr.status == CPL_UR && ur_cpls[index].hdr.tag == 8'(8'h60 + index)
+                && ur_cpls[index].hdr.byte_count == 12'd4 && ur_cpls[index].stamp == 12'h123
+                && ur_cpls[index].hdr.lower_addr == ((index < 15) ? 7'(4 * index) : 7'd0),
+            $sformatf("UR completion %0d in order with its fields", index));
+    end
+    check(ur_cycles.size() == 16 && ur_cycles[15] - ur_cycles[0] == 15,
+          "UR completions leave back to back");
+    check(nph_released == nph_count + 16, "NPH released as each UR completion leaves");
 
     $display("tb_gva_rx_xlate: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -25,6 +25,7 @@ module tb_gva_svc;
   logic             cpl_valid[2];
   gva_local_cpl_t   cpl      [2];
   logic             cpl_ready[2];
+  logic             cpl_credit[2];
   logic             irq_valid[2];
   gva_irq_t         irq      [2];
   logic             irq_ready[2];
@@ -77,6 +78,7 @@ module tb_gva_svc;
       .svc_txo_cpl_valid(cpl_valid[ENCLAVE]),
       .svc_txo_cpl(cpl[ENCLAVE]),
       .txo_svc_cpl_ready(cpl_ready[ENCLAVE]),
+      .svc_rxp_credit_nph_valid(cpl_credit[ENCLAVE]),
       .svc_txo_irq_valid(irq_valid[ENCLAVE]),
       .svc_txo_irq(irq[ENCLAVE]),
       .txo_svc_irq_ready(irq_ready[ENCLAVE]),
@@ -145,6 +147,7 @@ module tb_gva_svc;
       .svc_txo_cpl_valid(cpl_valid[HOST]),
       .svc_txo_cpl(cpl[HOST]),
       .txo_svc_cpl_ready(cpl_ready[HOST]),
+      .svc_rxp_credit_nph_valid(cpl_credit[HOST]),
       .svc_txo_irq_valid(irq_valid[HOST]),
       .svc_txo_irq(irq[HOST]),
       .txo_svc_irq_ready(irq_ready[HOST]),
@@ -331,11 +334,13 @@ module tb_gva_svc;
   gva_irq_t irq_queue[2][$];
   bit backpressure = 1'b0;
   bit hold_irq = 1'b0;
+  bit hold_cpl = 1'b0;
+  int unsigned credits_returned[2] = '{0, 0};
 
   always @(posedge clk) begin
     #2;
     for (int side = 0; side < 2; side++) begin
-      cpl_ready[side] = !backpressure || ($urandom_range(0, 1) == 0);
+      cpl_ready[side] = !hold_cpl && (!backpressure || ($urandom_range(0, 1) == 0));
       irq_ready[side] = !hold_irq && (!backpressure || ($urandom_range(0, 1) == 0));
     end
   end
@@ -352,6 +357,7 @@ module tb_gva_svc;
         cpl_cycle[side].push_back(cycle);
       end
       if (irq_valid[side] && irq_ready[side]) irq_queue[side].push_back(irq[side]);
+      if (rst_n && cpl_credit[side]) credits_returned[side]++;
     end
   end
 
@@ -1122,6 +1128,65 @@ module tb_gva_svc;
     backpressure = 1'b0;
   endtask
 
+  // Fill both completion queues while TX holds them, as it does while the posted writes of the
+  // other side wait, and check that writes behind them still execute
+  task automatic test_held_completions();
+    gva_local_cpl_t value;
+    int unsigned credits_before[2];
+    int unsigned length;
+    logic [31:0] data;
+    $display("tb_gva_svc: both completion queues full while TX holds them");
+    for (int index = 0; index < 16; index++) begin
+      write_reg(ENCLAVE, 14'h100 + 14'(4 * index), 32'h6000_0000 + index);
+    end
+    credits_before = credits_returned;
+    hold_cpl = 1'b1;
+    fork
+      for (int index = 0; index < 16; index++) begin
+        length = ((index % 2) == 0) ? 2 : 1;
+        send(ENCLAVE, make_req(1'b0, 14'h100 + 14'(4 * index), 2'(length), 4'hF,
+                               (length == 2) ? 4'hF : 4'h0, '0));
+      end
+      for (int index = 0; index < 16; index++) begin
+        send(HOST, make_req(1'b0, 14'h13C - 14'(4 * index), 2'd1, 4'hF, 4'h0, '0));
+      end
+    join
+    write_reg(ENCLAVE, 14'h13C, 32'h6000_00FF);
+    write_reg(HOST, 14'h138, 32'h6000_00EE);
+    idle(8);
+    check(!dut_enclave.cpl_free && !dut_host.cpl_free, "both completion queues full");
+    check(cpl_queue[ENCLAVE].size() == 0 && cpl_queue[HOST].size() == 0,
+          "no completion leaves while TX holds them");
+    check(credits_returned == credits_before, "held completions keep their NPH");
+    hold_cpl = 1'b0;
+    idle(20);
+    check(cpl_cycle[ENCLAVE].size() == 16 && cpl_cycle[ENCLAVE][15] - cpl_cycle[ENCLAVE][0] == 15 &&
+              cpl_cycle[HOST].size() == 16 && cpl_cycle[HOST][15] - cpl_cycle[HOST][0] == 15,
+          "held completions leave back to back");
+    for (int index = 0; index < 16; index++) begin
+      length = ((index % 2) == 0) ? 2 : 1;
+      wait_cpl(ENCLAVE, value);
+      check(value.hdr.length_dw == 10'(length) && value.hdr.byte_count == 12'(4 * length) &&
+                value.data[31:0] == 32'h6000_0000 + index &&
+                value.data[63:32] == ((length == 2) ? 32'h6000_0001 + index : 32'd0),
+            $sformatf("held side E completion %0d", index));
+      check(value.stamp == STAMP_SEEN_BY_ENCLAVE && value.hdr.completer_id == status[ENCLAVE].bdf,
+            $sformatf("held side E completion %0d stamp and completer", index));
+      wait_cpl(HOST, value);
+      check(value.hdr.length_dw == 10'd1 && value.data == {32'd0, 32'h6000_000F - index},
+            $sformatf("held side H completion %0d", index));
+      check(value.stamp == STAMP_SEEN_BY_HOST && value.hdr.completer_id == status[HOST].bdf,
+            $sformatf("held side H completion %0d stamp and completer", index));
+    end
+    idle(4);
+    check(credits_returned[ENCLAVE] == credits_before[ENCLAVE] + 16 &&
+              credits_returned[HOST] == credits_before[HOST] + 16,
+          "one NPH returned per completion as it leaves");
+    read_reg(HOST, 14'h13C, data);
+    check(data == 32'h6000_00FF, "side E write behind the held reads took effect");
+    read_reg(ENCLAVE, 14'h138, data);
+    check(data == 32'h6000_00EE, "side H write behind the held reads took effect");
+  endtask
 
   function automatic gva_sec_req_t sec_expect(bit write, logic [13:0] offset, logic [3:0] be,
                                               logic [31:0] data);
@@ -1469,6 +1534,7 @@ module tb_gva_svc;
     test_controls();
     test_tables();
     test_backpressure();
+    test_held_completions();
     test_sec_forwarding();
     test_sec_ordering();
     test_sec_host();
