@@ -11,7 +11,7 @@ The RX parser takes TLPs from one controller, decodes and checks their headers, 
    * - ``gva_rx_decode``
      - header decode, malformed and unsupported checks, BAR to window map, posted numbering, beat framing, posted credit release
    * - ``gva_rx_route``
-     - verdict to route, markers, register accesses, UR completions, completion headers, events and the first-error log
+     - verdict to route, markers, register accesses, the UR completion queue, completion headers, events and the first-error log
    * - ``gva_rx_np_queue``
      - the NP ingress queue of 16 requests, with NPH release as a request leaves
 
@@ -38,7 +38,7 @@ Every posted TLP (memory writes, messages and TLPs with a reserved Fmt/Type) get
    * - read of 1 or 2 DW on BAR0
      - register request
    * - non-posted, refused
-     - UR completion at eop, event and error log
+     - UR completion queue at eop, event and error log
    * - Cpl or CplD
      - completion stream, every beat, stamped with the own counter taken at entry
 
@@ -69,7 +69,11 @@ The routing stage builds ``gva_desc_t`` for the posted stream and the NP queue f
 Credits
 -------
 
-PH and PD are released one cycle after the eop beat of a posted TLP is taken from RX, with PD equal to the length field in 4-DW units. NPH is released when a request leaves the NP queue and when a UR completion or a register read is handed on. NPD is released with the UR of a request that carries data. Both releases can fall in one cycle, so ``nph_count`` can be 2. The NP queue never fills while the controller advertises at most 16 NPH credits, so posted TLPs are never held behind a read.
+PH and PD are released one cycle after the eop beat of a posted TLP is taken from RX, with PD equal to the length field in 4-DW units. NPH is released one cycle after a request leaves the NP queue or a UR completion leaves the UR queue toward tx_order. Both releases can fall in one cycle, so ``nph_count`` can be 2. NPD of a refused request that carries data is released one cycle after its eop beat is taken, because its data is dropped at once.
+
+The parser does not release the NPH of a register read. svc returns it on ``svc_rxp_credit_nph_valid`` as the read's completion leaves, and the bridge adds that pulse to ``rxp_ctl_credit`` of the same side, so the controller sees up to 3 NPH in one cycle.
+
+Every NP request therefore holds its NPH credit until it has left the parser or svc. While the controller advertises at most 16 NPH credits, neither the NP queue nor the UR queue nor the completion queue of svc can fill, so posted TLPs are never held behind a read or behind a completion that the bridge makes.
 
 The queue keeps its descriptors in a ``fakeregfile_64x64`` register file behind ``gva_ram_1r1w`` and uses the RAM's read register as its output stage.
 
@@ -119,7 +123,9 @@ The table gives the largest register groups of one instance in the whole-design 
      - 1,028
      - 572
 
-Synthesized alone (``bash tools/synth.sh build/synth "gva_rx_parse rtl/rx_parse/gva_rx_parse.f"``), the unit has 2,524 cells and meets 1,876 ps with 9 ps to spare, against 3,261 cells before. Of these cells, 602 are buffers in front of output ports that repeat another port, an input or a constant (294 before). The posted and completion streams repeat the beat and fields of the translation unit, ``rxp_cpl_desc`` repeats bits of the beat, and ``rxp_txo_cpl`` carries 96 constant bits. These buffers disappear in the whole design.
+Synthesized alone (``bash tools/synth.sh build/synth "gva_rx_parse rtl/rx_parse/gva_rx_parse.f"``), the unit had 2,524 cells and meets 1,876 ps with 9 ps to spare, against 3,261 cells before. Of these cells, 602 are buffers in front of output ports that repeat another port, an input or a constant (294 before). The posted and completion streams repeat the beat and fields of the translation unit, ``rxp_cpl_desc`` repeats bits of the beat, and ``rxp_txo_cpl`` carries 96 constant bits. These buffers disappear in the whole design.
+
+With the UR completion header and stamp moved from flops into the UR queue, the unit synthesized alone has 2,472 cells and 525 flip-flops with 28 ps to spare (``make synth``), against 2,529 cells and 572 flip-flops with 26 ps before.
 
 Length errors
 -------------
@@ -130,6 +136,24 @@ UR completions
 --------------
 
 A UR completion carries the requester ID, tag, TC and attributes of the request, with status UR and no data. For a memory read the byte count is that of the whole request and the lower address is address bits 6:2 with bits 1:0 taken from the first byte enable. For I/O and configuration requests the byte count is 4, and for other requests it is the length in bytes. The stamp is ``peer_pnum_next`` when the completion is made, and the completer ID is left zero for tx_order to fill.
+
+The completion is made when the eop beat of the request is taken and waits in the UR queue until tx_order takes it. tx_order holds it until every posted write toward this side that entered before it has left, and those writes can wait behind a read of the other side. The queue has 16 entries (``UR_QUEUE_DEPTH``), as many as the NPH credits that you may advertise, so a completion that waits never stops the RX stream of its side. A refused request waits on RX only while the queue is full, which a controller that keeps within its credits never causes.
+
+The queue is a ``gva_fifo_ram`` with one ``fakeregfile_64x64`` register file. An entry holds the 61 bits that differ between UR completions (byte count, requester ID, tag, lower address, TC, attributes and stamp), and the RAM's read register is the output stage. A completion therefore reaches tx_order two cycles after its request's eop beat, and a full queue drains one completion per cycle.
+
+.. list-table:: UR queue checks
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - a UR request never waits for room (``a_ur_queue_room``)
+     - ``gva_rx_route_sva``
+   * - one NPH one cycle after each completion leaves, and no other (``a_ur_credit_on_pop``, ``a_ur_credit_only_on_pop``)
+     - ``gva_rx_route_sva``
+   * - no push when full, no pop when empty, count and full flag, head held while it waits, entries in order
+     - ``gva_fifo_ram_sva``, bound to every ``gva_fifo_ram``
+
+The ``rx_xlate`` unit test holds ``txo_rxp_cpl_ready`` low while 15 refused reads and a refused I/O write fill the queue. It checks that a forwarded write behind them passes, that no NPH is released while they wait and the NPD of the write is released at once, and then that the 16 completions leave back to back and in order with their fields and one NPH each.
 
 Decisions
 ---------

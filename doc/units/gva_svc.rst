@@ -9,7 +9,9 @@ The register service answers the BAR0 accesses of one side. It holds the doorbel
    * - Module
      - Role
    * - ``gva_svc``
-     - request stage, table accesses, read completions
+     - request stage, table accesses
+   * - ``gva_svc_cpl``
+     - read completions, their queue toward tx_order and the NPH release
    * - ``gva_svc_regs``
      - doorbells, message status, link events, vectors, first-error log with its header register file
    * - ``gva_svc_words``
@@ -30,7 +32,7 @@ The register service answers the BAR0 accesses of one side. It holds the doorbel
 Register accesses
 -----------------
 
-A request from the parser is taken into the request stage when the stage is empty or finishes in that cycle. The stage handles one DW per cycle, so a 2 DW access takes two steps at consecutive addresses with the first and the last byte enables. A write takes effect in its step. A read step adds the register value to the completion. The first step of a read waits for a free completion register, because it loads DW0 there, and the last step loads the rest and offers the completion. An access to a flop register therefore takes one cycle per DW, and accesses that follow each other are taken without a gap.
+A request from the parser is taken into the request stage when the stage is empty or finishes in that cycle. The stage handles one DW per cycle, so a 2 DW access takes two steps at consecutive addresses with the first and the last byte enables. A write takes effect in its step. A read step adds the register value to the completion. The first step of a 2 DW read keeps DW0 in a register, and the last step of a read writes the whole completion into the completion queue. A read step waits only while the queue is full. An access to a flop register therefore takes one cycle per DW, and accesses that follow each other are taken without a gap.
 
 Registers in a register file are answered a cycle or more after the step starts, and the step keeps the answer in its data register until it completes.
 
@@ -49,6 +51,28 @@ Registers in a register file are answered a cycle or more after the step starts,
 After reset the stored words are swept to zero for 20 cycles (``NUM_STORED_WORDS``), and ``svc_rxp_ready`` stays low until the sweep ends. A request offered in the first cycle after reset is taken in the 21st cycle.
 
 The completion carries status SC, the requester ID, tag, TC and attributes of the request, the own bus/device/function number as completer ID, the length of the request and the byte count and lower address that PCIe gives for a 1 or 2 DW memory read. DW0 of the data is in bits 31:0 and DW1 in bits 63:32. The stamp is ``peer_pnum_next`` in the cycle the completion is made, so the completion leaves after every posted write toward this side that entered before it.
+
+Completion queue
+----------------
+
+tx_order holds a completion until the posted writes that its stamp names have left, and those writes can wait behind a read of the other side. The completion therefore waits in a queue of 16 entries (``CPL_QUEUE_DEPTH``), and the NPH credit of the read is returned only as the completion leaves. A controller that advertises at most 16 NPH credits cannot have more reads outstanding, so the queue never fills, the request stage never waits for it, and register writes and the posted TLPs behind a waiting completion keep moving.
+
+.. list-table:: Completion ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Content
+   * - ``svc_txo_cpl_valid``, ``svc_txo_cpl``, ``txo_svc_cpl_ready``
+     - to tx_order
+     - the head of the queue, held until tx_order takes it
+   * - ``svc_rxp_credit_nph_valid``
+     - to the bridge top
+     - one NPH, pulsed for one cycle in the cycle after a completion is taken
+
+The bridge adds ``svc_rxp_credit_nph_valid`` to the NPH release of the parser of the same side, because the parser no longer releases NPH for a register read.
+
+The queue is a ``gva_fifo_ram`` with three ``fakeregfile_32x46`` columns. An entry holds the 135 bits that differ between completions (completer ID, requester ID, tag, lower address, length, a 4-bit byte count, TC, attributes, stamp and 64 bits of data), and status and the data flag are added at the output. The RAM's read register is the output stage, so a completion is offered two cycles after the last step of its read, and a full queue drains one completion per cycle.
 
 Accesses to the LUT and requester tables go to the table port of the translation unit that owns the table. The request stage waits while a table access is open. A read is answered by the table's response. A write with all byte enables set is sent at once. A write with only some byte enables set reads the word first, merges the written bytes and then writes the word, because the table port carries no byte enables. A write with no byte enable set does nothing.
 
@@ -208,7 +232,7 @@ The translation settings of both sides are reset flops in ``gva_svc_ctrl`` and d
 Clock gating
 ------------
 
-ASAP7 flops have no enable, so a bank that holds its value most of the time is clocked through ``gva_clock_gate`` instead of feeding its output back through a mux. The gated banks are the doorbell status and mask, the interrupt vectors, the interrupt stamps and request register, the event number of the first-error log, the translation settings of each side, the request register, the completion register, the step data register and the held word access of ``gva_svc_words``. The wrapper latches the enable while ``clk`` is low and holds it while ``clk`` is high, so a change of the enable within the cycle cannot cut or add a clock pulse, and the enable only has to meet setup to the rising edge like a flop input. In simulation the gated clock is made by continuous assignments, so the gated flops sample their inputs in the same time step as the flops on ``clk``, before any of them is updated. The gated flops keep their asynchronous reset, so reset does not depend on the clock. ``test_enable`` is tied low until scan is added. Small control flops (status bits that change often, the request stage state and the interrupt state) keep a plain enable.
+ASAP7 flops have no enable, so a bank that holds its value most of the time is clocked through ``gva_clock_gate`` instead of feeding its output back through a mux. The gated banks are the doorbell status and mask, the interrupt vectors, the interrupt stamps and request register, the event number of the first-error log, the translation settings of each side, the request register, DW0 of a 2 DW read, the step data register and the held word access of ``gva_svc_words``. The wrapper latches the enable while ``clk`` is low and holds it while ``clk`` is high, so a change of the enable within the cycle cannot cut or add a clock pulse, and the enable only has to meet setup to the rising edge like a flop input. In simulation the gated clock is made by continuous assignments, so the gated flops sample their inputs in the same time step as the flops on ``clk``, before any of them is updated. The gated flops keep their asynchronous reset, so reset does not depend on the clock. ``test_enable`` is tied low until scan is added. Small control flops (status bits that change often, the request stage state and the interrupt state) keep a plain enable.
 
 Area
 ----
@@ -261,11 +285,23 @@ The table lists the largest flop groups of the register service in the whole-des
 
 The plan's budget for both instances is 9,000 cells. The synthesis script builds only side E alone, so the figure for both instances is not measured by a make target.
 
+The completion queue replaced the completion register above DW0 (``u_cpl``, 125 bits of RTL) with the queue's pointers and a register file. DW0 of a 2 DW read keeps its 32 flops.
+
+.. list-table:: Completion queue in a register file (``make synth``)
+   :header-rows: 1
+
+   * - Build
+     - Completion register
+     - Completion queue
+   * - ``gva_svc``, side E alone
+     - 4,898 cells, 1,140 flops, +12 ps
+     - 4,819 cells, 1,051 flops, +25 ps
+
 Checks
 ------
 
-The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8. It asserts that nothing is taken before the stored words are swept, that a word access to the other instance is held until taken and that every read taken there is answered in the next cycle. The checker ``gva_svc_counters_sva``, bound to ``gva_svc_counters``, asserts that an offered counter value never decreases except when the counter was cleared, and that no pending count reaches its limit. For the sealed-path port it asserts that a request is in a forwarded range, that no second request is made while one waits, that every response answers a waiting request, that the request is held until its response, and that side H never forwards.
+The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8. It asserts that a read step never waits for room in the completion queue (``a_cpl_queue_room``), and that one NPH is released in the cycle after each completion is taken and at no other time. The checker ``gva_fifo_ram_sva``, bound to every ``gva_fifo_ram``, asserts no push when full and no pop when empty, the count and full flag, that the head is held while it waits and that entries leave in order. It asserts that nothing is taken before the stored words are swept, that a word access to the other instance is held until taken and that every read taken there is answered in the next cycle. The checker ``gva_svc_counters_sva``, bound to ``gva_svc_counters``, asserts that an offered counter value never decreases except when the counter was cleared, and that no pending count reaches its limit. For the sealed-path port it asserts that a request is in a forwarded range, that no second request is made while one waits, that every response answers a waiting request, that the request is held until its response, and that side H never forwards.
 
-The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports. A responder model of its own answers the sealed-path requests of side E after 1 to 8 cycles, and for part of the random accesses in the request cycle. The testbench checks the forwarded requests field by field, 2 DW accesses, the range edges, reads behind forwarded writes, side H's view of the sealed-path offsets, the ``SEAL_EVENT`` bits, mask, vector, merging and collision with a clear, and all five interrupt sources pending at once.
+The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports. A responder model of its own answers the sealed-path requests of side E after 1 to 8 cycles, and for part of the random accesses in the request cycle. The testbench checks the forwarded requests field by field, 2 DW accesses, the range edges, reads behind forwarded writes, side H's view of the sealed-path offsets, the ``SEAL_EVENT`` bits, mask, vector, merging and collision with a clear, and all five interrupt sources pending at once. With ``txo_svc_cpl_ready`` held low on both sides, as tx_order holds it while posted writes of the other side wait, the testbench sends 16 reads to each side (1 and 2 DW on side E) until both queues are full, then a register write to each side. It checks that the writes are taken, that no completion and no NPH leaves, and after the release that the completions leave back to back and in order with their data, stamp and completer ID, that 16 NPH are returned on each side and that the writes took effect.
 
 The counter tests keep an independent count of the events of each side. They drive one counter in consecutive cycles with 0 to 5 sources, every source on every counter of both sides in every cycle for 3,000 cycles and random events for 2,000 more, and compare every counter of both sides and side E's view of side H with the count. Meanwhile a read of one counter follows the previous one after 0 to 17 cycles, so that reads are taken in every step of the update pipeline, and each value must lie between the count when the read was taken and the count at its completion and must not be below the earlier read. Further tests write a scratchpad word from both sides in the same cycle and up to 3 cycles apart with different byte enables and check that no byte is lost, and assert reset while every counter is updating and reads are in flight. After that reset the testbench checks that no request is taken during the 20-cycle sweep, that requests offered in the first cycle after reset are taken in the first cycle after the sweep, and that scratchpads, messages, counters and the log read zero.

@@ -80,8 +80,8 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | sealed-read latency, last completion beat to first plaintext beat, E TX free | at most 32 cycles | 14 cycles alone, 25 with the outbound direction sealing at full rate, 54 at worst while inbound records verify (missed) | `make test` (top_sealed_read_perf, top_sealed_read_inbound_perf) |
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
-| area | at most 130,000 cells | 139,002 cells, 22,711 of them flip-flops (missed) | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 48 in the table, new rows drawn on every changed unit, 46 killed, 2 waived as equivalent (ghash M02, M03) | `make mutants` |
+| area | at most 130,000 cells | 139,808 cells, 22,471 of them flip-flops (missed) | `make synth` |
+| mutants | 30, none surviving without a test or a proof | 51 in the table, new rows drawn on every changed unit; the last full run of 48 rows killed 46 and waived 2 as equivalent (ghash M02, M03), and the 3 rows on the completion queues (M56 to M58) were run alone and killed | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | not yet measured to the end: the first full run with the top-level tests had not finished; the unit testbenches of that run alone reach 96.3% of the line points and 97.1% of the branch points, run by hand | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction: no key and IV pair used twice and counters never wrap (2 contexts), a hold buffer zero before reuse (product size), posted ordering of gva_tx_order; bounded only: one final completion per read including sealed reads (4 tags, 28 steps, about 12 cycles) and no inbound beat before its tag check (product size, 30 steps, 13 cycles) | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not met on the RTL before the last area round (141,186 cells): 837 router DRC violations, setup -291 ps at the slow corner, hold +28.9 ps and +4.9 ps | `make pnr` |
@@ -96,12 +96,12 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | gva_ghash | 17,685 | 1,559 | 18,500 | 1 | +29 ps |
 | gva_seal (outbound, inbound, sealed-read verifier, registers) | 20,953 | 3,609 | 16,000 | 1 | +14 ps |
 | gva_keys | 5,498 | 548 | 3,500 | 1 | +2 ps |
-| gva_rx_parse | 2,529 | 572 | 5,500 for both | 2 | +26 ps |
+| gva_rx_parse | 2,472 | 525 | 5,500 for both | 2 | +28 ps |
 | gva_xlate | 3,521 | 1,128 | 7,500 for both | 2 | +21 ps |
 | gva_tx_order | 4,428 | 1,111 | 9,000 for both | 2 | +24 ps |
 | gva_read_dir (gva_np_track and gva_cpl_buf), built without sealed reads | 8,920 | 1,819 | 15,000 for both | 2 | +20 ps |
-| gva_svc, side E | 4,898 | 1,140 | 9,000 for both | 2 | +12 ps |
-| gva_bridge, whole design | 139,002 | 22,711 | 130,000 (target) | 1 | +43 ps |
+| gva_svc, side E | 4,819 | 1,051 | 9,000 for both | 2 | +25 ps |
+| gva_bridge, whole design | 139,808 | 22,471 | 130,000 (target) | 1 | +48 ps |
 
 The slack figures are the synthesis tool's estimate of the layout. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The unit entry of gva_read_dir is built without sealed reads, so the outbound read path with the sealed walker is larger than its row. The layout is described in `doc/signoff.rst`.
 
@@ -109,9 +109,8 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | Area target missed: 139,002 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The largest overruns against the plan are gva_seal (20,953 against 16,000), the two read paths with the sealed walker, and gva_keys (5,498 against 3,500). |
+| 1 | Area target missed: 139,808 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself took 240 flops out, but the whole design came out 806 cells larger (139,808), while rx_parse and svc alone each came out smaller. The largest overruns against the plan are gva_seal (20,953 against 16,000), the two read paths with the sealed walker, and gva_keys (5,498 against 3,500). |
 | 2 | Sealed-read latency while inbound records verify is up to 54 cycles against 32, so `top_sealed_read_inbound_perf` is a known failure. Alone it is 14 cycles and with the outbound direction sealing 25. | The verifier goes first on the inbound GHASH slot, but a record's last line waits behind inbound blocks already in the multiplier and behind the other sealed records that share the slot. Not analysed further. |
-| 3 | Both RX streams can stop for good when both sides send reads that the bridge answers itself (UR completions or register reads) while posted writes flow both ways (`top_counter_storm`, known failure). | A completion that the bridge makes is stamped with the other side's posted number and waits in a single register for that side's posted writes, and while it waits the RX stream of its side stops, which holds back the posted writes that the other side's completion waits for. A fix with 16-entry queues for UR and register-read completions, which return their NPH credit as they leave, passed the test, but in flops it costs about 8,400 register bits, so it was not taken. It needs the queues in register files. |
 | 4 | After the host link goes down and comes back two or three times with four sealed reads in flight, no read leaves H TX any more (`top_sealed_read_link_stages`, known failure). | Not analysed. The `read_sealed` unit test of link down with the walker full, followed by a full load, passes. |
 | 5 | A zeroize with four sealed reads in flight makes the verifier checker's `a_record_hold` fire, and counts up to three tag failures per zeroized read in `TAG_FAIL`, `CTX_TAG_FAIL_COUNT` and `CTX_QUARANTINE_FAILS` (`top_sealed_read_abort_load`, known failure). | The specification does not say whether a failing sealed read counts one failure or one per record whose tag check was running. The checker finding is not analysed. |
 | 6 | Reads of `UNSUPPORTED_POSTED` on side E under a stream of events and clears come back 1 to 10 above the count that the model allows (`top_counter_monotonic`, known failure). | Not analysed. The svc unit test of reads in every cycle of an update passes, with the assertion that a counter never decreases except when cleared. |
