@@ -193,8 +193,9 @@ module gva_svc_sva
                    svc_txo_cpl_valid && txo_svc_cpl_ready |=> svc_rxp_credit_nph_valid);
 
   a_cpl_credit_only_on_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   svc_rxp_credit_nph_valid |-> $past(svc_txo_cpl_valid && txo_svc_cpl_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) svc_rxp_credit_nph_valid |-> $past(
+      svc_txo_cpl_valid && txo_svc_cpl_ready
+  ));
 
   // Requests are 1 or 2 DW
   a_req_length :

@@ -9,13 +9,13 @@ module gva_svc_cpl
     input logic rst_n,
 
     // Steps of the request stage, of whose request only the header fields are used
-    input  logic               step_complete,
-    input  logic               step_last,
+    input  logic                step_complete,
+    input  logic                step_last,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gva_reg_req_t       step_req,
+    input  gva_reg_req_t        step_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [31:0] step_read_data,
-    output logic               cpl_free,
+    input  logic         [31:0] step_read_data,
+    output logic                cpl_free,
 
     // Completion fields that are not in the request
     input pnum_t peer_pnum_next,
@@ -46,15 +46,15 @@ module gva_svc_cpl
     logic [63:0]              data;
   } cpl_entry_t;
 
-  cpl_entry_t       entry;
-  cpl_entry_t       head;
-  logic             push;
-  logic             dw0_load;
-  logic      [31:0] dw0_q;
-  logic      [ 1:0] first_skip;
-  logic      [ 1:0] last_skip;
-  logic      [ 3:0] two_dw_bytes;
-  logic             pop;
+  cpl_entry_t        entry;
+  cpl_entry_t        head;
+  logic              push;
+  logic              dw0_load;
+  logic       [31:0] dw0_q;
+  logic       [ 1:0] first_skip;
+  logic       [ 1:0] last_skip;
+  logic       [ 3:0] two_dw_bytes;
+  logic              pop;
 
   // A read enters the queue on its last step. The first step of a 2 DW read keeps DW0 here.
   assign push = step_complete && step_last && !step_req.write;

@@ -698,8 +698,7 @@ module tb_gva_rx_xlate;
     npd_count = npd_released;
     txo_rxp_cpl_ready = 1'b0;
     for (int index = 0; index < 15; index++) begin
-      send_tlp(mrd32(32'h0000_1000 + 32'(4 * index), 1, 8'(8'h60 + index), 4'hF, 4'h0), 3'd3, 0,
-               0);
+      send_tlp(mrd32(32'h0000_1000 + 32'(4 * index), 1, 8'(8'h60 + index), 4'hF, 4'h0), 3'd3, 0, 0);
     end
     send_tlp(iowr(32'h0000_2000, 8'h6F), 3'd3, 0, 1);
     send_tlp(mwr32(32'hF001_2600, 16, 4'hF, 4'hF), 3'd1, 0, 16);
@@ -713,10 +712,11 @@ module tb_gva_rx_xlate;
     idle(40);
     check(ur_cpls.size() == 16, $sformatf("%0d of 16 UR completions leave", ur_cpls.size()));
     for (int index = 0; index < ur_cpls.size(); index++) begin
-      check(ur_cpls[index].hdr.status == CPL_UR && ur_cpls[index].hdr.tag == 8'(8'h60 + index)
+      check(
+          ur_cpls[index].hdr.status == CPL_UR && ur_cpls[index].hdr.tag == 8'(8'h60 + index)
                 && ur_cpls[index].hdr.byte_count == 12'd4 && ur_cpls[index].stamp == 12'h123
                 && ur_cpls[index].hdr.lower_addr == ((index < 15) ? 7'(4 * index) : 7'd0),
-            $sformatf("UR completion %0d in order with its fields", index));
+          $sformatf("UR completion %0d in order with its fields", index));
     end
     check(ur_cycles.size() == 16 && ur_cycles[15] - ur_cycles[0] == 15,
           "UR completions leave back to back");

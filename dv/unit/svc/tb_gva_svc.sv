@@ -19,20 +19,20 @@ module tb_gva_svc;
   always #5 clk = ~clk;
 
   // Stimulus, driven on the falling edge
-  logic             req_valid[2];
-  gva_reg_req_t     req      [2];
-  logic             req_ready[2];
-  logic             cpl_valid[2];
-  gva_local_cpl_t   cpl      [2];
-  logic             cpl_ready[2];
+  logic             req_valid [2];
+  gva_reg_req_t     req       [2];
+  logic             req_ready [2];
+  logic             cpl_valid [2];
+  gva_local_cpl_t   cpl       [2];
+  logic             cpl_ready [2];
   logic             cpl_credit[2];
-  logic             irq_valid[2];
-  gva_irq_t         irq      [2];
-  logic             irq_ready[2];
-  gva_link_status_t status   [2];
-  gva_events_t      events   [2] [NUM_EVENT_SOURCES];
-  gva_error_log_t   rxp_error[2];
-  gva_error_log_t   npt_error[2];
+  logic             irq_valid [2];
+  gva_irq_t         irq       [2];
+  logic             irq_ready [2];
+  gva_link_status_t status    [2];
+  gva_events_t      events    [2] [NUM_EVENT_SOURCES];
+  gva_error_log_t   rxp_error [2];
+  gva_error_log_t   npt_error [2];
 
   // Cross-side wires
   logic [NUM_DOORBELLS-1:0] ring_eh, ring_he;
@@ -1144,8 +1144,8 @@ module tb_gva_svc;
     fork
       for (int index = 0; index < 16; index++) begin
         length = ((index % 2) == 0) ? 2 : 1;
-        send(ENCLAVE, make_req(1'b0, 14'h100 + 14'(4 * index), 2'(length), 4'hF,
-                               (length == 2) ? 4'hF : 4'h0, '0));
+        send(ENCLAVE, make_req(
+             1'b0, 14'h100 + 14'(4 * index), 2'(length), 4'hF, (length == 2) ? 4'hF : 4'h0, '0));
       end
       for (int index = 0; index < 16; index++) begin
         send(HOST, make_req(1'b0, 14'h13C - 14'(4 * index), 2'd1, 4'hF, 4'h0, '0));
@@ -1160,28 +1160,31 @@ module tb_gva_svc;
     check(credits_returned == credits_before, "held completions keep their NPH");
     hold_cpl = 1'b0;
     idle(20);
-    check(cpl_cycle[ENCLAVE].size() == 16 && cpl_cycle[ENCLAVE][15] - cpl_cycle[ENCLAVE][0] == 15 &&
+    check(
+        cpl_cycle[ENCLAVE].size() == 16 && cpl_cycle[ENCLAVE][15] - cpl_cycle[ENCLAVE][0] == 15 &&
               cpl_cycle[HOST].size() == 16 && cpl_cycle[HOST][15] - cpl_cycle[HOST][0] == 15,
-          "held completions leave back to back");
+        "held completions leave back to back");
     for (int index = 0; index < 16; index++) begin
       length = ((index % 2) == 0) ? 2 : 1;
       wait_cpl(ENCLAVE, value);
-      check(value.hdr.length_dw == 10'(length) && value.hdr.byte_count == 12'(4 * length) &&
+      check(
+          value.hdr.length_dw == 10'(length) && value.hdr.byte_count == 12'(4 * length) &&
                 value.data[31:0] == 32'h6000_0000 + index &&
                 value.data[63:32] == ((length == 2) ? 32'h6000_0001 + index : 32'd0),
-            $sformatf("held side E completion %0d", index));
+          $sformatf("held side E completion %0d", index));
       check(value.stamp == STAMP_SEEN_BY_ENCLAVE && value.hdr.completer_id == status[ENCLAVE].bdf,
             $sformatf("held side E completion %0d stamp and completer", index));
       wait_cpl(HOST, value);
-      check(value.hdr.length_dw == 10'd1 && value.data == {32'd0, 32'h6000_000F - index},
-            $sformatf("held side H completion %0d", index));
+      check(value.hdr.length_dw == 10'd1 && value.data == {32'd0, 32'h6000_000F - index}, $sformatf(
+            "held side H completion %0d", index));
       check(value.stamp == STAMP_SEEN_BY_HOST && value.hdr.completer_id == status[HOST].bdf,
             $sformatf("held side H completion %0d stamp and completer", index));
     end
     idle(4);
-    check(credits_returned[ENCLAVE] == credits_before[ENCLAVE] + 16 &&
+    check(
+        credits_returned[ENCLAVE] == credits_before[ENCLAVE] + 16 &&
               credits_returned[HOST] == credits_before[HOST] + 16,
-          "one NPH returned per completion as it leaves");
+        "one NPH returned per completion as it leaves");
     read_reg(HOST, 14'h13C, data);
     check(data == 32'h6000_00FF, "side E write behind the held reads took effect");
     read_reg(ENCLAVE, 14'h138, data);
