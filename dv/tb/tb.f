@@ -9,6 +9,7 @@ dv/sva/gva_seal_inbound_sva.sv
 dv/sva/gva_seal_inbound_formal_sva.sv
 dv/sva/gva_seal_outbound_sva.sv
 dv/sva/gva_svc_sva.sv
+dv/sva/gva_fifo_ram_sva.sv
 dv/sva/gva_tx_order_sva.sv
 dv/sva/gva_tx_order_order_sva.sv
 dv/sva/gva_xlate_sva.sv
