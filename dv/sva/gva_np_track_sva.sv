@@ -53,6 +53,7 @@ module gva_np_track_sva
     input logic                           tag_head_q           [NUM_TAGS],
     // Sealed reads
     input logic                           walk_sub,
+    input logic                           walk_drop,
     input read_kind_e                     walk_kind,
     input logic                           reissue,
     input logic                           select_sealed,
@@ -75,6 +76,7 @@ module gva_np_track_sva
     input logic                           end_from_result,
     input tag_index_t                     result_request,
     input logic            [NUM_TAGS-1:0] releasing,
+    input logic                           tag_detached_q       [NUM_TAGS],
     input logic                           meta_arrive,
     input logic                           write_commit,
     input tag_index_t                     write_slot,
@@ -208,7 +210,8 @@ module gva_np_track_sva
   end
 
   // Sealed reads: a record start goes with exactly one data read on its tag, issued in the
-  // cycle of the start or later, and no other record starts before it
+  // cycle of the start or later, or with a drop when its read has ended, and no other record
+  // starts before it
   logic record_fire;
   logic data_issue;
   logic started_q;
@@ -225,13 +228,15 @@ module gva_np_track_sva
     end else if (record_fire && !data_issue) begin
       started_q     <= 1'b1;
       started_tag_q <= npt_rd_record.tag;
-    end else if (data_issue) begin
+    end else if (data_issue || walk_drop) begin
       started_q <= 1'b0;
     end
   end
 
   a_record_once :
   assert property (record_fire |-> !started_q);
+  a_drop_started :
+  assert property (walk_drop |-> started_q && !data_issue);
 
   // While inbound records wait for verify, a record start is picked no sooner than the verify
   // share after the previous one
@@ -256,7 +261,7 @@ module gva_np_track_sva
   assert property (data_issue |-> (record_fire && (issue_tag == npt_rd_record.tag)) ||
                    (started_q && (issue_tag == started_tag_q)));
   a_record_stable :
-  assert property (npt_rd_record_valid && !rd_npt_record_ready |=> !npt_rd_record_valid || $stable(
+  assert property (npt_rd_record_valid && !rd_npt_record_ready |=> npt_rd_record_valid && $stable(
       npt_rd_record
   ));
   a_record_free_tag :
@@ -293,6 +298,10 @@ module gva_np_track_sva
   // A verifier fail is taken only when it can end its own read in the same cycle
   a_fail_ends :
   assert property (end_from_result |-> end_valid && (end_request == result_request));
+  // Every fail that is taken ends a read, so the verifier counts one failure per read
+  a_fail_taken_ends :
+  assert property (rd_npt_result_valid && npt_rd_result_ready && !rd_npt_result.pass |->
+                   end_from_result);
 
   // A sealed piece leaves only after a pass for its tag since the tag was issued
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,9 +322,29 @@ module gva_np_track_sva
                    (rd_npt_result_valid && npt_rd_result_ready && rd_npt_result.pass &&
                     (rd_npt_result.tag == select_tag)));
 
-  // A release names a tag that has just left its waiting state
-  a_release_left :
-  assert property (npt_rd_release_valid |-> !tag_wait_vector[npt_rd_release_tag]);
+  // Exactly one release follows each record start, for a tag that no read uses any more
+  logic [NUM_TAGS-1:0] release_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_owed_q <= '0;
+    end else begin
+      if (npt_rd_release_valid) begin
+        release_owed_q[npt_rd_release_tag] <= 1'b0;
+      end
+      if (record_fire) begin
+        release_owed_q[npt_rd_record.tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_release_owed :
+  assert property (npt_rd_release_valid |-> release_owed_q[npt_rd_release_tag]);
+  a_start_not_owed :
+  assert property (record_fire |-> !release_owed_q[npt_rd_record.tag]);
+  a_release_unused :
+  assert property (npt_rd_release_valid |-> !tag_wait_vector[npt_rd_release_tag] ||
+                   tag_detached_q[npt_rd_release_tag]);
 
 endmodule
 
@@ -332,5 +361,6 @@ bind gva_np_track gva_np_track_sva #(
     .tag_linked_q (u_tags.tag_linked_q),
     .tag_head_q   (u_tags.tag_head_q),
     .releasing    (u_tags.releasing),
+    .tag_detached_q(u_tags.tag_detached_q),
     .meta_arrive  (u_tags.meta_arrive)
 );

@@ -45,6 +45,7 @@ module gva_np_seal_walk
     output logic                                      walk_pick,
     output logic                                      walk_issue,
     output logic                                      walk_reissue,
+    output logic                                      walk_drop,
     output tag_index_t                                walk_tag,
     output read_kind_e                                walk_kind,
     output tag_index_t                                walk_request,
@@ -151,6 +152,7 @@ module gva_np_seal_walk
   logic                                  pend_group_end_q;
   logic                                  pend_last_q;
   logic                                  pend_started_q;
+  logic                                  pend_dead_q;
   logic [PACE_W-1:0]                     pace_q;
 
   // Second-half tag lookup in flight
@@ -175,6 +177,7 @@ module gva_np_seal_walk
   entry_t                                pick_entry;
   entry_t                                free_entry;
   logic                                  pace_ok;
+  logic                                  pend_ended;
   logic                                  pend_cancel;
   logic                                  record_fire;
   logic                                  issue_go;
@@ -323,14 +326,18 @@ module gva_np_seal_walk
   assign pick = !pend_q && ((can_half | can_meta | can_data) != '0);
   assign walk_pick = pick && (pick_step != STEP_HALF);
 
-  // Issue the step, or drop it when its read has ended. A record that the verifier has taken
-  // always gets its data read, so that its tag is released through the usual path.
-  assign pend_cancel = pend_q && ending[pend_entry_q] &&
-      !((pend_step_q == STEP_DATA) && pend_started_q);
-  assign npt_rd_record_valid = pend_q && (pend_step_q == STEP_DATA) && !pend_started_q &&
-      !ending[pend_entry_q];
+  // Issue the step, or drop it when its read has ended. The entry of an ended read is cleared
+  // a cycle later, so the end is kept with the step.
+  assign pend_ended = pend_q && (pend_dead_q || ending[pend_entry_q]);
+  assign pend_cancel = pend_ended && (pend_step_q != STEP_DATA);
+
+  // A record start stays offered until the verifier takes it, even when its read ends meanwhile.
+  // The data read of a record whose read has ended is never issued, and its tag goes back to the
+  // verifier as a release.
+  assign npt_rd_record_valid = pend_q && (pend_step_q == STEP_DATA) && !pend_started_q;
   assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
-  assign issue_go = pend_q && !pend_cancel && txo_room &&
+  assign walk_drop = pend_ended && (pend_step_q == STEP_DATA) && pend_started_q;
+  assign issue_go = pend_q && !pend_ended && txo_room &&
       ((pend_step_q != STEP_DATA) || pend_started_q || record_fire);
 
   assign walk_hold = pend_q && (pend_step_q != STEP_HALF);
@@ -484,6 +491,7 @@ module gva_np_seal_walk
     if (!rst_n) begin
       pend_q           <= 1'b0;
       pend_started_q   <= 1'b0;
+      pend_dead_q      <= 1'b0;
       pace_q           <= '0;
       lookup_q         <= 1'b0;
       lookup_entry_q   <= '0;
@@ -491,11 +499,18 @@ module gva_np_seal_walk
       if (pick) begin
         pend_q         <= 1'b1;
         pend_started_q <= 1'b0;
-      end else if (issue_go || pend_cancel) begin
+      end else if (issue_go || pend_cancel || walk_drop) begin
         pend_q <= 1'b0;
       end
       if (record_fire) begin
         pend_started_q <= 1'b1;
+      end
+
+      // Keep the end of the step's read
+      if (pick) begin
+        pend_dead_q <= 1'b0;
+      end else if (pend_ended) begin
+        pend_dead_q <= 1'b1;
       end
 
       // Space record starts by the verify share

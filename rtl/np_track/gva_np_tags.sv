@@ -32,6 +32,9 @@ module gva_np_tags
     input  tag_index_t                    result_tag,
     input  logic                          pass_valid,
     input  logic                          issue_halves,
+    // Record start of an ended read, whose data read is never issued
+    input  logic                          drop_valid,
+    input  tag_index_t                    drop_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tag_index_t                    issue_tag,
     output tag_gen_t                      issue_gen,
@@ -622,8 +625,25 @@ module gva_np_tags
         sealed_held[i] = data_q[i] && !pass_q[i] && !halves_q[i];
         tag_done_vector[i] = live[i] && tag_all_done_q[i] && !tag_expired_q[i];
         reissue_vector[i] = reissue && (issue_tag == tag_index_t'(i));
-        leaving[i] = data_q[i] && (tag_state_q[i] == TAG_WAIT) &&
-            (releasing[i] || (commit_final && (select_tag == tag_index_t'(i))));
+      end
+    end
+
+    // A data tag goes back to the verifier once per record: when its last piece is committed,
+    // when its read ends, when it is issued for a read that ends in that cycle, or without an
+    // issue when its read ended after the record start. Data that still arrives on a detached
+    // tag is never shown, so the verifier needs no later release.
+    always_comb begin
+      for (int i = 0; i < NUM_TAGS; i++) begin
+        logic detach_now;
+        logic issue_detached;
+        detach_now = requester_down || completer_down ||
+            (end_valid && (tag_request_q[i] == end_request)) ||
+            (cpl_accept_error && (cpl_tag == tag_index_t'(i)));
+        issue_detached = issue && (issue_tag == tag_index_t'(i)) && (issue_kind == READ_DATA) &&
+            issue_fields.detached;
+        leaving[i] = (data_q[i] && live[i] &&
+            (detach_now || (commit_final && (select_tag == tag_index_t'(i))))) ||
+            issue_detached || (drop_valid && (drop_tag == tag_index_t'(i)));
       end
     end
 

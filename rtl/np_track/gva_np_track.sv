@@ -280,6 +280,7 @@ module gva_np_track
   logic                                      walk_pick;
   logic                                      walk_issue;
   logic                                      walk_reissue;
+  logic                                      walk_drop;
   logic                                      walk_sub;
   tag_index_t                                walk_tag;
   read_kind_e                                walk_kind;
@@ -462,6 +463,7 @@ module gva_np_track
         .walk_pick          (walk_pick),
         .walk_issue         (walk_issue),
         .walk_reissue       (walk_reissue),
+        .walk_drop          (walk_drop),
         .walk_tag           (walk_tag),
         .walk_kind          (walk_kind),
         .walk_request       (walk_request),
@@ -492,6 +494,7 @@ module gva_np_track
     assign walk_pick           = 1'b0;
     assign walk_issue          = 1'b0;
     assign walk_reissue        = 1'b0;
+    assign walk_drop           = 1'b0;
     assign walk_tag            = '0;
     assign walk_kind           = READ_PLAIN;
     assign walk_request        = '0;
@@ -619,6 +622,8 @@ module gva_np_track
       .issue_halves       (walk_sub && (walk_kind == READ_DATA) && (walk_range_stop == HALF)),
       .issue_tag          (issue_tag),
       .issue_gen          (issue_gen),
+      .drop_valid         (walk_drop),
+      .drop_tag           (walk_hold_tag),
       .tag_done_vector    (tag_done_vector),
       .meta_done          (meta_done),
       .release_pending    (release_pending),
@@ -737,9 +742,11 @@ module gva_np_track
   // Metadata lines are never sent, so they stay out of the banks
   assign npt_cpb_write_valid = intake_write_valid && !line_block && (write_kind != READ_META);
 
-  // Verifier results: a pass opens the tag for output, a fail ends the read
+  // Verifier results: a pass opens the tag for output, a fail ends the read. A result for a tag
+  // that no read uses is left to the release of the tag, which withdraws it, so that the
+  // verifier counts only the failure that ends a read.
   assign cpl_seal_poison = cpl_accept_data && cpl_sealed && (cpl_poison != 2'b00);
-  assign npt_rd_result_ready = SEALED_READS && !end_from_cpl && !end_from_issue;
+  assign npt_rd_result_ready = SEALED_READS && !end_from_cpl && !end_from_issue && result_live;
   assign result_take = rd_npt_result_valid && npt_rd_result_ready;
   assign end_from_result = result_take && !rd_npt_result.pass && result_live &&
       request_active_q[result_request] && !request_ended_q[result_request];

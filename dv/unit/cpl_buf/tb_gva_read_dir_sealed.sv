@@ -252,6 +252,7 @@ module tb_gva_read_dir_sealed;
   logic           [127:0] stub_meta             [META_SLOTS] [16];
   int                     stub_starts = 0;
   int                     stub_releases = 0;
+  int                     stub_drops = 0;
   int                     stub_passes = 0;
   int                     stub_fails = 0;
   bit                     result_valid_q = 1'b0;
@@ -846,6 +847,17 @@ module tb_gva_read_dir_sealed;
         stub_releases++;
         check(stub_open[t], $sformatf("release of tag %0d without a record", t));
         stub_open[t] = 1'b0;
+        // A record start whose read ended before its data read is released without one
+        if (!(npt_txo_valid && npt_txo_desc.hdr.tag[4:0] == 5'(t))) begin
+          for (int k = 0; k < expect_data_tag.size(); k++) begin
+            if (expect_data_tag[k] == t) begin
+              expect_data_tag.delete(k);
+              expect_data_index.delete(k);
+              stub_drops++;
+              break;
+            end
+          end
+        end
         if (!stub_result_done[t]) begin
           stub_result_due[t] = 1'b0;
           if (result_valid_q && result_q.tag == tag_index_t'(t)) result_valid_q = 1'b0;
@@ -1410,6 +1422,63 @@ module tb_gva_read_dir_sealed;
       settle("after completer link down");
     end
 
+    // Completer link down and up again three times with the walker full, at the metadata, the
+    // data and the verify stage, then a full load that must complete
+    begin
+      static string stages[3] = '{"metadata out", "data out", "verifying"};
+      set_sizes(512, 4096, 64);
+      cfg_record_ready_percent = 100;
+      cfg_line_ready_percent   = 100;
+      for (int stage = 0; stage < 3; stage++) begin
+        start_phase($sformatf("completer link down %0d at stage %s", stage + 1, stages[stage]));
+        cfg_hold_completions = (stage == 0);
+        cfg_result_delay_max = (stage == 2) ? 4000 : 20;
+        for (int i = 0; i < 6; i++) begin
+          void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+          void'(make_read(1'b0, $urandom_range(255), 700, FAULT_NONE, 0));
+        end
+        wait_cycles((stage == 0) ? 300 : 250 * stage);
+        cfg_hold_completions = 1'b1;
+        wait_cycles(20);
+        wait (!send_active);
+        @(posedge clk);
+        check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == 4, $sformatf(
+              "link down %0d: the walker is not full", stage + 1));
+        begin
+          int waiting;
+          int verifying;
+          waiting   = 0;
+          verifying = 0;
+          for (int t = 0; t < 32; t++) begin
+            if (stub_open[t] && stub_lines[t] < 16) waiting++;
+            if (stub_open[t] && stub_lines[t] == 16 && !stub_result_done[t]) verifying++;
+          end
+          $display("tb_gva_read_dir_sealed: link down with %0d records waiting for data, %0d verifying",
+                   waiting, verifying);
+          check(stage == 0 || waiting + verifying > 0, "link down with no record started");
+          check(stage != 2 || verifying > 0, "link down with no record verifying");
+        end
+        completer_status.link_up <= 1'b0;
+        for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
+        wait_cycles(2);
+        items.delete();
+        for (int t = 0; t < 256; t++) sub_live[t] = 1'b0;
+        wait_cycles(100 + $urandom_range(200));
+        completer_status.link_up <= 1'b1;
+        cfg_hold_completions = 1'b0;
+        drain($sformatf("completer link down %0d", stage + 1), 200000);
+        expect_data_tag.delete();
+        expect_data_index.delete();
+        settle($sformatf("completer link down %0d", stage + 1));
+      end
+      cfg_result_delay_max = 20;
+      start_phase("load after three completer link downs");
+      for (int i = 0; i < 8; i++) void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      random_reads(40, 0, 25);
+      drain("load after three completer link downs", 600000);
+      settle("load after three completer link downs");
+    end
+
     // Requester link down with sealed reads out
     begin
       start_phase("requester link down");
@@ -1435,8 +1504,8 @@ module tb_gva_read_dir_sealed;
       settle("after requester link down");
     end
 
-    $display("tb_gva_read_dir_sealed: %0d record starts, %0d passes, %0d fails", stub_starts,
-             stub_passes, stub_fails);
+    $display("tb_gva_read_dir_sealed: %0d record starts, %0d passes, %0d fails, %0d dropped",
+             stub_starts, stub_passes, stub_fails, stub_drops);
     $display("tb_gva_read_dir_sealed: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_gva_read_dir_sealed: failures");
     $finish;
