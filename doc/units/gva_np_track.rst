@@ -149,7 +149,7 @@ The data tags of a read are chained in address order as the sub-requests of a pl
 
 A tag is taken for any sub-request only when the verifier does not mark it busy and no release for it is still queued. The walker also skips the slots that the buffer is reading or is about to read, because the verifier rewrites the keystream of the slot when the next record starts on it.
 
-A read leaves the walker in the cycle after its last data read (or last second half) is issued, or at most two cycles after its end is decided: its end sets ``request_ended_q`` in the next cycle, and the entry, its metadata slots and its pending step are cleared in the cycle after. A record start that the verifier has not yet taken is withdrawn. A record that it has taken still gets its data sub-request, detached, so that its tag is released through the usual path. Its tags that have data outstanding stay detached until the data arrives or they time out, and a detached data tag sends its release to the verifier when it leaves WAIT. The keystream buffer has one entry per tag, so a tag's keystream is free when the tag is. A read taken while the completer link is down is ended with CA through the end port, one a cycle.
+A read leaves the walker in the cycle after its last data read (or last second half) is issued, or at most two cycles after its end is decided: its end sets ``request_ended_q`` in the next cycle, and the entry, its metadata slots and its pending step are cleared in the cycle after. A record start stays offered until the verifier takes it, even when its read ends meanwhile, because the record port is a valid/ready handshake. The walker keeps the end with the pending step, and a record whose read has ended never gets its data sub-request: the step is dropped (``walk_drop``) and its tag goes to the verifier as a release. Tags of the read that have data outstanding stay detached until the data arrives or they time out, and their data is written but never shown. The keystream buffer has one entry per tag, so a tag's keystream is free when the tag is. A read taken while the completer link is down is ended with CA through the end port, one a cycle.
 
 .. list-table:: Verifier ports of the tracker
    :header-rows: 1
@@ -169,17 +169,19 @@ A read leaves the walker in the cycle after its last data read (or last second h
      - every line of a metadata or data tag in the cycle it is written, with kind, tag, metadata slot and line index
    * - ``rd_npt_result_valid``, ``rd_npt_result``, ``npt_rd_result_ready``
      - in, in, out
-     - pass or fail of a record; ready is low while a completer error or a link down at issue takes the end port
+     - pass or fail of a record; ready is high only for a live data tag, and low while a completer error or a link down at issue takes the end port
    * - ``npt_rd_release_valid``, ``npt_rd_release_tag``
      - out
-     - one pulse each time a data tag leaves WAIT, one tag per cycle in index order
+     - one pulse per record start, when the tracker is done with the record (see below), one tag per cycle in index order
    * - ``rd_npt_busy``
      - in
      - tags that no sub-request may take
 
 A line of a sealed tag is written and shown only while ``rd_npt_line_ready`` is high. Otherwise the line-write stage holds and the intake stops taking completions, as for a buffer stall. Lines of a tag whose read has ended are written but not shown. Metadata lines are not written into the buffer banks.
 
-A fail result for a live data tag ends its read with CA. So do a poisoned completion and a UR or CA completion of a metadata or data tag, whatever status the completer sent. A poisoned sealed completion counts ``POISON_DROP`` on the requester side, and a UR or CA status counts ``CPL_ERROR`` as for plain reads. The end port serves a completer error or poison first, then a link down at issue, then a verifier fail, then a timeout. A result for a tag that is not a live data tag is taken and ignored.
+A fail result for a live data tag ends its read with CA. So do a poisoned completion and a UR or CA completion of a metadata or data tag, whatever status the completer sent. A poisoned sealed completion counts ``POISON_DROP`` on the requester side, and a UR or CA status counts ``CPL_ERROR`` as for plain reads. The end port serves a completer error or poison first, then a link down at issue, then a verifier fail, then a timeout.
+
+Each record start gets exactly one release, queued in the cycle after the first of these events: the record's last piece is committed, its read ends or a link goes down, its data read is issued for a read that ends in that cycle, or its step is dropped without a data read. A result is taken only for a live data tag. A result for a record whose data read has not yet been issued waits for the issue, and a result for a tag whose read has ended waits for the release that is already queued, which withdraws it. The verifier counts a failure when a fail result is taken, so a read counts one failure, for the record that ends it.
 
 Area
 ----
@@ -311,8 +313,10 @@ Design decisions
      - starts at 32 times the record index modulo 8 rather than at 0, so the completion check needs no offset for a group that starts inside its block
    * - second halves
      - issued in record order, from a table of the tags of the read's records, since the pieces leave in that order anyway
-   * - record start withdrawn
-     - ``npt_rd_record_valid`` falls without a transfer when the read ends or the completer link goes down while the start waits
+   * - record start of a read that ends while the start waits
+     - the start is held until the verifier takes it, and then released without a data read, so that the record port keeps the handshake rule and no host read leaves after its read has ended
+   * - release of an ended read's tags
+     - sent when the read ends rather than when each tag leaves WAIT, so that results of the read's other records are withdrawn before they are counted
    * - sub-request on a busy tag
      - the second half of a record is issued on its own tag while the verifier marks the tag busy
    * - pass before the second half
@@ -325,3 +329,8 @@ Design decisions
      - only when nothing else is ready, and alone until its verdict, so that its bookkeeping can wait for the pass without a second commit port
    * - end of a read chosen in the cycle of its last piece
      - the piece is committed and the end is not taken, as before; a prepared piece whose read ends first is dropped
+
+Verification
+------------
+
+The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. The stub checks that every record start gets exactly one release, and one data read unless the release comes first.

@@ -67,7 +67,7 @@ verifier drives comes from a register, so it never depends on the valid of the s
      - pass or fail of one record
    * - ``npt_rd_release_valid``, ``npt_rd_release_tag``
      - in
-     - the tag has left its waiting state
+     - the tracker is done with the record of the tag: its piece was committed or its read ended
    * - ``rd_npt_busy``
      - out
      - one bit per tag; the tracker issues nothing on a busy tag
@@ -161,9 +161,10 @@ or from the per-tag outcome bits, and is held in one register until the tracker 
 Outcomes that find the register taken wait in the per-tag bits and leave one per cycle. A
 failure counts ``TAG_FAIL`` on side E and sends ``CTX_EVENT_TAG_FAIL`` to ``gva_seal_ctx``. A
 failure of a quarantined context counts ``SEALED_DROP`` and sends ``CTX_EVENT_DROP`` instead.
-Events are counted when the tracker takes the result, and they wait in a 4-entry queue for a
-cycle in which neither the inbound stage nor the outbound stage reports an event of the same
-kind.
+Events are counted when the tracker takes the result. The tracker takes a result only while the
+record's read is open, and a fail ends the read, so a read counts one failure. Events wait in a
+4-entry queue for a cycle in which neither the inbound stage nor the outbound stage reports an
+event of the same kind.
 
 A release ends the record. A record released before its result was taken is abandoned. Its
 result is withdrawn or never formed, its lines are dropped, and no event is counted. The key
