@@ -33,7 +33,8 @@ module tb_gva_read_dir_sealed;
     FAULT_DATA_DROP = 8,
     FAULT_FAIL = 9,
     FAULT_FAIL_EARLY = 10,
-    FAULT_SECOND_POISON = 11
+    FAULT_SECOND_POISON = 11,
+    FAULT_FAIL_ALL = 12
   } fault_e;
 
   typedef enum int {
@@ -253,6 +254,7 @@ module tb_gva_read_dir_sealed;
   int                     stub_starts = 0;
   int                     stub_releases = 0;
   int                     stub_drops = 0;
+  int                     stub_fails_of_read    [MAX_REQUESTS];
   int                     stub_passes = 0;
   int                     stub_fails = 0;
   bit                     result_valid_q = 1'b0;
@@ -383,6 +385,7 @@ module tb_gva_read_dir_sealed;
     req_excused[id] = 1'b0;
     req_abort_ok[id] = 1'b0;
     req_fault[id] = fault;
+    stub_fails_of_read[id] = 0;
     req_records[id] = int'(last / 256 - address / 256 + 1);
     req_fault_record[id] = (fault_record < req_records[id]) ? fault_record : req_records[id] - 1;
     req_fail_byte[id] = -1;
@@ -400,7 +403,9 @@ module tb_gva_read_dir_sealed;
         int index;
         index = index_of(address) + r;
         req_of_index[index] = id;
-        if (r == req_fault_record[id] && (fault == FAULT_FAIL || fault == FAULT_FAIL_EARLY)) begin
+        if (fault == FAULT_FAIL_ALL) begin
+          fail_of_index[index] = int'(FAULT_FAIL);
+        end else if (r == req_fault_record[id] && (fault == FAULT_FAIL || fault == FAULT_FAIL_EARLY)) begin
           fail_of_index[index] = int'(fault);
         end else if (fail_of_index.exists(index)) begin
           fail_of_index.delete(index);
@@ -768,8 +773,15 @@ module tb_gva_read_dir_sealed;
         result_valid_q = 1'b0;
         stub_result_done[t] = 1'b1;
         stub_busy_until[t] = cycle + $urandom_range(cfg_busy_delay_max);
-        if (result_q.pass) stub_passes++;
-        else stub_fails++;
+        if (result_q.pass) begin
+          stub_passes++;
+        end else begin
+          // A read counts one failure, so no fail is taken after the one that ends it
+          stub_fails++;
+          check(stub_fails_of_read[stub_req[t]] == 0, $sformatf(
+                "read %0d: a second fail taken, for tag %0d", stub_req[t], t));
+          stub_fails_of_read[stub_req[t]]++;
+        end
       end
 
       // Record start
@@ -1322,6 +1334,33 @@ module tb_gva_read_dir_sealed;
       settle("fail after a prepared beat");
       $display("tb_gva_read_dir_sealed: %0d prepared pieces dropped at a fail", discards);
       check(discards > 0, "no prepared piece was dropped by its fail");
+      cfg_result_delay_max = 20;
+    end
+
+    // Reads whose every record fails: only the first fail is taken, and the others are
+    // withdrawn by the releases of their tags
+    begin
+      int taken;
+      set_sizes(256, 4096, 64);
+      start_phase("every record fails");
+      cfg_record_ready_percent = 100;
+      cfg_line_ready_percent = 100;
+      cfg_result_delay_max = 40;
+      for (int k = 0; k < 12; k++) begin
+        void'(make_read(1'b1, 0, 1024 + 256 * (k % 4), FAULT_FAIL_ALL, 0));
+        void'(make_read(1'b0, $urandom_range(255), 300, FAULT_NONE, 0));
+      end
+      drain("every record fails", 200000);
+      settle("every record fails");
+      taken = 0;
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        if (req_sealed[id]) begin
+          check(stub_fails_of_read[id] == 1, $sformatf(
+                "read %0d: %0d fails taken, expected one", id, stub_fails_of_read[id]));
+          taken += stub_fails_of_read[id];
+        end
+      end
+      $display("tb_gva_read_dir_sealed: %0d fails taken for 12 reads of failing records", taken);
       cfg_result_delay_max = 20;
     end
 
