@@ -33,7 +33,8 @@ module tb_gva_read_dir_sealed;
     FAULT_DATA_DROP = 8,
     FAULT_FAIL = 9,
     FAULT_FAIL_EARLY = 10,
-    FAULT_SECOND_POISON = 11
+    FAULT_SECOND_POISON = 11,
+    FAULT_FAIL_ALL = 12
   } fault_e;
 
   typedef enum int {
@@ -252,6 +253,8 @@ module tb_gva_read_dir_sealed;
   logic           [127:0] stub_meta             [META_SLOTS] [16];
   int                     stub_starts = 0;
   int                     stub_releases = 0;
+  int                     stub_drops = 0;
+  int                     stub_fails_of_read    [MAX_REQUESTS];
   int                     stub_passes = 0;
   int                     stub_fails = 0;
   bit                     result_valid_q = 1'b0;
@@ -382,6 +385,7 @@ module tb_gva_read_dir_sealed;
     req_excused[id] = 1'b0;
     req_abort_ok[id] = 1'b0;
     req_fault[id] = fault;
+    stub_fails_of_read[id] = 0;
     req_records[id] = int'(last / 256 - address / 256 + 1);
     req_fault_record[id] = (fault_record < req_records[id]) ? fault_record : req_records[id] - 1;
     req_fail_byte[id] = -1;
@@ -399,7 +403,9 @@ module tb_gva_read_dir_sealed;
         int index;
         index = index_of(address) + r;
         req_of_index[index] = id;
-        if (r == req_fault_record[id] && (fault == FAULT_FAIL || fault == FAULT_FAIL_EARLY)) begin
+        if (fault == FAULT_FAIL_ALL) begin
+          fail_of_index[index] = int'(FAULT_FAIL);
+        end else if (r == req_fault_record[id] && (fault == FAULT_FAIL || fault == FAULT_FAIL_EARLY)) begin
           fail_of_index[index] = int'(fault);
         end else if (fail_of_index.exists(index)) begin
           fail_of_index.delete(index);
@@ -767,8 +773,15 @@ module tb_gva_read_dir_sealed;
         result_valid_q = 1'b0;
         stub_result_done[t] = 1'b1;
         stub_busy_until[t] = cycle + $urandom_range(cfg_busy_delay_max);
-        if (result_q.pass) stub_passes++;
-        else stub_fails++;
+        if (result_q.pass) begin
+          stub_passes++;
+        end else begin
+          // A read counts one failure, so no fail is taken after the one that ends it
+          stub_fails++;
+          check(stub_fails_of_read[stub_req[t]] == 0, $sformatf(
+                "read %0d: a second fail taken, for tag %0d", stub_req[t], t));
+          stub_fails_of_read[stub_req[t]]++;
+        end
       end
 
       // Record start
@@ -846,6 +859,17 @@ module tb_gva_read_dir_sealed;
         stub_releases++;
         check(stub_open[t], $sformatf("release of tag %0d without a record", t));
         stub_open[t] = 1'b0;
+        // A record start whose read ended before its data read is released without one
+        if (!(npt_txo_valid && npt_txo_desc.hdr.tag[4:0] == 5'(t))) begin
+          for (int k = 0; k < expect_data_tag.size(); k++) begin
+            if (expect_data_tag[k] == t) begin
+              expect_data_tag.delete(k);
+              expect_data_index.delete(k);
+              stub_drops++;
+              break;
+            end
+          end
+        end
         if (!stub_result_done[t]) begin
           stub_result_due[t] = 1'b0;
           if (result_valid_q && result_q.tag == tag_index_t'(t)) result_valid_q = 1'b0;
@@ -1313,6 +1337,33 @@ module tb_gva_read_dir_sealed;
       cfg_result_delay_max = 20;
     end
 
+    // Reads whose every record fails: only the first fail is taken, and the others are
+    // withdrawn by the releases of their tags
+    begin
+      int taken;
+      set_sizes(256, 4096, 64);
+      start_phase("every record fails");
+      cfg_record_ready_percent = 100;
+      cfg_line_ready_percent = 100;
+      cfg_result_delay_max = 40;
+      for (int k = 0; k < 12; k++) begin
+        void'(make_read(1'b1, 0, 1024 + 256 * (k % 4), FAULT_FAIL_ALL, 0));
+        void'(make_read(1'b0, $urandom_range(255), 300, FAULT_NONE, 0));
+      end
+      drain("every record fails", 200000);
+      settle("every record fails");
+      taken = 0;
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        if (req_sealed[id]) begin
+          check(stub_fails_of_read[id] == 1, $sformatf(
+                "read %0d: %0d fails taken, expected one", id, stub_fails_of_read[id]));
+          taken += stub_fails_of_read[id];
+        end
+      end
+      $display("tb_gva_read_dir_sealed: %0d fails taken for 12 reads of failing records", taken);
+      cfg_result_delay_max = 20;
+    end
+
     // Timeout with the walker full, then a full load
     begin
       set_sizes(512, 4096, 64);
@@ -1410,6 +1461,63 @@ module tb_gva_read_dir_sealed;
       settle("after completer link down");
     end
 
+    // Completer link down and up again three times with the walker full, at the metadata, the
+    // data and the verify stage, then a full load that must complete
+    begin
+      static string stages[3] = '{"metadata out", "data out", "verifying"};
+      set_sizes(512, 4096, 64);
+      cfg_record_ready_percent = 100;
+      cfg_line_ready_percent   = 100;
+      for (int stage = 0; stage < 3; stage++) begin
+        start_phase($sformatf("completer link down %0d at stage %s", stage + 1, stages[stage]));
+        cfg_hold_completions = (stage == 0);
+        cfg_result_delay_max = (stage == 2) ? 4000 : 20;
+        for (int i = 0; i < 6; i++) begin
+          void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+          void'(make_read(1'b0, $urandom_range(255), 700, FAULT_NONE, 0));
+        end
+        wait_cycles((stage == 0) ? 300 : 250 * stage);
+        cfg_hold_completions = 1'b1;
+        wait_cycles(20);
+        wait (!send_active);
+        @(posedge clk);
+        check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == 4, $sformatf(
+              "link down %0d: the walker is not full", stage + 1));
+        begin
+          int waiting;
+          int verifying;
+          waiting   = 0;
+          verifying = 0;
+          for (int t = 0; t < 32; t++) begin
+            if (stub_open[t] && stub_lines[t] < 16) waiting++;
+            if (stub_open[t] && stub_lines[t] == 16 && !stub_result_done[t]) verifying++;
+          end
+          $display("tb_gva_read_dir_sealed: link down with %0d records waiting for data, %0d verifying",
+                   waiting, verifying);
+          check(stage == 0 || waiting + verifying > 0, "link down with no record started");
+          check(stage != 2 || verifying > 0, "link down with no record verifying");
+        end
+        completer_status.link_up <= 1'b0;
+        for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
+        wait_cycles(2);
+        items.delete();
+        for (int t = 0; t < 256; t++) sub_live[t] = 1'b0;
+        wait_cycles(100 + $urandom_range(200));
+        completer_status.link_up <= 1'b1;
+        cfg_hold_completions = 1'b0;
+        drain($sformatf("completer link down %0d", stage + 1), 200000);
+        expect_data_tag.delete();
+        expect_data_index.delete();
+        settle($sformatf("completer link down %0d", stage + 1));
+      end
+      cfg_result_delay_max = 20;
+      start_phase("load after three completer link downs");
+      for (int i = 0; i < 8; i++) void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      random_reads(40, 0, 25);
+      drain("load after three completer link downs", 600000);
+      settle("load after three completer link downs");
+    end
+
     // Requester link down with sealed reads out
     begin
       start_phase("requester link down");
@@ -1435,8 +1543,8 @@ module tb_gva_read_dir_sealed;
       settle("after requester link down");
     end
 
-    $display("tb_gva_read_dir_sealed: %0d record starts, %0d passes, %0d fails", stub_starts,
-             stub_passes, stub_fails);
+    $display("tb_gva_read_dir_sealed: %0d record starts, %0d passes, %0d fails, %0d dropped",
+             stub_starts, stub_passes, stub_fails, stub_drops);
     $display("tb_gva_read_dir_sealed: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_gva_read_dir_sealed: failures");
     $finish;
