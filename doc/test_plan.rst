@@ -376,7 +376,7 @@ The link, key, mix and perf tests follow every enclave request to its final comp
 Counters, scratchpads and anti-replay state
 -------------------------------------------
 
-These tests hold for counters, scratchpads, messages and anti-replay state kept in flops or in register files. A counter read is compared with the model against a range: no lower than the count of every event whose TLP was taken on the read's side before the read, and no higher than the count when the read's completion leaves, because an event taken after the read may be counted before it executes. A read of side H counters from side E may also miss events taken on side H in the 16 cycles before it.
+These tests hold for counters, scratchpads, messages and anti-replay state kept in flops or in register files. A counter read is compared with the model against a range: no lower than the count of every event whose TLP was taken on the read's side before the read, and no higher than the highest count between the read and its completion, because an event taken after the read may be counted before it executes. A clear of the same counter that arrives behind the read on its side executes after the read, so the count just before that clear is the upper bound of such a read, even when its completion leaves after the clear. A read of side H counters from side E may also miss events taken on side H in the 16 cycles before it.
 
 A mark restore and the anti-replay check of a record of the same context may execute in either order. A record accepted in the 64 cycles before a restore that raises the mark to its counter or above is therefore given an open outcome: its release is optional, and ``REPLAY`` and ``CTX_REPLAY_COUNT`` are compared against a range. Later records whose verdict is the same in both orders are compared exactly.
 

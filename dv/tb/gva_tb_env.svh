@@ -75,6 +75,7 @@ class gva_tb_env;
       longint high = longint'(model.counter[s][e]) + longint'(model.counter_slack[s][e]);
       scoreboard.counter_high[s][e] = (high > longint'(32'hFFFF_FFFF)) ? '1 : 32'(high);
     end
+    scoreboard.track_counter_peaks();
   endfunction
 
   function void set_link(int side, bit up);

@@ -647,7 +647,8 @@ class gva_tb_model;
         end
 
         // An event whose TLP is taken after this read may be counted before the read executes,
-        // so the upper bound is the count when the completion leaves. The two sides execute in
+        // so the upper bound is the highest count until the completion leaves, or until a clear
+        // of the counter that arrives behind the read on its side. The two sides execute in
         // either order, so a side H event taken just before a read from side E may also be
         // counted after it.
         if (address inside {[REG_COUNTER : REG_COUNTER_LAST]} ||
@@ -666,6 +667,7 @@ class gva_tb_model;
           item.low[i] = (item.low[i] > 32'(recent)) ? item.low[i] - 32'(recent) : '0;
           item.counter_side[i] = counted;
           item.counter_index[i] = index;
+          item.counter_peak[i] = item.high[i];
         end
       end
       scoreboard.expect_completion(item);
@@ -792,6 +794,9 @@ class gva_tb_model;
       end
       [REG_COUNTER : REG_COUNTER_LAST]: begin
         int index = int'(address[5:2]);
+        longint before_clear = longint'(counter[side][index]) + longint'(counter_slack[side][index]);
+        scoreboard.freeze_counter_reads(side, index,
+                                        (before_clear > longint'(32'hFFFF_FFFF)) ? '1 : 32'(before_clear));
         counter[side][index] = '0;
         counter_clear_seq[side][index] = access_seq;
 

@@ -66,9 +66,12 @@ class gva_tb_cpl_expect;
   bit optional;
   int config_serial;
 
-  // Counter read by each DW, whose upper bound is taken when the completion leaves
+  // Counter read by each DW. Its upper bound is the highest count seen while the read is open,
+  // and stops at a clear of the counter on the read's own side, which executes after the read.
   int counter_side[2] = '{-1, -1};
   int counter_index[2] = '{-1, -1};
+  bit [31:0] counter_peak[2];
+  bit counter_frozen[2];
 
   // Register reads whose value depends on the order of the two sides' accesses
   int access_seq;
@@ -364,10 +367,10 @@ class gva_tb_scoreboard;
     case (item.kind)
       EXPECT_REGISTER: begin
         resolve_register_read(side, item);
+        track_counter_peaks();
         for (int i = 0; i < 2; i++)
-        if (item.counter_index[i] >= 0 &&
-            counter_high[item.counter_side[i]][item.counter_index[i]] > item.high[i])
-          item.high[i] = counter_high[item.counter_side[i]][item.counter_index[i]];
+        if (item.counter_index[i] >= 0 && item.counter_peak[i] > item.high[i])
+          item.high[i] = item.counter_peak[i];
         check_register_completion(side, item, tlp);
         if (keep_register_values && tlp.payload.size() > 0) begin
           register_requests[side].push_back(item.request);
@@ -395,6 +398,36 @@ class gva_tb_scoreboard;
         if (check_read_completion(side, item, tlp)) completions[side].delete(found);
       end
     endcase
+  endfunction
+
+  // Raise the upper bound of every open counter read to the count of now
+  function void track_counter_peaks();
+    for (int s = 0; s < 2; s++)
+    foreach (completions[s][k]) begin
+      gva_tb_cpl_expect item = completions[s][k];
+      if (item.kind != EXPECT_REGISTER) continue;
+      for (int i = 0; i < 2; i++) begin
+        bit [31:0] now;
+        if (item.counter_index[i] < 0 || item.counter_frozen[i]) continue;
+        now = counter_high[item.counter_side[i]][item.counter_index[i]];
+        if (now > item.counter_peak[i]) item.counter_peak[i] = now;
+      end
+    end
+  endfunction
+
+  // A clear on side s executes after every open read of the same counter on side s, so those
+  // reads keep the count from just before the clear as their bound
+  function void freeze_counter_reads(int side, int index, bit [31:0] before_clear);
+    foreach (completions[side][k]) begin
+      gva_tb_cpl_expect item = completions[side][k];
+      if (item.kind != EXPECT_REGISTER) continue;
+      for (int i = 0; i < 2; i++)
+      if (item.counter_side[i] == side && item.counter_index[i] == index &&
+          !item.counter_frozen[i]) begin
+        if (before_clear > item.counter_peak[i]) item.counter_peak[i] = before_clear;
+        item.counter_frozen[i] = 1;
+      end
+    end
   endfunction
 
   // Values that a register read may return, now that its completion has been seen
@@ -440,15 +473,26 @@ class gva_tb_scoreboard;
       else ok = ((tlp.payload[i] ^ item.data[i]) & enables & item.care[i]) == 0;
       foreach (item.alt_value[i][k])
       if (((tlp.payload[i] ^ item.alt_value[i][k]) & enables & item.alt_care[i][k]) == 0) ok = 1;
-      check(ok, $sformatf(
-            "side %0d register read %05h DW%0d returned %08h, expected %08h (care %08h)",
-            side,
-            request.address[13:0],
-            i,
-            tlp.payload[i],
-            item.use_range[i] ? item.low[i] : item.data[i],
-            item.care[i] & enables
-            ));
+      if (item.use_range[i])
+        check(ok, $sformatf(
+              "side %0d register read %05h DW%0d returned %08h, expected %08h to %08h",
+              side,
+              request.address[13:0],
+              i,
+              tlp.payload[i],
+              item.low[i],
+              item.high[i]
+              ));
+      else
+        check(ok, $sformatf(
+              "side %0d register read %05h DW%0d returned %08h, expected %08h (care %08h)",
+              side,
+              request.address[13:0],
+              i,
+              tlp.payload[i],
+              item.data[i],
+              item.care[i] & enables
+              ));
     end
   endfunction
 
