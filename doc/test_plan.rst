@@ -17,7 +17,7 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
    * - Controller model, RX
      - Injects TLPs with their BAR number, random valid gaps and the link partner's credit rule: posted TLPs only within the PH and PD credits that the controller advertised and the bridge returned, and at most 16 NP requests outstanding.
    * - Controller model, TX
-     - Takes beats with random ready gaps, checks the hold rule, header format, length against payload beats, 4 KiB crossing, max payload and max read request size, byte enables and the credit rule of each type. It drives cumulative credit limits that a test can withhold or return after a delay, and advances its own consumption as MSI-X writes would, either at random or by one PH and one PD credit for every interrupt it takes. The credit rule is checked against the own consumption of 16 cycles before the bridge first offered the TLP's first beat. A nullified TLP is discarded.
+     - Takes beats with random ready gaps, checks the hold rule, header format, length against payload beats, 4 KiB crossing, max payload and max read request size, byte enables and the credit rule of each type. It drives cumulative credit limits that a test can withhold or return after a delay, and advances its own consumption as MSI-X writes would, either at random or by one PH and one PD credit for every interrupt it takes. The credit rule is checked against the own consumption of 16 cycles before the bridge first offered the TLP's first beat. While its link is down the model holds its consumed and own counts at zero and its limits at the initial advertisement, and it counts afresh from there when the link comes up. A TLP taken while the link is down consumes no credit. A nullified TLP is discarded.
    * - Interrupt port
      - Takes vector requests with random ready gaps and checks the hold rule.
    * - Memory models
@@ -109,7 +109,7 @@ Tests
      - Completer answers of UR and CA, which end the original read with one completion of that status, poisoned completions forwarded with EP, and reads to a silent completer that end with one Completer Abort after a 50 us timeout on a short time base, followed by reads that reuse the tags.
      - Reads
    * - ``link_down_host``
-     - The host link goes down in mid-traffic and comes back. Writes toward it are dropped and counted, outstanding reads end with one completion, ``LINK_STATUS``, ``LINK_EVENT`` and the link interrupt of side E, and traffic after the link returns.
+     - The host link goes down in mid-traffic and comes back. Writes toward it are dropped and counted, outstanding reads end with one completion, ``LINK_STATUS``, ``LINK_EVENT`` and the link interrupt of side E, and traffic after the link returns. After the link returns, its controller gives credits back 150 cycles late, so that the limits that both ends count afresh from flow-control initialization bind.
      - Link events
    * - ``link_down_enclave``
      - The same for the enclave link.

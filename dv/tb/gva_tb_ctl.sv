@@ -167,6 +167,18 @@ module gva_tb_ctl
     end
   end
 
+  // Start the credit counts afresh, as after reset or flow-control initialization
+  function automatic void restart_credits();
+    for (int t = 0; t < 6; t++) begin
+      credit_consumed[t] = 0;
+      credit_own[t] = 0;
+      credit_limit[t] = env.cfg[SIDE].window[t];
+      own_history[t].delete();
+      used_history[t].delete();
+    end
+    own_history_cycle.delete();
+  endfunction
+
   // Own consumption that the bridge could have seen by a cycle
   function automatic int unsigned own_before(int t, longint limit_cycle);
     for (int i = own_history_cycle.size() - 1; i >= 0; i--)
@@ -239,7 +251,7 @@ module gva_tb_ctl
           $sformatf("side %0d TX byte enables break the rules: %s", SIDE, tlp.describe()));
     end
 
-    // Credits
+    // Credits, which a link that is down does not consume
     foreach (need[t]) need[t] = 0;
     case (kind)
       TLP_MWR: begin
@@ -252,6 +264,7 @@ module gva_tb_ctl
         need[CREDIT_CPLD] = tlp.has_data() ? credit_units(len) : 0;
       end
     endcase
+    if (!cfg.link_up) foreach (need[t]) need[t] = 0;
     for (int t = 0; t < 6; t++) begin
       if (need[t] > 0 && !cfg.infinite[t]) begin
         int width = (t % 2 == 0) ? 8 : 12;
@@ -284,14 +297,7 @@ module gva_tb_ctl
       tx_data.delete();
       tx_last_valid = 0;
       tx_last_ready = 0;
-      for (int t = 0; t < 6; t++) begin
-        credit_consumed[t] = 0;
-        credit_own[t] = 0;
-        credit_limit[t] = env.cfg[SIDE].window[t];
-        own_history[t].delete();
-        own_history_cycle.delete();
-        used_history[t].delete();
-      end
+      restart_credits();
       env.tx_busy[SIDE] = 0;
     end else begin
       cycle = env.cycle;
@@ -337,8 +343,12 @@ module gva_tb_ctl
       tx_last_beat  = tx_beat;
       tx_ready <= ($urandom_range(99) < env.cfg[SIDE].tx_ready_pct);
 
+      // The bridge holds its consumed counts at zero while the link is down, and both ends count
+      // again from the initial limits after it comes up
+      if (!env.cfg[SIDE].link_up) restart_credits();
+
       // Return credits and add own writes
-      if (env.cfg[SIDE].own_write_pct > 0 && $urandom_range(
+      if (env.cfg[SIDE].link_up && env.cfg[SIDE].own_write_pct > 0 && $urandom_range(
               999
           ) < env.cfg[SIDE].own_write_pct) begin
         credit_own[CREDIT_PH] += 1;
@@ -396,7 +406,7 @@ module gva_tb_ctl
         env.irq_observed(SIDE, int'(irq_vector));
 
         // Send the MSI-X write, which takes one posted credit of each kind
-        if (env.cfg[SIDE].irq_own_credit) begin
+        if (env.cfg[SIDE].irq_own_credit && env.cfg[SIDE].link_up) begin
           credit_own[CREDIT_PH] += 1;
           credit_own[CREDIT_PD] += 1;
         end

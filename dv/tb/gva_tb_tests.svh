@@ -760,6 +760,8 @@ task automatic test_credits();
 endtask
 
 // Link down in mid-traffic
+localparam int LINK_CREDIT_DELAY = 150;
+
 task automatic link_cycle(int lost);
   int peer = 1 - lost;
   setup_windows();
@@ -782,13 +784,18 @@ task automatic link_cycle(int lost);
   wait_idle(40000);
   for (int e = 0; e < 10; e++) reg_read(peer, counter_reg(e));
   wait_idle(40000);
-  progress($sformatf("side %0d link up", lost));
+  // Return credits late after the link comes up, so that the credit limits, which both ends
+  // count afresh from the initial advertisement, bind on the side that was lost
+  progress($sformatf("side %0d link up, its credits returned %0d cycles late", lost,
+                     LINK_CREDIT_DELAY));
+  env.cfg[lost].credit_return_delay = LINK_CREDIT_DELAY;
   env.set_link(lost, 1);
   wait_cycles(50);
   reg_read(peer, REG_LINK_STATUS);
   reg_read(peer, REG_LINK_EVENT);
   for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
   wait_idle(40000);
+  env.cfg[lost].credit_return_delay = 0;
 endtask
 
 task automatic test_link_down_host();

@@ -120,7 +120,6 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
 | 11 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
 | 12 | The top-level testbench in Verilator compiles as one C++ function of about 1.4 million lines, which takes more than 35 minutes and makes the check take about an hour on 8 cores and more than two hours on 2, against the aim of half an hour. | Every top-level test is a task of the testbench module, and Verilator inlines them into the initial block's coroutine, which its output split cannot divide. |
-| 13 | The controller model restarts no credit limits after a link comes back, so the tests that take a link down use infinite completion credits on that side. | The specification now states that consumed counts restart with the link. |
 | 14 | The coverage run reports the test plan's cover points at the bridge ports that no test reached, but does not yet fail on them. | The cover points are new, and their first full run had not finished when they were added. Once its unreached points have each been reached by a test or listed in `dv/scripts/coverage_exclusions.txt`, the report becomes a failure. |
 | 15 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
 
