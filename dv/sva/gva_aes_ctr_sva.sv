@@ -217,11 +217,12 @@ module gva_aes_ctr_sva
     aes_kld_rsp_valid && !aes_kld_rsp.slot_valid |-> aes_kld_rsp.block == '0);
 
   // Valid responses carry known data
-  a_rsp_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    aes_out_rsp_valid || aes_in_rsp_valid || aes_kld_rsp_valid |-> !$isunknown(
-      aes_out_rsp
-  ));
+  a_out_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) aes_out_rsp_valid |-> !$isunknown(aes_out_rsp));
+  a_in_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) aes_in_rsp_valid |-> !$isunknown(aes_in_rsp));
+  a_kld_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) aes_kld_rsp_valid |-> !$isunknown(aes_kld_rsp));
 
 endmodule
 

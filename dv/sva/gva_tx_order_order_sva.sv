@@ -69,6 +69,7 @@ module gva_tx_order_order_sva
   logic        svc_held_q;
   pnum_t       irq_stamp_q;
   logic        irq_shown_q;
+  logic        link_dropped_q;
 
   // Decode the TX header
   logic              out_header;
@@ -210,8 +211,12 @@ module gva_tx_order_order_sva
       svc_held_q     <= 1'b0;
       irq_stamp_q    <= '0;
       irq_shown_q    <= 1'b0;
+      link_dropped_q <= 1'b0;
     end else begin
       link_q <= ctl_txo_status.link_up;
+      if (link_q && !ctl_txo_status.link_up) begin
+        link_dropped_q <= 1'b1;
+      end
 
       // Flush on link down
       if (!link_q) begin
@@ -331,6 +336,18 @@ module gva_tx_order_order_sva
   end
 
   /* verilator lint_on BLKSEQ */
+
+  // Every leaving read and completion is found with its stamp, so that the order checks below
+  // cannot pass for want of a stamp. After a link drop a request taken while the link was down can
+  // leave unfollowed, so the search is required only until the first drop.
+  read_found_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_read && !link_dropped_q |-> read_known)
+  else $error("read leaves TX without a request taken from the read tracker");
+
+  completion_found_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_completion && !link_dropped_q |-> completion_known)
+  else $error("completion leaves TX without one offered to the orderer");
 
   // Reads, completions and interrupts wait for earlier posted TLPs
   read_after_posted_a :

@@ -237,8 +237,16 @@ class gva_tb_env;
     return cpl;
   endfunction
 
-  // Every credit the link partner used came back
+  // Every TLP queued for RX was sent, and every credit the link partner used came back. A TLP
+  // left in a queue is not yet an expectation, so only this check reports it.
   function void check_credits();
+    for (int s = 0; s < 2; s++)
+    scoreboard.check(cfg[s].requests.size() == 0 && cfg[s].completions.size() == 0, $sformatf(
+                     "side %0d controller still holds %0d requests and %0d completions to send",
+                     s,
+                     cfg[s].requests.size(),
+                     cfg[s].completions.size()
+                     ));
     for (int s = 0; s < 2; s++) begin
       // A reserved type may come back as a posted or an NP credit
       int moved = ph_available[s] - cfg[s].ph_advertised;
