@@ -39,6 +39,8 @@ module gva_tb_ctl
   bit [127:0] rx_data[$];
   int rx_index;
   bit rx_active;
+  bit in_reset;
+  int reset_age;
 
   // TX sink state
   bit tx_in_tlp;
@@ -120,13 +122,34 @@ module gva_tb_ctl
 
   // RX driver
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || !env.reset_seen) begin
+    if (!env.reset_seen || (!rst_n && !in_reset)) begin
+      // Drop what was on offer when reset falls, since reset also drops its credit and its record
       rx_valid <= 1'b0;
       rx_beat  <= '0;
       rx_bar   <= '0;
       rx_active = 0;
       env.rx_busy[SIDE] = 0;
+      in_reset = !rst_n;
+      reset_age = 0;
+    end else if (!rst_n) begin
+      // Offer the first beat of a new TLP while reset is still low, when the test asks for it.
+      // The TLP is picked two cycles into reset, after the environment has reset its credits.
+      cycle = env.cycle;
+      reset_age++;
+      if (env.cfg[SIDE].offer_in_reset && reset_age >= 2) begin
+        if (!rx_active) pick_next();
+        if (rx_active) begin
+          rx_valid <= 1'b1;
+          rx_beat.data <= rx_data[0];
+          rx_beat.sop <= 1'b1;
+          rx_beat.eop <= (rx_data.size() == 1);
+          rx_beat.nullify <= 1'b0;
+          rx_bar <= rx_tlp.bar;
+        end
+      end
+      env.rx_busy[SIDE] = rx_active;
     end else begin
+      in_reset = 0;
       cycle = env.cycle;
 
       // Take credit releases

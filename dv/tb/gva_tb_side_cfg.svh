@@ -9,6 +9,7 @@ class gva_tb_side_cfg;
   size_code_e max_read_request = SIZE_512;
 
   // RX injection
+  bit offer_in_reset;
   int rx_gap_pct = 0;
   int completion_first_pct = 50;
   int ph_advertised = 32;

@@ -814,12 +814,15 @@ task automatic test_reset_traffic();
     progress($sformatf("traffic before reset %0d", round));
     for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
     wait_cycles(150 + 97 * round);
-    progress("reset");
+    // Offer the accesses in the first cycle after reset, and from round 1 on already while reset
+    // is low, so that they wait through reset and the scrub for ready
+    progress((round == 0) ? "reset, accesses offered in the first cycle after it" :
+             "reset, accesses offered while it is low");
+    for (int s = 0; s < 2; s++) env.cfg[s].offer_in_reset = (round > 0);
     @(negedge clk);
     rst_n = 1'b0;
     env.reset();
     wait_cycles(5);
-    // Offered in the first cycle after reset
     reg_read(SIDE_E, REG_ID);
     reg_read(SIDE_H, REG_CAPS);
     reg_write(SIDE_E, scratchpad_reg(0), 32'h5A5A_0000 + 32'(round));
@@ -827,8 +830,10 @@ task automatic test_reset_traffic();
     reg_read(SIDE_E, scratchpad_reg(0));
     reg_read(SIDE_H, scratchpad_reg(1));
     reg_read(SIDE_E, direct_ctrl_reg(SIDE_E, 0));
+    wait_cycles(2);
     @(negedge clk);
     rst_n = 1'b1;
+    for (int s = 0; s < 2; s++) env.cfg[s].offer_in_reset = 0;
     wait_idle();
     setup_windows();
   end
