@@ -15,7 +15,7 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
    * - Part
      - Function
    * - Controller model, RX
-     - Injects TLPs with their BAR number, random valid gaps and the link partner's credit rule: posted TLPs only within the PH and PD credits that the controller advertised and the bridge returned, and at most 16 NP requests outstanding.
+     - Injects TLPs with their BAR number, random valid gaps and the link partner's credit rule: posted TLPs only within the PH and PD credits that the controller advertised and the bridge returned, and at most 16 NP requests outstanding. A TLP on offer when reset falls is dropped. A test can have the model offer the first beat of a new TLP while reset is still low.
    * - Controller model, TX
      - Takes beats with random ready gaps, checks the hold rule, header format, length against payload beats, 4 KiB crossing, max payload and max read request size, byte enables and the credit rule of each type. It drives cumulative credit limits that a test can withhold or return after a delay, and advances its own consumption as MSI-X writes would, either at random or by one PH and one PD credit for every interrupt it takes. The credit rule is checked against the own consumption of 16 cycles before the bridge first offered the TLP's first beat. While its link is down the model holds its consumed and own counts at zero and its limits at the initial advertisement, and it counts afresh from there when the link comes up. A TLP taken while the link is down consumes no credit. A nullified TLP is discarded.
    * - Interrupt port
@@ -115,7 +115,7 @@ Tests
      - The same for the enclave link.
      - Link events
    * - ``reset_traffic``
-     - Reset in mid-traffic three times, with register accesses offered in the first cycle after reset, and no valid or ready output while reset is low.
+     - Reset in mid-traffic three times, with register accesses offered in the first cycle after reset, and in the second and third round already while reset is low, when the controller models hold the first beat of a new TLP valid through reset and the scrub. No valid or ready output may rise while reset is low.
      - Clock and reset
    * - ``random_init``
      - Both LUT windows enabled with no segment programmed. Each side writes and reads every segment and gets a drop or a UR, and the counters show it.
@@ -186,7 +186,40 @@ Expected values come from the reference model, never from the design. The scoreb
 Cover points
 ------------
 
-The tests are written so that each of these is reached. The test that reaches it is named in brackets. The points that can be seen at the bridge ports are also cover properties in ``dv/sva/gva_bridge_cover.sv``, which is bound in every top-level test: each window type and each translated header form, each pair of max payload sizes on a forwarded write, each egress max read request size, reads of one byte, one DW and 4 KiB, UR and CA completions, poisoned and nullified TLPs, interrupts, each link going down, reset with traffic offered, and an access in the first cycle after reset. ``make coverage`` reports each one that no test reached. It does not fail on them yet, because their first full run had not finished when they were added (see the README's known issues). The verdicts that end in a drop, the event counters, withheld credits and the wrap of the own PH count are not visible at the ports, and are reached only by the named tests.
+The tests are written so that each of these is reached. The test that reaches it is named in brackets. The points that can be seen at the bridge ports are also cover properties in ``dv/sva/gva_bridge_cover.sv``, which is bound in every top-level test. Each of them is listed below with the test written to reach it on both sides. The two reset points were seen to be reached in a run of ``reset_traffic`` and the nullified TLPs in the logs of ``malformed``. The others are taken from the stimulus of the named test, and ``make coverage`` reports each one that no test reached.
+
+.. list-table:: Cover points at the bridge ports
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point (each side)
+     - Test
+   * - A write and a read taken on RX through BAR 1, 2 and 4
+     - ``plain_writes`` (writes), ``reads`` (reads)
+   * - MWr and MRd leaving TX with 3DW and with 4DW headers
+     - ``xlate_edges``, ``reads``
+   * - A forwarded write leaving TX for each pair of ingress and egress max payload sizes (128, 256, 512)
+     - ``mps_split``
+   * - A read leaving TX at each egress max read request size from 128 to 4096
+     - ``reads``
+   * - A read of one byte, of one whole DW and of 4 KiB taken on RX
+     - ``reads``
+   * - A completion with status UR and one with status CA leaving TX
+     - ``malformed`` (UR), ``read_errors`` (CA)
+   * - A poisoned write leaving TX
+     - ``poisoned``
+   * - A nullified TLP leaving TX
+     - ``malformed``, ``link_down_host``, ``link_down_enclave``
+   * - An interrupt request taken
+     - ``registers``
+   * - The link going down
+     - ``link_down_host`` (side H), ``link_down_enclave`` (side E)
+   * - A header taken in the first cycle in which an RX ready is high after reset
+     - ``reset_traffic``
+   * - RX valid high while reset is low (both sides together)
+     - ``reset_traffic``
+
+The coverage run does not fail on them yet, because their first full run had not finished when they were added (see the README's known issues). The verdicts that end in a drop, the event counters, withheld credits and the wrap of the own PH count are not visible at the ports, and are reached only by the named tests.
 
 - Each verdict of the verdict table for a posted and a non-posted request on each side (``malformed``, ``requester_filter``).
 - Each event counter on each side that the plain path can raise (``malformed``, ``link_down_host``, ``link_down_enclave``).
