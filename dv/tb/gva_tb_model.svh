@@ -77,6 +77,7 @@ class gva_tb_model;
   event_e last_error_cause[2];
   bit [127:0] last_error_header[2];
   int reads_forwarded;
+  int completer_errors;
   bit expect_timeouts;
   int writes_forwarded;
   gva_tb_inbound inbound;
@@ -557,7 +558,8 @@ class gva_tb_model;
     sub  = scoreboard.subs[side][found];
     read = sub.read;
     if (tlp.status != 3'(CPL_SC)) begin
-      // Which side counts an error completion is left open
+      // Which side counts an error completion is left open, so a test compares the sum
+      completer_errors++;
       counter_slack[side][EVENT_CPL_ERROR]++;
       counter_slack[other][EVENT_CPL_ERROR]++;
       log_unknown(side);

@@ -968,10 +968,46 @@ task automatic test_register_burst();
   set_noise(0, 100, 100);
 endtask
 
+// Sum of one counter over both sides as the bridge returns it. The model allows either side to
+// count completer errors and timeouts, so only the sum can show that they were counted.
+task automatic counter_sum(event_e event_id, output longint sum);
+  env.scoreboard.keep_register_values = 1;
+  for (int s = 0; s < 2; s++) begin
+    env.scoreboard.register_values[s].delete();
+    env.scoreboard.register_requests[s].delete();
+    reg_read(s, counter_reg(event_id));
+  end
+  wait_idle();
+  env.scoreboard.keep_register_values = 0;
+  sum = 0;
+  for (int s = 0; s < 2; s++) begin
+    env.scoreboard.check(env.scoreboard.register_values[s].size() == 1, $sformatf(
+                         "side %0d counter %0d read returned no value", s, event_id));
+    if (env.scoreboard.register_values[s].size() > 0)
+      sum += longint'(env.scoreboard.register_values[s][0]);
+  end
+  progress($sformatf("counter %0d reads %0d on side E and %0d on side H", event_id,
+                     env.scoreboard.register_values[SIDE_E].size() > 0 ?
+                     env.scoreboard.register_values[SIDE_E][0] : 0,
+                     env.scoreboard.register_values[SIDE_H].size() > 0 ?
+                     env.scoreboard.register_values[SIDE_H][0] : 0));
+endtask
+
 // Completer errors, poisoned completions and completion timeout
 task automatic test_read_errors();
+  longint errors_before;
+  longint errors_after;
+  longint timeouts_before;
+  longint timeouts_after;
+  int completer_errors;
   setup_windows();
   set_noise(10, 80, 100);
+
+  // A max read request size of 4 KiB on both sides, so that the reads of 1 KiB are forwarded as
+  // four sub-requests each and not refused as malformed
+  for (int s = 0; s < 2; s++) set_sizes(s, SIZE_256, SIZE_4096);
+  counter_sum(EVENT_CPL_ERROR, errors_before);
+  completer_errors = env.model.completer_errors;
   for (int s = 0; s < 2; s++) begin
     int egress = 1 - s;
     bit [63:0] base = (s == SIDE_E) ? 64'h0000_0000_4000_0000 : 64'h0000_0000_2000_0000;
@@ -1002,8 +1038,18 @@ task automatic test_read_errors();
     wait_idle();
   end
 
+  // Every completion with UR or CA that matched a sub-request is counted once, on one side
+  counter_sum(EVENT_CPL_ERROR, errors_after);
+  progress($sformatf("CPL_ERROR of both sides rose by %0d for %0d completions with UR or CA",
+                     errors_after - errors_before, env.model.completer_errors - completer_errors));
+  env.scoreboard.check(errors_after - errors_before == longint'(
+                       env.model.completer_errors - completer_errors), $sformatf(
+                       "CPL_ERROR of both sides rose by %0d for %0d completions with UR or CA",
+                       errors_after - errors_before, env.model.completer_errors - completer_errors));
+
   // A silent completer ends each read with one Completer Abort after the timeout
   progress("completion timeout");
+  counter_sum(EVENT_CPL_TIMEOUT, timeouts_before);
   reg_write(SIDE_E, REG_TIME_BASE, 32'd2);
   reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50);
   reg_read(SIDE_E, REG_CPL_TIMEOUT);
@@ -1023,6 +1069,11 @@ task automatic test_read_errors();
     env.cfg[egress].error_limit = '0;
     env.model.expect_timeouts = 0;
   end
+  counter_sum(EVENT_CPL_TIMEOUT, timeouts_after);
+  progress($sformatf("CPL_TIMEOUT of both sides rose by %0d", timeouts_after - timeouts_before));
+  env.scoreboard.check(timeouts_after - timeouts_before >= 2, $sformatf(
+                       "CPL_TIMEOUT of both sides rose by %0d for 2 reads that timed out",
+                       timeouts_after - timeouts_before));
   for (int s = 0; s < 2; s++) access_bytes(s, 0, 1, window_address(1, 64'hB_0000), 512);
   wait_idle();
 endtask
