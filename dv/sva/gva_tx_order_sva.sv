@@ -109,7 +109,7 @@ module gva_tx_order_sva
 
   // No header without credit
   // The data credits of a posted piece are the unit's own count, since the piece length comes from
-  // its split logic
+  // its split logic. The testbench's controller model checks each piece's need from its header.
   posted_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_posted |-> header_fits(
       ctl_txo_credit.ph, consumed_ph, 8'd1
