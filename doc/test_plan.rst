@@ -25,7 +25,7 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
    * - Reference model
      - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories. It applies a register write at once, except where the order of accesses is open (see Register order).
    * - Scoreboard
-     - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule.
+     - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule. At the end of a test each expectation still open, each TLP still queued at a controller model and each RX credit not returned counts as a failure.
    * - GCM model
      - AES-256 and GHASH written from FIPS-197 and SP 800-38D. It seals a 256-byte record and builds its 32-byte metadata. Every sealed test first checks it against the 64 vectors of the record vector file and fails on any difference, so expected ciphertexts and tags stay tied to the vectors that the Python cryptography package produced.
    * - Key port driver
