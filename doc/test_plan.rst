@@ -109,7 +109,7 @@ Tests
      - Completer answers of UR and CA to reads of one and of four sub-requests, which end the original read with one completion of that status, poisoned completions forwarded with EP, and reads to a silent completer that end with one Completer Abort after a 50 us timeout on a short time base, followed by reads that reuse the tags. Both sides have a max read request size of 4 KiB. Because the model leaves open which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT``, the test compares the sum over both sides: it must rise by exactly the number of UR and CA completions that matched a sub-request, and by at least one for each read that timed out.
      - Reads
    * - ``link_down_host``
-     - The host link goes down in mid-traffic and comes back. Writes toward it are dropped and counted, outstanding reads end with one completion, ``LINK_STATUS``, ``LINK_EVENT`` and the link interrupt of side E, and traffic after the link returns. After the link returns, its controller gives credits back 150 cycles late, so that the limits that both ends count afresh from flow-control initialization bind.
+     - The host link goes down in mid-traffic and comes back. Writes toward it are dropped and counted, outstanding reads end with one completion, ``LINK_STATUS``, ``LINK_EVENT`` and the link interrupt of side E, and traffic after the link returns. After the link returns, its controller gives credits back 150 cycles late and 40 writes toward it follow at once, so that the limits that both ends count afresh from flow-control initialization bind. With a controller model that kept its counts across the link drop, both tests fail on a credit overrun.
      - Link events
    * - ``link_down_enclave``
      - The same for the enclave link.

@@ -793,6 +793,7 @@ task automatic link_cycle(int lost);
   wait_cycles(50);
   reg_read(peer, REG_LINK_STATUS);
   reg_read(peer, REG_LINK_EVENT);
+  for (int i = 0; i < 40; i++) random_access(peer, 1, random_bar(), 64);
   for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
   wait_idle(40000);
   env.cfg[lost].credit_return_delay = 0;
