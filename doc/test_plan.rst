@@ -15,9 +15,9 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
    * - Part
      - Function
    * - Controller model, RX
-     - Injects TLPs with their BAR number, random valid gaps and the link partner's credit rule: posted TLPs only within the PH and PD credits that the controller advertised and the bridge returned, and at most 16 NP requests outstanding.
+     - Injects TLPs with their BAR number, random valid gaps and the link partner's credit rule: posted TLPs only within the PH and PD credits that the controller advertised and the bridge returned, and at most 16 NP requests outstanding. A TLP on offer when reset falls is dropped. A test can have the model offer the first beat of a new TLP while reset is still low.
    * - Controller model, TX
-     - Takes beats with random ready gaps, checks the hold rule, header format, length against payload beats, 4 KiB crossing, max payload and max read request size, byte enables and the credit rule of each type. It drives cumulative credit limits that a test can withhold or return after a delay, and advances its own consumption as MSI-X writes would, either at random or by one PH and one PD credit for every interrupt it takes. The credit rule is checked against the own consumption of 16 cycles before the bridge first offered the TLP's first beat. A nullified TLP is discarded.
+     - Takes beats with random ready gaps, checks the hold rule, header format, length against payload beats, 4 KiB crossing, max payload and max read request size, byte enables and the credit rule of each type. It drives cumulative credit limits that a test can withhold or return after a delay, and advances its own consumption as MSI-X writes would, either at random or by one PH and one PD credit for every interrupt it takes. The credit rule is checked against the own consumption of 16 cycles before the bridge first offered the TLP's first beat. While its link is down the model holds its consumed and own counts at zero and its limits at the initial advertisement, and it counts afresh from there when the link comes up. A TLP taken while the link is down consumes no credit. A nullified TLP is discarded.
    * - Interrupt port
      - Takes vector requests with random ready gaps and checks the hold rule.
    * - Memory models
@@ -25,7 +25,7 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
    * - Reference model
      - Applies the verdict table to each TLP taken on RX and tracks windows, LUT segments, requester tables, counters, the first-error log, doorbells, messages, scratchpads and a shadow image of both memories. It applies a register write at once, except where the order of accesses is open (see Register order).
    * - Scoreboard
-     - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule.
+     - Compares posted writes in order per flow, completions per request in address order, sub-requests of forwarded reads, interrupts, and the ordering rule. At the end of a test each expectation still open, each TLP still queued at a controller model and each RX credit not returned counts as a failure.
    * - GCM model
      - AES-256 and GHASH written from FIPS-197 and SP 800-38D. It seals a 256-byte record and builds its 32-byte metadata. Every sealed test first checks it against the 64 vectors of the record vector file and fails on any difference, so expected ciphertexts and tags stay tied to the vectors that the Python cryptography package produced.
    * - Key port driver
@@ -106,16 +106,16 @@ Tests
      - Small TX credit windows with own consumption, PH and PD withheld on H, NPH withheld on H while posted writes pass, CPLH and CPLD withheld on E, small RX credit advertisements, and a slow TX ready.
      - Credits, Ordering
    * - ``read_errors``
-     - Completer answers of UR and CA, which end the original read with one completion of that status, poisoned completions forwarded with EP, and reads to a silent completer that end with one Completer Abort after a 50 us timeout on a short time base, followed by reads that reuse the tags.
+     - Completer answers of UR and CA to reads of one and of four sub-requests, which end the original read with one completion of that status, poisoned completions forwarded with EP, and reads to a silent completer that end with one Completer Abort after a 50 us timeout on a short time base, followed by reads that reuse the tags. Both sides have a max read request size of 4 KiB. Because the model leaves open which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT``, the test compares the sum over both sides: it must rise by exactly the number of UR and CA completions that matched a sub-request, and by at least one for each read that timed out.
      - Reads
    * - ``link_down_host``
-     - The host link goes down in mid-traffic and comes back. Writes toward it are dropped and counted, outstanding reads end with one completion, ``LINK_STATUS``, ``LINK_EVENT`` and the link interrupt of side E, and traffic after the link returns.
+     - The host link goes down in mid-traffic and comes back. Writes toward it are dropped and counted, outstanding reads end with one completion, ``LINK_STATUS``, ``LINK_EVENT`` and the link interrupt of side E, and traffic after the link returns. After the link returns, its controller gives credits back 150 cycles late and 40 writes toward it follow at once, so that the limits that both ends count afresh from flow-control initialization bind. With a controller model that kept its counts across the link drop, both tests fail on a credit overrun.
      - Link events
    * - ``link_down_enclave``
      - The same for the enclave link.
      - Link events
    * - ``reset_traffic``
-     - Reset in mid-traffic three times, with register accesses offered in the first cycle after reset, and no valid or ready output while reset is low.
+     - Reset in mid-traffic three times, with register accesses offered in the first cycle after reset, and in the second and third round already while reset is low, when the controller models hold the first beat of a new TLP valid through reset and the scrub. No valid or ready output may rise while reset is low.
      - Clock and reset
    * - ``random_init``
      - Both LUT windows enabled with no segment programmed. Each side writes and reads every segment and gets a drop or a UR, and the counters show it.
@@ -186,7 +186,40 @@ Expected values come from the reference model, never from the design. The scoreb
 Cover points
 ------------
 
-The tests are written so that each of these is reached. The test that reaches it is named in brackets. The points that can be seen at the bridge ports are also cover properties in ``dv/sva/gva_bridge_cover.sv``, which is bound in every top-level test: each window type and each translated header form, each pair of max payload sizes on a forwarded write, each egress max read request size, reads of one byte, one DW and 4 KiB, UR and CA completions, poisoned and nullified TLPs, interrupts, each link going down, reset with traffic offered, and an access in the first cycle after reset. ``make coverage`` reports each one that no test reached. It does not fail on them yet, because their first full run had not finished when they were added (see the README's known issues). The verdicts that end in a drop, the event counters, withheld credits and the wrap of the own PH count are not visible at the ports, and are reached only by the named tests.
+The tests are written so that each of these is reached. The test that reaches it is named in brackets. The points that can be seen at the bridge ports are also cover properties in ``dv/sva/gva_bridge_cover.sv``, which is bound in every top-level test. Each of them is listed below with the test written to reach it on both sides. The two reset points were seen to be reached in a run of ``reset_traffic`` and the nullified TLPs in the logs of ``malformed``. The others are taken from the stimulus of the named test, and ``make coverage`` reports each one that no test reached.
+
+.. list-table:: Cover points at the bridge ports
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point (each side)
+     - Test
+   * - A write and a read taken on RX through BAR 1, 2 and 4
+     - ``plain_writes`` (writes), ``reads`` (reads)
+   * - MWr and MRd leaving TX with 3DW and with 4DW headers
+     - ``xlate_edges``, ``reads``
+   * - A forwarded write leaving TX for each pair of ingress and egress max payload sizes (128, 256, 512)
+     - ``mps_split``
+   * - A read leaving TX at each egress max read request size from 128 to 4096
+     - ``reads``
+   * - A read of one byte, of one whole DW and of 4 KiB taken on RX
+     - ``reads``
+   * - A completion with status UR and one with status CA leaving TX
+     - ``malformed`` (UR), ``read_errors`` (CA)
+   * - A poisoned write leaving TX
+     - ``poisoned``
+   * - A nullified TLP leaving TX
+     - ``malformed``, ``link_down_host``, ``link_down_enclave``
+   * - An interrupt request taken
+     - ``registers``
+   * - The link going down
+     - ``link_down_host`` (side H), ``link_down_enclave`` (side E)
+   * - A header taken in the first cycle in which an RX ready is high after reset
+     - ``reset_traffic``
+   * - RX valid high while reset is low (both sides together)
+     - ``reset_traffic``
+
+The coverage run does not fail on them yet, because their first full run had not finished when they were added (see the README's known issues). The verdicts that end in a drop, the event counters, withheld credits and the wrap of the own PH count are not visible at the ports, and are reached only by the named tests.
 
 - Each verdict of the verdict table for a posted and a non-posted request on each side (``malformed``, ``requester_filter``).
 - Each event counter on each side that the plain path can raise (``malformed``, ``link_down_host``, ``link_down_enclave``).
@@ -376,7 +409,7 @@ The link, key, mix and perf tests follow every enclave request to its final comp
 Counters, scratchpads and anti-replay state
 -------------------------------------------
 
-These tests hold for counters, scratchpads, messages and anti-replay state kept in flops or in register files. A counter read is compared with the model against a range: no lower than the count of every event whose TLP was taken on the read's side before the read, and no higher than the count when the read's completion leaves, because an event taken after the read may be counted before it executes. A read of side H counters from side E may also miss events taken on side H in the 16 cycles before it.
+These tests hold for counters, scratchpads, messages and anti-replay state kept in flops or in register files. A counter read is compared with the model against a range: no lower than the count of every event whose TLP was taken on the read's side before the read, and no higher than the highest count between the read and its completion, because an event taken after the read may be counted before it executes. A clear of the same counter that arrives behind the read on its side executes after the read, so the count just before that clear is the upper bound of such a read, even when its completion leaves after the clear. A read of side H counters from side E may also miss events taken on side H in the 16 cycles before it.
 
 A mark restore and the anti-replay check of a record of the same context may execute in either order. A record accepted in the 64 cycles before a restore that raises the mark to its counter or above is therefore given an open outcome: its release is optional, and ``REPLAY`` and ``CTX_REPLAY_COUNT`` are compared against a range. Later records whose verdict is the same in both orders are compared exactly.
 

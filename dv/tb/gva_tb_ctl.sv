@@ -39,6 +39,8 @@ module gva_tb_ctl
   bit [127:0] rx_data[$];
   int rx_index;
   bit rx_active;
+  bit in_reset;
+  int reset_age;
 
   // TX sink state
   bit tx_in_tlp;
@@ -120,13 +122,34 @@ module gva_tb_ctl
 
   // RX driver
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || !env.reset_seen) begin
+    if (!env.reset_seen || (!rst_n && !in_reset)) begin
+      // Drop what was on offer when reset falls, since reset also drops its credit and its record
       rx_valid <= 1'b0;
       rx_beat  <= '0;
       rx_bar   <= '0;
       rx_active = 0;
       env.rx_busy[SIDE] = 0;
+      in_reset = !rst_n;
+      reset_age = 0;
+    end else if (!rst_n) begin
+      // Offer the first beat of a new TLP while reset is still low, when the test asks for it.
+      // The TLP is picked two cycles into reset, after the environment has reset its credits.
+      cycle = env.cycle;
+      reset_age++;
+      if (env.cfg[SIDE].offer_in_reset && reset_age >= 2) begin
+        if (!rx_active) pick_next();
+        if (rx_active) begin
+          rx_valid <= 1'b1;
+          rx_beat.data <= rx_data[0];
+          rx_beat.sop <= 1'b1;
+          rx_beat.eop <= (rx_data.size() == 1);
+          rx_beat.nullify <= 1'b0;
+          rx_bar <= rx_tlp.bar;
+        end
+      end
+      env.rx_busy[SIDE] = rx_active;
     end else begin
+      in_reset = 0;
       cycle = env.cycle;
 
       // Take credit releases
@@ -166,6 +189,18 @@ module gva_tb_ctl
       env.rx_busy[SIDE] = rx_active;
     end
   end
+
+  // Start the credit counts afresh, as after reset or flow-control initialization
+  function automatic void restart_credits();
+    for (int t = 0; t < 6; t++) begin
+      credit_consumed[t] = 0;
+      credit_own[t] = 0;
+      credit_limit[t] = env.cfg[SIDE].window[t];
+      own_history[t].delete();
+      used_history[t].delete();
+    end
+    own_history_cycle.delete();
+  endfunction
 
   // Own consumption that the bridge could have seen by a cycle
   function automatic int unsigned own_before(int t, longint limit_cycle);
@@ -239,7 +274,7 @@ module gva_tb_ctl
           $sformatf("side %0d TX byte enables break the rules: %s", SIDE, tlp.describe()));
     end
 
-    // Credits
+    // Credits, which a link that is down does not consume
     foreach (need[t]) need[t] = 0;
     case (kind)
       TLP_MWR: begin
@@ -252,6 +287,7 @@ module gva_tb_ctl
         need[CREDIT_CPLD] = tlp.has_data() ? credit_units(len) : 0;
       end
     endcase
+    if (!cfg.link_up) foreach (need[t]) need[t] = 0;
     for (int t = 0; t < 6; t++) begin
       if (need[t] > 0 && !cfg.infinite[t]) begin
         int width = (t % 2 == 0) ? 8 : 12;
@@ -284,14 +320,7 @@ module gva_tb_ctl
       tx_data.delete();
       tx_last_valid = 0;
       tx_last_ready = 0;
-      for (int t = 0; t < 6; t++) begin
-        credit_consumed[t] = 0;
-        credit_own[t] = 0;
-        credit_limit[t] = env.cfg[SIDE].window[t];
-        own_history[t].delete();
-        own_history_cycle.delete();
-        used_history[t].delete();
-      end
+      restart_credits();
       env.tx_busy[SIDE] = 0;
     end else begin
       cycle = env.cycle;
@@ -337,8 +366,12 @@ module gva_tb_ctl
       tx_last_beat  = tx_beat;
       tx_ready <= ($urandom_range(99) < env.cfg[SIDE].tx_ready_pct);
 
+      // The bridge holds its consumed counts at zero while the link is down, and both ends count
+      // again from the initial limits after it comes up
+      if (!env.cfg[SIDE].link_up) restart_credits();
+
       // Return credits and add own writes
-      if (env.cfg[SIDE].own_write_pct > 0 && $urandom_range(
+      if (env.cfg[SIDE].link_up && env.cfg[SIDE].own_write_pct > 0 && $urandom_range(
               999
           ) < env.cfg[SIDE].own_write_pct) begin
         credit_own[CREDIT_PH] += 1;
@@ -396,7 +429,7 @@ module gva_tb_ctl
         env.irq_observed(SIDE, int'(irq_vector));
 
         // Send the MSI-X write, which takes one posted credit of each kind
-        if (env.cfg[SIDE].irq_own_credit) begin
+        if (env.cfg[SIDE].irq_own_credit && env.cfg[SIDE].link_up) begin
           credit_own[CREDIT_PH] += 1;
           credit_own[CREDIT_PD] += 1;
         end

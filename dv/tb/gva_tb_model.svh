@@ -77,6 +77,7 @@ class gva_tb_model;
   event_e last_error_cause[2];
   bit [127:0] last_error_header[2];
   int reads_forwarded;
+  int completer_errors;
   bit expect_timeouts;
   int writes_forwarded;
   gva_tb_inbound inbound;
@@ -557,7 +558,8 @@ class gva_tb_model;
     sub  = scoreboard.subs[side][found];
     read = sub.read;
     if (tlp.status != 3'(CPL_SC)) begin
-      // Which side counts an error completion is left open
+      // Which side counts an error completion is left open, so a test compares the sum
+      completer_errors++;
       counter_slack[side][EVENT_CPL_ERROR]++;
       counter_slack[other][EVENT_CPL_ERROR]++;
       log_unknown(side);
@@ -647,7 +649,8 @@ class gva_tb_model;
         end
 
         // An event whose TLP is taken after this read may be counted before the read executes,
-        // so the upper bound is the count when the completion leaves. The two sides execute in
+        // so the upper bound is the highest count until the completion leaves, or until a clear
+        // of the counter that arrives behind the read on its side. The two sides execute in
         // either order, so a side H event taken just before a read from side E may also be
         // counted after it.
         if (address inside {[REG_COUNTER : REG_COUNTER_LAST]} ||
@@ -666,6 +669,7 @@ class gva_tb_model;
           item.low[i] = (item.low[i] > 32'(recent)) ? item.low[i] - 32'(recent) : '0;
           item.counter_side[i] = counted;
           item.counter_index[i] = index;
+          item.counter_peak[i] = item.high[i];
         end
       end
       scoreboard.expect_completion(item);
@@ -792,6 +796,9 @@ class gva_tb_model;
       end
       [REG_COUNTER : REG_COUNTER_LAST]: begin
         int index = int'(address[5:2]);
+        longint before_clear = longint'(counter[side][index]) + longint'(counter_slack[side][index]);
+        scoreboard.freeze_counter_reads(side, index,
+                                        (before_clear > longint'(32'hFFFF_FFFF)) ? '1 : 32'(before_clear));
         counter[side][index] = '0;
         counter_clear_seq[side][index] = access_seq;
 

@@ -760,6 +760,8 @@ task automatic test_credits();
 endtask
 
 // Link down in mid-traffic
+localparam int LINK_CREDIT_DELAY = 150;
+
 task automatic link_cycle(int lost);
   int peer = 1 - lost;
   setup_windows();
@@ -782,13 +784,19 @@ task automatic link_cycle(int lost);
   wait_idle(40000);
   for (int e = 0; e < 10; e++) reg_read(peer, counter_reg(e));
   wait_idle(40000);
-  progress($sformatf("side %0d link up", lost));
+  // Return credits late after the link comes up, so that the credit limits, which both ends
+  // count afresh from the initial advertisement, bind on the side that was lost
+  progress($sformatf("side %0d link up, its credits returned %0d cycles late", lost,
+                     LINK_CREDIT_DELAY));
+  env.cfg[lost].credit_return_delay = LINK_CREDIT_DELAY;
   env.set_link(lost, 1);
   wait_cycles(50);
   reg_read(peer, REG_LINK_STATUS);
   reg_read(peer, REG_LINK_EVENT);
+  for (int i = 0; i < 40; i++) random_access(peer, 1, random_bar(), 64);
   for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
   wait_idle(40000);
+  env.cfg[lost].credit_return_delay = 0;
 endtask
 
 task automatic test_link_down_host();
@@ -807,12 +815,15 @@ task automatic test_reset_traffic();
     progress($sformatf("traffic before reset %0d", round));
     for (int i = 0; i < 60; i++) random_access(i % 2, $urandom_range(1), random_bar(), 256);
     wait_cycles(150 + 97 * round);
-    progress("reset");
+    // Offer the accesses in the first cycle after reset, and from round 1 on already while reset
+    // is low, so that they wait through reset and the scrub for ready
+    progress((round == 0) ? "reset, accesses offered in the first cycle after it" :
+             "reset, accesses offered while it is low");
+    for (int s = 0; s < 2; s++) env.cfg[s].offer_in_reset = (round > 0);
     @(negedge clk);
     rst_n = 1'b0;
     env.reset();
     wait_cycles(5);
-    // Offered in the first cycle after reset
     reg_read(SIDE_E, REG_ID);
     reg_read(SIDE_H, REG_CAPS);
     reg_write(SIDE_E, scratchpad_reg(0), 32'h5A5A_0000 + 32'(round));
@@ -820,8 +831,10 @@ task automatic test_reset_traffic();
     reg_read(SIDE_E, scratchpad_reg(0));
     reg_read(SIDE_H, scratchpad_reg(1));
     reg_read(SIDE_E, direct_ctrl_reg(SIDE_E, 0));
+    wait_cycles(2);
     @(negedge clk);
     rst_n = 1'b1;
+    for (int s = 0; s < 2; s++) env.cfg[s].offer_in_reset = 0;
     wait_idle();
     setup_windows();
   end
@@ -956,10 +969,46 @@ task automatic test_register_burst();
   set_noise(0, 100, 100);
 endtask
 
+// Sum of one counter over both sides as the bridge returns it. The model allows either side to
+// count completer errors and timeouts, so only the sum can show that they were counted.
+task automatic counter_sum(event_e event_id, output longint sum);
+  env.scoreboard.keep_register_values = 1;
+  for (int s = 0; s < 2; s++) begin
+    env.scoreboard.register_values[s].delete();
+    env.scoreboard.register_requests[s].delete();
+    reg_read(s, counter_reg(event_id));
+  end
+  wait_idle();
+  env.scoreboard.keep_register_values = 0;
+  sum = 0;
+  for (int s = 0; s < 2; s++) begin
+    env.scoreboard.check(env.scoreboard.register_values[s].size() == 1, $sformatf(
+                         "side %0d counter %0d read returned no value", s, event_id));
+    if (env.scoreboard.register_values[s].size() > 0)
+      sum += longint'(env.scoreboard.register_values[s][0]);
+  end
+  progress($sformatf("counter %0d reads %0d on side E and %0d on side H", event_id,
+                     env.scoreboard.register_values[SIDE_E].size() > 0 ?
+                     env.scoreboard.register_values[SIDE_E][0] : 0,
+                     env.scoreboard.register_values[SIDE_H].size() > 0 ?
+                     env.scoreboard.register_values[SIDE_H][0] : 0));
+endtask
+
 // Completer errors, poisoned completions and completion timeout
 task automatic test_read_errors();
+  longint errors_before;
+  longint errors_after;
+  longint timeouts_before;
+  longint timeouts_after;
+  int completer_errors;
   setup_windows();
   set_noise(10, 80, 100);
+
+  // A max read request size of 4 KiB on both sides, so that the reads of 1 KiB are forwarded as
+  // four sub-requests each and not refused as malformed
+  for (int s = 0; s < 2; s++) set_sizes(s, SIZE_256, SIZE_4096);
+  counter_sum(EVENT_CPL_ERROR, errors_before);
+  completer_errors = env.model.completer_errors;
   for (int s = 0; s < 2; s++) begin
     int egress = 1 - s;
     bit [63:0] base = (s == SIDE_E) ? 64'h0000_0000_4000_0000 : 64'h0000_0000_2000_0000;
@@ -990,8 +1039,18 @@ task automatic test_read_errors();
     wait_idle();
   end
 
+  // Every completion with UR or CA that matched a sub-request is counted once, on one side
+  counter_sum(EVENT_CPL_ERROR, errors_after);
+  progress($sformatf("CPL_ERROR of both sides rose by %0d for %0d completions with UR or CA",
+                     errors_after - errors_before, env.model.completer_errors - completer_errors));
+  env.scoreboard.check(errors_after - errors_before == longint'(
+                       env.model.completer_errors - completer_errors), $sformatf(
+                       "CPL_ERROR of both sides rose by %0d for %0d completions with UR or CA",
+                       errors_after - errors_before, env.model.completer_errors - completer_errors));
+
   // A silent completer ends each read with one Completer Abort after the timeout
   progress("completion timeout");
+  counter_sum(EVENT_CPL_TIMEOUT, timeouts_before);
   reg_write(SIDE_E, REG_TIME_BASE, 32'd2);
   reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50);
   reg_read(SIDE_E, REG_CPL_TIMEOUT);
@@ -1011,6 +1070,11 @@ task automatic test_read_errors();
     env.cfg[egress].error_limit = '0;
     env.model.expect_timeouts = 0;
   end
+  counter_sum(EVENT_CPL_TIMEOUT, timeouts_after);
+  progress($sformatf("CPL_TIMEOUT of both sides rose by %0d", timeouts_after - timeouts_before));
+  env.scoreboard.check(timeouts_after - timeouts_before >= 2, $sformatf(
+                       "CPL_TIMEOUT of both sides rose by %0d for 2 reads that timed out",
+                       timeouts_after - timeouts_before));
   for (int s = 0; s < 2; s++) access_bytes(s, 0, 1, window_address(1, 64'hB_0000), 512);
   wait_idle();
 endtask

@@ -110,15 +110,12 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | # | issue | reason or best figure |
 |---|---|---|
 | 1 | Area target missed: 139,808 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself took 240 flops out, but the whole design came out 806 cells larger (139,808), while rx_parse and svc alone each came out smaller. The largest overruns against the plan are gva_seal (20,953 against 16,000), the two read paths with the sealed walker, and gva_keys (5,498 against 3,500). |
-| 4 | After the host link goes down and comes back two or three times with four sealed reads in flight, no read leaves H TX any more (`top_sealed_read_link_stages`, known failure). | The fault lies in the testbench's controller model, not in the bridge. The bridge holds its consumed header credits of side H at zero while the link is down, as the specification states, but the model keeps its NPH limit, which has grown by every non-posted header returned before. Once that limit is more than 128 ahead, `(limit - (0 + 1)) mod 256` exceeds 128 and the bridge admits no read. With a copy of the model that restarts its limits and consumed counts while the link is down, both seeds pass. The read path's own unit test of three completer link downs with the walker full, followed by a full load, passes. See also issue 13. |
-| 6 | Reads of `UNSUPPORTED_POSTED` on side E under a stream of events and clears come back 1 to 10 above the count that the model allows (`top_counter_monotonic`, known failure). | Not analysed. The svc unit test of reads in every cycle of an update passes, with the assertion that a counter never decreases except when cleared. |
 | 7 | Of the five required proofs, three are proofs and two are bounded checks: one final completion per read (4 tags, 28 steps, about 12 cycles after reset, which reaches no timeout and no decrypted completion) and no inbound beat before its tag check (30 steps, 13 cycles, before the first release). Both inbound proofs run at the product's sizes. | The two `prove` tasks time out at 600 s and are listed as known in `dv/formal/known_undecided.txt`. The inbound stage takes the size parameters but sizes its hold buffers and banks from the package, and the outbound stage accepts only 256-byte records, so gva_seal cannot be built at 2 hold buffers and 64-byte records yet. The read checker covers only the safety half of "exactly one". |
 | 8 | `make pnr` fails after two attempts. The best run routes every net but leaves 837 router DRC violations, misses setup by 291 ps at the slow corner, and never reaches the routed netlist's equivalence check. | The violations lie at the pin edges of the ten fakeregfile_128x64 macros (verifier keystream buffer and the xlate tables), whose M4 power straps start 24 nm past their pins. The worst path is the combinational ready chain from the inbound intake's `in_desc_q` through rx_route, xlate and rx_decode to `brg_hctl_rx_ready`. The equivalence check of the whole synthesized netlist gave no answer within 2,400 s, while single units pass. See `doc/signoff.rst`. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
 | 11 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
 | 12 | The top-level testbench in Verilator compiles as one C++ function of about 1.4 million lines, which takes more than 35 minutes and makes the check take about an hour on 8 cores and more than two hours on 2, against the aim of half an hour. | Every top-level test is a task of the testbench module, and Verilator inlines them into the initial block's coroutine, which its output split cannot divide. |
-| 13 | The controller model restarts no credit limits after a link comes back, so the tests that take a link down use infinite completion credits on that side. | The specification now states that consumed counts restart with the link. |
 | 14 | The coverage run reports the test plan's cover points at the bridge ports that no test reached, but does not yet fail on them. | The cover points are new, and their first full run had not finished when they were added. Once its unreached points have each been reached by a test or listed in `dv/scripts/coverage_exclusions.txt`, the report becomes a failure. |
 | 15 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
 
