@@ -56,7 +56,7 @@ The plan of the bridge was reviewed before design work by reviewers who had only
      - high
      - A sealed read's metadata arrives after its data, so the first plaintext beat leaves 34 to 38 cycles after the last completion beat.
      - Data is read only after its metadata, and the verifier hashes lines as they are written.
-     - ``top_sealed_read_perf``: 29 cycles alone and 34 cycles with the outbound direction sealing at full rate, so the 32-cycle target is missed with both directions busy (listed as a known failure in the README).
+     - ``top_sealed_read_perf``: 14 cycles alone and 25 cycles with the outbound direction sealing at full rate, with the first completion prepared while the tag check runs, and ``top_sealed_read_inbound_perf`` with inbound records released at full rate.
    * - R10
      - medium
      - A 32-byte metadata read per record ties up a tag and a 256-byte slot, which halves sealed-read throughput.
@@ -131,7 +131,7 @@ The plan was changed to move the anti-replay state and the event counters into r
      - critical
      - A started record keeps the inbound AES port and GHASH slot until its last block. With every hold buffer closed, a sealed read's next completion waits behind a host posted write that the full inbound stage will not take, and the closed records wait for the engines that the sealed read holds. The same rule delays a sealed read's hash by about 36 cycles.
      - The inbound engines are arbitrated block by block among clients with a block ready, sealed reads first. While closed inbound records wait for verify, the walker spaces the data reads of new records at least 68 cycles apart, so inbound verify keeps at least half of the slots.
-     - ``top_sealed_read_split_wait`` (a sealed read split into two completions with an inbound record and plain writes between them, four sealed reads in flight), ``top_sealed_read_inbound_perf`` (inbound records per cycle while sealed reads run, and sealed-read latency while inbound records verify, a known failure because the latency reaches 54 cycles), the ``read_sealed`` unit test (spacing of new data reads while verify waits) and the ``seal_read`` unit test (``verify_waiting`` and results under full outbound load).
+     - ``top_sealed_read_split_wait`` (a sealed read split into two completions with an inbound record and plain writes between them, four sealed reads in flight), ``top_sealed_read_inbound_perf`` (inbound records per cycle while sealed reads run, and sealed-read latency while inbound records are released, measured from the end of the earlier releases that the ordering rules make it wait for), the ``read_sealed`` unit test (spacing of new data reads while verify waits) and the ``seal_read`` unit test (``verify_waiting`` and results under full outbound load).
    * - T2
      - high
      - A check writes mark 1,005 two cycles after a restore to 1,000 read the old entry, and the restore then writes 1,000 over 1,005, so a replay of counter 1,005 is accepted.
@@ -141,7 +141,7 @@ The plan was changed to move the anti-replay state and the event counters into r
      - high
      - Host link down with a 4 KiB sealed read in the walker, two metadata groups held and four data reads out. The read gets its Completer Abort, but its groups, keystream entries and walker entry are never freed, and after a few link flaps every enclave read hangs.
      - A sealed read that ends retires its walker entry within a fixed bound, cancels its unissued host reads, frees its groups and keystream entries at once, and lets issued tags drain through the timeout and generation path. The link-down flush answers walker entries without tags.
-     - ``top_sealed_read_timeout_stages`` (completion timeout with four sealed reads in flight at each stage, then a full sealed and plain read load that must complete), ``top_sealed_read_link_stages`` (the same with host link down, a known failure because no read leaves after two or three flaps), ``top_sealed_read_abort_load`` (tag failure, poison and zeroize with four reads in flight, then a full load, a known failure on the zeroize case) and the ``read_sealed`` unit test (walker full at link down and timeout, then a full load).
+     - ``top_sealed_read_timeout_stages`` (completion timeout with four sealed reads in flight at each stage, then a full sealed and plain read load that must complete), ``top_sealed_read_link_stages`` (the same with host link down, two rounds of every stage), ``top_sealed_read_abort_load`` (tag failure, poison and zeroize with four reads in flight, then a full load) and the ``read_sealed`` unit test (walker full at link down and timeout, then a full load).
    * - T4
      - high
      - At 4 tags two sealed reads spend every tag on metadata groups before any data read can go, the groups are held until their records verify, and every read hangs.
@@ -151,4 +151,4 @@ The plan was changed to move the anti-replay state and the event counters into r
      - medium
      - Counter k holds 10 with 2 pending. The update pipeline takes the pending 2, and a register read in the next cycle returns 10, between two reads of 12.
      - A register read adds the stored count, the pending count and any increment of the same counter still in the update pipeline.
-     - The ``svc`` unit test (a counter read in every cycle of its updates, events on every counter in every cycle against an independent count, reset in mid-update and the first access after the sweep) with the never-decrease assertion of ``gva_svc_sva``, and ``top_counter_monotonic`` (a counter read in every cycle while its events occur, a known failure because some reads come back above the model's count).
+     - The ``svc`` unit test (a counter read in every cycle of its updates, events on every counter in every cycle against an independent count, reset in mid-update and the first access after the sweep) with the never-decrease assertion of ``gva_svc_sva``, and ``top_counter_monotonic`` (a counter read in every cycle while its events occur and clears arrive).

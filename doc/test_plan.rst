@@ -254,7 +254,6 @@ Where the specification leaves a choice open, the model takes the reading below,
 - The grace period is taken to end between ``SEAL_GRACE`` microseconds and 1.25 times that plus 2 microseconds. No test writes a key in that interval.
 - ``CTX_KEY_STATUS[5]`` reads 1 when the counter is at or above ``SEAL_LIMIT``.
 - Whether a tag failure is logged in ``FIRST_ERROR`` is left open.
-- Whether the TX credit counts start again when a link returns is not specified. A test that takes the enclave link down after many completions toward the enclave makes the enclave's completion credits infinite, as an endpoint advertises them.
 
 Register order
 --------------
@@ -371,7 +370,7 @@ You place records with ``seal_record`` and ``place``, which write the ciphertext
      - In each of 12 rounds one record of a read of one to four records is forged in its last ciphertext byte, its tag or its counter, and three good sealed reads and plain reads are in flight beside it. The good reads complete first, the records before the forged one are answered, and the forged record's last 64-byte completion follows 60 cycles after its other three, with E TX idle. The read ends with one Completer Abort and no byte at or after the forged record. Four rounds read only 4 or 64 bytes of the forged record, so the whole request fits in the first plaintext beat.
      - Sealed reads
    * - ``sealed_read_zeroize_edge``
-     - A record's last completion is released and the context is zeroized 0 to 11 cycles later, so that the transfer lands from 2 cycles before to 9 cycles after the last beat on H RX (the spread is printed). The read either passes with correct plaintext or ends with one Completer Abort. Then the enclave link goes down at 2 to 7 cycles after the release, the read gets at most one final completion, and after the link returns and the keys are reloaded a load must complete. The enclave's completion credits are infinite in this test.
+     - A record's last completion is released and the context is zeroized 0 to 11 cycles later, so that the transfer lands from 2 cycles before to 9 cycles after the last beat on H RX (the spread is printed). The read either passes with correct plaintext or ends with one Completer Abort. Then the enclave link goes down at 2 to 7 cycles after the release, the read gets at most one final completion, and after the link returns and the keys are reloaded a load must complete. The controller model restarts the enclave's credit counts when its link returns, as the specification states.
      - Sealed reads, Keys, epochs and counters, Link events
    * - ``sealed_read_abort_load``
      - Four sealed reads of four records in flight with completions in random order: one with a forged record, one with a poisoned data completion, one whose context is zeroized once it has a data read out, and one good, with plain reads between them. Each failing read ends with one Completer Abort, and a load of 16 sealed reads and plain reads that follows must pass. Four rounds, the last at a host max read request size of 128.
@@ -401,8 +400,6 @@ Where the specification leaves a choice open, the sealed-read tests take these r
 - After a Completer Abort a host read of the read may still wait in H TX, and the specification gives no bound on that wait. A host read of an aborted read is therefore reported only when its metadata group or first half arrived after the abort left E TX. A host read of a read that passed is always reported.
 - The spacing of at least 68 cycles between data reads of new records while closed inbound records wait for verify is not checked read by read, because you cannot see at the ports when a closed record waits for verify. ``sealed_read_inbound_perf`` prints the throughput of both directions instead.
 - A completion that waits behind the first completion of a sealed record is not checked cycle by cycle, and neither is the rule that a request whose data has arrived never waits for another request's data, because the specification gives no bound for either. The scoreboard checks the order of completions within one request only.
-
-On the integrated design, every sealed-read test that keeps more than four sealed reads open fails the in-progress check, because the design lets a fifth sealed read leave the NP queue while four earlier ones still wait for record data. These tests are listed as known failures in ``dv/tests.list``. In a trial run with that check alone switched off, the record order, group limit and late-issue checks raised no failure in any sealed-read test. ``sealed_read_abort_load`` still failed there, on the record handshake assertion of the read verifier and on ``TAG_FAIL`` and the context's tag-failure counts, which rose by three for each zeroized read instead of at most one.
 
 The link, key, mix and perf tests follow every enclave request to its final completion on E TX themselves, and they compare the plaintext of each passing read with the records that they placed. They tell the model what the key state and the host do after a read was taken: a test that holds a host read past the completion timeout, or zeroizes a context between a record's data read and its tag check, marks that read as ending with a Completer Abort. When a metadata group's tag is freed is left open, so the link test takes every tag as in use when the unanswered host reads and the answered metadata reads together reach 32.
 

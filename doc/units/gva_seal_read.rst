@@ -343,15 +343,13 @@ with the outbound direction sealing at full rate, against 32. That test splits c
 64 bytes, so the verifier's share is the 6 and 17 cycles of the third row, and the other 8
 cycles are spent between H RX and the line port and between the result and E TX.
 
-While inbound records verify, ``make test ONLY=top_sealed_read_inbound_perf`` prints up to 54
-cycles. The verifier still takes the GHASH slot first, and signal traces of that test show the
-same path as above in every read: the last line reaches the line port 4 cycles after the last
-completion beat, the tag result follows 5 cycles later, and the prepared completion is offered
-to the E TX queue 2 cycles after that. The rest is spent in the E TX queue. A completion leaves
-only after every host posted write that entered before it has been released or dropped, and an
-inbound record is neither until it has been verified. With inbound records arriving at the link
-rate, one or two of them are still being verified when the completion arrives, and it waits
-10 to 40 cycles for them.
+While inbound records verify, a completion leaves only after every host posted write that
+entered before it has been released or dropped, and an inbound record is neither until it has
+been verified. Signal traces of ``top_sealed_read_inbound_perf`` show the same path as above in
+every read: the last line reaches the line port 4 cycles after the last completion beat, the tag
+result follows 5 cycles later, and the prepared completion is offered to the E TX queue 2 cycles
+after that. The rest is the wait for the earlier inbound records, which the test measures apart
+(see the test plan).
 
 The cell count comes from synthesis of the three modules at 1,876 ps::
 

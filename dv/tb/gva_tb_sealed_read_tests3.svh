@@ -692,10 +692,6 @@ task automatic test_sealed_read_zeroize_edge();
   flight_setup();
   set_noise(0, 100, 100);
 
-  // Whether TX credit counts start again when a link returns is not specified, so the
-  // enclave's completion credits are infinite here, as an endpoint advertises them
-  env.cfg[SIDE_E].infinite[4] = 1;
-  env.cfg[SIDE_E].infinite[5] = 1;
   void'($value$plusargs("zeroize_rounds=%d", zeroize_rounds));
   for (int round = 0; round < zeroize_rounds; round++) begin
     int c = round % FLIGHT_CONTEXTS;
@@ -992,7 +988,7 @@ function automatic void flight_release_taken(gva_tb_tlp tlp);
 endfunction
 
 // Follow the writes on E TX during the latency step
-always @(posedge clk) begin
+function void flight_release_sample();
   if (!rst_n || !flight_release_watch) begin
     flight_release_in_write = 0;
   end else if (brg_ectl_tx_valid === 1'b1 && ectl_brg_tx_ready === 1'b1) begin
@@ -1007,7 +1003,7 @@ always @(posedge clk) begin
       if (!brg_ectl_tx_beat.nullify) flight_release_taken(flight_release_tlp);
     end
   end
-end
+endfunction
 
 // Start of a read's latency bound: its last completion beat, or the last E TX beat of the
 // releases of records that host writes taken before that beat completed, if later. A data TLP

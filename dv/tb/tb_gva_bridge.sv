@@ -563,8 +563,13 @@ module tb_gva_bridge;
 
   gva_tb_tests tests;
 
-  // Sample the sealed-read fetch monitors of the tests
-  always @(posedge clk) if (tests != null) tests.fetch_sample();
+  // Sample the monitors of the sealed-read tests
+  always @(posedge clk) begin
+    if (tests != null) begin
+      tests.fetch_sample();
+      tests.flight_release_sample();
+    end
+  end
 
   // Test selection
   initial begin
