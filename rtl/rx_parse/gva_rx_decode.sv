@@ -39,6 +39,17 @@ module gva_rx_decode
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned LENGTH_FULL_W = LENGTH_W + 1;
 
+  // Entry skid register
+  logic skid_valid_q;
+  logic skid_load;
+  logic skid_clk;
+  gva_beat_t skid_beat_q;
+  logic [BAR_W-1:0] skid_bar_q;
+  logic in_valid;
+  gva_beat_t in_beat;
+  logic [BAR_W-1:0] in_bar;
+  logic in_ready;
+
   // Header fields
   // Reserved header bits are not checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -112,11 +123,43 @@ module gva_rx_decode
   logic out_load;
   pnum_t pnum_q;
 
+  // Register the ready at the entry
+  // The ready to the controller comes from the skid register alone, so no path runs from the
+  // stages behind it to the port. Every beat taken is written to the skid bank and is kept there
+  // when the stage behind does not take it in the same cycle.
+  assign rxp_ctl_ready = !skid_valid_q;
+  assign skid_load = ctl_rxp_valid && !skid_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= (skid_valid_q || ctl_rxp_valid) && !in_ready;
+    end
+  end
+
+  gva_clock_gate u_skid_gate (
+      .clk        (clk),
+      .enable     (skid_load),
+      .test_enable(1'b0),
+      .clk_gated  (skid_clk)
+  );
+
+  always_ff @(posedge skid_clk) begin
+    skid_beat_q <= ctl_rxp_beat;
+    skid_bar_q  <= ctl_rxp_bar;
+  end
+
+  // Feed the decode from the skid register first
+  assign in_valid = skid_valid_q || ctl_rxp_valid;
+  assign in_beat  = skid_valid_q ? skid_beat_q : ctl_rxp_beat;
+  assign in_bar   = skid_valid_q ? skid_bar_q : ctl_rxp_bar;
+
   // Split the header
-  assign header_dw0 = ctl_rxp_beat.data[31:0];
-  assign header_dw1 = ctl_rxp_beat.data[63:32];
-  assign header_dw2 = ctl_rxp_beat.data[95:64];
-  assign header_dw3 = ctl_rxp_beat.data[127:96];
+  assign header_dw0 = in_beat.data[31:0];
+  assign header_dw1 = in_beat.data[63:32];
+  assign header_dw2 = in_beat.data[95:64];
+  assign header_dw3 = in_beat.data[127:96];
   assign fmt = header_dw0[31:29];
   assign tlp_type = header_dw0[28:24];
   assign header_4dw = fmt[0];
@@ -179,7 +222,7 @@ module gva_rx_decode
     end else if (is_completion) begin
       verdict = VERDICT_FORWARD;
     end else begin
-      case (ctl_rxp_bar)
+      case (in_bar)
         3'd0: begin
           window  = WIN_REGS;
           verdict = (length_dw <= LENGTH_FULL_W'(2)) ? VERDICT_REGISTER : VERDICT_UNSUPPORTED;
@@ -197,19 +240,19 @@ module gva_rx_decode
       ? BEATS_W'((LENGTH_FULL_W + 1)'(first_lane) + (LENGTH_FULL_W + 1)'(length_dw)
                  + (LENGTH_FULL_W + 1)'(3)) >> 2
       : '0;
-  assign beats_left_now = ctl_rxp_beat.sop ? beats_expected : beats_left_q;
+  assign beats_left_now = in_beat.sop ? beats_expected : beats_left_q;
   assign beat_last_expected = (beats_left_now == '0);
-  assign beat_truncate = beat_last_expected && !ctl_rxp_beat.eop;
-  assign beat_short = ctl_rxp_beat.eop && !beat_last_expected;
+  assign beat_truncate = beat_last_expected && !in_beat.eop;
+  assign beat_short = in_beat.eop && !beat_last_expected;
 
   // Take a beat
   assign out_load = !out_valid_q || xlt_dec_ready;
-  assign rxp_ctl_ready = discard_q || out_load;
-  assign beat_fire = ctl_rxp_valid && rxp_ctl_ready;
+  assign in_ready = discard_q || out_load;
+  assign beat_fire = in_valid && in_ready;
 
   always_comb begin
-    beat_out         = ctl_rxp_beat;
-    beat_out.eop     = ctl_rxp_beat.eop || beat_truncate;
+    beat_out         = in_beat;
+    beat_out.eop     = in_beat.eop || beat_truncate;
     beat_out.nullify = beat_truncate || beat_short;
   end
 
@@ -220,7 +263,7 @@ module gva_rx_decode
       discard_q    <= 1'b0;
     end else if (beat_fire) begin
       if (discard_q) begin
-        discard_q <= !ctl_rxp_beat.eop;
+        discard_q <= !in_beat.eop;
       end else begin
         beats_left_q <= beat_last_expected ? '0 : beats_left_now - 1'b1;
         discard_q    <= beat_truncate;
@@ -233,7 +276,7 @@ module gva_rx_decode
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else if (out_load) begin
-      out_valid_q <= ctl_rxp_valid && !discard_q;
+      out_valid_q <= in_valid && !discard_q;
     end
   end
 
@@ -247,7 +290,7 @@ module gva_rx_decode
 
   gva_clock_gate u_header_gate (
       .clk        (clk),
-      .enable     (beat_fire && !discard_q && ctl_rxp_beat.sop),
+      .enable     (beat_fire && !discard_q && in_beat.sop),
       .test_enable(1'b0),
       .clk_gated  (header_clk)
   );
@@ -258,7 +301,7 @@ module gva_rx_decode
 
   always_ff @(posedge header_clk) begin
     kind_q    <= kind;
-    bar_q     <= ctl_rxp_bar;
+    bar_q     <= in_bar;
     window_q  <= window;
     verdict_q <= verdict;
     stamp_q   <= pnum_q;
@@ -277,7 +320,7 @@ module gva_rx_decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pnum_q <= '0;
-    end else if (beat_fire && !discard_q && ctl_rxp_beat.sop && is_posted) begin
+    end else if (beat_fire && !discard_q && in_beat.sop && is_posted) begin
       pnum_q <= pnum_q + 1'b1;
     end
   end
@@ -285,30 +328,30 @@ module gva_rx_decode
   assign dec_pnum_next = pnum_q;
 
   // Keep the posted credit of the TLP in flight
-  assign pd_count_now = ctl_rxp_beat.sop
+  assign pd_count_now = in_beat.sop
       ? (with_data ? DATA_CREDIT_W'((length_dw + LENGTH_FULL_W'(3)) >> 2) : '0)
       : pd_count_q;
-  assign posted_now = ctl_rxp_beat.sop ? is_posted : posted_q;
+  assign posted_now = in_beat.sop ? is_posted : posted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       posted_q   <= 1'b0;
       pd_count_q <= '0;
-    end else if (beat_fire && !discard_q && ctl_rxp_beat.sop) begin
+    end else if (beat_fire && !discard_q && in_beat.sop) begin
       posted_q   <= is_posted;
       pd_count_q <= pd_count_now;
     end
   end
 
-  // Release posted credits on the eop taken from RX
+  // Release posted credits on the eop that leaves the skid register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_credit_ph_valid <= 1'b0;
       dec_credit_pd_valid <= 1'b0;
       dec_credit_pd_count <= '0;
     end else begin
-      dec_credit_ph_valid <= beat_fire && ctl_rxp_beat.eop && posted_now;
-      dec_credit_pd_valid <= beat_fire && ctl_rxp_beat.eop && posted_now && (pd_count_now != '0);
+      dec_credit_ph_valid <= beat_fire && in_beat.eop && posted_now;
+      dec_credit_pd_valid <= beat_fire && in_beat.eop && posted_now && (pd_count_now != '0);
       dec_credit_pd_count <= pd_count_now;
     end
   end
