@@ -15,9 +15,11 @@ module gva_ram_1r1w #(
 );
 
   // Pick the macro shape
+  // A request for fakeregfile_128x64 is built from two rows of fakeregfile_64x64. The M4 power
+  // straps of the larger macro begin just past its pins, and the router left spacing faults and
+  // shorts at every pin edge of it.
   localparam int unsigned MACRO_WIDTH = (MACRO == "fakeregfile_32x46") ? 46 : 64;
-  localparam int unsigned MACRO_DEPTH =
-      (MACRO == "fakeregfile_32x46") ? 32 : (MACRO == "fakeregfile_128x64") ? 128 : 64;
+  localparam int unsigned MACRO_DEPTH = (MACRO == "fakeregfile_32x46") ? 32 : 64;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
@@ -92,18 +94,6 @@ module gva_ram_1r1w #(
       for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
         if (MACRO == "fakeregfile_32x46") begin : gen_32x46
           fakeregfile_32x46 u_macro (
-              .wclk     (clk),
-              .wen_in   (write_row_enable[row]),
-              .waddr_in (write_addr_macro),
-              .wdata_in (write_data_padded[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk),
-              .ren_in   (read_row_enable[row]),
-              .raddr_in (read_addr_macro),
-              .rdata_out(row_read_data[row][column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else if (MACRO == "fakeregfile_128x64") begin : gen_128x64
-          fakeregfile_128x64 u_macro (
               .wclk     (clk),
               .wen_in   (write_row_enable[row]),
               .waddr_in (write_addr_macro),
