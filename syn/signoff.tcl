@@ -49,9 +49,20 @@ puts $out "cells $cell_count"
 puts $out "macros $macro_count"
 puts $out [format "utilization %.1f" $utilization]
 puts $out [format "core_area_um2 %.0f" [expr { $core_area / $dbu / $dbu }]]
+# Round each slack to 1 fs
+# A latch that borrows time has a slack of exactly zero at its D pin, which floating point can
+# leave a few attoseconds below zero. Rounded, such a zero is written as 0.000, while a slack of
+# -0.001 ps or worse keeps its sign and is counted as missed.
+proc slack_ps { value } {
+  set rounded [expr { round($value * 1000.0) / 1000.0 }]
+  if { $rounded == 0.0 } {
+    set rounded 0.0
+  }
+  return [format "%.3f" $rounded]
+}
 foreach corner $::env(CORNERS) {
-  puts $out [format "setup_slack %s %.3f" $corner [sta::worst_slack -corner $corner -max]]
-  puts $out [format "hold_slack %s %.3f" $corner [sta::worst_slack -corner $corner -min]]
+  puts $out "setup_slack $corner [slack_ps [sta::worst_slack -corner $corner -max]]"
+  puts $out "hold_slack $corner [slack_ps [sta::worst_slack -corner $corner -min]]"
 }
 puts $out "unrouted_nets $unrouted"
 close $out
