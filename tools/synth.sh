@@ -17,6 +17,8 @@ for macro in fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeregfile_64x64 fa
   libs+=(--lib "$lib_dir/$macro.lib")
 done
 dont_use=(--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*')
+# Keep macros whose outputs nothing reads, as the reference of the equivalence check does
+rules=(--keep-macros)
 common=(rtl/common/gva_pkg.sv rtl/common/gva_fifo.sv rtl/common/gva_ram_1r1w.sv rtl/common/gva_ram_sp.sv
   rtl/common/gva_reset_sync.sv rtl/common/gva_clock_gate.sv)
 
@@ -55,7 +57,7 @@ for entry in "${units[@]}"; do
   stages=()
   [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--stages "$out/$top.stages")
 
-  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" --sdc syn/gva.sdc --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" \
+  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" "${rules[@]}" --sdc syn/gva.sdc --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" \
     ${stages[@]+"${stages[@]}"} -o "$out/$top.v" "${args[@]}" >"$out/$top.log" 2>&1; then
     echo "synth: $top failed, see $out/$top.log"
     status=1
