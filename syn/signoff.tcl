@@ -79,3 +79,18 @@ foreach corner $::env(CORNERS) {
       -fields {slew cap fanout} -format full_clock_expanded >> $paths_file
   }
 }
+
+# Write the worst setup paths that end at edge-triggered registers and macros
+# The five worst setup ends of each corner are often clock-gate latches that borrow time at a
+# slack of zero, which hide the worst flip-flop path behind them.
+foreach corner $::env(CORNERS) {
+  set out [open $paths_file a]
+  puts $out "corner $corner, path delay max, edge-triggered ends"
+  close $out
+  if { [catch { report_checks -corner $corner -path_delay max -to [all_registers -edge_triggered -data_pins] \
+                  -group_path_count 5 -endpoint_path_count 1 -fields {slew cap fanout} >> $paths_file } message] } {
+    set out [open $paths_file a]
+    puts $out "report failed: $message"
+    close $out
+  }
+}
