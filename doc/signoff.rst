@@ -1,7 +1,7 @@
 Layout and sign-off
 ===================
 
-The whole bridge (``gva_bridge``) is synthesized, placed and routed in one piece on the ASAP7 platform of OpenROAD-flow-scripts at 1,876 ps (533 MHz). The routed netlist is then proved equal to the RTL, and the synthesized netlist is simulated at gate level. ``make pnr`` runs the layout and the equivalence check, and ``make gates`` runs the gate-level tests. Neither is part of ``make check``, and both must pass before a release.
+The whole bridge (``gva_bridge``) is synthesized, placed and routed in one piece on the ASAP7 platform of OpenROAD-flow-scripts at 1,876 ps (533 MHz). The synthesized netlist is proved equal to the RTL while the layout runs, and the routed netlist is then proved equal to the synthesized one, so that the two proofs together take the routed netlist to the RTL. The synthesized netlist is also simulated at gate level. ``make pnr`` runs the layout and both proofs, and ``make gates`` runs the gate-level tests. Neither is part of ``make check``, and both must pass before a release.
 
 Running the layout
 ------------------
@@ -13,7 +13,7 @@ You need ``FLOW_HOME`` set to the ``flow`` folder of OpenROAD-flow-scripts. Then
    make pnr
    PNR_CORES=8 make pnr
 
-The layout uses four cores unless ``PNR_CORES`` says otherwise. On an idle machine it takes about five minutes per 150,000 cells, and much longer when other jobs share the machine (see Results). Everything is written below ``build/pnr``:
+The layout uses four cores unless ``PNR_CORES`` says otherwise, and the proof against the RTL takes two more beside it. On a machine shared with other jobs a run takes about 50 minutes (see Results). Everything is written below ``build/pnr``:
 
 .. list-table:: Outputs of ``make pnr``
    :header-rows: 1
@@ -22,17 +22,19 @@ The layout uses four cores unless ``PNR_CORES`` says otherwise. On an idle machi
    * - Path
      - Contents
    * - ``build/pnr/synth``
-     - the synthesized netlist of ``gva_bridge``, its log and the inner stages of synthesis that guide the equivalence check
+     - the synthesized netlist of ``gva_bridge``, its log and the inner stages of synthesis that guide the proof against the RTL
    * - ``build/pnr/flow``
      - the work folder of the flow (``results``, ``reports``, ``logs`` and ``objects`` below ``asap7/gva_bridge/base``)
    * - ``build/pnr/layout.log``
      - the output of every layout step
    * - ``build/pnr/summary.txt``
      - the sign-off figures and the targets that were missed
-   * - ``build/pnr/equiv``
-     - the reference written from the RTL, the job file and the log of the equivalence check
+   * - ``build/pnr/equiv_rtl``, ``build/pnr/equiv_rtl.log``
+     - the reference written from the RTL, the job file and the log of the proof of the synthesized netlist
+   * - ``build/pnr/equiv_routed``
+     - the job file and the log of the proof of the routed netlist against the synthesized one
 
-The settings of the flow are in ``syn/config.mk`` and the constraints in ``syn/gva.sdc``. The same constraints are used for synthesis. ``syn/signoff.tcl`` runs after the flow's final report and writes the figures that the summary reads to ``6_signoff.rpt``, and the five worst setup and hold paths of each corner to ``6_signoff_paths.rpt``.
+The settings of the flow are in ``syn/config.mk`` and the constraints in ``syn/gva.sdc``. The same constraints are used for synthesis. ``syn/signoff.tcl`` runs after the flow's final report. It writes the figures that the summary reads to ``6_signoff.rpt``, and to ``6_signoff_paths.rpt`` the five worst setup and hold paths of each corner and the five worst setup paths that end at an edge-triggered register.
 
 What is checked
 ---------------
@@ -52,9 +54,11 @@ What is checked
    * - hold
      - no negative slack at either corner
    * - equivalence
-     - the routed netlist is proved equal to the RTL, with the RAM and register-file macros compared at their pins
+     - the synthesized netlist is proved equal to the RTL, and the routed netlist equal to the synthesized one, with the RAM and register-file macros compared at their pins
 
-A report or a line that the summary expects and cannot find fails the run, and so does an equivalence check that ends without an answer.
+A report or a line that the summary expects and cannot find fails the run, and so does a proof that ends without an answer.
+
+The slacks are rounded to 0.001 ps before they are compared with zero. A clock-gate latch whose enable arrives while the latch is open borrows time, and its D pin then has a slack of exactly zero, which the timer can leave a few attoseconds below zero. The borrowed time is checked at the end of the path that leaves the latch, by the clock-gating check. A slack of -0.001 ps or worse counts as missed.
 
 Constraints
 -----------
@@ -69,6 +73,15 @@ Macros
 ------
 
 The RAM and register-file macros of the platform are placed as macros, with the platform's halo of 10 um, and their libraries are read at both corners. The register files have their pins on one edge (about 200 pins on M4), so the macro placer sets them back to back in pairs and leaves at least the halo in front of each pin edge. The platform has no layout for the macros, so the GDS merge accepts empty cells named ``fake*``. The macro libraries have one set of figures, which is used at both corners.
+
+The RAM wrapper builds a 128-word register file from two rows of ``fakeregfile_64x64``. The M4 power straps of ``fakeregfile_128x64`` begin 48 nm from its pin edge, 24 nm past its pins, and the router left spacing faults and shorts at every pin edge of that macro (837 violations in a run with ten of them). The straps of ``fakeregfile_64x64`` begin 96 nm from the edge, and its pin edges route without a fault.
+
+Equivalence
+-----------
+
+The proof against the RTL compares the synthesized netlist with a reference written from ``rtl/gva_bridge.f``. Registers are matched freely (``mode: replace``), and the inner stages of synthesis guide the search. An unknown value in the RTL must be matched whatever it holds. The rule against new pulses on clocks and resets is replaced by a check that the clocks of the netlist pass only through buffers and clock gates and its resets come only from the reset synchronizer, because the pulse rule stops at the synchronizer's register, which finds no partner of its own when registers are matched freely. Synthesis keeps macros whose outputs nothing reads (one column of the sealed-read walker's word file), because the reference keeps them.
+
+The proof of the routed netlist against the synthesized one matches registers one to one, so it needs the layout to keep every register of the netlist under its name, which it does. Buffers, cell sizes, hold buffers and the clock tree are what differ.
 
 Gate-level tests
 ----------------
@@ -91,48 +104,48 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-The four gate-level tests pass on the netlist of the current RTL (139,002 cells), in 3.5 minutes of wall time with four jobs while a regression ran on the same machine. The netlist of that run is not the one of the layout run below, which used an earlier RTL.
+``make pnr`` passes on the current RTL. Its run took 817 s with ``PNR_CORES=4``: 1.5 minutes for synthesis, 12 for the layout, and 6 s for the proof of the routed netlist after it. The proof against the RTL ended after 153 s, while the layout was still running. Other jobs shared the machine at a load average of 15 to 25.
 
-``make pnr`` has not yet passed. Its latest run used the RTL of commit 474c931 with ``PNR_CORES=4`` and took 20.5 minutes (1 for synthesis, 19.5 for the layout) at a load average of 25 to 60. The router stopped with violations left, and the parasitic extraction of the final report then refused the layout because of the shorts among them. ``6_signoff.rpt`` was therefore not written, and the equivalence check did not run. The figures after detailed routing were read by running ``syn/signoff.tcl`` on ``5_2_route.odb`` by hand, with parasitics estimated from placement. The other figures come from the flow's reports and logs.
-
-.. list-table:: Layout figures of the latest run (RTL 474c931)
+.. list-table:: Layout figures of ``make pnr``
    :header-rows: 1
    :widths: 45 55
 
    * - Figure
      - Value
    * - cells after synthesis for layout, macros not counted
-     - 141,186, of them 23,210 flip-flops
+     - 140,534, of them 22,982 flip-flops
    * - macros
-     - 186 (4 fakeram7_64x256, 4 fakeram_256x128, 10 fakeregfile_128x64, 123 fakeregfile_32x46, 45 fakeregfile_64x64)
-   * - die and core
-     - 387.7 um square, core 147,078 um2 at a utilization target of 40 %
-   * - space in front of a macro pin edge
-     - 10.0 um at the least
+     - 203 (4 fakeram7_64x256, 4 fakeram_256x128, 130 fakeregfile_32x46, 65 fakeregfile_64x64)
+   * - core area
+     - 153,336 um2 at a utilization target of 40 %
    * - clock tree at WC
-     - 23,975 sinks, 1,873 clock buffers, latency 285 to 548 ps, which the port clock takes on
+     - 23,786 sinks and 1,816 clock buffers; the port clock takes a latency of 202 to 437 ps
    * - hold buffers
-     - 12,004 (7,315 after the clock tree, 4,684 after global routing, 5 before placement)
+     - 10,979 (25 before placement, 7,573 after the clock tree, 3,381 after global routing)
    * - cells after routing, macros, fill and taps not counted
-     - 183,758, at 42.4 % utilization
-   * - worst setup slack at WC, after the clock tree, after global routing and after detailed routing
-     - -281 ps, -238 ps and -291 ps
-   * - worst setup slack at BC after detailed routing
-     - -0.000 ps
-   * - worst hold slack after global routing
-     - +2.2 ps (WC)
-   * - worst hold slack after detailed routing, WC and BC
-     - +28.9 ps and +4.9 ps
-   * - worst hold slack of an input, WC and BC
-     - +28.9 ps and +121 ps
+     - 181,438, at 42.1 % utilization
+   * - worst setup slack, WC and BC
+     - 0.000 ps and 0.000 ps, at clock-gate latches that borrow time
+   * - worst setup slack to an edge-triggered register, WC and BC
+     - +19.7 ps and +458 ps
+   * - worst clock-gating setup slack, WC
+     - +96.1 ps
+   * - worst hold slack, WC and BC
+     - +25.0 ps and +3.4 ps
+   * - worst clock-gating hold slack, BC
+     - +7.4 ps
    * - router DRC violations
-     - 837
+     - 0
    * - unrouted nets
      - 0
+   * - proof of the synthesized netlist against the RTL
+     - equivalent, 153 s, 203 macros compared at their pins
+   * - proof of the routed netlist against the synthesized one
+     - equivalent, 6 s, registers paired
 
-The failing and the closest paths after detailed routing are:
+The closest paths after detailed routing are:
 
-.. list-table:: Worst paths after detailed routing
+.. list-table:: Closest paths after detailed routing
    :header-rows: 1
    :widths: 14 38 34 14
 
@@ -141,30 +154,30 @@ The failing and the closest paths after detailed routing are:
      - End
      - Slack
    * - setup, WC
-     - ``u_seal.u_inbound.u_intake.in_desc_q[20]``
-     - output ``brg_hctl_rx_ready``
-     - -291 ps
+     - input ``ectl_brg_tx_credit[71]``
+     - ``u_read_outbound.u_np_track.u_tags.tag_head_q[9]``
+     - +19.7 ps
    * - setup, WC
-     - input ``ectl_brg_tx_credit[112]``
-     - ``u_read_outbound.u_np_track.u_request.sent_any_q[8]``
-     - -15 ps
+     - ``u_rx_parse_enclave.u_decode.skid_valid_q``
+     - output ``brg_ectl_rx_ready``
+     - +322 ps
    * - setup, BC
-     - input ``hctl_brg_status[23]``
-     - clock-gate latch of ``u_read_outbound.u_np_track.u_tags.gen_issue_fields[10]``
-     - -0.000 ps
+     - input ``ectl_brg_tx_credit[71]``
+     - read address of ``u_read_outbound.u_np_track.u_request.u_origin``
+     - +458 ps
    * - hold, WC
-     - input ``kmgr_brg_key_context[1]``
-     - ``u_keys.slot_valid_q[25]``
-     - +28.9 ps
+     - input ``hctl_brg_status[23]``
+     - ``u_rx_parse_host.u_np_queue.npq_credit_nph_valid``
+     - +25.0 ps
    * - hold, BC
-     - ``u_aes.round_stage_q[5][3]``
-     - ``u_aes.round_stage_q[6][3]``
-     - +4.9 ps
+     - ``u_aes.round_stage_q[12][6]``
+     - ``u_aes.round_stage_q[13][6]``
+     - +3.4 ps
 
-The host RX ready is the only endpoint that fails after global routing. The ready is combinational from the descriptor register of the inbound intake of ``gva_seal`` (``seal_rxp_ready``) through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to the port. After global routing that path takes about 1,200 ps from the register's clock pin, where the output delay leaves about 950 ps. It must be fixed in the RTL, for example with a skid buffer that cuts the ready chain. The credit input to the outbound ``np_track`` misses by 15 ps only with the placement estimates. The BC setup figure comes from the clock-gate latches of ``np_track``, whose enables borrow time from the open latch. The timing reports show these paths as met with a slack of 0.00, but the worst slack is slightly below zero, so the sign-off summary counts it as missed. The register paths that failed in the previous run (``gva_aes_ctr``, ``gva_cpl_buf``, ``gva_tx_order`` and the clock gates of ``gva_svc``) meet timing on this RTL.
+Of the borrowing latches in the path report, the largest borrow is 580 ps, against a limit of about 917 ps. Most of them take their enable from the TX credit or link status inputs (for example ``ectl_brg_tx_credit[18]`` to the clock gates of ``u_read_outbound.u_cpl_buf``).
 
-The port clock now follows the clock tree, so the inputs no longer need the tree's delay in hold padding. The previous run, with an ideal port clock, inserted 37,912 hold buffers, against 12,004 here.
+The port clock takes one latency from the WC clock tree (202 ps early, 437 ps late), and the same value is used at BC, where the tree is faster. The input hold checks at BC are therefore optimistic by about the difference between the early arrivals of the two trees. This has not been measured.
 
-All 837 violations lie within 1 um of the pin edges of the ten fakeregfile_128x64 macros (eight in ``u_seal.u_read.u_keystream`` and one in each ``u_xlate_*.u_tables.u_word_ram``), and 774 of them are on M4. Most are spacing faults and shorts between the wire that reaches a pin and a power strap or obstruction of the macro. The wider halo gave these edges 10 um of room but did not clear them, because the fault sits at the edge itself. This macro has a pin on every third M4 track (144 nm apart), and its M4 power straps begin 48 nm from the edge, 24 nm past the pins. The fakeregfile_64x64 macros, whose straps begin 96 nm from the edge, route without a fault, although their pins are closer still (96 nm apart). The next run needs those ten arrays on another macro, for example two fakeregfile_64x64 each through the RAM wrapper, which is a change to the RTL.
+A first run on the same RTL routed without a violation but was counted as failed. Its worst setup slacks were written as -0.000 ps at both corners (borrowing latches, before the slacks were rounded), and its proof against the RTL stopped at once, because synthesis had dropped the unread walker macro. Its routed netlist was proved equal to its synthesized netlist in 12 s. That run took 49 minutes at a load average of 40 to 50. On the RTL before the current one, 837 router violations at the pin edges of ``fakeregfile_128x64`` and a setup slack of -291 ps on the combinational RX ready (``u_seal.u_inbound.u_intake.in_desc_q`` through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to ``brg_hctl_rx_ready``) were left. The ready now comes from the skid register at the entry of ``gva_rx_decode``.
 
-The equivalence check of the whole synthesized netlist (before layout) gave no answer within 1,800 s with the registers left free and within 2,400 s with them paired, on an earlier RTL and a machine whose load average was between 50 and 90. Single units prove quickly: ``gva_xlate`` in 20 s and ``gva_ghash`` in 149 s. The routed netlist has not been checked.
+The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (140,534 cells). The run took 2.7 minutes with two jobs, while a layout and a proof ran on the same machine.
