@@ -176,7 +176,7 @@ The closest paths after detailed routing are:
 
 Of the borrowing latches in the path report, the largest borrow is 580 ps, against a limit of about 917 ps. Most of them take their enable from the TX credit or link status inputs (for example ``ectl_brg_tx_credit[18]`` to the clock gates of ``u_read_outbound.u_cpl_buf``).
 
-The port clock takes one latency from the WC clock tree (202 ps early, 437 ps late), and the same value is used at BC, where the tree is faster. The input hold checks at BC are therefore optimistic by about the difference between the early arrivals of the two trees. This has not been measured.
+The port clock has one latency for both corners (202 ps early, 437 ps late in the final report), which spans the clock trees of both, so the port checks are somewhat pessimistic at each corner. The earliest arrival of ``clk`` at a register is 202 ps at BC. In a timing session on the routed design, the worst input hold slack at BC fell by exactly the amount that the early latency of the port clock was lowered, and it would reach zero at an early latency of about 103 ps.
 
 A first run on the same RTL routed without a violation but was counted as failed. Its worst setup slacks were written as -0.000 ps at both corners (borrowing latches, before the slacks were rounded), and its proof against the RTL stopped at once, because synthesis had dropped the unread walker macro. Its routed netlist was proved equal to its synthesized netlist in 12 s. That run took 49 minutes at a load average of 40 to 50. On the RTL before the current one, 837 router violations at the pin edges of ``fakeregfile_128x64`` and a setup slack of -291 ps on the combinational RX ready (``u_seal.u_inbound.u_intake.in_desc_q`` through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to ``brg_hctl_rx_ready``) were left. The ready now comes from the skid register at the entry of ``gva_rx_decode``.
 

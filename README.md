@@ -116,7 +116,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 5 | A zeroize with four sealed reads in flight makes the verifier checker's `a_record_hold` fire, and counts up to three tag failures per zeroized read in `TAG_FAIL`, `CTX_TAG_FAIL_COUNT` and `CTX_QUARANTINE_FAILS` (`top_sealed_read_abort_load`, known failure). | The specification does not say whether a failing sealed read counts one failure or one per record whose tag check was running. The checker finding is not analysed. |
 | 6 | Reads of `UNSUPPORTED_POSTED` on side E under a stream of events and clears come back 1 to 10 above the count that the model allows (`top_counter_monotonic`, known failure). | Not analysed. The svc unit test of reads in every cycle of an update passes, with the assertion that a counter never decreases except when cleared. |
 | 7 | Of the five required proofs, three are proofs and two are bounded checks: one final completion per read (4 tags, 28 steps, about 12 cycles after reset, which reaches no timeout and no decrypted completion) and no inbound beat before its tag check (30 steps, 13 cycles, before the first release). Both inbound proofs run at the product's sizes. | The two `prove` tasks time out at 600 s and are listed as known in `dv/formal/known_undecided.txt`. The inbound stage takes the size parameters but sizes its hold buffers and banks from the package, and the outbound stage accepts only 256-byte records, so gva_seal cannot be built at 2 hold buffers and 64-byte records yet. The read checker covers only the safety half of "exactly one". |
-| 8 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off, and the port clock of the layout carries the slow-corner tree latency at both corners. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. With one latency for both corners, the input hold checks at the fast corner are optimistic by the difference of the two trees' early arrivals, which has not been measured. See `doc/signoff.rst`. |
+| 8 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
 | 11 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
