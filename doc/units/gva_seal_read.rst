@@ -219,7 +219,7 @@ Storage
      - 2 ``fakeregfile_64x64``
    * - keystream buffer
      - 512 x 128 bits ({tag, line})
-     - 8 ``fakeregfile_128x64``, 4 rows of 2
+     - 8 banks of 128 words, each two ``fakeregfile_64x64`` in the RAM wrapper
    * - AAD words (record index, context)
      - 32 x 36 bits
      - 1 ``fakeregfile_32x46``

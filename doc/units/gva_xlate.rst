@@ -10,7 +10,7 @@ In the input cycle the address is read from the header of the sop beat and the s
 
 The first stage registers the beat, and with the sop beat only the fields that the parser sets (kind, BAR, window, verdict and posted number) and the segment offset. It reads the requester ID and the address from the registered sop beat itself. The direct windows and the LUT segment share one mask, built from the size of the window that the request hit, and one base multiplexer.
 
-The word file is a ``fakeregfile_128x64`` of 128 x 19 bits. Its lower half holds the segment control words and its upper half a copy of the requester words, so every table read is answered from a RAM. A reset flop per entry records that the entry has been written since reset. It is read with the RAM, and an entry whose flag is clear reads as zero, so a segment that was never written refuses traffic after reset. The 32 requester entries need a parallel compare, so they also stay in reset flops, which are read by the requester check only. Each entry keeps the requester ID and its read and write enables, each already ANDed with the valid bit when the entry is written, so the compare needs no valid bit.
+The word file is a 128 x 19-bit register file, which the RAM wrapper builds from two ``fakeregfile_64x64``. Its lower half holds the segment control words and its upper half a copy of the requester words, so every table read is answered from a RAM. A reset flop per entry records that the entry has been written since reset. It is read with the RAM, and an entry whose flag is clear reads as zero, so a segment that was never written refuses traffic after reset. The 32 requester entries need a parallel compare, so they also stay in reset flops, which are read by the requester check only. Each entry keeps the requester ID and its read and write enables, each already ANDed with the valid bit when the entry is written, so the compare needs no valid bit.
 
 The stage registers and every requester entry are clocked through ``gva_clock_gate``, because an ASAP7 flop has no enable. Each requester entry has its own gate, which opens only when the table port writes that entry.
 

@@ -214,9 +214,46 @@ module gva_rx_np_queue_sva
 
 endmodule
 
+// Entry skid checker
+module gva_rx_decode_sva
+  import gva_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      ctl_rxp_valid,
+    input gva_beat_t ctl_rxp_beat,
+    input logic      rxp_ctl_ready,
+    input logic      skid_valid_q,
+    input gva_beat_t skid_beat_q,
+    input logic      in_valid,
+    input gva_beat_t in_beat,
+    input logic      in_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Ready follows the skid register alone
+  a_ready_from_skid : assert property (rxp_ctl_ready == !skid_valid_q);
+
+  // A beat taken while the decode stalls is held, unchanged, until the decode takes it
+  a_stall_held :
+  assert property (ctl_rxp_valid && rxp_ctl_ready && !in_ready
+                   |=> skid_valid_q && (skid_beat_q == $past(ctl_rxp_beat)));
+  a_skid_stable : assert property (skid_valid_q && !in_ready |=> skid_valid_q && $stable(skid_beat_q));
+  a_skid_first : assert property (skid_valid_q |-> in_valid && (in_beat == skid_beat_q));
+  a_skid_drains : assert property (skid_valid_q && in_ready |=> !skid_valid_q);
+
+  c_skid_stall : cover property (ctl_rxp_valid && rxp_ctl_ready && !in_ready);
+endmodule
+
 bind gva_rx_parse gva_rx_parse_sva u_gva_rx_parse_sva (.*);
 
 bind gva_rx_route gva_rx_route_sva u_gva_rx_route_sva (.*);
+
+bind gva_rx_decode gva_rx_decode_sva u_gva_rx_decode_sva (.*);
 
 bind gva_rx_np_queue gva_rx_np_queue_sva #(
     .DEPTH  (DEPTH),

@@ -381,9 +381,13 @@ module gva_rx_route
   needs_t needs_sop;
   needs_t needs_held;
 
-  assign needs_sop = route_needs(route_sop, 1'b1);
-  assign needs_held = route_needs(route_q, 1'b0);
-  assign rte_xlt_ready = xlt_rte_beat.sop ? needs_met(needs_sop) : needs_met(needs_held);
+  // Evaluate in always_comb, which also wakes on the signals that the functions read beside
+  // their arguments, where a continuous assignment would not
+  always_comb begin
+    needs_sop = route_needs(route_sop, 1'b1);
+    needs_held = route_needs(route_q, 1'b0);
+    rte_xlt_ready = xlt_rte_beat.sop ? needs_met(needs_sop) : needs_met(needs_held);
+  end
 
   assign beat_fire = xlt_rte_valid && rte_xlt_ready;
 
