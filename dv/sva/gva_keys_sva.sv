@@ -5,6 +5,9 @@ module gva_keys_sva
   import gva_seal_pkg::*;
   import gva_aes_pkg::aes_req_t;
 #(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    /* verilator lint_on VARHIDDEN */
     localparam int unsigned NUM_SLOTS   = 2 * NUM_CONTEXTS,
     localparam int unsigned NUM_CLIENTS = 3
 ) (
@@ -283,7 +286,9 @@ module gva_keys_sva
 
 endmodule
 
-bind gva_keys gva_keys_sva u_gva_keys_sva (
+bind gva_keys gva_keys_sva #(
+    .NUM_CONTEXTS(NUM_CONTEXTS)
+) u_gva_keys_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .kmgr_keys_valid       (kmgr_keys_valid),

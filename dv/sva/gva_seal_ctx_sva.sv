@@ -2,7 +2,11 @@
 module gva_seal_ctx_sva
   import gva_pkg::*;
   import gva_seal_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic            clk,
     input logic            rst_n,
     input logic            svc_sec_valid,
@@ -10,7 +14,7 @@ module gva_seal_ctx_sva
     input logic            seal_svc_rsp_valid,
     input gva_sec_events_t ctx_svc_sec_events,
     input gva_ctx_event_t  out_ctx_event,
-    input context_mask_t   ctx_quarantined,
+    input logic [NUM_CONTEXTS-1:0] ctx_quarantined,
     input logic            ctx_inb_mark_valid
 );
 
@@ -139,7 +143,9 @@ module gva_seal_ctx_counts_sva
 
 endmodule
 
-bind gva_seal_ctx gva_seal_ctx_sva u_gva_seal_ctx_sva (
+bind gva_seal_ctx gva_seal_ctx_sva #(
+    .NUM_CONTEXTS(NUM_CONTEXTS)
+) u_gva_seal_ctx_sva (
     .clk(clk),
     .rst_n(rst_n),
     .svc_sec_valid(svc_sec_valid),

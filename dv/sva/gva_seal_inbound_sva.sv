@@ -2,7 +2,18 @@
 module gva_seal_inbound_sva
   import gva_pkg::*;
   import gva_seal_inbound_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned BUFFER_W = $clog2(NUM_HOLD_BUFFERS),
+    localparam int unsigned BANK_WORDS = RECORD_BYTES / (WORD_W / 8) / NUM_BANKS,
+    localparam int unsigned BANK_DEPTH = NUM_HOLD_BUFFERS * BANK_WORDS,
+    localparam type buffer_t = logic [BUFFER_W-1:0],
+    localparam type buffer_mask_t = logic [NUM_HOLD_BUFFERS-1:0],
+    localparam type bank_addr_t = logic [$clog2(BANK_DEPTH)-1:0]
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          rxp_seal_valid,
@@ -121,7 +132,10 @@ module gva_seal_inbound_sva
 
 endmodule
 
-bind gva_seal_inbound gva_seal_inbound_sva u_gva_seal_inbound_sva (
+bind gva_seal_inbound gva_seal_inbound_sva #(
+    .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+    .RECORD_BYTES    (RECORD_BYTES)
+) u_gva_seal_inbound_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .rxp_seal_valid        (rxp_seal_valid),

@@ -4,7 +4,12 @@ module gva_seal_outbound_sva
   import gva_seal_pkg::*;
   import gva_aes_pkg::aes_req_t;
   import gva_ghash_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic               clk,
     input logic               rst_n,
     input logic               rxp_seal_valid,
@@ -136,4 +141,8 @@ module gva_seal_outbound_sva
 
 endmodule
 
-bind gva_seal_outbound gva_seal_outbound_sva u_gva_seal_outbound_sva (.*);
+bind gva_seal_outbound gva_seal_outbound_sva #(
+    .NUM_CONTEXTS(NUM_CONTEXTS)
+) u_gva_seal_outbound_sva (
+    .*
+);

@@ -9,7 +9,8 @@ module gva_keys
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
     parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
-    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam type context_mask_t = logic [NUM_CONTEXTS-1:0]
     /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
@@ -138,10 +139,10 @@ module gva_keys
   } context_word_t;
 
   typedef struct packed {
-    logic       valid;
-    context_t   context_id;
-    logic       slot;
-    logic [1:0] reason;
+    logic                 valid;
+    logic [CONTEXT_W-1:0] context_id;
+    logic                 slot;
+    logic [1:0]           reason;
   } refusal_t;
 
   // Carry mask of an increment: bit i is set when every bit below it is one
@@ -977,7 +978,7 @@ module gva_keys
           record_open_q[context_id] <= 1'b1;
         end else if (context_zeroize[context_id] ||
                      (out_keys_record_done &&
-                      out_keys_record_context == context_id[CONTEXT_W-1:0])) begin
+                      out_keys_record_context[CONTEXT_W-1:0] == context_id[CONTEXT_W-1:0])) begin
           record_open_q[context_id] <= 1'b0;
         end
 
@@ -1018,5 +1019,9 @@ module gva_keys
   );
 
   assign write_held = hold_counts[kmgr_keys_write.slot] != '0;
+
+  // Context fields above the index are zero at reduced sizes
+  logic unused_context_bits;
+  assign unused_context_bits = ^out_keys_record_context;
 
 endmodule

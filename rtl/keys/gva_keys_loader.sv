@@ -10,6 +10,7 @@ module gva_keys_loader
     parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam type context_mask_t = logic [NUM_CONTEXTS-1:0],
     /* verilator lint_on VARHIDDEN */
     localparam int unsigned NUM_SLOTS = 2 * NUM_CONTEXTS,
     localparam int unsigned SLOT_INDEX_W = $clog2(NUM_SLOTS),
@@ -355,7 +356,12 @@ module gva_keys_loader
       (state_q == LOADER_READY) || ((state_q == LOADER_WAIT) && (wait_count_q >= WAIT_BLOCK_FROM));
 
   assign keys_aes_req_valid = state_q == LOADER_REQUEST;
-  assign keys_aes_req = '{context_id: context_q, slot: slot_q, block: '0, tag: LOAD_TAG};
+  assign keys_aes_req = '{
+          context_id: context_t'(context_q),
+          slot: slot_q,
+          block: '0,
+          tag: LOAD_TAG
+      };
 
   // Share one write bus between both stores: the key in the transfer cycle, H while waiting for
   // it, and zeros in the sweep. No cycle writes both stores with different data.
@@ -406,5 +412,9 @@ module gva_keys_loader
   assign table_init_write = sweep_step && sweep_init_q && !sweep_index_q[0] &&
       (sweep_index_q < H_ADDR_W'(NUM_SLOTS));
   assign table_init_context = sweep_index_q[SLOT_INDEX_W-1:1];
+
+  // Context fields above the index are zero at reduced sizes
+  logic unused_context_bits;
+  assign unused_context_bits = ^aes_keys_rd_context;
 
 endmodule

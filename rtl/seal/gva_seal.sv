@@ -83,7 +83,7 @@ module gva_seal
     input  gva_key_result_t keys_rd_result,
     output logic            rd_keys_release_valid,
     output gva_slot_ref_t   rd_keys_release,
-    input  context_mask_t   keys_seal_zeroize,
+    input  logic            [NUM_CONTEXTS-1:0] keys_seal_zeroize,
 
     // AES engine
     output logic     out_aes_req_valid,
@@ -142,9 +142,9 @@ module gva_seal
     output gva_error_log_t seal_host_svc_error
 );
 
-  context_mask_t   ctx_quarantined;
+  logic [NUM_CONTEXTS-1:0] ctx_quarantined;
   logic [15:0]     ctx_hold_timeout_us;
-  logic [4:0]      inb_ctx_free_buffers;
+  logic [$clog2(NUM_HOLD_BUFFERS):0] inb_ctx_free_buffers;
   gva_ctx_event_t  out_ctx_event;
   gva_ctx_event_t  inb_ctx_event;
   gva_sec_events_t out_svc_sec_events;
@@ -170,10 +170,8 @@ module gva_seal
 
   // Outbound sealing
   gva_seal_outbound #(
-      .NUM_CONTEXTS    (NUM_CONTEXTS),
-      .NUM_TAGS        (NUM_TAGS),
-      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
-      .RECORD_BYTES    (RECORD_BYTES)
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .RECORD_BYTES(RECORD_BYTES)
   ) u_outbound (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -220,7 +218,6 @@ module gva_seal
   // Inbound records
   gva_seal_inbound #(
       .NUM_CONTEXTS    (NUM_CONTEXTS),
-      .NUM_TAGS        (NUM_TAGS),
       .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
       .RECORD_BYTES    (RECORD_BYTES)
   ) u_inbound (
@@ -340,9 +337,7 @@ module gva_seal
   // Registers, quarantine and per-context counters
   gva_seal_ctx #(
       .NUM_CONTEXTS    (NUM_CONTEXTS),
-      .NUM_TAGS        (NUM_TAGS),
-      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
-      .RECORD_BYTES    (RECORD_BYTES)
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS)
   ) u_ctx (
       .clk                 (clk),
       .rst_n               (rst_n),

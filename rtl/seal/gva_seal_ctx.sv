@@ -4,13 +4,11 @@ module gva_seal_ctx
   import gva_seal_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
-    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
-    /* verilator lint_on UNUSEDPARAM */
-    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam int unsigned FREE_COUNT_W = $clog2(NUM_HOLD_BUFFERS) + 1,
+    localparam type context_mask_t = logic [NUM_CONTEXTS-1:0]
     /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
@@ -32,7 +30,7 @@ module gva_seal_ctx
     // Settings and state toward the stages
     output context_mask_t ctx_quarantined,
     output logic [15:0]   ctx_hold_timeout_us,
-    input  logic [4:0]    inb_ctx_free_buffers,
+    input  logic [FREE_COUNT_W-1:0] inb_ctx_free_buffers,
 
     // Anti-replay mark restore and read-back
     output logic            ctx_inb_mark_valid,
@@ -174,9 +172,9 @@ module gva_seal_ctx
   end
 
   assign ctx_inb_mark_valid = write_mark_high;
-  assign ctx_inb_mark_context = access_context;
+  assign ctx_inb_mark_context = context_t'(access_context);
   assign ctx_inb_mark = {request_q.data & write_mask, mark_low_q};
-  assign ctx_inb_read_context = access_context;
+  assign ctx_inb_read_context = context_t'(access_context);
 
   // Decode the clears
   context_mask_t                                            context_select;

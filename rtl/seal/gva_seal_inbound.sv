@@ -8,12 +8,36 @@ module gva_seal_inbound
   import gva_ghash_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
-    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
-    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam int unsigned BUFFER_W = $clog2(NUM_HOLD_BUFFERS),
+    localparam int unsigned RECORD_WORDS = RECORD_BYTES / (WORD_W / 8),
+    localparam int unsigned WORD_INDEX_W = $clog2(RECORD_WORDS),
+    localparam int unsigned BANK_DEPTH = NUM_HOLD_BUFFERS * RECORD_WORDS / NUM_BANKS,
+    localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH),
+    localparam int unsigned RECORD_QUARTERS = RECORD_BYTES / QUARTER_BYTES,
+    localparam int unsigned RECORD_ADDR_W = ADDR_W - $clog2(RECORD_BYTES),
+    localparam type buffer_t = logic [BUFFER_W-1:0],
+    localparam type buffer_mask_t = logic [NUM_HOLD_BUFFERS-1:0],
+    localparam type word_index_t = logic [WORD_INDEX_W-1:0],
+    localparam type bank_addr_t = logic [BANK_ADDR_W-1:0],
+    localparam type record_addr_t = logic [RECORD_ADDR_W-1:0],
+    localparam type quarter_mask_t = logic [RECORD_QUARTERS-1:0],
+    localparam type ticket_t = struct packed {
+      logic    release_record;
+      buffer_t buffer;
+      pnum_t   pnum;
+      logic    last;
+    },
+    localparam type verified_record_t = struct packed {
+      buffer_t         buffer;
+      context_t        context_id;
+      logic            slot;
+      logic            hold;
+      record_verdict_e verdict;
+    }
     /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
@@ -39,15 +63,15 @@ module gva_seal_inbound
     input logic [15:0] ctx_hold_timeout_us,
 
     // Keys
-    output logic            inb_keys_lookup_valid,
-    input  logic            keys_inb_lookup_ready,
-    output gva_key_lookup_t inb_keys_lookup,
-    input  logic            keys_inb_result_valid,
-    input  gva_key_result_t keys_inb_result,
-    output logic            inb_keys_release_valid,
-    output gva_slot_ref_t   inb_keys_release,
-    input  context_mask_t   keys_seal_zeroize,
-    input  context_mask_t   ctx_quarantined,
+    output logic                               inb_keys_lookup_valid,
+    input  logic                               keys_inb_lookup_ready,
+    output gva_key_lookup_t                    inb_keys_lookup,
+    input  logic                               keys_inb_result_valid,
+    input  gva_key_result_t                    keys_inb_result,
+    output logic                               inb_keys_release_valid,
+    output gva_slot_ref_t                      inb_keys_release,
+    input  logic            [NUM_CONTEXTS-1:0] keys_seal_zeroize,
+    input  logic            [NUM_CONTEXTS-1:0] ctx_quarantined,
 
     // Anti-replay mark restore and read-back
     input  logic            ctx_inb_mark_valid,
@@ -75,16 +99,17 @@ module gva_seal_inbound
     input  gva_ghash_result_t ghash_inb_result,
 
     // Events
-    output gva_ctx_event_t       inb_ctx_event,
-    output logic           [4:0] inb_ctx_free_buffers,
-    output gva_events_t          seal_svc_events,
-    output gva_error_log_t       seal_svc_error,
-    output logic                 inbound_verify_waiting
+    output gva_ctx_event_t              inb_ctx_event,
+    output logic           [BUFFER_W:0] inb_ctx_free_buffers,
+    output gva_events_t                 seal_svc_events,
+    output gva_error_log_t              seal_svc_error,
+    output logic                        inbound_verify_waiting
 );
 
-  // Refuse hold-buffer and record sizes that the stage does not build yet
-  if (NUM_HOLD_BUFFERS != gva_pkg::NUM_HOLD_BUFFERS || RECORD_BYTES != gva_pkg::RECORD_BYTES)
-  begin : gen_size_check
+  // Refuse sizes that the buffer geometry cannot take
+  if ((NUM_HOLD_BUFFERS < 2) || (NUM_HOLD_BUFFERS & (NUM_HOLD_BUFFERS - 1)) != 0 ||
+      (RECORD_BYTES < QUARTER_BYTES) || (RECORD_BYTES > 256) ||
+      (RECORD_BYTES & (RECORD_BYTES - 1)) != 0) begin : gen_size_check
     $error(
         "gva_seal_inbound: %0d hold buffers of %0d bytes are not built",
         NUM_HOLD_BUFFERS,
@@ -121,7 +146,7 @@ module gva_seal_inbound
   logic                                    scrub_event_valid;
   scrub_reason_e                           scrub_event_reason;
   context_t                                scrub_event_context;
-  context_t                                buffer_context           [NUM_HOLD_BUFFERS];
+  logic               [     CONTEXT_W-1:0] buffer_context           [NUM_HOLD_BUFFERS];
   logic               [RECORD_INDEX_W-1:0] buffer_index             [NUM_HOLD_BUFFERS];
   buffer_mask_t                            buffer_doomed;
 
@@ -234,7 +259,7 @@ module gva_seal_inbound
 
     always_comb begin
       if (write_request) begin
-        bank_addr[bank] = {word_write_buffer, word_write_word[WORD_INDEX_W-1:1]};
+        bank_addr[bank] = bank_addr_t'({word_write_buffer, word_write_word} >> 1);
       end else if (release_request) begin
         bank_addr[bank] = release_read_addr;
       end else if (verify_request) begin
@@ -318,7 +343,11 @@ module gva_seal_inbound
       .read_data   (key_fields)
   );
 
-  gva_seal_inbound_table u_table (
+  gva_seal_inbound_table #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_table (
       .clk                (clk),
       .rst_n              (rst_n),
       .query_context      (query_context),
@@ -363,7 +392,11 @@ module gva_seal_inbound
       .free_count         (inb_ctx_free_buffers)
   );
 
-  gva_seal_inbound_intake u_intake (
+  gva_seal_inbound_intake #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_intake (
       .clk                 (clk),
       .rst_n               (rst_n),
       .running             (running),
@@ -418,7 +451,11 @@ module gva_seal_inbound
       .seal_svc_error      (seal_svc_error)
   );
 
-  gva_seal_inbound_verify u_verify (
+  gva_seal_inbound_verify #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_verify (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .verify_push_valid      (verify_push_valid),
@@ -490,7 +527,10 @@ module gva_seal_inbound
       .read_seen      (inb_ctx_read_seen)
   );
 
-  gva_seal_inbound_release u_release (
+  gva_seal_inbound_release #(
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) u_release (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .record_valid            (record_valid),

@@ -3,7 +3,30 @@ module gva_seal_inbound_intake
   import gva_pkg::*;
   import gva_seal_pkg::*;
   import gva_seal_inbound_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam int unsigned BUFFER_W = $clog2(NUM_HOLD_BUFFERS),
+    localparam int unsigned RECORD_WORDS = RECORD_BYTES / (WORD_W / 8),
+    localparam int unsigned WORD_INDEX_W = $clog2(RECORD_WORDS),
+    localparam int unsigned RECORD_OFFSET_W = $clog2(RECORD_BYTES),
+    localparam int unsigned RECORD_ADDR_W = ADDR_W - RECORD_OFFSET_W,
+    localparam int unsigned RECORD_QUARTERS = RECORD_BYTES / QUARTER_BYTES,
+    localparam type buffer_t = logic [BUFFER_W-1:0],
+    localparam type word_index_t = logic [WORD_INDEX_W-1:0],
+    localparam type record_addr_t = logic [RECORD_ADDR_W-1:0],
+    localparam type quarter_mask_t = logic [RECORD_QUARTERS-1:0],
+    localparam type ticket_t = struct packed {
+      logic    release_record;
+      buffer_t buffer;
+      pnum_t   pnum;
+      logic    last;
+    }
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
     input logic running,
@@ -14,7 +37,7 @@ module gva_seal_inbound_intake
     input  gva_desc_t rxp_seal_desc,
     output logic      seal_rxp_ready,
 
-    input context_mask_t ctx_quarantined,
+    input logic [NUM_CONTEXTS-1:0] ctx_quarantined,
 
     // Buffer table
     output context_t                           query_context,
@@ -186,10 +209,11 @@ module gva_seal_inbound_intake
   assign is_meta = !in_desc_q.marker && (in_desc_q.verdict == VERDICT_METADATA);
   assign is_pass = !is_data && !is_meta;
   assign poisoned = in_desc_q.hdr.poisoned;
-  assign quarantined = ctx_quarantined[in_desc_q.context_id];
+  assign quarantined = ctx_quarantined[in_desc_q.context_id[CONTEXT_W-1:0]];
 
-  // Check the rules of a data piece
-  assign data_start_quarter = {1'b0, in_desc_q.hdr.address[7:6]};
+  // Check the rules of a data piece. The quarter bits of the address above a smaller record
+  // belong to the record index.
+  assign data_start_quarter = {1'b0, in_desc_q.hdr.address[7:6]} & 3'(RECORD_QUARTERS - 1);
   assign data_quarter_count = 3'(in_desc_q.hdr.length_dw[LENGTH_W-1:4]);
   assign data_rules_ok = (in_desc_q.hdr.kind == KIND_MWR) && (in_desc_q.hdr.address[5:2] == '0) &&
       (in_desc_q.hdr.length_dw[3:0] == '0) && (in_desc_q.hdr.length_dw != '0) &&
@@ -197,6 +221,9 @@ module gva_seal_inbound_intake
       (data_start_quarter + data_quarter_count <= 3'(RECORD_QUARTERS)) &&
       (in_desc_q.hdr.first_be == 4'hF) && (in_desc_q.hdr.last_be == 4'hF);
 
+  // A record of one quarter starts every piece at quarter 0, so lint finds the first compare
+  // constant at that size
+  /* verilator lint_off UNSIGNED */
   always_comb begin
     data_quarters = '0;
     for (int unsigned quarter = 0; quarter < RECORD_QUARTERS; quarter++) begin
@@ -204,6 +231,7 @@ module gva_seal_inbound_intake
           (3'(quarter) < data_start_quarter + data_quarter_count);
     end
   end
+  /* verilator lint_on UNSIGNED */
 
   // Check the rules of a metadata piece
   assign meta_units = 5'(in_desc_q.hdr.length_dw[LENGTH_W-1:3]);
@@ -350,7 +378,7 @@ module gva_seal_inbound_intake
   assign word_write_valid = in_valid_q && in_take && (mode == MODE_DATA) && !sop && beat_q[0] &&
       fill_open;
   assign word_write_buffer = buffer_q;
-  assign word_write_word = word_index_t'({in_desc_q.hdr.address[7:6], 1'b0}) +
+  assign word_write_word = word_index_t'({data_start_quarter, 1'b0}) +
       word_index_t'(beat_q[BEAT_COUNT_W-1:1]);
   assign word_write_data = {in_beat_q.data, pair_low};
 
@@ -358,7 +386,7 @@ module gva_seal_inbound_intake
   assign address_write_valid = in_valid_q && in_take && (mode == MODE_DATA) && sop &&
       (query_hit || free_any);
   assign address_write_buffer = query_hit ? query_buffer : free_buffer;
-  assign address_write_data = in_desc_q.hdr.address[ADDR_W-1:8];
+  assign address_write_data = in_desc_q.hdr.address[ADDR_W-1:RECORD_OFFSET_W];
 
   assign meta_write_valid = in_valid_q && in_take && meta_second_beat && unit_open_q && fill_open &&
       !in_beat_q.nullify;

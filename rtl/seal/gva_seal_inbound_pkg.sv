@@ -4,34 +4,20 @@ package gva_seal_inbound_pkg;
   import gva_pkg::*;
   import gva_seal_pkg::*;
 
-  // Hold buffer geometry
-  localparam int unsigned BUFFER_W = $clog2(NUM_HOLD_BUFFERS);
+  // Hold buffers are 256-bit words in two banks, even and odd words
   localparam int unsigned WORD_W = 2 * DATA_W;
-  localparam int unsigned RECORD_BEATS = RECORD_BYTES / DATA_BYTES;
-  localparam int unsigned RECORD_WORDS = RECORD_BEATS / 2;
-  localparam int unsigned WORD_INDEX_W = $clog2(RECORD_WORDS);
-  localparam int unsigned RECORD_QUARTERS = 4;
   localparam int unsigned NUM_BANKS = 2;
-  localparam int unsigned BANK_DEPTH = 64;
-  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam int unsigned BANK_WORDS = RECORD_WORDS / NUM_BANKS;
 
-  // Record address above the record offset
-  localparam int unsigned RECORD_ADDR_W = ADDR_W - 8;
-
-  // Keystream store, two records deep
-  localparam int unsigned KEYSTREAM_DEPTH = 2 * RECORD_BEATS;
-  localparam int unsigned KEYSTREAM_INDEX_W = $clog2(KEYSTREAM_DEPTH);
+  // Data pieces cover whole 64-byte quarters of a record
+  localparam int unsigned QUARTER_BYTES = 64;
 
   // AES routing tag: top bit set for keystream blocks
   localparam int unsigned AES_TAG_KEYSTREAM = 7;
 
-  typedef logic [BUFFER_W-1:0] buffer_t;
+  // Buffer index and mask at the product's sizes, for checkers bound at those sizes. The stage
+  // itself derives both from its parameters.
+  typedef logic [$clog2(NUM_HOLD_BUFFERS)-1:0] buffer_t;
   typedef logic [NUM_HOLD_BUFFERS-1:0] buffer_mask_t;
-  typedef logic [WORD_INDEX_W-1:0] word_index_t;
-  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
-  typedef logic [RECORD_ADDR_W-1:0] record_addr_t;
-  typedef logic [RECORD_QUARTERS-1:0] quarter_mask_t;
 
   typedef enum logic [1:0] {
     BUFFER_FREE   = 2'd0,
@@ -56,14 +42,6 @@ package gva_seal_inbound_pkg;
     RECORD_REPLAY   = 2'd2
   } record_verdict_e;
 
-  // Output ticket, in posted order
-  typedef struct packed {
-    logic    release_record;
-    buffer_t buffer;
-    pnum_t   pnum;
-    logic    last;
-  } ticket_t;
-
   // Metadata of one record
   typedef struct packed {
     record_counter_t counter;
@@ -75,24 +53,5 @@ package gva_seal_inbound_pkg;
     salt_t           salt;
     record_counter_t counter;
   } record_key_fields_t;
-
-  // Record leaving verify
-  typedef struct packed {
-    buffer_t         buffer;
-    context_t        context_id;
-    logic            slot;
-    logic            hold;
-    record_verdict_e verdict;
-  } verified_record_t;
-
-  // Record whose outcome is decided, waiting for its ticket
-  typedef struct packed {
-    buffer_t       buffer;
-    context_t      context_id;
-    logic          slot;
-    logic          hold;
-    logic          release_record;
-    scrub_reason_e reason;
-  } decided_record_t;
 
 endpackage

@@ -5,7 +5,37 @@ module gva_seal_inbound_release
   import gva_seal_inbound_pkg::*;
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned BUFFER_W = $clog2(NUM_HOLD_BUFFERS),
+    localparam int unsigned RECORD_BEATS = RECORD_BYTES / DATA_BYTES,
+    localparam int unsigned RECORD_WORDS = RECORD_BYTES / (WORD_W / 8),
+    localparam int unsigned WORD_INDEX_W = $clog2(RECORD_WORDS),
+    localparam int unsigned BANK_ADDR_W = $clog2(NUM_HOLD_BUFFERS * RECORD_WORDS / NUM_BANKS),
+    localparam int unsigned RECORD_OFFSET_W = $clog2(RECORD_BYTES),
+    localparam int unsigned RECORD_ADDR_W = ADDR_W - RECORD_OFFSET_W,
+    localparam type buffer_t = logic [BUFFER_W-1:0],
+    localparam type buffer_mask_t = logic [NUM_HOLD_BUFFERS-1:0],
+    localparam type word_index_t = logic [WORD_INDEX_W-1:0],
+    localparam type bank_addr_t = logic [BANK_ADDR_W-1:0],
+    localparam type record_addr_t = logic [RECORD_ADDR_W-1:0],
+    localparam type ticket_t = struct packed {
+      logic    release_record;
+      buffer_t buffer;
+      pnum_t   pnum;
+      logic    last;
+    },
+    localparam type verified_record_t = struct packed {
+      buffer_t         buffer;
+      context_t        context_id;
+      logic            slot;
+      logic            hold;
+      record_verdict_e verdict;
+    }
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -73,8 +103,20 @@ module gva_seal_inbound_release
   localparam int unsigned PLAIN_INDEX_W = $clog2(PLAIN_DEPTH);
   localparam int unsigned TICKET_DEPTH = 2 * NUM_HOLD_BUFFERS;
   localparam int unsigned BEAT_INDEX_W = $clog2(RECORD_BEATS);
-  localparam int unsigned RESERVE_W = KEYSTREAM_INDEX_W + 1;
   localparam int unsigned RECORD_DW = RECORD_BYTES / 4;
+  localparam int unsigned KEYSTREAM_DEPTH = 2 * RECORD_BEATS;
+  localparam int unsigned KEYSTREAM_INDEX_W = $clog2(KEYSTREAM_DEPTH);
+  localparam int unsigned RESERVE_W = KEYSTREAM_INDEX_W + 1;
+
+  // Record whose outcome is decided, waiting for its ticket
+  typedef struct packed {
+    buffer_t       buffer;
+    context_t      context_id;
+    logic          slot;
+    logic          hold;
+    logic          release_record;
+    scrub_reason_e reason;
+  } decided_record_t;
 
   // Ticket queue in a register file, with the head at the RAM port or in a bypass register
   localparam int unsigned TICKET_INDEX_W = $clog2(TICKET_DEPTH);
@@ -486,7 +528,7 @@ module gva_seal_inbound_release
       end
       DESC_RELEASE: begin
         seal_txo_desc.hdr.kind      = KIND_MWR;
-        seal_txo_desc.hdr.address   = {address_read_data, 6'b000000};
+        seal_txo_desc.hdr.address   = {address_read_data, {(RECORD_OFFSET_W - 2) {1'b0}}};
         seal_txo_desc.hdr.length_dw = LENGTH_W'(RECORD_DW);
         seal_txo_desc.hdr.first_be  = 4'hF;
         seal_txo_desc.hdr.last_be   = 4'hF;
@@ -521,7 +563,7 @@ module gva_seal_inbound_release
   // Read the word once for each of its beats, so no half of it waits in flops
   assign read_valid = fetch_active && fetch_room;
   assign read_bank = fetch_index_q[1];
-  assign read_addr = {ticket.buffer, fetch_index_q[BEAT_INDEX_W-1:2]};
+  assign read_addr = bank_addr_t'({ticket.buffer, word_index_t'(fetch_index_q >> 1)} >> 1);
   assign fetch_fire = fetch_active && fetch_room && read_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin

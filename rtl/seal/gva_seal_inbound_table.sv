@@ -3,7 +3,24 @@ module gva_seal_inbound_table
   import gva_pkg::*;
   import gva_seal_pkg::*;
   import gva_seal_inbound_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam int unsigned BUFFER_W = $clog2(NUM_HOLD_BUFFERS),
+    localparam int unsigned RECORD_WORDS = RECORD_BYTES / (WORD_W / 8),
+    localparam int unsigned BANK_WORDS = RECORD_WORDS / NUM_BANKS,
+    localparam int unsigned BANK_DEPTH = NUM_HOLD_BUFFERS * BANK_WORDS,
+    localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH),
+    localparam int unsigned RECORD_QUARTERS = RECORD_BYTES / QUARTER_BYTES,
+    localparam type buffer_t = logic [BUFFER_W-1:0],
+    localparam type buffer_mask_t = logic [NUM_HOLD_BUFFERS-1:0],
+    localparam type bank_addr_t = logic [BANK_ADDR_W-1:0],
+    localparam type quarter_mask_t = logic [RECORD_QUARTERS-1:0]
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -37,10 +54,10 @@ module gva_seal_inbound_table
     input scrub_reason_e done_reason,
 
     // Drops from outside
-    input context_mask_t        keys_seal_zeroize,
-    input logic                 host_link_up,
-    input logic                 tick_us,
-    input logic          [15:0] hold_timeout_us,
+    input logic [NUM_CONTEXTS-1:0] keys_seal_zeroize,
+    input logic                    host_link_up,
+    input logic                    tick_us,
+    input logic [            15:0] hold_timeout_us,
 
     // Scrub writes, one per bank
     output logic       [NUM_BANKS-1:0] scrub_write,
@@ -55,19 +72,20 @@ module gva_seal_inbound_table
     output context_t      scrub_event_context,
 
     // Buffer fields
-    output buffer_state_e                              buffer_state  [NUM_HOLD_BUFFERS],
-    output context_t                                   buffer_context[NUM_HOLD_BUFFERS],
-    output logic          [        RECORD_INDEX_W-1:0] buffer_index  [NUM_HOLD_BUFFERS],
-    output buffer_mask_t                               buffer_doomed,
-    output logic          [$clog2(NUM_HOLD_BUFFERS):0] free_count
+    output buffer_state_e                      buffer_state  [NUM_HOLD_BUFFERS],
+    output logic          [     CONTEXT_W-1:0] buffer_context[NUM_HOLD_BUFFERS],
+    output logic          [RECORD_INDEX_W-1:0] buffer_index  [NUM_HOLD_BUFFERS],
+    output buffer_mask_t                       buffer_doomed,
+    output logic          [        BUFFER_W:0] free_count
 );
 
   localparam int unsigned AGE_W = 2;
   localparam int unsigned AGE_LIMIT = 3;
-  localparam int unsigned BANK_COUNT_W = $clog2(BANK_WORDS);
+  localparam int unsigned BANK_WORD_W = $clog2(BANK_WORDS);
+  localparam int unsigned BANK_COUNT_W = (BANK_WORDS > 1) ? BANK_WORD_W : 1;
 
   buffer_state_e state_q[NUM_HOLD_BUFFERS];
-  context_t context_q[NUM_HOLD_BUFFERS];
+  logic [CONTEXT_W-1:0] context_q[NUM_HOLD_BUFFERS];
   logic [RECORD_INDEX_W-1:0] index_q[NUM_HOLD_BUFFERS];
   quarter_mask_t quarters_q[NUM_HOLD_BUFFERS];
   buffer_mask_t metadata_q;
@@ -86,7 +104,8 @@ module gva_seal_inbound_table
   // Match open buffers
   always_comb begin
     for (int unsigned index = 0; index < NUM_HOLD_BUFFERS; index++) begin
-      match_mask[index] = (state_q[index] == BUFFER_OPEN) && (context_q[index] == query_context) &&
+      match_mask[index] = (state_q[index] == BUFFER_OPEN) &&
+          (context_q[index] == query_context[CONTEXT_W-1:0]) &&
           (index_q[index] == query_index);
       free_mask[index] = (state_q[index] == BUFFER_FREE);
       busy_mask[index] = (state_q[index] == BUFFER_CLOSED) || (state_q[index] == BUFFER_SCRUB);
@@ -160,7 +179,8 @@ module gva_seal_inbound_table
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_scrub_bank
     assign scrub_write[bank] = init_q || (scrub_active_q && !scrub_bank_done_q[bank]);
-    assign scrub_addr[bank] = init_q ? init_addr_q : {scrub_buffer_q, scrub_count_q[bank]};
+    assign scrub_addr[bank] = init_q ? init_addr_q : ((bank_addr_t'(scrub_buffer_q) << BANK_WORD_W) |
+        (bank_addr_t'(scrub_count_q[bank]) & bank_addr_t'(BANK_WORDS - 1)));
     assign scrub_bank_last[bank] = scrub_bank_done_q[bank] ||
         (scrub_grant[bank] && (scrub_count_q[bank] == BANK_COUNT_W'(BANK_WORDS - 1)));
   end
@@ -215,7 +235,7 @@ module gva_seal_inbound_table
       scrub_event_valid <= scrub_start && (reason_q[scrub_pick] != SCRUB_QUIET);
       if (scrub_start) begin
         scrub_event_reason  <= reason_q[scrub_pick];
-        scrub_event_context <= context_q[scrub_pick];
+        scrub_event_context <= context_t'(context_q[scrub_pick]);
       end
     end
   end
@@ -232,15 +252,15 @@ module gva_seal_inbound_table
         .clk_gated  (fields_clk)
     );
 
-    context_t                      context_r;
-    logic     [RECORD_INDEX_W-1:0] index_r;
+    logic [     CONTEXT_W-1:0] context_r;
+    logic [RECORD_INDEX_W-1:0] index_r;
 
     always_ff @(posedge fields_clk or negedge rst_n) begin
       if (!rst_n) begin
         context_r <= '0;
         index_r   <= '0;
       end else begin
-        context_r <= alloc_context;
+        context_r <= alloc_context[CONTEXT_W-1:0];
         index_r   <= alloc_index;
       end
     end
@@ -333,7 +353,7 @@ module gva_seal_inbound_table
     if (!rst_n) begin
       free_count <= '0;
     end else begin
-      free_count <= $countones(free_mask);
+      free_count <= (BUFFER_W + 1)'($countones(free_mask));
     end
   end
 
@@ -346,5 +366,9 @@ module gva_seal_inbound_table
   end
 
   assign buffer_doomed = doomed_q;
+
+  // Context fields above the index are zero at reduced sizes
+  logic unused_context_bits;
+  assign unused_context_bits = ^{query_context, alloc_context};
 
 endmodule

@@ -6,14 +6,37 @@ module gva_seal_inbound_verify
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam int unsigned BUFFER_W = $clog2(NUM_HOLD_BUFFERS),
+    localparam int unsigned RECORD_BEATS = RECORD_BYTES / DATA_BYTES,
+    localparam int unsigned RECORD_WORDS = RECORD_BYTES / (WORD_W / 8),
+    localparam int unsigned WORD_INDEX_W = $clog2(RECORD_WORDS),
+    localparam int unsigned BANK_ADDR_W = $clog2(NUM_HOLD_BUFFERS * RECORD_WORDS / NUM_BANKS),
+    localparam type buffer_t = logic [BUFFER_W-1:0],
+    localparam type buffer_mask_t = logic [NUM_HOLD_BUFFERS-1:0],
+    localparam type word_index_t = logic [WORD_INDEX_W-1:0],
+    localparam type bank_addr_t = logic [BANK_ADDR_W-1:0],
+    localparam type verified_record_t = struct packed {
+      buffer_t         buffer;
+      context_t        context_id;
+      logic            slot;
+      logic            hold;
+      record_verdict_e verdict;
+    }
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
     // Closed records
     input logic                              verify_push_valid,
     input buffer_t                           verify_push_buffer,
-    input context_t                          buffer_context    [NUM_HOLD_BUFFERS],
+    input logic         [     CONTEXT_W-1:0] buffer_context    [NUM_HOLD_BUFFERS],
     input logic         [RECORD_INDEX_W-1:0] buffer_index      [NUM_HOLD_BUFFERS],
     input buffer_mask_t                      buffer_doomed,
 
@@ -180,14 +203,14 @@ module gva_seal_inbound_verify
   assign inb_keys_lookup_valid = (prep_state_q == PREP_LOOKUP);
   assign inb_keys_lookup = '{
           op: LOOKUP_RECEIVE,
-          context_id: buffer_context[prep_buffer_q],
+          context_id: context_t'(buffer_context[prep_buffer_q]),
           slot: 1'b0,
           epoch: meta_read_data.epoch
       };
 
   assign j0_request_valid = (prep_state_q == PREP_J0);
   assign j0_request = '{
-          context_id: buffer_context[prep_buffer_q],
+          context_id: context_t'(buffer_context[prep_buffer_q]),
           slot: prep_slot_q,
           block: counter_block(prep_salt_q, meta_read_data.counter, 32'd1),
           tag: '0
@@ -332,33 +355,33 @@ module gva_seal_inbound_verify
   end
 
   // Hash stage
-  logic                         hash_valid_q;
-  buffer_t                      hash_buffer_q;
-  context_t                     hash_context_q;
-  logic     [BLOCK_COUNT_W-1:0] hash_block_q;
-  logic                         block_fire;
-  logic                         last_fire;
-  logic                         data_block;
-  logic                         upper_half;
-  logic                         result_free;
+  logic                        hash_valid_q;
+  buffer_t                     hash_buffer_q;
+  logic    [    CONTEXT_W-1:0] hash_context_q;
+  logic    [BLOCK_COUNT_W-1:0] hash_block_q;
+  logic                        block_fire;
+  logic                        last_fire;
+  logic                        data_block;
+  logic                        upper_half;
+  logic                        result_free;
 
   // Words fetched for the hash. Each half goes to a register file of two words, whose output
   // holds the block that the hash takes next.
-  logic     [   WORD_INDEX_W:0] fetch_word_q;
-  logic                         fetch_pending_q;
-  logic                         fetch_bank_q;
-  logic                         fetch_room;
-  logic     [   WORD_INDEX_W:0] landed_q;
-  logic     [   WORD_INDEX_W:0] lower_next_q;
-  logic     [   WORD_INDEX_W:0] upper_next_q;
-  logic                         lower_shown_q;
-  logic                         upper_shown_q;
-  logic                         lower_load;
-  logic                         upper_load;
-  logic     [       DATA_W-1:0] lower_block;
-  logic     [       DATA_W-1:0] upper_block;
-  logic                         lower_consumed;
-  logic                         upper_consumed;
+  logic    [   WORD_INDEX_W:0] fetch_word_q;
+  logic                        fetch_pending_q;
+  logic                        fetch_bank_q;
+  logic                        fetch_room;
+  logic    [   WORD_INDEX_W:0] landed_q;
+  logic    [   WORD_INDEX_W:0] lower_next_q;
+  logic    [   WORD_INDEX_W:0] upper_next_q;
+  logic                        lower_shown_q;
+  logic                        upper_shown_q;
+  logic                        lower_load;
+  logic                        upper_load;
+  logic    [       DATA_W-1:0] lower_block;
+  logic    [       DATA_W-1:0] upper_block;
+  logic                        lower_consumed;
+  logic                        upper_consumed;
 
   assign data_block = (hash_block_q != '0) && (hash_block_q != BLOCK_COUNT_W'(LAST_BLOCK));
   assign upper_half = !hash_block_q[0];
@@ -378,15 +401,15 @@ module gva_seal_inbound_verify
     inb_ghash_blk = '0;
     if (hash_block_q == '0) begin
       inb_ghash_blk_valid = hash_valid_q;
-      inb_ghash_blk.data =
-          aad_block(64'(buffer_index[hash_buffer_q]), hash_context_q, hash_fields.epoch);
+      inb_ghash_blk.data = aad_block(64'(buffer_index[hash_buffer_q]), context_t'(hash_context_q),
+                                     hash_fields.epoch);
       inb_ghash_blk.first = 1'b1;
     end else if (data_block) begin
       inb_ghash_blk_valid = hash_valid_q && (upper_half ? upper_shown_q : lower_shown_q);
       inb_ghash_blk.data  = beat_to_block(upper_half ? upper_block : lower_block);
     end else begin
       inb_ghash_blk_valid = hash_valid_q && ekj0_valid && result_free;
-      inb_ghash_blk.data  = LENGTH_BLOCK;
+      inb_ghash_blk.data  = length_block(RECORD_BYTES);
       inb_ghash_blk.last  = 1'b1;
     end
   end
@@ -401,8 +424,8 @@ module gva_seal_inbound_verify
       (fetch_word_q - upper_next_q < (WORD_INDEX_W + 1)'(2));
   assign read_valid = hash_take || fetch_room;
   assign read_bank = hash_take ? 1'b0 : fetch_word_q[0];
-  assign read_addr = hash_take ? {prep_buffer_q, (WORD_INDEX_W - 1)'(0)} :
-      {hash_buffer_q, fetch_word_q[WORD_INDEX_W-1:1]};
+  assign read_addr = hash_take ? bank_addr_t'({prep_buffer_q, word_index_t'(0)} >> 1) :
+      bank_addr_t'({hash_buffer_q, word_index_t'(fetch_word_q)} >> 1);
 
   // Show the next block of each half as soon as its word has landed
   assign lower_load = (lower_next_q != landed_q) && (!lower_shown_q || lower_consumed);
@@ -545,7 +568,7 @@ module gva_seal_inbound_verify
         result_j0_valid_q <= ekj0_slot_valid_q;
         result_q <= '{
             buffer: hash_buffer_q,
-            context_id: hash_context_q,
+            context_id: context_t'(hash_context_q),
             slot: hash_fields.slot,
             hold: hash_fields.status_ok,
             verdict: RECORD_TAG_FAIL

@@ -8,13 +8,10 @@ module gva_seal_outbound
   import gva_seal_outbound_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
-    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
-    /* verilator lint_on UNUSEDPARAM */
-    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam type context_mask_t = logic [NUM_CONTEXTS-1:0]
     /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
@@ -73,10 +70,13 @@ module gva_seal_outbound
     output gva_sec_events_t out_svc_sec_events
 );
 
-  // Only the product record size is built
-  if (RECORD_BYTES != 256) begin : gen_bad_record
-    $error("gva_seal_outbound: RECORD_BYTES must be 256");
+  // Refuse record sizes that the chunk bits cannot take
+  if ((RECORD_BYTES < 64) || (RECORD_BYTES > 256) || ((RECORD_BYTES & (RECORD_BYTES - 1)) != 0))
+  begin : gen_bad_record
+    $error("gva_seal_outbound: records of %0d bytes are not built", RECORD_BYTES);
   end
+
+  localparam logic [OUT_CHUNK_W-1:0] RECORD_CHUNKS = OUT_CHUNK_W'(RECORD_BYTES / 64);
 
   // Accept after reset
   logic running_q;
@@ -142,10 +142,12 @@ module gva_seal_outbound
   assign candidate = rxp_seal_desc.sealed && !rxp_seal_desc.marker &&
       (rxp_seal_desc.verdict == VERDICT_SEALED) && (rxp_seal_desc.window == WIN_LUT);
   assign chunks = rxp_seal_desc.hdr.length_dw[6:4];
-  assign first_chunk = {1'b0, rxp_seal_desc.hdr.address[7:6]};
+  // Chunk bits of the address above a smaller record belong to the record index
+  assign first_chunk = {1'b0, rxp_seal_desc.hdr.address[7:6]} & (RECORD_CHUNKS - 1'b1);
   assign end_chunk = first_chunk + chunks;
   assign shape_ok = (rxp_seal_desc.hdr.address[5:2] == '0) && (rxp_seal_desc.hdr.length_dw[3:0] == '0) &&
-      (rxp_seal_desc.hdr.length_dw[LENGTH_W-1:7] == '0) && (chunks != '0) && (end_chunk <= OUT_RECORD_CHUNKS) &&
+      (rxp_seal_desc.hdr.length_dw[LENGTH_W-1:7] == '0) && (chunks != '0) &&
+      (end_chunk <= RECORD_CHUNKS) &&
       (rxp_seal_desc.hdr.first_be == 4'hF) && (rxp_seal_desc.hdr.last_be == 4'hF);
 
   always_comb begin
@@ -252,7 +254,8 @@ module gva_seal_outbound
 
   // Decide records and request keystream
   gva_seal_outbound_decide #(
-      .NUM_CONTEXTS(NUM_CONTEXTS)
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .RECORD_BYTES(RECORD_BYTES)
   ) u_decide (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -292,7 +295,8 @@ module gva_seal_outbound
 
   // Encrypt, hash and send
   gva_seal_outbound_emit #(
-      .NUM_CONTEXTS(NUM_CONTEXTS)
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .RECORD_BYTES(RECORD_BYTES)
   ) u_emit (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -8,7 +8,9 @@ module gva_seal_outbound_decide
 #(
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
-    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam type context_mask_t = logic [NUM_CONTEXTS-1:0]
     /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
@@ -69,6 +71,8 @@ module gva_seal_outbound_decide
     DECIDE_REREAD,
     DECIDE_HAND
   } decide_state_e;
+
+  localparam logic [OUT_CHUNK_W-1:0] RECORD_CHUNKS = OUT_CHUNK_W'(RECORD_BYTES / 64);
 
   decide_state_e                                      state_q;
   out_entry_ptr_t                                     decide_ptr_q;
@@ -132,7 +136,7 @@ module gva_seal_outbound_decide
 
   assign continues = open_q[context_id] && (check.record_index == record.record_index) &&
       (check.first_chunk == next_chunk_q[context_id]);
-  assign final_piece = (check.end_chunk == OUT_RECORD_CHUNKS);
+  assign final_piece = (check.end_chunk == RECORD_CHUNKS);
   assign done_busy = issue_fire && issue_closes;
   assign status = keys_out_result.status;
 
@@ -348,7 +352,7 @@ module gva_seal_outbound_decide
   always_comb begin
     out_keys_lookup            = '0;
     out_keys_lookup.op         = LOOKUP_ALLOCATE;
-    out_keys_lookup.context_id = context_id;
+    out_keys_lookup.context_id = context_t'(context_id);
   end
 
   // Report closed and abandoned records
@@ -397,7 +401,7 @@ module gva_seal_outbound_decide
   end
 
   assign out_keys_record_done = record_done_q;
-  assign out_keys_record_context = record_context_q;
+  assign out_keys_record_context = context_t'(record_context_q);
 
   // Rule checks of each entry
   assign check_read = (state_q == DECIDE_IDLE) && entry_present && entry_is_candidate;
@@ -458,7 +462,7 @@ module gva_seal_outbound_decide
 
   always_comb begin
     out_aes_req = '0;
-    out_aes_req.context_id = issue_context_q;
+    out_aes_req.context_id = context_t'(issue_context_q);
     out_aes_req.slot = issue_slot_q;
     out_aes_req.block = counter_block(issue_salt_q, issue_counter_q,
                                       issue_j0_q ? 32'd1 : 32'(issue_block_q) + 32'd2);

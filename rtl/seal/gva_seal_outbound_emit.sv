@@ -8,7 +8,9 @@ module gva_seal_outbound_emit
 #(
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
-    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    localparam int unsigned CONTEXT_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam type context_mask_t = logic [NUM_CONTEXTS-1:0]
     /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
@@ -372,7 +374,8 @@ module gva_seal_outbound_emit
             tx_valid = head_valid_q && !tx_done_q;
             seal_txo_desc.last = !final_piece;
             hash_valid = verdict.new_record && !hash_done_q;
-            out_ghash_blk.data = aad_block(64'(desc.record_index), context_id, verdict.epoch);
+            out_ghash_blk.data = aad_block(64'(desc.record_index), context_t'(context_id),
+                                           verdict.epoch);
             out_ghash_blk.first = 1'b1;
             step = step_tx && (step_hash || !verdict.new_record);
             head_pop = step;
@@ -436,7 +439,7 @@ module gva_seal_outbound_emit
           seal_txo_desc.last = 1'b1;
           seal_txo_desc.marker = 1'b0;
           hash_valid = !length_done_q && key_valid_q;
-          out_ghash_blk.data = LENGTH_BLOCK;
+          out_ghash_blk.data = length_block(RECORD_BYTES);
           out_ghash_blk.last = 1'b1;
           key_pop = hash_fire;
           if (phase_q == EMIT_META_HEADER) begin
@@ -693,7 +696,7 @@ module gva_seal_outbound_emit
       .nullified         (nullified),
       .outcome           (verdict.outcome),
       .sec_cause         (verdict.sec_cause),
-      .context_id        (context_id),
+      .context_id        (context_t'(context_id)),
       .header_capture    (header_capture),
       .header            (head.data),
       .out_ctx_event     (out_ctx_event),

@@ -11,9 +11,8 @@ package gva_seal_outbound_pkg;
   localparam int unsigned OUT_BEATS = 64;
   localparam int unsigned OUT_KEYSTREAM = 32;
 
-  // Record blocks in 64-byte units
+  // Pieces and records in 64-byte chunks
   localparam int unsigned OUT_CHUNK_W = 3;
-  localparam logic [OUT_CHUNK_W-1:0] OUT_RECORD_CHUNKS = 3'd4;
 
   typedef logic [OUT_ENTRY_W:0] out_entry_ptr_t;
   typedef logic [OUT_ENTRY_W-1:0] out_entry_t;

@@ -11,7 +11,6 @@ package gva_seal_pkg;
   localparam int unsigned SALT_W = 32;
   localparam int unsigned HOLD_COUNT_W = 6;
   localparam int unsigned METADATA_BYTES = 32;
-  localparam int unsigned RECORD_BLOCKS = RECORD_BYTES / DATA_BYTES;
 
   typedef logic [RECORD_COUNTER_W-1:0] record_counter_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
@@ -181,7 +180,9 @@ package gva_seal_pkg;
     return beat_to_block(bytes);
   endfunction
 
-  // Length block of a record: 128 bits of AAD and 2048 bits of text
-  localparam logic [BLOCK_W-1:0] LENGTH_BLOCK = {64'd128, 64'(RECORD_BYTES * 8)};
+  // Length block of a record: 128 bits of AAD and the record's text
+  function automatic logic [BLOCK_W-1:0] length_block(int unsigned record_bytes);
+    return {64'd128, 64'(record_bytes * 8)};
+  endfunction
 
 endpackage

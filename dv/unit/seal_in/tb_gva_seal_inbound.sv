@@ -410,7 +410,7 @@ module tb_gva_seal_inbound;
           aes_encrypt(record.key, counter_block(record.salt, record.counter, 32'(i + 2)));
       y = gf_mul(y ^ record.cipher[i], h);
     end
-    y = gf_mul(y ^ LENGTH_BLOCK, h);
+    y = gf_mul(y ^ length_block(RECORD_BYTES), h);
     record.tag = y ^ aes_encrypt(record.key, counter_block(record.salt, record.counter, 32'd1));
   endfunction
 
