@@ -1,6 +1,10 @@
 // Inbound record stage testbench
 
-module tb_gva_seal_inbound;
+module tb_gva_seal_inbound #(
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+);
   import gva_pkg::*;
   import gva_seal_pkg::*;
   import gva_aes_pkg::aes_req_t;
@@ -10,7 +14,11 @@ module tb_gva_seal_inbound;
   localparam int VectorWords = 40;
   localparam int VectorCount = 64;
   localparam int WatchdogCycles = 2_000_000;
-  localparam int Blocks = 16;
+  localparam int VectorBlocks = 16;
+  localparam int Blocks = RECORD_BYTES / 16;
+  localparam int Quarters = RECORD_BYTES / 64;
+  localparam bit ProductSizes = (NUM_CONTEXTS == gva_pkg::NUM_CONTEXTS) &&
+      (NUM_HOLD_BUFFERS == gva_pkg::NUM_HOLD_BUFFERS) && (RECORD_BYTES == gva_pkg::RECORD_BYTES);
   localparam logic [127:0] Reduction = {8'he1, 120'h0};
   localparam longint unsigned PlainBase = 64'h0000_0100_0000_0000;
   localparam longint unsigned RecordBase = 64'h0000_0080_0000_0000;
@@ -38,8 +46,8 @@ module tb_gva_seal_inbound;
     int unsigned     index;
     int unsigned     salt;
     logic [255:0]    key;
-    block_t          plain[Blocks];
-    block_t          cipher[Blocks];
+    block_t          plain[VectorBlocks];
+    block_t          cipher[VectorBlocks];
     block_t          tag;
     longint unsigned address;
   } record_t;
@@ -55,7 +63,7 @@ module tb_gva_seal_inbound;
   typedef struct {
     longint unsigned address;
     int              pnum;
-    block_t          plain[Blocks];
+    block_t          plain[VectorBlocks];
   } release_t;
 
   logic                      clk;
@@ -80,8 +88,8 @@ module tb_gva_seal_inbound;
   gva_key_result_t           keys_inb_result;
   logic                      inb_keys_release_valid;
   gva_slot_ref_t             inb_keys_release;
-  context_mask_t             keys_seal_zeroize;
-  context_mask_t             ctx_quarantined;
+  logic [NUM_CONTEXTS-1:0]   keys_seal_zeroize;
+  logic [NUM_CONTEXTS-1:0]   ctx_quarantined;
   logic                      ctx_inb_mark_valid;
   context_t                  ctx_inb_mark_context;
   record_counter_t           ctx_inb_mark;
@@ -102,7 +110,7 @@ module tb_gva_seal_inbound;
   logic                      ghash_inb_result_valid;
   gva_ghash_result_t         ghash_inb_result;
   gva_ctx_event_t            inb_ctx_event;
-  logic              [  4:0] inb_ctx_free_buffers;
+  logic [$clog2(NUM_HOLD_BUFFERS):0] inb_ctx_free_buffers;
   gva_events_t               seal_svc_events;
   gva_error_log_t            seal_svc_error;
   logic                      inbound_verify_waiting;
@@ -128,7 +136,11 @@ module tb_gva_seal_inbound;
   logic                      ghash_rd_result_valid;
   gva_ghash_result_t         ghash_rd_result;
 
-  gva_seal_inbound dut (
+  gva_seal_inbound #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD_BYTES)
+  ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .rxp_seal_valid        (rxp_seal_valid),
@@ -244,6 +256,8 @@ module tb_gva_seal_inbound;
   int tests_passed;
   int tests_failed;
   int test_errors;
+  int outside_errors;
+  bit in_test;
 
   // Stimulus and expectations
   tlp_t send_queue[$];
@@ -312,6 +326,7 @@ module tb_gva_seal_inbound;
     if (!condition) begin
       errors++;
       test_errors++;
+      if (!in_test) outside_errors++;
       $display("tb_gva_seal_inbound: ERROR at cycle %0d: %s", cycle, message);
     end
   endfunction
@@ -400,17 +415,17 @@ module tb_gva_seal_inbound;
     return z;
   endfunction
 
-  // Seal a record with the reference
-  function automatic void seal_record(ref record_t record);
+  // Seal a record of the given number of blocks with the reference
+  function automatic void seal_record(ref record_t record, input int blocks = Blocks);
     block_t h = aes_encrypt(record.key, '0);
     block_t y = '0;
     y = gf_mul(y ^ aad_block(64'(record.index), context_t'(record.context_id), record.epoch), h);
-    for (int i = 0; i < Blocks; i++) begin
+    for (int i = 0; i < blocks; i++) begin
       record.cipher[i] = record.plain[i] ^
           aes_encrypt(record.key, counter_block(record.salt, record.counter, 32'(i + 2)));
       y = gf_mul(y ^ record.cipher[i], h);
     end
-    y = gf_mul(y ^ length_block(RECORD_BYTES), h);
+    y = gf_mul(y ^ length_block(16 * blocks), h);
     record.tag = y ^ aes_encrypt(record.key, counter_block(record.salt, record.counter, 32'd1));
   endfunction
 
@@ -427,13 +442,30 @@ module tb_gva_seal_inbound;
     record.context_id = int'(aad_beat[67:64]);
     record.epoch = aad_beat[127:96];
     record.slot = 0;
-    for (int i = 0; i < Blocks; i++) begin
+    for (int i = 0; i < VectorBlocks; i++) begin
       record.plain[i]  = vectors[vector*VectorWords+WordPlain+i];
       record.cipher[i] = vectors[vector*VectorWords+WordCipher+i];
     end
     record.tag = vectors[vector*VectorWords+WordTag];
     record.address = RecordBase + 64'(vector) * 64'h1000;
     return record;
+  endfunction
+
+  // Vector record at the sizes under test. Below the product's sizes the record keeps the first
+  // blocks of the vector, whose ciphertext does not depend on the record size, takes a context
+  // that exists, and gets its tag from the reference.
+  function automatic record_t sized_vector_record(int vector);
+    record_t record = vector_record(vector);
+    if (!ProductSizes) begin
+      record.context_id = record.context_id % NUM_CONTEXTS;
+      seal_record(record);
+    end
+    return record;
+  endfunction
+
+  // Context of a test at the sizes under test
+  function automatic int test_context(int context_id);
+    return context_id % NUM_CONTEXTS;
   endfunction
 
   // Random record of a context under its stored key
@@ -448,7 +480,7 @@ module tb_gva_seal_inbound;
     record.counter = counter;
     record.index = index;
     for (int i = 0; i < Blocks; i++) record.plain[i] = rand_block();
-    record.address = RecordBase + 64'(context_id) * 64'h100_0000 + 64'(index) * 64'h100;
+    record.address = RecordBase + 64'(context_id) * 64'h100_0000 + 64'(index) * RECORD_BYTES;
     seal_record(record);
     return record;
   endfunction
@@ -587,8 +619,8 @@ module tb_gva_seal_inbound;
     int quarter = 0;
     int meta_slot;
     int pnum = -1;
-    while (quarter < 4) begin
-      int size = rand_range(1, 4 - quarter);
+    while (quarter < Quarters) begin
+      int size = rand_range(1, Quarters - quarter);
       pieces.push_back(quarter * 8 + size);
       quarter += size;
     end
@@ -827,7 +859,7 @@ module tb_gva_seal_inbound;
       check(expected_releases[found].pnum % (1 << PNUM_W) == int'(out_desc.pnum), $sformatf(
             "release number %0d, expected %0d", out_desc.pnum, expected_releases[found].pnum));
       check(
-          out_desc.hdr.length_dw == 10'd64 && out_desc.hdr.first_be == 4'hF &&
+          out_desc.hdr.length_dw == 10'(RECORD_BYTES / 4) && out_desc.hdr.first_be == 4'hF &&
             out_desc.hdr.last_be == 4'hF && out_desc.hdr.tc == 0 && out_desc.hdr.attr == 0 &&
             !out_desc.hdr.poisoned && out_desc.hdr.kind == KIND_MWR,
           "release header");
@@ -856,6 +888,7 @@ module tb_gva_seal_inbound;
 
   task automatic begin_test(string name);
     test_errors = 0;
+    in_test = 1'b1;
     $display("tb_gva_seal_inbound: test %s at cycle %0d", name, cycle);
   endtask
 
@@ -865,6 +898,7 @@ module tb_gva_seal_inbound;
     check(expected_plain.size() == 0, "plain TLPs missing");
     expected_releases.delete();
     expected_plain.delete();
+    in_test = 1'b0;
     if (test_errors == 0) begin
       tests_passed++;
       $display("tb_gva_seal_inbound: PASS %s", name);
@@ -906,7 +940,7 @@ module tb_gva_seal_inbound;
       record_t record = vector_record(v);
       record_t resealed = record;
       if (v == 1) continue;
-      seal_record(resealed);
+      seal_record(resealed, VectorBlocks);
       check(aes_encrypt(record.key, '0) == vectors[v*VectorWords+WordH], "H of a vector");
       check(resealed.tag == record.tag, $sformatf("tag of vector %0d", v));
       check(resealed.cipher == record.cipher, $sformatf("ciphertext of vector %0d", v));
@@ -924,7 +958,7 @@ module tb_gva_seal_inbound;
     end
     order.sort() with (vector_record(item).counter);
     foreach (order[i]) begin
-      record_t record = vector_record(order[i]);
+      record_t record = sized_vector_record(order[i]);
       load_key(record.context_id, record.key, record.salt, record.epoch);
       send_record(record, 1'b1, rand_range(0, 1));
       drain(5000);
@@ -964,14 +998,14 @@ module tb_gva_seal_inbound;
         record.tag[flip] ^= 1'b1;
         send_record(record, 1'b0, 0);
       end else if (kind == 1) begin
-        // One metadata piece closes two to four records
+        // One metadata piece closes two to four records, as many as there are buffers
         record_t group[$];
-        int size = rand_range(2, 4);
+        int size = rand_range(2, (NUM_HOLD_BUFFERS < 4) ? NUM_HOLD_BUFFERS : 4);
         int pnum;
         indexes[c] = (indexes[c] + 15) & ~32'hF;
         for (int i = 0; i < size; i++) begin
           group.push_back(random_record(c, counters[c]++, indexes[c]++));
-          void'(queue_tlp(data_piece(group[i], 0, 4)));
+          void'(queue_tlp(data_piece(group[i], 0, Quarters)));
         end
         if (rand_range(0, 1) != 0) send_plain(2);
         pnum = queue_tlp(meta_piece(group));
@@ -991,8 +1025,8 @@ module tb_gva_seal_inbound;
 
   // Phase: replays at the mark, 63 and 64 below
   task automatic test_replay();
-    int c = 3;
-    longint unsigned base = model_mark[3] + 1000;
+    int c = test_context(3);
+    longint unsigned base = model_mark[test_context(3)] + 1000;
     longint unsigned mark;
     int replays;
     int carry_offsets[6] = '{0, 40, 40, 63, 64, 47};
@@ -1076,7 +1110,7 @@ module tb_gva_seal_inbound;
   // Send one record as a whole data piece and one metadata piece, returning the number
   function automatic int queue_record(record_t record);
     record_t group[$];
-    void'(queue_tlp(data_piece(record, 0, 4)));
+    void'(queue_tlp(data_piece(record, 0, Quarters)));
     group.push_back(record);
     return queue_tlp(meta_piece(group));
   endfunction
@@ -1092,7 +1126,7 @@ module tb_gva_seal_inbound;
 
   // Phase: a restore at every offset from three cycles before to three after a check
   task automatic test_restore_offsets();
-    int c = 12;
+    int c = test_context(12);
     int delta;
     int pnum;
     longint start;
@@ -1180,7 +1214,7 @@ module tb_gva_seal_inbound;
 
   // Phase: records of one context back to back, out of order, with repeats
   task automatic test_back_to_back();
-    int c = 13;
+    int c = test_context(13);
     longint unsigned base;
     record_t group[$];
     int pnum;
@@ -1188,16 +1222,19 @@ module tb_gva_seal_inbound;
     clear_events();
     base = model_mark[c] + 1000;
     for (int round = 0; round < 8; round++) begin
+      int size = (NUM_HOLD_BUFFERS < 4) ? NUM_HOLD_BUFFERS : 4;
       longint unsigned counters[4];
       group.delete();
-      // One metadata piece closes four records, which reach the check one after another
+      // One metadata piece closes four records, or as many as there are buffers, which reach
+      // the check one after another. A group below four repeats its first counter.
       counters[0] = base + 64'(rand_range(0, 70));
       counters[1] = base + 64'(rand_range(0, 70));
       counters[2] = counters[rand_range(0, 1)];
       counters[3] = base + 64'(rand_range(0, 70));
-      for (int i = 0; i < 4; i++) begin
+      if (size < 4) counters[1] = counters[0];
+      for (int i = 0; i < size; i++) begin
         group.push_back(random_record(c, counters[i], 32'hB000 + 32'(round * 16 + i)));
-        void'(queue_tlp(data_piece(group[i], 0, 4)));
+        void'(queue_tlp(data_piece(group[i], 0, Quarters)));
       end
       pnum = queue_tlp(meta_piece(group));
       foreach (group[i]) expect_close(group[i], pnum, 1'b1);
@@ -1210,7 +1247,7 @@ module tb_gva_seal_inbound;
 
   // Phase: reset while the anti-replay pipeline updates, then the sweep and the first cycles
   task automatic test_replay_reset();
-    int c = 14;
+    int c = test_context(14);
     longint unsigned mark;
     longint sweep_cycles;
     int replays;
@@ -1259,11 +1296,11 @@ module tb_gva_seal_inbound;
 
     // Restore in the first cycle after the sweep ends
     ctx_inb_mark_valid = 1'b1;
-    ctx_inb_mark_context = context_t'(c + 1);
+    ctx_inb_mark_context = context_t'(test_context(c + 1));
     ctx_inb_mark = 64'h77;
     @(negedge clk);
     ctx_inb_mark_valid = 1'b0;
-    replay_restore(c + 1, 64'h77);
+    replay_restore(test_context(c + 1), 64'h77);
     repeat (4) @(negedge clk);
 
     // Every entry is cleared but the two restored ones
@@ -1288,18 +1325,18 @@ module tb_gva_seal_inbound;
     end_test("reset during anti-replay updates");
   endtask
 
-  // Phase: all 16 buffers closed while the output is stalled
+  // Phase: every buffer closed while the output is stalled
   task automatic test_full_closed();
-    begin_test("sixteen closed buffers with the output stalled");
+    begin_test("every buffer closed with the output stalled");
     clear_events();
     ready_percent = 0;
-    for (int i = 0; i < 20; i++) begin
+    for (int i = 0; i < NUM_HOLD_BUFFERS + 4; i++) begin
       record_t record = random_record(
           i % NUM_CONTEXTS, model_mark[i%NUM_CONTEXTS] + 1, 32'h8000 + 32'(i)
       );
       record_t group[$];
       int pnum;
-      void'(queue_tlp(data_piece(record, 0, 4)));
+      void'(queue_tlp(data_piece(record, 0, Quarters)));
       group.push_back(record);
       pnum = queue_tlp(meta_piece(group));
       expect_close(record, pnum, 1'b1);
@@ -1308,21 +1345,27 @@ module tb_gva_seal_inbound;
     check(event_count[EVENT_HOLD_FULL_DROP] == 0, "drop while buffers are closed");
     check(send_queue.size() != 0, "the stage kept taking TLPs with every buffer closed");
     check(inb_ctx_free_buffers == 0, "free buffers with every buffer closed");
-    check(inbound_verify_waiting, "no closed record waiting for verify with the output stalled");
+    // The verifier and the release queue behind it take seven records, so a closed record waits
+    // for verify only when there are more buffers than that
+    if (NUM_HOLD_BUFFERS > 7) begin
+      check(inbound_verify_waiting, "no closed record waiting for verify with the output stalled");
+    end
     ready_percent = 100;
     drain(50000);
     check(!inbound_verify_waiting, "a record waiting for verify after the drain");
-    end_test("sixteen closed buffers with the output stalled");
+    end_test("every buffer closed with the output stalled");
   endtask
 
-  // Phase: all 16 buffers open, then a new record is dropped
+  // Phase: every buffer open, then a new record is dropped
   task automatic test_full_open();
+    int c = test_context(5);
+    int first = (Quarters > 1) ? Quarters / 2 : 1;
     record_t records[$];
-    begin_test("sixteen open buffers");
+    begin_test("every buffer open");
     clear_events();
-    for (int i = 0; i < 17; i++) begin
-      records.push_back(random_record(5, model_mark[5] + 1 + 64'(i), 32'h9000 + 32'(i)));
-      void'(queue_tlp(data_piece(records[i], 0, 2)));
+    for (int i = 0; i <= NUM_HOLD_BUFFERS; i++) begin
+      records.push_back(random_record(c, model_mark[c] + 1 + 64'(i), 32'h9000 + 32'(i)));
+      void'(queue_tlp(data_piece(records[i], 0, first)));
     end
     drain(5000);
     check(event_count[EVENT_HOLD_FULL_DROP] == 1, $sformatf(
@@ -1331,16 +1374,16 @@ module tb_gva_seal_inbound;
     check(inb_ctx_free_buffers == 0, "free buffers");
 
     // The open records still complete
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < NUM_HOLD_BUFFERS; i++) begin
       record_t group[$];
       int pnum;
-      void'(queue_tlp(data_piece(records[i], 2, 2)));
+      if (first < Quarters) void'(queue_tlp(data_piece(records[i], first, Quarters - first)));
       group.push_back(records[i]);
       pnum = queue_tlp(meta_piece(group));
       expect_close(records[i], pnum, 1'b1);
     end
     drain(50000);
-    end_test("sixteen open buffers");
+    end_test("every buffer open");
   endtask
 
   // Phase: hold timeout frees open buffers in time
@@ -1351,7 +1394,7 @@ module tb_gva_seal_inbound;
     clear_events();
     ctx_hold_timeout_us = 16'd10;
     repeat (30) @(posedge clk);
-    void'(queue_tlp(data_piece(random_record(6, 64'h4000_0000, 32'h6000), 0, 1)));
+    void'(queue_tlp(data_piece(random_record(test_context(6), 64'h4000_0000, 32'h6000), 0, 1)));
     drain(2000);
     start = cycle;
     while (event_count[EVENT_HOLD_TIMEOUT] == 0 && cycle - start < 100000) @(posedge clk);
@@ -1361,14 +1404,14 @@ module tb_gva_seal_inbound;
           "hold timeout after %0d cycles", freed));
     check(event_count[EVENT_HOLD_TIMEOUT] == 1, "one hold timeout");
     repeat (40) @(posedge clk);
-    check(inb_ctx_free_buffers == 16, "buffer freed after timeout");
+    check(inb_ctx_free_buffers == NUM_HOLD_BUFFERS, "buffer freed after timeout");
     ctx_hold_timeout_us = 16'd1000;
     end_test("hold timeout");
   endtask
 
   // Phase: zeroize a context with records in every state
   task automatic test_zeroize();
-    int c = 9;
+    int c = test_context(9);
     int nullified_before = nullified_seen;
     int pnum;
     record_t group[$];
@@ -1379,7 +1422,7 @@ module tb_gva_seal_inbound;
     void'(queue_tlp(data_piece(random_record(c, model_mark[c] + 1, 32'h7100), 0, 1)));
     for (int i = 0; i < 6; i++) begin
       record_t record = random_record(c, model_mark[c] + 1, 32'h7000 + 32'(i));
-      void'(queue_tlp(data_piece(record, 0, 4)));
+      void'(queue_tlp(data_piece(record, 0, Quarters)));
       group.delete();
       group.push_back(record);
       pnum = queue_tlp(meta_piece(group));
@@ -1388,7 +1431,7 @@ module tb_gva_seal_inbound;
     repeat (rand_range(10, 300)) @(posedge clk);
     // Zeroize clears the slot as the key store does
     @(posedge clk);
-    keys_seal_zeroize <= context_mask_t'(1 << c);
+    keys_seal_zeroize <= NUM_CONTEXTS'(1 << c);
     store_valid[c][0] = 1'b0;
     @(posedge clk);
     keys_seal_zeroize <= '0;
@@ -1408,7 +1451,7 @@ module tb_gva_seal_inbound;
     ctx_hold_timeout_us = 16'd10;
     repeat (500) @(posedge clk);
     ctx_hold_timeout_us = 16'd1000;
-    check(inb_ctx_free_buffers == 16, "every buffer freed after zeroize");
+    check(inb_ctx_free_buffers == NUM_HOLD_BUFFERS, "every buffer freed after zeroize");
     for (int s = 0; s < 2; s++) check(holds[c][s] == 0, "slot holds released");
     // The context works again with a new key
     load_key(c, {rand_block(), rand_block()}, rand32(), rand32());
@@ -1420,11 +1463,13 @@ module tb_gva_seal_inbound;
 
   // Phase: rule breaks, poison and quarantine
   task automatic test_drops();
+    int c = test_context(2);
+    int first = (Quarters > 1) ? Quarters / 2 : 1;
     record_t record;
     tlp_t tlp;
     begin_test("rule breaks, poison and quarantine");
     clear_events();
-    record = random_record(2, 64'h6000_0000, 32'h5000);
+    record = random_record(c, 64'h6000_0000, 32'h5000);
     // Misaligned data piece
     tlp = data_piece(record, 0, 1);
     tlp.desc.hdr.address += 62'd4;
@@ -1446,20 +1491,20 @@ module tb_gva_seal_inbound;
           "%0d sealed drops, expected 3", event_count[EVENT_SEALED_DROP]));
     check(ctx_event_count[int'(CTX_EVENT_DROP)] == 3, "drop context events");
     // Poison abandons the open record
-    void'(queue_tlp(data_piece(record, 0, 2)));
-    tlp = data_piece(record, 2, 1);
+    void'(queue_tlp(data_piece(record, 0, first)));
+    tlp = data_piece(record, first % Quarters, 1);
     tlp.desc.hdr.poisoned = 1'b1;
     void'(queue_tlp(tlp));
     drain(2000);
     repeat (40) @(posedge clk);
     check(event_count[EVENT_POISON_DROP] == 1, "poison drop counted");
-    check(inb_ctx_free_buffers == 16, "poisoned record abandoned");
+    check(inb_ctx_free_buffers == NUM_HOLD_BUFFERS, "poisoned record abandoned");
     // Quarantine
-    ctx_quarantined = context_mask_t'(1 << 2);
-    void'(queue_tlp(data_piece(record, 0, 4)));
+    ctx_quarantined = NUM_CONTEXTS'(1 << c);
+    void'(queue_tlp(data_piece(record, 0, Quarters)));
     drain(2000);
     check(event_count[EVENT_SEALED_DROP] == 4, "quarantine drop counted");
-    check(inb_ctx_free_buffers == 16, "quarantined piece takes no buffer");
+    check(inb_ctx_free_buffers == NUM_HOLD_BUFFERS, "quarantined piece takes no buffer");
     ctx_quarantined = '0;
     end_test("rule breaks, poison and quarantine");
   endtask
@@ -1472,8 +1517,8 @@ module tb_gva_seal_inbound;
     int pnum;
     begin_test("rewrite after close");
     ready_percent = 0;
-    record = random_record(4, model_mark[4] + 1, 32'h4000);
-    void'(queue_tlp(data_piece(record, 0, 4)));
+    record = random_record(test_context(4), model_mark[test_context(4)] + 1, 32'h4000);
+    void'(queue_tlp(data_piece(record, 0, Quarters)));
     group.push_back(record);
     pnum = queue_tlp(meta_piece(group));
     expect_close(record, pnum, 1'b1);
@@ -1485,14 +1530,14 @@ module tb_gva_seal_inbound;
     drain(20000);
     // The rewrite opened a new buffer, which now closes and fails its tag
     clear_events();
-    void'(queue_tlp(data_piece(forged, 1, 3)));
+    if (Quarters > 1) void'(queue_tlp(data_piece(forged, 1, Quarters - 1)));
     group.delete();
     group.push_back(forged);
     void'(queue_tlp(meta_piece(group)));
     drain(20000);
     repeat (40) @(posedge clk);
     check(event_count[EVENT_TAG_FAIL] == 1, "rewritten record fails its tag");
-    check(inb_ctx_free_buffers == 16, "every buffer free");
+    check(inb_ctx_free_buffers == NUM_HOLD_BUFFERS, "every buffer free");
     end_test("rewrite after close");
   endtask
 
@@ -1515,7 +1560,7 @@ module tb_gva_seal_inbound;
     foreach (records[i]) begin
       record_t group[$];
       int pnum;
-      void'(queue_tlp(data_piece(records[i], 0, 4)));
+      void'(queue_tlp(data_piece(records[i], 0, Quarters)));
       group.push_back(records[i]);
       pnum = queue_tlp(meta_piece(group));
       expect_close(records[i], pnum, 1'b1);
@@ -1525,7 +1570,10 @@ module tb_gva_seal_inbound;
     per_record = real'(last_release_cycle - start) / real'(count);
     $display("tb_gva_seal_inbound: throughput %0d records in %0d cycles, %.1f cycles per record",
              count, last_release_cycle - start, per_record);
-    check(per_record <= 24.0, $sformatf("%.1f cycles per record, target 24", per_record));
+    // The target holds for the product's sizes, and other sizes report the figure only
+    if (ProductSizes) begin
+      check(per_record <= 24.0, $sformatf("%.1f cycles per record, target 24", per_record));
+    end
     lookup_delay_max = 3;
     end_test("throughput");
   endtask
@@ -1552,6 +1600,15 @@ module tb_gva_seal_inbound;
     end
   end
 
+  // Every monitor and checker samples at a rising clock edge, so none sees the random start state
+  // as long as the first edge falls inside the first reset
+  initial begin
+    @(posedge clk);
+    if (rst_n !== 1'b0) begin
+      $fatal(1, "tb_gva_seal_inbound: first clock edge outside the first reset");
+    end
+  end
+
   initial begin
     int unsigned seed;
     trace = $test$plusargs("trace");
@@ -1567,6 +1624,8 @@ module tb_gva_seal_inbound;
     cycle = 0;
     checks = 0;
     errors = 0;
+    outside_errors = 0;
+    in_test = 1'b0;
     tests_passed = 0;
     tests_failed = 0;
     ready_percent = 100;
@@ -1611,10 +1670,14 @@ module tb_gva_seal_inbound;
     load_random_keys();
     test_throughput(2000);
 
+    // Checks outside a test, such as the ready check after each reset, count as one failed test
+    if (outside_errors != 0) begin
+      tests_failed++;
+      $display("tb_gva_seal_inbound: FAIL checks outside a test (%0d errors)", outside_errors);
+    end
     $display("tb_gva_seal_inbound: %0d checks, %0d errors, %0d releases, %0d markers, %0d plain",
              checks, errors, releases_seen, markers_seen, plain_seen);
     $display("tb_gva_seal_inbound: %0d passed, %0d failed", tests_passed, tests_failed);
-    // A check that failed outside a test, before the first reset included, fails the run
     if (tests_failed != 0 || errors != 0) $fatal(1, "tb_gva_seal_inbound: failures");
     $finish;
   end
