@@ -31,7 +31,7 @@ Parameters
 
 The bridge passes its own values, and the formal harness builds the unit with 2 contexts, 2 hold
 buffers and 64-byte records. Context fields of the port structs keep their 4 bits, and their upper
-bits are zero at the smaller sizes. The register blocks of contexts at or above ``NUM_CONTEXTS``
+bits are zero at the smaller sizes. The zeroize mask ``keys_seal_zeroize`` has one bit per context. The register blocks of contexts at or above ``NUM_CONTEXTS``
 read zero and ignore writes.
 
 Storage

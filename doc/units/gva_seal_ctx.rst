@@ -114,6 +114,6 @@ The checker ``gva_seal_ctx_sva`` is bound to the block. It asserts that every ow
 
 The testbench ``tb_gva_seal_ctx`` drives random events of both stages, with back-to-back events of one context, and compares every count with a model of its own after each round. The model applies a register write in the cycle after the request. The testbench also checks reads during traffic, clears in the cycle of an event, the quarantine (threshold, release, release with a failure, threshold 0), saturation, the mark restore against a model of the inbound stage, and the timing of every response.
 
-The response data register loads in every cycle, because svc(E) reads it only with ``seal_svc_rsp_valid``. The block and ``gva_seal_ctx_counts`` take the parameter ``NUM_CONTEXTS``, which sets the stale bits, the table depths and the context index width. Register blocks of contexts at or above ``NUM_CONTEXTS`` read zero. The block also accepts ``NUM_TAGS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES`` and uses none of them.
+The response data register loads in every cycle, because svc(E) reads it only with ``seal_svc_rsp_valid``. The block and ``gva_seal_ctx_counts`` take the parameter ``NUM_CONTEXTS``, which sets the stale bits, the table depths, the quarantine mask and the context index width. Register blocks of contexts at or above ``NUM_CONTEXTS`` read zero. The block also takes ``NUM_HOLD_BUFFERS``, which sets the width of ``inb_ctx_free_buffers``.
 
 Synthesis of the block at the slow corner gives 1,619 cells without the four register files, with 198 ps of slack. That figure predates the request clock gate and was not measured again. Its largest flip-flop groups are the stale bits of the inbound counts (64), the request (49, now clock gated), the response data (32, now without a hold multiplexer) and the held low half of a mark (32).

@@ -33,18 +33,23 @@ The stage is split into six modules:
 
 Shared types are in ``gva_seal_inbound_pkg``.
 
-The stage takes the parameters ``NUM_CONTEXTS``, ``NUM_TAGS``, ``NUM_HOLD_BUFFERS`` and
-``RECORD_BYTES``. The anti-replay register file follows ``NUM_CONTEXTS``. The hold buffers, the
-tables and the buffer banks are still sized from the package, so elaboration stops with an error
-when ``NUM_HOLD_BUFFERS`` or ``RECORD_BYTES`` differs from the product value. ``NUM_TAGS`` is not
-used.
+The stage and its modules take the parameters ``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and
+``RECORD_BYTES``, with the product values as defaults, and gva_seal passes them down. Every array
+and index follows them: the buffer index and mask, the words of a record, the bank depth and
+address, the quarter bits, the record address, the keystream store and the anti-replay register
+file. Ports that cross to other units keep their product widths (a context is four bits), and the
+bits above the index are zero at smaller sizes. ``NUM_HOLD_BUFFERS`` must be a power of two of at
+least 2, and ``RECORD_BYTES`` a power of two from 64 to 256, or elaboration stops with an error.
+At the formal sizes (2 contexts, 2 hold buffers, 64-byte records) a record is one quarter of two
+words, and each bank holds one word of each buffer.
 
 Hold buffers
 ------------
 
 The buffers live in two ``fakeram7_64x256`` macros of 64 words of 256 bits. Word ``w`` (two
 beats) of buffer ``b`` is in bank ``w[0]`` at address ``{b, w[2:1]}``, so the eight words of a
-buffer alternate between the banks. A data piece writes one word every two beats. Each bank
+buffer alternate between the banks. At other sizes the address is ``{b, w >> 1}`` and the bank
+depth is the number of buffers times half the words of a record. A data piece writes one word every two beats. Each bank
 grants one access per cycle in this order: piece write, release read, verify read, scrub write.
 
 Each buffer has a state in flops (free, open, closed, scrubbing), its context, its 32-bit record
@@ -389,9 +394,9 @@ checks the released plaintext of every record, the header fields, the posted num
      - reset while a check writes its entry, the sweep length and that checks wait for it, every
        mark cleared, a restore and a TLP offered in the first cycle after reset, a restore in the
        first cycle after the sweep, and records checked from the cleared windows
-   * - sixteen closed buffers with the output stalled
+   * - every buffer closed with the output stalled
      - the stage stops taking TLPs and drops nothing
-   * - sixteen open buffers
+   * - every buffer open
      - the next new record is dropped and logged as ``HOLD_FULL_DROP``, the others complete
    * - rewrite after close
      - the rewrite opens a new buffer, the first record is released with its authenticated data
@@ -406,9 +411,22 @@ checks the released plaintext of every record, the header fields, the posted num
      - 2,000 records at no more than 24 cycles per record
 
 It takes ``+seed=N`` and ``+trace``, prints each test as it runs, ends with the line
-``tb_gva_seal_inbound: N passed, M failed`` and exits non-zero on a failed test, a failed check
-outside a test, an assertion or the watchdog. Reset is asserted before the first clock edge, so
-that no check or assertion samples the random start state. The restore test learns the distance
+``tb_gva_seal_inbound: N passed, M failed`` and exits non-zero on a failed test, an assertion or
+the watchdog. A failed check outside a test, such as the ready check after a reset, counts as one
+more failed test. Reset is asserted before the first clock edge, and the testbench stops at once
+if that edge comes outside reset, so no check or assertion samples the random start state.
+
+The testbench takes ``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES`` as parameters
+with the product values as defaults, and its model follows them. ``tb_gva_seal_inbound_formal``
+runs it at the formal sizes (test ``seal_in_formal``). There the vector records keep the first
+four blocks of each vector, whose ciphertext does not depend on the record size, their context is
+taken modulo the number of contexts, and their tag comes from the testbench's reference. Fixed
+contexts of the tests are taken modulo the number of contexts, and metadata groups hold at most
+as many records as there are buffers. Two checks apply at the product sizes only: a closed record
+waits for verify with the output stalled only when there are more than seven buffers (the
+verifier and the release queue take seven records), and the throughput target is the
+specification's for 256-byte records, so at other sizes the figure is printed and not checked. At
+the formal sizes the testbench measured 31.5 cycles per record (``make test ONLY=seal_in_formal``). The restore test learns the distance
 from the first GHASH block to the check offer on a first record and checks the offset it reached
 for every restore. The bound checker ``gva_seal_inbound_sva`` keeps a shadow of nonzero buffer words and
 asserts that a buffer is free and zero when it is allocated, that only open buffers take data,

@@ -197,11 +197,15 @@ register and the logged header.
 Parameters
 ----------
 
-The stage takes ``NUM_CONTEXTS``, ``NUM_TAGS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``, as every
-submodule of gva_seal does. ``NUM_CONTEXTS`` sets the record table depth, the per-context fields
-and the context index width, and the decision and the output stage take it too. The stage is built
-for 256-byte records only (four 64-byte pieces of 16 blocks), and elaboration stops with an error
-for any other ``RECORD_BYTES``. ``NUM_TAGS`` and ``NUM_HOLD_BUFFERS`` are not used.
+The stage, its decision and its output stage take ``NUM_CONTEXTS`` and ``RECORD_BYTES``, with the
+product values as defaults, and gva_seal passes them down. ``NUM_CONTEXTS`` sets the record table
+depth, the per-context fields and masks, and the context index width. Ports that cross to other
+units keep their product widths, and the context bits above the index are zero at smaller sizes.
+``RECORD_BYTES`` sets the number of 64-byte chunks in a record, which decides the last piece of a
+record, and the length block of the hash. The address bits above the record's chunks belong to
+the record index, so a piece must lie in one record. ``RECORD_BYTES`` must be a power of two from
+64 to 256, or elaboration stops with an error. At the formal sizes (2 contexts, 64-byte records)
+every record is one piece of four blocks.
 
 Performance
 -----------
@@ -290,6 +294,18 @@ testbench applies the precedence table to predict each TLP's outcome, and the ev
 compared at the end of every test. It takes ``+seed=N`` and ``+vectors=FILE``, prints each test
 and the measured figures, ends with ``tb_gva_seal_outbound: N passed, M failed``, and exits
 non-zero on a failure, an assertion or the watchdog.
+
+The testbench takes ``NUM_CONTEXTS`` and ``RECORD_BYTES`` as parameters with the product values as
+defaults. It computes each record's tag from the vector's H and E(K, J0), over the record's blocks
+and its own length block, and at the product sizes stops if that tag differs from the vector's.
+``tb_gva_seal_outbound_formal`` runs it at the formal sizes (test ``seal_out_formal``). There a
+vector record keeps its first four blocks and takes its context modulo the number of contexts,
+the ``drops`` test covers the rows that need no open record with whole-record pieces, the second
+half of ``malformed`` (a failed piece that leaves its record open) is left out because a record of
+fewer than three chunks has no such piece, and the throughput limits, which are the
+specification's for 256-byte records, are printed and not checked. At the formal sizes the
+testbench measured 8.0 cycles per record alone and 13.1 with the engines shared
+(``make test ONLY=seal_out_formal``).
 
 .. list-table::
    :header-rows: 1

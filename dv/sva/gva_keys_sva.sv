@@ -8,7 +8,7 @@ module gva_keys_sva
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
     /* verilator lint_on VARHIDDEN */
-    localparam int unsigned NUM_SLOTS   = 2 * NUM_CONTEXTS,
+    localparam int unsigned NUM_SLOTS = 2 * NUM_CONTEXTS,
     localparam int unsigned NUM_CLIENTS = 3
 ) (
     input logic clk,

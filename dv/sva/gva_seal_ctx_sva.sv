@@ -7,15 +7,15 @@ module gva_seal_ctx_sva
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS
     /* verilator lint_on VARHIDDEN */
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            svc_sec_valid,
-    input gva_sec_req_t    svc_sec_req,
-    input logic            seal_svc_rsp_valid,
-    input gva_sec_events_t ctx_svc_sec_events,
-    input gva_ctx_event_t  out_ctx_event,
-    input logic [NUM_CONTEXTS-1:0] ctx_quarantined,
-    input logic            ctx_inb_mark_valid
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               svc_sec_valid,
+    input gva_sec_req_t                       svc_sec_req,
+    input logic                               seal_svc_rsp_valid,
+    input gva_sec_events_t                    ctx_svc_sec_events,
+    input gva_ctx_event_t                     out_ctx_event,
+    input logic            [NUM_CONTEXTS-1:0] ctx_quarantined,
+    input logic                               ctx_inb_mark_valid
 );
 
   localparam int unsigned RESPONSE_CYCLES = 8;

@@ -143,6 +143,4 @@ endmodule
 
 bind gva_seal_outbound gva_seal_outbound_sva #(
     .NUM_CONTEXTS(NUM_CONTEXTS)
-) u_gva_seal_outbound_sva (
-    .*
-);
+) u_gva_seal_outbound_sva (.*);

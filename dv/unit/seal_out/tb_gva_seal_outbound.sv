@@ -1,6 +1,9 @@
 // Outbound sealing stage testbench
 
-module tb_gva_seal_outbound;
+module tb_gva_seal_outbound #(
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+);
   import gva_pkg::*;
   import gva_seal_pkg::*;
   import gva_aes_pkg::aes_req_t;
@@ -11,6 +14,10 @@ module tb_gva_seal_outbound;
   localparam int VectorCount = 64;
   localparam int WatchdogCycles = 20000;
   localparam int MaxTlpBeats = 40;
+  localparam int Chunks = RECORD_BYTES / 64;
+  localparam int Blocks = RECORD_BYTES / 16;
+  localparam bit ProductSizes = (NUM_CONTEXTS == gva_pkg::NUM_CONTEXTS) &&
+      (RECORD_BYTES == gva_pkg::RECORD_BYTES);
 
   // Vector word offsets
   localparam int WordKeyHigh = 0;
@@ -18,6 +25,7 @@ module tb_gva_seal_outbound;
   localparam int WordJ0 = 2;
   localparam int WordAad = 3;
   localparam int WordH = 4;
+  localparam int WordEkj0 = 5;
   localparam int WordPlain = 6;
   localparam int WordCipher = 22;
   localparam int WordTag = 39;
@@ -96,8 +104,8 @@ module tb_gva_seal_outbound;
   gva_key_result_t keys_out_result;
   logic out_keys_record_done;
   context_t out_keys_record_context;
-  context_mask_t keys_seal_zeroize;
-  context_mask_t ctx_quarantined;
+  logic [NUM_CONTEXTS-1:0] keys_seal_zeroize;
+  logic [NUM_CONTEXTS-1:0] ctx_quarantined;
   logic out_aes_req_valid;
   logic aes_out_req_ready;
   aes_req_t out_aes_req;
@@ -250,7 +258,10 @@ module tb_gva_seal_outbound;
   end
 
   // Design and engines
-  gva_seal_outbound u_dut (
+  gva_seal_outbound #(
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .RECORD_BYTES(RECORD_BYTES)
+  ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .rxp_seal_valid         (rxp_seal_valid),
@@ -756,7 +767,7 @@ module tb_gva_seal_outbound;
 
   // Address of a record's piece
   function automatic logic [63:0] piece_address(int vector, int first_chunk);
-    return 64'h0000_0012_0000_0000 | (64'(vector_record[vector][15:0]) << 8) |
+    return 64'h0000_0012_0000_0000 | (64'(vector_record[vector][15:0]) << $clog2(RECORD_BYTES)) |
         64'(first_chunk * 64);
   endfunction
 
@@ -817,11 +828,11 @@ module tb_gva_seal_outbound;
       6: beats = beats + 1;
       default: ;
     endcase
-    rule_break = (piece.rule != 0 && piece.rule < 5) || end_chunk > 4;
+    rule_break = (piece.rule != 0 && piece.rule < 5) || end_chunk > Chunks;
 
     // Decide as the precedence table says
     sealed = 1'b0;
-    final_piece = end_chunk == 4;
+    final_piece = end_chunk == Chunks;
     record_vector = vector;
     if (piece.zeroize) begin
       sealed = 1'b1;
@@ -944,22 +955,23 @@ module tb_gva_seal_outbound;
     end
   endfunction
 
-  // A whole record in one to four pieces
+  // A whole record in one to four pieces, at most one per chunk
   function automatic void send_record(int vector, int pieces);
     int cuts  [5];
     int count;
+    if (pieces > Chunks) pieces = Chunks;
     count   = 0;
     cuts[0] = 0;
-    for (int chunk = 1; chunk < 4; chunk++) begin
+    for (int chunk = 1; chunk < Chunks; chunk++) begin
       if (count < pieces - 1 && (random_below(
-              4 - chunk
-          ) < pieces - 1 - count || 4 - chunk == pieces - 1 - count)) begin
+              Chunks - chunk
+          ) < pieces - 1 - count || Chunks - chunk == pieces - 1 - count)) begin
         count++;
         cuts[count] = chunk;
       end
     end
     count++;
-    cuts[count] = 4;
+    cuts[count] = Chunks;
     for (int piece = 0; piece < count; piece++) begin
       send_piece('{vector: vector, first_chunk: cuts[piece], chunks: cuts[piece+1] - cuts[piece],
                  poisoned: 1'b0, rule: 0, alloc: AllocOk, zeroize: 1'b0});
@@ -1226,17 +1238,17 @@ module tb_gva_seal_outbound;
         end
         if (vector < 0) continue;
         last_vector[vector_context[vector]] = vector;
-        pieces = 1 + random_below(4);
+        pieces = 1 + random_below(Chunks);
         active_cuts[lane][0] = 0;
         active_pieces[lane] = 0;
-        for (int chunk = 1; chunk < 4; chunk++) begin
+        for (int chunk = 1; chunk < Chunks; chunk++) begin
           if (active_pieces[lane] < pieces - 1 && random_below(2) == 0) begin
             active_pieces[lane]++;
             active_cuts[lane][active_pieces[lane]] = chunk;
           end
         end
         active_pieces[lane]++;
-        active_cuts[lane][active_pieces[lane]] = 4;
+        active_cuts[lane][active_pieces[lane]] = Chunks;
         active_piece[lane] = 0;
         active_vector[lane] = vector;
         started++;
@@ -1276,69 +1288,97 @@ module tb_gva_seal_outbound;
     $display("tb_gva_seal_outbound: drops on context %0d with vectors %0d and %0d", context_a,
              vector_a, vector_b);
 
-    // Row 1: poison abandons the open record, so its next piece falls to row 8
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 1, poisoned: 1, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    drain(20000);
-
-    // Row 2: each shape rule, with the open record kept open
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    for (int rule = 1; rule <= 4; rule++) begin
-      send_piece('{vector: vector_a, first_chunk: 1, chunks: 1, poisoned: 0, rule: rule,
+    if (Chunks == 4) begin
+      // Row 1: poison abandons the open record, so its next piece falls to row 8
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
                  alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 1, chunks: 1, poisoned: 1, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
+
+      // Row 2: each shape rule, with the open record kept open
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      for (int rule = 1; rule <= 4; rule++) begin
+        send_piece('{vector: vector_a, first_chunk: 1, chunks: 1, poisoned: 0, rule: rule,
+                   alloc: AllocOk, zeroize: 0});
+      end
+      send_piece('{vector: vector_a, first_chunk: 3, chunks: 2, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+
+      // Row 8 keeps the record open, and row 7 then completes it
+      send_piece('{vector: vector_a, first_chunk: 2, chunks: 1, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
+
+      // Row 3: quarantine abandons the open record
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 2, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
+      ctx_quarantined[context_a]   = 1'b1;
+      model_quarantined[context_a] = 1'b1;
+      send_piece('{vector: vector_a, first_chunk: 2, chunks: 2, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
+      ctx_quarantined[context_a]   = 1'b0;
+      model_quarantined[context_a] = 1'b0;
+
+      // Rows 4 and 5: no key and exhausted, each abandoning the open record
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
+                 alloc: AllocNoKey, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 2, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
+                 alloc: AllocExhausted, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 2, chunks: 2, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
+
+      // Row 6: a new record abandons the open one
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_b, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
+    end else begin
+      // Records of fewer than four chunks: every row that needs no open record, each piece a
+      // whole record
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: Chunks, poisoned: 1, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      for (int rule = 1; rule <= 4; rule++) begin
+        send_piece('{vector: vector_a, first_chunk: 0, chunks: Chunks, poisoned: 0, rule: rule,
+                   alloc: AllocOk, zeroize: 0});
+      end
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: Chunks + 1, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
+      ctx_quarantined[context_a]   = 1'b1;
+      model_quarantined[context_a] = 1'b1;
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: Chunks, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
+      ctx_quarantined[context_a]   = 1'b0;
+      model_quarantined[context_a] = 1'b0;
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: Chunks, poisoned: 0, rule: 0,
+                 alloc: AllocNoKey, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: Chunks, poisoned: 0, rule: 0,
+                 alloc: AllocExhausted, zeroize: 0});
+      send_piece('{vector: vector_b, first_chunk: 0, chunks: Chunks, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      drain(20000);
     end
-    send_piece('{vector: vector_a, first_chunk: 3, chunks: 2, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-
-    // Row 8 keeps the record open, and row 7 then completes it
-    send_piece('{vector: vector_a, first_chunk: 2, chunks: 1, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    drain(20000);
-
-    // Row 3: quarantine abandons the open record
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 2, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    drain(20000);
-    ctx_quarantined[context_a]   = 1'b1;
-    model_quarantined[context_a] = 1'b1;
-    send_piece('{vector: vector_a, first_chunk: 2, chunks: 2, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    drain(20000);
-    ctx_quarantined[context_a]   = 1'b0;
-    model_quarantined[context_a] = 1'b0;
-
-    // Rows 4 and 5: no key and exhausted, each abandoning the open record
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
-               alloc: AllocNoKey, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 2, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
-               alloc: AllocExhausted, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 2, chunks: 2, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    drain(20000);
-
-    // Row 6: a new record abandons the open one
-    send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_b, first_chunk: 0, chunks: 4, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    send_piece('{vector: vector_a, first_chunk: 1, chunks: 3, poisoned: 0, rule: 0,
-               alloc: AllocOk, zeroize: 0});
-    drain(20000);
     check_records_done();
     if (seal_svc_error.header == '0) fail("error log header is zero");
     finish_test("drops");
@@ -1356,25 +1396,26 @@ module tb_gva_seal_outbound;
       int first_chunk;
       vector = pick_vector(1'b0, last_vector);
       last_vector[vector_context[vector]] = vector;
-      first_chunk = random_below(4);
+      first_chunk = random_below(Chunks);
       if (first_chunk != 0) begin
         send_piece('{vector: vector, first_chunk: 0, chunks: first_chunk, poisoned: 0, rule: 0,
                    alloc: AllocOk, zeroize: 0});
       end
-      send_piece('{vector: vector, first_chunk: first_chunk, chunks: 4 - first_chunk,
+      send_piece('{vector: vector, first_chunk: first_chunk, chunks: Chunks - first_chunk,
                  poisoned: 0, rule: (random_below(3) == 0) ? 0 : 5 + random_below(2),
                  alloc: AllocOk, zeroize: 0});
       if (random_below(4) == 0) send_plain(1 + random_below(64), 1'b0);
     end
     drain(100000);
 
-    // A failed piece that leaves its record open abandons the record
-    for (int index = 0; index < 8; index++) begin
+    // A failed piece that leaves its record open abandons the record. Records of fewer than
+    // three chunks have no such piece.
+    for (int index = 0; index < ((Chunks >= 3) ? 8 : 0); index++) begin
       int vector;
       int first_chunk;
       vector = pick_vector(1'b0, last_vector);
       last_vector[vector_context[vector]] = vector;
-      first_chunk = 1 + random_below(2);
+      first_chunk = 1 + random_below(Chunks - 2);
       send_piece('{vector: vector, first_chunk: 0, chunks: first_chunk, poisoned: 0, rule: 0,
                  alloc: AllocOk, zeroize: 0});
       send_piece('{vector: vector, first_chunk: first_chunk, chunks: 1, poisoned: 0,
@@ -1415,7 +1456,7 @@ module tb_gva_seal_outbound;
       end
       foreach (zeroized[index]) zeroized[index] = 1'b0;
       for (int record = 0; record < 3; record++) begin
-        for (int piece = 0; piece < 4; piece++) begin
+        for (int piece = 0; piece < Chunks; piece++) begin
           if (record < records_a.size()) begin
             send_piece('{vector: records_a[record], first_chunk: piece, chunks: 1, poisoned: 0,
                        rule: 0, alloc: AllocOk, zeroize: 1});
@@ -1432,7 +1473,7 @@ module tb_gva_seal_outbound;
       while (wait_cycles < 5000) begin
         @(posedge clk);
         wait_cycles++;
-        if (seal_txo_valid && !seal_txo_beat.sop && observed_count > 1 + round % 5 &&
+        if (seal_txo_valid && !seal_txo_beat.sop && observed_count > 1 + round % ((Blocks > 4) ? 5 : 3) &&
             observed_desc.sealed && observed_desc.context_id == context_t'(context_a) &&
             !observed_desc.marker && observed_desc.hdr.length_dw != 10'd8)
           break;
@@ -1461,6 +1502,7 @@ module tb_gva_seal_outbound;
     longint span;
     real per_record;
     reset_dut(shared);
+    if (pieces > Chunks) pieces = Chunks;
     rx_gap_percent = 0;
     tx_stall_percent = 0;
     lookup_stall_percent = 0;
@@ -1473,8 +1515,8 @@ module tb_gva_seal_outbound;
       while (!vector_usable[vector] || last_vector[vector_context[vector]] == vector);
       last_vector[vector_context[vector]] = vector;
       for (int piece = 0; piece < pieces; piece++) begin
-        send_piece('{vector: vector, first_chunk: piece * (4 / pieces), chunks: 4 / pieces,
-                   poisoned: 0, rule: 0, alloc: AllocOk, zeroize: 0});
+        send_piece('{vector: vector, first_chunk: piece * (Chunks / pieces),
+                   chunks: Chunks / pieces, poisoned: 0, rule: 0, alloc: AllocOk, zeroize: 0});
       end
     end
     drain(count * 60 + 2000);
@@ -1483,7 +1525,10 @@ module tb_gva_seal_outbound;
     $display(
         "tb_gva_seal_outbound: %s: %0d records of %0d TLPs in %0d cycles, %0.2f cycles per record (limit %0d)",
         name, count, pieces, span, per_record, limit);
-    if (per_record > real'(limit)) fail($sformatf("%0.2f cycles per record", per_record));
+    // The limits hold for the product's sizes, and other sizes report the figure only
+    if (ProductSizes && per_record > real'(limit)) begin
+      fail($sformatf("%0.2f cycles per record", per_record));
+    end
     lookup_stall_percent = 10;
     lookup_latency_max   = 4;
     check_records_done();
@@ -1508,7 +1553,7 @@ module tb_gva_seal_outbound;
       vector_counter[vector] = vectors[base+WordJ0][95:32];
       aad = block_to_beat(vectors[base+WordAad]);
       vector_record[vector] = aad[63:0];
-      vector_context[vector] = aad[64+:CONTEXT_W];
+      vector_context[vector] = context_t'(aad[64+:CONTEXT_W] % NUM_CONTEXTS);
       vector_epoch[vector] = aad[127:96];
       vector_h[vector] = vectors[base+WordH];
       for (int block = 0; block < 16; block++) begin
@@ -1516,6 +1561,24 @@ module tb_gva_seal_outbound;
         vector_cipher[vector][block] = vectors[base+WordCipher+block];
       end
       vector_tag[vector] = vectors[base+WordTag];
+
+      // Tag of the record at the sizes under test, from the vector's H and E(K, J0), with the
+      // context taken into range. At the product's sizes it must equal the vector's tag.
+      if (!ProductSizes) aad[64+:8] = 8'(vector_context[vector]);
+      begin
+        logic [127:0] hash = '0;
+        hash = gf_mul(hash ^ block_to_beat(aad), vector_h[vector]);
+        for (int block = 0; block < Blocks; block++) begin
+          hash = gf_mul(hash ^ vector_cipher[vector][block], vector_h[vector]);
+        end
+        hash = gf_mul(hash ^ {64'd128, 64'(RECORD_BYTES * 8)}, vector_h[vector]);
+        hash ^= vectors[base+WordEkj0];
+        if (ProductSizes && hash != vector_tag[vector]) begin
+          $fatal(1, "tb_gva_seal_outbound: reference tag of vector %0d differs from the file",
+                 vector);
+        end
+        vector_tag[vector] = hash;
+      end
       vector_usable[vector] = vector_record[vector][63:32] == '0 && aad[71:68] == '0 &&
           vectors[base+WordJ0][31:0] == 32'd1 && aad[95:72] == '0;
     end
