@@ -14,10 +14,16 @@ package gva_seal_inbound_pkg;
   // AES routing tag: top bit set for keystream blocks
   localparam int unsigned AES_TAG_KEYSTREAM = 7;
 
-  // Buffer index and mask at the product's sizes, for checkers bound at those sizes. The stage
-  // itself derives both from its parameters.
-  typedef logic [$clog2(NUM_HOLD_BUFFERS)-1:0] buffer_t;
+  // Geometry and types at the product's sizes, for checkers and proof harnesses built at those
+  // sizes. The stage derives its own from its parameters.
+  localparam int unsigned BUFFER_W = $clog2(NUM_HOLD_BUFFERS);
+  localparam int unsigned BANK_ADDR_W = $clog2(
+      NUM_HOLD_BUFFERS * RECORD_BYTES / (WORD_W / 8) / NUM_BANKS
+  );
+
+  typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [NUM_HOLD_BUFFERS-1:0] buffer_mask_t;
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
   typedef enum logic [1:0] {
     BUFFER_FREE   = 2'd0,
@@ -41,6 +47,24 @@ package gva_seal_inbound_pkg;
     RECORD_TAG_FAIL = 2'd1,
     RECORD_REPLAY   = 2'd2
   } record_verdict_e;
+
+  // Output ticket, in posted order, at the product's sizes
+  typedef struct packed {
+    logic    release_record;
+    buffer_t buffer;
+    pnum_t   pnum;
+    logic    last;
+  } ticket_t;
+
+  // Decided record waiting for its ticket, at the product's sizes
+  typedef struct packed {
+    buffer_t       buffer;
+    context_t      context_id;
+    logic          slot;
+    logic          hold;
+    logic          release_record;
+    scrub_reason_e reason;
+  } decided_record_t;
 
   // Metadata of one record
   typedef struct packed {
