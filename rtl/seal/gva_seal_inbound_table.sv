@@ -179,8 +179,9 @@ module gva_seal_inbound_table
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_scrub_bank
     assign scrub_write[bank] = init_q || (scrub_active_q && !scrub_bank_done_q[bank]);
-    assign scrub_addr[bank] = init_q ? init_addr_q : ((bank_addr_t'(scrub_buffer_q) << BANK_WORD_W) |
-        (bank_addr_t'(scrub_count_q[bank]) & bank_addr_t'(BANK_WORDS - 1)));
+    assign scrub_addr[bank] = init_q ? init_addr_q :
+        ((bank_addr_t'(scrub_buffer_q) << BANK_WORD_W) |
+         (bank_addr_t'(scrub_count_q[bank]) & bank_addr_t'(BANK_WORDS - 1)));
     assign scrub_bank_last[bank] = scrub_bank_done_q[bank] ||
         (scrub_grant[bank] && (scrub_count_q[bank] == BANK_COUNT_W'(BANK_WORDS - 1)));
   end
