@@ -41,7 +41,8 @@ file. Ports that cross to other units keep their product widths (a context is fo
 bits above the index are zero at smaller sizes. ``NUM_HOLD_BUFFERS`` must be a power of two of at
 least 2, and ``RECORD_BYTES`` a power of two from 64 to 256, or elaboration stops with an error.
 At the formal sizes (2 contexts, 2 hold buffers, 64-byte records) a record is one quarter of two
-words, and each bank holds one word of each buffer.
+words, and each bank holds one word of each buffer. The banks and register files keep their
+macros at every size, and the RAM wrappers pad the shorter addresses.
 
 Hold buffers
 ------------

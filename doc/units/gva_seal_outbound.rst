@@ -205,7 +205,8 @@ units keep their product widths, and the context bits above the index are zero a
 record, and the length block of the hash. The address bits above the record's chunks belong to
 the record index, so a piece must lie in one record. ``RECORD_BYTES`` must be a power of two from
 64 to 256, or elaboration stops with an error. At the formal sizes (2 contexts, 64-byte records)
-every record is one piece of four blocks.
+every record is one piece of four blocks. The record table and the saved hash states keep their
+register-file macros at every size, and the RAM wrapper pads the shorter address.
 
 Performance
 -----------
