@@ -115,7 +115,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 4 | After the host link goes down and comes back two or three times with four sealed reads in flight, no read leaves H TX any more (`top_sealed_read_link_stages`, known failure). | Not analysed. The `read_sealed` unit test of link down with the walker full, followed by a full load, passes. |
 | 5 | A zeroize with four sealed reads in flight makes the verifier checker's `a_record_hold` fire, and counts up to three tag failures per zeroized read in `TAG_FAIL`, `CTX_TAG_FAIL_COUNT` and `CTX_QUARANTINE_FAILS` (`top_sealed_read_abort_load`, known failure). | The specification does not say whether a failing sealed read counts one failure or one per record whose tag check was running. The checker finding is not analysed. |
 | 6 | Reads of `UNSUPPORTED_POSTED` on side E under a stream of events and clears come back 1 to 10 above the count that the model allows (`top_counter_monotonic`, known failure). | Not analysed. The svc unit test of reads in every cycle of an update passes, with the assertion that a counter never decreases except when cleared. |
-| 7 | Of the five required proofs, three are proofs and two are bounded checks: one final completion per read (4 tags, 28 steps, about 12 cycles after reset, which reaches no timeout and no decrypted completion) and no inbound beat before its tag check (30 steps, 13 cycles, before the first release). Both inbound proofs run at the product's sizes. | The two `prove` tasks time out at 600 s and are listed as known in `dv/formal/known_undecided.txt`. The sealing stages now build at 2 contexts, 2 hold buffers and 64-byte records, and their unit tests also run at those sizes (`seal_in_formal`, `seal_out_formal`), but the proofs have not been run there yet. At those sizes the lint of gva_seal still warns at the mask ports of the sealed-read verifier, and that of gva_bridge at the read tracker, the AES key-read port and the bridge's zeroize mask. The read checker covers only the safety half of "exactly one". |
+| 7 | Of the five required proofs, three are proofs and two are bounded checks: one final completion per read (4 tags, 28 steps, about 12 cycles after reset, which reaches no timeout and no decrypted completion) and no inbound beat before its tag check (30 steps, 13 cycles, before the first release). Both inbound proofs run at the product's sizes. | The two `prove` tasks time out at 600 s and are listed as known in `dv/formal/known_undecided.txt`. The sealing stages build at 2 contexts, 2 hold buffers and 64-byte records, and their unit tests run at those sizes too (`seal_in_formal`, `seal_out_formal`), but the proofs have not been run there yet. At those sizes the lint of gva_seal still warns at the mask ports of the sealed-read verifier, and that of gva_bridge at the read tracker, the AES key-read port and the bridge's zeroize mask. The read checker covers only the safety half of "exactly one". |
 | 8 | `make pnr` fails after two attempts. The best run routes every net but leaves 837 router DRC violations, misses setup by 291 ps at the slow corner, and never reaches the routed netlist's equivalence check. | The violations lie at the pin edges of the ten fakeregfile_128x64 macros (verifier keystream buffer and the xlate tables), whose M4 power straps start 24 nm past their pins. The worst path is the combinational ready chain from the inbound intake's `in_desc_q` through rx_route, xlate and rx_decode to `brg_hctl_rx_ready`. The equivalence check of the whole synthesized netlist gave no answer within 2,400 s, while single units pass. See `doc/signoff.rst`. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
