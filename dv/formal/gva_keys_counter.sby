@@ -6,10 +6,10 @@ cover
 [options]
 prove: mode prove
 prove: depth 4
-prove: timeout 600
+prove: timeout 120
 bmc: mode bmc
 bmc: depth 32
-bmc: timeout 1500
+bmc: timeout 300
 cover: mode cover
 cover: depth 120
 cover: timeout 1800

@@ -8,10 +8,10 @@ prove: mode prove
 prove: timeout 600
 bmc: mode bmc
 bmc: depth 28
-bmc: timeout 900
+bmc: timeout 600
 cover: mode cover
-cover: depth 24
-cover: timeout 2400
+cover: depth 26
+cover: timeout 1800
 multiclock on
 
 [engines]

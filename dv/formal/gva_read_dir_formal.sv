@@ -5,7 +5,11 @@ module gva_read_dir_formal
   import gva_read_pkg::*;
 #(
     localparam int unsigned FormalTags = 4,
-    localparam int unsigned FormalTagW = $clog2(FormalTags)
+    localparam int unsigned FormalTagW = $clog2(FormalTags),
+    // The unit clamps the timeout to 50 us, so this is the shortest one
+    localparam logic [15:0] FormalTimeoutUs = 16'd50,
+    // Cycles from the offer of a read to its final completion in a fair run
+    localparam int unsigned LiveBound = 1000
 ) (
     input logic                                 rxp_npt_valid,
     input gva_desc_t                            rxp_npt_desc,
@@ -98,7 +102,7 @@ module gva_read_dir_formal
       .completer_status     (completer_status),
       .completer_pnum_next  (completer_pnum_next),
       .svc_npt_tick_us      (svc_npt_tick_us),
-      .svc_npt_timeout_us   (16'd50),
+      .svc_npt_timeout_us   (FormalTimeoutUs),
       .npt_requester_events (npt_requester_events),
       .npt_completer_events (npt_completer_events),
       .npt_completer_error  (npt_completer_error),
@@ -283,6 +287,52 @@ module gva_read_dir_formal
     end
   end
 
+
+  // Fair runs
+  // A free constant picks fair runs, in which the microsecond tick comes in
+  // every cycle, TX takes an offer within two cycles, the completer finishes
+  // a completion it has started, and the verifier answers without stalling.
+  // The liveness check applies to fair runs, and the safety checks to every
+  // run.
+  logic fair_q;
+  logic npt_stalled_q;
+  logic cpb_stalled_q;
+  logic cpl_gap_q;
+  logic record_stalled_q;
+  logic line_stalled_q;
+
+  // Hold the free choice
+  always_ff @(posedge clk) begin
+    fair_q <= fair_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      npt_stalled_q    <= 1'b0;
+      cpb_stalled_q    <= 1'b0;
+      cpl_gap_q        <= 1'b0;
+      record_stalled_q <= 1'b0;
+      line_stalled_q   <= 1'b0;
+    end else begin
+      npt_stalled_q    <= npt_txo_valid && !txo_npt_ready;
+      cpb_stalled_q    <= cpb_txo_valid && !txo_cpb_ready;
+      cpl_gap_q        <= cpl_open_q && !rxp_cpl_valid;
+      record_stalled_q <= npt_rd_record_valid && !rd_npt_record_ready;
+      line_stalled_q   <= npt_rd_line_valid && !rd_npt_line_ready;
+    end
+  end
+
+  always_comb begin
+    if (sample && fair_q) begin
+      assume (svc_npt_tick_us);
+      assume (!npt_stalled_q || txo_npt_ready);
+      assume (!cpb_stalled_q || txo_cpb_ready);
+      assume (!cpl_gap_q || rxp_cpl_valid);
+      assume (!record_stalled_q || rd_npt_record_ready);
+      assume (!line_stalled_q || rd_npt_line_ready);
+    end
+  end
+
   // Sealed-read verifier
   // The verifier side is free under the handshake rules of the read tracker.
   // A record may get a pass or a fail at any time after its start, at most
@@ -290,6 +340,9 @@ module gva_read_dir_formal
   // Busy is free but never stays high for more than BusyLimit cycles. Line
   // ready, record ready and the keystream are free.
   logic [FormalTags-1:0] record_open_q;
+  logic [FormalTags-1:0] record_lines_q;
+  logic record_due;
+  logic line_last;
   logic result_held_q;
   gva_rd_result_t result_q;
   logic [2:0] busy_cycles_q[FormalTags];
@@ -298,6 +351,9 @@ module gva_read_dir_formal
 
   assign result_fire = rd_npt_result_valid && npt_rd_result_ready;
   assign result_dropped = npt_rd_release_valid && (npt_rd_release_tag == rd_npt_result.tag);
+  assign line_last = npt_rd_line_valid && rd_npt_line_ready && (npt_rd_line.kind == READ_DATA) &&
+      (npt_rd_line.line == '1);
+  assign record_due = (record_open_q & record_lines_q) != '0;
 
   always_comb begin
     if (!rst_n) begin
@@ -315,12 +371,18 @@ module gva_read_dir_formal
       for (int tag = 0; tag < FormalTags; tag++) begin
         assume (!rd_npt_busy[tag] || (busy_cycles_q[tag] < 3'(BusyLimit)));
       end
+
+      // In a fair run a record whose last data line is in gets its result
+      if (fair_q && record_due) begin
+        assume (rd_npt_result_valid);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_open_q <= '0;
+      record_lines_q <= '0;
       result_held_q <= 1'b0;
       result_q      <= '0;
       for (int tag = 0; tag < FormalTags; tag++) begin
@@ -332,9 +394,13 @@ module gva_read_dir_formal
       for (int tag = 0; tag < FormalTags; tag++) begin
         if (npt_rd_record_valid && rd_npt_record_ready && (npt_rd_record.tag == tag_index_t'(tag))) begin
           record_open_q[tag] <= 1'b1;
+          record_lines_q[tag] <= 1'b0;
         end else if ((result_fire && (rd_npt_result.tag == tag_index_t'(tag))) ||
                      (npt_rd_release_valid && (npt_rd_release_tag == tag_index_t'(tag)))) begin
           record_open_q[tag] <= 1'b0;
+          record_lines_q[tag] <= 1'b0;
+        end else if (line_last && (npt_rd_line.tag == tag_index_t'(tag))) begin
+          record_lines_q[tag] <= 1'b1;
         end
         busy_cycles_q[tag] <= rd_npt_busy[tag] ? busy_cycles_q[tag] + 1'b1 : '0;
       end
@@ -352,12 +418,76 @@ module gva_read_dir_formal
     end
   end
 
-  // Sealed reads are reached
+  // Count the cycles of the watched read until its final completion
+  localparam int unsigned AgeW = $clog2(LiveBound + 1);
+
+  logic [AgeW-1:0] watch_age_q;
+  logic watch_open;
+
+  assign watch_open = (watch_state_q != WATCH_IDLE) && !watch_final_q && !watch_excused_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_age_q <= '0;
+    end else if (watch_open && (watch_age_q != AgeW'(LiveBound))) begin
+      watch_age_q <= watch_age_q + 1'b1;
+    end
+  end
+
+  // At least one final completion within the bound in a fair run
+  always_comb begin
+    if (sample) begin
+      final_within_bound_a : assert (!(fair_q && watch_open && (watch_age_q == AgeW'(LiveBound))));
+    end
+  end
+
+  // Metadata groups never hold every tag
+  // A metadata tag that lost its group to a link down still waits for its
+  // timeout, so only the tags that still serve a group are counted.
+  logic [FormalTagW:0] meta_tags;
+
+  always_comb begin
+    meta_tags = '0;
+    for (int tag = 0; tag < FormalTags; tag++) begin
+      if (u_dut.u_np_track.u_tags.gen_sealed.meta_q[tag] &&
+          (u_dut.u_np_track.u_tags.tag_state_q[tag] == 2'd1) &&
+          !u_dut.u_np_track.u_tags.tag_detached_q[tag] &&
+          !u_dut.u_np_track.u_tags.tag_expired_q[tag]) begin
+        meta_tags = meta_tags + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (sample) begin
+      meta_leaves_tag_a : assert (meta_tags < (FormalTagW + 1)'(FormalTags));
+    end
+  end
+
+  // Events that the bounded search must reach
+  logic completer_was_down_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completer_was_down_q <= 1'b0;
+    end else if (watch_state_q == WATCH_IDLE) begin
+      completer_was_down_q <= 1'b0;
+    end else if (!completer_status.link_up) begin
+      completer_was_down_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (sample) begin
       record_start_c : cover (npt_rd_record_valid && rd_npt_record_ready);
       result_pass_c : cover (result_fire && rd_npt_result.pass);
       sealed_final_c : cover (out_watched && out_final && watch_sealed_q);
+      decrypted_final_c :
+      cover (out_watched && out_final && watch_sealed_q && (cpb_txo_desc.hdr.status == CPL_SC));
+      link_down_final_c :
+      cover (out_watched && out_final && completer_was_down_q && (cpb_txo_desc.hdr.status != CPL_SC));
+      timeout_c : cover (u_dut.u_np_track.sweep_fire);
+      fair_final_c : cover (fair_q && out_watched && out_final && !watch_excused_q);
     end
   end
 

@@ -6,7 +6,11 @@ module gva_seal_inbound_release_formal
   import gva_seal_inbound_pkg::*;
   import gva_aes_pkg::*;
   import gva_ghash_pkg::*;
-(
+#(
+    localparam int unsigned FormalContexts = 2,
+    localparam int unsigned FormalBuffers = 2,
+    localparam int unsigned FormalRecordBytes = 64
+) (
     input logic              rxp_seal_valid,
     input gva_beat_t         rxp_seal_beat,
     input gva_desc_t         rxp_seal_desc,
@@ -17,8 +21,8 @@ module gva_seal_inbound_release_formal
     input logic              keys_inb_lookup_ready,
     input logic              keys_inb_result_pick,
     input gva_key_result_t   keys_inb_result,
-    input context_mask_t     keys_seal_zeroize,
-    input context_mask_t     ctx_quarantined,
+    input logic [FormalContexts-1:0] keys_seal_zeroize,
+    input logic [FormalContexts-1:0] ctx_quarantined,
     input logic              ctx_inb_mark_valid,
     input context_t          ctx_inb_mark_context,
     input record_counter_t   ctx_inb_mark,
@@ -48,6 +52,26 @@ module gva_seal_inbound_release_formal
   // after each last block, and the key store answers each lookup once, after
   // any delay.
   localparam int unsigned AES_LATENCY = 16;
+  localparam int unsigned BUFFER_W = $clog2(FormalBuffers);
+
+  typedef logic [BUFFER_W-1:0] buffer_t;
+  typedef logic [FormalBuffers-1:0] buffer_mask_t;
+
+  typedef struct packed {
+    logic    release_record;
+    buffer_t buffer;
+    pnum_t   pnum;
+    logic    last;
+  } ticket_t;
+
+  typedef struct packed {
+    buffer_t       buffer;
+    context_t      context_id;
+    logic          slot;
+    logic          hold;
+    logic          release_record;
+    scrub_reason_e reason;
+  } decided_record_t;
   localparam int unsigned GHASH_LATENCY = 2;
 
   logic              seal_txo_valid;
@@ -63,7 +87,11 @@ module gva_seal_inbound_release_formal
   gva_ghash_blk_t    inb_ghash_blk;
   logic              ghash_inb_result_valid;
 
-  gva_seal_inbound u_dut (
+  gva_seal_inbound #(
+      .NUM_CONTEXTS    (FormalContexts),
+      .NUM_HOLD_BUFFERS(FormalBuffers),
+      .RECORD_BYTES    (FormalRecordBytes)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .rxp_seal_valid        (rxp_seal_valid),
@@ -240,14 +268,24 @@ module gva_seal_inbound_release_formal
     end
   end
 
+  // A release is reached
+  always_comb begin
+    if (sample) begin
+      release_c : cover (seal_txo_valid && txo_seal_ready && release_out_q);
+      release_last_c : cover (seal_txo_valid && txo_seal_ready && release_out_q && seal_txo_beat.eop);
+    end
+  end
+
   // Induction invariants
   // Records are numbered in close order (mod 64). The harness keeps the
   // buffer of each number, the number of each buffer and the number of each
   // ticket, and ties the ticket
   // queue, the verify queue and stages and the decided FIFO to that order,
   // so the head release ticket and the head decided record are one record.
-  localparam int unsigned SEQ_W = 6;
-  localparam int unsigned TICKETS = 2 * NUM_HOLD_BUFFERS;
+  localparam int unsigned SEQ_W = 3;
+  localparam int unsigned TICKETS = 2 * FormalBuffers;
+  localparam int unsigned TICKET_INDEX_W = $clog2(TICKETS);
+  localparam int unsigned TICKET_COUNT_W = $clog2(TICKETS + 1);
   localparam int unsigned DECIDED = 4;
 
   typedef logic [SEQ_W-1:0] seq_t;
@@ -255,7 +293,7 @@ module gva_seal_inbound_release_formal
   seq_t closes_q;
   seq_t popped_q;
   buffer_t seq_buffer_q[2**SEQ_W];
-  seq_t buffer_seq_q[NUM_HOLD_BUFFERS];
+  seq_t buffer_seq_q[FormalBuffers];
   seq_t ticket_head_seq_q;
   seq_t ticket_seq_q[TICKETS];
 
@@ -290,7 +328,7 @@ module gva_seal_inbound_release_formal
 
   // Records in order: decided FIFO, result, hash, prepare, verify queue
   logic [2:0] decided_count;
-  logic [4:0] queue_count;
+  logic [BUFFER_W+1:0] queue_count;
   logic result_held;
   logic hash_held;
   logic prep_held;
@@ -298,12 +336,13 @@ module gva_seal_inbound_release_formal
   seq_t hash_seq;
   seq_t prep_seq;
   seq_t queue_seq;
-  logic [5:0] ticket_count;
-  logic [4:0] closed_count;
+  logic [TICKET_COUNT_W-1:0] ticket_count;
+  logic [BUFFER_W+1:0] closed_count;
 
   assign decided_count = 3'(u_dut.u_release.u_decided.count);
-  assign queue_count = 5'(u_dut.u_verify.queue_stored_q) + 5'(u_dut.u_verify.queue_valid_q);
-  assign ticket_count = 6'(u_dut.u_release.ticket_count_q);
+  assign queue_count = (BUFFER_W + 2)'(u_dut.u_verify.queue_stored_q) +
+      (BUFFER_W + 2)'(u_dut.u_verify.queue_valid_q);
+  assign ticket_count = u_dut.u_release.ticket_count_q;
   assign result_held = u_dut.u_verify.result_valid_q;
   assign hash_held = u_dut.u_verify.hash_valid_q;
   assign prep_held = (u_dut.u_verify.prep_state_q != 3'd0);
@@ -314,8 +353,8 @@ module gva_seal_inbound_release_formal
 
   always_comb begin
     closed_count = '0;
-    for (int buffer = 0; buffer < NUM_HOLD_BUFFERS; buffer++) begin
-      closed_count += 5'(u_dut.u_table.state_q[buffer] == BUFFER_CLOSED);
+    for (int buffer = 0; buffer < FormalBuffers; buffer++) begin
+      closed_count += (BUFFER_W + 2)'(u_dut.u_table.state_q[buffer] == BUFFER_CLOSED);
     end
   end
 
@@ -335,19 +374,20 @@ module gva_seal_inbound_release_formal
       closed_count_a : assert (seq_t'(closes_q - popped_q) == seq_t'(closed_count));
       queue_end_a : assert (queue_seq + seq_t'(queue_count) == closes_q);
       tickets_ptr_a : assert (u_dut.u_release.ticket_write_q ==
-          5'(u_dut.u_release.ticket_read_q + u_dut.u_release.ticket_stored_q));
-      tickets_stored_a : assert ((7'(ticket_count) ==
-          7'(u_dut.u_release.ticket_stored_q) + 7'(u_dut.u_release.ticket_valid_q)) &&
-          (u_dut.u_release.ticket_stored_q <= 6'(TICKETS)));
+          TICKET_INDEX_W'(u_dut.u_release.ticket_read_q + u_dut.u_release.ticket_stored_q));
+      tickets_stored_a : assert (((TICKET_COUNT_W + 1)'(ticket_count) ==
+          (TICKET_COUNT_W + 1)'(u_dut.u_release.ticket_stored_q) +
+          (TICKET_COUNT_W + 1)'(u_dut.u_release.ticket_valid_q)) &&
+          (u_dut.u_release.ticket_stored_q <= TICKET_COUNT_W'(TICKETS)));
       tickets_head_a : assert ((u_dut.u_release.ticket_stored_q == '0) ||
           u_dut.u_release.ticket_valid_q);
       decided_ptr_a : assert (u_dut.u_release.u_decided.write_index ==
           2'(u_dut.u_release.u_decided.read_index + decided_count));
       queue_ptr_a : assert (u_dut.u_verify.queue_write_q ==
-          4'(u_dut.u_verify.queue_read_q + u_dut.u_verify.queue_stored_q));
+          buffer_t'(u_dut.u_verify.queue_read_q + u_dut.u_verify.queue_stored_q));
       queue_head_a : assert ((u_dut.u_verify.queue_stored_q == '0) || u_dut.u_verify.queue_valid_q);
-      queue_stored_a : assert (u_dut.u_verify.queue_stored_q <= 5'(NUM_HOLD_BUFFERS));
-      tickets_count_a : assert (ticket_count <= 6'(TICKETS));
+      queue_stored_a : assert (u_dut.u_verify.queue_stored_q <= (BUFFER_W + 1)'(FormalBuffers));
+      tickets_count_a : assert (ticket_count <= TICKET_COUNT_W'(TICKETS));
       decided_count_a : assert (decided_count <= 3'(DECIDED));
       ekj0_count_a : assert (u_dut.u_verify.ekj0_stored_q <= 2'd2);
       ekj0_records_a : assert (aes_j0_count + 5'(u_dut.u_verify.ekj0_stored_q) +
@@ -391,16 +431,16 @@ module gva_seal_inbound_release_formal
   end
 
   // Verify queue entries
-  for (genvar entry = 0; entry < NUM_HOLD_BUFFERS; entry++) begin : gen_queue
+  for (genvar entry = 0; entry < FormalBuffers; entry++) begin : gen_queue
     buffer_t queue_buffer;
     logic queue_live;
     if (entry == 0) begin : gen_head
       assign queue_buffer = u_dut.u_verify.queue_buffer;
     end else begin : gen_stored
       assign queue_buffer =
-          u_dut.u_verify.u_queue.gen_exact.memory[4'(u_dut.u_verify.queue_read_q + entry - 1)];
+          u_dut.u_verify.u_queue.gen_exact.memory[buffer_t'(u_dut.u_verify.queue_read_q + entry - 1)];
     end
-    assign queue_live = 5'(entry) < queue_count;
+    assign queue_live = (BUFFER_W + 2)'(entry) < queue_count;
     always_comb begin
       if (sample) begin
         queue_entry_a : assert (!queue_live || ((seq_buffer_q[queue_seq + seq_t'(entry)] == queue_buffer) &&
@@ -434,8 +474,8 @@ module gva_seal_inbound_release_formal
     seq_t next_seq;
     logic ticket_live;
     logic next_live;
-    logic [4:0] index;
-    assign index = 5'(u_dut.u_release.ticket_read_q + entry - 1);
+    logic [TICKET_INDEX_W-1:0] index;
+    assign index = TICKET_INDEX_W'(u_dut.u_release.ticket_read_q + entry - 1);
     if (entry == 0) begin : gen_head
       assign ticket = u_dut.u_release.ticket;
       assign ticket_seq = ticket_head_seq_q;
@@ -443,9 +483,9 @@ module gva_seal_inbound_release_formal
       assign ticket = u_dut.u_release.u_tickets.gen_exact.memory[index];
       assign ticket_seq = ticket_seq_q[index];
     end
-    assign next_seq = ticket_seq_q[5'(index + 1)];
-    assign ticket_live = 6'(entry) < ticket_count;
-    assign next_live = 6'(entry + 1) < ticket_count;
+    assign next_seq = ticket_seq_q[TICKET_INDEX_W'(index + 1)];
+    assign ticket_live = TICKET_COUNT_W'(entry) < ticket_count;
+    assign next_live = TICKET_COUNT_W'(entry + 1) < ticket_count;
     always_comb begin
       if (sample) begin
         ticket_entry_a : assert (!ticket_live || ((!ticket.release_record ||

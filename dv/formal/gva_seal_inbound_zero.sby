@@ -1,19 +1,24 @@
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
 prove: depth 4
-prove: timeout 600
+prove: timeout 300
 bmc: mode bmc
 bmc: depth 30
-bmc: timeout 900
+bmc: timeout 300
+cover: mode cover
+cover: depth 30
+cover: timeout 900
 multiclock on
 
 [engines]
 prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v

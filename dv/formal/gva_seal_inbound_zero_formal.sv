@@ -6,7 +6,11 @@ module gva_seal_inbound_zero_formal
   import gva_seal_inbound_pkg::*;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
-(
+#(
+    localparam int unsigned FormalContexts = 2,
+    localparam int unsigned FormalBuffers = 2,
+    localparam int unsigned FormalRecordBytes = 64
+) (
     input logic              rxp_seal_valid,
     input gva_beat_t         rxp_seal_beat,
     input gva_desc_t         rxp_seal_desc,
@@ -17,8 +21,8 @@ module gva_seal_inbound_zero_formal
     input logic              keys_inb_lookup_ready,
     input logic              keys_inb_result_valid,
     input gva_key_result_t   keys_inb_result,
-    input context_mask_t     keys_seal_zeroize,
-    input context_mask_t     ctx_quarantined,
+    input logic [FormalContexts-1:0] keys_seal_zeroize,
+    input logic [FormalContexts-1:0] ctx_quarantined,
     input logic              ctx_inb_mark_valid,
     input context_t          ctx_inb_mark_context,
     input record_counter_t   ctx_inb_mark,
@@ -44,7 +48,11 @@ module gva_seal_inbound_zero_formal
   assign sample = rst_n && !clk;
 
   // Unit under proof, with every engine and key response free
-  gva_seal_inbound u_dut (
+  gva_seal_inbound #(
+      .NUM_CONTEXTS    (FormalContexts),
+      .NUM_HOLD_BUFFERS(FormalBuffers),
+      .RECORD_BYTES    (FormalRecordBytes)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .rxp_seal_valid        (rxp_seal_valid),
@@ -96,7 +104,14 @@ module gva_seal_inbound_zero_formal
   // Each bank keeps one word at a free address, and the two addresses are
   // tied, so the banks watch word pair `watched_pair` of buffer
   // `watched_buffer`. Because the pick is free, the check covers every word.
-  localparam int unsigned PAIR_W = BANK_ADDR_W - BUFFER_W;
+  localparam int unsigned BUFFER_W = $clog2(FormalBuffers);
+  localparam int unsigned BANK_ADDR_W = $clog2(FormalBuffers * FormalRecordBytes / (WORD_W / 8) / NUM_BANKS);
+  localparam int unsigned PAIR_BITS = BANK_ADDR_W - BUFFER_W;
+  // A bank holds one word of each 64-byte buffer, so the pair index can be empty
+  localparam int unsigned PAIR_W = (PAIR_BITS > 0) ? PAIR_BITS : 1;
+
+  typedef logic [BUFFER_W-1:0] buffer_t;
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
   bank_addr_t watched_addr;
   buffer_t watched_buffer;
@@ -104,8 +119,8 @@ module gva_seal_inbound_zero_formal
   logic [NUM_BANKS-1:0] watched_zero;
 
   assign watched_addr = u_dut.gen_bank[0].u_bank.watched_addr;
-  assign watched_buffer = watched_addr[BANK_ADDR_W-1:PAIR_W];
-  assign watched_pair = watched_addr[PAIR_W-1:0];
+  assign watched_buffer = buffer_t'(watched_addr >> PAIR_BITS);
+  assign watched_pair = (PAIR_BITS > 0) ? PAIR_W'(watched_addr) : '0;
   assign watched_zero[0] = (u_dut.gen_bank[0].u_bank.watched_word == '0);
   assign watched_zero[1] = (u_dut.gen_bank[1].u_bank.watched_word == '0);
 
@@ -138,6 +153,25 @@ module gva_seal_inbound_zero_formal
     if (sample) begin
       allocated_zero_a :
       assert (!(u_dut.alloc_valid && (u_dut.alloc_buffer == watched_buffer)) || (&watched_zero));
+    end
+  end
+
+  // Reuse of the watched buffer is reached
+  logic watched_allocated_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watched_allocated_q <= 1'b0;
+    end else if (u_dut.alloc_valid && (u_dut.alloc_buffer == watched_buffer)) begin
+      watched_allocated_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (sample) begin
+      allocate_c : cover (u_dut.alloc_valid && (u_dut.alloc_buffer == watched_buffer));
+      reuse_c : cover (u_dut.alloc_valid && (u_dut.alloc_buffer == watched_buffer) &&
+          watched_allocated_q);
     end
   end
 

@@ -338,6 +338,27 @@ module gva_tx_order_formal
     end
   end
 
+  // A marked read or completion leaves after the watched TLP has left
+  logic watch_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_left_q <= 1'b0;
+    end else if ((watch_state_q != WATCH_GONE) && out_fire && txo_ctl_beat.eop &&
+                 ((watch_state_q == WATCH_FINAL) || ((watch_state_q == WATCH_PENDING) &&
+                 out_posted && out_address_low[12] && (out_piece_end == watch_end_q)))) begin
+      watch_left_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (sample) begin
+      watched_left_c : cover (watch_left_q);
+      read_after_posted_c : cover (out_read && out_dw1[8] && watch_left_q);
+      completion_after_posted_c : cover (out_completion && out_dw2[16] && watch_left_q);
+    end
+  end
+
   // Nothing passes an earlier posted TLP
   always_comb begin
     if (sample) begin

@@ -1,19 +1,24 @@
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
 prove: depth 4
-prove: timeout 1200
+prove: timeout 840
 bmc: mode bmc
 bmc: depth 27
-bmc: timeout 900
+bmc: timeout 600
+cover: mode cover
+cover: depth 27
+cover: timeout 1800
 multiclock on
 
 [engines]
 prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v

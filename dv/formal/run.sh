@@ -72,20 +72,35 @@ run_task() {
   fi
 }
 
+# Time limit of a task in its proof, zero when it has none
+task_limit() {
+  awk -v task="$2" '
+    $1 == task ":" && $2 == "timeout" { print $3; found = 1; exit }
+    END { if (!found) print 0 }' "$1"
+}
+
+# Order the tasks by time limit, longest first, so that the long ones overlap
+queue=()
+for proof in "${proofs[@]}"; do
+  for task in "${tasks[@]}"; do
+    queue+=("$(task_limit "$proof" "$task") $proof $task")
+  done
+done
+mapfile -t queue < <(printf '%s\n' "${queue[@]}" | sort -k1,1nr -k2,2 -k3,3)
+
 # Start the tasks side by side
 run_start=$(date +%s)
 runs=()
-for proof in "${proofs[@]}"; do
-  for task in "${tasks[@]}"; do
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-      sleep 2
-    done
-    run="$(basename "$proof" .sby)_${task}"
-    rm -f "$out_dir/$run.verdict"
-    echo "formal: $run running"
-    run_task "$proof" "$task" &
-    runs+=("$run")
+for entry in "${queue[@]}"; do
+  read -r limit proof task <<< "$entry"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    sleep 2
   done
+  run="$(basename "$proof" .sby)_${task}"
+  rm -f "$out_dir/$run.verdict"
+  echo "formal: $run running (time limit ${limit} s)"
+  run_task "$proof" "$task" &
+  runs+=("$run")
 done
 wait
 

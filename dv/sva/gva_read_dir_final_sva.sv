@@ -14,16 +14,29 @@ module gva_read_dir_final_sva
     input gva_beat_t        cpb_txo_beat,
     input gva_cpl_desc_t    cpb_txo_desc,
     input logic             txo_cpb_ready,
-    input gva_link_status_t requester_status
+    input gva_link_status_t requester_status,
+    input logic             svc_npt_tick_us,
+    input logic [15:0]      svc_npt_timeout_us
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
   typedef logic [BDF_W+7:0] request_key_t;
 
+  // A read must end within this many timeout periods of its offer. The
+  // formal harness shows about 20 with the shortest timeout and every
+  // interface fair, and the bound here counts microsecond ticks, so it does
+  // not depend on the tick rate of a testbench.
+  localparam int unsigned LIVE_TIMEOUTS = 20;
+  localparam int unsigned TIMEOUT_MIN_US = 50;
+  localparam int unsigned TIMEOUT_MAX_US = 50000;
+
   // Requests offered and not yet ended
   bit           open_q[request_key_t];
   bit           excused_q[request_key_t];
+  int unsigned  age_q[request_key_t];
   logic         offer_held_q;
+  logic         overdue_q;
+  int unsigned  live_ticks;
 
   request_key_t offer_key;
   request_key_t completion_key;
@@ -48,6 +61,17 @@ module gva_read_dir_final_sva
     completion_known = open_q.exists(completion_key) || excused_q.exists(completion_key);
   end
 
+  // Clamp the timeout as the read path does
+  always_comb begin
+    if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
+      live_ticks = LIVE_TIMEOUTS * TIMEOUT_MIN_US;
+    end else if (svc_npt_timeout_us > TIMEOUT_MAX_US) begin
+      live_ticks = LIVE_TIMEOUTS * TIMEOUT_MAX_US;
+    end else begin
+      live_ticks = LIVE_TIMEOUTS * int'(svc_npt_timeout_us);
+    end
+  end
+
   // Open a request when it is first offered, close it at its final completion
   // A read whose requester link goes down may get nothing, and what the read
   // path still sends for it is dropped on TX, so it is no longer checked.
@@ -58,14 +82,29 @@ module gva_read_dir_final_sva
     if (!rst_n) begin
       open_q.delete();
       excused_q.delete();
+      age_q.delete();
       offer_held_q <= 1'b0;
+      overdue_q <= 1'b0;
     end else begin
       offer_held_q <= rxp_npt_valid && !npt_rxp_ready;
+
+      // Age the open reads by microsecond ticks
+      if (svc_npt_tick_us) begin
+        foreach (age_q[key]) begin
+          age_q[key] = age_q[key] + 1;
+          if (age_q[key] > live_ticks) begin
+            overdue_q <= 1'b1;
+          end
+        end
+      end
+
       if (completion_fire && completion_final && completion_known) begin
         open_q.delete(completion_key);
+        age_q.delete(completion_key);
       end
       if (rxp_npt_valid && !offer_held_q) begin
         open_q[offer_key] = 1'b1;
+        age_q[offer_key] = 0;
         excused_q.delete(offer_key);
       end
 
@@ -75,6 +114,7 @@ module gva_read_dir_final_sva
           excused_q[key] = 1'b1;
         end
         open_q.delete();
+        age_q.delete();
       end
     end
   end
@@ -85,6 +125,11 @@ module gva_read_dir_final_sva
   completion_has_request_a :
   assert property (@(posedge clk) disable iff (!rst_n) completion_fire |-> completion_known)
   else $error("completion to the requester after the final one or without a request");
+
+  // Every read open on a live requester link ends within the bound
+  final_within_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue_q)
+  else $error("a read got no final completion within %0d microsecond ticks", live_ticks);
 
 endmodule
 

@@ -2,7 +2,13 @@
 module gva_seal_inbound_formal_sva
   import gva_pkg::*;
   import gva_seal_inbound_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
+    localparam type buffer_t = logic [$clog2(NUM_HOLD_BUFFERS)-1:0],
+    localparam type buffer_mask_t = logic [NUM_HOLD_BUFFERS-1:0]
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic    clk,
     input logic    rst_n,
     input logic    seal_txo_valid,
@@ -77,7 +83,9 @@ module gva_seal_inbound_formal_sva
 
 endmodule
 
-bind gva_seal_inbound gva_seal_inbound_formal_sva u_gva_seal_inbound_formal_sva (
+bind gva_seal_inbound gva_seal_inbound_formal_sva #(
+    .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS)
+) u_gva_seal_inbound_formal_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .seal_txo_valid        (seal_txo_valid),
