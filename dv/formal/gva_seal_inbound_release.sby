@@ -8,21 +8,22 @@ prove: mode prove
 prove: depth 4
 prove: timeout 300
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 100
 bmc: timeout 300
 cover: mode cover
-cover: depth DEPTH
+cover: depth 96
 cover: timeout 900
 multiclock on
 
 [engines]
 prove: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v
-read_slang --top gva_seal_inbound_release_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_ram_sp_abstract.sv gva_aes_pkg.sv gva_ghash_pkg.sv gva_seal_pkg.sv gva_seal_inbound_pkg.sv gva_seal_replay.sv gva_seal_inbound_table.sv gva_seal_inbound_intake.sv gva_seal_inbound_verify.sv gva_seal_inbound_release.sv gva_seal_inbound.sv gva_seal_inbound_release_formal.sv
+~cover: read_slang --top gva_seal_inbound_release_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_ram_sp_abstract.sv gva_aes_pkg.sv gva_ghash_pkg.sv gva_seal_pkg.sv gva_seal_inbound_pkg.sv gva_seal_replay.sv gva_seal_inbound_table.sv gva_seal_inbound_intake.sv gva_seal_inbound_verify.sv gva_seal_inbound_release.sv gva_seal_inbound.sv gva_seal_inbound_release_formal.sv
+cover: read_slang -D GUIDE_COVER --top gva_seal_inbound_release_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_ram_sp_abstract.sv gva_aes_pkg.sv gva_ghash_pkg.sv gva_seal_pkg.sv gva_seal_inbound_pkg.sv gva_seal_replay.sv gva_seal_inbound_table.sv gva_seal_inbound_intake.sv gva_seal_inbound_verify.sv gva_seal_inbound_release.sv gva_seal_inbound.sv gva_seal_inbound_release_formal.sv
 prep -top gva_seal_inbound_release_formal
 
 [files]

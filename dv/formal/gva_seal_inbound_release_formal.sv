@@ -268,6 +268,20 @@ module gva_seal_inbound_release_formal
     end
   end
 
+`ifdef GUIDE_COVER
+  // Narrow the inputs for the cover task only, which keeps its search short. A trace found under
+  // these assumptions is still a trace of the unit.
+  always_comb begin
+    if (sample) begin
+      assume (host_link_up && !tick_us);
+      assume ((keys_seal_zeroize == '0) && (ctx_quarantined == '0) && !ctx_inb_mark_valid);
+      assume (txo_seal_ready && aes_in_req_ready && ghash_inb_blk_ready);
+      assume (keys_inb_lookup_ready && keys_inb_result_pick);
+      assume (ghash_inb_result.match);
+    end
+  end
+`endif
+
   // A release is reached
   always_comb begin
     if (sample) begin
