@@ -6,34 +6,96 @@ Two ordering and completion properties of the plain path and three properties of
 Running the proofs
 ------------------
 
-Each ``.sby`` file has a ``bmc`` and a ``prove`` task. The ``bmc`` task searches for a counterexample with smtbmc and Bitwuzla up to a fixed depth. The ``prove`` task tries to close the property for every depth. ``make formal`` runs both tasks of every proof through ``dv/formal/run.sh``, five at a time (``FORMAL_JOBS``), with ``build/formal`` as its output folder, and ``make check`` runs it beside the tests. ``FORMAL_TASKS=bmc`` runs one kind of task only.
+Each ``.sby`` file has a ``bmc``, a ``prove`` and a ``cover`` task. The ``bmc`` task searches for a counterexample up to a fixed depth. The ``prove`` task tries to close the property for every depth. The ``cover`` task finds the first step at which the harness reaches the events that its property is about, which shows that the ``bmc`` depth goes past them.
+
+``make formal`` runs the ``bmc`` and ``prove`` tasks of every proof through ``dv/formal/run.sh``, with ``build/formal`` as its output folder. It starts the tasks with the longest time limit first and runs ``FORMAL_JOBS`` of them at a time, every core by default and four in ``make check``, where the proofs run beside the tests. ``FORMAL_TASKS`` selects the kinds of task. The ``cover`` tasks are not run by ``make formal``, and you run one with ``sby -f <proof>.sby cover`` in ``dv/formal``.
 
 .. code-block:: sh
 
    make formal
-   make formal FORMAL_TASKS=bmc
+   make formal FORMAL_TASKS=bmc FORMAL_JOBS=3
 
 The script prints each task's result and run time and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. The one exception is a ``prove`` task that is listed in ``dv/formal/known_undecided.txt``, each entry a known issue of the README: when it ends undecided, it is reported as a known issue and does not fail the run, while a counterexample still does. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``, and a failed induction step in ``trace_induct.vcd`` beside it.
 
-The plain-path units and gva_keys gate clocks through ``gva_clock_gate``, so every proof runs with ``multiclock on``. The clock and reset come from ``gva_formal_clock.v``, which is read with the Verilog frontend because its flops run on ``$global_clock``. read_slang ignores the ``gclk`` attribute, and a clock built from it could stall for any number of solver steps, which leaves k-induction with too little to work with. The clock toggles on every solver step, and every check is made in the low half of the cycle, where the values are those that the next rising edge samples. A depth of ``n`` solver steps is therefore ``n/2`` clock cycles. Reset is held for the first three steps, and the first check is made at step 4.
+The plain-path units and the sealing stages gate clocks through ``gva_clock_gate``, so every proof runs with ``multiclock on``. The clock and reset come from ``gva_formal_clock.v``, which is read with the Verilog frontend because its flops run on ``$global_clock``. read_slang ignores the ``gclk`` attribute, and a clock built from it could stall for any number of solver steps, which leaves k-induction with too little to work with. The clock toggles on every solver step, and every check is made in the low half of the cycle, where the values are those that the next rising edge samples. Reset is held for the first three steps, and the first check is made at step 4, so step ``n`` lies ``(n - 4) / 2`` clock cycles after reset.
 
 Results
 -------
 
-The bounded depths were chosen so that each ``bmc`` task finishes in about five minutes on an 8-core build machine shared with other jobs. The time per step grows quickly with depth. The sizes are the flop, memory and free input bits of the flattened model, harness included, before the clock transformation, as measured on the earlier harnesses.
+Every proof runs at the formal sizes of the specification: 2 contexts, 4 read tags, 2 hold buffers and 64-byte records, where the unit has the size. gva_tx_order has none of these sizes and runs at its default sizes as the device-side instance (``SIDE_IS_HOST = 0``).
 
-=========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
-Proof                      Unit                Flop bits  Memory bits  Input bits  ``bmc`` depth         ``bmc`` result   ``prove`` result
-=========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
-``gva_tx_order_order``     ``gva_tx_order``    1,261      1,736        1,208       27 steps (12 cycles)  PASS in 312 s    PASS in 220 s (k-induction)
-``gva_read_dir_final``     ``gva_read_dir``    1,142      624          681         28 steps (12 cycles)  PASS in 102 s    undecided (TIMEOUT at 600 s)
-=========================  ==================  =========  ===========  ==========  ====================  ===============  ==============================
+.. list-table:: Proof results
+   :header-rows: 1
+   :widths: 20 16 16 18 15 15
 
-These times are from one run of ``dv/formal/run.sh`` with five tasks at once on the integrated tree, while a regression and a coverage build ran on the same 8-core machine. The read proof runs at the formal size of 4 tags. Its depth was cut from 34 steps to 28 when the pipelined sealed walker made each step slower, and at 34 steps it had not finished within 15 minutes under load. The TX ``prove`` task has taken from 146 s on a quiet machine to 1,107 s at a load average near 60, so its time-out is 1,200 s.
+   * - Proof
+     - Unit
+     - ``bmc`` depth
+     - First event reached (``cover``)
+     - ``bmc`` result
+     - ``prove`` result
+   * - ``gva_tx_order_order``
+     - ``gva_tx_order``, default sizes
+     - 27 steps (about 11 cycles)
+     - a marked read and completion after the watched posted TLP, step 16
+     - PASS in 266 s
+     - PASS in 187 s
+   * - ``gva_read_dir_final``
+     - ``gva_read_dir``, 4 tags
+     - 28 steps (12 cycles)
+     - a link-down answer, step 16 (no timeout)
+     - PASS in 82 s
+     - undecided (TIMEOUT at 600 s, pdr frame 19), not proven
+   * - ``gva_keys_counter``
+     - ``gva_keys``, 2 contexts
+     - 32 steps (14 cycles)
+     - the first allocation, step 28
+     - PASS in 52 s
+     - PASS in 4 s
+   * - ``gva_seal_inbound_release``
+     - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
+     - 100 steps (48 cycles)
+     - the first release beat, step 82
+     - PASS in 31 s
+     - PASS in 11 s
+   * - ``gva_seal_inbound_zero``
+     - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
+     - 30 steps (13 cycles)
+     - a buffer reuse, step 18
+     - PASS in 26 s
+     - PASS in 5 s
 
-The TX property is proven for every depth. Its ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps (2 clock cycles), backed by the invariants listed under TX ordering. With Yices the induction query of an earlier harness did not return within 15 minutes, and abc pdr had closed 15 of its 160 assertions after 6 minutes, so Bitwuzla is kept.
+The times are from one run of ``make formal`` with ``FORMAL_JOBS=3`` on the 8-core build machine, shared with other jobs at a load average that fell from about 45 to 9 during the run. The whole run took 601 s, most of it the read ``prove`` task, which runs to its limit. A ``prove`` task that passed did so by k-induction with smtbmc and Bitwuzla over 4 steps, backed by the invariants that each section lists. The ``bmc`` tasks use smtbmc and Bitwuzla, except the release proof, which uses abc ``bmc3`` because it needs 100 steps. abc checks them in well under a minute, while the smtbmc search of the cover task needs minutes for each step past step 70.
 
-The read property is not proven. Its ``prove`` task runs abc pdr, which reached frame 15 in 600 s without closing either assertion. On the harness without sealed reads it had reached frame 17 in the same time. The read property therefore holds only up to the bounded depth above, and its ``prove`` task is listed in ``dv/formal/known_undecided.txt`` until it converges.
+Time limits
+~~~~~~~~~~~
+
+CI runs the proofs beside the tests with four jobs, and all of them together must finish within about 15 minutes on a loaded 8-core machine. The time limits of the tasks keep to that budget:
+
+.. list-table:: Task time limits
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Proof
+     - ``bmc`` limit
+     - ``prove`` limit
+   * - ``gva_tx_order_order``
+     - 600 s
+     - 840 s
+   * - ``gva_read_dir_final``
+     - 600 s
+     - 600 s
+   * - ``gva_keys_counter``
+     - 300 s
+     - 120 s
+   * - ``gva_seal_inbound_release``
+     - 300 s
+     - 300 s
+   * - ``gva_seal_inbound_zero``
+     - 300 s
+     - 300 s
+
+With four jobs the TX ``prove`` task, the two read tasks and the TX ``bmc`` task start first, and the short tasks run on whichever job frees first, so the run takes about as long as the slower of the TX ``prove`` task and the read ``prove`` task, which runs to its 600 s limit. The run above used three jobs and took 601 s, and it was not repeated with four jobs. The TX ``prove`` task passed in 187 s here, but on an earlier tree it took 1,107 s at a load average near 60, and a run that slow would exceed its limit of 840 s and fail.
 
 TX ordering
 -----------
@@ -84,23 +146,56 @@ The simulator checks the same four properties with ``gva_tx_order_order_sva``, w
 
 A posted TLP that the checker has taken can be dead, because it arrived with ``nullify`` or because the link dropped while it was queued. A dead TLP still leaves TX when its header was issued before it died, and then it ends with ``nullify``. A TLP flushed by a link drop can leave only as the first header after the drop, since the flush empties everything behind the output register. A leaving header is therefore matched to the first queued TLP that covers its address range, looking past dead TLPs but not past a live one, and every dead TLP ahead of the match is dropped from the queue as the header leaves. An earlier version dropped only the dead TLPs that did not share the 4 KiB page of the leaving header. After a write that was nullified on its way in and never sent, or a write flushed by an enclave link down, a later write to the same page left the dead TLP at the head of the queue, and the next posted header, read or completion was reported out of order (in ``top_sealed_failed_piece`` and ``top_sealed_in_events``). The unit sent every TLP in order in both tests.
 
-The area work on the parser and the translation unit left gva_tx_order as it was. The TX ``prove`` task was run again on that tree with ``sby -f gva_tx_order_order.sby prove`` and passed by k-induction in 1,107 s, at a load average near 60, which is close to its time-out of 1,200 s.
+The ``cover`` task asks for the watched TLP leaving TX and for a marked read and a marked completion leaving after it (``watched_left_c``, ``read_after_posted_c`` and ``completion_after_posted_c``). All three are reached at step 16 (6 cycles after reset), so the ``bmc`` depth of 27 steps covers reads and completions that waited for an earlier posted write.
 
 Completion of forwarded reads
 -----------------------------
 
-The property is the one of the Reads section: every forwarded read gets exactly one final completion, either its last successful completion or one completion with status UR or CA, through timeout and link down on either side. The proof covers the safety half. One request, picked freely as it is offered, carries tag bit 7, and the harness checks that no completion to the requester carries that tag before the request was offered or after its final completion. A completion is final when its status is not SC or when its byte count (zero meaning 4,096) fits in its own payload. Once the requester link has been down, the read is no longer checked, because the TX orderer of the requester side drops what the read path sends for it.
+The property is the one of the Reads section: every forwarded read gets exactly one final completion, either its last successful completion or one completion with status UR or CA, through timeout and link down on either side. A completion is final when its status is not SC or when its byte count (zero meaning 4,096) fits in its own payload. The harness checks both halves on one read, picked freely as it is offered, which carries tag bit 7 while no other request does:
 
-The proof uses 4 tags (``NUM_TAGS = 4``) and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. The timeout is set to its minimum of 50 us and the microsecond tick is free. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The size settings stay fixed for a run.
+.. list-table:: Read assertions
+   :header-rows: 1
+   :widths: 30 70
 
-The unit is built with sealed reads (``SEALED_READS = 1``), and every request is free to be a sealed read (``sealed`` set with verdict ``VERDICT_SEALED``), so the same checks cover plain and sealed reads. The harness takes the side of the sealed-read verifier and drives it with free values under the handshake rules of the read tracker:
+   * - Assertion
+     - Meaning
+   * - ``completion_needs_request_a``
+     - no completion with the mark reaches the requester before the read was offered
+   * - ``nothing_after_final_a``
+     - no completion with the mark follows the final one (at most one)
+   * - ``final_within_bound_a``
+     - in a fair run, the final completion comes within 1,000 cycles of the offer (at least one)
+   * - ``meta_leaves_tag_a``
+     - metadata groups of sealed reads never hold all 4 tags, so a data read can always be issued
+
+Once the requester link has been down, the read is no longer checked, because the TX orderer of the requester side drops what the read path sends for it. The last assertion counts the metadata tags that still serve a group. A metadata tag whose group was dropped by a link down is detached or expired, and it still waits for its data or its timeout before it frees. A first version that counted those tags too failed at step 26, where a requester link flap and a completer link down left all 4 tags waiting as detached metadata tags.
+
+The proof uses 4 tags (``NUM_TAGS = 4``) and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The size settings stay fixed for a run.
+
+The unit is built with sealed reads (``SEALED_READS = 1``), and every request is free to be a sealed read (``sealed`` set with verdict ``VERDICT_SEALED``), so the same checks cover plain and sealed reads. The sealed-read verifier is cut at the ports of the read path, and the harness takes its side with free values under the handshake rules of the read tracker:
 
 - Record ready and line ready are free, and so is the keystream.
 - A record gets at most one result, pass or fail, at any time after its record start. The result is held until the read tracker takes it or releases the tag.
 - Busy of each tag is free, but it never stays high for more than 6 cycles.
 - The metadata base and size are free and fixed for a run, with a size of at least 256 bytes.
 
-A pass may therefore come before the record's data has arrived, which the verifier never does, so the harness allows more than the verifier can do. The ``cover`` task shows that sealed reads are reached within the bounded depth. It is not run by ``make formal``, and you run it with ``sby -f gva_read_dir_final.sby cover`` in ``dv/formal``. It passed in 331 s on the current read tracker, but it needed 17 minutes under a heavier load, so its time-out is 2,400 s.
+A pass may therefore come before the record's data has arrived, which the verifier never does, so the harness allows more than the verifier can do.
+
+Fair runs
+~~~~~~~~~
+
+The timeout setting is 50 us, the shortest that the unit takes, because it clamps smaller values. A free constant of the harness picks fair runs, and the bound is checked in those runs only, while the safety assertions hold in every run. In a fair run:
+
+- the microsecond tick comes in every cycle, so a sub-request times out about 52 cycles after its issue;
+- TX takes a sub-request and a completion within two cycles of its offer;
+- the completer never pauses for two cycles in a row inside a completion it has started;
+- record ready and line ready are never low for two cycles in a row while the read tracker offers;
+- a record whose last data line the verifier has taken gets a result offered at once.
+
+The completer may still send nothing at all, or only wrong completions, and the links may still go down, so a read must end by its timeout, by a link-down answer or by its completions.
+
+Reach
+~~~~~
 
 .. list-table:: Read cover statements
    :header-rows: 1
@@ -109,64 +204,57 @@ A pass may therefore come before the record's data has arrived, which the verifi
    * - Cover
      - Event
      - First step
+   * - ``link_down_final_c``
+     - a final UR or CA completion of the watched read after the completer link went down
+     - 16
    * - ``sealed_final_c``
      - a final completion of the watched read, which is sealed
      - 16
+   * - ``fair_final_c``
+     - a final completion of the watched read in a fair run
+     - 16
    * - ``record_start_c``
      - a record start taken by the verifier
-     - 20
+     - 22
    * - ``result_pass_c``
      - a pass taken by the read tracker
-     - 22
+     - 24
+   * - ``timeout_c``
+     - a sub-request ended by its timeout
+     - not reached
+   * - ``decrypted_final_c``
+     - a final SC completion of a sealed watched read
+     - not reached
 
-The bounded depth covers the early part of a sealed read: the metadata read, the record start, early results, and the ends by link down or by a UR or CA completion. A record's data read needs at least 16 completion beats before the pass that the verifier can give, and a sub-request times out at the earliest 33 ticks after its issue, so neither a decrypted completion nor a timeout, of a plain or a sealed read, is reached within the bounded depth.
+The ``bmc`` depth of 28 steps (12 cycles) therefore covers link-down answers of plain and sealed reads and the early part of a sealed read: the metadata read, the record start and the results. A timeout comes about 52 cycles after a sub-request is issued, beyond step 100, and a decrypted completion needs at least 16 completion beats of the record's data read, so neither is reached, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
 
-The read property has no induction invariants yet. A proof by k-induction needs them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the ordering of the completions of one read, so the property is checked only up to the bounded depth.
+Result
+~~~~~~
 
-The simulator checks the safety half with ``gva_read_dir_final_sva``, which is bound to every gva_read_dir in the unit, sealed-read and top-level testbenches. It keeps every offered request by requester ID and tag and fails when a completion to the requester matches no open request.
+The read property is not proven. Its ``prove`` task runs abc pdr, and two attempts did not converge. With all four assertions, pdr reached frame 19 in 10 minutes and kept timing out on every assertion in later passes. With the liveness and metadata assertions removed, so that only the safety half remained, it reached frame 15 and hit its time-out of 1,500 s. k-induction has no invariants to work with. It would need them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the order of the completions of one read, and for the liveness half also the age of every tag against the age of the watched read. The task is listed in ``dv/formal/known_undecided.txt``, so the read property holds only up to the bounded depth of 28 steps (12 cycles), which reaches no timeout, no decrypted completion and no read that runs to its bound.
+
+The timeout is built from 33 phases of the setting divided by 32, with a fixed phase count and a minimum setting of 50 us inside gva_np_tags, so the harness cannot shorten it. A parameter of gva_np_tags for the minimum setting or the phase count, left at today's values in the product, would let the harness run with a timeout of a few cycles, so that ``bmc`` reaches timeouts and a bound that fits its depth.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+The simulator checks both halves with ``gva_read_dir_final_sva``, which is bound to every gva_read_dir in the unit, sealed-read and top-level testbenches. It keeps every offered request by requester ID and tag, fails when a completion to the requester matches no open request (``completion_has_request_a``), and fails when a request stays open on a live requester link for more than 20 timeout periods counted in microsecond ticks (``final_within_bound_a``). Counting ticks keeps the bound independent of the tick rate of a testbench. The ``read_dir`` and ``read_sealed`` unit tests and the ``top_reads``, ``top_link_down_host``, ``top_link_down_tags``, ``top_late_completion`` and ``top_sealed_read`` tests pass with it. In the known failure ``top_sealed_read_link_stages``, where reads never complete, the checker did not fire before the test stopped at its mismatch limit. Why it stays quiet there was not analysed.
 
 Sealed path
 -----------
 
-Three rules of the sealed path are checked on gva_keys and gva_seal_inbound: record counters are never reused and never wrap, no inbound sealed beat leaves before its tag check has passed, and a hold buffer is zero before it is reused. The first and the last are proven, and the second holds only up to its bounded depth. The counter proof was also run on a copy with the increment of an allocation removed, and its ``prove`` task did not pass (the induction step failed on ``counter_raised_a``).
+Three rules of the sealed path are checked on gva_keys and gva_seal_inbound: record counters are never reused and never wrap, no inbound sealed beat leaves before its tag check has passed, and a hold buffer is zero before it is reused. All three are proven. The counter proof was also run on a copy with the increment of an allocation removed, and its ``prove`` task did not pass (the induction step failed on ``counter_raised_a``).
 
 Sizes
 ~~~~~
 
-The counter proof builds gva_keys at the formal sizes of the specification's proofs: 2 contexts, 2 hold buffers and 64-byte records, passed as the unit's parameters ``NUM_CONTEXTS``, ``NUM_HOLD_BUFFERS`` and ``RECORD_BYTES``. The two inbound proofs run at the product's sizes (16 contexts, 16 hold buffers and 256-byte records). gva_seal_inbound takes the three parameters, but only its anti-replay register file follows ``NUM_CONTEXTS``, and its hold buffers, tables and banks are still sized from ``gva_pkg``. Those harnesses keep the state small by abstraction instead, as described below.
+Every sealed-path proof builds its unit at the formal sizes, passed as the unit's parameters: 2 contexts (``NUM_CONTEXTS``), 2 hold buffers (``NUM_HOLD_BUFFERS``) and 64-byte records (``RECORD_BYTES``). At 64-byte records a hold buffer is two 256-bit words, one in each bank, so the post-reset scrub of gva_seal_inbound takes 2 cycles and a record arrives in 4 data beats. The context number on the ports of gva_seal_inbound keeps its product width, and the harnesses leave it free.
 
-Two RAM models with one watched word replace the RAM wrappers in the counter and scrub proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. The counter proof uses ``gva_ram_sp_free.sv`` for the key store and the H store instead, which keeps nothing and returns free data on every read, because the counter rules do not depend on keys or hash keys. Each store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
+The AES engine and GHASH are cut at the ports of both units, and the key store at the ports of gva_seal_inbound, because none of the three rules depends on the cipher. Their results are free under the interface rules that each section gives.
 
-The release proof uses the exact models of the plain-path proofs instead (``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``). The ticket queue, the verify queue and the E(K,J0) store of gva_seal_inbound are register files, and their induction invariants must see every queued entry, not one watched word. The hold buffer banks and the other stores one bus beat wide return free data, because the release rule does not depend on payload.
+Two RAM models with one watched word replace the RAM wrappers in the counter and scrub proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. The counter proof uses ``gva_ram_sp_free.sv`` for the key store and the H store instead, which keeps nothing and returns free data on every read, because the counter rules do not depend on keys or hash keys. Each watched store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
 
-With the clock of ``gva_formal_clock.v``, the post-reset scrub of gva_seal_inbound (64 cycles) takes longer than any depth that ``bmc`` reaches in a few minutes. No release or buffer reuse happens within the bounded depths, so the ``bmc`` tasks of the inbound proofs check only the reset behaviour and the induction invariants, and the ``prove`` tasks carry the result. At 2 contexts the post-reset sweep of gva_keys takes 5 cycles and the key port opens 3 cycles after it, so the bounded depth reaches allocations (see Record counters).
-
-.. list-table:: Sealed-path results
-   :header-rows: 1
-   :widths: 26 18 20 18 18
-
-   * - Proof
-     - Unit
-     - ``bmc`` depth
-     - ``bmc`` result
-     - ``prove`` result
-   * - ``gva_keys_counter``
-     - ``gva_keys`` at 2 contexts
-     - 32 steps (16 cycles)
-     - PASS in 48 s
-     - PASS in 6 s (k-induction, 4 steps)
-   * - ``gva_seal_inbound_release``
-     - ``gva_seal_inbound``
-     - 30 steps (13 cycles)
-     - PASS in 41 s
-     - undecided (TIMEOUT at 600 s)
-   * - ``gva_seal_inbound_zero``
-     - ``gva_seal_inbound``
-     - 30 steps (13 cycles)
-     - PASS in 43 s
-     - PASS in 13 s (k-induction, 4 steps)
-
-The flattened models of the two inbound proofs, harness included and counted as in the table under Results, have these sizes. The release model has 3,970 flop bits, 8,576 memory bits and 1,086 input bits, and the scrub model has 5,317 flop bits, 56 memory bits and 1,096 input bits. The inbound times were measured while other proof tasks ran on the same 8-core machine.
+The release proof uses the exact models of the plain-path proofs instead (``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``). The ticket queue, the verify queue and the E(K,J0) store of gva_seal_inbound are register files, and their induction invariants must see every queued entry, not one watched word. The hold buffer banks and the other stores of a bus beat or wider return free data, because the release rule does not depend on payload.
 
 Record counters
 ~~~~~~~~~~~~~~~
@@ -192,22 +280,18 @@ The harness drives gva_keys with free lookups from all three clients, free regis
 
 Together these rules say that a context never seals two records under one counter, so it never uses one key and IV pair twice, whatever keys are loaded into it, and that no counter wraps. Two contexts loaded with the same key and salt are outside the property, because keeping them apart is the key manager's task.
 
-The ``bmc`` task of the counter proof does not finish. Its steps slow down sharply past step 30, and at a load average near 60 it checked steps 0 to 39 (19 cycles, past the first allocation) in 33 minutes and spent the remaining 17 minutes of its 3,000 s time-out on step 40. A run with the same harness and the free store model reached step 40 in the same time. ``make formal`` therefore fails on this task until it completes on a quieter machine or with a faster engine. abc ``bmc3`` could not be tried, because the model that sby writes for it still holds undefined bits.
-
-The ``cover`` task shows which depth the ``bmc`` task needs. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 28 (14 cycles) and the second at step 48 (24 cycles), so the ``bmc`` depth of 32 steps (16 cycles) covers a key load and the first allocation, and the reload after a zeroize is left to the ``prove`` task, which closes the property for every depth. At 50 steps the ``bmc`` task passed steps 0 to 39 in 33 minutes and then hit a 3,000 s time-out under load. The guided search reached both in 7.5 minutes with the watched store model, and in 19 minutes with the free store model that the proof now uses, at a load average near 60. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness. You run it with ``sby -f gva_keys_counter.sby cover`` in ``dv/formal``, and ``make formal`` does not run it.
+The ``cover`` task shows which depth the ``bmc`` task needs. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 28 (12 cycles after reset) and the second at step 48 (22 cycles), in 2 minutes, so the ``bmc`` depth of 32 steps (14 cycles) covers a key load and the first allocation. The reload after a zeroize is left to the ``prove`` task, which closes the property for every depth. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness.
 
 The induction uses these invariants. While the reset sweep runs, the loader is in its sweep state with the pipeline empty, and the watched context has been cleared exactly when the sweep index has passed it. The last counter handed out is below the stored counter. A step of the watched context in stage 2 carries the stored counter as its table read data. A register access is alone in the pipeline, and stage 1 never holds the context that stage 2 writes. Each lookup in stages 1 and 2 belongs to a different client, matches the operation and context that the harness recorded for it, and the clients with a lookup open are exactly those in the pipeline.
 
 Tag check before release
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness drives gva_seal_inbound with free TLPs from rx_parse, free link, tick, zeroize, quarantine and mark-restore inputs, and free output ready. The engines follow their interface rules with free data: the AES engine answers every request exactly 16 cycles later with the request's tag and a free block and slot-valid bit, GHASH gives exactly one result two cycles after each last block with a free ``match``, and the key store answers each lookup once after any delay. The buffer of each GHASH result is the buffer being hashed when its last block was taken.
-
-The anti-replay entries are 128 bits wide, one bus beat, so the proof's RAM model returns free data for them and every anti-replay check reads a free entry in this proof. The release rule does not depend on the outcome of the check.
+The harness drives gva_seal_inbound with free TLPs from rx_parse, free link, tick, zeroize, quarantine and mark-restore inputs, and free output ready. The engines follow their interface rules with free data: the AES engine answers every request exactly 16 cycles later with the request's tag and a free block and slot-valid bit, GHASH gives exactly one result two cycles after each last block with a free ``match``, and the key store answers each lookup once after any delay. The buffer of each GHASH result is the buffer being hashed when its last block was taken. The anti-replay entries are 128 bits wide, one bus beat, so the proof's RAM model returns free data for them and every anti-replay check reads a free entry. The release rule does not depend on the outcome of the check.
 
 The harness keeps one bit per buffer that is set when the latest GHASH result of that buffer matched and cleared when the buffer is allocated. Plain TLPs and markers leave through the same output register as releases, so the harness marks each beat as it is loaded into that register and takes the buffer of a release from the head ticket, which is the buffer that the release reads. A release passes when the bit of its buffer was set as its header was loaded and is still set as each later beat is loaded, which also shows that the buffer was not reallocated in between. The result travels with the beat, because a buffer can be scrubbed and reused while the last beat of its release still waits for ready. ``release_passed_a`` asserts that every release beat on ``seal_txo``, header included, has passed.
 
-The ``prove`` task runs k-induction over 4 steps with the invariants below. The harness numbers records in close order (modulo 64) and keeps the buffer of each number, the number of each buffer and the number of each ticket.
+The ``prove`` task runs k-induction over 4 steps with the invariants below. The harness numbers records in close order (modulo 8, which is more than the records that 2 buffers can hold) and keeps the buffer of each number, the number of each buffer and the number of each ticket.
 
 .. list-table:: Release induction invariants
    :header-rows: 1
@@ -230,26 +314,26 @@ The ``prove`` task runs k-induction over 4 steps with the invariants below. The 
    * - E(K,J0)
      - The J0 responses in the AES pipeline, in the E(K,J0) register file and at its head add up to the records in the hash stage and the held prepare stage, so the two-entry store never overflows.
 
-The property is not proven. The base case passes, but the induction step with these invariants did not return within the 600 s timeout of the ``prove`` task, and runs of the same task with yices and boolector in place of bitwuzla did not return within 600 s either. A run with every register file of at least a bus beat's width cut to free data (the keystream and hash-field stores) also timed out at 600 s, so the size of those stores is not what holds the induction back. The task is therefore listed in ``dv/formal/known_undecided.txt`` until it converges. After the anti-replay windows moved into a register file, both inbound ``prove`` tasks were run again with sby: the scrub proof passed by k-induction, and the induction step of the release proof again did not return within 600 s. Both ``bmc`` tasks passed to their 30 steps. A release leaves at the earliest more than 100 cycles after reset (the post-reset scrub, 16 data and 2 metadata beats in, 18 GHASH blocks, the anti-replay check and the keystream latency), which is far beyond the bounded depth, so the ``bmc`` task does not reach one. The property is therefore checked in simulation by the bound checker only.
+At the product's sizes (16 buffers, 256-byte records) the induction step with the same invariants did not return within 600 s with bitwuzla, yices or boolector. At the formal sizes it passes. The first release beat leaves at step 82 (39 cycles after reset, ``release_c``), after the post-reset scrub, 4 data and 2 metadata beats, the hash of the record, the anti-replay check and the keystream latency, so the ``bmc`` task runs abc ``bmc3`` to 100 steps (48 cycles). The ``cover`` task narrows the inputs under ``GUIDE_COVER`` (link up, no tick, zeroize, quarantine or mark restore, every engine and TX ready, key results at once and matching tags) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness.
 
 Hold buffer scrub
 ~~~~~~~~~~~~~~~~~
 
-The harness drives gva_seal_inbound with every input free, engine and key responses included, because the scrub does not depend on them. The two bank models watch the same address, so they hold word pair ``p`` of buffer ``b`` for a free ``b`` and ``p``. ``allocated_zero_a`` asserts that both watched words are zero whenever buffer ``b`` is allocated.
+The harness drives gva_seal_inbound with every input free, engine and key responses included, because the scrub does not depend on them. The two bank models watch the same address, so they hold the word of buffer ``b`` in each bank for a free ``b``. ``allocated_zero_a`` asserts that both watched words are zero whenever buffer ``b`` is allocated.
 
-The induction uses these invariants. While the post-reset scrub runs, the intake holds no beat and no buffer scrub is active, and the watched words are zero once the scrub address has passed them. After the post-reset scrub, the watched words are zero while buffer ``b`` is free. The buffer that the scrub engine works on is in the scrub state, and while it is buffer ``b``, the watched word of each bank is zero once that bank's scrub count has passed pair ``p``.
+The induction uses these invariants. While the post-reset scrub runs, the intake holds no beat and no buffer scrub is active, and the watched words are zero once the scrub address has passed them. After the post-reset scrub, the watched words are zero while buffer ``b`` is free. The buffer that the scrub engine works on is in the scrub state, and while it is buffer ``b``, the watched word of each bank is zero once that bank's scrub count has passed it.
+
+The watched buffer is first allocated at step 10 (``allocate_c``) and allocated again after it was freed and scrubbed at step 18 (``reuse_c``, 7 cycles after reset), so the ``bmc`` depth of 30 steps (13 cycles) covers a reuse.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
 
-The same properties are concurrent SVA in bound checkers, so that the unit and top-level testbenches check them for every context and buffer. ``gva_keys_sva`` holds the counter rules (``a_allocate_below_limit``, ``a_allocate_increasing`` and ``a_counter_monotonic``), and ``gva_seal_inbound_sva`` holds the scrub rule (``a_allocated_zero``). ``gva_seal_inbound_formal_sva`` holds the release rule (``a_release_after_tag``) in the form of the harness.
+The same properties are concurrent SVA in bound checkers, so that the unit and top-level testbenches check them for every context and buffer. ``gva_keys_sva`` holds the counter rules (``a_allocate_below_limit``, ``a_allocate_increasing`` and ``a_counter_monotonic``), and ``gva_seal_inbound_sva`` holds the scrub rule (``a_allocated_zero``). ``gva_seal_inbound_formal_sva`` holds the release rule (``a_release_after_tag``) in the form of the harness. It takes the hold buffer count of the stage it is bound to, so it also runs in the ``seal_in_formal`` unit test at the formal sizes.
 
 Abstractions
 ------------
 
-The plain-path proofs replace the RAM wrappers with ``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``. A store one bus beat wide returns free data on every read, because it only holds payload, which no property reads. Every other store is an exact flop array of its real depth and width, so the TX request queue and the read tables behave as in the RTL.
-
-The counter and scrub proofs use the watched-word models and the release proof uses the exact models, as described under Sealed path. The TX proof runs the unit with its default sizes and only as the device-side instance (``SIDE_IS_HOST = 0``). The read proof runs with the reduced sizes, timeout and free microsecond tick given above. No other part of either unit is cut or replaced.
+The plain-path proofs replace the RAM wrappers with ``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``. A store one bus beat wide returns free data on every read, because it only holds payload, which no property reads. Every other store is an exact flop array of its real depth and width, so the TX request queue and the read tables behave as in the RTL. The read proof cuts the sealed-read verifier at its ports as described above, and no other part of gva_tx_order or gva_read_dir is cut or replaced.
 
 Faults found by the proofs
 --------------------------

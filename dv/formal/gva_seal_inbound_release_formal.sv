@@ -286,7 +286,6 @@ module gva_seal_inbound_release_formal
   always_comb begin
     if (sample) begin
       release_c : cover (seal_txo_valid && txo_seal_ready && release_out_q);
-      release_last_c : cover (seal_txo_valid && txo_seal_ready && release_out_q && seal_txo_beat.eop);
     end
   end
 

@@ -83,7 +83,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | area | at most 130,000 cells | 139,002 cells, 22,711 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 48 in the table, new rows drawn on every changed unit, 46 killed, 2 waived as equivalent (ghash M02, M03) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | not yet measured to the end: the first full run with the top-level tests had not finished; the unit testbenches of that run alone reach 96.3% of the line points and 97.1% of the branch points, run by hand | `make coverage` |
-| formal | five proofs at formal sizes | proved by k-induction: no key and IV pair used twice and counters never wrap (2 contexts), a hold buffer zero before reuse (product size), posted ordering of gva_tx_order; bounded only: one final completion per read including sealed reads (4 tags, 28 steps, about 12 cycles) and no inbound beat before its tag check (product size, 30 steps, 13 cycles) | `make formal` |
+| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags), checked to 28 steps only (12 cycles after reset, past the first link-down answer, before any timeout), see known issue 7; every task in @TOTAL@ s with 3 jobs | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not met on the RTL before the last area round (141,186 cells): 837 router DRC violations, setup -291 ps at the slow corner, hold +28.9 ps and +4.9 ps | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | not met: in a clean-clone run on 8 cores, lint, elaboration, the simulator's tests and the mutants took 8.5 minutes and the proofs 11 minutes beside them, but the coverage build of the top-level testbench alone took more than 35 minutes, so the check takes about an hour; on 2 cores it is expected to take more than two hours | `.ci/run` |
@@ -115,7 +115,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 4 | After the host link goes down and comes back two or three times with four sealed reads in flight, no read leaves H TX any more (`top_sealed_read_link_stages`, known failure). | Not analysed. The `read_sealed` unit test of link down with the walker full, followed by a full load, passes. |
 | 5 | A zeroize with four sealed reads in flight makes the verifier checker's `a_record_hold` fire, and counts up to three tag failures per zeroized read in `TAG_FAIL`, `CTX_TAG_FAIL_COUNT` and `CTX_QUARANTINE_FAILS` (`top_sealed_read_abort_load`, known failure). | The specification does not say whether a failing sealed read counts one failure or one per record whose tag check was running. The checker finding is not analysed. |
 | 6 | Reads of `UNSUPPORTED_POSTED` on side E under a stream of events and clears come back 1 to 10 above the count that the model allows (`top_counter_monotonic`, known failure). | Not analysed. The svc unit test of reads in every cycle of an update passes, with the assertion that a counter never decreases except when cleared. |
-| 7 | Of the five required proofs, three are proofs and two are bounded checks: one final completion per read (4 tags, 28 steps, about 12 cycles after reset, which reaches no timeout and no decrypted completion) and no inbound beat before its tag check (30 steps, 13 cycles, before the first release). Both inbound proofs run at the product's sizes. | The two `prove` tasks time out at 600 s and are listed as known in `dv/formal/known_undecided.txt`. The inbound stage takes the size parameters but sizes its hold buffers and banks from the package, and the outbound stage accepts only 256-byte records, so gva_seal cannot be built at 2 hold buffers and 64-byte records yet. The read checker covers only the safety half of "exactly one". |
+| 7 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags). Its `bmc` task reaches 28 steps (12 cycles after reset), past the first link-down answer but short of any timeout, any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in two attempts, and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The unit clamps the timeout to at least 50 us, so no affordable `bmc` depth reaches a timeout. The task is listed in `dv/formal/known_undecided.txt`. |
 | 8 | `make pnr` fails after two attempts. The best run routes every net but leaves 837 router DRC violations, misses setup by 291 ps at the slow corner, and never reaches the routed netlist's equivalence check. | The violations lie at the pin edges of the ten fakeregfile_128x64 macros (verifier keystream buffer and the xlate tables), whose M4 power straps start 24 nm past their pins. The worst path is the combinational ready chain from the inbound intake's `in_desc_q` through rx_route, xlate and rx_decode to `brg_hctl_rx_ready`. The equivalence check of the whole synthesized netlist gave no answer within 2,400 s, while single units pass. See `doc/signoff.rst`. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
