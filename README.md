@@ -115,7 +115,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | 4 | After the host link goes down and comes back two or three times with four sealed reads in flight, no read leaves H TX any more (`top_sealed_read_link_stages`, known failure). | Not analysed. The `read_sealed` unit test of link down with the walker full, followed by a full load, passes. |
 | 5 | A zeroize with four sealed reads in flight makes the verifier checker's `a_record_hold` fire, and counts up to three tag failures per zeroized read in `TAG_FAIL`, `CTX_TAG_FAIL_COUNT` and `CTX_QUARANTINE_FAILS` (`top_sealed_read_abort_load`, known failure). | The specification does not say whether a failing sealed read counts one failure or one per record whose tag check was running. The checker finding is not analysed. |
 | 6 | Reads of `UNSUPPORTED_POSTED` on side E under a stream of events and clears come back 1 to 10 above the count that the model allows (`top_counter_monotonic`, known failure). | Not analysed. The svc unit test of reads in every cycle of an update passes, with the assertion that a counter never decreases except when cleared. |
-| 7 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags). Its `bmc` task reaches 28 steps (12 cycles after reset), past the first link-down answer but short of any timeout, any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in two attempts, and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The unit clamps the timeout to at least 50 us, so no affordable `bmc` depth reaches a timeout. The task is listed in `dv/formal/known_undecided.txt`. |
+| 7 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags). Its `bmc` task reaches 28 steps (12 cycles after reset), past the first link-down answer but short of any timeout, any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in two attempts, and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The unit clamps the timeout to at least 50 us, so no affordable `bmc` depth reaches a timeout. The task is listed in `dv/formal/known_undecided.txt`. At the formal sizes the lint of gva_seal still warns at the mask ports of the sealed-read verifier, and that of gva_bridge at the read tracker, the AES key-read port and the bridge's zeroize mask. |
 | 8 | `make pnr` fails after two attempts. The best run routes every net but leaves 837 router DRC violations, misses setup by 291 ps at the slow corner, and never reaches the routed netlist's equivalence check. | The violations lie at the pin edges of the ten fakeregfile_128x64 macros (verifier keystream buffer and the xlate tables), whose M4 power straps start 24 nm past their pins. The worst path is the combinational ready chain from the inbound intake's `in_desc_q` through rx_route, xlate and rx_decode to `brg_hctl_rx_ready`. The equivalence check of the whole synthesized netlist gave no answer within 2,400 s, while single units pass. See `doc/signoff.rst`. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
