@@ -38,34 +38,34 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_tx_order``, default sizes
      - 27 steps (about 11 cycles)
      - a marked read and completion after the watched posted TLP, step 16
-     - PASS in 266 s
-     - PASS in 187 s
+     - PASS in 151 s
+     - PASS in 163 s
    * - ``gva_read_dir_final``
      - ``gva_read_dir``, 4 tags
      - 28 steps (12 cycles)
      - a link-down answer, step 16 (no timeout)
-     - PASS in 82 s
+     - PASS in 104 s
      - undecided (TIMEOUT at 600 s, pdr frame 19), not proven
    * - ``gva_keys_counter``
      - ``gva_keys``, 2 contexts
      - 32 steps (14 cycles)
      - the first allocation, step 28
-     - PASS in 52 s
+     - PASS in 26 s
      - PASS in 4 s
    * - ``gva_seal_inbound_release``
      - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
      - 100 steps (48 cycles)
      - the first release beat, step 82
-     - PASS in 31 s
-     - PASS in 11 s
+     - PASS in 13 s
+     - PASS in 7 s
    * - ``gva_seal_inbound_zero``
      - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
      - 30 steps (13 cycles)
      - a buffer reuse, step 18
-     - PASS in 26 s
-     - PASS in 5 s
+     - PASS in 19 s
+     - PASS in 4 s
 
-The times are from one run of ``make formal`` with ``FORMAL_JOBS=3`` on the 8-core build machine, shared with other jobs at a load average that fell from about 45 to 9 during the run. The whole run took 601 s, most of it the read ``prove`` task, which runs to its limit. A ``prove`` task that passed did so by k-induction with smtbmc and Bitwuzla over 4 steps, backed by the invariants that each section lists. The ``bmc`` tasks use smtbmc and Bitwuzla, except the release proof, which uses abc ``bmc3`` because it needs 100 steps. abc checks them in well under a minute, while the smtbmc search of the cover task needs minutes for each step past step 70.
+The times are from one run of ``make formal`` with ``FORMAL_JOBS=3`` on the 8-core build machine, shared with other jobs at a load average that fell from about 25 to 10 during the run. The whole run took 602 s, most of it the read ``prove`` task, which runs to its limit. A ``prove`` task that passed did so by k-induction with smtbmc and Bitwuzla over 4 steps, backed by the invariants that each section lists. The ``bmc`` tasks use smtbmc and Bitwuzla, except the release proof, which uses abc ``bmc3`` because it needs 100 steps. abc checks them in well under a minute, while smtbmc took 9 minutes to search the unguided harness to step 77.
 
 Time limits
 ~~~~~~~~~~~
@@ -95,7 +95,7 @@ CI runs the proofs beside the tests with four jobs, and all of them together mus
      - 300 s
      - 300 s
 
-With four jobs the TX ``prove`` task, the two read tasks and the TX ``bmc`` task start first, and the short tasks run on whichever job frees first, so the run takes about as long as the slower of the TX ``prove`` task and the read ``prove`` task, which runs to its 600 s limit. The run above used three jobs and took 601 s, and it was not repeated with four jobs. The TX ``prove`` task passed in 187 s here, but on an earlier tree it took 1,107 s at a load average near 60, and a run that slow would exceed its limit of 840 s and fail.
+With four jobs the TX ``prove`` task, the two read tasks and the TX ``bmc`` task start first, and the short tasks run on whichever job frees first, so the run takes about as long as the slower of the TX ``prove`` task and the read ``prove`` task, which runs to its 600 s limit. The run above used three jobs and took 602 s, and it was not repeated with four jobs. An earlier run of the same tasks at a load average of about 45 also took 601 s. The TX ``prove`` task passed in 163 s here, but on an earlier tree it took 1,107 s at a load average near 60, and a run that slow would exceed its limit of 840 s and fail.
 
 TX ordering
 -----------
@@ -254,7 +254,7 @@ The AES engine and GHASH are cut at the ports of both units, and the key store a
 
 Two RAM models with one watched word replace the RAM wrappers in the counter and scrub proofs: ``gva_ram_1r1w_watched.sv`` and ``gva_ram_sp_watched.sv``. The counter proof uses ``gva_ram_sp_free.sv`` for the key store and the H store instead, which keeps nothing and returns free data on every read, because the counter rules do not depend on keys or hash keys. Each watched store keeps one word, at an address that is picked freely at the start and then held, and every read of another address returns free data. A check that holds for the watched word therefore holds for every word, and the unwatched words cannot hide a fault because their reads are unconstrained. read_slang drops the ``anyconst`` attribute, so the watched address is a flop without reset that holds its initial value.
 
-The release proof uses the exact models of the plain-path proofs instead (``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``). The ticket queue, the verify queue and the E(K,J0) store of gva_seal_inbound are register files, and their induction invariants must see every queued entry, not one watched word. The hold buffer banks and the other stores of a bus beat or wider return free data, because the release rule does not depend on payload.
+The release proof uses the exact models of the plain-path proofs instead (``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``). The ticket queue, the verify queue and the E(K,J0) store of gva_seal_inbound are register files, and their induction invariants must see every queued entry, not one watched word. The hold buffer banks, which are single-port stores of 256-bit words, and the two-port stores one bus beat wide return free data, because the release rule does not depend on payload.
 
 Record counters
 ~~~~~~~~~~~~~~~

@@ -83,7 +83,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | area | at most 130,000 cells | 139,002 cells, 22,711 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 48 in the table, new rows drawn on every changed unit, 46 killed, 2 waived as equivalent (ghash M02, M03) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | not yet measured to the end: the first full run with the top-level tests had not finished; the unit testbenches of that run alone reach 96.3% of the line points and 97.1% of the branch points, run by hand | `make coverage` |
-| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags), checked to 28 steps only (12 cycles after reset, past the first link-down answer, before any timeout), see known issue 7; every task in @TOTAL@ s with 3 jobs | `make formal` |
+| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags), checked to 28 steps only (12 cycles after reset, past the first link-down answer, before any timeout), see known issue 7; every task in 602 s with 3 jobs | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not met on the RTL before the last area round (141,186 cells): 837 router DRC violations, setup -291 ps at the slow corner, hold +28.9 ps and +4.9 ps | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | not met: in a clean-clone run on 8 cores, lint, elaboration, the simulator's tests and the mutants took 8.5 minutes and the proofs 11 minutes beside them, but the coverage build of the top-level testbench alone took more than 35 minutes, so the check takes about an hour; on 2 cores it is expected to take more than two hours | `.ci/run` |
