@@ -287,7 +287,6 @@ module gva_read_dir_formal
     end
   end
 
-
   // Fair runs
   // A free constant picks fair runs, in which the microsecond tick comes in
   // every cycle, TX takes an offer within two cycles, the completer finishes
