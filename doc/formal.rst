@@ -231,7 +231,7 @@ The ``bmc`` depth of 28 steps (12 cycles) therefore covers link-down answers of 
 Result
 ~~~~~~
 
-The read property is not proven. Its ``prove`` task runs abc pdr, and two attempts did not converge. With all four assertions, pdr reached frame 19 in 10 minutes and kept timing out on every assertion in later passes. With the liveness and metadata assertions removed, so that only the safety half remained, it reached frame 15 and hit its time-out of 1,500 s. k-induction has no invariants to work with. It would need them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the order of the completions of one read, and for the liveness half also the age of every tag against the age of the watched read. The task is listed in ``dv/formal/known_undecided.txt``, so the read property holds only up to the bounded depth of 28 steps (12 cycles), which reaches no timeout, no decrypted completion and no read that runs to its bound.
+The read property is not proven. Its ``prove`` task runs abc pdr, and two attempts did not converge. With all four assertions, pdr reached frame 19 in 10 minutes and kept timing out on every assertion in later passes. With the liveness and metadata assertions removed, so that only the safety half remained, it reached frame 15 and hit its time-out of 1,500 s. k-induction has no invariants to work with. A k-induction run of the metadata assertion alone was started with invariants on the walker's metadata slots, its pending step and its record counters, and after ten rounds of counterexamples to induction it still failed on the group bookkeeping (the first record of the current group against the next data record), so that assertion also holds only to the bounded depth. It would need them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the order of the completions of one read, and for the liveness half also the age of every tag against the age of the watched read. The task is listed in ``dv/formal/known_undecided.txt``, so the read property holds only up to the bounded depth of 28 steps (12 cycles), which reaches no timeout, no decrypted completion and no read that runs to its bound.
 
 The timeout is built from 33 phases of the setting divided by 32, with a fixed phase count and a minimum setting of 50 us inside gva_np_tags, so the harness cannot shorten it. A parameter of gva_np_tags for the minimum setting or the phase count, left at today's values in the product, would let the harness run with a timeout of a few cycles, so that ``bmc`` reaches timeouts and a bound that fits its depth.
 
