@@ -45,6 +45,7 @@ class gva_tb_reg_order;
   // Values reachable by one enumeration
   bit [31:0] found[$];
   bit visited[string];
+  int found_min;
 
   function new();
     reset();
@@ -184,23 +185,24 @@ class gva_tb_reg_order;
     end
     found.delete();
     visited.delete();
-    for (int count = peer_min; count <= peer_max && count <= peer.size(); count++) begin
-      gva_tb_reg_op chosen[$];
-      for (int i = 0; i < count; i++) chosen.push_back(peer[i]);
-      interleave(own, chosen, 0, 0, base[key]);
-    end
+
+    // Walk the interleavings of the longest prefix once and take the value at every prefix length
+    // from the shortest. A write of the other side that must come before a write of the read's side
+    // settled before the read was taken, so it lies inside the shortest prefix, and a longer walk
+    // therefore reaches exactly the values of each shorter prefix.
+    while (peer.size() > peer_max) void'(peer.pop_back());
+    found_min = peer_min;
+    interleave(own, peer, 0, 0, base[key]);
     result = found;
   endfunction
 
   function void interleave(ref gva_tb_reg_op own[$], ref gva_tb_reg_op peer[$], input int i,
                            input int j, input bit [31:0] value);
-    string state = $sformatf("%0d %0d %0d %h", peer.size(), i, j, value);
+    string state = $sformatf("%0d %0d %h", i, j, value);
     if (visited.exists(state)) return;
     visited[state] = 1;
-    if (i == own.size() && j == peer.size()) begin
-      if (!(value inside {found})) found.push_back(value);
-      return;
-    end
+    if (i == own.size() && j >= found_min && !(value inside {found})) found.push_back(value);
+    if (i == own.size() && j == peer.size()) return;
 
     // Take the next write of either side unless a write of the other side must come first
     if (i < own.size() && (j == peer.size() || !precedes(peer[j], own[i])))
