@@ -8,7 +8,8 @@ module gva_cpl_buf
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
-    parameter bit SEALED_READS = 1'b0
+    parameter bit SEALED_READS = 1'b0,
+    localparam int unsigned SLOT_W = $clog2(NUM_TAGS)
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -24,7 +25,7 @@ module gva_cpl_buf
     input  logic                                    npt_cpb_discard,
     output logic                                    cpb_npt_write_stall,
     output logic                                    cpb_npt_read_valid,
-    output tag_index_t                              cpb_npt_read_slot,
+    output logic             [          SLOT_W-1:0] cpb_npt_read_slot,
     // Completions to the requester
     output logic                                    cpb_txo_valid,
     output gva_beat_t                               cpb_txo_beat,
@@ -39,7 +40,6 @@ module gva_cpl_buf
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_DEPTH = NUM_TAGS * (SLOT_BYTES / DATA_BYTES) / BANKS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam int unsigned SLOT_W = $clog2(NUM_TAGS);
   localparam string BANK_MACRO = (NUM_TAGS == 32) ? "fakeram_256x128" : "flops";
   localparam int unsigned LANES = DATA_BYTES / 4;
 
@@ -99,7 +99,7 @@ module gva_cpl_buf
   logic             [             1:0] line_first_lane_q;
   logic             [             1:0] line_last_lane_q;
   gva_cpl_desc_t                       out_desc_q;
-  logic             [      DATA_W-1:0] bank_read_data   [BANKS];
+  logic             [      DATA_W-1:0] bank_read_data    [BANKS];
   logic             [      DATA_W-1:0] out_line;
   logic                                line_sealed_q;
 
@@ -171,7 +171,7 @@ module gva_cpl_buf
 
   // Slot being read, which a sealed read must not take
   assign cpb_npt_read_valid = active_q && !job_q.status_only;
-  assign cpb_npt_read_slot = job_q.slot;
+  assign cpb_npt_read_slot = job_q.slot[SLOT_W-1:0];
 
   // Read the keystream of a sealed line in the cycle of its bank read, or of a prepared line as
   // it is shown

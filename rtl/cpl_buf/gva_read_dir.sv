@@ -8,7 +8,8 @@ module gva_read_dir
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_TAGS = 32,
     /* verilator lint_on VARHIDDEN */
-    parameter bit SEALED_READS = 1'b0
+    parameter bit SEALED_READS = 1'b0,
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -61,68 +62,68 @@ module gva_read_dir
     input  logic             [          DATA_W-1:0] rd_cpb_keystream_data
 );
 
-  logic             npt_cpb_write_valid;
-  gva_line_write_t  npt_cpb_write;
-  logic             npt_cpb_job_valid;
-  gva_read_job_t    npt_cpb_job;
-  gva_read_origin_t npt_cpb_origin;
-  logic             cpb_npt_job_ready;
-  logic             npt_cpb_release;
-  logic             npt_cpb_discard;
-  logic             cpb_npt_write_stall;
-  logic             cpb_npt_read_valid;
-  tag_index_t       cpb_npt_read_slot;
+  logic                           npt_cpb_write_valid;
+  gva_line_write_t                npt_cpb_write;
+  logic                           npt_cpb_job_valid;
+  gva_read_job_t                  npt_cpb_job;
+  gva_read_origin_t               npt_cpb_origin;
+  logic                           cpb_npt_job_ready;
+  logic                           npt_cpb_release;
+  logic                           npt_cpb_discard;
+  logic                           cpb_npt_write_stall;
+  logic                           cpb_npt_read_valid;
+  logic             [INDEX_W-1:0] cpb_npt_read_slot;
 
   gva_np_track #(
       .NUM_TAGS    (NUM_TAGS),
       .SEALED_READS(SEALED_READS)
   ) u_np_track (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .rxp_npt_valid       (rxp_npt_valid),
-      .rxp_npt_desc        (rxp_npt_desc),
-      .npt_rxp_ready       (npt_rxp_ready),
-      .npt_txo_valid       (npt_txo_valid),
-      .npt_txo_desc        (npt_txo_desc),
-      .txo_npt_ready       (txo_npt_ready),
-      .rxp_cpl_valid       (rxp_cpl_valid),
-      .rxp_cpl_beat        (rxp_cpl_beat),
-      .rxp_cpl_desc        (rxp_cpl_desc),
-      .cpl_rxp_ready       (cpl_rxp_ready),
-      .npt_cpb_write_valid (npt_cpb_write_valid),
-      .npt_cpb_write       (npt_cpb_write),
-      .npt_cpb_job_valid   (npt_cpb_job_valid),
-      .npt_cpb_job         (npt_cpb_job),
-      .npt_cpb_origin      (npt_cpb_origin),
-      .cpb_npt_job_ready   (cpb_npt_job_ready),
-      .npt_cpb_release     (npt_cpb_release),
-      .npt_cpb_discard     (npt_cpb_discard),
-      .cpb_npt_write_stall (cpb_npt_write_stall),
-      .cpb_npt_read_valid  (cpb_npt_read_valid),
-      .cpb_npt_read_slot   (cpb_npt_read_slot),
-      .requester_status    (requester_status),
-      .completer_status    (completer_status),
-      .completer_pnum_next (completer_pnum_next),
-      .svc_npt_tick_us     (svc_npt_tick_us),
-      .svc_npt_timeout_us  (svc_npt_timeout_us),
-      .npt_requester_events(npt_requester_events),
-      .npt_completer_events(npt_completer_events),
-      .npt_completer_error (npt_completer_error),
-      .metadata_base       (metadata_base),
-      .metadata_size_log2  (metadata_size_log2),
-      .npt_rd_record_valid (npt_rd_record_valid),
-      .npt_rd_record       (npt_rd_record),
-      .rd_npt_record_ready (rd_npt_record_ready),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rxp_npt_valid         (rxp_npt_valid),
+      .rxp_npt_desc          (rxp_npt_desc),
+      .npt_rxp_ready         (npt_rxp_ready),
+      .npt_txo_valid         (npt_txo_valid),
+      .npt_txo_desc          (npt_txo_desc),
+      .txo_npt_ready         (txo_npt_ready),
+      .rxp_cpl_valid         (rxp_cpl_valid),
+      .rxp_cpl_beat          (rxp_cpl_beat),
+      .rxp_cpl_desc          (rxp_cpl_desc),
+      .cpl_rxp_ready         (cpl_rxp_ready),
+      .npt_cpb_write_valid   (npt_cpb_write_valid),
+      .npt_cpb_write         (npt_cpb_write),
+      .npt_cpb_job_valid     (npt_cpb_job_valid),
+      .npt_cpb_job           (npt_cpb_job),
+      .npt_cpb_origin        (npt_cpb_origin),
+      .cpb_npt_job_ready     (cpb_npt_job_ready),
+      .npt_cpb_release       (npt_cpb_release),
+      .npt_cpb_discard       (npt_cpb_discard),
+      .cpb_npt_write_stall   (cpb_npt_write_stall),
+      .cpb_npt_read_valid    (cpb_npt_read_valid),
+      .cpb_npt_read_slot     (cpb_npt_read_slot),
+      .requester_status      (requester_status),
+      .completer_status      (completer_status),
+      .completer_pnum_next   (completer_pnum_next),
+      .svc_npt_tick_us       (svc_npt_tick_us),
+      .svc_npt_timeout_us    (svc_npt_timeout_us),
+      .npt_requester_events  (npt_requester_events),
+      .npt_completer_events  (npt_completer_events),
+      .npt_completer_error   (npt_completer_error),
+      .metadata_base         (metadata_base),
+      .metadata_size_log2    (metadata_size_log2),
+      .npt_rd_record_valid   (npt_rd_record_valid),
+      .npt_rd_record         (npt_rd_record),
+      .rd_npt_record_ready   (rd_npt_record_ready),
       .sea_npt_verify_waiting(sea_npt_verify_waiting),
-      .npt_rd_line_valid   (npt_rd_line_valid),
-      .npt_rd_line         (npt_rd_line),
-      .rd_npt_line_ready   (rd_npt_line_ready),
-      .rd_npt_result_valid (rd_npt_result_valid),
-      .rd_npt_result       (rd_npt_result),
-      .npt_rd_result_ready (npt_rd_result_ready),
-      .npt_rd_release_valid(npt_rd_release_valid),
-      .npt_rd_release_tag  (npt_rd_release_tag),
-      .rd_npt_busy         (rd_npt_busy)
+      .npt_rd_line_valid     (npt_rd_line_valid),
+      .npt_rd_line           (npt_rd_line),
+      .rd_npt_line_ready     (rd_npt_line_ready),
+      .rd_npt_result_valid   (rd_npt_result_valid),
+      .rd_npt_result         (rd_npt_result),
+      .npt_rd_result_ready   (npt_rd_result_ready),
+      .npt_rd_release_valid  (npt_rd_release_valid),
+      .npt_rd_release_tag    (npt_rd_release_tag),
+      .rd_npt_busy           (rd_npt_busy)
   );
 
   gva_cpl_buf #(

@@ -6,8 +6,10 @@ module gva_np_intake
 #(
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -27,14 +29,14 @@ module gva_np_intake
     input  logic                                cpb_npt_write_stall,
     // Byte range of a new sub-request
     input  logic                                issue,
-    input  tag_index_t                          issue_tag,
+    input  tag_t                                issue_tag,
     input  logic            [SLOT_OFFSET_W-1:0] issue_start,
     input  logic            [  SLOT_OFFSET_W:0] issue_stop,
     // Tag lookups, at the header and at the check
     output logic                                intake_read,
-    output tag_index_t                          intake_tag,
+    output tag_t                                intake_tag,
     input  logic                                intake_open,
-    output tag_index_t                          cpl_tag,
+    output tag_t                                cpl_tag,
     input  logic                                cpl_live,
     input  tag_gen_t                            cpl_gen,
     input  logic                                cpl_started,
@@ -49,14 +51,13 @@ module gva_np_intake
     output logic            [       DATA_W-1:0] check_header,
     // Data written
     output logic                                write_commit,
-    output tag_index_t                          write_slot,
+    output tag_t                                write_slot,
     output tag_gen_t                            write_gen,
     output logic                                write_half,
     output logic                                write_final
 );
 
   localparam logic [SLOT_OFFSET_W:0] HALF = (SLOT_OFFSET_W + 1)'(SLOT_BYTES / 2);
-  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam string RANGE_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
 
   // Byte range of a sub-request, read back when its completion header arrives
@@ -87,18 +88,18 @@ module gva_np_intake
   logic                               next_forward_q;
   next_entry_t                        next_forward_value_q;
   logic            [ SLOT_OFFSET_W:0] check_next;
-  logic            [              1:0] check_poison;
+  logic            [             1:0] check_poison;
   logic                               match_data;
   logic                               match_error;
   logic            [ SLOT_OFFSET_W:0] match_next_after;
   logic                               context_write_q;
-  tag_index_t                         context_slot_q;
+  tag_t                               context_slot_q;
   tag_gen_t                           context_gen_q;
   logic            [LINE_INDEX_W-1:0] context_line_q;
   logic            [ SLOT_OFFSET_W:0] context_next_q;
   logic                               context_final_q;
   logic                               context_write;
-  tag_index_t                         context_slot;
+  tag_t                               context_slot;
   tag_gen_t                           context_gen;
   logic            [LINE_INDEX_W-1:0] context_line;
   logic            [ SLOT_OFFSET_W:0] context_next;
@@ -116,7 +117,7 @@ module gva_np_intake
   assign cpl_fire = rxp_cpl_valid && cpl_rxp_ready;
   assign intake_header = cpl_fire && rxp_cpl_beat.sop;
   assign intake_read = intake_header;
-  assign intake_tag = rxp_cpl_desc.hdr.tag[TAG_INDEX_W-1:0];
+  assign intake_tag = rxp_cpl_desc.hdr.tag[INDEX_W-1:0];
   assign data_beat = cpl_fire && !rxp_cpl_beat.sop;
 
   assign range_write_data = '{start: issue_start, stop: issue_stop};
@@ -174,7 +175,7 @@ module gva_np_intake
   // Completion header check, in the cycle after the header
   // A tag must be open in both cycles, so a tag issued again under the header is never matched.
   assign cpl_header = check_valid_q;
-  assign cpl_tag = check_desc_q.hdr.tag[TAG_INDEX_W-1:0];
+  assign cpl_tag = check_desc_q.hdr.tag[INDEX_W-1:0];
 
   // Take the pointer being written by the previous header, or the start before any data
   always_comb begin
@@ -190,7 +191,9 @@ module gva_np_intake
     end
   end
 
-  gva_np_match u_match (
+  gva_np_match #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_match (
       .header     (check_desc_q.hdr),
       .own_bdf    (own_bdf),
       .tag_open   (check_open_q && cpl_live),
@@ -273,7 +276,7 @@ module gva_np_intake
 
   // No beat is taken while the stage is held, so every data beat may load it
   always_ff @(posedge write_clk) begin
-    write_q.slot  <= context_slot;
+    write_q.slot  <= tag_index_t'(context_slot);
     write_q.line  <= context_line;
     write_q.data  <= rxp_cpl_beat.data;
     write_gen_q   <= context_gen;
@@ -284,7 +287,7 @@ module gva_np_intake
   assign npt_cpb_write_valid = write_valid_q;
   assign npt_cpb_write = write_q;
   assign write_commit = write_commit_q && !write_hold;
-  assign write_slot = write_q.slot;
+  assign write_slot = write_q.slot[INDEX_W-1:0];
   assign write_gen = write_gen_q;
   assign write_half = (write_next_q >= HALF) || write_final_q;
   assign write_final = write_final_q;

@@ -3,7 +3,12 @@
 module gva_np_match
   import gva_pkg::*;
   import gva_read_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter  int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned INDEX_W  = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1
+) (
     // Completer ID, BCM and the upper lower-address bits are not checked
     /* verilator lint_off UNUSEDSIGNAL */
     input  gva_cpl_hdr_t                   header,
@@ -30,7 +35,7 @@ module gva_np_match
   logic [SLOT_OFFSET_W:0] count;
 
   // Tag, generation and requester
-  assign owner_ok = tag_open && (header.tag[7:TAG_INDEX_W] == tag_gen) &&
+  assign owner_ok = tag_open && (header.tag[7:INDEX_W] == (8 - INDEX_W)'(tag_gen)) &&
       (header.requester_id == own_bdf);
 
   // Bytes this completion carries

@@ -6,14 +6,16 @@ module gva_np_request
 #(
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
     // New read
     input  logic                            take,
-    input  tag_index_t                      take_index,
+    input  tag_t                            take_index,
     // Only the header fields kept for the completions are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  gva_desc_t                       take_desc,
@@ -22,23 +24,23 @@ module gva_np_request
     input  logic             [    PAGE_W:0] take_byte_end,
     // Completion accepted for a read
     input  logic                            data_valid,
-    input  tag_index_t                      data_index,
+    input  tag_t                            data_index,
     input  pnum_t                           data_stamp,
     // Read ended with a status
     input  logic                            end_valid,
-    input  tag_index_t                      end_index,
+    input  tag_t                            end_index,
     input  cpl_status_e                     end_status,
     // Completion chosen for output, and committed (at once, or by the pass of a prepared one)
     input  logic                            select_data,
     input  logic                            commit,
-    input  tag_index_t                      select_data_index,
+    input  tag_t                            select_data_index,
     input  logic                            select_done,
     // Byte range sent, in the cycle after the data is chosen
     input  logic                            sent_valid,
-    input  tag_index_t                      sent_index,
+    input  tag_t                            sent_index,
     input  logic             [  PAGE_W-1:0] sent_stop,
     input  logic                            select_end,
-    input  tag_index_t                      select_end_index,
+    input  tag_t                            select_end_index,
     // Link events
     input  logic                            completer_down,
     input  logic                            requester_down,
@@ -52,7 +54,6 @@ module gva_np_request
     output gva_read_origin_t                origin
 );
 
-  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam string ORIGIN_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
 
   // A read ends with UR or CA, so one bit keeps its end status
@@ -69,7 +70,7 @@ module gva_np_request
   logic          [  PAGE_W-1:0] sent_forward_stop_q;
   origin_entry_t                origin_write_data;
   origin_entry_t                origin_read_data;
-  tag_index_t                   origin_read_index;
+  tag_t                         origin_read_index;
   logic                         end_open;
   logic          [NUM_TAGS-1:0] finishing;
 
@@ -81,7 +82,7 @@ module gva_np_request
   // not queue a status completion behind the data.
   always_comb begin
     for (int r = 0; r < NUM_TAGS; r++) begin
-      finishing[r] = select_done && (select_data_index == tag_index_t'(r));
+      finishing[r] = select_done && (select_data_index == tag_t'(r));
     end
   end
 

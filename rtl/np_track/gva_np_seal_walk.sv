@@ -6,8 +6,10 @@ module gva_np_seal_walk
 #(
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -19,7 +21,7 @@ module gva_np_seal_walk
     input  gva_desc_t                                 take_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [                PAGE_W:0] take_byte_end,
-    input  tag_index_t                                take_request,
+    input  tag_t                                      take_request,
     input  logic           [              PAGE_W-1:0] take_byte_start,
     input  logic                                      max_read_128,
     input  logic           [              ADDR_W-1:0] metadata_base,
@@ -31,29 +33,29 @@ module gva_np_seal_walk
     input  logic                                      verify_waiting,
     // Tags
     input  logic                                      tag_any,
-    input  tag_index_t                                tag_next,
+    input  tag_t                                      tag_next,
     input  logic           [            NUM_TAGS-1:0] tag_done_vector,
     input  logic                                      meta_done,
     input  logic                                      txo_room,
     // Output chain
     input  logic                                      commit_final,
-    input  tag_index_t                                commit_tag,
+    input  tag_t                                      commit_tag,
     input  logic                                      commit_linked,
     // Sub-request to issue
     output logic                                      walk_hold,
-    output tag_index_t                                walk_hold_tag,
+    output tag_t                                      walk_hold_tag,
     output logic                                      walk_pick,
     output logic                                      walk_issue,
     output logic                                      walk_reissue,
     output logic                                      walk_drop,
-    output tag_index_t                                walk_tag,
+    output tag_t                                      walk_tag,
     output read_kind_e                                walk_kind,
-    output tag_index_t                                walk_request,
+    output tag_t                                      walk_request,
     output logic                                      walk_chained,
     output logic                                      walk_last,
     output logic                                      walk_first,
     output logic                                      walk_head_pending,
-    output tag_index_t                                walk_prev_tag,
+    output tag_t                                      walk_prev_tag,
     output logic                                      walk_prev_sent,
     output gva_desc_t                                 walk_desc,
     output logic           [       SLOT_OFFSET_W-1:0] range_start,
@@ -63,9 +65,9 @@ module gva_np_seal_walk
     output logic           [         SLOT_OFFSET_W:0] piece_stop,
     // Read to end because the completer link is down
     output logic                                      walk_end_valid,
-    output tag_index_t                                walk_end_request,
+    output tag_t                                      walk_end_request,
     // Metadata slot of a line
-    input  tag_index_t                                line_tag,
+    input  tag_t                                      line_tag,
     output logic           [         META_SLOT_W-1:0] line_meta_slot,
     // Record start toward the verifier
     output logic                                      npt_rd_record_valid,
@@ -79,7 +81,7 @@ module gva_np_seal_walk
   localparam int unsigned DEPTH = (HALF_TAGS < 4) ? HALF_TAGS : 4;
   localparam int unsigned GROUPS = (HALF_TAGS < META_SLOTS) ? HALF_TAGS : META_SLOTS;
   localparam int unsigned ENTRY_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
+  localparam int unsigned GROUP_SLOT_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int unsigned RECORD_NUMBER_W = PAGE_W - SLOT_OFFSET_W;
   localparam int unsigned COUNT_W = RECORD_NUMBER_W + 1;
   localparam int unsigned RECORD_TAG_DEPTH = DEPTH * (2 ** RECORD_NUMBER_W);
@@ -94,6 +96,7 @@ module gva_np_seal_walk
 
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [GROUP_SLOT_W-1:0] group_slot_t;
 
   // Request fields read when a step of the request is issued
   typedef struct packed {
@@ -117,87 +120,87 @@ module gva_np_seal_walk
   } step_e;
 
   // Requests in flight
-  logic                   [   DEPTH-1:0] valid_q;
-  tag_index_t                            request_q        [ DEPTH];
-  logic                   [   DEPTH-1:0] half_mode_q;
-  logic                   [         2:0] index_low_q      [ DEPTH];
-  logic [RECORD_NUMBER_W-1:0]            first_record_q   [ DEPTH];
-  count_t                                records_q        [ DEPTH];
-  count_t                                meta_next_q      [ DEPTH];
-  count_t                                data_next_q      [ DEPTH];
-  count_t                                half_next_q      [ DEPTH];
-  count_t                                group_first_q    [ DEPTH];
-  logic                   [   DEPTH-1:0] first_q;
-  tag_index_t                            prev_tag_q       [ DEPTH];
-  logic                   [   DEPTH-1:0] head_pending_q;
-  tag_index_t                            half_tag_q       [ DEPTH];
-  logic                   [   DEPTH-1:0] half_tag_valid_q;
-  logic                   [   DEPTH-1:0] ahead_q          [ DEPTH];
+  logic        [          DEPTH-1:0] valid_q;
+  tag_t                              request_q        [ DEPTH];
+  logic        [          DEPTH-1:0] half_mode_q;
+  logic        [                2:0] index_low_q      [ DEPTH];
+  logic        [RECORD_NUMBER_W-1:0] first_record_q   [ DEPTH];
+  count_t                            records_q        [ DEPTH];
+  count_t                            meta_next_q      [ DEPTH];
+  count_t                            data_next_q      [ DEPTH];
+  count_t                            half_next_q      [ DEPTH];
+  count_t                            group_first_q    [ DEPTH];
+  logic        [          DEPTH-1:0] first_q;
+  tag_t                              prev_tag_q       [ DEPTH];
+  logic        [          DEPTH-1:0] head_pending_q;
+  tag_t                              half_tag_q       [ DEPTH];
+  logic        [          DEPTH-1:0] half_tag_valid_q;
+  logic        [          DEPTH-1:0] ahead_q          [ DEPTH];
 
   // Metadata groups in flight
-  logic                   [  GROUPS-1:0] slot_valid_q;
-  logic                   [  GROUPS-1:0] slot_arrived_q;
-  entry_t                                slot_entry_q     [GROUPS];
-  count_t                                slot_first_q     [GROUPS];
-  tag_index_t                            slot_tag_q       [GROUPS];
+  logic        [         GROUPS-1:0] slot_valid_q;
+  logic        [         GROUPS-1:0] slot_arrived_q;
+  entry_t                            slot_entry_q     [GROUPS];
+  count_t                            slot_first_q     [GROUPS];
+  tag_t                              slot_tag_q       [GROUPS];
 
   // Step being issued
-  logic                                  pend_q;
-  step_e                                 pend_step_q;
-  entry_t                                pend_entry_q;
-  tag_index_t                            pend_tag_q;
-  logic [META_SLOT_W-1:0]                pend_slot_q;
-  count_t                                pend_record_q;
-  logic                   [         3:0] pend_count_q;
-  logic                                  pend_group_end_q;
-  logic                                  pend_last_q;
-  logic                                  pend_started_q;
-  logic                                  pend_dead_q;
-  logic [PACE_W-1:0]                     pace_q;
+  logic                              pend_q;
+  step_e                             pend_step_q;
+  entry_t                            pend_entry_q;
+  tag_t                              pend_tag_q;
+  group_slot_t                       pend_slot_q;
+  count_t                            pend_record_q;
+  logic        [                3:0] pend_count_q;
+  logic                              pend_group_end_q;
+  logic                              pend_last_q;
+  logic                              pend_started_q;
+  logic                              pend_dead_q;
+  logic        [         PACE_W-1:0] pace_q;
 
   // Second-half tag lookup in flight
-  logic                                  lookup_q;
-  entry_t                                lookup_entry_q;
+  logic                              lookup_q;
+  entry_t                            lookup_entry_q;
 
-  logic                   [   DEPTH-1:0] entry_free;
-  logic                   [   DEPTH-1:0] ending;
-  logic                   [   DEPTH-1:0] retire;
-  logic                   [   DEPTH-1:0] prev_sent;
-  logic                   [   DEPTH-1:0] can_half;
-  logic                   [   DEPTH-1:0] can_meta;
-  logic                   [   DEPTH-1:0] can_data;
-  step_e                                 pick_step;
-  logic                   [   DEPTH-1:0] group_hit;
-  logic [META_SLOT_W-1:0]                group_slot     [ DEPTH];
-  logic                   [         3:0] group_room     [ DEPTH];
-  logic                   [   DEPTH-1:0] group_last;
-  logic                                  slot_free_any;
-  logic [META_SLOT_W-1:0]                slot_free;
-  logic                                  pick;
-  entry_t                                pick_entry;
-  entry_t                                free_entry;
-  logic                                  pace_ok;
-  logic                                  pend_ended;
-  logic                                  pend_cancel;
-  logic                                  record_fire;
-  logic                                  issue_go;
-  logic                                  lookup_go;
-  entry_t                                lookup_entry;
-  walk_word_t                            take_word;
-  walk_word_t                            word;
-  tag_index_t                            record_tag_read;
-  logic [RECORD_INDEX_W-1:0]             step_index;
-  logic [RECORD_NUMBER_W-1:0]            step_record;
-  logic                   [  ADDR_W-1:0] meta_mask;
+  logic        [          DEPTH-1:0] entry_free;
+  logic        [          DEPTH-1:0] ending;
+  logic        [          DEPTH-1:0] retire;
+  logic        [          DEPTH-1:0] prev_sent;
+  logic        [          DEPTH-1:0] can_half;
+  logic        [          DEPTH-1:0] can_meta;
+  logic        [          DEPTH-1:0] can_data;
+  step_e                             pick_step;
+  logic        [          DEPTH-1:0] group_hit;
+  group_slot_t                       group_slot       [ DEPTH];
+  logic        [                3:0] group_room       [ DEPTH];
+  logic        [          DEPTH-1:0] group_last;
+  logic                              slot_free_any;
+  group_slot_t                       slot_free;
+  logic                              pick;
+  entry_t                            pick_entry;
+  entry_t                            free_entry;
+  logic                              pace_ok;
+  logic                              pend_ended;
+  logic                              pend_cancel;
+  logic                              record_fire;
+  logic                              issue_go;
+  logic                              lookup_go;
+  entry_t                            lookup_entry;
+  walk_word_t                        take_word;
+  walk_word_t                        word;
+  tag_t                              record_tag_read;
+  logic        [ RECORD_INDEX_W-1:0] step_index;
+  logic        [RECORD_NUMBER_W-1:0] step_record;
+  logic        [         ADDR_W-1:0] meta_mask;
   // The DW address is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   [  ADDR_W-1:0] meta_address;
+  logic        [         ADDR_W-1:0] meta_address;
   /* verilator lint_on UNUSEDSIGNAL */
   // The record number of the last byte is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   [  PAGE_W:0]   take_last_byte;
+  logic        [           PAGE_W:0] take_last_byte;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [RECORD_NUMBER_W-1:0]            take_last_record;
+  logic        [RECORD_NUMBER_W-1:0] take_last_record;
 
   // Oldest entry of a mask: none of the others in the mask is ahead of it
   function automatic entry_t oldest(logic [DEPTH-1:0] mask, logic [DEPTH-1:0] ahead[DEPTH]);
@@ -210,7 +213,7 @@ module gva_np_seal_walk
   endfunction
 
   // Records of the new request
-  assign take_last_byte = take_byte_end - 1'b1;
+  assign take_last_byte   = take_byte_end - 1'b1;
   assign take_last_record = take_last_byte[PAGE_W-1:SLOT_OFFSET_W];
 
   // Free entry for a new request; a data read whose record has started may still be issued for
@@ -231,8 +234,7 @@ module gva_np_seal_walk
   // whose reads are all issued gives up its entry in the next cycle
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      ending[e] = valid_q[e] &&
-          (!request_active_q[request_q[e]] || request_ended_q[request_q[e]]);
+      ending[e] = valid_q[e] && (!request_active_q[request_q[e]] || request_ended_q[request_q[e]]);
       retire[e] = ending[e] || (valid_q[e] && !(pend_q && (pend_entry_q == entry_t'(e))) &&
           (half_mode_q[e] ? (half_next_q[e] == records_q[e]) :
           (data_next_q[e] == records_q[e])));
@@ -258,7 +260,7 @@ module gva_np_seal_walk
     for (int s = GROUPS - 1; s >= 0; s--) begin
       if (!slot_valid_q[s]) begin
         slot_free_any = 1'b1;
-        slot_free     = META_SLOT_W'(s);
+        slot_free     = group_slot_t'(s);
       end
     end
   end
@@ -269,9 +271,9 @@ module gva_np_seal_walk
   // Steps that each request could take now, with the size of its next group
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      logic [2:0] meta_position;
-      logic [2:0] data_position;
-      count_t     meta_left;
+      logic   [2:0] meta_position;
+      logic   [2:0] data_position;
+      count_t       meta_left;
       meta_position = index_low_q[e] + meta_next_q[e][2:0];
       data_position = index_low_q[e] + data_next_q[e][2:0];
       if (half_mode_q[e]) begin
@@ -293,7 +295,7 @@ module gva_np_seal_walk
         if (slot_valid_q[s] && slot_arrived_q[s] && (slot_entry_q[s] == entry_t'(e)) &&
             (slot_first_q[s] == group_first_q[e])) begin
           group_hit[e]  = 1'b1;
-          group_slot[e] = META_SLOT_W'(s);
+          group_slot[e] = group_slot_t'(s);
         end
       end
 
@@ -401,8 +403,8 @@ module gva_np_seal_walk
 
   // Record start
   assign npt_rd_record = '{
-          tag: pend_tag_q,
-          meta_slot: pend_slot_q,
+          tag: tag_index_t'(pend_tag_q),
+          meta_slot: META_SLOT_W'(pend_slot_q),
           position: step_index[GROUP_POSITION_W-1:0],
           context_id: word.context_id,
           record_index: step_index
@@ -446,7 +448,7 @@ module gva_np_seal_walk
   // Requested bytes inside the record
   assign piece_block = step_record;
   assign piece_start = (pend_record_q == '0) ? word.byte_start : '0;
-  assign piece_stop = !pend_last_q ? FULL : {(word.byte_end == '0), word.byte_end};
+  assign piece_stop  = !pend_last_q ? FULL : {(word.byte_end == '0), word.byte_end};
 
   // Metadata slot of a line, by its tag. The tag of a group is free again once the group has
   // arrived, so only groups still in flight are matched.
@@ -473,7 +475,7 @@ module gva_np_seal_walk
   end
 
   gva_ram_1r1w #(
-      .WIDTH(TAG_INDEX_W),
+      .WIDTH(INDEX_W),
       .DEPTH(RECORD_TAG_DEPTH),
       .MACRO(RECORD_TAG_MACRO)
   ) u_record_tags (
@@ -489,12 +491,12 @@ module gva_np_seal_walk
   // Step state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q           <= 1'b0;
-      pend_started_q   <= 1'b0;
-      pend_dead_q      <= 1'b0;
-      pace_q           <= '0;
-      lookup_q         <= 1'b0;
-      lookup_entry_q   <= '0;
+      pend_q         <= 1'b0;
+      pend_started_q <= 1'b0;
+      pend_dead_q    <= 1'b0;
+      pace_q         <= '0;
+      lookup_q       <= 1'b0;
+      lookup_entry_q <= '0;
     end else begin
       if (pick) begin
         pend_q         <= 1'b1;
@@ -560,10 +562,10 @@ module gva_np_seal_walk
           pend_record_q <= half_next_q[pick_entry];
         end
         STEP_DATA: begin
-          pend_tag_q       <= tag_next;
-          pend_slot_q      <= group_slot[pick_entry];
-          pend_record_q    <= data_next_q[pick_entry];
-          pend_last_q      <= (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
+          pend_tag_q <= tag_next;
+          pend_slot_q <= group_slot[pick_entry];
+          pend_record_q <= data_next_q[pick_entry];
+          pend_last_q <= (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
           pend_group_end_q <= group_last[pick_entry] ||
               (data_next_q[pick_entry] + 1'b1 == records_q[pick_entry]);
         end
@@ -584,13 +586,13 @@ module gva_np_seal_walk
       head_pending_q   <= '0;
       half_tag_valid_q <= '0;
       for (int e = 0; e < DEPTH; e++) begin
-        meta_next_q[e]    <= '0;
-        data_next_q[e]    <= '0;
-        half_next_q[e]    <= '0;
-        group_first_q[e]  <= '0;
-        prev_tag_q[e]     <= '0;
-        half_tag_q[e]     <= '0;
-        ahead_q[e]        <= '0;
+        meta_next_q[e]   <= '0;
+        data_next_q[e]   <= '0;
+        half_next_q[e]   <= '0;
+        group_first_q[e] <= '0;
+        prev_tag_q[e]    <= '0;
+        half_tag_q[e]    <= '0;
+        ahead_q[e]       <= '0;
       end
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
@@ -650,12 +652,12 @@ module gva_np_seal_walk
 
   // Fields of a request, loaded on a gated clock when it is taken
   for (genvar e = 0; e < DEPTH; e++) begin : gen_entry
-    logic                       take_clk;
-    tag_index_t                 request;
-    logic                       half_mode;
-    logic [                2:0] index_low;
-    logic [RECORD_NUMBER_W-1:0] first_record;
-    count_t                     records;
+    logic                         take_clk;
+    tag_t                         request;
+    logic                         half_mode;
+    logic   [                2:0] index_low;
+    logic   [RECORD_NUMBER_W-1:0] first_record;
+    count_t                       records;
 
     gva_clock_gate u_take_gate (
         .clk        (clk),

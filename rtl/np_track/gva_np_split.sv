@@ -3,61 +3,67 @@
 module gva_np_split
   import gva_pkg::*;
   import gva_read_pkg::*;
-(
-    input  logic                    clk,
-    input  logic                    rst_n,
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
     // Request at the head of the ingress queue, held there until its last sub-request
-    input  logic                    take,
+    input  logic                   take,
     // Routing fields of the request are not forwarded
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gva_desc_t               take_desc,
+    input  gva_desc_t              take_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tag_index_t              take_request,
+    input  tag_t                   take_request,
     // Issue of the current sub-request
-    input  logic                    issue,
-    input  logic                    abandon,
-    input  logic                    max_read_128,
-    output logic                    split_valid,
-    output tag_index_t              split_request,
-    output logic                    split_first,
-    output tag_index_t              split_prev_tag,
-    output logic                    split_head_pending,
-    input  logic                    prev_sent,
-    input  tag_index_t              issue_tag,
-    output logic                    sub_last,
-    output gva_desc_t               sub_desc,
-    output logic       [PAGE_W-1:0] sub_start,
-    output logic       [  PAGE_W:0] sub_stop,
+    input  logic                   issue,
+    input  logic                   abandon,
+    input  logic                   max_read_128,
+    output logic                   split_valid,
+    output tag_t                   split_request,
+    output logic                   split_first,
+    output tag_t                   split_prev_tag,
+    output logic                   split_head_pending,
+    input  logic                   prev_sent,
+    input  tag_t                   issue_tag,
+    output logic                   sub_last,
+    output gva_desc_t              sub_desc,
+    output logic      [PAGE_W-1:0] sub_start,
+    output logic      [  PAGE_W:0] sub_stop,
     // Byte range of the request just taken
-    output logic       [PAGE_W-1:0] take_byte_start,
-    output logic       [  PAGE_W:0] take_byte_end
+    output logic      [PAGE_W-1:0] take_byte_start,
+    output logic      [  PAGE_W:0] take_byte_end
 );
 
   localparam int unsigned DW_W = PAGE_W - 2;
 
-  logic                    valid_q;
-  tag_index_t              request_q;
-  logic                    first_q;
-  tag_index_t              prev_tag_q;
-  logic                    head_pending_q;
-  logic       [PAGE_W-1:0] cursor_q;
-  logic       [  PAGE_W:0] end_q;
+  logic              valid_q;
+  tag_t              request_q;
+  logic              first_q;
+  tag_t              prev_tag_q;
+  logic              head_pending_q;
+  logic [PAGE_W-1:0] cursor_q;
+  logic [  PAGE_W:0] end_q;
 
-  logic       [    DW_W:0] take_length;
-  logic       [  DW_W-1:0] take_dw_first;
+  logic [    DW_W:0] take_length;
+  logic [  DW_W-1:0] take_dw_first;
   // A legal request never crosses 4 KiB, so the carry out is dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [    DW_W:0] take_dw_last;
+  logic [    DW_W:0] take_dw_last;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [       3:0] take_first_be;
-  logic       [       3:0] take_last_be;
-  logic       [       1:0] take_first_offset;
-  logic       [       1:0] take_last_offset;
+  logic [       3:0] take_first_be;
+  logic [       3:0] take_last_be;
+  logic [       1:0] take_first_offset;
+  logic [       1:0] take_last_offset;
 
-  logic       [  PAGE_W:0] boundary;
-  logic       [  PAGE_W:0] sub_end;
-  logic       [    DW_W:0] sub_dw_end;
-  logic       [    DW_W:0] sub_length;
+  logic [  PAGE_W:0] boundary;
+  logic [  PAGE_W:0] sub_end;
+  logic [    DW_W:0] sub_dw_end;
+  logic [    DW_W:0] sub_length;
 
   // Lowest and highest enabled byte of a DW
   function automatic logic [1:0] first_enabled(logic [3:0] be);

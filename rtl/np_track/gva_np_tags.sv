@@ -8,7 +8,9 @@ module gva_np_tags
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
-    parameter bit SEALED_READS = 1'b0
+    parameter bit SEALED_READS = 1'b0,
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -29,57 +31,57 @@ module gva_np_tags
     // Sealed fields, left unused without sealed reads
     /* verilator lint_off UNUSEDSIGNAL */
     input  read_kind_e                    issue_kind,
-    input  tag_index_t                    result_tag,
+    input  tag_t                          result_tag,
     input  logic                          pass_valid,
     input  logic                          issue_halves,
     // Record start of an ended read, whose data read is never issued
     input  logic                          drop_valid,
-    input  tag_index_t                    drop_tag,
+    input  tag_t                          drop_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tag_index_t                    issue_tag,
+    input  tag_t                          issue_tag,
     output tag_gen_t                      issue_gen,
     // Sealed tags
     output logic           [NUM_TAGS-1:0] tag_done_vector,
     output logic                          meta_done,
     output logic           [NUM_TAGS-1:0] release_pending,
     output logic                          release_valid,
-    output tag_index_t                    release_tag,
+    output tag_t                          release_tag,
     output logic                          write_show,
     output read_kind_e                    write_kind,
     output logic                          cpl_sealed,
     output logic                          result_live,
-    output tag_index_t                    result_request,
+    output tag_t                          result_request,
     output logic                          prep_passed,
     // Output chain of the issuing read
     input  logic                          chain_first,
     input  logic                          chain_head_pending,
-    input  tag_index_t                    chain_prev_tag,
+    input  tag_t                          chain_prev_tag,
     // Request ends
     input  logic                          end_valid,
-    input  tag_index_t                    end_request,
+    input  tag_t                          end_request,
     input  logic                          end_other,
     input  logic           [NUM_TAGS-1:0] request_active_q,
     input  logic           [NUM_TAGS-1:0] request_ended_q,
     output logic                          sweep_end,
     output logic                          sweep_fire,
-    output tag_index_t                    sweep_request,
+    output tag_t                          sweep_request,
     // Completion lookups, at the header and at the check
     input  logic                          intake_read,
-    input  tag_index_t                    intake_tag,
+    input  tag_t                          intake_tag,
     output logic                          intake_open,
-    input  tag_index_t                    cpl_tag,
+    input  tag_t                          cpl_tag,
     output logic                          cpl_live,
     output tag_gen_t                      cpl_gen,
     output logic                          cpl_started,
     output logic                          cpl_detached,
-    output tag_index_t                    cpl_request,
+    output tag_t                          cpl_request,
     // Accepted completion
     input  logic                          cpl_accept_data,
     input  logic                          cpl_accept_error,
     input  logic           [         1:0] cpl_poison_all,
     // Data written
     input  logic                          write_commit,
-    input  tag_index_t                    write_slot,
+    input  tag_t                          write_slot,
     input  tag_gen_t                      write_gen,
     input  logic                          write_half,
     input  logic                          write_final,
@@ -87,15 +89,15 @@ module gva_np_tags
     input  logic                          select_allow,
     input  logic                          prep_allow,
     input  logic                          prep_commit,
-    input  tag_index_t                    prep_tag,
+    input  tag_t                          prep_tag,
     output logic           [NUM_TAGS-1:0] data_eligible,
     output logic                          select_data,
     output logic                          prep_pick,
     output logic                          commit,
     output logic                          commit_final,
     output logic                          select_linked,
-    output tag_index_t                    select_tag,
-    output tag_index_t                    select_request,
+    output tag_t                          select_tag,
+    output tag_t                          select_request,
     output logic                          select_half_sent,
     output logic                          select_split,
     output logic                          select_final,
@@ -104,7 +106,6 @@ module gva_np_tags
     output logic                          select_sealed
 );
 
-  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam string LINK_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
   localparam int unsigned PHASE_SHIFT = 5;
   localparam int unsigned PHASES = 2 ** PHASE_SHIFT;
@@ -123,7 +124,7 @@ module gva_np_tags
   // Tag table
   tag_state_e                     tag_state_q      [NUM_TAGS];
   tag_gen_t                       tag_gen_q        [NUM_TAGS];
-  tag_index_t                     tag_request_q    [NUM_TAGS];
+  tag_t                           tag_request_q    [NUM_TAGS];
   logic                           tag_detached_q   [NUM_TAGS];
   logic                           tag_expired_q    [NUM_TAGS];
   logic                           tag_last_q       [NUM_TAGS];
@@ -138,7 +139,7 @@ module gva_np_tags
 
   // Output chain: next tag of each tag, in a register file read when its last piece leaves
   logic                           link_write;
-  tag_index_t                     link_next;
+  tag_t                           link_next;
   logic                           link_follow_q;
   logic       [     NUM_TAGS-1:0] releasing;
 
@@ -155,15 +156,15 @@ module gva_np_tags
   logic       [        AGE_W-1:0] due_phase;
   logic       [     NUM_TAGS-1:0] tag_due_q;
   logic       [     NUM_TAGS-1:0] due_vector;
-  tag_index_t                     due_tag;
+  tag_t                           due_tag;
   logic       [     NUM_TAGS-1:0] due_pick_vector;
   logic                           due_pick_q;
-  tag_index_t                     due_tag_q;
+  tag_t                           due_tag_q;
   logic                           sweep_timeout;
   logic                           sweep_blocked;
 
   // Selection
-  tag_index_t                     rr_q;
+  tag_t                           rr_q;
   logic                           prev_final_now;
   logic       [     NUM_TAGS-1:0] piece_done;
   logic       [     NUM_TAGS-1:0] prep_eligible;
@@ -176,19 +177,19 @@ module gva_np_tags
   logic                           meta_arrive;
 
   // First set bit, and first set bit at or above a start index
-  function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
-    tag_index_t index;
+  function automatic tag_t first_set(logic [NUM_TAGS-1:0] vector);
+    tag_t index;
     index = '0;
     for (int i = NUM_TAGS - 1; i >= 0; i--) begin
-      if (vector[i]) index = tag_index_t'(i);
+      if (vector[i]) index = tag_t'(i);
     end
     return index;
   endfunction
 
-  function automatic tag_index_t round_robin(logic [NUM_TAGS-1:0] vector, tag_index_t start);
+  function automatic tag_t round_robin(logic [NUM_TAGS-1:0] vector, tag_t start);
     logic [NUM_TAGS-1:0] upper;
     for (int i = 0; i < NUM_TAGS; i++) begin
-      upper[i] = vector[i] && (tag_index_t'(i) >= start);
+      upper[i] = vector[i] && (tag_t'(i) >= start);
     end
     return (upper != '0) ? first_set(upper) : first_set(vector);
   endfunction
@@ -214,16 +215,16 @@ module gva_np_tags
   // Owner of each tag occupancy, written at issue and read with a completion header, so the
   // check needs no wide selection among the tags. The generation is fixed while a tag waits.
   typedef struct packed {
-    tag_index_t request;
-    tag_gen_t   gen;
-    logic       sealed;
+    tag_t     request;
+    tag_gen_t gen;
+    logic     sealed;
   } owner_t;
 
   owner_t owner_issue;
   owner_t owner_check;
 
   assign owner_issue = '{
-          request: issue_fields.request,
+          request: issue_fields.request[INDEX_W-1:0],
           gen: issue_gen,
           sealed: issue_kind != READ_PLAIN
       };
@@ -319,14 +320,14 @@ module gva_np_tags
   end
 
   gva_ram_1r1w #(
-      .WIDTH(TAG_INDEX_W),
+      .WIDTH(INDEX_W),
       .DEPTH(NUM_TAGS),
       .MACRO(LINK_MACRO)
   ) u_due_owner (
       .clk         (clk),
       .write_enable(issue),
       .write_addr  (issue_tag[INDEX_W-1:0]),
-      .write_data  (issue_fields.request),
+      .write_data  (issue_fields.request[INDEX_W-1:0]),
       .read_enable (!sweep_blocked),
       .read_addr   (due_tag[INDEX_W-1:0]),
       .read_data   (sweep_request)
@@ -413,7 +414,7 @@ module gva_np_tags
       (tag_state_q[chain_prev_tag] == TAG_WAIT) && !prev_final_now;
 
   gva_ram_1r1w #(
-      .WIDTH(TAG_INDEX_W),
+      .WIDTH(INDEX_W),
       .DEPTH(NUM_TAGS),
       .MACRO(LINK_MACRO)
   ) u_link (
@@ -457,7 +458,7 @@ module gva_np_tags
         .clk_gated(since_clk)
     );
 
-    tag_index_t request_q;
+    tag_t request_q;
     logic last_q;
     logic straddle_q;
     logic [AGE_W-1:0] since_q;
@@ -468,7 +469,7 @@ module gva_np_tags
         last_q     <= 1'b0;
         straddle_q <= 1'b0;
       end else begin
-        request_q  <= issue_fields.request;
+        request_q  <= issue_fields.request[INDEX_W-1:0];
         last_q     <= issue_fields.last;
         straddle_q <= issue_fields.straddle;
       end
@@ -624,7 +625,7 @@ module gva_np_tags
         sealed_ready[i] = !meta_q[i] && (!data_q[i] || pass_q[i]);
         sealed_held[i] = data_q[i] && !pass_q[i] && !halves_q[i];
         tag_done_vector[i] = live[i] && tag_all_done_q[i] && !tag_expired_q[i];
-        reissue_vector[i] = reissue && (issue_tag == tag_index_t'(i));
+        reissue_vector[i] = reissue && (issue_tag == tag_t'(i));
       end
     end
 
@@ -638,12 +639,12 @@ module gva_np_tags
         logic issue_detached;
         detach_now = requester_down || completer_down ||
             (end_valid && (tag_request_q[i] == end_request)) ||
-            (cpl_accept_error && (cpl_tag == tag_index_t'(i)));
-        issue_detached = issue && (issue_tag == tag_index_t'(i)) && (issue_kind == READ_DATA) &&
+            (cpl_accept_error && (cpl_tag == tag_t'(i)));
+        issue_detached = issue && (issue_tag == tag_t'(i)) && (issue_kind == READ_DATA) &&
             issue_fields.detached;
         leaving[i] = (data_q[i] && live[i] &&
-            (detach_now || (commit_final && (select_tag == tag_index_t'(i))))) ||
-            issue_detached || (drop_valid && (drop_tag == tag_index_t'(i)));
+            (detach_now || (commit_final && (select_tag == tag_t'(i))))) ||
+            issue_detached || (drop_valid && (drop_tag == tag_t'(i)));
       end
     end
 

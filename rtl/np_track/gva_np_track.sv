@@ -8,7 +8,9 @@ module gva_np_track
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
-    parameter bit SEALED_READS = 1'b0
+    parameter bit SEALED_READS = 1'b0,
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -40,7 +42,7 @@ module gva_np_track
     output logic                                 npt_cpb_discard,
     input  logic                                 cpb_npt_write_stall,
     input  logic                                 cpb_npt_read_valid,
-    input  tag_index_t                           cpb_npt_read_slot,
+    input  tag_t                                 cpb_npt_read_slot,
     // Link state and settings
     // Only link state, own BDF and the size settings are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -75,7 +77,6 @@ module gva_np_track
 );
 
   localparam logic [SLOT_OFFSET_W:0] HALF = (SLOT_OFFSET_W + 1)'(SLOT_BYTES / 2);
-  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
   localparam string PIECE_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
 
   // Byte range of a sub-request, read back when its data is sent
@@ -118,15 +119,15 @@ module gva_np_track
   logic                                      take_keep;
   logic                                      take_sealed;
   logic                                      take_walk;
-  tag_index_t                                free_request;
+  tag_t                                      free_request;
   logic                                      free_request_any;
   logic           [            NUM_TAGS-1:0] request_free_vector;
   logic           [              PAGE_W-1:0] take_byte_start;
   logic           [                PAGE_W:0] take_byte_end;
   logic                                      split_valid;
-  tag_index_t                                split_request;
+  tag_t                                      split_request;
   logic                                      split_first;
-  tag_index_t                                split_prev_tag;
+  tag_t                                      split_prev_tag;
   logic                                      split_head_pending;
   logic                                      split_prev_sent;
   logic                                      split_abandon;
@@ -135,14 +136,14 @@ module gva_np_track
   logic                                      issue;
   logic                                      reissue;
   logic                                      sub_issue;
-  tag_index_t                                issue_tag;
+  tag_t                                      issue_tag;
   tag_gen_t                                  issue_gen;
   gva_tag_issue_t                            issue_fields;
-  tag_index_t                                issue_request;
+  tag_t                                      issue_request;
   logic                                      issue_detached;
   logic                                      issue_chained;
   logic                                      chain_first;
-  tag_index_t                                chain_prev_tag;
+  tag_t                                      chain_prev_tag;
   logic                                      chain_head_pending;
   logic                                      chain_prev_sent;
   // The bound checker and the testbench read these, so lint sees them unused
@@ -180,20 +181,21 @@ module gva_np_track
   logic           [            NUM_TAGS-1:0] tag_done_vector;
   logic                                      meta_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  tag_index_t                                plain_tag;
+  tag_t                                      plain_tag;
   logic                                      plain_any;
   logic           [            NUM_TAGS-1:0] release_pending;
+  tag_t                                      release_tag;
 
   // Completion intake
   logic                                      intake_read;
-  tag_index_t                                intake_tag;
+  tag_t                                      intake_tag;
   logic                                      intake_open;
-  tag_index_t                                cpl_tag;
+  tag_t                                      cpl_tag;
   logic                                      cpl_live;
   tag_gen_t                                  cpl_gen;
   logic                                      cpl_started;
   logic                                      cpl_detached;
-  tag_index_t                                cpl_request;
+  tag_t                                      cpl_request;
   logic                                      cpl_accept_data;
   logic                                      cpl_accept_error;
   logic                                      cpl_unexpected;
@@ -204,7 +206,7 @@ module gva_np_track
   logic           [              DATA_W-1:0] check_header;
   logic                                      cpl_owned;
   logic                                      write_commit;
-  tag_index_t                                write_slot;
+  tag_t                                      write_slot;
   tag_gen_t                                  write_gen;
   logic                                      write_half;
   logic                                      write_final;
@@ -218,17 +220,17 @@ module gva_np_track
 
   // Request ends
   logic                                      end_valid;
-  tag_index_t                                end_request;
+  tag_t                                      end_request;
   cpl_status_e                               end_status;
   logic                                      end_from_cpl;
   logic                                      end_from_issue;
-  tag_index_t                                issue_end_request;
+  tag_t                                      issue_end_request;
   logic                                      sweep_end;
   logic                                      sweep_fire;
-  tag_index_t                                sweep_request;
+  tag_t                                      sweep_request;
   logic                                      result_take;
   logic                                      result_live;
-  tag_index_t                                result_request;
+  tag_t                                      result_request;
   logic                                      end_from_result;
 
   // Completion selection
@@ -240,9 +242,9 @@ module gva_np_track
   logic                                      commit;
   logic                                      commit_final;
   logic                                      select_linked;
-  tag_index_t                                select_tag;
-  tag_index_t                                select_request;
-  tag_index_t                                select_end_request;
+  tag_t                                      select_tag;
+  tag_t                                      select_request;
+  tag_t                                      select_end_request;
   logic                                      select_split;
   logic                                      select_request_done;
   logic                                      select_half_sent;
@@ -257,15 +259,15 @@ module gva_np_track
   logic                                      job_half_sent_q;
   logic                                      job_split_q;
   logic                                      sent_valid_q;
-  tag_index_t                                sent_request_q;
+  tag_t                                      sent_request_q;
   piece_entry_t                              piece_write_data;
   piece_entry_t                              piece_read_data;
   logic           [       SLOT_OFFSET_W-1:0] job_piece_start;
 
   // Sealed piece prepared before its verdict
   logic                                      prep_pending_q;
-  tag_index_t                                prep_tag_q;
-  tag_index_t                                prep_request_q;
+  tag_t                                      prep_tag_q;
+  tag_t                                      prep_request_q;
   logic                                      prep_open;
   logic                                      prep_passed;
   logic                                      prep_commit;
@@ -276,20 +278,20 @@ module gva_np_track
   // Sealed walker
   logic                                      walk_room;
   logic                                      walk_hold;
-  tag_index_t                                walk_hold_tag;
+  tag_t                                      walk_hold_tag;
   logic                                      walk_pick;
   logic                                      walk_issue;
   logic                                      walk_reissue;
   logic                                      walk_drop;
   logic                                      walk_sub;
-  tag_index_t                                walk_tag;
+  tag_t                                      walk_tag;
   read_kind_e                                walk_kind;
-  tag_index_t                                walk_request;
+  tag_t                                      walk_request;
   logic                                      walk_chained;
   logic                                      walk_last;
   logic                                      walk_first;
   logic                                      walk_head_pending;
-  tag_index_t                                walk_prev_tag;
+  tag_t                                      walk_prev_tag;
   logic                                      walk_prev_sent;
   gva_desc_t                                 walk_desc;
   logic           [       SLOT_OFFSET_W-1:0] walk_range_start;
@@ -298,15 +300,15 @@ module gva_np_track
   logic           [       SLOT_OFFSET_W-1:0] walk_piece_start;
   logic           [         SLOT_OFFSET_W:0] walk_piece_stop;
   logic                                      walk_end_valid;
-  tag_index_t                                walk_end_request;
+  tag_t                                      walk_end_request;
   logic           [         META_SLOT_W-1:0] line_meta_slot;
 
   // First set bit
-  function automatic tag_index_t first_set(logic [NUM_TAGS-1:0] vector);
-    tag_index_t index;
+  function automatic tag_t first_set(logic [NUM_TAGS-1:0] vector);
+    tag_t index;
     index = '0;
     for (int i = NUM_TAGS - 1; i >= 0; i--) begin
-      if (vector[i]) index = tag_index_t'(i);
+      if (vector[i]) index = tag_t'(i);
     end
     return index;
   endfunction
@@ -359,7 +361,7 @@ module gva_np_track
     end
     buffer_slots = '0;
     if (job_valid_q && !job_q.status_only) begin
-      buffer_slots[job_q.slot] = 1'b1;
+      buffer_slots[job_q.slot[INDEX_W-1:0]] = 1'b1;
     end
     if (cpb_npt_read_valid) begin
       buffer_slots[cpb_npt_read_slot] = 1'b1;
@@ -395,7 +397,7 @@ module gva_np_track
   assign issue_detached = requester_down || completer_down ||
       (end_valid && (end_request == issue_request));
   assign issue_fields = '{
-          request: issue_request,
+          request: tag_index_t'(issue_request),
           detached: issue_detached,
           last: walk_sub ? walk_last : sub_last,
           straddle: (piece_start < HALF[SLOT_OFFSET_W-1:0]) && (piece_stop > HALF),
@@ -406,7 +408,9 @@ module gva_np_track
   assign split_prev_sent = split_valid && !split_first && commit_final && !select_linked &&
       (select_tag == split_prev_tag);
 
-  gva_np_split u_split (
+  gva_np_split #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_split (
       .clk               (clk),
       .rst_n             (rst_n),
       .take              (take_keep && !take_sealed),
@@ -481,7 +485,7 @@ module gva_np_track
         .piece_stop         (walk_piece_stop),
         .walk_end_valid     (walk_end_valid),
         .walk_end_request   (walk_end_request),
-        .line_tag           (npt_cpb_write.slot),
+        .line_tag           (npt_cpb_write.slot[INDEX_W-1:0]),
         .line_meta_slot     (line_meta_slot),
         .npt_rd_record_valid(npt_rd_record_valid),
         .npt_rd_record      (npt_rd_record),
@@ -541,7 +545,7 @@ module gva_np_track
     txo_sub_q.poisoned     <= issue_desc.hdr.poisoned;
     txo_sub_q.length_dw    <= issue_desc.hdr.length_dw;
     txo_sub_q.requester_id <= issue_desc.hdr.requester_id;
-    txo_sub_q.tag          <= {issue_gen, issue_tag};
+    txo_sub_q.tag          <= 8'({issue_gen, issue_tag});
     txo_sub_q.last_be      <= issue_desc.hdr.last_be;
     txo_sub_q.first_be     <= issue_desc.hdr.first_be;
     txo_sub_q.address      <= issue_desc.hdr.address;
@@ -628,11 +632,11 @@ module gva_np_track
       .meta_done          (meta_done),
       .release_pending    (release_pending),
       .release_valid      (npt_rd_release_valid),
-      .release_tag        (npt_rd_release_tag),
+      .release_tag        (release_tag),
       .write_show         (write_show),
       .write_kind         (write_kind),
       .cpl_sealed         (cpl_sealed),
-      .result_tag         (rd_npt_result.tag),
+      .result_tag         (rd_npt_result.tag[INDEX_W-1:0]),
       .result_live        (result_live),
       .result_request     (result_request),
       .prep_passed        (prep_passed),
@@ -684,6 +688,8 @@ module gva_np_track
       .select_poison      (select_poison),
       .select_sealed      (select_sealed)
   );
+
+  assign npt_rd_release_tag = tag_index_t'(release_tag);
 
   // Completion intake and header check
   gva_np_intake #(
@@ -791,7 +797,7 @@ module gva_np_track
       !requester_down;
   assign prep_commit = prep_pending_q && prep_open &&
       (prep_passed || (result_take && rd_npt_result.pass && result_live &&
-      (rd_npt_result.tag == prep_tag_q)));
+      (rd_npt_result.tag == tag_index_t'(prep_tag_q))));
   assign prep_discard = prep_pending_q && !prep_open;
   assign npt_cpb_release = prep_commit;
   assign npt_cpb_discard = prep_discard;
@@ -818,9 +824,9 @@ module gva_np_track
       job_next.status      = end_job_status;
       job_next.stamp       = completer_pnum_next;
     end else begin
-      job_next.status   = CPL_SC;
-      job_next.slot     = select_tag;
-      job_next.sealed   = select_sealed;
+      job_next.status = CPL_SC;
+      job_next.slot   = tag_index_t'(select_tag);
+      job_next.sealed = select_sealed;
     end
   end
 

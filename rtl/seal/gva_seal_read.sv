@@ -34,15 +34,15 @@ module gva_seal_read
     output logic           [          DATA_W-1:0] rd_cpb_keystream_data,
 
     // Keys
-    output logic            rd_keys_lookup_valid,
-    input  logic            keys_rd_lookup_ready,
-    output gva_key_lookup_t rd_keys_lookup,
-    input  logic            keys_rd_result_valid,
-    input  gva_key_result_t keys_rd_result,
-    output logic            rd_keys_release_valid,
-    output gva_slot_ref_t   rd_keys_release,
-    input  context_mask_t   keys_seal_zeroize,
-    input  context_mask_t   ctx_quarantined,
+    output logic                               rd_keys_lookup_valid,
+    input  logic                               keys_rd_lookup_ready,
+    output gva_key_lookup_t                    rd_keys_lookup,
+    input  logic                               keys_rd_result_valid,
+    input  gva_key_result_t                    keys_rd_result,
+    output logic                               rd_keys_release_valid,
+    output gva_slot_ref_t                      rd_keys_release,
+    input  logic            [NUM_CONTEXTS-1:0] keys_seal_zeroize,
+    input  logic            [NUM_CONTEXTS-1:0] ctx_quarantined,
 
     // AES engine
     output logic     rd_aes_req_valid,
@@ -325,7 +325,7 @@ module gva_seal_read
 
   always_comb begin
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      zeroize_hit[tag] = keys_seal_zeroize[context_t'(context_q[tag])];
+      zeroize_hit[tag] = keys_seal_zeroize[context_q[tag]];
     end
   end
 
@@ -405,7 +405,7 @@ module gva_seal_read
       (check_now || result_candidates != '0) && event_room;
   assign result_load_tag = check_now ? check_tag : candidate_tag;
   assign result_load_context = check_now ? check_context_q : context_q[candidate_tag];
-  assign result_load_drop = ctx_quarantined[context_t'(result_load_context)];
+  assign result_load_drop = ctx_quarantined[result_load_context];
   assign result_load_pass = !result_load_drop &&
       !failed_q[result_load_tag] && (!check_now || check_match);
 

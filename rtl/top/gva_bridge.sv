@@ -70,6 +70,9 @@ module gva_bridge
     input  logic [255:0] kmgr_brg_key_data
 );
 
+  // Context number as the AES engine carries it
+  localparam int unsigned AES_CONTEXT_W = $clog2(NUM_CONTEXTS);
+
   // Reset
   logic rst_n_sync;
 
@@ -367,7 +370,8 @@ module gva_bridge
   );
 
   gva_xlate #(
-      .SIDE_IS_HOST(1'b0)
+      .SIDE_IS_HOST(1'b0),
+      .RECORD_BYTES(RECORD_BYTES)
   ) u_xlate_enclave (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -463,7 +467,8 @@ module gva_bridge
   );
 
   gva_xlate #(
-      .SIDE_IS_HOST(1'b1)
+      .SIDE_IS_HOST(1'b1),
+      .RECORD_BYTES(RECORD_BYTES)
   ) u_xlate_host (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -516,7 +521,7 @@ module gva_bridge
   gva_key_result_t        keys_inb_result;
   logic                   inb_keys_release_valid;
   gva_slot_ref_t          inb_keys_release;
-  context_mask_t          keys_seal_zeroize;
+  logic [NUM_CONTEXTS-1:0] keys_seal_zeroize;
   logic                   keys_aes_hold;
   logic                   svc_sec_valid;
   gva_sec_req_t           svc_sec_req;
@@ -544,7 +549,7 @@ module gva_bridge
   logic     aes_keys_rsp_valid;
   aes_rsp_t aes_keys_rsp;
   logic     aes_keys_rd_valid;
-  context_t aes_keys_rd_context;
+  logic     [AES_CONTEXT_W-1:0] aes_keys_rd_context;
   logic     aes_keys_rd_slot;
   logic [255:0] keys_aes_rd_key;
   logic     keys_aes_rd_slot_valid;
@@ -682,7 +687,7 @@ module gva_bridge
       .enclave_link_up        (ectl_brg_status.link_up),
       .tick_us                (svc_npt_tick_us),
       .aes_keys_rd_valid      (aes_keys_rd_valid),
-      .aes_keys_rd_context    (aes_keys_rd_context),
+      .aes_keys_rd_context    (context_t'(aes_keys_rd_context)),
       .aes_keys_rd_slot       (aes_keys_rd_slot),
       .keys_aes_rd_key        (keys_aes_rd_key),
       .keys_aes_rd_slot_valid (keys_aes_rd_slot_valid),

@@ -3,7 +3,11 @@
 module gva_xlate
   import gva_pkg::*;
 #(
-    parameter bit SIDE_IS_HOST = 1'b0
+    parameter bit SIDE_IS_HOST = 1'b0,
+    // Same name as the package size, so that the formal builds can shrink it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +60,7 @@ module gva_xlate
   localparam int unsigned SEGMENT_SHIFT = 7;
   localparam int unsigned APERTURE_SHIFT = 10;
   localparam int unsigned OFFSET_W = APERTURE_SHIFT;
+  localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
 
   // Tables
   logic                                   table_ram_busy;
@@ -315,7 +320,7 @@ module gva_xlate
             x1_record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 5);
           end else begin
             x1_segment_out  = x1_segment;
-            x1_record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> 8);
+            x1_record_index = RECORD_INDEX_W'((x1_address & lower_half_mask) >> RECORD_SHIFT);
           end
           if (!svc_xlt_cfg.lut_enable) begin
             x1_verdict = VERDICT_WINDOW_MISS;
