@@ -7,6 +7,7 @@ module gva_read_dir
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_TAGS = 32,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     /* verilator lint_on VARHIDDEN */
     parameter bit SEALED_READS = 1'b0,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1
@@ -76,6 +77,7 @@ module gva_read_dir
 
   gva_np_track #(
       .NUM_TAGS    (NUM_TAGS),
+      .RECORD_BYTES(RECORD_BYTES),
       .SEALED_READS(SEALED_READS)
   ) u_np_track (
       .clk                   (clk),

@@ -7,6 +7,7 @@ module gva_np_seal_walk
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     /* verilator lint_on VARHIDDEN */
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
     localparam type tag_t = logic [INDEX_W-1:0]
@@ -82,17 +83,27 @@ module gva_np_seal_walk
   localparam int unsigned GROUPS = (HALF_TAGS < META_SLOTS) ? HALF_TAGS : META_SLOTS;
   localparam int unsigned ENTRY_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned GROUP_SLOT_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned RECORD_NUMBER_W = PAGE_W - SLOT_OFFSET_W;
+  localparam int unsigned RECORD_OFFSET_W = $clog2(RECORD_BYTES);
+  localparam int unsigned RECORD_NUMBER_W = PAGE_W - RECORD_OFFSET_W;
   localparam int unsigned COUNT_W = RECORD_NUMBER_W + 1;
   localparam int unsigned RECORD_TAG_DEPTH = DEPTH * (2 ** RECORD_NUMBER_W);
   localparam string WORD_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
   localparam string RECORD_TAG_MACRO = (NUM_TAGS == 32) ? "fakeregfile_64x64" : "flops";
-  localparam logic [SLOT_OFFSET_W:0] HALF = (SLOT_OFFSET_W + 1)'(SLOT_BYTES / 2);
-  localparam logic [SLOT_OFFSET_W:0] FULL = (SLOT_OFFSET_W + 1)'(SLOT_BYTES);
+  localparam logic [SLOT_OFFSET_W:0] HALF = (SLOT_OFFSET_W + 1)'(RECORD_BYTES / 2);
+  localparam logic [SLOT_OFFSET_W:0] FULL = (SLOT_OFFSET_W + 1)'(RECORD_BYTES);
   localparam int unsigned META_BYTES_W = 5;
-  localparam logic [LENGTH_W-1:0] RECORD_DW = LENGTH_W'(SLOT_BYTES / 4);
-  localparam logic [LENGTH_W-1:0] HALF_DW = LENGTH_W'(SLOT_BYTES / 8);
-  localparam int unsigned PACE_W = $clog2(VERIFY_SHARE_CYCLES);
+  localparam logic [LENGTH_W-1:0] RECORD_DW = LENGTH_W'(RECORD_BYTES / 4);
+  localparam logic [LENGTH_W-1:0] HALF_DW = LENGTH_W'(RECORD_BYTES / 8);
+  localparam logic [RECORD_OFFSET_W-3:0] HALF_DW_OFFSET = (RECORD_OFFSET_W - 2)'(RECORD_BYTES / 8);
+  localparam bit RECORD_HALVES = (RECORD_BYTES > 128);
+  localparam int unsigned PACE_CYCLES = verify_share_cycles(RECORD_BYTES);
+  localparam int unsigned PACE_W = $clog2(PACE_CYCLES);
+
+  // Refuse record sizes that a slot cannot place
+  if ((RECORD_BYTES < 64) || (RECORD_BYTES > SLOT_BYTES) ||
+      ((RECORD_BYTES & (RECORD_BYTES - 1)) != 0)) begin : gen_size_check
+    $error("gva_np_seal_walk: %0d-byte records are not built", RECORD_BYTES);
+  end
 
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -121,28 +132,28 @@ module gva_np_seal_walk
 
   // Requests in flight
   logic        [          DEPTH-1:0] valid_q;
-  tag_t                              request_q        [ DEPTH];
+  tag_t                              request_q         [ DEPTH];
   logic        [          DEPTH-1:0] half_mode_q;
-  logic        [                2:0] index_low_q      [ DEPTH];
-  logic        [RECORD_NUMBER_W-1:0] first_record_q   [ DEPTH];
-  count_t                            records_q        [ DEPTH];
-  count_t                            meta_next_q      [ DEPTH];
-  count_t                            data_next_q      [ DEPTH];
-  count_t                            half_next_q      [ DEPTH];
-  count_t                            group_first_q    [ DEPTH];
+  logic        [                2:0] index_low_q       [ DEPTH];
+  logic        [RECORD_NUMBER_W-1:0] first_record_q    [ DEPTH];
+  count_t                            records_q         [ DEPTH];
+  count_t                            meta_next_q       [ DEPTH];
+  count_t                            data_next_q       [ DEPTH];
+  count_t                            half_next_q       [ DEPTH];
+  count_t                            group_first_q     [ DEPTH];
   logic        [          DEPTH-1:0] first_q;
-  tag_t                              prev_tag_q       [ DEPTH];
+  tag_t                              prev_tag_q        [ DEPTH];
   logic        [          DEPTH-1:0] head_pending_q;
-  tag_t                              half_tag_q       [ DEPTH];
+  tag_t                              half_tag_q        [ DEPTH];
   logic        [          DEPTH-1:0] half_tag_valid_q;
-  logic        [          DEPTH-1:0] ahead_q          [ DEPTH];
+  logic        [          DEPTH-1:0] ahead_q           [ DEPTH];
 
   // Metadata groups in flight
   logic        [         GROUPS-1:0] slot_valid_q;
   logic        [         GROUPS-1:0] slot_arrived_q;
-  entry_t                            slot_entry_q     [GROUPS];
-  count_t                            slot_first_q     [GROUPS];
-  tag_t                              slot_tag_q       [GROUPS];
+  entry_t                            slot_entry_q      [GROUPS];
+  count_t                            slot_first_q      [GROUPS];
+  tag_t                              slot_tag_q        [GROUPS];
 
   // Step being issued
   logic                              pend_q;
@@ -171,8 +182,8 @@ module gva_np_seal_walk
   logic        [          DEPTH-1:0] can_data;
   step_e                             pick_step;
   logic        [          DEPTH-1:0] group_hit;
-  group_slot_t                       group_slot       [ DEPTH];
-  logic        [                3:0] group_room       [ DEPTH];
+  group_slot_t                       group_slot        [ DEPTH];
+  logic        [                3:0] group_room        [ DEPTH];
   logic        [          DEPTH-1:0] group_last;
   logic                              slot_free_any;
   group_slot_t                       slot_free;
@@ -191,6 +202,8 @@ module gva_np_seal_walk
   tag_t                              record_tag_read;
   logic        [ RECORD_INDEX_W-1:0] step_index;
   logic        [RECORD_NUMBER_W-1:0] step_record;
+  logic        [         PAGE_W-1:0] record_base;
+  logic        [  SLOT_OFFSET_W-1:0] slot_base;
   logic        [         ADDR_W-1:0] meta_mask;
   // The DW address is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -200,6 +213,7 @@ module gva_np_seal_walk
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [           PAGE_W:0] take_last_byte;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        [RECORD_NUMBER_W-1:0] take_first_record;
   logic        [RECORD_NUMBER_W-1:0] take_last_record;
 
   // Oldest entry of a mask: none of the others in the mask is ahead of it
@@ -213,8 +227,9 @@ module gva_np_seal_walk
   endfunction
 
   // Records of the new request
-  assign take_last_byte   = take_byte_end - 1'b1;
-  assign take_last_record = take_last_byte[PAGE_W-1:SLOT_OFFSET_W];
+  assign take_last_byte = take_byte_end - 1'b1;
+  assign take_first_record = take_byte_start[PAGE_W-1:RECORD_OFFSET_W];
+  assign take_last_record = take_last_byte[PAGE_W-1:RECORD_OFFSET_W];
 
   // Free entry for a new request; a data read whose record has started may still be issued for
   // an entry that has just ended
@@ -396,6 +411,11 @@ module gva_np_seal_walk
   assign step_index = word.record_index + RECORD_INDEX_W'(pend_record_q);
   assign step_record = first_record_q[pend_entry_q] + pend_record_q[RECORD_NUMBER_W-1:0];
 
+  // Place a record at its own offset in the slot, so that the slot offset equals address bits
+  // 7:0 for data as well
+  assign record_base = {step_record, RECORD_OFFSET_W'(0)};
+  assign slot_base = record_base[SLOT_OFFSET_W-1:0];
+
   // Metadata address of a record: the low m bits come from 32 times the index
   assign meta_mask = ~({ADDR_W{1'b1}} << metadata_size_log2);
   assign meta_address = (metadata_base & ~meta_mask) |
@@ -431,24 +451,25 @@ module gva_np_seal_walk
         range_stop = {1'b0, range_start} + {pend_count_q, 5'd0};
       end
       STEP_HALF: begin
-        walk_desc.hdr.address = {word.page, step_record, HALF[7:2]};
+        walk_desc.hdr.address = {word.page, step_record, HALF_DW_OFFSET};
         walk_desc.hdr.length_dw = HALF_DW;
-        range_start = HALF[SLOT_OFFSET_W-1:0];
-        range_stop = FULL;
+        range_start = slot_base + HALF[SLOT_OFFSET_W-1:0];
+        range_stop = {1'b0, slot_base} + FULL;
       end
       default: begin
-        walk_desc.hdr.address = {word.page, step_record, 6'd0};
+        walk_desc.hdr.address = {word.page, step_record, (RECORD_OFFSET_W - 2)'(0)};
         walk_desc.hdr.length_dw = half_mode_q[pend_entry_q] ? HALF_DW : RECORD_DW;
-        range_start = '0;
-        range_stop = half_mode_q[pend_entry_q] ? HALF : FULL;
+        range_start = slot_base;
+        range_stop = {1'b0, slot_base} + (half_mode_q[pend_entry_q] ? HALF : FULL);
       end
     endcase
   end
 
   // Requested bytes inside the record
-  assign piece_block = step_record;
-  assign piece_start = (pend_record_q == '0) ? word.byte_start : '0;
-  assign piece_stop  = !pend_last_q ? FULL : {(word.byte_end == '0), word.byte_end};
+  assign piece_block = record_base[PAGE_W-1:SLOT_OFFSET_W];
+  assign piece_start = (pend_record_q == '0) ? word.byte_start : slot_base;
+  assign piece_stop = !pend_last_q ? ({1'b0, slot_base} + FULL) :
+      {(word.byte_end == '0), word.byte_end};
 
   // Metadata slot of a line, by its tag. The tag of a group is free again once the group has
   // arrived, so only groups still in flight are matched.
@@ -517,7 +538,7 @@ module gva_np_seal_walk
 
       // Space record starts by the verify share
       if (record_fire) begin
-        pace_q <= PACE_W'(VERIFY_SHARE_CYCLES - 1);
+        pace_q <= PACE_W'(PACE_CYCLES - 1);
       end else if (pace_q != '0) begin
         pace_q <= pace_q - 1'b1;
       end
@@ -675,10 +696,10 @@ module gva_np_seal_walk
         records      <= '0;
       end else begin
         request      <= take_request;
-        half_mode    <= max_read_128;
+        half_mode    <= RECORD_HALVES && max_read_128;
         index_low    <= take_desc.record_index[2:0];
-        first_record <= take_byte_start[PAGE_W-1:SLOT_OFFSET_W];
-        records      <= count_t'(take_last_record - take_byte_start[PAGE_W-1:SLOT_OFFSET_W]) + 1'b1;
+        first_record <= take_first_record;
+        records      <= count_t'(take_last_record - take_first_record) + 1'b1;
       end
     end
 

@@ -7,6 +7,7 @@ module gva_np_track
     // Same name as the package size, so that the formal build can shrink it
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     /* verilator lint_on VARHIDDEN */
     parameter bit SEALED_READS = 1'b0,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
@@ -77,6 +78,7 @@ module gva_np_track
 );
 
   localparam logic [SLOT_OFFSET_W:0] HALF = (SLOT_OFFSET_W + 1)'(SLOT_BYTES / 2);
+  localparam bit RECORD_HALVES = (RECORD_BYTES > SLOT_BYTES / 2);
   localparam string PIECE_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
 
   // Byte range of a sub-request, read back when its data is sent
@@ -185,6 +187,7 @@ module gva_np_track
   logic                                      plain_any;
   logic           [            NUM_TAGS-1:0] release_pending;
   tag_t                                      release_tag;
+  logic                                      walk_halves;
 
   // Completion intake
   logic                                      intake_read;
@@ -437,7 +440,8 @@ module gva_np_track
   // Sealed walker
   if (SEALED_READS) begin : gen_walk
     gva_np_seal_walk #(
-        .NUM_TAGS(NUM_TAGS)
+        .NUM_TAGS    (NUM_TAGS),
+        .RECORD_BYTES(RECORD_BYTES)
     ) u_walk (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -623,7 +627,7 @@ module gva_np_track
       .issue_fields       (issue_fields),
       .issue_chained      (issue_chained),
       .issue_kind         (walk_sub ? walk_kind : READ_PLAIN),
-      .issue_halves       (walk_sub && (walk_kind == READ_DATA) && (walk_range_stop == HALF)),
+      .issue_halves       (walk_halves),
       .issue_tag          (issue_tag),
       .issue_gen          (issue_gen),
       .drop_valid         (walk_drop),
@@ -690,6 +694,10 @@ module gva_np_track
   );
 
   assign npt_rd_release_tag = tag_index_t'(release_tag);
+
+  // Only a record larger than a 128-byte read is fetched in halves
+  assign walk_halves = RECORD_HALVES && walk_sub && (walk_kind == READ_DATA) &&
+      (walk_range_stop == HALF);
 
   // Completion intake and header check
   gva_np_intake #(

@@ -56,11 +56,17 @@ package gva_read_pkg;
   localparam int unsigned GROUP_POSITION_W = $clog2(GROUP_RECORDS);
   localparam int unsigned KEYSTREAM_ADDR_W = TAG_INDEX_W + LINE_INDEX_W;
 
-  // Hash blocks of one record (AAD and data), and the spacing of new sealed data reads while
-  // inbound records wait for verify: four cycles a block keeps at least half of the inbound
-  // direction's GHASH slots, which come every other cycle while the outbound direction hashes
-  localparam int unsigned RECORD_HASH_BLOCKS = 1 + SLOT_BYTES / DATA_BYTES;
-  localparam int unsigned VERIFY_SHARE_CYCLES = 4 * RECORD_HASH_BLOCKS;
+  // Spacing of new sealed data reads while inbound records wait for verify: four cycles for each
+  // hash block of a record (AAD and data) keep at least half of the inbound direction's GHASH
+  // slots, which come every other cycle while the outbound direction hashes
+  function automatic int unsigned verify_share_cycles(int unsigned record_bytes);
+    return 4 * (1 + record_bytes / DATA_BYTES);
+  endfunction
+
+  // Spacing at the product record size, read by the read tracker's checker
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned VERIFY_SHARE_CYCLES = verify_share_cycles(RECORD_BYTES);
+  /* verilator lint_on UNUSEDPARAM */
 
   // Sub-request kinds of the read tracker
   typedef enum logic [1:0] {

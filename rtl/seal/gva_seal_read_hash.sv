@@ -69,6 +69,7 @@ module gva_seal_read_hash
   localparam int unsigned PREP_DEPTH = 4;
   localparam int unsigned PREP_PTR_W = $clog2(PREP_DEPTH);
   localparam int unsigned LAST_LINE = RECORD_BYTES / DATA_BYTES - 1;
+  localparam int unsigned LINE_W = (LAST_LINE > 0) ? $clog2(LAST_LINE + 1) : 1;
   localparam logic [BLOCK_W-1:0] RECORD_LENGTH_BLOCK = {64'd128, 64'(RECORD_BYTES * 8)};
 
   typedef enum logic [1:0] {
@@ -101,7 +102,8 @@ module gva_seal_read_hash
 
   assign line_ready = line_ready_q;
   assign queue_push = data_line_valid;
-  assign data_last = data_line.line == LINE_INDEX_W'(LAST_LINE);
+  // A record sits at its own offset in the slot, so only the low line bits count
+  assign data_last = data_line.line[LINE_W-1:0] == LINE_W'(LAST_LINE);
   assign queue_count = queue_write_q - queue_read_q;
   assign queue_write_next = queue_write_q + line_ptr_t'(queue_push);
   assign queue_count_next = queue_write_next - queue_read_q - line_ptr_t'(queue_pop);

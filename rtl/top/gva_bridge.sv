@@ -848,6 +848,7 @@ module gva_bridge
   // Outbound reads, requester E and completer H
   gva_read_dir #(
       .NUM_TAGS    (NUM_TAGS),
+      .RECORD_BYTES(RECORD_BYTES),
       .SEALED_READS(1'b1)
   ) u_read_outbound (
       .clk(clk),
@@ -913,6 +914,7 @@ module gva_bridge
 
   gva_read_dir #(
       .NUM_TAGS    (NUM_TAGS),
+      .RECORD_BYTES(RECORD_BYTES),
       .SEALED_READS(1'b0)
   ) u_read_inbound (
       .clk(clk),
