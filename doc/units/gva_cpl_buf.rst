@@ -48,7 +48,7 @@ A tag is freed as soon as its last piece is selected, before its lines are read.
 Sealed slots
 ------------
 
-With ``SEALED_READS`` set, the buffer reads the keystream of a job marked ``sealed`` in the same cycle as each of its lines (``cpb_rd_keystream_read``, address ``{slot, line}``). The verifier returns the keystream in the next cycle and holds it while no read is made, as the bank read register does. The output stage XORs it with the line before it clears the lanes outside the completion. ``cpb_npt_read_valid`` and ``cpb_npt_read_slot`` tell the tracker which slot is being read, so that no sealed record starts on it.
+With ``SEALED_READS`` set, the buffer reads the keystream of a job marked ``sealed`` in the same cycle as each of its lines (``cpb_rd_keystream_read``, address ``{slot, line}``). The verifier returns the keystream in the next cycle and holds it while no read is made, as the bank read register does. The output stage XORs it with the line before it clears the lanes outside the completion. ``cpb_npt_read_valid`` and ``cpb_npt_read_slot`` tell the tracker which slot is being read, so that no sealed record starts on it. The slot number is ``$clog2(NUM_TAGS)`` bits wide, and the line and slot fields of the tracker's structures keep their product widths.
 
 A job marked ``held`` is the first piece of a sealed record whose tag check is still running. The buffer takes it as any job, puts its header into the output stage with valid held low, and reads its first line into the bank read register behind the header. ``npt_cpb_release`` lets the header leave. As the header leaves, the keystream of the prepared line is read, and the line follows the header in the next cycle with no gap. The keystream is read only then, because the verifier completes the keystream of a record by its verdict and not before, so before the pass the buffer holds ciphertext only and no plaintext of the record exists in any register. ``npt_cpb_discard`` drops the job: the hidden header and the job are cleared, and the bank read register keeps ciphertext that the next read overwrites. From the pass to the first data beat on E TX takes four cycles: the release is registered, the header is granted by ``tx_order`` in the next cycle, and header and line follow through its issue and output stages.
 

@@ -38,7 +38,7 @@ Sub-requests end on multiples of the smaller of 256 bytes and the completer side
 Tags and generations
 --------------------
 
-A bridge tag is ``{generation[2:0], index[4:0]}``. Index ``t`` owns completion-buffer slot ``t``, so taking a tag reserves 256 bytes of buffer space. The lowest free index is taken.
+A bridge tag is ``{generation[2:0], index[4:0]}``. Index ``t`` owns completion-buffer slot ``t``, so taking a tag reserves 256 bytes of buffer space. The lowest free index is taken. With fewer tags the index is narrower, the generation sits right above it and the upper tag bits are zero (``{3'b000, generation, index[1:0]}`` at 4 tags), and a completion whose upper tag bits are not zero matches no tag.
 
 .. list-table:: Tag states
    :header-rows: 1
@@ -132,6 +132,35 @@ Prepared pieces
 
 When no piece and no status job is ready, the first piece of a sealed record whose data is all in and whose tag check has not yet reported is chosen as a prepared piece. Its job goes to the buffer marked ``held``, but its tag, read and chain are left as they are, and nothing else is chosen until the piece is committed or dropped. The pass of the record commits it: the tag is freed and the read updated as for any chosen piece, and ``npt_cpb_release`` lets the buffer send it. If the read ends first, by a fail of this record or any other end, ``npt_cpb_discard`` drops the job, the read gets its status completion, and the tag is released as a tag of an ended read. The stamp of the job is read when it is prepared, after the completions that brought its data, so the stamp rule of Stamps holds.
 
+Parameters
+----------
+
+The tracker and its modules take ``NUM_TAGS`` and ``RECORD_BYTES`` with the product values as defaults, and gva_read_dir passes them down from gva_bridge. Every tag index, tag mask, per-tag array and register-file depth inside the tracker follows ``NUM_TAGS``, and the walker's records per page, data sub-request length, slot range, halves and verify spacing follow ``RECORD_BYTES``. The metadata groups keep eight records, because a group is one 256-byte metadata read of 32 bytes per record, and the number of groups in flight follows the tag count. ``RECORD_BYTES`` must be a power of two from 64 to 256, or elaboration stops with an error.
+
+The structures shared with the completion buffer and the verifier (``gva_line_write_t``, ``gva_read_job_t``, ``gva_rd_record_t``, ``gva_rd_line_t``, ``gva_rd_result_t``) and the release tag keep their product widths at every size. The tracker zero-extends its tags into them and reads only the low index bits back, because the verifier's checkers and the other read-path users declare them from the package.
+
+.. list-table:: Sizes that follow the parameters
+   :header-rows: 1
+
+   * - Quantity
+     - Product (32 tags, 256-byte records)
+     - Formal (4 tags, 64-byte records)
+   * - tag index bits
+     - 5
+     - 2
+   * - walker entries and metadata groups in flight
+     - 4 and 4
+     - 2 and 2
+   * - records per 4 KiB page
+     - 16
+     - 64
+   * - data sub-request
+     - 64 DW, or two of 32 DW at a max read request size of 128 bytes
+     - 16 DW
+   * - spacing of record starts while inbound records wait
+     - 68 cycles
+     - 20 cycles
+
 Sealed reads
 ------------
 
@@ -143,7 +172,9 @@ A group holds the records of a read that lie in one aligned block of eight recor
 
 The walker picks one step a cycle while no step is pending, for the oldest read that can take it: a second half whose first half has arrived, then a metadata read while a group is free and a tag is free, then the data read of the next record whose group has arrived. Metadata goes ahead of data, because the data reads of the oldest reads would otherwise hold every tag and the next groups would wait for a whole round trip. The pick reserves a free tag, which no other sub-request may take, and reads the read's fields, so the step is issued from the next cycle on. A data step first raises ``npt_rd_record_valid``, and the data sub-request (the whole record, or its first half at a max read request size of 128 bytes) follows in the cycle in which the verifier takes the record start, or in the first later cycle in which the output register is free. At 128 bytes, the second half is issued on the same tag once the first half has arrived. It keeps the tag's pointer and clears its completion flag, and it restarts the tag's timeout. The tag of each record is kept in a register file per read and read back one at a time for the second halves, which leave in record order.
 
-While ``sea_npt_verify_waiting`` is high, a data step is picked only when at least ``VERIFY_SHARE_CYCLES`` (68) cycles have passed since the previous record start.
+While ``sea_npt_verify_waiting`` is high, a data step is picked only when at least four cycles for each hash block of a record have passed since the previous record start (68 cycles for 256-byte records, 20 for 64-byte records).
+
+A record is placed at its own offset in the slot, so that the slot offset of its data equals address bits 7:0, as for metadata. A 256-byte record fills its slot. A 64-byte record at page offset 0x1C0 fills lines 12 to 15 of its slot, and its piece names block 1 and bytes 0xC0 to 0xFF. The verifier and the buffer use only the line bits within the record for the keystream. Records larger than 128 bytes are read in halves at a max read request size of 128 bytes, and smaller ones are always read whole.
 
 The data tags of a read are chained in address order as the sub-requests of a plain read are, and a data tag becomes eligible for output only after the verifier's pass for it, or as a prepared piece before it. Its piece is the part of the read inside the record, and its job carries ``sealed`` so that the buffer decrypts it. Metadata tags are never chained and never chosen for output.
 

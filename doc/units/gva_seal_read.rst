@@ -40,9 +40,12 @@ Parameters
      - lines per record, AES blocks per record (lines plus one), keystream buffer size and the
        length block
 
-The port types keep their product widths at every size. The upper bits of a tag or context
-field are zero when the parameters are smaller, and the keystream address keeps the line in
-its low four bits and the tag above them.
+The port types keep their product widths at every size, apart from the zeroize and quarantine
+masks, which have ``NUM_CONTEXTS`` bits. The upper bits of a tag or context field are zero when
+the parameters are smaller, and the keystream address keeps the line in its low four bits and
+the tag above them. A record smaller than a slot arrives at its own offset in the slot (lines 4
+to 7 for the second 64-byte record of a block), so the last line of a record and the keystream
+row are found from the line bits within the record.
 
 Ports
 -----

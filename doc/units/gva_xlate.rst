@@ -113,8 +113,11 @@ Descriptor fields
      - the segment that holds the first record
    * - ``record_index``
      - zero
-     - offset in the lower half divided by 256
+     - offset in the lower half divided by ``RECORD_BYTES``
      - offset in the upper half divided by 32
+
+The record size comes from the parameter ``RECORD_BYTES`` (256 in the product, 64 at the formal
+sizes), which gva_bridge passes down, and the division is a shift by its base-2 logarithm.
 
 The descriptor has no field for the metadata address on side E. The sealed path forms it from the metadata base and ``record_index`` times 32, which needs no adder because the base is aligned to the region.
 
