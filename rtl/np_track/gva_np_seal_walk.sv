@@ -134,6 +134,7 @@ module gva_np_seal_walk
   logic        [          DEPTH-1:0] valid_q;
   tag_t                              request_q         [ DEPTH];
   logic        [          DEPTH-1:0] half_mode_q;
+  logic        [          DEPTH-1:0] read_128_q;
   logic        [                2:0] index_low_q       [ DEPTH];
   logic        [RECORD_NUMBER_W-1:0] first_record_q    [ DEPTH];
   count_t                            records_q         [ DEPTH];
@@ -291,7 +292,7 @@ module gva_np_seal_walk
       count_t       meta_left;
       meta_position = index_low_q[e] + meta_next_q[e][2:0];
       data_position = index_low_q[e] + data_next_q[e][2:0];
-      if (half_mode_q[e]) begin
+      if (read_128_q[e]) begin
         group_room[e] = 4'd4 - {2'b00, meta_position[1:0]};
         group_last[e] = (data_position[1:0] == 2'b11);
       end else begin
@@ -675,7 +676,7 @@ module gva_np_seal_walk
   for (genvar e = 0; e < DEPTH; e++) begin : gen_entry
     logic                         take_clk;
     tag_t                         request;
-    logic                         half_mode;
+    logic                         read_128;
     logic   [                2:0] index_low;
     logic   [RECORD_NUMBER_W-1:0] first_record;
     count_t                       records;
@@ -690,13 +691,13 @@ module gva_np_seal_walk
     always_ff @(posedge take_clk or negedge rst_n) begin
       if (!rst_n) begin
         request      <= '0;
-        half_mode    <= 1'b0;
+        read_128     <= 1'b0;
         index_low    <= '0;
         first_record <= '0;
         records      <= '0;
       end else begin
         request      <= take_request;
-        half_mode    <= RECORD_HALVES && max_read_128;
+        read_128     <= max_read_128;
         index_low    <= take_desc.record_index[2:0];
         first_record <= take_first_record;
         records      <= count_t'(take_last_record - take_first_record) + 1'b1;
@@ -704,7 +705,9 @@ module gva_np_seal_walk
     end
 
     assign request_q[e]      = request;
-    assign half_mode_q[e]    = half_mode;
+    assign read_128_q[e]     = read_128;
+    // Metadata groups shrink to 128-byte reads, and only larger records are read in halves
+    assign half_mode_q[e]    = RECORD_HALVES && read_128;
     assign index_low_q[e]    = index_low;
     assign first_record_q[e] = first_record;
     assign records_q[e]      = records;

@@ -2,13 +2,23 @@
 
 // The model mixes int and longint arithmetic on purpose, so width growth is not flagged here
 /* verilator lint_off WIDTHEXPAND */
-module tb_gva_read_dir_sealed;
+module tb_gva_read_dir_sealed #(
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+);
 
   import gva_pkg::*;
   import gva_read_pkg::*;
 
+  localparam bit PRODUCT_SIZES = (NUM_TAGS == gva_pkg::NUM_TAGS) &&
+      (RECORD_BYTES == gva_pkg::RECORD_BYTES);
   localparam int MAX_REQUESTS = 4096;
-  localparam longint WATCHDOG_CYCLES = 4_000_000;
+  localparam longint WATCHDOG_CYCLES = PRODUCT_SIZES ? 4_000_000 : 16_000_000;
+  localparam int RECORD_LINES = RECORD_BYTES / 16;
+  localparam int RECORDS_PER_PAGE = 4096 / RECORD_BYTES;
+  localparam int WALK_DEPTH = (NUM_TAGS / 2 < 4) ? NUM_TAGS / 2 : 4;
+  // Records above 128 bytes are read in halves at a max read request size of 128 bytes
+  localparam bit HALVES = (RECORD_BYTES > 128);
   localparam bdf_t COMPLETER_BDF = 16'h0A18;
   localparam bdf_t REQUESTER_BDF = 16'h0300;
   localparam logic [63:0] SEALED_BASE = 64'h0000_0012_3400_0000;
@@ -85,7 +95,8 @@ module tb_gva_read_dir_sealed;
   logic             [          DATA_W-1:0] rd_cpb_keystream_data;
 
   gva_read_dir #(
-      .NUM_TAGS    (32),
+      .NUM_TAGS    (NUM_TAGS),
+      .RECORD_BYTES(RECORD_BYTES),
       .SEALED_READS(1'b1)
   ) dut (
       .clk                  (clk),
@@ -196,7 +207,7 @@ module tb_gva_read_dir_sealed;
   int                 req_group_tag                  [MAX_REQUESTS] [16];
   bit                 req_group_in                   [MAX_REQUESTS] [16];
   int                 req_groups                     [MAX_REQUESTS];
-  int                 req_record_tag                 [MAX_REQUESTS] [16];
+  int                 req_record_tag                 [MAX_REQUESTS] [RECORDS_PER_PAGE];
 
   // Sub-requests outstanding at the completer, by bridge tag
   bit                 sub_live                       [         256];
@@ -239,17 +250,17 @@ module tb_gva_read_dir_sealed;
   pnum_t                  completer_pnum = '0;
 
   // Verifier stub state, by data tag
-  bit                     stub_open             [        32];
-  int                     stub_index            [        32];
-  int                     stub_req              [        32];
-  int                     stub_lines            [        32];
-  bit                     stub_result_due       [        32];
-  longint                 stub_result_at        [        32];
-  bit                     stub_result_pass      [        32];
-  bit                     stub_result_done      [        32];
-  longint                 stub_busy_until       [        32];
-  bit                     stub_busy             [        32];
-  int                     stub_key_index        [        32];
+  bit                     stub_open             [  NUM_TAGS];
+  int                     stub_index            [  NUM_TAGS];
+  int                     stub_req              [  NUM_TAGS];
+  int                     stub_lines            [  NUM_TAGS];
+  bit                     stub_result_due       [  NUM_TAGS];
+  longint                 stub_result_at        [  NUM_TAGS];
+  bit                     stub_result_pass      [  NUM_TAGS];
+  bit                     stub_result_done      [  NUM_TAGS];
+  longint                 stub_busy_until       [  NUM_TAGS];
+  bit                     stub_busy             [  NUM_TAGS];
+  int                     stub_key_index        [  NUM_TAGS];
   logic           [127:0] stub_meta             [META_SLOTS] [16];
   int                     stub_starts = 0;
   int                     stub_releases = 0;
@@ -294,12 +305,12 @@ module tb_gva_read_dir_sealed;
   endfunction
 
   function automatic int index_of(longint address);
-    return int'((64'(address) - SEALED_BASE) >> 8) + INDEX_BASE;
+    return int'((64'(address) - SEALED_BASE) / RECORD_BYTES) + INDEX_BASE;
   endfunction
 
   function automatic logic [7:0] cipher_byte(longint address);
     return plain_byte(address) ^
-        key_byte(index_of(address), int'((address % 256) / 16), int'(address % 16));
+        key_byte(index_of(address), int'((address % RECORD_BYTES) / 16), int'(address % 16));
   endfunction
 
   function automatic logic [63:0] meta_address(int index);
@@ -324,6 +335,11 @@ module tb_gva_read_dir_sealed;
     logic [127:0] value;
     for (int b = 0; b < 16; b++) value[8*b+:8] = key_byte(index, line, b);
     return value;
+  endfunction
+
+  // Line of the completion slot that holds a line of a record
+  function automatic int slot_line(int index, int line);
+    return int'(((longint'(index - INDEX_BASE) * RECORD_BYTES) % 256) / 16) + line;
   endfunction
 
   function automatic logic [7:0] completer_byte(int id, longint address);
@@ -386,7 +402,7 @@ module tb_gva_read_dir_sealed;
     req_abort_ok[id] = 1'b0;
     req_fault[id] = fault;
     stub_fails_of_read[id] = 0;
-    req_records[id] = int'(last / 256 - address / 256 + 1);
+    req_records[id] = int'(last / RECORD_BYTES - address / RECORD_BYTES + 1);
     req_fault_record[id] = (fault_record < req_records[id]) ? fault_record : req_records[id] - 1;
     req_fail_byte[id] = -1;
     req_plain_cursor[id] = address;
@@ -412,7 +428,7 @@ module tb_gva_read_dir_sealed;
         end
       end
       if (fault != FAULT_NONE) begin
-        req_fail_byte[id] = (address / 256 + req_fault_record[id]) * 256;
+        req_fail_byte[id] = (address / RECORD_BYTES + req_fault_record[id]) * RECORD_BYTES;
       end
     end
     pending_ids.push_back(id);
@@ -543,12 +559,13 @@ module tb_gva_read_dir_sealed;
       bit second;
       bit fault_here;
       sub_kind[tag] = SUB_DATA;
-      record = int'(address / 256 - req_start[id] / 256);
-      second = (address % 256) == 128;
-      check(address % 128 == 0, $sformatf("read %0d data read off a record", id));
+      record = int'(address / RECORD_BYTES - req_start[id] / RECORD_BYTES);
+      second = HALVES && (address % RECORD_BYTES) == RECORD_BYTES / 2;
+      check(address % (HALVES ? RECORD_BYTES / 2 : RECORD_BYTES) == 0, $sformatf(
+            "read %0d data read off a record", id));
       if (second) begin
         // Second half on the tag of the first, once the first has arrived
-        check(cfg_mrrs == 128 && length == 32, "second half outside 128-byte mode");
+        check(cfg_mrrs == 128 && length == RECORD_BYTES / 8, "second half outside 128-byte mode");
         check(record == req_half_next[id], $sformatf(
               "read %0d second half of record %0d expected %0d", id, record, req_half_next[id]));
         check(req_record_tag[id][record] == int'(tag), $sformatf(
@@ -563,8 +580,8 @@ module tb_gva_read_dir_sealed;
         int index;
         check(record == req_data_next[id], $sformatf(
               "read %0d data read of record %0d expected %0d", id, record, req_data_next[id]));
-        check(length == ((cfg_mrrs == 128) ? 32 : 64), $sformatf(
-              "read %0d data length %0d", id, length));
+        check(length == ((HALVES && cfg_mrrs == 128) ? RECORD_BYTES / 8 : RECORD_BYTES / 4),
+              $sformatf("read %0d data length %0d", id, length));
         index = index_of(address);
         check(expect_data_tag.size() > 0, "data read without a record start");
         if (expect_data_tag.size() > 0) begin
@@ -572,7 +589,7 @@ module tb_gva_read_dir_sealed;
           int start_index;
           start_tag   = expect_data_tag.pop_front();
           start_index = expect_data_index.pop_front();
-          check(start_tag == int'(tag[4:0]) && start_index == index, $sformatf(
+          check(start_tag == int'(tag) % NUM_TAGS && start_index == index, $sformatf(
                 "read %0d data read on tag %02x of record %0d, record start on %0d of %0d",
                 id,
                 tag,
@@ -601,7 +618,7 @@ module tb_gva_read_dir_sealed;
       end
       sub_record[tag] = record;
       fault_here = (record == req_fault_record[id]) && (second == (req_fault[id] == FAULT_SECOND_POISON));
-      if (cfg_mrrs != 128 && req_fault[id] == FAULT_SECOND_POISON)
+      if (!(HALVES && cfg_mrrs == 128) && req_fault[id] == FAULT_SECOND_POISON)
         fault_here = (record == req_fault_record[id]);
       schedule_sub(tag, lo, hi,
                    fault_here && (req_fault[id] == FAULT_DATA_POISON ||
@@ -746,7 +763,7 @@ module tb_gva_read_dir_sealed;
   // Verifier stub: record starts, lines, results, releases, busy and keystream
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int t = 0; t < 32; t++) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
         stub_open[t] = 1'b0;
         stub_busy[t] = 1'b0;
         stub_result_due[t] = 1'b0;
@@ -762,7 +779,8 @@ module tb_gva_read_dir_sealed;
         int t;
         int line;
         t = int'(cpb_rd_keystream_addr[KEYSTREAM_ADDR_W-1:LINE_INDEX_W]);
-        line = int'(cpb_rd_keystream_addr[LINE_INDEX_W-1:0]);
+        // A record sits at its own offset in the slot
+        line = int'(cpb_rd_keystream_addr[LINE_INDEX_W-1:0]) % RECORD_LINES;
         keystream_q <= keystream_line(stub_key_index[t], line);
       end
 
@@ -832,19 +850,21 @@ module tb_gva_read_dir_sealed;
         end else begin
           check(npt_rd_line.kind == READ_DATA, "line of a plain tag shown");
           check(stub_open[t], $sformatf("data line for tag %0d without a record", t));
-          check(int'(npt_rd_line.line) == stub_lines[t], $sformatf(
-                "tag %0d line %0d expected %0d", t, npt_rd_line.line, stub_lines[t]));
+          check(int'(npt_rd_line.line) == slot_line(stub_index[t], stub_lines[t]), $sformatf(
+                "tag %0d line %0d expected %0d", t, npt_rd_line.line,
+                slot_line(stub_index[t], stub_lines[t])));
           begin
             logic [127:0] expect_line;
             for (int b = 0; b < 16; b++) begin
-              expect_line[8*b+:8] = cipher_byte((longint'(stub_index[t] - INDEX_BASE) << 8) +
-                                                SEALED_BASE + 16 * stub_lines[t] + b);
+              expect_line[8*b+:8] = cipher_byte(
+                  longint'(stub_index[t] - INDEX_BASE) * RECORD_BYTES + SEALED_BASE +
+                  16 * stub_lines[t] + b);
             end
             check(npt_rd_line.data == expect_line, $sformatf(
                   "tag %0d line %0d ciphertext", t, npt_rd_line.line));
           end
           stub_lines[t]++;
-          if (stub_lines[t] == 16 && !stub_result_due[t] && !stub_result_done[t]) begin
+          if (stub_lines[t] == RECORD_LINES && !stub_result_due[t] && !stub_result_done[t]) begin
             stub_result_due[t]  = 1'b1;
             stub_result_pass[t] = !fail_of_index.exists(stub_index[t]);
             stub_result_at[t]   = cycle + 1 + $urandom_range(cfg_result_delay_max);
@@ -860,7 +880,7 @@ module tb_gva_read_dir_sealed;
         check(stub_open[t], $sformatf("release of tag %0d without a record", t));
         stub_open[t] = 1'b0;
         // A record start whose read ended before its data read is released without one
-        if (!(npt_txo_valid && npt_txo_desc.hdr.tag[4:0] == 5'(t))) begin
+        if (!(npt_txo_valid && int'(npt_txo_desc.hdr.tag) % NUM_TAGS == t)) begin
           for (int k = 0; k < expect_data_tag.size(); k++) begin
             if (expect_data_tag[k] == t) begin
               expect_data_tag.delete(k);
@@ -879,7 +899,7 @@ module tb_gva_read_dir_sealed;
 
       // Offer the next due result
       if (!result_valid_q) begin
-        for (int t = 0; t < 32; t++) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
           if (!result_valid_q && stub_result_due[t] && stub_result_at[t] <= cycle) begin
             stub_result_due[t] = 1'b0;
             result_valid_q = 1'b1;
@@ -891,7 +911,7 @@ module tb_gva_read_dir_sealed;
       rd_npt_result <= result_q;
 
       // Busy from record start until the answer or the release, and a while after
-      for (int t = 0; t < 32; t++) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
         if (stub_busy[t] && stub_busy_until[t] >= 0 && cycle >= stub_busy_until[t]) begin
           stub_busy[t] = 1'b0;
         end
@@ -927,7 +947,8 @@ module tb_gva_read_dir_sealed;
       if (walk > most_walk) most_walk = walk;
       if ($countones(dut.u_np_track.tag_wait_vector) > most_tags)
         most_tags = $countones(dut.u_np_track.tag_wait_vector);
-      if ($countones(dut.u_np_track.tag_wait_vector) == 32 && sealed_tags > 0 && plain_tags > 0)
+      if ($countones(dut.u_np_track.tag_wait_vector) == NUM_TAGS && sealed_tags > 0 &&
+          plain_tags > 0)
         full_mixed++;
       if (dut.u_np_track.prep_discard) discards++;
       if (dut.u_np_track.prep_pick) prepared++;
@@ -1095,7 +1116,7 @@ module tb_gva_read_dir_sealed;
     do begin
       wait_cycles(64);
       open = 0;
-      for (int t = 0; t < 32; t++) if (stub_open[t]) open++;
+      for (int t = 0; t < NUM_TAGS; t++) if (stub_open[t]) open++;
     end while ((open > 0 || items.size() > 0 || send_active) && cycle - start < 200000);
     check(open == 0, $sformatf("%s: %0d record starts without a release", phase, open));
     check(stub_starts == stub_releases, $sformatf(
@@ -1169,7 +1190,7 @@ module tb_gva_read_dir_sealed;
     rd_npt_line_ready = 1'b1;
     rd_npt_result = '0;
     for (int s = 0; s < META_SLOTS; s++) for (int l = 0; l < 16; l++) stub_meta[s][l] = '0;
-    for (int t = 0; t < 32; t++) stub_key_index[t] = 0;
+    for (int t = 0; t < NUM_TAGS; t++) stub_key_index[t] = 0;
     requester_status = '{
         link_up: 1'b1,
         bus_master_enable: 1'b1,
@@ -1244,8 +1265,10 @@ module tb_gva_read_dir_sealed;
       end
       $display("tb_gva_read_dir_sealed: at most %0d walker entries and %0d tags in use, %0d cycles with every tag taken by sealed and plain reads",
                most_walk, most_tags, full_mixed);
-      check(most_walk == 4, "the walker never held four sealed reads");
-      check(full_mixed > 0, "never were all 32 tags in use by sealed and plain reads together");
+      check(most_walk == WALK_DEPTH, $sformatf(
+            "the walker never held %0d sealed reads", WALK_DEPTH));
+      check(full_mixed > 0, $sformatf(
+            "never were all %0d tags in use by sealed and plain reads together", NUM_TAGS));
       cfg_verify_waiting_percent = 0;
     end
 
@@ -1371,12 +1394,14 @@ module tb_gva_read_dir_sealed;
       cfg_record_ready_percent = 100;
       cfg_line_ready_percent   = 100;
       cfg_hold_completions     = 1'b1;
-      for (int i = 0; i < 8; i++) begin
+      // With few tags a long plain read would hold the queue head and keep the walker from
+      // filling, so the plain reads are single sub-requests there
+      for (int i = 0; i < (PRODUCT_SIZES ? 8 : WALK_DEPTH); i++) begin
         void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
-        void'(make_read(1'b0, 0, 2048, FAULT_NONE, 0));
+        void'(make_read(1'b0, 0, PRODUCT_SIZES ? 2048 : 256, FAULT_NONE, 0));
       end
       wait_cycles(600);
-      check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == 4,
+      check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == WALK_DEPTH,
             "timeout: the walker is not full");
       for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
       items.delete();
@@ -1410,7 +1435,10 @@ module tb_gva_read_dir_sealed;
       cfg_result_delay_max = 4;
       cfg_busy_delay_max = 4;
       svc_npt_timeout_us <= 16'd2000;
-      for (int i = 0; i < 16; i++) void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      // The target is for the product sizes, so fewer reads are timed at other sizes
+      for (int i = 0; i < (PRODUCT_SIZES ? 16 : 2); i++) begin
+        void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      end
       drain("throughput", 200000);
       settle("throughput");
       first = -1;
@@ -1423,7 +1451,9 @@ module tb_gva_read_dir_sealed;
       end
       gbps = real'(bytes) * 8.0 * 0.533 / real'(last - first + 1);
       $display("tb_gva_read_dir_sealed: sealed-read throughput %0.2f Gb/s over %0d bytes", gbps, bytes);
-      check(gbps >= 45.0, $sformatf("sealed-read throughput %0.2f Gb/s, under 45", gbps));
+      if (PRODUCT_SIZES) begin
+        check(gbps >= 45.0, $sformatf("sealed-read throughput %0.2f Gb/s, under 45", gbps));
+      end
       cfg_delay_min = 4;
       cfg_delay_max = 120;
       cfg_result_delay_max = 20;
@@ -1472,25 +1502,26 @@ module tb_gva_read_dir_sealed;
         start_phase($sformatf("completer link down %0d at stage %s", stage + 1, stages[stage]));
         cfg_hold_completions = (stage == 0);
         cfg_result_delay_max = (stage == 2) ? 4000 : 20;
-        for (int i = 0; i < 6; i++) begin
+        for (int i = 0; i < (PRODUCT_SIZES ? 6 : WALK_DEPTH); i++) begin
           void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
-          void'(make_read(1'b0, $urandom_range(255), 700, FAULT_NONE, 0));
+          if (PRODUCT_SIZES) void'(make_read(1'b0, $urandom_range(255), 700, FAULT_NONE, 0));
+          else void'(make_read(1'b0, $urandom_range(55), 200, FAULT_NONE, 0));
         end
         wait_cycles((stage == 0) ? 300 : 250 * stage);
         cfg_hold_completions = 1'b1;
         wait_cycles(20);
         wait (!send_active);
         @(posedge clk);
-        check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == 4, $sformatf(
+        check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == WALK_DEPTH, $sformatf(
               "link down %0d: the walker is not full", stage + 1));
         begin
           int waiting;
           int verifying;
           waiting   = 0;
           verifying = 0;
-          for (int t = 0; t < 32; t++) begin
-            if (stub_open[t] && stub_lines[t] < 16) waiting++;
-            if (stub_open[t] && stub_lines[t] == 16 && !stub_result_done[t]) verifying++;
+          for (int t = 0; t < NUM_TAGS; t++) begin
+            if (stub_open[t] && stub_lines[t] < RECORD_LINES) waiting++;
+            if (stub_open[t] && stub_lines[t] == RECORD_LINES && !stub_result_done[t]) verifying++;
           end
           $display("tb_gva_read_dir_sealed: link down with %0d records waiting for data, %0d verifying",
                    waiting, verifying);
