@@ -110,7 +110,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | # | issue | reason or best figure |
 |---|---|---|
 | 1 | Area target missed: 139,808 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself took 240 flops out, but the whole design came out 806 cells larger (139,808), while rx_parse and svc alone each came out smaller. The largest overruns against the plan are gva_seal (20,953 against 16,000), the two read paths with the sealed walker, and gva_keys (5,498 against 3,500). |
-| 7 | Of the five required proofs, three are proofs and two are bounded checks: one final completion per read (4 tags, 28 steps, about 12 cycles after reset, which reaches no timeout and no decrypted completion) and no inbound beat before its tag check (30 steps, 13 cycles, before the first release). Both inbound proofs run at the product's sizes. | The two `prove` tasks time out at 600 s and are listed as known in `dv/formal/known_undecided.txt`. The whole bridge builds at 2 contexts, 4 read tags, 2 hold buffers and 64-byte records, and Verilator `-Wall` and slang find nothing in gva_bridge there. The sealing stages' unit tests run at those sizes too (`seal_in_formal`, `seal_out_formal`), but the read path's unit tests and the top-level tests run at the product sizes only, and the proofs have not been run at the formal sizes yet. The read checker covers only the safety half of "exactly one". |
+| 7 | Of the five required proofs, three are proofs and two are bounded checks: one final completion per read (4 tags, 28 steps, about 12 cycles after reset, which reaches no timeout and no decrypted completion) and no inbound beat before its tag check (30 steps, 13 cycles, before the first release). Both inbound proofs run at the product's sizes. | The two `prove` tasks time out at 600 s and are listed as known in `dv/formal/known_undecided.txt`. The whole bridge builds at 2 contexts, 4 read tags, 2 hold buffers and 64-byte records, and Verilator `-Wall` and slang find nothing in gva_bridge there. The unit tests of the sealing stages and of the sealed read path run at those sizes too (`seal_in_formal`, `seal_out_formal`, and `read_sealed_formal` at 4 tags and 64-byte records), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only, and the proofs have not been run at the formal sizes yet. The read checker covers only the safety half of "exactly one". |
 | 8 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
