@@ -81,7 +81,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
 | area | at most 130,000 cells | 139,808 cells, 22,471 of them flip-flops (missed) | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 51 in the table, new rows drawn on every changed unit; the last full run of 48 rows killed 46 and waived 2 as equivalent (ghash M02, M03), and the 3 rows on the completion queues (M56 to M58) were run alone and killed | `make mutants` |
+| mutants | 30, none surviving without a test or a proof | 59 in the table, new rows drawn on every changed unit; the last full run of 48 rows killed 46 and waived 2 as equivalent (ghash M02, M03), the 3 rows on the completion queues (M56 to M58) were run alone and killed, and so were the 2 rows on the record placement and tag generation at the small sizes (M65, M66) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | not yet measured to the end: the first full run with the top-level tests had not finished; the unit testbenches of that run alone reach 96.3% of the line points and 97.1% of the branch points, run by hand | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction: no key and IV pair used twice and counters never wrap (2 contexts), a hold buffer zero before reuse (product size), posted ordering of gva_tx_order; bounded only: one final completion per read including sealed reads (4 tags, 28 steps, about 12 cycles) and no inbound beat before its tag check (product size, 30 steps, 13 cycles) | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 140,534 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +19.7 ps and +458 ps to edge-triggered registers), worst hold slack +25.0 ps at WC and +3.4 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist, 817 s | `make pnr` |
