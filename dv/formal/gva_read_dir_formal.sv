@@ -6,6 +6,7 @@ module gva_read_dir_formal
 #(
     localparam int unsigned FormalTags = 4,
     localparam int unsigned FormalTagW = $clog2(FormalTags),
+    localparam int unsigned FormalRecordBytes = 64,
     // The unit clamps the timeout to 50 us, so this is the shortest one
     localparam logic [15:0] FormalTimeoutUs = 16'd50,
     // Cycles from the offer of a read to its final completion in a fair run
@@ -80,6 +81,7 @@ module gva_read_dir_formal
 
   gva_read_dir #(
       .NUM_TAGS    (FormalTags),
+      .RECORD_BYTES(FormalRecordBytes),
       .SEALED_READS(1'b1)
   ) u_dut (
       .clk                  (clk),
