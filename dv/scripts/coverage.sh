@@ -5,6 +5,7 @@ set -euo pipefail
 out=${1:-build/coverage}
 jobs=${JOBS:-$(nproc)}
 run_timeout=${COVERAGE_TIMEOUT:-1800}
+unit_builds_at_once=${COVERAGE_UNIT_BUILDS:-3}
 threshold=${COVERAGE_THRESHOLD:-90}
 exclusions=dv/scripts/coverage_exclusions.txt
 vlt_options=(--binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style
@@ -137,8 +138,16 @@ echo "coverage: ${#runs[@]} runs on $jobs jobs"
 build dv/tb/tb.f tb_gva_bridge "$jobs" &
 top_build=$!
 unit_failed=0
+pids=()
 for entry in "${unit_builds[@]}"; do
-  build "${entry%%:*}" "${entry#*:}" 2 || unit_failed=$((unit_failed + 1))
+  while (($(jobs -rp | wc -l) > unit_builds_at_once)); do
+    sleep 1
+  done
+  build "${entry%%:*}" "${entry#*:}" 2 &
+  pids+=("$!")
+done
+for pid in "${pids[@]}"; do
+  wait "$pid" || unit_failed=$((unit_failed + 1))
 done
 run_group unit || unit_failed=$((unit_failed + $?))
 wait "$top_build" || failed=$((failed + 1))
@@ -280,8 +289,8 @@ if ! awk -v cover_file="$cover_file" -v report="$out/cover_points.txt" -v exclus
     printf "coverage: %d of %d cover points of the test plan reached, %d listed as known issues\n", hit, points, listed
     exit !(points > 0 && hit + listed == points)
   }' "$out/merged.dat"; then
-  # Reported, not failed, until the first full run's unreached points are each reached or listed
-  echo "coverage: a cover point of the test plan was not reached, or none was found (reported, not failed)" >&2
+  echo "coverage: FAIL a cover point of the test plan was not reached, or none was found" >&2
+  exit 1
 fi
 
 # Fail below the threshold on the whole RTL
