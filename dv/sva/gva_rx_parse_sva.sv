@@ -42,14 +42,77 @@ module gva_rx_parse_sva
   default disable iff (!rst_n);
 
   pnum_t retire_next_q;
-  int    posted_taken_q;
-  int    posted_credited_q;
-  int    np_taken_q;
-  int    np_credited_q;
   logic  seal_in_tlp_q;
   pnum_t numbers_in_flight;
 
   assign numbers_in_flight = rxp_pnum_next - retire_next_q;
+
+  // Credit kind of a TLP, decoded from Fmt and Type of its first DW
+  // Reads, IO, configuration and AtomicOps are non-posted and completions take no credit back.
+  // Every other encoding is posted, reserved ones included, because the bridge drops a TLP with
+  // a reserved encoding without a completion.
+  function automatic logic fmt_type_non_posted(logic [7:0] fmt_type);
+    logic [2:0] fmt;
+    logic [4:0] tlp_type;
+    fmt = fmt_type[7:5];
+    tlp_type = fmt_type[4:0];
+    case (tlp_type)
+      5'b00000, 5'b00001: return (fmt == 3'b000) || (fmt == 3'b001);
+      5'b00010, 5'b00100, 5'b00101: return (fmt == 3'b000) || (fmt == 3'b010);
+      5'b01100, 5'b01101, 5'b01110: return (fmt == 3'b010) || (fmt == 3'b011);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic fmt_type_completion(logic [7:0] fmt_type);
+    return ((fmt_type[7:5] == 3'b000) || (fmt_type[7:5] == 3'b010)) &&
+        (fmt_type[4:1] == 4'b0101);
+  endfunction
+
+  // Data credits of a request with data, in 4-DW units, a length of zero meaning 1,024 DWs
+  function automatic int payload_credits(logic [31:0] dw0);
+    int length;
+    length = (dw0[9:0] == '0) ? 1024 : int'(dw0[9:0]);
+    return dw0[30] ? (length + 3) / 4 : 0;
+  endfunction
+
+  // Decode each TLP as the controller hands it over
+  logic        port_fire;
+  logic [31:0] port_dw0;
+  logic        port_posted;
+  logic        port_non_posted;
+  int          port_data_credits;
+  logic        open_posted_q;
+  int          open_data_credits_q;
+  logic        tlp_posted;
+  int          tlp_data_credits;
+
+  assign port_fire = ctl_rxp_valid && rxp_ctl_ready;
+  assign port_dw0 = ctl_rxp_beat.data[31:0];
+  assign port_non_posted = fmt_type_non_posted(port_dw0[31:24]);
+  assign port_posted = !port_non_posted && !fmt_type_completion(port_dw0[31:24]);
+  assign port_data_credits = payload_credits(port_dw0);
+  assign tlp_posted = ctl_rxp_beat.sop ? port_posted : open_posted_q;
+  assign tlp_data_credits = ctl_rxp_beat.sop ? port_data_credits : open_data_credits_q;
+
+  // Credits taken at the port and released by the parser
+  int ph_taken_q;
+  int pd_taken_q;
+  int ph_released_q;
+  int pd_released_q;
+  int nph_taken_q;
+  int npd_taken_q;
+  int nph_released_q;
+  int npd_released_q;
+  int ph_release;
+  int pd_release;
+  int nph_release;
+  int npd_release;
+
+  assign ph_release  = rxp_ctl_credit.ph_valid ? int'(rxp_ctl_credit.ph_count) : 0;
+  assign pd_release  = rxp_ctl_credit.pd_valid ? int'(rxp_ctl_credit.pd_count) : 0;
+  assign nph_release = rxp_ctl_credit.nph_valid ? int'(rxp_ctl_credit.nph_count) : 0;
+  assign npd_release = rxp_ctl_credit.npd_valid ? int'(rxp_ctl_credit.npd_count) : 0;
 
   // Handshake stability
   a_xlt_hold :
@@ -86,9 +149,7 @@ module gva_rx_parse_sva
   a_nullify_on_eop :
   assert property (rxp_seal_valid && rxp_seal_beat.nullify |-> rxp_seal_beat.eop);
 
-  // Every posted number retires once, in order
-
-  // Credits never run ahead of what was taken
+  // One PH per release pulse
   a_credit_counts :
   assert property (rxp_ctl_credit.ph_valid |-> rxp_ctl_credit.ph_count == 8'd1);
 
@@ -98,15 +159,21 @@ module gva_rx_parse_sva
 
   // Track numbers, credits and framing
   // The checks on tracked state sit in the clocked block, so they see the values before the edge.
-  // Posted eops are counted from every TLP, which bounds the posted releases from above.
+  // A release in this cycle must be covered by what was taken in earlier cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retire_next_q     <= '0;
-      posted_taken_q    <= 0;
-      posted_credited_q <= 0;
-      np_taken_q        <= 0;
-      np_credited_q     <= 0;
-      seal_in_tlp_q     <= 1'b0;
+      retire_next_q       <= '0;
+      seal_in_tlp_q       <= 1'b0;
+      open_posted_q       <= 1'b0;
+      open_data_credits_q <= 0;
+      ph_taken_q          <= 0;
+      pd_taken_q          <= 0;
+      ph_released_q       <= 0;
+      pd_released_q       <= 0;
+      nph_taken_q         <= 0;
+      npd_taken_q         <= 0;
+      nph_released_q      <= 0;
+      npd_released_q      <= 0;
     end else begin
       a_seal_sop_framing :
       assert (!(rxp_seal_valid && seal_rxp_ready) || (rxp_seal_beat.sop != seal_in_tlp_q));
@@ -114,20 +181,46 @@ module gva_rx_parse_sva
       assert (!(rxp_seal_valid && seal_rxp_ready && rxp_seal_beat.sop)
               || ((rxp_seal_desc.pnum == retire_next_q) && rxp_seal_desc.last));
       a_number_bounded : assert (numbers_in_flight <= pnum_t'(64));
-      a_posted_credit : assert (posted_credited_q <= posted_taken_q);
-      a_np_credit : assert (np_credited_q <= np_taken_q);
+      a_posted_credit :
+      assert (ph_released_q + ph_release <= ph_taken_q)
+      else $error("PH released %0d, posted TLPs taken %0d", ph_released_q + ph_release, ph_taken_q);
+      a_posted_data_credit :
+      assert (pd_released_q + pd_release <= pd_taken_q)
+      else $error("PD released %0d, posted data credits taken %0d", pd_released_q + pd_release,
+                  pd_taken_q);
+      a_np_credit :
+      assert (nph_released_q + nph_release <= nph_taken_q)
+      else $error("NPH released %0d, NP requests taken %0d", nph_released_q + nph_release,
+                  nph_taken_q);
+      a_np_data_credit :
+      assert (npd_released_q + npd_release <= npd_taken_q)
+      else $error("NPD released %0d, NP data credits taken %0d", npd_released_q + npd_release,
+                  npd_taken_q);
+
       if (rxp_seal_valid && seal_rxp_ready && rxp_seal_beat.sop) begin
         retire_next_q <= retire_next_q + 1'b1;
       end
       if (rxp_seal_valid && seal_rxp_ready) begin
         seal_in_tlp_q <= !rxp_seal_beat.eop;
       end
-      posted_taken_q <= posted_taken_q + int'(ctl_rxp_valid && rxp_ctl_ready && ctl_rxp_beat.eop);
-      posted_credited_q <= posted_credited_q + int'(rxp_ctl_credit.ph_valid);
-      np_taken_q <= np_taken_q + int'(rxp_xlt_valid && xlt_rxp_ready && rxp_xlt_beat.sop
-          && ((rxp_xlt_kind == KIND_MRD) || (rxp_xlt_kind == KIND_OTHER_NP)));
-      np_credited_q <= np_credited_q
-          + (rxp_ctl_credit.nph_valid ? int'(rxp_ctl_credit.nph_count) : 0);
+
+      // Count posted credits at the eop and NP credits at the sop of each TLP taken
+      if (port_fire && ctl_rxp_beat.sop) begin
+        open_posted_q       <= port_posted;
+        open_data_credits_q <= port_data_credits;
+        if (port_non_posted) begin
+          nph_taken_q <= nph_taken_q + 1;
+          npd_taken_q <= npd_taken_q + port_data_credits;
+        end
+      end
+      if (port_fire && ctl_rxp_beat.eop && tlp_posted) begin
+        ph_taken_q <= ph_taken_q + 1;
+        pd_taken_q <= pd_taken_q + tlp_data_credits;
+      end
+      ph_released_q  <= ph_released_q + ph_release;
+      pd_released_q  <= pd_released_q + pd_release;
+      nph_released_q <= nph_released_q + nph_release;
+      npd_released_q <= npd_released_q + npd_release;
     end
   end
 

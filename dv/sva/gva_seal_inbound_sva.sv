@@ -30,25 +30,23 @@ module gva_seal_inbound_sva
     input logic                          alloc_valid,
     input buffer_t                       alloc_buffer,
     input buffer_state_e                 sva_buffer_state      [NUM_HOLD_BUFFERS],
+    input logic                          verify_push_valid,
+    input buffer_t                       verify_push_buffer,
     input logic                          ghash_inb_result_valid,
     input logic                          ghash_inb_result_match,
-    input buffer_t                       sva_checked_buffer,
-    input logic                          sva_stream_load,
-    input buffer_t                       sva_stream_buffer,
+    input logic          [NUM_BANKS-1:0] release_grant,
     input logic                          ticket_push_valid,
     input logic                          ticket_push_ready,
     input logic                          word_write_valid,
     input buffer_t                       word_write_buffer
 );
 
-  // Shadow of nonzero words, and of records whose tag matched
+  // Shadow of nonzero words
   logic [BANK_DEPTH-1:0] nonzero_q[NUM_BANKS];
-  buffer_mask_t tag_passed_q;
   buffer_mask_t buffer_nonzero;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_passed_q <= '0;
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         nonzero_q[bank] <= '1;
       end
@@ -58,11 +56,52 @@ module gva_seal_inbound_sva
           nonzero_q[bank][bank_addr[bank]] <= (bank_write_data[bank] != '0);
         end
       end
-      if (ghash_inb_result_valid && ghash_inb_result_match) begin
-        tag_passed_q[sva_checked_buffer] <= 1'b1;
+    end
+  end
+
+  // Keep the closed buffers in the order they enter verify
+  // Verify hashes every closed buffer once and in that order, and GHASH returns one result per
+  // hash, so the head of this queue names the buffer of each tag-check result.
+  buffer_t             verify_order_q [NUM_HOLD_BUFFERS];
+  logic [BUFFER_W-1:0] order_write_q;
+  logic [BUFFER_W-1:0] order_read_q;
+  logic [  BUFFER_W:0] order_count_q;
+  buffer_t             checked_buffer;
+  buffer_mask_t        tag_passed_q;
+
+  assign checked_buffer = verify_order_q[order_read_q];
+
+  always_ff @(posedge clk) begin
+    if (verify_push_valid) begin
+      verify_order_q[order_write_q] <= verify_push_buffer;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_write_q <= '0;
+      order_read_q  <= '0;
+      order_count_q <= '0;
+      tag_passed_q  <= '0;
+    end else begin
+      if (verify_push_valid) begin
+        order_write_q <= order_write_q + 1'b1;
       end
-      if (alloc_valid) begin
-        tag_passed_q[alloc_buffer] <= 1'b0;
+      if (ghash_inb_result_valid) begin
+        order_read_q <= order_read_q + 1'b1;
+      end
+      order_count_q <= order_count_q + (BUFFER_W + 1)'(verify_push_valid) -
+          (BUFFER_W + 1)'(ghash_inb_result_valid);
+
+      // Forget a pass once the buffer leaves the closed state, which it does before it is freed
+      for (int unsigned buffer = 0; buffer < NUM_HOLD_BUFFERS; buffer++) begin
+        if (sva_buffer_state[buffer] != BUFFER_CLOSED) begin
+          tag_passed_q[buffer] <= 1'b0;
+        end
+      end
+      if (ghash_inb_result_valid && ghash_inb_result_match &&
+          (sva_buffer_state[checked_buffer] == BUFFER_CLOSED)) begin
+        tag_passed_q[checked_buffer] <= 1'b1;
       end
     end
   end
@@ -98,10 +137,32 @@ module gva_seal_inbound_sva
   assert property (@(posedge clk) disable iff (!rst_n) word_write_valid |->
                    sva_buffer_state[word_write_buffer] == BUFFER_OPEN);
 
-  // No release beat leaves for a record whose tag check did not pass
-  a_release_passed :
-  assert property (@(posedge clk) disable iff (!rst_n) sva_stream_load |->
-                   tag_passed_q[sva_stream_buffer]);
+  // Every closed buffer is checked once, and every result has its buffer
+  a_verify_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) verify_push_valid |->
+                   order_count_q < (BUFFER_W + 1)'(NUM_HOLD_BUFFERS));
+  a_result_has_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) ghash_inb_result_valid |->
+                   order_count_q != '0);
+
+  // Release reads only buffers whose tag check passed and that were not freed since
+  // The buffer is taken from the bank address of each release read, so a release of the wrong
+  // buffer is caught whatever the stage believes it reads.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_release_check
+    buffer_t read_buffer;
+
+    assign read_buffer = buffer_t'(bank_addr[bank] >> $clog2(BANK_WORDS));
+
+    a_release_passed :
+    assert property (@(posedge clk) disable iff (!rst_n) release_grant[bank] |->
+                     tag_passed_q[read_buffer])
+    else
+      $error(
+          "bank %0d release read of buffer %0d, whose tag check has not passed since it closed",
+          bank,
+          read_buffer
+      );
+  end
 
   // Output holds until taken
   a_output_stable :
@@ -152,11 +213,11 @@ bind gva_seal_inbound gva_seal_inbound_sva #(
     .alloc_valid           (alloc_valid),
     .alloc_buffer          (alloc_buffer),
     .sva_buffer_state      (sva_buffer_state),
+    .verify_push_valid     (verify_push_valid),
+    .verify_push_buffer    (verify_push_buffer),
     .ghash_inb_result_valid(ghash_inb_result_valid),
     .ghash_inb_result_match(ghash_inb_result.match),
-    .sva_checked_buffer    (sva_checked_buffer),
-    .sva_stream_load       (sva_stream_load),
-    .sva_stream_buffer     (sva_stream_buffer),
+    .release_grant         (release_grant),
     .ticket_push_valid     (ticket_push_valid),
     .ticket_push_ready     (ticket_push_ready),
     .word_write_valid      (word_write_valid),

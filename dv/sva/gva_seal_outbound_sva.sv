@@ -23,6 +23,8 @@ module gva_seal_outbound_sva
     input logic               out_keys_lookup_valid,
     input logic               keys_out_lookup_ready,
     input gva_key_lookup_t    out_keys_lookup,
+    input logic               keys_out_result_valid,
+    input gva_key_result_t    keys_out_result,
     input logic               out_aes_req_valid,
     input logic               aes_out_req_ready,
     input aes_req_t           out_aes_req,
@@ -117,27 +119,85 @@ module gva_seal_outbound_sva
                    output_sop && follow_q |-> seal_txo_desc.last &&
                    (seal_txo_desc.marker || seal_txo_desc.hdr.kind == KIND_MWR));
 
-  // Two records of one context never share a counter
+  // Counters of a context rise strictly from record to record
+  // The counter runs across epochs and key slots, and a restore only raises it, so one running
+  // maximum per context covers every key. Keystream blocks are checked as well, because a
+  // record abandoned before its J0 has still encrypted data under its counter.
   logic            [NUM_CONTEXTS-1:0] counter_known_q;
+  record_counter_t [NUM_CONTEXTS-1:0] counter_max_q;
   record_counter_t [NUM_CONTEXTS-1:0] counter_last_q;
   record_counter_t                    request_counter;
+  logic            [   CONTEXT_W-1:0] request_context;
 
   assign request_counter = out_aes_req.block[95:32];
+  assign request_context = out_aes_req.context_id[CONTEXT_W-1:0];
+
+  // Track whether the key store has handed each context rising counters
+  // The rule can only hold while the allocations rise. The key store's own checker asserts that
+  // they do, and a unit testbench whose key model breaks that rule turns the check off for the
+  // context concerned.
+  logic            [   CONTEXT_W-1:0] lookup_context_q;
+  logic            [NUM_CONTEXTS-1:0] allocation_known_q;
+  logic            [NUM_CONTEXTS-1:0] allocation_rising_q;
+  record_counter_t [NUM_CONTEXTS-1:0] allocation_max_q;
+  logic                               allocation_fire;
+
+  assign allocation_fire = keys_out_result_valid && (keys_out_result.status == LOOKUP_OK);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_context_q    <= '0;
+      allocation_known_q  <= '0;
+      allocation_rising_q <= '1;
+      allocation_max_q    <= '0;
+    end else begin
+      if (out_keys_lookup_valid && keys_out_lookup_ready) begin
+        lookup_context_q <= out_keys_lookup.context_id[CONTEXT_W-1:0];
+      end
+      if (allocation_fire) begin
+        allocation_known_q[lookup_context_q] <= 1'b1;
+        allocation_max_q[lookup_context_q]   <= keys_out_result.counter;
+        if (allocation_known_q[lookup_context_q] &&
+            (keys_out_result.counter <= allocation_max_q[lookup_context_q])) begin
+          allocation_rising_q[lookup_context_q] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_known_q <= '0;
+      counter_max_q   <= '0;
       counter_last_q  <= '0;
     end else if (j0_fire) begin
-      counter_known_q[out_aes_req.context_id[CONTEXT_W-1:0]] <= 1'b1;
-      counter_last_q[out_aes_req.context_id[CONTEXT_W-1:0]]  <= request_counter;
+      counter_known_q[request_context] <= 1'b1;
+      counter_last_q[request_context]  <= request_counter;
+      if (!counter_known_q[request_context] || (request_counter > counter_max_q[request_context]))
+      begin
+        counter_max_q[request_context] <= request_counter;
+      end
     end
   end
 
   a_counter_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   j0_fire && counter_known_q[out_aes_req.context_id[CONTEXT_W-1:0]] |->
-                   counter_last_q[out_aes_req.context_id[CONTEXT_W-1:0]] != request_counter);
+                   aes_fire && counter_known_q[request_context] &&
+                   allocation_rising_q[request_context] |->
+                   request_counter > counter_max_q[request_context])
+  else
+    $error(
+        "context %0d uses counter %0h, not above the highest finished record's %0h",
+        request_context,
+        request_counter,
+        counter_max_q[request_context]
+    );
+
+  // Two successive records of a context never share a counter, whatever the key store does
+  a_counter_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   j0_fire && counter_known_q[request_context] |->
+                   request_counter != counter_last_q[request_context]);
 
 endmodule
 

@@ -30,7 +30,7 @@ module gva_tx_order_sva
     input logic                               grant_cpb,
     input logic                               grant_rxp,
     input logic                               grant_svc,
-    input logic           [DATA_CREDIT_W-1:0] posted_head_credits,
+    input logic           [     LENGTH_W-1:0] posted_length,
     input gva_cpl_hdr_t                       cpb_hdr,
     input gva_cpl_hdr_t                       rxp_hdr,
     input gva_cpl_hdr_t                       svc_hdr,
@@ -71,15 +71,23 @@ module gva_tx_order_sva
     return credit.infinite || (room <= DATA_CREDIT_W'(1 << (DATA_CREDIT_W - 1)));
   endfunction
 
-  // Data credits of a completion, in 4-DW units with a length of zero meaning 1,024 DWs
+  // Data credits of a payload, in 4-DW units with a length of zero meaning 1,024 DWs
+  function automatic logic [DATA_CREDIT_W-1:0] payload_need(logic [LENGTH_W-1:0] length_dw);
+    int length;
+    length = (length_dw == '0) ? 1024 : int'(length_dw);
+    return DATA_CREDIT_W'((length + 3) / 4);
+  endfunction
+
   // Only the length and the data flag are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [DATA_CREDIT_W-1:0] completion_need(gva_cpl_hdr_t hdr);
-    int length;
-    length = (hdr.length_dw == '0) ? 1024 : int'(hdr.length_dw);
-    return hdr.with_data ? DATA_CREDIT_W'((length + 3) / 4) : '0;
+    return hdr.with_data ? payload_need(hdr.length_dw) : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [DATA_CREDIT_W-1:0] posted_need;
+
+  assign posted_need = payload_need(posted_length);
 
   // Handshake stability on TX
   tx_stable_a :
@@ -108,14 +116,26 @@ module gva_tx_order_sva
                    txo_svc_cpl_ready || txo_svc_irq_ready || txo_ctl_valid || txo_ctl_irq_valid));
 
   // No header without credit
-  // The data credits of a posted piece are the unit's own count, since the piece length comes from
-  // its split logic. The testbench's controller model checks each piece's need from its header.
+  // The need of a posted piece is taken from the length of the header that the piece is sent with.
   posted_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_posted |-> header_fits(
       ctl_txo_credit.ph, consumed_ph, 8'd1
   ) && data_fits(
-      ctl_txo_credit.pd, consumed_pd, posted_head_credits
-  ));
+      ctl_txo_credit.pd, consumed_pd, posted_need
+  ))
+  else
+    $error(
+        "posted piece of %0d DWs granted with PD limit %0h, consumed %0h, own %0h",
+        posted_length,
+        ctl_txo_credit.pd.limit,
+        consumed_pd,
+        ctl_txo_credit.pd.own_consumed
+    );
+
+  // A granted piece is charged its whole need
+  posted_charge_a :
+  assert property (@(posedge clk) disable iff (!rst_n || link_down) grant_posted |=>
+                   consumed_pd == $past(consumed_pd + posted_need));
 
   np_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_np |-> header_fits(
@@ -232,7 +252,7 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .grant_cpb          (grant_cpb),
     .grant_rxp          (grant_rxp),
     .grant_svc          (grant_svc),
-    .posted_head_credits(posted_head_credits),
+    .posted_length      (posted_head_req.length_dw),
     .cpb_hdr            (cpb_txo_desc.hdr),
     .rxp_hdr            (rxp_txo_cpl.hdr),
     .svc_hdr            (svc_txo_cpl.hdr),
