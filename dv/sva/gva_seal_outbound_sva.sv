@@ -160,6 +160,11 @@ module gva_seal_outbound_sva
         if (allocation_known_q[lookup_context_q] &&
             (keys_out_result.counter <= allocation_max_q[lookup_context_q])) begin
           allocation_rising_q[lookup_context_q] <= 1'b0;
+          if (allocation_rising_q[lookup_context_q]) begin
+            $display("%m: context %0d got counter %0h after %0h, fresh-counter check off for it",
+                     lookup_context_q, keys_out_result.counter,
+                     allocation_max_q[lookup_context_q]);
+          end
         end
       end
     end
