@@ -100,6 +100,7 @@ module gva_read_dir_final_sva
 
       if (completion_fire && completion_final && completion_known) begin
         open_q.delete(completion_key);
+        excused_q.delete(completion_key);
         age_q.delete(completion_key);
       end
       if (rxp_npt_valid && !offer_held_q) begin
