@@ -431,7 +431,10 @@ the formal sizes the testbench measured 31.5 cycles per record (``make test ONLY
 from the first GHASH block to the check offer on a first record and checks the offset it reached
 for every restore. The bound checker ``gva_seal_inbound_sva`` keeps a shadow of nonzero buffer words and
 asserts that a buffer is free and zero when it is allocated, that only open buffers take data,
-and that no release beat leaves for a buffer whose GHASH check did not match since allocation.
+and that every release read comes from a buffer whose GHASH check matched and that has stayed
+closed since. The checker keeps its own queue of the buffers in the order they enter verify and
+takes the buffer of each release read from its bank address, so it does not rely on the design to
+say which buffer passed.
 ``gva_seal_replay_sva`` checks the anti-replay pipeline: no operation enters while one of its
 context is in stage 2 or 3, nothing is read while stage 2 is busy, nothing enters during the sweep,
 every check has one result two cycles later, and no restore is lost or waits more than two

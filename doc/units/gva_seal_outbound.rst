@@ -335,5 +335,9 @@ testbench measured 8.0 cycles per record alone and 13.1 with the engines shared
 
 The bound checker ``gva_seal_outbound_sva`` asserts quiet outputs in reset, stable TX, AES, GHASH
 and lookup requests until taken, posted numbers in order on TX, a metadata write or marker with
-the same number after every TLP with ``last`` clear, and that two successive records of a context
-never use the same counter. The testbench also binds the checkers of both engines.
+the same number after every TLP with ``last`` clear, that two successive records of a context
+never use the same counter, and that every AES request of a context uses a counter above the
+highest one of the context's finished records. The last check follows the counters that the key
+store hands out and is turned off, with a printed line, for a context whose allocations fall. That
+happens only in this unit testbench, whose key model takes counters from fixed vectors, so the
+check is fully active at the top level only. The testbench also binds the checkers of both engines.
