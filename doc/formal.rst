@@ -41,7 +41,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - PASS in 151 s
      - PASS in 163 s
    * - ``gva_read_dir_final``
-     - ``gva_read_dir``, 4 tags
+     - ``gva_read_dir``, 4 tags, 64-byte records
      - 28 steps (12 cycles)
      - a link-down answer, step 16 (no timeout)
      - PASS in 104 s
@@ -170,7 +170,7 @@ The property is the one of the Reads section: every forwarded read gets exactly 
 
 Once the requester link has been down, the read is no longer checked, because the TX orderer of the requester side drops what the read path sends for it. The last assertion counts the metadata tags that still serve a group. A metadata tag whose group was dropped by a link down is detached or expired, and it still waits for its data or its timeout before it frees. A first version that counted those tags too failed at step 26, where a requester link flap and a completer link down left all 4 tags waiting as detached metadata tags.
 
-The proof uses 4 tags (``NUM_TAGS = 4``) and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The size settings stay fixed for a run.
+The proof uses 4 tags (``NUM_TAGS = 4``) and 64-byte records (``RECORD_BYTES = 64``), and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The size settings stay fixed for a run.
 
 The unit is built with sealed reads (``SEALED_READS = 1``), and every request is free to be a sealed read (``sealed`` set with verdict ``VERDICT_SEALED``), so the same checks cover plain and sealed reads. The sealed-read verifier is cut at the ports of the read path, and the harness takes its side with free values under the handshake rules of the read tracker:
 
@@ -238,7 +238,7 @@ The timeout is built from 33 phases of the setting divided by 32, with a fixed p
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-The simulator checks both halves with ``gva_read_dir_final_sva``, which is bound to every gva_read_dir in the unit, sealed-read and top-level testbenches. It keeps every offered request by requester ID and tag, fails when a completion to the requester matches no open request (``completion_has_request_a``), and fails when a request stays open on a live requester link for more than 20 timeout periods counted in microsecond ticks (``final_within_bound_a``). Counting ticks keeps the bound independent of the tick rate of a testbench. The ``read_dir`` and ``read_sealed`` unit tests and the ``top_reads``, ``top_link_down_host``, ``top_link_down_tags``, ``top_late_completion`` and ``top_sealed_read`` tests pass with it. In the known failure ``top_sealed_read_link_stages``, where reads never complete, the checker did not fire before the test stopped at its mismatch limit. Why it stays quiet there was not analysed.
+The simulator checks both halves with ``gva_read_dir_final_sva``, which is bound to every gva_read_dir in the unit, sealed-read and top-level testbenches. It keeps every offered request by requester ID and tag, fails when a completion to the requester matches no open request (``completion_has_request_a``), and fails when a request stays open on a live requester link for more than 20 timeout periods counted in microsecond ticks (``final_within_bound_a``). Counting ticks keeps the bound independent of the tick rate of a testbench. The ``read_dir`` and ``read_sealed`` unit tests and the ``top_reads``, ``top_link_down_host``, ``top_link_down_tags``, ``top_late_completion`` and ``top_sealed_read`` tests pass with it. A read that was excused when its requester link went down is closed by its final completion too, so a second final completion of it fails ``completion_has_request_a``.
 
 Sealed path
 -----------
