@@ -80,10 +80,10 @@ CI runs the proofs beside the tests with four jobs, and all of them together mus
      - ``bmc`` limit
      - ``prove`` limit
    * - ``gva_tx_order_order``
-     - 600 s
-     - 840 s
+     - 1,200 s
+     - 1,200 s
    * - ``gva_read_dir_final``
-     - 600 s
+     - 1,200 s
      - 600 s
    * - ``gva_keys_counter``
      - 300 s
@@ -95,7 +95,7 @@ CI runs the proofs beside the tests with four jobs, and all of them together mus
      - 300 s
      - 300 s
 
-With four jobs the TX ``prove`` task, the two read tasks and the TX ``bmc`` task start first, and the short tasks run on whichever job frees first, so the run takes about as long as the slower of the TX ``prove`` task and the read ``prove`` task, which runs to its 600 s limit. The run above used three jobs and took 602 s, and it was not repeated with four jobs. An earlier run of the same tasks at a load average of about 45 also took 601 s. The TX ``prove`` task passed in 163 s here, but on an earlier tree it took 1,107 s at a load average near 60, and a run that slow would exceed its limit of 840 s and fail.
+With four jobs the TX ``prove`` task, the two read tasks and the TX ``bmc`` task start first, and the short tasks run on whichever job frees first. On an idle machine the run takes about as long as the read ``prove`` task, which runs to its 600 s limit (602 s with three jobs). In ``make check`` the proofs share the machine with the simulator's tests, the mutants and the coverage build, which slows every task about three to four times: in a clean-clone run the TX ``bmc`` task, which passes in about 150 s alone, reached its former limit of 600 s and failed, and the read ``bmc`` task took 369 s. The limits of the long tasks are therefore 1,200 s.
 
 TX ordering
 -----------

@@ -8,7 +8,7 @@ prove: mode prove
 prove: timeout 600
 bmc: mode bmc
 bmc: depth 28
-bmc: timeout 600
+bmc: timeout 1200
 cover: mode cover
 cover: depth 26
 cover: timeout 1800

@@ -6,10 +6,10 @@ cover
 [options]
 prove: mode prove
 prove: depth 4
-prove: timeout 840
+prove: timeout 1200
 bmc: mode bmc
 bmc: depth 27
-bmc: timeout 600
+bmc: timeout 1200
 cover: mode cover
 cover: depth 27
 cover: timeout 1800
