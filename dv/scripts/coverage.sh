@@ -63,6 +63,8 @@ while read -r name simulator filelist top rest; do
     top=tb_gva_bridge
     [[ " $rest " == *" known "* ]] && known+="$name "
   fi
+  # Start the throughput tests first, which run longest, then the others by their watchdog limit
+  [[ $name == *perf* ]] && limit=$((limit + 1000000000))
   runs+=("$limit|$name|$top|$plusargs|${seed:-1}")
 done <dv/tests.list
 if ((${#runs[@]} == 0)); then
@@ -113,13 +115,10 @@ run_test() {
   echo "coverage: PASS $name (${result##*: }, $(($(date +%s) - begin)) s)"
 }
 
-# Run a group of tests side by side, longest watchdog first
-run_group() {
-  local top_filter=$1 entry limit name top plusargs seed failures=0 pids=()
+# Run every test side by side, longest first
+run_all() {
+  local limit name top plusargs seed failures=0 pids=()
   while IFS='|' read -r limit name top plusargs seed; do
-    if [[ ($top_filter == top && $top != tb_gva_bridge) || ($top_filter == unit && $top == tb_gva_bridge) ]]; then
-      continue
-    fi
     while (($(jobs -rp | wc -l) >= jobs)); do
       sleep 1
     done
@@ -132,7 +131,7 @@ run_group() {
   return "$failures"
 }
 
-# Start the top-level build first, because it is the longest, and run the unit tests beside it
+# Start the top-level build first, because it is the longest, and build the unit testbenches beside it
 failed=0
 echo "coverage: ${#runs[@]} runs on $jobs jobs"
 build dv/tb/tb.f tb_gva_bridge "$jobs" &
@@ -149,9 +148,8 @@ done
 for pid in "${pids[@]}"; do
   wait "$pid" || unit_failed=$((unit_failed + 1))
 done
-run_group unit || unit_failed=$((unit_failed + $?))
 wait "$top_build" || failed=$((failed + 1))
-run_group top || failed=$((failed + $?))
+run_all || failed=$((failed + $?))
 failed=$((failed + unit_failed))
 
 # Merge the runs and annotate the sources
