@@ -73,6 +73,10 @@ module gva_tx_order
   logic link_up_q;
   logic link_up_prev_q;
   logic link_down;
+  // The bridge sends no non-posted request with data, so the NPD credits are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  gva_tx_credit_t credit_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic link_fall;
   size_code_e max_payload_q;
   bdf_t bdf_q;
@@ -199,37 +203,48 @@ module gva_tx_order
   assign rxp_credits = DATA_CREDIT_W'(rxp_txo_cpl.hdr.with_data);
   assign svc_credits = DATA_CREDIT_W'(svc_txo_cpl.hdr.with_data);
 
+  // Register the controller's credits
+  // The port's limits and own counts arrive late in the cycle, and the specification lets the
+  // bridge use a new own count from the next cycle, so the admission works from a registered copy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= ctl_txo_credit;
+    end
+  end
+
   // Admit by credit and stamp
   assign posted_ok = posted_head_valid && header_credit_fits(
-      ctl_txo_credit.ph, consumed_ph_q, HDR_CREDIT_W'(1)
+      credit_q.ph, consumed_ph_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      ctl_txo_credit.pd, consumed_pd_q, posted_head_credits
+      credit_q.pd, consumed_pd_q, posted_head_credits
   );
   assign np_ok = np_head_valid && pnum_reached(
       pnum_issued, np_head_stamp
   ) && header_credit_fits(
-      ctl_txo_credit.nph, consumed_nph_q, HDR_CREDIT_W'(1)
+      credit_q.nph, consumed_nph_q, HDR_CREDIT_W'(1)
   );
   assign cpb_ok = cpb_txo_valid && cpb_txo_beat.sop && !cpb_drop_q && !cpb_open_q && pnum_reached(
       pnum_issued, cpb_txo_desc.stamp
   ) && header_credit_fits(
-      ctl_txo_credit.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      ctl_txo_credit.cpld, consumed_cpld_q, cpb_credits
+      credit_q.cpld, consumed_cpld_q, cpb_credits
   );
   assign rxp_ok = rxp_txo_cpl_valid && pnum_reached(
       pnum_issued, rxp_txo_cpl.stamp
   ) && header_credit_fits(
-      ctl_txo_credit.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      ctl_txo_credit.cpld, consumed_cpld_q, rxp_credits
+      credit_q.cpld, consumed_cpld_q, rxp_credits
   );
   assign svc_ok = svc_txo_cpl_valid && pnum_reached(
       pnum_issued, svc_txo_cpl.stamp
   ) && header_credit_fits(
-      ctl_txo_credit.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      ctl_txo_credit.cpld, consumed_cpld_q, svc_credits
+      credit_q.cpld, consumed_cpld_q, svc_credits
   );
   assign cpl_ok = cpb_ok || rxp_ok || svc_ok;
 
