@@ -109,15 +109,19 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | Area target missed: 139,808 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself took 240 flops out, but the whole design came out 806 cells larger (139,808), while rx_parse and svc alone each came out smaller. The largest overruns against the plan are gva_seal (20,953 against 16,000), the two read paths with the sealed walker, and gva_keys (5,498 against 3,500). |
-| 7 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags). Its `bmc` task reaches 28 steps (12 cycles after reset), past the first link-down answer but short of any timeout, any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in two attempts, and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The unit clamps the timeout to at least 50 us, so no affordable `bmc` depth reaches a timeout. The task is listed in `dv/formal/known_undecided.txt`. At the formal sizes the lint of gva_seal still warns at the mask ports of the sealed-read verifier, and that of gva_bridge at the read tracker, the AES key-read port and the bridge's zeroize mask. |
-| 8 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
-| 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
-| 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
-| 11 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
-| 12 | The top-level testbench in Verilator compiles as one C++ function of about 1.4 million lines, which takes more than 35 minutes and makes the check take about an hour on 8 cores and more than two hours on 2, against the aim of half an hour. | Every top-level test is a task of the testbench module, and Verilator inlines them into the initial block's coroutine, which its output split cannot divide. |
-| 14 | The coverage run reports the test plan's cover points at the bridge ports that no test reached, but does not yet fail on them. | The cover points are new, and their first full run had not finished when they were added. Once its unreached points have each been reached by a test or listed in `dv/scripts/coverage_exclusions.txt`, the report becomes a failure. |
-| 15 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
+| 1 | Area target missed: 139,932 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself, the skid register at each RX entry and the registered TX credits came after that. The largest overruns against the plan are gva_seal, the two read paths with the sealed walker, and gva_keys. |
+| 2 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags, 64-byte records). | See the formal result row and `doc/formal.rst`. Its `prove` task is listed in `dv/formal/known_undecided.txt` and counts as not proven. |
+| 3 | The metadata-group rule at 4 tags (a group never holds every tag, review row T4) is checked by the read proof's `bmc` task only, to its depth. | Its first version, which counted detached metadata tags too, failed at step 26, where a requester link flap and a completer link down left all 4 tags waiting as detached metadata tags until their data or timeout. These tags free themselves, so the check now counts only tags that still serve a group. |
+| 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
+| 5 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
+| 6 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
+| 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
+| 8 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
+| 9 | Under full-rate inbound releases, `top_sealed_read_inbound_perf` measures the sealed-read latency from the end of the earlier releases, as the specification states, and every read waits for such releases. The time of the tag check while inbound records verify is therefore spent inside that wait and not measured on its own. | A load that leaves no inbound record ahead of a read while other records still verify would measure it. Signal traces of the earlier replay load showed 14 cycles for the sealed path itself in every read. |
+| 10 | A sealed read that has ended still holds the key slot of a record that its walker drops for a few cycles, from the record's lookup to its release, and a key write to that slot in that window is refused. | Before the record start was held until the verifier took it, the hold lasted a host round trip. |
+| 11 | The outbound checker's rule that every AES request of a context uses a counter above every finished record of that context is turned off, with a printed line, for a context whose counter allocations fall. That happens in the `seal_out` unit testbench, whose key model takes counters from fixed vectors, so the rule is fully checked at the top level only. | The key store's own checker asserts that allocations rise. |
+| 12 | The specification does not say which credit type a TLP with a reserved Fmt and Type returns. | The RX checker counts it as posted, because the bridge drops it without a completion. |
+| 13 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
 
 ## Documents
 
