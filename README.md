@@ -80,7 +80,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | sealed-read latency, last completion beat to first plaintext beat, E TX free | at most 32 cycles | 14 cycles alone and 25 with the outbound direction sealing at full rate. While inbound records are released at full rate, at most 3 cycles from the later of the last completion beat and the end of the last earlier inbound release on E TX, and 71 to 96 cycles from the last completion beat, which includes the wait for those releases that the ordering rules require | `make test` (top_sealed_read_perf, top_sealed_read_inbound_perf) |
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
-| area | at most 130,000 cells | 139,808 cells, 22,471 of them flip-flops (missed) | `make synth` |
+| area | at most 130,000 cells | 139,932 cells, 22,945 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 59 in the table, new rows drawn on every changed unit; the last full run of 48 rows killed 46 and waived 2 as equivalent (ghash M02, M03), the 3 rows on the completion queues (M56 to M58) were run alone and killed, and so were the 2 rows on the record placement and tag generation at the small sizes (M65, M66) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | not yet measured to the end: the first full run with the top-level tests had not finished; the unit testbenches of that run alone reach 96.3% of the line points and 97.1% of the branch points, run by hand | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags), checked to 28 steps only (12 cycles after reset, past the first link-down answer, before any timeout), see known issue 7; every task in 602 s with 3 jobs | `make formal` |
@@ -94,16 +94,16 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 |---|---|---|---|---|---|
 | gva_aes_ctr | 43,407 | 5,699 | 44,000 | 1 | +12 ps |
 | gva_ghash | 17,685 | 1,559 | 18,500 | 1 | +29 ps |
-| gva_seal (outbound, inbound, sealed-read verifier, registers) | 20,953 | 3,609 | 16,000 | 1 | +14 ps |
+| gva_seal (outbound, inbound, sealed-read verifier, registers) | 21,226 | 3,610 | 16,000 | 1 | -5 ps |
 | gva_keys | 5,498 | 548 | 3,500 | 1 | +2 ps |
-| gva_rx_parse | 2,472 | 525 | 5,500 for both | 2 | +28 ps |
-| gva_xlate | 3,521 | 1,128 | 7,500 for both | 2 | +21 ps |
-| gva_tx_order | 4,428 | 1,111 | 9,000 for both | 2 | +24 ps |
+| gva_rx_parse | 2,879 | 659 | 5,500 for both | 2 | +19 ps |
+| gva_xlate | 3,557 | 1,129 | 7,500 for both | 2 | +23 ps |
+| gva_tx_order | 4,487 | 1,212 | 9,000 for both | 2 | +15 ps |
 | gva_read_dir (gva_np_track and gva_cpl_buf), built without sealed reads | 8,920 | 1,819 | 15,000 for both | 2 | +20 ps |
 | gva_svc, side E | 4,819 | 1,051 | 9,000 for both | 2 | +25 ps |
-| gva_bridge, whole design | 139,808 | 22,471 | 130,000 (target) | 1 | +48 ps |
+| gva_bridge, whole design | 139,932 | 22,945 | 130,000 (target) | 1 | +33 ps |
 
-The slack figures are the synthesis tool's estimate of the layout. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The unit entry of gva_read_dir is built without sealed reads, so the outbound read path with the sealed walker is larger than its row. The layout is described in `doc/signoff.rst`.
+The slack figures are the synthesis tool's estimate of the layout. gva_seal synthesized alone estimates -5 ps on the path from the read data of the anti-replay register file to its difference register, while the whole design estimates +33 ps. The layout row gives the sign-off timing. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The unit entry of gva_read_dir is built without sealed reads, so the outbound read path with the sealed walker is larger than its row. The layout is described in `doc/signoff.rst`.
 
 ## Known issues
 
