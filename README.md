@@ -45,7 +45,7 @@ Everything in the list above is checked by `make test`, apart from the cases in 
 | `make coverage` | line and branch coverage of the RTL with Verilator over the unit and top-level tests, failing below 90%, and a report of the test plan's cover points |
 | `make formal` | the bounded and unbounded SymbiYosys tasks side by side (see `doc/formal.rst`), failing on any result but a pass or a listed undecided proof |
 | `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner |
-| `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (about 20 minutes for 140,000 cells on a loaded 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
+| `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (about 13 minutes for 140,000 cells on a shared 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
 | `make gates` | top-level tests and a reset check from unknown state on the synthesized netlist |
 | `make model` | Murphi models of the ordering protocol and the inbound record pipeline (needs the Debian package rumur) |
 
@@ -81,10 +81,10 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
 | area | at most 130,000 cells | 139,932 cells, 22,945 of them flip-flops (missed) | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 59 in the table, new rows drawn on every changed unit; the last full run of 48 rows killed 46 and waived 2 as equivalent (ghash M02, M03), the 3 rows on the completion queues (M56 to M58) were run alone and killed, and so were the 2 rows on the record placement and tag generation at the small sizes (M65, M66) | `make mutants` |
-| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | not yet measured to the end: the first full run with the top-level tests had not finished; the unit testbenches of that run alone reach 96.3% of the line points and 97.1% of the branch points, run by hand | `make coverage` |
+| mutants | 30, none surviving without a test or a proof | 59 in the table (deliberate test bugs, each applied to a copy), new rows drawn on every changed unit: 57 killed, 2 waived as equivalent (ghash M02, M03), none surviving | `make mutants` |
+| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.8% of 1,067 line points and 98.7% of 1,670 branch points over every unit test and every top-level test run once in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags), checked to 28 steps only (12 cycles after reset, past the first link-down answer, before any timeout), see known issue 7; every task in 602 s with 3 jobs | `make formal` |
-| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 140,534 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +19.7 ps and +458 ps to edge-triggered registers), worst hold slack +25.0 ps at WC and +3.4 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist, 817 s | `make pnr` |
+| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 139,932 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +13.4 ps and +470 ps to edge-triggered registers), worst hold slack +25.4 ps at WC and +4.9 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 773 s | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (140,534 cells) | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | not met: in a clean-clone run on 8 cores, lint, elaboration, the simulator's tests and the mutants took 8.5 minutes and the proofs 11 minutes beside them, but the coverage build of the top-level testbench alone took more than 35 minutes, so the check takes about an hour; on 2 cores it is expected to take more than two hours | `.ci/run` |
 
