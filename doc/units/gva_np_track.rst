@@ -70,7 +70,7 @@ Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` 
 Completion timeout
 ------------------
 
-``svc_npt_timeout_us`` is clamped to 50 to 50,000. The timeout is cut into 32 phases. A phase lasts the timeout divided by 32 in ``svc_npt_tick_us`` pulses, and a 5-bit remainder accumulator lengthens a phase by one pulse whenever it carries, so any 32 phases in a row last exactly the timeout. A 6-bit phase number advances on each phase.
+``svc_npt_timeout_us`` is clamped to 50 to 50,000. The timeout is cut into 32 phases. The figures in this section are those of the default parameters (see Parameters). A phase lasts the timeout divided by 32 in ``svc_npt_tick_us`` pulses, and a 5-bit remainder accumulator lengthens a phase by one pulse whenever it carries, so any 32 phases in a row last exactly the timeout. A 6-bit phase number advances on each phase.
 
 Each tag records the phase number (after any advance in that cycle) when it is issued and when it starts to rest. In every cycle every tag compares its record with the phase number minus 33, so a tag is due more than one timeout and at most one phase after it was issued. The compare cannot miss a tag however short a phase is, because the phase number holds for at least one cycle. A tag in WAIT that becomes due sets a due flag, and a resting tag that becomes due returns to FREE with generation 0 at once.
 
@@ -136,6 +136,8 @@ Parameters
 ----------
 
 The tracker and its modules take ``NUM_TAGS`` and ``RECORD_BYTES`` with the product values as defaults, and gva_read_dir passes them down from gva_bridge. Every tag index, tag mask, per-tag array and register-file depth inside the tracker follows ``NUM_TAGS``, and the walker's records per page, data sub-request length, slot range, halves and verify spacing follow ``RECORD_BYTES``. The metadata groups keep eight records, because a group is one 256-byte metadata read of 32 bytes per record, and the number of groups in flight follows the tag count. ``RECORD_BYTES`` must be a power of two from 64 to 256, or elaboration stops with an error.
+
+Two more parameters set the completion timeout: ``TIMEOUT_MIN_US``, the smallest setting that the tracker accepts (50), and ``TIMEOUT_PHASES``, the number of phases per timeout (32). gva_read_dir and gva_np_track pass them to gva_np_tags with these defaults, and gva_bridge leaves them there, so the product netlist does not change. Only the formal harness of the read path lowers them, to a floor of 2 us in 2 phases, so that with the tick in every cycle a sub-request times out within a few cycles. ``TIMEOUT_PHASES`` must be a power of two of at least 2 and no larger than ``TIMEOUT_MIN_US``, or elaboration stops with an error.
 
 The structures shared with the completion buffer and the verifier (``gva_line_write_t``, ``gva_read_job_t``, ``gva_rd_record_t``, ``gva_rd_line_t``, ``gva_rd_result_t``) and the release tag keep their product widths at every size. The tracker zero-extends its tags into them and reads only the low index bits back, because the verifier's checkers and the other read-path users declare them from the package.
 
@@ -366,4 +368,4 @@ Verification
 
 The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first.
 
-The testbench takes ``NUM_TAGS`` and ``RECORD_BYTES`` as parameters with the product values as defaults, and its model follows them. ``tb_gva_read_dir_sealed_formal`` runs it at 4 tags and 64-byte records (``make test ONLY=read_sealed_formal``). There the walker holds two reads, the throughput phase times two 4 KiB reads, and its figure (1.87 Gb/s with seed 1) is printed and not checked, because the target is for the product sizes. The phases that fill the walker with completions held send single plain sub-requests beside the sealed reads at those sizes, because a long plain read would hold the queue head with every tag taken. The tracker's assertion checker (``gva_np_track_sva``) declares its tag ports at the product width and cannot be bound at 4 tags, so the formal-size run goes without it. The completion buffer's checker and the final-completion checker are bound there.
+The testbench takes ``NUM_TAGS`` and ``RECORD_BYTES`` as parameters with the product values as defaults, and its model follows them. ``tb_gva_read_dir_sealed_formal`` runs it at 4 tags and 64-byte records (``make test ONLY=read_sealed_formal``). There the walker holds two reads, the throughput phase times two 4 KiB reads, and its figure (1.87 Gb/s with seed 1) is printed and not checked, because the target is for the product sizes. The phases that fill the walker with completions held send single plain sub-requests beside the sealed reads at those sizes, because a long plain read would hold the queue head with every tag taken. The tracker's assertion checker (``gva_np_track_sva``), the completion buffer's checker and the final-completion checker are bound there too. The tracker's checker takes ``NUM_TAGS`` and ``RECORD_BYTES`` from the tracker it is bound to, so its tag ports follow the tag count and its check of the record-start spacing expects 20 cycles at 64-byte records and 68 at 256.

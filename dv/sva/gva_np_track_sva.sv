@@ -4,7 +4,13 @@ module gva_np_track_sva
   import gva_pkg::*;
   import gva_read_pkg::*;
 #(
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    // Same names as the package sizes, so that the formal build can shrink them
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -28,7 +34,7 @@ module gva_np_track_sva
     input logic            [NUM_TAGS-1:0] tag_free_vector,
     input logic            [NUM_TAGS-1:0] tag_wait_vector,
     input logic                           issue,
-    input tag_index_t                     issue_tag,
+    input tag_t                           issue_tag,
     input logic                           select_data,
     input logic                           commit,
     input logic                           commit_final,
@@ -36,19 +42,19 @@ module gva_np_track_sva
     input logic                           prep_pending_q,
     input logic                           select_final,
     input logic                           select_request_done,
-    input tag_index_t                     select_tag,
-    input tag_index_t                     select_request,
+    input tag_t                           select_tag,
+    input tag_t                           select_request,
     input logic                           select_end,
-    input tag_index_t                     select_end_request,
+    input tag_t                           select_end_request,
     input logic            [NUM_TAGS-1:0] request_active_q,
     input logic            [NUM_TAGS-1:0] request_ended_q,
     input logic            [NUM_TAGS-1:0] request_end_pending_q,
     input logic                           requester_down,
     input logic                           take_keep,
-    input tag_index_t                     free_request,
+    input tag_t                           free_request,
     input logic                           link_write,
-    input tag_index_t                     link_from,
-    input tag_index_t                     link_to,
+    input tag_t                           link_from,
+    input tag_t                           link_to,
     input logic                           tag_linked_q         [NUM_TAGS],
     input logic                           tag_head_q           [NUM_TAGS],
     // Sealed reads
@@ -72,17 +78,17 @@ module gva_np_track_sva
     input logic            [NUM_TAGS-1:0] rd_npt_busy,
     input logic                           cpb_npt_write_stall,
     input logic                           end_valid,
-    input tag_index_t                     end_request,
+    input tag_t                           end_request,
     input logic                           end_from_result,
-    input tag_index_t                     result_request,
+    input tag_t                           result_request,
     input logic            [NUM_TAGS-1:0] releasing,
     input logic                           tag_detached_q       [NUM_TAGS],
     input logic                           meta_arrive,
     input logic                           write_commit,
-    input tag_index_t                     write_slot,
+    input tag_t                           write_slot,
     input logic            [  PAGE_W-1:0] take_byte_start,
     input logic                           sent_valid_q,
-    input tag_index_t                     sent_request_q
+    input tag_t                           sent_request_q
 );
 
   default clocking cb @(posedge clk);
@@ -215,7 +221,7 @@ module gva_np_track_sva
   logic record_fire;
   logic data_issue;
   logic started_q;
-  tag_index_t started_tag_q;
+  tag_t started_tag_q;
   logic [NUM_TAGS-1:0] passed_q;
 
   assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
@@ -240,7 +246,9 @@ module gva_np_track_sva
 
   // While inbound records wait for verify, a record start is picked no sooner than the verify
   // share after the previous one
-  logic [$clog2(VERIFY_SHARE_CYCLES+2)-1:0] since_start_q;
+  localparam int unsigned ShareCycles = verify_share_cycles(RECORD_BYTES);
+
+  logic [$clog2(ShareCycles+2)-1:0] since_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,7 +262,7 @@ module gva_np_track_sva
 
   a_verify_share :
   assert property ($rose(npt_rd_record_valid) && $past(sea_npt_verify_waiting) |->
-                   since_start_q >= VERIFY_SHARE_CYCLES);
+                   since_start_q >= ShareCycles);
   c_verify_share :
   cover property (record_fire && sea_npt_verify_waiting);
   a_data_has_record :
@@ -349,7 +357,8 @@ module gva_np_track_sva
 endmodule
 
 bind gva_np_track gva_np_track_sva #(
-    .NUM_TAGS(NUM_TAGS)
+    .NUM_TAGS    (NUM_TAGS),
+    .RECORD_BYTES(RECORD_BYTES)
 ) u_np_track_sva (
     .*,
     .write_valid_q(npt_cpb_write_valid),

@@ -2,6 +2,10 @@
 
 module gva_read_dir_final_sva
   import gva_pkg::*;
+#(
+    // Timeout floor of the read path
+    parameter int unsigned TIMEOUT_MIN_US = 50
+)
 // The checker reads only the fields that name a request and its completions
 /* verilator lint_off UNUSEDSIGNAL */
 (
@@ -27,7 +31,6 @@ module gva_read_dir_final_sva
   // interface fair, and the bound here counts microsecond ticks, so it does
   // not depend on the tick rate of a testbench.
   localparam int unsigned LIVE_TIMEOUTS = 20;
-  localparam int unsigned TIMEOUT_MIN_US = 50;
   localparam int unsigned TIMEOUT_MAX_US = 50000;
 
   // Requests offered and not yet ended
@@ -134,4 +137,8 @@ module gva_read_dir_final_sva
 
 endmodule
 
-bind gva_read_dir gva_read_dir_final_sva u_gva_read_dir_final_sva (.*);
+bind gva_read_dir gva_read_dir_final_sva #(
+    .TIMEOUT_MIN_US(TIMEOUT_MIN_US)
+) u_gva_read_dir_final_sva (
+    .*
+);

@@ -10,6 +10,9 @@ module gva_read_dir
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     /* verilator lint_on VARHIDDEN */
     parameter bit SEALED_READS = 1'b0,
+    // Shortest timeout and phases per timeout, lowered only by the formal build
+    parameter logic [15:0] TIMEOUT_MIN_US = 16'd50,
+    parameter int unsigned TIMEOUT_PHASES = 32,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1
 ) (
     input  logic                                    clk,
@@ -76,9 +79,11 @@ module gva_read_dir
   logic             [INDEX_W-1:0] cpb_npt_read_slot;
 
   gva_np_track #(
-      .NUM_TAGS    (NUM_TAGS),
-      .RECORD_BYTES(RECORD_BYTES),
-      .SEALED_READS(SEALED_READS)
+      .NUM_TAGS      (NUM_TAGS),
+      .RECORD_BYTES  (RECORD_BYTES),
+      .SEALED_READS  (SEALED_READS),
+      .TIMEOUT_MIN_US(TIMEOUT_MIN_US),
+      .TIMEOUT_PHASES(TIMEOUT_PHASES)
   ) u_np_track (
       .clk                   (clk),
       .rst_n                 (rst_n),

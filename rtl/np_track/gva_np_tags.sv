@@ -9,6 +9,9 @@ module gva_np_tags
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
     parameter bit SEALED_READS = 1'b0,
+    // Shortest timeout, and phases per timeout as a power of two, lowered only by the formal build
+    parameter logic [15:0] TIMEOUT_MIN_US = 16'd50,
+    parameter int unsigned TIMEOUT_PHASES = 32,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
     localparam type tag_t = logic [INDEX_W-1:0]
 ) (
@@ -107,13 +110,20 @@ module gva_np_tags
 );
 
   localparam string LINK_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
-  localparam int unsigned PHASE_SHIFT = 5;
+  localparam int unsigned PHASE_SHIFT = $clog2(TIMEOUT_PHASES);
   localparam int unsigned PHASES = 2 ** PHASE_SHIFT;
   localparam int unsigned AGE_W = PHASE_SHIFT + 1;
   localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(PHASES + 1);
   localparam int unsigned PHASE_COUNT_W = 16 - PHASE_SHIFT;
-  localparam logic [15:0] TIMEOUT_MIN_US = 16'd50;
   localparam logic [15:0] TIMEOUT_MAX_US = 16'd50000;
+
+  // Stop on a phase count that is not a power of two or leaves a phase shorter than one tick
+  if ((TIMEOUT_PHASES < 2) || (TIMEOUT_PHASES != PHASES) ||
+      (32'(TIMEOUT_MIN_US) < TIMEOUT_PHASES)) begin : gen_timeout_check
+    $error(
+        "gva_np_tags: %0d phases with a %0d us floor are not built", TIMEOUT_PHASES, TIMEOUT_MIN_US
+    );
+  end
 
   typedef enum logic [1:0] {
     TAG_FREE = 2'd0,
@@ -247,7 +257,7 @@ module gva_np_tags
   assign cpl_request = owner_check.request;
   assign cpl_sealed = SEALED_READS && owner_check.sealed;
 
-  // Timeout base: 32 phases make exactly one timeout
+  // Timeout base: TIMEOUT_PHASES phases make exactly one timeout
   always_comb begin
     if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
       timeout_clamped = TIMEOUT_MIN_US;
@@ -258,7 +268,8 @@ module gva_np_tags
     end
   end
 
-  // Lengthen the phases by one tick in turn, so that any 32 phases in a row add up to the timeout
+  // Lengthen the phases by one tick in turn, so that any TIMEOUT_PHASES phases in a row add up to
+  // the timeout
   assign phase_length = timeout_clamped[15:PHASE_SHIFT];
   assign phase_remainder = timeout_clamped[PHASE_SHIFT-1:0];
   assign phase_long =
@@ -286,9 +297,9 @@ module gva_np_tags
     end
   end
 
-  // A tag is due 33 phases after the one it started in, more than one timeout and at most one
-  // phase later. Every tag compares its start phase in every cycle, so none is missed however
-  // short a phase is, and the due flags queue the timeouts that wait for the end port.
+  // A tag is due TIMEOUT_PHASES + 1 phases after the one it started in, more than one timeout and
+  // at most one phase later. Every tag compares its start phase in every cycle, so none is missed
+  // however short a phase is, and the due flags queue the timeouts that wait for the end port.
   assign due_phase = phase_index_q - AGE_LIMIT;
 
   always_comb begin
