@@ -7,10 +7,10 @@ cover
 prove: mode prove
 prove: timeout 600
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 32
 bmc: timeout 600
 cover: mode cover
-cover: depth 26
+cover: depth 32
 cover: timeout 1800
 multiclock on
 

@@ -7,8 +7,10 @@ module gva_read_dir_formal
     localparam int unsigned FormalTags = 4,
     localparam int unsigned FormalTagW = $clog2(FormalTags),
     localparam int unsigned FormalRecordBytes = 64,
-    // The unit clamps the timeout to 50 us, so this is the shortest one
-    localparam logic [15:0] FormalTimeoutUs = 16'd50,
+    // Lower the timeout floor and the phases, so that with the tick in every cycle a sub-request
+    // times out a few cycles after its issue and the bounded search reaches timeouts
+    localparam logic [15:0] FormalTimeoutUs = 16'd2,
+    localparam int unsigned FormalTimeoutPhases = 2,
     // Cycles from the offer of a read to its final completion in a fair run
     localparam int unsigned LiveBound = 1000
 ) (
@@ -80,9 +82,11 @@ module gva_read_dir_formal
   logic           [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
 
   gva_read_dir #(
-      .NUM_TAGS    (FormalTags),
-      .RECORD_BYTES(FormalRecordBytes),
-      .SEALED_READS(1'b1)
+      .NUM_TAGS      (FormalTags),
+      .RECORD_BYTES  (FormalRecordBytes),
+      .SEALED_READS  (1'b1),
+      .TIMEOUT_MIN_US(FormalTimeoutUs),
+      .TIMEOUT_PHASES(FormalTimeoutPhases)
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -467,6 +471,9 @@ module gva_read_dir_formal
 
   // Events that the bounded search must reach
   logic completer_was_down_q;
+  logic watch_entry_q;
+  logic [FormalTagW-1:0] watch_request_q;
+  logic watch_timed_out_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,6 +482,24 @@ module gva_read_dir_formal
       completer_was_down_q <= 1'b0;
     end else if (!completer_status.link_up) begin
       completer_was_down_q <= 1'b1;
+    end
+  end
+
+  // Note the request entry of the watched read, and a timeout that ends it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_entry_q     <= 1'b0;
+      watch_request_q   <= '0;
+      watch_timed_out_q <= 1'b0;
+    end else begin
+      if (u_dut.u_np_track.take_keep && rxp_npt_desc.hdr.tag[7]) begin
+        watch_entry_q   <= 1'b1;
+        watch_request_q <= u_dut.u_np_track.free_request;
+      end
+      if (watch_entry_q && u_dut.u_np_track.sweep_fire &&
+          (u_dut.u_np_track.sweep_request == watch_request_q)) begin
+        watch_timed_out_q <= 1'b1;
+      end
     end
   end
 
@@ -488,6 +513,8 @@ module gva_read_dir_formal
       link_down_final_c :
       cover (out_watched && out_final && completer_was_down_q && (cpb_txo_desc.hdr.status != CPL_SC));
       timeout_c : cover (u_dut.u_np_track.sweep_fire);
+      timeout_final_c :
+      cover (out_watched && out_final && watch_timed_out_q && (cpb_txo_desc.hdr.status != CPL_SC));
       fair_final_c : cover (fair_q && out_watched && out_final && !watch_excused_q);
     end
   end
