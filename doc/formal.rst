@@ -38,20 +38,20 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_tx_order``, default sizes
      - 27 steps (about 11 cycles)
      - a marked read and completion after the watched posted TLP, step 16
-     - PASS in 151 s
-     - PASS in 163 s
+     - PASS in 168 s
+     - PASS in 120 s
    * - ``gva_read_dir_final``
      - ``gva_read_dir``, 4 tags, 64-byte records
-     - 28 steps (12 cycles)
-     - a link-down answer, step 16 (no timeout)
-     - PASS in 104 s
+     - 32 steps (14 cycles)
+     - a link-down answer, step 16, and a timeout answer, step 28
+     - PASS in 200 s
      - undecided (TIMEOUT at 600 s, pdr frame 19), not proven
    * - ``gva_keys_counter``
      - ``gva_keys``, 2 contexts
      - 32 steps (14 cycles)
      - the first allocation, step 28
      - PASS in 26 s
-     - PASS in 4 s
+     - PASS in 3 s
    * - ``gva_seal_inbound_release``
      - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
      - 100 steps (48 cycles)
@@ -62,10 +62,10 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
      - 30 steps (13 cycles)
      - a buffer reuse, step 18
-     - PASS in 19 s
+     - PASS in 16 s
      - PASS in 4 s
 
-The times are from one run of ``make formal`` with ``FORMAL_JOBS=3`` on the 8-core build machine, shared with other jobs at a load average that fell from about 25 to 10 during the run. The whole run took 602 s, most of it the read ``prove`` task, which runs to its limit. A ``prove`` task that passed did so by k-induction with smtbmc and Bitwuzla over 4 steps, backed by the invariants that each section lists. The ``bmc`` tasks use smtbmc and Bitwuzla, except the release proof, which uses abc ``bmc3`` because it needs 100 steps. abc checks them in well under a minute, while smtbmc took 9 minutes to search the unguided harness to step 77.
+The times are from one run of ``make formal FORMAL_JOBS=2`` on the 8-core build machine, shared with other jobs at a load average that fell from about 14 to 7 during the run. The whole run took 722 s, most of it the read ``prove`` task, which runs to its limit. A ``prove`` task that passed did so by k-induction with smtbmc and Bitwuzla over 4 steps, backed by the invariants that each section lists. The ``bmc`` tasks use smtbmc and Bitwuzla, except the release proof, which uses abc ``bmc3`` because it needs 100 steps. abc checks them in well under a minute, while smtbmc took 9 minutes to search the unguided harness to step 77.
 
 Time limits
 ~~~~~~~~~~~
@@ -95,7 +95,7 @@ CI runs the proofs beside the tests with four jobs, and all of them together mus
      - 300 s
      - 300 s
 
-With four jobs the TX ``prove`` task, the two read tasks and the TX ``bmc`` task start first, and the short tasks run on whichever job frees first, so the run takes about as long as the slower of the TX ``prove`` task and the read ``prove`` task, which runs to its 600 s limit. The run above used three jobs and took 602 s, and it was not repeated with four jobs. An earlier run of the same tasks at a load average of about 45 also took 601 s. The TX ``prove`` task passed in 163 s here, but on an earlier tree it took 1,107 s at a load average near 60, and a run that slow would exceed its limit of 840 s and fail.
+With four jobs the TX ``prove`` task, the two read tasks and the TX ``bmc`` task start first, and the short tasks run on whichever job frees first, so the run takes about as long as the slower of the TX ``prove`` task and the read ``prove`` task, which runs to its 600 s limit. The run above used two jobs and took 722 s, and it was not repeated with four jobs. An earlier run with three jobs and the read ``bmc`` task at 28 steps took 602 s, and one at a load average of about 45 took 601 s. The TX ``prove`` task passed in 120 s here, but on an earlier tree it took 1,107 s at a load average near 60, and a run that slow would exceed its limit of 840 s and fail.
 
 TX ordering
 -----------
@@ -184,9 +184,9 @@ A pass may therefore come before the record's data has arrived, which the verifi
 Fair runs
 ~~~~~~~~~
 
-The timeout setting is 50 us, the shortest that the unit takes, because it clamps smaller values. A free constant of the harness picks fair runs, and the bound is checked in those runs only, while the safety assertions hold in every run. In a fair run:
+The harness builds the unit with a timeout floor of 2 us in 2 phases (``TIMEOUT_MIN_US = 2`` and ``TIMEOUT_PHASES = 2``, against 50 us in 32 phases in the product) and sets the timeout to 2 us. A phase then lasts one tick, and a sub-request becomes due 3 phases after the phase recorded at its issue. The rest of the timeout logic is the product's. A free constant of the harness picks fair runs, and the bound is checked in those runs only, while the safety assertions hold in every run. In a fair run:
 
-- the microsecond tick comes in every cycle, so a sub-request times out about 52 cycles after its issue;
+- the microsecond tick comes in every cycle, so a sub-request expires about 6 cycles after its issue (from step 8 to step 20 in the trace of ``timeout_c``);
 - TX takes a sub-request and a completion within two cycles of its offer;
 - the completer never pauses for two cycles in a row inside a completion it has started;
 - record ready and line ready are never low for two cycles in a row while the read tracker offers;
@@ -221,19 +221,20 @@ Reach
      - 24
    * - ``timeout_c``
      - a sub-request ended by its timeout
-     - not reached
+     - 20
+   * - ``timeout_final_c``
+     - a final UR or CA completion of the watched read after a timeout ended it
+     - 28
    * - ``decrypted_final_c``
      - a final SC completion of a sealed watched read
-     - not reached
+     - not reached by step 27
 
-The ``bmc`` depth of 28 steps (12 cycles) therefore covers link-down answers of plain and sealed reads and the early part of a sealed read: the metadata read, the record start and the results. A timeout comes about 52 cycles after a sub-request is issued, beyond step 100, and a decrypted completion needs at least 16 completion beats of the record's data read, so neither is reached, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
+The ``bmc`` depth of 32 steps (14 cycles) therefore covers link-down answers of plain and sealed reads, the early part of a sealed read (the metadata read, the record start and the results), the first timeout and the Completer Abort that ends the watched read after its own timeout, and it ends 2 cycles after the last of these. The ``cover`` task reached ``timeout_final_c`` in 10 minutes and was stopped after 14 minutes, while it still searched step 28 for a decrypted completion. The ``bmc`` task took 200 s in the run above, 92 s of it for step 31 alone, which is about twice the time of step 29, so a deeper search would not stay within about 5 minutes. A decrypted completion needs at least 16 completion beats of the record's data read and is not reached, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
 
 Result
 ~~~~~~
 
-The read property is not proven. Its ``prove`` task runs abc pdr, and two attempts did not converge. With all four assertions, pdr reached frame 19 in 10 minutes and kept timing out on every assertion in later passes. With the liveness and metadata assertions removed, so that only the safety half remained, it reached frame 15 and hit its time-out of 1,500 s. k-induction has no invariants to work with. A k-induction run of the metadata assertion alone was started with invariants on the walker's metadata slots, its pending step and its record counters, and after ten rounds of counterexamples to induction it still failed on the group bookkeeping (the first record of the current group against the next data record), so that assertion also holds only to the bounded depth. It would need them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the order of the completions of one read, and for the liveness half also the age of every tag against the age of the watched read. The task is listed in ``dv/formal/known_undecided.txt``, so the read property holds only up to the bounded depth of 28 steps (12 cycles), which reaches no timeout, no decrypted completion and no read that runs to its bound.
-
-The timeout is built from 33 phases of the setting divided by 32, with a fixed phase count and a minimum setting of 50 us inside gva_np_tags, so the harness cannot shorten it. A parameter of gva_np_tags for the minimum setting or the phase count, left at today's values in the product, would let the harness run with a timeout of a few cycles, so that ``bmc`` reaches timeouts and a bound that fits its depth.
+The read property is not proven. Its ``prove`` task runs abc pdr, and two attempts at the 50 us floor did not converge. With all four assertions, pdr reached frame 19 in 10 minutes and kept timing out on every assertion in later passes. With the liveness and metadata assertions removed, so that only the safety half remained, it reached frame 15 and hit its time-out of 1,500 s. k-induction has no invariants to work with. A k-induction run of the metadata assertion alone was started with invariants on the walker's metadata slots, its pending step and its record counters, and after ten rounds of counterexamples to induction it still failed on the group bookkeeping (the first record of the current group against the next data record), so that assertion also holds only to the bounded depth. It would need them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the order of the completions of one read, and for the liveness half also the age of every tag against the age of the watched read. With the harness's timeout of 2 us in 2 phases, pdr again reached frame 19 with all four assertions, both in the 600 s of the ``prove`` task and in a run of 1,200 s, where it then timed out on every assertion and started over. With the safety half alone it reached frame 15 within 6 minutes and had not converged at its limit of 1,800 s. No invariants have been written for k-induction at these settings. The task is listed in ``dv/formal/known_undecided.txt``, so the read property holds only up to the bounded depth of 32 steps (14 cycles), which reaches link-down answers and timeouts but no decrypted completion and no read that runs to its bound.
 
 Simulation checker
 ~~~~~~~~~~~~~~~~~~

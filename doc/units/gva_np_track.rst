@@ -368,4 +368,4 @@ Verification
 
 The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first.
 
-The testbench takes ``NUM_TAGS`` and ``RECORD_BYTES`` as parameters with the product values as defaults, and its model follows them. ``tb_gva_read_dir_sealed_formal`` runs it at 4 tags and 64-byte records (``make test ONLY=read_sealed_formal``). There the walker holds two reads, the throughput phase times two 4 KiB reads, and its figure (1.87 Gb/s with seed 1) is printed and not checked, because the target is for the product sizes. The phases that fill the walker with completions held send single plain sub-requests beside the sealed reads at those sizes, because a long plain read would hold the queue head with every tag taken. The tracker's assertion checker (``gva_np_track_sva``), the completion buffer's checker and the final-completion checker are bound there too. The tracker's checker takes ``NUM_TAGS`` and ``RECORD_BYTES`` from the tracker it is bound to, so its tag ports follow the tag count and its check of the record-start spacing expects 20 cycles at 64-byte records and 68 at 256.
+The testbench takes ``NUM_TAGS`` and ``RECORD_BYTES`` as parameters with the product values as defaults, and its model follows them. ``tb_gva_read_dir_sealed_formal`` runs it at 4 tags and 64-byte records (``make test ONLY=read_sealed_formal``). There the walker holds two reads, the throughput phase times two 4 KiB reads, and its figure (1.87 Gb/s with seed 1) is printed and not checked, because the target is for the product sizes. The phases that fill the walker with completions held send single plain sub-requests beside the sealed reads at those sizes, because a long plain read would hold the queue head with every tag taken. The tracker's assertion checker (``gva_np_track_sva``), the completion buffer's checker and the final-completion checker are bound there too. The tracker's checker takes ``NUM_TAGS`` and ``RECORD_BYTES`` from the tracker it is bound to, so its tag ports follow the tag count and its check of the record-start spacing expects 20 cycles at 64-byte records and 68 at 256. With seeds 1 and 2 no record start comes exactly 20 cycles after the previous one while inbound records wait, so that check also passed when its threshold was raised to 21 cycles for a trial run, and it does not show that the walker keeps the spacing to the cycle at this size.

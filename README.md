@@ -83,7 +83,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | area | at most 130,000 cells | 139,808 cells, 22,471 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 59 in the table, new rows drawn on every changed unit; the last full run of 48 rows killed 46 and waived 2 as equivalent (ghash M02, M03), the 3 rows on the completion queues (M56 to M58) were run alone and killed, and so were the 2 rows on the record placement and tag generation at the small sizes (M65, M66) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | not yet measured to the end: the first full run with the top-level tests had not finished; the unit testbenches of that run alone reach 96.3% of the line points and 97.1% of the branch points, run by hand | `make coverage` |
-| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags), checked to 28 steps only (12 cycles after reset, past the first link-down answer, before any timeout), see known issue 7; every task in 602 s with 3 jobs | `make formal` |
+| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags), checked to 32 steps only (14 cycles after reset, past the first link-down answer and the first timeout answer), see known issue 7; every task in 722 s with 2 jobs | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 140,534 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +19.7 ps and +458 ps to edge-triggered registers), worst hold slack +25.0 ps at WC and +3.4 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist, 817 s | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (140,534 cells) | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | not met: in a clean-clone run on 8 cores, lint, elaboration, the simulator's tests and the mutants took 8.5 minutes and the proofs 11 minutes beside them, but the coverage build of the top-level testbench alone took more than 35 minutes, so the check takes about an hour; on 2 cores it is expected to take more than two hours | `.ci/run` |
@@ -110,7 +110,7 @@ The slack figures are the synthesis tool's estimate of the layout. Units synthes
 | # | issue | reason or best figure |
 |---|---|---|
 | 1 | Area target missed: 139,808 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself took 240 flops out, but the whole design came out 806 cells larger (139,808), while rx_parse and svc alone each came out smaller. The largest overruns against the plan are gva_seal (20,953 against 16,000), the two read paths with the sealed walker, and gva_keys (5,498 against 3,500). |
-| 7 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags). Its `bmc` task reaches 28 steps (12 cycles after reset), past the first link-down answer but short of any timeout, any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in two attempts, and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The unit clamps the timeout to at least 50 us, so no affordable `bmc` depth reaches a timeout. The task is listed in `dv/formal/known_undecided.txt`. At the formal sizes the lint of gva_seal still warns at the mask ports of the sealed-read verifier, and that of gva_bridge at the read tracker, the AES key-read port and the bridge's zeroize mask. |
+| 7 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags). Its `bmc` task reaches 32 steps (14 cycles after reset), past the first link-down answer (step 16) and the Completer Abort that ends the watched read after its timeout (step 28), but short of any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in any attempt, also not with the harness's timeout of 2 us in 2 phases, and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The task is listed in `dv/formal/known_undecided.txt`. At the formal sizes the lint of gva_seal still warns at the mask ports of the sealed-read verifier, and that of gva_bridge at the read tracker, the AES key-read port and the bridge's zeroize mask. |
 | 8 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
 | 9 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 10 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
