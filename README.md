@@ -83,7 +83,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | area | at most 130,000 cells | 139,932 cells, 22,945 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 59 in the table (deliberate test bugs, each applied to a copy), new rows drawn on every changed unit: 57 killed, 2 waived as equivalent (ghash M02, M03), none surviving | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.8% of 1,067 line points and 98.7% of 1,670 branch points over every unit test and every top-level test run once in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
-| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags), checked to 28 steps only (12 cycles after reset, past the first link-down answer, before any timeout), see known issue 7; every task in 602 s with 3 jobs | `make formal` |
+| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags, 64-byte records), checked to 32 steps only (14 cycles after reset, past the first link-down answer and the first timeout answer), see known issue 2; every task in 722 s with 2 jobs | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 139,932 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +13.4 ps and +470 ps to edge-triggered registers), worst hold slack +25.4 ps at WC and +4.9 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 773 s | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (139,932 cells) | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | not met: in a clean-clone run on 8 cores, lint, elaboration, the simulator's tests and the mutants took 8.5 minutes and the proofs 11 minutes beside them, but the coverage build of the top-level testbench alone took more than 35 minutes, so the check takes about an hour; on 2 cores it is expected to take more than two hours | `.ci/run` |
@@ -110,7 +110,7 @@ The slack figures are the synthesis tool's estimate of the layout. gva_seal synt
 | # | issue | reason or best figure |
 |---|---|---|
 | 1 | Area target missed: 139,932 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself, the skid register at each RX entry and the registered TX credits came after that. The largest overruns against the plan are gva_seal, the two read paths with the sealed walker, and gva_keys. |
-| 2 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags, 64-byte records). | See the formal result row and `doc/formal.rst`. Its `prove` task is listed in `dv/formal/known_undecided.txt` and counts as not proven. |
+| 2 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags, 64-byte records). Its `bmc` task reaches 32 steps (14 cycles after reset), past the first link-down answer (step 16) and the Completer Abort that ends the watched read after its timeout (step 28), but short of any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in any attempt, also not with the harness's timeout of 2 us in 2 phases (the read tracker takes its smallest timeout as a parameter, left at 50 us in the product), and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The task is listed in `dv/formal/known_undecided.txt`. |
 | 3 | The metadata-group rule at 4 tags (a group never holds every tag, review row T4) is checked by the read proof's `bmc` task only, to its depth. | Its first version, which counted detached metadata tags too, failed at step 26, where a requester link flap and a completer link down left all 4 tags waiting as detached metadata tags until their data or timeout. These tags free themselves, so the check now counts only tags that still serve a group. |
 | 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
 | 5 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
