@@ -125,7 +125,7 @@ The bridge sets ``nullify`` on the eop beat of a TLP that it has started to send
 Credits
 -------
 
-On TX the bridge keeps, per type, the cumulative credits that it has consumed. The controller reports on ``ectl_brg_tx_credit`` the credits that it consumes for TLPs of its own (MSI-X writes, configuration completions), and the bridge adds them to its own count. The controller must raise ``own_consumed`` no later than the cycle in which it commits its own TLP. The bridge registers the whole credit port and uses a new value, limit or ``own_consumed``, from the next cycle on. A TLP that needs ``n`` credits of a type may be sent only when the type is infinite or ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)``, where ``w`` is 8 for headers and 12 for data. Header credits count TLPs and data credits count 4-DW units, rounded up. While a side's link is down, the bridge holds its consumed counts of that side at zero, so the controller must start its limits and ``own_consumed`` counts afresh from the flow-control initialization that follows link up.
+On TX the bridge keeps, per type, the cumulative credits that it has consumed. The controller reports on ``ectl_brg_tx_credit`` the credits that it consumes for TLPs of its own (MSI-X writes, configuration completions), and the bridge adds them to its own count. The controller must raise ``own_consumed`` no later than the cycle in which it commits its own TLP, and the bridge uses the new value from the next cycle on. The bridge registers the limits and uses a new limit from the next cycle on. A TLP that needs ``n`` credits of a type may be sent only when the type is infinite or ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)``, where ``w`` is 8 for headers and 12 for data. Header credits count TLPs and data credits count 4-DW units, rounded up. While a side's link is down, the bridge holds its consumed counts of that side at zero, so the controller must start its limits and ``own_consumed`` counts afresh from the flow-control initialization that follows link up.
 
 On RX the bridge releases credits with one-cycle pulses on ``brg_ectl_rx_credit``. PH and PD are released when the posted TLP's eop beat has been taken, with PD equal to the length field in 4-DW units. NPH (and NPD for an NP request that carries data) is released when the request leaves the NP ingress queue. For a request that the bridge answers itself, a UR or a register read, NPH is released when its completion leaves toward TX, and NPD when the bridge has taken the request. Completion credits are infinite, because completion space is reserved when a read is forwarded. The NP ingress queue holds 16 requests, and you must not advertise more than 16 NPH credits on a side. A completion that the bridge makes waits for the posted writes of the other side that entered before it (see Ordering), in a queue of 16 completions of its kind, and holds its NPH credit meanwhile. Posted TLPs are therefore never held behind an NP request or behind such a completion, as long as the controller keeps within that rule.
 

@@ -68,7 +68,7 @@ When no TLP is in progress, the next TLP is chosen among three classes in round 
 Credits
 -------
 
-The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. The credit port is registered before the check, because its limits and own counts arrive late in the cycle and their path into the read tracker missed setup in the layout. NPD is not checked because forwarded reads carry no data. All counts return to zero while the link is down, because flow control restarts when the link is trained again.
+The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. The limits of the credit port are registered before the check, because they arrive late in the cycle and their path into the read tracker missed setup in the layout. A limit one cycle old never admits more than the current one. The own counts stay live, because the controller may commit its own TLP in the same cycle as one of the bridge's. NPD is not checked because forwarded reads carry no data. All counts return to zero while the link is down, because flow control restarts when the link is trained again.
 
 Link down
 ---------

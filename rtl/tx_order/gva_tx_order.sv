@@ -73,9 +73,11 @@ module gva_tx_order
   logic link_up_q;
   logic link_up_prev_q;
   logic link_down;
-  // The bridge sends no non-posted request with data, so the NPD credits are never read
+  // The bridge sends no non-posted request with data, so the NPD credits are never read, and the
+  // registered own counts are left for synthesis to remove
   /* verilator lint_off UNUSEDSIGNAL */
   gva_tx_credit_t credit_q;
+  gva_tx_credit_t credit_use;
   /* verilator lint_on UNUSEDSIGNAL */
   logic link_fall;
   size_code_e max_payload_q;
@@ -203,9 +205,10 @@ module gva_tx_order
   assign rxp_credits = DATA_CREDIT_W'(rxp_txo_cpl.hdr.with_data);
   assign svc_credits = DATA_CREDIT_W'(svc_txo_cpl.hdr.with_data);
 
-  // Register the controller's credits
-  // The port's limits and own counts arrive late in the cycle, and the specification lets the
-  // bridge use a new own count from the next cycle, so the admission works from a registered copy.
+  // Register the controller's credit limits
+  // The limits arrive late in the cycle, and a limit one cycle old never admits more than the
+  // current one, so the admission works from a registered copy. The own counts stay live, because
+  // the controller may commit its own TLP in the same cycle as the bridge's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
@@ -214,37 +217,46 @@ module gva_tx_order
     end
   end
 
+  always_comb begin
+    credit_use = credit_q;
+    credit_use.ph.own_consumed = ctl_txo_credit.ph.own_consumed;
+    credit_use.pd.own_consumed = ctl_txo_credit.pd.own_consumed;
+    credit_use.nph.own_consumed = ctl_txo_credit.nph.own_consumed;
+    credit_use.cplh.own_consumed = ctl_txo_credit.cplh.own_consumed;
+    credit_use.cpld.own_consumed = ctl_txo_credit.cpld.own_consumed;
+  end
+
   // Admit by credit and stamp
   assign posted_ok = posted_head_valid && header_credit_fits(
-      credit_q.ph, consumed_ph_q, HDR_CREDIT_W'(1)
+      credit_use.ph, consumed_ph_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      credit_q.pd, consumed_pd_q, posted_head_credits
+      credit_use.pd, consumed_pd_q, posted_head_credits
   );
   assign np_ok = np_head_valid && pnum_reached(
       pnum_issued, np_head_stamp
   ) && header_credit_fits(
-      credit_q.nph, consumed_nph_q, HDR_CREDIT_W'(1)
+      credit_use.nph, consumed_nph_q, HDR_CREDIT_W'(1)
   );
   assign cpb_ok = cpb_txo_valid && cpb_txo_beat.sop && !cpb_drop_q && !cpb_open_q && pnum_reached(
       pnum_issued, cpb_txo_desc.stamp
   ) && header_credit_fits(
-      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      credit_q.cpld, consumed_cpld_q, cpb_credits
+      credit_use.cpld, consumed_cpld_q, cpb_credits
   );
   assign rxp_ok = rxp_txo_cpl_valid && pnum_reached(
       pnum_issued, rxp_txo_cpl.stamp
   ) && header_credit_fits(
-      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      credit_q.cpld, consumed_cpld_q, rxp_credits
+      credit_use.cpld, consumed_cpld_q, rxp_credits
   );
   assign svc_ok = svc_txo_cpl_valid && pnum_reached(
       pnum_issued, svc_txo_cpl.stamp
   ) && header_credit_fits(
-      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      credit_q.cpld, consumed_cpld_q, svc_credits
+      credit_use.cpld, consumed_cpld_q, svc_credits
   );
   assign cpl_ok = cpb_ok || rxp_ok || svc_ok;
 

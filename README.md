@@ -38,7 +38,7 @@ Everything in the list above is checked by `make test`, apart from the cases in 
 | command | what it does |
 |---|---|
 | `make check` | the CI run: tool check, lint, elaboration check, the simulator's tests, mutants, coverage (which runs the Verilator tests) and the proofs |
-| `make test` | vectors regenerated and cross-checked with OpenSSL, then every unit and top-level test in both simulators |
+| `make test` | vectors regenerated and cross-checked with OpenSSL, then every unit and top-level test of `dv/tests.list` in the team simulator and the Verilator rows of the list |
 | `make lint` | Verilator `-Wall` and slang on each shipped build (`gva_bridge`, `gva_aes_ctr`, `gva_ghash`) |
 | `make elab` | whole-design elaboration that refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted-fault table, each mutant run on a copy against its test |
@@ -67,6 +67,8 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | `syn/` | timing constraints and the layout's settings |
 
 ## Measured results
+
+This is release 1.0. The table gives its measured results, and the targets that it misses are listed in the known issues.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
