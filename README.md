@@ -82,7 +82,7 @@ This is release 1.0. The table gives its measured results, and the targets that 
 | sealed-read latency, last completion beat to first plaintext beat, E TX free | at most 32 cycles | 14 cycles alone and 25 with the outbound direction sealing at full rate. While inbound records are released at full rate, at most 3 cycles from the later of the last completion beat and the end of the last earlier inbound release on E TX, and 71 to 96 cycles from the last completion beat, which includes the wait for those releases that the ordering rules require | `make test` (top_sealed_read_perf, top_sealed_read_inbound_perf) |
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
-| area | at most 130,000 cells | 139,932 cells, 22,945 of them flip-flops (missed) | `make synth` |
+| area | at most 130,000 cells | 140,189 cells, 22,849 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 59 in the table (deliberate test bugs, each applied to a copy), new rows drawn on every changed unit: 57 killed, 2 waived as equivalent (ghash M02, M03), none surviving | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.8% of 1,067 line points and 98.7% of 1,670 branch points over every unit test and every top-level test run once in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags, 64-byte records), checked to 32 steps only (14 cycles after reset, past the first link-down answer and the first timeout answer), see known issue 2; every task in 722 s with 2 jobs | `make formal` |
@@ -100,18 +100,18 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | gva_keys | 5,498 | 548 | 3,500 | 1 | +2 ps |
 | gva_rx_parse | 2,879 | 659 | 5,500 for both | 2 | +19 ps |
 | gva_xlate | 3,557 | 1,129 | 7,500 for both | 2 | +23 ps |
-| gva_tx_order | 4,487 | 1,212 | 9,000 for both | 2 | +15 ps |
+| gva_tx_order | 4,449 | 1,164 | 9,000 for both | 2 | +15 ps |
 | gva_read_dir (gva_np_track and gva_cpl_buf), built without sealed reads | 8,920 | 1,819 | 15,000 for both | 2 | +20 ps |
 | gva_svc, side E | 4,819 | 1,051 | 9,000 for both | 2 | +25 ps |
-| gva_bridge, whole design | 139,932 | 22,945 | 130,000 (target) | 1 | +33 ps |
+| gva_bridge, whole design | 140,189 | 22,849 | 130,000 (target) | 1 | +7 ps |
 
-The slack figures are the synthesis tool's estimate of the layout. gva_seal synthesized alone estimates -5 ps on the path from the read data of the anti-replay register file to its difference register, while the whole design estimates +33 ps. The layout row gives the sign-off timing. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The unit entry of gva_read_dir is built without sealed reads, so the outbound read path with the sealed walker is larger than its row. The layout is described in `doc/signoff.rst`.
+The slack figures are the synthesis tool's estimate of the layout. gva_seal synthesized alone estimates -5 ps on the path from the read data of the anti-replay register file to its difference register, and the whole design +7 ps on the same path. The layout row gives the sign-off timing. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The unit entry of gva_read_dir is built without sealed reads, so the outbound read path with the sealed walker is larger than its row. The layout is described in `doc/signoff.rst`.
 
 ## Known issues
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | Area target missed: 139,932 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself, the skid register at each RX entry and the registered TX credits came after that. The largest overruns against the plan are gva_seal, the two read paths with the sealed walker, and gva_keys. |
+| 1 | Area target missed: 140,189 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself, the skid register at each RX entry and the registered TX credit limits came after that. The largest overruns against the plan are gva_seal, the two read paths with the sealed walker, and gva_keys. |
 | 2 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags, 64-byte records). Its `bmc` task reaches 32 steps (14 cycles after reset), past the first link-down answer (step 16) and the Completer Abort that ends the watched read after its timeout (step 28), but short of any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in any attempt, also not with the harness's timeout of 2 us in 2 phases (the read tracker takes its smallest timeout as a parameter, left at 50 us in the product), and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The task is listed in `dv/formal/known_undecided.txt`. |
 | 3 | The metadata-group rule at 4 tags (a group never holds every tag, review row T4) is checked by the read proof's `bmc` task only, to its depth. | Its first version, which counted detached metadata tags too, failed at step 26, where a requester link flap and a completer link down left all 4 tags waiting as detached metadata tags until their data or timeout. These tags free themselves, so the check now counts only tags that still serve a group. |
 | 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
