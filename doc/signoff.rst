@@ -174,4 +174,4 @@ The run before the current one, on the RTL before the TX credit port was registe
 
 A first run on the RTL of that earlier passing run routed without a violation but was counted as failed. Its worst setup slacks were written as -0.000 ps at both corners (borrowing latches, before the slacks were rounded), and its proof against the RTL stopped at once, because synthesis had dropped the unread walker macro. Its routed netlist was proved equal to its synthesized netlist in 12 s. That run took 49 minutes at a load average of 40 to 50. On the RTL before the current one, 837 router violations at the pin edges of ``fakeregfile_128x64`` and a setup slack of -291 ps on the combinational RX ready (``u_seal.u_inbound.u_intake.in_desc_q`` through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to ``brg_hctl_rx_ready``) were left. The ready now comes from the skid register at the entry of ``gva_rx_decode``.
 
-The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (139,932 cells). The run took 4.2 minutes, while a CI rehearsal ran on the same machine.
+The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (140,189 cells). The run took 4.2 minutes, while a CI rehearsal and a layout ran on the same machine.

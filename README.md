@@ -87,7 +87,7 @@ This is release 1.0. The table gives its measured results, and the targets that 
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.8% of 1,067 line points and 98.7% of 1,670 branch points over every unit test and every top-level test run once in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags, 64-byte records), checked to 32 steps only (14 cycles after reset, past the first link-down answer and the first timeout answer), see known issue 2; every task in 722 s with 2 jobs | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 139,932 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +13.4 ps and +470 ps to edge-triggered registers), worst hold slack +25.4 ps at WC and +4.9 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 773 s | `make pnr` |
-| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (139,932 cells) | `make gates` |
+| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (140,189 cells) | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | not met: in a clean-clone run on 8 cores, lint, elaboration, the simulator's tests and the mutants took 8.5 minutes and the proofs 11 minutes beside them, but the coverage build of the top-level testbench alone took more than 35 minutes, so the check takes about an hour; on 2 cores it is expected to take more than two hours | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
