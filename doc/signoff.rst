@@ -104,7 +104,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make pnr`` passes on the current RTL. Its run took 773 s with ``PNR_CORES=4``: synthesis, 681 s for the layout, and 5 s for the proof of the routed netlist after it. The proof against the RTL ended after 117 s, while the layout was still running. A CI rehearsal shared the machine for part of the run.
+``make pnr`` passes on the current RTL. Its run took 1,198 s with ``PNR_CORES=4``: synthesis, 1,091 s for the layout, and 5 s for the proof of the routed netlist after it. The proof against the RTL ended after 119 s, while the layout was still running. A CI rehearsal and the gate-level tests shared the machine during the run.
 
 .. list-table:: Layout figures of ``make pnr``
    :header-rows: 1
@@ -113,25 +113,23 @@ Results
    * - Figure
      - Value
    * - cells after synthesis for layout, macros not counted
-     - 139,932, of them 22,945 flip-flops
+     - 140,189, of them 22,849 flip-flops
    * - macros
      - 211
    * - cells after routing, macros, fill and taps not counted
-     - 187,545, at 42.4 % utilization
+     - 186,291, at 42.4 % utilization
    * - worst setup slack, WC and BC
      - 0.000 ps and 0.000 ps, at clock-gate latches that borrow time
    * - worst setup slack to an edge-triggered register, WC and BC
-     - +13.4 ps and +470 ps
+     - +24.4 ps and +412 ps
    * - worst hold slack, WC and BC
-     - +25.4 ps and +4.9 ps
-   * - worst clock-gating hold slack in the path report, BC
-     - +8.3 ps
+     - +20.0 ps and +1.9 ps
    * - router DRC violations
      - 0
    * - unrouted nets
      - 0
    * - proof of the synthesized netlist against the RTL
-     - equivalent, 117 s, 211 macros compared at their pins
+     - equivalent, 119 s, 211 macros compared at their pins
    * - proof of the routed netlist against the synthesized one
      - equivalent, 5 s, registers paired
 
@@ -146,31 +144,29 @@ The closest paths after detailed routing are:
      - End
      - Slack
    * - setup, WC
-     - input ``hctl_brg_rx_beat[4]``
-     - ``u_rx_parse_host.u_decode.beats_left_q[7]``
-     - +13.4 ps
-   * - setup, WC
-     - ``u_tx_order_host.u_posted.desc_read_q[0]``
-     - ``u_read_inbound.u_np_track.u_tags.tag_state_q[31][0]``
-     - +20.1 ps
+     - input ``ectl_brg_tx_credit[28]`` (an own count of the completion header credits)
+     - ``u_read_outbound.u_np_track.u_request.request_ended_q[16]``
+     - +24.4 ps
    * - setup, BC
-     - input ``kmgr_brg_key_context[1]``
-     - the key store macro of ``u_keys.u_loader``
-     - +470 ps
+     - input ``ectl_brg_tx_credit[28]``
+     - the origin register file of ``u_read_outbound.u_np_track.u_request``
+     - +412 ps
    * - hold, WC
-     - input ``ectl_brg_status[23]``
-     - ``u_read_outbound.u_np_track.requester_up_q``
-     - +25.4 ps
+     - input ``ectl_brg_rx_valid``
+     - the clock-gate latch of ``u_rx_parse_enclave.u_decode.u_beat_gate``
+     - +20.0 ps
    * - hold, BC
-     - ``u_aes.round_stage_q[13][8]``
-     - ``u_aes.round_stage_q[14][8]``
-     - +4.9 ps
+     - the clock-gate latch of ``u_svc_enclave.u_ctrl`` (direct window 1 enable)
+     - its clock-gating check
+     - +1.9 ps
+
+The run before the current one registered the own counts of the TX credit port too. It met every target (+13.4 ps to a register at WC, hold +25.4 ps and +4.9 ps), but the TX checker then showed that the bridge could grant a TLP in the cycle in which the controller commits its own, so only the limits are registered now. The run before that, with the whole credit port live, routed without a violation but missed setup at WC by 40.5 ps, from the input ``ectl_brg_tx_credit[35]`` (a completion header limit) through the credit check of gva_tx_order into ``u_read_outbound.u_np_track.u_request.end_ur_q[11]``.
 
 In the report of the earlier passing run, the largest borrow of the borrowing latches is 580 ps, against a limit of about 917 ps. Most of them take their enable from the TX credit or link status inputs (for example ``ectl_brg_tx_credit[18]`` to the clock gates of ``u_read_outbound.u_cpl_buf``).
 
 The port clock has one latency for both corners (202 ps early, 437 ps late in the final report of the earlier passing run), which spans the clock trees of both, so the port checks are somewhat pessimistic at each corner. The earliest arrival of ``clk`` at a register is 202 ps at BC. In a timing session on the routed design, the worst input hold slack at BC fell by exactly the amount that the early latency of the port clock was lowered, and it would reach zero at an early latency of about 103 ps.
 
-The run before the current one, on the RTL before the TX credit port was registered, routed without a violation but missed setup at WC by 40.5 ps, from the input ``ectl_brg_tx_credit[35]`` through the credit check of gva_tx_order into ``u_read_outbound.u_np_track.u_request.end_ur_q[11]``. The credit port is now registered at the entry of gva_tx_order, as the specification allows. An earlier passing run, on the RTL before the register-file completion queues and the held record start, measured +19.7 ps on the same kind of path.
+An earlier passing run, on the RTL before the register-file completion queues and the held record start, measured +19.7 ps on the same kind of path.
 
 A first run on the RTL of that earlier passing run routed without a violation but was counted as failed. Its worst setup slacks were written as -0.000 ps at both corners (borrowing latches, before the slacks were rounded), and its proof against the RTL stopped at once, because synthesis had dropped the unread walker macro. Its routed netlist was proved equal to its synthesized netlist in 12 s. That run took 49 minutes at a load average of 40 to 50. On the RTL before the current one, 837 router violations at the pin edges of ``fakeregfile_128x64`` and a setup slack of -291 ps on the combinational RX ready (``u_seal.u_inbound.u_intake.in_desc_q`` through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to ``brg_hctl_rx_ready``) were left. The ready now comes from the skid register at the entry of ``gva_rx_decode``.
 

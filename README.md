@@ -45,7 +45,7 @@ Everything in the list above is checked by `make test`, apart from the cases in 
 | `make coverage` | line and branch coverage of the RTL with Verilator over the unit and top-level tests, failing below 90%, and a report of the test plan's cover points |
 | `make formal` | the bounded and unbounded SymbiYosys tasks side by side (see `doc/formal.rst`), failing on any result but a pass or a listed undecided proof |
 | `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner |
-| `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (about 13 minutes for 140,000 cells on a shared 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
+| `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (13 to 20 minutes for 140,000 cells on a shared 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
 | `make gates` | top-level tests and a reset check from unknown state on the synthesized netlist |
 | `make model` | Murphi models of the ordering protocol and the inbound record pipeline (needs the Debian package rumur) |
 
@@ -84,11 +84,11 @@ This is release 1.0. The table gives its measured results, and the targets that 
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
 | area | at most 130,000 cells | 140,189 cells, 22,849 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 59 in the table (deliberate test bugs, each applied to a copy), new rows drawn on every changed unit: 57 killed, 2 waived as equivalent (ghash M02, M03), none surviving | `make mutants` |
-| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.8% of 1,067 line points and 98.7% of 1,670 branch points over every unit test and every top-level test run once in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
+| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.8% of 1,069 line points and 98.7% of 1,672 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
 | formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags, 64-byte records), checked to 32 steps only (14 cycles after reset, past the first link-down answer and the first timeout answer), see known issue 2; every task in 722 s with 2 jobs | `make formal` |
-| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 139,932 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +13.4 ps and +470 ps to edge-triggered registers), worst hold slack +25.4 ps at WC and +4.9 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 773 s | `make pnr` |
+| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 140,189 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +24.4 ps and +412 ps to edge-triggered registers), worst hold slack +20.0 ps at WC and +1.9 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 1,198 s on a shared machine | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (140,189 cells) | `make gates` |
-| CI (`make check`) | about 30 minutes on 8 cores | not met: in a clean-clone run on 8 cores, lint, elaboration, the simulator's tests and the mutants took 8.5 minutes and the proofs 11 minutes beside them, but the coverage build of the top-level testbench alone took more than 35 minutes, so the check takes about an hour; on 2 cores it is expected to take more than two hours | `.ci/run` |
+| CI (`make check`) | about 30 minutes on 8 cores | 22 minutes in a clean-clone run with an empty HOME on 8 cores, while a layout ran beside it for most of the run: lint and elaboration, then the simulator's 116 tests and the 59 mutants in 11 minutes, with coverage (22 minutes) and the proofs (10 minutes) in the background; 102 minutes of CPU time in all, so about an hour is expected on 2 cores, where the steps run one after another | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
