@@ -85,7 +85,7 @@ This is release 1.0. The table gives its measured results, and the targets that 
 | area | at most 130,000 cells | 140,189 cells, 22,849 of them flip-flops (missed) | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 59 in the table (deliberate test bugs, each applied to a copy), new rows drawn on every changed unit: 57 killed, 2 waived as equivalent (ghash M02, M03), none surviving | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.8% of 1,069 line points and 98.7% of 1,672 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
-| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags, 64-byte records), checked to 32 steps only (14 cycles after reset, past the first link-down answer and the first timeout answer), see known issue 2; every task in 722 s with 2 jobs | `make formal` |
+| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags, 64-byte records), checked to 32 steps only (14 cycles after reset, past the first link-down answer and the first timeout answer), see known issue 2; every task in 602 s with 4 jobs beside the other steps of `make check` | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 140,189 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +24.4 ps and +412 ps to edge-triggered registers), worst hold slack +20.0 ps at WC and +1.9 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 1,198 s on a shared machine | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (140,189 cells) | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | 22 minutes in a clean-clone run with an empty HOME on 8 cores, while a layout ran beside it for most of the run: lint and elaboration, then the simulator's 116 tests and the 59 mutants in 11 minutes, with coverage (22 minutes) and the proofs (10 minutes) in the background; 102 minutes of CPU time in all, so about an hour is expected on 2 cores, where the steps run one after another | `.ci/run` |
