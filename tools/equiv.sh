@@ -11,19 +11,8 @@ sources=("${@:5}")
 budget=${EQUIV_BUDGET_S:-3600}
 [ -f "$netlist" ] || { echo "equiv: netlist $netlist is missing"; exit 1; }
 [ -d "$stages" ] || { echo "equiv: stages folder $stages is missing"; exit 1; }
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-[ -d "$lib_dir" ] || { echo "equiv: ASAP7 libraries not found in $lib_dir"; exit 1; }
-
 # Slow-corner libraries as in synthesis, macros last
-lib_files=()
-for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
-  lib_files+=("$lib_dir/asap7sc7p5t_$name")
-done
-for macro in fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeregfile_64x64 fakeregfile_32x46 \
-  fakeregfile_128x64; do
-  lib_files+=("$lib_dir/$macro.lib")
-done
+source "$(dirname "$0")/asap7_libs.sh"
 
 # Lay out a real work folder with the inputs one level below, as eqcheck needs
 rm -rf "$work"

@@ -10,19 +10,8 @@ budget=${EQUIV_NETLISTS_BUDGET_S:-1800}
 for file in "$golden" "$netlist"; do
   [ -f "$file" ] || { echo "equiv_netlists: netlist $file is missing"; exit 1; }
 done
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-[ -d "$lib_dir" ] || { echo "equiv_netlists: ASAP7 libraries not found in $lib_dir"; exit 1; }
-
 # Slow-corner libraries as in synthesis, macros last
-lib_files=()
-for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
-  lib_files+=("$lib_dir/asap7sc7p5t_$name")
-done
-for macro in fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeregfile_64x64 fakeregfile_32x46 \
-  fakeregfile_128x64; do
-  lib_files+=("$lib_dir/$macro.lib")
-done
+source "$(dirname "$0")/asap7_libs.sh"
 
 # Lay out a real work folder with the inputs one level below, as eqcheck needs
 rm -rf "$work"

@@ -3,18 +3,12 @@
 set -euo pipefail
 out=${1:-build/synth}
 mkdir -p "$out"
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-[ -d "$lib_dir" ] || { echo "synth: ASAP7 libraries not found in $lib_dir"; exit 1; }
 
-# Standard cells first, since the first library sets the units, then the macros
+# Libraries, standard cells first
+source "$(dirname "$0")/asap7_libs.sh"
 libs=()
-for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
-  libs+=(--lib "$lib_dir/asap7sc7p5t_$name")
-done
-for macro in fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeregfile_64x64 fakeregfile_32x46 \
-  fakeregfile_128x64; do
-  libs+=(--lib "$lib_dir/$macro.lib")
+for file in "${lib_files[@]}"; do
+  libs+=(--lib "$file")
 done
 dont_use=(--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*')
 # Keep macros whose outputs nothing reads, as the reference of the equivalence check does
