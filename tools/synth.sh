@@ -10,7 +10,9 @@ libs=()
 for file in "${lib_files[@]}"; do
   libs+=(--lib "$file")
 done
-dont_use=(--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*')
+dont_use=(--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*DC*')
+# Gate the clocks of enable banks with the library's clock gate instead of an enable multiplexer per bit
+gating=(--clock-gating --clock-gate-bits "${SYNTH_GATE_BITS:-2:32}")
 # Keep macros whose outputs nothing reads, as the reference of the equivalence check does
 rules=(--keep-macros)
 common=(rtl/common/gva_pkg.sv rtl/common/gva_fifo.sv rtl/common/gva_fifo_ram.sv rtl/common/gva_ram_1r1w.sv
@@ -49,9 +51,10 @@ for entry in "${units[@]}"; do
 
   # Keep the inner stages for the equivalence check when asked
   stages=()
-  [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--stages "$out/$top.stages")
+  # The hints carry the stages and the clock gates that synthesis put in
+  [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--hints "$out/$top.stages")
 
-  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" "${rules[@]}" --sdc syn/gva.sdc --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" \
+  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" "${gating[@]}" "${rules[@]}" --sdc syn/gva.sdc --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" \
     ${stages[@]+"${stages[@]}"} -o "$out/$top.v" "${args[@]}" >"$out/$top.log" 2>&1; then
     echo "synth: $top failed, see $out/$top.log"
     status=1
