@@ -24,8 +24,9 @@ set_output_delay -max [expr {0.30 * $clock_period}] -clock clk_ports [all_output
 set_output_delay -min [expr {0.05 * $clock_period}] -clock clk_ports [all_outputs]
 
 # Clock gates
-# Every gated clock comes from the clock-gate wrapper (latch and AND gate), so the check is set
-# for the whole design. The latch output must be steady from before the clock rises until it falls.
+# Gated clocks come from the clock-gate wrapper (latch and AND gate) and from the library clock
+# gates that synthesis puts in front of enable banks, so the check is set for the whole design.
+# The latch output must be steady from before the clock rises until it falls.
 set_clock_gating_check -setup 20 -hold 10
 
 # Timing exceptions
