@@ -87,6 +87,12 @@ class gva_tb_inbound;
   // Set by a test while the enclave's posted credits are withheld, so that no release can start
   bit release_blocked;
 
+  // Window in which grace may end, in percent of SEAL_GRACE and extra microseconds after it. A
+  // test that checks the end of grace sets them from the specification.
+  int grace_end_early_percent = 50;
+  int grace_end_late_percent = 150;
+  int grace_end_late_us = 2;
+
   // Totals for the test report
   int records_closed;
   int records_released;
@@ -287,8 +293,8 @@ class gva_tb_inbound;
     longint length = us_cycles(int'(model.seal.seal_grace));
     longint age = model.cycle - state.grace_start;
     if (!state.grace_on) return 0;
-    if (age + IN_VERIFY_LATENCY < length / 2) return 1;
-    if (age > length + length / 2 + us_cycles(2) + 64) return 0;
+    if (age + IN_VERIFY_LATENCY < length * grace_end_early_percent / 100) return 1;
+    if (age > length * grace_end_late_percent / 100 + us_cycles(grace_end_late_us) + 64) return 0;
     return 2;
   endfunction
 

@@ -559,6 +559,7 @@ module tb_gva_bridge;
   `include "gva_tb_sealed_read_tests2.svh"
   `include "gva_tb_sealed_read_tests3.svh"
   `include "gva_tb_register_file_tests.svh"
+  `include "gva_tb_race_tests.svh"
   endclass
 
   gva_tb_tests tests;
@@ -601,6 +602,7 @@ module tb_gva_bridge;
     else if (tests.is_sealed_read_test2(test_name)) tests.run_sealed_read_test2(test_name);
     else if (tests.is_sealed_read_test3(test_name)) tests.run_sealed_read_test3(test_name);
     else if (tests.is_register_file_test(test_name)) tests.run_register_file_test(test_name);
+    else if (tests.is_race_test(test_name)) tests.run_race_test(test_name);
     else tests.run_test(test_name);
     finish_test();
   end
