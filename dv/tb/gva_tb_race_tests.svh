@@ -6,8 +6,8 @@ localparam int PAIR_CONTEXT = 9;
 localparam int PAIR_SEGMENT_LOW = 22;
 localparam int PAIR_SEGMENT_HIGH = 24;
 
-// Cycles after its last piece on H RX by which a record pair must have left E TX; a pair that
-// waits for the hold timeout misses it by far
+// Cycles after its last piece on H RX by which a record pair must have left E TX. A pair that
+// waits for the hold timeout misses it by far.
 localparam int PAIR_RELEASE_LIMIT = 3000;
 
 // A sub-request times out between the set completion timeout and 1.25 times it. The next constant
@@ -45,7 +45,7 @@ localparam int GRACE_PROBE_US[4] = '{12, 40, 40, 100};
 localparam int GRACE_ZEROIZE_OFFSETS = 20;
 localparam int GRACE_ZEROIZE_FIRST = -10;
 
-// Record pairs of one context --------------------------------------------------------------------
+// Record pairs of one context
 
 function automatic gva_tb_host_record pair_record(int segment, int number, bit forged);
   gva_tb_host_record record = in_new_record(PAIR_CONTEXT, number);
@@ -115,8 +115,12 @@ task automatic test_sealed_in_index_pairs();
   in_setup();
   reg_write(SIDE_E, QUARANTINE_THRESHOLD, 32'd0);
 
-  progress($sformatf("segments %0d and %0d of side H sealed for context %0d", PAIR_SEGMENT_LOW,
-                     PAIR_SEGMENT_HIGH, PAIR_CONTEXT));
+  progress($sformatf(
+           "segments %0d and %0d of side H sealed for context %0d",
+           PAIR_SEGMENT_LOW,
+           PAIR_SEGMENT_HIGH,
+           PAIR_CONTEXT
+           ));
   for (int n = PAIR_SEGMENT_LOW; n <= PAIR_SEGMENT_HIGH; n += 2)
     set_segment(SIDE_H, n, 12'h00F | 12'(PAIR_CONTEXT) << 8, segment_base(SIDE_H, n), 0);
   read_back();
@@ -145,12 +149,15 @@ task automatic test_sealed_in_index_pairs();
       records.push_back(pair_record(PAIR_SEGMENT_LOW, number, forged == 0));
       records.push_back(pair_record(segment_second, number_second, forged == 1));
       meta_order = (variant % 2 == 0) ? '{0, 1} : '{1, 0};
-      what = $sformatf("indexes %0d and %0d, metadata %s first, %s", records[0].index(),
-                       records[1].index(), (variant % 2 == 0) ? "lower" : "higher",
-                       (forged < 0) ? "both authentic" : (forged == 0) ? "lower forged" :
-                       "higher forged");
+      what = $sformatf(
+          "indexes %0d and %0d, metadata %s first, %s",
+          records[0].index(),
+          records[1].index(),
+          (variant % 2 == 0) ? "lower" : "higher",
+          (forged < 0) ? "both authentic" : (forged == 0) ? "lower forged" : "higher forged"
+      );
       progress(what);
-      failed_before = env.model.inbound.records_failed;
+      failed_before   = env.model.inbound.records_failed;
       released_before = env.model.inbound.records_released;
       pair_send(records, meta_order, (variant + d) % 2 == 1);
       pair_wait_released(what);
@@ -159,9 +166,11 @@ task automatic test_sealed_in_index_pairs();
           "%s: the model failed %0d records", what, env.model.inbound.records_failed - failed_before
           ));
       env.scoreboard.check(
-          env.model.inbound.records_released - released_before == ((forged < 0) ? 2 : 1),
-          $sformatf("%s: the model released %0d records", what,
-                    env.model.inbound.records_released - released_before));
+          env.model.inbound.records_released - released_before == ((forged < 0) ? 2 : 1), $sformatf(
+          "%s: the model released %0d records",
+          what,
+          env.model.inbound.records_released - released_before
+          ));
       pair_read_counts();
     end
   end
@@ -177,14 +186,14 @@ task automatic test_sealed_in_index_pairs();
     records.push_back(pair_record(PAIR_SEGMENT_HIGH, number, round == 3));
     meta_order.shuffle();
     pair_send(records, meta_order, round % 2 == 1);
-    pair_wait_released($sformatf("four records from index %0d, round %0d", records[0].index(),
-                                 round));
+    pair_wait_released($sformatf("four records from index %0d, round %0d", records[0].index(), round
+                       ));
     pair_read_counts();
   end
   in_finish();
 endtask
 
-// Reads whose tag ends while a new read is issued ---------------------------------------------
+// Reads whose tag ends while a new read is issued
 
 typedef enum int {
   RACE_COMPLETION,
@@ -222,7 +231,7 @@ task automatic race_watch_new(gva_tb_tlp request);
   bit [7:0] tag;
   race_wait_issue(request, issued, tag);
   new_request_issue = issued;
-  new_request_tag = tag;
+  new_request_tag   = tag;
 endtask
 
 function automatic gva_tb_read race_read_of(gva_tb_tlp request);
@@ -232,7 +241,8 @@ function automatic gva_tb_read race_read_of(gva_tb_tlp request);
 endfunction
 
 function automatic int race_sub_of(gva_tb_read read);
-  foreach (env.scoreboard.subs[SIDE_H][i]) if (env.scoreboard.subs[SIDE_H][i].read == read) return i;
+  foreach (env.scoreboard.subs[SIDE_H][i])
+  if (env.scoreboard.subs[SIDE_H][i].read == read) return i;
   return -1;
 endfunction
 
@@ -242,7 +252,7 @@ task automatic race_send_read(bit [63:0] offset, output gva_tb_tlp request);
   send(SIDE_E, request);
 endtask
 
-// Wait for the sub-request of a read on H TX; return its cycle and tag, or -1
+// Wait for the sub-request of a read on H TX, and give its cycle (-1 if none) and tag
 task automatic race_wait_issue(gva_tb_tlp request, output longint issued, output bit [7:0] tag);
   gva_tb_read read = null;
   int found = -1;
@@ -260,13 +270,13 @@ task automatic race_wait_issue(gva_tb_tlp request, output longint issued, output
   tag = env.scoreboard.subs[SIDE_H][found].tag;
 endtask
 
-// Wait until a read has had its final completion; return the cycle and whether it was an error
+// Wait for the final completion of a read, and give its cycle and whether it was an error
 task automatic race_wait_final(gva_tb_tlp request, int limit, output longint finished,
                                output bit aborted);
   gva_tb_read read = race_read_of(request);
   int waited = 0;
   finished = -1;
-  aborted = 0;
+  aborted  = 0;
   while (waited < limit) begin
     if (read == null) read = race_read_of(request);
     if (read != null && read.done) break;
@@ -277,7 +287,7 @@ task automatic race_wait_final(gva_tb_tlp request, int limit, output longint fin
   end
   if (waited >= limit) return;
   finished = env.cycle;
-  aborted = (read == null) || read.delivered < read.total_bytes;
+  aborted  = (read == null) || read.delivered < read.total_bytes;
 endtask
 
 // Latency from handing a read to the controller model to its sub-request on H TX
@@ -293,8 +303,10 @@ task automatic race_measure_issue();
   race_wait_issue(request, issued, tag);
   env.scoreboard.check(issued >= 0, "first read of the read-end test never left H TX");
   race_issue_latency = int'(issued - start);
-  progress($sformatf("a read leaves H TX %0d cycles after it is handed to the controller model",
-                     race_issue_latency));
+  progress(
+      $sformatf(
+      "a read leaves H TX %0d cycles after it is handed to the controller model", race_issue_latency
+      ));
   wait_idle();
 endtask
 
@@ -313,7 +325,7 @@ endtask
 
 // One old read ended by its completion, link down or timeout while a new read is issued. The
 // planned ending event comes end_after cycles after the old read's issue and offset cycles after
-// the new read's issue. A timeout comes when it comes, and its offset is measured.
+// the new read's issue. A timeout is not driven, and its offset is measured.
 task automatic race_round(race_end_e kind, int offset, int end_after);
   gva_tb_tlp old_request;
   gva_tb_tlp new_request;
@@ -326,8 +338,9 @@ task automatic race_round(race_end_e kind, int offset, int end_after);
   bit [7:0] new_tag;
   int waited;
   gva_tb_tlp old_completion;
-  string what = $sformatf("%s at offset %0d, %0d cycles after the old read", kind.name(), offset,
-                          end_after);
+  string what = $sformatf(
+      "%s at offset %0d, %0d cycles after the old read", kind.name(), offset, end_after
+  );
 
   // Every index has been idle for longer than the timeout
   wait_cycles(RACE_TIMEOUT_CYCLES * 5 / 4 + 64);
@@ -347,7 +360,7 @@ task automatic race_round(race_end_e kind, int offset, int end_after);
   end
 
   // The new read leaves H TX at the target cycle
-  end_cycle = old_issued + end_after;
+  end_cycle  = old_issued + end_after;
   new_target = end_cycle - offset;
   while (env.cycle < new_target - race_issue_latency) @(posedge clk);
   race_send_read(RACE_NEW_OFFSET + 64'(offset + 64) * 64, new_request);
@@ -382,24 +395,23 @@ task automatic race_round(race_end_e kind, int offset, int end_after);
   env.scoreboard.check(race_final_cycle[1] >= 0, $sformatf(
                        "%s: new read got no final completion", what));
   if (kind != RACE_LINK_DOWN)
-    env.scoreboard.check(!race_final_abort[1], $sformatf(
-                         "%s: new read ended with an error", what));
+    env.scoreboard.check(!race_final_abort[1], $sformatf("%s: new read ended with an error", what));
   new_issued = new_request_issue;
   new_tag = new_request_tag;
   if (new_issued >= 0 && new_tag[4:0] == old_tag[4:0]) race_same_index++;
   age = race_final_cycle[0] - old_issued;
   race_last_age = (race_final_cycle[0] >= 0 && race_final_abort[0]) ? int'(age) : -1;
-  $display("[%0t] %s: %s, old tag %02h out %0d, %s at %0d, after %0d, new tag %02h out %0d, %s, old completion in at %0d",
-           $time, test_name, what, old_tag, old_issued,
-           race_final_abort[0] ? "abort" : "data", race_final_cycle[0], age, new_tag,
-           new_issued, race_final_abort[1] ? "abort" : "data",
-           (old_completion != null) ? old_completion.eop_cycle : -1);
+  $display(
+      "[%0t] %s: %s, old tag %02h out %0d, %s at %0d, after %0d, new tag %02h out %0d, %s, old completion in at %0d",
+      $time, test_name, what, old_tag, old_issued, race_final_abort[0] ? "abort" : "data",
+      race_final_cycle[0], age, new_tag, new_issued, race_final_abort[1] ? "abort" : "data",
+      (old_completion != null) ? old_completion.eop_cycle : -1);
 
   // Time of the timeout, from the sub-request on H TX to the Completer Abort on E TX
   if (race_final_abort[0] && race_final_cycle[0] >= 0) begin
     race_aborted++;
     if (kind == RACE_TIMEOUT && new_issued >= 0)
-      race_offset_seen[int'(race_final_cycle[0] - new_issued)] = 1;
+      race_offset_seen[int'(race_final_cycle[0]-new_issued)] = 1;
     if (kind != RACE_LINK_DOWN || race_final_cycle[0] < end_cycle)
       env.scoreboard.check(age >= RACE_TIMEOUT_CYCLES - RACE_PORT_CYCLES, $sformatf(
                            "%s: old read aborted %0d cycles after its issue, timeout %0d",
@@ -409,7 +421,8 @@ task automatic race_round(race_end_e kind, int offset, int end_after);
                            ));
     if (kind == RACE_TIMEOUT)
       env.scoreboard.check(
-          age <= RACE_TIMEOUT_CYCLES * 5 / 4 + CPL_TIMEOUT_LATE_CYCLES + RACE_PORT_CYCLES, $sformatf(
+          age <= RACE_TIMEOUT_CYCLES * 5 / 4 + CPL_TIMEOUT_LATE_CYCLES + RACE_PORT_CYCLES,
+          $sformatf(
           "%s: old read timed out %0d cycles after its issue, at most %0d allowed",
           what,
           age,
@@ -467,8 +480,9 @@ task automatic race_tags_idle(string what);
                        what,
                        env.scoreboard.subs[SIDE_H].size()
                        ));
-  progress($sformatf("after %s: %0d tags toward side H in use at once", what,
-                     env.scoreboard.subs[SIDE_H].size()));
+  progress(
+      $sformatf(
+      "after %s: %0d tags toward side H in use at once", what, env.scoreboard.subs[SIDE_H].size()));
   env.cfg[SIDE_H].hold_completions = 0;
   while (env.cfg[SIDE_H].held.size() > 0) begin
     env.cfg[SIDE_H].completions.push_back(env.cfg[SIDE_H].held.pop_front());
@@ -499,8 +513,11 @@ task automatic race_lone_timeouts();
     race_send_read(RACE_OLD_OFFSET + 64'(round) * 64, request);
     race_wait_issue(request, issued, tag);
     race_wait_final(request, RACE_TIMEOUT_CYCLES * 20, finished, was_aborted);
-    progress($sformatf("lone read with tag %02h to a silent completer ended after %0d cycles",
-                       tag, (finished < 0) ? -1 : finished - issued));
+    progress($sformatf(
+             "lone read with tag %02h to a silent completer ended after %0d cycles",
+             tag,
+             (finished < 0) ? -1 : finished - issued
+             ));
     env.scoreboard.check(finished >= 0 && was_aborted, $sformatf(
                          "lone read with tag %02h got no Completer Abort in %0d cycles",
                          tag,
@@ -542,9 +559,9 @@ task automatic test_read_end_race();
   race_measure_issue();
 
   // Old reads may end with a Completer Abort, and a silent completer never answers them
-  env.cfg[SIDE_H].error_base = RACE_HOST_BASE + RACE_OLD_OFFSET;
+  env.cfg[SIDE_H].error_base  = RACE_HOST_BASE + RACE_OLD_OFFSET;
   env.cfg[SIDE_H].error_limit = RACE_HOST_BASE + RACE_OLD_OFFSET + 64'h1_0000;
-  env.model.expect_timeouts = 1;
+  env.model.expect_timeouts   = 1;
 
   race_lone_timeouts();
   foreach (kinds[k]) begin
@@ -552,7 +569,7 @@ task automatic test_read_end_race();
     longint timeouts_after;
     longint unexpected_before;
     longint unexpected_after;
-    string offsets = "";
+    string  offsets = "";
     counter_sum(EVENT_CPL_TIMEOUT, timeouts_before);
     counter_sum(EVENT_UNEXPECTED_CPL, unexpected_before);
     race_unexpected = unexpected_before;
@@ -597,7 +614,6 @@ task automatic test_read_end_race();
         int offset = (pass == 0) ? RACE_OFFSET_FIRST + i : RACE_OFFSET_FIRST + RACE_OFFSETS - 1 - i;
         int end_after = RACE_TIMEOUT_CYCLES - 10 + i;
 
-
         // The bridge may time out an old read whose completion is on its way, and then drops the
         // completion as unexpected
         if (kinds[k] == RACE_COMPLETION) env.model.counter_slack[SIDE_H][EVENT_UNEXPECTED_CPL]++;
@@ -623,8 +639,12 @@ task automatic test_read_end_race();
                            race_aborted
                            ));
     foreach (race_offset_seen[o]) offsets = {offsets, $sformatf(" %0d", o)};
-    progress($sformatf("%s: %0d old reads aborted, %0d new reads on the old read's index",
-                       kinds[k].name(), race_aborted, race_same_index));
+    progress($sformatf(
+             "%s: %0d old reads aborted, %0d new reads on the old read's index",
+             kinds[k].name(),
+             race_aborted,
+             race_same_index
+             ));
     if (kinds[k] == RACE_TIMEOUT)
       progress($sformatf("timeouts seen at offsets from the new read's issue:%s", offsets));
     race_tags_idle($sformatf("reads ended by %s", kinds[k].name()));
@@ -635,7 +655,7 @@ task automatic test_read_end_race();
   env.model.expect_timeouts = 0;
 endtask
 
-// End of grace ----------------------------------------------------------------------------------
+// End of grace
 
 // Grace length of the current SEAL_GRACE in cycles, and the latest end that the specification
 // allows, both counted from the rollover as the model took it
@@ -651,7 +671,7 @@ function automatic gva_tb_host_record grace_record(bit previous);
   gva_tb_host_record record = in_new_record(GRACE_CONTEXT);
   if (previous) begin
     record.epoch = host_epoch[GRACE_CONTEXT] - 1;
-    record.key = host_key[GRACE_CONTEXT][1-host_slot[GRACE_CONTEXT]];
+    record.key   = host_key[GRACE_CONTEXT][1-host_slot[GRACE_CONTEXT]];
     in_seal(record);
   end
   return record;
@@ -664,9 +684,12 @@ task automatic grace_close_at(gva_tb_host_record record, longint age);
   while (grace_age() < age - 4) @(posedge clk);
   send(SIDE_H, metadata);
   wait_taken(metadata);
-  progress($sformatf("record of epoch %0d closed %0d cycles into grace of %0d cycles",
-                     record.epoch, metadata.eop_cycle - env.model.seal.ctx[GRACE_CONTEXT].grace_start,
-                     grace_length));
+  progress($sformatf(
+           "record of epoch %0d closed %0d cycles into grace of %0d cycles",
+           record.epoch,
+           metadata.eop_cycle - env.model.seal.ctx[GRACE_CONTEXT].grace_start,
+           grace_length
+           ));
 endtask
 
 // Read CTX_KEY_STATUS and compare the bits that the test knows with the value returned
@@ -730,37 +753,38 @@ task automatic grace_edge_round(int grace_us);
   // Verified before grace ends, so accepted
   grace_close_at(early, grace_length - IN_VERIFY_LATENCY - 40);
   wait_cycles(IN_VERIFY_LATENCY);
-  env.scoreboard.check(env.model.inbound.records_released == released_before + 1, $sformatf(
-                       "record of the previous epoch closed before the end of %0d us not released",
-                       grace_us));
+  env.scoreboard.check(
+      env.model.inbound.records_released == released_before + 1, $sformatf(
+      "record of the previous epoch closed before the end of %0d us not released", grace_us));
 
   // Closed after the latest end of grace, so a tag failure
   grace_close_at(past, grace_latest + 80);
   grace_status_check(32'h00, 32'h10, $sformatf("grace of %0d us ended", grace_us));
-  env.scoreboard.check(env.model.inbound.records_failed == failed_before + 1, $sformatf(
-                       "record of the previous epoch closed after the end of %0d us not failed",
-                       grace_us));
+  env.scoreboard.check(
+      env.model.inbound.records_failed == failed_before + 1, $sformatf(
+      "record of the previous epoch closed after the end of %0d us not failed", grace_us));
   in_send_full(current);
   wait_idle(40000);
-  pair_read_counts_of(GRACE_CONTEXT);
+  grace_read_counts();
 endtask
 
-task automatic pair_read_counts_of(int context_id);
+task automatic grace_read_counts();
   reg_read(SIDE_E, peer_counter_reg(EVENT_TAG_FAIL));
   reg_read(SIDE_E, peer_counter_reg(EVENT_ZEROIZE_DISCARD));
   reg_read(SIDE_E, HOLD_STATUS);
   reg_read(SIDE_E, KEY_REFUSAL);
   reg_read(SIDE_E, SEAL_EVENT);
-  reg_read(SIDE_E, ctx_key_reg(context_id, CTX_KEY_STATUS));
-  reg_read(SIDE_E, ctx_key_reg(context_id, CTX_EPOCH));
-  reg_read(SIDE_E, ctx_seal_reg(context_id, CTX_TAG_FAIL_COUNT));
-  reg_read(SIDE_E, ctx_seal_reg(context_id, CTX_DROP_COUNT));
+  reg_read(SIDE_E, ctx_key_reg(GRACE_CONTEXT, CTX_KEY_STATUS));
+  reg_read(SIDE_E, ctx_key_reg(GRACE_CONTEXT, CTX_EPOCH));
+  reg_read(SIDE_E, ctx_seal_reg(GRACE_CONTEXT, CTX_TAG_FAIL_COUNT));
+  reg_read(SIDE_E, ctx_seal_reg(GRACE_CONTEXT, CTX_DROP_COUNT));
   wait_idle(40000);
 endtask
 
 // A zeroize at an offset from the nominal end of grace: grace ends, both slots are cleared, an
 // open record is dropped, and a key write to the previous slot is taken
-task automatic grace_zeroize_round(int grace_us, int offset, ref int spread_low, ref int spread_high);
+task automatic grace_zeroize_round(int grace_us, int offset, ref int spread_low,
+                                   ref int spread_high);
   gva_tb_host_record early;
   gva_tb_host_record open_record;
   gva_tb_host_record late;
@@ -801,16 +825,17 @@ task automatic grace_zeroize_round(int grace_us, int offset, ref int spread_low,
   wait_idle(40000);
   env.scoreboard.check(env.model.inbound.records_failed == failed_before + 1, $sformatf(
                        "record of the previous epoch after a zeroize %0d cycles from the end of grace not failed",
-                       taken));
+                       taken
+                       ));
 
   // The previous slot takes a key at once, since grace has ended, and then the active one
   in_key_write(GRACE_CONTEXT, 1 - host_slot[GRACE_CONTEXT], host_random_key());
   in_key_write(GRACE_CONTEXT, host_slot[GRACE_CONTEXT], host_random_key());
-  grace_status_check(32'h03, 32'h1B, $sformatf("both slots loaded after a zeroize %0d cycles from the end of grace",
-                                              taken));
+  grace_status_check(32'h03, 32'h1B, $sformatf(
+                     "both slots loaded after a zeroize %0d cycles from the end of grace", taken));
   in_send_full(grace_record(0));
   wait_idle(40000);
-  pair_read_counts_of(GRACE_CONTEXT);
+  grace_read_counts();
 endtask
 
 // Poll the grace bit after a rollover and print when it clears, as seen through register reads
@@ -825,15 +850,16 @@ task automatic grace_end_probe(int grace_us);
     env.scoreboard.register_requests[SIDE_E].delete();
     reg_read(SIDE_E, ctx_key_reg(GRACE_CONTEXT, CTX_KEY_STATUS));
     while (env.scoreboard.register_values[SIDE_E].size() == 0 && grace_age() < asked + 2000)
-      @(posedge clk);
+    @(posedge clk);
     env.scoreboard.keep_register_values = 0;
     if (env.scoreboard.register_values[SIDE_E].size() > 0 &&
         env.scoreboard.register_values[SIDE_E][0][4] == 0)
       cleared = asked;
   end
   wait_idle();
-  $display("sealed_grace_edge: grace of %0d us (%0d cycles) read as ended from %0d cycles after the rollover",
-           grace_us, grace_length, cleared);
+  $display(
+      "sealed_grace_edge: grace of %0d us (%0d cycles) read as ended from %0d cycles after the rollover",
+      grace_us, grace_length, cleared);
 endtask
 
 task automatic test_sealed_grace_edge();
@@ -859,8 +885,11 @@ task automatic test_sealed_grace_edge();
   for (int i = 0; i < 2; i++) grace_edge_round(12);
   for (int i = 0; i < GRACE_ZEROIZE_OFFSETS; i++)
     grace_zeroize_round(12, GRACE_ZEROIZE_FIRST + i, spread_low, spread_high);
-  progress($sformatf("zeroize transfers landed from %0d to %0d cycles after the nominal end of grace",
-                     spread_low, spread_high));
+  progress($sformatf(
+           "zeroize transfers landed from %0d to %0d cycles after the nominal end of grace",
+           spread_low,
+           spread_high
+           ));
 
   // A longer grace period last, so that its counts do not shift the earlier comparisons
   for (int i = 0; i < 2; i++) grace_edge_round(40);
