@@ -304,7 +304,7 @@ The model decides each outcome when the record closes, with the key state of tha
      - Two segments of side H sealed for one context, two segments apart. Two open records whose indexes differ by 16, 64 or 256 have their 64-byte data pieces interleaved, in rising or falling order, and both metadata pieces follow in either order. Each pair is sent authentic, with the lower record's tag forged and with the higher one's forged, and four records at ``a``, ``a + 16``, ``a + 64`` and ``a + 256`` follow with one forged. The authentic records must leave E TX within 3,000 cycles of the last piece with their own plaintext at their own enclave addresses, only the forged record is dropped, and ``TAG_FAIL``, ``HOLD_TIMEOUT``, ``HOLD_STATUS``, ``CTX_TAG_FAIL_COUNT``, ``CTX_QUARANTINE_FAILS`` and the mark are read after each group.
      - Inbound records, Record format
    * - ``sealed_grace_edge``
-     - ``TIME_BASE`` is 64. After a rollover with ``SEAL_GRACE`` of 12 and of 40 us, a record of the previous epoch that closes 340 cycles before grace ends must be released, one that closes 80 cycles after the latest end must fail as a tag failure, and ``CTX_KEY_STATUS[4]`` must read 1 and then 0. Here the model takes grace to end no earlier than ``SEAL_GRACE`` microseconds and at most ``GRACE_LATE_US`` (one) later. Then the context is zeroized with the transfer from 9 cycles before to 10 cycles after the nominal end of a 12 us grace, 20 rounds, each after a fresh rollover whose grace must run its full length. After the zeroize both slots and the grace bit must read 0, an open record is dropped as ``ZEROIZE_DISCARD``, a record of the previous epoch fails, and key writes to the previous and the active slot are taken. The test prints when the grace bit clears for grace periods of 12, 40 and 100 us.
+     - ``TIME_BASE`` is 64. After a rollover with ``SEAL_GRACE`` of 12 and of 40 us, a record of the previous epoch that closes 340 cycles before grace ends must be released, one that closes 80 cycles after the latest end must fail as a tag failure, and ``CTX_KEY_STATUS[4]`` must read 1 and then 0. Here the model takes grace to end no earlier than ``SEAL_GRACE`` microseconds and at most ``GRACE_LATE_US`` (one) later. Then the context is zeroized with the transfer from 9 cycles before to 10 cycles after the nominal end of a 12 us grace, 20 rounds, each after a fresh rollover whose grace must still run 200 cycles before its end. After the zeroize both slots and the grace bit must read 0, an open record is dropped as ``ZEROIZE_DISCARD``, a record of the previous epoch fails, and key writes to the previous and the active slot are taken. In 20 more rounds a second rollover is written from 11 cycles before to 8 cycles after the end of the first grace. A record two epochs back must then fail, and the new grace must run its full length. Last, the grace bit is read every few cycles around the end of grace periods of 12, 40 and 100 us. A read answered before ``SEAL_GRACE`` has passed must find grace running, and a read taken more than ``GRACE_LATE_US`` and 16 cycles after it must find grace ended. The time at which the bit clears is printed.
      - Keys, epochs and counters, Inbound records
    * - ``sealed_in_perf``
      - 2,000 records with data pieces of 256 bytes and one metadata TLP per 8 records, with infinite credits. The test prints the cycles per record from the first piece on H RX to the last release on E TX, and checks at most 24 with only the inbound direction sealing and at most 40 per direction with 2,000 outbound records at the same time. The second part fails when the outbound stage does not seal.

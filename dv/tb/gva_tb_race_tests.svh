@@ -41,6 +41,13 @@ localparam int GRACE_CONTEXT = 6;
 // Grace periods whose end is measured and printed
 localparam int GRACE_PROBE_US[4] = '{12, 40, 40, 100};
 
+// Cycles after the model takes a register write by which the bridge applies it
+localparam int GRACE_WRITE_CYCLES = 16;
+
+// Rollover offsets around the end of the previous grace period
+localparam int GRACE_ROLLOVER_OFFSETS = 20;
+localparam int GRACE_ROLLOVER_FIRST = -10;
+
 // Zeroize offsets around the end of grace
 localparam int GRACE_ZEROIZE_OFFSETS = 20;
 localparam int GRACE_ZEROIZE_FIRST = -10;
@@ -714,6 +721,77 @@ task automatic grace_status_check(bit [31:0] expected, bit [31:0] care, string w
                        ));
 endtask
 
+// Read the grace bit of CTX_KEY_STATUS, and give the cycles in which the read was taken on RX and
+// its completion left TX
+task automatic grace_bit_read(output bit running, output longint taken, output longint answered);
+  gva_tb_tlp request = new_request(
+      SIDE_E,
+      FMT_TYPE_MRD32,
+      0,
+      BAR0_BASE[SIDE_E] | 64'(ctx_key_reg(
+          GRACE_CONTEXT, CTX_KEY_STATUS
+      )),
+      1,
+      4'hF,
+      4'h0
+  );
+  int waited = 0;
+  env.scoreboard.keep_register_values = 1;
+  env.scoreboard.register_values[SIDE_E].delete();
+  env.scoreboard.register_requests[SIDE_E].delete();
+  send(SIDE_E, request);
+  while (env.scoreboard.register_values[SIDE_E].size() == 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  env.scoreboard.keep_register_values = 0;
+  running = 0;
+  taken = request.eop_cycle;
+  answered = -1;
+  env.scoreboard.check(env.scoreboard.register_values[SIDE_E].size() > 0,
+                       "CTX_KEY_STATUS read of the grace context not answered");
+  if (env.scoreboard.register_values[SIDE_E].size() == 0) return;
+  running  = env.scoreboard.register_values[SIDE_E][0][4];
+  answered = env.cycle;
+endtask
+
+// Judge one read of the grace bit. A read answered before grace can have ended must find it
+// running, and a read taken after its latest end must find it ended. Returns 1 when judged.
+function automatic bit grace_bit_judge(bit running, longint taken, longint answered, string what);
+  longint start = env.model.seal.ctx[GRACE_CONTEXT].grace_start;
+  if (answered >= 0 && answered < start + grace_length) begin
+    env.scoreboard.check(running, $sformatf(
+                         "%s: grace bit read 0 by a read answered %0d cycles into grace of %0d",
+                         what,
+                         answered - start,
+                         grace_length
+                         ));
+    return 1;
+  end
+  if (answered >= 0 && taken > start + grace_latest + GRACE_WRITE_CYCLES) begin
+    env.scoreboard.check(!running, $sformatf(
+                         "%s: grace bit read 1 by a read taken %0d cycles after a rollover with grace of %0d, latest end %0d",
+                         what,
+                         taken - start,
+                         grace_length,
+                         grace_latest + GRACE_WRITE_CYCLES
+                         ));
+    return 1;
+  end
+  return 0;
+endfunction
+
+// A read of the grace bit shortly before the earliest end must find grace running
+task automatic grace_running_check(string what);
+  bit running;
+  longint taken;
+  longint answered;
+  while (grace_age() < grace_length - 200) @(posedge clk);
+  grace_bit_read(running, taken, answered);
+  env.scoreboard.check(grace_bit_judge(running, taken, answered, what), $sformatf(
+                       "testbench: %s: grace bit read answered too late to judge", what));
+endtask
+
 // Load both slots of the grace context, the active one last, and roll over
 task automatic grace_rollover(int grace_us);
   int active = host_slot[GRACE_CONTEXT];
@@ -801,6 +879,7 @@ task automatic grace_zeroize_round(int grace_us, int offset, ref int spread_low,
 
   // A full grace period after a rollover that follows a zeroize near the end of grace
   grace_close_at(early, grace_length - IN_VERIFY_LATENCY - 40);
+  grace_running_check($sformatf("rollover before a zeroize planned at %0d", offset));
   wait_idle();
 
   // Zeroize with the transfer at the offset; ready follows valid within a few cycles when idle
@@ -838,23 +917,71 @@ task automatic grace_zeroize_round(int grace_us, int offset, ref int spread_low,
   grace_read_counts();
 endtask
 
-// Poll the grace bit after a rollover and print when it clears, as seen through register reads
+// A second rollover at an offset from the end of the first grace period starts a full grace
+// period of its own
+task automatic grace_rollover_round(int grace_us, int offset, ref int spread_low,
+                                    ref int spread_high);
+  gva_tb_host_record early;
+  gva_tb_host_record stale;
+  longint first_start;
+  longint target;
+  longint taken;
+  int failed_before;
+  progress($sformatf("second rollover planned %0d cycles from the end of grace", offset));
+  grace_rollover(grace_us);
+  first_start = env.model.seal.ctx[GRACE_CONTEXT].grace_start;
+
+  // Records of the epoch that the second rollover makes previous, and of the one before it
+  early = grace_record(0);
+  stale = grace_record(1);
+  send(SIDE_H, in_data_piece(early, 0, 4));
+  send(SIDE_H, in_data_piece(stale, 0, 4));
+  wait_idle();
+
+  // Second rollover with the register write taken at the offset from the end of grace
+  target = first_start + grace_length + longint'(offset);
+  while (env.cycle < target - 3) @(posedge clk);
+  reg_write(SIDE_E, ctx_key_reg(GRACE_CONTEXT, CTX_CONTROL), 32'h1);
+  read_back();
+  host_epoch[GRACE_CONTEXT]++;
+  host_slot[GRACE_CONTEXT] = 1 - host_slot[GRACE_CONTEXT];
+  taken = env.model.seal.ctx[GRACE_CONTEXT].grace_start - first_start - grace_length;
+  if (taken < spread_low) spread_low = int'(taken);
+  if (taken > spread_high) spread_high = int'(taken);
+
+  // The new grace runs its full length, and the epoch two back fails at once
+  failed_before = env.model.inbound.records_failed;
+  send(SIDE_H, in_meta_one(stale));
+  wait_idle();
+  env.scoreboard.check(env.model.inbound.records_failed == failed_before + 1, $sformatf(
+                       "record two epochs back after a second rollover %0d cycles from the end of grace not failed",
+                       taken
+                       ));
+  grace_close_at(early, grace_length - IN_VERIFY_LATENCY - 40);
+  grace_running_check($sformatf("second rollover %0d cycles from the end of grace", taken));
+  wait_idle();
+  in_send_full(grace_record(0));
+  wait_idle(40000);
+  grace_read_counts();
+endtask
+
+// Poll the grace bit after a rollover, judge every read and print when it clears
 task automatic grace_end_probe(int grace_us);
   longint cleared = -1;
+  int failed_before;
   grace_rollover(grace_us);
+  failed_before = env.scoreboard.failed;
   while (grace_age() < grace_length - 64) @(posedge clk);
   while (cleared < 0 && grace_age() < 2 * grace_length + 64 * GRACE_TIME_BASE) begin
-    longint asked = grace_age();
-    env.scoreboard.keep_register_values = 1;
-    env.scoreboard.register_values[SIDE_E].delete();
-    env.scoreboard.register_requests[SIDE_E].delete();
-    reg_read(SIDE_E, ctx_key_reg(GRACE_CONTEXT, CTX_KEY_STATUS));
-    while (env.scoreboard.register_values[SIDE_E].size() == 0 && grace_age() < asked + 2000)
-    @(posedge clk);
-    env.scoreboard.keep_register_values = 0;
-    if (env.scoreboard.register_values[SIDE_E].size() > 0 &&
-        env.scoreboard.register_values[SIDE_E][0][4] == 0)
-      cleared = asked;
+    bit running;
+    longint taken;
+    longint answered;
+    grace_bit_read(running, taken, answered);
+
+    // Judge the reads up to the first one that fails, and only measure after it
+    if (env.scoreboard.failed == failed_before)
+      void'(grace_bit_judge(running, taken, answered, $sformatf("grace of %0d us", grace_us)));
+    if (answered >= 0 && !running) cleared = taken - env.model.seal.ctx[GRACE_CONTEXT].grace_start;
   end
   wait_idle();
   $display(
@@ -887,6 +1014,16 @@ task automatic test_sealed_grace_edge();
     grace_zeroize_round(12, GRACE_ZEROIZE_FIRST + i, spread_low, spread_high);
   progress($sformatf(
            "zeroize transfers landed from %0d to %0d cycles after the nominal end of grace",
+           spread_low,
+           spread_high
+           ));
+
+  spread_low  = 1000000;
+  spread_high = -1000000;
+  for (int i = 0; i < GRACE_ROLLOVER_OFFSETS; i++)
+    grace_rollover_round(12, GRACE_ROLLOVER_FIRST + i, spread_low, spread_high);
+  progress($sformatf(
+           "second rollovers landed from %0d to %0d cycles after the nominal end of grace",
            spread_low,
            spread_high
            ));
