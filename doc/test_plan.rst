@@ -124,7 +124,7 @@ Tests
      - 64 back-to-back 256-byte writes from E to H. The test prints the worst and mean first-beat latency and the idle cycles on H TX, and checks them against 12 cycles and zero.
      - Forwarding
    * - ``read_end_race``
-     - ``TIME_BASE`` is 8 and ``CPL_TIMEOUT`` 50, so a sub-request times out after 400 to 500 cycles. Eight lone reads to a silent host time out inside that window. Then a 64-byte enclave read is ended by its completion, by host link down or by its completion timeout while a second read is issued. The completion and the link down are driven 20 cycles before to 19 cycles after the second read's sub-request leaves H TX, and 390 to 429 cycles after the first read's, in two passes of 40 rounds. A timeout is not driven, so rounds are repeated until it has fallen at each of those 40 offsets. Every index is idle for longer than the timeout before a round. Each read must get exactly one final completion, the second read never a Completer Abort except after link down, a timeout must fall inside the window, a completion must be either forwarded or counted once as ``UNEXPECTED_CPL``, and ``CPL_TIMEOUT`` of both sides must rise by the number of reads aborted. After each kind of ending all 32 tags toward the host must be in use at once. ``CPL_TIMEOUT_LATE_CYCLES`` holds the cycles that the specification allows past 1.25 times the set value, 0 today.
+     - ``TIME_BASE`` is 8 and ``CPL_TIMEOUT`` 50, so a sub-request times out after 400 to 500 cycles. Eight lone reads to a silent host time out inside that window. Then a 64-byte enclave read is ended by its completion, by host link down or by its completion timeout while a second read is issued. The completion and the link down are driven 20 cycles before to 19 cycles after the second read's sub-request leaves H TX, and 390 to 429 cycles after the first read's, in two passes of 40 rounds. A timeout is not driven, so rounds are repeated until it has fallen at each of those 40 offsets. Every index is idle for longer than the timeout before a round. Each read must get exactly one final completion, the second read never a Completer Abort except after link down, a timeout must fall inside the window (measured from the sub-request on H TX to the Completer Abort on E TX, with 16 cycles allowed either way for the path to the ports), a completion must be either forwarded or counted once as ``UNEXPECTED_CPL``, and ``CPL_TIMEOUT`` of both sides must rise by the number of reads aborted. After each kind of ending all 32 tags toward the host must be in use at once. ``CPL_TIMEOUT_LATE_CYCLES`` holds the cycles that the specification allows past 1.25 times the set value, 0 today.
      - Reads, Link events
    * - ``read_perf``
      - 160 reads of 4 KiB from side E toward H, and then from H toward E, with max payload sizes of 512, a max read request size of 4096, infinite completion credits at the requester and one completion per 256-byte sub-request. The memory model times each completion so that its last beat arrives 533 cycles (1 us) after the sub-request's last beat. The test prints ``read_perf: outbound NN.NN Gb/s`` and ``read_perf: inbound NN.NN Gb/s``, the completion payload delivered to the requester in a window of 32,768 cycles that starts 4,000 cycles after the first completion, at 533 MHz. Each direction must reach 63.0 Gb/s.
