@@ -22,8 +22,8 @@ cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v
-~cover: read_slang --top gva_keys_counter_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_free.sv gva_aes_pkg.sv gva_seal_pkg.sv gva_keys_holds.sv gva_keys_loader.sv gva_keys.sv gva_keys_counter_formal.sv
-cover: read_slang -D GUIDE_COVER --top gva_keys_counter_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_free.sv gva_aes_pkg.sv gva_seal_pkg.sv gva_keys_holds.sv gva_keys_loader.sv gva_keys.sv gva_keys_counter_formal.sv
+~cover: read_slang --top gva_keys_counter_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_free.sv gva_aes_pkg.sv gva_seal_pkg.sv gva_keys_pkg.sv gva_keys_holds.sv gva_keys_loader.sv gva_keys_grace.sv gva_keys_registers.sv gva_keys_lookup.sv gva_keys.sv gva_keys_counter_formal.sv
+cover: read_slang -D GUIDE_COVER --top gva_keys_counter_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_watched.sv gva_ram_sp_free.sv gva_aes_pkg.sv gva_seal_pkg.sv gva_keys_pkg.sv gva_keys_holds.sv gva_keys_loader.sv gva_keys_grace.sv gva_keys_registers.sv gva_keys_lookup.sv gva_keys.sv gva_keys_counter_formal.sv
 prep -top gva_keys_counter_formal
 
 [files]
@@ -34,7 +34,11 @@ gva_ram_1r1w_watched.sv
 gva_ram_sp_free.sv
 ../../rtl/aes/gva_aes_pkg.sv
 ../../rtl/seal/gva_seal_pkg.sv
+../../rtl/keys/gva_keys_pkg.sv
 ../../rtl/keys/gva_keys_holds.sv
 ../../rtl/keys/gva_keys_loader.sv
+../../rtl/keys/gva_keys_grace.sv
+../../rtl/keys/gva_keys_registers.sv
+../../rtl/keys/gva_keys_lookup.sv
 ../../rtl/keys/gva_keys.sv
 gva_keys_counter_formal.sv

@@ -58,7 +58,7 @@ module gva_keys_counter_formal
   logic            keys_out_result_valid;
   logic            keys_inb_result_valid;
   logic            keys_rd_result_valid;
-  gva_key_result_t keys_out_result;
+  gva_key_result_t keys_seal_result;
 
   logic keys_aes_req_valid;
   logic keys_kmgr_ready;
@@ -90,17 +90,15 @@ module gva_keys_counter_formal
       .keys_out_lookup_ready (keys_out_lookup_ready),
       .out_keys_lookup       (out_keys_lookup),
       .keys_out_result_valid (keys_out_result_valid),
-      .keys_out_result       (keys_out_result),
       .inb_keys_lookup_valid (inb_keys_lookup_valid),
       .keys_inb_lookup_ready (keys_inb_lookup_ready),
       .inb_keys_lookup       (inb_keys_lookup),
       .keys_inb_result_valid (keys_inb_result_valid),
-      .keys_inb_result       (),
       .rd_keys_lookup_valid  (rd_keys_lookup_valid),
       .keys_rd_lookup_ready  (keys_rd_lookup_ready),
       .rd_keys_lookup        (rd_keys_lookup),
       .keys_rd_result_valid  (keys_rd_result_valid),
-      .keys_rd_result        (),
+      .keys_seal_result      (keys_seal_result),
       .out_keys_record_done  (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
       .inb_keys_release_valid(inb_keys_release_valid),
@@ -116,7 +114,6 @@ module gva_keys_counter_formal
   );
 
   // Collect the clients, in the unit's client order
-  // The three results share one bus, so the outbound result stands for all.
   logic            [NUM_CLIENTS-1:0] lookup_valid;
   logic            [NUM_CLIENTS-1:0] lookup_ready;
   gva_key_lookup_t                   lookup         [NUM_CLIENTS];
@@ -135,8 +132,8 @@ module gva_keys_counter_formal
   context_t        watched;
   record_counter_t stored;
 
-  assign watched = u_dut.u_counter_table.watched_addr;
-  assign stored  = u_dut.u_counter_table.watched_word;
+  assign watched = u_dut.u_lookup.u_counter_table.watched_addr;
+  assign stored  = u_dut.u_lookup.u_counter_table.watched_word;
 
   // Lookups taken by each client, until their result
   logic       [NUM_CLIENTS-1:0] outstanding_q;
@@ -219,7 +216,7 @@ module gva_keys_counter_formal
 
   always_comb begin
     for (int client = 0; client < NUM_CLIENTS; client++) begin
-      allocated_client[client] = result_valid[client] && (keys_out_result.status == LOOKUP_OK) &&
+      allocated_client[client] = result_valid[client] && (keys_seal_result.status == LOOKUP_OK) &&
           (accepted_op_q[client] == LOOKUP_ALLOCATE) && (accepted_context_q[client] == watched);
     end
   end
@@ -234,7 +231,7 @@ module gva_keys_counter_formal
   logic            counter_write;
 
   assign init_write = u_dut.table_init_write && (u_dut.table_init_context == watched);
-  assign counter_write = u_dut.counter_write && (u_dut.stage2_context_q == watched);
+  assign counter_write = u_dut.u_lookup.counter_write && (u_dut.u_lookup.stage2_context_q == watched);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,7 +241,7 @@ module gva_keys_counter_formal
     end else begin
       if (allocated) begin
         seen_q <= 1'b1;
-        last_q <= keys_out_result.counter;
+        last_q <= keys_seal_result.counter;
       end
       if (init_write) begin
         init_done_q <= 1'b1;
@@ -289,10 +286,10 @@ module gva_keys_counter_formal
   // Every allocation is new and below the limit, and the counter only rises
   always_comb begin
     if (sample) begin
-      allocate_below_limit_a : assert (!allocated || (keys_out_result.counter < u_dut.limit_q));
-      allocate_new_a : assert (!allocated || !seen_q || (keys_out_result.counter > last_q));
+      allocate_below_limit_a : assert (!allocated || (keys_seal_result.counter < u_dut.limit));
+      allocate_new_a : assert (!allocated || !seen_q || (keys_seal_result.counter > last_q));
       allocate_initialized_a : assert (!allocated || init_done_q);
-      counter_raised_a : assert (!counter_write || (init_done_q && (u_dut.counter_write_value > stored)));
+      counter_raised_a : assert (!counter_write || (init_done_q && (u_dut.u_lookup.counter_write_value > stored)));
       counter_cleared_once_a : assert (!init_write || !init_done_q);
     end
   end
@@ -305,16 +302,16 @@ module gva_keys_counter_formal
 
   assign sweep_init = u_dut.u_loader.sweep_init_q;
   assign sweep_index = 6'(u_dut.u_loader.sweep_index_q);
-  assign stage_lookup[0] = u_dut.stage1_valid_q && (u_dut.stage1_step_q == 2'd0);
-  assign stage_lookup[1] = u_dut.stage2_valid_q && (u_dut.stage2_step_q == 2'd0);
-  assign stage_client[0] = NUM_CLIENTS'(stage_lookup[0]) << u_dut.stage1_client_q;
-  assign stage_client[1] = NUM_CLIENTS'(stage_lookup[1]) << u_dut.stage2_client_q;
+  assign stage_lookup[0] = u_dut.u_lookup.stage1_valid_q && (u_dut.u_lookup.stage1_step_q == 2'd0);
+  assign stage_lookup[1] = u_dut.u_lookup.stage2_valid_q && (u_dut.u_lookup.stage2_step_q == 2'd0);
+  assign stage_client[0] = NUM_CLIENTS'(stage_lookup[0]) << u_dut.u_lookup.stage1_client_q;
+  assign stage_client[1] = NUM_CLIENTS'(stage_lookup[1]) << u_dut.u_lookup.stage2_client_q;
 
   always_comb begin
     if (sample) begin
       // Reset sweep
       sweep_alone_a : assert (!sweep_init || ((u_dut.u_loader.state_q == 3'd0) &&
-          !u_dut.stage1_valid_q && !u_dut.stage2_valid_q &&
+          !u_dut.u_lookup.stage1_valid_q && !u_dut.u_lookup.stage2_valid_q &&
           (6'(u_dut.u_loader.sweep_last_q) == 6'(SWEEP_LAST)) && (sweep_index <= 6'(SWEEP_LAST))));
       init_progress_a : assert (init_done_q == (!sweep_init || (sweep_index > {1'b0, watched, 1'b0})));
 
@@ -322,24 +319,24 @@ module gva_keys_counter_formal
       last_below_a : assert (!seen_q || (init_done_q && (last_q < stored)));
 
       // Pipeline of the context tables
-      stage2_counter_a : assert (!(u_dut.stage2_valid_q && (u_dut.stage2_context_q == watched)) ||
-          (u_dut.u_counter_table.read_data == stored));
-      register_alone_1_a : assert (!(u_dut.stage1_valid_q && (u_dut.stage1_step_q == 2'd2)) ||
-          !u_dut.stage2_valid_q);
-      register_alone_2_a : assert (!(u_dut.stage2_valid_q && (u_dut.stage2_step_q == 2'd2)) ||
-          !u_dut.stage1_valid_q);
-      no_write_behind_a : assert (!(u_dut.stage1_valid_q && u_dut.stage2_writes &&
-          (u_dut.stage1_context_q == u_dut.stage2_context_q)));
+      stage2_counter_a : assert (!(u_dut.u_lookup.stage2_valid_q && (u_dut.u_lookup.stage2_context_q == watched)) ||
+          (u_dut.u_lookup.u_counter_table.read_data == stored));
+      register_alone_1_a : assert (!(u_dut.u_lookup.stage1_valid_q && (u_dut.u_lookup.stage1_step_q == 2'd2)) ||
+          !u_dut.u_lookup.stage2_valid_q);
+      register_alone_2_a : assert (!(u_dut.u_lookup.stage2_valid_q && (u_dut.u_lookup.stage2_step_q == 2'd2)) ||
+          !u_dut.u_lookup.stage1_valid_q);
+      no_write_behind_a : assert (!(u_dut.u_lookup.stage1_valid_q && u_dut.u_lookup.stage2_writes &&
+          (u_dut.u_lookup.stage1_context_q == u_dut.u_lookup.stage2_context_q)));
 
       // Lookups in the pipeline match the requests taken
       stage_clients_a : assert ((stage_client[0] & stage_client[1]) == '0);
       outstanding_a : assert (outstanding_q == (stage_client[0] | stage_client[1]));
-      stage1_client_a : assert (!stage_lookup[0] || ((u_dut.stage1_client_q != 2'd3) &&
-          (accepted_context_q[u_dut.stage1_client_q] == u_dut.stage1_context_q) &&
-          (accepted_op_q[u_dut.stage1_client_q] == u_dut.stage1_op_q)));
-      stage2_client_a : assert (!stage_lookup[1] || ((u_dut.stage2_client_q != 2'd3) &&
-          (accepted_context_q[u_dut.stage2_client_q] == u_dut.stage2_context_q) &&
-          (accepted_op_q[u_dut.stage2_client_q] == u_dut.stage2_op_q)));
+      stage1_client_a : assert (!stage_lookup[0] || ((u_dut.u_lookup.stage1_client_q != 2'd3) &&
+          (accepted_context_q[u_dut.u_lookup.stage1_client_q] == u_dut.u_lookup.stage1_context_q) &&
+          (accepted_op_q[u_dut.u_lookup.stage1_client_q] == u_dut.u_lookup.stage1_op_q)));
+      stage2_client_a : assert (!stage_lookup[1] || ((u_dut.u_lookup.stage2_client_q != 2'd3) &&
+          (accepted_context_q[u_dut.u_lookup.stage2_client_q] == u_dut.u_lookup.stage2_context_q) &&
+          (accepted_op_q[u_dut.u_lookup.stage2_client_q] == u_dut.u_lookup.stage2_op_q)));
     end
   end
 

@@ -32,7 +32,7 @@ module gva_keys_sva
     input logic            [NUM_CLIENTS-1:0] lookup_ready,
     input gva_key_lookup_t [NUM_CLIENTS-1:0] lookup,
     input logic            [NUM_CLIENTS-1:0] result_valid,
-    input gva_key_result_t [NUM_CLIENTS-1:0] result,
+    input gva_key_result_t                   result,
 
     // Holds, and the hold seen by the key port's refusal check
     input logic          write_held,
@@ -139,10 +139,10 @@ module gva_keys_sva
       end
     end else begin
       for (int client = 0; client < NUM_CLIENTS; client++) begin
-        if (result_valid[client] && result[client].status == LOOKUP_OK &&
+        if (result_valid[client] && result.status == LOOKUP_OK &&
             accepted_q[client].op == LOOKUP_ALLOCATE) begin
           allocated_q[accepted_context_q[client]] <= 1'b1;
-          last_counter_q[accepted_context_q[client]] <= result[client].counter;
+          last_counter_q[accepted_context_q[client]] <= result.counter;
         end
       end
     end
@@ -171,18 +171,18 @@ module gva_keys_sva
     // Every allocation is below the limit and above the last one
     a_allocate_below_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid[client] && result[client].status == LOOKUP_OK &&
-        accepted_q[client].op == LOOKUP_ALLOCATE |-> result[client].counter < limit);
+      result_valid[client] && result.status == LOOKUP_OK &&
+        accepted_q[client].op == LOOKUP_ALLOCATE |-> result.counter < limit);
     a_allocate_increasing :
     assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid[client] && result[client].status == LOOKUP_OK &&
+      result_valid[client] && result.status == LOOKUP_OK &&
         accepted_q[client].op == LOOKUP_ALLOCATE && allocated_q[accepted_context_q[client]] |->
-        result[client].counter > last_counter_q[accepted_context_q[client]]);
+        result.counter > last_counter_q[accepted_context_q[client]]);
 
     // Results carry known values
     a_result_known :
     assert property (@(posedge clk) disable iff (!rst_n) result_valid[client] |-> !$isunknown(
-        result[client]
+        result
     ));
   end
 
@@ -238,9 +238,9 @@ module gva_keys_sva
         logic [HOLD_COUNT_W-1:0] count;
         count = hold_count_q[slot];
         for (int client = 0; client < NUM_CLIENTS; client++) begin
-          if (result_valid[client] && result[client].status == LOOKUP_OK &&
+          if (result_valid[client] && result.status == LOOKUP_OK &&
               (accepted_q[client].op == LOOKUP_RECEIVE || accepted_q[client].op == LOOKUP_READ) &&
-              {accepted_context_q[client], result[client].slot} == slot) begin
+              {accepted_context_q[client], result.slot} == slot) begin
             count++;
           end
         end
@@ -301,20 +301,20 @@ bind gva_keys gva_keys_sva #(
     .aes_keys_rd_valid     (aes_keys_rd_valid),
     .key_ram_write         (u_loader.key_ram_write),
     .h_write               (h_write),
-    .h_read                (stage1_valid_q && stage1_step_q == STEP_LOOKUP),
+    .h_read                (u_lookup.h_read),
     .lookup_valid          ({rd_keys_lookup_valid, inb_keys_lookup_valid, out_keys_lookup_valid}),
     .lookup_ready          ({keys_rd_lookup_ready, keys_inb_lookup_ready, keys_out_lookup_ready}),
     .lookup                ({rd_keys_lookup, inb_keys_lookup, out_keys_lookup}),
     .result_valid          ({keys_rd_result_valid, keys_inb_result_valid, keys_out_result_valid}),
-    .result                ({keys_rd_result, keys_inb_result, keys_out_result}),
+    .result                (keys_seal_result),
     .write_held            (write_held),
     .inb_keys_release_valid(inb_keys_release_valid),
     .inb_keys_release      (inb_keys_release),
     .rd_keys_release_valid (rd_keys_release_valid),
     .rd_keys_release       (rd_keys_release),
-    .counter_write         (counter_write),
-    .counter_write_context (stage2_context_q),
-    .counter_write_value   (counter_write_value),
+    .counter_write         (u_lookup.counter_write),
+    .counter_write_context (context_t'(u_lookup.stage2_context_q)),
+    .counter_write_value   (u_lookup.counter_write_value),
     .svc_sec_valid         (svc_sec_valid),
     .svc_sec_req           (svc_sec_req),
     .keys_svc_rsp_valid    (keys_svc_rsp_valid)

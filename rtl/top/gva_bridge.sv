@@ -511,14 +511,13 @@ module gva_bridge
   logic                   keys_out_lookup_ready;
   gva_key_lookup_t        out_keys_lookup;
   logic                   keys_out_result_valid;
-  gva_key_result_t        keys_out_result;
+  gva_key_result_t        keys_seal_result;
   logic                   out_keys_record_done;
   context_t               out_keys_record_context;
   logic                   inb_keys_lookup_valid;
   logic                   keys_inb_lookup_ready;
   gva_key_lookup_t        inb_keys_lookup;
   logic                   keys_inb_result_valid;
-  gva_key_result_t        keys_inb_result;
   logic                   inb_keys_release_valid;
   gva_slot_ref_t          inb_keys_release;
   logic [NUM_CONTEXTS-1:0] keys_seal_zeroize;
@@ -623,7 +622,6 @@ module gva_bridge
   logic                                keys_rd_lookup_ready;
   gva_key_lookup_t                     rd_keys_lookup;
   logic                                keys_rd_result_valid;
-  gva_key_result_t                     keys_rd_result;
   logic                                rd_keys_release_valid;
   gva_slot_ref_t                       rd_keys_release;
   logic                                rd_ghash_blk_valid;
@@ -701,17 +699,15 @@ module gva_bridge
       .keys_out_lookup_ready  (keys_out_lookup_ready),
       .out_keys_lookup        (out_keys_lookup),
       .keys_out_result_valid  (keys_out_result_valid),
-      .keys_out_result        (keys_out_result),
       .inb_keys_lookup_valid  (inb_keys_lookup_valid),
       .keys_inb_lookup_ready  (keys_inb_lookup_ready),
       .inb_keys_lookup        (inb_keys_lookup),
       .keys_inb_result_valid  (keys_inb_result_valid),
-      .keys_inb_result        (keys_inb_result),
       .rd_keys_lookup_valid   (rd_keys_lookup_valid),
       .keys_rd_lookup_ready   (keys_rd_lookup_ready),
       .rd_keys_lookup         (rd_keys_lookup),
       .keys_rd_result_valid   (keys_rd_result_valid),
-      .keys_rd_result         (keys_rd_result),
+      .keys_seal_result       (keys_seal_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
       .inb_keys_release_valid (inb_keys_release_valid),
@@ -777,21 +773,21 @@ module gva_bridge
       .keys_out_lookup_ready  (keys_out_lookup_ready),
       .out_keys_lookup        (out_keys_lookup),
       .keys_out_result_valid  (keys_out_result_valid),
-      .keys_out_result        (keys_out_result),
+      .keys_out_result        (keys_seal_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
       .inb_keys_lookup_valid  (inb_keys_lookup_valid),
       .keys_inb_lookup_ready  (keys_inb_lookup_ready),
       .inb_keys_lookup        (inb_keys_lookup),
       .keys_inb_result_valid  (keys_inb_result_valid),
-      .keys_inb_result        (keys_inb_result),
+      .keys_inb_result        (keys_seal_result),
       .inb_keys_release_valid (inb_keys_release_valid),
       .inb_keys_release       (inb_keys_release),
       .rd_keys_lookup_valid   (rd_keys_lookup_valid),
       .keys_rd_lookup_ready   (keys_rd_lookup_ready),
       .rd_keys_lookup         (rd_keys_lookup),
       .keys_rd_result_valid   (keys_rd_result_valid),
-      .keys_rd_result         (keys_rd_result),
+      .keys_rd_result         (keys_seal_result),
       .rd_keys_release_valid  (rd_keys_release_valid),
       .rd_keys_release        (rd_keys_release),
       .keys_seal_zeroize      (keys_seal_zeroize),

@@ -62,7 +62,7 @@ module tb_gva_keys;
   logic                          lookup_ready           [             NUM_CLIENTS];
   gva_key_lookup_t               lookup_request         [             NUM_CLIENTS];
   logic                          result_valid           [             NUM_CLIENTS];
-  gva_key_result_t               result                 [             NUM_CLIENTS];
+  gva_key_result_t               seal_result;
   logic                          record_done;
   context_t                      record_context;
   logic                          inb_release_valid;
@@ -117,17 +117,15 @@ module tb_gva_keys;
       .keys_out_lookup_ready  (lookup_ready[CLIENT_OUT]),
       .out_keys_lookup        (lookup_request[CLIENT_OUT]),
       .keys_out_result_valid  (result_valid[CLIENT_OUT]),
-      .keys_out_result        (result[CLIENT_OUT]),
       .inb_keys_lookup_valid  (lookup_valid[CLIENT_INB]),
       .keys_inb_lookup_ready  (lookup_ready[CLIENT_INB]),
       .inb_keys_lookup        (lookup_request[CLIENT_INB]),
       .keys_inb_result_valid  (result_valid[CLIENT_INB]),
-      .keys_inb_result        (result[CLIENT_INB]),
       .rd_keys_lookup_valid   (lookup_valid[CLIENT_RD]),
       .keys_rd_lookup_ready   (lookup_ready[CLIENT_RD]),
       .rd_keys_lookup         (lookup_request[CLIENT_RD]),
       .keys_rd_result_valid   (result_valid[CLIENT_RD]),
-      .keys_rd_result         (result[CLIENT_RD]),
+      .keys_seal_result       (seal_result),
       .out_keys_record_done   (record_done),
       .out_keys_record_context(record_context),
       .inb_keys_release_valid (inb_release_valid),
@@ -380,7 +378,7 @@ module tb_gva_keys;
     latency = RESPONSE_TIMEOUT;
     for (waited = 0; waited < RESPONSE_TIMEOUT; waited++) begin
       if (result_valid[client]) begin
-        found   = result[client];
+        found   = seal_result;
         latency = int'(cycle - accepted);
         break;
       end
@@ -507,7 +505,7 @@ module tb_gva_keys;
           u_dut.u_loader.u_key_store.gen_macro.gen_column[0].gen_64x256.u_macro.memory[2*context_id+slot] === '0,
           $sformatf("key word %0d.%0d zero", context_id, slot));
       check(
-          u_dut.u_h_store.gen_macro.gen_column[0].gen_64x256.u_macro.memory[2*context_id+slot] === '0,
+          u_dut.u_lookup.u_h_store.gen_macro.gen_column[0].gen_64x256.u_macro.memory[2*context_id+slot] === '0,
           $sformatf("H word %0d.%0d zero", context_id, slot));
     end
   endtask

@@ -64,21 +64,19 @@ module tb_gva_seal_read;
   logic                                      keys_out_lookup_ready;
   gva_key_lookup_t                           out_keys_lookup;
   logic                                      keys_out_result_valid;
-  gva_key_result_t                           keys_out_result;
+  gva_key_result_t                           keys_seal_result;
   logic                                      out_keys_record_done;
   context_t                                  out_keys_record_context;
   logic                                      inb_keys_lookup_valid;
   logic                                      keys_inb_lookup_ready;
   gva_key_lookup_t                           inb_keys_lookup;
   logic                                      keys_inb_result_valid;
-  gva_key_result_t                           keys_inb_result;
   logic                                      inb_keys_release_valid;
   gva_slot_ref_t                             inb_keys_release;
   logic                                      rd_keys_lookup_valid;
   logic                                      keys_rd_lookup_ready;
   gva_key_lookup_t                           rd_keys_lookup;
   logic                                      keys_rd_result_valid;
-  gva_key_result_t                           keys_rd_result;
   logic                                      rd_keys_release_valid;
   gva_slot_ref_t                             rd_keys_release;
   context_mask_t                             keys_seal_zeroize;
@@ -249,17 +247,15 @@ module tb_gva_seal_read;
       .keys_out_lookup_ready  (keys_out_lookup_ready),
       .out_keys_lookup        (load_lookup_valid ? load_lookup : out_keys_lookup),
       .keys_out_result_valid  (keys_out_result_valid),
-      .keys_out_result        (keys_out_result),
       .inb_keys_lookup_valid  (inb_keys_lookup_valid),
       .keys_inb_lookup_ready  (keys_inb_lookup_ready),
       .inb_keys_lookup        (inb_keys_lookup),
       .keys_inb_result_valid  (keys_inb_result_valid),
-      .keys_inb_result        (keys_inb_result),
       .rd_keys_lookup_valid   (rd_keys_lookup_valid),
       .keys_rd_lookup_ready   (keys_rd_lookup_ready),
       .rd_keys_lookup         (rd_keys_lookup),
       .keys_rd_result_valid   (keys_rd_result_valid),
-      .keys_rd_result         (keys_rd_result),
+      .keys_seal_result       (keys_seal_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
       .inb_keys_release_valid (inb_keys_release_valid),
@@ -317,21 +313,21 @@ module tb_gva_seal_read;
       .keys_out_lookup_ready  (keys_out_lookup_ready && !lookup_load),
       .out_keys_lookup        (out_keys_lookup),
       .keys_out_result_valid  (keys_out_result_valid && lookup_drain == 0),
-      .keys_out_result        (keys_out_result),
+      .keys_out_result        (keys_seal_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
       .inb_keys_lookup_valid  (inb_keys_lookup_valid),
       .keys_inb_lookup_ready  (keys_inb_lookup_ready),
       .inb_keys_lookup        (inb_keys_lookup),
       .keys_inb_result_valid  (keys_inb_result_valid),
-      .keys_inb_result        (keys_inb_result),
+      .keys_inb_result        (keys_seal_result),
       .inb_keys_release_valid (inb_keys_release_valid),
       .inb_keys_release       (inb_keys_release),
       .rd_keys_lookup_valid   (rd_keys_lookup_valid),
       .keys_rd_lookup_ready   (keys_rd_lookup_ready),
       .rd_keys_lookup         (rd_keys_lookup),
       .keys_rd_result_valid   (keys_rd_result_valid),
-      .keys_rd_result         (keys_rd_result),
+      .keys_rd_result         (keys_seal_result),
       .rd_keys_release_valid  (rd_keys_release_valid),
       .rd_keys_release        (rd_keys_release),
       .keys_seal_zeroize      (keys_seal_zeroize),
