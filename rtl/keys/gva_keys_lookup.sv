@@ -170,7 +170,6 @@ module gva_keys_lookup
   lookup_status_e                     stage1_status;
   logic                               stage1_key_ok;
   logic            [      WORD_W-1:0] stage1_read_data;
-  logic            [      WORD_W-1:0] stage1_merged;
   epoch_t                             stage1_epoch_new;
   logic            [      WORD_W-1:0] stage1_operand_next;
   logic            [SLOT_INDEX_W-1:0] stage1_index;
@@ -193,6 +192,7 @@ module gva_keys_lookup
   logic            [      WORD_W-1:0] stage2_operand_q;
   logic                               stage2_table_target;
   logic            [      WORD_W-1:0] stage2_table_value;
+  logic            [      WORD_W-1:0] stage2_old_value;
   logic            [      WORD_W-1:0] stage2_merged;
   logic                               stage2_restore;
   record_counter_t                    stage2_restore_value;
@@ -208,6 +208,7 @@ module gva_keys_lookup
   record_counter_t                    stage2_counter_next;
   logic                               counter_write;
   record_counter_t                    counter_write_value;
+  record_counter_t                    counter_table_data;
   logic                               epoch_write;
   logic                               salt_send_write;
   logic                               salt_receive_write;
@@ -335,7 +336,7 @@ module gva_keys_lookup
       .clk         (clk),
       .write_enable(counter_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (counter_write_value & {RECORD_COUNTER_W{!table_init_write}}),
+      .write_data  (counter_table_data),
       .read_enable (stage1_valid_q),
       .read_addr   (stage1_context_q),
       .read_data   (stage2_word.counter)
@@ -467,20 +468,12 @@ module gva_keys_lookup
     endcase
   end
 
-  // Merge a register write with its old value
-  assign stage1_merged = merge_bytes(stage1_read_data, request.data, request.byte_enable);
   assign stage1_epoch_new = stage1_roll ? stage1_epoch + 1'b1 : stage1_epoch;
 
-  // Operand of stage 2: result epoch, read data or new register value
+  // Operand of stage 2: result epoch or register read data
   always_comb begin
     if (stage1_step_q == STEP_REGISTER) begin
-      if (!request.write) begin
-        stage1_operand_next = stage1_read_data;
-      end else if (request_target == TARGET_KEY_REFUSAL) begin
-        stage1_operand_next = merge_bytes('0, request.data, request.byte_enable);
-      end else begin
-        stage1_operand_next = stage1_merged;
-      end
+      stage1_operand_next = stage1_read_data;
     end else if (stage1_step_q == STEP_ROLLOVER || stage1_op_q == LOOKUP_ALLOCATE) begin
       stage1_operand_next = stage1_epoch_new;
     end else begin
@@ -547,11 +540,12 @@ module gva_keys_lookup
     endcase
   end
 
-  // Merge a register write into its field; a rollover passes its new epoch through
+  // Merge a register write with its old value; a rollover passes its new epoch through
+  assign stage2_old_value = stage2_table_target ? stage2_table_value : stage2_operand_q;
   assign stage2_merged = merge_bytes(
-      stage2_table_target ? stage2_table_value : stage2_operand_q,
+      stage2_old_value,
       request.data,
-      request.byte_enable & {BYTES_PER_WORD{stage2_table_target}}
+      request.byte_enable & {BYTES_PER_WORD{stage2_step_q == STEP_REGISTER}}
   );
   assign table_write_word = stage2_merged & {WORD_W{!table_init_write}};
 
@@ -593,6 +587,10 @@ module gva_keys_lookup
       (stage2_register_write && (stage2_target_q == TARGET_COUNTER_HIGH) && !stage2_at_least);
   assign counter_write_value = stage2_allocated ? stage2_counter_next : stage2_restore_value;
 
+  // The scrub writes zeros, and it runs with the pipeline empty
+  assign counter_table_data = ({RECORD_COUNTER_W{stage2_allocated}} & stage2_counter_next) |
+      ({RECORD_COUNTER_W{!stage2_allocated && !table_init_write}} & stage2_restore_value);
+
   // Lookup result, one bus for every client
   assign keys_seal_result = '{
           status: stage2_status,
@@ -614,8 +612,7 @@ module gva_keys_lookup
   // Register response
   assign keys_svc_rsp_valid = stage2_valid_q && (stage2_step_q == STEP_REGISTER);
   always_comb begin
-    keys_svc_rdata = request.write ? '0 :
-        (stage2_table_target ? stage2_table_value : stage2_operand_q);
+    keys_svc_rdata = request.write ? '0 : stage2_old_value;
     if (!request.write && stage2_target_q == TARGET_CONTEXT_STATUS) begin
       keys_svc_rdata[5] = stage2_at_least;
     end
@@ -633,7 +630,7 @@ module gva_keys_lookup
   assign update_slot = stage2_slot_q;
   assign register_write = stage2_register_write;
   assign register_target = stage2_target_q;
-  assign register_data = stage2_operand_q;
+  assign register_data = stage2_merged;
 
   // The register decode has used the address
   logic unused_request_bits;

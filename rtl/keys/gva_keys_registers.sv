@@ -211,7 +211,7 @@ module gva_keys_registers
             reason: refusal_reason
         };
       end else if (register_write && register_target == TARGET_KEY_REFUSAL &&
-                   register_data[31]) begin
+                   request_q.byte_enable[3] && request_q.data[31]) begin
         refusal_q <= '0;
       end
     end
