@@ -208,7 +208,6 @@ module gva_keys_lookup
   record_counter_t                    stage2_counter_next;
   logic                               counter_write;
   record_counter_t                    counter_write_value;
-  record_counter_t                    counter_table_data;
   logic                               epoch_write;
   logic                               salt_send_write;
   logic                               salt_receive_write;
@@ -336,7 +335,7 @@ module gva_keys_lookup
       .clk         (clk),
       .write_enable(counter_write || table_init_write),
       .write_addr  (table_init_write ? table_init_context : stage2_context_q),
-      .write_data  (counter_table_data),
+      .write_data  (counter_write_value),
       .read_enable (stage1_valid_q),
       .read_addr   (stage1_context_q),
       .read_data   (stage2_word.counter)
@@ -585,10 +584,8 @@ module gva_keys_lookup
   // A restore raises only: the compare was the old counter against the written value
   assign counter_write = stage2_allocated ||
       (stage2_register_write && (stage2_target_q == TARGET_COUNTER_HIGH) && !stage2_at_least);
-  assign counter_write_value = stage2_allocated ? stage2_counter_next : stage2_restore_value;
-
   // The scrub writes zeros, and it runs with the pipeline empty
-  assign counter_table_data = ({RECORD_COUNTER_W{stage2_allocated}} & stage2_counter_next) |
+  assign counter_write_value = ({RECORD_COUNTER_W{stage2_allocated}} & stage2_counter_next) |
       ({RECORD_COUNTER_W{!stage2_allocated && !table_init_write}} & stage2_restore_value);
 
   // Lookup result, one bus for every client
