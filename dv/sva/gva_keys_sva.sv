@@ -49,11 +49,30 @@ module gva_keys_sva
     // Registers
     input logic         svc_sec_valid,
     input gva_sec_req_t svc_sec_req,
-    input logic         keys_svc_rsp_valid
+    input logic         keys_svc_rsp_valid,
+
+    // Grace: tick, SEAL_GRACE, rollovers, zeroizes and the running flags
+    input logic                        tick_us,
+    input logic     [            15:0] grace_us,
+    input logic                        rollover_valid,
+    input context_t                    rollover_context,
+    input logic     [NUM_CONTEXTS-1:0] context_zeroize,
+    input logic     [NUM_CONTEXTS-1:0] grace_running,
+
+    // Context tables: the step taken, the contexts being updated, the equal-salts write
+    input logic                        table_take,
+    input context_t                    table_take_context,
+    input logic                        table_take_register,
+    input logic     [NUM_CONTEXTS-1:0] table_busy,
+    input logic                        salts_equal_write
 );
 
   // Latest result of a lookup after its acceptance, in cycles
   localparam int unsigned RESULT_BOUND = 8;
+  // Every lookup is answered this many cycles after its acceptance
+  localparam int unsigned RESULT_LATENCY = 2;
+  // Latest end of grace after its deadline tick: one sweep pass, its read and its check
+  localparam int unsigned GRACE_LATE_BOUND = NUM_CONTEXTS + 1;
 
   logic            [ NUM_CLIENTS-1:0] outstanding_q;
   logic                               register_outstanding_q;
@@ -284,6 +303,87 @@ module gva_keys_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     keys_svc_rsp_valid |-> register_outstanding_q);
 
+  // One result on the shared bus at a time, at the fixed latency
+  a_result_one_client :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(result_valid));
+
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : gen_latency
+    a_result_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid[client] && lookup_ready[client] |-> ##RESULT_LATENCY result_valid[client]);
+  end
+
+  // A step never reads a context whose counter or epoch is being written, and no step is
+  // taken in the cycle that the equal-salts table is written
+  a_table_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_take && !table_take_register |-> !table_busy[table_take_context]);
+  a_salts_equal_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(salts_equal_write && table_take));
+
+  // Model the grace deadlines on a microsecond count of our own
+  longint unsigned                    model_time_q;
+  longint unsigned                    model_deadline_q[NUM_CONTEXTS];
+  int unsigned                        model_late_q    [NUM_CONTEXTS];
+  logic            [NUM_CONTEXTS-1:0] model_rolled;
+  logic            [NUM_CONTEXTS-1:0] model_expired;
+
+  always_comb begin
+    for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+      model_rolled[context_id]  = rollover_valid && (rollover_context == context_id);
+      model_expired[context_id] = model_time_q >= model_deadline_q[context_id];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_time_q <= 0;
+      for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+        model_deadline_q[context_id] <= 0;
+        model_late_q[context_id] <= 0;
+      end
+    end else begin
+      if (tick_us) begin
+        model_time_q <= model_time_q + 1;
+      end
+      for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+        if (model_rolled[context_id]) begin
+          model_deadline_q[context_id] <= model_time_q + longint'(grace_us) + 1;
+        end
+        if (grace_running[context_id] && model_expired[context_id] &&
+            !model_rolled[context_id]) begin
+          model_late_q[context_id] <= model_late_q[context_id] + 1;
+        end else begin
+          model_late_q[context_id] <= 0;
+        end
+      end
+    end
+  end
+
+  for (genvar context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin : gen_grace
+    // Grace starts only with a rollover, and ends only by a zeroize or after its deadline
+    a_grace_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !grace_running[context_id] ##1 grace_running[context_id] |->
+        $past(
+        model_rolled[context_id]
+    ));
+    a_grace_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grace_running[context_id] && !context_zeroize[context_id] && !model_rolled[context_id] ##1
+        !grace_running[context_id] |-> $past(
+        model_expired[context_id]
+    ));
+    a_grace_zeroize :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      context_zeroize[context_id] |=> !grace_running[context_id]);
+
+    // Grace ends within one sweep pass of its deadline
+    a_grace_not_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      model_late_q[context_id] <= GRACE_LATE_BOUND);
+  end
+
 endmodule
 
 bind gva_keys gva_keys_sva #(
@@ -317,5 +417,16 @@ bind gva_keys gva_keys_sva #(
     .counter_write_value   (u_lookup.counter_write_value),
     .svc_sec_valid         (svc_sec_valid),
     .svc_sec_req           (svc_sec_req),
-    .keys_svc_rsp_valid    (keys_svc_rsp_valid)
+    .keys_svc_rsp_valid    (keys_svc_rsp_valid),
+    .tick_us               (tick_us),
+    .grace_us              (u_registers.grace_us),
+    .rollover_valid        (update_rolls),
+    .rollover_context      (context_t'(update_context)),
+    .context_zeroize       (context_zeroize),
+    .grace_running         (grace_running),
+    .table_take            (u_lookup.take_any),
+    .table_take_context    (context_t'(u_lookup.take_context)),
+    .table_take_register   (u_lookup.take_register),
+    .table_busy            (u_lookup.busy_contexts),
+    .salts_equal_write     (u_lookup.salts_equal_write)
 );

@@ -23,6 +23,7 @@ module tb_gva_keys;
   localparam int unsigned LINK_DOWN_BOUND = 80;
   localparam int unsigned RESULT_BOUND = 8;
   localparam int unsigned RESPONSE_TIMEOUT = 300;
+  localparam int unsigned GRACE_POLL_CYCLES = 16;
 
   // Register offsets
   localparam logic [13:0] OFFSET_CONTEXT_BASE = 14'h2000;
@@ -93,6 +94,21 @@ module tb_gva_keys;
   bit                            traffic_on;
   bit                            accepted_last          [                       2];
   bit                            tick_enable;
+  bit                            tick_request;
+
+  // Sweep watch: the swept context's visits and the rollovers and zeroizes that hit it
+  int unsigned                   watch_context;
+  longint unsigned               watch_visit;
+  longint unsigned               watch_event;
+  bit                            watch_event_seen;
+
+  // Lookups of the grace-end test, in acceptance order
+  bit                            grace_end_on;
+  bit                            grace_end_stop;
+  longint unsigned               grace_end_accepted     [                       $];
+  gva_key_result_t               grace_end_results      [                       $];
+  int unsigned                   grace_end_clients      [                       $];
+  longint unsigned               grace_end_pending      [             NUM_CLIENTS];
 
   gva_keys u_dut (
       .clk                    (clk),
@@ -188,7 +204,37 @@ module tb_gva_keys;
 
   // Tick every microsecond
   always @(posedge clk) begin
-    tick_us <= tick_enable && (cycle % CYCLES_PER_US == CYCLES_PER_US - 1);
+    tick_us <= (tick_enable && (cycle % CYCLES_PER_US == CYCLES_PER_US - 1)) || tick_request;
+  end
+
+  // Note the sweep's reads of the watched context, and rollovers and zeroizes of it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_grace.sweep_context_q == CONTEXT_W'(watch_context)) begin
+        watch_visit <= cycle;
+      end
+      if ((u_dut.update_rolls && u_dut.update_context == CONTEXT_W'(watch_context)) ||
+          u_dut.context_zeroize[watch_context]) begin
+        watch_event <= cycle;
+        watch_event_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Log the lookups of the grace-end test with their acceptance cycle
+  always @(posedge clk) begin
+    if (rst_n && grace_end_on) begin
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        if (result_valid[client]) begin
+          grace_end_accepted.push_back(grace_end_pending[client]);
+          grace_end_results.push_back(seal_result);
+          grace_end_clients.push_back(client);
+        end
+        if (lookup_valid[client] && lookup_ready[client]) begin
+          grace_end_pending[client] = cycle;
+        end
+      end
+    end
   end
 
   // Count zeroize pulses and refusal events
@@ -785,9 +831,10 @@ module tb_gva_keys;
     end while (status[4] && cycle - started < 3 * grace_us * CYCLES_PER_US + 1000);
     ended   = cycle;
     elapsed = real'(ended - started) / CYCLES_PER_US;
-    upper   = 1.25 * grace_us + 2.0;
+    // G + 1 us and a sweep pass, with the poll and the rollover's own cycles on top
+    upper   = grace_us + 1.0 + real'(NUM_CONTEXTS + 1 + GRACE_POLL_CYCLES) / CYCLES_PER_US;
     $display("tb_gva_keys: grace of %0d us ended after %0.2f us", grace_us, elapsed);
-    check(elapsed >= grace_us && elapsed <= upper + 1.0, $sformatf(
+    check(elapsed >= grace_us && elapsed <= upper, $sformatf(
           "grace of %0d us ends in [%0d, %0.1f] us (%0.2f)", grace_us, grace_us, upper, elapsed));
     lookup(CLIENT_INB, LOOKUP_RECEIVE, context_id, 1'b0, old_epoch, found, latency);
     check(found.status == LOOKUP_BAD_EPOCH, "previous epoch refused after grace");
@@ -968,6 +1015,280 @@ module tb_gva_keys;
     enclave_link_up = 1'b1;
   endtask
 
+  // One extra microsecond tick in the next cycle
+  task automatic pulse_tick();
+    @(negedge clk);
+    tick_request = 1'b1;
+    @(negedge clk);
+    tick_request = 1'b0;
+  endtask
+
+  // Wait for the sweep's read of the watched context
+  task automatic wait_visit(output longint unsigned visited);
+    do begin
+      @(posedge clk);
+    end while (u_dut.u_grace.sweep_context_q != CONTEXT_W'(watch_context));
+    visited = cycle;
+  endtask
+
+  // Offset of the watched event from the nearest read of its context by the sweep
+  function automatic int event_offset();
+    int delta;
+    delta = int'(watch_event - watch_visit);
+    return (delta < int'(NUM_CONTEXTS / 2)) ? delta : delta - int'(NUM_CONTEXTS);
+  endfunction
+
+  // Rollover of a context whose grace expires just before the sweep reads it, at each offset
+  // from the read. The rollover starts a new grace, which a stale read must not end.
+  task automatic test_sweep_rollover();
+    bit covered[7];
+    longint unsigned visited;
+    int offset;
+    gva_key_result_t found;
+    int unsigned latency;
+    logic [31:0] status;
+    $display("tb_gva_keys: grace sweep against a rollover around its read of the context");
+    load_key(13, 1'b0, 30);
+    load_key(13, 1'b1, 31);
+    set_salts(13, 32'h0d0d_0001, 32'h0d0d_0002);
+    tick_enable = 1'b0;
+    watch_context = 13;
+    covered = '{default: 1'b0};
+    for (int launch = 0; launch < 24; launch++) begin
+      // Grace of 0 us, which ends with the next tick
+      register_write(OFFSET_SEAL_GRACE, 32'd0);
+      register_write(context_offset(13, CTX_CONTROL), 32'h1);
+      register_read(context_offset(13, CTX_KEY_STATUS), status);
+      check(status[4], "short grace running while time stands still");
+
+      // The next rollover waits behind an open record, with a long grace
+      lookup(CLIENT_OUT, LOOKUP_ALLOCATE, 13, 1'b0, '0, found, latency);
+      check(found.status == LOOKUP_OK, "record open before the rollover");
+      register_write(OFFSET_SEAL_GRACE, 32'd100);
+      register_write(context_offset(13, CTX_CONTROL), 32'h1);
+
+      // Expire the short grace half a pass before the read, and end the record at the swept delay
+      wait_visit(visited);
+      watch_event_seen = 1'b0;
+      fork
+        begin
+          repeat (NUM_CONTEXTS / 2 - 1) @(posedge clk);
+          pulse_tick();
+        end
+        begin
+          repeat (launch) @(posedge clk);
+          finish_record(13);
+        end
+      join
+      while (!watch_event_seen) @(posedge clk);
+      repeat (NUM_CONTEXTS / 2) @(posedge clk);
+      offset = event_offset();
+      if (offset >= -3 && offset <= 3) begin
+        covered[offset+3] = 1'b1;
+      end
+
+      // Two passes later the new grace still runs
+      repeat (2 * NUM_CONTEXTS) @(posedge clk);
+      register_read(context_offset(13, CTX_KEY_STATUS), status);
+      check(status[4], $sformatf(
+            "grace runs after a rollover %0d cycles from the sweep's read", offset));
+    end
+    for (int index = 0; index < 7; index++) begin
+      check(covered[index], $sformatf("rollover %0d cycles from the sweep's read covered", index - 3
+            ));
+    end
+  endtask
+
+  // Zeroize of a context in grace at each offset from the sweep's read; the grace of the
+  // context read just before it must run on
+  task automatic test_sweep_zeroize();
+    bit covered[7];
+    longint unsigned visited;
+    longint unsigned transferred;
+    int offset;
+    gva_key_result_t found;
+    int unsigned latency;
+    logic [31:0] status;
+    logic [31:0] epoch;
+    $display("tb_gva_keys: grace sweep against a zeroize around its read of the context");
+    set_salts(14, 32'h0e0e_0001, 32'h0e0e_0002);
+    watch_context = 14;
+    covered = '{default: 1'b0};
+    for (int launch = 0; launch < 24; launch++) begin
+      load_key(14, 1'b0, 32 + launch % 16);
+      load_key(14, 1'b1, 48 + launch % 16);
+      register_write(OFFSET_SEAL_GRACE, 32'd0);
+      register_write(context_offset(14, CTX_CONTROL), 32'h1);
+      register_read(context_offset(14, CTX_KEY_STATUS), status);
+      check(status[4], "grace running before the zeroize");
+
+      wait_visit(visited);
+      watch_event_seen = 1'b0;
+      fork
+        begin
+          if (launch % 2 == 0) begin
+            repeat (NUM_CONTEXTS / 2 - 1) @(posedge clk);
+            pulse_tick();
+          end
+        end
+        begin
+          repeat (launch / 2 + 6) @(posedge clk);
+          key_transfer(14, 1'b0, 1'b1, '0, transferred);
+        end
+      join
+      while (!watch_event_seen) @(posedge clk);
+      repeat (NUM_CONTEXTS / 2) @(posedge clk);
+      offset = event_offset();
+      if (offset >= -3 && offset <= 3) begin
+        covered[offset+3] = 1'b1;
+      end
+
+      repeat (2 * NUM_CONTEXTS) @(posedge clk);
+      register_read(context_offset(14, CTX_KEY_STATUS), status);
+      check(status[6:0] == 7'h04 || status[6:0] == 7'h00, $sformatf(
+            "zeroize %0d cycles from the sweep's read ends grace (status 0x%02x)", offset, status));
+      register_read(context_offset(14, CTX_EPOCH), epoch);
+      lookup(CLIENT_INB, LOOKUP_RECEIVE, 14, 1'b0, epoch - 1'b1, found, latency);
+      check(found.status == LOOKUP_BAD_EPOCH, "previous epoch refused after the zeroize");
+      lookup(CLIENT_INB, LOOKUP_RECEIVE, 14, 1'b0, epoch, found, latency);
+      check(found.status == LOOKUP_NO_KEY, "current epoch finds no key after the zeroize");
+      register_read(context_offset(13, CTX_KEY_STATUS), status);
+      check(status[4], "grace of the context read before runs on");
+    end
+    for (int index = 0; index < 7; index++) begin
+      check(covered[index], $sformatf("zeroize %0d cycles from the sweep's read covered", index - 3
+            ));
+    end
+    tick_enable = 1'b1;
+  endtask
+
+  // Lookups of the previous epoch in every cycle while grace ends
+  task automatic test_grace_end_lookups();
+    longint unsigned ticked;
+    longint unsigned first_refused;
+    longint unsigned last_accepted;
+    bit refused_seen;
+    int unsigned passed;
+    int unsigned inbound_holds;
+    int unsigned read_holds;
+    logic [31:0] status;
+    $display("tb_gva_keys: lookups in every cycle of a grace end");
+    load_key(5, 1'b0, 40);
+    load_key(5, 1'b1, 41);
+    set_salts(5, 32'h0505_0001, 32'h0505_0002);
+    tick_enable = 1'b0;
+    register_write(OFFSET_SEAL_GRACE, 32'd0);
+    register_write(context_offset(5, CTX_CONTROL), 32'h1);
+    register_read(context_offset(5, CTX_KEY_STATUS), status);
+    check(status[4] && status[2], "slot 1 active in grace");
+
+    grace_end_accepted.delete();
+    grace_end_results.delete();
+    grace_end_clients.delete();
+    grace_end_on   = 1'b1;
+    grace_end_stop = 1'b0;
+    for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
+      automatic int unsigned this_client = client;
+      fork
+        begin
+          gva_key_result_t found;
+          int unsigned latency;
+          while (!grace_end_stop) begin
+            lookup(this_client, (this_client == CLIENT_RD) ? LOOKUP_READ : LOOKUP_RECEIVE, 5, 1'b0,
+                   32'd0, found, latency);
+          end
+        end
+      join_none
+    end
+    repeat (12) @(posedge clk);
+    pulse_tick();
+    ticked = cycle;
+    repeat (2 * NUM_CONTEXTS + 12) @(posedge clk);
+    grace_end_stop = 1'b1;
+    wait fork;
+    grace_end_on = 1'b0;
+
+    // Results: the old slot until grace ends, then a bad epoch, with no gap between acceptances
+    refused_seen = 1'b0;
+    first_refused = 0;
+    passed = 0;
+    inbound_holds = 0;
+    read_holds = 0;
+    last_accepted = grace_end_accepted[0] - 1;
+    foreach (grace_end_results[index]) begin
+      gva_key_result_t found;
+      found = grace_end_results[index];
+      check(grace_end_accepted[index] == last_accepted + 1, $sformatf(
+            "lookup accepted in cycle %0d follows one in %0d",
+            grace_end_accepted[index],
+            last_accepted
+            ));
+      last_accepted = grace_end_accepted[index];
+      if (found.status == LOOKUP_OK) begin
+        check(!refused_seen, "no previous-epoch lookup passes once one was refused");
+        check(found.slot == 1'b0 && found.h === vector_h(40), "grace lookup takes the old slot");
+        passed++;
+        if (grace_end_clients[index] == CLIENT_RD) begin
+          read_holds++;
+        end else begin
+          inbound_holds++;
+        end
+      end else begin
+        check(found.status == LOOKUP_BAD_EPOCH && found.h === '0,
+              "previous epoch refused after grace");
+        if (!refused_seen) begin
+          first_refused = grace_end_accepted[index];
+        end
+        refused_seen = 1'b1;
+      end
+    end
+    check(refused_seen && passed > 0, $sformatf("grace ended among the lookups (%0d passed)", passed
+          ));
+    check(first_refused > ticked && first_refused <= ticked + NUM_CONTEXTS + 4, $sformatf(
+          "grace ended %0d cycles after the tick that expired it", first_refused - ticked));
+    $display("tb_gva_keys: %0d lookups, grace ended %0d cycles after its last tick",
+             grace_end_results.size(), first_refused - ticked);
+    for (int index = 0; index < int'(inbound_holds); index++) begin
+      release_hold(CLIENT_INB, 5, 1'b0);
+    end
+    for (int index = 0; index < int'(read_holds); index++) begin
+      release_hold(CLIENT_RD, 5, 1'b0);
+    end
+    expect_register(context_offset(5, CTX_HOLDS), 32'h0, "grace-end holds released");
+    tick_enable = 1'b1;
+  endtask
+
+  // A lookup taken in the cycle after a salt write to its context sees the new equal-salts flag
+  task automatic test_salt_then_lookup();
+    bit answered;
+    logic [31:0] unused;
+    gva_key_result_t found;
+    int unsigned latency;
+    $display("tb_gva_keys: salt write and lookup of one context back to back");
+    load_key(3, 1'b0, 42);
+    set_salts(3, 32'h0303_0001, 32'h0303_0002);
+    for (int round = 0; round < 4; round++) begin
+      salt_t receive;
+      receive = (round % 2 == 0) ? 32'h0303_0001 : 32'h0303_1000 + 32'(round);
+      fork
+        register_access(1'b1, context_offset(3, CTX_SALT_RECEIVE), receive, 4'hF, unused, answered);
+        begin
+          repeat (2) @(negedge clk);
+          lookup(CLIENT_OUT, LOOKUP_ALLOCATE, 3, 1'b0, '0, found, latency);
+        end
+      join
+      check(answered, "salt write answered");
+      check(found.status == ((round % 2 == 0) ? LOOKUP_NO_KEY : LOOKUP_OK), $sformatf(
+            "lookup behind salt write %0d sees the salts %s",
+            round,
+            (round % 2 == 0) ? "equal" : "different"
+            ));
+      if (found.status == LOOKUP_OK) begin
+        finish_record(3);
+      end
+    end
+  endtask
+
   // Random lookups of all three clients over every context
   task automatic test_random_lookups();
     $display("tb_gva_keys: random lookups from three clients");
@@ -1017,6 +1338,10 @@ module tb_gva_keys;
     link_down_cycles_max = 0;
     traffic_on = 1'b0;
     tick_enable = 1'b1;
+    tick_request = 1'b0;
+    watch_context = 0;
+    watch_event_seen = 1'b0;
+    grace_end_on = 1'b0;
     for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
       zeroize_pulses[context_id] = 0;
     end
@@ -1048,6 +1373,10 @@ module tb_gva_keys;
     test_rollover_and_refusals();
     test_zeroize();
     test_link_down();
+    test_sweep_rollover();
+    test_sweep_zeroize();
+    test_grace_end_lookups();
+    test_salt_then_lookup();
     test_random_lookups();
 
     repeat (20) @(posedge clk);
