@@ -566,7 +566,7 @@ Each of the 16 contexts has two key slots, an active-slot pointer (0 after reset
 
 Sealing a record uses the active slot, the current epoch and the counter, and then increments the counter. The counter runs across epochs and is kept through zeroize and link down. Only a bridge reset clears counters, epochs and anti-replay state. A record is sealed only while its counter is below the exhaustion limit (``SEAL_LIMIT``), so the counter value equal to the limit is never used and the counter never wraps.
 
-A rollover is requested by writing 1 to ``CTX_CONTROL[0]``. It is taken only when the other slot holds a valid key, and is otherwise ignored. A pending rollover takes effect at the context's next record boundary: at once when no outbound record of the context is open, or else when the open record completes or is abandoned. It makes the other slot active, increments the epoch and starts the grace period of ``SEAL_GRACE`` microseconds. During grace an inbound record with the previous epoch is verified with the previous slot. After grace, such a record fails as a tag failure. The previous slot keeps its key and valid bit until a key write or zeroize changes it. An inbound record with any epoch other than the current one or, during grace, the previous one fails as a tag failure.
+A rollover is requested by writing 1 to ``CTX_CONTROL[0]``. It is taken only when the other slot holds a valid key, and is otherwise ignored. A pending rollover takes effect at the context's next record boundary: at once when no outbound record of the context is open, or else when the open record completes or is abandoned. It makes the other slot active, increments the epoch and starts the grace period of ``SEAL_GRACE`` microseconds. Grace ends no earlier than ``SEAL_GRACE`` microseconds and no later than ``SEAL_GRACE`` + 1 microseconds plus 17 cycles after the rollover takes effect, and a change of ``SEAL_GRACE`` applies from the next rollover. During grace an inbound record with the previous epoch is verified with the previous slot. After grace, such a record fails as a tag failure. The previous slot keeps its key and valid bit until a key write or zeroize changes it. An inbound record with any epoch other than the current one or, during grace, the previous one fails as a tag failure.
 
 After a bridge reset you restore each context's counter with ``CTX_COUNTER_LO`` and ``CTX_COUNTER_HI``, and its anti-replay mark with ``CTX_REPLAY_MARK_LO`` and ``CTX_REPLAY_MARK_HI``. Each restore may raise the value but never lowers it, and a write that would lower it is ignored. The key manager must not load a key used before the reset unless both have been restored.
 

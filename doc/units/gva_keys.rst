@@ -3,15 +3,31 @@ gva_keys
 
 gva_keys holds the sealed path's keys and the per-context state that goes with them: two key
 slots, the active-slot pointer, the epoch, the send and receive salts, the record counter, a
-pending rollover, the grace timer, the open-record flag and the hold count of each slot. It
+pending rollover, the grace deadline, the open-record flag and the hold count of each slot. It
 answers the lookups of the outbound stage and of the two verifiers, serves the AES engine's
 key reads, loads H and H squared for every new key, and owns the key registers of side E's
 BAR0. The rules it implements are those of the interface specification, sections "Keys,
 epochs and counters", "Key port" and "Sealed-path registers".
 
-The unit has three modules. ``gva_keys_loader`` runs the key port, the key store, the key load
-and the zeroize sweep. ``gva_keys_holds`` keeps the slot hold counts. ``gva_keys`` runs the
-lookup pipeline, the context tables, the flags and the registers.
+The unit has six modules and a package of internal types (``gva_keys_pkg``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gva_keys``
+     - ports, the per-context flags in flops and the connections of the others
+   * - ``gva_keys_lookup``
+     - arbitration, the three-stage pipeline, the context tables, the H store and the result bus
+   * - ``gva_keys_registers``
+     - the register request, its decode, ``SEAL_GRACE``, ``SEAL_LIMIT`` and ``KEY_REFUSAL``
+   * - ``gva_keys_grace``
+     - the microsecond count, the grace deadlines and their sweep
+   * - ``gva_keys_loader``
+     - the key port, the key store, the key load and the zeroize sweep
+   * - ``gva_keys_holds``
+     - the slot hold counts
 
 Parameters
 ----------
@@ -49,31 +65,39 @@ Storage
    * - H store
      - {H squared, H} per slot, plus one word that stays zero
      - one ``fakeram7_64x256``
-   * - counter, epoch, send salt, receive salt, held counter half
+   * - counter, epoch, send salt, receive salt, held counter half, equal salts
      - one table per field, 16 entries each
-     - six ``fakeregfile_32x46``
+     - seven ``fakeregfile_32x46`` (two for the counter)
+   * - grace deadline
+     - 17 bits per context
+     - one ``fakeregfile_32x46``
    * - holds taken, holds released by each verifier
      - one table per source, 16 entries of both slots' counts
      - three ``fakeregfile_32x46``
    * - copies of the two release tables
      - read only by hold queries
      - two ``fakeregfile_32x46``
-   * - valid bits, active pointers, pending, open, equal salts, grace timers
-     - reset flops
+   * - valid bits, active pointers, pending, open, grace running
+     - reset flops, because they are read for every context at once or by several readers
      - none
 
 The context tables are split by field so that a write touches only its own field and no stage
-has to carry the whole context word for a read-modify-write. The epoch table is read when a
-step is accepted, and the other context tables are read in stage 1, so that stage 2 takes the
-counter and the salts straight from the tables. A flag per context records whether the two
-salts are equal. It is set at reset and recomputed on every salt write.
+has to carry the whole context word for a read-modify-write. The epoch and equal-salts tables
+are read when a step is accepted, and the other context tables are read in stage 1, so that
+stage 2 takes the counter and the salts straight from the tables. The equal-salts table holds
+one bit per context that records whether the two salts are equal. It is set by the post-reset
+scrub and rewritten on every salt write. A salt write is a register step, which runs alone in
+the pipeline, so no step reads the table in the cycle it is written and no forwarding is
+needed. The counter and epoch tables are read-modify-write, and their interlock is described
+under Lookups.
 
 Ports
 -----
 
 The port list is that of the shell and the bridge, and the types are in ``gva_seal_pkg``. The
-three lookup results share one bus, and each client has its own ``result_valid``. Every
-lookup ready depends on that client's valid in the same cycle.
+three lookup clients share one result bus, ``keys_seal_result``, and each client has its own
+``result_valid``, at most one of which is high in a cycle. Every lookup ready depends on that
+client's valid in the same cycle.
 
 Lookups
 -------
@@ -171,15 +195,27 @@ previous cycle. A register access queries in the cycle it is accepted, and the k
 the written context in every cycle, which the refusal check uses in the transfer cycle. Hold
 counts are zeroed on the post-reset sweep together with the context tables.
 
-Grace timer
+Grace sweep
 -----------
 
-Each context has a 5-bit down-counter that steps on a shared tick of 2^s microseconds. The
-step s is the position of the highest set bit of ``SEAL_GRACE`` less 3 (at least 0), and a
-rollover loads ceil(G / 2^s) + 1. Grace therefore ends no earlier than G microseconds and no
-later than G + 2^(s+1) - 1 microseconds after the rollover, which is at most 1.25 G. For G below
-8 the step is one microsecond and grace ends within G + 1 microseconds. A change of
-``SEAL_GRACE`` applies to the next rollover.
+A 17-bit count of microsecond ticks runs from reset. A rollover writes the deadline, the count
+plus G + 1, into the context's word of the deadline table and sets the context's grace-running
+flag, where G is ``SEAL_GRACE``. The extra tick makes sure that at least G whole microseconds
+pass, because the rollover can fall just before a tick. The count is one bit wider than
+``SEAL_GRACE``, so the sign of the count less the deadline tells whether the deadline has
+passed for any G.
+
+A pointer visits one context per cycle and reads its deadline. In the next cycle the sweep
+clears the context's flag when the flag is set and the deadline has passed. It skips the step
+when the context was rolled over or zeroized in the read cycle, because the read then returned
+the old deadline, or in the check cycle, because the new state wins. A skipped context is
+checked again on the next pass. A zeroize clears the flag at once. The sweep visits every
+context once in 16 cycles, so grace ends no earlier than G microseconds and no later than G + 1
+microseconds plus 17 cycles after the rollover. A change of ``SEAL_GRACE`` applies to the next
+rollover.
+
+Lookups, the refusal check and ``CTX_KEY_STATUS`` read the grace-running flags, which stay in
+flops.
 
 Registers
 ---------
@@ -229,8 +265,18 @@ H against ``dv/tests/cases/gcm_records.hex`` and H squared against its own bit-s
 multiplier. It covers reset, registers and byte enables, allocation, back-to-back allocation
 beside verifier lookups, counter restore and the limit (one below, at and above it, across the
 32-bit boundary), receive and read lookups and their holds, rollover with grace of 5, 40 and
-300 microseconds, the three refusal reasons, single and link-down zeroize, a link-down during a
-load, and random lookups from all three clients. It ends with ``N passed, M failed``.
+300 microseconds against the bound above, the three refusal reasons, single and link-down
+zeroize, a link-down during a load, and random lookups from all three clients.
+
+The grace sweep is tested with the microsecond tick stopped. A grace of 0 microseconds is
+expired by one extra tick half a pass before the sweep reads the context, and the context is
+then rolled over, or zeroized, at every offset from -3 to +3 cycles around that read. The new
+grace must still run two passes later, a zeroize must end it, and the grace of the context read
+just before must run on. Three clients then look up the previous epoch in every cycle while a
+grace ends. Each lookup is answered from the old slot until the first refusal, none passes
+after it, and the end falls within 17 cycles of the expiring tick. A salt write followed at once
+by an allocation of the same context checks the equal-salts table back to back. The testbench
+ends with ``N passed, M failed``.
 
 The bound checker ``gva_keys_sva`` asserts stable lookup, key-port and key-load requests, one
 result within 8 cycles for each lookup, allocations below the limit and increasing per context
@@ -238,7 +284,11 @@ result within 8 cycles for each lookup, allocations below the limit and increasi
 counter writes that only raise the counter, holds released only when taken, one register
 response per request, a quiet key port in reset, and no engine read in a key-store write. It
 counts holds on its own from the verifier results and the releases, and checks the refusal
-check's hold against that count on every key write.
+check's hold against that count on every key write. It also asserts one result on the shared
+bus at a time, exactly two cycles after its lookup, no step on a context whose counter or epoch
+is being written, and no step in the cycle of an equal-salts write. It keeps its own
+microsecond count and deadlines, and asserts that grace starts only with a rollover, ends only
+by a zeroize or after its deadline, and ends within 17 cycles of the deadline.
 
 Run it with ``make test ONLY=keys``. The counter rules are also proven on the unit at the formal
 sizes (see the formal notes, section "Record counters").
@@ -246,40 +296,59 @@ sizes (see the formal notes, section "Record counters").
 Area
 ----
 
-Synthesis of the unit alone (``tools/synth.sh`` with the gva_keys entry of ``make synth``) gives
-5,468 cells, 548 of them flip-flops, with 28 ps of slack, against 5,603 cells before the shared
-write bus and a plan budget of 3,500, which is not met. 914 of the cells are port buffers: the
-three lookup results are one bus that leaves on three output ports, which costs two buffers per
-bit, and the constant fields of the key-load request take one each. They vanish in the whole
-design. One result port for all clients would remove 774 of them, but the sealed-read unit
-testbench connects the three ports by name, so the port list is unchanged.
+``make synth`` synthesizes the unit alone (the gva_keys entry of ``tools/synth.sh``) to 4,077
+cells, 465 of them flip-flops, with 7 ps of slack, against 5,498 cells and 548 flip-flops before
+the shared result bus, the grace sweep and the split, and a plan budget of 3,500, which is not
+met. 136 of the cells are buffers on the constant fields of the key-load request, which vanish
+in the whole design. The single result bus removed the two extra copies of the result, which
+took 774 buffers (914 before, 140 after). The macros are two ``fakeram7_64x256`` and thirteen ``fakeregfile_32x46``.
 
-The largest flip-flop groups are the same before and after:
+The largest flip-flop groups before and after:
 
 .. list-table::
    :header-rows: 1
 
    * - Register
-     - Bits
+     - Before
+     - After
      - Note
    * - ``grace_count_q``
      - 80
-     - grace timers, decremented in parallel
+     - 0
+     - grace down-counters, replaced by the deadline table and the sweep
+   * - ``grace_mask_q``, ``grace_load_q``, ``microseconds_q``
+     - 29
+     - 17
+     - a plain microsecond count
+   * - grace running, sweep pointer and check
+     - 0
+     - 25
+     - ``u_grace``
+   * - ``salts_equal_q``
+     - 16
+     - 0
+     - moved into the equal-salts table
    * - ``request_q``
+     - 49
      - 49
      - register request, clock gated
    * - ``stage1_operand_q``, ``stage2_operand_q``
      - 32 each
+     - 32 each
      - lookup epoch, register data
    * - ``slot_valid_q``
      - 32
-     - must be safe after reset
+     - 32
+     - read for every slot at once
    * - ``limit_low_q``, ``limit_high_q``
+     - 32 each
      - 32 each
      - ``SEAL_LIMIT``, clock gated
    * - ``u_holds.written_count_q``
      - 18
+     - 18
      - counts of the last write of each hold table
-   * - ``u_loader.zeroize_pulse_q``, ``salts_equal_q``, ``record_open_q``, ``pending_q``, ``grace_us_q``, ``active_q``
+   * - ``u_loader.zeroize_pulse_q``, ``record_open_q``, ``pending_q``, ``grace_us_q``, ``active_q``
+     - 16 each
      - 16 each
      - per-context flags read in parallel, and ``SEAL_GRACE``
