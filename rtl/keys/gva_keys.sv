@@ -107,7 +107,7 @@ module gva_keys
   // Loader connections
   logic                               block_lookups;
   logic            [   NUM_SLOTS-1:0] slot_clear;
-  logic            [   NUM_SLOTS-1:0] link_clear;
+  logic                               link_down;
   context_mask_t                      context_zeroize;
   logic                               slot_set;
   logic            [SLOT_INDEX_W-1:0] slot_set_index;
@@ -183,7 +183,7 @@ module gva_keys
       .stage2_busy           (stage2_valid),
       .block_lookups         (block_lookups),
       .slot_clear            (slot_clear),
-      .link_clear            (link_clear),
+      .link_down             (link_down),
       .context_zeroize       (context_zeroize),
       .keys_seal_zeroize     (keys_seal_zeroize),
       .slot_set              (slot_set),
@@ -252,7 +252,7 @@ module gva_keys
       .table_init_write     (table_init_write),
       .table_init_context   (table_init_context),
       .slot_valid           (slot_valid_q),
-      .slot_valid_now       (slot_valid_now),
+      .link_down            (link_down),
       .context_active       (active_q),
       .pending              (pending_q),
       .record_open          (record_open_q),
@@ -312,7 +312,7 @@ module gva_keys
     end
   end
 
-  assign slot_valid_now = slot_valid_q & ~link_clear;
+  assign slot_valid_now = slot_valid_q & ~{NUM_SLOTS{link_down}};
 
   // A pending rollover waits for the record boundary and the other slot
   always_comb begin

@@ -32,7 +32,7 @@ module gva_keys_grace
   logic [      TIME_W-1:0] deadline_age;
   logic [NUM_CONTEXTS-1:0] grace_running_q;
 
-  // Sweep: read in one cycle, check in the next
+  // Sweep, which reads in one cycle and checks in the next
   logic [   CONTEXT_W-1:0] sweep_context_q;
   logic [   CONTEXT_W-1:0] check_context_q;
   logic                    check_stale_q;
@@ -50,7 +50,7 @@ module gva_keys_grace
     end
   end
 
-  // Store the deadline of a rollover: G + 1 ticks, so that at least G whole microseconds pass
+  // Store the deadline of a rollover, G + 1 ticks on, so that at least G whole microseconds pass
   assign deadline_write = microseconds_q + TIME_W'(grace_us) + 1'b1;
 
   gva_ram_1r1w #(

@@ -57,7 +57,7 @@ module gva_keys_loader
 
     // Valid bits and contexts cleared in this cycle
     output logic          [NUM_SLOTS-1:0] slot_clear,
-    output logic          [NUM_SLOTS-1:0] link_clear,
+    output logic                          link_down,
     output context_mask_t                 context_zeroize,
     output context_mask_t                 keys_seal_zeroize,
 
@@ -235,7 +235,7 @@ module gva_keys_loader
     end
   end
 
-  assign link_clear = {NUM_SLOTS{link_event}};
+  assign link_down = link_event;
 
   // Sweep one word per cycle once the pipeline is empty
   assign sweep_step = (state_q == LOADER_SWEEP) && !stage1_busy && !stage2_busy;

@@ -37,7 +37,7 @@ module gva_keys_lookup
     // Lookup result, shared by the three clients
     output gva_key_result_t keys_seal_result,
 
-    // Loader: lookup block, H store write and table scrub
+    // Lookup block, H store write and table scrub of the loader
     input logic                 block_lookups,
     input logic                 h_write,
     input logic [ H_ADDR_W-1:0] h_write_addr,
@@ -47,7 +47,7 @@ module gva_keys_lookup
 
     // Context flags
     input logic [   NUM_SLOTS-1:0] slot_valid,
-    input logic [   NUM_SLOTS-1:0] slot_valid_now,
+    input logic                    link_down,
     input logic [NUM_CONTEXTS-1:0] context_active,
     input logic [NUM_CONTEXTS-1:0] pending,
     input logic [NUM_CONTEXTS-1:0] record_open,
@@ -169,6 +169,9 @@ module gva_keys_lookup
   logic                               stage1_slot;
   lookup_status_e                     stage1_status;
   logic                               stage1_key_ok;
+  logic                               stage1_valid_slot0;
+  logic                               stage1_valid_slot1;
+  logic                               stage1_slot_valid;
   logic            [      WORD_W-1:0] stage1_read_data;
   epoch_t                             stage1_epoch_new;
   logic            [      WORD_W-1:0] stage1_operand_next;
@@ -260,7 +263,8 @@ module gva_keys_lookup
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       lookup_eligible[client] = lookup_valid[client] && !block_lookups && !register_in_flight &&
           !take_register && !take_rollover &&
-          !busy_contexts[lookup_request[client].context_id[CONTEXT_W-1:0]];
+          !(stage1_writes && (lookup_request[client].context_id[CONTEXT_W-1:0] == stage1_context_q)) &&
+          !(stage2_writes && (lookup_request[client].context_id[CONTEXT_W-1:0] == stage2_context_q));
     end
   end
 
@@ -432,13 +436,17 @@ module gva_keys_lookup
 
   assign stage1_index = {stage1_context_q, stage1_slot};
 
+  // Valid bits of the context, cleared in the cycle of a link-down
+  assign stage1_valid_slot0 = slot_valid[{stage1_context_q, 1'b0}];
+  assign stage1_valid_slot1 = slot_valid[{stage1_context_q, 1'b1}];
+  assign stage1_slot_valid = (stage1_slot ? stage1_valid_slot1 : stage1_valid_slot0) && !link_down;
+
   always_comb begin
     stage1_status = LOOKUP_OK;
     if ((stage1_op_q == LOOKUP_RECEIVE || stage1_op_q == LOOKUP_READ) &&
         !stage1_epoch_current && !stage1_epoch_previous) begin
       stage1_status = LOOKUP_BAD_EPOCH;
-    end else if (!slot_valid_now[stage1_index] ||
-                 (stage1_op_q != LOOKUP_SLOT && stage1_salts_equal)) begin
+    end else if (!stage1_slot_valid || (stage1_op_q != LOOKUP_SLOT && stage1_salts_equal)) begin
       stage1_status = LOOKUP_NO_KEY;
     end
   end
@@ -502,7 +510,7 @@ module gva_keys_lookup
     stage2_set_pending_q <= (stage1_step_q == STEP_REGISTER) && request.write &&
         (request_target == TARGET_CONTROL) &&
         request.byte_enable[0] && request.data[0] &&
-        slot_valid_now[{stage1_context_q, !stage1_active}];
+        (stage1_active ? stage1_valid_slot0 : stage1_valid_slot1) && !link_down;
     stage2_target_q <= request_target;
     stage2_operand_q <= stage1_operand_next;
   end
