@@ -296,8 +296,8 @@ sizes (see the formal notes, section "Record counters").
 Area
 ----
 
-``make synth`` synthesizes the unit alone (the gva_keys entry of ``tools/synth.sh``) to 4,077
-cells, 465 of them flip-flops, with 7 ps of slack, against 5,498 cells and 548 flip-flops before
+``make synth`` synthesizes the unit alone (the gva_keys entry of ``tools/synth.sh``) to 4,011
+cells, 465 of them flip-flops, with 6 ps of slack, against 5,498 cells and 548 flip-flops before
 the shared result bus, the grace sweep and the split, and a plan budget of 3,500, which is not
 met. 136 of the cells are buffers on the constant fields of the key-load request, which vanish
 in the whole design. The single result bus removed the two extra copies of the result, which

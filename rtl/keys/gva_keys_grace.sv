@@ -37,7 +37,6 @@ module gva_keys_grace
   logic [   CONTEXT_W-1:0] check_context_q;
   logic                    check_stale_q;
   logic                    read_touched;
-  logic                    check_touched;
   logic                    check_expired;
   logic                    grace_end;
 
@@ -67,12 +66,11 @@ module gva_keys_grace
       .read_data   (deadline_read)
   );
 
-  // A rollover or zeroize of the swept context in the read cycle makes the read stale, and one
-  // in the check cycle overrides the check. Either way the step is skipped until the next pass.
+  // A rollover or zeroize of the swept context in the read cycle makes the read stale, so the
+  // step is skipped until the next pass. One in the check cycle wins over the check in the
+  // flag update below.
   assign read_touched = (rollover_valid && (rollover_context == sweep_context_q)) ||
       context_zeroize[sweep_context_q];
-  assign check_touched = (rollover_valid && (rollover_context == check_context_q)) ||
-      context_zeroize[check_context_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,8 +88,7 @@ module gva_keys_grace
   // End grace once the deadline has passed
   assign deadline_age = microseconds_q - deadline_read;
   assign check_expired = !deadline_age[TIME_W-1];
-  assign grace_end = grace_running_q[check_context_q] && check_expired && !check_stale_q &&
-      !check_touched;
+  assign grace_end = grace_running_q[check_context_q] && check_expired && !check_stale_q;
 
   // Grace-running flags
   always_ff @(posedge clk or negedge rst_n) begin
