@@ -130,7 +130,10 @@ module gva_seal_read
   logic                          response_bad_valid;
   tag_t                          response_tag;
   logic                          response_last_valid;
+  logic                          response_open;
+  tag_t                          response_open_tag;
   logic                          prep_room;
+  logic                          zeroize_busy;
 
   gva_seal_read_start #(
       .NUM_TAGS    (NUM_TAGS),
@@ -144,6 +147,7 @@ module gva_seal_read
       .meta_line_valid      (meta_line_valid),
       .meta_line            (npt_rd_line),
       .prep_room            (prep_room),
+      .zeroize_busy         (zeroize_busy),
       .rd_keys_lookup_valid (rd_keys_lookup_valid),
       .keys_rd_lookup_ready (keys_rd_lookup_ready),
       .rd_keys_lookup       (rd_keys_lookup),
@@ -177,7 +181,9 @@ module gva_seal_read
       .keystream_write_data (keystream_write_data),
       .response_bad_valid   (response_bad_valid),
       .response_tag         (response_tag),
-      .response_last_valid  (response_last_valid)
+      .response_last_valid  (response_last_valid),
+      .response_open        (response_open),
+      .response_open_tag    (response_open_tag)
   );
 
   // Keystream buffer, read by the completion buffer at {tag, line}
@@ -203,7 +209,6 @@ module gva_seal_read
   tag_mask_t      checked_q;
   tag_mask_t      failed_q;
   tag_mask_t      aes_pending_q;
-  tag_mask_t      ekj0_ready_q;
   tag_mask_t      live_d;
   tag_mask_t      owed_d;
   tag_mask_t      held_d;
@@ -211,7 +216,6 @@ module gva_seal_read
   tag_mask_t      checked_d;
   tag_mask_t      failed_d;
   tag_mask_t      aes_pending_d;
-  tag_mask_t      ekj0_ready_d;
   context_index_t context_q         [NUM_TAGS];
   tag_mask_t      dead;
   tag_mask_t      start_mask;
@@ -264,7 +268,10 @@ module gva_seal_read
       .ekj0_write_data       (ekj0_write_data),
       .prep_room             (prep_room),
       .dead                  (dead),
-      .ekj0_ready            (ekj0_ready_q),
+      .held                  (held_q),
+      .aes_pending           (aes_pending_q),
+      .response_open         (response_open),
+      .response_open_tag     (response_open_tag),
       .release_mask          (release_mask),
       .rd_ghash_blk_valid    (rd_ghash_blk_valid),
       .rd_ghash_blk          (rd_ghash_blk),
@@ -323,9 +330,35 @@ module gva_seal_read
   // Lines of a released or failed record are dropped
   assign dead = ~live_q | failed_q;
 
+  // Zeroized contexts are taken one per cycle, lowest first, and the records of the one taken
+  // fail. Until the last is taken, no record starts and no record of a waiting context passes.
+  logic           [NUM_CONTEXTS-1:0] zeroize_pending_q;
+  logic           [NUM_CONTEXTS-1:0] zeroize_pick_mask;
+  context_index_t                    zeroize_pick;
+
+  always_comb begin
+    zeroize_pick = '0;
+    for (int index = NUM_CONTEXTS - 1; index >= 0; index--) begin
+      if (zeroize_pending_q[index]) begin
+        zeroize_pick = context_index_t'(index);
+      end
+    end
+  end
+
+  assign zeroize_busy = zeroize_pending_q != '0;
+  assign zeroize_pick_mask = zeroize_busy ? (NUM_CONTEXTS'(1) << zeroize_pick) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zeroize_pending_q <= '0;
+    end else begin
+      zeroize_pending_q <= (zeroize_pending_q & ~zeroize_pick_mask) | keys_seal_zeroize;
+    end
+  end
+
   always_comb begin
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      zeroize_hit[tag] = keys_seal_zeroize[context_q[tag]];
+      zeroize_hit[tag] = zeroize_busy && (context_q[tag] == zeroize_pick);
     end
   end
 
@@ -344,7 +377,6 @@ module gva_seal_read
 
     aes_pending_d = (aes_pending_q |
                      start_mask) & ~tag_bit(response_last_valid, response_tag) & ~lookup_fail_mask;
-    ekj0_ready_d = (ekj0_ready_q & ~start_mask) | tag_bit(ekj0_write_valid, ekj0_write_tag);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,7 +388,6 @@ module gva_seal_read
       checked_q     <= '0;
       failed_q      <= '0;
       aes_pending_q <= '0;
-      ekj0_ready_q  <= '0;
     end else begin
       live_q        <= live_d;
       owed_q        <= owed_d;
@@ -365,7 +396,6 @@ module gva_seal_read
       checked_q     <= checked_d;
       failed_q      <= failed_d;
       aes_pending_q <= aes_pending_d;
-      ekj0_ready_q  <= ekj0_ready_d;
     end
   end
 
@@ -406,7 +436,7 @@ module gva_seal_read
   assign result_load_tag = check_now ? check_tag : candidate_tag;
   assign result_load_context = check_now ? check_context_q : context_q[candidate_tag];
   assign result_load_drop = ctx_quarantined[result_load_context];
-  assign result_load_pass = !result_load_drop &&
+  assign result_load_pass = !result_load_drop && !zeroize_pending_q[result_load_context] &&
       !failed_q[result_load_tag] && (!check_now || check_match);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -40,7 +40,10 @@ module gva_seal_read_hash
 
     // Record state of the verifier
     input logic [NUM_TAGS-1:0] dead,
-    input logic [NUM_TAGS-1:0] ekj0_ready,
+    input logic [NUM_TAGS-1:0] held,
+    input logic [NUM_TAGS-1:0] aes_pending,
+    input logic                response_open,
+    input logic [   TAG_W-1:0] response_open_tag,
     input logic [NUM_TAGS-1:0] release_mask,
 
     // GHASH
@@ -136,19 +139,20 @@ module gva_seal_read_hash
   end
 
   // Head of the queue and the line behind it, which may be arriving now
-  logic      [LINE_PTR_W-1:0] head_index;
-  logic      [LINE_PTR_W-1:0] next_index;
-  logic                       head_valid;
-  tag_t                       head_tag;
-  logic                       head_last;
-  logic                       head_discard;
-  logic                       head_ready;
-  logic                       next_queued;
-  logic                       next_valid;
-  tag_t                       next_tag;
-  logic                       next_last;
-  logic                       next_continues;
-  tag_mask_t                  hashing_q;
+  logic [LINE_PTR_W-1:0] head_index;
+  logic [LINE_PTR_W-1:0] next_index;
+  logic                  head_valid;
+  tag_t                  head_tag;
+  logic                  head_last;
+  logic                  head_discard;
+  logic                  head_ready;
+  logic                  next_queued;
+  logic                  next_valid;
+  tag_t                  next_tag;
+  logic                  next_last;
+  logic                  next_continues;
+  logic                  head_preparing;
+  logic                  head_ekj0_ready;
 
   assign head_index = queue_read_q[LINE_PTR_W-1:0];
   assign next_index = head_index + 1'b1;
@@ -157,9 +161,13 @@ module gva_seal_read_hash
   assign head_last = queue_last_q[head_index];
   assign head_discard = head_valid && dead[head_tag];
 
-  // The last line waits for E(K,J0), because it ends the hash by itself
-  assign head_ready = head_valid && !dead[head_tag] && hashing_q[head_tag] &&
-      (!head_last || ekj0_ready[head_tag]);
+  // A record takes lines once its lookup was good and its L times H is saved. The last line
+  // also waits for E(K,J0), because it ends the hash by itself. Responses come back in issue
+  // order, so E(K,J0) is in once the record has no response left or is the one being answered.
+  assign head_ekj0_ready = !aes_pending[head_tag] ||
+      (response_open && (response_open_tag == head_tag));
+  assign head_ready = head_valid && !dead[head_tag] && held[head_tag] && !head_preparing &&
+      (!head_last || head_ekj0_ready);
 
   assign next_queued = queue_count > line_ptr_t'(1);
   assign next_valid = next_queued || (queue_count == line_ptr_t'(1) && queue_push);
@@ -242,15 +250,6 @@ module gva_seal_read_hash
   always_ff @(posedge clk) begin
     if (prep_push) begin
       prep_tag_q[prep_write_q[PREP_PTR_W-1:0]] <= lookup_done_tag;
-    end
-  end
-
-  // A record takes lines once its L times H is saved
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hashing_q <= '0;
-    end else begin
-      hashing_q <= (hashing_q & ~tag_bit(start_valid, start_tag)) | tag_bit(times_save, save_tag);
     end
   end
 
@@ -434,12 +433,32 @@ module gva_seal_read_hash
     end
   end
 
-  assign save_tag = engine_tag_q[1];
+  assign save_tag   = engine_tag_q[1];
   assign times_save = ghash_rd_save_valid && engine_times_q[1];
 
+  // Find the head's record among the preparations still queued, loaded or in the engine
+  logic [PREP_PTR_W-1:0] prep_offset;
+
+  always_comb begin
+    head_preparing = issue_valid_q && (issue_kind_q == BLOCK_LENGTH) && (issue_tag_q == head_tag);
+    prep_offset = '0;
+    for (int entry = 0; entry < PREP_DEPTH; entry++) begin
+      prep_offset = PREP_PTR_W'(entry) - prep_read_q[PREP_PTR_W-1:0];
+      if ((prep_tag_q[entry] == head_tag) &&
+          ((PREP_PTR_W + 1)'(prep_offset) < prep_write_q - prep_read_q)) begin
+        head_preparing = 1'b1;
+      end
+    end
+    for (int stage = 0; stage < 2; stage++) begin
+      if (engine_times_q[stage] && (engine_tag_q[stage] == head_tag)) begin
+        head_preparing = 1'b1;
+      end
+    end
+  end
+
   // Present the block; a resumed record waits for a save still on its way
-  assign issue_fresh = (issue_kind_q == BLOCK_AAD) || (issue_kind_q == BLOCK_LENGTH);
-  assign issue_first = issue_fresh || !chain_valid_q || (chain_tag_q != issue_tag_q);
+  assign issue_fresh  = (issue_kind_q == BLOCK_AAD) || (issue_kind_q == BLOCK_LENGTH);
+  assign issue_first  = issue_fresh || !chain_valid_q || (chain_tag_q != issue_tag_q);
   assign issue_resume = issue_first && !issue_fresh;
   assign save_pending = engine_valid_q[1] && (engine_tag_q[1] == issue_tag_q);
 

@@ -24,6 +24,7 @@ module gva_seal_read_start
     input  logic           meta_line_valid,
     input  gva_rd_line_t   meta_line,
     input  logic           prep_room,
+    input  logic           zeroize_busy,
 
     // Keys
     output logic            rd_keys_lookup_valid,
@@ -69,7 +70,9 @@ module gva_seal_read_start
     output logic [      DATA_W-1:0] keystream_write_data,
     output logic                    response_bad_valid,
     output logic [       TAG_W-1:0] response_tag,
-    output logic                    response_last_valid
+    output logic                    response_last_valid,
+    output logic                    response_open,
+    output logic [       TAG_W-1:0] response_open_tag
 );
 
   localparam int unsigned META_ADDR_W = META_SLOT_W + LINE_INDEX_W;
@@ -117,7 +120,7 @@ module gva_seal_read_start
   // Take a record and read its counter line, then its tag line. A record is taken only while
   // the lookup stage is idle, so both lines are read in the two cycles after the take, before
   // the tracker can give the metadata slot to another group. The take also waits for room in
-  // the hash stage's preparation queue, which the lookup fills.
+  // the hash stage's preparation queue, which the lookup fills, and for the end of a zeroize.
   logic   fetch_valid_q;
   logic   fetch_tag_line_q;
   fetch_t fetch_q;
@@ -126,7 +129,7 @@ module gva_seal_read_start
   logic   lookup_idle;
   logic   fetch_clk;
 
-  assign rd_npt_record_ready = !fetch_valid_q && lookup_idle && prep_room;
+  assign rd_npt_record_ready = !fetch_valid_q && lookup_idle && prep_room && !zeroize_busy;
   assign record_take = npt_rd_record_valid && rd_npt_record_ready;
   assign counter_step = fetch_valid_q && !fetch_tag_line_q;
 
@@ -365,6 +368,20 @@ module gva_seal_read_start
       response_index_q <= response_last_valid ? '0 : response_index_q + 1'b1;
     end
   end
+
+  // Keep the tag of the record between its J0 and its last block
+  logic [TAG_W-1:0] response_open_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_open_tag_q <= '0;
+    end else if (ekj0_write_valid) begin
+      response_open_tag_q <= response_tag;
+    end
+  end
+
+  assign response_open = response_index_q != '0;
+  assign response_open_tag = response_open_tag_q;
 
   assign response_j0 = (response_index_q == '0);
   assign response_tag = aes_rd_rsp.tag[TAG_W-1:0];
