@@ -8,32 +8,55 @@ module gva_seal_read_sva
   import gva_aes_pkg::aes_rsp_t;
 #(
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
     /* verilator lint_on VARHIDDEN */
+    localparam int unsigned TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam int unsigned CONTEXT_BITS = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
+    localparam int unsigned LINE_DEPTH = 16,
+    localparam int unsigned LINE_PTR_W = $clog2(LINE_DEPTH)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           npt_rd_record_valid,
-    input gva_rd_record_t                 npt_rd_record,
-    input logic                           rd_npt_record_ready,
-    input logic                           npt_rd_line_valid,
-    input gva_rd_line_t                   npt_rd_line,
-    input logic                           rd_npt_line_ready,
-    input logic                           rd_npt_result_valid,
-    input gva_rd_result_t                 rd_npt_result,
-    input logic                           npt_rd_result_ready,
-    input logic                           npt_rd_release_valid,
-    input tag_index_t                     npt_rd_release_tag,
-    input logic            [NUM_TAGS-1:0] rd_npt_busy,
-    input logic                           rd_keys_lookup_valid,
-    input logic                           keys_rd_lookup_ready,
-    input gva_key_lookup_t                rd_keys_lookup,
-    input logic                           keys_rd_result_valid,
-    input logic                           rd_aes_req_valid,
-    input logic                           aes_rd_req_ready,
-    input aes_req_t                       rd_aes_req,
-    input logic                           aes_rd_rsp_valid,
-    input aes_rsp_t                       aes_rd_rsp
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               npt_rd_record_valid,
+    input gva_rd_record_t                     npt_rd_record,
+    input logic                               rd_npt_record_ready,
+    input logic                               npt_rd_line_valid,
+    input gva_rd_line_t                       npt_rd_line,
+    input logic                               rd_npt_line_ready,
+    input logic                               rd_npt_result_valid,
+    input gva_rd_result_t                     rd_npt_result,
+    input logic                               npt_rd_result_ready,
+    input logic                               npt_rd_release_valid,
+    input tag_index_t                         npt_rd_release_tag,
+    input logic            [    NUM_TAGS-1:0] rd_npt_busy,
+    input logic                               rd_keys_lookup_valid,
+    input logic                               keys_rd_lookup_ready,
+    input gva_key_lookup_t                    rd_keys_lookup,
+    input logic                               keys_rd_result_valid,
+    input logic                               rd_aes_req_valid,
+    input logic                               aes_rd_req_ready,
+    input aes_req_t                           rd_aes_req,
+    input logic                               aes_rd_rsp_valid,
+    input aes_rsp_t                           aes_rd_rsp,
+    input logic            [NUM_CONTEXTS-1:0] keys_seal_zeroize,
+
+    // Hash stage
+    input logic                line_push,
+    input logic                line_pop,
+    input logic [LINE_PTR_W:0] line_write,
+    input logic [LINE_PTR_W:0] line_read,
+    input logic [     TAG_W:0] line_pushed,
+    input logic [     TAG_W:0] line_head,
+    input logic [     TAG_W:0] line_next,
+    input logic                hash_load_data,
+    input logic [   TAG_W-1:0] hash_load_tag,
+    input logic                length_sent,
+    input logic                length_save,
+    input logic                length_saved,
+    input logic [   TAG_W-1:0] length_saved_tag,
+    input logic                ekj0_write,
+    input logic [   TAG_W-1:0] ekj0_write_tag
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -172,10 +195,108 @@ module gva_seal_read_sva
     assert property (result_here && rd_npt_result.pass |-> aes_count_q[tag] == '0);
   end
 
+  // A pass only when no zeroize of the record's context came before the cycle its result was
+  // formed in. A zeroize in the cycle of the record start or of the result is a race either
+  // way.
+  logic       [NUM_TAGS-1:0] zeroized_q;
+  logic       [NUM_TAGS-1:0] zeroized_past_q;
+  context_t                  record_context_q[NUM_TAGS];
+  logic                      offer_valid_q;
+  tag_index_t                offer_tag_q;
+  logic                      offer_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_tag_q   <= '0;
+    end else begin
+      offer_valid_q <= rd_npt_result_valid && !npt_rd_result_ready;
+      offer_tag_q   <= rd_npt_result.tag;
+    end
+  end
+
+  assign offer_new = rd_npt_result_valid && !(offer_valid_q && (offer_tag_q == rd_npt_result.tag));
+
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : gen_zeroize
+    logic start_here;
+
+    assign start_here = record_fire && (npt_rd_record.tag == tag_index_t'(tag));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        zeroized_q[tag]       <= 1'b0;
+        zeroized_past_q[tag]  <= 1'b0;
+        record_context_q[tag] <= '0;
+      end else begin
+        if (start_here) begin
+          zeroized_q[tag]       <= 1'b0;
+          record_context_q[tag] <= npt_rd_record.context_id;
+        end else if (keys_seal_zeroize[record_context_q[tag][CONTEXT_BITS-1:0]]) begin
+          zeroized_q[tag] <= 1'b1;
+        end
+        zeroized_past_q[tag] <= zeroized_q[tag] && !start_here;
+      end
+    end
+  end
+
+  a_pass_before_zeroize :
+  assert property (offer_new && rd_npt_result.pass |->
+                   !zeroized_past_q[rd_npt_result.tag[TAG_W-1:0]]);
+
+  // The hash stage's head line and the line behind it are the queued words
+  logic [TAG_W:0] line_words_q[LINE_DEPTH];
+  logic [LINE_PTR_W:0] line_count;
+
+  assign line_count = line_write - line_read;
+
+  always_ff @(posedge clk) begin
+    if (line_push) begin
+      line_words_q[line_write[LINE_PTR_W-1:0]] <= line_pushed;
+    end
+  end
+
+  a_line_head :
+  assert property (line_count != '0 |-> line_head == line_words_q[line_read[LINE_PTR_W-1:0]]);
+  a_line_next :
+  assert property (line_count > (LINE_PTR_W + 1)'(1) |->
+                   line_next == line_words_q[LINE_PTR_W'(line_read[LINE_PTR_W-1:0] + 1'b1)]);
+  a_line_pop :
+  assert property (line_pop |-> line_count != '0);
+
+  // Lines of a record go to the engine only after its L times H is saved, and its last line
+  // only after E(K,J0) is in
+  logic [NUM_TAGS-1:0] length_saved_q;
+  logic [NUM_TAGS-1:0] ekj0_in_q;
+  logic [NUM_TAGS-1:0] start_mask;
+
+  assign start_mask = record_fire ? (NUM_TAGS'(1) << npt_rd_record.tag[TAG_W-1:0]) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length_saved_q <= '0;
+      ekj0_in_q      <= '0;
+    end else begin
+      length_saved_q <= (length_saved_q & ~start_mask) |
+          (length_saved ? (NUM_TAGS'(1) << length_saved_tag) : '0);
+      ekj0_in_q <= (ekj0_in_q & ~start_mask) | (ekj0_write ? (NUM_TAGS'(1) << ekj0_write_tag) : '0);
+    end
+  end
+
+  a_line_after_length :
+  assert property (hash_load_data |-> length_saved_q[hash_load_tag]);
+  a_last_after_ekj0 :
+  assert property (hash_load_data && line_head[TAG_W] |-> ekj0_in_q[hash_load_tag]);
+
+  // Every L times H block is saved two cycles after it is issued, the cycle after it leaves
+  // the first engine stage
+  a_length_saved :
+  assert property (length_sent |=> length_save);
+
 endmodule
 
 bind gva_seal_read gva_seal_read_sva #(
-    .NUM_TAGS(NUM_TAGS)
+    .NUM_TAGS    (NUM_TAGS),
+    .NUM_CONTEXTS(NUM_CONTEXTS)
 ) u_gva_seal_read_sva (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -199,5 +320,21 @@ bind gva_seal_read gva_seal_read_sva #(
     .aes_rd_req_ready    (aes_rd_req_ready),
     .rd_aes_req          (rd_aes_req),
     .aes_rd_rsp_valid    (aes_rd_rsp_valid),
-    .aes_rd_rsp          (aes_rd_rsp)
+    .aes_rd_rsp          (aes_rd_rsp),
+    .keys_seal_zeroize   (keys_seal_zeroize),
+    .line_push           (u_hash.queue_push),
+    .line_pop            (u_hash.queue_pop),
+    .line_write          (u_hash.queue_write_q),
+    .line_read           (u_hash.queue_read_q),
+    .line_pushed         (u_hash.data_word),
+    .line_head           (u_hash.head_q),
+    .line_next           (u_hash.next_word),
+    .hash_load_data      (u_hash.queue_pop && !u_hash.head_discard),
+    .hash_load_tag       (u_hash.load_tag),
+    .length_sent         (u_hash.engine_times_q[0]),
+    .length_save         (ghash_rd_save_valid),
+    .length_saved        (u_hash.times_save),
+    .length_saved_tag    (u_hash.save_tag),
+    .ekj0_write          (ekj0_write_valid),
+    .ekj0_write_tag      (ekj0_write_tag)
 );

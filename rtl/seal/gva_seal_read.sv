@@ -113,7 +113,8 @@ module gva_seal_read
   logic                          record_write_valid;
   tag_t                          record_write_tag;
   logic     [       BLOCK_W-1:0] record_write_expected;
-  epoch_t                        record_write_epoch;
+  logic                          epoch_write_valid;
+  epoch_t                        epoch_write_data;
   logic                          lookup_done_valid;
   tag_t                          lookup_done_tag;
   logic                          lookup_done_ok;
@@ -165,7 +166,8 @@ module gva_seal_read
       .record_write_valid   (record_write_valid),
       .record_write_tag     (record_write_tag),
       .record_write_expected(record_write_expected),
-      .record_write_epoch   (record_write_epoch),
+      .epoch_write_valid    (epoch_write_valid),
+      .epoch_write_data     (epoch_write_data),
       .lookup_done_valid    (lookup_done_valid),
       .lookup_done_tag      (lookup_done_tag),
       .lookup_done_ok       (lookup_done_ok),
@@ -257,7 +259,8 @@ module gva_seal_read
       .record_write_valid    (record_write_valid),
       .record_write_tag      (record_write_tag),
       .record_write_expected (record_write_expected),
-      .record_write_epoch    (record_write_epoch),
+      .epoch_write_valid     (epoch_write_valid),
+      .epoch_write_data      (epoch_write_data),
       .lookup_done_valid     (lookup_done_valid),
       .lookup_done_tag       (lookup_done_tag),
       .lookup_done_ok        (lookup_done_ok),

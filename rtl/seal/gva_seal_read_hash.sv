@@ -27,7 +27,8 @@ module gva_seal_read_hash
     input  logic                          record_write_valid,
     input  logic     [         TAG_W-1:0] record_write_tag,
     input  logic     [       BLOCK_W-1:0] record_write_expected,
-    input  epoch_t                        record_write_epoch,
+    input  logic                          epoch_write_valid,
+    input  epoch_t                        epoch_write_data,
     input  logic                          lookup_done_valid,
     input  logic     [         TAG_W-1:0] lookup_done_tag,
     input  logic                          lookup_done_ok,
@@ -89,24 +90,29 @@ module gva_seal_read_hash
     return valid ? (tag_mask_t'(1) << tag) : '0;
   endfunction
 
-  // Line queue: tags and last flags in flops, data in a register file
-  tag_t                       queue_tag_q      [LINE_DEPTH];
-  logic      [LINE_DEPTH-1:0] queue_last_q;
-  line_ptr_t                  queue_write_q;
-  line_ptr_t                  queue_read_q;
-  line_ptr_t                  queue_count;
-  line_ptr_t                  queue_count_next;
-  line_ptr_t                  queue_write_next;
-  logic                       line_ready_q;
-  logic                       queue_push;
-  logic                       queue_pop;
-  logic                       data_last;
-  logic      [    DATA_W-1:0] queue_read_data;
+  // Line queue: data, tags and last flags in register files
+  typedef struct packed {
+    logic last;
+    tag_t tag;
+  } line_word_t;
+
+  line_ptr_t               queue_write_q;
+  line_ptr_t               queue_read_q;
+  line_ptr_t               queue_count;
+  line_ptr_t               queue_count_next;
+  line_ptr_t               queue_write_next;
+  logic                    line_ready_q;
+  logic                    queue_push;
+  logic                    queue_pop;
+  logic                    data_last;
+  line_word_t              data_word;
+  logic       [DATA_W-1:0] queue_read_data;
 
   assign line_ready = line_ready_q;
   assign queue_push = data_line_valid;
   // A record sits at its own offset in the slot, so only the low line bits count
   assign data_last = data_line.line[LINE_W-1:0] == LINE_W'(LAST_LINE);
+  assign data_word = '{last: data_last, tag: tag_t'(data_line.tag)};
   assign queue_count = queue_write_q - queue_read_q;
   assign queue_write_next = queue_write_q + line_ptr_t'(queue_push);
   assign queue_count_next = queue_write_next - queue_read_q - line_ptr_t'(queue_pop);
@@ -125,40 +131,34 @@ module gva_seal_read_hash
     end
   end
 
-  // Entries are reset so that the head never shows an unknown tag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int entry = 0; entry < LINE_DEPTH; entry++) begin
-        queue_tag_q[entry] <= '0;
-      end
-      queue_last_q <= '0;
-    end else if (queue_push) begin
-      queue_tag_q[queue_write_q[LINE_PTR_W-1:0]]  <= tag_t'(data_line.tag);
-      queue_last_q[queue_write_q[LINE_PTR_W-1:0]] <= data_last;
-    end
-  end
-
-  // Head of the queue and the line behind it, which may be arriving now
-  logic [LINE_PTR_W-1:0] head_index;
-  logic [LINE_PTR_W-1:0] next_index;
-  logic                  head_valid;
-  tag_t                  head_tag;
-  logic                  head_last;
-  logic                  head_discard;
-  logic                  head_ready;
-  logic                  next_queued;
-  logic                  next_valid;
-  tag_t                  next_tag;
-  logic                  next_last;
-  logic                  next_continues;
-  logic                  head_preparing;
-  logic                  head_ekj0_ready;
+  // Head of the queue and the line behind it, which may be arriving now. The head sits in
+  // flops. The line behind it is the output of the word register file, or a flop copy when it
+  // was written too late to be read there.
+  logic       [LINE_PTR_W-1:0] head_index;
+  logic                        head_valid;
+  line_word_t                  head_q;
+  tag_t                        head_tag;
+  logic                        head_last;
+  logic                        head_discard;
+  logic                        head_ready;
+  logic                        next_queued;
+  logic                        next_valid;
+  line_word_t                  next_read_word;
+  line_word_t                  next_copy_q;
+  logic                        next_copied_q;
+  line_word_t                  next_word;
+  tag_t                        next_tag;
+  logic                        next_last;
+  logic                        next_continues;
+  logic                        next_read;
+  logic                        next_copy;
+  logic                        head_preparing;
+  logic                        head_ekj0_ready;
 
   assign head_index = queue_read_q[LINE_PTR_W-1:0];
-  assign next_index = head_index + 1'b1;
   assign head_valid = queue_count != '0;
-  assign head_tag = queue_tag_q[head_index];
-  assign head_last = queue_last_q[head_index];
+  assign head_tag = head_q.tag;
+  assign head_last = head_q.last;
   assign head_discard = head_valid && dead[head_tag];
 
   // A record takes lines once its lookup was good and its L times H is saved. The last line
@@ -171,8 +171,50 @@ module gva_seal_read_hash
 
   assign next_queued = queue_count > line_ptr_t'(1);
   assign next_valid = next_queued || (queue_count == line_ptr_t'(1) && queue_push);
-  assign next_tag = next_queued ? queue_tag_q[next_index] : tag_t'(data_line.tag);
-  assign next_last = next_queued ? queue_last_q[next_index] : data_last;
+  assign next_word = next_copied_q ? next_copy_q : next_read_word;
+  assign next_tag = next_queued ? next_word.tag : data_word.tag;
+  assign next_last = next_queued ? next_word.last : data_word.last;
+
+  // Read the line two behind the head as the head leaves, if it was written a cycle ago or
+  // earlier. A line written right behind the head is copied instead, because a read of its
+  // entry in the same cycle would return the old word.
+  assign next_read = queue_pop && (queue_count > line_ptr_t'(2));
+  assign next_copy = queue_push && (queue_count - line_ptr_t'(queue_pop) == line_ptr_t'(1));
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(line_word_t)),
+      .DEPTH(LINE_DEPTH),
+      .MACRO("fakeregfile_32x46")
+  ) u_line_words (
+      .clk         (clk),
+      .write_enable(queue_push),
+      .write_addr  (queue_write_q[LINE_PTR_W-1:0]),
+      .write_data  (data_word),
+      .read_enable (next_read),
+      .read_addr   (head_index + LINE_PTR_W'(2)),
+      .read_data   (next_read_word)
+  );
+
+  // The head is reset so that it never shows an unknown tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q        <= '0;
+      next_copy_q   <= '0;
+      next_copied_q <= 1'b0;
+    end else begin
+      if (queue_pop) begin
+        head_q <= '{last: next_last, tag: next_tag};
+      end else if (!head_valid && queue_push) begin
+        head_q <= data_word;
+      end
+      if (next_copy) begin
+        next_copy_q   <= data_word;
+        next_copied_q <= 1'b1;
+      end else if (next_read) begin
+        next_copied_q <= 1'b0;
+      end
+    end
+  end
 
   // A line is hashed without a save only when the next line of its record is already here,
   // and never right before the record's last line, which must find the hash in sum form
@@ -298,17 +340,32 @@ module gva_seal_read_hash
   );
 
   gva_ram_1r1w #(
-      .WIDTH(BLOCK_W + EPOCH_W),
+      .WIDTH(BLOCK_W),
       .DEPTH(NUM_TAGS),
       .MACRO("fakeregfile_32x46")
-  ) u_record_words (
+  ) u_expected_words (
       .clk         (clk),
       .write_enable(record_write_valid),
       .write_addr  (record_write_tag),
-      .write_data  ({record_write_expected, record_write_epoch}),
+      .write_data  (record_write_expected),
       .read_enable (load),
       .read_addr   (load_tag),
-      .read_data   ({expected_word, epoch_word})
+      .read_data   (expected_word)
+  );
+
+  // The epoch comes a cycle after the expected tag
+  gva_ram_1r1w #(
+      .WIDTH(EPOCH_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_32x46")
+  ) u_epochs (
+      .clk         (clk),
+      .write_enable(epoch_write_valid),
+      .write_addr  (record_write_tag),
+      .write_data  (epoch_write_data),
+      .read_enable (load),
+      .read_addr   (load_tag),
+      .read_data   (epoch_word)
   );
 
   gva_ram_1r1w #(

@@ -50,7 +50,8 @@ module gva_seal_read_start
     output logic                 record_write_valid,
     output logic   [  TAG_W-1:0] record_write_tag,
     output logic   [BLOCK_W-1:0] record_write_expected,
-    output epoch_t               record_write_epoch,
+    output logic                 epoch_write_valid,
+    output epoch_t               epoch_write_data,
 
     // Lookup outcome
     output logic                   lookup_done_valid,
@@ -117,12 +118,13 @@ module gva_seal_read_start
       .read_data   (meta_read_data)
   );
 
-  // Take a record and read its counter line, then its tag line. A record is taken only while
-  // the lookup stage is idle, so both lines are read in the two cycles after the take, before
+  // Take a record and read its tag line, then its counter line, which then stays on the store's
+  // output for the lookup. A record is taken only while the lookup stage is idle, so both lines
+  // are read in the two cycles after the take, before
   // the tracker can give the metadata slot to another group. The take also waits for room in
   // the hash stage's preparation queue, which the lookup fills, and for the end of a zeroize.
   logic   fetch_valid_q;
-  logic   fetch_tag_line_q;
+  logic   fetch_counter_line_q;
   fetch_t fetch_q;
   logic   record_take;
   logic   counter_step;
@@ -131,31 +133,31 @@ module gva_seal_read_start
 
   assign rd_npt_record_ready = !fetch_valid_q && lookup_idle && prep_room && !zeroize_busy;
   assign record_take = npt_rd_record_valid && rd_npt_record_ready;
-  assign counter_step = fetch_valid_q && !fetch_tag_line_q;
+  assign counter_step = fetch_valid_q && !fetch_counter_line_q;
 
   always_comb begin
     meta_read_enable = 1'b0;
-    meta_read_addr   = {npt_rd_record.meta_slot, npt_rd_record.position, 1'b0};
+    meta_read_addr   = {npt_rd_record.meta_slot, npt_rd_record.position, 1'b1};
     if (record_take) begin
       meta_read_enable = 1'b1;
     end else if (counter_step) begin
       meta_read_enable = 1'b1;
-      meta_read_addr   = {fetch_q.meta_slot, fetch_q.position, 1'b1};
+      meta_read_addr   = {fetch_q.meta_slot, fetch_q.position, 1'b0};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_valid_q    <= 1'b0;
-      fetch_tag_line_q <= 1'b0;
+      fetch_valid_q        <= 1'b0;
+      fetch_counter_line_q <= 1'b0;
     end else if (record_take) begin
-      fetch_valid_q    <= 1'b1;
-      fetch_tag_line_q <= 1'b0;
+      fetch_valid_q        <= 1'b1;
+      fetch_counter_line_q <= 1'b0;
     end else if (counter_step) begin
-      fetch_tag_line_q <= 1'b1;
-    end else if (fetch_tag_line_q) begin
-      fetch_valid_q    <= 1'b0;
-      fetch_tag_line_q <= 1'b0;
+      fetch_counter_line_q <= 1'b1;
+    end else if (fetch_counter_line_q) begin
+      fetch_valid_q        <= 1'b0;
+      fetch_counter_line_q <= 1'b0;
     end
   end
 
@@ -189,9 +191,8 @@ module gva_seal_read_start
   } lookup_state_e;
 
   lookup_state_e lookup_state_q;
-  epoch_t        lookup_epoch_q;
+  epoch_t        lookup_epoch;
   logic          lookup_result;
-  logic          epoch_clk;
 
   assign lookup_result = (lookup_state_q == LOOKUP_WAIT) && keys_rd_result_valid;
   assign lookup_idle = (lookup_state_q == LOOKUP_IDLE);
@@ -201,7 +202,7 @@ module gva_seal_read_start
           op: LOOKUP_READ,
           context_id: fetch_q.context_id,
           slot: 1'b0,
-          epoch: lookup_epoch_q
+          epoch: lookup_epoch
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,23 +229,16 @@ module gva_seal_read_start
     end
   end
 
-  // Counter line: bytes 0-7 counter and 8-11 epoch, both little-endian
-  gva_clock_gate u_epoch_gate (
-      .clk        (clk),
-      .enable     (counter_step),
-      .test_enable(1'b0),
-      .clk_gated  (epoch_clk)
-  );
+  // Counter line: bytes 0-7 counter and 8-11 epoch, both little-endian. It is read last, so it
+  // stays on the store's output until the next take, which waits for the lookup to end.
+  assign lookup_epoch = meta_read_data[RECORD_COUNTER_W+:EPOCH_W];
 
-  always_ff @(posedge epoch_clk) begin
-    lookup_epoch_q <= meta_read_data[RECORD_COUNTER_W+:EPOCH_W];
-  end
-
-  // Store the expected tag beside the epoch
-  assign record_write_valid = fetch_tag_line_q;
+  // Store the expected tag, then the epoch
+  assign record_write_valid = counter_step;
   assign record_write_tag = fetch_q.tag;
   assign record_write_expected = beat_to_block(meta_read_data);
-  assign record_write_epoch = lookup_epoch_q;
+  assign epoch_write_valid = fetch_counter_line_q;
+  assign epoch_write_data = lookup_epoch;
 
   assign lookup_done_valid = lookup_result;
   assign lookup_done_tag = fetch_q.tag;
@@ -312,7 +306,7 @@ module gva_seal_read_start
       .MACRO("fakeregfile_32x46")
   ) u_job_counters (
       .clk         (clk),
-      .write_enable(counter_step),
+      .write_enable(fetch_counter_line_q),
       .write_addr  (job_write_q[TAG_W-1:0]),
       .write_data  (meta_read_data[RECORD_COUNTER_W-1:0]),
       .read_enable (job_read),

@@ -232,7 +232,7 @@ module tb_gva_seal_read;
       .kmgr_keys_valid        (kmgr_keys_valid),
       .keys_kmgr_ready        (keys_kmgr_ready),
       .kmgr_keys_write        (kmgr_keys_write),
-      .enclave_link_up        (1'b1),
+      .enclave_link_up        (enclave_link_up),
       .tick_us                (1'b0),
       .aes_keys_rd_valid      (aes_keys_rd_valid),
       .aes_keys_rd_context    (aes_keys_rd_context),
@@ -429,6 +429,10 @@ module tb_gva_seal_read;
   int line_stall_cycles;
   int length_blocks;
   int last_line_ends;
+  int saved_lines;
+  int lines_waiting;
+  int lines_waiting_peak;
+  logic enclave_link_up;
   int header_every;
   int lines_since_header;
   int result_stall_cycles;
@@ -473,6 +477,18 @@ module tb_gva_seal_read;
         if (rd_ghash_blk.data == GCM_LENGTH_BLOCK) length_blocks++;
         else last_line_ends++;
       end
+      // A fresh block (AAD or L times H) is the only one sent with first and without resume
+      if (rd_ghash_blk_valid && ghash_rd_blk_ready && rd_ghash_blk.pause &&
+          !(rd_ghash_blk.first && !rd_ghash_blk.resume)) begin
+        saved_lines++;
+      end
+      // Data lines taken and not yet hashed, the line in the load stage included
+      if (npt_rd_line_valid && rd_npt_line_ready && npt_rd_line.kind == READ_DATA) lines_waiting++;
+      if (rd_ghash_blk_valid && ghash_rd_blk_ready && !(rd_ghash_blk.first && !rd_ghash_blk.resume)
+          ) begin
+        lines_waiting--;
+      end
+      if (lines_waiting > lines_waiting_peak) lines_waiting_peak = lines_waiting;
       if (rd_npt_result_valid && !npt_rd_result_ready) result_stall_cycles++;
       if (outbound_load && ghash_out_blk_ready) outbound_grants++;
       if (inbound_verify_waiting !== 1'b0) verify_waiting_cycles++;
@@ -1244,6 +1260,102 @@ module tb_gva_seal_read;
     end_test("switch");
   endtask
 
+  // Line queue words at back-to-back lines: a record alone whose lines back up behind the
+  // outbound client, so that the head and the line behind it are refilled from the register
+  // file, then records whose lines switch tag and back in consecutive cycles
+  task automatic test_queue_words();
+    record_t records[$];
+    record_t record;
+    int saved_before;
+    int contexts[4] = '{1, 2, 3, 6};
+    start_test("queue_words");
+    make_record(record, 3, 32'h1200, 0);
+    records.push_back(record);
+    @(negedge clk);
+    outbound_load = 1'b1;
+    saved_before = saved_lines;
+    // Lines dropped by earlier tests were never hashed, and the queue is empty between tests
+    lines_waiting = 0;
+    lines_waiting_peak = 0;
+    run_records(records, 1, 1'b1);
+    $display("tb_gva_seal_read: one record: %0d lines saved, up to %0d lines waiting",
+             saved_lines - saved_before, lines_waiting_peak);
+    // With the next line always queued, only the line before the last is saved
+    check(saved_lines - saved_before == 1, $sformatf(
+          "one record with its lines queued saved %0d lines, expected 1", saved_lines - saved_before
+          ));
+    check(lines_waiting_peak >= 4, $sformatf(
+          "up to %0d lines waited, expected three or more behind the load stage", lines_waiting_peak
+          ));
+    for (int round = 0; round < 4; round++) begin
+      records.delete();
+      for (int i = 0; i < 2 + round % 2; i++) begin
+        make_record(record, contexts[(i+round)%4], 32'(32'h1210 + 4 * round + i), 0);
+        if (round == 2 && i == 0) begin
+          record.ciphertext[16*rand_range(0, 15)+rand_range(0, 15)] ^= 8'h10;
+          record.expect_pass = 1'b0;
+        end
+        records.push_back(record);
+      end
+      @(negedge clk);
+      outbound_load = round < 2;
+      strict_interleave = round % 2 == 0;
+      line_gap_percent = round == 3 ? 20 : 0;
+      run_records(records, records.size(), 1'b1);
+    end
+    outbound_load = 1'b0;
+    strict_interleave = 1'b0;
+    line_gap_percent = 0;
+    register_write(seal_register(contexts[2], CTX_TAG_FAIL_COUNT), 0);
+    register_write(OFFSET_QUARANTINE_STATUS, 32'hFFFF);
+    end_test("queue_words");
+  endtask
+
+  // Every context zeroized at once as the enclave link goes down, with records of three
+  // contexts in mid-record. The contexts are taken one per cycle, and every record fails.
+  task automatic test_zeroize_all();
+    record_t records[$];
+    record_t record;
+    int fails_before;
+    int contexts[3] = '{1, 2, 6};
+    start_test("zeroize_all");
+    fails_before = tag_fail_events;
+    foreach (contexts[i]) begin
+      make_record(record, contexts[i], 32'(32'h1300 + i), 0);
+      record.expect_pass = 1'b0;
+      records.push_back(record);
+    end
+    line_gap_percent = 90;
+    fork
+      run_records(records, 3, 1'b0);
+      begin
+        foreach (records[i]) while (!started[records[i].tag]) @(posedge clk);
+        @(negedge clk);
+        enclave_link_up = 1'b0;
+        repeat (8) @(posedge clk);
+        @(negedge clk);
+        enclave_link_up = 1'b1;
+      end
+    join
+    line_gap_percent = 0;
+    check(tag_fail_events - fails_before == 3, $sformatf(
+          "TAG_FAIL counted %0d times, expected 3", tag_fail_events - fails_before));
+    foreach (contexts[i]) expect_holds(contexts[i], 0, "after the link went down");
+
+    // Keys loaded again give passing records
+    repeat (100) @(posedge clk);
+    foreach (contexts[i]) load_key(contexts[i]);
+    records.delete();
+    foreach (contexts[i]) begin
+      make_record(record, contexts[i], 32'(32'h1310 + i), 0);
+      records.push_back(record);
+    end
+    run_records(records, 3, 1'b1);
+    foreach (contexts[i]) register_write(seal_register(contexts[i], CTX_TAG_FAIL_COUNT), 0);
+    register_write(OFFSET_QUARANTINE_STATUS, 32'hFFFF);
+    end_test("zeroize_all");
+  endtask
+
   // Failures decided after the last line has arrived: a forged last line, and a zeroize that
   // lands between the last line and the end of a keystream slowed by the outbound client
   task automatic test_late_fail();
@@ -1370,6 +1482,10 @@ module tb_gva_seal_read;
     result_stall_cycles = 0;
     length_blocks = 0;
     last_line_ends = 0;
+    saved_lines = 0;
+    lines_waiting = 0;
+    lines_waiting_peak = 0;
+    enclave_link_up = 1'b1;
     header_every = 0;
     lines_since_header = 0;
     strict_interleave = 1'b0;
@@ -1411,6 +1527,8 @@ module tb_gva_seal_read;
     if (only == "" || only == "outbound_load") test_outbound_load();
     if (only == "" || only == "switch") test_switch();
     if (only == "" || only == "late_fail") test_late_fail();
+    if (only == "" || only == "queue_words") test_queue_words();
+    if (only == "" || only == "zeroize_all") test_zeroize_all();
 
     // No inbound record is ever sent here, so verify never waits
     start_test("verify_waiting");
