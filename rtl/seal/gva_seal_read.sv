@@ -133,6 +133,8 @@ module gva_seal_read
   logic                          response_last_valid;
   logic                          response_open;
   tag_t                          response_open_tag;
+  logic                          lookup_open;
+  tag_t                          lookup_open_tag;
   logic                          prep_room;
   logic                          zeroize_busy;
 
@@ -185,7 +187,9 @@ module gva_seal_read
       .response_tag         (response_tag),
       .response_last_valid  (response_last_valid),
       .response_open        (response_open),
-      .response_open_tag    (response_open_tag)
+      .response_open_tag    (response_open_tag),
+      .lookup_open          (lookup_open),
+      .lookup_open_tag      (lookup_open_tag)
   );
 
   // Keystream buffer, read by the completion buffer at {tag, line}
@@ -206,14 +210,12 @@ module gva_seal_read
   // Per-tag record state
   tag_mask_t      live_q;
   tag_mask_t      owed_q;
-  tag_mask_t      held_q;
   tag_mask_t      release_due_q;
   tag_mask_t      checked_q;
   tag_mask_t      failed_q;
   tag_mask_t      aes_pending_q;
   tag_mask_t      live_d;
   tag_mask_t      owed_d;
-  tag_mask_t      held_d;
   tag_mask_t      release_due_d;
   tag_mask_t      checked_d;
   tag_mask_t      failed_d;
@@ -230,7 +232,7 @@ module gva_seal_read
   tag_mask_t      check_fail_mask;
   tag_mask_t      zeroize_hit;
   tag_mask_t      release_pick_mask;
-  tag_mask_t      hold_mask;
+  tag_mask_t      lookup_open_mask;
   tag_mask_t      settle_mask;
   tag_mask_t      hash_busy;
   tag_t           release_pick;
@@ -271,7 +273,8 @@ module gva_seal_read
       .ekj0_write_data       (ekj0_write_data),
       .prep_room             (prep_room),
       .dead                  (dead),
-      .held                  (held_q),
+      .lookup_open           (lookup_open),
+      .lookup_open_tag       (lookup_open_tag),
       .aes_pending           (aes_pending_q),
       .response_open         (response_open),
       .response_open_tag     (response_open_tag),
@@ -327,8 +330,13 @@ module gva_seal_read
   assign lookup_fail_mask = lookup_done_ok ? '0 : lookup_mask;
   assign check_mask = tag_bit(check_valid, check_tag);
   assign check_fail_mask = check_match ? '0 : check_mask;
-  assign hold_mask = held_q | (lookup_done_ok ? lookup_mask : '0);
-  assign settle_mask = ~owed_q | release_mask | result_done_mask;
+  // A record settles when its result is taken or it is released, and its hold is then given
+  // back once its lookup is done. A lookup that comes back after that gives its hold back at
+  // once. Every settled record goes through the release pick, which gives back only a hold
+  // that the record's lookup took.
+  assign lookup_open_mask = tag_bit(lookup_open && !lookup_done_valid, lookup_open_tag);
+  assign settle_mask = ((release_mask | result_done_mask) & owed_q & ~lookup_open_mask) |
+      (lookup_mask & ~owed_q);
 
   // Lines of a released or failed record are dropped
   assign dead = ~live_q | failed_q;
@@ -369,9 +377,7 @@ module gva_seal_read
     live_d = (live_q | start_mask) & ~release_mask;
     owed_d = (owed_q | start_mask) & ~release_mask & ~result_done_mask;
 
-    // A hold is taken by a good lookup and given back once the record is settled
-    held_d = hold_mask & ~settle_mask;
-    release_due_d = (release_due_q & ~release_pick_mask) | (hold_mask & settle_mask);
+    release_due_d = (release_due_q & ~release_pick_mask) | settle_mask;
 
     // A failure decides the record at once, a check when the keystream is complete
     failed_d = (failed_q & ~start_mask) | lookup_fail_mask | check_fail_mask |
@@ -386,7 +392,6 @@ module gva_seal_read
     if (!rst_n) begin
       live_q        <= '0;
       owed_q        <= '0;
-      held_q        <= '0;
       release_due_q <= '0;
       checked_q     <= '0;
       failed_q      <= '0;
@@ -394,7 +399,6 @@ module gva_seal_read
     end else begin
       live_q        <= live_d;
       owed_q        <= owed_d;
-      held_q        <= held_d;
       release_due_q <= release_due_d;
       checked_q     <= checked_d;
       failed_q      <= failed_d;
@@ -464,27 +468,37 @@ module gva_seal_read
   assign rd_npt_result = '{tag: tag_index_t'(result_tag_q), pass: result_pass_q};
 
   // Give back one hold per cycle, from registers because the key store reads its count table
-  // with the release. Only a good lookup takes a hold, so the lookup writes the context and slot
-  // to give back into a register file, which is read with the pick.
-  logic          release_valid_q;
-  tag_t          release_tag_q;
-  gva_slot_ref_t release_word;
+  // with the release. Every lookup writes its outcome, context and slot into a register file,
+  // which is read with the pick.
+  typedef struct packed {
+    logic          held;
+    gva_slot_ref_t slot_ref;
+  } hold_word_t;
+
+  logic       release_valid_q;
+  tag_t       release_tag_q;
+  hold_word_t release_word;
 
   assign release_pick = first_tag(release_due_q);
   assign release_pick_mask = tag_bit(release_due_q != '0, release_pick);
 
   gva_ram_1r1w #(
-      .WIDTH($bits(gva_slot_ref_t)),
+      .WIDTH($bits(hold_word_t)),
       .DEPTH(NUM_TAGS),
       .MACRO("fakeregfile_32x46")
   ) u_holds (
-      .clk         (clk),
+      .clk(clk),
       .write_enable(lookup_done_valid),
-      .write_addr  (lookup_done_tag),
-      .write_data  (gva_slot_ref_t'{context_id: lookup_done_context, slot: lookup_done_slot}),
-      .read_enable (release_due_q != '0),
-      .read_addr   (release_pick),
-      .read_data   (release_word)
+      .write_addr(lookup_done_tag),
+      .write_data(hold_word_t
+'{
+          held: lookup_done_ok,
+          slot_ref: gva_slot_ref_t'{context_id: lookup_done_context, slot: lookup_done_slot}
+      }
+      ),
+      .read_enable(release_due_q != '0),
+      .read_addr(release_pick),
+      .read_data(release_word)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,11 +511,11 @@ module gva_seal_read
     end
   end
 
-  assign rd_keys_release_valid = release_valid_q;
-  assign rd_keys_release = release_word;
+  assign rd_keys_release_valid = release_valid_q && release_word.held;
+  assign rd_keys_release = release_word.slot_ref;
 
-  // Busy until every response of the record is back and its hold is given back. A held tag is
-  // always owed and so live, which covers the hold.
+  // Busy until every response of the record is back and its hold is given back. A record
+  // whose lookup is open has responses due, which covers the lookup.
   assign rd_npt_busy = live_q | aes_pending_q | release_due_q | tag_bit(
       release_valid_q, release_tag_q
   ) | hash_busy;
@@ -520,13 +534,13 @@ module gva_seal_read
 
   assign event_push = result_fire && !result_pass_q;
 
-  gva_fifo #(
+  gva_fifo_ram #(
       .WIDTH($bits(read_event_t)),
-      .DEPTH(EVENT_DEPTH)
+      .DEPTH(EVENT_DEPTH),
+      .MACRO("fakeregfile_32x46")
   ) u_events (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (1'b0),
       .push_valid(event_push),
       .push_ready(event_push_ready),
       .push_data (read_event_t'{drop: result_drop_q, context_id: context_t'(result_context_q)}),

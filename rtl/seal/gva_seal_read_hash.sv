@@ -41,7 +41,8 @@ module gva_seal_read_hash
 
     // Record state of the verifier
     input logic [NUM_TAGS-1:0] dead,
-    input logic [NUM_TAGS-1:0] held,
+    input logic                lookup_open,
+    input logic [   TAG_W-1:0] lookup_open_tag,
     input logic [NUM_TAGS-1:0] aes_pending,
     input logic                response_open,
     input logic [   TAG_W-1:0] response_open_tag,
@@ -161,12 +162,15 @@ module gva_seal_read_hash
   assign head_last = head_q.last;
   assign head_discard = head_valid && dead[head_tag];
 
-  // A record takes lines once its lookup was good and its L times H is saved. The last line
+  // A record takes lines once its lookup was good and its L times H is saved. A failed lookup
+  // makes the record dead in the cycle after its result, when a good one has its preparation
+  // queued. The last line
   // also waits for E(K,J0), because it ends the hash by itself. Responses come back in issue
   // order, so E(K,J0) is in once the record has no response left or is the one being answered.
   assign head_ekj0_ready = !aes_pending[head_tag] ||
       (response_open && (response_open_tag == head_tag));
-  assign head_ready = head_valid && !dead[head_tag] && held[head_tag] && !head_preparing &&
+  assign head_ready = head_valid && !dead[head_tag] &&
+      !(lookup_open && (lookup_open_tag == head_tag)) && !head_preparing &&
       (!head_last || head_ekj0_ready);
 
   assign next_queued = queue_count > line_ptr_t'(1);

@@ -73,7 +73,11 @@ module gva_seal_read_start
     output logic [       TAG_W-1:0] response_tag,
     output logic                    response_last_valid,
     output logic                    response_open,
-    output logic [       TAG_W-1:0] response_open_tag
+    output logic [       TAG_W-1:0] response_open_tag,
+
+    // Record whose lookup is open, up to its result
+    output logic             lookup_open,
+    output logic [TAG_W-1:0] lookup_open_tag
 );
 
   localparam int unsigned META_ADDR_W = META_SLOT_W + LINE_INDEX_W;
@@ -239,6 +243,9 @@ module gva_seal_read_start
   assign record_write_expected = beat_to_block(meta_read_data);
   assign epoch_write_valid = fetch_counter_line_q;
   assign epoch_write_data = lookup_epoch;
+
+  assign lookup_open = fetch_valid_q || !lookup_idle;
+  assign lookup_open_tag = fetch_q.tag;
 
   assign lookup_done_valid = lookup_result;
   assign lookup_done_tag = fetch_q.tag;

@@ -1,5 +1,6 @@
 rtl/common/gva_pkg.sv
 rtl/common/gva_fifo.sv
+rtl/common/gva_fifo_ram.sv
 rtl/common/gva_ram_1r1w.sv
 rtl/common/gva_ram_sp.sv
 rtl/common/gva_reset_sync.sv
@@ -14,5 +15,6 @@ dv/sva/gva_ghash_sva.sv
 dv/sva/gva_keys_sva.sv
 dv/sva/gva_seal_ctx_sva.sv
 dv/sva/gva_seal_read_sva.sv
+dv/sva/gva_fifo_ram_sva.sv
 +incdir+dv/tb
 dv/unit/seal_read/tb_gva_seal_read.sv
