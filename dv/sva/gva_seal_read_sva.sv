@@ -14,7 +14,9 @@ module gva_seal_read_sva
     localparam int unsigned TAG_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
     localparam int unsigned CONTEXT_BITS = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1,
     localparam int unsigned LINE_DEPTH = 16,
-    localparam int unsigned LINE_PTR_W = $clog2(LINE_DEPTH)
+    localparam int unsigned LINE_PTR_W = $clog2(LINE_DEPTH),
+    localparam int unsigned PREP_DEPTH = 4,
+    localparam int unsigned PREP_PTR_W = $clog2(PREP_DEPTH)
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -42,21 +44,29 @@ module gva_seal_read_sva
     input logic            [NUM_CONTEXTS-1:0] keys_seal_zeroize,
 
     // Hash stage
-    input logic                line_push,
-    input logic                line_pop,
-    input logic [LINE_PTR_W:0] line_write,
-    input logic [LINE_PTR_W:0] line_read,
-    input logic [     TAG_W:0] line_pushed,
-    input logic [     TAG_W:0] line_head,
-    input logic [     TAG_W:0] line_next,
-    input logic                hash_load_data,
-    input logic [   TAG_W-1:0] hash_load_tag,
-    input logic                length_sent,
-    input logic                length_save,
-    input logic                length_saved,
-    input logic [   TAG_W-1:0] length_saved_tag,
-    input logic                ekj0_write,
-    input logic [   TAG_W-1:0] ekj0_write_tag
+    input logic                  line_push,
+    input logic                  line_pop,
+    input logic [  LINE_PTR_W:0] line_write,
+    input logic [  LINE_PTR_W:0] line_read,
+    input logic [       TAG_W:0] line_pushed,
+    input logic [       TAG_W:0] line_head,
+    input logic [       TAG_W:0] line_next,
+    input logic                  hash_load_data,
+    input logic [     TAG_W-1:0] hash_load_tag,
+    input logic                  length_sent,
+    input logic                  length_save,
+    input logic                  length_saved,
+    input logic [     TAG_W-1:0] length_saved_tag,
+    input logic                  ekj0_write,
+    input logic [     TAG_W-1:0] ekj0_write_tag,
+    input logic                  issue_valid,
+    input logic [     TAG_W-1:0] issue_tag,
+    input logic                  engine_valid    [         2],
+    input logic [     TAG_W-1:0] engine_tag      [         2],
+    input logic [     TAG_W-1:0] prep_tags       [PREP_DEPTH],
+    input logic [PREP_DEPTH-1:0] prep_released,
+    input logic [  PREP_PTR_W:0] prep_write,
+    input logic [  PREP_PTR_W:0] prep_read
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -287,6 +297,50 @@ module gva_seal_read_sva
   a_last_after_ekj0 :
   assert property (hash_load_data && line_head[TAG_W] |-> ekj0_in_q[hash_load_tag]);
 
+  // A tag stays busy while a line queued before its release, a preparation or a block in the
+  // load stage or the engine belongs to it, so that none of them is taken for the tag's next
+  // record. A line that arrives after the release of its tag is the tracker's to hold back.
+  logic [LINE_DEPTH-1:0] line_orphan_q;
+
+  for (genvar entry = 0; entry < LINE_DEPTH; entry++) begin : gen_line_busy
+    logic [LINE_PTR_W-1:0] slot;
+    logic                  release_here;
+
+    assign slot = LINE_PTR_W'(line_read[LINE_PTR_W-1:0] + LINE_PTR_W'(entry));
+    assign release_here = npt_rd_release_valid &&
+        (npt_rd_release_tag[TAG_W-1:0] == line_words_q[entry][TAG_W-1:0]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        line_orphan_q[entry] <= 1'b0;
+      end else if (line_push && (line_write[LINE_PTR_W-1:0] == LINE_PTR_W'(entry))) begin
+        line_orphan_q[entry] <= npt_rd_release_valid &&
+            (npt_rd_release_tag[TAG_W-1:0] == line_pushed[TAG_W-1:0]);
+      end else if (release_here) begin
+        line_orphan_q[entry] <= 1'b1;
+      end
+    end
+
+    a_busy_line :
+    assert property ((LINE_PTR_W + 1)'(entry) < line_count && line_orphan_q[slot] |->
+                     rd_npt_busy[line_words_q[slot][TAG_W-1:0]]);
+  end
+
+  for (genvar entry = 0; entry < PREP_DEPTH; entry++) begin : gen_prep_busy
+    logic [PREP_PTR_W-1:0] offset;
+    assign offset = PREP_PTR_W'(entry) - prep_read[PREP_PTR_W-1:0];
+    a_busy_prep :
+    assert property ((PREP_PTR_W + 1)'(offset) < prep_write - prep_read && !prep_released[entry]
+                     |-> rd_npt_busy[prep_tags[entry]]);
+  end
+
+  a_busy_issue :
+  assert property (issue_valid |-> rd_npt_busy[issue_tag]);
+  a_busy_engine_first :
+  assert property (engine_valid[0] |-> rd_npt_busy[engine_tag[0]]);
+  a_busy_engine_second :
+  assert property (engine_valid[1] |-> rd_npt_busy[engine_tag[1]]);
+
   // Every L times H block is saved two cycles after it is issued, the cycle after it leaves
   // the first engine stage
   a_length_saved :
@@ -336,5 +390,13 @@ bind gva_seal_read gva_seal_read_sva #(
     .length_saved        (u_hash.times_save),
     .length_saved_tag    (u_hash.save_tag),
     .ekj0_write          (ekj0_write_valid),
-    .ekj0_write_tag      (ekj0_write_tag)
+    .ekj0_write_tag      (ekj0_write_tag),
+    .issue_valid         (u_hash.issue_valid_q),
+    .issue_tag           (u_hash.issue_tag_q),
+    .engine_valid        (u_hash.engine_valid_q),
+    .engine_tag          (u_hash.engine_tag_q),
+    .prep_tags           (u_hash.prep_tag_q),
+    .prep_released       (u_hash.prep_released_q),
+    .prep_write          (u_hash.prep_write_q),
+    .prep_read           (u_hash.prep_read_q)
 );

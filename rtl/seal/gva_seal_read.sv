@@ -240,6 +240,7 @@ module gva_seal_read
   tag_t           release_tag;
 
   // Lines, GHASH and tag check
+  logic           lookup_done_live;
   logic           check_valid;
   tag_t           check_tag;
   logic           check_match;
@@ -278,7 +279,9 @@ module gva_seal_read
       .aes_pending           (aes_pending_q),
       .response_open         (response_open),
       .response_open_tag     (response_open_tag),
-      .release_mask          (release_mask),
+      .lookup_done_live      (lookup_done_live),
+      .release_valid         (release_fire),
+      .release_tag           (release_tag),
       .rd_ghash_blk_valid    (rd_ghash_blk_valid),
       .rd_ghash_blk          (rd_ghash_blk),
       .ghash_rd_blk_ready    (ghash_rd_blk_ready),
@@ -324,6 +327,9 @@ module gva_seal_read
 
   assign start_mask = tag_bit(start_valid, start_tag);
   assign release_mask = tag_bit(release_fire, release_tag);
+
+  // A lookup of a released record queues no preparation
+  assign lookup_done_live = live_q[lookup_done_tag] && !release_mask[lookup_done_tag];
   assign result_done_mask = tag_bit(result_fire, result_tag_q);
   assign result_load_mask = tag_bit(result_load, result_load_tag);
   assign lookup_mask = tag_bit(lookup_done_valid, lookup_done_tag);

@@ -46,7 +46,9 @@ module gva_seal_read_hash
     input logic [NUM_TAGS-1:0] aes_pending,
     input logic                response_open,
     input logic [   TAG_W-1:0] response_open_tag,
-    input logic [NUM_TAGS-1:0] release_mask,
+    input logic                lookup_done_live,
+    input logic                release_valid,
+    input logic [   TAG_W-1:0] release_tag,
 
     // GHASH
     output logic               rd_ghash_blk_valid,
@@ -225,20 +227,24 @@ module gva_seal_read_hash
   assign next_continues = next_valid && (next_tag == head_tag) && !next_last && !head_last;
 
   // Preparation queue: the AAD block and the L times H block of each record with a good lookup
-  tag_t                prep_tag_q    [PREP_DEPTH];
-  logic [PREP_PTR_W:0] prep_write_q;
-  logic [PREP_PTR_W:0] prep_read_q;
-  logic                prep_length_q;
-  logic                prep_valid;
-  tag_t                prep_tag;
-  logic                prep_discard;
-  logic                prep_pop;
-  logic                prep_push;
+  // that was not released meanwhile. A release marks the entries of its tag, so that they are
+  // dropped even if the tag has started a new record by the time they reach the head.
+  tag_t                  prep_tag_q      [PREP_DEPTH];
+  logic [PREP_DEPTH-1:0] prep_released_q;
+  logic [  PREP_PTR_W:0] prep_write_q;
+  logic [  PREP_PTR_W:0] prep_read_q;
+  logic                  prep_length_q;
+  logic                  prep_valid;
+  tag_t                  prep_tag;
+  logic                  prep_discard;
+  logic                  prep_pop;
+  logic                  prep_push;
 
-  assign prep_push = lookup_done_valid && lookup_done_ok;
+  assign prep_push = lookup_done_valid && lookup_done_ok && lookup_done_live;
   assign prep_valid = prep_write_q != prep_read_q;
   assign prep_tag = prep_tag_q[prep_read_q[PREP_PTR_W-1:0]];
-  assign prep_discard = prep_valid && dead[prep_tag];
+  assign prep_discard = prep_valid &&
+      (dead[prep_tag] || prep_released_q[prep_read_q[PREP_PTR_W-1:0]]);
 
   // One lookup is open at a time, so room at the take is room at the push
   assign prep_room = (prep_write_q - prep_read_q) < (PREP_PTR_W + 1)'(PREP_DEPTH);
@@ -296,6 +302,21 @@ module gva_seal_read_hash
   always_ff @(posedge clk) begin
     if (prep_push) begin
       prep_tag_q[prep_write_q[PREP_PTR_W-1:0]] <= lookup_done_tag;
+    end
+  end
+
+  // Mark the entries of a released tag, which a push of the same cycle never is
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_released_q <= '0;
+    end else begin
+      for (int entry = 0; entry < PREP_DEPTH; entry++) begin
+        if (prep_push && (prep_write_q[PREP_PTR_W-1:0] == PREP_PTR_W'(entry))) begin
+          prep_released_q[entry] <= 1'b0;
+        end else if (release_valid && (prep_tag_q[entry] == release_tag)) begin
+          prep_released_q[entry] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -505,7 +526,7 @@ module gva_seal_read_hash
     prep_offset = '0;
     for (int entry = 0; entry < PREP_DEPTH; entry++) begin
       prep_offset = PREP_PTR_W'(entry) - prep_read_q[PREP_PTR_W-1:0];
-      if ((prep_tag_q[entry] == head_tag) &&
+      if ((prep_tag_q[entry] == head_tag) && !prep_released_q[entry] &&
           ((PREP_PTR_W + 1)'(prep_offset) < prep_write_q - prep_read_q)) begin
         head_preparing = 1'b1;
       end
@@ -554,52 +575,107 @@ module gva_seal_read_hash
   assign check_match = ghash_rd_result.match;
   assign check_next_tag = engine_tag_q[0];
 
-  // Released tags whose lines may still be queued, in two windows that each end when the
-  // queue has drained to the point of their latest release. The newer window waits behind the
-  // older one, so a steady stream of releases cannot hold a tag busy for long.
-  tag_mask_t older_mask_q;
-  tag_mask_t newer_mask_q;
-  line_ptr_t older_mark_q;
-  line_ptr_t newer_mark_q;
-  logic      older_done;
+  // Released tags whose lines may still be queued or whose blocks may still be in the load
+  // stage or the engine, in two windows. A window ends when the queue has drained to the point
+  // of its latest release and every block that was loaded by then has left the engine. The
+  // newer window waits behind the older one, so a steady stream of releases cannot hold a tag
+  // busy for long. The queue's read point never passes the newer window's mark before the older
+  // window ends, unless the older one still waits for blocks, so each window keeps whether its
+  // mark was reached.
+  typedef struct packed {
+    logic issue;
+    logic engine_first;
+    logic engine_second;
+  } pipe_blocks_t;
 
-  assign older_done = queue_read_q == older_mark_q;
+  tag_mask_t    release_mask;
+  tag_mask_t    older_mask_q;
+  tag_mask_t    newer_mask_q;
+  line_ptr_t    older_mark_q;
+  line_ptr_t    newer_mark_q;
+  logic         older_reached_q;
+  logic         newer_reached_q;
+  pipe_blocks_t older_blocks_q;
+  logic         newer_issue_q;
+  logic         newer_engine_q;
+  pipe_blocks_t blocks_next;
+  pipe_blocks_t older_blocks_next;
+  pipe_blocks_t newer_blocks_next;
+  logic         older_reached;
+  logic         newer_reached;
+  logic         older_done;
+
+  assign release_mask = tag_bit(release_valid, release_tag);
+  assign older_reached = older_reached_q || (queue_read_q == older_mark_q);
+  assign newer_reached = newer_reached_q || (queue_read_q == newer_mark_q);
+  assign older_done = older_reached && (older_blocks_q == '0);
+
+  // Blocks in the load stage and the engine in the next cycle, all loaded by now
+  assign blocks_next = '{
+          issue: load || (issue_valid_q && !issue_fire),
+          engine_first: issue_fire,
+          engine_second: engine_valid_q[0]
+      };
+
+  // Follow the blocks that a window waits for down the engine
+  assign older_blocks_next = '{
+          issue: older_blocks_q.issue && !issue_fire,
+          engine_first: older_blocks_q.issue && issue_fire,
+          engine_second: older_blocks_q.engine_first
+      };
+  // The newer window ends a cycle after its latest release at the earliest, when a block in the
+  // engine's second stage has left, so it keeps the first two places only
+  assign newer_blocks_next = '{
+          issue: newer_issue_q && !issue_fire,
+          engine_first: newer_issue_q && issue_fire,
+          engine_second: newer_engine_q
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      older_mask_q <= '0;
-      newer_mask_q <= '0;
-      older_mark_q <= '0;
-      newer_mark_q <= '0;
+      older_mask_q    <= '0;
+      newer_mask_q    <= '0;
+      older_mark_q    <= '0;
+      newer_mark_q    <= '0;
+      older_reached_q <= 1'b0;
+      newer_reached_q <= 1'b0;
+      older_blocks_q  <= '0;
+      newer_issue_q   <= 1'b0;
+      newer_engine_q  <= 1'b0;
     end else if (older_mask_q == '0 || older_done) begin
-      older_mask_q <= newer_mask_q | release_mask;
-      older_mark_q <= (release_mask != '0) ? queue_write_next : newer_mark_q;
-      newer_mask_q <= '0;
+      older_mask_q    <= newer_mask_q | release_mask;
+      newer_mask_q    <= '0;
+      newer_reached_q <= 1'b0;
+      newer_issue_q   <= 1'b0;
+      newer_engine_q  <= 1'b0;
+      if (release_valid) begin
+        older_mark_q    <= queue_write_next;
+        older_reached_q <= 1'b0;
+        older_blocks_q  <= blocks_next;
+      end else begin
+        older_mark_q    <= newer_mark_q;
+        older_reached_q <= newer_reached;
+        older_blocks_q  <= newer_blocks_next;
+      end
     end else begin
-      newer_mask_q <= newer_mask_q | release_mask;
-      if (release_mask != '0) begin
-        newer_mark_q <= queue_write_next;
+      older_reached_q <= older_reached;
+      older_blocks_q  <= older_blocks_next;
+      newer_mask_q    <= newer_mask_q | release_mask;
+      if (release_valid) begin
+        newer_mark_q    <= queue_write_next;
+        newer_reached_q <= 1'b0;
+        newer_issue_q   <= blocks_next.issue;
+        newer_engine_q  <= blocks_next.engine_first;
+      end else begin
+        newer_reached_q <= newer_reached;
+        newer_issue_q   <= newer_blocks_next.issue;
+        newer_engine_q  <= newer_blocks_next.engine_first;
       end
     end
   end
 
-  // Tags with lines that may be queued, a preparation waiting or a block in flight
-  always_comb begin
-    hash_busy = older_mask_q | newer_mask_q;
-    for (int entry = 0; entry < PREP_DEPTH; entry++) begin
-      if ((PREP_PTR_W + 1)'(entry) < prep_write_q - prep_read_q) begin
-        hash_busy[prep_tag_q[PREP_PTR_W'(prep_read_q[PREP_PTR_W-1:0]+PREP_PTR_W'(entry))]] = 1'b1;
-      end
-    end
-    if (issue_valid_q) begin
-      hash_busy[issue_tag_q] = 1'b1;
-    end
-    for (int stage = 0; stage < 2; stage++) begin
-      if (engine_valid_q[stage]) begin
-        hash_busy[engine_tag_q[stage]] = 1'b1;
-      end
-    end
-  end
+  // Tags with lines that may be queued or blocks that may be in flight
+  assign hash_busy = older_mask_q | newer_mask_q;
 
   // The result tag and the line's own fields are not needed here
   logic unused_signals;

@@ -1311,6 +1311,89 @@ module tb_gva_seal_read;
     end_test("queue_words");
   endtask
 
+  // Records released while their lines are being hashed, under outbound load so that their
+  // blocks wait in the load stage, and their tags taken again as soon as they are free
+  task automatic test_release_mid();
+    record_t records[$];
+    record_t record;
+    bit used[NUM_TAGS];
+    int tag;
+    int meta_slot;
+    int keep;
+    start_test("release_mid");
+    for (int t = 0; t < NUM_TAGS; t++) used[t] = 1'b0;
+    @(negedge clk);
+    outbound_load = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      make_record(record, 1 + round % 3, 32'(32'h1400 + round), 0);
+      meta_slot = round % META_SLOTS;
+      for (int half = 0; half < 2; half++) begin
+        meta_queue.push_back('{kind: READ_META, tag: 5'(rand32()), meta_slot: 2'(meta_slot),
+                             line: 4'(half), data: bytes_to_line(record.metadata, 16 * half)});
+      end
+      while (meta_queue.size() != 0 || npt_rd_line_valid && npt_rd_line.kind == READ_META) begin
+        @(posedge clk);
+      end
+      take_tag(tag, used);
+      result_count[tag] = 0;
+      released[tag] = 1'b0;
+      // The queue is empty here, and lines dropped earlier were never hashed
+      lines_waiting = 0;
+      @(negedge clk);
+      npt_rd_record_valid = 1'b1;
+      npt_rd_record = '{
+          tag: tag_index_t'(tag),
+          meta_slot: 2'(meta_slot),
+          position: 3'(0),
+          context_id: context_t'(record.context_id),
+          record_index: record.record_index
+      };
+      do @(posedge clk); while (!rd_npt_record_ready);
+      started[tag] = 1'b1;
+      @(negedge clk);
+      npt_rd_record_valid = 1'b0;
+      for (int line = 0; line < RECORD_LINES; line++) begin
+        data_queue[tag].push_back('{kind: READ_DATA, tag: tag_index_t'(tag),
+                                  meta_slot: 2'(rand32()), line: 4'(line),
+                                  data: bytes_to_line(record.ciphertext, 16 * line)});
+      end
+
+      // Release after a random number of lines, with later lines held back as a tracker does.
+      // Every other record is released just after its last line sent went to the engine, so
+      // that no line of it is queued and the block is still in flight.
+      keep = rand_range(2, RECORD_LINES - 2);
+      while (data_queue[tag].size() > RECORD_LINES - keep) @(posedge clk);
+      if (round % 2 == 0) begin
+        repeat (rand_range(0, 3)) @(posedge clk);
+      end else begin
+        @(negedge clk);
+        data_queue[tag].delete();
+        do
+        @(posedge clk);
+        while (!(rd_ghash_blk_valid && ghash_rd_blk_ready && lines_waiting <= 1));
+      end
+      @(negedge clk);
+      data_queue[tag].delete();
+      release_queue.push_back(tag);
+      while (!released[tag]) @(posedge clk);
+      started[tag] = 1'b0;
+      check(result_count[tag] == 0, $sformatf("record released on tag %0d has no result", tag));
+
+      // A whole record next, which takes the released tag again once it is free
+      records.delete();
+      make_record(record, 1 + (round + 1) % 3, 32'(32'h1480 + round), 0);
+      records.push_back(record);
+      run_records(records, 1, 1'b1);
+    end
+    // Stop the outbound client after the last block of one of its records
+    do @(posedge clk); while (!(ghash_out_blk_ready && load_index == 40));
+    @(negedge clk);
+    outbound_load = 1'b0;
+    for (int context_id = 1; context_id <= 3; context_id++)
+      expect_holds(context_id, 0, "after records released mid-hash");
+    end_test("release_mid");
+  endtask
+
   // Every context zeroized at once as the enclave link goes down, with records of three
   // contexts in mid-record. The contexts are taken one per cycle, and every record fails.
   task automatic test_zeroize_all();
@@ -1528,6 +1611,7 @@ module tb_gva_seal_read;
     if (only == "" || only == "switch") test_switch();
     if (only == "" || only == "late_fail") test_late_fail();
     if (only == "" || only == "queue_words") test_queue_words();
+    if (only == "" || only == "release_mid") test_release_mid();
     if (only == "" || only == "zeroize_all") test_zeroize_all();
 
     // No inbound record is ever sent here, so verify never waits
