@@ -113,7 +113,8 @@ module gva_seal_read
   logic                          record_write_valid;
   tag_t                          record_write_tag;
   logic     [       BLOCK_W-1:0] record_write_expected;
-  epoch_t                        record_write_epoch;
+  logic                          epoch_write_valid;
+  epoch_t                        epoch_write_data;
   logic                          lookup_done_valid;
   tag_t                          lookup_done_tag;
   logic                          lookup_done_ok;
@@ -130,7 +131,12 @@ module gva_seal_read
   logic                          response_bad_valid;
   tag_t                          response_tag;
   logic                          response_last_valid;
+  logic                          response_open;
+  tag_t                          response_open_tag;
+  logic                          lookup_open;
+  tag_t                          lookup_open_tag;
   logic                          prep_room;
+  logic                          zeroize_busy;
 
   gva_seal_read_start #(
       .NUM_TAGS    (NUM_TAGS),
@@ -144,6 +150,7 @@ module gva_seal_read
       .meta_line_valid      (meta_line_valid),
       .meta_line            (npt_rd_line),
       .prep_room            (prep_room),
+      .zeroize_busy         (zeroize_busy),
       .rd_keys_lookup_valid (rd_keys_lookup_valid),
       .keys_rd_lookup_ready (keys_rd_lookup_ready),
       .rd_keys_lookup       (rd_keys_lookup),
@@ -161,7 +168,8 @@ module gva_seal_read
       .record_write_valid   (record_write_valid),
       .record_write_tag     (record_write_tag),
       .record_write_expected(record_write_expected),
-      .record_write_epoch   (record_write_epoch),
+      .epoch_write_valid    (epoch_write_valid),
+      .epoch_write_data     (epoch_write_data),
       .lookup_done_valid    (lookup_done_valid),
       .lookup_done_tag      (lookup_done_tag),
       .lookup_done_ok       (lookup_done_ok),
@@ -177,7 +185,11 @@ module gva_seal_read
       .keystream_write_data (keystream_write_data),
       .response_bad_valid   (response_bad_valid),
       .response_tag         (response_tag),
-      .response_last_valid  (response_last_valid)
+      .response_last_valid  (response_last_valid),
+      .response_open        (response_open),
+      .response_open_tag    (response_open_tag),
+      .lookup_open          (lookup_open),
+      .lookup_open_tag      (lookup_open_tag)
   );
 
   // Keystream buffer, read by the completion buffer at {tag, line}
@@ -196,46 +208,43 @@ module gva_seal_read
   );
 
   // Per-tag record state
-  tag_mask_t      live_q;
-  tag_mask_t      owed_q;
-  tag_mask_t      held_q;
-  tag_mask_t      release_due_q;
-  tag_mask_t      checked_q;
-  tag_mask_t      failed_q;
-  tag_mask_t      aes_pending_q;
-  tag_mask_t      ekj0_ready_q;
-  tag_mask_t      live_d;
-  tag_mask_t      owed_d;
-  tag_mask_t      held_d;
-  tag_mask_t      release_due_d;
-  tag_mask_t      checked_d;
-  tag_mask_t      failed_d;
-  tag_mask_t      aes_pending_d;
-  tag_mask_t      ekj0_ready_d;
-  context_index_t context_q         [NUM_TAGS];
-  tag_mask_t      dead;
-  tag_mask_t      start_mask;
-  tag_mask_t      release_mask;
-  tag_mask_t      result_done_mask;
-  tag_mask_t      result_load_mask;
-  tag_mask_t      lookup_mask;
-  tag_mask_t      lookup_fail_mask;
-  tag_mask_t      check_mask;
-  tag_mask_t      check_fail_mask;
-  tag_mask_t      zeroize_hit;
-  tag_mask_t      release_pick_mask;
-  tag_mask_t      hold_mask;
-  tag_mask_t      settle_mask;
-  tag_mask_t      hash_busy;
-  tag_t           release_pick;
-  logic           release_fire;
-  tag_t           release_tag;
+  tag_mask_t live_q;
+  tag_mask_t owed_q;
+  tag_mask_t release_due_q;
+  tag_mask_t checked_q;
+  tag_mask_t failed_q;
+  tag_mask_t aes_pending_q;
+  tag_mask_t live_d;
+  tag_mask_t owed_d;
+  tag_mask_t release_due_d;
+  tag_mask_t checked_d;
+  tag_mask_t failed_d;
+  tag_mask_t aes_pending_d;
+  tag_mask_t dead;
+  tag_mask_t start_mask;
+  tag_mask_t release_mask;
+  tag_mask_t result_done_mask;
+  tag_mask_t result_load_mask;
+  tag_mask_t lookup_mask;
+  tag_mask_t lookup_fail_mask;
+  tag_mask_t check_mask;
+  tag_mask_t check_fail_mask;
+  tag_mask_t zeroize_hit_mask;
+  tag_mask_t release_pick_mask;
+  tag_mask_t lookup_open_mask;
+  tag_mask_t settle_mask;
+  tag_mask_t hash_busy;
+  tag_t      release_pick;
+  logic      release_fire;
+  tag_t      release_tag;
 
   // Lines, GHASH and tag check
-  logic           check_valid;
-  tag_t           check_tag;
-  logic           check_match;
-  tag_t           check_next_tag;
+  logic      lookup_done_live;
+  logic      check_valid;
+  tag_t      check_tag;
+  logic      check_match;
+  tag_t      check_next_tag;
+  context_t  check_context;
 
   gva_seal_read_hash #(
       .NUM_TAGS    (NUM_TAGS),
@@ -253,7 +262,8 @@ module gva_seal_read
       .record_write_valid    (record_write_valid),
       .record_write_tag      (record_write_tag),
       .record_write_expected (record_write_expected),
-      .record_write_epoch    (record_write_epoch),
+      .epoch_write_valid     (epoch_write_valid),
+      .epoch_write_data      (epoch_write_data),
       .lookup_done_valid     (lookup_done_valid),
       .lookup_done_tag       (lookup_done_tag),
       .lookup_done_ok        (lookup_done_ok),
@@ -264,8 +274,14 @@ module gva_seal_read
       .ekj0_write_data       (ekj0_write_data),
       .prep_room             (prep_room),
       .dead                  (dead),
-      .ekj0_ready            (ekj0_ready_q),
-      .release_mask          (release_mask),
+      .lookup_open           (lookup_open),
+      .lookup_open_tag       (lookup_open_tag),
+      .aes_pending           (aes_pending_q),
+      .response_open         (response_open),
+      .response_open_tag     (response_open_tag),
+      .lookup_done_live      (lookup_done_live),
+      .release_valid         (release_fire),
+      .release_tag           (release_tag),
       .rd_ghash_blk_valid    (rd_ghash_blk_valid),
       .rd_ghash_blk          (rd_ghash_blk),
       .ghash_rd_blk_ready    (ghash_rd_blk_ready),
@@ -281,6 +297,7 @@ module gva_seal_read
       .check_tag             (check_tag),
       .check_match           (check_match),
       .check_next_tag        (check_next_tag),
+      .check_context         (check_context),
       .hash_busy             (hash_busy)
   );
 
@@ -311,102 +328,176 @@ module gva_seal_read
 
   assign start_mask = tag_bit(start_valid, start_tag);
   assign release_mask = tag_bit(release_fire, release_tag);
+
+  // A lookup of a released record queues no preparation
+  assign lookup_done_live = live_q[lookup_done_tag] && !release_mask[lookup_done_tag];
   assign result_done_mask = tag_bit(result_fire, result_tag_q);
   assign result_load_mask = tag_bit(result_load, result_load_tag);
   assign lookup_mask = tag_bit(lookup_done_valid, lookup_done_tag);
   assign lookup_fail_mask = lookup_done_ok ? '0 : lookup_mask;
   assign check_mask = tag_bit(check_valid, check_tag);
   assign check_fail_mask = check_match ? '0 : check_mask;
-  assign hold_mask = held_q | (lookup_done_ok ? lookup_mask : '0);
-  assign settle_mask = ~owed_q | release_mask | result_done_mask;
+  // A record settles when its result is taken or it is released, and its hold is then given
+  // back once its lookup is done. A lookup that comes back after that gives its hold back at
+  // once. Every settled record goes through the release pick, which gives back only a hold
+  // that the record's lookup took.
+  assign lookup_open_mask = tag_bit(lookup_open && !lookup_done_valid, lookup_open_tag);
+  assign settle_mask = ((release_mask | result_done_mask) & owed_q & ~lookup_open_mask) |
+      (lookup_mask & ~owed_q);
 
   // Lines of a released or failed record are dropped
   assign dead = ~live_q | failed_q;
 
-  always_comb begin
-    for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      zeroize_hit[tag] = keys_seal_zeroize[context_q[tag]];
+  // Context of each tag, read by the zeroize walk and ahead of a result
+  logic           context_read;
+  tag_t           context_read_tag;
+  context_index_t context_word;
+
+  gva_ram_1r1w #(
+      .WIDTH(CONTEXT_BITS),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_32x46")
+  ) u_contexts (
+      .clk         (clk),
+      .write_enable(start_valid),
+      .write_addr  (start_tag),
+      .write_data  (context_index_t'(start_context)),
+      .read_enable (context_read),
+      .read_addr   (context_read_tag),
+      .read_data   (context_word)
+  );
+
+  // Zeroized contexts are gathered and then failed by a walk over every tag, which reads one
+  // context per cycle and fails an owed record of a gathered context a cycle later. Zeroizes
+  // that arrive during a walk wait for the next one. From the pulse to the end of its walk, no
+  // record starts, so the walk sees every record that the zeroize concerns, and no record of a
+  // waiting or walked context passes.
+  logic [NUM_CONTEXTS-1:0] zeroize_pending_q;
+  logic [NUM_CONTEXTS-1:0] walk_contexts_q;
+  logic                    walk_active_q;
+  tag_t                    walk_tag_q;
+  logic                    walk_compare_q;
+  tag_t                    walk_compare_tag_q;
+  logic                    walk_start;
+  logic [NUM_CONTEXTS-1:0] zeroize_blocked;
+
+  assign walk_start = !walk_active_q && (zeroize_pending_q != '0);
+  assign zeroize_busy = (zeroize_pending_q != '0) || walk_active_q || walk_compare_q;
+  assign zeroize_blocked = zeroize_pending_q |
+      ((walk_active_q || walk_compare_q) ? walk_contexts_q : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zeroize_pending_q  <= '0;
+      walk_contexts_q    <= '0;
+      walk_active_q      <= 1'b0;
+      walk_tag_q         <= '0;
+      walk_compare_q     <= 1'b0;
+      walk_compare_tag_q <= '0;
+    end else begin
+      walk_compare_q     <= walk_active_q;
+      walk_compare_tag_q <= walk_tag_q;
+      if (walk_start) begin
+        zeroize_pending_q <= keys_seal_zeroize;
+        walk_contexts_q   <= zeroize_pending_q;
+        walk_active_q     <= 1'b1;
+        walk_tag_q        <= '0;
+      end else begin
+        zeroize_pending_q <= zeroize_pending_q | keys_seal_zeroize;
+        if (walk_active_q) begin
+          walk_tag_q <= walk_tag_q + 1'b1;
+          if (walk_tag_q == tag_t'(NUM_TAGS - 1)) begin
+            walk_active_q <= 1'b0;
+          end
+        end
+      end
     end
   end
+
+  assign zeroize_hit_mask = tag_bit(
+      walk_compare_q && walk_contexts_q[context_word] && owed_q[walk_compare_tag_q],
+      walk_compare_tag_q
+  );
 
   always_comb begin
     live_d = (live_q | start_mask) & ~release_mask;
     owed_d = (owed_q | start_mask) & ~release_mask & ~result_done_mask;
 
-    // A hold is taken by a good lookup and given back once the record is settled
-    held_d = hold_mask & ~settle_mask;
-    release_due_d = (release_due_q & ~release_pick_mask) | (hold_mask & settle_mask);
+    release_due_d = (release_due_q & ~release_pick_mask) | settle_mask;
 
     // A failure decides the record at once, a check when the keystream is complete
     failed_d = (failed_q & ~start_mask) | lookup_fail_mask | check_fail_mask |
-        tag_bit(response_bad_valid, response_tag) | (zeroize_hit & owed_q);
+        tag_bit(response_bad_valid, response_tag) | zeroize_hit_mask;
     checked_d = (checked_q | check_mask | lookup_fail_mask) & ~start_mask & ~result_load_mask;
 
     aes_pending_d = (aes_pending_q |
                      start_mask) & ~tag_bit(response_last_valid, response_tag) & ~lookup_fail_mask;
-    ekj0_ready_d = (ekj0_ready_q & ~start_mask) | tag_bit(ekj0_write_valid, ekj0_write_tag);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q        <= '0;
       owed_q        <= '0;
-      held_q        <= '0;
       release_due_q <= '0;
       checked_q     <= '0;
       failed_q      <= '0;
       aes_pending_q <= '0;
-      ekj0_ready_q  <= '0;
     end else begin
       live_q        <= live_d;
       owed_q        <= owed_d;
-      held_q        <= held_d;
       release_due_q <= release_due_d;
       checked_q     <= checked_d;
       failed_q      <= failed_d;
       aes_pending_q <= aes_pending_d;
-      ekj0_ready_q  <= ekj0_ready_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int tag = 0; tag < NUM_TAGS; tag++) begin
-        context_q[tag] <= '0;
-      end
-    end else if (start_valid) begin
-      context_q[start_tag] <= context_index_t'(start_context);
     end
   end
 
   // Report one outcome at a time, a tag check straight from the engine first. A failure goes
   // out at once, and a pass waits until every keystream block of the record is in. The state of
   // the record in the engine's last stage is looked up a cycle ahead, from the next-state bits,
-  // because the tag check arrives late in the cycle.
-  logic           check_ready_q;
-  context_index_t check_context_q;
-  tag_t           candidate_tag;
+  // because the tag check arrives late in the cycle. The check brings its context along.
+  logic check_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_ready_q   <= 1'b0;
-      check_context_q <= '0;
+      check_ready_q <= 1'b0;
     end else begin
-      check_ready_q   <= owed_d[check_next_tag] && !aes_pending_d[check_next_tag];
-      check_context_q <= context_q[check_next_tag];
+      check_ready_q <= owed_d[check_next_tag] && !aes_pending_d[check_next_tag];
     end
   end
 
-  assign check_now = check_valid && check_ready_q;
+  // Outcomes waiting in the per-tag bits are picked a cycle ahead, so that the context of the
+  // pick can be read, and the pick must still be waiting when it is loaded. The zeroize walk
+  // has the read port first.
+  tag_t candidate_tag;
+  logic candidate_valid_q;
+  tag_t candidate_tag_q;
+  logic candidate_ready;
+
   assign result_candidates = (checked_q | failed_q) & owed_q & (failed_q | ~aes_pending_q);
   assign candidate_tag = first_tag(result_candidates);
+  assign context_read = walk_active_q || (result_candidates != '0);
+  assign context_read_tag = walk_active_q ? walk_tag_q : candidate_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_valid_q <= 1'b0;
+      candidate_tag_q   <= '0;
+    end else begin
+      candidate_valid_q <= !walk_active_q && (result_candidates != '0);
+      candidate_tag_q   <= candidate_tag;
+    end
+  end
+
+  assign candidate_ready = candidate_valid_q && result_candidates[candidate_tag_q];
+  assign check_now = check_valid && check_ready_q;
   assign event_room = event_count < ($clog2(EVENT_DEPTH + 1))'(EVENT_DEPTH - 1);
-  assign result_load = (!result_live || npt_rd_result_ready) &&
-      (check_now || result_candidates != '0) && event_room;
-  assign result_load_tag = check_now ? check_tag : candidate_tag;
-  assign result_load_context = check_now ? check_context_q : context_q[candidate_tag];
+  assign result_load = (!result_live || npt_rd_result_ready) && (check_now || candidate_ready) &&
+      event_room;
+  assign result_load_tag = check_now ? check_tag : candidate_tag_q;
+  assign result_load_context = check_now ? context_index_t'(check_context) : context_word;
   assign result_load_drop = ctx_quarantined[result_load_context];
-  assign result_load_pass = !result_load_drop &&
+  assign result_load_pass = !result_load_drop && !zeroize_blocked[result_load_context] &&
       !failed_q[result_load_tag] && (!check_now || check_match);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -431,27 +522,37 @@ module gva_seal_read
   assign rd_npt_result = '{tag: tag_index_t'(result_tag_q), pass: result_pass_q};
 
   // Give back one hold per cycle, from registers because the key store reads its count table
-  // with the release. Only a good lookup takes a hold, so the lookup writes the context and slot
-  // to give back into a register file, which is read with the pick.
-  logic          release_valid_q;
-  tag_t          release_tag_q;
-  gva_slot_ref_t release_word;
+  // with the release. Every lookup writes its outcome, context and slot into a register file,
+  // which is read with the pick.
+  typedef struct packed {
+    logic          held;
+    gva_slot_ref_t slot_ref;
+  } hold_word_t;
+
+  logic       release_valid_q;
+  tag_t       release_tag_q;
+  hold_word_t release_word;
 
   assign release_pick = first_tag(release_due_q);
   assign release_pick_mask = tag_bit(release_due_q != '0, release_pick);
 
   gva_ram_1r1w #(
-      .WIDTH($bits(gva_slot_ref_t)),
+      .WIDTH($bits(hold_word_t)),
       .DEPTH(NUM_TAGS),
       .MACRO("fakeregfile_32x46")
   ) u_holds (
-      .clk         (clk),
+      .clk(clk),
       .write_enable(lookup_done_valid),
-      .write_addr  (lookup_done_tag),
-      .write_data  (gva_slot_ref_t'{context_id: lookup_done_context, slot: lookup_done_slot}),
-      .read_enable (release_due_q != '0),
-      .read_addr   (release_pick),
-      .read_data   (release_word)
+      .write_addr(lookup_done_tag),
+      .write_data(hold_word_t
+'{
+          held: lookup_done_ok,
+          slot_ref: gva_slot_ref_t'{context_id: lookup_done_context, slot: lookup_done_slot}
+      }
+      ),
+      .read_enable(release_due_q != '0),
+      .read_addr(release_pick),
+      .read_data(release_word)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -464,11 +565,11 @@ module gva_seal_read
     end
   end
 
-  assign rd_keys_release_valid = release_valid_q;
-  assign rd_keys_release = release_word;
+  assign rd_keys_release_valid = release_valid_q && release_word.held;
+  assign rd_keys_release = release_word.slot_ref;
 
-  // Busy until every response of the record is back and its hold is given back. A held tag is
-  // always owed and so live, which covers the hold.
+  // Busy until every response of the record is back and its hold is given back. A record
+  // whose lookup is open has responses due, which covers the lookup.
   assign rd_npt_busy = live_q | aes_pending_q | release_due_q | tag_bit(
       release_valid_q, release_tag_q
   ) | hash_busy;
@@ -487,13 +588,13 @@ module gva_seal_read
 
   assign event_push = result_fire && !result_pass_q;
 
-  gva_fifo #(
+  gva_fifo_ram #(
       .WIDTH($bits(read_event_t)),
-      .DEPTH(EVENT_DEPTH)
+      .DEPTH(EVENT_DEPTH),
+      .MACRO("fakeregfile_32x46")
   ) u_events (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (1'b0),
       .push_valid(event_push),
       .push_ready(event_push_ready),
       .push_data (read_event_t'{drop: result_drop_q, context_id: context_t'(result_context_q)}),

@@ -27,7 +27,8 @@ module gva_seal_read_hash
     input  logic                          record_write_valid,
     input  logic     [         TAG_W-1:0] record_write_tag,
     input  logic     [       BLOCK_W-1:0] record_write_expected,
-    input  epoch_t                        record_write_epoch,
+    input  logic                          epoch_write_valid,
+    input  epoch_t                        epoch_write_data,
     input  logic                          lookup_done_valid,
     input  logic     [         TAG_W-1:0] lookup_done_tag,
     input  logic                          lookup_done_ok,
@@ -40,8 +41,14 @@ module gva_seal_read_hash
 
     // Record state of the verifier
     input logic [NUM_TAGS-1:0] dead,
-    input logic [NUM_TAGS-1:0] ekj0_ready,
-    input logic [NUM_TAGS-1:0] release_mask,
+    input logic                lookup_open,
+    input logic [   TAG_W-1:0] lookup_open_tag,
+    input logic [NUM_TAGS-1:0] aes_pending,
+    input logic                response_open,
+    input logic [   TAG_W-1:0] response_open_tag,
+    input logic                lookup_done_live,
+    input logic                release_valid,
+    input logic [   TAG_W-1:0] release_tag,
 
     // GHASH
     output logic               rd_ghash_blk_valid,
@@ -57,11 +64,12 @@ module gva_seal_read_hash
     input  gva_ghash_word_t    ghash_rd_save_state,
 
     // Tag check
-    output logic                check_valid,
-    output logic [   TAG_W-1:0] check_tag,
-    output logic                check_match,
-    output logic [   TAG_W-1:0] check_next_tag,
-    output logic [NUM_TAGS-1:0] hash_busy
+    output logic                    check_valid,
+    output logic     [   TAG_W-1:0] check_tag,
+    output logic                    check_match,
+    output logic     [   TAG_W-1:0] check_next_tag,
+    output context_t                check_context,
+    output logic     [NUM_TAGS-1:0] hash_busy
 );
 
   localparam int unsigned LINE_DEPTH = 16;
@@ -86,24 +94,29 @@ module gva_seal_read_hash
     return valid ? (tag_mask_t'(1) << tag) : '0;
   endfunction
 
-  // Line queue: tags and last flags in flops, data in a register file
-  tag_t                       queue_tag_q      [LINE_DEPTH];
-  logic      [LINE_DEPTH-1:0] queue_last_q;
-  line_ptr_t                  queue_write_q;
-  line_ptr_t                  queue_read_q;
-  line_ptr_t                  queue_count;
-  line_ptr_t                  queue_count_next;
-  line_ptr_t                  queue_write_next;
-  logic                       line_ready_q;
-  logic                       queue_push;
-  logic                       queue_pop;
-  logic                       data_last;
-  logic      [    DATA_W-1:0] queue_read_data;
+  // Line queue: data, tags and last flags in register files
+  typedef struct packed {
+    logic last;
+    tag_t tag;
+  } line_word_t;
+
+  line_ptr_t               queue_write_q;
+  line_ptr_t               queue_read_q;
+  line_ptr_t               queue_count;
+  line_ptr_t               queue_count_next;
+  line_ptr_t               queue_write_next;
+  logic                    line_ready_q;
+  logic                    queue_push;
+  logic                    queue_pop;
+  logic                    data_last;
+  line_word_t              data_word;
+  logic       [DATA_W-1:0] queue_read_data;
 
   assign line_ready = line_ready_q;
   assign queue_push = data_line_valid;
   // A record sits at its own offset in the slot, so only the low line bits count
   assign data_last = data_line.line[LINE_W-1:0] == LINE_W'(LAST_LINE);
+  assign data_word = '{last: data_last, tag: tag_t'(data_line.tag)};
   assign queue_count = queue_write_q - queue_read_q;
   assign queue_write_next = queue_write_q + line_ptr_t'(queue_push);
   assign queue_count_next = queue_write_next - queue_read_q - line_ptr_t'(queue_pop);
@@ -122,69 +135,117 @@ module gva_seal_read_hash
     end
   end
 
-  // Entries are reset so that the head never shows an unknown tag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int entry = 0; entry < LINE_DEPTH; entry++) begin
-        queue_tag_q[entry] <= '0;
-      end
-      queue_last_q <= '0;
-    end else if (queue_push) begin
-      queue_tag_q[queue_write_q[LINE_PTR_W-1:0]]  <= tag_t'(data_line.tag);
-      queue_last_q[queue_write_q[LINE_PTR_W-1:0]] <= data_last;
-    end
-  end
-
-  // Head of the queue and the line behind it, which may be arriving now
-  logic      [LINE_PTR_W-1:0] head_index;
-  logic      [LINE_PTR_W-1:0] next_index;
-  logic                       head_valid;
-  tag_t                       head_tag;
-  logic                       head_last;
-  logic                       head_discard;
-  logic                       head_ready;
-  logic                       next_queued;
-  logic                       next_valid;
-  tag_t                       next_tag;
-  logic                       next_last;
-  logic                       next_continues;
-  tag_mask_t                  hashing_q;
+  // Head of the queue and the line behind it, which may be arriving now. The head sits in
+  // flops. The line behind it is the output of the word register file, or a flop copy when it
+  // was written too late to be read there.
+  logic       [LINE_PTR_W-1:0] head_index;
+  logic                        head_valid;
+  line_word_t                  head_q;
+  tag_t                        head_tag;
+  logic                        head_last;
+  logic                        head_discard;
+  logic                        head_ready;
+  logic                        next_queued;
+  logic                        next_valid;
+  line_word_t                  next_read_word;
+  line_word_t                  next_copy_q;
+  logic                        next_copied_q;
+  line_word_t                  next_word;
+  tag_t                        next_tag;
+  logic                        next_last;
+  logic                        next_continues;
+  logic                        next_read;
+  logic                        next_copy;
+  logic                        head_preparing;
+  logic                        head_ekj0_ready;
 
   assign head_index = queue_read_q[LINE_PTR_W-1:0];
-  assign next_index = head_index + 1'b1;
   assign head_valid = queue_count != '0;
-  assign head_tag = queue_tag_q[head_index];
-  assign head_last = queue_last_q[head_index];
+  assign head_tag = head_q.tag;
+  assign head_last = head_q.last;
   assign head_discard = head_valid && dead[head_tag];
 
-  // The last line waits for E(K,J0), because it ends the hash by itself
-  assign head_ready = head_valid && !dead[head_tag] && hashing_q[head_tag] &&
-      (!head_last || ekj0_ready[head_tag]);
+  // A record takes lines once its lookup was good and its L times H is saved. A failed lookup
+  // makes the record dead in the cycle after its result, when a good one has its preparation
+  // queued. The last line
+  // also waits for E(K,J0), because it ends the hash by itself. Responses come back in issue
+  // order, so E(K,J0) is in once the record has no response left or is the one being answered.
+  assign head_ekj0_ready = !aes_pending[head_tag] ||
+      (response_open && (response_open_tag == head_tag));
+  assign head_ready = head_valid && !dead[head_tag] &&
+      !(lookup_open && (lookup_open_tag == head_tag)) && !head_preparing &&
+      (!head_last || head_ekj0_ready);
 
   assign next_queued = queue_count > line_ptr_t'(1);
   assign next_valid = next_queued || (queue_count == line_ptr_t'(1) && queue_push);
-  assign next_tag = next_queued ? queue_tag_q[next_index] : tag_t'(data_line.tag);
-  assign next_last = next_queued ? queue_last_q[next_index] : data_last;
+  assign next_word = next_copied_q ? next_copy_q : next_read_word;
+  assign next_tag = next_queued ? next_word.tag : data_word.tag;
+  assign next_last = next_queued ? next_word.last : data_word.last;
+
+  // Read the line two behind the head as the head leaves, if it was written a cycle ago or
+  // earlier. A line written right behind the head is copied instead, because a read of its
+  // entry in the same cycle would return the old word.
+  assign next_read = queue_pop && (queue_count > line_ptr_t'(2));
+  assign next_copy = queue_push && (queue_count - line_ptr_t'(queue_pop) == line_ptr_t'(1));
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(line_word_t)),
+      .DEPTH(LINE_DEPTH),
+      .MACRO("fakeregfile_32x46")
+  ) u_line_words (
+      .clk         (clk),
+      .write_enable(queue_push),
+      .write_addr  (queue_write_q[LINE_PTR_W-1:0]),
+      .write_data  (data_word),
+      .read_enable (next_read),
+      .read_addr   (head_index + LINE_PTR_W'(2)),
+      .read_data   (next_read_word)
+  );
+
+  // The head is reset so that it never shows an unknown tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q        <= '0;
+      next_copy_q   <= '0;
+      next_copied_q <= 1'b0;
+    end else begin
+      if (queue_pop) begin
+        head_q <= '{last: next_last, tag: next_tag};
+      end else if (!head_valid && queue_push) begin
+        head_q <= data_word;
+      end
+      if (next_copy) begin
+        next_copy_q   <= data_word;
+        next_copied_q <= 1'b1;
+      end else if (next_read) begin
+        next_copied_q <= 1'b0;
+      end
+    end
+  end
 
   // A line is hashed without a save only when the next line of its record is already here,
   // and never right before the record's last line, which must find the hash in sum form
   assign next_continues = next_valid && (next_tag == head_tag) && !next_last && !head_last;
 
   // Preparation queue: the AAD block and the L times H block of each record with a good lookup
-  tag_t                prep_tag_q    [PREP_DEPTH];
-  logic [PREP_PTR_W:0] prep_write_q;
-  logic [PREP_PTR_W:0] prep_read_q;
-  logic                prep_length_q;
-  logic                prep_valid;
-  tag_t                prep_tag;
-  logic                prep_discard;
-  logic                prep_pop;
-  logic                prep_push;
+  // that was not released meanwhile. A release marks the entries of its tag, so that they are
+  // dropped even if the tag has started a new record by the time they reach the head.
+  tag_t                  prep_tag_q      [PREP_DEPTH];
+  logic [PREP_DEPTH-1:0] prep_released_q;
+  logic [  PREP_PTR_W:0] prep_write_q;
+  logic [  PREP_PTR_W:0] prep_read_q;
+  logic                  prep_length_q;
+  logic                  prep_valid;
+  tag_t                  prep_tag;
+  logic                  prep_discard;
+  logic                  prep_pop;
+  logic                  prep_push;
 
-  assign prep_push = lookup_done_valid && lookup_done_ok;
+  assign prep_push = lookup_done_valid && lookup_done_ok && lookup_done_live;
   assign prep_valid = prep_write_q != prep_read_q;
   assign prep_tag = prep_tag_q[prep_read_q[PREP_PTR_W-1:0]];
-  assign prep_discard = prep_valid && dead[prep_tag];
+  assign prep_discard = prep_valid &&
+      (dead[prep_tag] || prep_released_q[prep_read_q[PREP_PTR_W-1:0]]);
 
   // One lookup is open at a time, so room at the take is room at the push
   assign prep_room = (prep_write_q - prep_read_q) < (PREP_PTR_W + 1)'(PREP_DEPTH);
@@ -245,12 +306,18 @@ module gva_seal_read_hash
     end
   end
 
-  // A record takes lines once its L times H is saved
+  // Mark the entries of a released tag, which a push of the same cycle never is
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hashing_q <= '0;
+      prep_released_q <= '0;
     end else begin
-      hashing_q <= (hashing_q & ~tag_bit(start_valid, start_tag)) | tag_bit(times_save, save_tag);
+      for (int entry = 0; entry < PREP_DEPTH; entry++) begin
+        if (prep_push && (prep_write_q[PREP_PTR_W-1:0] == PREP_PTR_W'(entry))) begin
+          prep_released_q[entry] <= 1'b0;
+        end else if (release_valid && (prep_tag_q[entry] == release_tag)) begin
+          prep_released_q[entry] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -299,17 +366,32 @@ module gva_seal_read_hash
   );
 
   gva_ram_1r1w #(
-      .WIDTH(BLOCK_W + EPOCH_W),
+      .WIDTH(BLOCK_W),
       .DEPTH(NUM_TAGS),
       .MACRO("fakeregfile_32x46")
-  ) u_record_words (
+  ) u_expected_words (
       .clk         (clk),
       .write_enable(record_write_valid),
       .write_addr  (record_write_tag),
-      .write_data  ({record_write_expected, record_write_epoch}),
+      .write_data  (record_write_expected),
       .read_enable (load),
       .read_addr   (load_tag),
-      .read_data   ({expected_word, epoch_word})
+      .read_data   (expected_word)
+  );
+
+  // The epoch comes a cycle after the expected tag
+  gva_ram_1r1w #(
+      .WIDTH(EPOCH_W),
+      .DEPTH(NUM_TAGS),
+      .MACRO("fakeregfile_32x46")
+  ) u_epochs (
+      .clk         (clk),
+      .write_enable(epoch_write_valid),
+      .write_addr  (record_write_tag),
+      .write_data  (epoch_write_data),
+      .read_enable (load),
+      .read_addr   (load_tag),
+      .read_data   (epoch_word)
   );
 
   gva_ram_1r1w #(
@@ -434,12 +516,40 @@ module gva_seal_read_hash
     end
   end
 
-  assign save_tag = engine_tag_q[1];
+  assign save_tag   = engine_tag_q[1];
   assign times_save = ghash_rd_save_valid && engine_times_q[1];
 
+  // Carry the record's context to the tag check, from the AAD word read with the block
+  context_t engine_context_q[2];
+
+  always_ff @(posedge clk) begin
+    engine_context_q[0] <= aad_context;
+    engine_context_q[1] <= engine_context_q[0];
+  end
+
+  // Find the head's record among the preparations still queued, loaded or in the engine
+  logic [PREP_PTR_W-1:0] prep_offset;
+
+  always_comb begin
+    head_preparing = issue_valid_q && (issue_kind_q == BLOCK_LENGTH) && (issue_tag_q == head_tag);
+    prep_offset = '0;
+    for (int entry = 0; entry < PREP_DEPTH; entry++) begin
+      prep_offset = PREP_PTR_W'(entry) - prep_read_q[PREP_PTR_W-1:0];
+      if ((prep_tag_q[entry] == head_tag) && !prep_released_q[entry] &&
+          ((PREP_PTR_W + 1)'(prep_offset) < prep_write_q - prep_read_q)) begin
+        head_preparing = 1'b1;
+      end
+    end
+    for (int stage = 0; stage < 2; stage++) begin
+      if (engine_times_q[stage] && (engine_tag_q[stage] == head_tag)) begin
+        head_preparing = 1'b1;
+      end
+    end
+  end
+
   // Present the block; a resumed record waits for a save still on its way
-  assign issue_fresh = (issue_kind_q == BLOCK_AAD) || (issue_kind_q == BLOCK_LENGTH);
-  assign issue_first = issue_fresh || !chain_valid_q || (chain_tag_q != issue_tag_q);
+  assign issue_fresh  = (issue_kind_q == BLOCK_AAD) || (issue_kind_q == BLOCK_LENGTH);
+  assign issue_first  = issue_fresh || !chain_valid_q || (chain_tag_q != issue_tag_q);
   assign issue_resume = issue_first && !issue_fresh;
   assign save_pending = engine_valid_q[1] && (engine_tag_q[1] == issue_tag_q);
 
@@ -473,53 +583,109 @@ module gva_seal_read_hash
   assign check_tag = engine_tag_q[1];
   assign check_match = ghash_rd_result.match;
   assign check_next_tag = engine_tag_q[0];
+  assign check_context = engine_context_q[1];
 
-  // Released tags whose lines may still be queued, in two windows that each end when the
-  // queue has drained to the point of their latest release. The newer window waits behind the
-  // older one, so a steady stream of releases cannot hold a tag busy for long.
-  tag_mask_t older_mask_q;
-  tag_mask_t newer_mask_q;
-  line_ptr_t older_mark_q;
-  line_ptr_t newer_mark_q;
-  logic      older_done;
+  // Released tags whose lines may still be queued or whose blocks may still be in the load
+  // stage or the engine, in two windows. A window ends when the queue has drained to the point
+  // of its latest release and every block that was loaded by then has left the engine. The
+  // newer window waits behind the older one, so a steady stream of releases cannot hold a tag
+  // busy for long. The queue's read point never passes the newer window's mark before the older
+  // window ends, unless the older one still waits for blocks, so each window keeps whether its
+  // mark was reached.
+  typedef struct packed {
+    logic issue;
+    logic engine_first;
+    logic engine_second;
+  } pipe_blocks_t;
 
-  assign older_done = queue_read_q == older_mark_q;
+  tag_mask_t    release_mask;
+  tag_mask_t    older_mask_q;
+  tag_mask_t    newer_mask_q;
+  line_ptr_t    older_mark_q;
+  line_ptr_t    newer_mark_q;
+  logic         older_reached_q;
+  logic         newer_reached_q;
+  pipe_blocks_t older_blocks_q;
+  logic         newer_issue_q;
+  logic         newer_engine_q;
+  pipe_blocks_t blocks_next;
+  pipe_blocks_t older_blocks_next;
+  pipe_blocks_t newer_blocks_next;
+  logic         older_reached;
+  logic         newer_reached;
+  logic         older_done;
+
+  assign release_mask = tag_bit(release_valid, release_tag);
+  assign older_reached = older_reached_q || (queue_read_q == older_mark_q);
+  assign newer_reached = newer_reached_q || (queue_read_q == newer_mark_q);
+  assign older_done = older_reached && (older_blocks_q == '0);
+
+  // Blocks in the load stage and the engine in the next cycle, all loaded by now
+  assign blocks_next = '{
+          issue: load || (issue_valid_q && !issue_fire),
+          engine_first: issue_fire,
+          engine_second: engine_valid_q[0]
+      };
+
+  // Follow the blocks that a window waits for down the engine
+  assign older_blocks_next = '{
+          issue: older_blocks_q.issue && !issue_fire,
+          engine_first: older_blocks_q.issue && issue_fire,
+          engine_second: older_blocks_q.engine_first
+      };
+  // The newer window ends a cycle after its latest release at the earliest, when a block in the
+  // engine's second stage has left, so it keeps the first two places only
+  assign newer_blocks_next = '{
+          issue: newer_issue_q && !issue_fire,
+          engine_first: newer_issue_q && issue_fire,
+          engine_second: newer_engine_q
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      older_mask_q <= '0;
-      newer_mask_q <= '0;
-      older_mark_q <= '0;
-      newer_mark_q <= '0;
+      older_mask_q    <= '0;
+      newer_mask_q    <= '0;
+      older_mark_q    <= '0;
+      newer_mark_q    <= '0;
+      older_reached_q <= 1'b0;
+      newer_reached_q <= 1'b0;
+      older_blocks_q  <= '0;
+      newer_issue_q   <= 1'b0;
+      newer_engine_q  <= 1'b0;
     end else if (older_mask_q == '0 || older_done) begin
-      older_mask_q <= newer_mask_q | release_mask;
-      older_mark_q <= (release_mask != '0) ? queue_write_next : newer_mark_q;
-      newer_mask_q <= '0;
+      older_mask_q    <= newer_mask_q | release_mask;
+      newer_mask_q    <= '0;
+      newer_reached_q <= 1'b0;
+      newer_issue_q   <= 1'b0;
+      newer_engine_q  <= 1'b0;
+      if (release_valid) begin
+        older_mark_q    <= queue_write_next;
+        older_reached_q <= 1'b0;
+        older_blocks_q  <= blocks_next;
+      end else begin
+        older_mark_q    <= newer_mark_q;
+        older_reached_q <= newer_reached;
+        older_blocks_q  <= newer_blocks_next;
+      end
     end else begin
-      newer_mask_q <= newer_mask_q | release_mask;
-      if (release_mask != '0) begin
-        newer_mark_q <= queue_write_next;
+      older_reached_q <= older_reached;
+      older_blocks_q  <= older_blocks_next;
+      newer_mask_q    <= newer_mask_q | release_mask;
+      if (release_valid) begin
+        newer_mark_q    <= queue_write_next;
+        newer_reached_q <= 1'b0;
+        newer_issue_q   <= blocks_next.issue;
+        newer_engine_q  <= blocks_next.engine_first;
+      end else begin
+        newer_reached_q <= newer_reached;
+        newer_issue_q   <= newer_blocks_next.issue;
+        newer_engine_q  <= newer_blocks_next.engine_first;
       end
     end
   end
 
-  // Tags with lines that may be queued, a preparation waiting or a block in flight
-  always_comb begin
-    hash_busy = older_mask_q | newer_mask_q;
-    for (int entry = 0; entry < PREP_DEPTH; entry++) begin
-      if ((PREP_PTR_W + 1)'(entry) < prep_write_q - prep_read_q) begin
-        hash_busy[prep_tag_q[PREP_PTR_W'(prep_read_q[PREP_PTR_W-1:0]+PREP_PTR_W'(entry))]] = 1'b1;
-      end
-    end
-    if (issue_valid_q) begin
-      hash_busy[issue_tag_q] = 1'b1;
-    end
-    for (int stage = 0; stage < 2; stage++) begin
-      if (engine_valid_q[stage]) begin
-        hash_busy[engine_tag_q[stage]] = 1'b1;
-      end
-    end
-  end
+  // Tags with lines that may be queued or blocks that may be in flight
+  assign hash_busy = older_mask_q | newer_mask_q;
 
   // The result tag and the line's own fields are not needed here
   logic unused_signals;
