@@ -7,10 +7,9 @@ module gva_read_dir_formal
     localparam int unsigned FormalTags = 4,
     localparam int unsigned FormalTagW = $clog2(FormalTags),
     localparam int unsigned FormalRecordBytes = 64,
-    // Lower the timeout floor and the phases, so that with the tick in every cycle a sub-request
-    // times out a few cycles after its issue and the bounded search reaches timeouts
+    // Lower the timeout floor, so that with the tick in every cycle a sub-request times out a few
+    // cycles after its issue and the bounded search reaches timeouts
     localparam logic [15:0] FormalTimeoutUs = 16'd2,
-    localparam int unsigned FormalTimeoutPhases = 2,
     // Cycles from the offer of a read to its final completion in a fair run
     localparam int unsigned LiveBound = 1000
 ) (
@@ -85,8 +84,7 @@ module gva_read_dir_formal
       .NUM_TAGS      (FormalTags),
       .RECORD_BYTES  (FormalRecordBytes),
       .SEALED_READS  (1'b1),
-      .TIMEOUT_MIN_US(FormalTimeoutUs),
-      .TIMEOUT_PHASES(FormalTimeoutPhases)
+      .TIMEOUT_MIN_US(FormalTimeoutUs)
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),

@@ -10,9 +10,8 @@ module gva_read_dir
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     /* verilator lint_on VARHIDDEN */
     parameter bit SEALED_READS = 1'b0,
-    // Shortest timeout and phases per timeout, lowered only by the formal build
+    // Shortest timeout, lowered only by the formal build
     parameter logic [15:0] TIMEOUT_MIN_US = 16'd50,
-    parameter int unsigned TIMEOUT_PHASES = 32,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1
 ) (
     input  logic                                    clk,
@@ -82,8 +81,7 @@ module gva_read_dir
       .NUM_TAGS      (NUM_TAGS),
       .RECORD_BYTES  (RECORD_BYTES),
       .SEALED_READS  (SEALED_READS),
-      .TIMEOUT_MIN_US(TIMEOUT_MIN_US),
-      .TIMEOUT_PHASES(TIMEOUT_PHASES)
+      .TIMEOUT_MIN_US(TIMEOUT_MIN_US)
   ) u_np_track (
       .clk                   (clk),
       .rst_n                 (rst_n),

@@ -9,9 +9,8 @@ module gva_np_tags
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     /* verilator lint_on VARHIDDEN */
     parameter bit SEALED_READS = 1'b0,
-    // Shortest timeout, and phases per timeout as a power of two, lowered only by the formal build
+    // Shortest timeout, lowered only by the formal build
     parameter logic [15:0] TIMEOUT_MIN_US = 16'd50,
-    parameter int unsigned TIMEOUT_PHASES = 32,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
     localparam type tag_t = logic [INDEX_W-1:0]
 ) (
@@ -110,81 +109,55 @@ module gva_np_tags
 );
 
   localparam string LINK_MACRO = (NUM_TAGS == 32) ? "fakeregfile_32x46" : "flops";
-  localparam int unsigned PHASE_SHIFT = $clog2(TIMEOUT_PHASES);
-  localparam int unsigned PHASES = 2 ** PHASE_SHIFT;
-  localparam int unsigned AGE_W = PHASE_SHIFT + 1;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(PHASES + 1);
-  localparam int unsigned PHASE_COUNT_W = 16 - PHASE_SHIFT;
-  localparam logic [15:0] TIMEOUT_MAX_US = 16'd50000;
-
-  // Stop on a phase count that is not a power of two or leaves a phase shorter than one tick
-  if ((TIMEOUT_PHASES < 2) || (TIMEOUT_PHASES != PHASES) ||
-      (32'(TIMEOUT_MIN_US) < TIMEOUT_PHASES)) begin : gen_timeout_check
-    $error(
-        "gva_np_tags: %0d phases with a %0d us floor are not built", TIMEOUT_PHASES, TIMEOUT_MIN_US
-    );
-  end
-
   typedef enum logic [1:0] {
-    TAG_FREE = 2'd0,
-    TAG_WAIT = 2'd1,
-    TAG_REST = 2'd2
+    TAG_FREE       = 2'd0,
+    TAG_WAIT       = 2'd1,
+    TAG_REST       = 2'd2,
+    TAG_REST_ENTER = 2'd3
   } tag_state_e;
 
   // Tag table
-  tag_state_e                     tag_state_q      [NUM_TAGS];
-  tag_gen_t                       tag_gen_q        [NUM_TAGS];
-  tag_t                           tag_request_q    [NUM_TAGS];
-  logic                           tag_detached_q   [NUM_TAGS];
-  logic                           tag_expired_q    [NUM_TAGS];
-  logic                           tag_last_q       [NUM_TAGS];
-  logic                           tag_straddle_q   [NUM_TAGS];
-  logic                           tag_started_q    [NUM_TAGS];
-  logic                           tag_half_done_q  [NUM_TAGS];
-  logic                           tag_all_done_q   [NUM_TAGS];
-  logic       [        AGE_W-1:0] tag_since_q      [NUM_TAGS];
-  logic                           tag_head_q       [NUM_TAGS];
-  logic                           tag_half_sent_q  [NUM_TAGS];
-  logic                           tag_linked_q     [NUM_TAGS];
+  tag_state_e                tag_state_q           [NUM_TAGS];
+  tag_gen_t                  tag_gen_q             [NUM_TAGS];
+  tag_t                      tag_request_q         [NUM_TAGS];
+  logic                      tag_detached_q        [NUM_TAGS];
+  logic                      tag_expired_q         [NUM_TAGS];
+  logic                      tag_last_q            [NUM_TAGS];
+  logic                      tag_straddle_q        [NUM_TAGS];
+  logic                      tag_started_q         [NUM_TAGS];
+  logic                      tag_half_done_q       [NUM_TAGS];
+  logic                      tag_all_done_q        [NUM_TAGS];
+  logic                      tag_head_q            [NUM_TAGS];
+  logic                      tag_half_sent_q       [NUM_TAGS];
+  logic                      tag_linked_q          [NUM_TAGS];
 
   // Output chain: next tag of each tag, in a register file read when its last piece leaves
-  logic                           link_write;
-  tag_t                           link_next;
-  logic                           link_follow_q;
-  logic       [     NUM_TAGS-1:0] releasing;
+  logic                      link_write;
+  tag_t                      link_next;
+  logic                      link_follow_q;
+  logic       [NUM_TAGS-1:0] releasing;
 
-  // Timeout
-  logic       [             15:0] timeout_clamped;
-  logic       [PHASE_COUNT_W-1:0] phase_length;
-  logic       [  PHASE_SHIFT-1:0] phase_remainder;
-  logic       [  PHASE_SHIFT-1:0] phase_error_q;
-  logic                           phase_long;
-  logic       [PHASE_COUNT_W-1:0] phase_count_q;
-  logic                           phase;
-  logic       [        AGE_W-1:0] phase_index_q;
-  logic       [        AGE_W-1:0] phase_index_next;
-  logic       [        AGE_W-1:0] due_phase;
-  logic       [     NUM_TAGS-1:0] tag_due_q;
-  logic       [     NUM_TAGS-1:0] due_vector;
-  tag_t                           due_tag;
-  logic       [     NUM_TAGS-1:0] due_pick_vector;
-  logic                           due_pick_q;
-  tag_t                           due_tag_q;
-  logic                           sweep_timeout;
-  logic                           sweep_blocked;
+  // Timeout sweep
+  logic       [NUM_TAGS-1:0] tag_timing_vector;
+  logic       [NUM_TAGS-1:0] tag_rest_vector;
+  logic       [NUM_TAGS-1:0] tag_rest_enter_vector;
+  tag_t                      sweep_tag;
+  logic                      sweep_timeout;
+  logic                      sweep_rest_start;
+  logic                      sweep_rest_end;
+  logic                      sweep_blocked;
 
   // Selection
-  tag_t                           rr_q;
-  logic                           prev_final_now;
-  logic       [     NUM_TAGS-1:0] piece_done;
-  logic       [     NUM_TAGS-1:0] prep_eligible;
-  logic                           pick_any;
+  tag_t                      rr_q;
+  logic                      prev_final_now;
+  logic       [NUM_TAGS-1:0] piece_done;
+  logic       [NUM_TAGS-1:0] prep_eligible;
+  logic                      pick_any;
 
   // Sealed tags
-  logic       [     NUM_TAGS-1:0] sealed_ready;
-  logic       [     NUM_TAGS-1:0] sealed_held;
-  logic       [     NUM_TAGS-1:0] reissue_vector;
-  logic                           meta_arrive;
+  logic       [NUM_TAGS-1:0] sealed_ready;
+  logic       [NUM_TAGS-1:0] sealed_held;
+  logic                      meta_arrive;
 
   // First set bit, and first set bit at or above a start index
   function automatic tag_t first_set(logic [NUM_TAGS-1:0] vector);
@@ -257,95 +230,42 @@ module gva_np_tags
   assign cpl_request = owner_check.request;
   assign cpl_sealed = SEALED_READS && owner_check.sealed;
 
-  // Timeout base: TIMEOUT_PHASES phases make exactly one timeout
-  always_comb begin
-    if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
-      timeout_clamped = TIMEOUT_MIN_US;
-    end else if (svc_npt_timeout_us > TIMEOUT_MAX_US) begin
-      timeout_clamped = TIMEOUT_MAX_US;
-    end else begin
-      timeout_clamped = svc_npt_timeout_us;
-    end
-  end
-
-  // Lengthen the phases by one tick in turn, so that any TIMEOUT_PHASES phases in a row add up to
-  // the timeout
-  assign phase_length = timeout_clamped[15:PHASE_SHIFT];
-  assign phase_remainder = timeout_clamped[PHASE_SHIFT-1:0];
-  assign phase_long =
-      ((PHASE_SHIFT + 1)'(phase_error_q) + (PHASE_SHIFT + 1)'(phase_remainder)) >= (PHASE_SHIFT + 1)'(PHASES);
-  assign phase = svc_npt_tick_us &&
-      (phase_count_q + 1'b1 >= phase_length + PHASE_COUNT_W'(phase_long));
-  assign phase_index_next = phase ? phase_index_q + 1'b1 : phase_index_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_count_q <= '0;
-    end else if (svc_npt_tick_us) begin
-      phase_count_q <= phase ? '0 : phase_count_q + 1'b1;
-    end
-  end
-
-  // Count phases; each tag keeps the phase in which it started waiting or resting
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_index_q <= '0;
-      phase_error_q <= '0;
-    end else if (phase) begin
-      phase_index_q <= phase_index_next;
-      phase_error_q <= phase_error_q + phase_remainder;
-    end
-  end
-
-  // A tag is due TIMEOUT_PHASES + 1 phases after the one it started in, more than one timeout and
-  // at most one phase later. Every tag compares its start phase in every cycle, so none is missed
-  // however short a phase is, and the due flags queue the timeouts that wait for the end port.
-  assign due_phase = phase_index_q - AGE_LIMIT;
-
+  // Tags seen by the timeout sweep
   always_comb begin
     for (int i = 0; i < NUM_TAGS; i++) begin
-      due_vector[i] = tag_due_q[i] && (tag_state_q[i] == TAG_WAIT) && !tag_all_done_q[i] &&
+      tag_timing_vector[i] = (tag_state_q[i] == TAG_WAIT) && !tag_all_done_q[i] &&
           !tag_expired_q[i];
+      tag_rest_vector[i] = (tag_state_q[i] == TAG_REST);
+      tag_rest_enter_vector[i] = (tag_state_q[i] == TAG_REST_ENTER);
     end
   end
 
-  // Pick the first due tag and read its read from a register file, then expire it in the next
-  // cycle if it is still due, and end its read
-  always_comb begin
-    due_pick_vector = due_vector;
-    if (due_pick_q && !sweep_blocked) begin
-      due_pick_vector[due_tag_q] = 1'b0;
-    end
-  end
-
-  assign due_tag = first_set(due_pick_vector);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      due_pick_q <= 1'b0;
-      due_tag_q  <= '0;
-    end else if (!sweep_blocked) begin
-      due_pick_q <= (due_pick_vector != '0);
-      due_tag_q  <= due_tag;
-    end
-  end
-
-  gva_ram_1r1w #(
-      .WIDTH(INDEX_W),
-      .DEPTH(NUM_TAGS),
-      .MACRO(LINK_MACRO)
-  ) u_due_owner (
-      .clk         (clk),
-      .write_enable(issue),
-      .write_addr  (issue_tag[INDEX_W-1:0]),
-      .write_data  (issue_fields.request[INDEX_W-1:0]),
-      .read_enable (!sweep_blocked),
-      .read_addr   (due_tag[INDEX_W-1:0]),
-      .read_data   (sweep_request)
+  // Visit one tag per cycle, expire it when its issue time is more than a timeout old, and end
+  // its read. Only one read ends in a cycle, so a visit that finds the end port taken is repeated.
+  gva_np_sweep #(
+      .NUM_TAGS      (NUM_TAGS),
+      .TIMEOUT_MIN_US(TIMEOUT_MIN_US)
+  ) u_sweep (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .svc_npt_tick_us      (svc_npt_tick_us),
+      .svc_npt_timeout_us   (svc_npt_timeout_us),
+      .flush                (requester_down || completer_down),
+      .stamp_write          (issue || reissue),
+      .stamp_tag            (issue_tag),
+      .stamp_request        (issue_fields.request[INDEX_W-1:0]),
+      .tag_timing_vector    (tag_timing_vector),
+      .tag_rest_vector      (tag_rest_vector),
+      .tag_rest_enter_vector(tag_rest_enter_vector),
+      .sweep_hold           (sweep_blocked),
+      .sweep_tag            (sweep_tag),
+      .sweep_timeout        (sweep_timeout),
+      .sweep_request        (sweep_request),
+      .sweep_rest_start     (sweep_rest_start),
+      .sweep_rest_end       (sweep_rest_end)
   );
 
-  assign sweep_timeout = due_pick_q && due_vector[due_tag_q];
-  assign sweep_end = sweep_timeout && !tag_detached_q[due_tag_q] &&
+  assign sweep_end = sweep_timeout && !tag_detached_q[sweep_tag] &&
       request_active_q[sweep_request] && !request_ended_q[sweep_request];
   assign sweep_blocked = sweep_end && end_other;
   assign sweep_fire = sweep_end && !sweep_blocked;
@@ -446,11 +366,10 @@ module gva_np_tags
     end
   end
 
-  // Fields loaded at issue, and the start phase also when a rest starts, on gated clocks
+  // Fields loaded at issue, on gated clocks
   for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_issue_fields
     logic issue_here;
     logic issue_clk;
-    logic since_clk;
 
     assign issue_here = issue && (32'(issue_tag) == t);
 
@@ -461,18 +380,9 @@ module gva_np_tags
         .clk_gated  (issue_clk)
     );
 
-    gva_clock_gate u_since_gate (
-        .clk(clk),
-        .enable     (issue_here || reissue_vector[t] ||
-                     (releasing[t] && tag_expired_q[t] && (tag_gen_q[t] == '1))),
-        .test_enable(1'b0),
-        .clk_gated(since_clk)
-    );
-
     tag_t request_q;
     logic last_q;
     logic straddle_q;
-    logic [AGE_W-1:0] since_q;
 
     always_ff @(posedge issue_clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -486,18 +396,9 @@ module gva_np_tags
       end
     end
 
-    always_ff @(posedge since_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        since_q <= '0;
-      end else begin
-        since_q <= phase_index_next;
-      end
-    end
-
     assign tag_request_q[t]  = request_q;
     assign tag_last_q[t]     = last_q;
     assign tag_straddle_q[t] = straddle_q;
-    assign tag_since_q[t]    = since_q;
   end
 
   // Tag table updates
@@ -511,22 +412,12 @@ module gva_np_tags
         tag_started_q[t]   <= 1'b0;
         tag_half_done_q[t] <= 1'b0;
         tag_all_done_q[t]  <= 1'b0;
-        tag_due_q[t]       <= 1'b0;
         tag_head_q[t]      <= 1'b0;
         tag_half_sent_q[t] <= 1'b0;
         tag_linked_q[t]    <= 1'b0;
       end
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
-        // Mark a waiting tag due, and end a rest
-        if ((tag_state_q[t] == TAG_WAIT) && (tag_since_q[t] == due_phase)) begin
-          tag_due_q[t] <= 1'b1;
-        end
-        if ((tag_state_q[t] == TAG_REST) && (tag_since_q[t] == due_phase)) begin
-          tag_state_q[t] <= TAG_FREE;
-          tag_gen_q[t]   <= '0;
-        end
-
         // Detach from an ended request
         if ((tag_state_q[t] == TAG_WAIT) &&
             (requester_down || completer_down ||
@@ -545,8 +436,9 @@ module gva_np_tags
           if (!tag_expired_q[t]) begin
             tag_state_q[t] <= TAG_FREE;
           end else if (tag_gen_q[t] == '1) begin
-            // The generation would wrap, so the index rests for a timeout period
-            tag_state_q[t] <= TAG_REST;
+            // The generation would wrap, so the index rests for a timeout period, from the sweep's
+            // next visit
+            tag_state_q[t] <= TAG_REST_ENTER;
           end else begin
             tag_state_q[t] <= TAG_FREE;
             tag_gen_q[t]   <= tag_gen_q[t] + 1'b1;
@@ -554,9 +446,16 @@ module gva_np_tags
         end
       end
 
-      // Expire the chosen due tag
+      // Expire the visited tag, or start or end its rest
       if (sweep_timeout && !sweep_blocked) begin
-        tag_expired_q[due_tag_q] <= 1'b1;
+        tag_expired_q[sweep_tag] <= 1'b1;
+      end
+      if (sweep_rest_start) begin
+        tag_state_q[sweep_tag] <= TAG_REST;
+      end
+      if (sweep_rest_end) begin
+        tag_state_q[sweep_tag] <= TAG_FREE;
+        tag_gen_q[sweep_tag]   <= '0;
       end
 
       // Accepted completion
@@ -582,7 +481,6 @@ module gva_np_tags
       // Second half of a sealed record: a new timeout and more data on the same tag
       if (reissue) begin
         tag_all_done_q[issue_tag] <= 1'b0;
-        tag_due_q[issue_tag]      <= 1'b0;
       end
 
       // Piece committed for output
@@ -604,7 +502,6 @@ module gva_np_tags
         tag_started_q[issue_tag]   <= 1'b0;
         tag_half_done_q[issue_tag] <= 1'b0;
         tag_all_done_q[issue_tag]  <= 1'b0;
-        tag_due_q[issue_tag]       <= 1'b0;
         tag_head_q[issue_tag]      <= issue_fields.head;
         tag_half_sent_q[issue_tag] <= 1'b0;
         tag_linked_q[issue_tag]    <= 1'b0;
@@ -636,7 +533,6 @@ module gva_np_tags
         sealed_ready[i] = !meta_q[i] && (!data_q[i] || pass_q[i]);
         sealed_held[i] = data_q[i] && !pass_q[i] && !halves_q[i];
         tag_done_vector[i] = live[i] && tag_all_done_q[i] && !tag_expired_q[i];
-        reissue_vector[i] = reissue && (issue_tag == tag_t'(i));
       end
     end
 
@@ -713,7 +609,6 @@ module gva_np_tags
     assign meta_arrive     = 1'b0;
     assign meta_done       = 1'b0;
     assign tag_done_vector = '0;
-    assign reissue_vector  = '0;
     assign release_pending = '0;
     assign release_valid   = 1'b0;
     assign release_tag     = '0;

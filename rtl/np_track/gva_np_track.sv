@@ -10,9 +10,8 @@ module gva_np_track
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     /* verilator lint_on VARHIDDEN */
     parameter bit SEALED_READS = 1'b0,
-    // Shortest timeout and phases per timeout, lowered only by the formal build
+    // Shortest timeout, lowered only by the formal build
     parameter logic [15:0] TIMEOUT_MIN_US = 16'd50,
-    parameter int unsigned TIMEOUT_PHASES = 32,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
     localparam type tag_t = logic [INDEX_W-1:0]
 ) (
@@ -615,8 +614,7 @@ module gva_np_track
   gva_np_tags #(
       .NUM_TAGS      (NUM_TAGS),
       .SEALED_READS  (SEALED_READS),
-      .TIMEOUT_MIN_US(TIMEOUT_MIN_US),
-      .TIMEOUT_PHASES(TIMEOUT_PHASES)
+      .TIMEOUT_MIN_US(TIMEOUT_MIN_US)
   ) u_tags (
       .clk                (clk),
       .rst_n              (rst_n),

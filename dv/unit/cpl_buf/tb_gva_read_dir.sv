@@ -12,6 +12,8 @@ module tb_gva_read_dir;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam bdf_t COMPLETER_BDF = 16'h0A18;
   localparam bdf_t REQUESTER_BDF = 16'h0300;
+  // Cycles that a Completer Abort may come after the set timeout plus 2 us, by the interface
+  localparam longint TIMEOUT_LATE_CYCLES = 48;
 
   // Fault injected on one sub-request of a read
   typedef enum int {
@@ -578,21 +580,22 @@ module tb_gva_read_dir;
         elapsed = cycle - req_timeout_issue[id];
         check(
             elapsed >= longint'(cfg_timeout_us) * cfg_tick_cycles - 2 * cfg_tick_cycles &&
-              elapsed <= longint'(cfg_timeout_us) * cfg_tick_cycles * 5 / 4 +
-              4 * cfg_tick_cycles + 200,
+              elapsed <= longint'(cfg_timeout_us) * cfg_tick_cycles + 4 * cfg_tick_cycles +
+              TIMEOUT_LATE_CYCLES + 200,
             $sformatf("read %0d timed out after %0d cycles", id, elapsed));
         // Interface tolerance, from the sub-request on the completer side to the Completer Abort
         if (cfg_exact_timeout) begin
           if (elapsed < exact_shortest) exact_shortest = elapsed;
           if (elapsed > exact_longest) exact_longest = elapsed;
           check(
-              elapsed >= longint'(cfg_timeout_us) * cfg_tick_cycles &&
-                elapsed * 4 <= longint'(cfg_timeout_us) * cfg_tick_cycles * 5,
+              elapsed > longint'(cfg_timeout_us) * cfg_tick_cycles &&
+                elapsed <= longint'(cfg_timeout_us + 2) * cfg_tick_cycles + TIMEOUT_LATE_CYCLES,
               $sformatf(
-              "read %0d timed out after %0d cycles, outside %0d to 1.25 times that",
+              "read %0d timed out after %0d cycles, outside %0d plus 2 us and %0d cycles",
               id,
               elapsed,
-              longint'(cfg_timeout_us) * cfg_tick_cycles
+              longint'(cfg_timeout_us) * cfg_tick_cycles,
+              TIMEOUT_LATE_CYCLES
               ));
         end
       end
