@@ -224,6 +224,8 @@ module tb_gva_read_dir;
   bit            directed_active = 1'b0;
   gva_cpl_desc_t directed_headers       [$];
 
+`include "gva_sweep_race.svh"
+
   // Check helper
   task automatic check(bit condition, string what);
     if (condition) begin
@@ -664,7 +666,7 @@ module tb_gva_read_dir;
   // Advance the microsecond tick and the completer's posted number
   task automatic advance_time_base();
     tick_count = (tick_count + 1) % cfg_tick_cycles;
-    svc_npt_tick_us <= (tick_count == 0);
+    if (!race_active) svc_npt_tick_us <= (tick_count == 0);
     if ($urandom_range(3) == 0) completer_pnum = completer_pnum + 1'b1;
     completer_pnum_next <= completer_pnum;
   endtask
@@ -685,8 +687,9 @@ module tb_gva_read_dir;
       rxp_cpl_valid <= 1'b0;
       send_active = 1'b0;
       mon_active  = 1'b0;
-    end else if (directed_active) begin
+    end else if (directed_active || race_active) begin
       advance_time_base();
+      if (race_active) race_watch();
     end else begin
       advance_time_base();
 
@@ -1032,6 +1035,7 @@ module tb_gva_read_dir;
           "directed: timeout added a CA to a read with all data");
     directed_active = 1'b0;
   endtask
+
 
   // Test sequence
   initial begin
@@ -1399,6 +1403,14 @@ module tb_gva_read_dir;
       wait_cycles(100);
       for (int delay = 0; delay < 16; delay++) directed_held_read(delay);
       directed_held_read(-1);
+    end
+
+    // Link down, last completion and new issue around the sweep's visit of the same tag
+    begin
+      start_phase("sweep races");
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int offset = -3; offset <= 3; offset++) sweep_race(race_e'(kind), offset);
+      end
     end
 
     $display("tb_gva_read_dir: %0d passed, %0d failed", passed, failed);

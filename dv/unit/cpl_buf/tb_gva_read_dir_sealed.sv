@@ -760,6 +760,8 @@ module tb_gva_read_dir_sealed #(
     if (beat.eop || mon_beat >= mon_beats) mon_active = 1'b0;
   endtask
 
+`include "gva_sweep_race.svh"
+
   // Verifier stub: record starts, lines, results, releases, busy and keystream
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -960,14 +962,14 @@ module tb_gva_read_dir_sealed #(
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_gva_read_dir_sealed: watchdog at cycle %0d", cycle);
     tick_count = (tick_count + 1) % cfg_tick_cycles;
-    svc_npt_tick_us <= (tick_count == 0);
+    if (!race_active) svc_npt_tick_us <= (tick_count == 0);
     completer_pnum_next <= completer_pnum;
     if (!rst_n) begin
       rxp_npt_valid <= 1'b0;
       rxp_cpl_valid <= 1'b0;
       send_active = 1'b0;
       mon_active  = 1'b0;
-    end else begin
+    end else if (!race_active) begin
       if (npt_requester_events[EVENT_POISON_DROP]) seen_poison++;
       if (npt_requester_events[EVENT_CPL_ERROR]) seen_errors++;
       if (npt_requester_events[EVENT_CPL_TIMEOUT]) seen_timeouts++;
@@ -1070,6 +1072,8 @@ module tb_gva_read_dir_sealed #(
         end
       end
       txo_cpb_ready <= ($urandom_range(99) < cfg_cpb_ready_percent);
+    end else begin
+      race_watch();
     end
   end
 
@@ -1572,6 +1576,17 @@ module tb_gva_read_dir_sealed #(
       random_reads(20, 0, 20);
       drain("after requester link down", 400000);
       settle("after requester link down");
+    end
+
+    // Link down, last completion and new issue of plain reads around the sweep's visit of the
+    // same tag, in the build with sealed reads
+    begin
+      start_phase("sweep races");
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int offset = -3; offset <= 3; offset++) sweep_race(race_e'(kind), offset);
+      end
+      svc_npt_timeout_us <= 16'(cfg_timeout_us);
+      settle("sweep races");
     end
 
     $display("tb_gva_read_dir_sealed: %0d record starts, %0d passes, %0d fails, %0d dropped",
