@@ -9,6 +9,7 @@ module gva_np_track_sva
     parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     /* verilator lint_on VARHIDDEN */
+    parameter logic [15:0] TIMEOUT_MIN_US = 16'd50,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
     localparam type tag_t = logic [INDEX_W-1:0]
 ) (
@@ -88,7 +89,32 @@ module gva_np_track_sva
     input tag_t                           write_slot,
     input logic            [  PAGE_W-1:0] take_byte_start,
     input logic                           sent_valid_q,
-    input tag_t                           sent_request_q
+    input tag_t                           sent_request_q,
+    // Timeout sweep
+    input logic                           svc_npt_tick_us,
+    input logic            [        15:0] svc_npt_timeout_us,
+    input logic                           completer_down,
+    input logic            [NUM_TAGS-1:0] tag_timing_vector,
+    input logic                           stamp_write,
+    input tag_t                           stamp_tag,
+    input logic                           sweep_read_valid,
+    input tag_t                           sweep_read_tag,
+    input tag_t                           sweep_tag,
+    input logic                           sweep_timeout,
+    input logic                           sweep_blocked,
+    input logic                           sweep_rest_start,
+    input logic                           sweep_rest_end,
+    input tag_t                           sweep_request,
+    // Register-file reads of the tag table
+    input tag_t                           issue_request,
+    input tag_gen_t                       issue_gen,
+    input logic                           cpl_accept_data,
+    input logic                           cpl_accept_error,
+    input tag_t                           cpl_tag,
+    input tag_t                           cpl_request,
+    input tag_gen_t                       cpl_gen,
+    input logic                           link_follow_q,
+    input tag_t                           link_next
 );
 
   default clocking cb @(posedge clk);
@@ -354,22 +380,143 @@ module gva_np_track_sva
   assert property (npt_rd_release_valid |-> !tag_wait_vector[npt_rd_release_tag] ||
                    tag_detached_q[npt_rd_release_tag]);
 
+  // Timeout sweep: ticks since each tag was issued or started to rest, and cycles that a tag
+  // has been waiting for data past its timeout
+  localparam logic [15:0] TimeoutMaxUs = 16'd50000;
+  localparam int unsigned LateCycles = 4 * NUM_TAGS;
+
+  logic [15:0] timeout_clamped;
+  logic [31:0] ticks_q          [NUM_TAGS];
+  int unsigned late_q           [NUM_TAGS];
+  tag_t        owner_q          [NUM_TAGS];
+  tag_gen_t    owner_gen_q      [NUM_TAGS];
+  tag_t        link_q           [NUM_TAGS];
+  logic        stale_q;
+  tag_t        select_tag_q;
+
+  always_comb begin
+    if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
+      timeout_clamped = TIMEOUT_MIN_US;
+    end else if (svc_npt_timeout_us > TimeoutMaxUs) begin
+      timeout_clamped = TimeoutMaxUs;
+    end else begin
+      timeout_clamped = svc_npt_timeout_us;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        ticks_q[t] <= '0;
+        late_q[t]  <= 0;
+      end
+      stale_q <= 1'b0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if ((issue || reissue) && (32'(issue_tag) == t)) begin
+          ticks_q[t] <= '0;
+        end else if (sweep_rest_start && (32'(sweep_tag) == t)) begin
+          ticks_q[t] <= '0;
+        end else if (svc_npt_tick_us && (ticks_q[t] != '1)) begin
+          ticks_q[t] <= ticks_q[t] + 1'b1;
+        end
+        if (tag_timing_vector[t] && (ticks_q[t] > 32'(timeout_clamped))) begin
+          late_q[t] <= late_q[t] + 1;
+        end else begin
+          late_q[t] <= 0;
+        end
+      end
+      stale_q <= stamp_write && (stamp_tag == sweep_read_tag);
+    end
+  end
+
+  // Owner, generation and chained tag of each tag as written, to check the register-file reads
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      owner_q[issue_tag]     <= issue_request;
+      owner_gen_q[issue_tag] <= issue_gen;
+    end
+    if (link_write) begin
+      link_q[link_from] <= link_to;
+    end
+    select_tag_q <= select_tag;
+  end
+
+  // The sweep reads the tag after the one it visits, or the same tag again while the end port
+  // is taken
+  a_sweep_visits_read :
+  assert property (sweep_read_valid |=> sweep_tag == $past(sweep_read_tag));
+  a_sweep_steps :
+  assert property (!sweep_blocked |-> (32'(sweep_read_tag) == ((32'(sweep_tag) + 1) % NUM_TAGS)));
+  a_sweep_repeats :
+  assert property (sweep_blocked |-> sweep_read_tag == sweep_tag);
+
+  // A visit acts only on a tag still timing or resting in its flops, whose entry was not
+  // written in the cycle of the read, and never in the cycle of a link down
+  a_sweep_timing :
+  assert property (sweep_timeout |-> tag_timing_vector[sweep_tag]);
+  a_sweep_not_stale :
+  assert property (stale_q |-> !sweep_timeout && !sweep_rest_start && !sweep_rest_end);
+  a_sweep_not_flushed :
+  assert property (requester_down || completer_down |-> !sweep_timeout && !sweep_rest_end);
+
+  // A tag times out, or a rest ends, only after more than the timeout in ticks
+  a_sweep_after_timeout :
+  assert property (sweep_timeout |-> ticks_q[sweep_tag] > 32'(timeout_clamped))
+  else $error("tag %0d timed out after %0d ticks", sweep_tag, ticks_q[sweep_tag]);
+  a_rest_after_timeout :
+  assert property (sweep_rest_end |-> ticks_q[sweep_tag] > 32'(timeout_clamped))
+  else $error("tag %0d rested %0d ticks", sweep_tag, ticks_q[sweep_tag]);
+
+  // A tag waiting for data past its timeout is visited and expired within a few passes
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_late
+    a_timeout_in_time :
+    assert property (late_q[t] <= LateCycles)
+    else $error("tag %0d still waits %0d cycles after its timeout", t, late_q[t]);
+  end
+
+  // Register-file reads: the owner of a timed-out tag, the owner and generation checked with a
+  // completion header, and the next tag of a chain are those written for the tag
+  a_sweep_owner :
+  assert property (sweep_timeout |-> sweep_request == owner_q[sweep_tag]);
+  a_header_owner :
+  assert property (cpl_accept_data || cpl_accept_error |-> (cpl_request == owner_q[cpl_tag]) &&
+                   (cpl_gen == owner_gen_q[cpl_tag]));
+  a_link_read :
+  assert property (link_follow_q |-> link_next == link_q[select_tag_q]);
+
 endmodule
 
 bind gva_np_track gva_np_track_sva #(
-    .NUM_TAGS    (NUM_TAGS),
-    .RECORD_BYTES(RECORD_BYTES)
+    .NUM_TAGS      (NUM_TAGS),
+    .RECORD_BYTES  (RECORD_BYTES),
+    .TIMEOUT_MIN_US(TIMEOUT_MIN_US)
 ) u_np_track_sva (
     .*,
-    .write_valid_q(npt_cpb_write_valid),
-    .write_hold   (npt_cpb_write_valid && cpb_npt_write_stall),
-    .write_q      (npt_cpb_write),
-    .link_write   (u_tags.link_write),
-    .link_from    (u_tags.chain_prev_tag),
-    .link_to      (u_tags.issue_tag),
-    .tag_linked_q (u_tags.tag_linked_q),
-    .tag_head_q   (u_tags.tag_head_q),
-    .releasing    (u_tags.releasing),
-    .tag_detached_q(u_tags.tag_detached_q),
-    .meta_arrive  (u_tags.meta_arrive)
+    .write_valid_q    (npt_cpb_write_valid),
+    .walk_sub         (issue_kind != gva_read_pkg::READ_PLAIN),
+    .walk_kind        (issue_kind),
+    .write_hold       (npt_cpb_write_valid && cpb_npt_write_stall),
+    .write_q          (npt_cpb_write),
+    .link_write       (u_tags.link_write),
+    .link_from        (u_tags.chain_prev_tag),
+    .link_to          (u_tags.issue_tag),
+    .tag_linked_q     (u_tags.tag_linked_q),
+    .tag_head_q       (u_tags.tag_head_q),
+    .releasing        (u_tags.releasing),
+    .tag_detached_q   (u_tags.tag_detached_q),
+    .meta_arrive      (u_tags.meta_arrive),
+    .tag_timing_vector(u_tags.tag_timing_vector),
+    .stamp_write      (u_tags.u_sweep.stamp_write),
+    .stamp_tag        (u_tags.u_sweep.stamp_tag),
+    .sweep_read_valid (u_tags.u_sweep.read_valid_q),
+    .sweep_read_tag   (u_tags.u_sweep.read_tag),
+    .sweep_tag        (u_tags.sweep_tag),
+    .sweep_timeout    (u_tags.sweep_timeout),
+    .sweep_blocked    (u_tags.sweep_blocked),
+    .sweep_rest_start (u_tags.sweep_rest_start),
+    .sweep_rest_end   (u_tags.sweep_rest_end),
+    .link_follow_q    (u_tags.link_follow_q),
+    .link_next        (u_tags.link_next),
+    .issue_request    (u_issue.issue_request)
 );

@@ -6,4 +6,7 @@ rtl/np_track/gva_np_intake.sv
 rtl/np_track/gva_np_sweep.sv
 rtl/np_track/gva_np_tags.sv
 rtl/np_track/gva_np_seal_walk.sv
+rtl/np_track/gva_np_select.sv
+rtl/np_track/gva_np_txo.sv
+rtl/np_track/gva_np_issue.sv
 rtl/np_track/gva_np_track.sv

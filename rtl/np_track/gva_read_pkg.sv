@@ -20,6 +20,13 @@ package gva_read_pkg;
     logic       head;
   } gva_tag_issue_t;
 
+  // Byte range of a sub-request within its 4 KiB page, read back when its data is sent
+  typedef struct packed {
+    logic [PAGE_W-SLOT_OFFSET_W-1:0] block;
+    logic [SLOT_OFFSET_W-1:0]        start;
+    logic [SLOT_OFFSET_W:0]          stop;
+  } gva_piece_t;
+
   // One line written into the completion store
   typedef struct packed {
     tag_index_t              slot;

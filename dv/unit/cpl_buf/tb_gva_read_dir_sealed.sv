@@ -939,7 +939,7 @@ module tb_gva_read_dir_sealed #(
       int walk;
       int sealed_tags;
       int plain_tags;
-      walk = $countones(dut.u_np_track.gen_walk.u_walk.valid_q);
+      walk = $countones(dut.u_np_track.u_issue.gen_walk.u_walk.valid_q);
       sealed_tags = 0;
       plain_tags = 0;
       for (int t = 0; t < 256; t++) begin
@@ -1405,7 +1405,7 @@ module tb_gva_read_dir_sealed #(
         void'(make_read(1'b0, 0, PRODUCT_SIZES ? 2048 : 256, FAULT_NONE, 0));
       end
       wait_cycles(600);
-      check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == WALK_DEPTH,
+      check($countones(dut.u_np_track.u_issue.gen_walk.u_walk.valid_q) == WALK_DEPTH,
             "timeout: the walker is not full");
       for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
       items.delete();
@@ -1516,7 +1516,7 @@ module tb_gva_read_dir_sealed #(
         wait_cycles(20);
         wait (!send_active);
         @(posedge clk);
-        check($countones(dut.u_np_track.gen_walk.u_walk.valid_q) == WALK_DEPTH, $sformatf(
+        check($countones(dut.u_np_track.u_issue.gen_walk.u_walk.valid_q) == WALK_DEPTH, $sformatf(
               "link down %0d: the walker is not full", stage + 1));
         begin
           int waiting;
