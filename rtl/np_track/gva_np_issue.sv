@@ -43,8 +43,12 @@ module gva_np_issue
     input  logic                                 requester_down,
     input  logic                                 completer_down,
     // Original-request table
+    // Read by the walker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             [     NUM_TAGS-1:0] request_active_q,
     input  logic             [     NUM_TAGS-1:0] request_ended_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [     NUM_TAGS-1:0] request_open,
     input  logic                                 end_valid,
     input  tag_t                                 end_request,
     // Tag table
@@ -173,8 +177,7 @@ module gva_np_issue
 
   // Abandon a read ended meanwhile, or end it when the completer link is down
   assign issue_stop = (SLOT_OFFSET_W + 1)'(sub_stop - {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], 8'd0});
-  assign split_abandon = split_valid &&
-      (!request_active_q[split_request] || request_ended_q[split_request]);
+  assign split_abandon = split_valid && !request_open[split_request];
   assign split_link_down = split_valid && !split_abandon && !completer_status.link_up;
 
   // Tags open for a new sub-request: never one that the verifier still uses, that still has a

@@ -16,8 +16,7 @@ module gva_np_select
     input  logic                         rst_n,
     input  logic                         ready,
     // Original-request table
-    input  logic          [NUM_TAGS-1:0] request_active_q,
-    input  logic          [NUM_TAGS-1:0] request_ended_q,
+    input  logic          [NUM_TAGS-1:0] request_open,
     input  logic          [NUM_TAGS-1:0] request_end_pending_q,
     input  logic                         requester_down,
     input  cpl_status_e                  end_job_status,
@@ -116,7 +115,7 @@ module gva_np_select
   assign npt_rd_result_ready = SEALED_READS && !end_from_cpl && !end_from_issue && result_live;
   assign result_take = rd_npt_result_valid && npt_rd_result_ready;
   assign end_from_result = result_take && !result_pass && result_live &&
-      request_active_q[result_request] && !request_ended_q[result_request];
+      request_open[result_request];
 
   // One request end per cycle: completer error or sealed poison, then link down at issue, then
   // a verifier fail, then timeout
@@ -153,8 +152,7 @@ module gva_np_select
 
   // The prepared piece is committed by the pass of its record, and dropped when its read ends
   // first
-  assign prep_open = request_active_q[prep_request_q] && !request_ended_q[prep_request_q] &&
-      !requester_down;
+  assign prep_open = request_open[prep_request_q] && !requester_down;
   assign prep_commit = prep_pending_q && prep_open &&
       (prep_passed || (result_take && result_pass && result_live &&
       (result_tag == tag_index_t'(prep_tag_q))));

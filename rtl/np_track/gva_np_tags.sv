@@ -136,6 +136,8 @@ module gva_np_tags
   tag_t                      link_next;
   logic                      link_follow_q;
   logic       [NUM_TAGS-1:0] releasing;
+  logic       [NUM_TAGS-1:0] follow_vector;
+  logic                      write_current;
 
   // Timeout sweep
   logic       [NUM_TAGS-1:0] tag_timing_vector;
@@ -188,10 +190,9 @@ module gva_np_tags
   assign issue_gen = tag_gen_q[issue_tag];
 
   // Completion lookups
-  assign intake_open = (32'(intake_tag) < NUM_TAGS) && (tag_state_q[intake_tag] == TAG_WAIT) &&
-      !tag_expired_q[intake_tag] && !tag_all_done_q[intake_tag];
-  assign cpl_live = (tag_state_q[cpl_tag] == TAG_WAIT) && !tag_expired_q[cpl_tag] &&
-      !tag_all_done_q[cpl_tag];
+  // A tag is open for data while it times: waiting, not expired and not complete
+  assign intake_open = (32'(intake_tag) < NUM_TAGS) && tag_timing_vector[intake_tag];
+  assign cpl_live = tag_timing_vector[cpl_tag];
   assign cpl_started = tag_started_q[cpl_tag];
   assign cpl_detached = tag_detached_q[cpl_tag];
 
@@ -332,17 +333,21 @@ module gva_np_tags
   // The previous tag of the issuing read leaves in this cycle
   assign prev_final_now = commit_final && (select_tag == chain_prev_tag);
 
-  // Tags that will get no more data
+  // Tags that will get no more data, and waiting tags that can take the head of a chain
   always_comb begin
     for (int i = 0; i < NUM_TAGS; i++) begin
       releasing[i] = (tag_state_q[i] == TAG_WAIT) &&
           (tag_expired_q[i] || (tag_detached_q[i] && tag_all_done_q[i]));
+      follow_vector[i] = (tag_state_q[i] == TAG_WAIT) && !releasing[i];
     end
   end
 
+  // Data written for the occupancy that the completion was checked against
+  assign write_current = tag_wait_vector[write_slot] && (tag_gen_q[write_slot] == write_gen);
+
   // Chain a new sub-request behind the previous one unless its data has already been sent
   assign link_write = issue && issue_chained && !chain_first && !chain_head_pending &&
-      (tag_state_q[chain_prev_tag] == TAG_WAIT) && !prev_final_now;
+      tag_wait_vector[chain_prev_tag] && !prev_final_now;
 
   gva_ram_1r1w #(
       .WIDTH(INDEX_W),
@@ -469,8 +474,7 @@ module gva_np_tags
 
       // Data written: mark the halves that are complete. A metadata tag is free once its lines
       // are with the verifier, since its slot there keeps them.
-      if (write_commit && (tag_state_q[write_slot] == TAG_WAIT) &&
-          (tag_gen_q[write_slot] == write_gen)) begin
+      if (write_commit && write_current) begin
         tag_half_done_q[write_slot] <= write_half;
         tag_all_done_q[write_slot]  <= write_final;
         if (meta_arrive) begin
@@ -511,7 +515,7 @@ module gva_np_tags
       end
 
       // Pass the head to the next tag of the chain, read in the cycle before
-      if (link_follow_q && (tag_state_q[link_next] == TAG_WAIT) && !releasing[link_next]) begin
+      if (link_follow_q && follow_vector[link_next]) begin
         tag_head_q[link_next] <= 1'b1;
       end
     end
@@ -557,8 +561,8 @@ module gva_np_tags
 
     // The last line of a metadata tag is written
     assign meta_arrive = meta_q[write_slot] && write_final;
-    assign meta_done = write_commit && meta_arrive && live[write_slot] &&
-        (tag_gen_q[write_slot] == write_gen);
+    assign meta_done = write_commit && meta_arrive && write_current &&
+        !tag_detached_q[write_slot];
 
     // Set the kind at issue and the pass when the verifier reports it
     always_ff @(posedge clk or negedge rst_n) begin
@@ -597,8 +601,8 @@ module gva_np_tags
 
     // Lines of a live sealed tag are shown to the verifier
     assign write_kind = meta_q[write_slot] ? READ_META : data_q[write_slot] ? READ_DATA : READ_PLAIN;
-    assign write_show = (meta_q[write_slot] || data_q[write_slot]) && live[write_slot] &&
-        (tag_gen_q[write_slot] == write_gen);
+    assign write_show = (meta_q[write_slot] || data_q[write_slot]) && write_current &&
+        !tag_detached_q[write_slot];
     assign result_live = live[result_tag] && data_q[result_tag];
     assign result_request = tag_request_q[result_tag];
     assign prep_passed = pass_q[prep_tag];

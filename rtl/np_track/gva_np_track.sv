@@ -82,6 +82,7 @@ module gva_np_track
   // Original-request table state
   logic           [     NUM_TAGS-1:0] request_active_q;
   logic           [     NUM_TAGS-1:0] request_ended_q;
+  logic           [     NUM_TAGS-1:0] request_open;
   logic           [     NUM_TAGS-1:0] request_end_pending_q;
   cpl_status_e                        end_job_status;
   logic           [       PAGE_W-1:0] end_job_start;
@@ -251,6 +252,9 @@ module gva_np_track
 
   // Free request entries
   assign request_free_vector = ~request_active_q;
+
+  // Reads open for data and ends
+  assign request_open = request_active_q & ~request_ended_q;
   assign free_request = first_set(request_free_vector);
   assign free_request_any = (request_free_vector != '0);
 
@@ -293,6 +297,7 @@ module gva_np_track
       .completer_down        (completer_down),
       .request_active_q      (request_active_q),
       .request_ended_q       (request_ended_q),
+      .request_open          (request_open),
       .end_valid             (end_valid),
       .end_request           (end_request),
       .tag_free_vector       (tag_free_vector),
@@ -502,7 +507,7 @@ module gva_np_track
       .write_final        (write_final)
   );
 
-  assign cpl_owned = !cpl_detached && request_active_q[cpl_request] && !request_ended_q[cpl_request];
+  assign cpl_owned = !cpl_detached && request_open[cpl_request];
 
   // Lines of sealed tags go to the verifier as they are written, and wait for it
   assign npt_rd_line_valid = intake_write_valid && write_show;
@@ -529,8 +534,7 @@ module gva_np_track
       .clk                  (clk),
       .rst_n                (rst_n),
       .ready                (ready_q),
-      .request_active_q     (request_active_q),
-      .request_ended_q      (request_ended_q),
+      .request_open         (request_open),
       .request_end_pending_q(request_end_pending_q),
       .requester_down       (requester_down),
       .end_job_status       (end_job_status),
