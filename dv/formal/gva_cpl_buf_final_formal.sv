@@ -135,6 +135,15 @@ module gva_cpl_buf_final_formal
               ({1'b0, npt_cpb_job.start[PAGE_W-1:SLOT_OFFSET_W]} ==
                job_last_byte[PAGE_W:SLOT_OFFSET_W]) &&
               (npt_cpb_job.stop <= npt_cpb_origin.byte_end));
+      job_stop_aligned_m :
+      assume ((npt_cpb_job.stop == npt_cpb_origin.byte_end) || (npt_cpb_job.stop[1:0] == 2'b00));
+    end
+    if (rst_n && npt_cpb_job_valid) begin
+      origin_page_m : assume (npt_cpb_origin.byte_end <= (PAGE_W + 1)'(4096));
+      job_status_m :
+      assume (npt_cpb_job.status_only ?
+          ((npt_cpb_job.status == CPL_UR) || (npt_cpb_job.status == CPL_CA)) :
+          (npt_cpb_job.status == CPL_SC));
     end
   end
 
@@ -243,8 +252,25 @@ module gva_cpl_buf_final_formal
 
   // The watched completion leaves exactly once, whole, and after every earlier job
   logic [PAGE_W:0] watch_remaining;
+  logic [PAGE_W-1:0] watch_dw_end;
+  logic [LENGTH_W-1:0] watch_length;
+  logic [PAGE_W+1:0] out_bytes;
+  logic [PAGE_W+1:0] out_room;
+  logic out_final;
+  logic watch_final;
 
   assign watch_remaining = watch_origin_q.byte_end - {1'b0, watch_job_q.start};
+  assign watch_dw_end = watch_job_q.stop[PAGE_W:2] + PAGE_W'(watch_job_q.stop[1:0] != 2'b00);
+  assign watch_length = watch_job_q.status_only ? '0 :
+      LENGTH_W'(watch_dw_end - {2'b00, watch_job_q.start[PAGE_W-1:2]});
+
+  // A completion is final when its status is not SC or its byte count fits in its payload
+  assign out_bytes = (cpb_txo_desc.hdr.byte_count == '0) ? (PAGE_W + 2)'(4096) :
+      (PAGE_W + 2)'(cpb_txo_desc.hdr.byte_count);
+  assign out_room = (PAGE_W + 2)'({cpb_txo_desc.hdr.length_dw, 2'b00}) -
+      (PAGE_W + 2)'(cpb_txo_desc.hdr.lower_addr[1:0]);
+  assign out_final = (cpb_txo_desc.hdr.status != CPL_SC) || (out_bytes <= out_room);
+  assign watch_final = watch_job_q.status_only || (watch_job_q.stop == watch_origin_q.byte_end);
 
   always_comb begin
     if (sample) begin
@@ -263,6 +289,7 @@ module gva_cpl_buf_final_formal
       earlier_before_a :
       assert (!(out_before_header &&
                 ((watch_state_q == WATCH_DATA) || (watch_state_q == WATCH_DONE))));
+      final_kind_a : assert (!(out_watched_header && (out_final != watch_final)));
       header_fields_a :
       assert (!(out_watched_header && (
           (cpb_txo_desc.hdr.status != watch_job_q.status) ||
@@ -270,6 +297,7 @@ module gva_cpl_buf_final_formal
           (cpb_txo_beat.eop != watch_job_q.status_only) ||
           (cpb_txo_desc.hdr.byte_count != watch_remaining[BYTE_COUNT_W-1:0]) ||
           (cpb_txo_desc.hdr.lower_addr != watch_job_q.start[LOWER_ADDR_W-1:0]) ||
+          (cpb_txo_desc.hdr.length_dw != watch_length) ||
           (cpb_txo_desc.hdr.requester_id != watch_origin_q.requester_id) ||
           (cpb_txo_desc.hdr.tag != watch_origin_q.tag) ||
           (cpb_txo_desc.stamp != watch_job_q.stamp))));
@@ -354,6 +382,7 @@ module gva_cpl_buf_final_formal
           (u_dut.out_desc_q.hdr.with_data != watch_job_q.status_only) &&
           (u_dut.out_desc_q.hdr.byte_count == out_remaining[BYTE_COUNT_W-1:0]) &&
           (u_dut.out_desc_q.hdr.lower_addr == watch_job_q.start[LOWER_ADDR_W-1:0]) &&
+          (u_dut.out_desc_q.hdr.length_dw == watch_length) &&
           (u_dut.out_desc_q.hdr.requester_id == watch_origin_q.requester_id) &&
           (u_dut.out_desc_q.hdr.tag == watch_origin_q.tag) &&
           (u_dut.out_desc_q.stamp == watch_job_q.stamp) &&
@@ -389,6 +418,18 @@ module gva_cpl_buf_final_formal
                 !(({1'b0, watch_job_q.start} < watch_job_q.stop) &&
                   ({1'b0, watch_job_q.start[PAGE_W-1:SLOT_OFFSET_W]} ==
                    watch_last_byte[PAGE_W:SLOT_OFFSET_W]))));
+      watch_stop_aligned_a :
+      assert (!((watch_state_q != WATCH_IDLE) && !watch_job_q.status_only &&
+                (watch_job_q.stop != watch_origin_q.byte_end) &&
+                (watch_job_q.stop[1:0] != 2'b00)));
+      watch_end_a :
+      assert (!((watch_state_q != WATCH_IDLE) &&
+                ((watch_origin_q.byte_end > (PAGE_W + 1)'(4096)) ||
+                 (!watch_job_q.status_only && (watch_job_q.stop > watch_origin_q.byte_end)))));
+      watch_status_a :
+      assert (!((watch_state_q != WATCH_IDLE) && (watch_job_q.status_only ?
+          ((watch_job_q.status != CPL_UR) && (watch_job_q.status != CPL_CA)) :
+          (watch_job_q.status != CPL_SC))));
       watch_held_a : assert (!(watch_held_q && watch_job_q.status_only));
       watch_tag_a : assert (!((watch_state_q != WATCH_IDLE) && !watch_origin_q.tag[7]));
     end

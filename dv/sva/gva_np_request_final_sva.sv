@@ -1,0 +1,134 @@
+// Request table final-completion checks
+
+module gva_np_request_final_sva
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+#(
+    // Same name as the package size, so that the formal build can shrink it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    /* verilator lint_on VARHIDDEN */
+    // Cycles an ended read may wait for its status completion to be chosen
+    parameter int unsigned SELECT_BOUND = 4096,
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         take,
+    input tag_t                         take_index,
+    input logic                         end_valid,
+    input tag_t                         end_index,
+    input cpl_status_e                  end_status,
+    input logic                         commit,
+    input tag_t                         select_data_index,
+    input logic                         select_done,
+    input logic                         select_end,
+    input tag_t                         select_end_index,
+    input logic                         completer_down,
+    input logic                         requester_down,
+    input logic          [NUM_TAGS-1:0] request_active_q,
+    input logic          [NUM_TAGS-1:0] request_ended_q,
+    input logic          [NUM_TAGS-1:0] request_end_pending_q,
+    input cpl_status_e                  end_job_status
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Neighbours: a read is taken into a free entry, a piece is committed only for an open read,
+  // the last piece only with its commit, a status completion only for a read whose end waits,
+  // never in the cycle of a commit, and an end carries UR or CA
+  a_take_free :
+  assert property (take |-> !request_active_q[take_index]);
+  a_commit_open :
+  assert property (commit |->
+                   request_active_q[select_data_index] && !request_ended_q[select_data_index]);
+  a_done_with_commit :
+  assert property (select_done |-> commit);
+  a_end_pending :
+  assert property (select_end |-> request_end_pending_q[select_end_index]);
+  a_end_alone :
+  assert property (!(select_end && commit));
+  a_end_status :
+  assert property (end_valid |-> (end_status == CPL_UR) || (end_status == CPL_CA));
+
+  // Reference of each entry
+  logic [NUM_TAGS-1:0] open_q;
+  logic [NUM_TAGS-1:0] ended_q;
+  logic [NUM_TAGS-1:0] ur_q;
+  logic [NUM_TAGS-1:0] final_data;
+  logic [NUM_TAGS-1:0] final_status;
+  logic [NUM_TAGS-1:0] end_now;
+
+  always_comb begin
+    for (int r = 0; r < NUM_TAGS; r++) begin
+      final_data[r] = commit && select_done && (select_data_index == tag_t'(r));
+      final_status[r] = select_end && (select_end_index == tag_t'(r));
+      end_now[r] = open_q[r] && !ended_q[r] && !final_data[r] &&
+          ((end_valid && (end_index == tag_t'(r))) || completer_down);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q  <= '0;
+      ended_q <= '0;
+      ur_q    <= '0;
+    end else begin
+      for (int r = 0; r < NUM_TAGS; r++) begin
+        if (take && (take_index == tag_t'(r))) begin
+          open_q[r]  <= 1'b1;
+          ended_q[r] <= 1'b0;
+        end else if (requester_down || final_data[r] || final_status[r]) begin
+          open_q[r] <= 1'b0;
+        end else if (end_now[r]) begin
+          ended_q[r] <= 1'b1;
+          ur_q[r]    <= !completer_down && (end_status == CPL_UR);
+        end
+      end
+    end
+  end
+
+  // Exactly one final completion for each read, chosen after its first end with that end's
+  // status, or with its last piece before any end
+  for (genvar r = 0; r < NUM_TAGS; r++) begin : gen_entry
+    logic [$clog2(SELECT_BOUND + 1)-1:0] wait_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+      end else if (open_q[r] && ended_q[r] && !final_status[r] && !requester_down) begin
+        wait_q <= wait_q + 1'b1;
+      end else begin
+        wait_q <= '0;
+      end
+    end
+
+    a_final_open :
+    assert property (final_data[r] || final_status[r] |-> open_q[r]);
+    a_status_after_end :
+    assert property (final_status[r] |-> ended_q[r]);
+    a_status_first_end :
+    assert property (final_status[r] |-> end_job_status == (ur_q[r] ? CPL_UR : CPL_CA));
+    a_data_before_end :
+    assert property (final_data[r] |-> !ended_q[r]);
+    a_active_open :
+    assert property (request_active_q[r] == open_q[r]);
+    a_ended_flag :
+    assert property (open_q[r] |-> request_ended_q[r] == ended_q[r]);
+    a_pending_ended :
+    assert property (request_end_pending_q[r] == (open_q[r] && ended_q[r]));
+    a_status_chosen :
+    assert property (wait_q != ($clog2(SELECT_BOUND + 1))'(SELECT_BOUND));
+  end
+
+endmodule
+
+bind gva_np_request gva_np_request_final_sva #(
+    .NUM_TAGS(NUM_TAGS)
+) u_np_request_final_sva (
+    .*
+);
