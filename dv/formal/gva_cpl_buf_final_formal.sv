@@ -8,8 +8,8 @@ module gva_cpl_buf_final_formal
     localparam int unsigned SlotW = $clog2(FormalTags),
     // Cycles a held job waits for its pass or its discard in a fair run
     localparam int unsigned HoldBound = 4,
-    // Cycles from the take of a job to its last beat in a fair run
-    localparam int unsigned LiveBound = 280
+    // Cycles from the take of a job to its last beat in a fair run, StallBound * StepMax
+    localparam int unsigned LiveBound = 238
 ) (
     input logic                    npt_cpb_write_valid,
     input gva_line_write_t         npt_cpb_write,
@@ -227,24 +227,28 @@ module gva_cpl_buf_final_formal
   end
 
   // Fairness: TX never refuses two cycles in a row, a held job gets its pass or discard within
-  // HoldBound cycles, and no two writes come in consecutive cycles
+  // HoldBound cycles, and writes in consecutive cycles go to different banks, as the lines of
+  // one completion do
   logic ready_q;
   logic write_q;
+  logic write_bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b1;
-      write_q <= 1'b0;
+      ready_q      <= 1'b1;
+      write_q      <= 1'b0;
+      write_bank_q <= 1'b0;
     end else begin
-      ready_q <= txo_cpb_ready;
-      write_q <= npt_cpb_write_valid;
+      ready_q      <= txo_cpb_ready;
+      write_q      <= npt_cpb_write_valid;
+      write_bank_q <= npt_cpb_write.line[0];
     end
   end
 
   always_comb begin
     if (rst_n && fair_q) begin
       assume (ready_q || txo_cpb_ready);
-      assume (!(write_q && npt_cpb_write_valid));
+      assume (!(write_q && npt_cpb_write_valid && (write_bank_q == npt_cpb_write.line[0])));
       assume (!(held_in_q && (held_age_q == 3'(HoldBound)) && !npt_cpb_release &&
                 !npt_cpb_discard));
     end
@@ -438,9 +442,9 @@ module gva_cpl_buf_final_formal
   // Count the cycles of the watched job until its last beat
   // The bound is proven through two counters: the steps of the job (a beat issued into the
   // output register or taken by TX), at most two for each of its 17 beats, and the cycles
-  // since its last step, which never reach StallBound. The age is then below
-  // StallBound * (steps + 1), and the last step ends the job.
-  localparam int unsigned StallBound = 8;
+  // since its last step, which stay below StallBound. The age is at most
+  // StallBound * steps + stall, and the job ends with its last step.
+  localparam int unsigned StallBound = 7;
   localparam int unsigned StepMax = 2 * (1 + SLOT_BYTES / DATA_BYTES);
   localparam int unsigned AgeW = $clog2(LiveBound + 1);
 

@@ -167,6 +167,47 @@ module gva_np_request_final_formal
     end
   end
 
+  // The same rules in the form the neighbours' proofs can assume: an entry opens only by its
+  // take and closes only by its final completion or a requester link down, and its end flag
+  // rises only by an end or a completer link down while it is open
+  logic [FormalTags-1:0] active_prev_q;
+  logic [FormalTags-1:0] ended_prev_q;
+  logic [FormalTags-1:0] open_by_q;
+  logic [FormalTags-1:0] close_by_q;
+  logic [FormalTags-1:0] end_by_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_prev_q <= '0;
+      ended_prev_q  <= '0;
+      open_by_q     <= '0;
+      close_by_q    <= '0;
+      end_by_q      <= '0;
+    end else begin
+      active_prev_q <= request_active_q;
+      ended_prev_q  <= request_ended_q;
+      for (int r = 0; r < FormalTags; r++) begin
+        open_by_q[r] <= take && (take_index == IndexW'(r));
+        close_by_q[r] <= final_data[r] || final_status[r] || requester_down;
+        end_by_q[r] <= request_active_q[r] &&
+            ((end_valid && (end_index == IndexW'(r))) || completer_down);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < FormalTags; r++) begin : gen_edge
+    always_comb begin
+      if (sample) begin
+        active_rise_a : assert (!(request_active_q[r] && !active_prev_q[r] && !open_by_q[r]));
+        active_fall_a : assert (!(!request_active_q[r] && active_prev_q[r] && !close_by_q[r]));
+        ended_rise_a : assert (!(request_ended_q[r] && !ended_prev_q[r] && !end_by_q[r]));
+        ended_kept_a :
+        assert (!(!request_ended_q[r] && ended_prev_q[r] && request_active_q[r] &&
+                  !open_by_q[r]));
+      end
+    end
+  end
+
   // Watched read, taken while the pick is set
   logic watch_q;
   logic watch_done_q;

@@ -121,6 +121,19 @@ module gva_np_request_final_sva
     assert property (open_q[r] |-> request_ended_q[r] == ended_q[r]);
     a_pending_ended :
     assert property (request_end_pending_q[r] == (open_q[r] && ended_q[r]));
+    // Edges of the table's flags
+    a_active_rise :
+    assert property ($rose(request_active_q[r]) |-> $past(take && (take_index == tag_t'(r))));
+    a_active_fall :
+    assert property ($fell(request_active_q[r]) |->
+                     $past(final_data[r] || final_status[r] || requester_down));
+    a_ended_rise :
+    assert property ($rose(request_ended_q[r]) |->
+                     $past(request_active_q[r] &&
+                           ((end_valid && (end_index == tag_t'(r))) || completer_down)));
+    a_ended_kept :
+    assert property ($fell(request_ended_q[r]) && request_active_q[r] |->
+                     $past(take && (take_index == tag_t'(r))));
     a_status_chosen :
     assert property (wait_q != ($clog2(SELECT_BOUND + 1))'(SELECT_BOUND));
   end
