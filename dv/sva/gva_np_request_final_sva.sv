@@ -145,3 +145,88 @@ bind gva_np_request gva_np_request_final_sva #(
 ) u_np_request_final_sva (
     .*
 );
+
+// Read splitter checks, beside the request table whose reads it splits
+module gva_np_split_final_sva
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+#(
+    // Cycles a split read may wait for its next sub-request
+    parameter int unsigned ISSUE_BOUND = 1 << 20
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              take,
+    input logic              issue,
+    input logic              abandon,
+    input logic              split_valid,
+    input logic              sub_last,
+    input gva_desc_t         sub_desc,
+    input logic [PAGE_W-1:0] sub_start,
+    input logic [  PAGE_W:0] sub_stop,
+    input logic [PAGE_W-1:0] take_byte_start,
+    input logic [  PAGE_W:0] take_byte_end
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int unsigned WAIT_W = $clog2(ISSUE_BOUND + 1);
+
+  logic [  PAGE_W:0] cursor_q;
+  logic [  PAGE_W:0] end_q;
+  logic [  PAGE_W:0] slot_base;
+  logic [PAGE_W-2:0] sub_dw_end;
+  logic [WAIT_W-1:0] wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cursor_q <= '0;
+      end_q    <= '0;
+      wait_q   <= '0;
+    end else begin
+      if (take) begin
+        cursor_q <= {1'b0, take_byte_start};
+        end_q    <= take_byte_end;
+      end else if (issue) begin
+        cursor_q <= sub_stop;
+      end
+      wait_q <= (split_valid && !issue && !abandon && !take) ? wait_q + 1'b1 : '0;
+    end
+  end
+
+  assign slot_base = {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], SLOT_OFFSET_W'(0)};
+  assign sub_dw_end = sub_stop[PAGE_W:2] + (PAGE_W - 1)'(sub_stop[1:0] != 2'b00);
+
+  // Neighbours: one read is split at a time, and a sub-request or an abandon only while it is
+  a_take_idle :
+  assert property (take |-> !split_valid);
+  a_issue_valid :
+  assert property (issue || abandon |-> split_valid && !(issue && abandon));
+
+  // Sub-requests cover the read in order, the last one exactly at its end, each in one slot
+  a_range :
+  assert property (take |-> (take_byte_end > {1'b0, take_byte_start}) &&
+                   (take_byte_end <= (PAGE_W + 1)'(4096)));
+  a_sub_start :
+  assert property (issue |-> {1'b0, sub_start} == cursor_q);
+  a_sub_stop :
+  assert property (issue |-> (sub_stop > {1'b0, sub_start}) && (sub_stop <= end_q));
+  a_sub_last :
+  assert property (issue |-> sub_last == (sub_stop == end_q));
+  a_sub_aligned :
+  assert property (issue && !sub_last |-> sub_stop[1:0] == 2'b00);
+  a_sub_slot :
+  assert property (issue |-> sub_stop - slot_base <= (PAGE_W + 1)'(SLOT_BYTES));
+  a_sub_header :
+  assert property (issue |-> (sub_desc.hdr.address[PAGE_W-1:2] == sub_start[PAGE_W-1:2]) &&
+                   (11'(sub_desc.hdr.length_dw) ==
+                    11'(sub_dw_end) - 11'(sub_start[PAGE_W-1:2])));
+  a_issue_within_bound :
+  assert property (wait_q != WAIT_W'(ISSUE_BOUND));
+
+endmodule
+
+bind gva_np_split gva_np_split_final_sva u_np_split_final_sva (.*);

@@ -1,0 +1,33 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+prove: timeout 300
+bmc: mode bmc
+bmc: depth 60
+bmc: timeout 300
+cover: mode cover
+cover: depth 60
+cover: timeout 600
+multiclock on
+
+[engines]
+prove: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_verilog -formal gva_formal_clock.v
+read_slang --top gva_np_request_split_formal gva_pkg.sv gva_read_pkg.sv gva_np_split.sv gva_np_request_split_formal.sv
+prep -top gva_np_request_split_formal
+
+[files]
+gva_formal_clock.v
+../../rtl/common/gva_pkg.sv
+../../rtl/np_track/gva_read_pkg.sv
+../../rtl/np_track/gva_np_split.sv
+gva_np_request_split_formal.sv
