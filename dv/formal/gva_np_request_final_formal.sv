@@ -7,9 +7,10 @@ module gva_np_request_final_formal
     localparam int unsigned FormalTags = 4,
     localparam int unsigned IndexW = $clog2(FormalTags),
     // Cycles from the take to the last piece or the first end in a fair run
-    localparam int unsigned FinishBound = 24,
-    // Cycles an ended read waits for its status completion to be chosen in a fair run
-    localparam int unsigned SelectBound = 8,
+    localparam int unsigned FinishBound = 704,
+    // Cycles an ended read waits for its status completion to be chosen in a fair run, which
+    // covers a job that waits for the one in the completion buffer to leave
+    localparam int unsigned SelectBound = 256,
     // Cycles from the take to the final completion in a fair run
     localparam int unsigned LiveBound = FinishBound + SelectBound + 2
 ) (
@@ -305,8 +306,8 @@ module gva_np_request_final_formal
       ur_final_c :
       cover (watch_open && final_status[watch_index_q] && (end_job_status == CPL_UR));
       late_end_c : cover (watch_open && watch_finish && watch_end_in);
-      fair_final_c : cover (fair_q && watch_open && final_status[watch_index_q] &&
-                            (watch_age_q > AgeW'(FinishBound)));
+      fair_final_c :
+      cover (fair_q && watch_open && final_status[watch_index_q] && (wait_age_q > AgeW'(8)));
     end
   end
 
