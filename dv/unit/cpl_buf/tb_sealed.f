@@ -16,4 +16,5 @@ dv/sva/gva_cpl_buf_sva.sv
 dv/sva/gva_read_dir_final_sva.sv
 dv/sva/gva_np_request_final_sva.sv
 dv/sva/gva_cpl_buf_final_sva.sv
++incdir+dv/unit/cpl_buf
 dv/unit/cpl_buf/tb_gva_read_dir_sealed.sv
