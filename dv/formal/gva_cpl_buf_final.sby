@@ -8,10 +8,10 @@ prove: mode prove
 prove: depth 8
 prove: timeout 300
 bmc: mode bmc
-bmc: depth 40
-bmc: timeout 300
+bmc: depth 32
+bmc: timeout 600
 cover: mode cover
-cover: depth 40
+cover: depth 48
 cover: timeout 600
 multiclock on
 

@@ -11,16 +11,16 @@ module gva_cpl_buf_final_formal
     // Cycles from the take of a job to its last beat in a fair run, StallBound * StepMax
     localparam int unsigned LiveBound = 238
 ) (
-    input logic                    npt_cpb_write_valid,
-    input gva_line_write_t         npt_cpb_write,
-    input logic                    npt_cpb_job_valid,
-    input gva_read_job_t           npt_cpb_job,
-    input gva_read_origin_t        npt_cpb_origin,
-    input logic                    npt_cpb_release,
-    input logic                    npt_cpb_discard,
-    input logic                    txo_cpb_ready,
-    input logic       [DATA_W-1:0] rd_cpb_keystream_data,
-    input logic                    watch_pick
+    input logic                          npt_cpb_write_valid,
+    input gva_line_write_t               npt_cpb_write,
+    input logic                          npt_cpb_job_valid,
+    input gva_read_job_t                 npt_cpb_job,
+    input gva_read_origin_t              npt_cpb_origin,
+    input logic                          npt_cpb_release,
+    input logic                          npt_cpb_discard,
+    input logic                          txo_cpb_ready,
+    input logic             [DATA_W-1:0] rd_cpb_keystream_data,
+    input logic                          watch_pick
 );
 
   // Clock and reset
@@ -36,13 +36,13 @@ module gva_cpl_buf_final_formal
   assign sample = rst_n && !clk;
 
   // Unit under proof
-  logic                  cpb_npt_job_ready;
-  logic                  cpb_npt_write_stall;
-  logic                  cpb_npt_read_valid;
-  logic [     SlotW-1:0] cpb_npt_read_slot;
-  logic                  cpb_txo_valid;
-  gva_beat_t             cpb_txo_beat;
-  gva_cpl_desc_t         cpb_txo_desc;
+  logic                      cpb_npt_job_ready;
+  logic                      cpb_npt_write_stall;
+  logic                      cpb_npt_read_valid;
+  logic          [SlotW-1:0] cpb_npt_read_slot;
+  logic                      cpb_txo_valid;
+  gva_beat_t                 cpb_txo_beat;
+  gva_cpl_desc_t             cpb_txo_desc;
 
   gva_cpl_buf #(
       .NUM_TAGS    (FormalTags),
@@ -219,7 +219,8 @@ module gva_cpl_buf_final_formal
 
   always_comb begin
     if (rst_n) begin
-      job_held_data_m : assume (!(npt_cpb_job_valid && npt_cpb_job.held && npt_cpb_job.status_only));
+      job_held_data_m :
+      assume (!(npt_cpb_job_valid && npt_cpb_job.held && npt_cpb_job.status_only));
       job_one_held_m : assume (!(npt_cpb_job_valid && held_in_q));
       release_discard_m : assume (!(npt_cpb_release && npt_cpb_discard));
       discard_withdraws_m : assume (!(npt_cpb_discard && npt_cpb_job_valid));
@@ -278,12 +279,9 @@ module gva_cpl_buf_final_formal
 
   always_comb begin
     if (sample) begin
-      header_once_a :
-      assert (!(out_watched_header && (watch_state_q != WATCH_JOB)));
-      header_released_a :
-      assert (!(out_watched_header && watch_held_q));
-      line_in_watched_a :
-      assert (!(out_watched_line && (watch_state_q != WATCH_DATA)));
+      header_once_a : assert (!(out_watched_header && (watch_state_q != WATCH_JOB)));
+      header_released_a : assert (!(out_watched_header && watch_held_q));
+      line_in_watched_a : assert (!(out_watched_line && (watch_state_q != WATCH_DATA)));
       line_count_a :
       assert (!(out_watched_line && cpb_txo_beat.eop &&
                 (watch_lines_q + 1'b1 != watch_line_count)));
@@ -351,8 +349,7 @@ module gva_cpl_buf_final_formal
       line_range_a :
       assert (!(u_dut.active_q && !u_dut.job_q.status_only && !u_dut.prep_line_q &&
                 ((u_dut.line_q < u_dut.first_line) || (u_dut.line_q > u_dut.last_line))));
-      status_header_a :
-      assert (!(u_dut.active_q && u_dut.job_q.status_only && !u_dut.header_q));
+      status_header_a : assert (!(u_dut.active_q && u_dut.job_q.status_only && !u_dut.header_q));
       header_line_a :
       assert (!(u_dut.active_q && u_dut.header_q && (u_dut.line_q != u_dut.first_line)));
       job_block_a :
@@ -377,8 +374,7 @@ module gva_cpl_buf_final_formal
       assert (!(u_dut.active_q && !u_dut.origin_q.tag[7] && (watch_state_q != WATCH_IDLE) &&
                 !u_dut.origin_q.tag[6]));
       job_waits_header_a :
-      assert (!((watch_state_q == WATCH_JOB) && !(job_watched && u_dut.header_q) &&
-                !head_watched));
+      assert (!((watch_state_q == WATCH_JOB) && !(job_watched && u_dut.header_q) && !head_watched));
       one_header_a : assert (!(job_watched && u_dut.header_q && head_watched));
       head_watched_a :
       assert (!(head_watched && !((watch_state_q == WATCH_JOB) &&
@@ -408,8 +404,7 @@ module gva_cpl_buf_final_formal
                 (u_dut.line_last_q != (watch_lines_q + 1'b1 == watch_line_count))));
       in_watched_a : assert (in_watched_q == (watch_state_q == WATCH_DATA));
       data_count_a :
-      assert (!((watch_state_q == WATCH_DATA) && job_watched &&
-                (lines_pending != lines_issued)));
+      assert (!((watch_state_q == WATCH_DATA) && job_watched && (lines_pending != lines_issued)));
       data_all_issued_a :
       assert (!((watch_state_q == WATCH_DATA) && !job_watched &&
                 (watch_lines_q + (LINE_INDEX_W + 1)'(out_line_held) != watch_line_count)));
@@ -456,10 +451,10 @@ module gva_cpl_buf_final_formal
   logic watch_issue;
   logic watch_out;
 
-  assign watch_open = (watch_state_q == WATCH_JOB) || (watch_state_q == WATCH_DATA);
+  assign watch_open  = (watch_state_q == WATCH_JOB) || (watch_state_q == WATCH_DATA);
   assign watch_issue = job_watched && (u_dut.issue_header || u_dut.issue_line || u_dut.prep_read);
-  assign watch_out = out_watched_header || out_watched_line;
-  assign watch_step = watch_issue || watch_out;
+  assign watch_out   = out_watched_header || out_watched_line;
+  assign watch_step  = watch_issue || watch_out;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,8 +489,7 @@ module gva_cpl_buf_final_formal
 
   always_comb begin
     if (sample) begin
-      leaves_within_bound_a :
-      assert (!(fair_q && watch_open && (watch_age_q == AgeW'(LiveBound))));
+      leaves_within_bound_a : assert (!(fair_q && watch_open && (watch_age_q == AgeW'(LiveBound))));
       // Invariants of the bound
       stall_bound_a : assert (!(fair_q && watch_open && (watch_stall_q == 4'(StallBound))));
       age_steps_a :
@@ -523,6 +517,9 @@ module gva_cpl_buf_final_formal
       cover ((watch_state_q == WATCH_DATA) && out_watched_line && cpb_txo_beat.eop &&
              watch_job_q.held);
       dropped_c : cover (watch_state_q == WATCH_DROPPED);
+      full_slot_c :
+      cover ((watch_state_q == WATCH_DATA) && out_watched_line && cpb_txo_beat.eop &&
+             (watch_line_count == (LINE_INDEX_W + 1)'(SLOT_BYTES / DATA_BYTES)));
       after_left_c : cover (out_header && cpb_txo_desc.hdr.tag[6] && (watch_state_q == WATCH_DONE));
     end
   end

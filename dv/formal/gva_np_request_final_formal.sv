@@ -203,8 +203,7 @@ module gva_np_request_final_formal
         active_fall_a : assert (!(!request_active_q[r] && active_prev_q[r] && !close_by_q[r]));
         ended_rise_a : assert (!(request_ended_q[r] && !ended_prev_q[r] && !end_by_q[r]));
         ended_kept_a :
-        assert (!(!request_ended_q[r] && ended_prev_q[r] && request_active_q[r] &&
-                  !open_by_q[r]));
+        assert (!(!request_ended_q[r] && ended_prev_q[r] && request_active_q[r] && !open_by_q[r]));
       end
     end
   end
@@ -218,8 +217,8 @@ module gva_np_request_final_formal
   logic watch_finish;
   logic watch_end_in;
 
-  assign watch_open = watch_q && !watch_done_q && open_q[watch_index_q];
-  assign watch_ended = watch_open && ended_q[watch_index_q];
+  assign watch_open   = watch_q && !watch_done_q && open_q[watch_index_q];
+  assign watch_ended  = watch_open && ended_q[watch_index_q];
   assign watch_finish = final_data[watch_index_q];
   assign watch_end_in = completer_down || (end_valid && (end_index == watch_index_q));
 
@@ -281,8 +280,7 @@ module gva_np_request_final_formal
   // At least one final completion within the bound in a fair run
   always_comb begin
     if (sample) begin
-      final_within_bound_a :
-      assert (!(fair_q && watch_open && (watch_age_q == AgeW'(LiveBound))));
+      final_within_bound_a : assert (!(fair_q && watch_open && (watch_age_q == AgeW'(LiveBound))));
       // Invariants of the bound
       finish_age_a :
       assert (!(fair_q && watch_open && !ended_q[watch_index_q] &&
@@ -303,8 +301,7 @@ module gva_np_request_final_formal
     if (sample) begin
       data_final_c : cover (watch_open && watch_finish);
       status_final_c : cover (watch_open && final_status[watch_index_q]);
-      ur_final_c :
-      cover (watch_open && final_status[watch_index_q] && (end_job_status == CPL_UR));
+      ur_final_c : cover (watch_open && final_status[watch_index_q] && (end_job_status == CPL_UR));
       late_end_c : cover (watch_open && watch_finish && watch_end_in);
       fair_final_c :
       cover (fair_q && watch_open && final_status[watch_index_q] && (wait_age_q > AgeW'(8)));

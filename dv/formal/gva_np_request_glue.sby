@@ -1,6 +1,7 @@
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
@@ -9,11 +10,15 @@ prove: timeout 300
 bmc: mode bmc
 bmc: depth 24
 bmc: timeout 300
+cover: mode cover
+cover: depth 32
+cover: timeout 600
 multiclock on
 
 [engines]
 prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v

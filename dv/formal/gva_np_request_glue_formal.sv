@@ -7,27 +7,27 @@ module gva_np_request_glue_formal
     localparam int unsigned FormalTags = 4,
     localparam int unsigned FormalRecordBytes = 64
 ) (
-    input logic                                rxp_npt_valid,
-    input gva_desc_t                           rxp_npt_desc,
-    input logic                                txo_npt_ready,
-    input logic                                rxp_cpl_valid,
-    input gva_beat_t                           rxp_cpl_beat,
-    input gva_cpl_desc_t                       rxp_cpl_desc,
-    input logic                                txo_cpb_ready,
-    input gva_link_status_t                    requester_status,
-    input gva_link_status_t                    completer_status,
-    input pnum_t                               completer_pnum_next,
-    input logic                                svc_npt_tick_us,
-    input logic             [            15:0] svc_npt_timeout_us,
-    input logic             [      ADDR_W-1:0] metadata_base,
+    input logic                                 rxp_npt_valid,
+    input gva_desc_t                            rxp_npt_desc,
+    input logic                                 txo_npt_ready,
+    input logic                                 rxp_cpl_valid,
+    input gva_beat_t                            rxp_cpl_beat,
+    input gva_cpl_desc_t                        rxp_cpl_desc,
+    input logic                                 txo_cpb_ready,
+    input gva_link_status_t                     requester_status,
+    input gva_link_status_t                     completer_status,
+    input pnum_t                                completer_pnum_next,
+    input logic                                 svc_npt_tick_us,
+    input logic             [             15:0] svc_npt_timeout_us,
+    input logic             [       ADDR_W-1:0] metadata_base,
     input logic             [WINDOW_LOG2_W-1:0] metadata_size_log2,
-    input logic                                rd_npt_record_ready,
-    input logic                                sea_npt_verify_waiting,
-    input logic                                rd_npt_line_ready,
-    input logic                                rd_npt_result_valid,
-    input gva_rd_result_t                      rd_npt_result,
-    input logic             [  FormalTags-1:0] rd_npt_busy,
-    input logic             [      DATA_W-1:0] rd_cpb_keystream_data
+    input logic                                 rd_npt_record_ready,
+    input logic                                 sea_npt_verify_waiting,
+    input logic                                 rd_npt_line_ready,
+    input logic                                 rd_npt_result_valid,
+    input gva_rd_result_t                       rd_npt_result,
+    input logic             [   FormalTags-1:0] rd_npt_busy,
+    input logic             [       DATA_W-1:0] rd_cpb_keystream_data
 );
 
   // Clock and reset
@@ -187,6 +187,16 @@ module gva_np_request_glue_formal
       job_one_held_a : assert (!(job_valid && held_in_q));
       release_discard_a : assert (!(release_pulse && discard));
       discard_withdraws_a : assert (!(discard && job_valid));
+      // A chosen job never overwrites a waiting one, and a discard drops only the held job
+      job_kept_a :
+      assert (!((request_select_end || u_dut.u_np_track.select_data ||
+                 u_dut.u_np_track.prep_pick) && u_dut.u_np_track.job_valid_q && !job_ready));
+      prep_place_a :
+      assert (!(u_dut.u_np_track.prep_pending_q &&
+                !((u_dut.u_np_track.job_valid_q && u_dut.u_np_track.job_held_q) || buffer_held)));
+      discard_held_a :
+      assert (!(discard && !((u_dut.u_np_track.job_valid_q && u_dut.u_np_track.job_held_q) ||
+                             buffer_held)));
       // Invariants
       held_tracked_a : assert (held_in_q == buffer_held);
       job_register_a :
@@ -201,6 +211,16 @@ module gva_np_request_glue_formal
       buffer_held_a :
       assert (!(buffer_held && !(u_dut.u_np_track.prep_pending_q &&
                                   !u_dut.u_np_track.job_valid_q)));
+    end
+  end
+
+  // Reach
+  always_comb begin
+    if (sample) begin
+      job_taken_c : cover (job_valid && job_ready && !job.status_only);
+      status_taken_c : cover (job_valid && job_ready && job.status_only);
+      status_chosen_c : cover (request_select_end);
+      abandon_c : cover (split_abandon);
     end
   end
 

@@ -37,13 +37,13 @@ module gva_np_request_split_formal
   assign sample = rst_n && !clk;
 
   // Unit under proof
-  logic              split_valid;
-  logic              sub_last;
-  gva_desc_t         sub_desc;
-  logic [PAGE_W-1:0] sub_start;
-  logic [  PAGE_W:0] sub_stop;
-  logic [PAGE_W-1:0] take_byte_start;
-  logic [  PAGE_W:0] take_byte_end;
+  logic                   split_valid;
+  logic                   sub_last;
+  gva_desc_t              sub_desc;
+  logic      [PAGE_W-1:0] sub_start;
+  logic      [  PAGE_W:0] sub_stop;
+  logic      [PAGE_W-1:0] take_byte_start;
+  logic      [  PAGE_W:0] take_byte_end;
 
   gva_np_split #(
       .NUM_TAGS(FormalTags)
@@ -98,7 +98,7 @@ module gva_np_request_split_formal
   logic watch_open;
   logic watch_issue;
 
-  assign watch_open = watch_q && !watch_done_q;
+  assign watch_open  = watch_q && !watch_done_q;
   assign watch_issue = watch_open && issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,10 +127,10 @@ module gva_np_request_split_formal
 
   // Sub-requests cover the read's bytes in order, without gap or overlap, the last one exactly
   // at its end, and each stays inside one completion slot
-  logic [PAGE_W:0] slot_base;
+  logic [  PAGE_W:0] slot_base;
   logic [PAGE_W-2:0] sub_dw_end;
 
-  assign slot_base = {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], SLOT_OFFSET_W'(0)};
+  assign slot_base  = {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], SLOT_OFFSET_W'(0)};
   assign sub_dw_end = sub_stop[PAGE_W:2] + (PAGE_W - 1)'(sub_stop[1:0] != 2'b00);
 
   always_comb begin
@@ -143,8 +143,7 @@ module gva_np_request_split_formal
       assert (!(watch_issue && ((sub_stop <= {1'b0, sub_start}) || (sub_stop > watch_end_q))));
       sub_last_a : assert (!(watch_issue && (sub_last != (sub_stop == watch_end_q))));
       sub_aligned_a : assert (!(watch_issue && !sub_last && (sub_stop[1:0] != 2'b00)));
-      sub_slot_a :
-      assert (!(watch_issue && (sub_stop - slot_base > (PAGE_W + 1)'(SLOT_BYTES))));
+      sub_slot_a : assert (!(watch_issue && (sub_stop - slot_base > (PAGE_W + 1)'(SLOT_BYTES))));
       sub_header_a :
       assert (!(watch_issue &&
                 ((sub_desc.hdr.address[PAGE_W-1:2] != sub_start[PAGE_W-1:2]) ||
@@ -157,11 +156,9 @@ module gva_np_request_split_formal
       cursor_range_a :
       assert (!(watch_open && ((watch_cursor_q < {1'b0, watch_start_q}) ||
                                (watch_cursor_q >= watch_end_q))));
-      pieces_cursor_a :
-      assert (!(watch_open && (32'(watch_pieces_q) * 128 > 32'(watch_cursor_q))));
+      pieces_cursor_a : assert (!(watch_open && (32'(watch_pieces_q) * 128 > 32'(watch_cursor_q))));
       first_cursor_a :
-      assert (!(watch_open && (watch_pieces_q == '0) &&
-                (watch_cursor_q != {1'b0, watch_start_q})));
+      assert (!(watch_open && (watch_pieces_q == '0) && (watch_cursor_q != {1'b0, watch_start_q})));
       pieces_cursor_aligned_a :
       assert (!(watch_open && (watch_pieces_q != '0) && (watch_cursor_q[6:0] != 7'd0)));
     end
@@ -202,8 +199,7 @@ module gva_np_request_split_formal
 
   always_comb begin
     if (sample) begin
-      last_within_bound_a :
-      assert (!(fair_q && watch_open && (watch_age_q == AgeW'(LiveBound))));
+      last_within_bound_a : assert (!(fair_q && watch_open && (watch_age_q == AgeW'(LiveBound))));
       // Invariants of the bound
       wait_bound_a : assert (!(fair_q && watch_open && (32'(watch_wait_q) > IssueBound)));
       age_pieces_a :

@@ -88,21 +88,21 @@ module gva_cpl_buf_final_sva
     pnum_t                   stamp;
   } expect_t;
 
-  expect_t               queue_q    [QUEUE];
-  logic    [QUEUE_W:0]   count_q;
-  expect_t               taken;
-  expect_t               head;
-  logic                  drop;
-  logic                  out_fire;
-  logic                  out_header;
-  logic                  out_final;
-  logic    [PAGE_W+1:0]  out_bytes;
-  logic    [PAGE_W+1:0]  out_room;
-  logic    [PAGE_W:0]    remaining;
-  logic    [PAGE_W-1:0]  dw_end;
+  expect_t                  queue_q      [QUEUE];
+  logic    [     QUEUE_W:0] count_q;
+  expect_t                  taken;
+  expect_t                  head;
+  logic                     drop;
+  logic                     out_fire;
+  logic                     out_header;
+  logic                     out_final;
+  logic    [    PAGE_W+1:0] out_bytes;
+  logic    [    PAGE_W+1:0] out_room;
+  logic    [      PAGE_W:0] remaining;
+  logic    [    PAGE_W-1:0] dw_end;
   logic    [LINE_INDEX_W:0] lines_left_q;
-  logic                  in_packet_q;
-  logic    [AGE_W-1:0]   age_q;
+  logic                     in_packet_q;
+  logic    [     AGE_W-1:0] age_q;
 
   assign remaining = npt_cpb_origin.byte_end - {1'b0, npt_cpb_job.start};
   assign dw_end = npt_cpb_job.stop[PAGE_W:2] + PAGE_W'(npt_cpb_job.stop[1:0] != 2'b00);

@@ -13,24 +13,24 @@ module gva_np_request_final_sva
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
     localparam type tag_t = logic [INDEX_W-1:0]
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         take,
-    input tag_t                         take_index,
-    input logic                         end_valid,
-    input tag_t                         end_index,
-    input cpl_status_e                  end_status,
-    input logic                         commit,
-    input tag_t                         select_data_index,
-    input logic                         select_done,
-    input logic                         select_end,
-    input tag_t                         select_end_index,
-    input logic                         completer_down,
-    input logic                         requester_down,
-    input logic          [NUM_TAGS-1:0] request_active_q,
-    input logic          [NUM_TAGS-1:0] request_ended_q,
-    input logic          [NUM_TAGS-1:0] request_end_pending_q,
-    input cpl_status_e                  end_job_status
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       take,
+    input tag_t                       take_index,
+    input logic                       end_valid,
+    input tag_t                       end_index,
+    input cpl_status_e                end_status,
+    input logic                       commit,
+    input tag_t                       select_data_index,
+    input logic                       select_done,
+    input logic                       select_end,
+    input tag_t                       select_end_index,
+    input logic                       completer_down,
+    input logic                       requester_down,
+    input logic        [NUM_TAGS-1:0] request_active_q,
+    input logic        [NUM_TAGS-1:0] request_ended_q,
+    input logic        [NUM_TAGS-1:0] request_end_pending_q,
+    input cpl_status_e                end_job_status
 );
 
   default clocking cb @(posedge clk);
@@ -125,26 +125,30 @@ module gva_np_request_final_sva
     a_active_rise :
     assert property ($rose(request_active_q[r]) |-> $past(take && (take_index == tag_t'(r))));
     a_active_fall :
-    assert property ($fell(request_active_q[r]) |->
-                     $past(final_data[r] || final_status[r] || requester_down));
+    assert property ($fell(
+        request_active_q[r]
+    ) |-> $past(
+        final_data[r] || final_status[r] || requester_down
+    ));
     a_ended_rise :
-    assert property ($rose(request_ended_q[r]) |->
-                     $past(request_active_q[r] &&
-                           ((end_valid && (end_index == tag_t'(r))) || completer_down)));
+    assert property ($rose(
+        request_ended_q[r]
+    ) |-> $past(
+        request_active_q[r] && ((end_valid && (end_index == tag_t'(r))) || completer_down)
+    ));
     a_ended_kept :
-    assert property ($fell(request_ended_q[r]) && request_active_q[r] |->
-                     $past(take && (take_index == tag_t'(r))));
+    assert property ($fell(
+        request_ended_q[r]
+    ) && request_active_q[r] |-> $past(
+        take && (take_index == tag_t'(r))
+    ));
     a_status_chosen :
     assert property (wait_q != ($clog2(SELECT_BOUND + 1))'(SELECT_BOUND));
   end
 
 endmodule
 
-bind gva_np_request gva_np_request_final_sva #(
-    .NUM_TAGS(NUM_TAGS)
-) u_np_request_final_sva (
-    .*
-);
+bind gva_np_request gva_np_request_final_sva #(.NUM_TAGS(NUM_TAGS)) u_np_request_final_sva (.*);
 
 // Read splitter checks, beside the request table whose reads it splits
 module gva_np_split_final_sva
@@ -154,18 +158,18 @@ module gva_np_split_final_sva
     // Cycles a split read may wait for its next sub-request
     parameter int unsigned ISSUE_BOUND = 1 << 20
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              take,
-    input logic              issue,
-    input logic              abandon,
-    input logic              split_valid,
-    input logic              sub_last,
-    input gva_desc_t         sub_desc,
-    input logic [PAGE_W-1:0] sub_start,
-    input logic [  PAGE_W:0] sub_stop,
-    input logic [PAGE_W-1:0] take_byte_start,
-    input logic [  PAGE_W:0] take_byte_end
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   take,
+    input logic                   issue,
+    input logic                   abandon,
+    input logic                   split_valid,
+    input logic                   sub_last,
+    input gva_desc_t              sub_desc,
+    input logic      [PAGE_W-1:0] sub_start,
+    input logic      [  PAGE_W:0] sub_stop,
+    input logic      [PAGE_W-1:0] take_byte_start,
+    input logic      [  PAGE_W:0] take_byte_end
 );
 
   default clocking cb @(posedge clk);
@@ -197,7 +201,7 @@ module gva_np_split_final_sva
     end
   end
 
-  assign slot_base = {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], SLOT_OFFSET_W'(0)};
+  assign slot_base  = {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W], SLOT_OFFSET_W'(0)};
   assign sub_dw_end = sub_stop[PAGE_W:2] + (PAGE_W - 1)'(sub_stop[1:0] != 2'b00);
 
   // Neighbours: one read is split at a time, and a sub-request or an abandon only while it is
