@@ -241,6 +241,187 @@ Simulation checker
 
 The simulator checks both halves with ``gva_read_dir_final_sva``, which is bound to every gva_read_dir in the unit, sealed-read and top-level testbenches. It keeps every offered request by requester ID and tag, fails when a completion to the requester matches no open request (``completion_has_request_a``), and fails when a request stays open on a live requester link for more than 20 timeout periods counted in microsecond ticks (``final_within_bound_a``). Counting ticks keeps the bound independent of the tick rate of a testbench. The ``read_dir`` and ``read_sealed`` unit tests and the ``top_reads``, ``top_link_down_host``, ``top_link_down_tags``, ``top_late_completion`` and ``top_sealed_read`` tests pass with it. A read that was excused when its requester link went down is closed by its final completion too, so a second final completion of it fails ``completion_has_request_a``.
 
+Request table and completion buffer
+-----------------------------------
+
+Two parts of the read-completion property are proven on their own units: the request table (gva_np_request, with the splitter gva_np_split) and the completion buffer (gva_cpl_buf). A fourth harness proves the connections inside gva_np_track that both parts assume. Every proof below runs at 4 tags and closes by k-induction with smtbmc and Bitwuzla, so each holds at every depth.
+
+.. list-table:: Request and buffer proofs
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Proof
+     - Unit
+     - Property
+   * - ``gva_np_request_final``
+     - ``gva_np_request``
+     - a read ends once, by its last piece or by its first error, abort or completer link down, and gets exactly one final choice: its last piece, or one status completion with the status of that first end
+   * - ``gva_np_request_split``
+     - ``gva_np_split``
+     - the sub-requests of a read cover its bytes in order, without gap or overlap, and only the last one reaches the read's end
+   * - ``gva_cpl_buf_final``
+     - ``gva_cpl_buf``
+     - each job taken leaves as exactly one completion, whole and after every earlier job, and the completion is final exactly when the job is
+   * - ``gva_np_request_glue``
+     - ``gva_read_dir``, every input free
+     - the rules that the three proofs above assume about gva_np_track
+
+How the parts fit
+~~~~~~~~~~~~~~~~~
+
+A plain read is taken into a free entry of the request table and split into sub-requests, and the last sub-request carries the read's end as its stop. The tag table ends each issued tag once and commits the pieces of a read, reporting the last piece of the last sub-request with ``select_request_done``. The request table turns that last piece, or the first end that comes before it, into one final choice. The status job or the last piece then passes through the job register of gva_np_track, and the completion buffer sends it as the read's final completion. Because the tag table commits pieces only for an open read and the request table closes the read at its final choice, nothing of the read is chosen after its final job, and the buffer sends jobs in the order they were taken. A read therefore gets exactly one final completion, and nothing of it leaves after that completion.
+
+The table below lists every assumption of the three unit proofs and the assertion that discharges it. The assumption names end in ``_m`` in the harnesses.
+
+.. list-table:: Assumptions and their proofs
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Assumption
+     - Rule
+     - Discharged by
+   * - ``take_free_m`` (request)
+     - a read is taken only into an inactive entry
+     - ``take_free_a`` (glue)
+   * - ``commit_open_m`` (request)
+     - a piece is committed only for a read that is active and not ended
+     - the tag-table proof, as an assertion on ``commit`` and ``select_request`` against ``request_active_q`` and ``request_ended_q``
+   * - ``done_with_commit_m`` (request)
+     - the last piece is reported only with its commit
+     - ``done_with_commit_a`` (glue)
+   * - ``end_pending_m``, ``end_alone_m`` (request)
+     - a status completion is chosen only for a read whose end waits, and never in the cycle of a commit
+     - ``end_pending_a``, ``end_alone_a`` (glue)
+   * - ``end_status_m`` (request)
+     - an end carries UR or CA
+     - ``end_status_a`` (glue)
+   * - ``take_idle_m``, ``issue_valid_m``, ``abandon_valid_m``, ``issue_alone_m`` (splitter)
+     - a read is taken only while none is split, and a sub-request or an abandon comes only while one is, never both
+     - ``take_idle_a``, ``issue_valid_a``, ``issue_alone_a`` (glue)
+   * - ``take_page_m`` (splitter)
+     - a read never crosses 4 KiB
+     - the request rules of the interface specification, which the parser enforces, and no read-path proof
+   * - ``job_status_m``, ``job_held_data_m``, ``job_one_held_m``, ``release_discard_m``, ``discard_withdraws_m`` (buffer)
+     - a status job carries UR or CA and a data job SC, only a data job is held, one held job at a time with nothing offered while it waits, a pass and a discard never together, and a discard withdraws the offered job
+     - the assertions of the same names ending in ``_a`` (glue)
+   * - ``job_in_block_m``, ``job_stop_aligned_m``, ``origin_page_m`` (buffer)
+     - a data job covers bytes of one 256-byte block below its read's end, stops on a DW boundary unless it stops at the read's end, and the end lies within 4 KiB
+     - not proven by any part (see Open points), and covered for plain reads in part by ``sub_slot_a``, ``sub_aligned_a`` and ``range_a`` of the splitter
+   * - origin marks (buffer)
+     - the watched job carries tag bit 7, the jobs after it tag bit 6
+     - none needed, because the buffer only copies the tag
+
+The request table also asserts the edges of its flags in a form that the tag-table and walker proofs can assume: an entry becomes active only by its take (``active_rise_a``) and inactive only by its final choice or a requester link down (``active_fall_a``), and its end flag rises only by an end or a completer link down while it is active (``ended_rise_a``) and falls only at a take (``ended_kept_a``).
+
+Request table
+~~~~~~~~~~~~~
+
+The harness drives every input of gva_np_request freely under the assumptions above and keeps a reference of each entry: open from its take to its final choice or a requester link down, ended by the first end or completer link down that does not come in the cycle of its last piece, with the status of that end (CA when the completer link goes down in the same cycle). The assertions are:
+
+.. list-table:: Request table assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``final_open_a``
+     - a final choice, last piece or status completion, is made only for an open read (at most one)
+   * - ``status_after_end_a``
+     - a status completion is chosen only after the read has ended
+   * - ``status_first_end_a``
+     - its status is that of the read's first end
+   * - ``data_before_end_a``
+     - the last piece is never the final choice of an ended read
+   * - ``final_within_bound_a``
+     - in a fair run, a watched read gets its final choice within 962 cycles of its take (at least one)
+
+The induction uses these invariants: the active flag equals the reference's open flag, the end flag and the kept status agree with the reference while the read is open, and an end waits exactly while the read is open and ended. A fair run is picked by a free constant. In a fair run the last piece of the watched read is committed, or an end arrives for it, within 704 cycles of its take, and an ended read is chosen within 256 cycles. The bound is 704 + 256 + 2 cycles, and two more invariants carry it: an open read that has not ended is at most 704 cycles old, and an ended one is at most 705 cycles older than the time its end has waited. The 256 cycles cover a status job that waits for the job in the completion buffer to leave, which takes at most 238 cycles (below). The 704 cycles are the sum that the tag-table bound and the splitter bound must fit in.
+
+Splitter
+~~~~~~~~
+
+The harness follows one read, picked freely as it is taken, and records its byte range and the next byte that a sub-request must start at. Every sub-request of it starts at that byte (``sub_start_a``), ends after its start and no later than the read's end (``sub_stop_a``), is the last exactly when it ends at the read's end (``sub_last_a``), ends on a DW boundary unless it is the last (``sub_aligned_a``), stays in one 256-byte completion slot (``sub_slot_a``), and has the address and length of its byte range (``sub_header_a``). The range itself is not empty and ends within 4 KiB (``range_a``). A read has fewer than 32 sub-requests (``pieces_max_a``), and in a fair run, where the read tracker issues a sub-request of the split read within 4 cycles, the last one is issued within 160 cycles of the take (``last_within_bound_a``). The induction uses the splitter's cursor and end against the recorded ones, and the cursor of a read with ``n`` sub-requests issued, which lies on a 128-byte boundary at or above ``128 n``.
+
+Completion buffer
+~~~~~~~~~~~~~~~~~
+
+The harness drives gva_cpl_buf with free lines, jobs, origins, passes, discards and TX ready under the assumptions above, and follows one job, picked freely as it is taken. Because the origin tag of the watched job carries bit 7 and the jobs after it carry bit 6, every header on the TX port tells which job it belongs to, and the data beats belong to the header before them. The assertions are:
+
+.. list-table:: Completion buffer assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``header_once_a``
+     - the watched header leaves once, and never after the job was dropped by a discard
+   * - ``header_released_a``
+     - a held job's header leaves only after its pass
+   * - ``line_in_watched_a``, ``line_count_a``, ``line_not_early_a``
+     - the watched job's data beats follow its header, and the last of exactly as many beats as the job has lines carries ``eop``
+   * - ``earlier_before_a``
+     - no header of an earlier job leaves after the watched header
+   * - ``header_fields_a``
+     - the header carries the job's status, kind, byte count, lower address, length, stamp and the origin's requester ID and tag
+   * - ``final_kind_a``
+     - the completion is final by the header rule of the Reads section exactly when its job is a status job or stops at the read's end
+   * - ``leaves_within_bound_a``
+     - in a fair run, the watched job's last beat leaves within 238 cycles of its take, unless a discard drops it
+
+In a fair run TX never refuses for two cycles in a row, a held job gets its pass or its discard within 4 cycles of its take, and writes in consecutive cycles go to different banks, as the lines of one completion do. The bound comes from two counters: the steps of the watched job (a beat issued into the output register or taken by TX, at most 34 for the 17 beats of a 256-byte job) and the cycles since its last step, which stay below 7. The induction then needs the age to be at most 7 times the steps plus the cycles since the last step.
+
+The other invariants place the watched job in the buffer: in the job register with its recorded fields while its header waits or its lines are read, as a header in the output register with its recorded fields and hold, or as lines whose count, together with the lines issued and a line prepared behind a held header, matches the beats that have left. A held job is never a status job, its header waits in the output register until its pass, and a prepared line sits one line past the first. A status job in the job register still has its header to issue, the line index stays between the job's first and last line, and no job or header of an earlier job remains once the watched header has left.
+
+Connections
+~~~~~~~~~~~
+
+``gva_np_request_glue`` builds gva_read_dir at 4 tags and 64-byte records with sealed reads and every input free, with no assumption, and asserts the rules of the table above at the ports of gva_np_request, gva_np_split and gva_cpl_buf. It also asserts that a chosen job never overwrites one that waits in the job register (``job_kept_a``) and that a discard drops only the held job (``discard_held_a``), so every final choice of the request table reaches the buffer. Most rules follow from the logic between the units in a single cycle. The held-job rules need four invariants: the buffer's hold flag is set exactly while a held job taken by the buffer waits, a held job in the job register belongs to a prepared piece that the buffer does not hold, the buffer holds a job only while the prepared piece waits and the job register is empty, and a waiting prepared piece is either held in the job register or held by the buffer. The rule that a piece is committed only for an open read needs the tag table's invariants, so it is left to the tag-table proof. A copy of this harness with that rule added as an assertion passed a ``bmc`` search of 24 steps.
+
+Results
+~~~~~~~
+
+.. list-table:: Request and buffer results
+   :header-rows: 1
+   :widths: 22 16 26 18 18
+
+   * - Proof
+     - ``bmc`` depth
+     - First event reached (``cover``)
+     - ``bmc`` result
+     - ``prove`` result
+   * - ``gva_np_request_final``
+     - 80 steps (38 cycles)
+     - a last piece chosen, step 6, a status completion, step 8, and one after its end waited 8 cycles in a fair run, step 26
+     - PASS in 106 s
+     - PASS in 5 s
+   * - ``gva_np_request_split``
+     - 60 steps (28 cycles)
+     - the last of 2 or more sub-requests, step 8, and the last of 5 or more, step 14
+     - PASS in 51 s
+     - PASS in 2 s
+   * - ``gva_cpl_buf_final``
+     - 32 steps (14 cycles)
+     - a status completion, step 8, a held data job after its pass, step 10, and a 256-byte job of 16 lines, step 40
+     - PASS in 227 s
+     - PASS in 17 s
+   * - ``gva_np_request_glue``
+     - 24 steps (10 cycles)
+     - a status completion chosen, step 10, and a data job taken by the buffer, step 18
+     - PASS in 36 s
+     - PASS in 14 s
+
+The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, so they are several times the times of an idle machine (the buffer's ``prove`` task took 4 s on a less loaded machine). The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s.
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+The same rules are concurrent SVA in two checker files, bound in the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests. ``gva_np_request_final_sva`` holds the request-table checker, bound to every gva_np_request, and the splitter checker ``gva_np_split_final_sva``, bound to every gva_np_split. ``gva_cpl_buf_final_sva`` is bound to every gva_cpl_buf. The checkers follow every entry, read and job instead of one watched one, and they also assert the assumptions of the proofs, so the simulator checks the rules that no proof discharges (``a_commit_open``, ``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page``). Their bounded-response checks use wide bounds, because a testbench may hold TX ready low or wait for a verdict for long: an ended read is chosen within 4,096 cycles, a job that is not held has its header leave within 4,096 cycles, and a split read gets its next sub-request within 1,048,576 cycles. ``make test ONLY='^read_' BUILD=build SIMULATORS=sim`` passes with the checkers bound, and a copy of each checker with one assertion inverted fails in ``read_dir``.
+
+Open points
+~~~~~~~~~~~
+
+Two rules that these proofs assume are not yet proven by any part. The rule that a piece is committed only for an open read belongs to the tag-table proof. The range rules of a data job (one 256-byte block, DW-aligned stop unless at the read's end, end within 4 KiB) depend on the piece table of gva_np_track, the splitter, the sealed walker's pieces and the halving of a piece at 128 bytes in gva_np_tags. The splitter proof covers the sub-request ranges of plain reads, and the simulator checks the job ranges. The fairness bounds of the request table (704 and 256 cycles) are inputs of the composition, which must show that the tag-table and splitter bounds fit in them.
+
 Sealed path
 -----------
 
