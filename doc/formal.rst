@@ -377,6 +377,27 @@ Connections
 
 ``gva_np_request_glue`` builds gva_read_dir at 4 tags and 64-byte records with sealed reads and every input free, with no assumption, and asserts the rules of the table above at the ports of gva_np_request, gva_np_split and gva_cpl_buf. It also asserts that a chosen job never overwrites one that waits in the job register (``job_kept_a``) and that a discard drops only the held job (``discard_held_a``), so every final choice of the request table reaches the buffer. Most rules follow from the logic between the units in a single cycle. The held-job rules need four invariants: the buffer's hold flag is set exactly while a held job taken by the buffer waits, a held job in the job register belongs to a prepared piece that the buffer does not hold, the buffer holds a job only while the prepared piece waits and the job register is empty, and a waiting prepared piece is either held in the job register or held by the buffer. The rule that a piece is committed only for an open read needs the tag table's invariants, so it is left to the tag-table proof. A copy of this harness with that rule added as an assertion passed a ``bmc`` search of 24 steps.
 
+The same harness proves the rules of gva_np_track that the tag-table proof assumes:
+
+.. list-table:: Connection rules for the tag table
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``issue_free_a``
+     - an issue takes a free tag, with the invariant that the tag the walker holds stays free (``hold_free_a``)
+   * - ``issue_alone_tag_a``
+     - an issue never comes with a reissue
+   * - ``split_attached_open_a``
+     - a sub-request of the splitter that is issued attached belongs to a read that is active and not ended
+   * - ``prep_alone_a``
+     - nothing is chosen while a prepared piece waits
+   * - ``prep_commit_open_a``
+     - a prepared piece is committed only while the read it was picked for is active and not ended
+
+A walker issue that is attached for a read that is not open is not excluded by this harness, because the induction step finds the walker holding a step of an inactive read. That rule needs the walker's invariants and belongs to the walker proof.
+
 Results
 ~~~~~~~
 
@@ -407,8 +428,8 @@ Results
    * - ``gva_np_request_glue``
      - 24 steps (10 cycles)
      - a status completion chosen, step 10, and a data job taken by the buffer, step 18
-     - PASS in 36 s
-     - PASS in 14 s
+     - PASS in 49 s
+     - PASS in 15 s
 
 The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, so they are several times the times of an idle machine (the buffer's ``prove`` task took 4 s on a less loaded machine). The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s.
 

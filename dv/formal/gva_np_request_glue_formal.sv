@@ -214,6 +214,44 @@ module gva_np_request_glue_formal
     end
   end
 
+  // Issue and selection rules that the tag-table proof assumes
+  logic issue;
+  logic reissue;
+  logic [1:0] issue_tag;
+  logic [1:0] issue_request;
+  gva_tag_issue_t issue_fields;
+  logic [FormalTags-1:0] tag_free;
+  logic prep_pending;
+  logic prep_commit;
+  logic [1:0] prep_request;
+
+  assign issue = u_dut.u_np_track.issue;
+  assign reissue = u_dut.u_np_track.reissue;
+  assign issue_tag = u_dut.u_np_track.issue_tag;
+  assign issue_request = u_dut.u_np_track.issue_request;
+  assign issue_fields = u_dut.u_np_track.issue_fields;
+  assign tag_free = u_dut.u_np_track.tag_free_vector;
+  assign prep_pending = u_dut.u_np_track.prep_pending_q;
+  assign prep_commit = u_dut.u_np_track.prep_commit;
+  assign prep_request = u_dut.u_np_track.prep_request_q;
+
+  always_comb begin
+    if (sample) begin
+      issue_free_a : assert (!(issue && !tag_free[issue_tag]));
+      hold_free_a :
+      assert (!(u_dut.u_np_track.walk_hold && !tag_free[u_dut.u_np_track.walk_hold_tag]));
+      issue_alone_tag_a : assert (!(issue && reissue));
+      split_attached_open_a :
+      assert (!(u_dut.u_np_track.split_issue && !issue_fields.detached &&
+                !(request_active[issue_request] && !request_ended[issue_request])));
+      prep_alone_a :
+      assert (!(prep_pending && (u_dut.u_np_track.select_data || u_dut.u_np_track.prep_pick ||
+                                 request_select_end)));
+      prep_commit_open_a :
+      assert (!(prep_commit && !(request_active[prep_request] && !request_ended[prep_request])));
+    end
+  end
+
   // Reach
   always_comb begin
     if (sample) begin
