@@ -71,6 +71,8 @@ module gva_cpl_buf_final_sva
   assert property (!(npt_cpb_job_valid && held_in_q));
   a_release_or_discard :
   assert property (!(npt_cpb_release && npt_cpb_discard));
+  a_discard_held :
+  assert property (npt_cpb_discard |-> hold_q || npt_cpb_job.held);
   a_discard_withdraws :
   assert property (!(npt_cpb_discard && npt_cpb_job_valid));
 
