@@ -93,6 +93,21 @@ module gva_np_request_glue_formal
       .rd_cpb_keystream_data (rd_cpb_keystream_data)
   );
 
+  // Read tracker state named by the assertions below
+  logic register_valid;
+  logic register_held;
+  gva_read_job_t register_job;
+  logic prep_waits;
+  logic walk_hold;
+  logic [1:0] walk_hold_tag;
+
+  assign register_valid = u_dut.u_np_track.u_select.job_valid_q;
+  assign register_held = u_dut.u_np_track.u_select.job_held_q;
+  assign register_job = u_dut.u_np_track.u_select.job_q;
+  assign prep_waits = u_dut.u_np_track.prep_pending_q;
+  assign walk_hold = u_dut.u_np_track.u_issue.walk_hold;
+  assign walk_hold_tag = u_dut.u_np_track.walk_hold_tag;
+
   // Request table ports, as its proof assumes them
   logic request_take;
   logic [1:0] request_take_index;
@@ -138,10 +153,10 @@ module gva_np_request_glue_formal
   logic split_abandon;
   logic split_valid;
 
-  assign split_take = u_dut.u_np_track.u_split.take;
-  assign split_issue = u_dut.u_np_track.u_split.issue;
-  assign split_abandon = u_dut.u_np_track.u_split.abandon;
-  assign split_valid = u_dut.u_np_track.u_split.split_valid;
+  assign split_take = u_dut.u_np_track.u_issue.u_split.take;
+  assign split_issue = u_dut.u_np_track.u_issue.u_split.issue;
+  assign split_abandon = u_dut.u_np_track.u_issue.u_split.abandon;
+  assign split_valid = u_dut.u_np_track.u_issue.u_split.split_valid;
 
   always_comb begin
     if (sample) begin
@@ -190,27 +205,21 @@ module gva_np_request_glue_formal
       // A chosen job never overwrites a waiting one, and a discard drops only the held job
       job_kept_a :
       assert (!((request_select_end || u_dut.u_np_track.select_data ||
-                 u_dut.u_np_track.prep_pick) && u_dut.u_np_track.job_valid_q && !job_ready));
-      prep_place_a :
-      assert (!(u_dut.u_np_track.prep_pending_q &&
-                !((u_dut.u_np_track.job_valid_q && u_dut.u_np_track.job_held_q) || buffer_held)));
-      discard_held_a :
-      assert (!(discard && !((u_dut.u_np_track.job_valid_q && u_dut.u_np_track.job_held_q) ||
-                             buffer_held)));
+                 u_dut.u_np_track.prep_pick) && register_valid && !job_ready));
+      prep_place_a : assert (!(prep_waits && !((register_valid && register_held) || buffer_held)));
+      discard_held_a : assert (!(discard && !((register_valid && register_held) || buffer_held)));
       // Invariants
       held_tracked_a : assert (held_in_q == buffer_held);
       job_register_a :
-      assert (!(u_dut.u_np_track.job_valid_q && (u_dut.u_np_track.job_q.status_only ?
-          ((u_dut.u_np_track.job_q.status != CPL_UR) &&
-           (u_dut.u_np_track.job_q.status != CPL_CA)) :
-          (u_dut.u_np_track.job_q.status != CPL_SC))));
+      assert (!(register_valid && (register_job.status_only ?
+          ((register_job.status != CPL_UR) &&
+           (register_job.status != CPL_CA)) :
+          (register_job.status != CPL_SC))));
       job_register_held_a :
-      assert (!(u_dut.u_np_track.job_held_q && u_dut.u_np_track.job_valid_q &&
-                !(u_dut.u_np_track.prep_pending_q && !u_dut.u_np_track.job_q.status_only &&
+      assert (!(register_held && register_valid &&
+                !(prep_waits && !register_job.status_only &&
                   !buffer_held)));
-      buffer_held_a :
-      assert (!(buffer_held && !(u_dut.u_np_track.prep_pending_q &&
-                                  !u_dut.u_np_track.job_valid_q)));
+      buffer_held_a : assert (!(buffer_held && !(prep_waits && !register_valid)));
     end
   end
 
@@ -228,18 +237,17 @@ module gva_np_request_glue_formal
   assign issue = u_dut.u_np_track.issue;
   assign reissue = u_dut.u_np_track.reissue;
   assign issue_tag = u_dut.u_np_track.issue_tag;
-  assign issue_request = u_dut.u_np_track.issue_request;
+  assign issue_request = u_dut.u_np_track.u_issue.issue_request;
   assign issue_fields = u_dut.u_np_track.issue_fields;
   assign tag_free = u_dut.u_np_track.tag_free_vector;
-  assign prep_pending = u_dut.u_np_track.prep_pending_q;
+  assign prep_pending = prep_waits;
   assign prep_commit = u_dut.u_np_track.prep_commit;
-  assign prep_request = u_dut.u_np_track.prep_request_q;
+  assign prep_request = u_dut.u_np_track.u_select.prep_request_q;
 
   always_comb begin
     if (sample) begin
       issue_free_a : assert (!(issue && !tag_free[issue_tag]));
-      hold_free_a :
-      assert (!(u_dut.u_np_track.walk_hold && !tag_free[u_dut.u_np_track.walk_hold_tag]));
+      hold_free_a : assert (!(walk_hold && !tag_free[walk_hold_tag]));
       issue_alone_tag_a : assert (!(issue && reissue));
       split_attached_open_a :
       assert (!(u_dut.u_np_track.split_issue && !issue_fields.detached &&
