@@ -414,7 +414,7 @@ Results
      - 80 steps (38 cycles)
      - a last piece chosen, step 6, a status completion, step 8, and one after its end waited 8 cycles in a fair run, step 26
      - PASS in 106 s
-     - PASS in 5 s
+     - PASS in 3 s
    * - ``gva_np_request_split``
      - 60 steps (28 cycles)
      - the last of 2 or more sub-requests, step 8, and the last of 5 or more, step 14
@@ -424,14 +424,14 @@ Results
      - 32 steps (14 cycles)
      - a status completion, step 8, a held data job after its pass, step 10, and a 256-byte job of 16 lines, step 40
      - PASS in 227 s
-     - PASS in 17 s
+     - PASS in 7 s
    * - ``gva_np_request_glue``
      - 24 steps (10 cycles)
      - a status completion chosen, step 10, and a data job taken by the buffer, step 18
-     - PASS in 49 s
-     - PASS in 15 s
+     - PASS in 116 s
+     - PASS in 9 s
 
-The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, so they are several times the times of an idle machine (the buffer's ``prove`` task took 4 s on a less loaded machine). The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s.
+The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, and they vary with the load. The buffer's ``prove`` task, for example, took 4 s, 7 s and 17 s in three runs. The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
