@@ -269,7 +269,7 @@ Two parts of the read-completion property are proven on their own units: the req
 How the parts fit
 ~~~~~~~~~~~~~~~~~
 
-A plain read is taken into a free entry of the request table and split into sub-requests, and the last sub-request carries the read's end as its stop. The tag table ends each issued tag once and commits the pieces of a read, reporting the last piece of the last sub-request with ``select_request_done``. The request table turns that last piece, or the first end that comes before it, into one final choice. The status job or the last piece then passes through the job register of gva_np_track, and the completion buffer sends it as the read's final completion. Because the tag table commits pieces only for an open read and the request table closes the read at its final choice, nothing of the read is chosen after its final job, and the buffer sends jobs in the order they were taken. A read therefore gets exactly one final completion, and nothing of it leaves after that completion.
+A plain read is taken into a free entry of the request table and split into sub-requests, and the last sub-request carries the read's end as its stop. The tag table ends each issued tag once and commits the pieces of a read, reporting the last piece of the last sub-request with ``select_request_done``. The request table turns that last piece, or the first end that comes before it, into one final choice. The status job or the last piece then passes through the job register of gva_np_select inside gva_np_track, and the completion buffer sends it as the read's final completion. Because the tag table commits pieces only for an open read and the request table closes the read at its final choice, nothing of the read is chosen after its final job, and the buffer sends jobs in the order they were taken. A read therefore gets exactly one final completion, and nothing of it leaves after that completion.
 
 The table below lists every assumption of the three unit proofs and the assertion that discharges it. The assumption names end in ``_m`` in the harnesses.
 
@@ -370,12 +370,12 @@ The harness drives gva_cpl_buf with free lines, jobs, origins, passes, discards 
 
 In a fair run TX never refuses for two cycles in a row, a held job gets its pass or its discard within 4 cycles of its take, and writes in consecutive cycles go to different banks, as the lines of one completion do. The bound comes from two counters: the steps of the watched job (a beat issued into the output register or taken by TX, at most 34 for the 17 beats of a 256-byte job) and the cycles since its last step, which stay below 7. The induction then needs the age to be at most 7 times the steps plus the cycles since the last step.
 
-The other invariants place the watched job in the buffer: in the job register with its recorded fields while its header waits or its lines are read, as a header in the output register with its recorded fields and hold, or as lines whose count, together with the lines issued and a line prepared behind a held header, matches the beats that have left. A held job is never a status job, its header waits in the output register until its pass, and a prepared line sits one line past the first. A status job in the job register still has its header to issue, the line index stays between the job's first and last line, and no job or header of an earlier job remains once the watched header has left.
+The other invariants place the watched job in the buffer: in the buffer's job register with its recorded fields while its header waits or its lines are read, as a header in the output register with its recorded fields and hold, or as lines whose count, together with the lines issued and a line prepared behind a held header, matches the beats that have left. A held job is never a status job, its header waits in the output register until its pass, and a prepared line sits one line past the first. A status job in the buffer's job register still has its header to issue, the line index stays between the job's first and last line, and no job or header of an earlier job remains once the watched header has left.
 
 Connections
 ~~~~~~~~~~~
 
-``gva_np_request_glue`` builds gva_read_dir at 4 tags and 64-byte records with sealed reads and every input free, with no assumption, and asserts the rules of the table above at the ports of gva_np_request, gva_np_split and gva_cpl_buf. It also asserts that a chosen job never overwrites one that waits in the job register (``job_kept_a``) and that a discard drops only the held job (``discard_held_a``), so every final choice of the request table reaches the buffer. Most rules follow from the logic between the units in a single cycle. The held-job rules need four invariants: the buffer's hold flag is set exactly while a held job taken by the buffer waits, a held job in the job register belongs to a prepared piece that the buffer does not hold, the buffer holds a job only while the prepared piece waits and the job register is empty, and a waiting prepared piece is either held in the job register or held by the buffer. The rule that a piece is committed only for an open read needs the tag table's invariants, so it is left to the tag-table proof. A copy of this harness with that rule added as an assertion passed a ``bmc`` search of 24 steps.
+``gva_np_request_glue`` builds gva_read_dir at 4 tags and 64-byte records with sealed reads and every input free, with no assumption, and asserts the rules of the table above at the ports of gva_np_request, gva_np_split and gva_cpl_buf. It also asserts that a chosen job never overwrites one that waits in the job register of gva_np_select (``job_kept_a``) and that a discard drops only the held job (``discard_held_a``), so every final choice of the request table reaches the buffer. Most rules follow from the logic between the units in a single cycle. The held-job rules need four invariants: the buffer's hold flag is set exactly while a held job taken by the buffer waits, a held job in the job register belongs to a prepared piece that the buffer does not hold, the buffer holds a job only while the prepared piece waits and the job register is empty, and a waiting prepared piece is either held in the job register or held by the buffer. The rule that a piece is committed only for an open read needs the tag table's invariants, so it is left to the tag-table proof. A copy of this harness with that rule added as an assertion passed a ``bmc`` search of 24 steps.
 
 The same harness proves the rules of gva_np_track that the tag-table proof assumes:
 
@@ -441,7 +441,7 @@ The same rules are concurrent SVA in two checker files, bound in the ``read_dir`
 Open points
 ~~~~~~~~~~~
 
-Two rules that these proofs assume are not yet proven by any part. The rule that a piece is committed only for an open read belongs to the tag-table proof. The range rules of a data job (one 256-byte block, DW-aligned stop unless at the read's end, end within 4 KiB) depend on the piece table of gva_np_track, the splitter, the sealed walker's pieces and the halving of a piece at 128 bytes in gva_np_tags. The splitter proof covers the sub-request ranges of plain reads, and the simulator checks the job ranges. The fairness bounds of the request table (704 and 256 cycles) are inputs of the composition, which must show that the tag-table and splitter bounds fit in them.
+Two rules that these proofs assume are not yet proven by any part. The rule that a piece is committed only for an open read is proven here for the connections (``split_attached_open_a`` and ``prep_commit_open_a``), and the rest of it belongs to the tag-table proof, which must show that a committed piece's read is the read its tag was issued for, and to the walker proof, which must show that the walker issues an attached sub-request only for an open read. The range rules of a data job (one 256-byte block, DW-aligned stop unless at the read's end, end within 4 KiB) depend on the piece table of gva_np_select, the splitter, the sealed walker's pieces and the halving of a piece at 128 bytes in gva_np_tags. The splitter proof covers the sub-request ranges of plain reads, and the simulator checks the job ranges. The fairness bounds of the request table (704 and 256 cycles) are inputs of the composition, which must show that the tag-table and splitter bounds fit in them. The status completions of ended reads are chosen in a fixed order of entries (lowest first), so the 256-cycle bound also assumes that lower entries do not keep ending while a higher one waits.
 
 Sealed path
 -----------
