@@ -31,7 +31,19 @@ module gva_seal_outbound_sva
     input logic               out_ghash_blk_valid,
     input gva_ghash_out_blk_t out_ghash_blk,
     input logic               ghash_out_blk_ready,
-    input gva_events_t        seal_svc_events
+    input gva_events_t        seal_svc_events,
+
+    // Register-file access of the inner stages
+    input logic [NUM_CONTEXTS-1:0] emit_abandon,
+    input logic [   CONTEXT_W-1:0] emit_context,
+    input logic                    entry_open,
+    input gva_seal_outbound_pkg::out_entry_t write_entry,
+    input logic                    emit_current_valid,
+    input gva_seal_outbound_pkg::out_entry_t emit_current_entry,
+    input logic                    decide_hand,
+    input logic                    decide_check_read,
+    input logic                    decide_record_write,
+    input logic                    decide_issue_free
 );
 
   logic output_sop;
@@ -162,8 +174,7 @@ module gva_seal_outbound_sva
           allocation_rising_q[lookup_context_q] <= 1'b0;
           if (allocation_rising_q[lookup_context_q]) begin
             $display("%m: context %0d got counter %0h after %0h, fresh-counter check off for it",
-                     lookup_context_q, keys_out_result.counter,
-                     allocation_max_q[lookup_context_q]);
+                     lookup_context_q, keys_out_result.counter, allocation_max_q[lookup_context_q]);
           end
         end
       end
@@ -204,8 +215,41 @@ module gva_seal_outbound_sva
                    j0_fire && counter_known_q[request_context] |->
                    request_counter != counter_last_q[request_context]);
 
+  // A failure names one context, the one whose open record number was read in the cycle before
+  a_failure_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   emit_abandon != '0 |->
+                   emit_abandon == (NUM_CONTEXTS'(1) << $past(
+      emit_context
+  )));
+
+  // The piece position is never read in the cycle it is written
+  a_piece_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(decide_hand && decide_check_read));
+
+  // The keystream fields are read once per piece, after their write and after the last request
+  // of the piece before
+  a_issue_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(decide_hand && decide_record_write));
+
+  a_issue_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_hand |-> decide_issue_free);
+
+  // The header word of the entry in flight is never overwritten, so a drop logs its own header
+  a_header_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   entry_open |-> !(emit_current_valid && (write_entry == emit_current_entry)));
+
 endmodule
 
 bind gva_seal_outbound gva_seal_outbound_sva #(
     .NUM_CONTEXTS(NUM_CONTEXTS)
-) u_gva_seal_outbound_sva (.*);
+) u_gva_seal_outbound_sva (
+    .*,
+    .emit_current_valid (u_emit.current_valid_q),
+    .emit_current_entry (u_emit.current_entry),
+    .decide_hand        (u_decide.hand),
+    .decide_check_read  (u_decide.check_read),
+    .decide_record_write(u_decide.record_write),
+    .decide_issue_free  (u_decide.issue_free)
+);

@@ -111,6 +111,7 @@ module gva_seal_outbound
   out_verdict_t                                    verdict_data;
   context_mask_t                                   emit_abandon;
   out_entry_t                                      emit_abandon_entry;
+  logic           [  CONTEXT_W-1:0]                emit_context;
   logic                                            keystream_room;
   logic                                            hash_key_write;
   out_entry_t                                      hash_key_entry;
@@ -276,6 +277,7 @@ module gva_seal_outbound
       .zeroize                (keys_seal_zeroize),
       .failed                 (emit_abandon),
       .failed_number          (failed_number),
+      .emit_context           (emit_context),
       .ctx_quarantined        (ctx_quarantined),
       .out_keys_lookup_valid  (out_keys_lookup_valid),
       .keys_out_lookup_ready  (keys_out_lookup_ready),
@@ -320,6 +322,7 @@ module gva_seal_outbound
       .entry_free_entry       (entry_free_entry),
       .abandon                (emit_abandon),
       .abandon_entry          (emit_abandon_entry),
+      .current_context        (emit_context),
       .keystream_reserve      (out_aes_req_valid && aes_out_req_ready),
       .keystream_room         (keystream_room),
       .aes_out_rsp_valid      (aes_out_rsp_valid),

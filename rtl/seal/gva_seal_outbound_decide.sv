@@ -40,6 +40,7 @@ module gva_seal_outbound_decide
     input context_mask_t      zeroize,
     input context_mask_t      failed,
     input out_record_number_t failed_number,
+    input logic [CONTEXT_W-1:0] emit_context,
     input context_mask_t      ctx_quarantined,
 
     // Keys
@@ -94,7 +95,7 @@ module gva_seal_outbound_decide
 
   // Per-context record state
   context_mask_t                                      open_q;
-  logic           [ OUT_CHUNK_W-1:0]                next_chunk_q       [NUM_CONTEXTS];
+  logic           [ OUT_CHUNK_W-1:0]                next_chunk;
 
   // Current entry
   assign entry = decide_ptr_q[OUT_ENTRY_W-1:0];
@@ -109,9 +110,6 @@ module gva_seal_outbound_decide
   logic                  issue_j0_q;
   logic                  issue_final_q;
   logic [CONTEXT_W-1:0] issue_context_q;
-  logic                  issue_slot_q;
-  salt_t                 issue_salt_q;
-  record_counter_t       issue_counter_q;
   logic            [3:0] issue_block_q;
   logic            [3:0] issue_last_block_q;
   logic                  issue_fire;
@@ -135,7 +133,7 @@ module gva_seal_outbound_decide
   lookup_status_e        status;
 
   assign continues = open_q[context_id] && (check.record_index == record.record_index) &&
-      (check.first_chunk == next_chunk_q[context_id]);
+      (check.first_chunk == next_chunk);
   assign final_piece = (check.end_chunk == RECORD_CHUNKS);
   assign done_busy = issue_fire && issue_closes;
   assign status = keys_out_result.status;
@@ -195,14 +193,36 @@ module gva_seal_outbound_decide
     endcase
   end
 
-  // Take a failure only for the record that is still open, since a later record may have started
-  out_record_number_t                    open_number_q[NUM_CONTEXTS];
+  // Take a failure only for the record that is still open, since a later record may have started.
+  // The number of the open record is read every cycle for the emit stage's context, so that it is
+  // ready in the cycle a failure of that context arrives. A piece handed over for the same context
+  // in the read cycle is forwarded, because the read still returns the older number.
+  out_record_number_t                    open_number;
+  out_record_number_t                    number_read_data;
+  logic                                  forward_valid_q;
+  out_record_number_t                    forward_number_q;
   context_mask_t                         failed_open;
   context_mask_t                         abandon;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_valid_q <= 1'b0;
+    end else begin
+      forward_valid_q <= hand && (context_id == emit_context);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hand) begin
+      forward_number_q <= entry_number[entry];
+    end
+  end
+
+  assign open_number = forward_valid_q ? forward_number_q : number_read_data;
+
   always_comb begin
     for (int unsigned index = 0; index < NUM_CONTEXTS; index++) begin
-      failed_open[index] = failed[index] && open_q[index] && (open_number_q[index] == failed_number);
+      failed_open[index] = failed[index] && open_q[index] && (open_number == failed_number);
     end
   end
 
@@ -290,33 +310,37 @@ module gva_seal_outbound_decide
     end
   end
 
-  // Gate the clock of each context's piece position, which loads only when a piece is handed over
-  for (genvar index = 0; index < NUM_CONTEXTS; index++) begin : gen_context
-    logic context_clk;
+  // Store each context's piece position as a piece is handed over. The position is read with the
+  // check of the next entry, which the decision steps never start in a hand cycle, so a read always
+  // follows the last write of its context by a cycle or more.
+  gva_ram_1r1w #(
+      .WIDTH(OUT_CHUNK_W),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_32x46")
+  ) u_piece_ram (
+      .clk         (clk),
+      .write_enable(hand),
+      .write_addr  (context_id),
+      .write_data  (check.end_chunk),
+      .read_enable (check_read),
+      .read_addr   (context_id),
+      .read_data   (next_chunk)
+  );
 
-    gva_clock_gate u_context_gate (
-        .clk        (clk),
-        .enable     (hand && context_bit[index]),
-        .test_enable(1'b0),
-        .clk_gated  (context_clk)
-    );
-
-    logic               [OUT_CHUNK_W-1:0] chunk_r;
-    out_record_number_t                   number_r;
-
-    always_ff @(posedge context_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        chunk_r  <= '0;
-        number_r <= '0;
-      end else begin
-        chunk_r  <= check.end_chunk;
-        number_r <= entry_number[entry];
-      end
-    end
-
-    assign next_chunk_q[index]  = chunk_r;
-    assign open_number_q[index] = number_r;
-  end
+  // Copy of the open record numbers with a read port for failures
+  gva_ram_1r1w #(
+      .WIDTH($bits(out_record_number_t)),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_32x46")
+  ) u_number_ram (
+      .clk         (clk),
+      .write_enable(hand),
+      .write_addr  (context_id),
+      .write_data  (entry_number[entry]),
+      .read_enable (1'b1),
+      .read_addr   (emit_context),
+      .read_data   (number_read_data)
+  );
 
   // Track whether the next piece follows its record directly
   always_ff @(posedge clk or negedge rst_n) begin
@@ -426,10 +450,8 @@ module gva_seal_outbound_decide
 
   always_comb begin
     record_write_data.record_index = check.record_index;
-    record_write_data.slot         = keys_out_result.slot;
     record_write_data.epoch        = keys_out_result.epoch;
     record_write_data.counter      = keys_out_result.counter;
-    record_write_data.salt         = keys_out_result.salt;
     record_write_data.hash_key     = '{h_squared: keys_out_result.h_squared, h: keys_out_result.h};
   end
 
@@ -445,6 +467,31 @@ module gva_seal_outbound_decide
       .read_enable (record_read),
       .read_addr   (context_id),
       .read_data   (record)
+  );
+
+  // Keystream fields, read as a piece is handed over and held by the register file until the next
+  // piece, whose hand waits for the last request of this one
+  out_issue_t issue_write_data;
+  out_issue_t issue;
+
+  assign issue_write_data = '{
+          slot: keys_out_result.slot,
+          counter: keys_out_result.counter,
+          salt: keys_out_result.salt
+      };
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(out_issue_t)),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_64x64")
+  ) u_issue_ram (
+      .clk         (clk),
+      .write_enable(record_write),
+      .write_addr  (context_id),
+      .write_data  (issue_write_data),
+      .read_enable (hand),
+      .read_addr   (context_id),
+      .read_data   (issue)
   );
 
   // Pass the record's hash key to the entry
@@ -463,8 +510,8 @@ module gva_seal_outbound_decide
   always_comb begin
     out_aes_req = '0;
     out_aes_req.context_id = context_t'(issue_context_q);
-    out_aes_req.slot = issue_slot_q;
-    out_aes_req.block = counter_block(issue_salt_q, issue_counter_q,
+    out_aes_req.slot = issue.slot;
+    out_aes_req.block = counter_block(issue.salt, issue.counter,
                                       issue_j0_q ? 32'd1 : 32'(issue_block_q) + 32'd2);
   end
 
@@ -496,9 +543,6 @@ module gva_seal_outbound_decide
   always_ff @(posedge issue_clk) begin
     issue_final_q      <= final_piece;
     issue_context_q    <= context_id;
-    issue_slot_q       <= record.slot;
-    issue_salt_q       <= record.salt;
-    issue_counter_q    <= record.counter;
     issue_last_block_q <= {check.end_chunk[1:0] - 2'd1, 2'b11};
   end
 

@@ -39,6 +39,7 @@ module gva_seal_outbound_emit
     output out_entry_t                                      entry_free_entry,
     output context_mask_t                                   abandon,
     output out_entry_t                                      abandon_entry,
+    output logic           [      CONTEXT_W-1:0]            current_context,
 
     // Keystream
     input  logic     keystream_reserve,
@@ -230,6 +231,7 @@ module gva_seal_outbound_emit
   assign candidate = entry_candidate[current_entry];
   assign killed = entry_kill[current_entry];
   assign context_id = entry_context[current_entry];
+  assign current_context = context_id;
   assign final_piece = verdict.final_piece;
   assign seal = candidate && (verdict.outcome == OUTCOME_SEAL);
 
@@ -264,6 +266,28 @@ module gva_seal_outbound_emit
       .read_enable (start),
       .read_addr   (start_entry),
       .read_data   (verdict)
+  );
+
+  // Header beat of each entry for the error log. The read repeats while the entry is at its head
+  // beat, and the register file holds the word until the next entry's head, which comes after the
+  // cycle that reports a drop of this one.
+  logic              header_read;
+  logic [DATA_W-1:0] header;
+
+  assign header_read = current_valid_q && (phase_q == EMIT_HEAD);
+
+  gva_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(OUT_ENTRIES),
+      .MACRO("fakeregfile_64x64")
+  ) u_header_ram (
+      .clk         (clk),
+      .write_enable(desc_write),
+      .write_addr  (desc_write_entry),
+      .write_data  (beat_push_data.data),
+      .read_enable (header_read),
+      .read_addr   (current_entry),
+      .read_data   (header)
   );
 
   // Hash key and partial hash are read as the entry starts
@@ -682,12 +706,10 @@ module gva_seal_outbound_emit
 
   // Count drops and log their headers
   logic nullified;
-  logic header_capture;
 
   assign drop_marker = current_valid_q && (phase_q == EMIT_HEAD) && discard && tx_fire;
   assign nullified = current_valid_q && seal && (phase_q == EMIT_DATA) && tx_fire &&
       seal_txo_beat.nullify && !head.nullify;
-  assign header_capture = current_valid_q && candidate && (phase_q == EMIT_HEAD) && tx_fire;
 
   gva_seal_outbound_events u_events (
       .clk               (clk),
@@ -697,8 +719,7 @@ module gva_seal_outbound_emit
       .outcome           (verdict.outcome),
       .sec_cause         (verdict.sec_cause),
       .context_id        (context_t'(context_id)),
-      .header_capture    (header_capture),
-      .header            (head.data),
+      .header            (header),
       .out_ctx_event     (out_ctx_event),
       .seal_svc_events   (seal_svc_events),
       .seal_svc_error    (seal_svc_error),

@@ -13,7 +13,6 @@ module gva_seal_outbound_events
     input out_outcome_e                outcome,
     input out_sec_cause_e              sec_cause,
     input context_t                    context_id,
-    input logic                        header_capture,
     input logic           [DATA_W-1:0] header,
 
     // Events
@@ -26,7 +25,6 @@ module gva_seal_outbound_events
   logic                        drop_event;
   logic           [       3:0] drop_cause;
   out_sec_cause_e              drop_sec;
-  logic           [DATA_W-1:0] header_q;
   logic                        error_valid_q;
   logic           [       3:0] error_cause_q;
 
@@ -72,20 +70,7 @@ module gva_seal_outbound_events
     end
   end
 
-  // Log the header of the sealed TLP that last started to leave
-  logic header_clk;
-
-  gva_clock_gate u_header_gate (
-      .clk        (clk),
-      .enable     (header_capture),
-      .test_enable(1'b0),
-      .clk_gated  (header_clk)
-  );
-
-  always_ff @(posedge header_clk) begin
-    header_q <= header;
-  end
-
-  assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: header_q};
+  // The header comes from the entry of the drop, read a cycle earlier
+  assign seal_svc_error = '{valid: error_valid_q, cause: error_cause_q, header: header};
 
 endmodule

@@ -60,11 +60,16 @@ package gva_seal_outbound_pkg;
   // Open record of a context
   typedef struct packed {
     logic [RECORD_INDEX_W-1:0] record_index;
-    logic                      slot;
     epoch_t                    epoch;
     record_counter_t           counter;
-    salt_t                     salt;
     gva_ghash_key_t            hash_key;
   } out_record_t;
+
+  // Keystream fields of a context's open record
+  typedef struct packed {
+    logic            slot;
+    record_counter_t counter;
+    salt_t           salt;
+  } out_issue_t;
 
 endpackage

@@ -508,6 +508,42 @@ module tb_gva_seal_outbound #(
     end
   end
 
+  // Check the logged header of each drop against the header that entered with the TLP
+  logic [DATA_W-1:0] sent_header[int];
+  logic [DATA_W-1:0] tx_header;
+  logic [DATA_W-1:0] drop_header;
+  bit drop_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_seen = 1'b0;
+    end else begin
+      if (seal_svc_error.valid) begin
+        if (!drop_seen) begin
+          fail("error log without a marker or nullified beat in the cycle before");
+        end else if (seal_svc_error.header != drop_header) begin
+          fail($sformatf("error log header %h, expected %h", seal_svc_error.header, drop_header));
+        end else begin
+          checks++;
+        end
+      end
+      if (rxp_seal_valid && seal_rxp_ready && rxp_seal_beat.sop) begin
+        sent_header[int'(rxp_seal_desc.pnum)] = rxp_seal_beat.data;
+      end
+      drop_seen = 1'b0;
+      if (seal_txo_valid && txo_seal_ready) begin
+        if (seal_txo_beat.sop) tx_header = seal_txo_beat.data;
+        if (seal_txo_desc.marker && sent_header.exists(int'(seal_txo_desc.pnum))) begin
+          drop_seen   = 1'b1;
+          drop_header = sent_header[int'(seal_txo_desc.pnum)];
+        end else if (seal_txo_beat.nullify) begin
+          drop_seen   = 1'b1;
+          drop_header = tx_header;
+        end
+      end
+    end
+  end
+
   // Compare descriptors
   function automatic bit desc_matches(gva_desc_t seen, gva_desc_t expected, bit full);
     if (full) return seen == expected;
@@ -1427,6 +1463,47 @@ module tb_gva_seal_outbound #(
     finish_test("malformed");
   endtask
 
+  // A failed piece followed at once by a new record of its context. The failure must close only
+  // the failed record, also when the new record's first piece is handed over in the cycle before
+  // the failure reaches the decision stage. A plain write of 0 to 31 data beats in front of the
+  // new record and the key latency vary, so that the two meet at every offset.
+  task automatic test_failed_then_next(int rounds);
+    int last_vector[NUM_CONTEXTS];
+    reset_dut();
+    rx_gap_percent = 0;
+    tx_stall_percent = 0;
+    foreach (last_vector[index]) last_vector[index] = -1;
+    for (int index = 0; index < ((Chunks >= 3) ? rounds : 0); index++) begin
+      int vector_a;
+      int vector_b;
+      int context_a;
+      vector_a  = pick_vector(1'b0, last_vector);
+      context_a = int'(vector_context[vector_a]);
+      vector_b  = -1;
+      for (int vector = 0; vector < VectorCount; vector++) begin
+        if (vector_usable[vector] && vector != vector_a && vector_context[vector] == context_a &&
+            vector != last_vector[context_a] && vector_record[vector] != vector_record[vector_a] &&
+            (vector_b < 0 || random_below(
+                2
+            ) == 0))
+          vector_b = vector;
+      end
+      if (vector_b < 0) continue;
+      last_vector[context_a] = vector_b;
+      lookup_latency_max = 1 + (index / 32) * 3;
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 0,
+                 alloc: AllocOk, zeroize: 0});
+      send_piece('{vector: vector_a, first_chunk: 1, chunks: 1, poisoned: 0, rule: 5,
+                 alloc: AllocOk, zeroize: 0});
+      if (index % 32 != 0) send_plain(4 * (index % 32), 1'b1);
+      send_record(vector_b, 2);
+      drain(20000);
+    end
+    lookup_latency_max = 4;
+    check_records_done();
+    finish_test("failed_then_next");
+  endtask
+
   // Zeroize one context while its records stream out
   task automatic test_zeroize(int rounds);
     int vector_a;
@@ -1630,6 +1707,7 @@ module tb_gva_seal_outbound #(
     test_drops();
     test_zeroize(6);
     test_malformed(60);
+    test_failed_then_next(64);
     test_throughput("throughput_one", 2000, 1, 1'b0, 24);
     test_throughput("throughput_four", 2000, 4, 1'b0, 24);
     test_throughput("shared_one", 500, 1, 1'b1, 40);
