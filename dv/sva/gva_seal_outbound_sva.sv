@@ -34,7 +34,8 @@ module gva_seal_outbound_sva
     input gva_events_t        seal_svc_events,
 
     // Register-file access of the inner stages
-    input logic [NUM_CONTEXTS-1:0] emit_abandon,
+    input logic                    emit_abandon,
+    input logic [   CONTEXT_W-1:0] emit_abandon_context,
     input logic [   CONTEXT_W-1:0] emit_context,
     input logic                    entry_open,
     input gva_seal_outbound_pkg::out_entry_t write_entry,
@@ -43,7 +44,13 @@ module gva_seal_outbound_sva
     input logic                    decide_hand,
     input logic                    decide_check_read,
     input logic                    decide_record_write,
-    input logic                    decide_issue_free
+    input logic                    decide_issue_free,
+
+    // Record numbering on arrival
+    input logic                                      number_read,
+    input logic                                      record_start,
+    input gva_seal_outbound_pkg::out_record_number_t arrival_number,
+    input logic                                      pending_q
 );
 
   logic output_sop;
@@ -215,13 +222,12 @@ module gva_seal_outbound_sva
                    j0_fire && counter_known_q[request_context] |->
                    request_counter != counter_last_q[request_context]);
 
-  // A failure names one context, the one whose open record number was read in the cycle before
+  // A failure names the context whose open record number was read in the cycle before
   a_failure_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   emit_abandon != '0 |->
-                   emit_abandon == (NUM_CONTEXTS'(1) << $past(
+                   emit_abandon |-> emit_abandon_context == $past(
       emit_context
-  )));
+  ));
 
   // The piece position is never read in the cycle it is written
   a_piece_apart :
@@ -239,6 +245,27 @@ module gva_seal_outbound_sva
   a_header_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    entry_open |-> !(emit_current_valid && (write_entry == emit_current_entry)));
+
+  // Every sealed entry takes the count of record starts of its context, kept here apart from the
+  // register file, its forwarding and its sweep
+  gva_seal_outbound_pkg::out_record_number_t [NUM_CONTEXTS-1:0] model_number_q;
+  gva_seal_outbound_pkg::out_record_number_t                    model_expected_q;
+  logic                                      [   CONTEXT_W-1:0] model_context;
+
+  assign model_context = rxp_seal_desc.context_id[CONTEXT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_number_q   <= '0;
+      model_expected_q <= '0;
+    end else if (number_read) begin
+      model_number_q[model_context] <= model_number_q[model_context] + record_start;
+      model_expected_q              <= model_number_q[model_context] + record_start;
+    end
+  end
+
+  a_number_count :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> arrival_number == model_expected_q);
 
 endmodule
 

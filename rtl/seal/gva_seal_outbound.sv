@@ -78,14 +78,19 @@ module gva_seal_outbound
 
   localparam logic [OUT_CHUNK_W-1:0] RECORD_CHUNKS = OUT_CHUNK_W'(RECORD_BYTES / 64);
 
-  // Accept after reset
-  logic running_q;
+  // Clear the record numbers after reset, then accept
+  logic                 sweep_active_q;
+  logic [CONTEXT_W-1:0] sweep_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
+      sweep_active_q <= 1'b1;
+      sweep_index_q  <= '0;
+    end else if (sweep_active_q) begin
+      sweep_index_q <= sweep_index_q + 1'b1;
+      if (sweep_index_q == CONTEXT_W'(NUM_CONTEXTS - 1)) begin
+        sweep_active_q <= 1'b0;
+      end
     end
   end
 
@@ -109,8 +114,9 @@ module gva_seal_outbound
   logic                                            verdict_write;
   out_entry_t                                      verdict_entry;
   out_verdict_t                                    verdict_data;
-  context_mask_t                                   emit_abandon;
+  logic                                            emit_abandon;
   out_entry_t                                      emit_abandon_entry;
+  logic           [  CONTEXT_W-1:0]                emit_abandon_context;
   logic           [  CONTEXT_W-1:0]                emit_context;
   logic                                            keystream_room;
   logic                                            hash_key_write;
@@ -119,7 +125,7 @@ module gva_seal_outbound
 
   // Take beats while the buffers have room
   assign entry_room = (write_ptr_q - free_ptr) < (OUT_ENTRY_W + 1)'(OUT_ENTRIES);
-  assign seal_rxp_ready = running_q && beat_room && entry_room;
+  assign seal_rxp_ready = !sweep_active_q && beat_room && entry_room;
   assign input_fire = rxp_seal_valid && seal_rxp_ready;
   assign entry_open = input_fire && rxp_seal_beat.sop;
   assign write_entry = write_ptr_q[OUT_ENTRY_W-1:0];
@@ -159,27 +165,68 @@ module gva_seal_outbound
     check.end_chunk    = end_chunk;
   end
 
-  // Number the record starts of each context on arrival
+  // Number the record starts of each context. The context's last number is read as a sealed
+  // entry opens, and the entry takes its number in the next cycle. A record start whose number is
+  // written in the cycle of the next read of its context is forwarded, because that read still
+  // returns the older number.
   logic                                  record_start;
+  logic                                  number_read;
+  out_record_number_t                    number_read_data;
+  logic                                  pending_q;
+  logic                                  pending_start_q;
+  logic               [   CONTEXT_W-1:0] pending_context_q;
+  out_entry_t                            pending_entry_q;
+  logic                                  forward_q;
+  out_record_number_t                    forward_number_q;
   out_record_number_t                    arrival_number;
-  out_record_number_t [NUM_CONTEXTS-1:0] context_number_q;
+  logic                                  number_write;
   out_record_number_t                    entry_number_q  [OUT_ENTRIES];
   out_record_number_t [ OUT_ENTRIES-1:0] entry_number;
 
   assign record_start = candidate && shape_ok && (first_chunk == '0);
-  assign arrival_number = context_number_q[rxp_seal_desc.context_id[CONTEXT_W-1:0]] +
-      out_record_number_t'(record_start);
+  assign number_read = entry_open && candidate;
+  assign arrival_number = (forward_q ? forward_number_q : number_read_data) +
+      out_record_number_t'(pending_start_q);
+  assign number_write = pending_q && pending_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      context_number_q <= '0;
-    end else if (entry_open && candidate) begin
-      context_number_q[rxp_seal_desc.context_id[CONTEXT_W-1:0]] <= arrival_number;
+      pending_q <= 1'b0;
+      forward_q <= 1'b0;
+    end else begin
+      pending_q <= number_read;
+      forward_q <= number_read && number_write &&
+          (rxp_seal_desc.context_id[CONTEXT_W-1:0] == pending_context_q);
     end
   end
 
-  // Gate the clock of each entry's context and number, which load only when the entry opens.
-  // A plain entry also takes a number, which nothing reads.
+  always_ff @(posedge clk) begin
+    if (number_read) begin
+      pending_start_q   <= record_start;
+      pending_context_q <= rxp_seal_desc.context_id[CONTEXT_W-1:0];
+      pending_entry_q   <= write_entry;
+    end
+    if (number_write) begin
+      forward_number_q <= arrival_number;
+    end
+  end
+
+  gva_ram_1r1w #(
+      .WIDTH($bits(out_record_number_t)),
+      .DEPTH(NUM_CONTEXTS),
+      .MACRO("fakeregfile_32x46")
+  ) u_number_ram (
+      .clk         (clk),
+      .write_enable(sweep_active_q || number_write),
+      .write_addr  (sweep_active_q ? sweep_index_q : pending_context_q),
+      .write_data  (sweep_active_q ? '0 : arrival_number),
+      .read_enable (number_read),
+      .read_addr   (rxp_seal_desc.context_id[CONTEXT_W-1:0]),
+      .read_data   (number_read_data)
+  );
+
+  // Gate the clock of each entry's context, which loads only when the entry opens. The number
+  // loads in the cycle after, and only for a sealed entry.
   for (genvar index = 0; index < OUT_ENTRIES; index++) begin : gen_entry
     logic entry_clk;
 
@@ -191,20 +238,24 @@ module gva_seal_outbound
     );
 
     logic               [CONTEXT_W-1:0] context_r;
-    out_record_number_t                 number_r;
+    out_record_number_t                 number_q;
 
     always_ff @(posedge entry_clk or negedge rst_n) begin
       if (!rst_n) begin
         context_r <= '0;
-        number_r  <= '0;
       end else begin
         context_r <= rxp_seal_desc.context_id[CONTEXT_W-1:0];
-        number_r  <= arrival_number;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pending_q && (pending_entry_q == out_entry_t'(index))) begin
+        number_q <= arrival_number;
       end
     end
 
     assign entry_context_q[index] = context_r;
-    assign entry_number_q[index]  = number_r;
+    assign entry_number_q[index]  = number_q;
   end
 
   // Pack the entry fields for the decision and the output stage
@@ -220,8 +271,8 @@ module gva_seal_outbound
   logic [CONTEXT_W-1:0] failed_context;
   out_record_number_t failed_number;
 
-  assign failed = emit_abandon != '0;
-  assign failed_context = entry_context_q[emit_abandon_entry];
+  assign failed = emit_abandon;
+  assign failed_context = emit_abandon_context;
   assign failed_number = entry_number_q[emit_abandon_entry];
 
   // Mark each entry. A zeroize kills every sealed entry of its context, and a failed piece kills
@@ -235,7 +286,8 @@ module gva_seal_outbound
       for (int unsigned index = 0; index < OUT_ENTRIES; index++) begin
         if (entry_candidate_q[index] && (keys_seal_zeroize[entry_context_q[index]] ||
             (failed && (entry_context_q[index] == failed_context) &&
-             (entry_number_q[index] == failed_number)))) begin
+             ((pending_q && (pending_entry_q == out_entry_t'(index))) ?
+              (arrival_number == failed_number) : (entry_number_q[index] == failed_number))))) begin
           entry_kill_q[index] <= 1'b1;
         end
       end
@@ -276,6 +328,7 @@ module gva_seal_outbound
       .verdict_data           (verdict_data),
       .zeroize                (keys_seal_zeroize),
       .failed                 (emit_abandon),
+      .failed_context         (emit_abandon_context),
       .failed_number          (failed_number),
       .emit_context           (emit_context),
       .ctx_quarantined        (ctx_quarantined),
@@ -322,6 +375,7 @@ module gva_seal_outbound
       .entry_free_entry       (entry_free_entry),
       .abandon                (emit_abandon),
       .abandon_entry          (emit_abandon_entry),
+      .abandon_context        (emit_abandon_context),
       .current_context        (emit_context),
       .keystream_reserve      (out_aes_req_valid && aes_out_req_ready),
       .keystream_room         (keystream_room),

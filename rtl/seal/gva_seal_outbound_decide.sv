@@ -38,7 +38,8 @@ module gva_seal_outbound_decide
 
     // Contexts whose open record ends now, by zeroize or by a piece that failed on output
     input context_mask_t      zeroize,
-    input context_mask_t      failed,
+    input logic               failed,
+    input logic [CONTEXT_W-1:0] failed_context,
     input out_record_number_t failed_number,
     input logic [CONTEXT_W-1:0] emit_context,
     input context_mask_t      ctx_quarantined,
@@ -220,11 +221,8 @@ module gva_seal_outbound_decide
 
   assign open_number = forward_valid_q ? forward_number_q : number_read_data;
 
-  always_comb begin
-    for (int unsigned index = 0; index < NUM_CONTEXTS; index++) begin
-      failed_open[index] = failed[index] && open_q[index] && (open_number == failed_number);
-    end
-  end
+  assign failed_open = (failed && open_q[failed_context] && (open_number == failed_number)) ?
+      (context_mask_t'(1) << failed_context) : '0;
 
   assign abandon = zeroize | failed_open;
 
@@ -386,17 +384,7 @@ module gva_seal_outbound_decide
   // A record whose piece failed on output is reported when the port is free
   logic     fail_pending_q;
   logic [CONTEXT_W-1:0] fail_context_q;
-  logic [CONTEXT_W-1:0] fail_context;
   logic     fail_send;
-
-  always_comb begin
-    fail_context = '0;
-    for (int unsigned index = 0; index < NUM_CONTEXTS; index++) begin
-      if (failed_open[index]) begin
-        fail_context = CONTEXT_W'(index);
-      end
-    end
-  end
 
   assign fail_send = fail_pending_q && !done_busy && !(abandon_now && abandon_take);
 
@@ -417,7 +405,7 @@ module gva_seal_outbound_decide
       end
       if (failed_open != '0) begin
         fail_pending_q <= 1'b1;
-        fail_context_q <= fail_context;
+        fail_context_q <= failed_context;
       end else if (fail_send) begin
         fail_pending_q <= 1'b0;
       end

@@ -37,8 +37,9 @@ module gva_seal_outbound_emit
     output out_entry_ptr_t                                  free_ptr,
     output logic                                            entry_free,
     output out_entry_t                                      entry_free_entry,
-    output context_mask_t                                   abandon,
+    output logic                                            abandon,
     output out_entry_t                                      abandon_entry,
+    output logic           [      CONTEXT_W-1:0]            abandon_context,
     output logic           [      CONTEXT_W-1:0]            current_context,
 
     // Keystream
@@ -692,14 +693,16 @@ module gva_seal_outbound_emit
   // needs nothing, because the record closed when its requests went out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abandon       <= '0;
-      abandon_entry <= '0;
+      abandon         <= 1'b0;
+      abandon_entry   <= '0;
+      abandon_context <= '0;
     end else begin
-      abandon <= '0;
+      abandon <= current_valid_q && seal && !final_piece && (phase_q == EMIT_DATA) && step &&
+          (head.nullify || !have_key || !key_head.slot_valid);
       if (current_valid_q && seal && !final_piece && (phase_q == EMIT_DATA) && step &&
           (head.nullify || !have_key || !key_head.slot_valid)) begin
-        abandon[context_id] <= 1'b1;
-        abandon_entry       <= current_entry;
+        abandon_entry   <= current_entry;
+        abandon_context <= context_id;
       end
     end
   end

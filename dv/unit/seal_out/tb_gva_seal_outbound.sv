@@ -862,6 +862,7 @@ module tb_gva_seal_outbound #(
       4: desc.hdr.last_be = 4'h3;
       5: beats = beats - 1 - random_below(piece.chunks * 4 - 1);
       6: beats = beats + 1;
+      7: beats = 1;
       default: ;
     endcase
     rule_break = (piece.rule != 0 && piece.rule < 5) || end_chunk > Chunks;
@@ -914,7 +915,12 @@ module tb_gva_seal_outbound #(
     if (!sealed) expect_ctx_events++;
 
     // Send the beats
-    beat = '{data: random_word(), sop: 1'b1, eop: 1'b0, nullify: 1'b0};
+    beat = '{
+        data: random_word(),
+        sop: 1'b1,
+        eop: beats == 1,
+        nullify: piece.rule >= 5 && beats == 1
+    };
     rx_queue.push_back('{beat: beat, desc: desc});
     if (sealed) push_beat(beat, 1'b1);
     for (int index = 1; index < beats; index++) begin
@@ -1504,6 +1510,40 @@ module tb_gva_seal_outbound #(
     finish_test("failed_then_next");
   endtask
 
+  // A record start of the header beat alone, followed in the next cycle by a new record of its
+  // context, whose number then comes from the start just written
+  task automatic test_start_then_next(int rounds);
+    int last_vector[NUM_CONTEXTS];
+    reset_dut();
+    rx_gap_percent   = 0;
+    tx_stall_percent = 10;
+    foreach (last_vector[index]) last_vector[index] = -1;
+    for (int index = 0; index < ((Chunks >= 2) ? rounds : 0); index++) begin
+      int vector_a;
+      int vector_b;
+      int context_a;
+      vector_a  = pick_vector(1'b0, last_vector);
+      context_a = int'(vector_context[vector_a]);
+      vector_b  = -1;
+      for (int vector = 0; vector < VectorCount; vector++) begin
+        if (vector_usable[vector] && vector != vector_a && vector_context[vector] == context_a &&
+            vector != last_vector[context_a] && vector_record[vector] != vector_record[vector_a] &&
+            (vector_b < 0 || random_below(
+                2
+            ) == 0))
+          vector_b = vector;
+      end
+      if (vector_b < 0) continue;
+      last_vector[context_a] = vector_b;
+      send_piece('{vector: vector_a, first_chunk: 0, chunks: 1, poisoned: 0, rule: 7,
+                 alloc: AllocOk, zeroize: 0});
+      send_record(vector_b, 2);
+      drain(20000);
+    end
+    check_records_done();
+    finish_test("start_then_next");
+  endtask
+
   // Zeroize one context while its records stream out
   task automatic test_zeroize(int rounds);
     int vector_a;
@@ -1708,6 +1748,7 @@ module tb_gva_seal_outbound #(
     test_zeroize(6);
     test_malformed(60);
     test_failed_then_next(64);
+    test_start_then_next(16);
     test_throughput("throughput_one", 2000, 1, 1'b0, 24);
     test_throughput("throughput_four", 2000, 4, 1'b0, 24);
     test_throughput("shared_one", 500, 1, 1'b1, 40);
