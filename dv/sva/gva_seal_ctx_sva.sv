@@ -15,7 +15,8 @@ module gva_seal_ctx_sva
     input gva_sec_events_t                    ctx_svc_sec_events,
     input gva_ctx_event_t                     out_ctx_event,
     input logic            [NUM_CONTEXTS-1:0] ctx_quarantined,
-    input logic                               ctx_inb_mark_valid
+    input logic                               ctx_inb_mark_valid,
+    input logic                               inb_ctx_read_fresh
 );
 
   localparam int unsigned RESPONSE_CYCLES = 8;
@@ -59,6 +60,10 @@ module gva_seal_ctx_sva
 
   a_mark_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_inb_mark_valid |=> !ctx_inb_mark_valid);
+
+  // The inbound stage's mark read is stale for one cycle at most
+  m_read_fresh :
+  assume property (@(posedge clk) disable iff (!rst_n) !inb_ctx_read_fresh |=> inb_ctx_read_fresh);
 
   // Only the quarantine event is driven here
   a_own_event_only :
@@ -154,7 +159,8 @@ bind gva_seal_ctx gva_seal_ctx_sva #(
     .ctx_svc_sec_events(ctx_svc_sec_events),
     .out_ctx_event(out_ctx_event),
     .ctx_quarantined(ctx_quarantined),
-    .ctx_inb_mark_valid(ctx_inb_mark_valid)
+    .ctx_inb_mark_valid(ctx_inb_mark_valid),
+    .inb_ctx_read_fresh(inb_ctx_read_fresh)
 );
 
 bind gva_seal_ctx_counts gva_seal_ctx_counts_sva #(

@@ -154,6 +154,7 @@ module gva_seal
   record_counter_t ctx_inb_mark;
   context_t        ctx_inb_read_context;
   record_counter_t inb_ctx_read_mark;
+  logic            inb_ctx_read_fresh;
   logic            inb_ctx_read_seen;
   gva_ctx_event_t  rd_ctx_event;
   logic            ctx_rd_event_ready;
@@ -248,6 +249,7 @@ module gva_seal
       .ctx_inb_mark          (ctx_inb_mark),
       .ctx_inb_read_context  (ctx_inb_read_context),
       .inb_ctx_read_mark     (inb_ctx_read_mark),
+      .inb_ctx_read_fresh    (inb_ctx_read_fresh),
       .inb_ctx_read_seen     (inb_ctx_read_seen),
       .in_aes_req_valid      (inb_aes_req_valid),
       .aes_in_req_ready      (aes_inb_req_ready),
@@ -358,6 +360,7 @@ module gva_seal
       .ctx_inb_mark        (ctx_inb_mark),
       .ctx_inb_read_context(ctx_inb_read_context),
       .inb_ctx_read_mark   (inb_ctx_read_mark),
+      .inb_ctx_read_fresh  (inb_ctx_read_fresh),
       .inb_ctx_read_seen   (inb_ctx_read_seen)
   );
 

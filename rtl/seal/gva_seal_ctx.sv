@@ -38,6 +38,7 @@ module gva_seal_ctx
     output record_counter_t ctx_inb_mark,
     output context_t        ctx_inb_read_context,
     input  record_counter_t inb_ctx_read_mark,
+    input  logic            inb_ctx_read_fresh,
     input  logic            inb_ctx_read_seen
 );
 
@@ -274,10 +275,12 @@ module gva_seal_ctx
     ctx_svc_sec_events.quarantine_entered = entered_q;
   end
 
-  // Apply a write in the cycle after the request, then read
+  // Apply a write in the cycle after the request, then read. A context read waits for a mark
+  // read that no write overtook.
   logic read_ready;
 
-  assign read_ready = !context_hit || (inbound_view_ready && outbound_view_ready);
+  assign read_ready = !context_hit ||
+      (inbound_view_ready && outbound_view_ready && inb_ctx_read_fresh);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -79,6 +79,7 @@ module gva_seal_inbound
     input  record_counter_t ctx_inb_mark,
     input  context_t        ctx_inb_read_context,
     output record_counter_t inb_ctx_read_mark,
+    output logic            inb_ctx_read_fresh,
     output logic            inb_ctx_read_seen,
 
     // AES engine, inbound direction
@@ -524,6 +525,7 @@ module gva_seal_inbound
       .restore_mark   (ctx_inb_mark),
       .read_context   (ctx_inb_read_context),
       .read_mark      (inb_ctx_read_mark),
+      .read_fresh     (inb_ctx_read_fresh),
       .read_seen      (inb_ctx_read_seen)
   );
 

@@ -24,6 +24,7 @@ module gva_seal_replay
     input  record_counter_t restore_mark,
     input  context_t        read_context,
     output record_counter_t read_mark,
+    output logic            read_fresh,
     output logic            read_seen
 );
 
@@ -282,13 +283,13 @@ module gva_seal_replay
   assign result_accept = accept;
 
   // Read back the marks from a copy that the register block reads every cycle. A write to the
-  // context being read lands at the same edge as the read, so the copy's output is bypassed for
-  // one cycle with the mark just written.
-  record_counter_t mirror_read_data;
-  logic            bypass_valid_q;
-  index_t          bypass_index_q;
-  record_counter_t bypass_mark_q;
-  index_t          read_index_q;
+  // context being read lands at the same edge as the read, which then misses it, so the word is
+  // marked stale for that cycle and the register block waits for the next read. Writes are at
+  // least two cycles apart after the sweep, and the sweep writes each context once, so the next
+  // read is fresh.
+  logic   written_q;
+  index_t written_index_q;
+  index_t read_index_q;
 
   gva_ram_1r1w #(
       .WIDTH(RECORD_COUNTER_W),
@@ -301,27 +302,25 @@ module gva_seal_replay
       .write_data  (entry_write_data.mark),
       .read_enable (1'b1),
       .read_addr   (read_index),
-      .read_data   (mirror_read_data)
+      .read_data   (read_mark)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bypass_valid_q <= 1'b0;
+      written_q <= 1'b0;
     end else begin
-      bypass_valid_q <= entry_write;
+      written_q <= entry_write;
     end
   end
 
   always_ff @(posedge clk) begin
     read_index_q <= read_index;
     if (entry_write) begin
-      bypass_index_q <= entry_write_index;
-      bypass_mark_q  <= entry_write_data.mark;
+      written_index_q <= entry_write_index;
     end
   end
 
-  assign read_mark = (bypass_valid_q && (bypass_index_q == read_index_q)) ? bypass_mark_q :
-      mirror_read_data;
+  assign read_fresh = !(written_q && (written_index_q == read_index_q));
   assign read_seen = seen_q[read_index];
 
   // Context fields above the index are zero at reduced sizes

@@ -45,6 +45,7 @@ module tb_gva_seal_ctx;
   record_counter_t        mark_value;
   context_t               read_context;
   record_counter_t        read_mark;
+  logic                   read_fresh;
   logic                   read_seen;
 
   gva_seal_ctx dut (
@@ -67,6 +68,7 @@ module tb_gva_seal_ctx;
       .ctx_inb_mark(mark_value),
       .ctx_inb_read_context(read_context),
       .inb_ctx_read_mark(read_mark),
+      .inb_ctx_read_fresh(read_fresh),
       .inb_ctx_read_seen(read_seen)
   );
 
@@ -89,15 +91,25 @@ module tb_gva_seal_ctx;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_gva_seal_ctx: watchdog expired");
   end
 
-  // Inbound stage model: raise-only mark restore, read one cycle later
+  // Inbound stage model: raise-only mark restore, read one cycle later. The mark read is stale,
+  // with a wrong word, for one cycle at a time, at random.
   record_counter_t inbound_mark          [NUM_CONTEXTS];
   bit              inbound_seen          [NUM_CONTEXTS];
   record_counter_t expected_mark;
   context_t        expected_mark_context;
   int unsigned     mark_pulses = 0;
+  int unsigned     stale_reads = 0;
 
   always @(posedge clk) begin
-    read_mark <= inbound_mark[read_context];
+    if (stale_reads < 1 && $urandom_range(3) == 0) begin
+      read_fresh <= 1'b0;
+      read_mark  <= ~inbound_mark[read_context];
+      stale_reads <= stale_reads + 1;
+    end else begin
+      read_fresh <= 1'b1;
+      read_mark  <= inbound_mark[read_context];
+      stale_reads <= 0;
+    end
     read_seen <= inbound_seen[read_context];
     if (rst_n && mark_valid) begin
       mark_pulses++;
@@ -194,7 +206,15 @@ module tb_gva_seal_ctx;
   // Register access with response timing checks
   int unsigned responses = 0;
 
-  always @(posedge clk) if (rst_n && rsp_valid) responses++;
+  logic [31:0] rsp_taken;
+
+  // Take the read data with the response, as the service block does
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid) begin
+      responses++;
+      rsp_taken = rsp_data;
+    end
+  end
 
   task automatic access (bit write, logic [13:0] offset, logic [31:0] data, logic [3:0] enable,
                          output logic [31:0] read_data, input bit owned = 1'b1);
@@ -222,7 +242,7 @@ module tb_gva_seal_ctx;
       @(negedge clk);
       waited++;
     end
-    read_data = rsp_data;
+    read_data = rsp_taken;
     if (owned) begin
       check(responses == start + 1 && waited <= RESPONSE_CYCLES, $sformatf(
             "offset 0x%04h: %0d responses after %0d cycles", offset, responses - start, waited));
@@ -386,6 +406,23 @@ module tb_gva_seal_ctx;
     expect_reg(context_offset(9, MARK_HI), 32'hCC00_0000, "byte write of MARK_HI");
     write_reg(context_offset(9, MARK_HI), 32'hFFFF_FFFF, 4'h0);
     check(mark_pulses == 2, "a write without byte enables does nothing");
+
+    // Restore and read back random contexts while mark reads go stale
+    for (int round = 0; round < 48; round++) begin
+      int unsigned     c;
+      int unsigned     restores;
+      record_counter_t value;
+      c = $urandom_range(NUM_CONTEXTS - 1);
+      value = {$urandom(), $urandom()};
+      restores = mark_pulses;
+      write_reg(context_offset(c, MARK_LO), value[31:0]);
+      expected_mark = value;
+      expected_mark_context = context_t'(c);
+      write_reg(context_offset(c, MARK_HI), value[63:32]);
+      check(mark_pulses == restores + 1, "one restore per high write");
+      expect_reg(context_offset(c, MARK_LO), inbound_mark[c][31:0], "MARK_LO read back");
+      expect_reg(context_offset(c, MARK_HI), inbound_mark[c][63:32], "MARK_HI read back");
+    end
   endtask
 
   task automatic test_back_to_back();

@@ -96,6 +96,7 @@ module tb_gva_seal_inbound #(
   record_counter_t                      ctx_inb_mark;
   context_t                             ctx_inb_read_context;
   record_counter_t                      inb_ctx_read_mark;
+  logic                                 inb_ctx_read_fresh;
   logic                                 inb_ctx_read_seen;
   logic                                 in_aes_req_valid;
   logic                                 aes_in_req_ready;
@@ -169,6 +170,7 @@ module tb_gva_seal_inbound #(
       .ctx_inb_mark          (ctx_inb_mark),
       .ctx_inb_read_context  (ctx_inb_read_context),
       .inb_ctx_read_mark     (inb_ctx_read_mark),
+      .inb_ctx_read_fresh    (inb_ctx_read_fresh),
       .inb_ctx_read_seen     (inb_ctx_read_seen),
       .in_aes_req_valid      (in_aes_req_valid),
       .aes_in_req_ready      (aes_in_req_ready),
@@ -1077,11 +1079,13 @@ module tb_gva_seal_inbound #(
     end_test("anti-replay window");
   endtask
 
-  // Read a context's mark back, one cycle after the context is presented
+  // Read a context's mark back, one cycle after the context is presented, or in the first cycle
+  // after that in which the read is not stale
   task automatic read_mark_back(int context_id, output longint unsigned mark);
     @(negedge clk);
     ctx_inb_read_context = context_t'(context_id);
     @(negedge clk);
+    while (!inb_ctx_read_fresh) @(negedge clk);
     mark = inb_ctx_read_mark;
   endtask
 
@@ -1126,6 +1130,46 @@ module tb_gva_seal_inbound #(
   endfunction
 
   // Phase: a restore at every offset from three cycles before to three after a check
+  // Watch the mark read-back of one context every cycle while restores raise its mark. A read
+  // is stale only in the cycle after a write of the context, and a fresh read gives the mark
+  // before the restore until the restored one appears, never the older one after it.
+  task automatic test_read_back_stale();
+    int c = test_context(5);
+    int stale_reads = 0;
+    begin_test("mark read-back beside restores");
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned old_mark;
+      longint unsigned new_mark;
+      bit seen_new;
+      bit stale_q;
+      @(negedge clk);
+      ctx_inb_read_context = context_t'(c);
+      repeat (2) @(negedge clk);
+      check(inb_ctx_read_fresh, "read stale without a write");
+      old_mark = inb_ctx_read_mark;
+      new_mark = model_mark[c] + 10 + 64'(round);
+      restore_mark(c, new_mark);
+      seen_new = 1'b0;
+      stale_q  = 1'b0;
+      for (int wait_cycle = 0; wait_cycle < 8; wait_cycle++) begin
+        if (!inb_ctx_read_fresh) begin
+          check(!stale_q, "two stale reads in a row");
+          stale_reads++;
+        end else if (inb_ctx_read_mark == new_mark) begin
+          seen_new = 1'b1;
+        end else begin
+          check(!seen_new && inb_ctx_read_mark == old_mark, $sformatf(
+                "fresh read of %0h, expected %0h or %0h", inb_ctx_read_mark, old_mark, new_mark));
+        end
+        stale_q = !inb_ctx_read_fresh;
+        @(negedge clk);
+      end
+      check(seen_new, "restored mark never read back");
+    end
+    check(stale_reads == 8, $sformatf("%0d stale reads in 8 restores", stale_reads));
+    end_test("mark read-back beside restores");
+  endtask
+
   task automatic test_restore_offsets();
     int c = test_context(12);
     int delta;
@@ -1659,6 +1703,7 @@ module tb_gva_seal_inbound #(
     test_random(300);
     test_replay();
     test_restore_offsets();
+    test_read_back_stale();
     test_back_to_back();
     test_full_closed();
     test_full_open();
