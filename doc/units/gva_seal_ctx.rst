@@ -55,6 +55,9 @@ Ports
    * - ``inb_ctx_read_mark``, ``inb_ctx_read_seen``
      - in
      - mark and seen bit of that context, valid one cycle after the context
+   * - ``inb_ctx_read_fresh``
+     - in
+     - low when the mark read missed a write of the context in the same cycle, for one cycle at most
 
 Register access
 ---------------
@@ -98,6 +101,8 @@ Each stage has its own count pipeline, because both stages can report an event i
 
 An event reads its context's word in the cycle it arrives and writes the updated word in the next cycle. An event of the context that is being written in that cycle is added to that write instead of reading the word again. One context is therefore never written in two consecutive cycles, and no value has to be forwarded from a later stage.
 
+A per-context read waits in its read step while ``inb_ctx_read_fresh`` is low, because the inbound stage's mark read then missed a write of that context. The next read is fresh, so such a read takes one cycle more.
+
 A register read uses a second copy of each register file, which takes the same writes, so that it never waits behind events. When the context is written in the read cycle, the read is made again in the next cycle, which cannot write that context.
 
 A clear does not touch the register file. It sets a stale bit of the field and context, and a stale field reads as zero until the next write of the context stores the updated word. Every stale bit is set by reset, so the contents of the register files after reset are never used. An event in the cycle of a clear is counted after the clear, so the counter reads 1. The same mechanism clears the quarantine fails of every released context at once.
@@ -110,10 +115,12 @@ A tag failure increments the context's quarantine fails, saturating at 255. When
 Checks
 ------
 
-The checker ``gva_seal_ctx_sva`` is bound to the block. It asserts that every owned request is answered exactly once within 8 cycles, that no second request arrives while one is open, that the mark restore and the response are one-cycle pulses, that only ``quarantine_entered`` is driven, that a context enters quarantine with the event, and that the outbound stage reports drops only. ``gva_seal_ctx_counts_sva`` is bound to each count pipeline. It asserts that no context is written in two consecutive cycles, that a register read needs at most one retry, and that a field grows by at most two, never wraps, and restarts from zero on a clear.
+The checker ``gva_seal_ctx_sva`` is bound to the block. It asserts that every owned request is answered exactly once within 8 cycles, and assumes that a stale mark read is followed by a fresh one, that no second request arrives while one is open, that the mark restore and the response are one-cycle pulses, that only ``quarantine_entered`` is driven, that a context enters quarantine with the event, and that the outbound stage reports drops only. ``gva_seal_ctx_counts_sva`` is bound to each count pipeline. It asserts that no context is written in two consecutive cycles, that a register read needs at most one retry, and that a field grows by at most two, never wraps, and restarts from zero on a clear.
 
-The testbench ``tb_gva_seal_ctx`` drives random events of both stages, with back-to-back events of one context, and compares every count with a model of its own after each round. The model applies a register write in the cycle after the request. The testbench also checks reads during traffic, clears in the cycle of an event, the quarantine (threshold, release, release with a failure, threshold 0), saturation, the mark restore against a model of the inbound stage, and the timing of every response.
+The testbench ``tb_gva_seal_ctx`` drives random events of both stages, with back-to-back events of one context, and compares every count with a model of its own after each round. The model applies a register write in the cycle after the request. The testbench also checks reads during traffic, clears in the cycle of an event, the quarantine (threshold, release, release with a failure, threshold 0), saturation, the mark restore against a model of the inbound stage, and the timing of every response. The model gives a stale mark read with a wrong word in one cycle of four at random, and a test restores and reads back 48 random marks, so that the read step has to wait.
 
 The response data register loads in every cycle, because svc(E) reads it only with ``seal_svc_rsp_valid``. The block and ``gva_seal_ctx_counts`` take the parameter ``NUM_CONTEXTS``, which sets the stale bits, the table depths, the quarantine mask and the context index width. Register blocks of contexts at or above ``NUM_CONTEXTS`` read zero. The block also takes ``NUM_HOLD_BUFFERS``, which sets the width of ``inb_ctx_free_buffers``.
 
 Synthesis of the block at the slow corner gives 1,619 cells without the four register files, with 198 ps of slack. That figure predates the request clock gate and was not measured again. Its largest flip-flop groups are the stale bits of the inbound counts (64), the request (49, now clock gated), the response data (32, now without a hold multiplexer) and the held low half of a mark (32).
+
+The groups were the same before and after the wait for a fresh mark read, which took the block from 1,520 to 1,533 cells (``bash tools/synth.sh build/synth "gva_seal_ctx rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"``). The stale bits stay in flops because both the count update and the register read look them up in one cycle, and a quarantine release clears the fails of several contexts at once.

@@ -181,8 +181,11 @@ hold buffers have been scrubbed, so no record can reach the check during it.
 
 ``inb_ctx_read_mark`` comes from a second register file that holds only the marks. It is written
 with every entry and read every cycle at ``ctx_inb_read_context``, so the mark follows the context
-one cycle later. A write that lands at the same edge as that read is bypassed for one cycle.
-``inb_ctx_read_seen`` follows the context in the same cycle.
+one cycle later. A write that lands at the same edge as that read is missed by it, and
+``inb_ctx_read_fresh`` is low in the cycle that the missed read is shown. Entries are written at
+least two cycles apart, and the sweep writes each context once, so the next read is fresh. The
+context block waits for a fresh read. ``inb_ctx_read_seen`` follows the context in the same
+cycle.
 
 A value just above the mark can lie across a carry of the low half (its high half one above the
 mark's and the low subtraction borrowing). Stage 2 compares the high halves for one above and
@@ -361,6 +364,11 @@ per TLP, and every field that remains is read while the TLP is in the intake. Th
 and quarter bits stay in flops because every piece compares or updates them in the cycle it is
 taken.
 
+The mark read-back later lost its bypass register (``u_replay.bypass_mark_q`` and its context,
+68 bits), which the stale flag replaced, so ``u_replay`` now holds 208 bits and the stage 1,631.
+Together with the outbound changes described in the outbound stage's notes, ``make synth`` gives
+``gva_seal`` 20,252 cells, 3,153 flip-flops and 0 ps of slack on the same path as above.
+
 Verification
 ------------
 
@@ -389,6 +397,9 @@ checks the released plaintext of every record, the header fields, the posted num
    * - restore around a check of the same context
      - a restore in every cycle from three before to three after the check is offered, with a
        counter below and one above the restored value, and three probes of the window after each
+   * - mark read-back beside restores
+     - the read-back of one context in every cycle around eight restores of it, each with one
+       stale read and no older mark after the restored one
    * - back-to-back records of one context
      - metadata pieces that close four records of one context with repeated counters
    * - reset during anti-replay updates

@@ -49,10 +49,18 @@ entries in order: arrival, decision, start of output, and free.
      - 16 x 256, register file
      - when the TLP is handed to the request issuer
      - when the TLP starts to leave
-   * - record table (record index, slot, epoch, counter, salt, hash key)
-     - 16 x 417, register file
+   * - record table (record index, epoch, counter, hash key)
+     - 16 x 384, register file
      - with each allocation
      - by the decision, once per TLP
+   * - keystream fields of each context's open record (slot, counter, salt)
+     - 16 x 97, register file
+     - with each allocation
+     - when a piece is handed to the request issuer
+   * - header beat of each entry, for the error log
+     - 16 x 128, register file
+     - on arrival
+     - while the entry's header beat is at the head of the output
    * - partial GHASH of paused records
      - 16 x 128, register file
      - two cycles after a ``pause`` block
@@ -61,22 +69,26 @@ entries in order: arrival, decision, start of output, and free.
      - 32 x 129, register file
      - by the AES response
      - by the output stage, one block ahead
-   * - open bit and next 64-byte offset of each context
-     - 16 x 4, flops, the offset clock gated per context
+   * - open bit of each context
+     - 16 x 1, flops
      - by the decision
      - by the decision
+   * - next 64-byte offset of each context
+     - 16 x 3, register file
+     - when a piece is handed to the request issuer
+     - with the shape check of the next sealed TLP
    * - context and record number of each entry
-     - 16 x 8, flops clock gated per entry
-     - on arrival
+     - 16 x 8, flops, the context clock gated per entry
+     - the context on arrival, the number in the cycle after
      - by the kill check of every entry, and when a piece fails on output
    * - record number of each context's latest record start
-     - 16 x 4, flops
-     - on arrival
-     - on arrival
+     - 16 x 4, register file
+     - in the cycle after a record start arrives
+     - when a sealed TLP arrives
    * - record number of each context's open record
-     - 16 x 4, flops clock gated per context
-     - by the decision
-     - when a piece fails on output
+     - 16 x 4, register file
+     - when a piece is handed to the request issuer
+     - every cycle, for the context of the output stage's entry
 
 A sealed TLP is one with ``sealed`` set, verdict ``VERDICT_SEALED`` and window ``WIN_LUT``. Every
 other TLP passes through the same queues without a decision, so a plain TLP that arrives at an
@@ -90,7 +102,10 @@ of the interface specification. It reads the entry's shape check and the context
 record table in one cycle and decides in the next. A record start first abandons the open record
 of the context and then sends ``LOOKUP_ALLOCATE``. The answer is written to the record table and
 read back, so that a new record and a continuation reach the request issuer the same way. A
-continuation uses the slot, salt and counter from the table and needs no lookup.
+continuation uses the slot, salt and counter from the table and needs no lookup. The request
+issuer reads the slot, salt and counter from their own register file as a piece is handed over,
+and the read data stays on the file's output until the next piece, whose hand-over waits for the
+last request of this one.
 
 ``out_keys_record_done`` pulses with the context when the request issuer has sent the last
 request of a record's final TLP, when a decision abandons an open record (poison, quarantine
@@ -181,18 +196,33 @@ no event of its own. When such a TLP, or a keystream block with ``slot_valid`` l
 piece that leaves its record open, its record is abandoned and the queued sealed TLPs of that
 record are killed as by a zeroize. Later records of the context are decided and sealed as usual.
 
-To tell the records apart, each sealed TLP gets a 4-bit record number on arrival. The number of a
-context advances with every TLP at record offset 0 that passes the shape check, so a later record
-always has a different number while both are queued. A failed piece kills the queued entries of
-its context with its own number, and the decision drops its open record only when that record
-has the same number. A later record that the decision has already opened therefore stays open.
+To tell the records apart, each sealed TLP gets a 4-bit record number. The number of a context
+advances with every TLP at record offset 0 that passes the shape check, so a later record always
+has a different number while both are queued. A failed piece kills the queued entries of its
+context with its own number, and the decision drops its open record only when that record has the
+same number. A later record that the decision has already opened therefore stays open.
 
-The per-entry and per-context fields stay in flops because a zeroize or a failed piece compares
-every entry, and every open record, in the same cycle. They load only when their entry opens or
-their context takes a piece, so each group is clocked through its own ``gva_clock_gate`` instead
-of a hold multiplexer per bit. The same holds for the request issuer's piece registers (slot,
-salt, counter, context and last block, loaded when a piece is handed over), the tag holding
-register and the logged header.
+The record numbers of the contexts are kept in a register file that is read as a sealed TLP
+arrives. The entry takes its number in the next cycle, and the new count of a record start is
+written in that cycle too. A record start of one beat can be followed at once by a TLP of the
+same context, whose read then misses the write, so the written number is forwarded to it. In the
+cycle that the number is on its way, the kill check of that entry compares the number being
+written. The file is cleared in the 16 cycles after reset, and the stage takes no beat before.
+
+The decision keeps a copy of the open record numbers that is read every cycle at the context of
+the output stage's entry. A failed piece is reported one cycle after that entry's last read, so
+the number is ready with the failure. When the decision hands over a piece of the same context in
+the read cycle, the number it writes is forwarded. The next offset of a context is read with the
+shape check, which the decision never makes in a hand-over cycle, so no forwarding is needed
+there.
+
+The logged header of a drop is read from the header file while the entry's header beat is at the
+head of the output. The file's output holds it until the next entry reaches its header beat,
+which is after the cycle that reports the drop.
+
+The per-entry contexts and record numbers stay in flops because a zeroize or a failed piece
+compares every entry in the same cycle. The tag holding register stays in flops because the tag
+can leave in the cycle that the engine shows it.
 
 Parameters
 ----------
@@ -233,15 +263,15 @@ A one-TLP record is 20 beats on TX, and a four-TLP record 23, so the stage sends
 beat when the engines serve it alone. Shared, GHASH limits the record to its 18 blocks at one
 block every other cycle. The worst paths run from the entry pointer through the entry flags to
 the TX descriptor, and from ``ghash_out_tag_valid`` through the tag bypass and the end of the
-entry to the start of the next.
+entry to the start of the next. Moving fields into register files added no cycle to any of these
+figures, as ``top_sealed_perf``, ``top_sealed_in_perf`` and ``top_perf`` show (``make test``).
 
 Area
 ----
 
-The stage is synthesized as part of gva_seal (``make synth``). The table lists its largest
-flip-flop groups in the whole-design netlist before the clock gates were added, and the groups of
-the gva_seal netlist after them. The bit counts do not change, and the gated groups lose their
-hold multiplexers.
+The stage is synthesized as part of gva_seal by ``make synth``. The table lists its largest
+flip-flop groups in the gva_seal netlist before and after the per-context and per-entry fields
+moved into register files.
 
 .. list-table::
    :header-rows: 1
@@ -249,39 +279,51 @@ hold multiplexers.
    * - Register
      - Bits before
      - Bits after
-     - After the change
+     - Now
    * - ``u_emit.u_events.header_q`` (logged header)
      - 128
-     - 128
-     - clock gated
+     - 0
+     - per-entry header file
    * - ``u_emit.tag_q`` (tag holding register)
      - 128
      - 128
-     - clock gated
+     - unchanged
    * - ``u_decide.issue_counter_q``, ``issue_salt_q``
      - 64, 32
-     - 64, 32
-     - clock gated with the other piece registers
-   * - ``u_decide.open_number_q``, ``next_chunk_q``
+     - 0
+     - keystream field file, read at hand-over
+   * - ``u_decide.gen_context.number_r``, ``chunk_r``
      - 64, 48
-     - 64, 48
-     - clock gated per context
-   * - ``entry_number_q``, ``entry_context_q``
+     - 0
+     - open number file and next offset file
+   * - ``gen_entry.number_r``, ``gen_entry.context_r``
      - 64, 64
      - 64, 64
-     - clock gated per entry
+     - the number loads in the cycle after arrival
    * - ``context_number_q``
      - 64
-     - 64
-     - unchanged
-   * - ``entry_kill_q``, ``entry_chain_q``, ``entry_candidate_q``, ``u_decide.open_q``, ``u_emit.abandon``
+     - 0
+     - record number file
+   * - ``u_emit.abandon``
+     - 16
+     - 1
+     - failure reported with its context
+   * - ``entry_kill_q``, ``entry_chain_q``, ``entry_candidate_q``, ``u_decide.open_q``
      - 16 each
      - 16 each
      - unchanged
+   * - all flip-flops of the stage
+     - 876
+     - 484
+     - total
 
-gva_seal went from 27,562 to 26,754 cells (6,454 flip-flops, 29 ps of slack) with these gates and
-those of the context block, measured with the gva_seal entry of ``tools/synth.sh``. The plan's
-budget of 16,000 cells for the whole of gva_seal is not met.
+With these changes and the stale flag of the anti-replay read-back, gva_seal went from 21,226
+cells (3,610 flip-flops, -5 ps of slack) to 20,252 cells (3,153 flip-flops, 0 ps), as measured by
+``make synth``. The stage alone went from 4,443 to 3,694 cells, measured with::
+
+   bash tools/synth.sh build/synth "gva_seal_outbound rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"
+
+The plan's budget of 16,000 cells for the whole of gva_seal is not met.
 
 Verification
 ------------
@@ -292,7 +334,8 @@ The unit testbench ``tb_gva_seal_outbound`` connects the stage to the real ``gva
 vector's AAD, and the key model answers each allocation with the vector's key, salt, counter and
 H, so every ciphertext beat and tag is compared with the vector. A reference record table in the
 testbench applies the precedence table to predict each TLP's outcome, and the event counts are
-compared at the end of every test. It takes ``+seed=N`` and ``+vectors=FILE``, prints each test
+compared at the end of every test. The testbench also compares the header of every error log
+with the header beat that entered with the dropped TLP. It takes ``+seed=N`` and ``+vectors=FILE``, prints each test
 and the measured figures, ends with ``tb_gva_seal_outbound: N passed, M failed``, and exits
 non-zero on a failure, an assertion or the watchdog.
 
@@ -328,6 +371,13 @@ testbench measured 8.0 cycles per record alone and 13.1 with the engines shared
    * - ``malformed``
      - completing TLPs with a short or long payload and ``nullify`` from rx_parse, between
        correct records
+   * - ``failed_then_next``
+     - a piece that fails on output followed at once by a new record of its context, with a
+       plain write of 0 to 31 data beats between them and key latencies of 1 to 4 cycles, so that
+       the new record's hand-over meets the failure at every offset
+   * - ``start_then_next``
+     - a record start of the header beat alone followed in the next cycle by a new record of its
+       context, whose record number comes from the start just written
    * - ``throughput_one``, ``throughput_four``
      - cycles per record with the engines alone, limit 24
    * - ``shared_one``, ``shared_four``
@@ -340,4 +390,12 @@ never use the same counter, and that every AES request of a context uses a count
 highest one of the context's finished records. The last check follows the counters that the key
 store hands out and is turned off, with a printed line, for a context whose allocations fall. That
 happens only in this unit testbench, whose key model takes counters from fixed vectors, so the
-check is fully active at the top level only. The testbench also binds the checkers of both engines.
+check is fully active at the top level only.
+
+For the register files the checker asserts that a failure names the context whose open record
+number was read in the cycle before (``a_failure_read``), that the next offset is never read in
+the cycle it is written (``a_piece_apart``), that the keystream fields are read only after their
+write and after the last request of the piece before (``a_issue_apart``, ``a_issue_read_free``),
+and that the header word of the entry in flight is never overwritten (``a_header_held``). It
+counts the record starts of every context on its own and compares each entry's number with the
+count (``a_number_count``). The testbench also binds the checkers of both engines.
