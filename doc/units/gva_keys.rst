@@ -208,8 +208,8 @@ passed for any G.
 A pointer visits one context per cycle and reads its deadline. In the next cycle the sweep
 clears the context's flag when the flag is set and the deadline has passed. It skips the step
 when the context was rolled over or zeroized in the read cycle, because the read then returned
-the old deadline, or in the check cycle, because the new state wins. A skipped context is
-checked again on the next pass. A zeroize clears the flag at once. The sweep visits every
+the old deadline, and a skipped context is checked again on the next pass. A rollover or
+zeroize in the check cycle wins over the sweep's clear. A zeroize clears the flag at once. The sweep visits every
 context once in 16 cycles, so grace ends no earlier than G microseconds and no later than G + 1
 microseconds plus 17 cycles after the rollover. A change of ``SEAL_GRACE`` applies to the next
 rollover.
@@ -296,8 +296,8 @@ sizes (see the formal notes, section "Record counters").
 Area
 ----
 
-``make synth`` synthesizes the unit alone (the gva_keys entry of ``tools/synth.sh``) to 4,011
-cells, 465 of them flip-flops, with 6 ps of slack, against 5,498 cells and 548 flip-flops before
+``make synth`` synthesizes the unit alone (the gva_keys entry of ``tools/synth.sh``) to 4,003
+cells, 465 of them flip-flops, with 2 ps of slack, against 5,498 cells and 548 flip-flops before
 the shared result bus, the grace sweep and the split, and a plan budget of 3,500, which is not
 met. 136 of the cells are buffers on the constant fields of the key-load request, which vanish
 in the whole design. The single result bus removed the two extra copies of the result, which
