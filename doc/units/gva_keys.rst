@@ -301,7 +301,9 @@ cells, 465 of them flip-flops, with 2 ps of slack, against 5,498 cells and 548 f
 the shared result bus, the grace sweep and the split, and a plan budget of 3,500, which is not
 met. 136 of the cells are buffers on the constant fields of the key-load request, which vanish
 in the whole design. The single result bus removed the two extra copies of the result, which
-took 774 buffers (914 before, 140 after). The macros are two ``fakeram7_64x256`` and thirteen ``fakeregfile_32x46``.
+took 774 buffers (914 before, 140 after). In the whole design, where those buffers never
+existed, the gva_bridge entry of ``make synth`` went from 140,189 to 140,033 cells. The
+macros are two ``fakeram7_64x256`` and thirteen ``fakeregfile_32x46``.
 
 The largest flip-flop groups before and after:
 
