@@ -209,10 +209,10 @@ A pointer visits one context per cycle and reads its deadline. In the next cycle
 clears the context's flag when the flag is set and the deadline has passed. It skips the step
 when the context was rolled over or zeroized in the read cycle, because the read then returned
 the old deadline, and a skipped context is checked again on the next pass. A rollover or
-zeroize in the check cycle wins over the sweep's clear. A zeroize clears the flag at once. The sweep visits every
-context once in 16 cycles, so grace ends no earlier than G microseconds and no later than G + 1
-microseconds plus 17 cycles after the rollover. A change of ``SEAL_GRACE`` applies to the next
-rollover.
+zeroize in the check cycle wins over the sweep's clear. A zeroize clears the flag at once. The
+sweep visits every context once in 16 cycles, so grace ends no earlier than G microseconds and
+no later than G + 1 microseconds plus 17 cycles after the rollover. A change of ``SEAL_GRACE``
+applies to the next rollover.
 
 Lookups, the refusal check and ``CTX_KEY_STATUS`` read the grace-running flags, which stay in
 flops.
@@ -274,7 +274,7 @@ then rolled over, or zeroized, at every offset from -3 to +3 cycles around that 
 grace must still run two passes later, a zeroize must end it, and the grace of the context read
 just before must run on. Three clients then look up the previous epoch in every cycle while a
 grace ends. Each lookup is answered from the old slot until the first refusal, none passes
-after it, and the end falls within 17 cycles of the expiring tick. A salt write followed at once
+after it, and the first refusal is accepted within 20 cycles of the extra tick. A salt write followed at once
 by an allocation of the same context checks the equal-salts table back to back. The testbench
 ends with ``N passed, M failed``.
 
