@@ -208,11 +208,11 @@ passed for any G.
 A pointer visits one context per cycle and reads its deadline. In the next cycle the sweep
 clears the context's flag when the flag is set and the deadline has passed. It skips the step
 when the context was rolled over or zeroized in the read cycle, because the read then returned
-the old deadline, or in the check cycle, because the new state wins. A skipped context is
-checked again on the next pass. A zeroize clears the flag at once. The sweep visits every
-context once in 16 cycles, so grace ends no earlier than G microseconds and no later than G + 1
-microseconds plus 17 cycles after the rollover. A change of ``SEAL_GRACE`` applies to the next
-rollover.
+the old deadline, and a skipped context is checked again on the next pass. A rollover or
+zeroize in the check cycle wins over the sweep's clear. A zeroize clears the flag at once. The
+sweep visits every context once in 16 cycles, so grace ends no earlier than G microseconds and
+no later than G + 1 microseconds plus 17 cycles after the rollover. A change of ``SEAL_GRACE``
+applies to the next rollover.
 
 Lookups, the refusal check and ``CTX_KEY_STATUS`` read the grace-running flags, which stay in
 flops.
@@ -274,7 +274,7 @@ then rolled over, or zeroized, at every offset from -3 to +3 cycles around that 
 grace must still run two passes later, a zeroize must end it, and the grace of the context read
 just before must run on. Three clients then look up the previous epoch in every cycle while a
 grace ends. Each lookup is answered from the old slot until the first refusal, none passes
-after it, and the end falls within 17 cycles of the expiring tick. A salt write followed at once
+after it, and the first refusal is accepted within 20 cycles of the extra tick. A salt write followed at once
 by an allocation of the same context checks the equal-salts table back to back. The testbench
 ends with ``N passed, M failed``.
 
@@ -296,12 +296,14 @@ sizes (see the formal notes, section "Record counters").
 Area
 ----
 
-``make synth`` synthesizes the unit alone (the gva_keys entry of ``tools/synth.sh``) to 4,011
-cells, 465 of them flip-flops, with 6 ps of slack, against 5,498 cells and 548 flip-flops before
+``make synth`` synthesizes the unit alone (the gva_keys entry of ``tools/synth.sh``) to 4,003
+cells, 465 of them flip-flops, with 2 ps of slack, against 5,498 cells and 548 flip-flops before
 the shared result bus, the grace sweep and the split, and a plan budget of 3,500, which is not
 met. 136 of the cells are buffers on the constant fields of the key-load request, which vanish
 in the whole design. The single result bus removed the two extra copies of the result, which
-took 774 buffers (914 before, 140 after). The macros are two ``fakeram7_64x256`` and thirteen ``fakeregfile_32x46``.
+took 774 buffers (914 before, 140 after). In the whole design, where those buffers never
+existed, the gva_bridge entry of ``make synth`` went from 140,189 to 140,033 cells. The
+macros are two ``fakeram7_64x256`` and thirteen ``fakeregfile_32x46``.
 
 The largest flip-flop groups before and after:
 
