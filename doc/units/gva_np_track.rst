@@ -12,24 +12,28 @@ Structure
 
    * - Part
      - Role
+   * - Sub-request issue (``gva_np_issue``)
+     - the splitter and the sealed walker, the choice of the tag and of the sub-request of each cycle, and the output register toward ``tx_order`` (``gva_np_txo``)
    * - Splitter (``gva_np_split``)
      - holds the plain read being issued, computes the byte range of the read and the address, length and byte enables of each sub-request
    * - Sealed walker (``gva_np_seal_walk``)
      - only in the outbound read path: up to four sealed reads in progress, their metadata groups and the next host read of each (see Sealed reads)
    * - Tag table (``gva_np_tags``)
-     - state, generation, owner, whether data has arrived, progress, starting phase, due flag and whether a next tag is chained, in flops, with the timeout compare and the choice of the next data piece. The owner, last flag, straddle flag and starting phase are loaded on a clock gate per tag. The chained tag, a copy of the owner and generation read with each completion header, a copy of the owner read for the timeout, and the poison of each half sit in register files.
+     - in flops, what the tracker looks at for every tag at once: state, generation, owner, whether data has arrived, progress and whether a next tag is chained, with the choice of the next data piece. The owner, last flag and straddle flag are loaded on a clock gate per tag. The chained tag, a copy of the owner and generation read with each completion header, and the poison of each half sit in register files.
+   * - Timeout sweep (``gva_np_sweep``)
+     - the microsecond counter, a register file of the issue time and owner of each tag, and the pointer that visits one tag per cycle (see Completion timeout)
    * - Range and pointer tables
      - first and end byte of each tag, written at issue, and the next expected byte with the halves poisoned so far, written by each accepted completion, in register files read with a completion header
    * - Piece table
-     - block, first byte and end byte of each tag in a register file, written at issue and read when a piece is chosen
+     - block, first byte and end byte of each tag in a register file, written at issue and read when a piece is chosen, in ``gva_np_select``
    * - Original-request table (``gva_np_request``)
      - one entry per outstanding read: open, ended, end pending, whether it ends with UR and whether data has been sent in flops, and in register files the requester ID, tag, TC, attributes, first and end byte, the latest stamp and the next unsent byte
    * - Completion intake (``gva_np_intake``)
      - reads the range and pointer tables with each header, checks the header in the next cycle and drives the registered line stream
    * - Completion check (``gva_np_match``)
      - tag, generation, requester ID, byte count, lower address and length of an incoming completion
-   * - Selection
-     - picks the next completion to build, status ends first, then ready data pieces in rotation, then a sealed piece prepared before its verdict
+   * - Request ends and selection (``gva_np_select``)
+     - takes one read end per cycle, picks the next completion to build (status ends first, then ready data pieces in rotation, then a sealed piece prepared before its verdict) and holds the job register toward the buffer
 
 A plain read is started when the splitter is idle and a request entry is free. The read stays at the head of the NP ingress queue while it is split, and ``npt_rxp_ready`` takes it in the cycle that issues its last sub-request, so the queue releases its credits only then. From the cycle after the start, the splitter issues one sub-request per cycle while a tag is free and the output register toward ``tx_order`` is empty or being taken. The sealed walker goes first: the splitter waits in a cycle in which the walker issues or takes a tag, because the walker's reads left the queue earlier. A sub-request carries the TC, attributes, poison bit, requester ID and upper address of the read and its ``desc.pnum``, with the address, length and byte enables of the sub-request and ``hdr.tag`` set to the bridge tag. The other descriptor fields are zero (``hdr.kind`` included), and the requester ID is replaced downstream. While the requester link is down, a read at the queue head is taken and dropped at once.
 
@@ -50,8 +54,10 @@ A bridge tag is ``{generation[2:0], index[4:0]}``. Index ``t`` owns completion-b
      - may be issued
    * - WAIT
      - issued; data is received, waits for output, or the tag is detached from an ended read
+   * - REST_ENTER
+     - expired with generation 7; becomes REST at the next visit of the timeout sweep, which records the time
    * - REST
-     - timed out with generation 7; waits a full timeout period, then returns to FREE with generation 0
+     - waits more than a full timeout period from that time, then returns to FREE with generation 0
 
 The generation advances only when a tag is released after it expired, which happens on a completion timeout and on completer link down. It does not change on ordinary reuse. A tag whose generation would wrap rests instead, so a late completion can never carry the generation of a later read on the same index. Since the generation holds while a tag waits, a copy written at issue serves the completion check. A tag goes back to FREE when the last piece of its data is committed for output, and a metadata tag when its last line has gone to the verifier. The buffer holds back any write to a line that an earlier occupant still has to read (see the completion buffer), so the tag can be issued again at once.
 
@@ -70,13 +76,19 @@ Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` 
 Completion timeout
 ------------------
 
-``svc_npt_timeout_us`` is clamped to 50 to 50,000. The timeout is cut into 32 phases. The figures in this section are those of the default parameters (see Parameters). A phase lasts the timeout divided by 32 in ``svc_npt_tick_us`` pulses, and a 5-bit remainder accumulator lengthens a phase by one pulse whenever it carries, so any 32 phases in a row last exactly the timeout. A 6-bit phase number advances on each phase.
+``svc_npt_timeout_us`` is clamped to 50 to 50,000. A 16-bit counter counts the ``svc_npt_tick_us`` pulses, and each sub-request writes the count (after any tick in that cycle) and its owner into a register file of the timeout sweep when it is issued. The second half of a sealed record writes them again, so it gets a timeout of its own.
 
-Each tag records the phase number (after any advance in that cycle) when it is issued and when it starts to rest. In every cycle every tag compares its record with the phase number minus 33, so a tag is due more than one timeout and at most one phase after it was issued. The compare cannot miss a tag however short a phase is, because the phase number holds for at least one cycle. A tag in WAIT that becomes due sets a due flag, and a resting tag that becomes due returns to FREE with generation 0 at once.
+The sweep has a pointer that visits one tag per cycle, in index order, and reads the entry of the tag it will visit in the cycle before. A tag is timing while it is in WAIT, not expired and not yet complete. In its visit, a timing tag whose age (the count minus its issue time) is more than the timeout is expired. If its read is still open, the read ends with CA, stamped with ``completer_pnum_next``, and ``CPL_TIMEOUT`` is counted once for the read. Only one read can end in a cycle, so a visit that finds the end port taken by a completer error, a link down at issue or a verifier fail is repeated in the next cycle, and the pointer waits.
 
-The first due tag in WAIT whose data is incomplete is picked in each cycle, and its owner is read from a register file. In the next cycle the tag is expired if it is still due. If its read is still open, the read ends with CA, stamped with ``completer_pnum_next``, and ``CPL_TIMEOUT`` is counted once for the read. Only one read can end in a cycle, so a timeout waits a cycle when a completer error, a link down at issue or a verifier fail ends a read in the same cycle. The due flags keep every waiting timeout until it is taken.
+The visit checks the flops again and skips the tag in these cases, leaving it for the next pass:
 
-A sub-request therefore times out after more than the set timeout and at most one phase (the timeout over 32, plus one pulse) and one cycle later, plus one cycle for each tag that became due in the same phase and is taken first. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 57 to 58 cycles after their sub-request, inside the 62.5 cycles that the interface allows.
+- The tag is no longer timing, because its data has arrived, it was expired by a completer link down or it was released since the read.
+- Its entry was written in the cycle of the read, by the issue or reissue of a sub-request on the index or by the start of a rest. The read then returned the old entry.
+- A link goes down in the cycle of the visit. The link-down handling ends the read.
+
+A tag that needs a new generation after generation 7 goes to REST_ENTER when it is released. The sweep's next visit of the tag writes the count as the start of the rest and moves the tag to REST, and a later visit frees it with generation 0 once the rest has lasted more than the timeout. The start of a rest waits for the next pass when an issue writes the register file in the same cycle.
+
+A sub-request therefore times out more than the set timeout after its issue, and at most 2 us (one tick for the strict compare and one for the position of the issue between ticks) plus one pass of the pointer (32 cycles) plus the cycles in which the end port was taken later. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 55 to 86 cycles after their sub-request (``make test ONLY=read_dir``), inside the 50 + 2 + 48 cycles that the interface allows.
 
 Link events
 -----------
@@ -137,7 +149,7 @@ Parameters
 
 The tracker and its modules take ``NUM_TAGS`` and ``RECORD_BYTES`` with the product values as defaults, and gva_read_dir passes them down from gva_bridge. Every tag index, tag mask, per-tag array and register-file depth inside the tracker follows ``NUM_TAGS``, and the walker's records per page, data sub-request length, slot range, halves and verify spacing follow ``RECORD_BYTES``. The metadata groups keep eight records, because a group is one 256-byte metadata read of 32 bytes per record, and the number of groups in flight follows the tag count. ``RECORD_BYTES`` must be a power of two from 64 to 256, or elaboration stops with an error.
 
-Two more parameters set the completion timeout: ``TIMEOUT_MIN_US``, the smallest setting that the tracker accepts (50), and ``TIMEOUT_PHASES``, the number of phases per timeout (32). gva_read_dir and gva_np_track pass them to gva_np_tags with these defaults, and gva_bridge leaves them there, so the product netlist does not change. Only the formal harness of the read path lowers them, to a floor of 2 us in 2 phases, so that with the tick in every cycle a sub-request times out within a few cycles. ``TIMEOUT_PHASES`` must be a power of two of at least 2 and no larger than ``TIMEOUT_MIN_US``, or elaboration stops with an error.
+One more parameter sets the completion timeout: ``TIMEOUT_MIN_US``, the smallest setting that the tracker accepts (50). gva_read_dir and gva_np_track pass it to gva_np_tags and the sweep with this default, and gva_bridge leaves it there, so the product netlist does not change. Only the formal harness of the read path lowers it, to 2 us, so that with the tick in every cycle a sub-request times out within a few cycles.
 
 The structures shared with the completion buffer and the verifier (``gva_line_write_t``, ``gva_read_job_t``, ``gva_rd_record_t``, ``gva_rd_line_t``, ``gva_rd_result_t``) and the release tag keep their product widths at every size. The tracker zero-extends its tags into them and reads only the low index bits back, because the verifier's checkers and the other read-path users declare them from the package.
 
@@ -219,7 +231,7 @@ Each record start gets exactly one release, queued in the cycle after the first 
 Area
 ----
 
-The tables give the figures of synthesis at the ASAP7 slow corner with a clock of 1,876 ps. Register-file macros are not counted. The flop groups are those of the whole-design netlist, before the sealed walker took reads off the queue head and after, in the outbound (sealed) and inbound (plain) read paths.
+The figures are those of synthesis at the ASAP7 slow corner with a clock of 1,876 ps (``make synth``). Register-file macros are not counted. The flop groups are those of the whole-design netlist, before the tag table was rebuilt around the timeout sweep and after, in the outbound (sealed) and inbound (plain) read paths.
 
 .. list-table:: Largest flop groups of the read paths
    :header-rows: 1
@@ -230,11 +242,11 @@ The tables give the figures of synthesis at the ASAP7 slow corner with a clock o
      - outbound after
      - inbound before
      - inbound after
-   * - tag start phase (``since_q``, clock-gated)
+   * - tag start phase (``since_q``, clock-gated), now an issue time in the sweep's register file
      - 192
+     - 0
      - 192
-     - 192
-     - 192
+     - 0
    * - tag owner (``request_q``, clock-gated, compared by every tag at a read's end)
      - 160
      - 160
@@ -260,43 +272,30 @@ The tables give the figures of synthesis at the ASAP7 slow corner with a clock o
      - 96
      - 96
      - 96
-   * - completion header descriptor (``out_desc_q``, clock-gated after)
-     - 75
-     - 75
-     - 75
-     - 75
    * - tag state (``tag_state_q``)
      - 64
      - 64
      - 64
      - 64
-   * - tag poison (``tag_poison_q``), now in a register file
-     - 64
-     - 0
-     - 64
-     - 0
-   * - completion-buffer job and original-request fields (clock-gated after)
-     - 88
-     - 88
-     - 87
-     - 87
-   * - end status of each read (3 bits, now 1)
+   * - due flags (``tag_due_q``)
      - 32
-     - 32 (1 bit each)
+     - 0
      - 32
-     - 32 (1 bit each)
-   * - sealed walker
-     - 154
-     - 295
      - 0
-     - 0
+   * - timeout phase counter and due pick, now the sweep's counter, pointer and stale flag
+     - 28
+     - 22
+     - 28
+     - 6
    * - all flops of the read path
-     - 2,085
-     - 2,216
-     - 1,799
+     - 2,225
+     - 1,995
      - 1,742
+     - 1,496
 
-.. list-table:: Cells of gva_read_dir synthesized alone
+In the inbound path the sweep's microsecond counter does not appear, because synthesis merges it with the identical counter of the outbound path.
+
+.. list-table:: Cells
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -304,20 +303,24 @@ The tables give the figures of synthesis at the ASAP7 slow corner with a clock o
      - before
      - after
      - worst slack after
-   * - plain (inbound, the default parameters)
-     - 9,724
-     - 8,802
-     - +28 ps
-   * - with ``SEALED_READS`` (outbound)
-     - 12,186
-     - 13,714
-     - +62 ps
-   * - both read paths
-     - 21,910
-     - 22,516
+   * - gva_read_dir alone, plain (inbound, the default parameters, ``make synth``)
+     - 8,920
+     - 8,097
+     - +9 ps
+   * - gva_read_dir alone with ``SEALED_READS`` (outbound, the same synthesis with that parameter set)
+     - 13,605
+     - 12,850
+     - +8 ps
+   * - both read paths, the sum of the two
+     - 22,525
+     - 20,947
      -
+   * - whole design (``make synth``)
+     - 140,189
+     - 138,689
+     - missed by 0 ps, on a path of the inbound sealing stage
 
-The pipelined walker (about 2,400 cells alone, from about 1,300), the prepared pieces and the verify share cost about 2,200 cells in the outbound path. Against that, register files now hold the owner and generation read with each completion header, the owner read for the timeout and the poison of each half, one bit keeps a read's end status, the timeout takes its owner a cycle later, and the wide registers of the completion buffer and the walker load on gated clocks, which saved about 900 cells a path. The whole design came to 157,299 cells with 28,511 flip-flops at +33 ps. The budget of 15,000 cells for both paths is not met. The remaining large items are the per-tag state in flops (start phase, owner, generation and eleven flags, about 900 bits with their update logic), the wide selections among 32 tags by index, and the check and write stages of the intake.
+The sweep removed the per-tag start phases, the due flags and their compares (about 530 cells a path), and selecting each shared per-tag or per-read condition once instead of field by field removed about 300 more. The budget of 15,000 cells for both paths is not met. What remains in flops is what the tracker must see for every tag at once. The owner of each tag is compared by every tag when a read ends, so that its tags are detached in that cycle, and it is selected in the cycle in which a piece is chosen, because the request table reads its own register files with it in that cycle. The generation is selected in the cycle of an issue, whose tag is chosen in the same cycle. Moving either into a register file needs a cycle more at selection or issue, or a read end that reaches its tags later. The other large items are the check and write stages of the intake and the sealed walker.
 
 Design decisions
 ----------------
@@ -365,6 +368,10 @@ Design decisions
 
 Verification
 ------------
+
+Both read-path testbenches end with races against the timeout sweep (phase ``sweep races``). A race pauses the model, holds the microsecond tick, brings a 16-byte read to the age of the timeout and gives the last tick right before the sweep's visit of its tag. A completer link down, the read's only completion, or the issue of a new read on the same index after the old issue time there has aged, then lands at every offset from three cycles before to three cycles after the visit. Each read must get exactly one final completion, the link-down races must end in a Completer Abort, and the new read must not time out. The sealed testbench runs the races with plain reads in the build with sealed reads. With the stale-read check of the sweep removed, the new read issued one cycle before the visit is ended at once, and both the race and the random phases fail.
+
+The tracker's checker counts microsecond ticks per tag and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired or a rest ends only after more than the timeout, and that no tag waits for data more than four passes past its timeout. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
 The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first.
 
