@@ -1,4 +1,4 @@
-// Sub-request issue: splitter, sealed walker and output register
+// Sub-request issue
 
 module gva_np_issue
   import gva_pkg::*;

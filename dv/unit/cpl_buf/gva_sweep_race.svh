@@ -1,9 +1,4 @@
 // Races against the timeout sweep
-//
-// Included by the read-path testbenches. A race pauses the testbench's own model, holds the
-// microsecond tick and drives the ports itself, so that a link down, the last completion of a
-// read or the issue of a new read lands a chosen number of cycles before or after the sweep's
-// visit of the read's tag. The sweep's pointer is only looked at to place the event.
 
 typedef enum int {
   RACE_LINK_DOWN,
@@ -138,7 +133,9 @@ task automatic race_finals(input bdf_t requester, input string what, output int 
         ));
 endtask
 
-// One race: the event lands in the cycle of the sweep's visit plus the offset
+// One race: the event lands in the cycle of the sweep's visit plus the offset. The race pauses
+// the testbench's model and holds the tick, and the sweep's pointer is looked at only to place
+// the event.
 task automatic sweep_race(race_e kind, int offset);
   logic [7:0] bridge_tag;
   int index;
