@@ -315,6 +315,10 @@ In the inbound path the sweep's microsecond counter does not appear, because syn
      - 22,525
      - 20,947
      -
+   * - both read paths in the whole design, synthesized as in ``make synth`` but with gva_read_dir kept as a block (outbound and inbound)
+     - 23,360 (14,506 and 8,854)
+     - 21,961 (13,772 and 8,189)
+     - +28 ps for the whole design
    * - whole design (``make synth``)
      - 140,189
      - 138,689
