@@ -373,7 +373,7 @@ Design decisions
 Verification
 ------------
 
-Both read-path testbenches end with races against the timeout sweep (phase ``sweep races``). A race pauses the model, holds the microsecond tick, brings a 16-byte read to the age of the timeout and gives the last tick right before the sweep's visit of its tag. A completer link down, the read's only completion, or the issue of a new read on the same index after the old issue time there has aged, then lands at every offset from three cycles before to three cycles after the visit. Each read must get exactly one final completion, the link-down races must end in a Completer Abort, and the new read must not time out. The sealed testbench runs the races with plain reads in the build with sealed reads. With the stale-read check of the sweep removed, the new read issued one cycle before the visit is ended at once, and both the race and the random phases fail.
+Both read-path testbenches end with races against the timeout sweep (phase ``sweep races``). A race pauses the model, holds the microsecond tick, brings a 16-byte read to the age of the timeout and gives the last tick right before the sweep's visit of its tag. A completer link down, the read's only completion, or the issue of a new read on the same index after the old issue time there has aged, then lands at every offset from three cycles before to three cycles after the visit. Each read must get exactly one final completion, the link-down races must end in a Completer Abort, and the new read must not time out. The sealed testbench runs the races with plain reads in the build with sealed reads. In a trial with the stale-read check of the sweep removed, the new read issued one cycle before the visit was ended at once in ``tb_gva_read_dir``, and the random phases of both testbenches failed too.
 
 The tracker's checker counts microsecond ticks per tag and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired or a rest ends only after more than the timeout, and that no tag waits for data more than four passes past its timeout. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
