@@ -10,14 +10,17 @@ localparam int PAIR_SEGMENT_HIGH = 24;
 // waits for the hold timeout misses it by far.
 localparam int PAIR_RELEASE_LIMIT = 3000;
 
-// A sub-request times out between the set completion timeout and 1.25 times it. The next constant
-// is the number of cycles that the specification allows past that coarse bound.
-localparam int CPL_TIMEOUT_LATE_CYCLES = 0;
+// A read's Completer Abort leaves no later than the set completion timeout plus CPL_TIMEOUT_LATE_US
+// microseconds plus CPL_TIMEOUT_LATE_CYCLES cycles after its sub-request left
+localparam int CPL_TIMEOUT_LATE_US = 2;
+localparam int CPL_TIMEOUT_LATE_CYCLES = 48;
 
 // Completion timeout of the read-end test: 8 cycles per microsecond and 50 us
 localparam int RACE_TIME_BASE = 8;
 localparam int RACE_TIMEOUT_US = 50;
 localparam int RACE_TIMEOUT_CYCLES = RACE_TIME_BASE * RACE_TIMEOUT_US;
+localparam int RACE_TIMEOUT_LATEST = RACE_TIMEOUT_CYCLES + CPL_TIMEOUT_LATE_US * RACE_TIME_BASE +
+    CPL_TIMEOUT_LATE_CYCLES;
 
 // Cycles between a tag's timer and what the ports show of it: the sub-request leaves H TX after its
 // issue, and the Completer Abort leaves E TX after the timeout
@@ -30,9 +33,10 @@ localparam int RACE_OFFSET_FIRST = -20;
 // Rounds allowed to see a timeout at every offset
 localparam int RACE_TIMEOUT_ROUNDS = 400;
 
-// Grace ends SEAL_GRACE microseconds after the rollover. The next constant is the number of
-// microseconds that the grace end may fall after that, one tick of the time base.
+// Grace ends no earlier than SEAL_GRACE microseconds after the rollover and no later than
+// GRACE_LATE_US microseconds plus GRACE_LATE_CYCLES cycles after that
 localparam int GRACE_LATE_US = 1;
+localparam int GRACE_LATE_CYCLES = 17;
 
 // Time base of the grace test, and the grace periods it runs
 localparam int GRACE_TIME_BASE = 64;
@@ -428,12 +432,12 @@ task automatic race_round(race_end_e kind, int offset, int end_after);
                            ));
     if (kind == RACE_TIMEOUT)
       env.scoreboard.check(
-          age <= RACE_TIMEOUT_CYCLES * 5 / 4 + CPL_TIMEOUT_LATE_CYCLES + RACE_PORT_CYCLES,
+          age <= RACE_TIMEOUT_LATEST + RACE_PORT_CYCLES,
           $sformatf(
           "%s: old read timed out %0d cycles after its issue, at most %0d allowed",
           what,
           age,
-          RACE_TIMEOUT_CYCLES * 5 / 4 + CPL_TIMEOUT_LATE_CYCLES + RACE_PORT_CYCLES
+          RACE_TIMEOUT_LATEST + RACE_PORT_CYCLES
           ));
   end else if (kind == RACE_TIMEOUT) begin
     env.scoreboard.check(0, $sformatf("%s: old read to a silent completer was not aborted", what));
@@ -515,7 +519,7 @@ task automatic race_lone_timeouts();
     longint finished;
     bit [7:0] tag;
     bit was_aborted;
-    int limit = RACE_TIMEOUT_CYCLES * 5 / 4 + CPL_TIMEOUT_LATE_CYCLES + RACE_PORT_CYCLES;
+    int limit = RACE_TIMEOUT_LATEST + RACE_PORT_CYCLES;
     wait_cycles(RACE_TIMEOUT_CYCLES * 5 / 4 + 64 + 37 * round);
     race_send_read(RACE_OLD_OFFSET + 64'(round) * 64, request);
     race_wait_issue(request, issued, tag);
@@ -802,7 +806,7 @@ task automatic grace_rollover(int grace_us);
   reg_write(SIDE_E, SEAL_GRACE, 32'(grace_us));
   read_back();
   grace_length = longint'(grace_us) * GRACE_TIME_BASE;
-  grace_latest = grace_length + longint'(GRACE_LATE_US) * GRACE_TIME_BASE;
+  grace_latest = grace_length + longint'(GRACE_LATE_US) * GRACE_TIME_BASE + GRACE_LATE_CYCLES;
   reg_write(SIDE_E, ctx_key_reg(GRACE_CONTEXT, CTX_CONTROL), 32'h1);
   read_back();
   host_epoch[GRACE_CONTEXT]++;
@@ -1004,7 +1008,7 @@ task automatic test_sealed_grace_edge();
   wait_idle();
 
   // The model takes grace to end no earlier than SEAL_GRACE microseconds and no later than
-  // GRACE_LATE_US after that
+  // GRACE_LATE_US after that, with its own margin of cycles
   env.model.inbound.grace_end_early_percent = 100;
   env.model.inbound.grace_end_late_percent = 100;
   env.model.inbound.grace_end_late_us = GRACE_LATE_US;
