@@ -132,29 +132,22 @@ module gva_np_seal_walk
 
   // Requests in flight
   logic        [          DEPTH-1:0] valid_q;
-  tag_t                              request_q         [ DEPTH];
+  tag_t                              request_q         [DEPTH];
   logic        [          DEPTH-1:0] half_mode_q;
   logic        [          DEPTH-1:0] read_128_q;
-  logic        [                2:0] index_low_q       [ DEPTH];
-  logic        [RECORD_NUMBER_W-1:0] first_record_q    [ DEPTH];
-  count_t                            records_q         [ DEPTH];
-  count_t                            meta_next_q       [ DEPTH];
-  count_t                            data_next_q       [ DEPTH];
-  count_t                            half_next_q       [ DEPTH];
-  count_t                            group_first_q     [ DEPTH];
+  logic        [                2:0] index_low_q       [DEPTH];
+  logic        [RECORD_NUMBER_W-1:0] first_record_q    [DEPTH];
+  count_t                            records_q         [DEPTH];
+  count_t                            meta_next_q       [DEPTH];
+  count_t                            data_next_q       [DEPTH];
+  count_t                            half_next_q       [DEPTH];
+  count_t      [          DEPTH-1:0] group_first_q;
   logic        [          DEPTH-1:0] first_q;
-  tag_t                              prev_tag_q        [ DEPTH];
+  tag_t                              prev_tag_q        [DEPTH];
   logic        [          DEPTH-1:0] head_pending_q;
-  tag_t                              half_tag_q        [ DEPTH];
+  tag_t                              half_tag_q        [DEPTH];
   logic        [          DEPTH-1:0] half_tag_valid_q;
-  logic        [          DEPTH-1:0] ahead_q           [ DEPTH];
-
-  // Metadata groups in flight
-  logic        [         GROUPS-1:0] slot_valid_q;
-  logic        [         GROUPS-1:0] slot_arrived_q;
-  entry_t                            slot_entry_q      [GROUPS];
-  count_t                            slot_first_q      [GROUPS];
-  tag_t                              slot_tag_q        [GROUPS];
+  logic        [          DEPTH-1:0] ahead_q           [DEPTH];
 
   // Step being issued
   logic                              pend_q;
@@ -183,8 +176,8 @@ module gva_np_seal_walk
   logic        [          DEPTH-1:0] can_data;
   step_e                             pick_step;
   logic        [          DEPTH-1:0] group_hit;
-  group_slot_t                       group_slot        [ DEPTH];
-  logic        [                3:0] group_room        [ DEPTH];
+  group_slot_t [          DEPTH-1:0] group_slot;
+  logic        [                3:0] group_room        [DEPTH];
   logic        [          DEPTH-1:0] group_last;
   logic                              slot_free_any;
   group_slot_t                       slot_free;
@@ -269,18 +262,6 @@ module gva_np_seal_walk
     end
   end
 
-  // Free metadata slot
-  always_comb begin
-    slot_free_any = 1'b0;
-    slot_free     = '0;
-    for (int s = GROUPS - 1; s >= 0; s--) begin
-      if (!slot_valid_q[s]) begin
-        slot_free_any = 1'b1;
-        slot_free     = group_slot_t'(s);
-      end
-    end
-  end
-
   // New sealed data reads are spaced while inbound records wait for verify
   assign pace_ok = !verify_waiting || (pace_q == '0);
 
@@ -302,17 +283,6 @@ module gva_np_seal_walk
       meta_left = records_q[e] - meta_next_q[e];
       if (meta_left < count_t'(group_room[e])) begin
         group_room[e] = meta_left[3:0];
-      end
-
-      // Group of the next data read
-      group_hit[e]  = 1'b0;
-      group_slot[e] = '0;
-      for (int s = 0; s < GROUPS; s++) begin
-        if (slot_valid_q[s] && slot_arrived_q[s] && (slot_entry_q[s] == entry_t'(e)) &&
-            (slot_first_q[s] == group_first_q[e])) begin
-          group_hit[e]  = 1'b1;
-          group_slot[e] = group_slot_t'(s);
-        end
       end
 
       can_half[e] = valid_q[e] && !retire[e] && completer_up && half_tag_valid_q[e] &&
@@ -471,17 +441,6 @@ module gva_np_seal_walk
   assign piece_start = (pend_record_q == '0) ? word.byte_start : slot_base;
   assign piece_stop = !pend_last_q ? ({1'b0, slot_base} + FULL) :
       {(word.byte_end == '0), word.byte_end};
-
-  // Metadata slot of a line, by its tag. The tag of a group is free again once the group has
-  // arrived, so only groups still in flight are matched.
-  always_comb begin
-    line_meta_slot = '0;
-    for (int s = 0; s < GROUPS; s++) begin
-      if (slot_valid_q[s] && !slot_arrived_q[s] && (slot_tag_q[s] == line_tag)) begin
-        line_meta_slot = META_SLOT_W'(s);
-      end
-    end
-  end
 
   // Data tag of each record, read back for its second half
   always_comb begin
@@ -713,37 +672,31 @@ module gva_np_seal_walk
     assign records_q[e]      = records;
   end
 
-  // Metadata slots: taken when the group is read, arrived with its last line, given back when
-  // the last record of the group starts or the read ends
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid_q   <= '0;
-      slot_arrived_q <= '0;
-      for (int s = 0; s < GROUPS; s++) begin
-        slot_entry_q[s] <= '0;
-        slot_first_q[s] <= '0;
-        slot_tag_q[s]   <= '0;
-      end
-    end else begin
-      for (int s = 0; s < GROUPS; s++) begin
-        if (retire[slot_entry_q[s]]) begin
-          slot_valid_q[s] <= 1'b0;
-        end
-        if (meta_done && (line_meta_slot == META_SLOT_W'(s))) begin
-          slot_arrived_q[s] <= 1'b1;
-        end
-      end
-      if (issue_go && (pend_step_q == STEP_DATA) && pend_group_end_q) begin
-        slot_valid_q[pend_slot_q] <= 1'b0;
-      end
-      if (issue_go && (pend_step_q == STEP_META)) begin
-        slot_valid_q[pend_slot_q]   <= 1'b1;
-        slot_arrived_q[pend_slot_q] <= 1'b0;
-        slot_entry_q[pend_slot_q]   <= pend_entry_q;
-        slot_first_q[pend_slot_q]   <= pend_record_q;
-        slot_tag_q[pend_slot_q]     <= pend_tag_q;
-      end
-    end
-  end
+  // Metadata groups in flight
+  gva_np_seal_groups #(
+      .NUM_TAGS(NUM_TAGS),
+      .DEPTH   (DEPTH),
+      .GROUPS  (GROUPS),
+      .COUNT_W (COUNT_W)
+  ) u_groups (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .entry_retire  (retire),
+      .group_first   (group_first_q),
+      .group_hit     (group_hit),
+      .group_slot    (group_slot),
+      .slot_free_any (slot_free_any),
+      .slot_free     (slot_free),
+      .open_valid    (issue_go && (pend_step_q == STEP_META)),
+      .open_slot     (pend_slot_q),
+      .open_entry    (pend_entry_q),
+      .open_first    (pend_record_q),
+      .open_tag      (pend_tag_q),
+      .close_valid   (issue_go && (pend_step_q == STEP_DATA) && pend_group_end_q),
+      .close_slot    (pend_slot_q),
+      .meta_done     (meta_done),
+      .line_tag      (line_tag),
+      .line_meta_slot(line_meta_slot)
+  );
 
 endmodule

@@ -4,5 +4,6 @@ rtl/np_track/gva_np_match.sv
 rtl/np_track/gva_np_request.sv
 rtl/np_track/gva_np_intake.sv
 rtl/np_track/gva_np_tags.sv
+rtl/np_track/gva_np_seal_groups.sv
 rtl/np_track/gva_np_seal_walk.sv
 rtl/np_track/gva_np_track.sv
