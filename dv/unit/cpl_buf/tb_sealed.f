@@ -12,6 +12,7 @@ rtl/macros/fakeregfile_128x64.sv
 -f rtl/np_track/gva_np_track.f
 -f rtl/cpl_buf/gva_cpl_buf.f
 dv/sva/gva_np_track_sva.sv
+dv/sva/gva_np_seal_walk_sva.sv
 dv/sva/gva_cpl_buf_sva.sv
 dv/sva/gva_read_dir_final_sva.sv
 dv/unit/cpl_buf/tb_gva_read_dir_sealed.sv
