@@ -12,6 +12,8 @@ module tb_gva_read_dir;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam bdf_t COMPLETER_BDF = 16'h0A18;
   localparam bdf_t REQUESTER_BDF = 16'h0300;
+  // Cycles that a Completer Abort may come after the set timeout plus 2 us, by the interface
+  localparam longint TIMEOUT_LATE_CYCLES = 48;
 
   // Fault injected on one sub-request of a read
   typedef enum int {
@@ -221,6 +223,8 @@ module tb_gva_read_dir;
   // Directed cases drive the ports themselves while the model is paused
   bit            directed_active = 1'b0;
   gva_cpl_desc_t directed_headers       [$];
+
+`include "gva_sweep_race.svh"
 
   // Check helper
   task automatic check(bit condition, string what);
@@ -578,21 +582,22 @@ module tb_gva_read_dir;
         elapsed = cycle - req_timeout_issue[id];
         check(
             elapsed >= longint'(cfg_timeout_us) * cfg_tick_cycles - 2 * cfg_tick_cycles &&
-              elapsed <= longint'(cfg_timeout_us) * cfg_tick_cycles * 5 / 4 +
-              4 * cfg_tick_cycles + 200,
+              elapsed <= longint'(cfg_timeout_us) * cfg_tick_cycles + 4 * cfg_tick_cycles +
+              TIMEOUT_LATE_CYCLES + 200,
             $sformatf("read %0d timed out after %0d cycles", id, elapsed));
         // Interface tolerance, from the sub-request on the completer side to the Completer Abort
         if (cfg_exact_timeout) begin
           if (elapsed < exact_shortest) exact_shortest = elapsed;
           if (elapsed > exact_longest) exact_longest = elapsed;
           check(
-              elapsed >= longint'(cfg_timeout_us) * cfg_tick_cycles &&
-                elapsed * 4 <= longint'(cfg_timeout_us) * cfg_tick_cycles * 5,
+              elapsed > longint'(cfg_timeout_us) * cfg_tick_cycles &&
+                elapsed <= longint'(cfg_timeout_us + 2) * cfg_tick_cycles + TIMEOUT_LATE_CYCLES,
               $sformatf(
-              "read %0d timed out after %0d cycles, outside %0d to 1.25 times that",
+              "read %0d timed out after %0d cycles, outside %0d plus 2 us and %0d cycles",
               id,
               elapsed,
-              longint'(cfg_timeout_us) * cfg_tick_cycles
+              longint'(cfg_timeout_us) * cfg_tick_cycles,
+              TIMEOUT_LATE_CYCLES
               ));
         end
       end
@@ -661,7 +666,7 @@ module tb_gva_read_dir;
   // Advance the microsecond tick and the completer's posted number
   task automatic advance_time_base();
     tick_count = (tick_count + 1) % cfg_tick_cycles;
-    svc_npt_tick_us <= (tick_count == 0);
+    if (!race_active) svc_npt_tick_us <= (tick_count == 0);
     if ($urandom_range(3) == 0) completer_pnum = completer_pnum + 1'b1;
     completer_pnum_next <= completer_pnum;
   endtask
@@ -682,8 +687,9 @@ module tb_gva_read_dir;
       rxp_cpl_valid <= 1'b0;
       send_active = 1'b0;
       mon_active  = 1'b0;
-    end else if (directed_active) begin
+    end else if (directed_active || race_active) begin
       advance_time_base();
+      if (race_active) race_watch();
     end else begin
       advance_time_base();
 
@@ -1029,6 +1035,7 @@ module tb_gva_read_dir;
           "directed: timeout added a CA to a read with all data");
     directed_active = 1'b0;
   endtask
+
 
   // Test sequence
   initial begin
@@ -1396,6 +1403,14 @@ module tb_gva_read_dir;
       wait_cycles(100);
       for (int delay = 0; delay < 16; delay++) directed_held_read(delay);
       directed_held_read(-1);
+    end
+
+    // Link down, last completion and new issue around the sweep's visit of the same tag
+    begin
+      start_phase("sweep races");
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int offset = -3; offset <= 3; offset++) sweep_race(race_e'(kind), offset);
+      end
     end
 
     $display("tb_gva_read_dir: %0d passed, %0d failed", passed, failed);

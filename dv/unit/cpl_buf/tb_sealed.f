@@ -15,4 +15,5 @@ dv/sva/gva_np_track_sva.sv
 dv/sva/gva_np_seal_walk_sva.sv
 dv/sva/gva_cpl_buf_sva.sv
 dv/sva/gva_read_dir_final_sva.sv
++incdir+dv/unit/cpl_buf
 dv/unit/cpl_buf/tb_gva_read_dir_sealed.sv
