@@ -331,6 +331,123 @@ Simulation checkers
 
 The same properties are concurrent SVA in bound checkers, so that the unit and top-level testbenches check them for every context and buffer. ``gva_keys_sva`` holds the counter rules (``a_allocate_below_limit``, ``a_allocate_increasing`` and ``a_counter_monotonic``), and ``gva_seal_inbound_sva`` holds the scrub rule (``a_allocated_zero``). ``gva_seal_inbound_formal_sva`` holds the release rule (``a_release_after_tag``) in the form of the harness. It takes the hold buffer count of the stage it is bound to, so it also runs in the ``seal_in_formal`` unit test at the formal sizes.
 
+Sealed walker
+-------------
+
+The sealed walker's part of the read property is proven on gva_np_seal_walk alone, with its metadata groups (gva_np_seal_groups), at 4 tags and 64-byte records, where the walker holds 2 reads and 2 metadata groups. The proof ``gva_np_seal_walk_retire`` shows that every sealed read the walker takes retires exactly once, that every record start is closed exactly once, that metadata groups never hold every tag (review row T4), and that the walker keeps making progress in fair runs. The walker's inputs are free apart from the assumptions below, and its outputs are read only by the harness.
+
+The harness follows three things from the walker's ports. A record start (``npt_rd_record_valid`` and ``rd_npt_record_ready``) opens its tag until the data read of the record leaves (``walk_issue`` with ``READ_DATA``) or the step is dropped (``walk_drop``). The tag table turns exactly this close into the record's release. A metadata read (``walk_issue`` with ``READ_META``) opens its tag until ``meta_done`` names the tag on ``line_tag`` or the read ends (``request_active_q`` low or ``request_ended_q`` high for the read). A take marks the walker entry it fills until that entry retires, which is the walker's own ``retire`` of a valid entry.
+
+.. list-table:: Walker assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``take_free_a``, ``retire_taken_a``
+     - a read is taken only into an entry that holds none, and only a taken read retires, so each read retires exactly once
+   * - ``record_once_a``
+     - a tag gets no second record start before the first is closed
+   * - ``data_started_a``, ``drop_started_a``
+     - a data read or a drop closes an open record start of its tag, or the start in the same cycle, and never both
+   * - ``issue_live_a``
+     - nothing is issued for a read that has ended or is no longer active
+   * - ``meta_free_tag_a``, ``meta_tags_a``
+     - a metadata read never takes an open metadata tag, and at most 2 of the 4 tags are open metadata tags at once
+   * - ``step_bound_a``
+     - in a fair run, a picked step is issued, cancelled or dropped within 6 cycles
+   * - ``enabled_a``
+     - with the completer link up, only a pending step, a metadata group in flight, the verify spacing or the lack of a free tag keeps the walker from picking a step or retiring a read
+   * - ``progress_a``
+     - in a fair run, while the walker holds a read, it issues, cancels or drops a step or retires a read at least once in every 55 cycles
+
+Neighbours
+~~~~~~~~~~
+
+The harness assumes four things of the walker's neighbours in every run. Each is written so that the neighbour's own proof can assert it, and ``gva_np_seal_walk_sva`` checks all four in simulation.
+
+.. list-table:: Walker assumptions
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Assumption
+     - Neighbour
+     - Assertion that must discharge it
+   * - ``take`` only while ``take_room`` is high
+     - read tracker (gva_np_track)
+     - ``take_walk`` implies ``walk_room``, which holds by the term ``walk_room`` in ``take_keep``
+   * - a taken read has ``take_byte_start`` below ``take_byte_end`` and ``take_byte_end`` at most 4,096
+     - splitter (gva_np_split)
+     - the byte range of a read at the queue head is not empty and stays inside its page
+   * - ``tag_any`` implies that ``tag_next`` is no metadata tag still waiting for its last line for a live read
+     - tag table (gva_np_tags)
+     - a free tag (``walk_open``) is never a tag issued as ``READ_META`` without a ``meta_done`` since, while its read has not ended
+   * - ``meta_done`` implies that ``line_tag`` is such a waiting metadata tag
+     - tag table (gva_np_tags)
+     - ``meta_done`` is raised only for a live metadata tag, at most once per issue
+
+The last two are stated over the read's end as the walker sees it (``request_active_q`` and ``request_ended_q``), so the tag table's proof must relate its own detach of the read's tags to those two flags.
+
+Fair runs
+~~~~~~~~~
+
+A free constant picks fair runs, and the bounds are checked in fair runs only, while every other assertion holds in every run. In a fair run:
+
+- ``txo_room`` and ``rd_npt_record_ready`` are never low for two cycles in a row;
+- the completer link stays up;
+- ``tag_any`` is high at least once in every 16 cycles;
+- while a metadata group of a live read is in flight, ``meta_done`` comes at least once in every 16 cycles.
+
+The first two rules come from the fair runs of the whole-path harness (TX takes an offer within two cycles and the verifier never stalls for two cycles). The last two are bounded responses that the tag table's proof must give: a free tag within 16 cycles, which needs the tag table's bound on a tag's life and T4, which keeps at least half the tags out of metadata, and the last line of a metadata group within 16 cycles of the previous one, which needs the completer or the timeout. The verify spacing holds new data reads for at most 19 cycles at 64-byte records. The progress bound is the sum of these waits: the groups in flight arrive within 32 cycles and the spacing lapses within 19, so a step is picked within 32 + 16 cycles of the last progress and resolved within 6 more, which the harness checks as 55.
+
+The progress bound is global. A read with ``n`` records takes ``n`` data steps and at most ``n / 4 + 2`` metadata steps, and metadata of the other entry can go ahead of its data, so a bound on one read's retirement is left to the paper argument that each of the walker's two reads has a finite number of steps and the oldest read is served first in each kind of step. It is not proven with a counter.
+
+Induction invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 8 steps, with these invariants asserted beside the properties.
+
+.. list-table:: Walker induction invariants
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariant
+   * - Shadow state
+     - The open record start is the pending data step after its start, the taken entries are the valid ones, and the open metadata tags are exactly the tags of the groups in flight, each of a distinct tag and recorded with the read of its entry.
+   * - Entry counters
+     - A valid entry holds 1 to 64 records. Its data pointer lies between the first record of its current group and the metadata pointer, which lies at or below the record count. Both the metadata pointer and the current group start at the first record, at a block boundary of 8 (4 at a max read request size of 128 bytes) or at the end of the read, and the current group's metadata has been read unless it starts at the metadata pointer.
+   * - Groups
+     - A valid slot belongs to a valid entry, starts at a group boundary between the entry's current group and its metadata pointer, and ends at or below that pointer. A group in flight lies at or after the data pointer. Two slots of one entry start at different records. The current group and the one after it have slots whenever their metadata has been read, and no third group is read ahead.
+   * - Order and steps
+     - No entry is ahead of itself, and of two valid entries exactly one is ahead of the other. A pending step that has not ended belongs to a valid entry. A pending metadata step reads the metadata pointer into a free slot with a tag that is not open, and its count ends at the group boundary. A pending data step reads the data pointer from the arrived slot of the current group, and its group-end flag says whether the record ends the group. No second half is pending or looked up, since 64-byte records are read whole.
+   * - Waits
+     - The verify spacing counter stays below 20. With no step pending and no progress, the cycles since the last progress are at most 19 minus the spacing counter while it runs, at most the metadata wait of the groups still to arrive plus the current metadata gap while groups are in flight, and at most 32 plus the cycles without a free tag once neither holds. With a step pending they are at most 48 plus the step's age.
+
+Result
+~~~~~~
+
+.. list-table:: Walker proof result
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Task
+     - Setting
+     - Result
+   * - ``prove``
+     - smtbmc Bitwuzla, k-induction over 8 steps, limit 300 s
+     - PASS
+   * - ``bmc``
+     - abc ``bmc3``, 60 steps (28 cycles), limit 300 s
+     - PASS
+   * - ``cover``
+     - smtbmc Bitwuzla, 40 steps, limit 900 s
+     - every cover reached
+
+The ``cover`` task reaches a retire at step 6, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 38. smtbmc needed more than 300 s to search the ``bmc`` task to 40 steps, so that task uses abc ``bmc3``. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass.
+
+``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
+
 Abstractions
 ------------
 

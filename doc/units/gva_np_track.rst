@@ -216,6 +216,39 @@ A fail result for a live data tag ends its read with CA. So do a poisoned comple
 
 Each record start gets exactly one release, queued in the cycle after the first of these events: the record's last piece is committed, its read ends or a link goes down, its data read is issued for a read that ends in that cycle, or its step is dropped without a data read. A result is taken only for a live data tag. A result for a record whose data read has not yet been issued waits for the issue, and a result for a tag whose read has ended waits for the release that is already queued, which withdraws it. The verifier counts a failure when a fail result is taken, so a read counts one failure, for the record that ends it.
 
+Walker modules
+~~~~~~~~~~~~~~
+
+The walker is built from two modules. gva_np_seal_walk keeps the reads in progress, picks and issues the steps and drives the record starts, and it instantiates gva_np_seal_groups, which keeps the metadata slots.
+
+.. list-table:: Metadata group ports (gva_np_seal_groups)
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``entry_retire``, ``group_first``
+     - in
+     - entries that retire in this cycle, and the first record of each entry's current data group
+   * - ``group_hit``, ``group_slot``
+     - out
+     - whether the current group of each entry has arrived, and its slot
+   * - ``slot_free_any``, ``slot_free``
+     - out
+     - a free slot for the next metadata read, the lowest first
+   * - ``open_valid``, ``open_slot``, ``open_entry``, ``open_first``, ``open_tag``
+     - in
+     - a metadata read issued into a free slot, with its entry, first record and tag
+   * - ``close_valid``, ``close_slot``
+     - in
+     - the data read of a group's last record is issued, so the slot is given back
+   * - ``meta_done``, ``line_tag``, ``line_meta_slot``
+     - in, in, out
+     - the last line of a metadata tag is in, and the slot of the group that a line's tag reads
+
+The walker's part of the read property is proven on these two modules at 4 tags and 64-byte records (see the formal proofs, section Sealed walker), and ``gva_np_seal_walk_sva`` checks the same rules in the sealed read-path testbenches.
+
 Area
 ----
 

@@ -9,10 +9,10 @@ module gva_np_seal_walk_retire_formal
     // Cycles from the pick of a step to its issue, cancel or drop in a fair run
     localparam int unsigned StepBound = 6,
     // Fair-run response of the tag table, in cycles
-    localparam int unsigned TagWait = 4,
-    localparam int unsigned MetaWait = 4,
+    localparam int unsigned TagWait = 16,
+    localparam int unsigned MetaWait = 16,
     // Cycles without an issue or a retire while the walker holds a read, in a fair run
-    localparam int unsigned ProgressBound = 30
+    localparam int unsigned ProgressBound = 55
 ) (
     input logic                          take,
     input gva_desc_t                     take_desc,
@@ -468,14 +468,17 @@ module gva_np_seal_walk_retire_formal
   // of one such group arrives at least once in every MetaWait cycles. The walker then resolves
   // a step or retires a read at least once in every ProgressBound cycles while it holds a read.
   localparam int unsigned PaceCycles = verify_share_cycles(FormalRecordBytes);
+  localparam int unsigned GapW = 6;
+  localparam int unsigned IdleW = 7;
+  localparam int unsigned SumW = 9;
   localparam int unsigned WaitBase = (2 * MetaWait > PaceCycles - 1) ? 2 * MetaWait :
       PaceCycles - 1;
 
-  logic [3:0] tag_low_q;
-  logic [3:0] meta_gap_q;
-  logic [5:0] idle_q;
-  logic       progress;
-  logic [1:0] flight_count;
+  logic [ GapW-1:0] tag_low_q;
+  logic [ GapW-1:0] meta_gap_q;
+  logic [IdleW-1:0] idle_q;
+  logic             progress;
+  logic [      1:0] flight_count;
 
   assign progress = walk_issue || walk_reissue || walk_drop || u_dut.pend_cancel ||
       ((u_dut.valid_q & u_dut.retire) != '0) || (u_dut.valid_q == '0);
@@ -487,24 +490,23 @@ module gva_np_seal_walk_retire_formal
       meta_gap_q <= '0;
       idle_q     <= '0;
     end else begin
-      tag_low_q <= tag_any ? '0 : tag_low_q + ((tag_low_q != '1) ? 4'd1 : 4'd0);
-      meta_gap_q <= (meta_done || (meta_live == '0)) ? '0 :
-          meta_gap_q + ((meta_gap_q != '1) ? 4'd1 : 4'd0);
-      idle_q <= progress ? '0 : idle_q + ((idle_q != '1) ? 6'd1 : 6'd0);
+      tag_low_q <= tag_any ? '0 : tag_low_q + GapW'(tag_low_q != '1);
+      meta_gap_q <= (meta_done || (meta_live == '0)) ? '0 : meta_gap_q + GapW'(meta_gap_q != '1);
+      idle_q <= progress ? '0 : idle_q + IdleW'(idle_q != '1);
     end
   end
 
   always_comb begin
     if (sample && fair_q) begin
       assume (completer_up);
-      assume (tag_any || (tag_low_q < 4'(TagWait - 1)));
-      assume (meta_done || (meta_live == '0) || (meta_gap_q < 4'(MetaWait - 1)));
+      assume (tag_any || (tag_low_q < GapW'(TagWait - 1)));
+      assume (meta_done || (meta_live == '0) || (meta_gap_q < GapW'(MetaWait - 1)));
     end
   end
 
   always_comb begin
     if (sample) begin
-      progress_a : assert (!(fair_q && (idle_q == 6'(ProgressBound))));
+      progress_a : assert (!(fair_q && (idle_q == IdleW'(ProgressBound))));
       enabled_a :
       assert (!(!u_dut.pend_q && completer_up && (flight_tag == '0) && u_dut.pace_ok &&
           tag_any && (u_dut.valid_q != '0)) || u_dut.pick || progress);
@@ -549,19 +551,19 @@ module gva_np_seal_walk_retire_formal
 
   always_comb begin
     if (sample && fair_q) begin
-      pace_range_a : assert (7'(u_dut.pace_q) < 7'(PaceCycles));
+      pace_range_a : assert (SumW'(u_dut.pace_q) < SumW'(PaceCycles));
       if (!u_dut.pend_q && !progress) begin
         pace_wait_a :
-        assert ((u_dut.pace_q == '0) || (7'(u_dut.pace_q) + 7'(idle_q) <= 7'(PaceCycles - 1)));
+        assert ((u_dut.pace_q == '0) || (SumW'(u_dut.pace_q) + SumW'(idle_q) <= SumW'(PaceCycles - 1)));
         meta_wait_a :
         assert ((flight_tag == '0) ||
-            (7'(idle_q) <= 7'(2 - flight_count) * 7'(MetaWait) + 7'(meta_gap_q)));
+            (SumW'(idle_q) <= SumW'(2 - flight_count) * SumW'(MetaWait) + SumW'(meta_gap_q)));
         tag_wait_a :
         assert (!((flight_tag == '0) && u_dut.pace_ok) ||
-            (7'(idle_q) <= 7'(WaitBase) + 7'(tag_low_q)));
+            (SumW'(idle_q) <= SumW'(WaitBase) + SumW'(tag_low_q)));
       end
       if (u_dut.pend_q) begin
-        step_wait_a : assert (7'(idle_q) <= 7'(WaitBase + TagWait) + 7'(step_age_q));
+        step_wait_a : assert (SumW'(idle_q) <= SumW'(WaitBase + TagWait) + SumW'(step_age_q));
       end
     end
   end
@@ -585,7 +587,7 @@ module gva_np_seal_walk_retire_formal
       retire_c : cover (|(u_dut.valid_q & u_dut.retire));
       meta_full_c : cover ($countones(meta_open_q) == Groups);
       fair_record_c : cover (fair_q && data_issue && record_closed_q);
-      fair_wait_c : cover (fair_q && (idle_q == 6'd12));
+      fair_wait_c : cover (fair_q && (idle_q == IdleW'(12)));
     end
   end
 
