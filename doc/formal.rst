@@ -444,7 +444,7 @@ Result
      - smtbmc Bitwuzla, 40 steps, limit 900 s
      - every cover reached
 
-The ``cover`` task reaches a retire at step 6, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 38. smtbmc needed more than 300 s to search the ``bmc`` task to 40 steps, so that task uses abc ``bmc3``. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass.
+The ``cover`` task reaches a retire at step 6, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 38. smtbmc did not finish 40 steps of the ``bmc`` task within 300 s, so that task uses abc ``bmc3``. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass.
 
 ``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
 
