@@ -7,4 +7,7 @@ rtl/np_track/gva_np_sweep.sv
 rtl/np_track/gva_np_tags.sv
 rtl/np_track/gva_np_seal_groups.sv
 rtl/np_track/gva_np_seal_walk.sv
+rtl/np_track/gva_np_select.sv
+rtl/np_track/gva_np_txo.sv
+rtl/np_track/gva_np_issue.sv
 rtl/np_track/gva_np_track.sv
