@@ -436,13 +436,15 @@ Result
      - Result
    * - ``prove``
      - smtbmc Bitwuzla, k-induction over 8 steps, limit 300 s
-     - PASS
+     - PASS in 20 s
    * - ``bmc``
      - abc ``bmc3``, 60 steps (28 cycles), limit 300 s
-     - PASS
+     - PASS in 78 s
    * - ``cover``
      - smtbmc Bitwuzla, 40 steps, limit 900 s
-     - every cover reached
+     - every cover reached, in 49 s
+
+The times are from one run of each task after the other with ``sby -f <proof>.sby <task>`` in ``dv/formal``, on the 8-core build machine shared with other jobs at a load average of 27 to 45.
 
 The ``cover`` task reaches a retire at step 6, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 38. smtbmc did not finish 40 steps of the ``bmc`` task within 300 s, so that task uses abc ``bmc3``. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass.
 
