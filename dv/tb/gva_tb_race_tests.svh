@@ -31,7 +31,7 @@ localparam int RACE_OFFSETS = 40;
 localparam int RACE_OFFSET_FIRST = -20;
 
 // Rounds allowed to see a timeout at every offset
-localparam int RACE_TIMEOUT_ROUNDS = 400;
+localparam int RACE_TIMEOUT_ROUNDS = 1000;
 
 // Grace ends no earlier than SEAL_GRACE microseconds after the rollover and no later than
 // GRACE_LATE_US microseconds plus GRACE_LATE_CYCLES cycles after that
@@ -431,14 +431,12 @@ task automatic race_round(race_end_e kind, int offset, int end_after);
                            RACE_TIMEOUT_CYCLES
                            ));
     if (kind == RACE_TIMEOUT)
-      env.scoreboard.check(
-          age <= RACE_TIMEOUT_LATEST + RACE_PORT_CYCLES,
-          $sformatf(
-          "%s: old read timed out %0d cycles after its issue, at most %0d allowed",
-          what,
-          age,
-          RACE_TIMEOUT_LATEST + RACE_PORT_CYCLES
-          ));
+      env.scoreboard.check(age <= RACE_TIMEOUT_LATEST + RACE_PORT_CYCLES, $sformatf(
+                           "%s: old read timed out %0d cycles after its issue, at most %0d allowed",
+                           what,
+                           age,
+                           RACE_TIMEOUT_LATEST + RACE_PORT_CYCLES
+                           ));
   end else if (kind == RACE_TIMEOUT) begin
     env.scoreboard.check(0, $sformatf("%s: old read to a silent completer was not aborted", what));
   end
@@ -604,7 +602,9 @@ task automatic test_read_end_race();
       while (missing > 0 && rounds < RACE_TIMEOUT_ROUNDS) begin
         int offset = RACE_OFFSET_FIRST;
         while (race_offset_seen.exists(offset)) offset++;
-        race_round(kinds[k], offset, RACE_TIMEOUT_CYCLES + 4 + rounds % 17);
+        race_round(
+            kinds[k], offset,
+            RACE_TIMEOUT_CYCLES + 4 + rounds % (RACE_TIMEOUT_LATEST - RACE_TIMEOUT_CYCLES - 3));
         rounds++;
         missing = 0;
         for (int i = 0; i < RACE_OFFSETS; i++)
