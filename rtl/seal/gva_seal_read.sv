@@ -208,43 +208,43 @@ module gva_seal_read
   );
 
   // Per-tag record state
-  tag_mask_t live_q;
-  tag_mask_t owed_q;
-  tag_mask_t release_due_q;
-  tag_mask_t checked_q;
-  tag_mask_t failed_q;
-  tag_mask_t aes_pending_q;
-  tag_mask_t live_d;
-  tag_mask_t owed_d;
-  tag_mask_t release_due_d;
-  tag_mask_t checked_d;
-  tag_mask_t failed_d;
-  tag_mask_t aes_pending_d;
-  tag_mask_t dead;
-  tag_mask_t start_mask;
-  tag_mask_t release_mask;
-  tag_mask_t result_done_mask;
-  tag_mask_t result_load_mask;
-  tag_mask_t lookup_mask;
-  tag_mask_t lookup_fail_mask;
-  tag_mask_t check_mask;
-  tag_mask_t check_fail_mask;
-  tag_mask_t zeroize_hit_mask;
-  tag_mask_t release_pick_mask;
-  tag_mask_t lookup_open_mask;
-  tag_mask_t settle_mask;
-  tag_mask_t hash_busy;
-  tag_t      release_pick;
-  logic      release_fire;
-  tag_t      release_tag;
+  tag_mask_t      live_q;
+  tag_mask_t      owed_q;
+  tag_mask_t      release_due_q;
+  tag_mask_t      checked_q;
+  tag_mask_t      failed_q;
+  tag_mask_t      aes_pending_q;
+  tag_mask_t      live_d;
+  tag_mask_t      owed_d;
+  tag_mask_t      release_due_d;
+  tag_mask_t      checked_d;
+  tag_mask_t      failed_d;
+  tag_mask_t      aes_pending_d;
+  context_index_t context_q         [NUM_TAGS];
+  tag_mask_t      dead;
+  tag_mask_t      start_mask;
+  tag_mask_t      release_mask;
+  tag_mask_t      result_done_mask;
+  tag_mask_t      result_load_mask;
+  tag_mask_t      lookup_mask;
+  tag_mask_t      lookup_fail_mask;
+  tag_mask_t      check_mask;
+  tag_mask_t      check_fail_mask;
+  tag_mask_t      zeroize_hit;
+  tag_mask_t      release_pick_mask;
+  tag_mask_t      lookup_open_mask;
+  tag_mask_t      settle_mask;
+  tag_mask_t      hash_busy;
+  tag_t           release_pick;
+  logic           release_fire;
+  tag_t           release_tag;
 
   // Lines, GHASH and tag check
-  logic      lookup_done_live;
-  logic      check_valid;
-  tag_t      check_tag;
-  logic      check_match;
-  tag_t      check_next_tag;
-  context_t  check_context;
+  logic           lookup_done_live;
+  logic           check_valid;
+  tag_t           check_tag;
+  logic           check_match;
+  tag_t           check_next_tag;
 
   gva_seal_read_hash #(
       .NUM_TAGS    (NUM_TAGS),
@@ -297,7 +297,6 @@ module gva_seal_read
       .check_tag             (check_tag),
       .check_match           (check_match),
       .check_next_tag        (check_next_tag),
-      .check_context         (check_context),
       .hash_busy             (hash_busy)
   );
 
@@ -348,76 +347,37 @@ module gva_seal_read
   // Lines of a released or failed record are dropped
   assign dead = ~live_q | failed_q;
 
-  // Context of each tag, read by the zeroize walk and ahead of a result
-  logic           context_read;
-  tag_t           context_read_tag;
-  context_index_t context_word;
+  // Zeroized contexts are taken one per cycle, lowest first, and the records of the one taken
+  // fail. Until the last is taken, no record starts and no record of a waiting context passes.
+  logic           [NUM_CONTEXTS-1:0] zeroize_pending_q;
+  logic           [NUM_CONTEXTS-1:0] zeroize_pick_mask;
+  context_index_t                    zeroize_pick;
 
-  gva_ram_1r1w #(
-      .WIDTH(CONTEXT_BITS),
-      .DEPTH(NUM_TAGS),
-      .MACRO("fakeregfile_32x46")
-  ) u_contexts (
-      .clk         (clk),
-      .write_enable(start_valid),
-      .write_addr  (start_tag),
-      .write_data  (context_index_t'(start_context)),
-      .read_enable (context_read),
-      .read_addr   (context_read_tag),
-      .read_data   (context_word)
-  );
-
-  // Zeroized contexts are gathered and then failed by a walk over every tag, which reads one
-  // context per cycle and fails an owed record of a gathered context a cycle later. Zeroizes
-  // that arrive during a walk wait for the next one. From the pulse to the end of its walk, no
-  // record starts, so the walk sees every record that the zeroize concerns, and no record of a
-  // waiting or walked context passes.
-  logic [NUM_CONTEXTS-1:0] zeroize_pending_q;
-  logic [NUM_CONTEXTS-1:0] walk_contexts_q;
-  logic                    walk_active_q;
-  tag_t                    walk_tag_q;
-  logic                    walk_compare_q;
-  tag_t                    walk_compare_tag_q;
-  logic                    walk_start;
-  logic [NUM_CONTEXTS-1:0] zeroize_blocked;
-
-  assign walk_start = !walk_active_q && (zeroize_pending_q != '0);
-  assign zeroize_busy = (zeroize_pending_q != '0) || walk_active_q || walk_compare_q;
-  assign zeroize_blocked = zeroize_pending_q |
-      ((walk_active_q || walk_compare_q) ? walk_contexts_q : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zeroize_pending_q  <= '0;
-      walk_contexts_q    <= '0;
-      walk_active_q      <= 1'b0;
-      walk_tag_q         <= '0;
-      walk_compare_q     <= 1'b0;
-      walk_compare_tag_q <= '0;
-    end else begin
-      walk_compare_q     <= walk_active_q;
-      walk_compare_tag_q <= walk_tag_q;
-      if (walk_start) begin
-        zeroize_pending_q <= keys_seal_zeroize;
-        walk_contexts_q   <= zeroize_pending_q;
-        walk_active_q     <= 1'b1;
-        walk_tag_q        <= '0;
-      end else begin
-        zeroize_pending_q <= zeroize_pending_q | keys_seal_zeroize;
-        if (walk_active_q) begin
-          walk_tag_q <= walk_tag_q + 1'b1;
-          if (walk_tag_q == tag_t'(NUM_TAGS - 1)) begin
-            walk_active_q <= 1'b0;
-          end
-        end
+  always_comb begin
+    zeroize_pick = '0;
+    for (int index = NUM_CONTEXTS - 1; index >= 0; index--) begin
+      if (zeroize_pending_q[index]) begin
+        zeroize_pick = context_index_t'(index);
       end
     end
   end
 
-  assign zeroize_hit_mask = tag_bit(
-      walk_compare_q && walk_contexts_q[context_word] && owed_q[walk_compare_tag_q],
-      walk_compare_tag_q
-  );
+  assign zeroize_busy = zeroize_pending_q != '0;
+  assign zeroize_pick_mask = zeroize_busy ? (NUM_CONTEXTS'(1) << zeroize_pick) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zeroize_pending_q <= '0;
+    end else begin
+      zeroize_pending_q <= (zeroize_pending_q & ~zeroize_pick_mask) | keys_seal_zeroize;
+    end
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      zeroize_hit[tag] = zeroize_busy && (context_q[tag] == zeroize_pick);
+    end
+  end
 
   always_comb begin
     live_d = (live_q | start_mask) & ~release_mask;
@@ -427,7 +387,7 @@ module gva_seal_read
 
     // A failure decides the record at once, a check when the keystream is complete
     failed_d = (failed_q & ~start_mask) | lookup_fail_mask | check_fail_mask |
-        tag_bit(response_bad_valid, response_tag) | zeroize_hit_mask;
+        tag_bit(response_bad_valid, response_tag) | (zeroize_hit & owed_q);
     checked_d = (checked_q | check_mask | lookup_fail_mask) & ~start_mask & ~result_load_mask;
 
     aes_pending_d = (aes_pending_q |
@@ -452,52 +412,44 @@ module gva_seal_read
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        context_q[tag] <= '0;
+      end
+    end else if (start_valid) begin
+      context_q[start_tag] <= context_index_t'(start_context);
+    end
+  end
+
   // Report one outcome at a time, a tag check straight from the engine first. A failure goes
   // out at once, and a pass waits until every keystream block of the record is in. The state of
   // the record in the engine's last stage is looked up a cycle ahead, from the next-state bits,
-  // because the tag check arrives late in the cycle. The check brings its context along.
-  logic check_ready_q;
+  // because the tag check arrives late in the cycle.
+  logic           check_ready_q;
+  context_index_t check_context_q;
+  tag_t           candidate_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_ready_q <= 1'b0;
+      check_ready_q   <= 1'b0;
+      check_context_q <= '0;
     end else begin
-      check_ready_q <= owed_d[check_next_tag] && !aes_pending_d[check_next_tag];
+      check_ready_q   <= owed_d[check_next_tag] && !aes_pending_d[check_next_tag];
+      check_context_q <= context_q[check_next_tag];
     end
   end
 
-  // Outcomes waiting in the per-tag bits are picked a cycle ahead, so that the context of the
-  // pick can be read, and the pick must still be waiting when it is loaded. The zeroize walk
-  // has the read port first.
-  tag_t candidate_tag;
-  logic candidate_valid_q;
-  tag_t candidate_tag_q;
-  logic candidate_ready;
-
+  assign check_now = check_valid && check_ready_q;
   assign result_candidates = (checked_q | failed_q) & owed_q & (failed_q | ~aes_pending_q);
   assign candidate_tag = first_tag(result_candidates);
-  assign context_read = walk_active_q || (result_candidates != '0);
-  assign context_read_tag = walk_active_q ? walk_tag_q : candidate_tag;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      candidate_valid_q <= 1'b0;
-      candidate_tag_q   <= '0;
-    end else begin
-      candidate_valid_q <= !walk_active_q && (result_candidates != '0);
-      candidate_tag_q   <= candidate_tag;
-    end
-  end
-
-  assign candidate_ready = candidate_valid_q && result_candidates[candidate_tag_q];
-  assign check_now = check_valid && check_ready_q;
   assign event_room = event_count < ($clog2(EVENT_DEPTH + 1))'(EVENT_DEPTH - 1);
-  assign result_load = (!result_live || npt_rd_result_ready) && (check_now || candidate_ready) &&
-      event_room;
-  assign result_load_tag = check_now ? check_tag : candidate_tag_q;
-  assign result_load_context = check_now ? context_index_t'(check_context) : context_word;
+  assign result_load = (!result_live || npt_rd_result_ready) &&
+      (check_now || result_candidates != '0) && event_room;
+  assign result_load_tag = check_now ? check_tag : candidate_tag;
+  assign result_load_context = check_now ? check_context_q : context_q[candidate_tag];
   assign result_load_drop = ctx_quarantined[result_load_context];
-  assign result_load_pass = !result_load_drop && !zeroize_blocked[result_load_context] &&
+  assign result_load_pass = !result_load_drop && !zeroize_pending_q[result_load_context] &&
       !failed_q[result_load_tag] && (!check_now || check_match);
 
   always_ff @(posedge clk or negedge rst_n) begin
