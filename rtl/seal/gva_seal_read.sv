@@ -245,6 +245,7 @@ module gva_seal_read
   tag_t           check_tag;
   logic           check_match;
   tag_t           check_next_tag;
+  context_t       check_context;
 
   gva_seal_read_hash #(
       .NUM_TAGS    (NUM_TAGS),
@@ -297,6 +298,7 @@ module gva_seal_read
       .check_tag             (check_tag),
       .check_match           (check_match),
       .check_next_tag        (check_next_tag),
+      .check_context         (check_context),
       .hash_busy             (hash_busy)
   );
 
@@ -426,17 +428,14 @@ module gva_seal_read
   // out at once, and a pass waits until every keystream block of the record is in. The state of
   // the record in the engine's last stage is looked up a cycle ahead, from the next-state bits,
   // because the tag check arrives late in the cycle.
-  logic           check_ready_q;
-  context_index_t check_context_q;
-  tag_t           candidate_tag;
+  logic check_ready_q;
+  tag_t candidate_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_ready_q   <= 1'b0;
-      check_context_q <= '0;
+      check_ready_q <= 1'b0;
     end else begin
-      check_ready_q   <= owed_d[check_next_tag] && !aes_pending_d[check_next_tag];
-      check_context_q <= context_q[check_next_tag];
+      check_ready_q <= owed_d[check_next_tag] && !aes_pending_d[check_next_tag];
     end
   end
 
@@ -447,7 +446,7 @@ module gva_seal_read
   assign result_load = (!result_live || npt_rd_result_ready) &&
       (check_now || result_candidates != '0) && event_room;
   assign result_load_tag = check_now ? check_tag : candidate_tag;
-  assign result_load_context = check_now ? check_context_q : context_q[candidate_tag];
+  assign result_load_context = check_now ? context_index_t'(check_context) : context_q[candidate_tag];
   assign result_load_drop = ctx_quarantined[result_load_context];
   assign result_load_pass = !result_load_drop && !zeroize_pending_q[result_load_context] &&
       !failed_q[result_load_tag] && (!check_now || check_match);

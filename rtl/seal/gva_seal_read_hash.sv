@@ -64,11 +64,12 @@ module gva_seal_read_hash
     input  gva_ghash_word_t    ghash_rd_save_state,
 
     // Tag check
-    output logic                check_valid,
-    output logic [   TAG_W-1:0] check_tag,
-    output logic                check_match,
-    output logic [   TAG_W-1:0] check_next_tag,
-    output logic [NUM_TAGS-1:0] hash_busy
+    output logic                    check_valid,
+    output logic     [   TAG_W-1:0] check_tag,
+    output logic                    check_match,
+    output logic     [   TAG_W-1:0] check_next_tag,
+    output context_t                check_context,
+    output logic     [NUM_TAGS-1:0] hash_busy
 );
 
   localparam int unsigned LINE_DEPTH = 16;
@@ -518,6 +519,14 @@ module gva_seal_read_hash
   assign save_tag   = engine_tag_q[1];
   assign times_save = ghash_rd_save_valid && engine_times_q[1];
 
+  // Carry the record's context to the tag check, from the AAD word read with the block
+  context_t engine_context_q[2];
+
+  always_ff @(posedge clk) begin
+    engine_context_q[0] <= aad_context;
+    engine_context_q[1] <= engine_context_q[0];
+  end
+
   // Find the head's record among the preparations still queued, loaded or in the engine
   logic [PREP_PTR_W-1:0] prep_offset;
 
@@ -574,6 +583,7 @@ module gva_seal_read_hash
   assign check_tag = engine_tag_q[1];
   assign check_match = ghash_rd_result.match;
   assign check_next_tag = engine_tag_q[0];
+  assign check_context = engine_context_q[1];
 
   // Released tags whose lines may still be queued or whose blocks may still be in the load
   // stage or the engine, in two windows. A window ends when the queue has drained to the point
