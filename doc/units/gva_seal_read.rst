@@ -98,13 +98,15 @@ Record start
 
 A metadata line is written into the metadata store at {slot, line} in the cycle it is shown.
 The ready of the line port covers both kinds of line, so a full line queue holds metadata lines
-back too. A record start is taken only while no lookup is open and the preparation queue of the
-hash stage has room. The start stage then reads the counter and epoch line of the record's
-position and its tag line in the two cycles after the take, before the tracker can give the
-metadata slot to another group. The record index and context are written into the AAD words of
-the tag at the take, the counter goes straight into the AES job ring at its free position, and
-the expected tag and epoch are written into the record words with the tag line. The stage then
-asks ``gva_keys`` for ``LOOKUP_READ`` with the record's context and epoch. A record start
+back too. A record start is taken only while no lookup is open, the preparation queue of the
+hash stage has room and no zeroize is waiting (see Results). The start stage then reads the
+record's tag line and its counter and epoch line in the two cycles after the take, before the
+tracker can give the metadata slot to another group. The record index and context are written
+into the AAD words of the tag at the take, and the expected tag is written into the tag's
+expected-tag word with the tag line. With the counter line, the counter goes into the AES job
+ring at its free position and the epoch into the tag's epoch word. The counter line is read last,
+so it stays on the metadata store's output until the next take, and the stage asks ``gva_keys``
+for ``LOOKUP_READ`` with the record's context and the epoch from that output. A record start
 therefore takes at least 5 cycles, well inside the line cycles of a record.
 
 A good lookup takes a hold on the slot, writes H and H squared into the key words of the tag,
@@ -120,9 +122,12 @@ makes the record fail.
 Hash
 ----
 
-Data lines wait in a 16-entry queue. Their tags and last-line flags are kept in flops and their
-data in a register file. The load stage picks one block per cycle that the GHASH client takes,
-in this order:
+Data lines wait in a 16-entry queue. Their data, tags and last-line flags are kept in register
+files. The tag and last-line flag of the head line are also held in flops. The line behind the
+head is the output of the tag register file, which is read two entries ahead as the head leaves.
+A line written into the entry right behind the head is copied into flops instead, because the
+register file returns the old word for a read in the cycle of the write. The load stage picks
+one block per cycle that the GHASH client takes, in this order:
 
 #. the line at the head of the queue, when its record is ready for lines;
 #. the next preparation block: the AAD block of a record, then its L·H block.
@@ -130,7 +135,10 @@ in this order:
 A line whose record has failed or was released is dropped from the queue. A line whose record
 has not finished its preparation waits at the head, and the preparation blocks then take the
 slot. The L·H block hashes the length block from zero, and its save goes to a word of its own.
-A record takes lines once that save has landed.
+A record takes lines once that save has landed. No per-tag flag records this. A record is ready
+for lines when its lookup is no longer open and its tag is neither in the preparation queue nor
+on an L·H block in the load stage or in the engine. A failed lookup makes the record dead in the
+first cycle in which its lookup is no longer open.
 
 A line is hashed with H squared and without a save when the next line in the queue, or the line
 being written in the same cycle, is the next line of the same record. This is the engine's
@@ -144,7 +152,10 @@ the client switches back to a record it left on the block before.
 
 The last line of a record ends the hash by itself. It waits at the head until E(K,J0) is in,
 and is issued with ``last``, with H squared in place of H and with E(K,J0) xor L·H in place of
-E(K,J0), which gives the same tag as a length block would, without the extra block.
+E(K,J0), which gives the same tag as a length block would, without the extra block. The AES
+engine answers in request order and J0 is a record's first request, so E(K,J0) is in when the
+record has no AES response outstanding or is the record whose responses are arriving, whose tag
+the start stage keeps from its J0 to its last block.
 
 Results
 -------
@@ -169,17 +180,31 @@ record's read is open, and a fail ends the read, so a read counts one failure. E
 4-entry queue for a cycle in which neither the inbound stage nor the outbound stage reports an
 event of the same kind.
 
+Zeroized contexts wait in a 16-bit mask and are taken one per cycle, lowest first, and every
+owed record whose context equals the one taken fails. While the mask is not empty, no record
+start is taken, and a result formed for a record of a waiting context is a fail. A single
+zeroize is taken in the cycle after its pulse, and the link-down zeroize of every context takes
+16 cycles.
+
 A release ends the record. A record released before its result was taken is abandoned. Its
 result is withdrawn or never formed, its lines are dropped, and no event is counted. The key
 hold is given back, one per cycle and from a register, when the result is taken or the record
 is abandoned. A lookup that comes back good after the release gives its hold back at once.
+Every lookup writes its outcome, context and slot into the hold word of the tag. A record that
+settles with its lookup done, or whose lookup comes back after it settled, is marked for the
+release pick, and the pick gives back a hold only when the word shows a good lookup.
 
 A tag stays busy from its record start until its release, and after that until every AES
-response, every GHASH block, its preparation and the lookup of the record have come back and its
-hold has been given back. A released tag also stays busy until the line queue has drained past
-the point of its release, so that a line left in the queue is never taken for the tag's next
-record. Releases are gathered in two windows for this, and the newer window starts to drain when
-the older one has, so a tag waits at most for two passes of the queue.
+response and the lookup of the record have come back and its hold has been given back. A
+released tag also stays busy until the line queue has drained past the point of its release and
+every GHASH block loaded by then has left the engine, so that neither a line left in the queue
+nor a block in flight is ever taken for the tag's next record. Releases are gathered in two
+windows for this, and the newer window starts to drain when the older one has, so a tag waits at
+most for two passes of the queue. Each window keeps whether the queue has reached its mark,
+because the newer mark can be passed while the older window still waits for its blocks. A
+preparation is not covered by the windows. A release marks the queued preparations of its tag,
+which are then dropped at the head of the preparation queue, and a lookup that comes back for a
+released record queues none.
 
 Inbound engine share
 --------------------
@@ -226,9 +251,12 @@ Storage
    * - AAD words (record index, context)
      - 32 x 36 bits
      - 1 ``fakeregfile_32x46``
-   * - record words (expected tag, epoch)
-     - 32 x 160 bits
-     - 4 ``fakeregfile_32x46``
+   * - expected-tag words
+     - 32 x 128 bits
+     - 3 ``fakeregfile_32x46``
+   * - epoch words
+     - 32 x 32 bits
+     - 1 ``fakeregfile_32x46``
    * - key words (H, H squared)
      - 32 x 256 bits
      - 6 ``fakeregfile_32x46``
@@ -238,20 +266,27 @@ Storage
    * - AES job ring (tag, context, slot, salt) and its counters
      - 32 x 42 bits and 32 x 64 bits
      - 1 and 2 ``fakeregfile_32x46``
-   * - context and key slot of each good lookup, read by the hold release
-     - 32 x 5 bits
+   * - hold words (lookup outcome, context, key slot), read by the hold release
+     - 32 x 6 bits
      - 1 ``fakeregfile_32x46``
    * - line queue data
      - 16 x 128 bits
      - 3 ``fakeregfile_32x46``
+   * - line queue tags and last-line flags
+     - 16 x 6 bits
+     - 1 ``fakeregfile_32x46``
+   * - failure events (quarantine drop, context)
+     - 4 x 5 bits
+     - 1 ``fakeregfile_32x46``
 
 Flops hold only what is needed in parallel or in the same cycle: the per-tag control bits, the
-context of each tag for the zeroize check, the tags and last-line flags of the line queue, the
-preparation queue and the release windows. The record fields that stay put for a whole lookup
-and the epoch sit behind clock gates.
+context of each tag for the zeroize check, the waiting zeroize mask, the head line of the queue
+and the copy of the line behind it, the preparation queue and the release windows. The record
+fields that stay put for a whole lookup sit behind a clock gate.
 
-Flop groups of the verifier in the whole-design netlist before this layout, and the same
-registers after it in the netlist of ``gva_seal_read`` synthesized alone:
+The largest flop groups of the verifier (``u_read``) in the netlist of ``gva_seal``, before and
+after the per-tag and per-entry banks that are read once per cycle were moved into register
+files or derived from other state:
 
 .. list-table::
    :header-rows: 1
@@ -262,46 +297,42 @@ registers after it in the netlist of ``gva_seal_read`` synthesized alone:
    * - ``context_q``
      - 128
      - 128
-   * - ``u_hash.queue_tag_q``
-     - 80
-     - 80
-   * - ``u_start.lookup_counter_q``
+   * - ``u_hash.queue_tag_q``, ``u_hash.queue_last_q``
+     - 96
+     - 12 (``u_hash.head_q``, ``u_hash.next_copy_q``, line word register file)
+   * - ``u_hash.older_mask_q``, ``u_hash.newer_mask_q``
      - 64
-     - 0 (job counter register file)
-   * - ``u_hash.queue_line_q``
      - 64
-     - 16 (``queue_last_q``)
-   * - ``u_start.fetch_record_q``
-     - 43
-     - 14 (``fetch_q``, clock-gated)
+   * - ``live_q``, ``owed_q``, ``release_due_q``, ``checked_q``, ``failed_q``, ``aes_pending_q``
+     - 192
+     - 192
+   * - ``held_q``
+     - 32
+     - 0 (outcome bit in the hold register file)
+   * - ``ekj0_ready_q``
+     - 32
+     - 0 (``u_start.response_open_tag_q``, 5)
+   * - ``u_hash.hashing_q``
+     - 32
+     - 0
    * - ``u_start.lookup_epoch_q``
      - 32
-     - 32 (clock-gated)
-   * - ``slot_q``, ``release_q``
-     - 37
-     - 0 (hold register file)
-   * - ``u_hash`` ``aad_due_q``, ``times_due_q``, ``times_ready_q``, ``length_due_q``
-     - 128
-     - 20 (``prep_tag_q``)
-   * - ``match_q``, ``early_fail_q``, ``bad_q``, ``zeroized_q``, ``dead_q``
-     - 160
-     - 32 (``failed_q``)
-   * - ``live_q``, ``owed_q``, ``held_q``, ``release_due_q``, ``checked_q``,
-       ``aes_pending_q``, ``u_hash.hashing_q``
-     - 224
-     - 224
-   * - ``ekj0_ready_q``
-     - 0
-     - 32
-   * - ``u_hash`` ``older_mask_q``, ``newer_mask_q``
-     - 0
-     - 64
+     - 0 (metadata store output, epoch register file)
+   * - ``u_hash.prep_tag_q``
+     - 20
+     - 20
    * - ``u_events.entries``
      - 20
-     - 20
-   * - all of ``u_seal.u_read``
-     - 1,090
-     - 777
+     - 0 (register-file FIFO)
+   * - ``zeroize_pending_q``
+     - 0
+     - 16
+   * - ``u_hash.engine_context_q``
+     - 0
+     - 8
+   * - all of ``u_read``
+     - 778
+     - 588
 
 The GHASH clients' largest groups are their accumulators, ``acc_q`` with 256 flops in each of
 ``g_client[0]``, ``g_client[1]`` and ``g_client[2]``, then ``result_tag_q``, ``ekj0_s1`` and
@@ -329,7 +360,7 @@ Performance
    * - AES requests per record
      - 17, one per granted cycle
    * - cells (ASAP7 RVT, slow corner), without the register files
-     - 5,414, of which 777 are flip-flops, with 156 ps to spare at 1,876 ps
+     - 4,402, of which 588 are flip-flops, with 349 ps to spare at 1,876 ps
 
 The latency figures are printed by the unit testbench (``make test ONLY=seal_read``) and hold
 when the record's E(K,J0) and keystream are in when its last line arrives. With the outbound
@@ -358,9 +389,12 @@ The cell count comes from synthesis of the three modules at 1,876 ps::
 
    bash tools/synth.sh build/synth "gva_seal_read rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"
 
-With the same command and ``gva_seal`` as the top, the whole sealing unit measured 25,738 cells
-and 6,139 flip-flops with 28 ps to spare, against 27,562 cells before this layout and a plan
-budget of 16,000.
+The same command measured 5,639 cells and 778 flip-flops before the banks above were moved,
+so the verifier is 1,237 cells smaller. The flop counts of the table come from the netlist of
+``gva_seal``. With ``make synth``, ``gva_seal`` measures 20,080 cells and 3,420 flip-flops with
+0 ps to spare, against 21,226 cells and 3,610 flip-flops, 5 ps short of the clock, before the
+move and a plan budget of 16,000. The whole design measures 138,195 cells with ``make synth``,
+against 140,189 before.
 
 Verification
 ------------
@@ -379,12 +413,32 @@ outbound client on the shared result bus, and the latency. Three tests exercise 
 ``outbound_load`` runs twelve records interleaved line by line with the outbound client on every
 other GHASH slot and half of the AES engine, ``switch`` makes four records take turns line by
 line so that every block saves and restores, and ``late_fail`` fails a record by a forged last
-line and another by a zeroize after its last line has arrived. The testbench sends no inbound
-record, so it checks that ``sea_npt_verify_waiting`` stays low throughout, and the read tracker's
-throttle is not exercised here. It takes ``+seed=N`` and ``+test=NAME``.
+line and another by a zeroize after its last line has arrived. Three tests exercise the line
+queue's register files and the release windows. ``queue_words`` sends the lines of one record
+back to back while the outbound client holds every other GHASH slot, checks that more than three
+lines waited, so that the line behind the head came from the register file, and checks that only
+the line before the last is saved. It then runs records whose lines switch tag in consecutive cycles and switch
+back, with and without gaps. ``release_mid`` releases records in the middle of their lines, half
+of them just after their last line sent has gone to the engine, and takes the tag again as soon
+as it is free. ``zeroize_all`` takes the enclave link down with records of three contexts in
+mid-record, so that every context is zeroized in one pulse, and checks that all three fail and
+that records pass once the keys are loaded again. The testbench sends no inbound record, so it
+checks that ``sea_npt_verify_waiting`` stays low throughout, and the read tracker's throttle is
+not exercised here. It takes ``+seed=N`` and ``+test=NAME``.
 
 The bound checker ``gva_seal_read_sva`` asserts handshake stability, one lookup at a time and
 no record start while one is open, at most one result per record start, no record start on a
 busy tag, busy while a record is open or has AES responses or a lookup outstanding, and no pass
 before every AES response of the record has come back. It follows the lookup's tag from the
-record starts it sees, not from the design.
+record starts it sees, not from the design. It also asserts that no result passes when a zeroize
+of the record's context came after the record start and before the cycle in which the result was
+formed, because a zeroize in that cycle or in the cycle of the start is a race either way.
+
+Inside the hash stage, the checker keeps its own copy of the line queue's tags and last-line
+flags and asserts that the head line and the line behind it match it. It asserts that a data line
+goes to the engine only after the L·H save of its record, a last line only after the record's
+E(K,J0) has been written, and that every L·H block is saved two cycles after it is issued. These
+follow the two per-tag flags that the hash stage no longer keeps. It asserts that a tag is busy
+while a line queued before its release, a preparation that its release has not marked, or a
+block in the load stage or the engine belongs to it, and that no record starts while zeroized
+contexts wait to be taken.

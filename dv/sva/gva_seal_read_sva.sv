@@ -66,7 +66,8 @@ module gva_seal_read_sva
     input logic [     TAG_W-1:0] prep_tags       [PREP_DEPTH],
     input logic [PREP_DEPTH-1:0] prep_released,
     input logic [  PREP_PTR_W:0] prep_write,
-    input logic [  PREP_PTR_W:0] prep_read
+    input logic [  PREP_PTR_W:0] prep_read,
+    input logic                  zeroize_busy
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -249,6 +250,10 @@ module gva_seal_read_sva
     end
   end
 
+  // No record starts while zeroized contexts wait to be taken
+  a_no_start_in_zeroize :
+  assert property (record_fire |-> !zeroize_busy);
+
   a_pass_before_zeroize :
   assert property (offer_new && rd_npt_result.pass |->
                    !zeroized_past_q[rd_npt_result.tag[TAG_W-1:0]]);
@@ -398,5 +403,6 @@ bind gva_seal_read gva_seal_read_sva #(
     .prep_tags           (u_hash.prep_tag_q),
     .prep_released       (u_hash.prep_released_q),
     .prep_write          (u_hash.prep_write_q),
-    .prep_read           (u_hash.prep_read_q)
+    .prep_read           (u_hash.prep_read_q),
+    .zeroize_busy        (zeroize_busy)
 );
