@@ -167,9 +167,9 @@ module gva_seal_read_hash
 
   // A record takes lines once its lookup was good and its L times H is saved. A failed lookup
   // makes the record dead in the cycle after its result, when a good one has its preparation
-  // queued. The last line
-  // also waits for E(K,J0), because it ends the hash by itself. Responses come back in issue
-  // order, so E(K,J0) is in once the record has no response left or is the one being answered.
+  // queued. The last line also waits for E(K,J0), because it ends the hash by itself. Responses
+  // come back in issue order, so E(K,J0) is in once the record has no response left or is the
+  // one being answered.
   assign head_ekj0_ready = !aes_pending[head_tag] ||
       (response_open && (response_open_tag == head_tag));
   assign head_ready = head_valid && !dead[head_tag] &&

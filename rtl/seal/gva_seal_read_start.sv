@@ -124,9 +124,9 @@ module gva_seal_read_start
 
   // Take a record and read its tag line, then its counter line, which then stays on the store's
   // output for the lookup. A record is taken only while the lookup stage is idle, so both lines
-  // are read in the two cycles after the take, before
-  // the tracker can give the metadata slot to another group. The take also waits for room in
-  // the hash stage's preparation queue, which the lookup fills, and for the end of a zeroize.
+  // are read in the two cycles after the take, before the tracker can give the metadata slot to
+  // another group. The take also waits for room in the hash stage's preparation queue, which the
+  // lookup fills, and until no zeroized context waits.
   logic   fetch_valid_q;
   logic   fetch_counter_line_q;
   fetch_t fetch_q;
