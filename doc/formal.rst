@@ -244,7 +244,7 @@ The simulator checks both halves with ``gva_read_dir_final_sva``, which is bound
 Request table and completion buffer
 -----------------------------------
 
-Two parts of the read-completion property are proven on their own units: the request table (gva_np_request, with the splitter gva_np_split) and the completion buffer (gva_cpl_buf). A fourth harness proves the connections inside gva_np_track that both parts assume. Every proof below runs at 4 tags and closes by k-induction with smtbmc and Bitwuzla, so each holds at every depth.
+Two parts of the read-completion property are proven on their own units: the request table (gva_np_request, with the splitter gva_np_split) and the completion buffer (gva_cpl_buf). Two more harnesses prove, on the whole read path, the connections inside gva_np_track that both parts assume and the byte ranges of the jobs of plain reads. Every proof below runs at 4 tags and closes by k-induction with smtbmc and Bitwuzla, so each holds at every depth.
 
 .. list-table:: Request and buffer proofs
    :header-rows: 1
@@ -265,6 +265,9 @@ Two parts of the read-completion property are proven on their own units: the req
    * - ``gva_np_request_glue``
      - ``gva_read_dir``, every input free
      - the rules that the three proofs above assume about gva_np_track
+   * - ``gva_np_request_range``
+     - ``gva_read_dir`` without sealed reads
+     - every data job of a plain read covers bytes of one 256-byte block
 
 How the parts fit
 ~~~~~~~~~~~~~~~~~
@@ -306,7 +309,7 @@ The table below lists every assumption of the three unit proofs and the assertio
      - the assertions of the same names ending in ``_a`` (glue)
    * - ``job_in_block_m``, ``job_stop_aligned_m``, ``origin_page_m`` (buffer)
      - a data job covers bytes of one 256-byte block below its read's end, stops on a DW boundary unless it stops at the read's end, and the end lies within 4 KiB
-     - not proven by any part (see Open points), and covered for plain reads in part by ``sub_slot_a``, ``sub_aligned_a`` and ``range_a`` of the splitter
+     - for plain reads, the block rule by ``job_in_block_a`` (range), and the rest is not proven by any part (see Open points)
    * - origin marks (buffer)
      - the watched job carries tag bit 7, the jobs after it tag bit 6
      - none needed, because the buffer only copies the tag
@@ -398,6 +401,11 @@ The same harness proves the rules of gva_np_track that the tag-table proof assum
 
 A walker issue that is attached for a read that is not open is not excluded by this harness, because the induction step finds the walker holding a step of an inactive read. That rule needs the walker's invariants and belongs to the walker proof.
 
+Job ranges of plain reads
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gva_np_request_range`` builds gva_read_dir like the connection harness, but without sealed reads and with the one assumption that a read from the requester never crosses 4 KiB. It proves that every data job offered to the buffer starts before its stop and lies in one 256-byte block (``job_in_block_a``). The induction uses four invariants: the splitter's cursor lies below the end of its read, which is within 4 KiB, the piece of every waiting tag lies inside its block and straddles the block's middle exactly when the tag's straddle flag is set, a tag that has sent its first half straddles, and the piece read for a data job in the job register lies inside its block and straddles when the job is a half. The rule that a job stops at the read's end or on a DW boundary, and its end within 4 KiB, would need the origin of the job's read to match the tag that the piece was read for. That needs the tag table's chain invariants, because the induction step finds the last piece of a read committed while another tag of the same read still waits attached, so it is not proven here.
+
 Results
 ~~~~~~~
 
@@ -430,8 +438,13 @@ Results
      - a status completion chosen, step 10, and a data job taken by the buffer, step 18
      - PASS in 116 s
      - PASS in 9 s
+   * - ``gva_np_request_range``
+     - 24 steps (10 cycles)
+     - a data job, step 18, its first half, step 18, and its second half, step 20
+     - PASS in 19 s
+     - PASS in 8 s
 
-The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, and they vary with the load. The buffer's ``prove`` task, for example, took 4 s, 7 s and 17 s in three runs. The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s.
+The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, and they vary with the load. The buffer's ``prove`` task, for example, took 4 s, 7 s and 17 s in three runs. The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections and job ranges). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -441,7 +454,7 @@ The same rules are concurrent SVA in two checker files, bound in the ``read_dir`
 Open points
 ~~~~~~~~~~~
 
-Two rules that these proofs assume are not yet proven by any part. The rule that a piece is committed only for an open read is proven here for the connections (``split_attached_open_a`` and ``prep_commit_open_a``), and the rest of it belongs to the tag-table proof, which must show that a committed piece's read is the read its tag was issued for, and to the walker proof, which must show that the walker issues an attached sub-request only for an open read. The range rules of a data job (one 256-byte block, DW-aligned stop unless at the read's end, end within 4 KiB) depend on the piece table of gva_np_select, the splitter, the sealed walker's pieces and the halving of a piece at 128 bytes in gva_np_tags. The splitter proof covers the sub-request ranges of plain reads, and the simulator checks the job ranges. The fairness bounds of the request table (704 and 256 cycles) are inputs of the composition, which must show that the tag-table and splitter bounds fit in them. The status completions of ended reads are chosen in a fixed order of entries (lowest first), so the 256-cycle bound also assumes that lower entries do not keep ending while a higher one waits.
+Two rules that these proofs assume are not yet proven by any part. The rule that a piece is committed only for an open read is proven here for the connections (``split_attached_open_a`` and ``prep_commit_open_a``), and the rest of it belongs to the tag-table proof, which must show that a committed piece's read is the read its tag was issued for, and to the walker proof, which must show that the walker issues an attached sub-request only for an open read. The range rules of a data job are proven only in part. The block rule is proven for plain reads, and the rule that a job stops at its read's end or on a DW boundary, with that end within 4 KiB, is proven for no read. Sealed reads take their pieces from the walker, whose ranges belong to the walker proof. The splitter proof covers the sub-request ranges of plain reads, and the simulator checks the job ranges (``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page``). The fairness bounds of the request table (704 and 256 cycles) are inputs of the composition, which must show that the tag-table and splitter bounds fit in them. The status completions of ended reads are chosen in a fixed order of entries (lowest first), so the 256-cycle bound also assumes that lower entries do not keep ending while a higher one waits.
 
 Sealed path
 -----------
