@@ -404,7 +404,7 @@ A walker issue that is attached for a read that is not open is not excluded by t
 Job ranges of plain reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``gva_np_request_range`` builds gva_read_dir like the connection harness, but without sealed reads and with the one assumption that a read from the requester never crosses 4 KiB. It proves that every data job offered to the buffer starts before its stop and lies in one 256-byte block (``job_in_block_a``). The induction uses four invariants: the splitter's cursor lies below the end of its read, which is within 4 KiB, the piece of every waiting tag lies inside its block and straddles the block's middle exactly when the tag's straddle flag is set, a tag that has sent its first half straddles, and the piece read for a data job in the job register lies inside its block and straddles when the job is a half. The rule that a job stops at the read's end or on a DW boundary, and its end within 4 KiB, would need the origin of the job's read to match the tag that the piece was read for. That needs the tag table's chain invariants, because the induction step finds the last piece of a read committed while another tag of the same read still waits attached, so it is not proven here.
+``gva_np_request_range`` builds gva_read_dir like the connection harness, but without sealed reads and with the one assumption that a read from the requester never crosses 4 KiB. It proves that every data job offered to the buffer starts before its stop and lies in one 256-byte block (``job_in_block_a``). The induction uses four invariants: the splitter's cursor lies below the end of its read, which is within 4 KiB, the piece of every waiting tag lies inside its block and straddles the block's middle exactly when the tag's straddle flag is set, a tag that has sent its first half straddles, and the piece read for a data job in the job register lies inside its block and straddles when the job is a half. The rules that relate a job's stop to its read's end would need the origin of the job's read to match the tag that the piece was read for. That needs the tag table's chain invariants, because the induction step finds the last piece of a read committed while another tag of the same read still waits attached, so it is not proven here.
 
 Results
 ~~~~~~~
@@ -454,7 +454,7 @@ The same rules are concurrent SVA in two checker files, bound in the ``read_dir`
 Open points
 ~~~~~~~~~~~
 
-Two rules that these proofs assume are not yet proven by any part. The rule that a piece is committed only for an open read is proven here for the connections (``split_attached_open_a`` and ``prep_commit_open_a``), and the rest of it belongs to the tag-table proof, which must show that a committed piece's read is the read its tag was issued for, and to the walker proof, which must show that the walker issues an attached sub-request only for an open read. The range rules of a data job are proven only in part. The block rule is proven for plain reads, and the rule that a job stops at its read's end or on a DW boundary, with that end within 4 KiB, is proven for no read. Sealed reads take their pieces from the walker, whose ranges belong to the walker proof. The splitter proof covers the sub-request ranges of plain reads, and the simulator checks the job ranges (``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page``). The fairness bounds of the request table (704 and 256 cycles) are inputs of the composition, which must show that the tag-table and splitter bounds fit in them. The status completions of ended reads are chosen in a fixed order of entries (lowest first), so the 256-cycle bound also assumes that lower entries do not keep ending while a higher one waits.
+Two rules that these proofs assume are not yet proven by any part. The rule that a piece is committed only for an open read is proven here for the connections (``split_attached_open_a`` and ``prep_commit_open_a``), and the rest of it belongs to the tag-table proof, which must show that a committed piece's read is the read its tag was issued for, and to the walker proof, which must show that the walker issues an attached sub-request only for an open read. The range rules of a data job are proven only in part. The block rule (a start before the stop, both in one 256-byte block) is proven for plain reads. The rules that a job stops no later than its read's end, stops at that end or on a DW boundary, and that the end lies within 4 KiB are proven for no read. Sealed reads take their pieces from the walker, whose ranges belong to the walker proof. The splitter proof covers the sub-request ranges of plain reads, and the simulator checks the job ranges (``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page``). The fairness bounds of the request table (704 and 256 cycles) are inputs of the composition, which must show that the tag-table and splitter bounds fit in them. The status completions of ended reads are chosen in a fixed order of entries (lowest first), so the 256-cycle bound also assumes that lower entries do not keep ending while a higher one waits.
 
 Sealed path
 -----------
