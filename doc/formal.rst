@@ -444,7 +444,7 @@ Results
      - PASS in 19 s
      - PASS in 8 s
 
-The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, and they vary with the load. The buffer's ``prove`` task, for example, took 4 s, 7 s and 17 s in three runs. The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections and job ranges). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s. ``dv/formal/run.sh`` with ``FORMAL_JOBS=3``, given only these ten ``bmc`` and ``prove`` tasks, passed them all in 164 s at the load above and in 68 s at a load average of about 20 to 30, the buffer's ``bmc`` task being the longest.
+The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, and they vary with the load. The buffer's ``prove`` task, for example, took 4 s, 7 s and 17 s in three runs. The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections and job ranges). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s. ``dv/formal/run.sh`` with ``FORMAL_JOBS=3``, given only these ten ``bmc`` and ``prove`` tasks, passed them all in 164 s, and in 68 s in a later run at a load average of about 20 to 30, the buffer's ``bmc`` task being the longest.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
