@@ -22,7 +22,7 @@ cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal gva_formal_clock.v
-read_slang --top gva_np_request_glue_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_ram_sp_abstract.sv gva_read_pkg.sv gva_np_split.sv gva_np_match.sv gva_np_request.sv gva_np_intake.sv gva_np_sweep.sv gva_np_tags.sv gva_np_seal_walk.sv gva_np_select.sv gva_np_txo.sv gva_np_issue.sv gva_np_track.sv gva_cpl_buf.sv gva_read_dir.sv gva_np_request_glue_formal.sv
+read_slang --top gva_np_request_glue_formal gva_pkg.sv gva_fifo.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_ram_sp_abstract.sv gva_read_pkg.sv gva_np_split.sv gva_np_match.sv gva_np_request.sv gva_np_intake.sv gva_np_sweep.sv gva_np_tags.sv gva_np_seal_groups.sv gva_np_seal_walk.sv gva_np_select.sv gva_np_txo.sv gva_np_issue.sv gva_np_track.sv gva_cpl_buf.sv gva_read_dir.sv gva_np_request_glue_formal.sv
 prep -top gva_np_request_glue_formal
 
 [files]
@@ -39,6 +39,7 @@ gva_ram_sp_abstract.sv
 ../../rtl/np_track/gva_np_intake.sv
 ../../rtl/np_track/gva_np_sweep.sv
 ../../rtl/np_track/gva_np_tags.sv
+../../rtl/np_track/gva_np_seal_groups.sv
 ../../rtl/np_track/gva_np_seal_walk.sv
 ../../rtl/np_track/gva_np_select.sv
 ../../rtl/np_track/gva_np_txo.sv
