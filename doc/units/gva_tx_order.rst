@@ -12,7 +12,7 @@ Structure
    * - Module
      - Contents
    * - ``gva_tx_order``
-     - arbitration, credit counters, issue stage, output queue, retire tracking, interrupt register, link-down handling
+     - arbitration, credit counters, issue stage, output register, retire tracking, interrupt register, link-down handling
    * - ``gva_tx_order_posted``
      - descriptor queue (4 entries), payload ring (64 beats of 128 bits in two ``fakeregfile_64x64`` macros), split of writes above the max payload size
    * - ``gva_tx_order_np``
@@ -20,9 +20,9 @@ Structure
    * - ``gva_tx_order_pkg``
      - internal types, credit check and header formatting
 
-Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and lands in the output register or, while that is full, in a one-entry skid register in front of it. A beat is issued only when the stage, the skid register and the output register hold fewer than two beats after the beat leaving in this cycle. A pending abort beat after a link drop counts as one of them, because it takes the output register ahead of the skid register. The ready input therefore reaches the arbiter and the payload RAM's read enable, through a single gate at the end of the issue condition. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
+Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and then moves to the output register. While the output register is full and not taken, the stage holds its beat, and a held payload beat is kept on the RAM output, which holds its data between reads. A beat is issued only when the stage is empty or its beat moves on in this cycle. A pending abort beat after a link drop takes the output register ahead of the stage, which waits behind it. The next beat is picked from the queues and credits alone, and the stage's room, which follows the TX ready, enters only at the last gate of each grant and of the read enable. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
 
-The table gives the largest register groups of one instance in the whole-design netlist (``make synth``). The unit meets its share of the area plan and was left as it is, so the figures after the area work on the parser and the translation unit are the same.
+The table gives the largest register groups of one instance in the whole-design netlist (``make synth``), before and after the skid register behind the issue stage was removed.
 
 .. list-table:: Register groups of one instance, in flip-flops
    :header-rows: 1
@@ -38,7 +38,7 @@ The table gives the largest register groups of one instance in the whole-design 
      - 133
    * - skid register
      - 132
-     - 132
+     - 0
    * - output data register
      - 128
      - 128
@@ -46,10 +46,10 @@ The table gives the largest register groups of one instance in the whole-design 
      - 48
      - 48
    * - whole instance, unit synthesized alone
-     - 1,111
-     - 1,111
+     - 1,164
+     - 1,031
 
-Synthesized alone (``bash tools/synth.sh build/synth "gva_tx_order rtl/tx_order/gva_tx_order.f"``), the unit has 4,469 cells and meets 1,876 ps with 20 ps to spare.
+Synthesized alone (``make synth``, line ``gva_tx_order``), the unit has 3,826 cells and meets 1,876 ps with 10 ps to spare, against 4,292 cells and 19 ps with the skid register.
 
 Posted path
 -----------

@@ -376,14 +376,13 @@ module gva_tx_order_formal
   localparam int unsigned DescDepth = 4;
   localparam int unsigned NpDepth = 16;
   localparam int unsigned RetireDepth = 2;
-  localparam int unsigned Slots = 3;
+  localparam int unsigned Slots = 2;
 
   // Mark the watched final beat through the output path
-  // The flags follow the stage, the output FIFO, the output register and the
-  // retire FIFO exactly as the unit moves their entries.
+  // The flags follow the stage, the output register and the retire FIFO
+  // exactly as the unit moves their entries.
   logic ghost_next;
   logic ghost_stage_q;
-  logic ghost_fifo_q;
   logic ghost_out_q;
   logic [RetireDepth-1:0] ghost_retire_q;
   logic active_seen_q;
@@ -391,14 +390,11 @@ module gva_tx_order_formal
   assign ghost_next = u_dut.u_posted.entry_done && u_dut.u_posted.head.req.address[12];
 
   always_ff @(posedge clk) begin
-    ghost_stage_q <= ghost_next;
-    if (u_dut.fifo_push) begin
-      ghost_fifo_q <= ghost_stage_q;
+    if (u_dut.stage_free) begin
+      ghost_stage_q <= ghost_next;
     end
     if (u_dut.load_abort) begin
       ghost_out_q <= 1'b0;
-    end else if (u_dut.load_fifo) begin
-      ghost_out_q <= ghost_fifo_q;
     end else if (u_dut.load_landing) begin
       ghost_out_q <= ghost_stage_q;
     end
@@ -430,18 +426,12 @@ module gva_tx_order_formal
     slot_retire[0] = u_dut.out_retire_q;
     slot_ghost[0]  = ghost_out_q;
     slot_data[0]   = u_dut.out_data_q;
-    slot_valid[1]  = u_dut.fifo_valid_q;
-    slot_sop[1]    = u_dut.fifo_head.sop;
-    slot_eop[1]    = u_dut.fifo_head.eop;
-    slot_retire[1] = u_dut.fifo_head.retire;
-    slot_ghost[1]  = ghost_fifo_q;
-    slot_data[1]   = u_dut.fifo_head.data;
-    slot_valid[2]  = u_dut.landing_valid;
-    slot_sop[2]    = u_dut.stage_q.sop;
-    slot_eop[2]    = u_dut.stage_q.eop;
-    slot_retire[2] = u_dut.stage_q.retire;
-    slot_ghost[2]  = ghost_stage_q;
-    slot_data[2]   = u_dut.landing.data;
+    slot_valid[1]  = u_dut.landing_valid;
+    slot_sop[1]    = u_dut.stage_q.sop;
+    slot_eop[1]    = u_dut.stage_q.eop;
+    slot_retire[1] = u_dut.stage_q.retire;
+    slot_ghost[1]  = ghost_stage_q;
+    slot_data[1]   = u_dut.landing.data;
   end
 
   // Decode the header of each slot
@@ -677,9 +667,6 @@ module gva_tx_order_formal
 
       // Output path
       stage_ram_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.from_ram) || !u_dut.stage_q.sop);
-      skid_behind_a : assert (!u_dut.fifo_valid_q || u_dut.out_valid_q);
-      out_room_a : assert (2'(u_dut.fifo_valid_q) + 2'(u_dut.out_valid_q) +
-          2'(u_dut.stage_valid_q) + 2'(u_dut.abort_pending_q) <= 2'd2);
       retire_beats_a : assert (3'(retire_count) == retire_beats);
       retire_one_a : assert (retire_count <= 2'd1);
       stage_retire_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.retire) ||

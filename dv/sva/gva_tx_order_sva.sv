@@ -50,8 +50,8 @@ module gva_tx_order_sva
     input logic           [              4:0] np_count,
     input logic           [              1:0] out_count,
     input logic                               stage_valid,
-    input logic                               fifo_push,
-    input logic           [              1:0] fifo_count,
+    input logic                               stage_held,
+    input logic           [       DATA_W+3:0] stage_landing,
     input logic                               retire_push,
     input logic                               retire_room
 );
@@ -135,7 +135,9 @@ module gva_tx_order_sva
   // A granted piece is charged its whole need
   posted_charge_a :
   assert property (@(posedge clk) disable iff (!rst_n || link_down) grant_posted |=>
-                   consumed_pd == $past(consumed_pd + posted_need));
+                   consumed_pd == $past(
+      consumed_pd + posted_need
+  ));
 
   np_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_np |-> header_fits(
@@ -216,8 +218,9 @@ module gva_tx_order_sva
       link_down
   ) |-> np_count == 5'd0 && posted_desc_count == 3'd0);
 
-  fifo_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_count == 2'd0);
+  // A beat held in the issue stage keeps its flags and data, the RAM payload included
+  stage_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_held |=> $stable(stage_landing));
 
   retire_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> retire_room);
@@ -225,55 +228,55 @@ module gva_tx_order_sva
 endmodule
 
 bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .link_down          (link_down),
-    .txo_seal_ready     (txo_seal_ready),
-    .txo_npt_ready      (txo_npt_ready),
-    .txo_cpb_ready      (txo_cpb_ready),
-    .txo_rxp_cpl_ready  (txo_rxp_cpl_ready),
-    .txo_svc_cpl_ready  (txo_svc_cpl_ready),
-    .txo_svc_irq_ready  (txo_svc_irq_ready),
-    .seal_txo_valid     (seal_txo_valid),
-    .seal_txo_beat      (seal_txo_beat),
-    .seal_txo_desc      (seal_txo_desc),
-    .txo_ctl_valid      (txo_ctl_valid),
-    .txo_ctl_beat       (txo_ctl_beat),
-    .txo_ctl_nullify    (txo_ctl_nullify),
-    .ctl_txo_ready      (ctl_txo_ready),
-    .txo_ctl_irq_valid  (txo_ctl_irq_valid),
-    .txo_ctl_irq_vector (txo_ctl_irq_vector),
-    .ctl_txo_irq_ready  (ctl_txo_irq_ready),
-    .ctl_txo_credit     (ctl_txo_credit),
-    .txo_pnum_done      (txo_pnum_done),
-    .pnum_issued        (pnum_issued),
-    .grant_posted       (grant_posted),
-    .grant_np           (grant_np),
-    .grant_cpb          (grant_cpb),
-    .grant_rxp          (grant_rxp),
-    .grant_svc          (grant_svc),
-    .posted_length      (posted_head_req.length_dw),
-    .cpb_hdr            (cpb_txo_desc.hdr),
-    .rxp_hdr            (rxp_txo_cpl.hdr),
-    .svc_hdr            (svc_txo_cpl.hdr),
-    .consumed_ph        (consumed_ph_q),
-    .consumed_pd        (consumed_pd_q),
-    .consumed_nph       (consumed_nph_q),
-    .consumed_cplh      (consumed_cplh_q),
-    .consumed_cpld      (consumed_cpld_q),
-    .np_stamp           (np_head_stamp),
-    .cpb_stamp          (cpb_txo_desc.stamp),
-    .rxp_stamp          (rxp_txo_cpl.stamp),
-    .svc_stamp          (svc_txo_cpl.stamp),
-    .irq_take           (irq_take),
-    .irq_stamp          (svc_txo_irq.stamp),
-    .posted_desc_count  (posted_desc_count),
-    .posted_data_count  (posted_data_count),
-    .np_count           (np_count),
-    .out_count          (out_count),
-    .stage_valid        (stage_valid_q),
-    .fifo_push          (fifo_push),
-    .fifo_count         (fifo_count),
-    .retire_push        (issue_posted_data && posted_data_eop && !link_down),
-    .retire_room        (u_retire_fifo.push_ready)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .link_down         (link_down),
+    .txo_seal_ready    (txo_seal_ready),
+    .txo_npt_ready     (txo_npt_ready),
+    .txo_cpb_ready     (txo_cpb_ready),
+    .txo_rxp_cpl_ready (txo_rxp_cpl_ready),
+    .txo_svc_cpl_ready (txo_svc_cpl_ready),
+    .txo_svc_irq_ready (txo_svc_irq_ready),
+    .seal_txo_valid    (seal_txo_valid),
+    .seal_txo_beat     (seal_txo_beat),
+    .seal_txo_desc     (seal_txo_desc),
+    .txo_ctl_valid     (txo_ctl_valid),
+    .txo_ctl_beat      (txo_ctl_beat),
+    .txo_ctl_nullify   (txo_ctl_nullify),
+    .ctl_txo_ready     (ctl_txo_ready),
+    .txo_ctl_irq_valid (txo_ctl_irq_valid),
+    .txo_ctl_irq_vector(txo_ctl_irq_vector),
+    .ctl_txo_irq_ready (ctl_txo_irq_ready),
+    .ctl_txo_credit    (ctl_txo_credit),
+    .txo_pnum_done     (txo_pnum_done),
+    .pnum_issued       (pnum_issued),
+    .grant_posted      (grant_posted),
+    .grant_np          (grant_np),
+    .grant_cpb         (grant_cpb),
+    .grant_rxp         (grant_rxp),
+    .grant_svc         (grant_svc),
+    .posted_length     (posted_head_req.length_dw),
+    .cpb_hdr           (cpb_txo_desc.hdr),
+    .rxp_hdr           (rxp_txo_cpl.hdr),
+    .svc_hdr           (svc_txo_cpl.hdr),
+    .consumed_ph       (consumed_ph_q),
+    .consumed_pd       (consumed_pd_q),
+    .consumed_nph      (consumed_nph_q),
+    .consumed_cplh     (consumed_cplh_q),
+    .consumed_cpld     (consumed_cpld_q),
+    .np_stamp          (np_head_stamp),
+    .cpb_stamp         (cpb_txo_desc.stamp),
+    .rxp_stamp         (rxp_txo_cpl.stamp),
+    .svc_stamp         (svc_txo_cpl.stamp),
+    .irq_take          (irq_take),
+    .irq_stamp         (svc_txo_irq.stamp),
+    .posted_desc_count (posted_desc_count),
+    .posted_data_count (posted_data_count),
+    .np_count          (np_count),
+    .out_count         (2'(out_valid_q)),
+    .stage_valid       (stage_valid_q),
+    .stage_held        (stage_valid_q && !stage_free && !link_down),
+    .stage_landing     (landing),
+    .retire_push       (issue_posted_data && posted_data_eop && !link_down),
+    .retire_room       (u_retire_fifo.push_ready)
 );

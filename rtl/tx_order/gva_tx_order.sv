@@ -287,13 +287,22 @@ module gva_tx_order
   cpl_source_e local_source_q;
   logic [1:0] local_beat_q;
   logic [1:0] local_beats_q;
-  logic [1:0] out_count;
   logic out_fire;
   logic abort_pending_q;
   logic stage_valid_q;
+  logic stage_free;
   gva_txo_stage_t stage_q;
   gva_txo_stage_t stage_next;
   logic issue_room;
+  logic pick;
+  logic pick_posted;
+  logic pick_np;
+  logic pick_cpb;
+  logic pick_rxp;
+  logic pick_svc;
+  logic pick_posted_data;
+  logic pick_cpb_data;
+  logic pick_local_data;
   logic grant;
   logic grant_cpb;
   logic grant_rxp;
@@ -309,62 +318,71 @@ module gva_tx_order
   logic [2*DATA_W-1:0] stream_payload;
   logic [1:0] local_grant_beats;
 
-  // The beat leaving in this cycle frees its slot, so a full-rate stream needs only two slots.
-  // A pending abort beat takes the output register ahead of the skid entry, so it counts as a
-  // beat, or a link that comes back up before the abort has left overruns the skid entry.
-  assign issue_room = active_q && !link_down &&
-      ({1'b0, out_count} + 3'(stage_valid_q) + 3'(abort_pending_q) - 3'(out_fire) <
-      3'(OutSlots));
-  assign grant = issue_room && (stream_q == STREAM_NONE) && class_any;
-  assign grant_posted = grant && (class_pick == CLASS_POSTED);
-  assign grant_np = grant && (class_pick == CLASS_NP);
-  assign grant_cpb = grant && (class_pick == CLASS_CPL) && (cpl_pick == CPL_CPB);
-  assign grant_rxp = grant && (class_pick == CLASS_CPL) && (cpl_pick == CPL_RXP);
-  assign grant_svc = grant && (class_pick == CLASS_CPL) && (cpl_pick == CPL_SVC);
-  assign issue_posted_data = issue_room && (stream_q == STREAM_POSTED) && posted_data_valid;
-  assign issue_cpb_data = issue_room && (stream_q == STREAM_CPB) && cpb_txo_valid;
-  assign issue_local_data = issue_room && (stream_q == STREAM_LOCAL);
-  assign local_cpl = grant_rxp ? rxp_txo_cpl : svc_txo_cpl;
+  // Issue into a free stage, or into one whose beat moves to the output register in this cycle
+  assign issue_room = active_q && !link_down && stage_free;
+
+  // Pick the next beat apart from the room, which arrives late with the TX ready
+  assign pick = (stream_q == STREAM_NONE) && class_any;
+  assign pick_posted = pick && (class_pick == CLASS_POSTED);
+  assign pick_np = pick && (class_pick == CLASS_NP);
+  assign pick_cpb = pick && (class_pick == CLASS_CPL) && (cpl_pick == CPL_CPB);
+  assign pick_rxp = pick && (class_pick == CLASS_CPL) && (cpl_pick == CPL_RXP);
+  assign pick_svc = pick && (class_pick == CLASS_CPL) && (cpl_pick == CPL_SVC);
+  assign pick_posted_data = (stream_q == STREAM_POSTED) && posted_data_valid;
+  assign pick_cpb_data = (stream_q == STREAM_CPB) && cpb_txo_valid;
+  assign pick_local_data = (stream_q == STREAM_LOCAL);
+
+  assign grant = issue_room && pick;
+  assign grant_posted = issue_room && pick_posted;
+  assign grant_np = issue_room && pick_np;
+  assign grant_cpb = issue_room && pick_cpb;
+  assign grant_rxp = issue_room && pick_rxp;
+  assign grant_svc = issue_room && pick_svc;
+  assign issue_posted_data = issue_room && pick_posted_data;
+  assign issue_cpb_data = issue_room && pick_cpb_data;
+  assign issue_local_data = issue_room && pick_local_data;
+  assign local_cpl = pick_rxp ? rxp_txo_cpl : svc_txo_cpl;
   assign local_grant_beats = local_beats(local_cpl.hdr);
   assign stream_cpl = (local_source_q == CPL_RXP) ? rxp_txo_cpl : svc_txo_cpl;
   assign stream_payload = local_payload(stream_cpl);
   assign local_done = issue_local_data && (local_beat_q == local_beats_q);
 
   // Input handshakes of the completion sources
-  assign txo_cpb_ready = active_q && (link_down || cpb_drop_q || grant_cpb || issue_cpb_data);
+  assign txo_cpb_ready = active_q && (link_down || cpb_drop_q ||
+      (issue_room && (pick_cpb || pick_cpb_data)));
   assign txo_rxp_cpl_ready = active_q && (link_down ||
       (grant_rxp && local_grant_beats == 2'd0) || (local_done && local_source_q == CPL_RXP));
   assign txo_svc_cpl_ready = active_q && (link_down ||
       (grant_svc && local_grant_beats == 2'd0) || (local_done && local_source_q == CPL_SVC));
 
-  // Build the issued beat
+  // Build the picked beat, which the stage takes only when it is issued
   always_comb begin
     stage_next = '0;
-    if (grant_posted) begin
+    if (pick_posted) begin
       stage_next.sop  = 1'b1;
       stage_next.data = request_header(posted_head_req, 1'b1, bdf_q);
-    end else if (grant_np) begin
+    end else if (pick_np) begin
       stage_next.sop  = 1'b1;
       stage_next.eop  = 1'b1;
       stage_next.data = request_header(np_head_req, 1'b0, bdf_q);
-    end else if (grant_cpb) begin
+    end else if (pick_cpb) begin
       stage_next.sop  = 1'b1;
       stage_next.eop  = cpb_txo_beat.eop;
       stage_next.data = completion_header(cpb_txo_desc.hdr, bdf_q);
-    end else if (grant_rxp || grant_svc) begin
+    end else if (pick_rxp || pick_svc) begin
       stage_next.sop  = 1'b1;
       stage_next.eop  = (local_grant_beats == 2'd0);
       stage_next.data = completion_header(local_cpl.hdr, bdf_q);
-    end else if (issue_posted_data) begin
+    end else if (pick_posted_data) begin
       stage_next.from_ram = 1'b1;
       stage_next.eop      = posted_data_eop;
       stage_next.nullify  = posted_data_eop && posted_data_nullify;
       stage_next.retire   = posted_data_eop;
-    end else if (issue_cpb_data) begin
+    end else if (pick_cpb_data) begin
       stage_next.eop     = cpb_txo_beat.eop;
       stage_next.nullify = cpb_txo_beat.eop && cpb_txo_beat.nullify;
       stage_next.data    = cpb_txo_beat.data;
-    end else if (issue_local_data) begin
+    end else if (pick_local_data) begin
       stage_next.eop = (local_beat_q == local_beats_q);
       stage_next.data = (local_beat_q == 2'd1) ? stream_payload[DATA_W-1:0] :
           stream_payload[2*DATA_W-1:DATA_W];
@@ -385,7 +403,8 @@ module gva_tx_order
       stream_q      <= STREAM_NONE;
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= grant || issue_posted_data || issue_cpb_data || issue_local_data;
+      stage_valid_q <= grant || issue_posted_data || issue_cpb_data || issue_local_data
+          || (stage_valid_q && !stage_free);
       if (grant) begin
         class_last_q <= class_pick;
       end
@@ -414,11 +433,13 @@ module gva_tx_order
     end
   end
 
-  // Load the issue stage every cycle
-  // The stage has no hold enable because stage_valid_q qualifies it, and a
-  // hold mux would cost a cell per bit.
+  // Load the issue stage whenever it is free
+  // A held posted data beat keeps only its flags here. Its payload stays on the RAM output,
+  // because the RAM holds its data between reads and no read is issued while the stage is held.
   always_ff @(posedge clk) begin
-    stage_q <= stage_next;
+    if (stage_free) begin
+      stage_q <= stage_next;
+    end
   end
 
   // Completion stream framing, so that a flushed TLP is discarded to its end
@@ -477,9 +498,8 @@ module gva_tx_order
     end
   end
 
-  // Output skid entry, which takes the landing beat while the output register is full
+  // Output register, loaded from the issue stage
   gva_txo_out_t landing;
-  gva_txo_out_t fifo_head;
   logic out_sop_q;
   logic out_eop_q;
   logic out_nullify_q;
@@ -487,18 +507,11 @@ module gva_tx_order
   logic [DATA_W-1:0] out_data_q;
   logic [DATA_W-1:0] out_data_next;
   logic landing_valid;
-  logic fifo_valid;
-  logic fifo_push;
-  logic fifo_pop;
-  logic [1:0] fifo_count;
-  logic fifo_valid_q;
-  logic fifo_clk;
   logic out_valid_q;
   logic out_free;
   logic out_load;
   logic tx_open_q;
   logic load_abort;
-  logic load_fifo;
   logic load_landing;
 
   assign landing_valid = stage_valid_q && !link_down;
@@ -510,40 +523,13 @@ module gva_tx_order
     landing.data    = stage_q.from_ram ? posted_ram_data : stage_q.data;
   end
 
+  // A pending abort beat takes the output register ahead of the stage, which waits behind it
   assign out_fire = out_valid_q && ctl_txo_ready;
   assign out_free = !out_valid_q || out_fire;
   assign load_abort = out_free && abort_pending_q;
-  assign load_fifo = out_free && !abort_pending_q && !link_down && fifo_valid;
-  assign load_landing = out_free && !abort_pending_q && !fifo_valid && landing_valid;
-  assign out_load = load_abort || load_fifo || load_landing;
-  assign fifo_pop = load_fifo;
-  assign fifo_push = landing_valid && !load_landing;
-  assign fifo_valid = fifo_valid_q;
-  assign fifo_count = {1'b0, fifo_valid_q};
-  assign out_count = fifo_count + 2'(out_valid_q);
-
-  // Skid state, where room is guaranteed by the issue slot count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fifo_valid_q <= 1'b0;
-    end else if (link_down) begin
-      fifo_valid_q <= 1'b0;
-    end else if (fifo_push != fifo_pop) begin
-      fifo_valid_q <= fifo_push;
-    end
-  end
-
-  // Skid entry on a gated clock
-  gva_clock_gate u_fifo_clock_gate (
-      .clk        (clk),
-      .enable     (fifo_push),
-      .test_enable(1'b0),
-      .clk_gated  (fifo_clk)
-  );
-
-  always_ff @(posedge fifo_clk) begin
-    fifo_head <= landing;
-  end
+  assign load_landing = out_free && !abort_pending_q && landing_valid;
+  assign out_load = load_abort || load_landing;
+  assign stage_free = !stage_valid_q || (out_free && !abort_pending_q);
 
   // Output register control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -560,12 +546,6 @@ module gva_tx_order
         out_eop_q     <= 1'b1;
         out_nullify_q <= 1'b1;
         out_retire_q  <= 1'b0;
-      end else if (load_fifo) begin
-        out_valid_q   <= 1'b1;
-        out_sop_q     <= fifo_head.sop;
-        out_eop_q     <= fifo_head.eop;
-        out_nullify_q <= fifo_head.nullify;
-        out_retire_q  <= fifo_head.retire;
       end else if (load_landing) begin
         out_valid_q   <= 1'b1;
         out_sop_q     <= landing.sop;
@@ -584,7 +564,7 @@ module gva_tx_order
   // Output data on a gated clock
   logic out_clk;
 
-  assign out_data_next = load_abort ? '0 : load_fifo ? fifo_head.data : landing.data;
+  assign out_data_next = load_abort ? '0 : landing.data;
 
   gva_clock_gate u_out_clock_gate (
       .clk        (clk),
