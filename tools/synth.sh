@@ -54,7 +54,7 @@ for entry in "${units[@]}"; do
   # The hints carry the stages and the clock gates that synthesis put in
   [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--hints "$out/$top.stages")
 
-  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" "${gating[@]}" "${rules[@]}" --sdc syn/gva.sdc --same-polarity --threads "${SYNTH_THREADS:-$(nproc)}" \
+  if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" "${gating[@]}" "${rules[@]}" --sdc syn/gva.sdc --threads "${SYNTH_THREADS:-$(nproc)}" \
     ${stages[@]+"${stages[@]}"} -o "$out/$top.v" "${args[@]}" >"$out/$top.log" 2>&1; then
     echo "synth: $top failed, see $out/$top.log"
     status=1
