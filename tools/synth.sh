@@ -18,7 +18,8 @@ rules=(--keep-macros)
 common=(rtl/common/gva_pkg.sv rtl/common/gva_fifo.sv rtl/common/gva_fifo_ram.sv rtl/common/gva_ram_1r1w.sv
   rtl/common/gva_ram_sp.sv rtl/common/gva_reset_sync.sv rtl/common/gva_clock_gate.sv)
 
-# Units: top and file list
+# Units: top and file list, with -G words for parameters of the top
+# An entry named top@label is a second build of top, reported and written under that label.
 units=(
   "gva_aes_ctr rtl/aes/gva_aes_ctr.f"
   "gva_ghash rtl/ghash/gva_ghash.f"
@@ -26,6 +27,7 @@ units=(
   "gva_xlate rtl/xlate/gva_xlate.f"
   "gva_tx_order rtl/tx_order/gva_tx_order.f"
   "gva_read_dir rtl/np_track/gva_np_track.f rtl/cpl_buf/gva_cpl_buf.f"
+  "gva_read_dir@sealed -GSEALED_READS=1 rtl/np_track/gva_np_track.f rtl/cpl_buf/gva_cpl_buf.f"
   "gva_svc rtl/seal/gva_seal_pkg.sv rtl/svc/gva_svc.f"
   "gva_keys rtl/seal/gva_seal_pkg.sv rtl/aes/gva_aes_ctr.f rtl/keys/gva_keys.f"
   "gva_seal rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"
@@ -37,36 +39,39 @@ report=$out/report.txt
 : >"$report"
 status=0
 for entry in "${units[@]}"; do
-  read -r top lists <<<"$entry"
+  read -r name lists <<<"$entry"
+  top=${name%%@*}
   args=()
   for list in $lists; do
-    [ -f "$list" ] || { echo "synth: $top: file list $list is missing"; status=1; continue 2; }
+    case "$list" in
+      -G*) args+=("$list"); continue ;;
+    esac
+    [ -f "$list" ] || { echo "synth: $name: file list $list is missing"; status=1; continue 2; }
     case "$list" in
       *.sv) args+=("$list") ;;
       *) args+=(-f "$list") ;;
     esac
   done
   [ "$top" = gva_bridge ] || args=("${common[@]}" "${args[@]}")
-  echo "synth: $top"
+  echo "synth: $name"
 
-  # Keep the inner stages for the equivalence check when asked
+  # Keep the inner stages and the clock gates' hints for the equivalence check when asked
   stages=()
-  # The hints carry the stages and the clock gates that synthesis put in
-  [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--hints "$out/$top.stages")
+  [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--hints "$out/$name.stages")
 
   if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" "${gating[@]}" "${rules[@]}" --sdc syn/gva.sdc --threads "${SYNTH_THREADS:-$(nproc)}" \
-    ${stages[@]+"${stages[@]}"} -o "$out/$top.v" "${args[@]}" >"$out/$top.log" 2>&1; then
-    echo "synth: $top failed, see $out/$top.log"
+    ${stages[@]+"${stages[@]}"} -o "$out/$name.v" "${args[@]}" >"$out/$name.log" 2>&1; then
+    echo "synth: $name failed, see $out/$name.log"
     status=1
     continue
   fi
-  line=$(grep -E '\[FLOW-040\]' "$out/$top.log" || true)
-  [ -n "$line" ] || { echo "synth: $top: no result line in the log"; status=1; continue; }
+  line=$(grep -E '\[FLOW-040\]' "$out/$name.log" || true)
+  [ -n "$line" ] || { echo "synth: $name: no result line in the log"; status=1; continue; }
   cells=$(sed -E 's/.*FLOW-040\] ([0-9]+) cells.*/\1/' <<<"$line")
   slack=$(sed -E 's/.* ([-0-9]+) ps to spare.*/\1/; s/.*missed by ([0-9]+) ps.*/-\1/' <<<"$line")
-  path=$(grep -E '\[FLOW-046\]' "$out/$top.log" | sed -E 's/.*runs from (.*); report_estimate.*/\1/' || true)
-  flops=$(grep -cE '^\s*DFF[A-Za-z0-9]*_ASAP7' "$out/$top.v" || true)
-  printf '%-14s %8s cells %7s flops  slack %s ps  worst path %s\n' "$top" "$cells" "$flops" "$slack" \
+  path=$(grep -E '\[FLOW-046\]' "$out/$name.log" | sed -E 's/.*runs from (.*); report_estimate.*/\1/' || true)
+  flops=$(grep -cE '^\s*DFF[A-Za-z0-9]*_ASAP7' "$out/$name.v" || true)
+  printf '%-20s %8s cells %7s flops  slack %s ps  worst path %s\n' "$name" "$cells" "$flops" "$slack" \
     "${path:-not reported}" |
     tee -a "$report"
 done
