@@ -152,3 +152,33 @@ The plan was changed to move the anti-replay state and the event counters into r
      - Counter k holds 10 with 2 pending. The update pipeline takes the pending 2, and a register read in the next cycle returns 10, between two reads of 12.
      - A register read adds the stored count, the pending count and any increment of the same counter still in the update pipeline.
      - The ``svc`` unit test (a counter read in every cycle of its updates, events on every counter in every cycle against an independent count, reset in mid-update and the first access after the sweep) with the never-decrease assertion of ``gva_svc_sva``, and ``top_counter_monotonic`` (a counter read in every cycle while its events occur and clears arrive).
+
+Review of the third area round
+------------------------------
+
+The plan was changed again to cut area in gva_seal, the read paths and gva_keys: per-tag fields of the read tracker in register files with a timeout sweep, a short pairing key for the hold buffers, register-file banks in the outbound stage and the sealed-read verifier, and swept grace timers. A reviewer with only the requirements and the changed plan worked cases through it, and each fault below changed the plan.
+
+.. list-table:: Faults found in the plan of the third area round
+   :header-rows: 1
+   :widths: 5 9 34 28 24
+
+   * - #
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - U1
+     - high
+     - Context 1 has records 5 and 21 open under a short key of context and four low index bits. Record 21's data matches record 5's buffer. Keeping keys unique holds record 21's data at the head of the host posted stream with record 5's metadata behind it until the hold timeout, and dropping it loses the record.
+     - The short key is dropped. The inbound table keeps its exact compare of context and full record index in flops.
+     - ``top_sealed_in_index_pairs`` (two open records of one context whose indexes differ by 16, 64 and 256, data pieces interleaved and metadata last, each pair authentic and with either tag forged, and groups of four).
+   * - U2
+     - high
+     - The timeout sweep reads tag 9 as valid and expired in cycle s and acts in s+2. The host link goes down in s+1, the flush aborts tag 9's request, and the sweep aborts it a second time. Or a read is issued onto the index in the cycle of the sweep's read, and the new read is aborted at once.
+     - The sweep acts only if the tag is still valid in its flop and its index was not issued, ended or flushed since the read, and otherwise skips it until the next pass. The grace sweep of gva_keys follows the same rule against rollover and zeroize.
+     - The ``read_dir`` and ``read_sealed`` unit tests (a link down, a last completion and a new issue at every offset from -3 to +3 cycles around the sweep's visit of the same tag), the ``keys`` unit test (rollover and zeroize at every offset from -3 to +3 cycles around the grace sweep's read of the context, and lookups in every cycle of a grace end), ``top_read_end_race`` (a read ended by a link down, its last completion or its timeout at 40 consecutive offsets from a new read's issue), ``top_sealed_grace_edge`` (zeroize and a second rollover at 20 consecutive offsets around the end of grace), the sweep assertions of ``gva_np_track_sva`` and ``gva_keys_sva`` in every test, and the tag-table part of the read-completion proof (see the formal notes).
+   * - U3
+     - medium
+     - The listed structural changes remove about 1,400 to 2,400 register bits, an estimated 3,000 to 8,000 cells, against a gap of 10,189 cells, and the rest was left to an optional synthesis setting.
+     - Enable banks go behind clock gates, by the wrapper in the RTL or by synthesis, whichever the equivalence check and the layout accept. Synthesis gates them with the library's clock gate, and the equivalence check reads its hints.
+     - ``make synth`` (whole design), ``make pnr`` (layout at both corners with the clock-gating checks, and the equivalence proofs of the synthesized and routed netlists) and ``make gates``.
