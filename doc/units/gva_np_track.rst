@@ -71,6 +71,8 @@ A completion header is checked in the cycle after it is taken, when the range, p
 - With status SC, it carries data, its lower address equals the next expected byte, and its byte count equals the bytes still missing from the sub-request.
 - With status SC, it either ends the sub-request with a length that covers exactly the remaining bytes, or it ends on a 64-byte boundary.
 
+A header taken before the sweep's visit that expires its tag is therefore checked while the tag is open, and the sweep leaves the tag until the completion's last line is written (see Completion timeout). A header taken in the cycle of that visit or later is unexpected.
+
 Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` and puts the raw header on ``npt_completer_error``. Both are driven in the check cycle, from the header register of the check stage, and are registered by the receiver. A completion with status CA ends the read with CA, and any other non-SC status ends it with UR. Both count ``CPL_ERROR`` on the requester side. The remaining sub-requests of an ended read stay tracked but detached, and their tags are released when their data is complete or they time out. Their data is written but never read.
 
 Completion timeout
@@ -85,10 +87,13 @@ The visit checks the flops again and skips the tag in these cases, leaving it fo
 - The tag is no longer timing, because its data has arrived, it was expired by a completer link down or it was released since the read.
 - Its entry was written in the cycle of the read, by the issue or reissue of a sub-request on the index or by the start of a rest. The read then returned the old entry.
 - A link goes down in the cycle of the visit. The link-down handling ends the read.
+- A header with the tag's index is in its check cycle after it was taken while the tag was timing, or a data completion accepted for the tag has not yet had its last line written. Expiring the tag then would drop data whose header was already matched, without a count. The tag keeps timing, so it expires at the first visit after the data is written if the sub-request is still incomplete.
+
+The tag table tracks the completion being received with one entry (valid flag and tag), set when a data completion is accepted and cleared when its last line is written or the next header is taken. One entry is enough because the intake takes the next header only after the last data beat of the one before, and the clear by the next header keeps a completion without data beats from holding its tag.
 
 A tag that needs a new generation after generation 7 goes to REST_ENTER when it is released. The sweep's next visit of the tag writes the count as the start of the rest and moves the tag to REST, and a later visit frees it with generation 0 once the rest has lasted more than the timeout. The start of a rest waits for the next pass when an issue writes the register file in the same cycle.
 
-A sub-request therefore times out more than the set timeout after its issue, and at most 2 us (one tick for the strict compare and one for the position of the issue between ticks) plus one pass of the pointer (32 cycles) plus the cycles in which the end port was taken later. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 55 to 86 cycles after their sub-request (``make test ONLY=read_dir``), inside the 50 + 2 + 48 cycles that the interface allows.
+A sub-request therefore times out more than the set timeout after its issue, and at most 2 us (one tick for the strict compare and one for the position of the issue between ticks) plus one pass of the pointer (32 cycles) plus the cycles in which the end port was taken later, plus one pass for every visit that skipped the tag because a completion with its index was being checked or written. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 55 to 86 cycles after their sub-request (``make test ONLY=read_dir``), inside the 50 + 2 + 48 cycles that the interface allows.
 
 Link events
 -----------
@@ -373,9 +378,9 @@ Design decisions
 Verification
 ------------
 
-Both read-path testbenches end with races against the timeout sweep (phase ``sweep races``). A race pauses the model, holds the microsecond tick, brings a 16-byte read to the age of the timeout and gives the last tick right before the sweep's visit of its tag. A completer link down, the read's only completion, or the issue of a new read on the same index after the old issue time there has aged, then lands at every offset from three cycles before to three cycles after the visit. Each read must get exactly one final completion, the link-down races must end in a Completer Abort, and the new read must not time out. The sealed testbench runs the races with plain reads in the build with sealed reads. In a trial with the stale-read check of the sweep removed, the new read issued one cycle before the visit was ended at once in ``tb_gva_read_dir``, and the random phases of both testbenches failed too.
+Both read-path testbenches end with races against the timeout sweep (phase ``sweep races``). A race pauses the model, holds the microsecond tick, brings a 16-byte read to the age of the timeout and gives the last tick right before the sweep's visit of its tag. A completer link down, the read's only completion, or the issue of a new read on the same index after the old issue time there has aged, then lands at every offset from three cycles before to three cycles after the visit. The completion comes twice: a 16-byte one whose header is checked at the offset, and a 64-byte one (four data beats) whose header is taken at the offset. Each read must get exactly one final completion, the link-down races must end in a Completer Abort, and the new read must not time out. A completion whose header is taken before the visit must be forwarded, and one taken in the cycle of the visit or later must end the read with a Completer Abort and count ``UNEXPECTED_CPL`` once. Without the sweep's skip of a tag whose completion is being received, the 16-byte completion checked one cycle before or in the cycle of the visit, and the 64-byte completion at all three offsets before it, ended in a Completer Abort with no count, and the checker's assertion on accepted completions (below) also failed twice in the requester link-down phase (``make test ONLY='^read_dir\.s1$'``). The sealed testbench runs the races with plain reads in the build with sealed reads. In a trial with the stale-read check of the sweep removed, the new read issued one cycle before the visit was ended at once in ``tb_gva_read_dir``, and the random phases of both testbenches failed too.
 
-The tracker's checker counts microsecond ticks per tag and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired or a rest ends only after more than the timeout, and that no tag waits for data more than four passes past its timeout. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
+The tracker's checker counts microsecond ticks per tag and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag waits for data more than four passes past its timeout. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
 The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first.
 

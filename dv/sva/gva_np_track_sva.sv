@@ -393,6 +393,7 @@ module gva_np_track_sva
   tag_t        link_q           [NUM_TAGS];
   logic        stale_q;
   tag_t        select_tag_q;
+  logic        accepted_q       [NUM_TAGS];
 
   always_comb begin
     if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
@@ -411,6 +412,9 @@ module gva_np_track_sva
         late_q[t]  <= 0;
       end
       stale_q <= 1'b0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        accepted_q[t] <= 1'b0;
+      end
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         if ((issue || reissue) && (32'(issue_tag) == t)) begin
@@ -427,6 +431,14 @@ module gva_np_track_sva
         end
       end
       stale_q <= stamp_write && (stamp_tag == sweep_read_tag);
+
+      // Accepted data completions whose last line is not yet written
+      if (write_commit) begin
+        accepted_q[write_slot] <= 1'b0;
+      end
+      if (cpl_accept_data) begin
+        accepted_q[cpl_tag] <= 1'b1;
+      end
     end
   end
 
@@ -459,6 +471,13 @@ module gva_np_track_sva
   assert property (stale_q |-> !sweep_timeout && !sweep_rest_start && !sweep_rest_end);
   a_sweep_not_flushed :
   assert property (requester_down || completer_down |-> !sweep_timeout && !sweep_rest_end);
+
+  // A completion accepted before the sweep's visit is written before its tag can expire, so
+  // that its data is never dropped without a count
+  a_sweep_spares_received :
+  assert property (sweep_timeout |-> !accepted_q[sweep_tag] &&
+                   !(cpl_accept_data && (cpl_tag == sweep_tag)))
+  else $error("tag %0d expired with an accepted completion not yet written", sweep_tag);
 
   // A tag times out, or a rest ends, only after more than the timeout in ticks
   a_sweep_after_timeout :

@@ -148,6 +148,10 @@ module gva_np_tags
   logic                      sweep_rest_start;
   logic                      sweep_rest_end;
   logic                      sweep_blocked;
+  logic                      header_check_q;
+  logic                      receiving_q;
+  tag_t                      receiving_tag_q;
+  logic       [NUM_TAGS-1:0] tag_receiving_vector;
 
   // Selection
   tag_t                      rr_q;
@@ -241,6 +245,34 @@ module gva_np_tags
     end
   end
 
+  // Track the completion being received
+  // A completion checked in the cycle of the visit, or accepted and not yet written, keeps its tag
+  // from the sweep, because expiring the tag would drop its data after its header was matched. The
+  // next header clears the entry, since it comes only after the last data beat of the previous one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_check_q  <= 1'b0;
+      receiving_q     <= 1'b0;
+      receiving_tag_q <= '0;
+    end else begin
+      header_check_q <= intake_read && intake_open;
+      if (cpl_accept_data && !intake_read) begin
+        receiving_q     <= 1'b1;
+        receiving_tag_q <= cpl_tag;
+      end else if (write_commit || intake_read) begin
+        receiving_q <= 1'b0;
+      end
+    end
+  end
+
+  // Tags that the sweep skips until its next visit
+  always_comb begin
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      tag_receiving_vector[i] = (header_check_q && (cpl_tag == tag_t'(i))) ||
+          (receiving_q && (receiving_tag_q == tag_t'(i)));
+    end
+  end
+
   // Visit one tag per cycle, expire it when its issue time is more than a timeout old, and end
   // its read. Only one read ends in a cycle, so a visit that finds the end port taken is repeated.
   gva_np_sweep #(
@@ -255,7 +287,7 @@ module gva_np_tags
       .stamp_write          (issue || reissue),
       .stamp_tag            (issue_tag),
       .stamp_request        (issue_fields.request[INDEX_W-1:0]),
-      .tag_timing_vector    (tag_timing_vector),
+      .tag_timing_vector    (tag_timing_vector & ~tag_receiving_vector),
       .tag_rest_vector      (tag_rest_vector),
       .tag_rest_enter_vector(tag_rest_enter_vector),
       .sweep_hold           (sweep_blocked),

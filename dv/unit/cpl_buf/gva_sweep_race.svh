@@ -3,22 +3,27 @@
 typedef enum int {
   RACE_LINK_DOWN,
   RACE_LAST_COMPLETION,
-  RACE_NEW_ISSUE
+  RACE_NEW_ISSUE,
+  RACE_LONG_COMPLETION
 } race_e;
 
 localparam bdf_t RaceRequester = 16'hDFFE;
 localparam logic [63:0] RaceAddress = 64'h0000_0009_8000_0040;
 localparam int RaceTimeoutUs = 50;
+localparam int RaceBytes = 16;
+localparam int RaceLongBytes = 64;
 
 bit            race_active = 1'b0;
 gva_cpl_desc_t race_headers    [$];
 int            race_timeouts = 0;
+int            race_unexpected = 0;
 
 // Completions to the requester and timeouts counted during a race, called by the testbench at
 // each clock edge in place of its model
 task automatic race_watch();
   if (cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop) race_headers.push_back(cpb_txo_desc);
   if (npt_requester_events[EVENT_CPL_TIMEOUT]) race_timeouts++;
+  if (npt_completer_events[EVENT_UNEXPECTED_CPL]) race_unexpected++;
 endtask
 
 // Wait for the clock edge that starts the given cycle
@@ -48,12 +53,13 @@ task automatic race_ticks(int count);
   svc_npt_tick_us <= 1'b0;
 endtask
 
-// Offer a 16-byte read at the edge that starts a cycle, and return the cycle of its issue
-task automatic race_offer(input bdf_t requester, input longint at, output longint issued);
+// Offer a read at the edge that starts a cycle, and return the cycle of its issue
+task automatic race_offer(input bdf_t requester, input longint at, input int bytes,
+                          output longint issued);
   gva_desc_t request;
   request = '0;
   request.hdr.kind = KIND_MRD;
-  request.hdr.length_dw = 10'd4;
+  request.hdr.length_dw = 10'(bytes / 4);
   request.hdr.requester_id = requester;
   request.hdr.tag = 8'hFE;
   request.hdr.first_be = 4'hF;
@@ -78,15 +84,16 @@ task automatic race_offer(input bdf_t requester, input longint at, output longin
 endtask
 
 // Bridge tag of the sub-request at the completer
-task automatic race_catch(output logic [7:0] bridge_tag);
+task automatic race_catch(input int bytes, output logic [7:0] bridge_tag);
   @(negedge clk);
   while (!npt_txo_valid) @(negedge clk);
   bridge_tag = npt_txo_desc.hdr.tag;
-  check(npt_txo_desc.hdr.length_dw == 10'd4, "race: sub-request length");
+  check(npt_txo_desc.hdr.length_dw == 10'(bytes / 4), "race: sub-request length");
 endtask
 
 // Send the one completion of the read, with its header checked in the given cycle
-task automatic race_complete(input logic [7:0] bridge_tag, input longint check_cycle);
+task automatic race_complete(input logic [7:0] bridge_tag, input longint check_cycle,
+                             input int bytes);
   gva_cpl_desc_t completion;
   gva_beat_t beat;
   completion = '0;
@@ -95,14 +102,14 @@ task automatic race_complete(input logic [7:0] bridge_tag, input longint check_c
   completion.hdr.completer_id = 16'h0001;
   completion.hdr.tag = bridge_tag;
   completion.hdr.lower_addr = RaceAddress[6:0];
-  completion.hdr.byte_count = 12'd16;
-  completion.hdr.length_dw = 10'd4;
+  completion.hdr.byte_count = 12'(bytes);
+  completion.hdr.length_dw = 10'(bytes / 4);
   completion.hdr.with_data = 1'b1;
   race_wait_for(check_cycle - 1);
-  for (int b = 0; b < 2; b++) begin
+  for (int b = 0; b <= bytes / 16; b++) begin
     beat = '0;
     beat.sop = (b == 0);
-    beat.eop = (b == 1);
+    beat.eop = (b == bytes / 16);
     beat.data = (b == 0) ? 128'(completion) : {8{16'hA5C3}};
     rxp_cpl_valid <= 1'b1;
     rxp_cpl_beat <= beat;
@@ -144,6 +151,8 @@ task automatic sweep_race(race_e kind, int offset);
   longint visit;
   int data_count;
   int status_count;
+  int bytes;
+  longint header;
   string what;
 
   what = $sformatf("race %s at %0d", kind.name(), offset);
@@ -151,6 +160,7 @@ task automatic sweep_race(race_e kind, int offset);
   race_active = 1'b1;
   race_headers.delete();
   race_timeouts = 0;
+  race_unexpected = 0;
   svc_npt_tick_us <= 1'b0;
   svc_npt_timeout_us <= 16'(RaceTimeoutUs);
   txo_npt_ready <= 1'b1;
@@ -159,21 +169,23 @@ task automatic sweep_race(race_e kind, int offset);
   rxp_npt_valid <= 1'b0;
   repeat (4) @(posedge clk);
 
+  bytes = (kind == RACE_LONG_COMPLETION) ? RaceLongBytes : RaceBytes;
+
   if (kind == RACE_NEW_ISSUE) begin
     // A first read leaves its issue time on the index, and the time passes beyond the timeout
     // once the index is free again
     offered = cycle + 2;
-    race_offer(RaceRequester - 16'd1, offered, issued);
-    race_catch(bridge_tag);
+    race_offer(RaceRequester - 16'd1, offered, RaceBytes, issued);
+    race_catch(RaceBytes, bridge_tag);
     index = int'(bridge_tag) % int'(NUM_TAGS);
-    race_complete(bridge_tag, cycle + 3);
+    race_complete(bridge_tag, cycle + 3, RaceBytes);
     repeat (40) @(posedge clk);
     race_ticks(RaceTimeoutUs + 4);
 
     // The second read is issued on the same index at the offset from a visit
     race_next_visit(index, cycle + 16, visit);
-    race_offer(RaceRequester, visit + offset - (issued - offered), issued);
-    race_catch(bridge_tag);
+    race_offer(RaceRequester, visit + offset - (issued - offered), RaceBytes, issued);
+    race_catch(RaceBytes, bridge_tag);
     check(int'(bridge_tag) % int'(NUM_TAGS) == index, $sformatf(
           "%s: issued on index %0d, expected %0d", what, bridge_tag % NUM_TAGS, index));
     check(issued == visit + offset, $sformatf(
@@ -183,7 +195,7 @@ task automatic sweep_race(race_e kind, int offset);
     repeat (3 * NUM_TAGS + 8) @(posedge clk);
     check(race_headers.size() == 1, $sformatf(
           "%s: the new read ended before its completion", what));
-    race_complete(bridge_tag, cycle + 3);
+    race_complete(bridge_tag, cycle + 3, RaceBytes);
     repeat (40) @(posedge clk);
     race_finals(RaceRequester, what, data_count, status_count);
     check(data_count == 1 && race_timeouts == 0, $sformatf(
@@ -192,11 +204,15 @@ task automatic sweep_race(race_e kind, int offset);
              (race_timeouts == 0) ? "kept" : "timed out");
   end else begin
     // The read reaches the age of the timeout, and the last tick comes right before the visit
-    race_offer(RaceRequester, cycle + 2, issued);
-    race_catch(bridge_tag);
+    race_offer(RaceRequester, cycle + 2, bytes, issued);
+    race_catch(bytes, bridge_tag);
     index = int'(bridge_tag) % int'(NUM_TAGS);
     race_ticks(RaceTimeoutUs);
     race_next_visit(index, cycle + 16, visit);
+
+    // The last completion's header is checked in the cycle of the visit plus the offset, and
+    // the long completion's header is taken in that cycle
+    header = (kind == RACE_LONG_COMPLETION) ? visit + offset : visit + offset - 1;
     fork
       begin
         race_wait_for(visit - 1);
@@ -211,7 +227,7 @@ task automatic sweep_race(race_e kind, int offset);
           repeat (20) @(posedge clk);
           completer_status.link_up <= 1'b1;
         end else begin
-          race_complete(bridge_tag, visit + offset);
+          race_complete(bridge_tag, header + 1, bytes);
         end
       end
     join
@@ -219,6 +235,21 @@ task automatic sweep_race(race_e kind, int offset);
     race_finals(RaceRequester, what, data_count, status_count);
     if (kind == RACE_LINK_DOWN) begin
       check(status_count == 1, $sformatf("%s: no Completer Abort", what));
+    end else begin
+      // A completion whose header is taken before the visit keeps its tag and is forwarded.
+      // Taken in the cycle of the visit or later, it is dropped and counted as unexpected.
+      check(data_count == ((header < visit) ? 1 : 0), $sformatf(
+            "%s: header %0d cycles from the visit ended the read with %0s",
+            what,
+            header - visit,
+            (data_count == 1) ? "its data" : "a Completer Abort"
+            ));
+      check(race_unexpected == status_count, $sformatf(
+            "%s: UNEXPECTED_CPL counted %0d times, with %0d Completer Aborts",
+            what,
+            race_unexpected,
+            status_count
+            ));
     end
     $display("sweep race: %s ended with %0s", what,
              (data_count == 1) ? "its data" : "a Completer Abort");

@@ -1405,10 +1405,11 @@ module tb_gva_read_dir;
       directed_held_read(-1);
     end
 
-    // Link down, last completion and new issue around the sweep's visit of the same tag
+    // Link down, last completion, new issue and long completion around the sweep's visit of the
+    // same tag
     begin
       start_phase("sweep races");
-      for (int kind = 0; kind < 3; kind++) begin
+      for (int kind = 0; kind < 4; kind++) begin
         for (int offset = -3; offset <= 3; offset++) sweep_race(race_e'(kind), offset);
       end
     end

@@ -1578,11 +1578,11 @@ module tb_gva_read_dir_sealed #(
       settle("after requester link down");
     end
 
-    // Link down, last completion and new issue of plain reads around the sweep's visit of the
-    // same tag, in the build with sealed reads
+    // Link down, last completion, new issue and long completion of plain reads around the sweep's
+    // visit of the same tag, in the build with sealed reads
     begin
       start_phase("sweep races");
-      for (int kind = 0; kind < 3; kind++) begin
+      for (int kind = 0; kind < 4; kind++) begin
         for (int offset = -3; offset <= 3; offset++) sweep_race(race_e'(kind), offset);
       end
       svc_npt_timeout_us <= 16'(cfg_timeout_us);
