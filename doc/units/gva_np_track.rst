@@ -331,6 +331,8 @@ In the inbound path the sweep's microsecond counter does not appear, because syn
 
 The sweep removed the per-tag start phases, the due flags and their compares (about 530 cells a path), and selecting each shared per-tag or per-read condition once instead of field by field removed about 300 more. The budget of 15,000 cells for both paths is not met. What remains in flops is what the tracker must see for every tag at once. The owner of each tag is compared by every tag when a read ends, so that its tags are detached in that cycle, and it is selected in the cycle in which a piece is chosen, because the request table reads its own register files with it in that cycle. The generation is selected in the cycle of an issue, whose tag is chosen in the same cycle. Moving either into a register file needs a cycle more at selection or issue, or a read end that reaches its tags later. The other large items are the check and write stages of the intake and the sealed walker.
 
+The tables predate the sweep's skip of a tag whose completion is being received. In the synthesis of gva_read_dir alone with the default parameters, as ``make synth`` runs it, the skip adds 7 flops and 49 cells (7,992 to 8,041 cells), and the worst path, which does not pass through it, keeps a positive slack (+9 ps).
+
 Design decisions
 ----------------
 

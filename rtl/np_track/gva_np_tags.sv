@@ -151,7 +151,8 @@ module gva_np_tags
   logic                      header_check_q;
   logic                      receiving_q;
   tag_t                      receiving_tag_q;
-  logic       [NUM_TAGS-1:0] tag_receiving_vector;
+  logic                      sweep_skip;
+  logic       [NUM_TAGS-1:0] sweep_skip_vector;
 
   // Selection
   tag_t                      rr_q;
@@ -265,11 +266,13 @@ module gva_np_tags
     end
   end
 
-  // Tags that the sweep skips until its next visit
+  // Skip the visited tag until its next visit
+  assign sweep_skip = (header_check_q && (cpl_tag == sweep_tag)) ||
+      (receiving_q && (receiving_tag_q == sweep_tag));
+
   always_comb begin
     for (int i = 0; i < NUM_TAGS; i++) begin
-      tag_receiving_vector[i] = (header_check_q && (cpl_tag == tag_t'(i))) ||
-          (receiving_q && (receiving_tag_q == tag_t'(i)));
+      sweep_skip_vector[i] = sweep_skip && (sweep_tag == tag_t'(i));
     end
   end
 
@@ -287,7 +290,7 @@ module gva_np_tags
       .stamp_write          (issue || reissue),
       .stamp_tag            (issue_tag),
       .stamp_request        (issue_fields.request[INDEX_W-1:0]),
-      .tag_timing_vector    (tag_timing_vector & ~tag_receiving_vector),
+      .tag_timing_vector    (tag_timing_vector & ~sweep_skip_vector),
       .tag_rest_vector      (tag_rest_vector),
       .tag_rest_enter_vector(tag_rest_enter_vector),
       .sweep_hold           (sweep_blocked),
