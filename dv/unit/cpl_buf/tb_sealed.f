@@ -14,5 +14,6 @@ rtl/macros/fakeregfile_128x64.sv
 dv/sva/gva_np_track_sva.sv
 dv/sva/gva_cpl_buf_sva.sv
 dv/sva/gva_read_dir_final_sva.sv
+dv/sva/gva_np_tags_final_sva.sv
 +incdir+dv/unit/cpl_buf
 dv/unit/cpl_buf/tb_gva_read_dir_sealed.sv

@@ -1,0 +1,323 @@
+// Tag end checker of the read tag table
+
+module gva_np_tags_final_sva
+  import gva_pkg::*;
+  import gva_read_pkg::*;
+#(
+    // Same names as the unit's parameters
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_TAGS = gva_pkg::NUM_TAGS,
+    /* verilator lint_on VARHIDDEN */
+    parameter logic [15:0] TIMEOUT_MIN_US = 16'd50,
+    localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
+    localparam type tag_t = logic [INDEX_W-1:0]
+)
+// The checker reads only the fields that name an occupancy and its ends
+/* verilator lint_off UNUSEDSIGNAL */
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          svc_npt_tick_us,
+    input logic           [        15:0] svc_npt_timeout_us,
+    input logic                          requester_down,
+    input logic                          completer_down,
+    input logic           [NUM_TAGS-1:0] tag_free_vector,
+    input logic           [NUM_TAGS-1:0] tag_wait_vector,
+    input logic                          issue,
+    input logic                          reissue,
+    input gva_tag_issue_t                issue_fields,
+    input read_kind_e                    issue_kind,
+    input tag_t                          issue_tag,
+    input tag_gen_t                      issue_gen,
+    input logic                          end_valid,
+    input tag_t                          end_request,
+    input logic                          end_other,
+    input logic                          sweep_end,
+    input tag_t                          sweep_tag,
+    input tag_t                          sweep_request,
+    input logic                          intake_read,
+    input tag_t                          intake_tag,
+    input logic                          intake_open,
+    input tag_t                          cpl_tag,
+    input logic                          cpl_live,
+    input tag_gen_t                      cpl_gen,
+    input logic                          cpl_accept_data,
+    input logic                          cpl_accept_error,
+    input logic                          write_commit,
+    input tag_t                          write_slot,
+    input tag_gen_t                      write_gen,
+    input logic                          write_final,
+    input logic                          prep_pick,
+    input logic                          prep_commit,
+    input tag_t                          prep_tag,
+    input logic                          commit,
+    input tag_t                          select_tag,
+    input tag_t                          select_request,
+    input logic                          select_final,
+    input logic                          select_request_done
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam logic [15:0] TIMEOUT_MAX_US = 16'd50000;
+  localparam int unsigned TICK_W = 17;
+  // Cycles without another end at the end port within which the sweep releases a tag that has
+  // waited for more than a timeout: one round of the pointer and the release
+  localparam int unsigned SWEEP_CYCLES = NUM_TAGS + 4;
+  localparam int unsigned SWEEP_W = $clog2(SWEEP_CYCLES + 2);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Timeout as the unit clamps it
+  logic [15:0] timeout_clamped;
+
+  always_comb begin
+    if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
+      timeout_clamped = TIMEOUT_MIN_US;
+    end else if (svc_npt_timeout_us > TIMEOUT_MAX_US) begin
+      timeout_clamped = TIMEOUT_MAX_US;
+    end else begin
+      timeout_clamped = svc_npt_timeout_us;
+    end
+  end
+
+  // Header lookup of the completion intake
+  logic header_q;
+  logic header_open_q;
+  tag_t header_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_q      <= 1'b0;
+      header_open_q <= 1'b0;
+      header_tag_q  <= '0;
+    end else begin
+      header_q      <= intake_read;
+      header_open_q <= intake_open;
+      header_tag_q  <= intake_tag;
+    end
+  end
+
+  // Line commit owed by the last accepted data completion
+  logic     write_owed_q;
+  tag_t     owed_slot_q;
+  tag_gen_t owed_gen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_owed_q <= 1'b0;
+      owed_slot_q  <= '0;
+      owed_gen_q   <= '0;
+    end else if (cpl_accept_data) begin
+      write_owed_q <= 1'b1;
+      owed_slot_q  <= cpl_tag;
+      owed_gen_q   <= cpl_gen;
+    end else if (write_commit) begin
+      write_owed_q <= 1'b0;
+    end
+  end
+
+  // Whether the tag of the prepared piece has stopped waiting since the pick
+  logic prep_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_left_q <= 1'b0;
+    end else if (prep_pick) begin
+      prep_left_q <= 1'b0;
+    end else if (!tag_wait_vector[prep_tag]) begin
+      prep_left_q <= 1'b1;
+    end
+  end
+
+  // Rules of the neighbours that the formal proof of the tag table assumes
+  a_issue_free :
+  assert property (issue |-> tag_free_vector[issue_tag] && !reissue);
+  a_accept_checked :
+  assert property (cpl_accept_data || cpl_accept_error |->
+                   !(cpl_accept_data && cpl_accept_error) && header_q && header_open_q &&
+                   (header_tag_q == cpl_tag) && cpl_live);
+  a_accept_after_commit :
+  assert property (cpl_accept_data || cpl_accept_error |-> !write_commit && !write_owed_q);
+  a_commit_owed :
+  assert property (write_commit |-> write_owed_q && (write_slot == owed_slot_q) &&
+                   (write_gen == owed_gen_q));
+  a_prep_commit_waiting :
+  assert property (prep_commit |-> tag_wait_vector[prep_tag] && !prep_left_q);
+
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_tag
+    // Occupancy of the tag, from its issue until it stops waiting
+    logic                   occupied_q;
+    tag_gen_t               gen_q;
+    tag_t                   request_q;
+    logic                   last_q;
+    logic                   meta_q;
+    logic                   data_in_q;
+    logic                   error_q;
+    logic                   detached_q;
+    logic                   down_q;
+    logic                   committed_q;
+    logic                   meta_in_q;
+    logic     [ TICK_W-1:0] ticks_q;
+    logic     [SWEEP_W-1:0] overdue_q;
+    logic                   stale_q;
+    tag_gen_t               stale_gen_q;
+    logic     [ TICK_W-1:0] stale_ticks_q;
+    logic                   here_issue;
+    logic                   here_commit;
+    logic                   here_swept;
+    logic                   here_written;
+    logic                   here_error;
+    logic                   ended;
+    logic                   answered;
+    logic                   aged;
+
+    assign here_issue = issue && (32'(issue_tag) == t);
+    assign here_commit = commit && (32'(select_tag) == t);
+    assign here_swept = sweep_end && (32'(sweep_tag) == t);
+    assign here_written = write_commit && (32'(write_slot) == t) && (write_gen == gen_q) &&
+        write_final && occupied_q && tag_wait_vector[t];
+    assign here_error = cpl_accept_error && (32'(cpl_tag) == t);
+    assign ended = occupied_q && !tag_wait_vector[t];
+    assign answered = data_in_q || error_q;
+    assign aged = ticks_q > TICK_W'(timeout_clamped);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        occupied_q  <= 1'b0;
+        gen_q       <= '0;
+        request_q   <= '0;
+        last_q      <= 1'b0;
+        meta_q      <= 1'b0;
+        data_in_q   <= 1'b0;
+        error_q     <= 1'b0;
+        detached_q  <= 1'b0;
+        down_q      <= 1'b0;
+        committed_q <= 1'b0;
+        meta_in_q   <= 1'b0;
+        ticks_q     <= '0;
+        overdue_q   <= '0;
+      end else if (here_issue) begin
+        occupied_q  <= 1'b1;
+        gen_q       <= issue_gen;
+        request_q   <= issue_fields.request[INDEX_W-1:0];
+        last_q      <= issue_fields.last;
+        meta_q      <= (issue_kind == READ_META);
+        data_in_q   <= 1'b0;
+        error_q     <= 1'b0;
+        detached_q  <= issue_fields.detached;
+        down_q      <= 1'b0;
+        committed_q <= 1'b0;
+        meta_in_q   <= 1'b0;
+        ticks_q     <= '0;
+        overdue_q   <= '0;
+      end else if (ended) begin
+        occupied_q <= 1'b0;
+      end else if (occupied_q) begin
+        if (here_written) begin
+          data_in_q <= 1'b1;
+          meta_in_q <= meta_q;
+        end
+        if (here_error) begin
+          error_q <= 1'b1;
+        end
+        if (requester_down || completer_down || (end_valid && (end_request == request_q)) ||
+            here_error) begin
+          detached_q <= 1'b1;
+        end
+        if (completer_down && !answered) begin
+          down_q <= 1'b1;
+        end
+        if (here_commit && select_final) begin
+          committed_q <= 1'b1;
+        end
+        if (svc_npt_tick_us && (ticks_q != '1)) begin
+          ticks_q <= ticks_q + 1'b1;
+        end
+
+        // Count the cycles in which the sweep could have released a timed-out tag
+        if (requester_down) begin
+          overdue_q <= '0;
+        end else if (aged && !answered && !end_other && (overdue_q != '1)) begin
+          overdue_q <= overdue_q + 1'b1;
+        end
+
+        // The second half of a record starts a new wait for data
+        if (reissue && (32'(issue_tag) == t)) begin
+          data_in_q <= 1'b0;
+          ticks_q   <= '0;
+          overdue_q <= '0;
+        end
+      end
+    end
+
+    // Generation of the last occupancy that ended without its data
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stale_q       <= 1'b0;
+        stale_gen_q   <= '0;
+        stale_ticks_q <= '0;
+      end else if (ended && !answered) begin
+        stale_q       <= 1'b1;
+        stale_gen_q   <= gen_q;
+        stale_ticks_q <= '0;
+      end else if (svc_npt_tick_us && (stale_ticks_q != '1)) begin
+        stale_ticks_q <= stale_ticks_q + 1'b1;
+      end
+    end
+
+    // The tag waits only after an issue, and ends by one of its causes
+    a_wait_by_issue :
+    assert property (tag_wait_vector[t] |-> occupied_q);
+    a_end_cause :
+    assert property (ended |-> committed_q || meta_in_q || error_q || down_q || aged ||
+                     (detached_q && data_in_q));
+
+    // Data leaves only from a waiting tag, never from one whose read has ended, and names that
+    // read, and the final piece comes after the last completion
+    a_commit_waiting :
+    assert property (here_commit |-> occupied_q && tag_wait_vector[t]);
+    a_commit_attached :
+    assert property (here_commit && !prep_commit |-> !detached_q);
+    a_commit_request :
+    assert property (here_commit |-> select_request == request_q);
+    a_commit_final_data :
+    assert property (here_commit && select_final |-> data_in_q);
+    a_commit_last :
+    assert property (here_commit |-> select_request_done == (select_final && last_q));
+
+    // The sweep ends the read once, after a timeout, while the tag still waits for data
+    a_sweep_waiting :
+    assert property (here_swept |-> occupied_q && tag_wait_vector[t] && !answered && !detached_q);
+    a_sweep_request :
+    assert property (here_swept |-> sweep_request == request_q);
+    a_sweep_after_timeout :
+    assert property (here_swept |-> aged);
+
+    // Completions are matched only against the current occupancy and its generation
+    a_cpl_live_open :
+    assert property (cpl_live && (32'(cpl_tag) == t) |-> occupied_q && !answered && !down_q);
+    a_intake_open_live :
+    assert property (intake_open && (32'(intake_tag) == t) |-> occupied_q && !answered && !down_q);
+    a_cpl_gen_current :
+    assert property (header_q && header_open_q && (32'(header_tag_q) == t) && occupied_q |->
+                     cpl_gen == gen_q);
+    a_stale_generation :
+    assert property (here_issue && stale_q && (issue_gen == stale_gen_q) |->
+                     stale_ticks_q >= TICK_W'(timeout_clamped));
+
+    // A tag that has waited for data more than a timeout is released within one round of the
+    // sweep, not counting cycles in which other ends take the end port
+    a_timeout_released :
+    assert property (occupied_q && tag_wait_vector[t] && !answered |->
+                     overdue_q <= SWEEP_W'(SWEEP_CYCLES));
+  end
+
+endmodule
+
+bind gva_np_tags gva_np_tags_final_sva #(
+    .NUM_TAGS      (NUM_TAGS),
+    .TIMEOUT_MIN_US(TIMEOUT_MIN_US)
+) u_np_tags_final_sva (.*);
