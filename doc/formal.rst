@@ -331,6 +331,224 @@ Simulation checkers
 
 The same properties are concurrent SVA in bound checkers, so that the unit and top-level testbenches check them for every context and buffer. ``gva_keys_sva`` holds the counter rules (``a_allocate_below_limit``, ``a_allocate_increasing`` and ``a_counter_monotonic``), and ``gva_seal_inbound_sva`` holds the scrub rule (``a_allocated_zero``). ``gva_seal_inbound_formal_sva`` holds the release rule (``a_release_after_tag``) in the form of the harness. It takes the hold buffer count of the stage it is bound to, so it also runs in the ``seal_in_formal`` unit test at the formal sizes.
 
+Tag table
+---------
+
+The read property is proved in parts, and this part covers gva_np_tags with its timeout sweep (gva_np_sweep). Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, and a late completion of a tag that ended without its data is dropped by its generation. The proof builds the unit at the formal sizes (``NUM_TAGS = 4``, ``SEALED_READS = 1``) with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``), and the timeout setting is free between 0 and 7 us and fixed for a run, so the clamp to the floor is covered too.
+
+The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked freely and held, and keeps a record of its occupancy from the issue until the tag stops waiting: the generation, read and kind given at issue, the last completion written, an error completion, the ends of its read, a completer link down and the microsecond ticks since the issue. The tag ends when it leaves the waiting state.
+
+.. list-table:: Tag table assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``wait_by_issue_a``
+     - the tag waits only after an issue
+   * - ``end_cause_a``
+     - the tag ends only with its final piece committed, its last metadata line written, an error completion, a completer link down, more than one timeout of ticks, or a detach after all its data was in
+   * - ``commit_waiting_a``, ``commit_attached_a``
+     - a piece is committed only from a waiting tag, and a piece chosen by the tag table never from a tag whose read ended, whose link went down or which got an error completion since its issue
+   * - ``commit_request_a``, ``commit_final_data_a``, ``commit_last_a``, ``done_with_commit_a``
+     - a committed piece names the read of its issue, a final piece comes after the last completion, and the read is done exactly with the final piece of its last sub-request and only with a commit
+   * - ``sweep_waiting_a``, ``sweep_open_a``, ``sweep_request_a``, ``sweep_after_timeout_a``
+     - the sweep ends the read of the tag at most once, while the tag waits for data and is not detached, names the read of the issue, and only after more than one timeout of ticks
+   * - ``cpl_live_open_a``, ``intake_open_live_a``, ``cpl_gen_current_a``
+     - a completion is looked up as live only against a tag that still waits for data and was not expired by a link down, and the generation read with its header is that of the current occupancy
+   * - ``stale_generation_a``
+     - a tag index that ended without its data is not issued again with the same generation within one timeout of the end
+   * - ``answer_within_bound_a``
+     - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
+
+The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
+
+Harness assumptions
+~~~~~~~~~~~~~~~~~~~
+
+Every other input of the unit is free, including the link events, the chain inputs, the request flags, the drop and the verifier results. The assumptions below are rules of the neighbours. Each is written in the form that the neighbour's proof can assert, and the composition section below names the assertion that discharges it.
+
+.. list-table:: Tag table assumptions
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Neighbour
+     - Rule
+     - Discharged by
+   * - read tracker issue mux
+     - an issue takes a free tag (``tag_free_vector[issue_tag]``) and never comes with a reissue
+     - see the composition section
+   * - sealed walker
+     - a reissue comes only for a tag issued for the first half of a record and reported done (``tag_done_vector``), so there is none at the formal sizes, where records of 64 bytes are never fetched in halves
+     - the record size (``RECORD_HALVES`` is 0)
+   * - completion intake
+     - a completion is accepted (data or error, never both) only in the cycle after its header, for the tag of that header, which was open at the header (``intake_open``) and is live at the check (``cpl_live``)
+     - ``accept_alone_a`` and ``accept_checked_a`` of ``gva_np_tags_intake``
+   * - completion intake
+     - a completion is accepted only after the line stage has committed the end of the previous accepted data completion, and a line commit comes once for each accepted data completion, with the tag and the generation (``cpl_gen``) of its check
+     - ``accept_after_commit_a`` and ``commit_owed_a`` of ``gva_np_tags_intake``
+   * - read tracker
+     - the end port takes the sweep's end only when no other end is offered (``end_other``), and a verifier pass is taken only for a live data tag (``result_live``)
+     - built into the harness as in the read tracker
+   * - read tracker
+     - nothing is chosen while a prepared piece waits, and a prepared piece is committed only while its tag has kept waiting since the pick
+     - see the composition section
+   * - settings
+     - the max payload size and the timeout setting stay fixed
+     - the register rules of the interface specification
+
+Fair runs
+~~~~~~~~~
+
+A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up and other ends never take the end port in two cycles in a row. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
+
+Induction invariants
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Tag table induction invariants
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariant
+   * - Occupancy
+     - While the watched tag waits, its generation, read, last flag, kind, detach, expiry and done flags agree with the harness's record, and so do its owner entry and its issue-time entry. The tag's age in the sweep (microsecond count less its issue time) equals the ticks counted since the issue until that count saturates. A committed or metadata tag no longer waits.
+   * - Sweep
+     - The sweep's read register holds the entry of the tag it visits unless that entry was written in the cycle of the read, and the sweep runs while a tag is occupied. In a fair run, once the watched tag's age has passed the timeout, the ticks counted since then plus twice the pointer's distance to the tag stay within 6, or within 7 after a cycle in which another end took the port.
+   * - Rest and generation
+     - A resting index has generation 7. For one timeout after a tag ended without its data, the index is free or waiting with a higher generation, waits to rest, or has rested for no longer than the ticks counted since that end.
+   * - Lookups and lines
+     - The owner read with a header that found its tag open is the stored entry of that tag. A tag with a line commit owed at its own generation has no done flag. No tag is issued for a first half.
+   * - Prepared piece
+     - A prepared piece whose tag still waits has all its data in or is the first half of a split piece.
+
+Reach
+~~~~~
+
+The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece and an end by the sweep at step 14. The ``bmc`` task runs abc ``bmc3`` to 60 steps (28 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
+
+Result
+~~~~~~
+
+Both tasks pass, and the ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 4 steps. On copies of the RTL in which the sweep expires a tag at the timeout instead of after it, or an expiry keeps the generation, the induction step fails (on ``expired_cause_a`` and on ``stale_generation_a``), and abc ``bmc3`` finds the first at step 10 (``sweep_after_timeout_a``). The proof found no fault in the RTL.
+
+.. list-table:: Tag table runs
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Task
+     - Engine and depth
+     - Run time
+   * - ``prove``
+     - smtbmc Bitwuzla, k-induction over 4 steps
+     - 53 s
+   * - ``bmc``
+     - abc ``bmc3``, 60 steps (28 cycles)
+     - 91 s
+   * - ``cover``
+     - smtbmc Bitwuzla, 30 steps
+     - 61 s
+
+The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 50 and 80. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
+
+The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. It also proves nothing about the release register of the sealed tags, which belongs to the walker's property.
+
+Intake rules
+~~~~~~~~~~~~
+
+The intake rules that the tag table assumes are proved on gva_np_intake by ``gva_np_tags_intake`` (``gva_np_tags_intake_formal.sv``) at 4 tags. The harness drives well-framed completions and leaves every other input free, the tag table's lookups (``intake_open``, ``cpl_live``, ``cpl_gen``, ``cpl_started``), the write stall and the issues included, so the proof assumes nothing about the tag table.
+
+.. list-table:: Intake rule assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``accept_alone_a``, ``accept_checked_a``
+     - a completion is accepted as data or as an error, never both, in the cycle after its header, for the tag of that header, which was open at the header and is live at the check
+   * - ``accept_after_commit_a``
+     - no completion is accepted while the line commit of the previous accepted data completion is owed or in its cycle
+   * - ``commit_owed_a``
+     - a line commit comes only while one is owed, with the tag and the generation of the accepted completion
+
+The induction invariants say that a line commit is owed exactly while the accepted completion still sends data beats or its last line waits in the line stage, that the context register and the line stage carry the tag and generation of that completion, and that a header check finds neither. Both tasks pass (``prove`` by k-induction over 4 steps in 8 s, ``bmc`` with abc ``bmc3`` to 40 steps in 9 s). The ``cover`` task reaches an accepted data completion at step 6, its line commit at step 8, a commit released after a write stall and an acceptance in the cycle after a commit at step 10. With the write stall left out of the intake's ready, the ``bmc`` task fails ``accept_after_commit_a`` at step 10.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed`` and ``a_prep_commit_waiting``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+
+Composition of the read property
+--------------------------------
+
+The property of the Reads section, every forwarded read gets exactly one final completion through timeout and link down, is proved in four parts, each unbounded at the formal sizes, and the whole-path harness keeps its bounded search:
+
+.. list-table:: Parts of the read property
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - What it shows
+   * - ``gva_np_tags_final``
+     - Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, a late completion of an ended tag is dropped by its generation, and in a fair run a tag waits for data at most the timeout plus 9 cycles.
+   * - ``gva_np_tags_intake``
+     - The completion intake accepts a completion only against the tag lookup of its header and check, and commits one line end for each accepted data completion, which the tag table's proof assumes.
+   * - ``gva_np_request_*``
+     - A read taken by the request table (with the intake and the splitter as needed) ends exactly once, when its last sub-request ends or its first error or abort arrives, and hands exactly one final completion to the completion buffer.
+   * - ``gva_cpl_buf_*``
+     - Each read's final completion leaves exactly once, and nothing of the read leaves after it.
+   * - ``gva_np_seal_walk_*``
+     - Each taken sealed read retires exactly once, each record start gets exactly one release, and metadata groups never hold every tag.
+   * - ``gva_read_dir_final``
+     - The whole read path from the requester's read to the completion on TX, searched by ``bmc`` to 32 steps (14 cycles), which reach link-down answers and timeouts. Its ``prove`` task stays undecided.
+
+The parts chain along the read path. A read is taken into the request table, the splitter or the walker issues its sub-requests on tags, the tag table ends each tag once and reports the end to the request table (its last piece through ``select_request_done``, an error through the intake, a timeout through ``sweep_end``), the request table turns the first end or the last piece into exactly one final completion, and the completion buffer sends it once. At most one final completion follows from the request and completion-buffer parts. At least one follows from the bounds. The tag table bounds the wait for data of every sub-request, the request table's bound assumes that its last piece or an end comes within its fairness bound, and the completion buffer's bound assumes that TX takes what it offers.
+
+Each part's assumptions about a neighbour are discharged by assertions of another part as follows. An entry marked open is not yet discharged by any proof and is checked in simulation only, by the named checker.
+
+.. list-table:: Assumptions and the assertions that discharge them
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Part
+     - Assumption
+     - Discharged by
+   * - tag table
+     - an issue takes a free tag and never comes with a reissue
+     - open, because the issue mux of gva_np_track is in no part (``a_issue_free`` of ``gva_np_tags_final_sva`` and ``a_issue_free_tag`` of ``gva_np_track_sva`` check it in simulation)
+   * - tag table
+     - a reissue comes only for a done first-half tag
+     - the record size at the formal sizes, where gva_np_track never sets ``issue_halves`` (open at the product size, where ``a_reissue_waiting`` of ``gva_np_track_sva`` checks part of it in simulation)
+   * - tag table
+     - an accepted completion was open at its header and is live at its check, data and error never together
+     - ``accept_alone_a`` and ``accept_checked_a`` of ``gva_np_tags_intake``
+   * - tag table
+     - a completion is accepted only after the previous line commit, and each accepted data completion gets one line commit with its tag and generation
+     - ``accept_after_commit_a`` and ``commit_owed_a`` of ``gva_np_tags_intake``
+   * - intake rules
+     - completions arrive well framed, a header starting each, alone exactly when it carries no data
+     - open, because rx_parse is in no part (the whole-path harness assumes the same framing)
+   * - tag table
+     - a prepared piece is committed only while its tag has kept waiting since the pick, and nothing else is chosen meanwhile
+     - open, because the prepared-piece register of gva_np_track is in no part (``a_prep_commit_waiting`` of ``gva_np_tags_final_sva`` and ``a_prep_alone`` of ``gva_np_track_sva`` check it in simulation)
+   * - request table
+     - the last piece is done only with a commit (``done_with_commit_m``)
+     - ``done_with_commit_a`` of ``gva_np_tags_final``
+   * - request table
+     - a piece is committed only for an open read (``commit_open_m``)
+     - for pieces that the tag table chooses, ``commit_attached_a`` and ``commit_request_a`` of ``gva_np_tags_final`` (no end, link down or error of the read since the tag's issue) with ``ended_rise_a`` and ``active_fall_a`` of the request proof, once a proof shows that a tag is issued attached only for an open read, which is open. Prepared pieces rely on the read tracker's own check of the read, which is in no part.
+   * - request table
+     - the last piece or an end comes within its fairness bound (``finish_fair_m``)
+     - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read). The choice of a piece whose data is in depends on the completion buffer taking jobs and is open.
+   * - request table
+     - reads are taken into free entries, status completions only for a waiting end and never with a commit, ends with UR or CA
+     - open, because the selection and the end mux of gva_np_track are in no part (``gva_np_track_sva`` checks them in simulation with ``a_take_free_entry``, ``a_end_once`` and ``a_prep_alone``)
+   * - walker
+     - the tag table's done and release outputs
+     - open, because ``gva_np_tags_final`` proves nothing about the release register of the sealed tags, which the walker's proof must take in
+
+The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps. It is the only check that runs the parts together with the glue of gva_np_track that no part contains, so the open entries above hold only to its depth in formal and in the simulator's tests beyond it.
+
 Abstractions
 ------------
 
