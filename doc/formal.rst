@@ -361,7 +361,7 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
    * - ``answer_within_bound_a``
      - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
 
-The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
+Together with ``accept_generation_a`` of the intake rules below, these assertions drop a late completion. Its header carries the generation of the occupancy that ended, the header check reads the generation of the current occupancy, and the two differ for at least one timeout after the end. A completion that comes later still is outside the rule. The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
 
 Harness assumptions
 ~~~~~~~~~~~~~~~~~~~
@@ -470,13 +470,15 @@ The intake rules that the tag table assumes are proved on gva_np_intake by ``gva
      - no completion is accepted while the line commit of the previous accepted data completion is owed or in its cycle
    * - ``commit_owed_a``
      - a line commit comes only while one is owed, with the tag and the generation of the accepted completion
+   * - ``accept_generation_a``
+     - an accepted completion carries in its tag the generation read for its tag (``cpl_gen``)
 
 The induction invariants say that a line commit is owed exactly while the accepted completion still sends data beats or its last line waits in the line stage, that the context register and the line stage carry the tag and generation of that completion, and that a header check finds neither. Both tasks pass (``prove`` by k-induction over 4 steps in 8 s, ``bmc`` with abc ``bmc3`` to 40 steps in 9 s). The ``cover`` task reaches an accepted data completion at step 6, its line commit at step 8, a commit released after a write stall and an acceptance in the cycle after a commit at step 10. With the write stall left out of the intake's ready, the ``bmc`` task fails ``accept_after_commit_a`` at step 10.
 
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed`` and ``a_prep_commit_waiting``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed`` and ``a_prep_commit_waiting``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
 
 Composition of the read property
 --------------------------------

@@ -171,6 +171,7 @@ module gva_np_tags_intake_formal
         accept_checked_a :
         assert (header_q && header_open_q && (header_tag_q == cpl_tag) && cpl_live);
         accept_after_commit_a : assert (!write_commit && !write_owed_q);
+        accept_generation_a : assert (u_dut.check_desc_q.hdr.tag[7:TagW] == (8 - TagW)'(cpl_gen));
       end
       if (write_commit) begin
         commit_owed_a :
