@@ -360,6 +360,8 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
      - a tag index that ended without its data is not issued again with the same generation within one timeout of the end
    * - ``answer_within_bound_a``
      - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
+   * - ``detached_release_a``
+     - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
 
 Together with ``accept_generation_a`` of the intake rules below, these assertions drop a late completion. Its header carries the generation of the occupancy that ended, the header check reads the generation of the current occupancy, and the two differ for at least one timeout after the end. A completion that comes later still is outside the rule. The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
 
@@ -400,7 +402,7 @@ Every other input of the unit is free, including the link events, the chain inpu
 Fair runs
 ~~~~~~~~~
 
-A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up and other ends never take the end port in two cycles in a row. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
+A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up and other ends never take the end port in two cycles in a row. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. With ``detached_release_a``, a tag whose read has ended leaves by the later of the cycle after the end and the timeout plus 10 cycles after its issue. A tag of an open read whose data is in leaves when its piece is chosen, which depends on the request table and the completion buffer, so this part does not bound it. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
 
 Induction invariants
 ~~~~~~~~~~~~~~~~~~~~

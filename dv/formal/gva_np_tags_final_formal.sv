@@ -527,6 +527,23 @@ module gva_np_tags_final_formal
     end
   end
 
+  // A tag of an ended read whose data is in leaves in the next cycle
+  logic release_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_due_q <= 1'b0;
+    end else begin
+      release_due_q <= occupied_q && tag_wait_vector[watch_tag] && answered_q && detached_q;
+    end
+  end
+
+  always_comb begin
+    if (sample && release_due_q) begin
+      detached_release_a : assert (!tag_wait_vector[watch_tag]);
+    end
+  end
+
   // The tag ends exactly once, by one of its causes
   always_comb begin
     if (sample) begin

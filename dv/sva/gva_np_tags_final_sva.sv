@@ -288,6 +288,11 @@ module gva_np_tags_final_sva
     a_commit_last :
     assert property (here_commit |-> select_request_done == (select_final && last_q));
 
+    // A tag of an ended read whose data is in leaves in the next cycle
+    a_detached_release :
+    assert property (occupied_q && tag_wait_vector[t] && answered && detached_q |=>
+                     !tag_wait_vector[t]);
+
     // The sweep ends the read once, after a timeout, while the tag still waits for data
     a_sweep_waiting :
     assert property (here_swept |-> occupied_q && tag_wait_vector[t] && !answered && !detached_q);
