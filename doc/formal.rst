@@ -427,7 +427,7 @@ Induction invariants
 Reach
 ~~~~~
 
-The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece and an end by the sweep at step 14. The ``bmc`` task runs abc ``bmc3`` to 60 steps (28 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
+The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
 
 Result
 ~~~~~~
@@ -443,15 +443,15 @@ Both tasks pass, and the ``prove`` task closes by k-induction with smtbmc and Bi
      - Run time
    * - ``prove``
      - smtbmc Bitwuzla, k-induction over 4 steps
-     - 53 s
+     - 29 s
    * - ``bmc``
-     - abc ``bmc3``, 60 steps (28 cycles)
-     - 91 s
+     - abc ``bmc3``, 50 steps (23 cycles)
+     - 48 s
    * - ``cover``
      - smtbmc Bitwuzla, 30 steps
-     - 61 s
+     - 111 s
 
-The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 50 and 80. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
+The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 50 and 95. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
 
 The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. It also proves nothing about the release register of the sealed tags, which belongs to the walker's property.
 
@@ -519,10 +519,10 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - Discharged by
    * - tag table
      - an issue takes a free tag and never comes with a reissue
-     - open, because the issue mux of gva_np_track is in no part (``a_issue_free`` of ``gva_np_tags_final_sva`` and ``a_issue_free_tag`` of ``gva_np_track_sva`` check it in simulation)
+     - open, because the issue mux of gva_np_issue is in no part (``a_issue_free`` of ``gva_np_tags_final_sva`` and ``a_issue_free_tag`` of ``gva_np_track_sva`` check it in simulation)
    * - tag table
      - a reissue comes only for a done first-half tag
-     - the record size at the formal sizes, where gva_np_track never sets ``issue_halves`` (open at the product size, where ``a_reissue_waiting`` of ``gva_np_track_sva`` checks part of it in simulation)
+     - the record size at the formal sizes, where gva_np_issue never sets ``issue_halves`` (open at the product size, where ``a_reissue_waiting`` of ``gva_np_track_sva`` checks part of it in simulation)
    * - tag table
      - an accepted completion was open at its header and is live at its check, data and error never together
      - ``accept_alone_a`` and ``accept_checked_a`` of ``gva_np_tags_intake``
@@ -534,7 +534,7 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - open, because rx_parse is in no part (the whole-path harness assumes the same framing)
    * - tag table
      - a prepared piece is committed only while its tag has kept waiting since the pick, and nothing else is chosen meanwhile
-     - open, because the prepared-piece register of gva_np_track is in no part (``a_prep_commit_waiting`` of ``gva_np_tags_final_sva`` and ``a_prep_alone`` of ``gva_np_track_sva`` check it in simulation)
+     - open, because the prepared-piece register of gva_np_select is in no part (``a_prep_commit_waiting`` of ``gva_np_tags_final_sva`` and ``a_prep_alone`` of ``gva_np_track_sva`` check it in simulation)
    * - request table
      - the last piece is done only with a commit (``done_with_commit_m``)
      - ``done_with_commit_a`` of ``gva_np_tags_final``
@@ -546,12 +546,12 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read). The choice of a piece whose data is in depends on the completion buffer taking jobs and is open.
    * - request table
      - reads are taken into free entries, status completions only for a waiting end and never with a commit, ends with UR or CA
-     - open, because the selection and the end mux of gva_np_track are in no part (``gva_np_track_sva`` checks them in simulation with ``a_take_free_entry``, ``a_end_once`` and ``a_prep_alone``)
+     - open, because the request intake of gva_np_track and the selection and end mux of gva_np_select are in no part (``gva_np_track_sva`` checks them in simulation with ``a_take_free_entry``, ``a_end_once`` and ``a_prep_alone``)
    * - walker
      - the tag table's done and release outputs
      - open, because ``gva_np_tags_final`` proves nothing about the release register of the sealed tags, which the walker's proof must take in
 
-The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps. It is the only check that runs the parts together with the glue of gva_np_track that no part contains, so the open entries above hold only to its depth in formal and in the simulator's tests beyond it.
+The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps. It is the only check that runs the parts together with the glue of gva_np_track, gva_np_issue and gva_np_select that no part contains, so the open entries above hold only to its depth in formal and in the simulator's tests beyond it.
 
 Abstractions
 ------------

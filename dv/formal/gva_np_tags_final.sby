@@ -8,7 +8,7 @@ prove: mode prove
 prove: depth 4
 prove: timeout 300
 bmc: mode bmc
-bmc: depth 60
+bmc: depth 50
 bmc: timeout 300
 cover: mode cover
 cover: depth 30

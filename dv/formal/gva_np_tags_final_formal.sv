@@ -750,6 +750,8 @@ module gva_np_tags_final_formal
       sweep_fire_c : cover (watch_swept && sweep_fire);
       sweep_held_c : cover (watch_swept && !sweep_fire);
       stale_issue_c : cover (watch_issue && stale_q);
+      fair_timeout_c : cover (fair_q && ended && swept_q);
+      detached_release_c : cover (release_due_q && answered_q && !error_q);
     end
   end
 
