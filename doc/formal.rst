@@ -362,6 +362,8 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
      - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
    * - ``detached_release_a``
      - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
+   * - ``meta_done_live_a``
+     - the last metadata line is reported (``meta_done``) only for a waiting metadata tag whose read has not ended and whose lines were not yet all in
 
 Together with ``accept_generation_a`` of the intake rules below, these assertions drop a late completion. Its header carries the generation of the occupancy that ended, the header check reads the generation of the current occupancy, and the two differ for at least one timeout after the end. A completion that comes later still is outside the rule. The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
 
@@ -379,7 +381,7 @@ Every other input of the unit is free, including the link events, the chain inpu
      - Discharged by
    * - read tracker issue mux
      - an issue takes a free tag (``tag_free_vector[issue_tag]``) and never comes with a reissue
-     - see the composition section
+     - ``issue_free_a`` and ``issue_alone_tag_a`` of ``gva_np_request_glue``
    * - sealed walker
      - a reissue comes only for a tag issued for the first half of a record and reported done (``tag_done_vector``), so there is none at the formal sizes, where records of 64 bytes are never fetched in halves
      - the record size (``RECORD_HALVES`` is 0)
@@ -394,7 +396,7 @@ Every other input of the unit is free, including the link events, the chain inpu
      - built into the harness as in the read tracker
    * - read tracker
      - nothing is chosen while a prepared piece waits, and a prepared piece is committed only while its tag has kept waiting since the pick
-     - see the composition section
+     - ``prep_alone_a`` of ``gva_np_request_glue`` for the first half, and the composition section for the second
    * - settings
      - the max payload size and the timeout setting stay fixed
      - the register rules of the interface specification
@@ -519,7 +521,7 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - Discharged by
    * - tag table
      - an issue takes a free tag and never comes with a reissue
-     - open, because the issue mux of gva_np_issue is in no part (``a_issue_free`` of ``gva_np_tags_final_sva`` and ``a_issue_free_tag`` of ``gva_np_track_sva`` check it in simulation)
+     - ``issue_free_a`` (with its invariant ``hold_free_a``) and ``issue_alone_tag_a`` of ``gva_np_request_glue``, which builds the whole read path with free inputs
    * - tag table
      - a reissue comes only for a done first-half tag
      - the record size at the formal sizes, where gva_np_issue never sets ``issue_halves`` (open at the product size, where ``a_reissue_waiting`` of ``gva_np_track_sva`` checks part of it in simulation)
@@ -534,24 +536,33 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - open, because rx_parse is in no part (the whole-path harness assumes the same framing)
    * - tag table
      - a prepared piece is committed only while its tag has kept waiting since the pick, and nothing else is chosen meanwhile
-     - open, because the prepared-piece register of gva_np_select is in no part (``a_prep_commit_waiting`` of ``gva_np_tags_final_sva`` and ``a_prep_alone`` of ``gva_np_track_sva`` check it in simulation)
+     - ``prep_alone_a`` of ``gva_np_request_glue`` for nothing else being chosen. ``prep_commit_open_a`` of the same proof gives only that the prepared piece's read is still active and not ended. That implies that the tag kept waiting once every waiting tag that is not detached belongs to an open read, which needs the order of the chain and is open (``a_prep_commit_waiting`` of ``gva_np_tags_final_sva`` checks the rule in simulation).
    * - request table
      - the last piece is done only with a commit (``done_with_commit_m``)
-     - ``done_with_commit_a`` of ``gva_np_tags_final``
+     - ``done_with_commit_a`` of ``gva_np_tags_final``, and the assertion of the same name in ``gva_np_request_glue``
    * - request table
      - a piece is committed only for an open read (``commit_open_m``)
-     - for pieces that the tag table chooses, ``commit_attached_a`` and ``commit_request_a`` of ``gva_np_tags_final`` (no end, link down or error of the read since the tag's issue) with ``ended_rise_a`` and ``active_fall_a`` of the request proof, once a proof shows that a tag is issued attached only for an open read, which is open. Prepared pieces rely on the read tracker's own check of the read, which is in no part.
+     - for pieces that the tag table chooses, ``commit_attached_a`` and ``commit_request_a`` of ``gva_np_tags_final`` (no end, link down or error of the read since the tag's issue), ``split_attached_open_a`` of ``gva_np_request_glue`` (an attached sub-request of the splitter belongs to an open read), and ``ended_rise_a`` and ``active_fall_a`` of ``gva_np_request_final``. Two links are open: the same rule for the walker's sub-requests, and the rule that the last piece of a read is committed only after every other attached sub-request of that read has left, without which the read could close by its last piece while another of its tags still waits. That rule follows from the order of the chain of pieces, which no proof covers, and ``a_pieces_in_order`` of ``gva_np_track_sva`` checks the order of a read's pieces in simulation. Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
    * - request table
      - the last piece or an end comes within its fairness bound (``finish_fair_m``)
-     - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read). The choice of a piece whose data is in depends on the completion buffer taking jobs and is open.
+     - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read), which bound it at the timeout plus 9 cycles, at most 16 cycles at the formal timeouts. Whether the request table's bounds of 704 and 256 cycles cover the waits for a free tag and the choice of a piece whose data is in is not shown and is open.
    * - request table
      - reads are taken into free entries, status completions only for a waiting end and never with a commit, ends with UR or CA
-     - open, because the request intake of gva_np_track and the selection and end mux of gva_np_select are in no part (``gva_np_track_sva`` checks them in simulation with ``a_take_free_entry``, ``a_end_once`` and ``a_prep_alone``)
+     - ``take_free_a``, ``end_pending_a``, ``end_alone_a`` and ``end_status_a`` of ``gva_np_request_glue``
    * - walker
-     - the tag table's done and release outputs
-     - open, because ``gva_np_tags_final`` proves nothing about the release register of the sealed tags, which the walker's proof must take in
+     - no tag whose metadata lines are still awaited for a live read is offered for a new sub-request
+     - ``issue_free_a`` of ``gva_np_request_glue`` (only free tags are offered) with ``wait_by_issue_a`` and ``end_cause_a`` of ``gva_np_tags_final`` (a metadata tag of a read that has not ended waits until its last line)
+   * - walker
+     - the last metadata line is reported only for such a tag
+     - ``meta_done_live_a`` of ``gva_np_tags_final``
+   * - walker
+     - in fair runs a free tag and the last metadata line come within the walker's bounds
+     - open, because the tag table bounds only the wait for data, and a tag frees when its piece is chosen
+   * - walker
+     - the release register of the sealed tags, kept in gva_np_tags, sends exactly one release for each record start
+     - open, because ``gva_np_tags_final`` proves nothing about the release register
 
-The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps. It is the only check that runs the parts together with the glue of gva_np_track, gva_np_issue and gva_np_select that no part contains, so the open entries above hold only to its depth in formal and in the simulator's tests beyond it.
+The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps (14 cycles). The open entries above hold in formal only to that depth, and beyond it in the simulator's tests, whose checkers assert them.
 
 Abstractions
 ------------

@@ -527,6 +527,15 @@ module gva_np_tags_final_formal
     end
   end
 
+  // The last metadata line is reported only for a metadata tag of a read that has not ended
+  always_comb begin
+    if (sample && meta_done && (write_slot == watch_tag)) begin
+      meta_done_live_a :
+      assert (occupied_q && tag_wait_vector[watch_tag] && (kind_q == READ_META) && !detached_q &&
+              !answered_q);
+    end
+  end
+
   // A tag of an ended read whose data is in leaves in the next cycle
   logic release_due_q;
 

@@ -47,6 +47,7 @@ module gva_np_tags_final_sva
     input tag_t                          write_slot,
     input tag_gen_t                      write_gen,
     input logic                          write_final,
+    input logic                          meta_done,
     input logic                          prep_pick,
     input logic                          prep_commit,
     input tag_t                          prep_tag,
@@ -287,6 +288,11 @@ module gva_np_tags_final_sva
     assert property (here_commit && select_final |-> data_in_q);
     a_commit_last :
     assert property (here_commit |-> select_request_done == (select_final && last_q));
+
+    // The last metadata line is reported only for a metadata tag of a read that has not ended
+    a_meta_done_live :
+    assert property (meta_done && (32'(write_slot) == t) |-> occupied_q && tag_wait_vector[t] &&
+                     meta_q && !detached_q && !answered);
 
     // A tag of an ended read whose data is in leaves in the next cycle
     a_detached_release :
