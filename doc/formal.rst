@@ -364,6 +364,8 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
      - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
    * - ``meta_done_live_a``
      - the last metadata line is reported (``meta_done``) only for a waiting metadata tag whose read has not ended and whose lines were not yet all in
+   * - ``release_owed_a``, ``release_once_a``, ``release_unused_a``
+     - a release to the verifier is sent only for a data read or a drop of a record on the tag, the release of one record becomes pending only once, and it is sent only when the tag no longer serves a read that has not ended
 
 Together with ``accept_generation_a`` of the intake rules below, these assertions drop a late completion. Its header carries the generation of the occupancy that ended, the header check reads the generation of the current occupancy, and the two differ for at least one timeout after the end. A completion that comes later still is outside the rule. The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
 
@@ -394,6 +396,9 @@ Every other input of the unit is free, including the link events, the chain inpu
    * - read tracker
      - the end port takes the sweep's end only when no other end is offered (``end_other``), and a verifier pass is taken only for a live data tag (``result_live``)
      - built into the harness as in the read tracker
+   * - read tracker and walker
+     - an issue never takes a tag whose release is pending, and a drop names a free tag without a pending release that is not issued in the same cycle
+     - see the composition section
    * - read tracker
      - nothing is chosen while a prepared piece waits, and a prepared piece is committed only while its tag has kept waiting since the pick
      - ``prep_alone_a`` of ``gva_np_request_glue`` for the first half, and the composition section for the second
@@ -423,6 +428,8 @@ Induction invariants
      - A resting index has generation 7. For one timeout after a tag ended without its data, the index is free or waiting with a higher generation, waits to rest, or has rested for no longer than the ticks counted since that end.
    * - Lookups and lines
      - The owner read with a header that found its tag open is the stored entry of that tag. A tag with a line commit owed at its own generation has no done flag. No tag is issued for a first half.
+   * - Releases
+     - A pending release of the watched tag is owed. While the tag waits and is not detached, it has no pending release, and as a data tag it owes one.
    * - Prepared piece
      - A prepared piece whose tag still waits has all its data in or is the first half of a split piece.
 
@@ -455,7 +462,7 @@ Both tasks pass, and the ``prove`` task closes by k-induction with smtbmc and Bi
 
 The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 50 and 95. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
 
-The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. It also proves nothing about the release register of the sealed tags, which belongs to the walker's property.
+The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. For the release register of the sealed tags it proves that no release comes without a record and none twice for one record, but not that every record's release is sent. A data tag of a read that is no longer open can time out without being detached, and it then frees without a release, so that rule needs the same link as the request table's rule that pieces are committed only for an open read (see the composition section). Releases also leave in index order, one per cycle, so a stream of records on lower tags could delay a pending release, which the proof does not bound.
 
 Intake rules
 ~~~~~~~~~~~~
@@ -482,7 +489,7 @@ The induction invariants say that a line commit is owed exactly while the accept
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed`` and ``a_prep_commit_waiting``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
 
 Composition of the read property
 --------------------------------
@@ -558,9 +565,12 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
    * - walker
      - in fair runs a free tag and the last metadata line come within the walker's bounds
      - open, because the tag table bounds only the wait for data, and a tag frees when its piece is chosen
+   * - tag table
+     - an issue never takes a tag whose release is pending, and a drop names a free tag without a pending release that is not issued in the same cycle
+     - open, because the masks of gva_np_issue are in no part (``a_issue_unreleased`` and ``a_drop_free`` of ``gva_np_tags_final_sva`` check it in simulation)
    * - walker
      - the release register of the sealed tags, kept in gva_np_tags, sends exactly one release for each record start
-     - open, because ``gva_np_tags_final`` proves nothing about the release register
+     - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one is open, because it needs every waiting tag that is not detached to belong to an open read (``a_release_armed`` of ``gva_np_tags_final_sva`` checks it in simulation).
 
 The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps (14 cycles). The open entries above hold in formal only to that depth, and beyond it in the simulator's tests, whose checkers assert them.
 

@@ -48,8 +48,7 @@ module gva_np_tags_final_formal
     input logic                            write_half,
     input logic                            write_final,
     input logic                            select_allow,
-    input logic                            prep_allow,
-    input logic                            prep_pass
+    input logic                            prep_allow
 );
 
   // Clock and reset
@@ -358,6 +357,15 @@ module gva_np_tags_final_formal
         assume (write_owed_q && (write_slot == owed_slot_q) && (write_gen == owed_gen_q));
       end
 
+      // An issue or a drop never takes a tag whose release is still pending
+      if (issue) begin
+        assume (!release_pending[issue_tag]);
+      end
+      if (drop_valid) begin
+        assume (!release_pending[drop_tag] && tag_free_vector[drop_tag]);
+        assume (!issue || (issue_tag != drop_tag));
+      end
+
       // A verifier result is taken only for a live data tag
       if (pass_valid) begin
         assume (result_live);
@@ -533,6 +541,44 @@ module gva_np_tags_final_formal
       meta_done_live_a :
       assert (occupied_q && tag_wait_vector[watch_tag] && (kind_q == READ_META) && !detached_q &&
               !answered_q);
+    end
+  end
+
+  // Releases to the verifier
+  // Each data read or drop of a record on the watched tag owes one release,
+  // which is sent once the tag is no longer used by a live read.
+  logic watch_record;
+  logic watch_release;
+  logic release_owed_q;
+  logic release_pending_q;
+
+  assign watch_record = (watch_issue && (issue_kind == READ_DATA)) ||
+      (drop_valid && (drop_tag == watch_tag));
+  assign watch_release = release_valid && (release_tag == watch_tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_owed_q    <= 1'b0;
+      release_pending_q <= 1'b0;
+    end else begin
+      release_pending_q <= release_pending[watch_tag];
+      if (watch_record) begin
+        release_owed_q <= 1'b1;
+      end else if (watch_release) begin
+        release_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (sample) begin
+      if (watch_release) begin
+        release_owed_a : assert (release_owed_q);
+        release_unused_a : assert (!tag_wait_vector[watch_tag] || detached_q);
+      end
+      if (release_pending[watch_tag] && !release_pending_q) begin
+        release_once_a : assert (release_owed_q || watch_record);
+      end
     end
   end
 
@@ -730,6 +776,13 @@ module gva_np_tags_final_formal
         owed_open_a : assert (!u_dut.tag_all_done_q[owed_slot_q]);
       end
       halves_none_a : assert (first_half_q == '0);
+
+      // Releases
+      pending_owed_a : assert (!release_pending[watch_tag] || release_owed_q);
+      if (occupied_q && (watch_state == StateWait) && !detached_q) begin
+        live_unreleased_a : assert (!release_pending[watch_tag]);
+        data_owed_a : assert ((kind_q != READ_DATA) || release_owed_q);
+      end
 
       // Prepared piece
       if (prep_pending_q && !prep_left_q && (u_dut.tag_state_q[prep_tag_q] == StateWait)) begin

@@ -48,6 +48,11 @@ module gva_np_tags_final_sva
     input tag_gen_t                      write_gen,
     input logic                          write_final,
     input logic                          meta_done,
+    input logic                          drop_valid,
+    input tag_t                          drop_tag,
+    input logic           [NUM_TAGS-1:0] release_pending,
+    input logic                          release_valid,
+    input tag_t                          release_tag,
     input logic                          prep_pick,
     input logic                          prep_commit,
     input tag_t                          prep_tag,
@@ -145,6 +150,11 @@ module gva_np_tags_final_sva
   a_commit_owed :
   assert property (write_commit |-> write_owed_q && (write_slot == owed_slot_q) &&
                    (write_gen == owed_gen_q));
+  a_issue_unreleased :
+  assert property (issue |-> !release_pending[issue_tag]);
+  a_drop_free :
+  assert property (drop_valid |-> tag_free_vector[drop_tag] && !release_pending[drop_tag] &&
+                   !(issue && (issue_tag == drop_tag)));
   a_prep_commit_waiting :
   assert property (prep_commit |-> tag_wait_vector[prep_tag] && !prep_left_q);
 
@@ -166,6 +176,10 @@ module gva_np_tags_final_sva
     logic                   stale_q;
     tag_gen_t               stale_gen_q;
     logic     [ TICK_W-1:0] stale_ticks_q;
+    logic                   data_q;
+    logic                   release_owed_q;
+    logic                   here_record;
+    logic                   here_release;
     logic                   here_issue;
     logic                   here_commit;
     logic                   here_swept;
@@ -176,6 +190,9 @@ module gva_np_tags_final_sva
     logic                   aged;
 
     assign here_issue = issue && (32'(issue_tag) == t);
+    assign here_record = (here_issue && (issue_kind == READ_DATA)) ||
+        (drop_valid && (32'(drop_tag) == t));
+    assign here_release = release_valid && (32'(release_tag) == t);
     assign here_commit = commit && (32'(select_tag) == t);
     assign here_swept = sweep_end && (32'(sweep_tag) == t);
     assign here_written = write_commit && (32'(write_slot) == t) && (write_gen == gen_q) &&
@@ -254,6 +271,23 @@ module gva_np_tags_final_sva
       end
     end
 
+    // Release owed by a data read or a drop on the tag
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        data_q         <= 1'b0;
+        release_owed_q <= 1'b0;
+      end else begin
+        if (here_issue) begin
+          data_q <= (issue_kind == READ_DATA);
+        end
+        if (here_record) begin
+          release_owed_q <= 1'b1;
+        end else if (here_release) begin
+          release_owed_q <= 1'b0;
+        end
+      end
+    end
+
     // Generation of the last occupancy that ended without its data
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -293,6 +327,17 @@ module gva_np_tags_final_sva
     a_meta_done_live :
     assert property (meta_done && (32'(write_slot) == t) |-> occupied_q && tag_wait_vector[t] &&
                      meta_q && !detached_q && !answered);
+
+    // Each data read or drop of a record gets one release, once the tag no longer serves a live
+    // read, and a data tag never stops waiting before its release is pending
+    a_release_owed :
+    assert property (here_release |-> release_owed_q);
+    a_release_once :
+    assert property ($rose(release_pending[t]) |-> release_owed_q);
+    a_release_unused :
+    assert property (here_release |-> !tag_wait_vector[t] || detached_q);
+    a_release_armed :
+    assert property (ended && data_q |-> release_pending[t] || !release_owed_q);
 
     // A tag of an ended read whose data is in leaves in the next cycle
     a_detached_release :
