@@ -452,15 +452,15 @@ Both tasks pass, and the ``prove`` task closes by k-induction with smtbmc and Bi
      - Run time
    * - ``prove``
      - smtbmc Bitwuzla, k-induction over 4 steps
-     - 29 s
+     - 6 s
    * - ``bmc``
      - abc ``bmc3``, 50 steps (23 cycles)
-     - 48 s
+     - 11 s
    * - ``cover``
      - smtbmc Bitwuzla, 30 steps
-     - 111 s
+     - 81 s
 
-The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 50 and 95. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
+The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 30 and 55. At a load average of about 90 the same tasks took 29 s, 48 s and 111 s. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
 
 The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. For the release register of the sealed tags it proves that no release comes without a record and none twice for one record, but not that every record's release is sent. A data tag of a read that is no longer open can time out without being detached, and it then frees without a release, so that rule needs the same link as the request table's rule that pieces are committed only for an open read (see the composition section). Releases also leave in index order, one per cycle, so a stream of records on lower tags could delay a pending release, which the proof does not bound.
 
@@ -484,7 +484,7 @@ The intake rules that the tag table assumes are proved on gva_np_intake by ``gva
    * - ``accept_generation_a``
      - an accepted completion carries in its tag the generation read for its tag (``cpl_gen``)
 
-The induction invariants say that a line commit is owed exactly while the accepted completion still sends data beats or its last line waits in the line stage, that the context register and the line stage carry the tag and generation of that completion, and that a header check finds neither. Both tasks pass (``prove`` by k-induction over 4 steps in 8 s, ``bmc`` with abc ``bmc3`` to 40 steps in 9 s). The ``cover`` task reaches an accepted data completion at step 6, its line commit at step 8, a commit released after a write stall and an acceptance in the cycle after a commit at step 10. With the write stall left out of the intake's ready, the ``bmc`` task fails ``accept_after_commit_a`` at step 10.
+The induction invariants say that a line commit is owed exactly while the accepted completion still sends data beats or its last line waits in the line stage, that the context register and the line stage carry the tag and generation of that completion, and that a header check finds neither. Both tasks pass (``prove`` by k-induction over 4 steps in 3 s, ``bmc`` with abc ``bmc3`` to 40 steps in 3 s, and the ``cover`` task in 4 s, measured as above). The ``cover`` task reaches an accepted data completion at step 6, its line commit at step 8, a commit released after a write stall and an acceptance in the cycle after a commit at step 10. With the write stall left out of the intake's ready, the ``bmc`` task fails ``accept_after_commit_a`` at step 10.
 
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
