@@ -362,6 +362,8 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
      - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
    * - ``detached_release_a``
      - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
+   * - ``chosen_within_bound_a``
+     - in a fair run, a piece that is ready for output (``data_eligible``) is chosen within 10 cycles
    * - ``meta_done_live_a``
      - the last metadata line is reported (``meta_done``) only for a waiting metadata tag whose read has not ended and whose lines were not yet all in
    * - ``release_owed_a``, ``release_once_a``, ``release_unused_a``
@@ -409,7 +411,7 @@ Every other input of the unit is free, including the link events, the chain inpu
 Fair runs
 ~~~~~~~~~
 
-A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up and other ends never take the end port in two cycles in a row. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. With ``detached_release_a``, a tag whose read has ended leaves by the later of the cycle after the end and the timeout plus 10 cycles after its issue. A tag of an open read whose data is in leaves when its piece is chosen, which depends on the request table and the completion buffer, so this part does not bound it. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
+A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up, other ends never take the end port in two cycles in a row, the selection is open (``select_allow``) at least every other cycle while no prepared piece waits, and a prepared piece gets its pass or its end within 2 cycles. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. With ``detached_release_a``, a tag whose read has ended leaves by the later of the cycle after the end and the timeout plus 10 cycles after its issue. A tag of an open read whose data is in leaves when its piece is chosen. Once the piece is ready, which needs the head of its read's chain and, for sealed data, the verifier's pass, the rotation chooses it within 10 cycles (``chosen_within_bound_a``), because every other tag chosen meanwhile moves the rotation closer to it. With a bound of 9 the induction step fails. The time until a piece becomes ready depends on the pieces ahead of it in its read and on the verifier, so this part does not bound it. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
 
 Induction invariants
 ~~~~~~~~~~~~~~~~~~~~
@@ -432,11 +434,13 @@ Induction invariants
      - A pending release of the watched tag is owed. While the tag waits and is not detached, it has no pending release, and as a data tag it owes one.
    * - Prepared piece
      - A prepared piece whose tag still waits has all its data in or is the first half of a split piece.
+   * - Rotation
+     - In a fair run, while a prepared piece waits, a ready watched piece has waited no longer than the prepared one. Otherwise the cycles it has waited plus twice the rotation's distance to it stay within 9, or within 10 after a cycle in which the selection was closed.
 
 Reach
 ~~~~~
 
-The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
+The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14, and a ready piece chosen after waiting in a fair run at step 18. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
 
 Result
 ~~~~~~
@@ -458,7 +462,7 @@ Both tasks pass, and the ``prove`` task closes by k-induction with smtbmc and Bi
      - 11 s
    * - ``cover``
      - smtbmc Bitwuzla, 30 steps
-     - 81 s
+     - 105 s
 
 The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 30 and 55. At a load average of about 90 the same tasks took 29 s, 48 s and 111 s. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
 
@@ -489,7 +493,7 @@ The induction invariants say that a line commit is owed exactly while the accept
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
 
 Composition of the read property
 --------------------------------
@@ -552,7 +556,7 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - for pieces that the tag table chooses, ``commit_attached_a`` and ``commit_request_a`` of ``gva_np_tags_final`` (no end, link down or error of the read since the tag's issue), ``split_attached_open_a`` of ``gva_np_request_glue`` (an attached sub-request of the splitter belongs to an open read), and ``ended_rise_a`` and ``active_fall_a`` of ``gva_np_request_final``. Two links are open: the same rule for the walker's sub-requests, and the rule that the last piece of a read is committed only after every other attached sub-request of that read has left, without which the read could close by its last piece while another of its tags still waits. That rule follows from the order of the chain of pieces, which no proof covers, and ``a_pieces_in_order`` of ``gva_np_track_sva`` checks the order of a read's pieces in simulation. Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
    * - request table
      - the last piece or an end comes within its fairness bound (``finish_fair_m``)
-     - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read), which bound it at the timeout plus 9 cycles, at most 16 cycles at the formal timeouts. Whether the request table's bounds of 704 and 256 cycles cover the waits for a free tag and the choice of a piece whose data is in is not shown and is open.
+     - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read), which bound it at the timeout plus 9 cycles, at most 16 cycles at the formal timeouts, and for the choice of a ready piece ``chosen_within_bound_a`` (10 cycles). Open are the waits for a free tag, the passing of the chain's head and the verifier's pass, and so whether all of these fit in the request table's bounds of 704 and 256 cycles.
    * - request table
      - reads are taken into free entries, status completions only for a waiting end and never with a commit, ends with UR or CA
      - ``take_free_a``, ``end_pending_a``, ``end_alone_a`` and ``end_status_a`` of ``gva_np_request_glue``

@@ -11,6 +11,8 @@ module gva_np_tags_final_formal
     localparam int unsigned TimeoutMaxUs = 7,
     // Cycles past the timeout within which a fair run answers or releases the tag
     localparam int unsigned LiveSlack = 9,
+    // Cycles within which a fair run chooses a piece that is ready for output
+    localparam int unsigned ChooseBound = 10,
     localparam type tag_t = logic [TagW-1:0]
 ) (
     input logic                            max_payload_128,
@@ -523,6 +525,49 @@ module gva_np_tags_final_formal
     end
   end
 
+  // In a fair run the completion buffer also leaves the selection open at least every other
+  // cycle while no prepared piece waits, and a prepared piece gets its pass or its end within
+  // 2 cycles
+  logic select_closed_q;
+  logic [1:0] prep_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_closed_q <= 1'b0;
+      prep_age_q      <= '0;
+    end else begin
+      select_closed_q <= !select_allow && !prep_pending_q;
+      prep_age_q <= (prep_pending_q && !prep_commit && !prep_discard && (prep_age_q != '1)) ?
+          prep_age_q + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (sample && fair_q) begin
+      assume (select_allow || prep_pending_q || !select_closed_q);
+      assume (!prep_pending_q || (prep_age_q < 2'd2) || prep_commit || prep_discard);
+    end
+  end
+
+  // A piece that is ready for output is chosen within a bound in a fair run
+  logic [3:0] ready_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_age_q <= '0;
+    end else if (data_eligible[watch_tag] && !watch_commit && (ready_age_q != '1)) begin
+      ready_age_q <= ready_age_q + 1'b1;
+    end else begin
+      ready_age_q <= '0;
+    end
+  end
+
+  always_comb begin
+    if (sample && fair_q && data_eligible[watch_tag]) begin
+      chosen_within_bound_a : assert (ready_age_q <= 4'(ChooseBound));
+    end
+  end
+
   // Within a bound after its issue, the tag has its last completion or an
   // error completion, or has been released by the sweep or a link down
   logic watch_timing;
@@ -748,11 +793,21 @@ module gva_np_tags_final_formal
       // Sweep distance to a timed-out tag in a fair run
       if (fair_q && watch_timing && (ticks_q > 5'(timeout_ticks))) begin
         sweep_rank_a :
-        assert ((ticks_q - 5'(timeout_ticks) - 5'd1) + 5'({watch_tag - u_dut.u_sweep.sweep_tag_q, 1'b0}) <=
-                5'd6 + 5'(other_end_q));
+        assert (6'(ticks_q) - 6'(timeout_ticks) - 6'd1 +
+                6'({watch_tag - u_dut.u_sweep.sweep_tag_q, 1'b0}) <= 6'd6 + 6'(other_end_q));
       end
       if (occupied_q) begin
         sweep_running_a : assert (u_dut.u_sweep.read_valid_q);
+      end
+
+      // Rotation distance to a ready piece in a fair run
+      if (fair_q && data_eligible[watch_tag]) begin
+        if (prep_pending_q) begin
+          ready_prep_a : assert (ready_age_q <= 4'(prep_age_q));
+        end else begin
+          ready_rank_a :
+          assert (5'(ready_age_q) + 5'({watch_tag - u_dut.rr_q, 1'b0}) <= 5'd9 + 5'(select_closed_q));
+        end
       end
 
       // Rest
@@ -814,6 +869,7 @@ module gva_np_tags_final_formal
       stale_issue_c : cover (watch_issue && stale_q);
       fair_timeout_c : cover (fair_q && ended && swept_q);
       detached_release_c : cover (release_due_q && answered_q && !error_q);
+      fair_chosen_c : cover (fair_q && watch_commit && select_data && (ready_age_q >= 4'd2));
     end
   end
 

@@ -53,6 +53,8 @@ module gva_np_tags_final_sva
     input logic           [NUM_TAGS-1:0] release_pending,
     input logic                          release_valid,
     input tag_t                          release_tag,
+    input logic           [NUM_TAGS-1:0] data_eligible,
+    input logic                          select_data,
     input logic                          prep_pick,
     input logic                          prep_commit,
     input tag_t                          prep_tag,
@@ -176,6 +178,7 @@ module gva_np_tags_final_sva
     logic                   stale_q;
     tag_gen_t               stale_gen_q;
     logic     [ TICK_W-1:0] stale_ticks_q;
+    logic     [  INDEX_W:0] passed_over_q;
     logic                   data_q;
     logic                   release_owed_q;
     logic                   here_record;
@@ -271,6 +274,17 @@ module gva_np_tags_final_sva
       end
     end
 
+    // Pieces of other tags chosen while this one is ready
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_over_q <= '0;
+      end else if (!data_eligible[t] || here_commit) begin
+        passed_over_q <= '0;
+      end else if (select_data && (passed_over_q != '1)) begin
+        passed_over_q <= passed_over_q + 1'b1;
+      end
+    end
+
     // Release owed by a data read or a drop on the tag
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -338,6 +352,10 @@ module gva_np_tags_final_sva
     assert property (here_release |-> !tag_wait_vector[t] || detached_q);
     a_release_armed :
     assert property (ended && data_q |-> release_pending[t] || !release_owed_q);
+
+    // The rotation chooses a ready piece before any other tag is chosen twice
+    a_ready_chosen :
+    assert property (data_eligible[t] |-> 32'(passed_over_q) < NUM_TAGS);
 
     // A tag of an ended read whose data is in leaves in the next cycle
     a_detached_release :
