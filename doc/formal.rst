@@ -493,7 +493,7 @@ The induction invariants say that a line commit is owed exactly while the accept
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). Two rules that no proof covers yet are checked here too, because the tag table's ports show them. The read of every waiting tag that is not detached is active and not ended (``a_attached_read_open``), and the last piece of a read is chosen only when no other tag of that read waits attached (``a_last_alone``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
 
 Composition of the read property
 --------------------------------
@@ -547,13 +547,13 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - open, because rx_parse is in no part (the whole-path harness assumes the same framing)
    * - tag table
      - a prepared piece is committed only while its tag has kept waiting since the pick, and nothing else is chosen meanwhile
-     - ``prep_alone_a`` of ``gva_np_request_glue`` for nothing else being chosen. ``prep_commit_open_a`` of the same proof gives only that the prepared piece's read is still active and not ended. That implies that the tag kept waiting once every waiting tag that is not detached belongs to an open read, which needs the order of the chain and is open (``a_prep_commit_waiting`` of ``gva_np_tags_final_sva`` checks the rule in simulation).
+     - ``prep_alone_a`` of ``gva_np_request_glue`` for nothing else being chosen. ``prep_commit_open_a`` of the same proof gives only that the prepared piece's read is still active and not ended. That implies that the tag kept waiting once every waiting tag that is not detached belongs to an open read, which needs the order of the chain and is open (``a_attached_read_open`` and ``a_prep_commit_waiting`` of ``gva_np_tags_final_sva`` check both in simulation).
    * - request table
      - the last piece is done only with a commit (``done_with_commit_m``)
      - ``done_with_commit_a`` of ``gva_np_tags_final``, and the assertion of the same name in ``gva_np_request_glue``
    * - request table
      - a piece is committed only for an open read (``commit_open_m``)
-     - for pieces that the tag table chooses, ``commit_attached_a`` and ``commit_request_a`` of ``gva_np_tags_final`` (no end, link down or error of the read since the tag's issue), ``split_attached_open_a`` of ``gva_np_request_glue`` (an attached sub-request of the splitter belongs to an open read), and ``ended_rise_a`` and ``active_fall_a`` of ``gva_np_request_final``. Two links are open: the same rule for the walker's sub-requests, and the rule that the last piece of a read is committed only after every other attached sub-request of that read has left, without which the read could close by its last piece while another of its tags still waits. That rule follows from the order of the chain of pieces, which no proof covers, and ``a_pieces_in_order`` of ``gva_np_track_sva`` checks the order of a read's pieces in simulation. Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
+     - for pieces that the tag table chooses, ``commit_attached_a`` and ``commit_request_a`` of ``gva_np_tags_final`` (no end, link down or error of the read since the tag's issue), ``split_attached_open_a`` of ``gva_np_request_glue`` (an attached sub-request of the splitter belongs to an open read), and ``ended_rise_a`` and ``active_fall_a`` of ``gva_np_request_final``. Two links are open: the same rule for the walker's sub-requests, and the rule that the last piece of a read is committed only after every other attached sub-request of that read has left, without which the read could close by its last piece while another of its tags still waits. That rule follows from the order of the chain of pieces, which no proof covers, and ``a_last_alone`` of ``gva_np_tags_final_sva`` checks it in simulation. Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
    * - request table
      - the last piece or an end comes within its fairness bound (``finish_fair_m``)
      - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read), which bound it at the timeout plus 9 cycles, at most 16 cycles at the formal timeouts, and for the choice of a ready piece ``chosen_within_bound_a`` (10 cycles). Open are the waits for a free tag, the passing of the chain's head and the verifier's pass, and so whether all of these fit in the request table's bounds of 704 and 256 cycles.
@@ -574,7 +574,7 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - open, because the masks of gva_np_issue are in no part (``a_issue_unreleased`` and ``a_drop_free`` of ``gva_np_tags_final_sva`` check it in simulation)
    * - walker
      - the release register of the sealed tags, kept in gva_np_tags, sends exactly one release for each record start
-     - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one is open, because it needs every waiting tag that is not detached to belong to an open read (``a_release_armed`` of ``gva_np_tags_final_sva`` checks it in simulation).
+     - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one is open, because it needs every waiting tag that is not detached to belong to an open read (``a_attached_read_open`` and ``a_release_armed`` of ``gva_np_tags_final_sva`` check it in simulation).
 
 The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps (14 cycles). The open entries above hold in formal only to that depth, and beyond it in the simulator's tests, whose checkers assert them.
 

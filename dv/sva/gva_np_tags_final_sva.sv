@@ -32,6 +32,8 @@ module gva_np_tags_final_sva
     input logic                          end_valid,
     input tag_t                          end_request,
     input logic                          end_other,
+    input logic           [NUM_TAGS-1:0] request_active_q,
+    input logic           [NUM_TAGS-1:0] request_ended_q,
     input logic                          sweep_end,
     input tag_t                          sweep_tag,
     input tag_t                          sweep_request,
@@ -160,6 +162,18 @@ module gva_np_tags_final_sva
   a_prep_commit_waiting :
   assert property (prep_commit |-> tag_wait_vector[prep_tag] && !prep_left_q);
 
+  // Waiting tags that are not detached, and those of the read whose last piece is chosen
+  logic [NUM_TAGS-1:0] attached_vector;
+  logic [NUM_TAGS-1:0] open_vector;
+  logic [NUM_TAGS-1:0] same_read_vector;
+
+  // The read of a waiting tag that is not detached is open, and the last piece of a read is
+  // chosen only when no other tag of that read waits attached. Neither rule is proved.
+  a_attached_read_open :
+  assert property (attached_vector == (attached_vector & open_vector));
+  a_last_alone :
+  assert property (select_request_done |-> same_read_vector == '0);
+
   for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_tag
     // Occupancy of the tag, from its issue until it stops waiting
     logic                   occupied_q;
@@ -284,6 +298,12 @@ module gva_np_tags_final_sva
         passed_over_q <= passed_over_q + 1'b1;
       end
     end
+
+    // Attachment of the occupancy, and whether its read is open
+    assign attached_vector[t] = occupied_q && tag_wait_vector[t] && !detached_q;
+    assign open_vector[t] = request_active_q[request_q] && !request_ended_q[request_q];
+    assign same_read_vector[t] = attached_vector[t] && (request_q == select_request) &&
+        (32'(select_tag) != t);
 
     // Release owed by a data read or a drop on the tag
     always_ff @(posedge clk or negedge rst_n) begin
