@@ -456,17 +456,41 @@ Both tasks pass, and the ``prove`` task closes by k-induction with smtbmc and Bi
      - Run time
    * - ``prove``
      - smtbmc Bitwuzla, k-induction over 4 steps
-     - 6 s
+     - 7 s
    * - ``bmc``
      - abc ``bmc3``, 50 steps (23 cycles)
      - 11 s
    * - ``cover``
      - smtbmc Bitwuzla, 30 steps
-     - 105 s
+     - 60 s
 
-The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 30 and 55. At a load average of about 90 the same tasks took 29 s, 48 s and 111 s. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
+The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 5 and 35. At a load average of about 90 the same tasks took 29 s, 48 s and 111 s. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
 
-The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. For the release register of the sealed tags it proves that no release comes without a record and none twice for one record, but not that every record's release is sent. A data tag of a read that is no longer open can time out without being detached, and it then frees without a release, so that rule needs the same link as the request table's rule that pieces are committed only for an open read (see the composition section). Releases also leave in index order, one per cycle, so a stream of records on lower tags could delay a pending release, which the proof does not bound.
+The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. For the release register of the sealed tags it proves that no release comes without a record and none twice for one record. A data tag of a read that is no longer open can time out without being detached, and it then frees without a release, so that every record's release is sent is proved only under the open read assumptions below. Releases also leave in index order, one per cycle, so a stream of records on lower tags could delay a pending release, which the proof does not bound.
+
+Open reads
+~~~~~~~~~~
+
+``gva_np_tags_open`` runs the same harness with ``READ_OPEN`` defined, which adds the rules of the request table and the read tracker below as assumptions and proves that the read of every waiting tag that is not detached is active and not ended (``every_read_open_a`` and ``attached_read_open_a``). From that it proves that a piece chosen by the tag table belongs to an open read (``commit_open_a``), that a data tag never frees before its release is pending or sent (``release_armed_a``), and that a prepared piece is committed only while its tag has kept waiting since the pick (``prep_commit_waiting_a``), which the plain harness assumes.
+
+.. list-table:: Open read assumptions
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Discharged by
+   * - an entry closes only by its last piece, a status completion after its end or a requester link down, its end flag rises only by an end or a completer link down and falls only after the entry has closed
+     - ``active_fall_a``, ``ended_rise_a`` and ``ended_kept_a`` of ``gva_np_request_final``
+   * - an end or a completer link down ends an open read unless its last piece is chosen in that cycle, and a requester link down closes every read
+     - the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``)
+   * - an attached sub-request belongs to an open read and is never issued in a cycle with a link down or an end of its read
+     - ``split_attached_open_a`` of ``gva_np_request_glue`` for the splitter's sub-requests, and open for the walker's and for the detach rule of gva_np_issue
+   * - an error completion on an attached tag of an open read ends that read in the same cycle
+     - open, because the end mux of gva_np_track is in no part
+   * - the last piece of a read is chosen only when no other tag of that read waits attached, and no sub-request of the read is issued in that cycle
+     - open, because it follows from the order of the chain of pieces, which no proof covers
+
+The induction adds invariants for every tag, not only the watched one: the issue-time entry of a waiting tag names its read, and no tag is both a metadata and a data tag. A waiting prepared piece never has a tag that has left, its tag is a data tag of the read recorded at the pick while it waits attached, and its read is closed otherwise. The three tasks pass (``prove`` in 9 s, ``bmc`` to 50 steps in 14 s and ``cover`` in 96 s, measured at a load average of about 5 to 20), and the ``cover`` task reaches the same events as the plain harness.
 
 Intake rules
 ~~~~~~~~~~~~
@@ -493,7 +517,7 @@ The induction invariants say that a line commit is owed exactly while the accept
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). Two rules that no proof covers yet are checked here too, because the tag table's ports show them. The read of every waiting tag that is not detached is active and not ended (``a_attached_read_open``), and the last piece of a read is chosen only when no other tag of that read waits attached (``a_last_alone``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). The open read assumptions are checked here too, because the tag table's ports show them (``a_attached_issue_open``, ``a_error_ends_read``, ``a_requester_closes``, ``a_end_closes`` and ``a_last_alone``), and so is their result (``a_attached_read_open``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
 
 Composition of the read property
 --------------------------------
@@ -508,6 +532,8 @@ The property of the Reads section, every forwarded read gets exactly one final c
      - What it shows
    * - ``gva_np_tags_final``
      - Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, a late completion of an ended tag is dropped by its generation, and in a fair run a tag waits for data at most the timeout plus 9 cycles.
+   * - ``gva_np_tags_open``
+     - Under the request table's flag rules, attached issues and the order of a read's last piece, the read of every attached waiting tag is open, so the tag table chooses pieces only for open reads and every data tag sends its release.
    * - ``gva_np_tags_intake``
      - The completion intake accepts a completion only against the tag lookup of its header and check, and commits one line end for each accepted data completion, which the tag table's proof assumes.
    * - ``gva_np_request_*``
@@ -547,13 +573,13 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - open, because rx_parse is in no part (the whole-path harness assumes the same framing)
    * - tag table
      - a prepared piece is committed only while its tag has kept waiting since the pick, and nothing else is chosen meanwhile
-     - ``prep_alone_a`` of ``gva_np_request_glue`` for nothing else being chosen. ``prep_commit_open_a`` of the same proof gives only that the prepared piece's read is still active and not ended. That implies that the tag kept waiting once every waiting tag that is not detached belongs to an open read, which needs the order of the chain and is open (``a_attached_read_open`` and ``a_prep_commit_waiting`` of ``gva_np_tags_final_sva`` check both in simulation).
+     - ``prep_alone_a`` of ``gva_np_request_glue`` for nothing else being chosen, and ``prep_commit_waiting_a`` of ``gva_np_tags_open`` for the commit, under the open read assumptions of that proof
    * - request table
      - the last piece is done only with a commit (``done_with_commit_m``)
      - ``done_with_commit_a`` of ``gva_np_tags_final``, and the assertion of the same name in ``gva_np_request_glue``
    * - request table
      - a piece is committed only for an open read (``commit_open_m``)
-     - for pieces that the tag table chooses, ``commit_attached_a`` and ``commit_request_a`` of ``gva_np_tags_final`` (no end, link down or error of the read since the tag's issue), ``split_attached_open_a`` of ``gva_np_request_glue`` (an attached sub-request of the splitter belongs to an open read), and ``ended_rise_a`` and ``active_fall_a`` of ``gva_np_request_final``. Two links are open: the same rule for the walker's sub-requests, and the rule that the last piece of a read is committed only after every other attached sub-request of that read has left, without which the read could close by its last piece while another of its tags still waits. That rule follows from the order of the chain of pieces, which no proof covers, and ``a_last_alone`` of ``gva_np_tags_final_sva`` checks it in simulation. Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
+     - for pieces that the tag table chooses, ``commit_open_a`` of ``gva_np_tags_open``, under the open read assumptions of that proof. Of these, the walker's attached issues, the error end of the end mux and the rule that the last piece of a read is chosen only when no other tag of it waits attached are open (``a_attached_issue_open``, ``a_error_ends_read`` and ``a_last_alone`` of ``gva_np_tags_final_sva`` check them in simulation). Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
    * - request table
      - the last piece or an end comes within its fairness bound (``finish_fair_m``)
      - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read), which bound it at the timeout plus 9 cycles, at most 16 cycles at the formal timeouts, and for the choice of a ready piece ``chosen_within_bound_a`` (10 cycles). Open are the waits for a free tag, the passing of the chain's head and the verifier's pass, and so whether all of these fit in the request table's bounds of 704 and 256 cycles.
@@ -574,7 +600,7 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - open, because the masks of gva_np_issue are in no part (``a_issue_unreleased`` and ``a_drop_free`` of ``gva_np_tags_final_sva`` check it in simulation)
    * - walker
      - the release register of the sealed tags, kept in gva_np_tags, sends exactly one release for each record start
-     - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one is open, because it needs every waiting tag that is not detached to belong to an open read (``a_attached_read_open`` and ``a_release_armed`` of ``gva_np_tags_final_sva`` check it in simulation).
+     - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one: ``release_armed_a`` of ``gva_np_tags_open`` makes every release pending, under the open read assumptions of that proof, and releases leave one per cycle, which no proof bounds.
 
 The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps (14 cycles). The open entries above hold in formal only to that depth, and beyond it in the simulator's tests, whose checkers assert them.
 

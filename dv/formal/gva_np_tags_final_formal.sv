@@ -378,7 +378,12 @@ module gva_np_tags_final_formal
       if (prep_pending_q) begin
         assume (!select_allow);
         assume (!prep_allow);
+`ifndef READ_OPEN
         assume (!prep_commit || (tag_wait_vector[prep_tag_q] && !prep_left_q));
+`else
+        prep_commit_waiting_a :
+        assert (!prep_commit || (tag_wait_vector[prep_tag_q] && !prep_left_q));
+`endif
       end
     end
   end
@@ -831,9 +836,13 @@ module gva_np_tags_final_formal
         owed_open_a : assert (!u_dut.tag_all_done_q[owed_slot_q]);
       end
       halves_none_a : assert (first_half_q == '0);
+      kind_single_a : assert ((u_dut.gen_sealed.meta_q & u_dut.gen_sealed.data_q) == '0);
 
       // Releases
       pending_owed_a : assert (!release_pending[watch_tag] || release_owed_q);
+      if (occupied_q && (watch_state == StateWait) && detached_q && (kind_q == READ_DATA)) begin
+        detached_released_a : assert (release_pending[watch_tag] || !release_owed_q);
+      end
       if (occupied_q && (watch_state == StateWait) && !detached_q) begin
         live_unreleased_a : assert (!release_pending[watch_tag]);
         data_owed_a : assert ((kind_q != READ_DATA) || release_owed_q);
@@ -854,6 +863,142 @@ module gva_np_tags_final_formal
       end
     end
   end
+
+`ifdef READ_OPEN
+  // Open reads of attached tags
+  // Under the request table's flag rules, the attached issues of the read
+  // tracker and the rule that a read's last piece is chosen only when no
+  // other tag of it waits attached, the read of every waiting tag that is not
+  // detached is active and not ended.
+  logic [FormalTags-1:0] active_prev_q;
+  logic [FormalTags-1:0] ended_prev_q;
+  logic [FormalTags-1:0] close_by_q;
+  logic [FormalTags-1:0] end_by_q;
+  logic [FormalTags-1:0] end_due_q;
+  logic                  requester_down_q;
+  logic [FormalTags-1:0] attached_vector;
+  logic [FormalTags-1:0] last_other_vector;
+
+  always_comb begin
+    for (int t = 0; t < FormalTags; t++) begin
+      attached_vector[t] = tag_wait_vector[t] && !u_dut.tag_detached_q[t];
+      last_other_vector[t] = attached_vector[t] && (tag_t'(t) != select_tag) &&
+          (u_dut.tag_request_q[t] == select_request);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_prev_q    <= '0;
+      ended_prev_q     <= '0;
+      close_by_q       <= '0;
+      end_by_q         <= '0;
+      end_due_q        <= '0;
+      requester_down_q <= 1'b0;
+    end else begin
+      requester_down_q <= requester_down;
+      active_prev_q <= request_active_q;
+      ended_prev_q <= request_ended_q;
+      for (int r = 0; r < FormalTags; r++) begin
+        close_by_q[r] <= requester_down || request_ended_q[r] ||
+            (select_request_done && (select_request == tag_t'(r)));
+        end_by_q[r] <= (end_valid && (end_request == tag_t'(r))) || completer_down;
+        end_due_q[r] <= request_active_q[r] && !request_ended_q[r] &&
+            ((end_valid && (end_request == tag_t'(r))) || completer_down) &&
+            !(select_request_done && (select_request == tag_t'(r)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (request_active_q == '0);
+      assume (request_ended_q == '0);
+    end
+    if (sample) begin
+      for (int r = 0; r < FormalTags; r++) begin
+        // An entry closes only by its last piece, a status completion after its end or a
+        // requester link down, its end flag rises only by an end or a completer link down, and
+        // it falls only when the entry is taken again after it closed
+        assume (!(!request_active_q[r] && active_prev_q[r] && !close_by_q[r]));
+        assume (!(request_ended_q[r] && !ended_prev_q[r] && !end_by_q[r]));
+        assume (!(!request_ended_q[r] && ended_prev_q[r] && active_prev_q[r]));
+        // An end or a completer link down ends an open read unless its last piece is chosen in
+        // that cycle
+        assume (!end_due_q[r] || request_ended_q[r] || !request_active_q[r]);
+      end
+
+      // A requester link down closes every read
+      if (requester_down_q) begin
+        assume (request_active_q == '0);
+      end
+
+      // An attached sub-request belongs to an open read, and it is issued detached in a cycle
+      // with a link down or an end of its read
+      if (issue && !issue_fields.detached) begin
+        assume (request_active_q[issue_fields.request[TagW-1:0]] &&
+                !request_ended_q[issue_fields.request[TagW-1:0]]);
+        assume (!requester_down && !completer_down &&
+                !(end_valid && (end_request == issue_fields.request[TagW-1:0])));
+      end
+
+      // An error completion on an attached tag of an open read ends that read in its cycle
+      if (cpl_accept_error && !u_dut.tag_detached_q[cpl_tag] &&
+          request_active_q[u_dut.tag_request_q[cpl_tag]] &&
+          !request_ended_q[u_dut.tag_request_q[cpl_tag]]) begin
+        assume (other_end_valid && (other_end_request == u_dut.tag_request_q[cpl_tag]));
+      end
+
+      // The last piece of a read is chosen only when no other tag of it waits attached, and no
+      // sub-request of it is issued in that cycle
+      if (select_request_done) begin
+        assume (last_other_vector == '0);
+        assume (!issue || (issue_fields.request[TagW-1:0] != select_request));
+      end
+
+      // The read of the watched tag is open while the tag waits attached, so a piece that the
+      // tag table chooses belongs to an open read, and a data tag always sends its release
+      if (occupied_q && tag_wait_vector[watch_tag] && !detached_q) begin
+        attached_read_open_a : assert (request_active_q[request_q] && !request_ended_q[request_q]);
+      end
+      if (prep_pending_q) begin
+        prep_kept_a : assert (!prep_left_q);
+        if (attached_vector[prep_tag_q]) begin
+          prep_request_a : assert (prep_request_q == u_dut.tag_request_q[prep_tag_q]);
+          prep_data_a : assert (u_dut.gen_sealed.data_q[prep_tag_q]);
+        end else begin
+          prep_closed_a : assert (!prep_open);
+        end
+      end
+      if (watch_commit && !prep_commit) begin
+        commit_open_a :
+        assert (request_active_q[select_request] && !request_ended_q[select_request]);
+      end
+      if (ended && (kind_q == READ_DATA)) begin
+        release_armed_a : assert (release_pending[watch_tag] || !release_owed_q);
+      end
+    end
+  end
+  for (genvar t = 0; t < FormalTags; t++) begin : gen_read_open
+    stamp_entry_t stamp_entry;
+
+    assign stamp_entry = u_dut.u_sweep.u_stamp.gen_exact.memory[t];
+
+    always_comb begin
+      if (sample && tag_wait_vector[t]) begin
+        every_stamp_request_a : assert (stamp_entry.request == u_dut.tag_request_q[t]);
+      end
+    end
+
+    always_comb begin
+      if (sample && attached_vector[t]) begin
+        every_read_open_a :
+        assert (request_active_q[u_dut.tag_request_q[t]] &&
+                !request_ended_q[u_dut.tag_request_q[t]]);
+      end
+    end
+  end
+`endif
 
   // Events that the bounded search must reach
   always_comb begin

@@ -43,6 +43,8 @@ module gva_np_tags_final_sva
     input tag_t                          cpl_tag,
     input logic                          cpl_live,
     input tag_gen_t                      cpl_gen,
+    input logic                          cpl_detached,
+    input tag_t                          cpl_request,
     input logic                          cpl_accept_data,
     input logic                          cpl_accept_error,
     input logic                          write_commit,
@@ -166,6 +168,35 @@ module gva_np_tags_final_sva
   logic [NUM_TAGS-1:0] attached_vector;
   logic [NUM_TAGS-1:0] open_vector;
   logic [NUM_TAGS-1:0] same_read_vector;
+
+  // Read tracker rules that the proof of open reads assumes: an attached issue belongs to an open
+  // read and comes without a link down or an end of that read, an error on an attached tag of an
+  // open read ends it at once, and the request table ends or closes a read after an end, a link
+  // down or a requester link down
+  logic read_open_issue;
+  logic read_open_error;
+
+  assign read_open_issue = request_active_q[issue_fields.request[INDEX_W-1:0]] &&
+      !request_ended_q[issue_fields.request[INDEX_W-1:0]];
+  assign read_open_error = request_active_q[cpl_request] && !request_ended_q[cpl_request];
+
+  a_attached_issue_open :
+  assert property (issue && !issue_fields.detached |-> read_open_issue && !requester_down &&
+                   !completer_down &&
+                   !(end_valid && (end_request == issue_fields.request[INDEX_W-1:0])));
+  a_error_ends_read :
+  assert property (cpl_accept_error && !cpl_detached && read_open_error |->
+                   end_valid && (end_request == cpl_request));
+  a_requester_closes :
+  assert property (requester_down |=> request_active_q == '0);
+
+  for (genvar r = 0; r < NUM_TAGS; r++) begin : gen_read
+    a_end_closes :
+    assert property (request_active_q[r] && !request_ended_q[r] &&
+                     ((end_valid && (32'(end_request) == r)) || completer_down) &&
+                     !(select_request_done && (32'(select_request) == r)) |=>
+                     request_ended_q[r] || !request_active_q[r]);
+  end
 
   // The read of a waiting tag that is not detached is open, and the last piece of a read is
   // chosen only when no other tag of that read waits attached. Neither rule is proved.

@@ -1,0 +1,36 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+prove: timeout 300
+bmc: mode bmc
+bmc: depth 50
+bmc: timeout 300
+cover: mode cover
+cover: depth 30
+cover: timeout 600
+multiclock on
+
+[engines]
+prove: smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+read_verilog -formal gva_formal_clock.v
+read_slang -D READ_OPEN --top gva_np_tags_final_formal gva_pkg.sv gva_clock_gate.sv gva_ram_1r1w_abstract.sv gva_read_pkg.sv gva_np_sweep.sv gva_np_tags.sv gva_np_tags_final_formal.sv
+prep -top gva_np_tags_final_formal
+
+[files]
+gva_formal_clock.v
+../../rtl/common/gva_pkg.sv
+../../rtl/common/gva_clock_gate.sv
+gva_ram_1r1w_abstract.sv
+../../rtl/np_track/gva_read_pkg.sv
+../../rtl/np_track/gva_np_sweep.sv
+../../rtl/np_track/gva_np_tags.sv
+gva_np_tags_final_formal.sv
