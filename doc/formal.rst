@@ -522,7 +522,7 @@ Simulation checker
 Composition of the read property
 --------------------------------
 
-The property of the Reads section, every forwarded read gets exactly one final completion through timeout and link down, is proved in four parts, each unbounded at the formal sizes, and the whole-path harness keeps its bounded search:
+The property of the Reads section, every forwarded read gets exactly one final completion through timeout and link down, is proved in four parts, each unbounded at the formal sizes and the tag-table part in three proofs, and the whole-path harness keeps its bounded search:
 
 .. list-table:: Parts of the read property
    :header-rows: 1
