@@ -554,6 +554,14 @@ The sealed walker's part of the read property is proven on gva_np_seal_walk alon
 The harness follows three things from the walker's ports. A record start (``npt_rd_record_valid`` and ``rd_npt_record_ready``) opens its tag until the data read of the record leaves (``walk_issue`` with ``READ_DATA``) or the step is dropped (``walk_drop``). The tag table turns exactly this close into the record's release. A metadata read (``walk_issue`` with ``READ_META``) opens its tag until ``meta_done`` names the tag on ``line_tag`` or the read ends (``request_active_q`` low or ``request_ended_q`` high for the read). A take marks the walker entry it fills until that entry retires, which is the walker's own ``retire`` of a valid entry.
 
 .. list-table:: Walker assertions
+Tag table
+---------
+
+The read property is proved in parts, and this part covers gva_np_tags with its timeout sweep (gva_np_sweep). Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, and a late completion of a tag that ended without its data is dropped by its generation. The proof builds the unit at the formal sizes (``NUM_TAGS = 4``, ``SEALED_READS = 1``) with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``), and the timeout setting is free between 0 and 7 us and fixed for a run, so the clamp to the floor is covered too.
+
+The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked freely and held, and keeps a record of its occupancy from the issue until the tag stops waiting: the generation, read and kind given at issue, the last completion written, an error completion, the ends of its read, a completer link down and the microsecond ticks since the issue. The tag ends when it leaves the waiting state.
+
+.. list-table:: Tag table assertions
    :header-rows: 1
    :widths: 30 70
 
@@ -602,6 +610,69 @@ The harness assumes four things of the walker's neighbours in every run. Each is
      - ``meta_done`` is raised only for a live metadata tag, at most once per issue
 
 The last two are stated over the read's end as the walker sees it (``request_active_q`` and ``request_ended_q``), so the tag table's proof must relate its own detach of the read's tags to those two flags.
+   * - ``wait_by_issue_a``
+     - the tag waits only after an issue
+   * - ``end_cause_a``
+     - the tag ends only with its final piece committed, its last metadata line written, an error completion, a completer link down, more than one timeout of ticks, or a detach after all its data was in
+   * - ``commit_waiting_a``, ``commit_attached_a``
+     - a piece is committed only from a waiting tag, and a piece chosen by the tag table never from a tag whose read ended, whose link went down or which got an error completion since its issue
+   * - ``commit_request_a``, ``commit_final_data_a``, ``commit_last_a``, ``done_with_commit_a``
+     - a committed piece names the read of its issue, a final piece comes after the last completion, and the read is done exactly with the final piece of its last sub-request and only with a commit
+   * - ``sweep_waiting_a``, ``sweep_open_a``, ``sweep_request_a``, ``sweep_after_timeout_a``
+     - the sweep ends the read of the tag at most once, while the tag waits for data and is not detached, names the read of the issue, and only after more than one timeout of ticks
+   * - ``cpl_live_open_a``, ``intake_open_live_a``, ``cpl_gen_current_a``
+     - a completion is looked up as live only against a tag that still waits for data and was not expired by a link down, and the generation read with its header is that of the current occupancy
+   * - ``stale_generation_a``
+     - a tag index that ended without its data is not issued again with the same generation within one timeout of the end
+   * - ``answer_within_bound_a``
+     - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
+   * - ``detached_release_a``
+     - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
+   * - ``chosen_within_bound_a``
+     - in a fair run, a piece that is ready for output (``data_eligible``) is chosen within 10 cycles
+   * - ``meta_done_live_a``
+     - the last metadata line is reported (``meta_done``) only for a waiting metadata tag whose read has not ended and whose lines were not yet all in
+   * - ``release_owed_a``, ``release_once_a``, ``release_unused_a``
+     - a release to the verifier is sent only for a data read or a drop of a record on the tag, the release of one record becomes pending only once, and it is sent only when the tag no longer serves a read that has not ended
+
+Together with ``accept_generation_a`` of the intake rules below, these assertions drop a late completion. Its header carries the generation of the occupancy that ended, the header check reads the generation of the current occupancy, and the two differ for at least one timeout after the end. A completion that comes later still is outside the rule. The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
+
+Harness assumptions
+~~~~~~~~~~~~~~~~~~~
+
+Every other input of the unit is free, including the link events, the chain inputs, the request flags, the drop and the verifier results. The assumptions below are rules of the neighbours. Each is written in the form that the neighbour's proof can assert, and the composition section below names the assertion that discharges it.
+
+.. list-table:: Tag table assumptions
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Neighbour
+     - Rule
+     - Discharged by
+   * - read tracker issue mux
+     - an issue takes a free tag (``tag_free_vector[issue_tag]``) and never comes with a reissue
+     - ``issue_free_a`` and ``issue_alone_tag_a`` of ``gva_np_request_glue``
+   * - sealed walker
+     - a reissue comes only for a tag issued for the first half of a record and reported done (``tag_done_vector``), so there is none at the formal sizes, where records of 64 bytes are never fetched in halves
+     - the record size (``RECORD_HALVES`` is 0)
+   * - completion intake
+     - a completion is accepted (data or error, never both) only in the cycle after its header, for the tag of that header, which was open at the header (``intake_open``) and is live at the check (``cpl_live``)
+     - ``accept_alone_a`` and ``accept_checked_a`` of ``gva_np_tags_intake``
+   * - completion intake
+     - a completion is accepted only after the line stage has committed the end of the previous accepted data completion, and a line commit comes once for each accepted data completion, with the tag and the generation (``cpl_gen``) of its check
+     - ``accept_after_commit_a`` and ``commit_owed_a`` of ``gva_np_tags_intake``
+   * - read tracker
+     - the end port takes the sweep's end only when no other end is offered (``end_other``), and a verifier pass is taken only for a live data tag (``result_live``)
+     - built into the harness as in the read tracker
+   * - read tracker and walker
+     - an issue never takes a tag whose release is pending, and a drop names a free tag without a pending release that is not issued in the same cycle
+     - see the composition section
+   * - read tracker
+     - nothing is chosen while a prepared piece waits, and a prepared piece is committed only while its tag has kept waiting since the pick
+     - ``prep_alone_a`` of ``gva_np_request_glue`` for the first half, and the composition section for the second
+   * - settings
+     - the max payload size and the timeout setting stay fixed
+     - the register rules of the interface specification
 
 Fair runs
 ~~~~~~~~~
@@ -616,6 +687,7 @@ A free constant picks fair runs, and the bounds are checked in fair runs only, w
 The first two rules come from the fair runs of the whole-path harness (TX takes an offer within two cycles and the verifier never stalls for two cycles). The last two are bounded responses that the tag table's proof must give: a free tag within 16 cycles, which needs the tag table's bound on a tag's life and T4, which keeps at least half the tags out of metadata, and the last line of a metadata group within 16 cycles of the previous one, which needs the completer or the timeout. The verify spacing holds new data reads for at most 19 cycles at 64-byte records. The progress bound is the sum of these waits: the groups in flight arrive within 32 cycles and the spacing lapses within 19, so a step is picked within 32 + 16 cycles of the last progress and resolved within 6 more, which the harness checks as 55.
 
 The progress bound is global. A read with ``n`` records takes ``n`` data steps and at most ``n / 4 + 2`` metadata steps, and metadata of the other entry can go ahead of its data, so a bound on one read's retirement is left to the paper argument that each of the walker's two reads has a finite number of steps and the oldest read is served first in each kind of step. It is not proven with a counter.
+A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up, other ends never take the end port in two cycles in a row, the selection is open (``select_allow``) at least every other cycle while no prepared piece waits, and a prepared piece gets its pass or its end within 2 cycles. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. With ``detached_release_a``, a tag whose read has ended leaves by the later of the cycle after the end and the timeout plus 10 cycles after its issue. A tag of an open read whose data is in leaves when its piece is chosen. Once the piece is ready, which needs the head of its read's chain and, for sealed data, the verifier's pass, the rotation chooses it within 10 cycles (``chosen_within_bound_a``), because every other tag chosen meanwhile moves the rotation closer to it. With a bound of 9 the induction step fails. The time until a piece becomes ready depends on the pieces ahead of it in its read and on the verifier, so this part does not bound it. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
 
 Induction invariants
 ~~~~~~~~~~~~~~~~~~~~
@@ -623,6 +695,7 @@ Induction invariants
 The ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 8 steps, with these invariants asserted beside the properties.
 
 .. list-table:: Walker induction invariants
+.. list-table:: Tag table induction invariants
    :header-rows: 1
    :widths: 25 75
 
@@ -638,11 +711,33 @@ The ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 8 steps, 
      - No entry is ahead of itself, and of two valid entries exactly one is ahead of the other. A pending step that has not ended belongs to a valid entry. A pending metadata step reads the metadata pointer into a free slot with a tag that is not open, and its count ends at the group boundary. A pending data step reads the data pointer from the arrived slot of the current group, and its group-end flag says whether the record ends the group. No second half is pending or looked up, since 64-byte records are read whole.
    * - Waits
      - The verify spacing counter stays below 20. With no step pending and no progress, the cycles since the last progress are at most 19 minus the spacing counter while it runs, at most the metadata wait of the groups still to arrive plus the current metadata gap while groups are in flight, and at most 32 plus the cycles without a free tag once neither holds. With a step pending they are at most 48 plus the step's age.
+   * - Occupancy
+     - While the watched tag waits, its generation, read, last flag, kind, detach, expiry and done flags agree with the harness's record, and so do its owner entry and its issue-time entry. The tag's age in the sweep (microsecond count less its issue time) equals the ticks counted since the issue until that count saturates. A committed or metadata tag no longer waits.
+   * - Sweep
+     - The sweep's read register holds the entry of the tag it visits unless that entry was written in the cycle of the read, and the sweep runs while a tag is occupied. In a fair run, once the watched tag's age has passed the timeout, the ticks counted since then plus twice the pointer's distance to the tag stay within 6, or within 7 after a cycle in which another end took the port.
+   * - Rest and generation
+     - A resting index has generation 7. For one timeout after a tag ended without its data, the index is free or waiting with a higher generation, waits to rest, or has rested for no longer than the ticks counted since that end.
+   * - Lookups and lines
+     - The owner read with a header that found its tag open is the stored entry of that tag. A tag with a line commit owed at its own generation has no done flag. No tag is issued for a first half.
+   * - Releases
+     - A pending release of the watched tag is owed. While the tag waits and is not detached, it has no pending release, and as a data tag it owes one.
+   * - Prepared piece
+     - A prepared piece whose tag still waits has all its data in or is the first half of a split piece.
+   * - Rotation
+     - In a fair run, while a prepared piece waits, a ready watched piece has waited no longer than the prepared one. Otherwise the cycles it has waited plus twice the rotation's distance to it stay within 9, or within 10 after a cycle in which the selection was closed.
+
+Reach
+~~~~~
+
+The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14, and a ready piece chosen after waiting in a fair run at step 18. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
 
 Result
 ~~~~~~
 
 .. list-table:: Walker proof result
+Both tasks pass, and the ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 4 steps. On copies of the RTL in which the sweep expires a tag at the timeout instead of after it, or an expiry keeps the generation, the induction step fails (on ``expired_cause_a`` and on ``stale_generation_a``), and abc ``bmc3`` finds the first at step 10 (``sweep_after_timeout_a``). The proof found no fault in the RTL.
+
+.. list-table:: Tag table runs
    :header-rows: 1
    :widths: 20 40 40
 
@@ -664,6 +759,157 @@ The times are from one run of each task after the other with ``sby -f <proof>.sb
 The ``cover`` task reaches a retire at step 6, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 38. smtbmc did not finish 40 steps of the ``bmc`` task within 300 s, so that task uses abc ``bmc3``. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass.
 
 ``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
+     - Engine and depth
+     - Run time
+   * - ``prove``
+     - smtbmc Bitwuzla, k-induction over 4 steps
+     - 7 s
+   * - ``bmc``
+     - abc ``bmc3``, 50 steps (23 cycles)
+     - 11 s
+   * - ``cover``
+     - smtbmc Bitwuzla, 30 steps
+     - 60 s
+
+The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 5 and 35. At a load average of about 90 the same tasks took 29 s, 48 s and 111 s. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
+
+The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. For the release register of the sealed tags it proves that no release comes without a record and none twice for one record. A data tag of a read that is no longer open can time out without being detached, and it then frees without a release, so that every record's release is sent is proved only under the open read assumptions below. Releases also leave in index order, one per cycle, so a stream of records on lower tags could delay a pending release, which the proof does not bound.
+
+Open reads
+~~~~~~~~~~
+
+``gva_np_tags_open`` runs the same harness with ``READ_OPEN`` defined, which adds the rules of the request table and the read tracker below as assumptions and proves that the read of every waiting tag that is not detached is active and not ended (``every_read_open_a`` and ``attached_read_open_a``). From that it proves that a piece chosen by the tag table belongs to an open read (``commit_open_a``), that a data tag never frees before its release is pending or sent (``release_armed_a``), and that a prepared piece is committed only while its tag has kept waiting since the pick (``prep_commit_waiting_a``), which the plain harness assumes.
+
+.. list-table:: Open read assumptions
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Discharged by
+   * - an entry closes only by its last piece, a status completion after its end or a requester link down, its end flag rises only by an end or a completer link down and falls only after the entry has closed
+     - ``active_fall_a``, ``ended_rise_a`` and ``ended_kept_a`` of ``gva_np_request_final``
+   * - an end or a completer link down ends an open read unless its last piece is chosen in that cycle, and a requester link down closes every read
+     - the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``)
+   * - an attached sub-request belongs to an open read and is never issued in a cycle with a link down or an end of its read
+     - ``split_attached_open_a`` of ``gva_np_request_glue`` for the splitter's sub-requests, and open for the walker's and for the detach rule of gva_np_issue
+   * - an error completion on an attached tag of an open read ends that read in the same cycle
+     - open, because the end mux of gva_np_track is in no part
+   * - the last piece of a read is chosen only when no other tag of that read waits attached, and no sub-request of the read is issued in that cycle
+     - open, because it follows from the order of the chain of pieces, which no proof covers
+
+The induction adds invariants for every tag, not only the watched one: the issue-time entry of a waiting tag names its read, and no tag is both a metadata and a data tag. A waiting prepared piece never has a tag that has left, its tag is a data tag of the read recorded at the pick while it waits attached, and its read is closed otherwise. The three tasks pass (``prove`` in 9 s, ``bmc`` to 50 steps in 14 s and ``cover`` in 96 s, measured at a load average of about 5 to 20), and the ``cover`` task reaches the same events as the plain harness.
+
+Intake rules
+~~~~~~~~~~~~
+
+The intake rules that the tag table assumes are proved on gva_np_intake by ``gva_np_tags_intake`` (``gva_np_tags_intake_formal.sv``) at 4 tags. The harness drives well-framed completions and leaves every other input free, the tag table's lookups (``intake_open``, ``cpl_live``, ``cpl_gen``, ``cpl_started``), the write stall and the issues included, so the proof assumes nothing about the tag table.
+
+.. list-table:: Intake rule assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``accept_alone_a``, ``accept_checked_a``
+     - a completion is accepted as data or as an error, never both, in the cycle after its header, for the tag of that header, which was open at the header and is live at the check
+   * - ``accept_after_commit_a``
+     - no completion is accepted while the line commit of the previous accepted data completion is owed or in its cycle
+   * - ``commit_owed_a``
+     - a line commit comes only while one is owed, with the tag and the generation of the accepted completion
+   * - ``accept_generation_a``
+     - an accepted completion carries in its tag the generation read for its tag (``cpl_gen``)
+
+The induction invariants say that a line commit is owed exactly while the accepted completion still sends data beats or its last line waits in the line stage, that the context register and the line stage carry the tag and generation of that completion, and that a header check finds neither. Both tasks pass (``prove`` by k-induction over 4 steps in 3 s, ``bmc`` with abc ``bmc3`` to 40 steps in 3 s, and the ``cover`` task in 4 s, measured as above). The ``cover`` task reaches an accepted data completion at step 6, its line commit at step 8, a commit released after a write stall and an acceptance in the cycle after a commit at step 10. With the write stall left out of the intake's ready, the ``bmc`` task fails ``accept_after_commit_a`` at step 10.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). The open read assumptions are checked here too, because the tag table's ports show them (``a_attached_issue_open``, ``a_error_ends_read``, ``a_requester_closes``, ``a_end_closes`` and ``a_last_alone``), and so is their result (``a_attached_read_open``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+
+Composition of the read property
+--------------------------------
+
+The property of the Reads section, every forwarded read gets exactly one final completion through timeout and link down, is proved in four parts, each unbounded at the formal sizes and the tag-table part in three proofs, and the whole-path harness keeps its bounded search:
+
+.. list-table:: Parts of the read property
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - What it shows
+   * - ``gva_np_tags_final``
+     - Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, a late completion of an ended tag is dropped by its generation, and in a fair run a tag waits for data at most the timeout plus 9 cycles.
+   * - ``gva_np_tags_open``
+     - Under the request table's flag rules, attached issues and the order of a read's last piece, the read of every attached waiting tag is open, so the tag table chooses pieces only for open reads and every data tag sends its release.
+   * - ``gva_np_tags_intake``
+     - The completion intake accepts a completion only against the tag lookup of its header and check, and commits one line end for each accepted data completion, which the tag table's proof assumes.
+   * - ``gva_np_request_*``
+     - A read taken by the request table (with the intake and the splitter as needed) ends exactly once, when its last sub-request ends or its first error or abort arrives, and hands exactly one final completion to the completion buffer.
+   * - ``gva_cpl_buf_*``
+     - Each read's final completion leaves exactly once, and nothing of the read leaves after it.
+   * - ``gva_np_seal_walk_*``
+     - Each taken sealed read retires exactly once, each record start gets exactly one release, and metadata groups never hold every tag.
+   * - ``gva_read_dir_final``
+     - The whole read path from the requester's read to the completion on TX, searched by ``bmc`` to 32 steps (14 cycles), which reach link-down answers and timeouts. Its ``prove`` task stays undecided.
+
+The parts chain along the read path. A read is taken into the request table, the splitter or the walker issues its sub-requests on tags, the tag table ends each tag once and reports the end to the request table (its last piece through ``select_request_done``, an error through the intake, a timeout through ``sweep_end``), the request table turns the first end or the last piece into exactly one final completion, and the completion buffer sends it once. At most one final completion follows from the request and completion-buffer parts. At least one follows from the bounds. The tag table bounds the wait for data of every sub-request, the request table's bound assumes that its last piece or an end comes within its fairness bound, and the completion buffer's bound assumes that TX takes what it offers.
+
+Each part's assumptions about a neighbour are discharged by assertions of another part as follows. An entry marked open is not yet discharged by any proof and is checked in simulation only, by the named checker.
+
+.. list-table:: Assumptions and the assertions that discharge them
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Part
+     - Assumption
+     - Discharged by
+   * - tag table
+     - an issue takes a free tag and never comes with a reissue
+     - ``issue_free_a`` (with its invariant ``hold_free_a``) and ``issue_alone_tag_a`` of ``gva_np_request_glue``, which builds the whole read path with free inputs
+   * - tag table
+     - a reissue comes only for a done first-half tag
+     - the record size at the formal sizes, where gva_np_issue never sets ``issue_halves`` (open at the product size, where ``a_reissue_waiting`` of ``gva_np_track_sva`` checks part of it in simulation)
+   * - tag table
+     - an accepted completion was open at its header and is live at its check, data and error never together
+     - ``accept_alone_a`` and ``accept_checked_a`` of ``gva_np_tags_intake``
+   * - tag table
+     - a completion is accepted only after the previous line commit, and each accepted data completion gets one line commit with its tag and generation
+     - ``accept_after_commit_a`` and ``commit_owed_a`` of ``gva_np_tags_intake``
+   * - intake rules
+     - completions arrive well framed, a header starting each, alone exactly when it carries no data
+     - open, because rx_parse is in no part (the whole-path harness assumes the same framing)
+   * - tag table
+     - a prepared piece is committed only while its tag has kept waiting since the pick, and nothing else is chosen meanwhile
+     - ``prep_alone_a`` of ``gva_np_request_glue`` for nothing else being chosen, and ``prep_commit_waiting_a`` of ``gva_np_tags_open`` for the commit, under the open read assumptions of that proof
+   * - request table
+     - the last piece is done only with a commit (``done_with_commit_m``)
+     - ``done_with_commit_a`` of ``gva_np_tags_final``, and the assertion of the same name in ``gva_np_request_glue``
+   * - request table
+     - a piece is committed only for an open read (``commit_open_m``)
+     - for pieces that the tag table chooses, ``commit_open_a`` of ``gva_np_tags_open``, under the open read assumptions of that proof. Of these, the walker's attached issues, the error end of the end mux and the rule that the last piece of a read is chosen only when no other tag of it waits attached are open (``a_attached_issue_open``, ``a_error_ends_read`` and ``a_last_alone`` of ``gva_np_tags_final_sva`` check them in simulation). Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
+   * - request table
+     - the last piece or an end comes within its fairness bound (``finish_fair_m``)
+     - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read), which bound it at the timeout plus 9 cycles, at most 16 cycles at the formal timeouts, and for the choice of a ready piece ``chosen_within_bound_a`` (10 cycles). Open are the waits for a free tag, the passing of the chain's head and the verifier's pass, and so whether all of these fit in the request table's bounds of 704 and 256 cycles.
+   * - request table
+     - reads are taken into free entries, status completions only for a waiting end and never with a commit, ends with UR or CA
+     - ``take_free_a``, ``end_pending_a``, ``end_alone_a`` and ``end_status_a`` of ``gva_np_request_glue``
+   * - walker
+     - no tag whose metadata lines are still awaited for a live read is offered for a new sub-request
+     - ``issue_free_a`` of ``gva_np_request_glue`` (only free tags are offered) with ``wait_by_issue_a`` and ``end_cause_a`` of ``gva_np_tags_final`` (a metadata tag of a read that has not ended waits until its last line)
+   * - walker
+     - the last metadata line is reported only for such a tag
+     - ``meta_done_live_a`` of ``gva_np_tags_final``
+   * - walker
+     - in fair runs a free tag and the last metadata line come within the walker's bounds
+     - open, because the tag table bounds only the wait for data, and a tag frees when its piece is chosen
+   * - tag table
+     - an issue never takes a tag whose release is pending, and a drop names a free tag without a pending release that is not issued in the same cycle
+     - open, because the masks of gva_np_issue are in no part (``a_issue_unreleased`` and ``a_drop_free`` of ``gva_np_tags_final_sva`` check it in simulation)
+   * - walker
+     - the release register of the sealed tags, kept in gva_np_tags, sends exactly one release for each record start
+     - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one: ``release_armed_a`` of ``gva_np_tags_open`` makes every release pending, under the open read assumptions of that proof, and releases leave one per cycle, which no proof bounds.
+
+The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps (14 cycles). The open entries above hold in formal only to that depth, and beyond it in the simulator's tests, whose checkers assert them.
 
 Abstractions
 ------------

@@ -16,5 +16,6 @@ dv/sva/gva_cpl_buf_sva.sv
 dv/sva/gva_read_dir_final_sva.sv
 dv/sva/gva_np_request_final_sva.sv
 dv/sva/gva_cpl_buf_final_sva.sv
+dv/sva/gva_np_tags_final_sva.sv
 +incdir+dv/unit/cpl_buf
 dv/unit/cpl_buf/tb_gva_read_dir.sv
