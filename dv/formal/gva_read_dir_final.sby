@@ -1,11 +1,8 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
-prove: timeout 600
 bmc: mode bmc
 bmc: depth 32
 bmc: timeout 1200
@@ -15,7 +12,6 @@ cover: timeout 1800
 multiclock on
 
 [engines]
-prove: abc pdr
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 

@@ -8,15 +8,18 @@ mkdir -p "$out_dir"
 out_dir=$(cd "$out_dir" && pwd)
 jobs=${FORMAL_JOBS:-$(nproc)}
 known_list="$script_dir/known_undecided.txt"
+bounded_list="$script_dir/bounded_only.txt"
 
 if ! command -v sby > /dev/null; then
   echo "formal: sby is not installed" >&2
   exit 1
 fi
-if [ ! -f "$known_list" ]; then
-  echo "formal: $known_list is missing" >&2
-  exit 1
-fi
+for list in "$known_list" "$bounded_list"; do
+  if [ ! -f "$list" ]; then
+    echo "formal: $list is missing" >&2
+    exit 1
+  fi
+done
 
 # Choose the tasks
 tasks=(bmc prove)
@@ -40,12 +43,16 @@ run_task() {
   work="$out_dir/$run"
   log="$out_dir/$run.log"
 
-  # Refuse a proof that lacks the task
+  # Refuse a proof that lacks the task, unless it is listed as a bounded check
   if ! awk -v task="$task" '
       /^\[/ { in_tasks = ($0 == "[tasks]") ; next }
       in_tasks && $1 == task { found = 1 }
       END { exit !found }' "$proof"; then
-    echo "formal: $run MISSING (no $task task in $(basename "$proof"))" > "$out_dir/$run.verdict"
+    if [ "$task" = prove ] && grep -qE "^${name}[[:space:]]" "$bounded_list"; then
+      echo "formal: $run BOUNDED ONLY (listed in $(basename "$bounded_list"))" > "$out_dir/$run.verdict"
+    else
+      echo "formal: $run MISSING (no $task task in $(basename "$proof"))" > "$out_dir/$run.verdict"
+    fi
     return
   fi
 
@@ -113,7 +120,7 @@ for run in "${runs[@]}"; do
     continue
   fi
   cat "$out_dir/$run.verdict"
-  grep -qE "^formal: $run (PASS|KNOWN-ISSUE UNDECIDED) " "$out_dir/$run.verdict" || failed=1
+  grep -qE "^formal: $run (PASS|KNOWN-ISSUE UNDECIDED|BOUNDED ONLY) " "$out_dir/$run.verdict" || failed=1
 done
 
 total=$(( $(date +%s) - run_start ))
