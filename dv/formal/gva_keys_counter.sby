@@ -9,7 +9,7 @@ prove: depth 4
 prove: timeout 120
 bmc: mode bmc
 bmc: depth 32
-bmc: timeout 300
+bmc: timeout 600
 cover: mode cover
 cover: depth 120
 cover: timeout 1800

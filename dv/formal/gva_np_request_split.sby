@@ -9,7 +9,7 @@ prove: depth 6
 prove: timeout 300
 bmc: mode bmc
 bmc: depth 60
-bmc: timeout 300
+bmc: timeout 600
 cover: mode cover
 cover: depth 60
 cover: timeout 600

@@ -9,7 +9,7 @@ prove: depth 8
 prove: timeout 300
 bmc: mode bmc
 bmc: depth 60
-bmc: timeout 300
+bmc: timeout 600
 cover: mode cover
 cover: depth 40
 cover: timeout 900

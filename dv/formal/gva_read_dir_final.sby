@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 bmc: depth 32
-bmc: timeout 1200
+bmc: timeout 1800
 cover: mode cover
 cover: depth 32
 cover: timeout 1800

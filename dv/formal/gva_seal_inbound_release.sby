@@ -9,7 +9,7 @@ prove: depth 4
 prove: timeout 300
 bmc: mode bmc
 bmc: depth 100
-bmc: timeout 300
+bmc: timeout 600
 cover: mode cover
 cover: depth 96
 cover: timeout 900

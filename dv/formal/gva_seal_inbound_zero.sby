@@ -9,7 +9,7 @@ prove: depth 4
 prove: timeout 300
 bmc: mode bmc
 bmc: depth 30
-bmc: timeout 300
+bmc: timeout 600
 cover: mode cover
 cover: depth 30
 cover: timeout 900

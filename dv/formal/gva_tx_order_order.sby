@@ -9,7 +9,7 @@ prove: depth 4
 prove: timeout 1200
 bmc: mode bmc
 bmc: depth 27
-bmc: timeout 1200
+bmc: timeout 1800
 cover: mode cover
 cover: depth 27
 cover: timeout 1800

@@ -13,6 +13,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import regress  # noqa: E402
 
 COPIED = ["rtl", "dv", "tools"]
+EQUIV_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "equiv")
+sys.path.insert(0, EQUIV_DIR)
 
 
 def apply(row, folder):
@@ -56,6 +58,14 @@ def run(row, build, repo):
         return row, "error", "wall-clock time-out (not a kill)"
     if result.returncode != 0 and " FAIL " in log:
         return row, "killed", "test failed"
+
+    # A survivor whose row names an equivalence proof is proved, not waived
+    if os.path.exists(os.path.join(EQUIV_DIR, row["id"] + ".eqy")):
+        import prove  # noqa: E402
+        status, detail = prove.prove(row, repo, os.path.join(build, "equiv"), 2)
+        if status == "PASS":
+            return row, "proved", detail
+        return row, "survived", f"test passed and the equivalence proof did not: {detail}"
     return row, "survived", "test passed"
 
 
@@ -76,21 +86,22 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     print(f"mutants: running {len(rows)} mutants on {args.jobs} jobs", flush=True)
 
-    killed = survived = errors = waived = 0
+    killed = survived = errors = waived = proved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, detail in pool.map(lambda r: run(r, os.path.abspath(args.build), repo), rows):
-            if verdict == "survived" and row.get("waiver", "").strip():
+            if verdict == "survived" and row.get("waiver", "").strip() and not row["waiver"].startswith("proved"):
                 verdict = "waived"
             print(f"mutants: {row['id']} {row['unit']:10} {verdict:8} {row['test']:32} {detail}", flush=True)
             killed += verdict == "killed"
             survived += verdict == "survived"
             waived += verdict == "waived"
+            proved += verdict == "proved"
             errors += verdict == "error"
     if waived > 2:
         print(f"mutants: {waived} waivers, at most 2 are allowed")
         survived += waived - 2
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {errors} errors")
-    print(f"{killed + waived} passed, {survived + errors} failed")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} survived, {waived} waived, {errors} errors")
+    print(f"{killed + proved + waived} passed, {survived + errors} failed")
     sys.exit(1 if survived or errors else 0)
 
 

@@ -11,6 +11,10 @@ import time
 
 RESULT_LINE = re.compile(r"^(?:\S+:\s+)?(\d+) passed, (\d+) failed")
 
+# Largest log a test may write, and the lines that report a failure
+LOG_LIMIT = 64 << 20
+ERROR_LINE = re.compile(r"error|fail|mismatch", re.IGNORECASE)
+
 
 def parse_list(path, only):
     tests = []
@@ -73,12 +77,22 @@ def run_one(test, build, timeout, binaries):
         command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
                    f"+seed={test['seed']}"] + test["plusargs"]
     start = time.time()
-    try:
-        with open(log, "w") as out:
-            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        return test, False, f"wall-clock time-out after {timeout} s", time.time() - start
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT)
+        # Stop a run whose log passes the limit, which only a flood of failure messages reaches
+        while process.poll() is None:
+            time.sleep(0.5)
+            if time.time() - start > timeout:
+                process.kill()
+                process.wait()
+                return test, False, f"wall-clock time-out after {timeout} s", time.time() - start
+            if os.path.getsize(log) > LOG_LIMIT:
+                process.kill()
+                process.wait()
+                first = next((line.strip() for line in open(log, errors="replace") if ERROR_LINE.search(line)),
+                             "no error line")
+                return test, False, f"log past {LOG_LIMIT >> 20} MiB, first error: {first[:160]}", time.time() - start
+        code = process.returncode
     elapsed = time.time() - start
     lines = open(log, errors="replace").read().splitlines()
     counts = [RESULT_LINE.match(line.strip()) for line in lines]
