@@ -1,12 +1,12 @@
 Formal proofs
 =============
 
-Two ordering and completion properties of the plain path and three properties of the sealed path are checked with SymbiYosys on the unit RTL. Each proof has a harness in ``dv/formal`` that drives the unit's inputs with free values under the interface rules, and each property is also written as concurrent SVA in a checker in ``dv/sva``, so that the simulator checks it in the unit and top-level testbenches too.
+Five properties of the requirements are checked with SymbiYosys on the unit RTL: the ordering of the plain path's TX stream, one final completion for every forwarded read, and three properties of the sealed path. Each proof has a harness in ``dv/formal`` that drives the unit's inputs with free values under the interface rules, and each property is also written as concurrent SVA in a checker in ``dv/sva``, so that the simulator checks it in the unit and top-level testbenches too. The read property did not close as one proof of the whole read path, so it is split into parts, each proved on a unit of the read path. Composition of the read property shows how the parts fit together and which links between them are not proven.
 
 Running the proofs
 ------------------
 
-Each ``.sby`` file has a ``bmc``, a ``prove`` and a ``cover`` task. The ``bmc`` task searches for a counterexample up to a fixed depth. The ``prove`` task tries to close the property for every depth. The ``cover`` task finds the first step at which the harness reaches the events that its property is about, which shows that the ``bmc`` depth goes past them.
+Each ``.sby`` file has a ``bmc``, a ``prove`` and a ``cover`` task, except ``gva_read_dir_final.sby``, which has no ``prove`` task. The ``bmc`` task searches for a counterexample up to a fixed depth. The ``prove`` task closes the property for every depth. The ``cover`` task finds the first step at which the harness reaches the events that its property is about, which shows that the ``bmc`` depth goes past them.
 
 ``make formal`` runs the ``bmc`` and ``prove`` tasks of every proof through ``dv/formal/run.sh``, with ``build/formal`` as its output folder. It starts the tasks with the longest time limit first and runs ``FORMAL_JOBS`` of them at a time, every core by default and four in ``make check``, where the proofs run beside the tests. ``FORMAL_TASKS`` selects the kinds of task. The ``cover`` tasks are not run by ``make formal``, and you run one with ``sby -f <proof>.sby cover`` in ``dv/formal``.
 
@@ -15,7 +15,7 @@ Each ``.sby`` file has a ``bmc``, a ``prove`` and a ``cover`` task. The ``bmc`` 
    make formal
    make formal FORMAL_TASKS=bmc FORMAL_JOBS=3
 
-The script prints each task's result and run time and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. The one exception is a ``prove`` task that is listed in ``dv/formal/known_undecided.txt``, each entry a known issue of the README: when it ends undecided, it is reported as a known issue and does not fail the run, while a counterexample still does. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``, and a failed induction step in ``trace_induct.vcd`` beside it.
+The script prints each task's result and run time and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. Two lists in ``dv/formal`` name the exceptions, each entry with its reason. A proof listed in ``bounded_only.txt`` has no ``prove`` task, and its ``prove`` is reported as BOUNDED ONLY. A ``prove`` task listed in ``known_undecided.txt`` is reported as a known issue when it ends undecided, while a counterexample still fails the run. ``bounded_only.txt`` lists ``gva_read_dir_final`` alone, and ``known_undecided.txt`` has no entries, so every ``prove`` task must pass. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``, and a failed induction step in ``trace_induct.vcd`` beside it.
 
 The plain-path units and the sealing stages gate clocks through ``gva_clock_gate``, so every proof runs with ``multiclock on``. The clock and reset come from ``gva_formal_clock.v``, which is read with the Verilog frontend because its flops run on ``$global_clock``. read_slang ignores the ``gclk`` attribute, and a clock built from it could stall for any number of solver steps, which leaves k-induction with too little to work with. The clock toggles on every solver step, and every check is made in the low half of the cycle, where the values are those that the next rising edge samples. Reset is held for the first three steps, and the first check is made at step 4, so step ``n`` lies ``(n - 4) / 2`` clock cycles after reset.
 
@@ -26,7 +26,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
 
 .. list-table:: Proof results
    :header-rows: 1
-   :widths: 20 16 16 18 15 15
+   :widths: 20 18 14 22 13 13
 
    * - Proof
      - Unit
@@ -38,34 +38,88 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_tx_order``, default sizes
      - 27 steps (about 11 cycles)
      - a marked read and completion after the watched posted TLP, step 16
-     - PASS in 168 s
-     - PASS in 120 s
+     - PASS in 767 s
+     - PASS in 585 s
    * - ``gva_read_dir_final``
      - ``gva_read_dir``, 4 tags, 64-byte records
      - 32 steps (14 cycles)
-     - a link-down answer, step 16, and a timeout answer, step 28
-     - PASS in 200 s
-     - undecided (TIMEOUT at 600 s, pdr frame 19), not proven
+     - a link-down answer, step 16, and a timeout answer, step 24
+     - PASS in 836 s
+     - none (bounded only)
+   * - ``gva_np_tags_final``
+     - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags
+     - 50 steps (23 cycles)
+     - ends by a completer link down, step 10, by the sweep, step 12, and a ready piece chosen after waiting in a fair run, step 18
+     - FAIL in 22 s, ``sweep_rank_a`` at step 14
+     - not proven in 23 s, induction step fails ``sweep_rank_a``
+   * - ``gva_np_tags_open``
+     - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags, open read rules
+     - 50 steps (23 cycles)
+     - the same events at the same steps as ``gva_np_tags_final``
+     - FAIL in 12 s, ``sweep_rank_a`` at step 14
+     - not proven in 24 s, induction step fails ``sweep_rank_a``
+   * - ``gva_np_tags_intake``
+     - ``gva_np_intake`` with ``gva_np_match``, 4 tags
+     - 40 steps (18 cycles)
+     - an accepted data completion, step 6, its line commit, step 8, and an acceptance in the cycle after a commit, step 10
+     - PASS in 4 s
+     - PASS in 3 s
+   * - ``gva_np_request_final``
+     - ``gva_np_request``, 4 tags
+     - 80 steps (38 cycles)
+     - a last piece chosen, step 6, a status completion, step 8, and one after its end waited in a fair run, step 26
+     - PASS in 124 s
+     - PASS in 4 s
+   * - ``gva_np_request_split``
+     - ``gva_np_split``
+     - 60 steps (28 cycles)
+     - the last of 2 or more sub-requests, step 8, and the last of 5 or more, step 14
+     - PASS in 77 s
+     - PASS in 5 s
+   * - ``gva_np_request_glue``
+     - ``gva_read_dir``, 4 tags, 64-byte records, every input free
+     - 24 steps (10 cycles)
+     - a status completion chosen, step 10, and a data job taken by the buffer, step 18
+     - PASS in 61 s
+     - PASS in 16 s
+   * - ``gva_np_request_range``
+     - ``gva_read_dir`` without sealed reads, 4 tags
+     - 24 steps (10 cycles)
+     - a data job and its first half, step 18, and its second half, step 20
+     - PASS in 39 s
+     - PASS in 14 s
+   * - ``gva_cpl_buf_final``
+     - ``gva_cpl_buf``, 4 tags
+     - 32 steps (14 cycles)
+     - a status completion, step 8, a held data job after its pass, step 10, and a 256-byte job of 16 lines, step 40
+     - PASS in 141 s
+     - PASS in 13 s
+   * - ``gva_np_seal_walk_retire``
+     - ``gva_np_seal_walk`` with ``gva_np_seal_groups``, 4 tags, 64-byte records
+     - 60 steps (28 cycles)
+     - a retire, step 6, a record start and two open metadata tags, step 14, and a drop, step 16
+     - PASS in 239 s
+     - PASS in 77 s
    * - ``gva_keys_counter``
      - ``gva_keys``, 2 contexts
      - 32 steps (14 cycles)
-     - the first allocation, step 28
-     - PASS in 26 s
-     - PASS in 3 s
+     - the first allocation, step 26
+     - PASS in 136 s
+     - PASS in 5 s
    * - ``gva_seal_inbound_release``
      - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
      - 100 steps (48 cycles)
      - the first release beat, step 82
-     - PASS in 13 s
-     - PASS in 7 s
+     - PASS in 24 s
+     - PASS in 8 s
    * - ``gva_seal_inbound_zero``
      - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
      - 30 steps (13 cycles)
      - a buffer reuse, step 18
-     - PASS in 16 s
-     - PASS in 4 s
+     - PASS in 27 s
+     - PASS in 7 s
 
-The times are from one run of ``make formal FORMAL_JOBS=2`` on the 8-core build machine, shared with other jobs at a load average that fell from about 14 to 7 during the run. The whole run took 722 s, most of it the read ``prove`` task, which runs to its limit. A ``prove`` task that passed did so by k-induction with smtbmc and Bitwuzla over 4 steps, backed by the invariants that each section lists. The ``bmc`` tasks use smtbmc and Bitwuzla, except the release proof, which uses abc ``bmc3`` because it needs 100 steps. abc checks them in well under a minute, while smtbmc took 9 minutes to search the unguided harness to step 77.
+The ``bmc`` and ``prove`` results and their times are the verdict lines of one run of ``make formal FORMAL_JOBS=4`` on this tree, on the 8-core build machine, which other jobs shared at a load average of about 6 to 24. That run took 836 s (about 14 minutes), which is the time of ``make formal`` with the four jobs that CI gives it. The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal`` on the same tree, one at a time beside that run. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Two proofs fail on this tree, ``gva_np_tags_final`` and ``gva_np_tags_open``, so ``make formal`` fails (see Tag table).
 
 Time limits
 ~~~~~~~~~~~
@@ -84,7 +138,34 @@ CI runs the proofs beside the tests with four jobs, and all of them together mus
      - 1,200 s
    * - ``gva_read_dir_final``
      - 1,200 s
+     - no ``prove`` task
+   * - ``gva_np_tags_final``
+     - 300 s
+     - 300 s
+   * - ``gva_np_tags_open``
+     - 300 s
+     - 300 s
+   * - ``gva_np_tags_intake``
+     - 300 s
+     - 300 s
+   * - ``gva_np_request_final``
+     - 300 s
+     - 300 s
+   * - ``gva_np_request_split``
+     - 300 s
+     - 300 s
+   * - ``gva_np_request_glue``
+     - 300 s
+     - 300 s
+   * - ``gva_np_request_range``
+     - 300 s
+     - 300 s
+   * - ``gva_cpl_buf_final``
      - 600 s
+     - 300 s
+   * - ``gva_np_seal_walk_retire``
+     - 300 s
+     - 300 s
    * - ``gva_keys_counter``
      - 300 s
      - 120 s
@@ -95,7 +176,7 @@ CI runs the proofs beside the tests with four jobs, and all of them together mus
      - 300 s
      - 300 s
 
-With four jobs the TX ``prove`` task, the two read tasks and the TX ``bmc`` task start first, and the short tasks run on whichever job frees first. On an idle machine the run takes about as long as the read ``prove`` task, which runs to its 600 s limit (602 s with three jobs). In ``make check`` the proofs share the machine with the simulator's tests, the mutants and the coverage build, which slows every task about three to four times: in a clean-clone run the TX ``bmc`` task, which passes in about 150 s alone, reached its former limit of 600 s and failed, and the read ``bmc`` task took 369 s. The limits of the long tasks are therefore 1,200 s.
+The tasks with the longest limits start first, and the short tasks run on whichever job frees first. In the run above the whole-path read ``bmc`` task was the longest, at 836 s against its limit of 1,200 s, and it set the time of the whole run. In ``make check`` the proofs share the machine with the simulator's tests, the mutants and the coverage build, which slows every task about three to four times. In a clean-clone run the TX ``bmc`` task, which passes in about 150 s alone, reached its former limit of 600 s and failed, and the whole-path read ``bmc`` task took 369 s. The limits of the long tasks are therefore 1,200 s.
 
 TX ordering
 -----------
@@ -116,7 +197,7 @@ Valid and payload stability are not assumed, so the proof also covers sources th
 Induction invariants
 ~~~~~~~~~~~~~~~~~~~~
 
-The ``prove`` task uses k-induction, so the harness asserts the invariants below besides the four properties. Each holds in every reachable state, and the ``bmc`` task checks them from reset like the properties. The harness marks the last beat of the watched TLP as it enters the issue stage, and moves the mark along with the beat through the skid register, the output register and the retire FIFO, exactly as the unit moves its entries.
+The ``prove`` task uses k-induction, so the harness asserts the invariants below besides the four properties. Each holds in every reachable state, and the ``bmc`` task checks them from reset like the properties. The harness marks the last beat of the watched TLP as it enters the issue stage, and moves the mark along with the beat into the output register and into the retire FIFO, exactly as the unit moves its entries. The issue stage and the output register are the two places of the output path, because the stage holds its beat while the output register is full.
 
 .. list-table:: TX induction invariants
    :header-rows: 1
@@ -133,7 +214,7 @@ The ``prove`` task uses k-induction, so the harness asserts the invariants below
    * - Watched TLP
      - At most one entry carries the watch mark, with the watched number and the end address that the harness recorded, and entries after it carry the after mark while entries before it do not. While the watch is open and the link is up, the TLP is either in the queue or its marked last beat is in the output path, never both. Its final header is in the output path while the watch waits for it, and it is gone once the harness has seen it leave.
    * - Output path
-     - The skid register is used only while the output register is full, and the stage, the skid register, the output register and a pending abort beat hold at most two beats. A retiring beat is the last beat of a posted TLP and never its header, at most one is on its way out, and while the posted stream is open a header lies behind it. The retire FIFO holds one entry for each retiring beat in the output path, in the same order, and the entry of the watched last beat carries the watched number.
+     - A beat that the stage reads from the payload RAM is never a header. A retiring beat is the last beat of a posted TLP and never its header, at most one is on its way out, and while the posted stream is open a header lies behind it. The retire FIFO holds one entry for each retiring beat in the output path, in the same order, and the entry of the watched last beat carries the watched number.
    * - Marked requests
      - Every queued read with a mark has a stamp above the watched number. A marked read or completion header in the output path means that ``pnum_issued_q`` has passed the watched number, and while the watch is open it sits behind the watched last beat, as does every posted header with the after mark.
    * - Interrupt
@@ -151,7 +232,7 @@ The ``cover`` task asks for the watched TLP leaving TX and for a marked read and
 Completion of forwarded reads
 -----------------------------
 
-The property is the one of the Reads section: every forwarded read gets exactly one final completion, either its last successful completion or one completion with status UR or CA, through timeout and link down on either side. A completion is final when its status is not SC or when its byte count (zero meaning 4,096) fits in its own payload. The harness checks both halves on one read, picked freely as it is offered, which carries tag bit 7 while no other request does:
+The whole-path harness ``gva_read_dir_final`` (``gva_read_dir_formal.sv``) builds gva_read_dir and searches it to a bounded depth. It checks the property as the requirements state it, and each of the parts in the sections that follow proves one piece of it for every depth. The property is the one of the Reads section: every forwarded read gets exactly one final completion, either its last successful completion or one completion with status UR or CA, through timeout and link down on either side. A completion is final when its status is not SC or when its byte count (zero meaning 4,096) fits in its own payload. The harness checks both halves on one read, picked freely as it is offered, which carries tag bit 7 while no other request does:
 
 .. list-table:: Read assertions
    :header-rows: 1
@@ -184,9 +265,9 @@ A pass may therefore come before the record's data has arrived, which the verifi
 Fair runs
 ~~~~~~~~~
 
-The harness builds the unit with a timeout floor of 2 us in 2 phases (``TIMEOUT_MIN_US = 2`` and ``TIMEOUT_PHASES = 2``, against 50 us in 32 phases in the product) and sets the timeout to 2 us. A phase then lasts one tick, and a sub-request becomes due 3 phases after the phase recorded at its issue. The rest of the timeout logic is the product's. A free constant of the harness picks fair runs, and the bound is checked in those runs only, while the safety assertions hold in every run. In a fair run:
+The harness builds the unit with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``, against 50 us in the product) and sets the timeout to 2 us. The rest of the timeout logic is the product's. The sweep (gva_np_sweep) visits one tag per cycle and ends the sub-request of a tag that has waited for more than the timeout, and it skips a tag whose completion is being received until its next visit. A free constant of the harness picks fair runs, and the bound is checked in those runs only, while the safety assertions hold in every run. In a fair run:
 
-- the microsecond tick comes in every cycle, so a sub-request expires about 6 cycles after its issue (from step 8 to step 20 in the trace of ``timeout_c``);
+- the microsecond tick comes in every cycle, so a sub-request times out a few cycles after its issue (``timeout_c`` is first reached at step 16);
 - TX takes a sub-request and a completion within two cycles of its offer;
 - the completer never pauses for two cycles in a row inside a completion it has started;
 - record ready and line ready are never low for two cycles in a row while the read tracker offers;
@@ -221,30 +302,200 @@ Reach
      - 24
    * - ``timeout_c``
      - a sub-request ended by its timeout
-     - 20
+     - 16
    * - ``timeout_final_c``
      - a final UR or CA completion of the watched read after a timeout ended it
-     - 28
+     - 24
    * - ``decrypted_final_c``
      - a final SC completion of a sealed watched read
-     - not reached by step 27
+     - not reached by step 24
 
-The ``bmc`` depth of 32 steps (14 cycles) therefore covers link-down answers of plain and sealed reads, the early part of a sealed read (the metadata read, the record start and the results), the first timeout and the Completer Abort that ends the watched read after its own timeout, and it ends 2 cycles after the last of these. The ``cover`` task reached ``timeout_final_c`` in 10 minutes and was stopped after 14 minutes, while it still searched step 28 for a decrypted completion. The ``bmc`` task took 200 s in the run above, 92 s of it for step 31 alone, which is about twice the time of step 29, so a deeper search would not stay within about 5 minutes. A decrypted completion needs at least 16 completion beats of the record's data read and is not reached, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
+The ``bmc`` depth of 32 steps (14 cycles) therefore covers link-down answers of plain and sealed reads, the early part of a sealed read (the metadata read, the record start and the results), the first timeout and the Completer Abort that ends the watched read after its own timeout, and it ends 4 cycles after the last of these. The ``cover`` run reached ``timeout_final_c`` after 8 minutes and ``result_pass_c`` after 14 minutes, and it still searched step 24 for a decrypted completion after 16 minutes. A decrypted completion needs at least 16 completion beats of the record's data read, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
 
-Result
-~~~~~~
+Bounded search
+~~~~~~~~~~~~~~
 
-The read property is not proven. Its ``prove`` task runs abc pdr, and two attempts at the 50 us floor did not converge. With all four assertions, pdr reached frame 19 in 10 minutes and kept timing out on every assertion in later passes. With the liveness and metadata assertions removed, so that only the safety half remained, it reached frame 15 and hit its time-out of 1,500 s. k-induction has no invariants to work with. A k-induction run of the metadata assertion alone was started with invariants on the walker's metadata slots, its pending step and its record counters, and after ten rounds of counterexamples to induction it still failed on the group bookkeeping (the first record of the current group against the next data record), so that assertion also holds only to the bounded depth. It would need them for the request and tag tables, the sealed walker, the job register and the completion buffer queue, which together hold the order of the completions of one read, and for the liveness half also the age of every tag against the age of the watched read. With the harness's timeout of 2 us in 2 phases, pdr again reached frame 19 with all four assertions, both in the 600 s of the ``prove`` task and in a run of 1,200 s, where it then timed out on every assertion and started over. With the safety half alone it reached frame 15 within 6 minutes and had not converged at its limit of 1,800 s. No invariants have been written for k-induction at these settings. The task is listed in ``dv/formal/known_undecided.txt``, so the read property holds only up to the bounded depth of 32 steps (14 cycles), which reaches link-down answers and timeouts but no decrypted completion and no read that runs to its bound.
+The whole-path harness has no ``prove`` task. It is listed in ``dv/formal/bounded_only.txt``, and ``make formal`` runs its ``bmc`` task only. Attempts to close it on the read tracker before the sweep did not converge. abc pdr reached frame 19 with all four assertions and frame 15 with the safety half alone, both at the 50 us floor and with the harness's 2 us timeout, and k-induction would need invariants for the request and tag tables, the sealed walker, the job register and the completion buffer queue at once, and for the liveness half also the age of every tag against the age of the watched read. The property is therefore proved by parts, and this harness remains as a bounded check of the whole path, to 32 steps (14 cycles). The metadata-group rule that it checks to that depth (``meta_leaves_tag_a``) is proved for every depth by ``meta_tags_a`` of the walker proof.
 
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
 The simulator checks both halves with ``gva_read_dir_final_sva``, which is bound to every gva_read_dir in the unit, sealed-read and top-level testbenches. It keeps every offered request by requester ID and tag, fails when a completion to the requester matches no open request (``completion_has_request_a``), and fails when a request stays open on a live requester link for more than 20 timeout periods counted in microsecond ticks (``final_within_bound_a``). Counting ticks keeps the bound independent of the tick rate of a testbench. The ``read_dir`` and ``read_sealed`` unit tests and the ``top_reads``, ``top_link_down_host``, ``top_link_down_tags``, ``top_late_completion`` and ``top_sealed_read`` tests pass with it. A read that was excused when its requester link went down is closed by its final completion too, so a second final completion of it fails ``completion_has_request_a``.
 
+Tag table
+---------
+
+The read property is proved in parts, and this part covers gva_np_tags with its timeout sweep (gva_np_sweep). Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, and a late completion of a tag that ended without its data is dropped by its generation. The proof builds the unit at the formal sizes (``NUM_TAGS = 4``, ``SEALED_READS = 1``) with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``), and the timeout setting is free between 0 and 7 us and fixed for a run, so the clamp to the floor is covered too.
+
+The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked freely and held, and keeps a record of its occupancy from the issue until the tag stops waiting: the generation, read and kind given at issue, the last completion written, an error completion, the ends of its read, a completer link down and the microsecond ticks since the issue. The tag ends when it leaves the waiting state.
+
+.. list-table:: Tag table assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``wait_by_issue_a``
+     - the tag waits only after an issue
+   * - ``end_cause_a``
+     - the tag ends only with its final piece committed, its last metadata line written, an error completion, a completer link down, more than one timeout of ticks, or a detach after all its data was in
+   * - ``commit_waiting_a``, ``commit_attached_a``
+     - a piece is committed only from a waiting tag, and a piece chosen by the tag table never from a tag whose read ended, whose link went down or which got an error completion since its issue
+   * - ``commit_request_a``, ``commit_final_data_a``, ``commit_last_a``, ``done_with_commit_a``
+     - a committed piece names the read of its issue, a final piece comes after the last completion, and the read is done exactly with the final piece of its last sub-request and only with a commit
+   * - ``sweep_waiting_a``, ``sweep_open_a``, ``sweep_request_a``, ``sweep_after_timeout_a``
+     - the sweep ends the read of the tag at most once, while the tag waits for data and is not detached, names the read of the issue, and only after more than one timeout of ticks
+   * - ``cpl_live_open_a``, ``intake_open_live_a``, ``cpl_gen_current_a``
+     - a completion is looked up as live only against a tag that still waits for data and was not expired by a link down, and the generation read with its header is that of the current occupancy
+   * - ``stale_generation_a``
+     - a tag index that ended without its data is not issued again with the same generation within one timeout of the end
+   * - ``answer_within_bound_a``
+     - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
+   * - ``detached_release_a``
+     - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
+   * - ``chosen_within_bound_a``
+     - in a fair run, a piece that is ready for output (``data_eligible``) is chosen within 10 cycles
+   * - ``meta_done_live_a``
+     - the last metadata line is reported (``meta_done``) only for a waiting metadata tag whose read has not ended and whose lines were not yet all in
+   * - ``release_owed_a``, ``release_once_a``, ``release_unused_a``
+     - a release to the verifier is sent only for a data read or a drop of a record on the tag, the release of one record becomes pending only once, and it is sent only when the tag no longer serves a read that has not ended
+
+Together with ``accept_generation_a`` of the intake rules below, these assertions drop a late completion. Its header carries the generation of the occupancy that ended, the header check reads the generation of the current occupancy, and the two differ for at least one timeout after the end. A completion that comes later still is outside the rule. The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
+
+Harness assumptions
+~~~~~~~~~~~~~~~~~~~
+
+Every other input of the unit is free, including the link events, the chain inputs, the request flags, the drop and the verifier results. The assumptions below are rules of the neighbours. Each is written in the form that the neighbour's proof can assert, and the composition section below names the assertion that discharges it.
+
+.. list-table:: Tag table assumptions
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Neighbour
+     - Rule
+     - Discharged by
+   * - read tracker issue mux
+     - an issue takes a free tag (``tag_free_vector[issue_tag]``) and never comes with a reissue
+     - ``issue_free_a`` and ``issue_alone_tag_a`` of ``gva_np_request_glue``
+   * - sealed walker
+     - a reissue comes only for a tag issued for the first half of a record and reported done (``tag_done_vector``), so there is none at the formal sizes, where records of 64 bytes are never fetched in halves
+     - the record size (``RECORD_HALVES`` is 0)
+   * - completion intake
+     - a completion is accepted (data or error, never both) only in the cycle after its header, for the tag of that header, which was open at the header (``intake_open``) and is live at the check (``cpl_live``)
+     - ``accept_alone_a`` and ``accept_checked_a`` of ``gva_np_tags_intake``
+   * - completion intake
+     - a completion is accepted only after the line stage has committed the end of the previous accepted data completion, and a line commit comes once for each accepted data completion, with the tag and the generation (``cpl_gen``) of its check
+     - ``accept_after_commit_a`` and ``commit_owed_a`` of ``gva_np_tags_intake``
+   * - read tracker
+     - the end port takes the sweep's end only when no other end is offered (``end_other``), and a verifier pass is taken only for a live data tag (``result_live``)
+     - built into the harness as in the read tracker
+   * - read tracker and walker
+     - an issue never takes a tag whose release is pending, and a drop names a free tag without a pending release that is not issued in the same cycle
+     - see the composition section
+   * - read tracker
+     - nothing is chosen while a prepared piece waits, and a prepared piece is committed only while its tag has kept waiting since the pick
+     - ``prep_alone_a`` of ``gva_np_request_glue`` for the first half, and the composition section for the second
+   * - settings
+     - the max payload size and the timeout setting stay fixed
+     - the register rules of the interface specification
+
+Fair runs
+~~~~~~~~~
+
+A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up, other ends never take the end port in two cycles in a row, the selection is open (``select_allow``) at least every other cycle while no prepared piece waits, and a prepared piece gets its pass or its end within 2 cycles. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. With ``detached_release_a``, a tag whose read has ended leaves by the later of the cycle after the end and the timeout plus 10 cycles after its issue. A tag of an open read whose data is in leaves when its piece is chosen. Once the piece is ready, which needs the head of its read's chain and, for sealed data, the verifier's pass, the rotation chooses it within 10 cycles (``chosen_within_bound_a``), because every other tag chosen meanwhile moves the rotation closer to it. With a bound of 9 the induction step fails. The time until a piece becomes ready depends on the pieces ahead of it in its read and on the verifier, so this part does not bound it. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
+
+Induction invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps, with these invariants asserted beside the properties.
+
+.. list-table:: Tag table induction invariants
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariant
+   * - Occupancy
+     - While the watched tag waits, its generation, read, last flag, kind, detach, expiry and done flags agree with the harness's record, and so do its owner entry and its issue-time entry. The tag's age in the sweep (microsecond count less its issue time) equals the ticks counted since the issue until that count saturates. A committed or metadata tag no longer waits.
+   * - Sweep
+     - The sweep's read register holds the entry of the tag it visits unless that entry was written in the cycle of the read, and the sweep runs while a tag is occupied. In a fair run, once the watched tag's age has passed the timeout, the ticks counted since then plus twice the pointer's distance to the tag stay within 6, or within 7 after a cycle in which another end took the port.
+   * - Rest and generation
+     - A resting index has generation 7. For one timeout after a tag ended without its data, the index is free or waiting with a higher generation, waits to rest, or has rested for no longer than the ticks counted since that end.
+   * - Lookups and lines
+     - The owner read with a header that found its tag open is the stored entry of that tag. A tag with a line commit owed at its own generation has no done flag. No tag is issued for a first half.
+   * - Releases
+     - A pending release of the watched tag is owed. While the tag waits and is not detached, it has no pending release, and as a data tag it owes one.
+   * - Prepared piece
+     - A prepared piece whose tag still waits has all its data in or is the first half of a split piece.
+   * - Rotation
+     - In a fair run, while a prepared piece waits, a ready watched piece has waited no longer than the prepared one. Otherwise the cycles it has waited plus twice the rotation's distance to it stay within 9, or within 10 after a cycle in which the selection was closed.
+
+Reach and result
+~~~~~~~~~~~~~~~~
+
+On this tree both tasks of ``gva_np_tags_final`` fail, and so do those of ``gva_np_tags_open``, which runs the same harness (Results). The ``bmc`` task fails ``sweep_rank_a`` at step 14, and the induction step of the ``prove`` task fails on the same assertion. ``sweep_rank_a`` is the invariant of the Sweep row above, which bounds in a fair run the ticks past the timeout and the sweep pointer's distance to the watched tag. The harness has no model of the sweep's skip of a tag whose completion is being received, which gva_np_tags now makes, and the counterexample of the ``bmc`` task contains such a skip. Until the harness and the RTL agree again, no assertion of these two proofs is proven.
+
+The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14, and a ready piece chosen after waiting in a fair run at step 18. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
+
+On copies of the RTL in which the sweep expires a tag at the timeout instead of after it, or an expiry keeps the generation, the induction step fails (on ``expired_cause_a`` and on ``stale_generation_a``), and abc ``bmc3`` finds the first at step 10 (``sweep_after_timeout_a``). The proof found no fault in the RTL.
+
+The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. For the release register of the sealed tags it proves that no release comes without a record and none twice for one record. A data tag of a read that is no longer open can time out without being detached, and it then frees without a release, so that every record's release is sent is proved only under the open read assumptions below. Releases also leave in index order, one per cycle, so a stream of records on lower tags could delay a pending release, which the proof does not bound.
+
+Open reads
+~~~~~~~~~~
+
+``gva_np_tags_open`` runs the same harness with ``READ_OPEN`` defined, which adds the rules of the request table and the read tracker below as assumptions and proves that the read of every waiting tag that is not detached is active and not ended (``every_read_open_a`` and ``attached_read_open_a``). From that it proves that a piece chosen by the tag table belongs to an open read (``commit_open_a``), that a data tag never frees before its release is pending or sent (``release_armed_a``), and that a prepared piece is committed only while its tag has kept waiting since the pick (``prep_commit_waiting_a``), which the plain harness assumes.
+
+.. list-table:: Open read assumptions
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Discharged by
+   * - an entry closes only by its last piece, a status completion after its end or a requester link down, its end flag rises only by an end or a completer link down and falls only after the entry has closed
+     - ``active_fall_a``, ``ended_rise_a`` and ``ended_kept_a`` of ``gva_np_request_final``
+   * - an end or a completer link down ends an open read unless its last piece is chosen in that cycle, and a requester link down closes every read
+     - the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``)
+   * - an attached sub-request belongs to an open read and is never issued in a cycle with a link down or an end of its read
+     - ``split_attached_open_a`` of ``gva_np_request_glue`` for the splitter's sub-requests, and open for the walker's and for the detach rule of gva_np_issue
+   * - an error completion on an attached tag of an open read ends that read in the same cycle
+     - open, because the end mux of gva_np_track is in no part
+   * - the last piece of a read is chosen only when no other tag of that read waits attached, and no sub-request of the read is issued in that cycle
+     - open, because it follows from the order of the chain of pieces, which no proof covers
+
+The induction adds invariants for every tag, not only the watched one: the issue-time entry of a waiting tag names its read, and no tag is both a metadata and a data tag. A waiting prepared piece never has a tag that has left, its tag is a data tag of the read recorded at the pick while it waits attached, and its read is closed otherwise. The ``cover`` task reaches the same events at the same steps as the plain harness.
+
+Intake rules
+~~~~~~~~~~~~
+
+The intake rules that the tag table assumes are proved on gva_np_intake by ``gva_np_tags_intake`` (``gva_np_tags_intake_formal.sv``) at 4 tags. The harness drives well-framed completions and leaves every other input free, the tag table's lookups (``intake_open``, ``cpl_live``, ``cpl_gen``, ``cpl_started``), the write stall and the issues included, so the proof assumes nothing about the tag table.
+
+.. list-table:: Intake rule assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``accept_alone_a``, ``accept_checked_a``
+     - a completion is accepted as data or as an error, never both, in the cycle after its header, for the tag of that header, which was open at the header and is live at the check
+   * - ``accept_after_commit_a``
+     - no completion is accepted while the line commit of the previous accepted data completion is owed or in its cycle
+   * - ``commit_owed_a``
+     - a line commit comes only while one is owed, with the tag and the generation of the accepted completion
+   * - ``accept_generation_a``
+     - an accepted completion carries in its tag the generation read for its tag (``cpl_gen``)
+
+The induction invariants say that a line commit is owed exactly while the accepted completion still sends data beats or its last line waits in the line stage, that the context register and the line stage carry the tag and generation of that completion, and that a header check finds neither. The ``prove`` task closes by k-induction over 4 steps, and the ``bmc`` task runs abc ``bmc3`` to 40 steps (18 cycles). The ``cover`` task reaches an accepted data completion at step 6, its line commit at step 8, a commit released after a write stall and an acceptance in the cycle after a commit at step 10. With the write stall left out of the intake's ready, the ``bmc`` task fails ``accept_after_commit_a`` at step 10.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). The open read assumptions are checked here too, because the tag table's ports show them (``a_attached_issue_open``, ``a_error_ends_read``, ``a_requester_closes``, ``a_end_closes`` and ``a_last_alone``), and so is their result (``a_attached_read_open``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+
 Request table and completion buffer
 -----------------------------------
 
-Two parts of the read-completion property are proven on their own units: the request table (gva_np_request, with the splitter gva_np_split) and the completion buffer (gva_cpl_buf). Two more harnesses prove, on the whole read path, the connections inside gva_np_track that both parts assume and the byte ranges of the jobs of plain reads. Every proof below runs at 4 tags and closes by k-induction with smtbmc and Bitwuzla, so each holds at every depth.
+Two parts of the read-completion property are proven on their own units: the request table (gva_np_request, with the splitter gva_np_split) and the completion buffer (gva_cpl_buf). Two more harnesses prove, on the whole read path, the connections inside gva_np_track that both parts assume and the byte ranges of the jobs of plain reads. Every proof below runs at 4 tags and closes by k-induction with smtbmc and Bitwuzla, so each holds at every depth. The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections and job ranges). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow.
 
 .. list-table:: Request and buffer proofs
    :header-rows: 1
@@ -269,10 +520,8 @@ Two parts of the read-completion property are proven on their own units: the req
      - ``gva_read_dir`` without sealed reads
      - every data job of a plain read covers bytes of one 256-byte block
 
-How the parts fit
-~~~~~~~~~~~~~~~~~
-
-A plain read is taken into a free entry of the request table and split into sub-requests, and the last sub-request carries the read's end as its stop. The tag table ends each issued tag once and commits the pieces of a read, reporting the last piece of the last sub-request with ``select_request_done``. The request table turns that last piece, or the first end that comes before it, into one final choice. The status job or the last piece then passes through the job register of gva_np_select inside gva_np_track, and the completion buffer sends it as the read's final completion. Because the tag table commits pieces only for an open read and the request table closes the read at its final choice, nothing of the read is chosen after its final job, and the buffer sends jobs in the order they were taken. A read therefore gets exactly one final completion, and nothing of it leaves after that completion.
+Assumptions
+~~~~~~~~~~~
 
 The table below lists every assumption of the three unit proofs and the assertion that discharges it. The assumption names end in ``_m`` in the harnesses.
 
@@ -288,7 +537,7 @@ The table below lists every assumption of the three unit proofs and the assertio
      - ``take_free_a`` (glue)
    * - ``commit_open_m`` (request)
      - a piece is committed only for a read that is active and not ended
-     - the tag-table proof, as an assertion on ``commit`` and ``select_request`` against ``request_active_q`` and ``request_ended_q``
+     - ``commit_open_a`` of ``gva_np_tags_open`` for pieces that the tag table chooses, under the open read assumptions of that proof, and ``prep_commit_open_a`` (glue) for prepared pieces
    * - ``done_with_commit_m`` (request)
      - the last piece is reported only with its commit
      - ``done_with_commit_a`` (glue)
@@ -309,7 +558,7 @@ The table below lists every assumption of the three unit proofs and the assertio
      - the assertions of the same names ending in ``_a`` (glue)
    * - ``job_in_block_m``, ``job_stop_aligned_m``, ``origin_page_m`` (buffer)
      - a data job covers bytes of one 256-byte block below its read's end, stops on a DW boundary unless it stops at the read's end, and the end lies within 4 KiB
-     - for plain reads, the block rule by ``job_in_block_a`` (range), and the rest is not proven by any part (see Open points)
+     - for plain reads, the block rule by ``job_in_block_a`` (range), and the rest is not proven by any part (see Composition of the read property)
    * - origin marks (buffer)
      - the watched job carries tag bit 7, the jobs after it tag bit 6
      - none needed, because the buffer only copies the tag
@@ -406,55 +655,110 @@ Job ranges of plain reads
 
 ``gva_np_request_range`` builds gva_read_dir like the connection harness, but without sealed reads and with the one assumption that a read from the requester never crosses 4 KiB. It proves that every data job offered to the buffer starts before its stop and lies in one 256-byte block (``job_in_block_a``). The induction uses four invariants: the splitter's cursor lies below the end of its read, which is within 4 KiB, the piece of every waiting tag lies inside its block and straddles the block's middle exactly when the tag's straddle flag is set, a tag that has sent its first half straddles, and the piece read for a data job in the job register lies inside its block and straddles when the job is a half. The rules that relate a job's stop to its read's end would need the origin of the job's read to match the tag that the piece was read for. That needs the tag table's chain invariants, because the induction step finds the last piece of a read committed while another tag of the same read still waits attached, so it is not proven here.
 
-Results
-~~~~~~~
-
-.. list-table:: Request and buffer results
-   :header-rows: 1
-   :widths: 22 16 26 18 18
-
-   * - Proof
-     - ``bmc`` depth
-     - First event reached (``cover``)
-     - ``bmc`` result
-     - ``prove`` result
-   * - ``gva_np_request_final``
-     - 80 steps (38 cycles)
-     - a last piece chosen, step 6, a status completion, step 8, and one after its end waited 8 cycles in a fair run, step 26
-     - PASS in 106 s
-     - PASS in 3 s
-   * - ``gva_np_request_split``
-     - 60 steps (28 cycles)
-     - the last of 2 or more sub-requests, step 8, and the last of 5 or more, step 14
-     - PASS in 51 s
-     - PASS in 2 s
-   * - ``gva_cpl_buf_final``
-     - 32 steps (14 cycles)
-     - a status completion, step 8, a held data job after its pass, step 10, and a 256-byte job of 16 lines, step 40
-     - PASS in 227 s
-     - PASS in 7 s
-   * - ``gva_np_request_glue``
-     - 24 steps (10 cycles)
-     - a status completion chosen, step 10, and a data job taken by the buffer, step 18
-     - PASS in 116 s
-     - PASS in 9 s
-   * - ``gva_np_request_range``
-     - 24 steps (10 cycles)
-     - a data job, step 18, its first half, step 18, and its second half, step 20
-     - PASS in 19 s
-     - PASS in 8 s
-
-The times are from single runs of ``sby -f <proof>.sby <task>`` in ``dv/formal``, two tasks at a time on the shared 8-core machine at a load average between 55 and 105, and they vary with the load. The buffer's ``prove`` task, for example, took 4 s, 7 s and 17 s in three runs. The ``prove`` tasks run k-induction over 6 steps (request table and splitter), 8 steps (buffer) and 4 steps (connections and job ranges). The ``bmc`` and ``prove`` tasks have a limit of 300 s, except the buffer's ``bmc`` task, whose limit is 600 s because its free payload makes each step slow. The ``cover`` tasks have a limit of 600 s. ``dv/formal/run.sh`` with ``FORMAL_JOBS=3``, given only these ten ``bmc`` and ``prove`` tasks, passed them all in 164 s, and in 68 s in a later run at a load average of about 20 to 30, the buffer's ``bmc`` task being the longest.
-
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
 
 The same rules are concurrent SVA in two checker files, bound in the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests. ``gva_np_request_final_sva`` holds the request-table checker, bound to every gva_np_request, and the splitter checker ``gva_np_split_final_sva``, bound to every gva_np_split. ``gva_cpl_buf_final_sva`` is bound to every gva_cpl_buf. The checkers follow every entry, read and job instead of one watched one, and they also assert the assumptions of the proofs, so the simulator checks the rules that no proof discharges (``a_commit_open``, ``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page``). Their bounded-response checks use wide bounds, because a testbench may hold TX ready low or wait for a verdict for long: an ended read is chosen within 4,096 cycles, a job that is not held has its header leave within 4,096 cycles, and a split read gets its next sub-request within 1,048,576 cycles. ``make test ONLY='^read_' BUILD=build SIMULATORS=sim`` passes with the checkers bound, and a copy of each checker with one assertion inverted fails in ``read_dir``.
 
-Open points
-~~~~~~~~~~~
+Sealed walker
+-------------
 
-Two rules that these proofs assume are not yet proven by any part. The rule that a piece is committed only for an open read is proven here for the connections (``split_attached_open_a`` and ``prep_commit_open_a``), and the rest of it belongs to the tag-table proof, which must show that a committed piece's read is the read its tag was issued for, and to the walker proof, which must show that the walker issues an attached sub-request only for an open read. The range rules of a data job are proven only in part. The block rule (a start before the stop, both in one 256-byte block) is proven for plain reads. The rules that a job stops no later than its read's end, stops at that end or on a DW boundary, and that the end lies within 4 KiB are proven for no read. Sealed reads take their pieces from the walker, whose ranges belong to the walker proof. The splitter proof covers the sub-request ranges of plain reads, and the simulator checks the job ranges (``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page``). The fairness bounds of the request table (704 and 256 cycles) are inputs of the composition, which must show that the tag-table and splitter bounds fit in them. The status completions of ended reads are chosen in a fixed order of entries (lowest first), so the 256-cycle bound also assumes that lower entries do not keep ending while a higher one waits.
+The sealed walker's part of the read property is proven on gva_np_seal_walk alone, with its metadata groups (gva_np_seal_groups), at 4 tags and 64-byte records, where the walker holds 2 reads and 2 metadata groups. The proof ``gva_np_seal_walk_retire`` shows that every sealed read the walker takes retires exactly once, that every record start is closed exactly once, that metadata groups never hold every tag (review row T4), and that the walker keeps making progress in fair runs. The walker's inputs are free apart from the assumptions below, and its outputs are read only by the harness.
+
+The harness follows three things from the walker's ports. A record start (``npt_rd_record_valid`` and ``rd_npt_record_ready``) opens its tag until the data read of the record leaves (``walk_issue`` with ``READ_DATA``) or the step is dropped (``walk_drop``). The tag table turns exactly this close into the record's release. A metadata read (``walk_issue`` with ``READ_META``) opens its tag until ``meta_done`` names the tag on ``line_tag`` or the read ends (``request_active_q`` low or ``request_ended_q`` high for the read). A take marks the walker entry it fills until that entry retires, which is the walker's own ``retire`` of a valid entry.
+
+.. list-table:: Walker assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``take_free_a``, ``retire_taken_a``
+     - a read is taken only into an entry that holds none, and only a taken read retires, so each read retires exactly once
+   * - ``record_once_a``
+     - a tag gets no second record start before the first is closed
+   * - ``data_started_a``, ``drop_started_a``
+     - a data read or a drop closes an open record start of its tag, or the start in the same cycle, and never both
+   * - ``issue_live_a``
+     - nothing is issued for a read that has ended or is no longer active
+   * - ``meta_free_tag_a``, ``meta_tags_a``
+     - a metadata read never takes an open metadata tag, and at most 2 of the 4 tags are open metadata tags at once
+   * - ``step_bound_a``
+     - in a fair run, a picked step is issued, cancelled or dropped within 6 cycles
+   * - ``enabled_a``
+     - with the completer link up, only a pending step, a metadata group in flight, the verify spacing or the lack of a free tag keeps the walker from picking a step or retiring a read
+   * - ``progress_a``
+     - in a fair run, while the walker holds a read, it issues, cancels or drops a step or retires a read at least once in every 55 cycles
+
+Neighbours
+~~~~~~~~~~
+
+The harness assumes four things of the walker's neighbours in every run. Each is written so that the neighbour's own proof can assert it, and ``gva_np_seal_walk_sva`` checks all four in simulation.
+
+.. list-table:: Walker assumptions
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Assumption
+     - Neighbour
+     - Assertion that must discharge it
+   * - ``take`` only while ``take_room`` is high
+     - read tracker (gva_np_track)
+     - ``take_walk`` implies ``walk_room``, which holds by the term ``walk_room`` in ``take_keep``
+   * - a taken read has ``take_byte_start`` below ``take_byte_end`` and ``take_byte_end`` at most 4,096
+     - splitter (gva_np_split)
+     - the byte range of a read at the queue head is not empty and stays inside its page
+   * - ``tag_any`` implies that ``tag_next`` is no metadata tag still waiting for its last line for a live read
+     - tag table (gva_np_tags)
+     - a free tag (``walk_open``) is never a tag issued as ``READ_META`` without a ``meta_done`` since, while its read has not ended
+   * - ``meta_done`` implies that ``line_tag`` is such a waiting metadata tag
+     - tag table (gva_np_tags)
+     - ``meta_done`` is raised only for a live metadata tag, at most once per issue
+
+The last two are stated over the read's end as the walker sees it (``request_active_q`` and ``request_ended_q``). The composition section names the assertions that discharge them. The first two are discharged by no proof.
+
+Fair runs
+~~~~~~~~~
+
+A free constant picks fair runs, and the bounds are checked in fair runs only, while every other assertion holds in every run. In a fair run:
+
+- ``txo_room`` and ``rd_npt_record_ready`` are never low for two cycles in a row;
+- the completer link stays up;
+- ``tag_any`` is high at least once in every 16 cycles;
+- while a metadata group of a live read is in flight, ``meta_done`` comes at least once in every 16 cycles.
+
+The first two rules come from the fair runs of the whole-path harness (TX takes an offer within two cycles and the verifier never stalls for two cycles). The last two are bounded responses that the tag table's proof must give: a free tag within 16 cycles, which needs the tag table's bound on a tag's life and T4, which keeps at least half the tags out of metadata, and the last line of a metadata group within 16 cycles of the previous one, which needs the completer or the timeout. The verify spacing holds new data reads for at most 19 cycles at 64-byte records. The progress bound is the sum of these waits: the groups in flight arrive within 32 cycles and the spacing lapses within 19, so a step is picked within 32 + 16 cycles of the last progress and resolved within 6 more, which the harness checks as 55.
+
+The progress bound is global. A read with ``n`` records takes ``n`` data steps and at most ``n / 4 + 2`` metadata steps, and metadata of the other entry can go ahead of its data, so a bound on one read's retirement is left to the paper argument that each of the walker's two reads has a finite number of steps and the oldest read is served first in each kind of step. It is not proven with a counter.
+
+Induction invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 8 steps, with these invariants asserted beside the properties.
+
+.. list-table:: Walker induction invariants
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariant
+   * - Shadow state
+     - The open record start is the pending data step after its start, the taken entries are the valid ones, and the open metadata tags are exactly the tags of the groups in flight, each of a distinct tag and recorded with the read of its entry.
+   * - Entry counters
+     - A valid entry holds 1 to 64 records. Its data pointer lies between the first record of its current group and the metadata pointer, which lies at or below the record count. Both the metadata pointer and the current group start at the first record, at a block boundary of 8 (4 at a max read request size of 128 bytes) or at the end of the read, and the current group's metadata has been read unless it starts at the metadata pointer.
+   * - Groups
+     - A valid slot belongs to a valid entry, starts at a group boundary between the entry's current group and its metadata pointer, and ends at or below that pointer. A group in flight lies at or after the data pointer. Two slots of one entry start at different records. The current group and the one after it have slots whenever their metadata has been read, and no third group is read ahead.
+   * - Order and steps
+     - No entry is ahead of itself, and of two valid entries exactly one is ahead of the other. A pending step that has not ended belongs to a valid entry. A pending metadata step reads the metadata pointer into a free slot with a tag that is not open, and its count ends at the group boundary. A pending data step reads the data pointer from the arrived slot of the current group, and its group-end flag says whether the record ends the group. No second half is pending or looked up, since 64-byte records are read whole.
+   * - Waits
+     - The verify spacing counter stays below 20. With no step pending and no progress, the cycles since the last progress are at most 19 minus the spacing counter while it runs, at most the metadata wait of the groups still to arrive plus the current metadata gap while groups are in flight, and at most 32 plus the cycles without a free tag once neither holds. With a step pending they are at most 48 plus the step's age.
+
+Reach and result
+~~~~~~~~~~~~~~~~
+
+The ``cover`` task reaches a retire at step 6, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 30. The ``bmc`` task runs abc ``bmc3`` to 60 steps (28 cycles), because smtbmc did not finish 40 steps within 300 s. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass.
+
+``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
 
 Sealed path
 -----------
@@ -475,7 +779,7 @@ The release proof uses the exact models of the plain-path proofs instead (``gva_
 Record counters
 ~~~~~~~~~~~~~~~
 
-The harness drives gva_keys with free lookups from all three clients, free register requests, a free key port, free engine responses and a free link. Every context number on the inputs lies below 2, and each client waits for the result of its lookup before it offers the next one. The AES engine is cut at the unit's ports, because the property does not depend on the cipher. Its key-store reads, its request ready and its results are free, and the harness assumes only what its interface promises to the key load: a result with the load tag comes only for a load request that the engine has taken and not yet answered, and at most three are open. The harness keeps the operation and context of each accepted lookup, so it knows which result answers an allocation. The counter table watches one context, and the checks apply to that context:
+The harness drives gva_keys with free lookups from all three clients, free register requests, a free key port, free engine responses and a free link. Every context number on the inputs lies below 2, and each client waits for the result of its lookup before it offers the next one. The AES engine is cut at the unit's ports, because the property does not depend on the cipher. Its key-store reads, its request ready and its results are free, and the harness assumes only what its interface promises to the key load: a result with the load tag comes only for a load request that the engine has taken and not yet answered, and at most three are open. The harness keeps the operation and context of each accepted lookup, so it knows which result answers an allocation. The lookup pipeline and the counter table sit in gva_keys_lookup, one of the modules that gva_keys is split into (with gva_keys_registers and gva_keys_grace), and the proof reads all of them with gva_keys_holds and gva_keys_loader. The counter table watches one context, and the checks apply to that context:
 
 .. list-table:: Record counter assertions
    :header-rows: 1
@@ -496,7 +800,7 @@ The harness drives gva_keys with free lookups from all three clients, free regis
 
 Together these rules say that a context never seals two records under one counter, so it never uses one key and IV pair twice, whatever keys are loaded into it, and that no counter wraps. Two contexts loaded with the same key and salt are outside the property, because keeping them apart is the key manager's task.
 
-The ``cover`` task shows which depth the ``bmc`` task needs. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 28 (12 cycles after reset) and the second at step 48 (22 cycles), in 2 minutes, so the ``bmc`` depth of 32 steps (14 cycles) covers a key load and the first allocation. The reload after a zeroize is left to the ``prove`` task, which closes the property for every depth. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness.
+The ``cover`` task shows which depth the ``bmc`` task needs. It asks for an allocation of the watched context, and for a second one after that context has been zeroized and a key reloaded. The first is reached at step 26 (11 cycles after reset) and the second at step 46 (21 cycles), in about 5 minutes, so the ``bmc`` depth of 32 steps (14 cycles) covers a key load and the first allocation. The reload after a zeroize is left to the ``prove`` task, which closes the property for every depth. The cover task narrows the inputs under ``GUIDE_COVER`` (no verifier lookups or releases, no tick or engine reads, the link up, zero keys and engine results, whole-word register writes) so that its search ends in minutes. A trace under these assumptions is also a trace of the free harness.
 
 The induction uses these invariants. While the reset sweep runs, the loader is in its sweep state with the pipeline empty, and the watched context has been cleared exactly when the sweep index has passed it. The last counter handed out is below the stored counter. A step of the watched context in stage 2 carries the stored counter as its table read data. A register access is alone in the pipeline, and stage 1 never holds the context that stage 2 writes. Each lookup in stages 1 and 2 belongs to a different client, matches the operation and context that the harness recorded for it, and the clients with a lookup open are exactly those in the pipeline.
 
@@ -546,290 +850,10 @@ Simulation checkers
 
 The same properties are concurrent SVA in bound checkers, so that the unit and top-level testbenches check them for every context and buffer. ``gva_keys_sva`` holds the counter rules (``a_allocate_below_limit``, ``a_allocate_increasing`` and ``a_counter_monotonic``), and ``gva_seal_inbound_sva`` holds the scrub rule (``a_allocated_zero``). ``gva_seal_inbound_formal_sva`` holds the release rule (``a_release_after_tag``) in the form of the harness. It takes the hold buffer count of the stage it is bound to, so it also runs in the ``seal_in_formal`` unit test at the formal sizes.
 
-Sealed walker
--------------
-
-The sealed walker's part of the read property is proven on gva_np_seal_walk alone, with its metadata groups (gva_np_seal_groups), at 4 tags and 64-byte records, where the walker holds 2 reads and 2 metadata groups. The proof ``gva_np_seal_walk_retire`` shows that every sealed read the walker takes retires exactly once, that every record start is closed exactly once, that metadata groups never hold every tag (review row T4), and that the walker keeps making progress in fair runs. The walker's inputs are free apart from the assumptions below, and its outputs are read only by the harness.
-
-The harness follows three things from the walker's ports. A record start (``npt_rd_record_valid`` and ``rd_npt_record_ready``) opens its tag until the data read of the record leaves (``walk_issue`` with ``READ_DATA``) or the step is dropped (``walk_drop``). The tag table turns exactly this close into the record's release. A metadata read (``walk_issue`` with ``READ_META``) opens its tag until ``meta_done`` names the tag on ``line_tag`` or the read ends (``request_active_q`` low or ``request_ended_q`` high for the read). A take marks the walker entry it fills until that entry retires, which is the walker's own ``retire`` of a valid entry.
-
-.. list-table:: Walker assertions
-Tag table
----------
-
-The read property is proved in parts, and this part covers gva_np_tags with its timeout sweep (gva_np_sweep). Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, and a late completion of a tag that ended without its data is dropped by its generation. The proof builds the unit at the formal sizes (``NUM_TAGS = 4``, ``SEALED_READS = 1``) with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``), and the timeout setting is free between 0 and 7 us and fixed for a run, so the clamp to the floor is covered too.
-
-The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked freely and held, and keeps a record of its occupancy from the issue until the tag stops waiting: the generation, read and kind given at issue, the last completion written, an error completion, the ends of its read, a completer link down and the microsecond ticks since the issue. The tag ends when it leaves the waiting state.
-
-.. list-table:: Tag table assertions
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Assertion
-     - Meaning
-   * - ``take_free_a``, ``retire_taken_a``
-     - a read is taken only into an entry that holds none, and only a taken read retires, so each read retires exactly once
-   * - ``record_once_a``
-     - a tag gets no second record start before the first is closed
-   * - ``data_started_a``, ``drop_started_a``
-     - a data read or a drop closes an open record start of its tag, or the start in the same cycle, and never both
-   * - ``issue_live_a``
-     - nothing is issued for a read that has ended or is no longer active
-   * - ``meta_free_tag_a``, ``meta_tags_a``
-     - a metadata read never takes an open metadata tag, and at most 2 of the 4 tags are open metadata tags at once
-   * - ``step_bound_a``
-     - in a fair run, a picked step is issued, cancelled or dropped within 6 cycles
-   * - ``enabled_a``
-     - with the completer link up, only a pending step, a metadata group in flight, the verify spacing or the lack of a free tag keeps the walker from picking a step or retiring a read
-   * - ``progress_a``
-     - in a fair run, while the walker holds a read, it issues, cancels or drops a step or retires a read at least once in every 55 cycles
-
-Neighbours
-~~~~~~~~~~
-
-The harness assumes four things of the walker's neighbours in every run. Each is written so that the neighbour's own proof can assert it, and ``gva_np_seal_walk_sva`` checks all four in simulation.
-
-.. list-table:: Walker assumptions
-   :header-rows: 1
-   :widths: 28 22 50
-
-   * - Assumption
-     - Neighbour
-     - Assertion that must discharge it
-   * - ``take`` only while ``take_room`` is high
-     - read tracker (gva_np_track)
-     - ``take_walk`` implies ``walk_room``, which holds by the term ``walk_room`` in ``take_keep``
-   * - a taken read has ``take_byte_start`` below ``take_byte_end`` and ``take_byte_end`` at most 4,096
-     - splitter (gva_np_split)
-     - the byte range of a read at the queue head is not empty and stays inside its page
-   * - ``tag_any`` implies that ``tag_next`` is no metadata tag still waiting for its last line for a live read
-     - tag table (gva_np_tags)
-     - a free tag (``walk_open``) is never a tag issued as ``READ_META`` without a ``meta_done`` since, while its read has not ended
-   * - ``meta_done`` implies that ``line_tag`` is such a waiting metadata tag
-     - tag table (gva_np_tags)
-     - ``meta_done`` is raised only for a live metadata tag, at most once per issue
-
-The last two are stated over the read's end as the walker sees it (``request_active_q`` and ``request_ended_q``), so the tag table's proof must relate its own detach of the read's tags to those two flags.
-   * - ``wait_by_issue_a``
-     - the tag waits only after an issue
-   * - ``end_cause_a``
-     - the tag ends only with its final piece committed, its last metadata line written, an error completion, a completer link down, more than one timeout of ticks, or a detach after all its data was in
-   * - ``commit_waiting_a``, ``commit_attached_a``
-     - a piece is committed only from a waiting tag, and a piece chosen by the tag table never from a tag whose read ended, whose link went down or which got an error completion since its issue
-   * - ``commit_request_a``, ``commit_final_data_a``, ``commit_last_a``, ``done_with_commit_a``
-     - a committed piece names the read of its issue, a final piece comes after the last completion, and the read is done exactly with the final piece of its last sub-request and only with a commit
-   * - ``sweep_waiting_a``, ``sweep_open_a``, ``sweep_request_a``, ``sweep_after_timeout_a``
-     - the sweep ends the read of the tag at most once, while the tag waits for data and is not detached, names the read of the issue, and only after more than one timeout of ticks
-   * - ``cpl_live_open_a``, ``intake_open_live_a``, ``cpl_gen_current_a``
-     - a completion is looked up as live only against a tag that still waits for data and was not expired by a link down, and the generation read with its header is that of the current occupancy
-   * - ``stale_generation_a``
-     - a tag index that ended without its data is not issued again with the same generation within one timeout of the end
-   * - ``answer_within_bound_a``
-     - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
-   * - ``detached_release_a``
-     - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
-   * - ``chosen_within_bound_a``
-     - in a fair run, a piece that is ready for output (``data_eligible``) is chosen within 10 cycles
-   * - ``meta_done_live_a``
-     - the last metadata line is reported (``meta_done``) only for a waiting metadata tag whose read has not ended and whose lines were not yet all in
-   * - ``release_owed_a``, ``release_once_a``, ``release_unused_a``
-     - a release to the verifier is sent only for a data read or a drop of a record on the tag, the release of one record becomes pending only once, and it is sent only when the tag no longer serves a read that has not ended
-
-Together with ``accept_generation_a`` of the intake rules below, these assertions drop a late completion. Its header carries the generation of the occupancy that ended, the header check reads the generation of the current occupancy, and the two differ for at least one timeout after the end. A completion that comes later still is outside the rule. The generation rule covers the rest of an index whose generation would wrap. Such an index rests from the sweep's next visit until more than one timeout has passed, and only then starts again at generation 0.
-
-Harness assumptions
-~~~~~~~~~~~~~~~~~~~
-
-Every other input of the unit is free, including the link events, the chain inputs, the request flags, the drop and the verifier results. The assumptions below are rules of the neighbours. Each is written in the form that the neighbour's proof can assert, and the composition section below names the assertion that discharges it.
-
-.. list-table:: Tag table assumptions
-   :header-rows: 1
-   :widths: 25 45 30
-
-   * - Neighbour
-     - Rule
-     - Discharged by
-   * - read tracker issue mux
-     - an issue takes a free tag (``tag_free_vector[issue_tag]``) and never comes with a reissue
-     - ``issue_free_a`` and ``issue_alone_tag_a`` of ``gva_np_request_glue``
-   * - sealed walker
-     - a reissue comes only for a tag issued for the first half of a record and reported done (``tag_done_vector``), so there is none at the formal sizes, where records of 64 bytes are never fetched in halves
-     - the record size (``RECORD_HALVES`` is 0)
-   * - completion intake
-     - a completion is accepted (data or error, never both) only in the cycle after its header, for the tag of that header, which was open at the header (``intake_open``) and is live at the check (``cpl_live``)
-     - ``accept_alone_a`` and ``accept_checked_a`` of ``gva_np_tags_intake``
-   * - completion intake
-     - a completion is accepted only after the line stage has committed the end of the previous accepted data completion, and a line commit comes once for each accepted data completion, with the tag and the generation (``cpl_gen``) of its check
-     - ``accept_after_commit_a`` and ``commit_owed_a`` of ``gva_np_tags_intake``
-   * - read tracker
-     - the end port takes the sweep's end only when no other end is offered (``end_other``), and a verifier pass is taken only for a live data tag (``result_live``)
-     - built into the harness as in the read tracker
-   * - read tracker and walker
-     - an issue never takes a tag whose release is pending, and a drop names a free tag without a pending release that is not issued in the same cycle
-     - see the composition section
-   * - read tracker
-     - nothing is chosen while a prepared piece waits, and a prepared piece is committed only while its tag has kept waiting since the pick
-     - ``prep_alone_a`` of ``gva_np_request_glue`` for the first half, and the composition section for the second
-   * - settings
-     - the max payload size and the timeout setting stay fixed
-     - the register rules of the interface specification
-
-Fair runs
-~~~~~~~~~
-
-A free constant picks fair runs, and the bounds are checked in fair runs only, while every other assertion holds in every run. In a fair run:
-
-- ``txo_room`` and ``rd_npt_record_ready`` are never low for two cycles in a row;
-- the completer link stays up;
-- ``tag_any`` is high at least once in every 16 cycles;
-- while a metadata group of a live read is in flight, ``meta_done`` comes at least once in every 16 cycles.
-
-The first two rules come from the fair runs of the whole-path harness (TX takes an offer within two cycles and the verifier never stalls for two cycles). The last two are bounded responses that the tag table's proof must give: a free tag within 16 cycles, which needs the tag table's bound on a tag's life and T4, which keeps at least half the tags out of metadata, and the last line of a metadata group within 16 cycles of the previous one, which needs the completer or the timeout. The verify spacing holds new data reads for at most 19 cycles at 64-byte records. The progress bound is the sum of these waits: the groups in flight arrive within 32 cycles and the spacing lapses within 19, so a step is picked within 32 + 16 cycles of the last progress and resolved within 6 more, which the harness checks as 55.
-
-The progress bound is global. A read with ``n`` records takes ``n`` data steps and at most ``n / 4 + 2`` metadata steps, and metadata of the other entry can go ahead of its data, so a bound on one read's retirement is left to the paper argument that each of the walker's two reads has a finite number of steps and the oldest read is served first in each kind of step. It is not proven with a counter.
-A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up, other ends never take the end port in two cycles in a row, the selection is open (``select_allow``) at least every other cycle while no prepared piece waits, and a prepared piece gets its pass or its end within 2 cycles. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. With ``detached_release_a``, a tag whose read has ended leaves by the later of the cycle after the end and the timeout plus 10 cycles after its issue. A tag of an open read whose data is in leaves when its piece is chosen. Once the piece is ready, which needs the head of its read's chain and, for sealed data, the verifier's pass, the rotation chooses it within 10 cycles (``chosen_within_bound_a``), because every other tag chosen meanwhile moves the rotation closer to it. With a bound of 9 the induction step fails. The time until a piece becomes ready depends on the pieces ahead of it in its read and on the verifier, so this part does not bound it. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
-
-Induction invariants
-~~~~~~~~~~~~~~~~~~~~
-
-The ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 8 steps, with these invariants asserted beside the properties.
-
-.. list-table:: Walker induction invariants
-.. list-table:: Tag table induction invariants
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Group
-     - Invariant
-   * - Shadow state
-     - The open record start is the pending data step after its start, the taken entries are the valid ones, and the open metadata tags are exactly the tags of the groups in flight, each of a distinct tag and recorded with the read of its entry.
-   * - Entry counters
-     - A valid entry holds 1 to 64 records. Its data pointer lies between the first record of its current group and the metadata pointer, which lies at or below the record count. Both the metadata pointer and the current group start at the first record, at a block boundary of 8 (4 at a max read request size of 128 bytes) or at the end of the read, and the current group's metadata has been read unless it starts at the metadata pointer.
-   * - Groups
-     - A valid slot belongs to a valid entry, starts at a group boundary between the entry's current group and its metadata pointer, and ends at or below that pointer. A group in flight lies at or after the data pointer. Two slots of one entry start at different records. The current group and the one after it have slots whenever their metadata has been read, and no third group is read ahead.
-   * - Order and steps
-     - No entry is ahead of itself, and of two valid entries exactly one is ahead of the other. A pending step that has not ended belongs to a valid entry. A pending metadata step reads the metadata pointer into a free slot with a tag that is not open, and its count ends at the group boundary. A pending data step reads the data pointer from the arrived slot of the current group, and its group-end flag says whether the record ends the group. No second half is pending or looked up, since 64-byte records are read whole.
-   * - Waits
-     - The verify spacing counter stays below 20. With no step pending and no progress, the cycles since the last progress are at most 19 minus the spacing counter while it runs, at most the metadata wait of the groups still to arrive plus the current metadata gap while groups are in flight, and at most 32 plus the cycles without a free tag once neither holds. With a step pending they are at most 48 plus the step's age.
-   * - Occupancy
-     - While the watched tag waits, its generation, read, last flag, kind, detach, expiry and done flags agree with the harness's record, and so do its owner entry and its issue-time entry. The tag's age in the sweep (microsecond count less its issue time) equals the ticks counted since the issue until that count saturates. A committed or metadata tag no longer waits.
-   * - Sweep
-     - The sweep's read register holds the entry of the tag it visits unless that entry was written in the cycle of the read, and the sweep runs while a tag is occupied. In a fair run, once the watched tag's age has passed the timeout, the ticks counted since then plus twice the pointer's distance to the tag stay within 6, or within 7 after a cycle in which another end took the port.
-   * - Rest and generation
-     - A resting index has generation 7. For one timeout after a tag ended without its data, the index is free or waiting with a higher generation, waits to rest, or has rested for no longer than the ticks counted since that end.
-   * - Lookups and lines
-     - The owner read with a header that found its tag open is the stored entry of that tag. A tag with a line commit owed at its own generation has no done flag. No tag is issued for a first half.
-   * - Releases
-     - A pending release of the watched tag is owed. While the tag waits and is not detached, it has no pending release, and as a data tag it owes one.
-   * - Prepared piece
-     - A prepared piece whose tag still waits has all its data in or is the first half of a split piece.
-   * - Rotation
-     - In a fair run, while a prepared piece waits, a ready watched piece has waited no longer than the prepared one. Otherwise the cycles it has waited plus twice the rotation's distance to it stay within 9, or within 10 after a cycle in which the selection was closed.
-
-Reach
-~~~~~
-
-The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14, and a ready piece chosen after waiting in a fair run at step 18. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
-
-Result
-~~~~~~
-
-.. list-table:: Walker proof result
-Both tasks pass, and the ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 4 steps. On copies of the RTL in which the sweep expires a tag at the timeout instead of after it, or an expiry keeps the generation, the induction step fails (on ``expired_cause_a`` and on ``stale_generation_a``), and abc ``bmc3`` finds the first at step 10 (``sweep_after_timeout_a``). The proof found no fault in the RTL.
-
-.. list-table:: Tag table runs
-   :header-rows: 1
-   :widths: 20 40 40
-
-   * - Task
-     - Setting
-     - Result
-   * - ``prove``
-     - smtbmc Bitwuzla, k-induction over 8 steps, limit 300 s
-     - PASS in 20 s
-   * - ``bmc``
-     - abc ``bmc3``, 60 steps (28 cycles), limit 300 s
-     - PASS in 78 s
-   * - ``cover``
-     - smtbmc Bitwuzla, 40 steps, limit 900 s
-     - every cover reached, in 49 s
-
-The times are from one run of each task after the other with ``sby -f <proof>.sby <task>`` in ``dv/formal``, on the 8-core build machine shared with other jobs at a load average of 27 to 45.
-
-The ``cover`` task reaches a retire at step 6, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 38. smtbmc did not finish 40 steps of the ``bmc`` task within 300 s, so that task uses abc ``bmc3``. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass.
-
-``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
-     - Engine and depth
-     - Run time
-   * - ``prove``
-     - smtbmc Bitwuzla, k-induction over 4 steps
-     - 7 s
-   * - ``bmc``
-     - abc ``bmc3``, 50 steps (23 cycles)
-     - 11 s
-   * - ``cover``
-     - smtbmc Bitwuzla, 30 steps
-     - 60 s
-
-The run times are wall-clock times of single runs of ``sby -f -d <folder> gva_np_tags_final.sby <task>`` in ``dv/formal`` on the 8-core build machine, while other jobs kept its load average between about 5 and 35. At a load average of about 90 the same tasks took 29 s, 48 s and 111 s. ``make formal`` runs the ``bmc`` and ``prove`` tasks with the other proofs, each within a time limit of 300 s.
-
-The proof does not cover the second half of a record fetched in halves, which needs records larger than 128 bytes. At the product size the tag table relies on the verifier never passing a record before its second half is in. A pass for the first half would let the final piece commit and free the tag in the cycle in which the walker issues the second half on it, which the harness showed when it still allowed reissues with free verifier results. For the release register of the sealed tags it proves that no release comes without a record and none twice for one record. A data tag of a read that is no longer open can time out without being detached, and it then frees without a release, so that every record's release is sent is proved only under the open read assumptions below. Releases also leave in index order, one per cycle, so a stream of records on lower tags could delay a pending release, which the proof does not bound.
-
-Open reads
-~~~~~~~~~~
-
-``gva_np_tags_open`` runs the same harness with ``READ_OPEN`` defined, which adds the rules of the request table and the read tracker below as assumptions and proves that the read of every waiting tag that is not detached is active and not ended (``every_read_open_a`` and ``attached_read_open_a``). From that it proves that a piece chosen by the tag table belongs to an open read (``commit_open_a``), that a data tag never frees before its release is pending or sent (``release_armed_a``), and that a prepared piece is committed only while its tag has kept waiting since the pick (``prep_commit_waiting_a``), which the plain harness assumes.
-
-.. list-table:: Open read assumptions
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Rule
-     - Discharged by
-   * - an entry closes only by its last piece, a status completion after its end or a requester link down, its end flag rises only by an end or a completer link down and falls only after the entry has closed
-     - ``active_fall_a``, ``ended_rise_a`` and ``ended_kept_a`` of ``gva_np_request_final``
-   * - an end or a completer link down ends an open read unless its last piece is chosen in that cycle, and a requester link down closes every read
-     - the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``)
-   * - an attached sub-request belongs to an open read and is never issued in a cycle with a link down or an end of its read
-     - ``split_attached_open_a`` of ``gva_np_request_glue`` for the splitter's sub-requests, and open for the walker's and for the detach rule of gva_np_issue
-   * - an error completion on an attached tag of an open read ends that read in the same cycle
-     - open, because the end mux of gva_np_track is in no part
-   * - the last piece of a read is chosen only when no other tag of that read waits attached, and no sub-request of the read is issued in that cycle
-     - open, because it follows from the order of the chain of pieces, which no proof covers
-
-The induction adds invariants for every tag, not only the watched one: the issue-time entry of a waiting tag names its read, and no tag is both a metadata and a data tag. A waiting prepared piece never has a tag that has left, its tag is a data tag of the read recorded at the pick while it waits attached, and its read is closed otherwise. The three tasks pass (``prove`` in 9 s, ``bmc`` to 50 steps in 14 s and ``cover`` in 96 s, measured at a load average of about 5 to 20), and the ``cover`` task reaches the same events as the plain harness.
-
-Intake rules
-~~~~~~~~~~~~
-
-The intake rules that the tag table assumes are proved on gva_np_intake by ``gva_np_tags_intake`` (``gva_np_tags_intake_formal.sv``) at 4 tags. The harness drives well-framed completions and leaves every other input free, the tag table's lookups (``intake_open``, ``cpl_live``, ``cpl_gen``, ``cpl_started``), the write stall and the issues included, so the proof assumes nothing about the tag table.
-
-.. list-table:: Intake rule assertions
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Assertion
-     - Meaning
-   * - ``accept_alone_a``, ``accept_checked_a``
-     - a completion is accepted as data or as an error, never both, in the cycle after its header, for the tag of that header, which was open at the header and is live at the check
-   * - ``accept_after_commit_a``
-     - no completion is accepted while the line commit of the previous accepted data completion is owed or in its cycle
-   * - ``commit_owed_a``
-     - a line commit comes only while one is owed, with the tag and the generation of the accepted completion
-   * - ``accept_generation_a``
-     - an accepted completion carries in its tag the generation read for its tag (``cpl_gen``)
-
-The induction invariants say that a line commit is owed exactly while the accepted completion still sends data beats or its last line waits in the line stage, that the context register and the line stage carry the tag and generation of that completion, and that a header check finds neither. Both tasks pass (``prove`` by k-induction over 4 steps in 3 s, ``bmc`` with abc ``bmc3`` to 40 steps in 3 s, and the ``cover`` task in 4 s, measured as above). The ``cover`` task reaches an accepted data completion at step 6, its line commit at step 8, a commit released after a write stall and an acceptance in the cycle after a commit at step 10. With the write stall left out of the intake's ready, the ``bmc`` task fails ``accept_after_commit_a`` at step 10.
-
-Simulation checker
-~~~~~~~~~~~~~~~~~~
-
-``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). The open read assumptions are checked here too, because the tag table's ports show them (``a_attached_issue_open``, ``a_error_ends_read``, ``a_requester_closes``, ``a_end_closes`` and ``a_last_alone``), and so is their result (``a_attached_read_open``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
-
 Composition of the read property
 --------------------------------
 
-The property of the Reads section, every forwarded read gets exactly one final completion through timeout and link down, is proved in four parts, each unbounded at the formal sizes and the tag-table part in three proofs, and the whole-path harness keeps its bounded search:
+The property of the Reads section, every forwarded read gets exactly one final completion through timeout and link down, is split into four parts, the tag table, the request table with its splitter and connections, the completion buffer and the sealed walker. Each part is checked by unbounded proofs at the formal sizes, the tag table by three of them, and the whole-path harness keeps its bounded search:
 
 .. list-table:: Parts of the read property
    :header-rows: 1
@@ -845,14 +869,14 @@ The property of the Reads section, every forwarded read gets exactly one final c
      - The completion intake accepts a completion only against the tag lookup of its header and check, and commits one line end for each accepted data completion, which the tag table's proof assumes.
    * - ``gva_np_request_*``
      - A read taken by the request table (with the intake and the splitter as needed) ends exactly once, when its last sub-request ends or its first error or abort arrives, and hands exactly one final completion to the completion buffer.
-   * - ``gva_cpl_buf_*``
+   * - ``gva_cpl_buf_final``
      - Each read's final completion leaves exactly once, and nothing of the read leaves after it.
-   * - ``gva_np_seal_walk_*``
+   * - ``gva_np_seal_walk_retire``
      - Each taken sealed read retires exactly once, each record start gets exactly one release, and metadata groups never hold every tag.
    * - ``gva_read_dir_final``
-     - The whole read path from the requester's read to the completion on TX, searched by ``bmc`` to 32 steps (14 cycles), which reach link-down answers and timeouts. Its ``prove`` task stays undecided.
+     - The whole read path from the requester's read to the completion on TX, searched by ``bmc`` to 32 steps (14 cycles), which reach link-down answers and timeouts. It has no ``prove`` task.
 
-The parts chain along the read path. A read is taken into the request table, the splitter or the walker issues its sub-requests on tags, the tag table ends each tag once and reports the end to the request table (its last piece through ``select_request_done``, an error through the intake, a timeout through ``sweep_end``), the request table turns the first end or the last piece into exactly one final completion, and the completion buffer sends it once. At most one final completion follows from the request and completion-buffer parts. At least one follows from the bounds. The tag table bounds the wait for data of every sub-request, the request table's bound assumes that its last piece or an end comes within its fairness bound, and the completion buffer's bound assumes that TX takes what it offers.
+The parts chain along the read path. A read is taken into the request table, the splitter or the walker issues its sub-requests on tags, the tag table ends each tag once and reports the end to the request table (its last piece through ``select_request_done``, an error through the intake, a timeout through ``sweep_end``), the request table turns the first end or the last piece into exactly one final choice, which passes through the job register of gva_np_select to the completion buffer, and the buffer sends it once as the read's final completion. Because the tag table chooses pieces only for an open read and the request table closes the read at its final choice, nothing of the read is chosen after its final job, and the buffer sends jobs in the order they were taken. At most one final completion follows from the request and completion-buffer parts. At least one follows from the bounds. The tag table bounds the wait for data of every sub-request, the request table's bound assumes that its last piece or an end comes within its fairness bound, and the completion buffer's bound assumes that TX takes what it offers.
 
 Each part's assumptions about a neighbour are discharged by assertions of another part as follows. An entry marked open is not yet discharged by any proof and is checked in simulation only, by the named checker.
 
@@ -909,12 +933,30 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - the release register of the sealed tags, kept in gva_np_tags, sends exactly one release for each record start
      - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one: ``release_armed_a`` of ``gva_np_tags_open`` makes every release pending, under the open read assumptions of that proof, and releases leave one per cycle, which no proof bounds.
 
-The whole-path ``bmc`` task of ``gva_read_dir_final`` stays in ``make formal`` at 32 steps (14 cycles). The open entries above hold in formal only to that depth, and beyond it in the simulator's tests, whose checkers assert them.
+Not proven
+~~~~~~~~~~
+
+On this tree the tag-table proofs ``gva_np_tags_final`` and ``gva_np_tags_open`` fail on ``sweep_rank_a`` (see Tag table), so the assertions of those two proofs that the table above names are not proven, and the read property is not proven by its parts. The intake proof ``gva_np_tags_intake`` and the other parts pass.
+
+The links below are not proven by any part, and a proof of the read property by parts would hold at the formal sizes only under them:
+
+- completions from rx_parse are well framed, because rx_parse is in no part;
+- a reissue comes only for a done first-half tag, at the product size, where records are fetched in halves (``a_reissue_waiting`` of ``gva_np_track_sva`` checks part of it);
+- the walker issues attached sub-requests only for open reads, an error completion on an attached tag ends its read in the same cycle, and the last piece of a read is chosen only when no other tag of it waits attached (``a_attached_issue_open``, ``a_error_ends_read`` and ``a_last_alone`` of ``gva_np_tags_final_sva``);
+- an issue never takes a tag whose release is pending, and a drop names a free tag without one (``a_issue_unreleased`` and ``a_drop_free``);
+- the waits for a free tag, for the head of a read's chain and for the verifier's pass fit in the request table's fairness bounds of 704 and 256 cycles, and lower entries do not keep ending while a higher one waits for its status completion, because ended reads are chosen lowest entry first;
+- a free tag and the last line of a metadata group come within the walker's fairness bounds of 16 cycles;
+- a pending release is sent within a bound, because releases leave in index order, one per cycle;
+- a data job stops no later than its read's end, at that end or on a DW boundary, and the end lies within 4 KiB, for every read, and a sealed read's data job lies in one 256-byte block (``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page`` of ``gva_cpl_buf_final_sva``);
+- a read from the requester never crosses 4 KiB, which the parser enforces by the request rules of the interface specification;
+- the walker takes a read only while it has room, and only with a byte range that is not empty and stays inside its page (``gva_np_seal_walk_sva``).
+
+The simulator's checkers named above assert these links in the unit and top-level tests. The whole-path ``bmc`` task of ``gva_read_dir_final`` checks the property itself with the links as the RTL makes them, to 32 steps (14 cycles).
 
 Abstractions
 ------------
 
-The plain-path proofs replace the RAM wrappers with ``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``. A store one bus beat wide returns free data on every read, because it only holds payload, which no property reads. Every other store is an exact flop array of its real depth and width, so the TX request queue and the read tables behave as in the RTL. The read proof cuts the sealed-read verifier at its ports as described above, and no other part of gva_tx_order or gva_read_dir is cut or replaced.
+The plain-path proofs replace the RAM wrappers with ``gva_ram_1r1w_abstract.sv`` and ``gva_ram_sp_abstract.sv``. A store one bus beat wide returns free data on every read, because it only holds payload, which no property reads. Every other store is an exact flop array of its real depth and width, so the TX request queue and the read tables behave as in the RTL. The whole-path read harness and the connection harnesses cut the sealed-read verifier at its ports as described above, and no other part of gva_tx_order or gva_read_dir is cut or replaced. Each of the other read-path proofs builds its own unit alone and leaves the unit's neighbours free under the assumptions that its section lists.
 
 Faults found by the proofs
 --------------------------
@@ -923,6 +965,6 @@ The harnesses found three faults in the RTL, and all three are fixed. The ``bmc`
 
 The TX proof found an interrupt request raised while a posted TLP of an earlier number was still in the TX output queue (``irq_after_posted_a`` at step 15). A number that ended with a retire marker, or with a write retired by ``nullify``, after an earlier TLP of the same number advanced ``txo_pnum_done`` at once. The orderer now holds the posted-number count back until every posted TLP of a number has left TX.
 
-The reworked TX harness found a completion that passed a posted write (``completion_after_posted_a`` at step 24 with only the four properties asserted, and ``out_room_a`` at step 16 with the invariants). A completion header sat in the output register with TX ready low when the link dropped for one cycle, which left an abort beat pending. After the link came back up, a posted write was issued into the skid register behind the abort, and its data beat then overwrote its header there. The write left TX without a header, and a completion stamped behind it was sent. The issue stage now counts a pending abort beat as one of its two beats, and the link-flap test of the unit testbench repeats the case in simulation.
+The reworked TX harness found a completion that passed a posted write (``completion_after_posted_a`` at step 24 with only the four properties asserted, and an invariant on the room of the output path at step 16 with the invariants). A completion header sat in the output register with TX ready low when the link dropped for one cycle, which left an abort beat pending. After the link came back up, a posted write was issued into the skid register behind the abort, and its data beat then overwrote its header there. The write left TX without a header, and a completion stamped behind it was sent. The fix then counted a pending abort beat as one of the issue stage's two beats. The skid register has since been removed. The issue stage holds its beat while the output register is full, and a pending abort beat takes the output register ahead of the stage. The link-flap test of the unit testbench repeats the case in simulation.
 
-The read proof found a read that got two final completions (``nothing_after_final_a`` at step 27). The completer link went down while the last successful completion was held by backpressure, and the read path then also ended the read with a Completer Abort. The read path no longer ends a read with an abort in the cycle its last piece is chosen.
+The whole-path read harness found a read that got two final completions (``nothing_after_final_a`` at step 27). The completer link went down while the last successful completion was held by backpressure, and the read path then also ended the read with a Completer Abort. The read path no longer ends a read with an abort in the cycle its last piece is chosen.
