@@ -308,9 +308,9 @@ Reach
      - 24
    * - ``decrypted_final_c``
      - a final SC completion of a sealed watched read
-     - not reached by step 24
+     - not reached by step 31
 
-The ``bmc`` depth of 32 steps (14 cycles) therefore covers link-down answers of plain and sealed reads, the early part of a sealed read (the metadata read, the record start and the results), the first timeout and the Completer Abort that ends the watched read after its own timeout, and it ends 4 cycles after the last of these. The ``cover`` run reached ``timeout_final_c`` after 8 minutes and ``result_pass_c`` after 14 minutes, and it still searched step 24 for a decrypted completion after 16 minutes. A decrypted completion needs at least 16 completion beats of the record's data read, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
+The ``bmc`` depth of 32 steps (14 cycles) therefore covers link-down answers of plain and sealed reads, the early part of a sealed read (the metadata read, the record start and the results), the first timeout and the Completer Abort that ends the watched read after its own timeout, and it ends 4 cycles after the last of these. The ``cover`` run reached ``timeout_final_c`` after 8 minutes and ``result_pass_c`` after 14 minutes, and its search ended at its depth of 32 steps after 22 minutes without reaching ``decrypted_final_c``, so that ``cover`` task reports FAIL. A decrypted completion needs at least 16 completion beats of the record's data read, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
 
 Bounded search
 ~~~~~~~~~~~~~~
