@@ -433,7 +433,7 @@ The ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps, with 
 Reach and result
 ~~~~~~~~~~~~~~~~
 
-On this tree both tasks of ``gva_np_tags_final`` fail, and so do those of ``gva_np_tags_open``, which runs the same harness (Results). The ``bmc`` task fails ``sweep_rank_a`` at step 14, and the induction step of the ``prove`` task fails on the same assertion. ``sweep_rank_a`` is the invariant of the Sweep row above, which bounds in a fair run the ticks past the timeout and the sweep pointer's distance to the watched tag. The harness has no model of the sweep's skip of a tag whose completion is being received, which gva_np_tags now makes, and the counterexample of the ``bmc`` task contains such a skip. Until the harness and the RTL agree again, no assertion of these two proofs is proven.
+On this tree both tasks of ``gva_np_tags_final`` fail, and so do those of ``gva_np_tags_open``, which runs the same harness (Results). The ``bmc`` task fails ``sweep_rank_a`` at step 14, and the induction step of the ``prove`` task fails on the same assertion. ``sweep_rank_a`` is the invariant of the Sweep row above, which bounds in a fair run the ticks past the timeout and the sweep pointer's distance to the watched tag. The harness has no model of the sweep's skip of a tag whose completion is being received, which gva_np_tags now makes, and the counterexample of the ``bmc`` task contains such a skip. Until both proofs pass again, none of their assertions is proven.
 
 The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14, and a ready piece chosen after waiting in a fair run at step 18. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
 
