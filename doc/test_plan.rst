@@ -124,7 +124,7 @@ Tests
      - 64 back-to-back 256-byte writes from E to H. The test prints the worst and mean first-beat latency and the idle cycles on H TX, and checks them against 12 cycles and zero.
      - Forwarding
    * - ``read_end_race``
-     - ``TIME_BASE`` is 8 and ``CPL_TIMEOUT`` 50, so a sub-request times out after 400 to 500 cycles. Eight lone reads to a silent host time out inside that window. Then a 64-byte enclave read is ended by its completion, by host link down or by its completion timeout while a second read is issued. The completion and the link down are driven 20 cycles before to 19 cycles after the second read's sub-request leaves H TX, and 390 to 429 cycles after the first read's, in two passes of 40 rounds. A timeout is not driven, so rounds are repeated until it has fallen at each of those 40 offsets. Every index is idle for longer than the timeout before a round. Each read must get exactly one final completion, the second read never a Completer Abort except after link down, a timeout must fall inside the window (measured from the sub-request on H TX to the Completer Abort on E TX, with 16 cycles allowed either way for the path to the ports), a completion must be either forwarded or counted once as ``UNEXPECTED_CPL``, and ``CPL_TIMEOUT`` of both sides must rise by the number of reads aborted. After each kind of ending all 32 tags toward the host must be in use at once. ``CPL_TIMEOUT_LATE_CYCLES`` holds the cycles that the specification allows past 1.25 times the set value, 0 today.
+     - ``TIME_BASE`` is 8 and ``CPL_TIMEOUT`` 50, so a read's Completer Abort is due 400 to 464 cycles after its sub-request (the set value plus 2 us plus 48 cycles). Eight lone reads to a silent host time out inside that window. Then a 64-byte enclave read is ended by its completion, by host link down or by its completion timeout while a second read is issued. The completion and the link down are driven 20 cycles before to 19 cycles after the second read's sub-request leaves H TX, and 390 to 429 cycles after the first read's, in two passes of 40 rounds. A timeout is not driven, so rounds are repeated, up to 1,000, until it has fallen at each of those 40 offsets. Every index is idle for longer than the timeout before a round. Each read must get exactly one final completion, the second read never a Completer Abort except after link down, a timeout must fall inside the window (measured from the sub-request on H TX to the Completer Abort on E TX, with 16 cycles allowed either way for the path to the ports), a completion must be either forwarded or counted once as ``UNEXPECTED_CPL``, and ``CPL_TIMEOUT`` of both sides must rise by the number of reads aborted. After each kind of ending all 32 tags toward the host must be in use at once. ``CPL_TIMEOUT_LATE_US`` and ``CPL_TIMEOUT_LATE_CYCLES`` hold the 2 us and 48 cycles that the specification allows past the set value.
      - Reads, Link events
    * - ``read_perf``
      - 160 reads of 4 KiB from side E toward H, and then from H toward E, with max payload sizes of 512, a max read request size of 4096, infinite completion credits at the requester and one completion per 256-byte sub-request. The memory model times each completion so that its last beat arrives 533 cycles (1 us) after the sub-request's last beat. The test prints ``read_perf: outbound NN.NN Gb/s`` and ``read_perf: inbound NN.NN Gb/s``, the completion payload delivered to the requester in a window of 32,768 cycles that starts 4,000 cycles after the first completion, at 533 MHz. Each direction must reach 63.0 Gb/s.
@@ -254,7 +254,7 @@ Where the specification leaves a choice open, the model takes the reading below,
 - How long after its TLP an event is counted or an error logged is not given. The model allows 16 cycles.
 - A sealed TLP that enters within 48 cycles of a zeroize of its context (128 cycles after the enclave link goes down) may be sealed under the old key state or dropped under the new one. Both are accepted, its counters are compared against a range, and the test restores the counter above both values before the context seals again.
 - A sealed TLP that a zeroize discards or nullifies may or may not count in ``ZEROIZE_DISCARD`` and ``CTX_DROP_COUNT``, so both are compared against a range.
-- The grace period is taken to end between ``SEAL_GRACE`` microseconds and 1.25 times that plus 2 microseconds. No test writes a key in that interval.
+- The grace period is taken to end between ``SEAL_GRACE`` microseconds and 1.25 times that plus 2 microseconds, which is wider than the specification's bound of ``SEAL_GRACE`` plus 1 microsecond and 17 cycles. No test writes a key in that interval. ``sealed_grace_edge`` checks the specification's bound.
 - ``CTX_KEY_STATUS[5]`` reads 1 when the counter is at or above ``SEAL_LIMIT``.
 - Whether a tag failure is logged in ``FIRST_ERROR`` is left open.
 
@@ -304,7 +304,7 @@ The model decides each outcome when the record closes, with the key state of tha
      - Two segments of side H sealed for one context, two segments apart. Two open records whose indexes differ by 16, 64 or 256 have their 64-byte data pieces interleaved, in rising or falling order, and both metadata pieces follow in either order. Each pair is sent authentic, with the lower record's tag forged and with the higher one's forged, and four records at ``a``, ``a + 16``, ``a + 64`` and ``a + 256`` follow with one forged. The authentic records must leave E TX within 3,000 cycles of the last piece with their own plaintext at their own enclave addresses, only the forged record is dropped, and ``TAG_FAIL``, ``HOLD_TIMEOUT``, ``HOLD_STATUS``, ``CTX_TAG_FAIL_COUNT``, ``CTX_QUARANTINE_FAILS`` and the mark are read after each group.
      - Inbound records, Record format
    * - ``sealed_grace_edge``
-     - ``TIME_BASE`` is 64. After a rollover with ``SEAL_GRACE`` of 12 and of 40 us, a record of the previous epoch that closes 340 cycles before grace ends must be released, one that closes 80 cycles after the latest end must fail as a tag failure, and ``CTX_KEY_STATUS[4]`` must read 1 and then 0. Here the model takes grace to end no earlier than ``SEAL_GRACE`` microseconds and at most ``GRACE_LATE_US`` (one) later. Then the context is zeroized with the transfer from 9 cycles before to 10 cycles after the nominal end of a 12 us grace, 20 rounds, each after a fresh rollover whose grace must still run 200 cycles before its end. After the zeroize both slots and the grace bit must read 0, an open record is dropped as ``ZEROIZE_DISCARD``, a record of the previous epoch fails, and key writes to the previous and the active slot are taken. In 20 more rounds a second rollover is written from 11 cycles before to 8 cycles after the end of the first grace. A record two epochs back must then fail, and the new grace must run its full length. Last, the grace bit is read every few cycles around the end of grace periods of 12, 40 and 100 us. A read answered before ``SEAL_GRACE`` has passed must find grace running, and a read taken more than ``GRACE_LATE_US`` and 16 cycles after it must find grace ended. The time at which the bit clears is printed.
+     - ``TIME_BASE`` is 64. After a rollover with ``SEAL_GRACE`` of 12 and of 40 us, a record of the previous epoch that closes 340 cycles before grace ends must be released, one that closes 80 cycles after the latest end must fail as a tag failure, and ``CTX_KEY_STATUS[4]`` must read 1 and then 0. Here the model takes grace to end no earlier than ``SEAL_GRACE`` microseconds and at most ``GRACE_LATE_US`` (one) microsecond and ``GRACE_LATE_CYCLES`` (17) cycles later, as the specification states. Then the context is zeroized with the transfer from 9 cycles before to 10 cycles after the nominal end of a 12 us grace, 20 rounds, each after a fresh rollover whose grace must still run 200 cycles before its end. After the zeroize both slots and the grace bit must read 0, an open record is dropped as ``ZEROIZE_DISCARD``, a record of the previous epoch fails, and key writes to the previous and the active slot are taken. In 20 more rounds a second rollover is written from 11 cycles before to 8 cycles after the end of the first grace. A record two epochs back must then fail, and the new grace must run its full length. Last, the grace bit is read every few cycles around the end of grace periods of 12, 40 and 100 us. A read answered before ``SEAL_GRACE`` has passed must find grace running, and a read taken more than ``GRACE_LATE_US``, ``GRACE_LATE_CYCLES`` and 16 cycles after it must find grace ended. The time at which the bit clears is printed.
      - Keys, epochs and counters, Inbound records
    * - ``sealed_in_perf``
      - 2,000 records with data pieces of 256 bytes and one metadata TLP per 8 records, with infinite credits. The test prints the cycles per record from the first piece on H RX to the last release on E TX, and checks at most 24 with only the inbound direction sealing and at most 40 per direction with 2,000 outbound records at the same time. The second part fails when the outbound stage does not seal.
