@@ -11,6 +11,9 @@ module gva_np_tags_final_formal
     localparam int unsigned TimeoutMaxUs = 7,
     // Cycles past the timeout within which a fair run answers or releases the tag
     localparam int unsigned LiveSlack = 9,
+    // Cycles that a fair run adds to that bound for each visit that skips the tag, one pass of
+    // the pointer with the end port taken at every other step
+    localparam int unsigned SkipSlack = 2 * FormalTags,
     // Cycles within which a fair run chooses a piece that is ready for output
     localparam int unsigned ChooseBound = 10,
     localparam type tag_t = logic [TagW-1:0]
@@ -412,6 +415,10 @@ module gva_np_tags_final_formal
   assign watch_commit  = commit && (select_tag == watch_tag);
   assign watch_swept   = sweep_end && (u_dut.sweep_tag == watch_tag);
 
+  // A visit after the timeout that leaves the tag to a completion being checked or written
+  logic watch_skipped;
+  logic [2:0] skips_q;
+
   // Occupancy of the watched tag, from its issue until it stops waiting
   logic occupied_q;
   tag_gen_t gen_q;
@@ -426,7 +433,7 @@ module gva_np_tags_final_formal
   logic committed_q;
   logic meta_in_q;
   logic swept_q;
-  logic [4:0] ticks_q;
+  logic [6:0] ticks_q;
   logic ended;
 
   assign watch_written = write_commit && (write_slot == watch_tag) && (write_gen == gen_q) &&
@@ -435,6 +442,9 @@ module gva_np_tags_final_formal
   assign watch_ended_now = requester_down || completer_down ||
       (end_valid && (end_request == request_q)) || watch_error;
   assign ended = occupied_q && !tag_wait_vector[watch_tag];
+  assign watch_skipped = u_dut.u_sweep.visit && (u_dut.sweep_tag == watch_tag) &&
+      u_dut.tag_timing_vector[watch_tag] && u_dut.sweep_skip && occupied_q &&
+      (ticks_q > 7'(timeout_ticks));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,6 +461,7 @@ module gva_np_tags_final_formal
       meta_in_q        <= 1'b0;
       swept_q          <= 1'b0;
       ticks_q          <= '0;
+      skips_q          <= '0;
     end else if (watch_issue) begin
       occupied_q       <= 1'b1;
       gen_q            <= issue_gen;
@@ -465,6 +476,7 @@ module gva_np_tags_final_formal
       meta_in_q        <= 1'b0;
       swept_q          <= 1'b0;
       ticks_q          <= '0;
+      skips_q          <= '0;
     end else if (ended) begin
       occupied_q <= 1'b0;
     end else if (occupied_q) begin
@@ -492,10 +504,14 @@ module gva_np_tags_final_formal
       if (svc_npt_tick_us && (ticks_q != '1)) begin
         ticks_q <= ticks_q + 1'b1;
       end
+      if (watch_skipped && (skips_q != '1)) begin
+        skips_q <= skips_q + 1'b1;
+      end
       // The second half of a record starts a new wait for data
       if (watch_reissue) begin
         data_in_q <= 1'b0;
         ticks_q   <= '0;
+        skips_q   <= '0;
       end
     end
   end
@@ -574,14 +590,17 @@ module gva_np_tags_final_formal
   end
 
   // Within a bound after its issue, the tag has its last completion or an
-  // error completion, or has been released by the sweep or a link down
+  // error completion, or has been released by the sweep or a link down. Each
+  // visit that skips the tag for a completion being received adds one pass.
   logic watch_timing;
 
   assign watch_timing = u_dut.tag_timing_vector[watch_tag];
 
   always_comb begin
-    if (sample && fair_q && occupied_q && tag_wait_vector[watch_tag] && !answered_q) begin
-      answer_within_bound_a : assert (ticks_q <= 5'(timeout_ticks) + 5'(LiveSlack));
+    if (sample && fair_q && occupied_q && tag_wait_vector[watch_tag] && !answered_q &&
+        (skips_q != '1)) begin
+      answer_within_bound_a :
+      assert (ticks_q <= 7'(timeout_ticks) + 7'(LiveSlack) + 7'(SkipSlack) * 7'(skips_q));
     end
   end
 
@@ -774,6 +793,20 @@ module gva_np_tags_final_formal
       !u_dut.tag_half_sent_q[prep_tag_q];
   assign prep_done = u_dut.tag_all_done_q[prep_tag_q] || prep_split;
 
+  // Ticks since the issue time aged past the timeout, or since the last visit that skipped the tag
+  logic [4:0] late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= '0;
+    end else if (watch_issue || watch_reissue || watch_skipped ||
+                 (watch_age <= 16'(timeout_ticks))) begin
+      late_q <= '0;
+    end else if (svc_npt_tick_us && (late_q != '1)) begin
+      late_q <= late_q + 1'b1;
+    end
+  end
+
   always_comb begin
     if (sample) begin
       // Occupancy
@@ -795,11 +828,25 @@ module gva_np_tags_final_formal
         not_committed_a : assert (!committed_q && !meta_in_q);
       end
 
-      // Sweep distance to a timed-out tag in a fair run
-      if (fair_q && watch_timing && (ticks_q > 5'(timeout_ticks))) begin
+      // Sweep distance to a timed-out tag in a fair run, counted from the timeout or from the
+      // last visit that skipped the tag
+      if (fair_q && watch_timing && (watch_age > 16'(timeout_ticks))) begin
         sweep_rank_a :
-        assert (6'(ticks_q) - 6'(timeout_ticks) - 6'd1 +
-                6'({watch_tag - u_dut.u_sweep.sweep_tag_q, 1'b0}) <= 6'd6 + 6'(other_end_q));
+        assert (6'(late_q) + 6'({watch_tag - u_dut.u_sweep.sweep_tag_q, 1'b0}) <=
+                6'd6 + 6'(other_end_q));
+      end
+
+      // Each skipped visit adds at most one pass to the age in a fair run, until the count of
+      // skips saturates
+      if (fair_q && occupied_q && watch_timing && (skips_q != '1)) begin
+        if (watch_age <= 16'(timeout_ticks)) begin
+          skips_after_timeout_a : assert ((skips_q == '0) && (late_q == '0));
+        end else begin
+          skips_age_a :
+          assert (watch_age - 16'(timeout_ticks) - 16'd1 <=
+                  16'(late_q) + 16'(SkipSlack) * 16'(skips_q));
+        end
+        ticks_age_a : assert (watch_age >= 16'(ticks_q));
       end
       if (occupied_q) begin
         sweep_running_a : assert (u_dut.u_sweep.read_valid_q);
@@ -836,6 +883,12 @@ module gva_np_tags_final_formal
         owed_open_a : assert (!u_dut.tag_all_done_q[owed_slot_q]);
       end
       halves_none_a : assert (first_half_q == '0);
+
+      // Completion being received
+      header_check_a : assert (u_dut.header_check_q == (header_q && header_open_q));
+      if (u_dut.receiving_q) begin
+        receiving_owed_a : assert (write_owed_q && (u_dut.receiving_tag_q == owed_slot_q));
+      end
       kind_single_a : assert ((u_dut.gen_sealed.meta_q & u_dut.gen_sealed.data_q) == '0);
 
       // Releases
@@ -1015,6 +1068,8 @@ module gva_np_tags_final_formal
       fair_timeout_c : cover (fair_q && ended && swept_q);
       detached_release_c : cover (release_due_q && answered_q && !error_q);
       fair_chosen_c : cover (fair_q && watch_commit && select_data && (ready_age_q >= 4'd2));
+      sweep_skip_c : cover (watch_skipped);
+      fair_skip_timeout_c : cover (fair_q && ended && swept_q && (skips_q != '0));
     end
   end
 

@@ -37,6 +37,8 @@ module gva_np_tags_final_sva
     input logic                          sweep_end,
     input tag_t                          sweep_tag,
     input tag_t                          sweep_request,
+    input logic           [NUM_TAGS-1:0] tag_timing_vector,
+    input logic                          sweep_skip,
     input logic                          intake_read,
     input tag_t                          intake_tag,
     input logic                          intake_open,
@@ -73,9 +75,11 @@ module gva_np_tags_final_sva
   localparam logic [15:0] TIMEOUT_MAX_US = 16'd50000;
   localparam int unsigned TICK_W = 17;
   // Cycles without another end at the end port within which the sweep releases a tag that has
-  // waited for more than a timeout: one round of the pointer and the release
+  // waited for more than a timeout: one round of the pointer and the release, and one more round
+  // for each visit that skipped the tag for a completion being received
   localparam int unsigned SWEEP_CYCLES = NUM_TAGS + 4;
-  localparam int unsigned SWEEP_W = $clog2(SWEEP_CYCLES + 2);
+  localparam int unsigned SKIP_W = 8;
+  localparam int unsigned SWEEP_W = $clog2(SWEEP_CYCLES + NUM_TAGS * (2 ** SKIP_W) + 2);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -220,6 +224,7 @@ module gva_np_tags_final_sva
     logic                   meta_in_q;
     logic     [ TICK_W-1:0] ticks_q;
     logic     [SWEEP_W-1:0] overdue_q;
+    logic     [ SKIP_W-1:0] skips_q;
     logic                   stale_q;
     tag_gen_t               stale_gen_q;
     logic     [ TICK_W-1:0] stale_ticks_q;
@@ -231,6 +236,7 @@ module gva_np_tags_final_sva
     logic                   here_issue;
     logic                   here_commit;
     logic                   here_swept;
+    logic                   here_skipped;
     logic                   here_written;
     logic                   here_error;
     logic                   ended;
@@ -243,6 +249,8 @@ module gva_np_tags_final_sva
     assign here_release = release_valid && (32'(release_tag) == t);
     assign here_commit = commit && (32'(select_tag) == t);
     assign here_swept = sweep_end && (32'(sweep_tag) == t);
+    assign here_skipped = sweep_skip && (32'(sweep_tag) == t) && tag_timing_vector[t] &&
+        !requester_down && !completer_down;
     assign here_written = write_commit && (32'(write_slot) == t) && (write_gen == gen_q) &&
         write_final && occupied_q && tag_wait_vector[t];
     assign here_error = cpl_accept_error && (32'(cpl_tag) == t);
@@ -265,6 +273,7 @@ module gva_np_tags_final_sva
         meta_in_q   <= 1'b0;
         ticks_q     <= '0;
         overdue_q   <= '0;
+        skips_q     <= '0;
       end else if (here_issue) begin
         occupied_q  <= 1'b1;
         gen_q       <= issue_gen;
@@ -279,6 +288,7 @@ module gva_np_tags_final_sva
         meta_in_q   <= 1'b0;
         ticks_q     <= '0;
         overdue_q   <= '0;
+        skips_q     <= '0;
       end else if (ended) begin
         occupied_q <= 1'b0;
       end else if (occupied_q) begin
@@ -306,8 +316,14 @@ module gva_np_tags_final_sva
         // Count the cycles in which the sweep could have released a timed-out tag
         if (requester_down) begin
           overdue_q <= '0;
-        end else if (aged && !answered && !end_other && (overdue_q != '1)) begin
-          overdue_q <= overdue_q + 1'b1;
+          skips_q   <= '0;
+        end else begin
+          if (aged && !answered && !end_other && (overdue_q != '1)) begin
+            overdue_q <= overdue_q + 1'b1;
+          end
+          if (aged && here_skipped && (skips_q != '1)) begin
+            skips_q <= skips_q + 1'b1;
+          end
         end
 
         // The second half of a record starts a new wait for data
@@ -315,6 +331,7 @@ module gva_np_tags_final_sva
           data_in_q <= 1'b0;
           ticks_q   <= '0;
           overdue_q <= '0;
+          skips_q   <= '0;
         end
       end
     end
@@ -434,10 +451,11 @@ module gva_np_tags_final_sva
                      stale_ticks_q >= TICK_W'(timeout_clamped));
 
     // A tag that has waited for data more than a timeout is released within one round of the
-    // sweep, not counting cycles in which other ends take the end port
+    // sweep, and one more round for each visit after the timeout that skipped it, not counting
+    // cycles in which other ends take the end port
     a_timeout_released :
-    assert property (occupied_q && tag_wait_vector[t] && !answered |->
-                     overdue_q <= SWEEP_W'(SWEEP_CYCLES));
+    assert property (occupied_q && tag_wait_vector[t] && !answered && (skips_q != '1) |->
+                     overdue_q <= SWEEP_W'(SWEEP_CYCLES + NUM_TAGS * 32'(skips_q)));
   end
 
 endmodule
