@@ -124,7 +124,7 @@ The ``bmc`` and ``prove`` results and their times are the verdict lines of one r
 Time limits
 ~~~~~~~~~~~
 
-CI runs the proofs beside the tests with four jobs, and all of them together must finish within about 15 minutes on a loaded 8-core machine. The time limits of the tasks keep to that budget:
+CI runs the proofs beside the tests, the mutants and the coverage build with four jobs, which slows each task three to four times against an idle machine. The whole-path read ``bmc`` task and the TX ordering ``bmc`` task took 836 s and 767 s in the run of the Results table, so their limits are 1,800 s, and the limits of the other ``bmc`` tasks are 600 s, about four times their longest time there:
 
 .. list-table:: Task time limits
    :header-rows: 1
@@ -134,46 +134,46 @@ CI runs the proofs beside the tests with four jobs, and all of them together mus
      - ``bmc`` limit
      - ``prove`` limit
    * - ``gva_tx_order_order``
-     - 1,200 s
+     - 1,800 s
      - 1,200 s
    * - ``gva_read_dir_final``
-     - 1,200 s
+     - 1,800 s
      - no ``prove`` task
    * - ``gva_np_tags_final``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_np_tags_open``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_np_tags_intake``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_np_request_final``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_np_request_split``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_np_request_glue``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_np_request_range``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_cpl_buf_final``
      - 600 s
      - 300 s
    * - ``gva_np_seal_walk_retire``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_keys_counter``
-     - 300 s
+     - 600 s
      - 120 s
    * - ``gva_seal_inbound_release``
-     - 300 s
+     - 600 s
      - 300 s
    * - ``gva_seal_inbound_zero``
-     - 300 s
+     - 600 s
      - 300 s
 
 The tasks with the longest limits start first, and the short tasks run on whichever job frees first. In the run above the whole-path read ``bmc`` task was the longest, at 836 s against its limit of 1,200 s, and it set the time of the whole run. In ``make check`` the proofs share the machine with the simulator's tests, the mutants and the coverage build, which slows every task about three to four times. In a clean-clone run the TX ``bmc`` task, which passes in about 150 s alone, reached its former limit of 600 s and failed, and the whole-path read ``bmc`` task took 369 s. The limits of the long tasks are therefore 1,200 s.
@@ -350,7 +350,7 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
    * - ``stale_generation_a``
      - a tag index that ended without its data is not issued again with the same generation within one timeout of the end
    * - ``answer_within_bound_a``
-     - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, so it is answered or released within that bound
+     - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, plus 8 for every visit after the timeout that skipped it because a completion for its index was being checked or written, so it is answered or released within that bound (checked while fewer than seven such skips have been counted)
    * - ``detached_release_a``
      - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
    * - ``chosen_within_bound_a``
@@ -433,9 +433,9 @@ The ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps, with 
 Reach and result
 ~~~~~~~~~~~~~~~~
 
-On this tree both tasks of ``gva_np_tags_final`` fail, and so do those of ``gva_np_tags_open``, which runs the same harness (Results). The ``bmc`` task fails ``sweep_rank_a`` at step 14, and the induction step of the ``prove`` task fails on the same assertion. ``sweep_rank_a`` is the invariant of the Sweep row above, which bounds in a fair run the ticks past the timeout and the sweep pointer's distance to the watched tag. The harness has no model of the sweep's skip of a tag whose completion is being received, which gva_np_tags now makes, and the counterexample of the ``bmc`` task contains such a skip. Until both proofs pass again, none of their assertions is proven.
+Both ``gva_np_tags_final`` and ``gva_np_tags_open``, which runs the same harness, pass their ``bmc`` and ``prove`` tasks (Results). The harness follows the sweep's skip of a tag whose completion is being checked or written. It counts the visits after the timeout that skip the watched tag (``skips_q``), and ``sweep_rank_a`` counts ticks from the timeout or from the last skipped visit. Invariants tie the skip count to the age (``skips_after_timeout_a``, ``skips_age_a``, ``ticks_age_a``), the header in its check cycle to the harness's own header stage (``header_check_a``), and the completion being received to the owed line commit of the same tag (``receiving_owed_a``). Each skip adds one pass of the pointer, 4 cycles at 4 tags, and up to 4 cycles in which the end port is taken, so a skip adds 8 ticks to the bound of ``answer_within_bound_a``. With 7 per skip the ``bmc`` task fails that assertion at step 46, so 8 is the smallest bound. The bound is checked while the skip count is below 7. The proofs do not show that no tag expires while an accepted completion is still unwritten. That rule is checked in simulation only, by ``a_sweep_spares_received`` of ``gva_np_track_sva``.
 
-The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14, and a ready piece chosen after waiting in a fair run at step 18. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
+The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14, a ready piece chosen after waiting in a fair run at step 18, a visit that skips the watched tag at step 12 (``sweep_skip_c``) and a fair timeout after such a skip at step 22 (``fair_skip_timeout_c``). The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
 
 On copies of the RTL in which the sweep expires a tag at the timeout instead of after it, or an expiry keeps the generation, the induction step fails (on ``expired_cause_a`` and on ``stale_generation_a``), and abc ``bmc3`` finds the first at step 10 (``sweep_after_timeout_a``). The proof found no fault in the RTL.
 
@@ -935,8 +935,6 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
 
 Not proven
 ~~~~~~~~~~
-
-On this tree the tag-table proofs ``gva_np_tags_final`` and ``gva_np_tags_open`` fail on ``sweep_rank_a`` (see Tag table), so the assertions of those two proofs that the table above names are not proven, and the read property is not proven by its parts. The intake proof ``gva_np_tags_intake`` and the other parts pass.
 
 The links below are not proven by any part, and a proof of the read property by parts would hold at the formal sizes only under them:
 
