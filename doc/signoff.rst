@@ -65,7 +65,7 @@ Constraints
 
 Every input except ``clk`` and every output has a maximum delay of 30 % and a minimum delay of 5 % of the period. The delays refer to a virtual clock (``clk_ports``) for the controllers' registers. During layout its latency follows the arrival of ``clk`` at the bridge's registers, because the controllers are clocked through a tree like the bridge's. The setup uncertainty is 50 ps and the hold uncertainty 20 ps.
 
-Every gated clock comes from the clock-gate wrapper, a latch and an AND gate, so the clock-gating check (20 ps setup, 10 ps hold) is set for the whole design.
+Gated clocks come from the clock-gate wrapper, a latch and an AND gate, and from the library's integrated clock gates that synthesis puts in front of enable banks of 2 to 32 registers, so the clock-gating check (20 ps setup, 10 ps hold) is set for the whole design.
 
 The only timing exception is a false path from ``rst_n``, which feeds nothing but the reset synchronizer. The synchronized reset is timed for recovery and removal at every register.
 
@@ -79,7 +79,7 @@ The RAM wrapper builds a 128-word register file from two rows of ``fakeregfile_6
 Equivalence
 -----------
 
-The proof against the RTL compares the synthesized netlist with a reference written from ``rtl/gva_bridge.f``. Registers are matched freely (``mode: replace``), and the inner stages of synthesis guide the search. An unknown value in the RTL must be matched whatever it holds. The rule against new pulses on clocks and resets is replaced by a check that the clocks of the netlist pass only through buffers and clock gates and its resets come only from the reset synchronizer, because the pulse rule stops at the synchronizer's register, which finds no partner of its own when registers are matched freely. Synthesis keeps macros whose outputs nothing reads (one column of the sealed-read walker's word file), because the reference keeps them.
+The proof against the RTL compares the synthesized netlist with a reference written from ``rtl/gva_bridge.f``. Registers are matched freely (``mode: replace``), so synthesis may keep a register as its complement, and the inner stages of synthesis, with the record of the clock gates that it put in, guide the search. An unknown value in the RTL must be matched whatever it holds. The rule against new pulses on clocks and resets is replaced by a check that the clocks of the netlist pass only through buffers and clock gates and its resets come only from the reset synchronizer, because the pulse rule stops at the synchronizer's register, which finds no partner of its own when registers are matched freely. Synthesis keeps macros whose outputs nothing reads (one column of the sealed-read walker's word file), because the reference keeps them.
 
 The proof of the routed netlist against the synthesized one matches registers one to one, so it needs the layout to keep every register of the netlist under its name, which it does. Buffers, cell sizes, hold buffers and the clock tree are what differ.
 
@@ -104,7 +104,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make pnr`` passes on the current RTL. Its run took 1,198 s with ``PNR_CORES=4``: synthesis, 1,091 s for the layout, and 5 s for the proof of the routed netlist after it. The proof against the RTL ended after 119 s, while the layout was still running. A CI rehearsal and the gate-level tests shared the machine during the run.
+``make pnr`` passes on the current RTL. Its run took 2,903 s with ``PNR_CORES=4``: synthesis, 2,715 s for the layout, and 14 s for the proof of the routed netlist after it. The proof against the RTL ended after 209 s, while the layout was still running. Coverage, a CI rehearsal and helpers' tests shared the machine for most of the run, at a load average between 5 and 50.
 
 .. list-table:: Layout figures of ``make pnr``
    :header-rows: 1
@@ -113,25 +113,25 @@ Results
    * - Figure
      - Value
    * - cells after synthesis for layout, macros not counted
-     - 140,189, of them 22,849 flip-flops
+     - 128,905, of them 21,394 flip-flops
    * - macros
-     - 211
+     - 221
    * - cells after routing, macros, fill and taps not counted
-     - 186,291, at 42.4 % utilization
+     - 179,754, at 42.7 % utilization
    * - worst setup slack, WC and BC
      - 0.000 ps and 0.000 ps, at clock-gate latches that borrow time
    * - worst setup slack to an edge-triggered register, WC and BC
-     - +24.4 ps and +412 ps
+     - +355.0 ps and +1,123 ps, both on the recovery path from the reset synchronizer
    * - worst hold slack, WC and BC
-     - +20.0 ps and +1.9 ps
+     - +26.3 ps and +3.3 ps
    * - router DRC violations
      - 0
    * - unrouted nets
      - 0
    * - proof of the synthesized netlist against the RTL
-     - equivalent, 119 s, 211 macros compared at their pins
+     - equivalent, 209 s, 221 macros compared at their pins
    * - proof of the routed netlist against the synthesized one
-     - equivalent, 5 s, registers paired
+     - equivalent, 14 s, registers paired
 
 The closest paths after detailed routing are:
 
@@ -144,23 +144,23 @@ The closest paths after detailed routing are:
      - End
      - Slack
    * - setup, WC
-     - input ``ectl_brg_tx_credit[28]`` (an own count of the completion header credits)
-     - ``u_read_outbound.u_np_track.u_request.request_ended_q[16]``
-     - +24.4 ps
-   * - setup, BC
-     - input ``ectl_brg_tx_credit[28]``
-     - the origin register file of ``u_read_outbound.u_np_track.u_request``
-     - +412 ps
+     - input ``ectl_brg_status[23]``
+     - the clock-gate latch of ``u_read_outbound.u_np_track.u_intake.u_write_gate``, which borrows time
+     - 0.000 ps
+   * - setup to a library clock gate, WC
+     - the clock-gate latch of ``u_svc_enclave.u_irq.gen_source[3].u_stamp``
+     - the clock-gating check of the gate that it drives
+     - +89.3 ps
    * - hold, WC
      - input ``ectl_brg_rx_valid``
-     - the clock-gate latch of ``u_rx_parse_enclave.u_decode.u_beat_gate``
-     - +20.0 ps
+     - the clock-gating check of a library clock gate that synthesis put in
+     - +26.3 ps
    * - hold, BC
-     - the clock-gate latch of ``u_svc_enclave.u_ctrl`` (direct window 1 enable)
-     - its clock-gating check
-     - +1.9 ps
+     - ``u_aes.round_stage_q[13][7]``
+     - ``u_aes.round_stage_q[14][7]``
+     - +3.3 ps
 
-The run before the current one registered the own counts of the TX credit port too. It met every target (+13.4 ps to a register at WC, hold +25.4 ps and +4.9 ps), but the TX checker then showed that the bridge could grant a TLP in the cycle in which the controller commits its own, so only the limits are registered now. The run before that, with the whole credit port live, routed without a violation but missed setup at WC by 40.5 ps, from the input ``ectl_brg_tx_credit[35]`` (a completion header limit) through the credit check of gva_tx_order into ``u_read_outbound.u_np_track.u_request.end_ur_q[11]``.
+The release 1.0 RTL, with enable multiplexers and every register at the source's polarity, met the same targets on 140,189 cells (+24.4 ps to a register at WC, hold +20.0 ps and +1.9 ps). The same RTL with library clock gates from synthesis (136,735 cells, 487 gates) met them too, with hold +17.5 ps and +4.3 ps, 0 router violations and both proofs equivalent, which is how the clock gates were first tried. An earlier run registered the own counts of the TX credit port too. It met every target (+13.4 ps to a register at WC, hold +25.4 ps and +4.9 ps), but the TX checker then showed that the bridge could grant a TLP in the cycle in which the controller commits its own, so only the limits are registered now. The run before that, with the whole credit port live, routed without a violation but missed setup at WC by 40.5 ps, from the input ``ectl_brg_tx_credit[35]`` (a completion header limit) through the credit check of gva_tx_order into ``u_read_outbound.u_np_track.u_request.end_ur_q[11]``.
 
 In the report of the earlier passing run, the largest borrow of the borrowing latches is 580 ps, against a limit of about 917 ps. Most of them take their enable from the TX credit or link status inputs (for example ``ectl_brg_tx_credit[18]`` to the clock gates of ``u_read_outbound.u_cpl_buf``).
 
@@ -170,4 +170,4 @@ An earlier passing run, on the RTL before the register-file completion queues an
 
 A first run on the RTL of that earlier passing run routed without a violation but was counted as failed. Its worst setup slacks were written as -0.000 ps at both corners (borrowing latches, before the slacks were rounded), and its proof against the RTL stopped at once, because synthesis had dropped the unread walker macro. Its routed netlist was proved equal to its synthesized netlist in 12 s. That run took 49 minutes at a load average of 40 to 50. On the RTL before the current one, 837 router violations at the pin edges of ``fakeregfile_128x64`` and a setup slack of -291 ps on the combinational RX ready (``u_seal.u_inbound.u_intake.in_desc_q`` through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to ``brg_hctl_rx_ready``) were left. The ready now comes from the skid register at the entry of ``gva_rx_decode``.
 
-The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (140,189 cells). The run took 4.2 minutes, while a CI rehearsal and a layout ran on the same machine.
+The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (128,905 cells). The run took 4.1 minutes, while a coverage run and a layout ran on the same machine.
