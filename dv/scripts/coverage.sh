@@ -116,18 +116,29 @@ run_test() {
 }
 
 # Run every test side by side, longest first
+# Each run leaves its exit code in a file, because the shell may have reaped a run that ended
+# early by the time it is waited for, and a wait for it then fails without its status.
 run_all() {
-  local limit name top plusargs seed failures=0 pids=()
+  local limit name top plusargs seed failures=0 status
+  mkdir -p "$out/status"
   while IFS='|' read -r limit name top plusargs seed; do
     while (($(jobs -rp | wc -l) >= jobs)); do
       sleep 1
     done
-    run_test "$name" "$top" "$plusargs" "$seed" &
-    pids+=("$!")
+    (
+      code=0
+      run_test "$name" "$top" "$plusargs" "$seed" || code=$?
+      echo "$code" >"$out/status/$name"
+    ) &
   done < <(printf '%s\n' "${runs[@]}" | sort -t'|' -k1,1nr)
-  for pid in "${pids[@]}"; do
-    wait "$pid" || failures=$((failures + 1))
-  done
+  wait || true
+  while IFS='|' read -r limit name top plusargs seed; do
+    status=$(cat "$out/status/$name" 2>/dev/null || echo missing)
+    if [[ $status != 0 ]]; then
+      [[ $status == missing ]] && echo "coverage: FAIL $name (no exit status)"
+      failures=$((failures + 1))
+    fi
+  done < <(printf '%s\n' "${runs[@]}")
   return "$failures"
 }
 
