@@ -43,9 +43,9 @@ Everything in the list above is checked by `make test`, apart from the cases in 
 | `make elab` | whole-design elaboration that refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted-fault table, each mutant run on a copy against its test |
 | `make coverage` | line and branch coverage of the RTL with Verilator over the unit and top-level tests, failing below 90%, and a report of the test plan's cover points |
-| `make formal` | the bounded and unbounded SymbiYosys tasks side by side (see `doc/formal.rst`), failing on any result but a pass or a listed undecided proof |
-| `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner |
-| `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (13 to 20 minutes for 140,000 cells on a shared 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
+| `make formal` | the bounded and unbounded SymbiYosys tasks side by side (see `doc/formal.rst`), failing on any result but a pass, or a missing `prove` task of a check listed as bounded only with its reason |
+| `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner, with enable banks behind clock gates |
+| `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (about 45 minutes for 129,000 cells on a shared 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
 | `make gates` | top-level tests and a reset check from unknown state on the synthesized netlist |
 | `make model` | Murphi models of the ordering protocol and the inbound record pipeline (needs the Debian package rumur) |
 
@@ -68,7 +68,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 
 ## Measured results
 
-This is release 1.0. The table gives its measured results, and the targets that it misses are listed in the known issues.
+The table gives the measured results of the current RTL. Where a figure misses its target, the known issues list it.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -79,42 +79,43 @@ This is release 1.0. The table gives its measured results, and the targets that 
 | inbound records, one direction, 2,000 records | at most 24 cycles per record | 21.34 | `make test` (top_sealed_in_perf) |
 | both directions sealing, 2,000 records each way | at most 40 cycles per record per direction | 36.05 inbound, 35.98 outbound | `make test` (top_sealed_in_perf) |
 | read payload with a 1 us round trip, 4 KiB reads | at least 63.0 Gb/s | 64.09 Gb/s | `make test` (top_read_perf) |
-| sealed-read latency, last completion beat to first plaintext beat, E TX free | at most 32 cycles | 14 cycles alone and 25 with the outbound direction sealing at full rate. While inbound records are released at full rate, at most 3 cycles from the later of the last completion beat and the end of the last earlier inbound release on E TX, and 71 to 96 cycles from the last completion beat, which includes the wait for those releases that the ordering rules require | `make test` (top_sealed_read_perf, top_sealed_read_inbound_perf) |
+| sealed-read latency, last completion beat to first plaintext beat, E TX free | at most 32 cycles | 14 cycles alone and 25 with the outbound direction sealing at full rate. While inbound records are released at full rate, at most 3 cycles from the later of the last completion beat and the end of the last earlier inbound release on E TX, and 60 to 95 cycles from the last completion beat, which includes the wait for those releases that the ordering rules require | `make test` (top_sealed_read_perf, top_sealed_read_inbound_perf) |
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
-| area | at most 130,000 cells | 140,189 cells, 22,849 of them flip-flops (missed) | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 59 in the table (deliberate test bugs, each applied to a copy), new rows drawn on every changed unit: 57 killed, 2 waived as equivalent (ghash M02, M03), none surviving | `make mutants` |
-| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.8% of 1,069 line points and 98.7% of 1,672 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
-| formal | five proofs at formal sizes | proved by k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse; proved by k-induction: posted ordering of gva_tx_order; not proven: one final completion per read (4 tags, 64-byte records), checked to 32 steps only (14 cycles after reset, past the first link-down answer and the first timeout answer), see known issue 2; every task in 602 s with 4 jobs beside the other steps of `make check` | `make formal` |
-| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 140,189 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +24.4 ps and +412 ps to edge-triggered registers), worst hold slack +20.0 ps at WC and +1.9 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 1,198 s on a shared machine | `make pnr` |
-| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (140,189 cells) | `make gates` |
-| CI (`make check`) | about 30 minutes on 8 cores | 22 minutes in a clean-clone run with an empty HOME on 8 cores, while a layout ran beside it for most of the run: lint and elaboration, then the simulator's 116 tests and the 59 mutants in 11 minutes, with coverage (22 minutes) and the proofs (10 minutes) in the background; 102 minutes of CPU time in all, so about an hour is expected on 2 cores, where the steps run one after another | `.ci/run` |
+| area | at most 130,000 cells | 128,905 cells, 21,394 of them flip-flops (met) | `make synth` |
+| mutants | 30, none surviving without a test or a proof | 70 in the table (deliberate test bugs, each applied to a copy), with rows drawn on the changed lines of every changed unit: 66 killed, 2 proved equivalent by eqy (M71, M75, each a loop that writes one bit past the end of a vector), 2 waived as equivalent (ghash M02, M03), none surviving | `make mutants` |
+| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.7% of 1,078 line points and 98.8% of 1,694 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
+| formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with ten links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. 28 tasks in 1,087 s with 4 jobs beside the other steps of `make check` | `make formal` |
+| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 128,905 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +355 ps and +1,123 ps to edge-triggered registers), worst hold slack +26.3 ps at WC and +3.3 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 2,903 s on a shared machine | `make pnr` |
+| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (128,905 cells) | `make gates` |
+| CI (`make check`) | about 30 minutes on 8 cores | 46 minutes in a clean-clone run with an empty HOME on 8 cores: lint and elaboration, then the simulator's 120 tests and the 70 mutants in 18 minutes, with coverage (46 minutes) and the proofs (18 minutes) in the background; 188 minutes of CPU time in all, so about 95 minutes are expected on 2 cores, where the steps run one after another (known issue 17). In that run the longest coverage test started last; it now starts first | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
-| unit | cells per instance | flip-flops | plan budget | instances | worst slack |
-|---|---|---|---|---|---|
-| gva_aes_ctr | 43,407 | 5,699 | 44,000 | 1 | +12 ps |
-| gva_ghash | 17,685 | 1,559 | 18,500 | 1 | +29 ps |
-| gva_seal (outbound, inbound, sealed-read verifier, registers) | 21,226 | 3,610 | 16,000 | 1 | -5 ps |
-| gva_keys | 5,498 | 548 | 3,500 | 1 | +2 ps |
-| gva_rx_parse | 2,879 | 659 | 5,500 for both | 2 | +19 ps |
-| gva_xlate | 3,557 | 1,129 | 7,500 for both | 2 | +23 ps |
-| gva_tx_order | 4,449 | 1,164 | 9,000 for both | 2 | +15 ps |
-| gva_read_dir (gva_np_track and gva_cpl_buf), built without sealed reads | 8,920 | 1,819 | 15,000 for both | 2 | +20 ps |
-| gva_svc, side E | 4,819 | 1,051 | 9,000 for both | 2 | +25 ps |
-| gva_bridge, whole design | 140,189 | 22,849 | 130,000 (target) | 1 | +7 ps |
+| unit | cells per instance | flip-flops | plan budget | instances | worst slack | release 1.0 |
+|---|---|---|---|---|---|---|
+| gva_aes_ctr | 43,857 | 5,699 | 44,000 | 1 | +8 ps | 43,407 |
+| gva_ghash | 17,620 | 1,559 | 18,500 | 1 | +8 ps | 17,685 |
+| gva_seal (outbound, inbound, sealed-read verifier, registers) | 18,021 | 2,968 | 16,000 | 1 | -7 ps | 21,226 |
+| gva_keys | 3,904 | 465 | 3,500 | 1 | +16 ps | 5,498 |
+| gva_rx_parse | 2,769 | 660 | 5,500 for both | 2 | +1 ps | 2,879 |
+| gva_xlate | 3,207 | 1,129 | 7,500 for both | 2 | +43 ps | 3,557 |
+| gva_tx_order | 3,806 | 1,031 | 9,000 for both | 2 | +19 ps | 4,449 |
+| gva_read_dir (gva_np_track and gva_cpl_buf), inbound, built without sealed reads | 7,818 | 1,596 | 15,000 for both | 1 | +17 ps | 8,920 |
+| gva_read_dir, outbound, built with sealed reads | 12,501 | 2,078 | (with the row above) | 1 | +10 ps | not measured |
+| gva_svc, side E | 4,810 | 1,051 | 9,000 for both | 2 | +22 ps | 4,819 |
+| gva_bridge, whole design | 128,905 | 21,394 | 130,000 (target) | 1 | +25 ps | 140,189 |
 
-The slack figures are the synthesis tool's estimate of the layout. gva_seal synthesized alone estimates -5 ps on the path from the read data of the anti-replay register file to its difference register, and the whole design +7 ps on the same path. The layout row gives the sign-off timing. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The unit entry of gva_read_dir is built without sealed reads, so the outbound read path with the sealed walker is larger than its row. The layout is described in `doc/signoff.rst`.
+The slack figures are the synthesis tool's estimate of the layout. Synthesis puts enable banks of 2 to 32 registers behind the library's clock gates and may keep a register as its complement (see `tools/README.rst`), so every figure of the current RTL includes both, and the release 1.0 column does not. gva_seal synthesized alone estimates -7 ps on the path from the read data of the anti-replay register file to its difference register, and the whole design +25 ps. The layout row gives the sign-off timing. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout is described in `doc/signoff.rst`.
 
 ## Known issues
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | Area target missed: 140,189 cells for the whole design against 130,000. | Two rounds of area work took it from 157,697: register files for the anti-replay state, the event counters, scratchpads, messages and error header, the read tracker's per-tag fields and the verifier's per-tag state, descriptors that no longer travel beside every beat between rx_parse and xlate, and clock gates on the wide banks that stay in flops (141,186), then clock-gated GHASH accumulators and the inbound verify and release words in register files (139,002). The register-file queues of the completions that the bridge makes itself, the skid register at each RX entry and the registered TX credit limits came after that. The largest overruns against the plan are gva_seal, the two read paths with the sealed walker, and gva_keys. |
-| 2 | One of the five required proofs is not proven: every forwarded read gets exactly one final completion (4 tags, 64-byte records). Its `bmc` task reaches 32 steps (14 cycles after reset), past the first link-down answer (step 16) and the Completer Abort that ends the watched read after its timeout (step 28), but short of any decrypted completion and the harness's 1,000-cycle progress bound, and its `prove` task ends undecided at its 600 s limit, so it counts as not proven. | abc pdr did not converge in any attempt, also not with the harness's timeout of 2 us in 2 phases (the read tracker takes its smallest timeout as a parameter, left at 50 us in the product), and k-induction has no invariants yet for the read tables, the sealed walker and the completion queue. The task is listed in `dv/formal/known_undecided.txt`. |
-| 3 | The metadata-group rule at 4 tags (a group never holds every tag, review row T4) is checked by the read proof's `bmc` task only, to its depth. | Its first version, which counted detached metadata tags too, failed at step 26, where a requester link flap and a completer link down left all 4 tags waiting as detached metadata tags until their data or timeout. These tags free themselves, so the check now counts only tags that still serve a group. |
-| 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
+| 1 | The whole design meets the area target, but three units stay above their budgets in the plan: gva_seal 18,021 cells against 16,000, gva_keys 3,904 against 3,500, and the two read paths 20,319 (7,818 inbound and 12,501 outbound with sealed reads) together against 15,000. | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
+| 2 | The property that every forwarded read gets exactly one final completion is proved by parts at the formal sizes, and ten links between the parts are not proven by any part. | They are listed in `doc/formal.rst` (Composition, Not proven), with the checkers that assert each of them in the unit and top-level tests. The whole path is also searched by `bmc` to 32 steps. |
+| 3 | The "at least one" half of the read property rests on fairness bounds that are not all proven: the request table's bounds of 704 and 256 cycles, the walker's 16-cycle bounds for a free tag and a metadata line, and the send of a pending release. The walker's progress bound holds for the walker as a whole, not for each read. | Each part proves its own bound under its harness's fairness rules (see `doc/formal.rst`). A later read whose metadata keeps winning the free tags could hold back the data reads of an earlier one in the walker's free model. |
+| 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. The read-path proofs run at 64-byte records, where no record is read in two halves, so the second half of a record is checked in simulation only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
 | 5 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
 | 6 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
@@ -124,6 +125,10 @@ The slack figures are the synthesis tool's estimate of the layout. gva_seal synt
 | 11 | The outbound checker's rule that every AES request of a context uses a counter above every finished record of that context is turned off, with a printed line, for a context whose counter allocations fall. That happens in the `seal_out` unit testbench, whose key model takes counters from fixed vectors, so the rule is fully checked at the top level only. | The key store's own checker asserts that allocations rise. |
 | 12 | The specification does not say which credit type a TLP with a reserved Fmt and Type returns. | The RX checker counts it as posted, because the bridge drops it without a completion. |
 | 13 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
+| 14 | Some new rules are checked by assertions only, with no test that fails when the rule is removed: the verifier's release windows that wait for blocks still in flight, the forwarding of the outbound record number in the cycle after a record start, and the grace sweep, which no proof covers. | The release hold keeps a released tag busy for about two more cycles anyway, and a one-beat record start cannot fail on output, so the ports show neither. The assertions of `gva_seal_read_sva`, `gva_seal_outbound_sva` and `gva_keys_sva` run in every test. |
+| 15 | The top-level model takes the grace period to end between half and 1.5 times `SEAL_GRACE` plus 2 us, wider than the specification's bound of `SEAL_GRACE` plus 1 us and 17 cycles, in every test but `top_sealed_grace_edge`. | No other test writes a key or sends a record of the previous epoch near the end of grace. |
+| 16 | gva_seal synthesized alone estimates -7 ps on the path from the anti-replay register file to its difference register. | The whole design, which is what the layout takes, estimates +25 ps, and the layout meets timing (see the measured results). |
+| 17 | `make check` took 46 minutes on 8 cores against a goal of about 30, and is expected to need about 95 minutes on a 2-core machine. | The coverage run is the longest step: its top-level build takes about 16 minutes on one core, and `top_read_end_race` runs about 17 minutes in the coverage build, because it repeats rounds until a timeout has fallen at every one of 40 offsets. The new proofs add about 20 minutes of CPU time. |
 
 ## Documents
 
