@@ -114,7 +114,8 @@ package gva_pkg;
     VERDICT_REQUESTER_DENIED = 4'd6,
     VERDICT_SEALED = 4'd7,
     VERDICT_METADATA = 4'd8,
-    VERDICT_REGISTER = 4'd9
+    VERDICT_REGISTER = 4'd9,
+    VERDICT_NOT_SEALED = 4'd10
   } verdict_e;
 
   // Normalized request header
@@ -144,6 +145,7 @@ package gva_pkg;
     pnum_t                     pnum;
     logic                      last;
     logic                      marker;
+    logic                      internal;
   } gva_desc_t;
 
   // Completion header

@@ -484,7 +484,8 @@ module gva_seal_inbound_intake
 
   // Fields that only plain TLPs carry leave through the descriptor RAM
   logic unused_fields;
-  assign unused_fields = ^{in_desc_q.bar, in_desc_q.window, in_desc_q.segment, in_desc_q.last};
+  assign unused_fields = ^{in_desc_q.bar, in_desc_q.window, in_desc_q.segment, in_desc_q.last,
+      in_desc_q.internal};
 
   assign drop_event_valid = error_valid_q;
   assign drop_event_cause = error_cause_q;
