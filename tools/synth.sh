@@ -15,7 +15,7 @@ dont_use=(--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' -
 gating=(--clock-gating --clock-gate-bits "${SYNTH_GATE_BITS:-2:32}")
 # Keep macros whose outputs nothing reads, as the reference of the equivalence check does
 rules=(--keep-macros)
-common=(rtl/common/gva_pkg.sv rtl/common/gva_fifo.sv rtl/common/gva_fifo_ram.sv rtl/common/gva_ram_1r1w.sv
+common=(rtl/common/gva_pkg.sv rtl/common/gva_copy_pkg.sv rtl/common/gva_fifo.sv rtl/common/gva_fifo_ram.sv rtl/common/gva_ram_1r1w.sv
   rtl/common/gva_ram_sp.sv rtl/common/gva_reset_sync.sv rtl/common/gva_clock_gate.sv)
 
 # Units: top and file list, with -G words for parameters of the top
