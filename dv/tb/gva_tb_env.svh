@@ -70,6 +70,7 @@ class gva_tb_env;
     scoreboard.cycle = now;
     update_sizes();
     model.sealed_read.tick();
+    model.copy.tick();
     for (int s = 0; s < 2; s++)
     for (int e = 0; e < 16; e++) begin
       longint high = longint'(model.counter[s][e]) + longint'(model.counter_slack[s][e]);
@@ -110,20 +111,37 @@ class gva_tb_env;
     end
     case (kind)
       TLP_MWR: begin
+        if ((side == SIDE_H && model.copy.claim_host_write(tlp)) ||
+            (side == SIDE_E && model.copy.claim_enclave_write(tlp))) begin
+          memory_write(side, tlp);
+          return;
+        end
         if (side == SIDE_H) model.seal.observe_host_write(tlp);
         scoreboard.observe_posted(side, tlp);
         if (side == SIDE_E) model.inbound.observe_enclave_write();
         memory_write(side, tlp);
       end
       TLP_MRD: begin
+        if (side == SIDE_H) model.copy.prepare_host_read(tlp);
         if (side == SIDE_H && model.sealed_read.observe_host_read(tlp)) return;
+        if (side == SIDE_E && model.copy.claim_enclave_read(tlp)) begin
+          memory_respond(side, tlp);
+          return;
+        end
         scoreboard.observe_read(side, tlp);
+        if (side == SIDE_E && scoreboard.subs[side].size() > 0 &&
+            scoreboard.subs[side][$].address == tlp.address && scoreboard.subs[side][$].read != null)
+          model.copy.check_stamp(scoreboard.subs[side][$].read.request.eop_cycle, $sformatf(
+                                 "host read %s", tlp.describe()));
         if (side == SIDE_H && scoreboard.subs[side].size() > 0 &&
             scoreboard.subs[side][$].address == tlp.address && scoreboard.subs[side][$].read != null)
           model.sealed_read.check_queue_order(scoreboard.subs[side][$].read.request, tlp);
         memory_respond(side, tlp);
       end
-      TLP_CPL: scoreboard.observe_completion(side, tlp);
+      TLP_CPL: begin
+        if (side == SIDE_E) model.copy.observe_completion(tlp);
+        scoreboard.observe_completion(side, tlp);
+      end
       default:
       scoreboard.check(
           0, $sformatf(
@@ -132,6 +150,10 @@ class gva_tb_env;
   endfunction
 
   function void irq_observed(int side, int vector);
+    if (side == SIDE_E && model.copy.owns_vector(vector)) begin
+      model.copy.irq(vector);
+      return;
+    end
     scoreboard.observe_irq(side, vector);
   endfunction
 

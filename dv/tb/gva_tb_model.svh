@@ -14,6 +14,7 @@ localparam int CROSS_SIDE_MARGIN = 16;
 typedef class gva_tb_seal_model;
 typedef class gva_tb_inbound;
 typedef class gva_tb_sealed_read;
+typedef class gva_tb_copy;
 
 class gva_tb_model;
   gva_tb_side_cfg cfg[2];
@@ -82,6 +83,7 @@ class gva_tb_model;
   int writes_forwarded;
   gva_tb_inbound inbound;
   gva_tb_sealed_read sealed_read;
+  gva_tb_copy copy;
 
   function new(gva_tb_side_cfg cfg_e, gva_tb_side_cfg cfg_h, gva_tb_scoreboard scoreboard);
     cfg[0] = cfg_e;
@@ -92,6 +94,7 @@ class gva_tb_model;
     seal = new(this);
     inbound = new(this);
     sealed_read = new(this);
+    copy = new(this);
     reset();
   endfunction
 
@@ -147,6 +150,7 @@ class gva_tb_model;
     cpl_timeout = 16'd50000;
     if (inbound != null) inbound.reset();
     if (sealed_read != null) sealed_read.reset();
+    if (copy != null) copy.reset();
   endfunction
 
   // Events, log and interrupts
@@ -388,8 +392,12 @@ class gva_tb_model;
       bit [63:0] segment_mask = (64'h1 << (window_log2 - 7)) - 1;
       bit [63:0] lower = offset & ((64'h1 << (window_log2 - 1)) - 1);
       translated = ({segment_base[side][segment], 12'h000} & ~segment_mask) | (offset & segment_mask);
-      seal.outbound(tlp, int'(segment_ctrl[side][segment][11:8]), lower >> 8, int'(lower[7:0]),
-                    translated);
+      if (copy.shared_context[segment_ctrl[side][segment][11:8]])
+        copy.enclave_piece(tlp, int'(segment_ctrl[side][segment][11:8]), lower >> 8,
+                           int'(lower[7:0]), translated);
+      else
+        seal.outbound(tlp, int'(segment_ctrl[side][segment][11:8]), lower >> 8, int'(lower[7:0]),
+                      translated);
       return;
     end
 
@@ -546,6 +554,7 @@ class gva_tb_model;
     int other = 1 - side;
     int bytes;
     if (side == SIDE_H && sealed_read.completion(tlp)) return;
+    if (side == SIDE_E && copy.enclave_completion(tlp)) return;
     for (int i = 0; i < scoreboard.subs[side].size(); i++)
     if (found < 0 && scoreboard.subs[side][i].tag == tlp.tag &&
         scoreboard.subs[side][i].requester_id == tlp.requester_id)
@@ -821,6 +830,7 @@ class gva_tb_model;
   function void control_write(bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int block;
     bit [31:0] value;
+    if (copy.register_write(address, data, enables)) return;
     inbound.register_write(address, data, enables);
     if (seal.register_write(address, data, enables)) return;
     if (address >= REG_XLATE_E && address < REG_XLATE_END) note_config(address >= REG_XLATE_H);
@@ -947,6 +957,7 @@ class gva_tb_model;
   function bit [31:0] control_read(int side, bit [13:0] address, inout bit [31:0] care);
     int block;
     bit [31:0] sealed_value;
+    if (side == SIDE_E && copy.owns(address)) return copy.register_read(address, care);
     if (side == SIDE_E && sealed_read.register_read(address, care, sealed_value)) return sealed_value;
     if (side == SIDE_E && inbound.register_read(address, care, sealed_value)) return sealed_value;
     if (seal.owns(address))
@@ -995,6 +1006,7 @@ class gva_tb_model;
     int other = 1 - side;
     if (up == link_seen[side]) return;
     link_seen[side] = up;
+    copy.link_change(side, up);
 
     // Every write toward the side that entered before now has left or was dropped, so the
     // ordering checks that the link-down relaxed apply again from here

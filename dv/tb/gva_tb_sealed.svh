@@ -313,6 +313,7 @@ class gva_tb_seal_model;
     gva_tb_seal_context state = ctx[c];
     int pending = 0;
     model.sealed_read.zeroize(c);
+    if (model.copy != null) model.copy.zeroize(c);
     if (state.enabled() || state.open) before_zeroize[c] = state.copy();
     zeroize_cycle[c] = model.cycle;
     zeroize_margin[c] = margin;

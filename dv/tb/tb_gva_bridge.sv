@@ -560,6 +560,7 @@ module tb_gva_bridge;
   `include "gva_tb_sealed_read_tests3.svh"
   `include "gva_tb_register_file_tests.svh"
   `include "gva_tb_race_tests.svh"
+  `include "gva_tb_copy_tests.svh"
   endclass
 
   gva_tb_tests tests;
@@ -603,6 +604,7 @@ module tb_gva_bridge;
     else if (tests.is_sealed_read_test3(test_name)) tests.run_sealed_read_test3(test_name);
     else if (tests.is_register_file_test(test_name)) tests.run_register_file_test(test_name);
     else if (tests.is_race_test(test_name)) tests.run_race_test(test_name);
+    else if (tests.is_copy_test(test_name)) tests.run_copy_test(test_name);
     else tests.run_test(test_name);
     finish_test();
   end
@@ -611,6 +613,7 @@ module tb_gva_bridge;
     tests.wait_idle();
     env.check_credits();
     env.check_sealed_memory();
+    env.model.copy.final_check();
     env.scoreboard.report_pending();
     $display("%s: %0d passed, %0d failed", test_name, env.scoreboard.passed, env.scoreboard.failed);
     if (env.scoreboard.failed > 0) $fatal(1, "%s failed", test_name);
