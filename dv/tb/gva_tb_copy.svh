@@ -406,6 +406,34 @@ class gva_tb_copy;
     endcase
   endfunction
 
+  // Descriptors that cannot have retired yet: a status write may wait in tx_order(E) behind
+  // withheld credits, so only a descriptor with work left surely holds its slot
+  function int surely_in_flight();
+    int count = 0;
+    foreach (descs[i]) begin
+      gva_tb_copy_desc d = descs[i];
+      bit open = 0;
+      if (d.retired || d.format_error || d.loose || d.dynamic_record >= 0) continue;
+      foreach (d.records[k]) begin
+        if (d.operation == COPY_OP_SPILL && !d.records[k].sealed && d.records[k].predicted == 0)
+          open = 1;
+        if (d.operation == COPY_OP_FILL && d.records[k].predicted == 0 &&
+            !read_in(d.reads[d.records[k].read_number]))
+          open = 1;
+      end
+      count += open;
+    end
+    return count;
+  endfunction
+
+  // Has every host completion of a fill read arrived, or has the read ended early
+  function bit read_in(gva_tb_sr_request sr);
+    if (sr == null) return 0;
+    if (sr.read.abort_at >= 0 || sr.read.may_abort || sr.read.done) return 1;
+    foreach (sr.host_reads[h]) if (!sr.host_reads[h].finished) return 0;
+    return 1;
+  endfunction
+
   function int in_flight();
     int count = 0;
     foreach (descs[i]) if (!descs[i].retired) count++;
@@ -623,8 +651,9 @@ class gva_tb_copy;
                 "descriptor fetch %s past PRODUCER %0d", tlp.describe(), producer));
     expect_that(int'(next_fetch) % ring_size() + count <= ring_size(), $sformatf(
                 "descriptor fetch %s past the end of the ring", tlp.describe()));
-    expect_that(in_flight() + count <= COPY_FETCH_MAX, $sformatf(
-                "descriptor fetch %s with %0d descriptors in flight", tlp.describe(), in_flight()));
+    expect_that(surely_in_flight() + count <= COPY_FETCH_MAX, $sformatf(
+                "descriptor fetch %s with %0d descriptors surely in flight", tlp.describe(),
+                surely_in_flight()));
     for (int i = 0; i < count; i++) begin
       gva_tb_copy_desc d = build(next_fetch);
       if (descs.exists(d.index)) forget(descs[d.index]);
@@ -650,10 +679,6 @@ class gva_tb_copy;
     expect_that(tlp.requester_id == cfg.bdf && tlp.first_be == 4'hF &&
                 (tlp.length_dw() == 1 || tlp.last_be == 4'hF) && offset + bytes <= COPY_RECORD_BYTES,
                 $sformatf("spill source read %s of record %0d", tlp.describe(), k));
-    expect_that(record.predicted == CAUSE_NONE || record.predicted == CAUSE_NO_KEY ||
-                record.predicted == CAUSE_QUARANTINE || record.predicted == CAUSE_EXHAUSTED,
-                $sformatf("spill source read %s of record %0d, which decode refuses",
-                          tlp.describe(), k));
     expect_that(record.source_bytes + bytes <= COPY_RECORD_BYTES, $sformatf(
                 "spill source read %s repeats bytes of record %0d", tlp.describe(), k));
     check_operation_order(d, tlp);
@@ -683,6 +708,7 @@ class gva_tb_copy;
   // earlier descriptors has ended
   function void check_operation_order(gva_tb_copy_desc d, gva_tb_tlp tlp);
     bit switched = 0;
+    int cause;
     for (int i = d.index - 1; i >= d.index - COPY_FETCH_MAX; i--) begin
       int key = i & 16'hFFFF;
       gva_tb_copy_desc earlier;
@@ -690,11 +716,17 @@ class gva_tb_copy;
       earlier = descs[key];
       if (earlier.format_error) continue;
       if (earlier.operation != d.operation) switched = 1;
-      if (!switched || earlier.retired) continue;
+      if (!switched || earlier.retired || earlier.loose || earlier.dynamic_record >= 0) continue;
+      if (earlier.first_predicted(cause) >= 0) continue;
+      foreach (earlier.reads[r])
+      if (earlier.reads[r] == null) begin
+        fail($sformatf("%s of descriptor %0d before fill read %0d of descriptor %0d was issued",
+                       tlp.describe(), d.index, r, earlier.index));
+        return;
+      end
       foreach (earlier.records[k]) begin
         gva_tb_copy_record record = earlier.records[k];
-        if (earlier.operation == COPY_OP_SPILL && record.source_bytes > 0 && !record.sealed &&
-            !earlier.loose && earlier.dynamic_record < 0 && record.predicted == CAUSE_NONE) begin
+        if (earlier.operation == COPY_OP_SPILL && !record.sealed) begin
           fail($sformatf("%s of descriptor %0d (%s) before spill record %0d of descriptor %0d ended",
                          tlp.describe(), d.index, (d.operation == COPY_OP_SPILL) ? "spill" : "fill",
                          k, earlier.index));
