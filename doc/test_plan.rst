@@ -32,6 +32,8 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
      - Offers key writes and zeroizes with the valid/ready handshake, hands each transfer to the model, and checks that ready returns within 200 cycles of a key write and 16 cycles of a zeroize while the enclave link is up.
    * - Sealed-read model
      - Follows every enclave read of a sealed segment (``gva_tb_sealed_read``). It predicts the host reads, the plaintext or the one Completer Abort, and the counters, and it answers the host reads with completions that a test can split, reorder, interleave, poison or fail.
+   * - Copy engine model
+     - Follows the descriptor ring of the copy engine (``gva_tb_copy``) from the ports. It reads each descriptor from the enclave memory image when the bridge fetches it, predicts the outcome of every record, checks spill ciphertext, fill plaintext, status words, the engine's registers and interrupts, and answers the engine's enclave reads from the memory model. See Copy engine.
    * - Sealed-path model
      - Keeps per context the key slots and their valid bits as the driver wrote them, the active slot, epoch, counter, salts, pending rollover, grace period and quarantine, and the sealed-path registers. For each outbound sealed TLP it applies the precedence table, allocates counters, and predicts the ciphertext TLP and, after a record's last TLP, the metadata write. At the end of every test the host memory image of each sealed byte is compared with the model, and metadata counters of a context must rise strictly.
 
@@ -438,6 +440,119 @@ A mark restore and the anti-replay check of a record of the same context may exe
    * - ``register_file_reset``
      - Scratchpads, messages, counters, inbound records and a restored mark are written, and reset comes in the middle of that traffic three times. Reads of counters, scratchpads, messages, marks and counts on both sides, an event, and a scratchpad and message write with reads behind them are offered in the first cycle after reset. Every value must be its reset value or the newly written one, and an inbound record with counter 0 of each context must be accepted. It also runs with the simulator's random initial state, seeds 3 and 4 (``top_register_file_reset_init`` in the test list).
      - Clock and reset, Register map, Inbound records
+Copy engine
+-----------
+
+The copy engine has no port of its own, so the model follows it from what the bridge does at its ports. A descriptor enters the model when the read that fetches it leaves E TX. The model takes its fields from the enclave memory image, and it predicts each record from the translation, segment and key state of that moment: a record that the translation refuses (``WINDOW``, ``SEGMENT``, ``ENABLE``, ``PLAIN``), a spill record that the outbound stage drops (``QUARANTINE``, ``NO_KEY``, ``EXHAUSTED``), and a fill record whose tag check fails (``ABORTED``). The first predicted failure in ring order decides the status of its descriptor and the stop that follows.
+
+The engine's own traffic is told from the rest by address. Tests place the ring, the spill sources and the fill targets in enclave memory at addresses that no window reaches (from ``0x9_0000_0000``), and each spill record is claimed at its translated host address and its metadata address. Everything else is compared by the scoreboard as before, so an engine TLP at a wrong address shows up as an unexpected TLP.
+
+.. list-table:: Checks of the copy engine
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Traffic
+     - Check
+   * - Descriptor fetch on E TX
+     - Starts at the next index to fetch, reads 1 to 4 whole descriptors, never past the ring's end or ``COPY_PRODUCER``, never while the engine is stopped, and never with more than four descriptors surely in flight. A descriptor whose work is all seen done may already have retired, because its status write can wait behind withheld credits.
+   * - Spill source read on E TX
+     - Lies inside one record, with the enclave's requester ID and full byte enables, and no byte is read twice. A source read in the memory model's error window makes the record fail with ``TIMEOUT`` (silent) or ``CPL_ERROR`` (UR, CA or poison).
+   * - Spill ciphertext and metadata on H TX
+     - The ciphertext bytes are collected by address. When the metadata write arrives, the record is sealed again with the GCM model under its counter and epoch, with each key that the context may have used (the active slot, the other slot, the state before a zeroize). The tag and every ciphertext byte must match, and the counter must be above the last metadata counter of the context. A write whose payload equals the record's plaintext is reported at once. Ciphertext before the record's source was read, and a repeated byte, are errors.
+   * - Fill reads on H TX
+     - Each fill read of up to 4 KiB becomes a sealed read of the sealed-read model when its first metadata read leaves, so the host reads, tag indexes, group limits and faults are checked and answered as for enclave sealed reads.
+   * - Fill writes on E TX
+     - At most 256 bytes and the enclave max payload size, inside one record, with the enclave's requester ID, full byte enables and the plaintext of the record. No byte may leave before every host completion of its record's ciphertext and metadata has arrived, no byte of a failing record or a later record of the same read may leave, and no byte may be written twice.
+   * - Status writes on E TX
+     - One DW with first byte enable 0xF at DW6 of the next descriptor in ring order, with ``DONE`` set. The cause and records done must be the predicted ones, every record counted as done must have been seen done before, and after a failure every later status must be ``CANCELLED``. A cause that a link or key event made possible is also accepted (see below).
+   * - Operation order
+     - A descriptor whose operation differs from an earlier one in flight issues nothing until every spill record of the earlier ones is sealed and every fill read has all its host completions.
+   * - ``COPY_CONSUMER``
+     - Never ahead of the status writes seen on E TX when the completion leaves, and not behind those seen 64 cycles before the read entered.
+   * - ``COPY_STATUS``
+     - ``STOPPED`` only after a failure, with its cause and failing index. Once ``STOPPED`` was read it stays until an error clear.
+   * - Engine counters
+     - Between the events seen 64 cycles before the read entered and those seen when its completion leaves, counted from the last clear. A read never returns less than the read before it.
+   * - Interrupts
+     - A request of the engine's vector needs a retired descriptor with its flag, or a stop, while ``IRQ_ENABLE`` is set. Several may merge into one request. One owed at the end of a test is an error.
+   * - Local stamp
+     - A register read, a forwarded host read or a completion that entered after a register read or an interrupt had shown engine writes entered must leave after those writes. The values of ``COPY_RECORDS_FILLED`` and ``COPY_CONSUMER`` are themselves such evidence, since their completion may only leave after the writes they count.
+   * - Bus master enable
+     - No engine read leaves E TX and no fill read starts more than 200 cycles after bus master enable fell.
+
+An enclave sealed write to a context that the engine also spills for goes to the same checker instead of the sealed-path model, because the order in which the outbound stage gives out counters is not seen at the ports. Its ciphertext is checked when its metadata leaves, as for an engine record.
+
+You write a copy test with these helpers of the test class:
+
+- ``copy_setup`` programs the windows, sealed segments, salts and keys of the sealed-read tests, then the ring with interrupts on vector 9.
+- ``copy_spill`` and ``copy_fill`` write a descriptor at the next index with fresh plaintext, or with records sealed in host memory (one of them forged if you ask), and ``copy_put`` writes any descriptor, also a malformed one.
+- ``copy_produce`` writes ``COPY_PRODUCER``, ``copy_wait_retired`` waits until every status up to it has left E TX, and ``copy_settle`` also handles a stop.
+- ``copy_expect_stop`` polls ``COPY_STATUS`` until ``STOPPED``, reads the engine's state, clears the error and waits for ``IDLE``. ``copy_read`` returns the value of one register.
+
+.. list-table:: Copy engine tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``copy_spill``
+     - Spill descriptors of 1 to 16 records over four contexts, with host max payload sizes 128, 256 and 512 and interrupts on some descriptors.
+   * - ``copy_fill``
+     - Fill descriptors aligned to 4 KiB and across a 4 KiB boundary (two and three reads), at a host max read request size of 512 and 128 (halves) and an enclave max payload size of 256 and 128.
+   * - ``copy_ring_wrap``
+     - Ring sizes below and above the range clamped, a base bit below the ring size ignored, 70 descriptors with the producer moved by one over a ring of 32, and the producer moved by the whole ring three times.
+   * - ``copy_mixed``
+     - Spill and fill descriptors mixed, with enclave plain writes and reads, enclave sealed writes and reads, and host writes and reads of enclave memory at full rate beside them, RX gaps and TX and interrupt ready low 30 percent of the time.
+   * - ``copy_errors``
+     - Each format error (operation, reserved bits, alignment, zero length, a range that wraps), a refused window with a cancelled descriptor behind it, a plain segment, missing write and read enables, an invalid segment, a forged record in the middle of a fill with a fill behind it, quarantine, a missing key, an exhausted counter, a source completion timeout, a poisoned and an unsupported-request source completion, and a producer beyond the ring. Each stop is checked and cleared, and a good ring runs after the groups of cases.
+   * - ``copy_links``
+     - Host link down with spill and fill descriptors in flight, enclave link down with fill descriptors in flight (the keys are loaded again, and the cancelled descriptors run again after the clear), a zeroize of a spill context in flight, a rollover of a spill and a fill context with records of both epochs in flight, and bus master enable cleared for 3,000 cycles in the middle of a ring.
+   * - ``copy_reset``
+     - Reset in the middle of a ring of spill and fill descriptors, with a ``COPY_STATUS`` read, a producer write and two more reads offered in the first cycle after reset, then every register at its reset value and a fresh ring.
+   * - ``copy_spill_mps128``
+     - Spill at an enclave max payload size of 128, so that every 256-byte source read returns in completions split at the 64-byte RCB, with enclave and host plain writes between them (design review V1).
+   * - ``copy_spill_interleave``
+     - A four-TLP enclave record of a context sent one 64-byte TLP every 40 cycles while a spill descriptor of the same context runs, eight times. The test counts the pieces that had an engine record sealed before them, and fails when there is none (design review V2).
+   * - ``copy_host_down_meta``
+     - Host posted credits withheld while two spill descriptors run, then host link down, twice. The records waiting in tx_order(H) must fail with ``LINK_DOWN`` (design review V3).
+   * - ``copy_caps``
+     - Four host reads of enclave memory while spill source reads with a 2,000-cycle completion delay hold the tags, each within 4,600 cycles, and three enclave sealed reads while eight fill reads with a 2,000-cycle host delay hold the walker, each within 10,000 cycles (design review V4).
+   * - ``copy_local_stamp``
+     - Enclave posted credits withheld for 1,000 cycles while fill and spill descriptors run, with a register read (``COPY_RECORDS_FILLED``, ``COPY_CONSUMER``, ``COPY_STATUS``, a scratchpad) and a host read of enclave memory offered in every cycle, three times (design review V5).
+   * - ``copy_perf``
+     - 2,000 spill records and then 2,000 fill records in 4 KiB descriptors, each alone, with a 1 us round trip on both links and infinite credits. The test prints the cycles per spill record (goal 24, from the first to the last metadata write) and the fill throughput (goal 45 Gb/s, from the first to the last fill write), and fails when a goal is missed.
+
+Where the specification of the engine leaves a choice open, the model accepts each allowed outcome:
+
+- A descriptor fetched but not started when an error stops the engine may get a ``CANCELLED`` status, or none and be fetched again after the clear.
+- Records of a failing descriptor after the failing record, and records of later descriptors of the same operation, may be sealed or written. They must still be correct.
+- After a host link down, each descriptor in flight may end well or with ``LINK_DOWN``, ``ABORTED`` or ``NO_KEY``, with any number of records done that were seen done. After a zeroize of a context, its descriptors may end with ``NO_KEY`` or ``ABORTED``. After an enclave link down the engine stops with ``LINK_DOWN`` at the oldest descriptor in flight, or stays idle when none was in flight.
+- Whether a fill record's tag failure counts in the context's tag failure and quarantine counts is taken to be as for an enclave sealed read.
+- ``COPY_RING_BASE_LO`` bits below the ring size may read as written or as zero.
+- The model takes each fill read to be as long as the specification allows (up to 4 KiB, to the next 4 KiB boundary of the window offset). A design that splits fill reads more finely is reported as host reads that match no sealed read.
+- The ``copy_caps`` bounds are twice the completion delay plus the time to fill the tags or the walker. A design that serves the engine first when a tag frees misses them by about one more delay.
+
+The cover points below are in ``dv/sva/gva_bridge_cover.sv`` with the other port-level points. They decode BAR0 requests of side E with a 3DW header and the completions of ``COPY_STATUS`` reads.
+
+.. list-table:: Copy engine cover points
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point (side E)
+     - Test
+   * - A ``COPY_PRODUCER`` write taken on RX
+     - every copy test
+   * - A ``COPY_ERROR_CLEAR`` write taken on RX
+     - ``copy_errors``
+   * - A ``COPY_STATUS`` read returning each state, ``IDLE``, ``RUNNING``, ``STOPPING`` and ``STOPPED``
+     - ``copy_errors`` (``STOPPING`` in ``copy_host_down_meta`` and ``copy_links``)
+   * - A ``COPY_STATUS`` read returning ``STOPPED`` with each cause from ``FORMAT`` to ``MALFORMED`` except ``CANCELLED``
+     - ``copy_errors``, ``copy_links`` (``LINK_DOWN``)
+   * - An interrupt of the engine's vector taken while ``IRQ_ENABLE`` is set
+     - ``copy_spill``
+
+No test reaches the ``MALFORMED`` stop, because no descriptor can make the engine send a write larger than a record, and ``STOPPING`` is reached only when a poll falls in the drain.
+
 Planned tests of the sealed path
 --------------------------------
 

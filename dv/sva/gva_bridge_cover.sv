@@ -2,29 +2,31 @@
 
 module gva_bridge_cover
   import gva_pkg::*;
+  import gva_copy_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             ectl_brg_rx_valid,
-    input gva_beat_t        ectl_brg_rx_beat,
-    input logic [BAR_W-1:0] ectl_brg_rx_bar,
-    input logic             brg_ectl_rx_ready,
-    input logic             brg_ectl_tx_valid,
-    input gva_beat_t        brg_ectl_tx_beat,
-    input logic             ectl_brg_tx_ready,
-    input logic             brg_ectl_irq_valid,
-    input logic             ectl_brg_irq_ready,
-    input gva_link_status_t ectl_brg_status,
-    input logic             hctl_brg_rx_valid,
-    input gva_beat_t        hctl_brg_rx_beat,
-    input logic [BAR_W-1:0] hctl_brg_rx_bar,
-    input logic             brg_hctl_rx_ready,
-    input logic             brg_hctl_tx_valid,
-    input gva_beat_t        brg_hctl_tx_beat,
-    input logic             hctl_brg_tx_ready,
-    input logic             brg_hctl_irq_valid,
-    input logic             hctl_brg_irq_ready,
-    input gva_link_status_t hctl_brg_status
+    input logic                clk,
+    input logic                rst_n,
+    input logic                ectl_brg_rx_valid,
+    input gva_beat_t           ectl_brg_rx_beat,
+    input logic [BAR_W-1:0]    ectl_brg_rx_bar,
+    input logic                brg_ectl_rx_ready,
+    input logic                brg_ectl_tx_valid,
+    input gva_beat_t           brg_ectl_tx_beat,
+    input logic                ectl_brg_tx_ready,
+    input logic                brg_ectl_irq_valid,
+    input logic [VECTOR_W-1:0] brg_ectl_irq_vector,
+    input logic                ectl_brg_irq_ready,
+    input gva_link_status_t    ectl_brg_status,
+    input logic                hctl_brg_rx_valid,
+    input gva_beat_t           hctl_brg_rx_beat,
+    input logic [BAR_W-1:0]    hctl_brg_rx_bar,
+    input logic                brg_hctl_rx_ready,
+    input logic                brg_hctl_tx_valid,
+    input gva_beat_t           brg_hctl_tx_beat,
+    input logic                hctl_brg_tx_ready,
+    input logic                brg_hctl_irq_valid,
+    input logic                hctl_brg_irq_ready,
+    input gva_link_status_t    hctl_brg_status
 );
 
   localparam int unsigned NUM_SIDES = 2;
@@ -93,6 +95,86 @@ module gva_bridge_cover
       ports_open_q <= ports_open_q || brg_ectl_rx_ready || brg_hctl_rx_ready;
     end
   end
+
+  // Copy engine accesses of side E: BAR0 requests with a 3DW header, and the completion or
+  // payload beat that follows them
+  localparam int unsigned NUM_COPY_STATES = 4;
+  localparam int unsigned NUM_COPY_CAUSES = 15;
+  localparam int unsigned COPY_CONTROL_LANE = 1;
+  localparam int unsigned COPY_STATUS_LANE = 2;
+
+  function automatic logic [REG_ADDR_W-1:0] register_offset(gva_beat_t beat);
+    return {beat.data[77:66], 2'b00};
+  endfunction
+
+  logic                  copy_request;
+  logic [REG_ADDR_W-1:0] copy_offset;
+  logic                  control_data_next;
+  logic                  status_read_open;
+  logic [7:0]            status_read_tag;
+  logic                  status_data_next;
+  logic                  status_value_valid;
+  logic [31:0]           status_value;
+  logic                  copy_irq_enable;
+  logic [VECTOR_W-1:0]   copy_vector;
+
+  assign copy_request = rx_header[SIDE_E] && ectl_brg_rx_bar == '0 && !ectl_brg_rx_beat.data[29];
+  assign copy_offset = register_offset(ectl_brg_rx_beat);
+
+  // Follow the engine's control setting and the values of COPY_STATUS reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_data_next <= 1'b0;
+      status_read_open <= 1'b0;
+      status_read_tag <= '0;
+      status_data_next <= 1'b0;
+      status_value_valid <= 1'b0;
+      status_value <= '0;
+      copy_irq_enable <= 1'b0;
+      copy_vector <= '0;
+    end else begin
+      status_value_valid <= 1'b0;
+      if (copy_request && is_write(ectl_brg_rx_beat) && copy_offset == OFFSET_COPY_CONTROL)
+        control_data_next <= 1'b1;
+      else if (control_data_next && ectl_brg_rx_valid && brg_ectl_rx_ready) begin
+        control_data_next <= 1'b0;
+        copy_irq_enable <= ectl_brg_rx_beat.data[32*COPY_CONTROL_LANE+1];
+        copy_vector <= ectl_brg_rx_beat.data[32*COPY_CONTROL_LANE+8+:VECTOR_W];
+      end
+      if (copy_request && is_read(ectl_brg_rx_beat) && copy_offset == OFFSET_COPY_STATUS) begin
+        status_read_open <= 1'b1;
+        status_read_tag <= ectl_brg_rx_beat.data[47:40];
+      end
+      if (tx_header[SIDE_E] && fmt_type(brg_ectl_tx_beat) == FMT_TYPE_CPLD && status_read_open &&
+          brg_ectl_tx_beat.data[79:72] == status_read_tag) begin
+        status_read_open <= 1'b0;
+        status_data_next <= 1'b1;
+      end else if (status_data_next && brg_ectl_tx_valid && ectl_brg_tx_ready) begin
+        status_data_next <= 1'b0;
+        status_value_valid <= 1'b1;
+        status_value <= brg_ectl_tx_beat.data[32*COPY_STATUS_LANE+:32];
+      end
+    end
+  end
+
+  // Engine registers written, each state read, each stop cause read, and the engine's interrupt
+  cover property (@(posedge clk) disable iff (!rst_n)
+    copy_request && is_write(ectl_brg_rx_beat) && copy_offset == OFFSET_COPY_PRODUCER);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    copy_request && is_write(ectl_brg_rx_beat) && copy_offset == OFFSET_COPY_ERROR_CLEAR);
+  for (genvar state = 0; state < NUM_COPY_STATES; state++) begin : gen_copy_state
+    cover property (@(posedge clk) disable iff (!rst_n)
+      status_value_valid && status_value[1:0] == 2'(state));
+  end
+  for (genvar cause = 1; cause < NUM_COPY_CAUSES; cause++) begin : gen_copy_cause
+    if (cause != COPY_CAUSE_CANCELLED) begin : gen_stop_cause
+      cover property (@(posedge clk) disable iff (!rst_n)
+        status_value_valid && status_value[1:0] == COPY_STATE_STOPPED &&
+        status_value[7:4] == 4'(cause));
+    end
+  end
+  cover property (@(posedge clk) disable iff (!rst_n)
+    irq_taken[SIDE_E] && copy_irq_enable && brg_ectl_irq_vector == copy_vector);
 
   // Reset with traffic offered on a stream
   cover property (@(posedge clk) !rst_n && (ectl_brg_rx_valid || hctl_brg_rx_valid));
