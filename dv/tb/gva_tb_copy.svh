@@ -208,6 +208,12 @@ class gva_tb_copy;
   bit episode_open;
   bit stopped_seen;
 
+  // A pending count above the ring size stops the engine once the fetched descriptors retire
+  bit producer_overrun;
+
+  // Status writes that an enclave link down may have flushed after their descriptors retired
+  int flushed_slack;
+
   // Contexts whose records the lazy checker owns, and records by host address
   bit shared_context[SEAL_CONTEXTS];
   gva_tb_copy_record host_data[bit [63:0]];
@@ -276,6 +282,8 @@ class gva_tb_copy;
     episode = 0;
     episode_open = 0;
     stopped_seen = 0;
+    producer_overrun = 0;
+    flushed_slack = 0;
     foreach (shared_context[c]) begin
       shared_context[c] = 0;
       enclave_open[c] = null;
@@ -347,11 +355,8 @@ class gva_tb_copy;
       COPY_PRODUCER: begin
         value = model.merge({16'h0, producer}, data, enables);
         producer = value[15:0];
-        if (16'(producer - next_retire) > 16'(ring_size()) && !episode) begin
-          // No descriptor is started, so the stop carries no status write
-          start_episode(CAUSE_FORMAT, next_retire);
-          raise_stop_irq();
-        end
+        producer_overrun = 16'(producer - next_retire) > 16'(ring_size());
+        if (producer_overrun && !episode) raise_stop_irq();
       end
       COPY_CONSUMER: begin
         if (quiet && !episode) begin
@@ -368,7 +373,7 @@ class gva_tb_copy;
         vector = value[12:8];
       end
       COPY_ERROR_CLEAR: begin
-        if (data[0] && enables[0] && episode) clear_episode();
+        if (data[0] && enables[0] && (episode || producer_overrun)) clear_episode();
       end
       COPY_RECORDS_SPILLED, COPY_RECORDS_FILLED, COPY_DESCRIPTORS_FAILED: begin
         int e = int'(address - COPY_RECORDS_SPILLED) / 4;
@@ -388,11 +393,7 @@ class gva_tb_copy;
   function bit [31:0] register_read(bit [13:0] address, inout bit [31:0] care);
     care = '1;
     case (address)
-      COPY_RING_BASE_LO: begin
-        // Base bits below the ring's size in bytes may read as written or as zero
-        for (int b = 9; b < ring_log2 + 5 && b < 32; b++) care[b] = 0;
-        return {ring_base[31:9], 9'h0};
-      end
+      COPY_RING_BASE_LO: return {ring_base[31:9], 9'h0};
       COPY_RING_BASE_HI: return ring_base[63:32];
       COPY_RING_SIZE: return 32'(ring_log2);
       COPY_PRODUCER: return {16'h0, producer};
@@ -452,6 +453,7 @@ class gva_tb_copy;
   // retired run again from the start
   function void clear_episode();
     int drop[$];
+    if (producer_overrun) producer_overrun = 16'(producer - next_retire) > 16'(ring_size());
     episode = 0;
     episode_open = 0;
     stopped_seen = 0;
@@ -507,6 +509,10 @@ class gva_tb_copy;
       for (int k = 0; k < d.length; k++) d.records.push_back(make_record(d, k));
       if (d.operation == COPY_OP_FILL) plan_reads(d);
     end
+
+    // Records that start while the host link is down, or just after it returns, fail
+    if (!model.cfg[SIDE_H].link_up || model.cycle - model.link_change_cycle[SIDE_H] < COPY_MARGIN)
+      make_loose(d, 0);
     return d;
   endfunction
 
@@ -638,8 +644,29 @@ class gva_tb_copy;
 
   function bit fetch_read(gva_tb_tlp tlp);
     int count = tlp.length_dw() / 8;
-    bit [63:0] expected = slot_address(next_fetch);
+    bit [63:0] expected;
     check_bus_master(tlp);
+
+    // After an enclave link down the engine fetches from CONSUMER, which may be past status
+    // writes that the link down flushed
+    if (flushed_slack > 0 && !episode) begin
+      int skip = int'(((tlp.address - ring_start()) / COPY_DESC_BYTES + 64'(ring_size()) -
+                       64'(int'(next_fetch) % ring_size())) % 64'(ring_size()));
+      if (skip <= flushed_slack) begin
+        for (int i = 0; i < skip; i++) begin
+          if (descs.exists(int'(next_retire))) descs.delete(int'(next_retire));
+          next_retire++;
+        end
+        next_fetch = next_retire;
+      end
+      flushed_slack = 0;
+    end
+    expected = slot_address(next_fetch);
+    expect_that(!producer_overrun, $sformatf("descriptor fetch %s with the producer beyond the ring",
+                                             tlp.describe()));
+    expect_that(tlp.tc == 0 && tlp.attr == 0 && int'(tlp.address[7:0]) + count * 32 <= 256,
+                $sformatf("descriptor fetch %s: TC, attributes or a 256-byte boundary",
+                          tlp.describe()));
     expect_that(tlp.requester_id == model.cfg[SIDE_E].bdf && tlp.first_be == 4'hF &&
                 tlp.last_be == 4'hF && tlp.length_dw() % 8 == 0 && count >= 1 &&
                 count <= COPY_FETCH_MAX, $sformatf("descriptor fetch %s", tlp.describe()));
@@ -676,8 +703,9 @@ class gva_tb_copy;
     int bytes = tlp.request_bytes();
     gva_tb_side_cfg cfg = model.cfg[SIDE_E];
     check_bus_master(tlp);
-    expect_that(tlp.requester_id == cfg.bdf && tlp.first_be == 4'hF &&
-                (tlp.length_dw() == 1 || tlp.last_be == 4'hF) && offset + bytes <= COPY_RECORD_BYTES,
+    expect_that(tlp.requester_id == cfg.bdf && tlp.first_be == 4'hF && tlp.tc == 0 &&
+                tlp.attr == 0 && (tlp.length_dw() == 1 || tlp.last_be == 4'hF) &&
+                offset + bytes <= COPY_RECORD_BYTES,
                 $sformatf("spill source read %s of record %0d", tlp.describe(), k));
     expect_that(record.source_bytes + bytes <= COPY_RECORD_BYTES, $sformatf(
                 "spill source read %s repeats bytes of record %0d", tlp.describe(), k));
@@ -1029,6 +1057,7 @@ class gva_tb_copy;
     gva_tb_sr_request sr = (record.read_number >= 0) ? d.reads[record.read_number] : null;
     int in_read;
     expect_that(tlp.requester_id == model.cfg[SIDE_E].bdf && !tlp.ep && tlp.first_be == 4'hF &&
+                tlp.tc == 0 && tlp.attr == 0 &&
                 (tlp.length_dw() == 1 || tlp.last_be == 4'hF) && bytes <= limit &&
                 offset + bytes <= COPY_RECORD_BYTES, $sformatf(
                 "fill write %s of record %0d of descriptor %0d", tlp.describe(), k, d.index));
@@ -1097,7 +1126,8 @@ class gva_tb_copy;
     int records = int'(word[31:16]);
     gva_tb_copy_desc d;
     expect_that(tlp.requester_id == model.cfg[SIDE_E].bdf && !tlp.ep && tlp.first_be == 4'hF &&
-                tlp.last_be == 4'h0, $sformatf("status write header %s", tlp.describe()));
+                tlp.last_be == 4'h0 && tlp.tc == 0 && tlp.attr == 0, $sformatf(
+                "status write header %s", tlp.describe()));
     expect_that(tlp.address == slot_address(index) + 64'd24, $sformatf(
                 "status write %s, expected descriptor %0d at %h (ring order)", tlp.describe(), index,
                 slot_address(index) + 64'd24));
@@ -1244,6 +1274,7 @@ class gva_tb_copy;
         // CONSUMER moves only after the status writes it covers, which leave E TX first
         int behind = int'(16'(next_retire - value[15:0]));
         int low = retired_before(entered - COPY_MARGIN);
+        if (int'(16'(value[15:0] - next_retire)) <= flushed_slack) behind = 0;
         expect_that(value[31:16] == 0 && behind <= statuses_seen - low, $sformatf(
                     "COPY_CONSUMER read %08h, status writes seen up to index %0d (%0d of them since the read could miss)",
                     value, next_retire, statuses_seen - low));
@@ -1263,6 +1294,18 @@ class gva_tb_copy;
     int cause = int'(value[7:4]);
     bit [15:0] index = value[31:16];
     expect_that(value[3:2] == 0 && value[15:8] == 0, $sformatf("COPY_STATUS read %08h", value));
+    if (state == COPY_STOPPED && !episode && producer_overrun) begin
+      expect_that(cause == CAUSE_FORMAT && index == next_retire, $sformatf(
+                  "COPY_STATUS read %08h, expected a FORMAT stop at CONSUMER %0d for the producer",
+                  value, next_retire));
+      stopped_seen = 1;
+      return;
+    end
+    if (state == COPY_STOPPED && episode && episode_cause == CAUSE_LINK_DOWN &&
+        cause == CAUSE_LINK_DOWN && int'(16'(index - episode_index)) <= flushed_slack) begin
+      stopped_seen = 1;
+      return;
+    end
     if (state == COPY_STOPPED) begin
       expect_that(episode, $sformatf("COPY_STATUS read %08h, STOPPED with no error", value));
       if (!episode) return;
@@ -1274,7 +1317,8 @@ class gva_tb_copy;
       return;
     end
     if (state == COPY_STOPPING) begin
-      expect_that(episode, $sformatf("COPY_STATUS read %08h, STOPPING with no error", value));
+      expect_that(episode || producer_overrun, $sformatf(
+                  "COPY_STATUS read %08h, STOPPING with no error", value));
       return;
     end
     expect_that(cause == 0, $sformatf("COPY_STATUS read %08h, cause set while not stopped", value));
@@ -1303,34 +1347,34 @@ class gva_tb_copy;
     if (e == COPY_EVENT_FILLED && !filled_cleared) add_evidence(int'(value), 0);
   endfunction
 
+  function void make_loose(gva_tb_copy_desc d, bit enclave_link);
+    d.loose = 1;
+    d.loose_cause[CAUSE_LINK_DOWN] = 1;
+    d.loose_cause[CAUSE_NO_KEY] = 1;
+    if (!enclave_link) d.loose_cause[CAUSE_ABORTED] = 1;
+  endfunction
+
   // Link changes
   function void link_change(int side, bit up);
     if (side == SIDE_E) begin
       enclave_link_seen = up;
       if (up) return;
 
-      // Nothing in flight can leave: no status writes, and CONSUMER stays
+      // Nothing in flight can leave: no status writes, and CONSUMER stays. A descriptor that
+      // retired just before may have had its status write flushed.
       event_slack[COPY_EVENT_FILLED] += 64;
       event_slack[COPY_EVENT_FAILED] += in_flight();
-      if (!episode) start_episode(CAUSE_LINK_DOWN, next_retire, in_flight() == 0);
+      flushed_slack = in_flight();
+      if (!episode) start_episode(CAUSE_LINK_DOWN, next_retire);
       irq_allowed++;
       irq_owed = 0;
-      foreach (descs[i]) begin
-        descs[i].loose = 1;
-        descs[i].loose_cause[CAUSE_LINK_DOWN] = 1;
-        descs[i].loose_cause[CAUSE_NO_KEY] = 1;
-      end
+      foreach (descs[i]) make_loose(descs[i], 1);
       return;
     end
     if (up) return;
 
     // Host link down: spill records flushed fail with LINK_DOWN, fill reads end with an abort
-    foreach (descs[i]) begin
-      descs[i].loose = 1;
-      descs[i].loose_cause[CAUSE_LINK_DOWN] = 1;
-      descs[i].loose_cause[CAUSE_ABORTED] = 1;
-      descs[i].loose_cause[CAUSE_NO_KEY] = 1;
-    end
+    foreach (descs[i]) make_loose(descs[i], 0);
   endfunction
 
   // Zeroize of a context: its records in flight may be discarded or fail their tag check
