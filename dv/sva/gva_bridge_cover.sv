@@ -114,7 +114,7 @@ module gva_bridge_cover
   logic [7:0]            status_read_tag;
   logic                  status_data_next;
   logic                  status_value_valid;
-  logic [31:0]           status_value;
+  logic [7:0]            status_value;
   logic                  copy_irq_enable;
   logic [VECTOR_W-1:0]   copy_vector;
 
@@ -152,7 +152,7 @@ module gva_bridge_cover
       end else if (status_data_next && brg_ectl_tx_valid && ectl_brg_tx_ready) begin
         status_data_next <= 1'b0;
         status_value_valid <= 1'b1;
-        status_value <= brg_ectl_tx_beat.data[32*COPY_STATUS_LANE+:32];
+        status_value <= brg_ectl_tx_beat.data[32*COPY_STATUS_LANE+:8];
       end
     end
   end

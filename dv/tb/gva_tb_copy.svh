@@ -373,7 +373,10 @@ class gva_tb_copy;
         vector = value[12:8];
       end
       COPY_ERROR_CLEAR: begin
-        if (data[0] && enables[0] && (episode || producer_overrun)) clear_episode();
+        if (data[0] && enables[0]) begin
+          stopped_seen = 0;
+          if (episode) clear_episode();
+        end
       end
       COPY_RECORDS_SPILLED, COPY_RECORDS_FILLED, COPY_DESCRIPTORS_FAILED: begin
         int e = int'(address - COPY_RECORDS_SPILLED) / 4;
@@ -1397,9 +1400,24 @@ class gva_tb_copy;
 
   // End of test: interrupts owed and records that never left
   function void final_check();
+    bit [63:0] open[$];
     expect_that(!irq_owed, $sformatf("interrupt owed since cycle %0d never requested",
                                      irq_owed_cycle));
     irq_owed = 0;
+
+    // Ciphertext whose metadata never came, and shared enclave records never sealed
+    foreach (host_data[address]) begin
+      gva_tb_copy_record record = host_data[address];
+      bit relaxed = record.owner != null && (record.owner.loose || record.owner.dynamic_record >= 0);
+      if (record.sealed || relaxed) continue;
+      if (record.cipher_bytes > 0 || (record.owner == null && record.source_bytes == 256))
+        open.push_back(address);
+    end
+    foreach (open[i])
+    fail($sformatf("record at host address %h has %0d ciphertext bytes on H TX and no metadata",
+                   open[i], host_data[open[i]].cipher_bytes));
+    host_data.delete();
+    host_metadata.delete();
   endfunction
 
   function void report();
