@@ -33,7 +33,10 @@ module gva_rx_parse_sva
     input gva_local_cpl_t rxp_txo_cpl,
     input gva_rx_credit_t rxp_ctl_credit,
     input gva_events_t    rxp_svc_events,
-    input pnum_t          rxp_pnum_next
+    input pnum_t          rxp_pnum_next,
+    input logic           copy_rxp_valid,
+    input gva_beat_t      copy_rxp_beat,
+    input logic           rxp_copy_ready
 );
 
   default clocking cb @(posedge clk);
@@ -157,6 +160,12 @@ module gva_rx_parse_sva
   a_one_event :
   assert property ($onehot0(rxp_svc_events));
 
+  // The engine offers a TLP whole and holds each beat until it is taken
+  a_copy_whole :
+  assert property (copy_rxp_valid && rxp_copy_ready && !copy_rxp_beat.eop |=> copy_rxp_valid);
+  a_copy_hold :
+  assert property (copy_rxp_valid && !rxp_copy_ready |=> copy_rxp_valid && $stable(copy_rxp_beat));
+
   // Track numbers, credits and framing
   // The checks on tracked state sit in the clocked block, so they see the values before the edge.
   // A release in this cycle must be covered by what was taken in earlier cycles.
@@ -231,10 +240,21 @@ module gva_rx_route_sva (
     input logic clk,
     input logic rst_n,
     input logic xlt_rte_valid,
+    input logic xlt_rte_internal,
     input logic act_ur,
+    input logic act_event,
+    input logic act_refuse,
+    input logic beat_fire,
+    input logic beat_eop,
+    input logic act_seal_beat,
+    input logic act_np_queue,
+    input logic rte_npq_valid,
+    input logic npq_rte_copy_ready,
     input logic ur_load,
     input logic ur_pop,
-    input logic rte_credit_nph_valid
+    input logic rte_credit_nph_valid,
+    input logic rte_credit_npd_valid,
+    input logic rxp_copy_refuse_valid
 );
 
   default clocking cb @(posedge clk);
@@ -252,25 +272,52 @@ module gva_rx_route_sva (
   a_ur_credit_only_on_pop :
   assert property (rte_credit_nph_valid |-> $past(ur_pop));
 
+  // An engine request gets no UR, count, log entry or credit
+  a_internal_silent :
+  assert property (xlt_rte_valid && xlt_rte_internal |-> !act_ur && !act_event);
+  a_internal_no_npd :
+  assert property (rte_credit_npd_valid |-> $past(beat_fire && !xlt_rte_internal));
+
+  // An engine request that ends neither in the sealing stage nor in the NP queue is refused once
+  a_refuse_each :
+  assert property (xlt_rte_valid && xlt_rte_internal && beat_eop && !act_seal_beat && !act_np_queue
+      |-> act_refuse);
+  a_refuse_internal :
+  assert property (act_refuse |-> xlt_rte_internal && beat_eop && !act_seal_beat
+      && !(rte_npq_valid));
+  // Decode keeps an entry for every engine read it admits
+  a_copy_entry_kept :
+  assert property (xlt_rte_valid && xlt_rte_internal && act_np_queue |-> npq_rte_copy_ready);
+  a_refuse_pulse :
+  assert property (beat_fire && act_refuse |=> rxp_copy_refuse_valid);
+  a_refuse_only :
+  assert property (rxp_copy_refuse_valid |-> $past(beat_fire && act_refuse));
+
 endmodule
 
 // NP ingress queue checker
 module gva_rx_np_queue_sva
   import gva_pkg::*;
 #(
-    parameter int unsigned DEPTH   = 16,
-    parameter int unsigned COUNT_W = 5
+    parameter int unsigned DEPTH        = 16,
+    parameter int unsigned COUNT_W      = 5,
+    parameter int unsigned COPY_DEPTH   = 0,
+    parameter int unsigned COPY_COUNT_W = 1
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               rte_npq_valid,
-    input logic               npq_rte_ready,
-    input logic               rxp_npt_valid,
-    input logic               npt_rxp_ready,
-    input logic [COUNT_W-1:0] npq_count,
-    input logic [COUNT_W-1:0] stored_count_q,
-    input logic               out_valid_q,
-    input logic               npq_credit_nph_valid
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    npq_rte_ready,
+    input logic                    npq_rte_copy_ready,
+    input logic                    push_fire,
+    input logic                    copy_push_fire,
+    input logic                    pop_fire,
+    input logic                    rxp_npt_valid,
+    input logic [     COUNT_W-1:0] npq_count,
+    input logic [     COUNT_W-1:0] stored_count_q,
+    input logic [COPY_COUNT_W-1:0] copy_count,
+    input logic                    out_valid_q,
+    input logic                    out_internal_q,
+    input logic                    npq_credit_nph_valid
 );
 
   default clocking cb @(posedge clk);
@@ -289,21 +336,39 @@ module gva_rx_np_queue_sva
   assert property (npq_count == $past(
       npq_count
   ) + COUNT_W'($past(
-      rte_npq_valid && npq_rte_ready
+      push_fire
   )) - COUNT_W'($past(
-      rxp_npt_valid && npt_rxp_ready
+      pop_fire && !out_internal_q
   )));
 
-  // One NPH per request that leaves
+  // Engine reads stay inside their own entries
+  a_copy_count_bound :
+  assert property (copy_count <= COPY_COUNT_W'(COPY_DEPTH));
+  a_copy_no_push_when_full :
+  assert property (copy_count == COPY_COUNT_W'(COPY_DEPTH) |-> !npq_rte_copy_ready);
+  a_copy_count_step :
+  assert property (copy_count == $past(
+      copy_count
+  ) + COPY_COUNT_W'($past(
+      copy_push_fire
+  )) - COPY_COUNT_W'($past(
+      pop_fire && out_internal_q
+  )));
+  a_no_copy_without_room :
+  assert property (COPY_DEPTH == 0 |-> !copy_push_fire && !out_internal_q);
+
+  // One NPH per controller request that leaves
   a_credit_on_pop :
-  assert property (rxp_npt_valid && npt_rxp_ready |=> npq_credit_nph_valid);
+  assert property (pop_fire && !out_internal_q |=> npq_credit_nph_valid);
   a_credit_only_on_pop :
-  assert property (npq_credit_nph_valid |-> $past(rxp_npt_valid && npt_rxp_ready));
+  assert property (npq_credit_nph_valid |-> $past(pop_fire && !out_internal_q));
 
   c_full :
   cover property (npq_count == COUNT_W'(DEPTH));
   c_stored :
   cover property (stored_count_q > 0 && out_valid_q);
+  c_copy_full :
+  cover property (COPY_DEPTH != 0 && copy_count == COPY_COUNT_W'(COPY_DEPTH));
 
 endmodule
 
@@ -320,7 +385,15 @@ module gva_rx_decode_sva
     input gva_beat_t skid_beat_q,
     input logic      in_valid,
     input gva_beat_t in_beat,
-    input logic      in_ready
+    input logic      in_ready,
+    input logic      copy_rxp_valid,
+    input gva_beat_t copy_rxp_beat,
+    input logic      rxp_copy_ready,
+    input logic      ctl_valid,
+    input gva_beat_t ctl_beat,
+    input logic      ctl_taken,
+    input logic      dec_credit_ph_valid,
+    input logic      dec_credit_pd_valid
 );
 
   default clocking cb @(posedge clk);
@@ -340,6 +413,42 @@ module gva_rx_decode_sva
   a_skid_drains : assert property (skid_valid_q && in_ready |=> !skid_valid_q);
 
   c_skid_stall : cover property (ctl_rxp_valid && rxp_ctl_ready && !in_ready);
+
+  // Track the TLP open on each source
+  logic copy_fire;
+  logic ctl_fire;
+  logic copy_open_q;
+  logic ctl_open_q;
+
+  assign copy_fire = copy_rxp_valid && rxp_copy_ready;
+  assign ctl_fire  = ctl_valid && ctl_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_open_q <= 1'b0;
+      ctl_open_q  <= 1'b0;
+    end else begin
+      if (copy_fire) begin
+        copy_open_q <= !copy_rxp_beat.eop;
+      end
+      if (ctl_fire) begin
+        ctl_open_q <= !ctl_beat.eop;
+      end
+    end
+  end
+
+  // The merge switches only at TLP boundaries
+  a_merge_one_source : assert property (!(copy_fire && ctl_fire));
+  a_merge_copy_whole : assert property (copy_open_q |-> !ctl_fire);
+  a_merge_ctl_whole : assert property (ctl_open_q |-> !copy_fire);
+
+  // Posted credits return only for controller TLPs
+  a_credit_ph_ctl : assert property (dec_credit_ph_valid |-> $past(ctl_fire && ctl_beat.eop));
+  a_credit_pd_ctl : assert property (dec_credit_pd_valid |-> $past(ctl_fire && ctl_beat.eop));
+  a_credit_none_copy :
+  assert property (copy_fire |=> !dec_credit_ph_valid && !dec_credit_pd_valid);
+
+  c_merge_copy_after_ctl : cover property (ctl_fire && ctl_beat.eop ##1 copy_fire);
 endmodule
 
 bind gva_rx_parse gva_rx_parse_sva u_gva_rx_parse_sva (.*);
@@ -349,6 +458,8 @@ bind gva_rx_route gva_rx_route_sva u_gva_rx_route_sva (.*);
 bind gva_rx_decode gva_rx_decode_sva u_gva_rx_decode_sva (.*);
 
 bind gva_rx_np_queue gva_rx_np_queue_sva #(
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
+    .DEPTH       (DEPTH),
+    .COUNT_W     (COUNT_W),
+    .COPY_DEPTH  (COPY_DEPTH),
+    .COPY_COUNT_W(COPY_COUNT_W)
 ) u_gva_rx_np_queue_sva (.*);

@@ -18,6 +18,7 @@ module gva_xlate_sva
     input logic                                xlt_rxp_sealed,
     input context_t                            xlt_rxp_context,
     input logic           [RECORD_INDEX_W-1:0] xlt_rxp_record_index,
+    input logic                                xlt_rxp_internal,
     input logic                                svc_xlt_table_valid,
     input gva_table_req_t                      svc_xlt_table_req,
     input logic                                xlt_svc_table_ready,
@@ -45,7 +46,7 @@ kind_e
 window_e
 )+$bits(
 verdict_e
-)+PNUM_W+ADDR_W-2+1+CONTEXT_W+RECORD_INDEX_W-1:0] fields;
+)+PNUM_W+ADDR_W-2+1+CONTEXT_W+RECORD_INDEX_W+1-1:0] fields;
 
   assign fields = {
     xlt_rxp_kind,
@@ -55,7 +56,8 @@ verdict_e
     xlt_rxp_address,
     xlt_rxp_sealed,
     xlt_rxp_context,
-    xlt_rxp_record_index
+    xlt_rxp_record_index,
+    xlt_rxp_internal
   };
 
   default clocking cb @(posedge clk);
@@ -88,6 +90,14 @@ verdict_e
   a_window_only_lut_changes :
   assert property (x1_valid_q && x1_beat_q.sop && (x1_window != x1_window_q)
       |-> x1_window_q == WIN_LUT && x1_window == WIN_META);
+  // An engine request passes only as a sealed access of the LUT window
+  a_internal_sealed_only :
+  assert property (xlt_rxp_valid && xlt_rxp_beat.sop && xlt_rxp_internal
+      |-> (xlt_rxp_verdict != VERDICT_FORWARD) && (xlt_rxp_verdict != VERDICT_METADATA)
+          && ((xlt_rxp_verdict != VERDICT_SEALED) || (xlt_rxp_window == WIN_LUT)));
+  a_plain_never_not_sealed :
+  assert property (xlt_rxp_valid && xlt_rxp_beat.sop && !xlt_rxp_internal
+      |-> xlt_rxp_verdict != VERDICT_NOT_SEALED);
   a_offset_kept :
   assert property (x1_valid_q && x1_beat_q.sop |-> translated[11:2] == x1_address[11:2]);
 

@@ -2,7 +2,14 @@
 
 module gva_rx_decode
   import gva_pkg::*;
-(
+#(
+    parameter bit          COPY_INPUT   = 1'b0,
+    parameter int unsigned COPY_ENTRIES = 2,
+    // Same name as the package size, so that the formal builds can shrink it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic clk,
     input logic rst_n,
 
@@ -11,6 +18,15 @@ module gva_rx_decode
     input  gva_beat_t             ctl_rxp_beat,
     input  logic      [BAR_W-1:0] ctl_rxp_bar,
     output logic                  rxp_ctl_ready,
+
+    // Engine requests, each offered whole
+    input  logic      copy_rxp_valid,
+    input  gva_beat_t copy_rxp_beat,
+    output logic      rxp_copy_ready,
+
+    // Engine reads that leave, from routing and from the NP queue
+    input logic rte_dec_copy_release,
+    input logic npq_dec_copy_release,
 
     // Only the size limits are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -25,6 +41,7 @@ module gva_rx_decode
     output window_e               dec_xlt_window,
     output verdict_e              dec_xlt_verdict,
     output pnum_t                 dec_xlt_pnum,
+    output logic                  dec_xlt_internal,
     input  logic                  xlt_dec_ready,
 
     // Posted numbering
@@ -38,6 +55,10 @@ module gva_rx_decode
 
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned LENGTH_FULL_W = LENGTH_W + 1;
+  localparam int unsigned RECORD_DW = RECORD_BYTES / 4;
+  localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
+  localparam logic [BAR_W-1:0] LUT_BAR = BAR_W'(4);
+  localparam int unsigned COPY_CREDIT_W = (COPY_ENTRIES > 0) ? $clog2(COPY_ENTRIES + 1) : 1;
 
   // Entry skid register
   logic skid_valid_q;
@@ -49,6 +70,19 @@ module gva_rx_decode
   gva_beat_t in_beat;
   logic [BAR_W-1:0] in_bar;
   logic in_ready;
+
+  // Merge of the engine requests
+  logic ctl_valid;
+  gva_beat_t ctl_beat;
+  logic ctl_taken;
+  logic mid_tlp_q;
+  logic source_copy_q;
+  logic copy_turn_q;
+  logic pick_copy;
+  logic select_copy;
+  logic copy_admissible;
+  logic copy_reserve;
+  logic [COPY_CREDIT_W-1:0] copy_credit_q;
 
   // Header fields
   // Reserved header bits are not checked
@@ -88,6 +122,8 @@ module gva_rx_decode
   logic over_read;
   logic crosses_page;
   logic bad_byte_enables;
+  logic [LENGTH_FULL_W:0] record_end_dw;
+  logic record_misfit;
   logic malformed;
 
   // Routing
@@ -119,6 +155,7 @@ module gva_rx_decode
   window_e window_q;
   verdict_e verdict_q;
   pnum_t stamp_q;
+  logic internal_q;
   logic out_valid_q;
   logic out_load;
   pnum_t pnum_q;
@@ -134,7 +171,7 @@ module gva_rx_decode
     if (!rst_n) begin
       skid_valid_q <= 1'b0;
     end else begin
-      skid_valid_q <= (skid_valid_q || ctl_rxp_valid) && !in_ready;
+      skid_valid_q <= (skid_valid_q || ctl_rxp_valid) && !ctl_taken;
     end
   end
 
@@ -150,10 +187,49 @@ module gva_rx_decode
     skid_bar_q  <= ctl_rxp_bar;
   end
 
-  // Feed the decode from the skid register first
-  assign in_valid = skid_valid_q || ctl_rxp_valid;
-  assign in_beat  = skid_valid_q ? skid_beat_q : ctl_rxp_beat;
-  assign in_bar   = skid_valid_q ? skid_bar_q : ctl_rxp_bar;
+  // Feed the controller side from the skid register first
+  assign ctl_valid = skid_valid_q || ctl_rxp_valid;
+  assign ctl_beat  = skid_valid_q ? skid_beat_q : ctl_rxp_beat;
+
+  // Admit an engine read only with an NP queue entry of its own kept for it, so that it never
+  // waits in the stages behind and stops the controller traffic there
+  assign copy_admissible = copy_rxp_beat.data[30] || (copy_credit_q != '0);
+  assign copy_reserve = beat_fire && select_copy && !mid_tlp_q && !in_beat.data[30];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_credit_q <= COPY_CREDIT_W'(COPY_ENTRIES);
+    end else if (COPY_INPUT) begin
+      copy_credit_q <= copy_credit_q - COPY_CREDIT_W'(copy_reserve)
+          + COPY_CREDIT_W'(rte_dec_copy_release) + COPY_CREDIT_W'(npq_dec_copy_release);
+    end
+  end
+
+  // Pick a source at each TLP boundary, taking turns when both wait
+  assign pick_copy = COPY_INPUT && copy_rxp_valid && copy_admissible
+      && (!ctl_valid || copy_turn_q);
+  assign select_copy = mid_tlp_q ? source_copy_q : pick_copy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_tlp_q     <= 1'b0;
+      source_copy_q <= 1'b0;
+      copy_turn_q   <= 1'b0;
+    end else if (beat_fire) begin
+      mid_tlp_q <= !in_beat.eop;
+      if (!mid_tlp_q) begin
+        source_copy_q <= select_copy;
+        copy_turn_q   <= !select_copy;
+      end
+    end
+  end
+
+  // An engine request hits the LUT window at its header address
+  assign in_valid = select_copy ? copy_rxp_valid : ctl_valid;
+  assign in_beat = select_copy ? copy_rxp_beat : ctl_beat;
+  assign in_bar = select_copy ? LUT_BAR : (skid_valid_q ? skid_bar_q : ctl_rxp_bar);
+  assign ctl_taken = !select_copy && in_ready;
+  assign rxp_copy_ready = select_copy && in_ready;
 
   // Split the header
   assign header_dw0 = in_beat.data[31:0];
@@ -203,13 +279,22 @@ module gva_rx_decode
   assign payload_limit_dw = LENGTH_FULL_W'(size_code_bytes(ctl_rxp_status.max_payload) >> 2);
   assign read_limit_dw = LENGTH_FULL_W'(size_code_bytes(ctl_rxp_status.max_read_request) >> 2);
   assign page_end_dw = {2'b00, address[11:2]} + {1'b0, length_dw};
-  assign over_payload = with_data && !is_reserved && (length_dw > payload_limit_dw);
-  assign over_read = (is_memory || is_read_lock) && !with_data && (length_dw > read_limit_dw);
+  assign over_payload = with_data && !is_reserved && !select_copy && (length_dw > payload_limit_dw);
+  assign over_read = (is_memory || is_read_lock) && !with_data && !select_copy
+      && (length_dw > read_limit_dw);
   assign crosses_page = (is_memory || is_read_lock) && (page_end_dw > (LENGTH_FULL_W + 1)'(1024));
   assign bad_byte_enables = (is_memory || is_read_lock || is_io || is_config)
       && ((length_dw == LENGTH_FULL_W'(1)) ? (last_be != 4'h0)
                                            : ((first_be == 4'h0) || (last_be == 4'h0)));
-  assign malformed = is_reserved || over_payload || over_read || crosses_page || bad_byte_enables;
+
+  // Hold an engine write to whole DWs inside one record
+  assign record_end_dw = (LENGTH_FULL_W + 1)'(address[RECORD_SHIFT-1:2]) + {1'b0, length_dw};
+  assign record_misfit = select_copy && with_data
+      && ((record_end_dw > (LENGTH_FULL_W + 1)'(RECORD_DW)) || (first_be != 4'hF)
+          || (last_be != ((length_dw == LENGTH_FULL_W'(1)) ? 4'h0 : 4'hF)));
+
+  assign malformed = is_reserved || over_payload || over_read || crosses_page || bad_byte_enables
+      || record_misfit;
 
   // Pick the window and the first verdict
   always_comb begin
@@ -217,7 +302,7 @@ module gva_rx_decode
     verdict = VERDICT_FORWARD;
     if (malformed) begin
       verdict = VERDICT_MALFORMED;
-    end else if (!is_memory && !is_completion) begin
+    end else if (!is_memory && (!is_completion || select_copy)) begin
       verdict = VERDICT_UNSUPPORTED;
     end else if (is_completion) begin
       verdict = VERDICT_FORWARD;
@@ -305,6 +390,7 @@ module gva_rx_decode
     window_q  <= window;
     verdict_q <= verdict;
     stamp_q   <= pnum_q;
+    internal_q <= select_copy;
   end
 
   // Translation reads the header fields from the registered beat itself
@@ -313,6 +399,7 @@ module gva_rx_decode
   assign dec_xlt_window  = window_q;
   assign dec_xlt_verdict = verdict_q;
   assign dec_xlt_pnum    = stamp_q;
+  assign dec_xlt_internal = internal_q;
 
   assign dec_xlt_valid   = out_valid_q;
 
@@ -350,8 +437,9 @@ module gva_rx_decode
       dec_credit_pd_valid <= 1'b0;
       dec_credit_pd_count <= '0;
     end else begin
-      dec_credit_ph_valid <= beat_fire && in_beat.eop && posted_now;
-      dec_credit_pd_valid <= beat_fire && in_beat.eop && posted_now && (pd_count_now != '0);
+      dec_credit_ph_valid <= ctl_taken && in_valid && in_beat.eop && posted_now;
+      dec_credit_pd_valid <= ctl_taken && in_valid && in_beat.eop && posted_now
+          && (pd_count_now != '0);
       dec_credit_pd_count <= pd_count_now;
     end
   end

@@ -3,7 +3,11 @@
 module gva_rx_parse
   import gva_pkg::*;
 #(
-    parameter bit SIDE_IS_HOST = 1'b0
+    parameter bit          SIDE_IS_HOST = 1'b0,
+    // Same name as the package size, so that the formal builds can shrink it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +18,11 @@ module gva_rx_parse
     input  logic           [BAR_W-1:0] ctl_rxp_bar,
     output logic                       rxp_ctl_ready,
     output gva_rx_credit_t             rxp_ctl_credit,
+
+    // Engine requests, side E only
+    input  logic      copy_rxp_valid,
+    input  gva_beat_t copy_rxp_beat,
+    output logic      rxp_copy_ready,
 
     input gva_link_status_t ctl_rxp_status,
     input gva_link_status_t peer_status,
@@ -26,6 +35,7 @@ module gva_rx_parse
     output window_e                        rxp_xlt_window,
     output verdict_e                       rxp_xlt_verdict,
     output pnum_t                          rxp_xlt_pnum,
+    output logic                           rxp_xlt_internal,
     input  logic                           xlt_rxp_ready,
     input  logic                           xlt_rxp_valid,
     input  gva_beat_t                      xlt_rxp_beat,
@@ -39,6 +49,7 @@ module gva_rx_parse
     input  logic      [     SEGMENT_W-1:0] xlt_rxp_segment,
     input  context_t                       xlt_rxp_context,
     input  logic      [RECORD_INDEX_W-1:0] xlt_rxp_record_index,
+    input  logic                           xlt_rxp_internal,
     output logic                           rxp_xlt_ready,
 
     // Posted stream and markers
@@ -74,10 +85,18 @@ module gva_rx_parse
 
     // Counters and error log
     output gva_events_t    rxp_svc_events,
-    output gva_error_log_t rxp_svc_error
+    output gva_error_log_t rxp_svc_error,
+
+    // Refusals of engine requests
+    output logic           rxp_copy_refuse_valid,
+    output logic     [7:0] rxp_copy_refuse_tag,
+    output verdict_e       rxp_copy_refuse_verdict,
+    output logic           rxp_copy_refuse_write
 );
 
   localparam int unsigned NP_QUEUE_DEPTH = 16;
+  localparam bit COPY_INPUT = !SIDE_IS_HOST;
+  localparam int unsigned COPY_QUEUE_DEPTH = COPY_INPUT ? 2 : 0;
 
   logic                          decode_ph_valid;
   logic                          decode_pd_valid;
@@ -89,15 +108,27 @@ module gva_rx_parse
   logic                          route_queue_valid;
   gva_desc_t                     route_queue_desc;
   logic                          queue_route_ready;
+  logic                          queue_route_copy_ready;
+  logic                          route_copy_release;
+  logic                          queue_copy_release;
 
   // Header decode stage
-  gva_rx_decode u_decode (
+  gva_rx_decode #(
+      .COPY_INPUT  (COPY_INPUT),
+      .COPY_ENTRIES(COPY_QUEUE_DEPTH),
+      .RECORD_BYTES(RECORD_BYTES)
+  ) u_decode (
       .clk                (clk),
       .rst_n              (rst_n),
       .ctl_rxp_valid      (ctl_rxp_valid),
       .ctl_rxp_beat       (ctl_rxp_beat),
       .ctl_rxp_bar        (ctl_rxp_bar),
       .rxp_ctl_ready      (rxp_ctl_ready),
+      .copy_rxp_valid     (copy_rxp_valid),
+      .copy_rxp_beat      (copy_rxp_beat),
+      .rxp_copy_ready     (rxp_copy_ready),
+      .rte_dec_copy_release(route_copy_release),
+      .npq_dec_copy_release(queue_copy_release),
       .ctl_rxp_status     (ctl_rxp_status),
       .dec_xlt_valid      (rxp_xlt_valid),
       .dec_xlt_beat       (rxp_xlt_beat),
@@ -106,6 +137,7 @@ module gva_rx_parse
       .dec_xlt_window     (rxp_xlt_window),
       .dec_xlt_verdict    (rxp_xlt_verdict),
       .dec_xlt_pnum       (rxp_xlt_pnum),
+      .dec_xlt_internal   (rxp_xlt_internal),
       .xlt_dec_ready      (xlt_rxp_ready),
       .dec_pnum_next      (rxp_pnum_next),
       .dec_credit_ph_valid(decode_ph_valid),
@@ -131,6 +163,7 @@ module gva_rx_parse
       .xlt_rte_segment     (xlt_rxp_segment),
       .xlt_rte_context     (xlt_rxp_context),
       .xlt_rte_record_index(xlt_rxp_record_index),
+      .xlt_rte_internal    (xlt_rxp_internal),
       .rte_xlt_ready       (rxp_xlt_ready),
       .peer_status         (peer_status),
       .peer_pnum_next      (peer_pnum_next),
@@ -141,6 +174,8 @@ module gva_rx_parse
       .rte_npq_valid       (route_queue_valid),
       .rte_npq_desc        (route_queue_desc),
       .npq_rte_ready       (queue_route_ready),
+      .npq_rte_copy_ready  (queue_route_copy_ready),
+      .rte_dec_copy_release(route_copy_release),
       .rxp_cpl_valid       (rxp_cpl_valid),
       .rxp_cpl_beat        (rxp_cpl_beat),
       .rxp_cpl_desc        (rxp_cpl_desc),
@@ -155,22 +190,29 @@ module gva_rx_parse
       .rte_credit_npd_valid(route_npd_valid),
       .rte_credit_npd_count(route_npd_count),
       .rxp_svc_events      (rxp_svc_events),
-      .rxp_svc_error       (rxp_svc_error)
+      .rxp_svc_error       (rxp_svc_error),
+      .rxp_copy_refuse_valid  (rxp_copy_refuse_valid),
+      .rxp_copy_refuse_tag    (rxp_copy_refuse_tag),
+      .rxp_copy_refuse_verdict(rxp_copy_refuse_verdict),
+      .rxp_copy_refuse_write  (rxp_copy_refuse_write)
   );
 
   // NP ingress queue
   gva_rx_np_queue #(
-      .DEPTH(NP_QUEUE_DEPTH)
+      .DEPTH     (NP_QUEUE_DEPTH),
+      .COPY_DEPTH(COPY_QUEUE_DEPTH)
   ) u_np_queue (
       .clk                 (clk),
       .rst_n               (rst_n),
       .rte_npq_valid       (route_queue_valid),
       .rte_npq_desc        (route_queue_desc),
       .npq_rte_ready       (queue_route_ready),
+      .npq_rte_copy_ready  (queue_route_copy_ready),
       .rxp_npt_valid       (rxp_npt_valid),
       .rxp_npt_desc        (rxp_npt_desc),
       .npt_rxp_ready       (npt_rxp_ready),
-      .npq_credit_nph_valid(queue_nph_valid)
+      .npq_credit_nph_valid(queue_nph_valid),
+      .npq_dec_copy_release(queue_copy_release)
   );
 
   // Merge credit releases

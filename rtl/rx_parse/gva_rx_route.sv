@@ -23,6 +23,7 @@ module gva_rx_route
     input  logic      [     SEGMENT_W-1:0] xlt_rte_segment,
     input  context_t                       xlt_rte_context,
     input  logic      [RECORD_INDEX_W-1:0] xlt_rte_record_index,
+    input  logic                           xlt_rte_internal,
     output logic                           rte_xlt_ready,
 
     // Only bus master enable is used
@@ -41,6 +42,10 @@ module gva_rx_route
     output logic      rte_npq_valid,
     output gva_desc_t rte_npq_desc,
     input  logic      npq_rte_ready,
+    input  logic      npq_rte_copy_ready,
+
+    // Engine read refused
+    output logic rte_dec_copy_release,
 
     // Completions
     output logic          rxp_cpl_valid,
@@ -65,7 +70,13 @@ module gva_rx_route
 
     // Counters and error log
     output gva_events_t    rxp_svc_events,
-    output gva_error_log_t rxp_svc_error
+    output gva_error_log_t rxp_svc_error,
+
+    // Refusals of engine requests
+    output logic           rxp_copy_refuse_valid,
+    output logic     [7:0] rxp_copy_refuse_tag,
+    output verdict_e       rxp_copy_refuse_verdict,
+    output logic           rxp_copy_refuse_write
 );
 
   localparam int unsigned LENGTH_FULL_W = LENGTH_W + 1;
@@ -78,7 +89,8 @@ module gva_rx_route
     ROUTE_REGISTER = 3'd3,
     ROUTE_UR = 3'd4,
     ROUTE_DROP = 3'd5,
-    ROUTE_CPL_DROP = 3'd6
+    ROUTE_CPL_DROP = 3'd6,
+    ROUTE_COPY_REFUSE = 3'd7
   } route_e;
 
   // Register request without its data, which stays in the collection registers
@@ -136,6 +148,9 @@ module gva_rx_route
   logic marker_free;
   logic act_ur;
   logic act_event;
+  logic act_refuse;
+  logic np_room;
+  verdict_e refuse_verdict;
 
   // Register write data
   logic [1:0] first_lane;
@@ -210,7 +225,14 @@ module gva_rx_route
   always_comb begin
     route_sop = ROUTE_DROP;
     event_sop = EVENT_UNSUPPORTED_POSTED;
-    if (xlt_rte_kind == KIND_CPL) begin
+    if (xlt_rte_internal) begin
+      // Engine requests pass only as sealed LUT accesses, and are refused without a UR
+      if ((xlt_rte_verdict == VERDICT_SEALED) && !bus_master_blocked) begin
+        route_sop = posted ? ROUTE_SEAL : ROUTE_NP_QUEUE;
+      end else begin
+        route_sop = posted ? ROUTE_DROP : ROUTE_COPY_REFUSE;
+      end
+    end else if (xlt_rte_kind == KIND_CPL) begin
       if (xlt_rte_verdict == VERDICT_MALFORMED) begin
         route_sop = ROUTE_CPL_DROP;
         event_sop = EVENT_MALFORMED;
@@ -320,6 +342,7 @@ module gva_rx_route
     desc_now.record_index     = xlt_rte_record_index;
     desc_now.pnum             = xlt_rte_pnum;
     desc_now.last             = 1'b1;
+    desc_now.internal         = xlt_rte_internal;
   end
 
   assign first_lane = xlt_rte_address[3:2];
@@ -337,11 +360,15 @@ module gva_rx_route
   assign act_register_data = (route_now == ROUTE_REGISTER) && !xlt_rte_beat.sop;
   assign act_marker = beat_eop && (((route_now == ROUTE_REGISTER) && register_write)
       || (route_now == ROUTE_DROP));
-  assign act_ur = beat_eop && ((route_now == ROUTE_UR)
+  assign act_ur = beat_eop && !xlt_rte_internal && ((route_now == ROUTE_UR)
       || (((route_now == ROUTE_NP_QUEUE) || ((route_now == ROUTE_REGISTER) && !register_write))
           && beat_bad));
-  assign act_event = beat_eop && (beat_bad || (route_now == ROUTE_DROP) || (route_now == ROUTE_UR)
-      || (route_now == ROUTE_CPL_DROP));
+  assign act_event = beat_eop && !xlt_rte_internal && (beat_bad || (route_now == ROUTE_DROP)
+      || (route_now == ROUTE_UR) || (route_now == ROUTE_CPL_DROP));
+
+  // A nullified engine write has already reached the sealing stage, which reports its outcome
+  assign act_refuse = beat_eop && xlt_rte_internal && ((route_now == ROUTE_DROP)
+      || (route_now == ROUTE_COPY_REFUSE) || ((route_now == ROUTE_NP_QUEUE) && beat_bad));
 
   // The register output takes a new request only when empty, which keeps the register pipeline
   // of svc off the RX ready path. The UR queue never fills while the controller keeps within its
@@ -367,7 +394,7 @@ module gva_rx_route
     needs.cpl = (route == ROUTE_CPL);
     needs.np_queue = (route == ROUTE_NP_QUEUE) && beat_eop && !beat_bad;
     needs.svc = (route == ROUTE_REGISTER) && ((beat_eop && !beat_bad) || !first);
-    needs.ur = beat_eop && ((route == ROUTE_UR)
+    needs.ur = beat_eop && !xlt_rte_internal && ((route == ROUTE_UR)
         || (((route == ROUTE_NP_QUEUE) || ((route == ROUTE_REGISTER) && !register_write))
             && beat_bad));
     return needs;
@@ -375,11 +402,14 @@ module gva_rx_route
 
   function automatic logic needs_met(needs_t needs);
     return (!needs.seal || seal_rxp_ready) && (!needs.cpl || cpl_rxp_ready)
-        && (!needs.np_queue || npq_rte_ready) && (!needs.svc || svc_load) && (!needs.ur || ur_load);
+        && (!needs.np_queue || np_room) && (!needs.svc || svc_load) && (!needs.ur || ur_load);
   endfunction
 
   needs_t needs_sop;
   needs_t needs_held;
+
+  // Engine reads take entries of their own
+  assign np_room = xlt_rte_internal ? npq_rte_copy_ready : npq_rte_ready;
 
   // Evaluate in always_comb, which also wakes on the signals that the functions read beside
   // their arguments, where a continuous assignment would not
@@ -439,10 +469,11 @@ module gva_rx_route
     rxp_seal_beat = xlt_rte_beat;
     rxp_seal_desc = desc_now;
     if (!act_seal_beat) begin
-      rxp_seal_beat.sop     = 1'b1;
-      rxp_seal_beat.eop     = 1'b1;
-      rxp_seal_beat.nullify = 1'b0;
-      rxp_seal_desc.marker  = 1'b1;
+      rxp_seal_beat.sop      = 1'b1;
+      rxp_seal_beat.eop      = 1'b1;
+      rxp_seal_beat.nullify  = 1'b0;
+      rxp_seal_desc.marker   = 1'b1;
+      rxp_seal_desc.internal = 1'b0;
     end
   end
 
@@ -643,6 +674,35 @@ module gva_rx_route
         rxp_svc_events[beat_bad?EVENT_MALFORMED : event_now] <= 1'b1;
         error_valid_q <= 1'b1;
         error_cause_q <= beat_bad ? 4'(EVENT_MALFORMED) : 4'(event_now);
+      end
+    end
+  end
+
+  // Report a refused engine request with its tag
+  always_comb begin
+    if (beat_bad) begin
+      refuse_verdict = VERDICT_MALFORMED;
+    end else if ((xlt_rte_verdict == VERDICT_SEALED) || (xlt_rte_verdict == VERDICT_FORWARD)) begin
+      refuse_verdict = VERDICT_UNSUPPORTED;
+    end else begin
+      refuse_verdict = xlt_rte_verdict;
+    end
+  end
+
+  assign rte_dec_copy_release = beat_fire && act_refuse && !header_dw0[30];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxp_copy_refuse_valid   <= 1'b0;
+      rxp_copy_refuse_tag     <= '0;
+      rxp_copy_refuse_verdict <= VERDICT_FORWARD;
+      rxp_copy_refuse_write   <= 1'b0;
+    end else begin
+      rxp_copy_refuse_valid <= beat_fire && act_refuse;
+      if (beat_fire && act_refuse) begin
+        rxp_copy_refuse_tag     <= desc_now.hdr.tag;
+        rxp_copy_refuse_verdict <= refuse_verdict;
+        rxp_copy_refuse_write   <= (xlt_rte_kind == KIND_MWR);
       end
     end
   end

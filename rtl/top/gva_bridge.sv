@@ -323,6 +323,12 @@ module gva_bridge
       .ctl_rxp_bar(ectl_brg_rx_bar),
       .rxp_ctl_ready(rxp_enclave_ctl_ready),
       .rxp_ctl_credit(rxp_enclave_ctl_credit),
+      .copy_rxp_valid(1'b0),
+      .copy_rxp_beat('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rxp_copy_ready(),
+      .rxp_xlt_internal(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .ctl_rxp_status(ectl_brg_status),
       .peer_status(hctl_brg_status),
       .rxp_xlt_valid(rxp_enclave_xlt_valid),
@@ -345,6 +351,7 @@ module gva_bridge
       .xlt_rxp_segment(xlt_enclave_rxp_segment),
       .xlt_rxp_context(xlt_enclave_rxp_context),
       .xlt_rxp_record_index(xlt_enclave_rxp_record_index),
+      .xlt_rxp_internal(1'b0),
       .rxp_xlt_ready(rxp_enclave_xlt_ready),
       .rxp_seal_valid(rxp_enclave_seal_valid),
       .rxp_seal_beat(rxp_enclave_seal_beat),
@@ -366,7 +373,13 @@ module gva_bridge
       .rxp_pnum_next(rxp_enclave_pnum_next),
       .peer_pnum_next(rxp_host_pnum_next),
       .rxp_svc_events(rxp_enclave_svc_events),
-      .rxp_svc_error(rxp_enclave_svc_error)
+      .rxp_svc_error(rxp_enclave_svc_error),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rxp_copy_refuse_valid(),
+      .rxp_copy_refuse_tag(),
+      .rxp_copy_refuse_verdict(),
+      .rxp_copy_refuse_write()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   gva_xlate #(
@@ -382,6 +395,7 @@ module gva_bridge
       .rxp_xlt_window(rxp_enclave_xlt_window),
       .rxp_xlt_verdict(rxp_enclave_xlt_verdict),
       .rxp_xlt_pnum(rxp_enclave_xlt_pnum),
+      .rxp_xlt_internal(1'b0),
       .xlt_rxp_ready(xlt_enclave_rxp_ready),
       .xlt_rxp_valid(xlt_enclave_rxp_valid),
       .xlt_rxp_beat(xlt_enclave_rxp_beat),
@@ -395,6 +409,9 @@ module gva_bridge
       .xlt_rxp_segment(xlt_enclave_rxp_segment),
       .xlt_rxp_context(xlt_enclave_rxp_context),
       .xlt_rxp_record_index(xlt_enclave_rxp_record_index),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .xlt_rxp_internal(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .rxp_xlt_ready(rxp_enclave_xlt_ready),
       .svc_xlt_cfg(svc_xlt_enclave_cfg),
       .svc_xlt_table_valid(svc_xlt_enclave_table_valid),
@@ -420,6 +437,12 @@ module gva_bridge
       .ctl_rxp_bar(hctl_brg_rx_bar),
       .rxp_ctl_ready(rxp_host_ctl_ready),
       .rxp_ctl_credit(rxp_host_ctl_credit),
+      .copy_rxp_valid(1'b0),
+      .copy_rxp_beat('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rxp_copy_ready(),
+      .rxp_xlt_internal(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .ctl_rxp_status(hctl_brg_status),
       .peer_status(ectl_brg_status),
       .rxp_xlt_valid(rxp_host_xlt_valid),
@@ -442,6 +465,7 @@ module gva_bridge
       .xlt_rxp_segment(xlt_host_rxp_segment),
       .xlt_rxp_context(xlt_host_rxp_context),
       .xlt_rxp_record_index(xlt_host_rxp_record_index),
+      .xlt_rxp_internal(1'b0),
       .rxp_xlt_ready(rxp_host_xlt_ready),
       .rxp_seal_valid(rxp_host_seal_valid),
       .rxp_seal_beat(rxp_host_seal_beat),
@@ -463,7 +487,13 @@ module gva_bridge
       .rxp_pnum_next(rxp_host_pnum_next),
       .peer_pnum_next(rxp_enclave_pnum_next),
       .rxp_svc_events(rxp_host_svc_events),
-      .rxp_svc_error(rxp_host_svc_error)
+      .rxp_svc_error(rxp_host_svc_error),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rxp_copy_refuse_valid(),
+      .rxp_copy_refuse_tag(),
+      .rxp_copy_refuse_verdict(),
+      .rxp_copy_refuse_write()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   gva_xlate #(
@@ -479,6 +509,7 @@ module gva_bridge
       .rxp_xlt_window(rxp_host_xlt_window),
       .rxp_xlt_verdict(rxp_host_xlt_verdict),
       .rxp_xlt_pnum(rxp_host_xlt_pnum),
+      .rxp_xlt_internal(1'b0),
       .xlt_rxp_ready(xlt_host_rxp_ready),
       .xlt_rxp_valid(xlt_host_rxp_valid),
       .xlt_rxp_beat(xlt_host_rxp_beat),
@@ -492,6 +523,9 @@ module gva_bridge
       .xlt_rxp_segment(xlt_host_rxp_segment),
       .xlt_rxp_context(xlt_host_rxp_context),
       .xlt_rxp_record_index(xlt_host_rxp_record_index),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .xlt_rxp_internal(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .rxp_xlt_ready(rxp_host_xlt_ready),
       .svc_xlt_cfg(svc_xlt_host_cfg),
       .svc_xlt_table_valid(svc_xlt_host_table_valid),

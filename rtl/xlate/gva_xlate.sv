@@ -20,6 +20,7 @@ module gva_xlate
     input  window_e               rxp_xlt_window,
     input  verdict_e              rxp_xlt_verdict,
     input  pnum_t                 rxp_xlt_pnum,
+    input  logic                  rxp_xlt_internal,
     output logic                  xlt_rxp_ready,
 
     // Translated stream back to the parser, with its fields held for every beat of a TLP
@@ -35,6 +36,7 @@ module gva_xlate
     output logic      [     SEGMENT_W-1:0] xlt_rxp_segment,
     output context_t                       xlt_rxp_context,
     output logic      [RECORD_INDEX_W-1:0] xlt_rxp_record_index,
+    output logic                           xlt_rxp_internal,
     input  logic                           rxp_xlt_ready,
 
     // The metadata region is used by the sealed path only
@@ -84,6 +86,7 @@ module gva_xlate
   window_e                                x1_window_q;
   verdict_e                               x1_verdict_q;
   pnum_t                                  x1_pnum_q;
+  logic                                   x1_internal_q;
   logic              [      OFFSET_W-1:0] x1_offset_q;
   logic              [     SEGMENT_W-1:0] x1_segment;
   logic              [     SEGMENT_W-1:0] x1_aperture_segment;
@@ -235,8 +238,9 @@ module gva_xlate
     x1_bar_q     <= rxp_xlt_bar;
     x1_window_q  <= rxp_xlt_window;
     x1_verdict_q <= rxp_xlt_verdict;
-    x1_pnum_q    <= rxp_xlt_pnum;
-    x1_offset_q  <= in_offset_field;
+    x1_pnum_q     <= rxp_xlt_pnum;
+    x1_internal_q <= rxp_xlt_internal;
+    x1_offset_q   <= in_offset_field;
   end
 
   assign x1_address = header_address(x1_beat_q.data);
@@ -247,13 +251,14 @@ module gva_xlate
   assign x1_aperture_segment = x1_offset_q[SEGMENT_W-1:0];
   assign x1_control_index = x1_upper ? x1_aperture_segment : x1_segment;
 
-  // Check the requester against every entry, whose enables are only set while it is valid
+  // Check the requester against every entry, whose enables are only set while it is valid. An
+  // engine request carries no requester of its own and skips the check.
   assign x1_write = (x1_kind_q == KIND_MWR);
   assign x1_checked = x1_beat_q.sop && (x1_verdict_q == VERDICT_FORWARD)
       && ((x1_window_q == WIN_DIRECT0) || (x1_window_q == WIN_DIRECT1) || (x1_window_q == WIN_LUT));
 
   always_comb begin
-    x1_admitted = !svc_xlt_cfg.requester_check;
+    x1_admitted = !svc_xlt_cfg.requester_check || x1_internal_q;
     for (int index = 0; index < NUM_REQUESTERS; index++) begin
       if ((requester[index].requester_id == x1_requester_id)
           && (x1_write ? requester[index].write_enable : requester[index].read_enable)) begin
@@ -324,7 +329,7 @@ module gva_xlate
           end
           if (!svc_xlt_cfg.lut_enable) begin
             x1_verdict = VERDICT_WINDOW_MISS;
-          end else if (x1_upper && (!SIDE_IS_HOST || !x1_write)) begin
+          end else if (x1_upper && (!SIDE_IS_HOST || !x1_write || x1_internal_q)) begin
             x1_verdict = VERDICT_WINDOW_MISS;
           end else if (!x1_admitted) begin
             x1_verdict = VERDICT_REQUESTER_DENIED;
@@ -336,6 +341,8 @@ module gva_xlate
             x1_verdict = VERDICT_ACCESS_DENIED;
           end else if (table_control.sealed) begin
             x1_verdict = VERDICT_SEALED;
+          end else if (x1_internal_q) begin
+            x1_verdict = VERDICT_NOT_SEALED;
           end
         end
       endcase
@@ -382,6 +389,7 @@ module gva_xlate
     xlt_rxp_sealed       <= x1_sealed;
     xlt_rxp_context      <= x1_context;
     xlt_rxp_record_index <= x1_record_index;
+    xlt_rxp_internal     <= x1_internal_q;
   end
 
   assign xlt_rxp_valid = x2_valid_q;
