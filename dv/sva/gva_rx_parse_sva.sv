@@ -383,9 +383,6 @@ module gva_rx_decode_sva
     input logic      rxp_ctl_ready,
     input logic      skid_valid_q,
     input gva_beat_t skid_beat_q,
-    input logic      in_valid,
-    input gva_beat_t in_beat,
-    input logic      in_ready,
     input logic      copy_rxp_valid,
     input gva_beat_t copy_rxp_beat,
     input logic      rxp_copy_ready,
@@ -406,13 +403,14 @@ module gva_rx_decode_sva
 
   // A beat taken while the decode stalls is held, unchanged, until the decode takes it
   a_stall_held :
-  assert property (ctl_rxp_valid && rxp_ctl_ready && !in_ready
+  assert property (ctl_rxp_valid && rxp_ctl_ready && !ctl_taken
                    |=> skid_valid_q && (skid_beat_q == $past(ctl_rxp_beat)));
-  a_skid_stable : assert property (skid_valid_q && !in_ready |=> skid_valid_q && $stable(skid_beat_q));
-  a_skid_first : assert property (skid_valid_q |-> in_valid && (in_beat == skid_beat_q));
-  a_skid_drains : assert property (skid_valid_q && in_ready |=> !skid_valid_q);
+  a_skid_stable :
+  assert property (skid_valid_q && !ctl_taken |=> skid_valid_q && $stable(skid_beat_q));
+  a_skid_first : assert property (skid_valid_q |-> ctl_valid && (ctl_beat == skid_beat_q));
+  a_skid_drains : assert property (skid_valid_q && ctl_taken |=> !skid_valid_q);
 
-  c_skid_stall : cover property (ctl_rxp_valid && rxp_ctl_ready && !in_ready);
+  c_skid_stall : cover property (ctl_rxp_valid && rxp_ctl_ready && !ctl_taken);
 
   // Track the TLP open on each source
   logic copy_fire;

@@ -17,6 +17,15 @@ module tb_gva_rx_xlate;
   gva_link_status_t ctl_status;
   gva_link_status_t peer_status;
 
+  // Engine requests
+  logic copy_rxp_valid;
+  gva_beat_t copy_rxp_beat;
+  logic rxp_copy_ready;
+  logic rxp_copy_refuse_valid;
+  logic [7:0] rxp_copy_refuse_tag;
+  verdict_e rxp_copy_refuse_verdict;
+  logic rxp_copy_refuse_write;
+
   // Parser and translation link
   logic rxp_xlt_valid;
   gva_beat_t rxp_xlt_beat;
@@ -25,6 +34,7 @@ module tb_gva_rx_xlate;
   window_e rxp_xlt_window;
   verdict_e rxp_xlt_verdict;
   pnum_t rxp_xlt_pnum;
+  logic rxp_xlt_internal;
   logic xlt_rxp_ready;
   logic xlt_rxp_valid;
   gva_beat_t xlt_rxp_beat;
@@ -38,6 +48,7 @@ module tb_gva_rx_xlate;
   logic [SEGMENT_W-1:0] xlt_rxp_segment;
   context_t xlt_rxp_context;
   logic [RECORD_INDEX_W-1:0] xlt_rxp_record_index;
+  logic xlt_rxp_internal;
   logic rxp_xlt_ready;
 
   // Sinks
@@ -98,6 +109,16 @@ module tb_gva_rx_xlate;
   int sop_in_cycles[$];
   bit random_stall;
 
+  // Engine refusal reports
+  typedef struct packed {
+    logic [7:0] tag;
+    verdict_e   verdict;
+    logic       write;
+  } refusal_t;
+
+  refusal_t refusals[$];
+  int copy_sops_taken;
+
   gva_rx_parse u_rx_parse (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -106,6 +127,9 @@ module tb_gva_rx_xlate;
       .ctl_rxp_bar         (ctl_rxp_bar),
       .rxp_ctl_ready       (rxp_ctl_ready),
       .rxp_ctl_credit      (rxp_ctl_credit),
+      .copy_rxp_valid      (copy_rxp_valid),
+      .copy_rxp_beat       (copy_rxp_beat),
+      .rxp_copy_ready      (rxp_copy_ready),
       .ctl_rxp_status      (ctl_status),
       .peer_status         (peer_status),
       .rxp_xlt_valid       (rxp_xlt_valid),
@@ -115,6 +139,7 @@ module tb_gva_rx_xlate;
       .rxp_xlt_window      (rxp_xlt_window),
       .rxp_xlt_verdict     (rxp_xlt_verdict),
       .rxp_xlt_pnum        (rxp_xlt_pnum),
+      .rxp_xlt_internal    (rxp_xlt_internal),
       .xlt_rxp_ready       (xlt_rxp_ready),
       .xlt_rxp_valid       (xlt_rxp_valid),
       .xlt_rxp_beat        (xlt_rxp_beat),
@@ -128,6 +153,7 @@ module tb_gva_rx_xlate;
       .xlt_rxp_segment     (xlt_rxp_segment),
       .xlt_rxp_context     (xlt_rxp_context),
       .xlt_rxp_record_index(xlt_rxp_record_index),
+      .xlt_rxp_internal    (xlt_rxp_internal),
       .rxp_xlt_ready       (rxp_xlt_ready),
       .rxp_seal_valid      (rxp_seal_valid),
       .rxp_seal_beat       (rxp_seal_beat),
@@ -149,7 +175,11 @@ module tb_gva_rx_xlate;
       .rxp_pnum_next       (rxp_pnum_next),
       .peer_pnum_next      (peer_pnum_next),
       .rxp_svc_events      (rxp_svc_events),
-      .rxp_svc_error       (rxp_svc_error)
+      .rxp_svc_error       (rxp_svc_error),
+      .rxp_copy_refuse_valid  (rxp_copy_refuse_valid),
+      .rxp_copy_refuse_tag    (rxp_copy_refuse_tag),
+      .rxp_copy_refuse_verdict(rxp_copy_refuse_verdict),
+      .rxp_copy_refuse_write  (rxp_copy_refuse_write)
   );
 
   gva_xlate #(
@@ -164,6 +194,7 @@ module tb_gva_rx_xlate;
       .rxp_xlt_window         (rxp_xlt_window),
       .rxp_xlt_verdict        (rxp_xlt_verdict),
       .rxp_xlt_pnum           (rxp_xlt_pnum),
+      .rxp_xlt_internal       (rxp_xlt_internal),
       .xlt_rxp_ready          (xlt_rxp_ready),
       .xlt_rxp_valid          (xlt_rxp_valid),
       .xlt_rxp_beat           (xlt_rxp_beat),
@@ -177,6 +208,7 @@ module tb_gva_rx_xlate;
       .xlt_rxp_segment        (xlt_rxp_segment),
       .xlt_rxp_context        (xlt_rxp_context),
       .xlt_rxp_record_index   (xlt_rxp_record_index),
+      .xlt_rxp_internal       (xlt_rxp_internal),
       .rxp_xlt_ready          (rxp_xlt_ready),
       .svc_xlt_cfg            (cfg),
       .svc_xlt_table_valid    (table_valid),
@@ -206,12 +238,14 @@ module tb_gva_rx_xlate;
 
   // Record handshakes at the edge; stimulus changes on the falling edge
   logic rx_taken_q;
+  logic copy_taken_q;
   logic table_taken_q;
   logic table_rsp_q;
   logic [31:0] table_rdata_q;
 
   always @(posedge clk) begin
     rx_taken_q <= ctl_rxp_valid && rxp_ctl_ready;
+    copy_taken_q <= copy_rxp_valid && rxp_copy_ready;
     table_taken_q <= table_valid && table_ready;
     table_rsp_q <= table_rsp_valid;
     table_rdata_q <= table_rdata;
@@ -244,11 +278,19 @@ module tb_gva_rx_xlate;
         if (rxp_svc_events[index]) event_counts[index]++;
       end
       if (rxp_svc_error.valid) last_error = rxp_svc_error;
+      if (rxp_copy_refuse_valid) begin
+        refusals.push_back('{
+            tag: rxp_copy_refuse_tag,
+            verdict: rxp_copy_refuse_verdict,
+            write: rxp_copy_refuse_write
+        });
+      end
       if (rxp_ctl_credit.ph_valid) ph_released += int'(rxp_ctl_credit.ph_count);
       if (rxp_ctl_credit.pd_valid) pd_released += int'(rxp_ctl_credit.pd_count);
       if (rxp_ctl_credit.nph_valid) nph_released += int'(rxp_ctl_credit.nph_count);
       if (rxp_ctl_credit.npd_valid) npd_released += int'(rxp_ctl_credit.npd_count);
       if (ctl_rxp_valid && rxp_ctl_ready && ctl_rxp_beat.sop) sop_in_cycles.push_back(cycle);
+      if (copy_rxp_valid && rxp_copy_ready && copy_rxp_beat.sop) copy_sops_taken++;
     end
   end
 
@@ -331,6 +373,55 @@ module tb_gva_rx_xlate;
     end
   endtask
 
+  // Send one engine beat, kept valid from the first beat to the last
+  task automatic send_copy_beat(input logic [127:0] data, input bit sop, input bit eop);
+    copy_rxp_valid = 1'b1;
+    copy_rxp_beat.data = data;
+    copy_rxp_beat.sop = sop;
+    copy_rxp_beat.eop = eop;
+    copy_rxp_beat.nullify = 1'b0;
+    do @(negedge clk); while (!copy_taken_q);
+    if (eop) copy_rxp_valid = 1'b0;
+  endtask
+
+  // Send an engine TLP with its payload from lane 0
+  task automatic send_copy_tlp(input logic [127:0] header, input int payload_dw);
+    int beats;
+    logic [127:0] data;
+    beats = (payload_dw + 3) / 4;
+    send_copy_beat(header, 1'b1, beats == 0);
+    for (int beat = 0; beat < beats; beat++) begin
+      data = '0;
+      for (int dw = 0; dw < 4; dw++) begin
+        if (beat * 4 + dw < payload_dw) data[32*dw+:32] = 32'hC000_0000 + 32'(beat * 4 + dw);
+      end
+      send_copy_beat(data, 1'b0, beat == beats - 1);
+    end
+  endtask
+
+  // Engine headers carry the window offset as address and requester 0
+  function automatic logic [127:0] copy_mwr(input logic [63:0] offset, input int length_dw,
+                                            input logic [7:0] tag, input logic [3:0] first_be,
+                                            input logic [3:0] last_be);
+    logic [31:0] dw0;
+    dw0 = {8'h60, 14'd0, 10'(length_dw)};
+    return {offset[31:2], 2'b00, offset[63:32], 16'h0000, tag, last_be, first_be, dw0};
+  endfunction
+
+  function automatic logic [127:0] copy_mrd(input logic [63:0] offset, input int length_dw,
+                                            input logic [7:0] tag);
+    logic [31:0] dw0;
+    dw0 = {8'h20, 14'd0, 10'(length_dw)};
+    return {offset[31:2], 2'b00, offset[63:32], 16'h0000, tag, 4'hF, 4'hF, dw0};
+  endfunction
+
+  function automatic int events_total();
+    int total;
+    total = 0;
+    for (int index = 0; index < NUM_EVENTS; index++) total += event_counts[index];
+    return total;
+  endfunction
+
   // Build request headers
   function automatic logic [127:0] mwr32(input logic [31:0] address, input int length_dw,
                                          input logic [3:0] first_be, input logic [3:0] last_be);
@@ -399,6 +490,9 @@ module tb_gva_rx_xlate;
     random_stall = 1'b0;
     rst_n = 1'b0;
     ctl_rxp_valid = 1'b0;
+    copy_rxp_valid = 1'b0;
+    copy_rxp_beat = '0;
+    copy_sops_taken = 0;
     ctl_rxp_beat = '0;
     ctl_rxp_bar = '0;
     npt_rxp_ready = 1'b1;
@@ -721,6 +815,262 @@ module tb_gva_rx_xlate;
     check(ur_cycles.size() == 16 && ur_cycles[15] - ur_cycles[0] == 15,
           "UR completions leave back to back");
     check(nph_released == nph_count + 16, "NPH released as each UR completion leaves");
+
+    // Engine requests
+    begin : engine_requests
+      refusal_t expected_refusals[$];
+      logic [7:0] expected_tags[$];
+      int events_before;
+      int pd_count;
+      int sop_index;
+      int copy_count;
+      int ctl_count;
+      gva_error_log_t error_before;
+      gva_desc_t sops[$];
+      localparam logic [63:0] SEALED_BASE = 64'h0000_0042_1111_0000;
+
+      // Program sealed segments, with the requester check on, since engine requests skip it
+      $display("tb_gva_rx_xlate: engine spill writes to a sealed segment");
+      table_write(TABLE_SEGMENT_CTL, 6, 32'h0000_020F);
+      table_write(TABLE_SEGMENT_BASE_LO, 6, SEALED_BASE[31:0]);
+      table_write(TABLE_SEGMENT_BASE_HI, 6, SEALED_BASE[63:32]);
+      table_write(TABLE_SEGMENT_CTL, 7, 32'h0000_0107);
+      table_write(TABLE_SEGMENT_CTL, 10, 32'h0000_010B);
+      table_write(TABLE_REQUESTER, 3, 32'h0003_0100);
+      @(negedge clk);
+      cfg.requester_check = 1'b1;
+      seal_beats.delete();
+      seal_descs.delete();
+      seal_cycles.delete();
+      ph_count = ph_released;
+      pd_count = pd_released;
+      events_before = events_total();
+      pnum_expected = int'(rxp_pnum_next);
+      send_copy_tlp(copy_mwr(64'h0000_C000, 64, 8'h81, 4'hF, 4'hF), 64);
+      send_copy_tlp(copy_mwr(64'h0000_C100, 64, 8'h82, 4'hF, 4'hF), 64);
+      idle(10);
+      check(seal_beats.size() == 34, $sformatf("two spill writes give %0d of 34 posted beats",
+                                               seal_beats.size()));
+      if (seal_beats.size() == 34) begin
+        desc = seal_descs[0];
+        check(desc.internal && !desc.marker && desc.sealed && desc.verdict == VERDICT_SEALED,
+              "spill write passes as a sealed engine write");
+        check(desc.segment == 6'd6 && desc.context_id == 4'd2 && desc.window == WIN_LUT,
+              "spill write segment, context and window");
+        check(desc.hdr.address == 62'(SEALED_BASE >> 2) && desc.record_index == 32'h0000_00C0,
+              "spill write address and record index");
+        check(desc.hdr.tag == 8'h81 && desc.pnum == 12'(pnum_expected) && desc.last,
+              "spill write keeps its tag and takes the next number");
+        check(seal_descs[17].internal && seal_descs[17].hdr.tag == 8'h82
+              && seal_descs[17].pnum == 12'(pnum_expected + 1)
+              && seal_descs[17].record_index == 32'h0000_00C1, "second spill write numbered next");
+        check(seal_beats[1].data[31:0] == 32'hC000_0000 && seal_beats[16].eop
+              && !seal_beats[16].nullify, "spill payload passes whole");
+      end
+      check(int'(rxp_pnum_next) == pnum_expected + 2, "spill writes are numbered");
+      check(ph_released == ph_count && pd_released == pd_count, "no credit returned for spills");
+      check(events_total() == events_before && refusals.size() == 0, "spill writes not counted");
+
+      // Controller and engine writes offered together take turns at TLP boundaries
+      $display("tb_gva_rx_xlate: engine and controller writes merged in turn");
+      seal_beats.delete();
+      seal_descs.delete();
+      random_stall  = 1'b1;
+      pnum_expected = int'(rxp_pnum_next);
+      ph_count      = ph_released;
+      pd_count      = pd_released;
+      fork
+        for (int index = 0; index < 3; index++) begin
+          send_tlp(mwr32(32'hF001_3000 + 32'(index * 64), 16, 4'hF, 4'hF), 3'd1, 0, 16);
+        end
+        for (int index = 0; index < 3; index++) begin
+          send_copy_tlp(copy_mwr(64'h0000_C200 + 64'(index * 256), 64, 8'(8'h83 + index), 4'hF,
+                                 4'hF), 64);
+        end
+      join
+      idle(60);
+      random_stall = 1'b0;
+      idle(4);
+      sops.delete();
+      for (int index = 0; index < seal_descs.size(); index++) begin
+        if (seal_beats[index].sop) sops.push_back(seal_descs[index]);
+      end
+      check(sops.size() == 6, $sformatf("%0d of 6 merged writes leave", sops.size()));
+      copy_count = 0;
+      ctl_count  = 0;
+      for (int index = 0; index < sops.size(); index++) begin
+        check(sops[index].pnum == 12'(pnum_expected + index), $sformatf(
+              "merged write %0d numbered in order", index));
+        if (index > 0) begin
+          check(sops[index].internal != sops[index-1].internal, $sformatf(
+                "merged write %0d from the other source", index));
+        end
+        if (sops[index].internal) begin
+          check(sops[index].hdr.tag == 8'(8'h83 + copy_count), "engine writes keep their order");
+          copy_count++;
+        end else begin
+          check(sops[index].hdr.address == 62'(64'h0000_00AB_CDE1_3000 >> 2) + 62'(ctl_count * 16),
+                "controller writes keep their order");
+          ctl_count++;
+        end
+      end
+      check(ph_released == ph_count + 3 && pd_released == pd_count + 12,
+            "credits returned for the controller writes only");
+
+      // Every refusal is reported with its tag, and a refused write retires its number
+      $display("tb_gva_rx_xlate: engine refusals");
+      seal_beats.delete();
+      seal_descs.delete();
+      refusals.delete();
+      npt_descs.delete();
+      ur_count = ur_cpls.size();
+      events_before = events_total();
+      error_before = last_error;
+      ph_count = ph_released;
+      pd_count = pd_released;
+      nph_count = nph_released;
+      npd_count = npd_released;
+      pnum_expected = int'(rxp_pnum_next);
+      send_copy_tlp(copy_mwr(64'h0000_A000, 64, 8'h90, 4'hF, 4'hF), 64);
+      expected_refusals.push_back('{tag: 8'h90, verdict: VERDICT_NOT_SEALED, write: 1'b1});
+      send_copy_tlp(copy_mwr(64'h0001_2000, 64, 8'h91, 4'hF, 4'hF), 64);
+      expected_refusals.push_back('{tag: 8'h91, verdict: VERDICT_SEGMENT_MISS, write: 1'b1});
+      send_copy_tlp(copy_mwr(64'h0000_E000, 64, 8'h92, 4'hF, 4'hF), 64);
+      expected_refusals.push_back('{tag: 8'h92, verdict: VERDICT_ACCESS_DENIED, write: 1'b1});
+      send_copy_tlp(copy_mwr(64'h0008_0000, 64, 8'h93, 4'hF, 4'hF), 64);
+      expected_refusals.push_back('{tag: 8'h93, verdict: VERDICT_WINDOW_MISS, write: 1'b1});
+      send_copy_tlp(copy_mwr(64'h0000_C080, 64, 8'h94, 4'hF, 4'hF), 64);
+      expected_refusals.push_back('{tag: 8'h94, verdict: VERDICT_MALFORMED, write: 1'b1});
+      send_copy_tlp(copy_mwr(64'h0000_C000, 4, 8'h95, 4'h7, 4'hF), 4);
+      expected_refusals.push_back('{tag: 8'h95, verdict: VERDICT_MALFORMED, write: 1'b1});
+      send_copy_tlp(copy_mwr(64'h0000_C000, 128, 8'h96, 4'hF, 4'hF), 128);
+      expected_refusals.push_back('{tag: 8'h96, verdict: VERDICT_MALFORMED, write: 1'b1});
+      send_copy_tlp({96'd0, 8'h30, 14'd0, 10'd0} | (128'h99 << 40), 0);
+      expected_refusals.push_back('{tag: 8'h99, verdict: VERDICT_UNSUPPORTED, write: 1'b0});
+      send_copy_tlp(copy_mrd(64'h0001_4000, 16, 8'h9A), 0);
+      expected_refusals.push_back('{tag: 8'h9A, verdict: VERDICT_ACCESS_DENIED, write: 1'b0});
+      send_copy_tlp(copy_mrd(64'h0000_A000, 16, 8'h9B), 0);
+      expected_refusals.push_back('{tag: 8'h9B, verdict: VERDICT_NOT_SEALED, write: 1'b0});
+      send_copy_tlp(copy_mrd(64'h0008_0040, 16, 8'h9C), 0);
+      expected_refusals.push_back('{tag: 8'h9C, verdict: VERDICT_WINDOW_MISS, write: 1'b0});
+      send_copy_tlp(copy_mrd(64'h0001_2000, 16, 8'h9D), 0);
+      expected_refusals.push_back('{tag: 8'h9D, verdict: VERDICT_SEGMENT_MISS, write: 1'b0});
+      idle(6);
+      cfg.lut_enable = 1'b0;
+      send_copy_tlp(copy_mwr(64'h0000_C000, 64, 8'h9E, 4'hF, 4'hF), 64);
+      expected_refusals.push_back('{tag: 8'h9E, verdict: VERDICT_WINDOW_MISS, write: 1'b1});
+      idle(6);
+      cfg.lut_enable = 1'b1;
+      peer_status.bus_master_enable = 1'b0;
+      idle(2);
+      send_copy_tlp(copy_mwr(64'h0000_C000, 64, 8'h9F, 4'hF, 4'hF), 64);
+      expected_refusals.push_back('{tag: 8'h9F, verdict: VERDICT_UNSUPPORTED, write: 1'b1});
+      send_copy_tlp(copy_mrd(64'h0000_C000, 16, 8'hA0), 0);
+      expected_refusals.push_back('{tag: 8'hA0, verdict: VERDICT_UNSUPPORTED, write: 1'b0});
+      idle(6);
+      peer_status.bus_master_enable = 1'b1;
+      idle(10);
+      check(refusals.size() == expected_refusals.size(), $sformatf(
+            "%0d of %0d refusals reported", refusals.size(), expected_refusals.size()));
+      for (int index = 0; index < expected_refusals.size(); index++) begin
+        if (index < refusals.size()) begin
+          check(refusals[index] == expected_refusals[index], $sformatf(
+                "refusal of tag %h: got tag %h verdict %0d write %0b",
+                expected_refusals[index].tag, refusals[index].tag, refusals[index].verdict,
+                refusals[index].write));
+        end
+      end
+      check(seal_descs.size() == 10, $sformatf("%0d of 10 refused posted TLPs leave markers",
+                                               seal_descs.size()));
+      for (int index = 0; index < seal_descs.size(); index++) begin
+        check(seal_beats[index].sop && seal_beats[index].eop && seal_descs[index].marker
+              && !seal_descs[index].internal && seal_descs[index].pnum == 12'(pnum_expected + index),
+              $sformatf("refused posted TLP %0d retires its number with a marker", index));
+      end
+      check(npt_descs.size() == 0 && ur_cpls.size() == ur_count, "no read and no UR for refusals");
+      check(events_total() == events_before && last_error == error_before,
+            "refusals neither counted nor logged");
+      check(ph_released == ph_count && pd_released == pd_count && nph_released == nph_count
+            && npd_released == npd_count, "no credit returned for refusals");
+
+      // At max payload 128 the record size still bounds engine writes
+      $display("tb_gva_rx_xlate: record size check at max payload 128");
+      seal_beats.delete();
+      seal_descs.delete();
+      refusals.delete();
+      malformed_count = event_counts[EVENT_MALFORMED];
+      ctl_status.max_payload = SIZE_128;
+      idle(2);
+      send_copy_tlp(copy_mwr(64'h0000_C300, 64, 8'hA1, 4'hF, 4'hF), 64);
+      send_tlp(mwr32(32'hF001_4000, 64, 4'hF, 4'hF), 3'd1, 0, 64);
+      send_copy_tlp(copy_mwr(64'h0000_C480, 32, 8'hA2, 4'hF, 4'hF), 32);
+      idle(10);
+      check(seal_descs.size() == 17 + 1 + 9, $sformatf("%0d of 27 posted transfers",
+                                                       seal_descs.size()));
+      if (seal_descs.size() == 27) begin
+        check(seal_descs[0].internal && !seal_descs[0].marker && seal_descs[0].hdr.tag == 8'hA1,
+              "256-byte spill write passes at max payload 128");
+        check(seal_descs[17].marker && !seal_descs[17].internal,
+              "256-byte controller write refused at max payload 128");
+        check(seal_descs[18].internal && !seal_descs[18].marker && seal_descs[18].hdr.tag == 8'hA2
+              && seal_descs[18].record_index == 32'h0000_00C4, "half-record spill write passes");
+      end
+      check(event_counts[EVENT_MALFORMED] == malformed_count + 1 && refusals.size() == 0,
+            "only the controller write counted as malformed");
+      ctl_status.max_payload = SIZE_512;
+
+      // Engine reads hold two entries of their own and leave in turn with controller reads
+      $display("tb_gva_rx_xlate: engine fill reads beside controller reads");
+      npt_descs.delete();
+      nph_count = nph_released;
+      copy_count = copy_sops_taken;
+      npt_rxp_ready = 1'b0;
+      fork
+        for (int index = 0; index < 3; index++) begin
+          send_copy_tlp(copy_mrd(64'h0000_C000 + 64'(index * 4096 % 8192), 0, 8'(8'hA8 + index)),
+                        0);
+        end
+        begin
+          idle(2);
+          for (int index = 0; index < 4; index++) begin
+            send_tlp(mrd32(32'hF000_0100 + 32'(index * 64), 16, 8'(8'h70 + index), 4'hF, 4'hF),
+                     3'd1, 0, 0);
+          end
+        end
+      join_none
+      idle(40);
+      check(copy_sops_taken == copy_count + 2 && copy_rxp_valid && !rxp_copy_ready,
+            "third engine read waits for an engine entry");
+      check(sop_in_cycles.size() > 0 && !ctl_rxp_valid, "controller reads pass the waiting one");
+      npt_rxp_ready = 1'b1;
+      wait fork;
+      idle(20);
+      check(npt_descs.size() == 7, $sformatf("%0d of 7 reads leave", npt_descs.size()));
+      if (npt_descs.size() == 7) begin
+        check(npt_descs[0].internal && !npt_descs[1].internal && npt_descs[2].internal
+              && !npt_descs[3].internal, "the two queues leave in turn");
+      end
+      copy_count = 0;
+      ctl_count  = 0;
+      foreach (npt_descs[index]) begin
+        if (npt_descs[index].internal) begin
+          check(npt_descs[index].hdr.tag == 8'(8'hA8 + copy_count)
+                && npt_descs[index].verdict == VERDICT_SEALED && npt_descs[index].sealed
+                && npt_descs[index].segment == 6'd6 && npt_descs[index].hdr.length_dw == 10'd0
+                && npt_descs[index].hdr.address == 62'(SEALED_BASE >> 2)
+                    + 62'((copy_count * 4096 % 8192) / 4),
+                $sformatf("engine read %0d in order with its fields", copy_count));
+          copy_count++;
+        end else begin
+          check(npt_descs[index].hdr.tag == 8'(8'h70 + ctl_count), $sformatf(
+                "controller read %0d in order", ctl_count));
+          ctl_count++;
+        end
+      end
+      check(copy_count == 3 && ctl_count == 4, "three engine and four controller reads");
+      check(nph_released == nph_count + 4, "NPH returned for the controller reads only");
+      cfg.requester_check = 1'b0;
+    end
 
     $display("tb_gva_rx_xlate: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
