@@ -189,7 +189,7 @@ module gva_rx_decode
 
   // Feed the controller side from the skid register first
   assign ctl_valid = skid_valid_q || ctl_rxp_valid;
-  assign ctl_beat  = skid_valid_q ? skid_beat_q : ctl_rxp_beat;
+  assign ctl_beat = skid_valid_q ? skid_beat_q : ctl_rxp_beat;
 
   // Admit an engine read only with an NP queue entry of its own kept for it, so that it never
   // waits in the stages behind and stops the controller traffic there
@@ -206,8 +206,7 @@ module gva_rx_decode
   end
 
   // Pick a source at each TLP boundary, taking turns when both wait
-  assign pick_copy = COPY_INPUT && copy_rxp_valid && copy_admissible
-      && (!ctl_valid || copy_turn_q);
+  assign pick_copy = COPY_INPUT && copy_rxp_valid && copy_admissible && (!ctl_valid || copy_turn_q);
   assign select_copy = mid_tlp_q ? source_copy_q : pick_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -385,23 +384,23 @@ module gva_rx_decode
   end
 
   always_ff @(posedge header_clk) begin
-    kind_q    <= kind;
-    bar_q     <= in_bar;
-    window_q  <= window;
-    verdict_q <= verdict;
-    stamp_q   <= pnum_q;
+    kind_q     <= kind;
+    bar_q      <= in_bar;
+    window_q   <= window;
+    verdict_q  <= verdict;
+    stamp_q    <= pnum_q;
     internal_q <= select_copy;
   end
 
   // Translation reads the header fields from the registered beat itself
-  assign dec_xlt_kind    = kind_q;
-  assign dec_xlt_bar     = bar_q;
-  assign dec_xlt_window  = window_q;
-  assign dec_xlt_verdict = verdict_q;
-  assign dec_xlt_pnum    = stamp_q;
+  assign dec_xlt_kind     = kind_q;
+  assign dec_xlt_bar      = bar_q;
+  assign dec_xlt_window   = window_q;
+  assign dec_xlt_verdict  = verdict_q;
+  assign dec_xlt_pnum     = stamp_q;
   assign dec_xlt_internal = internal_q;
 
-  assign dec_xlt_valid   = out_valid_q;
+  assign dec_xlt_valid    = out_valid_q;
 
   // Number posted TLPs
   always_ff @(posedge clk or negedge rst_n) begin

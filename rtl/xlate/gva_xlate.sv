@@ -234,10 +234,10 @@ module gva_xlate
 
   // Register the parser fields with sop, and read the header from the beat itself
   always_ff @(posedge x1_sop_clk) begin
-    x1_kind_q    <= rxp_xlt_kind;
-    x1_bar_q     <= rxp_xlt_bar;
-    x1_window_q  <= rxp_xlt_window;
-    x1_verdict_q <= rxp_xlt_verdict;
+    x1_kind_q     <= rxp_xlt_kind;
+    x1_bar_q      <= rxp_xlt_bar;
+    x1_window_q   <= rxp_xlt_window;
+    x1_verdict_q  <= rxp_xlt_verdict;
     x1_pnum_q     <= rxp_xlt_pnum;
     x1_internal_q <= rxp_xlt_internal;
     x1_offset_q   <= in_offset_field;

@@ -120,62 +120,62 @@ module tb_gva_rx_xlate;
   int copy_sops_taken;
 
   gva_rx_parse u_rx_parse (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctl_rxp_valid       (ctl_rxp_valid),
-      .ctl_rxp_beat        (ctl_rxp_beat),
-      .ctl_rxp_bar         (ctl_rxp_bar),
-      .rxp_ctl_ready       (rxp_ctl_ready),
-      .rxp_ctl_credit      (rxp_ctl_credit),
-      .copy_rxp_valid      (copy_rxp_valid),
-      .copy_rxp_beat       (copy_rxp_beat),
-      .rxp_copy_ready      (rxp_copy_ready),
-      .ctl_rxp_status      (ctl_status),
-      .peer_status         (peer_status),
-      .rxp_xlt_valid       (rxp_xlt_valid),
-      .rxp_xlt_beat        (rxp_xlt_beat),
-      .rxp_xlt_kind        (rxp_xlt_kind),
-      .rxp_xlt_bar         (rxp_xlt_bar),
-      .rxp_xlt_window      (rxp_xlt_window),
-      .rxp_xlt_verdict     (rxp_xlt_verdict),
-      .rxp_xlt_pnum        (rxp_xlt_pnum),
-      .rxp_xlt_internal    (rxp_xlt_internal),
-      .xlt_rxp_ready       (xlt_rxp_ready),
-      .xlt_rxp_valid       (xlt_rxp_valid),
-      .xlt_rxp_beat        (xlt_rxp_beat),
-      .xlt_rxp_kind        (xlt_rxp_kind),
-      .xlt_rxp_bar         (xlt_rxp_bar),
-      .xlt_rxp_window      (xlt_rxp_window),
-      .xlt_rxp_verdict     (xlt_rxp_verdict),
-      .xlt_rxp_pnum        (xlt_rxp_pnum),
-      .xlt_rxp_address     (xlt_rxp_address),
-      .xlt_rxp_sealed      (xlt_rxp_sealed),
-      .xlt_rxp_segment     (xlt_rxp_segment),
-      .xlt_rxp_context     (xlt_rxp_context),
-      .xlt_rxp_record_index(xlt_rxp_record_index),
-      .xlt_rxp_internal    (xlt_rxp_internal),
-      .rxp_xlt_ready       (rxp_xlt_ready),
-      .rxp_seal_valid      (rxp_seal_valid),
-      .rxp_seal_beat       (rxp_seal_beat),
-      .rxp_seal_desc       (rxp_seal_desc),
-      .seal_rxp_ready      (seal_rxp_ready),
-      .rxp_npt_valid       (rxp_npt_valid),
-      .rxp_npt_desc        (rxp_npt_desc),
-      .npt_rxp_ready       (npt_rxp_ready),
-      .rxp_cpl_valid       (rxp_cpl_valid),
-      .rxp_cpl_beat        (rxp_cpl_beat),
-      .rxp_cpl_desc        (rxp_cpl_desc),
-      .cpl_rxp_ready       (cpl_rxp_ready),
-      .rxp_svc_valid       (rxp_svc_valid),
-      .rxp_svc_req         (rxp_svc_req),
-      .svc_rxp_ready       (svc_rxp_ready),
-      .rxp_txo_cpl_valid   (rxp_txo_cpl_valid),
-      .rxp_txo_cpl         (rxp_txo_cpl),
-      .txo_rxp_cpl_ready   (txo_rxp_cpl_ready),
-      .rxp_pnum_next       (rxp_pnum_next),
-      .peer_pnum_next      (peer_pnum_next),
-      .rxp_svc_events      (rxp_svc_events),
-      .rxp_svc_error       (rxp_svc_error),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctl_rxp_valid          (ctl_rxp_valid),
+      .ctl_rxp_beat           (ctl_rxp_beat),
+      .ctl_rxp_bar            (ctl_rxp_bar),
+      .rxp_ctl_ready          (rxp_ctl_ready),
+      .rxp_ctl_credit         (rxp_ctl_credit),
+      .copy_rxp_valid         (copy_rxp_valid),
+      .copy_rxp_beat          (copy_rxp_beat),
+      .rxp_copy_ready         (rxp_copy_ready),
+      .ctl_rxp_status         (ctl_status),
+      .peer_status            (peer_status),
+      .rxp_xlt_valid          (rxp_xlt_valid),
+      .rxp_xlt_beat           (rxp_xlt_beat),
+      .rxp_xlt_kind           (rxp_xlt_kind),
+      .rxp_xlt_bar            (rxp_xlt_bar),
+      .rxp_xlt_window         (rxp_xlt_window),
+      .rxp_xlt_verdict        (rxp_xlt_verdict),
+      .rxp_xlt_pnum           (rxp_xlt_pnum),
+      .rxp_xlt_internal       (rxp_xlt_internal),
+      .xlt_rxp_ready          (xlt_rxp_ready),
+      .xlt_rxp_valid          (xlt_rxp_valid),
+      .xlt_rxp_beat           (xlt_rxp_beat),
+      .xlt_rxp_kind           (xlt_rxp_kind),
+      .xlt_rxp_bar            (xlt_rxp_bar),
+      .xlt_rxp_window         (xlt_rxp_window),
+      .xlt_rxp_verdict        (xlt_rxp_verdict),
+      .xlt_rxp_pnum           (xlt_rxp_pnum),
+      .xlt_rxp_address        (xlt_rxp_address),
+      .xlt_rxp_sealed         (xlt_rxp_sealed),
+      .xlt_rxp_segment        (xlt_rxp_segment),
+      .xlt_rxp_context        (xlt_rxp_context),
+      .xlt_rxp_record_index   (xlt_rxp_record_index),
+      .xlt_rxp_internal       (xlt_rxp_internal),
+      .rxp_xlt_ready          (rxp_xlt_ready),
+      .rxp_seal_valid         (rxp_seal_valid),
+      .rxp_seal_beat          (rxp_seal_beat),
+      .rxp_seal_desc          (rxp_seal_desc),
+      .seal_rxp_ready         (seal_rxp_ready),
+      .rxp_npt_valid          (rxp_npt_valid),
+      .rxp_npt_desc           (rxp_npt_desc),
+      .npt_rxp_ready          (npt_rxp_ready),
+      .rxp_cpl_valid          (rxp_cpl_valid),
+      .rxp_cpl_beat           (rxp_cpl_beat),
+      .rxp_cpl_desc           (rxp_cpl_desc),
+      .cpl_rxp_ready          (cpl_rxp_ready),
+      .rxp_svc_valid          (rxp_svc_valid),
+      .rxp_svc_req            (rxp_svc_req),
+      .svc_rxp_ready          (svc_rxp_ready),
+      .rxp_txo_cpl_valid      (rxp_txo_cpl_valid),
+      .rxp_txo_cpl            (rxp_txo_cpl),
+      .txo_rxp_cpl_ready      (txo_rxp_cpl_ready),
+      .rxp_pnum_next          (rxp_pnum_next),
+      .peer_pnum_next         (peer_pnum_next),
+      .rxp_svc_events         (rxp_svc_events),
+      .rxp_svc_error          (rxp_svc_error),
       .rxp_copy_refuse_valid  (rxp_copy_refuse_valid),
       .rxp_copy_refuse_tag    (rxp_copy_refuse_tag),
       .rxp_copy_refuse_verdict(rxp_copy_refuse_verdict),
@@ -279,11 +279,8 @@ module tb_gva_rx_xlate;
       end
       if (rxp_svc_error.valid) last_error = rxp_svc_error;
       if (rxp_copy_refuse_valid) begin
-        refusals.push_back('{
-            tag: rxp_copy_refuse_tag,
-            verdict: rxp_copy_refuse_verdict,
-            write: rxp_copy_refuse_write
-        });
+        refusals.push_back('{tag: rxp_copy_refuse_tag, verdict: rxp_copy_refuse_verdict,
+                           write: rxp_copy_refuse_write});
       end
       if (rxp_ctl_credit.ph_valid) ph_released += int'(rxp_ctl_credit.ph_count);
       if (rxp_ctl_credit.pd_valid) pd_released += int'(rxp_ctl_credit.pd_count);
@@ -849,8 +846,8 @@ module tb_gva_rx_xlate;
       send_copy_tlp(copy_mwr(64'h0000_C000, 64, 8'h81, 4'hF, 4'hF), 64);
       send_copy_tlp(copy_mwr(64'h0000_C100, 64, 8'h82, 4'hF, 4'hF), 64);
       idle(10);
-      check(seal_beats.size() == 34, $sformatf("two spill writes give %0d of 34 posted beats",
-                                               seal_beats.size()));
+      check(seal_beats.size() == 34, $sformatf(
+            "two spill writes give %0d of 34 posted beats", seal_beats.size()));
       if (seal_beats.size() == 34) begin
         desc = seal_descs[0];
         check(desc.internal && !desc.marker && desc.sealed && desc.verdict == VERDICT_SEALED,
@@ -861,11 +858,15 @@ module tb_gva_rx_xlate;
               "spill write address and record index");
         check(desc.hdr.tag == 8'h81 && desc.pnum == 12'(pnum_expected) && desc.last,
               "spill write keeps its tag and takes the next number");
-        check(seal_descs[17].internal && seal_descs[17].hdr.tag == 8'h82
+        check(
+            seal_descs[17].internal && seal_descs[17].hdr.tag == 8'h82
               && seal_descs[17].pnum == 12'(pnum_expected + 1)
-              && seal_descs[17].record_index == 32'h0000_00C1, "second spill write numbered next");
-        check(seal_beats[1].data[31:0] == 32'hC000_0000 && seal_beats[16].eop
-              && !seal_beats[16].nullify, "spill payload passes whole");
+              && seal_descs[17].record_index == 32'h0000_00C1,
+            "second spill write numbered next");
+        check(
+            seal_beats[1].data[31:0] == 32'hC000_0000 && seal_beats[16].eop
+              && !seal_beats[16].nullify,
+            "spill payload passes whole");
       end
       check(int'(rxp_pnum_next) == pnum_expected + 2, "spill writes are numbered");
       check(ph_released == ph_count && pd_released == pd_count, "no credit returned for spills");
@@ -884,8 +885,8 @@ module tb_gva_rx_xlate;
           send_tlp(mwr32(32'hF001_3000 + 32'(index * 64), 16, 4'hF, 4'hF), 3'd1, 0, 16);
         end
         for (int index = 0; index < 3; index++) begin
-          send_copy_tlp(copy_mwr(64'h0000_C200 + 64'(index * 256), 64, 8'(8'h83 + index), 4'hF,
-                                 4'hF), 64);
+          send_copy_tlp(copy_mwr(64'h0000_C200 + 64'(index * 256), 64, 8'(8'h83 + index), 4'hF, 4'hF
+                        ), 64);
         end
       join
       idle(60);
@@ -976,22 +977,28 @@ module tb_gva_rx_xlate;
         if (index < refusals.size()) begin
           check(refusals[index] == expected_refusals[index], $sformatf(
                 "refusal of tag %h: got tag %h verdict %0d write %0b",
-                expected_refusals[index].tag, refusals[index].tag, refusals[index].verdict,
-                refusals[index].write));
+                expected_refusals[index].tag,
+                refusals[index].tag,
+                refusals[index].verdict,
+                refusals[index].write
+                ));
         end
       end
-      check(seal_descs.size() == 10, $sformatf("%0d of 10 refused posted TLPs leave markers",
-                                               seal_descs.size()));
+      check(seal_descs.size() == 10, $sformatf(
+            "%0d of 10 refused posted TLPs leave markers", seal_descs.size()));
       for (int index = 0; index < seal_descs.size(); index++) begin
-        check(seal_beats[index].sop && seal_beats[index].eop && seal_descs[index].marker
+        check(
+            seal_beats[index].sop && seal_beats[index].eop && seal_descs[index].marker
               && !seal_descs[index].internal && seal_descs[index].pnum == 12'(pnum_expected + index),
-              $sformatf("refused posted TLP %0d retires its number with a marker", index));
+            $sformatf("refused posted TLP %0d retires its number with a marker", index));
       end
       check(npt_descs.size() == 0 && ur_cpls.size() == ur_count, "no read and no UR for refusals");
       check(events_total() == events_before && last_error == error_before,
             "refusals neither counted nor logged");
-      check(ph_released == ph_count && pd_released == pd_count && nph_released == nph_count
-            && npd_released == npd_count, "no credit returned for refusals");
+      check(
+          ph_released == ph_count && pd_released == pd_count && nph_released == nph_count
+            && npd_released == npd_count,
+          "no credit returned for refusals");
 
       // At max payload 128 the record size still bounds engine writes
       $display("tb_gva_rx_xlate: record size check at max payload 128");
@@ -1005,15 +1012,17 @@ module tb_gva_rx_xlate;
       send_tlp(mwr32(32'hF001_4000, 64, 4'hF, 4'hF), 3'd1, 0, 64);
       send_copy_tlp(copy_mwr(64'h0000_C480, 32, 8'hA2, 4'hF, 4'hF), 32);
       idle(10);
-      check(seal_descs.size() == 17 + 1 + 9, $sformatf("%0d of 27 posted transfers",
-                                                       seal_descs.size()));
+      check(seal_descs.size() == 17 + 1 + 9, $sformatf(
+            "%0d of 27 posted transfers", seal_descs.size()));
       if (seal_descs.size() == 27) begin
         check(seal_descs[0].internal && !seal_descs[0].marker && seal_descs[0].hdr.tag == 8'hA1,
               "256-byte spill write passes at max payload 128");
         check(seal_descs[17].marker && !seal_descs[17].internal,
               "256-byte controller write refused at max payload 128");
-        check(seal_descs[18].internal && !seal_descs[18].marker && seal_descs[18].hdr.tag == 8'hA2
-              && seal_descs[18].record_index == 32'h0000_00C4, "half-record spill write passes");
+        check(
+            seal_descs[18].internal && !seal_descs[18].marker && seal_descs[18].hdr.tag == 8'hA2
+              && seal_descs[18].record_index == 32'h0000_00C4,
+            "half-record spill write passes");
       end
       check(event_counts[EVENT_MALFORMED] == malformed_count + 1 && refusals.size() == 0,
             "only the controller write counted as malformed");
@@ -1047,19 +1056,22 @@ module tb_gva_rx_xlate;
       idle(20);
       check(npt_descs.size() == 7, $sformatf("%0d of 7 reads leave", npt_descs.size()));
       if (npt_descs.size() == 7) begin
-        check(npt_descs[0].internal && !npt_descs[1].internal && npt_descs[2].internal
-              && !npt_descs[3].internal, "the two queues leave in turn");
+        check(
+            npt_descs[0].internal && !npt_descs[1].internal && npt_descs[2].internal
+              && !npt_descs[3].internal,
+            "the two queues leave in turn");
       end
       copy_count = 0;
       ctl_count  = 0;
       foreach (npt_descs[index]) begin
         if (npt_descs[index].internal) begin
-          check(npt_descs[index].hdr.tag == 8'(8'hA8 + copy_count)
+          check(
+              npt_descs[index].hdr.tag == 8'(8'hA8 + copy_count)
                 && npt_descs[index].verdict == VERDICT_SEALED && npt_descs[index].sealed
                 && npt_descs[index].segment == 6'd6 && npt_descs[index].hdr.length_dw == 10'd0
                 && npt_descs[index].hdr.address == 62'(SEALED_BASE >> 2)
                     + 62'((copy_count * 4096 % 8192) / 4),
-                $sformatf("engine read %0d in order with its fields", copy_count));
+              $sformatf("engine read %0d in order with its fields", copy_count));
           copy_count++;
         end else begin
           check(npt_descs[index].hdr.tag == 8'(8'h70 + ctl_count), $sformatf(
