@@ -9,11 +9,11 @@ The RX parser takes TLPs from one controller, decodes and checks their headers, 
    * - Module
      - Role
    * - ``gva_rx_decode``
-     - header decode, malformed and unsupported checks, BAR to window map, posted numbering, beat framing, posted credit release
+     - merge of engine requests, header decode, malformed and unsupported checks, BAR to window map, posted numbering, beat framing, posted credit release
    * - ``gva_rx_route``
      - verdict to route, markers, register accesses, the UR completion queue, completion headers, events and the first-error log
    * - ``gva_rx_np_queue``
-     - the NP ingress queue of 16 requests, with NPH release as a request leaves
+     - the NP ingress queue of 16 requests and 2 engine reads, with NPH release as a controller request leaves
 
 Operation
 ---------
@@ -58,10 +58,10 @@ The parser and the translation unit exchange the beat and separate descriptor fi
      - Fields
      - Valid
    * - to translation
-     - ``kind``, ``bar``, ``window``, ``verdict``, ``pnum``
+     - ``kind``, ``bar``, ``window``, ``verdict``, ``pnum``, ``internal``
      - with sop
    * - from translation
-     - ``kind``, ``bar``, ``window``, ``verdict``, ``pnum``, translated ``address``, ``segment``, ``sealed``, ``context``, ``record_index``
+     - ``kind``, ``bar``, ``window``, ``verdict``, ``pnum``, translated ``address``, ``segment``, ``sealed``, ``context``, ``record_index``, ``internal``
      - with sop, and held for every beat of the TLP
 
 The routing stage builds ``gva_desc_t`` for the posted stream and the NP queue from these fields and from the header fields of the sop beat, or of the held header on later beats.
@@ -126,6 +126,105 @@ The table gives the largest register groups of one instance in the whole-design 
 Synthesized alone (``bash tools/synth.sh build/synth "gva_rx_parse rtl/rx_parse/gva_rx_parse.f"``), the unit had 2,524 cells and meets 1,876 ps with 9 ps to spare, against 3,261 cells before. Of these cells, 602 are buffers in front of output ports that repeat another port, an input or a constant (294 before). The posted and completion streams repeat the beat and fields of the translation unit, ``rxp_cpl_desc`` repeats bits of the beat, and ``rxp_txo_cpl`` carries 96 constant bits. These buffers disappear in the whole design.
 
 With the UR completion header and stamp moved from flops into the UR queue, the unit synthesized alone has 2,472 cells and 525 flip-flops with 28 ps to spare (``make synth``), against 2,529 cells and 572 flip-flops with 26 ps before.
+
+Engine requests
+---------------
+
+On side E the copy engine sends its spill writes and fill reads to an internal input of the parser. The input exists on both sides, but only side E uses it (``COPY_INPUT`` is derived from ``SIDE_IS_HOST``), so on side H its logic is removed and you tie its inputs to zero.
+
+.. list-table:: Engine ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``copy_rxp_valid``
+     - input
+     - ``logic``
+     - engine beat valid, raised only when the whole TLP can follow without a gap
+   * - ``copy_rxp_beat``
+     - input
+     - ``gva_beat_t``
+     - header beat (MWr64 or MRd64, address = window offset), then payload from lane 0
+   * - ``rxp_copy_ready``
+     - output
+     - ``logic``
+     - beat taken
+   * - ``rxp_xlt_internal``
+     - output
+     - ``logic``
+     - engine request flag toward translation, with sop
+   * - ``xlt_rxp_internal``
+     - input
+     - ``logic``
+     - engine request flag from translation, held for the TLP
+   * - ``rxp_copy_refuse_valid``
+     - output
+     - ``logic``
+     - one-cycle pulse per refused engine TLP, no ready
+   * - ``rxp_copy_refuse_tag``
+     - output
+     - ``logic [7:0]``
+     - tag of the refused TLP's header
+   * - ``rxp_copy_refuse_verdict``
+     - output
+     - ``verdict_e``
+     - reason of the refusal
+   * - ``rxp_copy_refuse_write``
+     - output
+     - ``logic``
+     - 1 for a refused MWr
+
+The decode stage picks a source at each TLP boundary and keeps it until the eop beat is taken. When both the controller and the engine offer a TLP, they take turns. A controller beat that arrives while an engine TLP streams waits in the entry skid register, so the ready toward the controller still comes from that register alone. An engine TLP is taken as a hit of the LUT window (BAR 4) with its header address as the window offset, and ``internal`` is set in the fields sent with its sop. The flag travels once per TLP with the other sop fields, and no beat register grows.
+
+An engine write must be a whole number of DWs (first byte enable 0xF, last byte enable 0xF, or 0 for one DW) and must fit inside one record of ``RECORD_BYTES``. It is not checked against the enclave max payload size, and an engine read is not checked against the max read request size. The 4 KiB boundary rule applies to both. Translation skips the requester-ID check and admits an engine request only to a valid sealed LUT segment with the matching enable (see gva_xlate).
+
+Engine posted TLPs are numbered like every other posted TLP, and no PH or PD credit is released for them. An admitted engine write goes to the posted stream with ``desc.internal`` set, and an admitted engine read goes to the NP queue with ``desc.internal`` set.
+
+Engine reads have 2 entries of their own in the NP queue RAM, placed above the 16 controller entries, so they never take space credited to the controller. When both parts hold requests, the output stage reads them in turn. No NPH is released when an engine read leaves. The decode stage admits an engine read only while one of these entries is free, counting an entry from the read's sop until it leaves the queue or is refused. An engine read therefore never waits in the routing stage, where it would stop the controller traffic behind it.
+
+An engine request that is not admitted gets no UR, no event count and no entry in the error log. Instead the routing stage pulses ``rxp_copy_refuse_valid`` one cycle after its eop beat, at most once per cycle. A refused posted TLP still retires its number with a marker, and that marker has ``internal`` clear, so the sealing stage does not report an outcome for it as well.
+
+.. list-table:: Refusal verdicts
+   :header-rows: 1
+
+   * - Cause
+     - ``rxp_copy_refuse_verdict``
+   * - length, byte enables, record size or 4 KiB boundary
+     - ``MALFORMED``
+   * - not a memory request, or bus master enable of side H clear
+     - ``UNSUPPORTED``
+   * - LUT window disabled, or offset in its upper half
+     - ``WINDOW_MISS``
+   * - segment not valid
+     - ``SEGMENT_MISS``
+   * - write or read enable of the segment clear
+     - ``ACCESS_DENIED``
+   * - plain segment
+     - ``NOT_SEALED``
+
+An engine write whose payload does not match its length reaches the sealing stage with ``nullify`` on its eop beat, like a controller write. The parser does not refuse it, since the sealing stage reports its outcome.
+
+.. list-table:: Engine checks
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - no engine beat taken while a controller TLP is open and the other way round (``a_merge_*``)
+     - ``gva_rx_decode_sva``
+   * - PH and PD released only after a controller eop, never after an engine beat (``a_credit_*``)
+     - ``gva_rx_decode_sva``
+   * - the engine holds each beat and keeps valid until eop (``a_copy_hold``, ``a_copy_whole``)
+     - ``gva_rx_parse_sva``
+   * - one refusal for every engine TLP that reaches neither the posted stream nor the NP queue, and no other (``a_refuse_*``)
+     - ``gva_rx_route_sva``
+   * - no UR, event or NPD for an engine request, and an engine entry always free for an admitted read
+     - ``gva_rx_route_sva``
+   * - engine entries within their 2, no NPH for an engine read (``a_copy_*``, ``a_credit_*``)
+     - ``gva_rx_np_queue_sva``
+
+The ``rx_xlate`` unit test sends spill writes alone and merged with controller writes under posted backpressure, and checks the turns, the posted numbers and the credits. It sends engine requests that are refused for every verdict of the table and checks each report and tag, the markers and the absence of UR, events, log entries and credits. It also checks that at max payload 128 a 256-byte engine write passes while a 256-byte controller write is malformed, and that a third engine read waits for an entry while controller reads pass, after which the two queues leave in turn.
 
 Length errors
 -------------

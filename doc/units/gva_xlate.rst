@@ -31,6 +31,8 @@ The output fields are loaded with the sop beat only and hold for every later bea
      - the translated address, or the address of the header when the TLP is not translated
    * - ``xlt_rxp_segment``, ``xlt_rxp_sealed``, ``xlt_rxp_context``, ``xlt_rxp_record_index``
      - as in the descriptor table below
+   * - ``xlt_rxp_internal``
+     - as set by the parser on ``rxp_xlt_internal`` (copy engine request)
 
 The table gives the largest register groups of one instance in the whole-design netlist (``make synth``) before and after the change.
 
@@ -86,6 +88,10 @@ The checks are made in the order of the verdict table:
      - ``ACCESS_DENIED``
    * - sealed segment
      - ``SEALED``
+   * - plain segment, copy engine request
+     - ``NOT_SEALED``
+
+A copy engine request (``rxp_xlt_internal`` set) always arrives as a LUT window hit. It skips the requester check, and the upper half of the window gives ``WINDOW_MISS`` on both sides. A plain segment refuses it with ``NOT_SEALED``, so it passes only as ``SEALED``. Direct windows are never used by engine requests. The flag is registered with the other sop fields of both stages, and the latency and rate are unchanged.
 
 The bus master enable of the other side is checked by the parser, which has that side's status.
 
