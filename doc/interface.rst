@@ -15,7 +15,7 @@ While ``rst_n`` is low, and for up to 96 cycles after it rises (while the hold b
 Ports
 -----
 
-Each side has the same port groups. The prefix ``ectl`` names the enclave controller, ``hctl`` the host controller, ``brg`` the bridge and ``kmgr`` the key manager. Signals are named source, destination, meaning. The table lists side E; side H has the same ports with ``hctl`` in place of ``ectl``. Struct types are defined in the package ``gva_pkg``.
+Each side has the same port groups. The prefix ``ectl`` names the enclave controller, ``hctl`` the host controller, ``brg`` the bridge and ``kmgr`` the key manager. Signals are named source, destination, meaning. The table lists side E; side H has the same ports with ``hctl`` in place of ``ectl``. Struct types are defined in the package ``gva_pkg``. The copy engine works inside the bridge and adds no port.
 
 .. list-table:: Ports of one side (side E shown)
    :header-rows: 1
@@ -218,6 +218,8 @@ Every TLP that arrives on RX gets exactly one verdict. The checks are made in th
 
 Completions (CplLk and CplDLk) that can match no read are dropped and counted as ``UNEXPECTED_CPL``.
 
+The copy engine's spill writes and fill reads pass the same checks, except that a spill write is checked against the record size instead of the max payload size, a fill read against 4 KiB instead of the max read request size, and the requester-ID check is skipped. A request of the engine that is not forwarded is reported to the engine and gets no UR, count or log entry (see Copy errors).
+
 A TLP is malformed when any of these holds:
 
 - Fmt/Type is a reserved encoding.
@@ -245,7 +247,7 @@ A forwarded read is split into sub-requests that end on 256-byte boundaries and 
 
 Completions to the requester are at most the requester side's max payload size, end on 64-byte boundaries (the read completion boundary), and carry the recomputed byte count and lower address. Completions of one request leave in address order. Completions of different requests are not ordered against each other, and a request whose data has arrived never waits for another request's data, except behind the first completion of a sealed record whose tag check has not yet ended (see Sealed reads).
 
-A free tag goes first to the sealed reads in progress, in the order that Sealed reads gives, and then to the plain read being split, which left the NP ingress queue after them.
+A free tag goes first to the sealed reads in progress, in the order that Sealed reads gives, and then to the plain read being split, which left the NP ingress queue after them. The copy engine shares the inbound tags and the walker within the limits of Shared tags and walker entries.
 
 A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out.
 
@@ -274,11 +276,12 @@ The stamps that implement these rules are set as follows:
 - A read that reaches the tag allocator while its completer's link is down is answered once with a Completer Abort.
 - An inbound data or metadata TLP that completes no record retires its posted number at once. When it completes records, their releases or drops share its number, and posted TLPs behind it wait for all of them.
 - The pieces of a split posted write share one number, so a read behind the write waits for the last piece.
+- The copy engine's spill writes and fill reads are numbered in the outbound flow like the enclave's TLPs. Its reads of enclave memory carry the inbound flow's posted number, and its writes to enclave memory are ordered by the local stamp of tx_order(E) (see Ordering of engine traffic).
 
 Link events
 -----------
 
-When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers every outstanding outbound read with one Completer Abort. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers every outstanding inbound read with one Completer Abort, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs, and a TLP that had started to leave ends with ``nullify``. When the link comes back up, forwarding resumes with the configuration unchanged.
+When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers every outstanding outbound read with one Completer Abort. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers every outstanding inbound read with one Completer Abort, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs, and a TLP that had started to leave ends with ``nullify``. When the link comes back up, forwarding resumes with the configuration unchanged. Either link event stops the copy engine's descriptors in flight as Link events, keys and reset describes.
 
 Register map
 ------------
@@ -517,7 +520,7 @@ A segment's base is written in two steps. A write of ``SEGMENT_BASE_LO[n]`` is h
      - RW
      - [15:0] completion timeout in microseconds, 50 to 50,000 (other values are taken as the nearest limit); reset 50,000
 
-The controls of the sealed path are specified with it and occupy 0x640 to 0x7FF.
+The controls of the sealed path are specified with it and occupy 0x640 to 0x6FF. The copy engine's registers occupy 0x700 to 0x73C (see Copy registers).
 
 Simultaneous accesses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -891,3 +894,333 @@ When several of these meet in one cycle, the outcome is as follows:
    * - a counter clear and an event of that counter
      - the counter reads 1
 
+
+Copy engine
+-----------
+
+The copy engine moves whole sealed records between enclave memory and the sealed segments of side E's LUT window, so that the enclave CPU does not have to touch each record. You write 32-byte descriptors into a ring in enclave memory and then the ring's producer index into BAR0 of side E. The engine fetches the descriptors, carries them out in ring order, writes a status word back into each one, advances the consumer index and can raise an interrupt. It has two operations:
+
+- Spill reads plaintext records from enclave memory and writes each one as a 256-byte posted write to its window offset in the LUT window. The outbound stage seals it as a new record, with its own counter and its metadata write behind it, exactly as it seals an enclave write.
+- Fill reads records of the LUT window as sealed reads and writes the verified plaintext to enclave memory. A record that fails its tag check is never written.
+
+The engine has no cipher, hash or data buffer of its own. Its requests use the paths of side E's own traffic, and a record's data streams through it with its header rewritten. It works inside the bridge and has no port of its own.
+
+The engine moves sealed data only. Every spill write and fill read must hit a valid sealed segment in the lower half of the LUT window whose write enable (spill) or read enable (fill) is set, and any other request is refused, so the engine cannot move enclave plaintext to the host. Direct windows are never used.
+
+Copy registers
+~~~~~~~~~~~~~~
+
+These registers exist only in side E's BAR0. Side H reads zero at 0x700 to 0x73C and its writes there are ignored. Offsets 0x72C to 0x73C read zero on side E, and writes to them are ignored.
+
+.. list-table:: Copy engine registers
+   :header-rows: 1
+   :widths: 12 26 10 52
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - 0x700
+     - ``COPY_RING_BASE_LO``
+     - RW
+     - [31:9] ring base bits 31:9, [8:0] read zero; reset 0
+   * - 0x704
+     - ``COPY_RING_BASE_HI``
+     - RW
+     - ring base bits 63:32; reset 0
+   * - 0x708
+     - ``COPY_RING_SIZE``
+     - RW
+     - [3:0] log2 of the number of descriptors, 4 (16) to 12 (4,096); a write below 4 stores 4 and a write above 12 stores 12; reset 4
+   * - 0x70C
+     - ``COPY_PRODUCER``
+     - RW
+     - [15:0] producer index, free-running modulo 2^16; reset 0
+   * - 0x710
+     - ``COPY_CONSUMER``
+     - RW
+     - [15:0] consumer index, free-running modulo 2^16, the index of the next descriptor to retire; reset 0
+   * - 0x714
+     - ``COPY_CONTROL``
+     - RW
+     - [0] ``ENABLE``, [1] ``IRQ_ENABLE``, [12:8] ``VECTOR``; reset 0
+   * - 0x718
+     - ``COPY_STATUS``
+     - RO
+     - [1:0] ``STATE``, [7:4] ``CAUSE`` of the stop (see Copy errors), [31:16] index of the failing descriptor; reset 0
+   * - 0x71C
+     - ``COPY_ERROR_CLEAR``
+     - WO
+     - writing 1 to [0] while ``STATE`` is ``STOPPED`` returns ``STATE`` to ``IDLE`` and ``CAUSE`` to 0; reads zero
+   * - 0x720
+     - ``COPY_RECORDS_SPILLED``
+     - RO, write clears
+     - spill records whose metadata write has been sent on H TX; 32 bits, saturating
+   * - 0x724
+     - ``COPY_RECORDS_FILLED``
+     - RO, write clears
+     - fill records whose every byte has been written into the enclave's posted TX queue; 32 bits, saturating
+   * - 0x728
+     - ``COPY_DESCRIPTORS_FAILED``
+     - RO, write clears
+     - descriptors whose status word was written with a nonzero cause, cancelled ones included; 32 bits, saturating
+
+.. list-table:: Engine states in ``COPY_STATUS``
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Value
+     - State
+     - Meaning
+   * - 0
+     - ``IDLE``
+     - nothing in flight and no error
+   * - 1
+     - ``RUNNING``
+     - a descriptor fetch or a descriptor that has not retired is in flight
+   * - 2
+     - ``STOPPING``
+     - an error was found, and the requests in flight are ending
+   * - 3
+     - ``STOPPED``
+     - stopped by an error, waiting for ``COPY_ERROR_CLEAR``
+
+Writes of ``COPY_RING_BASE_LO``, ``COPY_RING_BASE_HI``, ``COPY_RING_SIZE`` and ``COPY_CONSUMER`` take effect only while ``STATE`` is ``IDLE`` and ``ENABLE`` is 0, and are ignored otherwise. A write of ``COPY_CONSUMER`` also sets the index of the next descriptor to fetch. ``COPY_PRODUCER`` and ``COPY_CONTROL`` can be written at any time. The ring base reads back as written. The engine takes the bits of the base below the ring's size in bytes (32 times the number of descriptors) as zero, so you should align the base to that size. The failing index in ``COPY_STATUS`` keeps its value through ``COPY_ERROR_CLEAR`` until the next stop.
+
+The three counters follow the rules of the event counters in Common registers. They are cleared by a write with any byte enable set, and an event in the cycle of the clear leaves the counter at 1.
+
+Descriptors
+~~~~~~~~~~~
+
+Descriptor ``i`` (a free-running 16-bit index) sits at ring base + (``i`` mod ring size) * 32 in enclave memory. Its DWs are little-endian.
+
+.. list-table:: Descriptor
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - DW
+     - Bits
+     - Field
+   * - 0
+     - [3:0]
+     - operation: 1 spill, 2 fill
+   * - 0
+     - [7:4]
+     - reserved, zero
+   * - 0
+     - [8]
+     - interrupt flag: request the engine's interrupt when the descriptor retires
+   * - 0
+     - [15:9]
+     - reserved, zero
+   * - 0
+     - [31:16]
+     - length in whole records of 256 bytes, 1 to 65,535
+   * - 1
+     - [31:0]
+     - reserved, zero
+   * - 2, 3
+     - [63:0]
+     - enclave address of the first record; bits 7:0 zero
+   * - 4, 5
+     - [63:0]
+     - window offset of the first record in the LUT window of side E; bits 7:0 zero
+   * - 6
+     - [31:0]
+     - status, written by the engine; you write it zero, and the engine ignores what it reads there
+   * - 7
+     - [31:0]
+     - reserved, zero
+
+Record ``k`` of a descriptor (0 to length - 1) is the 256 bytes at enclave address + 256 ``k`` and at window offset + 256 ``k``.
+
+A descriptor has a format error when its operation is neither 1 nor 2, a reserved bit is set, its length is 0, bits 7:0 of its enclave address or window offset are not zero, or its enclave range (enclave address + 256 * length) passes 2^64. A descriptor with a format error issues nothing, and its status is written with cause ``FORMAT`` and 0 records done.
+
+When a descriptor retires, the engine writes its status word into DW6 as a one-DW posted write to ring base + slot * 32 + 24, with first byte enable 0xF.
+
+.. list-table:: Status word
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Field
+   * - [0]
+     - ``DONE``, always 1
+   * - [3:1]
+     - zero
+   * - [7:4]
+     - ``CAUSE``, 0 on success (see Copy errors)
+   * - [15:8]
+     - zero
+   * - [31:16]
+     - records done before the first failure, the descriptor's length on success
+
+Running the ring
+~~~~~~~~~~~~~~~~
+
+To start the engine you program the ring base and size with ``ENABLE`` at 0, set ``COPY_CONSUMER`` if the ring does not start at index 0, set ``ENABLE``, and then write ``COPY_PRODUCER`` past the descriptors that you have written. The number of pending descriptors is (``COPY_PRODUCER`` - ``COPY_CONSUMER``) mod 2^16, and it must not exceed the ring size.
+
+The engine fetches descriptors while all of these hold: ``ENABLE`` is 1, ``STATE`` is ``IDLE`` or ``RUNNING``, the enclave controller's bus master enable is set, the enclave link is up, and the fetch index differs from ``COPY_PRODUCER``. A fetch is one read of enclave memory of up to four descriptors (128 bytes). It never reaches past the end of the ring, past ``COPY_PRODUCER`` or across a 256-byte boundary of the ring, and it never fetches more descriptors than there are free places among the four that can be in flight. A fetch that has been issued counts as fetched, even if you clear ``ENABLE`` before its data returns.
+
+Clearing ``ENABLE`` stops further fetches, and the descriptors already fetched run to their end. You must only advance ``COPY_PRODUCER``. A producer index that lies behind ``COPY_CONSUMER`` gives a pending count above the ring size, which is a format error (see Copy errors). A producer index between ``COPY_CONSUMER`` and the fetch index is not detected, and you must not write one.
+
+Up to four descriptors are in flight. The engine issues requests in ring order, and the records of one descriptor in ascending order. A descriptor is checked for format errors when it reaches issue, which is after every request of the descriptors before it has been issued. Descriptors of the same operation overlap, so a descriptor's requests are issued while the data of earlier ones is in flight. A descriptor whose operation differs from that of the descriptor before it issues its first request only after every request of the earlier descriptors has ended:
+
+- a read, when its final completion has arrived at the engine
+- a spill write, when the outbound stage has reported its outcome and, for a sealed record, tx_order(H) has reported its metadata write sent or flushed
+- a fill write, when its first beat has entered the enclave's posted TX queue
+
+This drain keeps a fill write from passing an earlier spill read of the same memory, and a fill read of the host from passing an earlier spill write of the same record, because posted writes may pass reads.
+
+Spill issues one read of 256 bytes of enclave memory for each record. The read is split at the enclave's max read request size and can return as several completions, but the engine forwards the record only when all 256 bytes have arrived. It then sends the record as one 256-byte posted write to its window offset, which is merged with the enclave's own posted TLPs at TLP boundaries and numbered in the outbound flow like them. The outbound stage seals it as a new record of the segment's context without touching that context's open record, takes a counter for it, and sends its metadata write behind it. The sealed TLP and its metadata write carry TC 0 and no attributes. A spill record is done when tx_order(H) reports that its metadata write has been sent on H TX, or when its drop or flush is reported.
+
+Fill issues one sealed read of up to 4 KiB for each run of records that lies within one 4 KiB block of the window offset, so a 4 KiB-aligned descriptor of 16 records is one read. They are walked as sealed reads (see Sealed reads) and follow all of their rules. The plaintext returns in completions of at most 256 bytes and at most the enclave's max payload size, which never cross a record boundary and arrive in address order within a read. Each completion is written to enclave memory at enclave address + its offset within the descriptor, as one posted write of the same size. A fill record is done when its last write has entered the enclave's posted TX queue, and a read is done when its last write has entered that queue or its Completer Abort has arrived.
+
+Every TLP that the engine sends on E TX (descriptor fetches, spill reads, fill writes and status writes) carries TC 0, no attributes, byte enables 0xF (last byte enable 0 on a one-DW write) and side E's bus/device/function number as requester ID. It uses a 3DW header when the address is below 4 GiB and a 4DW header otherwise, and reads use the tags of the inbound direction.
+
+A descriptor is done when every one of its records is accounted for. Descriptors retire in ring order. Retiring a descriptor writes its status word into the enclave's posted TX queue, then advances ``COPY_CONSUMER``, and then requests the interrupt if the descriptor's interrupt flag and ``IRQ_ENABLE`` are both set. The interrupt requests vector ``COPY_CONTROL.VECTOR`` on side E, and follows the rules of Interrupts. In particular an interrupt raised while an earlier one of the engine still waits is merged into it, and the merged request uses the newest vector.
+
+The engine issues no descriptor fetch, spill read or fill read while the enclave controller's bus master enable is 0. Requests already issued run to their end, and the spill writes, fill writes and status writes that follow from them are still sent.
+
+Shared tags and walker entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Descriptor fetches and spill reads share the 32 read tags of the inbound direction with host reads of enclave memory. The intake of those tags alternates between the host's requests and the engine's. While a host read waits at the intake, the engine holds at most 24 tags (3 of 4 at the formal size), and the next tag that frees goes to the host read. With no host read waiting, the engine may use every tag.
+
+Fill reads share the four sealed reads in progress of the walker (see Sealed reads) with the enclave's own sealed reads. While an enclave sealed read waits for the walker, fill reads hold at most three entries, and the next entry that frees goes to the enclave's read. With none waiting, fill reads may use all four.
+
+Fill reads also take NP ingress entries of their own, at least two, which are never the 16 that you advertise as NPH credits, and the engine returns no credit for them. The engine's TLPs enter rx_parse(E) between whole TLPs of E RX, taking turns with them.
+
+Each operation alone, over 2,000 records in descriptors of 4 KiB with a 1 us round trip on both links and credits that do not limit, the engine spills at most 24 cycles per record and fills at least 45 Gb/s of plaintext. While the engine is idle, every other figure of this specification is unchanged.
+
+Copy errors
+~~~~~~~~~~~
+
+.. list-table:: Cause codes
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Code
+     - Name
+     - Raised by
+   * - 0
+     - ``NONE``
+     - success
+   * - 1
+     - ``FORMAT``
+     - a descriptor with a format error, or a pending count above the ring size
+   * - 2
+     - ``WINDOW``
+     - a spill write or fill read refused because its offset lies outside the lower half of the LUT window, the LUT window is disabled, or the request is unsupported
+   * - 3
+     - ``SEGMENT``
+     - a spill write or fill read refused because its segment is not valid
+   * - 4
+     - ``PLAIN``
+     - a spill write or fill read refused because its segment is valid but not sealed
+   * - 5
+     - ``ENABLE``
+     - a spill write refused because its segment lacks the write enable, or a fill read because it lacks the read enable
+   * - 6
+     - ``ABORTED``
+     - a fill read ended with a Completer Abort or with any other status than SC: a tag failure, a missing key, quarantine, a poisoned or failed host completion, a completion timeout or host link down
+   * - 7
+     - ``NO_KEY``
+     - a spill record dropped by the outbound stage because its context has no key, or discarded by a zeroize
+   * - 8
+     - ``QUARANTINE``
+     - a spill record dropped because its context is quarantined
+   * - 9
+     - ``EXHAUSTED``
+     - a spill record dropped because its context's counter has reached ``SEAL_LIMIT``
+   * - 10
+     - ``TIMEOUT``
+     - a descriptor fetch or spill read of enclave memory that timed out
+   * - 11
+     - ``CPL_ERROR``
+     - a descriptor fetch or spill read whose completion was poisoned or had status UR or CA from the completer
+   * - 12
+     - ``LINK_DOWN``
+     - a spill record dropped or flushed by host link down, or enclave link down
+   * - 13
+     - ``CANCELLED``
+     - a descriptor after the failing one
+   * - 14
+     - ``MALFORMED``
+     - a spill write or fill read refused by decode, or a spill record dropped by the outbound stage for any reason not listed above
+
+When a record or a descriptor fails, the engine issues no further request of the failing descriptor or of any later one. Descriptors before it go on issuing and retire as usual. Every request in flight runs to its end, and the engine meanwhile shows ``STOPPING``. It then writes the status of every descriptor that had reached issue: the failing one with its cause and its records done, the later ones with ``CANCELLED`` and their records done. It advances ``COPY_CONSUMER`` past all of them, sets ``STOPPED`` with the cause and the failing index, and requests the interrupt if ``IRQ_ENABLE`` is set, whatever the descriptors' interrupt flags.
+
+Records done counts the records of the descriptor, from record 0, that were done before its first failing record. Records after the first failure that were already in flight may still have been sealed and sent to the host, or written to enclave memory, and they are counted in ``COPY_RECORDS_SPILLED`` and ``COPY_RECORDS_FILLED`` but not in records done. In enclave memory, no byte of a fill record that failed its tag check is written, and the records of a failed fill from its first failing record on are otherwise undefined.
+
+When several records fail, the first failure in ring order decides the cause and the failing index: the lowest descriptor index, then the lowest record. A descriptor before the one that failed first can still fail while the engine drains. It then becomes the failing descriptor, and the one found first is written as ``CANCELLED``.
+
+Some failures belong to no descriptor that has started, and no status is written for them:
+
+- A pending count above the ring size, found when the engine would fetch, stops fetching. The descriptors already fetched run to their end and retire, and the engine then stops with ``FORMAT`` and the failing index equal to ``COPY_CONSUMER``.
+- A descriptor fetch that fails stops the engine with ``TIMEOUT``, ``CPL_ERROR`` or ``LINK_DOWN``, and the failing index is the first descriptor of that fetch. Descriptors fetched earlier follow the rules above.
+
+Writing 1 to ``COPY_ERROR_CLEAR[0]`` in ``STOPPED`` returns the engine to ``IDLE``, and it fetches again from ``COPY_CONSUMER`` if ``ENABLE`` is set. To skip the failing descriptor you clear ``ENABLE``, clear the error, write ``COPY_CONSUMER`` and then set ``ENABLE`` again.
+
+``COPY_DESCRIPTORS_FAILED`` counts every status word written with a nonzero cause. An internal request that decode, translation or the outbound stage refuses or drops is reported only to the engine. It gets no UR, counts no event on either side, sets no ``SEAL_EVENT`` bit, is not logged in ``FIRST_ERROR`` and does not count in ``CTX_DROP_COUNT``. A fill read that fails is counted as the table of Sealed-read failures gives, like an enclave sealed read, so forged records of a fill count toward quarantine. A fetch or spill read that times out or gets an error completion is counted as a host read of enclave memory would be.
+
+Ordering of engine traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Spill writes and fill reads enter the outbound flow through rx_parse(E) and are ordered there like the enclave's own TLPs, in the order in which they were merged. A read or completion toward H that is behind a spill write in that flow never passes its metadata write.
+
+Descriptor fetches and spill reads carry the inbound flow's posted number at their issue, so they leave E TX after every host posted write toward E that entered before they were issued.
+
+Fill writes and status writes carry no posted number. They are merged with the inbound posted stream at TLP boundaries, and host posted writes keep their order among themselves. tx_order(E) orders the engine's writes with a local stamp. It counts the engine's writes as they enter its posted queue, and every NP request, completion and interrupt request that enters its queues afterwards records that count and leaves only after those writes have been sent or flushed. Nothing that reaches tx_order(E) after an engine write therefore leaves E TX ahead of it, including register-read completions, host reads of enclave memory, completions of the enclave's reads, the engine's interrupt and the engine's own reads.
+
+``COPY_STATUS``, ``COPY_CONSUMER`` and the engine's interrupt change only after the status writes that they report have entered the enclave's posted TX queue. When a register read returns a consumer index of ``n``, the status words of the descriptors before ``n`` are in enclave memory by the time the read's completion arrives.
+
+The table states the outcome wherever the engine and other traffic meet on one record, window offset, context, tag pool or queue.
+
+.. list-table:: Engine and other traffic
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - an engine spill and an enclave write to the same record
+     - free: each is sealed as a record of its own with its own counter, in the order in which rx_parse(E) merged them, and host memory holds what arrived last. If the engine's record lands between the pieces of the enclave's record, host memory holds a mix of the two and a later read of the record fails its tag check, so you must not spill a record that the enclave is writing.
+   * - engine spill records of a context between the pieces of an enclave record of the same context
+     - the enclave's record stays open and is sealed whole. Each engine record takes its own counter, and counters are taken in the order in which the records start in the outbound stage.
+   * - an engine fill and a host write of the same record or of its metadata
+     - free: the fill reads what host memory holds when the host answers each read. A record whose data and metadata do not match fails its tag check, the fill read ends with ``ABORTED``, and no byte of that record is written.
+   * - a fill write and a host write through a window to the same enclave address
+     - free: both TLPs enter the enclave's posted TX queue whole, and enclave memory holds the one sent last
+   * - a spill read and a host write to the same enclave memory
+     - the read returns the data of every host write toward E that entered before the read was issued; for later writes the order is free
+   * - engine reads and host reads of enclave memory sharing the inbound tags
+     - free, within the caps of Shared tags and walker entries. Every host read gets a tag, and completions never go to the other requester.
+   * - fill reads and enclave sealed reads sharing the walker
+     - free, within the caps of Shared tags and walker entries. Plaintext and Completer Aborts of each go only to their own requester.
+   * - status or fill writes and an enclave read of a copy register
+     - a read that executes before the change returns the old value; one that returns the new value completes after the writes that the change reports
+   * - status or fill writes and completions of the enclave's own reads
+     - a completion that enters tx_order(E) after an engine write leaves after it
+   * - a write of ``COPY_PRODUCER`` and a fetch
+     - free: the fetch uses the old or the new value
+   * - a write of ``COPY_CONTROL`` that clears ``ENABLE`` and a fetch
+     - free: a fetch issued before the write takes effect counts as fetched and its descriptors run
+   * - ``COPY_ERROR_CLEAR`` and a stop
+     - the clear takes effect only if ``STATE`` is ``STOPPED`` when it executes, and is ignored in ``STOPPING``
+   * - a key write, zeroize or rollover and a spill record of the same context
+     - as for an enclave record (see Sealed-path collisions)
+
+Link events, keys and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Host link down drops or flushes the spill records that are in the outbound stage or in tx_order(H), and each fails with ``LINK_DOWN``. A record whose metadata write was flushed fails even if its data write was sent. Fill reads in flight end with a Completer Abort and fail with ``ABORTED``. While the host link is down, new spill records fail in the same way, and new fill reads are answered with a Completer Abort. Descriptor fetches and spill reads are not affected.
+
+Enclave link down stops the engine whatever its state, unless it is already ``STOPPED``, in which case it keeps its cause and index. No status can leave, so the engine cancels every descriptor in flight without a status write. It waits for every request in flight to end, since the read trackers answer each one once, and then sets ``STOPPED`` with cause ``LINK_DOWN`` and the failing index of the oldest descriptor in flight, or ``COPY_CONSUMER`` when none was. Other failures found during this drain do not change the cause. ``COPY_CONSUMER`` does not advance past the cancelled descriptors, so after you clear the error the engine runs them again. A descriptor that retired before the link went down stays retired, although its status write may have been flushed. The zeroize that the link down causes discards the spill records in the outbound stage, while records already in tx_order(H) can still reach the host. Fill writes still in the enclave's posted TX queue are flushed.
+
+A zeroize reaches the engine through the outbound stage and the sealed reads. Spill records of the context that are discarded, or that start while the context has no key, fail with ``NO_KEY``. Fill reads of the context end with a Completer Abort and fail with ``ABORTED``.
+
+Quarantine drops the context's spill records with ``QUARANTINE`` and aborts its fill reads with ``ABORTED``. A counter that reaches ``SEAL_LIMIT`` drops spill records with ``EXHAUSTED``.
+
+A rollover needs nothing from the engine. A spill record takes the epoch, slot and counter of its context when it starts in the outbound stage. Engine records open no record of the context, so a pending rollover does not wait for them. Fill reads are verified under the current epoch or, during grace, the previous one, and a fill record holds its key slot (``CTX_HOLDS``) as an enclave sealed read does.
+
+Reset returns every engine register, including the three counters, to its reset value and discards every descriptor and request in flight.
