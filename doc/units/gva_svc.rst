@@ -17,13 +17,13 @@ The register service answers the BAR0 accesses of one side. It holds the doorbel
    * - ``gva_svc_words``
      - register file of the scratchpads (side E) and the incoming messages, with a port for each side
    * - ``gva_svc_counters``
-     - the 16 event counters in a register file, with their update pipeline
+     - the 16 event counters in a register file, with their update pipeline, and on side E the copy engine's three counters in the same file
    * - ``gva_svc_ctrl``
      - translation settings of both sides, ``TIME_BASE``, the microsecond tick and ``CPL_TIMEOUT``
    * - ``gva_svc_irq``
      - merged interrupt requests per source, stamps and the request register
    * - ``gva_svc_sec``
-     - forwarding of the sealed-path registers to ``gva_keys`` and ``gva_seal``, side E only
+     - forwarding of the sealed-path registers to ``gva_keys`` and ``gva_seal`` and of the copy engine's registers to ``gva_copy``, side E only
    * - ``gva_svc_gated_reg``
      - a register bank clocked through ``gva_clock_gate``
    * - ``gva_svc_pkg``
@@ -45,8 +45,8 @@ Registers in a register file are answered a cycle or more after the step starts,
      - the word port takes the access, then a read is answered in the next cycle, so a read takes 3 cycles and a write 2 cycles when the port is free
    * - ``FIRST_ERROR_HEADER``
      - 3 cycles
-   * - ``COUNTER`` and side H's counters at 0x300
-     - 2 to 17 cycles, until the update pipeline offers the counter
+   * - ``COUNTER``, side H's counters at 0x300 and the copy engine's counters
+     - 2 to 17 cycles on side H and 2 to 20 cycles on side E, until the update pipeline offers the counter
 
 After reset the stored words are swept to zero for 20 cycles (``NUM_STORED_WORDS``), and ``svc_rxp_ready`` stays low until the sweep ends. A request offered in the first cycle after reset is taken in the 21st cycle.
 
@@ -91,10 +91,10 @@ Accesses to the LUT and requester tables go to the table port of the translation
 
 Word 3 of each 16-byte segment entry is not a table word. It reads as zero without a table access.
 
-Sealed-path registers
----------------------
+Sealed-path and copy engine registers
+-------------------------------------
 
-The sealed-path registers are held by ``gva_keys`` and ``gva_seal``, and side E forwards each step of an access to them as one request on ``svc_sec_valid``. The request (``gva_sec_req_t``) carries the write bit, the DW address, the byte enables and the write data of the step, and it stays on ``svc_sec_req`` until the response. The request stage then waits for exactly one response, on ``keys_svc_rsp_valid`` or ``seal_svc_rsp_valid``, before the step completes. A read takes the response data into the completion, and a write only continues. Because the next step waits for the response, a register read completes after every earlier write of its side has taken effect, whichever block holds the register. A 2 DW access makes two requests, and a second DW past the end of a range is handled locally.
+The sealed-path registers are held by ``gva_keys`` and ``gva_seal``, and the copy engine's registers by ``gva_copy``. Side E forwards each step of an access to them as one request on ``svc_sec_valid``. The request (``gva_sec_req_t``) carries the write bit, the DW address, the byte enables and the write data of the step, and it stays on ``svc_sec_req`` until the response. The request stage then waits for exactly one response, on ``keys_svc_rsp_valid``, ``seal_svc_rsp_valid`` or ``copy_svc_rsp_valid``, before the step completes. A read takes the response data into the completion, and a write only continues. Because the next step waits for the response, a register read completes after every earlier write of its side has taken effect, whichever block holds the register. A 2 DW access makes two requests, and a second DW past the end of a range is handled locally.
 
 .. list-table:: Forwarded ranges
    :header-rows: 1
@@ -105,8 +105,30 @@ The sealed-path registers are held by ``gva_keys`` and ``gva_seal``, and side E 
      - ``gva_keys``
    * - 0x6A0 to 0x6FF, 0x2800 to 0x2FFF
      - ``gva_seal``
+   * - 0x700 to 0x71F, 0x72C to 0x73F
+     - ``gva_copy``
 
-The owner answers with a one-cycle pulse, in the request cycle or any later cycle. A write with no byte enable set is not forwarded. Side H forwards nothing, reads zero in these ranges and ignores its writes there. The offsets 0x700 to 0x7FF are not forwarded and read as zero.
+The owner answers with a one-cycle pulse, in the request cycle or any later cycle. A write with no byte enable set is not forwarded. Side H forwards nothing, reads zero in these ranges and in 0x720 to 0x72B, and ignores its writes there. The offsets 0x740 to 0x7FF are not forwarded and read as zero.
+
+The copy engine's three counters at 0x720, 0x724 and 0x728 are kept on side E with the event counters (see Counters), so that they follow the same rules. The engine only pulses ``copy_svc_events``.
+
+.. list-table:: Copy engine ports, side E only
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Content
+   * - ``copy_svc_rsp_valid``, ``copy_svc_rdata``
+     - from gva_copy
+     - the answer to a forwarded request in the copy range, one-cycle pulse
+   * - ``copy_svc_irq``, ``copy_svc_irq_vector``
+     - from gva_copy
+     - a raise of the copy engine's interrupt source with its vector, one-cycle pulse
+   * - ``copy_svc_events``
+     - from gva_copy
+     - one-cycle pulses of records spilled, records filled and descriptors failed (``copy_events_t``)
+
+The requests to gva_copy use ``svc_sec_valid`` and ``svc_sec_req`` like those to the sealed path, so the port adds no output. Side H's instance ignores these inputs, and the top ties them to zero there.
 
 Side effects on the other side
 ------------------------------
@@ -169,7 +191,7 @@ Side E has a fifth status register, ``SEAL_EVENT``, which is set by the one-cycl
    * - 4
      - a context entered quarantine
 
-Each of the five sources (doorbell 0, message 1, link 2, error 3, seal 4) has a pending bit and a stamp. A raise sets the pending bit and takes the current ``peer_pnum_next`` as stamp, so a request that merges several raises is ordered after the newest event. A round-robin pick, which wraps after source 4, loads the pending request into the output register with the source's current vector and clears the pending bit. The output register holds its request until tx_order takes it, and a raise while a request of that source is in the output register makes a new pending request.
+Each of the five sources (doorbell 0, message 1, link 2, error 3, seal 4) has a pending bit and a stamp. Side E has a sixth source, the copy engine (5), which is raised by ``copy_svc_irq`` and takes its vector from ``copy_svc_irq_vector`` in the same cycle. That vector is held in a register of its own, so a request that merges several raises of the copy engine uses the newest vector. A raise sets the pending bit and takes the current ``peer_pnum_next`` as stamp, so a request that merges several raises is ordered after the newest event. tx_order(E) adds the local stamp of the engine's writes when it takes the request. A round-robin pick, which wraps after the last source, loads the pending request into the output register with the source's current vector and clears the pending bit. The output register holds its request until tx_order takes it, and a raise while a request of that source is in the output register makes a new pending request.
 
 First-error log
 ---------------
@@ -193,7 +215,7 @@ The stored counts are in a ``fakeregfile_32x46``. Each counter has a pending cou
    * - 2
      - offer the written count plus the pending count on ``counter_view``
 
-Every counter is visited once in 16 cycles, so its pending count never holds more than 80 events and never reaches its limit of 127. A read takes the offered value of its counter, which is the stored count plus every event that has not reached the register file yet, so a read never returns less than an earlier one.
+Side E keeps the copy engine's three counters behind the event counters, at indexes 16 to 18 of the same register file, and each of them counts one pulse of ``copy_svc_events`` per cycle. Every counter is visited once in 16 cycles on side H and once in 19 cycles on side E, so its pending count never holds more than 95 events and never reaches its limit of 127. A read takes the offered value of its counter, which is the stored count plus every event that has not reached the register file yet, so a read never returns less than an earlier one.
 
 A write with any byte enable set sets the clear flag of the counter and restarts its pending count from the events of that cycle, so an event in the same cycle as the clear is counted after it. The next visit writes the pending count in place of the sum. The clear flags reset to 1, so the first round after reset writes every count from zero, and no separate sweep is needed.
 
@@ -300,8 +322,8 @@ The completion queue replaced the completion register above DW0 (``u_cpl``, 125 
 Checks
 ------
 
-The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8. It asserts that a read step never waits for room in the completion queue (``a_cpl_queue_room``), and that one NPH is released in the cycle after each completion is taken and at no other time. The checker ``gva_fifo_ram_sva``, bound to every ``gva_fifo_ram``, asserts no push when full and no pop when empty, the count and full flag, that the head is held while it waits and that entries leave in order. It asserts that nothing is taken before the stored words are swept, that a word access to the other instance is held until taken and that every read taken there is answered in the next cycle. The checker ``gva_svc_counters_sva``, bound to ``gva_svc_counters``, asserts that an offered counter value never decreases except when the counter was cleared, and that no pending count reaches its limit. For the sealed-path port it asserts that a request is in a forwarded range, that no second request is made while one waits, that every response answers a waiting request, that the request is held until its response, and that side H never forwards.
+The checker ``gva_svc_sva`` is bound to every instance. It asserts that the request, completion, interrupt and table outputs are low in reset, that every offer is held stable until it is taken, that at most one table port is used at a time, that the view port only reads, and that a completion is SC with a byte count from 1 to 8. It asserts that a read step never waits for room in the completion queue (``a_cpl_queue_room``), and that one NPH is released in the cycle after each completion is taken and at no other time. The checker ``gva_fifo_ram_sva``, bound to every ``gva_fifo_ram``, asserts no push when full and no pop when empty, the count and full flag, that the head is held while it waits and that entries leave in order. It asserts that nothing is taken before the stored words are swept, that a word access to the other instance is held until taken and that every read taken there is answered in the next cycle. The checker ``gva_svc_counters_sva``, bound to ``gva_svc_counters``, asserts that an offered counter value never decreases except when the counter was cleared, and that no pending count reaches its limit. For the sealed-path port it asserts that a request is in a forwarded range, that no second request is made while one waits, that every response answers a waiting request and comes from one owner, that the request is held until its response, that gva_copy answers only requests of its range, and that side H never forwards.
 
-The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports. A responder model of its own answers the sealed-path requests of side E after 1 to 8 cycles, and for part of the random accesses in the request cycle. The testbench checks the forwarded requests field by field, 2 DW accesses, the range edges, reads behind forwarded writes, side H's view of the sealed-path offsets, the ``SEAL_EVENT`` bits, mask, vector, merging and collision with a clear, and all five interrupt sources pending at once. With ``txo_svc_cpl_ready`` held low on both sides, as tx_order holds it while posted writes of the other side wait, the testbench sends 16 reads to each side (1 and 2 DW on side E) until both queues are full, then a register write to each side. It checks that the writes are taken, that no completion and no NPH leaves, and after the release that the completions leave back to back and in order with their data, stamp and completer ID, that 16 NPH are returned on each side and that the writes took effect.
+The testbench ``tb_gva_svc`` connects both instances as the top does, with a model of both translation tables. It checks reset values, completion fields, doorbells, messages, scratchpad collisions, counters (same-cycle events, clear with an event, saturation), the first-error log, link events, the controls, the tick period and the table ports, with random backpressure on the completion, interrupt and table ports. A responder model of its own answers the sealed-path requests of side E after 1 to 8 cycles, and for part of the random accesses in the request cycle. The testbench checks the forwarded requests field by field, 2 DW accesses, the range edges, reads behind forwarded writes, side H's view of the sealed-path offsets, the ``SEAL_EVENT`` bits, mask, vector, merging and collision with a clear, and all six interrupt sources of side E pending at once. The responder also answers the copy range on ``copy_svc_rsp_valid``. The testbench checks that reads there return the responder's data, that the copy counters are not forwarded, that side H reads zero in the whole copy range and ignores its copy inputs, the copy interrupt's vector and stamp, merged copy raises taking the newest vector, and the copy counters' clear, clear with an event and saturation. With ``txo_svc_cpl_ready`` held low on both sides, as tx_order holds it while posted writes of the other side wait, the testbench sends 16 reads to each side (1 and 2 DW on side E) until both queues are full, then a register write to each side. It checks that the writes are taken, that no completion and no NPH leaves, and after the release that the completions leave back to back and in order with their data, stamp and completer ID, that 16 NPH are returned on each side and that the writes took effect.
 
-The counter tests keep an independent count of the events of each side. They drive one counter in consecutive cycles with 0 to 5 sources, every source on every counter of both sides in every cycle for 3,000 cycles and random events for 2,000 more, and compare every counter of both sides and side E's view of side H with the count. Meanwhile a read of one counter follows the previous one after 0 to 17 cycles, so that reads are taken in every step of the update pipeline, and each value must lie between the count when the read was taken and the count at its completion and must not be below the earlier read. Further tests write a scratchpad word from both sides in the same cycle and up to 3 cycles apart with different byte enables and check that no byte is lost, and assert reset while every counter is updating and reads are in flight. After that reset the testbench checks that no request is taken during the 20-cycle sweep, that requests offered in the first cycle after reset are taken in the first cycle after the sweep, and that scratchpads, messages, counters and the log read zero.
+The counter tests keep an independent count of the events of each side. They drive one counter in consecutive cycles with 0 to 5 sources, every source on every counter of both sides, the copy engine's events included, in every cycle for 8,000 cycles and random events for 2,000 more, and compare every counter of both sides, the copy engine's counters and side E's view of side H with the count. Meanwhile a read of one counter follows the previous one after 0 to 17 cycles, so that reads are taken in every step of the update pipeline, and each value must lie between the count when the read was taken and the count at its completion and must not be below the earlier read. Further tests write a scratchpad word from both sides in the same cycle and up to 3 cycles apart with different byte enables and check that no byte is lost, and assert reset while every counter is updating and reads are in flight. After that reset the testbench checks that no request is taken during the 20-cycle sweep, that requests offered in the first cycle after reset are taken in the first cycle after the sweep, and that scratchpads, messages, counters and the log read zero.

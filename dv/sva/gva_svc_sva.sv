@@ -3,6 +3,7 @@ module gva_svc_sva
   import gva_pkg::*;
   import gva_svc_pkg::*;
   import gva_seal_pkg::*;
+  import gva_copy_pkg::*;
 #(
     parameter bit SIDE_IS_HOST = 1'b0
 ) (
@@ -30,6 +31,7 @@ module gva_svc_sva
     input gva_sec_req_t   svc_sec_req,
     input logic           keys_svc_rsp_valid,
     input logic           seal_svc_rsp_valid,
+    input logic           copy_svc_rsp_valid,
     input logic           svc_peer_word_valid,
     input svc_word_op_t   svc_peer_word,
     input logic           peer_svc_word_ready,
@@ -109,13 +111,13 @@ module gva_svc_sva
                    svc_txo_cpl.hdr.byte_count <= 8 &&
                    (svc_txo_cpl.hdr.length_dw == 1 || svc_txo_cpl.hdr.length_dw == 2));
 
-  // Sealed-path forwarding: one request at a time, each with exactly one
-  // response, and the request held until then
+  // Sealed-path and copy engine forwarding: one request at a time, each with
+  // exactly one response, and the request held until then
   logic         sec_outstanding_q;
   gva_sec_req_t sec_req_q;
   logic         sec_response;
 
-  assign sec_response = keys_svc_rsp_valid || seal_svc_rsp_valid;
+  assign sec_response = keys_svc_rsp_valid || seal_svc_rsp_valid || copy_svc_rsp_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,7 +144,9 @@ module gva_svc_sva
                    sec_response |-> sec_outstanding_q || svc_sec_valid);
 
   a_sec_one_responder :
-  assert property (@(posedge clk) disable iff (!rst_n) !(keys_svc_rsp_valid && seal_svc_rsp_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {keys_svc_rsp_valid, seal_svc_rsp_valid, copy_svc_rsp_valid}
+  ));
 
   a_sec_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,12 +156,22 @@ module gva_svc_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    svc_sec_valid |-> ({svc_sec_req.dw_addr, 2'b00} >= SEC_KEYS_GLOBAL_BASE &&
                                       {svc_sec_req.dw_addr, 2'b00} <= SEC_SEAL_GLOBAL_LAST) ||
-                   svc_sec_req.dw_addr[13:12] == SEC_KEYS_CONTEXT_BASE[13:12]);
+                   svc_sec_req.dw_addr[13:12] == SEC_KEYS_CONTEXT_BASE[13:12] ||
+                   ({svc_sec_req.dw_addr, 2'b00} >= OFFSET_COPY &&
+                    {svc_sec_req.dw_addr, 2'b00} <= OFFSET_COPY_LAST &&
+                    !({svc_sec_req.dw_addr, 2'b00} >= OFFSET_COPY_RECORDS_SPILLED &&
+                      {svc_sec_req.dw_addr, 2'b00} <= OFFSET_COPY_DESCRIPTORS_FAILED)));
 
   if (SIDE_IS_HOST) begin : gen_host
     a_sec_host_silent :
     assert property (@(posedge clk) !svc_sec_valid);
   end
+
+  // The copy engine answers only the requests of its own range
+  a_copy_response_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   copy_svc_rsp_valid |-> (svc_sec_req.dw_addr >= OFFSET_COPY[REG_ADDR_W-1:2]) &&
+                   (svc_sec_req.dw_addr <= OFFSET_COPY_LAST[REG_ADDR_W-1:2]));
 
   // Word accesses to the other side hold until taken, and each read taken
   // there is answered in the next cycle
@@ -231,6 +245,7 @@ bind gva_svc gva_svc_sva #(
     .svc_sec_req(svc_sec_req),
     .keys_svc_rsp_valid(keys_svc_rsp_valid),
     .seal_svc_rsp_valid(seal_svc_rsp_valid),
+    .copy_svc_rsp_valid(copy_svc_rsp_valid),
     .svc_peer_word_valid(svc_peer_word_valid),
     .svc_peer_word(svc_peer_word),
     .peer_svc_word_ready(peer_svc_word_ready),
@@ -249,19 +264,20 @@ module gva_svc_counters_sva
   import gva_pkg::*;
   import gva_svc_pkg::*;
 #(
-    parameter int unsigned PENDING_W = 7
+    parameter int unsigned PENDING_W = 7,
+    parameter int unsigned NUM_COUNTERS = NUM_EVENTS
 ) (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic                                                 clear_valid,
-    input logic              [EVENT_INDEX_W-1:0]                clear_index,
-    input svc_counter_view_t                                    counter_view,
-    input logic              [   NUM_EVENTS-1:0][PENDING_W-1:0] pending_q
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   clear_valid,
+    input logic              [COUNTER_INDEX_W-1:0]                clear_index,
+    input svc_counter_view_t                                      counter_view,
+    input logic              [   NUM_COUNTERS-1:0][PENDING_W-1:0] pending_q
 );
 
-  logic [NUM_EVENTS-1:0][COUNTER_W-1:0] last_value_q;
-  logic [NUM_EVENTS-1:0]                seen_q;
-  logic [NUM_EVENTS-1:0]                cleared_q;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] last_value_q;
+  logic [NUM_COUNTERS-1:0]                seen_q;
+  logic [NUM_COUNTERS-1:0]                cleared_q;
 
   // Remember the last value offered for each counter and any clear since
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,10 +286,10 @@ module gva_svc_counters_sva
       seen_q <= '0;
       cleared_q <= '0;
     end else begin
-      for (int index = 0; index < NUM_EVENTS; index++) begin
-        if (clear_valid && (clear_index == EVENT_INDEX_W'(index))) begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (clear_valid && (clear_index == COUNTER_INDEX_W'(index))) begin
           cleared_q[index] <= 1'b1;
-        end else if (counter_view.valid && (counter_view.index == EVENT_INDEX_W'(index))) begin
+        end else if (counter_view.valid && (counter_view.index == COUNTER_INDEX_W'(index))) begin
           cleared_q[index] <= 1'b0;
         end
       end
@@ -292,7 +308,7 @@ module gva_svc_counters_sva
                    counter_view.value >= last_value_q[counter_view.index]);
 
   // No pending count reaches its limit, so no event is lost
-  for (genvar index = 0; index < NUM_EVENTS; index++) begin : gen_pending
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : gen_pending
     a_pending_below_limit :
     assert property (@(posedge clk) disable iff (!rst_n) pending_q[index] != '1);
   end
@@ -300,7 +316,8 @@ module gva_svc_counters_sva
 endmodule
 
 bind gva_svc_counters gva_svc_counters_sva #(
-    .PENDING_W(PENDING_W)
+    .PENDING_W(PENDING_W),
+    .NUM_COUNTERS(NUM_COUNTERS)
 ) u_gva_svc_counters_sva (
     .clk(clk),
     .rst_n(rst_n),

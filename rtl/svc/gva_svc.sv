@@ -3,6 +3,7 @@ module gva_svc
   import gva_pkg::*;
   import gva_svc_pkg::*;
   import gva_seal_pkg::*;
+  import gva_copy_pkg::*;
 #(
     parameter bit SIDE_IS_HOST = 1'b0,
     // As many entries as the NPH credits that a controller may advertise
@@ -101,7 +102,14 @@ module gva_svc
     input  logic            [31:0] keys_svc_rdata,
     input  logic                   seal_svc_rsp_valid,
     input  logic            [31:0] seal_svc_rdata,
-    input  gva_sec_events_t        sec_svc_events
+    input  gva_sec_events_t        sec_svc_events,
+
+    // Copy engine registers, interrupt and events, side E only
+    input logic                        copy_svc_rsp_valid,
+    input logic         [        31:0] copy_svc_rdata,
+    input logic                        copy_svc_irq,
+    input logic         [VECTOR_W-1:0] copy_svc_irq_vector,
+    input copy_events_t                copy_svc_events
 );
 
   typedef enum logic [2:0] {
@@ -289,7 +297,9 @@ module gva_svc
       .keys_svc_rsp_valid(keys_svc_rsp_valid),
       .keys_svc_rdata(keys_svc_rdata),
       .seal_svc_rsp_valid(seal_svc_rsp_valid),
-      .seal_svc_rdata(seal_svc_rdata)
+      .seal_svc_rdata(seal_svc_rdata),
+      .copy_svc_rsp_valid(copy_svc_rsp_valid),
+      .copy_svc_rdata(copy_svc_rdata)
   );
 
   // Stored words, counters and the logged header
@@ -299,33 +309,35 @@ module gva_svc
     LOCAL_DONE
   } local_state_e;
 
-  logic                                 scratchpad_hit;
-  logic                                 message_in_hit;
-  logic                                 message_out_hit;
-  logic                                 header_hit;
-  logic                                 counter_hit;
-  logic                                 peer_counter_hit;
-  logic                                 word_access;
-  logic                                 own_word_needed;
-  logic                                 peer_word_needed;
-  logic                                 counter_needed;
-  logic                                 header_needed;
-  logic                                 local_needed;
-  svc_word_op_t                         word_op;
-  local_state_e                         local_state_q;
-  logic                                 local_capture;
-  logic              [            31:0] local_capture_data;
-  logic                                 own_word_valid;
-  logic                                 own_word_ready;
-  logic                                 own_word_rsp_valid;
-  logic              [            31:0] words_rdata;
-  logic                                 words_swept;
-  logic              [NUM_MESSAGES-1:0] message_arrived;
-  logic                                 error_header_read;
-  logic              [            31:0] error_header_rdata;
-  svc_counter_view_t                    counter_view;
-  svc_counter_view_t                    view_read;
-  logic                                 view_match;
+  logic                                    scratchpad_hit;
+  logic                                    message_in_hit;
+  logic                                    message_out_hit;
+  logic                                    header_hit;
+  logic                                    counter_hit;
+  logic                                    peer_counter_hit;
+  logic                                    copy_counter_hit;
+  logic              [COUNTER_INDEX_W-1:0] counter_index;
+  logic                                    word_access;
+  logic                                    own_word_needed;
+  logic                                    peer_word_needed;
+  logic                                    counter_needed;
+  logic                                    header_needed;
+  logic                                    local_needed;
+  svc_word_op_t                            word_op;
+  local_state_e                            local_state_q;
+  logic                                    local_capture;
+  logic              [               31:0] local_capture_data;
+  logic                                    own_word_valid;
+  logic                                    own_word_ready;
+  logic                                    own_word_rsp_valid;
+  logic              [               31:0] words_rdata;
+  logic                                    words_swept;
+  logic              [   NUM_MESSAGES-1:0] message_arrived;
+  logic                                    error_header_read;
+  logic              [               31:0] error_header_rdata;
+  svc_counter_view_t                       counter_view;
+  svc_counter_view_t                       view_read;
+  logic                                    view_match;
 
   assign scratchpad_hit = (access_s1.offset[13:6] == OFFSET_SCRATCHPAD[13:6]);
   assign message_in_hit = (access_s1.offset[13:4] == OFFSET_MESSAGE_IN[13:4]);
@@ -333,6 +345,10 @@ module gva_svc
   assign header_hit = (access_s1.offset[13:4] == OFFSET_FIRST_ERROR_HEADER[13:4]);
   assign counter_hit = (access_s1.offset[13:6] == OFFSET_COUNTER[13:6]);
   assign peer_counter_hit = !SIDE_IS_HOST && (access_s1.offset[13:6] == OFFSET_PEER_COUNTER[13:6]);
+  assign copy_counter_hit = !SIDE_IS_HOST && (access_s1.offset >= OFFSET_COPY_RECORDS_SPILLED) &&
+      (access_s1.offset <= OFFSET_COPY_DESCRIPTORS_FAILED);
+  assign counter_index = copy_counter_hit ? COUNTER_COPY_FIRST + COUNTER_INDEX_W'(access_s1.offset[3:2]) :
+      COUNTER_INDEX_W'(access_s1.offset[5:2]);
 
   // Side E holds the scratchpads, and every message goes to the words of the other side
   assign word_access = !req_s1.write || (access_s1.byte_enable != '0);
@@ -340,7 +356,7 @@ module gva_svc
       ((!SIDE_IS_HOST && scratchpad_hit) || (message_in_hit && !req_s1.write));
   assign peer_word_needed = word_access &&
       ((SIDE_IS_HOST && scratchpad_hit) || (message_out_hit && req_s1.write));
-  assign counter_needed = !req_s1.write && (counter_hit || peer_counter_hit);
+  assign counter_needed = !req_s1.write && (counter_hit || peer_counter_hit || copy_counter_hit);
   assign header_needed = !req_s1.write && header_hit;
   assign local_needed = own_word_needed || peer_word_needed || counter_needed || header_needed;
 
@@ -360,7 +376,7 @@ module gva_svc
 
   // Pick the counter pipeline of the accessed side
   assign view_read = peer_counter_hit ? peer_svc_counter_view : counter_view;
-  assign view_match = view_read.valid && (view_read.index == access_s1.offset[5:2]);
+  assign view_match = view_read.valid && (view_read.index == counter_index);
 
   // Issue, wait for the answer and hold its data until the step completes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -521,7 +537,9 @@ module gva_svc
 
   assign svc_peer_word_rdata = words_rdata;
 
-  gva_svc_counters u_counters (
+  gva_svc_counters #(
+      .SIDE_IS_HOST(SIDE_IS_HOST)
+  ) u_counters (
       .clk(clk),
       .rst_n(rst_n),
       .svc_events({
@@ -531,8 +549,10 @@ module gva_svc
         seal_svc_events,
         rxp_svc_events
       }),
-      .clear_valid(access_write_valid && counter_hit && (access_s1.byte_enable != '0)),
-      .clear_index(access_s1.offset[5:2]),
+      .copy_events(copy_svc_events),
+      .clear_valid(access_write_valid && (counter_hit || copy_counter_hit) &&
+                   (access_s1.byte_enable != '0)),
+      .clear_index(counter_index),
       .counter_view(counter_view)
   );
 
@@ -553,11 +573,45 @@ module gva_svc
       .svc_npt_timeout_us(svc_npt_timeout_us)
   );
 
-  gva_svc_irq u_irq (
+  // Add the copy engine's source on side E, with the vector of its newest raise
+  localparam int unsigned NUM_REQUEST_SOURCES = SIDE_IS_HOST ? NUM_IRQ_SOURCES :
+      NUM_ENCLAVE_IRQ_SOURCES;
+
+  logic [NUM_REQUEST_SOURCES-1:0]               irq_raise;
+  logic [NUM_REQUEST_SOURCES-1:0][VECTOR_W-1:0] irq_vector;
+
+  if (SIDE_IS_HOST) begin : gen_irq_host
+    logic unused_copy_irq;
+
+    assign irq_raise = regs_irq_raise;
+    assign irq_vector = regs_irq_vector;
+    assign unused_copy_irq = ^{copy_svc_irq, copy_svc_irq_vector};
+  end else begin : gen_irq_enclave
+    logic [VECTOR_W-1:0] copy_vector_q;
+
+    gva_svc_gated_reg #(
+        .WIDTH(VECTOR_W)
+    ) u_copy_vector (
+        .clk(clk),
+        .rst_n(rst_n),
+        .enable(copy_svc_irq),
+        .d(copy_svc_irq_vector),
+        .q(copy_vector_q)
+    );
+
+    assign irq_raise[NUM_IRQ_SOURCES-1:0] = regs_irq_raise;
+    assign irq_raise[IRQ_COPY] = copy_svc_irq;
+    assign irq_vector[NUM_IRQ_SOURCES-1:0] = regs_irq_vector;
+    assign irq_vector[IRQ_COPY] = copy_vector_q;
+  end
+
+  gva_svc_irq #(
+      .NUM_SOURCES(NUM_REQUEST_SOURCES)
+  ) u_irq (
       .clk(clk),
       .rst_n(rst_n),
-      .regs_irq_raise(regs_irq_raise),
-      .regs_irq_vector(regs_irq_vector),
+      .regs_irq_raise(irq_raise),
+      .regs_irq_vector(irq_vector),
       .peer_pnum_next(peer_pnum_next),
       .svc_txo_irq_valid(svc_txo_irq_valid),
       .svc_txo_irq(svc_txo_irq),

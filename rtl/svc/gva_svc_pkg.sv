@@ -83,6 +83,10 @@ package gva_svc_pkg;
   localparam int unsigned IRQ_ERROR = 3;
   localparam int unsigned IRQ_SEAL = 4;
 
+  // The copy engine's source follows the register block's, side E only
+  localparam int unsigned IRQ_COPY = NUM_IRQ_SOURCES;
+  localparam int unsigned NUM_ENCLAVE_IRQ_SOURCES = NUM_IRQ_SOURCES + 1;
+
   // Units whose events count on one side
   localparam int unsigned NUM_EVENT_SOURCES = 5;
 
@@ -109,13 +113,17 @@ package gva_svc_pkg;
     logic [31:0]             data;
   } svc_word_op_t;
 
-  // Counter value offered by the update pipeline, one counter per cycle
-  localparam int unsigned EVENT_INDEX_W = $clog2(NUM_EVENTS);
+  // Counters of one side: the event counters, then on side E the copy engine's
+  localparam int unsigned NUM_COPY_COUNTERS = 3;
+  localparam int unsigned NUM_ENCLAVE_COUNTERS = NUM_EVENTS + NUM_COPY_COUNTERS;
+  localparam int unsigned COUNTER_INDEX_W = $clog2(NUM_ENCLAVE_COUNTERS);
+  localparam logic [COUNTER_INDEX_W-1:0] COUNTER_COPY_FIRST = COUNTER_INDEX_W'(NUM_EVENTS);
 
+  // Counter value offered by the update pipeline, one counter per cycle
   typedef struct packed {
-    logic                     valid;
-    logic [EVENT_INDEX_W-1:0] index;
-    logic [COUNTER_W-1:0]     value;
+    logic                       valid;
+    logic [COUNTER_INDEX_W-1:0] index;
+    logic [COUNTER_W-1:0]       value;
   } svc_counter_view_t;
 
   // Expand byte enables to a bit mask

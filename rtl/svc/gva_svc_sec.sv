@@ -1,8 +1,9 @@
-// Sealed-path register forwarding
+// Sealed-path and copy engine register forwarding
 module gva_svc_sec
   import gva_pkg::*;
   import gva_svc_pkg::*;
   import gva_seal_pkg::*;
+  import gva_copy_pkg::*;
 #(
     parameter bit SIDE_IS_HOST = 1'b0
 ) (
@@ -19,13 +20,15 @@ module gva_svc_sec
     output logic               sec_capture,
     output logic        [31:0] sec_capture_data,
 
-    // Request to gva_keys and gva_seal, and their responses
+    // Request to gva_keys, gva_seal and gva_copy, and their responses
     output logic                svc_sec_valid,
     output gva_sec_req_t        svc_sec_req,
     input  logic                keys_svc_rsp_valid,
     input  logic         [31:0] keys_svc_rdata,
     input  logic                seal_svc_rsp_valid,
-    input  logic         [31:0] seal_svc_rdata
+    input  logic         [31:0] seal_svc_rdata,
+    input  logic                copy_svc_rsp_valid,
+    input  logic         [31:0] copy_svc_rdata
 );
 
   typedef enum logic [1:0] {
@@ -38,18 +41,26 @@ module gva_svc_sec
   logic              rsp_valid;
   logic       [31:0] rsp_data;
 
-  // Decode the sealed-path ranges
+  // Decode the forwarded ranges. Side E keeps the copy engine's counters
+  // with its own, and side H reads zero across the whole copy range.
+  logic              copy_hit;
+  logic              copy_counter_hit;
+
+  assign copy_hit = (access.offset >= OFFSET_COPY) && (access.offset <= OFFSET_COPY_LAST);
+  assign copy_counter_hit = (access.offset >= OFFSET_COPY_RECORDS_SPILLED) &&
+      (access.offset <= OFFSET_COPY_DESCRIPTORS_FAILED);
   assign sec_hit =
       ((access.offset >= OFFSET_SEC_GLOBAL) && (access.offset <= OFFSET_SEC_GLOBAL_LAST)) ||
-      ((access.offset >= OFFSET_SEC_CONTEXT) && (access.offset <= OFFSET_SEC_CONTEXT_LAST));
+      ((access.offset >= OFFSET_SEC_CONTEXT) && (access.offset <= OFFSET_SEC_CONTEXT_LAST)) ||
+      (copy_hit && (SIDE_IS_HOST || !copy_counter_hit));
 
   // Side H reads zero there, and a write without byte enables does nothing
   assign sec_needed = !SIDE_IS_HOST && sec_hit && (!access.write || (access.byte_enable != '0));
 
-  // Merge the responses of both owners
-  assign rsp_valid = keys_svc_rsp_valid || seal_svc_rsp_valid;
+  // Merge the responses of the three owners
+  assign rsp_valid = keys_svc_rsp_valid || seal_svc_rsp_valid || copy_svc_rsp_valid;
   assign rsp_data = (keys_svc_rsp_valid ? keys_svc_rdata : '0) |
-      (seal_svc_rsp_valid ? seal_svc_rdata : '0);
+      (seal_svc_rsp_valid ? seal_svc_rdata : '0) | (copy_svc_rsp_valid ? copy_svc_rdata : '0);
 
   // One request at a time, held until its response, which may come in the
   // request cycle from an owner that answers without a register

@@ -1131,7 +1131,12 @@ module gva_bridge
       .keys_svc_rdata(keys_svc_rdata),
       .seal_svc_rsp_valid(seal_svc_rsp_valid),
       .seal_svc_rdata(seal_svc_rdata),
-      .sec_svc_events(keys_svc_sec_events | seal_svc_sec_events)
+      .sec_svc_events(keys_svc_sec_events | seal_svc_sec_events),
+      .copy_svc_rsp_valid('0),
+      .copy_svc_rdata('0),
+      .copy_svc_irq('0),
+      .copy_svc_irq_vector('0),
+      .copy_svc_events('0)
   );
 
   // Side H registers
@@ -1204,7 +1209,12 @@ module gva_bridge
       .keys_svc_rdata('0),
       .seal_svc_rsp_valid(1'b0),
       .seal_svc_rdata('0),
-      .sec_svc_events('0)
+      .sec_svc_events('0),
+      .copy_svc_rsp_valid('0),
+      .copy_svc_rdata('0),
+      .copy_svc_irq('0),
+      .copy_svc_irq_vector('0),
+      .copy_svc_events('0)
   );
 
 endmodule

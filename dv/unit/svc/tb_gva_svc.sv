@@ -3,6 +3,7 @@ module tb_gva_svc;
   import gva_pkg::*;
   import gva_svc_pkg::*;
   import gva_seal_pkg::*;
+  import gva_copy_pkg::*;
 
   localparam int unsigned ENCLAVE = 0;
   localparam int unsigned HOST = 1;
@@ -66,6 +67,13 @@ module tb_gva_svc;
   logic                   seal_rsp_valid;
   logic            [31:0] seal_rdata;
   gva_sec_events_t        sec_events     [2];
+
+  // Copy engine ports
+  logic                   copy_rsp_valid;
+  logic            [31:0] copy_rdata;
+  logic                   copy_irq       [2];
+  logic            [ 4:0] copy_irq_vector[2];
+  copy_events_t           copy_events    [2];
 
   gva_svc #(
       .SIDE_IS_HOST(1'b0)
@@ -133,7 +141,12 @@ module tb_gva_svc;
       .keys_svc_rdata(keys_rdata),
       .seal_svc_rsp_valid(seal_rsp_valid),
       .seal_svc_rdata(seal_rdata),
-      .sec_svc_events(sec_events[ENCLAVE])
+      .sec_svc_events(sec_events[ENCLAVE]),
+      .copy_svc_rsp_valid(copy_rsp_valid),
+      .copy_svc_rdata(copy_rdata),
+      .copy_svc_irq(copy_irq[ENCLAVE]),
+      .copy_svc_irq_vector(copy_irq_vector[ENCLAVE]),
+      .copy_svc_events(copy_events[ENCLAVE])
   );
 
   gva_svc #(
@@ -202,7 +215,12 @@ module tb_gva_svc;
       .keys_svc_rdata('0),
       .seal_svc_rsp_valid(1'b0),
       .seal_svc_rdata('0),
-      .sec_svc_events(sec_events[HOST])
+      .sec_svc_events(sec_events[HOST]),
+      .copy_svc_rsp_valid(1'b0),
+      .copy_svc_rdata('0),
+      .copy_svc_irq(copy_irq[HOST]),
+      .copy_svc_irq_vector(copy_irq_vector[HOST]),
+      .copy_svc_events(copy_events[HOST])
   );
 
   // Table model of both xlates; the view port reads side H's tables
@@ -259,11 +277,29 @@ module tb_gva_svc;
   logic         [31:0] keys_rdata_q;
   logic                seal_rsp_valid_q;
   logic         [31:0] seal_rdata_q;
+  logic                copy_rsp_valid_q;
+  logic         [31:0] copy_rdata_q;
   logic                immediate_rsp;
   logic         [31:0] immediate_rdata;
 
   function automatic bit keys_owns(logic [13:0] offset);
     return (offset >= 14'h640 && offset < 14'h6A0) || (offset >= 14'h2000 && offset < 14'h2800);
+  endfunction
+
+  function automatic bit copy_owns(logic [13:0] offset);
+    return (offset >= 14'h700 && offset < 14'h740);
+  endfunction
+
+  typedef enum int unsigned {
+    OWNER_KEYS,
+    OWNER_SEAL,
+    OWNER_COPY
+  } owner_e;
+
+  function automatic owner_e owner_of(logic [REG_ADDR_W-1:2] dw_addr);
+    if (keys_owns({dw_addr, 2'b00})) return OWNER_KEYS;
+    if (copy_owns({dw_addr, 2'b00})) return OWNER_COPY;
+    return OWNER_SEAL;
   endfunction
 
   function automatic logic [31:0] sec_read(logic [REG_ADDR_W-1:2] dw_addr);
@@ -276,20 +312,26 @@ module tb_gva_svc;
     immediate_rdata = sec_req[ENCLAVE].write ? 32'hBAD0_0000 : sec_read(sec_req[ENCLAVE].dw_addr);
   end
 
-  assign keys_rsp_valid = keys_rsp_valid_q || (immediate_rsp && keys_owns(
-      {sec_req[ENCLAVE].dw_addr, 2'b00}
-  ));
-  assign seal_rsp_valid = seal_rsp_valid_q || (immediate_rsp && !keys_owns(
-      {sec_req[ENCLAVE].dw_addr, 2'b00}
-  ));
+  assign keys_rsp_valid = keys_rsp_valid_q || (immediate_rsp && owner_of(
+      sec_req[ENCLAVE].dw_addr
+  ) == OWNER_KEYS);
+  assign seal_rsp_valid = seal_rsp_valid_q || (immediate_rsp && owner_of(
+      sec_req[ENCLAVE].dw_addr
+  ) == OWNER_SEAL);
+  assign copy_rsp_valid = copy_rsp_valid_q || (immediate_rsp && owner_of(
+      sec_req[ENCLAVE].dw_addr
+  ) == OWNER_COPY);
   assign keys_rdata = keys_rsp_valid_q ? keys_rdata_q : immediate_rdata;
   assign seal_rdata = seal_rsp_valid_q ? seal_rdata_q : immediate_rdata;
+  assign copy_rdata = copy_rsp_valid_q ? copy_rdata_q : immediate_rdata;
 
   always @(posedge clk) begin
     keys_rsp_valid_q <= 1'b0;
     seal_rsp_valid_q <= 1'b0;
+    copy_rsp_valid_q <= 1'b0;
     keys_rdata_q <= $urandom;
     seal_rdata_q <= $urandom;
+    copy_rdata_q <= $urandom;
     if (rst_n) begin
       check(!sec_valid[HOST], "side H never forwards");
       if (sec_valid[ENCLAVE]) begin
@@ -314,13 +356,22 @@ module tb_gva_svc;
           sec_memory[int'(sec_pending.dw_addr)] =
               merge_bytes(sec_read(sec_pending.dw_addr), sec_pending.data, sec_pending.byte_enable);
         end
-        if (keys_owns({sec_pending.dw_addr, 2'b00})) begin
-          keys_rsp_valid_q <= 1'b1;
-          keys_rdata_q <= value;
-        end else begin
-          seal_rsp_valid_q <= 1'b1;
-          seal_rdata_q <= value;
-        end
+        case (owner_of(
+            sec_pending.dw_addr
+        ))
+          OWNER_KEYS: begin
+            keys_rsp_valid_q <= 1'b1;
+            keys_rdata_q <= value;
+          end
+          OWNER_COPY: begin
+            copy_rsp_valid_q <= 1'b1;
+            copy_rdata_q <= value;
+          end
+          default: begin
+            seal_rsp_valid_q <= 1'b1;
+            seal_rdata_q <= value;
+          end
+        endcase
         sec_outstanding = 1'b0;
         sec_last_response_cycle = cycle + 1;
       end
@@ -658,22 +709,31 @@ module tb_gva_svc;
   // Independent count of the events of each side, saturating like the counters
   localparam longint unsigned COUNT_LIMIT = 64'hFFFF_FFFF;
 
-  longint unsigned model_count[2][NUM_EVENTS];
+  longint unsigned model_count[2][NUM_ENCLAVE_COUNTERS];
 
+  // The copy engine's counters follow the event counters, on side E only
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
-      for (int index = 0; index < NUM_EVENTS; index++) begin
+      for (int index = 0; index < NUM_ENCLAVE_COUNTERS; index++) begin
         if (!rst_n) begin
           model_count[side][index] = 0;
-        end else begin
+        end else if (index < NUM_EVENTS) begin
           for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
             model_count[side][index] += 64'(events[side][source][index]);
           end
-          if (model_count[side][index] > COUNT_LIMIT) model_count[side][index] = COUNT_LIMIT;
+        end else if (side == ENCLAVE) begin
+          model_count[side][index] += 64'(copy_events[side][index-NUM_EVENTS]);
         end
+        if (model_count[side][index] > COUNT_LIMIT) model_count[side][index] = COUNT_LIMIT;
       end
     end
   end
+
+  // Counter of a register offset: event counters, side H's view, copy engine counters
+  function automatic int unsigned counter_slot(logic [13:0] offset);
+    if (offset >= 14'h720 && offset <= 14'h728) return NUM_EVENTS + offset[3:2];
+    return offset[5:2];
+  endfunction
 
   // Clear every counter while no event arrives, then start the count from zero
   task automatic clear_counters();
@@ -683,8 +743,11 @@ module tb_gva_svc;
       write_reg(side, 14'h200 + 14'(4 * index), '0);
       read_reg(side, 14'h000, data);
     end
+    for (int index = 0; index < NUM_COPY_COUNTERS; index++)
+      write_reg(ENCLAVE, 14'h720 + 14'(4 * index), '0);
+    read_reg(ENCLAVE, 14'h000, data);
     for (int side = 0; side < 2; side++) begin
-      for (int index = 0; index < NUM_EVENTS; index++) model_count[side][index] = 0;
+      for (int index = 0; index < NUM_ENCLAVE_COUNTERS; index++) model_count[side][index] = 0;
     end
   endtask
 
@@ -703,6 +766,18 @@ module tb_gva_svc;
               model_count[side][index]
               ));
       end
+    end
+    for (int index = 0; index < NUM_COPY_COUNTERS; index++) begin
+      read_reg(ENCLAVE, 14'h720 + 14'(4 * index), data);
+      check(data == 32'(model_count[ENCLAVE][NUM_EVENTS+index]), $sformatf(
+            "%s: copy counter %0d read %0d, counted %0d",
+            what,
+            index,
+            data,
+            model_count[ENCLAVE][NUM_EVENTS+index]
+            ));
+      read_reg(HOST, 14'h720 + 14'(4 * index), data);
+      check(data == 32'd0, $sformatf("%s: side H copy counter %0d read %0d", what, index, data));
     end
     for (int index = 0; index < NUM_EVENTS; index++) begin
       read_reg(ENCLAVE, 14'h300 + 14'(4 * index), data);
@@ -729,11 +804,15 @@ module tb_gva_svc;
             events[side][source][index] = ($urandom_range(99, 0) < percent);
           end
         end
+        for (int index = 0; index < NUM_COPY_COUNTERS; index++) begin
+          copy_events[side][index] = ($urandom_range(99, 0) < percent);
+        end
       end
     end
     @(negedge clk);
     for (int side = 0; side < 2; side++) begin
       for (int source = 0; source < NUM_EVENT_SOURCES; source++) events[side][source] = '0;
+      copy_events[side] = '0;
     end
     events_running = 1'b0;
   endtask
@@ -752,7 +831,7 @@ module tb_gva_svc;
     longint unsigned previous;
     gva_local_cpl_t  value;
     counted_side = (offset[13:8] == 6'h03) ? HOST : side;
-    index = offset[5:2];
+    index = counter_slot(offset);
     previous = 0;
     for (int number = 0; number < reads; number++) begin
       idle(number % 18);
@@ -830,6 +909,17 @@ module tb_gva_svc;
       stream_counter_reads(HOST, 14'h23C, 120, "flood, side H counter");
     join
     expect_counts("after the flood");
+    $display("tb_gva_svc: copy engine events in every cycle with reads of its counters");
+    fork
+      drive_events(3000, 100);
+      stream_counter_reads(ENCLAVE, 14'h720, 120, "flood, records spilled");
+      stream_counter_reads(HOST, 14'h200, 120, "flood, side H counter beside copy events");
+    join
+    fork
+      drive_events(2000, 100);
+      stream_counter_reads(ENCLAVE, 14'h728, 100, "flood, descriptors failed");
+    join
+    expect_counts("after the copy engine flood");
     $display("tb_gva_svc: random events with reads of every kind of counter");
     fork
       drive_events(2000, 40);
@@ -837,8 +927,8 @@ module tb_gva_svc;
       stream_counter_reads(HOST, 14'h200, 80, "random, side H counter");
     join
     expect_counts("after random events");
-    for (int index = 0; index < NUM_EVENTS; index++) begin
-      check(model_count[ENCLAVE][index] >= 15_000, $sformatf(
+    for (int index = 0; index < NUM_ENCLAVE_COUNTERS; index++) begin
+      check(model_count[ENCLAVE][index] >= ((index < NUM_EVENTS) ? 15_000 : 7_000), $sformatf(
             "flood reached counter %0d only %0d times", index, model_count[ENCLAVE][index]));
     end
   endtask
@@ -1258,7 +1348,7 @@ module tb_gva_svc;
     expect_forwarded(expected, "single DW");
     // Edges of the ranges are not forwarded
     expect_reg(ENCLAVE, 14'h63C, 32'd0, "below the sealed controls");
-    expect_reg(ENCLAVE, 14'h700, 32'd0, "above the forwarded globals");
+    expect_reg(ENCLAVE, 14'h740, 32'd0, "above the copy engine range");
     expect_reg(ENCLAVE, 14'h1FFC, 32'd0, "below the context blocks");
     expect_reg(ENCLAVE, 14'h3000, 32'd0, "above the context blocks");
     write_reg(ENCLAVE, 14'h6A4, 32'hFFFF_FFFF, 4'h0);
@@ -1270,15 +1360,15 @@ module tb_gva_svc;
     wait_cpl(ENCLAVE, value);
     check(value.data == {32'hD002_0304, 32'h0506_0710}, $sformatf(
           "two-DW forwarded read 0x%016h", value.data));
-    send(ENCLAVE, make_req(1'b0, 14'h6FC, 2'd2, 4'hF, 4'hF, '0));
+    send(ENCLAVE, make_req(1'b0, 14'h73C, 2'd2, 4'hF, 4'hF, '0));
     wait_cpl(ENCLAVE, value);
-    check(value.data == {32'd0, 32'hD000_01BF}, "two-DW read across the range end");
+    check(value.data == {32'd0, 32'hD000_01CF}, "two-DW read across the range end");
     expected = '{
         sec_expect(1, 14'h2840, 4'hE, 32'h0506_0708),
         sec_expect(1, 14'h2844, 4'h7, 32'h0102_0304),
         sec_expect(0, 14'h2840, 4'hF, 0),
         sec_expect(0, 14'h2844, 4'hF, 0),
-        sec_expect(0, 14'h6FC, 4'hF, 0)
+        sec_expect(0, 14'h73C, 4'hF, 0)
     };
     expect_forwarded(expected, "two DW");
   endtask
@@ -1412,9 +1502,9 @@ module tb_gva_svc;
     write_reg(ENCLAVE, 14'h078, 32'h1F);
   endtask
 
-  task automatic test_five_sources();
+  task automatic test_six_sources();
     int unsigned seen[32];
-    $display("tb_gva_svc: five interrupt sources at once");
+    $display("tb_gva_svc: six interrupt sources at once");
     write_reg(ENCLAVE, 14'h060, 32'd10);
     write_reg(ENCLAVE, 14'h064, 32'd11);
     write_reg(ENCLAVE, 14'h068, 32'd12);
@@ -1433,11 +1523,14 @@ module tb_gva_svc;
       write_reg(HOST, 14'h020, 32'h5);
       @(negedge clk);
       status[HOST].link_up = 1'b0;
-      rxp_error[ENCLAVE]   = make_error(4'd2, 32'h7000_0000);
-      sec_events[ENCLAVE]  = 5'h01;
+      rxp_error[ENCLAVE] = make_error(4'd2, 32'h7000_0000);
+      sec_events[ENCLAVE] = 5'h01;
+      copy_irq[ENCLAVE] = 1'b1;
+      copy_irq_vector[ENCLAVE] = 5'd15;
       @(negedge clk);
-      rxp_error[ENCLAVE]   = '0;
-      sec_events[ENCLAVE]  = '0;
+      rxp_error[ENCLAVE] = '0;
+      sec_events[ENCLAVE] = '0;
+      copy_irq[ENCLAVE] = 1'b0;
       status[HOST].link_up = 1'b1;
       idle(4);
       hold_irq = 1'b0;
@@ -1446,9 +1539,9 @@ module tb_gva_svc;
       for (int index = 0; index < irq_queue[ENCLAVE].size(); index++) begin
         seen[irq_queue[ENCLAVE][index].vector]++;
       end
-      check(irq_queue[ENCLAVE].size() == 5, $sformatf(
-            "five sources gave %0d interrupts", irq_queue[ENCLAVE].size()));
-      for (int vector = 10; vector < 15; vector++) begin
+      check(irq_queue[ENCLAVE].size() == 6, $sformatf(
+            "six sources gave %0d interrupts", irq_queue[ENCLAVE].size()));
+      for (int vector = 10; vector < 16; vector++) begin
         check(seen[vector] == 1, $sformatf("vector %0d requested %0d times", vector, seen[vector]));
       end
       irq_queue[ENCLAVE].delete();
@@ -1465,6 +1558,195 @@ module tb_gva_svc;
     write_reg(ENCLAVE, 14'h07C, 32'h1F);
     idle(8);
     irq_queue[ENCLAVE].delete();
+  endtask
+
+  task automatic test_copy_forwarding();
+    gva_local_cpl_t value;
+    gva_sec_req_t   expected[$];
+    $display("tb_gva_svc: copy engine forwarding");
+    sec_log.delete();
+    // Every register of the engine goes to the copy responder, the counters stay here
+    write_reg(ENCLAVE, 14'h700, 32'h1234_5600);
+    write_reg(ENCLAVE, 14'h714, 32'h0000_0A03, 4'h3);
+    write_reg(ENCLAVE, 14'h73C, 32'hFFFF_FFFF);
+    write_reg(ENCLAVE, 14'h720, 32'hFFFF_FFFF);
+    expect_reg(ENCLAVE, 14'h700, 32'h1234_5600, "COPY_RING_BASE_LO from the responder");
+    expect_reg(ENCLAVE, 14'h714, merge_bytes(32'hD000_01C5, 32'h0000_0A03, 4'h3),
+               "COPY_CONTROL byte write");
+    expect_reg(ENCLAVE, 14'h718, 32'hD000_01C6, "COPY_STATUS from the responder");
+    expect_reg(ENCLAVE, 14'h72C, 32'hD000_01CB, "reserved offset above the counters");
+    expect_reg(ENCLAVE, 14'h6FC, sec_read(12'h1BF), "last sealed-path offset still forwarded");
+    expected = '{
+        sec_expect(1, 14'h700, 4'hF, 32'h1234_5600),
+        sec_expect(1, 14'h714, 4'h3, 32'h0000_0A03),
+        sec_expect(1, 14'h73C, 4'hF, 32'hFFFF_FFFF),
+        sec_expect(0, 14'h700, 4'hF, 0),
+        sec_expect(0, 14'h714, 4'hF, 0),
+        sec_expect(0, 14'h718, 4'hF, 0),
+        sec_expect(0, 14'h72C, 4'hF, 0),
+        sec_expect(0, 14'h6FC, 4'hF, 0)
+    };
+    expect_forwarded(expected, "copy range");
+    expect_reg(ENCLAVE, 14'h720, 32'd0, "COPY_RECORDS_SPILLED is kept by the register service");
+    expect_reg(ENCLAVE, 14'h724, 32'd0, "COPY_RECORDS_FILLED is kept by the register service");
+    expect_reg(ENCLAVE, 14'h728, 32'd0, "COPY_DESCRIPTORS_FAILED is kept by the register service");
+    expected.delete();
+    expect_forwarded(expected, "copy counters are not forwarded");
+    // Two DW across the counters: one forwarded, one local
+    send(ENCLAVE, make_req(1'b0, 14'h71C, 2'd2, 4'hF, 4'hF, '0));
+    wait_cpl(ENCLAVE, value);
+    check(value.data == {32'd0, 32'hD000_01C7}, $sformatf(
+          "two-DW read of COPY_ERROR_CLEAR and a counter 0x%016h", value.data));
+    expected = '{sec_expect(0, 14'h71C, 4'hF, 0)};
+    expect_forwarded(expected, "two DW into the counters");
+    // Responses in the request cycle and after 1 to 8 cycles, under backpressure
+    backpressure = 1'b1;
+    for (int index = 0; index < 60; index++) begin
+      logic [13:0] offset;
+      logic [31:0] data;
+      logic [31:0] seen;
+      sec_immediate = (index >= 30);
+      offset = 14'h700 + 14'(4 * $urandom_range(7, 0));
+      data = $urandom;
+      write_reg(ENCLAVE, offset, data);
+      read_reg(ENCLAVE, offset, seen);
+      check(seen == data, $sformatf(
+            "copy offset 0x%03h read 0x%08h, expected 0x%08h", offset, seen, data));
+    end
+    backpressure  = 1'b0;
+    sec_immediate = 1'b0;
+    sec_log.delete();
+  endtask
+
+  task automatic test_copy_host();
+    $display("tb_gva_svc: side H reads zero in the copy engine range");
+    sec_log.delete();
+    for (int index = 0; index < 16; index++) begin
+      write_reg(HOST, 14'h700 + 14'(4 * index), 32'hFFFF_FFFF);
+    end
+    for (int index = 0; index < 16; index++) begin
+      expect_reg(HOST, 14'h700 + 14'(4 * index), 32'd0, "side H copy range");
+    end
+    check(sec_log.size() == 0, "nothing forwarded for side H's copy range");
+    for (int index = 0; index < 4; index++) begin
+      @(negedge clk);
+      copy_irq[HOST] = 1'b1;
+      copy_irq_vector[HOST] = 5'd20;
+      copy_events[HOST] = '1;
+      @(negedge clk);
+      copy_irq[HOST] = 1'b0;
+      copy_events[HOST] = '0;
+    end
+    expect_no_irq(HOST, "side H copy interrupt input");
+    expect_reg(HOST, 14'h720, 32'd0, "side H counts no copy events");
+    expect_reg(HOST, 14'h728, 32'd0, "side H counts no failed descriptors");
+  endtask
+
+  task automatic pulse_copy_irq(logic [4:0] vector);
+    @(negedge clk);
+    copy_irq[ENCLAVE] = 1'b1;
+    copy_irq_vector[ENCLAVE] = vector;
+    @(negedge clk);
+    copy_irq[ENCLAVE] = 1'b0;
+    copy_irq_vector[ENCLAVE] = 5'h1F - vector;
+  endtask
+
+  task automatic test_copy_interrupt();
+    $display("tb_gva_svc: copy engine interrupt");
+    pulse_copy_irq(5'd17);
+    expect_irq(ENCLAVE, 5'd17, "copy interrupt");
+    pulse_copy_irq(5'd0);
+    expect_irq(ENCLAVE, 5'd0, "copy interrupt on vector 0");
+    pulse_copy_irq(5'd31);
+    expect_irq(ENCLAVE, 5'd31, "copy interrupt on vector 31");
+    // Pulses in back-to-back cycles while TX holds the first request
+    hold_irq = 1'b1;
+    @(negedge clk);
+    copy_irq[ENCLAVE] = 1'b1;
+    copy_irq_vector[ENCLAVE] = 5'd5;
+    @(negedge clk);
+    copy_irq_vector[ENCLAVE] = 5'd6;
+    @(negedge clk);
+    copy_irq_vector[ENCLAVE] = 5'd7;
+    @(negedge clk);
+    copy_irq[ENCLAVE] = 1'b0;
+    idle(8);
+    hold_irq = 1'b0;
+    idle(8);
+    check(irq_queue[ENCLAVE].size() == 2, $sformatf(
+          "merged copy interrupts: %0d, expected 2", irq_queue[ENCLAVE].size()));
+    if (irq_queue[ENCLAVE].size() == 2) begin
+      check(irq_queue[ENCLAVE][0].vector == 5'd5 && irq_queue[ENCLAVE][1].vector == 5'd7, $sformatf(
+            "merged copy vectors %0d and %0d, expected 5 and 7",
+            irq_queue[ENCLAVE][0].vector,
+            irq_queue[ENCLAVE][1].vector
+            ));
+      check(irq_queue[ENCLAVE][1].stamp == STAMP_SEEN_BY_ENCLAVE, "merged copy stamp");
+    end
+    irq_queue[ENCLAVE].delete();
+    // A pulse in every cycle for a while gives at least one request, never more than two
+    hold_irq = 1'b1;
+    @(negedge clk);
+    copy_irq[ENCLAVE] = 1'b1;
+    copy_irq_vector[ENCLAVE] = 5'd9;
+    idle(40);
+    copy_irq[ENCLAVE] = 1'b0;
+    idle(4);
+    hold_irq = 1'b0;
+    idle(8);
+    check(irq_queue[ENCLAVE].size() == 2, $sformatf(
+          "copy pulses in every cycle gave %0d requests, expected 2", irq_queue[ENCLAVE].size()));
+    irq_queue[ENCLAVE].delete();
+  endtask
+
+  task automatic test_copy_counter_edges();
+    $display("tb_gva_svc: copy engine counters");
+    clear_counters();
+    for (int index = 0; index < NUM_COPY_COUNTERS; index++) begin
+      repeat (3 + index) begin
+        @(negedge clk);
+        copy_events[ENCLAVE][index] = 1'b1;
+        @(negedge clk);
+        copy_events[ENCLAVE][index] = 1'b0;
+      end
+    end
+    expect_reg(ENCLAVE, 14'h720, 32'd3, "records spilled");
+    expect_reg(ENCLAVE, 14'h724, 32'd4, "records filled");
+    expect_reg(ENCLAVE, 14'h728, 32'd5, "descriptors failed");
+    expect_reg(ENCLAVE, 14'h324, 32'd0, "side H's counter 9 is apart from the copy counters");
+    // A clear with a single byte enable, and a write without one
+    write_reg(ENCLAVE, 14'h724, 32'h0, 4'h4);
+    write_reg(ENCLAVE, 14'h728, 32'h0, 4'h0);
+    expect_reg(ENCLAVE, 14'h724, 32'd0, "copy counter cleared by one byte enable");
+    expect_reg(ENCLAVE, 14'h728, 32'd5, "write without byte enables keeps the count");
+    expect_reg(ENCLAVE, 14'h720, 32'd3, "neighbour of the clear keeps its count");
+    // Clear and count in one cycle
+    fork
+      write_reg(ENCLAVE, 14'h728, 32'd0);
+      begin
+        @(negedge clk);
+        while (!(dut_enclave.access_write_valid && dut_enclave.access_s1.offset == 14'h728)) begin
+          copy_events[ENCLAVE].descriptor_failed = 1'b1;
+          @(negedge clk);
+        end
+        copy_events[ENCLAVE].descriptor_failed = 1'b1;
+        @(negedge clk);
+        copy_events[ENCLAVE].descriptor_failed = 1'b0;
+      end
+    join
+    expect_reg(ENCLAVE, 14'h728, 32'd1, "copy clear with event reads 1");
+    // Saturation, with the stored word set directly as for the event counters
+    @(negedge clk);
+    dut_enclave.u_counters.u_store.gen_macro.gen_row[0].gen_column[0].gen_32x46.u_macro.memory[NUM_EVENTS+1] = 46'(32'hFFFF_FFFE);
+    copy_events[ENCLAVE].record_filled = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    @(negedge clk);
+    copy_events[ENCLAVE].record_filled = 1'b0;
+    expect_reg(ENCLAVE, 14'h724, 32'hFFFF_FFFF, "copy counter saturates");
+    write_reg(ENCLAVE, 14'h724, 32'd0);
+    expect_reg(ENCLAVE, 14'h724, 32'd0, "saturated copy counter cleared");
+    clear_counters();
   endtask
 
   task automatic test_sec_random();
@@ -1502,6 +1784,9 @@ module tb_gva_svc;
       rxp_error[side] = '0;
       npt_error[side] = '0;
       sec_events[side] = '0;
+      copy_irq[side] = 1'b0;
+      copy_irq_vector[side] = '0;
+      copy_events[side] = '0;
       for (int source = 0; source < NUM_EVENT_SOURCES; source++) events[side][source] = '0;
       status[side] = '0;
       status[side].link_up = 1'b1;
@@ -1542,8 +1827,12 @@ module tb_gva_svc;
     test_sec_ordering();
     test_sec_host();
     test_seal_interrupt();
-    test_five_sources();
+    test_six_sources();
     test_sec_random();
+    test_copy_forwarding();
+    test_copy_host();
+    test_copy_interrupt();
+    test_copy_counter_edges();
     test_counter_consecutive();
     test_counter_flood();
     test_scratchpad_races();
