@@ -1074,7 +1074,7 @@ This drain keeps a fill write from passing an earlier spill read of the same mem
 
 Spill issues one read of 256 bytes of enclave memory for each record. The read is split at the enclave's max read request size and can return as several completions, but the engine forwards the record only when all 256 bytes have arrived. It then sends the record as one 256-byte posted write to its window offset, which is merged with the enclave's own posted TLPs at TLP boundaries and numbered in the outbound flow like them. The outbound stage seals it as a new record of the segment's context without touching that context's open record, takes a counter for it, and sends its metadata write behind it. The sealed TLP and its metadata write carry TC 0 and no attributes. A spill record is done when tx_order(H) reports that its metadata write has been sent on H TX, or when its drop or flush is reported.
 
-Fill issues one sealed read of up to 4 KiB for each run of records that lies within one 4 KiB block of the window offset, so a 4 KiB-aligned descriptor of 16 records is one read. They are walked as sealed reads (see Sealed reads) and follow all of their rules. The plaintext returns in completions of at most 256 bytes and at most the enclave's max payload size, which never cross a record boundary and arrive in address order within a read. Each completion is written to enclave memory at enclave address + its offset within the descriptor, as one posted write of the same size. A fill record is done when its last write has entered the enclave's posted TX queue, and a read is done when its last write has entered that queue or its Completer Abort has arrived.
+Fill issues one sealed read of up to 4 KiB for each run of records that lies within one 4 KiB block of the window offset, so a 4 KiB-aligned descriptor of 16 records is one read. Fill reads are walked as sealed reads (see Sealed reads) and follow all of their rules. The plaintext returns in completions of at most 256 bytes and at most the enclave's max payload size, which never cross a record boundary and arrive in address order within a read. Each completion is written to enclave memory at enclave address + its offset within the descriptor, as one posted write of the same size. A fill record is done when its last write has entered the enclave's posted TX queue, and a read is done when its last write has entered that queue or its Completer Abort has arrived.
 
 Every TLP that the engine sends on E TX (descriptor fetches, spill reads, fill writes and status writes) carries TC 0, no attributes, byte enables 0xF (last byte enable 0 on a one-DW write) and side E's bus/device/function number as requester ID. It uses a 3DW header when the address is below 4 GiB and a 4DW header otherwise, and reads use the tags of the inbound direction.
 
