@@ -130,6 +130,8 @@ module gva_bridge
   context_t                             xlt_enclave_rxp_context;
   logic [RECORD_INDEX_W-1:0]            xlt_enclave_rxp_record_index;
   logic                                 rxp_enclave_xlt_ready;
+  logic                                 rxp_enclave_xlt_internal;
+  logic                                 xlt_enclave_rxp_internal;
   logic                                 rxp_enclave_seal_valid;
   gva_beat_t                            rxp_enclave_seal_beat;
   gva_desc_t                            rxp_enclave_seal_desc;
@@ -314,7 +316,8 @@ module gva_bridge
 
   // Side E ingress
   gva_rx_parse #(
-      .SIDE_IS_HOST(1'b0)
+      .SIDE_IS_HOST(1'b0),
+      .RECORD_BYTES(RECORD_BYTES)
   ) u_rx_parse_enclave (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -327,7 +330,7 @@ module gva_bridge
       .copy_rxp_beat('0),
       /* verilator lint_off PINCONNECTEMPTY */
       .rxp_copy_ready(),
-      .rxp_xlt_internal(),
+      .rxp_xlt_internal(rxp_enclave_xlt_internal),
       /* verilator lint_on PINCONNECTEMPTY */
       .ctl_rxp_status(ectl_brg_status),
       .peer_status(hctl_brg_status),
@@ -351,7 +354,7 @@ module gva_bridge
       .xlt_rxp_segment(xlt_enclave_rxp_segment),
       .xlt_rxp_context(xlt_enclave_rxp_context),
       .xlt_rxp_record_index(xlt_enclave_rxp_record_index),
-      .xlt_rxp_internal(1'b0),
+      .xlt_rxp_internal(xlt_enclave_rxp_internal),
       .rxp_xlt_ready(rxp_enclave_xlt_ready),
       .rxp_seal_valid(rxp_enclave_seal_valid),
       .rxp_seal_beat(rxp_enclave_seal_beat),
@@ -395,7 +398,7 @@ module gva_bridge
       .rxp_xlt_window(rxp_enclave_xlt_window),
       .rxp_xlt_verdict(rxp_enclave_xlt_verdict),
       .rxp_xlt_pnum(rxp_enclave_xlt_pnum),
-      .rxp_xlt_internal(1'b0),
+      .rxp_xlt_internal(rxp_enclave_xlt_internal),
       .xlt_rxp_ready(xlt_enclave_rxp_ready),
       .xlt_rxp_valid(xlt_enclave_rxp_valid),
       .xlt_rxp_beat(xlt_enclave_rxp_beat),
@@ -410,7 +413,7 @@ module gva_bridge
       .xlt_rxp_context(xlt_enclave_rxp_context),
       .xlt_rxp_record_index(xlt_enclave_rxp_record_index),
       /* verilator lint_off PINCONNECTEMPTY */
-      .xlt_rxp_internal(),
+      .xlt_rxp_internal(xlt_enclave_rxp_internal),
       /* verilator lint_on PINCONNECTEMPTY */
       .rxp_xlt_ready(rxp_enclave_xlt_ready),
       .svc_xlt_cfg(svc_xlt_enclave_cfg),
