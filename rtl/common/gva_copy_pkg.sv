@@ -107,4 +107,126 @@ package gva_copy_pkg;
     logic record_spilled;
   } copy_events_t;
 
+  // Engine tag: kind, descriptor slot and the low bits of the record (spill) or page (fill)
+  localparam int unsigned COPY_SLOT_W = $clog2(COPY_SLOTS);
+  localparam int unsigned COPY_SPAN_W = 4;
+  localparam int unsigned COPY_SPAN = 1 << COPY_SPAN_W;
+  localparam int unsigned COPY_PAGE_RECORDS_W = 4;
+  typedef logic [COPY_SLOT_W-1:0] copy_slot_t;
+  typedef logic [COPY_SPAN_W-1:0] copy_low_t;
+
+  typedef enum logic [1:0] {
+    COPY_TAG_SPILL = 2'd0,
+    COPY_TAG_FILL  = 2'd1,
+    COPY_TAG_FETCH = 2'd2
+  } copy_tag_kind_e;
+
+  typedef struct packed {
+    copy_tag_kind_e kind;
+    copy_slot_t     slot;
+    copy_low_t      low;
+  } copy_tag_fields_t;
+
+  // Records accounted in one slot, with the first failure among them
+  typedef struct packed {
+    logic          valid;
+    copy_slot_t    slot;
+    copy_low_t     low;
+    logic          release_tag;
+    logic [4:0]    count;
+    logic          fail;
+    copy_cause_e   cause;
+    copy_records_t record;
+  } copy_account_t;
+
+  // Per-slot view that the completion paths read in parallel
+  typedef struct packed {
+    copy_records_t issued;
+    copy_records_t length;
+    logic [COPY_PAGE_RECORDS_W-1:0] page_start;
+  } copy_slot_view_t;
+
+  // Spill record of a tag, given the records issued in its slot
+  function automatic copy_records_t spill_record(copy_records_t issued, copy_low_t low);
+    copy_low_t back;
+    back = copy_low_t'(issued) - copy_low_t'(1) - low;
+    return issued - copy_records_t'(1) - copy_records_t'(back);
+  endfunction
+
+  // Window page, counted from the descriptor's first page, of a record
+  function automatic logic [COPY_INDEX_W:0] fill_page(logic [COPY_PAGE_RECORDS_W-1:0] page_start,
+                                                      copy_records_t record);
+    logic [COPY_INDEX_W:0] position;
+    position = (COPY_INDEX_W + 1)'(record) + (COPY_INDEX_W + 1)'(page_start);
+    return position >> COPY_PAGE_RECORDS_W;
+  endfunction
+
+  // Fill read of a tag, given the reads issued in its slot
+  function automatic logic [COPY_INDEX_W:0] fill_read(logic [COPY_PAGE_RECORDS_W-1:0] page_start,
+                                                      copy_records_t issued, copy_low_t low);
+    logic [COPY_INDEX_W:0] last;
+    copy_low_t back;
+    last = fill_page(page_start, issued - copy_records_t'(1));
+    back = copy_low_t'(last) - low;
+    return last - (COPY_INDEX_W + 1)'(back);
+  endfunction
+
+  // First record of a fill read
+  function automatic copy_records_t fill_start(logic [COPY_PAGE_RECORDS_W-1:0] page_start,
+                                               logic [COPY_INDEX_W:0] read);
+    logic [COPY_INDEX_W+COPY_PAGE_RECORDS_W:0] position;
+    position = (COPY_INDEX_W + COPY_PAGE_RECORDS_W + 1)'(read) << COPY_PAGE_RECORDS_W;
+    if (read == '0) begin
+      return '0;
+    end
+    return copy_records_t'(position - (COPY_INDEX_W + COPY_PAGE_RECORDS_W + 1)'(page_start));
+  endfunction
+
+  // Record past the end of a fill read
+  function automatic copy_records_t fill_end(logic [COPY_PAGE_RECORDS_W-1:0] page_start,
+                                             copy_records_t length, logic [COPY_INDEX_W:0] read);
+    logic [COPY_INDEX_W+COPY_PAGE_RECORDS_W:0] position;
+    position = ((COPY_INDEX_W + COPY_PAGE_RECORDS_W + 1)'(read) + 1'b1) << COPY_PAGE_RECORDS_W;
+    position = position - (COPY_INDEX_W + COPY_PAGE_RECORDS_W + 1)'(page_start);
+    if (position > (COPY_INDEX_W + COPY_PAGE_RECORDS_W + 1)'(length)) begin
+      return length;
+    end
+    return copy_records_t'(position);
+  endfunction
+
+  // Cause of a refused internal request
+  function automatic copy_cause_e refuse_cause(verdict_e verdict);
+    case (verdict)
+      VERDICT_WINDOW_MISS:   return COPY_CAUSE_WINDOW;
+      VERDICT_SEGMENT_MISS:  return COPY_CAUSE_SEGMENT;
+      VERDICT_NOT_SEALED:    return COPY_CAUSE_PLAIN;
+      VERDICT_ACCESS_DENIED: return COPY_CAUSE_ENABLE;
+      default:               return COPY_CAUSE_MALFORMED;
+    endcase
+  endfunction
+
+  // Cause of a failed enclave read completion
+  function automatic copy_cause_e read_cause(cpl_status_e status, logic bcm,
+                                            logic enclave_link_up);
+    if ((status == CPL_CA) && bcm) begin
+      return enclave_link_up ? COPY_CAUSE_TIMEOUT : COPY_CAUSE_LINK_DOWN;
+    end
+    return COPY_CAUSE_CPL_ERROR;
+  endfunction
+
+  // Memory request header, always in the 4-DW format
+  // A one-DW request carries a last byte enable of zero
+  function automatic logic [DATA_W-1:0] copy_header(logic write, logic [ADDR_W-1:2] address,
+                                                    logic [LENGTH_W-1:0] length_dw, copy_tag_t tag);
+    logic [31:0] dw0;
+    logic [31:0] dw1;
+    logic [ 3:0] last_be;
+    last_be = (length_dw == LENGTH_W'(1)) ? 4'h0 : 4'hF;
+    dw0 = '0;
+    dw0[31:24] = write ? FMT_TYPE_MWR64 : FMT_TYPE_MRD64;
+    dw0[9:0] = length_dw;
+    dw1 = {16'h0000, tag, last_be, 4'hF};
+    return {address[31:2], 2'b00, address[ADDR_W-1:32], dw1, dw0};
+  endfunction
+
 endpackage

@@ -1,0 +1,184 @@
+// Copy engine request issue: descriptor fetches, spill reads and fill reads
+module gva_copy_issue
+  import gva_pkg::*;
+  import gva_copy_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptor to issue from
+    input  logic            issue_go,
+    input  copy_slot_t      issue_slot,
+    input  copy_tag_kind_e  issue_kind,
+    input  copy_slot_view_t slot_view [COPY_SLOTS],
+    input  logic [COPY_SPAN-1:0] slot_tags[COPY_SLOTS],
+    output logic            issue_busy,
+    output logic            issue_fire,
+    output copy_slot_t      issue_fire_slot,
+    output copy_low_t       issue_low,
+    output logic      [4:0] issue_count,
+
+    // Request address of each slot, enclave address for spill and window offset for fill
+    output logic                    ram_read,
+    output copy_slot_t              ram_slot,
+    input  logic       [ADDR_W-1:0] ram_data,
+
+    // Descriptor fetch of the ring
+    input  logic                fetch_valid,
+    input  logic [  ADDR_W-1:2] fetch_address,
+    input  logic [LENGTH_W-1:0] fetch_length_dw,
+    output logic                fetch_ready,
+
+    // Inbound flow posted number for the request stamp
+    input pnum_t inbound_pnum,
+
+    // Enclave reads toward the inbound read path
+    output logic      copy_npt_valid,
+    output gva_desc_t copy_npt_desc,
+    input  logic      npt_copy_ready,
+
+    // Fill reads toward the internal input of rx_parse(E)
+    output logic              fill_read_valid,
+    output logic [DATA_W-1:0] fill_read_header,
+    input  logic              fill_read_ready
+);
+
+  typedef enum logic [0:0] {
+    ISSUE_IDLE,
+    ISSUE_BUILD
+  } issue_state_e;
+
+  issue_state_e                  state_q;
+  copy_slot_t                    slot_q;
+  copy_tag_kind_e                kind_q;
+  logic                          npt_valid_q;
+  gva_desc_t                     npt_desc_q;
+  logic                          fill_valid_q;
+  logic          [   DATA_W-1:0] fill_header_q;
+  copy_slot_view_t               view;
+  copy_low_t                     next_low;
+  copy_low_t                     low;
+  logic          [COPY_PAGE_RECORDS_W-1:0] page_offset;
+  copy_records_t                 remaining;
+  logic          [          4:0] count;
+  // Requests are DW aligned
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [   ADDR_W-1:0] address;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [ LENGTH_W-1:0] length_dw;
+  copy_tag_t                     tag;
+  logic                          start;
+  logic                          load_fetch;
+  logic                          load_spill;
+  logic                          load_fill;
+  gva_desc_t                     desc;
+
+  // Tag of the next request of the ring's slot
+  assign next_low = (issue_kind == COPY_TAG_FILL) ?
+      copy_low_t'(fill_page(slot_view[issue_slot].page_start, slot_view[issue_slot].issued)) :
+      copy_low_t'(slot_view[issue_slot].issued);
+  assign start = (state_q == ISSUE_IDLE) && issue_go && !slot_tags[issue_slot][next_low];
+  assign ram_read = start;
+  assign ram_slot = issue_slot;
+
+  // Size and address of the request in the build cycle
+  assign view = slot_view[slot_q];
+  assign low = (kind_q == COPY_TAG_FILL) ? copy_low_t'(fill_page(view.page_start, view.issued)) :
+      copy_low_t'(view.issued);
+  assign page_offset = COPY_PAGE_RECORDS_W'(view.page_start) + COPY_PAGE_RECORDS_W'(view.issued);
+  assign remaining = view.length - view.issued;
+  always_comb begin
+    count = 5'd1;
+    if (kind_q == COPY_TAG_FILL) begin
+      count = 5'(COPY_SPAN) - 5'(page_offset);
+      if (remaining < copy_records_t'(count)) begin
+        count = 5'(remaining);
+      end
+    end
+  end
+  assign address = ram_data + ADDR_W'({view.issued, 8'h00});
+  assign length_dw = LENGTH_W'({count, 6'd0});
+  assign tag = {kind_q, slot_q, low};
+
+  // Load the output registers, fetches first
+  assign load_fetch = fetch_valid && !npt_valid_q;
+  assign load_spill = (state_q == ISSUE_BUILD) && (kind_q == COPY_TAG_SPILL) && !npt_valid_q &&
+      !fetch_valid && issue_go;
+  assign load_fill = (state_q == ISSUE_BUILD) && (kind_q == COPY_TAG_FILL) && !fill_valid_q &&
+      issue_go;
+  assign fetch_ready = load_fetch;
+
+  always_comb begin
+    desc = '0;
+    desc.hdr.kind = KIND_MRD;
+    desc.hdr.first_be = 4'hF;
+    desc.hdr.last_be = 4'hF;
+    desc.window = WIN_NONE;
+    desc.verdict = VERDICT_FORWARD;
+    desc.pnum = inbound_pnum;
+    desc.internal = 1'b1;
+    if (load_fetch) begin
+      desc.hdr.address = fetch_address;
+      desc.hdr.length_dw = fetch_length_dw;
+      desc.hdr.tag = {COPY_TAG_FETCH, (COPY_TAG_W - 2)'(0)};
+    end else begin
+      desc.hdr.address = address[ADDR_W-1:2];
+      desc.hdr.length_dw = length_dw;
+      desc.hdr.tag = tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= ISSUE_IDLE;
+      slot_q        <= '0;
+      kind_q        <= COPY_TAG_SPILL;
+      npt_valid_q   <= 1'b0;
+      npt_desc_q    <= '0;
+      fill_valid_q  <= 1'b0;
+      fill_header_q <= '0;
+    end else begin
+      case (state_q)
+        ISSUE_IDLE: begin
+          if (start) begin
+            state_q <= ISSUE_BUILD;
+            slot_q  <= issue_slot;
+            kind_q  <= issue_kind;
+          end
+        end
+        default: begin
+          if (load_spill || load_fill || !issue_go) begin
+            state_q <= ISSUE_IDLE;
+          end
+        end
+      endcase
+
+      if (load_fetch || load_spill) begin
+        npt_valid_q <= 1'b1;
+        npt_desc_q  <= desc;
+      end else if (npt_copy_ready) begin
+        npt_valid_q <= 1'b0;
+      end
+
+      if (load_fill) begin
+        fill_valid_q  <= 1'b1;
+        fill_header_q <= copy_header(1'b0, address[ADDR_W-1:2], length_dw, tag);
+      end else if (fill_read_ready) begin
+        fill_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign copy_npt_valid = npt_valid_q;
+  assign copy_npt_desc = npt_desc_q;
+  assign fill_read_valid = fill_valid_q;
+  assign fill_read_header = fill_header_q;
+
+  // Count the request once it sits in its output register
+  assign issue_busy = (state_q == ISSUE_BUILD);
+  assign issue_fire = load_spill || load_fill;
+  assign issue_fire_slot = slot_q;
+  assign issue_low = low;
+  assign issue_count = count;
+
+endmodule

@@ -1,0 +1,185 @@
+// Copy engine spill: enclave read completions and the internal input of rx_parse(E)
+module gva_copy_spill
+  import gva_pkg::*;
+  import gva_copy_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enclave_link_up,
+
+    // Enclave read completions
+    input  logic          cpb_copy_valid,
+    input  gva_beat_t     cpb_copy_beat,
+    // The stamp orders host-bound completions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gva_cpl_desc_t cpb_copy_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          copy_cpb_ready,
+
+    // Descriptor beats toward the ring
+    output logic                fetch_beat_valid,
+    output logic [DATA_W-1:0]   fetch_beat_data,
+    output logic                fetch_beat_eop,
+    output logic                fetch_error_valid,
+    output copy_cause_e         fetch_error_cause,
+
+    // Window offset of each slot
+    output logic                    ram_read,
+    output logic                    ram_claim,
+    output copy_slot_t              ram_slot,
+    input  logic       [ADDR_W-1:0] ram_data,
+
+    // Records of each slot and the failed spill reads
+    input  copy_slot_view_t slot_view[COPY_SLOTS],
+    output copy_account_t   spill_account,
+
+    // Fill reads to merge
+    input  logic              fill_read_valid,
+    input  logic [DATA_W-1:0] fill_read_header,
+    output logic              fill_read_ready,
+
+    // Internal input of rx_parse(E)
+    output logic      copy_rxp_valid,
+    output gva_beat_t copy_rxp_beat,
+    input  logic      rxp_copy_ready
+);
+
+  typedef enum logic [2:0] {
+    SPILL_HEAD,
+    SPILL_LOOKUP,
+    SPILL_PASS,
+    SPILL_FETCH,
+    SPILL_DROP
+  } spill_state_e;
+
+  spill_state_e     state_q;
+  logic             out_valid_q;
+  gva_beat_t        out_beat_q;
+  logic             fill_turn_q;
+  copy_tag_fields_t tag;
+  logic             failed;
+  logic             header;
+  logic             out_open;
+  logic             load_header;
+  logic             load_pass;
+  logic             load_fill;
+  copy_records_t    record;
+  // Requests are DW aligned
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ADDR_W-1:0] address;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gva_beat_t        header_beat;
+
+  // Decode the completion header
+  assign tag = copy_tag_fields_t'(cpb_copy_desc.hdr.tag);
+  assign failed = (cpb_copy_desc.hdr.status != CPL_SC) || cpb_copy_desc.hdr.poisoned;
+  assign header = (state_q == SPILL_HEAD) && cpb_copy_valid && cpb_copy_beat.sop;
+  assign record = spill_record(slot_view[tag.slot].issued, tag.low);
+
+  // Look up the window offset of a good spill record
+  assign ram_read = header && (tag.kind == COPY_TAG_SPILL) && !failed;
+  assign ram_slot = tag.slot;
+  assign ram_claim = ram_read || (state_q == SPILL_LOOKUP);
+
+  // Rewrite the header beat into a write at the record's window offset
+  assign address = ram_data + ADDR_W'({record, 8'h00});
+  always_comb begin
+    header_beat = cpb_copy_beat;
+    header_beat.data = copy_header(1'b1, address[ADDR_W-1:2], LENGTH_W'(RECORD_BYTES / 4), cpb_copy_desc.hdr.tag);
+    header_beat.eop = 1'b0;
+    header_beat.nullify = 1'b0;
+  end
+
+  // Merge spill writes and fill reads at TLP boundaries, taking turns
+  assign out_open = !out_valid_q || rxp_copy_ready;
+  assign load_header = (state_q == SPILL_LOOKUP) && out_open && !(fill_read_valid && fill_turn_q);
+  assign load_pass = (state_q == SPILL_PASS) && out_open && cpb_copy_valid;
+  assign load_fill = fill_read_valid && out_open && (state_q != SPILL_PASS) && !load_header;
+  assign fill_read_ready = load_fill;
+
+  // Ready toward the completion buffer
+  always_comb begin
+    case (state_q)
+      SPILL_HEAD:   copy_cpb_ready = !(tag.kind == COPY_TAG_SPILL && !failed);
+      SPILL_LOOKUP: copy_cpb_ready = load_header;
+      SPILL_PASS:   copy_cpb_ready = load_pass;
+      default:      copy_cpb_ready = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q     <= SPILL_HEAD;
+      out_valid_q <= 1'b0;
+      out_beat_q  <= '0;
+      fill_turn_q <= 1'b0;
+    end else begin
+      case (state_q)
+        SPILL_HEAD: begin
+          if (header) begin
+            if ((tag.kind == COPY_TAG_SPILL) && !failed) begin
+              state_q <= SPILL_LOOKUP;
+            end else if (!cpb_copy_beat.eop) begin
+              state_q <= ((tag.kind == COPY_TAG_FETCH) && !failed) ? SPILL_FETCH : SPILL_DROP;
+            end
+          end
+        end
+        SPILL_LOOKUP: begin
+          if (load_header) begin
+            state_q <= SPILL_PASS;
+          end
+        end
+        SPILL_PASS: begin
+          if (load_pass && cpb_copy_beat.eop) begin
+            state_q <= SPILL_HEAD;
+          end
+        end
+        default: begin
+          if (cpb_copy_valid && cpb_copy_beat.eop) begin
+            state_q <= SPILL_HEAD;
+          end
+        end
+      endcase
+
+      if (load_header) begin
+        out_valid_q <= 1'b1;
+        out_beat_q  <= header_beat;
+        fill_turn_q <= 1'b1;
+      end else if (load_pass) begin
+        out_valid_q <= 1'b1;
+        out_beat_q  <= cpb_copy_beat;
+      end else if (load_fill) begin
+        out_valid_q <= 1'b1;
+        out_beat_q  <= '{data: fill_read_header, sop: 1'b1, eop: 1'b1, nullify: 1'b0};
+        fill_turn_q <= 1'b0;
+      end else if (rxp_copy_ready) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign copy_rxp_valid = out_valid_q;
+  assign copy_rxp_beat = out_beat_q;
+
+  // Descriptor beats and failed fetches
+  assign fetch_beat_valid = (state_q == SPILL_FETCH) && cpb_copy_valid;
+  assign fetch_beat_data = cpb_copy_beat.data;
+  assign fetch_beat_eop = cpb_copy_beat.eop;
+  assign fetch_error_valid = header && (tag.kind == COPY_TAG_FETCH) && failed;
+  assign fetch_error_cause = read_cause(cpb_copy_desc.hdr.status, cpb_copy_desc.hdr.bcm,
+                                        enclave_link_up);
+
+  // Failed spill reads end their record here
+  always_comb begin
+    spill_account = '0;
+    spill_account.valid = header && (tag.kind == COPY_TAG_SPILL) && failed;
+    spill_account.slot = tag.slot;
+    spill_account.low = tag.low;
+    spill_account.release_tag = 1'b1;
+    spill_account.count = 5'd1;
+    spill_account.fail = 1'b1;
+    spill_account.cause = fetch_error_cause;
+    spill_account.record = record;
+  end
+
+endmodule
