@@ -180,7 +180,7 @@ module gva_copy_ring
     head_records = slot_view[head_slot].issued;
     if (slot_fail_cause[head_slot] != COPY_CAUSE_NONE) begin
       head_records = slot_fail_record[head_slot];
-    end else if (slot_view[head_slot].issued != length_q[head_slot]) begin
+    end else if ((slot_view[head_slot].issued != length_q[head_slot]) || own_found_q) begin
       head_cause = COPY_CAUSE_CANCELLED;
     end
   end
