@@ -4,43 +4,43 @@ module gva_copy_sva
   import gva_pkg::*;
   import gva_copy_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   svc_copy_valid,
-    input logic                   copy_svc_rsp_valid,
-    input gva_link_status_t       ectl_copy_status,
-    input logic                   copy_rxp_valid,
-    input gva_beat_t              copy_rxp_beat,
-    input logic                   rxp_copy_ready,
-    input logic                   copy_npt_valid,
-    input gva_desc_t              copy_npt_desc,
-    input logic                   npt_copy_ready,
-    input logic                   cpb_copy_valid,
-    input gva_beat_t              cpb_copy_beat,
-    input logic                   copy_cpb_ready,
-    input logic                   cpb_copy_fill_valid,
-    input gva_beat_t              cpb_copy_fill_beat,
-    input logic                   copy_cpb_fill_ready,
-    input logic                   copy_txo_valid,
-    input gva_beat_t              copy_txo_beat,
-    input gva_desc_t              copy_txo_desc,
-    input logic                   txo_copy_ready,
-    input copy_events_t           copy_svc_events,
-    input logic                   copy_svc_irq,
-    input copy_state_e            state,
-    input copy_index_t            in_flight,
-    input logic                   issue_fire,
-    input copy_slot_t             issue_fire_slot,
-    input copy_low_t              issue_low,
-    input logic [4:0]             issue_count,
-    input logic [COPY_SPAN-1:0]   slot_tags[COPY_SLOTS],
-    input logic                   slot_idle[COPY_SLOTS],
-    input logic [8:0]             outstanding[COPY_SLOTS],
-    input logic                   status_valid,
-    input logic                   status_ready,
-    input logic                   status_done,
-    input logic                   fill_read_valid,
-    input logic                   fill_read_ready
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             svc_copy_valid,
+    input logic                             copy_svc_rsp_valid,
+    input gva_link_status_t                 ectl_copy_status,
+    input logic                             copy_rxp_valid,
+    input gva_beat_t                        copy_rxp_beat,
+    input logic                             rxp_copy_ready,
+    input logic                             copy_npt_valid,
+    input gva_desc_t                        copy_npt_desc,
+    input logic                             npt_copy_ready,
+    input logic                             cpb_copy_valid,
+    input gva_beat_t                        cpb_copy_beat,
+    input logic                             copy_cpb_ready,
+    input logic                             cpb_copy_fill_valid,
+    input gva_beat_t                        cpb_copy_fill_beat,
+    input logic                             copy_cpb_fill_ready,
+    input logic                             copy_txo_valid,
+    input gva_beat_t                        copy_txo_beat,
+    input gva_desc_t                        copy_txo_desc,
+    input logic                             txo_copy_ready,
+    input copy_events_t                     copy_svc_events,
+    input logic                             copy_svc_irq,
+    input copy_state_e                      state,
+    input copy_index_t                      in_flight,
+    input logic                             issue_fire,
+    input copy_slot_t                       issue_fire_slot,
+    input copy_low_t                        issue_low,
+    input logic             [          4:0] issue_count,
+    input logic             [COPY_SPAN-1:0] slot_tags          [COPY_SLOTS],
+    input logic                             slot_idle          [COPY_SLOTS],
+    input logic             [          8:0] outstanding        [COPY_SLOTS],
+    input logic                             status_valid,
+    input logic                             status_ready,
+    input logic                             status_done,
+    input logic                             fill_read_valid,
+    input logic                             fill_read_ready
 );
 
   logic rxp_open_q;
@@ -84,61 +84,84 @@ module gva_copy_sva
   end
 
   // Register port answers every request in the next cycle
-  a_register_answer : assert property (svc_copy_valid |=> copy_svc_rsp_valid);
-  a_register_only_answer : assert property (copy_svc_rsp_valid |-> $past(svc_copy_valid));
+  a_register_answer :
+  assert property (svc_copy_valid |=> copy_svc_rsp_valid);
+  a_register_only_answer :
+  assert property (copy_svc_rsp_valid |-> $past(svc_copy_valid));
 
   // Outputs hold until taken
-  a_rxp_hold : assert property (copy_rxp_valid && !rxp_copy_ready |=>
-      copy_rxp_valid && $stable(copy_rxp_beat));
-  a_npt_hold : assert property (copy_npt_valid && !npt_copy_ready |=>
-      copy_npt_valid && $stable(copy_npt_desc));
-  a_txo_hold : assert property (copy_txo_valid && !txo_copy_ready |=>
-      copy_txo_valid && $stable(copy_txo_beat) &&
-      (!copy_txo_beat.sop || $stable(copy_txo_desc)));
-  a_fill_read_hold : assert property (fill_read_valid && !fill_read_ready |=> fill_read_valid);
+  a_rxp_hold :
+  assert property (copy_rxp_valid && !rxp_copy_ready |=> copy_rxp_valid && $stable(copy_rxp_beat));
+  a_npt_hold :
+  assert property (copy_npt_valid && !npt_copy_ready |=> copy_npt_valid && $stable(copy_npt_desc));
+  a_txo_hold :
+  assert property (copy_txo_valid && !txo_copy_ready |=> copy_txo_valid && $stable(
+      copy_txo_beat
+  ) && (!copy_txo_beat.sop || $stable(
+      copy_txo_desc
+  )));
+  a_fill_read_hold :
+  assert property (fill_read_valid && !fill_read_ready |=> fill_read_valid);
 
   // Outputs are framed TLPs, merged only at TLP boundaries
-  a_rxp_frame : assert property (copy_rxp_valid |-> (copy_rxp_beat.sop == !rxp_open_q));
-  a_txo_frame : assert property (copy_txo_valid |-> (copy_txo_beat.sop == !txo_open_q));
-  a_rxp_no_nullify : assert property (copy_rxp_valid |-> !copy_rxp_beat.nullify);
+  a_rxp_frame :
+  assert property (copy_rxp_valid |-> (copy_rxp_beat.sop == !rxp_open_q));
+  a_txo_frame :
+  assert property (copy_txo_valid |-> (copy_txo_beat.sop == !txo_open_q));
+  a_rxp_no_nullify :
+  assert property (copy_rxp_valid |-> !copy_rxp_beat.nullify);
 
   // Inputs are framed too
-  a_cpb_frame : assume property (cpb_copy_valid |-> (cpb_copy_beat.sop == !cpb_open_q));
-  a_fill_frame : assume property (cpb_copy_fill_valid |-> (cpb_copy_fill_beat.sop == !fill_open_q));
+  a_cpb_frame :
+  assume property (cpb_copy_valid |-> (cpb_copy_beat.sop == !cpb_open_q));
+  a_fill_frame :
+  assume property (cpb_copy_fill_valid |-> (cpb_copy_fill_beat.sop == !fill_open_q));
 
   // Requests carry the internal-owner bit and keep to their sizes
-  a_npt_request : assert property (copy_npt_valid |->
+  a_npt_request :
+  assert property (copy_npt_valid |->
       copy_npt_desc.internal && (copy_npt_desc.hdr.kind == KIND_MRD) &&
       (copy_npt_desc.hdr.length_dw != '0) && (copy_npt_desc.hdr.length_dw <= LENGTH_W'(64)) &&
       ((7'(copy_npt_desc.hdr.address[7:2]) + 7'(copy_npt_desc.hdr.length_dw)) <= 7'd64));
-  a_txo_write : assert property (copy_txo_valid && copy_txo_beat.sop |->
+  a_txo_write :
+  assert property (copy_txo_valid && copy_txo_beat.sop |->
       copy_txo_desc.internal && copy_txo_desc.last && !copy_txo_desc.marker &&
       (copy_txo_desc.hdr.kind == KIND_MWR));
 
   // Nothing new issues without bus mastering or once the engine stops
-  a_issue_master : assert property (issue_fire |-> ectl_copy_status.bus_master_enable);
-  a_issue_running : assert property (issue_fire |->
-      (state != COPY_STATE_STOPPING) && (state != COPY_STATE_STOPPED));
-  a_issue_count : assert property (issue_fire |->
-      (issue_count != '0) && (issue_count <= 5'(COPY_SPAN)));
+  a_issue_master :
+  assert property (issue_fire |-> ectl_copy_status.bus_master_enable);
+  a_issue_running :
+  assert property (issue_fire |-> (state != COPY_STATE_STOPPING) && (state != COPY_STATE_STOPPED));
+  a_issue_count :
+  assert property (issue_fire |-> (issue_count != '0) && (issue_count <= 5'(COPY_SPAN)));
 
   // Tags stay unique while their request is in flight
-  a_tag_unique : assert property (issue_fire |-> !slot_tags[issue_fire_slot][issue_low]);
+  a_tag_unique :
+  assert property (issue_fire |-> !slot_tags[issue_fire_slot][issue_low]);
 
   // Descriptors in flight and their progress stay in range
-  a_in_flight : assert property (in_flight <= copy_index_t'(COPY_SLOTS));
+  a_in_flight :
+  assert property (in_flight <= copy_index_t'(COPY_SLOTS));
   for (genvar slot = 0; slot < COPY_SLOTS; slot++) begin : gen_slot
-    a_outstanding : assert property (outstanding[slot] <= 9'(COPY_SPAN * COPY_SPAN));
-    a_idle_no_tags : assert property (slot_idle[slot] |-> (slot_tags[slot] == '0));
+    a_outstanding :
+    assert property (outstanding[slot] <= 9'(COPY_SPAN * COPY_SPAN));
+    a_idle_no_tags :
+    assert property (slot_idle[slot] |-> (slot_tags[slot] == '0));
   end
 
   // One status write at a time
-  a_status_done : assert property (status_done |-> status_open_q);
+  a_status_done :
+  assert property (status_done |-> status_open_q);
 
-  c_spill_stall : cover property (copy_rxp_valid && !rxp_copy_ready && !copy_rxp_beat.sop);
-  c_fill_and_status : cover property (fill_read_valid && status_valid);
-  c_irq : cover property (copy_svc_irq);
-  c_failed : cover property (copy_svc_events.descriptor_failed);
+  c_spill_stall :
+  cover property (copy_rxp_valid && !rxp_copy_ready && !copy_rxp_beat.sop);
+  c_fill_and_status :
+  cover property (fill_read_valid && status_valid);
+  c_irq :
+  cover property (copy_svc_irq);
+  c_failed :
+  cover property (copy_svc_events.descriptor_failed);
 endmodule
 
 bind gva_copy gva_copy_sva u_gva_copy_sva (

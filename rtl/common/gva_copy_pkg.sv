@@ -206,8 +206,7 @@ package gva_copy_pkg;
   endfunction
 
   // Cause of a failed enclave read completion
-  function automatic copy_cause_e read_cause(cpl_status_e status, logic bcm,
-                                            logic enclave_link_up);
+  function automatic copy_cause_e read_cause(cpl_status_e status, logic bcm, logic enclave_link_up);
     if ((status == CPL_CA) && bcm) begin
       return enclave_link_up ? COPY_CAUSE_TIMEOUT : COPY_CAUSE_LINK_DOWN;
     end

@@ -23,17 +23,17 @@ module gva_copy_fill
     input  logic       [ADDR_W-1:0] ram_data,
 
     // Records of each slot
-    input  copy_slot_view_t slot_view[COPY_SLOTS],
+    input  copy_slot_view_t slot_view         [COPY_SLOTS],
     output copy_account_t   fill_write_account,
     output copy_account_t   fill_abort_account,
     output logic            record_filled,
 
     // Status writes of the ring
-    input  logic              status_valid,
-    input  logic [ADDR_W-1:2] status_address,
-    input  copy_status_word_t status_data,
-    output logic              status_ready,
-    output logic              status_done,
+    input  logic                           status_valid,
+    input  logic              [ADDR_W-1:2] status_address,
+    input  copy_status_word_t              status_data,
+    output logic                           status_ready,
+    output logic                           status_done,
 
     // Internal posted input of tx_order(E)
     output logic      copy_txo_valid,
@@ -50,39 +50,39 @@ module gva_copy_fill
     FILL_STATUS
   } fill_state_e;
 
-  fill_state_e                    state_q;
-  logic                           out_valid_q;
-  gva_beat_t                      out_beat_q;
-  gva_desc_t                      out_desc_q;
-  logic                           out_fill_q;
-  logic                           out_status_q;
-  copy_account_t                  out_account_q;
-  logic                           status_turn_q;
-  logic          [    DATA_W-1:0] status_beat_q;
-  copy_tag_fields_t               tag;
-  logic                           failed;
-  logic                           header;
-  logic                           out_open;
-  logic                           out_sop_taken;
-  logic                           load_header;
-  logic                           load_pass;
-  logic                           load_status;
-  logic                           load_status_data;
-  logic          [COPY_INDEX_W:0] read;
-  copy_records_t                  read_end;
-  logic          [BYTE_COUNT_W:0] byte_count;
-  logic          [BYTE_COUNT_W:0] length_bytes;
-  logic          [BYTE_COUNT_W:0] left_after;
-  logic          [           4:0] records_left;
+  fill_state_e                       state_q;
+  logic                              out_valid_q;
+  gva_beat_t                         out_beat_q;
+  gva_desc_t                         out_desc_q;
+  logic                              out_fill_q;
+  logic                              out_status_q;
+  copy_account_t                     out_account_q;
+  logic                              status_turn_q;
+  logic             [    DATA_W-1:0] status_beat_q;
+  copy_tag_fields_t                  tag;
+  logic                              failed;
+  logic                              header;
+  logic                              out_open;
+  logic                              out_sop_taken;
+  logic                              load_header;
+  logic                              load_pass;
+  logic                              load_status;
+  logic                              load_status_data;
+  logic             [COPY_INDEX_W:0] read;
+  copy_records_t                     read_end;
+  logic             [BYTE_COUNT_W:0] byte_count;
+  logic             [BYTE_COUNT_W:0] length_bytes;
+  logic             [BYTE_COUNT_W:0] left_after;
+  logic             [           4:0] records_left;
   // Requests are DW aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [    ADDR_W-1:0] address;
+  logic             [    ADDR_W-1:0] address;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           ends_record;
-  logic                           final_completion;
-  gva_desc_t                      fill_desc;
-  gva_desc_t                      status_desc;
-  copy_account_t                  write_account;
+  logic                              ends_record;
+  logic                              final_completion;
+  gva_desc_t                         fill_desc;
+  gva_desc_t                         status_desc;
+  copy_account_t                     write_account;
 
   // Decode the completion header and place its bytes within the read
   assign tag = copy_tag_fields_t'(cpb_copy_fill_desc.hdr.tag);
@@ -136,12 +136,12 @@ module gva_copy_fill
   // Ready toward the completion buffer
   always_comb begin
     case (state_q)
-      FILL_HEAD:   copy_cpb_fill_ready = !ram_read && !(tag.kind == COPY_TAG_FILL && !failed &&
-                                                        enclave_link_up);
+      FILL_HEAD:
+      copy_cpb_fill_ready = !ram_read && !(tag.kind == COPY_TAG_FILL && !failed && enclave_link_up);
       FILL_LOOKUP: copy_cpb_fill_ready = load_header;
-      FILL_PASS:   copy_cpb_fill_ready = load_pass;
-      FILL_DROP:   copy_cpb_fill_ready = 1'b1;
-      default:     copy_cpb_fill_ready = 1'b0;
+      FILL_PASS: copy_cpb_fill_ready = load_pass;
+      FILL_DROP: copy_cpb_fill_ready = 1'b1;
+      default: copy_cpb_fill_ready = 1'b0;
     endcase
   end
 
@@ -205,13 +205,23 @@ module gva_copy_fill
 
       // Output register toward tx_order(E)
       if (load_header) begin
-        out_valid_q   <= 1'b1;
-        out_beat_q    <= '{data: copy_header(1'b1, address[ADDR_W-1:2], cpb_copy_fill_desc.hdr.length_dw,
-                                             cpb_copy_fill_desc.hdr.tag),
-                           sop: 1'b1, eop: 1'b0, nullify: 1'b0};
-        out_desc_q    <= fill_desc;
-        out_fill_q    <= 1'b1;
-        out_status_q  <= 1'b0;
+        out_valid_q <= 1'b1;
+        out_beat_q <= '{
+            data:
+            copy_header
+            (
+                1'b1,
+                address[ADDR_W-1:2],
+                cpb_copy_fill_desc.hdr.length_dw,
+                cpb_copy_fill_desc.hdr.tag
+            ),
+            sop: 1'b1,
+            eop: 1'b0,
+            nullify: 1'b0
+        };
+        out_desc_q <= fill_desc;
+        out_fill_q <= 1'b1;
+        out_status_q <= 1'b0;
         out_account_q <= write_account;
         status_turn_q <= 1'b1;
       end else if (load_pass) begin
@@ -219,12 +229,16 @@ module gva_copy_fill
         out_beat_q  <= cpb_copy_fill_beat;
         out_fill_q  <= 1'b0;
       end else if (load_status) begin
-        out_valid_q   <= 1'b1;
-        out_beat_q    <= '{data: copy_header(1'b1, status_address, LENGTH_W'(1), '0),
-                           sop: 1'b1, eop: 1'b0, nullify: 1'b0};
-        out_desc_q    <= status_desc;
-        out_fill_q    <= 1'b0;
-        out_status_q  <= 1'b1;
+        out_valid_q <= 1'b1;
+        out_beat_q <= '{
+            data: copy_header(1'b1, status_address, LENGTH_W'(1), '0),
+            sop: 1'b1,
+            eop: 1'b0,
+            nullify: 1'b0
+        };
+        out_desc_q <= status_desc;
+        out_fill_q <= 1'b0;
+        out_status_q <= 1'b1;
         status_turn_q <= 1'b0;
         status_beat_q <= DATA_W'(status_data) << (32 * status_address[3:2]);
       end else if (load_status_data) begin
@@ -232,25 +246,25 @@ module gva_copy_fill
         out_beat_q   <= '{data: status_beat_q, sop: 1'b0, eop: 1'b1, nullify: 1'b0};
         out_status_q <= 1'b0;
       end else if (txo_copy_ready) begin
-        out_valid_q <= 1'b0;
-        out_fill_q  <= 1'b0;
+        out_valid_q  <= 1'b0;
+        out_fill_q   <= 1'b0;
         out_status_q <= 1'b0;
       end
     end
   end
 
   assign copy_txo_valid = out_valid_q;
-  assign copy_txo_beat = out_beat_q;
-  assign copy_txo_desc = out_desc_q;
+  assign copy_txo_beat  = out_beat_q;
+  assign copy_txo_desc  = out_desc_q;
 
   // Writes enter tx_order(E) P on their first beat
-  assign out_sop_taken = out_valid_q && txo_copy_ready && out_beat_q.sop;
+  assign out_sop_taken  = out_valid_q && txo_copy_ready && out_beat_q.sop;
   always_comb begin
     fill_write_account = out_account_q;
     fill_write_account.valid = out_sop_taken && out_fill_q && out_account_q.valid;
   end
   assign record_filled = fill_write_account.valid;
-  assign status_done = out_sop_taken && out_status_q;
+  assign status_done   = out_sop_taken && out_status_q;
 
   // Completer Aborts end the rest of their read, and data during an enclave link down is dropped
   always_comb begin

@@ -7,16 +7,16 @@ module gva_copy_issue
     input logic rst_n,
 
     // Descriptor to issue from
-    input  logic            issue_go,
-    input  copy_slot_t      issue_slot,
-    input  copy_tag_kind_e  issue_kind,
-    input  copy_slot_view_t slot_view [COPY_SLOTS],
-    input  logic [COPY_SPAN-1:0] slot_tags[COPY_SLOTS],
-    output logic            issue_busy,
-    output logic            issue_fire,
-    output copy_slot_t      issue_fire_slot,
-    output copy_low_t       issue_low,
-    output logic      [4:0] issue_count,
+    input  logic                            issue_go,
+    input  copy_slot_t                      issue_slot,
+    input  copy_tag_kind_e                  issue_kind,
+    input  copy_slot_view_t                 slot_view      [COPY_SLOTS],
+    input  logic            [COPY_SPAN-1:0] slot_tags      [COPY_SLOTS],
+    output logic                            issue_busy,
+    output logic                            issue_fire,
+    output copy_slot_t                      issue_fire_slot,
+    output copy_low_t                       issue_low,
+    output logic            [          4:0] issue_count,
 
     // Request address of each slot, enclave address for spill and window offset for fill
     output logic                    ram_read,
@@ -48,43 +48,44 @@ module gva_copy_issue
     ISSUE_BUILD
   } issue_state_e;
 
-  issue_state_e                  state_q;
-  copy_slot_t                    slot_q;
-  copy_tag_kind_e                kind_q;
-  logic                          npt_valid_q;
-  gva_desc_t                     npt_desc_q;
-  logic                          fill_valid_q;
-  logic          [   DATA_W-1:0] fill_header_q;
-  copy_slot_view_t               view;
-  copy_low_t                     next_low;
-  copy_low_t                     low;
-  logic          [COPY_PAGE_RECORDS_W-1:0] page_offset;
-  copy_records_t                 remaining;
-  logic          [          4:0] count;
+  issue_state_e                              state_q;
+  copy_slot_t                                slot_q;
+  copy_tag_kind_e                            kind_q;
+  logic                                      npt_valid_q;
+  gva_desc_t                                 npt_desc_q;
+  logic                                      fill_valid_q;
+  logic            [             DATA_W-1:0] fill_header_q;
+  copy_slot_view_t                           view;
+  copy_low_t                                 next_low;
+  copy_low_t                                 low;
+  logic            [COPY_PAGE_RECORDS_W-1:0] page_offset;
+  copy_records_t                             remaining;
+  logic            [                    4:0] count;
   // Requests are DW aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [   ADDR_W-1:0] address;
+  logic            [             ADDR_W-1:0] address;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [ LENGTH_W-1:0] length_dw;
-  copy_tag_t                     tag;
-  logic                          start;
-  logic                          load_fetch;
-  logic                          load_spill;
-  logic                          load_fill;
-  gva_desc_t                     desc;
+  logic            [           LENGTH_W-1:0] length_dw;
+  copy_tag_t                                 tag;
+  logic                                      start;
+  logic                                      load_fetch;
+  logic                                      load_spill;
+  logic                                      load_fill;
+  gva_desc_t                                 desc;
 
   // Tag of the next request of the ring's slot
-  assign next_low = (issue_kind == COPY_TAG_FILL) ?
-      copy_low_t'(fill_page(slot_view[issue_slot].page_start, slot_view[issue_slot].issued)) :
-      copy_low_t'(slot_view[issue_slot].issued);
+  assign next_low = (issue_kind == COPY_TAG_FILL) ? copy_low_t'(fill_page(
+      slot_view[issue_slot].page_start, slot_view[issue_slot].issued
+  )) : copy_low_t'(slot_view[issue_slot].issued);
   assign start = (state_q == ISSUE_IDLE) && issue_go && !slot_tags[issue_slot][next_low];
   assign ram_read = start;
   assign ram_slot = issue_slot;
 
   // Size and address of the request in the build cycle
   assign view = slot_view[slot_q];
-  assign low = (kind_q == COPY_TAG_FILL) ? copy_low_t'(fill_page(view.page_start, view.issued)) :
-      copy_low_t'(view.issued);
+  assign low = (kind_q == COPY_TAG_FILL) ? copy_low_t'(fill_page(
+      view.page_start, view.issued
+  )) : copy_low_t'(view.issued);
   assign page_offset = COPY_PAGE_RECORDS_W'(view.page_start) + COPY_PAGE_RECORDS_W'(view.issued);
   assign remaining = view.length - view.issued;
   always_comb begin

@@ -20,31 +20,31 @@ module gva_copy_regs
     input copy_index_t consumer,
 
     // Settings toward the ring
-    output logic        [ADDR_W-1:2] ring_base,
-    output logic        [       3:0] ring_log2,
-    output copy_index_t              producer,
-    output logic                     enable,
-    output logic                     irq_enable,
+    output logic        [  ADDR_W-1:2] ring_base,
+    output logic        [         3:0] ring_log2,
+    output copy_index_t                producer,
+    output logic                       enable,
+    output logic                       irq_enable,
     output logic        [VECTOR_W-1:0] vector,
-    output logic                     consumer_write,
-    output copy_index_t              consumer_value,
-    output logic                     error_clear
+    output logic                       consumer_write,
+    output copy_index_t                consumer_value,
+    output logic                       error_clear
 );
 
-  logic        [ADDR_W-1:9] base_q;
-  logic        [       3:0] log2_q;
-  copy_index_t              producer_q;
-  logic                     enable_q;
-  logic                     irq_enable_q;
-  logic        [VECTOR_W-1:0] vector_q;
+  logic        [    ADDR_W-1:9] base_q;
+  logic        [           3:0] log2_q;
+  copy_index_t                  producer_q;
+  logic                         enable_q;
+  logic                         irq_enable_q;
+  logic        [  VECTOR_W-1:0] vector_q;
   logic        [REG_ADDR_W-1:0] offset;
-  logic        [      31:0] write_mask;
-  logic        [      31:0] write_data;
-  logic                     writing;
-  logic                     in_range;
-  logic                     configurable;
-  logic        [      31:0] read_data;
-  logic        [       3:0] size_written;
+  logic        [          31:0] write_mask;
+  logic        [          31:0] write_data;
+  logic                         writing;
+  logic                         in_range;
+  logic                         configurable;
+  logic        [          31:0] read_data;
+  logic        [           3:0] size_written;
 
   // Decode the access
   assign offset = {svc_copy_req.dw_addr, 2'b00};
@@ -63,11 +63,11 @@ module gva_copy_regs
     case (offset)
       OFFSET_COPY_RING_BASE_LO: read_data = {base_q[31:9], 9'h000};
       OFFSET_COPY_RING_BASE_HI: read_data = base_q[63:32];
-      OFFSET_COPY_RING_SIZE:    read_data = {28'h0, log2_q};
-      OFFSET_COPY_PRODUCER:     read_data = {16'h0000, producer_q};
-      OFFSET_COPY_CONSUMER:     read_data = {16'h0000, consumer};
-      OFFSET_COPY_CONTROL:      read_data = {19'h0, vector_q, 6'h00, irq_enable_q, enable_q};
-      OFFSET_COPY_STATUS:       read_data = {stop_index, 8'h00, stop_cause, 2'b00, state};
+      OFFSET_COPY_RING_SIZE: read_data = {28'h0, log2_q};
+      OFFSET_COPY_PRODUCER: read_data = {16'h0000, producer_q};
+      OFFSET_COPY_CONSUMER: read_data = {16'h0000, consumer};
+      OFFSET_COPY_CONTROL: read_data = {19'h0, vector_q, 6'h00, irq_enable_q, enable_q};
+      OFFSET_COPY_STATUS: read_data = {stop_index, 8'h00, stop_cause, 2'b00, state};
       // The counters live in svc(E), which answers them itself
       OFFSET_COPY_RECORDS_SPILLED, OFFSET_COPY_RECORDS_FILLED, OFFSET_COPY_DESCRIPTORS_FAILED:
       read_data = '0;
@@ -118,7 +118,7 @@ module gva_copy_regs
           irq_enable_q <= write_data[1];
           vector_q     <= write_data[12:8];
         end
-        default: ;
+        default:              ;
       endcase
     end
   end

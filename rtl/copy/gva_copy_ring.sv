@@ -25,27 +25,27 @@ module gva_copy_ring
     output copy_index_t consumer,
 
     // Descriptor fetch
-    output logic                      fetch_valid,
-    output logic [        ADDR_W-1:2] fetch_address,
-    output logic [      LENGTH_W-1:0] fetch_length_dw,
-    input  logic                      fetch_ready,
-    input  logic                      fetch_beat_valid,
-    input  logic [        DATA_W-1:0] fetch_beat_data,
-    input  logic                      fetch_beat_eop,
-    input  logic                      fetch_error_valid,
-    input  copy_cause_e               fetch_error_cause,
+    output logic                       fetch_valid,
+    output logic        [  ADDR_W-1:2] fetch_address,
+    output logic        [LENGTH_W-1:0] fetch_length_dw,
+    input  logic                       fetch_ready,
+    input  logic                       fetch_beat_valid,
+    input  logic        [  DATA_W-1:0] fetch_beat_data,
+    input  logic                       fetch_beat_eop,
+    input  logic                       fetch_error_valid,
+    input  copy_cause_e                fetch_error_cause,
 
     // Descriptor addresses toward the RAMs
-    output logic                      issue_ram_write,
-    output copy_slot_t                issue_ram_slot,
-    output logic [        ADDR_W-1:0] issue_ram_data,
-    output logic                      path_ram_write,
-    output copy_slot_t                path_ram_slot,
-    output logic [        ADDR_W-1:0] path_ram_data,
+    output logic                    issue_ram_write,
+    output copy_slot_t              issue_ram_slot,
+    output logic       [ADDR_W-1:0] issue_ram_data,
+    output logic                    path_ram_write,
+    output copy_slot_t              path_ram_slot,
+    output logic       [ADDR_W-1:0] path_ram_data,
 
     // Fields of the fetched descriptors
-    output copy_records_t                           slot_length     [COPY_SLOTS],
-    output logic          [COPY_PAGE_RECORDS_W-1:0] slot_page_start [COPY_SLOTS],
+    output copy_records_t                           slot_length    [COPY_SLOTS],
+    output logic          [COPY_PAGE_RECORDS_W-1:0] slot_page_start[COPY_SLOTS],
 
     // Progress of the slots
     input copy_slot_view_t slot_view       [COPY_SLOTS],
@@ -55,27 +55,27 @@ module gva_copy_ring
     input logic            fail_seen,
 
     // Request issue
-    output logic          issue_go,
-    output copy_slot_t    issue_slot,
-    output copy_tag_kind_e issue_kind,
-    input  logic          issue_busy,
-    input  logic          issue_fire,
-    input  logic    [4:0] issue_count,
-    output copy_account_t start_account,
+    output logic                 issue_go,
+    output copy_slot_t           issue_slot,
+    output copy_tag_kind_e       issue_kind,
+    input  logic                 issue_busy,
+    input  logic                 issue_fire,
+    input  logic           [4:0] issue_count,
+    output copy_account_t        start_account,
 
     // Status write and retire
-    output logic                status_valid,
-    output logic [ADDR_W-1:2]   status_address,
-    output copy_status_word_t   status_data,
-    input  logic                status_ready,
-    input  logic                status_done,
-    output logic                retire_valid,
-    output copy_slot_t          retire_slot,
-    output logic                flush,
+    output logic                           status_valid,
+    output logic              [ADDR_W-1:2] status_address,
+    output copy_status_word_t              status_data,
+    input  logic                           status_ready,
+    input  logic                           status_done,
+    output logic                           retire_valid,
+    output copy_slot_t                     retire_slot,
+    output logic                           flush,
 
     // Events and interrupt
-    output logic                descriptor_failed,
-    output logic                irq
+    output logic descriptor_failed,
+    output logic irq
 );
 
   copy_index_t                              consumer_q;
@@ -86,8 +86,8 @@ module gva_copy_ring
   logic                                     intake_half_q;
   logic                                     fetch_busy_q;
   logic                                     fetch_valid_q;
-  logic        [            ADDR_W-1:2]     fetch_address_q;
-  logic        [                   3:0]     fetch_count_q;
+  logic           [             ADDR_W-1:2] fetch_address_q;
+  logic           [                    3:0] fetch_count_q;
   logic                                     stopping_q;
   logic                                     stopped_q;
   logic                                     link_stop_q;
@@ -100,14 +100,14 @@ module gva_copy_ring
   logic                                     irq_q;
   logic                                     status_sent_q;
   logic                                     failed_q;
-  logic        [        COPY_SLOTS-1:0]     loaded_q;
-  logic        [        COPY_SLOTS-1:0]     started_q;
-  logic        [        COPY_SLOTS-1:0]     finished_q;
-  logic        [        COPY_SLOTS-1:0]     bad_q;
-  logic        [        COPY_SLOTS-1:0]     irq_flag_q;
-  copy_op_e                                 op_q            [COPY_SLOTS];
-  copy_records_t                            length_q        [COPY_SLOTS];
-  logic        [COPY_PAGE_RECORDS_W-1:0]    page_start_q    [COPY_SLOTS];
+  logic           [         COPY_SLOTS-1:0] loaded_q;
+  logic           [         COPY_SLOTS-1:0] started_q;
+  logic           [         COPY_SLOTS-1:0] finished_q;
+  logic           [         COPY_SLOTS-1:0] bad_q;
+  logic           [         COPY_SLOTS-1:0] irq_flag_q;
+  copy_op_e                                 op_q             [COPY_SLOTS];
+  copy_records_t                            length_q         [COPY_SLOTS];
+  logic           [COPY_PAGE_RECORDS_W-1:0] page_start_q     [COPY_SLOTS];
 
   copy_index_t                              in_flight;
   copy_index_t                              pending;
@@ -176,7 +176,7 @@ module gva_copy_ring
       (finished_q[head_slot] || stopping_q) && !link_stop_q && bus_master_enable &&
       enclave_link_up && !(issue_busy && (issue_slot == head_slot));
   always_comb begin
-    head_cause = slot_fail_cause[head_slot];
+    head_cause   = slot_fail_cause[head_slot];
     head_records = slot_view[head_slot].issued;
     if (slot_fail_cause[head_slot] != COPY_CAUSE_NONE) begin
       head_records = slot_fail_record[head_slot];
@@ -185,11 +185,16 @@ module gva_copy_ring
     end
   end
   assign status_valid = head_ready && !status_sent_q;
-  assign status_address = ring_base |
-      ((ADDR_W - 2)'(consumer_q & ring_mask) << ($clog2(COPY_DESC_BYTES) - 2)) |
-      (ADDR_W - 2)'(COPY_STATUS_DW);
-  assign status_data = '{records_done: head_records, reserved_hi: '0, cause: head_cause,
-                         reserved_lo: '0, done: 1'b1};
+  assign status_address = ring_base | ((ADDR_W - 2)'(consumer_q & ring_mask) << ($clog2(
+      COPY_DESC_BYTES
+  ) - 2)) | (ADDR_W - 2)'(COPY_STATUS_DW);
+  assign status_data = '{
+          records_done: head_records,
+          reserved_hi: '0,
+          cause: head_cause,
+          reserved_lo: '0,
+          done: 1'b1
+      };
   assign status_fire = status_done;
   assign retire_valid = status_fire;
   assign retire_slot = head_slot;
@@ -211,8 +216,7 @@ module gva_copy_ring
 
   // Start the descriptor at the issue index
   assign issue_slot = issue_q[COPY_SLOT_W-1:0];
-  assign issue_slot_ready = (issue_q != fetch_q) && loaded_q[issue_slot] &&
-      !finished_q[issue_slot];
+  assign issue_slot_ready = (issue_q != fetch_q) && loaded_q[issue_slot] && !finished_q[issue_slot];
   always_comb begin
     start_account = '0;
     start_account.valid = issue_slot_ready && !started_q[issue_slot] && bad_q[issue_slot] &&
@@ -285,10 +289,11 @@ module gva_copy_ring
       irq_flag_q      <= '0;
     end else begin
       if (fetch_allowed && !producer_bad && !link_stop_start) begin
-        fetch_valid_q   <= 1'b1;
-        fetch_address_q <= ring_base |
-            ((ADDR_W - 2)'(ring_position) << ($clog2(COPY_DESC_BYTES) - 2));
-        fetch_count_q   <= fetch_count[3:0];
+        fetch_valid_q <= 1'b1;
+        fetch_address_q <= ring_base | ((ADDR_W - 2)'(ring_position) << ($clog2(
+            COPY_DESC_BYTES
+        ) - 2));
+        fetch_count_q <= fetch_count[3:0];
       end else if (fetch_fire) begin
         fetch_valid_q <= 1'b0;
         fetch_busy_q  <= 1'b1;
@@ -333,10 +338,10 @@ module gva_copy_ring
 
       // Retire the head
       if (status_fire) begin
-        consumer_q              <= consumer_q + 1'b1;
-        loaded_q[head_slot]     <= 1'b0;
-        started_q[head_slot]    <= 1'b0;
-        finished_q[head_slot]   <= 1'b0;
+        consumer_q            <= consumer_q + 1'b1;
+        loaded_q[head_slot]   <= 1'b0;
+        started_q[head_slot]  <= 1'b0;
+        finished_q[head_slot] <= 1'b0;
       end
 
       // Drop what never started
@@ -455,7 +460,7 @@ module gva_copy_ring
 
   assign stop_cause = stop_cause_q;
   assign stop_index = stop_index_q;
-  assign consumer = consumer_q;
+  assign consumer   = consumer_q;
 
   for (genvar slot = 0; slot < COPY_SLOTS; slot++) begin : gen_fields
     assign slot_length[slot] = length_q[slot];

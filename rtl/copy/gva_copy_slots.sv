@@ -7,16 +7,16 @@ module gva_copy_slots
     input logic rst_n,
 
     // Reports of the paths
-    input logic                    rxp_copy_refuse_valid,
-    input copy_tag_t               rxp_copy_refuse_tag,
-    input verdict_e                rxp_copy_refuse_verdict,
-    input logic                    rxp_copy_refuse_write,
-    input logic                    seal_copy_outcome_valid,
-    input copy_tag_t               seal_copy_outcome_tag,
-    input copy_outcome_e           seal_copy_outcome,
-    input logic                    txo_copy_meta_valid,
-    input copy_tag_t               txo_copy_meta_tag,
-    input logic                    txo_copy_meta_flushed,
+    input logic          rxp_copy_refuse_valid,
+    input copy_tag_t     rxp_copy_refuse_tag,
+    input verdict_e      rxp_copy_refuse_verdict,
+    input logic          rxp_copy_refuse_write,
+    input logic          seal_copy_outcome_valid,
+    input copy_tag_t     seal_copy_outcome_tag,
+    input copy_outcome_e seal_copy_outcome,
+    input logic          txo_copy_meta_valid,
+    input copy_tag_t     txo_copy_meta_tag,
+    input logic          txo_copy_meta_flushed,
 
     // Records accounted by the completion paths
     input copy_account_t spill_account,
@@ -25,10 +25,10 @@ module gva_copy_slots
     input copy_account_t start_account,
 
     // Requests issued
-    input logic          issue_fire,
-    input copy_slot_t    issue_slot,
-    input copy_low_t     issue_low,
-    input logic    [4:0] issue_count,
+    input logic             issue_fire,
+    input copy_slot_t       issue_slot,
+    input copy_low_t        issue_low,
+    input logic       [4:0] issue_count,
 
     // Slot changes of the ring
     input logic       retire_valid,
@@ -36,42 +36,42 @@ module gva_copy_slots
     input logic       flush,
 
     // Fields of the fetched descriptors
-    input copy_records_t                       slot_length     [COPY_SLOTS],
-    input logic          [COPY_PAGE_RECORDS_W-1:0] slot_page_start [COPY_SLOTS],
+    input copy_records_t                           slot_length    [COPY_SLOTS],
+    input logic          [COPY_PAGE_RECORDS_W-1:0] slot_page_start[COPY_SLOTS],
 
     // Progress toward the ring and the paths
-    output copy_slot_view_t slot_view       [COPY_SLOTS],
-    output logic            slot_idle       [COPY_SLOTS],
-    output copy_cause_e     slot_fail_cause [COPY_SLOTS],
-    output copy_records_t   slot_fail_record[COPY_SLOTS],
-    output logic [COPY_SPAN-1:0] slot_tags  [COPY_SLOTS],
-    output logic            fail_seen,
-    output logic            record_spilled
+    output copy_slot_view_t                 slot_view       [COPY_SLOTS],
+    output logic                            slot_idle       [COPY_SLOTS],
+    output copy_cause_e                     slot_fail_cause [COPY_SLOTS],
+    output copy_records_t                   slot_fail_record[COPY_SLOTS],
+    output logic            [COPY_SPAN-1:0] slot_tags       [COPY_SLOTS],
+    output logic                            fail_seen,
+    output logic                            record_spilled
 );
 
   localparam int unsigned NUM_SOURCES = 7;
   localparam int unsigned OUTSTANDING_W = 9;
 
-  logic                            refuse_valid_q;
-  copy_tag_fields_t                refuse_tag_q;
-  verdict_e                        refuse_verdict_q;
-  logic                            refuse_write_q;
-  logic                            outcome_valid_q;
-  copy_tag_fields_t                outcome_tag_q;
-  copy_outcome_e                   outcome_q;
-  logic                            meta_valid_q;
-  copy_tag_fields_t                meta_tag_q;
-  logic                            meta_flushed_q;
-  copy_account_t                   refuse_account;
-  copy_account_t                   outcome_account;
-  copy_account_t                   meta_account;
-  copy_account_t                   accounts        [NUM_SOURCES];
-  copy_records_t                   issued_q        [COPY_SLOTS];
-  logic          [OUTSTANDING_W-1:0] outstanding_q [COPY_SLOTS];
-  copy_cause_e                     fail_cause_q    [COPY_SLOTS];
-  copy_records_t                   fail_record_q   [COPY_SLOTS];
-  logic          [  COPY_SPAN-1:0] tags_q          [COPY_SLOTS];
-  logic                            record_spilled_q;
+  logic                                 refuse_valid_q;
+  copy_tag_fields_t                     refuse_tag_q;
+  verdict_e                             refuse_verdict_q;
+  logic                                 refuse_write_q;
+  logic                                 outcome_valid_q;
+  copy_tag_fields_t                     outcome_tag_q;
+  copy_outcome_e                        outcome_q;
+  logic                                 meta_valid_q;
+  copy_tag_fields_t                     meta_tag_q;
+  logic                                 meta_flushed_q;
+  copy_account_t                        refuse_account;
+  copy_account_t                        outcome_account;
+  copy_account_t                        meta_account;
+  copy_account_t                        accounts         [NUM_SOURCES];
+  copy_records_t                        issued_q         [ COPY_SLOTS];
+  logic             [OUTSTANDING_W-1:0] outstanding_q    [ COPY_SLOTS];
+  copy_cause_e                          fail_cause_q     [ COPY_SLOTS];
+  copy_records_t                        fail_record_q    [ COPY_SLOTS];
+  logic             [    COPY_SPAN-1:0] tags_q           [ COPY_SLOTS];
+  logic                                 record_spilled_q;
 
   // Register the reports
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,14 +109,14 @@ module gva_copy_slots
 
   // Turn a refusal into records, a whole read for fill
   always_comb begin
-    copy_slot_view_t       view;
-    logic [COPY_INDEX_W:0] read;
-    copy_records_t         start;
-    copy_records_t         stop;
-    view  = slot_view[refuse_tag_q.slot];
-    read  = fill_read(view.page_start, view.issued, refuse_tag_q.low);
+    copy_slot_view_t                  view;
+    logic            [COPY_INDEX_W:0] read;
+    copy_records_t                    start;
+    copy_records_t                    stop;
+    view = slot_view[refuse_tag_q.slot];
+    read = fill_read(view.page_start, view.issued, refuse_tag_q.low);
     start = fill_start(view.page_start, read);
-    stop  = fill_end(view.page_start, view.length, read);
+    stop = fill_end(view.page_start, view.length, read);
     refuse_account = '0;
     refuse_account.valid = refuse_valid_q && (refuse_tag_q.kind != COPY_TAG_FETCH) &&
         (refuse_write_q == (refuse_tag_q.kind == COPY_TAG_SPILL));
@@ -177,10 +177,10 @@ module gva_copy_slots
 
   // Update each slot with every source that hit it
   for (genvar slot = 0; slot < COPY_SLOTS; slot++) begin : gen_slot
-    logic [OUTSTANDING_W-1:0] done_count;
-    copy_cause_e              cause_next;
-    copy_records_t            record_next;
-    logic [    COPY_SPAN-1:0] tags_next;
+    logic          [OUTSTANDING_W-1:0] done_count;
+    copy_cause_e                       cause_next;
+    copy_records_t                     record_next;
+    logic          [    COPY_SPAN-1:0] tags_next;
 
     always_comb begin
       done_count  = '0;

@@ -17,11 +17,11 @@ module gva_copy_spill
     output logic          copy_cpb_ready,
 
     // Descriptor beats toward the ring
-    output logic                fetch_beat_valid,
-    output logic [DATA_W-1:0]   fetch_beat_data,
-    output logic                fetch_beat_eop,
-    output logic                fetch_error_valid,
-    output copy_cause_e         fetch_error_cause,
+    output logic                     fetch_beat_valid,
+    output logic        [DATA_W-1:0] fetch_beat_data,
+    output logic                     fetch_beat_eop,
+    output logic                     fetch_error_valid,
+    output copy_cause_e              fetch_error_cause,
 
     // Window offset of each slot
     output logic                    ram_read,
@@ -30,8 +30,8 @@ module gva_copy_spill
     input  logic       [ADDR_W-1:0] ram_data,
 
     // Records of each slot and the failed spill reads
-    input  copy_slot_view_t slot_view[COPY_SLOTS],
-    output copy_account_t   spill_account,
+    input copy_slot_view_t slot_view[COPY_SLOTS],
+    output copy_account_t spill_account,
 
     // Fill reads to merge
     input  logic              fill_read_valid,
@@ -52,23 +52,23 @@ module gva_copy_spill
     SPILL_DROP
   } spill_state_e;
 
-  spill_state_e     state_q;
-  logic             out_valid_q;
-  gva_beat_t        out_beat_q;
-  logic             fill_turn_q;
-  copy_tag_fields_t tag;
-  logic             failed;
-  logic             header;
-  logic             out_open;
-  logic             load_header;
-  logic             load_pass;
-  logic             load_fill;
-  copy_records_t    record;
+  spill_state_e                  state_q;
+  logic                          out_valid_q;
+  gva_beat_t                     out_beat_q;
+  logic                          fill_turn_q;
+  copy_tag_fields_t              tag;
+  logic                          failed;
+  logic                          header;
+  logic                          out_open;
+  logic                          load_header;
+  logic                          load_pass;
+  logic                          load_fill;
+  copy_records_t                 record;
   // Requests are DW aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ADDR_W-1:0] address;
+  logic             [ADDR_W-1:0] address;
   /* verilator lint_on UNUSEDSIGNAL */
-  gva_beat_t        header_beat;
+  gva_beat_t                     header_beat;
 
   // Decode the completion header
   assign tag = copy_tag_fields_t'(cpb_copy_desc.hdr.tag);
@@ -85,7 +85,8 @@ module gva_copy_spill
   assign address = ram_data + ADDR_W'({record, 8'h00});
   always_comb begin
     header_beat = cpb_copy_beat;
-    header_beat.data = copy_header(1'b1, address[ADDR_W-1:2], LENGTH_W'(RECORD_BYTES / 4), cpb_copy_desc.hdr.tag);
+    header_beat.data =
+        copy_header(1'b1, address[ADDR_W-1:2], LENGTH_W'(RECORD_BYTES / 4), cpb_copy_desc.hdr.tag);
     header_beat.eop = 1'b0;
     header_beat.nullify = 1'b0;
   end
@@ -166,8 +167,9 @@ module gva_copy_spill
   assign fetch_beat_data = cpb_copy_beat.data;
   assign fetch_beat_eop = cpb_copy_beat.eop;
   assign fetch_error_valid = header && (tag.kind == COPY_TAG_FETCH) && failed;
-  assign fetch_error_cause = read_cause(cpb_copy_desc.hdr.status, cpb_copy_desc.hdr.bcm,
-                                        enclave_link_up);
+  assign fetch_error_cause = read_cause(
+      cpb_copy_desc.hdr.status, cpb_copy_desc.hdr.bcm, enclave_link_up
+  );
 
   // Failed spill reads end their record here
   always_comb begin

@@ -44,51 +44,51 @@ module tb_gva_copy;
     logic          flag;
   } report_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+  int                              cycle = 0;
+  int                              passed = 0;
+  int                              failed = 0;
 
   // Ports of the engine
-  logic                svc_copy_valid = 1'b0;
-  gva_sec_req_t        svc_copy_req = '0;
-  logic                copy_svc_rsp_valid;
-  logic         [31:0] copy_svc_rdata;
-  gva_link_status_t    ectl_copy_status;
-  logic                hctl_copy_link_up = 1'b1;
-  pnum_t               rxp_copy_pnum = '0;
-  logic                copy_rxp_valid;
-  gva_beat_t           copy_rxp_beat;
-  logic                rxp_copy_ready = 1'b0;
-  logic                rxp_copy_refuse_valid = 1'b0;
-  copy_tag_t           rxp_copy_refuse_tag = '0;
-  verdict_e            rxp_copy_refuse_verdict = VERDICT_FORWARD;
-  logic                rxp_copy_refuse_write = 1'b0;
-  logic                copy_npt_valid;
-  gva_desc_t           copy_npt_desc;
-  logic                npt_copy_ready = 1'b0;
-  logic                cpb_copy_valid = 1'b0;
-  gva_beat_t           cpb_copy_beat = '0;
-  gva_cpl_desc_t       cpb_copy_desc = '0;
-  logic                copy_cpb_ready;
-  logic                cpb_copy_fill_valid = 1'b0;
-  gva_beat_t           cpb_copy_fill_beat = '0;
-  gva_cpl_desc_t       cpb_copy_fill_desc = '0;
-  logic                copy_cpb_fill_ready;
-  logic                seal_copy_outcome_valid = 1'b0;
-  copy_tag_t           seal_copy_outcome_tag = '0;
-  copy_outcome_e       seal_copy_outcome = OUTCOME_SEALED;
-  logic                txo_copy_meta_valid = 1'b0;
-  copy_tag_t           txo_copy_meta_tag = '0;
-  logic                txo_copy_meta_flushed = 1'b0;
-  logic                copy_txo_valid;
-  gva_beat_t           copy_txo_beat;
-  gva_desc_t           copy_txo_desc;
-  logic                txo_copy_ready = 1'b0;
-  copy_events_t        copy_svc_events;
-  logic                copy_svc_irq;
-  logic [VECTOR_W-1:0] copy_svc_irq_vector;
+  logic                            svc_copy_valid = 1'b0;
+  gva_sec_req_t                    svc_copy_req = '0;
+  logic                            copy_svc_rsp_valid;
+  logic             [        31:0] copy_svc_rdata;
+  gva_link_status_t                ectl_copy_status;
+  logic                            hctl_copy_link_up = 1'b1;
+  pnum_t                           rxp_copy_pnum = '0;
+  logic                            copy_rxp_valid;
+  gva_beat_t                       copy_rxp_beat;
+  logic                            rxp_copy_ready = 1'b0;
+  logic                            rxp_copy_refuse_valid = 1'b0;
+  copy_tag_t                       rxp_copy_refuse_tag = '0;
+  verdict_e                        rxp_copy_refuse_verdict = VERDICT_FORWARD;
+  logic                            rxp_copy_refuse_write = 1'b0;
+  logic                            copy_npt_valid;
+  gva_desc_t                       copy_npt_desc;
+  logic                            npt_copy_ready = 1'b0;
+  logic                            cpb_copy_valid = 1'b0;
+  gva_beat_t                       cpb_copy_beat = '0;
+  gva_cpl_desc_t                   cpb_copy_desc = '0;
+  logic                            copy_cpb_ready;
+  logic                            cpb_copy_fill_valid = 1'b0;
+  gva_beat_t                       cpb_copy_fill_beat = '0;
+  gva_cpl_desc_t                   cpb_copy_fill_desc = '0;
+  logic                            copy_cpb_fill_ready;
+  logic                            seal_copy_outcome_valid = 1'b0;
+  copy_tag_t                       seal_copy_outcome_tag = '0;
+  copy_outcome_e                   seal_copy_outcome = OUTCOME_SEALED;
+  logic                            txo_copy_meta_valid = 1'b0;
+  copy_tag_t                       txo_copy_meta_tag = '0;
+  logic                            txo_copy_meta_flushed = 1'b0;
+  logic                            copy_txo_valid;
+  gva_beat_t                       copy_txo_beat;
+  gva_desc_t                       copy_txo_desc;
+  logic                            txo_copy_ready = 1'b0;
+  copy_events_t                    copy_svc_events;
+  logic                            copy_svc_irq;
+  logic             [VECTOR_W-1:0] copy_svc_irq_vector;
 
   gva_copy dut (
       .clk                    (clk),
@@ -153,10 +153,10 @@ module tb_gva_copy;
   endfunction
 
   // Test knobs
-  int ready_percent = 100;
-  int read_delay_min = 20;
-  int read_delay_max = 80;
-  int fill_chunk = 256;
+  int   ready_percent = 100;
+  int   read_delay_min = 20;
+  int   read_delay_max = 80;
+  int   fill_chunk = 256;
   logic enclave_link_up = 1'b1;
   logic bus_master_enable = 1'b1;
 
@@ -279,8 +279,9 @@ module tb_gva_copy;
       @(posedge clk);
       pick = -1;
       for (int index = 0; index < read_queue.size(); index++) begin
-        if ((read_queue[index].due <= cycle || !enclave_link_up) && (pick < 0 ||
-            $urandom_range(1, 0) == 0)) begin
+        if ((read_queue[index].due <= cycle || !enclave_link_up) && (pick < 0 || $urandom_range(
+                1, 0
+            ) == 0)) begin
           pick = index;
         end
       end
@@ -300,8 +301,9 @@ module tb_gva_copy;
           cpb_copy_beat.sop <= (beat == 0);
           cpb_copy_beat.eop <= (beat == beats);
           cpb_copy_beat.nullify <= 1'b0;
-          cpb_copy_beat.data <= (beat == 0) ? 128'h0 :
-              read_line(enclave_mem, entry.address + 64'(16 * (beat - 1)));
+          cpb_copy_beat.data <= (beat == 0) ? 128'h0 : read_line(
+              enclave_mem, entry.address + 64'(16 * (beat - 1))
+          );
           cpb_copy_desc <= '0;
           cpb_copy_desc.hdr.status <= entry.status;
           cpb_copy_desc.hdr.bcm <= entry.bcm;
@@ -347,7 +349,7 @@ module tb_gva_copy;
     bit write;
     report_t report;
     header = rxp_beats[0];
-    write = (header[31:24] == FMT_TYPE_MWR64);
+    write  = (header[31:24] == FMT_TYPE_MWR64);
     check(write || (header[31:24] == FMT_TYPE_MRD64), "internal TLP is an MWr64 or MRd64");
     address = {header[95:64], header[127:98], 2'b00};
     length = (header[9:0] == '0) ? 1024 : int'(header[9:0]);
@@ -392,8 +394,9 @@ module tb_gva_copy;
       fill_open++;
       abort_at = bytes;
       for (int offset = 0; offset < bytes; offset += 256) begin
-        if (abort_at == bytes && window_fault.exists(address + 64'(offset)) &&
-            window_fault[address+64'(offset)] == FAULT_ABORT) begin
+        if (abort_at == bytes && window_fault.exists(
+                address + 64'(offset)
+            ) && window_fault[address+64'(offset)] == FAULT_ABORT) begin
           abort_at = offset;
         end
       end
@@ -477,8 +480,9 @@ module tb_gva_copy;
           cpb_copy_fill_beat.sop <= (beat == 0);
           cpb_copy_fill_beat.eop <= (beat == beats);
           cpb_copy_fill_beat.nullify <= 1'b0;
-          cpb_copy_fill_beat.data <= (beat == 0) ? 128'h0 :
-              read_line(window_mem, entry.address + 64'(16 * (beat - 1)));
+          cpb_copy_fill_beat.data <= (beat == 0) ? 128'h0 : read_line(
+              window_mem, entry.address + 64'(16 * (beat - 1))
+          );
           cpb_copy_fill_desc <= '0;
           cpb_copy_fill_desc.hdr.status <= entry.status;
           cpb_copy_fill_desc.hdr.bcm <= entry.bcm;
@@ -509,8 +513,10 @@ module tb_gva_copy;
       if (copy_txo_beat.sop) begin
         txo_beats.delete();
         txo_desc_held = copy_txo_desc;
-        check(copy_txo_desc.internal && copy_txo_desc.last && !copy_txo_desc.marker &&
-              copy_txo_desc.hdr.kind == KIND_MWR, "engine write is an internal last-flagged MWr");
+        check(
+            copy_txo_desc.internal && copy_txo_desc.last && !copy_txo_desc.marker &&
+              copy_txo_desc.hdr.kind == KIND_MWR,
+            "engine write is an internal last-flagged MWr");
         if (!enclave_link_up) begin
           tx_after_link_down = 1'b1;
         end
@@ -520,9 +526,9 @@ module tb_gva_copy;
         logic [63:0] address;
         int length;
         address = {txo_desc_held.hdr.address, 2'b00};
-        length = (txo_desc_held.hdr.length_dw == '0) ? 1024 : int'(txo_desc_held.hdr.length_dw);
-        check(txo_beats[0] == copy_header(1'b1, txo_desc_held.hdr.address, LENGTH_W'(length),
-                                          txo_desc_held.hdr.tag),
+        length  = (txo_desc_held.hdr.length_dw == '0) ? 1024 : int'(txo_desc_held.hdr.length_dw);
+        check(txo_beats[0] == copy_header(
+              1'b1, txo_desc_held.hdr.address, LENGTH_W'(length), txo_desc_held.hdr.tag),
               "engine write header beat matches its descriptor");
         for (int dw = 0; dw < length; dw++) begin
           int lane;
@@ -578,7 +584,7 @@ module tb_gva_copy;
   task automatic put_descriptor(input int index, input int ring_size, input logic [31:0] dw0,
                                 input logic [63:0] enclave_address,
                                 input logic [63:0] window_offset, input logic [31:0] dw1 = '0);
-    logic [63:0] slot_address;
+    logic [ 63:0] slot_address;
     logic [255:0] bits;
     slot_address = RingBase + 64'(32 * (index % ring_size));
     bits = {32'h0, 32'h0, window_offset, enclave_address, dw1, dw0};
@@ -603,14 +609,15 @@ module tb_gva_copy;
     end
   endfunction
 
-  function automatic bit same_bytes(ref logic [7:0] first[logic [63:0]],
-                                    ref logic [7:0] second[logic [63:0]],
-                                    input logic [63:0] first_address,
-                                    input logic [63:0] second_address, input int bytes);
+  function automatic bit same_bytes(
+      ref logic [7:0] first[logic [63:0]], ref logic [7:0] second[logic [63:0]],
+      input logic [63:0] first_address, input logic [63:0] second_address, input int bytes);
     for (int index = 0; index < bytes; index++) begin
-      if (!first.exists(first_address + 64'(index)) ||
-          !second.exists(second_address + 64'(index)) ||
-          first[first_address+64'(index)] != second[second_address+64'(index)]) begin
+      if (!first.exists(
+              first_address + 64'(index)
+          ) || !second.exists(
+              second_address + 64'(index)
+          ) || first[first_address+64'(index)] != second[second_address+64'(index)]) begin
         return 1'b0;
       end
     end
@@ -620,7 +627,7 @@ module tb_gva_copy;
   // Reset the engine and the models
   task automatic reset_all();
     rst_n <= 1'b0;
-    enclave_link_up = 1'b1;
+    enclave_link_up   = 1'b1;
     bus_master_enable = 1'b1;
     repeat (4) @(posedge clk);
     clear_models();
@@ -679,10 +686,10 @@ module tb_gva_copy;
       logic [63:0] window;
       source = SourceBase + 64'(index * records * 256);
       window = WindowBase + 64'(index * records * 256);
-      check(same_bytes(enclave_mem, window_mem, source, window, records * 256),
-            $sformatf("spill descriptor %0d records reach the window", index));
-      check(descriptor_status(index, 16) == {16'(records), 8'h0, 4'h0, 4'h1},
-            $sformatf("spill descriptor %0d status", index));
+      check(same_bytes(enclave_mem, window_mem, source, window, records * 256), $sformatf(
+            "spill descriptor %0d records reach the window", index));
+      check(descriptor_status(index, 16) == {16'(records), 8'h0, 4'h0, 4'h1}, $sformatf(
+            "spill descriptor %0d status", index));
     end
     reg_read(OFFSET_COPY_CONSUMER, value);
     check(value == 32'(descriptors), "consumer reaches the producer");
@@ -714,10 +721,10 @@ module tb_gva_copy;
       logic [63:0] window;
       target = SourceBase + 64'(index * records * 256);
       window = WindowBase + 64'(index * 8192 + (index % 3) * 768);
-      check(same_bytes(window_mem, enclave_mem, window, target, records * 256),
-            $sformatf("fill descriptor %0d records reach enclave memory", index));
-      check(descriptor_status(index, 16) == {16'(records), 8'h0, 4'h0, 4'h1},
-            $sformatf("fill descriptor %0d status", index));
+      check(same_bytes(window_mem, enclave_mem, window, target, records * 256), $sformatf(
+            "fill descriptor %0d records reach enclave memory", index));
+      check(descriptor_status(index, 16) == {16'(records), 8'h0, 4'h0, 4'h1}, $sformatf(
+            "fill descriptor %0d status", index));
     end
     reg_read(OFFSET_COPY_CONSUMER, value);
     check(value == 32'(descriptors), "consumer reaches the producer");
@@ -752,10 +759,10 @@ module tb_gva_copy;
       logic [63:0] window;
       memory = SourceBase + 64'(index * 4096);
       window = WindowBase + 64'(index * 4096);
-      check(same_bytes(enclave_mem, window_mem, memory, window, 6 * 256),
-            $sformatf("mixed descriptor %0d data", index));
-      check(descriptor_status(index, 16) == {16'd6, 8'h0, 4'h0, 4'h1},
-            $sformatf("mixed descriptor %0d status", index));
+      check(same_bytes(enclave_mem, window_mem, memory, window, 6 * 256), $sformatf(
+            "mixed descriptor %0d data", index));
+      check(descriptor_status(index, 16) == {16'd6, 8'h0, 4'h0, 4'h1}, $sformatf(
+            "mixed descriptor %0d status", index));
     end
     reg_read(OFFSET_COPY_CONSUMER, value);
     check(value == 32'(first + 8), "consumer passes the ring end");
@@ -780,10 +787,9 @@ module tb_gva_copy;
       put_descriptor(index, 16, op_word(operation, records, 1'b0), memory, window);
       if (index == 1) begin
         case (fault)
-          FAULT_TIMEOUT, FAULT_UR, FAULT_POISON:
-          read_fault[memory+64'(bad_record*256)] = fault;
-          FAULT_REFUSE: refuse_verdict[window+64'((operation == 1) ? bad_record * 256 : 0)] =
-              VERDICT_SEGMENT_MISS;
+          FAULT_TIMEOUT, FAULT_UR, FAULT_POISON: read_fault[memory+64'(bad_record*256)] = fault;
+          FAULT_REFUSE:
+          refuse_verdict[window+64'((operation==1)?bad_record*256 : 0)] = VERDICT_SEGMENT_MISS;
           default: window_fault[window+64'(bad_record*256)] = fault;
         endcase
       end
@@ -791,23 +797,23 @@ module tb_gva_copy;
     start_ring(4, 3, 1'b1);
     wait_settled(name);
     reg_read(OFFSET_COPY_STATUS, status);
-    check(status == {16'd1, 8'h0, 4'(cause), 4'(COPY_STATE_STOPPED)},
-          $sformatf("%s: stopped with cause %0d at descriptor 1 (status %h)", name, cause,
-                    status));
-    check(descriptor_status(0, 16) == {16'(records), 8'h0, 4'h0, 4'h1},
-          $sformatf("%s: earlier descriptor completes", name));
-    check(descriptor_status(1, 16) == {16'(bad_record), 8'h0, 4'(cause), 4'h1},
-          $sformatf("%s: failing descriptor status %h", name, descriptor_status(1, 16)));
+    check(status == {16'd1, 8'h0, 4'(cause), 4'(COPY_STATE_STOPPED)}, $sformatf(
+          "%s: stopped with cause %0d at descriptor 1 (status %h)", name, cause, status));
+    check(descriptor_status(0, 16) == {16'(records), 8'h0, 4'h0, 4'h1}, $sformatf(
+          "%s: earlier descriptor completes", name));
+    check(descriptor_status(1, 16) == {16'(bad_record), 8'h0, 4'(cause), 4'h1}, $sformatf(
+          "%s: failing descriptor status %h", name, descriptor_status(1, 16)));
     value = descriptor_status(2, 16);
-    check(value == 32'h0 || (value[7:0] == {4'(COPY_CAUSE_CANCELLED), 4'h1} &&
+    check(
+        value == 32'h0 || (value[7:0] == {4'(COPY_CAUSE_CANCELLED), 4'h1} &&
                              value[31:16] <= 16'(records)),
-          $sformatf("%s: later descriptor untouched or cancelled (%h)", name, value));
+        $sformatf("%s: later descriptor untouched or cancelled (%h)", name, value));
     reg_read(OFFSET_COPY_CONSUMER, value);
-    check(value == ((descriptor_status(2, 16) == 32'h0) ? 32'd2 : 32'd3),
-          $sformatf("%s: consumer passes every started descriptor", name));
+    check(value == ((descriptor_status(2, 16) == 32'h0) ? 32'd2 : 32'd3), $sformatf(
+          "%s: consumer passes every started descriptor", name));
     check(irq_count >= 1, $sformatf("%s: stop raises the interrupt", name));
-    check(failed_count == ((descriptor_status(2, 16) == 32'h0) ? 1 : 2),
-          $sformatf("%s: failed descriptors counted", name));
+    check(failed_count == ((descriptor_status(2, 16) == 32'h0) ? 1 : 2), $sformatf(
+          "%s: failed descriptors counted", name));
     reg_write(OFFSET_COPY_ERROR_CLEAR, 32'h1);
     reg_read(OFFSET_COPY_STATUS, status);
     check(status[7:0] == 8'h00, $sformatf("%s: error clear returns to idle", name));
@@ -824,8 +830,8 @@ module tb_gva_copy;
     start_ring(4, 2, 1'b0);
     wait_settled("format");
     reg_read(OFFSET_COPY_STATUS, status);
-    check(status == {16'd1, 8'h0, 4'(COPY_CAUSE_FORMAT), 4'(COPY_STATE_STOPPED)},
-          $sformatf("format: stopped at descriptor 1 (%h)", status));
+    check(status == {16'd1, 8'h0, 4'(COPY_CAUSE_FORMAT), 4'(COPY_STATE_STOPPED)}, $sformatf(
+          "format: stopped at descriptor 1 (%h)", status));
     check(descriptor_status(1, 16) == {16'd0, 8'h0, 4'(COPY_CAUSE_FORMAT), 4'h1},
           "format: status with no record done");
     check(descriptor_status(0, 16) == {16'd4, 8'h0, 4'h0, 4'h1}, "format: earlier descriptor done");
@@ -850,8 +856,8 @@ module tb_gva_copy;
     enclave_link_up = 1'b0;
     wait_settled("link down");
     reg_read(OFFSET_COPY_STATUS, status);
-    check(status[7:0] == {4'(COPY_CAUSE_LINK_DOWN), 4'(COPY_STATE_STOPPED)},
-          $sformatf("link down: stopped with its cause (%h)", status));
+    check(status[7:0] == {4'(COPY_CAUSE_LINK_DOWN), 4'(COPY_STATE_STOPPED)}, $sformatf(
+          "link down: stopped with its cause (%h)", status));
     check(!tx_after_link_down, "link down: no write leaves for the enclave");
     check(status_writes == writes, "link down: no status write");
     read_delay_min = 20;
