@@ -84,6 +84,10 @@ module gva_copy
   logic              [             ADDR_W-1:2] fetch_address;
   logic              [           LENGTH_W-1:0] fetch_length_dw;
   logic                                        fetch_ready;
+  copy_slot_t                                  fetch_slot;
+  logic                                        fetch_start_valid;
+  copy_slot_t                                  fetch_start_slot;
+  copy_slot_t                                  fetch_error_slot;
   logic                                        fetch_beat_valid;
   logic              [             DATA_W-1:0] fetch_beat_data;
   logic                                        fetch_beat_eop;
@@ -188,11 +192,15 @@ module gva_copy
       .fetch_address    (fetch_address),
       .fetch_length_dw  (fetch_length_dw),
       .fetch_ready      (fetch_ready),
+      .fetch_slot       (fetch_slot),
+      .fetch_start_valid(fetch_start_valid),
+      .fetch_start_slot (fetch_start_slot),
       .fetch_beat_valid (fetch_beat_valid),
       .fetch_beat_data  (fetch_beat_data),
       .fetch_beat_eop   (fetch_beat_eop),
       .fetch_error_valid(fetch_error_valid),
       .fetch_error_cause(fetch_error_cause),
+      .fetch_error_slot (fetch_error_slot),
       .issue_ram_write  (issue_ram_write),
       .issue_ram_slot   (issue_ram_write_slot),
       .issue_ram_data   (issue_ram_write_data),
@@ -280,6 +288,7 @@ module gva_copy
       .fetch_address   (fetch_address),
       .fetch_length_dw (fetch_length_dw),
       .fetch_ready     (fetch_ready),
+      .fetch_slot      (fetch_slot),
       .inbound_pnum    (rxp_copy_pnum),
       .copy_npt_valid  (copy_npt_valid),
       .copy_npt_desc   (copy_npt_desc),
@@ -297,11 +306,14 @@ module gva_copy
       .cpb_copy_beat    (cpb_copy_beat),
       .cpb_copy_desc    (cpb_copy_desc),
       .copy_cpb_ready   (copy_cpb_ready),
+      .fetch_start_valid(fetch_start_valid),
+      .fetch_start_slot (fetch_start_slot),
       .fetch_beat_valid (fetch_beat_valid),
       .fetch_beat_data  (fetch_beat_data),
       .fetch_beat_eop   (fetch_beat_eop),
       .fetch_error_valid(fetch_error_valid),
       .fetch_error_cause(fetch_error_cause),
+      .fetch_error_slot (fetch_error_slot),
       .ram_read         (spill_ram_read),
       .ram_claim        (spill_ram_claim),
       .ram_slot         (spill_ram_slot),

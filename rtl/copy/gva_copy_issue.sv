@@ -24,10 +24,11 @@ module gva_copy_issue
     input  logic       [ADDR_W-1:0] ram_data,
 
     // Descriptor fetch of the ring
-    input  logic                fetch_valid,
-    input  logic [  ADDR_W-1:2] fetch_address,
-    input  logic [LENGTH_W-1:0] fetch_length_dw,
-    output logic                fetch_ready,
+    input  logic                      fetch_valid,
+    input  logic       [  ADDR_W-1:2] fetch_address,
+    input  logic       [LENGTH_W-1:0] fetch_length_dw,
+    input  copy_slot_t                fetch_slot,
+    output logic                      fetch_ready,
 
     // Inbound flow posted number for the request stamp
     input pnum_t inbound_pnum,
@@ -121,7 +122,7 @@ module gva_copy_issue
     if (load_fetch) begin
       desc.hdr.address = fetch_address;
       desc.hdr.length_dw = fetch_length_dw;
-      desc.hdr.tag = {COPY_TAG_FETCH, (COPY_TAG_W - 2)'(0)};
+      desc.hdr.tag = {COPY_TAG_FETCH, fetch_slot, copy_low_t'(0)};
     end else begin
       desc.hdr.address = address[ADDR_W-1:2];
       desc.hdr.length_dw = length_dw;

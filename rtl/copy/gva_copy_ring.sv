@@ -28,12 +28,16 @@ module gva_copy_ring
     output logic                       fetch_valid,
     output logic        [  ADDR_W-1:2] fetch_address,
     output logic        [LENGTH_W-1:0] fetch_length_dw,
+    output copy_slot_t                 fetch_slot,
     input  logic                       fetch_ready,
+    input  logic                       fetch_start_valid,
+    input  copy_slot_t                 fetch_start_slot,
     input  logic                       fetch_beat_valid,
     input  logic        [  DATA_W-1:0] fetch_beat_data,
     input  logic                       fetch_beat_eop,
     input  logic                       fetch_error_valid,
     input  copy_cause_e                fetch_error_cause,
+    input  copy_slot_t                 fetch_error_slot,
 
     // Descriptor addresses toward the RAMs
     output logic                    issue_ram_write,
@@ -81,10 +85,14 @@ module gva_copy_ring
   copy_index_t                              consumer_q;
   copy_index_t                              fetch_q;
   copy_index_t                              issue_q;
-  copy_index_t                              intake_q;
-  copy_index_t                              fetch_first_q;
+  copy_slot_t                               intake_slot_q;
   logic                                     intake_half_q;
-  logic                                     fetch_busy_q;
+  logic           [                    2:0] fetch_pending_q;
+  logic                                     fetch_busy;
+  logic                                     fetch_done;
+  copy_slot_t                               fetch_slot_q;
+  copy_index_t                              fetch_error_index;
+  logic                                     fetch_error_first;
   logic                                     fetch_valid_q;
   logic           [             ADDR_W-1:2] fetch_address_q;
   logic           [                    3:0] fetch_count_q;
@@ -105,9 +113,9 @@ module gva_copy_ring
   logic           [         COPY_SLOTS-1:0] finished_q;
   logic           [         COPY_SLOTS-1:0] bad_q;
   logic           [         COPY_SLOTS-1:0] irq_flag_q;
-  copy_op_e                                 op_q             [COPY_SLOTS];
-  copy_records_t                            length_q         [COPY_SLOTS];
-  logic           [COPY_PAGE_RECORDS_W-1:0] page_start_q     [COPY_SLOTS];
+  copy_op_e                                 op_q              [COPY_SLOTS];
+  copy_records_t                            length_q          [COPY_SLOTS];
+  logic           [COPY_PAGE_RECORDS_W-1:0] page_start_q      [COPY_SLOTS];
 
   copy_index_t                              in_flight;
   copy_index_t                              pending;
@@ -162,12 +170,20 @@ module gva_copy_ring
       fetch_count = to_line_end;
     end
   end
-
+  assign fetch_busy = (fetch_pending_q != '0);
+  assign fetch_done = (fetch_beat_valid && fetch_beat_eop) || fetch_error_valid;
   assign fetch_allowed = enable && !stopping_q && !stopped_q && bus_master_enable &&
-      enclave_link_up && (fetch_q != producer) && !fetch_busy_q && !fetch_valid_q &&
+      enclave_link_up && (fetch_q != producer) && !fetch_valid_q &&
       (in_flight < copy_index_t'(COPY_FETCH_MAX));
   assign producer_bad = fetch_allowed && (pending > (copy_index_t'(1) << ring_log2));
   assign fetch_fire = fetch_valid_q && fetch_ready;
+  assign fetch_slot = fetch_slot_q;
+
+  // A failed fetch counts when it is earlier in the ring than any failure seen
+  assign fetch_error_index = consumer_q +
+      copy_index_t'(copy_slot_t'(fetch_error_slot - consumer_q[COPY_SLOT_W-1:0]));
+  assign fetch_error_first = !stopping_q || (external_cause_q == COPY_CAUSE_CANCELLED) ||
+      ((fetch_error_index - consumer_q) < (external_index_q - consumer_q));
 
   // Head of the ring and its status word
   assign head_slot = consumer_q[COPY_SLOT_W-1:0];
@@ -201,13 +217,13 @@ module gva_copy_ring
 
   // Stop when a failure is seen, and end the stop once every started descriptor has retired
   always_comb begin
-    all_idle = !fetch_busy_q && !fetch_valid_q && !issue_busy && !status_sent_q;
+    all_idle = !fetch_busy && !fetch_valid_q && !issue_busy && !status_sent_q;
     for (int slot = 0; slot < COPY_SLOTS; slot++) begin
       all_idle = all_idle && slot_idle[slot];
     end
   end
   assign link_stop_start = !enclave_link_up && !stopped_q && !link_stop_q &&
-      ((in_flight != '0) || fetch_busy_q || fetch_valid_q);
+      ((in_flight != '0) || fetch_busy || fetch_valid_q);
   assign stop_start = !stopping_q && !stopped_q &&
       (fail_seen || fetch_error_valid || producer_bad || start_account.valid || link_stop_start);
   assign stop_end = stopping_q && all_idle &&
@@ -239,7 +255,7 @@ module gva_copy_ring
       ((slot_view[issue_slot].issued + copy_records_t'(issue_count)) == length_q[issue_slot]);
 
   // Split the fetched beats into descriptor halves
-  assign intake_slot = intake_q[COPY_SLOT_W-1:0];
+  assign intake_slot = intake_slot_q;
   assign intake_desc = copy_desc_mem_t'({fetch_beat_data, fetch_beat_data});
   assign first_half_bad = (intake_desc.reserved0_lo != '0) || (intake_desc.reserved0_hi != '0) ||
       (intake_desc.length == '0) || (intake_desc.reserved1 != '0) ||
@@ -274,10 +290,10 @@ module gva_copy_ring
       consumer_q      <= '0;
       fetch_q         <= '0;
       issue_q         <= '0;
-      intake_q        <= '0;
-      fetch_first_q   <= '0;
+      intake_slot_q   <= '0;
       intake_half_q   <= 1'b0;
-      fetch_busy_q    <= 1'b0;
+      fetch_pending_q <= '0;
+      fetch_slot_q    <= '0;
       fetch_valid_q   <= 1'b0;
       fetch_address_q <= '0;
       fetch_count_q   <= '0;
@@ -294,13 +310,17 @@ module gva_copy_ring
             COPY_DESC_BYTES
         ) - 2));
         fetch_count_q <= fetch_count[3:0];
+        fetch_slot_q <= fetch_q[COPY_SLOT_W-1:0];
       end else if (fetch_fire) begin
         fetch_valid_q <= 1'b0;
-        fetch_busy_q  <= 1'b1;
-        fetch_first_q <= fetch_q;
-        intake_q      <= fetch_q;
-        intake_half_q <= 1'b0;
         fetch_q       <= fetch_q + copy_index_t'(fetch_count_q);
+      end
+      fetch_pending_q <= fetch_pending_q + 3'(fetch_fire) - 3'(fetch_done);
+
+      // Descriptors of a fetch land in consecutive slots from the one its tag names
+      if (fetch_start_valid) begin
+        intake_slot_q <= fetch_start_slot;
+        intake_half_q <= 1'b0;
       end
 
       // Take the descriptor halves
@@ -315,11 +335,8 @@ module gva_copy_ring
           page_start_q[intake_slot] <= fetch_beat_data[11:8];
           bad_q[intake_slot]        <= bad_q[intake_slot] || second_half_bad;
           loaded_q[intake_slot]     <= 1'b1;
-          intake_q                  <= intake_q + 1'b1;
+          intake_slot_q             <= intake_slot_q + 1'b1;
         end
-      end
-      if ((fetch_beat_valid && fetch_beat_eop) || fetch_error_valid) begin
-        fetch_busy_q <= 1'b0;
       end
 
       // Start and finish descriptors in ring order
@@ -385,9 +402,9 @@ module gva_copy_ring
         external_cause_q <= COPY_CAUSE_CANCELLED;
         external_index_q <= consumer_q;
       end
-      if (fetch_error_valid && !(stopping_q && external_cause_q != COPY_CAUSE_CANCELLED)) begin
+      if (fetch_error_valid && fetch_error_first) begin
         external_cause_q <= fetch_error_cause;
-        external_index_q <= fetch_first_q;
+        external_index_q <= fetch_error_index;
       end else if (producer_bad && !stopping_q) begin
         external_cause_q <= COPY_CAUSE_FORMAT;
         external_index_q <= consumer_q;
@@ -451,7 +468,7 @@ module gva_copy_ring
       state = COPY_STATE_STOPPED;
     end else if (stopping_q) begin
       state = COPY_STATE_STOPPING;
-    end else if ((in_flight != '0) || fetch_busy_q || fetch_valid_q) begin
+    end else if ((in_flight != '0) || fetch_busy || fetch_valid_q) begin
       state = COPY_STATE_RUNNING;
     end else begin
       state = COPY_STATE_IDLE;

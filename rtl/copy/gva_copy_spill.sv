@@ -17,11 +17,14 @@ module gva_copy_spill
     output logic          copy_cpb_ready,
 
     // Descriptor beats toward the ring
+    output logic                     fetch_start_valid,
+    output copy_slot_t               fetch_start_slot,
     output logic                     fetch_beat_valid,
     output logic        [DATA_W-1:0] fetch_beat_data,
     output logic                     fetch_beat_eop,
     output logic                     fetch_error_valid,
     output copy_cause_e              fetch_error_cause,
+    output copy_slot_t               fetch_error_slot,
 
     // Window offset of each slot
     output logic                    ram_read,
@@ -166,7 +169,10 @@ module gva_copy_spill
   assign fetch_beat_valid = (state_q == SPILL_FETCH) && cpb_copy_valid;
   assign fetch_beat_data = cpb_copy_beat.data;
   assign fetch_beat_eop = cpb_copy_beat.eop;
+  assign fetch_start_valid = header && (tag.kind == COPY_TAG_FETCH) && !failed;
+  assign fetch_start_slot = tag.slot;
   assign fetch_error_valid = header && (tag.kind == COPY_TAG_FETCH) && failed;
+  assign fetch_error_slot = tag.slot;
   assign fetch_error_cause = read_cause(
       cpb_copy_desc.hdr.status, cpb_copy_desc.hdr.bcm, enclave_link_up
   );

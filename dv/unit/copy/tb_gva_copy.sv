@@ -157,6 +157,10 @@ module tb_gva_copy;
   int   read_delay_min = 20;
   int   read_delay_max = 80;
   int   fill_chunk = 256;
+  int   read_tag_limit = 32;
+  int   walker_entries = 4;
+  bit   return_in_order = 1'b0;
+  int   walker_free[4];
   logic enclave_link_up = 1'b1;
   logic bus_master_enable = 1'b1;
 
@@ -229,11 +233,15 @@ module tb_gva_copy;
     filled_count = 0;
     failed_count = 0;
     tx_after_link_down = 1'b0;
+    for (int entry = 0; entry < 4; entry++) begin
+      walker_free[entry] = 0;
+    end
   endfunction
 
   // Inbound read path: take requests, answer each with one completion of its whole length
   always @(posedge clk) begin
-    npt_copy_ready <= ($urandom_range(99, 0) < ready_percent);
+    npt_copy_ready <= ($urandom_range(99, 0) < ready_percent) &&
+        (read_tags_open.size() + 1 < read_tag_limit);
     if (rst_n && copy_npt_valid && npt_copy_ready) begin
       completion_t entry;
       int length;
@@ -276,16 +284,17 @@ module tb_gva_copy;
     forever begin
       completion_t entry;
       int pick;
-      @(posedge clk);
       pick = -1;
       for (int index = 0; index < read_queue.size(); index++) begin
-        if ((read_queue[index].due <= cycle || !enclave_link_up) && (pick < 0 || $urandom_range(
-                1, 0
-            ) == 0)) begin
+        if ((read_queue[index].due <= cycle || !enclave_link_up) &&
+            (pick < 0 || (!return_in_order && $urandom_range(1, 0) == 0))) begin
           pick = index;
         end
       end
-      if (pick >= 0 && rst_n) begin
+      if (pick < 0 || !rst_n) begin
+        cpb_copy_valid <= 1'b0;
+        @(posedge clk);
+      end else begin
         bit with_data;
         int beats;
         entry = read_queue[pick];
@@ -321,7 +330,6 @@ module tb_gva_copy;
           end
         end
         read_tags_open.delete(entry.tag);
-        cpb_copy_valid <= 1'b0;
       end
     end
   end
@@ -380,6 +388,8 @@ module tb_gva_copy;
     end else begin
       int bytes;
       int abort_at;
+      int walker;
+      int start;
       check(spill_open == 0, "fill read waits for every spill request to end");
       check(rxp_beats.size() == 1, "fill read is one beat");
       check((address[11:0] + 64'(4 * length)) <= 64'h1000,
@@ -392,6 +402,14 @@ module tb_gva_copy;
         return;
       end
       fill_open++;
+      walker = 0;
+      for (int entry = 1; entry < walker_entries; entry++) begin
+        if (walker_free[entry] < walker_free[walker]) begin
+          walker = entry;
+        end
+      end
+      start = (walker_free[walker] > cycle) ? walker_free[walker] : cycle;
+      start = start + $urandom_range(read_delay_max, read_delay_min);
       abort_at = bytes;
       for (int offset = 0; offset < bytes; offset += 256) begin
         if (abort_at == bytes && window_fault.exists(
@@ -402,7 +420,8 @@ module tb_gva_copy;
       end
       for (int offset = 0; offset < abort_at; offset += fill_chunk) begin
         completion_t entry;
-        entry.due = cycle + $urandom_range(read_delay_max, read_delay_min);
+        entry.due = start + offset / 16;
+        walker_free[walker] = entry.due;
         entry.address = address + 64'(offset);
         entry.bytes = fill_chunk;
         entry.byte_count = bytes - offset;
@@ -414,7 +433,8 @@ module tb_gva_copy;
       end
       if (abort_at != bytes) begin
         completion_t entry;
-        entry.due = cycle + $urandom_range(read_delay_max, read_delay_min);
+        entry.due = start + abort_at / 16;
+        walker_free[walker] = entry.due;
         entry.address = address + 64'(abort_at);
         entry.bytes = 0;
         entry.byte_count = bytes - abort_at;
@@ -469,8 +489,10 @@ module tb_gva_copy;
   // Outbound read path: fill completions in order, split at the chunk size
   initial begin
     forever begin
-      @(posedge clk);
-      if (rst_n && fill_queue.size() > 0 && fill_queue[0].due <= cycle) begin
+      if (!rst_n || fill_queue.size() == 0 || fill_queue[0].due > cycle) begin
+        cpb_copy_fill_valid <= 1'b0;
+        @(posedge clk);
+      end else begin
         completion_t entry;
         int beats;
         entry = fill_queue.pop_front();
@@ -497,7 +519,6 @@ module tb_gva_copy;
             fill_open--;
           end
         end
-        cpb_copy_fill_valid <= 1'b0;
       end
     end
   end
@@ -864,6 +885,55 @@ module tb_gva_copy;
     read_delay_max = 80;
   endtask
 
+  // Records per cycle over many 4 KiB descriptors with a 1 us round trip on both links
+  task automatic test_rate(input int operation, input int descriptors);
+    int start;
+    int elapsed;
+    logic [31:0] value;
+    $display("tb_gva_copy: test %s rate over %0d records", (operation == 1) ? "spill" : "fill",
+             16 * descriptors);
+    reset_all();
+    read_delay_min = 533;
+    read_delay_max = 533;
+    return_in_order = 1'b1;
+    for (int index = 0; index < descriptors; index++) begin
+      logic [63:0] memory;
+      logic [63:0] window;
+      memory = SourceBase + 64'(index * 4096);
+      window = WindowBase + 64'(index * 4096);
+      if (operation == 1) begin
+        fill_pattern(enclave_mem, memory, 16 * 256);
+      end else begin
+        fill_pattern(window_mem, window, 16 * 256);
+      end
+      put_descriptor(index, 128, op_word(operation, 16, 1'b0), memory, window);
+    end
+    start = cycle;
+    start_ring(7, descriptors, 1'b0);
+    forever begin
+      reg_read(OFFSET_COPY_CONSUMER, value);
+      if (value == 32'(descriptors) || cycle - start > 200000) begin
+        break;
+      end
+      repeat (20) @(posedge clk);
+    end
+    elapsed = cycle - start;
+    $display("tb_gva_copy: %s rate %0d cycles for %0d records, %0d.%02d cycles per record",
+             (operation == 1) ? "spill" : "fill", elapsed, 16 * descriptors,
+             elapsed / (16 * descriptors), (100 * elapsed / (16 * descriptors)) % 100);
+    if (operation == 1) begin
+      check(elapsed <= 24 * 16 * descriptors, "spill rate is at most 24 cycles per record");
+    end else begin
+      // 45 Gb/s at 533 MHz is 10.55 bytes per cycle, so a record may take 24.2 cycles
+      check(100 * elapsed <= 2420 * 16 * descriptors, "fill rate is at least 45 Gb/s");
+    end
+    check(same_bytes(enclave_mem, window_mem, SourceBase, WindowBase, descriptors * 4096),
+          "rate test data");
+    return_in_order = 1'b0;
+    read_delay_min = 20;
+    read_delay_max = 80;
+  endtask
+
   initial begin
     $display("tb_gva_copy: start");
     ready_percent = 100;
@@ -885,6 +955,9 @@ module tb_gva_copy;
     test_error("fill aborted", 2, FAULT_ABORT, 4, COPY_CAUSE_ABORTED);
     test_format();
     test_link_down();
+    ready_percent = 100;
+    test_rate(1, 125);
+    test_rate(2, 125);
     $display("tb_gva_copy: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_gva_copy: %0d passed, %0d failed", passed, failed);
