@@ -153,14 +153,14 @@ module tb_gva_copy;
   endfunction
 
   // Test knobs
-  int   ready_percent = 100;
-  int   read_delay_min = 20;
-  int   read_delay_max = 80;
-  int   fill_chunk = 256;
-  int   read_tag_limit = 32;
-  int   walker_entries = 4;
-  bit   return_in_order = 1'b0;
-  int   walker_free[4];
+  int ready_percent = 100;
+  int read_delay_min = 20;
+  int read_delay_max = 80;
+  int fill_chunk = 256;
+  int read_tag_limit = 32;
+  int walker_entries = 4;
+  bit return_in_order = 1'b0;
+  int walker_free[4];
   logic enclave_link_up = 1'b1;
   logic bus_master_enable = 1'b1;
 
@@ -240,8 +240,7 @@ module tb_gva_copy;
 
   // Inbound read path: take requests, answer each with one completion of its whole length
   always @(posedge clk) begin
-    npt_copy_ready <= ($urandom_range(99, 0) < ready_percent) &&
-        (read_tags_open.size() + 1 < read_tag_limit);
+
     if (rst_n && copy_npt_valid && npt_copy_ready) begin
       completion_t entry;
       int length;
@@ -277,6 +276,9 @@ module tb_gva_copy;
       end
       read_queue.push_back(entry);
     end
+    npt_copy_ready <= ($urandom_range(
+        99, 0
+    ) < ready_percent) && (read_tags_open.size() < read_tag_limit);
   end
 
   // Return enclave read completions in any order once due
@@ -287,7 +289,9 @@ module tb_gva_copy;
       pick = -1;
       for (int index = 0; index < read_queue.size(); index++) begin
         if ((read_queue[index].due <= cycle || !enclave_link_up) &&
-            (pick < 0 || (!return_in_order && $urandom_range(1, 0) == 0))) begin
+            (pick < 0 || (!return_in_order && $urandom_range(
+                1, 0
+            ) == 0))) begin
           pick = index;
         end
       end
@@ -676,7 +680,7 @@ module tb_gva_copy;
       reg_read(OFFSET_COPY_STATUS, status);
       if ((status[1:0] == COPY_STATE_IDLE || status[1:0] == COPY_STATE_STOPPED) &&
           read_queue.size() == 0 && fill_queue.size() == 0 && meta_queue.size() == 0 &&
-          outcome_queue.size() == 0) begin
+          outcome_queue.size() == 0 && !copy_txo_valid && !copy_rxp_valid) begin
         break;
       end
       if (cycle - start > TestCycles) begin
@@ -893,8 +897,8 @@ module tb_gva_copy;
     $display("tb_gva_copy: test %s rate over %0d records", (operation == 1) ? "spill" : "fill",
              16 * descriptors);
     reset_all();
-    read_delay_min = 533;
-    read_delay_max = 533;
+    read_delay_min  = 533;
+    read_delay_max  = 533;
     return_in_order = 1'b1;
     for (int index = 0; index < descriptors; index++) begin
       logic [63:0] memory;
@@ -930,34 +934,36 @@ module tb_gva_copy;
     check(same_bytes(enclave_mem, window_mem, SourceBase, WindowBase, descriptors * 4096),
           "rate test data");
     return_in_order = 1'b0;
-    read_delay_min = 20;
-    read_delay_max = 80;
+    read_delay_min  = 20;
+    read_delay_max  = 80;
   endtask
 
   initial begin
     $display("tb_gva_copy: start");
-    ready_percent = 100;
-    test_spill(4, 16);
-    test_fill(4, 16);
-    ready_percent = 60;
-    test_spill(6, 5);
-    test_fill(3, 20);
-    fill_chunk = 128;
-    test_fill(2, 9);
-    fill_chunk = 256;
-    test_mixed();
-    test_error("spill refused", 1, FAULT_REFUSE, 5, COPY_CAUSE_SEGMENT);
-    test_error("spill timeout", 1, FAULT_TIMEOUT, 2, COPY_CAUSE_TIMEOUT);
-    test_error("spill poisoned", 1, FAULT_POISON, 3, COPY_CAUSE_CPL_ERROR);
-    test_error("spill no key", 1, FAULT_NO_KEY, 6, COPY_CAUSE_NO_KEY);
-    test_error("spill flushed", 1, FAULT_FLUSH, 1, COPY_CAUSE_LINK_DOWN);
-    test_error("fill refused", 2, FAULT_REFUSE, 0, COPY_CAUSE_SEGMENT);
-    test_error("fill aborted", 2, FAULT_ABORT, 4, COPY_CAUSE_ABORTED);
-    test_format();
-    test_link_down();
-    ready_percent = 100;
-    test_rate(1, 125);
-    test_rate(2, 125);
+    if ($test$plusargs("rate")) begin
+      test_rate(1, 125);
+      test_rate(2, 125);
+    end else begin
+      ready_percent = 100;
+      test_spill(4, 16);
+      test_fill(4, 16);
+      ready_percent = 60;
+      test_spill(6, 5);
+      test_fill(3, 20);
+      fill_chunk = 128;
+      test_fill(2, 9);
+      fill_chunk = 256;
+      test_mixed();
+      test_error("spill refused", 1, FAULT_REFUSE, 5, COPY_CAUSE_SEGMENT);
+      test_error("spill timeout", 1, FAULT_TIMEOUT, 2, COPY_CAUSE_TIMEOUT);
+      test_error("spill poisoned", 1, FAULT_POISON, 3, COPY_CAUSE_CPL_ERROR);
+      test_error("spill no key", 1, FAULT_NO_KEY, 6, COPY_CAUSE_NO_KEY);
+      test_error("spill flushed", 1, FAULT_FLUSH, 1, COPY_CAUSE_LINK_DOWN);
+      test_error("fill refused", 2, FAULT_REFUSE, 0, COPY_CAUSE_SEGMENT);
+      test_error("fill aborted", 2, FAULT_ABORT, 4, COPY_CAUSE_ABORTED);
+      test_format();
+      test_link_down();
+    end
     $display("tb_gva_copy: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_gva_copy: %0d passed, %0d failed", passed, failed);
