@@ -938,6 +938,78 @@ module tb_gva_copy;
     read_delay_max  = 80;
   endtask
 
+  // Register rules: clamps, writes ignored while enabled, error clear only when stopped
+  task automatic test_registers();
+    logic [31:0] value;
+    $display("tb_gva_copy: test registers");
+    reset_all();
+    reg_read(OFFSET_COPY_RING_SIZE, value);
+    check(value == 32'd4, "ring size resets to 4");
+    reg_write(OFFSET_COPY_RING_SIZE, 32'd2);
+    reg_read(OFFSET_COPY_RING_SIZE, value);
+    check(value == 32'd4, "ring size below 4 stores 4");
+    reg_write(OFFSET_COPY_RING_SIZE, 32'd15);
+    reg_read(OFFSET_COPY_RING_SIZE, value);
+    check(value == 32'd12, "ring size above 12 stores 12");
+    reg_write(OFFSET_COPY_RING_BASE_LO, 32'hFFFF_FFFF);
+    reg_read(OFFSET_COPY_RING_BASE_LO, value);
+    check(value == 32'hFFFF_FE00, "ring base low reads zero below bit 9");
+    reg_write(OFFSET_COPY_CONTROL, 32'h0000_1F03);
+    reg_read(OFFSET_COPY_CONTROL, value);
+    check(value == 32'h0000_1F03, "control reads back");
+    reg_write(OFFSET_COPY_CONSUMER, 32'd9);
+    reg_read(OFFSET_COPY_CONSUMER, value);
+    check(value == 32'd0, "consumer write ignored while enabled");
+    reg_write(OFFSET_COPY_RING_SIZE, 32'd6);
+    reg_read(OFFSET_COPY_RING_SIZE, value);
+    check(value == 32'd12, "ring size write ignored while enabled");
+    reg_write(OFFSET_COPY_ERROR_CLEAR, 32'h1);
+    reg_read(OFFSET_COPY_ERROR_CLEAR, value);
+    check(value == 32'd0, "error clear reads zero");
+    reg_read(OFFSET_COPY_RECORDS_SPILLED, value);
+    check(value == 32'd0, "counters are not answered by the engine");
+    check(copy_svc_irq_vector == 5'h1F, "interrupt vector follows the control register");
+  endtask
+
+  // Nothing issues while bus mastering is off
+  task automatic test_bus_master();
+    logic [31:0] value;
+    int reads;
+    $display("tb_gva_copy: test bus master enable");
+    reset_all();
+    bus_master_enable = 1'b0;
+    fill_pattern(enclave_mem, SourceBase, 2 * 256);
+    put_descriptor(0, 16, op_word(1, 2, 1'b0), SourceBase, WindowBase);
+    start_ring(4, 1, 1'b0);
+    repeat (300) @(posedge clk);
+    check(read_queue.size() == 0 && !copy_npt_valid && window_mem.size() == 0,
+          "no request without bus master enable");
+    bus_master_enable = 1'b1;
+    wait_settled("bus master");
+    check(descriptor_status(0, 16) == {16'd2, 8'h0, 4'h0, 4'h1}, "descriptor runs once enabled");
+    reg_read(OFFSET_COPY_CONSUMER, value);
+    check(value == 32'd1, "consumer advances once enabled");
+  endtask
+
+  // A failed descriptor fetch stops the engine with no status write
+  task automatic test_fetch_error();
+    logic [31:0] status;
+    $display("tb_gva_copy: test failed descriptor fetch");
+    reset_all();
+    for (int index = 0; index < 3; index++) begin
+      put_descriptor(index, 16, op_word(1, 2, 1'b0), SourceBase + 64'(index * 4096),
+                     WindowBase + 64'(index * 4096));
+    end
+    read_fault[RingBase] = FAULT_TIMEOUT;
+    start_ring(4, 3, 1'b1);
+    wait_settled("fetch error");
+    reg_read(OFFSET_COPY_STATUS, status);
+    check(status == {16'd0, 8'h0, 4'(COPY_CAUSE_TIMEOUT), 4'(COPY_STATE_STOPPED)}, $sformatf(
+          "fetch error: stopped with a timeout at descriptor 0 (%h)", status));
+    check(status_writes == 0, "fetch error: no status write");
+    check(irq_count == 1, "fetch error: stop raises the interrupt");
+  endtask
+
   initial begin
     $display("tb_gva_copy: start");
     if ($test$plusargs("rate")) begin
@@ -963,6 +1035,9 @@ module tb_gva_copy;
       test_error("fill aborted", 2, FAULT_ABORT, 4, COPY_CAUSE_ABORTED);
       test_format();
       test_link_down();
+      test_registers();
+      test_bus_master();
+      test_fetch_error();
     end
     $display("tb_gva_copy: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
