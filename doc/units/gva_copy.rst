@@ -81,7 +81,7 @@ Ports
 Descriptors in flight
 ---------------------
 
-Descriptor index i sits in slot i mod 4, so the slots need no allocation. The descriptors from ``COPY_CONSUMER`` up to the fetch index are in flight, at most four. A fetch reads up to four descriptors in one enclave read, never past the ring end, the producer or a 256-byte line. The intake checks each descriptor as its two beats arrive and keeps the fields that are read in parallel (operation, interrupt flag, length, window page offset) in flops. The enclave address and the window offset go into two RAMs of four 64-bit words. The issue RAM holds the address that requests are made from (enclave address for spill, window offset for fill) and is read once per request. The path RAM holds the other address and is read once per completion header, by the spill path first.
+Descriptor index i sits in slot i mod 4, so the slots need no allocation. The descriptors from ``COPY_CONSUMER`` up to the fetch index are in flight, at most four. A fetch reads up to four descriptors in one enclave read, never past the ring end, the producer, a 256-byte line or the free slots. A fetch is issued as soon as a slot is free, so several fetches can be in flight. Each carries the slot of its first descriptor in its tag, and its completion fills consecutive slots from there in whatever order the fetches return. The intake checks each descriptor as its two beats arrive and keeps the fields that are read in parallel (operation, interrupt flag, length, window page offset) in flops. The enclave address and the window offset go into two RAMs of four 64-bit words. The issue RAM holds the address that requests are made from (enclave address for spill, window offset for fill) and is read once per request. The path RAM holds the other address and is read once per completion header, by the spill path first.
 
 The issue index walks the slots in ring order. A descriptor whose operation differs from the last one started waits until no slot has a record outstanding. Spill issues one 256-byte enclave read per record. Fill issues one sealed read per 4 KiB page of the window offset, clipped to the descriptor's end. A request is counted as issued when it is loaded into its output register.
 
@@ -156,3 +156,5 @@ Verification
 ------------
 
 ``dv/unit/copy`` runs the engine against models of the paths: enclave memory behind the inbound read path answering each read after a random delay and out of order, rx_parse(E) with refusals, the outbound stage's outcomes and tx_order(H)'s metadata reports, the outbound read path splitting fill reads into completions of 256 or 128 bytes, and tx_order(E) P. Every ready toggles at random in the later tests. The tests cover spill, fill, alternating operations across the ring end, a refused spill write and fill read, a timeout, a poisoned completion, a missing key, a flushed metadata write, an aborted fill, a format error and enclave link down. ``dv/sva/gva_copy_sva.sv`` checks the handshakes, TLP framing, request sizes, tag uniqueness and slot ranges.
+
+The rate tests run 2,000 records in 4 KiB descriptors with a round trip of 533 cycles (1 us) on both links, 32 read tags and 4 walker entries. Fill takes 21.9 cycles per record (49.9 Gb/s) against the goal of 24.3 (45 Gb/s). Spill takes 25.7 cycles per record against the goal of 24, so ``copy_rate_spill`` is a listed known issue. The descriptor fetch sits inside the loop of each slot: a slot is fetched only after it retires, and the fetch waits for a read tag behind the spill reads and then for a full round trip, while only four descriptors may be in flight.

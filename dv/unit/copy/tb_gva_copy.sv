@@ -1012,8 +1012,9 @@ module tb_gva_copy;
 
   initial begin
     $display("tb_gva_copy: start");
-    if ($test$plusargs("rate")) begin
+    if ($test$plusargs("rate_spill")) begin
       test_rate(1, 125);
+    end else if ($test$plusargs("rate_fill")) begin
       test_rate(2, 125);
     end else begin
       ready_percent = 100;
