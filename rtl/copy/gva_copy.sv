@@ -84,6 +84,7 @@ module gva_copy
   logic              [             ADDR_W-1:2] fetch_address;
   logic              [           LENGTH_W-1:0] fetch_length_dw;
   logic                                        fetch_ready;
+  logic                                        fetch_wanted;
   copy_slot_t                                  fetch_slot;
   logic                                        fetch_start_valid;
   copy_slot_t                                  fetch_start_slot;
@@ -189,6 +190,7 @@ module gva_copy
       .stop_index       (stop_index),
       .consumer         (consumer),
       .fetch_valid      (fetch_valid),
+      .fetch_wanted     (fetch_wanted),
       .fetch_address    (fetch_address),
       .fetch_length_dw  (fetch_length_dw),
       .fetch_ready      (fetch_ready),
@@ -285,6 +287,7 @@ module gva_copy
       .ram_slot        (issue_ram_read_slot),
       .ram_data        (issue_ram_data),
       .fetch_valid     (fetch_valid),
+      .fetch_wanted    (fetch_wanted),
       .fetch_address   (fetch_address),
       .fetch_length_dw (fetch_length_dw),
       .fetch_ready     (fetch_ready),

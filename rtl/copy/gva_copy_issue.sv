@@ -25,6 +25,7 @@ module gva_copy_issue
 
     // Descriptor fetch of the ring
     input  logic                      fetch_valid,
+    input  logic                      fetch_wanted,
     input  logic       [  ADDR_W-1:2] fetch_address,
     input  logic       [LENGTH_W-1:0] fetch_length_dw,
     input  copy_slot_t                fetch_slot,
@@ -103,9 +104,11 @@ module gva_copy_issue
   assign tag = {kind_q, slot_q, low};
 
   // Load the output registers, fetches first
+  // A spill read also waits while the ring could fetch, because a read parked in the output
+  // register would take the next free tag ahead of the fetch.
   assign load_fetch = fetch_valid && !npt_valid_q;
   assign load_spill = (state_q == ISSUE_BUILD) && (kind_q == COPY_TAG_SPILL) && !npt_valid_q &&
-      !fetch_valid && issue_go;
+      !fetch_valid && !fetch_wanted && issue_go;
   assign load_fill = (state_q == ISSUE_BUILD) && (kind_q == COPY_TAG_FILL) && !fill_valid_q &&
       issue_go;
   assign fetch_ready = load_fetch;

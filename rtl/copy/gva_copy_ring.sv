@@ -26,6 +26,7 @@ module gva_copy_ring
 
     // Descriptor fetch
     output logic                       fetch_valid,
+    output logic                       fetch_wanted,
     output logic        [  ADDR_W-1:2] fetch_address,
     output logic        [LENGTH_W-1:0] fetch_length_dw,
     output copy_slot_t                 fetch_slot,
@@ -177,6 +178,7 @@ module gva_copy_ring
       (in_flight < copy_index_t'(COPY_FETCH_MAX));
   assign producer_bad = fetch_allowed && (pending > (copy_index_t'(1) << ring_log2));
   assign fetch_fire = fetch_valid_q && fetch_ready;
+  assign fetch_wanted = fetch_allowed;
   assign fetch_slot = fetch_slot_q;
 
   // A failed fetch counts when it is earlier in the ring than any failure seen
