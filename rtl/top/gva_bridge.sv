@@ -130,6 +130,8 @@ module gva_bridge
   context_t                             xlt_enclave_rxp_context;
   logic [RECORD_INDEX_W-1:0]            xlt_enclave_rxp_record_index;
   logic                                 rxp_enclave_xlt_ready;
+  logic                                 rxp_enclave_xlt_internal;
+  logic                                 xlt_enclave_rxp_internal;
   logic                                 rxp_enclave_seal_valid;
   gva_beat_t                            rxp_enclave_seal_beat;
   gva_desc_t                            rxp_enclave_seal_desc;
@@ -314,7 +316,8 @@ module gva_bridge
 
   // Side E ingress
   gva_rx_parse #(
-      .SIDE_IS_HOST(1'b0)
+      .SIDE_IS_HOST(1'b0),
+      .RECORD_BYTES(RECORD_BYTES)
   ) u_rx_parse_enclave (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -323,6 +326,12 @@ module gva_bridge
       .ctl_rxp_bar(ectl_brg_rx_bar),
       .rxp_ctl_ready(rxp_enclave_ctl_ready),
       .rxp_ctl_credit(rxp_enclave_ctl_credit),
+      .copy_rxp_valid(1'b0),
+      .copy_rxp_beat('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rxp_copy_ready(),
+      .rxp_xlt_internal(rxp_enclave_xlt_internal),
+      /* verilator lint_on PINCONNECTEMPTY */
       .ctl_rxp_status(ectl_brg_status),
       .peer_status(hctl_brg_status),
       .rxp_xlt_valid(rxp_enclave_xlt_valid),
@@ -345,6 +354,7 @@ module gva_bridge
       .xlt_rxp_segment(xlt_enclave_rxp_segment),
       .xlt_rxp_context(xlt_enclave_rxp_context),
       .xlt_rxp_record_index(xlt_enclave_rxp_record_index),
+      .xlt_rxp_internal(xlt_enclave_rxp_internal),
       .rxp_xlt_ready(rxp_enclave_xlt_ready),
       .rxp_seal_valid(rxp_enclave_seal_valid),
       .rxp_seal_beat(rxp_enclave_seal_beat),
@@ -366,7 +376,13 @@ module gva_bridge
       .rxp_pnum_next(rxp_enclave_pnum_next),
       .peer_pnum_next(rxp_host_pnum_next),
       .rxp_svc_events(rxp_enclave_svc_events),
-      .rxp_svc_error(rxp_enclave_svc_error)
+      .rxp_svc_error(rxp_enclave_svc_error),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rxp_copy_refuse_valid(),
+      .rxp_copy_refuse_tag(),
+      .rxp_copy_refuse_verdict(),
+      .rxp_copy_refuse_write()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   gva_xlate #(
@@ -382,6 +398,7 @@ module gva_bridge
       .rxp_xlt_window(rxp_enclave_xlt_window),
       .rxp_xlt_verdict(rxp_enclave_xlt_verdict),
       .rxp_xlt_pnum(rxp_enclave_xlt_pnum),
+      .rxp_xlt_internal(rxp_enclave_xlt_internal),
       .xlt_rxp_ready(xlt_enclave_rxp_ready),
       .xlt_rxp_valid(xlt_enclave_rxp_valid),
       .xlt_rxp_beat(xlt_enclave_rxp_beat),
@@ -395,6 +412,9 @@ module gva_bridge
       .xlt_rxp_segment(xlt_enclave_rxp_segment),
       .xlt_rxp_context(xlt_enclave_rxp_context),
       .xlt_rxp_record_index(xlt_enclave_rxp_record_index),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .xlt_rxp_internal(xlt_enclave_rxp_internal),
+      /* verilator lint_on PINCONNECTEMPTY */
       .rxp_xlt_ready(rxp_enclave_xlt_ready),
       .svc_xlt_cfg(svc_xlt_enclave_cfg),
       .svc_xlt_table_valid(svc_xlt_enclave_table_valid),
@@ -420,6 +440,12 @@ module gva_bridge
       .ctl_rxp_bar(hctl_brg_rx_bar),
       .rxp_ctl_ready(rxp_host_ctl_ready),
       .rxp_ctl_credit(rxp_host_ctl_credit),
+      .copy_rxp_valid(1'b0),
+      .copy_rxp_beat('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rxp_copy_ready(),
+      .rxp_xlt_internal(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .ctl_rxp_status(hctl_brg_status),
       .peer_status(ectl_brg_status),
       .rxp_xlt_valid(rxp_host_xlt_valid),
@@ -442,6 +468,7 @@ module gva_bridge
       .xlt_rxp_segment(xlt_host_rxp_segment),
       .xlt_rxp_context(xlt_host_rxp_context),
       .xlt_rxp_record_index(xlt_host_rxp_record_index),
+      .xlt_rxp_internal(1'b0),
       .rxp_xlt_ready(rxp_host_xlt_ready),
       .rxp_seal_valid(rxp_host_seal_valid),
       .rxp_seal_beat(rxp_host_seal_beat),
@@ -463,7 +490,13 @@ module gva_bridge
       .rxp_pnum_next(rxp_host_pnum_next),
       .peer_pnum_next(rxp_enclave_pnum_next),
       .rxp_svc_events(rxp_host_svc_events),
-      .rxp_svc_error(rxp_host_svc_error)
+      .rxp_svc_error(rxp_host_svc_error),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rxp_copy_refuse_valid(),
+      .rxp_copy_refuse_tag(),
+      .rxp_copy_refuse_verdict(),
+      .rxp_copy_refuse_write()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   gva_xlate #(
@@ -479,6 +512,7 @@ module gva_bridge
       .rxp_xlt_window(rxp_host_xlt_window),
       .rxp_xlt_verdict(rxp_host_xlt_verdict),
       .rxp_xlt_pnum(rxp_host_xlt_pnum),
+      .rxp_xlt_internal(1'b0),
       .xlt_rxp_ready(xlt_host_rxp_ready),
       .xlt_rxp_valid(xlt_host_rxp_valid),
       .xlt_rxp_beat(xlt_host_rxp_beat),
@@ -492,6 +526,9 @@ module gva_bridge
       .xlt_rxp_segment(xlt_host_rxp_segment),
       .xlt_rxp_context(xlt_host_rxp_context),
       .xlt_rxp_record_index(xlt_host_rxp_record_index),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .xlt_rxp_internal(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .rxp_xlt_ready(rxp_host_xlt_ready),
       .svc_xlt_cfg(svc_xlt_host_cfg),
       .svc_xlt_table_valid(svc_xlt_host_table_valid),
@@ -1131,7 +1168,12 @@ module gva_bridge
       .keys_svc_rdata(keys_svc_rdata),
       .seal_svc_rsp_valid(seal_svc_rsp_valid),
       .seal_svc_rdata(seal_svc_rdata),
-      .sec_svc_events(keys_svc_sec_events | seal_svc_sec_events)
+      .sec_svc_events(keys_svc_sec_events | seal_svc_sec_events),
+      .copy_svc_rsp_valid('0),
+      .copy_svc_rdata('0),
+      .copy_svc_irq('0),
+      .copy_svc_irq_vector('0),
+      .copy_svc_events('0)
   );
 
   // Side H registers
@@ -1204,7 +1246,12 @@ module gva_bridge
       .keys_svc_rdata('0),
       .seal_svc_rsp_valid(1'b0),
       .seal_svc_rdata('0),
-      .sec_svc_events('0)
+      .sec_svc_events('0),
+      .copy_svc_rsp_valid('0),
+      .copy_svc_rdata('0),
+      .copy_svc_irq('0),
+      .copy_svc_irq_vector('0),
+      .copy_svc_events('0)
   );
 
 endmodule
