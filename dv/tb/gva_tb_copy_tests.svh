@@ -186,9 +186,16 @@ task automatic copy_read_state();
   wait_idle();
 endtask
 
-// Stop with an error: wait for STOPPED, check it, clear and see IDLE
-task automatic copy_expect_stop(string what);
+// Stop with an error: wait for STOPPED, check it against the cause the case is written for, clear
+// and see IDLE
+task automatic copy_expect_stop(string what, int cause = -1);
+  bit [31:0] value;
   copy_wait_state(COPY_STOPPED, what);
+  copy_read(COPY_STATUS, value);
+  if (cause >= 0)
+    env.scoreboard.check(int'(value[7:4]) == cause, $sformatf(
+                         "%s: stop cause %s, the case is written for %s", what,
+                         copy_cause_name(int'(value[7:4])), copy_cause_name(cause)));
   copy_read_state();
   reg_write(SIDE_E, COPY_ERROR_CLEAR, 32'h1);
   read_back();
@@ -358,9 +365,9 @@ task automatic test_copy_mixed();
 endtask
 
 // Each error cause with its stop, then error clear and restart
-task automatic copy_error_case(string what);
+task automatic copy_error_case(string what, int cause);
   copy_produce();
-  copy_expect_stop(what);
+  copy_expect_stop(what, cause);
 endtask
 
 task automatic copy_good_run(string what);
@@ -378,25 +385,25 @@ task automatic test_copy_errors();
   progress("format errors: operation, reserved bits, alignment, zero length");
   copy_put(copy_next, 3, 1, copy_source(0), copy_offset(c, 0));
   copy_next++;
-  copy_error_case("unknown operation");
+  copy_error_case("unknown operation", CAUSE_FORMAT);
   copy_put(copy_next, COPY_OP_SPILL, 1, copy_source(0), copy_offset(c, 0), 0, 32'h0000_0020);
   copy_next++;
-  copy_error_case("reserved bit of DW0");
+  copy_error_case("reserved bit of DW0", CAUSE_FORMAT);
   copy_put(copy_next, COPY_OP_SPILL, 1, copy_source(0), copy_offset(c, 0), 0, 0, 32'h1);
   copy_next++;
-  copy_error_case("reserved DW1");
+  copy_error_case("reserved DW1", CAUSE_FORMAT);
   copy_put(copy_next, COPY_OP_FILL, 1, copy_target(0) | 64'h40, copy_offset(c, 0));
   copy_next++;
-  copy_error_case("misaligned enclave address");
+  copy_error_case("misaligned enclave address", CAUSE_FORMAT);
   copy_put(copy_next, COPY_OP_SPILL, 1, copy_source(0), copy_offset(c, 0) | 64'h80);
   copy_next++;
-  copy_error_case("misaligned window offset");
+  copy_error_case("misaligned window offset", CAUSE_FORMAT);
   copy_put(copy_next, COPY_OP_SPILL, 0, copy_source(0), copy_offset(c, 0));
   copy_next++;
-  copy_error_case("zero length");
+  copy_error_case("zero length", CAUSE_FORMAT);
   copy_put(copy_next, COPY_OP_SPILL, 2, 64'hFFFF_FFFF_FFFF_FF00, copy_offset(c, 0));
   copy_next++;
-  copy_error_case("enclave range wraps past 2^64");
+  copy_error_case("enclave range wraps past 2^64", CAUSE_FORMAT);
   copy_good_run("run after format errors");
 
   progress("a failing spill descriptor cancels the next one");
@@ -404,44 +411,44 @@ task automatic test_copy_errors();
   copy_put(copy_next, COPY_OP_SPILL, 2, copy_source(0), 64'h1 << (LUT_LOG2 - 1));
   copy_next++;
   copy_spill(c, 8, 4);
-  copy_error_case("refused window, upper half");
+  copy_error_case("refused window, upper half", CAUSE_WINDOW);
   copy_good_run("run after the window case");
 
   progress("plain segment and missing write and read enables");
   copy_put(copy_next, COPY_OP_SPILL, 1, copy_source(0),
            64'(COPY_PLAIN_SEGMENT) << SEGMENT_LOG2);
   copy_next++;
-  copy_error_case("plain segment");
+  copy_error_case("plain segment", CAUSE_PLAIN);
   set_sealed_segment(sealed_segment(c), c, segment_base(SIDE_E, sealed_segment(c)), 1, 0);
   copy_spill(c, 0, 2);
-  copy_error_case("missing write enable");
+  copy_error_case("missing write enable", CAUSE_ENABLE);
   set_sealed_segment(sealed_segment(c), c, segment_base(SIDE_E, sealed_segment(c)), 0, 1);
   copy_fill(c, 0, 2);
-  copy_error_case("missing read enable");
+  copy_error_case("missing read enable", CAUSE_ENABLE);
   set_sealed_segment(sealed_segment(c), c, segment_base(SIDE_E, sealed_segment(c)), 1, 1);
   set_segment(SIDE_E, SEGMENT_INVALID, 12'h00C, segment_base(SIDE_E, SEGMENT_INVALID));
   copy_put(copy_next, COPY_OP_FILL, 1, copy_target(0), 64'(SEGMENT_INVALID) << SEGMENT_LOG2);
   copy_next++;
-  copy_error_case("invalid segment");
+  copy_error_case("invalid segment", CAUSE_SEGMENT);
   copy_good_run("run after the segment cases");
 
   progress("tag failure in the middle of a fill, with a fill after it");
   copy_fill(COPY_FILL_CONTEXT + 1, 0, 8, 0, 3);
   copy_fill(COPY_FILL_CONTEXT + 1, 8, 4);
-  copy_error_case("tag failure at record 3");
+  copy_error_case("tag failure at record 3", CAUSE_ABORTED);
   copy_good_run("run after the tag failure");
 
   progress("quarantined context");
   quarantine_context(c);
   copy_spill(c, 20, 3);
-  copy_error_case("quarantine");
+  copy_error_case("quarantine", CAUSE_QUARANTINE);
   reg_write(SIDE_E, QUARANTINE_STATUS, 32'h1 << c);
   read_back();
 
   progress("missing key");
   zeroize_settled(c);
   copy_spill(c, 24, 2);
-  copy_error_case("missing key");
+  copy_error_case("missing key", CAUSE_NO_KEY);
   load_key(c, 0);
   read_back();
 
@@ -452,7 +459,7 @@ task automatic test_copy_errors();
   reg_write(SIDE_E, SEAL_LIMIT_HI, 32'h0);
   read_back();
   copy_spill(c, 28, 3);
-  copy_error_case("exhausted counter after one record");
+  copy_error_case("exhausted counter after one record", CAUSE_EXHAUSTED);
   reg_write(SIDE_E, SEAL_LIMIT_LO, 32'hFFFF_FFFF);
   reg_write(SIDE_E, SEAL_LIMIT_HI, 32'hFFFF_FFFF);
   read_back();
@@ -464,19 +471,19 @@ task automatic test_copy_errors();
   env.cfg[SIDE_E].error_limit = copy_source(int'(copy_next)) + 64'h200;
   env.cfg[SIDE_E].error_silent = 1;
   copy_spill(c, 32, 4);
-  copy_error_case("completion timeout at record 1");
+  copy_error_case("completion timeout at record 1", CAUSE_TIMEOUT);
   env.cfg[SIDE_E].error_silent = 0;
   env.cfg[SIDE_E].error_poison = 1;
   env.cfg[SIDE_E].error_base = copy_source(int'(copy_next)) + 64'h200;
   env.cfg[SIDE_E].error_limit = copy_source(int'(copy_next)) + 64'h300;
   copy_spill(c, 40, 4);
-  copy_error_case("poisoned completion at record 2");
+  copy_error_case("poisoned completion at record 2", CAUSE_CPL_ERROR);
   env.cfg[SIDE_E].error_poison = 0;
   env.cfg[SIDE_E].error_status = 3'(CPL_UR);
   env.cfg[SIDE_E].error_base = copy_source(int'(copy_next));
   env.cfg[SIDE_E].error_limit = copy_source(int'(copy_next)) + 64'h100;
   copy_spill(c, 48, 2);
-  copy_error_case("unsupported-request completion at record 0");
+  copy_error_case("unsupported-request completion at record 0", CAUSE_CPL_ERROR);
   env.cfg[SIDE_E].error_status = 3'(CPL_SC);
   env.cfg[SIDE_E].error_base = '1;
   env.cfg[SIDE_E].error_limit = '0;
@@ -485,6 +492,10 @@ task automatic test_copy_errors();
   progress("producer beyond the ring");
   reg_write(SIDE_E, COPY_PRODUCER, 32'(copy_next + 16'd33));
   copy_wait_state(COPY_STOPPED, "producer beyond the ring");
+  copy_read(COPY_STATUS, value);
+  env.scoreboard.check(int'(value[7:4]) == CAUSE_FORMAT && value[31:16] == copy_next, $sformatf(
+                       "producer beyond the ring: COPY_STATUS %08h, expected FORMAT at %0d", value,
+                       copy_next));
   copy_read_state();
   reg_write(SIDE_E, COPY_PRODUCER, 32'(copy_next));
   reg_write(SIDE_E, COPY_ERROR_CLEAR, 32'h1);
@@ -653,6 +664,8 @@ task automatic test_copy_host_down_meta();
     wait_cycles(500);
     env.set_link(SIDE_H, 1);
     copy_wait_state(COPY_STOPPED, "host link down under withheld credits", 100000);
+    env.scoreboard.check(env.model.copy.episode && env.model.copy.episode_cause == CAUSE_LINK_DOWN,
+                         "records flushed from tx_order(H) did not fail with LINK_DOWN");
     copy_read_state();
     reg_write(SIDE_E, COPY_ERROR_CLEAR, 32'h1);
     read_back();
