@@ -1080,9 +1080,11 @@ class gva_tb_copy;
                   "fill write %s of record %0d of descriptor %0d before its ciphertext and tag were in",
                   tlp.describe(), k, d.index));
     end
-    if (sr.read.abort_at >= 0 && in_read + bytes > sr.read.abort_at)
+    if (sr.read.abort_at >= 0 && in_read + bytes > sr.read.abort_at) begin
       fail($sformatf("fill write %s carries bytes of failing record %0d of descriptor %0d or later",
                      tlp.describe(), k, d.index));
+      return;
+    end
     for (int i = 0; i < bytes && offset + i < COPY_RECORD_BYTES; i++) begin
       bit [7:0] value = tlp.payload[i/4][8*(i%4)+:8];
       if (value !== sr.read.data[in_read+i]) begin

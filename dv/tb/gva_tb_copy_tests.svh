@@ -130,8 +130,213 @@ task automatic copy_program(int ring_log2, bit irq_enable = 1, bit [63:0] base =
   read_back();
 endtask
 
+// Self-check of the copy engine model on a private copy, with the testbench acting as the engine
+
+function automatic gva_tb_tlp copy_check_tlp(bit [7:0] fmt_type, bit [63:0] address, int dwords,
+                                             bit [15:0] requester, bit [7:0] tag = 0);
+  gva_tb_tlp tlp = new();
+  tlp.fmt_type = fmt_type;
+  if (address[63:32] != 0) tlp.fmt_type[5] = 1'b1;
+  tlp.length = 10'(dwords);
+  tlp.requester_id = requester;
+  tlp.tag = tag;
+  tlp.first_be = 4'hF;
+  tlp.last_be = (dwords > 1) ? 4'hF : 4'h0;
+  tlp.address = address;
+  return tlp;
+endfunction
+
+function automatic void copy_check_payload(gva_tb_tlp tlp, logic [7:0] bytes[$]);
+  for (int i = 0; i < bytes.size() / 4; i++)
+  tlp.payload.push_back({bytes[4*i+3], bytes[4*i+2], bytes[4*i+1], bytes[4*i]});
+  tlp.pack();
+endfunction
+
+// Write one record as the engine would: ciphertext in two TLPs, then its metadata
+function automatic void copy_check_spill_record(gva_tb_model check, gva_tb_copy_record record,
+                                                bit [255:0] key, bit [31:0] salt,
+                                                bit [63:0] counter, int corrupt = -1);
+  logic [7:0] ciphertext[256];
+  logic [127:0] tag;
+  logic [7:0] metadata[32];
+  logic [7:0] bytes[$];
+  gva_tb_tlp tlp;
+  gcm_seal_record(key, salt, counter, record.index, 4'(record.context_id), 0, record.plaintext,
+                  ciphertext, tag);
+  if (corrupt >= 0) ciphertext[corrupt] ^= 8'h01;
+  for (int half = 0; half < 2; half++) begin
+    bytes.delete();
+    for (int i = 0; i < 128; i++) bytes.push_back(ciphertext[128*half+i]);
+    tlp = copy_check_tlp(FMT_TYPE_MWR32, record.host_address + 64'(128 * half), 32,
+                         check.cfg[SIDE_H].bdf);
+    copy_check_payload(tlp, bytes);
+    check.scoreboard.require(check.copy.claim_host_write(tlp),
+                             "copy self-check: ciphertext not claimed");
+  end
+  gcm_metadata(counter, 0, tag, metadata);
+  bytes.delete();
+  foreach (metadata[i]) bytes.push_back(metadata[i]);
+  tlp = copy_check_tlp(FMT_TYPE_MWR32, record.metadata_address, 8, check.cfg[SIDE_H].bdf);
+  copy_check_payload(tlp, bytes);
+  check.scoreboard.require(check.copy.claim_host_write(tlp), "copy self-check: metadata not claimed");
+endfunction
+
+function automatic void copy_check_status(gva_tb_model check, int index, bit [31:0] word);
+  gva_tb_tlp tlp = copy_check_tlp(FMT_TYPE_MWR32, check.copy.slot_address(16'(index)) + 64'd24, 1,
+                                  check.cfg[SIDE_E].bdf);
+  tlp.payload.push_back(word);
+  tlp.pack();
+  check.scoreboard.require(check.copy.claim_enclave_write(tlp), "copy self-check: status not claimed");
+endfunction
+
+task automatic copy_model_self_check();
+  gva_tb_side_cfg cfg_e = new();
+  gva_tb_side_cfg cfg_h = new();
+  gva_tb_scoreboard board = new();
+  gva_tb_model check = new(cfg_e, cfg_h, board);
+  gva_tb_copy copy = check.copy;
+  gva_tb_sealed_record sealed[3];
+  logic [7:0] plaintext[SR_RECORD_BYTES];
+  logic [7:0] bytes[$];
+  gva_tb_tlp tlp;
+  bit [255:0] key = random_key();
+  bit [63:0] ring = COPY_RING_ADDRESS;
+  int c = 2;
+  int f = 5;
+  int planted = 0;
+  cfg_e.bdf = env.cfg[SIDE_E].bdf;
+  cfg_h.bdf = env.cfg[SIDE_H].bdf;
+  board.bdf[SIDE_E] = cfg_e.bdf;
+  board.bdf[SIDE_H] = cfg_h.bdf;
+  board.fail_limit = 1000;
+  board.quiet = !$test$plusargs("copy_check_verbose");
+  check.sealed_read.host_memory = new(8'hA5);
+  check.lut_enable[SIDE_E] = 1;
+  check.lut_size[SIDE_E] = 6'(LUT_LOG2);
+  check.metadata_base = METADATA_HIGH_BASE;
+  check.metadata_size = 6'(METADATA_LOG2);
+  for (int k = 0; k < 2; k++) begin
+    int ctx = (k == 0) ? c : f;
+    int n = sealed_segment(ctx);
+    check.segment_ctrl[SIDE_E][n] = 12'h00F | 12'(ctx) << 8;
+    check.segment_base[SIDE_E][n] = segment_base(SIDE_E, n) >> 12;
+    check.seal.ctx[ctx].key[0] = key;
+    check.seal.ctx[ctx].slot_valid[0] = 1;
+    check.seal.ctx[ctx].salt_send = sr_send_salt(ctx);
+    check.seal.ctx[ctx].salt_receive = sr_receive_salt(ctx);
+  end
+  void'(copy.register_write(COPY_RING_BASE_LO, ring[31:0], '1));
+  void'(copy.register_write(COPY_RING_BASE_HI, ring[63:32], '1));
+  void'(copy.register_write(COPY_RING_SIZE, 32'd4, '1));
+  void'(copy.register_write(COPY_CONTROL, 32'(COPY_VECTOR) << 8 | 32'h3, '1));
+
+  // Spill of two records with an interrupt, fill of two records, and a spill with a wrong byte
+  for (int i = 0; i < 512; i++) check.shadow[SIDE_E].write_byte(COPY_SOURCE_ADDRESS + 64'(i), 8'($urandom()));
+  for (int r = 0; r < 3; r++) begin
+    for (int i = 0; i < SR_RECORD_BYTES; i++) plaintext[i] = 8'($urandom());
+    sealed[r] = check.sealed_read.seal_record(f, sr_index(f, r), plaintext, key, sr_send_salt(f),
+                                              64'(50 + r), 0);
+    check.sealed_read.place(sealed[r]);
+  end
+  begin
+    bit [31:0] dw[3][8];
+    dw[0] = '{32'h0002_0101, 0, COPY_SOURCE_ADDRESS[31:0], COPY_SOURCE_ADDRESS[63:32],
+              copy_offset(c, 0), 0, 0, 0};
+    dw[1] = '{32'h0002_0002, 0, COPY_TARGET_ADDRESS[31:0], COPY_TARGET_ADDRESS[63:32],
+              copy_offset(f, 0), 0, 0, 0};
+    dw[2] = '{32'h0001_0001, 0, COPY_SOURCE_ADDRESS[31:0], COPY_SOURCE_ADDRESS[63:32],
+              copy_offset(c, 8), 0, 0, 0};
+    for (int d = 0; d < 3; d++)
+    for (int i = 0; i < 8; i++)
+    for (int b = 0; b < 4; b++)
+    check.shadow[SIDE_E].write_byte(ring + 64'(32 * d + 4 * i + b), dw[d][i][8*b+:8]);
+  end
+  void'(copy.register_write(COPY_PRODUCER, 32'd3, '1));
+  tlp = copy_check_tlp(FMT_TYPE_MRD32, ring, 24, cfg_e.bdf, 8'h10);
+  tlp.pack();
+  board.require(copy.claim_enclave_read(tlp), "copy self-check: fetch not claimed");
+  board.require(copy.descs.size() == 3 && copy.descs[0].records.size() == 2 &&
+                copy.descs[1].reads.size() == 1 && copy.descs[2].records[0].predicted == 0,
+                "copy self-check: descriptors not built");
+  for (int k = 0; k < 2; k++) begin
+    tlp = copy_check_tlp(FMT_TYPE_MRD32, COPY_SOURCE_ADDRESS + 64'(256 * k), 64, cfg_e.bdf,
+                         8'(k + 1));
+    tlp.pack();
+    board.require(copy.claim_enclave_read(tlp), "copy self-check: source read not claimed");
+    copy_check_spill_record(check, copy.descs[0].records[k], key, sr_send_salt(c), 64'(7 + k));
+  end
+  copy_check_status(check, 0, 32'h0002_0001);
+  copy.irq(COPY_VECTOR);
+
+  // Fill: the host reads through the sealed-read model, then the plaintext in two halves each
+  tlp = copy_check_tlp(FMT_TYPE_MRD32, sealed[0].metadata_address, 16, cfg_h.bdf);
+  copy.prepare_host_read(tlp);
+  sr_emulate_host(check, 30);
+  for (int k = 0; k < 2; k++)
+  for (int half = 0; half < 2; half++) begin
+    bytes.delete();
+    for (int i = 0; i < 128; i++) bytes.push_back(sealed[k].plaintext[128*half+i]);
+    tlp = copy_check_tlp(FMT_TYPE_MWR32, COPY_TARGET_ADDRESS + 64'(256 * k + 128 * half), 32,
+                         cfg_e.bdf);
+    copy_check_payload(tlp, bytes);
+    board.require(copy.claim_enclave_write(tlp), "copy self-check: fill write not claimed");
+  end
+  copy_check_status(check, 1, 32'h0002_0001);
+  copy.check_register(COPY_CONSUMER, 32'd2, 0);
+
+  // Planted: a wrong ciphertext byte, a status before its records, and a consumer ahead
+  tlp = copy_check_tlp(FMT_TYPE_MRD32, COPY_SOURCE_ADDRESS, 64, cfg_e.bdf, 8'h20);
+  tlp.pack();
+  void'(copy.claim_enclave_read(tlp));
+  copy_check_spill_record(check, copy.descs[2].records[0], key, sr_send_salt(c), 64'(9), 17);
+  planted++;
+  copy.check_register(COPY_CONSUMER, 32'd3, 0);
+  planted++;
+  copy_check_status(check, 2, 32'h0001_0001);
+  board.require(copy.next_retire == 3 && copy.records_spilled == 3 && copy.records_filled == 2,
+                "copy self-check: progress not followed");
+
+  // Planted: a forged fill record written anyway; its status must then say ABORTED at record 0
+  sealed[2].tag ^= 128'h4;
+  gcm_metadata(sealed[2].counter, sealed[2].epoch, sealed[2].tag, sealed[2].metadata);
+  check.sealed_read.place(sealed[2]);
+  begin
+    bit [31:0] dw[8] = '{32'h0001_0002, 0, COPY_TARGET_ADDRESS[31:0], COPY_TARGET_ADDRESS[63:32],
+                         copy_offset(f, 2), 0, 0, 0};
+    for (int i = 0; i < 8; i++)
+    for (int b = 0; b < 4; b++)
+    check.shadow[SIDE_E].write_byte(ring + 64'(32 * 3 + 4 * i + b), dw[i][8*b+:8]);
+  end
+  void'(copy.register_write(COPY_PRODUCER, 32'd4, '1));
+  tlp = copy_check_tlp(FMT_TYPE_MRD32, ring + 64'd96, 8, cfg_e.bdf, 8'h11);
+  tlp.pack();
+  void'(copy.claim_enclave_read(tlp));
+  board.require(copy.descs[3].records[0].predicted == CAUSE_ABORTED,
+                "copy self-check: forged fill record not predicted to fail");
+  tlp = copy_check_tlp(FMT_TYPE_MRD32, sealed[2].metadata_address, 8, cfg_h.bdf);
+  copy.prepare_host_read(tlp);
+  sr_emulate_host(check, 40);
+  bytes.delete();
+  for (int i = 0; i < 64; i++) bytes.push_back(sealed[2].plaintext[i]);
+  tlp = copy_check_tlp(FMT_TYPE_MWR32, COPY_TARGET_ADDRESS, 16, cfg_e.bdf);
+  copy_check_payload(tlp, bytes);
+  void'(copy.claim_enclave_write(tlp));
+  planted++;
+  copy_check_status(check, 3, {16'd0, 8'h0, 4'(CAUSE_ABORTED), 4'h1});
+  board.require(copy.episode && copy.episode_cause == CAUSE_ABORTED && copy.episode_index == 3,
+                "copy self-check: stop not followed");
+  copy.check_status({16'd3, 8'h0, 4'(CAUSE_ABORTED), 4'(COPY_STOPPED)}, 0);
+  copy.irq(COPY_VECTOR);
+  copy.final_check();
+  env.scoreboard.check(board.failed == planted, $sformatf(
+                       "copy self-check: %0d mismatches on the private scoreboard, %0d planted",
+                       board.failed, planted));
+  progress("copy engine model self-check done");
+endtask
+
 // Standard setup: windows, sealed segments and keys, then the engine
 task automatic copy_setup(int ring_log2 = 4);
+  copy_model_self_check();
   sr_setup();
   set_sizes(SIDE_E, SIZE_256, SIZE_512);
   copy_next = '0;
