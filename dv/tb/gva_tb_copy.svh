@@ -895,8 +895,9 @@ class gva_tb_copy;
     logic [255:0] keys[$];
     bit matched = 0;
     for (int i = 0; i < 16; i++) tag_seen[127-8*i-:8] = tlp.payload[4+i/4][8*(i%4)+:8];
-    expect_that(tlp.requester_id == model.cfg[SIDE_H].bdf && !tlp.ep && tlp.payload[3] == 0,
-                $sformatf("H TX metadata header %s of record %0d", tlp.describe(), record.index));
+    expect_that(tlp.requester_id == model.cfg[SIDE_H].bdf && !tlp.ep && tlp.payload[3] == 0 &&
+                (record.owner == null || (tlp.tc == 0 && tlp.attr == 0)), $sformatf(
+                "H TX metadata header %s of record %0d", tlp.describe(), record.index));
 
     // Keys the context may have sealed with: the active slot, the other slot, the state before a
     // zeroize

@@ -327,6 +327,38 @@ task automatic copy_model_self_check();
                 "copy self-check: stop not followed");
   copy.check_status({16'd3, 8'h0, 4'(CAUSE_ABORTED), 4'(COPY_STOPPED)}, 0);
   copy.irq(COPY_VECTOR);
+
+  // An enclave record of a shared context in four pieces, sealed with the counter after the engine's
+  begin
+    gva_tb_tlp pieces[4];
+    logic [7:0] record_plain[256];
+    logic [7:0] ciphertext[256];
+    logic [127:0] tag;
+    logic [7:0] metadata[32];
+    bit [63:0] lower = copy_offset(c, 20) & ((64'h1 << (LUT_LOG2 - 1)) - 1);
+    bit [63:0] host = check.sealed_read.record_address(lower >> 8);
+    for (int p = 0; p < 4; p++) begin
+      pieces[p] = copy_check_tlp(FMT_TYPE_MWR64, segment_address(sealed_segment(c), 64'(20 * 256 + 64 * p)),
+                                 16, cfg_e.bdf);
+      for (int i = 0; i < 16; i++) pieces[p].payload.push_back($urandom());
+      for (int i = 0; i < 64; i++) record_plain[64*p+i] = pieces[p].payload[i/4][8*(i%4)+:8];
+      copy.enclave_piece(pieces[p], c, lower >> 8, 64 * p, host);
+    end
+    gcm_seal_record(key, sr_send_salt(c), 64'd12, lower >> 8, 4'(c), 0, record_plain, ciphertext,
+                    tag);
+    bytes.delete();
+    for (int i = 0; i < 256; i++) bytes.push_back(ciphertext[i]);
+    tlp = copy_check_tlp(FMT_TYPE_MWR32, host, 64, cfg_h.bdf);
+    copy_check_payload(tlp, bytes);
+    board.require(copy.claim_host_write(tlp), "copy self-check: enclave ciphertext not claimed");
+    gcm_metadata(64'd12, 0, tag, metadata);
+    bytes.delete();
+    foreach (metadata[i]) bytes.push_back(metadata[i]);
+    tlp = copy_check_tlp(FMT_TYPE_MWR32, check.sealed_read.metadata_address(lower >> 8), 8,
+                         cfg_h.bdf);
+    copy_check_payload(tlp, bytes);
+    board.require(copy.claim_host_write(tlp), "copy self-check: enclave metadata not claimed");
+  end
   copy.final_check();
   env.scoreboard.check(board.failed == planted, $sformatf(
                        "copy self-check: %0d mismatches on the private scoreboard, %0d planted",
