@@ -65,6 +65,10 @@ module gva_cpl_buf_final_formal
       .cpb_txo_beat         (cpb_txo_beat),
       .cpb_txo_desc         (cpb_txo_desc),
       .txo_cpb_ready        (txo_cpb_ready),
+      .cpb_copy_valid       (),
+      .cpb_copy_beat        (),
+      .cpb_copy_desc        (),
+      .copy_cpb_ready       (1'b0),
       .cpb_rd_keystream_read(),
       .cpb_rd_keystream_addr(),
       .rd_cpb_keystream_data(rd_cpb_keystream_data)
@@ -120,6 +124,8 @@ module gva_cpl_buf_final_formal
     if (rst_n && npt_cpb_job_valid) begin
       assume (npt_cpb_origin.tag[7] == watch_now);
       assume (npt_cpb_origin.tag[6] == (watch_state_q != WATCH_IDLE));
+      // Host completions only
+      assume (!npt_cpb_origin.internal);
     end
   end
 

@@ -54,6 +54,9 @@ module gva_np_request_range_formal
       .rxp_npt_valid         (rxp_npt_valid),
       .rxp_npt_desc          (rxp_npt_desc),
       .npt_rxp_ready         (),
+      .copy_npt_valid        (1'b0),
+      .copy_npt_desc         ('0),
+      .npt_copy_ready        (),
       .npt_txo_valid         (),
       .npt_txo_desc          (),
       .txo_npt_ready         (txo_npt_ready),
@@ -65,6 +68,10 @@ module gva_np_request_range_formal
       .cpb_txo_beat          (),
       .cpb_txo_desc          (),
       .txo_cpb_ready         (txo_cpb_ready),
+      .cpb_copy_valid        (),
+      .cpb_copy_beat         (),
+      .cpb_copy_desc         (),
+      .copy_cpb_ready        (1'b0),
       .requester_status      (requester_status),
       .completer_status      (completer_status),
       .completer_pnum_next   (completer_pnum_next),
@@ -96,6 +103,7 @@ module gva_np_request_range_formal
   // Requests never cross 4 KiB, as the interface requires
   always_comb begin
     if (rst_n) begin
+      assume (!(rxp_npt_valid && rxp_npt_desc.internal));
       request_page_m :
       assume (!(rxp_npt_valid &&
                 ((11'(rxp_npt_desc.hdr.address[PAGE_W-1:2]) +

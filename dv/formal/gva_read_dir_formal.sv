@@ -86,48 +86,55 @@ module gva_read_dir_formal
       .SEALED_READS  (1'b1),
       .TIMEOUT_MIN_US(FormalTimeoutUs)
   ) u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .rxp_npt_valid        (rxp_npt_valid),
-      .rxp_npt_desc         (rxp_npt_desc),
-      .npt_rxp_ready        (npt_rxp_ready),
-      .npt_txo_valid        (npt_txo_valid),
-      .npt_txo_desc         (npt_txo_desc),
-      .txo_npt_ready        (txo_npt_ready),
-      .rxp_cpl_valid        (rxp_cpl_valid),
-      .rxp_cpl_beat         (rxp_cpl_beat),
-      .rxp_cpl_desc         (rxp_cpl_desc),
-      .cpl_rxp_ready        (cpl_rxp_ready),
-      .cpb_txo_valid        (cpb_txo_valid),
-      .cpb_txo_beat         (cpb_txo_beat),
-      .cpb_txo_desc         (cpb_txo_desc),
-      .txo_cpb_ready        (txo_cpb_ready),
-      .requester_status     (requester_status),
-      .completer_status     (completer_status),
-      .completer_pnum_next  (completer_pnum_next),
-      .svc_npt_tick_us      (svc_npt_tick_us),
-      .svc_npt_timeout_us   (FormalTimeoutUs),
-      .npt_requester_events (npt_requester_events),
-      .npt_completer_events (npt_completer_events),
-      .npt_completer_error  (npt_completer_error),
-      .metadata_base        (metadata_base),
-      .metadata_size_log2   (metadata_size_log2),
-      .npt_rd_record_valid  (npt_rd_record_valid),
-      .npt_rd_record        (npt_rd_record),
-      .rd_npt_record_ready  (rd_npt_record_ready),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rxp_npt_valid         (rxp_npt_valid),
+      .rxp_npt_desc          (rxp_npt_desc),
+      .npt_rxp_ready         (npt_rxp_ready),
+      .copy_npt_valid        (1'b0),
+      .copy_npt_desc         ('0),
+      .npt_copy_ready        (),
+      .npt_txo_valid         (npt_txo_valid),
+      .npt_txo_desc          (npt_txo_desc),
+      .txo_npt_ready         (txo_npt_ready),
+      .rxp_cpl_valid         (rxp_cpl_valid),
+      .rxp_cpl_beat          (rxp_cpl_beat),
+      .rxp_cpl_desc          (rxp_cpl_desc),
+      .cpl_rxp_ready         (cpl_rxp_ready),
+      .cpb_txo_valid         (cpb_txo_valid),
+      .cpb_txo_beat          (cpb_txo_beat),
+      .cpb_txo_desc          (cpb_txo_desc),
+      .txo_cpb_ready         (txo_cpb_ready),
+      .cpb_copy_valid        (),
+      .cpb_copy_beat         (),
+      .cpb_copy_desc         (),
+      .copy_cpb_ready        (1'b0),
+      .requester_status      (requester_status),
+      .completer_status      (completer_status),
+      .completer_pnum_next   (completer_pnum_next),
+      .svc_npt_tick_us       (svc_npt_tick_us),
+      .svc_npt_timeout_us    (FormalTimeoutUs),
+      .npt_requester_events  (npt_requester_events),
+      .npt_completer_events  (npt_completer_events),
+      .npt_completer_error   (npt_completer_error),
+      .metadata_base         (metadata_base),
+      .metadata_size_log2    (metadata_size_log2),
+      .npt_rd_record_valid   (npt_rd_record_valid),
+      .npt_rd_record         (npt_rd_record),
+      .rd_npt_record_ready   (rd_npt_record_ready),
       .sea_npt_verify_waiting(sea_npt_verify_waiting),
-      .npt_rd_line_valid    (npt_rd_line_valid),
-      .npt_rd_line          (npt_rd_line),
-      .rd_npt_line_ready    (rd_npt_line_ready),
-      .rd_npt_result_valid  (rd_npt_result_valid),
-      .rd_npt_result        (rd_npt_result),
-      .npt_rd_result_ready  (npt_rd_result_ready),
-      .npt_rd_release_valid (npt_rd_release_valid),
-      .npt_rd_release_tag   (npt_rd_release_tag),
-      .rd_npt_busy          (rd_npt_busy),
-      .cpb_rd_keystream_read(cpb_rd_keystream_read),
-      .cpb_rd_keystream_addr(cpb_rd_keystream_addr),
-      .rd_cpb_keystream_data(rd_cpb_keystream_data)
+      .npt_rd_line_valid     (npt_rd_line_valid),
+      .npt_rd_line           (npt_rd_line),
+      .rd_npt_line_ready     (rd_npt_line_ready),
+      .rd_npt_result_valid   (rd_npt_result_valid),
+      .rd_npt_result         (rd_npt_result),
+      .npt_rd_result_ready   (npt_rd_result_ready),
+      .npt_rd_release_valid  (npt_rd_release_valid),
+      .npt_rd_release_tag    (npt_rd_release_tag),
+      .rd_npt_busy           (rd_npt_busy),
+      .cpb_rd_keystream_read (cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr (cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data (rd_cpb_keystream_data)
   );
 
   // Watched request
@@ -183,6 +190,7 @@ module gva_read_dir_formal
       // Small plain reads, which still split at 256-byte and 64-byte lines
       if (rxp_npt_valid) begin
         assume (rxp_npt_desc.hdr.kind == KIND_MRD);
+        assume (!rxp_npt_desc.internal);
         assume (request_length != '0 && request_length <= (LENGTH_W + 1)'(ReadMaxDw));
         assume ((LENGTH_W + 2)'(rxp_npt_desc.hdr.address[11:2]) + (LENGTH_W + 2)'(request_length) <=
             (LENGTH_W + 2)'(1024));
@@ -384,10 +392,10 @@ module gva_read_dir_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_open_q <= '0;
+      record_open_q  <= '0;
       record_lines_q <= '0;
-      result_held_q <= 1'b0;
-      result_q      <= '0;
+      result_held_q  <= 1'b0;
+      result_q       <= '0;
       for (int tag = 0; tag < FormalTags; tag++) begin
         busy_cycles_q[tag] <= '0;
       end
@@ -396,11 +404,11 @@ module gva_read_dir_formal
       result_q      <= rd_npt_result;
       for (int tag = 0; tag < FormalTags; tag++) begin
         if (npt_rd_record_valid && rd_npt_record_ready && (npt_rd_record.tag == tag_index_t'(tag))) begin
-          record_open_q[tag] <= 1'b1;
+          record_open_q[tag]  <= 1'b1;
           record_lines_q[tag] <= 1'b0;
         end else if ((result_fire && (rd_npt_result.tag == tag_index_t'(tag))) ||
                      (npt_rd_release_valid && (npt_rd_release_tag == tag_index_t'(tag)))) begin
-          record_open_q[tag] <= 1'b0;
+          record_open_q[tag]  <= 1'b0;
           record_lines_q[tag] <= 1'b0;
         end else if (line_last && (npt_rd_line.tag == tag_index_t'(tag))) begin
           record_lines_q[tag] <= 1'b1;

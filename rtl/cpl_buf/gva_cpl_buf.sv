@@ -31,6 +31,11 @@ module gva_cpl_buf
     output gva_beat_t                               cpb_txo_beat,
     output gva_cpl_desc_t                           cpb_txo_desc,
     input  logic                                    txo_cpb_ready,
+    // Completions of engine reads to the copy engine
+    output logic                                    cpb_copy_valid,
+    output gva_beat_t                               cpb_copy_beat,
+    output gva_cpl_desc_t                           cpb_copy_desc,
+    input  logic                                    copy_cpb_ready,
     // Keystream of sealed slots, read with the line
     output logic                                    cpb_rd_keystream_read,
     output logic             [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr,
@@ -93,6 +98,7 @@ module gva_cpl_buf
   // kept apart from the header, so a prepared line can wait behind its header.
   logic                                out_valid_q;
   logic                                out_header_q;
+  logic                                out_internal_q;
   logic                                line_first_q;
   logic                                line_last_q;
   logic                                line_bank_q;
@@ -147,7 +153,7 @@ module gva_cpl_buf
   // Issue: one header token, then one line per cycle, whenever the output is free in the next cycle
   // The bank read register is the output register of a data beat. It holds while the output
   // stalls, because no line is read then and a write leaves it unchanged.
-  assign out_take = cpb_txo_valid && txo_cpb_ready;
+  assign out_take = (cpb_txo_valid && txo_cpb_ready) || (cpb_copy_valid && copy_cpb_ready);
   assign out_free = !out_valid_q || out_take;
   assign last_byte = job_q.stop - 1'b1;
   assign last_line = last_byte[SLOT_OFFSET_W-1:4];
@@ -263,6 +269,7 @@ module gva_cpl_buf
   always_comb begin
     header_desc                  = '0;
     header_desc.hdr.status       = job_q.status;
+    header_desc.hdr.bcm          = job_q.bcm && job_q.status_only && origin_q.internal;
     header_desc.hdr.byte_count   = remaining[BYTE_COUNT_W-1:0];
     header_desc.hdr.requester_id = origin_q.requester_id;
     header_desc.hdr.tag          = origin_q.tag;
@@ -280,14 +287,16 @@ module gva_cpl_buf
   // Output stage: header or the line read in the cycle before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      out_header_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+      out_header_q   <= 1'b0;
+      out_internal_q <= 1'b0;
     end else if (drop && out_held_q) begin
       out_valid_q  <= 1'b0;
       out_header_q <= 1'b0;
     end else if (out_free) begin
-      out_valid_q  <= issue_header || issue_line || prep_show;
-      out_header_q <= issue_header;
+      out_valid_q    <= issue_header || issue_line || prep_show;
+      out_header_q   <= issue_header;
+      out_internal_q <= origin_q.internal;
     end
   end
 
@@ -318,9 +327,13 @@ module gva_cpl_buf
     end
   end
 
-  // Completion to the requester, completer ID filled in downstream; a held header waits
-  assign cpb_txo_valid = out_valid_q && !out_held_q;
-  assign cpb_txo_desc  = out_desc_q;
+  // Completion to the requester, completer ID filled in downstream; a held header waits. An
+  // engine read's completion goes to the copy engine instead.
+  assign cpb_txo_valid  = out_valid_q && !out_held_q && !out_internal_q;
+  assign cpb_txo_desc   = out_desc_q;
+  assign cpb_copy_valid = out_valid_q && !out_held_q && out_internal_q;
+  assign cpb_copy_desc  = out_desc_q;
+  assign cpb_copy_beat  = cpb_txo_beat;
 
   always_comb begin
     header_data        = '0;
@@ -331,6 +344,7 @@ module gva_cpl_buf
     header_data[13:12] = cpb_txo_desc.hdr.attr[1:0];
     header_data[9:0]   = cpb_txo_desc.hdr.length_dw;
     header_data[47:45] = cpb_txo_desc.hdr.status;
+    header_data[44]    = cpb_txo_desc.hdr.bcm;
     header_data[43:32] = cpb_txo_desc.hdr.byte_count;
     header_data[95:80] = cpb_txo_desc.hdr.requester_id;
     header_data[79:72] = cpb_txo_desc.hdr.tag;

@@ -20,6 +20,10 @@ module gva_read_dir
     input  logic                                    rxp_npt_valid,
     input  gva_desc_t                               rxp_npt_desc,
     output logic                                    npt_rxp_ready,
+    // Requests of the copy engine
+    input  logic                                    copy_npt_valid,
+    input  gva_desc_t                               copy_npt_desc,
+    output logic                                    npt_copy_ready,
     // Forwarded requests to the completer side
     output logic                                    npt_txo_valid,
     output gva_desc_t                               npt_txo_desc,
@@ -34,6 +38,11 @@ module gva_read_dir
     output gva_beat_t                               cpb_txo_beat,
     output gva_cpl_desc_t                           cpb_txo_desc,
     input  logic                                    txo_cpb_ready,
+    // Completions of engine reads to the copy engine
+    output logic                                    cpb_copy_valid,
+    output gva_beat_t                               cpb_copy_beat,
+    output gva_cpl_desc_t                           cpb_copy_desc,
+    input  logic                                    copy_cpb_ready,
     // Link state and settings
     input  gva_link_status_t                        requester_status,
     input  gva_link_status_t                        completer_status,
@@ -88,6 +97,10 @@ module gva_read_dir
       .rxp_npt_valid         (rxp_npt_valid),
       .rxp_npt_desc          (rxp_npt_desc),
       .npt_rxp_ready         (npt_rxp_ready),
+      .copy_npt_valid        (copy_npt_valid),
+      .copy_npt_desc         (copy_npt_desc),
+      .npt_copy_ready        (npt_copy_ready),
+      .copy_cpb_ready        (copy_cpb_ready),
       .npt_txo_valid         (npt_txo_valid),
       .npt_txo_desc          (npt_txo_desc),
       .txo_npt_ready         (txo_npt_ready),
@@ -152,6 +165,10 @@ module gva_read_dir
       .cpb_txo_beat         (cpb_txo_beat),
       .cpb_txo_desc         (cpb_txo_desc),
       .txo_cpb_ready        (txo_cpb_ready),
+      .cpb_copy_valid       (cpb_copy_valid),
+      .cpb_copy_beat        (cpb_copy_beat),
+      .cpb_copy_desc        (cpb_copy_desc),
+      .copy_cpb_ready       (copy_cpb_ready),
       .cpb_rd_keystream_read(cpb_rd_keystream_read),
       .cpb_rd_keystream_addr(cpb_rd_keystream_addr),
       .rd_cpb_keystream_data(rd_cpb_keystream_data)

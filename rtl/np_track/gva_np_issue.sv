@@ -24,6 +24,10 @@ module gva_np_issue
     /* verilator lint_on UNUSEDSIGNAL */
     input  tag_t                                 take_request,
     output logic                                 walk_room,
+    // Used by the walker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                 walk_reserve,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic             [       PAGE_W-1:0] take_byte_start,
     output logic             [         PAGE_W:0] take_byte_end,
     // Plain read being split
@@ -41,6 +45,7 @@ module gva_np_issue
     input  logic                                 sea_npt_verify_waiting,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 requester_down,
+    input  logic             [     NUM_TAGS-1:0] request_internal,
     input  logic                                 completer_down,
     // Original-request table
     // Read by the walker only
@@ -223,7 +228,7 @@ module gva_np_issue
   assign chain_prev_tag = walk_sub ? walk_prev_tag : split_prev_tag;
   assign chain_head_pending = walk_sub ? walk_head_pending : split_head_pending;
   assign chain_prev_sent = walk_sub ? walk_prev_sent : split_prev_sent;
-  assign issue_detached = requester_down || completer_down ||
+  assign issue_detached = (requester_down && !request_internal[issue_request]) || completer_down ||
       (end_valid && (end_request == issue_request));
   assign issue_fields = '{
           request: tag_index_t'(issue_request),
@@ -273,6 +278,7 @@ module gva_np_issue
         .rst_n              (rst_n),
         .take_room          (walk_room),
         .take               (take_walk),
+        .take_reserve       (walk_reserve),
         .take_desc          (rxp_npt_desc),
         .take_request       (take_request),
         .take_byte_start    (take_byte_start),

@@ -30,6 +30,7 @@ module gva_np_request
     input  logic                            end_valid,
     input  tag_t                            end_index,
     input  cpl_status_e                     end_status,
+    input  logic                            end_bridge,
     // Completion chosen for output, and committed (at once, or by the pass of a prepared one)
     input  logic                            select_data,
     input  logic                            commit,
@@ -48,7 +49,9 @@ module gva_np_request
     output logic             [NUM_TAGS-1:0] request_active_q,
     output logic             [NUM_TAGS-1:0] request_ended_q,
     output logic             [NUM_TAGS-1:0] request_end_pending_q,
+    output logic             [NUM_TAGS-1:0] request_internal_q,
     output cpl_status_e                     end_job_status,
+    output logic                            end_job_bcm,
     output logic             [  PAGE_W-1:0] end_job_start,
     output pnum_t                           data_job_stamp,
     output gva_read_origin_t                origin
@@ -58,6 +61,8 @@ module gva_np_request
 
   // A read ends with UR or CA, so one bit keeps its end status
   logic [NUM_TAGS-1:0] end_ur_q;
+  // A Completer Abort made by the bridge (timeout or link down) is marked for the copy engine
+  logic [NUM_TAGS-1:0] end_bcm_q;
   typedef struct packed {
     gva_read_origin_t  origin;
     logic [PAGE_W-1:0] byte_start;
@@ -76,6 +81,7 @@ module gva_np_request
 
   // Fields of the chosen entry
   assign end_job_status = end_ur_q[select_end_index] ? CPL_UR : CPL_CA;
+  assign end_job_bcm = end_bcm_q[select_end_index];
 
   // Reads whose last piece is chosen in this cycle
   // Their final completion is already decided, so a link down or an end in the same cycle must
@@ -98,12 +104,15 @@ module gva_np_request
       sent_any_q            <= '0;
       from_origin_q         <= 1'b0;
       end_ur_q              <= '0;
+      end_bcm_q             <= '0;
+      request_internal_q    <= '0;
     end else begin
       // End with a status completion
       if (end_open) begin
         request_ended_q[end_index]       <= 1'b1;
         request_end_pending_q[end_index] <= 1'b1;
         end_ur_q[end_index]              <= (end_status == CPL_UR);
+        end_bcm_q[end_index]             <= end_bridge;
       end
 
       // Data sent
@@ -128,14 +137,20 @@ module gva_np_request
             request_ended_q[r]       <= 1'b1;
             request_end_pending_q[r] <= 1'b1;
             end_ur_q[r]              <= 1'b0;
+            end_bcm_q[r]             <= 1'b1;
           end
         end
       end
 
-      // Requester link down ends every read without a completion
+      // Requester link down ends every read without a completion, except the copy engine's,
+      // which has no link of its own
       if (requester_down) begin
-        request_active_q      <= '0;
-        request_end_pending_q <= '0;
+        for (int r = 0; r < NUM_TAGS; r++) begin
+          if (!request_internal_q[r]) begin
+            request_active_q[r]      <= 1'b0;
+            request_end_pending_q[r] <= 1'b0;
+          end
+        end
       end
 
       // New read
@@ -144,6 +159,7 @@ module gva_np_request
         request_ended_q[take_index]       <= 1'b0;
         request_end_pending_q[take_index] <= 1'b0;
         sent_any_q[take_index]            <= 1'b0;
+        request_internal_q[take_index]    <= take_desc.internal;
       end
     end
   end
@@ -185,7 +201,8 @@ module gva_np_request
               tag: take_desc.hdr.tag,
               tc: take_desc.hdr.tc,
               attr: take_desc.hdr.attr,
-              byte_end: take_byte_end
+              byte_end: take_byte_end,
+              internal: take_desc.internal
           },
           byte_start: take_byte_start
       };

@@ -17,6 +17,7 @@ module gva_np_seal_walk
     // Sealed request taken off the queue head
     output logic                                      take_room,
     input  logic                                      take,
+    input  logic                                      take_reserve,
     // Only the header fields copied into sub-requests and the record fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  gva_desc_t                                 take_desc,
@@ -132,6 +133,8 @@ module gva_np_seal_walk
 
   // Requests in flight
   logic        [          DEPTH-1:0] valid_q;
+  logic        [          DEPTH-1:0] internal_q;
+  logic        [          ENTRY_W:0] internal_held;
   tag_t                              request_q         [DEPTH];
   logic        [          DEPTH-1:0] half_mode_q;
   logic        [          DEPTH-1:0] read_128_q;
@@ -237,7 +240,16 @@ module gva_np_seal_walk
     end
   end
 
-  assign take_room = (entry_free != '0);
+  // Keep one entry for a waiting enclave read: copy engine reads then hold at most all but one
+  always_comb begin
+    internal_held = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      internal_held = internal_held + (ENTRY_W + 1)'(!entry_free[e] && internal_q[e]);
+    end
+  end
+
+  assign take_room = (entry_free != '0) &&
+      (!take_desc.internal || !take_reserve || (32'(internal_held) < DEPTH - 1));
 
   // A request that has ended gives up its entry, its metadata slots and its step at once; one
   // whose reads are all issued gives up its entry in the next cycle
@@ -563,6 +575,7 @@ module gva_np_seal_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q          <= '0;
+      internal_q       <= '0;
       first_q          <= '0;
       head_pending_q   <= '0;
       half_tag_valid_q <= '0;
@@ -616,6 +629,7 @@ module gva_np_seal_walk
       // New request, younger than every other
       if (take) begin
         valid_q[free_entry]          <= 1'b1;
+        internal_q[free_entry]       <= take_desc.internal;
         meta_next_q[free_entry]      <= '0;
         data_next_q[free_entry]      <= '0;
         half_next_q[free_entry]      <= '0;

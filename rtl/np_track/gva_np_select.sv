@@ -19,7 +19,9 @@ module gva_np_select
     input  logic          [NUM_TAGS-1:0] request_open,
     input  logic          [NUM_TAGS-1:0] request_end_pending_q,
     input  logic                         requester_down,
+    input  logic          [NUM_TAGS-1:0] request_internal,
     input  cpl_status_e                  end_job_status,
+    input  logic                         end_job_bcm,
     input  logic          [  PAGE_W-1:0] end_job_start,
     input  pnum_t                        data_job_stamp,
     input  pnum_t                        completer_pnum_next,
@@ -152,7 +154,8 @@ module gva_np_select
 
   // The prepared piece is committed by the pass of its record, and dropped when its read ends
   // first
-  assign prep_open = request_open[prep_request_q] && !requester_down;
+  assign prep_open = request_open[prep_request_q] &&
+      !(requester_down && !request_internal[prep_request_q]);
   assign prep_commit = prep_pending_q && prep_open &&
       (prep_passed || (result_take && result_pass && result_live &&
       (result_tag == tag_index_t'(prep_tag_q))));
@@ -178,6 +181,7 @@ module gva_np_select
     if (select_end) begin
       job_next.status_only = 1'b1;
       job_next.status      = end_job_status;
+      job_next.bcm         = end_job_bcm;
       job_next.stamp       = completer_pnum_next;
     end else begin
       job_next.status = CPL_SC;

@@ -25,11 +25,13 @@ module gva_np_tags
     // Free and waiting tags
     output logic           [NUM_TAGS-1:0] tag_free_vector,
     output logic           [NUM_TAGS-1:0] tag_wait_vector,
+    output logic           [NUM_TAGS-1:0] tag_internal_vector,
     // New sub-request, or the second half of a sealed record on its own tag
     input  logic                          issue,
     input  logic                          reissue,
     input  gva_tag_issue_t                issue_fields,
     input  logic                          issue_chained,
+    input  logic                          issue_internal,
     // Sealed fields, left unused without sealed reads
     /* verilator lint_off UNUSEDSIGNAL */
     input  read_kind_e                    issue_kind,
@@ -90,6 +92,7 @@ module gva_np_tags
     // Piece selection, and a sealed piece prepared before its verdict
     input  logic                          select_allow,
     input  logic                          prep_allow,
+    input  logic                          copy_ready,
     input  logic                          prep_commit,
     input  tag_t                          prep_tag,
     output logic           [NUM_TAGS-1:0] data_eligible,
@@ -130,6 +133,8 @@ module gva_np_tags
   logic                      tag_head_q            [NUM_TAGS];
   logic                      tag_half_sent_q       [NUM_TAGS];
   logic                      tag_linked_q          [NUM_TAGS];
+  logic                      tag_internal_q        [NUM_TAGS];
+  logic       [NUM_TAGS-1:0] link_down_detach;
 
   // Output chain: next tag of each tag, in a register file read when its last piece leaves
   logic                      link_write;
@@ -306,15 +311,20 @@ module gva_np_tags
   assign sweep_blocked = sweep_end && end_other;
   assign sweep_fire = sweep_end && !sweep_blocked;
 
-  // Pieces ready for output, and sealed first pieces whose data is in but whose verdict is not
+  // Pieces ready for output, and sealed first pieces whose data is in but whose verdict is not.
+  // A plain engine read leaves as one completion of its whole length, so it is never split, and
+  // an engine piece is offered only while the copy engine can take a header.
   always_comb begin
     for (int i = 0; i < NUM_TAGS; i++) begin
       logic split_here;
-      split_here = max_payload_128 && tag_straddle_q[i];
+      split_here = max_payload_128 && tag_straddle_q[i] && !(tag_internal_q[i] && !SEALED_READS);
       piece_done[i] = (tag_state_q[i] == TAG_WAIT) && tag_head_q[i] && !tag_detached_q[i] &&
-          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]);
+          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]) &&
+          (!tag_internal_q[i] || copy_ready);
       data_eligible[i] = piece_done[i] && sealed_ready[i];
       prep_eligible[i] = piece_done[i] && sealed_held[i] && !tag_half_sent_q[i];
+      tag_internal_vector[i] = tag_internal_q[i];
+      link_down_detach[i] = (requester_down && !tag_internal_q[i]) || completer_down;
     end
   end
 
@@ -337,7 +347,8 @@ module gva_np_tags
 
   assign select_request = tag_request_q[select_tag];
   assign select_half_sent = tag_half_sent_q[select_tag];
-  assign select_split = max_payload_128 && tag_straddle_q[select_tag] && !select_half_sent;
+  assign select_split = max_payload_128 && tag_straddle_q[select_tag] && !select_half_sent &&
+      !(tag_internal_q[select_tag] && !SEALED_READS);
   assign select_final = !select_split;
   assign select_request_done = commit && select_final && tag_last_q[select_tag];
   assign commit_final = commit && select_final;
@@ -423,22 +434,26 @@ module gva_np_tags
     tag_t request_q;
     logic last_q;
     logic straddle_q;
+    logic internal_q;
 
     always_ff @(posedge issue_clk or negedge rst_n) begin
       if (!rst_n) begin
         request_q  <= '0;
         last_q     <= 1'b0;
         straddle_q <= 1'b0;
+        internal_q <= 1'b0;
       end else begin
         request_q  <= issue_fields.request[INDEX_W-1:0];
         last_q     <= issue_fields.last;
         straddle_q <= issue_fields.straddle;
+        internal_q <= issue_internal;
       end
     end
 
     assign tag_request_q[t]  = request_q;
     assign tag_last_q[t]     = last_q;
     assign tag_straddle_q[t] = straddle_q;
+    assign tag_internal_q[t] = internal_q;
   end
 
   // Tag table updates
@@ -460,8 +475,7 @@ module gva_np_tags
       for (int t = 0; t < NUM_TAGS; t++) begin
         // Detach from an ended request
         if ((tag_state_q[t] == TAG_WAIT) &&
-            (requester_down || completer_down ||
-             (end_valid && (tag_request_q[t] == end_request)))) begin
+            (link_down_detach[t] || (end_valid && (tag_request_q[t] == end_request)))) begin
           tag_detached_q[t] <= 1'b1;
         end
 
@@ -583,7 +597,7 @@ module gva_np_tags
       for (int i = 0; i < NUM_TAGS; i++) begin
         logic detach_now;
         logic issue_detached;
-        detach_now = requester_down || completer_down ||
+        detach_now = link_down_detach[i] ||
             (end_valid && (tag_request_q[i] == end_request)) ||
             (cpl_accept_error && (cpl_tag == tag_t'(i)));
         issue_detached = issue && (issue_tag == tag_t'(i)) && (issue_kind == READ_DATA) &&
@@ -596,8 +610,7 @@ module gva_np_tags
 
     // The last line of a metadata tag is written
     assign meta_arrive = meta_q[write_slot] && write_final;
-    assign meta_done = write_commit && meta_arrive && write_current &&
-        !tag_detached_q[write_slot];
+    assign meta_done = write_commit && meta_arrive && write_current && !tag_detached_q[write_slot];
 
     // Set the kind at issue and the pass when the verifier reports it
     always_ff @(posedge clk or negedge rst_n) begin

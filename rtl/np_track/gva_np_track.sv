@@ -21,6 +21,12 @@ module gva_np_track
     input  logic                                 rxp_npt_valid,
     input  gva_desc_t                            rxp_npt_desc,
     output logic                                 npt_rxp_ready,
+    // Requests of the copy engine
+    input  logic                                 copy_npt_valid,
+    input  gva_desc_t                            copy_npt_desc,
+    output logic                                 npt_copy_ready,
+    // The copy engine can take a completion header
+    input  logic                                 copy_cpb_ready,
     // Sub-requests to the completer side
     output logic                                 npt_txo_valid,
     output gva_desc_t                            npt_txo_desc,
@@ -80,19 +86,40 @@ module gva_np_track
 );
 
   // Original-request table state
-  logic           [     NUM_TAGS-1:0] request_active_q;
-  logic           [     NUM_TAGS-1:0] request_ended_q;
-  logic           [     NUM_TAGS-1:0] request_open;
-  logic           [     NUM_TAGS-1:0] request_end_pending_q;
-  cpl_status_e                        end_job_status;
-  logic           [       PAGE_W-1:0] end_job_start;
-  pnum_t                              data_job_stamp;
+  logic        [NUM_TAGS-1:0] request_active_q;
+  logic        [NUM_TAGS-1:0] request_ended_q;
+  logic        [NUM_TAGS-1:0] request_open;
+  logic        [NUM_TAGS-1:0] request_end_pending_q;
+  cpl_status_e                end_job_status;
+  logic        [  PAGE_W-1:0] end_job_start;
+  pnum_t                      data_job_stamp;
 
-  logic                               ready_q;
-  logic                               requester_up_q;
-  logic                               completer_up_q;
-  logic                               requester_down;
-  logic                               completer_down;
+  logic                       ready_q;
+  logic                       requester_up_q;
+  logic                       completer_up_q;
+  logic                       requester_down;
+  logic                       completer_down;
+
+  // Host and engine requests at the intake
+  localparam int unsigned ENGINE_TAG_CAP = NUM_TAGS - NUM_TAGS / 4;
+  localparam int unsigned TAG_COUNT_W = $clog2(NUM_TAGS + 1);
+  logic                               head_valid;
+  gva_desc_t                          head_desc;
+  logic                               head_engine;
+  logic                               split_engine_q;
+  logic                               turn_engine_q;
+  logic                               engine_fits;
+  logic                               engine_two;
+  logic                               engine_pick;
+  logic                               free_two;
+  logic           [  TAG_COUNT_W-1:0] engine_tags;
+  logic           [     NUM_TAGS-1:0] request_internal_q;
+  logic           [     NUM_TAGS-1:0] tag_internal_vector;
+  logic                               issue_internal;
+  logic                               head_up;
+  logic                               walk_reserve;
+  logic                               enclave_wait_q;
+  logic                               end_job_bcm;
 
   // Request intake
   logic                               take;
@@ -258,15 +285,67 @@ module gva_np_track
   assign free_request = first_set(request_free_vector);
   assign free_request_any = (request_free_vector != '0);
 
+  // Count the tags held by engine reads
+  always_comb begin
+    engine_tags = '0;
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      engine_tags = engine_tags + TAG_COUNT_W'(tag_wait_vector[i] && tag_internal_vector[i]);
+    end
+  end
+
+  // Admit an engine read only when every sub-request it needs has a free tag, so it never waits
+  // in the splitter for a tag that a waiting host read should get. While a host read waits, the
+  // engine stops at the cap.
+  assign engine_two = (completer_status.max_read_request == SIZE_128) &&
+      ((6'(copy_npt_desc.hdr.address[6:2]) + 6'(copy_npt_desc.hdr.length_dw)) > 6'd32);
+  assign free_two = ((tag_free_vector & (tag_free_vector - 1'b1)) != '0);
+  assign engine_fits = (engine_two ? free_two : (tag_free_vector != '0)) &&
+      (!rxp_npt_valid || ((32'(engine_tags) + (engine_two ? 2 : 1)) <= ENGINE_TAG_CAP));
+
+  // Alternate between host and engine when both wait
+  assign engine_pick = copy_npt_valid && engine_fits && (!rxp_npt_valid || turn_engine_q);
+  assign head_engine = split_valid ? split_engine_q : engine_pick;
+  assign head_valid = head_engine ? copy_npt_valid : rxp_npt_valid;
+  assign head_desc = head_engine ? copy_npt_desc : rxp_npt_desc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_engine_q <= 1'b0;
+      turn_engine_q  <= 1'b0;
+      enclave_wait_q <= 1'b0;
+    end else begin
+      if (take_keep && !take_sealed) begin
+        split_engine_q <= head_engine;
+      end
+      if (take || take_keep) begin
+        turn_engine_q <= !head_engine;
+      end
+      if (take_walk && !head_desc.internal) begin
+        enclave_wait_q <= 1'b0;
+      end else if (head_valid && take_sealed && !head_desc.internal && !split_valid) begin
+        enclave_wait_q <= 1'b1;
+      end
+    end
+  end
+
+  // Keep a walker entry for an enclave sealed read that has waited at the head
+  assign walk_reserve = enclave_wait_q;
+
   // Take the request at the queue head. A plain read leaves the queue with its last
-  // sub-request; a sealed read leaves at once for a free walker entry.
-  assign take_sealed = SEALED_READS && rxp_npt_desc.sealed &&
-      (rxp_npt_desc.verdict == VERDICT_SEALED);
-  assign take = ready_q && rxp_npt_valid && !split_valid && !requester_status.link_up;
-  assign take_keep = ready_q && rxp_npt_valid && !split_valid && requester_status.link_up &&
-      free_request_any && (!take_sealed || walk_room);
+  // sub-request; a sealed read leaves at once for a free walker entry. Engine reads have no
+  // requester link, so they are never dropped for it.
+  assign head_up = requester_status.link_up || head_desc.internal;
+  assign take_sealed = SEALED_READS && head_desc.sealed && (head_desc.verdict == VERDICT_SEALED);
+  assign take = ready_q && head_valid && !split_valid && !head_up;
+  assign take_keep = ready_q && head_valid && !split_valid && head_up && free_request_any &&
+      (!take_sealed || walk_room);
   assign take_walk = take_keep && take_sealed;
-  assign npt_rxp_ready = take || take_walk || (split_issue && sub_last) || split_abandon;
+  assign npt_rxp_ready = !head_engine &&
+      (take || take_walk || (split_issue && sub_last) || split_abandon);
+  assign npt_copy_ready = head_engine && ((split_issue && sub_last) || split_abandon);
+
+  // Owner kind of the tag being issued
+  assign issue_internal = request_internal_q[issue_fields.request[INDEX_W-1:0]];
 
   // Sub-request issue: splitter, sealed walker and output register
   gva_np_issue #(
@@ -276,11 +355,12 @@ module gva_np_track
   ) u_issue (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .rxp_npt_desc          (rxp_npt_desc),
+      .rxp_npt_desc          (head_desc),
       .take_plain            (take_keep && !take_sealed),
       .take_walk             (take_walk),
       .take_request          (free_request),
       .walk_room             (walk_room),
+      .walk_reserve          (walk_reserve),
       .take_byte_start       (take_byte_start),
       .take_byte_end         (take_byte_end),
       .split_valid           (split_valid),
@@ -294,6 +374,7 @@ module gva_np_track
       .metadata_size_log2    (metadata_size_log2),
       .sea_npt_verify_waiting(sea_npt_verify_waiting),
       .requester_down        (requester_down),
+      .request_internal      (request_internal_q),
       .completer_down        (completer_down),
       .request_active_q      (request_active_q),
       .request_ended_q       (request_ended_q),
@@ -349,7 +430,7 @@ module gva_np_track
       .rst_n                (rst_n),
       .take                 (take_keep),
       .take_index           (free_request),
-      .take_desc            (rxp_npt_desc),
+      .take_desc            (head_desc),
       .take_byte_start      (take_byte_start),
       .take_byte_end        (take_byte_end),
       .data_valid           ((cpl_accept_data || cpl_accept_error) && cpl_owned),
@@ -358,6 +439,7 @@ module gva_np_track
       .end_valid            (end_valid),
       .end_index            (end_request),
       .end_status           (end_status),
+      .end_bridge           (!end_from_cpl && !end_from_result),
       .select_data          (select_data || prep_pick),
       .commit               (commit),
       .select_data_index    (select_request),
@@ -372,7 +454,9 @@ module gva_np_track
       .request_active_q     (request_active_q),
       .request_ended_q      (request_ended_q),
       .request_end_pending_q(request_end_pending_q),
+      .request_internal_q   (request_internal_q),
       .end_job_status       (end_job_status),
+      .end_job_bcm          (end_job_bcm),
       .end_job_start        (end_job_start),
       .data_job_stamp       (data_job_stamp),
       .origin               (npt_cpb_origin)
@@ -393,10 +477,12 @@ module gva_np_track
       .completer_down     (completer_down),
       .tag_free_vector    (tag_free_vector),
       .tag_wait_vector    (tag_wait_vector),
+      .tag_internal_vector(tag_internal_vector),
       .issue              (issue),
       .reissue            (reissue),
       .issue_fields       (issue_fields),
       .issue_chained      (issue_chained),
+      .issue_internal     (issue_internal),
       .issue_kind         (issue_kind),
       .issue_halves       (issue_halves),
       .issue_tag          (issue_tag),
@@ -446,6 +532,7 @@ module gva_np_track
       .write_final        (write_final),
       .select_allow       (select_open && !select_end),
       .prep_allow         (SEALED_READS && select_open && (end_eligible == '0)),
+      .copy_ready         (copy_cpb_ready),
       .prep_commit        (prep_commit),
       .prep_tag           (prep_tag_q),
       .data_eligible      (data_eligible),
@@ -525,7 +612,8 @@ module gva_np_track
 
   // Verifier results, request ends and completion selection
   assign cpl_seal_poison = cpl_accept_data && cpl_sealed && (cpl_poison != 2'b00);
-  assign end_eligible = request_end_pending_q;
+  // Status ends of engine reads wait until the copy engine can take a header
+  assign end_eligible = request_end_pending_q & ~(request_internal_q &{NUM_TAGS{!copy_cpb_ready}});
 
   gva_np_select #(
       .NUM_TAGS    (NUM_TAGS),
@@ -535,9 +623,11 @@ module gva_np_track
       .rst_n                (rst_n),
       .ready                (ready_q),
       .request_open         (request_open),
-      .request_end_pending_q(request_end_pending_q),
+      .request_end_pending_q(end_eligible),
       .requester_down       (requester_down),
+      .request_internal     (request_internal_q),
       .end_job_status       (end_job_status),
+      .end_job_bcm          (end_job_bcm),
       .end_job_start        (end_job_start),
       .data_job_stamp       (data_job_stamp),
       .completer_pnum_next  (completer_pnum_next),

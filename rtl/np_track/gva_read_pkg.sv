@@ -41,6 +41,7 @@ package gva_read_pkg;
     logic [2:0]      tc;
     logic [2:0]      attr;
     logic [PAGE_W:0] byte_end;
+    logic            internal;
   } gva_read_origin_t;
 
   // One completion to build: a data piece of a slot, or a status-only end
@@ -49,6 +50,7 @@ package gva_read_pkg;
     logic              sealed;
     logic              status_only;
     cpl_status_e       status;
+    logic              bcm;
     logic              poisoned;
     tag_index_t        slot;
     logic [PAGE_W-1:0] start;

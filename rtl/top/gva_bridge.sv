@@ -852,6 +852,11 @@ module gva_bridge
       .rxp_npt_valid(rxp_enclave_npt_valid),
       .rxp_npt_desc(rxp_enclave_npt_desc),
       .npt_rxp_ready(npt_rxp_enclave_ready),
+      .copy_npt_valid(1'b0),
+      .copy_npt_desc('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .npt_copy_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
@@ -863,6 +868,12 @@ module gva_bridge
       .cpb_txo_beat(cpb_outbound_txo_beat),
       .cpb_txo_desc(cpb_outbound_txo_desc),
       .txo_cpb_ready(txo_enclave_cpb_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cpb_copy_valid(),
+      .cpb_copy_beat(),
+      .cpb_copy_desc(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .copy_cpb_ready(1'b0),
       .requester_status(ectl_brg_status),
       .completer_status(hctl_brg_status),
       .completer_pnum_next(rxp_host_pnum_next),
@@ -918,6 +929,11 @@ module gva_bridge
       .rxp_npt_valid(rxp_host_npt_valid),
       .rxp_npt_desc(rxp_host_npt_desc),
       .npt_rxp_ready(npt_rxp_host_ready),
+      .copy_npt_valid(1'b0),
+      .copy_npt_desc('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .npt_copy_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
@@ -929,6 +945,12 @@ module gva_bridge
       .cpb_txo_beat(cpb_inbound_txo_beat),
       .cpb_txo_desc(cpb_inbound_txo_desc),
       .txo_cpb_ready(txo_host_cpb_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cpb_copy_valid(),
+      .cpb_copy_beat(),
+      .cpb_copy_desc(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .copy_cpb_ready(1'b0),
       .requester_status(hctl_brg_status),
       .completer_status(ectl_brg_status),
       .completer_pnum_next(rxp_enclave_pnum_next),
