@@ -19,6 +19,8 @@ module gva_cpl_buf_final_sva
     input gva_beat_t        cpb_txo_beat,
     input gva_cpl_desc_t    cpb_txo_desc,
     input logic             txo_cpb_ready,
+    input logic             cpb_copy_valid,
+    input logic             copy_cpb_ready,
     input logic             hold_q
 );
 
@@ -79,6 +81,7 @@ module gva_cpl_buf_final_sva
   // Taken jobs in order, with the header each must produce
   typedef struct packed {
     logic                    held;
+    logic                    internal;
     logic                    final_job;
     cpl_status_e             status;
     logic                    with_data;
@@ -112,6 +115,7 @@ module gva_cpl_buf_final_sva
   always_comb begin
     taken              = '0;
     taken.held         = npt_cpb_job.held && !npt_cpb_release;
+    taken.internal     = npt_cpb_origin.internal;
     taken.final_job    = npt_cpb_job.status_only || (npt_cpb_job.stop == npt_cpb_origin.byte_end);
     taken.status       = npt_cpb_job.status;
     taken.with_data    = !npt_cpb_job.status_only;
@@ -128,7 +132,8 @@ module gva_cpl_buf_final_sva
 
   assign head = queue_q[0];
   assign drop = npt_cpb_discard && hold_q;
-  assign out_fire = cpb_txo_valid && txo_cpb_ready;
+  // Both outputs share one output register, so they form one stream in job order
+  assign out_fire = (cpb_txo_valid && txo_cpb_ready) || (cpb_copy_valid && copy_cpb_ready);
   assign out_header = out_fire && cpb_txo_beat.sop;
 
   // A completion is final when its status is not SC or its byte count fits in its payload
@@ -207,6 +212,11 @@ module gva_cpl_buf_final_sva
                    (cpb_txo_desc.stamp == head.stamp));
   a_final_kind :
   assert property (out_header |-> out_final == head.final_job);
+  // Completions of copy engine reads go to the copy engine only, and host completions never do
+  a_route :
+  assert property (out_header |-> cpb_copy_valid == head.internal);
+  a_one_port :
+  assert property (!(cpb_txo_valid && cpb_copy_valid));
   a_line_count :
   assert property (out_fire && !cpb_txo_beat.sop |->
                    in_packet_q && (lines_left_q != '0) &&

@@ -16,6 +16,10 @@ module gva_cpl_buf_sva
     input gva_beat_t                              cpb_txo_beat,
     input gva_cpl_desc_t                          cpb_txo_desc,
     input logic                                   txo_cpb_ready,
+    input logic                                   cpb_copy_valid,
+    input gva_beat_t                              cpb_copy_beat,
+    input gva_cpl_desc_t                          cpb_copy_desc,
+    input logic                                   copy_cpb_ready,
     input logic                                   out_valid_q,
     input logic                                   issue_line,
     input logic                                   issue_header,
@@ -77,7 +81,36 @@ module gva_cpl_buf_sva
 
   // A beat is issued only into an output that is free in the next cycle
   a_out_room :
-  assert property (issue_header || issue_line |-> !out_valid_q || (cpb_txo_valid && txo_cpb_ready));
+  assert property (issue_header || issue_line |-> !out_valid_q || (cpb_txo_valid && txo_cpb_ready) ||
+                   (cpb_copy_valid && copy_cpb_ready));
+
+  // The copy engine output keeps the handshake rules of the requester output, and only a
+  // status completion carries the bridge-made abort mark
+  logic copy_packet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_packet_q <= 1'b0;
+    end else if (cpb_copy_valid && copy_cpb_ready) begin
+      copy_packet_q <= !cpb_copy_beat.eop;
+    end
+  end
+
+  a_copy_stable :
+  assert property (cpb_copy_valid && !copy_cpb_ready |=> cpb_copy_valid && $stable(
+      cpb_copy_beat
+  ) && $stable(
+      cpb_copy_desc
+  ));
+  a_copy_sop_first :
+  assert property (cpb_copy_valid && !copy_packet_q |-> cpb_copy_beat.sop);
+  a_copy_no_sop_inside :
+  assert property (cpb_copy_valid && copy_packet_q |-> !cpb_copy_beat.sop);
+  a_copy_bcm_abort :
+  assert property (cpb_copy_valid && cpb_copy_beat.sop && cpb_copy_desc.hdr.bcm |->
+                   (cpb_copy_desc.hdr.status == CPL_CA) && !cpb_copy_desc.hdr.with_data);
+  a_txo_no_bcm :
+  assert property (cpb_txo_valid && cpb_txo_beat.sop |-> !cpb_txo_desc.hdr.bcm);
 
   // A held header stays hidden until its release, and its prepared line waits behind it
   a_held_hidden :
@@ -98,9 +131,11 @@ module gva_cpl_buf_sva
   end
 
   a_job_stable :
-  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=>
-                   (npt_cpb_job_valid && $stable(job_fixed)) ||
-                   ($past(npt_cpb_job.held) && npt_cpb_discard));
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=> (npt_cpb_job_valid && $stable(
+      job_fixed
+  )) || ($past(
+      npt_cpb_job.held
+  ) && npt_cpb_discard));
   a_job_hold_once :
   assert property (npt_cpb_job_valid && !cpb_npt_job_ready && !npt_cpb_job.held |=>
                    !npt_cpb_job_valid || !npt_cpb_job.held);

@@ -20,6 +20,8 @@ module gva_np_request_final_sva
     input logic                       end_valid,
     input tag_t                       end_index,
     input cpl_status_e                end_status,
+    input logic                       end_bridge,
+    input gva_desc_t                  take_desc,
     input logic                       commit,
     input tag_t                       select_data_index,
     input logic                       select_done,
@@ -30,7 +32,9 @@ module gva_np_request_final_sva
     input logic        [NUM_TAGS-1:0] request_active_q,
     input logic        [NUM_TAGS-1:0] request_ended_q,
     input logic        [NUM_TAGS-1:0] request_end_pending_q,
-    input cpl_status_e                end_job_status
+    input cpl_status_e                end_job_status,
+    input logic                       end_job_bcm,
+    input logic        [NUM_TAGS-1:0] request_internal_q
 );
 
   default clocking cb @(posedge clk);
@@ -48,6 +52,8 @@ module gva_np_request_final_sva
                    request_active_q[select_data_index] && !request_ended_q[select_data_index]);
   a_done_with_commit :
   assert property (select_done |-> commit);
+  a_requester_closes :
+  assert property (requester_down |=> (request_active_q & ~request_internal_q) == '0);
   a_end_pending :
   assert property (select_end |-> request_end_pending_q[select_end_index]);
   a_end_alone :
@@ -59,6 +65,9 @@ module gva_np_request_final_sva
   logic [NUM_TAGS-1:0] open_q;
   logic [NUM_TAGS-1:0] ended_q;
   logic [NUM_TAGS-1:0] ur_q;
+  logic [NUM_TAGS-1:0] bcm_q;
+  logic [NUM_TAGS-1:0] internal_q;
+  logic [NUM_TAGS-1:0] closed_by_requester;
   logic [NUM_TAGS-1:0] final_data;
   logic [NUM_TAGS-1:0] final_status;
   logic [NUM_TAGS-1:0] end_now;
@@ -69,24 +78,30 @@ module gva_np_request_final_sva
       final_status[r] = select_end && (select_end_index == tag_t'(r));
       end_now[r] = open_q[r] && !ended_q[r] && !final_data[r] &&
           ((end_valid && (end_index == tag_t'(r))) || completer_down);
+      // Copy engine reads have no requester link and stay open
+      closed_by_requester[r] = requester_down && !internal_q[r];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q  <= '0;
-      ended_q <= '0;
-      ur_q    <= '0;
+      open_q     <= '0;
+      ended_q    <= '0;
+      ur_q       <= '0;
+      bcm_q      <= '0;
+      internal_q <= '0;
     end else begin
       for (int r = 0; r < NUM_TAGS; r++) begin
         if (take && (take_index == tag_t'(r))) begin
-          open_q[r]  <= 1'b1;
-          ended_q[r] <= 1'b0;
-        end else if (requester_down || final_data[r] || final_status[r]) begin
+          open_q[r]     <= 1'b1;
+          ended_q[r]    <= 1'b0;
+          internal_q[r] <= take_desc.internal;
+        end else if (closed_by_requester[r] || final_data[r] || final_status[r]) begin
           open_q[r] <= 1'b0;
         end else if (end_now[r]) begin
           ended_q[r] <= 1'b1;
           ur_q[r]    <= !completer_down && (end_status == CPL_UR);
+          bcm_q[r]   <= completer_down || end_bridge;
         end
       end
     end
@@ -100,7 +115,8 @@ module gva_np_request_final_sva
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wait_q <= '0;
-      end else if (open_q[r] && ended_q[r] && !final_status[r] && !requester_down) begin
+      end else if (open_q[r] && ended_q[r] && !final_status[r] && !requester_down &&
+                   !internal_q[r]) begin
         wait_q <= wait_q + 1'b1;
       end else begin
         wait_q <= '0;
@@ -113,6 +129,11 @@ module gva_np_request_final_sva
     assert property (final_status[r] |-> ended_q[r]);
     a_status_first_end :
     assert property (final_status[r] |-> end_job_status == (ur_q[r] ? CPL_UR : CPL_CA));
+    // A bridge-made abort (timeout or link down) is marked for the copy engine
+    a_status_bcm :
+    assert property (final_status[r] |-> end_job_bcm == bcm_q[r]);
+    a_internal_flag :
+    assert property (open_q[r] |-> request_internal_q[r] == internal_q[r]);
     a_data_before_end :
     assert property (final_data[r] |-> !ended_q[r]);
     a_active_open :
@@ -128,7 +149,7 @@ module gva_np_request_final_sva
     assert property ($fell(
         request_active_q[r]
     ) |-> $past(
-        final_data[r] || final_status[r] || requester_down
+        final_data[r] || final_status[r] || closed_by_requester[r]
     ));
     a_ended_rise :
     assert property ($rose(

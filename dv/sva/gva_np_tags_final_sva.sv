@@ -20,6 +20,7 @@ module gva_np_tags_final_sva
     input logic                          svc_npt_tick_us,
     input logic           [        15:0] svc_npt_timeout_us,
     input logic                          requester_down,
+    input logic                          issue_internal,
     input logic                          completer_down,
     input logic           [NUM_TAGS-1:0] tag_free_vector,
     input logic           [NUM_TAGS-1:0] tag_wait_vector,
@@ -185,14 +186,13 @@ module gva_np_tags_final_sva
   assign read_open_error = request_active_q[cpl_request] && !request_ended_q[cpl_request];
 
   a_attached_issue_open :
-  assert property (issue && !issue_fields.detached |-> read_open_issue && !requester_down &&
+  assert property (issue && !issue_fields.detached |-> read_open_issue &&
+                   !(requester_down && !issue_internal) &&
                    !completer_down &&
                    !(end_valid && (end_request == issue_fields.request[INDEX_W-1:0])));
   a_error_ends_read :
   assert property (cpl_accept_error && !cpl_detached && read_open_error |->
                    end_valid && (end_request == cpl_request));
-  a_requester_closes :
-  assert property (requester_down |=> request_active_q == '0);
 
   for (genvar r = 0; r < NUM_TAGS; r++) begin : gen_read
     a_end_closes :
@@ -219,6 +219,7 @@ module gva_np_tags_final_sva
     logic                   data_in_q;
     logic                   error_q;
     logic                   detached_q;
+    logic                   internal_q;
     logic                   down_q;
     logic                   committed_q;
     logic                   meta_in_q;
@@ -268,6 +269,7 @@ module gva_np_tags_final_sva
         data_in_q   <= 1'b0;
         error_q     <= 1'b0;
         detached_q  <= 1'b0;
+        internal_q  <= 1'b0;
         down_q      <= 1'b0;
         committed_q <= 1'b0;
         meta_in_q   <= 1'b0;
@@ -283,6 +285,7 @@ module gva_np_tags_final_sva
         data_in_q   <= 1'b0;
         error_q     <= 1'b0;
         detached_q  <= issue_fields.detached;
+        internal_q  <= issue_internal;
         down_q      <= 1'b0;
         committed_q <= 1'b0;
         meta_in_q   <= 1'b0;
@@ -299,8 +302,8 @@ module gva_np_tags_final_sva
         if (here_error) begin
           error_q <= 1'b1;
         end
-        if (requester_down || completer_down || (end_valid && (end_request == request_q)) ||
-            here_error) begin
+        if ((requester_down && !internal_q) || completer_down ||
+            (end_valid && (end_request == request_q)) || here_error) begin
           detached_q <= 1'b1;
         end
         if (completer_down && !answered) begin

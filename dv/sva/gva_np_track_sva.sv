@@ -10,6 +10,7 @@ module gva_np_track_sva
     parameter int unsigned RECORD_BYTES = gva_pkg::RECORD_BYTES,
     /* verilator lint_on VARHIDDEN */
     parameter logic [15:0] TIMEOUT_MIN_US = 16'd50,
+    parameter bit SEALED_READS = 1'b0,
     localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1,
     localparam type tag_t = logic [INDEX_W-1:0]
 ) (
@@ -52,12 +53,22 @@ module gva_np_track_sva
     input logic            [NUM_TAGS-1:0] request_end_pending_q,
     input logic                           requester_down,
     input logic                           take_keep,
+    input logic                           copy_npt_valid,
+    input logic                           npt_copy_ready,
+    input logic                           copy_cpb_ready,
+    input logic                           head_engine,
+    input logic                           split_valid,
+    input logic                           engine_two,
+    input logic            [NUM_TAGS-1:0] request_internal_q,
+    input logic            [NUM_TAGS-1:0] tag_internal_vector,
+    input logic                           tag_done_all          [NUM_TAGS],
+    input tag_t                           split_request_index,
     input tag_t                           free_request,
     input logic                           link_write,
     input tag_t                           link_from,
     input tag_t                           link_to,
-    input logic                           tag_linked_q         [NUM_TAGS],
-    input logic                           tag_head_q           [NUM_TAGS],
+    input logic                           tag_linked_q          [NUM_TAGS],
+    input logic                           tag_head_q            [NUM_TAGS],
     // Sealed reads
     input logic                           walk_sub,
     input logic                           walk_drop,
@@ -83,7 +94,7 @@ module gva_np_track_sva
     input logic                           end_from_result,
     input tag_t                           result_request,
     input logic            [NUM_TAGS-1:0] releasing,
-    input logic                           tag_detached_q       [NUM_TAGS],
+    input logic                           tag_detached_q        [NUM_TAGS],
     input logic                           meta_arrive,
     input logic                           write_commit,
     input tag_t                           write_slot,
@@ -143,9 +154,11 @@ module gva_np_track_sva
   end
 
   a_job_stable :
-  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=>
-                   (npt_cpb_job_valid && $stable(job_fixed)) ||
-                   ($past(npt_cpb_job.held) && npt_cpb_discard));
+  assert property (npt_cpb_job_valid && !cpb_npt_job_ready |=> (npt_cpb_job_valid && $stable(
+      job_fixed
+  )) || ($past(
+      npt_cpb_job.held
+  ) && npt_cpb_discard));
   a_job_hold_once :
   assert property (npt_cpb_job_valid && !cpb_npt_job_ready && !npt_cpb_job.held |=>
                    !npt_cpb_job_valid || !npt_cpb_job.held);
@@ -159,7 +172,9 @@ module gva_np_track_sva
   // tag, with its last line
   for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_leave
     a_wait_leaves :
-    assert property ($fell(tag_wait_vector[t]) |-> $past(
+    assert property ($fell(
+        tag_wait_vector[t]
+    ) |-> $past(
         (commit_final && (32'(select_tag) == t)) || releasing[t] ||
         (meta_arrive && write_commit && (32'(write_slot) == t))
     ));
@@ -198,8 +213,13 @@ module gva_np_track_sva
 
   a_pieces_in_order :
   assert property (sent_valid_q |-> npt_cpb_job.start == expect_start_q[sent_request_q])
-  else $error("read %0d piece at %0h, expected %0h", sent_request_q, npt_cpb_job.start,
-              expect_start_q[sent_request_q]);
+  else
+    $error(
+        "read %0d piece at %0h, expected %0h",
+        sent_request_q,
+        npt_cpb_job.start,
+        expect_start_q[sent_request_q]
+    );
   a_select_final_frees :
   assert property (commit && select_final |=> !tag_wait_vector[$past(select_tag)]);
 
@@ -228,7 +248,7 @@ module gva_np_track_sva
     assert property ($fell(
         request_active_q[r]
     ) |-> $past(
-        requester_down ||
+        (requester_down && !request_internal_q[r]) ||
                            (select_end && (32'(select_end_request) == r)) ||
                            (select_request_done && (32'(select_request) == r))
     ));
@@ -287,8 +307,11 @@ module gva_np_track_sva
   end
 
   a_verify_share :
-  assert property ($rose(npt_rd_record_valid) && $past(sea_npt_verify_waiting) |->
-                   since_start_q >= ShareCycles);
+  assert property ($rose(
+      npt_rd_record_valid
+  ) && $past(
+      sea_npt_verify_waiting
+  ) |-> since_start_q >= ShareCycles);
   c_verify_share :
   cover property (record_fire && sea_npt_verify_waiting);
   a_data_has_record :
@@ -385,15 +408,15 @@ module gva_np_track_sva
   localparam logic [15:0] TimeoutMaxUs = 16'd50000;
   localparam int unsigned LateCycles = 4 * NUM_TAGS;
 
-  logic [15:0] timeout_clamped;
-  logic [31:0] ticks_q          [NUM_TAGS];
-  int unsigned late_q           [NUM_TAGS];
-  tag_t        owner_q          [NUM_TAGS];
-  tag_gen_t    owner_gen_q      [NUM_TAGS];
-  tag_t        link_q           [NUM_TAGS];
-  logic        stale_q;
-  tag_t        select_tag_q;
-  logic        accepted_q       [NUM_TAGS];
+  logic        [15:0] timeout_clamped;
+  logic        [31:0] ticks_q         [NUM_TAGS];
+  int unsigned        late_q          [NUM_TAGS];
+  tag_t               owner_q         [NUM_TAGS];
+  tag_gen_t           owner_gen_q     [NUM_TAGS];
+  tag_t               link_q          [NUM_TAGS];
+  logic               stale_q;
+  tag_t               select_tag_q;
+  logic               accepted_q      [NUM_TAGS];
 
   always_comb begin
     if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
@@ -504,38 +527,79 @@ module gva_np_track_sva
   a_link_read :
   assert property (link_follow_q |-> link_next == link_q[select_tag_q]);
 
+  // Copy engine reads. While a host read waits at the intake, an engine read is admitted only
+  // if the engine then holds at most the cap, and only with a free tag for every sub-request,
+  // so the next tag that frees goes to the waiting host read.
+  localparam int unsigned ENGINE_TAG_CAP = NUM_TAGS - NUM_TAGS / 4;
+  int unsigned engine_tags;
+  int unsigned free_tags;
+
+  always_comb begin
+    engine_tags = 0;
+    free_tags   = 0;
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      engine_tags += int'(tag_wait_vector[i] && tag_internal_vector[i]);
+      free_tags += int'(tag_free_vector[i]);
+    end
+  end
+
+  a_engine_cap :
+  assert property (take_keep && head_engine && rxp_npt_valid |->
+                   engine_tags + (engine_two ? 2 : 1) <= ENGINE_TAG_CAP);
+  a_engine_tags_free :
+  assert property (take_keep && head_engine |-> free_tags >= (engine_two ? 2 : 1));
+  a_engine_port_ready :
+  assert property (npt_copy_ready |-> copy_npt_valid && head_engine);
+  a_host_port_ready :
+  assert property (npt_rxp_ready |-> rxp_npt_valid && !head_engine);
+  a_engine_never_dropped :
+  assert property (head_engine && split_valid |-> request_internal_q[split_request_index]);
+
+  // An engine piece leaves only while the copy engine can take a header, and a plain engine
+  // read only once every line of its read is in
+  a_engine_piece_ready :
+  assert property (commit && tag_internal_vector[select_tag] |-> copy_cpb_ready || prep_pending_q);
+  a_engine_whole_read :
+  assert property (select_data && tag_internal_vector[select_tag] && !SEALED_READS |->
+                   tag_done_all[select_tag] && select_request_done);
+  a_engine_end_ready :
+  assert property (select_end && request_internal_q[select_end_request] |-> copy_cpb_ready);
+
 endmodule
 
 bind gva_np_track gva_np_track_sva #(
     .NUM_TAGS      (NUM_TAGS),
     .RECORD_BYTES  (RECORD_BYTES),
-    .TIMEOUT_MIN_US(TIMEOUT_MIN_US)
+    .TIMEOUT_MIN_US(TIMEOUT_MIN_US),
+    .SEALED_READS  (SEALED_READS)
 ) u_np_track_sva (
     .*,
-    .write_valid_q    (npt_cpb_write_valid),
-    .walk_sub         (issue_kind != gva_read_pkg::READ_PLAIN),
-    .walk_kind        (issue_kind),
-    .write_hold       (npt_cpb_write_valid && cpb_npt_write_stall),
-    .write_q          (npt_cpb_write),
-    .link_write       (u_tags.link_write),
-    .link_from        (u_tags.chain_prev_tag),
-    .link_to          (u_tags.issue_tag),
-    .tag_linked_q     (u_tags.tag_linked_q),
-    .tag_head_q       (u_tags.tag_head_q),
-    .releasing        (u_tags.releasing),
-    .tag_detached_q   (u_tags.tag_detached_q),
-    .meta_arrive      (u_tags.meta_arrive),
-    .tag_timing_vector(u_tags.tag_timing_vector),
-    .stamp_write      (u_tags.u_sweep.stamp_write),
-    .stamp_tag        (u_tags.u_sweep.stamp_tag),
-    .sweep_read_valid (u_tags.u_sweep.read_valid_q),
-    .sweep_read_tag   (u_tags.u_sweep.read_tag),
-    .sweep_tag        (u_tags.sweep_tag),
-    .sweep_timeout    (u_tags.sweep_timeout),
-    .sweep_blocked    (u_tags.sweep_blocked),
-    .sweep_rest_start (u_tags.sweep_rest_start),
-    .sweep_rest_end   (u_tags.sweep_rest_end),
-    .link_follow_q    (u_tags.link_follow_q),
-    .link_next        (u_tags.link_next),
-    .issue_request    (u_issue.issue_request)
+    .tag_done_all       (u_tags.tag_all_done_q),
+    .split_request_index(split_request),
+    .write_valid_q      (npt_cpb_write_valid),
+    .walk_sub           (issue_kind != gva_read_pkg::READ_PLAIN),
+    .walk_kind          (issue_kind),
+    .write_hold         (npt_cpb_write_valid && cpb_npt_write_stall),
+    .write_q            (npt_cpb_write),
+    .link_write         (u_tags.link_write),
+    .link_from          (u_tags.chain_prev_tag),
+    .link_to            (u_tags.issue_tag),
+    .tag_linked_q       (u_tags.tag_linked_q),
+    .tag_head_q         (u_tags.tag_head_q),
+    .releasing          (u_tags.releasing),
+    .tag_detached_q     (u_tags.tag_detached_q),
+    .meta_arrive        (u_tags.meta_arrive),
+    .tag_timing_vector  (u_tags.tag_timing_vector),
+    .stamp_write        (u_tags.u_sweep.stamp_write),
+    .stamp_tag          (u_tags.u_sweep.stamp_tag),
+    .sweep_read_valid   (u_tags.u_sweep.read_valid_q),
+    .sweep_read_tag     (u_tags.u_sweep.read_tag),
+    .sweep_tag          (u_tags.sweep_tag),
+    .sweep_timeout      (u_tags.sweep_timeout),
+    .sweep_blocked      (u_tags.sweep_blocked),
+    .sweep_rest_start   (u_tags.sweep_rest_start),
+    .sweep_rest_end     (u_tags.sweep_rest_end),
+    .link_follow_q      (u_tags.link_follow_q),
+    .link_next          (u_tags.link_next),
+    .issue_request      (u_issue.issue_request)
 );

@@ -44,6 +44,13 @@ module tb_gva_read_dir;
   gva_beat_t               cpb_txo_beat;
   gva_cpl_desc_t           cpb_txo_desc;
   logic                    txo_cpb_ready;
+  logic                    copy_npt_valid;
+  gva_desc_t               copy_npt_desc;
+  logic                    npt_copy_ready;
+  logic                    cpb_copy_valid;
+  gva_beat_t               cpb_copy_beat;
+  gva_cpl_desc_t           cpb_copy_desc;
+  logic                    copy_cpb_ready;
   /* verilator lint_on MULTIDRIVEN */
   gva_link_status_t        requester_status;
   gva_link_status_t        completer_status;
@@ -57,48 +64,55 @@ module tb_gva_read_dir;
   gva_read_dir #(
       .NUM_TAGS(32)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .rxp_npt_valid        (rxp_npt_valid),
-      .rxp_npt_desc         (rxp_npt_desc),
-      .npt_rxp_ready        (npt_rxp_ready),
-      .npt_txo_valid        (npt_txo_valid),
-      .npt_txo_desc         (npt_txo_desc),
-      .txo_npt_ready        (txo_npt_ready),
-      .rxp_cpl_valid        (rxp_cpl_valid),
-      .rxp_cpl_beat         (rxp_cpl_beat),
-      .rxp_cpl_desc         (rxp_cpl_desc),
-      .cpl_rxp_ready        (cpl_rxp_ready),
-      .cpb_txo_valid        (cpb_txo_valid),
-      .cpb_txo_beat         (cpb_txo_beat),
-      .cpb_txo_desc         (cpb_txo_desc),
-      .txo_cpb_ready        (txo_cpb_ready),
-      .requester_status     (requester_status),
-      .completer_status     (completer_status),
-      .completer_pnum_next  (completer_pnum_next),
-      .svc_npt_tick_us      (svc_npt_tick_us),
-      .svc_npt_timeout_us   (svc_npt_timeout_us),
-      .npt_requester_events (npt_requester_events),
-      .npt_completer_events (npt_completer_events),
-      .npt_completer_error  (npt_completer_error),
-      .metadata_base        ('0),
-      .metadata_size_log2   ('0),
-      .npt_rd_record_valid  (),
-      .npt_rd_record        (),
-      .rd_npt_record_ready  (1'b0),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rxp_npt_valid         (rxp_npt_valid),
+      .rxp_npt_desc          (rxp_npt_desc),
+      .npt_rxp_ready         (npt_rxp_ready),
+      .copy_npt_valid        (copy_npt_valid),
+      .copy_npt_desc         (copy_npt_desc),
+      .npt_copy_ready        (npt_copy_ready),
+      .npt_txo_valid         (npt_txo_valid),
+      .npt_txo_desc          (npt_txo_desc),
+      .txo_npt_ready         (txo_npt_ready),
+      .rxp_cpl_valid         (rxp_cpl_valid),
+      .rxp_cpl_beat          (rxp_cpl_beat),
+      .rxp_cpl_desc          (rxp_cpl_desc),
+      .cpl_rxp_ready         (cpl_rxp_ready),
+      .cpb_txo_valid         (cpb_txo_valid),
+      .cpb_txo_beat          (cpb_txo_beat),
+      .cpb_txo_desc          (cpb_txo_desc),
+      .txo_cpb_ready         (txo_cpb_ready),
+      .cpb_copy_valid        (cpb_copy_valid),
+      .cpb_copy_beat         (cpb_copy_beat),
+      .cpb_copy_desc         (cpb_copy_desc),
+      .copy_cpb_ready        (copy_cpb_ready),
+      .requester_status      (requester_status),
+      .completer_status      (completer_status),
+      .completer_pnum_next   (completer_pnum_next),
+      .svc_npt_tick_us       (svc_npt_tick_us),
+      .svc_npt_timeout_us    (svc_npt_timeout_us),
+      .npt_requester_events  (npt_requester_events),
+      .npt_completer_events  (npt_completer_events),
+      .npt_completer_error   (npt_completer_error),
+      .metadata_base         ('0),
+      .metadata_size_log2    ('0),
+      .npt_rd_record_valid   (),
+      .npt_rd_record         (),
+      .rd_npt_record_ready   (1'b0),
       .sea_npt_verify_waiting(1'b0),
-      .npt_rd_line_valid    (),
-      .npt_rd_line          (),
-      .rd_npt_line_ready    (1'b1),
-      .rd_npt_result_valid  (1'b0),
-      .rd_npt_result        ('0),
-      .npt_rd_result_ready  (),
-      .npt_rd_release_valid (),
-      .npt_rd_release_tag   (),
-      .rd_npt_busy          ('0),
-      .cpb_rd_keystream_read(),
-      .cpb_rd_keystream_addr(),
-      .rd_cpb_keystream_data('0)
+      .npt_rd_line_valid     (),
+      .npt_rd_line           (),
+      .rd_npt_line_ready     (1'b1),
+      .rd_npt_result_valid   (1'b0),
+      .rd_npt_result         ('0),
+      .npt_rd_result_ready   (),
+      .npt_rd_release_valid  (),
+      .npt_rd_release_tag    (),
+      .rd_npt_busy           ('0),
+      .cpb_rd_keystream_read (),
+      .cpb_rd_keystream_addr (),
+      .rd_cpb_keystream_data ('0)
   );
 
   always #1 clk = ~clk;
@@ -169,14 +183,34 @@ module tb_gva_read_dir;
   int                 next_id = 1;
   int                 first_id_of_phase = 1;
 
+  // Copy engine reads: their own queue, engine tag and completion monitor
+  localparam int ENGINE_TAG_CAP = 24;
+  bit     req_engine                   [MAX_REQUESTS];
+  int     engine_pending               [           $];
+  int     engine_tag_id                [         256];
+  int     engine_held = 0;
+  int     engine_held_max_host = 0;
+  longint host_wait_since = -1;
+  int     cfg_copy_ready_percent = 100;
+  bit     cfg_check_cap = 1'b0;
+  int     cfg_engine_gap_percent = 0;
+  bit     copy_active = 1'b0;
+  int     copy_id;
+  int     copy_beat;
+  int     copy_beats;
+  longint copy_lo;
+  longint copy_hi;
+  int     copy_finals = 0;
+  int     copy_host_seen = 0;
+
   // Sub-requests outstanding at the completer, by bridge tag
-  bit                 sub_live                    [         256];
-  int                 sub_req                     [         256];
-  longint             sub_lo                      [         256];
-  longint             sub_hi                      [         256];
-  fault_e             sub_fault                   [         256];
-  longint             sub_issue                   [         256];
-  longint             index_rest_from             [          32];
+  bit     sub_live                     [         256];
+  int     sub_req                      [         256];
+  longint sub_lo                       [         256];
+  longint sub_hi                       [         256];
+  fault_e sub_fault                    [         256];
+  longint sub_issue                    [         256];
+  longint index_rest_from              [          32];
 
   // Completions scheduled at the completer
   typedef struct {
@@ -224,7 +258,7 @@ module tb_gva_read_dir;
   bit            directed_active = 1'b0;
   gva_cpl_desc_t directed_headers       [$];
 
-`include "gva_sweep_race.svh"
+  `include "gva_sweep_race.svh"
 
   // Check helper
   task automatic check(bit condition, string what);
@@ -312,6 +346,7 @@ module tb_gva_read_dir;
     req_part_count[id] = 0;
     req_poison_count[id] = 0;
     req_timeout_issue[id] = -1;
+    req_engine[id] = 1'b0;
     byte_range(req_address[id], req_length[id], fbe, lbe, req_start[id], req_end[id]);
     req_next[id] = req_start[id];
     req_sub_cursor[id] = req_start[id];
@@ -330,6 +365,19 @@ module tb_gva_read_dir;
     byte_range(req_address[id], req_length[id], fbe, lbe, req_start[id], req_end[id]);
     req_next[id] = req_start[id];
     req_sub_cursor[id] = req_start[id];
+    return id;
+  endfunction
+
+  // Copy engine read: whole DWs inside one 256-byte block, tagged with an engine tag
+  function automatic int make_engine_read(longint address, int count, fault_e fault);
+    int id;
+    id = make_read(address, count, fault);
+    void'(pending_ids.pop_back());
+    req_engine[id] = 1'b1;
+    req_tag[id] = 8'(id);
+    req_tc[id] = 3'd0;
+    req_attr[id] = 3'd0;
+    engine_pending.push_back(id);
     return id;
   endfunction
 
@@ -475,6 +523,15 @@ module tb_gva_read_dir;
     if (fault == FAULT_DROP || fault == FAULT_LATE) begin
       if (req_timeout_issue[id] < 0) req_timeout_issue[id] = cycle;
     end
+    if (req_engine[id]) begin
+      engine_held++;
+      // A host read that has waited since before this engine read was admitted caps the engine
+      if (cfg_check_cap && host_wait_since >= 0 && cycle - host_wait_since > 2) begin
+        if (engine_held > engine_held_max_host) engine_held_max_host = engine_held;
+        check(engine_held <= ENGINE_TAG_CAP, $sformatf(
+              "engine read %0d holds %0d tags while a host read waits", id, engine_held));
+      end
+    end
     sub_live[tag] = 1'b1;
     sub_req[tag] = id;
     sub_lo[tag] = lo;
@@ -551,6 +608,7 @@ module tb_gva_read_dir;
     mon_desc = desc;
     check(req_used[id] && req_sent[id], $sformatf("completion for unknown read %0d", id));
     if (!(req_used[id] && req_sent[id])) return;
+    check(!req_engine[id], $sformatf("engine read %0d completed to the requester", id));
     check(!req_final[id] || req_excused[id], $sformatf("read %0d completed twice", id));
     check(!req_excused[id] || requester_down_cycle < 0 || cycle < requester_down_cycle + 40,
           $sformatf("read %0d answered after its requester link went down", id));
@@ -663,6 +721,81 @@ module tb_gva_read_dir;
     if (beat.eop || mon_beat >= mon_beats) mon_active = 1'b0;
   endtask
 
+  // Completion arriving at the copy engine: one final completion of the whole read
+  task automatic copy_monitor_header(gva_cpl_desc_t desc);
+    int id;
+    longint whole;
+    bit expect_poison;
+    id = engine_tag_id[desc.hdr.tag];
+    copy_id = id;
+    check(id > 0 && req_used[id] && req_engine[id] && req_sent[id], $sformatf(
+          "copy engine completion with engine tag %02x of no engine read", desc.hdr.tag));
+    if (!(id > 0 && req_used[id] && req_engine[id] && req_sent[id])) return;
+    check(!req_final[id], $sformatf("engine read %0d completed twice", id));
+    engine_held -= req_subs_seen[id];
+    copy_finals++;
+    whole = req_end[id] - req_start[id];
+    check(desc.hdr.lower_addr == 7'(req_start[id]), $sformatf(
+          "engine read %0d lower address %x", id, desc.hdr.lower_addr));
+    check(desc.hdr.byte_count == 12'(whole), $sformatf(
+          "engine read %0d byte count %0d expected %0d", id, desc.hdr.byte_count, whole));
+    req_final[id] = 1'b1;
+    req_final_status[id] = desc.hdr.status;
+    if (desc.hdr.status != CPL_SC) begin
+      check(!desc.hdr.with_data, "engine read error completion with data");
+      if (req_fault[id] == FAULT_UR) begin
+        check(desc.hdr.status == CPL_UR && !desc.hdr.bcm, $sformatf(
+              "engine read %0d expected UR from the completer", id));
+      end else if (req_fault[id] == FAULT_CA) begin
+        check(desc.hdr.status == CPL_CA && !desc.hdr.bcm, $sformatf(
+              "engine read %0d expected CA from the completer", id));
+      end else if (req_fault[id] == FAULT_DROP || req_fault[id] == FAULT_LATE ||
+                   req_abort_ok[id]) begin
+        check(desc.hdr.status == CPL_CA && desc.hdr.bcm, $sformatf(
+              "engine read %0d expected a bridge-made CA", id));
+      end else begin
+        check(1'b0, $sformatf("engine read %0d ended with status %0d", id, desc.hdr.status));
+      end
+      copy_active = 1'b0;
+      return;
+    end
+    check(desc.hdr.with_data && !desc.hdr.bcm, $sformatf("engine read %0d data header", id));
+    check(desc.hdr.length_dw == req_length[id], $sformatf(
+          "engine read %0d completion of %0d DW, not the whole %0d",
+          id,
+          desc.hdr.length_dw,
+          req_length[id]
+          ));
+    expect_poison = 1'b0;
+    for (int p = 0; p < req_poison_count[id]; p++) expect_poison = 1'b1;
+    check(desc.hdr.poisoned == expect_poison, $sformatf("engine read %0d poison flag", id));
+    copy_lo = req_start[id];
+    copy_hi = req_end[id];
+    copy_beat = 0;
+    copy_beats = int'((copy_lo % 16 / 4 + desc.hdr.length_dw + 3) / 4);
+    copy_active = 1'b1;
+    req_next[id] = req_end[id];
+    payload_bytes += whole;
+  endtask
+
+  task automatic copy_monitor_data(gva_beat_t beat);
+    longint base;
+    bit ok;
+    copy_beat++;
+    base = (copy_lo / 16 + copy_beat - 1) * 16;
+    ok   = 1'b1;
+    for (int b = 0; b < 16; b++) begin
+      if (base + b >= copy_lo && base + b < copy_hi) begin
+        if (beat.data[8*b+:8] !== memory_byte(base + b)) ok = 1'b0;
+      end
+    end
+    check(ok, $sformatf("engine read %0d data beat %0d", copy_id, copy_beat));
+    check(!beat.sop, "sop inside an engine completion");
+    check(beat.eop == (copy_beat == copy_beats), $sformatf("engine read %0d eop placement", copy_id
+          ));
+    if (beat.eop || copy_beat >= copy_beats) copy_active = 1'b0;
+  endtask
+
   // Advance the microsecond tick and the completer's posted number
   task automatic advance_time_base();
     tick_count = (tick_count + 1) % cfg_tick_cycles;
@@ -683,10 +816,13 @@ module tb_gva_read_dir;
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_gva_read_dir: watchdog at cycle %0d", cycle);
     if (!rst_n) begin
-      rxp_npt_valid <= 1'b0;
-      rxp_cpl_valid <= 1'b0;
+      rxp_npt_valid  <= 1'b0;
+      rxp_cpl_valid  <= 1'b0;
+      copy_npt_valid <= 1'b0;
       send_active = 1'b0;
       mon_active  = 1'b0;
+      copy_active = 1'b0;
+      engine_held = 0;
     end else if (directed_active || race_active) begin
       advance_time_base();
       if (race_active) race_watch();
@@ -733,6 +869,36 @@ module tb_gva_read_dir;
         req_sent[id] = 1'b1;
         rxp_npt_valid <= 1'b1;
         rxp_npt_desc  <= desc;
+      end
+
+      // Copy engine: offer reads
+      if (rxp_npt_valid && !npt_rxp_ready) begin
+        if (host_wait_since < 0) host_wait_since = cycle;
+      end else begin
+        host_wait_since = -1;
+      end
+      if (copy_npt_valid && npt_copy_ready) copy_npt_valid <= 1'b0;
+      if ((!copy_npt_valid || npt_copy_ready) && engine_pending.size() > 0 && $urandom_range(
+              99
+          ) >= cfg_engine_gap_percent) begin
+        int id;
+        gva_desc_t desc;
+        id = engine_pending.pop_front();
+        desc = '0;
+        desc.hdr.kind = KIND_MRD;
+        desc.hdr.length_dw = req_length[id];
+        desc.hdr.requester_id = bdf_t'(id);
+        desc.hdr.tag = req_tag[id];
+        desc.hdr.first_be = req_first_be[id];
+        desc.hdr.last_be = req_last_be[id];
+        desc.hdr.address = req_address[id][63:2];
+        desc.verdict = VERDICT_FORWARD;
+        desc.pnum = pnum_t'(id * 3);
+        desc.internal = 1'b1;
+        req_sent[id] = 1'b1;
+        engine_tag_id[req_tag[id]] = id;
+        copy_npt_valid <= 1'b1;
+        copy_npt_desc  <= desc;
       end
 
       // Completer: take sub-requests
@@ -841,6 +1007,19 @@ module tb_gva_read_dir;
         end
       end
       txo_cpb_ready <= ($urandom_range(99) < cfg_cpb_ready_percent);
+
+      // Copy engine: receive completions
+      if (cpb_copy_valid && copy_cpb_ready) begin
+        if (cpb_copy_beat.sop) begin
+          check(!copy_active, "engine sop before the previous completion ended");
+          copy_monitor_header(cpb_copy_desc);
+        end else if (copy_active) begin
+          copy_monitor_data(cpb_copy_beat);
+        end else begin
+          check(1'b0, "engine data beat outside a completion");
+        end
+      end
+      copy_cpb_ready <= ($urandom_range(99) < cfg_copy_ready_percent);
     end
   end
 
@@ -866,7 +1045,8 @@ module tb_gva_read_dir;
     start = cycle;
     do begin
       wait_cycles(64);
-      busy = (pending_ids.size() > 0) || mon_active || send_active;
+      busy = (pending_ids.size() > 0) || (engine_pending.size() > 0) || mon_active ||
+          copy_active || send_active;
       for (
           int id = first_id_of_phase; id != next_id; id = (id == MAX_REQUESTS - 1) ? 1 : id + 1
       ) begin
@@ -906,6 +1086,51 @@ module tb_gva_read_dir;
       req_fault_sub[id] = (fault == FAULT_NONE) ? 0 :
           $urandom_range(int'((req_end[id] - 1) / boundary - req_start[id] / boundary));
     end
+  endtask
+
+  // Engine reads over random 256-byte blocks, half of them whole records
+  task automatic random_engine_reads(int count, int fault_percent);
+    for (int i = 0; i < count; i++) begin
+      longint block;
+      int first_dw;
+      int dws;
+      fault_e fault;
+      int id;
+      block = (longint'($urandom_range(255)) << 32) * ($urandom_range(1)) +
+          (longint'($urandom) % 32'h1000_0000) / 256 * 256;
+      if ($urandom_range(1) == 0) begin
+        first_dw = 0;
+        dws = 64;
+      end else begin
+        first_dw = $urandom_range(62);
+        dws = 2 + $urandom_range(62 - first_dw);
+      end
+      // Two sub-requests of one engine read are not merged into one completion
+      if (cfg_mrrs < 256 && first_dw < 32 && first_dw + dws > 32) begin
+        if (first_dw > 30) first_dw = 30;
+        dws = 32 - first_dw;
+      end
+      fault = FAULT_NONE;
+      if ($urandom_range(99) < fault_percent) fault = fault_e'(1 + $urandom_range(3));
+      id = make_engine_read(block + first_dw * 4, dws * 4, fault);
+    end
+  endtask
+
+  // Wait until every host read of the phase has ended
+  task automatic wait_host_reads(longint limit);
+    longint start;
+    bit busy;
+    start = cycle;
+    do begin
+      wait_cycles(32);
+      busy = (pending_ids.size() > 0) || mon_active;
+      for (
+          int id = first_id_of_phase; id != next_id; id = (id == MAX_REQUESTS - 1) ? 1 : id + 1
+      ) begin
+        if (req_used[id] && !req_engine[id] && !req_final[id] && !req_excused[id]) busy = 1'b1;
+      end
+    end while (busy && cycle - start < limit);
+    check(!busy, "host reads did not end while the copy engine was stalled");
   endtask
 
   task automatic count_check(string phase);
@@ -1050,6 +1275,9 @@ module tb_gva_read_dir;
     rxp_cpl_desc = '0;
     txo_npt_ready = 1'b1;
     txo_cpb_ready = 1'b1;
+    copy_npt_valid = 1'b0;
+    copy_npt_desc = '0;
+    copy_cpb_ready = 1'b1;
     svc_npt_tick_us = 1'b0;
     svc_npt_timeout_us = 16'd50;
     completer_pnum_next = '0;
@@ -1363,6 +1591,138 @@ module tb_gva_read_dir;
       @(negedge clk);
       rst_n = 1'b1;
       drain("after reset", 400000);
+    end
+
+    // Copy engine reads mixed with host reads. Host completions split at max payload 128,
+    // completer completions at 64 bytes, and each engine read still arrives as one completion.
+    begin
+      static int engine_sizes[3][3] = '{'{128, 4096, 64}, '{512, 512, 128}, '{128, 128, 64}};
+      cfg_tick_cycles = 64;
+      cfg_txo_ready_percent = 80;
+      cfg_cpb_ready_percent = 80;
+      cfg_copy_ready_percent = 70;
+      cfg_request_gap_percent = 20;
+      cfg_engine_gap_percent = 20;
+      for (int s = 0; s < 3; s++) begin
+        set_sizes(engine_sizes[s][0], engine_sizes[s][1], engine_sizes[s][2]);
+        start_phase($sformatf("engine reads mps %0d mrrs %0d rcb %0d", cfg_mps, cfg_mrrs, cfg_rcb));
+        copy_finals = 0;
+        random_reads(40, 0);
+        random_engine_reads(80, 0);
+        drain("engine reads", 600000);
+        check(copy_finals == 80, $sformatf(
+              "engine reads: %0d completions to the copy engine", copy_finals));
+      end
+      cfg_copy_ready_percent  = 100;
+      cfg_request_gap_percent = 0;
+      cfg_engine_gap_percent  = 0;
+    end
+
+    // Tag cap: host reads keep flowing past a stalled copy engine, which holds at most 24 tags
+    // while a host read waits, and every tag once none waits
+    begin
+      set_sizes(512, 4096, 64);
+      start_phase("engine tag cap");
+      cfg_cpb_ready_percent = 100;
+      cfg_txo_ready_percent = 100;
+      cfg_copy_ready_percent = 0;
+      engine_held_max_host = 0;
+      engine_held = 0;
+      cfg_check_cap = 1'b1;
+      for (int i = 0; i < 60; i++) void'(make_read(64'h5800_0000 + i * 512, 200, FAULT_NONE));
+      wait_cycles(4);
+      for (int i = 0; i < 40; i++)
+      void'(make_engine_read(64'h5900_0000 + i * 256, 256, FAULT_NONE));
+      wait_host_reads(400000);
+      $display("tb_gva_read_dir: the engine held up to %0d tags while host reads waited",
+               engine_held_max_host);
+      check(engine_held_max_host > 0 && engine_held_max_host <= ENGINE_TAG_CAP, $sformatf(
+            "engine tag cap: the engine held %0d tags while host reads waited, at most %0d",
+            engine_held_max_host,
+            ENGINE_TAG_CAP
+            ));
+      wait_cycles(2000);
+      check(engine_held == 32, $sformatf(
+            "engine tag cap: the engine holds %0d tags with no host read waiting", engine_held));
+      cfg_copy_ready_percent = 100;
+      cfg_check_cap = 1'b0;
+      drain("engine tag cap", 400000);
+    end
+
+    // Engine read errors: completer UR and CA, poison and timeout, next to faulty host reads
+    begin
+      set_sizes(256, 512, 64);
+      start_phase("engine faults");
+      // The link-down phases leave completions that no count check has seen, so count afresh
+      seen_unexpected = 0;
+      expect_unexpected = 0;
+      seen_errors = 0;
+      expect_errors = 0;
+      cfg_tick_cycles = 16;
+      cfg_timeout_us = 50;
+      svc_npt_timeout_us <= 16'd20;
+      cfg_delay_max = 150;
+      cfg_copy_ready_percent = 60;
+      seen_timeouts = 0;
+      copy_finals = 0;
+      random_reads(60, 40);
+      random_engine_reads(120, 60);
+      drain("engine faults", 2000000);
+      wait_cycles(cfg_timeout_us * cfg_tick_cycles * 2);
+      count_check("engine faults");
+      check(copy_finals == 120, $sformatf(
+            "engine faults: %0d completions to the copy engine", copy_finals));
+      cfg_copy_ready_percent = 100;
+      cfg_tick_cycles = 64;
+      svc_npt_timeout_us <= 16'd50;
+    end
+
+    // Engine reads across a completer link down end with a bridge-made Completer Abort, and
+    // across a requester link down they still complete to the copy engine
+    begin
+      set_sizes(512, 4096, 64);
+      start_phase("engine completer link down");
+      cfg_hold_completions = 1'b1;
+      cfg_release_id = 0;
+      for (int i = 0; i < 12; i++)
+      void'(make_engine_read(64'h5A00_0000 + i * 256, 256, FAULT_NONE));
+      for (int i = 0; i < 8; i++) void'(make_read(64'h5B00_0000 + i * 4096, 300, FAULT_NONE));
+      wait_cycles(1000);
+      wait (!send_active);
+      @(posedge clk);
+      completer_status.link_up <= 1'b0;
+      items.delete();
+      for (int t = 0; t < 256; t++) sub_live[t] = 1'b0;
+      for (int id = first_id_of_phase; id != next_id; id++) req_abort_ok[id] = 1'b1;
+      wait_cycles(500);
+      completer_status.link_up <= 1'b1;
+      cfg_hold_completions = 1'b0;
+      drain("engine completer link down", 100000);
+
+      start_phase("engine requester link down");
+      cfg_hold_completions = 1'b1;
+      for (int i = 0; i < 12; i++)
+      void'(make_engine_read(64'h5C00_0000 + i * 256, 256, FAULT_NONE));
+      for (int i = 0; i < 8; i++) void'(make_read(64'h5D00_0000 + i * 4096, 300, FAULT_NONE));
+      wait_cycles(1000);
+      @(posedge clk);
+      requester_status.link_up <= 1'b0;
+      requester_down_cycle = cycle;
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        if (req_sent[id] && !req_engine[id]) req_excused[id] = 1'b1;
+      end
+      cfg_hold_completions = 1'b0;
+      wait_cycles(2000);
+      requester_status.link_up <= 1'b1;
+      wait_cycles(10);
+      drain("engine requester link down", 100000);
+      for (int id = first_id_of_phase; id != next_id; id++) begin
+        if (req_engine[id]) begin
+          check(req_final[id] && req_final_status[id] == CPL_SC, $sformatf(
+                "engine requester link down: engine read %0d did not complete with data", id));
+        end
+      end
+      requester_down_cycle = -1;
     end
 
     // Throughput of 4 KiB reads with a 1 us round trip
