@@ -20,6 +20,9 @@ module gva_np_seal_walk_sva
     input logic                          rst_n,
     input logic                          take_room,
     input logic                          take,
+    input logic                          take_reserve,
+    input gva_desc_t                     take_desc,
+    input logic           [   ENTRY_W:0] internal_held,
     input logic           [    PAGE_W:0] take_byte_end,
     input logic           [  PAGE_W-1:0] take_byte_start,
     input logic           [NUM_TAGS-1:0] request_active_q,
@@ -174,6 +177,15 @@ module gva_np_seal_walk_sva
 
   c_record_drop :
   cover property (walk_drop);
+
+  // While an enclave read waits for an entry, a copy engine read takes one only if the engine
+  // then holds at most all entries but one
+  a_engine_entry_cap :
+  assert property (take && take_desc.internal && take_reserve |->
+                   32'(internal_held) + 1 <= DEPTH - 1);
+  c_engine_entry_capped :
+  cover property (take_desc.internal && take_reserve && !take_room &&
+                  (32'(internal_held) == DEPTH - 1));
   c_meta_full :
   cover property ($countones(meta_open_q) == GROUPS);
 

@@ -9,18 +9,20 @@ module gva_read_dir_final_sva
 // The checker reads only the fields that name a request and its completions
 /* verilator lint_off UNUSEDSIGNAL */
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             rxp_npt_valid,
-    input gva_desc_t        rxp_npt_desc,
-    input logic             npt_rxp_ready,
-    input logic             cpb_txo_valid,
-    input gva_beat_t        cpb_txo_beat,
-    input gva_cpl_desc_t    cpb_txo_desc,
-    input logic             txo_cpb_ready,
-    input gva_link_status_t requester_status,
-    input logic             svc_npt_tick_us,
-    input logic [15:0]      svc_npt_timeout_us
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    rxp_npt_valid,
+    input gva_desc_t               rxp_npt_desc,
+    input logic                    npt_rxp_ready,
+    input logic                    cpb_txo_valid,
+    input gva_beat_t               cpb_txo_beat,
+    input gva_cpl_desc_t           cpb_txo_desc,
+    input logic                    txo_cpb_ready,
+    input logic                    cpb_copy_valid,
+    input logic                    copy_cpb_ready,
+    input gva_link_status_t        requester_status,
+    input logic                    svc_npt_tick_us,
+    input logic             [15:0] svc_npt_timeout_us
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -34,24 +36,26 @@ module gva_read_dir_final_sva
   localparam int unsigned TIMEOUT_MAX_US = 50000;
 
   // Requests offered and not yet ended
-  bit           open_q[request_key_t];
-  bit           excused_q[request_key_t];
-  int unsigned  age_q[request_key_t];
-  logic         offer_held_q;
-  logic         overdue_q;
-  int unsigned  live_ticks;
+  bit                          open_q           [request_key_t];
+  bit                          excused_q        [request_key_t];
+  int unsigned                 age_q            [request_key_t];
+  logic                        offer_held_q;
+  logic                        overdue_q;
+  int unsigned                 live_ticks;
 
-  request_key_t offer_key;
-  request_key_t completion_key;
-  logic         completion_fire;
-  logic         completion_final;
-  logic         completion_known;
-  logic [LENGTH_W+2:0] completion_room;
-  logic [LENGTH_W+2:0] completion_bytes;
+  request_key_t                offer_key;
+  request_key_t                completion_key;
+  logic                        completion_fire;
+  logic                        completion_final;
+  logic                        completion_known;
+  logic         [LENGTH_W+2:0] completion_room;
+  logic         [LENGTH_W+2:0] completion_bytes;
 
   assign offer_key = {rxp_npt_desc.hdr.requester_id, rxp_npt_desc.hdr.tag};
   assign completion_key = {cpb_txo_desc.hdr.requester_id, cpb_txo_desc.hdr.tag};
-  assign completion_fire = rst_n && cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop;
+  // Copy engine completions share the output stage, so their beat and header are the same
+  assign completion_fire = rst_n && ((cpb_txo_valid && txo_cpb_ready) ||
+      (cpb_copy_valid && copy_cpb_ready)) && cpb_txo_beat.sop;
   // Byte count zero stands for 4096 bytes
   assign completion_bytes = (cpb_txo_desc.hdr.byte_count == '0) ? (LENGTH_W + 3)'(4096) :
       (LENGTH_W + 3)'(cpb_txo_desc.hdr.byte_count);
@@ -108,7 +112,7 @@ module gva_read_dir_final_sva
       end
       if (rxp_npt_valid && !offer_held_q) begin
         open_q[offer_key] = 1'b1;
-        age_q[offer_key] = 0;
+        age_q[offer_key]  = 0;
         excused_q.delete(offer_key);
       end
 
@@ -139,6 +143,4 @@ endmodule
 
 bind gva_read_dir gva_read_dir_final_sva #(
     .TIMEOUT_MIN_US(TIMEOUT_MIN_US)
-) u_gva_read_dir_final_sva (
-    .*
-);
+) u_gva_read_dir_final_sva (.*);

@@ -58,6 +58,10 @@ module tb_gva_read_dir_sealed #(
   logic                                    rxp_npt_valid;
   gva_desc_t                               rxp_npt_desc;
   logic                                    npt_rxp_ready;
+  logic                                    cpb_copy_valid;
+  gva_beat_t                               cpb_copy_beat;
+  gva_cpl_desc_t                           cpb_copy_desc;
+  logic                                    copy_cpb_ready;
   logic                                    npt_txo_valid;
   gva_desc_t                               npt_txo_desc;
   logic                                    txo_npt_ready;
@@ -99,48 +103,55 @@ module tb_gva_read_dir_sealed #(
       .RECORD_BYTES(RECORD_BYTES),
       .SEALED_READS(1'b1)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .rxp_npt_valid        (rxp_npt_valid),
-      .rxp_npt_desc         (rxp_npt_desc),
-      .npt_rxp_ready        (npt_rxp_ready),
-      .npt_txo_valid        (npt_txo_valid),
-      .npt_txo_desc         (npt_txo_desc),
-      .txo_npt_ready        (txo_npt_ready),
-      .rxp_cpl_valid        (rxp_cpl_valid),
-      .rxp_cpl_beat         (rxp_cpl_beat),
-      .rxp_cpl_desc         (rxp_cpl_desc),
-      .cpl_rxp_ready        (cpl_rxp_ready),
-      .cpb_txo_valid        (cpb_txo_valid),
-      .cpb_txo_beat         (cpb_txo_beat),
-      .cpb_txo_desc         (cpb_txo_desc),
-      .txo_cpb_ready        (txo_cpb_ready),
-      .requester_status     (requester_status),
-      .completer_status     (completer_status),
-      .completer_pnum_next  (completer_pnum_next),
-      .svc_npt_tick_us      (svc_npt_tick_us),
-      .svc_npt_timeout_us   (svc_npt_timeout_us),
-      .npt_requester_events (npt_requester_events),
-      .npt_completer_events (npt_completer_events),
-      .npt_completer_error  (npt_completer_error),
-      .metadata_base        (METADATA_REGION | METADATA_NOISE),
-      .metadata_size_log2   (6'(METADATA_LOG2)),
-      .npt_rd_record_valid  (npt_rd_record_valid),
-      .npt_rd_record        (npt_rd_record),
-      .rd_npt_record_ready  (rd_npt_record_ready),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rxp_npt_valid         (rxp_npt_valid),
+      .rxp_npt_desc          (rxp_npt_desc),
+      .npt_rxp_ready         (npt_rxp_ready),
+      .copy_npt_valid        (1'b0),
+      .copy_npt_desc         ('0),
+      .npt_copy_ready        (),
+      .npt_txo_valid         (npt_txo_valid),
+      .npt_txo_desc          (npt_txo_desc),
+      .txo_npt_ready         (txo_npt_ready),
+      .rxp_cpl_valid         (rxp_cpl_valid),
+      .rxp_cpl_beat          (rxp_cpl_beat),
+      .rxp_cpl_desc          (rxp_cpl_desc),
+      .cpl_rxp_ready         (cpl_rxp_ready),
+      .cpb_txo_valid         (cpb_txo_valid),
+      .cpb_txo_beat          (cpb_txo_beat),
+      .cpb_txo_desc          (cpb_txo_desc),
+      .txo_cpb_ready         (txo_cpb_ready),
+      .cpb_copy_valid        (cpb_copy_valid),
+      .cpb_copy_beat         (cpb_copy_beat),
+      .cpb_copy_desc         (cpb_copy_desc),
+      .copy_cpb_ready        (copy_cpb_ready),
+      .requester_status      (requester_status),
+      .completer_status      (completer_status),
+      .completer_pnum_next   (completer_pnum_next),
+      .svc_npt_tick_us       (svc_npt_tick_us),
+      .svc_npt_timeout_us    (svc_npt_timeout_us),
+      .npt_requester_events  (npt_requester_events),
+      .npt_completer_events  (npt_completer_events),
+      .npt_completer_error   (npt_completer_error),
+      .metadata_base         (METADATA_REGION | METADATA_NOISE),
+      .metadata_size_log2    (6'(METADATA_LOG2)),
+      .npt_rd_record_valid   (npt_rd_record_valid),
+      .npt_rd_record         (npt_rd_record),
+      .rd_npt_record_ready   (rd_npt_record_ready),
       .sea_npt_verify_waiting(sea_npt_verify_waiting),
-      .npt_rd_line_valid    (npt_rd_line_valid),
-      .npt_rd_line          (npt_rd_line),
-      .rd_npt_line_ready    (rd_npt_line_ready),
-      .rd_npt_result_valid  (rd_npt_result_valid),
-      .rd_npt_result        (rd_npt_result),
-      .npt_rd_result_ready  (npt_rd_result_ready),
-      .npt_rd_release_valid (npt_rd_release_valid),
-      .npt_rd_release_tag   (npt_rd_release_tag),
-      .rd_npt_busy          (rd_npt_busy),
-      .cpb_rd_keystream_read(cpb_rd_keystream_read),
-      .cpb_rd_keystream_addr(cpb_rd_keystream_addr),
-      .rd_cpb_keystream_data(rd_cpb_keystream_data)
+      .npt_rd_line_valid     (npt_rd_line_valid),
+      .npt_rd_line           (npt_rd_line),
+      .rd_npt_line_ready     (rd_npt_line_ready),
+      .rd_npt_result_valid   (rd_npt_result_valid),
+      .rd_npt_result         (rd_npt_result),
+      .npt_rd_result_ready   (npt_rd_result_ready),
+      .npt_rd_release_valid  (npt_rd_release_valid),
+      .npt_rd_release_tag    (npt_rd_release_tag),
+      .rd_npt_busy           (rd_npt_busy),
+      .cpb_rd_keystream_read (cpb_rd_keystream_read),
+      .cpb_rd_keystream_addr (cpb_rd_keystream_addr),
+      .rd_cpb_keystream_data (rd_cpb_keystream_data)
   );
 
   always #1 clk = ~clk;
@@ -174,6 +185,7 @@ module tb_gva_read_dir_sealed #(
   // Reference model of every read
   bit                 req_used                       [MAX_REQUESTS];
   bit                 req_sealed                     [MAX_REQUESTS];
+  bit                 req_engine                     [MAX_REQUESTS];
   logic        [63:0] req_address                    [MAX_REQUESTS];
   logic        [ 9:0] req_length                     [MAX_REQUESTS];
   logic        [ 3:0] req_first_be                   [MAX_REQUESTS];
@@ -202,10 +214,10 @@ module tb_gva_read_dir_sealed #(
   int                 req_data_next                  [MAX_REQUESTS];
   int                 req_half_next                  [MAX_REQUESTS];
   int                 req_groups_open                [MAX_REQUESTS];
-  int                 req_group_first                [MAX_REQUESTS] [16];
-  int                 req_group_count                [MAX_REQUESTS] [16];
-  int                 req_group_tag                  [MAX_REQUESTS] [16];
-  bit                 req_group_in                   [MAX_REQUESTS] [16];
+  int                 req_group_first                [MAX_REQUESTS] [              16];
+  int                 req_group_count                [MAX_REQUESTS] [              16];
+  int                 req_group_tag                  [MAX_REQUESTS] [              16];
+  bit                 req_group_in                   [MAX_REQUESTS] [              16];
   int                 req_groups                     [MAX_REQUESTS];
   int                 req_record_tag                 [MAX_REQUESTS] [RECORDS_PER_PAGE];
 
@@ -227,7 +239,7 @@ module tb_gva_read_dir_sealed #(
     cpl_status_e status;
     bit          poisoned;
   } item_t;
-  item_t                  items                 [         $];
+  item_t                  items                        [           $];
 
   bit                     send_active = 1'b0;
   item_t                  send_item;
@@ -250,28 +262,28 @@ module tb_gva_read_dir_sealed #(
   pnum_t                  completer_pnum = '0;
 
   // Verifier stub state, by data tag
-  bit                     stub_open             [  NUM_TAGS];
-  int                     stub_index            [  NUM_TAGS];
-  int                     stub_req              [  NUM_TAGS];
-  int                     stub_lines            [  NUM_TAGS];
-  bit                     stub_result_due       [  NUM_TAGS];
-  longint                 stub_result_at        [  NUM_TAGS];
-  bit                     stub_result_pass      [  NUM_TAGS];
-  bit                     stub_result_done      [  NUM_TAGS];
-  longint                 stub_busy_until       [  NUM_TAGS];
-  bit                     stub_busy             [  NUM_TAGS];
-  int                     stub_key_index        [  NUM_TAGS];
-  logic           [127:0] stub_meta             [META_SLOTS] [16];
+  bit                     stub_open                    [    NUM_TAGS];
+  int                     stub_index                   [    NUM_TAGS];
+  int                     stub_req                     [    NUM_TAGS];
+  int                     stub_lines                   [    NUM_TAGS];
+  bit                     stub_result_due              [    NUM_TAGS];
+  longint                 stub_result_at               [    NUM_TAGS];
+  bit                     stub_result_pass             [    NUM_TAGS];
+  bit                     stub_result_done             [    NUM_TAGS];
+  longint                 stub_busy_until              [    NUM_TAGS];
+  bit                     stub_busy                    [    NUM_TAGS];
+  int                     stub_key_index               [    NUM_TAGS];
+  logic           [127:0] stub_meta                    [  META_SLOTS] [16];
   int                     stub_starts = 0;
   int                     stub_releases = 0;
   int                     stub_drops = 0;
-  int                     stub_fails_of_read    [MAX_REQUESTS];
+  int                     stub_fails_of_read           [MAX_REQUESTS];
   int                     stub_passes = 0;
   int                     stub_fails = 0;
   bit                     result_valid_q = 1'b0;
   gva_rd_result_t         result_q;
   logic           [127:0] keystream_q = '0;
-  int                     fail_of_index         [int];
+  int                     fail_of_index                [int];
 
   // Occupancy seen by the requester side: walker entries and tags in use, by kind
   int                     most_walk = 0;
@@ -281,7 +293,12 @@ module tb_gva_read_dir_sealed #(
   int                     full_mixed = 0;
   int                     discards = 0;
   int                     prepared = 0;
-  int                     req_of_index          [int];
+  int                     req_of_index                 [int];
+
+  // Copy engine fill reads: whole records, completions to the copy engine
+  int                     cfg_engine_percent = 0;
+  int                     cfg_copy_ready_percent = 100;
+  int                     engine_completions = 0;
 
   task automatic check(bit condition, string what);
     if (condition) begin
@@ -386,6 +403,7 @@ module tb_gva_read_dir_sealed #(
     end
     req_used[id] = 1'b1;
     req_sealed[id] = sealed;
+    req_engine[id] = 1'b0;
     req_address[id] = 64'(address) & ~64'h3;
     req_length[id] = 10'(len);
     req_first_be[id] = fbe;
@@ -679,7 +697,7 @@ module tb_gva_read_dir_sealed #(
   endfunction
 
   // Completion arriving at the requester
-  task automatic monitor_header(gva_cpl_desc_t desc);
+  task automatic monitor_header(gva_cpl_desc_t desc, bit to_copy);
     int id;
     longint n;
     longint remain;
@@ -687,6 +705,14 @@ module tb_gva_read_dir_sealed #(
     mon_id = id;
     check(req_used[id] && req_sent[id], $sformatf("completion for unknown read %0d", id));
     if (!(req_used[id] && req_sent[id])) return;
+    check(to_copy == req_engine[id], $sformatf(
+          "read %0d (engine %0d) completed to the wrong output", id, req_engine[id]));
+    if (to_copy) engine_completions++;
+    if (req_engine[id] && desc.hdr.status != CPL_SC && !req_abort_ok[id]) begin
+      check(desc.hdr.bcm == (req_fault[id] == FAULT_META_DROP || req_fault[id] == FAULT_DATA_DROP),
+            $sformatf("engine read %0d bridge-made abort mark", id));
+    end
+    if (!req_engine[id]) check(!desc.hdr.bcm, $sformatf("read %0d completion with BCM", id));
     check(!req_final[id], $sformatf("read %0d completed twice", id));
     check(!req_excused[id] || requester_down_cycle < 0 || cycle < requester_down_cycle + 40,
           $sformatf("read %0d answered after its requester link went down", id));
@@ -714,6 +740,10 @@ module tb_gva_read_dir_sealed #(
     if (n > remain) n = remain;
     check(desc.hdr.length_dw * 4 <= cfg_mps, $sformatf("read %0d completion above max payload", id
           ));
+    if (req_engine[id]) begin
+      check(n <= 256 && (req_next[id] / RECORD_BYTES == (req_next[id] + n - 1) / RECORD_BYTES),
+            $sformatf("engine read %0d completion of %0d bytes crosses a record", id, n));
+    end
     check(n == remain || ((req_next[id] + n) % 64) == 0, $sformatf(
           "read %0d completion ends off a 64-byte boundary", id));
     check(int'(desc.hdr.length_dw) == int'((req_next[id] + n + 3) / 4 - req_next[id] / 4),
@@ -760,7 +790,7 @@ module tb_gva_read_dir_sealed #(
     if (beat.eop || mon_beat >= mon_beats) mon_active = 1'b0;
   endtask
 
-`include "gva_sweep_race.svh"
+  `include "gva_sweep_race.svh"
 
   // Verifier stub: record starts, lines, results, releases, busy and keystream
   always @(posedge clk) begin
@@ -853,13 +883,17 @@ module tb_gva_read_dir_sealed #(
           check(npt_rd_line.kind == READ_DATA, "line of a plain tag shown");
           check(stub_open[t], $sformatf("data line for tag %0d without a record", t));
           check(int'(npt_rd_line.line) == slot_line(stub_index[t], stub_lines[t]), $sformatf(
-                "tag %0d line %0d expected %0d", t, npt_rd_line.line,
-                slot_line(stub_index[t], stub_lines[t])));
+                "tag %0d line %0d expected %0d",
+                t,
+                npt_rd_line.line,
+                slot_line(
+                    stub_index[t], stub_lines[t]
+                )
+                ));
           begin
             logic [127:0] expect_line;
             for (int b = 0; b < 16; b++) begin
-              expect_line[8*b+:8] = cipher_byte(
-                  longint'(stub_index[t] - INDEX_BASE) * RECORD_BYTES + SEALED_BASE +
+              expect_line[8*b+:8] = cipher_byte(longint'(stub_index[t] - INDEX_BASE) * RECORD_BYTES + SEALED_BASE +
                   16 * stub_lines[t] + b);
             end
             check(npt_rd_line.data == expect_line, $sformatf(
@@ -949,8 +983,9 @@ module tb_gva_read_dir_sealed #(
       if (walk > most_walk) most_walk = walk;
       if ($countones(dut.u_np_track.tag_wait_vector) > most_tags)
         most_tags = $countones(dut.u_np_track.tag_wait_vector);
-      if ($countones(dut.u_np_track.tag_wait_vector) == NUM_TAGS && sealed_tags > 0 &&
-          plain_tags > 0)
+      if ($countones(
+              dut.u_np_track.tag_wait_vector
+          ) == NUM_TAGS && sealed_tags > 0 && plain_tags > 0)
         full_mixed++;
       if (dut.u_np_track.prep_discard) discards++;
       if (dut.u_np_track.prep_pick) prepared++;
@@ -999,6 +1034,7 @@ module tb_gva_read_dir_sealed #(
         desc.hdr.address = req_address[id][63:2];
         desc.verdict = req_sealed[id] ? VERDICT_SEALED : VERDICT_FORWARD;
         desc.sealed = req_sealed[id];
+        desc.internal = req_engine[id];
         desc.context_id = context_t'(CONTEXT_OF_READS);
         desc.record_index = req_sealed[id] ? 32'(index_of(req_start[id])) : 32'h0BAD_0BAD;
         desc.pnum = pnum_t'(id * 3);
@@ -1061,17 +1097,21 @@ module tb_gva_read_dir_sealed #(
       end
 
       // Requester: receive completions
-      if (cpb_txo_valid && txo_cpb_ready) begin
-        if (cpb_txo_beat.sop) begin
+      // Both outputs share the buffer's output stage, so one monitor follows them in order
+      if ((cpb_txo_valid && txo_cpb_ready) || (cpb_copy_valid && copy_cpb_ready)) begin
+        gva_beat_t beat;
+        beat = cpb_copy_valid ? cpb_copy_beat : cpb_txo_beat;
+        if (beat.sop) begin
           check(!mon_active, "sop before the previous completion ended");
-          monitor_header(cpb_txo_desc);
+          monitor_header(cpb_copy_valid ? cpb_copy_desc : cpb_txo_desc, cpb_copy_valid);
         end else if (mon_active) begin
-          monitor_data(cpb_txo_beat);
+          monitor_data(beat);
         end else begin
           check(req_excused[mon_id], "data beat outside a completion");
         end
       end
-      txo_cpb_ready <= ($urandom_range(99) < cfg_cpb_ready_percent);
+      txo_cpb_ready  <= ($urandom_range(99) < cfg_cpb_ready_percent);
+      copy_cpb_ready <= ($urandom_range(99) < cfg_copy_ready_percent);
     end else begin
       race_watch();
     end
@@ -1090,6 +1130,23 @@ module tb_gva_read_dir_sealed #(
   endtask
 
   // Wait until every read of the phase has ended, then check the verifier links are idle
+  // Wait until every enclave read of the phase has ended
+  task automatic wait_enclave_reads(longint limit);
+    longint start;
+    bit busy;
+    start = cycle;
+    do begin
+      wait_cycles(32);
+      busy = 1'b0;
+      for (
+          int id = first_id_of_phase; id != next_id; id = (id == MAX_REQUESTS - 1) ? 1 : id + 1
+      ) begin
+        if (req_used[id] && !req_engine[id] && !req_final[id] && !req_excused[id]) busy = 1'b1;
+      end
+    end while (busy && cycle - start < limit);
+    check(!busy, "enclave reads did not end while the copy engine was stalled");
+  endtask
+
   task automatic drain(string phase, longint limit);
     longint start;
     bit busy;
@@ -1166,7 +1223,17 @@ module tb_gva_read_dir_sealed #(
       if (offset + bytes > 4096) bytes = 4096 - offset;
       fault = FAULT_NONE;
       if (sealed && $urandom_range(99) < fault_percent) fault = fault_e'(1 + $urandom_range(10));
-      void'(make_read(sealed, offset, bytes, fault, $urandom_range(15)));
+      if (sealed && $urandom_range(99) < cfg_engine_percent) begin
+        int id;
+        // A fill read covers whole records
+        offset = offset / RECORD_BYTES * RECORD_BYTES;
+        bytes  = (bytes + RECORD_BYTES - 1) / RECORD_BYTES * RECORD_BYTES;
+        if (offset + bytes > 4096) bytes = 4096 - offset;
+        id = make_read(sealed, offset, bytes, fault, $urandom_range(15));
+        req_engine[id] = 1'b1;
+      end else begin
+        void'(make_read(sealed, offset, bytes, fault, $urandom_range(15)));
+      end
     end
   endtask
 
@@ -1187,6 +1254,7 @@ module tb_gva_read_dir_sealed #(
     rxp_cpl_desc = '0;
     txo_npt_ready = 1'b1;
     txo_cpb_ready = 1'b1;
+    copy_cpb_ready = 1'b1;
     svc_npt_tick_us = 1'b0;
     svc_npt_timeout_us = 16'd50;
     completer_pnum_next = '0;
@@ -1267,10 +1335,11 @@ module tb_gva_read_dir_sealed #(
         drain("random", 600000);
         settle("random");
       end
-      $display("tb_gva_read_dir_sealed: at most %0d walker entries and %0d tags in use, %0d cycles with every tag taken by sealed and plain reads",
-               most_walk, most_tags, full_mixed);
-      check(most_walk == WALK_DEPTH, $sformatf(
-            "the walker never held %0d sealed reads", WALK_DEPTH));
+      $display(
+          "tb_gva_read_dir_sealed: at most %0d walker entries and %0d tags in use, %0d cycles with every tag taken by sealed and plain reads",
+          most_walk, most_tags, full_mixed);
+      check(most_walk == WALK_DEPTH, $sformatf("the walker never held %0d sealed reads", WALK_DEPTH
+            ));
       check(full_mixed > 0, $sformatf(
             "never were all %0d tags in use by sealed and plain reads together", NUM_TAGS));
       cfg_verify_waiting_percent = 0;
@@ -1325,6 +1394,51 @@ module tb_gva_read_dir_sealed #(
                 "faults: some kind of fault was never seen");
         end
       end
+    end
+
+    // Copy engine fill reads mixed with enclave reads: completions of whole records or halves
+    // at max payload 128 go to the copy engine, with errors and a stalled copy engine
+    begin
+      static int engine_sizes[3][3] = '{'{128, 4096, 64}, '{256, 128, 64}, '{512, 512, 128}};
+      cfg_engine_percent = 50;
+      cfg_copy_ready_percent = 60;
+      for (int s = 0; s < 3; s++) begin
+        set_sizes(engine_sizes[s][0], engine_sizes[s][1], engine_sizes[s][2]);
+        start_phase($sformatf("engine reads mps %0d mrrs %0d rcb %0d", cfg_mps, cfg_mrrs, cfg_rcb));
+        engine_completions = 0;
+        random_reads(40, 0, 25);
+        drain("engine reads", 800000);
+        settle("engine reads");
+        check(engine_completions > 0, "engine reads: no completion reached the copy engine");
+      end
+
+      set_sizes(256, 4096, 64);
+      start_phase("engine faults");
+      seen_poison   = 0;
+      expect_poison = 0;
+      seen_errors   = 0;
+      expect_errors = 0;
+      seen_timeouts = 0;
+      random_reads(60, 40, 20);
+      drain("engine faults", 800000);
+      settle("engine faults");
+      count_check("engine faults");
+
+      start_phase("copy engine stalled");
+      cfg_copy_ready_percent = 0;
+      begin
+        int id;
+        id = make_read(1'b1, 0, RECORD_BYTES, FAULT_NONE, 0);
+        req_engine[id] = 1'b1;
+      end
+      wait_cycles(200);
+      for (int i = 0; i < 6; i++)
+      void'(make_read(1'b1, RECORD_BYTES * i, RECORD_BYTES * 2, FAULT_NONE, 0));
+      wait_enclave_reads(200000);
+      cfg_copy_ready_percent = 100;
+      drain("copy engine stalled", 200000);
+      settle("copy engine stalled");
+      cfg_engine_percent = 0;
     end
 
     // A slow verifier: late answers and long busy times, so that tags wait for it
@@ -1446,7 +1560,7 @@ module tb_gva_read_dir_sealed #(
       drain("throughput", 200000);
       settle("throughput");
       first = -1;
-      last = 0;
+      last  = 0;
       bytes = 0;
       for (int id = first_id_of_phase; id != next_id; id++) begin
         if (first < 0 || first_beat_out[id] < first) first = first_beat_out[id];
@@ -1454,7 +1568,8 @@ module tb_gva_read_dir_sealed #(
         bytes += req_end[id] - req_start[id];
       end
       gbps = real'(bytes) * 8.0 * 0.533 / real'(last - first + 1);
-      $display("tb_gva_read_dir_sealed: sealed-read throughput %0.2f Gb/s over %0d bytes", gbps, bytes);
+      $display("tb_gva_read_dir_sealed: sealed-read throughput %0.2f Gb/s over %0d bytes", gbps,
+               bytes);
       if (PRODUCT_SIZES) begin
         check(gbps >= 45.0, $sformatf("sealed-read throughput %0.2f Gb/s, under 45", gbps));
       end
@@ -1527,8 +1642,9 @@ module tb_gva_read_dir_sealed #(
             if (stub_open[t] && stub_lines[t] < RECORD_LINES) waiting++;
             if (stub_open[t] && stub_lines[t] == RECORD_LINES && !stub_result_done[t]) verifying++;
           end
-          $display("tb_gva_read_dir_sealed: link down with %0d records waiting for data, %0d verifying",
-                   waiting, verifying);
+          $display(
+              "tb_gva_read_dir_sealed: link down with %0d records waiting for data, %0d verifying",
+              waiting, verifying);
           check(stage == 0 || waiting + verifying > 0, "link down with no record started");
           check(stage != 2 || verifying > 0, "link down with no record verifying");
         end
