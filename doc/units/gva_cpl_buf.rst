@@ -40,6 +40,13 @@ A data piece is the part of one sub-request that fits the requester side's max p
 
 The issue stage sends a header token and then reads one line per cycle, in every cycle in which the output is empty or being taken. The output stage is the output of the completion (``cpb_txo_*``). It registers the header descriptor, from which the raw header is rebuilt, or it shows the line read in the cycle before straight from the bank's read register with the DW lanes outside the completion cleared. The fields of the line (bank, first and last lane, sealed) are kept apart from the header. While the output stalls, no line is read, and a write to the bank leaves its read register unchanged, so the beat holds without a copy. A new job is taken in the cycle that reads the last line of the previous one, so completions leave back to back. The job, its original-request fields, the header descriptor and the line fields load on gated clocks.
 
+Copy engine output
+------------------
+
+Completions of copy engine reads leave on ``cpb_copy_valid``, ``cpb_copy_beat`` and ``cpb_copy_desc`` with ``copy_cpb_ready``, and all others on the requester output. The owner bit comes with the original-request fields of each job, and the output stage keeps it with the beat, so both outputs share the issue and output stages and leave in job order. The beat and header fields are those of the requester output, with ``hdr.bcm`` set only on a bridge-made Completer Abort of an engine read.
+
+The tracker offers an engine job only while the copy engine can take a header, so an engine that is stalled from the start holds only its own completions. Note that an engine that lowers ready in the middle of a completion holds the output stage, and the completions behind it, until it takes the rest. The buffer holds no copy of a beat, and the slot's lines stay readable for the whole completion, so a second read port or a beat buffer would be needed to let host completions pass in that case.
+
 Slot reuse
 ----------
 

@@ -149,6 +149,39 @@ Prepared pieces
 
 When no piece and no status job is ready, the first piece of a sealed record whose data is all in and whose tag check has not yet reported is chosen as a prepared piece. Its job goes to the buffer marked ``held``, but its tag, read and chain are left as they are, and nothing else is chosen until the piece is committed or dropped. The pass of the record commits it: the tag is freed and the read updated as for any chosen piece, and ``npt_cpb_release`` lets the buffer send it. If the read ends first, by a fail of this record or any other end, ``npt_cpb_discard`` drops the job, the read gets its status completion, and the tag is released as a tag of an ended read. The stamp of the job is read when it is prepared, after the completions that brought its data, so the stamp rule of Stamps holds.
 
+Copy engine reads
+-----------------
+
+The copy engine (``gva_copy``) reads through both read paths. Its reads carry ``desc.internal``, which the tracker keeps as one bit per request entry and one bit per tag, and they carry the engine's own tag in ``hdr.tag``, which the tracker returns unchanged. A requester ID never marks an engine read. Engine reads are split by the completer side's max read request size like any other read, and their completions go to the copy engine output of the completion buffer, never to ``tx_order``.
+
+.. list-table:: Copy engine ports of the read path (``gva_read_dir``)
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``copy_npt_valid``, ``copy_npt_desc`` (``gva_desc_t``), ``npt_copy_ready``
+     - in, in, out
+     - engine read of the inbound path: MRd of at most 256 bytes inside one 256-byte block, with ``internal`` set. The outbound path takes its engine reads (fill reads) from ``rxp_npt_desc`` and has this port tied off.
+   * - ``cpb_copy_valid``, ``cpb_copy_beat`` (``gva_beat_t``), ``cpb_copy_desc`` (``gva_cpl_desc_t``), ``copy_cpb_ready``
+     - out, out, out, in
+     - completion of an engine read: header beat as on the requester output, then the data lines, address aligned
+
+In the inbound path, the intake takes the host's reads and the engine's reads in turn when both wait. An engine read is taken only when a free tag exists for each of its sub-requests (two at a max read request size of 128 bytes when it crosses the middle of its block, otherwise one). While a host read waits at the intake, it is also taken only if the engine then holds at most 24 tags (``NUM_TAGS - NUM_TAGS / 4``, 3 at 4 tags). An engine read therefore never waits in the splitter for a tag, and the next tag that frees goes to the waiting host read. With no host read waiting, the engine can hold every tag. A host read that waits keeps the intake while the engine holds more than the cap, because tags are not taken back.
+
+In the outbound path, fill reads come from the enclave's queue head like the enclave's own sealed reads. Once an enclave sealed read has waited at the queue head without a walker entry, an engine read is given an entry only if the engine then holds at most three of the four entries (one of two at 4 tags), until an enclave sealed read is taken. The queue head has one read at a time, so this rule only takes effect if ``rx_parse`` places an engine read at the head while an enclave read waits.
+
+A piece of an engine read is chosen only while ``copy_cpb_ready`` is high, and so is the status completion of an ended engine read. The copy engine must drive ready without looking at valid. An inbound engine read is not split at the requester side's max payload size, so its one piece is the whole read, and it is chosen only once all its lines are in its slot. An outbound engine read leaves in record pieces (halves at a max payload size of 128 bytes), each after the tag check of its record, as for enclave reads.
+
+A requester link down does not end engine reads, because the copy engine has no requester link. Their tags stay attached and their completions go out as usual. A completer link down ends them with a Completer Abort like any other read.
+
+A read ends with one final completion to the copy engine. A timeout or a completer link down (also at issue) gives a Completer Abort with ``hdr.bcm`` set. A UR or CA completion from the completer, a failed tag check or a poisoned sealed completion gives a completion with ``hdr.bcm`` clear. A poisoned plain completion gives the data with ``hdr.poisoned`` set. Host and enclave completions never carry ``bcm``.
+
+Engine read events are counted on the requester side's counters, as for the side's own reads.
+
+An inbound engine read that crosses the middle of its 256-byte block at a completer max read request size of 128 bytes is issued as two sub-requests on two tags, and it leaves as two completions to the copy engine, the first with the byte count of the whole read. Joining them into one completion is not built. The tracker's checker flags such a read (``a_engine_whole_read``), and the testbench keeps its engine reads inside one half of the block at that size.
+
 Parameters
 ----------
 
@@ -418,5 +451,7 @@ Both read-path testbenches end with races against the timeout sweep (phase ``swe
 The tracker's checker counts microsecond ticks per tag and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag waits for data more than four passes past its timeout. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
 The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first.
+
+Both testbenches mix copy engine reads with the side's own reads. In ``tb_gva_read_dir`` they arrive on the engine port at max payload sizes of 128 and 512 bytes with completer completions split at 64 and 128 bytes, and each must reach the copy engine as one completion of the whole read with its engine tag. A phase stalls the copy engine while 60 host reads and 40 engine reads of 256 bytes arrive. The host reads must all complete past the stalled engine, the engine must hold at most 24 tags while a host read waits, and it must hold all 32 once none waits. Further phases check the completer's UR and CA, poison and timeout of engine reads (``bcm`` set only on the timeout), a completer link down (Completer Abort with ``bcm``) and a requester link down, across which engine reads must still complete with their data. In ``tb_gva_read_dir_sealed`` half of the sealed reads of four phases are fill reads of whole records, which must leave only on the copy engine output in pieces of at most 256 bytes within one record, and enclave reads must complete while the copy engine is stalled with one fill record waiting.
 
 The testbench takes ``NUM_TAGS`` and ``RECORD_BYTES`` as parameters with the product values as defaults, and its model follows them. ``tb_gva_read_dir_sealed_formal`` runs it at 4 tags and 64-byte records (``make test ONLY=read_sealed_formal``). There the walker holds two reads, the throughput phase times two 4 KiB reads, and its figure (1.87 Gb/s with seed 1) is printed and not checked, because the target is for the product sizes. The phases that fill the walker with completions held send single plain sub-requests beside the sealed reads at those sizes, because a long plain read would hold the queue head with every tag taken. The tracker's assertion checker (``gva_np_track_sva``), the completion buffer's checker and the final-completion checker are bound there too. The tracker's checker takes ``NUM_TAGS`` and ``RECORD_BYTES`` from the tracker it is bound to, so its tag ports follow the tag count and its check of the record-start spacing expects 20 cycles at 64-byte records and 68 at 256. With seeds 1 and 2 no record start comes exactly 20 cycles after the previous one while inbound records wait, so that check also passed when its threshold was raised to 21 cycles for a trial run, and it does not show that the walker keeps the spacing to the cycle at this size.
