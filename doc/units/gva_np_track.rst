@@ -180,8 +180,7 @@ A read ends with one final completion to the copy engine. A timeout or a complet
 
 Engine read events are counted on the requester side's counters, as for the side's own reads.
 
-An inbound engine read that crosses the middle of its 256-byte block at a completer max read request size of 128 bytes is issued as two sub-requests on two tags, and it leaves as two completions to the copy engine, the first with the byte count of the whole read. Joining them into one completion is not built. The tracker's checker flags such a read (``a_engine_whole_read``), and the testbench keeps its engine reads inside one half of the block at that size.
-
+An inbound engine read that crosses the middle of its 256-byte block at a completer max read request size of 128 bytes is issued as two sub-requests on two tags, and the two halves are joined. The first half's piece covers the whole read and is marked last, and its tag waits (one flop per tag) until the second half's data is in. The second half is neither chained nor ever chosen. Its owner entry names the first half's slot, so its lines are written there, and its tag is free as soon as its last line is written, as for a metadata tag. Lines of a second half whose read has ended stay in its own slot, because the first half's slot may already serve another read.
 Parameters
 ----------
 
@@ -452,6 +451,6 @@ The tracker's checker counts microsecond ticks per tag and asserts that the swee
 
 The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first.
 
-Both testbenches mix copy engine reads with the side's own reads. In ``tb_gva_read_dir`` they arrive on the engine port at max payload sizes of 128 and 512 bytes with completer completions split at 64 and 128 bytes, and each must reach the copy engine as one completion of the whole read with its engine tag. A phase stalls the copy engine while 60 host reads and 40 engine reads of 256 bytes arrive. The host reads must all complete past the stalled engine, the engine must hold at most 24 tags while a host read waits, and it must hold all 32 once none waits. Further phases check the completer's UR and CA, poison and timeout of engine reads (``bcm`` set only on the timeout), a completer link down (Completer Abort with ``bcm``) and a requester link down, across which engine reads must still complete with their data. In ``tb_gva_read_dir_sealed`` half of the sealed reads of four phases are fill reads of whole records, which must leave only on the copy engine output in pieces of at most 256 bytes within one record, and enclave reads must complete while the copy engine is stalled with one fill record waiting.
+Both testbenches mix copy engine reads with the side's own reads. In ``tb_gva_read_dir`` they arrive on the engine port at max payload sizes of 128 and 512 bytes with completer completions split at 64 and 128 bytes, and at a max read request size of 128 bytes, and each must reach the copy engine as one completion of the whole read with its engine tag. A phase stalls the copy engine while 60 host reads and 40 engine reads of 256 bytes arrive. The host reads must all complete past the stalled engine, the engine must hold at most 24 tags while a host read waits, and it must hold all 32 once none waits. Further phases check the completer's UR and CA, poison and timeout of engine reads (``bcm`` set only on the timeout), a completer link down (Completer Abort with ``bcm``) and a requester link down, across which engine reads must still complete with their data. In ``tb_gva_read_dir_sealed`` half of the sealed reads of four phases are fill reads of whole records, which must leave only on the copy engine output in pieces of at most 256 bytes within one record, and enclave reads must complete while the copy engine is stalled with one fill record waiting.
 
 The testbench takes ``NUM_TAGS`` and ``RECORD_BYTES`` as parameters with the product values as defaults, and its model follows them. ``tb_gva_read_dir_sealed_formal`` runs it at 4 tags and 64-byte records (``make test ONLY=read_sealed_formal``). There the walker holds two reads, the throughput phase times two 4 KiB reads, and its figure (1.87 Gb/s with seed 1) is printed and not checked, because the target is for the product sizes. The phases that fill the walker with completions held send single plain sub-requests beside the sealed reads at those sizes, because a long plain read would hold the queue head with every tag taken. The tracker's assertion checker (``gva_np_track_sva``), the completion buffer's checker and the final-completion checker are bound there too. The tracker's checker takes ``NUM_TAGS`` and ``RECORD_BYTES`` from the tracker it is bound to, so its tag ports follow the tag count and its check of the record-start spacing expects 20 cycles at 64-byte records and 68 at 256. With seeds 1 and 2 no record start comes exactly 20 cycles after the previous one while inbound records wait, so that check also passed when its threshold was raised to 21 cycles for a trial run, and it does not show that the walker keeps the spacing to the cycle at this size.

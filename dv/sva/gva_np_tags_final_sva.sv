@@ -21,6 +21,7 @@ module gva_np_tags_final_sva
     input logic           [        15:0] svc_npt_timeout_us,
     input logic                          requester_down,
     input logic                          issue_internal,
+    input logic                          issue_silent,
     input logic                          completer_down,
     input logic           [NUM_TAGS-1:0] tag_free_vector,
     input logic           [NUM_TAGS-1:0] tag_wait_vector,
@@ -223,6 +224,8 @@ module gva_np_tags_final_sva
     logic                   down_q;
     logic                   committed_q;
     logic                   meta_in_q;
+    logic                   silent_q;
+    logic                   silent_in_q;
     logic     [ TICK_W-1:0] ticks_q;
     logic     [SWEEP_W-1:0] overdue_q;
     logic     [ SKIP_W-1:0] skips_q;
@@ -273,6 +276,8 @@ module gva_np_tags_final_sva
         down_q      <= 1'b0;
         committed_q <= 1'b0;
         meta_in_q   <= 1'b0;
+        silent_q    <= 1'b0;
+        silent_in_q <= 1'b0;
         ticks_q     <= '0;
         overdue_q   <= '0;
         skips_q     <= '0;
@@ -289,6 +294,8 @@ module gva_np_tags_final_sva
         down_q      <= 1'b0;
         committed_q <= 1'b0;
         meta_in_q   <= 1'b0;
+        silent_q    <= issue_silent;
+        silent_in_q <= 1'b0;
         ticks_q     <= '0;
         overdue_q   <= '0;
         skips_q     <= '0;
@@ -296,8 +303,9 @@ module gva_np_tags_final_sva
         occupied_q <= 1'b0;
       end else if (occupied_q) begin
         if (here_written) begin
-          data_in_q <= 1'b1;
-          meta_in_q <= meta_q;
+          data_in_q   <= 1'b1;
+          meta_in_q   <= meta_q;
+          silent_in_q <= silent_q;
         end
         if (here_error) begin
           error_q <= 1'b1;
@@ -392,7 +400,7 @@ module gva_np_tags_final_sva
     a_wait_by_issue :
     assert property (tag_wait_vector[t] |-> occupied_q);
     a_end_cause :
-    assert property (ended |-> committed_q || meta_in_q || error_q || down_q || aged ||
+    assert property (ended |-> committed_q || meta_in_q || silent_in_q || error_q || down_q || aged ||
                      (detached_q && data_in_q));
 
     // Data leaves only from a waiting tag, never from one whose read has ended, and names that

@@ -61,6 +61,7 @@ module gva_np_track_sva
     input logic                           engine_two,
     input logic            [NUM_TAGS-1:0] request_internal_q,
     input logic            [NUM_TAGS-1:0] tag_internal_vector,
+    input logic                           silent_done,
     input logic                           tag_done_all          [NUM_TAGS],
     input tag_t                           split_request_index,
     input tag_t                           free_request,
@@ -169,14 +170,15 @@ module gva_np_track_sva
   a_issue_free_tag :
   assert property (issue |-> tag_free_vector[issue_tag]);
   // A tag leaves WAIT only with its final piece, when it gets no more data, or, for a metadata
-  // tag, with its last line
+  // tag or the second half of a joined engine read, with its last line
   for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_leave
     a_wait_leaves :
     assert property ($fell(
         tag_wait_vector[t]
     ) |-> $past(
         (commit_final && (32'(select_tag) == t)) || releasing[t] ||
-        (meta_arrive && write_commit && (32'(write_slot) == t))
+        (meta_arrive && write_commit && (32'(write_slot) == t)) ||
+        (silent_done && (32'(write_slot) == t))
     ));
   end
 
@@ -575,6 +577,7 @@ bind gva_np_track gva_np_track_sva #(
 ) u_np_track_sva (
     .*,
     .tag_done_all       (u_tags.tag_all_done_q),
+    .silent_done        (u_tags.silent_done),
     .split_request_index(split_request),
     .write_valid_q      (npt_cpb_write_valid),
     .walk_sub           (issue_kind != gva_read_pkg::READ_PLAIN),

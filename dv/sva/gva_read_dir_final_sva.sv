@@ -22,11 +22,15 @@ module gva_read_dir_final_sva
     input logic                    copy_cpb_ready,
     input gva_link_status_t        requester_status,
     input logic                    svc_npt_tick_us,
-    input logic             [15:0] svc_npt_timeout_us
+    input logic             [15:0] svc_npt_timeout_us,
+    input logic                    copy_npt_valid,
+    input gva_desc_t               copy_npt_desc,
+    input logic                    npt_copy_ready
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  typedef logic [BDF_W+7:0] request_key_t;
+  // Copy engine reads are told apart by their owner bit
+  typedef logic [BDF_W+8:0] request_key_t;
 
   // A read must end within this many timeout periods of its offer. The
   // formal harness shows about 20 with the shortest timeout and every
@@ -40,6 +44,8 @@ module gva_read_dir_final_sva
   bit                          excused_q        [request_key_t];
   int unsigned                 age_q            [request_key_t];
   logic                        offer_held_q;
+  logic                        copy_held_q;
+  request_key_t                copy_key;
   logic                        overdue_q;
   int unsigned                 live_ticks;
 
@@ -51,8 +57,9 @@ module gva_read_dir_final_sva
   logic         [LENGTH_W+2:0] completion_room;
   logic         [LENGTH_W+2:0] completion_bytes;
 
-  assign offer_key = {rxp_npt_desc.hdr.requester_id, rxp_npt_desc.hdr.tag};
-  assign completion_key = {cpb_txo_desc.hdr.requester_id, cpb_txo_desc.hdr.tag};
+  assign offer_key = {rxp_npt_desc.internal, rxp_npt_desc.hdr.requester_id, rxp_npt_desc.hdr.tag};
+  assign copy_key = {1'b1, copy_npt_desc.hdr.requester_id, copy_npt_desc.hdr.tag};
+  assign completion_key = {cpb_copy_valid, cpb_txo_desc.hdr.requester_id, cpb_txo_desc.hdr.tag};
   // Copy engine completions share the output stage, so their beat and header are the same
   assign completion_fire = rst_n && ((cpb_txo_valid && txo_cpb_ready) ||
       (cpb_copy_valid && copy_cpb_ready)) && cpb_txo_beat.sop;
@@ -91,9 +98,11 @@ module gva_read_dir_final_sva
       excused_q.delete();
       age_q.delete();
       offer_held_q <= 1'b0;
+      copy_held_q <= 1'b0;
       overdue_q <= 1'b0;
     end else begin
       offer_held_q <= rxp_npt_valid && !npt_rxp_ready;
+      copy_held_q  <= copy_npt_valid && !npt_copy_ready;
 
       // Age the open reads by microsecond ticks
       if (svc_npt_tick_us) begin
@@ -114,6 +123,11 @@ module gva_read_dir_final_sva
         open_q[offer_key] = 1'b1;
         age_q[offer_key]  = 0;
         excused_q.delete(offer_key);
+      end
+      if (copy_npt_valid && !copy_held_q) begin
+        open_q[copy_key] = 1'b1;
+        age_q[copy_key]  = 0;
+        excused_q.delete(copy_key);
       end
 
       // Excuse the open reads when the requester link goes down

@@ -37,6 +37,8 @@ module gva_np_issue
     output logic                                 split_abandon,
     output logic                                 split_link_down,
     output logic                                 sub_last,
+    // The read being split is a copy engine read
+    input  logic                                 split_internal,
     // Link state and settings; only the link and the max read request size are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  gva_link_status_t                     completer_status,
@@ -84,6 +86,9 @@ module gva_np_issue
     input  tag_gen_t                             issue_gen,
     output gva_tag_issue_t                       issue_fields,
     output logic                                 issue_chained,
+    output logic                                 issue_silent,
+    output logic                                 issue_joined,
+    output tag_t                                 issue_slot,
     output read_kind_e                           issue_kind,
     output logic                                 issue_halves,
     output logic             [SLOT_OFFSET_W-1:0] range_start,
@@ -136,6 +141,9 @@ module gva_np_issue
   logic       [         SLOT_OFFSET_W:0] issue_stop;
   logic       [       SLOT_OFFSET_W-1:0] piece_start;
   logic       [         SLOT_OFFSET_W:0] piece_stop;
+  logic                                  join_first;
+  logic                                  join_second;
+  logic       [         SLOT_OFFSET_W:0] join_stop;
 
   // Tags open for a new sub-request
   logic       [            NUM_TAGS-1:0] issue_open;
@@ -219,11 +227,11 @@ module gva_np_issue
   assign issue_tag = walk_sub ? walk_tag : plain_tag;
   assign issue_desc = walk_sub ? walk_desc : sub_desc;
   assign issue_request = walk_sub ? walk_request : split_request;
-  assign issue_chained = walk_sub ? walk_chained : 1'b1;
+  assign issue_chained = walk_sub ? walk_chained : !join_second;
   assign range_start = walk_sub ? walk_range_start : sub_start[SLOT_OFFSET_W-1:0];
   assign range_stop = walk_sub ? walk_range_stop : issue_stop;
   assign piece_start = walk_sub ? walk_piece_start : sub_start[SLOT_OFFSET_W-1:0];
-  assign piece_stop = walk_sub ? walk_piece_stop : issue_stop;
+  assign piece_stop = walk_sub ? walk_piece_stop : (join_first ? join_stop : issue_stop);
   assign chain_first = walk_sub ? walk_first : split_first;
   assign chain_prev_tag = walk_sub ? walk_prev_tag : split_prev_tag;
   assign chain_head_pending = walk_sub ? walk_head_pending : split_head_pending;
@@ -233,10 +241,21 @@ module gva_np_issue
   assign issue_fields = '{
           request: tag_index_t'(issue_request),
           detached: issue_detached,
-          last: walk_sub ? walk_last : sub_last,
+          last: walk_sub ? walk_last : (sub_last || join_first),
           straddle: (piece_start < HALF[SLOT_OFFSET_W-1:0]) && (piece_stop > HALF),
           head: issue_chained && (chain_first || chain_head_pending || chain_prev_sent)
       };
+
+  // Join the two halves of a plain engine read split at a max read request size of 128 bytes.
+  // The second half writes its data into the slot of the first, whose piece covers the whole
+  // read, and is itself never chained or chosen, so the engine gets one completion.
+  assign join_first = !SEALED_READS && split_internal && split_first && !sub_last;
+  assign join_second = !SEALED_READS && split_internal && !split_first;
+  assign join_stop = (SLOT_OFFSET_W + 1)'(take_byte_end - {1'b0, sub_start[PAGE_W-1:SLOT_OFFSET_W],
+                                                            8'd0});
+  assign issue_silent = !walk_sub && join_second;
+  assign issue_joined = !walk_sub && join_first;
+  assign issue_slot = issue_silent ? split_prev_tag : issue_tag;
 
   // Chain of the read being split: its previous tag left without a successor linked to it
   assign split_prev_sent = split_valid && !split_first && commit_final && !select_linked &&
@@ -383,7 +402,7 @@ module gva_np_issue
       '{
           block: sub_start[PAGE_W-1:SLOT_OFFSET_W],
           start: sub_start[SLOT_OFFSET_W-1:0],
-          stop: issue_stop
+          stop: piece_stop
       };
 
   // Kind of the sub-request

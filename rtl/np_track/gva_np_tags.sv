@@ -32,6 +32,9 @@ module gva_np_tags
     input  gva_tag_issue_t                issue_fields,
     input  logic                          issue_chained,
     input  logic                          issue_internal,
+    input  logic                          issue_silent,
+    input  logic                          issue_joined,
+    input  tag_t                          issue_slot,
     // Sealed fields, left unused without sealed reads
     /* verilator lint_off UNUSEDSIGNAL */
     input  read_kind_e                    issue_kind,
@@ -89,6 +92,7 @@ module gva_np_tags
     input  tag_gen_t                      write_gen,
     input  logic                          write_half,
     input  logic                          write_final,
+    output tag_t                          write_buffer_slot,
     // Piece selection, and a sealed piece prepared before its verdict
     input  logic                          select_allow,
     input  logic                          prep_allow,
@@ -134,6 +138,9 @@ module gva_np_tags
   logic                      tag_half_sent_q       [NUM_TAGS];
   logic                      tag_linked_q          [NUM_TAGS];
   logic                      tag_internal_q        [NUM_TAGS];
+  logic                      tag_silent_q          [NUM_TAGS];
+  logic       [NUM_TAGS-1:0] tag_partner_q;
+  logic                      silent_done;
   logic       [NUM_TAGS-1:0] link_down_detach;
 
   // Output chain: next tag of each tag, in a register file read when its last piece leaves
@@ -212,6 +219,7 @@ module gva_np_tags
     tag_t     request;
     tag_gen_t gen;
     logic     sealed;
+    tag_t     slot;
   } owner_t;
 
   owner_t owner_issue;
@@ -220,7 +228,8 @@ module gva_np_tags
   assign owner_issue = '{
           request: issue_fields.request[INDEX_W-1:0],
           gen: issue_gen,
-          sealed: issue_kind != READ_PLAIN
+          sealed: issue_kind != READ_PLAIN,
+          slot: issue_slot
       };
 
   gva_ram_1r1w #(
@@ -238,6 +247,14 @@ module gva_np_tags
   );
 
   assign cpl_gen = owner_check.gen;
+
+  // Lines of the second half of a joined engine read go to the slot of its first half. The
+  // owner entry read with the header still holds while that completion's lines are written.
+  // Lines of a detached second half stay in its own slot, because the first half's slot may
+  // already serve a new read.
+  assign write_buffer_slot = (tag_silent_q[write_slot] && write_current &&
+      !tag_detached_q[write_slot]) ? owner_check.slot : write_slot;
+  assign silent_done = write_commit && write_current && write_final && tag_silent_q[write_slot];
   assign cpl_request = owner_check.request;
   assign cpl_sealed = SEALED_READS && owner_check.sealed;
 
@@ -320,7 +337,7 @@ module gva_np_tags
       split_here = max_payload_128 && tag_straddle_q[i] && !(tag_internal_q[i] && !SEALED_READS);
       piece_done[i] = (tag_state_q[i] == TAG_WAIT) && tag_head_q[i] && !tag_detached_q[i] &&
           ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]) &&
-          (!tag_internal_q[i] || copy_ready);
+          (!tag_internal_q[i] || copy_ready) && !tag_partner_q[i];
       data_eligible[i] = piece_done[i] && sealed_ready[i];
       prep_eligible[i] = piece_done[i] && sealed_held[i] && !tag_half_sent_q[i];
       tag_internal_vector[i] = tag_internal_q[i];
@@ -435,6 +452,7 @@ module gva_np_tags
     logic last_q;
     logic straddle_q;
     logic internal_q;
+    logic silent_q;
 
     always_ff @(posedge issue_clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -442,11 +460,13 @@ module gva_np_tags
         last_q     <= 1'b0;
         straddle_q <= 1'b0;
         internal_q <= 1'b0;
+        silent_q   <= 1'b0;
       end else begin
         request_q  <= issue_fields.request[INDEX_W-1:0];
         last_q     <= issue_fields.last;
         straddle_q <= issue_fields.straddle;
         internal_q <= issue_internal;
+        silent_q   <= issue_silent;
       end
     end
 
@@ -454,6 +474,7 @@ module gva_np_tags
     assign tag_last_q[t]     = last_q;
     assign tag_straddle_q[t] = straddle_q;
     assign tag_internal_q[t] = internal_q;
+    assign tag_silent_q[t]   = silent_q;
   end
 
   // Tag table updates
@@ -471,6 +492,7 @@ module gva_np_tags
         tag_half_sent_q[t] <= 1'b0;
         tag_linked_q[t]    <= 1'b0;
       end
+      tag_partner_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         // Detach from an ended request
@@ -526,9 +548,14 @@ module gva_np_tags
       if (write_commit && write_current) begin
         tag_half_done_q[write_slot] <= write_half;
         tag_all_done_q[write_slot]  <= write_final;
-        if (meta_arrive) begin
+        if (meta_arrive || (tag_silent_q[write_slot] && write_final)) begin
           tag_state_q[write_slot] <= TAG_FREE;
         end
+      end
+
+      // The second half of a joined engine read is in, so its first half can leave
+      if (silent_done) begin
+        tag_partner_q[write_buffer_slot] <= 1'b0;
       end
 
       // Second half of a sealed record: a new timeout and more data on the same tag
@@ -558,6 +585,7 @@ module gva_np_tags
         tag_head_q[issue_tag]      <= issue_fields.head;
         tag_half_sent_q[issue_tag] <= 1'b0;
         tag_linked_q[issue_tag]    <= 1'b0;
+        tag_partner_q[issue_tag]   <= issue_joined;
         if (link_write) begin
           tag_linked_q[chain_prev_tag] <= 1'b1;
         end

@@ -103,153 +103,158 @@ module gva_np_track
   // Host and engine requests at the intake
   localparam int unsigned ENGINE_TAG_CAP = NUM_TAGS - NUM_TAGS / 4;
   localparam int unsigned TAG_COUNT_W = $clog2(NUM_TAGS + 1);
-  logic                               head_valid;
-  gva_desc_t                          head_desc;
-  logic                               head_engine;
-  logic                               split_engine_q;
-  logic                               turn_engine_q;
-  logic                               engine_fits;
-  logic                               engine_two;
-  logic                               engine_pick;
-  logic                               free_two;
-  logic           [  TAG_COUNT_W-1:0] engine_tags;
-  logic           [     NUM_TAGS-1:0] request_internal_q;
-  logic           [     NUM_TAGS-1:0] tag_internal_vector;
-  logic                               issue_internal;
-  logic                               head_up;
-  logic                               walk_reserve;
-  logic                               enclave_wait_q;
-  logic                               end_job_bcm;
+  logic                                head_valid;
+  gva_desc_t                           head_desc;
+  logic                                head_engine;
+  logic                                split_engine_q;
+  logic                                turn_engine_q;
+  logic                                engine_fits;
+  logic                                engine_two;
+  logic                                engine_pick;
+  logic                                free_two;
+  logic            [  TAG_COUNT_W-1:0] engine_tags;
+  logic            [     NUM_TAGS-1:0] request_internal_q;
+  logic            [     NUM_TAGS-1:0] tag_internal_vector;
+  logic                                issue_internal;
+  logic                                issue_silent;
+  logic                                issue_joined;
+  tag_t                                issue_slot;
+  gva_line_write_t                     intake_write;
+  tag_t                                write_buffer_slot;
+  logic                                head_up;
+  logic                                walk_reserve;
+  logic                                enclave_wait_q;
+  logic                                end_job_bcm;
 
   // Request intake
-  logic                               take;
-  logic                               take_keep;
-  logic                               take_sealed;
-  logic                               take_walk;
-  logic                               walk_room;
-  tag_t                               free_request;
-  logic                               free_request_any;
-  logic           [     NUM_TAGS-1:0] request_free_vector;
-  logic           [       PAGE_W-1:0] take_byte_start;
-  logic           [         PAGE_W:0] take_byte_end;
-  logic                               split_valid;
-  tag_t                               split_request;
-  logic                               split_issue;
-  logic                               split_abandon;
-  logic                               split_link_down;
-  logic                               sub_last;
+  logic                                take;
+  logic                                take_keep;
+  logic                                take_sealed;
+  logic                                take_walk;
+  logic                                walk_room;
+  tag_t                                free_request;
+  logic                                free_request_any;
+  logic            [     NUM_TAGS-1:0] request_free_vector;
+  logic            [       PAGE_W-1:0] take_byte_start;
+  logic            [         PAGE_W:0] take_byte_end;
+  logic                                split_valid;
+  tag_t                                split_request;
+  logic                                split_issue;
+  logic                                split_abandon;
+  logic                                split_link_down;
+  logic                                sub_last;
 
   // Sub-request issue
-  logic                               issue;
-  logic                               reissue;
-  logic                               sub_issue;
-  tag_t                               issue_tag;
-  tag_gen_t                           issue_gen;
-  gva_tag_issue_t                     issue_fields;
-  logic                               issue_chained;
-  read_kind_e                         issue_kind;
-  logic                               issue_halves;
-  logic           [SLOT_OFFSET_W-1:0] range_start;
-  logic           [  SLOT_OFFSET_W:0] range_stop;
-  gva_piece_t                         issue_piece;
-  logic                               chain_first;
-  logic                               chain_head_pending;
-  tag_t                               chain_prev_tag;
-  logic                               walk_drop;
-  tag_t                               walk_hold_tag;
-  logic                               walk_end_valid;
-  tag_t                               walk_end_request;
-  logic           [  META_SLOT_W-1:0] line_meta_slot;
+  logic                                issue;
+  logic                                reissue;
+  logic                                sub_issue;
+  tag_t                                issue_tag;
+  tag_gen_t                            issue_gen;
+  gva_tag_issue_t                      issue_fields;
+  logic                                issue_chained;
+  read_kind_e                          issue_kind;
+  logic                                issue_halves;
+  logic            [SLOT_OFFSET_W-1:0] range_start;
+  logic            [  SLOT_OFFSET_W:0] range_stop;
+  gva_piece_t                          issue_piece;
+  logic                                chain_first;
+  logic                                chain_head_pending;
+  tag_t                                chain_prev_tag;
+  logic                                walk_drop;
+  tag_t                                walk_hold_tag;
+  logic                                walk_end_valid;
+  tag_t                                walk_end_request;
+  logic            [  META_SLOT_W-1:0] line_meta_slot;
 
   // Tag table
   // The bound checker and the testbench read these, so lint sees them unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [     NUM_TAGS-1:0] tag_free_vector;
-  logic           [     NUM_TAGS-1:0] data_eligible;
-  logic                               select_final;
-  logic           [     NUM_TAGS-1:0] tag_wait_vector;
-  logic                               prep_pending_q;
+  logic            [     NUM_TAGS-1:0] tag_free_vector;
+  logic            [     NUM_TAGS-1:0] data_eligible;
+  logic                                select_final;
+  logic            [     NUM_TAGS-1:0] tag_wait_vector;
+  logic                                prep_pending_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [     NUM_TAGS-1:0] tag_done_vector;
-  logic                               meta_done;
-  logic           [     NUM_TAGS-1:0] release_pending;
-  tag_t                               release_tag;
+  logic            [     NUM_TAGS-1:0] tag_done_vector;
+  logic                                meta_done;
+  logic            [     NUM_TAGS-1:0] release_pending;
+  tag_t                                release_tag;
 
   // Completion intake
-  logic                               intake_read;
-  tag_t                               intake_tag;
-  logic                               intake_open;
-  tag_t                               cpl_tag;
-  logic                               cpl_live;
-  tag_gen_t                           cpl_gen;
-  logic                               cpl_started;
-  logic                               cpl_detached;
-  tag_t                               cpl_request;
-  logic                               cpl_accept_data;
-  logic                               cpl_accept_error;
-  logic                               cpl_unexpected;
-  logic                               cpl_abort;
-  pnum_t                              cpl_stamp;
-  logic           [              1:0] cpl_poison;
-  logic           [              1:0] cpl_poison_all;
-  logic           [       DATA_W-1:0] check_header;
-  logic                               cpl_owned;
-  logic                               write_commit;
-  tag_t                               write_slot;
-  tag_gen_t                           write_gen;
-  logic                               write_half;
-  logic                               write_final;
-  logic                               write_show;
-  read_kind_e                         write_kind;
-  logic                               line_block;
-  logic                               intake_write_valid;
-  logic                               intake_stall;
-  logic                               cpl_sealed;
-  logic                               cpl_seal_poison;
+  logic                                intake_read;
+  tag_t                                intake_tag;
+  logic                                intake_open;
+  tag_t                                cpl_tag;
+  logic                                cpl_live;
+  tag_gen_t                            cpl_gen;
+  logic                                cpl_started;
+  logic                                cpl_detached;
+  tag_t                                cpl_request;
+  logic                                cpl_accept_data;
+  logic                                cpl_accept_error;
+  logic                                cpl_unexpected;
+  logic                                cpl_abort;
+  pnum_t                               cpl_stamp;
+  logic            [              1:0] cpl_poison;
+  logic            [              1:0] cpl_poison_all;
+  logic            [       DATA_W-1:0] check_header;
+  logic                                cpl_owned;
+  logic                                write_commit;
+  tag_t                                write_slot;
+  tag_gen_t                            write_gen;
+  logic                                write_half;
+  logic                                write_final;
+  logic                                write_show;
+  read_kind_e                          write_kind;
+  logic                                line_block;
+  logic                                intake_write_valid;
+  logic                                intake_stall;
+  logic                                cpl_sealed;
+  logic                                cpl_seal_poison;
 
   // Request ends
-  logic                               end_valid;
-  tag_t                               end_request;
-  cpl_status_e                        end_status;
-  logic                               end_from_cpl;
-  logic                               end_from_issue;
-  logic                               sweep_end;
-  logic                               sweep_fire;
-  tag_t                               sweep_request;
-  logic                               result_take;
-  logic                               result_live;
-  tag_t                               result_request;
-  logic                               end_from_result;
+  logic                                end_valid;
+  tag_t                                end_request;
+  cpl_status_e                         end_status;
+  logic                                end_from_cpl;
+  logic                                end_from_issue;
+  logic                                sweep_end;
+  logic                                sweep_fire;
+  tag_t                                sweep_request;
+  logic                                result_take;
+  logic                                result_live;
+  tag_t                                result_request;
+  logic                                end_from_result;
 
   // Completion selection
-  logic           [     NUM_TAGS-1:0] end_eligible;
-  logic                               select_open;
-  logic                               select_end;
-  logic                               select_data;
-  logic                               prep_pick;
-  logic                               commit;
-  logic                               commit_final;
-  logic                               select_linked;
-  tag_t                               select_tag;
-  tag_t                               select_request;
-  tag_t                               select_end_request;
-  logic                               select_split;
-  logic                               select_request_done;
-  logic                               select_half_sent;
-  logic           [              1:0] select_poison;
-  logic                               select_sealed;
-  logic                               job_slot_valid;
-  tag_t                               job_slot;
-  logic                               sent_valid_q;
-  tag_t                               sent_request_q;
+  logic            [     NUM_TAGS-1:0] end_eligible;
+  logic                                select_open;
+  logic                                select_end;
+  logic                                select_data;
+  logic                                prep_pick;
+  logic                                commit;
+  logic                                commit_final;
+  logic                                select_linked;
+  tag_t                                select_tag;
+  tag_t                                select_request;
+  tag_t                                select_end_request;
+  logic                                select_split;
+  logic                                select_request_done;
+  logic                                select_half_sent;
+  logic            [              1:0] select_poison;
+  logic                                select_sealed;
+  logic                                job_slot_valid;
+  tag_t                                job_slot;
+  logic                                sent_valid_q;
+  tag_t                                sent_request_q;
 
   // Sealed piece prepared before its verdict
-  tag_t                               prep_tag_q;
-  logic                               prep_passed;
-  logic                               prep_commit;
-  logic                               prep_discard;
+  tag_t                                prep_tag_q;
+  logic                                prep_passed;
+  logic                                prep_commit;
+  logic                                prep_discard;
 
-  gva_events_t                        requester_events_q;
+  gva_events_t                         requester_events_q;
 
   // First set bit
   function automatic tag_t first_set(logic [NUM_TAGS-1:0] vector);
@@ -369,6 +374,7 @@ module gva_np_track
       .split_abandon         (split_abandon),
       .split_link_down       (split_link_down),
       .sub_last              (sub_last),
+      .split_internal        (head_desc.internal),
       .completer_status      (completer_status),
       .metadata_base         (metadata_base),
       .metadata_size_log2    (metadata_size_log2),
@@ -400,6 +406,9 @@ module gva_np_track
       .issue_gen             (issue_gen),
       .issue_fields          (issue_fields),
       .issue_chained         (issue_chained),
+      .issue_silent          (issue_silent),
+      .issue_joined          (issue_joined),
+      .issue_slot            (issue_slot),
       .issue_kind            (issue_kind),
       .issue_halves          (issue_halves),
       .range_start           (range_start),
@@ -412,7 +421,7 @@ module gva_np_track
       .walk_hold_tag         (walk_hold_tag),
       .walk_end_valid        (walk_end_valid),
       .walk_end_request      (walk_end_request),
-      .line_tag              (npt_cpb_write.slot[INDEX_W-1:0]),
+      .line_tag              (intake_write.slot[INDEX_W-1:0]),
       .line_meta_slot        (line_meta_slot),
       .npt_rd_record_valid   (npt_rd_record_valid),
       .npt_rd_record         (npt_rd_record),
@@ -483,6 +492,9 @@ module gva_np_track
       .issue_fields       (issue_fields),
       .issue_chained      (issue_chained),
       .issue_internal     (issue_internal),
+      .issue_silent       (issue_silent),
+      .issue_joined       (issue_joined),
+      .issue_slot         (issue_slot),
       .issue_kind         (issue_kind),
       .issue_halves       (issue_halves),
       .issue_tag          (issue_tag),
@@ -530,6 +542,7 @@ module gva_np_track
       .write_gen          (write_gen),
       .write_half         (write_half),
       .write_final        (write_final),
+      .write_buffer_slot  (write_buffer_slot),
       .select_allow       (select_open && !select_end),
       .prep_allow         (SEALED_READS && select_open && (end_eligible == '0)),
       .copy_ready         (copy_cpb_ready),
@@ -566,7 +579,7 @@ module gva_np_track
       .rxp_cpl_desc       (rxp_cpl_desc),
       .cpl_rxp_ready      (cpl_rxp_ready),
       .npt_cpb_write_valid(intake_write_valid),
-      .npt_cpb_write      (npt_cpb_write),
+      .npt_cpb_write      (intake_write),
       .cpb_npt_write_stall(intake_stall),
       .issue              (sub_issue),
       .issue_tag          (issue_tag),
@@ -600,15 +613,21 @@ module gva_np_track
   assign npt_rd_line_valid = intake_write_valid && write_show;
   assign npt_rd_line = '{
           kind: write_kind,
-          tag: npt_cpb_write.slot,
+          tag: intake_write.slot,
           meta_slot: line_meta_slot,
-          line: npt_cpb_write.line,
-          data: npt_cpb_write.data
+          line: intake_write.line,
+          data: intake_write.data
       };
   assign line_block = npt_rd_line_valid && !rd_npt_line_ready;
   assign intake_stall = cpb_npt_write_stall || line_block;
   // Metadata lines are never sent, so they stay out of the banks
   assign npt_cpb_write_valid = intake_write_valid && !line_block && (write_kind != READ_META);
+
+  // Send a joined engine read's second half to its first half's slot
+  always_comb begin
+    npt_cpb_write      = intake_write;
+    npt_cpb_write.slot = tag_index_t'(write_buffer_slot);
+  end
 
   // Verifier results, request ends and completion selection
   assign cpl_seal_poison = cpl_accept_data && cpl_sealed && (cpl_poison != 2'b00);

@@ -1105,11 +1105,6 @@ module tb_gva_read_dir;
         first_dw = $urandom_range(62);
         dws = 2 + $urandom_range(62 - first_dw);
       end
-      // Two sub-requests of one engine read are not merged into one completion
-      if (cfg_mrrs < 256 && first_dw < 32 && first_dw + dws > 32) begin
-        if (first_dw > 30) first_dw = 30;
-        dws = 32 - first_dw;
-      end
       fault = FAULT_NONE;
       if ($urandom_range(99) < fault_percent) fault = fault_e'(1 + $urandom_range(3));
       id = make_engine_read(block + first_dw * 4, dws * 4, fault);
