@@ -180,6 +180,8 @@ A read ends with one final completion to the copy engine. A timeout or a complet
 
 Engine read events are counted on the requester side's counters, as for the side's own reads.
 
+The hooks add two flops per tag (the owner kind, and the wait of a joined first half), two per request entry (the owner kind and the bridge-made abort), one bit to the original-request register file, six bits to the owner register file, a six-flop hold of the joined fields, four flops in the walker and the count of engine tags. Their cell count has not been measured by synthesis.
+
 An inbound engine read that crosses the middle of its 256-byte block at a completer max read request size of 128 bytes is issued as two sub-requests on two tags, and the two halves are joined. The first half's piece covers the whole read and is marked last, and its tag waits (one flop per tag) until the second half's data is in. The second half is neither chained nor ever chosen. Its owner entry names the first half's slot, so its lines are written there, and its tag is free as soon as its last line is written, as for a metadata tag. Lines of a second half whose read has ended stay in its own slot, because the first half's slot may already serve another read.
 Parameters
 ----------

@@ -62,6 +62,8 @@ module gva_np_track_sva
     input logic            [NUM_TAGS-1:0] request_internal_q,
     input logic            [NUM_TAGS-1:0] tag_internal_vector,
     input logic                           silent_done,
+    input logic                           intake_read,
+    input logic                           intake_write_valid,
     input logic                           tag_done_all          [NUM_TAGS],
     input tag_t                           split_request_index,
     input tag_t                           free_request,
@@ -564,6 +566,29 @@ module gva_np_track_sva
   a_engine_whole_read :
   assert property (select_data && tag_internal_vector[select_tag] && !SEALED_READS |->
                    tag_done_all[select_tag] && select_request_done);
+  // Every line is written after the check of its own header and before the next check, which
+  // the joined second half of an engine read relies on for its slot
+  logic header_taken_q;
+  logic checked_q;
+  tag_t checked_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_taken_q <= 1'b0;
+      checked_q      <= 1'b0;
+      checked_tag_q  <= '0;
+    end else begin
+      header_taken_q <= intake_read;
+      if (header_taken_q) begin
+        checked_q     <= 1'b1;
+        checked_tag_q <= cpl_tag;
+      end
+    end
+  end
+
+  a_write_owner_held :
+  assert property (intake_write_valid |-> checked_q && (checked_tag_q == write_slot));
+
   a_engine_end_ready :
   assert property (select_end && request_internal_q[select_end_request] |-> copy_cpb_ready);
 

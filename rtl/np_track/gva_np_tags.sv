@@ -138,7 +138,6 @@ module gva_np_tags
   logic                      tag_half_sent_q       [NUM_TAGS];
   logic                      tag_linked_q          [NUM_TAGS];
   logic                      tag_internal_q        [NUM_TAGS];
-  logic                      tag_silent_q          [NUM_TAGS];
   logic       [NUM_TAGS-1:0] tag_partner_q;
   logic                      silent_done;
   logic       [NUM_TAGS-1:0] link_down_detach;
@@ -219,6 +218,7 @@ module gva_np_tags
     tag_t     request;
     tag_gen_t gen;
     logic     sealed;
+    logic     silent;
     tag_t     slot;
   } owner_t;
 
@@ -229,6 +229,7 @@ module gva_np_tags
           request: issue_fields.request[INDEX_W-1:0],
           gen: issue_gen,
           sealed: issue_kind != READ_PLAIN,
+          silent: issue_silent,
           slot: issue_slot
       };
 
@@ -248,13 +249,32 @@ module gva_np_tags
 
   assign cpl_gen = owner_check.gen;
 
-  // Lines of the second half of a joined engine read go to the slot of its first half. The
-  // owner entry read with the header still holds while that completion's lines are written.
-  // Lines of a detached second half stay in its own slot, because the first half's slot may
-  // already serve a new read.
-  assign write_buffer_slot = (tag_silent_q[write_slot] && write_current &&
-      !tag_detached_q[write_slot]) ? owner_check.slot : write_slot;
-  assign silent_done = write_commit && write_current && write_final && tag_silent_q[write_slot];
+  // Keep the joined fields of the owner entry from the check cycle to the completion's last line
+  // write, which comes before the next check
+  logic intake_read_q;
+  logic write_silent_q;
+  tag_t write_join_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_read_q     <= 1'b0;
+      write_silent_q    <= 1'b0;
+      write_join_slot_q <= '0;
+    end else begin
+      intake_read_q <= intake_read;
+      if (intake_read_q) begin
+        write_silent_q    <= owner_check.silent;
+        write_join_slot_q <= owner_check.slot;
+      end
+    end
+  end
+
+  // Lines of the second half of a joined engine read go to the slot of its first half. Lines of
+  // a detached second half stay in its own slot, because the first half's slot may already serve
+  // a new read.
+  assign write_buffer_slot = (write_silent_q && write_current && !tag_detached_q[write_slot]) ?
+      write_join_slot_q : write_slot;
+  assign silent_done = write_commit && write_current && write_final && write_silent_q;
   assign cpl_request = owner_check.request;
   assign cpl_sealed = SEALED_READS && owner_check.sealed;
 
@@ -452,7 +472,6 @@ module gva_np_tags
     logic last_q;
     logic straddle_q;
     logic internal_q;
-    logic silent_q;
 
     always_ff @(posedge issue_clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -460,13 +479,11 @@ module gva_np_tags
         last_q     <= 1'b0;
         straddle_q <= 1'b0;
         internal_q <= 1'b0;
-        silent_q   <= 1'b0;
       end else begin
         request_q  <= issue_fields.request[INDEX_W-1:0];
         last_q     <= issue_fields.last;
         straddle_q <= issue_fields.straddle;
         internal_q <= issue_internal;
-        silent_q   <= issue_silent;
       end
     end
 
@@ -474,7 +491,6 @@ module gva_np_tags
     assign tag_last_q[t]     = last_q;
     assign tag_straddle_q[t] = straddle_q;
     assign tag_internal_q[t] = internal_q;
-    assign tag_silent_q[t]   = silent_q;
   end
 
   // Tag table updates
@@ -548,7 +564,7 @@ module gva_np_tags
       if (write_commit && write_current) begin
         tag_half_done_q[write_slot] <= write_half;
         tag_all_done_q[write_slot]  <= write_final;
-        if (meta_arrive || (tag_silent_q[write_slot] && write_final)) begin
+        if (meta_arrive || (write_silent_q && write_final)) begin
           tag_state_q[write_slot] <= TAG_FREE;
         end
       end
