@@ -73,6 +73,7 @@ module gva_np_request_final_formal
       .end_valid            (end_valid),
       .end_index            (end_index),
       .end_status           (end_status),
+      .end_bridge           (1'b0),
       .select_data          (select_data),
       .commit               (commit),
       .select_data_index    (select_data_index),
@@ -87,11 +88,20 @@ module gva_np_request_final_formal
       .request_active_q     (request_active_q),
       .request_ended_q      (request_ended_q),
       .request_end_pending_q(request_end_pending_q),
+      .request_internal_q   (),
       .end_job_status       (end_job_status),
+      .end_job_bcm          (),
       .end_job_start        (),
       .data_job_stamp       (),
       .origin               ()
   );
+
+  // Host reads only
+  always_comb begin
+    if (rst_n && take) begin
+      assume (!take_desc.internal);
+    end
+  end
 
   // Neighbours as the read tracker connects them
   // A read is taken into a free entry, a piece is committed only for an open read, the last

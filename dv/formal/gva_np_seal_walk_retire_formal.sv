@@ -92,6 +92,7 @@ module gva_np_seal_walk_retire_formal
       .rst_n              (rst_n),
       .take_room          (take_room),
       .take               (take),
+      .take_reserve       (1'b0),
       .take_desc          (take_desc),
       .take_byte_end      (take_byte_end),
       .take_request       (take_request),
