@@ -967,6 +967,12 @@ module gva_bridge
       .seal_txo_beat(seal_inbound_txo_beat),
       .seal_txo_desc(seal_inbound_txo_desc),
       .txo_seal_ready(txo_enclave_seal_ready),
+      .copy_txo_valid(1'b0),
+      .copy_txo_beat('0),
+      .copy_txo_desc('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .txo_copy_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
@@ -993,6 +999,11 @@ module gva_bridge
       .ctl_txo_credit(ectl_brg_tx_credit),
       .ctl_txo_status(ectl_brg_status),
       .txo_pnum_done(txo_enclave_pnum_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .txo_copy_meta_valid(),
+      .txo_copy_meta_tag(),
+      .txo_copy_meta_flushed(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_enclave_svc_events)
   );
 
@@ -1006,6 +1017,12 @@ module gva_bridge
       .seal_txo_beat(seal_outbound_txo_beat),
       .seal_txo_desc(seal_outbound_txo_desc),
       .txo_seal_ready(txo_host_seal_ready),
+      .copy_txo_valid(1'b0),
+      .copy_txo_beat('0),
+      .copy_txo_desc('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .txo_copy_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
@@ -1032,6 +1049,11 @@ module gva_bridge
       .ctl_txo_credit(hctl_brg_tx_credit),
       .ctl_txo_status(hctl_brg_status),
       .txo_pnum_done(txo_host_pnum_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .txo_copy_meta_valid(),
+      .txo_copy_meta_tag(),
+      .txo_copy_meta_flushed(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_host_svc_events)
   );
 

@@ -4,10 +4,8 @@ module gva_tx_order
   import gva_pkg::*;
   import gva_tx_order_pkg::*;
 #(
-    // Both sides build the same logic; the parameter keeps the unit interface uniform
-    /* verilator lint_off UNUSEDPARAM */
+    // Side H builds the metadata reports, side E the engine input and its local stamp
     parameter bit SIDE_IS_HOST = 1'b0
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -15,6 +13,10 @@ module gva_tx_order
     input  gva_beat_t                       seal_txo_beat,
     input  gva_desc_t                       seal_txo_desc,
     output logic                            txo_seal_ready,
+    input  logic                            copy_txo_valid,
+    input  gva_beat_t                       copy_txo_beat,
+    input  gva_desc_t                       copy_txo_desc,
+    output logic                            txo_copy_ready,
     input  logic                            npt_txo_valid,
     input  gva_desc_t                       npt_txo_desc,
     output logic                            txo_npt_ready,
@@ -44,6 +46,9 @@ module gva_tx_order
     input  gva_link_status_t                ctl_txo_status,
     /* verilator lint_on UNUSEDSIGNAL */
     output pnum_t                           txo_pnum_done,
+    output logic                            txo_copy_meta_valid,
+    output logic             [         7:0] txo_copy_meta_tag,
+    output logic                            txo_copy_meta_flushed,
     output gva_events_t                     txo_svc_events
 );
 
@@ -121,10 +126,17 @@ module gva_tx_order
   /* verilator lint_on UNUSEDSIGNAL */
   logic grant_posted;
   logic issue_posted_data;
+  logic posted_data_report;
+  logic report_sent;
+  local_stamp_t np_guard;
+  local_stamp_t local_stamp;
+  local_stamp_t local_left;
+  logic local_step;
 
   gva_tx_order_posted #(
       .DESC_DEPTH(4),
-      .DATA_DEPTH(64)
+      .DATA_DEPTH(64),
+      .SIDE_IS_HOST(SIDE_IS_HOST)
   ) u_posted (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -135,6 +147,19 @@ module gva_tx_order
       .seal_txo_beat      (seal_txo_beat),
       .seal_txo_desc      (seal_txo_desc),
       .txo_seal_ready     (txo_seal_ready),
+      .copy_txo_valid     (copy_txo_valid),
+      .copy_txo_beat      (copy_txo_beat),
+      .copy_txo_desc      (copy_txo_desc),
+      .txo_copy_ready     (txo_copy_ready),
+      .np_guard           (np_guard),
+      .posted_local_stamp (local_stamp),
+      .posted_local_done  (local_left),
+      .posted_local_step  (local_step),
+      .posted_data_report (posted_data_report),
+      .report_sent        (report_sent),
+      .txo_copy_meta_valid(txo_copy_meta_valid),
+      .txo_copy_meta_tag  (txo_copy_meta_tag),
+      .txo_copy_meta_flushed(txo_copy_meta_flushed),
       .posted_head_valid  (posted_head_valid),
       .posted_head_req    (posted_head_req),
       .posted_head_credits(posted_head_credits),
@@ -155,6 +180,7 @@ module gva_tx_order
   logic np_head_valid;
   gva_txo_req_t np_head_req;
   pnum_t np_head_stamp;
+  local_stamp_t np_head_local;
   logic grant_np;
 
   gva_tx_order_np #(
@@ -167,6 +193,8 @@ module gva_tx_order
       .npt_txo_valid(npt_txo_valid),
       .npt_txo_desc (npt_txo_desc),
       .txo_npt_ready(txo_npt_ready),
+      .local_stamp  (local_stamp),
+      .np_head_local(np_head_local),
       .np_head_valid(np_head_valid),
       .np_head_req  (np_head_req),
       .np_head_stamp(np_head_stamp),
@@ -226,32 +254,107 @@ module gva_tx_order
     credit_use.cpld.own_consumed = ctl_txo_credit.cpld.own_consumed;
   end
 
+  // Hold NP requests, completions and interrupts behind the engine writes that entered before them
+  localparam int unsigned WaitSources = 4;
+  localparam int unsigned WAIT_CPB = 0;
+  localparam int unsigned WAIT_RXP = 1;
+  localparam int unsigned WAIT_SVC = 2;
+  localparam int unsigned WAIT_IRQ = 3;
+
+  logic [WaitSources-1:0] local_ok;
+  logic [WaitSources-1:0] wait_valid;
+  logic [WaitSources-1:0] wait_done;
+  logic np_local_ok;
+  logic irq_take;
+
+  if (SIDE_IS_HOST) begin : gen_no_wait
+    logic unused_wait;
+
+    assign unused_wait = ^{local_stamp, local_left, local_step, np_head_local, wait_valid, wait_done};
+    assign local_ok = '1;
+    assign np_local_ok = 1'b1;
+    assign np_guard = '0;
+  end else begin : gen_wait
+    local_stamp_t outstanding;
+    local_stamp_t np_guard_q;
+
+    assign outstanding = local_stamp - local_left;
+    assign np_local_ok = local_reached(local_left, np_head_local);
+
+    // Keep a lower bound of the NP queue's stamps for the engine input's room
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        np_guard_q <= '0;
+      end else if (np_count == '0) begin
+        np_guard_q <= local_stamp;
+      end else if (np_head_valid) begin
+        np_guard_q <= np_head_local;
+      end
+    end
+
+    assign np_guard = np_guard_q;
+
+    // Count down the writes ahead of each waiting source, which never wraps
+    for (genvar source = 0; source < WaitSources; source++) begin : gen_source
+      logic seen_q;
+      local_stamp_t wait_q;
+      local_stamp_t wait_now;
+
+      assign wait_now = seen_q ? wait_q : outstanding;
+      assign local_ok[source] = (wait_now == '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seen_q <= 1'b0;
+          wait_q <= '0;
+        end else begin
+          seen_q <= wait_valid[source] && !wait_done[source];
+          if (link_down || (wait_now == '0)) begin
+            wait_q <= '0;
+          end else begin
+            wait_q <= wait_now - local_stamp_t'(local_step);
+          end
+        end
+      end
+    end
+  end
+
+  assign wait_valid[WAIT_CPB] = cpb_txo_valid && cpb_txo_beat.sop && !cpb_open_q;
+  assign wait_valid[WAIT_RXP] = rxp_txo_cpl_valid;
+  assign wait_valid[WAIT_SVC] = svc_txo_cpl_valid;
+  assign wait_valid[WAIT_IRQ] = svc_txo_irq_valid;
+  assign wait_done[WAIT_CPB] = txo_cpb_ready;
+  assign wait_done[WAIT_RXP] = txo_rxp_cpl_ready;
+  assign wait_done[WAIT_SVC] = txo_svc_cpl_ready;
+  assign wait_done[WAIT_IRQ] = txo_svc_irq_ready;
+
   // Admit by credit and stamp
   assign posted_ok = posted_head_valid && header_credit_fits(
       credit_use.ph, consumed_ph_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
       credit_use.pd, consumed_pd_q, posted_head_credits
   );
-  assign np_ok = np_head_valid && pnum_reached(
+  assign np_ok = np_head_valid && np_local_ok && pnum_reached(
       pnum_issued, np_head_stamp
   ) && header_credit_fits(
       credit_use.nph, consumed_nph_q, HDR_CREDIT_W'(1)
   );
-  assign cpb_ok = cpb_txo_valid && cpb_txo_beat.sop && !cpb_drop_q && !cpb_open_q && pnum_reached(
+  assign cpb_ok = cpb_txo_valid && cpb_txo_beat.sop && !cpb_drop_q && !cpb_open_q &&
+      local_ok[WAIT_CPB] && pnum_reached(
       pnum_issued, cpb_txo_desc.stamp
   ) && header_credit_fits(
       credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
       credit_use.cpld, consumed_cpld_q, cpb_credits
   );
-  assign rxp_ok = rxp_txo_cpl_valid && pnum_reached(
+  assign rxp_ok = rxp_txo_cpl_valid && local_ok[WAIT_RXP] && pnum_reached(
       pnum_issued, rxp_txo_cpl.stamp
   ) && header_credit_fits(
       credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
       credit_use.cpld, consumed_cpld_q, rxp_credits
   );
-  assign svc_ok = svc_txo_cpl_valid && pnum_reached(
+  assign svc_ok = svc_txo_cpl_valid && local_ok[WAIT_SVC] && pnum_reached(
       pnum_issued, svc_txo_cpl.stamp
   ) && header_credit_fits(
       credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
@@ -378,6 +481,7 @@ module gva_tx_order
       stage_next.eop      = posted_data_eop;
       stage_next.nullify  = posted_data_eop && posted_data_nullify;
       stage_next.retire   = posted_data_eop;
+      stage_next.report   = posted_data_eop && posted_data_report;
     end else if (pick_cpb_data) begin
       stage_next.eop     = cpb_txo_beat.eop;
       stage_next.nullify = cpb_txo_beat.eop && cpb_txo_beat.nullify;
@@ -504,6 +608,7 @@ module gva_tx_order
   logic out_eop_q;
   logic out_nullify_q;
   logic out_retire_q;
+  logic out_report_q;
   logic [DATA_W-1:0] out_data_q;
   logic [DATA_W-1:0] out_data_next;
   logic landing_valid;
@@ -520,6 +625,7 @@ module gva_tx_order
     landing.eop     = stage_q.eop;
     landing.nullify = stage_q.nullify;
     landing.retire  = stage_q.retire;
+    landing.report  = stage_q.report;
     landing.data    = stage_q.from_ram ? posted_ram_data : stage_q.data;
   end
 
@@ -539,6 +645,7 @@ module gva_tx_order
       out_eop_q     <= 1'b0;
       out_nullify_q <= 1'b0;
       out_retire_q  <= 1'b0;
+      out_report_q  <= 1'b0;
     end else begin
       if (load_abort) begin
         out_valid_q   <= 1'b1;
@@ -546,17 +653,20 @@ module gva_tx_order
         out_eop_q     <= 1'b1;
         out_nullify_q <= 1'b1;
         out_retire_q  <= 1'b0;
+        out_report_q  <= 1'b0;
       end else if (load_landing) begin
         out_valid_q   <= 1'b1;
         out_sop_q     <= landing.sop;
         out_eop_q     <= landing.eop;
         out_nullify_q <= landing.nullify;
         out_retire_q  <= landing.retire;
+        out_report_q  <= landing.report;
       end else if (out_fire) begin
         out_valid_q <= 1'b0;
       end
       if (link_down && !load_abort) begin
         out_retire_q <= 1'b0;
+        out_report_q <= 1'b0;
       end
     end
   end
@@ -628,14 +738,15 @@ module gva_tx_order
 
   assign txo_pnum_done = retire_valid ? retire_head : pnum_issued;
 
+  // A metadata write counts as sent when its last beat leaves with the link up
+  assign report_sent = out_fire && out_eop_q && out_report_q && !link_down;
+
   // Interrupt requests
   logic irq_valid_q;
   logic [VECTOR_W-1:0] irq_vector_q;
-  logic irq_take;
 
-  assign txo_svc_irq_ready = active_q && (link_down || (!irq_valid_q && pnum_reached(
-      txo_pnum_done, svc_txo_irq.stamp
-  )));
+  assign txo_svc_irq_ready = active_q && (link_down || (!irq_valid_q && local_ok[WAIT_IRQ] &&
+      pnum_reached(txo_pnum_done, svc_txo_irq.stamp)));
   assign irq_take = svc_txo_irq_valid && txo_svc_irq_ready && !link_down;
 
   always_ff @(posedge clk or negedge rst_n) begin

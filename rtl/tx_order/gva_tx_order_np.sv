@@ -16,6 +16,8 @@ module gva_tx_order_np
     input  gva_desc_t                          npt_txo_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                               txo_npt_ready,
+    input  local_stamp_t                       local_stamp,
+    output local_stamp_t                       np_head_local,
     output logic                               np_head_valid,
     output gva_txo_req_t                       np_head_req,
     output pnum_t                              np_head_stamp,
@@ -28,6 +30,7 @@ module gva_tx_order_np
   typedef struct packed {
     gva_txo_req_t req;
     pnum_t        stamp;
+    local_stamp_t local_stamp;
   } np_entry_t;
 
   localparam int unsigned EntryW = $bits(np_entry_t);
@@ -67,6 +70,7 @@ module gva_tx_order_np
     push_entry.req.poisoned  = npt_txo_desc.hdr.poisoned;
     push_entry.req.tag       = npt_txo_desc.hdr.tag;
     push_entry.stamp         = npt_txo_desc.pnum;
+    push_entry.local_stamp   = local_stamp;
   end
 
   // Fetch the next head once the register is free
@@ -104,6 +108,7 @@ module gva_tx_order_np
   assign np_head_valid = head_valid_q;
   assign np_head_req   = read_entry.req;
   assign np_head_stamp = read_entry.stamp;
+  assign np_head_local = read_entry.local_stamp;
 
   // Request store
   gva_ram_1r1w #(

@@ -22,8 +22,21 @@ package gva_tx_order_pkg;
     logic                     last;
     logic                     retire_only;
     logic                     split;
+    logic                     local_write;
+    logic                     report;
     logic [DATA_CREDIT_W-1:0] data_credits;
   } gva_txo_posted_entry_t;
+
+  // Count of engine writes on side E, wide enough for the posted queue and a waiting NP head
+  localparam int unsigned LOCAL_STAMP_W = 5;
+  typedef logic [LOCAL_STAMP_W-1:0] local_stamp_t;
+
+  // Compare local stamps across wrap
+  function automatic logic local_reached(local_stamp_t done_next, local_stamp_t stamp);
+    local_stamp_t distance;
+    distance = done_next - stamp;
+    return !distance[LOCAL_STAMP_W-1];
+  endfunction
 
   // Beat in the issue stage
   typedef struct packed {
@@ -32,6 +45,7 @@ package gva_tx_order_pkg;
     logic              eop;
     logic              nullify;
     logic              retire;
+    logic              report;
     logic [DATA_W-1:0] data;
   } gva_txo_stage_t;
 
@@ -41,6 +55,7 @@ package gva_tx_order_pkg;
     logic              eop;
     logic              nullify;
     logic              retire;
+    logic              report;
     logic [DATA_W-1:0] data;
   } gva_txo_out_t;
 

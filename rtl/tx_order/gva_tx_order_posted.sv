@@ -5,7 +5,8 @@ module gva_tx_order_posted
   import gva_tx_order_pkg::*;
 #(
     parameter int unsigned DESC_DEPTH = 4,
-    parameter int unsigned DATA_DEPTH = 64
+    parameter int unsigned DATA_DEPTH = 64,
+    parameter bit SIDE_IS_HOST = 1'b0
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -19,6 +20,22 @@ module gva_tx_order_posted
     input  gva_desc_t                               seal_txo_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                    txo_seal_ready,
+    input  logic                                    copy_txo_valid,
+    input  gva_beat_t                               copy_txo_beat,
+    // Only the framing and header fields of an engine write are stored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gva_desc_t                               copy_txo_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                    txo_copy_ready,
+    input  local_stamp_t                            np_guard,
+    output local_stamp_t                            posted_local_stamp,
+    output local_stamp_t                            posted_local_done,
+    output logic                                    posted_local_step,
+    output logic                                    posted_data_report,
+    input  logic                                    report_sent,
+    output logic                                    txo_copy_meta_valid,
+    output logic         [                     7:0] txo_copy_meta_tag,
+    output logic                                    txo_copy_meta_flushed,
     output logic                                    posted_head_valid,
     output gva_txo_req_t                            posted_head_req,
     output logic         [       DATA_CREDIT_W-1:0] posted_head_credits,
@@ -55,11 +72,23 @@ module gva_tx_order_posted
   logic [DataIndexW:0] data_read_q;
   logic data_full;
 
+  // Merged input stream
+  logic in_valid;
+  gva_beat_t in_beat;
+  // Routing fields of the descriptor are not needed on TX
+  /* verilator lint_off UNUSEDSIGNAL */
+  gva_desc_t in_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic in_local;
+  logic in_ready;
+  local_stamp_t local_entered;
+  logic report_hold;
+
   // Input state
   logic in_open_q;
   logic in_drop_q;
   logic [DescIndexW-1:0] in_index_q;
-  logic seal_fire;
+  logic in_fire;
   logic store_sop;
   logic store_data;
   logic drop_beat;
@@ -114,30 +143,91 @@ module gva_tx_order_posted
   assign posted_desc_count = ($clog2(DESC_DEPTH + 1))'(desc_write_q - desc_read_q);
   assign posted_data_count = ($clog2(DATA_DEPTH + 1))'(data_write_q - data_read_q);
 
+  // Merge engine writes with the posted stream at TLP boundaries
+  if (SIDE_IS_HOST) begin : gen_no_merge
+    logic unused_copy;
+
+    assign unused_copy = ^{copy_txo_valid, copy_txo_beat};
+    assign in_valid = seal_txo_valid;
+    assign in_beat = seal_txo_beat;
+    assign in_desc = seal_txo_desc;
+    assign in_local = 1'b0;
+    assign txo_seal_ready = in_ready;
+    assign txo_copy_ready = 1'b0;
+  end else begin : gen_merge
+    logic owner_open_q;
+    logic owner_local_q;
+    logic last_local_q;
+    logic local_room;
+    logic want_seal;
+    logic want_local;
+    logic pick_local;
+    logic select_local;
+
+    // Hold engine writes back while a waiting NP head could no longer compare its stamp
+    assign local_room = ((local_entered - np_guard) < local_stamp_t'((1 << (LOCAL_STAMP_W - 1)) - 1));
+    assign want_seal = seal_txo_valid;
+    assign want_local = copy_txo_valid && local_room;
+    assign pick_local = want_local && (!want_seal || !last_local_q);
+    assign select_local = owner_open_q ? owner_local_q : pick_local;
+
+    assign in_valid = select_local ? copy_txo_valid : seal_txo_valid;
+    assign in_beat = select_local ? copy_txo_beat : seal_txo_beat;
+    assign in_local = select_local;
+    assign txo_seal_ready = !select_local && in_ready;
+    assign txo_copy_ready = select_local && in_ready;
+
+    // Engine writes carry no posted number
+    always_comb begin
+      in_desc = seal_txo_desc;
+      if (select_local) begin
+        in_desc = copy_txo_desc;
+        in_desc.last = 1'b0;
+        in_desc.marker = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owner_open_q  <= 1'b0;
+        owner_local_q <= 1'b0;
+        last_local_q  <= 1'b0;
+      end else if (in_valid && in_ready) begin
+        owner_open_q  <= !in_beat.eop;
+        owner_local_q <= select_local;
+        if (in_beat.sop) begin
+          last_local_q <= select_local;
+        end
+      end
+    end
+  end
+
   // Take beats
-  assign txo_seal_ready = active && (link_down || in_drop_q || (in_open_q ? !data_full : !desc_full));
-  assign seal_fire = seal_txo_valid && txo_seal_ready;
-  assign drop_beat = seal_fire && (link_down || in_drop_q);
-  assign store_sop = seal_fire && !drop_beat && !in_open_q;
-  assign store_data = seal_fire && !drop_beat && in_open_q;
-  assign posted_drop_event = seal_fire && link_down && !in_drop_q && !in_open_q &&
-      seal_txo_beat.sop && !seal_txo_desc.marker;
+  assign in_ready = active && (link_down || in_drop_q || (in_open_q ? !data_full : !desc_full));
+  assign in_fire = in_valid && in_ready;
+  assign drop_beat = in_fire && (link_down || in_drop_q);
+  assign store_sop = in_fire && !drop_beat && !in_open_q;
+  assign store_data = in_fire && !drop_beat && in_open_q;
+  assign posted_drop_event = in_fire && link_down && !in_drop_q && !in_open_q &&
+      in_beat.sop && !in_desc.marker;
 
   // Decode an arriving descriptor
   always_comb begin
-    in_length              = full_length(seal_txo_desc.hdr.length_dw);
-    in_entry.req.address   = seal_txo_desc.hdr.address;
-    in_entry.req.length_dw = seal_txo_desc.hdr.length_dw;
-    in_entry.req.first_be  = seal_txo_desc.hdr.first_be;
-    in_entry.req.last_be   = seal_txo_desc.hdr.last_be;
-    in_entry.req.tc        = seal_txo_desc.hdr.tc;
-    in_entry.req.attr      = seal_txo_desc.hdr.attr;
-    in_entry.req.poisoned  = seal_txo_desc.hdr.poisoned;
+    in_length              = full_length(in_desc.hdr.length_dw);
+    in_entry.req.address   = in_desc.hdr.address;
+    in_entry.req.length_dw = in_desc.hdr.length_dw;
+    in_entry.req.first_be  = in_desc.hdr.first_be;
+    in_entry.req.last_be   = in_desc.hdr.last_be;
+    in_entry.req.tc        = in_desc.hdr.tc;
+    in_entry.req.attr      = in_desc.hdr.attr;
+    in_entry.req.poisoned  = in_desc.hdr.poisoned;
     in_entry.req.tag       = '0;
-    in_entry.pnum          = seal_txo_desc.pnum;
-    in_entry.last          = seal_txo_desc.last;
-    in_entry.retire_only   = seal_txo_desc.marker || seal_txo_beat.eop;
+    in_entry.pnum          = in_desc.pnum;
+    in_entry.last          = in_desc.last;
+    in_entry.retire_only   = in_desc.marker || in_beat.eop;
     in_entry.split         = in_length > payload_limit_dw(max_payload);
+    in_entry.local_write   = in_local;
+    in_entry.report        = SIDE_IS_HOST && in_desc.internal && in_desc.last && !in_desc.marker;
     in_entry.data_credits  = data_credits(in_length);
   end
 
@@ -175,9 +265,9 @@ module gva_tx_order_posted
       if (store_sop) begin
         tail_valid_q[desc_write_q[DescIndexW-1:0]] <= 1'b0;
       end
-      if (store_data && seal_txo_beat.eop) begin
+      if (store_data && in_beat.eop) begin
         tail_valid_q[in_index_q]   <= 1'b1;
-        tail_nullify_q[in_index_q] <= seal_txo_beat.nullify;
+        tail_nullify_q[in_index_q] <= in_beat.nullify;
         tail_end_q[in_index_q]     <= data_write_q[DataIndexW-1:0];
       end
     end
@@ -193,13 +283,13 @@ module gva_tx_order_posted
     end else begin
       if (link_down && in_open_q) begin
         in_open_q <= 1'b0;
-        in_drop_q <= !(seal_fire && seal_txo_beat.eop);
+        in_drop_q <= !(in_fire && in_beat.eop);
       end else if (drop_beat) begin
-        in_drop_q <= !seal_txo_beat.eop;
+        in_drop_q <= !in_beat.eop;
       end else if (store_sop) begin
-        in_open_q  <= !seal_txo_beat.eop;
+        in_open_q  <= !in_beat.eop;
         in_index_q <= desc_write_q[DescIndexW-1:0];
-      end else if (store_data && seal_txo_beat.eop) begin
+      end else if (store_data && in_beat.eop) begin
         in_open_q <= 1'b0;
       end
       pnum_accepted_q <= pnum_accepted_next;
@@ -209,8 +299,8 @@ module gva_tx_order_posted
   // Count every number taken, stored or dropped
   always_comb begin
     pnum_accepted_next = pnum_accepted_q;
-    if (seal_fire && !in_open_q && !in_drop_q && seal_txo_desc.last) begin
-      pnum_accepted_next = seal_txo_desc.pnum + 1'b1;
+    if (in_fire && !in_open_q && !in_drop_q && in_desc.last) begin
+      pnum_accepted_next = in_desc.pnum + 1'b1;
     end
   end
 
@@ -265,8 +355,9 @@ module gva_tx_order_posted
   end
 
   // Header offered to the scheduler
+  // A metadata write waits while flushed reports drain ahead of it
   assign posted_head_valid = head_present && !streaming_q && !head_retire &&
-      (!head.split || piece_ready_q);
+      (!head.split || piece_ready_q) && !(head.report && report_hold);
   always_comb begin
     posted_head_req     = head.req;
     posted_head_credits = head.data_credits;
@@ -284,6 +375,7 @@ module gva_tx_order_posted
   assign posted_data_eop = head.split ? (beats_left_q == 6'd1) :
       (head_tail_valid && head_tail_end == data_read_q[DataIndexW-1:0]);
   assign posted_data_nullify = !head.split && head_tail_nullify;
+  assign posted_data_report = head.report && (!head.split || piece_final_q);
   assign posted_data_credits = posted_head_credits;
   assign data_fire = sched_data_take && posted_data_valid;
   assign piece_done = data_fire && posted_data_eop;
@@ -355,6 +447,119 @@ module gva_tx_order_posted
 
   assign posted_pnum_issued = pnum_issued_q;
 
+  // Count engine writes as they enter and as they leave or are flushed
+  logic local_enter;
+  logic local_leave;
+
+  assign local_enter = in_fire && in_local && in_beat.sop;
+  assign local_leave = (entry_done || retire_take) && head.local_write;
+
+  if (SIDE_IS_HOST) begin : gen_no_local
+    logic unused_local;
+
+    assign unused_local = ^{np_guard, local_entered, local_enter, local_leave};
+    assign local_entered = '0;
+    assign posted_local_stamp = '0;
+    assign posted_local_done = '0;
+    assign posted_local_step = 1'b0;
+  end else begin : gen_local
+    local_stamp_t entered_q;
+    local_stamp_t done_q;
+
+    assign local_entered = entered_q;
+    assign posted_local_stamp = entered_q;
+    assign posted_local_done = done_q;
+    assign posted_local_step = !link_down && local_leave;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entered_q <= '0;
+        done_q    <= '0;
+      end else begin
+        entered_q <= entered_q + local_stamp_t'(local_enter);
+        if (link_down) begin
+          done_q <= entered_q + local_stamp_t'(local_enter);
+        end else if (local_leave) begin
+          done_q <= done_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Report each engine metadata write once, in the order taken, as sent or flushed
+  if (SIDE_IS_HOST) begin : gen_report
+    localparam int unsigned ReportDepth = 8;
+    localparam int unsigned ReportCountW = $clog2(ReportDepth + 1);
+
+    logic                    report_take;
+    logic                    report_pop;
+    logic                    report_flush;
+    logic                    report_valid;
+    logic [             7:0] report_tag;
+    logic [ReportCountW-1:0] report_count;
+    logic [ReportCountW-1:0] report_count_next;
+    logic [ReportCountW-1:0] flush_left_q;
+    logic                    meta_valid_q;
+    logic [             7:0] meta_tag_q;
+    logic                    meta_flushed_q;
+
+    assign report_take = in_fire && in_beat.sop && in_entry.report;
+    assign report_flush = (flush_left_q != '0);
+    assign report_hold = report_flush;
+    assign report_pop = report_flush || report_sent;
+    assign report_count_next = report_count + ReportCountW'(report_take) - ReportCountW'(report_pop);
+
+    gva_fifo #(
+        .WIDTH(8),
+        .DEPTH(ReportDepth)
+    ) u_report_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (1'b0),
+        .push_valid(report_take),
+        // Six writes at most are between the input and the output register
+        /* verilator lint_off PINCONNECTEMPTY */
+        .push_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .push_data (in_desc.hdr.tag),
+        .pop_valid (report_valid),
+        .pop_ready (report_pop),
+        .pop_data  (report_tag),
+        .count     (report_count)
+    );
+
+    // Mark every write still held as flushed while the link is down
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_left_q   <= '0;
+        meta_valid_q   <= 1'b0;
+        meta_tag_q     <= '0;
+        meta_flushed_q <= 1'b0;
+      end else begin
+        if (link_down) begin
+          flush_left_q <= report_count_next;
+        end else if (report_flush) begin
+          flush_left_q <= flush_left_q - 1'b1;
+        end
+        meta_valid_q   <= report_pop && report_valid;
+        meta_tag_q     <= report_tag;
+        meta_flushed_q <= report_flush;
+      end
+    end
+
+    assign txo_copy_meta_valid   = meta_valid_q;
+    assign txo_copy_meta_tag     = meta_tag_q;
+    assign txo_copy_meta_flushed = meta_flushed_q;
+  end else begin : gen_no_report
+    logic unused_report;
+
+    assign unused_report = report_sent;
+    assign report_hold = 1'b0;
+    assign txo_copy_meta_valid = 1'b0;
+    assign txo_copy_meta_tag = '0;
+    assign txo_copy_meta_flushed = 1'b0;
+  end
+
   // Payload store
   gva_ram_1r1w #(
       .WIDTH(DATA_W),
@@ -364,7 +569,7 @@ module gva_tx_order_posted
       .clk         (clk),
       .write_enable(store_data),
       .write_addr  (data_write_q[DataIndexW-1:0]),
-      .write_data  (seal_txo_beat.data),
+      .write_data  (in_beat.data),
       .read_enable (data_fire),
       .read_addr   (data_read_q[DataIndexW-1:0]),
       .read_data   (posted_ram_data)
