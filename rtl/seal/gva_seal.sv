@@ -139,7 +139,12 @@ module gva_seal
     output gva_events_t    seal_enclave_svc_events,
     output gva_error_log_t seal_enclave_svc_error,
     output gva_events_t    seal_host_svc_events,
-    output gva_error_log_t seal_host_svc_error
+    output gva_error_log_t seal_host_svc_error,
+
+    // Outcome of each engine spill record
+    output logic                        seal_copy_outcome_valid,
+    output logic                  [7:0] seal_copy_outcome_tag,
+    output gva_copy_pkg::copy_outcome_e seal_copy_outcome
 );
 
   logic [NUM_CONTEXTS-1:0] ctx_quarantined;
@@ -213,7 +218,10 @@ module gva_seal
       .out_ctx_event          (out_ctx_event),
       .seal_svc_events        (out_svc_events),
       .seal_svc_error         (seal_enclave_svc_error),
-      .out_svc_sec_events     (out_svc_sec_events)
+      .out_svc_sec_events     (out_svc_sec_events),
+      .seal_copy_outcome_valid(seal_copy_outcome_valid),
+      .seal_copy_outcome_tag  (seal_copy_outcome_tag),
+      .seal_copy_outcome      (seal_copy_outcome)
   );
 
   // Inbound records

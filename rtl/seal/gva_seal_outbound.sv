@@ -6,6 +6,7 @@ module gva_seal_outbound
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
   import gva_seal_outbound_pkg::*;
+  import gva_copy_pkg::copy_outcome_e;
 #(
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
@@ -67,7 +68,12 @@ module gva_seal_outbound
     output gva_ctx_event_t  out_ctx_event,
     output gva_events_t     seal_svc_events,
     output gva_error_log_t  seal_svc_error,
-    output gva_sec_events_t out_svc_sec_events
+    output gva_sec_events_t out_svc_sec_events,
+
+    // Outcome of each engine spill record
+    output logic          seal_copy_outcome_valid,
+    output logic [   7:0] seal_copy_outcome_tag,
+    output copy_outcome_e seal_copy_outcome
 );
 
   // Refuse record sizes that the chunk bits cannot take
@@ -105,6 +111,7 @@ module gva_seal_outbound
   logic           [OUT_ENTRIES-1:0]                entry_candidate_q;
   logic           [OUT_ENTRIES-1:0]                entry_kill_q;
   logic           [OUT_ENTRIES-1:0]                entry_chain_q;
+  logic           [OUT_ENTRIES-1:0]                entry_internal_q;
   logic           [  CONTEXT_W-1:0]                entry_context_q    [OUT_ENTRIES];
   logic           [OUT_ENTRIES-1:0][CONTEXT_W-1:0] entry_context;
   logic                                            chain_set;
@@ -144,10 +151,18 @@ module gva_seal_outbound
   logic       [OUT_CHUNK_W-1:0] first_chunk;
   logic       [OUT_CHUNK_W-1:0] end_chunk;
   logic                         shape_ok;
+  logic                         sealed_hit;
+  logic                         internal;
+  logic                         internal_ok;
   out_check_t                   check;
 
-  assign candidate = rxp_seal_desc.sealed && !rxp_seal_desc.marker &&
-      (rxp_seal_desc.verdict == VERDICT_SEALED) && (rxp_seal_desc.window == WIN_LUT);
+  // Take every engine TLP as a candidate, so that one that is not a whole sealed record is
+  // dropped here and reported rather than sent in plaintext
+  assign sealed_hit = rxp_seal_desc.sealed && (rxp_seal_desc.verdict == VERDICT_SEALED) &&
+      (rxp_seal_desc.window == WIN_LUT);
+  assign internal = rxp_seal_desc.internal && !rxp_seal_desc.marker;
+  assign candidate = (sealed_hit && !rxp_seal_desc.marker) || internal;
+  assign internal_ok = sealed_hit && (first_chunk == '0) && (end_chunk == RECORD_CHUNKS);
   assign chunks = rxp_seal_desc.hdr.length_dw[6:4];
   // Chunk bits of the address above a smaller record belong to the record index
   assign first_chunk = {1'b0, rxp_seal_desc.hdr.address[7:6]} & (RECORD_CHUNKS - 1'b1);
@@ -159,7 +174,7 @@ module gva_seal_outbound
 
   always_comb begin
     check.record_index = rxp_seal_desc.record_index;
-    check.rule_break   = !shape_ok;
+    check.rule_break   = !shape_ok || (internal && !internal_ok);
     check.poisoned     = rxp_seal_desc.hdr.poisoned;
     check.first_chunk  = first_chunk;
     check.end_chunk    = end_chunk;
@@ -183,7 +198,8 @@ module gva_seal_outbound
   out_record_number_t                    entry_number_q  [OUT_ENTRIES];
   out_record_number_t [ OUT_ENTRIES-1:0] entry_number;
 
-  assign record_start = candidate && shape_ok && (first_chunk == '0);
+  // An engine record leaves the context's record numbers alone
+  assign record_start = candidate && !internal && shape_ok && (first_chunk == '0);
   assign number_read = entry_open && candidate;
   assign arrival_number = (forward_q ? forward_number_q : number_read_data) +
       out_record_number_t'(pending_start_q);
@@ -282,10 +298,11 @@ module gva_seal_outbound
       entry_candidate_q <= '0;
       entry_kill_q      <= '0;
       entry_chain_q     <= '0;
+      entry_internal_q  <= '0;
     end else begin
       for (int unsigned index = 0; index < OUT_ENTRIES; index++) begin
         if (entry_candidate_q[index] && (keys_seal_zeroize[entry_context_q[index]] ||
-            (failed && (entry_context_q[index] == failed_context) &&
+            (failed && !entry_internal_q[index] && (entry_context_q[index] == failed_context) &&
              ((pending_q && (pending_entry_q == out_entry_t'(index))) ?
               (arrival_number == failed_number) : (entry_number_q[index] == failed_number))))) begin
           entry_kill_q[index] <= 1'b1;
@@ -299,6 +316,7 @@ module gva_seal_outbound
       end
       if (entry_open) begin
         entry_candidate_q[write_entry] <= candidate;
+        entry_internal_q[write_entry]  <= internal;
         entry_kill_q[write_entry]      <= 1'b0;
         entry_chain_q[write_entry]     <= 1'b0;
       end
@@ -318,6 +336,7 @@ module gva_seal_outbound
       .write_ptr              (write_ptr_q),
       .entry_candidate        (entry_candidate_q),
       .entry_kill             (entry_kill_q),
+      .entry_internal         (entry_internal_q),
       .entry_context          (entry_context),
       .entry_number           (entry_number),
       .decide_ptr             (decide_ptr),
@@ -403,7 +422,10 @@ module gva_seal_outbound
       .out_ctx_event          (out_ctx_event),
       .seal_svc_events        (seal_svc_events),
       .seal_svc_error         (seal_svc_error),
-      .out_svc_sec_events     (out_svc_sec_events)
+      .out_svc_sec_events     (out_svc_sec_events),
+      .seal_copy_outcome_valid(seal_copy_outcome_valid),
+      .seal_copy_outcome_tag  (seal_copy_outcome_tag),
+      .seal_copy_outcome      (seal_copy_outcome)
   );
 
 endmodule

@@ -23,6 +23,7 @@ module gva_seal_outbound_decide
     input  out_entry_ptr_t                                  write_ptr,
     input  logic           [OUT_ENTRIES-1:0]                entry_candidate,
     input  logic           [OUT_ENTRIES-1:0]                entry_kill,
+    input  logic           [OUT_ENTRIES-1:0]                entry_internal,
     input  logic           [OUT_ENTRIES-1:0][CONTEXT_W-1:0] entry_context,
     output out_entry_ptr_t                                  decide_ptr,
     output logic                                            chain_set,
@@ -74,6 +75,11 @@ module gva_seal_outbound_decide
     DECIDE_HAND
   } decide_state_e;
 
+  typedef struct packed {
+    epoch_t     epoch;
+    out_issue_t issue;
+  } engine_record_t;
+
   localparam logic [OUT_CHUNK_W-1:0] RECORD_CHUNKS = OUT_CHUNK_W'(RECORD_BYTES / 64);
 
   decide_state_e                                      state_q;
@@ -86,12 +92,15 @@ module gva_seal_outbound_decide
   logic                                               entry_present;
   logic                                               entry_is_candidate;
   logic                                               entry_killed;
+  logic                                               internal;
   logic [CONTEXT_W-1:0] context_id;
   out_check_t                                         check;
   out_record_t                                        record;
   logic                                               check_read;
   logic                                               record_read;
   logic                                               record_write;
+  logic                                               engine_write;
+  engine_record_t                                     engine_record;
   out_record_t                                        record_write_data;
 
   // Per-context record state
@@ -103,6 +112,7 @@ module gva_seal_outbound_decide
   assign entry_present = (decide_ptr_q != write_ptr);
   assign entry_is_candidate = entry_candidate[entry];
   assign entry_killed = entry_kill[entry];
+  assign internal = entry_internal[entry];
   assign context_id = entry_context[entry];
   assign decide_ptr = decide_ptr_q;
 
@@ -110,6 +120,7 @@ module gva_seal_outbound_decide
   logic                  issue_active_q;
   logic                  issue_j0_q;
   logic                  issue_final_q;
+  logic                  issue_engine_q;
   logic [CONTEXT_W-1:0] issue_context_q;
   logic            [3:0] issue_block_q;
   logic            [3:0] issue_last_block_q;
@@ -153,15 +164,15 @@ module gva_seal_outbound_decide
         end else if (check.poisoned) begin
           decided = 1'b1;
           outcome = OUTCOME_POISON_DROP;
-          needs_abandon = 1'b1;
+          needs_abandon = !internal;
         end else if (check.rule_break) begin
           decided = 1'b1;
         end else if (ctx_quarantined[context_id]) begin
           decided = 1'b1;
           sec_cause = SEC_QUARANTINED;
-          needs_abandon = 1'b1;
+          needs_abandon = !internal;
         end else if (check.first_chunk == '0) begin
-          needs_abandon = 1'b1;
+          needs_abandon = !internal;
         end else if (!continues) begin
           decided = 1'b1;
         end
@@ -194,6 +205,11 @@ module gva_seal_outbound_decide
     endcase
   end
 
+  // An engine record is handed over without touching its context's open record
+  logic open_hand;
+
+  assign open_hand = hand && !internal;
+
   // Take a failure only for the record that is still open, since a later record may have started.
   // The number of the open record is read every cycle for the emit stage's context, so that it is
   // ready in the cycle a failure of that context arrives. A piece handed over for the same context
@@ -209,12 +225,12 @@ module gva_seal_outbound_decide
     if (!rst_n) begin
       forward_valid_q <= 1'b0;
     end else begin
-      forward_valid_q <= hand && (context_id == emit_context);
+      forward_valid_q <= open_hand && (context_id == emit_context);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hand) begin
+    if (open_hand) begin
       forward_number_q <= entry_number[entry];
     end
   end
@@ -259,7 +275,7 @@ module gva_seal_outbound_decide
           end
         end
         DECIDE_LOOKUP: begin
-          if (keys_out_lookup_ready) begin
+          if (out_keys_lookup_valid && keys_out_lookup_ready) begin
             state_q <= DECIDE_WAIT;
           end
         end
@@ -294,7 +310,7 @@ module gva_seal_outbound_decide
     if (abandon_take) begin
       open_next = open_next & ~context_bit;
     end
-    if (hand) begin
+    if (open_hand) begin
       open_next = final_piece ? (open_next & ~context_bit) : (open_next | context_bit);
     end
     open_next = open_next & ~abandon;
@@ -317,7 +333,7 @@ module gva_seal_outbound_decide
       .MACRO("fakeregfile_32x46")
   ) u_piece_ram (
       .clk         (clk),
-      .write_enable(hand),
+      .write_enable(open_hand),
       .write_addr  (context_id),
       .write_data  (check.end_chunk),
       .read_enable (check_read),
@@ -332,7 +348,7 @@ module gva_seal_outbound_decide
       .MACRO("fakeregfile_32x46")
   ) u_number_ram (
       .clk         (clk),
-      .write_enable(hand),
+      .write_enable(open_hand),
       .write_addr  (context_id),
       .write_data  (entry_number[entry]),
       .read_enable (1'b1),
@@ -364,12 +380,16 @@ module gva_seal_outbound_decide
     verdict_data.sec_cause   = sec_cause;
     verdict_data.new_record  = new_record_q;
     verdict_data.final_piece = final_piece;
-    verdict_data.epoch       = record.epoch;
-    verdict_data.counter     = record.counter;
+    verdict_data.epoch       = internal ? engine_record.epoch : record.epoch;
+    verdict_data.counter     = internal ? engine_record.issue.counter : record.counter;
   end
 
-  // Allocate a record
-  assign out_keys_lookup_valid = (state_q == DECIDE_LOOKUP);
+  // Allocate a record. An engine record waits while the engine register still feeds the
+  // requests of the previous engine record.
+  logic engine_busy;
+
+  assign engine_busy = issue_active_q && issue_engine_q && !issue_finish;
+  assign out_keys_lookup_valid = (state_q == DECIDE_LOOKUP) && !(internal && engine_busy);
 
   always_comb begin
     out_keys_lookup            = '0;
@@ -434,7 +454,8 @@ module gva_seal_outbound_decide
 
   // Record table
   assign record_read  = check_read || (state_q == DECIDE_REREAD);
-  assign record_write = (state_q == DECIDE_WAIT) && keys_out_result_valid && !decided;
+  assign record_write = (state_q == DECIDE_WAIT) && keys_out_result_valid && !decided && !internal;
+  assign engine_write = (state_q == DECIDE_WAIT) && keys_out_result_valid && !decided && internal;
 
   always_comb begin
     record_write_data.record_index = check.record_index;
@@ -460,6 +481,7 @@ module gva_seal_outbound_decide
   // Keystream fields, read as a piece is handed over and held by the register file until the next
   // piece, whose hand waits for the last request of this one
   out_issue_t issue_write_data;
+  out_issue_t issue_read;
   out_issue_t issue;
 
   assign issue_write_data = '{
@@ -477,15 +499,32 @@ module gva_seal_outbound_decide
       .write_enable(record_write),
       .write_addr  (context_id),
       .write_data  (issue_write_data),
-      .read_enable (hand),
+      .read_enable (open_hand),
       .read_addr   (context_id),
-      .read_data   (issue)
+      .read_data   (issue_read)
   );
 
-  // Pass the record's hash key to the entry
-  assign hash_key_write = hand;
+  assign issue = issue_engine_q ? engine_record.issue : issue_read;
+
+  // Keep an engine record's fields apart from the context's open record
+  logic engine_clk;
+
+  gva_clock_gate u_engine_gate (
+      .clk        (clk),
+      .enable     (engine_write),
+      .test_enable(1'b0),
+      .clk_gated  (engine_clk)
+  );
+
+  always_ff @(posedge engine_clk) begin
+    engine_record.epoch <= keys_out_result.epoch;
+    engine_record.issue <= issue_write_data;
+  end
+
+  // Pass the hash key to the entry, an engine record's straight from the key lookup
+  assign hash_key_write = open_hand || engine_write;
   assign hash_key_entry = entry;
-  assign hash_key = record.hash_key;
+  assign hash_key = engine_write ? record_write_data.hash_key : record.hash_key;
 
   // Issue keystream blocks, then J0 for a record's last piece
   assign out_aes_req_valid = issue_active_q && keystream_room;
@@ -529,6 +568,7 @@ module gva_seal_outbound_decide
   );
 
   always_ff @(posedge issue_clk) begin
+    issue_engine_q     <= internal;
     issue_final_q      <= final_piece;
     issue_context_q    <= context_id;
     issue_last_block_q <= {check.end_chunk[1:0] - 2'd1, 2'b11};

@@ -5,6 +5,7 @@ module gva_seal_outbound_emit
   import gva_seal_outbound_pkg::*;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
+  import gva_copy_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
@@ -79,7 +80,12 @@ module gva_seal_outbound_emit
     output gva_ctx_event_t  out_ctx_event,
     output gva_events_t     seal_svc_events,
     output gva_error_log_t  seal_svc_error,
-    output gva_sec_events_t out_svc_sec_events
+    output gva_sec_events_t out_svc_sec_events,
+
+    // Outcome of each engine spill record
+    output logic          seal_copy_outcome_valid,
+    output logic [   7:0] seal_copy_outcome_tag,
+    output copy_outcome_e seal_copy_outcome
 );
 
   localparam int unsigned KeyIndexW = $clog2(OUT_KEYSTREAM);
@@ -714,11 +720,12 @@ module gva_seal_outbound_emit
   assign nullified = current_valid_q && seal && (phase_q == EMIT_DATA) && tx_fire &&
       seal_txo_beat.nullify && !head.nullify;
 
+  // Engine records are reported to the engine instead of counted and logged
   gva_seal_outbound_events u_events (
       .clk               (clk),
       .rst_n             (rst_n),
-      .drop_marker       (drop_marker),
-      .nullified         (nullified),
+      .drop_marker       (drop_marker && !desc.internal),
+      .nullified         (nullified && !desc.internal),
       .outcome           (verdict.outcome),
       .sec_cause         (verdict.sec_cause),
       .context_id        (context_t'(context_id)),
@@ -728,5 +735,71 @@ module gva_seal_outbound_emit
       .seal_svc_error    (seal_svc_error),
       .out_svc_sec_events(out_svc_sec_events)
   );
+
+  // Map a drop decided before the output to the engine's outcome
+  copy_outcome_e drop_outcome;
+  copy_outcome_e drop_outcome_q;
+  copy_outcome_e outcome;
+  logic          refused_q;
+  logic          outcome_valid_q;
+  logic [   7:0] outcome_tag_q;
+  copy_outcome_e outcome_q;
+
+  always_comb begin
+    drop_outcome = OUTCOME_REFUSED;
+    if (killed || (verdict.outcome == OUTCOME_DISCARD)) begin
+      drop_outcome = OUTCOME_DISCARDED;
+    end else if (verdict.outcome == OUTCOME_SEALED_DROP) begin
+      unique case (verdict.sec_cause)
+        SEC_NO_KEY:      drop_outcome = OUTCOME_NO_KEY;
+        SEC_EXHAUSTED:   drop_outcome = OUTCOME_EXHAUSTED;
+        SEC_QUARANTINED: drop_outcome = OUTCOME_QUARANTINE;
+        default:         drop_outcome = OUTCOME_REFUSED;
+      endcase
+    end
+  end
+
+  // Pick the outcome as the entry ends. A sealed record nullified on the way out was discarded,
+  // unless its own last beat came nullified.
+  always_comb begin
+    if (discard) begin
+      outcome = head_first_q ? drop_outcome : drop_outcome_q;
+    end else if (phase_q == EMIT_META_TAG) begin
+      outcome = OUTCOME_SEALED;
+    end else if (refused_q) begin
+      outcome = OUTCOME_REFUSED;
+    end else begin
+      outcome = OUTCOME_DISCARDED;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_outcome_q  <= OUTCOME_REFUSED;
+      refused_q       <= 1'b0;
+      outcome_valid_q <= 1'b0;
+      outcome_tag_q   <= '0;
+      outcome_q       <= OUTCOME_SEALED;
+    end else begin
+      if (head_first_q) begin
+        drop_outcome_q <= drop_outcome;
+      end
+      if (start) begin
+        refused_q <= 1'b0;
+      end else if (current_valid_q && seal && (phase_q == EMIT_DATA) && step && !killed &&
+                   key_head.slot_valid && (head.nullify || !have_key)) begin
+        refused_q <= 1'b1;
+      end
+      outcome_valid_q <= current_valid_q && done && candidate && desc.internal;
+      if (current_valid_q && done) begin
+        outcome_tag_q <= desc.hdr.tag;
+        outcome_q     <= outcome;
+      end
+    end
+  end
+
+  assign seal_copy_outcome_valid = outcome_valid_q;
+  assign seal_copy_outcome_tag = outcome_tag_q;
+  assign seal_copy_outcome = outcome_q;
 
 endmodule

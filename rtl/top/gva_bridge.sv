@@ -838,7 +838,12 @@ module gva_bridge
       .seal_enclave_svc_events(seal_outbound_svc_events),
       .seal_enclave_svc_error (seal_outbound_svc_error),
       .seal_host_svc_events   (seal_inbound_svc_events),
-      .seal_host_svc_error    (seal_inbound_svc_error)
+      .seal_host_svc_error    (seal_inbound_svc_error),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .seal_copy_outcome_valid(),
+      .seal_copy_outcome_tag  (),
+      .seal_copy_outcome      ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Outbound reads, requester E and completer H

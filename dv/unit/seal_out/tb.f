@@ -1,4 +1,5 @@
 rtl/common/gva_pkg.sv
+rtl/common/gva_copy_pkg.sv
 rtl/common/gva_ram_1r1w.sv
 rtl/common/gva_clock_gate.sv
 rtl/seal/gva_seal_pkg.sv
