@@ -45,6 +45,7 @@ module gva_seal_outbound_sva
     input logic                    decide_check_read,
     input logic                    decide_record_write,
     input logic                    decide_issue_free,
+    input logic                    decide_issue_engine,
 
     // Record numbering on arrival
     input logic                                      number_read,
@@ -141,9 +142,13 @@ module gva_seal_outbound_sva
   // Counters of a context rise strictly from record to record
   // The counter runs across epochs and key slots, and a restore only raises it, so one running
   // maximum per context covers every key. Keystream blocks are checked as well, because a
-  // record abandoned before its J0 has still encrypted data under its counter.
+  // record abandoned before its J0 has still encrypted data under its counter. An engine record
+  // can finish between two pieces of an open record that was allocated before it, so the open
+  // record is checked against the enclave's own records only, and an engine record against all.
   logic            [NUM_CONTEXTS-1:0] counter_known_q;
   record_counter_t [NUM_CONTEXTS-1:0] counter_max_q;
+  logic            [NUM_CONTEXTS-1:0] enclave_known_q;
+  record_counter_t [NUM_CONTEXTS-1:0] enclave_max_q;
   record_counter_t [NUM_CONTEXTS-1:0] counter_last_q;
   record_counter_t                    request_counter;
   logic            [   CONTEXT_W-1:0] request_context;
@@ -193,6 +198,8 @@ module gva_seal_outbound_sva
       counter_known_q <= '0;
       counter_max_q   <= '0;
       counter_last_q  <= '0;
+      enclave_known_q <= '0;
+      enclave_max_q   <= '0;
     end else if (j0_fire) begin
       counter_known_q[request_context] <= 1'b1;
       counter_last_q[request_context]  <= request_counter;
@@ -200,20 +207,34 @@ module gva_seal_outbound_sva
       begin
         counter_max_q[request_context] <= request_counter;
       end
+      if (!decide_issue_engine) begin
+        enclave_known_q[request_context] <= 1'b1;
+        if (!enclave_known_q[request_context] ||
+            (request_counter > enclave_max_q[request_context])) begin
+          enclave_max_q[request_context] <= request_counter;
+        end
+      end
     end
   end
 
+  logic            fresh_known;
+  record_counter_t fresh_max;
+
+  assign fresh_known = decide_issue_engine ? counter_known_q[request_context] :
+      enclave_known_q[request_context];
+  assign fresh_max = decide_issue_engine ? counter_max_q[request_context] :
+      enclave_max_q[request_context];
+
   a_counter_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   aes_fire && counter_known_q[request_context] &&
-                   allocation_rising_q[request_context] |->
-                   request_counter > counter_max_q[request_context])
+                   aes_fire && fresh_known && allocation_rising_q[request_context] |->
+                   request_counter > fresh_max)
   else
     $error(
         "context %0d uses counter %0h, not above the highest finished record's %0h",
         request_context,
         request_counter,
-        counter_max_q[request_context]
+        fresh_max
     );
 
   // Two successive records of a context never share a counter, whatever the key store does
@@ -278,5 +299,6 @@ bind gva_seal_outbound gva_seal_outbound_sva #(
     .decide_hand        (u_decide.hand),
     .decide_check_read  (u_decide.check_read),
     .decide_record_write(u_decide.record_write),
-    .decide_issue_free  (u_decide.issue_free)
+    .decide_issue_free  (u_decide.issue_free),
+    .decide_issue_engine(u_decide.issue_engine_q)
 );

@@ -31,7 +31,14 @@ module gva_tx_order_order_sva
     input gva_beat_t        txo_ctl_beat,
     input logic             ctl_txo_ready,
     input logic             txo_ctl_irq_valid,
-    input gva_link_status_t ctl_txo_status
+    input gva_link_status_t ctl_txo_status,
+
+    // Posted stream after the merge of engine writes on side E
+    input logic             merge_valid,
+    input gva_beat_t        merge_beat,
+    input gva_desc_t        merge_desc,
+    input logic             merge_ready,
+    input logic             merge_local
 );
 
   typedef struct {
@@ -41,12 +48,15 @@ module gva_tx_order_order_sva
     logic [LENGTH_W:0]       finish;
     logic                    dead;
     logic                    flushed;
+    logic                    local_write;
+    int                      local_index;
   } posted_t;
 
   typedef struct {
     logic [7:0]  tag;
     logic [31:2] address;
     pnum_t       stamp;
+    int          local_need;
   } read_t;
 
   typedef struct {
@@ -55,6 +65,7 @@ module gva_tx_order_order_sva
     logic [LOWER_ADDR_W-1:0] lower_addr;
     logic [BYTE_COUNT_W-1:0] byte_count;
     pnum_t                   stamp;
+    int                      local_need;
   } completion_t;
 
   posted_t     posted_q[$];
@@ -70,6 +81,13 @@ module gva_tx_order_order_sva
   pnum_t       irq_stamp_q;
   logic        irq_shown_q;
   logic        link_dropped_q;
+  int          local_entered_q;
+  int          cpb_need_q;
+  int          local_before;
+  int          irq_need_q;
+  int          irq_local_q;
+  logic        cpb_seen_q;
+  logic        irq_seen_q;
 
   // Decode the TX header
   logic              out_header;
@@ -108,7 +126,19 @@ module gva_tx_order_order_sva
       return 1'b0;
     end
     foreach (posted_q[index]) begin
-      if (!posted_q[index].dead && !pnum_reached(posted_q[index].pnum, stamp)) begin
+      if (!posted_q[index].dead && !posted_q[index].local_write &&
+          !pnum_reached(posted_q[index].pnum, stamp)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Check that every engine write entered before a request has left or was flushed
+  function automatic logic local_clear(int need);
+    foreach (posted_q[index]) begin
+      if (posted_q[index].local_write && !posted_q[index].dead &&
+          posted_q[index].local_index < need) begin
         return 1'b0;
       end
     end
@@ -116,23 +146,26 @@ module gva_tx_order_order_sva
   endfunction
 
   // Find the stamp of a leaving read
-  function automatic logic read_stamp(output pnum_t stamp, output int found);
+  function automatic logic read_stamp(output pnum_t stamp, output int found, output int need);
     found = -1;
     stamp = '0;
+    need = 0;
     foreach (read_q[index]) begin
       if (found < 0 && read_q[index].tag == out_dw1[15:8] &&
           read_q[index].address == out_address[31:2]) begin
         found = index;
         stamp = read_q[index].stamp;
+        need  = read_q[index].local_need;
       end
     end
     return found >= 0;
   endfunction
 
   // Find the stamp of a leaving completion
-  function automatic logic completion_stamp(output pnum_t stamp, output int found);
+  function automatic logic completion_stamp(output pnum_t stamp, output int found, output int need);
     found = -1;
     stamp = '0;
+    need = 0;
     foreach (completion_q[index]) begin
       if (found < 0 && completion_q[index].requester_id == out_dw2[31:16] &&
           completion_q[index].tag == out_dw2[15:8] &&
@@ -140,6 +173,7 @@ module gva_tx_order_order_sva
           completion_q[index].byte_count == out_dw1[11:0]) begin
         found = index;
         stamp = completion_q[index].stamp;
+        need  = completion_q[index].local_need;
       end
     end
     return found >= 0;
@@ -156,13 +190,21 @@ module gva_tx_order_order_sva
   int    completion_index;
   pnum_t read_stamp_value;
   pnum_t completion_stamp_value;
+  int    read_need;
+  int    completion_need;
+  logic  read_local_clear;
+  logic  completion_local_clear;
+  logic  irq_local_clear;
 
   always_comb begin
-    read_known = read_stamp(read_stamp_value, read_index);
+    read_known = read_stamp(read_stamp_value, read_index, read_need);
     read_clear = !read_known || stamp_clear(read_stamp_value);
-    completion_known = completion_stamp(completion_stamp_value, completion_index);
+    read_local_clear = !read_known || local_clear(read_need);
+    completion_known = completion_stamp(completion_stamp_value, completion_index, completion_need);
     completion_clear = !completion_known || stamp_clear(completion_stamp_value);
+    completion_local_clear = !completion_known || local_clear(completion_need);
     irq_clear = stamp_clear(irq_stamp_q);
+    irq_local_clear = local_clear(irq_local_q);
   end
 
   // Find the posted TLP of a leaving header
@@ -202,6 +244,13 @@ module gva_tx_order_order_sva
       posted_q.delete();
       read_q.delete();
       completion_q.delete();
+      local_entered_q = 0;
+      cpb_need_q      <= 0;
+      local_before    = 0;
+      irq_need_q      <= 0;
+      irq_local_q     <= 0;
+      cpb_seen_q      <= 1'b0;
+      irq_seen_q      <= 1'b0;
       arrived_next_q <= '0;
       link_q         <= 1'b0;
       in_open_q      <= 1'b0;
@@ -214,6 +263,7 @@ module gva_tx_order_order_sva
       link_dropped_q <= 1'b0;
     end else begin
       link_q <= ctl_txo_status.link_up;
+      local_before = local_entered_q;
       if (link_q && !ctl_txo_status.link_up) begin
         link_dropped_q <= 1'b1;
       end
@@ -233,26 +283,45 @@ module gva_tx_order_order_sva
       end
 
       // Take posted TLPs and markers
-      if (seal_txo_valid && txo_seal_ready) begin
+      // Record what each request must wait for as it arrives, before this cycle's writes
+      if (npt_txo_valid && txo_npt_ready && link_q) begin
+        read_q.push_back('{
+            tag: npt_txo_desc.hdr.tag,
+            address: npt_txo_desc.hdr.address[31:2],
+            stamp: npt_txo_desc.pnum,
+            local_need: local_before
+        });
+      end
+      if (!cpb_seen_q) cpb_need_q <= local_before;
+      cpb_seen_q <= cpb_txo_valid && cpb_txo_beat.sop && !txo_cpb_ready;
+      if (!irq_seen_q) irq_need_q <= local_before;
+      irq_seen_q <= svc_txo_irq_valid && !txo_svc_irq_ready;
+
+      if (merge_valid && merge_ready) begin
         if (!in_open_q) begin
-          if (seal_txo_desc.last) begin
-            arrived_next_q <= seal_txo_desc.pnum + 1'b1;
+          if (merge_desc.last) begin
+            arrived_next_q <= merge_desc.pnum + 1'b1;
           end
-          if (link_q && !seal_txo_desc.marker && !seal_txo_beat.eop) begin
+          if (link_q && !merge_desc.marker && !merge_beat.eop) begin
             posted_q.push_back('{
-                pnum: seal_txo_desc.pnum,
-                page: seal_txo_desc.hdr.address[ADDR_W-1:12],
-                start: (LENGTH_W + 1)'(seal_txo_desc.hdr.address[11:2]),
-                finish: (LENGTH_W + 1)'(seal_txo_desc.hdr.address[11:2]) +
-                    field_length(seal_txo_desc.hdr.length_dw),
+                pnum: merge_desc.pnum,
+                page: merge_desc.hdr.address[ADDR_W-1:12],
+                start: (LENGTH_W + 1)'(merge_desc.hdr.address[11:2]),
+                finish: (LENGTH_W + 1)'(merge_desc.hdr.address[11:2]) +
+                    field_length(merge_desc.hdr.length_dw),
                 dead: 1'b0,
-                flushed: 1'b0
+                flushed: 1'b0,
+                local_write: merge_local,
+                local_index: local_entered_q
             });
           end
-          in_open_q <= !seal_txo_beat.eop;
-        end else if (seal_txo_beat.eop) begin
+          if (merge_local) begin
+            local_entered_q = local_entered_q + 1;
+          end
+          in_open_q <= !merge_beat.eop;
+        end else if (merge_beat.eop) begin
           in_open_q <= 1'b0;
-          if (seal_txo_beat.nullify && posted_q.size() != 0) begin
+          if (merge_beat.nullify && posted_q.size() != 0) begin
             posted_q[posted_q.size()-1].dead = 1'b1;
           end
         end
@@ -280,13 +349,6 @@ module gva_tx_order_order_sva
       end
 
       // Take reads
-      if (npt_txo_valid && txo_npt_ready && link_q) begin
-        read_q.push_back('{
-            tag: npt_txo_desc.hdr.tag,
-            address: npt_txo_desc.hdr.address[31:2],
-            stamp: npt_txo_desc.pnum
-        });
-      end
       if (out_read && read_known) begin
         read_q.delete(read_index);
       end
@@ -298,7 +360,8 @@ module gva_tx_order_order_sva
             tag: cpb_txo_desc.hdr.tag,
             lower_addr: cpb_txo_desc.hdr.lower_addr,
             byte_count: cpb_txo_desc.hdr.byte_count,
-            stamp: cpb_txo_desc.stamp
+            stamp: cpb_txo_desc.stamp,
+            local_need: cpb_seen_q ? cpb_need_q : local_before
         });
       end
       if (rxp_txo_cpl_valid && !rxp_held_q && link_q) begin
@@ -307,7 +370,8 @@ module gva_tx_order_order_sva
             tag: rxp_txo_cpl.hdr.tag,
             lower_addr: rxp_txo_cpl.hdr.lower_addr,
             byte_count: rxp_txo_cpl.hdr.byte_count,
-            stamp: rxp_txo_cpl.stamp
+            stamp: rxp_txo_cpl.stamp,
+            local_need: local_before
         });
       end
       if (svc_txo_cpl_valid && !svc_held_q && link_q) begin
@@ -316,7 +380,8 @@ module gva_tx_order_order_sva
             tag: svc_txo_cpl.hdr.tag,
             lower_addr: svc_txo_cpl.hdr.lower_addr,
             byte_count: svc_txo_cpl.hdr.byte_count,
-            stamp: svc_txo_cpl.stamp
+            stamp: svc_txo_cpl.stamp,
+            local_need: local_before
         });
       end
       rxp_held_q <= rxp_txo_cpl_valid && !txo_rxp_cpl_ready;
@@ -328,6 +393,7 @@ module gva_tx_order_order_sva
       // Take interrupts
       if (svc_txo_irq_valid && txo_svc_irq_ready && link_q) begin
         irq_stamp_q <= svc_txo_irq.stamp;
+        irq_local_q <= irq_seen_q ? irq_need_q : local_before;
         irq_shown_q <= 1'b0;
       end else if (txo_ctl_irq_valid) begin
         irq_shown_q <= 1'b1;
@@ -363,6 +429,20 @@ module gva_tx_order_order_sva
       (txo_ctl_irq_valid && !irq_shown_q) |-> irq_clear)
   else $error("interrupt raised ahead of an earlier posted TLP");
 
+  // Reads, completions and interrupts wait for engine writes that entered before them
+  read_after_local_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_read |-> read_local_clear)
+  else $error("read leaves TX ahead of an earlier engine write");
+
+  completion_after_local_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_completion |-> completion_local_clear)
+  else $error("completion leaves TX ahead of an earlier engine write");
+
+  irq_after_local_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (txo_ctl_irq_valid && !irq_shown_q) |-> irq_local_clear)
+  else $error("interrupt raised ahead of an earlier engine write");
+
   // Posted TLPs leave in number order
   posted_in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_posted |-> posted_first)
@@ -370,4 +450,11 @@ module gva_tx_order_order_sva
 
 endmodule
 
-bind gva_tx_order gva_tx_order_order_sva u_gva_tx_order_order_sva (.*);
+bind gva_tx_order gva_tx_order_order_sva u_gva_tx_order_order_sva (
+    .*,
+    .merge_valid(u_posted.in_valid),
+    .merge_beat (u_posted.in_beat),
+    .merge_desc (u_posted.in_desc),
+    .merge_ready(u_posted.in_ready),
+    .merge_local(u_posted.in_local)
+);

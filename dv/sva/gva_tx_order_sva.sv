@@ -51,9 +51,21 @@ module gva_tx_order_sva
     input logic           [              1:0] out_count,
     input logic                               stage_valid,
     input logic                               stage_held,
-    input logic           [       DATA_W+3:0] stage_landing,
+    input logic           [       DATA_W+4:0] stage_landing,
     input logic                               retire_push,
-    input logic                               retire_room
+    input logic                               retire_room,
+
+    // Engine writes and metadata reports
+    input logic                               merge_fire,
+    input logic                               merge_sop,
+    input logic                               merge_eop,
+    input logic                               merge_local,
+    input logic                               report_take,
+    input logic           [              7:0] report_take_tag,
+    input logic                               meta_valid,
+    input logic           [              7:0] meta_tag,
+    input gva_tx_order_pkg::local_stamp_t     local_entered,
+    input gva_tx_order_pkg::local_stamp_t     local_done
 );
 
   // Credit rule of the interface specification, written apart from the unit's own functions
@@ -225,6 +237,59 @@ module gva_tx_order_sva
   retire_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> retire_room);
 
+  // Engine writes merge with the posted stream only at TLP boundaries
+  logic merge_open_q;
+  logic merge_owner_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_open_q  <= 1'b0;
+      merge_owner_q <= 1'b0;
+    end else if (merge_fire) begin
+      merge_open_q  <= !merge_eop;
+      merge_owner_q <= merge_local;
+    end
+  end
+
+  merge_boundary_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_fire && merge_open_q |-> !merge_sop && (merge_local == merge_owner_q));
+
+  merge_sop_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_fire && !merge_open_q |-> merge_sop);
+
+  // Engine writes between entry and exit never exceed the posted descriptor queue
+  local_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gva_tx_order_pkg::local_stamp_t'(local_entered - local_done) <= 4);
+
+  // One metadata report for each engine metadata write taken, in the order taken
+  logic [7:0] report_model_q[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_model_q.delete();
+    end else begin
+      if (meta_valid) begin
+        if (report_model_q.size() == 0) begin
+          $error("metadata report for tag %0d without a metadata write taken", meta_tag);
+        end else begin
+          if (report_model_q[0] != meta_tag) begin
+            $error("metadata report for tag %0d, expected tag %0d", meta_tag, report_model_q[0]);
+          end
+          void'(report_model_q.pop_front());
+        end
+      end
+      if (report_take) begin
+        report_model_q.push_back(report_take_tag);
+      end
+    end
+  end
+
+  report_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) report_model_q.size() <= 8);
+
 endmodule
 
 bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
@@ -278,5 +343,16 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .stage_held        (stage_valid_q && !stage_free && !link_down),
     .stage_landing     (landing),
     .retire_push       (issue_posted_data && posted_data_eop && !link_down),
-    .retire_room       (u_retire_fifo.push_ready)
+    .retire_room       (u_retire_fifo.push_ready),
+    .merge_fire        (u_posted.in_valid && u_posted.in_ready),
+    .merge_sop         (u_posted.in_beat.sop),
+    .merge_eop         (u_posted.in_beat.eop),
+    .merge_local       (u_posted.in_local),
+    .report_take       (u_posted.in_valid && u_posted.in_ready && u_posted.in_beat.sop &&
+                        u_posted.in_entry.report),
+    .report_take_tag   (u_posted.in_desc.hdr.tag),
+    .meta_valid        (txo_copy_meta_valid),
+    .meta_tag          (txo_copy_meta_tag),
+    .local_entered     (local_stamp),
+    .local_done        (local_left)
 );

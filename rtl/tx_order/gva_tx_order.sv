@@ -127,6 +127,7 @@ module gva_tx_order
   logic grant_posted;
   logic issue_posted_data;
   logic posted_data_report;
+  logic posted_data_local;
   logic report_sent;
   local_stamp_t np_guard;
   local_stamp_t local_stamp;
@@ -156,6 +157,7 @@ module gva_tx_order
       .posted_local_done  (local_left),
       .posted_local_step  (local_step),
       .posted_data_report (posted_data_report),
+      .posted_data_local  (posted_data_local),
       .report_sent        (report_sent),
       .txo_copy_meta_valid(txo_copy_meta_valid),
       .txo_copy_meta_tag  (txo_copy_meta_tag),
@@ -266,58 +268,6 @@ module gva_tx_order
   logic [WaitSources-1:0] wait_done;
   logic np_local_ok;
   logic irq_take;
-
-  if (SIDE_IS_HOST) begin : gen_no_wait
-    logic unused_wait;
-
-    assign unused_wait = ^{local_stamp, local_left, local_step, np_head_local, wait_valid, wait_done};
-    assign local_ok = '1;
-    assign np_local_ok = 1'b1;
-    assign np_guard = '0;
-  end else begin : gen_wait
-    local_stamp_t outstanding;
-    local_stamp_t np_guard_q;
-
-    assign outstanding = local_stamp - local_left;
-    assign np_local_ok = local_reached(local_left, np_head_local);
-
-    // Keep a lower bound of the NP queue's stamps for the engine input's room
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        np_guard_q <= '0;
-      end else if (np_count == '0) begin
-        np_guard_q <= local_stamp;
-      end else if (np_head_valid) begin
-        np_guard_q <= np_head_local;
-      end
-    end
-
-    assign np_guard = np_guard_q;
-
-    // Count down the writes ahead of each waiting source, which never wraps
-    for (genvar source = 0; source < WaitSources; source++) begin : gen_source
-      logic seen_q;
-      local_stamp_t wait_q;
-      local_stamp_t wait_now;
-
-      assign wait_now = seen_q ? wait_q : outstanding;
-      assign local_ok[source] = (wait_now == '0);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          seen_q <= 1'b0;
-          wait_q <= '0;
-        end else begin
-          seen_q <= wait_valid[source] && !wait_done[source];
-          if (link_down || (wait_now == '0)) begin
-            wait_q <= '0;
-          end else begin
-            wait_q <= wait_now - local_stamp_t'(local_step);
-          end
-        end
-      end
-    end
-  end
 
   assign wait_valid[WAIT_CPB] = cpb_txo_valid && cpb_txo_beat.sop && !cpb_open_q;
   assign wait_valid[WAIT_RXP] = rxp_txo_cpl_valid;
@@ -482,6 +432,7 @@ module gva_tx_order
       stage_next.nullify  = posted_data_eop && posted_data_nullify;
       stage_next.retire   = posted_data_eop;
       stage_next.report   = posted_data_eop && posted_data_report;
+      stage_next.local_end = posted_data_eop && posted_data_local;
     end else if (pick_cpb_data) begin
       stage_next.eop     = cpb_txo_beat.eop;
       stage_next.nullify = cpb_txo_beat.eop && cpb_txo_beat.nullify;
@@ -609,6 +560,7 @@ module gva_tx_order
   logic out_nullify_q;
   logic out_retire_q;
   logic out_report_q;
+  logic out_local_q;
   logic [DATA_W-1:0] out_data_q;
   logic [DATA_W-1:0] out_data_next;
   logic landing_valid;
@@ -646,6 +598,7 @@ module gva_tx_order
       out_nullify_q <= 1'b0;
       out_retire_q  <= 1'b0;
       out_report_q  <= 1'b0;
+      out_local_q   <= 1'b0;
     end else begin
       if (load_abort) begin
         out_valid_q   <= 1'b1;
@@ -654,6 +607,7 @@ module gva_tx_order
         out_nullify_q <= 1'b1;
         out_retire_q  <= 1'b0;
         out_report_q  <= 1'b0;
+        out_local_q   <= 1'b0;
       end else if (load_landing) begin
         out_valid_q   <= 1'b1;
         out_sop_q     <= landing.sop;
@@ -661,12 +615,14 @@ module gva_tx_order
         out_nullify_q <= landing.nullify;
         out_retire_q  <= landing.retire;
         out_report_q  <= landing.report;
+        out_local_q   <= stage_q.local_end;
       end else if (out_fire) begin
         out_valid_q <= 1'b0;
       end
       if (link_down && !load_abort) begin
         out_retire_q <= 1'b0;
         out_report_q <= 1'b0;
+        out_local_q  <= 1'b0;
       end
     end
   end
@@ -763,6 +719,80 @@ module gva_tx_order
 
   assign txo_ctl_irq_valid  = irq_valid_q;
   assign txo_ctl_irq_vector = irq_vector_q;
+
+  // Count down the engine writes ahead of each waiting request
+  if (SIDE_IS_HOST) begin : gen_no_wait
+    logic unused_wait;
+
+    assign unused_wait = ^{local_stamp, local_left, local_step, np_head_local, wait_valid, wait_done,
+                           out_local_q};
+    assign local_ok = '1;
+    assign np_local_ok = 1'b1;
+    assign np_guard = '0;
+  end else begin : gen_wait
+    local_stamp_t outstanding;
+    local_stamp_t outstanding_out;
+    local_stamp_t np_guard_q;
+    local_stamp_t in_flight;
+    logic         out_step;
+
+    // Interrupts leave beside the TX stream, so they also wait for the engine writes between
+    // the issue stage and the controller
+    assign outstanding = local_stamp - local_left;
+    assign in_flight = local_stamp_t'(stage_valid_q && stage_q.local_end) +
+        local_stamp_t'(out_valid_q && out_local_q);
+    assign outstanding_out = outstanding + in_flight;
+    assign out_step = out_fire && out_eop_q && out_local_q && !link_down;
+    assign np_local_ok = local_reached(local_left, np_head_local);
+
+    // Keep a lower bound of the NP queue's stamps for the engine input's room
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        np_guard_q <= '0;
+      end else if (np_count == '0) begin
+        np_guard_q <= local_stamp;
+      end else if (np_head_valid) begin
+        np_guard_q <= np_head_local;
+      end
+    end
+
+    assign np_guard = np_guard_q;
+
+    // Count down the writes ahead of each waiting source, which never wraps
+    for (genvar source = 0; source < WaitSources; source++) begin : gen_source
+      logic seen_q;
+      local_stamp_t wait_q;
+      local_stamp_t wait_now;
+
+      local_stamp_t source_outstanding;
+      logic source_step;
+
+      if (source == WAIT_IRQ) begin : gen_out
+        assign source_outstanding = outstanding_out;
+        assign source_step = out_step;
+      end else begin : gen_issue
+        assign source_outstanding = outstanding;
+        assign source_step = local_step;
+      end
+
+      assign wait_now = seen_q ? wait_q : source_outstanding;
+      assign local_ok[source] = (wait_now == '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seen_q <= 1'b0;
+          wait_q <= '0;
+        end else begin
+          seen_q <= wait_valid[source] && !wait_done[source];
+          if (link_down || (wait_now == '0)) begin
+            wait_q <= '0;
+          end else begin
+            wait_q <= wait_now - local_stamp_t'(source_step);
+          end
+        end
+      end
+    end
+  end
 
   // Events
   always_comb begin

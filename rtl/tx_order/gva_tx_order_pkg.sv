@@ -46,6 +46,7 @@ package gva_tx_order_pkg;
     logic              nullify;
     logic              retire;
     logic              report;
+    logic              local_end;
     logic [DATA_W-1:0] data;
   } gva_txo_stage_t;
 

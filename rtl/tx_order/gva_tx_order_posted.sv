@@ -32,6 +32,7 @@ module gva_tx_order_posted
     output local_stamp_t                            posted_local_done,
     output logic                                    posted_local_step,
     output logic                                    posted_data_report,
+    output logic                                    posted_data_local,
     input  logic                                    report_sent,
     output logic                                    txo_copy_meta_valid,
     output logic         [                     7:0] txo_copy_meta_tag,
@@ -376,6 +377,7 @@ module gva_tx_order_posted
       (head_tail_valid && head_tail_end == data_read_q[DataIndexW-1:0]);
   assign posted_data_nullify = !head.split && head_tail_nullify;
   assign posted_data_report = head.report && (!head.split || piece_final_q);
+  assign posted_data_local = head.local_write && (!head.split || piece_final_q);
   assign posted_data_credits = posted_head_credits;
   assign data_fire = sched_data_take && posted_data_valid;
   assign piece_done = data_fire && posted_data_eop;

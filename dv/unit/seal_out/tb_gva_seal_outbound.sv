@@ -9,6 +9,13 @@ module tb_gva_seal_outbound #(
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
   import gva_ghash_pkg::*;
+  import gva_copy_pkg::copy_outcome_e;
+  import gva_copy_pkg::OUTCOME_SEALED;
+  import gva_copy_pkg::OUTCOME_NO_KEY;
+  import gva_copy_pkg::OUTCOME_QUARANTINE;
+  import gva_copy_pkg::OUTCOME_EXHAUSTED;
+  import gva_copy_pkg::OUTCOME_DISCARDED;
+  import gva_copy_pkg::OUTCOME_REFUSED;
 
   localparam int VectorWords = 40;
   localparam int VectorCount = 64;
@@ -35,6 +42,15 @@ module tb_gva_seal_outbound #(
   localparam int ExpectMarker = 1;
   localparam int ExpectZeroize = 2;
   localparam int ExpectMalformed = 3;
+
+  // Engine records
+  localparam int EngineSealed = 0;
+  localparam int EngineNoKey = 1;
+  localparam int EngineExhausted = 2;
+  localparam int EngineQuarantine = 3;
+  localparam int EnginePoisoned = 4;
+  localparam int EnginePartial = 5;
+  localparam int EngineZeroize = 6;
 
   // Allocation answers of the key model
   localparam int AllocOk = 0;
@@ -125,6 +141,9 @@ module tb_gva_seal_outbound #(
   gva_events_t seal_svc_events;
   gva_error_log_t seal_svc_error;
   gva_sec_events_t out_svc_sec_events;
+  logic seal_copy_outcome_valid;
+  logic [7:0] seal_copy_outcome_tag;
+  copy_outcome_e seal_copy_outcome;
 
   // Engine ports of the other direction
   logic in_aes_req_valid;
@@ -176,6 +195,17 @@ module tb_gva_seal_outbound #(
   int rx_sops;
   longint last_rx_sop_cycle;
   longint last_tx_sop_cycle;
+
+  // Expected engine outcomes in arrival order, either sealed or discarded where a zeroize races
+  typedef struct packed {
+    logic [7:0]    tag;
+    copy_outcome_e outcome;
+    logic          either;
+  } outcome_expect_t;
+
+  outcome_expect_t outcome_queue[$];
+  int slot_pin[VectorCount];
+  int last_sealed[NUM_CONTEXTS];
 
   // Key model
   logic [255:0] key_store[NUM_CONTEXTS][2];
@@ -301,7 +331,10 @@ module tb_gva_seal_outbound #(
       .out_ctx_event          (out_ctx_event),
       .seal_svc_events        (seal_svc_events),
       .seal_svc_error         (seal_svc_error),
-      .out_svc_sec_events     (out_svc_sec_events)
+      .out_svc_sec_events     (out_svc_sec_events),
+      .seal_copy_outcome_valid(seal_copy_outcome_valid),
+      .seal_copy_outcome_tag  (seal_copy_outcome_tag),
+      .seal_copy_outcome      (seal_copy_outcome)
   );
 
   gva_aes_ctr u_aes (
@@ -404,8 +437,12 @@ module tb_gva_seal_outbound #(
     end
     vector = plan.vector;
     result.status = LOOKUP_OK;
-    result.slot = next_slot[context_id];
-    next_slot[context_id] = !next_slot[context_id];
+    if (slot_pin[vector] >= 0) begin
+      result.slot = slot_pin[vector][0];
+    end else begin
+      result.slot = next_slot[context_id];
+      next_slot[context_id] = !next_slot[context_id];
+    end
     key_store[context_id][result.slot] = vector_key[vector];
     slot_ok[context_id][result.slot] = 1'b1;
     result.epoch = vector_epoch[vector];
@@ -552,7 +589,8 @@ module tb_gva_seal_outbound #(
         seen.hdr.first_be == expected.hdr.first_be && seen.hdr.last_be == expected.hdr.last_be &&
         seen.hdr.tc == expected.hdr.tc && seen.hdr.attr == expected.hdr.attr &&
         seen.hdr.poisoned == expected.hdr.poisoned && seen.hdr.kind == expected.hdr.kind &&
-        seen.pnum == expected.pnum && seen.last == expected.last && seen.marker == expected.marker;
+        seen.pnum == expected.pnum && seen.last == expected.last && seen.marker == expected.marker &&
+        seen.internal == expected.internal && seen.hdr.tag == expected.hdr.tag;
   endfunction
 
   function automatic void fail(string message);
@@ -678,13 +716,17 @@ module tb_gva_seal_outbound #(
         // A zeroized TLP is discarded, nullified or sent whole
         if (is_marker(expected.desc.pnum)) begin
           drop_beats(expected.beats + expected.meta_beats);
-          expect_any_drop++;
-          expect_ctx_events++;
+          if (!expected.desc.internal) begin
+            expect_any_drop++;
+            expect_ctx_events++;
+          end
         end else if (observed_desc.pnum == expected.desc.pnum && observed_count != 0 &&
                      observed[observed_count-1].nullify) begin
           drop_beats(expected.beats);
-          expect_any_drop++;
-          expect_ctx_events++;
+          if (!expected.desc.internal) begin
+            expect_any_drop++;
+            expect_ctx_events++;
+          end
           if (!observed_desc.last) begin
             zeroize_follow = 1;
             zeroize_pnum   = expected.desc.pnum;
@@ -899,6 +941,7 @@ module tb_gva_seal_outbound #(
       end else begin
         sealed = 1'b1;
         model_open[context_id] = !final_piece;
+      if (final_piece) last_sealed[context_id] = vector;
         model_record[context_id] = desc.record_index;
         model_next[context_id] = end_chunk;
         model_vector[context_id] = vector;
@@ -908,7 +951,10 @@ module tb_gva_seal_outbound #(
       sealed = 1'b1;
       record_vector = model_vector[context_id];
       model_next[context_id] = end_chunk;
-      if (final_piece) model_open[context_id] = 1'b0;
+      if (final_piece) begin
+        model_open[context_id] = 1'b0;
+        last_sealed[context_id] = record_vector;
+      end
     end else begin
       expect_events[EVENT_SEALED_DROP]++;
     end
@@ -1020,6 +1066,134 @@ module tb_gva_seal_outbound #(
     end
   endfunction
 
+  // An engine spill record, one whole-record TLP. The reference table of the context's open
+  // record is left alone, because the stage must leave it alone.
+  function automatic void send_engine_record(int vector, int tag, int cause);
+    gva_desc_t desc;
+    gva_desc_t expected;
+    gva_desc_t meta;
+    gva_beat_t beat;
+    int context_id;
+    int beats;
+    bit sealed;
+    copy_outcome_e outcome;
+    logic [63:0] address;
+    context_id = int'(vector_context[vector]);
+    address = piece_address(vector, 0);
+    desc = plain_desc(Chunks * 16, address);
+    desc.bar = 3'd4;
+    desc.window = WIN_LUT;
+    desc.verdict = VERDICT_SEALED;
+    desc.sealed = 1'b1;
+    desc.context_id = context_t'(context_id);
+    desc.record_index = vector_record[vector][31:0];
+    desc.internal = 1'b1;
+    desc.hdr.tag = 8'(tag);
+    desc.hdr.requester_id = '0;
+    beats = 1 + Chunks * 4;
+
+    // Decide in the stage's order: poison, shape, quarantine, key
+    sealed = 1'b0;
+    outcome = OUTCOME_REFUSED;
+    if (cause == EnginePoisoned) begin
+      desc.hdr.poisoned = 1'b1;
+    end else if (cause == EnginePartial) begin
+      if (Chunks > 1) begin
+        desc.hdr.length_dw = 10'd16;
+        beats = 5;
+      end else begin
+        desc.hdr.address[4] = 1'b1;
+      end
+    end else if (model_quarantined[context_id]) begin
+      outcome = OUTCOME_QUARANTINE;
+    end else if (cause == EngineNoKey) begin
+      plan_queue[context_id].push_back('{status: AllocNoKey, vector: vector});
+      outcome = OUTCOME_NO_KEY;
+    end else if (cause == EngineExhausted) begin
+      plan_queue[context_id].push_back('{status: AllocExhausted, vector: vector});
+      outcome = OUTCOME_EXHAUSTED;
+    end else begin
+      plan_queue[context_id].push_back('{status: AllocOk, vector: vector});
+      note_vector(context_id, vector);
+      outcome = OUTCOME_SEALED;
+      sealed = 1'b1;
+      last_sealed[context_id] = vector;
+    end
+    outcome_queue.push_back('{tag: 8'(tag), outcome: outcome, either: cause == EngineZeroize});
+
+    // Send the beats
+    beat = '{data: random_word(), sop: 1'b1, eop: 1'b0, nullify: 1'b0};
+    rx_queue.push_back('{beat: beat, desc: desc});
+    if (sealed) push_beat(beat, 1'b1);
+    for (int index = 1; index < beats; index++) begin
+      beat = '{
+          data: block_to_beat(vector_plain[vector][(index-1)%16]),
+          sop: 1'b0,
+          eop: index == beats - 1,
+          nullify: 1'b0
+      };
+      rx_queue.push_back('{beat: beat, desc: '0});
+      if (sealed) begin
+        beat.data = block_to_beat(vector_cipher[vector][(index-1)%16]);
+        push_beat(beat, 1'b1);
+      end
+    end
+    if (!sealed) begin
+      expect_queue.push_back('{kind: ExpectMarker, desc: desc, full_desc: 1'b0, beats: 0,
+                             meta_beats: 0});
+      return;
+    end
+
+    // Ciphertext, then the metadata write with the engine's tag and the last flag
+    expected = desc;
+    expected.last = 1'b0;
+    meta = desc;
+    meta.hdr.kind = KIND_MWR;
+    meta.hdr.length_dw = 10'd8;
+    meta.hdr.first_be = 4'hF;
+    meta.hdr.last_be = 4'hF;
+    meta.hdr.poisoned = 1'b0;
+    address = metadata_address(64'(desc.record_index));
+    meta.hdr.address = address[63:2];
+    meta.last = 1'b1;
+    if (cause == EngineZeroize) begin
+      expect_queue.push_back('{kind: ExpectZeroize, desc: expected, full_desc: 1'b1,
+                             beats: beats, meta_beats: 3});
+    end else begin
+      push_exact(expected, 1'b1, beats);
+      push_exact(meta, 1'b0, 3);
+    end
+    push_beat('{data: '0, sop: 1'b1, eop: 1'b0, nullify: 1'b0}, 1'b0);
+    push_beat('{data: {32'h0, vector_epoch[vector], vector_counter[vector]}, sop: 1'b0, eop: 1'b0,
+              nullify: 1'b0}, 1'b1);
+    push_beat('{data: block_to_beat(vector_tag[vector]), sop: 1'b0, eop: 1'b1, nullify: 1'b0},
+              1'b1);
+  endfunction
+
+  // Check each engine outcome against the records sent
+  always @(posedge clk) begin
+    if (rst_n && seal_copy_outcome_valid) begin
+      outcome_expect_t expected;
+      if (outcome_queue.size() == 0) begin
+        fail($sformatf("engine outcome %0d for tag %0d without an engine record",
+                       seal_copy_outcome, seal_copy_outcome_tag));
+      end else begin
+        expected = outcome_queue.pop_front();
+        if (seal_copy_outcome_tag != expected.tag) begin
+          fail($sformatf("engine outcome for tag %0d, expected tag %0d", seal_copy_outcome_tag,
+                         expected.tag));
+        end else if (expected.either ? !(seal_copy_outcome inside {OUTCOME_SEALED,
+                                                                   OUTCOME_DISCARDED}) :
+                     (seal_copy_outcome != expected.outcome)) begin
+          fail($sformatf("engine tag %0d: outcome %0d, expected %0d", expected.tag,
+                         seal_copy_outcome, expected.outcome));
+        end else begin
+          checks++;
+        end
+      end
+    end
+  end
+
   // Wait until everything sent has left
   task automatic drain(int limit);
     int waited;
@@ -1030,6 +1204,10 @@ module tb_gva_seal_outbound #(
       waited++;
     end
     repeat (40) @(posedge clk);
+    if (outcome_queue.size() != 0) begin
+      fail($sformatf("%0d engine outcomes never reported", outcome_queue.size()));
+      outcome_queue.delete();
+    end
     if (expect_queue.size() != 0) begin
       fail($sformatf("%0d TLPs never left", expect_queue.size()));
       expect_queue.delete();
@@ -1158,6 +1336,9 @@ module tb_gva_seal_outbound #(
     end
     ctx_quarantined = '0;
     pnum_next = pnum_t'(random_next());
+    outcome_queue.delete();
+    foreach (slot_pin[index]) slot_pin[index] = -1;
+    foreach (last_sealed[index]) last_sealed[index] = -1;
   endtask
 
   // Pick a usable vector whose context has no open record in the model
@@ -1652,6 +1833,179 @@ module tb_gva_seal_outbound #(
     finish_test(name);
   endtask
 
+  // Engine records of the same context between every pair of pieces of an open record
+  task automatic test_engine_between(int rounds);
+    int last_vector[NUM_CONTEXTS];
+    int tag;
+    reset_dut();
+    rx_gap_percent   = 20;
+    tx_stall_percent = 20;
+    foreach (last_vector[index]) last_vector[index] = -1;
+    tag = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int vector_a;
+      int vector_e;
+      int context_a;
+      int others[$];
+      vector_a  = pick_vector(1'b1, last_vector);
+      context_a = int'(vector_context[vector_a]);
+      last_vector[context_a] = vector_a;
+      others.delete();
+      for (int vector = 0; vector < VectorCount; vector++) begin
+        if (vector_usable[vector] && vector != vector_a && vector_context[vector] == context_a &&
+            vector_counter[vector] != vector_counter[vector_a])
+          others.push_back(vector);
+      end
+
+      // Keep the open record's key in one slot and the engines' in the other. Two engine records
+      // in a row never share a vector, because a key store never hands out a counter twice.
+      slot_pin[vector_a] = 0;
+      foreach (others[index]) slot_pin[others[index]] = 1;
+      for (int piece = 0; piece < Chunks; piece++) begin
+        send_piece('{vector: vector_a, first_chunk: piece, chunks: 1, poisoned: 0, rule: 0,
+                   alloc: AllocOk, zeroize: 0});
+        if (piece == Chunks - 1) break;
+        vector_e = -1;
+        for (int index = 0; index < others.size(); index++) begin
+          if (last_sealed[context_a] < 0 ||
+              vector_counter[others[index]] != vector_counter[last_sealed[context_a]]) begin
+            vector_e = others[index];
+            others.delete(index);
+            others.push_back(vector_e);
+            break;
+          end
+        end
+        if (vector_e >= 0) begin
+          send_engine_record(vector_e, tag, EngineSealed);
+        end else begin
+          vector_e = vector_a;
+          send_engine_record(vector_e, tag, EngineNoKey);
+        end
+        tag++;
+        if (round % 3 == 1) begin
+          send_engine_record(vector_e, tag, EngineNoKey + (piece % 2));
+          tag++;
+          send_engine_record(vector_e, tag, EnginePoisoned + (piece % 2));
+          tag++;
+        end
+      end
+      drain(40000);
+      foreach (slot_pin[index]) slot_pin[index] = -1;
+      last_vector[context_a] = last_sealed[context_a];
+    end
+    check_records_done();
+    finish_test("engine_between");
+  endtask
+
+  // Every outcome of an engine record, with enclave traffic around it
+  task automatic test_engine_outcomes(int rounds);
+    int last_vector[NUM_CONTEXTS];
+    int tag;
+    int round_sealed[NUM_CONTEXTS];
+    reset_dut();
+    rx_gap_percent   = 10;
+    tx_stall_percent = 20;
+    foreach (last_vector[index]) last_vector[index] = -1;
+    foreach (round_sealed[index]) round_sealed[index] = -1;
+    tag = 100;
+    for (int round = 0; round < rounds; round++) begin
+      int vector;
+      int context_id;
+
+      // Avoid the counters of both records the context sealed last, since the zeroized one
+      // may have ended before its J0
+      for (int attempt = 0; attempt < 100; attempt++) begin
+        vector = pick_vector(1'b1, last_vector);
+        if (round_sealed[vector_context[vector]] < 0 ||
+            vector_counter[vector] != vector_counter[round_sealed[vector_context[vector]]])
+          break;
+      end
+      context_id = int'(vector_context[vector]);
+      last_vector[context_id] = vector;
+      for (int cause = EngineSealed; cause <= EnginePartial; cause++) begin
+        if (cause == EngineQuarantine) begin
+          drain(20000);
+          ctx_quarantined[context_id]  = 1'b1;
+          model_quarantined[context_id] = 1'b1;
+        end
+        send_engine_record(vector, tag, cause);
+        tag++;
+        if (cause == EngineQuarantine) begin
+          drain(20000);
+          ctx_quarantined[context_id]  = 1'b0;
+          model_quarantined[context_id] = 1'b0;
+        end
+        if (random_below(2) == 0) send_plain(1 + random_below(64), 1'b0);
+        if (random_below(4) == 0) send_marker();
+      end
+      drain(20000);
+
+      // Zeroize while the record is on TX: discarded or, if it already left, sealed. A vector of
+      // the context with another counter is used, as a key store would hand out.
+      for (int other = 0; other < VectorCount; other++) begin
+        if (vector_usable[other] && vector_context[other] == context_id &&
+            vector_counter[other] != vector_counter[vector]) begin
+          vector = other;
+        end
+      end
+      round_sealed[context_id] = last_sealed[context_id];
+      last_vector[context_id] = vector;
+      send_engine_record(vector, tag, EngineZeroize);
+      tag++;
+      while (!(seal_txo_valid && seal_txo_desc.internal && !seal_txo_beat.sop &&
+               observed_count > 1 + round % 4)) begin
+        @(posedge clk);
+      end
+      keys_seal_zeroize[context_id] <= 1'b1;
+      zeroized[context_id] = 1'b1;
+      slot_ok[context_id][0] = 1'b0;
+      slot_ok[context_id][1] = 1'b0;
+      @(posedge clk);
+      keys_seal_zeroize <= '0;
+      drain(20000);
+      zeroized[context_id] = 1'b0;
+      plan_queue[context_id].delete();
+    end
+    for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+      allocations_ok[context_id] = 0;
+      records_done[context_id]   = 0;
+    end
+    // Engine drops are reported to the engine only, so nothing is counted or logged
+    finish_test("engine_outcomes");
+  endtask
+
+  // Cycles per engine record with the stage alone on the engines
+  task automatic test_engine_throughput(int count, int limit);
+    int vector;
+    longint span;
+    real per_record;
+    reset_dut();
+    rx_gap_percent = 0;
+    tx_stall_percent = 0;
+    lookup_stall_percent = 0;
+    lookup_latency_max = 2;
+    vector = 0;
+    for (int index = 0; index < count; index++) begin
+      do
+      vector = (vector + 1) % VectorCount;
+      while (!vector_usable[vector] || last_sealed[vector_context[vector]] == vector);
+      send_engine_record(vector, index, EngineSealed);
+    end
+    drain(count * 60 + 2000);
+    span = tx_last_cycle - rx_first_sop_cycle + 1;
+    per_record = real'(span) / real'(count);
+    $display(
+        "tb_gva_seal_outbound: engine_throughput: %0d engine records in %0d cycles, %0.2f cycles per record (limit %0d)",
+        count, span, per_record, limit);
+    if (ProductSizes && per_record > real'(limit)) begin
+      fail($sformatf("%0.2f cycles per engine record", per_record));
+    end
+    lookup_stall_percent = 10;
+    lookup_latency_max   = 4;
+    check_records_done();
+    finish_test("engine_throughput");
+  endtask
+
   // Parse the vectors
   task automatic load_vectors();
     string vector_file;
@@ -1749,10 +2103,13 @@ module tb_gva_seal_outbound #(
     test_malformed(60);
     test_failed_then_next(64);
     test_start_then_next(16);
+    test_engine_between(24);
+    test_engine_outcomes(6);
     test_throughput("throughput_one", 2000, 1, 1'b0, 24);
     test_throughput("throughput_four", 2000, 4, 1'b0, 24);
     test_throughput("shared_one", 500, 1, 1'b1, 40);
     test_throughput("shared_four", 500, 4, 1'b1, 40);
+    test_engine_throughput(2000, 24);
 
     $display("tb_gva_seal_outbound: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "tb_gva_seal_outbound: failures");

@@ -58,6 +58,8 @@ module tb_gva_tx_order;
     bit last;
     bit marker;
     bit cut;
+    bit internal;
+    logic [7:0] tag;
     logic [127:0] beats[$];
   endclass
 
@@ -98,6 +100,10 @@ module tb_gva_tx_order;
   gva_link_status_t ctl_txo_status;
   pnum_t txo_pnum_done;
   gva_events_t txo_svc_events;
+  logic txo_copy_meta_valid;
+  logic [7:0] txo_copy_meta_tag;
+  logic txo_copy_meta_flushed;
+  logic unused_copy_ready;
 
   gva_tx_order #(
       .SIDE_IS_HOST(1'b1)
@@ -108,6 +114,10 @@ module tb_gva_tx_order;
       .seal_txo_beat     (seal_txo_beat),
       .seal_txo_desc     (seal_txo_desc),
       .txo_seal_ready    (txo_seal_ready),
+      .copy_txo_valid    (1'b0),
+      .copy_txo_beat     ('0),
+      .copy_txo_desc     ('0),
+      .txo_copy_ready    (unused_copy_ready),
       .npt_txo_valid     (npt_txo_valid),
       .npt_txo_desc      (npt_txo_desc),
       .txo_npt_ready     (txo_npt_ready),
@@ -134,6 +144,9 @@ module tb_gva_tx_order;
       .ctl_txo_credit    (ctl_txo_credit),
       .ctl_txo_status    (ctl_txo_status),
       .txo_pnum_done     (txo_pnum_done),
+      .txo_copy_meta_valid(txo_copy_meta_valid),
+      .txo_copy_meta_tag (txo_copy_meta_tag),
+      .txo_copy_meta_flushed(txo_copy_meta_flushed),
       .txo_svc_events    (txo_svc_events)
   );
 
@@ -423,7 +436,8 @@ module tb_gva_tx_order;
           seal_txo_desc.hdr.attr <= 3'b101;
           seal_txo_desc.hdr.length_dw <= 10'(item.length);
           seal_txo_desc.hdr.requester_id <= 16'h0101;
-          seal_txo_desc.hdr.tag <= 8'h5A;
+          seal_txo_desc.hdr.tag <= item.internal ? item.tag : 8'h5A;
+          seal_txo_desc.internal <= item.internal;
           seal_txo_desc.hdr.first_be <= item.first_be;
           seal_txo_desc.hdr.last_be <= item.last_be;
           seal_txo_desc.hdr.address <= item.address[63:2];
@@ -731,6 +745,9 @@ module tb_gva_tx_order;
     fmt_type = tx_header[31:24];
     if (fmt_type == 8'h40 || fmt_type == 8'h60) begin
       tx_posted_count++;
+      if (tx_header[95:77] == 19'h60000) begin
+        meta_left[int'(tx_header[76:69])] = 1'b1;
+      end
       check_credit(0, 1, "posted");
       check_credit(1, (int'(tx_header[9:0]) + 3) / 4, "posted");
       check(posted_take(tx_header, tx_data), "posted write in order");
@@ -993,6 +1010,482 @@ module tb_gva_tx_order;
     end
   endtask
 
+  // Engine metadata writes on side H, reported once each in the order taken
+  int meta_expect[$];
+  bit meta_left[256];
+  int meta_sent = 0;
+  int meta_flushed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && seal_txo_valid && txo_seal_ready && seal_txo_beat.sop &&
+        seal_txo_desc.internal && seal_txo_desc.last && !seal_txo_desc.marker) begin
+      meta_expect.push_back(int'(seal_txo_desc.hdr.tag));
+    end
+    if (rst_n && txo_copy_meta_valid) begin
+      check(meta_expect.size() > 0, "metadata report for a write taken");
+      if (meta_expect.size() > 0) begin
+        check(int'(txo_copy_meta_tag) == meta_expect[0], $sformatf(
+              "metadata report tag %0d, expected %0d", txo_copy_meta_tag, meta_expect[0]));
+        void'(meta_expect.pop_front());
+      end
+      if (txo_copy_meta_flushed) begin
+        meta_flushed++;
+      end else begin
+        meta_sent++;
+        check(meta_left[txo_copy_meta_tag], $sformatf(
+              "metadata of tag %0d reported sent before it left", txo_copy_meta_tag));
+      end
+    end
+  end
+
+  // Queue an engine metadata write of 8 DWs, placed in its own address range by tag
+  task automatic add_meta(int tag);
+    posted_item item;
+    add_posted(64'h0000_0000_C000_0000 + 64'(tag * 32), 8, 1'b0, 1'b0);
+    item = posted_queue[$];
+    item.marker = 1'b0;
+    item.first_be = 4'hF;
+    item.last_be = 4'hF;
+    item.internal = 1'b1;
+    item.tag = 8'(tag);
+    meta_left[tag] = 1'b0;
+  endtask
+
+  task automatic meta_report_test();
+    $display("tb_gva_tx_order: engine metadata writes reported as sent");
+    drain(2000);
+    meta_sent = 0;
+    meta_flushed = 0;
+    ready_percent = 70;
+    for (int index = 0; index < 24; index++) begin
+      add_meta(index);
+      if (index % 3 == 0) add_random_posted(256, 1'b0);
+      while (posted_queue.size() > 4) @(posedge clk);
+    end
+    drain(20000);
+    check(meta_sent == 24 && meta_flushed == 0, $sformatf(
+          "%0d metadata reports sent and %0d flushed, 24 and 0 expected", meta_sent, meta_flushed));
+    check(meta_expect.size() == 0, "every metadata write reported");
+    check_empty("metadata sent");
+
+    $display("tb_gva_tx_order: engine metadata writes flushed under withheld posted credits");
+    meta_sent = 0;
+    meta_flushed = 0;
+    credit_infinite = 1'b0;
+    partner_frozen  = 1'b1;
+    @(posedge clk);
+    limit[0] = sent[0] + own[0];
+    for (int index = 0; index < 6; index++) begin
+      add_meta(32 + index);
+    end
+    repeat (300) @(posedge clk);
+    check(meta_sent + meta_flushed == 0, "no metadata report while the writes are held");
+    link_up = 1'b0;
+    repeat (2) @(posedge clk);
+    foreach (posted_expect[index]) posted_expect[index].optional = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      add_meta(40 + index);
+    end
+    repeat (100) @(posedge clk);
+    restart_credits();
+    partner_frozen = 1'b0;
+    link_up = 1'b1;
+    drain(4000);
+    check(meta_flushed == 9 && meta_sent == 0, $sformatf(
+          "%0d metadata reports flushed and %0d sent, 9 and 0 expected", meta_flushed, meta_sent));
+    for (int index = 0; index < 4; index++) begin
+      add_meta(50 + index);
+    end
+    drain(4000);
+    check(meta_sent == 4, $sformatf("%0d metadata reports sent after link up, 4 expected",
+                                    meta_sent));
+    check(meta_expect.size() == 0, "every metadata write reported after the flush");
+    check_empty("metadata flushed");
+  endtask
+
+  // Side E: engine writes merged with the posted stream and the local stamp
+  logic e_seal_valid = 1'b0;
+  gva_beat_t e_seal_beat = '0;
+  gva_desc_t e_seal_desc = '0;
+  logic e_seal_ready;
+  logic e_copy_valid = 1'b0;
+  gva_beat_t e_copy_beat = '0;
+  gva_desc_t e_copy_desc = '0;
+  logic e_copy_ready;
+  logic e_npt_valid = 1'b0;
+  gva_desc_t e_npt_desc = '0;
+  logic e_npt_ready;
+  logic e_cpb_valid = 1'b0;
+  gva_beat_t e_cpb_beat = '0;
+  gva_cpl_desc_t e_cpb_desc = '0;
+  logic e_cpb_ready;
+  logic e_svc_valid = 1'b0;
+  gva_local_cpl_t e_svc_cpl = '0;
+  logic e_svc_ready;
+  logic e_rxp_ready;
+  logic e_irq_valid = 1'b0;
+  gva_irq_t e_irq = '0;
+  logic e_irq_ready;
+  logic e_tx_valid;
+  gva_beat_t e_tx_beat;
+  logic e_tx_nullify;
+  logic e_tx_ready = 1'b1;
+  logic e_irq_out_valid;
+  logic [VECTOR_W-1:0] e_irq_out_vector;
+  logic e_irq_out_ready = 1'b1;
+  gva_tx_credit_t e_credit;
+  gva_link_status_t e_status;
+  pnum_t e_pnum_done;
+  gva_events_t e_events;
+  logic e_meta_valid;
+  logic [7:0] e_meta_tag;
+  logic e_meta_flushed;
+  bit e_link_up = 1'b1;
+  bit e_link_seen = 1'b1;
+  bit e_ph_hold = 1'b0;
+  int e_ph_sent = 0;
+  int e_pnum_next = 0;
+
+  always_comb begin
+    e_credit = '0;
+    e_credit.ph.infinite = !e_ph_hold;
+    e_credit.ph.limit = 8'(e_ph_sent);
+    e_credit.pd.infinite = 1'b1;
+    e_credit.nph.infinite = 1'b1;
+    e_credit.npd.infinite = 1'b1;
+    e_credit.cplh.infinite = 1'b1;
+    e_credit.cpld.infinite = 1'b1;
+    e_status = '0;
+    e_status.link_up = e_link_up;
+    e_status.bus_master_enable = 1'b1;
+    e_status.bdf = 16'hE1D5;
+    e_status.max_payload = SIZE_256;
+    e_status.max_read_request = SIZE_512;
+  end
+
+  gva_tx_order #(
+      .SIDE_IS_HOST(1'b0)
+  ) dut_enclave (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seal_txo_valid       (e_seal_valid),
+      .seal_txo_beat        (e_seal_beat),
+      .seal_txo_desc        (e_seal_desc),
+      .txo_seal_ready       (e_seal_ready),
+      .copy_txo_valid       (e_copy_valid),
+      .copy_txo_beat        (e_copy_beat),
+      .copy_txo_desc        (e_copy_desc),
+      .txo_copy_ready       (e_copy_ready),
+      .npt_txo_valid        (e_npt_valid),
+      .npt_txo_desc         (e_npt_desc),
+      .txo_npt_ready        (e_npt_ready),
+      .cpb_txo_valid        (e_cpb_valid),
+      .cpb_txo_beat         (e_cpb_beat),
+      .cpb_txo_desc         (e_cpb_desc),
+      .txo_cpb_ready        (e_cpb_ready),
+      .rxp_txo_cpl_valid    (1'b0),
+      .rxp_txo_cpl          ('0),
+      .txo_rxp_cpl_ready    (e_rxp_ready),
+      .svc_txo_cpl_valid    (e_svc_valid),
+      .svc_txo_cpl          (e_svc_cpl),
+      .txo_svc_cpl_ready    (e_svc_ready),
+      .svc_txo_irq_valid    (e_irq_valid),
+      .svc_txo_irq          (e_irq),
+      .txo_svc_irq_ready    (e_irq_ready),
+      .txo_ctl_valid        (e_tx_valid),
+      .txo_ctl_beat         (e_tx_beat),
+      .txo_ctl_nullify      (e_tx_nullify),
+      .ctl_txo_ready        (e_tx_ready),
+      .txo_ctl_irq_valid    (e_irq_out_valid),
+      .txo_ctl_irq_vector   (e_irq_out_vector),
+      .ctl_txo_irq_ready    (e_irq_out_ready),
+      .ctl_txo_credit       (e_credit),
+      .ctl_txo_status       (e_status),
+      .txo_pnum_done        (e_pnum_done),
+      .txo_copy_meta_valid  (e_meta_valid),
+      .txo_copy_meta_tag    (e_meta_tag),
+      .txo_copy_meta_flushed(e_meta_flushed),
+      .txo_svc_events       (e_events)
+  );
+
+  // Count engine writes as they enter and leave, and what each request waits for on arrival
+  int e_local_in = 0;
+  int e_local_out = 0;
+  int e_inbound_out = 0;
+  int e_need_np[$];
+  int e_need_cpb[$];
+  int e_need_svc[$];
+  int e_need_irq[$];
+  bit e_cpb_seen = 1'b0;
+  bit e_svc_seen = 1'b0;
+  bit e_irq_seen = 1'b0;
+  int e_cpb_need = 0;
+  int e_svc_need = 0;
+  int e_irq_need = 0;
+  logic [127:0] e_tx_header;
+  int e_left[4];
+
+  always @(posedge clk) begin
+    int entered_before;
+    e_link_seen <= e_link_up;
+    if (rst_n) begin
+      entered_before = e_local_in;
+      check(!e_meta_valid, "no metadata report on side E");
+      if (e_npt_valid && e_npt_ready && e_link_seen) e_need_np.push_back(entered_before);
+      if (e_cpb_valid && e_cpb_ready && e_cpb_beat.sop && e_link_seen) begin
+        e_need_cpb.push_back(e_cpb_seen ? e_cpb_need : entered_before);
+      end
+      if (e_svc_valid && e_svc_ready && e_link_seen) begin
+        e_need_svc.push_back(e_svc_seen ? e_svc_need : entered_before);
+      end
+      if (e_irq_valid && e_irq_ready && e_link_seen) begin
+        e_need_irq.push_back(e_irq_seen ? e_irq_need : entered_before);
+      end
+      if (!e_cpb_seen) e_cpb_need = entered_before;
+      if (!e_svc_seen) e_svc_need = entered_before;
+      if (!e_irq_seen) e_irq_need = entered_before;
+      e_cpb_seen = e_cpb_valid && e_cpb_beat.sop && !e_cpb_ready;
+      e_svc_seen = e_svc_valid && !e_svc_ready;
+      e_irq_seen = e_irq_valid && !e_irq_ready;
+      if (e_copy_valid && e_copy_ready && e_copy_beat.sop) e_local_in++;
+
+      // Check each leaving request against the engine writes that have left
+      if (e_tx_valid && e_tx_ready) begin
+        if (e_tx_beat.sop) e_tx_header = e_tx_beat.data;
+        if (e_tx_beat.eop && !e_tx_nullify) begin
+          case (e_tx_header[31:24])
+            8'h40, 8'h60: begin
+              e_ph_sent++;
+              if (e_tx_header[95:92] == 4'h5) e_local_out++;
+              else e_inbound_out++;
+            end
+            8'h00, 8'h20: begin
+              check(e_need_np.size() > 0, "side E read expected");
+              if (e_need_np.size() > 0) begin
+                check(e_local_out >= e_need_np[0], $sformatf(
+                      "read left after %0d engine writes, %0d entered before it", e_local_out,
+                      e_need_np[0]));
+                void'(e_need_np.pop_front());
+                e_left[0]++;
+              end
+            end
+            8'h0A, 8'h4A: begin
+              if (e_tx_header[95:80] == 16'h0200) begin
+                check(e_need_cpb.size() > 0, "side E completion of the read path expected");
+                if (e_need_cpb.size() > 0) begin
+                  check(e_local_out >= e_need_cpb[0], $sformatf(
+                        "completion left after %0d engine writes, %0d entered before it",
+                        e_local_out, e_need_cpb[0]));
+                  void'(e_need_cpb.pop_front());
+                  e_left[1]++;
+                end
+              end else begin
+                check(e_need_svc.size() > 0, "side E register completion expected");
+                if (e_need_svc.size() > 0) begin
+                  check(e_local_out >= e_need_svc[0], $sformatf(
+                        "register completion left after %0d engine writes, %0d entered before it",
+                        e_local_out, e_need_svc[0]));
+                  void'(e_need_svc.pop_front());
+                  e_left[2]++;
+                end
+              end
+            end
+            default: check(1'b0, $sformatf("side E: unknown TLP type %h", e_tx_header[31:24]));
+          endcase
+        end
+      end
+      if (e_irq_out_valid && e_irq_out_ready) begin
+        check(e_need_irq.size() > 0, "side E interrupt expected");
+        if (e_need_irq.size() > 0) begin
+          check(e_local_out >= e_need_irq[0], $sformatf(
+                "interrupt raised after %0d engine writes, %0d entered before it", e_local_out,
+                e_need_irq[0]));
+          void'(e_need_irq.pop_front());
+          e_left[3]++;
+        end
+      end
+    end
+  end
+
+  // One write of 16 DWs from the engine or from the inbound flow
+  task automatic e_write(bit engine, int index);
+    gva_desc_t desc;
+    desc = '0;
+    desc.hdr.kind = KIND_MWR;
+    desc.hdr.length_dw = 10'd16;
+    desc.hdr.first_be = 4'hF;
+    desc.hdr.last_be = 4'hF;
+    desc.hdr.address = engine ? 62'((32'h5000_0000 + 32'(index * 64)) >> 2) :
+        62'((32'h6000_0000 + 32'(index * 64)) >> 2);
+    desc.last = 1'b1;
+    if (engine) begin
+      desc.internal = 1'b1;
+      desc.hdr.tag = 8'(index);
+    end
+    for (int beat = 0; beat < 5; beat++) begin
+      gva_beat_t value;
+      value = '{data: {$urandom(), $urandom(), $urandom(), $urandom()}, sop: beat == 0,
+                eop: beat == 4, nullify: 1'b0};
+      if (engine) begin
+        e_copy_valid <= 1'b1;
+        e_copy_beat  <= value;
+        if (beat == 0) e_copy_desc <= desc;
+        do @(negedge clk); while (!(e_copy_ready && e_copy_valid));
+      end else begin
+        if (beat == 0) begin
+          desc.pnum = pnum_t'(e_pnum_next);
+          e_pnum_next++;
+          e_seal_desc <= desc;
+        end
+        e_seal_valid <= 1'b1;
+        e_seal_beat  <= value;
+        do @(negedge clk); while (!(e_seal_ready && e_seal_valid));
+      end
+      @(posedge clk);
+    end
+    e_copy_valid <= 1'b0;
+    e_seal_valid <= 1'b0;
+  endtask
+
+  // Requests of every other class, offered back to back
+  task automatic e_requests(int count, int kind);
+    for (int index = 0; index < count; index++) begin
+      case (kind)
+        0: begin
+          gva_desc_t desc;
+          desc = '0;
+          desc.hdr.kind = KIND_MRD;
+          desc.hdr.length_dw = 10'd1;
+          desc.hdr.first_be = 4'hF;
+          desc.hdr.tag = 8'(index);
+          desc.hdr.address = 62'((32'h7000_0000 + 32'(index * 4)) >> 2);
+          desc.pnum = pnum_t'(e_pnum_next);
+          e_npt_valid <= 1'b1;
+          e_npt_desc  <= desc;
+          do @(negedge clk); while (!(e_npt_ready && e_npt_valid));
+          @(posedge clk);
+          e_npt_valid <= 1'b0;
+        end
+        1: begin
+          gva_cpl_desc_t desc;
+          desc = '0;
+          desc.hdr.status = CPL_SC;
+          desc.hdr.requester_id = 16'h0200;
+          desc.hdr.tag = 8'(index);
+          desc.stamp = pnum_t'(e_pnum_next);
+          e_cpb_valid <= 1'b1;
+          e_cpb_beat  <= '{data: '0, sop: 1'b1, eop: 1'b1, nullify: 1'b0};
+          e_cpb_desc  <= desc;
+          do @(negedge clk); while (!(e_cpb_ready && e_cpb_valid));
+          @(posedge clk);
+          e_cpb_valid <= 1'b0;
+        end
+        2: begin
+          gva_local_cpl_t cpl;
+          cpl = '0;
+          cpl.hdr.status = CPL_SC;
+          cpl.hdr.requester_id = 16'h0300;
+          cpl.hdr.tag = 8'(index);
+          cpl.hdr.byte_count = 12'd4;
+          cpl.hdr.length_dw = 10'd1;
+          cpl.hdr.with_data = 1'b1;
+          cpl.stamp = pnum_t'(e_pnum_next);
+          cpl.data = 64'(index);
+          e_svc_valid <= 1'b1;
+          e_svc_cpl   <= cpl;
+          do @(negedge clk); while (!(e_svc_ready && e_svc_valid));
+          @(posedge clk);
+          e_svc_valid <= 1'b0;
+        end
+        default: begin
+          e_irq_valid <= 1'b1;
+          e_irq <= '{vector: VECTOR_W'(index), stamp: pnum_t'(e_pnum_next)};
+          do @(negedge clk); while (!(e_irq_ready && e_irq_valid));
+          @(posedge clk);
+          e_irq_valid <= 1'b0;
+        end
+      endcase
+    end
+  endtask
+
+  task automatic e_drain(int limit_cycles);
+    int quiet;
+    quiet = 0;
+    for (int step = 0; step < limit_cycles && quiet < 40; step++) begin
+      @(posedge clk);
+      if (!e_copy_valid && !e_seal_valid && !e_npt_valid && !e_cpb_valid && !e_svc_valid &&
+          !e_irq_valid && !e_tx_valid && !e_irq_out_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  // Engine writes held by withheld posted credits, with every other class offered in every cycle
+  task automatic enclave_round(int round, int writes, int hold_cycles);
+    int left_before[4];
+    int local_before;
+    left_before = e_left;
+    local_before = e_local_out;
+    e_ph_hold = 1'b1;
+    fork
+      for (int index = 0; index < writes; index++) begin
+        e_write(1'b1, round * 64 + index);
+        if (index % 3 == 2) e_write(1'b0, round * 64 + index);
+      end
+      e_requests(writes * 2, 0);
+      e_requests(writes * 2, 1);
+      e_requests(writes * 2, 2);
+      e_requests(writes / 2, 3);
+      begin
+        repeat (hold_cycles) @(posedge clk);
+        e_ph_hold = 1'b0;
+      end
+    join
+    e_drain(20000);
+    check(e_local_out - local_before == writes, $sformatf(
+          "round %0d: %0d engine writes left, %0d expected", round, e_local_out - local_before,
+          writes));
+    check(e_left[0] - left_before[0] == writes * 2 && e_left[1] - left_before[1] == writes * 2 &&
+          e_left[2] - left_before[2] == writes * 2 && e_left[3] - left_before[3] == writes / 2,
+          $sformatf("round %0d: every request left", round));
+    check(e_need_np.size() + e_need_cpb.size() + e_need_svc.size() + e_need_irq.size() == 0,
+          $sformatf("round %0d: nothing left waiting", round));
+  endtask
+
+  task automatic enclave_test();
+    $display("tb_gva_tx_order: side E engine writes under withheld posted credits");
+    for (int round = 0; round < 6; round++) begin
+      enclave_round(round, 4 + 4 * (round % 3), 50 + 60 * round);
+    end
+
+    // Link down flushes held engine writes, and later requests do not wait for them
+    $display("tb_gva_tx_order: side E link down with engine writes held");
+    e_ph_hold = 1'b1;
+    fork
+      for (int index = 0; index < 6; index++) e_write(1'b1, 900 + index);
+      e_requests(8, 0);
+      e_requests(8, 2);
+    join_none
+    repeat (200) @(posedge clk);
+    e_link_up = 1'b0;
+    repeat (30) @(posedge clk);
+    wait fork;
+    e_need_np.delete();
+    e_need_cpb.delete();
+    e_need_svc.delete();
+    e_need_irq.delete();
+    e_local_out = e_local_in;
+    e_ph_sent = 0;
+    e_ph_hold = 1'b0;
+    e_link_up = 1'b1;
+    repeat (10) @(posedge clk);
+    for (int round = 6; round < 9; round++) begin
+      enclave_round(round, 8, 40 * (round - 5));
+    end
+  endtask
+
   // Sequence of tests
   initial begin
     rst_n = 1'b0;
@@ -1085,6 +1578,8 @@ module tb_gva_tx_order;
     cut_input_test(1'b0, "rest after link up");
     cut_input_test(1'b1, "eop while down");
     link_flap_test(20);
+    meta_report_test();
+    enclave_test();
 
     $display("tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
