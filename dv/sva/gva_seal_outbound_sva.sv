@@ -46,6 +46,12 @@ module gva_seal_outbound_sva
     input logic                    decide_record_write,
     input logic                    decide_issue_free,
     input logic                    decide_issue_engine,
+    input logic                    decide_check_engine,
+    input logic                    decide_needs_abandon,
+
+    // Engine outcomes
+    input logic                    seal_copy_outcome_valid,
+    input logic [             7:0] seal_copy_outcome_tag,
 
     // Record numbering on arrival
     input logic                                      number_read,
@@ -285,6 +291,60 @@ module gva_seal_outbound_sva
     end
   end
 
+  // Exactly one outcome for each engine TLP, in the order the TLPs arrived
+  logic [7:0] outcome_model_q[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome_model_q.delete();
+    end else begin
+      if (seal_copy_outcome_valid) begin
+        if (outcome_model_q.size() == 0) begin
+          $error("engine outcome for tag %0d without an engine TLP", seal_copy_outcome_tag);
+        end else begin
+          if (outcome_model_q[0] != seal_copy_outcome_tag) begin
+            $error("engine outcome for tag %0d, expected tag %0d", seal_copy_outcome_tag,
+                   outcome_model_q[0]);
+          end
+          void'(outcome_model_q.pop_front());
+        end
+      end
+      if (rxp_seal_valid && seal_rxp_ready && rxp_seal_beat.sop && rxp_seal_desc.internal &&
+          !rxp_seal_desc.marker) begin
+        outcome_model_q.push_back(rxp_seal_desc.hdr.tag);
+      end
+    end
+  end
+
+  a_outcome_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   outcome_model_q.size() <= gva_seal_outbound_pkg::OUT_ENTRIES + 2);
+
+  // An engine record never ends the open record of its context
+  a_engine_keeps_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   decide_check_engine |-> !decide_needs_abandon);
+
+  // An engine record's data is followed by its own metadata write or a marker
+  logic       engine_follow_q;
+  logic [7:0] engine_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_follow_q <= 1'b0;
+      engine_tag_q    <= '0;
+    end else if (output_sop) begin
+      engine_follow_q <= seal_txo_desc.internal && !seal_txo_desc.last;
+      engine_tag_q    <= seal_txo_desc.hdr.tag;
+    end
+  end
+
+  a_engine_metadata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   output_sop && engine_follow_q |-> seal_txo_desc.marker ||
+                   (seal_txo_desc.internal && seal_txo_desc.last &&
+                    (seal_txo_desc.hdr.tag == engine_tag_q)));
+
   a_number_count :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> arrival_number == model_expected_q);
 
@@ -300,5 +360,7 @@ bind gva_seal_outbound gva_seal_outbound_sva #(
     .decide_check_read  (u_decide.check_read),
     .decide_record_write(u_decide.record_write),
     .decide_issue_free  (u_decide.issue_free),
-    .decide_issue_engine(u_decide.issue_engine_q)
+    .decide_issue_engine(u_decide.issue_engine_q),
+    .decide_check_engine(u_decide.internal && (u_decide.state_q == u_decide.DECIDE_CHECK)),
+    .decide_needs_abandon(u_decide.needs_abandon)
 );

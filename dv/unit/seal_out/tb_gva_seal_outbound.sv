@@ -1942,10 +1942,19 @@ module tb_gva_seal_outbound #(
 
       // Zeroize while the record is on TX: discarded or, if it already left, sealed. A vector of
       // the context with another counter is used, as a key store would hand out.
-      for (int other = 0; other < VectorCount; other++) begin
-        if (vector_usable[other] && vector_context[other] == context_id &&
-            vector_counter[other] != vector_counter[vector]) begin
-          vector = other;
+      begin
+        int sealed_vector;
+        sealed_vector = vector;
+        for (int other = 0; other < VectorCount; other++) begin
+          if (vector_usable[other] && vector_context[other] == context_id &&
+              vector_counter[other] != vector_counter[sealed_vector]) begin
+            vector = other;
+          end
+        end
+        if (vector == sealed_vector) begin
+          $display("tb_gva_seal_outbound: context %0d has one usable vector, no zeroize round",
+                   context_id);
+          continue;
         end
       end
       round_sealed[context_id] = last_sealed[context_id];
