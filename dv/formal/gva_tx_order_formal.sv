@@ -74,6 +74,10 @@ module gva_tx_order_formal
       .seal_txo_beat     (seal_txo_beat),
       .seal_txo_desc     (seal_txo_desc),
       .txo_seal_ready    (txo_seal_ready),
+      .copy_txo_valid    (1'b0),
+      .copy_txo_beat     ('0),
+      .copy_txo_desc     ('0),
+      .txo_copy_ready    (),
       .npt_txo_valid     (npt_txo_valid),
       .npt_txo_desc      (npt_txo_desc),
       .txo_npt_ready     (txo_npt_ready),
@@ -100,6 +104,9 @@ module gva_tx_order_formal
       .ctl_txo_credit    (ctl_txo_credit),
       .ctl_txo_status    (ctl_txo_status),
       .txo_pnum_done     (txo_pnum_done),
+      .txo_copy_meta_valid(),
+      .txo_copy_meta_tag (),
+      .txo_copy_meta_flushed(),
       .txo_svc_events    (txo_svc_events)
   );
 
