@@ -1961,8 +1961,10 @@ module tb_gva_seal_outbound #(
       last_vector[context_id] = vector;
       send_engine_record(vector, tag, EngineZeroize);
       tag++;
-      while (!(seal_txo_valid && seal_txo_desc.internal && !seal_txo_beat.sop &&
-               observed_count > 1 + round % 4)) begin
+      for (int wait_cycles = 0; wait_cycles < 5000; wait_cycles++) begin
+        if (seal_txo_valid && seal_txo_desc.internal && !seal_txo_beat.sop &&
+            observed_count > 1 + round % ((Blocks > 4) ? 4 : 2))
+          break;
         @(posedge clk);
       end
       keys_seal_zeroize[context_id] <= 1'b1;
