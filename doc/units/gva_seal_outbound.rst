@@ -89,6 +89,14 @@ entries in order: arrival, decision, start of output, and free.
      - 16 x 4, register file
      - when a piece is handed to the request issuer
      - every cycle, for the context of the output stage's entry
+   * - engine flag of each entry
+     - 16 x 1, flops
+     - on arrival
+     - by the decision and the kill check
+   * - slot, salt, epoch and counter of the engine record being sealed
+     - 129 flops on a gated clock
+     - with the allocation of an engine record
+     - at hand-over and by the request issuer
 
 A sealed TLP is one with ``sealed`` set, verdict ``VERDICT_SEALED`` and window ``WIN_LUT``. Every
 other TLP passes through the same queues without a decision, so a plain TLP that arrives at an
@@ -224,6 +232,71 @@ The per-entry contexts and record numbers stay in flops because a zeroize or a f
 compares every entry in the same cycle. The tag holding register stays in flops because the tag
 can leave in the cycle that the engine shows it.
 
+Engine records
+--------------
+
+The copy engine's spill writes reach the stage through rx_parse(E) with ``internal`` set and the
+engine tag in ``hdr.tag``. Each one must be one whole sealed record, because the stage seals it as
+a record of its own and never as a piece. An engine TLP that is not a whole record in a sealed
+segment is dropped with a marker, so that its plaintext never leaves.
+
+An engine record is sealed beside the context's open record, which it neither reads, closes nor
+replaces. You can therefore merge engine records of context ``c`` between the pieces of an
+enclave record of ``c``, and the enclave record continues after them. The decision allocates a
+counter for the engine record as for any record start, but keeps the answer in a register of its
+own instead of the record table, and writes the hash key straight into the entry. It does not
+abandon the open record, write the next offset or the open record number, or count a record start
+in the record numbers. A failed piece of the enclave record kills the rest of that record only,
+never an engine record. Because the register holds one engine record, the lookup of the next
+engine record waits until the request issuer has sent J0 of the previous one.
+
+The engine record leaves as ciphertext with ``last`` cleared, followed by its metadata write,
+whose descriptor keeps ``internal`` and the engine tag and has ``last`` set. When it sits between
+two pieces of an open record, the first piece pauses its hash and the next resumes it, as for
+pieces of different contexts.
+
+A drop of an engine TLP pulses no event, logs no header and reports no context event. The stage
+reports exactly one outcome per engine TLP instead, in arrival order, one cycle after the TLP's
+entry has left.
+
+.. list-table:: Engine outcome
+   :header-rows: 1
+
+   * - ``seal_copy_outcome``
+     - Cause
+   * - ``OUTCOME_SEALED``
+     - the metadata write was handed to tx_order(H)
+   * - ``OUTCOME_NO_KEY``
+     - the allocation found no key
+   * - ``OUTCOME_QUARANTINE``
+     - the context was quarantined
+   * - ``OUTCOME_EXHAUSTED``
+     - the counter reached the exhaustion limit
+   * - ``OUTCOME_DISCARDED``
+     - zeroize of the context, or a keystream block with ``slot_valid`` low, while the record was
+       queued or leaving (a started record ends with ``nullify``)
+   * - ``OUTCOME_REFUSED``
+     - poisoned, not one whole record in a sealed segment, or ended with ``nullify`` by rx_parse
+
+``OUTCOME_LINK_DOWN`` is never reported here, because the stage has no link input. A metadata
+write that is flushed or dropped by a host link drop is reported by tx_order(H) instead.
+
+.. list-table:: Engine ports of gva_seal and gva_seal_outbound
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+   * - ``seal_copy_outcome_valid``
+     - output
+     - ``logic``, one-cycle pulse
+   * - ``seal_copy_outcome_tag``
+     - output
+     - ``logic [7:0]``
+   * - ``seal_copy_outcome``
+     - output
+     - ``gva_copy_pkg::copy_outcome_e``
+
 Parameters
 ----------
 
@@ -258,6 +331,8 @@ Performance
      - 37.05 cycles per record
    * - four-TLP records, engines shared (500 records)
      - 37.05 cycles per record
+   * - engine records, engines alone (2,000 records)
+     - 21.5 cycles per record
 
 A one-TLP record is 20 beats on TX, and a four-TLP record 23, so the stage sends without an idle
 beat when the engines serve it alone. Shared, GHASH limits the record to its 18 blocks at one
@@ -382,6 +457,15 @@ testbench measured 8.0 cycles per record alone and 13.1 with the engines shared
      - cycles per record with the engines alone, limit 24
    * - ``shared_one``, ``shared_four``
      - cycles per record with the inbound side of both engines always busy, limit 40
+   * - ``engine_between``
+     - engine records of the same context between every pair of pieces of an open four-piece
+       record, some of them dropped for a missing key, exhaustion, poison or shape, with the open
+       record sealed intact after them
+   * - ``engine_outcomes``
+     - one engine record for each outcome, with plain writes and markers around them, and a
+       zeroize while an engine record is on TX, each outcome and tag compared and no event counted
+   * - ``engine_throughput``
+     - cycles per engine record with the engines alone, limit 24
 
 The bound checker ``gva_seal_outbound_sva`` asserts quiet outputs in reset, stable TX, AES, GHASH
 and lookup requests until taken, posted numbers in order on TX, a metadata write or marker with
@@ -399,3 +483,10 @@ write and after the last request of the piece before (``a_issue_apart``, ``a_iss
 and that the header word of the entry in flight is never overwritten (``a_header_held``). It
 counts the record starts of every context on its own and compares each entry's number with the
 count (``a_number_count``). The testbench also binds the checkers of both engines.
+
+For engine records the checker keeps the tags of arriving engine TLPs and asserts one outcome for
+each, in order and with the right tag, that an engine record never abandons the open record, and
+that an engine record's data is followed by its own metadata write or a marker. The counter check
+compares an engine record with every finished record of its context and an enclave record with
+the enclave's own finished records only, because an engine record allocated after an open record
+finishes before it.

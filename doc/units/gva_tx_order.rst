@@ -1,7 +1,7 @@
 gva_tx_order
 ============
 
-The TX orderer of a side merges posted writes, forwarded reads, completions and interrupt requests onto the controller's TX stream and interrupt port. It keeps posted writes in number order, holds every read, completion and interrupt until the posted numbers below its stamp are done, gates each TLP on flow-control credits and builds the header. One instance serves each side (``SIDE_IS_HOST`` does not change the logic).
+The TX orderer of a side merges posted writes, forwarded reads, completions and interrupt requests onto the controller's TX stream and interrupt port. It keeps posted writes in number order, holds every read, completion and interrupt until the posted numbers below its stamp are done, gates each TLP on flow-control credits and builds the header. One instance serves each side. ``SIDE_IS_HOST`` selects the copy-engine hooks of the side: side E builds the engine's posted input and its local stamp, and side H builds the reports of engine metadata writes. Neither side builds the other's hooks.
 
 Structure
 ---------
@@ -70,10 +70,100 @@ Credits
 
 The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. The limits of the credit port are registered before the check, because they arrive late in the cycle and their path into the read tracker missed setup in the layout. A limit one cycle old never admits more than the current one. The own counts stay live, because the controller may commit its own TLP in the same cycle as one of the bridge's. NPD is not checked because forwarded reads carry no data. All counts return to zero while the link is down, because flow control restarts when the link is trained again.
 
+Engine writes on side E
+-----------------------
+
+The copy engine offers its fill writes and status writes on ``copy_txo_valid``, ``copy_txo_beat`` and ``copy_txo_desc``, in the beat format of the posted input (beat 0 carries the header, the payload starts at beat 1). The posted queue takes them between TLPs of the inbound posted stream, alternating when both wait, so the inbound writes keep their number order. An engine write carries no posted number and never waits for one, because its ``last`` flag is cleared as it enters the queue.
+
+The unit counts engine writes as their sop enters the posted queue. Every read, completion and interrupt that reaches the unit records that count, and it is admitted only after as many engine writes have left the queue or been flushed. A read keeps the count in its queue entry. A completion or interrupt that is held at the input keeps the number of engine writes still ahead of it in a 5-bit down-counter per source, which counts only downward, so it never needs a wrapping compare. Interrupts also wait for the engine writes in the issue stage and the output register, because they leave beside the TX stream.
+
+.. list-table:: Local stamp
+   :header-rows: 1
+
+   * - Item
+     - Width
+     - Meaning
+   * - entered count
+     - 5 bits
+     - engine writes whose sop entered the posted queue
+   * - done count
+     - 5 bits
+     - engine writes whose last beat was issued, or that were flushed
+   * - read entry stamp
+     - 5 bits per entry
+     - entered count when the read was queued
+   * - source wait counters
+     - 5 bits for each of the read-path stream, the register completions, the UR completions and the interrupt
+     - engine writes still ahead of the held request
+
+At most four engine writes are between the two counts, because the posted queue has four descriptors. A read can wait at the head of its queue while engine writes keep passing, so the engine input is held while the entered count is 15 or more ahead of the oldest read stamp. The read compare therefore never wraps, and the engine only waits while a read is stuck behind withheld NP credits.
+
+Metadata reports on side H
+--------------------------
+
+Each posted TLP with ``internal`` and ``last`` set is the metadata write of an engine record. The unit reports each one exactly once, in the order taken, on ``txo_copy_meta_valid`` with its engine tag. ``txo_copy_meta_flushed`` is 0 when the last beat left on TX with the link up, and 1 when the write was flushed from the queues or dropped on arrival while the link was down. The tags wait in an 8-entry FIFO, since at most six writes sit between the input and the output register. When the link drops, every held tag is marked flushed and reported one per cycle, and a later metadata write is not issued until those reports are out.
+
+.. list-table:: Engine ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Side
+   * - ``copy_txo_valid``
+     - input
+     - ``logic``
+     - E (tie to 0 on side H)
+   * - ``copy_txo_beat``
+     - input
+     - ``gva_beat_t``
+     - E
+   * - ``copy_txo_desc``
+     - input
+     - ``gva_desc_t``
+     - E
+   * - ``txo_copy_ready``
+     - output
+     - ``logic``
+     - E (0 on side H)
+   * - ``txo_copy_meta_valid``
+     - output
+     - ``logic``, one-cycle pulse
+     - H (0 on side E)
+   * - ``txo_copy_meta_tag``
+     - output
+     - ``logic [7:0]``
+     - H
+   * - ``txo_copy_meta_flushed``
+     - output
+     - ``logic``
+     - H
+
 Link down
 ---------
 
 ``link_up`` is sampled once. While it is low every queue is flushed, arriving TLPs, completions and interrupts are taken and dropped, and each posted TLP whose sop arrives in that time pulses ``EVENT_LINK_DOWN_DROP``. Numbers of flushed and dropped writes count as done. A beat already on the TX stream stays there until it is taken, and a TLP that has started is then ended with a nullified eop beat. The interrupt register keeps a request that was already offered.
+
+Verification
+------------
+
+The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existing traffic and a side E instance for the engine hooks. The tests below were added for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - engine metadata writes reported as sent
+     - 24 metadata writes among other posted writes, each reported once in order, after its TLP left, with ``flushed`` 0
+   * - engine metadata writes flushed
+     - six metadata writes held by withheld posted credits and three offered while the link is down, all reported flushed, then four more reported sent after the link returns
+   * - side E engine writes under withheld posted credits
+     - engine and inbound writes held by withheld posted credits while reads, read-path completions, register completions and interrupts arrive every cycle, each request checked against the engine writes that left before it
+   * - side E link down with engine writes held
+     - held engine writes flushed by a link drop, and later rounds that drain without waiting for them
+
+The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. ``gva_tx_order_sva`` asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, and that every metadata report matches the next metadata write taken.
 
 Decisions
 ---------
@@ -83,4 +173,5 @@ The following readings of the interface specification are implemented:
 - A local completion carries its first DW in ``data[31:0]`` and its second in ``data[63:32]``, and the payload is placed from lane ``lower_addr[3:2]``. A two-DW completion starting in lane 3 takes two payload beats.
 - Posted writes are assumed to be at most 512 bytes, the largest payload the bridge carries.
 - The max payload size must not change while posted writes are queued.
-- Only posted TLPs that arrive while the link is down are counted. TLPs flushed from the queues are not counted.
+- Only posted TLPs that arrive while the link is down are counted. TLPs flushed from the queues are not counted. Engine writes and engine metadata writes dropped this way are counted like any other.
+- A completion or interrupt records its local stamp in the first cycle it is offered, and a read when it is queued.
