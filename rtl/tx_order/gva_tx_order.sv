@@ -135,47 +135,47 @@ module gva_tx_order
   logic local_step;
 
   gva_tx_order_posted #(
-      .DESC_DEPTH(4),
-      .DATA_DEPTH(64),
+      .DESC_DEPTH  (4),
+      .DATA_DEPTH  (64),
       .SIDE_IS_HOST(SIDE_IS_HOST)
   ) u_posted (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .active             (active_q),
-      .link_down          (link_down),
-      .max_payload        (max_payload_q),
-      .seal_txo_valid     (seal_txo_valid),
-      .seal_txo_beat      (seal_txo_beat),
-      .seal_txo_desc      (seal_txo_desc),
-      .txo_seal_ready     (txo_seal_ready),
-      .copy_txo_valid     (copy_txo_valid),
-      .copy_txo_beat      (copy_txo_beat),
-      .copy_txo_desc      (copy_txo_desc),
-      .txo_copy_ready     (txo_copy_ready),
-      .np_guard           (np_guard),
-      .posted_local_stamp (local_stamp),
-      .posted_local_done  (local_left),
-      .posted_local_step  (local_step),
-      .posted_data_report (posted_data_report),
-      .posted_data_local  (posted_data_local),
-      .report_sent        (report_sent),
-      .txo_copy_meta_valid(txo_copy_meta_valid),
-      .txo_copy_meta_tag  (txo_copy_meta_tag),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .active               (active_q),
+      .link_down            (link_down),
+      .max_payload          (max_payload_q),
+      .seal_txo_valid       (seal_txo_valid),
+      .seal_txo_beat        (seal_txo_beat),
+      .seal_txo_desc        (seal_txo_desc),
+      .txo_seal_ready       (txo_seal_ready),
+      .copy_txo_valid       (copy_txo_valid),
+      .copy_txo_beat        (copy_txo_beat),
+      .copy_txo_desc        (copy_txo_desc),
+      .txo_copy_ready       (txo_copy_ready),
+      .np_guard             (np_guard),
+      .posted_local_stamp   (local_stamp),
+      .posted_local_done    (local_left),
+      .posted_local_step    (local_step),
+      .posted_data_report   (posted_data_report),
+      .posted_data_local    (posted_data_local),
+      .report_sent          (report_sent),
+      .txo_copy_meta_valid  (txo_copy_meta_valid),
+      .txo_copy_meta_tag    (txo_copy_meta_tag),
       .txo_copy_meta_flushed(txo_copy_meta_flushed),
-      .posted_head_valid  (posted_head_valid),
-      .posted_head_req    (posted_head_req),
-      .posted_head_credits(posted_head_credits),
-      .sched_head_take    (grant_posted),
-      .posted_data_valid  (posted_data_valid),
-      .posted_data_eop    (posted_data_eop),
-      .posted_data_nullify(posted_data_nullify),
-      .posted_data_credits(posted_data_credits),
-      .sched_data_take    (issue_posted_data),
-      .posted_ram_data    (posted_ram_data),
-      .posted_pnum_issued (pnum_issued),
-      .posted_drop_event  (posted_drop_event),
-      .posted_desc_count  (posted_desc_count),
-      .posted_data_count  (posted_data_count)
+      .posted_head_valid    (posted_head_valid),
+      .posted_head_req      (posted_head_req),
+      .posted_head_credits  (posted_head_credits),
+      .sched_head_take      (grant_posted),
+      .posted_data_valid    (posted_data_valid),
+      .posted_data_eop      (posted_data_eop),
+      .posted_data_nullify  (posted_data_nullify),
+      .posted_data_credits  (posted_data_credits),
+      .sched_data_take      (issue_posted_data),
+      .posted_ram_data      (posted_ram_data),
+      .posted_pnum_issued   (pnum_issued),
+      .posted_drop_event    (posted_drop_event),
+      .posted_desc_count    (posted_desc_count),
+      .posted_data_count    (posted_data_count)
   );
 
   // Non-posted queue
@@ -427,11 +427,11 @@ module gva_tx_order
       stage_next.eop  = (local_grant_beats == 2'd0);
       stage_next.data = completion_header(local_cpl.hdr, bdf_q);
     end else if (pick_posted_data) begin
-      stage_next.from_ram = 1'b1;
-      stage_next.eop      = posted_data_eop;
-      stage_next.nullify  = posted_data_eop && posted_data_nullify;
-      stage_next.retire   = posted_data_eop;
-      stage_next.report   = posted_data_eop && posted_data_report;
+      stage_next.from_ram  = 1'b1;
+      stage_next.eop       = posted_data_eop;
+      stage_next.nullify   = posted_data_eop && posted_data_nullify;
+      stage_next.retire    = posted_data_eop;
+      stage_next.report    = posted_data_eop && posted_data_report;
       stage_next.local_end = posted_data_eop && posted_data_local;
     end else if (pick_cpb_data) begin
       stage_next.eop     = cpb_txo_beat.eop;
@@ -695,14 +695,16 @@ module gva_tx_order
   assign txo_pnum_done = retire_valid ? retire_head : pnum_issued;
 
   // A metadata write counts as sent when its last beat leaves with the link up
-  assign report_sent = out_fire && out_eop_q && out_report_q && !link_down;
+  assign report_sent   = out_fire && out_eop_q && out_report_q && !link_down;
 
   // Interrupt requests
   logic irq_valid_q;
   logic [VECTOR_W-1:0] irq_vector_q;
 
   assign txo_svc_irq_ready = active_q && (link_down || (!irq_valid_q && local_ok[WAIT_IRQ] &&
-      pnum_reached(txo_pnum_done, svc_txo_irq.stamp)));
+      pnum_reached(
+      txo_pnum_done, svc_txo_irq.stamp
+  )));
   assign irq_take = svc_txo_irq_valid && txo_svc_irq_ready && !link_down;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -108,46 +108,46 @@ module tb_gva_tx_order;
   gva_tx_order #(
       .SIDE_IS_HOST(1'b1)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .seal_txo_valid    (seal_txo_valid),
-      .seal_txo_beat     (seal_txo_beat),
-      .seal_txo_desc     (seal_txo_desc),
-      .txo_seal_ready    (txo_seal_ready),
-      .copy_txo_valid    (1'b0),
-      .copy_txo_beat     ('0),
-      .copy_txo_desc     ('0),
-      .txo_copy_ready    (unused_copy_ready),
-      .npt_txo_valid     (npt_txo_valid),
-      .npt_txo_desc      (npt_txo_desc),
-      .txo_npt_ready     (txo_npt_ready),
-      .cpb_txo_valid     (cpb_txo_valid),
-      .cpb_txo_beat      (cpb_txo_beat),
-      .cpb_txo_desc      (cpb_txo_desc),
-      .txo_cpb_ready     (txo_cpb_ready),
-      .rxp_txo_cpl_valid (rxp_txo_cpl_valid),
-      .rxp_txo_cpl       (rxp_txo_cpl),
-      .txo_rxp_cpl_ready (txo_rxp_cpl_ready),
-      .svc_txo_cpl_valid (svc_txo_cpl_valid),
-      .svc_txo_cpl       (svc_txo_cpl),
-      .txo_svc_cpl_ready (txo_svc_cpl_ready),
-      .svc_txo_irq_valid (svc_txo_irq_valid),
-      .svc_txo_irq       (svc_txo_irq),
-      .txo_svc_irq_ready (txo_svc_irq_ready),
-      .txo_ctl_valid     (txo_ctl_valid),
-      .txo_ctl_beat      (txo_ctl_beat),
-      .txo_ctl_nullify   (txo_ctl_nullify),
-      .ctl_txo_ready     (ctl_txo_ready),
-      .txo_ctl_irq_valid (txo_ctl_irq_valid),
-      .txo_ctl_irq_vector(txo_ctl_irq_vector),
-      .ctl_txo_irq_ready (ctl_txo_irq_ready),
-      .ctl_txo_credit    (ctl_txo_credit),
-      .ctl_txo_status    (ctl_txo_status),
-      .txo_pnum_done     (txo_pnum_done),
-      .txo_copy_meta_valid(txo_copy_meta_valid),
-      .txo_copy_meta_tag (txo_copy_meta_tag),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seal_txo_valid       (seal_txo_valid),
+      .seal_txo_beat        (seal_txo_beat),
+      .seal_txo_desc        (seal_txo_desc),
+      .txo_seal_ready       (txo_seal_ready),
+      .copy_txo_valid       (1'b0),
+      .copy_txo_beat        ('0),
+      .copy_txo_desc        ('0),
+      .txo_copy_ready       (unused_copy_ready),
+      .npt_txo_valid        (npt_txo_valid),
+      .npt_txo_desc         (npt_txo_desc),
+      .txo_npt_ready        (txo_npt_ready),
+      .cpb_txo_valid        (cpb_txo_valid),
+      .cpb_txo_beat         (cpb_txo_beat),
+      .cpb_txo_desc         (cpb_txo_desc),
+      .txo_cpb_ready        (txo_cpb_ready),
+      .rxp_txo_cpl_valid    (rxp_txo_cpl_valid),
+      .rxp_txo_cpl          (rxp_txo_cpl),
+      .txo_rxp_cpl_ready    (txo_rxp_cpl_ready),
+      .svc_txo_cpl_valid    (svc_txo_cpl_valid),
+      .svc_txo_cpl          (svc_txo_cpl),
+      .txo_svc_cpl_ready    (txo_svc_cpl_ready),
+      .svc_txo_irq_valid    (svc_txo_irq_valid),
+      .svc_txo_irq          (svc_txo_irq),
+      .txo_svc_irq_ready    (txo_svc_irq_ready),
+      .txo_ctl_valid        (txo_ctl_valid),
+      .txo_ctl_beat         (txo_ctl_beat),
+      .txo_ctl_nullify      (txo_ctl_nullify),
+      .ctl_txo_ready        (ctl_txo_ready),
+      .txo_ctl_irq_valid    (txo_ctl_irq_valid),
+      .txo_ctl_irq_vector   (txo_ctl_irq_vector),
+      .ctl_txo_irq_ready    (ctl_txo_irq_ready),
+      .ctl_txo_credit       (ctl_txo_credit),
+      .ctl_txo_status       (ctl_txo_status),
+      .txo_pnum_done        (txo_pnum_done),
+      .txo_copy_meta_valid  (txo_copy_meta_valid),
+      .txo_copy_meta_tag    (txo_copy_meta_tag),
       .txo_copy_meta_flushed(txo_copy_meta_flushed),
-      .txo_svc_events    (txo_svc_events)
+      .txo_svc_events       (txo_svc_events)
   );
 
   // Clock and watchdog
@@ -1072,7 +1072,7 @@ module tb_gva_tx_order;
     meta_sent = 0;
     meta_flushed = 0;
     credit_infinite = 1'b0;
-    partner_frozen  = 1'b1;
+    partner_frozen = 1'b1;
     @(posedge clk);
     limit[0] = sent[0] + own[0];
     for (int index = 0; index < 6; index++) begin
@@ -1097,8 +1097,8 @@ module tb_gva_tx_order;
       add_meta(50 + index);
     end
     drain(4000);
-    check(meta_sent == 4, $sformatf("%0d metadata reports sent after link up, 4 expected",
-                                    meta_sent));
+    check(meta_sent == 4, $sformatf("%0d metadata reports sent after link up, 4 expected", meta_sent
+          ));
     check(meta_expect.size() == 0, "every metadata write reported after the flush");
     check_empty("metadata flushed");
   endtask
@@ -1263,8 +1263,10 @@ module tb_gva_tx_order;
               check(e_need_np.size() > 0, "side E read expected");
               if (e_need_np.size() > 0) begin
                 check(e_local_out >= e_need_np[0], $sformatf(
-                      "read left after %0d engine writes, %0d entered before it", e_local_out,
-                      e_need_np[0]));
+                      "read left after %0d engine writes, %0d entered before it",
+                      e_local_out,
+                      e_need_np[0]
+                      ));
                 void'(e_need_np.pop_front());
                 e_left[0]++;
               end
@@ -1275,7 +1277,9 @@ module tb_gva_tx_order;
                 if (e_need_cpb.size() > 0) begin
                   check(e_local_out >= e_need_cpb[0], $sformatf(
                         "completion left after %0d engine writes, %0d entered before it",
-                        e_local_out, e_need_cpb[0]));
+                        e_local_out,
+                        e_need_cpb[0]
+                        ));
                   void'(e_need_cpb.pop_front());
                   e_left[1]++;
                 end
@@ -1284,7 +1288,9 @@ module tb_gva_tx_order;
                 if (e_need_svc.size() > 0) begin
                   check(e_local_out >= e_need_svc[0], $sformatf(
                         "register completion left after %0d engine writes, %0d entered before it",
-                        e_local_out, e_need_svc[0]));
+                        e_local_out,
+                        e_need_svc[0]
+                        ));
                   void'(e_need_svc.pop_front());
                   e_left[2]++;
                 end
@@ -1298,8 +1304,10 @@ module tb_gva_tx_order;
         check(e_need_irq.size() > 0, "side E interrupt expected");
         if (e_need_irq.size() > 0) begin
           check(e_local_out >= e_need_irq[0], $sformatf(
-                "interrupt raised after %0d engine writes, %0d entered before it", e_local_out,
-                e_need_irq[0]));
+                "interrupt raised after %0d engine writes, %0d entered before it",
+                e_local_out,
+                e_need_irq[0]
+                ));
           void'(e_need_irq.pop_front());
           e_left[3]++;
         end
@@ -1320,12 +1328,16 @@ module tb_gva_tx_order;
     desc.last = 1'b1;
     if (engine) begin
       desc.internal = 1'b1;
-      desc.hdr.tag = 8'(index);
+      desc.hdr.tag  = 8'(index);
     end
     for (int beat = 0; beat < 5; beat++) begin
       gva_beat_t value;
-      value = '{data: {$urandom(), $urandom(), $urandom(), $urandom()}, sop: beat == 0,
-                eop: beat == 4, nullify: 1'b0};
+      value = '{
+          data: {$urandom(), $urandom(), $urandom(), $urandom()},
+          sop: beat == 0,
+          eop: beat == 4,
+          nullify: 1'b0
+      };
       if (engine) begin
         e_copy_valid <= 1'b1;
         e_copy_beat  <= value;
@@ -1424,7 +1436,7 @@ module tb_gva_tx_order;
 
   // Engine writes held by withheld posted credits, with every other class offered in every cycle
   task automatic enclave_round(int round, int writes, int hold_cycles);
-    int left_before[4];
+    int left_before  [4];
     int local_before;
     left_before = e_left;
     local_before = e_local_out;
@@ -1444,12 +1456,14 @@ module tb_gva_tx_order;
       end
     join
     e_drain(20000);
-    check(e_local_out - local_before == writes, $sformatf(
-          "round %0d: %0d engine writes left, %0d expected", round, e_local_out - local_before,
-          writes));
-    check(e_left[0] - left_before[0] == writes * 2 && e_left[1] - left_before[1] == writes * 2 &&
+    check(
+        e_local_out - local_before == writes, $sformatf(
+        "round %0d: %0d engine writes left, %0d expected", round, e_local_out - local_before, writes
+        ));
+    check(
+        e_left[0] - left_before[0] == writes * 2 && e_left[1] - left_before[1] == writes * 2 &&
           e_left[2] - left_before[2] == writes * 2 && e_left[3] - left_before[3] == writes / 2,
-          $sformatf("round %0d: every request left", round));
+        $sformatf("round %0d: every request left", round));
     check(e_need_np.size() + e_need_cpb.size() + e_need_svc.size() + e_need_irq.size() == 0,
           $sformatf("round %0d: nothing left waiting", round));
   endtask
@@ -1477,9 +1491,9 @@ module tb_gva_tx_order;
     e_need_svc.delete();
     e_need_irq.delete();
     e_local_out = e_local_in;
-    e_ph_sent = 0;
-    e_ph_hold = 1'b0;
-    e_link_up = 1'b1;
+    e_ph_sent   = 0;
+    e_ph_hold   = 1'b0;
+    e_link_up   = 1'b1;
     repeat (10) @(posedge clk);
     for (int round = 6; round < 9; round++) begin
       enclave_round(round, 8, 40 * (round - 5));
