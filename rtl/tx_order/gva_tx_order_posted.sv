@@ -175,8 +175,10 @@ module gva_tx_order_posted
     assign in_valid = select_local ? copy_txo_valid : seal_txo_valid;
     assign in_beat = select_local ? copy_txo_beat : seal_txo_beat;
     assign in_local = select_local;
-    assign txo_seal_ready = !select_local && in_ready;
-    assign txo_copy_ready = select_local && in_ready;
+    // Keep each ready free of its own valid
+    assign txo_seal_ready = in_ready && (owner_open_q ? !owner_local_q : !(want_local && !last_local_q));
+    assign txo_copy_ready = in_ready && (owner_open_q ? owner_local_q :
+        (local_room && (!want_seal || !last_local_q)));
 
     // Engine writes carry no posted number
     always_comb begin
