@@ -352,6 +352,6 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .report_take_tag(u_posted.in_desc.hdr.tag),
     .meta_valid(txo_copy_meta_valid),
     .meta_tag(txo_copy_meta_tag),
-    .local_entered(local_stamp),
-    .local_done(local_left)
+    .local_entered(u_posted.local_entered),
+    .local_done(u_posted.local_done)
 );

@@ -128,11 +128,17 @@ module gva_tx_order
   logic issue_posted_data;
   logic posted_data_report;
   logic posted_data_local;
-  logic report_sent;
-  local_stamp_t np_guard;
   local_stamp_t local_stamp;
-  local_stamp_t local_left;
-  logic local_step;
+  logic [WAIT_SOURCES-1:0] local_ok;
+  logic [WAIT_SOURCES-1:0] wait_valid;
+  logic [WAIT_SOURCES-1:0] wait_done;
+  logic np_local_ok;
+  logic np_head_valid;
+  local_stamp_t np_head_local;
+  logic stage_local_end;
+  logic out_local_end;
+  logic out_local_step;
+  logic report_sent;
 
   gva_tx_order_posted #(
       .DESC_DEPTH  (4),
@@ -152,10 +158,17 @@ module gva_tx_order
       .copy_txo_beat        (copy_txo_beat),
       .copy_txo_desc        (copy_txo_desc),
       .txo_copy_ready       (txo_copy_ready),
-      .np_guard             (np_guard),
       .posted_local_stamp   (local_stamp),
-      .posted_local_done    (local_left),
-      .posted_local_step    (local_step),
+      .wait_valid           (wait_valid),
+      .wait_done            (wait_done),
+      .np_head_valid        (np_head_valid),
+      .np_head_local        (np_head_local),
+      .np_empty             (np_count == '0),
+      .stage_local_end      (stage_local_end),
+      .out_local_end        (out_local_end),
+      .out_local_step       (out_local_step),
+      .local_ok             (local_ok),
+      .np_local_ok          (np_local_ok),
       .posted_data_report   (posted_data_report),
       .posted_data_local    (posted_data_local),
       .report_sent          (report_sent),
@@ -179,10 +192,8 @@ module gva_tx_order
   );
 
   // Non-posted queue
-  logic np_head_valid;
   gva_txo_req_t np_head_req;
   pnum_t np_head_stamp;
-  local_stamp_t np_head_local;
   logic grant_np;
 
   gva_tx_order_np #(
@@ -257,16 +268,6 @@ module gva_tx_order
   end
 
   // Hold NP requests, completions and interrupts behind the engine writes that entered before them
-  localparam int unsigned WaitSources = 4;
-  localparam int unsigned WAIT_CPB = 0;
-  localparam int unsigned WAIT_RXP = 1;
-  localparam int unsigned WAIT_SVC = 2;
-  localparam int unsigned WAIT_IRQ = 3;
-
-  logic [WaitSources-1:0] local_ok;
-  logic [WaitSources-1:0] wait_valid;
-  logic [WaitSources-1:0] wait_done;
-  logic np_local_ok;
   logic irq_take;
 
   assign wait_valid[WAIT_CPB] = cpb_txo_valid && cpb_txo_beat.sop && !cpb_open_q;
@@ -694,8 +695,13 @@ module gva_tx_order
 
   assign txo_pnum_done = retire_valid ? retire_head : pnum_issued;
 
+  // Engine writes between the issue stage and the controller
+  assign stage_local_end = stage_valid_q && stage_q.local_end;
+  assign out_local_end = out_valid_q && out_local_q;
+  assign out_local_step = out_fire && out_eop_q && out_local_q && !link_down;
+
   // A metadata write counts as sent when its last beat leaves with the link up
-  assign report_sent   = out_fire && out_eop_q && out_report_q && !link_down;
+  assign report_sent = out_fire && out_eop_q && out_report_q && !link_down;
 
   // Interrupt requests
   logic irq_valid_q;
@@ -721,80 +727,6 @@ module gva_tx_order
 
   assign txo_ctl_irq_valid  = irq_valid_q;
   assign txo_ctl_irq_vector = irq_vector_q;
-
-  // Count down the engine writes ahead of each waiting request
-  if (SIDE_IS_HOST) begin : gen_no_wait
-    logic unused_wait;
-
-    assign unused_wait = ^{local_stamp, local_left, local_step, np_head_local, wait_valid, wait_done,
-                           out_local_q};
-    assign local_ok = '1;
-    assign np_local_ok = 1'b1;
-    assign np_guard = '0;
-  end else begin : gen_wait
-    local_stamp_t outstanding;
-    local_stamp_t outstanding_out;
-    local_stamp_t np_guard_q;
-    local_stamp_t in_flight;
-    logic         out_step;
-
-    // Interrupts leave beside the TX stream, so they also wait for the engine writes between
-    // the issue stage and the controller
-    assign outstanding = local_stamp - local_left;
-    assign in_flight = local_stamp_t'(stage_valid_q && stage_q.local_end) +
-        local_stamp_t'(out_valid_q && out_local_q);
-    assign outstanding_out = outstanding + in_flight;
-    assign out_step = out_fire && out_eop_q && out_local_q && !link_down;
-    assign np_local_ok = local_reached(local_left, np_head_local);
-
-    // Keep a lower bound of the NP queue's stamps for the engine input's room
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        np_guard_q <= '0;
-      end else if (np_count == '0) begin
-        np_guard_q <= local_stamp;
-      end else if (np_head_valid) begin
-        np_guard_q <= np_head_local;
-      end
-    end
-
-    assign np_guard = np_guard_q;
-
-    // Count down the writes ahead of each waiting source, which never wraps
-    for (genvar source = 0; source < WaitSources; source++) begin : gen_source
-      logic seen_q;
-      local_stamp_t wait_q;
-      local_stamp_t wait_now;
-
-      local_stamp_t source_outstanding;
-      logic source_step;
-
-      if (source == WAIT_IRQ) begin : gen_out
-        assign source_outstanding = outstanding_out;
-        assign source_step = out_step;
-      end else begin : gen_issue
-        assign source_outstanding = outstanding;
-        assign source_step = local_step;
-      end
-
-      assign wait_now = seen_q ? wait_q : source_outstanding;
-      assign local_ok[source] = (wait_now == '0);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          seen_q <= 1'b0;
-          wait_q <= '0;
-        end else begin
-          seen_q <= wait_valid[source] && !wait_done[source];
-          if (link_down || (wait_now == '0)) begin
-            wait_q <= '0;
-          end else begin
-            wait_q <= wait_now - local_stamp_t'(source_step);
-          end
-        end
-      end
-    end
-  end
 
   // Events
   always_comb begin

@@ -31,6 +31,13 @@ package gva_tx_order_pkg;
   localparam int unsigned LOCAL_STAMP_W = 5;
   typedef logic [LOCAL_STAMP_W-1:0] local_stamp_t;
 
+  // Requests held at the input behind engine writes
+  localparam int unsigned WAIT_SOURCES = 4;
+  localparam int unsigned WAIT_CPB = 0;
+  localparam int unsigned WAIT_RXP = 1;
+  localparam int unsigned WAIT_SVC = 2;
+  localparam int unsigned WAIT_IRQ = 3;
+
   // Compare local stamps across wrap
   function automatic logic local_reached(local_stamp_t done_next, local_stamp_t stamp);
     local_stamp_t distance;

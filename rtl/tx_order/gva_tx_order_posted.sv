@@ -27,10 +27,17 @@ module gva_tx_order_posted
     input  gva_desc_t                               copy_txo_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                    txo_copy_ready,
-    input  local_stamp_t                            np_guard,
     output local_stamp_t                            posted_local_stamp,
-    output local_stamp_t                            posted_local_done,
-    output logic                                    posted_local_step,
+    input  logic         [        WAIT_SOURCES-1:0] wait_valid,
+    input  logic         [        WAIT_SOURCES-1:0] wait_done,
+    input  logic                                    np_head_valid,
+    input  local_stamp_t                            np_head_local,
+    input  logic                                    np_empty,
+    input  logic                                    stage_local_end,
+    input  logic                                    out_local_end,
+    input  logic                                    out_local_step,
+    output logic         [        WAIT_SOURCES-1:0] local_ok,
+    output logic                                    np_local_ok,
     output logic                                    posted_data_report,
     output logic                                    posted_data_local,
     input  logic                                    report_sent,
@@ -83,6 +90,11 @@ module gva_tx_order_posted
   logic in_local;
   logic in_ready;
   local_stamp_t local_entered;
+  local_stamp_t np_guard;
+  // The done count is read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  local_stamp_t local_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic report_hold;
 
   // Input state
@@ -461,19 +473,27 @@ module gva_tx_order_posted
   if (SIDE_IS_HOST) begin : gen_no_local
     logic unused_local;
 
-    assign unused_local = ^{np_guard, local_entered, local_enter, local_leave};
+    assign unused_local = ^{local_enter, local_entered, np_guard, local_leave, wait_valid, wait_done,
+                            np_head_valid, np_head_local, np_empty, stage_local_end, out_local_end,
+                            out_local_step};
     assign local_entered = '0;
+    assign np_guard = '0;
+    assign local_done = '0;
     assign posted_local_stamp = '0;
-    assign posted_local_done = '0;
-    assign posted_local_step = 1'b0;
+    assign local_ok = '1;
+    assign np_local_ok = 1'b1;
   end else begin : gen_local
     local_stamp_t entered_q;
     local_stamp_t done_q;
+    local_stamp_t np_guard_q;
+    local_stamp_t outstanding;
+    local_stamp_t outstanding_out;
+    logic         local_step;
 
     assign local_entered = entered_q;
+    assign local_done = done_q;
     assign posted_local_stamp = entered_q;
-    assign posted_local_done = done_q;
-    assign posted_local_step = !link_down && local_leave;
+    assign local_step = !link_down && local_leave;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -485,6 +505,62 @@ module gva_tx_order_posted
           done_q <= entered_q + local_stamp_t'(local_enter);
         end else if (local_leave) begin
           done_q <= done_q + 1'b1;
+        end
+      end
+    end
+
+    // Admit a read once the engine writes queued before it have been issued
+    assign np_local_ok = local_reached(done_q, np_head_local);
+
+    // Keep a lower bound of the NP queue's stamps for the engine input's room
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        np_guard_q <= '0;
+      end else if (np_empty) begin
+        np_guard_q <= entered_q;
+      end else if (np_head_valid) begin
+        np_guard_q <= np_head_local;
+      end
+    end
+
+    assign np_guard = np_guard_q;
+
+    // Interrupts leave beside the TX stream, so they also wait for the engine writes between
+    // the issue stage and the controller
+    assign outstanding = entered_q - done_q;
+    assign outstanding_out = outstanding + local_stamp_t'(stage_local_end) +
+        local_stamp_t'(out_local_end);
+
+    // Count down the writes ahead of each held source, which never wraps
+    for (genvar source = 0; source < WAIT_SOURCES; source++) begin : gen_source
+      logic         seen_q;
+      local_stamp_t wait_q;
+      local_stamp_t wait_now;
+      local_stamp_t source_outstanding;
+      logic         source_step;
+
+      if (source == WAIT_IRQ) begin : gen_out
+        assign source_outstanding = outstanding_out;
+        assign source_step = out_local_step;
+      end else begin : gen_issue
+        assign source_outstanding = outstanding;
+        assign source_step = local_step;
+      end
+
+      assign wait_now = seen_q ? wait_q : source_outstanding;
+      assign local_ok[source] = (wait_now == '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seen_q <= 1'b0;
+          wait_q <= '0;
+        end else begin
+          seen_q <= wait_valid[source] && !wait_done[source];
+          if (link_down || (wait_now == '0)) begin
+            wait_q <= '0;
+          end else begin
+            wait_q <= wait_now - local_stamp_t'(source_step);
+          end
         end
       end
     end
