@@ -14,9 +14,9 @@ Structure
    * - ``gva_tx_order``
      - arbitration, credit counters, issue stage, output register, retire tracking, interrupt register, link-down handling
    * - ``gva_tx_order_posted``
-     - descriptor queue (4 entries), payload ring (64 beats of 128 bits in two ``fakeregfile_64x64`` macros), split of writes above the max payload size
+     - descriptor queue (4 entries), payload ring (64 beats of 128 bits in two ``fakeregfile_64x64`` macros), split of writes above the max payload size, merge of engine writes and the local stamp (side E), metadata report FIFO (side H)
    * - ``gva_tx_order_np``
-     - request queue (16 entries in three ``fakeregfile_32x46`` columns) with a head register
+     - request queue (16 entries in three ``fakeregfile_32x46`` columns, each with its posted stamp and local stamp) with a head register
    * - ``gva_tx_order_pkg``
      - internal types, credit check and header formatting
 
