@@ -320,7 +320,8 @@ module gva_seal_outbound_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    outcome_model_q.size() <= gva_seal_outbound_pkg::OUT_ENTRIES + 2);
 
-  // An engine record never ends the open record of its context
+  // An engine record never ends the open record of its context. The abandon request is raised
+  // only in the check step, so the engine flag of the entry alone qualifies it.
   a_engine_keeps_open :
   assert property (@(posedge clk) disable iff (!rst_n)
                    decide_check_engine |-> !decide_needs_abandon);
@@ -361,6 +362,6 @@ bind gva_seal_outbound gva_seal_outbound_sva #(
     .decide_record_write(u_decide.record_write),
     .decide_issue_free  (u_decide.issue_free),
     .decide_issue_engine(u_decide.issue_engine_q),
-    .decide_check_engine(u_decide.internal && (u_decide.state_q == u_decide.DECIDE_CHECK)),
+    .decide_check_engine(u_decide.internal),
     .decide_needs_abandon(u_decide.needs_abandon)
 );

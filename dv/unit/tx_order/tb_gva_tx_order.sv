@@ -1338,9 +1338,10 @@ module tb_gva_tx_order;
           eop: beat == 4,
           nullify: 1'b0
       };
+      e_copy_valid <= engine;
+      e_seal_valid <= !engine;
       if (engine) begin
-        e_copy_valid <= 1'b1;
-        e_copy_beat  <= value;
+        e_copy_beat <= value;
         if (beat == 0) e_copy_desc <= desc;
         do @(negedge clk); while (!(e_copy_ready && e_copy_valid));
       end else begin
@@ -1349,75 +1350,94 @@ module tb_gva_tx_order;
           e_pnum_next++;
           e_seal_desc <= desc;
         end
-        e_seal_valid <= 1'b1;
-        e_seal_beat  <= value;
+        e_seal_beat <= value;
         do @(negedge clk); while (!(e_seal_ready && e_seal_valid));
       end
       @(posedge clk);
     end
-    e_copy_valid <= 1'b0;
-    e_seal_valid <= 1'b0;
   endtask
 
   // Requests of every other class, offered back to back
+  task automatic e_read(int index);
+    gva_desc_t desc;
+    desc = '0;
+    desc.hdr.kind = KIND_MRD;
+    desc.hdr.length_dw = 10'd1;
+    desc.hdr.first_be = 4'hF;
+    desc.hdr.tag = 8'(index);
+    desc.hdr.address = 62'((32'h7000_0000 + 32'(index * 4)) >> 2);
+    desc.pnum = pnum_t'(e_pnum_next);
+    e_npt_valid <= 1'b1;
+    e_npt_desc  <= desc;
+    do @(negedge clk); while (!(e_npt_ready && e_npt_valid));
+    @(posedge clk);
+  endtask
+
+  task automatic e_read_completion(int index);
+    gva_cpl_desc_t desc;
+    desc = '0;
+    desc.hdr.status = CPL_SC;
+    desc.hdr.requester_id = 16'h0200;
+    desc.hdr.tag = 8'(index);
+    desc.stamp = pnum_t'(e_pnum_next);
+    e_cpb_valid <= 1'b1;
+    e_cpb_beat  <= '{data: '0, sop: 1'b1, eop: 1'b1, nullify: 1'b0};
+    e_cpb_desc  <= desc;
+    do @(negedge clk); while (!(e_cpb_ready && e_cpb_valid));
+    @(posedge clk);
+  endtask
+
+  task automatic e_register_completion(int index);
+    gva_local_cpl_t cpl;
+    cpl = '0;
+    cpl.hdr.status = CPL_SC;
+    cpl.hdr.requester_id = 16'h0300;
+    cpl.hdr.tag = 8'(index);
+    cpl.hdr.byte_count = 12'd4;
+    cpl.hdr.length_dw = 10'd1;
+    cpl.hdr.with_data = 1'b1;
+    cpl.stamp = pnum_t'(e_pnum_next);
+    cpl.data = 64'(index);
+    e_svc_valid <= 1'b1;
+    e_svc_cpl   <= cpl;
+    do @(negedge clk); while (!(e_svc_ready && e_svc_valid));
+    @(posedge clk);
+  endtask
+
+  task automatic e_interrupt(int index);
+    e_irq_valid <= 1'b1;
+    e_irq <= '{vector: VECTOR_W'(index), stamp: pnum_t'(e_pnum_next)};
+    do @(negedge clk); while (!(e_irq_ready && e_irq_valid));
+    @(posedge clk);
+  endtask
+
+  // Keep valid high between requests, so that one is offered in every cycle
   task automatic e_requests(int count, int kind);
-    for (int index = 0; index < count; index++) begin
-      case (kind)
-        0: begin
-          gva_desc_t desc;
-          desc = '0;
-          desc.hdr.kind = KIND_MRD;
-          desc.hdr.length_dw = 10'd1;
-          desc.hdr.first_be = 4'hF;
-          desc.hdr.tag = 8'(index);
-          desc.hdr.address = 62'((32'h7000_0000 + 32'(index * 4)) >> 2);
-          desc.pnum = pnum_t'(e_pnum_next);
-          e_npt_valid <= 1'b1;
-          e_npt_desc  <= desc;
-          do @(negedge clk); while (!(e_npt_ready && e_npt_valid));
-          @(posedge clk);
-          e_npt_valid <= 1'b0;
-        end
-        1: begin
-          gva_cpl_desc_t desc;
-          desc = '0;
-          desc.hdr.status = CPL_SC;
-          desc.hdr.requester_id = 16'h0200;
-          desc.hdr.tag = 8'(index);
-          desc.stamp = pnum_t'(e_pnum_next);
-          e_cpb_valid <= 1'b1;
-          e_cpb_beat  <= '{data: '0, sop: 1'b1, eop: 1'b1, nullify: 1'b0};
-          e_cpb_desc  <= desc;
-          do @(negedge clk); while (!(e_cpb_ready && e_cpb_valid));
-          @(posedge clk);
-          e_cpb_valid <= 1'b0;
-        end
-        2: begin
-          gva_local_cpl_t cpl;
-          cpl = '0;
-          cpl.hdr.status = CPL_SC;
-          cpl.hdr.requester_id = 16'h0300;
-          cpl.hdr.tag = 8'(index);
-          cpl.hdr.byte_count = 12'd4;
-          cpl.hdr.length_dw = 10'd1;
-          cpl.hdr.with_data = 1'b1;
-          cpl.stamp = pnum_t'(e_pnum_next);
-          cpl.data = 64'(index);
-          e_svc_valid <= 1'b1;
-          e_svc_cpl   <= cpl;
-          do @(negedge clk); while (!(e_svc_ready && e_svc_valid));
-          @(posedge clk);
-          e_svc_valid <= 1'b0;
-        end
-        default: begin
-          e_irq_valid <= 1'b1;
-          e_irq <= '{vector: VECTOR_W'(index), stamp: pnum_t'(e_pnum_next)};
-          do @(negedge clk); while (!(e_irq_ready && e_irq_valid));
-          @(posedge clk);
-          e_irq_valid <= 1'b0;
-        end
-      endcase
+    int index;
+    index = 0;
+    while (index < count) begin
+      if (kind == 0) e_read(index);
+      else if (kind == 1) e_read_completion(index);
+      else if (kind == 2) e_register_completion(index);
+      else e_interrupt(index);
+      index++;
     end
+    if (kind == 0) e_npt_valid <= 1'b0;
+    else if (kind == 1) e_cpb_valid <= 1'b0;
+    else if (kind == 2) e_svc_valid <= 1'b0;
+    else e_irq_valid <= 1'b0;
+  endtask
+
+  task automatic e_writes(int first, int count);
+    int index;
+    index = 0;
+    while (index < count) begin
+      e_write(1'b1, first + index);
+      if (index % 3 == 2) e_write(1'b0, first + index);
+      index++;
+    end
+    e_copy_valid <= 1'b0;
+    e_seal_valid <= 1'b0;
   endtask
 
   task automatic e_drain(int limit_cycles);
@@ -1438,14 +1458,13 @@ module tb_gva_tx_order;
   task automatic enclave_round(int round, int writes, int hold_cycles);
     int left_before  [4];
     int local_before;
+    $display("tb_gva_tx_order: side E round %0d, %0d engine writes, credits held %0d cycles",
+             round, writes, hold_cycles);
     left_before = e_left;
     local_before = e_local_out;
     e_ph_hold = 1'b1;
     fork
-      for (int index = 0; index < writes; index++) begin
-        e_write(1'b1, round * 64 + index);
-        if (index % 3 == 2) e_write(1'b0, round * 64 + index);
-      end
+      e_writes(round * 64, writes);
       e_requests(writes * 2, 0);
       e_requests(writes * 2, 1);
       e_requests(writes * 2, 2);
@@ -1478,7 +1497,7 @@ module tb_gva_tx_order;
     $display("tb_gva_tx_order: side E link down with engine writes held");
     e_ph_hold = 1'b1;
     fork
-      for (int index = 0; index < 6; index++) e_write(1'b1, 900 + index);
+      e_writes(900, 6);
       e_requests(8, 0);
       e_requests(8, 2);
     join_none
@@ -1592,8 +1611,11 @@ module tb_gva_tx_order;
     cut_input_test(1'b0, "rest after link up");
     cut_input_test(1'b1, "eop while down");
     link_flap_test(20);
+    $display("tb_gva_tx_order: side H tests done at cycle %0d", cycle);
     meta_report_test();
+    $display("tb_gva_tx_order: metadata reports done at cycle %0d", cycle);
     enclave_test();
+    $display("tb_gva_tx_order: side E tests done at cycle %0d", cycle);
 
     $display("tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
