@@ -45,6 +45,13 @@ module gva_seal_outbound_sva
     input logic                    decide_check_read,
     input logic                    decide_record_write,
     input logic                    decide_issue_free,
+    input logic                    decide_issue_engine,
+    input logic                    decide_check_engine,
+    input logic                    decide_needs_abandon,
+
+    // Engine outcomes
+    input logic                    seal_copy_outcome_valid,
+    input logic [             7:0] seal_copy_outcome_tag,
 
     // Record numbering on arrival
     input logic                                      number_read,
@@ -141,9 +148,13 @@ module gva_seal_outbound_sva
   // Counters of a context rise strictly from record to record
   // The counter runs across epochs and key slots, and a restore only raises it, so one running
   // maximum per context covers every key. Keystream blocks are checked as well, because a
-  // record abandoned before its J0 has still encrypted data under its counter.
+  // record abandoned before its J0 has still encrypted data under its counter. An engine record
+  // can finish between two pieces of an open record that was allocated before it, so the open
+  // record is checked against the enclave's own records only, and an engine record against all.
   logic            [NUM_CONTEXTS-1:0] counter_known_q;
   record_counter_t [NUM_CONTEXTS-1:0] counter_max_q;
+  logic            [NUM_CONTEXTS-1:0] enclave_known_q;
+  record_counter_t [NUM_CONTEXTS-1:0] enclave_max_q;
   record_counter_t [NUM_CONTEXTS-1:0] counter_last_q;
   record_counter_t                    request_counter;
   logic            [   CONTEXT_W-1:0] request_context;
@@ -193,6 +204,8 @@ module gva_seal_outbound_sva
       counter_known_q <= '0;
       counter_max_q   <= '0;
       counter_last_q  <= '0;
+      enclave_known_q <= '0;
+      enclave_max_q   <= '0;
     end else if (j0_fire) begin
       counter_known_q[request_context] <= 1'b1;
       counter_last_q[request_context]  <= request_counter;
@@ -200,20 +213,34 @@ module gva_seal_outbound_sva
       begin
         counter_max_q[request_context] <= request_counter;
       end
+      if (!decide_issue_engine) begin
+        enclave_known_q[request_context] <= 1'b1;
+        if (!enclave_known_q[request_context] ||
+            (request_counter > enclave_max_q[request_context])) begin
+          enclave_max_q[request_context] <= request_counter;
+        end
+      end
     end
   end
 
+  logic            fresh_known;
+  record_counter_t fresh_max;
+
+  assign fresh_known = decide_issue_engine ? counter_known_q[request_context] :
+      enclave_known_q[request_context];
+  assign fresh_max = decide_issue_engine ? counter_max_q[request_context] :
+      enclave_max_q[request_context];
+
   a_counter_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   aes_fire && counter_known_q[request_context] &&
-                   allocation_rising_q[request_context] |->
-                   request_counter > counter_max_q[request_context])
+                   aes_fire && fresh_known && allocation_rising_q[request_context] |->
+                   request_counter > fresh_max)
   else
     $error(
         "context %0d uses counter %0h, not above the highest finished record's %0h",
         request_context,
         request_counter,
-        counter_max_q[request_context]
+        fresh_max
     );
 
   // Two successive records of a context never share a counter, whatever the key store does
@@ -264,6 +291,61 @@ module gva_seal_outbound_sva
     end
   end
 
+  // Exactly one outcome for each engine TLP, in the order the TLPs arrived
+  logic [7:0] outcome_model_q[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome_model_q.delete();
+    end else begin
+      if (seal_copy_outcome_valid) begin
+        if (outcome_model_q.size() == 0) begin
+          $error("engine outcome for tag %0d without an engine TLP", seal_copy_outcome_tag);
+        end else begin
+          if (outcome_model_q[0] != seal_copy_outcome_tag) begin
+            $error("engine outcome for tag %0d, expected tag %0d", seal_copy_outcome_tag,
+                   outcome_model_q[0]);
+          end
+          void'(outcome_model_q.pop_front());
+        end
+      end
+      if (rxp_seal_valid && seal_rxp_ready && rxp_seal_beat.sop && rxp_seal_desc.internal &&
+          !rxp_seal_desc.marker) begin
+        outcome_model_q.push_back(rxp_seal_desc.hdr.tag);
+      end
+    end
+  end
+
+  a_outcome_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   outcome_model_q.size() <= gva_seal_outbound_pkg::OUT_ENTRIES + 2);
+
+  // An engine record never ends the open record of its context. The abandon request is raised
+  // only in the check step, so the engine flag of the entry alone qualifies it.
+  a_engine_keeps_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   decide_check_engine |-> !decide_needs_abandon);
+
+  // An engine record's data is followed by its own metadata write or a marker
+  logic       engine_follow_q;
+  logic [7:0] engine_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_follow_q <= 1'b0;
+      engine_tag_q    <= '0;
+    end else if (output_sop) begin
+      engine_follow_q <= seal_txo_desc.internal && !seal_txo_desc.last;
+      engine_tag_q    <= seal_txo_desc.hdr.tag;
+    end
+  end
+
+  a_engine_metadata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   output_sop && engine_follow_q |-> seal_txo_desc.marker ||
+                   (seal_txo_desc.internal && seal_txo_desc.last &&
+                    (seal_txo_desc.hdr.tag == engine_tag_q)));
+
   a_number_count :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> arrival_number == model_expected_q);
 
@@ -278,5 +360,8 @@ bind gva_seal_outbound gva_seal_outbound_sva #(
     .decide_hand        (u_decide.hand),
     .decide_check_read  (u_decide.check_read),
     .decide_record_write(u_decide.record_write),
-    .decide_issue_free  (u_decide.issue_free)
+    .decide_issue_free  (u_decide.issue_free),
+    .decide_issue_engine(u_decide.issue_engine_q),
+    .decide_check_engine(u_decide.internal),
+    .decide_needs_abandon(u_decide.needs_abandon)
 );
