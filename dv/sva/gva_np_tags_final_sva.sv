@@ -20,6 +20,8 @@ module gva_np_tags_final_sva
     input logic                          svc_npt_tick_us,
     input logic           [        15:0] svc_npt_timeout_us,
     input logic                          requester_down,
+    input logic                          issue_internal,
+    input logic                          issue_silent,
     input logic                          completer_down,
     input logic           [NUM_TAGS-1:0] tag_free_vector,
     input logic           [NUM_TAGS-1:0] tag_wait_vector,
@@ -185,14 +187,13 @@ module gva_np_tags_final_sva
   assign read_open_error = request_active_q[cpl_request] && !request_ended_q[cpl_request];
 
   a_attached_issue_open :
-  assert property (issue && !issue_fields.detached |-> read_open_issue && !requester_down &&
+  assert property (issue && !issue_fields.detached |-> read_open_issue &&
+                   !(requester_down && !issue_internal) &&
                    !completer_down &&
                    !(end_valid && (end_request == issue_fields.request[INDEX_W-1:0])));
   a_error_ends_read :
   assert property (cpl_accept_error && !cpl_detached && read_open_error |->
                    end_valid && (end_request == cpl_request));
-  a_requester_closes :
-  assert property (requester_down |=> request_active_q == '0);
 
   for (genvar r = 0; r < NUM_TAGS; r++) begin : gen_read
     a_end_closes :
@@ -219,9 +220,12 @@ module gva_np_tags_final_sva
     logic                   data_in_q;
     logic                   error_q;
     logic                   detached_q;
+    logic                   internal_q;
     logic                   down_q;
     logic                   committed_q;
     logic                   meta_in_q;
+    logic                   silent_q;
+    logic                   silent_in_q;
     logic     [ TICK_W-1:0] ticks_q;
     logic     [SWEEP_W-1:0] overdue_q;
     logic     [ SKIP_W-1:0] skips_q;
@@ -268,9 +272,12 @@ module gva_np_tags_final_sva
         data_in_q   <= 1'b0;
         error_q     <= 1'b0;
         detached_q  <= 1'b0;
+        internal_q  <= 1'b0;
         down_q      <= 1'b0;
         committed_q <= 1'b0;
         meta_in_q   <= 1'b0;
+        silent_q    <= 1'b0;
+        silent_in_q <= 1'b0;
         ticks_q     <= '0;
         overdue_q   <= '0;
         skips_q     <= '0;
@@ -283,9 +290,12 @@ module gva_np_tags_final_sva
         data_in_q   <= 1'b0;
         error_q     <= 1'b0;
         detached_q  <= issue_fields.detached;
+        internal_q  <= issue_internal;
         down_q      <= 1'b0;
         committed_q <= 1'b0;
         meta_in_q   <= 1'b0;
+        silent_q    <= issue_silent;
+        silent_in_q <= 1'b0;
         ticks_q     <= '0;
         overdue_q   <= '0;
         skips_q     <= '0;
@@ -293,14 +303,15 @@ module gva_np_tags_final_sva
         occupied_q <= 1'b0;
       end else if (occupied_q) begin
         if (here_written) begin
-          data_in_q <= 1'b1;
-          meta_in_q <= meta_q;
+          data_in_q   <= 1'b1;
+          meta_in_q   <= meta_q;
+          silent_in_q <= silent_q;
         end
         if (here_error) begin
           error_q <= 1'b1;
         end
-        if (requester_down || completer_down || (end_valid && (end_request == request_q)) ||
-            here_error) begin
+        if ((requester_down && !internal_q) || completer_down ||
+            (end_valid && (end_request == request_q)) || here_error) begin
           detached_q <= 1'b1;
         end
         if (completer_down && !answered) begin
@@ -389,7 +400,7 @@ module gva_np_tags_final_sva
     a_wait_by_issue :
     assert property (tag_wait_vector[t] |-> occupied_q);
     a_end_cause :
-    assert property (ended |-> committed_q || meta_in_q || error_q || down_q || aged ||
+    assert property (ended |-> committed_q || meta_in_q || silent_in_q || error_q || down_q || aged ||
                      (detached_q && data_in_q));
 
     // Data leaves only from a waiting tag, never from one whose read has ended, and names that

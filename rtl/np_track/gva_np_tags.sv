@@ -25,11 +25,16 @@ module gva_np_tags
     // Free and waiting tags
     output logic           [NUM_TAGS-1:0] tag_free_vector,
     output logic           [NUM_TAGS-1:0] tag_wait_vector,
+    output logic           [NUM_TAGS-1:0] tag_internal_vector,
     // New sub-request, or the second half of a sealed record on its own tag
     input  logic                          issue,
     input  logic                          reissue,
     input  gva_tag_issue_t                issue_fields,
     input  logic                          issue_chained,
+    input  logic                          issue_internal,
+    input  logic                          issue_silent,
+    input  logic                          issue_joined,
+    input  tag_t                          issue_slot,
     // Sealed fields, left unused without sealed reads
     /* verilator lint_off UNUSEDSIGNAL */
     input  read_kind_e                    issue_kind,
@@ -87,9 +92,11 @@ module gva_np_tags
     input  tag_gen_t                      write_gen,
     input  logic                          write_half,
     input  logic                          write_final,
+    output tag_t                          write_buffer_slot,
     // Piece selection, and a sealed piece prepared before its verdict
     input  logic                          select_allow,
     input  logic                          prep_allow,
+    input  logic                          copy_ready,
     input  logic                          prep_commit,
     input  tag_t                          prep_tag,
     output logic           [NUM_TAGS-1:0] data_eligible,
@@ -130,6 +137,10 @@ module gva_np_tags
   logic                      tag_head_q            [NUM_TAGS];
   logic                      tag_half_sent_q       [NUM_TAGS];
   logic                      tag_linked_q          [NUM_TAGS];
+  logic                      tag_internal_q        [NUM_TAGS];
+  logic       [NUM_TAGS-1:0] tag_partner_q;
+  logic                      silent_done;
+  logic       [NUM_TAGS-1:0] link_down_detach;
 
   // Output chain: next tag of each tag, in a register file read when its last piece leaves
   logic                      link_write;
@@ -207,6 +218,8 @@ module gva_np_tags
     tag_t     request;
     tag_gen_t gen;
     logic     sealed;
+    logic     silent;
+    tag_t     slot;
   } owner_t;
 
   owner_t owner_issue;
@@ -215,7 +228,9 @@ module gva_np_tags
   assign owner_issue = '{
           request: issue_fields.request[INDEX_W-1:0],
           gen: issue_gen,
-          sealed: issue_kind != READ_PLAIN
+          sealed: issue_kind != READ_PLAIN,
+          silent: issue_silent,
+          slot: issue_slot
       };
 
   gva_ram_1r1w #(
@@ -233,6 +248,33 @@ module gva_np_tags
   );
 
   assign cpl_gen = owner_check.gen;
+
+  // Keep the joined fields of the owner entry from the check cycle to the completion's last line
+  // write, which comes before the next check
+  logic intake_read_q;
+  logic write_silent_q;
+  tag_t write_join_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_read_q     <= 1'b0;
+      write_silent_q    <= 1'b0;
+      write_join_slot_q <= '0;
+    end else begin
+      intake_read_q <= intake_read;
+      if (intake_read_q) begin
+        write_silent_q    <= owner_check.silent;
+        write_join_slot_q <= owner_check.slot;
+      end
+    end
+  end
+
+  // Lines of the second half of a joined engine read go to the slot of its first half. Lines of
+  // a detached second half stay in its own slot, because the first half's slot may already serve
+  // a new read.
+  assign write_buffer_slot = (write_silent_q && write_current && !tag_detached_q[write_slot]) ?
+      write_join_slot_q : write_slot;
+  assign silent_done = write_commit && write_current && write_final && write_silent_q;
   assign cpl_request = owner_check.request;
   assign cpl_sealed = SEALED_READS && owner_check.sealed;
 
@@ -306,15 +348,20 @@ module gva_np_tags
   assign sweep_blocked = sweep_end && end_other;
   assign sweep_fire = sweep_end && !sweep_blocked;
 
-  // Pieces ready for output, and sealed first pieces whose data is in but whose verdict is not
+  // Pieces ready for output, and sealed first pieces whose data is in but whose verdict is not.
+  // A plain engine read leaves as one completion of its whole length, so it is never split, and
+  // an engine piece is offered only while the copy engine can take a header.
   always_comb begin
     for (int i = 0; i < NUM_TAGS; i++) begin
       logic split_here;
-      split_here = max_payload_128 && tag_straddle_q[i];
+      split_here = max_payload_128 && tag_straddle_q[i] && !(tag_internal_q[i] && !SEALED_READS);
       piece_done[i] = (tag_state_q[i] == TAG_WAIT) && tag_head_q[i] && !tag_detached_q[i] &&
-          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]);
+          ((split_here && !tag_half_sent_q[i]) ? tag_half_done_q[i] : tag_all_done_q[i]) &&
+          (!tag_internal_q[i] || copy_ready) && !tag_partner_q[i];
       data_eligible[i] = piece_done[i] && sealed_ready[i];
       prep_eligible[i] = piece_done[i] && sealed_held[i] && !tag_half_sent_q[i];
+      tag_internal_vector[i] = tag_internal_q[i];
+      link_down_detach[i] = (requester_down && !tag_internal_q[i]) || completer_down;
     end
   end
 
@@ -337,7 +384,8 @@ module gva_np_tags
 
   assign select_request = tag_request_q[select_tag];
   assign select_half_sent = tag_half_sent_q[select_tag];
-  assign select_split = max_payload_128 && tag_straddle_q[select_tag] && !select_half_sent;
+  assign select_split = max_payload_128 && tag_straddle_q[select_tag] && !select_half_sent &&
+      !(tag_internal_q[select_tag] && !SEALED_READS);
   assign select_final = !select_split;
   assign select_request_done = commit && select_final && tag_last_q[select_tag];
   assign commit_final = commit && select_final;
@@ -423,22 +471,26 @@ module gva_np_tags
     tag_t request_q;
     logic last_q;
     logic straddle_q;
+    logic internal_q;
 
     always_ff @(posedge issue_clk or negedge rst_n) begin
       if (!rst_n) begin
         request_q  <= '0;
         last_q     <= 1'b0;
         straddle_q <= 1'b0;
+        internal_q <= 1'b0;
       end else begin
         request_q  <= issue_fields.request[INDEX_W-1:0];
         last_q     <= issue_fields.last;
         straddle_q <= issue_fields.straddle;
+        internal_q <= issue_internal;
       end
     end
 
     assign tag_request_q[t]  = request_q;
     assign tag_last_q[t]     = last_q;
     assign tag_straddle_q[t] = straddle_q;
+    assign tag_internal_q[t] = internal_q;
   end
 
   // Tag table updates
@@ -456,12 +508,12 @@ module gva_np_tags
         tag_half_sent_q[t] <= 1'b0;
         tag_linked_q[t]    <= 1'b0;
       end
+      tag_partner_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         // Detach from an ended request
         if ((tag_state_q[t] == TAG_WAIT) &&
-            (requester_down || completer_down ||
-             (end_valid && (tag_request_q[t] == end_request)))) begin
+            (link_down_detach[t] || (end_valid && (tag_request_q[t] == end_request)))) begin
           tag_detached_q[t] <= 1'b1;
         end
 
@@ -512,9 +564,14 @@ module gva_np_tags
       if (write_commit && write_current) begin
         tag_half_done_q[write_slot] <= write_half;
         tag_all_done_q[write_slot]  <= write_final;
-        if (meta_arrive) begin
+        if (meta_arrive || (write_silent_q && write_final)) begin
           tag_state_q[write_slot] <= TAG_FREE;
         end
+      end
+
+      // The second half of a joined engine read is in, so its first half can leave
+      if (silent_done) begin
+        tag_partner_q[write_buffer_slot] <= 1'b0;
       end
 
       // Second half of a sealed record: a new timeout and more data on the same tag
@@ -544,6 +601,7 @@ module gva_np_tags
         tag_head_q[issue_tag]      <= issue_fields.head;
         tag_half_sent_q[issue_tag] <= 1'b0;
         tag_linked_q[issue_tag]    <= 1'b0;
+        tag_partner_q[issue_tag]   <= issue_joined;
         if (link_write) begin
           tag_linked_q[chain_prev_tag] <= 1'b1;
         end
@@ -583,7 +641,7 @@ module gva_np_tags
       for (int i = 0; i < NUM_TAGS; i++) begin
         logic detach_now;
         logic issue_detached;
-        detach_now = requester_down || completer_down ||
+        detach_now = link_down_detach[i] ||
             (end_valid && (tag_request_q[i] == end_request)) ||
             (cpl_accept_error && (cpl_tag == tag_t'(i)));
         issue_detached = issue && (issue_tag == tag_t'(i)) && (issue_kind == READ_DATA) &&
@@ -596,8 +654,7 @@ module gva_np_tags
 
     // The last line of a metadata tag is written
     assign meta_arrive = meta_q[write_slot] && write_final;
-    assign meta_done = write_commit && meta_arrive && write_current &&
-        !tag_detached_q[write_slot];
+    assign meta_done = write_commit && meta_arrive && write_current && !tag_detached_q[write_slot];
 
     // Set the kind at issue and the pass when the verifier reports it
     always_ff @(posedge clk or negedge rst_n) begin

@@ -875,7 +875,12 @@ module gva_bridge
       .seal_enclave_svc_events(seal_outbound_svc_events),
       .seal_enclave_svc_error (seal_outbound_svc_error),
       .seal_host_svc_events   (seal_inbound_svc_events),
-      .seal_host_svc_error    (seal_inbound_svc_error)
+      .seal_host_svc_error    (seal_inbound_svc_error),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .seal_copy_outcome_valid(),
+      .seal_copy_outcome_tag  (),
+      .seal_copy_outcome      ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Outbound reads, requester E and completer H
@@ -889,6 +894,11 @@ module gva_bridge
       .rxp_npt_valid(rxp_enclave_npt_valid),
       .rxp_npt_desc(rxp_enclave_npt_desc),
       .npt_rxp_ready(npt_rxp_enclave_ready),
+      .copy_npt_valid(1'b0),
+      .copy_npt_desc('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .npt_copy_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
@@ -900,6 +910,12 @@ module gva_bridge
       .cpb_txo_beat(cpb_outbound_txo_beat),
       .cpb_txo_desc(cpb_outbound_txo_desc),
       .txo_cpb_ready(txo_enclave_cpb_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cpb_copy_valid(),
+      .cpb_copy_beat(),
+      .cpb_copy_desc(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .copy_cpb_ready(1'b0),
       .requester_status(ectl_brg_status),
       .completer_status(hctl_brg_status),
       .completer_pnum_next(rxp_host_pnum_next),
@@ -955,6 +971,11 @@ module gva_bridge
       .rxp_npt_valid(rxp_host_npt_valid),
       .rxp_npt_desc(rxp_host_npt_desc),
       .npt_rxp_ready(npt_rxp_host_ready),
+      .copy_npt_valid(1'b0),
+      .copy_npt_desc('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .npt_copy_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
@@ -966,6 +987,12 @@ module gva_bridge
       .cpb_txo_beat(cpb_inbound_txo_beat),
       .cpb_txo_desc(cpb_inbound_txo_desc),
       .txo_cpb_ready(txo_host_cpb_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cpb_copy_valid(),
+      .cpb_copy_beat(),
+      .cpb_copy_desc(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .copy_cpb_ready(1'b0),
       .requester_status(hctl_brg_status),
       .completer_status(ectl_brg_status),
       .completer_pnum_next(rxp_enclave_pnum_next),
@@ -1004,6 +1031,12 @@ module gva_bridge
       .seal_txo_beat(seal_inbound_txo_beat),
       .seal_txo_desc(seal_inbound_txo_desc),
       .txo_seal_ready(txo_enclave_seal_ready),
+      .copy_txo_valid(1'b0),
+      .copy_txo_beat('0),
+      .copy_txo_desc('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .txo_copy_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
@@ -1030,6 +1063,11 @@ module gva_bridge
       .ctl_txo_credit(ectl_brg_tx_credit),
       .ctl_txo_status(ectl_brg_status),
       .txo_pnum_done(txo_enclave_pnum_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .txo_copy_meta_valid(),
+      .txo_copy_meta_tag(),
+      .txo_copy_meta_flushed(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_enclave_svc_events)
   );
 
@@ -1043,6 +1081,12 @@ module gva_bridge
       .seal_txo_beat(seal_outbound_txo_beat),
       .seal_txo_desc(seal_outbound_txo_desc),
       .txo_seal_ready(txo_host_seal_ready),
+      .copy_txo_valid(1'b0),
+      .copy_txo_beat('0),
+      .copy_txo_desc('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .txo_copy_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
@@ -1069,6 +1113,11 @@ module gva_bridge
       .ctl_txo_credit(hctl_brg_tx_credit),
       .ctl_txo_status(hctl_brg_status),
       .txo_pnum_done(txo_host_pnum_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .txo_copy_meta_valid(),
+      .txo_copy_meta_tag(),
+      .txo_copy_meta_flushed(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_host_svc_events)
   );
 
