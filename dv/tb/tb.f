@@ -18,6 +18,7 @@ dv/sva/gva_bridge_cover.sv
 dv/sva/gva_seal_read_sva.sv
 dv/sva/gva_ghash_sva.sv
 dv/sva/gva_aes_ctr_sva.sv
+dv/sva/gva_copy_sva.sv
 +incdir+dv/tb
 dv/tb/gva_tb_pkg.sv
 dv/tb/gva_tb_ctl.sv

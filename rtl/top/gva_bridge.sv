@@ -2,6 +2,7 @@
 module gva_bridge
   import gva_pkg::*;
   import gva_svc_pkg::*;
+  import gva_copy_pkg::*;
   import gva_seal_pkg::*;
   import gva_aes_pkg::aes_req_t;
   import gva_aes_pkg::aes_rsp_t;
@@ -314,6 +315,41 @@ module gva_bridge
       svc_host_unused_host_table_req, svc_host_unused_tick_us, svc_host_unused_timeout_us,
       svc_host_unused_sec_valid, svc_host_unused_sec_req};
 
+  // Copy engine links
+  logic                                 copy_rxp_valid;
+  gva_beat_t                            copy_rxp_beat;
+  logic                                 rxp_copy_ready;
+  logic                                 rxp_copy_refuse_valid;
+  copy_tag_t                            rxp_copy_refuse_tag;
+  verdict_e                             rxp_copy_refuse_verdict;
+  logic                                 rxp_copy_refuse_write;
+  logic                                 copy_npt_valid;
+  gva_desc_t                            copy_npt_desc;
+  logic                                 npt_copy_ready;
+  logic                                 cpb_inbound_copy_valid;
+  gva_beat_t                            cpb_inbound_copy_beat;
+  gva_cpl_desc_t                        cpb_inbound_copy_desc;
+  logic                                 copy_cpb_inbound_ready;
+  logic                                 cpb_outbound_copy_valid;
+  gva_beat_t                            cpb_outbound_copy_beat;
+  gva_cpl_desc_t                        cpb_outbound_copy_desc;
+  logic                                 copy_cpb_outbound_ready;
+  logic                                 seal_copy_outcome_valid;
+  copy_tag_t                            seal_copy_outcome_tag;
+  copy_outcome_e                        seal_copy_outcome;
+  logic                                 txo_copy_meta_valid;
+  copy_tag_t                            txo_copy_meta_tag;
+  logic                                 txo_copy_meta_flushed;
+  logic                                 copy_txo_valid;
+  gva_beat_t                            copy_txo_beat;
+  gva_desc_t                            copy_txo_desc;
+  logic                                 txo_copy_ready;
+  logic                                 copy_svc_rsp_valid;
+  logic             [             31:0] copy_svc_rdata;
+  logic                                 copy_svc_irq;
+  logic             [     VECTOR_W-1:0] copy_svc_irq_vector;
+  copy_events_t                         copy_svc_events;
+
   // Side E ingress
   gva_rx_parse #(
       .SIDE_IS_HOST(1'b0),
@@ -326,10 +362,10 @@ module gva_bridge
       .ctl_rxp_bar(ectl_brg_rx_bar),
       .rxp_ctl_ready(rxp_enclave_ctl_ready),
       .rxp_ctl_credit(rxp_enclave_ctl_credit),
-      .copy_rxp_valid(1'b0),
-      .copy_rxp_beat('0),
+      .copy_rxp_valid(copy_rxp_valid),
+      .copy_rxp_beat(copy_rxp_beat),
       /* verilator lint_off PINCONNECTEMPTY */
-      .rxp_copy_ready(),
+      .rxp_copy_ready(rxp_copy_ready),
       .rxp_xlt_internal(rxp_enclave_xlt_internal),
       /* verilator lint_on PINCONNECTEMPTY */
       .ctl_rxp_status(ectl_brg_status),
@@ -378,10 +414,10 @@ module gva_bridge
       .rxp_svc_events(rxp_enclave_svc_events),
       .rxp_svc_error(rxp_enclave_svc_error),
       /* verilator lint_off PINCONNECTEMPTY */
-      .rxp_copy_refuse_valid(),
-      .rxp_copy_refuse_tag(),
-      .rxp_copy_refuse_verdict(),
-      .rxp_copy_refuse_write()
+      .rxp_copy_refuse_valid(rxp_copy_refuse_valid),
+      .rxp_copy_refuse_tag(rxp_copy_refuse_tag),
+      .rxp_copy_refuse_verdict(rxp_copy_refuse_verdict),
+      .rxp_copy_refuse_write(rxp_copy_refuse_write)
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -877,9 +913,9 @@ module gva_bridge
       .seal_host_svc_events   (seal_inbound_svc_events),
       .seal_host_svc_error    (seal_inbound_svc_error),
       /* verilator lint_off PINCONNECTEMPTY */
-      .seal_copy_outcome_valid(),
-      .seal_copy_outcome_tag  (),
-      .seal_copy_outcome      ()
+      .seal_copy_outcome_valid(seal_copy_outcome_valid),
+      .seal_copy_outcome_tag  (seal_copy_outcome_tag),
+      .seal_copy_outcome      (seal_copy_outcome)
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -911,11 +947,11 @@ module gva_bridge
       .cpb_txo_desc(cpb_outbound_txo_desc),
       .txo_cpb_ready(txo_enclave_cpb_ready),
       /* verilator lint_off PINCONNECTEMPTY */
-      .cpb_copy_valid(),
-      .cpb_copy_beat(),
-      .cpb_copy_desc(),
+      .cpb_copy_valid(cpb_outbound_copy_valid),
+      .cpb_copy_beat(cpb_outbound_copy_beat),
+      .cpb_copy_desc(cpb_outbound_copy_desc),
       /* verilator lint_on PINCONNECTEMPTY */
-      .copy_cpb_ready(1'b0),
+      .copy_cpb_ready(copy_cpb_outbound_ready),
       .requester_status(ectl_brg_status),
       .completer_status(hctl_brg_status),
       .completer_pnum_next(rxp_host_pnum_next),
@@ -971,10 +1007,10 @@ module gva_bridge
       .rxp_npt_valid(rxp_host_npt_valid),
       .rxp_npt_desc(rxp_host_npt_desc),
       .npt_rxp_ready(npt_rxp_host_ready),
-      .copy_npt_valid(1'b0),
-      .copy_npt_desc('0),
+      .copy_npt_valid(copy_npt_valid),
+      .copy_npt_desc(copy_npt_desc),
       /* verilator lint_off PINCONNECTEMPTY */
-      .npt_copy_ready(),
+      .npt_copy_ready(npt_copy_ready),
       /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
@@ -988,11 +1024,11 @@ module gva_bridge
       .cpb_txo_desc(cpb_inbound_txo_desc),
       .txo_cpb_ready(txo_host_cpb_ready),
       /* verilator lint_off PINCONNECTEMPTY */
-      .cpb_copy_valid(),
-      .cpb_copy_beat(),
-      .cpb_copy_desc(),
+      .cpb_copy_valid(cpb_inbound_copy_valid),
+      .cpb_copy_beat(cpb_inbound_copy_beat),
+      .cpb_copy_desc(cpb_inbound_copy_desc),
       /* verilator lint_on PINCONNECTEMPTY */
-      .copy_cpb_ready(1'b0),
+      .copy_cpb_ready(copy_cpb_inbound_ready),
       .requester_status(hctl_brg_status),
       .completer_status(ectl_brg_status),
       .completer_pnum_next(rxp_enclave_pnum_next),
@@ -1031,11 +1067,11 @@ module gva_bridge
       .seal_txo_beat(seal_inbound_txo_beat),
       .seal_txo_desc(seal_inbound_txo_desc),
       .txo_seal_ready(txo_enclave_seal_ready),
-      .copy_txo_valid(1'b0),
-      .copy_txo_beat('0),
-      .copy_txo_desc('0),
+      .copy_txo_valid(copy_txo_valid),
+      .copy_txo_beat(copy_txo_beat),
+      .copy_txo_desc(copy_txo_desc),
       /* verilator lint_off PINCONNECTEMPTY */
-      .txo_copy_ready(),
+      .txo_copy_ready(txo_copy_ready),
       /* verilator lint_on PINCONNECTEMPTY */
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
@@ -1114,9 +1150,9 @@ module gva_bridge
       .ctl_txo_status(hctl_brg_status),
       .txo_pnum_done(txo_host_pnum_done),
       /* verilator lint_off PINCONNECTEMPTY */
-      .txo_copy_meta_valid(),
-      .txo_copy_meta_tag(),
-      .txo_copy_meta_flushed(),
+      .txo_copy_meta_valid(txo_copy_meta_valid),
+      .txo_copy_meta_tag(txo_copy_meta_tag),
+      .txo_copy_meta_flushed(txo_copy_meta_flushed),
       /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_host_svc_events)
   );
@@ -1218,11 +1254,11 @@ module gva_bridge
       .seal_svc_rsp_valid(seal_svc_rsp_valid),
       .seal_svc_rdata(seal_svc_rdata),
       .sec_svc_events(keys_svc_sec_events | seal_svc_sec_events),
-      .copy_svc_rsp_valid('0),
-      .copy_svc_rdata('0),
-      .copy_svc_irq('0),
-      .copy_svc_irq_vector('0),
-      .copy_svc_events('0)
+      .copy_svc_rsp_valid(copy_svc_rsp_valid),
+      .copy_svc_rdata(copy_svc_rdata),
+      .copy_svc_irq(copy_svc_irq),
+      .copy_svc_irq_vector(copy_svc_irq_vector),
+      .copy_svc_events(copy_svc_events)
   );
 
   // Side H registers
@@ -1301,6 +1337,50 @@ module gva_bridge
       .copy_svc_irq('0),
       .copy_svc_irq_vector('0),
       .copy_svc_events('0)
+  );
+
+  // Copy engine
+  gva_copy u_copy (
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .svc_copy_valid         (svc_sec_valid),
+      .svc_copy_req           (svc_sec_req),
+      .copy_svc_rsp_valid     (copy_svc_rsp_valid),
+      .copy_svc_rdata         (copy_svc_rdata),
+      .ectl_copy_status       (ectl_brg_status),
+      .hctl_copy_link_up      (hctl_brg_status.link_up),
+      .rxp_copy_pnum          (rxp_host_pnum_next),
+      .copy_rxp_valid         (copy_rxp_valid),
+      .copy_rxp_beat          (copy_rxp_beat),
+      .rxp_copy_ready         (rxp_copy_ready),
+      .rxp_copy_refuse_valid  (rxp_copy_refuse_valid),
+      .rxp_copy_refuse_tag    (rxp_copy_refuse_tag),
+      .rxp_copy_refuse_verdict(rxp_copy_refuse_verdict),
+      .rxp_copy_refuse_write  (rxp_copy_refuse_write),
+      .copy_npt_valid         (copy_npt_valid),
+      .copy_npt_desc          (copy_npt_desc),
+      .npt_copy_ready         (npt_copy_ready),
+      .cpb_copy_valid         (cpb_inbound_copy_valid),
+      .cpb_copy_beat          (cpb_inbound_copy_beat),
+      .cpb_copy_desc          (cpb_inbound_copy_desc),
+      .copy_cpb_ready         (copy_cpb_inbound_ready),
+      .cpb_copy_fill_valid    (cpb_outbound_copy_valid),
+      .cpb_copy_fill_beat     (cpb_outbound_copy_beat),
+      .cpb_copy_fill_desc     (cpb_outbound_copy_desc),
+      .copy_cpb_fill_ready    (copy_cpb_outbound_ready),
+      .seal_copy_outcome_valid(seal_copy_outcome_valid),
+      .seal_copy_outcome_tag  (seal_copy_outcome_tag),
+      .seal_copy_outcome      (seal_copy_outcome),
+      .txo_copy_meta_valid    (txo_copy_meta_valid),
+      .txo_copy_meta_tag      (txo_copy_meta_tag),
+      .txo_copy_meta_flushed  (txo_copy_meta_flushed),
+      .copy_txo_valid         (copy_txo_valid),
+      .copy_txo_beat          (copy_txo_beat),
+      .copy_txo_desc          (copy_txo_desc),
+      .txo_copy_ready         (txo_copy_ready),
+      .copy_svc_events        (copy_svc_events),
+      .copy_svc_irq           (copy_svc_irq),
+      .copy_svc_irq_vector    (copy_svc_irq_vector)
   );
 
 endmodule
