@@ -3,10 +3,12 @@
 module gva_copy_sva
   import gva_pkg::*;
   import gva_copy_pkg::*;
+  import gva_seal_pkg::gva_sec_req_t;
 (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             svc_copy_valid,
+    input gva_sec_req_t                     svc_copy_req,
     input logic                             copy_svc_rsp_valid,
     input gva_link_status_t                 ectl_copy_status,
     input logic                             copy_rxp_valid,
@@ -83,11 +85,14 @@ module gva_copy_sva
     end
   end
 
-  // Register port answers every request in the next cycle
+  // Register port answers every request of its range in the next cycle, and nothing else
   a_register_answer :
-  assert property (svc_copy_valid |=> copy_svc_rsp_valid);
+  assert property (svc_copy_valid && ({svc_copy_req.dw_addr, 2'b00} >= OFFSET_COPY) &&
+                   ({svc_copy_req.dw_addr, 2'b00} <= OFFSET_COPY_LAST) |=> copy_svc_rsp_valid);
   a_register_only_answer :
-  assert property (copy_svc_rsp_valid |-> $past(svc_copy_valid));
+  assert property (copy_svc_rsp_valid |-> $past(svc_copy_valid) &&
+                   ({$past(svc_copy_req.dw_addr), 2'b00} >= OFFSET_COPY) &&
+                   ({$past(svc_copy_req.dw_addr), 2'b00} <= OFFSET_COPY_LAST));
 
   // Outputs hold until taken
   a_rxp_hold :

@@ -130,14 +130,14 @@ module gva_copy_regs
   assign error_clear = writing && (offset == OFFSET_COPY_ERROR_CLEAR) &&
       svc_copy_req.byte_enable[0] && svc_copy_req.data[0] && (state == COPY_STATE_STOPPED);
 
-  // Answer in the next cycle
+  // Answer own range in the next cycle, since keys and seal share the forwarded request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_svc_rsp_valid <= 1'b0;
       copy_svc_rdata     <= '0;
     end else begin
-      copy_svc_rsp_valid <= svc_copy_valid;
-      copy_svc_rdata     <= (svc_copy_valid && !svc_copy_req.write) ? read_data : '0;
+      copy_svc_rsp_valid <= svc_copy_valid && in_range;
+      copy_svc_rdata     <= (svc_copy_valid && in_range && !svc_copy_req.write) ? read_data : '0;
     end
   end
 
