@@ -248,6 +248,9 @@ class gva_tb_copy;
   // Link state seen
   bit enclave_link_seen = 1;
 
+  // Print each engine TLP as the model takes it
+  bit trace;
+
   // Totals for the report
   int records_spilled;
   int records_filled;
@@ -326,6 +329,10 @@ class gva_tb_copy;
 
   function bit owns(bit [13:0] address);
     return address >= COPY_RING_BASE_LO && address <= COPY_LAST;
+  endfunction
+
+  function void note(string what);
+    if (trace) $display("[%0t] copy engine: %s", $time, what);
   endfunction
 
   function void fail(string what);
@@ -665,6 +672,7 @@ class gva_tb_copy;
       flushed_slack = 0;
     end
     expected = slot_address(next_fetch);
+    note($sformatf("fetch %s", tlp.describe()));
     expect_that(!producer_overrun, $sformatf("descriptor fetch %s with the producer beyond the ring",
                                              tlp.describe()));
     expect_that(tlp.tc == 0 && tlp.attr == 0 && int'(tlp.address[7:0]) + count * 32 <= 256,
@@ -706,6 +714,7 @@ class gva_tb_copy;
     int bytes = tlp.request_bytes();
     gva_tb_side_cfg cfg = model.cfg[SIDE_E];
     check_bus_master(tlp);
+    note($sformatf("source read %s of record %0d of descriptor %0d", tlp.describe(), k, d.index));
     expect_that(tlp.requester_id == cfg.bdf && tlp.first_be == 4'hF && tlp.tc == 0 &&
                 tlp.attr == 0 && (tlp.length_dw() == 1 || tlp.last_be == 4'hF) &&
                 offset + bytes <= COPY_RECORD_BYTES,
@@ -781,6 +790,7 @@ class gva_tb_copy;
     foreach (enclave_reads[i]) begin
       gva_tb_copy_enclave_read read = enclave_reads[i];
       if (read.tag != tlp.tag) continue;
+      note($sformatf("completion on E RX %s", tlp.describe()));
       if (tlp.status != 3'(CPL_SC)) read.received = read.bytes;
       else read.received += tlp.length_dw() * 4 - int'(tlp.lower_addr[1:0]);
       if (read.received >= read.bytes) enclave_reads.delete(i);
@@ -859,6 +869,7 @@ class gva_tb_copy;
     bit same_as_plain = 1;
     bit [2:0] tc = (record.owner != null) ? 3'h0 : record.tc;
     bit [2:0] attr = (record.owner != null) ? 3'h0 : record.attr;
+    note($sformatf("ciphertext %s of record %0d", tlp.describe(), record.index));
     expect_that(tlp.requester_id == model.cfg[SIDE_H].bdf && !tlp.ep && tlp.first_be == 4'hF &&
                 (tlp.length_dw() == 1 || tlp.last_be == 4'hF) && offset + bytes <= 256 &&
                 (record.owner == null || (tlp.tc == tc && tlp.attr == attr)),
@@ -895,6 +906,7 @@ class gva_tb_copy;
     logic [255:0] keys[$];
     bit matched = 0;
     for (int i = 0; i < 16; i++) tag_seen[127-8*i-:8] = tlp.payload[4+i/4][8*(i%4)+:8];
+    note($sformatf("metadata %s of record %0d, counter %0d", tlp.describe(), record.index, counter));
     expect_that(tlp.requester_id == model.cfg[SIDE_H].bdf && !tlp.ep && tlp.payload[3] == 0 &&
                 (record.owner == null || (tlp.tc == 0 && tlp.attr == 0)), $sformatf(
                 "H TX metadata header %s of record %0d", tlp.describe(), record.index));
@@ -1060,6 +1072,7 @@ class gva_tb_copy;
     int limit = (model.cfg[SIDE_E].mps_bytes() < 256) ? model.cfg[SIDE_E].mps_bytes() : 256;
     gva_tb_sr_request sr = (record.read_number >= 0) ? d.reads[record.read_number] : null;
     int in_read;
+    note($sformatf("fill write %s of record %0d of descriptor %0d", tlp.describe(), k, d.index));
     expect_that(tlp.requester_id == model.cfg[SIDE_E].bdf && !tlp.ep && tlp.first_be == 4'hF &&
                 tlp.tc == 0 && tlp.attr == 0 &&
                 (tlp.length_dw() == 1 || tlp.last_be == 4'hF) && bytes <= limit &&
@@ -1131,6 +1144,7 @@ class gva_tb_copy;
     int cause = int'(word[7:4]);
     int records = int'(word[31:16]);
     gva_tb_copy_desc d;
+    note($sformatf("status %08h of descriptor %0d", word, index));
     expect_that(tlp.requester_id == model.cfg[SIDE_E].bdf && !tlp.ep && tlp.first_be == 4'hF &&
                 tlp.last_be == 4'h0 && tlp.tc == 0 && tlp.attr == 0, $sformatf(
                 "status write header %s", tlp.describe()));
@@ -1215,6 +1229,7 @@ class gva_tb_copy;
 
   // Interrupt of the engine's vector
   function void irq(int seen_vector);
+    note($sformatf("interrupt vector %0d", seen_vector));
     interrupts++;
     expect_that(irq_allowed > 0, $sformatf(
                 "interrupt vector %0d with no retired descriptor or stop to report", seen_vector));

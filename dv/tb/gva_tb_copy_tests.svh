@@ -372,6 +372,7 @@ task automatic copy_setup(int ring_log2 = 4);
   sr_setup();
   set_sizes(SIDE_E, SIZE_256, SIZE_512);
   copy_next = '0;
+  env.model.copy.trace = $test$plusargs("copy_trace");
   progress("programming the copy engine");
   copy_program(ring_log2);
   for (bit [13:0] a = COPY_RING_BASE_LO; a <= COPY_DESCRIPTORS_FAILED; a += 4) reg_read(SIDE_E, a);
@@ -387,8 +388,10 @@ task automatic copy_wait_retired(string what, int limit = COPY_WAIT_LIMIT);
     @(posedge clk);
     waited++;
     if (waited % 20000 == 0)
-      progress($sformatf("%s: %0d of %0d descriptors retired", what,
-                         int'(env.model.copy.next_retire), int'(copy_next)));
+      progress($sformatf("%s: %0d of %0d descriptors retired, fetched up to %0d, %0d records spilled and %0d filled",
+                         what, int'(env.model.copy.next_retire), int'(copy_next),
+                         int'(env.model.copy.next_fetch), env.model.copy.records_spilled,
+                         env.model.copy.records_filled));
   end
   env.scoreboard.check(env.model.copy.next_retire == copy_next, $sformatf(
                        "%s: descriptors retired up to %0d after %0d cycles, expected %0d", what,
@@ -414,12 +417,14 @@ endtask
 
 // Read every engine register that moves
 task automatic copy_read_state();
-  bit [31:0] value;
-  copy_read(COPY_CONSUMER, value);
-  copy_read(COPY_STATUS, value);
-  copy_read(COPY_RECORDS_SPILLED, value);
-  copy_read(COPY_RECORDS_FILLED, value);
-  copy_read(COPY_DESCRIPTORS_FAILED, value);
+  bit [31:0] values[5];
+  copy_read(COPY_CONSUMER, values[0]);
+  copy_read(COPY_STATUS, values[1]);
+  copy_read(COPY_RECORDS_SPILLED, values[2]);
+  copy_read(COPY_RECORDS_FILLED, values[3]);
+  copy_read(COPY_DESCRIPTORS_FAILED, values[4]);
+  progress($sformatf("consumer %0d, status %08h, %0d records spilled, %0d filled, %0d descriptors failed",
+                     values[0], values[1], values[2], values[3], values[4]));
   wait_idle();
 endtask
 
