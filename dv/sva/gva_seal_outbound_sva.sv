@@ -291,6 +291,15 @@ module gva_seal_outbound_sva
     end
   end
 
+  // Arm the report model at the first reset, since a random start state can pulse before it
+  bit report_model_armed;
+  initial report_model_armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_model_armed <= 1'b1;
+    end
+  end
+
   // Exactly one outcome for each engine TLP, in the order the TLPs arrived
   logic [7:0] outcome_model_q[$];
 
@@ -298,7 +307,7 @@ module gva_seal_outbound_sva
     if (!rst_n) begin
       outcome_model_q.delete();
     end else begin
-      if (seal_copy_outcome_valid) begin
+      if (report_model_armed && seal_copy_outcome_valid) begin
         if (outcome_model_q.size() == 0) begin
           $error("engine outcome for tag %0d without an engine TLP", seal_copy_outcome_tag);
         end else begin

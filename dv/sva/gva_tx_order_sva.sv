@@ -263,6 +263,15 @@ module gva_tx_order_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       gva_tx_order_pkg::local_stamp_t'(local_entered - local_done) <= 4);
 
+  // Arm the report model at the first reset, since a random start state can pulse before it
+  bit report_model_armed;
+  initial report_model_armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_model_armed <= 1'b1;
+    end
+  end
+
   // One metadata report for each engine metadata write taken, in the order taken
   logic [7:0] report_model_q[$];
 
@@ -270,7 +279,7 @@ module gva_tx_order_sva
     if (!rst_n) begin
       report_model_q.delete();
     end else begin
-      if (meta_valid) begin
+      if (report_model_armed && meta_valid) begin
         if (report_model_q.size() == 0) begin
           $error("metadata report for tag %0d without a metadata write taken", meta_tag);
         end else begin

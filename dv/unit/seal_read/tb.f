@@ -1,4 +1,5 @@
 rtl/common/gva_pkg.sv
+rtl/common/gva_copy_pkg.sv
 rtl/common/gva_fifo.sv
 rtl/common/gva_fifo_ram.sv
 rtl/common/gva_ram_1r1w.sv
