@@ -380,7 +380,8 @@ class gva_tb_copy;
         vector = value[12:8];
       end
       COPY_ERROR_CLEAR: begin
-        if (data[0] && enables[0]) begin
+        // The clear counts only in STOPPED, which the tests read before they clear
+        if (data[0] && enables[0] && stopped_seen) begin
           stopped_seen = 0;
           if (episode) clear_episode();
         end

@@ -439,6 +439,7 @@ task automatic copy_expect_stop(string what, int cause = -1);
                          "%s: stop cause %s, the case is written for %s", what,
                          copy_cause_name(int'(value[7:4])), copy_cause_name(cause)));
   copy_read_state();
+  if (int'(value[1:0]) != COPY_STOPPED) return;
   reg_write(SIDE_E, COPY_ERROR_CLEAR, 32'h1);
   read_back();
   copy_wait_state(COPY_IDLE, {what, ", cleared"});
@@ -447,19 +448,11 @@ endtask
 // Wait until the ring has retired or the engine found an error; a stop is checked and cleared
 task automatic copy_settle(string what, int limit = COPY_WAIT_LIMIT);
   int waited = 0;
-  bit [31:0] value;
-  while (env.model.copy.next_retire != copy_next && !(env.model.copy.episode &&
-         !env.model.copy.episode_open) && waited < limit) begin
+  while (env.model.copy.next_retire != copy_next && !env.model.copy.episode && waited < limit) begin
     @(posedge clk);
     waited++;
   end
-  if (env.model.copy.episode && !env.model.copy.episode_open) copy_expect_stop(what);
-  else if (env.model.copy.episode) begin
-    // A link loss with nothing in flight may leave the engine idle or stopped
-    copy_read(COPY_STATUS, value);
-    reg_write(SIDE_E, COPY_ERROR_CLEAR, 32'h1);
-    read_back();
-  end
+  if (env.model.copy.episode) copy_expect_stop(what);
   copy_wait_retired(what, limit);
 endtask
 
