@@ -42,6 +42,9 @@ Instances
    * - ``u_svc_enclave``, ``u_svc_host``
      - ``gva_svc``
      - BAR0 of each side; side E also holds the enclave-only controls
+   * - ``u_copy``
+     - ``gva_copy``
+     - descriptor-ring copy engine of side E, an internal requester of rx_parse(E), both read paths and tx_order(E)
 
 Posted numbers
 --------------
@@ -69,6 +72,11 @@ Events are counted, and errors logged, on the side where the TLP entered.
 
 The error log of side E takes rx_parse(E) and the completer error of the inbound read path, whose completions arrive on E RX. Side H takes rx_parse(H) and the completer error of the outbound read path.
 
+Copy engine
+-----------
+
+``u_copy`` takes the forwarded register requests of svc(E) beside ``gva_keys`` and ``gva_seal`` and answers only its own range. Its spill writes and fill reads enter rx_parse(E) on the internal input, and refusals come back from there. Descriptor fetches and spill reads go to the inbound read path as its second requester, and their completions come back on that path's engine output. Fill completions come from the engine output of the outbound read path. The outbound stage reports the outcome of each spill record, tx_order(H) reports each engine metadata write sent or flushed, and fill and status writes enter tx_order(E) on its internal posted input. Engine reads of enclave memory carry ``rxp_pnum_next`` of rx_parse(H) as their stamp.
+
 Posted stages
 -------------
 
@@ -77,7 +85,7 @@ Plain posted TLPs and markers pass both stages of ``gva_seal`` in arrival order,
 Ports that stay unused
 ----------------------
 
-Side H's instance of ``gva_svc`` has no table ports and no controls, and side E's has no view port. These ports are tied off or left on wires named ``*_unused_*``, and the view port of xlate(E) is tied off. ``txo_pnum_done`` of both tx_order instances is not used at the top. The sealed-read verifier in ``gva_seal`` is connected to the sealed-read lookup and release ports of ``gva_keys`` and to the sealed-read client of ``gva_ghash``. Its read-tracker side is driven by a tie-off block (no record start, no line, result always taken, no release, no keystream read) until the read tracker is connected. The AES engine refuses both directions in a cycle in which ``gva_keys`` writes its key store (``keys_aes_hold``).
+Side H's instance of ``gva_svc`` has no table ports and no controls, and side E's has no view port. These ports are tied off or left on wires named ``*_unused_*``, and the view port of xlate(E) is tied off. ``txo_pnum_done`` of both tx_order instances is not used at the top. The copy engine input of rx_parse(H), the engine request port of the outbound read path, the engine write input of tx_order(H), the metadata reports of tx_order(E) and the engine ports of svc(H) are tied off, because the engine sits on side E and its fill reads reach the outbound read path through rx_parse(E). The AES engine refuses both directions in a cycle in which ``gva_keys`` writes its key store (``keys_aes_hold``).
 
 File lists
 ----------
