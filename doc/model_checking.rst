@@ -1,12 +1,12 @@
 Model checking
 ==============
 
-Two Murphi models check the parts of the bridge whose job is ordering and replay protection before their RTL is written. The ordering model follows messages through both flows of the bridge. The inbound model steps the inbound record pipeline one clock cycle at a time, with its tables and only the stalls and bypasses that the architecture states. Both are checked with Rumur (Debian package ``rumur``).
+Two Murphi models check the parts of the bridge whose job is ordering and replay protection before their RTL is written. The ordering model follows messages through both flows of the bridge and the requests of the copy engine. The inbound model steps the inbound record pipeline one clock cycle at a time, with its tables and only the stalls and bypasses that the architecture states. Both are checked with Rumur (Debian package ``rumur``).
 
 Running the models
 ------------------
 
-You run both models with ``make model``, which calls ``dv/model/run.sh`` with an output folder (``build/model`` by default). For each model the script generates the verifier, compiles it with ``gcc -O2 -mcx16``, runs it under a time limit of 600 s (``MODEL_TIME_LIMIT`` changes it) and keeps its log in the output folder. A model passes only when the verifier finishes and reports no error. A missing tool, a compile error, a time-out or a log without the verifier's verdict is a failure. The script prints a line per step and ends with a count of passed and failed models.
+You run both models with ``make model``, which calls ``dv/model/run.sh`` with an output folder (``build/model`` by default). ``MODELS`` selects the models to run (``MODELS=gva_ordering``), and ``MODEL_THREADS`` sets the number of threads of each verifier, which is every core by default. For each model the script generates the verifier, compiles it with ``gcc -O2 -mcx16``, runs it under a time limit of 600 s (``MODEL_TIME_LIMIT`` changes it) and keeps its log in the output folder. A model passes only when the verifier finishes and reports no error. A missing tool, a compile error, a time-out or a log without the verifier's verdict is a failure. The script prints a line per step and ends with a count of passed and failed models.
 
 The verifiers are generated without Rumur's deadlock check, because the environment of each model can always idle. Deadlock and livelock are checked instead by a liveness property, which requires that from every reachable state a state with no work left can be reached.
 
@@ -19,9 +19,9 @@ The verifiers are generated without Rumur's deadlock check, because the environm
      - Time
      - Result
    * - ``gva_ordering.m``
-     - 1,343,361
-     - 5,420,362
-     - 24 s
+     - 2,368,009
+     - 8,957,721
+     - 75 s
      - no error
    * - ``gva_inbound.m``
      - 2,485,572
@@ -29,7 +29,7 @@ The verifiers are generated without Rumur's deadlock check, because the environm
      - 327 s
      - no error
 
-The times were measured while other jobs loaded the machine. The same ``make model`` run took 71 s for the ordering model, which took 24 s on the idle machine, and the inbound verifier alone took 171 s in an earlier run under a lighter load. Before restores were added, the inbound model took 90 s for 2,632,820 states with five host TLPs per run on the idle machine, and on two cores the two runs took 33 s and 108 s. The inbound run has not been timed on an idle machine since restores were added, so whether it stays within five minutes there is expected from its state count but not measured.
+The times were measured while other jobs loaded the machine. The ordering model was run alone with ``MODEL_THREADS=2`` beside a proof. Before the copy engine was added it had 1,343,361 states, and one ``make model`` run took 71 s for it, against 24 s on the idle machine, and the inbound verifier alone took 171 s in an earlier run under a lighter load. Before restores were added, the inbound model took 90 s for 2,632,820 states with five host TLPs per run on the idle machine, and on two cores the two runs took 33 s and 108 s. The inbound run has not been timed on an idle machine since restores were added, so whether it stays within five minutes there is expected from its state count but not measured.
 
 Ordering model
 --------------
@@ -57,8 +57,39 @@ The ordering model leaves out the following:
 - Reads split into several sub-requests or answered by several completions, and sealed reads with their metadata groups.
 - Tag failures and replays of inbound records, whose drop markers follow the same path as a release.
 - Hold buffer limits, which the inbound model covers.
-- Register writes from the host side, register reads from the enclave side, and a link that comes back up.
+- Register writes from the host side, enclave register reads other than the copy engine's ``COPY_CONSUMER``, and a link that comes back up.
 - Wrap of the posted numbers, which the small budget never reaches.
+
+Copy engine
+~~~~~~~~~~~
+
+The copy engine sits on side E. In a run, the enclave posts one or two descriptors with one write of ``COPY_PRODUCER``. Each descriptor copies one record, by spill or by fill, and all of them use the same enclave memory and the same sealed record of the host, so that every descriptor collides with the ones before it.
+
+A spill reads its record from enclave memory with a read that waits in the NP queue of tx_order(E) under the inbound posted number and the local stamp. Enclave memory answers the read when it leaves E TX. The engine then writes the record to the internal input of rx_parse(E), where it takes the next outbound posted number. The outbound stage seals it into a data TLP and a metadata write, or drops it while the host link is down, which gives the outcome ``OUTCOME_LINK_DOWN``. tx_order(H) reports the metadata write when it sends it, or when it retires it after a host link down has flushed it. A fill sends a sealed read to the host under the outbound posted number, and the engine writes the plaintext completion into tx_order(E) P as an engine write, which ends the record. A host link down answers a queued fill read with a Completer Abort.
+
+Engine writes, which are fill records and status words, carry no posted number. tx_order(E) counts them as they enter P. Every read, completion and interrupt that is queued on side E records the count and leaves only after that many engine writes have been sent or flushed. A descriptor whose operation differs from the one before it starts only after every request of the earlier descriptors has ended. Descriptors retire in ring order: the status write enters tx_order(E) P, ``COPY_CONSUMER`` advances, and the last descriptor raises the engine interrupt. After an error the engine starts nothing new, writes the status of every started descriptor once its requests have ended, and stops with an interrupt. An enclave link down answers the queued spill reads with Completer Aborts, cancels every descriptor without a status write, and stops the engine once every request has ended. The enclave can read ``COPY_CONSUMER`` once, and the completion is stamped with the inbound posted number and the local stamp of the cycle of the read.
+
+A run either uses the engine or the records, split writes, doorbells and host register reads of the rest of the model. The engine's program costs two of the five events, which leaves three for plain posted writes of either side, one read per side, the read of ``COPY_CONSUMER`` and a link down per side. With a program of one event the model had 7,403,104 states and took 323 s on two threads, which is past the limit of five minutes.
+
+The model checks that:
+
+- no read, completion or interrupt that leaves E TX passes an engine write that tx_order(E) took before it;
+- a read of ``COPY_CONSUMER`` that shows a descriptor retired leaves E TX after the descriptor's status write;
+- a spill read leaves E TX after the fill write of every earlier descriptor that wrote one, a fill write leaves E TX after the spill read of every earlier descriptor, and a spill write leaves H TX after the fill read of every earlier descriptor;
+- a spill descriptor ends with success only after its metadata write has left H TX;
+- every started descriptor gets exactly one status write, unless an enclave link down cancelled it, and it retires only after each of its requests has ended;
+- each completion, outcome and metadata report that reaches the engine ends a request that the engine has open, and any other report is an error;
+- every state can reach a state in which the engine is idle or stopped, besides the conditions of the whole model.
+
+The engine part leaves out the following:
+
+- Descriptor fetches and their format checks. A fetch takes the path of a spill read.
+- More than one record per descriptor, more than two descriptors, ring wrap, writes of ``COPY_CONSUMER`` and ``COPY_ERROR_CLEAR``, and a restart after a stop.
+- Refusals by rx_parse and xlate, outbound outcomes other than ``OUTCOME_SEALED`` and ``OUTCOME_LINK_DOWN``, tag failures of fill reads and read timeouts. Each of these ends a request with one report, as the modeled link-down answers do.
+- The time between an answer and its completion at the engine. A completion with data is taken when its read leaves TX, and only Completer Aborts made by the read trackers wait for the engine.
+- The caps on tags and walker entries, bus master enable, and the counters.
+- An enclave link that comes back up (see rule 20).
+- Descriptors posted while the engine is stopping or stopped, which are not fetched.
 
 Inbound model
 -------------
@@ -139,7 +170,7 @@ The inbound model leaves out the following:
 Rules for the specification
 ---------------------------
 
-Writing the models required the following decisions. The interface specification states each of them, in its sections on ordering and on the sealed path.
+Writing the models required the following decisions. The interface specification states each of them, in its sections on ordering, on the sealed path and on the copy engine.
 
 Ordering:
 
@@ -161,6 +192,16 @@ Inbound records:
 #. Zeroize and enclave link down drop the records in the verify queue, in verify and waiting for release, and scrub their buffers. A record that is already in the anti-replay pipeline completes its window update and is then dropped, and its buffer is scrubbed at that point. The zeroize bound in the specification includes these three cycles.
 #. A key write to a slot is refused and reported to the enclave while an inbound record that selected that slot is in verify, in anti-replay or waiting for release. This extends the existing refusal of writes to the active slot, or to the previous slot during grace.
 #. After a bridge reset the anti-replay state is lost. Before the key manager loads a key into a context that was used before the reset, the enclave must restore the context's anti-replay mark with an enclave-only write that can only raise it. After the restore, every counter at or below the restored mark is refused. If the mark is not restored, only a key that was never used before the reset may be loaded.
+
+Copy engine:
+
+16. A completion for a descriptor after the first failure, or for any descriptor after an enclave link down, is taken and not written. The descriptors before the failing one go on and write their records.
+#. A metadata write of a spill record that a host link down flushed is reported as flushed when tx_order(H) retires it in number order.
+#. A second engine interrupt raised while the first waits in svc(E) is merged into it and takes the newer stamp, as for the other sources. The model gives every request its own entry, which is the stricter case.
+#. The stop interrupt and the interrupt of the last descriptor are one request.
+#. ``COPY_CONSUMER`` advances once the status write has entered tx_order(E) P, not once it has left. An enclave link down that flushes a status write still queued in P therefore leaves ``COPY_CONSUMER`` past a descriptor whose status word, and for a fill its record too, never reached enclave memory. Software must read ``DONE`` in the status word of every descriptor behind ``COPY_CONSUMER`` after an enclave link down, and treat a descriptor with ``DONE`` clear as not done. The model has no link that comes back up and does not check this case.
+
+The copy engine model passes with these rules and the rules of the engine's interfaces. It found no fault of those rules other than the case of rule 20.
 
 Counterexamples
 ---------------
@@ -214,3 +255,24 @@ Each of the following counterexamples appears when one rule of the plan is taken
    * - Completer Abort on link down
      - The enclave reads from the host, and the host link goes down before the completion returns.
      - The enclave gets exactly one Completer Abort for the read.
+   * - Local stamp on register completions (design review V5)
+     - The enclave posts one fill descriptor. Withhold enclave posted credits after the fill's read has returned, so that the fill write and then the status write wait in tx_order(E) P. The enclave reads ``COPY_CONSUMER``.
+     - The completion, which shows ``COPY_CONSUMER`` advanced by one, leaves E TX after the fill write and the status write. Without the local stamp it leaves first, and the enclave finds the descriptor retired while ``DONE`` is still clear in its status word.
+   * - Local stamp on interrupts (design review V5)
+     - The enclave posts one fill descriptor with the interrupt flag, with ``IRQ_ENABLE`` set. Withhold enclave posted credits after the fill's read has returned.
+     - The engine interrupt leaves E after the status write.
+   * - Local stamp on forwarded reads (design review V5)
+     - The enclave posts one fill descriptor. Withhold enclave posted credits after the fill's read has returned, then the host reads the enclave memory that the fill writes.
+     - The host's read leaves E TX after the fill write and returns the filled record.
+   * - Drain from spill to fill
+     - The enclave posts a spill and then a fill of the same enclave memory. Withhold enclave non-posted credits, so that the spill's source read waits in tx_order(E), while the host answers reads at once.
+     - The fill starts only after the spill's read completion has returned. The spilled record holds the old contents of the memory, which then holds the filled record. Without the drain the fill write leaves E TX before the spill read, and the spill seals the filled data.
+   * - Drain from fill to spill, enclave memory
+     - The enclave posts a fill and then a spill of the same enclave memory. Withhold enclave posted credits after the fill's read has returned.
+     - The spill's source read leaves E TX after the fill write, and the spilled record holds the filled data.
+   * - Drain from fill to spill, host record
+     - The enclave posts a fill and then a spill of the same window offset. Withhold host non-posted credits, so that the fill read waits in tx_order(H).
+     - The spill starts only after the fill read's completion has returned, and the fill writes the record's old plaintext. Without the drain the spill's sealed write reaches the host before the fill read, which then returns the new record.
+   * - Spill done on the metadata report (design review V3)
+     - The enclave posts one spill descriptor. Withhold host posted credits, so that the record's metadata write waits in tx_order(H) P, and take the host link down.
+     - The status word has ``CAUSE`` ``LINK_DOWN`` and 0 records done, and the engine stops with ``CAUSE`` ``LINK_DOWN``. With credits granted instead, the status word shows success only after the metadata write has left H TX.

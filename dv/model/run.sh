@@ -5,7 +5,11 @@ set -euo pipefail
 out=${1:-build/model}
 limit=${MODEL_TIME_LIMIT:-600}
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
-models="gva_ordering gva_inbound"
+models=${MODELS:-gva_ordering gva_inbound}
+threads=()
+if [ -n "${MODEL_THREADS:-}" ]; then
+  threads=(--threads "$MODEL_THREADS")
+fi
 
 # Check the tools
 for tool in rumur gcc timeout; do
@@ -20,7 +24,7 @@ passed=0
 failed=0
 for model in $models; do
   echo "model: $model: generating verifier"
-  rumur --quiet --deadlock-detection off --output "$out/$model.c" "$here/$model.m"
+  rumur --quiet --deadlock-detection off "${threads[@]}" --output "$out/$model.c" "$here/$model.m"
 
   echo "model: $model: compiling"
   gcc -O2 -mcx16 -o "$out/$model" "$out/$model.c" -lpthread
