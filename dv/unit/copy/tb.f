@@ -6,4 +6,5 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/seal/gva_seal_pkg.sv
 -f rtl/copy/gva_copy.f
 dv/sva/gva_copy_sva.sv
+dv/sva/gva_copy_proof_sva.sv
 dv/unit/copy/tb_gva_copy.sv
