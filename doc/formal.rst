@@ -1,12 +1,12 @@
 Formal proofs
 =============
 
-Five properties of the requirements are checked with SymbiYosys on the unit RTL: the ordering of the plain path's TX stream, one final completion for every forwarded read, and three properties of the sealed path. Each proof has a harness in ``dv/formal`` that drives the unit's inputs with free values under the interface rules, and each property is also written as concurrent SVA in a checker in ``dv/sva``, so that the simulator checks it in the unit and top-level testbenches too. The read property did not close as one proof of the whole read path, so it is split into parts, each proved on a unit of the read path. Composition of the read property shows how the parts fit together and which links between them are not proven.
+Five properties of the requirements are checked with SymbiYosys on the unit RTL: the ordering of the plain path's TX stream, one final completion for every forwarded read, and three properties of the sealed path. Each proof has a harness in ``dv/formal`` that drives the unit's inputs with free values under the interface rules, and each property is also written as concurrent SVA in a checker in ``dv/sva``, so that the simulator checks it in the unit and top-level testbenches too. The read property did not close as one proof of the whole read path, so it is split into parts, each proved on a unit of the read path. Composition of the read property shows how the parts fit together and which links between them are not proven. Two bounded checks cover the copy engine: the local stamp of the TX orderer on side E, and the tags and status writes of gva_copy.
 
 Running the proofs
 ------------------
 
-Each ``.sby`` file has a ``bmc``, a ``prove`` and a ``cover`` task, except ``gva_read_dir_final.sby``, which has no ``prove`` task. The ``bmc`` task searches for a counterexample up to a fixed depth. The ``prove`` task closes the property for every depth. The ``cover`` task finds the first step at which the harness reaches the events that its property is about, which shows that the ``bmc`` depth goes past them.
+Each ``.sby`` file has a ``bmc``, a ``prove`` and a ``cover`` task, except ``gva_read_dir_final.sby``, ``gva_tx_order_local.sby`` and ``gva_copy_final.sby``, which have no ``prove`` task. The ``bmc`` task searches for a counterexample up to a fixed depth. The ``prove`` task closes the property for every depth. The ``cover`` task finds the first step at which the harness reaches the events that its property is about, which shows that the ``bmc`` depth goes past them.
 
 ``make formal`` runs the ``bmc`` and ``prove`` tasks of every proof through ``dv/formal/run.sh``, with ``build/formal`` as its output folder. It starts the tasks with the longest time limit first and runs ``FORMAL_JOBS`` of them at a time, every core by default and four in ``make check``, where the proofs run beside the tests. ``FORMAL_TASKS`` selects the kinds of task. The ``cover`` tasks are not run by ``make formal``, and you run one with ``sby -f <proof>.sby cover`` in ``dv/formal``.
 
@@ -15,7 +15,7 @@ Each ``.sby`` file has a ``bmc``, a ``prove`` and a ``cover`` task, except ``gva
    make formal
    make formal FORMAL_TASKS=bmc FORMAL_JOBS=3
 
-The script prints each task's result and run time and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. Two lists in ``dv/formal`` name the exceptions, each entry with its reason. A proof listed in ``bounded_only.txt`` has no ``prove`` task, and its ``prove`` is reported as BOUNDED ONLY. A ``prove`` task listed in ``known_undecided.txt`` is reported as a known issue when it ends undecided, while a counterexample still fails the run. ``bounded_only.txt`` lists ``gva_read_dir_final`` alone, and ``known_undecided.txt`` has no entries, so every ``prove`` task must pass. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``, and a failed induction step in ``trace_induct.vcd`` beside it.
+The script prints each task's result and run time and keeps the log of each task beside its work folder (``build/formal/<proof>_<task>.log``). It fails unless every task reports PASS, so a counterexample, a time-out, an undecided engine, a proof without the task or a missing sby fails the run. Two lists in ``dv/formal`` name the exceptions, each entry with its reason. A proof listed in ``bounded_only.txt`` has no ``prove`` task, and its ``prove`` is reported as BOUNDED ONLY. A ``prove`` task listed in ``known_undecided.txt`` is reported as a known issue when it ends undecided, while a counterexample still fails the run. ``bounded_only.txt`` lists ``gva_read_dir_final``, ``gva_tx_order_local`` and ``gva_copy_final``, and ``known_undecided.txt`` has no entries, so every ``prove`` task must pass. A counterexample trace is left in ``build/formal/<proof>_<task>/engine_0/trace.vcd``, and a failed induction step in ``trace_induct.vcd`` beside it.
 
 The plain-path units and the sealing stages gate clocks through ``gva_clock_gate``, so every proof runs with ``multiclock on``. The clock and reset come from ``gva_formal_clock.v``, which is read with the Verilog frontend because its flops run on ``$global_clock``. read_slang ignores the ``gclk`` attribute, and a clock built from it could stall for any number of solver steps, which leaves k-induction with too little to work with. The clock toggles on every solver step, and every check is made in the low half of the cycle, where the values are those that the next rising edge samples. Reset is held for the first three steps, and the first check is made at step 4, so step ``n`` lies ``(n - 4) / 2`` clock cycles after reset.
 
@@ -118,8 +118,20 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - a buffer reuse, step 18
      - PASS in 27 s
      - PASS in 7 s
+   * - ``gva_tx_order_local``
+     - ``gva_tx_order``, default sizes
+     - 28 steps (12 cycles)
+     - a marked completion after the watched engine write, step 16, and a marked read and interrupt after it, step 18
+     - PASS in 80 s
+     - none (bounded only)
+   * - ``gva_copy_final``
+     - ``gva_copy`` as built
+     - 30 steps (13 cycles)
+     - a descriptor fetch, step 12, and the first request and status write, step 24
+     - PASS in 150 s
+     - none (bounded only)
 
-The ``bmc`` and ``prove`` results and their times are the verdict lines of one run of ``make formal FORMAL_JOBS=4`` on this tree, on the 8-core build machine, which other jobs shared at a load average of about 6 to 24. That run took 836 s (about 14 minutes), which is the time of ``make formal`` with the four jobs that CI gives it. The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal`` on the same tree, one at a time beside that run. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Two proofs fail on this tree, ``gva_np_tags_final`` and ``gva_np_tags_open``, so ``make formal`` fails (see Tag table).
+The ``bmc`` and ``prove`` results and their times are the verdict lines of one run of ``make formal FORMAL_JOBS=4`` on this tree, on the 8-core build machine, which other jobs shared at a load average of about 6 to 24. That run took 836 s (about 14 minutes), which is the time of ``make formal`` with the four jobs that CI gives it. The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal`` on the same tree, one at a time beside that run. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Two proofs fail on this tree, ``gva_np_tags_final`` and ``gva_np_tags_open``, so ``make formal`` fails (see Tag table). The rows of ``gva_tx_order_local`` and ``gva_copy_final`` come from single runs of their ``bmc`` and ``cover`` tasks with sby on the tree with the copy engine, beside one other task, and not from that run.
 
 Time limits
 ~~~~~~~~~~~
@@ -175,6 +187,12 @@ CI runs the proofs beside the tests, the mutants and the coverage build with fou
    * - ``gva_seal_inbound_zero``
      - 600 s
      - 300 s
+   * - ``gva_tx_order_local``
+     - 900 s
+     - no ``prove`` task
+   * - ``gva_copy_final``
+     - 1,200 s
+     - no ``prove`` task
 
 The tasks with the longest limits start first, and the short tasks run on whichever job frees first. In the run above the whole-path read ``bmc`` task was the longest, at 836 s against its limit of 1,200 s, and it set the time of the whole run. In ``make check`` the proofs share the machine with the simulator's tests, the mutants and the coverage build, which slows every task about three to four times. In a clean-clone run the TX ``bmc`` task, which passes in about 150 s alone, reached its former limit of 600 s and failed, and the whole-path read ``bmc`` task took 369 s. The limits of the long tasks are therefore 1,200 s.
 
@@ -228,6 +246,31 @@ The simulator checks the same four properties with ``gva_tx_order_order_sva``, w
 A posted TLP that the checker has taken can be dead, because it arrived with ``nullify`` or because the link dropped while it was queued. A dead TLP still leaves TX when its header was issued before it died, and then it ends with ``nullify``. A TLP flushed by a link drop can leave only as the first header after the drop, since the flush empties everything behind the output register. A leaving header is therefore matched to the first queued TLP that covers its address range, looking past dead TLPs but not past a live one, and every dead TLP ahead of the match is dropped from the queue as the header leaves. An earlier version dropped only the dead TLPs that did not share the 4 KiB page of the leaving header. After a write that was nullified on its way in and never sent, or a write flushed by an enclave link down, a later write to the same page left the dead TLP at the head of the queue, and the next posted header, read or completion was reported out of order (in ``top_sealed_failed_piece`` and ``top_sealed_in_events``). The unit sent every TLP in order in both tests.
 
 The ``cover`` task asks for the watched TLP leaving TX and for a marked read and a marked completion leaving after it (``watched_left_c``, ``read_after_posted_c`` and ``completion_after_posted_c``). All three are reached at step 16 (6 cycles after reset), so the ``bmc`` depth of 27 steps covers reads and completions that waited for an earlier posted write.
+
+Local stamp of the TX orderer
+-----------------------------
+
+On side E the copy engine's writes enter tx_order(E) beside the inbound posted stream and carry no posted number. tx_order(E) counts them as they enter its P queue, and every read, completion and interrupt request records that count and waits until as many engine writes have been sent or flushed. The property is that no read, completion or interrupt request that entered tx_order(E) after an engine write leaves before that write has left TX, or before the link has dropped it.
+
+The harness (``gva_tx_order_local_formal.sv``) builds gva_tx_order as the device-side instance and drives its engine input (``copy_txo_valid``, ``copy_txo_beat``, ``copy_txo_desc``) beside the inbound posted stream. One engine write is picked freely as it enters, by address bit 12 of its header, and the harness follows it until its final piece has left TX or the link goes down while it is queued. Every read, completion and interrupt request is marked when it first shows on its input after the watched write has entered: reads in tag bit 0, completions in requester ID bit 0 and interrupts in vector bit 0. A request that first shows in the cycle in which the watched write enters is not marked. The checks decode the TX stream and the interrupt output:
+
+- ``read_after_engine_a``: no marked read leaves TX while the watched write is queued;
+- ``completion_after_engine_a``: no marked completion leaves TX while the watched write is queued;
+- ``irq_after_engine_a``: no marked interrupt is taken by the controller while the watched write is queued.
+
+The environment follows the interface:
+
+- The inbound posted stream follows the rules of the TX ordering proof (number order, markers alone, framing by length, at most the maximum payload size and no 4 KiB crossing), with the internal bit and address bit 12 clear.
+- An engine write is an MWr with ``internal`` and ``last`` set and ``marker`` clear, of at most one record (64 DWs), framed by its length, within one 4 KiB page and never nullified.
+- The stamps of reads, completions and interrupts are not ahead of the numbers that rx_parse has made.
+- Every source holds its request and its header until the unit takes it. The TX ordering proof does not need this, but this one does, because the unit records the local stamp of a waiting completion or interrupt in the cycle it first shows.
+- The link, its credits and the ready inputs are free, and the maximum payload size changes only while the link is down.
+
+The ``cover`` task reaches the watched write leaving TX and a marked completion after it at step 16, and a marked read and a marked interrupt after it at step 18 (7 cycles after reset). The ``bmc`` depth of 28 steps (12 cycles) therefore covers requests that waited for an engine write, with 5 cycles to spare. The search time doubles about every two steps past step 24, and 30 steps took 3 minutes alone, so 28 steps keep the task within a few minutes in CI.
+
+The harness has no ``prove`` task and is listed in ``bounded_only.txt``, because the k-induction invariants of the posted queue, the output path and the wait registers of the engine input are not written. A planted fault, applied to a copy of the RTL, in which the head of the NP queue was admitted without its local stamp, failed ``read_after_engine_a`` at step 18. The harness therefore detects a read that passes an engine write.
+
+The simulator checks the same three properties with ``read_after_local_a``, ``completion_after_local_a`` and ``irq_after_local_a`` of ``gva_tx_order_order_sva``, which follows every engine write on the merged posted stream of the unit. These are the concurrent form of this proof, so no second checker was written.
 
 Completion of forwarded reads
 -----------------------------
@@ -966,3 +1009,28 @@ The TX proof found an interrupt request raised while a posted TLP of an earlier 
 The reworked TX harness found a completion that passed a posted write (``completion_after_posted_a`` at step 24 with only the four properties asserted, and an invariant on the room of the output path at step 16 with the invariants). A completion header sat in the output register with TX ready low when the link dropped for one cycle, which left an abort beat pending. After the link came back up, a posted write was issued into the skid register behind the abort, and its data beat then overwrote its header there. The write left TX without a header, and a completion stamped behind it was sent. The fix then counted a pending abort beat as one of the issue stage's two beats. The skid register has since been removed. The issue stage holds its beat while the output register is full, and a pending abort beat takes the output register ahead of the stage. The link-flap test of the unit testbench repeats the case in simulation.
 
 The whole-path read harness found a read that got two final completions (``nothing_after_final_a`` at step 27). The completer link went down while the last successful completion was held by backpressure, and the read path then also ended the read with a Completer Abort. The read path no longer ends a read with an abort in the cycle its last piece is chosen.
+
+Copy engine
+-----------
+
+The proof builds gva_copy alone (``gva_copy_final_formal.sv``). The unit has no size parameter: it holds at most 4 descriptors in flight and chooses 8-bit tags of its own, so the formal sizes of the specification do not apply to it and the proof uses the unit as it is. Registers are read and written freely through the forwarding port, and the link status of both sides, the bus master enable, the size settings and the inbound posted number change freely. The paths around the engine are taken by the harness, which keeps the set of open requests by tag, and which answers only as the interface of the copy engine lets each path answer:
+
+- The inbound read path answers an enclave read (a descriptor fetch or a spill source read) only after taking it, with one completion that carries its tag. The completion runs from its header beat to ``eop`` and holds its beat and header until the engine takes them.
+- cpl_buf(outbound) sends fill completions only for a fill read that rx_parse has taken, with its tag, framed and held in the same way. A completion is final when its status is not SC, it is poisoned, or its byte count (zero meaning 4,096) fits in its payload, and nothing follows the final completion.
+- rx_parse refuses only an internal TLP that it has taken whole, once, and ``rxp_copy_refuse_write`` tells whether it was a write.
+- The outbound stage reports one outcome for each spill write that rx_parse took whole and did not refuse.
+- tx_order(H) reports the metadata write of a spill record once, and only when the record's outcome was ``OUTCOME_SEALED``.
+
+The paths are not required to answer, and outcomes may come in any order. A request ends with its final report, and the harness counts its tag as free from the cycle of that report. The checks are:
+
+- ``npt_tag_free_a`` and ``rxp_tag_free_a``: the engine issues an enclave read or an internal TLP only with a tag that no open request holds, so every report ends exactly one request;
+- ``status_with_write_a``: the engine counts a status write only in the cycle the write's header enters tx_order(E);
+- ``status_address_a``: the status write goes to DW6 of the descriptor at ``COPY_CONSUMER``;
+- ``consumer_follows_a``: ``COPY_CONSUMER`` advances by one with each status write and changes otherwise only by a register write;
+- ``retire_ended_a``: a descriptor's status write enters tx_order(E) only after every request of its slot has ended.
+
+Together these give every descriptor at most one status write, in ring order, after the end of all its requests, and they give every engine request at most one final report. The other half of the property, that every started descriptor gets its status write unless an enclave link down cancels it, and that the engine takes every report it is given, needs the paths to answer within a bound and runs longer than the search reaches: one spill record alone needs 34 beats on the engine's ports (its 256-byte completion and its write) after its descriptor has been fetched. That half is not checked by this proof, and is left to the unit testbench (``copy``), which requires every descriptor to settle with its status word.
+
+The ``cover`` task reaches a descriptor fetch at step 12, the first spill or fill request and the first status write at step 24 (10 cycles after reset), and a second status write at step 34. It does not reach a metadata report before a status write (``meta_c``) within its depth of 40 steps, so that ``cover`` task reports FAIL. The ``bmc`` depth is 30 steps (13 cycles), which took 150 s alone. A planted fault, applied to a copy of the RTL, which let the head descriptor retire while its slot still had a request open, failed ``retire_ended_a`` at step 26. The harness has no ``prove`` task and is listed in ``bounded_only.txt``, because k-induction would need invariants for the ring, the slot accounts, the issue stage and both completion paths.
+
+The simulator checks the same five assertions with ``gva_copy_proof_sva``, which is bound to gva_copy in the unit testbench. It keeps the open requests by tag from the ports of the unit and reads the consumer index, the ring settings and the status handshake inside it. The ``copy`` and ``copy_vlt`` unit tests pass with it.

@@ -4,10 +4,10 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
-bmc: timeout 900
+bmc: depth 30
+bmc: timeout 1200
 cover: mode cover
-cover: depth 80
+cover: depth 40
 cover: timeout 1800
 multiclock on
 

@@ -4,10 +4,10 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 28
 bmc: timeout 900
 cover: mode cover
-cover: depth 24
+cover: depth 28
 cover: timeout 900
 multiclock on
 
