@@ -201,7 +201,7 @@ Copy engine:
 #. The stop interrupt and the interrupt of the last descriptor are one request.
 #. ``COPY_CONSUMER`` advances once the status write has entered tx_order(E) P, not once it has left. An enclave link down that flushes a status write still queued in P therefore leaves ``COPY_CONSUMER`` past a descriptor whose status word, and for a fill its record too, never reached enclave memory. Software must read ``DONE`` in the status word of every descriptor behind ``COPY_CONSUMER`` after an enclave link down, and treat a descriptor with ``DONE`` clear as not done. The model has no link that comes back up and does not check this case.
 
-The copy engine model passes with these rules and the rules of the engine's interfaces. It found no fault of those rules other than the case of rule 20.
+The copy engine part passes with these rules and the rules of the engine's interfaces, so the model found no fault in them. The case of rule 20 came up while the model was written, and the model does not check it.
 
 Counterexamples
 ---------------
