@@ -19,9 +19,9 @@ The verifiers are generated without Rumur's deadlock check, because the environm
      - Time
      - Result
    * - ``gva_ordering.m``
-     - 2,368,009
-     - 8,957,721
-     - 75 s
+     - 2,359,974
+     - 8,936,994
+     - 90 s
      - no error
    * - ``gva_inbound.m``
      - 2,485,572
@@ -69,7 +69,7 @@ A spill reads its record from enclave memory with a read that waits in the NP qu
 
 Engine writes, which are fill records and status words, carry no posted number. tx_order(E) counts them as they enter P. Every read, completion and interrupt that is queued on side E records the count and leaves only after that many engine writes have been sent or flushed. A descriptor whose operation differs from the one before it starts only after every request of the earlier descriptors has ended. Descriptors retire in ring order: the status write enters tx_order(E) P, ``COPY_CONSUMER`` advances, and the last descriptor raises the engine interrupt. After an error the engine starts nothing new, writes the status of every started descriptor once its requests have ended, and stops with an interrupt. An enclave link down answers the queued spill reads with Completer Aborts, cancels every descriptor without a status write, and stops the engine once every request has ended. The enclave can read ``COPY_CONSUMER`` once, and the completion is stamped with the inbound posted number and the local stamp of the cycle of the read.
 
-A run either uses the engine or the records, split writes, doorbells and host register reads of the rest of the model. The engine's program costs two of the five events, which leaves three for plain posted writes of either side, one read per side, the read of ``COPY_CONSUMER`` and a link down per side. With a program of one event the model had 7,403,104 states and took 323 s on two threads, which is past the limit of five minutes.
+A run either uses the engine or the records, split writes, doorbells and host register reads of the rest of the model. The engine's program costs two of the five events, which leaves three for plain posted writes of either side, one read per side, the read of ``COPY_CONSUMER`` and a link down per side. With a program of one event an earlier version of the model had 7,403,104 states and took 323 s on two threads, which is past the limit of five minutes.
 
 The model checks that:
 
@@ -195,7 +195,7 @@ Inbound records:
 
 Copy engine:
 
-16. A completion for a descriptor after the first failure, or for any descriptor after an enclave link down, is taken and not written. The descriptors before the failing one go on and write their records.
+16. After an error the engine issues no new read, but the completion of a read already issued is still written: a spill record goes to rx_parse(E) and a fill record enters tx_order(E) P, also for the descriptors after the failing one, whose status is CANCELLED. Fill data that arrives while the enclave link is down is dropped, and its record counts as ended.
 #. A metadata write of a spill record that a host link down flushed is reported as flushed when tx_order(H) retires it in number order.
 #. A second engine interrupt raised while the first waits in svc(E) is merged into it and takes the newer stamp, as for the other sources. The model gives every request its own entry, which is the stricter case.
 #. The stop interrupt and the interrupt of the last descriptor are one request.

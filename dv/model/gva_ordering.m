@@ -475,11 +475,12 @@ begin
   descriptor[d].read := EREAD_NONE;
   undefine descriptor[d].read_stamp;
   undefine descriptor[d].read_local;
-  if cancelled(d) then
-    descriptor[d].result := RECORD_DROPPED;
-  elsif !ok then
+  if !ok then
     descriptor[d].result := RECORD_FAILED;
     note_failure(d);
+  elsif descriptor[d].op = OP_FILL & !link_up[ENCLAVE] then
+    -- fill data that arrives while the enclave link is down is dropped
+    descriptor[d].result := RECORD_DROPPED;
   elsif descriptor[d].op = OP_SPILL then
     -- spill write numbered in the outbound flow, sealed or dropped
     number := posted_next[OUTBOUND];
