@@ -1031,6 +1031,6 @@ The paths are not required to answer, and outcomes may come in any order. A requ
 
 Together these give every descriptor at most one status write, in ring order, after the end of all its requests, and they give every engine request at most one final report. The other half of the property, that every started descriptor gets its status write unless an enclave link down cancels it, and that the engine takes every report it is given, needs the paths to answer within a bound and runs longer than the search reaches: one spill record alone needs 34 beats on the engine's ports (its 256-byte completion and its write) after its descriptor has been fetched. That half is not checked by this proof, and is left to the unit testbench (``copy``), which requires every descriptor to settle with its status word.
 
-The ``cover`` task reaches a descriptor fetch at step 12, the first spill or fill request and the first status write at step 24 (10 cycles after reset), and a second status write at step 34. It reaches a status write after a spill record's metadata report (``meta_c``) at step 38 (17 cycles), after about 12 minutes of search. The ``bmc`` depth of 30 steps (13 cycles) therefore covers fetches, requests and status writes, but not the metadata report of a spill record, which the search reaches only past step 30 and which would take the ``bmc`` task well beyond a few minutes. The ``bmc`` task took 150 s alone. A planted fault, applied to a copy of the RTL, which let the head descriptor retire while its slot still had a request open, failed ``retire_ended_a`` at step 26. The harness has no ``prove`` task and is listed in ``bounded_only.txt``, because k-induction would need invariants for the ring, the slot accounts, the issue stage and both completion paths.
+The ``cover`` task reaches a descriptor fetch at step 12, the first spill or fill request and the first status write at step 24 (10 cycles after reset), and a second status write at step 34. It reaches a status write after a spill record's metadata report (``meta_c``) at step 38 (17 cycles), after about 12 minutes of search. The ``bmc`` depth of 30 steps (13 cycles) therefore covers fetches, requests and status writes, but not a status write that follows a spill record's metadata report, and a ``bmc`` task 38 steps deep would run well beyond a few minutes. The ``bmc`` task took 150 s alone. A planted fault, applied to a copy of the RTL, which let the head descriptor retire while its slot still had a request open, failed ``retire_ended_a`` at step 26. The harness has no ``prove`` task and is listed in ``bounded_only.txt``, because k-induction would need invariants for the ring, the slot accounts, the issue stage and both completion paths.
 
 The simulator checks the same five assertions with ``gva_copy_proof_sva``, which is bound to gva_copy in the unit testbench. It keeps the open requests by tag from the ports of the unit and reads the consumer index, the ring settings and the status handshake inside it. The ``copy`` and ``copy_vlt`` unit tests pass with it.
