@@ -19,6 +19,7 @@ dv/sva/gva_seal_read_sva.sv
 dv/sva/gva_ghash_sva.sv
 dv/sva/gva_aes_ctr_sva.sv
 dv/sva/gva_copy_sva.sv
+dv/sva/gva_copy_proof_sva.sv
 +incdir+dv/tb
 dv/tb/gva_tb_pkg.sv
 dv/tb/gva_tb_ctl.sv
