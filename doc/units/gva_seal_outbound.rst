@@ -49,12 +49,14 @@ entries in order: arrival, decision, start of output, and free.
      - 16 x 256, register file
      - when the TLP is handed to the request issuer
      - when the TLP starts to leave
-   * - record table (record index, epoch, counter, hash key)
-     - 16 x 384, register file
+   * - record table (record index, epoch, counter, hash key), one row per context and one for
+       the engine record
+     - 17 x 384, register file
      - with each allocation
-     - by the decision, once per TLP
-   * - keystream fields of each context's open record (slot, counter, salt)
-     - 16 x 97, register file
+     - by the decision, once per TLP, and again after an allocation
+   * - keystream fields of each context's open record and of the engine record (slot, counter,
+       salt)
+     - 17 x 97, register file
      - with each allocation
      - when a piece is handed to the request issuer
    * - header beat of each entry, for the error log
@@ -93,10 +95,6 @@ entries in order: arrival, decision, start of output, and free.
      - 16 x 1, flops
      - on arrival
      - by the decision and the kill check
-   * - slot, salt, epoch and counter of the engine record being sealed
-     - 129 flops on a gated clock
-     - with the allocation of an engine record
-     - at hand-over and by the request issuer
 
 A sealed TLP is one with ``sealed`` set, verdict ``VERDICT_SEALED`` and window ``WIN_LUT``. Every
 other TLP passes through the same queues without a decision, so a plain TLP that arrives at an
@@ -243,12 +241,13 @@ segment is dropped with a marker, so that its plaintext never leaves.
 An engine record is sealed beside the context's open record, which it neither reads, closes nor
 replaces. You can therefore merge engine records of context ``c`` between the pieces of an
 enclave record of ``c``, and the enclave record continues after them. The decision allocates a
-counter for the engine record as for any record start, but keeps the answer in a register of its
-own instead of the record table, and writes the hash key straight into the entry. It does not
-abandon the open record, write the next offset or the open record number, or count a record start
-in the record numbers. A failed piece of the enclave record kills the rest of that record only,
-never an engine record. Because the register holds one engine record, the lookup of the next
-engine record waits until the request issuer has sent J0 of the previous one.
+counter for the engine record as for any record start, but writes the answer to the engine row of
+the record table and of the keystream field file (row ``NUM_CONTEXTS``) instead of the context's
+row. The record is read back from that row and handed over like any other. It does not abandon
+the open record, write the next offset or the open record number, or count a record start in the
+record numbers. A failed piece of the enclave record kills the rest of that record only, never an
+engine record. The lookup of the next engine record waits until the request issuer has sent J0 of
+the previous one, so only one engine record is allocated ahead of its requests.
 
 The engine record leaves as ciphertext with ``last`` cleared, followed by its metadata write,
 whose descriptor keeps ``internal`` and the engine tag and has ``last`` set. When it sits between
@@ -490,3 +489,34 @@ that an engine record's data is followed by its own metadata write or a marker. 
 compares an engine record with every finished record of its context and an enclave record with
 the enclave's own finished records only, because an engine record allocated after an open record
 finishes before it.
+
+The engine record first had a register of its own (epoch, slot, counter and salt on a gated
+clock), with multiplexers in front of the verdict, the hash key and the keystream fields. It now
+takes row ``NUM_CONTEXTS`` of the record table and of the keystream field file. Both files are
+built from 64-row macros, so the extra row adds no macro. The largest flip-flop groups of the
+stage in the gva_seal netlist are listed below, before and after the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits before
+     - Bits after
+   * - ``u_decide.engine_record``
+     - 129
+     - 0
+   * - ``u_emit.tag_q``
+     - 128
+     - 128
+   * - ``entry_kill_q``, ``entry_internal_q``, ``entry_chain_q``, ``entry_candidate_q``,
+       ``u_decide.open_q``
+     - 16 each
+     - 16 each
+   * - ``u_emit.outcome_tag_q``
+     - 8
+     - 8
+
+gva_seal went from 19,697 cells (3,125 flip-flops, 8 ps of slack) to 18,016 cells (2,996
+flip-flops, 16 ps), measured with::
+
+   bash tools/synth.sh build/synth "gva_seal rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"

@@ -75,12 +75,11 @@ module gva_seal_outbound_decide
     DECIDE_HAND
   } decide_state_e;
 
-  typedef struct packed {
-    epoch_t     epoch;
-    out_issue_t issue;
-  } engine_record_t;
-
   localparam logic [OUT_CHUNK_W-1:0] RECORD_CHUNKS = OUT_CHUNK_W'(RECORD_BYTES / 64);
+  // Row of the record table and keystream field file that holds the engine record
+  localparam int unsigned RECORD_ROWS = NUM_CONTEXTS + 1;
+  localparam int unsigned RECORD_ROW_W = $clog2(RECORD_ROWS);
+  localparam logic [RECORD_ROW_W-1:0] ENGINE_ROW = RECORD_ROW_W'(NUM_CONTEXTS);
 
   decide_state_e                                      state_q;
   out_entry_ptr_t                                     decide_ptr_q;
@@ -99,8 +98,7 @@ module gva_seal_outbound_decide
   logic                                               check_read;
   logic                                               record_read;
   logic                                               record_write;
-  logic                                               engine_write;
-  engine_record_t                                     engine_record;
+  logic [RECORD_ROW_W-1:0] record_row;
   out_record_t                                        record_write_data;
 
   // Per-context record state
@@ -114,6 +112,7 @@ module gva_seal_outbound_decide
   assign entry_killed = entry_kill[entry];
   assign internal = entry_internal[entry];
   assign context_id = entry_context[entry];
+  assign record_row = internal ? ENGINE_ROW : RECORD_ROW_W'(context_id);
   assign decide_ptr = decide_ptr_q;
 
   // Request issue state
@@ -380,12 +379,12 @@ module gva_seal_outbound_decide
     verdict_data.sec_cause   = sec_cause;
     verdict_data.new_record  = new_record_q;
     verdict_data.final_piece = final_piece;
-    verdict_data.epoch       = internal ? engine_record.epoch : record.epoch;
-    verdict_data.counter     = internal ? engine_record.issue.counter : record.counter;
+    verdict_data.epoch       = record.epoch;
+    verdict_data.counter     = record.counter;
   end
 
-  // Allocate a record. An engine record waits while the engine register still feeds the
-  // requests of the previous engine record.
+  // Allocate a record. The lookup of an engine record waits until the previous engine record has
+  // sent its last request.
   logic engine_busy;
 
   assign engine_busy = issue_active_q && issue_engine_q && !issue_finish;
@@ -452,10 +451,10 @@ module gva_seal_outbound_decide
       .read_data   (check)
   );
 
-  // Record table
+  // Record table, with the engine record in a row of its own so that it leaves the context's open
+  // record alone
   assign record_read  = check_read || (state_q == DECIDE_REREAD);
-  assign record_write = (state_q == DECIDE_WAIT) && keys_out_result_valid && !decided && !internal;
-  assign engine_write = (state_q == DECIDE_WAIT) && keys_out_result_valid && !decided && internal;
+  assign record_write = (state_q == DECIDE_WAIT) && keys_out_result_valid && !decided;
 
   always_comb begin
     record_write_data.record_index = check.record_index;
@@ -466,22 +465,21 @@ module gva_seal_outbound_decide
 
   gva_ram_1r1w #(
       .WIDTH($bits(out_record_t)),
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(RECORD_ROWS),
       .MACRO("fakeregfile_64x64")
   ) u_record_ram (
       .clk         (clk),
       .write_enable(record_write),
-      .write_addr  (context_id),
+      .write_addr  (record_row),
       .write_data  (record_write_data),
       .read_enable (record_read),
-      .read_addr   (context_id),
+      .read_addr   (record_row),
       .read_data   (record)
   );
 
   // Keystream fields, read as a piece is handed over and held by the register file until the next
   // piece, whose hand waits for the last request of this one
   out_issue_t issue_write_data;
-  out_issue_t issue_read;
   out_issue_t issue;
 
   assign issue_write_data = '{
@@ -492,39 +490,22 @@ module gva_seal_outbound_decide
 
   gva_ram_1r1w #(
       .WIDTH($bits(out_issue_t)),
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(RECORD_ROWS),
       .MACRO("fakeregfile_64x64")
   ) u_issue_ram (
       .clk         (clk),
       .write_enable(record_write),
-      .write_addr  (context_id),
+      .write_addr  (record_row),
       .write_data  (issue_write_data),
-      .read_enable (open_hand),
-      .read_addr   (context_id),
-      .read_data   (issue_read)
+      .read_enable (hand),
+      .read_addr   (record_row),
+      .read_data   (issue)
   );
 
-  assign issue = issue_engine_q ? engine_record.issue : issue_read;
-
-  // Keep an engine record's fields apart from the context's open record
-  logic engine_clk;
-
-  gva_clock_gate u_engine_gate (
-      .clk        (clk),
-      .enable     (engine_write),
-      .test_enable(1'b0),
-      .clk_gated  (engine_clk)
-  );
-
-  always_ff @(posedge engine_clk) begin
-    engine_record.epoch <= keys_out_result.epoch;
-    engine_record.issue <= issue_write_data;
-  end
-
-  // Pass the hash key to the entry, an engine record's straight from the key lookup
-  assign hash_key_write = open_hand || engine_write;
+  // Pass the record's hash key to the entry
+  assign hash_key_write = hand;
   assign hash_key_entry = entry;
-  assign hash_key = engine_write ? record_write_data.hash_key : record.hash_key;
+  assign hash_key = record.hash_key;
 
   // Issue keystream blocks, then J0 for a record's last piece
   assign out_aes_req_valid = issue_active_q && keystream_room;
