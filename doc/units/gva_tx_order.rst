@@ -75,7 +75,7 @@ Engine writes on side E
 
 The copy engine offers its fill writes and status writes on ``copy_txo_valid``, ``copy_txo_beat`` and ``copy_txo_desc``, in the beat format of the posted input (beat 0 carries the header, the payload starts at beat 1). The posted queue takes them between TLPs of the inbound posted stream, alternating when both wait, so the inbound writes keep their number order. An engine write carries no posted number and never waits for one, because its ``last`` flag is cleared as it enters the queue.
 
-The unit counts engine writes as their sop enters the posted queue. Every read, completion and interrupt that reaches the unit records that count, and it is admitted only after as many engine writes have left the queue or been flushed. A read keeps the count in its queue entry. A completion or interrupt that is held at the input keeps the number of engine writes still ahead of it in a 5-bit down-counter per source, which counts only downward, so it never needs a wrapping compare. Interrupts also wait for the engine writes in the issue stage and the output register, because they leave beside the TX stream.
+The unit counts engine writes as their sop enters the posted queue. Every read, completion and interrupt that reaches the unit records that count, and it is admitted only after as many engine writes have left the queue or been flushed. A read keeps the count in its queue entry. A completion or interrupt that is held at the input keeps the number of engine writes still ahead of it in a 3-bit down-counter per source, which counts only downward, so it never needs a wrapping compare. Interrupts also wait for the engine writes in the issue stage and the output register, because they leave beside the TX stream.
 
 .. list-table:: Local stamp
    :header-rows: 1
@@ -93,10 +93,40 @@ The unit counts engine writes as their sop enters the posted queue. Every read, 
      - 5 bits per entry
      - entered count when the read was queued
    * - source wait counters
-     - 5 bits for each of the read-path stream, the register completions, the UR completions and the interrupt
+     - 3 bits for each of the read-path stream, the register completions, the UR completions and the interrupt
      - engine writes still ahead of the held request
 
-At most four engine writes are between the two counts, because the posted queue has four descriptors. A read can wait at the head of its queue while engine writes keep passing, so the engine input is held while the entered count is 15 or more ahead of the oldest read stamp. The read compare therefore never wraps, and the engine only waits while a read is stuck behind withheld NP credits.
+At most four engine writes are between the two counts, because the posted queue has four descriptors. With one more in the issue stage and one in the output register, an interrupt waits for at most six, so the wait counters take 3 bits. A read can wait at the head of its queue while engine writes keep passing, so the engine input is held while the entered count is 15 or more ahead of the oldest read stamp. The read compare therefore never wraps, and the engine only waits while a read is stuck behind withheld NP credits.
+
+The side E build went from 3,806 cells before the engine hooks to 4,345 with them. Narrowing the wait counters from 5 to 3 bits, and taking every entry's posted number from the inbound stream, since the number of an engine write (whose ``last`` is clear) is never read, brought it to 4,267 cells and 1,071 flip-flops, with 15 ps to spare (``tools/synth.sh``, line ``gva_tx_order``). The largest register groups of that netlist are listed below.
+
+.. list-table:: Largest register groups of side E synthesized alone, in flip-flops
+   :header-rows: 1
+
+   * - Group
+     - Before
+     - After
+   * - posted descriptor queue (``gen_entry[0..3].entry_hold_q``, 4 entries of 112 bits)
+     - 448
+     - 448
+   * - issue stage (``stage_q``)
+     - 134
+     - 134
+   * - output data register (``out_data_q``)
+     - 128
+     - 128
+   * - credit limits (``credit_q``)
+     - 53
+     - 53
+   * - source wait counters (``gen_source[0..3].wait_q``)
+     - 20
+     - 12
+   * - entered count, done count and read stamp bound (``entered_q``, ``done_q``, ``np_guard_q``)
+     - 15
+     - 15
+   * - whole instance, unit synthesized alone
+     - 1,079
+     - 1,071
 
 Metadata reports on side H
 --------------------------

@@ -237,7 +237,8 @@ module gva_tx_order_posted
     in_entry.req.attr      = in_desc.hdr.attr;
     in_entry.req.poisoned  = in_desc.hdr.poisoned;
     in_entry.req.tag       = '0;
-    in_entry.pnum          = in_desc.pnum;
+    // An engine write never sets last, so its entry's number is never read
+    in_entry.pnum          = seal_txo_desc.pnum;
     in_entry.last          = in_desc.last;
     in_entry.retire_only   = in_desc.marker || in_beat.eop;
     in_entry.split         = in_length > payload_limit_dw(max_payload);
@@ -483,11 +484,16 @@ module gva_tx_order_posted
     assign local_ok = '1;
     assign np_local_ok = 1'b1;
   end else begin : gen_local
+    // Count at most the engine writes in the descriptor queue, the issue stage and the output
+    // register, because the stamps differ by at most the queue depth
+    localparam int unsigned WaitW = $clog2(DESC_DEPTH + 3);
+    typedef logic [WaitW-1:0] wait_count_t;
+
     local_stamp_t entered_q;
     local_stamp_t done_q;
     local_stamp_t np_guard_q;
-    local_stamp_t outstanding;
-    local_stamp_t outstanding_out;
+    wait_count_t  outstanding;
+    wait_count_t  outstanding_out;
     logic         local_step;
 
     assign local_entered = entered_q;
@@ -527,17 +533,16 @@ module gva_tx_order_posted
 
     // Interrupts leave beside the TX stream, so they also wait for the engine writes between
     // the issue stage and the controller
-    assign outstanding = entered_q - done_q;
-    assign outstanding_out = outstanding + local_stamp_t'(stage_local_end) +
-        local_stamp_t'(out_local_end);
+    assign outstanding = WaitW'(entered_q - done_q);
+    assign outstanding_out = outstanding + WaitW'(stage_local_end) + WaitW'(out_local_end);
 
     // Count down the writes ahead of each held source, which never wraps
     for (genvar source = 0; source < WAIT_SOURCES; source++) begin : gen_source
-      logic         seen_q;
-      local_stamp_t wait_q;
-      local_stamp_t wait_now;
-      local_stamp_t source_outstanding;
-      logic         source_step;
+      logic        seen_q;
+      wait_count_t wait_q;
+      wait_count_t wait_now;
+      wait_count_t source_outstanding;
+      logic        source_step;
 
       if (source == WAIT_IRQ) begin : gen_out
         assign source_outstanding = outstanding_out;
@@ -559,7 +564,7 @@ module gva_tx_order_posted
           if (link_down || (wait_now == '0)) begin
             wait_q <= '0;
           end else begin
-            wait_q <= wait_now - local_stamp_t'(source_step);
+            wait_q <= wait_now - WaitW'(source_step);
           end
         end
       end
