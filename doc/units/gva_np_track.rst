@@ -180,9 +180,9 @@ A read ends with one final completion to the copy engine. A timeout or a complet
 
 Engine read events are counted on the requester side's counters, as for the side's own reads.
 
-The hooks add two flops per tag (the owner kind, and the wait of a joined first half), two per request entry (the owner kind and the bridge-made abort), one bit to the original-request register file, six bits to the owner register file, a six-flop hold of the joined fields, four flops in the walker and the count of engine tags. Their cell count has not been measured by synthesis.
+The hooks add two flops per tag (the owner kind, and the wait of a joined first half), two per request entry (the owner kind and the bridge-made abort), one bit to the original-request register file, six bits to the owner register file, four flops in the walker and the count of engine tags. The cells they add are given in Area.
 
-An inbound engine read that crosses the middle of its 256-byte block at a completer max read request size of 128 bytes is issued as two sub-requests on two tags, and the two halves are joined. The first half's piece covers the whole read and is marked last, and its tag waits (one flop per tag) until the second half's data is in. The second half is neither chained nor ever chosen. Its owner entry names the first half's slot, so its lines are written there, and its tag is free as soon as its last line is written, as for a metadata tag. Lines of a second half whose read has ended stay in its own slot, because the first half's slot may already serve another read.
+An inbound engine read that crosses the middle of its 256-byte block at a completer max read request size of 128 bytes is issued as two sub-requests on two tags, and the two halves are joined. The first half's piece covers the whole read and is marked last, and its tag waits (one flop per tag) until the second half's data is in. The second half is neither chained nor ever chosen. Its owner entry names the first half's slot, so its lines are written there, and its tag is free as soon as its last line is written, as for a metadata tag. The line writes take the joined fields straight from the owner file's output. The output holds the entry read at the completion's header until the next header, and the next header is taken no earlier than the cycle of the last line write, so no register keeps a copy. Lines of a second half whose read has ended stay in its own slot, because the first half's slot may already serve another read.
 Parameters
 ----------
 
@@ -399,6 +399,72 @@ In the inbound path the sweep's microsecond counter does not appear, because syn
 The sweep removed the per-tag start phases, the due flags and their compares (about 530 cells a path), and selecting each shared per-tag or per-read condition once instead of field by field removed about 300 more. The budget of 15,000 cells for both paths is not met. What remains in flops is what the tracker must see for every tag at once. The owner of each tag is compared by every tag when a read ends, so that its tags are detached in that cycle, and it is selected in the cycle in which a piece is chosen, because the request table reads its own register files with it in that cycle. The generation is selected in the cycle of an issue, whose tag is chosen in the same cycle. Moving either into a register file needs a cycle more at selection or issue, or a read end that reaches its tags later. The other large items are the check and write stages of the intake and the sealed walker.
 
 The tables predate the sweep's skip of a tag whose completion is being received. In the synthesis of gva_read_dir alone with the default parameters, as ``make synth`` runs it, the skip adds 7 flops and 49 cells (7,992 to 8,041 cells), and the worst path, which does not pass through it, keeps a positive slack (+9 ps).
+
+The copy engine hooks took the inbound build from 7,818 to 9,187 cells and the outbound build from 12,501 to 13,549. The joined fields of the owner file were then kept in a six-flop hold from the check to the last line write, beside a copy of the check stage's valid flag. That hold is gone, because the owner file's output already holds the fields for the whole completion, and in the outbound build the joined fields are tied off, because reads are never joined there. The remaining hooks are flops that every tag or read entry needs at once (owner kind, joined first half, bridge-made abort) and the intake's choice between host and engine reads.
+
+.. list-table:: Copy engine hooks, synthesized alone (``tools/synth.sh``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - with the hold
+     - without it
+     - worst slack after
+   * - gva_read_dir, inbound
+     - 9,187 cells, 1,737 flops
+     - 9,075 cells, 1,731 flops
+     - +27 ps
+   * - gva_read_dir with ``SEALED_READS``, outbound
+     - 13,549 cells, 2,192 flops
+     - 13,596 cells, 2,186 flops
+     - +16 ps
+
+The outbound build lost the same six flops but gained 47 cells, which is within the spread that synthesis shows for a change that removes no logic from a timed path. Its slack went from +4 ps to +16 ps.
+
+.. list-table:: Largest flop groups with the copy engine hooks, in both builds
+   :header-rows: 1
+   :widths: 52 12 12 12 12
+
+   * - Group
+     - outbound before
+     - outbound after
+     - inbound before
+     - inbound after
+   * - line write stage (``u_intake.write_q``)
+     - 137
+     - 137
+     - 137
+     - 137
+   * - completion header of the check stage (``u_intake.check_header_q``)
+     - 128
+     - 128
+     - 128
+     - 128
+   * - sub-request output register (``u_txo.txo_sub_q``)
+     - 123
+     - 123
+     - 123
+     - 123
+   * - per-tag owner kind (``gen_issue_fields[*].internal_q``)
+     - 32
+     - 32
+     - 32
+     - 32
+   * - joined first half waiting (``tag_partner_q``)
+     - 0
+     - 0
+     - 32
+     - 32
+   * - owner kind and bridge-made abort of each read (``request_internal_q``, ``end_bcm_q``)
+     - 64
+     - 64
+     - 64
+     - 64
+   * - hold of the joined fields (``write_join_slot_q``, ``write_silent_q``)
+     - 6
+     - 0
+     - 6
+     - 0
 
 Design decisions
 ----------------

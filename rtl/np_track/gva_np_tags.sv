@@ -249,32 +249,17 @@ module gva_np_tags
 
   assign cpl_gen = owner_check.gen;
 
-  // Keep the joined fields of the owner entry from the check cycle to the completion's last line
-  // write, which comes before the next check
-  logic intake_read_q;
-  logic write_silent_q;
-  tag_t write_join_slot_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      intake_read_q     <= 1'b0;
-      write_silent_q    <= 1'b0;
-      write_join_slot_q <= '0;
-    end else begin
-      intake_read_q <= intake_read;
-      if (intake_read_q) begin
-        write_silent_q    <= owner_check.silent;
-        write_join_slot_q <= owner_check.slot;
-      end
-    end
-  end
-
   // Lines of the second half of a joined engine read go to the slot of its first half. Lines of
   // a detached second half stay in its own slot, because the first half's slot may already serve
-  // a new read.
-  assign write_buffer_slot = (write_silent_q && write_current && !tag_detached_q[write_slot]) ?
-      write_join_slot_q : write_slot;
-  assign silent_done = write_commit && write_current && write_final && write_silent_q;
+  // a new read. The joined fields are taken from the owner file's output, which holds them from
+  // the check until the next header, and a header is taken no earlier than the last line write
+  // of the completion before it.
+  logic write_silent;
+
+  assign write_silent = !SEALED_READS && owner_check.silent;
+  assign write_buffer_slot = (write_silent && write_current && !tag_detached_q[write_slot]) ?
+      owner_check.slot : write_slot;
+  assign silent_done = write_commit && write_current && write_final && write_silent;
   assign cpl_request = owner_check.request;
   assign cpl_sealed = SEALED_READS && owner_check.sealed;
 
@@ -564,7 +549,7 @@ module gva_np_tags
       if (write_commit && write_current) begin
         tag_half_done_q[write_slot] <= write_half;
         tag_all_done_q[write_slot]  <= write_final;
-        if (meta_arrive || (write_silent_q && write_final)) begin
+        if (meta_arrive || (write_silent && write_final)) begin
           tag_state_q[write_slot] <= TAG_FREE;
         end
       end
