@@ -534,6 +534,16 @@ Where the specification of the engine leaves a choice open, the model accepts ea
 - The model takes each fill read to be as long as the specification allows (up to 4 KiB, to the next 4 KiB boundary of the window offset). A design that splits fill reads more finely is reported as host reads that match no sealed read.
 - The ``copy_caps`` bounds are twice the completion delay plus the time to fill the tags or the walker. A design that serves the engine first when a tag frees misses them by about one more delay.
 
+Every copy test fails on the design as it now stands, so each row carries the ``known`` option in the test list. The failures are:
+
+- With no other traffic, the engine fetches its first descriptors, their completions arrive on E RX (one or two, tag 0 or 1, RCB 64 or 128), and then it issues nothing more. ``COPY_STATUS`` stays ``RUNNING`` and ``COPY_CONSUMER`` at 0, and no spill read, fill read or status write leaves. Host and enclave writes, register reads and a host read of enclave memory sent afterwards do not start it again. This stops ``copy_spill``, ``copy_fill``, ``copy_ring_wrap``, ``copy_errors`` (even a descriptor with an unknown operation gets no status), ``copy_reset``, ``copy_spill_interleave``, ``copy_host_down_meta``, ``copy_caps`` and ``copy_perf``. In ``copy_spill_mps128`` host writes toward the enclave that follow are never sent on E TX either.
+- In ``copy_links`` the engine stays in ``STOPPING`` after the enclave link goes down and up again, and never reaches ``STOPPED``.
+- Under the load of ``copy_mixed`` the engine does start. The checker of rx_parse(E) then reports an engine TLP whose valid falls before its last beat (``a_copy_whole``), and enclave requests and host writes toward the enclave stop being served.
+- In ``copy_local_stamp`` the sealed-read checker reports a walker tag open while np_track has it idle (``a_busy_open``) from the first fill read on.
+- In ``copy_reset``, with the engine stopped as above, an RX ready is high in the first cycle of reset, which ``reset_traffic`` does not show.
+
+No spill rate or fill throughput could be measured for the same reason.
+
 The cover points below are in ``dv/sva/gva_bridge_cover.sv`` with the other port-level points. They decode BAR0 requests of side E with a 3DW header and the completions of ``COPY_STATUS`` reads.
 
 .. list-table:: Copy engine cover points
