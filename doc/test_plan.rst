@@ -540,7 +540,7 @@ Every copy test fails on the design as it now stands, so each row carries the ``
 - In ``copy_links`` the engine stays in ``STOPPING`` after the enclave link goes down and up again, and never reaches ``STOPPED``.
 - Under the load of ``copy_mixed`` the engine does start. The checker of rx_parse(E) then reports an engine TLP whose valid falls before its last beat (``a_copy_whole``), and enclave requests and host writes toward the enclave stop being served.
 - In ``copy_local_stamp`` the sealed-read checker reports a walker tag open while np_track has it idle (``a_busy_open``) from the first fill read on.
-- In ``copy_reset``, with the engine stopped as above, an RX ready is high in the first cycle of reset, which ``reset_traffic`` does not show.
+- In ``copy_reset``, with the engine stalled as above, an RX ready is high in the first cycle of reset, which ``reset_traffic`` does not show.
 
 No spill rate or fill throughput could be measured for the same reason.
 
