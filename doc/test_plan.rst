@@ -480,7 +480,7 @@ The engine's own traffic is told from the rest by address. Tests place the ring,
    * - Bus master enable
      - No engine read leaves E TX and no fill read starts more than 200 cycles after bus master enable fell.
 
-Every copy test first checks the model on a private copy, with the testbench playing the engine: a spill of two records, a fill of two records through the sealed-read model, their status words, an interrupt and a consumer read must pass, and a wrong ciphertext byte, a consumer index ahead of the status writes and a write of a forged fill record must each give exactly one mismatch. Run a copy test with ``+copy_check_verbose`` to see those planted mismatches.
+Every copy test first checks the model on a private copy, with the testbench playing the engine: a spill of two records, a fill of two records through the sealed-read model, their status words, an interrupt and a consumer read must pass, and a wrong ciphertext byte, a consumer index ahead of the status writes and a write of a forged fill record must each give exactly one mismatch. Run a copy test with ``+copy_check_verbose`` to see those planted mismatches, and with ``+copy_trace`` to have the model print every engine TLP it takes.
 
 An enclave sealed write to a context that the engine also spills for goes to the same checker instead of the sealed-path model, because the order in which the outbound stage gives out counters is not seen at the ports. Its ciphertext is checked when its metadata leaves, as for an engine record.
 
