@@ -58,10 +58,13 @@ def run(row, build, repo):
         return row, "error", "wall-clock time-out (not a kill)"
     if result.returncode != 0 and " FAIL " in log:
         return row, "killed", "test failed"
+    if result.returncode != 0:
+        # The test did not run to a verdict, for example because the run was set up wrongly
+        return row, "error", f"test run ended with exit code {result.returncode} and no failing test"
 
     # A survivor whose row names an equivalence proof is proved, not waived
-    if os.path.exists(os.path.join(EQUIV_DIR, row["id"] + ".eqy")):
-        import prove  # noqa: E402
+    import prove  # noqa: E402
+    if prove.proof_file(row["id"]) is not None:
         status, detail = prove.prove(row, repo, os.path.join(build, "equiv"), 2)
         if status == "PASS":
             return row, "proved", detail
@@ -74,17 +77,21 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--only", default="")
+    parser.add_argument("--only", default="", help="run only the rows whose id matches this regular expression")
     args = parser.parse_args()
     repo = os.getcwd()
     lines = [l for l in open(args.table).read().splitlines() if not l.startswith("#")]
     header = lines[0].split("\t")
     rows = [dict(zip(header, l.split("\t"))) for l in lines[1:] if l.strip()]
-    rows = [r for r in rows if not args.only or r["id"] == args.only]
+    total = len(rows)
+    # The limit of two waivers holds for the whole table, whichever rows run
+    table_waivers = [r["id"] for r in rows if r.get("waiver", "").strip() and not r["waiver"].startswith("proved")]
+    rows = [r for r in rows if not args.only or re.fullmatch(args.only, r["id"])]
     if not rows:
         sys.exit("mutants: the table has no rows")
     os.makedirs(args.build, exist_ok=True)
-    print(f"mutants: running {len(rows)} mutants on {args.jobs} jobs", flush=True)
+    scope = "the whole table" if len(rows) == total else f"{len(rows)} of the table's {total} rows"
+    print(f"mutants: running {len(rows)} mutants ({scope}) on {args.jobs} jobs", flush=True)
 
     killed = survived = errors = waived = proved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -100,7 +107,11 @@ def main():
     if waived > 2:
         print(f"mutants: {waived} waivers, at most 2 are allowed")
         survived += waived - 2
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} survived, {waived} waived, {errors} errors")
+    if len(table_waivers) > 2:
+        print(f"mutants: the table waives {len(table_waivers)} rows ({', '.join(table_waivers)}), at most 2 are allowed")
+        errors += 1
+    print(f"mutants: {len(rows)} rows ({scope}): {killed} killed, {proved} proved equivalent, "
+          f"{waived} waived, {survived} survived, {errors} errors")
     print(f"{killed + proved + waived} passed, {survived + errors} failed")
     sys.exit(1 if survived or errors else 0)
 

@@ -1,5 +1,11 @@
 #!/usr/bin/env python3
-"""Prove mutant rows equivalent to the RTL with eqy."""
+"""Prove mutant rows equivalent to the RTL with eqy or with yosys's equivalence passes.
+
+A row's proof is the file of its id in this folder: <id>.eqy, run with eqy, or <id>.ys, a yosys
+script run with yosys. Both may name {root} (the repository), {mutant} (the copy that carries the
+row) and {equiv} (this folder). A yosys script names {blacklist} for a file of the nets that
+equiv_make leaves unmatched, which its "# BLACKLIST" lines list.
+"""
 import argparse
 import os
 import shutil
@@ -12,9 +18,21 @@ sys.path.insert(0, os.path.dirname(here))
 import run_mutants  # noqa: E402
 
 
+def proof_file(ident):
+    """The proof file of a row, or None."""
+    for suffix in (".eqy", ".ys"):
+        path = os.path.join(here, ident + suffix)
+        if os.path.exists(path):
+            return path
+    return None
+
+
 def prove(row, root, build, jobs):
     folder = os.path.join(build, row["id"])
     shutil.rmtree(folder, ignore_errors=True)
+    proof = proof_file(row["id"])
+    if proof is None:
+        return "ERROR", "no proof file"
 
     # Apply the row to a copy of its file
     os.makedirs(os.path.join(folder, "copy", os.path.dirname(row["file"])))
@@ -23,8 +41,32 @@ def prove(row, root, build, jobs):
         return "ERROR", "line gone: the table row no longer matches the source"
 
     # Point the proof at the real RTL and the copy
-    config = open(os.path.join(here, row["id"] + ".eqy")).read()
+    config = open(proof).read()
     config = config.replace("{root}", root).replace("{mutant}", os.path.join(folder, "copy", row["file"]))
+    config = config.replace("{equiv}", here)
+
+    if proof.endswith(".ys"):
+        # Write the nets that stay unmatched, and take a pass only from a script that ran to its end,
+        # where equiv_status -assert and each sat -verify stop it on any unproven net
+        blacklist = os.path.join(folder, "blacklist.txt")
+        with open(blacklist, "w") as out:
+            for line in config.splitlines():
+                if line.startswith("# BLACKLIST "):
+                    out.write("\n".join(line.split()[2:]) + "\n")
+        config = config.replace("{blacklist}", blacklist)
+        open(os.path.join(folder, "proof.ys"), "w").write(config)
+        log_path = os.path.join(folder, "yosys.log")
+        result = subprocess.run(["yosys", "-q", "-l", log_path, os.path.join(folder, "proof.ys")],
+                                cwd=folder, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        log = open(log_path).read() if os.path.exists(log_path) else ""
+        checks = sum(1 for line in config.splitlines() if line.startswith("sat "))
+        if checks == 0:
+            return "ERROR", "the yosys proof has no base case (no sat command)"
+        if (result.returncode == 0 and "Equivalence successfully proven!" in log
+                and log.count("SAT proof finished - no model found: SUCCESS!") == checks):
+            return "PASS", "gold and mutant proved equivalent"
+        return "FAIL", f"yosys exit code {result.returncode}, see {log_path}"
+
     open(os.path.join(folder, "proof.eqy"), "w").write(config)
 
     # Take a pass only from the status file that eqy writes at the end
@@ -51,7 +93,7 @@ def main():
 
     failed = 0
     for ident in args.ids:
-        if ident not in rows or not os.path.exists(os.path.join(here, ident + ".eqy")):
+        if ident not in rows or proof_file(ident) is None:
             print(f"equiv: {ident} ERROR no table row or no proof file", flush=True)
             failed += 1
             continue
