@@ -31,6 +31,7 @@ units=(
   "gva_svc rtl/seal/gva_seal_pkg.sv rtl/svc/gva_svc.f"
   "gva_keys rtl/seal/gva_seal_pkg.sv rtl/aes/gva_aes_ctr.f rtl/keys/gva_keys.f"
   "gva_seal rtl/np_track/gva_read_pkg.sv rtl/aes/gva_aes_ctr.f rtl/ghash/gva_ghash.f rtl/seal/gva_seal.f"
+  "gva_copy rtl/seal/gva_seal_pkg.sv rtl/copy/gva_copy.f"
   "gva_bridge rtl/gva_bridge.f"
 )
 [ $# -ge 2 ] && units=("${@:2}")
