@@ -142,7 +142,7 @@ On side E the copy engine sends its spill writes and fill reads to an internal i
    * - ``copy_rxp_valid``
      - input
      - ``logic``
-     - engine beat valid, raised only when the whole TLP can follow without a gap
+     - engine beat valid, raised only when the whole TLP is held inside the bridge; it may drop between beats
    * - ``copy_rxp_beat``
      - input
      - ``gva_beat_t``
@@ -215,7 +215,7 @@ An engine write whose payload does not match its length reaches the sealing stag
      - ``gva_rx_decode_sva``
    * - PH and PD released only after a controller eop, never after an engine beat (``a_credit_*``)
      - ``gva_rx_decode_sva``
-   * - the engine holds each beat and keeps valid until eop (``a_copy_hold``, ``a_copy_whole``)
+   * - the engine holds each beat until it is taken (``a_copy_hold``)
      - ``gva_rx_parse_sva``
    * - one refusal for every engine TLP that reaches neither the posted stream nor the NP queue, and no other (``a_refuse_*``)
      - ``gva_rx_route_sva``
