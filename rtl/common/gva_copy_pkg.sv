@@ -18,6 +18,10 @@ package gva_copy_pkg;
   typedef logic [COPY_INDEX_W-1:0] copy_index_t;
   typedef logic [15:0] copy_records_t;
 
+  // Byte offset of a record within its descriptor
+  localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
+  localparam int unsigned RECORD_OFFSET_W = 16 + RECORD_SHIFT;
+
   // Register offsets in BAR0 of side E
   localparam logic [REG_ADDR_W-1:0] OFFSET_COPY = 14'h0700;
   localparam logic [REG_ADDR_W-1:0] OFFSET_COPY_LAST = 14'h073C;

@@ -55,25 +55,28 @@ module gva_copy_spill
     SPILL_DROP
   } spill_state_e;
 
-  spill_state_e                  state_q;
-  logic                          out_valid_q;
-  gva_beat_t                     out_beat_q;
-  logic                          fill_turn_q;
-  copy_tag_fields_t              tag;
-  logic                          failed;
-  logic                          header;
-  logic                          out_open;
-  logic                          load_header;
-  logic                          load_pass;
-  logic                          load_fill;
-  copy_records_t                 record;
-  // Requests are DW aligned
+  spill_state_e                              state_q;
+  copy_tag_t                                 tag_q;
+  copy_records_t                             record_q;
+  logic                                      fill_turn_q;
+  logic                                      show_fill_q;
+  logic                                      show_spill_q;
+  copy_tag_fields_t                          tag;
+  logic                                      failed;
+  logic                                      header;
+  logic                                      show_spill;
+  logic                                      show_fill;
+  copy_records_t                             record;
+  logic                                      carry;
+  logic             [RECORD_OFFSET_W-1:RECORD_SHIFT] low_sum;
+  logic             [ADDR_W-1:RECORD_OFFSET_W] high_sum;
+  // Window offsets are record aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [ADDR_W-1:0] address;
+  logic             [ADDR_W-1:0]             address;
   /* verilator lint_on UNUSEDSIGNAL */
-  gva_beat_t                     header_beat;
+  logic             [DATA_W-1:0]             spill_header;
 
-  // Decode the completion header
+  // Decode the completion header, which is always taken in the head state
   assign tag = copy_tag_fields_t'(cpb_copy_desc.hdr.tag);
   assign failed = (cpb_copy_desc.hdr.status != CPL_SC) || cpb_copy_desc.hdr.poisoned;
   assign header = (state_q == SPILL_HEAD) && cpb_copy_valid && cpb_copy_beat.sop;
@@ -84,39 +87,48 @@ module gva_copy_spill
   assign ram_slot = tag.slot;
   assign ram_claim = ram_read || (state_q == SPILL_LOOKUP);
 
-  // Rewrite the header beat into a write at the record's window offset
-  assign address = ram_data + ADDR_W'({record, 8'h00});
-  always_comb begin
-    header_beat = cpb_copy_beat;
-    header_beat.data =
-        copy_header(1'b1, address[ADDR_W-1:2], LENGTH_W'(RECORD_BYTES / 4), cpb_copy_desc.hdr.tag);
-    header_beat.eop = 1'b0;
-    header_beat.nullify = 1'b0;
-  end
+  // Add the record offset, carrying into the upper bits by an increment
+  assign {carry, low_sum} = {1'b0, ram_data[RECORD_OFFSET_W-1:RECORD_SHIFT]} +
+      (RECORD_OFFSET_W - RECORD_SHIFT + 1)'(record_q);
+  assign high_sum = ram_data[ADDR_W-1:RECORD_OFFSET_W] + (ADDR_W - RECORD_OFFSET_W)'(carry);
+  assign address = {high_sum, low_sum, ram_data[RECORD_SHIFT-1:0]};
+  assign spill_header = copy_header(1'b1, address[ADDR_W-1:2], LENGTH_W'(RECORD_BYTES / 4), tag_q);
 
   // Merge spill writes and fill reads at TLP boundaries, taking turns
-  assign out_open = !out_valid_q || rxp_copy_ready;
-  assign load_header = (state_q == SPILL_LOOKUP) && out_open && !(fill_read_valid && fill_turn_q);
-  assign load_pass = (state_q == SPILL_PASS) && out_open && cpb_copy_valid;
-  assign load_fill = fill_read_valid && out_open && (state_q != SPILL_PASS) && !load_header;
-  assign fill_read_ready = load_fill;
+  // A beat once shown is kept until taken, so the choice is held in a flag.
+  assign show_spill = (state_q == SPILL_LOOKUP) && !show_fill_q &&
+      (show_spill_q || !fill_read_valid || !fill_turn_q);
+  assign show_fill = fill_read_valid && !show_spill && (state_q != SPILL_PASS);
+  assign fill_read_ready = show_fill && rxp_copy_ready;
 
-  // Ready toward the completion buffer
+  always_comb begin
+    copy_rxp_valid = show_spill || show_fill;
+    copy_rxp_beat = '{data: fill_read_header, sop: 1'b1, eop: 1'b1, nullify: 1'b0};
+    if (state_q == SPILL_PASS) begin
+      copy_rxp_valid = cpb_copy_valid;
+      copy_rxp_beat  = cpb_copy_beat;
+    end else if (show_spill) begin
+      copy_rxp_beat = '{data: spill_header, sop: 1'b1, eop: 1'b0, nullify: 1'b0};
+    end
+  end
+
+  // Ready toward the completion buffer, which holds the beat it shows
   always_comb begin
     case (state_q)
-      SPILL_HEAD:   copy_cpb_ready = !(tag.kind == COPY_TAG_SPILL && !failed);
-      SPILL_LOOKUP: copy_cpb_ready = load_header;
-      SPILL_PASS:   copy_cpb_ready = load_pass;
+      SPILL_LOOKUP: copy_cpb_ready = 1'b0;
+      SPILL_PASS:   copy_cpb_ready = rxp_copy_ready;
       default:      copy_cpb_ready = 1'b1;
     endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= SPILL_HEAD;
-      out_valid_q <= 1'b0;
-      out_beat_q  <= '0;
-      fill_turn_q <= 1'b0;
+      state_q      <= SPILL_HEAD;
+      tag_q        <= '0;
+      record_q     <= '0;
+      fill_turn_q  <= 1'b0;
+      show_fill_q  <= 1'b0;
+      show_spill_q <= 1'b0;
     end else begin
       case (state_q)
         SPILL_HEAD: begin
@@ -129,12 +141,12 @@ module gva_copy_spill
           end
         end
         SPILL_LOOKUP: begin
-          if (load_header) begin
+          if (show_spill && rxp_copy_ready) begin
             state_q <= SPILL_PASS;
           end
         end
         SPILL_PASS: begin
-          if (load_pass && cpb_copy_beat.eop) begin
+          if (cpb_copy_valid && rxp_copy_ready && cpb_copy_beat.eop) begin
             state_q <= SPILL_HEAD;
           end
         end
@@ -145,25 +157,22 @@ module gva_copy_spill
         end
       endcase
 
-      if (load_header) begin
-        out_valid_q <= 1'b1;
-        out_beat_q  <= header_beat;
+      // Keep the record of the header taken
+      if (ram_read) begin
+        tag_q    <= cpb_copy_desc.hdr.tag;
+        record_q <= record;
+      end
+
+      // Hold the shown choice and alternate after each TLP
+      show_fill_q  <= show_fill && !rxp_copy_ready;
+      show_spill_q <= show_spill && !rxp_copy_ready;
+      if (show_spill && rxp_copy_ready) begin
         fill_turn_q <= 1'b1;
-      end else if (load_pass) begin
-        out_valid_q <= 1'b1;
-        out_beat_q  <= cpb_copy_beat;
-      end else if (load_fill) begin
-        out_valid_q <= 1'b1;
-        out_beat_q  <= '{data: fill_read_header, sop: 1'b1, eop: 1'b1, nullify: 1'b0};
+      end else if (fill_read_ready) begin
         fill_turn_q <= 1'b0;
-      end else if (rxp_copy_ready) begin
-        out_valid_q <= 1'b0;
       end
     end
   end
-
-  assign copy_rxp_valid = out_valid_q;
-  assign copy_rxp_beat = out_beat_q;
 
   // Descriptor beats and failed fetches
   assign fetch_beat_valid = (state_q == SPILL_FETCH) && cpb_copy_valid;
