@@ -21,7 +21,10 @@ module gva_copy_issue
     // Request address of each slot, enclave address for spill and window offset for fill
     output logic                    ram_read,
     output copy_slot_t              ram_slot,
+    // Request addresses are record aligned
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [ADDR_W-1:0] ram_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Descriptor fetch of the ring
     input  logic                      fetch_valid,
@@ -63,10 +66,10 @@ module gva_copy_issue
   logic            [COPY_PAGE_RECORDS_W-1:0] page_offset;
   copy_records_t                             remaining;
   logic            [                    4:0] count;
-  // Requests are DW aligned
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [             ADDR_W-1:0] address;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [             ADDR_W-1:2] address;
+  logic                                      carry;
+  logic            [    RECORD_OFFSET_W-1:2] low_sum;
+  logic            [ADDR_W-1:RECORD_OFFSET_W] high_sum;
   logic            [           LENGTH_W-1:0] length_dw;
   copy_tag_t                                 tag;
   logic                                      start;
@@ -99,7 +102,10 @@ module gva_copy_issue
       end
     end
   end
-  assign address = ram_data + ADDR_W'({view.issued, 8'h00});
+  assign {carry, low_sum} = {1'b0, ram_data[RECORD_OFFSET_W-1:2]} +
+      (RECORD_OFFSET_W - 1)'({view.issued, (RECORD_SHIFT - 2)'(0)});
+  assign high_sum = ram_data[ADDR_W-1:RECORD_OFFSET_W] + (ADDR_W - RECORD_OFFSET_W)'(carry);
+  assign address = {high_sum, low_sum};
   assign length_dw = LENGTH_W'({count, 6'd0});
   assign tag = {kind_q, slot_q, low};
 
@@ -127,7 +133,7 @@ module gva_copy_issue
       desc.hdr.length_dw = fetch_length_dw;
       desc.hdr.tag = {COPY_TAG_FETCH, fetch_slot, copy_low_t'(0)};
     end else begin
-      desc.hdr.address = address[ADDR_W-1:2];
+      desc.hdr.address = address;
       desc.hdr.length_dw = length_dw;
       desc.hdr.tag = tag;
     end
@@ -167,7 +173,7 @@ module gva_copy_issue
 
       if (load_fill) begin
         fill_valid_q  <= 1'b1;
-        fill_header_q <= copy_header(1'b0, address[ADDR_W-1:2], length_dw, tag);
+        fill_header_q <= copy_header(1'b0, address, length_dw, tag);
       end else if (fill_read_ready) begin
         fill_valid_q <= 1'b0;
       end

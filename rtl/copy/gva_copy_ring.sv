@@ -95,7 +95,6 @@ module gva_copy_ring
   copy_index_t                              fetch_error_index;
   logic                                     fetch_error_first;
   logic                                     fetch_valid_q;
-  logic           [             ADDR_W-1:2] fetch_address_q;
   logic           [                    3:0] fetch_count_q;
   logic                                     stopping_q;
   logic                                     stopped_q;
@@ -132,6 +131,9 @@ module gva_copy_ring
   copy_slot_t                               intake_slot;
   logic                                     first_half_bad;
   logic                                     second_half_bad;
+  logic                                     range_carry;
+  copy_records_t                            range_low;
+  logic                                     range_over;
   // Only the half of the descriptor in the current beat is read
   /* verilator lint_off UNUSEDSIGNAL */
   copy_desc_mem_t                           intake_desc;
@@ -263,8 +265,13 @@ module gva_copy_ring
       (intake_desc.length == '0) || (intake_desc.reserved1 != '0) ||
       (intake_desc.enclave_address[7:0] != '0) ||
       ((intake_desc.operation != COPY_OP_SPILL) && (intake_desc.operation != COPY_OP_FILL)) ||
-      ({1'b0, intake_desc.enclave_address[ADDR_W-1:8]} +
-       (ADDR_W - 7)'(intake_desc.length) > {1'b1, (ADDR_W - 8)'(0)});
+      range_over;
+
+  // The range passes 2^64 only if the length's carry runs through all-ones upper bits
+  assign {range_carry, range_low} = {1'b0, intake_desc.enclave_address[RECORD_OFFSET_W-1:8]} +
+      17'(intake_desc.length);
+  assign range_over = range_carry && (range_low != '0) &&
+      (&intake_desc.enclave_address[ADDR_W-1:RECORD_OFFSET_W]);
   assign second_half_bad = (fetch_beat_data[7:0] != '0) || (fetch_beat_data[127:96] != '0);
 
   // Write the addresses into the RAM that each path reads
@@ -297,7 +304,6 @@ module gva_copy_ring
       fetch_pending_q <= '0;
       fetch_slot_q    <= '0;
       fetch_valid_q   <= 1'b0;
-      fetch_address_q <= '0;
       fetch_count_q   <= '0;
       last_op_q       <= COPY_OP_SPILL;
       loaded_q        <= '0;
@@ -308,9 +314,6 @@ module gva_copy_ring
     end else begin
       if (fetch_allowed && !producer_bad && !link_stop_start) begin
         fetch_valid_q <= 1'b1;
-        fetch_address_q <= ring_base | ((ADDR_W - 2)'(ring_position) << ($clog2(
-            COPY_DESC_BYTES
-        ) - 2));
         fetch_count_q <= fetch_count[3:0];
         fetch_slot_q <= fetch_q[COPY_SLOT_W-1:0];
       end else if (fetch_fire) begin
@@ -383,7 +386,10 @@ module gva_copy_ring
   end
 
   assign fetch_valid = fetch_valid_q;
-  assign fetch_address = fetch_address_q;
+  // The fetch index and the ring base hold while a fetch waits
+  assign fetch_address = ring_base | ((ADDR_W - 2)'(ring_position) << ($clog2(
+      COPY_DESC_BYTES
+  ) - 2));
   assign fetch_length_dw = LENGTH_W'({fetch_count_q, 3'b000});
 
   // Stop state and the first failure in ring order
@@ -420,10 +426,12 @@ module gva_copy_ring
         stop_cause_q <= slot_fail_cause[head_slot];
         stop_index_q <= consumer_q;
       end
+      // Forget the stop's own failure, so that the next run writes its statuses afresh
       if (stop_end) begin
         stopping_q  <= 1'b0;
         stopped_q   <= 1'b1;
         link_stop_q <= 1'b0;
+        own_found_q <= 1'b0;
         if (link_stop_q) begin
           stop_cause_q <= COPY_CAUSE_LINK_DOWN;
           stop_index_q <= consumer_q;
