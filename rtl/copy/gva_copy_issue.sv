@@ -56,10 +56,14 @@ module gva_copy_issue
   issue_state_e                              state_q;
   copy_slot_t                                slot_q;
   copy_tag_kind_e                            kind_q;
-  logic                                      npt_valid_q;
-  gva_desc_t                                 npt_desc_q;
+  logic                                      spill_valid_q;
   logic                                      fill_valid_q;
-  logic            [             DATA_W-1:0] fill_header_q;
+  logic            [             ADDR_W-1:2] address_q;
+  logic            [           LENGTH_W-1:0] length_q;
+  copy_tag_t                                 tag_q;
+  pnum_t                                     pnum_q;
+  pnum_t                                     fetch_pnum_q;
+  logic                                      show_fetch;
   copy_slot_view_t                           view;
   copy_low_t                                 next_low;
   copy_low_t                                 low;
@@ -73,10 +77,8 @@ module gva_copy_issue
   logic            [           LENGTH_W-1:0] length_dw;
   copy_tag_t                                 tag;
   logic                                      start;
-  logic                                      load_fetch;
   logic                                      load_spill;
   logic                                      load_fill;
-  gva_desc_t                                 desc;
 
   // Tag of the next request of the ring's slot
   assign next_low = (issue_kind == COPY_TAG_FILL) ? copy_low_t'(fill_page(
@@ -109,45 +111,57 @@ module gva_copy_issue
   assign length_dw = LENGTH_W'({count, 6'd0});
   assign tag = {kind_q, slot_q, low};
 
-  // Load the output registers, fetches first
-  // A spill read also waits while the ring could fetch, because a read parked in the output
-  // register would take the next free tag ahead of the fetch.
-  assign load_fetch = fetch_valid && !npt_valid_q;
-  assign load_spill = (state_q == ISSUE_BUILD) && (kind_q == COPY_TAG_SPILL) && !npt_valid_q &&
-      !fetch_valid && !fetch_wanted && issue_go;
-  assign load_fill = (state_q == ISSUE_BUILD) && (kind_q == COPY_TAG_FILL) && !fill_valid_q &&
-      issue_go;
-  assign fetch_ready = load_fetch;
+  // Load the request register, which holds one spill read or one fill read
+  // A spill read also waits while the ring could fetch, because a read parked in the register
+  // would take the next free tag ahead of the fetch. Spill and fill reads never wait together,
+  // because a change of operation waits for every earlier request to end.
+  assign load_spill = (state_q == ISSUE_BUILD) && (kind_q == COPY_TAG_SPILL) && !spill_valid_q &&
+      !fill_valid_q && !fetch_valid && !fetch_wanted && issue_go;
+  assign load_fill = (state_q == ISSUE_BUILD) && (kind_q == COPY_TAG_FILL) && !spill_valid_q &&
+      !fill_valid_q && issue_go;
+
+  // Show a waiting fetch straight from the ring, unless a spill read is already shown
+  assign show_fetch = fetch_valid && !spill_valid_q;
+  assign fetch_ready = show_fetch && npt_copy_ready;
 
   always_comb begin
-    desc = '0;
-    desc.hdr.kind = KIND_MRD;
-    desc.hdr.first_be = 4'hF;
-    desc.hdr.last_be = 4'hF;
-    desc.window = WIN_NONE;
-    desc.verdict = VERDICT_FORWARD;
-    desc.pnum = inbound_pnum;
-    desc.internal = 1'b1;
-    if (load_fetch) begin
-      desc.hdr.address = fetch_address;
-      desc.hdr.length_dw = fetch_length_dw;
-      desc.hdr.tag = {COPY_TAG_FETCH, fetch_slot, copy_low_t'(0)};
+    copy_npt_desc = '0;
+    copy_npt_desc.hdr.kind = KIND_MRD;
+    copy_npt_desc.hdr.first_be = 4'hF;
+    copy_npt_desc.hdr.last_be = 4'hF;
+    copy_npt_desc.window = WIN_NONE;
+    copy_npt_desc.verdict = VERDICT_FORWARD;
+    copy_npt_desc.internal = 1'b1;
+    if (show_fetch) begin
+      copy_npt_desc.hdr.address = fetch_address;
+      copy_npt_desc.hdr.length_dw = fetch_length_dw;
+      copy_npt_desc.hdr.tag = {COPY_TAG_FETCH, fetch_slot, copy_low_t'(0)};
+      copy_npt_desc.pnum = fetch_pnum_q;
     end else begin
-      desc.hdr.address = address;
-      desc.hdr.length_dw = length_dw;
-      desc.hdr.tag = tag;
+      copy_npt_desc.hdr.address = address_q;
+      copy_npt_desc.hdr.length_dw = LENGTH_W'(RECORD_BYTES / 4);
+      copy_npt_desc.hdr.tag = tag_q;
+      copy_npt_desc.pnum = pnum_q;
     end
   end
+  assign copy_npt_valid = spill_valid_q || fetch_valid;
+
+  // Fill read header from the same register
+  assign fill_read_valid = fill_valid_q;
+  assign fill_read_header = copy_header(1'b0, address_q, length_q, tag_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= ISSUE_IDLE;
       slot_q        <= '0;
       kind_q        <= COPY_TAG_SPILL;
-      npt_valid_q   <= 1'b0;
-      npt_desc_q    <= '0;
+      spill_valid_q <= 1'b0;
       fill_valid_q  <= 1'b0;
-      fill_header_q <= '0;
+      address_q     <= '0;
+      length_q      <= '0;
+      tag_q         <= '0;
+      pnum_q        <= '0;
+      fetch_pnum_q  <= '0;
     end else begin
       case (state_q)
         ISSUE_IDLE: begin
@@ -164,28 +178,31 @@ module gva_copy_issue
         end
       endcase
 
-      if (load_fetch || load_spill) begin
-        npt_valid_q <= 1'b1;
-        npt_desc_q  <= desc;
-      end else if (npt_copy_ready) begin
-        npt_valid_q <= 1'b0;
+      // Stamp a fetch with the posted number of the cycle before it is shown
+      if (!show_fetch) begin
+        fetch_pnum_q <= inbound_pnum;
       end
 
+      if (load_spill || load_fill) begin
+        address_q <= address;
+        length_q  <= length_dw;
+        tag_q     <= tag;
+        pnum_q    <= inbound_pnum;
+      end
+      if (load_spill) begin
+        spill_valid_q <= 1'b1;
+      end else if (npt_copy_ready && !show_fetch) begin
+        spill_valid_q <= 1'b0;
+      end
       if (load_fill) begin
-        fill_valid_q  <= 1'b1;
-        fill_header_q <= copy_header(1'b0, address, length_dw, tag);
+        fill_valid_q <= 1'b1;
       end else if (fill_read_ready) begin
         fill_valid_q <= 1'b0;
       end
     end
   end
 
-  assign copy_npt_valid = npt_valid_q;
-  assign copy_npt_desc = npt_desc_q;
-  assign fill_read_valid = fill_valid_q;
-  assign fill_read_header = fill_header_q;
-
-  // Count the request once it sits in its output register
+  // Count the request once it sits in the request register
   assign issue_busy = (state_q == ISSUE_BUILD);
   assign issue_fire = load_spill || load_fill;
   assign issue_fire_slot = slot_q;

@@ -65,6 +65,8 @@ module gva_copy_slots
   copy_account_t                        refuse_account;
   copy_account_t                        outcome_account;
   copy_account_t                        meta_account;
+  copy_account_t                        spill_account_q;
+  copy_account_t                        fill_abort_account_q;
   copy_account_t                        accounts         [NUM_SOURCES];
   copy_records_t                        issued_q         [ COPY_SLOTS];
   logic             [OUTSTANDING_W-1:0] outstanding_q    [ COPY_SLOTS];
@@ -73,7 +75,7 @@ module gva_copy_slots
   logic             [    COPY_SPAN-1:0] tags_q           [ COPY_SLOTS];
   logic                                 record_spilled_q;
 
-  // Register the reports
+  // Register the reports, and the failed completions whose record takes a long path to find
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refuse_valid_q   <= 1'b0;
@@ -86,6 +88,8 @@ module gva_copy_slots
       meta_valid_q     <= 1'b0;
       meta_tag_q       <= '0;
       meta_flushed_q   <= 1'b0;
+      spill_account_q      <= '0;
+      fill_abort_account_q <= '0;
     end else begin
       refuse_valid_q   <= rxp_copy_refuse_valid;
       refuse_tag_q     <= rxp_copy_refuse_tag;
@@ -97,6 +101,8 @@ module gva_copy_slots
       meta_valid_q     <= txo_copy_meta_valid;
       meta_tag_q       <= txo_copy_meta_tag;
       meta_flushed_q   <= txo_copy_meta_flushed;
+      spill_account_q      <= spill_account;
+      fill_abort_account_q <= fill_abort_account;
     end
   end
 
@@ -170,9 +176,9 @@ module gva_copy_slots
   assign accounts[0] = refuse_account;
   assign accounts[1] = outcome_account;
   assign accounts[2] = meta_account;
-  assign accounts[3] = spill_account;
+  assign accounts[3] = spill_account_q;
   assign accounts[4] = fill_write_account;
-  assign accounts[5] = fill_abort_account;
+  assign accounts[5] = fill_abort_account_q;
   assign accounts[6] = start_account;
 
   // Update each slot with every source that hit it
