@@ -50,6 +50,13 @@ module gva_copy_slots
 );
 
   localparam int unsigned NUM_SOURCES = 7;
+  localparam int unsigned SOURCE_REFUSE = 0;
+  localparam int unsigned SOURCE_OUTCOME = 1;
+  localparam int unsigned SOURCE_META = 2;
+  localparam int unsigned SOURCE_SPILL = 3;
+  localparam int unsigned SOURCE_FILL_WRITE = 4;
+  localparam int unsigned SOURCE_FILL_ABORT = 5;
+  localparam int unsigned SOURCE_START = 6;
   localparam int unsigned OUTSTANDING_W = 9;
 
   logic                                 refuse_valid_q;
@@ -173,29 +180,43 @@ module gva_copy_slots
     meta_account.record = spill_record(issued_q[meta_tag_q.slot], meta_tag_q.low);
   end
 
-  assign accounts[0] = refuse_account;
-  assign accounts[1] = outcome_account;
-  assign accounts[2] = meta_account;
-  assign accounts[3] = spill_account_q;
-  assign accounts[4] = fill_write_account;
-  assign accounts[5] = fill_abort_account_q;
-  assign accounts[6] = start_account;
+  assign accounts[SOURCE_REFUSE] = refuse_account;
+  assign accounts[SOURCE_OUTCOME] = outcome_account;
+  assign accounts[SOURCE_META] = meta_account;
+  assign accounts[SOURCE_SPILL] = spill_account_q;
+  assign accounts[SOURCE_FILL_WRITE] = fill_write_account;
+  assign accounts[SOURCE_FILL_ABORT] = fill_abort_account_q;
+  assign accounts[SOURCE_START] = start_account;
 
   // Update each slot with every source that hit it
   for (genvar slot = 0; slot < COPY_SLOTS; slot++) begin : gen_slot
+    logic          [  NUM_SOURCES-1:0] hit;
+    logic          [              2:0] single_count;
     logic          [OUTSTANDING_W-1:0] done_count;
     copy_cause_e                       cause_next;
     copy_records_t                     record_next;
     logic          [    COPY_SPAN-1:0] tags_next;
 
+    // Count the records ended, adding only the two sources that end more than one
+    // The outcome, metadata and failed spill read end one record each, a fill write at most one,
+    // and a start none.
     always_comb begin
-      done_count  = '0;
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        hit[source] = accounts[source].valid && (accounts[source].slot == copy_slot_t'(slot));
+      end
+      single_count = 3'(hit[SOURCE_OUTCOME]) + 3'(hit[SOURCE_META]) + 3'(hit[SOURCE_SPILL]) +
+          3'(hit[SOURCE_FILL_WRITE] && accounts[SOURCE_FILL_WRITE].count[0]);
+      done_count = OUTSTANDING_W'(single_count) +
+          (hit[SOURCE_REFUSE] ? OUTSTANDING_W'(accounts[SOURCE_REFUSE].count) : '0) +
+          (hit[SOURCE_FILL_ABORT] ? OUTSTANDING_W'(accounts[SOURCE_FILL_ABORT].count) : '0);
+    end
+
+    always_comb begin
       cause_next  = fail_cause_q[slot];
       record_next = fail_record_q[slot];
       tags_next   = tags_q[slot];
       for (int source = 0; source < NUM_SOURCES; source++) begin
-        if (accounts[source].valid && (accounts[source].slot == copy_slot_t'(slot))) begin
-          done_count = done_count + OUTSTANDING_W'(accounts[source].count);
+        if (hit[source]) begin
           if (accounts[source].release_tag) begin
             tags_next[accounts[source].low] = 1'b0;
           end
