@@ -195,12 +195,15 @@ module gva_copy_ring
   assign head_ready = head_in_flight && started_q[head_slot] && slot_idle[head_slot] &&
       (finished_q[head_slot] || stopping_q) && !link_stop_q && bus_master_enable &&
       enclave_link_up && !(issue_busy && (issue_slot == head_slot));
+  // Every descriptor after the stop's failing one is cancelled, even one with a failure of its own
   always_comb begin
     head_cause   = slot_fail_cause[head_slot];
     head_records = slot_view[head_slot].issued;
     if (slot_fail_cause[head_slot] != COPY_CAUSE_NONE) begin
       head_records = slot_fail_record[head_slot];
-    end else if ((slot_view[head_slot].issued != length_q[head_slot]) || own_found_q) begin
+    end
+    if (own_found_q || ((slot_fail_cause[head_slot] == COPY_CAUSE_NONE) &&
+                        (slot_view[head_slot].issued != length_q[head_slot]))) begin
       head_cause = COPY_CAUSE_CANCELLED;
     end
   end
