@@ -104,7 +104,7 @@ module gva_copy_ring
   copy_index_t                              external_index_q;
   copy_cause_e                              stop_cause_q;
   copy_index_t                              stop_index_q;
-  copy_op_e                                 last_op_q;
+  logic                                     last_fill_q;
   logic                                     irq_q;
   logic                                     status_sent_q;
   logic                                     failed_q;
@@ -113,7 +113,7 @@ module gva_copy_ring
   logic           [         COPY_SLOTS-1:0] finished_q;
   logic           [         COPY_SLOTS-1:0] bad_q;
   logic           [         COPY_SLOTS-1:0] irq_flag_q;
-  copy_op_e                                 op_q              [COPY_SLOTS];
+  logic           [         COPY_SLOTS-1:0] fill_q;
   copy_records_t                            length_q          [COPY_SLOTS];
   logic           [COPY_PAGE_RECORDS_W-1:0] page_start_q      [COPY_SLOTS];
 
@@ -248,11 +248,11 @@ module gva_copy_ring
     start_account.fail = 1'b1;
     start_account.cause = COPY_CAUSE_FORMAT;
   end
-  assign issue_kind = (op_q[issue_slot] == COPY_OP_FILL) ? COPY_TAG_FILL : COPY_TAG_SPILL;
+  assign issue_kind = fill_q[issue_slot] ? COPY_TAG_FILL : COPY_TAG_SPILL;
   always_comb begin
     issue_go = issue_slot_ready && !bad_q[issue_slot] && !stopping_q && !stopped_q &&
         bus_master_enable && enclave_link_up;
-    if (!started_q[issue_slot] && (op_q[issue_slot] != last_op_q)) begin
+    if (!started_q[issue_slot] && (fill_q[issue_slot] != last_fill_q)) begin
       for (int slot = 0; slot < COPY_SLOTS; slot++) begin
         issue_go = issue_go && slot_idle[slot];
       end
@@ -291,8 +291,8 @@ module gva_copy_ring
     end else if (fetch_beat_valid) begin
       issue_ram_data  = fetch_beat_data[63:0];
       path_ram_data   = fetch_beat_data[63:0];
-      issue_ram_write = (op_q[intake_slot] == COPY_OP_FILL);
-      path_ram_write  = (op_q[intake_slot] != COPY_OP_FILL);
+      issue_ram_write = fill_q[intake_slot];
+      path_ram_write  = !fill_q[intake_slot];
     end
   end
 
@@ -308,7 +308,8 @@ module gva_copy_ring
       fetch_slot_q    <= '0;
       fetch_valid_q   <= 1'b0;
       fetch_count_q   <= '0;
-      last_op_q       <= COPY_OP_SPILL;
+      last_fill_q     <= 1'b0;
+      fill_q          <= '0;
       loaded_q        <= '0;
       started_q       <= '0;
       finished_q      <= '0;
@@ -335,7 +336,7 @@ module gva_copy_ring
       if (fetch_beat_valid) begin
         intake_half_q <= !intake_half_q;
         if (!intake_half_q) begin
-          op_q[intake_slot]       <= copy_op_e'(intake_desc.operation);
+          fill_q[intake_slot]     <= (intake_desc.operation == COPY_OP_FILL);
           irq_flag_q[intake_slot] <= intake_desc.irq_flag;
           length_q[intake_slot]   <= intake_desc.length;
           bad_q[intake_slot]      <= first_half_bad;
@@ -354,7 +355,7 @@ module gva_copy_ring
         issue_q                <= issue_q + 1'b1;
       end else if (issue_fire) begin
         started_q[issue_slot] <= 1'b1;
-        last_op_q             <= op_q[issue_slot];
+        last_fill_q           <= fill_q[issue_slot];
         if (issue_finished) begin
           finished_q[issue_slot] <= 1'b1;
           issue_q                <= issue_q + 1'b1;
