@@ -42,7 +42,11 @@ module gva_copy_sva
     input logic                             status_ready,
     input logic                             status_done,
     input logic                             fill_read_valid,
-    input logic                             fill_read_ready
+    input logic                             fill_read_ready,
+    input logic                             spill_ram_claim,
+    input logic                             fill_ram_read,
+    input logic                             request_spill,
+    input logic                             request_fill
 );
 
   logic rxp_open_q;
@@ -159,6 +163,12 @@ module gva_copy_sva
   a_status_done :
   assert property (status_done |-> status_open_q);
 
+  // The path RAM output belongs to one completion path at a time
+  a_ram_owner :
+  assert property (!(fill_ram_read && spill_ram_claim));
+  // The request register holds a spill read or a fill read, never both
+  a_one_request :
+  assert property (!(request_spill && request_fill));
   c_spill_stall :
   cover property (copy_rxp_valid && !rxp_copy_ready && !copy_rxp_beat.sop);
   c_fill_and_status :
@@ -172,5 +182,7 @@ endmodule
 bind gva_copy gva_copy_sva u_gva_copy_sva (
     .in_flight  (u_ring.in_flight),
     .outstanding(u_slots.outstanding_q),
+    .request_spill(u_issue.spill_valid_q),
+    .request_fill(u_issue.fill_valid_q),
     .*
 );
