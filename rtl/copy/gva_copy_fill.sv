@@ -58,35 +58,35 @@ module gva_copy_fill
 
   localparam int unsigned STATUS_LANE = COPY_STATUS_DW % (DATA_W / 32);
 
-  fill_state_e                                 state_q;
-  copy_tag_fields_t                            tag_q;
-  logic             [LENGTH_W-1:0]             length_q;
-  logic             [RECORD_OFFSET_W-1:2]      offset_q;
-  logic             [ADDR_W-1:2]               address_q;
-  logic                                        ends_record_q;
-  logic                                        final_q;
-  logic                                        status_turn_q;
-  copy_status_word_t                           status_word_q;
-  copy_tag_fields_t                            tag;
-  logic                                        failed;
-  logic                                        header;
-  logic                                        head_ready;
-  logic                                        take_fill;
-  logic                                        load_status;
-  logic                                        write_taken;
-  logic             [COPY_INDEX_W:0]           read;
-  copy_records_t                               read_end;
-  logic             [BYTE_COUNT_W:0]           byte_count;
-  logic             [BYTE_COUNT_W:0]           length_bytes;
-  logic             [BYTE_COUNT_W:0]           left_after;
-  logic             [4:0]                      records_left;
-  logic             [RECORD_OFFSET_W-1:2]      offset;
-  logic                                        carry;
-  logic             [RECORD_OFFSET_W-1:2]      low_sum;
-  logic             [ADDR_W-1:RECORD_OFFSET_W] high_sum;
-  logic                                        ends_record;
-  logic                                        final_completion;
-  gva_desc_t                                   write_desc;
+  fill_state_e                                  state_q;
+  copy_tag_fields_t                             tag_q;
+  logic              [            LENGTH_W-1:0] length_q;
+  logic              [     RECORD_OFFSET_W-1:2] offset_q;
+  logic              [              ADDR_W-1:2] address_q;
+  logic                                         ends_record_q;
+  logic                                         final_q;
+  logic                                         status_turn_q;
+  copy_status_word_t                            status_word_q;
+  copy_tag_fields_t                             tag;
+  logic                                         failed;
+  logic                                         header;
+  logic                                         head_ready;
+  logic                                         take_fill;
+  logic                                         load_status;
+  logic                                         write_taken;
+  logic              [          COPY_INDEX_W:0] read;
+  copy_records_t                                read_end;
+  logic              [          BYTE_COUNT_W:0] byte_count;
+  logic              [          BYTE_COUNT_W:0] length_bytes;
+  logic              [          BYTE_COUNT_W:0] left_after;
+  logic              [                     4:0] records_left;
+  logic              [     RECORD_OFFSET_W-1:2] offset;
+  logic                                         carry;
+  logic              [     RECORD_OFFSET_W-1:2] low_sum;
+  logic              [ADDR_W-1:RECORD_OFFSET_W] high_sum;
+  logic                                         ends_record;
+  logic                                         final_completion;
+  gva_desc_t                                    write_desc;
 
   // Decode the completion header and place its bytes within the read
   assign tag = copy_tag_fields_t'(cpb_copy_fill_desc.hdr.tag);
@@ -257,7 +257,7 @@ module gva_copy_fill
   assign copy_txo_desc = write_desc;
 
   // Writes enter tx_order(E) P on their first beat
-  assign write_taken = (state_q == FILL_WRITE) && txo_copy_ready;
+  assign write_taken   = (state_q == FILL_WRITE) && txo_copy_ready;
   always_comb begin
     fill_write_account = '0;
     fill_write_account.slot = tag_q.slot;

@@ -53,32 +53,32 @@ module gva_copy_issue
     ISSUE_BUILD
   } issue_state_e;
 
-  issue_state_e                              state_q;
-  copy_slot_t                                slot_q;
-  copy_tag_kind_e                            kind_q;
-  logic                                      spill_valid_q;
-  logic                                      fill_valid_q;
-  logic            [             ADDR_W-1:2] address_q;
-  logic            [           LENGTH_W-1:0] length_q;
-  copy_tag_t                                 tag_q;
-  pnum_t                                     pnum_q;
-  pnum_t                                     fetch_pnum_q;
-  logic                                      show_fetch;
-  copy_slot_view_t                           view;
-  copy_low_t                                 next_low;
-  copy_low_t                                 low;
-  logic            [COPY_PAGE_RECORDS_W-1:0] page_offset;
-  copy_records_t                             remaining;
-  logic            [                    4:0] count;
-  logic            [             ADDR_W-1:2] address;
-  logic                                      carry;
-  logic            [    RECORD_OFFSET_W-1:2] low_sum;
+  issue_state_e                               state_q;
+  copy_slot_t                                 slot_q;
+  copy_tag_kind_e                             kind_q;
+  logic                                       spill_valid_q;
+  logic                                       fill_valid_q;
+  logic            [              ADDR_W-1:2] address_q;
+  logic            [            LENGTH_W-1:0] length_q;
+  copy_tag_t                                  tag_q;
+  pnum_t                                      pnum_q;
+  pnum_t                                      fetch_pnum_q;
+  logic                                       show_fetch;
+  copy_slot_view_t                            view;
+  copy_low_t                                  next_low;
+  copy_low_t                                  low;
+  logic            [ COPY_PAGE_RECORDS_W-1:0] page_offset;
+  copy_records_t                              remaining;
+  logic            [                     4:0] count;
+  logic            [              ADDR_W-1:2] address;
+  logic                                       carry;
+  logic            [     RECORD_OFFSET_W-1:2] low_sum;
   logic            [ADDR_W-1:RECORD_OFFSET_W] high_sum;
-  logic            [           LENGTH_W-1:0] length_dw;
-  copy_tag_t                                 tag;
-  logic                                      start;
-  logic                                      load_spill;
-  logic                                      load_fill;
+  logic            [            LENGTH_W-1:0] length_dw;
+  copy_tag_t                                  tag;
+  logic                                       start;
+  logic                                       load_spill;
+  logic                                       load_fill;
 
   // Tag of the next request of the ring's slot
   assign next_low = (issue_kind == COPY_TAG_FILL) ? copy_low_t'(fill_page(
@@ -144,10 +144,10 @@ module gva_copy_issue
       copy_npt_desc.pnum = pnum_q;
     end
   end
-  assign copy_npt_valid = spill_valid_q || fetch_valid;
+  assign copy_npt_valid   = spill_valid_q || fetch_valid;
 
   // Fill read header from the same register
-  assign fill_read_valid = fill_valid_q;
+  assign fill_read_valid  = fill_valid_q;
   assign fill_read_header = copy_header(1'b0, address_q, length_q, tag_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -319,7 +319,7 @@ module gva_copy_ring
       if (fetch_allowed && !producer_bad && !link_stop_start) begin
         fetch_valid_q <= 1'b1;
         fetch_count_q <= fetch_count[3:0];
-        fetch_slot_q <= fetch_q[COPY_SLOT_W-1:0];
+        fetch_slot_q  <= fetch_q[COPY_SLOT_W-1:0];
       end else if (fetch_fire) begin
         fetch_valid_q <= 1'b0;
         fetch_q       <= fetch_q + copy_index_t'(fetch_count_q);

@@ -74,40 +74,40 @@ module gva_copy_slots
   copy_account_t                        meta_account;
   copy_account_t                        spill_account_q;
   copy_account_t                        fill_abort_account_q;
-  copy_account_t                        accounts         [NUM_SOURCES];
-  copy_records_t                        issued_q         [ COPY_SLOTS];
-  logic             [OUTSTANDING_W-1:0] outstanding_q    [ COPY_SLOTS];
-  copy_cause_e                          fail_cause_q     [ COPY_SLOTS];
-  copy_records_t                        fail_record_q    [ COPY_SLOTS];
-  logic             [    COPY_SPAN-1:0] tags_q           [ COPY_SLOTS];
+  copy_account_t                        accounts             [NUM_SOURCES];
+  copy_records_t                        issued_q             [ COPY_SLOTS];
+  logic             [OUTSTANDING_W-1:0] outstanding_q        [ COPY_SLOTS];
+  copy_cause_e                          fail_cause_q         [ COPY_SLOTS];
+  copy_records_t                        fail_record_q        [ COPY_SLOTS];
+  logic             [    COPY_SPAN-1:0] tags_q               [ COPY_SLOTS];
   logic                                 record_spilled_q;
 
   // Register the reports, and the failed completions whose record takes a long path to find
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refuse_valid_q   <= 1'b0;
-      refuse_tag_q     <= '0;
-      refuse_verdict_q <= VERDICT_FORWARD;
-      refuse_write_q   <= 1'b0;
-      outcome_valid_q  <= 1'b0;
-      outcome_tag_q    <= '0;
-      outcome_q        <= OUTCOME_SEALED;
-      meta_valid_q     <= 1'b0;
-      meta_tag_q       <= '0;
-      meta_flushed_q   <= 1'b0;
+      refuse_valid_q       <= 1'b0;
+      refuse_tag_q         <= '0;
+      refuse_verdict_q     <= VERDICT_FORWARD;
+      refuse_write_q       <= 1'b0;
+      outcome_valid_q      <= 1'b0;
+      outcome_tag_q        <= '0;
+      outcome_q            <= OUTCOME_SEALED;
+      meta_valid_q         <= 1'b0;
+      meta_tag_q           <= '0;
+      meta_flushed_q       <= 1'b0;
       spill_account_q      <= '0;
       fill_abort_account_q <= '0;
     end else begin
-      refuse_valid_q   <= rxp_copy_refuse_valid;
-      refuse_tag_q     <= rxp_copy_refuse_tag;
-      refuse_verdict_q <= rxp_copy_refuse_verdict;
-      refuse_write_q   <= rxp_copy_refuse_write;
-      outcome_valid_q  <= seal_copy_outcome_valid;
-      outcome_tag_q    <= seal_copy_outcome_tag;
-      outcome_q        <= seal_copy_outcome;
-      meta_valid_q     <= txo_copy_meta_valid;
-      meta_tag_q       <= txo_copy_meta_tag;
-      meta_flushed_q   <= txo_copy_meta_flushed;
+      refuse_valid_q       <= rxp_copy_refuse_valid;
+      refuse_tag_q         <= rxp_copy_refuse_tag;
+      refuse_verdict_q     <= rxp_copy_refuse_verdict;
+      refuse_write_q       <= rxp_copy_refuse_write;
+      outcome_valid_q      <= seal_copy_outcome_valid;
+      outcome_tag_q        <= seal_copy_outcome_tag;
+      outcome_q            <= seal_copy_outcome;
+      meta_valid_q         <= txo_copy_meta_valid;
+      meta_tag_q           <= txo_copy_meta_tag;
+      meta_flushed_q       <= txo_copy_meta_flushed;
       spill_account_q      <= spill_account;
       fill_abort_account_q <= fill_abort_account;
     end

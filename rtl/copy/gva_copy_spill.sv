@@ -55,26 +55,26 @@ module gva_copy_spill
     SPILL_DROP
   } spill_state_e;
 
-  spill_state_e                              state_q;
-  copy_tag_t                                 tag_q;
-  copy_records_t                             record_q;
-  logic                                      fill_turn_q;
-  logic                                      show_fill_q;
-  logic                                      show_spill_q;
-  copy_tag_fields_t                          tag;
-  logic                                      failed;
-  logic                                      header;
-  logic                                      show_spill;
-  logic                                      show_fill;
-  copy_records_t                             record;
-  logic                                      carry;
+  spill_state_e                                      state_q;
+  copy_tag_t                                         tag_q;
+  copy_records_t                                     record_q;
+  logic                                              fill_turn_q;
+  logic                                              show_fill_q;
+  logic                                              show_spill_q;
+  copy_tag_fields_t                                  tag;
+  logic                                              failed;
+  logic                                              header;
+  logic                                              show_spill;
+  logic                                              show_fill;
+  copy_records_t                                     record;
+  logic                                              carry;
   logic             [RECORD_OFFSET_W-1:RECORD_SHIFT] low_sum;
-  logic             [ADDR_W-1:RECORD_OFFSET_W] high_sum;
+  logic             [      ADDR_W-1:RECORD_OFFSET_W] high_sum;
   // Window offsets are record aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [ADDR_W-1:0]             address;
+  logic             [                    ADDR_W-1:0] address;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [DATA_W-1:0]             spill_header;
+  logic             [                    DATA_W-1:0] spill_header;
 
   // Decode the completion header, which is always taken in the head state
   assign tag = copy_tag_fields_t'(cpb_copy_desc.hdr.tag);
@@ -103,7 +103,7 @@ module gva_copy_spill
 
   always_comb begin
     copy_rxp_valid = show_spill || show_fill;
-    copy_rxp_beat = '{data: fill_read_header, sop: 1'b1, eop: 1'b1, nullify: 1'b0};
+    copy_rxp_beat  = '{data: fill_read_header, sop: 1'b1, eop: 1'b1, nullify: 1'b0};
     if (state_q == SPILL_PASS) begin
       copy_rxp_valid = cpb_copy_valid;
       copy_rxp_beat  = cpb_copy_beat;
