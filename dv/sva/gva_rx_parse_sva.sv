@@ -160,9 +160,9 @@ module gva_rx_parse_sva
   a_one_event :
   assert property ($onehot0(rxp_svc_events));
 
-  // The engine offers a TLP whole and holds each beat until it is taken
-  a_copy_whole :
-  assert property (copy_rxp_valid && rxp_copy_ready && !copy_rxp_beat.eop |=> copy_rxp_valid);
+  // The engine holds each beat until it is taken. Its valid may drop inside a TLP, because a spill
+  // write passes straight from a completion that is already whole in the completion buffer, so a gap
+  // is a read-port bubble there and never a wait on E RX.
   a_copy_hold :
   assert property (copy_rxp_valid && !rxp_copy_ready |=> copy_rxp_valid && $stable(copy_rxp_beat));
 
