@@ -251,4 +251,4 @@ Verification
 
 The rate tests run 2,000 records in 4 KiB descriptors with a round trip of 533 cycles (1 us) on both links, 32 read tags and 4 walker entries. Fill takes 22.1 cycles per record (49.4 Gb/s) against the goal of 24.3 (45 Gb/s). Spill takes 25.4 cycles per record against the goal of 24, so ``copy_rate_spill`` is a listed known issue. The descriptor fetch sits inside the loop of each slot: a slot is fetched only after it retires, and the fetch waits for a read tag behind the spill reads and then for a full round trip, while only four descriptors may be in flight.
 
-At the top level, a spill completion can reach the engine with a one-cycle gap after its first data beat, when a line write of the inbound completion buffer takes the bank that the next line is read from. The engine has no beat buffer, so it passes the gap on, and the parser's check that an engine TLP arrives whole fails. The top-level spill tests report this until the buffer sends engine completions without a gap.
+At the top level, a spill completion can reach the engine with a one-cycle gap after one of its data beats, when a line write of the inbound completion buffer takes the bank that the next line is read from. The engine has no beat buffer, so it passes the gap on to rx_parse(E), which accepts a gap inside an engine TLP because the completion is already whole in the buffer.
