@@ -95,7 +95,6 @@ module gva_copy_ring
   copy_index_t                              fetch_error_index;
   logic                                     fetch_error_first;
   logic                                     fetch_valid_q;
-  logic           [             ADDR_W-1:2] fetch_address_q;
   logic           [                    3:0] fetch_count_q;
   logic                                     stopping_q;
   logic                                     stopped_q;
@@ -105,7 +104,7 @@ module gva_copy_ring
   copy_index_t                              external_index_q;
   copy_cause_e                              stop_cause_q;
   copy_index_t                              stop_index_q;
-  copy_op_e                                 last_op_q;
+  logic                                     last_fill_q;
   logic                                     irq_q;
   logic                                     status_sent_q;
   logic                                     failed_q;
@@ -114,7 +113,7 @@ module gva_copy_ring
   logic           [         COPY_SLOTS-1:0] finished_q;
   logic           [         COPY_SLOTS-1:0] bad_q;
   logic           [         COPY_SLOTS-1:0] irq_flag_q;
-  copy_op_e                                 op_q              [COPY_SLOTS];
+  logic           [         COPY_SLOTS-1:0] fill_q;
   copy_records_t                            length_q          [COPY_SLOTS];
   logic           [COPY_PAGE_RECORDS_W-1:0] page_start_q      [COPY_SLOTS];
 
@@ -132,6 +131,9 @@ module gva_copy_ring
   copy_slot_t                               intake_slot;
   logic                                     first_half_bad;
   logic                                     second_half_bad;
+  logic                                     range_carry;
+  copy_records_t                            range_low;
+  logic                                     range_over;
   // Only the half of the descriptor in the current beat is read
   /* verilator lint_off UNUSEDSIGNAL */
   copy_desc_mem_t                           intake_desc;
@@ -193,12 +195,15 @@ module gva_copy_ring
   assign head_ready = head_in_flight && started_q[head_slot] && slot_idle[head_slot] &&
       (finished_q[head_slot] || stopping_q) && !link_stop_q && bus_master_enable &&
       enclave_link_up && !(issue_busy && (issue_slot == head_slot));
+  // Every descriptor after the stop's failing one is cancelled, even one with a failure of its own
   always_comb begin
     head_cause   = slot_fail_cause[head_slot];
     head_records = slot_view[head_slot].issued;
     if (slot_fail_cause[head_slot] != COPY_CAUSE_NONE) begin
       head_records = slot_fail_record[head_slot];
-    end else if ((slot_view[head_slot].issued != length_q[head_slot]) || own_found_q) begin
+    end
+    if (own_found_q || ((slot_fail_cause[head_slot] == COPY_CAUSE_NONE) &&
+                        (slot_view[head_slot].issued != length_q[head_slot]))) begin
       head_cause = COPY_CAUSE_CANCELLED;
     end
   end
@@ -243,11 +248,11 @@ module gva_copy_ring
     start_account.fail = 1'b1;
     start_account.cause = COPY_CAUSE_FORMAT;
   end
-  assign issue_kind = (op_q[issue_slot] == COPY_OP_FILL) ? COPY_TAG_FILL : COPY_TAG_SPILL;
+  assign issue_kind = fill_q[issue_slot] ? COPY_TAG_FILL : COPY_TAG_SPILL;
   always_comb begin
     issue_go = issue_slot_ready && !bad_q[issue_slot] && !stopping_q && !stopped_q &&
         bus_master_enable && enclave_link_up;
-    if (!started_q[issue_slot] && (op_q[issue_slot] != last_op_q)) begin
+    if (!started_q[issue_slot] && (fill_q[issue_slot] != last_fill_q)) begin
       for (int slot = 0; slot < COPY_SLOTS; slot++) begin
         issue_go = issue_go && slot_idle[slot];
       end
@@ -263,8 +268,13 @@ module gva_copy_ring
       (intake_desc.length == '0) || (intake_desc.reserved1 != '0) ||
       (intake_desc.enclave_address[7:0] != '0) ||
       ((intake_desc.operation != COPY_OP_SPILL) && (intake_desc.operation != COPY_OP_FILL)) ||
-      ({1'b0, intake_desc.enclave_address[ADDR_W-1:8]} +
-       (ADDR_W - 7)'(intake_desc.length) > {1'b1, (ADDR_W - 8)'(0)});
+      range_over;
+
+  // The range passes 2^64 only if the length's carry runs through all-ones upper bits
+  assign {range_carry, range_low} = {1'b0, intake_desc.enclave_address[RECORD_OFFSET_W-1:8]} +
+      17'(intake_desc.length);
+  assign range_over = range_carry && (range_low != '0) &&
+      (&intake_desc.enclave_address[ADDR_W-1:RECORD_OFFSET_W]);
   assign second_half_bad = (fetch_beat_data[7:0] != '0) || (fetch_beat_data[127:96] != '0);
 
   // Write the addresses into the RAM that each path reads
@@ -281,8 +291,8 @@ module gva_copy_ring
     end else if (fetch_beat_valid) begin
       issue_ram_data  = fetch_beat_data[63:0];
       path_ram_data   = fetch_beat_data[63:0];
-      issue_ram_write = (op_q[intake_slot] == COPY_OP_FILL);
-      path_ram_write  = (op_q[intake_slot] != COPY_OP_FILL);
+      issue_ram_write = fill_q[intake_slot];
+      path_ram_write  = !fill_q[intake_slot];
     end
   end
 
@@ -297,9 +307,9 @@ module gva_copy_ring
       fetch_pending_q <= '0;
       fetch_slot_q    <= '0;
       fetch_valid_q   <= 1'b0;
-      fetch_address_q <= '0;
       fetch_count_q   <= '0;
-      last_op_q       <= COPY_OP_SPILL;
+      last_fill_q     <= 1'b0;
+      fill_q          <= '0;
       loaded_q        <= '0;
       started_q       <= '0;
       finished_q      <= '0;
@@ -308,11 +318,8 @@ module gva_copy_ring
     end else begin
       if (fetch_allowed && !producer_bad && !link_stop_start) begin
         fetch_valid_q <= 1'b1;
-        fetch_address_q <= ring_base | ((ADDR_W - 2)'(ring_position) << ($clog2(
-            COPY_DESC_BYTES
-        ) - 2));
         fetch_count_q <= fetch_count[3:0];
-        fetch_slot_q <= fetch_q[COPY_SLOT_W-1:0];
+        fetch_slot_q  <= fetch_q[COPY_SLOT_W-1:0];
       end else if (fetch_fire) begin
         fetch_valid_q <= 1'b0;
         fetch_q       <= fetch_q + copy_index_t'(fetch_count_q);
@@ -329,7 +336,7 @@ module gva_copy_ring
       if (fetch_beat_valid) begin
         intake_half_q <= !intake_half_q;
         if (!intake_half_q) begin
-          op_q[intake_slot]       <= copy_op_e'(intake_desc.operation);
+          fill_q[intake_slot]     <= (intake_desc.operation == COPY_OP_FILL);
           irq_flag_q[intake_slot] <= intake_desc.irq_flag;
           length_q[intake_slot]   <= intake_desc.length;
           bad_q[intake_slot]      <= first_half_bad;
@@ -348,7 +355,7 @@ module gva_copy_ring
         issue_q                <= issue_q + 1'b1;
       end else if (issue_fire) begin
         started_q[issue_slot] <= 1'b1;
-        last_op_q             <= op_q[issue_slot];
+        last_fill_q           <= fill_q[issue_slot];
         if (issue_finished) begin
           finished_q[issue_slot] <= 1'b1;
           issue_q                <= issue_q + 1'b1;
@@ -383,7 +390,10 @@ module gva_copy_ring
   end
 
   assign fetch_valid = fetch_valid_q;
-  assign fetch_address = fetch_address_q;
+  // The fetch index and the ring base hold while a fetch waits
+  assign fetch_address = ring_base | ((ADDR_W - 2)'(ring_position) << ($clog2(
+      COPY_DESC_BYTES
+  ) - 2));
   assign fetch_length_dw = LENGTH_W'({fetch_count_q, 3'b000});
 
   // Stop state and the first failure in ring order
@@ -420,10 +430,12 @@ module gva_copy_ring
         stop_cause_q <= slot_fail_cause[head_slot];
         stop_index_q <= consumer_q;
       end
+      // Forget the stop's own failure, so that the next run writes its statuses afresh
       if (stop_end) begin
         stopping_q  <= 1'b0;
         stopped_q   <= 1'b1;
         link_stop_q <= 1'b0;
+        own_found_q <= 1'b0;
         if (link_stop_q) begin
           stop_cause_q <= COPY_CAUSE_LINK_DOWN;
           stop_index_q <= consumer_q;

@@ -50,6 +50,13 @@ module gva_copy_slots
 );
 
   localparam int unsigned NUM_SOURCES = 7;
+  localparam int unsigned SOURCE_REFUSE = 0;
+  localparam int unsigned SOURCE_OUTCOME = 1;
+  localparam int unsigned SOURCE_META = 2;
+  localparam int unsigned SOURCE_SPILL = 3;
+  localparam int unsigned SOURCE_FILL_WRITE = 4;
+  localparam int unsigned SOURCE_FILL_ABORT = 5;
+  localparam int unsigned SOURCE_START = 6;
   localparam int unsigned OUTSTANDING_W = 9;
 
   logic                                 refuse_valid_q;
@@ -65,38 +72,44 @@ module gva_copy_slots
   copy_account_t                        refuse_account;
   copy_account_t                        outcome_account;
   copy_account_t                        meta_account;
-  copy_account_t                        accounts         [NUM_SOURCES];
-  copy_records_t                        issued_q         [ COPY_SLOTS];
-  logic             [OUTSTANDING_W-1:0] outstanding_q    [ COPY_SLOTS];
-  copy_cause_e                          fail_cause_q     [ COPY_SLOTS];
-  copy_records_t                        fail_record_q    [ COPY_SLOTS];
-  logic             [    COPY_SPAN-1:0] tags_q           [ COPY_SLOTS];
+  copy_account_t                        spill_account_q;
+  copy_account_t                        fill_abort_account_q;
+  copy_account_t                        accounts             [NUM_SOURCES];
+  copy_records_t                        issued_q             [ COPY_SLOTS];
+  logic             [OUTSTANDING_W-1:0] outstanding_q        [ COPY_SLOTS];
+  copy_cause_e                          fail_cause_q         [ COPY_SLOTS];
+  copy_records_t                        fail_record_q        [ COPY_SLOTS];
+  logic             [    COPY_SPAN-1:0] tags_q               [ COPY_SLOTS];
   logic                                 record_spilled_q;
 
-  // Register the reports
+  // Register the reports, and the failed completions whose record takes a long path to find
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refuse_valid_q   <= 1'b0;
-      refuse_tag_q     <= '0;
-      refuse_verdict_q <= VERDICT_FORWARD;
-      refuse_write_q   <= 1'b0;
-      outcome_valid_q  <= 1'b0;
-      outcome_tag_q    <= '0;
-      outcome_q        <= OUTCOME_SEALED;
-      meta_valid_q     <= 1'b0;
-      meta_tag_q       <= '0;
-      meta_flushed_q   <= 1'b0;
+      refuse_valid_q       <= 1'b0;
+      refuse_tag_q         <= '0;
+      refuse_verdict_q     <= VERDICT_FORWARD;
+      refuse_write_q       <= 1'b0;
+      outcome_valid_q      <= 1'b0;
+      outcome_tag_q        <= '0;
+      outcome_q            <= OUTCOME_SEALED;
+      meta_valid_q         <= 1'b0;
+      meta_tag_q           <= '0;
+      meta_flushed_q       <= 1'b0;
+      spill_account_q      <= '0;
+      fill_abort_account_q <= '0;
     end else begin
-      refuse_valid_q   <= rxp_copy_refuse_valid;
-      refuse_tag_q     <= rxp_copy_refuse_tag;
-      refuse_verdict_q <= rxp_copy_refuse_verdict;
-      refuse_write_q   <= rxp_copy_refuse_write;
-      outcome_valid_q  <= seal_copy_outcome_valid;
-      outcome_tag_q    <= seal_copy_outcome_tag;
-      outcome_q        <= seal_copy_outcome;
-      meta_valid_q     <= txo_copy_meta_valid;
-      meta_tag_q       <= txo_copy_meta_tag;
-      meta_flushed_q   <= txo_copy_meta_flushed;
+      refuse_valid_q       <= rxp_copy_refuse_valid;
+      refuse_tag_q         <= rxp_copy_refuse_tag;
+      refuse_verdict_q     <= rxp_copy_refuse_verdict;
+      refuse_write_q       <= rxp_copy_refuse_write;
+      outcome_valid_q      <= seal_copy_outcome_valid;
+      outcome_tag_q        <= seal_copy_outcome_tag;
+      outcome_q            <= seal_copy_outcome;
+      meta_valid_q         <= txo_copy_meta_valid;
+      meta_tag_q           <= txo_copy_meta_tag;
+      meta_flushed_q       <= txo_copy_meta_flushed;
+      spill_account_q      <= spill_account;
+      fill_abort_account_q <= fill_abort_account;
     end
   end
 
@@ -167,29 +180,43 @@ module gva_copy_slots
     meta_account.record = spill_record(issued_q[meta_tag_q.slot], meta_tag_q.low);
   end
 
-  assign accounts[0] = refuse_account;
-  assign accounts[1] = outcome_account;
-  assign accounts[2] = meta_account;
-  assign accounts[3] = spill_account;
-  assign accounts[4] = fill_write_account;
-  assign accounts[5] = fill_abort_account;
-  assign accounts[6] = start_account;
+  assign accounts[SOURCE_REFUSE] = refuse_account;
+  assign accounts[SOURCE_OUTCOME] = outcome_account;
+  assign accounts[SOURCE_META] = meta_account;
+  assign accounts[SOURCE_SPILL] = spill_account_q;
+  assign accounts[SOURCE_FILL_WRITE] = fill_write_account;
+  assign accounts[SOURCE_FILL_ABORT] = fill_abort_account_q;
+  assign accounts[SOURCE_START] = start_account;
 
   // Update each slot with every source that hit it
   for (genvar slot = 0; slot < COPY_SLOTS; slot++) begin : gen_slot
+    logic          [  NUM_SOURCES-1:0] hit;
+    logic          [              2:0] single_count;
     logic          [OUTSTANDING_W-1:0] done_count;
     copy_cause_e                       cause_next;
     copy_records_t                     record_next;
     logic          [    COPY_SPAN-1:0] tags_next;
 
+    // Count the records ended, adding only the two sources that end more than one
+    // The outcome, metadata and failed spill read end one record each, a fill write at most one,
+    // and a start none.
     always_comb begin
-      done_count  = '0;
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        hit[source] = accounts[source].valid && (accounts[source].slot == copy_slot_t'(slot));
+      end
+      single_count = 3'(hit[SOURCE_OUTCOME]) + 3'(hit[SOURCE_META]) + 3'(hit[SOURCE_SPILL]) +
+          3'(hit[SOURCE_FILL_WRITE] && accounts[SOURCE_FILL_WRITE].count[0]);
+      done_count = OUTSTANDING_W'(single_count) +
+          (hit[SOURCE_REFUSE] ? OUTSTANDING_W'(accounts[SOURCE_REFUSE].count) : '0) +
+          (hit[SOURCE_FILL_ABORT] ? OUTSTANDING_W'(accounts[SOURCE_FILL_ABORT].count) : '0);
+    end
+
+    always_comb begin
       cause_next  = fail_cause_q[slot];
       record_next = fail_record_q[slot];
       tags_next   = tags_q[slot];
       for (int source = 0; source < NUM_SOURCES; source++) begin
-        if (accounts[source].valid && (accounts[source].slot == copy_slot_t'(slot))) begin
-          done_count = done_count + OUTSTANDING_W'(accounts[source].count);
+        if (hit[source]) begin
           if (accounts[source].release_tag) begin
             tags_next[accounts[source].low] = 1'b0;
           end
