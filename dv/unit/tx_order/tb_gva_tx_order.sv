@@ -1144,6 +1144,8 @@ module tb_gva_tx_order;
   bit e_link_seen = 1'b1;
   bit e_ph_hold = 1'b0;
   int e_ph_sent = 0;
+  bit e_nph_hold = 1'b0;
+  int e_nph_sent = 0;
   int e_pnum_next = 0;
 
   always_comb begin
@@ -1151,7 +1153,8 @@ module tb_gva_tx_order;
     e_credit.ph.infinite = !e_ph_hold;
     e_credit.ph.limit = 8'(e_ph_sent);
     e_credit.pd.infinite = 1'b1;
-    e_credit.nph.infinite = 1'b1;
+    e_credit.nph.infinite = !e_nph_hold;
+    e_credit.nph.limit = 8'(e_nph_sent);
     e_credit.npd.infinite = 1'b1;
     e_credit.cplh.infinite = 1'b1;
     e_credit.cpld.infinite = 1'b1;
@@ -1230,7 +1233,8 @@ module tb_gva_tx_order;
     e_link_seen <= e_link_up;
     if (rst_n) begin
       entered_before = e_local_in;
-      check(!e_meta_valid, "no metadata report on side E");
+      check(!e_meta_valid && (e_meta_tag == '0) && !e_meta_flushed,
+            "no metadata report on side E");
       if (e_npt_valid && e_npt_ready && e_link_seen) e_need_np.push_back(entered_before);
       if (e_cpb_valid && e_cpb_ready && e_cpb_beat.sop && e_link_seen) begin
         e_need_cpb.push_back(e_cpb_seen ? e_cpb_need : entered_before);
@@ -1260,6 +1264,7 @@ module tb_gva_tx_order;
               else e_inbound_out++;
             end
             8'h00, 8'h20: begin
+              e_nph_sent++;
               check(e_need_np.size() > 0, "side E read expected");
               if (e_need_np.size() > 0) begin
                 check(e_local_out >= e_need_np[0], $sformatf(
@@ -1487,6 +1492,84 @@ module tb_gva_tx_order;
           $sformatf("round %0d: nothing left waiting", round));
   endtask
 
+  // A read waits at the NP head on withheld NP credits while engine writes pass with free posted
+  // credits. The engine input is held once 15 writes have entered behind the read's stamp, and
+  // the read must leave when its credits return.
+  task automatic enclave_held_read(int round, int leading, int trailing);
+    localparam int HoldCycles = 400;
+    localparam int LeaveCycles = 200;
+    int stamp;
+    int ahead;
+    int ahead_max;
+    int reads_before;
+    $display("tb_gva_tx_order: side E held read %0d after %0d engine writes, %0d offered behind it",
+             round, leading, trailing);
+    reads_before = e_left[0];
+    e_nph_hold = 1'b1;
+
+    // Queue the writes ahead of the read, then the read
+    for (int index = 0; index < leading; index++) e_write(1'b1, 2000 + round * 64 + index);
+    e_copy_valid <= 1'b0;
+    e_read(round);
+    e_npt_valid <= 1'b0;
+    stamp = e_local_in;
+
+    fork
+      begin
+        fork
+          begin
+            for (int index = 0; index < trailing; index++) begin
+              e_write(1'b1, 2000 + round * 64 + leading + index);
+            end
+            e_copy_valid <= 1'b0;
+          end
+        join_none
+
+        // Watch the engine writes pass the held read
+        ahead_max = 0;
+        repeat (HoldCycles) begin
+          @(posedge clk);
+          ahead = e_local_in - stamp;
+          if (ahead > ahead_max) ahead_max = ahead;
+        end
+        check(e_left[0] == reads_before, $sformatf(
+              "held read %0d left while its NP credits were withheld", round));
+        check(ahead_max == 15, $sformatf(
+              "held read %0d: %0d engine writes entered behind it, 15 expected", round, ahead_max));
+        check(e_local_out == e_local_in, $sformatf(
+              "held read %0d: %0d of %0d engine writes sent with posted credits free",
+              round,
+              e_local_out,
+              e_local_in
+              ));
+
+        // Return the NP credits
+        e_nph_hold = 1'b0;
+        for (int step = 0; step < LeaveCycles && e_left[0] == reads_before; step++) begin
+          @(posedge clk);
+        end
+        check(e_left[0] == reads_before + 1, $sformatf(
+              "held read %0d did not leave within %0d cycles of its credits", round, LeaveCycles));
+
+        // Let the rest of the engine writes through
+        for (int step = 0; step < 4000 && e_local_out - stamp < trailing; step++) begin
+          @(posedge clk);
+        end
+        check(e_local_out - stamp == trailing, $sformatf(
+              "held read %0d: %0d of %0d engine writes behind it sent",
+              round,
+              e_local_out - stamp,
+              trailing
+              ));
+        disable fork;
+      end
+    join
+    e_copy_valid <= 1'b0;
+    e_nph_hold = 1'b0;
+    e_drain(2000);
+    check(e_need_np.size() == 0, $sformatf("held read %0d: nothing left waiting", round));
+  endtask
+
   task automatic enclave_test();
     $display("tb_gva_tx_order: side E engine writes under withheld posted credits");
     for (int round = 0; round < 6; round++) begin
@@ -1511,11 +1594,18 @@ module tb_gva_tx_order;
     e_need_irq.delete();
     e_local_out = e_local_in;
     e_ph_sent   = 0;
+    e_nph_sent  = 0;
     e_ph_hold   = 1'b0;
     e_link_up   = 1'b1;
     repeat (10) @(posedge clk);
     for (int round = 6; round < 9; round++) begin
       enclave_round(round, 8, 40 * (round - 5));
+    end
+
+    // Reads held on NP credits while engine writes keep passing, at several stamp positions
+    $display("tb_gva_tx_order: side E reads held on NP credits with engine writes passing");
+    for (int round = 0; round < 4; round++) begin
+      enclave_held_read(round, 3 * round, 24);
     end
   endtask
 
