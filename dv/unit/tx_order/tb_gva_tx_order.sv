@@ -1233,8 +1233,7 @@ module tb_gva_tx_order;
     e_link_seen <= e_link_up;
     if (rst_n) begin
       entered_before = e_local_in;
-      check(!e_meta_valid && (e_meta_tag == '0) && !e_meta_flushed,
-            "no metadata report on side E");
+      check(!e_meta_valid && (e_meta_tag == '0) && !e_meta_flushed, "no metadata report on side E");
       if (e_npt_valid && e_npt_ready && e_link_seen) e_need_np.push_back(entered_before);
       if (e_cpb_valid && e_cpb_ready && e_cpb_beat.sop && e_link_seen) begin
         e_need_cpb.push_back(e_cpb_seen ? e_cpb_need : entered_before);
@@ -1505,7 +1504,7 @@ module tb_gva_tx_order;
     $display("tb_gva_tx_order: side E held read %0d after %0d engine writes, %0d offered behind it",
              round, leading, trailing);
     reads_before = e_left[0];
-    e_nph_hold = 1'b1;
+    e_nph_hold   = 1'b1;
 
     // Queue the writes ahead of the read, then the read
     for (int index = 0; index < leading; index++) e_write(1'b1, 2000 + round * 64 + index);
