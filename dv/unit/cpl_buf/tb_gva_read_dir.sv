@@ -1257,6 +1257,144 @@ module tb_gva_read_dir;
   endtask
 
 
+  // Send one successful completion of the bytes lo to hi of a sub-request that ends at stop
+  task automatic directed_completion(logic [7:0] bridge_tag, longint lo, longint hi, longint stop);
+    gva_cpl_desc_t completion;
+    gva_beat_t beat;
+    int beats;
+    completion = '0;
+    completion.hdr.status = CPL_SC;
+    completion.hdr.requester_id = COMPLETER_BDF;
+    completion.hdr.completer_id = 16'h0001;
+    completion.hdr.tag = bridge_tag;
+    completion.hdr.lower_addr = 7'(lo);
+    completion.hdr.byte_count = 12'(stop - lo);
+    completion.hdr.length_dw = 10'((hi + 3) / 4 - lo / 4);
+    completion.hdr.with_data = 1'b1;
+    completion.stamp = completer_pnum;
+    beats = int'((hi + 15) / 16 - lo / 16);
+    for (int b = 0; b <= beats; b++) begin
+      beat = '0;
+      beat.sop = (b == 0);
+      beat.eop = (b == beats);
+      if (b == 0) begin
+        beat.data = 128'(completion);
+      end else begin
+        for (int i = 0; i < 16; i++) beat.data[8*i+:8] = memory_byte((lo / 16 + b - 1) * 16 + i);
+      end
+      rxp_cpl_valid <= 1'b1;
+      rxp_cpl_beat  <= beat;
+      rxp_cpl_desc  <= completion;
+      do @(posedge clk); while (!cpl_rxp_ready);
+    end
+    rxp_cpl_valid <= 1'b0;
+  endtask
+
+  // One read inside a 256-byte block that spans its middle, at a requester max payload size of
+  // 128. It leaves as two completions split at the middle, and each piece goes out once its own
+  // data is in, so the completer holds the upper half until the lower piece has left.
+  task automatic directed_split_read(longint address, int bytes, bit split_lower);
+    localparam bdf_t DirectedRequester = 16'hD5FF;
+    localparam logic [7:0] DirectedTag = 8'hA5;
+    localparam int LeaveCycles = 500;
+    gva_desc_t request;
+    logic [7:0] bridge_tag;
+    longint middle;
+    longint stop;
+
+    // Take over the ports
+    @(posedge clk);
+    directed_active = 1'b1;
+    directed_headers.delete();
+    txo_cpb_ready <= 1'b1;
+    txo_npt_ready <= 1'b1;
+    rxp_cpl_valid <= 1'b0;
+    middle = address / 256 * 256 + 128;
+    stop = address + bytes;
+
+    // Offer the read
+    request = '0;
+    request.hdr.kind = KIND_MRD;
+    request.hdr.length_dw = 10'(bytes / 4);
+    request.hdr.requester_id = DirectedRequester;
+    request.hdr.tag = DirectedTag;
+    request.hdr.first_be = 4'hF;
+    request.hdr.last_be = 4'hF;
+    request.hdr.address = 62'(address / 4);
+    request.verdict = VERDICT_FORWARD;
+    request.pnum = pnum_t'(7);
+    rxp_npt_valid <= 1'b1;
+    rxp_npt_desc  <= request;
+    do @(posedge clk); while (!npt_rxp_ready);
+    rxp_npt_valid <= 1'b0;
+
+    // Catch the one sub-request at the completer
+    while (!npt_txo_valid) @(posedge clk);
+    bridge_tag = npt_txo_desc.hdr.tag;
+    check(npt_txo_desc.hdr.length_dw == 10'(bytes / 4), $sformatf(
+          "split read at %x: sub-request of %0d DW, %0d expected",
+          address,
+          npt_txo_desc.hdr.length_dw,
+          bytes / 4
+          ));
+    @(posedge clk);
+
+    // Return the lower half only, split at its last 64-byte boundary if asked
+    if (split_lower) begin
+      directed_completion(bridge_tag, address, middle - 64, stop);
+      directed_completion(bridge_tag, middle - 64, middle, stop);
+    end else begin
+      directed_completion(bridge_tag, address, middle, stop);
+    end
+    for (
+        int wait_cycle = 0; wait_cycle < LeaveCycles && directed_headers.size() == 0; wait_cycle++
+    ) begin
+      @(posedge clk);
+    end
+    check(directed_headers.size() == 1, $sformatf(
+          "split read at %x: %0d completions within %0d cycles of the lower half, 1 expected",
+          address,
+          directed_headers.size(),
+          LeaveCycles
+          ));
+    if (directed_headers.size() > 0) begin
+      gva_cpl_hdr_t header;
+      header = directed_headers[0].hdr;
+      check(
+          header.status == CPL_SC && header.with_data &&
+                int'(header.length_dw) == int'((middle - address) / 4) &&
+                header.byte_count == 12'(bytes) && header.lower_addr == 7'(address),
+          $sformatf("split read at %x: lower completion header", address));
+    end
+
+    // Return the upper half
+    directed_completion(bridge_tag, middle, stop, stop);
+    for (
+        int wait_cycle = 0; wait_cycle < LeaveCycles && directed_headers.size() < 2; wait_cycle++
+    ) begin
+      @(posedge clk);
+    end
+    wait_cycles(20);
+    check(directed_headers.size() == 2, $sformatf(
+          "split read at %x: %0d completions, 2 expected", address, directed_headers.size()));
+    if (directed_headers.size() > 1) begin
+      gva_cpl_hdr_t header;
+      header = directed_headers[1].hdr;
+      check(
+          header.status == CPL_SC && header.with_data &&
+                int'(header.length_dw) == int'((stop - middle) / 4) &&
+                header.byte_count == 12'(stop - middle) && header.lower_addr == 7'(middle),
+          $sformatf("split read at %x: upper completion header", address));
+    end
+    foreach (directed_headers[i]) begin
+      check(
+          directed_headers[i].hdr.requester_id == DirectedRequester &&
+                directed_headers[i].hdr.tag == DirectedTag,
+          $sformatf("split read at %x: completion for another read", address));
+    end
+    directed_active = 1'b0;
+  endtask
+
   // Test sequence
   initial begin
     int seed;
@@ -1747,6 +1885,17 @@ module tb_gva_read_dir;
       check(gbps >= 63.0, $sformatf("throughput %0.2f Gb/s below 63", gbps));
       cfg_whole_completion = 1'b0;
       cfg_fixed_round_trip = 0;
+    end
+
+    // A piece of a read split at the middle of its block leaves before the rest of its data
+    begin
+      set_sizes(128, 512, 64);
+      start_phase("split piece before its upper half");
+      wait_cycles(10);
+      directed_split_read(64'h0000_0009_9000_0000, 256, 1'b0);
+      directed_split_read(64'h0000_0009_9000_0140, 160, 1'b0);
+      directed_split_read(64'h0000_0009_9000_0200, 256, 1'b1);
+      directed_split_read(64'h0000_0009_9000_0310, 224, 1'b1);
     end
 
     // Completer link down and completion timeout while a read with all its data is held off
