@@ -588,7 +588,24 @@ module gva_tx_order_posted
     logic [             7:0] meta_tag_q;
     logic                    meta_flushed_q;
 
-    assign report_take = in_fire && in_beat.sop && in_entry.report;
+    logic                    report_open_q;
+    logic [             7:0] report_open_tag_q;
+    logic [             7:0] report_take_tag;
+
+    // Queue the report at the write's eop, so that a flush never reports it before the outbound
+    // stage has reported the record sealed one cycle after handing over that eop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        report_open_q     <= 1'b0;
+        report_open_tag_q <= '0;
+      end else if (in_fire && in_beat.sop) begin
+        report_open_q     <= in_entry.report;
+        report_open_tag_q <= in_desc.hdr.tag;
+      end
+    end
+
+    assign report_take = in_fire && in_beat.eop && (in_beat.sop ? in_entry.report : report_open_q);
+    assign report_take_tag = in_beat.sop ? in_desc.hdr.tag : report_open_tag_q;
     assign report_flush = (flush_left_q != '0);
     assign report_hold = report_flush;
     assign report_pop = report_flush || report_sent;
@@ -606,7 +623,7 @@ module gva_tx_order_posted
         /* verilator lint_off PINCONNECTEMPTY */
         .push_ready(),
         /* verilator lint_on PINCONNECTEMPTY */
-        .push_data (in_desc.hdr.tag),
+        .push_data (report_take_tag),
         .pop_valid (report_valid),
         .pop_ready (report_pop),
         .pop_data  (report_tag),
