@@ -756,6 +756,32 @@ module tb_gva_copy;
     check(filled_count == descriptors * records, "one filled event per record");
   endtask
 
+  // One fill descriptor of more reads than a slot has tags, so that each tag is reused
+  task automatic test_fill_tag_reuse(input int reads);
+    logic [31:0] value;
+    int records;
+    records = 16 * reads;
+    $display("tb_gva_copy: test fill tag reuse, %0d reads of 4 KiB in one descriptor", reads);
+    reset_all();
+    fill_pattern(window_mem, WindowBase, records * 256);
+    put_descriptor(0, 16, op_word(2, records, 1'b0), SourceBase, WindowBase);
+    start_ring(4, 1, 1'b0);
+    wait_settled("fill tag reuse");
+    for (int read = 0; read < reads; read++) begin
+      check(same_bytes(
+            window_mem,
+            enclave_mem,
+            WindowBase + 64'(read * 4096),
+            SourceBase + 64'(read * 4096),
+            4096
+            ), $sformatf("fill tag reuse read %0d reaches enclave memory", read));
+    end
+    check(descriptor_status(0, 16) == {16'(records), 8'h0, 4'h0, 4'h1}, "fill tag reuse status");
+    reg_read(OFFSET_COPY_CONSUMER, value);
+    check(value == 32'd1, "fill tag reuse consumer reaches the producer");
+    check(filled_count == records, "fill tag reuse one filled event per record");
+  endtask
+
   // Spill and fill alternating, across the ring's end
   task automatic test_mixed();
     logic [31:0] value;
@@ -1026,6 +1052,9 @@ module tb_gva_copy;
       fill_chunk = 128;
       test_fill(2, 9);
       fill_chunk = 256;
+      ready_percent = 100;
+      test_fill_tag_reuse(20);
+      ready_percent = 60;
       test_mixed();
       test_error("spill refused", 1, FAULT_REFUSE, 5, COPY_CAUSE_SEGMENT);
       test_error("spill timeout", 1, FAULT_TIMEOUT, 2, COPY_CAUSE_TIMEOUT);
