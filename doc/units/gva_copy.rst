@@ -247,7 +247,7 @@ Synthesis of ``gva_copy`` alone (ASAP7, 1,876 ps) gave the figures below before 
 Verification
 ------------
 
-``dv/unit/copy`` runs the engine against models of the paths: enclave memory behind the inbound read path answering each read after a random delay and out of order, rx_parse(E) with refusals, the outbound stage's outcomes and tx_order(H)'s metadata reports, the outbound read path splitting fill reads into completions of 256 or 128 bytes, and tx_order(E) P. Every ready toggles at random in the later tests. The tests cover spill, fill, alternating operations across the ring end, a refused spill write and fill read, a timeout, a poisoned completion, a missing key, a flushed metadata write, an aborted fill, a format error and enclave link down. ``dv/sva/gva_copy_sva.sv`` checks the handshakes, TLP framing, request sizes, tag uniqueness, slot ranges, the single owner of the path RAM and the single read in the request register.
+``dv/unit/copy`` runs the engine against models of the paths: enclave memory behind the inbound read path answering each read after a random delay and out of order, rx_parse(E) with refusals, the outbound stage's outcomes and tx_order(H)'s metadata reports, the outbound read path splitting fill reads into completions of 256 or 128 bytes, and tx_order(E) P. Every ready toggles at random in the later tests. The tests cover spill, fill, alternating operations across the ring end, a refused spill write and fill read, a timeout, a poisoned completion, a missing key, a flushed metadata write, an aborted fill, a format error, enclave link down, and one fill descriptor of 20 reads of 4 KiB, more than a slot has fill tags, so that every tag is reused while completions of the earlier read with the same tag may still arrive. ``dv/sva/gva_copy_sva.sv`` checks the handshakes, TLP framing, request sizes, tag uniqueness, slot ranges, the single owner of the path RAM and the single read in the request register.
 
 The rate tests run 2,000 records in 4 KiB descriptors with a round trip of 533 cycles (1 us) on both links, 32 read tags and 4 walker entries. Fill takes 22.1 cycles per record (49.4 Gb/s) against the goal of 24.3 (45 Gb/s). Spill takes 25.4 cycles per record against the goal of 24, so ``copy_rate_spill`` is a listed known issue. The descriptor fetch sits inside the loop of each slot: a slot is fetched only after it retires, and the fetch waits for a read tag behind the spill reads and then for a full round trip, while only four descriptors may be in flight.
 
