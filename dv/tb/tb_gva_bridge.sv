@@ -183,11 +183,13 @@ module tb_gva_bridge;
   end
 
   // Nothing leaves the bridge while it is in reset. An unknown output counts as a violation from
-  // the second cycle of reset, which leaves one edge for flops with a synchronous reset.
+  // the second cycle of reset, which leaves one edge for flops with a synchronous reset. A test
+  // may drive rst_n low at a rising edge, which still ends a cycle out of reset, so the count
+  // starts at the first edge whose sampled rst_n is low.
   int reset_cycles;
 
   always @(posedge clk) begin
-    if (rst_n) reset_cycles = 0;
+    if (rst_n || $sampled(rst_n)) reset_cycles = 0;
     else reset_cycles++;
     if (env != null && !rst_n && reset_cycles == 1) begin
       env.scoreboard.require(brg_ectl_rx_ready !== 1'b1 && brg_hctl_rx_ready !== 1'b1,
