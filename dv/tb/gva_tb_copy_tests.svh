@@ -858,7 +858,9 @@ task automatic test_copy_spill_mps128();
   copy_finish();
 endtask
 
-// An enclave four-TLP record with engine spill records of its context between its pieces
+// An enclave four-TLP record with engine spill records of its context between its pieces. The
+// enclave record lies in the range of a descriptor that is not running, because a record that the
+// enclave writes must not be spilled.
 task automatic test_copy_spill_interleave();
   int c = COPY_SPILL_CONTEXT + 2;
   int between = 0;
@@ -871,7 +873,7 @@ task automatic test_copy_spill_interleave();
     wait_cycles(60);
     for (int p = 0; p < 4; p++) begin
       spilled = env.model.copy.records_spilled;
-      sealed_write(c, 100 + round, 64 * p, 64);
+      sealed_write(c, 16 * ((round + 4) % 8) + round, 64 * p, 64);
       wait_cycles(40);
       if (p > 0 && env.model.copy.records_spilled > spilled) between++;
     end
