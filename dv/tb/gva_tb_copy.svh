@@ -90,6 +90,10 @@ class gva_tb_copy_record;
   bit [2:0] tc;
   bit [2:0] attr;
 
+  // Enclave record: highest metadata counter of its context on H TX before its first piece
+  bit floor_valid;
+  bit [63:0] counter_floor;
+
   // Static outcome: 0 or the cause this record fails with
   int predicted;
 
@@ -219,6 +223,7 @@ class gva_tb_copy;
   gva_tb_copy_record host_data[bit [63:0]];
   gva_tb_copy_record host_metadata[bit [63:0]];
   gva_tb_copy_record enclave_open[SEAL_CONTEXTS];
+  bit counter_used[SEAL_CONTEXTS][bit [63:0]];
   int planned[SEAL_CONTEXTS];
 
   // Engine reads toward the enclave
@@ -240,6 +245,7 @@ class gva_tb_copy;
   // Local stamp evidence
   gva_tb_copy_evidence evidence[$];
   int fill_records_seen;
+  int fill_flush_slack;
 
   // Bus master enable history
   bit bme_seen = 1;
@@ -291,6 +297,7 @@ class gva_tb_copy;
       shared_context[c] = 0;
       enclave_open[c] = null;
       planned[c] = 0;
+      counter_used[c].delete();
     end
     host_data.delete();
     host_metadata.delete();
@@ -306,6 +313,7 @@ class gva_tb_copy;
     irq_owed = 0;
     evidence.delete();
     fill_records_seen = 0;
+    fill_flush_slack = 0;
     bme_seen = model.cfg[SIDE_E].bus_master_enable;
     enclave_link_seen = model.cfg[SIDE_E].link_up;
   endfunction
@@ -444,6 +452,18 @@ class gva_tb_copy;
     if (sr.read.abort_at >= 0 || sr.read.may_abort || sr.read.done) return 1;
     foreach (sr.host_reads[h]) if (!sr.host_reads[h].finished) return 0;
     return 1;
+  endfunction
+
+  // A descriptor in flight with a failure the engine may already have found
+  function bit failure_in_flight();
+    int cause;
+    foreach (descs[i]) begin
+      gva_tb_copy_desc d = descs[i];
+      if (d.retired) continue;
+      if (d.format_error || d.loose || d.dynamic_record >= 0 || d.first_predicted(cause) >= 0)
+        return 1;
+    end
+    return 0;
   endfunction
 
   function int in_flight();
@@ -820,6 +840,8 @@ class gva_tb_copy;
       record.host_address = translated;
       record.metadata_address = model.sealed_read.metadata_address(record_index);
       record.number = -1;
+      record.floor_valid = model.seal.metadata_seen[c];
+      record.counter_floor = model.seal.metadata_last_counter[c];
       enclave_open[c] = record;
       host_data[translated] = record;
       host_metadata[record.metadata_address] = record;
@@ -844,7 +866,12 @@ class gva_tb_copy;
     gva_tb_copy_record record;
     if (host_metadata.exists(tlp.address) && tlp.length_dw() == 8) begin
       record = host_metadata[tlp.address];
-      if (record.cipher_bytes == COPY_RECORD_BYTES && !record.sealed) begin
+
+      // Host link down may flush a record's data write while its metadata write, still behind
+      // it in the outbound stage, is sent later. The record then counts as spilled.
+      if (!record.sealed && (record.cipher_bytes == COPY_RECORD_BYTES ||
+                             (record.owner != null && record.owner.loose &&
+                              record.source_bytes == COPY_RECORD_BYTES))) begin
         metadata_write(record, tlp);
         mirror_host(tlp);
         return 1;
@@ -928,7 +955,8 @@ class gva_tb_copy;
       gcm_seal_record(keys[k], state.salt_send, counter, record.index, 4'(c), epoch,
                       record.plaintext, ciphertext, tag);
       if (tag !== tag_seen) continue;
-      for (int i = 0; i < 256; i++) if (ciphertext[i] !== record.cipher[i]) same = 0;
+      for (int i = 0; i < 256; i++)
+      if (record.cipher_have[i] && ciphertext[i] !== record.cipher[i]) same = 0;
       if (!same) begin
         fail($sformatf("H TX ciphertext of record %0d of context %0d differs from the model",
                        record.index, c));
@@ -940,12 +968,24 @@ class gva_tb_copy;
     expect_that(matched, $sformatf(
                 "record %0d of context %0d: counter %0d epoch %0d tag matches no key of the context",
                 record.index, c, counter, epoch));
-    if (model.seal.metadata_seen[c])
+    // Counters are taken as records start in the outbound stage, and an enclave record's metadata
+    // leaves after its last piece, so engine records that started inside it may have left first
+    expect_that(!counter_used[c].exists(counter), $sformatf(
+                "context %0d metadata counter %0d used twice", c, counter));
+    counter_used[c][counter] = 1;
+    if (record.owner == null) begin
+      if (record.floor_valid)
+        expect_that(counter > record.counter_floor, $sformatf(
+                    "context %0d enclave record metadata counter %0d, but %0d had left before it started",
+                    c, counter, record.counter_floor));
+    end else if (model.seal.metadata_seen[c]) begin
       expect_that(counter > model.seal.metadata_last_counter[c], $sformatf(
                   "context %0d metadata counter %0d after %0d", c, counter,
                   model.seal.metadata_last_counter[c]));
+    end
+    if (!model.seal.metadata_seen[c] || counter > model.seal.metadata_last_counter[c])
+      model.seal.metadata_last_counter[c] = counter;
     model.seal.metadata_seen[c] = 1;
-    model.seal.metadata_last_counter[c] = counter;
     if (state.counter < counter + 1) state.counter = counter + 1;
     record.sealed = 1;
     record.sealed_cycle = model.cycle;
@@ -1261,7 +1301,8 @@ class gva_tb_copy;
       if (evidence[i].statuses > need_status) need_status = evidence[i].statuses;
     end
     if (!model.cfg[SIDE_E].link_up || !enclave_link_seen) return;
-    expect_that(fill_records_seen >= need_fill && statuses_seen >= need_status, $sformatf(
+    expect_that(fill_records_seen + fill_flush_slack >= need_fill && statuses_seen >= need_status,
+                $sformatf(
                 "%s passed engine writes: %0d fill records and %0d statuses entered before it, %0d and %0d sent",
                 what, need_fill, need_status, fill_records_seen, statuses_seen));
   endfunction
@@ -1338,8 +1379,10 @@ class gva_tb_copy;
       add_evidence(0, statuses_seen);
       return;
     end
+    // The engine shows STOPPING from the moment it finds an error, which can be before the
+    // failing status write and before earlier descriptors retire
     if (state == COPY_STOPPING) begin
-      expect_that(episode || producer_overrun, $sformatf(
+      expect_that(episode || producer_overrun || failure_in_flight(), $sformatf(
                   "COPY_STATUS read %08h, STOPPING with no error", value));
       return;
     end
@@ -1385,6 +1428,15 @@ class gva_tb_copy;
       // Nothing in flight can leave: no status writes, and CONSUMER stays. A descriptor that
       // retired just before may have had its status write flushed.
       event_slack[COPY_EVENT_FILLED] += 64;
+
+      // A fill record counted as entered may have had its writes flushed from E TX, and it never
+      // has to leave
+      foreach (descs[i])
+      if (descs[i].operation == COPY_OP_FILL && !descs[i].format_error)
+        foreach (descs[i].records[k])
+        if (!descs[i].records[k].written && descs[i].records[k].read_number >= 0 &&
+            descs[i].reads[descs[i].records[k].read_number] != null)
+          fill_flush_slack++;
       event_slack[COPY_EVENT_FAILED] += in_flight();
       flushed_slack = in_flight();
       if (!episode) start_episode(CAUSE_LINK_DOWN, next_retire);
