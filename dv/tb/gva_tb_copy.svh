@@ -99,6 +99,7 @@ class gva_tb_copy_record;
 
   // Spill progress
   int source_bytes;
+  longint source_in_cycle = -1;
   logic [7:0] cipher[COPY_RECORD_BYTES];
   bit cipher_have[COPY_RECORD_BYTES];
   int cipher_bytes;
@@ -253,6 +254,7 @@ class gva_tb_copy;
 
   // Link state seen
   bit enclave_link_seen = 1;
+  longint host_down_cycle = -1;
 
   // Print each engine TLP as the model takes it
   bit trace;
@@ -316,6 +318,7 @@ class gva_tb_copy;
     fill_flush_slack = 0;
     bme_seen = model.cfg[SIDE_E].bus_master_enable;
     enclave_link_seen = model.cfg[SIDE_E].link_up;
+    host_down_cycle = -1;
   endfunction
 
   function int ring_size();
@@ -814,7 +817,14 @@ class gva_tb_copy;
       note($sformatf("completion on E RX %s", tlp.describe()));
       if (tlp.status != 3'(CPL_SC)) read.received = read.bytes;
       else read.received += tlp.length_dw() * 4 - int'(tlp.lower_addr[1:0]);
-      if (read.received >= read.bytes) enclave_reads.delete(i);
+      if (read.received >= read.bytes) begin
+        if (read.record != null) begin
+          read.record.source_in_cycle = model.cycle;
+          note($sformatf("source of record %0d of descriptor %0d in", read.record.number,
+                         read.record.owner.index));
+        end
+        enclave_reads.delete(i);
+      end
       return 1;
     end
     return 0;
@@ -868,10 +878,15 @@ class gva_tb_copy;
       record = host_metadata[tlp.address];
 
       // Host link down may flush a record's data write while its metadata write, still behind
-      // it in the outbound stage, is sent later. The record then counts as spilled.
-      if (!record.sealed && (record.cipher_bytes == COPY_RECORD_BYTES ||
-                             (record.owner != null && record.owner.loose &&
-                              record.source_bytes == COPY_RECORD_BYTES))) begin
+      // it in the outbound stage, is sent later. A metadata write counts as spilled in any case,
+      // so a missing data write is reported on its own.
+      if (!record.sealed && record.owner != null && record.cipher_bytes < COPY_RECORD_BYTES)
+        expect_that(record.source_in_cycle >= 0 && host_down_cycle >= record.source_in_cycle,
+                    $sformatf(
+                    "H TX metadata %s of spill record %0d of descriptor %0d with %0d of its ciphertext bytes, and no host link down since its source arrived",
+                    tlp.describe(), record.number, record.owner.index, record.cipher_bytes));
+      if (!record.sealed && (record.cipher_bytes == COPY_RECORD_BYTES || record.owner != null))
+      begin
         metadata_write(record, tlp);
         mirror_host(tlp);
         return 1;
@@ -1448,6 +1463,7 @@ class gva_tb_copy;
     if (up) return;
 
     // Host link down: spill records flushed fail with LINK_DOWN, fill reads end with an abort
+    host_down_cycle = model.cycle;
     foreach (descs[i]) make_loose(descs[i], 0);
   endfunction
 
