@@ -54,6 +54,12 @@ module gva_rx_np_queue
   logic [  RAM_ADDR_W-1:0] ram_write_addr;
   logic [  RAM_ADDR_W-1:0] ram_read_addr;
 
+  // Enclave sealed reads stored behind the output stage
+  logic [       DEPTH-1:0] sealed_q;
+  logic [     COUNT_W-1:0] sealed_count_q;
+  logic                    push_sealed;
+  logic                    read_sealed;
+
   // The RAM read register is the output stage, so an entry counts from push to pop
   assign npq_count = stored_count_q + COUNT_W'(out_valid_q && !out_internal_q);
   assign copy_count = copy_stored_count_q + COPY_COUNT_W'(out_valid_q && out_internal_q);
@@ -63,8 +69,9 @@ module gva_rx_np_queue
   assign copy_push_fire = rte_npq_valid && rte_npq_desc.internal && npq_rte_copy_ready;
   assign pop_fire = out_valid_q && npt_rxp_ready;
 
-  // Take the two queues in turn when both hold entries
-  assign read_copy = HAS_COPY && (copy_stored_count_q != '0)
+  // Take the two queues in turn when both hold entries. An engine read never passes a stored
+  // enclave sealed read, because the next walker entry that frees must go to the enclave read.
+  assign read_copy = HAS_COPY && (copy_stored_count_q != '0) && (sealed_count_q == '0)
       && ((stored_count_q == '0) || copy_turn_q);
   assign read_fire = ((stored_count_q != '0) || read_copy) && (!out_valid_q || npt_rxp_ready);
 
@@ -91,6 +98,24 @@ module gva_rx_np_queue
         out_internal_q <= read_copy;
       end else if (pop_fire) begin
         out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Count the stored enclave sealed reads
+  assign push_sealed = push_fire && rte_npq_desc.sealed && (rte_npq_desc.verdict == VERDICT_SEALED);
+  assign read_sealed = read_fire && !read_copy && sealed_q[read_index_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sealed_q       <= '0;
+      sealed_count_q <= '0;
+    end else if (HAS_COPY) begin
+      if (push_fire) begin
+        sealed_q[write_index_q] <= push_sealed;
+      end
+      if (push_sealed != read_sealed) begin
+        sealed_count_q <= push_sealed ? sealed_count_q + 1'b1 : sealed_count_q - 1'b1;
       end
     end
   end
