@@ -201,24 +201,24 @@ The plan was extended with the descriptor-ring copy engine (gva_copy) and its ho
      - critical
      - The enclave's max payload size is 128 bytes, so a 256-byte spill read returns as two completions. cpl_buf(inbound) starts the internal completion after the first one, rx_parse(E) picks the internal input at a TLP boundary and then waits for lines that are still on E RX behind it, and E RX stops for good. The same setting makes decode refuse every 256-byte spill write as malformed.
      - cpl_buf(inbound) starts a spill completion only when every line of the record is in its slot, so an internal TLP in rx_parse(E) never waits on E RX. Internal writes are checked against the record size, not the enclave's max payload size.
-     - ``top_copy_spill_mps128`` (spill at an enclave max payload size of 128 bytes, the read completions split at the 64-byte RCB, with enclave posted writes between them).
+     - ``top_copy_spill_mps128`` (spill at an enclave max payload size of 128 bytes, the read completions split at the 64-byte RCB, with enclave posted writes between them), which fails as a known issue on a stop of posted writes that is not yet located; ``read_dir`` (an engine read split at a max read request size of 128 bytes and joined into one completion at a max payload size of 128) and ``rx_xlate`` (engine writes checked against the record size at a max payload size of 128), which pass.
    * - V2
      - high
      - The enclave writes record r of context c as four 64-byte TLPs while the engine spills record s of context c. The round robin gives P0, S, P1, P2, P3. S starts a new record while r is open, so r is abandoned, P1 to P3 are dropped, and every later read of r fails its tag check.
      - The outbound stage seals an internal spill TLP, which is always one whole record, without reading, closing or replacing the context's open-record entry.
-     - ``top_copy_spill_interleave`` (an enclave record of four TLPs with engine spill records of the same context merged between every pair of its pieces).
+     - ``top_copy_spill_interleave`` (an enclave record of four TLPs with engine spill records of the same context merged between every pair of its pieces) and the ``engine_between`` case of ``seal_out``, both passing.
    * - V3
      - high
      - The host returns posted credits slowly, so the last records of a spill descriptor are still in tx_order(H) P when the outbound stage reports them sealed. The status says done, software frees the pages, and a host link down then flushes the writes.
      - A spill record is done only when tx_order(H) reports its metadata write sent, or its drop or flush. A flushed record fails with cause ``LINK_DOWN``.
-     - ``top_copy_host_down_meta`` (host link down while a spill descriptor's records wait in tx_order(H) P under withheld host posted credits).
+     - ``top_copy_host_down_meta`` (host link down while a spill descriptor's records wait in tx_order(H) P under withheld host posted credits), which fails as a known issue after the link comes back up; ``tx_order`` (metadata reports sent, and flushed under withheld credits and link down) and ``copy`` (a flushed metadata write fails its record), which pass.
    * - V4
      - medium
      - A walker entry is held about 2.6 us for a 4 KiB fill read, so three entries give at most about 38 Gb/s against the goal of 45 Gb/s. 24 tags held about 575 cycles each give about 25.4 cycles per spill record against 24.
      - The caps of 24 tags and three walker entries apply only while a request of the side's own waits, and the next tag or entry that frees goes to it. Spill fetches several descriptors per read.
-     - ``top_copy_caps`` (host reads and enclave sealed reads that arrive while the engine holds every tag and walker entry) and ``top_copy_perf`` (fill and spill rates over 2,000 records).
+     - ``top_copy_caps`` (host reads and enclave sealed reads that arrive while the engine holds every tag and walker entry), which passes, and ``top_copy_perf`` (fill and spill rates over 2,000 records), which misses both goals and is a known issue.
    * - V5
      - medium
      - A fill fails and the engine queues four status writes in tx_order(E) P behind withheld enclave posted credits, then sets its status register. An enclave read of the register is stamped only with the inbound flow's posted number, so its completion leaves E TX ahead of the status writes and software reads a stale status word. Any completion or forwarded host read could pass an engine write in the same way.
      - tx_order(E) counts internal writes as they enter its P queue, and every NP request, completion and interrupt that enters its queues after one waits until it has been sent. The engine changes a register or raises its interrupt only after the writes that the change reports have entered tx_order(E) P.
-     - ``top_copy_local_stamp`` (register reads and host reads of enclave memory in every cycle around engine writes held by withheld enclave posted credits, checked by the top-level ordering checker).
+     - ``top_copy_local_stamp`` (register reads and host reads of enclave memory in every cycle around engine writes held by withheld enclave posted credits, checked by the top-level ordering checker), ``tx_order`` (reads, completions and interrupts every cycle around held engine writes) and the bounded proof ``gva_tx_order_local``, all passing.

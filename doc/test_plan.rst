@@ -458,7 +458,7 @@ The engine's own traffic is told from the rest by address. Tests place the ring,
    * - Spill source read on E TX
      - Lies inside one record, with the enclave's requester ID and full byte enables, and no byte is read twice. A source read in the memory model's error window makes the record fail with ``TIMEOUT`` (silent) or ``CPL_ERROR`` (UR, CA or poison).
    * - Spill ciphertext and metadata on H TX
-     - The ciphertext bytes are collected by address. When the metadata write arrives, the record is sealed again with the GCM model under its counter and epoch, with each key that the context may have used (the active slot, the other slot, the state before a zeroize). The tag and every ciphertext byte must match, and the counter must be above the last metadata counter of the context. A write whose payload equals the record's plaintext is reported at once. Ciphertext before the record's source was read, and a repeated byte, are errors.
+     - The ciphertext bytes are collected by address. When the metadata write arrives, the record is sealed again with the GCM model under its counter and epoch, with each key that the context may have used (the active slot, the other slot, the state before a zeroize). The tag and every ciphertext byte must match. Engine records of a context must take rising counters among themselves, an enclave record's counter must be above every counter of its context that had left H TX before its first piece entered, and no counter of a context may be used twice. A write whose payload equals the record's plaintext is reported at once. Ciphertext before the record's source was read, and a repeated byte, are errors.
    * - Fill reads on H TX
      - Each fill read of up to 4 KiB becomes a sealed read of the sealed-read model when its first metadata read leaves, so the host reads, tag indexes, group limits and faults are checked and answered as for enclave sealed reads.
    * - Fill writes on E TX
@@ -534,15 +534,13 @@ Where the specification of the engine leaves a choice open, the model accepts ea
 - The model takes each fill read to be as long as the specification allows (up to 4 KiB, to the next 4 KiB boundary of the window offset). A design that splits fill reads more finely is reported as host reads that match no sealed read.
 - The ``copy_caps`` bounds are twice the completion delay plus the time to fill the tags or the walker. A design that serves the engine first when a tag frees misses them by about one more delay.
 
-Every copy test fails on the design as it now stands, so each row carries the ``known`` option in the test list. The failures are:
+Eight of the thirteen copy tests pass: ``copy_spill``, ``copy_fill``, ``copy_ring_wrap``, ``copy_errors``, ``copy_reset``, ``copy_spill_interleave``, ``copy_caps`` and ``copy_local_stamp``. The other five fail on the design as it now stands and carry the ``known`` option in the test list:
 
-- With no other traffic, the engine fetches its first descriptors, their completions arrive on E RX (one or two, tag 0 or 1, RCB 64 or 128), and then it issues nothing more. ``COPY_STATUS`` stays ``RUNNING`` and ``COPY_CONSUMER`` at 0, and no spill read, fill read or status write leaves. Host and enclave writes, register reads and a host read of enclave memory sent afterwards do not start it again. This stops ``copy_spill``, ``copy_fill``, ``copy_ring_wrap``, ``copy_errors`` (even a descriptor with an unknown operation gets no status), ``copy_reset``, ``copy_spill_interleave``, ``copy_host_down_meta``, ``copy_caps`` and ``copy_perf``. In ``copy_spill_mps128`` host writes toward the enclave that follow are never sent on E TX either.
-- In ``copy_links`` the engine stays in ``STOPPING`` after the enclave link goes down and up again, and never reaches ``STOPPED``.
-- Under the load of ``copy_mixed`` the engine does start. The checker of rx_parse(E) then reports an engine TLP whose valid falls before its last beat (``a_copy_whole``), and enclave requests and host writes toward the enclave stop being served.
-- In ``copy_local_stamp`` the sealed-read checker reports a walker tag open while np_track has it idle (``a_busy_open``) from the first fill read on.
-- In ``copy_reset``, with the engine stalled as above, an RX ready is high in the first cycle of reset, which ``reset_traffic`` does not show.
-
-No spill rate or fill throughput could be measured for the same reason.
+- ``copy_mixed`` seed 1 and ``copy_spill_mps128``: after the engine has retired every descriptor, some enclave reads never complete, some enclave sealed records never reach H TX and some host writes toward the enclave are never sent.
+- ``copy_mixed`` seed 2: three flags remain where the model dates a fill read from its first host read, while the walker took it earlier with no enclave sealed read waiting. The model should date it from its walker entry, which it cannot see at the ports.
+- ``copy_host_down_meta``: after the host link goes down and comes back, spill records of a cancelled descriptor take counters but their data writes never reach H TX, and a metadata write leaves without its data write.
+- ``copy_links``: the sealed-read model leaves outcomes open after an enclave link down cuts off a fill read, and it never closes its view of that read's key slot holds.
+- ``copy_perf``: spill takes 35.19 cycles per record against the goal of 24, and fill gives 31.64 Gb/s against 45.
 
 The cover points below are in ``dv/sva/gva_bridge_cover.sv`` with the other port-level points. They decode BAR0 requests of side E with a 3DW header and the completions of ``COPY_STATUS`` reads.
 

@@ -1,6 +1,6 @@
 # Guava-NTB
 
-Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave appliance. It sits between an enclave-facing (E) and a host-facing (H) endpoint controller, forwards plain traffic through translated windows, and seals the traffic of sealed windows with AES-256-GCM. Outbound writes are encrypted as they stream and followed by a metadata write, inbound records are held, verified and replay-checked before a byte reaches enclave memory, and enclave reads of sealed segments are fetched with their metadata, verified and decrypted before they return, or end with one Completer Abort. The design is hand-written SystemVerilog for ASAP7 at 533 MHz.
+Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave appliance. It sits between an enclave-facing (E) and a host-facing (H) endpoint controller, forwards plain traffic through translated windows, and seals the traffic of sealed windows with AES-256-GCM. Outbound writes are encrypted as they stream and followed by a metadata write, inbound records are held, verified and replay-checked before a byte reaches enclave memory, and enclave reads of sealed segments are fetched with their metadata, verified and decrypted before they return, or end with one Completer Abort. A descriptor-ring copy engine on side E spills plaintext records of enclave memory into sealed segments and fills them back, through the same paths. The design is hand-written SystemVerilog for ASAP7 at 533 MHz.
 
 ```
              E RX                                                          H TX
@@ -16,6 +16,9 @@ Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave applianc
   controller    ▲  ▲ Cpl    (hold, verify, replay, release)     │  │  controller
              NP │  └─ cpl_buf + np_track (inbound reads) <── NP ┘  └─ BAR0
              E TX                                                          H RX
+
+  gva_copy (side E): spill writes and fill reads ─> rx_parse(E)     fill and status writes ─> tx_order(E) P
+                     descriptor and spill reads <─> inbound reads   fill plaintext <── outbound reads
 ```
 
 ## Features that work
@@ -30,6 +33,7 @@ Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave applianc
 - Malformed, unsupported and refused requests answered with UR or dropped, counted and logged in a first-error header log.
 - BAR0 registers on each side: 32 doorbells each way with masks, 4 message registers each way, 16 shared scratchpads, link events of the other side, interrupt vectors, 16 event counters kept in a register file with pending counts so that no event is lost and no read goes backward, the enclave-only translation controls, and on side E the sealed-path registers and interrupt. The register header is `sw/include/gva_regs.h`.
 - Link down of either side: posted writes toward it dropped and counted, its TX queues flushed, reads toward it answered once with a Completer Abort, and on enclave link down every context zeroized.
+- Copy engine (gva_copy): a ring of 32-byte descriptors in enclave memory, programmed through side E's BAR0 (ring base and size, producer and consumer index, control, status, error clear and three counters), fetched up to four per read with up to four descriptors in flight. Spill reads each record from enclave memory and sends it as one 256-byte write to its sealed segment, where the outbound stage seals it apart from the context's open record. Fill issues sealed reads of up to 4 KiB and writes the verified plaintext to enclave memory. Status words are written back in ring order, the engine's writes are ordered on E TX by a local stamp, and its requests share the inbound tags and the walker within the specification's caps. Format errors, refused requests, tag failures and the other causes of the specification stop the engine with a status for every started descriptor. What works is what the passing tests of the engine's unit testbench and the `top_copy_*` rows show; the failing rows are known issues.
 
 Everything in the list above is checked by `make test`, apart from the cases in the known issues. See [Known issues](#known-issues) for what is not built or not met.
 
@@ -57,7 +61,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 |---|---|
 | `rtl/` | the design, one folder per unit, with `.f` file lists; `rtl/gva_bridge.f` is the whole design and `rtl/gva_sim_models.f` the macro models for simulation |
 | `dv/tb/` | top-level testbench, controller and memory models, reference model with an AES-GCM record model of its own, scoreboard and tests |
-| `dv/unit/` | unit testbenches of the crypto cores, keys, both sealing stages, the seal registers, rx_parse with xlate, tx_order, the read path and svc |
+| `dv/unit/` | unit testbenches of the crypto cores, keys, both sealing stages, the seal registers, rx_parse with xlate, tx_order, the read path, svc and the copy engine |
 | `dv/sva/` | checker modules bound to the units, and the test plan's cover points at the bridge ports |
 | `dv/gate/` | gate-level test lists and the reset check of the synthesized netlist |
 | `dv/formal/`, `dv/model/` | formal harnesses and Murphi models |
@@ -82,7 +86,10 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | sealed-read latency, last completion beat to first plaintext beat, E TX free | at most 32 cycles | 14 cycles alone and 25 with the outbound direction sealing at full rate. While inbound records are released at full rate, at most 3 cycles from the later of the last completion beat and the end of the last earlier inbound release on E TX, and 60 to 95 cycles from the last completion beat, which includes the wait for those releases that the ordering rules require | `make test` (top_sealed_read_perf, top_sealed_read_inbound_perf) |
 | sealed-read throughput with a 1 us host round trip, 4 KiB reads | goal of at least 45 Gb/s | 47.24 Gb/s over 256 records | `make test` (top_sealed_read_perf) |
 | inbound records while 4 KiB sealed reads run, and sealed reads while inbound records arrive at full rate | none stated | 28.13 cycles per record, and 14.59 Gb/s | `make test` (top_sealed_read_inbound_perf) |
-| area | at most 130,000 cells | 128,905 cells, 21,394 of them flip-flops (met) | `make synth` |
+| copy engine spill, alone, 2,000 records in 4 KiB descriptors, 1 us round trip on both links | goal of at most 24 cycles per record | 35.19 at the top level (missed, known issue 20); 25.4 in the engine's unit testbench against models of the paths | `make test` (top_copy_perf, copy_rate_spill) |
+| copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 20); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
+| existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
+| area | at most 130,000 cells | 142,777 cells with the copy engine, 22,816 of them flip-flops, +9 ps (missed, known issue 18); 128,905 before the engine | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 72 in the table (deliberate test bugs, each applied to a copy), with rows drawn on the changed lines of every changed unit, and M79 and M80, two surviving rows that had been dropped while their lines stayed in the design (the reset values of fetch_even_q in the inbound release and of update_cleared_q in the event counters), put back with their original faults: 66 killed (in the last whole-table run; the RTL has not changed since), 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. The four rows whose verdict changed, M02, M03, M79 and M80, took 4.4 minutes on 2 jobs | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.7% of 1,078 line points and 98.8% of 1,694 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with ten links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. 28 tasks in 1,087 s with 4 jobs beside the other steps of `make check` | `make formal` |
@@ -112,7 +119,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | The whole design meets the area target, but three units stay above their budgets in the plan: gva_seal 18,021 cells against 16,000, gva_keys 3,904 against 3,500, and the two read paths 20,319 (7,818 inbound and 12,501 outbound with sealed reads) together against 15,000. | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
+| 1 | Three units stay above their budgets in the plan: gva_seal 18,021 cells against 16,000, gva_keys 3,904 against 3,500, and the two read paths 20,319 (7,818 inbound and 12,501 outbound with sealed reads) together against 15,000. | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
 | 2 | The property that every forwarded read gets exactly one final completion is proved by parts at the formal sizes, and ten links between the parts are not proven by any part. | They are listed in `doc/formal.rst` (Composition, Not proven), with the checkers that assert each of them in the unit and top-level tests. The whole path is also searched by `bmc` to 32 steps. |
 | 3 | The "at least one" half of the read property rests on fairness bounds that are not all proven: the request table's bounds of 704 and 256 cycles, the walker's 16-cycle bounds for a free tag and a metadata line, and the send of a pending release. The walker's progress bound holds for the walker as a whole, not for each read. | Each part proves its own bound under its harness's fairness rules (see `doc/formal.rst`). A later read whose metadata keeps winning the free tags could hold back the data reads of an earlier one in the walker's free model. |
 | 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. The read-path proofs run at 64-byte records, where no record is read in two halves, so the second half of a record is checked in simulation only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
@@ -129,6 +136,13 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 15 | The top-level model takes the grace period to end between half and 1.5 times `SEAL_GRACE` plus 2 us, wider than the specification's bound of `SEAL_GRACE` plus 1 us and 17 cycles, in every test but `top_sealed_grace_edge`. | No other test writes a key or sends a record of the previous epoch near the end of grace. |
 | 16 | gva_seal synthesized alone estimates -7 ps on the path from the anti-replay register file to its difference register. | The whole design, which is what the layout takes, estimates +25 ps, and the layout meets timing (see the measured results). |
 | 17 | `make check` took 46 minutes on 8 cores against a goal of about 30, and is expected to need about 95 minutes on a 2-core machine. | The coverage run is the longest step: its top-level build takes about 16 minutes on one core, and `top_read_end_race` runs about 17 minutes in the coverage build, because it repeats rounds until a timeout has fallen at every one of 40 offsets. The new proofs add about 20 minutes of CPU time. |
+| 18 | The whole design with the copy engine is 142,777 cells (22,816 flip-flops, +9 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,154 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,000 more (rx_parse 2,769 to 2,928, read paths 7,818 and 12,501 to 9,075 and 13,596, tx_order 3,806 to 4,267, svc 4,810 to 5,001 per unit alone). `make pnr` and `make gates` were not run on the RTL with the engine, so the layout and gate-level rows give the RTL before it. | One area pass was made. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table (gva_seal 19,697 back to 18,016) and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. |
+| 19 | Five top-level engine tests fail and stay in the list as known: `top_copy_mixed` (seed 1: with the engine idle after retiring everything, about 13 enclave reads never complete, some enclave sealed records never reach H TX and some host writes toward E are never sent; seed 2: three flags where the test dates a fill read from its first host read instead of its walker entry), `top_copy_spill_mps128` (the same stop of posted writes on E TX and H TX), `top_copy_host_down_meta` (after a host link down and up, spill records of a cancelled descriptor take counters but their data writes never reach H TX, and one metadata write leaves without its data write), `top_copy_links` (the sealed-read model leaves outcomes open after an enclave link down cuts off a fill read), and `top_copy_perf` (known issue 20). The first three are a hang and a data fault of the design, so the engine is not fit for a release. | The unit of the hang was not found: every handshake between units keeps moving, no credit leaks, and rx_parse(E) and tx_order(E) lose nothing that was traced. The cause of the missing spill data after the link came back was not looked into. |
+| 20 | The copy engine's rate goals are missed: spill 35.19 cycles per record (goal 24) and fill 31.64 Gb/s (goal 45) at the top level (`top_copy_perf`), and spill 25.4 cycles per record in the unit testbench (`copy_rate_spill`, known). | In the engine a slot is fetched again only after its descriptor retires, and the fetch waits for a read tag behind the spill reads and then a full round trip, while four descriptors at most are in flight. The larger gap at the top level was not analysed. |
+| 21 | The engine's two properties are checked by bounded search only: `gva_copy_final` to 30 steps (13 cycles) for one status write per started descriptor and one end per request, and `gva_tx_order_local` to 28 steps (12 cycles) for the local stamp. The half of the engine property that every started descriptor eventually gets its status write is not checked by any proof. | k-induction would need invariants of the ring, the slot accounts, the issue stage, both completion paths and the posted queue, which are not written (`dv/formal/bounded_only.txt`). The same rules run as assertions in every simulation (`gva_copy_proof_sva`, `gva_tx_order_order_sva`). |
+| 22 | A copy engine that holds its ready low inside a completion stops the shared output stage of that read path, so host completions (inbound path) or enclave completions (outbound path) wait behind it, and fill reads that a stalled engine holds can take the outbound data tags, since only walker entries are capped. A spill write can reach rx_parse(E) with a one-cycle gap, which E RX then waits out. | The engine stalls only behind the posted path of the same direction, which PCIe lets completions wait for. A parked beat per path would cost about 250 flops. The gap is a read-port bubble of the completion buffer, whose data is already whole, so it never waits on E RX. |
+| 23 | The engine advances `COPY_CONSUMER` when a status write has entered tx_order(E), so after an enclave link down that flushes it, the consumer index can pass a descriptor whose status word never reached memory. The ordering model leaves out fetch reads, refusals, most outcomes, tag failures, timeouts, the caps, bus master enable, ring wrap, restart after a stop and a link that comes back up. | The specification tells you to check `DONE` in the status word after an enclave link down. The model's limits are in `doc/model_checking.rst`. |
+| 24 | `gva_rx_route.sv` (about 714 lines) and `gva_tx_order.sv` (about 640 lines of logic) are longer than the split guide of about 600 lines of logic. Synthesis warns that two reads in `gva_svc_counters.sv` can index past entry 18 of 19. | Splitting the two files was left for a later change. The counter index never passes 18, because the update round wraps at the last counter. |
 
 ## Documents
 
