@@ -104,7 +104,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make pnr`` passes on the current RTL. Its run took 2,903 s with ``PNR_CORES=4``: synthesis, 2,715 s for the layout, and 14 s for the proof of the routed netlist after it. The proof against the RTL ended after 209 s, while the layout was still running. Coverage, a CI rehearsal and other tests shared the machine for most of the run, at a load average between 5 and 50.
+``make pnr`` passed on the RTL before the copy engine was added (128,905 cells), and it has not been run on the RTL with the engine, which synthesizes to 142,777 cells, above the area requirement. That run took 2,903 s with ``PNR_CORES=4``: synthesis, 2,715 s for the layout, and 14 s for the proof of the routed netlist after it. The proof against the RTL ended after 209 s, while the layout was still running. Coverage, a CI rehearsal and other tests shared the machine for most of the run, at a load average between 5 and 50.
 
 .. list-table:: Layout figures of ``make pnr``
    :header-rows: 1
@@ -170,4 +170,4 @@ An earlier passing run, on the RTL before the register-file completion queues an
 
 A first run on the RTL of that earlier passing run routed without a violation but was counted as failed. Its worst setup slacks were written as -0.000 ps at both corners (borrowing latches, before the slacks were rounded), and its proof against the RTL stopped at once, because synthesis had dropped the unread walker macro. Its routed netlist was proved equal to its synthesized netlist in 12 s. That run took 49 minutes at a load average of 40 to 50. On the RTL before the current one, 837 router violations at the pin edges of ``fakeregfile_128x64`` and a setup slack of -291 ps on the combinational RX ready (``u_seal.u_inbound.u_intake.in_desc_q`` through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to ``brg_hctl_rx_ready``) were left. The ready now comes from the skid register at the entry of ``gva_rx_decode``.
 
-The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (128,905 cells). The run took 4.1 minutes, while a coverage run and a layout ran on the same machine.
+The four gate-level tests of ``make gates`` passed on the netlist of the RTL before the copy engine (128,905 cells), and they have not been run with the engine, nor has a gate-level test of a spill and a fill descriptor been added. The run took 4.1 minutes, while a coverage run and a layout ran on the same machine.
