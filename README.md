@@ -93,8 +93,8 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | mutants | 30, none surviving without a test or a proof | 72 in the table (deliberate test bugs, each applied to a copy), with rows drawn on the changed lines of every changed unit, and M79 and M80, two surviving rows that had been dropped while their lines stayed in the design (the reset values of fetch_even_q in the inbound release and of update_cleared_q in the event counters), put back with their original faults: 66 killed (in the last whole-table run; the RTL has not changed since), 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. The four rows whose verdict changed, M02, M03, M79 and M80, took 4.4 minutes on 2 jobs | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.7% of 1,078 line points and 98.8% of 1,694 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with ten links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. 28 tasks in 1,087 s with 4 jobs beside the other steps of `make check` | `make formal` |
-| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | met on 128,905 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +355 ps and +1,123 ps to edge-triggered registers), worst hold slack +26.3 ps at WC and +3.3 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 2,903 s on a shared machine | `make pnr` |
-| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 pass on the synthesized netlist (128,905 cells) | `make gates` |
+| layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not run on the RTL with the copy engine (known issue 18). On the RTL before it, met on 128,905 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +355 ps and +1,123 ps to edge-triggered registers), worst hold slack +26.3 ps at WC and +3.3 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 2,903 s on a shared machine | `make pnr` |
+| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | not run on the RTL with the copy engine, and no gate-level test of the engine exists (known issue 18). 4 of 4 passed on the netlist of the RTL before it (128,905 cells) | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | 46 minutes in a clean-clone run with an empty HOME on 8 cores: lint and elaboration, then the simulator's 120 tests and the 70 mutants of that tree in 18 minutes (the proofs of M02, M03, M79 and M80, added since, take about 6 minutes of CPU time more), with coverage (46 minutes) and the proofs (18 minutes) in the background; 188 minutes of CPU time in all, so about 95 minutes are expected on 2 cores, where the steps run one after another (known issue 17). In that run the longest coverage test started last; it now starts first | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
