@@ -381,6 +381,10 @@ task automatic copy_setup(int ring_log2 = 4);
   wait_idle();
 endtask
 
+// Side traffic beside the engine, held while a round drains
+bit copy_traffic_on;
+bit copy_traffic_paused;
+
 // Wait until the status writes of every descriptor up to copy_next have left E TX
 task automatic copy_wait_retired(string what, int limit = COPY_WAIT_LIMIT);
   int waited = 0;
@@ -396,7 +400,10 @@ task automatic copy_wait_retired(string what, int limit = COPY_WAIT_LIMIT);
   env.scoreboard.check(env.model.copy.next_retire == copy_next, $sformatf(
                        "%s: descriptors retired up to %0d after %0d cycles, expected %0d", what,
                        env.model.copy.next_retire, limit, copy_next));
+  // Hold the side traffic, because the idle wait needs quiet ports on both sides
+  copy_traffic_paused = 1;
   wait_idle();
+  copy_traffic_paused = 0;
 endtask
 
 // Poll COPY_STATUS until its state is the one wanted
@@ -549,12 +556,12 @@ task automatic test_copy_ring_wrap();
 endtask
 
 // Enclave and host traffic at full rate beside spill and fill, back-pressure on every port
-bit copy_traffic_on;
 int copy_traffic_count;
 
 task automatic copy_side_traffic();
   int r = 0;
   while (copy_traffic_on) begin
+    while (copy_traffic_paused) @(posedge clk);
     case ($urandom_range(5))
       0: random_access(SIDE_E, 1, ($urandom_range(1) == 0) ? 1 : 2, 256);
       1: random_access(SIDE_H, 1, ($urandom_range(1) == 0) ? 1 : 2, 256);
@@ -843,6 +850,7 @@ task automatic test_copy_spill_mps128();
   copy_traffic_on = 1;
   fork
     while (copy_traffic_on) begin
+      while (copy_traffic_paused) @(posedge clk);
       random_access(SIDE_E, 1, ($urandom_range(1) == 0) ? 1 : 2, 128);
       random_access(SIDE_H, 1, 1, 128);
       while (env.cfg[SIDE_E].requests.size() > 4) @(posedge clk);
