@@ -201,7 +201,7 @@ The plan was extended with the descriptor-ring copy engine (gva_copy) and its ho
      - critical
      - The enclave's max payload size is 128 bytes, so a 256-byte spill read returns as two completions. cpl_buf(inbound) starts the internal completion after the first one, rx_parse(E) picks the internal input at a TLP boundary and then waits for lines that are still on E RX behind it, and E RX stops for good. The same setting makes decode refuse every 256-byte spill write as malformed.
      - cpl_buf(inbound) starts a spill completion only when every line of the record is in its slot, so an internal TLP in rx_parse(E) never waits on E RX. Internal writes are checked against the record size, not the enclave's max payload size.
-     - ``top_copy_spill_mps128`` (spill at an enclave max payload size of 128 bytes, the read completions split at the 64-byte RCB, with enclave posted writes between them), which fails as a known issue on a stop of posted writes that is not yet located; ``read_dir`` (an engine read split at a max read request size of 128 bytes and joined into one completion at a max payload size of 128) and ``rx_xlate`` (engine writes checked against the record size at a max payload size of 128), which pass.
+     - ``top_copy_spill_mps128`` (spill at an enclave max payload size of 128 bytes, the read completions split at the 64-byte RCB, with enclave posted writes between them), which passes; ``read_dir`` (an engine read split at a max read request size of 128 bytes and joined into one completion at a max payload size of 128) and ``rx_xlate`` (engine writes checked against the record size at a max payload size of 128), which also pass.
    * - V2
      - high
      - The enclave writes record r of context c as four 64-byte TLPs while the engine spills record s of context c. The round robin gives P0, S, P1, P2, P3. S starts a new record while r is open, so r is abandoned, P1 to P3 are dropped, and every later read of r fails its tag check.

@@ -104,7 +104,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make pnr`` passed on the RTL before the copy engine was added (128,905 cells), and it has not been run on the RTL with the engine, which synthesizes to 142,777 cells, above the area requirement. That run took 2,903 s with ``PNR_CORES=4``: synthesis, 2,715 s for the layout, and 14 s for the proof of the routed netlist after it. The proof against the RTL ended after 209 s, while the layout was still running. Coverage, a CI rehearsal and other tests shared the machine for most of the run, at a load average between 5 and 50.
+``make pnr`` passed on the RTL before the copy engine was added (128,905 cells), and it has not been run on the RTL with the engine, which synthesizes to 142,490 cells, above the area requirement. That run took 2,903 s with ``PNR_CORES=4``: synthesis, 2,715 s for the layout, and 14 s for the proof of the routed netlist after it. The proof against the RTL ended after 209 s, while the layout was still running. Coverage, a CI rehearsal and other tests shared the machine for most of the run, at a load average between 5 and 50.
 
 .. list-table:: Layout figures of ``make pnr``
    :header-rows: 1

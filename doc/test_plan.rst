@@ -534,13 +534,14 @@ Where the specification of the engine leaves a choice open, the model accepts ea
 - The model takes each fill read to be as long as the specification allows (up to 4 KiB, to the next 4 KiB boundary of the window offset). A design that splits fill reads more finely is reported as host reads that match no sealed read.
 - The ``copy_caps`` bounds are twice the completion delay plus the time to fill the tags or the walker. A design that serves the engine first when a tag frees misses them by about one more delay.
 
-Eight of the thirteen copy tests pass: ``copy_spill``, ``copy_fill``, ``copy_ring_wrap``, ``copy_errors``, ``copy_reset``, ``copy_spill_interleave``, ``copy_caps`` and ``copy_local_stamp``. The other five fail on the design as it now stands and carry the ``known`` option in the test list:
+Nine of the thirteen copy tests pass: ``copy_spill``, ``copy_fill``, ``copy_ring_wrap``, ``copy_errors``, ``copy_reset``, ``copy_spill_interleave``, ``copy_spill_mps128``, ``copy_caps`` and ``copy_local_stamp``. The other four fail and carry the ``known`` option in the test list:
 
-- ``copy_mixed`` seed 1 and ``copy_spill_mps128``: after the engine has retired every descriptor, some enclave reads never complete, some enclave sealed records never reach H TX and some host writes toward the enclave are never sent.
-- ``copy_mixed`` seed 2: three flags remain where the model dates a fill read from its first host read, while the walker took it earlier with no enclave sealed read waiting. The model should date it from its walker entry, which it cannot see at the ports.
-- ``copy_host_down_meta``: after the host link goes down and comes back, spill records of a cancelled descriptor take counters but their data writes never reach H TX, and a metadata write leaves without its data write.
+- ``copy_mixed``: flags remain where the model dates a fill read from its first host read, while the walker took it earlier with no enclave sealed read waiting, and counts the enclave sealed reads that arrived in between as earlier. The model should date a fill read from its walker entry, which it cannot see at the ports.
+- ``copy_host_down_meta``: after the host link goes down and comes back, spill records of a cancelled descriptor take counters but their data writes never reach H TX, and a metadata write leaves without its data write. This is a fault of the design.
 - ``copy_links``: the sealed-read model leaves outcomes open after an enclave link down cuts off a fill read, and it never closes its view of that read's key slot holds.
 - ``copy_perf``: spill takes 35.19 cycles per record against the goal of 24, and fill gives 31.64 Gb/s against 45.
+
+``copy_mixed`` and ``copy_spill_mps128`` pause their side traffic while they wait for the ports to go idle after each round, so that the wait checks that everything in flight completes.
 
 The cover points below are in ``dv/sva/gva_bridge_cover.sv`` with the other port-level points. They decode BAR0 requests of side E with a 3DW header and the completions of ``COPY_STATUS`` reads.
 

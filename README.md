@@ -89,7 +89,7 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | copy engine spill, alone, 2,000 records in 4 KiB descriptors, 1 us round trip on both links | goal of at most 24 cycles per record | 35.19 at the top level (missed, known issue 19); 25.4 in the engine's unit testbench against models of the paths | `make test` (top_copy_perf, copy_rate_spill) |
 | copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 19); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
-| area | at most 130,000 cells | 142,777 cells with the copy engine, 22,816 of them flip-flops, +9 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
+| area | at most 130,000 cells | 142,490 cells with the copy engine, 22,838 of them flip-flops, +53 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 72 in the table (deliberate test bugs, each applied to a copy), with rows drawn on the changed lines of every changed unit, and M79 and M80, two surviving rows that had been dropped while their lines stayed in the design (the reset values of fetch_even_q in the inbound release and of update_cleared_q in the event counters), put back with their original faults: 66 killed (in the last whole-table run; the RTL has not changed since), 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. The four rows whose verdict changed, M02, M03, M79 and M80, took 4.4 minutes on 2 jobs | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.7% of 1,078 line points and 98.8% of 1,694 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with ten links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). TIMEPLACEHOLDER | `make formal` |
@@ -112,7 +112,7 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | gva_read_dir, outbound, built with sealed reads | 13,596 | 2,186 | (with the row above) | 1 | +16 ps | not measured |
 | gva_svc, side E | 5,001 | 1,096 | 9,000 for both | 2 | +10 ps | 4,819 |
 | gva_copy | 9,154 | 927 | 3,500 with its hooks | 1 | +13 ps | |
-| gva_bridge, whole design | 128,905 | 21,394 | 130,000 (target) | 1 | +25 ps | 140,189 |
+| gva_bridge, whole design | 142,490 | 22,838 | 130,000 (target) | 1 | +53 ps | 140,189 |
 
 The slack figures are the synthesis tool's estimate of the layout. Synthesis puts enable banks of 2 to 32 registers behind the library's clock gates and may keep a register as its complement (see `tools/README.rst`), so every figure of the current RTL includes both, and the release 1.0 column does not. The rows of gva_aes_ctr, gva_ghash and gva_keys were measured before the copy engine was added, which left their RTL unchanged. The layout row gives the sign-off timing of the RTL before the engine. Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout is described in `doc/signoff.rst`.
 
@@ -136,13 +136,14 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 14 | Some new rules are checked by assertions only, with no test that fails when the rule is removed: the verifier's release windows that wait for blocks still in flight, the forwarding of the outbound record number in the cycle after a record start, and the grace sweep, which no proof covers. | The release hold keeps a released tag busy for about two more cycles anyway, and a one-beat record start cannot fail on output, so the ports show neither. The assertions of `gva_seal_read_sva`, `gva_seal_outbound_sva` and `gva_keys_sva` run in every test. |
 | 15 | The top-level model takes the grace period to end between half and 1.5 times `SEAL_GRACE` plus 2 us, wider than the specification's bound of `SEAL_GRACE` plus 1 us and 17 cycles, in every test but `top_sealed_grace_edge`. | No other test writes a key or sends a record of the previous epoch near the end of grace. |
 | 16 | `make check` took 46 minutes on 8 cores against a goal of about 30, and is expected to need about 95 minutes on a 2-core machine. | The coverage run is the longest step: its top-level build takes about 16 minutes on one core, and `top_read_end_race` runs about 17 minutes in the coverage build, because it repeats rounds until a timeout has fallen at every one of 40 offsets. The new proofs add about 20 minutes of CPU time. |
-| 17 | The whole design with the copy engine is 142,777 cells (22,816 flip-flops, +9 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,154 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more (per unit alone: rx_parse 2,769 to 3,055, xlate 3,207 to 3,238, read paths 7,818 and 12,501 to 9,075 and 13,596, tx_order 3,806 to 4,267, svc 4,810 to 5,001, gva_seal 18,021 to 18,016). `make pnr` and `make gates` were not run on the RTL with the engine, so the layout and gate-level rows give the RTL before it. | One area pass was made. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table (gva_seal 19,697 back to 18,016) and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. |
-| 18 | Five top-level engine tests fail and stay in the list as known: `top_copy_mixed` (seed 1: with the engine idle after retiring everything, about 13 enclave reads never complete, some enclave sealed records never reach H TX and some host writes toward E are never sent; seed 2: three flags where the test dates a fill read from its first host read instead of its walker entry), `top_copy_spill_mps128` (the same stop of posted writes on E TX and H TX), `top_copy_host_down_meta` (after a host link down and up, spill records of a cancelled descriptor take counters but their data writes never reach H TX, and one metadata write leaves without its data write), `top_copy_links` (the sealed-read model leaves outcomes open after an enclave link down cuts off a fill read), and `top_copy_perf` (known issue 19). The first three are a hang and a data fault of the design, so the engine is not fit for a release. | The unit of the hang was not found: every handshake between units keeps moving, no credit leaks, and rx_parse(E) and tx_order(E) lose nothing that was traced. The cause of the missing spill data after the link came back was not looked into. |
+| 17 | The whole design with the copy engine is 142,490 cells (22,838 flip-flops, +53 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,154 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more (per unit alone: rx_parse 2,769 to 3,055, xlate 3,207 to 3,238, read paths 7,818 and 12,501 to 9,075 and 13,596, tx_order 3,806 to 4,267, svc 4,810 to 5,001, gva_seal 18,021 to 18,016). `make pnr` and `make gates` were not run on the RTL with the engine, so the layout and gate-level rows give the RTL before it. | One area pass was made. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table (gva_seal 19,697 back to 18,016) and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. |
+| 18 | Four top-level engine tests fail and stay in the list as known: `top_copy_mixed` (both seeds: flags where the model dates a fill read from its first host read instead of its walker entry, and counts enclave sealed reads that arrived between the two as earlier), `top_copy_host_down_meta` (after a host link down and up, spill records of a cancelled descriptor take counters but their data writes never reach H TX, and one metadata write leaves without its data write), `top_copy_links` (the sealed-read model leaves outcomes open after an enclave link down cuts off a fill read) and `top_copy_perf` (known issue 19). The second is a data fault of the design, so the engine is not fit for a release. | The cause of the missing spill data after the link came back was not looked into. The first and third are faults of the test's model, which cannot see when the walker takes a read or close its view of a read cut off by a link down. An earlier stop of traffic in `top_copy_mixed` and `top_copy_spill_mps128` was the test waiting for idle ports while its own side traffic still ran, and was fixed in the test. |
 | 19 | The copy engine's rate goals are missed: spill 35.19 cycles per record (goal 24) and fill 31.64 Gb/s (goal 45) at the top level (`top_copy_perf`), and spill 25.4 cycles per record in the unit testbench (`copy_rate_spill`, known). | In the engine a slot is fetched again only after its descriptor retires, and the fetch waits for a read tag behind the spill reads and then a full round trip, while four descriptors at most are in flight. The larger gap at the top level was not analysed. |
 | 20 | The engine's two properties are checked by bounded search only: `gva_copy_final` to 30 steps (13 cycles) for one status write per started descriptor and one end per request, and `gva_tx_order_local` to 28 steps (12 cycles) for the local stamp. The half of the engine property that every started descriptor eventually gets its status write is not checked by any proof. | k-induction would need invariants of the ring, the slot accounts, the issue stage, both completion paths and the posted queue, which are not written (`dv/formal/bounded_only.txt`). The same rules run as assertions in every simulation (`gva_copy_proof_sva`, `gva_tx_order_order_sva`). |
 | 21 | A copy engine that holds its ready low inside a completion stops the shared output stage of that read path, so host completions (inbound path) or enclave completions (outbound path) wait behind it, and fill reads that a stalled engine holds can take the outbound data tags, since only walker entries are capped. A spill write can reach rx_parse(E) with a one-cycle gap, which E RX then waits out. | The engine stalls only behind the posted path of the same direction, which PCIe lets completions wait for. A parked beat per path would cost about 250 flops. The gap is a read-port bubble of the completion buffer, whose data is already whole, so it never waits on E RX. |
 | 22 | The engine advances `COPY_CONSUMER` when a status write has entered tx_order(E), so after an enclave link down that flushes it, the consumer index can pass a descriptor whose status word never reached memory. The ordering model leaves out fetch reads, refusals, most outcomes, tag failures, timeouts, the caps, bus master enable, ring wrap, restart after a stop and a link that comes back up. | The specification tells you to check `DONE` in the status word after an enclave link down. The model's limits are in `doc/model_checking.rst`. |
 | 23 | `gva_rx_route.sv` (about 714 lines) and `gva_tx_order.sv` (about 640 lines of logic) are longer than the split guide of about 600 lines of logic. Synthesis warns that two reads in `gva_svc_counters.sv` can index past entry 18 of 19. | Splitting the two files was left for a later change. The counter index never passes 18, because the update round wraps at the last counter. |
+| 24 | Engine reads can wait long for inbound read tags under a full host read load: a host read enters the splitter as soon as a request entry is free, and then takes the next tag that frees, while an engine read is taken only when a tag is free in the same cycle. In one `top_copy_mixed` run the spill reads of two descriptors waited about 9,000 to 10,000 cycles, and finished. | The specification gives the tag that frees to a waiting host read, and says that the intake alternates. Holding the host read at the intake while it is the engine's turn would change the read tracker's proofs and tests, which were not rerun for it. |
 
 ## Documents
 
