@@ -71,6 +71,7 @@ module gva_np_tags_final_formal
   // Unit under proof
   logic       [FormalTags-1:0] tag_free_vector;
   logic       [FormalTags-1:0] tag_wait_vector;
+  logic       [FormalTags-1:0] tag_internal_vector;
   tag_gen_t                    issue_gen;
   logic       [FormalTags-1:0] tag_done_vector;
   logic                        meta_done;
@@ -125,7 +126,7 @@ module gva_np_tags_final_formal
       .completer_down     (completer_down),
       .tag_free_vector    (tag_free_vector),
       .tag_wait_vector    (tag_wait_vector),
-      .tag_internal_vector(),
+      .tag_internal_vector(tag_internal_vector),
       .issue              (issue),
       .reissue            (reissue),
       .issue_fields       (issue_fields),
@@ -762,10 +763,14 @@ module gva_np_tags_final_formal
   localparam logic [1:0] StateRest = 2'd2;
   localparam logic [1:0] StateRestEnter = 2'd3;
 
+  // Same fields in the same order as the owner entry of the unit, because the entry is read
+  // from the owner file as a bare word
   typedef struct packed {
     tag_t     request;
     tag_gen_t gen;
     logic     sealed;
+    logic     silent;
+    tag_t     slot;
   } owner_entry_t;
 
   typedef struct packed {
@@ -776,6 +781,7 @@ module gva_np_tags_final_formal
   logic [1:0] watch_state;
   tag_gen_t watch_gen;
   owner_entry_t watch_owner;
+  owner_entry_t owner_expected;
   stamp_entry_t watch_stamp;
   stamp_entry_t sweep_read;
   stamp_entry_t sweep_entry;
@@ -789,6 +795,13 @@ module gva_np_tags_final_formal
   assign watch_state = u_dut.tag_state_q[watch_tag];
   assign watch_gen = u_dut.tag_gen_q[watch_tag];
   assign watch_owner = u_dut.u_owner.gen_exact.memory[watch_tag];
+  assign owner_expected = '{
+          request: issue_fields.request[TagW-1:0],
+          gen: issue_gen,
+          sealed: issue_kind != READ_PLAIN,
+          silent: 1'b0,
+          slot: '0
+      };
   assign watch_stamp = u_dut.u_sweep.u_stamp.gen_exact.memory[watch_tag];
   assign sweep_read = u_dut.u_sweep.read_data;
   assign sweep_entry = u_dut.u_sweep.u_stamp.gen_exact.memory[u_dut.u_sweep.sweep_tag_q];
@@ -816,6 +829,11 @@ module gva_np_tags_final_formal
 
   always_comb begin
     if (sample) begin
+      // Owner entry written at issue, which also catches a change of the entry's layout
+      if (watch_issue) begin
+        owner_issue_a : assert (u_dut.owner_issue == owner_expected);
+      end
+
       // Occupancy
       if (occupied_q && (watch_state == StateWait)) begin
         gen_match_a : assert (watch_gen == gen_q);
@@ -830,6 +848,8 @@ module gva_np_tags_final_formal
         expired_cause_a : assert (!watch_expired || completer_down_q || (ticks_q > timeout_ticks));
         swept_expired_a : assert (!swept_q || (watch_expired && (ticks_q > timeout_ticks)));
         owner_match_a : assert ((watch_owner.gen == gen_q) && (watch_owner.request == request_q));
+        owner_sealed_a : assert (watch_owner.sealed == (kind_q != READ_PLAIN));
+        owner_host_a : assert (!watch_owner.silent && (watch_owner.slot == '0));
         stamp_request_a : assert (watch_stamp.request == request_q);
         stamp_age_a : assert ((ticks_q == '1) || (watch_age == 16'(ticks_q)));
         not_committed_a : assert (!committed_q && !meta_in_q);
@@ -890,6 +910,12 @@ module gva_np_tags_final_formal
         owed_open_a : assert (!u_dut.tag_all_done_q[owed_slot_q]);
       end
       halves_none_a : assert (first_half_q == '0);
+
+      // Engine reads
+      // Every read is a host read here, so no tag holds the engine bit or waits for a joined
+      // second half. The engine bit keeps a tag attached through a requester link down.
+      host_only_a : assert (tag_internal_vector == '0);
+      joined_none_a : assert (u_dut.tag_partner_q == '0);
 
       // Completion being received
       header_check_a : assert (u_dut.header_check_q == (header_q && header_open_q));
