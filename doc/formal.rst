@@ -68,7 +68,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_np_request``, 4 tags
      - 80 steps (38 cycles)
      - a last piece chosen, step 6, a status completion, step 8, and one after its end waited in a fair run, step 26
-     - PASS in 124 s
+     - PASS in 48 s
      - PASS in 4 s
    * - ``gva_np_request_split``
      - ``gva_np_split``
@@ -86,8 +86,8 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_read_dir`` without sealed reads, 4 tags
      - 24 steps (10 cycles)
      - a data job and its first half, step 18, and its second half, step 20
-     - PASS in 39 s
-     - PASS in 14 s
+     - PASS in 28 s
+     - PASS in 10 s
    * - ``gva_cpl_buf_final``
      - ``gva_cpl_buf``, 4 tags
      - 32 steps (14 cycles)
@@ -131,7 +131,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - PASS in 150 s
      - none (bounded only)
 
-The ``bmc`` and ``prove`` results and their times are the verdict lines of one run of ``make formal FORMAL_JOBS=4`` on this tree, on the 8-core build machine, which other jobs shared at a load average of about 6 to 24. That run took 836 s (about 14 minutes), which is the time of ``make formal`` with the four jobs that CI gives it. The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal`` on the same tree, one at a time beside that run. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Two proofs fail on this tree, ``gva_np_tags_final`` and ``gva_np_tags_open``, so ``make formal`` fails (see Tag table). The rows of ``gva_tx_order_local`` and ``gva_copy_final`` come from single runs of their ``bmc`` and ``cover`` tasks with sby on the tree with the copy engine, beside one other task, and not from that run.
+The ``bmc`` and ``prove`` results and their times are the verdict lines of one run of ``make formal FORMAL_JOBS=4`` on this tree, on the 8-core build machine, which other jobs shared at a load average of about 6 to 24. That run took 836 s (about 14 minutes), which is the time of ``make formal`` with the four jobs that CI gives it. The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal`` on the same tree, one at a time beside that run. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Two proofs fail on this tree, ``gva_np_tags_final`` and ``gva_np_tags_open``, so ``make formal`` fails (see Tag table). The rows of ``gva_tx_order_local`` and ``gva_copy_final`` come from single runs of their ``bmc`` and ``cover`` tasks with sby on the tree with the copy engine, beside one other task, and not from that run. The rows of ``gva_np_request_final`` and ``gva_np_request_range`` come from single runs of their three tasks with sby on the tree with the copy engine's hooks in the read tracker, beside one other task.
 
 Time limits
 ~~~~~~~~~~~
@@ -630,7 +630,7 @@ The harness drives every input of gva_np_request freely under the assumptions ab
    * - ``final_within_bound_a``
      - in a fair run, a watched read gets its final choice within 962 cycles of its take (at least one)
 
-The induction uses these invariants: the active flag equals the reference's open flag, the end flag and the kept status agree with the reference while the read is open, and an end waits exactly while the read is open and ended. A fair run is picked by a free constant. In a fair run the last piece of the watched read is committed, or an end arrives for it, within 704 cycles of its take, and an ended read is chosen within 256 cycles. The bound is 704 + 256 + 2 cycles, and two more invariants carry it: an open read that has not ended is at most 704 cycles old, and an ended one is at most 705 cycles older than the time its end has waited. The 256 cycles cover a status job that waits for the job in the completion buffer to leave, which takes at most 238 cycles (below). The 704 cycles are the sum that the tag-table bound and the splitter bound must fit in.
+The harness takes host reads only. The induction uses these invariants: the active flag equals the reference's open flag, the end flag and the kept status agree with the reference while the read is open, an end waits exactly while the read is open and ended, and no entry carries the engine-read mark (which would keep it open through a requester link down). A fair run is picked by a free constant. In a fair run the last piece of the watched read is committed, or an end arrives for it, within 704 cycles of its take, and an ended read is chosen within 256 cycles. The bound is 704 + 256 + 2 cycles, and two more invariants carry it: an open read that has not ended is at most 704 cycles old, and an ended one is at most 705 cycles older than the time its end has waited. The 256 cycles cover a status job that waits for the job in the completion buffer to leave, which takes at most 238 cycles (below). The 704 cycles are the sum that the tag-table bound and the splitter bound must fit in.
 
 Splitter
 ~~~~~~~~
@@ -696,7 +696,7 @@ A walker issue that is attached for a read that is not open is not excluded by t
 Job ranges of plain reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``gva_np_request_range`` builds gva_read_dir like the connection harness, but without sealed reads and with the one assumption that a read from the requester never crosses 4 KiB. It proves that every data job offered to the buffer starts before its stop and lies in one 256-byte block (``job_in_block_a``). The induction uses four invariants: the splitter's cursor lies below the end of its read, which is within 4 KiB, the piece of every waiting tag lies inside its block and straddles the block's middle exactly when the tag's straddle flag is set, a tag that has sent its first half straddles, and the piece read for a data job in the job register lies inside its block and straddles when the job is a half. The rules that relate a job's stop to its read's end would need the origin of the job's read to match the tag that the piece was read for. That needs the tag table's chain invariants, because the induction step finds the last piece of a read committed while another tag of the same read still waits attached, so it is not proven here.
+``gva_np_request_range`` builds gva_read_dir like the connection harness, but without sealed reads and with host reads only. It assumes that a read from the requester never crosses 4 KiB and that the read stays offered, with the same descriptor, until it is taken, as the head of the NP ingress queue does. The splitter reads the head descriptor while it splits (the engine mark and the read's end for a joined engine read), so without the second assumption a host read whose offer dropped could be split as an engine read. It proves that every data job offered to the buffer starts before its stop and lies in one 256-byte block (``job_in_block_a``). The induction uses four invariants: the splitter's cursor lies below the end of its read, which is within 4 KiB, the piece of every waiting tag lies inside its block and straddles the block's middle exactly when the tag's straddle flag is set, a tag that has sent its first half straddles, and the piece read for a data job in the job register lies inside its block and straddles when the job is a half. Four more invariants keep out the copy engine's state: a read being split is a host read that is still offered, and no request entry, no tag and no joined first half belongs to an engine read. The rules that relate a job's stop to its read's end would need the origin of the job's read to match the tag that the piece was read for. That needs the tag table's chain invariants, because the induction step finds the last piece of a read committed while another tag of the same read still waits attached, so it is not proven here.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~

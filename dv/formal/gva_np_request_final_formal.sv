@@ -55,6 +55,7 @@ module gva_np_request_final_formal
   logic [FormalTags-1:0] request_active_q;
   logic [FormalTags-1:0] request_ended_q;
   logic [FormalTags-1:0] request_end_pending_q;
+  logic [FormalTags-1:0] request_internal_q;
   cpl_status_e end_job_status;
 
   gva_np_request #(
@@ -88,7 +89,7 @@ module gva_np_request_final_formal
       .request_active_q     (request_active_q),
       .request_ended_q      (request_ended_q),
       .request_end_pending_q(request_end_pending_q),
-      .request_internal_q   (),
+      .request_internal_q   (request_internal_q),
       .end_job_status       (end_job_status),
       .end_job_bcm          (),
       .end_job_start        (),
@@ -174,6 +175,8 @@ module gva_np_request_final_formal
         ended_flag_a : assert (!(open_q[r] && (request_ended_q[r] != ended_q[r])));
         pending_ended_a : assert (request_end_pending_q[r] == (open_q[r] && ended_q[r]));
         status_kept_a : assert (!(open_q[r] && ended_q[r] && (u_dut.end_ur_q[r] != ur_q[r])));
+        // Only host reads are taken, so no entry is exempt from a requester link down
+        host_entry_a : assert (!request_internal_q[r]);
       end
     end
   end

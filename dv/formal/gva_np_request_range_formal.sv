@@ -42,6 +42,21 @@ module gva_np_request_range_formal
 
   assign sample = rst_n && !clk;
 
+  // Follow the offered request, which stays offered until it is taken
+  logic npt_rxp_ready;
+  logic request_held_q;
+  gva_desc_t request_desc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_held_q <= 1'b0;
+      request_desc_q <= '0;
+    end else begin
+      request_held_q <= rxp_npt_valid && !npt_rxp_ready;
+      request_desc_q <= rxp_npt_desc;
+    end
+  end
+
   // Read path without sealed reads
   gva_read_dir #(
       .NUM_TAGS      (FormalTags),
@@ -53,7 +68,7 @@ module gva_np_request_range_formal
       .rst_n                 (rst_n),
       .rxp_npt_valid         (rxp_npt_valid),
       .rxp_npt_desc          (rxp_npt_desc),
-      .npt_rxp_ready         (),
+      .npt_rxp_ready         (npt_rxp_ready),
       .copy_npt_valid        (1'b0),
       .copy_npt_desc         ('0),
       .npt_copy_ready        (),
@@ -100,10 +115,12 @@ module gva_np_request_range_formal
       .rd_cpb_keystream_data (rd_cpb_keystream_data)
   );
 
-  // Requests never cross 4 KiB, as the interface requires
+  // Host requests stay offered until taken and never cross 4 KiB, as the interface requires
   always_comb begin
     if (rst_n) begin
       assume (!(rxp_npt_valid && rxp_npt_desc.internal));
+      request_held_m :
+      assume (!(request_held_q && !(rxp_npt_valid && (rxp_npt_desc == request_desc_q))));
       request_page_m :
       assume (!(rxp_npt_valid &&
                 ((11'(rxp_npt_desc.hdr.address[PAGE_W-1:2]) +
@@ -161,6 +178,19 @@ module gva_np_request_range_formal
         assert (!(u_dut.u_np_track.u_tags.tag_half_sent_q[t] &&
                   !u_dut.u_np_track.u_tags.tag_straddle_q[t]));
       end
+    end
+  end
+
+  // Induction invariants: the read being split is a host read that is still offered, and no
+  // request or tag is the copy engine's
+  always_comb begin
+    if (sample) begin
+      split_offered_a :
+      assert (!(u_dut.u_np_track.split_valid &&
+                !(request_held_q && !u_dut.u_np_track.split_engine_q)));
+      host_requests_a : assert (u_dut.u_np_track.request_internal_q == '0);
+      host_tags_a : assert (u_dut.u_np_track.tag_internal_vector == '0);
+      no_partner_a : assert (u_dut.u_np_track.u_tags.tag_partner_q == '0);
     end
   end
 
