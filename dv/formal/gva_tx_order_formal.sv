@@ -526,6 +526,15 @@ module gva_tx_order_formal
   assign head_final_piece = !desc_entry[0].split || u_dut.u_posted.piece_final_q;
 
   // Non-posted queue entries and the head register
+  // The entry layout must follow the queue's own, stamp and local stamp below
+  // the request, so that the mark (tag bit 0) and the stamp are read in place.
+  typedef struct packed {
+    gva_txo_req_t req;
+    pnum_t        stamp;
+    local_stamp_t local_stamp;
+  } np_word_t;
+
+  np_word_t np_head_word;
   logic [4:0] np_count;
   logic [NpDepth-1:0] np_valid;
   logic [NpDepth-1:0] np_mark_ok;
@@ -533,17 +542,18 @@ module gva_tx_order_formal
 
   assign np_count = u_dut.u_np.write_q - u_dut.u_np.read_q;
 
+  // Decode the read word as the entries are decoded, to check the layout
+  assign np_head_word = u_dut.u_np.u_request_ram.read_data;
+
   always_comb begin
     for (int index = 0; index < NpDepth; index++) begin
-      logic [$bits(gva_txo_req_t)+PNUM_W-1:0] word;
-      pnum_t stamp;
+      np_word_t word;
       logic [3:0] offset;
       word = u_dut.u_np.u_request_ram.gen_exact.memory[index];
-      stamp = word[PNUM_W-1:0];
       offset = 4'(index) - 4'(u_dut.u_np.read_q);
       np_valid[index] = (5'(offset) < np_count);
-      np_mark_ok[index] = !word[PNUM_W] ||
-          stamp_above(stamp, watch_chosen_q, watch_number_q, number_next_q);
+      np_mark_ok[index] = !word.req.tag[0] ||
+          stamp_above(word.stamp, watch_chosen_q, watch_number_q, number_next_q);
     end
   end
 
@@ -740,6 +750,9 @@ module gva_tx_order_formal
           (pnum_t'(posted_next_q - watch_number_q - 1'b1) < HalfRange));
 
       // Non-posted queue
+      np_layout_a : assert ((np_head_word.req == u_dut.u_np.np_head_req) &&
+          (np_head_word.stamp == u_dut.u_np.np_head_stamp) &&
+          (np_head_word.local_stamp == u_dut.u_np.np_head_local));
       np_count_a : assert (np_count <= 5'(NpDepth));
       np_fetch_a : assert (!(u_dut.u_np.fetch_q && u_dut.u_np.head_valid_q));
       np_head_a : assert (!(u_dut.u_np.fetch_q || u_dut.u_np.head_valid_q) || np_head_mark_ok);
