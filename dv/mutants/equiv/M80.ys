@@ -15,11 +15,11 @@
 # Base case: sat checks the first three steps (below).
 # Both together prove that every matched net, and so every port of both sides, agrees for ever.
 
-read_slang --top gva_svc_pair_equiv {root}/rtl/common/gva_pkg.sv {root}/rtl/seal/gva_seal_pkg.sv {root}/rtl/svc/gva_svc_pkg.sv {equiv}/gva_ram_1r1w_equiv.sv {root}/rtl/common/gva_fifo_ram.sv {equiv}/gva_svc_gated_reg_equiv.sv {root}/rtl/svc/gva_svc_regs.sv {root}/rtl/svc/gva_svc_words.sv {root}/rtl/svc/gva_svc_ctrl.sv {root}/rtl/svc/gva_svc_irq.sv {root}/rtl/svc/gva_svc_sec.sv {root}/rtl/svc/gva_svc_cpl.sv {root}/rtl/svc/gva_svc.sv {equiv}/gva_svc_pair_equiv.sv {root}/rtl/svc/gva_svc_counters.sv
+read_slang --top gva_svc_pair_equiv {root}/rtl/common/gva_pkg.sv {root}/rtl/common/gva_copy_pkg.sv {root}/rtl/seal/gva_seal_pkg.sv {root}/rtl/svc/gva_svc_pkg.sv {equiv}/gva_ram_1r1w_equiv.sv {root}/rtl/common/gva_fifo_ram.sv {equiv}/gva_svc_gated_reg_equiv.sv {root}/rtl/svc/gva_svc_regs.sv {root}/rtl/svc/gva_svc_words.sv {root}/rtl/svc/gva_svc_ctrl.sv {root}/rtl/svc/gva_svc_irq.sv {root}/rtl/svc/gva_svc_sec.sv {root}/rtl/svc/gva_svc_cpl.sv {root}/rtl/svc/gva_svc.sv {equiv}/gva_svc_pair_equiv.sv {root}/rtl/svc/gva_svc_counters.sv
 hierarchy -top gva_svc_pair_equiv
 rename -top gold
 design -stash gold
-read_slang --top gva_svc_pair_equiv {root}/rtl/common/gva_pkg.sv {root}/rtl/seal/gva_seal_pkg.sv {root}/rtl/svc/gva_svc_pkg.sv {equiv}/gva_ram_1r1w_equiv.sv {root}/rtl/common/gva_fifo_ram.sv {equiv}/gva_svc_gated_reg_equiv.sv {root}/rtl/svc/gva_svc_regs.sv {root}/rtl/svc/gva_svc_words.sv {root}/rtl/svc/gva_svc_ctrl.sv {root}/rtl/svc/gva_svc_irq.sv {root}/rtl/svc/gva_svc_sec.sv {root}/rtl/svc/gva_svc_cpl.sv {root}/rtl/svc/gva_svc.sv {equiv}/gva_svc_pair_equiv.sv {mutant}
+read_slang --top gva_svc_pair_equiv {root}/rtl/common/gva_pkg.sv {root}/rtl/common/gva_copy_pkg.sv {root}/rtl/seal/gva_seal_pkg.sv {root}/rtl/svc/gva_svc_pkg.sv {equiv}/gva_ram_1r1w_equiv.sv {root}/rtl/common/gva_fifo_ram.sv {equiv}/gva_svc_gated_reg_equiv.sv {root}/rtl/svc/gva_svc_regs.sv {root}/rtl/svc/gva_svc_words.sv {root}/rtl/svc/gva_svc_ctrl.sv {root}/rtl/svc/gva_svc_irq.sv {root}/rtl/svc/gva_svc_sec.sv {root}/rtl/svc/gva_svc_cpl.sv {root}/rtl/svc/gva_svc.sv {equiv}/gva_svc_pair_equiv.sv {mutant}
 hierarchy -top gva_svc_pair_equiv
 rename -top gate
 design -stash gate

@@ -70,6 +70,11 @@ module gva_svc_pair_equiv
     input logic e_seal_svc_rsp_valid,
     input logic [31:0] e_seal_svc_rdata,
     input gva_sec_events_t e_sec_svc_events,
+    input logic e_copy_svc_rsp_valid,
+    input logic [31:0] e_copy_svc_rdata,
+    input logic e_copy_svc_irq,
+    input logic [VECTOR_W-1:0] e_copy_svc_irq_vector,
+    input gva_copy_pkg::copy_events_t e_copy_svc_events,
     input logic h_rxp_svc_valid,
     input gva_reg_req_t h_rxp_svc_req,
     output logic h_svc_rxp_ready,
@@ -201,7 +206,12 @@ module gva_svc_pair_equiv
       .keys_svc_rdata(e_keys_svc_rdata),
       .seal_svc_rsp_valid(e_seal_svc_rsp_valid),
       .seal_svc_rdata(e_seal_svc_rdata),
-      .sec_svc_events(e_sec_svc_events)
+      .sec_svc_events(e_sec_svc_events),
+      .copy_svc_rsp_valid(e_copy_svc_rsp_valid),
+      .copy_svc_rdata(e_copy_svc_rdata),
+      .copy_svc_irq(e_copy_svc_irq),
+      .copy_svc_irq_vector(e_copy_svc_irq_vector),
+      .copy_svc_events(e_copy_svc_events)
   );
 
   gva_svc #(
@@ -270,7 +280,12 @@ module gva_svc_pair_equiv
       .keys_svc_rdata(h_keys_svc_rdata),
       .seal_svc_rsp_valid(h_seal_svc_rsp_valid),
       .seal_svc_rdata(h_seal_svc_rdata),
-      .sec_svc_events(h_sec_svc_events)
+      .sec_svc_events(h_sec_svc_events),
+      .copy_svc_rsp_valid('0),
+      .copy_svc_rdata('0),
+      .copy_svc_irq('0),
+      .copy_svc_irq_vector('0),
+      .copy_svc_events('0)
   );
 
 endmodule
