@@ -340,6 +340,9 @@ module gva_cpl_buf_final_formal
     if (sample) begin
       // Output and issue stage
       header_valid_a : assert (!(u_dut.out_header_q && !u_dut.out_valid_q));
+      // Check that no engine completion is in the buffer, because the engine port is tied off
+      job_host_a : assert (!(u_dut.active_q && u_dut.origin_q.internal));
+      out_host_a : assert (!(u_dut.out_valid_q && u_dut.out_internal_q));
       held_out_a :
       assert (!(u_dut.out_held_q && !(out_head && u_dut.active_q && !u_dut.header_q &&
                                        u_dut.hold_q &&
