@@ -210,6 +210,9 @@ module gva_copy_final_formal
       end
       if (cpb_header) begin
         assume (npt_open_q[cpb_copy_desc.hdr.tag]);
+        // A header ends its completion exactly when it carries no data, which only UR and CA do
+        assume (cpb_copy_beat.eop == !cpb_copy_desc.hdr.with_data);
+        assume (cpb_copy_desc.hdr.with_data || (cpb_copy_desc.hdr.status != CPL_SC));
       end
       if (cpb_held_q) begin
         assume (cpb_copy_valid && (cpb_copy_beat == cpb_beat_q) && (cpb_copy_desc == cpb_desc_q));
@@ -222,6 +225,8 @@ module gva_copy_final_formal
       end
       if (fill_header) begin
         assume (rxp_open_q[cpb_copy_fill_desc.hdr.tag] && !rxp_write_q[cpb_copy_fill_desc.hdr.tag]);
+        assume (cpb_copy_fill_beat.eop == !cpb_copy_fill_desc.hdr.with_data);
+        assume (cpb_copy_fill_desc.hdr.with_data || (cpb_copy_fill_desc.hdr.status != CPL_SC));
       end
       if (fill_held_q) begin
         assume (cpb_copy_fill_valid && (cpb_copy_fill_beat == fill_beat_q) &&
