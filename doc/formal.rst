@@ -1015,11 +1015,11 @@ Copy engine
 
 The proof builds gva_copy alone (``gva_copy_final_formal.sv``). The unit has no size parameter: it holds at most 4 descriptors in flight and chooses 8-bit tags of its own, so the formal sizes of the specification do not apply to it and the proof uses the unit as it is. Registers are read and written freely through the forwarding port, and the link status of both sides, the bus master enable, the size settings and the inbound posted number change freely. The paths around the engine are taken by the harness, which keeps the set of open requests by tag, and which answers only as the interface of the copy engine lets each path answer:
 
-- The inbound read path answers an enclave read (a descriptor fetch or a spill source read) only after taking it, with one completion that carries its tag. The completion runs from its header beat to ``eop`` and holds its beat and header until the engine takes them.
-- cpl_buf(outbound) sends fill completions only for a fill read that rx_parse has taken, with its tag, framed and held in the same way. A completion is final when its status is not SC, it is poisoned, or its byte count (zero meaning 4,096) fits in its payload, and nothing follows the final completion.
+- The inbound read path answers an enclave read (a descriptor fetch or a spill source read) only after taking it, with one completion that carries its tag. The completion runs from its header beat to ``eop`` and holds its beat and header until the engine takes them. A header ends its completion exactly when it carries no data, and only a UR or CA completion carries none, which is how the completion buffer sends them.
+- cpl_buf(outbound) sends fill completions only for a fill read that rx_parse has taken, with its tag, framed and held in the same way, with the same rule for a header that ends its completion. A completion is final when its status is not SC, it is poisoned, or its byte count (zero meaning 4,096) fits in its payload, and nothing follows the final completion.
 - rx_parse refuses only an internal TLP that it has taken whole, once, and ``rxp_copy_refuse_write`` tells whether it was a write.
 - The outbound stage reports one outcome for each spill write that rx_parse took whole and did not refuse.
-- tx_order(H) reports the metadata write of a spill record once, and only when the record's outcome was ``OUTCOME_SEALED``.
+- tx_order(H) reports the metadata write of a spill record once, and only when the record's outcome was ``OUTCOME_SEALED``. tx_order(H) queues that report at the write's last beat, one cycle after which the outbound stage reports the record sealed, so a flush at link down cannot report it first.
 
 The paths are not required to answer, and outcomes may come in any order. A request ends with its final report, and the harness counts its tag as free from the cycle of that report. The checks are:
 
