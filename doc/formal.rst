@@ -38,100 +38,100 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_tx_order``, default sizes
      - 27 steps (about 11 cycles)
      - a marked read and completion after the watched posted TLP, step 16
-     - PASS in 767 s
-     - PASS in 585 s
+     - PASS in 644 s
+     - PASS in 317 s
    * - ``gva_read_dir_final``
      - ``gva_read_dir``, 4 tags, 64-byte records
      - 32 steps (14 cycles)
      - a link-down answer, step 16, and a timeout answer, step 24
-     - PASS in 836 s
+     - PASS in 728 s
      - none (bounded only)
    * - ``gva_np_tags_final``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags
      - 50 steps (23 cycles)
      - ends by a completer link down, step 10, by the sweep, step 12, and a ready piece chosen after waiting in a fair run, step 18
-     - FAIL in 22 s, ``sweep_rank_a`` at step 14
-     - not proven in 23 s, induction step fails ``sweep_rank_a``
+     - PASS in 45 s
+     - PASS in 14 s
    * - ``gva_np_tags_open``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags, open read rules
      - 50 steps (23 cycles)
      - the same events at the same steps as ``gva_np_tags_final``
-     - FAIL in 12 s, ``sweep_rank_a`` at step 14
-     - not proven in 24 s, induction step fails ``sweep_rank_a``
+     - PASS in 49 s
+     - PASS in 25 s
    * - ``gva_np_tags_intake``
      - ``gva_np_intake`` with ``gva_np_match``, 4 tags
      - 40 steps (18 cycles)
      - an accepted data completion, step 6, its line commit, step 8, and an acceptance in the cycle after a commit, step 10
-     - PASS in 4 s
+     - PASS in 3 s
      - PASS in 3 s
    * - ``gva_np_request_final``
      - ``gva_np_request``, 4 tags
      - 80 steps (38 cycles)
      - a last piece chosen, step 6, a status completion, step 8, and one after its end waited in a fair run, step 26
-     - PASS in 48 s
-     - PASS in 4 s
+     - PASS in 70 s
+     - PASS in 3 s
    * - ``gva_np_request_split``
      - ``gva_np_split``
      - 60 steps (28 cycles)
      - the last of 2 or more sub-requests, step 8, and the last of 5 or more, step 14
-     - PASS in 77 s
-     - PASS in 5 s
+     - PASS in 41 s
+     - PASS in 3 s
    * - ``gva_np_request_glue``
      - ``gva_read_dir``, 4 tags, 64-byte records, every input free
      - 24 steps (10 cycles)
      - a status completion chosen, step 10, and a data job taken by the buffer, step 18
-     - PASS in 61 s
-     - PASS in 16 s
+     - PASS in 51 s
+     - PASS in 14 s
    * - ``gva_np_request_range``
      - ``gva_read_dir`` without sealed reads, 4 tags
      - 24 steps (10 cycles)
      - a data job and its first half, step 18, and its second half, step 20
-     - PASS in 28 s
-     - PASS in 10 s
+     - PASS in 49 s
+     - PASS in 9 s
    * - ``gva_cpl_buf_final``
      - ``gva_cpl_buf``, 4 tags
      - 32 steps (14 cycles)
      - a status completion, step 8, a held data job after its pass, step 10, and a 256-byte job of 16 lines, step 40
-     - PASS in 141 s
-     - PASS in 13 s
+     - PASS in 154 s
+     - PASS in 12 s
    * - ``gva_np_seal_walk_retire``
      - ``gva_np_seal_walk`` with ``gva_np_seal_groups``, 4 tags, 64-byte records
      - 60 steps (28 cycles)
      - a retire, step 6, a record start and two open metadata tags, step 14, and a drop, step 16
-     - PASS in 239 s
-     - PASS in 77 s
+     - PASS in 180 s
+     - PASS in 49 s
    * - ``gva_keys_counter``
      - ``gva_keys``, 2 contexts
      - 32 steps (14 cycles)
      - the first allocation, step 26
-     - PASS in 136 s
-     - PASS in 5 s
+     - PASS in 83 s
+     - PASS in 8 s
    * - ``gva_seal_inbound_release``
      - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
      - 100 steps (48 cycles)
      - the first release beat, step 82
-     - PASS in 24 s
-     - PASS in 8 s
+     - PASS in 34 s
+     - PASS in 20 s
    * - ``gva_seal_inbound_zero``
      - ``gva_seal_inbound``, 2 contexts, 2 buffers, 64-byte records
      - 30 steps (13 cycles)
      - a buffer reuse, step 18
-     - PASS in 27 s
-     - PASS in 7 s
+     - PASS in 44 s
+     - PASS in 10 s
    * - ``gva_tx_order_local``
      - ``gva_tx_order``, default sizes
      - 28 steps (12 cycles)
      - a marked completion after the watched engine write, step 16, and a marked read and interrupt after it, step 18
-     - PASS in 80 s
+     - PASS in 304 s
      - none (bounded only)
    * - ``gva_copy_final``
      - ``gva_copy`` as built
      - 30 steps (13 cycles)
      - a descriptor fetch, step 12, the first request and status write, step 24, and a status write after a metadata report, step 38
-     - PASS in 150 s
+     - PASS in 452 s
      - none (bounded only)
 
-The ``bmc`` and ``prove`` results and their times are the verdict lines of one run of ``make formal FORMAL_JOBS=4`` on this tree, on the 8-core build machine, which other jobs shared at a load average of about 6 to 24. That run took 836 s (about 14 minutes), which is the time of ``make formal`` with the four jobs that CI gives it. The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal`` on the same tree, one at a time beside that run. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Two proofs fail on this tree, ``gva_np_tags_final`` and ``gva_np_tags_open``, so ``make formal`` fails (see Tag table). The rows of ``gva_tx_order_local`` and ``gva_copy_final`` come from single runs of their ``bmc`` and ``cover`` tasks with sby on the tree with the copy engine, beside one other task, and not from that run. The rows of ``gva_np_request_final`` and ``gva_np_request_range`` come from single runs of their three tasks with sby on the tree with the copy engine's hooks in the read tracker, beside one other task.
+The ``bmc`` and ``prove`` results and their times are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on this tree, on the 8-core build machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal`` on earlier trees, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
 
 Time limits
 ~~~~~~~~~~~
