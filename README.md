@@ -90,9 +90,9 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 19); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
 | area | at most 130,000 cells | 142,490 cells with the copy engine, 22,838 of them flip-flops, +53 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 72 in the table (deliberate test bugs, each applied to a copy), with rows drawn on the changed lines of every changed unit, and M79 and M80, two surviving rows that had been dropped while their lines stayed in the design (the reset values of fetch_even_q in the inbound release and of update_cleared_q in the event counters), put back with their original faults: 66 killed (in the last whole-table run; the RTL has not changed since), 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. The four rows whose verdict changed, M02, M03, M79 and M80, took 4.4 minutes on 2 jobs | `make mutants` |
+| mutants | 30, none surviving without a test or a proof | 85 in the table (deliberate test bugs, each applied to a copy): 79 killed, 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed. M11, M14 and M40 follow their lines, and M59 runs against another seed, after the hooks moved them (the table's header says how) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.7% of 1,078 line points and 98.8% of 1,694 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
-| formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with ten links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). TIMEPLACEHOLDER | `make formal` |
+| formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with ten links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). 32 tasks (three `prove` tasks listed as bounded only) pass in 728 s with 5 jobs beside a mutant and a coverage run. Seven harnesses of the earlier proofs were brought up to the hooks' new RAM word layouts and state, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not run on the RTL with the copy engine (known issue 17). On the RTL before it, met on 128,905 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +355 ps and +1,123 ps to edge-triggered registers), worst hold slack +26.3 ps at WC and +3.3 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 2,903 s on a shared machine | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | not run on the RTL with the copy engine, and no gate-level test of the engine exists (known issue 17). 4 of 4 passed on the netlist of the RTL before it (128,905 cells) | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | 46 minutes in a clean-clone run with an empty HOME on 8 cores: lint and elaboration, then the simulator's 120 tests and the 70 mutants of that tree in 18 minutes (the proofs of M02, M03, M79 and M80, added since, take about 6 minutes of CPU time more), with coverage (46 minutes) and the proofs (18 minutes) in the background; 188 minutes of CPU time in all, so about 95 minutes are expected on 2 cores, where the steps run one after another (known issue 16). In that run the longest coverage test started last; it now starts first | `.ci/run` |
