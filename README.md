@@ -91,11 +91,11 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
 | area | at most 130,000 cells | 142,490 cells with the copy engine, 22,838 of them flip-flops, +53 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 85 in the table (deliberate test bugs, each applied to a copy): 79 killed, 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed. M11, M14 and M40 follow their lines, and M59 runs against another seed, after the hooks moved them (the table's header says how) | `make mutants` |
-| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.7% of 1,078 line points and 98.8% of 1,694 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 40 of 40 cover points of the test plan reached | `make coverage` |
+| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.5% of 1,240 line points and 98.6% of 1,986 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded; 48 of 48 cover points of the test plan reached. Measured on the RTL of this tree, with the test list before `top_copy_spill_mps128` lost its known mark | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with ten links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). 32 tasks (three `prove` tasks listed as bounded only) pass in 728 s with 5 jobs beside a mutant and a coverage run. Seven harnesses of the earlier proofs were brought up to the hooks' new RAM word layouts and state, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
 | layout at 1,876 ps, both corners | every net routed, no DRC, no negative slack | not run on the RTL with the copy engine (known issue 17). On the RTL before it, met on 128,905 cells: every net routed, 0 router DRC violations, worst setup slack 0.000 ps at WC and BC (at borrowing clock-gate latches, with +355 ps and +1,123 ps to edge-triggered registers), worst hold slack +26.3 ps at WC and +3.3 ps at BC, routed netlist proved equal to the RTL through the synthesized netlist; 2,903 s on a shared machine | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | not run on the RTL with the copy engine, and no gate-level test of the engine exists (known issue 17). 4 of 4 passed on the netlist of the RTL before it (128,905 cells) | `make gates` |
-| CI (`make check`) | about 30 minutes on 8 cores | 46 minutes in a clean-clone run with an empty HOME on 8 cores: lint and elaboration, then the simulator's 120 tests and the 70 mutants of that tree in 18 minutes (the proofs of M02, M03, M79 and M80, added since, take about 6 minutes of CPU time more), with coverage (46 minutes) and the proofs (18 minutes) in the background; 188 minutes of CPU time in all, so about 95 minutes are expected on 2 cores, where the steps run one after another (known issue 16). In that run the longest coverage test started last; it now starts first | `.ci/run` |
+| CI (`make check`) | about 30 minutes on 8 cores | 80 minutes in a clean-clone run with an empty HOME on 8 cores that a synthesis run and four proof runs shared, 240 minutes of CPU time, on a tree with the same RTL whose mutant and proof steps then failed. The coverage run was the longest step (80 minutes, its builds 22 minutes), and `seal_out_vlt` alone ran 18 minutes in it. The proofs took 12 minutes and the mutant table passed on its own after the fixes. On 2 cores the steps run one after another and would take well over two hours (known issue 16) | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
@@ -135,7 +135,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 13 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
 | 14 | Some new rules are checked by assertions only, with no test that fails when the rule is removed: the verifier's release windows that wait for blocks still in flight, the forwarding of the outbound record number in the cycle after a record start, and the grace sweep, which no proof covers. | The release hold keeps a released tag busy for about two more cycles anyway, and a one-beat record start cannot fail on output, so the ports show neither. The assertions of `gva_seal_read_sva`, `gva_seal_outbound_sva` and `gva_keys_sva` run in every test. |
 | 15 | The top-level model takes the grace period to end between half and 1.5 times `SEAL_GRACE` plus 2 us, wider than the specification's bound of `SEAL_GRACE` plus 1 us and 17 cycles, in every test but `top_sealed_grace_edge`. | No other test writes a key or sends a record of the previous epoch near the end of grace. |
-| 16 | `make check` took 46 minutes on 8 cores against a goal of about 30, and is expected to need about 95 minutes on a 2-core machine. | The coverage run is the longest step: its top-level build takes about 16 minutes on one core, and `top_read_end_race` runs about 17 minutes in the coverage build, because it repeats rounds until a timeout has fallen at every one of 40 offsets. The new proofs add about 20 minutes of CPU time. |
+| 16 | `make check` took 80 minutes on a loaded 8-core machine against a goal of about 30, and at 240 minutes of CPU time it would pass the 120-minute limit on a 2-core machine. | The coverage run is the longest step: its top-level build takes about 22 minutes on one core, `top_read_end_race` repeats rounds until a timeout has fallen at every one of 40 offsets, and the copy engine added 13 top-level tests, a unit testbench and longer outbound and read-path unit tests. |
 | 17 | The whole design with the copy engine is 142,490 cells (22,838 flip-flops, +53 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,154 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more (per unit alone: rx_parse 2,769 to 3,055, xlate 3,207 to 3,238, read paths 7,818 and 12,501 to 9,075 and 13,596, tx_order 3,806 to 4,267, svc 4,810 to 5,001, gva_seal 18,021 to 18,016). `make pnr` and `make gates` were not run on the RTL with the engine, so the layout and gate-level rows give the RTL before it. | One area pass was made. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table (gva_seal 19,697 back to 18,016) and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. |
 | 18 | Four top-level engine tests fail and stay in the list as known: `top_copy_mixed` (both seeds: flags where the model dates a fill read from its first host read instead of its walker entry, and counts enclave sealed reads that arrived between the two as earlier), `top_copy_host_down_meta` (after a host link down and up, spill records of a cancelled descriptor take counters but their data writes never reach H TX, and one metadata write leaves without its data write), `top_copy_links` (the sealed-read model leaves outcomes open after an enclave link down cuts off a fill read) and `top_copy_perf` (known issue 19). The second is a data fault of the design, so the engine is not fit for a release. | The cause of the missing spill data after the link came back was not looked into. The first and third are faults of the test's model, which cannot see when the walker takes a read or close its view of a read cut off by a link down. An earlier stop of traffic in `top_copy_mixed` and `top_copy_spill_mps128` was the test waiting for idle ports while its own side traffic still ran, and was fixed in the test. |
 | 19 | The copy engine's rate goals are missed: spill 35.19 cycles per record (goal 24) and fill 31.64 Gb/s (goal 45) at the top level (`top_copy_perf`), and spill 25.4 cycles per record in the unit testbench (`copy_rate_spill`, known). | In the engine a slot is fetched again only after its descriptor retires, and the fetch waits for a read tag behind the spill reads and then a full round trip, while four descriptors at most are in flight. The larger gap at the top level was not analysed. |
