@@ -75,6 +75,7 @@ module gva_np_request_range_formal
       .npt_txo_valid         (),
       .npt_txo_desc          (),
       .txo_npt_ready         (txo_npt_ready),
+      .txo_npt_sent          (1'b0),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),

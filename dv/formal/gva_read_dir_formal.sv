@@ -97,6 +97,7 @@ module gva_read_dir_formal
       .npt_txo_valid         (npt_txo_valid),
       .npt_txo_desc          (npt_txo_desc),
       .txo_npt_ready         (txo_npt_ready),
+      .txo_npt_sent          (npt_txo_valid && txo_npt_ready),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),

@@ -44,6 +44,8 @@ module gva_np_tags
     // Record start of an ended read, whose data read is never issued
     input  logic                          drop_valid,
     input  tag_t                          drop_tag,
+    // A line of the written tag is offered to the verifier
+    input  logic                          release_block,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tag_t                          issue_tag,
     output tag_gen_t                      issue_gen,
@@ -672,9 +674,19 @@ module gva_np_tags
     end
 
     // One release per cycle, in index order
+    // Hold the release of a tag while one of its lines is offered, so that the verifier queues
+    // the line ahead of the release and never counts it into the tag's next record.
+    logic [NUM_TAGS-1:0] release_open;
+
+    always_comb begin
+      for (int i = 0; i < NUM_TAGS; i++) begin
+        release_open[i] = release_q[i] && !(release_block && (write_slot == tag_t'(i)));
+      end
+    end
+
     assign release_pending = release_q;
-    assign release_valid = (release_q != '0);
-    assign release_tag = first_set(release_q);
+    assign release_valid = (release_open != '0);
+    assign release_tag = first_set(release_open);
 
     // Lines of a live sealed tag are shown to the verifier
     assign write_kind = meta_q[write_slot] ? READ_META : data_q[write_slot] ? READ_DATA : READ_PLAIN;

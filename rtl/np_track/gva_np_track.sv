@@ -31,6 +31,10 @@ module gva_np_track
     output logic                                 npt_txo_valid,
     output gva_desc_t                            npt_txo_desc,
     input  logic                                 txo_npt_ready,
+    // A sub-request has left on the completer side's TX; used with sealed reads only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                 txo_npt_sent,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Completions from the completer side
     input  logic                                 rxp_cpl_valid,
     // Nullify is not used on receive streams
@@ -211,6 +215,12 @@ module gva_np_track
   logic                                intake_stall;
   logic                                cpl_sealed;
   logic                                cpl_seal_poison;
+  logic                                line_wait_q;
+  logic            [     NUM_TAGS-1:0] request_sealed_q;
+  logic                                drain_wait;
+  read_kind_e                          line_kind;
+  read_kind_e                          line_kind_q;
+  logic            [  META_SLOT_W-1:0] line_slot_q;
 
   // Request ends
   logic                                end_valid;
@@ -506,6 +516,7 @@ module gva_np_track
       .release_pending    (release_pending),
       .release_valid      (npt_rd_release_valid),
       .release_tag        (release_tag),
+      .release_block      (npt_rd_line_valid),
       .write_show         (write_show),
       .write_kind         (write_kind),
       .cpl_sealed         (cpl_sealed),
@@ -610,18 +621,35 @@ module gva_np_track
   assign cpl_owned = !cpl_detached && request_open[cpl_request];
 
   // Lines of sealed tags go to the verifier as they are written, and wait for it
-  assign npt_rd_line_valid = intake_write_valid && write_show;
+  // A line stays offered with its kind and metadata slot until it is taken, even when its read
+  // ends or its tag is expired meanwhile, because the offer must not be withdrawn.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_wait_q <= 1'b0;
+      line_kind_q <= READ_PLAIN;
+      line_slot_q <= '0;
+    end else begin
+      line_wait_q <= line_block;
+      if (!line_wait_q) begin
+        line_kind_q <= write_kind;
+        line_slot_q <= line_meta_slot;
+      end
+    end
+  end
+
+  assign line_kind = line_wait_q ? line_kind_q : write_kind;
+  assign npt_rd_line_valid = intake_write_valid && (write_show || line_wait_q);
   assign npt_rd_line = '{
-          kind: write_kind,
+          kind: line_kind,
           tag: intake_write.slot,
-          meta_slot: line_meta_slot,
+          meta_slot: line_wait_q ? line_slot_q : line_meta_slot,
           line: intake_write.line,
           data: intake_write.data
       };
   assign line_block = npt_rd_line_valid && !rd_npt_line_ready;
   assign intake_stall = cpb_npt_write_stall || line_block;
   // Metadata lines are never sent, so they stay out of the banks
-  assign npt_cpb_write_valid = intake_write_valid && !line_block && (write_kind != READ_META);
+  assign npt_cpb_write_valid = intake_write_valid && !line_block && (line_kind != READ_META);
 
   // Send a joined engine read's second half to its first half's slot
   always_comb begin
@@ -631,8 +659,52 @@ module gva_np_track
 
   // Verifier results, request ends and completion selection
   assign cpl_seal_poison = cpl_accept_data && cpl_sealed && (cpl_poison != 2'b00);
-  // Status ends of engine reads wait until the copy engine can take a header
-  assign end_eligible = request_end_pending_q & ~(request_internal_q &{NUM_TAGS{!copy_cpb_ready}});
+  // Status ends of engine reads wait until the copy engine can take a header, and those of
+  // sealed reads until the host reads issued before the end have left on TX
+  assign end_eligible = request_end_pending_q & ~(request_internal_q &{NUM_TAGS{!copy_cpb_ready}}) &
+      ~(request_sealed_q & {NUM_TAGS{drain_wait}});
+
+  // Count the host reads between issue and TX, and at each end of a sealed read the ones that
+  // its Completer Abort must wait for. The queue toward TX is in issue order, so the count of
+  // reads still ahead is enough. A completer link down flushes that queue.
+  if (SEALED_READS) begin : gen_drain
+    localparam int unsigned UNSENT_W = 6;
+    logic [UNSENT_W-1:0] unsent_q;
+    logic [UNSENT_W-1:0] unsent_left;
+    logic [UNSENT_W-1:0] drain_q;
+    logic                sent;
+
+    assign sent = txo_npt_sent && (unsent_q != '0);
+    assign unsent_left = unsent_q - UNSENT_W'(sent);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unsent_q         <= '0;
+        drain_q          <= '0;
+        request_sealed_q <= '0;
+      end else begin
+        if (take_keep) begin
+          request_sealed_q[free_request] <= take_sealed;
+        end
+        if (!completer_status.link_up) begin
+          unsent_q <= '0;
+          drain_q  <= '0;
+        end else begin
+          unsent_q <= unsent_left + UNSENT_W'(sub_issue);
+          if (end_valid && request_sealed_q[end_request]) begin
+            drain_q <= unsent_left;
+          end else if (txo_npt_sent && (drain_q != '0)) begin
+            drain_q <= drain_q - 1'b1;
+          end
+        end
+      end
+    end
+
+    assign drain_wait = (drain_q != '0);
+  end else begin : gen_no_drain
+    assign request_sealed_q = '0;
+    assign drain_wait       = 1'b0;
+  end
 
   gva_np_select #(
       .NUM_TAGS    (NUM_TAGS),
@@ -713,8 +785,9 @@ module gva_np_track
     end else begin
       requester_events_q                    <= '0;
       requester_events_q[EVENT_CPL_TIMEOUT] <= sweep_fire;
-      requester_events_q[EVENT_CPL_ERROR]   <= cpl_accept_error;
-      requester_events_q[EVENT_POISON_DROP] <= cpl_seal_poison;
+      // A sealed read counts only the completion that ends it
+      requester_events_q[EVENT_CPL_ERROR]   <= cpl_accept_error && (!cpl_sealed || end_from_cpl);
+      requester_events_q[EVENT_POISON_DROP] <= cpl_seal_poison && end_from_cpl;
     end
   end
 

@@ -213,6 +213,7 @@ module gva_bridge
   logic                                 npt_outbound_txo_valid;
   gva_desc_t                            npt_outbound_txo_desc;
   logic                                 txo_host_npt_ready;
+  logic                                 txo_host_npt_sent;
   logic                                 cpb_outbound_txo_valid;
   gva_beat_t                            cpb_outbound_txo_beat;
   gva_cpl_desc_t                        cpb_outbound_txo_desc;
@@ -938,6 +939,7 @@ module gva_bridge
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
+      .txo_npt_sent(txo_host_npt_sent),
       .rxp_cpl_valid(rxp_host_cpl_valid),
       .rxp_cpl_beat(rxp_host_cpl_beat),
       .rxp_cpl_desc(rxp_host_cpl_desc),
@@ -1015,6 +1017,7 @@ module gva_bridge
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
+      .txo_npt_sent(1'b0),
       .rxp_cpl_valid(rxp_enclave_cpl_valid),
       .rxp_cpl_beat(rxp_enclave_cpl_beat),
       .rxp_cpl_desc(rxp_enclave_cpl_desc),
@@ -1103,6 +1106,7 @@ module gva_bridge
       .txo_copy_meta_valid(),
       .txo_copy_meta_tag(),
       .txo_copy_meta_flushed(),
+      .txo_npt_sent(),
       /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_enclave_svc_events)
   );
@@ -1153,6 +1157,7 @@ module gva_bridge
       .txo_copy_meta_valid(txo_copy_meta_valid),
       .txo_copy_meta_tag(txo_copy_meta_tag),
       .txo_copy_meta_flushed(txo_copy_meta_flushed),
+      .txo_npt_sent(txo_host_npt_sent),
       /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_host_svc_events)
   );

@@ -49,6 +49,8 @@ module gva_tx_order
     output logic                            txo_copy_meta_valid,
     output logic             [         7:0] txo_copy_meta_tag,
     output logic                            txo_copy_meta_flushed,
+    // A read request of the read tracker has left on TX
+    output logic                            txo_npt_sent,
     output gva_events_t                     txo_svc_events
 );
 
@@ -416,8 +418,9 @@ module gva_tx_order
       stage_next.sop  = 1'b1;
       stage_next.data = request_header(posted_head_req, 1'b1, bdf_q);
     end else if (pick_np) begin
-      stage_next.sop  = 1'b1;
-      stage_next.eop  = 1'b1;
+      stage_next.sop     = 1'b1;
+      stage_next.eop     = 1'b1;
+      stage_next.request = 1'b1;
       stage_next.data = request_header(np_head_req, 1'b0, bdf_q);
     end else if (pick_cpb) begin
       stage_next.sop  = 1'b1;
@@ -562,6 +565,7 @@ module gva_tx_order
   logic out_retire_q;
   logic out_report_q;
   logic out_local_q;
+  logic out_request_q;
   logic [DATA_W-1:0] out_data_q;
   logic [DATA_W-1:0] out_data_next;
   logic landing_valid;
@@ -600,6 +604,7 @@ module gva_tx_order
       out_retire_q  <= 1'b0;
       out_report_q  <= 1'b0;
       out_local_q   <= 1'b0;
+      out_request_q <= 1'b0;
     end else begin
       if (load_abort) begin
         out_valid_q   <= 1'b1;
@@ -609,6 +614,7 @@ module gva_tx_order
         out_retire_q  <= 1'b0;
         out_report_q  <= 1'b0;
         out_local_q   <= 1'b0;
+        out_request_q <= 1'b0;
       end else if (load_landing) begin
         out_valid_q   <= 1'b1;
         out_sop_q     <= landing.sop;
@@ -617,13 +623,15 @@ module gva_tx_order
         out_retire_q  <= landing.retire;
         out_report_q  <= landing.report;
         out_local_q   <= stage_q.local_end;
+        out_request_q <= stage_q.request;
       end else if (out_fire) begin
         out_valid_q <= 1'b0;
       end
       if (link_down && !load_abort) begin
-        out_retire_q <= 1'b0;
-        out_report_q <= 1'b0;
-        out_local_q  <= 1'b0;
+        out_retire_q  <= 1'b0;
+        out_report_q  <= 1'b0;
+        out_local_q   <= 1'b0;
+        out_request_q <= 1'b0;
       end
     end
   end
@@ -702,6 +710,9 @@ module gva_tx_order
 
   // A metadata write counts as sent when its last beat leaves with the link up
   assign report_sent = out_fire && out_eop_q && out_report_q && !link_down;
+
+  // So does a read request, for the tracker's count of reads not yet on the link
+  assign txo_npt_sent = out_fire && out_request_q && !link_down;
 
   // Interrupt requests
   logic irq_valid_q;

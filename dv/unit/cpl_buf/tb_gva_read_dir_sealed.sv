@@ -44,7 +44,10 @@ module tb_gva_read_dir_sealed #(
     FAULT_FAIL = 9,
     FAULT_FAIL_EARLY = 10,
     FAULT_SECOND_POISON = 11,
-    FAULT_FAIL_ALL = 12
+    FAULT_FAIL_ALL = 12,
+    FAULT_POISON_ALL = 13,
+    FAULT_UR_ALL = 14,
+    FAULT_CA_ALL = 15
   } fault_e;
 
   typedef enum int {
@@ -65,6 +68,7 @@ module tb_gva_read_dir_sealed #(
   logic                                    npt_txo_valid;
   gva_desc_t                               npt_txo_desc;
   logic                                    txo_npt_ready;
+  logic                                    txo_npt_sent = 1'b0;
   logic                                    rxp_cpl_valid;
   gva_beat_t                               rxp_cpl_beat;
   gva_cpl_desc_t                           rxp_cpl_desc;
@@ -114,6 +118,7 @@ module tb_gva_read_dir_sealed #(
       .npt_txo_valid         (npt_txo_valid),
       .npt_txo_desc          (npt_txo_desc),
       .txo_npt_ready         (txo_npt_ready),
+      .txo_npt_sent          (txo_npt_sent),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),
@@ -165,6 +170,7 @@ module tb_gva_read_dir_sealed #(
   int                 cfg_tick_cycles = 16;
   int                 cfg_timeout_us = 50;
   int                 cfg_txo_ready_percent = 100;
+  int                 cfg_tx_delay_max = 2;
   int                 cfg_cpb_ready_percent = 100;
   int                 cfg_record_ready_percent = 100;
   int                 cfg_line_ready_percent = 100;
@@ -200,6 +206,8 @@ module tb_gva_read_dir_sealed #(
   bit                 req_final                      [MAX_REQUESTS];
   bit                 req_excused                    [MAX_REQUESTS];
   bit                 req_abort_ok                   [MAX_REQUESTS];
+  bit                 req_counted                    [MAX_REQUESTS];
+  int                 req_unsent                     [MAX_REQUESTS];
   cpl_status_e        req_final_status               [MAX_REQUESTS];
   fault_e             req_fault                      [MAX_REQUESTS];
   int                 req_fault_record               [MAX_REQUESTS];
@@ -418,6 +426,8 @@ module tb_gva_read_dir_sealed #(
     req_final[id] = 1'b0;
     req_excused[id] = 1'b0;
     req_abort_ok[id] = 1'b0;
+    req_counted[id] = 1'b0;
+    req_unsent[id] = 0;
     req_fault[id] = fault;
     stub_fails_of_read[id] = 0;
     req_records[id] = int'(last / RECORD_BYTES - address / RECORD_BYTES + 1);
@@ -497,6 +507,14 @@ module tb_gva_read_dir_sealed #(
     end
   endtask
 
+  // Sub-requests between the tracker and the link
+  longint tx_at [$];
+  int     tx_req[$];
+
+  // Line offered to the verifier in the cycle before and not taken
+  bit             line_wait = 1'b0;
+  gva_rd_line_t   line_seen;
+
   // Record start and data read expected next at the completer
   int expect_data_tag  [$];
   int expect_data_index[$];
@@ -513,6 +531,7 @@ module tb_gva_read_dir_sealed #(
     check(req_used[id] && req_sent[id], $sformatf("sub-request of unknown read %0d", id));
     if (!(req_used[id] && req_sent[id])) return;
     tag = desc.hdr.tag;
+    check(!req_sealed[id] || !req_final[id], $sformatf("read %0d: host read after its end", id));
     check(!sub_live[tag], $sformatf("tag %02x issued while still outstanding", tag));
     check(desc.pnum == pnum_t'(id * 3), "sub-request stamp changed");
     check(desc.hdr.tc == req_tc[id] && desc.hdr.attr == req_attr[id],
@@ -639,10 +658,12 @@ module tb_gva_read_dir_sealed #(
       if (!(HALVES && cfg_mrrs == 128) && req_fault[id] == FAULT_SECOND_POISON)
         fault_here = (record == req_fault_record[id]);
       schedule_sub(tag, lo, hi,
-                   fault_here && (req_fault[id] == FAULT_DATA_POISON ||
-                                  req_fault[id] == FAULT_SECOND_POISON),
+                   (fault_here && (req_fault[id] == FAULT_DATA_POISON ||
+                                   req_fault[id] == FAULT_SECOND_POISON)) ||
+                   req_fault[id] == FAULT_POISON_ALL,
                    (fault_here && req_fault[id] == FAULT_DATA_UR) ? 1 :
-                   (fault_here && req_fault[id] == FAULT_DATA_CA) ? 2 : 0,
+                   (fault_here && req_fault[id] == FAULT_DATA_CA) ? 2 :
+                   (req_fault[id] == FAULT_UR_ALL) ? 1 : (req_fault[id] == FAULT_CA_ALL) ? 2 : 0,
                    fault_here && req_fault[id] == FAULT_DATA_DROP);
     end
     if (sub_items_left[tag] == 0) sub_live[tag] = 1'b0;
@@ -729,6 +750,11 @@ module tb_gva_read_dir_sealed #(
             "read %0d ended with status %0d, expected CA", id, desc.hdr.status));
       check(req_fault[id] != FAULT_NONE || req_abort_ok[id], $sformatf(
             "read %0d ended with CA without a fault", id));
+      check(!req_sealed[id] || req_unsent[id] == 0, $sformatf(
+            "read %0d: Completer Abort left with %0d host reads not yet on the link",
+            id,
+            req_unsent[id]
+            ));
       req_final[id] = 1'b1;
       req_final_status[id] = desc.hdr.status;
       mon_active = 1'b0;
@@ -815,6 +841,14 @@ module tb_gva_read_dir_sealed #(
         line = int'(cpb_rd_keystream_addr[LINE_INDEX_W-1:0]) % RECORD_LINES;
         keystream_q <= keystream_line(stub_key_index[t], line);
       end
+
+      // A line offer holds until it is taken
+      if (line_wait) begin
+        check(npt_rd_line_valid && npt_rd_line == line_seen, $sformatf(
+              "line offer of tag %0d withdrawn or changed before it was taken", line_seen.tag));
+      end
+      line_wait = npt_rd_line_valid && !rd_npt_line_ready;
+      line_seen = npt_rd_line;
 
       // Result taken
       if (result_valid_q && npt_rd_result_ready) begin
@@ -1043,8 +1077,26 @@ module tb_gva_read_dir_sealed #(
         rxp_npt_desc  <= desc;
       end
 
-      // Completer: take sub-requests
-      if (npt_txo_valid && txo_npt_ready) observe_sub(npt_txo_desc);
+      // Completer: take sub-requests, which leave on the link in order after a delay
+      txo_npt_sent <= 1'b0;
+      if (!completer_status.link_up) begin
+        while (tx_at.size() > 0) begin
+          req_unsent[tx_req.pop_front()]--;
+          void'(tx_at.pop_front());
+        end
+      end else if (tx_at.size() > 0 && tx_at[0] <= cycle) begin
+        txo_npt_sent <= 1'b1;
+        req_unsent[tx_req.pop_front()]--;
+        void'(tx_at.pop_front());
+      end
+      if (npt_txo_valid && txo_npt_ready) begin
+        observe_sub(npt_txo_desc);
+        if (completer_status.link_up) begin
+          tx_at.push_back(cycle + 1 + $urandom_range(cfg_tx_delay_max));
+          tx_req.push_back(id_of(npt_txo_desc.hdr.requester_id));
+          req_unsent[id_of(npt_txo_desc.hdr.requester_id)]++;
+        end
+      end
       txo_npt_ready <= ($urandom_range(99) < cfg_txo_ready_percent);
 
       // Completer: send completions
@@ -1077,8 +1129,21 @@ module tb_gva_read_dir_sealed #(
           send_beat = 0;
           send_beats = (send_item.status == CPL_SC) ?
               1 + int'((send_item.lo % 16 / 4 + (send_item.hi + 3) / 4 - send_item.lo / 4 + 3) / 4) : 1;
-          if (send_item.status != CPL_SC) expect_errors++;
-          else if (send_item.poisoned && req_sealed[sub_req[send_item.tag]]) expect_poison++;
+          begin
+            int id;
+            bit fault;
+            id = sub_req[send_item.tag];
+            fault = send_item.status != CPL_SC || send_item.poisoned;
+            // A sealed read counts the completion that ends it, once; a plain read counts each
+            // error completion
+            if (!req_sealed[id]) begin
+              if (send_item.status != CPL_SC) expect_errors++;
+            end else if (fault && !req_counted[id] && !req_final[id]) begin
+              req_counted[id] = 1'b1;
+              if (send_item.status != CPL_SC) expect_errors++;
+              else expect_poison++;
+            end
+          end
         end
       end
       if (send_active && (!rxp_cpl_valid || cpl_rxp_ready)) begin
@@ -1503,6 +1568,55 @@ module tb_gva_read_dir_sealed #(
       end
       $display("tb_gva_read_dir_sealed: %0d fails taken for 12 reads of failing records", taken);
       cfg_result_delay_max = 20;
+    end
+
+    // Reads whose every completion is poisoned or failed count one case each
+    begin
+      int poison_before;
+      int errors_before;
+      set_sizes(256, 4096, 64);
+      start_phase("one count per read");
+      cfg_record_ready_percent = 100;
+      cfg_line_ready_percent = 100;
+      poison_before = seen_poison;
+      errors_before = seen_errors;
+      for (int k = 0; k < 4; k++) begin
+        void'(make_read(1'b1, 2 * RECORD_BYTES, 2 * RECORD_BYTES, FAULT_POISON_ALL, 0));
+        void'(make_read(1'b1, 2 * RECORD_BYTES, 2 * RECORD_BYTES, FAULT_UR_ALL, 0));
+        void'(make_read(1'b1, 2 * RECORD_BYTES, 2 * RECORD_BYTES, FAULT_CA_ALL, 0));
+      end
+      drain("one count per read", 200000);
+      settle("one count per read");
+      wait_cycles(10);
+      $display("tb_gva_read_dir_sealed: %0d poison drops and %0d completer errors for 12 reads",
+               seen_poison - poison_before, seen_errors - errors_before);
+      check(seen_poison - poison_before == 4, "poison drops of four poisoned reads");
+      check(seen_errors - errors_before == 8, "completer errors of eight failed reads");
+      count_check("one count per read");
+    end
+
+    // Reads that fail on a middle record while the verifier is slow to take lines and the host
+    // link is slow to send reads. No line offer may be withdrawn, no host read of an ended read
+    // may be issued, and no Completer Abort may leave before the host reads issued ahead of it.
+    begin
+      set_sizes(256, 4096, 64);
+      start_phase("middle record fails");
+      cfg_line_ready_percent = 25;
+      cfg_tx_delay_max = 40;
+      cfg_result_delay_max = 4;
+      // The slow line port delays data far beyond the shortest timeout
+      svc_npt_timeout_us <= 16'd2000;
+      for (int k = 0; k < 48; k++) begin
+        void'(make_read(1'b1, 0, 4096, (k % 3 == 0) ? FAULT_FAIL_EARLY : FAULT_FAIL,
+                        (k * 5) % RECORDS_PER_PAGE));
+        if (k % 4 == 0) void'(make_read(1'b1, 0, 4096, FAULT_NONE, 0));
+      end
+      drain("middle record fails", 800000);
+      settle("middle record fails");
+      cfg_line_ready_percent = 100;
+      cfg_tx_delay_max = 2;
+      cfg_result_delay_max = 20;
+      svc_npt_timeout_us <= 16'd50;
     end
 
     // Timeout with the walker full, then a full load

@@ -147,6 +147,7 @@ module tb_gva_tx_order;
       .txo_copy_meta_valid  (txo_copy_meta_valid),
       .txo_copy_meta_tag    (txo_copy_meta_tag),
       .txo_copy_meta_flushed(txo_copy_meta_flushed),
+      .txo_npt_sent         (),
       .txo_svc_events       (txo_svc_events)
   );
 
@@ -1208,6 +1209,7 @@ module tb_gva_tx_order;
       .txo_copy_meta_valid  (e_meta_valid),
       .txo_copy_meta_tag    (e_meta_tag),
       .txo_copy_meta_flushed(e_meta_flushed),
+      .txo_npt_sent         (),
       .txo_svc_events       (e_events)
   );
 
