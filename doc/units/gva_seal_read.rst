@@ -64,7 +64,7 @@ verifier drives comes from a register, so it never depends on the valid of the s
      - record start: tag, metadata slot, position in the group, context and record index
    * - ``npt_rd_line_*``, ``rd_npt_line_ready``
      - in, out
-     - metadata and data lines as the tracker writes them into its completion store
+     - metadata and data lines as the tracker writes them into its completion store; a line stays offered until it is taken, also when its read ends, and the release of its tag comes after it
    * - ``rd_npt_result_*``, ``npt_rd_result_ready``
      - out, in
      - pass or fail of one record

@@ -133,6 +133,8 @@ Metadata reports on side H
 
 Each posted TLP with ``internal`` and ``last`` set is the metadata write of an engine record. The unit reports each one exactly once, in the order taken, on ``txo_copy_meta_valid`` with its engine tag. ``txo_copy_meta_flushed`` is 0 when the last beat left on TX with the link up, and 1 when the write was flushed from the queues or dropped on arrival while the link was down. The tags wait in an 8-entry FIFO, since at most six writes sit between the input and the output register. When the link drops, every held tag is marked flushed and reported one per cycle, and a later metadata write is not issued until those reports are out.
 
+Every read request pulses ``txo_npt_sent`` in the cycle in which its header beat leaves on TX with the link up. The read tracker of side E's outbound reads counts these pulses to know which of its host reads are still ahead of a sealed read's Completer Abort. A request flushed by a link down gives no pulse.
+
 .. list-table:: Engine ports
    :header-rows: 1
 
@@ -168,6 +170,10 @@ Each posted TLP with ``internal`` and ``last`` set is the metadata write of an e
      - output
      - ``logic``
      - H
+   * - ``txo_npt_sent``
+     - output
+     - ``logic``, one-cycle pulse
+     - H (connected to the outbound read path only)
 
 Link down
 ---------
