@@ -107,7 +107,6 @@ module gva_tx_order_formal
       .txo_copy_meta_valid(),
       .txo_copy_meta_tag (),
       .txo_copy_meta_flushed(),
-      .txo_npt_sent(),
       .txo_svc_events    (txo_svc_events)
   );
 

@@ -104,6 +104,12 @@ module gva_np_track_sva
     input logic            [  PAGE_W-1:0] take_byte_start,
     input logic                           sent_valid_q,
     input tag_t                           sent_request_q,
+    // Ends of sealed reads and the host reads ahead of them
+    input gva_link_status_t               completer_status,
+    input logic                           sub_issue,
+    input logic                           txo_npt_sent_valid,
+    input logic                           drain_wait,
+    input logic            [NUM_TAGS-1:0] request_sealed_q,
     // Timeout sweep
     input logic                           svc_npt_tick_us,
     input logic            [        15:0] svc_npt_timeout_us,
@@ -591,6 +597,54 @@ module gva_np_track_sva
 
   a_engine_end_ready :
   assert property (select_end && request_internal_q[select_end_request] |-> copy_cpb_ready);
+
+  // A line offer to the verifier holds until it is taken, and the release of its tag waits
+  // behind it
+  a_line_offer_hold :
+  assert property (npt_rd_line_valid && !rd_npt_line_ready |=>
+                   npt_rd_line_valid && $stable(npt_rd_line));
+  a_release_behind_line :
+  assert property (npt_rd_release_valid && npt_rd_line_valid |->
+                   npt_rd_line.tag != npt_rd_release_tag);
+
+  // No host read of a sealed read is issued in the cycle of its end
+  a_walk_stops_at_end :
+  assert property ((issue || reissue) && walk_sub && end_valid |-> issue_request != end_request);
+
+  // Host reads between issue and TX, counted apart from the design. Every request that
+  // leaves was issued, and the Completer Abort of a sealed read is chosen only when every
+  // host read issued before its end has left.
+  logic [6:0] unsent_q;
+  logic [6:0] ahead_q       [NUM_TAGS];
+  logic       unsent_under;
+
+  assign unsent_under = txo_npt_sent_valid && (unsent_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsent_q <= '0;
+      for (int r = 0; r < NUM_TAGS; r++) ahead_q[r] <= '0;
+    end else if (!completer_status.link_up) begin
+      unsent_q <= '0;
+      for (int r = 0; r < NUM_TAGS; r++) ahead_q[r] <= '0;
+    end else begin
+      unsent_q <= unsent_q + 7'(sub_issue) - 7'(txo_npt_sent_valid && !unsent_under);
+      for (int r = 0; r < NUM_TAGS; r++) begin
+        if (end_valid && (end_request == tag_t'(r))) begin
+          ahead_q[r] <= unsent_q - 7'(txo_npt_sent_valid && !unsent_under);
+        end else if (txo_npt_sent_valid && (ahead_q[r] != '0)) begin
+          ahead_q[r] <= ahead_q[r] - 1'b1;
+        end
+      end
+    end
+  end
+
+  a_sent_was_issued :
+  assert property (completer_status.link_up && $past(completer_status.link_up) |->
+                   !unsent_under);
+  a_sealed_abort_after_reads :
+  assert property (SEALED_READS && select_end && request_sealed_q[select_end_request] &&
+                   completer_status.link_up |-> ahead_q[select_end_request] == '0);
 
 endmodule
 

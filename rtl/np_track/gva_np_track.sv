@@ -31,9 +31,11 @@ module gva_np_track
     output logic                                 npt_txo_valid,
     output gva_desc_t                            npt_txo_desc,
     input  logic                                 txo_npt_ready,
-    // A sub-request has left on the completer side's TX; used with sealed reads only
+    // Sub-request whose header has left the completer side's TX
+    // Only the pulse is used, and only with sealed reads
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                 txo_npt_sent,
+    input  logic                                 txo_npt_sent_valid,
+    input  logic             [              7:0] txo_npt_sent_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     // Completions from the completer side
     input  logic                                 rxp_cpl_valid,
@@ -674,7 +676,7 @@ module gva_np_track
     logic [UNSENT_W-1:0] drain_q;
     logic                sent;
 
-    assign sent = txo_npt_sent && (unsent_q != '0);
+    assign sent = txo_npt_sent_valid && (unsent_q != '0);
     assign unsent_left = unsent_q - UNSENT_W'(sent);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -693,7 +695,7 @@ module gva_np_track
           unsent_q <= unsent_left + UNSENT_W'(sub_issue);
           if (end_valid && request_sealed_q[end_request]) begin
             drain_q <= unsent_left;
-          end else if (txo_npt_sent && (drain_q != '0)) begin
+          end else if (txo_npt_sent_valid && (drain_q != '0)) begin
             drain_q <= drain_q - 1'b1;
           end
         end

@@ -213,7 +213,8 @@ module gva_bridge
   logic                                 npt_outbound_txo_valid;
   gva_desc_t                            npt_outbound_txo_desc;
   logic                                 txo_host_npt_ready;
-  logic                                 txo_host_npt_sent;
+  logic                                 txo_host_npt_sent_valid;
+  logic [7:0]                           txo_host_npt_sent_tag;
   logic                                 cpb_outbound_txo_valid;
   gva_beat_t                            cpb_outbound_txo_beat;
   gva_cpl_desc_t                        cpb_outbound_txo_desc;
@@ -224,6 +225,8 @@ module gva_bridge
   logic                                 npt_inbound_txo_valid;
   gva_desc_t                            npt_inbound_txo_desc;
   logic                                 txo_enclave_npt_ready;
+  logic                                 txo_enclave_npt_sent_valid;
+  logic [7:0]                           txo_enclave_npt_sent_tag;
   logic                                 cpb_inbound_txo_valid;
   gva_beat_t                            cpb_inbound_txo_beat;
   gva_cpl_desc_t                        cpb_inbound_txo_desc;
@@ -939,7 +942,8 @@ module gva_bridge
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
-      .txo_npt_sent(txo_host_npt_sent),
+      .txo_npt_sent_valid(txo_host_npt_sent_valid),
+      .txo_npt_sent_tag(txo_host_npt_sent_tag),
       .rxp_cpl_valid(rxp_host_cpl_valid),
       .rxp_cpl_beat(rxp_host_cpl_beat),
       .rxp_cpl_desc(rxp_host_cpl_desc),
@@ -1017,7 +1021,8 @@ module gva_bridge
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
-      .txo_npt_sent(1'b0),
+      .txo_npt_sent_valid(txo_enclave_npt_sent_valid),
+      .txo_npt_sent_tag(txo_enclave_npt_sent_tag),
       .rxp_cpl_valid(rxp_enclave_cpl_valid),
       .rxp_cpl_beat(rxp_enclave_cpl_beat),
       .rxp_cpl_desc(rxp_enclave_cpl_desc),
@@ -1079,6 +1084,8 @@ module gva_bridge
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
+      .txo_npt_sent_valid(txo_enclave_npt_sent_valid),
+      .txo_npt_sent_tag(txo_enclave_npt_sent_tag),
       .cpb_txo_valid(cpb_outbound_txo_valid),
       .cpb_txo_beat(cpb_outbound_txo_beat),
       .cpb_txo_desc(cpb_outbound_txo_desc),
@@ -1106,7 +1113,6 @@ module gva_bridge
       .txo_copy_meta_valid(),
       .txo_copy_meta_tag(),
       .txo_copy_meta_flushed(),
-      .txo_npt_sent(),
       /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_enclave_svc_events)
   );
@@ -1130,6 +1136,8 @@ module gva_bridge
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
+      .txo_npt_sent_valid(txo_host_npt_sent_valid),
+      .txo_npt_sent_tag(txo_host_npt_sent_tag),
       .cpb_txo_valid(cpb_inbound_txo_valid),
       .cpb_txo_beat(cpb_inbound_txo_beat),
       .cpb_txo_desc(cpb_inbound_txo_desc),
@@ -1157,7 +1165,6 @@ module gva_bridge
       .txo_copy_meta_valid(txo_copy_meta_valid),
       .txo_copy_meta_tag(txo_copy_meta_tag),
       .txo_copy_meta_flushed(txo_copy_meta_flushed),
-      .txo_npt_sent(txo_host_npt_sent),
       /* verilator lint_on PINCONNECTEMPTY */
       .txo_svc_events(txo_host_svc_events)
   );

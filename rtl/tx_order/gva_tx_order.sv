@@ -20,6 +20,8 @@ module gva_tx_order
     input  logic                            npt_txo_valid,
     input  gva_desc_t                       npt_txo_desc,
     output logic                            txo_npt_ready,
+    output logic                            txo_npt_sent_valid,
+    output logic             [         7:0] txo_npt_sent_tag,
     input  logic                            cpb_txo_valid,
     input  gva_beat_t                       cpb_txo_beat,
     input  gva_cpl_desc_t                   cpb_txo_desc,
@@ -49,8 +51,6 @@ module gva_tx_order
     output logic                            txo_copy_meta_valid,
     output logic             [         7:0] txo_copy_meta_tag,
     output logic                            txo_copy_meta_flushed,
-    // A read request of the read tracker has left on TX
-    output logic                            txo_npt_sent,
     output gva_events_t                     txo_svc_events
 );
 
@@ -418,9 +418,8 @@ module gva_tx_order
       stage_next.sop  = 1'b1;
       stage_next.data = request_header(posted_head_req, 1'b1, bdf_q);
     end else if (pick_np) begin
-      stage_next.sop     = 1'b1;
-      stage_next.eop     = 1'b1;
-      stage_next.request = 1'b1;
+      stage_next.sop  = 1'b1;
+      stage_next.eop  = 1'b1;
       stage_next.data = request_header(np_head_req, 1'b0, bdf_q);
     end else if (pick_cpb) begin
       stage_next.sop  = 1'b1;
@@ -501,6 +500,17 @@ module gva_tx_order
     end
   end
 
+  // Mark an NP header in the issue stage
+  logic stage_np_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_np_q <= 1'b0;
+    end else if (stage_free) begin
+      stage_np_q <= grant_np;
+    end
+  end
+
   // Completion stream framing, so that a flushed TLP is discarded to its end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,7 +575,7 @@ module gva_tx_order
   logic out_retire_q;
   logic out_report_q;
   logic out_local_q;
-  logic out_request_q;
+  logic out_np_q;
   logic [DATA_W-1:0] out_data_q;
   logic [DATA_W-1:0] out_data_next;
   logic landing_valid;
@@ -604,7 +614,7 @@ module gva_tx_order
       out_retire_q  <= 1'b0;
       out_report_q  <= 1'b0;
       out_local_q   <= 1'b0;
-      out_request_q <= 1'b0;
+      out_np_q      <= 1'b0;
     end else begin
       if (load_abort) begin
         out_valid_q   <= 1'b1;
@@ -614,7 +624,7 @@ module gva_tx_order
         out_retire_q  <= 1'b0;
         out_report_q  <= 1'b0;
         out_local_q   <= 1'b0;
-        out_request_q <= 1'b0;
+        out_np_q      <= 1'b0;
       end else if (load_landing) begin
         out_valid_q   <= 1'b1;
         out_sop_q     <= landing.sop;
@@ -623,15 +633,15 @@ module gva_tx_order
         out_retire_q  <= landing.retire;
         out_report_q  <= landing.report;
         out_local_q   <= stage_q.local_end;
-        out_request_q <= stage_q.request;
+        out_np_q      <= stage_np_q;
       end else if (out_fire) begin
         out_valid_q <= 1'b0;
       end
       if (link_down && !load_abort) begin
-        out_retire_q  <= 1'b0;
-        out_report_q  <= 1'b0;
-        out_local_q   <= 1'b0;
-        out_request_q <= 1'b0;
+        out_retire_q <= 1'b0;
+        out_report_q <= 1'b0;
+        out_local_q  <= 1'b0;
+        out_np_q     <= 1'b0;
       end
     end
   end
@@ -711,8 +721,29 @@ module gva_tx_order
   // A metadata write counts as sent when its last beat leaves with the link up
   assign report_sent = out_fire && out_eop_q && out_report_q && !link_down;
 
-  // So does a read request, for the tracker's count of reads not yet on the link
-  assign txo_npt_sent = out_fire && out_request_q && !link_down;
+  // Report each NP request to the read tracker when its header leaves with the link up, so that
+  // its completion timeout starts there. The tag is taken from DW1 of the header.
+  localparam int unsigned HeaderTagLsb = 40;
+  logic np_sent;
+  logic np_sent_valid_q;
+  logic [7:0] np_sent_tag_q;
+
+  assign np_sent = out_fire && out_np_q && !link_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      np_sent_valid_q <= 1'b0;
+      np_sent_tag_q   <= '0;
+    end else begin
+      np_sent_valid_q <= np_sent;
+      if (np_sent) begin
+        np_sent_tag_q <= out_data_q[HeaderTagLsb+:8];
+      end
+    end
+  end
+
+  assign txo_npt_sent_valid = np_sent_valid_q;
+  assign txo_npt_sent_tag   = np_sent_tag_q;
 
   // Interrupt requests
   logic irq_valid_q;

@@ -54,7 +54,6 @@ package gva_tx_order_pkg;
     logic              retire;
     logic              report;
     logic              local_end;
-    logic              request;
     logic [DATA_W-1:0] data;
   } gva_txo_stage_t;
 

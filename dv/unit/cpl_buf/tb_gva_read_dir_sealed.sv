@@ -68,7 +68,8 @@ module tb_gva_read_dir_sealed #(
   logic                                    npt_txo_valid;
   gva_desc_t                               npt_txo_desc;
   logic                                    txo_npt_ready;
-  logic                                    txo_npt_sent = 1'b0;
+  logic                                    txo_npt_sent_valid = 1'b0;
+  logic             [                 7:0] txo_npt_sent_tag = '0;
   logic                                    rxp_cpl_valid;
   gva_beat_t                               rxp_cpl_beat;
   gva_cpl_desc_t                           rxp_cpl_desc;
@@ -118,7 +119,8 @@ module tb_gva_read_dir_sealed #(
       .npt_txo_valid         (npt_txo_valid),
       .npt_txo_desc          (npt_txo_desc),
       .txo_npt_ready         (txo_npt_ready),
-      .txo_npt_sent          (txo_npt_sent),
+      .txo_npt_sent_valid    (txo_npt_sent_valid),
+      .txo_npt_sent_tag      (txo_npt_sent_tag),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),
@@ -508,8 +510,9 @@ module tb_gva_read_dir_sealed #(
   endtask
 
   // Sub-requests between the tracker and the link
-  longint tx_at [$];
-  int     tx_req[$];
+  longint     tx_at [$];
+  logic [7:0] tx_tag[$];
+  int         tx_req[$];
 
   // Line offered to the verifier in the cycle before and not taken
   bit             line_wait = 1'b0;
@@ -1078,14 +1081,16 @@ module tb_gva_read_dir_sealed #(
       end
 
       // Completer: take sub-requests, which leave on the link in order after a delay
-      txo_npt_sent <= 1'b0;
+      txo_npt_sent_valid <= 1'b0;
       if (!completer_status.link_up) begin
         while (tx_at.size() > 0) begin
           req_unsent[tx_req.pop_front()]--;
           void'(tx_at.pop_front());
+          void'(tx_tag.pop_front());
         end
       end else if (tx_at.size() > 0 && tx_at[0] <= cycle) begin
-        txo_npt_sent <= 1'b1;
+        txo_npt_sent_valid <= 1'b1;
+        txo_npt_sent_tag <= tx_tag.pop_front();
         req_unsent[tx_req.pop_front()]--;
         void'(tx_at.pop_front());
       end
@@ -1093,6 +1098,7 @@ module tb_gva_read_dir_sealed #(
         observe_sub(npt_txo_desc);
         if (completer_status.link_up) begin
           tx_at.push_back(cycle + 1 + $urandom_range(cfg_tx_delay_max));
+          tx_tag.push_back(npt_txo_desc.hdr.tag);
           tx_req.push_back(id_of(npt_txo_desc.hdr.requester_id));
           req_unsent[id_of(npt_txo_desc.hdr.requester_id)]++;
         end
