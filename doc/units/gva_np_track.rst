@@ -267,7 +267,7 @@ A fail result for a live data tag ends its read with CA. So do a poisoned comple
 
 Each record start gets exactly one release, queued in the cycle after the first of these events: the record's last piece is committed, its read ends or a link goes down, its data read is issued for a read that ends in that cycle, or its step is dropped without a data read. A result is taken only for a live data tag. A result for a record whose data read has not yet been issued waits for the issue, and a result for a tag whose read has ended waits for the release that is already queued, which withdraws it. The verifier counts a failure when a fail result is taken, so a read counts one failure, for the record that ends it.
 
-The status completion of an ended sealed read waits until every host read issued before the end has left on the completer side's TX. ``tx_order`` pulses ``txo_npt_sent`` for each read request whose header leaves, and the tracker counts the sub-requests between issue and that pulse (at most 20: the output register, the 16-entry request queue of ``tx_order``, its head, issue and output registers). When a sealed read ends, the count of that cycle, less a pulse of that cycle, is loaded as the number of host reads still ahead, and each pulse lowers it. The queue toward TX keeps issue order, so the ended read's host reads have all left when it reaches zero. Until then no status end of a sealed read is chosen, while other reads' pieces and status ends go on. A later sealed end reloads the number, which covers the earlier one. While the completer link is down both counts are held at zero, because ``tx_order`` flushes its queue and drops what it takes. The inbound read path is built without sealed reads and ties ``txo_npt_sent`` to 0.
+The status completion of an ended sealed read waits until every host read issued before the end has left on the completer side's TX. ``tx_order`` reports each read request in the cycle after its header leaves (``txo_npt_sent_valid``), and the tracker counts the sub-requests between issue and that report (at most 21: the output register, the 16-entry request queue of ``tx_order``, its head, issue and output registers and the report register). When a sealed read ends, the count of that cycle, less a pulse of that cycle, is loaded as the number of host reads still ahead, and each pulse lowers it. The queue toward TX keeps issue order, so the ended read's host reads have all left when it reaches zero. Until then no status end of a sealed read is chosen, while other reads' pieces and status ends go on. A later sealed end reloads the number, which covers the earlier one. While the completer link is down both counts are held at zero, because ``tx_order`` flushes its queue and drops what it takes. The inbound read path is built without sealed reads and does not keep the counts.
 
 Walker modules
 ~~~~~~~~~~~~~~
@@ -523,7 +523,7 @@ Both read-path testbenches end with races against the timeout sweep (phase ``swe
 
 The tracker's checker counts microsecond ticks per tag and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag waits for data more than four passes past its timeout. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
-The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first. The testbench sends each sub-request on a model of the link after a random delay and pulses ``txo_npt_sent`` as it leaves. It checks that a line offer holds until it is taken, that no host read of an ended sealed read is issued, that no Completer Abort of a sealed read leaves while a host read of the read is still on its way to the link, and that a sealed read counts one poison drop or completer error, for the completion that ends it. Phase ``one count per read`` reads two records whose data completions are all poisoned, all UR or all CA, and phase ``middle record fails`` runs 4 KiB reads that fail on one record, some of them right after its record start, with the line port ready a quarter of the time and up to 40 cycles on the link model.
+The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first. The testbench sends each sub-request on a model of the link after a random delay and reports it on ``txo_npt_sent_valid`` as it leaves. It checks that a line offer holds until it is taken, that no host read of an ended sealed read is issued, that no Completer Abort of a sealed read leaves while a host read of the read is still on its way to the link, and that a sealed read counts one poison drop or completer error, for the completion that ends it. Phase ``one count per read`` reads two records whose data completions are all poisoned, all UR or all CA, and phase ``middle record fails`` runs 4 KiB reads that fail on one record, some of them right after its record start, with the line port ready a quarter of the time and up to 40 cycles on the link model.
 
 Both testbenches mix copy engine reads with the side's own reads. In ``tb_gva_read_dir`` they arrive on the engine port at max payload sizes of 128 and 512 bytes with completer completions split at 64 and 128 bytes, and at a max read request size of 128 bytes, and each must reach the copy engine as one completion of the whole read with its engine tag. A phase stalls the copy engine while 60 host reads and 40 engine reads of 256 bytes arrive. The host reads must all complete past the stalled engine, the engine must hold at most 24 tags while a host read waits, and it must hold all 32 once none waits. Further phases check the completer's UR and CA, poison and timeout of engine reads (``bcm`` set only on the timeout), a completer link down (Completer Abort with ``bcm``) and a requester link down, across which engine reads must still complete with their data. In ``tb_gva_read_dir_sealed`` half of the sealed reads of four phases are fill reads of whole records, which must leave only on the copy engine output in pieces of at most 256 bytes within one record, and enclave reads must complete while the copy engine is stalled with one fill record waiting.
 
