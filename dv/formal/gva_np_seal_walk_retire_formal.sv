@@ -24,8 +24,6 @@ module gva_np_seal_walk_retire_formal
     input logic      [WINDOW_LOG2_W-1:0] metadata_size_log2,
     input logic      [              3:0] request_active_q,
     input logic      [              3:0] request_ended_q,
-    input logic                          end_valid,
-    input logic      [              1:0] end_request,
     input logic                          completer_up,
     input logic                          verify_waiting,
     input logic                          tag_any,
@@ -104,8 +102,6 @@ module gva_np_seal_walk_retire_formal
       .metadata_size_log2 (metadata_size_log2),
       .request_active_q   (request_active_q),
       .request_ended_q    (request_ended_q),
-      .end_valid          (end_valid),
-      .end_request        (end_request),
       .completer_up       (completer_up),
       .verify_waiting     (verify_waiting),
       .tag_any            (tag_any),
@@ -211,20 +207,6 @@ module gva_np_seal_walk_retire_formal
     end
   end
 
-  // A read end is seen in the request flags from the next cycle
-  logic       end_last_q;
-  logic [1:0] end_request_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_last_q    <= 1'b0;
-      end_request_q <= '0;
-    end else begin
-      end_last_q    <= end_valid;
-      end_request_q <= end_request;
-    end
-  end
-
   // Neighbours
   // The read tracker takes a sealed read only into a free walker entry, with a byte range
   // inside the page that holds at least one byte. The tag table offers no tag whose metadata
@@ -236,8 +218,6 @@ module gva_np_seal_walk_retire_formal
           (take_byte_end <= (PAGE_W + 1)'(PageBytes))));
       assume (!tag_any || !meta_live[tag_next]);
       assume (!meta_done || meta_live[line_tag]);
-      assume (!end_valid || (request_active_q[end_request] && !request_ended_q[end_request]));
-      assume (!end_last_q || !request_active_q[end_request_q] || request_ended_q[end_request_q]);
     end
   end
 

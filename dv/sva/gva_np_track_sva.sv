@@ -607,13 +607,9 @@ module gva_np_track_sva
   assert property (npt_rd_release_valid && npt_rd_line_valid |->
                    npt_rd_line.tag != npt_rd_release_tag);
 
-  // No host read of a sealed read is issued in the cycle of its end
-  a_walk_stops_at_end :
-  assert property ((issue || reissue) && walk_sub && end_valid |-> issue_request != end_request);
-
   // Host reads between issue and TX, counted apart from the design. Every request that
   // leaves was issued, and the Completer Abort of a sealed read is chosen only when every
-  // host read issued before its end has left.
+  // host read issued up to the cycle of its end has left.
   logic [6:0] unsent_q;
   logic [6:0] ahead_q       [NUM_TAGS];
   logic       unsent_under;
@@ -631,7 +627,7 @@ module gva_np_track_sva
       unsent_q <= unsent_q + 7'(sub_issue) - 7'(txo_npt_sent_valid && !unsent_under);
       for (int r = 0; r < NUM_TAGS; r++) begin
         if (end_valid && (end_request == tag_t'(r))) begin
-          ahead_q[r] <= unsent_q - 7'(txo_npt_sent_valid && !unsent_under);
+          ahead_q[r] <= unsent_q + 7'(sub_issue) - 7'(txo_npt_sent_valid && !unsent_under);
         end else if (txo_npt_sent_valid && (ahead_q[r] != '0)) begin
           ahead_q[r] <= ahead_q[r] - 1'b1;
         end

@@ -307,8 +307,6 @@ module gva_np_issue
         .metadata_size_log2 (metadata_size_log2),
         .request_active_q   (request_active_q),
         .request_ended_q    (request_ended_q),
-        .end_valid          (end_valid),
-        .end_request        (end_request),
         .completer_up       (completer_status.link_up),
         .verify_waiting     (sea_npt_verify_waiting),
         .tag_any            (walk_open != '0),

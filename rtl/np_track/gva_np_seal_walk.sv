@@ -31,8 +31,6 @@ module gva_np_seal_walk
     // Requests, completer link and inbound verify
     input  logic           [            NUM_TAGS-1:0] request_active_q,
     input  logic           [            NUM_TAGS-1:0] request_ended_q,
-    input  logic                                      end_valid,
-    input  tag_t                                      end_request,
     input  logic                                      completer_up,
     input  logic                                      verify_waiting,
     // Tags
@@ -329,10 +327,8 @@ module gva_np_seal_walk
   assign walk_pick = pick && (pick_step != STEP_HALF);
 
   // Issue the step, or drop it when its read has ended. The entry of an ended read is cleared
-  // a cycle later, so the end is kept with the step. An end taken in this cycle stops the step
-  // too, because the read's Completer Abort can otherwise leave before a host read issued now.
-  assign pend_ended = pend_q && (pend_dead_q || ending[pend_entry_q] ||
-      (end_valid && (end_request == request_q[pend_entry_q])));
+  // a cycle later, so the end is kept with the step.
+  assign pend_ended = pend_q && (pend_dead_q || ending[pend_entry_q]);
   assign pend_cancel = pend_ended && (pend_step_q != STEP_DATA);
 
   // A record start stays offered until the verifier takes it, even when its read ends meanwhile.

@@ -669,6 +669,8 @@ module gva_np_track
   // Count the host reads between issue and TX, and at each end of a sealed read the ones that
   // its Completer Abort must wait for. The queue toward TX is in issue order, so the count of
   // reads still ahead is enough. A completer link down flushes that queue.
+  // The walker sees an end a cycle late, so a data read of the ended read can be issued in the
+  // cycle of the end. It is counted in, which keeps the end port out of the walker's issue path.
   if (SEALED_READS) begin : gen_drain
     localparam int unsigned UNSENT_W = 6;
     logic [UNSENT_W-1:0] unsent_q;
@@ -694,7 +696,7 @@ module gva_np_track
         end else begin
           unsent_q <= unsent_left + UNSENT_W'(sub_issue);
           if (end_valid && request_sealed_q[end_request]) begin
-            drain_q <= unsent_left;
+            drain_q <= unsent_left + UNSENT_W'(sub_issue);
           end else if (txo_npt_sent_valid && (drain_q != '0)) begin
             drain_q <= drain_q - 1'b1;
           end
