@@ -233,7 +233,7 @@ The data tags of a read are chained in address order as the sub-requests of a pl
 
 A tag is taken for any sub-request only when the verifier does not mark it busy and no release for it is still queued. The walker also skips the slots that the buffer is reading or is about to read, because the verifier rewrites the keystream of the slot when the next record starts on it.
 
-A read leaves the walker in the cycle after its last data read (or last second half) is issued, or at most two cycles after its end is decided: its end sets ``request_ended_q`` in the next cycle, and the entry, its metadata slots and its pending step are cleared in the cycle after. The pending step also sees an end taken on the end port in its own cycle, so no host read of a read is issued in the cycle of its end. A record start stays offered until the verifier takes it, even when its read ends meanwhile, because the record port is a valid/ready handshake. The walker keeps the end with the pending step, and a record whose read has ended never gets its data sub-request: the step is dropped (``walk_drop``) and its tag goes to the verifier as a release. Tags of the read that have data outstanding stay detached until the data arrives or they time out, and their data is written but never shown. The keystream buffer has one entry per tag, so a tag's keystream is free when the tag is. A read taken while the completer link is down is ended with CA through the end port, one a cycle.
+A read leaves the walker in the cycle after its last data read (or last second half) is issued, or at most two cycles after its end is decided: its end sets ``request_ended_q`` in the next cycle, and the entry, its metadata slots and its pending step are cleared in the cycle after. A record start stays offered until the verifier takes it, even when its read ends meanwhile, because the record port is a valid/ready handshake. The walker keeps the end with the pending step, and a record whose read has ended never gets its data sub-request: the step is dropped (``walk_drop``) and its tag goes to the verifier as a release. Tags of the read that have data outstanding stay detached until the data arrives or they time out, and their data is written but never shown. The keystream buffer has one entry per tag, so a tag's keystream is free when the tag is. A read taken while the completer link is down is ended with CA through the end port, one a cycle.
 
 .. list-table:: Verifier ports of the tracker
    :header-rows: 1
@@ -267,7 +267,7 @@ A fail result for a live data tag ends its read with CA. So do a poisoned comple
 
 Each record start gets exactly one release, queued in the cycle after the first of these events: the record's last piece is committed, its read ends or a link goes down, its data read is issued for a read that ends in that cycle, or its step is dropped without a data read. A result is taken only for a live data tag. A result for a record whose data read has not yet been issued waits for the issue, and a result for a tag whose read has ended waits for the release that is already queued, which withdraws it. The verifier counts a failure when a fail result is taken, so a read counts one failure, for the record that ends it.
 
-The status completion of an ended sealed read waits until every host read issued before the end has left on the completer side's TX. ``tx_order`` reports each read request in the cycle after its header leaves (``txo_npt_sent_valid``), and the tracker counts the sub-requests between issue and that report (at most 21: the output register, the 16-entry request queue of ``tx_order``, its head, issue and output registers and the report register). When a sealed read ends, the count of that cycle, less a pulse of that cycle, is loaded as the number of host reads still ahead, and each pulse lowers it. The queue toward TX keeps issue order, so the ended read's host reads have all left when it reaches zero. Until then no status end of a sealed read is chosen, while other reads' pieces and status ends go on. A later sealed end reloads the number, which covers the earlier one. While the completer link is down both counts are held at zero, because ``tx_order`` flushes its queue and drops what it takes. The inbound read path is built without sealed reads and does not keep the counts.
+The status completion of an ended sealed read waits until every host read issued up to the end has left on the completer side's TX. ``tx_order`` reports each read request in the cycle after its header leaves (``txo_npt_sent_valid``), and the tracker counts the sub-requests between issue and that report (at most 21: the output register, the 16-entry request queue of ``tx_order``, its head, issue and output registers and the report register). When a sealed read ends, the count of that cycle, less a report and plus an issue of that cycle, is loaded as the number of host reads still ahead, and each report lowers it. The walker sees the end a cycle later, so it can issue a data read of the ended read in the cycle of the end, and that read is among those counted. It leaves before the Completer Abort, and no read of the ended read is issued after that cycle. The queue toward TX keeps issue order, so the ended read's host reads have all left when it reaches zero. Until then no status end of a sealed read is chosen, while other reads' pieces and status ends go on. A later sealed end reloads the number, which covers the earlier one. While the completer link is down both counts are held at zero, because ``tx_order`` flushes its queue and drops what it takes. The inbound read path is built without sealed reads and does not keep the counts.
 
 Walker modules
 ~~~~~~~~~~~~~~
@@ -491,6 +491,8 @@ Design decisions
      - counted once per read, on the completion that ends it, and not at all after another case has ended it
    * - host reads of an ended sealed read still on their way to TX
      - the Completer Abort waits for them, since ``tx_order`` cannot take a request back from its queue
+   * - data read that the walker issues in the cycle of its read's end
+     - left to leave ahead of the Completer Abort, because stopping it needs the end port in the walker's issue path, which missed the clock by 18 ps in synthesis of the read path alone
    * - data completion stamp
      - latest stamp accepted for the read when the completion is chosen (see Stamps)
    * - tag reuse
@@ -523,7 +525,7 @@ Both read-path testbenches end with races against the timeout sweep (phase ``swe
 
 The tracker's checker counts microsecond ticks per tag and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag waits for data more than four passes past its timeout. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
-The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first. The testbench sends each sub-request on a model of the link after a random delay and reports it on ``txo_npt_sent_valid`` as it leaves. It checks that a line offer holds until it is taken, that no host read of an ended sealed read is issued, that no Completer Abort of a sealed read leaves while a host read of the read is still on its way to the link, and that a sealed read counts one poison drop or completer error, for the completion that ends it. Phase ``one count per read`` reads two records whose data completions are all poisoned, all UR or all CA, and phase ``middle record fails`` runs 4 KiB reads that fail on one record, some of them right after its record start, with the line port ready a quarter of the time and up to 40 cycles on the link model.
+The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first. The testbench sends each sub-request on a model of the link after a random delay and reports it on ``txo_npt_sent_valid`` as it leaves. It checks that a line offer holds until it is taken, that no host read of a sealed read is taken after its Completer Abort, that no Completer Abort of a sealed read leaves while a host read of the read is still on its way to the link, and that a sealed read counts one poison drop or completer error, for the completion that ends it. Phase ``one count per read`` reads two records whose data completions are all poisoned, all UR or all CA, and phase ``middle record fails`` runs 4 KiB reads that fail on one record, some of them right after its record start, with the line port ready a quarter of the time and up to 40 cycles on the link model.
 
 Both testbenches mix copy engine reads with the side's own reads. In ``tb_gva_read_dir`` they arrive on the engine port at max payload sizes of 128 and 512 bytes with completer completions split at 64 and 128 bytes, and at a max read request size of 128 bytes, and each must reach the copy engine as one completion of the whole read with its engine tag. A phase stalls the copy engine while 60 host reads and 40 engine reads of 256 bytes arrive. The host reads must all complete past the stalled engine, the engine must hold at most 24 tags while a host read waits, and it must hold all 32 once none waits. Further phases check the completer's UR and CA, poison and timeout of engine reads (``bcm`` set only on the timeout), a completer link down (Completer Abort with ``bcm``) and a requester link down, across which engine reads must still complete with their data. In ``tb_gva_read_dir_sealed`` half of the sealed reads of four phases are fill reads of whole records, which must leave only on the copy engine output in pieces of at most 256 bytes within one record, and enclave reads must complete while the copy engine is stalled with one fill record waiting.
 

@@ -68,7 +68,7 @@ When no TLP is in progress, the next TLP is chosen among three classes in round 
 Read reports
 ------------
 
-The outbound read tracker holds the Completer Abort of a sealed read until the host reads issued before its end have left TX, so the unit reports each read it sends. A flag follows the read header through the issue stage and the output register. When the controller takes that beat while the link is up, ``txo_npt_sent_valid`` pulses in the next cycle with the header's tag (bits 15:8 of DW1) on ``txo_npt_sent_tag``. A read flushed from the queue or dropped on arrival while the link is down is not reported, because the read tracker clears its count of them at the link down. Both sides build the reports.
+The outbound read tracker holds the Completer Abort of a sealed read until the host reads issued up to its end have left TX, so the unit reports each read it sends. A flag follows the read header through the issue stage and the output register. When the controller takes that beat while the link is up, ``txo_npt_sent_valid`` pulses in the next cycle with the header's tag (bits 15:8 of DW1) on ``txo_npt_sent_tag``. A read flushed from the queue or dropped on arrival while the link is down is not reported, because the read tracker clears its count of them at the link down. Both sides build the reports.
 
 .. list-table:: Read report ports
    :header-rows: 1
