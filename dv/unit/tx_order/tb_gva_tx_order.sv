@@ -60,6 +60,9 @@ module tb_gva_tx_order;
     bit cut;
     bit internal;
     logic [7:0] tag;
+    bit loose;
+    bit follows;
+    int eop_delay;
     logic [127:0] beats[$];
   endclass
 
@@ -265,6 +268,10 @@ module tb_gva_tx_order;
   int posted_number = 0;
   posted_item posted_queue[$];
   int drops_expected = 0;
+  int last_down_cycle = -1;
+  int record_first_cycle = 0;
+  bit record_lost = 1'b0;
+  int doomed_count = 0;
   int drops_seen = 0;
   int nullified_seen = 0;
 
@@ -363,7 +370,7 @@ module tb_gva_tx_order;
         tlp.data.push_back(item.beats[beat]);
       end
       tlp.number   = item.number;
-      tlp.optional = item.cut;
+      tlp.optional = item.cut || item.loose;
       posted_expect.push_back(tlp);
       start = stop;
     end
@@ -405,6 +412,7 @@ module tb_gva_tx_order;
       posted_item item;
       int count;
       bit up;
+      bit doomed;
       if (posted_queue.size() == 0) begin
         seal_txo_valid <= 1'b0;
         while (posted_queue.size() == 0) begin
@@ -423,6 +431,10 @@ module tb_gva_tx_order;
         ) < gap_percent) begin
           seal_txo_valid <= 1'b0;
           @(posedge clk);
+        end
+        if (beat == count - 1 && item.eop_delay > 0) begin
+          seal_txo_valid <= 1'b0;
+          repeat (item.eop_delay) @(posedge clk);
         end
         seal_txo_valid <= 1'b1;
         seal_txo_beat.sop <= (beat == 0);
@@ -451,10 +463,19 @@ module tb_gva_tx_order;
           sop_fire_cycle = cycle;
         end
         @(posedge clk);
-        if (beat == 0 && !item.marker && !up) begin
+        if (beat == 0 && !item.last) begin
+          record_first_cycle = sop_fire_cycle;
+          record_lost = !up;
+        end
+        doomed = beat == 0 && item.follows && up &&
+            (record_lost || last_down_cycle >= record_first_cycle);
+        if (doomed) begin
+          doomed_count++;
+        end
+        if (beat == 0 && !item.marker && (!up || doomed)) begin
           drops_expected++;
         end
-        if (beat == 0 && !item.marker && up) begin
+        if (beat == 0 && !item.marker && up && !doomed) begin
           expect_posted(item,
                         (max_payload == SIZE_128) ? 128 : (max_payload == SIZE_256) ? 256 : 512);
         end
@@ -466,6 +487,9 @@ module tb_gva_tx_order;
   // Link state as the unit samples it
   always @(posedge clk) begin
     link_up_seen <= link_up;
+    if (!link_up_seen) begin
+      last_down_cycle <= cycle;
+    end
   end
 
   // Non-posted requests
@@ -1103,6 +1127,125 @@ module tb_gva_tx_order;
     check_empty("metadata flushed");
   endtask
 
+  // Sealed records on side H, each a data TLP that completes its record followed by its metadata
+  // write under the same posted number. The record's tag places both in their address ranges.
+  localparam logic [31:0] RecordDataBase = 32'hE000_0000;
+  localparam logic [31:0] RecordMetaBase = 32'hC000_0000;
+
+  int record_last_data = -1;
+  int record_lone_meta = 0;
+  int record_complete = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && txo_ctl_valid && ctl_txo_ready && txo_ctl_beat.eop) begin
+      logic [31:0] address;
+      address = tx_header[95:64];
+      if (txo_ctl_nullify) begin
+        record_last_data = -1;
+      end else if (address[31:16] == RecordDataBase[31:16]) begin
+        record_last_data = int'(address[15:8]);
+      end else if (address[31:16] == RecordMetaBase[31:16]) begin
+        if (record_last_data == int'(address[12:5])) begin
+          record_complete++;
+        end else begin
+          record_lone_meta++;
+          $display("tb_gva_tx_order: metadata write of record %0d left without its data TLP",
+                   address[12:5]);
+        end
+        record_last_data = -1;
+      end else begin
+        record_last_data = -1;
+      end
+    end
+  end
+
+  // Queue one record, the metadata write's last beat held as the outbound stage holds its tag
+  task automatic add_record(int tag, bit loose, int tag_wait);
+    posted_item data;
+    posted_item meta;
+    add_posted({32'h0, RecordDataBase + 32'(tag * 256)}, 64, 1'b0, 1'b0);
+    data = posted_queue[$];
+    data.marker = 1'b0;
+    data.first_be = 4'hF;
+    data.last_be = 4'hF;
+    data.last = 1'b0;
+    data.internal = 1'b1;
+    data.tag = 8'(tag);
+    data.loose = loose;
+    add_meta(tag);
+    meta = posted_queue[$];
+    meta.address = {32'h0, RecordMetaBase + 32'(tag * 32)};
+    meta.number = data.number;
+    posted_number--;
+    meta.follows = 1'b1;
+    meta.loose = loose;
+    meta.eop_delay = tag_wait;
+  endtask
+
+  // Flap the link while records stream
+  task automatic record_flap_test(int flaps);
+    int records;
+    int drops_before;
+    int expected_before;
+    int doomed_before;
+    bit stop;
+    $display("tb_gva_tx_order: sealed records across %0d link flaps", flaps);
+    drain(4000);
+    ready_percent = 80;
+    gap_percent = 0;
+    record_lone_meta = 0;
+    record_complete = 0;
+    drops_before = drops_seen;
+    expected_before = drops_expected;
+    doomed_before = doomed_count;
+    records = 0;
+    stop = 1'b0;
+    fork
+      begin
+        while (!stop) begin
+          add_record(records % 256, 1'b1, 10 + $urandom_range(25));
+          records++;
+          while (posted_queue.size() > 2) @(posedge clk);
+        end
+      end
+      begin
+        for (int flap = 0; flap < flaps; flap++) begin
+          repeat (20 + $urandom_range(80)) @(posedge clk);
+          link_up = 1'b0;
+          repeat (1 + $urandom_range(60)) @(posedge clk);
+          restart_credits();
+          link_up = 1'b1;
+        end
+        repeat (100) @(posedge clk);
+        stop = 1'b1;
+      end
+    join
+    drain(20000);
+    $display("tb_gva_tx_order: %0d records, %0d complete on TX, %0d lone metadata writes", records,
+             record_complete, record_lone_meta);
+    $display(
+        "tb_gva_tx_order: %0d metadata writes behind a lost TLP, %0d drops counted, %0d expected",
+        doomed_count - doomed_before, drops_seen - drops_before, drops_expected - expected_before);
+    check(record_lone_meta == 0, "no metadata write leaves without its data TLP");
+    check(doomed_count > doomed_before, "metadata writes arrived behind lost TLPs");
+    check(record_complete > 0, "records complete between the flaps");
+    check(drops_seen - drops_before == drops_expected - expected_before, "record drops counted");
+    check(meta_expect.size() == 0, "every metadata write of a flapped record reported");
+    check_empty("records across link flaps");
+
+    // Records after the flaps leave whole
+    record_complete = 0;
+    for (int index = 0; index < 8; index++) begin
+      add_record(index, 1'b0, 20);
+      while (posted_queue.size() > 2) @(posedge clk);
+    end
+    drain(20000);
+    check(record_complete == 8, $sformatf(
+          "%0d records complete after the flaps, 8 expected", record_complete));
+    check(meta_expect.size() == 0, "every metadata write reported after the flaps");
+    check_empty("records after the flaps");
+  endtask
+
   // Side E: engine writes merged with the posted stream and the local stamp
   logic e_seal_valid = 1'b0;
   gva_beat_t e_seal_beat = '0;
@@ -1623,6 +1766,16 @@ module tb_gva_tx_order;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
+    // Run the record test alone when asked
+    if ($test$plusargs("records_only")) begin
+      record_flap_test(40);
+      $display("tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) begin
+        $fatal(1, "tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
+      end
+      $finish;
+    end
+
     $display("tb_gva_tx_order: first-beat latency");
     add_posted(64'h0000_0000_8000_0000, 64, 1'b0, 1'b0);
     do @(negedge clk); while (!txo_ctl_valid);
@@ -1702,6 +1855,7 @@ module tb_gva_tx_order;
     link_flap_test(20);
     $display("tb_gva_tx_order: side H tests done at cycle %0d", cycle);
     meta_report_test();
+    record_flap_test(40);
     $display("tb_gva_tx_order: metadata reports done at cycle %0d", cycle);
     enclave_test();
     $display("tb_gva_tx_order: side E tests done at cycle %0d", cycle);
