@@ -131,7 +131,7 @@ The side E build went from 3,806 cells before the engine hooks to 4,345 with the
 Metadata reports on side H
 --------------------------
 
-Each posted TLP with ``internal`` and ``last`` set is the metadata write of an engine record. The unit reports each one exactly once, in the order taken, on ``txo_copy_meta_valid`` with its engine tag. ``txo_copy_meta_flushed`` is 0 when the last beat left on TX with the link up, and 1 when the write was flushed from the queues or dropped on arrival while the link was down. The tags wait in an 8-entry FIFO, since at most six writes sit between the input and the output register. When the link drops, every held tag is marked flushed and reported one per cycle, and a later metadata write is not issued until those reports are out.
+Each posted TLP with ``internal`` and ``last`` set is the metadata write of an engine record. The unit reports each one exactly once, in the order taken, on ``txo_copy_meta_valid`` with its engine tag. ``txo_copy_meta_flushed`` is 0 when the last beat left on TX with the link up, and 1 when the write was flushed from the queues or dropped on arrival while the link was down. The tags wait in an 8-entry FIFO, since at most six writes sit between the input and the output register. When the link drops, every held tag is marked flushed and reported one per cycle, and a later metadata write is not issued until those reports are out. A metadata write whose last beat is dropped while the link is up, because its first beat arrived behind a lost TLP or while the link was down, is reported flushed in the same way. Every tag ahead of it is then already marked, so the reports stay in order.
 
 .. list-table:: Engine ports
    :header-rows: 1
@@ -174,6 +174,21 @@ Link down
 
 ``link_up`` is sampled once. While it is low every queue is flushed, arriving TLPs, completions and interrupts are taken and dropped, and each posted TLP whose sop arrives in that time pulses ``EVENT_LINK_DOWN_DROP``. Numbers of flushed and dropped writes count as done. A beat already on the TX stream stays there until it is taken, and a TLP that has started is then ended with a nullified eop beat. The interrupt register keeps a request that was already offered.
 
+The drop is decided as the first beat of each TLP is taken, one cycle after the port's ``link_up`` has changed, so a TLP taken in the cycle of a fall is queued and then flushed, and a header loaded into the output register in that cycle is offered on TX one cycle after the fall. On side H a posted TLP with ``last`` clear completes a sealed record, and the outbound stage offers the record's metadata write (or a marker, for an abandoned record) as the next TLP, before the completing TLP can have left TX. If the sampled link is down in any cycle from the completing TLP's first beat to the cycle before the metadata write's first beat, the completing TLP was dropped or flushed, and the metadata write is dropped as well, even when the link has come back by then. It pulses ``EVENT_LINK_DOWN_DROP`` like any other drop on arrival. The posted path is empty at that point, since the link drop flushed it and nothing arrived since, so the write's number counts as done at once.
+
+.. list-table:: Fate of a record's metadata write on side H
+   :header-rows: 1
+
+   * - Completing TLP
+     - Link while the metadata write is taken
+     - Metadata write
+   * - dropped on arrival, cut by a link drop, or flushed
+     - up or down
+     - dropped and counted, reported flushed
+   * - queued, no link drop until the metadata write is taken
+     - up
+     - queued, and flushed with the queue by a later link drop even if the completing TLP has left
+
 Verification
 ------------
 
@@ -192,8 +207,10 @@ The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existin
      - engine and inbound writes held by withheld posted credits while reads, read-path completions, register completions and interrupts arrive every cycle, each request checked against the engine writes that left before it
    * - side E link down with engine writes held
      - held engine writes flushed by a link drop, and later rounds that drain without waiting for them
+   * - sealed records across link flaps (also run alone with ``+records_only`` as ``tx_order_records``)
+     - records of a completing TLP and a metadata write whose last beat waits 10 to 35 cycles, streamed through 40 link drops of 1 to 60 cycles. No metadata write leaves TX unless the TLP before it is its record's completing TLP, the ``EVENT_LINK_DOWN_DROP`` pulses equal the testbench's count of first beats taken while down plus metadata writes behind a lost TLP, every engine metadata write is reported once, and eight records after the flaps leave whole
 
-The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. ``gva_tx_order_sva`` asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, and that every metadata report matches the next metadata write taken.
+The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. On side H it applies the fate rule of Link down on its own, so a metadata write behind a lost TLP that leaves TX fails its posted order check. ``gva_tx_order_sva`` asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, that every metadata report matches the next metadata write taken and is flushed when that write was dropped on arrival, and that a metadata write behind a lost TLP is dropped only at a first beat and only while the posted path is empty.
 
 Decisions
 ---------
@@ -203,5 +220,6 @@ The following readings of the interface specification are implemented:
 - A local completion carries its first DW in ``data[31:0]`` and its second in ``data[63:32]``, and the payload is placed from lane ``lower_addr[3:2]``. A two-DW completion starting in lane 3 takes two payload beats.
 - Posted writes are assumed to be at most 512 bytes, the largest payload the bridge carries.
 - The max payload size must not change while posted writes are queued.
-- Only posted TLPs that arrive while the link is down are counted. TLPs flushed from the queues are not counted. Engine writes and engine metadata writes dropped this way are counted like any other.
+- Only posted TLPs that are dropped on arrival are counted: those that arrive while the link is down, and on side H a metadata write behind a lost TLP. TLPs flushed from the queues are not counted, so a record whose completing TLP was flushed counts once, for its metadata write, and a record whose completing TLP was dropped on arrival counts twice. Engine writes and engine metadata writes dropped this way are counted like any other.
+- The fate rule relies on the outbound stage offering the metadata write right behind the TLP that completes its record, which it does in the cycle after that TLP's last beat.
 - A completion or interrupt records its local stamp in the first cycle it is offered, and a read when it is queued.

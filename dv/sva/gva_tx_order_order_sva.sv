@@ -7,6 +7,7 @@ module gva_tx_order_order_sva
 (
     input logic             clk,
     input logic             rst_n,
+    input logic             side_is_host,
     input logic             seal_txo_valid,
     input gva_beat_t        seal_txo_beat,
     input gva_desc_t        seal_txo_desc,
@@ -81,6 +82,9 @@ module gva_tx_order_order_sva
   pnum_t       irq_stamp_q;
   logic        irq_shown_q;
   logic        link_dropped_q;
+  logic        record_wait_q;
+  logic        record_lost_q;
+  logic        record_follower_lost;
   int          local_entered_q;
   int          cpb_need_q;
   int          local_before;
@@ -261,6 +265,8 @@ module gva_tx_order_order_sva
       irq_stamp_q    <= '0;
       irq_shown_q    <= 1'b0;
       link_dropped_q <= 1'b0;
+      record_wait_q  <= 1'b0;
+      record_lost_q  <= 1'b0;
     end else begin
       link_q <= ctl_txo_status.link_up;
       local_before = local_entered_q;
@@ -297,12 +303,22 @@ module gva_tx_order_order_sva
       if (!irq_seen_q) irq_need_q <= local_before;
       irq_seen_q <= svc_txo_irq_valid && !txo_svc_irq_ready;
 
+      // On side H the TLP behind one that completes its record is lost with it, when the link was
+      // down at any time from that TLP's sop to its own
+      record_follower_lost = side_is_host && record_wait_q && (record_lost_q || !link_q);
+      if (merge_valid && merge_ready && !in_open_q) begin
+        record_wait_q <= side_is_host && !merge_desc.last && !merge_desc.marker;
+        record_lost_q <= !link_q;
+      end else if (!link_q) begin
+        record_lost_q <= 1'b1;
+      end
+
       if (merge_valid && merge_ready) begin
         if (!in_open_q) begin
           if (merge_desc.last) begin
             arrived_next_q <= merge_desc.pnum + 1'b1;
           end
-          if (link_q && !merge_desc.marker && !merge_beat.eop) begin
+          if (link_q && !record_follower_lost && !merge_desc.marker && !merge_beat.eop) begin
             posted_q.push_back('{
                 pnum: merge_desc.pnum,
                 page: merge_desc.hdr.address[ADDR_W-1:12],
@@ -452,6 +468,7 @@ endmodule
 
 bind gva_tx_order gva_tx_order_order_sva u_gva_tx_order_order_sva (
     .*,
+    .side_is_host(SIDE_IS_HOST),
     .merge_valid(u_posted.in_valid),
     .merge_beat (u_posted.in_beat),
     .merge_desc (u_posted.in_desc),

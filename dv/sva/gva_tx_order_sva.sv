@@ -62,8 +62,13 @@ module gva_tx_order_sva
     input logic                                 merge_local,
     input logic                                 report_take,
     input logic                           [7:0] report_take_tag,
+    input logic                                 report_take_dropped,
     input logic                                 meta_valid,
     input logic                           [7:0] meta_tag,
+    input logic                                 meta_flushed,
+    input logic                                 meta_doom,
+    input logic                                 meta_drop,
+    input logic                                 posted_open,
     input gva_tx_order_pkg::local_stamp_t       local_entered,
     input gva_tx_order_pkg::local_stamp_t       local_done
 );
@@ -272,12 +277,15 @@ module gva_tx_order_sva
     end
   end
 
-  // One metadata report for each engine metadata write taken, in the order taken
+  // One metadata report for each engine metadata write taken, in the order taken, and reported
+  // flushed when it was dropped on arrival
   logic [7:0] report_model_q[$];
+  logic report_dropped_q[$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_model_q.delete();
+      report_dropped_q.delete();
     end else begin
       if (report_model_armed && meta_valid) begin
         if (report_model_q.size() == 0) begin
@@ -286,17 +294,31 @@ module gva_tx_order_sva
           if (report_model_q[0] != meta_tag) begin
             $error("metadata report for tag %0d, expected tag %0d", meta_tag, report_model_q[0]);
           end
+          if (report_dropped_q[0] && !meta_flushed) begin
+            $error("metadata write of tag %0d dropped on arrival and reported sent", meta_tag);
+          end
           void'(report_model_q.pop_front());
+          void'(report_dropped_q.pop_front());
         end
       end
       if (report_take) begin
         report_model_q.push_back(report_take_tag);
+        report_dropped_q.push_back(report_take_dropped);
       end
     end
   end
 
   report_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) report_model_q.size() <= 8);
+
+  // A metadata write that follows a lost TLP is dropped only as the first beat of a TLP, and only
+  // while the whole posted path is empty, so that its number can count as done at once
+  meta_doom_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_doom |-> !posted_open);
+
+  meta_drop_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_drop |-> (posted_desc_count == '0) && (txo_pnum_done == pnum_issued));
 
 endmodule
 
@@ -359,8 +381,13 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .report_take       (u_posted.in_valid && u_posted.in_ready && u_posted.in_beat.sop &&
                         u_posted.in_entry.report),
     .report_take_tag(u_posted.in_desc.hdr.tag),
+    .report_take_dropped(u_posted.drop_beat),
     .meta_valid(txo_copy_meta_valid),
     .meta_tag(txo_copy_meta_tag),
+    .meta_flushed(txo_copy_meta_flushed),
+    .meta_doom(u_posted.meta_doom),
+    .meta_drop(u_posted.meta_drop),
+    .posted_open(u_posted.in_open_q),
     .local_entered(u_posted.local_entered),
     .local_done(u_posted.local_done)
 );

@@ -102,6 +102,7 @@ module gva_tx_order_posted
   logic in_drop_q;
   logic [DescIndexW-1:0] in_index_q;
   logic in_fire;
+  logic in_first;
   logic store_sop;
   logic store_data;
   logic drop_beat;
@@ -110,6 +111,10 @@ module gva_tx_order_posted
   pnum_t pnum_accepted_q;
   pnum_t pnum_accepted_next;
   pnum_t pnum_issued_q;
+
+  // Fate of the record's metadata write
+  logic meta_doom;
+  logic meta_drop;
 
   // Head and piece state
   gva_txo_posted_entry_t head;
@@ -218,13 +223,42 @@ module gva_tx_order_posted
   end
 
   // Take beats
-  assign in_ready = active && (link_down || in_drop_q || (in_open_q ? !data_full : !desc_full));
+  assign in_ready = active && (link_down || in_drop_q || meta_doom ||
+      (in_open_q ? !data_full : !desc_full));
   assign in_fire = in_valid && in_ready;
-  assign drop_beat = in_fire && (link_down || in_drop_q);
+  assign in_first = in_fire && !in_open_q && !in_drop_q;
+  assign drop_beat = in_fire && (link_down || in_drop_q || meta_doom);
+  assign meta_drop = in_first && meta_doom && !link_down;
   assign store_sop = in_fire && !drop_beat && !in_open_q;
   assign store_data = in_fire && !drop_beat && in_open_q;
-  assign posted_drop_event = in_fire && link_down && !in_drop_q && !in_open_q &&
-      in_beat.sop && !in_desc.marker;
+  assign posted_drop_event = in_first && (link_down || meta_doom) && in_beat.sop && !in_desc.marker;
+
+  // Follow the fate of a TLP that completes its record until the metadata write behind it
+  // arrives. A link drop in between has dropped or flushed that TLP, because the outbound stage
+  // offers the metadata write before the TLP can leave TX, so the metadata write is dropped too,
+  // even after the link has come back.
+  if (SIDE_IS_HOST) begin : gen_meta_fate
+    logic record_end;
+    logic meta_wait_q;
+    logic meta_doom_q;
+
+    assign record_end = !in_desc.last && !in_desc.marker;
+    assign meta_doom  = meta_wait_q && meta_doom_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        meta_wait_q <= 1'b0;
+        meta_doom_q <= 1'b0;
+      end else if (in_first) begin
+        meta_wait_q <= record_end;
+        meta_doom_q <= record_end && link_down;
+      end else if (meta_wait_q && link_down) begin
+        meta_doom_q <= 1'b1;
+      end
+    end
+  end else begin : gen_no_meta_fate
+    assign meta_doom = 1'b0;
+  end
 
   // Decode an arriving descriptor
   always_comb begin
@@ -458,6 +492,8 @@ module gva_tx_order_posted
       end
       if ((entry_done && head.last) || (retire_take && head.last)) begin
         pnum_issued_q <= head.pnum + 1'b1;
+      end else if (meta_drop) begin
+        pnum_issued_q <= pnum_accepted_next;
       end
     end
   end
@@ -577,6 +613,7 @@ module gva_tx_order_posted
     localparam int unsigned ReportCountW = $clog2(ReportDepth + 1);
 
     logic                    report_take;
+    logic                    report_drop;
     logic                    report_pop;
     logic                    report_flush;
     logic                    report_valid;
@@ -606,6 +643,7 @@ module gva_tx_order_posted
 
     assign report_take = in_fire && in_beat.eop && (in_beat.sop ? in_entry.report : report_open_q);
     assign report_take_tag = in_beat.sop ? in_desc.hdr.tag : report_open_tag_q;
+    assign report_drop = report_take && drop_beat;
     assign report_flush = (flush_left_q != '0);
     assign report_hold = report_flush;
     assign report_pop = report_flush || report_sent;
@@ -631,6 +669,8 @@ module gva_tx_order_posted
     );
 
     // Mark every write still held as flushed while the link is down
+    // A write that ends dropped after the link has come back is flushed too. Every report ahead of
+    // it is then still waiting to be flushed, so the count stays in order.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         flush_left_q   <= '0;
@@ -640,8 +680,8 @@ module gva_tx_order_posted
       end else begin
         if (link_down) begin
           flush_left_q <= report_count_next;
-        end else if (report_flush) begin
-          flush_left_q <= flush_left_q - 1'b1;
+        end else if (report_flush || report_drop) begin
+          flush_left_q <= flush_left_q - ReportCountW'(report_flush) + ReportCountW'(report_drop);
         end
         meta_valid_q   <= report_pop && report_valid;
         meta_tag_q     <= report_tag;
