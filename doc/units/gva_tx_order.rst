@@ -210,7 +210,7 @@ The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existin
    * - sealed records across link flaps (also run alone with ``+records_only`` as ``tx_order_records``)
      - records of a completing TLP and a metadata write whose last beat waits 10 to 35 cycles, streamed through 40 link drops of 1 to 60 cycles. No metadata write leaves TX unless the TLP before it is its record's completing TLP, the ``EVENT_LINK_DOWN_DROP`` pulses equal the testbench's count of first beats taken while down plus metadata writes behind a lost TLP, every engine metadata write is reported once, and eight records after the flaps leave whole
 
-The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. On side H it applies the fate rule of Link down on its own, so a metadata write behind a lost TLP that leaves TX fails its posted order check. ``gva_tx_order_sva`` asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, that every metadata report matches the next metadata write taken and is flushed when that write was dropped on arrival, and that a metadata write behind a lost TLP is dropped only at a first beat and only while the posted path is empty.
+The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. On side H it applies the fate rule of Link down on its own, so a metadata write behind a lost TLP that leaves TX fails its posted order check. ``gva_tx_order_sva`` asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, that every metadata report matches the next metadata write taken and is flushed when that write was dropped on arrival, that on side H the TLP behind one with ``last`` clear carries the same number with ``last`` set, and that a metadata write behind a lost TLP is dropped only at a first beat and only while the posted path is empty.
 
 Decisions
 ---------
@@ -221,5 +221,5 @@ The following readings of the interface specification are implemented:
 - Posted writes are assumed to be at most 512 bytes, the largest payload the bridge carries.
 - The max payload size must not change while posted writes are queued.
 - Only posted TLPs that are dropped on arrival are counted: those that arrive while the link is down, and on side H a metadata write behind a lost TLP. TLPs flushed from the queues are not counted, so a record whose completing TLP was flushed counts once, for its metadata write, and a record whose completing TLP was dropped on arrival counts twice. Engine writes and engine metadata writes dropped this way are counted like any other.
-- The fate rule relies on the outbound stage offering the metadata write right behind the TLP that completes its record, which it does in the cycle after that TLP's last beat.
+- The fate rule relies on the outbound stage offering the metadata write or marker right behind the TLP that completes its record, which it does in the cycle after that TLP's last beat.
 - A completion or interrupt records its local stamp in the first cycle it is offered, and a read when it is queued.

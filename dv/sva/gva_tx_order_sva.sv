@@ -60,6 +60,10 @@ module gva_tx_order_sva
     input logic                                 merge_sop,
     input logic                                 merge_eop,
     input logic                                 merge_local,
+    input logic                                 side_is_host,
+    input logic                                 merge_last,
+    input logic                                 merge_marker,
+    input pnum_t                                merge_pnum,
     input logic                                 report_take,
     input logic                           [7:0] report_take_tag,
     input logic                                 report_take_dropped,
@@ -311,6 +315,25 @@ module gva_tx_order_sva
   report_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) report_model_q.size() <= 8);
 
+  // On side H the TLP behind one that completes its record carries the same number with last set,
+  // which the fate of the record's metadata write relies on
+  logic  record_wait_q;
+  pnum_t record_pnum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_wait_q <= 1'b0;
+      record_pnum_q <= '0;
+    end else if (merge_fire && !merge_open_q) begin
+      record_wait_q <= side_is_host && !merge_last && !merge_marker;
+      record_pnum_q <= merge_pnum;
+    end
+  end
+
+  record_follower_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_fire && !merge_open_q && record_wait_q |-> merge_last && (merge_pnum == record_pnum_q));
+
   // A metadata write that follows a lost TLP is dropped only as the first beat of a TLP, and only
   // while the whole posted path is empty, so that its number can count as done at once
   meta_doom_first_a :
@@ -378,6 +401,10 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .merge_sop(u_posted.in_beat.sop),
     .merge_eop(u_posted.in_beat.eop),
     .merge_local(u_posted.in_local),
+    .side_is_host(SIDE_IS_HOST),
+    .merge_last(u_posted.in_desc.last),
+    .merge_marker(u_posted.in_desc.marker),
+    .merge_pnum(u_posted.in_desc.pnum),
     .report_take       (u_posted.in_valid && u_posted.in_ready && u_posted.in_beat.sop &&
                         u_posted.in_entry.report),
     .report_take_tag(u_posted.in_desc.hdr.tag),
