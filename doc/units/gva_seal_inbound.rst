@@ -443,7 +443,8 @@ from the first GHASH block to the check offer on a first record and checks the o
 for every restore. The bound checker ``gva_seal_inbound_sva`` keeps a shadow of nonzero buffer words and
 asserts that a buffer is free and zero when it is allocated, that only open buffers take data,
 and that every release read comes from a buffer whose GHASH check matched and that has stayed
-closed since. The checker keeps its own queue of the buffers in the order they enter verify and
+closed since. It also asserts that a refused AES request stays offered, unchanged, until it is
+taken, because ``gva_seal`` shares the port with the sealed-read verifier on that rule. The checker keeps its own queue of the buffers in the order they enter verify and
 takes the buffer of each release read from its bank address, so it does not rely on the design to
 say which buffer passed.
 ``gva_seal_replay_sva`` checks the anti-replay pipeline: no operation enters while one of its

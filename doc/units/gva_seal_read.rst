@@ -210,7 +210,10 @@ Inbound engine share
 --------------------
 
 ``gva_seal`` gives the inbound direction's AES port to the verifier and the inbound stage block
-by block, the verifier first, and ``gva_ghash`` does the same with the inbound GHASH slot. A
+by block, the verifier first, and ``gva_ghash`` does the same with the inbound GHASH slot. An
+inbound request that the engine has refused keeps the port until it is taken, so that the request
+on the port never changes while it waits, and a verifier request that arrives meanwhile waits
+behind it. A
 client asks for a slot only with a block that is ready to go, so a record whose next line is
 still on the link holds neither engine, and closed inbound records behind it are verified in the
 slots it leaves. Note that a record's J0 and keystream requests go out back to back once its

@@ -2,6 +2,7 @@
 module gva_seal_inbound_sva
   import gva_pkg::*;
   import gva_seal_inbound_pkg::*;
+  import gva_aes_pkg::aes_req_t;
 #(
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS,
@@ -38,7 +39,10 @@ module gva_seal_inbound_sva
     input logic                          ticket_push_valid,
     input logic                          ticket_push_ready,
     input logic                          word_write_valid,
-    input buffer_t                       word_write_buffer
+    input buffer_t                       word_write_buffer,
+    input logic                          in_aes_req_valid,
+    input logic                          aes_in_req_ready,
+    input aes_req_t                      in_aes_req
 );
 
   // Shadow of nonzero words
@@ -164,6 +168,14 @@ module gva_seal_inbound_sva
       );
   end
 
+  // The AES request holds until taken, which the shared port of gva_seal relies on
+  a_aes_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_aes_req_valid && !aes_in_req_ready |=>
+                   in_aes_req_valid && $stable(
+      in_aes_req
+  ));
+
   // Output holds until taken
   a_output_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -221,7 +233,10 @@ bind gva_seal_inbound gva_seal_inbound_sva #(
     .ticket_push_valid     (ticket_push_valid),
     .ticket_push_ready     (ticket_push_ready),
     .word_write_valid      (word_write_valid),
-    .word_write_buffer     (word_write_buffer)
+    .word_write_buffer     (word_write_buffer),
+    .in_aes_req_valid      (in_aes_req_valid),
+    .aes_in_req_ready      (aes_in_req_ready),
+    .in_aes_req            (in_aes_req)
 );
 
 // Anti-replay pipeline checks

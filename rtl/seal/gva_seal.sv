@@ -333,11 +333,26 @@ module gva_seal
       .rd_svc_events         (rd_svc_events)
   );
 
-  // Share the inbound AES port, verifier first, and route responses by the verifier's tag bit
+  // Share the inbound AES port, verifier first. An inbound request that the engine refused keeps
+  // the port until it is taken, so that the request on the port never changes while it waits.
+  logic inb_aes_held_q;
+  logic inb_aes_pick;
+
+  assign inb_aes_pick = inb_aes_req_valid && (inb_aes_held_q || !rd_aes_req_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inb_aes_held_q <= 1'b0;
+    end else begin
+      inb_aes_held_q <= inb_aes_pick && !aes_in_req_ready;
+    end
+  end
+
+  // Route responses by the verifier's tag bit
   assign in_aes_req_valid = rd_aes_req_valid || inb_aes_req_valid;
-  assign in_aes_req = rd_aes_req_valid ? rd_aes_req : inb_aes_req;
-  assign aes_rd_req_ready = aes_in_req_ready;
-  assign aes_inb_req_ready = aes_in_req_ready && !rd_aes_req_valid;
+  assign in_aes_req = inb_aes_pick ? inb_aes_req : rd_aes_req;
+  assign aes_rd_req_ready = aes_in_req_ready && !inb_aes_pick;
+  assign aes_inb_req_ready = aes_in_req_ready && inb_aes_pick;
   assign aes_rd_rsp_valid = aes_in_rsp_valid && aes_in_rsp.tag[AES_TAG_READ];
   assign aes_inb_rsp_valid = aes_in_rsp_valid && !aes_in_rsp.tag[AES_TAG_READ];
 
