@@ -123,7 +123,17 @@ Descriptor fields
      - offset in the upper half divided by 32
 
 The record size comes from the parameter ``RECORD_BYTES`` (256 in the product, 64 at the formal
-sizes), which gva_bridge passes down, and the division is a shift by its base-2 logarithm.
+sizes), which gva_bridge passes down, and the division is a shift by its base-2 logarithm. A
+segment's metadata takes 32 bytes per record, so the aperture segment of a metadata piece is
+``offset[n-2-k:n-7-k]`` with ``k = log2(RECORD_BYTES / 32)``, which is 3 in the product and 1 at
+the formal sizes. Elaboration stops on a record size that is not a power of two from 64 to 256.
+
+The testbench ``tb_gva_xlate_aperture`` drives the unit of side H alone, with a different control
+word in every segment, and checks the segment, context, sealed bit, verdict and record index of
+the data and metadata of the first, second and last record of every segment and of the records on
+each side of 24 aperture block boundaries, in LUT windows of 2^19, 2^22 and 2^30 bytes. The
+expected segment is the record's offset in the lower half shifted down by ``n - 7``. It runs at
+256-byte records (``xlate_aperture``) and at 64-byte records (``xlate_aperture_formal``).
 
 The descriptor has no field for the metadata address on side E. The sealed path forms it from the metadata base and ``record_index`` times 32, which needs no adder because the base is aligned to the region.
 

@@ -59,10 +59,19 @@ module gva_xlate
     output logic           [31:0] xlt_svc_view_rdata
 );
 
+  // A segment's metadata takes 32 bytes per record, so the aperture segment lies
+  // log2(RECORD_BYTES / 32) bits below the segment index (three bits at 256-byte records).
   localparam int unsigned SEGMENT_SHIFT = 7;
-  localparam int unsigned APERTURE_SHIFT = 10;
-  localparam int unsigned OFFSET_W = APERTURE_SHIFT;
   localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
+  localparam int unsigned METADATA_SHIFT = 5;
+  localparam int unsigned APERTURE_SHIFT = SEGMENT_SHIFT + RECORD_SHIFT - METADATA_SHIFT;
+  localparam int unsigned OFFSET_W = APERTURE_SHIFT;
+
+  // Refuse record sizes whose aperture segment would not lie below the segment index
+  if ((RECORD_BYTES < 64) || (RECORD_BYTES > 256) ||
+      (RECORD_BYTES & (RECORD_BYTES - 1)) != 0) begin : gen_size_check
+    $error("gva_xlate: records of %0d bytes are not built", RECORD_BYTES);
+  end
 
   // Tables
   logic                                   table_ram_busy;
@@ -177,8 +186,8 @@ module gva_xlate
   assign in_lookup = rxp_xlt_beat.sop && (rxp_xlt_window == WIN_LUT)
       && (rxp_xlt_verdict == VERDICT_FORWARD);
 
-  // One shifter serves both halves: bit 9 is the upper-half flag, bits 8:3 the segment and bits 5:0
-  // the aperture segment.
+  // One shifter serves both halves. The top bit is the upper-half flag, the next six bits are the
+  // segment and the low six bits the aperture segment.
   assign in_offset_field =
       OFFSET_W'(in_address >> (svc_xlt_cfg.lut_size_log2 - WINDOW_LOG2_W'(APERTURE_SHIFT)));
   assign in_segment_field = in_offset_field[APERTURE_SHIFT-2-:SEGMENT_W];
