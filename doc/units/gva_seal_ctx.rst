@@ -92,7 +92,7 @@ An owned request is taken into a request register, which is clock gated because 
      - ``CTX_DROP_COUNT``, ``CTX_TAG_FAIL_COUNT``, ``CTX_REPLAY_COUNT``, ``CTX_QUARANTINE_FAILS``
      - register files
 
-A write of ``CTX_REPLAY_MARK_LO`` stores its enabled bytes in one low-half register that all contexts share. A write of ``CTX_REPLAY_MARK_HI`` sends the held low half and the written high half, with bytes that are not enabled taken as zero, to the inbound stage for the context of the written block. You should therefore write the two halves of one context back to back. The blocks of contexts 16 to 31 (0x2C00 to 0x2FFF) read as zero and ignore writes.
+A write of ``CTX_REPLAY_MARK_LO`` stores its enabled bytes in one low-half register that all contexts share. A write of ``CTX_REPLAY_MARK_HI`` sends the held low half and the written high half, with bytes that are not enabled taken as zero, to the inbound stage for the context of the written block. You should therefore write the two halves of one context back to back. The blocks of contexts from ``NUM_CONTEXTS`` to 31 (0x2C00 to 0x2FFF in the product, 0x2880 to 0x2FFF at the formal sizes) are owned here at every size, read as zero and ignore writes.
 
 Counters
 --------
@@ -117,9 +117,9 @@ Checks
 
 The checker ``gva_seal_ctx_sva`` is bound to the block. It asserts that every owned request is answered exactly once within 8 cycles, and assumes that a stale mark read is followed by a fresh one, that no second request arrives while one is open, that the mark restore and the response are one-cycle pulses, that only ``quarantine_entered`` is driven, that a context enters quarantine with the event, and that the outbound stage reports drops only. ``gva_seal_ctx_counts_sva`` is bound to each count pipeline. It asserts that no context is written in two consecutive cycles, that a register read needs at most one retry, and that a field grows by at most two, never wraps, and restarts from zero on a clear.
 
-The testbench ``tb_gva_seal_ctx`` drives random events of both stages, with back-to-back events of one context, and compares every count with a model of its own after each round. The model applies a register write in the cycle after the request. The testbench also checks reads during traffic, clears in the cycle of an event, the quarantine (threshold, release, release with a failure, threshold 0), saturation, the mark restore against a model of the inbound stage, and the timing of every response. The model gives a stale mark read with a wrong word in one cycle of four at random, and a test restores and reads back 48 random marks, so that the read step has to wait.
+The testbench ``tb_gva_seal_ctx`` drives random events of both stages, with back-to-back events of one context, and compares every count with a model of its own after each round. The model applies a register write in the cycle after the request. The testbench also checks reads during traffic, clears in the cycle of an event, the quarantine (threshold, release, release with a failure, threshold 0), saturation, the mark restore against a model of the inbound stage, and the timing of every response. The model gives a stale mark read with a wrong word in one cycle of four at random, and a test restores and reads back 48 random marks, so that the read step has to wait. A test writes all ones to every word of every absent context's block and reads it back, and checks that each access is answered in time with zero and that no count, mark or setting changes. The testbench takes ``NUM_CONTEXTS`` and ``NUM_HOLD_BUFFERS``, folds the fixed contexts of its directed tests into those that exist, and runs at the product sizes (``seal_ctx``) and at 2 contexts and 2 hold buffers (``seal_ctx_formal``).
 
-The response data register loads in every cycle, because svc(E) reads it only with ``seal_svc_rsp_valid``. The block and ``gva_seal_ctx_counts`` take the parameter ``NUM_CONTEXTS``, which sets the stale bits, the table depths, the quarantine mask and the context index width. Register blocks of contexts at or above ``NUM_CONTEXTS`` read zero. The block also takes ``NUM_HOLD_BUFFERS``, which sets the width of ``inb_ctx_free_buffers``.
+The response data register loads in every cycle, because svc(E) reads it only with ``seal_svc_rsp_valid``. The block and ``gva_seal_ctx_counts`` take the parameter ``NUM_CONTEXTS``, which sets the stale bits, the table depths, the quarantine mask and the context index width. The block also takes ``NUM_HOLD_BUFFERS``, which sets the width of ``inb_ctx_free_buffers``.
 
 Synthesis of the block at the slow corner gives 1,619 cells without the four register files, with 198 ps of slack. That figure predates the request clock gate and was not measured again. Its largest flip-flop groups are the stale bits of the inbound counts (64), the request (49, now clock gated), the response data (32, now without a hold multiplexer) and the held low half of a mark (32).
 

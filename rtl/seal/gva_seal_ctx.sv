@@ -51,10 +51,12 @@ module gva_seal_ctx
   localparam int unsigned FIELD_FAILS = 3;
   localparam int unsigned NUM_INBOUND_FIELDS = 4;
 
-  // Address bits: one context's block, the 16 blocks, and the whole range
+  // Address bits: one context's block, the block number, and the whole range. The range holds
+  // the blocks of every context number that the register map has room for, whatever NUM_CONTEXTS
+  // is, so that the blocks of absent contexts are answered here.
   localparam int unsigned WORD_W = $clog2(SEC_CONTEXT_STRIDE);
-  localparam int unsigned BLOCKS_LSB = WORD_W + CONTEXT_W;
-  localparam int unsigned RANGE_LSB = BLOCKS_LSB + 1;
+  localparam int unsigned BLOCK_NUMBER_W = $clog2(SEC_CONTEXT_BLOCKS);
+  localparam int unsigned RANGE_LSB = WORD_W + BLOCK_NUMBER_W;
 
   typedef enum logic [1:0] {
     ACCESS_IDLE,
@@ -96,6 +98,7 @@ module gva_seal_ctx
   // Decode the held request
   logic     [REG_ADDR_W-1:0] offset;
   logic     [    WORD_W-1:0] context_word;
+  logic     [   BLOCK_NUMBER_W-1:0] context_block;
   logic                      context_hit;
   logic     [          31:0] write_mask;
   logic                      write_any;
@@ -103,10 +106,12 @@ module gva_seal_ctx
   logic                      apply_write;
 
   assign offset = {request_q.dw_addr, 2'b00};
+  assign context_block = offset[RANGE_LSB-1:WORD_W];
   assign context_hit =
-      (offset[REG_ADDR_W-1:BLOCKS_LSB] == SEC_SEAL_CONTEXT_BASE[REG_ADDR_W-1:BLOCKS_LSB]);
+      (offset[REG_ADDR_W-1:RANGE_LSB] == SEC_SEAL_CONTEXT_BASE[REG_ADDR_W-1:RANGE_LSB]) &&
+      (32'(context_block) < NUM_CONTEXTS);
   assign context_word = offset[WORD_W-1:0];
-  assign access_context = offset[BLOCKS_LSB-1:WORD_W];
+  assign access_context = context_block[CONTEXT_W-1:0];
   assign write_mask = {
     {8{request_q.byte_enable[3]}},
     {8{request_q.byte_enable[2]}},

@@ -114,6 +114,7 @@ package gva_seal_pkg;
   localparam logic [REG_ADDR_W-1:0] SEC_KEYS_CONTEXT_BASE = 14'h2000;
   localparam logic [REG_ADDR_W-1:0] SEC_SEAL_CONTEXT_BASE = 14'h2800;
   localparam int unsigned SEC_CONTEXT_STRIDE = 'h40;
+  localparam int unsigned SEC_CONTEXT_BLOCKS = 32;
 
   // Global registers of gva_keys
   localparam logic [REG_ADDR_W-1:0] OFFSET_SEAL_GRACE = 14'h0640;

@@ -1,5 +1,8 @@
 // Sealed-path context registers testbench
-module tb_gva_seal_ctx;
+module tb_gva_seal_ctx #(
+    parameter int unsigned NUM_CONTEXTS = gva_pkg::NUM_CONTEXTS,
+    parameter int unsigned NUM_HOLD_BUFFERS = gva_pkg::NUM_HOLD_BUFFERS
+);
   import gva_pkg::*;
   import gva_seal_pkg::*;
 
@@ -7,6 +10,8 @@ module tb_gva_seal_ctx;
   localparam int unsigned RESPONSE_CYCLES = 8;
   localparam int unsigned COUNT_MAX = 16'hFFFF;
   localparam int unsigned FAILS_MAX = 8'hFF;
+  localparam int unsigned FREE_COUNT_W = $clog2(NUM_HOLD_BUFFERS) + 1;
+  localparam int unsigned CONTEXT_BLOCKS = 32;
 
   // Per-context offsets inside one block
   localparam logic [13:0] CONTEXT_BLOCK = 14'h2800;
@@ -37,9 +42,9 @@ module tb_gva_seal_ctx;
   gva_sec_events_t        sec_events;
   gva_ctx_event_t         out_event;
   gva_ctx_event_t         inb_event;
-  context_mask_t          quarantined;
+  logic [NUM_CONTEXTS-1:0] quarantined;
   logic            [15:0] hold_timeout_us;
-  logic            [ 4:0] free_buffers;
+  logic [FREE_COUNT_W-1:0] free_buffers;
   logic                   mark_valid;
   context_t               mark_context;
   record_counter_t        mark_value;
@@ -48,7 +53,10 @@ module tb_gva_seal_ctx;
   logic                   read_fresh;
   logic                   read_seen;
 
-  gva_seal_ctx dut (
+  gva_seal_ctx #(
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .NUM_HOLD_BUFFERS(NUM_HOLD_BUFFERS)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .svc_sec_valid(sec_valid),
@@ -160,8 +168,8 @@ module tb_gva_seal_ctx;
         end
       end
     end
-    if (offset >= CONTEXT_BLOCK && offset < CONTEXT_BLOCK + 14'h400) begin
-      context_index = int'(offset[9:6]);
+    if (offset >= CONTEXT_BLOCK && offset < CONTEXT_BLOCK + 14'(64 * NUM_CONTEXTS)) begin
+      context_index = int'(offset[10:6]);
       case (offset[5:0])
         DROP_COUNT[5:0]: model_drop[context_index] = 0;
         TAG_FAIL_COUNT[5:0]: model_tag_fail[context_index] = 0;
@@ -270,6 +278,11 @@ module tb_gva_seal_ctx;
     return CONTEXT_BLOCK + 14'(64 * c) + word;
   endfunction
 
+  // Fold the fixed contexts of the directed tests into the contexts that exist
+  function automatic int unsigned ctx(int unsigned c);
+    return c % NUM_CONTEXTS;
+  endfunction
+
   // Compare every count of every context while no event is in flight
   task automatic expect_counts(string what);
     repeat (4) @(negedge clk);
@@ -296,7 +309,7 @@ module tb_gva_seal_ctx;
   // Event traffic
   bit          traffic_on = 1'b0;
   int unsigned traffic_percent = 80;
-  int unsigned traffic_contexts = 4;
+  int unsigned traffic_contexts = (NUM_CONTEXTS < 4) ? NUM_CONTEXTS : 4;
   bit          traffic_tag_fails = 1'b1;
 
   function automatic gva_ctx_event_t random_event(bit inbound);
@@ -351,7 +364,7 @@ module tb_gva_seal_ctx;
     expect_reg(HOLD_TIMEOUT, 32'd1000, "HOLD_TIMEOUT reset");
     expect_reg(QUARANTINE_THRESHOLD, 32'd16, "QUARANTINE_THRESHOLD reset");
     expect_reg(QUARANTINE_STATUS, 32'd0, "QUARANTINE_STATUS reset");
-    expect_reg(HOLD_STATUS, 32'd16, "HOLD_STATUS");
+    expect_reg(HOLD_STATUS, 32'(NUM_HOLD_BUFFERS), "HOLD_STATUS");
     check(hold_timeout_us == 16'd1000, "hold timeout output at reset");
     expect_counts("after reset");
   endtask
@@ -366,11 +379,11 @@ module tb_gva_seal_ctx;
     write_reg(QUARANTINE_THRESHOLD, 32'h0000_0105);
     expect_reg(QUARANTINE_THRESHOLD, 32'h0000_0005, "QUARANTINE_THRESHOLD width");
     write_reg(QUARANTINE_THRESHOLD, 32'd16);
-    free_buffers = 5'd7;
-    expect_reg(HOLD_STATUS, 32'd7, "HOLD_STATUS follows the stage");
-    free_buffers = 5'd16;
+    free_buffers = FREE_COUNT_W'(NUM_HOLD_BUFFERS - 1);
+    expect_reg(HOLD_STATUS, 32'(NUM_HOLD_BUFFERS - 1), "HOLD_STATUS follows the stage");
+    free_buffers = FREE_COUNT_W'(NUM_HOLD_BUFFERS);
     write_reg(HOLD_STATUS, 32'hFFFF_FFFF);
-    expect_reg(HOLD_STATUS, 32'd16, "HOLD_STATUS is read-only");
+    expect_reg(HOLD_STATUS, 32'(NUM_HOLD_BUFFERS), "HOLD_STATUS is read-only");
     expect_reg(14'h6B0, 32'd0, "undefined global offset");
     expect_reg(14'h2C10, 32'd0, "block past the last context");
     write_reg(14'h2C10, 32'hFFFF_FFFF);
@@ -385,26 +398,43 @@ module tb_gva_seal_ctx;
     access (1'b1, 14'h27FC, 32'hFFFF_FFFF, 4'hF, data, 1'b0);
   endtask
 
+  // Write and read every word of every block of a context that does not exist, and check that
+  // each access is answered, reads zero and changes nothing
+  task automatic test_absent_contexts();
+    int unsigned restores;
+    $display("tb_gva_seal_ctx: blocks of contexts %0d to %0d", NUM_CONTEXTS, CONTEXT_BLOCKS - 1);
+    restores = mark_pulses;
+    for (int unsigned c = NUM_CONTEXTS; c < CONTEXT_BLOCKS; c++) begin
+      for (int unsigned word = 0; word < 64; word += 4) begin
+        write_reg(context_offset(c, 14'(word)), 32'hFFFF_FFFF);
+        expect_reg(context_offset(c, 14'(word)), 32'd0, $sformatf("absent context %0d", c));
+      end
+    end
+    check(mark_pulses == restores, "no mark restore from an absent context");
+    expect_reg(HOLD_TIMEOUT, 32'(hold_timeout_us), "global register after absent contexts");
+    expect_counts("after absent contexts");
+  endtask
+
   task automatic test_marks();
     $display("tb_gva_seal_ctx: anti-replay marks");
-    expect_reg(context_offset(3, REPLAY_STATUS), 32'd0, "nothing seen after reset");
-    write_reg(context_offset(3, MARK_LO), 32'h8765_4321);
+    expect_reg(context_offset(ctx(3), REPLAY_STATUS), 32'd0, "nothing seen after reset");
+    write_reg(context_offset(ctx(3), MARK_LO), 32'h8765_4321);
     check(mark_pulses == 0, "a low write is held");
     expected_mark = 64'h0000_0012_8765_4321;
-    expected_mark_context = 3;
-    write_reg(context_offset(3, MARK_HI), 32'h0000_0012);
+    expected_mark_context = context_t'(ctx(3));
+    write_reg(context_offset(ctx(3), MARK_HI), 32'h0000_0012);
     check(mark_pulses == 1, "a high write restores the mark");
-    expect_reg(context_offset(3, MARK_LO), 32'h8765_4321, "MARK_LO read back");
-    expect_reg(context_offset(3, MARK_HI), 32'h0000_0012, "MARK_HI read back");
-    expect_reg(context_offset(3, REPLAY_STATUS), 32'd1, "REPLAY_STATUS after restore");
-    expect_reg(context_offset(4, REPLAY_STATUS), 32'd0, "other context untouched");
-    write_reg(context_offset(9, MARK_LO), 32'h0000_00AA, 4'h1);
+    expect_reg(context_offset(ctx(3), MARK_LO), 32'h8765_4321, "MARK_LO read back");
+    expect_reg(context_offset(ctx(3), MARK_HI), 32'h0000_0012, "MARK_HI read back");
+    expect_reg(context_offset(ctx(3), REPLAY_STATUS), 32'd1, "REPLAY_STATUS after restore");
+    expect_reg(context_offset(ctx(4), REPLAY_STATUS), 32'd0, "other context untouched");
+    write_reg(context_offset(ctx(9), MARK_LO), 32'h0000_00AA, 4'h1);
     expected_mark = 64'hCC00_0000_8765_43AA;
-    expected_mark_context = 9;
-    write_reg(context_offset(9, MARK_HI), 32'hCCDD_EEFF, 4'h8);
+    expected_mark_context = context_t'(ctx(9));
+    write_reg(context_offset(ctx(9), MARK_HI), 32'hCCDD_EEFF, 4'h8);
     check(mark_pulses == 2, "a byte write of the high half restores");
-    expect_reg(context_offset(9, MARK_HI), 32'hCC00_0000, "byte write of MARK_HI");
-    write_reg(context_offset(9, MARK_HI), 32'hFFFF_FFFF, 4'h0);
+    expect_reg(context_offset(ctx(9), MARK_HI), 32'hCC00_0000, "byte write of MARK_HI");
+    write_reg(context_offset(ctx(9), MARK_HI), 32'hFFFF_FFFF, 4'h0);
     check(mark_pulses == 2, "a write without byte enables does nothing");
 
     // Restore and read back random contexts while mark reads go stale
@@ -429,19 +459,19 @@ module tb_gva_seal_ctx;
     $display("tb_gva_seal_ctx: back-to-back events of one context");
     for (int round = 0; round < 3; round++) begin
       @(negedge clk);
-      pulse(1'b1, 5, CTX_EVENT_DROP);
-      pulse(1'b0, 5, CTX_EVENT_DROP);
+      pulse(1'b1, ctx(5), CTX_EVENT_DROP);
+      pulse(1'b0, ctx(5), CTX_EVENT_DROP);
       @(negedge clk);
-      pulse(1'b1, 5, CTX_EVENT_REPLAY);
-      pulse(1'b0, 6, CTX_EVENT_DROP);
+      pulse(1'b1, ctx(5), CTX_EVENT_REPLAY);
+      pulse(1'b0, ctx(6), CTX_EVENT_DROP);
       @(negedge clk);
-      pulse(1'b1, 5, CTX_EVENT_DROP);
-      pulse(1'b0, 5, CTX_EVENT_DROP);
+      pulse(1'b1, ctx(5), CTX_EVENT_DROP);
+      pulse(1'b0, ctx(5), CTX_EVENT_DROP);
       @(negedge clk);
-      pulse(1'b1, 6, CTX_EVENT_REPLAY);
+      pulse(1'b1, ctx(6), CTX_EVENT_REPLAY);
       out_event = '0;
       @(negedge clk);
-      pulse(1'b1, 5, CTX_EVENT_REPLAY);
+      pulse(1'b1, ctx(5), CTX_EVENT_REPLAY);
       @(negedge clk);
       inb_event = '0;
     end
@@ -453,7 +483,7 @@ module tb_gva_seal_ctx;
     $display("tb_gva_seal_ctx: random traffic with reads and clears");
     write_reg(QUARANTINE_THRESHOLD, 32'd0);
     for (int round = 0; round < rounds; round++) begin
-      traffic_contexts = (round % 2 == 0) ? 3 : NUM_CONTEXTS;
+      traffic_contexts = (round % 2 == 0) ? ((NUM_CONTEXTS < 3) ? NUM_CONTEXTS : 3) : NUM_CONTEXTS;
       traffic_percent = 50 + 10 * (round % 6);
       traffic_on = 1'b1;
       for (int access_index = 0; access_index < 24; access_index++) begin
@@ -488,30 +518,30 @@ module tb_gva_seal_ctx;
     $display("tb_gva_seal_ctx: clear and event in one cycle");
     for (int variant = 0; variant < 4; variant++) begin
       @(negedge clk);
-      pulse(1'b1, 2, CTX_EVENT_REPLAY);
+      pulse(1'b1, ctx(2), CTX_EVENT_REPLAY);
       @(negedge clk);
       inb_event = '0;
       fork
-        write_reg(context_offset(2, REPLAY_COUNT), 32'd0);
+        write_reg(context_offset(ctx(2), REPLAY_COUNT), 32'd0);
         begin
           // The write takes effect in the cycle after the request; an event
           // in the request cycle is cleared, one in the next counts
           @(negedge clk);
-          if (variant[0]) pulse(1'b1, 2, CTX_EVENT_REPLAY);
+          if (variant[0]) pulse(1'b1, ctx(2), CTX_EVENT_REPLAY);
           @(negedge clk);
-          pulse(1'b1, 2, CTX_EVENT_REPLAY);
-          pulse(1'b0, 2, CTX_EVENT_DROP);
+          pulse(1'b1, ctx(2), CTX_EVENT_REPLAY);
+          pulse(1'b0, ctx(2), CTX_EVENT_DROP);
           @(negedge clk);
           out_event = '0;
           inb_event = '0;
-          if (variant[1]) pulse(1'b1, 2, CTX_EVENT_REPLAY);
+          if (variant[1]) pulse(1'b1, ctx(2), CTX_EVENT_REPLAY);
           @(negedge clk);
           inb_event = '0;
         end
       join
-      expect_reg(context_offset(2, REPLAY_COUNT), variant[1] ? 32'd2 : 32'd1, $sformatf(
+      expect_reg(context_offset(ctx(2), REPLAY_COUNT), variant[1] ? 32'd2 : 32'd1, $sformatf(
                  "replay count after a clear, variant %0d", variant));
-      check(model_replay[2] == (variant[1] ? 2 : 1), $sformatf(
+      check(model_replay[ctx(2)] == (variant[1] ? 2 : 1), $sformatf(
             "model replay count after a clear, variant %0d", variant));
     end
     expect_counts("clear collisions");
@@ -532,52 +562,52 @@ module tb_gva_seal_ctx;
     write_reg(QUARANTINE_THRESHOLD, 32'd3);
     write_reg(QUARANTINE_STATUS, 32'hFFFF);
     expect_counts("before quarantine");
-    fail_times(7, 2);
-    check(!quarantined[7], "two failures below the threshold");
-    fail_times(7, 1);
-    check(quarantined[7], "third failure quarantines");
+    fail_times(ctx(7), 2);
+    check(!quarantined[ctx(7)], "two failures below the threshold");
+    fail_times(ctx(7), 1);
+    check(quarantined[ctx(7)], "third failure quarantines");
     check(seen_entries == model_entries && model_entries > 0, "quarantine event");
-    expect_reg(context_offset(7, QUARANTINE_FAILS), 32'd3, "fails at the threshold");
-    fail_times(7, 4);
-    expect_reg(context_offset(7, QUARANTINE_FAILS), 32'd7, "fails keep counting");
+    expect_reg(context_offset(ctx(7), QUARANTINE_FAILS), 32'd3, "fails at the threshold");
+    fail_times(ctx(7), 4);
+    expect_reg(context_offset(ctx(7), QUARANTINE_FAILS), 32'd7, "fails keep counting");
     check(seen_entries == model_entries, "no second event while quarantined");
-    write_reg(QUARANTINE_STATUS, 32'h0000_0080);
-    check(!quarantined[7], "release");
-    expect_reg(context_offset(7, QUARANTINE_FAILS), 32'd0, "release clears the fails");
-    expect_reg(context_offset(7, TAG_FAIL_COUNT), 32'(model_tag_fail[7]),
+    write_reg(QUARANTINE_STATUS, 32'(1 << ctx(7)));
+    check(!quarantined[ctx(7)], "release");
+    expect_reg(context_offset(ctx(7), QUARANTINE_FAILS), 32'd0, "release clears the fails");
+    expect_reg(context_offset(ctx(7), TAG_FAIL_COUNT), 32'(model_tag_fail[ctx(7)]),
                "release keeps the count");
     // Release and failure in one cycle
-    fail_times(7, 3);
-    check(quarantined[7], "quarantined again");
+    fail_times(ctx(7), 3);
+    check(quarantined[ctx(7)], "quarantined again");
     fork
-      write_reg(QUARANTINE_STATUS, 32'h0000_0080);
+      write_reg(QUARANTINE_STATUS, 32'(1 << ctx(7)));
       begin
         repeat (2) @(negedge clk);
-        pulse(1'b1, 7, CTX_EVENT_TAG_FAIL);
+        pulse(1'b1, ctx(7), CTX_EVENT_TAG_FAIL);
         @(negedge clk);
         inb_event = '0;
       end
     join
-    check(!quarantined[7], "release wins over a failure in the same cycle");
-    expect_reg(context_offset(7, QUARANTINE_FAILS), 32'd1, "the failure counts toward the next");
+    check(!quarantined[ctx(7)], "release wins over a failure in the same cycle");
+    expect_reg(context_offset(ctx(7), QUARANTINE_FAILS), 32'd1, "the failure counts toward the next");
     // Failures back to back and on two contexts
-    fail_times(8, 1);
+    fail_times(ctx(8), 1);
     @(negedge clk);
-    pulse(1'b1, 8, CTX_EVENT_TAG_FAIL);
+    pulse(1'b1, ctx(8), CTX_EVENT_TAG_FAIL);
     @(negedge clk);
-    pulse(1'b1, 8, CTX_EVENT_TAG_FAIL);
+    pulse(1'b1, ctx(8), CTX_EVENT_TAG_FAIL);
     @(negedge clk);
-    pulse(1'b1, 9, CTX_EVENT_TAG_FAIL);
+    pulse(1'b1, ctx(9), CTX_EVENT_TAG_FAIL);
     @(negedge clk);
     inb_event = '0;
     repeat (3) @(negedge clk);
-    check(quarantined[8] && !quarantined[9], "back-to-back failures reach the threshold");
+    check(quarantined[ctx(8)] && !quarantined[ctx(9)], "back-to-back failures reach the threshold");
     // Threshold 0 never quarantines, and the fails saturate
     write_reg(QUARANTINE_THRESHOLD, 32'd0);
     write_reg(QUARANTINE_STATUS, 32'hFFFF);
-    fail_times(10, 300);
-    check(!quarantined[10], "threshold 0 never quarantines");
-    expect_reg(context_offset(10, QUARANTINE_FAILS), 32'd255, "fails saturate");
+    fail_times(ctx(10), 300);
+    check(!quarantined[ctx(10)], "threshold 0 never quarantines");
+    expect_reg(context_offset(ctx(10), QUARANTINE_FAILS), 32'd255, "fails saturate");
     expect_counts("quarantine");
     write_reg(QUARANTINE_THRESHOLD, 32'd16);
     write_reg(QUARANTINE_STATUS, 32'hFFFF);
@@ -585,22 +615,22 @@ module tb_gva_seal_ctx;
 
   task automatic test_saturation();
     $display("tb_gva_seal_ctx: saturation");
-    write_reg(context_offset(11, DROP_COUNT), 32'd0);
-    write_reg(context_offset(11, REPLAY_COUNT), 32'd0);
+    write_reg(context_offset(ctx(11), DROP_COUNT), 32'd0);
+    write_reg(context_offset(ctx(11), REPLAY_COUNT), 32'd0);
     // Drops of both stages add up to one saturating count
     for (int index = 0; index < 40_000; index++) begin
       @(negedge clk);
-      pulse(1'b0, 11, CTX_EVENT_DROP);
-      if (index < 30_000) pulse(1'b1, 11, CTX_EVENT_DROP);
-      else pulse(1'b1, 11, CTX_EVENT_REPLAY);
+      pulse(1'b0, ctx(11), CTX_EVENT_DROP);
+      if (index < 30_000) pulse(1'b1, ctx(11), CTX_EVENT_DROP);
+      else pulse(1'b1, ctx(11), CTX_EVENT_REPLAY);
     end
     @(negedge clk);
     out_event = '0;
     inb_event = '0;
-    expect_reg(context_offset(11, DROP_COUNT), 32'hFFFF, "drop count saturates");
-    expect_reg(context_offset(11, REPLAY_COUNT), 32'd10_000, "replay count");
-    write_reg(context_offset(11, DROP_COUNT), 32'd0);
-    expect_reg(context_offset(11, DROP_COUNT), 32'd0, "saturated count cleared");
+    expect_reg(context_offset(ctx(11), DROP_COUNT), 32'hFFFF, "drop count saturates");
+    expect_reg(context_offset(ctx(11), REPLAY_COUNT), 32'd10_000, "replay count");
+    write_reg(context_offset(ctx(11), DROP_COUNT), 32'd0);
+    expect_reg(context_offset(ctx(11), DROP_COUNT), 32'd0, "saturated count cleared");
     expect_counts("saturation");
   endtask
 
@@ -609,7 +639,7 @@ module tb_gva_seal_ctx;
     sec_req = '0;
     out_event = '0;
     inb_event = '0;
-    free_buffers = 5'd16;
+    free_buffers = FREE_COUNT_W'(NUM_HOLD_BUFFERS);
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       inbound_mark[c] = '0;
       inbound_seen[c] = 1'b0;
@@ -627,6 +657,7 @@ module tb_gva_seal_ctx;
     test_reset_values();
     test_settings();
     test_ignored();
+    test_absent_contexts();
     test_marks();
     test_back_to_back();
     test_clear_collision();
