@@ -96,13 +96,13 @@ module gva_seal_ctx
   end
 
   // Decode the held request
-  logic     [REG_ADDR_W-1:0] offset;
-  logic     [    WORD_W-1:0] context_word;
-  logic     [   BLOCK_NUMBER_W-1:0] context_block;
+  logic [    REG_ADDR_W-1:0] offset;
+  logic [        WORD_W-1:0] context_word;
+  logic [BLOCK_NUMBER_W-1:0] context_block;
   logic                      context_hit;
-  logic     [          31:0] write_mask;
+  logic [              31:0] write_mask;
   logic                      write_any;
-  logic [CONTEXT_W-1:0] access_context;
+  logic [     CONTEXT_W-1:0] access_context;
   logic                      apply_write;
 
   assign offset = {request_q.dw_addr, 2'b00};

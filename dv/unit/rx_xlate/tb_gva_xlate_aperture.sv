@@ -9,41 +9,41 @@ module tb_gva_xlate_aperture #(
   localparam int unsigned METADATA_BYTES = 32;
   localparam int unsigned LUT_SIZES[3] = '{19, 22, 30};
 
-  logic clk;
-  logic rst_n;
+  logic                                clk;
+  logic                                rst_n;
 
   // Decoded stream into the unit
-  logic                           rxp_xlt_valid;
-  gva_beat_t                      rxp_xlt_beat;
-  kind_e                          rxp_xlt_kind;
-  logic      [         BAR_W-1:0] rxp_xlt_bar;
-  window_e                        rxp_xlt_window;
-  verdict_e                       rxp_xlt_verdict;
-  pnum_t                          rxp_xlt_pnum;
-  logic                           xlt_rxp_ready;
+  logic                                rxp_xlt_valid;
+  gva_beat_t                           rxp_xlt_beat;
+  kind_e                               rxp_xlt_kind;
+  logic           [         BAR_W-1:0] rxp_xlt_bar;
+  window_e                             rxp_xlt_window;
+  verdict_e                            rxp_xlt_verdict;
+  pnum_t                               rxp_xlt_pnum;
+  logic                                xlt_rxp_ready;
 
   // Translated stream
-  logic                           xlt_rxp_valid;
-  gva_beat_t                      xlt_rxp_beat;
-  kind_e                          xlt_rxp_kind;
-  logic      [         BAR_W-1:0] xlt_rxp_bar;
-  window_e                        xlt_rxp_window;
-  verdict_e                       xlt_rxp_verdict;
-  pnum_t                          xlt_rxp_pnum;
-  logic      [        ADDR_W-1:2] xlt_rxp_address;
-  logic                           xlt_rxp_sealed;
-  logic      [     SEGMENT_W-1:0] xlt_rxp_segment;
-  context_t                       xlt_rxp_context;
-  logic      [RECORD_INDEX_W-1:0] xlt_rxp_record_index;
-  logic                           xlt_rxp_internal;
+  logic                                xlt_rxp_valid;
+  gva_beat_t                           xlt_rxp_beat;
+  kind_e                               xlt_rxp_kind;
+  logic           [         BAR_W-1:0] xlt_rxp_bar;
+  window_e                             xlt_rxp_window;
+  verdict_e                            xlt_rxp_verdict;
+  pnum_t                               xlt_rxp_pnum;
+  logic           [        ADDR_W-1:2] xlt_rxp_address;
+  logic                                xlt_rxp_sealed;
+  logic           [     SEGMENT_W-1:0] xlt_rxp_segment;
+  context_t                            xlt_rxp_context;
+  logic           [RECORD_INDEX_W-1:0] xlt_rxp_record_index;
+  logic                                xlt_rxp_internal;
 
   // Setting and tables
-  gva_xlate_cfg_t                 cfg;
-  logic                           table_valid;
-  gva_table_req_t                 table_req;
-  logic                           table_ready;
-  logic                           table_rsp_valid;
-  logic      [              31:0] table_rdata;
+  gva_xlate_cfg_t                      cfg;
+  logic                                table_valid;
+  gva_table_req_t                      table_req;
+  logic                                table_ready;
+  logic                                table_rsp_valid;
+  logic           [              31:0] table_rdata;
 
   gva_xlate #(
       .SIDE_IS_HOST(1'b1),
@@ -89,13 +89,13 @@ module tb_gva_xlate_aperture #(
 
   // Expected fields of one TLP
   typedef struct {
-    window_e     window;
-    verdict_e    verdict;
-    int unsigned segment;
-    int unsigned context_id;
-    bit          sealed;
+    window_e         window;
+    verdict_e        verdict;
+    int unsigned     segment;
+    int unsigned     context_id;
+    bit              sealed;
     longint unsigned record_index;
-    string       what;
+    string           what;
   } expect_t;
 
   expect_t expected[$];
@@ -132,25 +132,27 @@ module tb_gva_xlate_aperture #(
       end else begin
         expect_t want;
         want = expected.pop_front();
-        check(xlt_rxp_window == want.window && xlt_rxp_verdict == want.verdict &&
+        check(
+            xlt_rxp_window == want.window && xlt_rxp_verdict == want.verdict &&
               int'(xlt_rxp_segment) == want.segment &&
               int'(xlt_rxp_context) == want.context_id && xlt_rxp_sealed == want.sealed &&
-              64'(xlt_rxp_record_index) == want.record_index, $sformatf(
-              "%s: window %s verdict %s segment %0d context %0d sealed %0d record %0d, expected %s %s %0d %0d %0d %0d",
-              want.what,
-              xlt_rxp_window.name(),
-              xlt_rxp_verdict.name(),
-              xlt_rxp_segment,
-              xlt_rxp_context,
-              xlt_rxp_sealed,
-              xlt_rxp_record_index,
-              want.window.name(),
-              want.verdict.name(),
-              want.segment,
-              want.context_id,
-              want.sealed,
-              want.record_index
-              ));
+              64'(xlt_rxp_record_index) == want.record_index,
+            $sformatf(
+            "%s: window %s verdict %s segment %0d context %0d sealed %0d record %0d, expected %s %s %0d %0d %0d %0d",
+            want.what,
+            xlt_rxp_window.name(),
+            xlt_rxp_verdict.name(),
+            xlt_rxp_segment,
+            xlt_rxp_context,
+            xlt_rxp_sealed,
+            xlt_rxp_record_index,
+            want.window.name(),
+            want.verdict.name(),
+            want.segment,
+            want.context_id,
+            want.sealed,
+            want.record_index
+            ));
       end
     end
   end
@@ -197,8 +199,18 @@ module tb_gva_xlate_aperture #(
   // Send a 4DW write header and one payload beat
   task automatic send_write(longint unsigned address, int unsigned length_dw);
     logic [127:0] header;
-    header = {address[31:2], 2'b00, address[63:32], 16'h0100, 8'h00, 4'hF, 4'hF,
-              8'h60, 14'd0, 10'(length_dw)};
+    header = {
+      address[31:2],
+      2'b00,
+      address[63:32],
+      16'h0100,
+      8'h00,
+      4'hF,
+      4'hF,
+      8'h60,
+      14'd0,
+      10'(length_dw)
+    };
     @(negedge clk);
     rxp_xlt_valid = 1'b1;
     rxp_xlt_beat = '0;

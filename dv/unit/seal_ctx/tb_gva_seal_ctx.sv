@@ -35,23 +35,23 @@ module tb_gva_seal_ctx #(
   always #5 clk = ~clk;
 
   // Design ports
-  logic                   sec_valid;
-  gva_sec_req_t           sec_req;
-  logic                   rsp_valid;
-  logic            [31:0] rsp_data;
-  gva_sec_events_t        sec_events;
-  gva_ctx_event_t         out_event;
-  gva_ctx_event_t         inb_event;
-  logic [NUM_CONTEXTS-1:0] quarantined;
-  logic            [15:0] hold_timeout_us;
-  logic [FREE_COUNT_W-1:0] free_buffers;
-  logic                   mark_valid;
-  context_t               mark_context;
-  record_counter_t        mark_value;
-  context_t               read_context;
-  record_counter_t        read_mark;
-  logic                   read_fresh;
-  logic                   read_seen;
+  logic                               sec_valid;
+  gva_sec_req_t                       sec_req;
+  logic                               rsp_valid;
+  logic            [            31:0] rsp_data;
+  gva_sec_events_t                    sec_events;
+  gva_ctx_event_t                     out_event;
+  gva_ctx_event_t                     inb_event;
+  logic            [NUM_CONTEXTS-1:0] quarantined;
+  logic            [            15:0] hold_timeout_us;
+  logic            [FREE_COUNT_W-1:0] free_buffers;
+  logic                               mark_valid;
+  context_t                           mark_context;
+  record_counter_t                    mark_value;
+  context_t                           read_context;
+  record_counter_t                    read_mark;
+  logic                               read_fresh;
+  logic                               read_seen;
 
   gva_seal_ctx #(
       .NUM_CONTEXTS    (NUM_CONTEXTS),
@@ -589,7 +589,8 @@ module tb_gva_seal_ctx #(
       end
     join
     check(!quarantined[ctx(7)], "release wins over a failure in the same cycle");
-    expect_reg(context_offset(ctx(7), QUARANTINE_FAILS), 32'd1, "the failure counts toward the next");
+    expect_reg(context_offset(ctx(7), QUARANTINE_FAILS), 32'd1,
+               "the failure counts toward the next");
     // Failures back to back and on two contexts
     fail_times(ctx(8), 1);
     @(negedge clk);
