@@ -16,7 +16,9 @@ Ports
 -----
 
 The request and response types are in ``gva_aes_pkg``. Each request is a valid/ready pair, and
-ready depends on the valids of the other two requests in the same cycle. A response has a valid
+ready depends on the valids of the other two requests in the same cycle. A client that raises
+valid must hold it and the request unchanged until ready, also where two sources share one port
+(the inbound stage and the sealed-read verifier in ``gva_seal``). A response has a valid
 and no ready, so a client must issue only when it has room for the result.
 
 .. list-table::
