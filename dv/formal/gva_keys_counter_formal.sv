@@ -23,6 +23,8 @@ module gva_keys_counter_formal
     input gva_key_lookup_t rd_keys_lookup,
     input logic            out_keys_record_done,
     input context_t        out_keys_record_context,
+    input logic            out_keys_issue_busy,
+    input context_t        out_keys_issue_context,
     input logic            inb_keys_release_valid,
     input gva_slot_ref_t   inb_keys_release,
     input logic            rd_keys_release_valid,
@@ -101,6 +103,8 @@ module gva_keys_counter_formal
       .keys_seal_result      (keys_seal_result),
       .out_keys_record_done  (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
+      .out_keys_issue_busy   (out_keys_issue_busy),
+      .out_keys_issue_context(out_keys_issue_context),
       .inb_keys_release_valid(inb_keys_release_valid),
       .inb_keys_release      (inb_keys_release),
       .rd_keys_release_valid (rd_keys_release_valid),
@@ -181,6 +185,7 @@ module gva_keys_counter_formal
       assume (kmgr_keys_write.context_id < FORMAL_CONTEXTS);
       assume (aes_keys_rd_context < FORMAL_CONTEXTS);
       assume (out_keys_record_context < FORMAL_CONTEXTS);
+      assume (out_keys_issue_context < FORMAL_CONTEXTS);
       assume (inb_keys_release.context_id < FORMAL_CONTEXTS);
       assume (rd_keys_release.context_id < FORMAL_CONTEXTS);
     end

@@ -59,6 +59,12 @@ module gva_keys_sva
     input logic     [NUM_CONTEXTS-1:0] context_zeroize,
     input logic     [NUM_CONTEXTS-1:0] grace_running,
 
+    // Rollover decided in stage 1, and the context whose outbound requests are in issue
+    input logic                        roll_decided,
+    input context_t                    roll_context,
+    input logic                        issue_busy,
+    input context_t                    issue_context,
+
     // Context tables: the step taken, the contexts being updated, the equal-salts write
     input logic                        table_take,
     input context_t                    table_take_context,
@@ -360,6 +366,11 @@ module gva_keys_sva
     end
   end
 
+  // A context never rolls over while the outbound stage still makes requests under its old slot
+  a_roll_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   roll_decided |-> !(issue_busy && (issue_context == roll_context)));
+
   for (genvar context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin : gen_grace
     // Grace starts only with a rollover, and ends only by a zeroize or after its deadline
     a_grace_start :
@@ -424,6 +435,10 @@ bind gva_keys gva_keys_sva #(
     .rollover_context      (context_t'(update_context)),
     .context_zeroize       (context_zeroize),
     .grace_running         (grace_running),
+    .roll_decided          (u_lookup.stage1_valid_q && u_lookup.stage1_roll),
+    .roll_context          (context_t'(u_lookup.stage1_context_q)),
+    .issue_busy            (out_keys_issue_busy),
+    .issue_context         (out_keys_issue_context),
     .table_take            (u_lookup.take_any),
     .table_take_context    (context_t'(u_lookup.take_context)),
     .table_take_register   (u_lookup.take_register),

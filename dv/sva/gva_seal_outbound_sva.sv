@@ -25,6 +25,9 @@ module gva_seal_outbound_sva
     input gva_key_lookup_t    out_keys_lookup,
     input logic               keys_out_result_valid,
     input gva_key_result_t    keys_out_result,
+    input logic               out_keys_record_done,
+    input context_t           out_keys_record_context,
+    input logic [NUM_CONTEXTS-1:0] keys_seal_zeroize,
     input logic               out_aes_req_valid,
     input logic               aes_out_req_ready,
     input aes_req_t           out_aes_req,
@@ -354,6 +357,45 @@ module gva_seal_outbound_sva
                    output_sop && engine_follow_q |-> seal_txo_desc.marker ||
                    (seal_txo_desc.internal && seal_txo_desc.last &&
                     (seal_txo_desc.hdr.tag == engine_tag_q)));
+
+  // A record's end is reported no later than the cycle in which the next allocation of its context
+  // is taken, so that a pending rollover sees the boundary. A zeroize ends the record unreported.
+  logic                    allocation_engine_q;
+  context_t                allocation_context_q;
+  logic [NUM_CONTEXTS-1:0] unreported_q;
+  logic                    reported_now;
+
+  always_ff @(posedge clk) begin
+    if (out_keys_lookup_valid && keys_out_lookup_ready) begin
+      allocation_engine_q  <= out_keys_lookup.engine;
+      allocation_context_q <= out_keys_lookup.context_id;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unreported_q <= '0;
+    end else begin
+      for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+        if (keys_seal_zeroize[context_id]) begin
+          unreported_q[context_id] <= 1'b0;
+        end else if (keys_out_result_valid && (keys_out_result.status == LOOKUP_OK) &&
+                     !allocation_engine_q && (allocation_context_q == context_id)) begin
+          unreported_q[context_id] <= 1'b1;
+        end else if (out_keys_record_done && (out_keys_record_context == context_id)) begin
+          unreported_q[context_id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign reported_now = out_keys_record_done &&
+      (out_keys_record_context == out_keys_lookup.context_id);
+
+  a_boundary_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_keys_lookup_valid && keys_out_lookup_ready && !out_keys_lookup.engine |->
+                   !unreported_q[out_keys_lookup.context_id[CONTEXT_W-1:0]] || reported_now);
 
   a_number_count :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> arrival_number == model_expected_q);

@@ -66,9 +66,11 @@ module gva_keys
     // Lookup result, shared by the three clients
     output gva_key_result_t keys_seal_result,
 
-    // Outbound record closed or abandoned
+    // Outbound record closed or abandoned, and the context whose keystream requests are in issue
     input logic     out_keys_record_done,
     input context_t out_keys_record_context,
+    input logic     out_keys_issue_busy,
+    input context_t out_keys_issue_context,
 
     // Slot holds released by the verifiers
     input logic          inb_keys_release_valid,
@@ -102,6 +104,8 @@ module gva_keys
   logic            [NUM_CONTEXTS-1:0] grace_running;
   logic            [   NUM_SLOTS-1:0] slot_valid_now;
   logic            [NUM_CONTEXTS-1:0] rollover_ready;
+  logic            [NUM_CONTEXTS-1:0] allocate_held;
+  logic            [NUM_CONTEXTS-1:0] issuing;
   logic            [NUM_CONTEXTS-1:0] context_enabled;
 
   // Loader connections
@@ -144,7 +148,7 @@ module gva_keys
   logic            [   CONTEXT_W-1:0] take_context;
   logic            [   CONTEXT_W-1:0] update_context;
   logic                               update_rolls;
-  logic                               update_allocated;
+  logic                               update_opens;
   logic                               update_set_pending;
   logic                               update_take_hold;
   logic                               update_slot;
@@ -258,6 +262,7 @@ module gva_keys
       .record_open          (record_open_q),
       .grace_running        (grace_running),
       .rollover_ready       (rollover_ready),
+      .allocate_held        (allocate_held),
       .hold_counts          (hold_counts),
       .request_pending      (request_pending),
       .request              (request),
@@ -272,7 +277,7 @@ module gva_keys
       .take_context         (take_context),
       .update_context       (update_context),
       .update_rolls         (update_rolls),
-      .update_allocated     (update_allocated),
+      .update_opens         (update_opens),
       .update_set_pending   (update_set_pending),
       .update_take_hold     (update_take_hold),
       .update_slot          (update_slot),
@@ -314,13 +319,18 @@ module gva_keys
 
   assign slot_valid_now = slot_valid_q & ~{NUM_SLOTS{link_down}};
 
-  // A pending rollover waits for the record boundary and the other slot
+  // A pending rollover waits for the record boundary, the last request made under the old slot
+  // and the other slot. An allocation waits with it, because it would otherwise take the old slot.
   always_comb begin
     for (int unsigned context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+      issuing[context_id] = out_keys_issue_busy &&
+          (out_keys_issue_context[CONTEXT_W-1:0] == context_id[CONTEXT_W-1:0]);
       rollover_ready[context_id] = pending_q[context_id] && !record_open_q[context_id] &&
-          slot_valid_now[{context_id[CONTEXT_W-1:0], !active_q[context_id]}];
+          !issuing[context_id] && slot_valid_now[{context_id[CONTEXT_W-1:0], !active_q[context_id]}];
     end
   end
+
+  assign allocate_held = pending_q & issuing;
 
   // Per-context flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,12 +361,14 @@ module gva_keys
           pending_q[context_id] <= 1'b1;
         end
 
-        // Open outbound record
-        if (update_allocated && updated) begin
+        // Open outbound record. A link-down zeroize can meet an allocation, whose record it
+        // then discards.
+        if (context_zeroize[context_id]) begin
+          record_open_q[context_id] <= 1'b0;
+        end else if (update_opens && updated) begin
           record_open_q[context_id] <= 1'b1;
-        end else if (context_zeroize[context_id] ||
-                     (out_keys_record_done &&
-                      out_keys_record_context[CONTEXT_W-1:0] == context_id[CONTEXT_W-1:0])) begin
+        end else if (out_keys_record_done &&
+                     out_keys_record_context[CONTEXT_W-1:0] == context_id[CONTEXT_W-1:0]) begin
           record_open_q[context_id] <= 1'b0;
         end
       end
@@ -391,6 +403,6 @@ module gva_keys
 
   // Context fields above the index are zero at reduced sizes
   logic unused_context_bits;
-  assign unused_context_bits = ^out_keys_record_context;
+  assign unused_context_bits = ^{out_keys_record_context, out_keys_issue_context};
 
 endmodule

@@ -53,6 +53,7 @@ module gva_keys_lookup
     input logic [NUM_CONTEXTS-1:0] record_open,
     input logic [NUM_CONTEXTS-1:0] grace_running,
     input logic [NUM_CONTEXTS-1:0] rollover_ready,
+    input logic [NUM_CONTEXTS-1:0] allocate_held,
 
     // Hold counts of the stage-1 context
     input logic [HOLD_COUNT_W-1:0] hold_counts[2],
@@ -75,7 +76,7 @@ module gva_keys_lookup
     // Effects of stage 2 on the context flags and the holds
     output logic [CONTEXT_W-1:0] update_context,
     output logic                 update_rolls,
-    output logic                 update_allocated,
+    output logic                 update_opens,
     output logic                 update_set_pending,
     output logic                 update_take_hold,
     output logic                 update_slot,
@@ -158,6 +159,7 @@ module gva_keys_lookup
   client_e                            stage1_client_q;
   logic            [   CONTEXT_W-1:0] stage1_context_q;
   logic                               stage1_slot_q;
+  logic                               stage1_engine_q;
   logic            [      WORD_W-1:0] stage1_operand_q;
   epoch_t                             stage1_epoch;
   logic                               stage1_writes;
@@ -186,6 +188,7 @@ module gva_keys_lookup
   client_e                            stage2_client_q;
   logic            [   CONTEXT_W-1:0] stage2_context_q;
   logic                               stage2_slot_q;
+  logic                               stage2_engine_q;
   lookup_status_e                     stage2_status_q;
   logic                               stage2_roll_q;
   logic                               stage2_take_hold_q;
@@ -263,6 +266,8 @@ module gva_keys_lookup
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       lookup_eligible[client] = lookup_valid[client] && !block_lookups && !register_in_flight &&
           !take_register && !take_rollover &&
+          !((lookup_request[client].op == LOOKUP_ALLOCATE) &&
+            allocate_held[lookup_request[client].context_id[CONTEXT_W-1:0]]) &&
           !(stage1_writes && (lookup_request[client].context_id[CONTEXT_W-1:0] == stage1_context_q)) &&
           !(stage2_writes && (lookup_request[client].context_id[CONTEXT_W-1:0] == stage2_context_q));
     end
@@ -326,6 +331,7 @@ module gva_keys_lookup
     stage1_client_q <= grant_client;
     stage1_context_q <= take_context;
     stage1_slot_q <= granted_lookup.slot;
+    stage1_engine_q <= granted_lookup.engine;
     stage1_operand_q <= granted_lookup.epoch;
   end
 
@@ -503,6 +509,7 @@ module gva_keys_lookup
     stage2_client_q <= stage1_client_q;
     stage2_context_q <= stage1_context_q;
     stage2_slot_q <= stage1_slot;
+    stage2_engine_q <= stage1_engine_q;
     stage2_status_q <= stage1_status;
     stage2_roll_q <= stage1_roll;
     stage2_take_hold_q <= stage1_key_ok &&
@@ -629,7 +636,7 @@ module gva_keys_lookup
   assign stage1_context = stage1_context_q;
   assign update_context = stage2_context_q;
   assign update_rolls = stage2_rolls;
-  assign update_allocated = stage2_allocated;
+  assign update_opens = stage2_allocated && !stage2_engine_q;
   assign update_set_pending = stage2_valid_q && stage2_set_pending_q;
   assign update_take_hold = stage2_valid_q && stage2_take_hold_q;
   assign update_slot = stage2_slot_q;

@@ -205,6 +205,7 @@ module gva_seal_inbound_verify
           op: LOOKUP_RECEIVE,
           context_id: context_t'(buffer_context[prep_buffer_q]),
           slot: 1'b0,
+          engine: 1'b0,
           epoch: meta_read_data.epoch
       };
 

@@ -42,6 +42,8 @@ module gva_seal_outbound
     input  gva_key_result_t keys_out_result,
     output logic            out_keys_record_done,
     output context_t        out_keys_record_context,
+    output logic            out_keys_issue_busy,
+    output context_t        out_keys_issue_context,
     input  context_mask_t   keys_seal_zeroize,
     input  context_mask_t   ctx_quarantined,
 
@@ -358,6 +360,8 @@ module gva_seal_outbound
       .keys_out_result        (keys_out_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
+      .out_keys_issue_busy    (out_keys_issue_busy),
+      .out_keys_issue_context (out_keys_issue_context),
       .keystream_room         (keystream_room),
       .out_aes_req_valid      (out_aes_req_valid),
       .aes_out_req_ready      (aes_out_req_ready),

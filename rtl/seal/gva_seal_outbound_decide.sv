@@ -53,6 +53,8 @@ module gva_seal_outbound_decide
     input  gva_key_result_t keys_out_result,
     output logic            out_keys_record_done,
     output context_t        out_keys_record_context,
+    output logic            out_keys_issue_busy,
+    output context_t        out_keys_issue_context,
 
     // Keystream requests
     input  logic     keystream_room,
@@ -126,15 +128,12 @@ module gva_seal_outbound_decide
   logic                  issue_fire;
   logic                  issue_finish;
   logic                  issue_free;
-  logic                  issue_closes;
 
   // Decide step
   logic                  continues;
   logic                  needs_abandon;
   logic                  abandon_now;
-  logic                  done_busy;
   logic                  advance;
-  logic                  check_stall;
   logic                  abandon_take;
   logic                  hand;
   logic                  final_piece;
@@ -146,7 +145,6 @@ module gva_seal_outbound_decide
   assign continues = open_q[context_id] && (check.record_index == record.record_index) &&
       (check.first_chunk == next_chunk);
   assign final_piece = (check.end_chunk == RECORD_CHUNKS);
-  assign done_busy = issue_fire && issue_closes;
   assign status = keys_out_result.status;
 
   always_comb begin
@@ -241,12 +239,9 @@ module gva_seal_outbound_decide
 
   assign abandon = zeroize | failed_open;
 
-  // Hold a decision that abandons while the request side closes a record
   assign abandon_now = needs_abandon && open_q[context_id] && !abandon[context_id];
-  assign check_stall = abandon_now && done_busy;
-  assign abandon_take = (state_q == DECIDE_CHECK) && needs_abandon && !check_stall;
-  assign advance = (state_q == DECIDE_IDLE && entry_present && !entry_is_candidate) ||
-      (decided && !check_stall);
+  assign abandon_take = (state_q == DECIDE_CHECK) && needs_abandon;
+  assign advance = (state_q == DECIDE_IDLE && entry_present && !entry_is_candidate) || decided;
 
   // Step the decision
   always_ff @(posedge clk or negedge rst_n) begin
@@ -263,14 +258,12 @@ module gva_seal_outbound_decide
           new_record_q <= 1'b0;
         end
         DECIDE_CHECK: begin
-          if (!check_stall) begin
-            if (decided) begin
-              state_q <= DECIDE_IDLE;
-            end else if (check.first_chunk == '0) begin
-              state_q <= DECIDE_LOOKUP;
-            end else begin
-              state_q <= DECIDE_HAND;
-            end
+          if (decided) begin
+            state_q <= DECIDE_IDLE;
+          end else if (check.first_chunk == '0) begin
+            state_q <= DECIDE_LOOKUP;
+          end else begin
+            state_q <= DECIDE_HAND;
           end
         end
         DECIDE_LOOKUP: begin
@@ -394,18 +387,26 @@ module gva_seal_outbound_decide
     out_keys_lookup            = '0;
     out_keys_lookup.op         = LOOKUP_ALLOCATE;
     out_keys_lookup.context_id = context_t'(context_id);
+    out_keys_lookup.engine     = internal;
   end
 
-  // Report closed and abandoned records
+  // Report closed and abandoned records as the decision ends them, so that the report reaches
+  // the key store ahead of the next allocation of the context. The requests still to be sent
+  // under the old slot are shown apart, and a pending rollover waits for them.
   logic     record_done_q;
   logic [CONTEXT_W-1:0] record_context_q;
+  logic     record_ends;
 
-  // A record whose piece failed on output is reported when the port is free
+  // A record whose piece failed on output is reported at once, or in the next cycle when the
+  // decision ends a record in the same cycle
   logic     fail_pending_q;
   logic [CONTEXT_W-1:0] fail_context_q;
   logic     fail_send;
+  logic     fail_now;
 
-  assign fail_send = fail_pending_q && !done_busy && !(abandon_now && abandon_take);
+  assign record_ends = (open_hand && final_piece) || (abandon_now && abandon_take);
+  assign fail_send = fail_pending_q && !record_ends;
+  assign fail_now = (failed_open != '0) && !record_ends && !fail_send;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,15 +415,15 @@ module gva_seal_outbound_decide
       fail_pending_q   <= 1'b0;
       fail_context_q   <= '0;
     end else begin
-      record_done_q <= (abandon_now && abandon_take) || done_busy || fail_send;
-      if (done_busy) begin
-        record_context_q <= issue_context_q;
-      end else if (abandon_now && abandon_take) begin
+      record_done_q <= record_ends || fail_send || fail_now;
+      if (record_ends) begin
         record_context_q <= context_id;
       end else if (fail_send) begin
         record_context_q <= fail_context_q;
+      end else if (fail_now) begin
+        record_context_q <= failed_context;
       end
-      if (failed_open != '0) begin
+      if ((failed_open != '0) && !fail_now) begin
         fail_pending_q <= 1'b1;
         fail_context_q <= failed_context;
       end else if (fail_send) begin
@@ -433,6 +434,8 @@ module gva_seal_outbound_decide
 
   assign out_keys_record_done = record_done_q;
   assign out_keys_record_context = context_t'(record_context_q);
+  assign out_keys_issue_busy = issue_active_q;
+  assign out_keys_issue_context = context_t'(issue_context_q);
 
   // Rule checks of each entry
   assign check_read = (state_q == DECIDE_IDLE) && entry_present && entry_is_candidate;
@@ -510,7 +513,6 @@ module gva_seal_outbound_decide
   // Issue keystream blocks, then J0 for a record's last piece
   assign out_aes_req_valid = issue_active_q && keystream_room;
   assign issue_fire = out_aes_req_valid && aes_out_req_ready;
-  assign issue_closes = issue_j0_q;
   assign issue_finish = issue_fire && (issue_j0_q ||
       ((issue_block_q == issue_last_block_q) && !issue_final_q));
   assign issue_free = !issue_active_q || issue_finish;

@@ -33,10 +33,12 @@ package gva_seal_pkg;
     LOOKUP_READ     = 2'd3
   } lookup_op_e;
 
+  // An engine allocation opens no record of its context
   typedef struct packed {
     lookup_op_e op;
     context_t   context_id;
     logic       slot;
+    logic       engine;
     epoch_t     epoch;
   } gva_key_lookup_t;
 

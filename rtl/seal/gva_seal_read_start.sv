@@ -206,6 +206,7 @@ module gva_seal_read_start
           op: LOOKUP_READ,
           context_id: fetch_q.context_id,
           slot: 1'b0,
+          engine: 1'b0,
           epoch: lookup_epoch
       };
 

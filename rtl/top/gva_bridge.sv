@@ -587,6 +587,8 @@ module gva_bridge
   gva_key_result_t        keys_seal_result;
   logic                   out_keys_record_done;
   context_t               out_keys_record_context;
+  logic                   out_keys_issue_busy;
+  context_t               out_keys_issue_context;
   logic                   inb_keys_lookup_valid;
   logic                   keys_inb_lookup_ready;
   gva_key_lookup_t        inb_keys_lookup;
@@ -783,6 +785,8 @@ module gva_bridge
       .keys_seal_result       (keys_seal_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
+      .out_keys_issue_busy    (out_keys_issue_busy),
+      .out_keys_issue_context (out_keys_issue_context),
       .inb_keys_release_valid (inb_keys_release_valid),
       .inb_keys_release       (inb_keys_release),
       .rd_keys_release_valid  (rd_keys_release_valid),
@@ -849,6 +853,8 @@ module gva_bridge
       .keys_out_result        (keys_seal_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
+      .out_keys_issue_busy    (out_keys_issue_busy),
+      .out_keys_issue_context (out_keys_issue_context),
       .inb_keys_lookup_valid  (inb_keys_lookup_valid),
       .keys_inb_lookup_ready  (keys_inb_lookup_ready),
       .inb_keys_lookup        (inb_keys_lookup),

@@ -66,6 +66,8 @@ module tb_gva_keys;
   gva_key_result_t               seal_result;
   logic                          record_done;
   context_t                      record_context;
+  logic                          issue_busy;
+  context_t                      issue_context;
   logic                          inb_release_valid;
   gva_slot_ref_t                 inb_release;
   logic                          rd_release_valid;
@@ -144,6 +146,8 @@ module tb_gva_keys;
       .keys_seal_result       (seal_result),
       .out_keys_record_done   (record_done),
       .out_keys_record_context(record_context),
+      .out_keys_issue_busy    (issue_busy),
+      .out_keys_issue_context (issue_context),
       .inb_keys_release_valid (inb_release_valid),
       .inb_keys_release       (inb_release),
       .rd_keys_release_valid  (rd_release_valid),
@@ -397,7 +401,8 @@ module tb_gva_keys;
   // One lookup; returns the result and its latency from acceptance
   task automatic lookup(input int unsigned client, input lookup_op_e op,
                         input int unsigned context_id, input logic slot, input epoch_t epoch,
-                        output gva_key_result_t found, output int unsigned latency);
+                        output gva_key_result_t found, output int unsigned latency,
+                        input bit engine = 1'b0);
     longint unsigned accepted;
     int unsigned waited;
     @(negedge clk);
@@ -406,6 +411,7 @@ module tb_gva_keys;
         op: op,
         context_id: context_t'(context_id),
         slot: slot,
+        engine: engine,
         epoch: epoch
     };
     do begin
@@ -418,6 +424,7 @@ module tb_gva_keys;
         op: lookup_op_e'($urandom),
         context_id: context_t'($urandom),
         slot: 1'($urandom),
+        engine: 1'($urandom),
         epoch: $urandom
     };
     found = '0;
@@ -916,6 +923,66 @@ module tb_gva_keys;
     register_write(OFFSET_SEAL_GRACE, 32'd1000);
   endtask
 
+  // The outbound stage reports a record's end as its last piece is handed over, while the
+  // requests of that piece are still being made under the old slot. A pending rollover and the
+  // next allocation must wait for those requests, and then the allocation takes the new slot.
+  // Engine allocations open no record.
+  task automatic test_rollover_boundary();
+    gva_key_result_t found;
+    int unsigned latency;
+    bit held_done;
+    $display("tb_gva_keys: rollover at the record boundary behind the last requests");
+    load_key(6, 1'b0, 7);
+    set_salts(6, 32'h0606_0001, 32'h0606_0002);
+    load_key(6, 1'b1, 8);
+    lookup(CLIENT_OUT, LOOKUP_ALLOCATE, 6, 1'b0, '0, found, latency);
+    check(found.status == LOOKUP_OK && found.slot == 1'b0, "record A under slot 0");
+    register_write(context_offset(6, CTX_CONTROL), 32'h1);
+    expect_register(context_offset(6, CTX_KEY_STATUS), 32'h4B, "rollover pending behind A");
+
+    // End A while its last requests are still being made
+    @(negedge clk);
+    issue_busy = 1'b1;
+    issue_context = context_t'(6);
+    finish_record(6);
+    expect_register(context_offset(6, CTX_KEY_STATUS), 32'h0B, "A closed, rollover still waits");
+    expect_register(context_offset(6, CTX_EPOCH), 32'd0, "epoch kept while A's requests run");
+
+    // Allocation of B is held until the requests end
+    held_done = 1'b0;
+    fork
+      begin
+        lookup(CLIENT_OUT, LOOKUP_ALLOCATE, 6, 1'b0, '0, found, latency);
+        held_done = 1'b1;
+      end
+    join_none
+    for (int index = 0; index < 12; index++) begin
+      @(posedge clk);
+      check(!(lookup_valid[CLIENT_OUT] && lookup_ready[CLIENT_OUT]),
+            "allocation held behind the old slot's requests");
+    end
+    @(negedge clk);
+    issue_busy = 1'b0;
+    wait (held_done);
+    check(found.status == LOOKUP_OK && found.slot == 1'b1 && found.epoch == 32'd1 &&
+          found.h === vector_h(8), "record B under slot 1 and epoch 1");
+    expect_register(context_offset(6, CTX_KEY_STATUS), 32'h57, "B open under slot 1");
+
+    // An engine record neither opens nor closes the enclave record
+    lookup(CLIENT_OUT, LOOKUP_ALLOCATE, 6, 1'b0, '0, found, latency, 1'b1);
+    check(found.status == LOOKUP_OK && found.slot == 1'b1, "engine record beside B");
+    expect_register(context_offset(6, CTX_KEY_STATUS), 32'h57, "B still open");
+    finish_record(6);
+    lookup(CLIENT_OUT, LOOKUP_ALLOCATE, 6, 1'b0, '0, found, latency, 1'b1);
+    check(found.status == LOOKUP_OK, "engine record alone");
+    expect_register(context_offset(6, CTX_KEY_STATUS), 32'h17, "engine record opens no record");
+
+    // A rollover does not wait for an engine record
+    register_write(context_offset(6, CTX_CONTROL), 32'h1);
+    expect_register(context_offset(6, CTX_EPOCH), 32'd2, "rollover beside an engine record");
+    zeroize_context(6);
+  endtask
+
   task automatic test_zeroize();
     gva_key_result_t found;
     int unsigned latency;
@@ -1353,6 +1420,8 @@ module tb_gva_keys;
     svc_sec_req = '0;
     record_done = 1'b0;
     record_context = '0;
+    issue_busy = 1'b0;
+    issue_context = '0;
     inb_release_valid = 1'b0;
     inb_release = '0;
     rd_release_valid = 1'b0;
@@ -1371,6 +1440,7 @@ module tb_gva_keys;
     test_limit_and_restore();
     test_receive();
     test_rollover_and_refusals();
+    test_rollover_boundary();
     test_zeroize();
     test_link_down();
     test_sweep_rollover();

@@ -120,6 +120,8 @@ module tb_gva_seal_outbound #(
   gva_key_result_t keys_out_result;
   logic out_keys_record_done;
   context_t out_keys_record_context;
+  logic out_keys_issue_busy;
+  context_t out_keys_issue_context;
   logic [NUM_CONTEXTS-1:0] keys_seal_zeroize;
   logic [NUM_CONTEXTS-1:0] ctx_quarantined;
   logic out_aes_req_valid;
@@ -311,6 +313,8 @@ module tb_gva_seal_outbound #(
       .keys_out_result        (keys_out_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
+      .out_keys_issue_busy    (out_keys_issue_busy),
+      .out_keys_issue_context (out_keys_issue_context),
       .keys_seal_zeroize      (keys_seal_zeroize),
       .ctx_quarantined        (ctx_quarantined),
       .out_aes_req_valid      (out_aes_req_valid),
@@ -410,7 +414,7 @@ module tb_gva_seal_outbound #(
   end
 
   // Lookups of the key store, answered in order after a random latency
-  function automatic gva_key_result_t answer_lookup(context_t context_id);
+  function automatic gva_key_result_t answer_lookup(context_t context_id, bit engine);
     gva_key_result_t result;
     plan_t plan;
     int vector;
@@ -450,7 +454,7 @@ module tb_gva_seal_outbound #(
     result.salt = vector_salt[vector];
     result.h = vector_h[vector];
     result.h_squared = gf_mul(vector_h[vector], vector_h[vector]);
-    allocations_ok[context_id]++;
+    if (!engine) allocations_ok[context_id]++;
     return result;
   endfunction
 
@@ -460,13 +464,28 @@ module tb_gva_seal_outbound #(
       keys_out_lookup_ready <= 1'b0;
       keys_out_result_valid <= 1'b0;
     end else begin
+      // Count reports first, because a report in the cycle of an allocation reaches the key store
+      // in time for it
+      if (out_keys_record_done) begin
+        records_done[out_keys_record_context]++;
+      end
+      for (int context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
+        if (keys_seal_zeroize[context_id]) records_done[context_id] = allocations_ok[context_id];
+      end
       if (out_keys_lookup_valid && keys_out_lookup_ready) begin
         if (out_keys_lookup.op != LOOKUP_ALLOCATE) begin
           $display("tb_gva_seal_outbound: ERROR cycle %0d: lookup kind %0d", cycle,
                    out_keys_lookup.op);
           errors++;
         end
-        result_queue.push_back(answer_lookup(out_keys_lookup.context_id));
+        if (!out_keys_lookup.engine &&
+            records_done[out_keys_lookup.context_id] < allocations_ok[out_keys_lookup.context_id])
+        begin
+          $display("tb_gva_seal_outbound: ERROR cycle %0d: allocation of context %0d taken %s",
+                   cycle, out_keys_lookup.context_id, "before its last record was reported done");
+          errors++;
+        end
+        result_queue.push_back(answer_lookup(out_keys_lookup.context_id, out_keys_lookup.engine));
         due = cycle + 1 + random_below(lookup_latency_max);
         last_due = (due > last_due) ? due : last_due + 1;
         lookup_queue.push_back('{due: last_due, allocate: 1'b1,
@@ -479,9 +498,6 @@ module tb_gva_seal_outbound #(
         keys_out_result <= result_queue.pop_front();
       end
       keys_out_lookup_ready <= random_below(100) >= lookup_stall_percent;
-      if (out_keys_record_done) begin
-        records_done[out_keys_record_context]++;
-      end
     end
   end
 
@@ -1691,6 +1707,42 @@ module tb_gva_seal_outbound #(
     finish_test("failed_then_next");
   endtask
 
+  // A whole record followed at once by the next record of its context. The key store must see
+  // the first record reported done before it takes the second one's allocation, or a pending
+  // rollover would miss the record boundary.
+  task automatic test_record_boundary(int rounds);
+    int last_vector[NUM_CONTEXTS];
+    reset_dut();
+    rx_gap_percent = 0;
+    tx_stall_percent = 0;
+    lookup_stall_percent = 0;
+    lookup_latency_max = 2;
+    foreach (last_vector[index]) last_vector[index] = -1;
+    for (int index = 0; index < rounds; index++) begin
+      int vector_a;
+      int vector_b;
+      int context_a;
+      vector_a  = pick_vector(1'b0, last_vector);
+      context_a = int'(vector_context[vector_a]);
+      vector_b  = -1;
+      for (int vector = 0; vector < VectorCount; vector++) begin
+        if (vector_usable[vector] && vector != vector_a && vector_context[vector] == context_a &&
+            vector != last_vector[context_a] && vector_record[vector] != vector_record[vector_a] &&
+            (vector_b < 0 || random_below(2) == 0))
+          vector_b = vector;
+      end
+      if (vector_b < 0) continue;
+      last_vector[context_a] = vector_b;
+      send_record(vector_a, (index % 2 == 0) ? Chunks : 1 + random_below(Chunks));
+      send_record(vector_b, 1 + random_below(Chunks));
+      drain(20000);
+    end
+    lookup_stall_percent = 10;
+    lookup_latency_max = 4;
+    check_records_done();
+    finish_test("record_boundary");
+  endtask
+
   // A record start of the header beat alone, followed in the next cycle by a new record of its
   // context, whose number then comes from the start just written
   task automatic test_start_then_next(int rounds);
@@ -2069,6 +2121,7 @@ module tb_gva_seal_outbound #(
   initial begin
     int unsigned seed;
     int usable;
+    string only;
     cycle = 0;
     watchdog = 0;
     errors = 0;
@@ -2105,22 +2158,29 @@ module tb_gva_seal_outbound #(
     $display("tb_gva_seal_outbound: seed %0d, %0d of %0d vectors usable", seed, usable,
              VectorCount);
 
-    test_plain();
-    test_records("one_piece", 40, 1, 20, 20, 20);
-    test_records("split", 80, 4, 20, 20, 30);
-    test_interleave(60);
-    test_drops();
-    test_zeroize(6);
-    test_malformed(60);
-    test_failed_then_next(64);
-    test_start_then_next(16);
-    test_engine_between(24);
-    test_engine_outcomes(6);
-    test_throughput("throughput_one", 2000, 1, 1'b0, 24);
-    test_throughput("throughput_four", 2000, 4, 1'b0, 24);
-    test_throughput("shared_one", 500, 1, 1'b1, 40);
-    test_throughput("shared_four", 500, 4, 1'b1, 40);
-    test_engine_throughput(2000, 24);
+    // Run one test alone when +test names it
+    if ($value$plusargs("test=%s", only)) begin
+      if (only == "record_boundary") test_record_boundary(32);
+      else $fatal(1, "tb_gva_seal_outbound: unknown test %s", only);
+    end else begin
+      test_plain();
+      test_records("one_piece", 40, 1, 20, 20, 20);
+      test_records("split", 80, 4, 20, 20, 30);
+      test_interleave(60);
+      test_drops();
+      test_zeroize(6);
+      test_malformed(60);
+      test_failed_then_next(64);
+      test_start_then_next(16);
+      test_record_boundary(32);
+      test_engine_between(24);
+      test_engine_outcomes(6);
+      test_throughput("throughput_one", 2000, 1, 1'b0, 24);
+      test_throughput("throughput_four", 2000, 4, 1'b0, 24);
+      test_throughput("shared_one", 500, 1, 1'b1, 40);
+      test_throughput("shared_four", 500, 4, 1'b1, 40);
+      test_engine_throughput(2000, 24);
+    end
 
     $display("tb_gva_seal_outbound: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "tb_gva_seal_outbound: failures");

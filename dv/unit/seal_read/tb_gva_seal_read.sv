@@ -67,6 +67,8 @@ module tb_gva_seal_read;
   gva_key_result_t                           keys_seal_result;
   logic                                      out_keys_record_done;
   context_t                                  out_keys_record_context;
+  logic                                      out_keys_issue_busy;
+  context_t                                  out_keys_issue_context;
   logic                                      inb_keys_lookup_valid;
   logic                                      keys_inb_lookup_ready;
   gva_key_lookup_t                           inb_keys_lookup;
@@ -258,6 +260,8 @@ module tb_gva_seal_read;
       .keys_seal_result       (keys_seal_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
+      .out_keys_issue_busy    (out_keys_issue_busy),
+      .out_keys_issue_context (out_keys_issue_context),
       .inb_keys_release_valid (inb_keys_release_valid),
       .inb_keys_release       (inb_keys_release),
       .rd_keys_release_valid  (rd_keys_release_valid),
@@ -316,6 +320,8 @@ module tb_gva_seal_read;
       .keys_out_result        (keys_seal_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
+      .out_keys_issue_busy    (out_keys_issue_busy),
+      .out_keys_issue_context (out_keys_issue_context),
       .inb_keys_lookup_valid  (inb_keys_lookup_valid),
       .keys_inb_lookup_ready  (keys_inb_lookup_ready),
       .inb_keys_lookup        (inb_keys_lookup),
@@ -1478,7 +1484,13 @@ module tb_gva_seal_read;
   endtask
 
   // Outbound key lookups of a keyed context, which leave good results on the shared result bus
-  assign load_lookup = '{op: LOOKUP_SLOT, context_id: context_t'(1), slot: 1'b0, epoch: '0};
+  assign load_lookup = '{
+          op: LOOKUP_SLOT,
+          context_id: context_t'(1),
+          slot: 1'b0,
+          engine: 1'b0,
+          epoch: '0
+      };
 
   always @(posedge clk) begin
     if (lookup_load) lookup_drain <= 4;
