@@ -118,7 +118,7 @@ cycles when nothing else waits.
    * - ``LOOKUP_ALLOCATE``
      - active slot, after a due rollover
      - ``NO_KEY`` (slot invalid or salts equal), ``EXHAUSTED`` (counter at or above the limit)
-     - counter + 1, record open
+     - counter + 1, record open (unless ``engine`` is set)
    * - ``LOOKUP_SLOT``
      - the requested slot
      - ``NO_KEY`` (slot invalid)
@@ -132,11 +132,32 @@ cycles when nothing else waits.
 zero unless the slot was valid and the epoch and salts were accepted, because such a lookup
 reads the zero word of the H store. ``EXHAUSTED`` still carries the slot's H.
 
+An allocation with ``engine`` set is a copy-engine spill record, which opens no record of the
+context. It neither sets the open-record flag nor waits for it.
+
 Stage 2 compares the counter with the limit and writes the incremented counter back. A
 lookup, rollover or register access is held back while an allocation or a rollover of the same
 context is in stage 1 or 2, so back-to-back allocations of one context are taken every third
 cycle and always see the counter just written. A register access waits
 until the pipeline is empty, and nothing enters behind it until it has been answered.
+
+Rollover
+--------
+
+A write of 1 to ``CTX_CONTROL[0]`` sets the context's pending flag when the other slot is valid. The
+rollover is due when the flag is set, no enclave record of the context is open, the outbound
+stage is not making keystream requests for the context (``out_keys_issue_busy`` with
+``out_keys_issue_context``) and the other slot is still valid. A due rollover enters the pipeline
+as a step of its own, or is made by an allocation of the context that reaches stage 1 first. Either
+way stage 2 flips the active pointer, writes the incremented epoch and starts grace.
+
+The open-record flag is set by an enclave allocation in stage 2 and cleared by
+``out_keys_record_done``, which the outbound stage sends in the cycle after it hands over a
+record's last piece or abandons the record. The requests of that piece can still be running then,
+under the old slot. For this reason an allocation of a context with a pending rollover is not
+accepted while those requests run, because it would take the old slot and epoch. It is accepted in
+the cycle after they end and takes the new slot. A zeroize clears the flag, and wins over an
+allocation of the same cycle, which only a link-down zeroize can meet.
 
 Key port and key load
 ---------------------
@@ -275,7 +296,10 @@ grace must still run two passes later, a zeroize must end it, and the grace of t
 just before must run on. Three clients then look up the previous epoch in every cycle while a
 grace ends. Each lookup is answered from the old slot until the first refusal, none passes
 after it, and the first refusal is accepted within 20 cycles of the extra tick. A salt write followed at once
-by an allocation of the same context checks the equal-salts table back to back. The testbench
+by an allocation of the same context checks the equal-salts table back to back. A rollover
+requested behind an open record is checked to wait while the record's last requests run, the
+allocation of the next record is held for those 12 cycles and then gets the new slot and epoch,
+and engine allocations are checked to open no record and not to hold a rollover back. The testbench
 ends with ``N passed, M failed``.
 
 The bound checker ``gva_keys_sva`` asserts stable lookup, key-port and key-load requests, one
@@ -286,7 +310,8 @@ response per request, a quiet key port in reset, and no engine read in a key-sto
 counts holds on its own from the verifier results and the releases, and checks the refusal
 check's hold against that count on every key write. It also asserts one result on the shared
 bus at a time, exactly two cycles after its lookup, no step on a context whose counter or epoch
-is being written, and no step in the cycle of an equal-salts write. It keeps its own
+is being written, no step in the cycle of an equal-salts write, and no rollover decided while the outbound stage
+makes requests of the context (``a_roll_after_issue``). It keeps its own
 microsecond count and deadlines, and asserts that grace starts only with a rollover, ends only
 by a zeroize or after its deadline, and ends within 17 cycles of the deadline.
 

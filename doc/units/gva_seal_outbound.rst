@@ -113,10 +113,18 @@ issuer reads the slot, salt and counter from their own register file as a piece 
 and the read data stays on the file's output until the next piece, whose hand-over waits for the
 last request of this one.
 
-``out_keys_record_done`` pulses with the context when the request issuer has sent the last
-request of a record's final TLP, when a decision abandons an open record (poison, quarantine
-or a new record), and when the output stage abandons a record whose piece failed. A record
-abandoned by zeroize gets no pulse, because the key store cleared the context itself.
+``out_keys_record_done`` pulses with the context in the cycle after the decision ends an enclave
+record: when it hands over the record's final TLP, when it abandons the open record (poison,
+quarantine or a new record), and when the output stage fails a piece of the open record. A
+failure that meets one of the other two is reported a cycle later. The report therefore reaches
+the key store before the next allocation of the context is taken, which is what lets a pending
+rollover take effect at that record boundary. A record abandoned by zeroize gets no pulse,
+because the key store cleared the context itself, and an engine record is never reported.
+
+While the request issuer still has requests of a piece to make, ``out_keys_issue_busy`` is high
+with the piece's context in ``out_keys_issue_context``. The key store holds a pending rollover of
+that context, and any allocation of it, until the last request has been taken, so a record's
+final requests are never made under a slot that has stopped being active.
 
 The request issuer works one TLP behind the decision, so the next record's lookup overlaps the
 current record's requests. For a TLP covering data blocks ``i`` to ``j`` it requests
@@ -241,7 +249,8 @@ segment is dropped with a marker, so that its plaintext never leaves.
 An engine record is sealed beside the context's open record, which it neither reads, closes nor
 replaces. You can therefore merge engine records of context ``c`` between the pieces of an
 enclave record of ``c``, and the enclave record continues after them. The decision allocates a
-counter for the engine record as for any record start, but writes the answer to the engine row of
+counter for the engine record as for any record start, with ``engine`` set in the lookup so that
+the key store opens no record for it, but writes the answer to the engine row of
 the record table and of the keystream field file (row ``NUM_CONTEXTS``) instead of the context's
 row. The record is read back from that row and handed over like any other. It does not abandon
 the open record, write the next offset or the open record number, or count a record start in the
@@ -452,6 +461,10 @@ testbench measured 8.0 cycles per record alone and 13.1 with the engines shared
    * - ``start_then_next``
      - a record start of the header beat alone followed in the next cycle by a new record of its
        context, whose record number comes from the start just written
+   * - ``record_boundary``
+     - a whole record in one to four pieces followed at once by the next record of its context,
+       with no gap on RX and the key model at 2 cycles, so that the first record's report must
+       come before the second one's allocation (also run alone as ``seal_out_boundary``)
    * - ``throughput_one``, ``throughput_four``
      - cycles per record with the engines alone, limit 24
    * - ``shared_one``, ``shared_four``
@@ -481,7 +494,10 @@ the cycle it is written (``a_piece_apart``), that the keystream fields are read 
 write and after the last request of the piece before (``a_issue_apart``, ``a_issue_read_free``),
 and that the header word of the entry in flight is never overwritten (``a_header_held``). It
 counts the record starts of every context on its own and compares each entry's number with the
-count (``a_number_count``). The testbench also binds the checkers of both engines.
+count (``a_number_count``). It also asserts that the end of an enclave record is reported no later
+than the cycle in which the next enclave allocation of its context is taken
+(``a_boundary_reported``), and the testbench's key model checks the same at every allocation. The
+testbench also binds the checkers of both engines.
 
 For engine records the checker keeps the tags of arriving engine TLPs and asserts one outcome for
 each, in order and with the right tag, that an engine record never abandons the open record, and
