@@ -104,8 +104,6 @@ module gva_keys
   logic            [NUM_CONTEXTS-1:0] grace_running;
   logic            [   NUM_SLOTS-1:0] slot_valid_now;
   logic            [NUM_CONTEXTS-1:0] rollover_ready;
-  logic            [NUM_CONTEXTS-1:0] allocate_held;
-  logic            [NUM_CONTEXTS-1:0] issuing;
   logic            [NUM_CONTEXTS-1:0] context_enabled;
 
   // Loader connections
@@ -262,7 +260,8 @@ module gva_keys
       .record_open          (record_open_q),
       .grace_running        (grace_running),
       .rollover_ready       (rollover_ready),
-      .allocate_held        (allocate_held),
+      .issue_busy           (out_keys_issue_busy),
+      .issue_context        (out_keys_issue_context[CONTEXT_W-1:0]),
       .hold_counts          (hold_counts),
       .request_pending      (request_pending),
       .request              (request),
@@ -319,18 +318,13 @@ module gva_keys
 
   assign slot_valid_now = slot_valid_q & ~{NUM_SLOTS{link_down}};
 
-  // A pending rollover waits for the record boundary, the last request made under the old slot
-  // and the other slot. An allocation waits with it, because it would otherwise take the old slot.
+  // A pending rollover waits for the record boundary and the other slot
   always_comb begin
     for (int unsigned context_id = 0; context_id < NUM_CONTEXTS; context_id++) begin
-      issuing[context_id] = out_keys_issue_busy &&
-          (out_keys_issue_context[CONTEXT_W-1:0] == context_id[CONTEXT_W-1:0]);
       rollover_ready[context_id] = pending_q[context_id] && !record_open_q[context_id] &&
-          !issuing[context_id] && slot_valid_now[{context_id[CONTEXT_W-1:0], !active_q[context_id]}];
+          slot_valid_now[{context_id[CONTEXT_W-1:0], !active_q[context_id]}];
     end
   end
-
-  assign allocate_held = pending_q & issuing;
 
   // Per-context flags
   always_ff @(posedge clk or negedge rst_n) begin

@@ -53,7 +53,10 @@ module gva_keys_lookup
     input logic [NUM_CONTEXTS-1:0] record_open,
     input logic [NUM_CONTEXTS-1:0] grace_running,
     input logic [NUM_CONTEXTS-1:0] rollover_ready,
-    input logic [NUM_CONTEXTS-1:0] allocate_held,
+
+    // Context whose outbound requests are in issue
+    input logic                 issue_busy,
+    input logic [CONTEXT_W-1:0] issue_context,
 
     // Hold counts of the stage-1 context
     input logic [HOLD_COUNT_W-1:0] hold_counts[2],
@@ -146,6 +149,8 @@ module gva_keys_lookup
   logic                               register_in_flight;
   logic                               take_rollover;
   logic                               take_lookup;
+  logic                               rollover_issuing;
+  logic                               out_held;
   logic                               take_any;
   logic            [NUM_CONTEXTS-1:0] rollover_candidates;
   logic            [   CONTEXT_W-1:0] rollover_context;
@@ -251,7 +256,7 @@ module gva_keys_lookup
   assign take_register = request_pending && !block_lookups && !stage1_valid_q && !stage2_valid_q;
   assign rollover_candidates = rollover_ready & ~busy_contexts;
   assign take_rollover = !block_lookups && !register_in_flight && !take_register &&
-      (rollover_candidates != '0);
+      (rollover_candidates != '0) && !rollover_issuing;
 
   always_comb begin
     rollover_context = '0;
@@ -262,12 +267,18 @@ module gva_keys_lookup
     end
   end
 
+  // A rollover waits until the outbound stage has made its last request under the old slot. An
+  // allocation of that context waits with it, because it would otherwise take the old slot. A
+  // waiting rollover holds back those of other contexts, for the few cycles of one piece.
+  assign rollover_issuing = issue_busy && (issue_context == rollover_context);
+  assign out_held = (out_keys_lookup.op == LOOKUP_ALLOCATE) && issue_busy &&
+      (issue_context == out_keys_lookup.context_id[CONTEXT_W-1:0]) &&
+      pending[out_keys_lookup.context_id[CONTEXT_W-1:0]];
+
   always_comb begin
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       lookup_eligible[client] = lookup_valid[client] && !block_lookups && !register_in_flight &&
-          !take_register && !take_rollover &&
-          !((lookup_request[client].op == LOOKUP_ALLOCATE) &&
-            allocate_held[lookup_request[client].context_id[CONTEXT_W-1:0]]) &&
+          !take_register && !take_rollover && !((client == int'(CLIENT_OUT)) && out_held) &&
           !(stage1_writes && (lookup_request[client].context_id[CONTEXT_W-1:0] == stage1_context_q)) &&
           !(stage2_writes && (lookup_request[client].context_id[CONTEXT_W-1:0] == stage2_context_q));
     end
@@ -425,7 +436,8 @@ module gva_keys_lookup
 
   // Choose the slot of a lookup
   assign stage1_active = context_active[stage1_context_q];
-  assign stage1_roll = rollover_ready[stage1_context_q] && ((stage1_step_q == STEP_ROLLOVER) ||
+  assign stage1_roll = rollover_ready[stage1_context_q] &&
+      !(issue_busy && (issue_context == stage1_context_q)) && ((stage1_step_q == STEP_ROLLOVER) ||
       ((stage1_step_q == STEP_LOOKUP) && (stage1_op_q == LOOKUP_ALLOCATE)));
   assign stage1_epoch_current = stage1_operand_q == stage1_epoch;
   assign stage1_epoch_previous = ((stage1_operand_q ^ stage1_epoch) == increment_mask(
