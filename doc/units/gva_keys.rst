@@ -155,9 +155,12 @@ The open-record flag is set by an enclave allocation in stage 2 and cleared by
 ``out_keys_record_done``, which the outbound stage sends in the cycle after it hands over a
 record's last piece or abandons the record. The requests of that piece can still be running then,
 under the old slot. For this reason an allocation of a context with a pending rollover is not
-accepted while those requests run, because it would take the old slot and epoch. It is accepted in
-the cycle after they end and takes the new slot. A zeroize clears the flag, and wins over an
-allocation of the same cycle, which only a link-down zeroize can meet.
+accepted while those requests run, because it would take the old slot and epoch. Once they have
+ended the rollover goes first, and the allocation then takes the new slot. The context of those requests is compared with
+the rollover that the arbiter would take, with the context in stage 1 and with the outbound
+allocation, so a rollover that waits for them also holds back due rollovers of other contexts, for
+at most the requests of one piece. A zeroize clears the flag, and wins over an allocation of the
+same cycle, which only a link-down zeroize can meet.
 
 Key port and key load
 ---------------------
@@ -329,6 +332,11 @@ in the whole design. The single result bus removed the two extra copies of the r
 took 774 buffers (914 before, 140 after). In the whole design, where those buffers never
 existed, the gva_bridge entry of ``make synth`` went from 140,189 to 140,033 cells. The
 macros are two ``fakeram7_64x256`` and thirteen ``fakeregfile_32x46``.
+
+These figures were measured before the rollover waited for the outbound requests, and ``make
+synth`` was not run after that change. A generic structural count of the unit (yosys without
+technology mapping, the RAMs left abstract) went from 14,006 to 14,082 cells with it, two of them
+flip-flops (the engine flag in stages 1 and 2).
 
 The largest flip-flop groups before and after:
 
