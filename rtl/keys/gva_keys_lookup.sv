@@ -54,6 +54,10 @@ module gva_keys_lookup
     input logic [NUM_CONTEXTS-1:0] grace_running,
     input logic [NUM_CONTEXTS-1:0] rollover_ready,
 
+    // Context whose outbound requests are in issue
+    input logic                 issue_busy,
+    input logic [CONTEXT_W-1:0] issue_context,
+
     // Hold counts of the stage-1 context
     input logic [HOLD_COUNT_W-1:0] hold_counts[2],
 
@@ -75,7 +79,7 @@ module gva_keys_lookup
     // Effects of stage 2 on the context flags and the holds
     output logic [CONTEXT_W-1:0] update_context,
     output logic                 update_rolls,
-    output logic                 update_allocated,
+    output logic                 update_opens,
     output logic                 update_set_pending,
     output logic                 update_take_hold,
     output logic                 update_slot,
@@ -145,6 +149,8 @@ module gva_keys_lookup
   logic                               register_in_flight;
   logic                               take_rollover;
   logic                               take_lookup;
+  logic                               rollover_issuing;
+  logic                               out_held;
   logic                               take_any;
   logic            [NUM_CONTEXTS-1:0] rollover_candidates;
   logic            [   CONTEXT_W-1:0] rollover_context;
@@ -158,6 +164,7 @@ module gva_keys_lookup
   client_e                            stage1_client_q;
   logic            [   CONTEXT_W-1:0] stage1_context_q;
   logic                               stage1_slot_q;
+  logic                               stage1_engine_q;
   logic            [      WORD_W-1:0] stage1_operand_q;
   epoch_t                             stage1_epoch;
   logic                               stage1_writes;
@@ -186,6 +193,7 @@ module gva_keys_lookup
   client_e                            stage2_client_q;
   logic            [   CONTEXT_W-1:0] stage2_context_q;
   logic                               stage2_slot_q;
+  logic                               stage2_engine_q;
   lookup_status_e                     stage2_status_q;
   logic                               stage2_roll_q;
   logic                               stage2_take_hold_q;
@@ -248,7 +256,7 @@ module gva_keys_lookup
   assign take_register = request_pending && !block_lookups && !stage1_valid_q && !stage2_valid_q;
   assign rollover_candidates = rollover_ready & ~busy_contexts;
   assign take_rollover = !block_lookups && !register_in_flight && !take_register &&
-      (rollover_candidates != '0);
+      (rollover_candidates != '0) && !rollover_issuing;
 
   always_comb begin
     rollover_context = '0;
@@ -259,10 +267,18 @@ module gva_keys_lookup
     end
   end
 
+  // A rollover waits until the outbound stage has made its last request under the old slot. An
+  // allocation of that context waits with it, because it would otherwise take the old slot. A
+  // waiting rollover holds back those of other contexts, for the few cycles of one piece.
+  assign rollover_issuing = issue_busy && (issue_context == rollover_context);
+  assign out_held = (out_keys_lookup.op == LOOKUP_ALLOCATE) && issue_busy &&
+      (issue_context == out_keys_lookup.context_id[CONTEXT_W-1:0]) &&
+      pending[out_keys_lookup.context_id[CONTEXT_W-1:0]];
+
   always_comb begin
     for (int unsigned client = 0; client < NUM_CLIENTS; client++) begin
       lookup_eligible[client] = lookup_valid[client] && !block_lookups && !register_in_flight &&
-          !take_register && !take_rollover &&
+          !take_register && !take_rollover && !((client == int'(CLIENT_OUT)) && out_held) &&
           !(stage1_writes && (lookup_request[client].context_id[CONTEXT_W-1:0] == stage1_context_q)) &&
           !(stage2_writes && (lookup_request[client].context_id[CONTEXT_W-1:0] == stage2_context_q));
     end
@@ -326,6 +342,7 @@ module gva_keys_lookup
     stage1_client_q <= grant_client;
     stage1_context_q <= take_context;
     stage1_slot_q <= granted_lookup.slot;
+    stage1_engine_q <= granted_lookup.engine;
     stage1_operand_q <= granted_lookup.epoch;
   end
 
@@ -419,7 +436,8 @@ module gva_keys_lookup
 
   // Choose the slot of a lookup
   assign stage1_active = context_active[stage1_context_q];
-  assign stage1_roll = rollover_ready[stage1_context_q] && ((stage1_step_q == STEP_ROLLOVER) ||
+  assign stage1_roll = rollover_ready[stage1_context_q] &&
+      !(issue_busy && (issue_context == stage1_context_q)) && ((stage1_step_q == STEP_ROLLOVER) ||
       ((stage1_step_q == STEP_LOOKUP) && (stage1_op_q == LOOKUP_ALLOCATE)));
   assign stage1_epoch_current = stage1_operand_q == stage1_epoch;
   assign stage1_epoch_previous = ((stage1_operand_q ^ stage1_epoch) == increment_mask(
@@ -503,6 +521,7 @@ module gva_keys_lookup
     stage2_client_q <= stage1_client_q;
     stage2_context_q <= stage1_context_q;
     stage2_slot_q <= stage1_slot;
+    stage2_engine_q <= stage1_engine_q;
     stage2_status_q <= stage1_status;
     stage2_roll_q <= stage1_roll;
     stage2_take_hold_q <= stage1_key_ok &&
@@ -629,7 +648,7 @@ module gva_keys_lookup
   assign stage1_context = stage1_context_q;
   assign update_context = stage2_context_q;
   assign update_rolls = stage2_rolls;
-  assign update_allocated = stage2_allocated;
+  assign update_opens = stage2_allocated && !stage2_engine_q;
   assign update_set_pending = stage2_valid_q && stage2_set_pending_q;
   assign update_take_hold = stage2_valid_q && stage2_take_hold_q;
   assign update_slot = stage2_slot_q;
