@@ -558,7 +558,10 @@ class gva_tb_seal_model;
     for (int i = 0; i < model.scoreboard.posted[SIDE_H].size() && i < 64 && c < 0; i++)
     if (model.scoreboard.same_write(model.scoreboard.posted[SIDE_H][i].tlp, tlp))
       c = model.scoreboard.posted[SIDE_H][i].seal_context;
-    if (c < 0) return;
+    if (c < 0) begin
+      check_epoch(tlp);
+      return;
+    end
     counter = {tlp.payload[1], tlp.payload[0]};
     if (metadata_seen[c])
       model.scoreboard.check(counter > metadata_last_counter[c], $sformatf(
@@ -569,6 +572,22 @@ class gva_tb_seal_model;
                              ));
     metadata_seen[c] = 1;
     metadata_last_counter[c] = counter;
+  endfunction
+
+  // Name the rule when a metadata write that differs from the model carries another epoch
+  function void check_epoch(gva_tb_tlp tlp);
+    foreach (model.scoreboard.posted[SIDE_H][i]) begin
+      gva_tb_posted_expect item = model.scoreboard.posted[SIDE_H][i];
+      if (i >= 64) break;
+      if (item.seal_context < 0 || item.tlp.address != tlp.address ||
+          item.tlp.length_dw() != 8 || item.tlp.payload.size() != 8)
+        continue;
+      model.scoreboard.check(tlp.payload[2] == item.tlp.payload[2], $sformatf(
+                             "context %0d metadata write %s carries epoch %0d, expected epoch %0d: a record takes the epoch and slot in effect when it starts, and a pending rollover takes effect at the record boundary before it (Keys, epochs and counters)",
+                             item.seal_context, tlp.describe(), tlp.payload[2],
+                             item.tlp.payload[2]));
+      return;
+    end
   endfunction
 
   function bit owns(bit [13:0] address);
