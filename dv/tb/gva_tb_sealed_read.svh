@@ -146,6 +146,8 @@ class gva_tb_sealed_read;
   int most_groups_open;
   int ambiguous;
 
+  // Failing reads by the case that ends each one
+  int reads_ended[16];
 
   function new(gva_tb_model model);
     this.model = model;
@@ -393,13 +395,25 @@ class gva_tb_sealed_read;
   // First failing record of a read: one Completer Abort, and its event counted once
   function void fail(gva_tb_sr_request sr, int r, event_e event_id);
     int c = sr.context_id;
-    // A quarantined context aborts the read once; other second failures are left open
+
+    // Count a read's case once. A later record with the same case counts nothing and moves the
+    // abort to the earlier record. Two different cases leave open which record ends the read.
     if (sr.fail_record >= 0) begin
-      if (event_id == EVENT_SEALED_DROP && sr.fail_event == EVENT_SEALED_DROP) return;
-      test_error($sformatf("records %0d and %0d of one read fail", sr.fail_record, r));
+      if (event_id == sr.fail_event) begin
+        if (r < sr.fail_record) begin
+          sr.fail_record = r;
+          sr.read.abort_at = sr.records[r].first_byte;
+        end
+        return;
+      end
+      test_error($sformatf("records %0d and %0d of one read fail with different cases",
+                           sr.fail_record, r));
       if (r > sr.fail_record) return;
     end
-    if (sr.fail_record < 0) reads_failing++;
+    if (sr.fail_record < 0) begin
+      reads_failing++;
+      reads_ended[event_id]++;
+    end
     sr.fail_record = r;
     sr.fail_event = event_id;
     sr.read.abort_at = sr.records[r].first_byte;
