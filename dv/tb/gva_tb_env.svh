@@ -5,6 +5,7 @@ class gva_tb_env;
   gva_tb_scoreboard scoreboard;
   gva_tb_model model;
   gva_tb_memory memory[2];
+  gva_tb_fate fate;
   longint cycle;
   longint link_down_cycle[2];
   int rx_busy[2];
@@ -35,6 +36,7 @@ class gva_tb_env;
     memory[0] = new(8'h3C);
     memory[1] = new(8'hA5);
     model.sealed_read.host_memory = memory[SIDE_H];
+    fate = new(model);
     reset_credits();
   endfunction
 
@@ -53,6 +55,7 @@ class gva_tb_env;
     for (int s = 0; s < 2; s++) cfg[s].flush();
     scoreboard.clear();
     model.reset();
+    fate.reset();
     reset_credits();
   endfunction
 
@@ -71,6 +74,7 @@ class gva_tb_env;
     update_sizes();
     model.sealed_read.tick();
     model.copy.tick();
+    fate.tick();
     for (int s = 0; s < 2; s++)
     for (int e = 0; e < 16; e++) begin
       longint high = longint'(model.counter[s][e]) + longint'(model.counter_slack[s][e]);
@@ -96,6 +100,7 @@ class gva_tb_env;
         return;
       end
     end
+    if (side == SIDE_E && fate.enclave_tlp(tlp)) return;
     model.rx_tlp(side, tlp);
   endfunction
 
@@ -111,6 +116,10 @@ class gva_tb_env;
     end
     case (kind)
       TLP_MWR: begin
+        if (side == SIDE_H && fate.host_write(tlp)) begin
+          memory_write(side, tlp);
+          return;
+        end
         if ((side == SIDE_H && model.copy.claim_host_write(tlp)) ||
             (side == SIDE_E && model.copy.claim_enclave_write(tlp))) begin
           memory_write(side, tlp);

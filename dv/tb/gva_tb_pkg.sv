@@ -14,5 +14,6 @@ package gva_tb_pkg;
   `include "gva_tb_inbound.svh"
   `include "gva_tb_sealed_read.svh"
   `include "gva_tb_copy.svh"
+  `include "gva_tb_fate.svh"
   `include "gva_tb_env.svh"
 endpackage
