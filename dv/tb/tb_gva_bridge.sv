@@ -563,6 +563,7 @@ module tb_gva_bridge;
   `include "gva_tb_register_file_tests.svh"
   `include "gva_tb_race_tests.svh"
   `include "gva_tb_copy_tests.svh"
+  `include "gva_tb_fault_tests.svh"
   endclass
 
   gva_tb_tests tests;
@@ -607,6 +608,7 @@ module tb_gva_bridge;
     else if (tests.is_register_file_test(test_name)) tests.run_register_file_test(test_name);
     else if (tests.is_race_test(test_name)) tests.run_race_test(test_name);
     else if (tests.is_copy_test(test_name)) tests.run_copy_test(test_name);
+    else if (tests.is_fault_test(test_name)) tests.run_fault_test(test_name);
     else tests.run_test(test_name);
     finish_test();
   end
