@@ -121,16 +121,25 @@ class gva_tb_fate;
     end
     record.rx_bytes += tlp.length_dw() * 4;
     record.rx_last_cycle = model.cycle;
-    if (!host_up || near_change()) record.rx_clear = 0;
 
-    // Near a link change the TLP may be dropped, counted or not, or break its record in two
+    // Well inside a down period the TLP is dropped and counted. Near a change it may be
+    // forwarded or dropped, and a record with such a TLP may be broken in two, so that its later
+    // TLPs continue nothing.
     if (!host_up) rx_dropped++;
-    if (!host_up || near_change()) begin
+    if (!host_up && !near_change()) begin
+      model.count(SIDE_E, EVENT_LINK_DOWN_DROP);
+      if (model.seal.drop_count[c] != '1) model.seal.drop_count[c]++;
+      model.log_unknown(SIDE_E);
+    end else if (!host_up || near_change()) begin
       model.counter_slack[SIDE_E][EVENT_LINK_DOWN_DROP]++;
-      model.counter_slack[SIDE_E][EVENT_SEALED_DROP]++;
       model.seal.drop_slack[c]++;
       model.log_unknown(SIDE_E);
     end
+    if (!host_up || near_change() || !record.rx_clear) begin
+      model.counter_slack[SIDE_E][EVENT_SEALED_DROP]++;
+      model.seal.drop_slack[c]++;
+    end
+    if (!host_up || near_change()) record.rx_clear = 0;
     return 1;
   endfunction
 

@@ -124,9 +124,9 @@ task automatic test_sealed_rollover_boundary();
   several = '{5, 6, 7};
   foreach (several[i]) rollover_open(several[i], 20, 64);
   foreach (several[i]) rollover_request(several[i]);
-  tlps = '{sealed_tlp(5, 20, 64, 192), sealed_tlp(6, 20, 64, 192), sealed_tlp(5, 21, 0, 256),
-           sealed_tlp(7, 20, 64, 192), sealed_tlp(6, 21, 0, 64), sealed_tlp(7, 21, 0, 256),
-           sealed_tlp(6, 21, 64, 192)};
+  tlps = '{sealed_tlp(5, 20, 64, 192), sealed_tlp(5, 21, 0, 256), sealed_tlp(6, 20, 64, 192),
+           sealed_tlp(7, 20, 64, 192), sealed_tlp(7, 21, 0, 64), sealed_tlp(6, 21, 0, 256),
+           sealed_tlp(7, 21, 64, 192)};
   rollover_burst(tlps);
   rollover_state(several);
 
@@ -249,6 +249,8 @@ task automatic test_sealed_meta_link_flap();
                        "flap run saw %0d TLPs taken while the host link was down and %0d records sealed, both must be nonzero",
                        env.fate.rx_dropped, env.fate.records_sealed));
   for (int e = 0; e < 16; e++) reg_read(SIDE_E, counter_reg(e));
+  for (int which = 0; which < 2; which++)
+  reg_read(SIDE_E, ctx_seal_reg(FLAP_CONTEXTS[which], CTX_DROP_COUNT));
   wait_idle();
 endtask
 
