@@ -34,6 +34,8 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
      - Follows every enclave read of a sealed segment (``gva_tb_sealed_read``). It predicts the host reads, the plaintext or the one Completer Abort, and the counters, and it answers the host reads with completions that a test can split, reorder, interleave, poison or fail.
    * - Copy engine model
      - Follows the descriptor ring of the copy engine (``gva_tb_copy``) from the ports. It reads each descriptor from the enclave memory image when the bridge fetches it, predicts the outcome of every record, checks spill ciphertext, fill plaintext, status words, the engine's registers and interrupts, and answers the engine's enclave reads from the memory model. See Copy engine.
+   * - Record fate checker
+     - Takes the enclave's sealed writes of the contexts that a test watches in place of the sealed-path model (``gva_tb_fate``), and follows each record's data and metadata writes on H TX across host link events. See Rollover boundary, metadata fate and sealed-read counts.
    * - Sealed-path model
      - Keeps per context the key slots and their valid bits as the driver wrote them, the active slot, epoch, counter, salts, pending rollover, grace period and quarantine, and the sealed-path registers. For each outbound sealed TLP it applies the precedence table, allocates counters, and predicts the ciphertext TLP and, after a record's last TLP, the metadata write. At the end of every test the host memory image of each sealed byte is compared with the model, and metadata counters of a context must rise strictly.
 
@@ -398,7 +400,7 @@ Every sealed-read test first runs the model alone on three records, with the tes
 Where the specification leaves a choice open, the sealed-read tests take these readings:
 
 - The outcome is decided from the host image and the key state when the read is taken. A test leaves both alone while the read is in flight. After a zeroize of the context a read in flight may pass or end with a Completer Abort, and ``CTX_TAG_FAIL_COUNT`` and ``CTX_QUARANTINE_FAILS`` of the context are compared against a range that allows one more failure for each read that was in flight.
-- Only one record of a read may fail, except that a quarantined context aborts a read once. A test that makes two records of one read fail is reported as a testbench error.
+- Several records of one read may fail with the same case, and the read counts that case once. The abort then falls at the first of them. A test that makes two records of one read fail with different cases is reported as a testbench error, because which of them ends the read depends on timing.
 - A poisoned or failed host completion counts ``POISON_DROP`` or ``CPL_ERROR`` on side E only. Whether it also counts in ``CTX_DROP_COUNT`` is left open, and so is whether a sealed-read failure is logged in ``FIRST_ERROR``.
 - A poisoned metadata completion fails the first record whose metadata it carries.
 - A host read that times out is counted as a plain read's timeout, so ``CPL_TIMEOUT`` is compared against a range on both sides.
@@ -563,6 +565,32 @@ The cover points below are in ``dv/sva/gva_bridge_cover.sv`` with the other port
      - ``copy_spill``
 
 No test reaches the ``MALFORMED`` stop, because no descriptor can make the engine send a write larger than a record, and ``STOPPING`` is reached only when a poll falls in the drain.
+
+Rollover boundary, metadata fate and sealed-read counts
+-------------------------------------------------------
+
+These tests drive the three cases below at the product sizes. Each one fails with a message that names the rule of the specification that was broken.
+
+.. list-table:: Rollover, fate and count tests
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``sealed_rollover_boundary``
+     - Slot 1 of a context is loaded, a record is opened with a 64-byte TLP, and a rollover is requested and read back as pending with the record open. The TLP that completes the record, a poisoned TLP that abandons it, or the start of the next record is then queued with the next record right behind it, so that E RX takes them back to back. One round sends a TLP that continues nothing first, one uses four-TLP records, one interleaves three contexts, and one requests the rollover with no record open. The new record must be sealed with slot 1 under epoch 1, and ``CTX_EPOCH`` and ``CTX_KEY_STATUS`` are read afterwards. A metadata write with another epoch than the model's is reported with the rule.
+     - Keys, epochs and counters, Outbound sealing
+   * - ``sealed_meta_link_flap``
+     - Records of two contexts, each 256 bytes in one or two TLPs, stream on E RX interleaved TLP by TLP, with 0 to 10 idle cycles between TLPs. The host link goes down 40 times, for 20 to 120 cycles each, with 150 to 500 cycles up in between. The record fate checker follows every record, the counters of side E and ``CTX_DROP_COUNT`` of both contexts are read at the end, and the run prints how many TLPs were taken while the link was down, how many records were sealed with their metadata and how many completed records were flushed. Both of the first two counts must be nonzero.
+     - Outbound sealing, Link events
+   * - ``sealed_read_fail_count``
+     - Sealed reads of two records (four in one case) with a record in four poisoned 64-byte completions, a poisoned data completion on one and on each of two records, poisoned metadata of two groups, UR and CA on one, two and four data reads and on the metadata of two groups, one and two forged records, and one and two data reads and two metadata reads that are never answered on a short time base. Before each case the counters of both sides and the context's counts are cleared, and every counter of both sides and the context's counts are read before and after it. The rise of ``POISON_DROP``, ``CPL_ERROR``, ``TAG_FAIL`` and ``SEALED_DROP`` on side E must equal the model's count of reads ended by that case, and ``CPL_TIMEOUT`` over both sides likewise. A planned fault that meets no host read fails the case.
+     - Sealed reads
+
+The record fate checker takes a metadata write on H TX as correct only when the data TLP that completed its record (the one that ends at byte 256) left H TX before it. After that TLP has left, the metadata write must follow within 256 cycles unless the host link goes down first, and a record whose every TLP was taken with the link up and at least 128 cycles away from a change of the link must reach H TX whole. A TLP taken while the link has been down for at least 128 cycles must count once in ``LINK_DOWN_DROP`` of side E and in ``CTX_DROP_COUNT`` of its context. Within 128 cycles of a change a TLP may be forwarded or dropped, and a record may be broken in two so that its later TLPs continue nothing, so those counts and ``SEALED_DROP`` are compared against a range. Once a metadata write gives the counter and epoch, the checker seals the record's plaintext under both slots of the context, and the tag must match under one of them, with every ciphertext byte seen on H TX. Counters of a context must rise and never repeat. A test marks the contexts that the checker takes with ``env.fate.watched``.
+
+The 128-cycle margin is the testbench's own figure, because Link events gives none for a TLP near a change of the link. Cases of ``sealed_read_fail_count`` in which two records of one read fail with different cases are not run, because the model cannot tell which of them ends the read. A quarantined context is not among the cases, because it is not driven from the host side.
 
 Planned tests of the sealed path
 --------------------------------
