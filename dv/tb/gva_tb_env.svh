@@ -5,6 +5,9 @@ class gva_tb_env;
   gva_tb_scoreboard scoreboard;
   gva_tb_model model;
   gva_tb_memory memory[2];
+
+  // Record fate checker, made only by the tests that use it so that the random stream of every
+  // other test stays as it was
   gva_tb_fate fate;
   longint cycle;
   longint link_down_cycle[2];
@@ -36,7 +39,6 @@ class gva_tb_env;
     memory[0] = new(8'h3C);
     memory[1] = new(8'hA5);
     model.sealed_read.host_memory = memory[SIDE_H];
-    fate = new(model);
     reset_credits();
   endfunction
 
@@ -55,7 +57,7 @@ class gva_tb_env;
     for (int s = 0; s < 2; s++) cfg[s].flush();
     scoreboard.clear();
     model.reset();
-    fate.reset();
+    if (fate != null) fate.reset();
     reset_credits();
   endfunction
 
@@ -74,7 +76,7 @@ class gva_tb_env;
     update_sizes();
     model.sealed_read.tick();
     model.copy.tick();
-    fate.tick();
+    if (fate != null) fate.tick();
     for (int s = 0; s < 2; s++)
     for (int e = 0; e < 16; e++) begin
       longint high = longint'(model.counter[s][e]) + longint'(model.counter_slack[s][e]);
@@ -100,7 +102,7 @@ class gva_tb_env;
         return;
       end
     end
-    if (side == SIDE_E && fate.enclave_tlp(tlp)) return;
+    if (side == SIDE_E && fate != null && fate.enclave_tlp(tlp)) return;
     model.rx_tlp(side, tlp);
   endfunction
 
@@ -116,7 +118,7 @@ class gva_tb_env;
     end
     case (kind)
       TLP_MWR: begin
-        if (side == SIDE_H && fate.host_write(tlp)) begin
+        if (side == SIDE_H && fate != null && fate.host_write(tlp)) begin
           memory_write(side, tlp);
           return;
         end

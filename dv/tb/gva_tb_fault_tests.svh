@@ -216,6 +216,7 @@ task automatic test_sealed_meta_link_flap();
   end
   read_back();
   wait_idle();
+  env.fate = new(env.model);
   for (int which = 0; which < 2; which++) begin
     env.fate.watched[FLAP_CONTEXTS[which]] = 1;
 
