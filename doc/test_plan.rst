@@ -585,7 +585,7 @@ These tests drive the three cases below at the product sizes. Each one fails wit
      - Records of two contexts, each 256 bytes in one or two TLPs, stream on E RX interleaved TLP by TLP, with 0 to 10 idle cycles between TLPs. The host link goes down 40 times, for 20 to 120 cycles each, with 150 to 500 cycles up in between. The record fate checker follows every record, the counters of side E and ``CTX_DROP_COUNT`` of both contexts are read at the end, and the run prints how many TLPs were taken while the link was down, how many records were sealed with their metadata and how many completed records were flushed. Both of the first two counts must be nonzero.
      - Outbound sealing, Link events
    * - ``sealed_read_fail_count``
-     - Sealed reads of two records (four in one case) with a record in four poisoned 64-byte completions, a poisoned data completion on one and on each of two records, poisoned metadata of two groups, UR and CA on one, two and four data reads and on the metadata of two groups, one and two forged records, and one and two data reads and two metadata reads that are never answered on a short time base. Before each case the counters of both sides and the context's counts are cleared, and every counter of both sides and the context's counts are read before and after it. The rise of ``POISON_DROP``, ``CPL_ERROR``, ``TAG_FAIL`` and ``SEALED_DROP`` on side E must equal the model's count of reads ended by that case, and ``CPL_TIMEOUT`` over both sides likewise. A planned fault that meets no host read fails the case.
+     - Sealed reads of two records (four in one case) with a record in four poisoned 64-byte completions, a poisoned data completion on one and on each of two records, poisoned metadata of two groups, UR and CA on one and two data reads, UR on four data reads, CA on the metadata of two groups, one and two forged records, and one and two data reads and two metadata reads that are never answered on a short time base. Before each case the counters of both sides and the context's counts are cleared, and every counter of both sides and the context's counts are read before and after it. The rise of ``POISON_DROP``, ``CPL_ERROR``, ``TAG_FAIL`` and ``SEALED_DROP`` on side E must equal the model's count of reads ended by that case, and ``CPL_TIMEOUT`` over both sides likewise. A planned fault that meets no host read fails the case.
      - Sealed reads
 
 The record fate checker takes a metadata write on H TX as correct only when the data TLP that completed its record (the one that ends at byte 256) left H TX before it. After that TLP has left, the metadata write must follow within 256 cycles unless the host link goes down first, and a record whose every TLP was taken with the link up and at least 128 cycles away from a change of the link must reach H TX whole. A TLP taken while the link has been down for at least 128 cycles must count once in ``LINK_DOWN_DROP`` of side E and in ``CTX_DROP_COUNT`` of its context. Within 128 cycles of a change a TLP may be forwarded or dropped, and a record may be broken in two so that its later TLPs continue nothing, so those counts and ``SEALED_DROP`` are compared against a range. Once a metadata write gives the counter and epoch, the checker seals the record's plaintext under both slots of the context, and the tag must match under one of them, with every ciphertext byte seen on H TX. Counters of a context must rise and never repeat. A test makes the checker (``env.fate = new(env.model)``) and marks the contexts that it takes with ``env.fate.watched``. Other tests make none, so their random stream is the same as without it.

@@ -387,6 +387,8 @@ task automatic test_sealed_read_fail_count();
   count_case("both data reads answered with CA", 5, 2, 2);
   env.model.sealed_read.add_fault(0, sr_index(6, 3), SR_FAULT_UR);
   count_case("one data read answered with UR", 6, 2, 2);
+  env.model.sealed_read.add_fault(0, sr_index(14, 2), SR_FAULT_CA);
+  count_case("one data read answered with CA", 14, 2, 2);
   env.model.sealed_read.add_fault(1, sr_index(7, 7), SR_FAULT_CA);
   env.model.sealed_read.add_fault(1, sr_index(7, 8), SR_FAULT_CA);
   count_case("metadata of two groups answered with CA", 7, 7, 2);
