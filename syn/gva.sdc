@@ -16,12 +16,26 @@ create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports}]
 set_clock_uncertainty -hold 20 [get_clocks {clk clk_ports}]
 
-# Port budgets: the controllers register both sides of every stream
+# Port budgets
+# The controllers register both sides of every stream with registers like the library's
+# DFFHQNx1, so each input is driven by one and each output loads the data pin of one (0.62 fF
+# at the fast corner, 0.52 fF at the slow one). The maximum delays are budgets of 30 % of the
+# period. The minimum input delay is that register's clock-to-output at the fast corner (32.2 ps
+# from CLK to QN at its smallest tabulated load), which the driving cell extends by the delay of
+# the port's own load. It is used at the slow corner too, where the register takes 69 ps, so the
+# input hold checks are pessimistic there. The minimum output delay is minus that register's
+# largest hold time for data and clock transitions up to 80 ps at either corner (29.3 ps at the
+# slow corner), so an output must stay steady 30 ps past the edge.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set controller_clock_to_output 32
+set controller_hold 30
+set controller_data_load 0.62
+set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -from_pin CLK -pin QN $data_inputs
+set_load $controller_data_load [all_outputs]
 set_input_delay -max [expr {0.30 * $clock_period}] -clock clk_ports $data_inputs
-set_input_delay -min [expr {0.05 * $clock_period}] -clock clk_ports $data_inputs
+set_input_delay -min $controller_clock_to_output -clock clk_ports $data_inputs
 set_output_delay -max [expr {0.30 * $clock_period}] -clock clk_ports [all_outputs]
-set_output_delay -min [expr {0.05 * $clock_period}] -clock clk_ports [all_outputs]
+set_output_delay -min [expr {-$controller_hold}] -clock clk_ports [all_outputs]
 
 # Clock gates
 # Gated clocks come from the clock-gate wrapper (latch and AND gate) and from the library clock
