@@ -12,6 +12,29 @@ The bridge has one clock (``clk``, 533 MHz target) and one asynchronous active-l
 
 While ``rst_n`` is low, and for up to 96 cycles after it rises (while the hold buffers are scrubbed), every ready output is low, every valid output is low, no credit is released and the key port is not ready. A transfer that you offer in the first cycle after reset is held by the valid/ready handshake and is taken when ready rises. Reset returns every register to its reset value, clears every queue and discards every TLP in flight. Macro contents are not cleared, but no field whose unknown value could forward or release traffic is kept in a macro.
 
+The data ports are timed against the controllers' registers, which must be clocked from the same clock tree as the bridge's registers, with the same latency. The bridge meets the following at the slow and the fast corner, and a controller must meet the rest:
+
+.. list-table:: Port timing at the controllers' registers
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - input arrival, latest
+     - 30 % of the period (563 ps) after the clock edge
+   * - input change, earliest
+     - 32 ps after the clock edge (the fast-corner clock-to-output of a DFFHQNx1 register), at every corner
+   * - input drive
+     - a DFFHQNx1 register's output
+   * - output required, latest
+     - 30 % of the period before the next clock edge
+   * - output steady, at least
+     - 30 ps after the clock edge (the largest hold time of a DFFHQNx1 register for transitions up to 80 ps)
+   * - output load
+     - 0.62 fF, the data pin of one DFFHQNx1 register
+
+These are the figures that the layout is timed with (``make pnr``). A controller whose registers launch earlier, need more hold time, drive the inputs more weakly or load the outputs more heavily must make up the difference on its own side of the ports.
+
 Ports
 -----
 
