@@ -63,7 +63,7 @@ The slacks are rounded to 0.001 ps before they are compared with zero. A clock-g
 Constraints
 -----------
 
-Every input except ``clk`` and every output has a maximum delay of 30 % and a minimum delay of 5 % of the period. The delays refer to a virtual clock (``clk_ports``) for the controllers' registers. During layout its latency follows the arrival of ``clk`` at the bridge's registers, because the controllers are clocked through a tree like the bridge's. The setup uncertainty is 50 ps and the hold uncertainty 20 ps.
+Every input except ``clk`` and every output has a maximum delay of 30 % of the period. The controllers are modelled by the library's DFFHQNx1 register: it drives every input and its data pin (0.62 fF) loads every output. The minimum input delay is its clock-to-output at the fast corner (32 ps), and the minimum output delay is minus its largest hold time (30 ps), both used at both corners (Clock and reset in the interface specification gives them as requirements on the controllers). The delays refer to a virtual clock (``clk_ports``) for the controllers' registers. During layout its latency follows the arrival of ``clk`` at the bridge's registers, because the controllers are clocked through a tree like the bridge's. The setup uncertainty is 50 ps and the hold uncertainty 20 ps.
 
 Gated clocks come from the clock-gate wrapper, a latch and an AND gate, and from the library's integrated clock gates that synthesis puts in front of enable banks of 2 to 32 registers, so the clock-gating check (20 ps setup, 10 ps hold) is set for the whole design.
 
