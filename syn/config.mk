@@ -34,6 +34,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Hold repair aims 10 ps above zero slack
+# Detailed routing changes the parasitics after the last repair, which left reg-to-reg hold paths
+# 1.7 ps short at the fast corner without the margin.
+export HOLD_SLACK_MARGIN ?= 10
+
 # Timing repair keeps the logic and pin order of synthesis, so that the routed netlist stays
 # close to the synthesized one for the equivalence check
 export SKIP_PIN_SWAP = 1
