@@ -133,6 +133,10 @@ class gva_tb_sealed_read;
   int merge_pct = 0;
   gva_tb_sr_pending pool[$];
 
+  // Flag every host read of an aborted read that leaves H TX after the abort left E TX, and not
+  // only one whose group or first half arrived after it
+  bit strict_end;
+
   // Totals for the test report
   int reads_seen;
   int reads_failing;
@@ -580,6 +584,10 @@ class gva_tb_sealed_read;
     model.scoreboard.check(!late, $sformatf(
                            "side 1 TX %s for the sealed read %s after it ended",
                            tlp.describe(), sr.request.describe()));
+    if (strict_end && !late && sr.end_cycle != 0)
+      model.scoreboard.check(0, $sformatf(
+                             "side 1 TX %s for the sealed read %s leaves after that read's Completer Abort left side 0 TX in cycle %0d; host reads not issued by its end are never issued",
+                             tlp.describe(), sr.request.describe(), sr.end_cycle));
   endfunction
 
   // Data reads of new records of one sealed read leave in record order

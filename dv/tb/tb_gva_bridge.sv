@@ -563,6 +563,7 @@ module tb_gva_bridge;
   `include "gva_tb_register_file_tests.svh"
   `include "gva_tb_race_tests.svh"
   `include "gva_tb_copy_tests.svh"
+  `include "gva_tb_fault_tests2.svh"
   endclass
 
   gva_tb_tests tests;
@@ -572,6 +573,7 @@ module tb_gva_bridge;
     if (tests != null) begin
       tests.fetch_sample();
       tests.flight_release_sample();
+      tests.fault2_sample();
     end
   end
 
@@ -607,6 +609,7 @@ module tb_gva_bridge;
     else if (tests.is_register_file_test(test_name)) tests.run_register_file_test(test_name);
     else if (tests.is_race_test(test_name)) tests.run_race_test(test_name);
     else if (tests.is_copy_test(test_name)) tests.run_copy_test(test_name);
+    else if (tests.is_fault_test2(test_name)) tests.run_fault_test2(test_name);
     else tests.run_test(test_name);
     finish_test();
   end

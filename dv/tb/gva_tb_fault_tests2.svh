@@ -1,0 +1,345 @@
+// Sealed-read ends, completion timeouts and the cipher under mixed load
+
+localparam int FAULT2_TIME_BASE = 10;
+localparam int FAULT2_TIMEOUT_US = 85;
+localparam int FAULT2_TIMEOUT_CYCLES = FAULT2_TIME_BASE * FAULT2_TIMEOUT_US;
+localparam int FAULT2_STALL_CYCLES = 279;
+localparam int FAULT2_ANSWER_MARGIN = 40;
+localparam int FAULT2_LATEST_EXTRA = 2 * FAULT2_TIME_BASE + 48;
+localparam int FAULT2_WAIT_LIMIT = 6000;
+localparam int FAULT2_CREDIT_NPH = 2;
+localparam int FAULT2_MIX_CYCLES = 6000;
+
+// Header beat of a TLP taken on a TX port
+class fault2_seen;
+  gva_tb_tlp tlp;
+  longint cycle;
+endclass
+
+bit fault2_watching;
+fault2_seen fault2_tx[2][$];
+
+function automatic void fault2_take(int side, gva_beat_t beat);
+  fault2_seen seen = new();
+  seen.tlp = new();
+  seen.tlp.header = beat.data;
+  seen.tlp.unpack();
+  seen.cycle = cycle;
+  fault2_tx[side].push_back(seen);
+endfunction
+
+// Sample the header beats of both TX ports; a TLP cut off by nullify counts as never sent
+function void fault2_sample();
+  if (!rst_n || !fault2_watching) return;
+  if (brg_ectl_tx_valid === 1'b1 && ectl_brg_tx_ready === 1'b1 && brg_ectl_tx_beat.sop &&
+      !(brg_ectl_tx_beat.eop && brg_ectl_tx_beat.nullify))
+    fault2_take(SIDE_E, brg_ectl_tx_beat);
+  if (brg_hctl_tx_valid === 1'b1 && hctl_brg_tx_ready === 1'b1 && brg_hctl_tx_beat.sop &&
+      !(brg_hctl_tx_beat.eop && brg_hctl_tx_beat.nullify))
+    fault2_take(SIDE_H, brg_hctl_tx_beat);
+endfunction
+
+// Wait for a read on a TX port at an address, seen from entry since on
+task automatic fault2_wait_read(int side, int since, bit [63:0] address, output int index);
+  int waited = 0;
+  index = -1;
+  while (index < 0 && waited < FAULT2_WAIT_LIMIT) begin
+    for (int i = since; i < fault2_tx[side].size() && index < 0; i++)
+    if (fault2_tx[side][i].tlp.classify() == TLP_MRD && fault2_tx[side][i].tlp.address == address)
+      index = i;
+    if (index < 0) begin
+      @(posedge clk);
+      waited++;
+    end
+  end
+endtask
+
+// Wait for the final completion of a request on the requester's TX port
+task automatic fault2_wait_final(int side, int since, gva_tb_tlp request, int limit,
+                                 output int index);
+  int waited = 0;
+  index = -1;
+  while (index < 0 && waited < limit) begin
+    for (int i = since; i < fault2_tx[side].size() && index < 0; i++) begin
+      gva_tb_tlp tlp = fault2_tx[side][i].tlp;
+      if (tlp.classify() == TLP_CPL && tlp.requester_id == request.requester_id &&
+          tlp.tag == request.tag &&
+          (tlp.status != 3'(CPL_SC) || fetch_byte_count(tlp) <= tlp.length_dw() * 4 -
+           int'(tlp.lower_addr[1:0])))
+        index = i;
+    end
+    if (index < 0) begin
+      @(posedge clk);
+      waited++;
+    end
+  end
+endtask
+
+// Fault 4: a sealed read whose middle record fails its tag check
+
+// Swept rounds: record k of a page has a changed tag, with or without a read of the next page
+task automatic test_sealed_read_middle_fail();
+  sr_order_e orders[2] = '{SR_ORDER_ARRIVAL, SR_ORDER_RANDOM};
+  sr_setup();
+  env.model.sealed_read.strict_end = 1;
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  for (int round = 0; round < 64; round++) begin
+    int k = round % 16;
+    bit beside = (round / 16) % 2 == 1;
+    int c = round % SEAL_CONTEXTS;
+    int first = 32 * ((round / 16) % 4);
+    int delay_min = $urandom_range(40, 2);
+    gva_tb_sealed_record record;
+
+    // Vary the host's completion delays and ready and the enclave's ready
+    env.cfg[SIDE_H].completion_delay_min = delay_min;
+    env.cfg[SIDE_H].completion_delay_max = delay_min + $urandom_range(300, 0);
+    env.cfg[SIDE_H].tx_ready_pct = $urandom_range(100, 60);
+    env.cfg[SIDE_E].tx_ready_pct = $urandom_range(100, 50);
+    env.cfg[SIDE_H].rcb = ($urandom_range(1) == 0) ? 64 : 128;
+    env.model.sealed_read.set_order(orders[$urandom_range(1)], $urandom_range(40, 5),
+                                    $urandom_range(300, 50));
+    progress($sformatf("round %0d: context %0d records %0d to %0d, record %0d tag changed%s", round,
+                       c, first, first + 15, first + k, beside ? ", next page read beside" : ""));
+
+    // Fresh records, one with a changed tag byte
+    sr_fill(c, first, 32);
+    record = sr_make(c, first + k, 0);
+    record.metadata[16+$urandom_range(15)] ^= 8'(1 << $urandom_range(7));
+    env.model.sealed_read.place(record);
+
+    sr_read(c, first, 0, 4096);
+    if (beside) sr_read(c, first + 16, 0, 4096);
+    wait_idle(100000);
+  end
+  env.model.sealed_read.set_order(SR_ORDER_ARRIVAL);
+  set_noise(0, 100, 100);
+  env.cfg[SIDE_H].completion_delay_min = 4;
+  env.cfg[SIDE_H].completion_delay_max = 30;
+  sr_finish();
+endtask
+
+// Fault 5: the completion timeout counted from the sub-request's departure
+
+// One read through direct window 0 whose egress TX is held back while the sub-request waits.
+// A silent completer must see the Completer Abort more than the set value after the sub-request
+// left; an answer just inside that time must be forwarded.
+task automatic fault2_timeout_case(int requester, bit answer, bit credits, int bytes);
+  int egress = 1 - requester;
+  bit [63:0] host_base = (requester == SIDE_E) ? 64'h0000_0000_4000_0000 : 64'h0000_0000_2000_0000;
+  bit [63:0] offset = 64'h6_0000 + 64'($urandom_range(255)) * 64'h100;
+  gva_tb_tlp request;
+  int dwords = bytes / 4;
+  int since_egress = fault2_tx[egress].size();
+  int since_requester = fault2_tx[requester].size();
+  int read_index;
+  int final_index;
+  longint left;
+  longint unexpected_before;
+  longint unexpected_after;
+  string what = $sformatf("side %0d read of %0d bytes, egress %s held %0d cycles, %s", requester,
+                          bytes, credits ? "NPH credits" : "TX ready", FAULT2_STALL_CYCLES,
+                          answer ? "completer answers inside the timeout" : "silent completer");
+  progress(what);
+  counter_sum(EVENT_UNEXPECTED_CPL, unexpected_before);
+
+  // Completer behaviour
+  if (answer) begin
+    env.cfg[egress].completion_delay_min = FAULT2_TIMEOUT_CYCLES - FAULT2_ANSWER_MARGIN;
+    env.cfg[egress].completion_delay_max = FAULT2_TIMEOUT_CYCLES - FAULT2_ANSWER_MARGIN;
+  end else begin
+    env.cfg[egress].error_base = host_base + 64'h6_0000;
+    env.cfg[egress].error_limit = host_base + 64'h7_0000;
+    env.cfg[egress].error_silent = 1;
+    env.model.expect_timeouts = 1;
+  end
+
+  // Hold the egress port back, then send the read
+  if (credits) begin
+    env.cfg[egress].window[FAULT2_CREDIT_NPH] = 0;
+    wait_cycles(60);
+  end else begin
+    env.cfg[egress].tx_ready_pct = 0;
+  end
+  request = new_request(requester, FMT_TYPE_MRD32, 1, window_address(1, offset), dwords, 4'hF,
+                        (dwords > 1) ? 4'hF : 4'h0);
+  send(requester, request);
+  wait_cycles(FAULT2_STALL_CYCLES);
+  env.cfg[egress].tx_ready_pct = 100;
+  env.cfg[egress].window[FAULT2_CREDIT_NPH] = 16;
+
+  // Departure of the sub-request and the final completion
+  fault2_wait_read(egress, since_egress, host_base + offset, read_index);
+  env.scoreboard.check(read_index >= 0, $sformatf("%s: sub-request never left side %0d TX", what,
+                                                  egress));
+  if (read_index < 0) return;
+  left = fault2_tx[egress][read_index].cycle;
+  fault2_wait_final(requester, since_requester, request, FAULT2_TIMEOUT_CYCLES * 4, final_index);
+  env.scoreboard.check(final_index >= 0, $sformatf("%s: no final completion on side %0d TX", what,
+                                                   requester));
+  if (final_index >= 0) begin
+    gva_tb_tlp final_tlp = fault2_tx[requester][final_index].tlp;
+    longint after = fault2_tx[requester][final_index].cycle - left;
+    progress($sformatf("%s: final completion with status %0d %0d cycles after the sub-request left",
+                       what, final_tlp.status, after));
+    if (answer) begin
+      env.scoreboard.check(final_tlp.status == 3'(CPL_SC), $sformatf(
+                           "%s: read ended with status %0d although its completer answered %0d cycles after the sub-request left, inside the timeout of %0d",
+                           what, final_tlp.status, FAULT2_TIMEOUT_CYCLES - FAULT2_ANSWER_MARGIN,
+                           FAULT2_TIMEOUT_CYCLES));
+    end else begin
+      env.scoreboard.check(final_tlp.status == 3'(CPL_CA), $sformatf(
+                           "%s: read ended with status %0d, expected a Completer Abort", what,
+                           final_tlp.status));
+      env.scoreboard.check(after > FAULT2_TIMEOUT_CYCLES, $sformatf(
+                           "%s: Completer Abort left %0d cycles after the sub-request left side %0d TX, the timeout requires more than %0d",
+                           what, after, egress, FAULT2_TIMEOUT_CYCLES));
+      env.scoreboard.check(after <= FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA, $sformatf(
+                           "%s: Completer Abort left %0d cycles after the sub-request left, at most %0d allowed",
+                           what, after, FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA));
+    end
+  end
+  wait_idle(FAULT2_TIMEOUT_CYCLES * 4);
+
+  // The answer is forwarded, never counted as unexpected
+  counter_sum(EVENT_UNEXPECTED_CPL, unexpected_after);
+  if (answer)
+    env.scoreboard.check(unexpected_after == unexpected_before, $sformatf(
+                         "%s: UNEXPECTED_CPL rose by %0d", what, unexpected_after - unexpected_before));
+
+  // Restore the completer
+  env.cfg[egress].completion_delay_min = 4;
+  env.cfg[egress].completion_delay_max = 30;
+  env.cfg[egress].error_silent = 0;
+  env.cfg[egress].error_base = '1;
+  env.cfg[egress].error_limit = '0;
+  env.model.expect_timeouts = 0;
+  wait_cycles(FAULT2_TIMEOUT_CYCLES);
+endtask
+
+task automatic test_read_timeout_tx_stall();
+  watchdog_limit = 2000000;
+  fault2_watching = 1;
+  setup_windows(0);
+  set_noise(0, 100, 100);
+  set_sizes(SIDE_E, SIZE_256, SIZE_512);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'(FAULT2_TIME_BASE));
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'(FAULT2_TIMEOUT_US));
+  read_back();
+  wait_idle();
+  for (int requester = 0; requester < 2; requester++) begin
+    for (int credits = 0; credits < 2; credits++) begin
+      fault2_timeout_case(requester, 0, credits == 1, 16);
+      fault2_timeout_case(requester, 1, credits == 1, 16);
+    end
+  end
+  fault2_timeout_case(SIDE_E, 0, 0, 256);
+  fault2_timeout_case(SIDE_E, 1, 0, 256);
+  reg_write(SIDE_E, REG_TIME_BASE, 32'd533);
+  reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50000);
+  read_back();
+endtask
+
+// Fault 6: the cipher's request ports under every sealed stream at once
+
+bit fault2_mix_on;
+int fault2_mix_outbound;
+int fault2_mix_inbound;
+int fault2_mix_reads;
+
+// Outbound records of one to four TLPs on four contexts
+task automatic fault2_mix_outbound_stream();
+  int number = 0;
+  int pieces[$];
+  while (fault2_mix_on) begin
+    if (env.cfg[SIDE_E].requests.size() < 4) begin
+      random_pieces(4, pieces);
+      sealed_record(number % 4, 64 + (number / 4) % 64, pieces);
+      number++;
+      fault2_mix_outbound++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Inbound records of two contexts, each with its own rising counter
+task automatic fault2_mix_inbound_stream();
+  int number = 0;
+  bit [63:0] counter[2] = '{64'd1000, 64'd1000};
+  while (fault2_mix_on) begin
+    if (env.cfg[SIDE_H].requests.size() < 4) begin
+      int which = number % 2;
+      int c = 4 + which;
+      inbound_record(c, 52 + which, (number / 2) % 128, 0, counter[which],
+                     env.model.seal.ctx[c].epoch);
+      counter[which]++;
+      number++;
+      fault2_mix_inbound++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Enclave sealed reads of stable records of four more contexts
+task automatic fault2_mix_read_stream();
+  int number = 0;
+  while (fault2_mix_on) begin
+    int open = 0;
+    foreach (env.model.sealed_read.requests[i]) if (!env.model.sealed_read.requests[i].read.done) open++;
+    if (env.cfg[SIDE_E].requests.size() < 8 && open < 4) begin
+      int c = 8 + number % 4;
+      int records = $urandom_range(8, 1);
+      int first = 16 * $urandom_range(1) + $urandom_range(16 - records);
+      sr_read(c, first, 0, 256 * records);
+      number++;
+      fault2_mix_reads++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic test_sealed_cipher_mix();
+  watchdog_limit = 2000000;
+  sr_setup();
+  if (!in_watching) begin
+    in_watching = 1;
+    fork
+      in_watch_metadata();
+    join_none
+  end
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  for (int which = 0; which < 2; which++)
+  set_segment(SIDE_H, 52 + which, {4'(4 + which), 8'h0F}, segment_base(SIDE_H, 52 + which));
+  for (int c = 8; c < 12; c++) sr_fill(c, 0, 32);
+  wait_idle();
+  set_noise(10, 90, 100);
+  progress("outbound records, inbound records and sealed reads at once");
+  fault2_mix_on = 1;
+  fork
+    fault2_mix_outbound_stream();
+    fault2_mix_inbound_stream();
+    fault2_mix_read_stream();
+  join_none
+  wait_cycles(FAULT2_MIX_CYCLES);
+  fault2_mix_on = 0;
+  wait_idle(200000);
+  progress($sformatf("%0d outbound records, %0d inbound records and %0d sealed reads sent",
+                     fault2_mix_outbound, fault2_mix_inbound, fault2_mix_reads));
+  set_noise(0, 100, 100);
+  sr_finish();
+  env.model.inbound.check_memory(env.memory[SIDE_E]);
+endtask
+
+function automatic bit is_fault_test2(string name);
+  return name inside {"sealed_read_middle_fail", "read_timeout_tx_stall", "sealed_cipher_mix"};
+endfunction
+
+task automatic run_fault_test2(string name);
+  case (name)
+    "sealed_read_middle_fail": test_sealed_read_middle_fail();
+    "read_timeout_tx_stall": test_read_timeout_tx_stall();
+    "sealed_cipher_mix": test_sealed_cipher_mix();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
