@@ -9,6 +9,9 @@ localparam int FAULT2_LATEST_EXTRA = 2 * FAULT2_TIME_BASE + 48;
 localparam int FAULT2_WAIT_LIMIT = 6000;
 localparam int FAULT2_CREDIT_NPH = 2;
 localparam int FAULT2_MIX_CYCLES = 6000;
+localparam int FAULT2_RANDOM_ROUNDS = 64;
+localparam int FAULT2_SWEEP_DELAYS = 24;
+localparam int FAULT2_SWEEP_READY = 8;
 
 // Header beat of a TLP taken on a TX port
 class fault2_seen;
@@ -77,30 +80,135 @@ endtask
 
 // Fault 4: a sealed read whose middle record fails its tag check
 
-// Swept rounds: record k of a page has a changed tag, with or without a read of the next page
+// Host reads held back by the directed sweep, and the release of every other one
+bit fault2_release_on;
+int fault2_release_since;
+bit [63:0] fault2_hold_low;
+bit [63:0] fault2_hold_high;
+
+task automatic fault2_release_rest();
+  forever begin
+    @(posedge clk);
+    if (!fault2_release_on) continue;
+    for (int i = fault2_release_since; i < fetch_host_reads.size(); i++) begin
+      fetch_host_read read = fetch_host_reads[i];
+      if (read.released) continue;
+      if (read.address >= fault2_hold_low && read.address < fault2_hold_high) continue;
+      if (env.release_held(SIDE_H, read.tag, 1 << 20) > 0) read.released = 1;
+    end
+  end
+endtask
+
+// Directed sweep at a host max read request size of 128: the second half of failing record k
+// arrives, and the first half of record k + 1 follows it after a swept delay, so that the second
+// half of record k + 1 becomes due around the cycle in which the read ends
+task automatic fault2_end_sweep();
+  fetch_clear();
+  set_sizes(SIDE_H, SIZE_256, SIZE_128);
+  env.cfg[SIDE_H].rcb = 64;
+  env.cfg[SIDE_H].hold_completions = 1;
+  fork
+    fault2_release_rest();
+  join_none
+  for (int delay = 0; delay < FAULT2_SWEEP_DELAYS; delay++) begin
+    for (int ready = 0; ready < FAULT2_SWEEP_READY; ready++) begin
+      int ready_pct = (ready == 0) ? 100 : 100 - 10 * (ready % 7);
+      int k = (delay * 7 + ready) % 15;
+      int c = (delay + ready) % SEAL_CONTEXTS;
+      int first = 16 * (delay % 8);
+      int since = fetch_host_reads.size();
+      int first_half;
+      int second_half;
+      int next_half;
+      fetch_track track;
+      gva_tb_sealed_record record;
+      longint released;
+      longint late_half;
+      progress($sformatf("sweep: context %0d record %0d of %0d to %0d fails, next record %0d cycles behind it, enclave ready %0d%%",
+                         c, first + k, first, first + 15, delay, ready_pct));
+      env.cfg[SIDE_E].tx_ready_pct = ready_pct;
+      sr_fill(c, first, 16);
+      record = sr_make(c, first + k, 0);
+      record.metadata[16+$urandom_range(15)] ^= 8'(1 << $urandom_range(7));
+      env.model.sealed_read.place(record);
+
+      // Hold the data of records k and k + 1, release the rest
+      fault2_hold_low = fetch_host_address(c, first + k);
+      fault2_hold_high = fetch_host_address(c, first + k + 2);
+      fault2_release_since = since;
+      fault2_release_on = 1;
+      fetch_read(c, first, 0, 4096, track);
+      fetch_wait_read(since, 0, c, first + k, first_half);
+      fetch_release(first_half);
+      fetch_wait_read(first_half + 1, 0, c, first + k, second_half);
+      fetch_wait_read(since, 0, c, first + k + 1, next_half);
+      if (second_half >= 0) begin
+        fetch_host_reads[second_half].released = 1;
+        void'(env.release_held(SIDE_H, fetch_host_reads[second_half].tag, 1 << 20));
+      end
+      wait_cycles(delay);
+      released = cycle;
+      fetch_release(next_half);
+      fault2_hold_low  = 0;
+      fault2_hold_high = 0;
+      fetch_wait_final(track);
+
+      // Where the end fell against the second half of record k + 1
+      late_half = -1;
+      for (int i = next_half + 1; i < fetch_host_reads.size(); i++)
+      if (fetch_host_reads[i].address == fetch_host_address(c, first + k + 1) + 64'd128)
+        late_half = fetch_host_reads[i].cycle - released;
+      progress($sformatf("sweep: Completer Abort %0d cycles after the release of record %0d, its second half %s",
+                         track.final_cycle - released, first + k + 1,
+                         (late_half < 0) ? "never issued" : $sformatf("left after %0d cycles", late_half)));
+      wait_idle(100000);
+      fault2_release_on = 0;
+      fetch_release_all();
+      wait_idle(100000);
+    end
+  end
+  env.cfg[SIDE_H].hold_completions = 0;
+  fetch_release_all();
+  set_noise(0, 100, 100);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+endtask
+
+// Swept rounds: record k of a page has a changed tag, alone, with a read of the next page beside
+// it, and with plain reads that take the host tags that the sealed reads leave free
 task automatic test_sealed_read_middle_fail();
   sr_order_e orders[2] = '{SR_ORDER_ARRIVAL, SR_ORDER_RANDOM};
+  size_code_e host_sizes[3] = '{SIZE_128, SIZE_256, SIZE_512};
   sr_setup();
   env.model.sealed_read.strict_end = 1;
-  set_sizes(SIDE_H, SIZE_256, SIZE_512);
-  for (int round = 0; round < 64; round++) begin
+
+  // Turn quarantine off, since every context fails many reads
+  reg_write(SIDE_E, QUARANTINE_THRESHOLD, 32'd0);
+  read_back();
+  for (int round = 0; round < FAULT2_RANDOM_ROUNDS; round++) begin
     int k = round % 16;
-    bit beside = (round / 16) % 2 == 1;
+    int variant = (round / 16) % 4;
+    bit beside = variant == 1 || variant == 2;
+    bit plain = variant >= 2;
     int c = round % SEAL_CONTEXTS;
     int first = 32 * ((round / 16) % 4);
     int delay_min = $urandom_range(40, 2);
+    bit tight = $urandom_range(1) == 1;
     gva_tb_sealed_record record;
 
-    // Vary the host's completion delays and ready and the enclave's ready
+    // Vary the host's read size, completion delays and ready, and the enclave's ready. Tight
+    // delays bring the next record's data in while a record's tag check runs.
+    set_sizes(SIDE_H, SIZE_256, host_sizes[$urandom_range(2)]);
     env.cfg[SIDE_H].completion_delay_min = delay_min;
-    env.cfg[SIDE_H].completion_delay_max = delay_min + $urandom_range(300, 0);
+    env.cfg[SIDE_H].completion_delay_max = delay_min + (tight ? $urandom_range(8, 0) :
+                                                                $urandom_range(400, 0));
     env.cfg[SIDE_H].tx_ready_pct = $urandom_range(100, 60);
-    env.cfg[SIDE_E].tx_ready_pct = $urandom_range(100, 50);
+    env.cfg[SIDE_E].tx_ready_pct = $urandom_range(100, 10);
     env.cfg[SIDE_H].rcb = ($urandom_range(1) == 0) ? 64 : 128;
     env.model.sealed_read.set_order(orders[$urandom_range(1)], $urandom_range(40, 5),
                                     $urandom_range(300, 50));
-    progress($sformatf("round %0d: context %0d records %0d to %0d, record %0d tag changed%s", round,
-                       c, first, first + 15, first + k, beside ? ", next page read beside" : ""));
+    progress($sformatf("round %0d: context %0d records %0d to %0d, record %0d tag changed, host max read request %0d%s%s",
+                       round, c, first, first + 15, first + k, env.cfg[SIDE_H].mrrs_bytes(),
+                       beside ? ", next page read beside" : "", plain ? ", plain reads" : ""));
 
     // Fresh records, one with a changed tag byte
     sr_fill(c, first, 32);
@@ -110,12 +218,16 @@ task automatic test_sealed_read_middle_fail();
 
     sr_read(c, first, 0, 4096);
     if (beside) sr_read(c, first + 16, 0, 4096);
+    if (plain)
+      for (int i = 0; i < 2; i++)
+      access_bytes(SIDE_E, 0, 1, window_address(1, 64'h2_0000 + 64'(i * 4096)), 4096);
     wait_idle(100000);
   end
   env.model.sealed_read.set_order(SR_ORDER_ARRIVAL);
   set_noise(0, 100, 100);
   env.cfg[SIDE_H].completion_delay_min = 4;
   env.cfg[SIDE_H].completion_delay_max = 30;
+  fault2_end_sweep();
   sr_finish();
 endtask
 
