@@ -85,6 +85,8 @@ bit fault2_release_on;
 int fault2_release_since;
 bit [63:0] fault2_hold_low;
 bit [63:0] fault2_hold_high;
+bit [63:0] fault2_meta_low;
+bit [63:0] fault2_meta_high;
 
 task automatic fault2_release_rest();
   forever begin
@@ -94,73 +96,90 @@ task automatic fault2_release_rest();
       fetch_host_read read = fetch_host_reads[i];
       if (read.released) continue;
       if (read.address >= fault2_hold_low && read.address < fault2_hold_high) continue;
+      if (read.address >= fault2_meta_low && read.address < fault2_meta_high) continue;
       if (env.release_held(SIDE_H, read.tag, 1 << 20) > 0) read.released = 1;
     end
   end
 endtask
 
-// Directed sweep at a host max read request size of 128: the second half of failing record k
-// arrives, and the first half of record k + 1 follows it after a swept delay, so that the second
-// half of record k + 1 becomes due around the cycle in which the read ends
-task automatic fault2_end_sweep();
+// Directed sweeps of the end of a read against the next host read that becomes due. With halves
+// (host max read request size 128), the second half of failing record k arrives, and the first
+// half of record k + 1 follows after a swept delay, so that the second half of record k + 1
+// becomes due around the cycle in which the read ends. With groups (512), a read of records 7 to
+// 15 fails on record 7 and the metadata group of records 8 to 15 follows its data after the
+// delay, so that the data read of record 8 becomes due then.
+task automatic fault2_end_sweep(bit groups);
   fetch_clear();
-  set_sizes(SIDE_H, SIZE_256, SIZE_128);
+  set_sizes(SIDE_H, SIZE_256, groups ? SIZE_512 : SIZE_128);
   env.cfg[SIDE_H].rcb = 64;
   env.cfg[SIDE_H].hold_completions = 1;
-  fork
-    fault2_release_rest();
-  join_none
   for (int delay = 0; delay < FAULT2_SWEEP_DELAYS; delay++) begin
     for (int ready = 0; ready < FAULT2_SWEEP_READY; ready++) begin
       int ready_pct = (ready == 0) ? 100 : 100 - 10 * (ready % 7);
-      int k = (delay * 7 + ready) % 15;
+      int host_ready_pct = (ready < FAULT2_SWEEP_READY / 2) ? 100 : 95 - 10 * (ready % 4);
+      int k = groups ? 7 : (delay * 7 + ready) % 15;
       int c = (delay + ready) % SEAL_CONTEXTS;
       int first = 16 * (delay % 8);
       int since = fetch_host_reads.size();
-      int first_half;
-      int second_half;
-      int next_half;
+      int last_part;
+      int next_read;
       fetch_track track;
       gva_tb_sealed_record record;
       longint released;
-      longint late_half;
-      progress($sformatf("sweep: context %0d record %0d of %0d to %0d fails, next record %0d cycles behind it, enclave ready %0d%%",
-                         c, first + k, first, first + 15, delay, ready_pct));
+      longint late;
+      bit [63:0] late_address;
+      progress($sformatf("%s sweep: context %0d record %0d of %0d to %0d fails, next %s %0d cycles behind it, enclave ready %0d%%, host ready %0d%%",
+                         groups ? "group" : "half", c, first + k, first, first + 15,
+                         groups ? "group" : "record", delay, ready_pct, host_ready_pct));
       env.cfg[SIDE_E].tx_ready_pct = ready_pct;
+      env.cfg[SIDE_H].tx_ready_pct = host_ready_pct;
       sr_fill(c, first, 16);
       record = sr_make(c, first + k, 0);
       record.metadata[16+$urandom_range(15)] ^= 8'(1 << $urandom_range(7));
       env.model.sealed_read.place(record);
 
-      // Hold the data of records k and k + 1, release the rest
+      // Hold the data of record k and the next host read, release the rest
       fault2_hold_low = fetch_host_address(c, first + k);
-      fault2_hold_high = fetch_host_address(c, first + k + 2);
+      fault2_hold_high = fetch_host_address(c, first + k + (groups ? 1 : 2));
+      fault2_meta_low = groups ? fetch_metadata_address(c, first + 8) : 0;
+      fault2_meta_high = groups ? fetch_metadata_address(c, first + 16) : 0;
       fault2_release_since = since;
       fault2_release_on = 1;
-      fetch_read(c, first, 0, 4096, track);
-      fetch_wait_read(since, 0, c, first + k, first_half);
-      fetch_release(first_half);
-      fetch_wait_read(first_half + 1, 0, c, first + k, second_half);
-      fetch_wait_read(since, 0, c, first + k + 1, next_half);
-      if (second_half >= 0) begin
-        fetch_host_reads[second_half].released = 1;
-        void'(env.release_held(SIDE_H, fetch_host_reads[second_half].tag, 1 << 20));
+      // The group read starts at record 7, so that no earlier record delays the end
+      if (groups) fetch_read(c, first + k, 0, 9 * SR_RECORD_BYTES, track);
+      else fetch_read(c, first, 0, 4096, track);
+      if (groups) begin
+        fetch_wait_read(since, 0, c, first + k, last_part);
+        fetch_wait_read(since, 1, c, first + 8, next_read);
+        late_address = fetch_host_address(c, first + 8);
+      end else begin
+        int first_half;
+        fetch_wait_read(since, 0, c, first + k, first_half);
+        fetch_release(first_half);
+        fetch_wait_read(first_half + 1, 0, c, first + k, last_part);
+        fetch_wait_read(since, 0, c, first + k + 1, next_read);
+        late_address = fetch_host_address(c, first + k + 1) + 64'd128;
+      end
+      if (last_part >= 0) begin
+        fetch_host_reads[last_part].released = 1;
+        void'(env.release_held(SIDE_H, fetch_host_reads[last_part].tag, 1 << 20));
       end
       wait_cycles(delay);
       released = cycle;
-      fetch_release(next_half);
+      fetch_release(next_read);
       fault2_hold_low  = 0;
       fault2_hold_high = 0;
+      fault2_meta_low  = 0;
+      fault2_meta_high = 0;
       fetch_wait_final(track);
 
-      // Where the end fell against the second half of record k + 1
-      late_half = -1;
-      for (int i = next_half + 1; i < fetch_host_reads.size(); i++)
-      if (fetch_host_reads[i].address == fetch_host_address(c, first + k + 1) + 64'd128)
-        late_half = fetch_host_reads[i].cycle - released;
-      progress($sformatf("sweep: Completer Abort %0d cycles after the release of record %0d, its second half %s",
-                         track.final_cycle - released, first + k + 1,
-                         (late_half < 0) ? "never issued" : $sformatf("left after %0d cycles", late_half)));
+      // Where the end fell against the host read that became due
+      late = -1;
+      for (int i = next_read + 1; i < fetch_host_reads.size(); i++)
+      if (fetch_host_reads[i].address == late_address) late = fetch_host_reads[i].cycle - released;
+      progress($sformatf("%s sweep: Completer Abort %0d cycles after the release, the read at %h %s",
+                         groups ? "group" : "half", track.final_cycle - released, late_address,
+                         (late < 0) ? "never issued" : $sformatf("left after %0d cycles", late)));
       wait_idle(100000);
       fault2_release_on = 0;
       fetch_release_all();
@@ -227,7 +246,11 @@ task automatic test_sealed_read_middle_fail();
   set_noise(0, 100, 100);
   env.cfg[SIDE_H].completion_delay_min = 4;
   env.cfg[SIDE_H].completion_delay_max = 30;
-  fault2_end_sweep();
+  fork
+    fault2_release_rest();
+  join_none
+  fault2_end_sweep(0);
+  fault2_end_sweep(1);
   sr_finish();
 endtask
 
