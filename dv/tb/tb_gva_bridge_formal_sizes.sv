@@ -1,0 +1,542 @@
+// Bridge testbench at the formal sizes
+
+module tb_gva_bridge_formal_sizes;
+  import gva_pkg::*;
+  import gva_tb_pkg::*;
+
+  localparam int CONTEXTS = 2;
+  localparam int TAGS = 4;
+  localparam int HOLD_BUFFERS = 2;
+  localparam int RECORD = 64;
+  localparam int PRODUCT_CONTEXTS = 16;
+  localparam longint WATCHDOG = 200000;
+  localparam int ANSWER_LIMIT = 2000;
+  localparam int KEY_LIMIT = 4000;
+  localparam int RELEASE_LIMIT = 4000;
+  localparam bit [31:0] ID_VALUE = 32'h4756_4E42;
+  localparam bit [63:0] BAR0_BASE[2] = '{64'h0000_0000_F000_0000, 64'h0000_0000_E000_0000};
+  localparam bit [63:0] LUT_BASE = 64'h0000_0080_0000_0000;
+  localparam int LUT_BAR = 4;
+  localparam int LUT_LOG2 = 22;
+  localparam int SEGMENT_LOG2 = LUT_LOG2 - 7;
+  localparam int SEGMENT_RECORDS = (1 << SEGMENT_LOG2) / RECORD;
+  localparam int SEALED_SEGMENT = 16;
+  localparam bit [63:0] SEGMENT_TARGET = 64'h0000_0000_7000_0000;
+  localparam bit [63:0] OTHER_TARGET = 64'h0000_0000_7100_0000;
+  localparam bit [15:0] PARTNER_ID[2] = '{16'h0100, 16'h0200};
+  localparam bit [15:0] BRIDGE_ID[2] = '{16'h0A00, 16'h0B00};
+  localparam bit [31:0] SALT_SEND = 32'h5E00_0000;
+  localparam int VECTOR_WORDS = 51;
+  localparam int VECTORS = 6;
+  localparam int MAIN_VECTORS = 4;
+  localparam string VECTOR_FILE = "dv/tests/cases/gcm_small_records.hex";
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  string test_name;
+  int passed;
+  int failed;
+
+  // Ports of both sides, indexed by side
+  logic rx_valid[2];
+  gva_beat_t rx_beat[2];
+  logic [2:0] rx_bar[2];
+  logic rx_ready[2];
+  gva_rx_credit_t rx_credit[2];
+  logic tx_valid[2];
+  gva_beat_t tx_beat[2];
+  gva_tx_credit_t tx_credit;
+  logic irq_valid[2];
+  logic [4:0] irq_vector[2];
+  gva_link_status_t status[2];
+
+  logic key_valid;
+  logic key_ready;
+  logic [3:0] key_context;
+  logic key_slot;
+  logic key_zeroize;
+  logic [255:0] key_data;
+
+  gva_bridge #(
+      .NUM_CONTEXTS    (CONTEXTS),
+      .NUM_TAGS        (TAGS),
+      .NUM_HOLD_BUFFERS(HOLD_BUFFERS),
+      .RECORD_BYTES    (RECORD)
+  ) u_bridge (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ectl_brg_rx_valid   (rx_valid[SIDE_E]),
+      .ectl_brg_rx_beat    (rx_beat[SIDE_E]),
+      .ectl_brg_rx_bar     (rx_bar[SIDE_E]),
+      .brg_ectl_rx_ready   (rx_ready[SIDE_E]),
+      .brg_ectl_rx_credit  (rx_credit[SIDE_E]),
+      .brg_ectl_tx_valid   (tx_valid[SIDE_E]),
+      .brg_ectl_tx_beat    (tx_beat[SIDE_E]),
+      .ectl_brg_tx_ready   (1'b1),
+      .ectl_brg_tx_credit  (tx_credit),
+      .brg_ectl_irq_valid  (irq_valid[SIDE_E]),
+      .brg_ectl_irq_vector (irq_vector[SIDE_E]),
+      .ectl_brg_irq_ready  (1'b1),
+      .ectl_brg_status     (status[SIDE_E]),
+      .hctl_brg_rx_valid   (rx_valid[SIDE_H]),
+      .hctl_brg_rx_beat    (rx_beat[SIDE_H]),
+      .hctl_brg_rx_bar     (rx_bar[SIDE_H]),
+      .brg_hctl_rx_ready   (rx_ready[SIDE_H]),
+      .brg_hctl_rx_credit  (rx_credit[SIDE_H]),
+      .brg_hctl_tx_valid   (tx_valid[SIDE_H]),
+      .brg_hctl_tx_beat    (tx_beat[SIDE_H]),
+      .hctl_brg_tx_ready   (1'b1),
+      .hctl_brg_tx_credit  (tx_credit),
+      .brg_hctl_irq_valid  (irq_valid[SIDE_H]),
+      .brg_hctl_irq_vector (irq_vector[SIDE_H]),
+      .hctl_brg_irq_ready  (1'b1),
+      .hctl_brg_status     (status[SIDE_H]),
+      .kmgr_brg_key_valid  (key_valid),
+      .brg_kmgr_key_ready  (key_ready),
+      .kmgr_brg_key_context(key_context),
+      .kmgr_brg_key_slot   (key_slot),
+      .kmgr_brg_key_zeroize(key_zeroize),
+      .kmgr_brg_key_data   (key_data)
+  );
+
+  // Clock and a watchdog
+  initial begin
+    clk = 1'b0;
+    forever #2 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("%s: watchdog after %0d cycles", test_name, cycle);
+      $display("%s: %0d passed, %0d failed", test_name, passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Credits of both TX ports are infinite, and the partners never send TLPs of their own
+  always_comb begin
+    tx_credit = '0;
+    tx_credit.ph.infinite = 1'b1;
+    tx_credit.pd.infinite = 1'b1;
+    tx_credit.nph.infinite = 1'b1;
+    tx_credit.npd.infinite = 1'b1;
+    tx_credit.cplh.infinite = 1'b1;
+    tx_credit.cpld.infinite = 1'b1;
+  end
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0t] MISMATCH %s", $time, what);
+    end
+  endfunction
+
+  function automatic void progress(string text);
+    $display("[%0t] %s: %s (%0d checks passed, %0d failed)", $time, test_name, text, passed, failed);
+  endfunction
+
+  // TLPs taken on each TX port
+  gva_tb_tlp tx_seen[2][$];
+  gva_tb_tlp tx_open[2];
+
+  for (genvar side = 0; side < 2; side++) begin : g_tx_monitor
+    always @(posedge clk) begin
+      if (rst_n && tx_valid[side]) begin
+        if (tx_beat[side].sop) begin
+          tx_open[side] = new();
+          tx_open[side].header = tx_beat[side].data;
+          tx_open[side].unpack();
+          tx_open[side].sop_cycle = cycle;
+        end else if (tx_open[side] != null) begin
+          for (int lane = 0; lane < 4; lane++) tx_open[side].payload.push_back(tx_beat[side].data[32*lane+:32]);
+        end
+        if (tx_beat[side].eop && tx_open[side] != null) begin
+          tx_open[side].eop_cycle = cycle;
+          tx_open[side].nullified = tx_beat[side].nullify;
+          if (!tx_beat[side].nullify) tx_seen[side].push_back(tx_open[side]);
+          tx_open[side] = null;
+        end
+      end
+    end
+  end
+
+  // RX driver of one side: every beat is held until the bridge takes it
+  task automatic send(int side, gva_tb_tlp tlp);
+    bit [127:0] beats[$];
+    tlp.pack();
+    tlp.to_beats(beats);
+    foreach (beats[b]) begin
+      @(negedge clk);
+      rx_valid[side] = 1'b1;
+      rx_beat[side].data = beats[b];
+      rx_beat[side].sop = b == 0;
+      rx_beat[side].eop = b == beats.size() - 1;
+      rx_beat[side].nullify = 1'b0;
+      rx_bar[side] = tlp.bar;
+      @(posedge clk);
+      while (rx_ready[side] !== 1'b1) @(posedge clk);
+    end
+    @(negedge clk);
+    rx_valid[side] = 1'b0;
+  endtask
+
+  int next_tag[2];
+
+  function automatic gva_tb_tlp request(int side, bit [7:0] fmt_type, int bar, bit [63:0] address,
+                                        int dwords);
+    gva_tb_tlp tlp = new();
+    tlp.fmt_type = fmt_type;
+    if (address[63:32] != 0) tlp.fmt_type[5] = 1'b1;
+    tlp.length = 10'(dwords);
+    tlp.requester_id = PARTNER_ID[side];
+    tlp.tag = 8'(next_tag[side]);
+    next_tag[side]++;
+    tlp.first_be = 4'hF;
+    tlp.last_be = (dwords > 1) ? 4'hF : 4'h0;
+    tlp.address = address;
+    tlp.bar = 3'(bar);
+    return tlp;
+  endfunction
+
+  // Register write of side E, then a read that answers only after the write took effect
+  task automatic reg_write(bit [13:0] offset, bit [31:0] value);
+    gva_tb_tlp tlp = request(SIDE_E, FMT_TYPE_MWR32, 0, BAR0_BASE[SIDE_E] | 64'(offset), 1);
+    tlp.payload.push_back(value);
+    send(SIDE_E, tlp);
+  endtask
+
+  // Register read of a side; returns the value, or 1 in timed_out when no completion came
+  task automatic reg_read(int side, bit [13:0] offset, output bit [31:0] value,
+                          output bit timed_out);
+    gva_tb_tlp tlp = request(side, FMT_TYPE_MRD32, 0, BAR0_BASE[side] | 64'(offset), 1);
+    int since = tx_seen[side].size();
+    int waited = 0;
+    int found = -1;
+    send(side, tlp);
+    while (found < 0 && waited < ANSWER_LIMIT) begin
+      @(posedge clk);
+      waited++;
+      for (int i = since; i < tx_seen[side].size() && found < 0; i++)
+      if (tx_seen[side][i].classify() == TLP_CPL && tx_seen[side][i].tag == tlp.tag &&
+          tx_seen[side][i].requester_id == tlp.requester_id)
+        found = i;
+    end
+    timed_out = found < 0;
+    value = '0;
+    if (found >= 0) begin
+      gva_tb_tlp cpl = tx_seen[side][found];
+      int lane = int'(cpl.lower_addr[3:2]);
+      check(cpl.status == 3'(CPL_SC) && cpl.payload.size() > lane, $sformatf(
+            "side %0d register %04h read ended with status %0d and %0d DW", side, offset,
+            cpl.status, cpl.payload.size()));
+      if (cpl.payload.size() > lane) value = cpl.payload[lane];
+    end
+  endtask
+
+  // A register read that is never answered leaves the register path of its side stopped
+  bit hung;
+
+  task automatic expect_register(int side, bit [13:0] offset, bit [31:0] expected, string what);
+    bit [31:0] value;
+    bit timed_out;
+    reg_read(side, offset, value, timed_out);
+    if (timed_out) hung = 1;
+    check(!timed_out, $sformatf("side %0d register %04h (%s) not answered in %0d cycles", side,
+                                offset, what, ANSWER_LIMIT));
+    if (!timed_out)
+      check(value == expected, $sformatf("side %0d register %04h (%s) reads %08h, expected %08h",
+                                         side, offset, what, value, expected));
+  endtask
+
+  // Key port: valid is raised first and held until ready
+  task automatic key_write(int context_id, int slot, bit [255:0] key);
+    int waited = 0;
+    @(negedge clk);
+    key_valid = 1'b1;
+    key_context = 4'(context_id);
+    key_slot = 1'(slot);
+    key_zeroize = 1'b0;
+    key_data = key;
+    @(posedge clk);
+    while (key_ready !== 1'b1 && waited < KEY_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < KEY_LIMIT, $sformatf("key port took no key write in %0d cycles", KEY_LIMIT));
+    @(negedge clk);
+    key_valid = 1'b0;
+    key_data = '0;
+    repeat (250) @(posedge clk);
+  endtask
+
+  task automatic reset_bridge();
+    rst_n = 1'b1;
+    key_valid = 1'b0;
+    key_context = '0;
+    key_slot = 1'b0;
+    key_zeroize = 1'b0;
+    key_data = '0;
+    for (int side = 0; side < 2; side++) begin
+      rx_valid[side] = 1'b0;
+      rx_beat[side] = '0;
+      rx_bar[side] = '0;
+      status[side].link_up = 1'b1;
+      status[side].bus_master_enable = 1'b1;
+      status[side].bdf = BRIDGE_ID[side];
+      status[side].max_payload = SIZE_256;
+      status[side].max_read_request = SIZE_512;
+    end
+
+    // Let the synchronizer fill with ones before the reset edge, and start the checkers with it
+    $assertoff(0, u_bridge);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    $asserton(0, u_bridge);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (80) @(posedge clk);
+  endtask
+
+  // Register blocks of contexts at or above NUM_CONTEXTS read zero, ignore writes, and leave the
+  // register path answering
+  localparam bit [13:0] BLOCK_BASES[2] = '{14'h2000, 14'h2800};
+  localparam string BLOCK_NAMES[2] = '{"key", "seal"};
+
+  task automatic test_registers();
+    bit [31:0] salt[CONTEXTS];
+    progress("salts of the present contexts");
+    for (int c = 0; c < CONTEXTS; c++) begin
+      salt[c] = 32'h5A00_0000 | 32'(c + 1);
+      reg_write(14'h2000 + 14'(16'h40 * c), salt[c]);
+    end
+    expect_register(SIDE_E, 14'h000, ID_VALUE, "ID");
+
+    // Every register of every absent context, read, written and read again
+    for (int c = CONTEXTS; c < PRODUCT_CONTEXTS && !hung; c++) begin
+      progress($sformatf("key and seal blocks of absent context %0d", c));
+      foreach (BLOCK_BASES[b]) begin
+        for (int offset = 0; offset < 14'h20 && !hung; offset += 4) begin
+          bit [13:0] address = BLOCK_BASES[b] + 14'(16'h40 * c) + 14'(offset);
+          string what = $sformatf("%s block of absent context %0d", BLOCK_NAMES[b], c);
+          expect_register(SIDE_E, address, 32'h0, what);
+          if (hung) expect_register(SIDE_E, 14'h000, ID_VALUE, {"ID after ", what});
+          if (hung) break;
+          reg_write(address, 32'hFFFF_FFFF);
+          expect_register(SIDE_E, address, 32'h0, {what, " after a write"});
+        end
+      end
+      expect_register(SIDE_E, 14'h000, ID_VALUE, $sformatf("ID after context %0d", c));
+    end
+
+    // Writes to absent contexts never reach the present ones
+    if (hung) return;
+    for (int c = 0; c < CONTEXTS; c++)
+    expect_register(SIDE_E, 14'h2000 + 14'(16'h40 * c), salt[c],
+                    $sformatf("send salt of present context %0d", c));
+    expect_register(SIDE_H, 14'h000, ID_VALUE, "ID of side H");
+  endtask
+
+  // Inbound record of segment 16 at 64-byte records: its metadata goes to aperture offset 32 i,
+  // where i is the record index, and belongs to segment 16 whatever segment 0 holds
+  typedef struct {
+    bit [255:0] key;
+    bit [31:0] salt;
+    bit [63:0] counter;
+    bit [63:0] index;
+    bit [31:0] context_id;
+    bit [31:0] epoch;
+    bit [31:0] plaintext[RECORD / 4];
+    bit [31:0] ciphertext[RECORD / 4];
+    bit [127:0] tag;
+  } vector_t;
+
+  vector_t vectors[VECTORS];
+
+  task automatic load_vectors();
+    bit [31:0] words[VECTORS*VECTOR_WORDS];
+    int file = $fopen(VECTOR_FILE, "r");
+    if (file == 0) $fatal(1, "%s: vector file %s not found", test_name, VECTOR_FILE);
+    $fclose(file);
+    foreach (words[i]) words[i] = 32'hXXXX_XXXX;
+    $readmemh(VECTOR_FILE, words);
+    foreach (words[i])
+    if ($isunknown(words[i])) $fatal(1, "%s: vector file %s is short", test_name, VECTOR_FILE);
+    for (int v = 0; v < VECTORS; v++) begin
+      int w = v * VECTOR_WORDS;
+      for (int i = 0; i < 8; i++) vectors[v].key[255-32*i-:32] = words[w+i];
+      vectors[v].salt = words[w+8];
+      vectors[v].counter = {words[w+9], words[w+10]};
+      vectors[v].index = {words[w+11], words[w+12]};
+      vectors[v].context_id = words[w+13];
+      vectors[v].epoch = words[w+14];
+      for (int i = 0; i < RECORD / 4; i++) begin
+        vectors[v].plaintext[i] = words[w+15+i];
+        vectors[v].ciphertext[i] = words[w+15+RECORD/4+i];
+      end
+      for (int i = 0; i < 4; i++) vectors[v].tag[127-32*i-:32] = words[w+15+RECORD/2+i];
+    end
+  endtask
+
+  // The testbench's own GCM at 64-byte records must agree with the vectors
+  function automatic void check_gcm(int v);
+    bit [127:0] round_key[15];
+    bit [127:0] hash_key;
+    bit [127:0] hash;
+    bit [127:0] j0 = gcm_j0(vectors[v].salt, vectors[v].counter);
+    bit [31:0] ciphertext[RECORD / 4];
+    gcm_expand_key(vectors[v].key, round_key);
+    hash_key = gcm_aes_block(round_key, '0);
+    hash = gcm_ghash_multiply(gcm_aad(vectors[v].index, 4'(vectors[v].context_id),
+                                      vectors[v].epoch), hash_key);
+    for (int block = 0; block < RECORD / 16; block++) begin
+      bit [127:0] pad = gcm_aes_block(round_key, {j0[127:32], j0[31:0] + 32'(block + 1)});
+      bit [127:0] data;
+      for (int i = 0; i < 16; i++) begin
+        bit [7:0] value = vectors[v].plaintext[4*block+i/4][8*(i%4)+:8] ^ pad[127-8*i-:8];
+        ciphertext[4*block+i/4][8*(i%4)+:8] = value;
+        data[127-8*i-:8] = value;
+      end
+      hash = gcm_ghash_multiply(hash ^ data, hash_key);
+    end
+    hash = gcm_ghash_multiply(hash ^ {64'd128, 64'(RECORD * 8)}, hash_key);
+    hash ^= gcm_aes_block(round_key, j0);
+    check(ciphertext == vectors[v].ciphertext && hash == vectors[v].tag, $sformatf(
+          "testbench GCM of 64-byte record %0d disagrees with the vector file", v));
+  endfunction
+
+  function automatic gva_tb_tlp data_piece(int v);
+    bit [63:0] offset = vectors[v].index * RECORD;
+    gva_tb_tlp tlp = request(SIDE_H, FMT_TYPE_MWR32, LUT_BAR, LUT_BASE | offset, RECORD / 4);
+    foreach (vectors[v].ciphertext[i]) tlp.payload.push_back(vectors[v].ciphertext[i]);
+    return tlp;
+  endfunction
+
+  function automatic gva_tb_tlp metadata_piece(int v);
+    bit [63:0] offset = (64'h1 << (LUT_LOG2 - 1)) | (64'd32 * vectors[v].index);
+    gva_tb_tlp tlp = request(SIDE_H, FMT_TYPE_MWR32, LUT_BAR, LUT_BASE | offset, 8);
+    tlp.payload.push_back(vectors[v].counter[31:0]);
+    tlp.payload.push_back(vectors[v].counter[63:32]);
+    tlp.payload.push_back(vectors[v].epoch);
+    tlp.payload.push_back(32'h0);
+    for (int i = 0; i < 4; i++) begin
+      bit [31:0] word;
+      for (int b = 0; b < 4; b++) word[8*b+:8] = vectors[v].tag[127-8*(4*i+b)-:8];
+      tlp.payload.push_back(word);
+    end
+    return tlp;
+  endfunction
+
+  // Wait for the release of a record on E TX and compare it with the vector's plaintext
+  task automatic expect_release(int v, int since, string what);
+    bit [63:0] target = SEGMENT_TARGET |
+        ((vectors[v].index * RECORD) & ((64'h1 << SEGMENT_LOG2) - 1));
+    int waited = 0;
+    int found = -1;
+    while (found < 0 && waited < RELEASE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+      for (int i = since; i < tx_seen[SIDE_E].size() && found < 0; i++)
+      if (tx_seen[SIDE_E][i].classify() == TLP_MWR) found = i;
+    end
+    check(found >= 0, $sformatf("%s: record %0d not released to E TX in %0d cycles", what,
+                                vectors[v].index, RELEASE_LIMIT));
+    if (found < 0) return;
+    begin
+      gva_tb_tlp tlp = tx_seen[SIDE_E][found];
+      int lane = int'(tlp.address[3:2]);
+      bit same = tlp.length_dw() == RECORD / 4 && tlp.payload.size() >= lane + RECORD / 4;
+      for (int i = 0; i < RECORD / 4 && same; i++)
+      if (tlp.payload[lane+i] != vectors[v].plaintext[i]) same = 0;
+      check(tlp.address == target, $sformatf("%s: release at %h, expected %h", what,
+                                             tlp.address, target));
+      check(same, $sformatf("%s: released payload of %0d DW differs from the plaintext", what,
+                            tlp.length_dw()));
+      check(tlp.tc == 0 && tlp.attr == 0 && tlp.first_be == 4'hF && tlp.last_be == 4'hF,
+            $sformatf("%s: release header %s", what, tlp.describe()));
+    end
+  endtask
+
+  task automatic set_segment_h(int n, bit [11:0] control, bit [63:0] base);
+    bit [13:0] entry = 14'h1400 + 14'(16'h10 * n);
+    reg_write(entry + 14'h4, base[31:0]);
+    reg_write(entry + 14'h8, base[63:32]);
+    reg_write(entry, 32'(control));
+  endtask
+
+  task automatic send_record(int v, string note);
+    int since = tx_seen[SIDE_E].size();
+    string what = $sformatf("record %0d of segment %0d with its metadata %s%s", vectors[v].index,
+                            SEALED_SEGMENT, (v % 2 == 0) ? "after the data" : "before the data",
+                            note);
+    progress(what);
+    if (v % 2 == 0) begin
+      send(SIDE_H, data_piece(v));
+      send(SIDE_H, metadata_piece(v));
+    end else begin
+      send(SIDE_H, metadata_piece(v));
+      send(SIDE_H, data_piece(v));
+    end
+    expect_release(v, since, what);
+    repeat (200) @(posedge clk);
+    expect_register(SIDE_E, 14'h6AC, 32'(HOLD_BUFFERS), {what, ": free hold buffers"});
+  endtask
+
+  task automatic test_meta_segment();
+    bit [11:0] sealed_ctrl = 12'h00F;
+    bit [31:0] before_drops;
+    bit [31:0] value;
+    bit timed_out;
+    load_vectors();
+    for (int v = 0; v < VECTORS; v++) check_gcm(v);
+    progress("testbench GCM at 64-byte records checked against the vector file");
+
+    // Side H LUT of 4 MiB, segment 16 sealed for context 0
+    reg_write(14'h500 + 14'h20, 32'(LUT_LOG2) << 8 | 32'h1);
+    set_segment_h(SEALED_SEGMENT, sealed_ctrl, SEGMENT_TARGET);
+    reg_write(14'h2000 + 14'h00, SALT_SEND);
+    reg_write(14'h2000 + 14'h04, vectors[0].salt);
+    key_write(0, 0, vectors[0].key);
+
+    // Control: with segment 0 also sealed for context 0 the records are released either way
+    progress("segment 0 sealed for context 0 as well");
+    set_segment_h(0, sealed_ctrl, OTHER_TARGET);
+    expect_register(SIDE_E, 14'h000, ID_VALUE, "ID after setup");
+    for (int v = MAIN_VECTORS; v < VECTORS; v++) send_record(v, ", segment 0 sealed");
+
+    // Segment 0 plain: data first, then metadata, and the other way round
+    progress("segment 0 a plain segment");
+    set_segment_h(0, 12'h00D, OTHER_TARGET);
+    expect_register(SIDE_E, 14'h000, ID_VALUE, "ID after the segment change");
+    reg_read(SIDE_H, 14'h200 + 14'(4 * EVENT_SEALED_DROP), before_drops, timed_out);
+    for (int v = 0; v < MAIN_VECTORS; v++) send_record(v, "");
+    reg_read(SIDE_H, 14'h200 + 14'(4 * EVENT_SEALED_DROP), value, timed_out);
+    check(!timed_out && value == before_drops, $sformatf(
+          "SEALED_DROP of side H went from %0d to %0d over %0d well-formed records", before_drops,
+          value, MAIN_VECTORS));
+    expect_register(SIDE_E, 14'h2800 + 14'h14, 32'h0, "CTX_TAG_FAIL_COUNT of context 0");
+  endtask
+
+  initial begin
+    test_name = "registers";
+    void'($value$plusargs("test=%s", test_name));
+    $display("[0] %s: starting at %0d contexts, %0d tags, %0d hold buffers, %0d-byte records",
+             test_name, CONTEXTS, TAGS, HOLD_BUFFERS, RECORD);
+    reset_bridge();
+    case (test_name)
+      "registers": test_registers();
+      "meta_segment": test_meta_segment();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    repeat (100) @(posedge clk);
+    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  end
+
+endmodule
