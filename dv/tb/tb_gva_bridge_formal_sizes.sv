@@ -28,7 +28,7 @@ module tb_gva_bridge_formal_sizes;
   localparam bit [31:0] SALT_SEND = 32'h5E00_0000;
   localparam int VECTOR_WORDS = 51;
   localparam int VECTORS = 6;
-  localparam int MAIN_VECTORS = 4;
+  localparam int CONTROL_VECTORS = 2;
   localparam string VECTOR_FILE = "dv/tests/cases/gcm_small_records.hex";
 
   logic clk;
@@ -503,22 +503,25 @@ module tb_gva_bridge_formal_sizes;
     reg_write(14'h2000 + 14'h04, vectors[0].salt);
     key_write(0, 0, vectors[0].key);
 
-    // Control: with segment 0 also sealed for context 0 the records are released either way
+    // Control: with segment 0 also sealed for context 0 the records are released either way. The
+    // control records come first in the file, so their counters are below those of the others
+    // and leave them inside the anti-replay window.
     progress("segment 0 sealed for context 0 as well");
     set_segment_h(0, sealed_ctrl, OTHER_TARGET);
     expect_register(SIDE_E, 14'h000, ID_VALUE, "ID after setup");
-    for (int v = MAIN_VECTORS; v < VECTORS; v++) send_record(v, ", segment 0 sealed");
+    for (int v = 0; v < CONTROL_VECTORS; v++) send_record(v, ", segment 0 sealed");
 
     // Segment 0 plain: data first, then metadata, and the other way round
     progress("segment 0 a plain segment");
     set_segment_h(0, 12'h00D, OTHER_TARGET);
     expect_register(SIDE_E, 14'h000, ID_VALUE, "ID after the segment change");
     reg_read(SIDE_H, 14'h200 + 14'(4 * EVENT_SEALED_DROP), before_drops, timed_out);
-    for (int v = 0; v < MAIN_VECTORS; v++) send_record(v, "");
+    for (int v = CONTROL_VECTORS; v < VECTORS; v++) send_record(v, "");
     reg_read(SIDE_H, 14'h200 + 14'(4 * EVENT_SEALED_DROP), value, timed_out);
     check(!timed_out && value == before_drops, $sformatf(
           "SEALED_DROP of side H went from %0d to %0d over %0d well-formed records", before_drops,
-          value, MAIN_VECTORS));
+          value, VECTORS - CONTROL_VECTORS));
+    expect_register(SIDE_H, 14'h200 + 14'(4 * EVENT_REPLAY), 32'h0, "REPLAY of side H");
     expect_register(SIDE_E, 14'h2800 + 14'h14, 32'h0, "CTX_TAG_FAIL_COUNT of context 0");
   endtask
 
