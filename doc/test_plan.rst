@@ -576,7 +576,7 @@ These tests check rules at the ports that are reached only at a precise timing o
    * - Test
      - What it checks
    * - ``sealed_read_middle_fail``
-     - 64 random rounds of an enclave 4 KiB sealed read whose record ``k`` (0 to 15) has a changed tag byte, alone, with a 4 KiB sealed read of the next page beside it, and with plain reads that take the free host tags, at host max read request sizes 128, 256 and 512, random host completion delays and order, and host and enclave ready from 60 and 10 percent. Then two directed sweeps with the host completions held: the second half of record ``k`` is released and the first half of record ``k + 1`` follows 0 to 23 cycles later (host max read request 128), and a read of records 7 to 15 fails on record 7 while the metadata group of records 8 to 15 follows its data after the same delays (512), each at eight settings of enclave and host ready. Quarantine is off. The model's strict end check is on, so a host read of an aborted sealed read that leaves H TX after the read's Completer Abort has left E TX is a mismatch. The bound checkers, among them the verifier's line-hold assertion, run throughout. The test runs on seeds 1 to 6.
+     - 64 random rounds of an enclave 4 KiB sealed read whose record ``k`` (0 to 15) has a changed tag byte, alone, with a 4 KiB sealed read of the next page beside it, and with plain reads that take the free host tags, at host max read request sizes 128, 256 and 512, random host completion delays and order, and host and enclave ready from 60 and 10 percent. Then two directed sweeps with the host completions held: the second half of record ``k`` is released and the first half of record ``k + 1`` follows 0 to 23 cycles later (host max read request 128), and a read of records 7 to 15 fails on record 7 while the metadata group of records 8 to 15 follows its data after the same delays (512), each at eight settings of enclave and host ready. Quarantine is off. The model's strict end check is on, so a host read of an aborted sealed read that leaves H TX after the read's Completer Abort has left E TX is a mismatch. The bound checkers, among them the verifier's line-hold assertion, run throughout. The test runs on seeds 1 to 3.
    * - ``read_timeout_tx_stall``
      - ``TIME_BASE`` 10 and ``CPL_TIMEOUT`` 85 (850 cycles). A 4-DW read through direct window 0 in each direction while the egress TX ready, or its non-posted header credits, are held back for 279 cycles. A silent completer must see one Completer Abort more than 850 cycles and at most 850 + 2 us + 48 cycles after the sub-request's header left the egress TX. A completer that answers 810 cycles after that header must have its data forwarded with no ``UNEXPECTED_CPL``. Both cases also run with a 256-byte read.
    * - ``sealed_cipher_mix``
@@ -586,7 +586,10 @@ These tests check rules at the ports that are reached only at a precise timing o
    * - ``formal_sizes_meta_segment``
      - At the formal sizes, a 4 MiB LUT window on side H with segment 16 sealed for context 0. Records of segment 16 (record index ``i``) with their metadata at aperture offset ``32 i``, the metadata after and before the data, first with segment 0 also sealed for context 0 and then with segment 0 plain. Each record must be released to E TX at its translated address with the plaintext of the vector, both hold buffers must be free afterwards, and ``SEALED_DROP`` of side H and the tag failures of context 0 must stay at zero.
 
-The first three run in ``tb_gva_bridge``. The formal-size tests run in ``tb_gva_bridge_formal_sizes``, which builds ``gva_bridge`` with 2 contexts, 4 tags, 2 hold buffers and 64-byte records and drives both sides with beat drivers of its own, TX ready high and infinite credits. It has no reference model, so its expected values are written in the test from the specification, and its records come from ``dv/tests/cases/gcm_small_records.hex``, which ``dv/scripts/gen_gcm_small_records.py`` seals with the cryptography package's ``AESGCM``. For 64-byte records the test takes the record index as the offset divided by 64 and the length block as 512 bits, and its own GCM must agree with the file before any record is sent. ``make vectors`` does not regenerate this file.
+   * - ``formal_sizes_sealed_read_middle_fail``
+     - At the formal sizes, a 4 KiB enclave sealed read of 64 records of a page whose record ``k`` (0 to 63) has a changed tag byte, alone and with a 4 KiB read of the next page beside it, with random host completion delays and host and enclave ready from 50 and 30 percent. Quarantine is off. The failing read must end with one Completer Abort after at most the bytes of the records before ``k``, the read beside it must return all its plaintext, and no host read of the failing read's records or metadata may leave H TX after its Completer Abort left E TX. It runs on seeds 1 to 3.
+
+The first three run in ``tb_gva_bridge``. The formal-size tests run in ``tb_gva_bridge_formal_sizes``, which builds ``gva_bridge`` with 2 contexts, 4 tags, 2 hold buffers and 64-byte records and drives both sides with beat drivers of its own, a host memory that answers reads with completions split at 64 bytes, and infinite credits. It has no reference model, so its expected values are written in the test from the specification, and its records come from ``dv/tests/cases/gcm_small_records.hex``, which ``dv/scripts/gen_gcm_small_records.py`` seals with the cryptography package's ``AESGCM``. For 64-byte records the test takes the record index as the offset divided by 64 and the length block as 512 bits, and its own GCM must agree with the file before any record is sent. ``make vectors`` does not regenerate this file.
 
 A sealed read can end while a host read that the bridge issued before the end still waits in H TX, for example behind a low host ready. The strict end check flags such a read too, so it holds the bridge to the reading that a host read is issued when it leaves H TX. Only ``sealed_read_middle_fail`` turns the check on.
 

@@ -9,7 +9,7 @@ module tb_gva_bridge_formal_sizes;
   localparam int HOLD_BUFFERS = 2;
   localparam int RECORD = 64;
   localparam int PRODUCT_CONTEXTS = 16;
-  localparam longint WATCHDOG = 200000;
+  localparam longint DEFAULT_WATCHDOG = 200000;
   localparam int ANSWER_LIMIT = 2000;
   localparam int KEY_LIMIT = 4000;
   localparam int RELEASE_LIMIT = 4000;
@@ -35,6 +35,7 @@ module tb_gva_bridge_formal_sizes;
   logic rst_n;
   longint cycle;
   string test_name;
+  longint watchdog = DEFAULT_WATCHDOG;
   int passed;
   int failed;
 
@@ -45,6 +46,8 @@ module tb_gva_bridge_formal_sizes;
   logic rx_ready[2];
   gva_rx_credit_t rx_credit[2];
   logic tx_valid[2];
+  logic tx_ready[2];
+  int tx_ready_pct[2] = '{100, 100};
   gva_beat_t tx_beat[2];
   gva_tx_credit_t tx_credit;
   logic irq_valid[2];
@@ -73,7 +76,7 @@ module tb_gva_bridge_formal_sizes;
       .brg_ectl_rx_credit  (rx_credit[SIDE_E]),
       .brg_ectl_tx_valid   (tx_valid[SIDE_E]),
       .brg_ectl_tx_beat    (tx_beat[SIDE_E]),
-      .ectl_brg_tx_ready   (1'b1),
+      .ectl_brg_tx_ready   (tx_ready[SIDE_E]),
       .ectl_brg_tx_credit  (tx_credit),
       .brg_ectl_irq_valid  (irq_valid[SIDE_E]),
       .brg_ectl_irq_vector (irq_vector[SIDE_E]),
@@ -86,7 +89,7 @@ module tb_gva_bridge_formal_sizes;
       .brg_hctl_rx_credit  (rx_credit[SIDE_H]),
       .brg_hctl_tx_valid   (tx_valid[SIDE_H]),
       .brg_hctl_tx_beat    (tx_beat[SIDE_H]),
-      .hctl_brg_tx_ready   (1'b1),
+      .hctl_brg_tx_ready   (tx_ready[SIDE_H]),
       .hctl_brg_tx_credit  (tx_credit),
       .brg_hctl_irq_valid  (irq_valid[SIDE_H]),
       .brg_hctl_irq_vector (irq_vector[SIDE_H]),
@@ -108,11 +111,16 @@ module tb_gva_bridge_formal_sizes;
 
   always @(posedge clk) begin
     cycle++;
-    if (cycle > WATCHDOG) begin
+    if (cycle > watchdog) begin
       $display("%s: watchdog after %0d cycles", test_name, cycle);
       $display("%s: %0d passed, %0d failed", test_name, passed, failed + 1);
       $fatal(1, "watchdog");
     end
+  end
+
+  // TX ready of each side, high a set percentage of cycles
+  for (genvar side = 0; side < 2; side++) begin : g_tx_ready
+    always @(negedge clk) tx_ready[side] <= $urandom_range(99) < tx_ready_pct[side];
   end
 
   // Credits of both TX ports are infinite, and the partners never send TLPs of their own
@@ -145,7 +153,7 @@ module tb_gva_bridge_formal_sizes;
 
   for (genvar side = 0; side < 2; side++) begin : g_tx_monitor
     always @(posedge clk) begin
-      if (rst_n && tx_valid[side]) begin
+      if (rst_n && tx_valid[side] && tx_ready[side]) begin
         if (tx_beat[side].sop) begin
           tx_open[side] = new();
           tx_open[side].header = tx_beat[side].data;
@@ -383,30 +391,40 @@ module tb_gva_bridge_formal_sizes;
     end
   endtask
 
-  // The testbench's own GCM at 64-byte records must agree with the vectors
-  function automatic void check_gcm(int v);
+  // The testbench's own GCM at 64-byte records, words in payload byte order
+  function automatic void seal_record(bit [255:0] key, bit [31:0] salt, bit [63:0] counter,
+                                      bit [63:0] index, bit [3:0] context_id, bit [31:0] epoch,
+                                      bit [31:0] plaintext[RECORD/4],
+                                      output bit [31:0] ciphertext[RECORD/4],
+                                      output bit [127:0] tag);
     bit [127:0] round_key[15];
     bit [127:0] hash_key;
     bit [127:0] hash;
-    bit [127:0] j0 = gcm_j0(vectors[v].salt, vectors[v].counter);
-    bit [31:0] ciphertext[RECORD / 4];
-    gcm_expand_key(vectors[v].key, round_key);
+    bit [127:0] j0 = gcm_j0(salt, counter);
+    gcm_expand_key(key, round_key);
     hash_key = gcm_aes_block(round_key, '0);
-    hash = gcm_ghash_multiply(gcm_aad(vectors[v].index, 4'(vectors[v].context_id),
-                                      vectors[v].epoch), hash_key);
+    hash = gcm_ghash_multiply(gcm_aad(index, context_id, epoch), hash_key);
     for (int block = 0; block < RECORD / 16; block++) begin
       bit [127:0] pad = gcm_aes_block(round_key, {j0[127:32], j0[31:0] + 32'(block + 1)});
       bit [127:0] data;
       for (int i = 0; i < 16; i++) begin
-        bit [7:0] value = vectors[v].plaintext[4*block+i/4][8*(i%4)+:8] ^ pad[127-8*i-:8];
+        bit [7:0] value = plaintext[4*block+i/4][8*(i%4)+:8] ^ pad[127-8*i-:8];
         ciphertext[4*block+i/4][8*(i%4)+:8] = value;
         data[127-8*i-:8] = value;
       end
       hash = gcm_ghash_multiply(hash ^ data, hash_key);
     end
     hash = gcm_ghash_multiply(hash ^ {64'd128, 64'(RECORD * 8)}, hash_key);
-    hash ^= gcm_aes_block(round_key, j0);
-    check(ciphertext == vectors[v].ciphertext && hash == vectors[v].tag, $sformatf(
+    tag  = hash ^ gcm_aes_block(round_key, j0);
+  endfunction
+
+  // The testbench's GCM must agree with the vectors
+  function automatic void check_gcm(int v);
+    bit [31:0] ciphertext[RECORD / 4];
+    bit [127:0] tag;
+    seal_record(vectors[v].key, vectors[v].salt, vectors[v].counter, vectors[v].index,
+                4'(vectors[v].context_id), vectors[v].epoch, vectors[v].plaintext, ciphertext, tag);
+    check(ciphertext == vectors[v].ciphertext && tag == vectors[v].tag, $sformatf(
           "testbench GCM of 64-byte record %0d disagrees with the vector file", v));
   endfunction
 
@@ -525,15 +543,261 @@ module tb_gva_bridge_formal_sizes;
     expect_register(SIDE_E, 14'h2800 + 14'h14, 32'h0, "CTX_TAG_FAIL_COUNT of context 0");
   endtask
 
+  // Sealed reads at 64 records per 4 KiB page: host memory and a completer on side H
+
+  localparam int READ_SEGMENT = 8;
+  localparam bit [63:0] READ_TARGET = 64'h0000_0002_0000_0000;
+  localparam bit [63:0] METADATA_BASE = 64'h0000_0003_0000_0000;
+  localparam int METADATA_LOG2 = 20;
+  localparam int PAGE_RECORDS = 4096 / RECORD;
+  localparam bit [15:0] HOST_COMPLETER = 16'h0200;
+  localparam int READ_LIMIT = 20000;
+
+  bit [7:0] host_memory[bit [63:0]];
+  int completion_delay_min = 4;
+  int completion_delay_max = 60;
+  int answered;
+  gva_tb_tlp due_tlps[$];
+  longint due_cycles[$];
+
+  function automatic bit [31:0] host_word(bit [63:0] address);
+    bit [31:0] word = '0;
+    for (int b = 0; b < 4; b++)
+    if (host_memory.exists(address + 64'(b))) word[8*b+:8] = host_memory[address+64'(b)];
+    return word;
+  endfunction
+
+  // Completions of every host read, split at 64 bytes, each read after its own random delay
+  task automatic host_completer();
+    forever begin
+      @(posedge clk);
+      while (answered < tx_seen[SIDE_H].size()) begin
+        gva_tb_tlp read = tx_seen[SIDE_H][answered];
+        answered++;
+        if (read.classify() == TLP_MRD) begin
+          int remaining = read.length_dw() * 4;
+          bit [63:0] current = read.address;
+          longint due = cycle + longint'($urandom_range(completion_delay_max, completion_delay_min));
+          while (remaining > 0) begin
+            gva_tb_tlp cpl = new();
+            int chunk = 64 - int'(current[5:0]);
+            if (chunk > remaining) chunk = remaining;
+            cpl.fmt_type = 8'h4A;
+            cpl.tc = read.tc;
+            cpl.attr = read.attr;
+            cpl.requester_id = read.requester_id;
+            cpl.tag = read.tag;
+            cpl.completer_id = HOST_COMPLETER;
+            cpl.status = 3'(CPL_SC);
+            cpl.byte_count = 12'(remaining);
+            cpl.lower_addr = current[6:0];
+            cpl.length = 10'(chunk / 4);
+            for (int i = 0; i < chunk / 4; i++) cpl.payload.push_back(host_word(current + 64'(4 * i)));
+            due_tlps.push_back(cpl);
+            due_cycles.push_back(due);
+            remaining -= chunk;
+            current += 64'(chunk);
+            due += 2;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Send due completions in order of their due cycle
+  task automatic host_sender();
+    forever begin
+      int pick = -1;
+      @(posedge clk);
+      foreach (due_cycles[i]) if (due_cycles[i] <= cycle && (pick < 0 || due_cycles[i] < due_cycles[pick])) pick = i;
+      if (pick >= 0) begin
+        gva_tb_tlp cpl = due_tlps[pick];
+        due_tlps.delete(pick);
+        due_cycles.delete(pick);
+        send(SIDE_H, cpl);
+      end
+    end
+  endtask
+
+  function automatic bit [63:0] read_index(int r);
+    return ((64'(READ_SEGMENT) << SEGMENT_LOG2) | 64'(r * RECORD)) / RECORD;
+  endfunction
+
+  function automatic bit [63:0] read_host_address(int r);
+    return READ_TARGET | 64'(r * RECORD);
+  endfunction
+
+  function automatic bit [63:0] read_metadata_address(int r);
+    bit [63:0] mask = (64'h1 << METADATA_LOG2) - 1;
+    return (METADATA_BASE & ~mask) | ((64'd32 * read_index(r)) & mask);
+  endfunction
+
+  bit [31:0] read_plaintext[int][RECORD/4];
+  bit [255:0] read_key;
+  bit [63:0] read_counter;
+
+  // Seal record r of the read segment into host memory, with its tag changed when asked
+  function automatic void place_record(int r, bit forge);
+    bit [31:0] ciphertext[RECORD / 4];
+    bit [127:0] tag;
+    bit [7:0] metadata[32];
+    bit [31:0] plaintext[RECORD / 4];
+    foreach (plaintext[i]) plaintext[i] = $urandom();
+    read_plaintext[r] = plaintext;
+    read_counter++;
+    seal_record(read_key, SALT_SEND, read_counter, read_index(r), 4'h0, 32'h0, plaintext,
+                ciphertext, tag);
+    gcm_metadata(read_counter, 32'h0, tag, metadata);
+    if (forge) metadata[16+$urandom_range(15)] ^= 8'(1 << $urandom_range(7));
+    foreach (ciphertext[i])
+    for (int b = 0; b < 4; b++) host_memory[read_host_address(r)+64'(4*i+b)] = ciphertext[i][8*b+:8];
+    foreach (metadata[i]) host_memory[read_metadata_address(r)+64'(i)] = metadata[i];
+  endfunction
+
+  // Follow one 4 KiB sealed read of a page to its final completion
+  task automatic follow_read(gva_tb_tlp request, int since, int first, int fail, string what,
+                             output longint final_cycle);
+    int waited = 0;
+    int delivered = 0;
+    int finals = 0;
+    int next = since;
+    final_cycle = 0;
+    while (finals == 0 && waited < READ_LIMIT) begin
+      @(posedge clk);
+      waited++;
+      for (; next < tx_seen[SIDE_E].size(); next++) begin
+        gva_tb_tlp cpl = tx_seen[SIDE_E][next];
+        if (cpl.classify() != TLP_CPL || cpl.tag != request.tag ||
+            cpl.requester_id != request.requester_id)
+          continue;
+        if (cpl.status != 3'(CPL_SC)) begin
+          finals++;
+          final_cycle = cpl.sop_cycle;
+          check(fail >= 0 && cpl.status == 3'(CPL_CA), $sformatf(
+                "%s: read ended with status %0d after %0d bytes", what, cpl.status, delivered));
+          continue;
+        end
+        begin
+          int lane = int'(cpl.lower_addr[3:2]);
+          bit same = 1;
+          for (int i = 0; i < cpl.length_dw(); i++) begin
+            int byte_offset = delivered + 4 * i;
+            int r = first + byte_offset / RECORD;
+            if (cpl.payload.size() <= lane + i ||
+                cpl.payload[lane+i] != read_plaintext[r][(byte_offset%RECORD)/4])
+              same = 0;
+          end
+          check(same, $sformatf("%s: completion at byte %0d differs from the plaintext", what,
+                                delivered));
+          check(fail < 0 || delivered + cpl.length_dw() * 4 <= fail * RECORD, $sformatf(
+                "%s: bytes of failing record %0d returned", what, first + fail));
+          delivered += cpl.length_dw() * 4;
+          if (delivered >= 4096) begin
+            finals++;
+            final_cycle = cpl.sop_cycle;
+            check(fail < 0, $sformatf("%s: read with a changed tag passed", what));
+          end
+        end
+      end
+    end
+    check(finals == 1, $sformatf("%s: no final completion in %0d cycles", what, READ_LIMIT));
+  endtask
+
+  task automatic test_sealed_read_middle_fail();
+    bit [31:0] words[VECTORS*VECTOR_WORDS];
+    watchdog = 2000000;
+    read_key = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                $urandom(), $urandom()};
+    read_counter = 64'h20_0000;
+    status[SIDE_E].max_read_request = SIZE_4096;
+    repeat (4) @(posedge clk);
+    fork
+      host_completer();
+      host_sender();
+    join_none
+
+    // Side E LUT of 4 MiB, segment 8 sealed for context 0, the metadata region and a key
+    reg_write(14'h400 + 14'h20, 32'(LUT_LOG2) << 8 | 32'h1);
+    reg_write(14'h1000 + 14'(16'h10 * READ_SEGMENT) + 14'h4, READ_TARGET[31:0]);
+    reg_write(14'h1000 + 14'(16'h10 * READ_SEGMENT) + 14'h8, READ_TARGET[63:32]);
+    reg_write(14'h1000 + 14'(16'h10 * READ_SEGMENT), 32'h00F);
+    reg_write(14'h428, METADATA_BASE[31:0]);
+    reg_write(14'h42C, METADATA_BASE[63:32]);
+    reg_write(14'h430, 32'(METADATA_LOG2) << 8);
+    reg_write(14'h2000 + 14'h00, SALT_SEND);
+    reg_write(14'h2000 + 14'h04, ~SALT_SEND);
+    reg_write(14'h6A4, 32'h0);
+    key_write(0, 0, read_key);
+    expect_register(SIDE_E, 14'h000, ID_VALUE, "ID after setup");
+
+    for (int round = 0; round < 2 * PAGE_RECORDS; round++) begin
+      int k = round % PAGE_RECORDS;
+      bit beside = round >= PAGE_RECORDS;
+      int first = PAGE_RECORDS * (2 * (round % 4));
+      int since_e = tx_seen[SIDE_E].size();
+      int since_h = tx_seen[SIDE_H].size();
+      longint ended;
+      longint other_end;
+      string what = $sformatf("read of records %0d to %0d failing on record %0d%s", first,
+                              first + PAGE_RECORDS - 1, first + k,
+                              beside ? " with the next page read beside it" : "");
+      gva_tb_tlp request;
+      gva_tb_tlp other;
+      if (k % 16 == 0) progress(what);
+      tx_ready_pct[SIDE_H] = $urandom_range(100, 50);
+      tx_ready_pct[SIDE_E] = $urandom_range(100, 30);
+      completion_delay_min = $urandom_range(30, 2);
+      completion_delay_max = completion_delay_min + $urandom_range(80, 0);
+      for (int r = first; r < first + 2 * PAGE_RECORDS; r++) place_record(r, r == first + k);
+      request = page_read(first);
+      other = page_read(first + PAGE_RECORDS);
+      fork
+        begin
+          send(SIDE_E, request);
+          if (beside) send(SIDE_E, other);
+        end
+      join_none
+      fork
+        follow_read(request, since_e, first, k, what, ended);
+        if (beside) follow_read(other, since_e, first + PAGE_RECORDS, -1, {what, ", second read"},
+                                other_end);
+      join
+
+      // No host read of the ended read leaves after its Completer Abort
+      repeat (200) @(posedge clk);
+      for (int i = since_h; i < tx_seen[SIDE_H].size() && ended > 0; i++) begin
+        gva_tb_tlp read = tx_seen[SIDE_H][i];
+        bit data = read.address >= read_host_address(first) &&
+            read.address < read_host_address(first + PAGE_RECORDS);
+        bit metadata = read.address >= read_metadata_address(first) &&
+            read.address < read_metadata_address(first + PAGE_RECORDS);
+        if (read.classify() == TLP_MRD && (data || metadata))
+          check(read.sop_cycle <= ended, $sformatf(
+                "%s: host read %s leaves H TX %0d cycles after the read's Completer Abort left E TX; host reads not issued by its end are never issued",
+                what, read.describe(), read.sop_cycle - ended));
+      end
+      while (due_tlps.size() > 0) @(posedge clk);
+      repeat (100) @(posedge clk);
+    end
+    tx_ready_pct = '{100, 100};
+  endtask
+
+  function automatic gva_tb_tlp page_read(int first);
+    return request(SIDE_E, FMT_TYPE_MRD32, LUT_BAR,
+                   LUT_BASE | (64'(READ_SEGMENT) << SEGMENT_LOG2) | 64'(first * RECORD), 1024);
+  endfunction
+
   initial begin
     test_name = "registers";
     void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("watchdog=%d", watchdog));
     $display("[0] %s: starting at %0d contexts, %0d tags, %0d hold buffers, %0d-byte records",
              test_name, CONTEXTS, TAGS, HOLD_BUFFERS, RECORD);
     reset_bridge();
     case (test_name)
       "registers": test_registers();
       "meta_segment": test_meta_segment();
+      "sealed_read_middle_fail": test_sealed_read_middle_fail();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(posedge clk);
