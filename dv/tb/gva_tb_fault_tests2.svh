@@ -352,10 +352,63 @@ task automatic fault2_timeout_case(int requester, bit answer, bit credits, int b
   wait_cycles(FAULT2_TIMEOUT_CYCLES);
 endtask
 
+// The second half of a sealed record at a host max read request size of 128 waits in H TX while
+// H TX ready is held low, and the host never answers it
+task automatic fault2_half_timeout();
+  int c = 5;
+  int r = 3;
+  int since;
+  int metadata;
+  int first_half;
+  int second_half;
+  longint after;
+  fetch_track track;
+  string what = $sformatf("second half of a sealed record, H TX ready held %0d cycles, silent completer",
+                          FAULT2_STALL_CYCLES);
+  progress(what);
+  set_sizes(SIDE_H, SIZE_256, SIZE_128);
+  fetch_clear();
+  env.cfg[SIDE_H].hold_completions = 1;
+  sr_fill(c, r, 1);
+  since = fetch_host_reads.size();
+  fetch_read(c, r, 0, SR_RECORD_BYTES, track);
+  fetch_wait_read(since, 1, c, r, metadata);
+  fetch_release(metadata);
+  fetch_wait_read(since, 0, c, r, first_half);
+  env.cfg[SIDE_H].tx_ready_pct = 0;
+  fetch_release(first_half);
+  wait_cycles(FAULT2_STALL_CYCLES);
+  env.cfg[SIDE_H].tx_ready_pct = 100;
+  fetch_wait_read(first_half + 1, 0, c, r, second_half);
+  if (second_half < 0) return;
+
+  // The host never answers the second half
+  wait_cycles(1);
+  env.cfg[SIDE_H].held.delete();
+  fetch_model_timeout(track);
+  fetch_wait_final(track, FAULT2_TIMEOUT_CYCLES * 4);
+  after = track.final_cycle - fetch_host_reads[second_half].cycle;
+  progress($sformatf("%s: final completion with status %0d %0d cycles after the second half left",
+                     what, track.final_status, after));
+  env.scoreboard.check(track.finals == 1 && track.final_status == 3'(CPL_CA), $sformatf(
+                       "%s: %0d final completions, status %0d, expected one Completer Abort", what,
+                       track.finals, track.final_status));
+  env.scoreboard.check(track.finals == 0 || after > FAULT2_TIMEOUT_CYCLES, $sformatf(
+                       "%s: Completer Abort left %0d cycles after the second half left H TX, the timeout requires more than %0d",
+                       what, after, FAULT2_TIMEOUT_CYCLES));
+  env.scoreboard.check(track.finals == 0 || after <= FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA,
+                       $sformatf("%s: Completer Abort left %0d cycles after the second half left, at most %0d allowed",
+                                 what, after, FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA));
+  env.cfg[SIDE_H].hold_completions = 0;
+  wait_idle(FAULT2_TIMEOUT_CYCLES * 4);
+  set_sizes(SIDE_H, SIZE_256, SIZE_512);
+  wait_cycles(FAULT2_TIMEOUT_CYCLES);
+endtask
+
 task automatic test_read_timeout_tx_stall();
   watchdog_limit = 2000000;
   fault2_watching = 1;
-  setup_windows(0);
+  sr_setup();
   set_noise(0, 100, 100);
   set_sizes(SIDE_E, SIZE_256, SIZE_512);
   set_sizes(SIDE_H, SIZE_256, SIZE_512);
@@ -371,6 +424,7 @@ task automatic test_read_timeout_tx_stall();
   end
   fault2_timeout_case(SIDE_E, 0, 0, 256);
   fault2_timeout_case(SIDE_E, 1, 0, 256);
+  fault2_half_timeout();
   reg_write(SIDE_E, REG_TIME_BASE, 32'd533);
   reg_write(SIDE_E, REG_CPL_TIMEOUT, 32'd50000);
   read_back();
