@@ -578,7 +578,7 @@ These tests check rules at the ports that are reached only at a precise timing o
    * - ``sealed_read_middle_fail``
      - 64 random rounds of an enclave 4 KiB sealed read whose record ``k`` (0 to 15) has a changed tag byte, alone, with a 4 KiB sealed read of the next page beside it, and with plain reads that take the free host tags, at host max read request sizes 128, 256 and 512, random host completion delays and order, and host and enclave ready from 60 and 10 percent. Then two directed sweeps with the host completions held: the second half of record ``k`` is released and the first half of record ``k + 1`` follows 0 to 23 cycles later (host max read request 128), and a read of records 7 to 15 fails on record 7 while the metadata group of records 8 to 15 follows its data after the same delays (512), each at eight settings of enclave and host ready. Quarantine is off. The model's strict end check is on, so a host read of an aborted sealed read that leaves H TX after the read's Completer Abort has left E TX is a mismatch. The bound checkers, among them the verifier's line-hold assertion, run throughout. The test runs on seeds 1 to 3.
    * - ``read_timeout_tx_stall``
-     - ``TIME_BASE`` 10 and ``CPL_TIMEOUT`` 85 (850 cycles). A 4-DW read through direct window 0 in each direction while the egress TX ready, or its non-posted header credits, are held back for 279 cycles. A silent completer must see one Completer Abort more than 850 cycles and at most 850 + 2 us + 48 cycles after the sub-request's header left the egress TX. A completer that answers 810 cycles after that header must have its data forwarded with no ``UNEXPECTED_CPL``. Both cases also run with a 256-byte read.
+     - ``TIME_BASE`` 10 and ``CPL_TIMEOUT`` 85 (850 cycles). A 4-DW read through direct window 0 in each direction while the egress TX ready, or its non-posted header credits, are held back for 279 cycles. A silent completer must see one Completer Abort more than 850 cycles and at most 850 + 2 us + 48 cycles after the sub-request's header left the egress TX. A completer that answers 810 cycles after that header must have its data forwarded with no ``UNEXPECTED_CPL``. Both cases also run with a 256-byte read. Last, at a host max read request size of 128, the second half of a sealed record waits in H TX for 279 cycles and the host never answers it, and its Completer Abort must come within the same bounds after the second half left H TX.
    * - ``sealed_cipher_mix``
      - For 6,000 cycles, outbound records of one to four TLPs on four contexts, inbound records of two contexts and enclave sealed reads of up to eight stable records of four more contexts, all at once, with RX gaps and TX ready low 10 percent of the time. Every TLP is checked by the model and the AES checker's request-hold assertions run throughout.
    * - ``formal_sizes_registers``
