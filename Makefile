@@ -57,6 +57,8 @@ vectors:
 	python3 dv/scripts/gen_gcm_vectors.py --out $(BUILD)/gcm_records.hex
 	cmp $(BUILD)/gcm_records.hex dv/tests/cases/gcm_records.hex
 	python3 dv/scripts/check_gcm_vectors.py dv/tests/cases/gcm_records.hex
+	python3 dv/scripts/gen_gcm_small_records.py --out $(BUILD)/gcm_small_records.hex
+	cmp $(BUILD)/gcm_small_records.hex dv/tests/cases/gcm_small_records.hex
 
 # Unit and top-level tests
 test: vectors

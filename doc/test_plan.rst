@@ -589,7 +589,7 @@ These tests check rules at the ports that are reached only at a precise timing o
    * - ``formal_sizes_sealed_read_middle_fail``
      - At the formal sizes, a 4 KiB enclave sealed read of 64 records of a page whose record ``k`` (0 to 63) has a changed tag byte, alone and with a 4 KiB read of the next page beside it, with random host completion delays and host and enclave ready from 50 and 30 percent. Quarantine is off. The failing read must end with one Completer Abort after at most the bytes of the records before ``k``, the read beside it must return all its plaintext, and no host read of the failing read's records or metadata may leave H TX after its Completer Abort left E TX. It runs on seeds 1 to 3.
 
-The first three run in ``tb_gva_bridge``. The formal-size tests run in ``tb_gva_bridge_formal_sizes``, which builds ``gva_bridge`` with 2 contexts, 4 tags, 2 hold buffers and 64-byte records and drives both sides with beat drivers of its own, a host memory that answers reads with completions split at 64 bytes, and infinite credits. It has no reference model, so its expected values are written in the test from the specification, and its records come from ``dv/tests/cases/gcm_small_records.hex``, which ``dv/scripts/gen_gcm_small_records.py`` seals with the cryptography package's ``AESGCM``. For 64-byte records the test takes the record index as the offset divided by 64 and the length block as 512 bits, and its own GCM must agree with the file before any record is sent. ``make vectors`` does not regenerate this file.
+The first three run in ``tb_gva_bridge``. The formal-size tests run in ``tb_gva_bridge_formal_sizes``, which builds ``gva_bridge`` with 2 contexts, 4 tags, 2 hold buffers and 64-byte records and drives both sides with beat drivers of its own, a host memory that answers reads with completions split at 64 bytes, and infinite credits. It has no reference model, so its expected values are written in the test from the specification, and its records come from ``dv/tests/cases/gcm_small_records.hex``, which ``dv/scripts/gen_gcm_small_records.py`` seals with the cryptography package's ``AESGCM``. For 64-byte records the test takes the record index as the offset divided by 64 and the length block as 512 bits, and its own GCM must agree with the file before any record is sent. ``make vectors`` regenerates the file and compares it with the stored one.
 
 A sealed read can end while a host read that the bridge issued before the end still waits in H TX, for example behind a low host ready. The strict end check flags such a read too, so it holds the bridge to the reading that a host read is issued when it leaves H TX. Only ``sealed_read_middle_fail`` turns the check on.
 

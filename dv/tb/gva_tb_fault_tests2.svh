@@ -67,8 +67,9 @@ task automatic fault2_wait_final(int side, int since, gva_tb_tlp request, int li
       gva_tb_tlp tlp = fault2_tx[side][i].tlp;
       if (tlp.classify() == TLP_CPL && tlp.requester_id == request.requester_id &&
           tlp.tag == request.tag &&
-          (tlp.status != 3'(CPL_SC) || fetch_byte_count(tlp) <= tlp.length_dw() * 4 -
-           int'(tlp.lower_addr[1:0])))
+          (tlp.status != 3'(CPL_SC) || fetch_byte_count(
+              tlp
+          ) <= tlp.length_dw() * 4 - int'(tlp.lower_addr[1:0])))
         index = i;
     end
     if (index < 0) begin
@@ -128,9 +129,18 @@ task automatic fault2_end_sweep(bit groups);
       longint released;
       longint late;
       bit [63:0] late_address;
-      progress($sformatf("%s sweep: context %0d record %0d of %0d to %0d fails, next %s %0d cycles behind it, enclave ready %0d%%, host ready %0d%%",
-                         groups ? "group" : "half", c, first + k, first, first + 15,
-                         groups ? "group" : "record", delay, ready_pct, host_ready_pct));
+      progress($sformatf(
+               "%s sweep: context %0d record %0d of %0d to %0d fails, next %s %0d cycles behind it, enclave ready %0d%%, host ready %0d%%",
+               groups ? "group" : "half",
+               c,
+               first + k,
+               first,
+               first + 15,
+               groups ? "group" : "record",
+               delay,
+               ready_pct,
+               host_ready_pct
+               ));
       env.cfg[SIDE_E].tx_ready_pct = ready_pct;
       env.cfg[SIDE_H].tx_ready_pct = host_ready_pct;
       sr_fill(c, first, 16);
@@ -177,9 +187,15 @@ task automatic fault2_end_sweep(bit groups);
       late = -1;
       for (int i = next_read + 1; i < fetch_host_reads.size(); i++)
       if (fetch_host_reads[i].address == late_address) late = fetch_host_reads[i].cycle - released;
-      progress($sformatf("%s sweep: Completer Abort %0d cycles after the release, the read at %h %s",
-                         groups ? "group" : "half", track.final_cycle - released, late_address,
-                         (late < 0) ? "never issued" : $sformatf("left after %0d cycles", late)));
+      progress($sformatf(
+               "%s sweep: Completer Abort %0d cycles after the release, the read at %h %s",
+               groups ? "group" : "half",
+               track.final_cycle - released,
+               late_address,
+               (late < 0) ? "never issued" : $sformatf(
+                   "left after %0d cycles", late
+               )
+               ));
       wait_idle(100000);
       fault2_release_on = 0;
       fetch_release_all();
@@ -218,16 +234,24 @@ task automatic test_sealed_read_middle_fail();
     // delays bring the next record's data in while a record's tag check runs.
     set_sizes(SIDE_H, SIZE_256, host_sizes[$urandom_range(2)]);
     env.cfg[SIDE_H].completion_delay_min = delay_min;
-    env.cfg[SIDE_H].completion_delay_max = delay_min + (tight ? $urandom_range(8, 0) :
-                                                                $urandom_range(400, 0));
+    env.cfg[SIDE_H].completion_delay_max = delay_min +
+        (tight ? $urandom_range(8, 0) : $urandom_range(400, 0));
     env.cfg[SIDE_H].tx_ready_pct = $urandom_range(100, 60);
     env.cfg[SIDE_E].tx_ready_pct = $urandom_range(100, 10);
     env.cfg[SIDE_H].rcb = ($urandom_range(1) == 0) ? 64 : 128;
     env.model.sealed_read.set_order(orders[$urandom_range(1)], $urandom_range(40, 5),
                                     $urandom_range(300, 50));
-    progress($sformatf("round %0d: context %0d records %0d to %0d, record %0d tag changed, host max read request %0d%s%s",
-                       round, c, first, first + 15, first + k, env.cfg[SIDE_H].mrrs_bytes(),
-                       beside ? ", next page read beside" : "", plain ? ", plain reads" : ""));
+    progress($sformatf(
+             "round %0d: context %0d records %0d to %0d, record %0d tag changed, host max read request %0d%s%s",
+             round,
+             c,
+             first,
+             first + 15,
+             first + k,
+             env.cfg[SIDE_H].mrrs_bytes(),
+             beside ? ", next page read beside" : "",
+             plain ? ", plain reads" : ""
+             ));
 
     // Fresh records, one with a changed tag byte
     sr_fill(c, first, 32);
@@ -272,9 +296,14 @@ task automatic fault2_timeout_case(int requester, bit answer, bit credits, int b
   longint left;
   longint unexpected_before;
   longint unexpected_after;
-  string what = $sformatf("side %0d read of %0d bytes, egress %s held %0d cycles, %s", requester,
-                          bytes, credits ? "NPH credits" : "TX ready", FAULT2_STALL_CYCLES,
-                          answer ? "completer answers inside the timeout" : "silent completer");
+  string what = $sformatf(
+      "side %0d read of %0d bytes, egress %s held %0d cycles, %s",
+      requester,
+      bytes,
+      credits ? "NPH credits" : "TX ready",
+      FAULT2_STALL_CYCLES,
+      answer ? "completer answers inside the timeout" : "silent completer"
+  );
   progress(what);
   counter_sum(EVENT_UNEXPECTED_CPL, unexpected_before);
 
@@ -296,8 +325,17 @@ task automatic fault2_timeout_case(int requester, bit answer, bit credits, int b
   end else begin
     env.cfg[egress].tx_ready_pct = 0;
   end
-  request = new_request(requester, FMT_TYPE_MRD32, 1, window_address(1, offset), dwords, 4'hF,
-                        (dwords > 1) ? 4'hF : 4'h0);
+  request = new_request(
+      requester,
+      FMT_TYPE_MRD32,
+      1,
+      window_address(
+          1, offset
+      ),
+      dwords,
+      4'hF,
+      (dwords > 1) ? 4'hF : 4'h0
+  );
   send(requester, request);
   wait_cycles(FAULT2_STALL_CYCLES);
   env.cfg[egress].tx_ready_pct = 100;
@@ -305,33 +343,47 @@ task automatic fault2_timeout_case(int requester, bit answer, bit credits, int b
 
   // Departure of the sub-request and the final completion
   fault2_wait_read(egress, since_egress, host_base + offset, read_index);
-  env.scoreboard.check(read_index >= 0, $sformatf("%s: sub-request never left side %0d TX", what,
-                                                  egress));
+  env.scoreboard.check(read_index >= 0, $sformatf(
+                       "%s: sub-request never left side %0d TX", what, egress));
   if (read_index < 0) return;
   left = fault2_tx[egress][read_index].cycle;
   fault2_wait_final(requester, since_requester, request, FAULT2_TIMEOUT_CYCLES * 4, final_index);
-  env.scoreboard.check(final_index >= 0, $sformatf("%s: no final completion on side %0d TX", what,
-                                                   requester));
+  env.scoreboard.check(final_index >= 0, $sformatf(
+                       "%s: no final completion on side %0d TX", what, requester));
   if (final_index >= 0) begin
     gva_tb_tlp final_tlp = fault2_tx[requester][final_index].tlp;
     longint after = fault2_tx[requester][final_index].cycle - left;
-    progress($sformatf("%s: final completion with status %0d %0d cycles after the sub-request left",
-                       what, final_tlp.status, after));
+    progress($sformatf(
+             "%s: final completion with status %0d %0d cycles after the sub-request left",
+             what,
+             final_tlp.status,
+             after
+             ));
     if (answer) begin
       env.scoreboard.check(final_tlp.status == 3'(CPL_SC), $sformatf(
                            "%s: read ended with status %0d although its completer answered %0d cycles after the sub-request left, inside the timeout of %0d",
-                           what, final_tlp.status, FAULT2_TIMEOUT_CYCLES - FAULT2_ANSWER_MARGIN,
-                           FAULT2_TIMEOUT_CYCLES));
+                           what,
+                           final_tlp.status,
+                           FAULT2_TIMEOUT_CYCLES - FAULT2_ANSWER_MARGIN,
+                           FAULT2_TIMEOUT_CYCLES
+                           ));
     end else begin
-      env.scoreboard.check(final_tlp.status == 3'(CPL_CA), $sformatf(
-                           "%s: read ended with status %0d, expected a Completer Abort", what,
-                           final_tlp.status));
+      env.scoreboard.check(
+          final_tlp.status == 3'(CPL_CA), $sformatf(
+          "%s: read ended with status %0d, expected a Completer Abort", what, final_tlp.status));
       env.scoreboard.check(after > FAULT2_TIMEOUT_CYCLES, $sformatf(
                            "%s: Completer Abort left %0d cycles after the sub-request left side %0d TX, the timeout requires more than %0d",
-                           what, after, egress, FAULT2_TIMEOUT_CYCLES));
+                           what,
+                           after,
+                           egress,
+                           FAULT2_TIMEOUT_CYCLES
+                           ));
       env.scoreboard.check(after <= FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA, $sformatf(
                            "%s: Completer Abort left %0d cycles after the sub-request left, at most %0d allowed",
-                           what, after, FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA));
+                           what,
+                           after,
+                           FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA
+                           ));
     end
   end
   wait_idle(FAULT2_TIMEOUT_CYCLES * 4);
@@ -339,8 +391,9 @@ task automatic fault2_timeout_case(int requester, bit answer, bit credits, int b
   // The answer is forwarded, never counted as unexpected
   counter_sum(EVENT_UNEXPECTED_CPL, unexpected_after);
   if (answer)
-    env.scoreboard.check(unexpected_after == unexpected_before, $sformatf(
-                         "%s: UNEXPECTED_CPL rose by %0d", what, unexpected_after - unexpected_before));
+    env.scoreboard.check(
+        unexpected_after == unexpected_before, $sformatf(
+        "%s: UNEXPECTED_CPL rose by %0d", what, unexpected_after - unexpected_before));
 
   // Restore the completer
   env.cfg[egress].completion_delay_min = 4;
@@ -363,8 +416,10 @@ task automatic fault2_half_timeout();
   int second_half;
   longint after;
   fetch_track track;
-  string what = $sformatf("second half of a sealed record, H TX ready held %0d cycles, silent completer",
-                          FAULT2_STALL_CYCLES);
+  string what = $sformatf(
+      "second half of a sealed record, H TX ready held %0d cycles, silent completer",
+      FAULT2_STALL_CYCLES
+  );
   progress(what);
   set_sizes(SIDE_H, SIZE_256, SIZE_128);
   fetch_clear();
@@ -388,17 +443,31 @@ task automatic fault2_half_timeout();
   fetch_model_timeout(track);
   fetch_wait_final(track, FAULT2_TIMEOUT_CYCLES * 4);
   after = track.final_cycle - fetch_host_reads[second_half].cycle;
-  progress($sformatf("%s: final completion with status %0d %0d cycles after the second half left",
-                     what, track.final_status, after));
+  progress($sformatf(
+           "%s: final completion with status %0d %0d cycles after the second half left",
+           what,
+           track.final_status,
+           after
+           ));
   env.scoreboard.check(track.finals == 1 && track.final_status == 3'(CPL_CA), $sformatf(
-                       "%s: %0d final completions, status %0d, expected one Completer Abort", what,
-                       track.finals, track.final_status));
+                       "%s: %0d final completions, status %0d, expected one Completer Abort",
+                       what,
+                       track.finals,
+                       track.final_status
+                       ));
   env.scoreboard.check(track.finals == 0 || after > FAULT2_TIMEOUT_CYCLES, $sformatf(
                        "%s: Completer Abort left %0d cycles after the second half left H TX, the timeout requires more than %0d",
-                       what, after, FAULT2_TIMEOUT_CYCLES));
+                       what,
+                       after,
+                       FAULT2_TIMEOUT_CYCLES
+                       ));
   env.scoreboard.check(track.finals == 0 || after <= FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA,
-                       $sformatf("%s: Completer Abort left %0d cycles after the second half left, at most %0d allowed",
-                                 what, after, FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA));
+                       $sformatf(
+                       "%s: Completer Abort left %0d cycles after the second half left, at most %0d allowed",
+                       what,
+                       after,
+                       FAULT2_TIMEOUT_CYCLES + FAULT2_LATEST_EXTRA
+                       ));
   env.cfg[SIDE_H].hold_completions = 0;
   wait_idle(FAULT2_TIMEOUT_CYCLES * 4);
   set_sizes(SIDE_H, SIZE_256, SIZE_512);
@@ -406,7 +475,7 @@ task automatic fault2_half_timeout();
 endtask
 
 task automatic test_read_timeout_tx_stall();
-  watchdog_limit = 2000000;
+  watchdog_limit  = 2000000;
   fault2_watching = 1;
   sr_setup();
   set_noise(0, 100, 100);
@@ -475,7 +544,8 @@ task automatic fault2_mix_read_stream();
   int number = 0;
   while (fault2_mix_on) begin
     int open = 0;
-    foreach (env.model.sealed_read.requests[i]) if (!env.model.sealed_read.requests[i].read.done) open++;
+    foreach (env.model.sealed_read.requests[i])
+    if (!env.model.sealed_read.requests[i].read.done) open++;
     if (env.cfg[SIDE_E].requests.size() < 8 && open < 4) begin
       int c = 8 + number % 4;
       int records = $urandom_range(8, 1);
@@ -499,7 +569,7 @@ task automatic test_sealed_cipher_mix();
   end
   set_sizes(SIDE_H, SIZE_256, SIZE_512);
   for (int which = 0; which < 2; which++)
-  set_segment(SIDE_H, 52 + which, {4'(4 + which), 8'h0F}, segment_base(SIDE_H, 52 + which));
+    set_segment(SIDE_H, 52 + which, {4'(4 + which), 8'h0F}, segment_base(SIDE_H, 52 + which));
   for (int c = 8; c < 12; c++) sr_fill(c, 0, 32);
   wait_idle();
   set_noise(10, 90, 100);
@@ -513,8 +583,12 @@ task automatic test_sealed_cipher_mix();
   wait_cycles(FAULT2_MIX_CYCLES);
   fault2_mix_on = 0;
   wait_idle(200000);
-  progress($sformatf("%0d outbound records, %0d inbound records and %0d sealed reads sent",
-                     fault2_mix_outbound, fault2_mix_inbound, fault2_mix_reads));
+  progress($sformatf(
+           "%0d outbound records, %0d inbound records and %0d sealed reads sent",
+           fault2_mix_outbound,
+           fault2_mix_inbound,
+           fault2_mix_reads
+           ));
   set_noise(0, 100, 100);
   sr_finish();
   env.model.inbound.check_memory(env.memory[SIDE_E]);

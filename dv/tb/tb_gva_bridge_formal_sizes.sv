@@ -144,11 +144,12 @@ module tb_gva_bridge_formal_sizes;
   endfunction
 
   function automatic void progress(string text);
-    $display("[%0t] %s: %s (%0d checks passed, %0d failed)", $time, test_name, text, passed, failed);
+    $display("[%0t] %s: %s (%0d checks passed, %0d failed)", $time, test_name, text, passed,
+             failed);
   endfunction
 
   // TLPs taken on each TX port
-  gva_tb_tlp tx_seen[2][$];
+  gva_tb_tlp tx_seen[2] [$];
   gva_tb_tlp tx_open[2];
 
   for (genvar side = 0; side < 2; side++) begin : g_tx_monitor
@@ -160,7 +161,8 @@ module tb_gva_bridge_formal_sizes;
           tx_open[side].unpack();
           tx_open[side].sop_cycle = cycle;
         end else if (tx_open[side] != null) begin
-          for (int lane = 0; lane < 4; lane++) tx_open[side].payload.push_back(tx_beat[side].data[32*lane+:32]);
+          for (int lane = 0; lane < 4; lane++)
+          tx_open[side].payload.push_back(tx_beat[side].data[32*lane+:32]);
         end
         if (tx_beat[side].eop && tx_open[side] != null) begin
           tx_open[side].eop_cycle = cycle;
@@ -239,8 +241,12 @@ module tb_gva_bridge_formal_sizes;
       gva_tb_tlp cpl = tx_seen[side][found];
       int lane = int'(cpl.lower_addr[3:2]);
       check(cpl.status == 3'(CPL_SC) && cpl.payload.size() > lane, $sformatf(
-            "side %0d register %04h read ended with status %0d and %0d DW", side, offset,
-            cpl.status, cpl.payload.size()));
+            "side %0d register %04h read ended with status %0d and %0d DW",
+            side,
+            offset,
+            cpl.status,
+            cpl.payload.size()
+            ));
       if (cpl.payload.size() > lane) value = cpl.payload[lane];
     end
   endtask
@@ -253,11 +259,18 @@ module tb_gva_bridge_formal_sizes;
     bit timed_out;
     reg_read(side, offset, value, timed_out);
     if (timed_out) hung = 1;
-    check(!timed_out, $sformatf("side %0d register %04h (%s) not answered in %0d cycles", side,
-                                offset, what, ANSWER_LIMIT));
+    check(!timed_out, $sformatf(
+          "side %0d register %04h (%s) not answered in %0d cycles", side, offset, what, ANSWER_LIMIT
+          ));
     if (!timed_out)
-      check(value == expected, $sformatf("side %0d register %04h (%s) reads %08h, expected %08h",
-                                         side, offset, what, value, expected));
+      check(value == expected, $sformatf(
+            "side %0d register %04h (%s) reads %08h, expected %08h",
+            side,
+            offset,
+            what,
+            value,
+            expected
+            ));
   endtask
 
   // Key port: valid is raised first and held until ready
@@ -277,7 +290,7 @@ module tb_gva_bridge_formal_sizes;
     check(waited < KEY_LIMIT, $sformatf("key port took no key write in %0d cycles", KEY_LIMIT));
     @(negedge clk);
     key_valid = 1'b0;
-    key_data = '0;
+    key_data  = '0;
     repeat (250) @(posedge clk);
   endtask
 
@@ -345,8 +358,8 @@ module tb_gva_bridge_formal_sizes;
     // Writes to absent contexts never reach the present ones
     if (hung) return;
     for (int c = 0; c < CONTEXTS; c++)
-    expect_register(SIDE_E, 14'h2000 + 14'(16'h40 * c), salt[c],
-                    $sformatf("send salt of present context %0d", c));
+      expect_register(SIDE_E, 14'h2000 + 14'(16'h40 * c), salt[c], $sformatf(
+                      "send salt of present context %0d", c));
     expect_register(SIDE_H, 14'h000, ID_VALUE, "ID of side H");
   endtask
 
@@ -354,13 +367,13 @@ module tb_gva_bridge_formal_sizes;
   // where i is the record index, and belongs to segment 16 whatever segment 0 holds
   typedef struct {
     bit [255:0] key;
-    bit [31:0] salt;
-    bit [63:0] counter;
-    bit [63:0] index;
-    bit [31:0] context_id;
-    bit [31:0] epoch;
-    bit [31:0] plaintext[RECORD / 4];
-    bit [31:0] ciphertext[RECORD / 4];
+    bit [31:0]  salt;
+    bit [63:0]  counter;
+    bit [63:0]  index;
+    bit [31:0]  context_id;
+    bit [31:0]  epoch;
+    bit [31:0]  plaintext[RECORD / 4];
+    bit [31:0]  ciphertext[RECORD / 4];
     bit [127:0] tag;
   } vector_t;
 
@@ -374,7 +387,7 @@ module tb_gva_bridge_formal_sizes;
     foreach (words[i]) words[i] = 32'hXXXX_XXXX;
     $readmemh(VECTOR_FILE, words);
     foreach (words[i])
-    if ($isunknown(words[i])) $fatal(1, "%s: vector file %s is short", test_name, VECTOR_FILE);
+      if ($isunknown(words[i])) $fatal(1, "%s: vector file %s is short", test_name, VECTOR_FILE);
     for (int v = 0; v < VECTORS; v++) begin
       int w = v * VECTOR_WORDS;
       for (int i = 0; i < 8; i++) vectors[v].key[255-32*i-:32] = words[w+i];
@@ -384,7 +397,7 @@ module tb_gva_bridge_formal_sizes;
       vectors[v].context_id = words[w+13];
       vectors[v].epoch = words[w+14];
       for (int i = 0; i < RECORD / 4; i++) begin
-        vectors[v].plaintext[i] = words[w+15+i];
+        vectors[v].plaintext[i]  = words[w+15+i];
         vectors[v].ciphertext[i] = words[w+15+RECORD/4+i];
       end
       for (int i = 0; i < 4; i++) vectors[v].tag[127-32*i-:32] = words[w+15+RECORD/2+i];
@@ -392,11 +405,10 @@ module tb_gva_bridge_formal_sizes;
   endtask
 
   // The testbench's own GCM at 64-byte records, words in payload byte order
-  function automatic void seal_record(bit [255:0] key, bit [31:0] salt, bit [63:0] counter,
-                                      bit [63:0] index, bit [3:0] context_id, bit [31:0] epoch,
-                                      bit [31:0] plaintext[RECORD/4],
-                                      output bit [31:0] ciphertext[RECORD/4],
-                                      output bit [127:0] tag);
+  function automatic void seal_record(
+      bit [255:0] key, bit [31:0] salt, bit [63:0] counter, bit [63:0] index, bit [3:0] context_id,
+      bit [31:0] epoch, bit [31:0] plaintext[RECORD/4], output bit [31:0] ciphertext[RECORD/4],
+      output bit [127:0] tag);
     bit [127:0] round_key[15];
     bit [127:0] hash_key;
     bit [127:0] hash;
@@ -420,7 +432,7 @@ module tb_gva_bridge_formal_sizes;
 
   // The testbench's GCM must agree with the vectors
   function automatic void check_gcm(int v);
-    bit [31:0] ciphertext[RECORD / 4];
+    bit [ 31:0] ciphertext[RECORD / 4];
     bit [127:0] tag;
     seal_record(vectors[v].key, vectors[v].salt, vectors[v].counter, vectors[v].index,
                 4'(vectors[v].context_id), vectors[v].epoch, vectors[v].plaintext, ciphertext, tag);
@@ -462,8 +474,9 @@ module tb_gva_bridge_formal_sizes;
       for (int i = since; i < tx_seen[SIDE_E].size() && found < 0; i++)
       if (tx_seen[SIDE_E][i].classify() == TLP_MWR) found = i;
     end
-    check(found >= 0, $sformatf("%s: record %0d not released to E TX in %0d cycles", what,
-                                vectors[v].index, RELEASE_LIMIT));
+    check(found >= 0, $sformatf(
+          "%s: record %0d not released to E TX in %0d cycles", what, vectors[v].index, RELEASE_LIMIT
+          ));
     if (found < 0) return;
     begin
       gva_tb_tlp tlp = tx_seen[SIDE_E][found];
@@ -471,12 +484,12 @@ module tb_gva_bridge_formal_sizes;
       bit same = tlp.length_dw() == RECORD / 4 && tlp.payload.size() >= lane + RECORD / 4;
       for (int i = 0; i < RECORD / 4 && same; i++)
       if (tlp.payload[lane+i] != vectors[v].plaintext[i]) same = 0;
-      check(tlp.address == target, $sformatf("%s: release at %h, expected %h", what,
-                                             tlp.address, target));
-      check(same, $sformatf("%s: released payload of %0d DW differs from the plaintext", what,
-                            tlp.length_dw()));
-      check(tlp.tc == 0 && tlp.attr == 0 && tlp.first_be == 4'hF && tlp.last_be == 4'hF,
-            $sformatf("%s: release header %s", what, tlp.describe()));
+      check(tlp.address == target, $sformatf(
+            "%s: release at %h, expected %h", what, tlp.address, target));
+      check(same, $sformatf(
+            "%s: released payload of %0d DW differs from the plaintext", what, tlp.length_dw()));
+      check(tlp.tc == 0 && tlp.attr == 0 && tlp.first_be == 4'hF && tlp.last_be == 4'hF, $sformatf(
+            "%s: release header %s", what, tlp.describe()));
     end
   endtask
 
@@ -489,9 +502,13 @@ module tb_gva_bridge_formal_sizes;
 
   task automatic send_record(int v, string note);
     int since = tx_seen[SIDE_E].size();
-    string what = $sformatf("record %0d of segment %0d with its metadata %s%s", vectors[v].index,
-                            SEALED_SEGMENT, (v % 2 == 0) ? "after the data" : "before the data",
-                            note);
+    string what = $sformatf(
+        "record %0d of segment %0d with its metadata %s%s",
+        vectors[v].index,
+        SEALED_SEGMENT,
+        (v % 2 == 0) ? "after the data" : "before the data",
+        note
+    );
     progress(what);
     if (v % 2 == 0) begin
       send(SIDE_H, data_piece(v));
@@ -537,8 +554,11 @@ module tb_gva_bridge_formal_sizes;
     for (int v = CONTROL_VECTORS; v < VECTORS; v++) send_record(v, "");
     reg_read(SIDE_H, 14'h200 + 14'(4 * EVENT_SEALED_DROP), value, timed_out);
     check(!timed_out && value == before_drops, $sformatf(
-          "SEALED_DROP of side H went from %0d to %0d over %0d well-formed records", before_drops,
-          value, VECTORS - CONTROL_VECTORS));
+          "SEALED_DROP of side H went from %0d to %0d over %0d well-formed records",
+          before_drops,
+          value,
+          VECTORS - CONTROL_VECTORS
+          ));
     expect_register(SIDE_H, 14'h200 + 14'(4 * EVENT_REPLAY), 32'h0, "REPLAY of side H");
     expect_register(SIDE_E, 14'h2800 + 14'h14, 32'h0, "CTX_TAG_FAIL_COUNT of context 0");
   endtask
@@ -577,7 +597,9 @@ module tb_gva_bridge_formal_sizes;
         if (read.classify() == TLP_MRD) begin
           int remaining = read.length_dw() * 4;
           bit [63:0] current = read.address;
-          longint due = cycle + longint'($urandom_range(completion_delay_max, completion_delay_min));
+          longint due = cycle + longint'($urandom_range(
+              completion_delay_max, completion_delay_min
+          ));
           while (remaining > 0) begin
             gva_tb_tlp cpl = new();
             int chunk = 64 - int'(current[5:0]);
@@ -592,7 +614,8 @@ module tb_gva_bridge_formal_sizes;
             cpl.byte_count = 12'(remaining);
             cpl.lower_addr = current[6:0];
             cpl.length = 10'(chunk / 4);
-            for (int i = 0; i < chunk / 4; i++) cpl.payload.push_back(host_word(current + 64'(4 * i)));
+            for (int i = 0; i < chunk / 4; i++)
+            cpl.payload.push_back(host_word(current + 64'(4 * i)));
             due_tlps.push_back(cpl);
             due_cycles.push_back(due);
             remaining -= chunk;
@@ -609,7 +632,8 @@ module tb_gva_bridge_formal_sizes;
     forever begin
       int pick = -1;
       @(posedge clk);
-      foreach (due_cycles[i]) if (due_cycles[i] <= cycle && (pick < 0 || due_cycles[i] < due_cycles[pick])) pick = i;
+      foreach (due_cycles[i])
+      if (due_cycles[i] <= cycle && (pick < 0 || due_cycles[i] < due_cycles[pick])) pick = i;
       if (pick >= 0) begin
         gva_tb_tlp cpl = due_tlps[pick];
         due_tlps.delete(pick);
@@ -632,9 +656,9 @@ module tb_gva_bridge_formal_sizes;
     return (METADATA_BASE & ~mask) | ((64'd32 * read_index(r)) & mask);
   endfunction
 
-  bit [31:0] read_plaintext[int][RECORD/4];
+  bit [ 31:0] read_plaintext[int][RECORD/4];
   bit [255:0] read_key;
-  bit [63:0] read_counter;
+  bit [ 63:0] read_counter;
 
   // Seal record r of the read segment into host memory, with its tag changed when asked
   function automatic void place_record(int r, bit forge);
@@ -650,7 +674,8 @@ module tb_gva_bridge_formal_sizes;
     gcm_metadata(read_counter, 32'h0, tag, metadata);
     if (forge) metadata[16+$urandom_range(15)] ^= 8'(1 << $urandom_range(7));
     foreach (ciphertext[i])
-    for (int b = 0; b < 4; b++) host_memory[read_host_address(r)+64'(4*i+b)] = ciphertext[i][8*b+:8];
+    for (int b = 0; b < 4; b++)
+    host_memory[read_host_address(r)+64'(4*i+b)] = ciphertext[i][8*b+:8];
     foreach (metadata[i]) host_memory[read_metadata_address(r)+64'(i)] = metadata[i];
   endfunction
 
@@ -687,8 +712,8 @@ module tb_gva_bridge_formal_sizes;
                 cpl.payload[lane+i] != read_plaintext[r][(byte_offset%RECORD)/4])
               same = 0;
           end
-          check(same, $sformatf("%s: completion at byte %0d differs from the plaintext", what,
-                                delivered));
+          check(same, $sformatf(
+                "%s: completion at byte %0d differs from the plaintext", what, delivered));
           check(fail < 0 || delivered + cpl.length_dw() * 4 <= fail * RECORD, $sformatf(
                 "%s: bytes of failing record %0d returned", what, first + fail));
           delivered += cpl.length_dw() * 4;
@@ -706,8 +731,9 @@ module tb_gva_bridge_formal_sizes;
   task automatic test_sealed_read_middle_fail();
     bit [31:0] words[VECTORS*VECTOR_WORDS];
     watchdog = 2000000;
-    read_key = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                $urandom(), $urandom()};
+    read_key = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
     read_counter = 64'h20_0000;
     status[SIDE_E].max_read_request = SIZE_4096;
     repeat (4) @(posedge clk);
@@ -738,9 +764,13 @@ module tb_gva_bridge_formal_sizes;
       int since_h = tx_seen[SIDE_H].size();
       longint ended;
       longint other_end;
-      string what = $sformatf("read of records %0d to %0d failing on record %0d%s", first,
-                              first + PAGE_RECORDS - 1, first + k,
-                              beside ? " with the next page read beside it" : "");
+      string what = $sformatf(
+          "read of records %0d to %0d failing on record %0d%s",
+          first,
+          first + PAGE_RECORDS - 1,
+          first + k,
+          beside ? " with the next page read beside it" : ""
+      );
       gva_tb_tlp request;
       gva_tb_tlp other;
       if (k % 16 == 0) progress(what);
@@ -750,7 +780,7 @@ module tb_gva_bridge_formal_sizes;
       completion_delay_max = completion_delay_min + $urandom_range(80, 0);
       for (int r = first; r < first + 2 * PAGE_RECORDS; r++) place_record(r, r == first + k);
       request = page_read(first);
-      other = page_read(first + PAGE_RECORDS);
+      other   = page_read(first + PAGE_RECORDS);
       fork
         begin
           send(SIDE_E, request);
@@ -759,22 +789,31 @@ module tb_gva_bridge_formal_sizes;
       join_none
       fork
         follow_read(request, since_e, first, k, what, ended);
-        if (beside) follow_read(other, since_e, first + PAGE_RECORDS, -1, {what, ", second read"},
-                                other_end);
+        if (beside)
+          follow_read(other, since_e, first + PAGE_RECORDS, -1, {what, ", second read"}, other_end);
       join
 
       // No host read of the ended read leaves after its Completer Abort
       repeat (200) @(posedge clk);
       for (int i = since_h; i < tx_seen[SIDE_H].size() && ended > 0; i++) begin
         gva_tb_tlp read = tx_seen[SIDE_H][i];
-        bit data = read.address >= read_host_address(first) &&
-            read.address < read_host_address(first + PAGE_RECORDS);
-        bit metadata = read.address >= read_metadata_address(first) &&
-            read.address < read_metadata_address(first + PAGE_RECORDS);
+        bit data = read.address >= read_host_address(
+            first
+        ) && read.address < read_host_address(
+            first + PAGE_RECORDS
+        );
+        bit metadata = read.address >= read_metadata_address(
+            first
+        ) && read.address < read_metadata_address(
+            first + PAGE_RECORDS
+        );
         if (read.classify() == TLP_MRD && (data || metadata))
           check(read.sop_cycle <= ended, $sformatf(
                 "%s: host read %s leaves H TX %0d cycles after the read's Completer Abort left E TX; host reads not issued by its end are never issued",
-                what, read.describe(), read.sop_cycle - ended));
+                what,
+                read.describe(),
+                read.sop_cycle - ended
+                ));
       end
       while (due_tlps.size() > 0) @(posedge clk);
       repeat (100) @(posedge clk);
@@ -783,8 +822,13 @@ module tb_gva_bridge_formal_sizes;
   endtask
 
   function automatic gva_tb_tlp page_read(int first);
-    return request(SIDE_E, FMT_TYPE_MRD32, LUT_BAR,
-                   LUT_BASE | (64'(READ_SEGMENT) << SEGMENT_LOG2) | 64'(first * RECORD), 1024);
+    return request(
+        SIDE_E,
+        FMT_TYPE_MRD32,
+        LUT_BAR,
+        LUT_BASE | (64'(READ_SEGMENT) << SEGMENT_LOG2) | 64'(first * RECORD),
+        1024
+    );
   endfunction
 
   initial begin
