@@ -60,10 +60,19 @@ module gva_tx_order_sva
     input logic                                 merge_sop,
     input logic                                 merge_eop,
     input logic                                 merge_local,
+    input logic                                 side_is_host,
+    input logic                                 merge_last,
+    input logic                                 merge_marker,
+    input pnum_t                                merge_pnum,
     input logic                                 report_take,
     input logic                           [7:0] report_take_tag,
+    input logic                                 report_take_dropped,
     input logic                                 meta_valid,
     input logic                           [7:0] meta_tag,
+    input logic                                 meta_flushed,
+    input logic                                 meta_doom,
+    input logic                                 meta_drop,
+    input logic                                 posted_open,
     input gva_tx_order_pkg::local_stamp_t       local_entered,
     input gva_tx_order_pkg::local_stamp_t       local_done
 );
@@ -272,12 +281,15 @@ module gva_tx_order_sva
     end
   end
 
-  // One metadata report for each engine metadata write taken, in the order taken
+  // One metadata report for each engine metadata write taken, in the order taken, and reported
+  // flushed when it was dropped on arrival
   logic [7:0] report_model_q[$];
+  logic report_dropped_q[$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_model_q.delete();
+      report_dropped_q.delete();
     end else begin
       if (report_model_armed && meta_valid) begin
         if (report_model_q.size() == 0) begin
@@ -286,17 +298,50 @@ module gva_tx_order_sva
           if (report_model_q[0] != meta_tag) begin
             $error("metadata report for tag %0d, expected tag %0d", meta_tag, report_model_q[0]);
           end
+          if (report_dropped_q[0] && !meta_flushed) begin
+            $error("metadata write of tag %0d dropped on arrival and reported sent", meta_tag);
+          end
           void'(report_model_q.pop_front());
+          void'(report_dropped_q.pop_front());
         end
       end
       if (report_take) begin
         report_model_q.push_back(report_take_tag);
+        report_dropped_q.push_back(report_take_dropped);
       end
     end
   end
 
   report_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) report_model_q.size() <= 8);
+
+  // On side H the TLP behind one that completes its record carries the same number with last set,
+  // which the fate of the record's metadata write relies on
+  logic  record_wait_q;
+  pnum_t record_pnum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_wait_q <= 1'b0;
+      record_pnum_q <= '0;
+    end else if (merge_fire && !merge_open_q) begin
+      record_wait_q <= side_is_host && !merge_last && !merge_marker;
+      record_pnum_q <= merge_pnum;
+    end
+  end
+
+  record_follower_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_fire && !merge_open_q && record_wait_q |-> merge_last && (merge_pnum == record_pnum_q));
+
+  // A metadata write that follows a lost TLP is dropped only as the first beat of a TLP, and only
+  // while the whole posted path is empty, so that its number can count as done at once
+  meta_doom_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_doom |-> !posted_open);
+
+  meta_drop_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_drop |-> (posted_desc_count == '0) && (txo_pnum_done == pnum_issued));
 
 endmodule
 
@@ -356,11 +401,20 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .merge_sop(u_posted.in_beat.sop),
     .merge_eop(u_posted.in_beat.eop),
     .merge_local(u_posted.in_local),
+    .side_is_host(SIDE_IS_HOST),
+    .merge_last(u_posted.in_desc.last),
+    .merge_marker(u_posted.in_desc.marker),
+    .merge_pnum(u_posted.in_desc.pnum),
     .report_take       (u_posted.in_valid && u_posted.in_ready && u_posted.in_beat.sop &&
                         u_posted.in_entry.report),
     .report_take_tag(u_posted.in_desc.hdr.tag),
+    .report_take_dropped(u_posted.drop_beat),
     .meta_valid(txo_copy_meta_valid),
     .meta_tag(txo_copy_meta_tag),
+    .meta_flushed(txo_copy_meta_flushed),
+    .meta_doom(u_posted.meta_doom),
+    .meta_drop(u_posted.meta_drop),
+    .posted_open(u_posted.in_open_q),
     .local_entered(u_posted.local_entered),
     .local_done(u_posted.local_done)
 );

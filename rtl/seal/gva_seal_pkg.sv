@@ -33,10 +33,12 @@ package gva_seal_pkg;
     LOOKUP_READ     = 2'd3
   } lookup_op_e;
 
+  // An engine allocation opens no record of its context
   typedef struct packed {
     lookup_op_e op;
     context_t   context_id;
     logic       slot;
+    logic       engine;
     epoch_t     epoch;
   } gva_key_lookup_t;
 
@@ -114,6 +116,7 @@ package gva_seal_pkg;
   localparam logic [REG_ADDR_W-1:0] SEC_KEYS_CONTEXT_BASE = 14'h2000;
   localparam logic [REG_ADDR_W-1:0] SEC_SEAL_CONTEXT_BASE = 14'h2800;
   localparam int unsigned SEC_CONTEXT_STRIDE = 'h40;
+  localparam int unsigned SEC_CONTEXT_BLOCKS = 32;
 
   // Global registers of gva_keys
   localparam logic [REG_ADDR_W-1:0] OFFSET_SEAL_GRACE = 14'h0640;
