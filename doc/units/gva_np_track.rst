@@ -21,7 +21,7 @@ Structure
    * - Tag table (``gva_np_tags``)
      - in flops, what the tracker looks at for every tag at once: state, generation, owner, whether data has arrived, progress and whether a next tag is chained, with the choice of the next data piece. The owner, last flag and straddle flag are loaded on a clock gate per tag. The chained tag, a copy of the owner and generation read with each completion header, and the poison of each half sit in register files.
    * - Timeout sweep (``gva_np_sweep``)
-     - the microsecond counter, a register file of the issue time and owner of each tag, and the pointer that visits one tag per cycle (see Completion timeout)
+     - the microsecond counter, a register file of the send time and owner of each tag, and the pointer that visits one tag per cycle (see Completion timeout)
    * - Range and pointer tables
      - first and end byte of each tag, written at issue, and the next expected byte with the halves poisoned so far, written by each accepted completion, in register files read with a completion header
    * - Piece table
@@ -78,22 +78,24 @@ Anything else is dropped, pulses ``UNEXPECTED_CPL`` on ``npt_completer_events`` 
 Completion timeout
 ------------------
 
-``svc_npt_timeout_us`` is clamped to 50 to 50,000. A 16-bit counter counts the ``svc_npt_tick_us`` pulses, and each sub-request writes the count (after any tick in that cycle) and its owner into a register file of the timeout sweep when it is issued. The second half of a sealed record writes them again, so it gets a timeout of its own.
+``svc_npt_timeout_us`` is clamped to 50 to 50,000. A 16-bit counter counts the ``svc_npt_tick_us`` pulses. The timeout of a sub-request starts when its header leaves the completer side's TX, not when it is issued, because it can wait in the TX orderer behind posted writes, NP credits or a low TX ready for any time. The TX orderer reports each read header that the controller takes with the link up on ``txo_npt_sent_valid`` and ``txo_npt_sent_tag`` in the next cycle, and the tag table then writes the count (after any tick in that cycle) and the tag's owner into a register file of the timeout sweep. The second half of a sealed record is reported again when it leaves, so it gets a timeout of its own. Copy engine reads, metadata reads and data reads of sealed records leave through the same queue and are stamped the same way.
 
-The sweep has a pointer that visits one tag per cycle, in index order, and reads the entry of the tag it will visit in the cycle before. A tag is timing while it is in WAIT, not expired and not yet complete. In its visit, a timing tag whose age (the count minus its issue time) is more than the timeout is expired. If its read is still open, the read ends with CA, stamped with ``completer_pnum_next``, and ``CPL_TIMEOUT`` is counted once for the read. Only one read can end in a cycle, so a visit that finds the end port taken by a completer error, a link down at issue or a verifier fail is repeated in the next cycle, and the pointer waits.
+Each tag has a queued flag, set when its sub-request is issued or reissued and cleared by the report that carries its index and current generation. A report that names a tag that is not waiting, another generation or a tag that is not queued is ignored. The TX orderer drops a sub-request without a report when its link is down, so one issued while ``completer_status.link_up`` is low is not marked queued and writes its send time at issue. A completer link down clears every queued flag, since it flushes the TX queue and expires every tag that was waiting for data.
+
+The sweep has a pointer that visits one tag per cycle, in index order, and reads the entry of the tag it will visit in the cycle before. A tag is timing while it is in WAIT, not expired and not yet complete, and only a timing tag that is not queued can time out. In its visit, such a tag whose age (the count minus its send time) is more than the timeout is expired. If its read is still open, the read ends with CA, stamped with ``completer_pnum_next``, and ``CPL_TIMEOUT`` is counted once for the read. Only one read can end in a cycle, so a visit that finds the end port taken by a completer error, a link down at issue or a verifier fail is repeated in the next cycle, and the pointer waits.
 
 The visit checks the flops again and skips the tag in these cases, leaving it for the next pass:
 
 - The tag is no longer timing, because its data has arrived, it was expired by a completer link down or it was released since the read.
-- Its entry was written in the cycle of the read, by the issue or reissue of a sub-request on the index or by the start of a rest. The read then returned the old entry.
+- Its entry was written in the cycle of the read, by the report of a sub-request on the index, an issue while the completer link is down or the start of a rest. The read then returned the old entry.
 - A link goes down in the cycle of the visit. The link-down handling ends the read.
 - A header with the tag's index is in its check cycle after it was taken while the tag was timing, or a data completion accepted for the tag has not yet had its last line written. Expiring the tag then would drop data whose header was already matched, without a count. The tag keeps timing, so it expires at the first visit after the data is written if the sub-request is still incomplete.
 
 The tag table tracks the completion being received with one entry (valid flag and tag), set when a data completion is accepted and cleared when its last line is written or the next header is taken. One entry is enough because the intake takes the next header only after the last data beat of the one before, and the clear by the next header keeps a completion without data beats from holding its tag.
 
-A tag that needs a new generation after generation 7 goes to REST_ENTER when it is released. The sweep's next visit of the tag writes the count as the start of the rest and moves the tag to REST, and a later visit frees it with generation 0 once the rest has lasted more than the timeout. The start of a rest waits for the next pass when an issue writes the register file in the same cycle.
+A tag that needs a new generation after generation 7 goes to REST_ENTER when it is released. The sweep's next visit of the tag writes the count as the start of the rest and moves the tag to REST, and a later visit frees it with generation 0 once the rest has lasted more than the timeout. The start of a rest waits for the next pass when a send time is written in the same cycle.
 
-A sub-request therefore times out more than the set timeout after its issue, and at most 2 us (one tick for the strict compare and one for the position of the issue between ticks) plus one pass of the pointer (32 cycles) plus the cycles in which the end port was taken later, plus one pass for every visit that skipped the tag because a completion with its index was being checked or written. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 55 to 86 cycles after their sub-request (``make test ONLY=read_dir``), inside the 50 + 2 + 48 cycles that the interface allows.
+A sub-request therefore times out more than the set timeout after its header left TX, and at most 2 us (one tick for the strict compare and one for the position of the report between ticks) plus one pass of the pointer (32 cycles) plus the cycles in which the end port was taken later, plus one pass for every visit that skipped the tag because a completion with its index was being checked or written. The Completer Abort leaves the completion buffer about five cycles after the expiry. With a tick in every cycle and a timeout of 50 us, 32 reads that time out together see their Completer Abort 55 to 86 cycles after their sub-request (``make test ONLY=read_dir``), inside the 50 + 2 + 48 cycles that the interface allows. The report adds one cycle after the header leaves, which only delays the timeout.
 
 Link events
 -----------
@@ -105,7 +107,7 @@ Link events
    * - Side
      - Action
    * - completer
-     - Every open read ends with CA stamped with ``completer_pnum_next``, every tag still waiting for data expires, and no sub-request is issued. A read taken while the link is down ends with CA at once. A read whose last piece is chosen in the cycle of the link down is not ended, because its data completion is already on its way and a CA behind it would be a second final completion.
+     - Every open read ends with CA stamped with ``completer_pnum_next``, every tag still waiting for data expires, every queued flag is cleared, and no sub-request is issued. A read taken while the link is down ends with CA at once. A read whose last piece is chosen in the cycle of the link down is not ended, because its data completion is already on its way and a CA behind it would be a second final completion.
    * - requester
      - Every read ends without a completion, and reads taken while the link is down are dropped. Outstanding tags stay tracked until their data arrives or they time out.
 
@@ -515,7 +517,9 @@ Verification
 
 Both read-path testbenches end with races against the timeout sweep (phase ``sweep races``). A race pauses the model, holds the microsecond tick, brings a 16-byte read to the age of the timeout and gives the last tick right before the sweep's visit of its tag. A completer link down, the read's only completion, or the issue of a new read on the same index after the old issue time there has aged, then lands at every offset from three cycles before to three cycles after the visit. The completion comes twice: a 16-byte one whose header is checked at the offset, and a 64-byte one (four data beats) whose header is taken at the offset. Each read must get exactly one final completion, the link-down races must end in a Completer Abort, and the new read must not time out. A completion whose header is taken before the visit must be forwarded, and one taken in the cycle of the visit or later must end the read with a Completer Abort and count ``UNEXPECTED_CPL`` once. Without the sweep's skip of a tag whose completion is being received, the 16-byte completion checked one cycle before or in the cycle of the visit, and the 64-byte completion at all three offsets before it, ended in a Completer Abort with no count, and the checker's assertion on accepted completions (below) also failed twice in the requester link-down phase (``make test ONLY='^read_dir\.s1$'``). The sealed testbench runs the races with plain reads in the build with sealed reads. In a trial with the stale-read check of the sweep removed, the new read issued one cycle before the visit was ended at once in ``tb_gva_read_dir``, and the random phases of both testbenches failed too.
 
-The tracker's checker counts microsecond ticks per tag and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag waits for data more than four passes past its timeout. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
+Both testbenches model the completer side's TX as sending a sub-request in the cycle it is taken with the link up and reporting it in the next cycle, and a race starts its ticks only after that report. ``tb_gva_read_dir`` also holds TX ready low for 0, 3, 279 and 2,000 cycles after a 4-DW sub-request is offered, with a time base of 10 cycles and a timeout of 85 us, and the completer never answers (phase ``timeout after a held sub-request``, also run alone as ``read_dir_held_tx``). The Completer Abort must come more than 850 cycles and at most 918 cycles after the sub-request was taken. The measured delays are 892, 860, 872 and 859 cycles. With the send time written at issue, as before, the holds of 279 and 2,000 cycles gave 584 and -1,125 cycles (the abort came before the sub-request left), so the phase fails on that design.
+
+The tracker's checker counts microsecond ticks per tag from the report of its sub-request (or its issue while the completer link is down) and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired only after its sub-request has left and a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag whose sub-request has left waits for data more than four passes past its timeout. The tag table's checker follows each occupancy the same way. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
 The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first.
 

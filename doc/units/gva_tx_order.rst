@@ -65,6 +65,24 @@ Arbitration
 
 When no TLP is in progress, the next TLP is chosen among three classes in round robin: posted, completion and read. Within the completion class the read-path stream, the UR completions and the register-read completions also rotate. A class takes part only when its head has credits and, for reads and completions, its stamp is reached. Posted writes therefore get every slot when they are alone, and a completion is never held behind a read. Once a TLP is chosen its beats follow back to back.
 
+Read reports
+------------
+
+The read tracker starts the completion timeout of a sub-request when its header leaves TX, so the unit reports each read it sends. A flag follows the read header through the issue stage and the output register. When the controller takes that beat while the link is up, ``txo_npt_sent_valid`` pulses in the next cycle with the header's tag (bits 15:8 of DW1) on ``txo_npt_sent_tag``. A read flushed from the queue or dropped on arrival while the link is down is not reported, because the read tracker ends those reads by the link down. Both sides build the reports.
+
+.. list-table:: Read report ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+   * - ``txo_npt_sent_valid``
+     - output
+     - ``logic``, one-cycle pulse
+   * - ``txo_npt_sent_tag``
+     - output
+     - ``logic [7:0]``, the bridge tag of the read (generation and index)
+
 Credits
 -------
 
@@ -192,6 +210,8 @@ The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existin
      - engine and inbound writes held by withheld posted credits while reads, read-path completions, register completions and interrupts arrive every cycle, each request checked against the engine writes that left before it
    * - side E link down with engine writes held
      - held engine writes flushed by a link drop, and later rounds that drain without waiting for them
+   * - read reports (every test of side H)
+     - each read header taken by the controller while the link was up in the cycle before is reported in the next cycle with its tag, and nothing else is reported
 
 The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. ``gva_tx_order_sva`` asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, and that every metadata report matches the next metadata write taken.
 

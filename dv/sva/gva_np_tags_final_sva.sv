@@ -23,6 +23,9 @@ module gva_np_tags_final_sva
     input logic                          issue_internal,
     input logic                          issue_silent,
     input logic                          completer_down,
+    input logic                          completer_up,
+    input logic                          sent_valid,
+    input logic           [         7:0] sent_tag,
     input logic           [NUM_TAGS-1:0] tag_free_vector,
     input logic           [NUM_TAGS-1:0] tag_wait_vector,
     input logic                          issue,
@@ -227,6 +230,8 @@ module gva_np_tags_final_sva
     logic                   silent_q;
     logic                   silent_in_q;
     logic     [ TICK_W-1:0] ticks_q;
+    logic                   queued_q;
+    logic                   here_left;
     logic     [SWEEP_W-1:0] overdue_q;
     logic     [ SKIP_W-1:0] skips_q;
     logic                   stale_q;
@@ -260,7 +265,13 @@ module gva_np_tags_final_sva
     assign here_error = cpl_accept_error && (32'(cpl_tag) == t);
     assign ended = occupied_q && !tag_wait_vector[t];
     assign answered = data_in_q || error_q;
-    assign aged = ticks_q > TICK_W'(timeout_clamped);
+    assign aged = !queued_q && (ticks_q > TICK_W'(timeout_clamped));
+
+    // The sub-request leaves TX by the report of its tag and generation, and TX drops one issued
+    // while the completer link is down
+    assign here_left = sent_valid && (32'(sent_tag[INDEX_W-1:0]) == t) &&
+        (sent_tag[7:INDEX_W] == (8 - INDEX_W)'(gen_q)) && occupied_q && tag_wait_vector[t] &&
+        queued_q && !completer_down;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -279,6 +290,7 @@ module gva_np_tags_final_sva
         silent_q    <= 1'b0;
         silent_in_q <= 1'b0;
         ticks_q     <= '0;
+        queued_q    <= 1'b0;
         overdue_q   <= '0;
         skips_q     <= '0;
       end else if (here_issue) begin
@@ -297,10 +309,12 @@ module gva_np_tags_final_sva
         silent_q    <= issue_silent;
         silent_in_q <= 1'b0;
         ticks_q     <= '0;
+        queued_q    <= completer_up;
         overdue_q   <= '0;
         skips_q     <= '0;
       end else if (ended) begin
         occupied_q <= 1'b0;
+        queued_q   <= 1'b0;
       end else if (occupied_q) begin
         if (here_written) begin
           data_in_q   <= 1'b1;
@@ -320,8 +334,13 @@ module gva_np_tags_final_sva
         if (here_commit && select_final) begin
           committed_q <= 1'b1;
         end
-        if (svc_npt_tick_us && (ticks_q != '1)) begin
+        if (here_left) begin
+          ticks_q <= '0;
+        end else if (svc_npt_tick_us && (ticks_q != '1)) begin
           ticks_q <= ticks_q + 1'b1;
+        end
+        if (completer_down || here_left) begin
+          queued_q <= 1'b0;
         end
 
         // Count the cycles in which the sweep could have released a timed-out tag
@@ -337,10 +356,11 @@ module gva_np_tags_final_sva
           end
         end
 
-        // The second half of a record starts a new wait for data
+        // The second half of a record starts a new wait for data, from the time it leaves
         if (reissue && (32'(issue_tag) == t)) begin
           data_in_q <= 1'b0;
           ticks_q   <= '0;
+          queued_q  <= completer_up;
           overdue_q <= '0;
           skips_q   <= '0;
         end
@@ -448,6 +468,8 @@ module gva_np_tags_final_sva
     assert property (here_swept |-> sweep_request == request_q);
     a_sweep_after_timeout :
     assert property (here_swept |-> aged);
+    a_sweep_after_left :
+    assert property (here_swept |-> !queued_q);
 
     // Completions are matched only against the current occupancy and its generation
     a_cpl_live_open :

@@ -108,6 +108,9 @@ module gva_np_track_sva
     input logic                           svc_npt_tick_us,
     input logic            [        15:0] svc_npt_timeout_us,
     input logic                           completer_down,
+    input gva_link_status_t               completer_status,
+    input logic                           txo_npt_sent_valid,
+    input logic            [         7:0] txo_npt_sent_tag,
     input logic            [NUM_TAGS-1:0] tag_timing_vector,
     input logic                           stamp_write,
     input tag_t                           stamp_tag,
@@ -407,7 +410,8 @@ module gva_np_track_sva
   assert property (npt_rd_release_valid |-> !tag_wait_vector[npt_rd_release_tag] ||
                    tag_detached_q[npt_rd_release_tag]);
 
-  // Timeout sweep: ticks since each tag was issued or started to rest, and cycles that a tag
+  // Timeout sweep: ticks since each sub-request left TX, or was issued while the completer link
+  // was down, or since its tag started to rest, and cycles that a tag whose sub-request has left
   // has been waiting for data past its timeout
   localparam logic [15:0] TimeoutMaxUs = 16'd50000;
   localparam int unsigned LateCycles = 4 * NUM_TAGS;
@@ -421,6 +425,17 @@ module gva_np_track_sva
   logic               stale_q;
   tag_t               select_tag_q;
   logic               accepted_q      [NUM_TAGS];
+  logic               queued_q        [NUM_TAGS];
+  logic               left            [NUM_TAGS];
+
+  // A sub-request leaves by the report of its tag and generation, and one issued while the
+  // completer link is down is dropped by TX at once
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_left
+    assign left[t] = (txo_npt_sent_valid && (32'(txo_npt_sent_tag[INDEX_W-1:0]) == t) &&
+                      (txo_npt_sent_tag[7:INDEX_W] == (8 - INDEX_W)'(owner_gen_q[t])) &&
+                      tag_wait_vector[t] && queued_q[t] && !completer_down) ||
+        ((issue || reissue) && (32'(issue_tag) == t) && !completer_status.link_up);
+  end
 
   always_comb begin
     if (svc_npt_timeout_us < TIMEOUT_MIN_US) begin
@@ -441,17 +456,23 @@ module gva_np_track_sva
       stale_q <= 1'b0;
       for (int t = 0; t < NUM_TAGS; t++) begin
         accepted_q[t] <= 1'b0;
+        queued_q[t]   <= 1'b0;
       end
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         if ((issue || reissue) && (32'(issue_tag) == t)) begin
+          queued_q[t] <= completer_status.link_up;
+        end else if (completer_down || left[t]) begin
+          queued_q[t] <= 1'b0;
+        end
+        if (left[t]) begin
           ticks_q[t] <= '0;
         end else if (sweep_rest_start && (32'(sweep_tag) == t)) begin
           ticks_q[t] <= '0;
         end else if (svc_npt_tick_us && (ticks_q[t] != '1)) begin
           ticks_q[t] <= ticks_q[t] + 1'b1;
         end
-        if (tag_timing_vector[t] && (ticks_q[t] > 32'(timeout_clamped))) begin
+        if (tag_timing_vector[t] && !queued_q[t] && (ticks_q[t] > 32'(timeout_clamped))) begin
           late_q[t] <= late_q[t] + 1;
         end else begin
           late_q[t] <= 0;
@@ -506,7 +527,11 @@ module gva_np_track_sva
                    !(cpl_accept_data && (cpl_tag == sweep_tag)))
   else $error("tag %0d expired with an accepted completion not yet written", sweep_tag);
 
-  // A tag times out, or a rest ends, only after more than the timeout in ticks
+  // A tag times out only after its sub-request has left, and a timeout or the end of a rest
+  // comes only after more than the timeout in ticks
+  a_sweep_after_left :
+  assert property (sweep_timeout |-> !queued_q[sweep_tag])
+  else $error("tag %0d timed out before its sub-request left TX", sweep_tag);
   a_sweep_after_timeout :
   assert property (sweep_timeout |-> ticks_q[sweep_tag] > 32'(timeout_clamped))
   else $error("tag %0d timed out after %0d ticks", sweep_tag, ticks_q[sweep_tag]);

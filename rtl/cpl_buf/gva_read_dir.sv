@@ -28,6 +28,8 @@ module gva_read_dir
     output logic                                    npt_txo_valid,
     output gva_desc_t                               npt_txo_desc,
     input  logic                                    txo_npt_ready,
+    input  logic                                    txo_npt_sent_valid,
+    input  logic             [                 7:0] txo_npt_sent_tag,
     // Completions from the completer side
     input  logic                                    rxp_cpl_valid,
     input  gva_beat_t                               rxp_cpl_beat,
@@ -104,6 +106,8 @@ module gva_read_dir
       .npt_txo_valid         (npt_txo_valid),
       .npt_txo_desc          (npt_txo_desc),
       .txo_npt_ready         (txo_npt_ready),
+      .txo_npt_sent_valid    (txo_npt_sent_valid),
+      .txo_npt_sent_tag      (txo_npt_sent_tag),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),

@@ -22,6 +22,10 @@ module gva_np_tags
     input  logic           [        15:0] svc_npt_timeout_us,
     input  logic                          requester_down,
     input  logic                          completer_down,
+    input  logic                          completer_up,
+    // Sub-request whose header has left the completer side's TX, by its bridge tag
+    input  logic                          sent_valid,
+    input  logic           [         7:0] sent_tag,
     // Free and waiting tags
     output logic           [NUM_TAGS-1:0] tag_free_vector,
     output logic           [NUM_TAGS-1:0] tag_wait_vector,
@@ -165,6 +169,15 @@ module gva_np_tags
   logic                      sweep_skip;
   logic       [NUM_TAGS-1:0] sweep_skip_vector;
 
+  // Sub-requests still in the completer side's TX queue
+  logic       [NUM_TAGS-1:0] tag_queued_q;
+  tag_t                      sent_index;
+  logic                      sent_match;
+  logic                      stamp_at_issue;
+  logic                      stamp_write;
+  tag_t                      stamp_tag;
+  tag_t                      stamp_request;
+
   // Selection
   tag_t                      rr_q;
   logic                      prev_final_now;
@@ -303,7 +316,21 @@ module gva_np_tags
     end
   end
 
-  // Visit one tag per cycle, expire it when its issue time is more than a timeout old, and end
+  // Match a sent report to the waiting occupancy that it names
+  assign sent_index = sent_tag[INDEX_W-1:0];
+  assign sent_match = sent_valid && (32'(sent_index) < NUM_TAGS) &&
+      (sent_tag[7:INDEX_W] == (8 - INDEX_W)'(tag_gen_q[sent_index])) &&
+      tag_wait_vector[sent_index] && tag_queued_q[sent_index];
+
+  // Stamp a sub-request when it leaves TX. One issued while the completer link is down is
+  // stamped at issue, because the TX queue drops it without a report.
+  assign stamp_at_issue = (issue || reissue) && !completer_up;
+  assign stamp_write = stamp_at_issue || sent_match;
+  assign stamp_tag = stamp_at_issue ? issue_tag : sent_index;
+  assign stamp_request = stamp_at_issue ? issue_fields.request[INDEX_W-1:0] :
+      tag_request_q[sent_index];
+
+  // Visit one tag per cycle, expire it when its send time is more than a timeout old, and end
   // its read. Only one read ends in a cycle, so a visit that finds the end port taken is repeated.
   gva_np_sweep #(
       .NUM_TAGS      (NUM_TAGS),
@@ -314,10 +341,10 @@ module gva_np_tags
       .svc_npt_tick_us      (svc_npt_tick_us),
       .svc_npt_timeout_us   (svc_npt_timeout_us),
       .flush                (requester_down || completer_down),
-      .stamp_write          (issue || reissue),
-      .stamp_tag            (issue_tag),
-      .stamp_request        (issue_fields.request[INDEX_W-1:0]),
-      .tag_timing_vector    (tag_timing_vector & ~sweep_skip_vector),
+      .stamp_write          (stamp_write),
+      .stamp_tag            (stamp_tag),
+      .stamp_request        (stamp_request),
+      .tag_timing_vector    (tag_timing_vector & ~tag_queued_q & ~sweep_skip_vector),
       .tag_rest_vector      (tag_rest_vector),
       .tag_rest_enter_vector(tag_rest_enter_vector),
       .sweep_hold           (sweep_blocked),
@@ -327,6 +354,23 @@ module gva_np_tags
       .sweep_rest_start     (sweep_rest_start),
       .sweep_rest_end       (sweep_rest_end)
   );
+
+  // Sub-request in the TX queue, from its issue until its report. A completer link down flushes
+  // the queue and expires every tag that it held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_queued_q <= '0;
+    end else begin
+      if (completer_down) begin
+        tag_queued_q <= '0;
+      end else if (sent_match) begin
+        tag_queued_q[sent_index] <= 1'b0;
+      end
+      if ((issue || reissue) && completer_up) begin
+        tag_queued_q[issue_tag] <= 1'b1;
+      end
+    end
+  end
 
   assign sweep_end = sweep_timeout && !tag_detached_q[sweep_tag] &&
       request_active_q[sweep_request] && !request_ended_q[sweep_request];

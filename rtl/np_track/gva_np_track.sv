@@ -31,6 +31,9 @@ module gva_np_track
     output logic                                 npt_txo_valid,
     output gva_desc_t                            npt_txo_desc,
     input  logic                                 txo_npt_ready,
+    // Sub-request whose header has left the completer side's TX
+    input  logic                                 txo_npt_sent_valid,
+    input  logic             [              7:0] txo_npt_sent_tag,
     // Completions from the completer side
     input  logic                                 rxp_cpl_valid,
     // Nullify is not used on receive streams
@@ -484,6 +487,9 @@ module gva_np_track
       .svc_npt_timeout_us (svc_npt_timeout_us),
       .requester_down     (requester_down),
       .completer_down     (completer_down),
+      .completer_up       (completer_status.link_up),
+      .sent_valid         (txo_npt_sent_valid),
+      .sent_tag           (txo_npt_sent_tag),
       .tag_free_vector    (tag_free_vector),
       .tag_wait_vector    (tag_wait_vector),
       .tag_internal_vector(tag_internal_vector),

@@ -213,6 +213,8 @@ module gva_bridge
   logic                                 npt_outbound_txo_valid;
   gva_desc_t                            npt_outbound_txo_desc;
   logic                                 txo_host_npt_ready;
+  logic                                 txo_host_npt_sent_valid;
+  logic [7:0]                           txo_host_npt_sent_tag;
   logic                                 cpb_outbound_txo_valid;
   gva_beat_t                            cpb_outbound_txo_beat;
   gva_cpl_desc_t                        cpb_outbound_txo_desc;
@@ -223,6 +225,8 @@ module gva_bridge
   logic                                 npt_inbound_txo_valid;
   gva_desc_t                            npt_inbound_txo_desc;
   logic                                 txo_enclave_npt_ready;
+  logic                                 txo_enclave_npt_sent_valid;
+  logic [7:0]                           txo_enclave_npt_sent_tag;
   logic                                 cpb_inbound_txo_valid;
   gva_beat_t                            cpb_inbound_txo_beat;
   gva_cpl_desc_t                        cpb_inbound_txo_desc;
@@ -938,6 +942,8 @@ module gva_bridge
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
+      .txo_npt_sent_valid(txo_host_npt_sent_valid),
+      .txo_npt_sent_tag(txo_host_npt_sent_tag),
       .rxp_cpl_valid(rxp_host_cpl_valid),
       .rxp_cpl_beat(rxp_host_cpl_beat),
       .rxp_cpl_desc(rxp_host_cpl_desc),
@@ -1015,6 +1021,8 @@ module gva_bridge
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
+      .txo_npt_sent_valid(txo_enclave_npt_sent_valid),
+      .txo_npt_sent_tag(txo_enclave_npt_sent_tag),
       .rxp_cpl_valid(rxp_enclave_cpl_valid),
       .rxp_cpl_beat(rxp_enclave_cpl_beat),
       .rxp_cpl_desc(rxp_enclave_cpl_desc),
@@ -1076,6 +1084,8 @@ module gva_bridge
       .npt_txo_valid(npt_inbound_txo_valid),
       .npt_txo_desc(npt_inbound_txo_desc),
       .txo_npt_ready(txo_enclave_npt_ready),
+      .txo_npt_sent_valid(txo_enclave_npt_sent_valid),
+      .txo_npt_sent_tag(txo_enclave_npt_sent_tag),
       .cpb_txo_valid(cpb_outbound_txo_valid),
       .cpb_txo_beat(cpb_outbound_txo_beat),
       .cpb_txo_desc(cpb_outbound_txo_desc),
@@ -1126,6 +1136,8 @@ module gva_bridge
       .npt_txo_valid(npt_outbound_txo_valid),
       .npt_txo_desc(npt_outbound_txo_desc),
       .txo_npt_ready(txo_host_npt_ready),
+      .txo_npt_sent_valid(txo_host_npt_sent_valid),
+      .txo_npt_sent_tag(txo_host_npt_sent_tag),
       .cpb_txo_valid(cpb_inbound_txo_valid),
       .cpb_txo_beat(cpb_inbound_txo_beat),
       .cpb_txo_desc(cpb_inbound_txo_desc),

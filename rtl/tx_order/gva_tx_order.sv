@@ -20,6 +20,8 @@ module gva_tx_order
     input  logic                            npt_txo_valid,
     input  gva_desc_t                       npt_txo_desc,
     output logic                            txo_npt_ready,
+    output logic                            txo_npt_sent_valid,
+    output logic             [         7:0] txo_npt_sent_tag,
     input  logic                            cpb_txo_valid,
     input  gva_beat_t                       cpb_txo_beat,
     input  gva_cpl_desc_t                   cpb_txo_desc,
@@ -498,6 +500,17 @@ module gva_tx_order
     end
   end
 
+  // Mark an NP header in the issue stage
+  logic stage_np_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_np_q <= 1'b0;
+    end else if (stage_free) begin
+      stage_np_q <= grant_np;
+    end
+  end
+
   // Completion stream framing, so that a flushed TLP is discarded to its end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -562,6 +575,7 @@ module gva_tx_order
   logic out_retire_q;
   logic out_report_q;
   logic out_local_q;
+  logic out_np_q;
   logic [DATA_W-1:0] out_data_q;
   logic [DATA_W-1:0] out_data_next;
   logic landing_valid;
@@ -600,6 +614,7 @@ module gva_tx_order
       out_retire_q  <= 1'b0;
       out_report_q  <= 1'b0;
       out_local_q   <= 1'b0;
+      out_np_q      <= 1'b0;
     end else begin
       if (load_abort) begin
         out_valid_q   <= 1'b1;
@@ -609,6 +624,7 @@ module gva_tx_order
         out_retire_q  <= 1'b0;
         out_report_q  <= 1'b0;
         out_local_q   <= 1'b0;
+        out_np_q      <= 1'b0;
       end else if (load_landing) begin
         out_valid_q   <= 1'b1;
         out_sop_q     <= landing.sop;
@@ -617,6 +633,7 @@ module gva_tx_order
         out_retire_q  <= landing.retire;
         out_report_q  <= landing.report;
         out_local_q   <= stage_q.local_end;
+        out_np_q      <= stage_np_q;
       end else if (out_fire) begin
         out_valid_q <= 1'b0;
       end
@@ -624,6 +641,7 @@ module gva_tx_order
         out_retire_q <= 1'b0;
         out_report_q <= 1'b0;
         out_local_q  <= 1'b0;
+        out_np_q     <= 1'b0;
       end
     end
   end
@@ -702,6 +720,30 @@ module gva_tx_order
 
   // A metadata write counts as sent when its last beat leaves with the link up
   assign report_sent = out_fire && out_eop_q && out_report_q && !link_down;
+
+  // Report each NP request to the read tracker when its header leaves with the link up, so that
+  // its completion timeout starts there. The tag is taken from DW1 of the header.
+  localparam int unsigned HeaderTagLsb = 40;
+  logic np_sent;
+  logic np_sent_valid_q;
+  logic [7:0] np_sent_tag_q;
+
+  assign np_sent = out_fire && out_np_q && !link_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      np_sent_valid_q <= 1'b0;
+      np_sent_tag_q   <= '0;
+    end else begin
+      np_sent_valid_q <= np_sent;
+      if (np_sent) begin
+        np_sent_tag_q <= out_data_q[HeaderTagLsb+:8];
+      end
+    end
+  end
+
+  assign txo_npt_sent_valid = np_sent_valid_q;
+  assign txo_npt_sent_tag   = np_sent_tag_q;
 
   // Interrupt requests
   logic irq_valid_q;

@@ -83,12 +83,14 @@ task automatic race_offer(input bdf_t requester, input longint at, input int byt
   end
 endtask
 
-// Bridge tag of the sub-request at the completer
+// Bridge tag of the sub-request at the completer, returned once TX has reported it sent,
+// because its timeout starts there
 task automatic race_catch(input int bytes, output logic [7:0] bridge_tag);
   @(negedge clk);
   while (!npt_txo_valid) @(negedge clk);
   bridge_tag = npt_txo_desc.hdr.tag;
   check(npt_txo_desc.hdr.length_dw == 10'(bytes / 4), "race: sub-request length");
+  while (!txo_npt_sent_valid) @(negedge clk);
 endtask
 
 // Send the one completion of the read, with its header checked in the given cycle

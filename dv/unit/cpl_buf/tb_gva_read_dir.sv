@@ -61,6 +61,9 @@ module tb_gva_read_dir;
   gva_events_t             npt_completer_events;
   gva_error_log_t          npt_completer_error;
 
+  logic                    txo_npt_sent_valid;
+  logic             [ 7:0] txo_npt_sent_tag;
+
   gva_read_dir #(
       .NUM_TAGS(32)
   ) dut (
@@ -75,6 +78,8 @@ module tb_gva_read_dir;
       .npt_txo_valid         (npt_txo_valid),
       .npt_txo_desc          (npt_txo_desc),
       .txo_npt_ready         (txo_npt_ready),
+      .txo_npt_sent_valid    (txo_npt_sent_valid),
+      .txo_npt_sent_tag      (txo_npt_sent_tag),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),
@@ -117,6 +122,13 @@ module tb_gva_read_dir;
 
   always #1 clk = ~clk;
 
+  // Completer side TX: a sub-request leaves when it is taken with the link up, and is reported
+  // in the next cycle as the TX orderer reports it
+  always @(posedge clk) begin
+    txo_npt_sent_valid <= rst_n && npt_txo_valid && txo_npt_ready && completer_status.link_up;
+    txo_npt_sent_tag   <= npt_txo_desc.hdr.tag;
+  end
+
   // Settings of the running phase
   int                 cfg_mps = 512;
   int                 cfg_mrrs = 4096;
@@ -135,6 +147,7 @@ module tb_gva_read_dir;
   int                 cfg_fixed_round_trip = 0;
   bit                 cfg_exact_timeout = 1'b0;
   int                 exact_timeouts              [           3] = '{50, 77, 1000};
+  int                 queued_holds                [           4] = '{0, 3, 279, 2000};
   longint             exact_shortest;
   longint             exact_longest;
   int                 cfg_release_id = 0;
@@ -257,6 +270,7 @@ module tb_gva_read_dir;
   // Directed cases drive the ports themselves while the model is paused
   bit            directed_active = 1'b0;
   gva_cpl_desc_t directed_headers       [$];
+  longint        directed_header_cycles [$];
 
   `include "gva_sweep_race.svh"
 
@@ -808,6 +822,7 @@ module tb_gva_read_dir;
   always @(posedge clk) begin
     if (rst_n && directed_active && cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop) begin
       directed_headers.push_back(cpb_txo_desc);
+      directed_header_cycles.push_back(cycle);
     end
   end
 
@@ -1257,6 +1272,97 @@ module tb_gva_read_dir;
   endtask
 
 
+  // One 4-DW read whose sub-request waits hold_cycles at the completer side's TX, and whose
+  // completer never answers. The Completer Abort must come more than the timeout after the
+  // sub-request left, and at most the timeout plus 2 us and 48 cycles after.
+  task automatic directed_queued_read(int hold_cycles);
+    localparam bdf_t DirectedRequester = 16'hD7FF;
+    localparam logic [7:0] DirectedTag = 8'hF7;
+    localparam logic [63:0] DirectedAddress = 64'h0000_0009_A000_0080;
+    gva_desc_t request;
+    longint left_cycle;
+    longint elapsed;
+    longint shortest;
+    longint longest;
+
+    // Take over the ports with the completer side's TX held off
+    @(posedge clk);
+    directed_active = 1'b1;
+    directed_headers.delete();
+    directed_header_cycles.delete();
+    txo_cpb_ready <= 1'b1;
+    txo_npt_ready <= 1'b0;
+    rxp_cpl_valid <= 1'b0;
+
+    // Offer the read
+    request = '0;
+    request.hdr.kind = KIND_MRD;
+    request.hdr.length_dw = 10'd4;
+    request.hdr.requester_id = DirectedRequester;
+    request.hdr.tag = DirectedTag;
+    request.hdr.first_be = 4'hF;
+    request.hdr.last_be = 4'hF;
+    request.hdr.address = DirectedAddress[63:2];
+    request.verdict = VERDICT_FORWARD;
+    request.pnum = pnum_t'(7);
+    rxp_npt_valid <= 1'b1;
+    rxp_npt_desc  <= request;
+    do @(posedge clk); while (!npt_rxp_ready);
+    rxp_npt_valid <= 1'b0;
+
+    // Hold the sub-request, then let it leave
+    while (!npt_txo_valid) @(posedge clk);
+    repeat (hold_cycles) @(posedge clk);
+    txo_npt_ready <= 1'b1;
+    do @(posedge clk); while (!(npt_txo_valid && txo_npt_ready));
+    left_cycle = cycle;
+    txo_npt_ready <= 1'b0;
+
+    // Wait past the latest allowed abort
+    wait_cycles((cfg_timeout_us + 3) * cfg_tick_cycles + 200);
+
+    shortest = longint'(cfg_timeout_us) * cfg_tick_cycles;
+    longest  = longint'(cfg_timeout_us + 2) * cfg_tick_cycles + TIMEOUT_LATE_CYCLES;
+    check(directed_headers.size() == 1, $sformatf(
+          "queued (hold %0d): %0d final completions expected exactly one",
+          hold_cycles,
+          directed_headers.size()
+          ));
+    if (directed_headers.size() == 1) begin
+      elapsed = directed_header_cycles[0] - left_cycle;
+      $display("tb_gva_read_dir: held %0d cycles at TX, Completer Abort %0d cycles after it left",
+               hold_cycles, elapsed);
+      check(directed_headers[0].hdr.status == CPL_CA && directed_headers[0].hdr.tag == DirectedTag,
+            "queued: Completer Abort of the read");
+      check(elapsed > shortest && elapsed <= longest, $sformatf(
+            "queued (hold %0d): Completer Abort %0d cycles after the sub-request left, outside %0d to %0d",
+            hold_cycles,
+            elapsed,
+            shortest + 1,
+            longest
+            ));
+    end
+    txo_npt_ready <= 1'b1;
+    directed_active = 1'b0;
+  endtask
+
+  // Timeouts of sub-requests held at the completer side's TX, at a time base of 10 cycles and
+  // a timeout of 85 us
+  task automatic held_tx_timeouts();
+    int saved_tick_cycles;
+    saved_tick_cycles = cfg_tick_cycles;
+    start_phase("timeout after a held sub-request");
+    cfg_tick_cycles = 10;
+    cfg_timeout_us  = 85;
+    svc_npt_timeout_us <= 16'd85;
+    wait_cycles(100);
+    foreach (queued_holds[i]) directed_queued_read(queued_holds[i]);
+    cfg_tick_cycles = saved_tick_cycles;
+    cfg_timeout_us  = 50;
+    svc_npt_timeout_us <= 16'd50;
+    wait_cycles(100);
+  endtask
+
   // Send one successful completion of the bytes lo to hi of a sub-request that ends at stop
   task automatic directed_completion(logic [7:0] bridge_tag, longint lo, longint hi, longint stop);
     gva_cpl_desc_t completion;
@@ -1436,6 +1542,14 @@ module tb_gva_read_dir;
     @(negedge clk);
     rst_n = 1'b1;
     drain("reset", 5000);
+
+    // Run only the timeouts of held sub-requests when asked
+    if ($test$plusargs("held_tx_only")) begin
+      held_tx_timeouts();
+      $display("tb_gva_read_dir: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_gva_read_dir: failures");
+      $finish;
+    end
 
     // Random reads over the size settings
     begin
@@ -1908,6 +2022,9 @@ module tb_gva_read_dir;
       for (int delay = 0; delay < 16; delay++) directed_held_read(delay);
       directed_held_read(-1);
     end
+
+    // Completion timeout of a sub-request held at the completer side's TX
+    held_tx_timeouts();
 
     // Link down, last completion, new issue and long completion around the sweep's visit of the
     // same tag

@@ -97,6 +97,8 @@ module tb_gva_read_dir_sealed #(
   logic                                    cpb_rd_keystream_read;
   logic             [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
   logic             [          DATA_W-1:0] rd_cpb_keystream_data;
+  logic                                    txo_npt_sent_valid;
+  logic             [                 7:0] txo_npt_sent_tag;
 
   gva_read_dir #(
       .NUM_TAGS    (NUM_TAGS),
@@ -114,6 +116,8 @@ module tb_gva_read_dir_sealed #(
       .npt_txo_valid         (npt_txo_valid),
       .npt_txo_desc          (npt_txo_desc),
       .txo_npt_ready         (txo_npt_ready),
+      .txo_npt_sent_valid    (txo_npt_sent_valid),
+      .txo_npt_sent_tag      (txo_npt_sent_tag),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),
@@ -155,6 +159,13 @@ module tb_gva_read_dir_sealed #(
   );
 
   always #1 clk = ~clk;
+
+  // Completer side TX: a sub-request leaves when it is taken with the link up, and is reported
+  // in the next cycle as the TX orderer reports it
+  always @(posedge clk) begin
+    txo_npt_sent_valid <= rst_n && npt_txo_valid && txo_npt_ready && completer_status.link_up;
+    txo_npt_sent_tag   <= npt_txo_desc.hdr.tag;
+  end
 
   // Settings of the running phase
   int                 cfg_mps = 512;

@@ -104,6 +104,8 @@ module tb_gva_tx_order;
   logic [7:0] txo_copy_meta_tag;
   logic txo_copy_meta_flushed;
   logic unused_copy_ready;
+  logic txo_npt_sent_valid;
+  logic [7:0] txo_npt_sent_tag;
 
   gva_tx_order #(
       .SIDE_IS_HOST(1'b1)
@@ -121,6 +123,8 @@ module tb_gva_tx_order;
       .npt_txo_valid        (npt_txo_valid),
       .npt_txo_desc         (npt_txo_desc),
       .txo_npt_ready        (txo_npt_ready),
+      .txo_npt_sent_valid   (txo_npt_sent_valid),
+      .txo_npt_sent_tag     (txo_npt_sent_tag),
       .cpb_txo_valid        (cpb_txo_valid),
       .cpb_txo_beat         (cpb_txo_beat),
       .cpb_txo_desc         (cpb_txo_desc),
@@ -737,6 +741,31 @@ module tb_gva_tx_order;
     end
   end
 
+  // Read reports: each read header that leaves with the link up, as the unit saw the link in
+  // that cycle, is reported with its tag in the next cycle, and nothing else is reported
+  bit link_seen_q = 1'b0;
+  bit report_due_q = 1'b0;
+  logic [7:0] report_tag_q;
+  int reports_seen = 0;
+
+  always @(posedge clk) begin
+    bit read_left;
+    read_left = rst_n && txo_ctl_valid && ctl_txo_ready && txo_ctl_beat.sop &&
+        (txo_ctl_beat.data[31:24] == 8'h00 || txo_ctl_beat.data[31:24] == 8'h20) && link_seen_q;
+    if (rst_n) begin
+      check(txo_npt_sent_valid == report_due_q, $sformatf(
+            "read report %0b expected %0b", txo_npt_sent_valid, report_due_q));
+      if (report_due_q && txo_npt_sent_valid) begin
+        check(txo_npt_sent_tag == report_tag_q, $sformatf(
+              "read report tag %h expected %h", txo_npt_sent_tag, report_tag_q));
+        reports_seen++;
+      end
+    end
+    report_due_q <= read_left;
+    report_tag_q <= txo_ctl_beat.data[47:40];
+    link_seen_q  <= ctl_txo_status.link_up;
+  end
+
   // Sort a finished TLP into its queue
   task automatic tx_classify();
     expect_tlp found;
@@ -1182,6 +1211,8 @@ module tb_gva_tx_order;
       .npt_txo_valid        (e_npt_valid),
       .npt_txo_desc         (e_npt_desc),
       .txo_npt_ready        (e_npt_ready),
+      .txo_npt_sent_valid   (),
+      .txo_npt_sent_tag     (),
       .cpb_txo_valid        (e_cpb_valid),
       .cpb_txo_beat         (e_cpb_beat),
       .cpb_txo_desc         (e_cpb_desc),
@@ -1706,6 +1737,8 @@ module tb_gva_tx_order;
     enclave_test();
     $display("tb_gva_tx_order: side E tests done at cycle %0d", cycle);
 
+    check(reports_seen > 0, "no read was reported as sent");
+    $display("tb_gva_tx_order: %0d reads reported as sent", reports_seen);
     $display("tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_gva_tx_order: %0d passed, %0d failed", passed, failed);
