@@ -170,6 +170,8 @@ module gva_np_tags_final_sva
   a_drop_free :
   assert property (drop_valid |-> tag_free_vector[drop_tag] && !release_pending[drop_tag] &&
                    !(issue && (issue_tag == drop_tag)));
+  a_issue_down_edge :
+  assert property ((issue || reissue) && !completer_up |-> completer_down);
   a_prep_commit_waiting :
   assert property (prep_commit |-> tag_wait_vector[prep_tag] && !prep_left_q);
 

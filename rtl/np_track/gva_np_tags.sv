@@ -323,7 +323,9 @@ module gva_np_tags
       tag_wait_vector[sent_index] && tag_queued_q[sent_index];
 
   // Stamp a sub-request when it leaves TX. One issued while the completer link is down is
-  // stamped at issue, because the TX queue drops it without a report.
+  // stamped at issue, because the TX queue drops it without a report. That happens only in the
+  // cycle of a completer link down, which clears every queued tag, so a report that loses the
+  // write port to it is never needed.
   assign stamp_at_issue = (issue || reissue) && !completer_up;
   assign stamp_write = stamp_at_issue || sent_match;
   assign stamp_tag = stamp_at_issue ? issue_tag : sent_index;
@@ -363,7 +365,7 @@ module gva_np_tags
     end else begin
       if (completer_down) begin
         tag_queued_q <= '0;
-      end else if (sent_match) begin
+      end else if (sent_match && !stamp_at_issue) begin
         tag_queued_q[sent_index] <= 1'b0;
       end
       if ((issue || reissue) && completer_up) begin
