@@ -294,7 +294,7 @@ The whole-path harness ``gva_read_dir_final`` (``gva_read_dir_formal.sv``) build
 
 Once the requester link has been down, the read is no longer checked, because the TX orderer of the requester side drops what the read path sends for it. The last assertion counts the metadata tags that still serve a group. A metadata tag whose group was dropped by a link down is detached or expired, and it still waits for its data or its timeout before it frees. A first version that counted those tags too failed at step 26, where a requester link flap and a completer link down left all 4 tags waiting as detached metadata tags.
 
-The proof uses 4 tags (``NUM_TAGS = 4``) and 64-byte records (``RECORD_BYTES = 64``), and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The size settings stay fixed for a run.
+The proof uses 4 tags (``NUM_TAGS = 4``) and 64-byte records (``RECORD_BYTES = 64``), and reads of 1 to 8 DWs, which still split at 256-byte lines and at the 64-byte completion boundary. Completions from the completer are free in every header field and well framed, and both links go up and down freely. The harness models the completer side's TX as sending a sub-request in the cycle it takes it with the completer link up, and reports it to the read path in the next cycle. The size settings stay fixed for a run.
 
 The unit is built with sealed reads (``SEALED_READS = 1``), and every request is free to be a sealed read (``sealed`` set with verdict ``VERDICT_SEALED``), so the same checks cover plain and sealed reads. The sealed-read verifier is cut at the ports of the read path, and the harness takes its side with free values under the handshake rules of the read tracker:
 
@@ -310,7 +310,7 @@ Fair runs
 
 The harness builds the unit with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``, against 50 us in the product) and sets the timeout to 2 us. The rest of the timeout logic is the product's. The sweep (gva_np_sweep) visits one tag per cycle and ends the sub-request of a tag that has waited for more than the timeout, and it skips a tag whose completion is being received until its next visit. A free constant of the harness picks fair runs, and the bound is checked in those runs only, while the safety assertions hold in every run. In a fair run:
 
-- the microsecond tick comes in every cycle, so a sub-request times out a few cycles after its issue (``timeout_c`` is first reached at step 16);
+- the microsecond tick comes in every cycle, so a sub-request times out a few cycles after it leaves TX (``timeout_c`` is first reached at step 16);
 - TX takes a sub-request and a completion within two cycles of its offer;
 - the completer never pauses for two cycles in a row inside a completion it has started;
 - record ready and line ready are never low for two cycles in a row while the read tracker offers;
@@ -370,7 +370,7 @@ Tag table
 
 The read property is proved in parts, and this part covers gva_np_tags with its timeout sweep (gva_np_sweep). Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, and a late completion of a tag that ended without its data is dropped by its generation. The proof builds the unit at the formal sizes (``NUM_TAGS = 4``, ``SEALED_READS = 1``) with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``), and the timeout setting is free between 0 and 7 us and fixed for a run, so the clamp to the floor is covered too.
 
-The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked freely and held, and keeps a record of its occupancy from the issue until the tag stops waiting: the generation, read and kind given at issue, the last completion written, an error completion, the ends of its read, a completer link down and the microsecond ticks since the issue. The tag ends when it leaves the waiting state.
+The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked freely and held, and keeps a record of its occupancy from the issue until the tag stops waiting: the generation, read and kind given at issue, the last completion written, an error completion, the ends of its read, a completer link down and the microsecond ticks since the sub-request left TX. The TX report (``sent_valid`` and ``sent_tag``) is free. The sub-request is queued from its issue with the completer link up until the report that names its index and generation, or until a completer link down, and the ticks count from that report. A sub-request issued with the link not up is dropped by TX, and its ticks count from the issue. The tag ends when it leaves the waiting state.
 
 .. list-table:: Tag table assertions
    :header-rows: 1
@@ -386,14 +386,14 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
      - a piece is committed only from a waiting tag, and a piece chosen by the tag table never from a tag whose read ended, whose link went down or which got an error completion since its issue
    * - ``commit_request_a``, ``commit_final_data_a``, ``commit_last_a``, ``done_with_commit_a``
      - a committed piece names the read of its issue, a final piece comes after the last completion, and the read is done exactly with the final piece of its last sub-request and only with a commit
-   * - ``sweep_waiting_a``, ``sweep_open_a``, ``sweep_request_a``, ``sweep_after_timeout_a``
-     - the sweep ends the read of the tag at most once, while the tag waits for data and is not detached, names the read of the issue, and only after more than one timeout of ticks
+   * - ``sweep_waiting_a``, ``sweep_open_a``, ``sweep_request_a``, ``sweep_after_timeout_a``, ``sweep_after_left_a``
+     - the sweep ends the read of the tag at most once, while the tag waits for data and is not detached, names the read of the issue, only after its sub-request has left TX and only after more than one timeout of ticks since then
    * - ``cpl_live_open_a``, ``intake_open_live_a``, ``cpl_gen_current_a``
      - a completion is looked up as live only against a tag that still waits for data and was not expired by a link down, and the generation read with its header is that of the current occupancy
    * - ``stale_generation_a``
      - a tag index that ended without its data is not issued again with the same generation within one timeout of the end
    * - ``answer_within_bound_a``
-     - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its issue, plus 8 for every visit after the timeout that skipped it because a completion for its index was being checked or written, so it is answered or released within that bound (checked while fewer than seven such skips have been counted)
+     - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its sub-request left TX, plus 8 for every visit after the timeout that skipped it because a completion for its index was being checked or written, so it is answered or released within that bound (checked while fewer than seven such skips have been counted)
    * - ``detached_release_a``
      - a tag whose data or error completion is in and whose read has ended, or whose link went down, leaves in the next cycle
    * - ``chosen_within_bound_a``
@@ -441,11 +441,14 @@ Every other input of the unit is free, including the link events, the chain inpu
    * - settings
      - the max payload size and the timeout setting stay fixed
      - the register rules of the interface specification
+   * - read tracker and walker
+     - a completer link down comes with the link not up, and a sub-request or a second half is issued with the completer link not up only in the cycle of a completer link down
+     - see the composition section (``a_issue_down_edge`` of ``gva_np_tags_final_sva`` checks it in simulation)
 
 Fair runs
 ~~~~~~~~~
 
-A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up, other ends never take the end port in two cycles in a row, the selection is open (``select_allow``) at least every other cycle while no prepared piece waits, and a prepared piece gets its pass or its end within 2 cycles. The completer may send nothing, and the completer link may go down freely. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. With ``detached_release_a``, a tag whose read has ended leaves by the later of the cycle after the end and the timeout plus 10 cycles after its issue. A tag of an open read whose data is in leaves when its piece is chosen. Once the piece is ready, which needs the head of its read's chain and, for sealed data, the verifier's pass, the rotation chooses it within 10 cycles (``chosen_within_bound_a``), because every other tag chosen meanwhile moves the rotation closer to it. With a bound of 9 the induction step fails. The time until a piece becomes ready depends on the pieces ahead of it in its read and on the verifier, so this part does not bound it. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
+A free constant picks fair runs, in which the microsecond tick comes in every cycle, the requester link stays up, other ends never take the end port in two cycles in a row, the selection is open (``select_allow``) at least every other cycle while no prepared piece waits, and a prepared piece gets its pass or its end within 2 cycles. The completer may send nothing, and the completer link may go down freely. The time that a sub-request waits in TX is not bounded, because the interface lets the controller hold TX ready low and withhold credits for any time, so the bounds count from the report. In a fair run the sweep pointer reaches a timed-out tag within one round of 4 cycles, and a hold of the end port delays it by at most one cycle in two, so ``answer_within_bound_a`` bounds the wait for data at the timeout plus 9 ticks, which are cycles in a fair run. With a bound of 8 the induction step fails, so 9 is the smallest bound that these invariants prove. With ``detached_release_a``, a tag whose read has ended leaves by the later of the cycle after the end and the timeout plus 10 cycles after its sub-request left TX. A tag of an open read whose data is in leaves when its piece is chosen. Once the piece is ready, which needs the head of its read's chain and, for sealed data, the verifier's pass, the rotation chooses it within 10 cycles (``chosen_within_bound_a``), because every other tag chosen meanwhile moves the rotation closer to it. With a bound of 9 the induction step fails. The time until a piece becomes ready depends on the pieces ahead of it in its read and on the verifier, so this part does not bound it. A requester link down skips the visit of its cycle, so repeated link downs could hold the sweep back, and they are left out of fair runs.
 
 Induction invariants
 ~~~~~~~~~~~~~~~~~~~~
@@ -459,7 +462,7 @@ The ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps, with 
    * - Group
      - Invariant
    * - Occupancy
-     - While the watched tag waits, its generation, read, last flag, kind, detach, expiry and done flags agree with the harness's record, and so do its owner entry and its issue-time entry. The tag's age in the sweep (microsecond count less its issue time) equals the ticks counted since the issue until that count saturates. A committed or metadata tag no longer waits.
+     - While the watched tag waits, its generation, read, last flag, kind, detach, expiry, done and queued flags agree with the harness's record, and so does its owner entry. While it can time out, so does its send-time entry, and its age in the sweep (microsecond count less its send time) equals the ticks counted since the send until that count saturates. While it is queued, no ticks, skips or late ticks are counted. A committed or metadata tag no longer waits.
    * - Sweep
      - The sweep's read register holds the entry of the tag it visits unless that entry was written in the cycle of the read, and the sweep runs while a tag is occupied. In a fair run, once the watched tag's age has passed the timeout, the ticks counted since then plus twice the pointer's distance to the tag stay within 6, or within 7 after a cycle in which another end took the port.
    * - Rest and generation
@@ -506,7 +509,7 @@ Open reads
    * - the last piece of a read is chosen only when no other tag of that read waits attached, and no sub-request of the read is issued in that cycle
      - open, because it follows from the order of the chain of pieces, which no proof covers
 
-The induction adds invariants for every tag, not only the watched one: the issue-time entry of a waiting tag names its read, and no tag is both a metadata and a data tag. A waiting prepared piece never has a tag that has left, its tag is a data tag of the read recorded at the pick while it waits attached, and its read is closed otherwise. The ``cover`` task reaches the same events at the same steps as the plain harness.
+The induction adds invariants for every tag, not only the watched one: the send-time entry of a tag that can time out names its read, and no tag is both a metadata and a data tag. A waiting prepared piece never has a tag that has left, its tag is a data tag of the read recorded at the pick while it waits attached, and its read is closed otherwise. The ``cover`` task reaches the same events at the same steps as the plain harness.
 
 Intake rules
 ~~~~~~~~~~~~
@@ -990,6 +993,7 @@ The links below are not proven by any part, and a proof of the read property by 
 - a pending release is sent within a bound, because releases leave in index order, one per cycle;
 - a data job stops no later than its read's end, at that end or on a DW boundary, and the end lies within 4 KiB, for every read, and a sealed read's data job lies in one 256-byte block (``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page`` of ``gva_cpl_buf_final_sva``);
 - a read from the requester never crosses 4 KiB, which the parser enforces by the request rules of the interface specification;
+- the TX orderer reports each sub-request once, after its header has left with the link up, and every sub-request that it takes is either reported or flushed by a completer link down, and a sub-request is issued with the completer link not up only in the cycle of a completer link down (``tb_gva_tx_order`` checks the reports of side H, and ``a_issue_down_edge`` of ``gva_np_tags_final_sva`` the issue rule);
 - the walker takes a read only while it has room, and only with a byte range that is not empty and stays inside its page (``gva_np_seal_walk_sva``).
 
 The simulator's checkers named above assert these links in the unit and top-level tests. The whole-path ``bmc`` task of ``gva_read_dir_final`` checks the property itself with the links as the RTL makes them, to 32 steps (14 cycles).

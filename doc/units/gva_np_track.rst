@@ -515,7 +515,7 @@ Design decisions
 Verification
 ------------
 
-Both read-path testbenches end with races against the timeout sweep (phase ``sweep races``). A race pauses the model, holds the microsecond tick, brings a 16-byte read to the age of the timeout and gives the last tick right before the sweep's visit of its tag. A completer link down, the read's only completion, or the issue of a new read on the same index after the old issue time there has aged, then lands at every offset from three cycles before to three cycles after the visit. The completion comes twice: a 16-byte one whose header is checked at the offset, and a 64-byte one (four data beats) whose header is taken at the offset. Each read must get exactly one final completion, the link-down races must end in a Completer Abort, and the new read must not time out. A completion whose header is taken before the visit must be forwarded, and one taken in the cycle of the visit or later must end the read with a Completer Abort and count ``UNEXPECTED_CPL`` once. Without the sweep's skip of a tag whose completion is being received, the 16-byte completion checked one cycle before or in the cycle of the visit, and the 64-byte completion at all three offsets before it, ended in a Completer Abort with no count, and the checker's assertion on accepted completions (below) also failed twice in the requester link-down phase (``make test ONLY='^read_dir\.s1$'``). The sealed testbench runs the races with plain reads in the build with sealed reads. In a trial with the stale-read check of the sweep removed, the new read issued one cycle before the visit was ended at once in ``tb_gva_read_dir``, and the random phases of both testbenches failed too.
+Both read-path testbenches end with races against the timeout sweep (phase ``sweep races``). A race pauses the model, holds the microsecond tick, brings a 16-byte read to the age of the timeout and gives the last tick right before the sweep's visit of its tag. A completer link down, the read's only completion, or the issue of a new read on the same index after the old send time there has aged, then lands at every offset from three cycles before to three cycles after the visit. The completion comes twice: a 16-byte one whose header is checked at the offset, and a 64-byte one (four data beats) whose header is taken at the offset. Each read must get exactly one final completion, the link-down races must end in a Completer Abort, and the new read must not time out. A completion whose header is taken before the visit must be forwarded, and one taken in the cycle of the visit or later must end the read with a Completer Abort and count ``UNEXPECTED_CPL`` once. Without the sweep's skip of a tag whose completion is being received, the 16-byte completion checked one cycle before or in the cycle of the visit, and the 64-byte completion at all three offsets before it, ended in a Completer Abort with no count, and the checker's assertion on accepted completions (below) also failed twice in the requester link-down phase (``make test ONLY='^read_dir\.s1$'``). The sealed testbench runs the races with plain reads in the build with sealed reads. In a trial with the stale-read check of the sweep removed, the new read issued one cycle before the visit was ended at once in ``tb_gva_read_dir``, and the random phases of both testbenches failed too.
 
 Both testbenches model the completer side's TX as sending a sub-request in the cycle it is taken with the link up and reporting it in the next cycle, and a race starts its ticks only after that report. ``tb_gva_read_dir`` also holds TX ready low for 0, 3, 279 and 2,000 cycles after a 4-DW sub-request is offered, with a time base of 10 cycles and a timeout of 85 us, and the completer never answers (phase ``timeout after a held sub-request``, also run alone as ``read_dir_held_tx``). The Completer Abort must come more than 850 cycles and at most 918 cycles after the sub-request was taken. The measured delays are 892, 860, 872 and 859 cycles. With the send time written at issue, as before, the holds of 279 and 2,000 cycles gave 584 and -1,125 cycles (the abort came before the sub-request left), so the phase fails on that design.
 

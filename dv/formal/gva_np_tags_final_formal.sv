@@ -23,6 +23,9 @@ module gva_np_tags_final_formal
     input logic           [          15:0] svc_npt_timeout_us,
     input logic                            requester_down,
     input logic                            completer_down,
+    input logic                            completer_up,
+    input logic                            sent_valid,
+    input logic           [           7:0] sent_tag,
     input logic                            issue,
     input logic                            reissue,
     input gva_tag_issue_t                  issue_fields,
@@ -124,6 +127,9 @@ module gva_np_tags_final_formal
       .svc_npt_timeout_us (svc_npt_timeout_us),
       .requester_down     (requester_down),
       .completer_down     (completer_down),
+      .completer_up       (completer_up),
+      .sent_valid         (sent_valid),
+      .sent_tag           (sent_tag),
       .tag_free_vector    (tag_free_vector),
       .tag_wait_vector    (tag_wait_vector),
       .tag_internal_vector(tag_internal_vector),
@@ -346,6 +352,15 @@ module gva_np_tags_final_formal
       // Records of 64 bytes are never fetched in halves
       assume (!issue_halves);
 
+      // A completer link down is seen with the link not up, and a sub-request is issued with the
+      // link not up only in the cycle of a completer link down
+      if (completer_down) begin
+        assume (!completer_up);
+      end
+      if ((issue || reissue) && !completer_up) begin
+        assume (completer_down);
+      end
+
       // Issue takes a free tag, and the second half of a record reuses the tag of its first half
       // once all of that half is in
       if (issue) begin
@@ -419,6 +434,12 @@ module gva_np_tags_final_formal
   logic watch_swept;
 
   assign watch_issue   = issue && (issue_tag == watch_tag);
+
+  // The sub-request of the watched occupancy waits in TX from its issue with the completer link
+  // up until the report of its tag and generation, or until a completer link down flushes TX.
+  // Its timeout counts from the report, or from an issue with the link not up, which TX drops.
+  logic watch_queued_q;
+  logic watch_left;
   assign watch_reissue = reissue && (issue_tag == watch_tag);
   assign watch_commit  = commit && (select_tag == watch_tag);
   assign watch_swept   = sweep_end && (u_dut.sweep_tag == watch_tag);
@@ -450,6 +471,9 @@ module gva_np_tags_final_formal
   assign watch_ended_now = requester_down || completer_down ||
       (end_valid && (end_request == request_q)) || watch_error;
   assign ended = occupied_q && !tag_wait_vector[watch_tag];
+  assign watch_left = sent_valid && (sent_tag[TagW-1:0] == watch_tag) &&
+      (sent_tag[7:TagW] == (8 - TagW)'(gen_q)) && occupied_q && tag_wait_vector[watch_tag] &&
+      watch_queued_q && !completer_down;
   assign watch_skipped = u_dut.u_sweep.visit && (u_dut.sweep_tag == watch_tag) &&
       u_dut.tag_timing_vector[watch_tag] && u_dut.sweep_skip && occupied_q &&
       (ticks_q > 7'(timeout_ticks));
@@ -470,6 +494,7 @@ module gva_np_tags_final_formal
       swept_q          <= 1'b0;
       ticks_q          <= '0;
       skips_q          <= '0;
+      watch_queued_q   <= 1'b0;
     end else if (watch_issue) begin
       occupied_q       <= 1'b1;
       gen_q            <= issue_gen;
@@ -485,8 +510,10 @@ module gva_np_tags_final_formal
       swept_q          <= 1'b0;
       ticks_q          <= '0;
       skips_q          <= '0;
+      watch_queued_q   <= completer_up;
     end else if (ended) begin
-      occupied_q <= 1'b0;
+      occupied_q     <= 1'b0;
+      watch_queued_q <= 1'b0;
     end else if (occupied_q) begin
       if (watch_written) begin
         data_in_q <= 1'b1;
@@ -509,17 +536,24 @@ module gva_np_tags_final_formal
       if (watch_swept && !other_end_valid) begin
         swept_q <= 1'b1;
       end
-      if (svc_npt_tick_us && (ticks_q != '1)) begin
+      if (watch_left) begin
+        ticks_q <= '0;
+        skips_q <= '0;
+      end else if (svc_npt_tick_us && (ticks_q != '1) && !watch_queued_q) begin
         ticks_q <= ticks_q + 1'b1;
       end
-      if (watch_skipped && (skips_q != '1)) begin
+      if (completer_down || watch_left) begin
+        watch_queued_q <= 1'b0;
+      end
+      if (watch_skipped && (skips_q != '1) && !watch_left) begin
         skips_q <= skips_q + 1'b1;
       end
       // The second half of a record starts a new wait for data
       if (watch_reissue) begin
-        data_in_q <= 1'b0;
-        ticks_q   <= '0;
-        skips_q   <= '0;
+        data_in_q      <= 1'b0;
+        ticks_q        <= '0;
+        skips_q        <= '0;
+        watch_queued_q <= completer_up;
       end
     end
   end
@@ -602,7 +636,7 @@ module gva_np_tags_final_formal
   // visit that skips the tag for a completion being received adds one pass.
   logic watch_timing;
 
-  assign watch_timing = u_dut.tag_timing_vector[watch_tag];
+  assign watch_timing = u_dut.tag_timing_vector[watch_tag] && !watch_queued_q;
 
   always_comb begin
     if (sample && fair_q && occupied_q && tag_wait_vector[watch_tag] && !answered_q &&
@@ -709,6 +743,7 @@ module gva_np_tags_final_formal
       sweep_open_a : assert (!detached_q && !swept_q);
       sweep_request_a : assert (sweep_request == request_q);
       sweep_after_timeout_a : assert (ticks_q > timeout_ticks);
+      sweep_after_left_a : assert (!watch_queued_q);
     end
   end
 
@@ -819,7 +854,7 @@ module gva_np_tags_final_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_q <= '0;
-    end else if (watch_issue || watch_reissue || watch_skipped ||
+    end else if (watch_issue || watch_reissue || watch_skipped || watch_queued_q || watch_left ||
                  (watch_age <= 16'(timeout_ticks))) begin
       late_q <= '0;
     end else if (svc_npt_tick_us && (late_q != '1)) begin
@@ -850,8 +885,17 @@ module gva_np_tags_final_formal
         owner_match_a : assert ((watch_owner.gen == gen_q) && (watch_owner.request == request_q));
         owner_sealed_a : assert (watch_owner.sealed == (kind_q != READ_PLAIN));
         owner_host_a : assert (!watch_owner.silent && (watch_owner.slot == '0));
-        stamp_request_a : assert (watch_stamp.request == request_q);
-        stamp_age_a : assert ((ticks_q == '1) || (watch_age == 16'(ticks_q)));
+        // The send time is written once the sub-request has left, or at an issue with the link
+        // down. A link down that flushes a queued sub-request leaves no send time, and the tag
+        // stops timing then.
+        queued_match_a : assert (u_dut.tag_queued_q[watch_tag] == watch_queued_q);
+        if (watch_timing) begin
+          stamp_request_a : assert (watch_stamp.request == request_q);
+          stamp_age_a : assert ((ticks_q == '1) || (watch_age == 16'(ticks_q)));
+        end
+        if (watch_queued_q) begin
+          queued_ticks_a : assert ((ticks_q == '0) && (skips_q == '0) && (late_q == '0));
+        end
         not_committed_a : assert (!committed_q && !meta_in_q);
       end
 
@@ -1071,7 +1115,7 @@ module gva_np_tags_final_formal
     assign stamp_entry = u_dut.u_sweep.u_stamp.gen_exact.memory[t];
 
     always_comb begin
-      if (sample && tag_wait_vector[t]) begin
+      if (sample && u_dut.tag_timing_vector[t] && !u_dut.tag_queued_q[t]) begin
         every_stamp_request_a : assert (stamp_entry.request == u_dut.tag_request_q[t]);
       end
     end

@@ -79,6 +79,8 @@ module gva_read_dir_formal
   tag_index_t                            npt_rd_release_tag;
   logic                                  cpb_rd_keystream_read;
   logic           [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
+  logic                                  txo_npt_sent_valid;
+  logic           [                 7:0] txo_npt_sent_tag;
 
   gva_read_dir #(
       .NUM_TAGS      (FormalTags),
@@ -97,6 +99,8 @@ module gva_read_dir_formal
       .npt_txo_valid         (npt_txo_valid),
       .npt_txo_desc          (npt_txo_desc),
       .txo_npt_ready         (txo_npt_ready),
+      .txo_npt_sent_valid    (txo_npt_sent_valid),
+      .txo_npt_sent_tag      (txo_npt_sent_tag),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),
@@ -315,6 +319,19 @@ module gva_read_dir_formal
   // Hold the free choice
   always_ff @(posedge clk) begin
     fair_q <= fair_q;
+  end
+
+  // Completer side TX
+  // A sub-request leaves when it is taken with the completer link up, and
+  // is reported in the next cycle, as the TX orderer reports it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txo_npt_sent_valid <= 1'b0;
+      txo_npt_sent_tag   <= '0;
+    end else begin
+      txo_npt_sent_valid <= npt_txo_valid && txo_npt_ready && completer_status.link_up;
+      txo_npt_sent_tag   <= npt_txo_desc.hdr.tag;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
