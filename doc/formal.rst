@@ -310,7 +310,7 @@ Fair runs
 
 The harness builds the unit with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``, against 50 us in the product) and sets the timeout to 2 us. The rest of the timeout logic is the product's. The sweep (gva_np_sweep) visits one tag per cycle and ends the sub-request of a tag that has waited for more than the timeout, and it skips a tag whose completion is being received until its next visit. A free constant of the harness picks fair runs, and the bound is checked in those runs only, while the safety assertions hold in every run. In a fair run:
 
-- the microsecond tick comes in every cycle, so a sub-request times out a few cycles after it leaves TX (``timeout_c`` is first reached at step 16);
+- the microsecond tick comes in every cycle, so a sub-request times out a few cycles after it leaves TX (``timeout_c`` is first reached at step 20);
 - TX takes a sub-request and a completion within two cycles of its offer;
 - the completer never pauses for two cycles in a row inside a completion it has started;
 - record ready and line ready are never low for two cycles in a row while the read tracker offers;
@@ -345,15 +345,15 @@ Reach
      - 24
    * - ``timeout_c``
      - a sub-request ended by its timeout
-     - 16
+     - 20
    * - ``timeout_final_c``
      - a final UR or CA completion of the watched read after a timeout ended it
-     - 24
+     - 28
    * - ``decrypted_final_c``
      - a final SC completion of a sealed watched read
      - not reached by step 31
 
-The ``bmc`` depth of 32 steps (14 cycles) therefore covers link-down answers of plain and sealed reads, the early part of a sealed read (the metadata read, the record start and the results), the first timeout and the Completer Abort that ends the watched read after its own timeout, and it ends 4 cycles after the last of these. The ``cover`` run reached ``timeout_final_c`` after 8 minutes and ``result_pass_c`` after 14 minutes, and its search ended at its depth of 32 steps after 22 minutes without reaching ``decrypted_final_c``, so that ``cover`` task reports FAIL. A decrypted completion needs at least 16 completion beats of the record's data read, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
+The ``bmc`` depth of 32 steps (14 cycles) therefore covers link-down answers of plain and sealed reads, the early part of a sealed read (the metadata read, the record start and the results), the first timeout and the Completer Abort that ends the watched read after its own timeout, and it ends 2 cycles after the last of these. The timeouts come 2 cycles later than they did when a sub-request was timed from its issue, because the harness's TX reports a sub-request in the cycle after it takes it. In the latest ``cover`` run, beside other jobs on a shared machine, ``result_pass_c`` was reached after 12 minutes and ``timeout_final_c`` after 24 minutes, and the task then reached its limit of 1,800 s without reaching ``decrypted_final_c``. An earlier run, before the TX report, ended its search at 32 steps after 22 minutes without it. Either way that ``cover`` task does not pass. A decrypted completion needs at least 16 completion beats of the record's data read, and the 1,000-cycle bound of ``final_within_bound_a`` is far beyond every depth that ``bmc`` reaches. The bound was chosen from the timeout with a wide margin: a sealed read takes a metadata and a data sub-request, each ending within one timeout, and it may wait behind at most three other reads on the 4 tags. It was not derived from the RTL cycle by cycle.
 
 Bounded search
 ~~~~~~~~~~~~~~
