@@ -202,6 +202,8 @@ The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existin
 
    * - Test
      - What it checks
+   * - read reports (every test of side H)
+     - each read header taken by the controller while the link was up in the cycle before is reported in the next cycle with its tag, and nothing else is reported
    * - engine metadata writes reported as sent
      - 24 metadata writes among other posted writes, each reported once in order, after its TLP left, with ``flushed`` 0
    * - engine metadata writes flushed
@@ -210,8 +212,6 @@ The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existin
      - engine and inbound writes held by withheld posted credits while reads, read-path completions, register completions and interrupts arrive every cycle, each request checked against the engine writes that left before it
    * - side E link down with engine writes held
      - held engine writes flushed by a link drop, and later rounds that drain without waiting for them
-   * - read reports (every test of side H)
-     - each read header taken by the controller while the link was up in the cycle before is reported in the next cycle with its tag, and nothing else is reported
 
 The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. ``gva_tx_order_sva`` asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, and that every metadata report matches the next metadata write taken.
 
