@@ -34,6 +34,8 @@ The testbench top is ``tb_gva_bridge``. It contains two controller models (``gva
      - Follows every enclave read of a sealed segment (``gva_tb_sealed_read``). It predicts the host reads, the plaintext or the one Completer Abort, and the counters, and it answers the host reads with completions that a test can split, reorder, interleave, poison or fail.
    * - Copy engine model
      - Follows the descriptor ring of the copy engine (``gva_tb_copy``) from the ports. It reads each descriptor from the enclave memory image when the bridge fetches it, predicts the outcome of every record, checks spill ciphertext, fill plaintext, status words, the engine's registers and interrupts, and answers the engine's enclave reads from the memory model. See Copy engine.
+   * - Record fate checker
+     - Takes the enclave's sealed writes of the contexts that a test watches in place of the sealed-path model (``gva_tb_fate``), and follows each record's data and metadata writes on H TX across host link events. See Rollover boundary, metadata fate and sealed-read counts.
    * - Sealed-path model
      - Keeps per context the key slots and their valid bits as the driver wrote them, the active slot, epoch, counter, salts, pending rollover, grace period and quarantine, and the sealed-path registers. For each outbound sealed TLP it applies the precedence table, allocates counters, and predicts the ciphertext TLP and, after a record's last TLP, the metadata write. At the end of every test the host memory image of each sealed byte is compared with the model, and metadata counters of a context must rise strictly.
 
@@ -398,7 +400,7 @@ Every sealed-read test first runs the model alone on three records, with the tes
 Where the specification leaves a choice open, the sealed-read tests take these readings:
 
 - The outcome is decided from the host image and the key state when the read is taken. A test leaves both alone while the read is in flight. After a zeroize of the context a read in flight may pass or end with a Completer Abort, and ``CTX_TAG_FAIL_COUNT`` and ``CTX_QUARANTINE_FAILS`` of the context are compared against a range that allows one more failure for each read that was in flight.
-- Only one record of a read may fail, except that a quarantined context aborts a read once. A test that makes two records of one read fail is reported as a testbench error.
+- Several records of one read may fail with the same case, and the read counts that case once. The abort then falls at the first of them. A test that makes two records of one read fail with different cases is reported as a testbench error, because which of them ends the read depends on timing.
 - A poisoned or failed host completion counts ``POISON_DROP`` or ``CPL_ERROR`` on side E only. Whether it also counts in ``CTX_DROP_COUNT`` is left open, and so is whether a sealed-read failure is logged in ``FIRST_ERROR``.
 - A poisoned metadata completion fails the first record whose metadata it carries.
 - A host read that times out is counted as a plain read's timeout, so ``CPL_TIMEOUT`` is compared against a range on both sides.
@@ -563,6 +565,61 @@ The cover points below are in ``dv/sva/gva_bridge_cover.sv`` with the other port
      - ``copy_spill``
 
 No test reaches the ``MALFORMED`` stop, because no descriptor can make the engine send a write larger than a record, and ``STOPPING`` is reached only when a poll falls in the drain.
+
+Rollover boundary, metadata fate and sealed-read counts
+-------------------------------------------------------
+
+These tests drive the three cases below at the product sizes. Each one fails with a message that names the rule of the specification that was broken.
+
+.. list-table:: Rollover, fate and count tests
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Specification section
+   * - ``sealed_rollover_boundary``
+     - Slot 1 of a context is loaded, a record is opened with a 64-byte TLP, and a rollover is requested and read back as pending with the record open. The TLP that completes the record, a poisoned TLP that abandons it, or the start of the next record is then queued with the next record right behind it, so that E RX takes them back to back. One round sends a TLP that continues nothing first, one uses four-TLP records, one interleaves three contexts, and one requests the rollover with no record open. The new record must be sealed with slot 1 under epoch 1, and ``CTX_EPOCH`` and ``CTX_KEY_STATUS`` are read afterwards. A metadata write with another epoch than the model's is reported with the rule.
+     - Keys, epochs and counters, Outbound sealing
+   * - ``sealed_meta_link_flap``
+     - Records of two contexts, each 256 bytes in one or two TLPs, stream on E RX interleaved TLP by TLP, with 0 to 10 idle cycles between TLPs. The host link goes down 40 times, for 20 to 120 cycles each, with 150 to 500 cycles up in between. The record fate checker follows every record, the counters of side E and ``CTX_DROP_COUNT`` of both contexts are read at the end, and the run prints how many TLPs were taken while the link was down, how many records were sealed with their metadata and how many completed records were flushed. Both of the first two counts must be nonzero.
+     - Outbound sealing, Link events
+   * - ``sealed_read_fail_count``
+     - Sealed reads of two records (four in one case) with a record in four poisoned 64-byte completions, a poisoned data completion on one and on each of two records, poisoned metadata of two groups, UR and CA on one and two data reads, UR on four data reads, CA on the metadata of two groups, one and two forged records, and one and two data reads and two metadata reads that are never answered on a short time base. Before each case the counters of both sides and the context's counts are cleared, and every counter of both sides and the context's counts are read before and after it. The rise of ``POISON_DROP``, ``CPL_ERROR``, ``TAG_FAIL`` and ``SEALED_DROP`` on side E must equal the model's count of reads ended by that case, and ``CPL_TIMEOUT`` over both sides likewise. A planned fault that meets no host read fails the case.
+     - Sealed reads
+
+The record fate checker takes a metadata write on H TX as correct only when the data TLP that completed its record (the one that ends at byte 256) left H TX before it. After that TLP has left, the metadata write must follow within 256 cycles unless the host link goes down first, and a record whose every TLP was taken with the link up and at least 128 cycles away from a change of the link must reach H TX whole. A TLP taken while the link has been down for at least 128 cycles must count once in ``LINK_DOWN_DROP`` of side E and in ``CTX_DROP_COUNT`` of its context. Within 128 cycles of a change a TLP may be forwarded or dropped, and a record may be broken in two so that its later TLPs continue nothing, so those counts and ``SEALED_DROP`` are compared against a range. Once a metadata write gives the counter and epoch, the checker seals the record's plaintext under both slots of the context, and the tag must match under one of them, with every ciphertext byte seen on H TX. Counters of a context must rise and never repeat. A test makes the checker (``env.fate = new(env.model)``) and marks the contexts that it takes with ``env.fate.watched``. Other tests make none, so their random stream is the same as without it.
+
+The 128-cycle margin is the testbench's own figure, because Link events gives none for a TLP near a change of the link. Cases of ``sealed_read_fail_count`` in which two records of one read fail with different cases are not run, because the model cannot tell which of them ends the read. A quarantined context is not among the cases, because it is not driven from the host side.
+
+Sealed-read ends, timeouts under back-pressure and the formal sizes
+------------------------------------------------------------------
+
+These tests check rules at the ports that are reached only at a precise timing or at the formal sizes.
+
+.. list-table:: Sealed-read end, timeout, cipher and formal-size tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``sealed_read_middle_fail``
+     - 64 random rounds of an enclave 4 KiB sealed read whose record ``k`` (0 to 15) has a changed tag byte, alone, with a 4 KiB sealed read of the next page beside it, and with plain reads that take the free host tags, at host max read request sizes 128, 256 and 512, random host completion delays and order, and host and enclave ready from 60 and 10 percent. Then two directed sweeps with the host completions held: the second half of record ``k`` is released and the first half of record ``k + 1`` follows 0 to 23 cycles later (host max read request 128), and a read of records 7 to 15 fails on record 7 while the metadata group of records 8 to 15 follows its data after the same delays (512), each at eight settings of enclave and host ready. Quarantine is off. The model's strict end check is on, so a host read of an aborted sealed read that leaves H TX after the read's Completer Abort has left E TX is a mismatch. The bound checkers, among them the verifier's line-hold assertion, run throughout. The test runs on seeds 1 to 3.
+   * - ``read_timeout_tx_stall``
+     - ``TIME_BASE`` 10 and ``CPL_TIMEOUT`` 85 (850 cycles). A 4-DW read through direct window 0 in each direction while the egress TX ready, or its non-posted header credits, are held back for 279 cycles. A silent completer must see one Completer Abort more than 850 cycles and at most 850 + 2 us + 48 cycles after the sub-request's header left the egress TX. A completer that answers 810 cycles after that header must have its data forwarded with no ``UNEXPECTED_CPL``. Both cases also run with a 256-byte read. Last, at a host max read request size of 128, the second half of a sealed record waits in H TX for 279 cycles and the host never answers it, and its Completer Abort must come within the same bounds after the second half left H TX.
+   * - ``sealed_cipher_mix``
+     - For 6,000 cycles, outbound records of one to four TLPs on four contexts, inbound records of two contexts and enclave sealed reads of up to eight stable records of four more contexts, all at once, with RX gaps and TX ready low 10 percent of the time. Every TLP is checked by the model and the AES checker's request-hold assertions run throughout.
+   * - ``formal_sizes_registers``
+     - At the formal sizes, every register of the key and seal blocks of contexts 2 to 15 must read zero, ignore a write of all ones and read zero again, each read answered within 2,000 cycles, with ``ID`` read after each context. The send salts of contexts 0 and 1 must keep their values.
+   * - ``formal_sizes_meta_segment``
+     - At the formal sizes, a 4 MiB LUT window on side H with segment 16 sealed for context 0. Records of segment 16 (record index ``i``) with their metadata at aperture offset ``32 i``, the metadata after and before the data, first with segment 0 also sealed for context 0 and then with segment 0 plain. Each record must be released to E TX at its translated address with the plaintext of the vector, both hold buffers must be free afterwards, and ``SEALED_DROP`` of side H and the tag failures of context 0 must stay at zero.
+
+   * - ``formal_sizes_sealed_read_middle_fail``
+     - At the formal sizes, a 4 KiB enclave sealed read of 64 records of a page whose record ``k`` (0 to 63) has a changed tag byte, alone and with a 4 KiB read of the next page beside it, with random host completion delays and host and enclave ready from 50 and 30 percent. Quarantine is off. The failing read must end with one Completer Abort after at most the bytes of the records before ``k``, the read beside it must return all its plaintext, and no host read of the failing read's records or metadata may leave H TX after its Completer Abort left E TX. It runs on seeds 1 to 3.
+
+The first three run in ``tb_gva_bridge``. The formal-size tests run in ``tb_gva_bridge_formal_sizes``, which builds ``gva_bridge`` with 2 contexts, 4 tags, 2 hold buffers and 64-byte records and drives both sides with beat drivers of its own, a host memory that answers reads with completions split at 64 bytes, and infinite credits. It has no reference model, so its expected values are written in the test from the specification, and its records come from ``dv/tests/cases/gcm_small_records.hex``, which ``dv/scripts/gen_gcm_small_records.py`` seals with the cryptography package's ``AESGCM``. For 64-byte records the test takes the record index as the offset divided by 64 and the length block as 512 bits, and its own GCM must agree with the file before any record is sent. ``make vectors`` regenerates the file and compares it with the stored one.
+
+A sealed read can end while a host read that the bridge issued before the end still waits in H TX, for example behind a low host ready. The strict end check flags such a read too, so it holds the bridge to the reading that a host read is issued when it leaves H TX. Only ``sealed_read_middle_fail`` turns the check on.
 
 Planned tests of the sealed path
 --------------------------------

@@ -133,6 +133,10 @@ class gva_tb_sealed_read;
   int merge_pct = 0;
   gva_tb_sr_pending pool[$];
 
+  // Flag every host read of an aborted read that leaves H TX after the abort left E TX, and not
+  // only one whose group or first half arrived after it
+  bit strict_end;
+
   // Totals for the test report
   int reads_seen;
   int reads_failing;
@@ -146,6 +150,8 @@ class gva_tb_sealed_read;
   int most_groups_open;
   int ambiguous;
 
+  // Failing reads by the case that ends each one
+  int reads_ended[16];
 
   function new(gva_tb_model model);
     this.model = model;
@@ -393,13 +399,25 @@ class gva_tb_sealed_read;
   // First failing record of a read: one Completer Abort, and its event counted once
   function void fail(gva_tb_sr_request sr, int r, event_e event_id);
     int c = sr.context_id;
-    // A quarantined context aborts the read once; other second failures are left open
+
+    // Count a read's case once. A later record with the same case counts nothing and moves the
+    // abort to the earlier record. Two different cases leave open which record ends the read.
     if (sr.fail_record >= 0) begin
-      if (event_id == EVENT_SEALED_DROP && sr.fail_event == EVENT_SEALED_DROP) return;
-      test_error($sformatf("records %0d and %0d of one read fail", sr.fail_record, r));
+      if (event_id == sr.fail_event) begin
+        if (r < sr.fail_record) begin
+          sr.fail_record = r;
+          sr.read.abort_at = sr.records[r].first_byte;
+        end
+        return;
+      end
+      test_error($sformatf("records %0d and %0d of one read fail with different cases",
+                           sr.fail_record, r));
       if (r > sr.fail_record) return;
     end
-    if (sr.fail_record < 0) reads_failing++;
+    if (sr.fail_record < 0) begin
+      reads_failing++;
+      reads_ended[event_id]++;
+    end
     sr.fail_record = r;
     sr.fail_event = event_id;
     sr.read.abort_at = sr.records[r].first_byte;
@@ -580,6 +598,10 @@ class gva_tb_sealed_read;
     model.scoreboard.check(!late, $sformatf(
                            "side 1 TX %s for the sealed read %s after it ended",
                            tlp.describe(), sr.request.describe()));
+    if (strict_end && !late && sr.end_cycle != 0)
+      model.scoreboard.check(0, $sformatf(
+                             "side 1 TX %s for the sealed read %s leaves after that read's Completer Abort left side 0 TX in cycle %0d; host reads not issued by its end are never issued",
+                             tlp.describe(), sr.request.describe(), sr.end_cycle));
   endfunction
 
   // Data reads of new records of one sealed read leave in record order

@@ -32,11 +32,8 @@ module gva_np_track
     output gva_desc_t                            npt_txo_desc,
     input  logic                                 txo_npt_ready,
     // Sub-request whose header has left the completer side's TX
-    // Only the pulse is used, and only with sealed reads
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                 txo_npt_sent_valid,
     input  logic             [              7:0] txo_npt_sent_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Completions from the completer side
     input  logic                                 rxp_cpl_valid,
     // Nullify is not used on receive streams
@@ -496,6 +493,9 @@ module gva_np_track
       .svc_npt_timeout_us (svc_npt_timeout_us),
       .requester_down     (requester_down),
       .completer_down     (completer_down),
+      .completer_up       (completer_status.link_up),
+      .sent_valid         (txo_npt_sent_valid),
+      .sent_tag           (txo_npt_sent_tag),
       .tag_free_vector    (tag_free_vector),
       .tag_wait_vector    (tag_wait_vector),
       .tag_internal_vector(tag_internal_vector),

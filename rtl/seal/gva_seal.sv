@@ -69,6 +69,8 @@ module gva_seal
     input  gva_key_result_t keys_out_result,
     output logic            out_keys_record_done,
     output context_t        out_keys_record_context,
+    output logic            out_keys_issue_busy,
+    output context_t        out_keys_issue_context,
     output logic            inb_keys_lookup_valid,
     input  logic            keys_inb_lookup_ready,
     output gva_key_lookup_t inb_keys_lookup,
@@ -198,6 +200,8 @@ module gva_seal
       .keys_out_result        (keys_out_result),
       .out_keys_record_done   (out_keys_record_done),
       .out_keys_record_context(out_keys_record_context),
+      .out_keys_issue_busy    (out_keys_issue_busy),
+      .out_keys_issue_context (out_keys_issue_context),
       .keys_seal_zeroize      (keys_seal_zeroize),
       .ctx_quarantined        (ctx_quarantined),
       .out_aes_req_valid      (out_aes_req_valid),
@@ -333,11 +337,26 @@ module gva_seal
       .rd_svc_events         (rd_svc_events)
   );
 
-  // Share the inbound AES port, verifier first, and route responses by the verifier's tag bit
+  // Share the inbound AES port, verifier first. An inbound request that the engine refused keeps
+  // the port until it is taken, so that the request on the port never changes while it waits.
+  logic inb_aes_held_q;
+  logic inb_aes_pick;
+
+  assign inb_aes_pick = inb_aes_req_valid && (inb_aes_held_q || !rd_aes_req_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inb_aes_held_q <= 1'b0;
+    end else begin
+      inb_aes_held_q <= inb_aes_pick && !aes_in_req_ready;
+    end
+  end
+
+  // Route responses by the verifier's tag bit
   assign in_aes_req_valid = rd_aes_req_valid || inb_aes_req_valid;
-  assign in_aes_req = rd_aes_req_valid ? rd_aes_req : inb_aes_req;
-  assign aes_rd_req_ready = aes_in_req_ready;
-  assign aes_inb_req_ready = aes_in_req_ready && !rd_aes_req_valid;
+  assign in_aes_req = inb_aes_pick ? inb_aes_req : rd_aes_req;
+  assign aes_rd_req_ready = aes_in_req_ready && !inb_aes_pick;
+  assign aes_inb_req_ready = aes_in_req_ready && inb_aes_pick;
   assign aes_rd_rsp_valid = aes_in_rsp_valid && aes_in_rsp.tag[AES_TAG_READ];
   assign aes_inb_rsp_valid = aes_in_rsp_valid && !aes_in_rsp.tag[AES_TAG_READ];
 

@@ -68,8 +68,6 @@ module tb_gva_read_dir_sealed #(
   logic                                    npt_txo_valid;
   gva_desc_t                               npt_txo_desc;
   logic                                    txo_npt_ready;
-  logic                                    txo_npt_sent_valid = 1'b0;
-  logic             [                 7:0] txo_npt_sent_tag = '0;
   logic                                    rxp_cpl_valid;
   gva_beat_t                               rxp_cpl_beat;
   gva_cpl_desc_t                           rxp_cpl_desc;
@@ -102,6 +100,8 @@ module tb_gva_read_dir_sealed #(
   logic                                    cpb_rd_keystream_read;
   logic             [KEYSTREAM_ADDR_W-1:0] cpb_rd_keystream_addr;
   logic             [          DATA_W-1:0] rd_cpb_keystream_data;
+  logic                                    txo_npt_sent_valid;
+  logic             [                 7:0] txo_npt_sent_tag;
 
   gva_read_dir #(
       .NUM_TAGS    (NUM_TAGS),
@@ -1080,29 +1080,8 @@ module tb_gva_read_dir_sealed #(
         rxp_npt_desc  <= desc;
       end
 
-      // Completer: take sub-requests, which leave on the link in order after a delay
-      txo_npt_sent_valid <= 1'b0;
-      if (!completer_status.link_up) begin
-        while (tx_at.size() > 0) begin
-          req_unsent[tx_req.pop_front()]--;
-          void'(tx_at.pop_front());
-          void'(tx_tag.pop_front());
-        end
-      end else if (tx_at.size() > 0 && tx_at[0] <= cycle) begin
-        txo_npt_sent_valid <= 1'b1;
-        txo_npt_sent_tag <= tx_tag.pop_front();
-        req_unsent[tx_req.pop_front()]--;
-        void'(tx_at.pop_front());
-      end
-      if (npt_txo_valid && txo_npt_ready) begin
-        observe_sub(npt_txo_desc);
-        if (completer_status.link_up) begin
-          tx_at.push_back(cycle + 1 + $urandom_range(cfg_tx_delay_max));
-          tx_tag.push_back(npt_txo_desc.hdr.tag);
-          tx_req.push_back(id_of(npt_txo_desc.hdr.requester_id));
-          req_unsent[id_of(npt_txo_desc.hdr.requester_id)]++;
-        end
-      end
+      // Completer: take sub-requests
+      if (npt_txo_valid && txo_npt_ready) observe_sub(npt_txo_desc);
       txo_npt_ready <= ($urandom_range(99) < cfg_txo_ready_percent);
 
       // Completer: send completions
@@ -1185,6 +1164,31 @@ module tb_gva_read_dir_sealed #(
       copy_cpb_ready <= ($urandom_range(99) < cfg_copy_ready_percent);
     end else begin
       race_watch();
+    end
+  end
+
+  // Completer side TX: a sub-request taken with the link up leaves in order after a random
+  // delay, and is reported in the next cycle as the TX orderer reports it. The sweep races
+  // wait for these reports too.
+  always @(posedge clk) begin
+    txo_npt_sent_valid <= 1'b0;
+    if (!rst_n || !completer_status.link_up) begin
+      while (tx_at.size() > 0) begin
+        req_unsent[tx_req.pop_front()]--;
+        void'(tx_at.pop_front());
+        void'(tx_tag.pop_front());
+      end
+    end else if (tx_at.size() > 0 && tx_at[0] <= cycle) begin
+      txo_npt_sent_valid <= 1'b1;
+      txo_npt_sent_tag   <= tx_tag.pop_front();
+      req_unsent[tx_req.pop_front()]--;
+      void'(tx_at.pop_front());
+    end
+    if (rst_n && npt_txo_valid && txo_npt_ready && completer_status.link_up) begin
+      tx_at.push_back(cycle + $urandom_range(cfg_tx_delay_max));
+      tx_tag.push_back(npt_txo_desc.hdr.tag);
+      tx_req.push_back(id_of(npt_txo_desc.hdr.requester_id));
+      req_unsent[id_of(npt_txo_desc.hdr.requester_id)]++;
     end
   end
 
