@@ -229,6 +229,8 @@ A TLP is malformed when any of these holds:
 - A request crosses a 4 KiB boundary.
 - Byte enables break the PCIe rules: length 1 with a nonzero last BE, or length above 1 with a zero first or last BE.
 
+A TLP with a reserved Fmt/Type is handled as a posted TLP. It is dropped without a completion and returns PH, and PD only when its Fmt shows a payload.
+
 A posted TLP whose payload turns out to be shorter or longer than its length field may already be leaving on TX. The bridge then ends it with ``nullify``, so it is dropped all the same.
 
 Forwarding

@@ -84,7 +84,7 @@ Tests
      - Requester-ID check with entries that are invalid, read-only and write-only, denied writes and reads, BAR0 never filtered, an entry added at run time.
      - Windows, Request handling
    * - ``malformed``
-     - Each malformed rule, each unsupported Fmt/Type, locked and unmatched completions, BAR0 of other lengths, BARs 3, 5, 6 and 7, a disabled window, the upper half of the LUT window, invalid and disabled segments, sealed segments (a whole record of host data into a sealed segment is held, which ``HOLD_STATUS`` shows), and a cleared bus master enable. Each case is followed by reads of ``FIRST_ERROR`` and its header, and the counters of both sides are read at the end.
+     - Each malformed rule, a reserved Fmt/Type with and without data (no completion, posted credits back), each unsupported Fmt/Type, locked and unmatched completions, BAR0 of other lengths, BARs 3, 5, 6 and 7, a disabled window, the upper half of the LUT window, invalid and disabled segments, sealed segments (a whole record of host data into a sealed segment is held, which ``HOLD_STATUS`` shows), and a cleared bus master enable. Each case is followed by reads of ``FIRST_ERROR`` and its header, and the counters of both sides are read at the end.
      - Request handling, Sealed windows
    * - ``poisoned``
      - Poisoned writes forwarded with EP set through every plain window.
@@ -245,7 +245,6 @@ Readings of the specification
 Where the specification leaves a choice open, the model takes the reading below, and the tests avoid depending on it where they can.
 
 - The stream has no DW valid, so a payload that differs from its length field is only detected when the number of data beats differs. The ``malformed`` cases differ by at least one beat.
-- A reserved Fmt/Type without data may be answered with UR or dropped. Either is accepted.
 - Whether the link that is up when reset ends counts as a link event is left open. ``LINK_EVENT`` is not compared until a test has cleared it.
 - Reads of write-only registers are not compared, and neither is the event number of an empty ``FIRST_ERROR``.
 - The status of a completion with UR or CA is checked, and its byte count and lower address are not.

@@ -259,7 +259,6 @@ Decisions
 
 These points are not fixed by the specification:
 
-- A TLP with a reserved Fmt/Type is handled as posted. It is numbered, dropped and counted as ``MALFORMED``, and its PH and PD credits are released. No completion is sent, since the requester cannot be trusted.
 - A CplLk or CplDLk is dropped in the parser and counted as ``UNEXPECTED_CPL``, since the bridge never forwards a locked read.
 - A completion whose payload does not match its length field is passed to the read path with ``nullify`` on its eop beat. The read path must discard it.
 - A posted BAR0 write with a length error only retires its number and does not reach the registers.
