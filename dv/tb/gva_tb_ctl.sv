@@ -76,7 +76,7 @@ module gva_tb_ctl
 
   function automatic bit credit_ok(gva_tb_tlp tlp);
     tlp_class_e kind = tlp.classify();
-    if (kind == TLP_MWR || kind == TLP_MSG_POSTED)
+    if (tlp.is_posted())
       return env.ph_available[SIDE] >= 1 && env.pd_available[SIDE] >= (tlp.has_data() ? credit_units(
           tlp.length_dw()
       ) : 0);
@@ -89,11 +89,10 @@ module gva_tb_ctl
 
   function automatic void take_credit(gva_tb_tlp tlp);
     tlp_class_e kind = tlp.classify();
-    if (kind == TLP_MWR || kind == TLP_MSG_POSTED) begin
+    if (tlp.is_posted()) begin
       env.ph_available[SIDE]--;
       if (tlp.has_data()) env.pd_available[SIDE] -= credit_units(tlp.length_dw());
     end else if (kind != TLP_CPL && kind != TLP_CPL_LOCKED) begin
-      if (kind == TLP_RESERVED) env.reserved_sent[SIDE]++;
       env.nph_available[SIDE]--;
       if (tlp.has_data()) env.npd_available[SIDE] -= credit_units(tlp.length_dw());
     end

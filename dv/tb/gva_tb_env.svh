@@ -23,7 +23,6 @@ class gva_tb_env;
   int pd_available[2];
   int nph_available[2];
   int npd_available[2];
-  int reserved_sent[2];
 
   function new();
     for (int s = 0; s < 2; s++) cfg[s] = new();
@@ -44,7 +43,6 @@ class gva_tb_env;
       pd_available[s]  = cfg[s].pd_advertised;
       nph_available[s] = cfg[s].nph_advertised;
       npd_available[s] = 64;
-      reserved_sent[s] = 0;
     end
   endfunction
 
@@ -270,13 +268,6 @@ class gva_tb_env;
                      cfg[s].completions.size()
                      ));
     for (int s = 0; s < 2; s++) begin
-      // A reserved type may come back as a posted or an NP credit
-      int moved = ph_available[s] - cfg[s].ph_advertised;
-      if (moved > 0 && moved <= reserved_sent[s] &&
-          nph_available[s] == cfg[s].nph_advertised - moved) begin
-        ph_available[s] -= moved;
-        nph_available[s] += moved;
-      end
       scoreboard.check(
           ph_available[s] == cfg[s].ph_advertised && pd_available[s] == cfg[s].pd_advertised,
           $sformatf(

@@ -279,11 +279,6 @@ class gva_tb_model;
     if (kind == TLP_RESERVED) begin
       count(side, EVENT_MALFORMED);
       log_error(side, EVENT_MALFORMED, tlp.header);
-      // Whether a reserved type is posted is unknown, so its UR is optional
-      if (!tlp.has_data()) begin
-        expect_status(side, tlp, 1, 0);
-        scoreboard.completions[side][$].optional = 1;
-      end
       return;
     end
     // The stream carries no DW valid, so a payload error shows only as a wrong beat count

@@ -176,6 +176,11 @@ task automatic test_malformed();
     // Reserved encoding without data
     tlp = new_request(s, 8'h06, 1, window_address(1, 64'h3000), 1, 4'hF, 4'h0);
     refused_case(s, tlp);
+
+    // Reserved encoding with data
+    tlp = new_request(s, 8'h46, 1, window_address(1, 64'h3000), 6, 4'hF, 4'hF);
+    fill(tlp, 6);
+    refused_case(s, tlp);
     wait_idle();
 
     progress($sformatf("side %0d unsupported types", s));

@@ -61,9 +61,10 @@ class gva_tb_tlp;
     endcase
   endfunction
 
+  // A reserved Fmt/Type takes posted credits
   function bit is_posted();
     tlp_class_e kind = classify();
-    return kind == TLP_MWR || kind == TLP_MSG_POSTED;
+    return kind == TLP_MWR || kind == TLP_MSG_POSTED || kind == TLP_RESERVED;
   endfunction
 
   function bit is_np_request();
