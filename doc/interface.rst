@@ -127,7 +127,7 @@ Credits
 
 On TX the bridge keeps, per type, the cumulative credits that it has consumed. The controller reports on ``ectl_brg_tx_credit`` the credits that it consumes for TLPs of its own (MSI-X writes, configuration completions), and the bridge adds them to its own count. The controller must raise ``own_consumed`` no later than the cycle in which it commits its own TLP, and the bridge uses the new value from the next cycle on. The bridge registers the limits and uses a new limit from the next cycle on. A TLP that needs ``n`` credits of a type may be sent only when the type is infinite or ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)``, where ``w`` is 8 for headers and 12 for data. Header credits count TLPs and data credits count 4-DW units, rounded up. While a side's link is down, the bridge holds its consumed counts of that side at zero, so the controller must start its limits and ``own_consumed`` counts afresh from the flow-control initialization that follows link up.
 
-On RX the bridge releases credits with one-cycle pulses on ``brg_ectl_rx_credit``. PH and PD are released when the posted TLP's eop beat has been taken, with PD equal to the length field in 4-DW units. NPH (and NPD for an NP request that carries data) is released when the request leaves the NP ingress queue. For a request that the bridge answers itself, a UR or a register read, NPH is released when its completion leaves toward TX, and NPD when the bridge has taken the request. Completion credits are infinite, because completion space is reserved when a read is forwarded. The NP ingress queue holds 16 requests, and you must not advertise more than 16 NPH credits on a side. A completion that the bridge makes waits for the posted writes of the other side that entered before it (see Ordering), in a queue of 16 completions of its kind, and holds its NPH credit meanwhile. Posted TLPs are therefore never held behind an NP request or behind such a completion, as long as the controller keeps within that rule.
+On RX the bridge releases credits with one-cycle pulses on ``brg_ectl_rx_credit``. PH and PD are released when the posted TLP's eop beat has been taken, with PD equal to the length field in 4-DW units for a TLP with data and zero for one without. NPH (and NPD for an NP request that carries data) is released when the request leaves the NP ingress queue. For a request that the bridge answers itself, a UR or a register read, NPH is released when its completion leaves toward TX, and NPD when the bridge has taken the request. Completion credits are infinite, because completion space is reserved when a read is forwarded. The NP ingress queue holds 16 requests, and you must not advertise more than 16 NPH credits on a side. A completion that the bridge makes waits for the posted writes of the other side that entered before it (see Ordering), in a queue of 16 completions of its kind, and holds its NPH credit meanwhile. Posted TLPs are therefore never held behind an NP request or behind such a completion, as long as the controller keeps within that rule.
 
 Windows
 -------
@@ -161,7 +161,7 @@ When the requester-ID check of a side is enabled, a request through windows 1, 2
 Request handling
 ----------------
 
-Every TLP that arrives on RX gets exactly one verdict. The checks are made in the order of the table, and the first one that applies decides. A posted TLP that is not forwarded is dropped. An NP request that is not forwarded gets one completion with status UR from the bridge, and no other TLP. The verdict's event is counted in the counters of the side where the TLP entered, and a dropped or refused TLP is logged in that side's first-error log.
+Every TLP that arrives on RX gets exactly one verdict. The checks are made in the order of the table, and the first one that applies decides. A posted TLP that is not forwarded is dropped. An NP request that is not forwarded gets one completion with status UR from the bridge (with the byte count and lower address that Reads gives), and no other TLP. The verdict's event is counted in the counters of the side where the TLP entered, and a dropped or refused TLP is logged in that side's first-error log.
 
 .. list-table:: Verdicts, in order of precedence
    :header-rows: 1
@@ -229,7 +229,7 @@ A TLP is malformed when any of these holds:
 - A request crosses a 4 KiB boundary.
 - Byte enables break the PCIe rules: length 1 with a nonzero last BE, or length above 1 with a zero first or last BE.
 
-A TLP with a reserved Fmt/Type is handled as a posted TLP. It is dropped without a completion and returns PH, and PD only when its Fmt shows a payload.
+A TLP with a reserved Fmt/Type is handled as posted: it is dropped and counted as ``MALFORMED``, its PH and PD credits are released, and no completion is sent.
 
 A posted TLP whose payload turns out to be shorter or longer than its length field may already be leaving on TX. The bridge then ends it with ``nullify``, so it is dropped all the same.
 
@@ -245,13 +245,13 @@ Plain 256-byte writes pass in cut-through mode. Back-to-back 256-byte writes lea
 Reads
 -----
 
-A forwarded read is split into sub-requests that end on 256-byte boundaries and are no larger than the egress side's max read request size. Each sub-request carries a bridge tag: bits 4:0 are the tag index (32 per direction) and bits 7:5 a generation. The bridge keeps the original requester ID, tag, TC, attributes, address and length, and sends completions to the requester with its own bus/device/function number as completer ID.
+A forwarded read is split into sub-requests that end on boundaries of 256 bytes or of the egress side's max read request size, whichever is smaller. Each sub-request carries a bridge tag: bits 4:0 are the tag index (32 per direction) and bits 7:5 a generation. The bridge keeps the original requester ID, tag, TC, attributes, address and length, and sends completions to the requester with its own bus/device/function number as completer ID.
 
-Completions to the requester are at most the requester side's max payload size, end on 64-byte boundaries (the read completion boundary), and carry the recomputed byte count and lower address. Completions of one request leave in address order. Completions of different requests are not ordered against each other, and a request whose data has arrived never waits for another request's data, except behind the first completion of a sealed record whose tag check has not yet ended (see Sealed reads).
+Completions to the requester are at most the requester side's max payload size, end on 64-byte boundaries (the read completion boundary), and carry the recomputed byte count and lower address. A UR or CA completion carries the byte count of the bytes not yet returned and the lower address of the first of them. Completions of one request leave in address order. Completions of different requests are not ordered against each other, and a request whose data has arrived never waits for another request's data, except behind the first completion of a sealed record whose tag check has not yet ended (see Sealed reads).
 
 A free tag goes first to the sealed reads in progress, in the order that Sealed reads gives, and then to the plain read being split, which left the NP ingress queue after them. The copy engine shares the inbound tags and the walker within the limits of Shared tags and walker entries.
 
-A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out.
+A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out. Sub-requests of a plain read that are not yet issued when a UR or CA ends it are still issued, and their completions are discarded. ``CPL_ERROR`` and ``CPL_TIMEOUT`` of a read count on its requester's side.
 
 The completion timeout is set in microseconds, from 50 us to 50 ms, on the time base (``TIME_BASE`` clock cycles per microsecond). A read whose sub-request times out ends with one Completer Abort, and the timeout is counted. The timer counts whole microseconds and visits the tags of a direction in turn, one tag per clock cycle, so a sub-request can time out up to 2 us plus 32 clock cycles after the set value. A matching completion whose header the bridge takes before its sub-request times out is accepted and forwarded, because the sub-request cannot time out until the completion's data has been written. If the sub-request is still incomplete then, it times out at the first visit of its tag after the data is written. A completion whose header is taken in the clock cycle of the timeout or later is dropped and counted as ``UNEXPECTED_CPL``. The Completer Abort leaves the bridge more than the set value after the sub-request left it. It leaves at most the set value plus 2 us plus 48 clock cycles after, plus 32 clock cycles for every visit of the tag after the set value that finds a completion with the tag's index being checked or written, unless the requester side holds the completion back. An index's generation advances only when a read on it times out, so that a late completion for a timed-out tag never matches a later read on the same index, and an index whose generation would wrap rests until a full timeout period has passed.
 
@@ -283,7 +283,7 @@ The stamps that implement these rules are set as follows:
 Link events
 -----------
 
-When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers every outstanding outbound read with one Completer Abort. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers every outstanding inbound read with one Completer Abort, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs, and a TLP that had started to leave ends with ``nullify``. When the link comes back up, forwarding resumes with the configuration unchanged. Either link event stops the copy engine's descriptors in flight as Link events, keys and reset describes.
+When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers every outstanding outbound read with one Completer Abort. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers every outstanding inbound read with one Completer Abort, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs, and a TLP that had started to leave ends with ``nullify``. Link-down drops are counted and not logged in ``FIRST_ERROR``. A sealed record is still sealed while the host link is down and takes its counter, and its data and metadata writes each count ``LINK_DOWN_DROP``. When the link comes back up, forwarding resumes with the configuration unchanged. Either link event stops the copy engine's descriptors in flight as Link events, keys and reset describes.
 
 Register map
 ------------
@@ -348,7 +348,7 @@ These exist on both sides at the same offsets. "Other side" means the peer of th
    * - 0x054
      - ``LINK_EVENT``
      - RW1C
-     - [0] the other side's link went down, [1] it came up
+     - [0] the other side's link went down, [1] it came up. A link that is up when reset ends sets [1].
    * - 0x058
      - ``LINK_EVENT_MASK``
      - RW
@@ -430,17 +430,17 @@ These exist on both sides at the same offsets. "Other side" means the peer of th
      - 15
      - ``REGISTER_UNSUPPORTED``
 
-Every event is counted, also when every unit of a side reports every event in every cycle. A counter saturates at 0xFFFF_FFFF, and a write with any byte enable set clears it. A counter read may include events that arrive while the read is in progress, and it never returns less than an earlier read of the same counter unless the counter was cleared between the two. Side E's view of side H's counters at 0x300 follows the same rules.
+Every event is counted, also when every unit of a side reports every event in every cycle. A counter saturates at 0xFFFF_FFFF, and a write with any byte enable set clears it. A counter read may include events that arrive while the read is in progress, and it never returns less than an earlier read of the same counter unless the counter was cleared between the two. Reads of side E's view of side H's counters at 0x300 follow the same rules.
 
 Interrupts
 ~~~~~~~~~~
 
-A side requests an interrupt vector when an unmasked status bit is set by an event (a doorbell rung, a message written, a link event, or a header logged in ``FIRST_ERROR``), and when a mask bit is cleared while its status bit is set. An event raised while an earlier request of its source still waits in the register block is merged into that request, which is then ordered after the newest event. An event raised after the request has been handed on toward TX produces one more request, so a source can have two requests in flight. Each source has its own vector register.
+A side requests an interrupt vector when an unmasked status bit is set by an event (a doorbell rung, a message written, a link event, or a header logged in ``FIRST_ERROR``), and when a mask bit is cleared while its status bit is set. An event raised while an earlier request of its source waits to be picked is merged into that request, which is then ordered after the newest event. An event raised after the pick produces one more request, so a source can have up to three requests in flight. Every unmasked doorbell ring and message requests the interrupt, also when its status bit is already set. Each source has its own vector register.
 
 Enclave-only controls
 ~~~~~~~~~~~~~~~~~~~~~
 
-These registers exist only in side E's BAR0. Side H sees its own side's translation block (0x500 to 0x5FF, LUT and requester tables) read-only at the same offsets, reads zero elsewhere in these ranges, and its writes there are ignored. Side E also sees side H's counters read-only at 0x300 to 0x33C.
+These registers exist only in side E's BAR0. Side H sees its own side's translation block (0x500 to 0x5FF, LUT and requester tables) read-only at the same offsets, reads zero elsewhere in these ranges, and its writes there are ignored. Side E also sees side H's counters read-only at 0x300 to 0x33C. Writes to side E's view of side H's counters are ignored.
 
 .. list-table:: Translation block of one side (side E at 0x400, side H at 0x500)
    :header-rows: 1
@@ -503,7 +503,7 @@ These registers exist only in side E's BAR0. Side H sees its own side's translat
      - ``REQUESTER[n]``
      - [15:0] requester ID, [16] valid, [17] read enable, [18] write enable; reset 0
 
-A segment's base is written in two steps. A write of ``SEGMENT_BASE_LO[n]`` is held, and the next write of ``SEGMENT_BASE_HI[n]`` stores both halves at once. A lookup in between sees the old base. You should clear the segment's valid bit while you change its base.
+A segment's base is written in two steps. A write of ``SEGMENT_BASE_LO[n]`` is held, and the next write of ``SEGMENT_BASE_HI[n]`` stores both halves at once. A lookup in between sees the old base. Write ``SEGMENT_BASE_LO[n]`` and then ``SEGMENT_BASE_HI[n]`` of the same segment, each with all byte enables set. Any other sequence leaves the stored value undefined. You should clear the segment's valid bit while you change its base.
 
 .. list-table:: Global controls
    :header-rows: 1
@@ -816,7 +816,7 @@ These registers exist only in side E's BAR0. Side H reads zero at these offsets 
    * - +0x10, +0x14
      - ``CTX_COUNTER_LO``, ``_HI``
      - RW
-     - the counter that the next record will use; a write of ``_LO`` is held, and the next write of ``_HI`` raises the counter to the written value if that is higher
+     - the counter that the next record will use; a write of ``_LO`` is held, and the next write of ``_HI`` raises the counter to the written value if that is higher. Write ``_LO`` and then ``_HI`` of the same context, each with all byte enables set. Any other sequence leaves the stored value undefined.
    * - +0x18
      - ``CTX_CONTROL``
      - WO
@@ -837,7 +837,7 @@ These registers exist only in side E's BAR0. Side H reads zero at these offsets 
    * - +0x00, +0x04
      - ``CTX_REPLAY_MARK_LO``, ``_HI``
      - RW
-     - the anti-replay high-water mark; a write of ``_LO`` is held, and the next write of ``_HI`` restores the mark: the mark becomes the larger of the stored and the written value, and every counter at or below the written value counts as seen (see Inbound records)
+     - the anti-replay high-water mark; a write of ``_LO`` is held, and the next write of ``_HI`` restores the mark: the mark becomes the larger of the stored and the written value, and every counter at or below the written value counts as seen (see Inbound records). Write ``_LO`` and then ``_HI`` of the same context, each with all byte enables set. Any other sequence leaves the stored value undefined.
    * - +0x08
      - ``CTX_REPLAY_STATUS``
      - RO
@@ -905,7 +905,7 @@ The copy engine moves whole sealed records between enclave memory and the sealed
 - Spill reads plaintext records from enclave memory and writes each one as a 256-byte posted write to its window offset in the LUT window. The outbound stage seals it as a new record, with its own counter and its metadata write behind it, exactly as it seals an enclave write.
 - Fill reads records of the LUT window as sealed reads and writes the verified plaintext to enclave memory. A record that fails its tag check is never written.
 
-The engine has no cipher, hash or data buffer of its own. Its requests use the paths of side E's own traffic, and a record's data streams through it with its header rewritten. It works inside the bridge and has no port of its own.
+The engine needs 256-byte records. At the formal sizes its spill writes are refused as ``MALFORMED``. The engine has no cipher, hash or data buffer of its own. Its requests use the paths of side E's own traffic, and a record's data streams through it with its header rewritten. It works inside the bridge and has no port of its own.
 
 The engine moves sealed data only. Every spill write and fill read must hit a valid sealed segment in the lower half of the LUT window whose write enable (spill) or read enable (fill) is set, and any other request is refused, so the engine cannot move enclave plaintext to the host. Direct windows are never used.
 
@@ -1060,13 +1060,13 @@ When a descriptor retires, the engine writes its status word into DW6 as a one-D
 Running the ring
 ~~~~~~~~~~~~~~~~
 
-To start the engine you program the ring base and size with ``ENABLE`` at 0, set ``COPY_CONSUMER`` if the ring does not start at index 0, set ``ENABLE``, and then write ``COPY_PRODUCER`` past the descriptors that you have written. The number of pending descriptors is (``COPY_PRODUCER`` - ``COPY_CONSUMER``) mod 2^16, and it must not exceed the ring size.
+To start the engine you program the ring base and size with ``ENABLE`` at 0, write ``COPY_CONSUMER`` and ``COPY_PRODUCER`` with the ring's first index if it is not 0, set ``ENABLE``, and then write ``COPY_PRODUCER`` past the descriptors that you have written. The number of pending descriptors is (``COPY_PRODUCER`` - ``COPY_CONSUMER``) mod 2^16, and it must not exceed the ring size.
 
 The engine fetches descriptors while all of these hold: ``ENABLE`` is 1, ``STATE`` is ``IDLE`` or ``RUNNING``, the enclave controller's bus master enable is set, the enclave link is up, and the fetch index differs from ``COPY_PRODUCER``. A fetch is one read of enclave memory of up to four descriptors (128 bytes). It never reaches past the end of the ring, past ``COPY_PRODUCER`` or across a 256-byte boundary of the ring, and it never fetches more descriptors than there are free places among the four that can be in flight. A fetch that has been issued counts as fetched, even if you clear ``ENABLE`` before its data returns.
 
 Clearing ``ENABLE`` stops further fetches, and the descriptors already fetched run to their end. You must only advance ``COPY_PRODUCER``. A producer index that lies behind ``COPY_CONSUMER`` gives a pending count above the ring size, which is a format error (see Copy errors). A producer index between ``COPY_CONSUMER`` and the fetch index is not detected, and you must not write one.
 
-Up to four descriptors are in flight. The engine issues requests in ring order, and the records of one descriptor in ascending order. A descriptor is checked for format errors when it reaches issue, which is after every request of the descriptors before it has been issued. Descriptors of the same operation overlap, so a descriptor's requests are issued while the data of earlier ones is in flight. A descriptor whose operation differs from that of the descriptor before it issues its first request only after every request of the earlier descriptors has ended:
+Up to four descriptors are in flight. The engine issues requests in ring order, and the records of one descriptor in ascending order. Spill writes leave in the order in which their enclave reads complete, which can differ from record order. A descriptor is checked for format errors when it reaches issue, which is after every request of the descriptors before it has been issued. Descriptors of the same operation overlap, so a descriptor's requests are issued while the data of earlier ones is in flight. A descriptor whose operation differs from that of the descriptor before it issues its first request only after every request of the earlier descriptors has ended:
 
 - a read, when its final completion has arrived at the engine
 - a spill write, when the outbound stage has reported its outcome and, for a sealed record, tx_order(H) has reported its metadata write sent or flushed
@@ -1093,7 +1093,7 @@ Fill reads share the four sealed reads in progress of the walker (see Sealed rea
 
 Fill reads also take NP ingress entries of their own, at least two, which are never the 16 that you advertise as NPH credits, and the engine returns no credit for them. The engine's TLPs enter rx_parse(E) between whole TLPs of E RX, taking turns with them.
 
-Each operation alone, over 2,000 records in descriptors of 4 KiB with a 1 us round trip on both links and credits that do not limit, the engine spills at most 24 cycles per record and fills at least 45 Gb/s of plaintext. While the engine is idle, every other figure of this specification is unchanged.
+Each operation alone, over 2,000 records in descriptors of 4 KiB with a 1 us round trip on both links (533 cycles from the beat of a read on TX to the last beat of its completion on RX) and credits that do not limit, the engine spills at most 24 cycles per record and fills at least 45 Gb/s of plaintext. While the engine is idle, every other figure of this specification is unchanged.
 
 Copy errors
 ~~~~~~~~~~~
@@ -1151,7 +1151,7 @@ Copy errors
      - ``MALFORMED``
      - a spill write or fill read refused by decode, or a spill record dropped by the outbound stage for any reason not listed above
 
-When a record or a descriptor fails, the engine issues no further request of the failing descriptor or of any later one. Descriptors before it go on issuing and retire as usual. Every request in flight runs to its end, and the engine meanwhile shows ``STOPPING``. It then writes the status of every descriptor that had reached issue: the failing one with its cause and its records done, the later ones with ``CANCELLED`` and their records done. It advances ``COPY_CONSUMER`` past all of them, sets ``STOPPED`` with the cause and the failing index, and requests the interrupt if ``IRQ_ENABLE`` is set, whatever the descriptors' interrupt flags.
+When a record or a descriptor fails, the engine issues no further request of the failing descriptor or of any later one. Descriptors before it go on issuing and retire as usual. Every request in flight runs to its end, and the engine meanwhile shows ``STOPPING``. It then writes the status of every descriptor that had reached issue: the failing one with its cause and its records done, the later ones with ``CANCELLED`` and their records done. It advances ``COPY_CONSUMER`` past all of them, sets ``STOPPED`` with the cause and the failing index, and requests the interrupt if ``IRQ_ENABLE`` is set, whatever the descriptors' interrupt flags. A descriptor whose status is written at a stop also requests the interrupt for its interrupt flag, and the stop's request may merge with it.
 
 Records done counts the records of the descriptor, from record 0, that were done before its first failing record. Records after the first failure that were already in flight may still have been sealed and sent to the host, or written to enclave memory, and they are counted in ``COPY_RECORDS_SPILLED`` and ``COPY_RECORDS_FILLED`` but not in records done. In enclave memory, no byte of a fill record that failed its tag check is written, and the records of a failed fill from its first failing record on are otherwise undefined.
 

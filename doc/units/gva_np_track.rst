@@ -37,7 +37,7 @@ Structure
 
 A plain read is started when the splitter is idle and a request entry is free. The read stays at the head of the NP ingress queue while it is split, and ``npt_rxp_ready`` takes it in the cycle that issues its last sub-request, so the queue releases its credits only then. From the cycle after the start, the splitter issues one sub-request per cycle while a tag is free and the output register toward ``tx_order`` is empty or being taken. The sealed walker goes first: the splitter waits in a cycle in which the walker issues or takes a tag, because the walker's reads left the queue earlier. A sub-request carries the TC, attributes, poison bit, requester ID and upper address of the read and its ``desc.pnum``, with the address, length and byte enables of the sub-request and ``hdr.tag`` set to the bridge tag. The other descriptor fields are zero (``hdr.kind`` included), and the requester ID is replaced downstream. While the requester link is down, a read at the queue head is taken and dropped at once.
 
-Sub-requests end on multiples of the smaller of 256 bytes and the completer side's max read request size. The interface specification (section Reads) asks for sub-requests that end on 256-byte boundaries and are no larger than the max read request size, which cannot both hold when that size is 128 bytes, so the tracker then splits on 128-byte boundaries. The first sub-request keeps the first byte enable of the read and the last keeps its last byte enable. A one-DW sub-request has a last byte enable of zero and carries the original first (or, at the end of the read, last) byte enable. A zero-length read is forwarded as it is.
+Sub-requests end on multiples of the smaller of 256 bytes and the completer side's max read request size, as the interface specification (section Reads) gives. The first sub-request keeps the first byte enable of the read and the last keeps its last byte enable. A one-DW sub-request has a last byte enable of zero and carries the original first (or, at the end of the read, last) byte enable. A zero-length read is forwarded as it is.
 
 Tags and generations
 --------------------
@@ -475,8 +475,6 @@ Design decisions
 
    * - Case
      - Choice
-   * - max read request size of 128 bytes
-     - sub-requests end on 128-byte boundaries, since a 256-byte boundary cannot be kept
    * - completer link down
      - the tags that were waiting for data advance their generation as on a timeout, so a completion left in the receive path cannot match a later read
    * - completion status other than SC, UR or CA

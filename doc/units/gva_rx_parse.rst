@@ -69,7 +69,7 @@ The routing stage builds ``gva_desc_t`` for the posted stream and the NP queue f
 Credits
 -------
 
-PH and PD are released one cycle after the eop beat of a posted TLP is taken from RX, with PD equal to the length field in 4-DW units. NPH is released one cycle after a request leaves the NP queue or a UR completion leaves the UR queue toward tx_order. Both releases can fall in one cycle, so ``nph_count`` can be 2. NPD of a refused request that carries data is released one cycle after its eop beat is taken, because its data is dropped at once.
+PH and PD are released one cycle after the eop beat of a posted TLP is taken from RX, with PD equal to the length field in 4-DW units for a TLP with data and zero for one without. NPH is released one cycle after a request leaves the NP queue or a UR completion leaves the UR queue toward tx_order. Both releases can fall in one cycle, so ``nph_count`` can be 2. NPD of a refused request that carries data is released one cycle after its eop beat is taken, because its data is dropped at once.
 
 The parser does not release the NPH of a register read. svc returns it on ``svc_rxp_credit_nph_valid`` as the read's completion leaves, and the bridge adds that pulse to ``rxp_ctl_credit`` of the same side, so the controller sees up to 3 NPH in one cycle.
 

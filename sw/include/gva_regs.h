@@ -91,7 +91,7 @@
 #define GVA_EVENT_ZEROIZE_DISCARD 14u
 #define GVA_EVENT_REGISTER_UNSUPPORTED 15u
 
-/* Side E only: side H's counters, read-only */
+/* Side E only: side H's counters, read-only, writes ignored */
 #define GVA_HOST_COUNTER(i) (0x300u + 4u * (i))
 
 /* Translation blocks (side E writes both, side H reads its own) */
