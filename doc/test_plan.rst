@@ -245,12 +245,11 @@ Readings of the specification
 Where the specification leaves a choice open, the model takes the reading below, and the tests avoid depending on it where they can.
 
 - The stream has no DW valid, so a payload that differs from its length field is only detected when the number of data beats differs. The ``malformed`` cases differ by at least one beat.
-- Whether the link that is up when reset ends counts as a link event is left open. ``LINK_EVENT`` is not compared until a test has cleared it.
 - Reads of write-only registers are not compared, and neither is the event number of an empty ``FIRST_ERROR``.
-- The status of a completion with UR or CA is checked, and its byte count and lower address are not.
-- Whether a link-down drop, an error completion from the completer, or a read answered after link down is logged in ``FIRST_ERROR`` is left open. The log is not compared until it is cleared again, and the counters affected by a link event are compared against a range.
+- The status of a completion with UR or CA is checked. Its byte count and lower address are not compared, because the model does not follow how many bytes of the read had left before the error.
+- Whether an error completion from the completer or a read answered after link down is logged in ``FIRST_ERROR`` is left open. The log is not compared until it is cleared again, and the counters affected by a link event are compared against a range.
 - A read that reaches the bridge while the egress link is down is answered with one Completer Abort.
-- Which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT`` is left open, so those counters are compared against a range on both sides.
+- How many ``CPL_ERROR`` and ``CPL_TIMEOUT`` events a read with several sub-requests counts is not given, so those counters are compared against a range on the requester's side and must not rise on the completer's side. The copy engine's reads of enclave memory are the exception, and their counts are allowed on both sides.
 - "In the same cycle" in the simultaneous-access table refers to the bridge's internal execution, which is not seen at the ports. Each same-cycle outcome is one of the orders that the model accepts anyway (see Register order).
 - How long after its TLP an event is counted or an error logged is not given. The model allows 16 cycles.
 - A sealed TLP that enters within 48 cycles of a zeroize of its context (128 cycles after the enclave link goes down) may be sealed under the old key state or dropped under the new one. Both are accepted, its counters are compared against a range, and the test restores the counter above both values before the context seals again.
@@ -264,7 +263,7 @@ Register order
 
 Register accesses of one side execute in arrival order, and the order between the sides is free. The model therefore keeps each write to a scratchpad, a doorbell status, a message status or a message register with the cycle it was taken and, once a later read of its side has completed, the cycle that proves it has taken effect. When the completion of a read of one of these registers arrives, the scoreboard accepts every value that some interleaving of the pending writes gives. That interleaving must include every write of the read's side that arrived before it and every write of the other side that had taken effect before the read arrived. It may include any other write of the other side that was taken before the read completed. A read that follows every pending write fixes the order, and later reads must agree with it.
 
-The interrupt of a doorbell or message is required when its bit is clear in every such order, and it is optional otherwise. A counter clear that is not yet confirmed by a read of its side allows the next event to be lost, so the counter is compared against a range. An event up to 16 cycles before a clear may also survive it. A ``FIRST_ERROR`` clear that is not yet confirmed allows the next error to be logged or lost. An unexpected completion logged up to 16 cycles before a decode error allows either of the two in the log, and a completion error up to 16 cycles before a clear may be logged after it. Masks and vector registers are not tracked this way, so a test reads them back before it relies on them.
+Every unmasked doorbell ring and message requires an interrupt. The interrupt of a mask bit that is cleared is required when its status bit is set in every such order, and it is optional otherwise. A counter clear that is not yet confirmed by a read of its side allows the next event to be lost, so the counter is compared against a range. An event up to 16 cycles before a clear may also survive it. A ``FIRST_ERROR`` clear that is not yet confirmed allows the next error to be logged or lost. An unexpected completion logged up to 16 cycles before a decode error allows either of the two in the log, and a completion error up to 16 cycles before a clear may be logged after it. Masks and vector registers are not tracked this way, so a test reads them back before it relies on them.
 
 Inbound sealed records
 ----------------------

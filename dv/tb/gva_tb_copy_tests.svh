@@ -125,6 +125,7 @@ task automatic copy_program(int ring_log2, bit irq_enable = 1, bit [63:0] base =
   reg_write(SIDE_E, COPY_RING_BASE_HI, base[63:32]);
   reg_write(SIDE_E, COPY_RING_SIZE, 32'(ring_log2));
   reg_write(SIDE_E, COPY_CONSUMER, 32'(copy_next));
+  reg_write(SIDE_E, COPY_PRODUCER, 32'(copy_next));
   read_back();
   reg_write(SIDE_E, COPY_CONTROL, (32'(COPY_VECTOR) << 8) | (32'(irq_enable) << 1) | 32'h1);
   read_back();

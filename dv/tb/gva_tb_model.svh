@@ -30,7 +30,6 @@ class gva_tb_model;
   bit [3:0] message_mask[2];
   bit [1:0] link_event[2];
   bit [1:0] link_event_mask[2];
-  bit link_event_unknown[2];
   bit [4:0] vector[2][4];
   bit first_error_valid[2];
   bit [3:0] first_error_cause[2];
@@ -105,9 +104,8 @@ class gva_tb_model;
       for (int i = 0; i < 4; i++) message_in[s][i] = '0;
       message_status[s] = '0;
       message_mask[s] = 4'hF;
-      link_event[s] = '0;
+      link_event[s] = cfg[1-s].link_up ? 2'b10 : 2'b00;
       link_event_mask[s] = 2'h3;
-      link_event_unknown[s] = 1;
       for (int i = 0; i < 4; i++) vector[s][i] = 5'(i);
       first_error_valid[s] = 0;
       first_error_cause[s] = '0;
@@ -439,7 +437,6 @@ class gva_tb_model;
         end else begin
           count(side, EVENT_LINK_DOWN_DROP);
         end
-        log_unknown(side);
       end
       return;
     end
@@ -527,8 +524,7 @@ class gva_tb_model;
     if (expect_timeouts && translated >= cfg[other].error_base &&
         translated < cfg[other].error_limit) begin
       read.may_abort = 1;
-      counter_slack[0][EVENT_CPL_TIMEOUT]++;
-      counter_slack[1][EVENT_CPL_TIMEOUT]++;
+      counter_slack[side][EVENT_CPL_TIMEOUT]++;
       log_unknown(side);
     end
     for (int i = 0; i < read.length_bytes; i++)
@@ -562,9 +558,8 @@ class gva_tb_model;
     sub  = scoreboard.subs[side][found];
     read = sub.read;
     if (tlp.status != 3'(CPL_SC)) begin
-      // Which side counts an error completion is left open, so a test compares the sum
+      // An error completion counts on the requester's side
       completer_errors++;
-      counter_slack[side][EVENT_CPL_ERROR]++;
       counter_slack[other][EVENT_CPL_ERROR]++;
       log_unknown(side);
       if (!read.error_seen) begin
@@ -703,7 +698,6 @@ class gva_tb_model;
 
   function void register_write(int side, bit [13:0] address, bit [31:0] data, bit [31:0] enables);
     int other = 1 - side;
-    bit [31:0] set_bits;
     bit [31:0] set_any;
     bit [31:0] set_all;
     bit [31:0] value;
@@ -711,10 +705,7 @@ class gva_tb_model;
     case (address) inside
       REG_DOORBELL_RING: begin
         int key = reg_order_key(other, REG_DOORBELL_STATUS);
-        status_bits(key, side, set_any, set_all);
-        set_bits = data & enables & ~set_any;
-        if ((data & enables & ~doorbell_mask[other]) != 0)
-          raise(other, VECTOR_SOURCE_DOORBELL, (set_bits & ~doorbell_mask[other]) != 0, 1);
+        if ((data & enables & ~doorbell_mask[other]) != 0) raise(other, VECTOR_SOURCE_DOORBELL, 1, 1);
         doorbell_status[other] |= data & enables;
         scoreboard.reg_order.add(key, side, access_seq, cycle, REG_OP_SET, data & enables, '1);
       end
@@ -733,9 +724,8 @@ class gva_tb_model;
       [REG_MESSAGE_OUT : REG_MESSAGE_OUT_LAST]: begin
         int index = int'(address[3:2]);
         int key = reg_order_key(other, REG_MESSAGE_STATUS);
-        status_bits(key, side, set_any, set_all);
         message_in[other][index] = merge(message_in[other][index], data, enables);
-        if (!message_mask[other][index]) raise(other, VECTOR_SOURCE_MESSAGE, !set_any[index], 1);
+        if (!message_mask[other][index]) raise(other, VECTOR_SOURCE_MESSAGE, 1, 1);
         message_status[other][index] = 1;
         scoreboard.reg_order.add(key, side, access_seq, cycle, REG_OP_SET, 32'h1 << index, '1);
         scoreboard.reg_order.add(reg_order_key(other, message_in_reg(index)), side, access_seq,
@@ -757,14 +747,11 @@ class gva_tb_model;
       end
       REG_LINK_EVENT: begin
         link_event[side] &= ~(data[1:0] & enables[1:0]);
-        if (data[1:0] == 2'b11 && enables[0]) link_event_unknown[side] = 0;
       end
       REG_LINK_EVENT_MASK: begin
         value = merge({30'h0, link_event_mask[side]}, data, enables);
         if ((link_event_mask[side] & ~value[1:0] & link_event[side]) != 0)
           raise(side, VECTOR_SOURCE_LINK, 1, 0);
-        if (link_event_unknown[side] && (link_event_mask[side] & ~value[1:0]) != 0)
-          raise(side, VECTOR_SOURCE_LINK, 0, 0);
         link_event_mask[side] = value[1:0];
       end
       [REG_VECTOR_DOORBELL : REG_VECTOR_ERROR]: begin
@@ -925,11 +912,7 @@ class gva_tb_model;
       REG_MESSAGE_STATUS: return {28'h0, message_status[side]};
       REG_MESSAGE_MASK: return {28'h0, message_mask[side]};
       REG_LINK_STATUS: return {31'h0, cfg[other].link_up};
-      REG_LINK_EVENT: begin
-        // Whether the link that was up at reset counts as an event is left open
-        if (link_event_unknown[side]) care = 32'hFFFF_FFFC;
-        return {30'h0, link_event[side]};
-      end
+      REG_LINK_EVENT: return {30'h0, link_event[side]};
       REG_LINK_EVENT_MASK: return {30'h0, link_event_mask[side]};
       [REG_VECTOR_DOORBELL : REG_VECTOR_ERROR]: return {27'h0, vector[side][address[3:2]]};
       REG_FIRST_ERROR: begin

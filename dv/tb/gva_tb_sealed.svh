@@ -533,7 +533,17 @@ class gva_tb_seal_model;
   // Expected write toward the host, tagged with its context
   function void emit(gva_tb_tlp tlp, bit [63:0] address, int c, bit certain);
     int first = model.scoreboard.posted[SIDE_H].size();
-    if (!model.cfg[SIDE_H].link_up) return;
+
+    // Drop a write toward a host link that is down, near the change as a flush instead
+    if (!model.cfg[SIDE_H].link_up) begin
+      if (!certain || model.cycle - model.link_change_cycle[SIDE_H] < CROSS_SIDE_MARGIN) begin
+        model.counter_slack[SIDE_E][EVENT_LINK_DOWN_DROP]++;
+        model.counter_low_slack[SIDE_E][EVENT_LINK_DOWN_DROP]++;
+      end else begin
+        model.count(SIDE_E, EVENT_LINK_DOWN_DROP);
+      end
+      return;
+    end
     model.forward_write(SIDE_E, tlp, address);
     for (int i = first; i < model.scoreboard.posted[SIDE_H].size(); i++) begin
       model.scoreboard.posted[SIDE_H][i].seal_context = c;
