@@ -361,7 +361,7 @@ You place records with ``seal_record`` and ``place``, which write the ciphertext
      - A sealed read whose record arrives as two 128-byte completions, with an inbound record of the same or another context and three plain host writes taken between them, in later rounds with a second sealed read interleaved. Every read, release and write completes with the expected data and order.
      - Sealed reads, Inbound records, Ordering
    * - ``sealed_read_perf``
-     - Cycles from a record's last completion beat on H RX to the first data beat of its plaintext on E TX, for single-record reads alone and while the enclave streams sealed records at full rate (at most 32 cycles each), and the sealed-read throughput of sixteen 4 KiB reads with a 1 us host round trip, which must reach the goal of 45 Gb/s.
+     - Cycles from a record's last completion beat on H RX to the first data beat of its plaintext on E TX, for single-record reads alone and while the enclave streams sealed records at full rate (at most 32 cycles each), and the sealed-read throughput of sixteen 4 KiB reads with a 1 us host round trip, which must reach the goal of 45 Gb/s. With ``+reads_together`` (``top_sealed_read_perf_together``) the test runs only eight rounds of four one-record reads of four contexts beside the same outbound stream. The data completions of each round are held and then sent back to back at RCB 64. The test prints the range of the latency, which has no limit under this load, and the worst latency counted from the later of the last completion beat and the end of the previous TLP on E TX. Every read is checked against the model and its placed plaintext.
      - Sealed reads
    * - ``sealed_read_pipeline``
      - Four or more sealed reads in flight at once (the test fails below four), with a plain read after each, at host max read request sizes of 512, 256 and 128 and RCB 64 and 128. Host completions of all reads are released one at a time in random order and sometimes merged across RCB units, and both TX streams have ready gaps of 10 to 75 percent.

@@ -5,6 +5,8 @@ localparam int FETCH_WAIT_LIMIT = 4000;
 localparam int FETCH_LATENCY_LIMIT = 32;
 localparam int FETCH_ROUND_TRIP = 533;
 localparam real FETCH_GOAL_GBPS = 45.0;
+localparam int FETCH_TOGETHER = 4;
+localparam int FETCH_TOGETHER_ROUNDS = 8;
 localparam bit [63:0] FETCH_COUNTER_BASE = 64'h0000_0001_0000_0000;
 
 // Completion seen on E TX, with the cycles of its first beat and first data beat
@@ -1020,6 +1022,85 @@ task automatic fetch_latency(string label, int c, int first, output longint wors
   end
 endtask
 
+// Latency of one-record reads of several contexts verified together, from the last completion
+// beat and from the later of that beat and the end of the previous TLP on E TX
+task automatic fetch_latency_together(string label, int round, inout longint lowest,
+                                      inout longint highest, inout longint free_highest,
+                                      inout int measured);
+  fetch_track tracks[FETCH_TOGETHER];
+  int indexes[FETCH_TOGETHER];
+  int since;
+  longint last_beat;
+  longint free_from;
+  longint latency;
+  since = fetch_host_reads.size();
+  for (int c = 0; c < FETCH_TOGETHER; c++) fetch_read(c, 32 + round, 0, 256, tracks[c]);
+
+  // Hold every data read, then send all of their completions back to back
+  for (int c = 0; c < FETCH_TOGETHER; c++) fetch_to_data(since, c, 32 + round, indexes[c]);
+  fetch_release_all();
+  for (int c = 0; c < FETCH_TOGETHER; c++) fetch_wait_final(tracks[c]);
+  for (int c = 0; c < FETCH_TOGETHER; c++) begin
+    fetch_expect(tracks[c], 0);
+    last_beat = fetch_last_beat(indexes[c]);
+    if (indexes[c] < 0 || last_beat == 0 || tracks[c].first_data_cycle == 0) begin
+      env.scoreboard.check(0, $sformatf("%s: context %0d record %0d has no data read or completion",
+                                        label, c, 32 + round));
+      continue;
+    end
+    latency = tracks[c].first_data_cycle - last_beat;
+    if (measured == 0 || latency < lowest) lowest = latency;
+    if (measured == 0 || latency > highest) highest = latency;
+
+    // Find the TLP that left E TX just before the record's first completion
+    free_from = last_beat;
+    foreach (fetch_enclave_completions[i])
+    if (i > 0 && fetch_enclave_completions[i].data_cycle == tracks[c].first_data_cycle &&
+        fetch_enclave_completions[i-1].eop_cycle > free_from)
+      free_from = fetch_enclave_completions[i-1].eop_cycle;
+    if (tracks[c].first_data_cycle - free_from > free_highest)
+      free_highest = tracks[c].first_data_cycle - free_from;
+    measured++;
+  end
+endtask
+
+// Latency of reads verified together beside outbound sealing, with no bound
+task automatic test_sealed_read_together();
+  longint lowest = 0;
+  longint highest = 0;
+  longint free_highest = 0;
+  int measured = 0;
+  fetch_setup();
+  set_noise(0, 100, 100);
+  for (int t = 0; t < 6; t++) env.cfg[SIDE_H].infinite[t] = 1;
+  env.cfg[SIDE_E].infinite[4] = 1;
+  env.cfg[SIDE_E].infinite[5] = 1;
+  for (int c = 0; c < FETCH_TOGETHER; c++) fetch_place_range(c, 32, FETCH_TOGETHER_ROUNDS, 0, 0);
+  env.cfg[SIDE_H].hold_completions = 1;
+  fetch_outbound_on = 1;
+  fork
+    fetch_outbound_stream();
+  join_none
+  wait_cycles(200);
+  for (int round = 0; round < FETCH_TOGETHER_ROUNDS; round++) begin
+    progress($sformatf("round %0d: %0d one-record reads verified together beside outbound sealing",
+                       round, FETCH_TOGETHER));
+    fetch_latency_together("together with outbound sealing", round, lowest, highest, free_highest,
+                           measured);
+  end
+  fetch_outbound_on = 0;
+  env.cfg[SIDE_H].hold_completions = 0;
+  $display("sealed read latency of %0d reads verified together with outbound sealing: %0d to %0d cycles (%0d records)",
+           FETCH_TOGETHER, lowest, highest, measured);
+  $display("sealed read latency of %0d reads verified together with outbound sealing, E TX free: at most %0d cycles",
+           FETCH_TOGETHER, free_highest);
+  progress($sformatf("%0d outbound records sealed beside the reads", fetch_outbound_records));
+  env.scoreboard.check(measured == FETCH_TOGETHER * FETCH_TOGETHER_ROUNDS, $sformatf(
+                       "%0d of %0d records measured", measured,
+                       FETCH_TOGETHER * FETCH_TOGETHER_ROUNDS));
+  wait_idle(60000);
+endtask
+
 // Latency alone and beside outbound sealing, and throughput with a 1 us host round trip
 task automatic test_sealed_read_perf();
   fetch_track reads[$];
@@ -1032,6 +1113,10 @@ task automatic test_sealed_read_perf();
   longint bytes = 0;
   int records = 0;
   real gbps;
+  if ($test$plusargs("reads_together")) begin
+    test_sealed_read_together();
+    return;
+  end
   fetch_setup();
   set_noise(0, 100, 100);
   for (int t = 0; t < 6; t++) env.cfg[SIDE_H].infinite[t] = 1;
