@@ -704,7 +704,7 @@ The first data beat of a record's first completion leaves within 32 cycles of th
 - the record's last completion beat on H RX
 - the moment when the last host posted write toward E TX that entered before that beat has left E TX or has been dropped
 
-The wait for those posted writes comes from the rule of Ordering that a completion never passes an earlier posted write, and it is not part of the 32 cycles. While the outbound direction seals, the verifier gets every other hash slot and cannot keep up with host data at full rate, so blocks of several records can wait. Four one-record sealed reads whose 64-byte completions arrive back to back beside full-rate outbound sealing, with E TX otherwise idle, take 46 to 86 cycles from a record's last completion beat (``top_sealed_read_perf_together``). An inbound record counts from the TLP that completes it, which is released or dropped after verify. A data or metadata TLP that completes no record retires at once, so the completion does not wait for it.
+The wait for those posted writes comes from the rule of Ordering that a completion never passes an earlier posted write, and it is not part of the 32 cycles. While the outbound direction seals, the verifier gets every other hash slot and cannot keep up with host data at full rate, so blocks of several records can wait. Four one-record sealed reads whose 64-byte completions arrive back to back beside full-rate outbound sealing, with E TX otherwise idle, take 46 to 86 cycles from a record's last completion beat, and at most 57 cycles from the later of that beat and the end of the previous completion on E TX (``top_sealed_read_perf_together``). An inbound record counts from the TLP that completes it, which is released or dropped after verify. A data or metadata TLP that completes no record retires at once, so the completion does not wait for it.
 
 The first completion of a record is prepared while its tag check runs and leaves only after a pass, so a completion of another read can wait behind it until that check ends.
 
