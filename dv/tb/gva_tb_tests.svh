@@ -429,6 +429,10 @@ task automatic test_registers();
     reg_write(s, REG_DOORBELL_RING, 32'h0000_0015);
     reg_read(s, REG_DOORBELL_RING);
     wait_idle();
+
+    // Ring doorbell 2 again while its status bit is set, which must request the interrupt again
+    reg_write(s, REG_DOORBELL_RING, 32'h0000_0004);
+    wait_idle();
     reg_read(1 - s, REG_DOORBELL_STATUS);
     reg_write(1 - s, REG_DOORBELL_STATUS, 32'h0000_0001);
     reg_read(1 - s, REG_DOORBELL_STATUS);
@@ -450,6 +454,10 @@ task automatic test_registers();
     wait_idle();
     for (int i = 0; i < 4; i++) reg_write(s, message_out_reg(i), 32'hC0DE_0000 + 32'(i + 16 * s));
     reg_write(s, message_out_reg(1), 32'h0000_BEEF, 4'b0011);
+    wait_idle();
+
+    // Send message 3 again while its status bit is set, which must request the interrupt again
+    reg_write(s, message_out_reg(3), 32'hC0DE_0100 + 32'(s));
     wait_idle();
     for (int i = 0; i < 4; i++) reg_read(1 - s, message_in_reg(i));
     reg_read(1 - s, REG_MESSAGE_STATUS);
