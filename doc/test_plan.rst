@@ -96,7 +96,7 @@ Tests
      - Reads of 1, 3, 4, 60, 64, 100, 256, 257, 1000 and 4096 bytes at four alignments, with the egress max read request size from 128 to 4096, requester max payload sizes 128 to 512 and completer RCB 64 and 128.
      - Reads
    * - ``registers``
-     - Scratchpads with byte enables and 2-DW accesses, doorbells with masks and interrupts, messages, a doorbell ring and a message whose status bit is already set (each must request the interrupt again), vector registers, counters and their clearing, ``FIRST_ERROR`` and the error interrupt, the host read-only view of its translation block, LUT and requester table, and host writes to enclave-only registers being ignored.
+     - ``LINK_EVENT`` of both sides right after reset (bit 1 set), scratchpads with byte enables and 2-DW accesses, doorbells with masks and interrupts, messages, a doorbell ring and a message whose status bit is already set (each must request the interrupt again), vector registers, counters and their clearing, ``FIRST_ERROR`` and the error interrupt, the host read-only view of its translation block, LUT and requester table, and host writes to enclave-only registers being ignored.
      - Register map, Interrupts, Enclave-only controls
    * - ``collisions``
      - Twelve rounds of each case of the simultaneous-access table: both sides write one scratchpad and read it at once, a doorbell is rung while its status bit is cleared, a message arrives while its status bit is cleared, a counter is cleared beside its event, ``FIRST_ERROR`` is cleared beside an error, and an unexpected completion is followed by a decode error. In every round one side has RX valid gaps (0, 30 or 60 percent), a slow TX (100, 40 or 15 percent ready), up to two register reads queued ahead and a stall of 0 to 5 cycles. The late side alternates from round to round.

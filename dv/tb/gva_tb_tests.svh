@@ -406,10 +406,11 @@ task automatic test_registers();
   setup_windows();
   set_noise(10, 80, 60);
 
-  progress("identity and scratchpads");
+  progress("identity, link events since reset and scratchpads");
   for (int s = 0; s < 2; s++) begin
     reg_read(s, REG_ID);
     reg_read(s, REG_CAPS);
+    reg_read(s, REG_LINK_EVENT);
   end
   wait_idle();
   for (int i = 0; i < 16; i++) reg_write(i % 2, scratchpad_reg(i), 32'h1111_0000 * i + 32'(i));
