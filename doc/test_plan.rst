@@ -159,8 +159,8 @@ Tests
      - A four-TLP record interleaved TLP by TLP with a four-TLP record of another context, and with one-TLP records of another context, at each host max payload size.
      - Outbound sealing
    * - ``sealed_drops``
-     - Each row of the outbound precedence table: poison at a record start and inside a record, each rule break (offset, length, overrun, byte enables) with the open record kept, no key, equal salts, the exhaustion limit, a record abandoned by a new start, TLPs that continue no record, and a quarantined context. Each drop is followed by reads of ``FIRST_ERROR``, its header and ``SEAL_EVENT``, with every sealed event unmasked on its own vector. The quarantine comes from one inbound record with a bad tag and a threshold of one.
-     - Outbound sealing, Sealed-path registers
+     - Each row of the outbound precedence table: poison at a record start and inside a record, each rule break (offset, length, overrun, byte enables) with the open record kept, no key, equal salts, the exhaustion limit, a record abandoned by a new start, TLPs that continue no record, and a quarantined context. Each drop is followed by reads of ``FIRST_ERROR``, its header and ``SEAL_EVENT``, with every sealed event unmasked on its own vector. The quarantine comes from one inbound record with a bad tag and a threshold of one. Last, two records are sealed while the host link is down. Their counters must be taken and each of their three data and two metadata writes must count ``LINK_DOWN_DROP``, and a record after the link comes back must carry the next counter.
+     - Outbound sealing, Sealed-path registers, Link events
    * - ``sealed_keys``
      - A key write refused for the active slot and for the previous slot during grace, and accepted after grace. Two key writes back to back. A key write refused for a slot whose records wait for release, with the enclave's posted credits held back until six verified inbound records have backed up into the hold buffers, and accepted once they have left. A rollover requested while a record is open, which takes effect at the record's end (epoch in the metadata). Exhaustion one below and at the limit. A counter restore that tries to lower the counter. A zeroize while a sealed TLP leaves H TX slowly with more records queued behind it, and one between the TLPs of a four-TLP record. The enclave link going down and up, with the same keys reloaded and the counters kept. A context with equal salts. The worst time from a key write to the next transfer is printed.
      - Keys, epochs and counters, Key port

@@ -380,8 +380,7 @@ class gva_tb_model;
     end
 
     // Outbound sealed writes
-    if (side == SIDE_E && !upper && !is_read && tlp.bar == 4 && segment_ctrl[side][segment][1] &&
-        cfg[other].link_up) begin
+    if (side == SIDE_E && !upper && !is_read && tlp.bar == 4 && segment_ctrl[side][segment][1]) begin
       bit [63:0] segment_mask = (64'h1 << (window_log2 - 7)) - 1;
       bit [63:0] lower = offset & ((64'h1 << (window_log2 - 1)) - 1);
       translated = ({segment_base[side][segment], 12'h000} & ~segment_mask) | (offset & segment_mask);

@@ -329,6 +329,21 @@ task automatic test_sealed_drops();
   sealed_write(c, r + 9, 0, 256);
   wait_idle();
 
+  // Seal records while the host link is down: each takes its counter, and each data and
+  // metadata write counts LINK_DOWN_DROP on side E
+  progress("records sealed while the host link is down");
+  env.set_link(SIDE_H, 0);
+  wait_cycles(50);
+  sealed_write(c + 2, r, 0, 256);
+  sealed_write(c + 2, r + 1, 0, 128);
+  sealed_write(c + 2, r + 1, 128, 128);
+  wait_idle();
+  read_seal_state();
+  env.set_link(SIDE_H, 1);
+  wait_cycles(50);
+  sealed_write(c + 2, r + 2, 0, 256);
+  wait_idle();
+
   reg_write(SIDE_E, SEAL_EVENT, 32'h1F);
   read_seal_state();
 endtask
