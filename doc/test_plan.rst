@@ -86,7 +86,7 @@ Tests
      - Requester-ID check with entries that are invalid, read-only and write-only, denied writes and reads, BAR0 never filtered, an entry added at run time.
      - Windows, Request handling
    * - ``malformed``
-     - Each malformed rule, each unsupported Fmt/Type, locked and unmatched completions, BAR0 of other lengths, BARs 3, 5, 6 and 7, a disabled window, the upper half of the LUT window, invalid and disabled segments, sealed segments (a whole record of host data into a sealed segment is held, which ``HOLD_STATUS`` shows), and a cleared bus master enable. Each case is followed by reads of ``FIRST_ERROR`` and its header, and the counters of both sides are read at the end.
+     - Each malformed rule, a reserved Fmt/Type with and without data (no completion, posted credits back), each unsupported Fmt/Type, locked and unmatched completions, BAR0 of other lengths, BARs 3, 5, 6 and 7, a disabled window, the upper half of the LUT window, invalid and disabled segments, sealed segments (a whole record of host data into a sealed segment is held, which ``HOLD_STATUS`` shows), and a cleared bus master enable. Each case is followed by reads of ``FIRST_ERROR`` and its header, and the counters of both sides are read at the end.
      - Request handling, Sealed windows
    * - ``poisoned``
      - Poisoned writes forwarded with EP set through every plain window.
@@ -98,7 +98,7 @@ Tests
      - Reads of 1, 3, 4, 60, 64, 100, 256, 257, 1000 and 4096 bytes at four alignments, with the egress max read request size from 128 to 4096, requester max payload sizes 128 to 512 and completer RCB 64 and 128.
      - Reads
    * - ``registers``
-     - Scratchpads with byte enables and 2-DW accesses, doorbells with masks and interrupts, messages, vector registers, counters and their clearing, ``FIRST_ERROR`` and the error interrupt, the host read-only view of its translation block, LUT and requester table, and host writes to enclave-only registers being ignored.
+     - ``LINK_EVENT`` of both sides right after reset (bit 1 set), scratchpads with byte enables and 2-DW accesses, doorbells with masks and interrupts, messages, a doorbell ring and a message whose status bit is already set (each must request the interrupt again), vector registers, counters and their clearing, ``FIRST_ERROR`` and the error interrupt, the host read-only view of its translation block, LUT and requester table, and host writes to enclave-only registers being ignored.
      - Register map, Interrupts, Enclave-only controls
    * - ``collisions``
      - Twelve rounds of each case of the simultaneous-access table: both sides write one scratchpad and read it at once, a doorbell is rung while its status bit is cleared, a message arrives while its status bit is cleared, a counter is cleared beside its event, ``FIRST_ERROR`` is cleared beside an error, and an unexpected completion is followed by a decode error. In every round one side has RX valid gaps (0, 30 or 60 percent), a slow TX (100, 40 or 15 percent ready), up to two register reads queued ahead and a stall of 0 to 5 cycles. The late side alternates from round to round.
@@ -161,8 +161,8 @@ Tests
      - A four-TLP record interleaved TLP by TLP with a four-TLP record of another context, and with one-TLP records of another context, at each host max payload size.
      - Outbound sealing
    * - ``sealed_drops``
-     - Each row of the outbound precedence table: poison at a record start and inside a record, each rule break (offset, length, overrun, byte enables) with the open record kept, no key, equal salts, the exhaustion limit, a record abandoned by a new start, TLPs that continue no record, and a quarantined context. Each drop is followed by reads of ``FIRST_ERROR``, its header and ``SEAL_EVENT``, with every sealed event unmasked on its own vector. The quarantine comes from one inbound record with a bad tag and a threshold of one.
-     - Outbound sealing, Sealed-path registers
+     - Each row of the outbound precedence table: poison at a record start and inside a record, each rule break (offset, length, overrun, byte enables) with the open record kept, no key, equal salts, the exhaustion limit, a record abandoned by a new start, TLPs that continue no record, and a quarantined context. Each drop is followed by reads of ``FIRST_ERROR``, its header and ``SEAL_EVENT``, with every sealed event unmasked on its own vector. The quarantine comes from one inbound record with a bad tag and a threshold of one. Last, two records are sealed while the host link is down. Their counters must be taken and each of their three data and two metadata writes must count ``LINK_DOWN_DROP``, and a record after the link comes back must carry the next counter.
+     - Outbound sealing, Sealed-path registers, Link events
    * - ``sealed_keys``
      - A key write refused for the active slot and for the previous slot during grace, and accepted after grace. Two key writes back to back. A key write refused for a slot whose records wait for release, with the enclave's posted credits held back until six verified inbound records have backed up into the hold buffers, and accepted once they have left. A rollover requested while a record is open, which takes effect at the record's end (epoch in the metadata). Exhaustion one below and at the limit. A counter restore that tries to lower the counter. A zeroize while a sealed TLP leaves H TX slowly with more records queued behind it, and one between the TLPs of a four-TLP record. The enclave link going down and up, with the same keys reloaded and the counters kept. A context with equal salts. The worst time from a key write to the next transfer is printed.
      - Keys, epochs and counters, Key port
@@ -247,13 +247,11 @@ Readings of the specification
 Where the specification leaves a choice open, the model takes the reading below, and the tests avoid depending on it where they can.
 
 - The stream has no DW valid, so a payload that differs from its length field is only detected when the number of data beats differs. The ``malformed`` cases differ by at least one beat.
-- A reserved Fmt/Type without data may be answered with UR or dropped. Either is accepted.
-- Whether the link that is up when reset ends counts as a link event is left open. ``LINK_EVENT`` is not compared until a test has cleared it.
 - Reads of write-only registers are not compared, and neither is the event number of an empty ``FIRST_ERROR``.
-- The status of a completion with UR or CA is checked, and its byte count and lower address are not.
-- Whether a link-down drop, an error completion from the completer, or a read answered after link down is logged in ``FIRST_ERROR`` is left open. The log is not compared until it is cleared again, and the counters affected by a link event are compared against a range.
+- The status of a completion with UR or CA is checked. Its byte count and lower address are not compared, because the model does not follow how many bytes of the read had left before the error.
+- Whether an error completion from the completer or a read answered after link down is logged in ``FIRST_ERROR`` is left open. The log is not compared until it is cleared again, and the counters affected by a link event are compared against a range.
 - A read that reaches the bridge while the egress link is down is answered with one Completer Abort.
-- Which side counts ``CPL_ERROR`` and ``CPL_TIMEOUT`` is left open, so those counters are compared against a range on both sides.
+- How many ``CPL_ERROR`` and ``CPL_TIMEOUT`` events a read with several sub-requests counts is not given, so those counters are compared against a range on the requester's side and must not rise on the completer's side. The copy engine's reads of enclave memory are the exception, and their counts are allowed on both sides.
 - "In the same cycle" in the simultaneous-access table refers to the bridge's internal execution, which is not seen at the ports. Each same-cycle outcome is one of the orders that the model accepts anyway (see Register order).
 - How long after its TLP an event is counted or an error logged is not given. The model allows 16 cycles.
 - A sealed TLP that enters within 48 cycles of a zeroize of its context (128 cycles after the enclave link goes down) may be sealed under the old key state or dropped under the new one. Both are accepted, its counters are compared against a range, and the test restores the counter above both values before the context seals again.
@@ -267,7 +265,7 @@ Register order
 
 Register accesses of one side execute in arrival order, and the order between the sides is free. The model therefore keeps each write to a scratchpad, a doorbell status, a message status or a message register with the cycle it was taken and, once a later read of its side has completed, the cycle that proves it has taken effect. When the completion of a read of one of these registers arrives, the scoreboard accepts every value that some interleaving of the pending writes gives. That interleaving must include every write of the read's side that arrived before it and every write of the other side that had taken effect before the read arrived. It may include any other write of the other side that was taken before the read completed. A read that follows every pending write fixes the order, and later reads must agree with it.
 
-The interrupt of a doorbell or message is required when its bit is clear in every such order, and it is optional otherwise. A counter clear that is not yet confirmed by a read of its side allows the next event to be lost, so the counter is compared against a range. An event up to 16 cycles before a clear may also survive it. A ``FIRST_ERROR`` clear that is not yet confirmed allows the next error to be logged or lost. An unexpected completion logged up to 16 cycles before a decode error allows either of the two in the log, and a completion error up to 16 cycles before a clear may be logged after it. Masks and vector registers are not tracked this way, so a test reads them back before it relies on them.
+Every unmasked doorbell ring and message requires an interrupt. The interrupt of a mask bit that is cleared is required when its status bit is set in every such order, and it is optional otherwise. A counter clear that is not yet confirmed by a read of its side allows the next event to be lost, so the counter is compared against a range. An event up to 16 cycles before a clear may also survive it. A ``FIRST_ERROR`` clear that is not yet confirmed allows the next error to be logged or lost. An unexpected completion logged up to 16 cycles before a decode error allows either of the two in the log, and a completion error up to 16 cycles before a clear may be logged after it. Masks and vector registers are not tracked this way, so a test reads them back before it relies on them.
 
 Inbound sealed records
 ----------------------
@@ -365,7 +363,7 @@ You place records with ``seal_record`` and ``place``, which write the ciphertext
      - A sealed read whose record arrives as two 128-byte completions, with an inbound record of the same or another context and three plain host writes taken between them, in later rounds with a second sealed read interleaved. Every read, release and write completes with the expected data and order.
      - Sealed reads, Inbound records, Ordering
    * - ``sealed_read_perf``
-     - Cycles from a record's last completion beat on H RX to the first data beat of its plaintext on E TX, for single-record reads alone and while the enclave streams sealed records at full rate (at most 32 cycles each), and the sealed-read throughput of sixteen 4 KiB reads with a 1 us host round trip, which must reach the goal of 45 Gb/s.
+     - Cycles from a record's last completion beat on H RX to the first data beat of its plaintext on E TX, for single-record reads alone and while the enclave streams sealed records at full rate (at most 32 cycles each), and the sealed-read throughput of sixteen 4 KiB reads with a 1 us host round trip, which must reach the goal of 45 Gb/s. With ``+reads_together`` (``top_sealed_read_perf_together``) the test runs only eight rounds of four one-record reads of four contexts beside the same outbound stream. The data completions of each round are held and then sent back to back at RCB 64. The test prints the range of the latency, which has no limit under this load, and the worst latency counted from the later of the last completion beat and the end of the previous TLP on E TX. Every read is checked against the model and its placed plaintext.
      - Sealed reads
    * - ``sealed_read_pipeline``
      - Four or more sealed reads in flight at once (the test fails below four), with a plain read after each, at host max read request sizes of 512, 256 and 128 and RCB 64 and 128. Host completions of all reads are released one at a time in random order and sometimes merged across RCB units, and both TX streams have ready gaps of 10 to 75 percent.

@@ -176,6 +176,11 @@ task automatic test_malformed();
     // Reserved encoding without data
     tlp = new_request(s, 8'h06, 1, window_address(1, 64'h3000), 1, 4'hF, 4'h0);
     refused_case(s, tlp);
+
+    // Reserved encoding with data
+    tlp = new_request(s, 8'h46, 1, window_address(1, 64'h3000), 6, 4'hF, 4'hF);
+    fill(tlp, 6);
+    refused_case(s, tlp);
     wait_idle();
 
     progress($sformatf("side %0d unsupported types", s));
@@ -401,10 +406,11 @@ task automatic test_registers();
   setup_windows();
   set_noise(10, 80, 60);
 
-  progress("identity and scratchpads");
+  progress("identity, link events since reset and scratchpads");
   for (int s = 0; s < 2; s++) begin
     reg_read(s, REG_ID);
     reg_read(s, REG_CAPS);
+    reg_read(s, REG_LINK_EVENT);
   end
   wait_idle();
   for (int i = 0; i < 16; i++) reg_write(i % 2, scratchpad_reg(i), 32'h1111_0000 * i + 32'(i));
@@ -423,6 +429,10 @@ task automatic test_registers();
     wait_idle();
     reg_write(s, REG_DOORBELL_RING, 32'h0000_0015);
     reg_read(s, REG_DOORBELL_RING);
+    wait_idle();
+
+    // Ring doorbell 2 again while its status bit is set, which must request the interrupt again
+    reg_write(s, REG_DOORBELL_RING, 32'h0000_0004);
     wait_idle();
     reg_read(1 - s, REG_DOORBELL_STATUS);
     reg_write(1 - s, REG_DOORBELL_STATUS, 32'h0000_0001);
@@ -445,6 +455,10 @@ task automatic test_registers();
     wait_idle();
     for (int i = 0; i < 4; i++) reg_write(s, message_out_reg(i), 32'hC0DE_0000 + 32'(i + 16 * s));
     reg_write(s, message_out_reg(1), 32'h0000_BEEF, 4'b0011);
+    wait_idle();
+
+    // Send message 3 again while its status bit is set, which must request the interrupt again
+    reg_write(s, message_out_reg(3), 32'hC0DE_0100 + 32'(s));
     wait_idle();
     for (int i = 0; i < 4; i++) reg_read(1 - s, message_in_reg(i));
     reg_read(1 - s, REG_MESSAGE_STATUS);
