@@ -81,6 +81,8 @@ Equivalence
 
 The proof against the RTL compares the synthesized netlist with a reference written from ``rtl/gva_bridge.f``. Registers are matched freely (``mode: replace``), so synthesis may keep a register as its complement, and the inner stages of synthesis, with the record of the clock gates that it put in, guide the search. An unknown value in the RTL must be matched whatever it holds. The rule against new pulses on clocks and resets is replaced by a check that the clocks of the netlist pass only through buffers and clock gates and its resets come only from the reset synchronizer, because the pulse rule stops at the synchronizer's register, which finds no partner of its own when registers are matched freely. Synthesis keeps macros whose outputs nothing reads (one column of the sealed-read walker's word file), because the reference keeps them.
 
+On the RTL with the copy engine the proof against the RTL does not yet pass. On a netlist of 142,799 cells it gave no answer after 2,791 s, because no relation was found between the registers of the two designs, and 6,201 compare points stayed open, the first of them at the write-data pins of the copy engine's issue RAM. The units that the engine touches are proved equal alone, each within a minute: ``gva_copy`` in 11 s, ``gva_read_dir`` in 8 s and its sealed build in 33 s. The inbound read path with the top level's constant inputs, alone and with a RAM written from its copy-engine output, is proved too, so the open points come from the whole design and not from one unit. A proof that also names the reset (``rst_n`` low for three clocks) was stopped without an answer after 1,680 s on the netlist above and after 2,760 s on one of the current RTL (142,961 cells), and one that also reads the clock gates that synthesis adds as enables gave no answer within its limit of 1,800 s.
+
 The proof of the routed netlist against the synthesized one matches registers one to one, so it needs the layout to keep every register of the netlist under its name, which it does. Buffers, cell sizes, hold buffers and the clock tree are what differ.
 
 Gate-level tests
