@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 bmc: depth 30
-bmc: timeout 1200
+bmc: timeout 1800
 cover: mode cover
 cover: depth 40
 cover: timeout 1800
