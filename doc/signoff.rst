@@ -106,7 +106,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make pnr`` passed on the RTL before the copy engine was added (128,905 cells), and it has not been run on the RTL with the engine, which synthesizes to 142,490 cells, above the area requirement. That run took 2,903 s with ``PNR_CORES=4``: synthesis, 2,715 s for the layout, and 14 s for the proof of the routed netlist after it. The proof against the RTL ended after 209 s, while the layout was still running. Coverage, a CI rehearsal and other tests shared the machine for most of the run, at a load average between 5 and 50.
+``make pnr`` fails on the current RTL, which synthesizes to 143,265 cells, above the area requirement. The layout routes every net without a router violation and meets hold at both corners with the port constraints above, but it misses setup at WC, and the proof of the synthesized netlist against the RTL gives no answer. The run took 2,720 s with ``PNR_CORES=4``: synthesis, 2,569 s for the layout, and 5 s for the proof of the routed netlist after it. The proof against the RTL ended without an answer after 2,146 s, while the layout was still running. The mutant table, the coverage run, the gate-level tests and two more proofs shared the machine for the whole run, at a load average between 35 and 60.
 
 .. list-table:: Layout figures of ``make pnr``
    :header-rows: 1
@@ -115,61 +115,26 @@ Results
    * - Figure
      - Value
    * - cells after synthesis for layout, macros not counted
-     - 128,905, of them 21,394 flip-flops
+     - 143,265, of them 22,978 flip-flops
    * - macros
-     - 221
+     - 225
    * - cells after routing, macros, fill and taps not counted
-     - 179,754, at 42.7 % utilization
+     - 194,997, at 42.6 % utilization
    * - worst setup slack, WC and BC
-     - 0.000 ps and 0.000 ps, at clock-gate latches that borrow time
-   * - worst setup slack to an edge-triggered register, WC and BC
-     - +355.0 ps and +1,123 ps, both on the recovery path from the reset synchronizer
+     - -129.6 ps (missed, total -42.6 ns) and 0.000 ps, at clock-gate latches that borrow time
    * - worst hold slack, WC and BC
-     - +26.3 ps and +3.3 ps
+     - +19.5 ps and +5.4 ps
    * - router DRC violations
      - 0
    * - unrouted nets
      - 0
    * - proof of the synthesized netlist against the RTL
-     - equivalent, 209 s, 221 macros compared at their pins
+     - no answer (exit 2) after 2,146 s: no relation was found between 1,797 registers of the two designs
    * - proof of the routed netlist against the synthesized one
-     - equivalent, 14 s, registers paired
+     - equivalent, 5 s, registers paired
 
-The closest paths after detailed routing are:
+The worst setup paths start at the TX credit input of side H (``hctl_brg_tx_credit[69]``, an own count of the non-posted header credits), pass the credit checks and the grant of ``u_tx_order_host``, and end at its consumed posted-data count (``consumed_pd_q``, -129.6 ps, through a ripple adder after the grant) and at the request table of the inbound read path (``u_read_inbound.u_np_track.u_request.end_ur_q``, -114.5 ps). Synthesis estimated +30 ps for the same cone. The own counts stay live in the credit checks, because the controller may commit its own TLP in the same cycle as the bridge's. Two earlier layouts with the same constraints, on the RTL before the fixes of the record boundary, the metadata-write fate, the timeout start and the sealed-read end, missed setup at WC by 18.9 ps and 21.2 ps on the same kind of path, from ``ectl_brg_tx_credit`` into the read tracker of the outbound read path. The first of them also missed hold at BC by 1.7 ps on reg-to-reg paths, which the hold repair margin of ``syn/config.mk`` removed in the second.
 
-.. list-table:: Closest paths after detailed routing
-   :header-rows: 1
-   :widths: 14 38 34 14
+The port clock follows the latency of the clock tree at the registers, so the port checks are somewhat pessimistic at each corner. No port path is among the five worst hold paths of either corner.
 
-   * - Check
-     - Start
-     - End
-     - Slack
-   * - setup, WC
-     - input ``ectl_brg_status[23]``
-     - the clock-gate latch of ``u_read_outbound.u_np_track.u_intake.u_write_gate``, which borrows time
-     - 0.000 ps
-   * - setup to a library clock gate, WC
-     - the clock-gate latch of ``u_svc_enclave.u_irq.gen_source[3].u_stamp``
-     - the clock-gating check of the gate that it drives
-     - +89.3 ps
-   * - hold, WC
-     - input ``ectl_brg_rx_valid``
-     - the clock-gating check of a library clock gate that synthesis put in
-     - +26.3 ps
-   * - hold, BC
-     - ``u_aes.round_stage_q[13][7]``
-     - ``u_aes.round_stage_q[14][7]``
-     - +3.3 ps
-
-The release 1.0 RTL, with enable multiplexers and every register at the source's polarity, met the same targets on 140,189 cells (+24.4 ps to a register at WC, hold +20.0 ps and +1.9 ps). The same RTL with library clock gates from synthesis (136,735 cells, 487 gates) met them too, with hold +17.5 ps and +4.3 ps, 0 router violations and both proofs equivalent, which is how the clock gates were first tried. An earlier run registered the own counts of the TX credit port too. It met every target (+13.4 ps to a register at WC, hold +25.4 ps and +4.9 ps), but the TX checker then showed that the bridge could grant a TLP in the cycle in which the controller commits its own, so only the limits are registered now. The run before that, with the whole credit port live, routed without a violation but missed setup at WC by 40.5 ps, from the input ``ectl_brg_tx_credit[35]`` (a completion header limit) through the credit check of gva_tx_order into ``u_read_outbound.u_np_track.u_request.end_ur_q[11]``.
-
-In the report of the earlier passing run, the largest borrow of the borrowing latches is 580 ps, against a limit of about 917 ps. Most of them take their enable from the TX credit or link status inputs (for example ``ectl_brg_tx_credit[18]`` to the clock gates of ``u_read_outbound.u_cpl_buf``).
-
-The port clock has one latency for both corners (202 ps early, 437 ps late in the final report of the earlier passing run), which spans the clock trees of both, so the port checks are somewhat pessimistic at each corner. The earliest arrival of ``clk`` at a register is 202 ps at BC. In a timing session on the routed design, the worst input hold slack at BC fell by exactly the amount that the early latency of the port clock was lowered, and it would reach zero at an early latency of about 103 ps.
-
-An earlier passing run, on the RTL before the register-file completion queues and the held record start, measured +19.7 ps on the same kind of path.
-
-A first run on the RTL of that earlier passing run routed without a violation but was counted as failed. Its worst setup slacks were written as -0.000 ps at both corners (borrowing latches, before the slacks were rounded), and its proof against the RTL stopped at once, because synthesis had dropped the unread walker macro. Its routed netlist was proved equal to its synthesized netlist in 12 s. That run took 49 minutes at a load average of 40 to 50. On the RTL before the current one, 837 router violations at the pin edges of ``fakeregfile_128x64`` and a setup slack of -291 ps on the combinational RX ready (``u_seal.u_inbound.u_intake.in_desc_q`` through ``gva_rx_route``, ``gva_xlate`` and ``gva_rx_decode`` to ``brg_hctl_rx_ready``) were left. The ready now comes from the skid register at the entry of ``gva_rx_decode``.
-
-The four gate-level tests of ``make gates`` passed on the netlist of the RTL before the copy engine (128,905 cells), and they have not been run with the engine, nor has a gate-level test of a spill and a fill descriptor been added. The run took 4.1 minutes, while a coverage run and a layout ran on the same machine.
+The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (143,265 cells). The run took 6.5 minutes on the shared machine. No gate-level test of a spill and a fill descriptor exists.
