@@ -51,6 +51,7 @@ module gva_np_seal_walk_sva
     input logic           [ ENTRY_W-1:0] free_entry,
     input logic                          pend_q,
     input logic                          pend_ended,
+    input logic                          pend_end_now,
     input logic                          pend_cancel,
     input logic                          issue_go,
     input logic                          pick,
@@ -149,10 +150,14 @@ module gva_np_seal_walk_sva
   assert property (walk_issue || walk_reissue |->
                    request_active_q[walk_request] && !request_ended_q[walk_request]);
 
-  // A pending step is resolved in the first cycle that TX and the verifier allow
+  // A pending step is resolved in the first cycle that TX and the verifier allow, except in
+  // the cycle of its read's end, in which it is never issued
   a_step_resolves :
   assert property (pend_q && txo_room && (!npt_rd_record_valid || rd_npt_record_ready) |->
-                   issue_go || pend_cancel || walk_drop || (pend_ended && record_fire));
+                   issue_go || pend_cancel || walk_drop || (pend_ended && record_fire) ||
+                   pend_end_now);
+  a_no_issue_at_end :
+  assert property (pend_end_now |-> !issue_go);
 
   // Metadata never holds every tag (design review row T4)
   a_meta_free_tag :

@@ -104,10 +104,9 @@ module gva_np_track_sva
     input logic            [  PAGE_W-1:0] take_byte_start,
     input logic                           sent_valid_q,
     input tag_t                           sent_request_q,
-    // Ends of sealed reads and the host reads ahead of them (with the TX report below)
+    // Sub-requests toward TX (with the TX report below)
     input logic                           sub_issue,
-    input logic                           drain_wait,
-    input logic            [NUM_TAGS-1:0] request_sealed_q,
+    input gva_tag_issue_t                 issue_fields,
     // Timeout sweep
     input logic                           svc_npt_tick_us,
     input logic            [        15:0] svc_npt_timeout_us,
@@ -630,11 +629,10 @@ module gva_np_track_sva
   assert property (npt_rd_release_valid && npt_rd_line_valid |->
                    npt_rd_line.tag != npt_rd_release_tag);
 
-  // Host reads between issue and TX, counted apart from the design. Every request that
-  // leaves was issued, and the Completer Abort of a sealed read is chosen only when every
-  // host read issued up to the cycle of its end has left.
+  // Host reads between issue and TX, counted apart from the design: every request that
+  // leaves was issued. A walker step is never issued in a cycle with an end or a link fall of
+  // its read, so no host read of a sealed read is issued once the read has ended.
   logic [6:0] unsent_q;
-  logic [6:0] ahead_q       [NUM_TAGS];
   logic       unsent_under;
 
   assign unsent_under = txo_npt_sent_valid && (unsent_q == '0);
@@ -642,28 +640,18 @@ module gva_np_track_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unsent_q <= '0;
-      for (int r = 0; r < NUM_TAGS; r++) ahead_q[r] <= '0;
     end else if (!completer_status.link_up) begin
       unsent_q <= '0;
-      for (int r = 0; r < NUM_TAGS; r++) ahead_q[r] <= '0;
     end else begin
       unsent_q <= unsent_q + 7'(sub_issue) - 7'(txo_npt_sent_valid && !unsent_under);
-      for (int r = 0; r < NUM_TAGS; r++) begin
-        if (end_valid && (end_request == tag_t'(r))) begin
-          ahead_q[r] <= unsent_q + 7'(sub_issue) - 7'(txo_npt_sent_valid && !unsent_under);
-        end else if (txo_npt_sent_valid && (ahead_q[r] != '0)) begin
-          ahead_q[r] <= ahead_q[r] - 1'b1;
-        end
-      end
     end
   end
 
   a_sent_was_issued :
   assert property (completer_status.link_up && $past(completer_status.link_up) |->
                    !unsent_under);
-  a_sealed_abort_after_reads :
-  assert property (SEALED_READS && select_end && request_sealed_q[select_end_request] &&
-                   completer_status.link_up |-> ahead_q[select_end_request] == '0);
+  a_walk_issue_attached :
+  assert property (SEALED_READS && sub_issue && walk_sub |-> !issue_fields.detached);
 
 endmodule
 

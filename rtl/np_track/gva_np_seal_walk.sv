@@ -33,6 +33,11 @@ module gva_np_seal_walk
     input  logic           [            NUM_TAGS-1:0] request_ended_q,
     input  logic                                      completer_up,
     input  logic                                      verify_waiting,
+    // Ends and link falls in this cycle, which the request table shows a cycle later
+    input  logic                                      end_valid,
+    input  tag_t                                      end_request,
+    input  logic                                      requester_down,
+    input  logic                                      completer_down,
     // Tags
     input  logic                                      tag_any,
     input  tag_t                                      tag_next,
@@ -189,6 +194,7 @@ module gva_np_seal_walk
   entry_t                            free_entry;
   logic                              pace_ok;
   logic                              pend_ended;
+  logic                              pend_end_now;
   logic                              pend_cancel;
   logic                              record_fire;
   logic                              issue_go;
@@ -228,8 +234,8 @@ module gva_np_seal_walk
   assign take_first_record = take_byte_start[PAGE_W-1:RECORD_OFFSET_W];
   assign take_last_record = take_last_byte[PAGE_W-1:RECORD_OFFSET_W];
 
-  // Free entry for a new request; a data read whose record has started may still be issued for
-  // an entry that has just ended
+  // Free entry for a new request; the step of an entry that has just ended stays until it is
+  // dropped
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       entry_free[e] = !valid_q[e] && !(pend_q && (pend_entry_q == entry_t'(e)));
@@ -327,8 +333,12 @@ module gva_np_seal_walk
   assign walk_pick = pick && (pick_step != STEP_HALF);
 
   // Issue the step, or drop it when its read has ended. The entry of an ended read is cleared
-  // a cycle later, so the end is kept with the step.
+  // a cycle later, so the end is kept with the step. No step of a read is issued in the cycle
+  // of its end either, which the request table shows only from the next cycle, so that no host
+  // read of an ended read is ever issued.
   assign pend_ended = pend_q && (pend_dead_q || ending[pend_entry_q]);
+  assign pend_end_now = (end_valid && (end_request == request_q[pend_entry_q])) || completer_down ||
+      (requester_down && !internal_q[pend_entry_q]);
   assign pend_cancel = pend_ended && (pend_step_q != STEP_DATA);
 
   // A record start stays offered until the verifier takes it, even when its read ends meanwhile.
@@ -337,7 +347,7 @@ module gva_np_seal_walk
   assign npt_rd_record_valid = pend_q && (pend_step_q == STEP_DATA) && !pend_started_q;
   assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
   assign walk_drop = pend_ended && (pend_step_q == STEP_DATA) && pend_started_q;
-  assign issue_go = pend_q && !pend_ended && txo_room &&
+  assign issue_go = pend_q && !pend_ended && !pend_end_now && txo_room &&
       ((pend_step_q != STEP_DATA) || pend_started_q || record_fire);
 
   assign walk_hold = pend_q && (pend_step_q != STEP_HALF);

@@ -215,8 +215,6 @@ module gva_np_track
   logic                                cpl_sealed;
   logic                                cpl_seal_poison;
   logic                                line_wait_q;
-  logic            [     NUM_TAGS-1:0] request_sealed_q;
-  logic                                drain_wait;
   read_kind_e                          line_kind;
   read_kind_e                          line_kind_q;
   logic            [  META_SLOT_W-1:0] line_slot_q;
@@ -661,54 +659,8 @@ module gva_np_track
 
   // Verifier results, request ends and completion selection
   assign cpl_seal_poison = cpl_accept_data && cpl_sealed && (cpl_poison != 2'b00);
-  // Status ends of engine reads wait until the copy engine can take a header, and those of
-  // sealed reads until the host reads issued before the end have left on TX
-  assign end_eligible = request_end_pending_q & ~(request_internal_q &{NUM_TAGS{!copy_cpb_ready}}) &
-      ~(request_sealed_q & {NUM_TAGS{drain_wait}});
-
-  // Count the host reads between issue and TX, and at each end of a sealed read the ones that
-  // its Completer Abort must wait for. The queue toward TX is in issue order, so the count of
-  // reads still ahead is enough. A completer link down flushes that queue.
-  // The walker sees an end a cycle late, so a data read of the ended read can be issued in the
-  // cycle of the end. It is counted in, which keeps the end port out of the walker's issue path.
-  if (SEALED_READS) begin : gen_drain
-    localparam int unsigned UNSENT_W = 6;
-    logic [UNSENT_W-1:0] unsent_q;
-    logic [UNSENT_W-1:0] unsent_left;
-    logic [UNSENT_W-1:0] drain_q;
-    logic                sent;
-
-    assign sent = txo_npt_sent_valid && (unsent_q != '0);
-    assign unsent_left = unsent_q - UNSENT_W'(sent);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        unsent_q         <= '0;
-        drain_q          <= '0;
-        request_sealed_q <= '0;
-      end else begin
-        if (take_keep) begin
-          request_sealed_q[free_request] <= take_sealed;
-        end
-        if (!completer_status.link_up) begin
-          unsent_q <= '0;
-          drain_q  <= '0;
-        end else begin
-          unsent_q <= unsent_left + UNSENT_W'(sub_issue);
-          if (end_valid && request_sealed_q[end_request]) begin
-            drain_q <= unsent_left + UNSENT_W'(sub_issue);
-          end else if (txo_npt_sent_valid && (drain_q != '0)) begin
-            drain_q <= drain_q - 1'b1;
-          end
-        end
-      end
-    end
-
-    assign drain_wait = (drain_q != '0);
-  end else begin : gen_no_drain
-    assign request_sealed_q = '0;
-    assign drain_wait       = 1'b0;
-  end
+  // Status ends of engine reads wait until the copy engine can take a header
+  assign end_eligible = request_end_pending_q & ~(request_internal_q & {NUM_TAGS{!copy_cpb_ready}});
 
   gva_np_select #(
       .NUM_TAGS    (NUM_TAGS),
