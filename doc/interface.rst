@@ -733,7 +733,7 @@ The wait for those posted writes comes from the rule of Ordering that a completi
 
 The first completion of a record is prepared while its tag check runs and leaves only after a pass, so a completion of another read can wait behind it until that check ends.
 
-When a sealed read ends, by its last completion or by its Completer Abort, its host reads that have not been issued are never issued. Its Completer Abort leaves E TX only after each host read issued up to the end has left H TX, unless the host link goes down meanwhile. Host reads already issued are tracked until their data arrives or they time out, and their data is discarded.
+When a sealed read ends, by its last completion or by its Completer Abort, its host reads that have not been issued are never issued. Host reads issued before the end can still leave H TX after its Completer Abort. They are tracked until their data arrives or they time out, and their data is discarded.
 
 A sealed read ends with exactly one Completer Abort, and its remaining data is discarded, when one of its records meets any of these cases. Completions for records before the failing one may already have left. The read counts the case of the record that ends it, once, however many of its records meet a case. Its other records count nothing, including those whose tag check was running or fails after the read has ended, so a read that ends by a timeout, a link down, a poisoned completion or a completion error counts no tag failure.
 

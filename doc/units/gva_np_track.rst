@@ -267,9 +267,9 @@ A line of a sealed tag is written and shown only while ``rd_npt_line_ready`` is 
 
 A fail result for a live data tag ends its read with CA. So do a poisoned completion and a UR or CA completion of a metadata or data tag, whatever status the completer sent. A poisoned sealed completion counts ``POISON_DROP`` on the requester side, and a UR or CA status counts ``CPL_ERROR``, only when the completion ends its read. A completion of a tag that is detached, or of a read that has already ended, counts nothing, so a sealed read counts one case however many of its completions carry one. The end port serves a completer error or poison first, then a link down at issue, then a verifier fail, then a timeout.
 
-Each record start gets exactly one release, queued in the cycle after the first of these events: the record's last piece is committed, its read ends or a link goes down, its data read is issued for a read that ends in that cycle, or its step is dropped without a data read. A result is taken only for a live data tag. A result for a record whose data read has not yet been issued waits for the issue, and a result for a tag whose read has ended waits for the release that is already queued, which withdraws it. The verifier counts a failure when a fail result is taken, so a read counts one failure, for the record that ends it.
+Each record start gets exactly one release, queued in the cycle after the first of these events: the record's last piece is committed, its read ends or a link goes down, or its step is dropped without a data read. A result is taken only for a live data tag. A result for a record whose data read has not yet been issued waits for the issue, and a result for a tag whose read has ended waits for the release that is already queued, which withdraws it. The verifier counts a failure when a fail result is taken, so a read counts one failure, for the record that ends it.
 
-The status completion of an ended sealed read waits until every host read issued up to the end has left on the completer side's TX. ``tx_order`` reports each read request in the cycle after its header leaves (``txo_npt_sent_valid``), and the tracker counts the sub-requests between issue and that report (at most 21: the output register, the 16-entry request queue of ``tx_order``, its head, issue and output registers and the report register). When a sealed read ends, the count of that cycle, less a report and plus an issue of that cycle, is loaded as the number of host reads still ahead, and each report lowers it. The walker sees the end a cycle later, so it can issue a data read of the ended read in the cycle of the end, and that read is among those counted. It leaves before the Completer Abort, and no read of the ended read is issued after that cycle. The queue toward TX keeps issue order, so the ended read's host reads have all left when it reaches zero. Until then no status end of a sealed read is chosen, while other reads' pieces and status ends go on. A later sealed end reloads the number, which covers the earlier one. While the completer link is down both counts are held at zero, because ``tx_order`` flushes its queue and drops what it takes. The inbound read path is built without sealed reads and does not keep the counts.
+The request table shows an end from the cycle after it, so the walker also takes the end port (``end_valid`` and ``end_request``) and the link falls of the current cycle, and it issues no step of a read in the cycle of its end. No host read of a sealed read is issued once it has ended, and its status completion does not wait for the host reads issued before the end, which can still leave the completer side's TX after it.
 
 Walker modules
 ~~~~~~~~~~~~~~

@@ -68,7 +68,7 @@ When no TLP is in progress, the next TLP is chosen among three classes in round 
 Read reports
 ------------
 
-The read tracker starts the completion timeout of a sub-request when its header leaves TX, and the outbound tracker also holds the Completer Abort of a sealed read until the host reads issued up to its end have left TX, so the unit reports each read it sends. A flag follows the read header through the issue stage and the output register. When the controller takes that beat while the link is up, ``txo_npt_sent_valid`` pulses in the next cycle with the header's tag (bits 15:8 of DW1) on ``txo_npt_sent_tag``. A read flushed from the queue or dropped on arrival while the link is down is not reported, because the read tracker ends those reads by the link down and clears its count of them. Both sides build the reports.
+The read tracker starts the completion timeout of a sub-request when its header leaves TX, so the unit reports each read it sends. A flag follows the read header through the issue stage and the output register. When the controller takes that beat while the link is up, ``txo_npt_sent_valid`` pulses in the next cycle with the header's tag (bits 15:8 of DW1) on ``txo_npt_sent_tag``. A read flushed from the queue or dropped on arrival while the link is down is not reported, because the read tracker ends those reads by the link down. Both sides build the reports.
 
 .. list-table:: Read report ports
    :header-rows: 1

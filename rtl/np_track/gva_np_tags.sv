@@ -667,21 +667,18 @@ module gva_np_tags
     end
 
     // A data tag goes back to the verifier once per record: when its last piece is committed,
-    // when its read ends, when it is issued for a read that ends in that cycle, or without an
-    // issue when its read ended after the record start. Data that still arrives on a detached
-    // tag is never shown, so the verifier needs no later release.
+    // when its read ends, or without an issue when its read ended after the record start. The
+    // walker never issues a data read in the cycle of its read's end. Data that still arrives on
+    // a detached tag is never shown, so the verifier needs no later release.
     always_comb begin
       for (int i = 0; i < NUM_TAGS; i++) begin
         logic detach_now;
-        logic issue_detached;
         detach_now = link_down_detach[i] ||
             (end_valid && (tag_request_q[i] == end_request)) ||
             (cpl_accept_error && (cpl_tag == tag_t'(i)));
-        issue_detached = issue && (issue_tag == tag_t'(i)) && (issue_kind == READ_DATA) &&
-            issue_fields.detached;
         leaving[i] = (data_q[i] && live[i] &&
             (detach_now || (commit_final && (select_tag == tag_t'(i))))) ||
-            issue_detached || (drop_valid && (drop_tag == tag_t'(i)));
+            (drop_valid && (drop_tag == tag_t'(i)));
       end
     end
 

@@ -29,7 +29,7 @@ Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave applianc
 - Keys: a write-only key port, 16 contexts with two key slots each, H and H squared computed at key load, refused key writes reported in `KEY_REFUSAL` and by interrupt, epochs with rollover at a record boundary, seen by the next record of the context even when it follows back to back, and a receive grace period, send and receive salts, 64-bit counters with an exhaustion limit, raise-only counter restore, and zeroize by the key port or enclave link down.
 - Outbound sealing: records of one to four TLPs, records of different contexts interleaved TLP by TLP, ciphertext streamed to the host, and a 32-byte metadata write behind each record. Every drop rule of the specification, counted per side and per context.
 - Inbound records: 16 hold buffers, pieces in any order with the metadata before, between or after the data, verify, a 64-record anti-replay window per context with raise-only restore, release of plaintext to enclave memory only after the tag check, scrub of every buffer before reuse, hold timeout, quarantine after a programmable number of tag failures, and back-pressure instead of drops while closed records wait.
-- Sealed reads: an enclave read of a sealed segment fetches the metadata of its records in groups of up to eight, then each whole record (two 128-byte halves at a host max read request size of 128), verifies every record with a per-tag partial GHASH so that completions of different records may interleave in any order, and returns the requested bytes decrypted, or one Completer Abort on a tag failure, a missing key, a quarantined context, a poisoned or failed completion, timeout or link down. A read counts the case that ends it once, and its Completer Abort leaves only after the host reads that it issued have left H TX. Up to four sealed reads are in progress at once, later reads are not held behind them, and the first completion of a record is prepared while its tag is checked. A record holds its key slot until its tag check ends.
+- Sealed reads: an enclave read of a sealed segment fetches the metadata of its records in groups of up to eight, then each whole record (two 128-byte halves at a host max read request size of 128), verifies every record with a per-tag partial GHASH so that completions of different records may interleave in any order, and returns the requested bytes decrypted, or one Completer Abort on a tag failure, a missing key, a quarantined context, a poisoned or failed completion, timeout or link down. A read counts the case that ends it once, and issues no host read once it has ended. Up to four sealed reads are in progress at once, later reads are not held behind them, and the first completion of a record is prepared while its tag is checked. A record holds its key slot until its tag check ends.
 - Malformed, unsupported and refused requests answered with UR or dropped, counted and logged in a first-error header log.
 - BAR0 registers on each side: 32 doorbells each way with masks, 4 message registers each way, 16 shared scratchpads, link events of the other side, interrupt vectors, 16 event counters kept in a register file with pending counts so that no event is lost and no read goes backward, the enclave-only translation controls, and on side E the sealed-path registers and interrupt. The register header is `sw/include/gva_regs.h`.
 - Link down of either side: posted writes toward it dropped and counted, a sealed record's metadata write dropped whenever the TLP that completed the record was dropped or flushed, its TX queues flushed, reads toward it answered once with a Completer Abort, and on enclave link down every context zeroized.
@@ -146,7 +146,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 24 | Engine reads can wait long for inbound read tags under a full host read load: a host read enters the splitter as soon as a request entry is free, and then takes the next tag that frees, while an engine read is taken only when a tag is free in the same cycle. In one `top_copy_mixed` run the spill reads of two descriptors waited about 9,000 to 10,000 cycles, and finished. | The specification gives the tag that frees to a waiting host read, and says that the intake alternates. Holding the host read at the intake while it is the engine's turn would change the read tracker's proofs and tests, which were not rerun for it. |
 | 25 | A rollover can still fall between a copy-engine record's allocation and its hand-over to the cipher, when the context's own open record is abandoned by a failed piece in those few cycles, and the engine record then issues under the previous slot. A failure, a record end and a second failure of one context within two cycles can lose the second failure's record-boundary report, so the context's record-open flag stays set until its next record ends. A rollover that waits for its context's keystream requests holds back due rollovers of other contexts, for at most one piece's requests. | Found by reading the key store and the outbound decide stage after the record-boundary change. No test reaches them. `a_roll_after_issue` of `gva_keys_sva` checks the cycle in which a rollover is decided, not the cycle in which it takes effect. |
 | 26 | The metadata-write fate logic and the engine's report queue of tx_order(H) are covered by no proof, because both tx_order harnesses build side E. The fate rule relies on the outbound stage offering the metadata write before the TLP that completed its record can leave H TX, which the checkers assert as an order but not as a timing. | Both are checked by `gva_tx_order_sva`, `gva_tx_order_order_sva`, the unit test `tx_order_records` and `top_sealed_meta_link_flap`. |
-| 27 | A read whose sub-request never leaves TX, because the completer side holds its ready or credits back for ever with its link up, never times out. A sealed read's Completer Abort, a timeout abort included, waits until every host read issued up to its end has left H TX, counted over all sealed reads of the path, so with host non-posted credits withheld or E-to-H posted writes backed up it can leave later than the timeout bound of Reads (set value plus 2 us plus 48 cycles), and it can wait for host reads of other sealed reads. | The timeout counts from the sub-request's departure, as Reads specifies. One count per read path keeps the wait to one counter and a flag per request. |
+| 27 | A read whose sub-request never leaves TX, because the completer side holds its ready or credits back for ever with its link up, never times out. | The timeout counts from the sub-request's departure, as Reads specifies. |
 | 28 | While the sealed-read verifier holds its line ready low, a line of an ended read that is still offered keeps the completion intake of the outbound read path waiting until it is taken. | An offer is held until taken, as the handshake rules require, so the verifier takes the stale line before the intake moves on. |
 | 29 | The reference model does not compare the byte count and lower address of UR and CA completions, accepts `CPL_ERROR` and `CPL_TIMEOUT` of the copy engine's own reads on either side, and keeps one of the orders of a two-step register write that the specification leaves undefined. `top_sealed_meta_link_flap` accepts either fate for a TLP taken on E RX within 128 cycles of a change of the host link, which is wider than the specification's window of one cycle at the TX queue, and `top_sealed_read_fail_count` does not cover two records of one read that fail with different cases, or quarantine. | The model does not track how many bytes of a read left before its error, the specification does not make clear which side counts the engine's reads, and the TX queue's entry time is not seen at the ports. Which record ends a read whose records fail with different cases depends on timing. |
 | 30 | `a_line_hold` of `gva_seal_read_sva` is reached by the unit tests `read_sealed` and `read_sealed_formal` but not by the committed top-level tests. | An early random version of `top_sealed_read_middle_fail` reached it once, and the committed sweeps fail through the late host read instead. |
