@@ -159,6 +159,7 @@ module gva_np_issue
   // Sealed walker
   logic                                  walk_hold;
   logic                                  walk_pick;
+  logic                                  walk_try;
   logic                                  walk_issue;
   logic                                  walk_reissue;
   logic                                  walk_sub;
@@ -217,8 +218,8 @@ module gva_np_issue
   assign walk_open = issue_open & ~buffer_slots;
 
   // One sub-request a cycle: the walker's reads are older than the read being split, so the
-  // walker goes first, also when it takes a tag
-  assign walk_sub = walk_issue || walk_reissue;
+  // walker goes first, also when it takes a tag or when its step is held by an end
+  assign walk_sub = walk_try;
   assign split_issue = split_valid && !split_abandon && !split_link_down && plain_any && txo_room &&
       !walk_sub && !walk_pick;
   assign issue = split_issue || walk_issue;
@@ -324,6 +325,7 @@ module gva_np_issue
         .walk_hold          (walk_hold),
         .walk_hold_tag      (walk_hold_tag),
         .walk_pick          (walk_pick),
+        .walk_try           (walk_try),
         .walk_issue         (walk_issue),
         .walk_reissue       (walk_reissue),
         .walk_drop          (walk_drop),
@@ -355,6 +357,7 @@ module gva_np_issue
     assign walk_hold           = 1'b0;
     assign walk_hold_tag       = '0;
     assign walk_pick           = 1'b0;
+    assign walk_try            = 1'b0;
     assign walk_issue          = 1'b0;
     assign walk_reissue        = 1'b0;
     assign walk_drop           = 1'b0;

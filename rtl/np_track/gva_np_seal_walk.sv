@@ -52,6 +52,7 @@ module gva_np_seal_walk
     output logic                                      walk_hold,
     output tag_t                                      walk_hold_tag,
     output logic                                      walk_pick,
+    output logic                                      walk_try,
     output logic                                      walk_issue,
     output logic                                      walk_reissue,
     output logic                                      walk_drop,
@@ -197,6 +198,7 @@ module gva_np_seal_walk
   logic                              pend_end_now;
   logic                              pend_cancel;
   logic                              record_fire;
+  logic                              issue_try;
   logic                              issue_go;
   logic                              lookup_go;
   entry_t                            lookup_entry;
@@ -347,11 +349,15 @@ module gva_np_seal_walk
   assign npt_rd_record_valid = pend_q && (pend_step_q == STEP_DATA) && !pend_started_q;
   assign record_fire = npt_rd_record_valid && rd_npt_record_ready;
   assign walk_drop = pend_ended && (pend_step_q == STEP_DATA) && pend_started_q;
-  assign issue_go = pend_q && !pend_ended && !pend_end_now && txo_room &&
+  assign issue_try = pend_q && !pend_ended && txo_room &&
       ((pend_step_q != STEP_DATA) || pend_started_q || record_fire);
+  assign issue_go = issue_try && !pend_end_now;
 
   assign walk_hold = pend_q && (pend_step_q != STEP_HALF);
   assign walk_hold_tag = pend_tag_q;
+  // The splitter and the issue multiplexers follow the step before the end check, which keeps
+  // the end port off their paths
+  assign walk_try = issue_try;
   assign walk_issue = issue_go && (pend_step_q != STEP_HALF);
   assign walk_reissue = issue_go && (pend_step_q == STEP_HALF);
   assign walk_tag = pend_tag_q;
