@@ -269,7 +269,7 @@ A fail result for a live data tag ends its read with CA. So do a poisoned comple
 
 Each record start gets exactly one release, queued in the cycle after the first of these events: the record's last piece is committed, its read ends or a link goes down, or its step is dropped without a data read. A result is taken only for a live data tag. A result for a record whose data read has not yet been issued waits for the issue, and a result for a tag whose read has ended waits for the release that is already queued, which withdraws it. The verifier counts a failure when a fail result is taken, so a read counts one failure, for the record that ends it.
 
-The request table shows an end from the cycle after it, so the walker also takes the end port (``end_valid`` and ``end_request``) and the link falls of the current cycle, and it issues no step of a read in the cycle of its end. No host read of a sealed read is issued once it has ended, and its status completion does not wait for the host reads issued before the end, which can still leave the completer side's TX after it.
+The request table shows an end from the cycle after it, so the walker also takes the end port (``end_valid`` and ``end_request``) and the link falls of the current cycle, and it issues no step of a read in the cycle of its end. The splitter also waits in that cycle, so that the end port reaches only the issue strobes. No host read of a sealed read is issued once it has ended, and its status completion does not wait for the host reads issued before the end, which can still leave the completer side's TX after it.
 
 Walker modules
 ~~~~~~~~~~~~~~
