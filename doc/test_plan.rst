@@ -605,6 +605,8 @@ These tests check rules at the ports that are reached only at a precise timing o
      - 64 random rounds of an enclave 4 KiB sealed read whose record ``k`` (0 to 15) has a changed tag byte, alone, with a 4 KiB sealed read of the next page beside it, and with plain reads that take the free host tags, at host max read request sizes 128, 256 and 512, random host completion delays and order, and host and enclave ready from 60 and 10 percent. Then two directed sweeps with the host completions held: the second half of record ``k`` is released and the first half of record ``k + 1`` follows 0 to 23 cycles later (host max read request 128), and a read of records 7 to 15 fails on record 7 while the metadata group of records 8 to 15 follows its data after the same delays (512), each at eight settings of enclave and host ready. Quarantine is off. The model's strict end check is on, so a host read of an aborted sealed read that leaves H TX after the read's Completer Abort has left E TX is a mismatch. The bound checkers, among them the verifier's line-hold assertion, run throughout. The test runs on seeds 1 to 3.
    * - ``read_timeout_tx_stall``
      - ``TIME_BASE`` 10 and ``CPL_TIMEOUT`` 85 (850 cycles). A 4-DW read through direct window 0 in each direction while the egress TX ready, or its non-posted header credits, are held back for 279 cycles. A silent completer must see one Completer Abort more than 850 cycles and at most 850 + 2 us + 48 cycles after the sub-request's header left the egress TX. A completer that answers 810 cycles after that header must have its data forwarded with no ``UNEXPECTED_CPL``. Both cases also run with a 256-byte read. Last, at a host max read request size of 128, the second half of a sealed record waits in H TX for 279 cycles and the host never answers it, and its Completer Abort must come within the same bounds after the second half left H TX.
+   * - ``sealed_read_timeout_held``
+     - ``TIME_BASE`` 10 and ``CPL_TIMEOUT`` 86 (860 cycles), then 85. A one-record sealed read whose metadata read the host answers and whose data read it never answers. That data read leaves H TX in cycle T. From T + 760 to T + 1328, H TX is held by low ready, by withheld non-posted header credits, or by withheld posted header credits with four 4-DW enclave writes through direct window 0 queued ahead, and meanwhile E RX takes a 4-DW read through direct window 0 or a one-record sealed read of the next record. The Completer Abort must be the first read's only completion and must leave E TX more than the set value and at most the set value + 2 us + 48 cycles after T. The later read must have been held in H TX past that bound and must return its data after the release, and ``CPL_TIMEOUT`` must rise by one over both sides. The model checks every TLP. The test runs on seeds 1 and 2.
    * - ``sealed_cipher_mix``
      - For 6,000 cycles, outbound records of one to four TLPs on four contexts, inbound records of two contexts and enclave sealed reads of up to eight stable records of four more contexts, all at once, with RX gaps and TX ready low 10 percent of the time. Every TLP is checked by the model and the AES checker's request-hold assertions run throughout.
    * - ``formal_sizes_registers``
@@ -614,8 +616,10 @@ These tests check rules at the ports that are reached only at a precise timing o
 
    * - ``formal_sizes_sealed_read_middle_fail``
      - At the formal sizes, a 4 KiB enclave sealed read of 64 records of a page whose record ``k`` (0 to 63) has a changed tag byte, alone and with a 4 KiB read of the next page beside it, with random host completion delays and host and enclave ready from 50 and 30 percent. Quarantine is off. The failing read must end with one Completer Abort after at most the bytes of the records before ``k``, the read beside it must return all its plaintext, and no host read of the failing read's records or metadata may leave H TX after its Completer Abort left E TX. It runs on seeds 1 to 3.
+   * - ``formal_sizes_sealed_read_timeout_held``
+     - At the formal sizes, the twelve rounds of ``sealed_read_timeout_held`` with sealed reads of one 64-byte record of segment 8, under the same bounds. To withhold credits, the test forces the credit inputs, which are otherwise infinite, to a limit at the count of that type that H TX has sent. The later read's data is compared with the host words or with the plaintext of its record. It runs on seeds 1 and 2.
 
-The first three run in ``tb_gva_bridge``. The formal-size tests run in ``tb_gva_bridge_formal_sizes``, which builds ``gva_bridge`` with 2 contexts, 4 tags, 2 hold buffers and 64-byte records and drives both sides with beat drivers of its own, a host memory that answers reads with completions split at 64 bytes, and infinite credits. It has no reference model, so its expected values are written in the test from the specification, and its records come from ``dv/tests/cases/gcm_small_records.hex``, which ``dv/scripts/gen_gcm_small_records.py`` seals with the cryptography package's ``AESGCM``. For 64-byte records the test takes the record index as the offset divided by 64 and the length block as 512 bits, and its own GCM must agree with the file before any record is sent. ``make vectors`` regenerates the file and compares it with the stored one.
+The tests without the ``formal_sizes`` prefix run in ``tb_gva_bridge``. The formal-size tests run in ``tb_gva_bridge_formal_sizes``, which builds ``gva_bridge`` with 2 contexts, 4 tags, 2 hold buffers and 64-byte records and drives both sides with beat drivers of its own, a host memory that answers reads with completions split at 64 bytes, and infinite credits. It has no reference model, so its expected values are written in the test from the specification, and its records come from ``dv/tests/cases/gcm_small_records.hex``, which ``dv/scripts/gen_gcm_small_records.py`` seals with the cryptography package's ``AESGCM``. For 64-byte records the test takes the record index as the offset divided by 64 and the length block as 512 bits, and its own GCM must agree with the file before any record is sent. ``make vectors`` regenerates the file and compares it with the stored one.
 
 A sealed read can end while a host read that the bridge issued before the end still waits in H TX, for example behind a low host ready. The strict end check flags such a read too, so it holds the bridge to the reading that a host read is issued when it leaves H TX. Only ``sealed_read_middle_fail`` turns the check on.
 

@@ -831,6 +831,362 @@ module tb_gva_bridge_formal_sizes;
     );
   endfunction
 
+  // Sealed-read timeout while H TX holds a later read, at 64-byte records
+
+  localparam int HELD_TIME_BASE = 10;
+  localparam int HELD_SETTINGS_US[2] = '{86, 85};
+  localparam int HELD_START = 760;
+  localparam int HELD_END = 1328;
+  localparam int HELD_CREDIT_LEAD = 60;
+  localparam int HELD_LATEST_EXTRA = 2 * HELD_TIME_BASE + 48;
+  localparam int HELD_CREDIT_MARGIN = 63;
+  localparam int HELD_POSTED_WRITES = 4;
+  localparam int HELD_LIMIT = 8000;
+  localparam int HELD_DIRECT_LOG2 = 20;
+  localparam bit [63:0] HELD_DIRECT_BASE = 64'h0000_0000_9000_0000;
+  localparam bit [63:0] HELD_PLAIN_TARGET = 64'h0000_0000_4000_0000;
+
+  typedef enum int {
+    HELD_READY,
+    HELD_CREDITS,
+    HELD_POSTED
+  } held_kind_e;
+
+  // Completions of host reads in the silent range are dropped before they are due. The test keeps
+  // the completer's shortest delay at 4 cycles, which leaves this task time to see them.
+  bit [63:0] silent_low;
+  bit [63:0] silent_high;
+  int silent_seen;
+  bit [7:0] silent_tags[$];
+
+  task automatic host_silence();
+    forever begin
+      @(posedge clk);
+      for (; silent_seen < tx_seen[SIDE_H].size(); silent_seen++) begin
+        gva_tb_tlp read = tx_seen[SIDE_H][silent_seen];
+        if (read.classify() == TLP_MRD && read.address >= silent_low && read.address < silent_high)
+          silent_tags.push_back(read.tag);
+      end
+      for (int i = due_tlps.size() - 1; i >= 0; i--)
+      if (due_tlps[i].tag inside {silent_tags}) begin
+        due_tlps.delete(i);
+        due_cycles.delete(i);
+      end
+    end
+  endtask
+
+  // Credits of every type infinite, or a header type held at the count that H TX has consumed.
+  // The block that drives the credits runs once, so a round forces the whole struct instead, and
+  // forces it back to infinite afterwards because a released variable keeps the forced value.
+  task automatic held_credits(held_kind_e kind);
+    gva_tx_credit_t credit = '0;
+    int consumed = 0;
+    tlp_class_e counted = (kind == HELD_POSTED) ? TLP_MWR : TLP_MRD;
+    foreach (tx_seen[SIDE_H][i]) if (tx_seen[SIDE_H][i].classify() == counted) consumed++;
+    credit.ph.infinite = kind != HELD_POSTED;
+    credit.pd.infinite = 1'b1;
+    credit.nph.infinite = kind != HELD_CREDITS;
+    credit.npd.infinite = 1'b1;
+    credit.cplh.infinite = 1'b1;
+    credit.cpld.infinite = 1'b1;
+    credit.ph.limit = 8'(consumed - HELD_CREDIT_MARGIN);
+    credit.nph.limit = 8'(consumed - HELD_CREDIT_MARGIN);
+    force tx_credit = credit;
+  endtask
+
+  // Wait until the cycle count reaches a value
+  task automatic held_wait_until(longint when);
+    while (cycle < when) @(posedge clk);
+  endtask
+
+  // First host read at an address since an index, or -1
+  function automatic int held_host_read(int since, bit [63:0] address);
+    for (int i = since; i < tx_seen[SIDE_H].size(); i++)
+    if (tx_seen[SIDE_H][i].classify() == TLP_MRD && tx_seen[SIDE_H][i].address == address) return i;
+    return -1;
+  endfunction
+
+  // Completions of an enclave read on E TX since an index: the number of final completions, the
+  // cycle and status of the first, and every data byte against the expected words
+  task automatic held_follow(gva_tb_tlp request, int since, bit [31:0] expected[$], int limit,
+                             string what, output int finals, output longint final_cycle,
+                             output bit [2:0] final_status);
+    int waited = 0;
+    int delivered = 0;
+
+    // Wait for a final completion
+    forever begin
+      finals = 0;
+      final_cycle = 0;
+      final_status = 3'(CPL_SC);
+      for (int i = since; i < tx_seen[SIDE_E].size(); i++) begin
+        gva_tb_tlp cpl = tx_seen[SIDE_E][i];
+        int bytes = cpl.length_dw() * 4 - int'(cpl.lower_addr[1:0]);
+        if (cpl.classify() != TLP_CPL || cpl.tag != request.tag ||
+            cpl.requester_id != request.requester_id)
+          continue;
+        if (cpl.status != 3'(CPL_SC) || int'(cpl.byte_count) <= bytes) begin
+          if (finals == 0) begin
+            final_cycle  = cpl.sop_cycle;
+            final_status = cpl.status;
+          end
+          finals++;
+        end
+      end
+      if (finals > 0 || waited >= limit) break;
+      @(posedge clk);
+      waited++;
+    end
+
+    // Compare the data
+    for (int i = since; i < tx_seen[SIDE_E].size(); i++) begin
+      gva_tb_tlp cpl = tx_seen[SIDE_E][i];
+      int lane = int'(cpl.lower_addr[3:2]);
+      if (cpl.classify() != TLP_CPL || cpl.tag != request.tag ||
+          cpl.requester_id != request.requester_id || cpl.status != 3'(CPL_SC))
+        continue;
+      for (int w = 0; w < cpl.length_dw(); w++) begin
+        int index = delivered / 4 + w;
+        bit [31:0] seen = (cpl.payload.size() > lane + w) ? cpl.payload[lane+w] : 32'h0;
+        bit [31:0] wanted = (index < expected.size()) ? expected[index] : 32'h0;
+        check(cpl.payload.size() > lane + w && index < expected.size() && seen == wanted, $sformatf(
+              "%s: DW %0d of the data is %08h, expected %08h", what, index, seen, wanted));
+      end
+      delivered += cpl.length_dw() * 4 - int'(cpl.lower_addr[1:0]);
+    end
+    check(delivered == 4 * expected.size(), $sformatf(
+          "%s: %0d data bytes returned, expected %0d", what, delivered, 4 * expected.size()));
+  endtask
+
+  // Sum of CPL_TIMEOUT over both sides, read through side E
+  task automatic held_timeouts(output longint sum);
+    bit [31:0] own;
+    bit [31:0] peer;
+    bit timed_out;
+    reg_read(SIDE_E, counter_reg(EVENT_CPL_TIMEOUT), own, timed_out);
+    check(!timed_out, "CPL_TIMEOUT of side E not read");
+    reg_read(SIDE_E, peer_counter_reg(EVENT_CPL_TIMEOUT), peer, timed_out);
+    check(!timed_out, "CPL_TIMEOUT of side H not read");
+    sum = longint'(own) + longint'(peer);
+  endtask
+
+  // One round: a one-record sealed read of record r whose data read the host never answers, and a
+  // later read, plain or of record r + 1, that E RX takes while H TX is held from T + 760 to
+  // T + 1328, where T is the cycle in which the data read left H TX
+  task automatic held_round(int round, int timeout_us, held_kind_e kind, bit later_sealed);
+    int r = 2 + 4 * round;
+    int set_cycles = HELD_TIME_BASE * timeout_us;
+    bit [63:0] plain_offset = 64'h7_0000 + 64'(round) * 64'h100;
+    bit [63:0] plain_address = HELD_PLAIN_TARGET | plain_offset;
+    string kinds[3] = '{"H TX ready low", "host NPH credits withheld",
+                        "E-to-H posted writes ahead, host PH credits withheld"};
+    string what = $sformatf(
+        "round %0d: CPL_TIMEOUT %0d, record %0d silent, %s, later %s",
+        round,
+        timeout_us,
+        r,
+        kinds[kind],
+        later_sealed ? $sformatf("sealed read of record %0d", r + 1) : "plain 4-DW read"
+    );
+    int since_e = tx_seen[SIDE_E].size();
+    int since_h = tx_seen[SIDE_H].size();
+    int data_index = -1;
+    int later_index;
+    int later_since;
+    int waited = 0;
+    int finals;
+    int later_finals;
+    longint left;
+    longint after;
+    longint final_cycle;
+    longint later_final_cycle;
+    longint timeouts_before;
+    longint timeouts_after;
+    bit [2:0] final_status;
+    bit [2:0] later_status;
+    bit [31:0] plain_words[$];
+    bit [31:0] later_words[$];
+    bit [31:0] none[$];
+    gva_tb_tlp victim;
+    gva_tb_tlp later;
+    progress(what);
+    held_timeouts(timeouts_before);
+
+    // Place records r and r + 1 and the plain read's words, and silence the data of record r
+    place_record(r, 0);
+    place_record(r + 1, 0);
+    for (int w = 0; w < 4; w++) begin
+      bit [31:0] word = $urandom();
+      plain_words.push_back(word);
+      for (int b = 0; b < 4; b++) host_memory[plain_address+64'(4*w+b)] = word[8*b+:8];
+    end
+    foreach (read_plaintext[r + 1][w]) later_words.push_back(read_plaintext[r+1][w]);
+    silent_tags.delete();
+    silent_low  = read_host_address(r);
+    silent_high = read_host_address(r) + 64'(RECORD);
+
+    // Send the sealed read and wait for its data read
+    victim = request(SIDE_E, FMT_TYPE_MRD32, LUT_BAR,
+                     LUT_BASE | (64'(READ_SEGMENT) << SEGMENT_LOG2) | 64'(r * RECORD), RECORD / 4);
+    send(SIDE_E, victim);
+    while (data_index < 0 && waited < HELD_LIMIT) begin
+      @(posedge clk);
+      waited++;
+      data_index = held_host_read(since_h, read_host_address(r));
+    end
+    check(data_index >= 0, $sformatf("%s: no data read of record %0d on H TX", what, r));
+    if (data_index < 0) return;
+    left = tx_seen[SIDE_H][data_index].sop_cycle;
+    progress($sformatf("%s: data read left H TX in cycle %0d", what, left));
+
+    // Hold H TX, then send the later read and any posted writes ahead of it
+    if (kind != HELD_READY) begin
+      held_wait_until(left + HELD_START - HELD_CREDIT_LEAD);
+      held_credits(kind);
+    end
+    held_wait_until(left + HELD_START);
+    if (kind == HELD_READY) tx_ready_pct[SIDE_H] = 0;
+    if (kind == HELD_POSTED) begin
+      for (int i = 0; i < HELD_POSTED_WRITES; i++) begin
+        gva_tb_tlp write = request(SIDE_E, FMT_TYPE_MWR32, 1,
+                                   HELD_DIRECT_BASE | (plain_offset + 64'h8_0000 + 64'(16 * i)), 4);
+        for (int w = 0; w < 4; w++) write.payload.push_back($urandom());
+        send(SIDE_E, write);
+      end
+    end
+    later_since = tx_seen[SIDE_H].size();
+    if (later_sealed)
+      later = request(SIDE_E, FMT_TYPE_MRD32, LUT_BAR,
+                      LUT_BASE | (64'(READ_SEGMENT) << SEGMENT_LOG2) | 64'((r + 1) * RECORD),
+                      RECORD / 4);
+    else later = request(SIDE_E, FMT_TYPE_MRD32, 1, HELD_DIRECT_BASE | plain_offset, 4);
+    send(SIDE_E, later);
+    check(cycle < left + set_cycles, $sformatf(
+          "testbench: %s: later read sent in cycle %0d, not before the timeout", what, cycle));
+
+    // Release H TX
+    held_wait_until(left + HELD_END);
+    tx_ready_pct[SIDE_H] = 100;
+    if (kind != HELD_READY) held_credits(HELD_READY);
+    progress($sformatf("%s: H TX released in cycle %0d", what, cycle));
+
+    // Check the Completer Abort against the timeout bound
+    held_follow(victim, since_e, none, HELD_LIMIT, what, finals, final_cycle, final_status);
+    after = final_cycle - left;
+    progress($sformatf(
+             "%s: Completer Abort in cycle %0d, %0d cycles after the data read left H TX, allowed %0d to %0d",
+             what,
+             final_cycle,
+             after,
+             set_cycles + 1,
+             set_cycles + HELD_LATEST_EXTRA
+             ));
+    check(finals == 1 && final_status == 3'(CPL_CA), $sformatf(
+          "%s: %0d final completions for the sealed read, first with status %0d, expected one Completer Abort",
+          what,
+          finals,
+          final_status
+          ));
+    check(finals == 0 || after > set_cycles, $sformatf(
+          "%s: Completer Abort left E TX %0d cycles after the data read left H TX, the timeout requires more than %0d",
+          what,
+          after,
+          set_cycles
+          ));
+    check(finals == 0 || after <= set_cycles + HELD_LATEST_EXTRA, $sformatf(
+          "%s: Completer Abort left E TX %0d cycles after the data read left H TX, at most %0d allowed",
+          what,
+          after,
+          set_cycles + HELD_LATEST_EXTRA
+          ));
+
+    // Check that the later read was held past the bound and then answered in full
+    held_follow(later, since_e, later_sealed ? later_words : plain_words, HELD_LIMIT,
+                {what, ", later read"}, later_finals, later_final_cycle, later_status);
+    later_index = later_sealed ? held_host_read(later_since, read_metadata_address(r + 1)) :
+        held_host_read(later_since, plain_address);
+    check(later_index >= 0 && tx_seen[SIDE_H][later_index].sop_cycle >
+              left + set_cycles + HELD_LATEST_EXTRA, $sformatf(
+          "testbench: %s: the later read's first host read left H TX in cycle %0d, it was not held past the bound",
+          what,
+          (later_index >= 0) ? tx_seen[SIDE_H][later_index].sop_cycle : -1
+          ));
+    check(later_finals == 1 && later_status == 3'(CPL_SC), $sformatf(
+          "%s: later read ended with %0d final completions, first with status %0d, expected its data",
+          what,
+          later_finals,
+          later_status
+          ));
+    if (later_index >= 0)
+      progress($sformatf(
+               "%s: later read's first host read left H TX in cycle %0d, its final completion in cycle %0d",
+               what,
+               tx_seen[SIDE_H][later_index].sop_cycle,
+               later_final_cycle
+               ));
+
+    // Count the sealed read's completions and the timeouts once the traffic has settled
+    while (due_tlps.size() > 0) @(posedge clk);
+    repeat (300) @(posedge clk);
+    held_follow(victim, since_e, none, 1, what, finals, final_cycle, final_status);
+    check(finals == 1, $sformatf(
+          "%s: %0d final completions for the sealed read after the traffic settled", what, finals));
+    held_timeouts(timeouts_after);
+    check(timeouts_after - timeouts_before == 1, $sformatf(
+          "%s: CPL_TIMEOUT rose by %0d over both sides, expected one",
+          what,
+          timeouts_after - timeouts_before
+          ));
+  endtask
+
+  task automatic test_sealed_read_timeout_held();
+    int round = 0;
+    watchdog = 2000000;
+    read_key = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    read_counter = 64'h30_0000;
+    completion_delay_min = 4;
+    completion_delay_max = 40;
+    silent_low = '1;
+    silent_high = '0;
+    silent_seen = 0;
+    fork
+      host_completer();
+      host_sender();
+      host_silence();
+    join_none
+
+    // Side E LUT of 4 MiB with segment 8 sealed for context 0, the metadata region, a key, direct
+    // window 0 toward the host, and the time base
+    reg_write(14'h400 + 14'h20, 32'(LUT_LOG2) << 8 | 32'h1);
+    reg_write(14'h1000 + 14'(16'h10 * READ_SEGMENT) + 14'h4, READ_TARGET[31:0]);
+    reg_write(14'h1000 + 14'(16'h10 * READ_SEGMENT) + 14'h8, READ_TARGET[63:32]);
+    reg_write(14'h1000 + 14'(16'h10 * READ_SEGMENT), 32'h00F);
+    reg_write(14'h428, METADATA_BASE[31:0]);
+    reg_write(14'h42C, METADATA_BASE[63:32]);
+    reg_write(14'h430, 32'(METADATA_LOG2) << 8);
+    reg_write(14'h2000 + 14'h00, SALT_SEND);
+    reg_write(14'h2000 + 14'h04, ~SALT_SEND);
+    key_write(0, 0, read_key);
+    reg_write(direct_base_lo_reg(SIDE_E, 0), HELD_PLAIN_TARGET[31:0]);
+    reg_write(direct_base_hi_reg(SIDE_E, 0), HELD_PLAIN_TARGET[63:32]);
+    reg_write(direct_ctrl_reg(SIDE_E, 0), 32'(HELD_DIRECT_LOG2) << 8 | 32'h1);
+    reg_write(REG_TIME_BASE, 32'(HELD_TIME_BASE));
+    expect_register(SIDE_E, 14'h000, ID_VALUE, "ID after setup");
+
+    for (int setting = 0; setting < 2; setting++) begin
+      reg_write(REG_CPL_TIMEOUT, 32'(HELD_SETTINGS_US[setting]));
+      expect_register(SIDE_E, REG_CPL_TIMEOUT, 32'(HELD_SETTINGS_US[setting]), "CPL_TIMEOUT");
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int later_sealed = 0; later_sealed < 2; later_sealed++) begin
+          held_round(round, HELD_SETTINGS_US[setting], held_kind_e'(kind), later_sealed == 1);
+          round++;
+        end
+      end
+    end
+  endtask
+
   initial begin
     test_name = "registers";
     void'($value$plusargs("test=%s", test_name));
@@ -842,6 +1198,7 @@ module tb_gva_bridge_formal_sizes;
       "registers": test_registers();
       "meta_segment": test_meta_segment();
       "sealed_read_middle_fail": test_sealed_read_middle_fail();
+      "sealed_read_timeout_held": test_sealed_read_timeout_held();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(posedge clk);
