@@ -243,7 +243,7 @@ Simulation checker
 
 The simulator checks the same four properties with ``gva_tx_order_order_sva``, which is bound to both gva_tx_order instances in the unit and top-level testbenches. Instead of one watched TLP, it keeps every posted TLP, read and completion that the unit has taken, with its number or stamp, and checks every TX header and interrupt against them.
 
-A posted TLP that the checker has taken can be dead, because it arrived with ``nullify`` or because the link dropped while it was queued. A dead TLP still leaves TX when its header was issued before it died, and then it ends with ``nullify``. A TLP flushed by a link drop can leave only as the first header after the drop, since the flush empties everything behind the output register. A leaving header is therefore matched to the first queued TLP that covers its address range, looking past dead TLPs but not past a live one, and every dead TLP ahead of the match is dropped from the queue as the header leaves. An earlier version dropped only the dead TLPs that did not share the 4 KiB page of the leaving header. After a write that was nullified on its way in and never sent, or a write flushed by an enclave link down, a later write to the same page left the dead TLP at the head of the queue, and the next posted header, read or completion was reported out of order (in ``top_sealed_failed_piece`` and ``top_sealed_in_events``). The unit sent every TLP in order in both tests.
+A posted TLP that the checker has taken can be dead, because it arrived with ``nullify`` or because the link dropped while it was queued. A dead TLP still leaves TX when its header was issued before it died, and then it ends with ``nullify`` unless a link drop killed it and all its beats were offered by 1 cycle after the fall. A TLP flushed by a link drop can leave only as the first header after the drop, since the flush empties everything behind the output register. A leaving header is therefore matched to the first queued TLP that covers its address range, looking past dead TLPs but not past a live one, and every dead TLP ahead of the match is dropped from the queue as the header leaves. An earlier version dropped only the dead TLPs that did not share the 4 KiB page of the leaving header. After a write that was nullified on its way in and never sent, or a write flushed by an enclave link down, a later write to the same page left the dead TLP at the head of the queue, and the next posted header, read or completion was reported out of order (in ``top_sealed_failed_piece`` and ``top_sealed_in_events``). The unit sent every TLP in order in both tests.
 
 The ``cover`` task asks for the watched TLP leaving TX and for a marked read and a marked completion leaving after it (``watched_left_c``, ``read_after_posted_c`` and ``completion_after_posted_c``). All three are reached at step 16 (6 cycles after reset), so the ``bmc`` depth of 27 steps covers reads and completions that waited for an earlier posted write.
 

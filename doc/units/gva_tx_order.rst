@@ -190,7 +190,7 @@ Each posted TLP with ``internal`` and ``last`` set is the metadata write of an e
 Link down
 ---------
 
-``link_up`` is sampled once. While it is low every queue is flushed, arriving TLPs, completions and interrupts are taken and dropped, and each posted TLP whose sop arrives in that time pulses ``EVENT_LINK_DOWN_DROP``. Numbers of flushed and dropped writes count as done. A beat already on the TX stream stays there until it is taken, and a TLP that has started is then ended with a nullified eop beat. The interrupt register keeps a request that was already offered.
+``link_up`` is sampled once. While it is low every queue is flushed, arriving TLPs, completions and interrupts are taken and dropped, and each posted TLP whose sop arrives in that time pulses ``EVENT_LINK_DOWN_DROP``. Numbers of flushed and dropped writes count as done. A beat already on the TX stream stays there until it is taken, and a TLP that has started is then ended with a nullified eop beat unless its eop beat was already there. The interrupt register keeps a request that was already offered.
 
 The drop is decided as the first beat of each TLP is taken, one cycle after the port's ``link_up`` has changed, so a TLP taken in the cycle of a fall is queued and then flushed, and a header loaded into the output register in that cycle is offered on TX one cycle after the fall. On side H a posted TLP with ``last`` clear completes a sealed record, and the outbound stage offers the record's metadata write (or a marker, for an abandoned record) as the next TLP, before the completing TLP can have left TX. If the sampled link is down in any cycle from the completing TLP's first beat to the cycle before the metadata write's first beat, the completing TLP was dropped or flushed, and the metadata write is dropped as well, even when the link has come back by then. It pulses ``EVENT_LINK_DOWN_DROP`` like any other drop on arrival. The posted path is empty at that point, since the link drop flushed it and nothing arrived since, so the write's number counts as done at once.
 

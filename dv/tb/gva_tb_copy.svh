@@ -1209,8 +1209,10 @@ class gva_tb_copy;
                 slot_address(index) + 64'd24));
     expect_that(word[0] && word[3:1] == 0 && word[15:8] == 0, $sformatf(
                 "status word %08h of descriptor %0d", word, index));
-    expect_that(model.cfg[SIDE_E].link_up || model.cycle - model.link_change_cycle[SIDE_E] < 64,
-                $sformatf("status write of descriptor %0d while the enclave link is down", index));
+    expect_that(model.cfg[SIDE_E].port_link_up ||
+                tlp.offer_cycle <= model.cfg[SIDE_E].port_fall_cycle + 1, $sformatf(
+                "status write of descriptor %0d offered %0d cycles after the enclave link fell",
+                index, tlp.offer_cycle - model.cfg[SIDE_E].port_fall_cycle));
     if (!descs.exists(int'(index))) begin
       fail($sformatf("status write %s of descriptor %0d, which was never fetched", tlp.describe(),
                      index));

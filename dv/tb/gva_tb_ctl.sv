@@ -48,6 +48,8 @@ module gva_tb_ctl
   bit [127:0] tx_data[$];
   longint tx_sop_cycle;
   longint tx_offer_cycle;
+  bit tx_offer_open;
+  bit tx_cut;
   bit tx_last_valid;
   bit tx_last_ready;
   gva_beat_t tx_last_beat;
@@ -221,12 +223,16 @@ module gva_tb_ctl
     tlp.unpack();
     tlp.sop_cycle = tx_sop_cycle;
     tlp.eop_cycle = cycle;
+    tlp.offer_cycle = tx_offer_cycle;
     if (nullified) begin
       cfg.tx_nullified++;
       $display("[%0t] side %0d TX nullified %s", $time, SIDE, tlp.describe());
       return;
     end
     cfg.tx_tlps++;
+    env.scoreboard.check(!tx_cut, $sformatf(
+                         "side %0d TX sent %s whole, but link_up fell at %0d before its last beat was offered",
+                         SIDE, tlp.describe(), cfg.port_fall_cycle));
     kind = tlp.classify();
     len  = tlp.length_dw();
     lane = tlp.first_lane();
@@ -314,8 +320,13 @@ module gva_tb_ctl
   // TX sink
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n || !env.reset_seen) begin
+      if (status.link_up === 1'b0 && env.cfg[SIDE].port_link_up)
+        env.cfg[SIDE].port_fall_cycle = env.cycle;
+      env.cfg[SIDE].port_link_up = status.link_up !== 1'b0;
       tx_ready <= 1'b0;
       tx_in_tlp = 0;
+      tx_offer_open = 0;
+      tx_cut = 0;
       tx_data.delete();
       tx_last_valid = 0;
       tx_last_ready = 0;
@@ -330,9 +341,28 @@ module gva_tb_ctl
                                "side %0d TX dropped or changed a beat before ready", SIDE));
       env.scoreboard.require(!$isunknown(tx_valid), $sformatf("side %0d TX valid unknown", SIDE));
 
-      // The bridge commits to a TLP when it first offers the sop beat
-      if (tx_valid === 1'b1 && tx_beat.sop && !(tx_last_valid && !tx_last_ready))
-        tx_offer_cycle = cycle;
+      // Follow the link as the bridge samples it at this edge
+      if (!status.link_up && env.cfg[SIDE].port_link_up) env.cfg[SIDE].port_fall_cycle = cycle;
+      env.cfg[SIDE].port_link_up = status.link_up;
+
+      // The bridge commits to a TLP when it first offers the sop beat. While the link is down it
+      // may offer one only up to 1 cycle after the fall.
+      if (tx_valid === 1'b1 && !(tx_last_valid && !tx_last_ready)) begin
+        if (tx_beat.sop) begin
+          tx_offer_cycle = cycle;
+          tx_offer_open = !tx_beat.eop;
+          tx_cut = 0;
+          if (!status.link_up)
+            env.scoreboard.check(cycle <= env.cfg[SIDE].port_fall_cycle + 1, $sformatf(
+                                 "side %0d TX offered a TLP %0d cycles after link_up fell",
+                                 SIDE, cycle - env.cfg[SIDE].port_fall_cycle));
+        end else if (tx_beat.eop) begin
+          tx_offer_open = 0;
+        end
+      end
+
+      // A TLP whose beats were not all offered by 1 cycle after the fall must end with nullify
+      if (cycle == env.cfg[SIDE].port_fall_cycle + 1 && tx_offer_open) tx_cut = 1;
 
       // Take a beat
       if (tx_valid && tx_ready) begin

@@ -10,7 +10,6 @@ class gva_tb_env;
   // other test stays as it was
   gva_tb_fate fate;
   longint cycle;
-  longint link_down_cycle[2];
   int rx_busy[2];
   int tx_busy[2];
 
@@ -85,10 +84,7 @@ class gva_tb_env;
 
   function void set_link(int side, bit up);
     cfg[side].link_up = up;
-    if (!up) begin
-      link_down_cycle[side] = cycle;
-      cfg[side].flush();
-    end
+    if (!up) cfg[side].flush();
     model.link_change(side, up);
   endfunction
 
@@ -107,9 +103,6 @@ class gva_tb_env;
   // TX side: a TLP that was not nullified
   function void tx_observed(int side, gva_tb_tlp tlp);
     tlp_class_e kind = tlp.classify();
-    if (!cfg[side].link_up)
-      scoreboard.check(cycle - link_down_cycle[side] < 64, $sformatf(
-                       "side %0d TX sent while its link is down: %s", side, tlp.describe()));
     if (probe_host && side == SIDE_H && kind == TLP_MWR) begin
       probe_tx.push_back(tlp);
       return;

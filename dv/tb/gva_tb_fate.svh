@@ -167,7 +167,16 @@ class gva_tb_fate;
     model.scoreboard.check(record.metadata_seen == 0, $sformatf(
                            "H TX data write %s of record %0d of context %0d after its metadata write",
                            tlp.describe(), record.index, record.context_id));
-    if (offset + bytes == 256) record.completed_cycle = model.cycle;
+    if (offset + bytes == 256) begin
+      record.completed_cycle = model.cycle;
+
+      // A TLP that was offered when the host link fell can leave whole after it, even once the
+      // link is back, while the metadata write behind it is dropped or flushed
+      if (!record.excused && tlp.offer_cycle <= model.cfg[SIDE_H].port_fall_cycle + 1) begin
+        record.excused = 1;
+        records_flushed++;
+      end
+    end
     return 1;
   endfunction
 

@@ -985,8 +985,9 @@ class gva_tb_model;
     link_seen[side] = up;
     copy.link_change(side, up);
 
-    // Every write toward the side that entered before now has left or was dropped, so the
-    // ordering checks that the link-down relaxed apply again from here
+    // Every write toward the side that entered before now has left, was dropped or still waits
+    // on TX ahead of what enters from here, so the ordering checks that the link-down relaxed
+    // apply again
     if (up) begin
       scoreboard.writes_done[side] = scoreboard.writes_entered[side];
       scoreboard.order_check[side] = 1;

@@ -42,6 +42,7 @@ class fetch_host_read;
   int bytes;
   bit [7:0] tag;
   longint cycle;
+  longint offer_cycle;
   bit metadata;
   bit released;
 endclass
@@ -70,6 +71,8 @@ fetch_completion fetch_e_cpl;
 bit [127:0] fetch_e_beats[$];
 bit fetch_h_in_cpl;
 gva_tb_tlp fetch_h_tlp;
+bit fetch_h_held;
+longint fetch_h_offer_cycle;
 
 function automatic bit fetch_is_metadata(bit [63:0] address);
   bit [63:0] mask = (64'h1 << METADATA_LOG2) - 1;
@@ -181,6 +184,7 @@ function automatic void fetch_watch_host_tx(bit [127:0] header);
   read.bytes = tlp.length_dw() * 4;
   read.tag = tlp.tag;
   read.cycle = cycle;
+  read.offer_cycle = fetch_h_offer_cycle;
   read.metadata = fetch_is_metadata(tlp.address);
   fetch_host_reads.push_back(read);
 endfunction
@@ -208,7 +212,11 @@ function void fetch_sample();
   if (!rst_n || !fetch_watching) begin
     fetch_e_in_tlp = 0;
     fetch_h_in_cpl = 0;
+    fetch_h_held = 0;
   end else begin
+    // A beat on H TX stays offered from its first offer until it is taken
+    if (brg_hctl_tx_valid === 1'b1 && !fetch_h_held) fetch_h_offer_cycle = cycle;
+    fetch_h_held = brg_hctl_tx_valid === 1'b1 && hctl_brg_tx_ready !== 1'b1;
     if (ectl_brg_rx_valid === 1'b1 && brg_ectl_rx_ready === 1'b1 && ectl_brg_rx_beat.sop)
       fetch_watch_enclave_rx(ectl_brg_rx_beat.data);
     if (brg_ectl_tx_valid === 1'b1 && ectl_brg_tx_ready === 1'b1)
@@ -638,11 +646,12 @@ task automatic test_sealed_read_link();
     env.scoreboard.check(0, $sformatf("%s: data left after the host link went down",
                                       fetch_tracked[i].label));
   for (int i = since; i < fetch_host_reads.size(); i++)
-  env.scoreboard.check(fetch_host_reads[i].cycle < down_cycle + 64, $sformatf(
-                       "read of %h left on H TX %0d cycles after the host link went down",
-                       fetch_host_reads[i].address,
-                       fetch_host_reads[i].cycle - down_cycle
-                       ));
+  env.scoreboard.check(
+      fetch_host_reads[i].offer_cycle <= env.cfg[SIDE_H].port_fall_cycle + 1, $sformatf(
+      "read of %h offered on H TX %0d cycles after the host link fell",
+      fetch_host_reads[i].address,
+      fetch_host_reads[i].offer_cycle - env.cfg[SIDE_H].port_fall_cycle
+      ));
   reg_read(SIDE_E, REG_LINK_STATUS);
   wait_idle();
 

@@ -351,7 +351,6 @@ task automatic flight_link_stage(int stage);
   fetch_track track;
   int since = fetch_host_reads.size();
   int index;
-  longint down_cycle;
   progress($sformatf("host link down with four sealed reads at stage %s", names[stage]));
   flight_keep(stage == 0, 1, 1);
   for (int k = 0; k < FLIGHT_REQUESTS; k++) begin
@@ -383,7 +382,6 @@ task automatic flight_link_stage(int stage);
   end
   env.cfg[SIDE_H].requests.delete();
   while (env.rx_busy[SIDE_H] != 0) @(posedge clk);
-  down_cycle = cycle;
   env.set_link(SIDE_H, 0);
   wait_idle(40000);
   env.cfg[SIDE_E].tx_ready_pct = 80;
@@ -396,11 +394,12 @@ task automatic flight_link_stage(int stage);
     else flight_expect_either(plain[k]);
   end
   for (int i = since; i < fetch_host_reads.size(); i++)
-  env.scoreboard.check(fetch_host_reads[i].cycle < down_cycle + 64, $sformatf(
-                       "read of %h left on H TX %0d cycles after the host link went down",
-                       fetch_host_reads[i].address,
-                       fetch_host_reads[i].cycle - down_cycle
-                       ));
+  env.scoreboard.check(
+      fetch_host_reads[i].offer_cycle <= env.cfg[SIDE_H].port_fall_cycle + 1, $sformatf(
+      "read of %h offered on H TX %0d cycles after the host link fell",
+      fetch_host_reads[i].address,
+      fetch_host_reads[i].offer_cycle - env.cfg[SIDE_H].port_fall_cycle
+      ));
   flight_forget();
   progress("host link up");
   env.set_link(SIDE_H, 1);

@@ -29,6 +29,10 @@ class gva_tb_side_cfg;
   bit irq_own_credit;
   int credit_return_delay = 0;
 
+  // Link as the bridge samples it, kept by the TX sink
+  bit port_link_up = 1;
+  longint port_fall_cycle = -1000000;
+
   // Memory responder
   int completion_delay_min = 4;
   int completion_delay_max = 30;

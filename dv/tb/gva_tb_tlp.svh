@@ -32,6 +32,7 @@ class gva_tb_tlp;
   bit nullified;
   longint sop_cycle;
   longint eop_cycle;
+  longint offer_cycle;
   int beats_seen;
 
   function int header_dw();
