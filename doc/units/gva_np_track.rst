@@ -490,9 +490,9 @@ Design decisions
    * - poison or completer error of a sealed read
      - counted once per read, on the completion that ends it, and not at all after another case has ended it
    * - host reads of an ended sealed read still on their way to TX
-     - the Completer Abort waits for them, since ``tx_order`` cannot take a request back from its queue
-   * - data read that the walker issues in the cycle of its read's end
-     - left to leave ahead of the Completer Abort, because stopping it needs the end port in the walker's issue path, which missed the clock by 18 ps in synthesis of the read path alone
+     - left to leave, even after the Completer Abort, since ``tx_order`` cannot take a request back from its queue, and tracked as detached tags
+   * - walker step of a read that ends in the cycle of its issue
+     - held by the end port and dropped in the next cycle, so that no host read of an ended read is issued. Only the issue strobes take the end port, and the splitter and the issue multiplexers follow the step before the end check.
    * - data completion stamp
      - latest stamp accepted for the read when the completion is chosen (see Stamps)
    * - tag reuse

@@ -149,7 +149,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 27 | A read whose sub-request never leaves TX, because the completer side holds its ready or credits back for ever with its link up, never times out. | The timeout counts from the sub-request's departure, as Reads specifies. |
 | 28 | While the sealed-read verifier holds its line ready low, a line of an ended read that is still offered keeps the completion intake of the outbound read path waiting until it is taken. | An offer is held until taken, as the handshake rules require, so the verifier takes the stale line before the intake moves on. |
 | 29 | The reference model does not compare the byte count and lower address of UR and CA completions, accepts `CPL_ERROR` and `CPL_TIMEOUT` of the copy engine's own reads on either side, and keeps one of the orders of a two-step register write that the specification leaves undefined. `top_sealed_meta_link_flap` accepts either fate for a TLP taken on E RX within 128 cycles of a change of the host link, which is wider than the specification's window of one cycle at the TX queue, and `top_sealed_read_fail_count` does not cover two records of one read that fail with different cases, or quarantine. | The model does not track how many bytes of a read left before its error, the specification does not make clear which side counts the engine's reads, and the TX queue's entry time is not seen at the ports. Which record ends a read whose records fail with different cases depends on timing. |
-| 30 | `a_line_hold` of `gva_seal_read_sva` is reached by the unit tests `read_sealed` and `read_sealed_formal` but not by the committed top-level tests. | An early random version of `top_sealed_read_middle_fail` reached it once, and the committed sweeps fail through the late host read instead. |
+| 30 | `a_line_hold` of `gva_seal_read_sva` is reached by the unit tests `read_sealed` and `read_sealed_formal` but not by the committed top-level tests. | An early random version of `top_sealed_read_middle_fail` reached it once. |
 | 31 | `gva_keys_registers` finds the key blocks of absent contexts by bit masks, which is right only when `NUM_CONTEXTS` is a power of two. At the formal sizes, lint of the whole bridge warns that `check_context[3:1]` of `gva_seal_read.sv` is unused. | Both sizes that the project builds (16 and 2 contexts) are powers of two. `make lint` lints the product sizes only. |
 | 32 | The lines that the fixes of the rollover boundary, the timeout start, the sealed-read end and counts, the cipher port hold, the absent context blocks and the aperture segment changed have no mutant rows of their own. | The table gained M94 and M95 on the metadata-write fate. Rows on the other changed lines were not drawn. |
 | 33 | The layout misses setup at WC by 129.6 ps (total -42.6 ns) on paths from the TX credit input of side H (an own count of the non-posted header credits) through the credit checks and grant of gva_tx_order(H) into its consumed posted-data count and into the request table of the inbound read path (`make pnr`). | Synthesis estimated +30 ps for the same cone. The own counts stay live, because the controller may commit its own TLP in the same cycle as the bridge's. Two earlier layouts with the same constraints, on the RTL before the fixes of the record boundary, the metadata-write fate, the timeout start and the sealed-read end, missed by 18.9 ps and 21.2 ps on the same kind of path (best figure -18.9 ps). Precomputing the consumed counts ahead of the grant and taking the read path's end decisions off the TX grant were not tried. See `doc/signoff.rst` (Results). |
