@@ -58,6 +58,15 @@ module gva_np_issue
     input  logic             [     NUM_TAGS-1:0] request_open,
     input  logic                                 end_valid,
     input  tag_t                                 end_request,
+    // Sources of a sealed read's end in this cycle, for the walker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                 end_cpl_valid,
+    input  tag_t                                 end_cpl_request,
+    input  logic                                 end_result_valid,
+    input  tag_t                                 end_result_request,
+    input  logic                                 end_sweep_valid,
+    input  tag_t                                 end_sweep_request,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Tag table
     input  logic             [     NUM_TAGS-1:0] tag_free_vector,
     input  logic             [     NUM_TAGS-1:0] release_pending,
@@ -310,10 +319,13 @@ module gva_np_issue
         .request_ended_q    (request_ended_q),
         .completer_up       (completer_status.link_up),
         .verify_waiting     (sea_npt_verify_waiting),
-        .end_valid          (end_valid),
-        .end_request        (end_request),
+        .end_cpl_valid      (end_cpl_valid),
+        .end_cpl_request    (end_cpl_request),
+        .end_result_valid   (end_result_valid),
+        .end_result_request (end_result_request),
+        .end_sweep_valid    (end_sweep_valid),
+        .end_sweep_request  (end_sweep_request),
         .requester_down     (requester_down),
-        .completer_down     (completer_down),
         .tag_any            (walk_open != '0),
         .tag_next           (first_set(walk_open)),
         .tag_done_vector    (tag_done_vector),

@@ -33,11 +33,14 @@ module gva_np_seal_walk
     input  logic           [            NUM_TAGS-1:0] request_ended_q,
     input  logic                                      completer_up,
     input  logic                                      verify_waiting,
-    // Ends and link falls in this cycle, which the request table shows a cycle later
-    input  logic                                      end_valid,
-    input  tag_t                                      end_request,
+    // Possible ends in this cycle, which the request table shows a cycle later
+    input  logic                                      end_cpl_valid,
+    input  tag_t                                      end_cpl_request,
+    input  logic                                      end_result_valid,
+    input  tag_t                                      end_result_request,
+    input  logic                                      end_sweep_valid,
+    input  tag_t                                      end_sweep_request,
     input  logic                                      requester_down,
-    input  logic                                      completer_down,
     // Tags
     input  logic                                      tag_any,
     input  tag_t                                      tag_next,
@@ -337,9 +340,12 @@ module gva_np_seal_walk
   // Issue the step, or drop it when its read has ended. The entry of an ended read is cleared
   // a cycle later, so the end is kept with the step. No step of a read is issued in the cycle
   // of its end either, which the request table shows only from the next cycle, so that no host
-  // read of an ended read is ever issued.
+  // read of an ended read is ever issued. Each source of an end is matched on its own, ahead of
+  // the end port's priority, so a step also waits for an end that loses the port in this cycle.
   assign pend_ended = pend_q && (pend_dead_q || ending[pend_entry_q]);
-  assign pend_end_now = (end_valid && (end_request == request_q[pend_entry_q])) || completer_down ||
+  assign pend_end_now = (end_cpl_valid && (end_cpl_request == request_q[pend_entry_q])) ||
+      (end_result_valid && (end_result_request == request_q[pend_entry_q])) ||
+      (end_sweep_valid && (end_sweep_request == request_q[pend_entry_q])) || !completer_up ||
       (requester_down && !internal_q[pend_entry_q]);
   assign pend_cancel = pend_ended && (pend_step_q != STEP_DATA);
 

@@ -147,7 +147,10 @@ module gva_np_select
 
   // Completion selection: request ends first, then ready data in rotation, then a sealed piece
   // prepared before its verdict. Nothing else is chosen while a prepared piece waits.
-  assign select_open = ready && !prep_pending_q && (!job_valid_q || cpb_npt_job_ready);
+  // A job is chosen only into an empty job register. Waiting for the buffer's take in the same
+  // cycle would put the TX grant in front of every request end, and a data job is never shorter
+  // than the two cycles that this costs.
+  assign select_open = ready && !prep_pending_q && !job_valid_q;
   assign select_end = select_open && (request_end_pending_q != '0);
   assign select_end_request = first_set(request_end_pending_q);
   assign job_load = select_end || select_data || prep_pick;
