@@ -144,7 +144,7 @@ Interface to the completion buffer
 
 The line stream is registered and carries the slot and line of every written beat, so a sealed-read verifier can be attached to it.
 
-A data job takes its byte range and poison from the piece and poison tables and its stamp from the request table, all read in the cycle after the piece is chosen. The next unsent byte of the read is written back in the cycle after the piece is committed. A status job chosen in that cycle for the same read takes the byte from the write instead of the register file.
+A job is chosen only while the job register is empty, and not in the cycle in which the buffer takes the previous one, so that the TX grant does not reach the request ends. A data job keeps the buffer busy for at least two cycles, so data loses no throughput, and status jobs go at most one every two cycles. A data job takes its byte range and poison from the piece and poison tables and its stamp from the request table, all read in the cycle after the piece is chosen. The next unsent byte of the read is written back in the cycle after the piece is committed. A status job chosen in that cycle for the same read takes the byte from the write instead of the register file.
 
 Prepared pieces
 ---------------
@@ -269,7 +269,7 @@ A fail result for a live data tag ends its read with CA. So do a poisoned comple
 
 Each record start gets exactly one release, queued in the cycle after the first of these events: the record's last piece is committed, its read ends or a link goes down, or its step is dropped without a data read. A result is taken only for a live data tag. A result for a record whose data read has not yet been issued waits for the issue, and a result for a tag whose read has ended waits for the release that is already queued, which withdraws it. The verifier counts a failure when a fail result is taken, so a read counts one failure, for the record that ends it.
 
-The request table shows an end from the cycle after it, so the walker also takes the end port (``end_valid`` and ``end_request``) and the link falls of the current cycle, and it issues no step of a read in the cycle of its end. The splitter also waits in that cycle, so that the end port reaches only the issue strobes. No host read of a sealed read is issued once it has ended, and its status completion does not wait for the host reads issued before the end, which can still leave the completer side's TX after it.
+The request table shows an end from the cycle after it, so the walker also matches the sources of an end in the current cycle (a completer error or sealed poison, a failing result of a live tag and a timeout, each with its read) and a requester link fall, and it issues nothing while the completer link is down. It issues no step of a read in the cycle of its end, and a step waits a cycle more when its read's end loses the end port. The splitter also waits in that cycle, so that the end port reaches only the issue strobes. No host read of a sealed read is issued once it has ended, and its status completion does not wait for the host reads issued before the end, which can still leave the completer side's TX after it.
 
 Walker modules
 ~~~~~~~~~~~~~~
