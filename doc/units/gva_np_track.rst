@@ -492,7 +492,7 @@ Design decisions
    * - host reads of an ended sealed read still on their way to TX
      - left to leave, even after the Completer Abort, since ``tx_order`` cannot take a request back from its queue, and tracked as detached tags
    * - walker step of a read that ends in the cycle of its issue
-     - held by the end port and dropped in the next cycle, so that no host read of an ended read is issued. Only the issue strobes take the end port, and the splitter and the issue multiplexers follow the step before the end check.
+     - held by the sources of the end and dropped in the next cycle, so that no host read of an ended read is issued. Only the issue strobes take those sources, and the splitter and the issue multiplexers follow the step before the end check.
    * - data completion stamp
      - latest stamp accepted for the read when the completion is chosen (see Stamps)
    * - tag reuse
