@@ -44,20 +44,20 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_read_dir``, 4 tags, 64-byte records
      - 32 steps (14 cycles)
      - a link-down answer, step 16, and a timeout answer, step 24
-     - PASS in 728 s
+     - PASS in 350 s
      - none (bounded only)
    * - ``gva_np_tags_final``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags
      - 50 steps (23 cycles)
      - ends by a completer link down, step 10, by the sweep, step 12, and a ready piece chosen after waiting in a fair run, step 18
-     - PASS in 45 s
-     - PASS in 14 s
+     - PASS in 33 s
+     - PASS in 10 s
    * - ``gva_np_tags_open``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags, open read rules
      - 50 steps (23 cycles)
-     - the same events at the same steps as ``gva_np_tags_final``
-     - PASS in 49 s
-     - PASS in 25 s
+     - ends by a completer link down, step 10, by the sweep, step 14, and a ready piece chosen after waiting in a fair run, step 18
+     - PASS in 32 s
+     - PASS in 13 s
    * - ``gva_np_tags_intake``
      - ``gva_np_intake`` with ``gva_np_match``, 4 tags
      - 40 steps (18 cycles)
@@ -80,14 +80,14 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_read_dir``, 4 tags, 64-byte records, every input free
      - 24 steps (10 cycles)
      - a status completion chosen, step 10, and a data job taken by the buffer, step 18
-     - PASS in 51 s
-     - PASS in 14 s
+     - PASS in 24 s
+     - PASS in 8 s
    * - ``gva_np_request_range``
      - ``gva_read_dir`` without sealed reads, 4 tags
      - 24 steps (10 cycles)
      - a data job and its first half, step 18, and its second half, step 20
-     - PASS in 49 s
-     - PASS in 9 s
+     - PASS in 18 s
+     - PASS in 4 s
    * - ``gva_cpl_buf_final``
      - ``gva_cpl_buf``, 4 tags
      - 32 steps (14 cycles)
@@ -97,9 +97,9 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
    * - ``gva_np_seal_walk_retire``
      - ``gva_np_seal_walk`` with ``gva_np_seal_groups``, 4 tags, 64-byte records
      - 60 steps (28 cycles)
-     - a retire, step 6, a record start and two open metadata tags, step 14, and a drop, step 16
-     - PASS in 180 s
-     - PASS in 49 s
+     - a retire, step 6, a step held in the cycle of its read's end, step 8, a record start and two open metadata tags, step 14, and a drop, step 16
+     - PASS in 144 s
+     - PASS in 50 s
    * - ``gva_keys_counter``
      - ``gva_keys``, 2 contexts
      - 32 steps (14 cycles)
@@ -131,7 +131,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - PASS in 452 s
      - none (bounded only)
 
-The ``bmc`` and ``prove`` results and their times are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on this tree, on the 8-core build machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal`` on earlier trees, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
+Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 15. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
 
 Time limits
 ~~~~~~~~~~~
@@ -435,6 +435,9 @@ Every other input of the unit is free, including the link events, the chain inpu
    * - read tracker and walker
      - an issue never takes a tag whose release is pending, and a drop names a free tag without a pending release that is not issued in the same cycle
      - see the composition section
+   * - sealed walker
+     - a data read of a record is never issued detached, so its tag is released by its commit, its read's end or its drop
+     - see the composition section
    * - read tracker
      - nothing is chosen while a prepared piece waits, and a prepared piece is committed only while its tag has kept waiting since the pick
      - ``prep_alone_a`` of ``gva_np_request_glue`` for the first half, and the composition section for the second
@@ -503,13 +506,13 @@ Open reads
    * - an end or a completer link down ends an open read unless its last piece is chosen in that cycle, and a requester link down closes every read
      - the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``)
    * - an attached sub-request belongs to an open read and is never issued in a cycle with a link down or an end of its read
-     - ``split_attached_open_a`` of ``gva_np_request_glue`` for the splitter's sub-requests, and open for the walker's and for the detach rule of gva_np_issue
+     - ``split_attached_open_a`` of ``gva_np_request_glue`` for the splitter's sub-requests, ``issue_live_a`` and ``end_issue_a`` of ``gva_np_seal_walk_retire`` for the walker's steps at its ports, and open for the detach rule of gva_np_issue and for its issue mux, which carries the walker's read to the tag table
    * - an error completion on an attached tag of an open read ends that read in the same cycle
      - open, because the end mux of gva_np_track is in no part
    * - the last piece of a read is chosen only when no other tag of that read waits attached, and no sub-request of the read is issued in that cycle
      - open, because it follows from the order of the chain of pieces, which no proof covers
 
-The induction adds invariants for every tag, not only the watched one: the send-time entry of a tag that can time out names its read, and no tag is both a metadata and a data tag. A waiting prepared piece never has a tag that has left, its tag is a data tag of the read recorded at the pick while it waits attached, and its read is closed otherwise. The ``cover`` task reaches the same events at the same steps as the plain harness.
+The induction adds invariants for every tag, not only the watched one: the send-time entry of a tag that can time out names its read, and no tag is both a metadata and a data tag. A waiting prepared piece never has a tag that has left, its tag is a data tag of the read recorded at the pick while it waits attached, and its read is closed otherwise. The ``cover`` task reaches the same events as the plain harness, at the same steps except the sweep ends at step 14, the timeout ends at step 16 and the fair timeout after a skip at step 24, each two steps later.
 
 Intake rules
 ~~~~~~~~~~~~
@@ -536,7 +539,7 @@ The induction invariants say that a line commit is owed exactly while the accept
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
 
-``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). The open read assumptions are checked here too, because the tag table's ports show them (``a_attached_issue_open``, ``a_error_ends_read``, ``a_requester_closes``, ``a_end_closes`` and ``a_last_alone``), and so is their result (``a_attached_read_open``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
+``gva_np_tags_final_sva`` holds the same rules as concurrent SVA for every tag at once, except ``accept_generation_a``, which is the single generation compare of gva_np_match, and is bound to every gva_np_tags, so the ``read_dir``, ``read_sealed`` and ``read_sealed_formal`` unit tests run it in the simulator, and ``read_dir_vlt`` and ``read_sealed_vlt`` in Verilator. All of them pass with it. It follows reissues of the second half of a record as new waits for data. It also checks the neighbour rules that the proof assumes (``a_issue_free``, ``a_accept_checked``, ``a_accept_after_commit``, ``a_commit_owed``, ``a_issue_unreleased``, ``a_data_issue_attached``, ``a_drop_free`` and ``a_prep_commit_waiting``), and, beyond the proof, that a data tag never stops waiting before its release is pending or sent (``a_release_armed``). The rotation is checked as a count: fewer than ``NUM_TAGS`` pieces of other tags are chosen while a piece is ready (``a_ready_chosen``). The open read assumptions are checked here too, because the tag table's ports show them (``a_attached_issue_open``, ``a_error_ends_read``, ``a_requester_closes``, ``a_end_closes`` and ``a_last_alone``), and so is their result (``a_attached_read_open``). Its bound counts the cycles past the timeout in which no other end takes the end port and no requester link goes down, and fails a tag that still waits for data after ``NUM_TAGS + 4`` of them (``a_timeout_released``), because the timeout and the tick rate of a testbench differ from the fair runs of the proof.
 
 Request table and completion buffer
 -----------------------------------
@@ -709,9 +712,9 @@ The same rules are concurrent SVA in two checker files, bound in the ``read_dir`
 Sealed walker
 -------------
 
-The sealed walker's part of the read property is proven on gva_np_seal_walk alone, with its metadata groups (gva_np_seal_groups), at 4 tags and 64-byte records, where the walker holds 2 reads and 2 metadata groups. The proof ``gva_np_seal_walk_retire`` shows that every sealed read the walker takes retires exactly once, that every record start is closed exactly once, that metadata groups never hold every tag (review row T4), and that the walker keeps making progress in fair runs. The walker's inputs are free apart from the assumptions below, and its outputs are read only by the harness.
+The sealed walker's part of the read property is proven on gva_np_seal_walk alone, with its metadata groups (gva_np_seal_groups), at 4 tags and 64-byte records, where the walker holds 2 reads and 2 metadata groups. The proof ``gva_np_seal_walk_retire`` shows that every sealed read the walker takes retires exactly once, that every record start is closed exactly once, that no step of a read is issued in the cycle of its end or later, that metadata groups never hold every tag (review row T4), and that the walker keeps making progress in fair runs. The walker's inputs are free apart from the assumptions below, and its outputs are read only by the harness.
 
-The harness follows three things from the walker's ports. A record start (``npt_rd_record_valid`` and ``rd_npt_record_ready``) opens its tag until the data read of the record leaves (``walk_issue`` with ``READ_DATA``) or the step is dropped (``walk_drop``). The tag table turns exactly this close into the record's release. A metadata read (``walk_issue`` with ``READ_META``) opens its tag until ``meta_done`` names the tag on ``line_tag`` or the read ends (``request_active_q`` low or ``request_ended_q`` high for the read). A take marks the walker entry it fills until that entry retires, which is the walker's own ``retire`` of a valid entry.
+The harness follows four things from the walker's ports. A record start (``npt_rd_record_valid`` and ``rd_npt_record_ready``) opens its tag until the data read of the record leaves (``walk_issue`` with ``READ_DATA``) or the step is dropped (``walk_drop``). The tag table turns exactly this close into the record's release. A metadata read (``walk_issue`` with ``READ_META``) opens its tag until ``meta_done`` names the tag on ``line_tag`` or the read ends (``request_active_q`` low or ``request_ended_q`` high for the read). A take marks the walker entry it fills until that entry retires, which is the walker's own ``retire`` of a valid entry. The take also records the entry's read and engine flag (``take_request`` and ``take_desc.internal``). The read of a taken entry ends with an end on the end port (``end_valid`` with ``end_request``), a completer link fall (``completer_down``) or, unless it is an engine read, a requester link fall (``requester_down``), and the entry stays ended until it is taken again.
 
 .. list-table:: Walker assertions
    :header-rows: 1
@@ -727,6 +730,8 @@ The harness follows three things from the walker's ports. A record start (``npt_
      - a data read or a drop closes an open record start of its tag, or the start in the same cycle, and never both
    * - ``issue_live_a``
      - nothing is issued for a read that has ended or is no longer active
+   * - ``end_issue_a``
+     - no step (``walk_issue`` or ``walk_reissue``) of an entry's read is issued in the cycle of its end or in any later cycle until the entry is taken again, so no host read of an ended sealed read is issued
    * - ``meta_free_tag_a``, ``meta_tags_a``
      - a metadata read never takes an open metadata tag, and at most 2 of the 4 tags are open metadata tags at once
    * - ``step_bound_a``
@@ -739,7 +744,7 @@ The harness follows three things from the walker's ports. A record start (``npt_
 Neighbours
 ~~~~~~~~~~
 
-The harness assumes four things of the walker's neighbours in every run. Each is written so that the neighbour's own proof can assert it, and ``gva_np_seal_walk_sva`` checks all four in simulation.
+The harness assumes seven things of the walker's neighbours in every run. Each is written so that the neighbour's own proof can assert it, and ``gva_np_seal_walk_sva`` checks all seven in simulation.
 
 .. list-table:: Walker assumptions
    :header-rows: 1
@@ -760,8 +765,17 @@ The harness assumes four things of the walker's neighbours in every run. Each is
    * - ``meta_done`` implies that ``line_tag`` is such a waiting metadata tag
      - tag table (gva_np_tags)
      - ``meta_done`` is raised only for a live metadata tag, at most once per issue
+   * - ``completer_down`` is high exactly in a cycle with ``completer_up`` low after a cycle with it high
+     - read tracker (gva_np_track)
+     - ``completer_down`` is the fall of the completer link status
+   * - ``requester_down`` is never high in two cycles in a row
+     - read tracker (gva_np_track)
+     - ``requester_down`` is a fall of the requester link status
+   * - an end or a link fall of a taken entry's read, while the read is open (``request_active_q`` high and ``request_ended_q`` low), is followed in the next cycle by ``request_ended_q`` high or ``request_active_q`` low for the read
+     - request table (gva_np_request)
+     - an end or a completer link down ends an open read unless its last piece is chosen in that cycle, which closes it, and a requester link down closes every read that is not an engine read
 
-The last two are stated over the read's end as the walker sees it (``request_active_q`` and ``request_ended_q``). The composition section names the assertions that discharge them. The first two are discharged by no proof.
+The two rules of the tag table are stated over the read's end as the walker sees it (``request_active_q`` and ``request_ended_q``). The walker sees an end in the request table only from the next cycle, and the last rule lets the harness follow an end from its own cycle until the entry retires. The composition section names the assertions that discharge these rules. The first two rules and the two link falls are discharged by no proof.
 
 Fair runs
 ~~~~~~~~~
@@ -773,7 +787,7 @@ A free constant picks fair runs, and the bounds are checked in fair runs only, w
 - ``tag_any`` is high at least once in every 16 cycles;
 - while a metadata group of a live read is in flight, ``meta_done`` comes at least once in every 16 cycles.
 
-The first two rules come from the fair runs of the whole-path harness (TX takes an offer within two cycles and the verifier never stalls for two cycles). The last two are bounded responses that the tag table's proof must give: a free tag within 16 cycles, which needs the tag table's bound on a tag's life and T4, which keeps at least half the tags out of metadata, and the last line of a metadata group within 16 cycles of the previous one, which needs the completer or the timeout. The verify spacing holds new data reads for at most 19 cycles at 64-byte records. The progress bound is the sum of these waits: the groups in flight arrive within 32 cycles and the spacing lapses within 19, so a step is picked within 32 + 16 cycles of the last progress and resolved within 6 more, which the harness checks as 55.
+Ends and requester link falls stay free in fair runs. The first two rules come from the fair runs of the whole-path harness (TX takes an offer within two cycles and the verifier never stalls for two cycles). The last two are bounded responses that the tag table's proof must give: a free tag within 16 cycles, which needs the tag table's bound on a tag's life and T4, which keeps at least half the tags out of metadata, and the last line of a metadata group within 16 cycles of the previous one, which needs the completer or the timeout. The verify spacing holds new data reads for at most 19 cycles at 64-byte records. The progress bound is the sum of these waits: the groups in flight arrive within 32 cycles and the spacing lapses within 19, so a step is picked within 32 + 16 cycles of the last progress and resolved within 6 more, which the harness checks as 55.
 
 The progress bound is global. A read with ``n`` records takes ``n`` data steps and at most ``n / 4 + 2`` metadata steps, and metadata of the other entry can go ahead of its data, so a bound on one read's retirement is left to the paper argument that each of the walker's two reads has a finite number of steps and the oldest read is served first in each kind of step. It is not proven with a counter.
 
@@ -790,6 +804,8 @@ The ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 8 steps, 
      - Invariant
    * - Shadow state
      - The open record start is the pending data step after its start, the taken entries are the valid ones, and the open metadata tags are exactly the tags of the groups in flight, each of a distinct tag and recorded with the read of its entry.
+   * - Ends
+     - The read and engine flag recorded for each entry equal the walker's own (``request_q`` and ``internal_q``). A valid entry that has ended shows its end in the request table, so it retires in that cycle, and a pending step of an ended entry has ended (``pend_ended``).
    * - Entry counters
      - A valid entry holds 1 to 64 records. Its data pointer lies between the first record of its current group and the metadata pointer, which lies at or below the record count. Both the metadata pointer and the current group start at the first record, at a block boundary of 8 (4 at a max read request size of 128 bytes) or at the end of the read, and the current group's metadata has been read unless it starts at the metadata pointer.
    * - Groups
@@ -802,9 +818,9 @@ The ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 8 steps, 
 Reach and result
 ~~~~~~~~~~~~~~~~
 
-The ``cover`` task reaches a retire at step 6, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 30. The ``bmc`` task runs abc ``bmc3`` to 60 steps (28 cycles), because smtbmc did not finish 40 steps within 300 s. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass.
+The ``cover`` task reaches a retire at step 6, a step that TX would take held in the cycle of its read's end, once by the end port (``end_held_c``) and once by a requester link fall (``fall_held_c``), at step 8, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 30. The ``bmc`` task runs abc ``bmc3`` to 60 steps (28 cycles), because smtbmc did not finish 40 steps within 300 s. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass. On copies with the hold of ``issue_go`` in the cycle of an end (``pend_end_now``) removed, with the engine flag in that hold inverted, or with the completer link fall left out of it, the ``bmc`` task fails ``end_issue_a`` at step 8.
 
-``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
+``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_no_issue_after_end`` is ``end_issue_a``, and ``a_completer_fall``, ``a_requester_fall`` and ``a_end_shown`` are the rules on link falls and ends above. Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
 
 Sealed path
 -----------
@@ -956,7 +972,7 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - ``done_with_commit_a`` of ``gva_np_tags_final``, and the assertion of the same name in ``gva_np_request_glue``
    * - request table
      - a piece is committed only for an open read (``commit_open_m``)
-     - for pieces that the tag table chooses, ``commit_open_a`` of ``gva_np_tags_open``, under the open read assumptions of that proof. Of these, the walker's attached issues, the error end of the end mux and the rule that the last piece of a read is chosen only when no other tag of it waits attached are open (``a_attached_issue_open``, ``a_error_ends_read`` and ``a_last_alone`` of ``gva_np_tags_final_sva`` check them in simulation). Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
+     - for pieces that the tag table chooses, ``commit_open_a`` of ``gva_np_tags_open``, under the open read assumptions of that proof. Of these, the walker's attached issues are proved at the walker's ports (``issue_live_a`` and ``end_issue_a`` of ``gva_np_seal_walk_retire``), and open are the detach rule and the issue mux of gva_np_issue, the error end of the end mux and the rule that the last piece of a read is chosen only when no other tag of it waits attached (``a_attached_issue_open``, ``a_error_ends_read`` and ``a_last_alone`` of ``gva_np_tags_final_sva`` check them in simulation). Prepared pieces are covered by ``prep_commit_open_a`` of ``gva_np_request_glue``.
    * - request table
      - the last piece or an end comes within its fairness bound (``finish_fair_m``)
      - for the wait for data, ``answer_within_bound_a`` of ``gva_np_tags_final`` with ``sweep_open_a`` and ``sweep_request_a`` (a timed-out tag ends its own read), which bound it at the timeout plus 9 cycles, at most 16 cycles at the formal timeouts, and for the choice of a ready piece ``chosen_within_bound_a`` (10 cycles). Open are the waits for a free tag, the passing of the chain's head and the verifier's pass, and so whether all of these fit in the request table's bounds of 704 and 256 cycles.
@@ -972,12 +988,21 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
    * - walker
      - in fair runs a free tag and the last metadata line come within the walker's bounds
      - open, because the tag table bounds only the wait for data, and a tag frees when its piece is chosen
+   * - walker
+     - a completer link fall comes in the first cycle with the link down, and a requester link fall lasts one cycle
+     - open, because no part asserts the edge flops of gva_np_track that make them (``a_completer_fall`` and ``a_requester_fall`` of ``gva_np_seal_walk_sva`` check them in simulation)
+   * - walker
+     - the request table shows the end of an open read of a taken entry, by the end port or a link fall, from the next cycle
+     - for host reads, the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``), which takes host reads only. Open are engine reads and the match of the walker's read and engine flag with the request table's entry (``a_end_shown`` of ``gva_np_seal_walk_sva`` checks the rule in simulation)
+   * - tag table
+     - a data read of a record is never issued detached
+     - ``end_issue_a`` of ``gva_np_seal_walk_retire`` for the walker's steps at its ports, under the assumptions of that proof, and open for the detach rule and the issue mux of gva_np_issue, which mark a sub-request detached by the read that the walker names (``a_walk_issue_attached`` of ``gva_np_track_sva`` and ``a_data_issue_attached`` of ``gva_np_tags_final_sva`` check it in simulation)
    * - tag table
      - an issue never takes a tag whose release is pending, and a drop names a free tag without a pending release that is not issued in the same cycle
      - open, because the masks of gva_np_issue are in no part (``a_issue_unreleased`` and ``a_drop_free`` of ``gva_np_tags_final_sva`` check it in simulation)
    * - walker
      - the release register of the sealed tags, kept in gva_np_tags, sends exactly one release for each record start
-     - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one: ``release_armed_a`` of ``gva_np_tags_open`` makes every release pending, under the open read assumptions of that proof, and releases leave one per cycle, which no proof bounds.
+     - at most one: ``release_owed_a`` and ``release_once_a`` of ``gva_np_tags_final``. At least one: ``release_armed_a`` of ``gva_np_tags_open`` makes every release pending, under the open read assumptions of that proof and the rule that a data read is never issued detached, and releases leave one per cycle, which no proof bounds.
 
 Not proven
 ~~~~~~~~~~
@@ -986,7 +1011,8 @@ The links below are not proven by any part, and a proof of the read property by 
 
 - completions from rx_parse are well framed, because rx_parse is in no part;
 - a reissue comes only for a done first-half tag, at the product size, where records are fetched in halves (``a_reissue_waiting`` of ``gva_np_track_sva`` checks part of it);
-- the walker issues attached sub-requests only for open reads, an error completion on an attached tag ends its read in the same cycle, and the last piece of a read is chosen only when no other tag of it waits attached (``a_attached_issue_open``, ``a_error_ends_read`` and ``a_last_alone`` of ``gva_np_tags_final_sva``);
+- gva_np_issue carries the walker's read to the tag table and marks a sub-request detached exactly in a cycle with an end or a link fall of its read, an error completion on an attached tag ends its read in the same cycle, and the last piece of a read is chosen only when no other tag of it waits attached (``a_attached_issue_open``, ``a_error_ends_read`` and ``a_last_alone`` of ``gva_np_tags_final_sva``, and ``a_walk_issue_attached`` of ``gva_np_track_sva``);
+- a completer link fall comes in the first cycle with the link down, a requester link fall lasts one cycle, and the request table shows the end of an engine read from the next cycle, with the walker's read and engine flag matching the table's entry (``a_completer_fall``, ``a_requester_fall`` and ``a_end_shown`` of ``gva_np_seal_walk_sva``);
 - an issue never takes a tag whose release is pending, and a drop names a free tag without one (``a_issue_unreleased`` and ``a_drop_free``);
 - the waits for a free tag, for the head of a read's chain and for the verifier's pass fit in the request table's fairness bounds of 704 and 256 cycles, and lower entries do not keep ending while a higher one waits for its status completion, because ended reads are chosen lowest entry first;
 - a free tag and the last line of a metadata group come within the walker's fairness bounds of 16 cycles;

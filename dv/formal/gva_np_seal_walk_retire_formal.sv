@@ -26,6 +26,10 @@ module gva_np_seal_walk_retire_formal
     input logic      [              3:0] request_ended_q,
     input logic                          completer_up,
     input logic                          verify_waiting,
+    input logic                          end_valid,
+    input logic      [              1:0] end_request,
+    input logic                          requester_down,
+    input logic                          completer_down,
     input logic                          tag_any,
     input logic      [              1:0] tag_next,
     input logic      [              3:0] tag_done_vector,
@@ -104,6 +108,10 @@ module gva_np_seal_walk_retire_formal
       .request_ended_q    (request_ended_q),
       .completer_up       (completer_up),
       .verify_waiting     (verify_waiting),
+      .end_valid          (end_valid),
+      .end_request        (end_request),
+      .requester_down     (requester_down),
+      .completer_down     (completer_down),
       .tag_any            (tag_any),
       .tag_next           (tag_next),
       .tag_done_vector    (tag_done_vector),
@@ -207,10 +215,60 @@ module gva_np_seal_walk_retire_formal
     end
   end
 
+  // Ends of the taken reads
+  // Each entry keeps the read and the engine flag of its take. An end on the end port, a
+  // completer link fall, or a requester link fall for a read that is not an engine read ends
+  // the read of a taken entry, which stays ended until the entry is taken again.
+  tag_t             read_request_q   [Depth];
+  logic [Depth-1:0] read_internal_q;
+  logic [Depth-1:0] end_hit;
+  logic [Depth-1:0] ended_q;
+  logic [Depth-1:0] closing_q;
+  logic             completer_up_q;
+  logic             requester_down_q;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      end_hit[e] = (end_valid && (end_request == read_request_q[e])) || completer_down ||
+          (requester_down && !read_internal_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_internal_q  <= '0;
+      ended_q          <= '0;
+      closing_q        <= '0;
+      completer_up_q   <= 1'b0;
+      requester_down_q <= 1'b0;
+      for (int e = 0; e < Depth; e++) begin
+        read_request_q[e] <= '0;
+      end
+    end else begin
+      completer_up_q   <= completer_up;
+      requester_down_q <= requester_down;
+      for (int e = 0; e < Depth; e++) begin
+        closing_q[e] <= taken_q[e] && end_hit[e] && request_active_q[read_request_q[e]] &&
+            !request_ended_q[read_request_q[e]];
+        if (taken_q[e] && end_hit[e]) begin
+          ended_q[e] <= 1'b1;
+        end
+      end
+      if (take) begin
+        read_request_q[u_dut.free_entry]  <= take_request;
+        read_internal_q[u_dut.free_entry] <= take_desc.internal;
+        ended_q[u_dut.free_entry]         <= 1'b0;
+      end
+    end
+  end
+
   // Neighbours
   // The read tracker takes a sealed read only into a free walker entry, with a byte range
   // inside the page that holds at least one byte. The tag table offers no tag whose metadata
   // lines are still awaited for a live read, and reports the last line only of such a tag.
+  // A completer link fall comes in the first cycle with the link down, and a requester link
+  // fall lasts one cycle. The request table shows the end of an open read of a taken entry
+  // from the cycle after the end, as an end flag or a closed entry.
   always_comb begin
     if (sample) begin
       assume (!take || take_room);
@@ -218,6 +276,12 @@ module gva_np_seal_walk_retire_formal
           (take_byte_end <= (PAGE_W + 1)'(PageBytes))));
       assume (!tag_any || !meta_live[tag_next]);
       assume (!meta_done || meta_live[line_tag]);
+      assume (completer_down == (completer_up_q && !completer_up));
+      assume (!(requester_down_q && requester_down));
+      for (int e = 0; e < Depth; e++) begin
+        assume (!closing_q[e] || !request_active_q[read_request_q[e]] ||
+            request_ended_q[read_request_q[e]]);
+      end
     end
   end
 
@@ -280,6 +344,14 @@ module gva_np_seal_walk_retire_formal
       issue_live_a :
       assert (!any_issue || (request_active_q[walk_request] && !request_ended_q[walk_request]));
       step_bound_a : assert (!(fair_q && u_dut.pend_q && (step_age_q == AgeW'(StepBound))));
+    end
+  end
+
+  // No step of a read is issued in the cycle of its end or later
+  always_comb begin
+    if (sample) begin
+      end_issue_a :
+      assert (!(any_issue && (end_hit[u_dut.pend_entry_q] || ended_q[u_dut.pend_entry_q])));
     end
   end
 
@@ -383,6 +455,21 @@ module gva_np_seal_walk_retire_formal
 
   count_t entry_group_end[Depth];
   count_t entry_meta_end [Depth];
+
+  // Each entry's read and engine flag match the walker's, the read of an ended entry that is
+  // still valid shows its end in the request table, and a pending step of an ended entry has
+  // ended.
+  for (genvar e = 0; e < Depth; e++) begin : gen_end_invariants
+    always_comb begin
+      if (sample) begin
+        read_request_a : assert (read_request_q[e] == u_dut.request_q[e]);
+        read_internal_a : assert (read_internal_q[e] == u_dut.internal_q[e]);
+        ended_entry_a : assert (!(ended_q[e] && u_dut.valid_q[e]) || u_dut.ending[e]);
+        ended_step_a :
+        assert (!(u_dut.pend_q && (u_dut.pend_entry_q == e) && ended_q[e]) || u_dut.pend_ended);
+      end
+    end
+  end
 
   for (genvar e = 0; e < Depth; e++) begin : gen_entry_invariants
     logic read_128;
@@ -570,7 +657,12 @@ module gva_np_seal_walk_retire_formal
   end
 
   // Reach
+  // A step that TX and the verifier would let go in the cycle of its read's end
   logic record_closed_q;
+  logic step_ready;
+
+  assign step_ready = u_dut.pend_q && !u_dut.pend_ended && end_hit[u_dut.pend_entry_q] &&
+      txo_room && ((u_dut.pend_step_q != StepData) || u_dut.pend_started_q || record_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -589,6 +681,8 @@ module gva_np_seal_walk_retire_formal
       meta_full_c : cover ($countones(meta_open_q) == Groups);
       fair_record_c : cover (fair_q && data_issue && record_closed_q);
       fair_wait_c : cover (fair_q && (idle_q == IdleW'(12)));
+      end_held_c : cover (step_ready && end_valid && !completer_down && !requester_down);
+      fall_held_c : cover (step_ready && requester_down && !end_valid);
     end
   end
 

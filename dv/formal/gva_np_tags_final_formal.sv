@@ -391,6 +391,12 @@ module gva_np_tags_final_formal
       if (issue) begin
         assume (!release_pending[issue_tag]);
       end
+
+      // A data read of a record is never issued detached, because the walker issues no step in a
+      // cycle with an end or a link fall of its read
+      if (issue && (issue_kind == READ_DATA)) begin
+        assume (!issue_fields.detached);
+      end
       if (drop_valid) begin
         assume (!release_pending[drop_tag] && tag_free_vector[drop_tag]);
         assume (!issue || (issue_tag != drop_tag));

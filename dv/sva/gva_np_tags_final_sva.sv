@@ -167,6 +167,8 @@ module gva_np_tags_final_sva
                    (write_gen == owed_gen_q));
   a_issue_unreleased :
   assert property (issue |-> !release_pending[issue_tag]);
+  a_data_issue_attached :
+  assert property (issue && (issue_kind == READ_DATA) |-> !issue_fields.detached);
   a_drop_free :
   assert property (drop_valid |-> tag_free_vector[drop_tag] && !release_pending[drop_tag] &&
                    !(issue && (issue_tag == drop_tag)));

@@ -92,7 +92,7 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | area | at most 130,000 cells | 143,265 cells with the copy engine, 22,978 of them flip-flops, +30 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 87 in the table (deliberate test bugs, each applied to a copy): 81 killed, 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, and M94 and M95 on the metadata-write fate of tx_order(H). M11, M14 and M40 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how). In the whole-table run M59 survived the second seed, which the new sealed-read phases no longer lead to its line; it now runs against the first seed, which kills it, and the other 86 rows gave the results above | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.4% of 1,256 line points and 98.6% of 2,018 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded. The cover points of the test plan were not reported in that run, because it stopped on `top_sealed_meta_link_flap` (known issue 35) before its report; 48 of 48 were reached on the RTL before the fixes | `make coverage` |
-| formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with eleven links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). Of 32 tasks (three `prove` tasks listed as bounded only), 28 passed in 1,537 s with 4 jobs beside a layout, an equivalence proof, the mutant table and the coverage run, and the engine's `bmc` task reached step 28 of 30 within its limit of 1,200 s and was stopped. Its limit is now 1,800 s, as for the other whole-unit searches, and the task then passed alone in 139 s (30 steps). The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
+| formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with twelve links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). Of 32 tasks (three `prove` tasks listed as bounded only), 28 passed in 1,537 s with 4 jobs beside a layout, an equivalence proof, the mutant table and the coverage run, and the engine's `bmc` task reached step 28 of 30 within its limit of 1,200 s and was stopped. Its limit is now 1,800 s, as for the other whole-unit searches, and the task then passed alone in 139 s (30 steps). The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
 | layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | every net routed, 0 router DRC violations, worst hold slack +19.5 ps at WC and +5.4 ps at BC, worst setup slack 0.000 ps at BC and -129.6 ps at WC (missed, known issue 33), routed netlist proved equal to the synthesized one in 5 s, proof of the synthesized netlist against the RTL without an answer after 2,146 s (missed, known issue 34); 143,265 cells, 2,720 s on a shared machine | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (143,265 cells). No gate-level test of the copy engine exists | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | 41 minutes in a clean-clone run with an empty HOME on 8 cores that a layout, an equivalence proof and a proof of the bounded engine search shared (load average 35 to 60). That run failed on three points that were then mended or listed: mutant M59 survived its seed, the engine's bounded search reached its time limit, and `top_sealed_meta_link_flap` failed in the Verilator coverage run. The coverage run was the longest step (41 minutes, its builds 24 minutes). On 2 cores the steps run one after another and would take well over two hours (known issue 16) | `.ci/run` |
@@ -121,7 +121,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | # | issue | reason or best figure |
 |---|---|---|
 | 1 | Three units stay above their budgets in the plan: gva_seal 17,950 cells against 16,000, gva_keys 4,006 against 3,500, and the two read paths 24,061 (9,525 inbound and 14,536 outbound with sealed reads) together against 15,000 (`make synth`). | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
-| 2 | The property that every forwarded read gets exactly one final completion is proved by parts at the formal sizes, and eleven links between the parts are not proven by any part. | They are listed in `doc/formal.rst` (Composition, Not proven), with the checkers that assert each of them in the unit and top-level tests. The whole path is also searched by `bmc` to 32 steps. |
+| 2 | The property that every forwarded read gets exactly one final completion is proved by parts at the formal sizes, and twelve links between the parts are not proven by any part. | They are listed in `doc/formal.rst` (Composition, Not proven), with the checkers that assert each of them in the unit and top-level tests. The whole path is also searched by `bmc` to 32 steps. |
 | 3 | The "at least one" half of the read property rests on fairness bounds that are not all proven: the request table's bounds of 704 and 256 cycles, the walker's 16-cycle bounds for a free tag and a metadata line, and the send of a pending release. The walker's progress bound holds for the walker as a whole, not for each read. | Each part proves its own bound under its harness's fairness rules (see `doc/formal.rst`). A later read whose metadata keeps winning the free tags could hold back the data reads of an earlier one in the walker's free model. |
 | 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. The read-path proofs run at 64-byte records, where no record is read in two halves, so the second half of a record is checked in simulation only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
 | 5 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
