@@ -29,10 +29,13 @@ module gva_np_seal_walk_sva
     input logic           [NUM_TAGS-1:0] request_active_q,
     input logic           [NUM_TAGS-1:0] request_ended_q,
     input logic                          completer_up,
-    input logic                          end_valid,
-    input tag_t                          end_request,
+    input logic                          end_cpl_valid,
+    input tag_t                          end_cpl_request,
+    input logic                          end_result_valid,
+    input tag_t                          end_result_request,
+    input logic                          end_sweep_valid,
+    input tag_t                          end_sweep_request,
     input logic                          requester_down,
-    input logic                          completer_down,
     input logic                          tag_any,
     input tag_t                          tag_next,
     input logic                          meta_done,
@@ -128,19 +131,22 @@ module gva_np_seal_walk_sva
     end
   end
 
-  // Ends of the taken reads, followed from the ports. An end, a completer link fall, or a
-  // requester link fall for a read that is not an engine read ends the read of a taken entry,
-  // which stays ended until the entry is taken again.
+  // Ends of the taken reads, followed from the ports. Each end of a read has one of these
+  // sources in its cycle, which gva_np_track_sva checks, and the request table shows it from
+  // the next cycle. A source can also come without an end, when it loses the end port.
   tag_t             read_request_q  [DEPTH];
   logic [DEPTH-1:0] read_internal_q;
   logic [DEPTH-1:0] end_hit;
+  logic [DEPTH-1:0] ended;
   logic [DEPTH-1:0] ended_q;
-  logic             completer_up_q;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      end_hit[e] = (end_valid && (end_request == read_request_q[e])) || completer_down ||
+      end_hit[e] = (end_cpl_valid && (end_cpl_request == read_request_q[e])) ||
+          (end_result_valid && (end_result_request == read_request_q[e])) ||
+          (end_sweep_valid && (end_sweep_request == read_request_q[e])) || !completer_up ||
           (requester_down && !read_internal_q[e]);
+      ended[e] = !request_active_q[read_request_q[e]] || request_ended_q[read_request_q[e]];
     end
   end
 
@@ -148,13 +154,11 @@ module gva_np_seal_walk_sva
     if (!rst_n) begin
       read_internal_q <= '0;
       ended_q         <= '0;
-      completer_up_q  <= 1'b0;
       for (int e = 0; e < DEPTH; e++) begin
         read_request_q[e] <= '0;
       end
     end else begin
-      completer_up_q <= completer_up;
-      ended_q        <= ended_q | (taken_q & end_hit);
+      ended_q <= ended_q | (taken_q & ended);
       if (take) begin
         read_request_q[free_entry]  <= take_request;
         read_internal_q[free_entry] <= take_desc.internal;
@@ -173,18 +177,8 @@ module gva_np_seal_walk_sva
   assert property (tag_any |-> !meta_live[tag_next]);
   a_meta_done_live :
   assert property (meta_done |-> meta_live[line_tag]);
-  a_completer_fall :
-  assert property (completer_down == (completer_up_q && !completer_up));
   a_requester_fall :
   assert property (requester_down |=> !requester_down);
-
-  // The request table shows the end of an open read of a taken entry from the next cycle
-  for (genvar e = 0; e < DEPTH; e++) begin : gen_end_shown
-    a_end_shown :
-    assert property (taken_q[e] && end_hit[e] && request_active_q[read_request_q[e]] &&
-                     !request_ended_q[read_request_q[e]] |=>
-                     !request_active_q[read_request_q[e]] || request_ended_q[read_request_q[e]]);
-  end
 
   // Each taken read retires exactly once
   a_take_free :
@@ -209,12 +203,11 @@ module gva_np_seal_walk_sva
   assert property (pend_q && txo_room && (!npt_rd_record_valid || rd_npt_record_ready) |->
                    issue_go || pend_cancel || walk_drop || (pend_ended && record_fire) ||
                    pend_end_now);
-  a_no_issue_at_end :
-  assert property (pend_end_now |-> !issue_go);
 
   // No step of a read is issued in the cycle of its end or later
   a_no_issue_after_end :
-  assert property (walk_issue || walk_reissue |-> !end_hit[pend_entry_q] && !ended_q[pend_entry_q]);
+  assert property (walk_issue || walk_reissue |->
+                   !end_hit[pend_entry_q] && !ended[pend_entry_q] && !ended_q[pend_entry_q]);
 
   // Metadata never holds every tag (design review row T4)
   a_meta_free_tag :

@@ -134,7 +134,12 @@ module gva_np_track_sva
     input tag_t                           cpl_request,
     input tag_gen_t                       cpl_gen,
     input logic                           link_follow_q,
-    input tag_t                           link_next
+    input tag_t                           link_next,
+    // Sources of an end, as the walker matches them
+    input logic                           cpl_seal_poison,
+    input logic                           result_live,
+    input logic                           sweep_end,
+    input logic                           end_from_issue
 );
 
   default clocking cb @(posedge clk);
@@ -652,6 +657,15 @@ module gva_np_track_sva
                    !unsent_under);
   a_walk_issue_attached :
   assert property (SEALED_READS && sub_issue && walk_sub |-> !issue_fields.detached);
+
+  // Every end has a source that the walker matches on its own, or comes from a link down at
+  // issue, while which the walker issues nothing of a sealed read
+  a_end_source :
+  assert property (end_valid |->
+                   ((cpl_accept_error || cpl_seal_poison) && (cpl_request == end_request)) ||
+                   (rd_npt_result_valid && !rd_npt_result.pass && result_live &&
+                    (result_request == end_request)) ||
+                   (sweep_end && (sweep_request == end_request)) || end_from_issue);
 
 endmodule
 
