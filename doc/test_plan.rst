@@ -602,7 +602,7 @@ These tests check rules at the ports that are reached only at a precise timing o
    * - Test
      - What it checks
    * - ``sealed_read_middle_fail``
-     - 64 random rounds of an enclave 4 KiB sealed read whose record ``k`` (0 to 15) has a changed tag byte, alone, with a 4 KiB sealed read of the next page beside it, and with plain reads that take the free host tags, at host max read request sizes 128, 256 and 512, random host completion delays and order, and host and enclave ready from 60 and 10 percent. Then two directed sweeps with the host completions held: the second half of record ``k`` is released and the first half of record ``k + 1`` follows 0 to 23 cycles later (host max read request 128), and a read of records 7 to 15 fails on record 7 while the metadata group of records 8 to 15 follows its data after the same delays (512), each at eight settings of enclave and host ready. Quarantine is off. The model's strict end check is on, so a host read of an aborted sealed read that leaves H TX after the read's Completer Abort has left E TX is a mismatch. The bound checkers, among them the verifier's line-hold assertion, run throughout. The test runs on seeds 1 to 3.
+     - 64 random rounds of an enclave 4 KiB sealed read whose record ``k`` (0 to 15) has a changed tag byte, alone, with a 4 KiB sealed read of the next page beside it, and with plain reads that take the free host tags, at host max read request sizes 128, 256 and 512, random host completion delays and order, and host and enclave ready from 60 and 10 percent. Then two directed sweeps with the host completions held: the second half of record ``k`` is released and the first half of record ``k + 1`` follows 0 to 23 cycles later (host max read request 128), and a read of records 7 to 15 fails on record 7 while the metadata group of records 8 to 15 follows its data after the same delays (512), each at eight settings of enclave and host ready. Quarantine is off. The model's end check is on. A host read of an aborted sealed read is a mismatch when it was surely issued after the end: its tag index was last freed by the final completion of a sealed host read, taken on H RX after the Completer Abort left E TX, or it leaves after H TX has settled since then. H TX settles after 16 cycles in a row, all after the Completer Abort, of H TX ready, nothing offered, an NPH credit by each limit of the last three cycles and no posted write toward the host waiting. The test assumes that in 16 such cycles the bridge offers any host read it had queued toward H TX, and it sends no posted write toward the host. At the end a self-check on a private model must accept a host read that may have been queued before the end, and flag one on a tag freed after the end and one after H TX has settled, and H TX must have settled after at least one ended read. The bound checkers, among them the verifier's line-hold assertion, run throughout. The test runs on seeds 1 to 3.
    * - ``read_timeout_tx_stall``
      - ``TIME_BASE`` 10 and ``CPL_TIMEOUT`` 85 (850 cycles). A 4-DW read through direct window 0 in each direction while the egress TX ready, or its non-posted header credits, are held back for 279 cycles. A silent completer must see one Completer Abort more than 850 cycles and at most 850 + 2 us + 48 cycles after the sub-request's header left the egress TX. A completer that answers 810 cycles after that header must have its data forwarded with no ``UNEXPECTED_CPL``. Both cases also run with a 256-byte read. Last, at a host max read request size of 128, the second half of a sealed record waits in H TX for 279 cycles and the host never answers it, and its Completer Abort must come within the same bounds after the second half left H TX.
    * - ``sealed_cipher_mix``
@@ -613,11 +613,11 @@ These tests check rules at the ports that are reached only at a precise timing o
      - At the formal sizes, a 4 MiB LUT window on side H with segment 16 sealed for context 0. Records of segment 16 (record index ``i``) with their metadata at aperture offset ``32 i``, the metadata after and before the data, first with segment 0 also sealed for context 0 and then with segment 0 plain. Each record must be released to E TX at its translated address with the plaintext of the vector, both hold buffers must be free afterwards, and ``SEALED_DROP`` of side H and the tag failures of context 0 must stay at zero.
 
    * - ``formal_sizes_sealed_read_middle_fail``
-     - At the formal sizes, a 4 KiB enclave sealed read of 64 records of a page whose record ``k`` (0 to 63) has a changed tag byte, alone and with a 4 KiB read of the next page beside it, with random host completion delays and host and enclave ready from 50 and 30 percent. Quarantine is off. The failing read must end with one Completer Abort after at most the bytes of the records before ``k``, the read beside it must return all its plaintext, and no host read of the failing read's records or metadata may leave H TX after its Completer Abort left E TX. It runs on seeds 1 to 3.
+     - At the formal sizes, a 4 KiB enclave sealed read of 64 records of a page whose record ``k`` (0 to 63) has a changed tag byte, alone and with a 4 KiB read of the next page beside it, with random host completion delays and host and enclave ready from 50 and 30 percent. Quarantine is off. The failing read must end with one Completer Abort after at most the bytes of the records before ``k``, the read beside it must return all its plaintext, and no host read of the failing read's records or metadata may be surely issued after its end. Such a read is one whose tag index had its previous final completion start toward H RX after the Completer Abort left E TX, or one that leaves after 16 cycles in a row of H TX ready with nothing offered that began after the Completer Abort, which with infinite credits and no posted traffic toward the host is assumed to empty the bridge's H TX queue. Each comparison keeps one cycle of margin for the monitors' cycle stamps. H TX must settle so in at least one round. It runs on seeds 1 to 3.
 
 The first three run in ``tb_gva_bridge``. The formal-size tests run in ``tb_gva_bridge_formal_sizes``, which builds ``gva_bridge`` with 2 contexts, 4 tags, 2 hold buffers and 64-byte records and drives both sides with beat drivers of its own, a host memory that answers reads with completions split at 64 bytes, and infinite credits. It has no reference model, so its expected values are written in the test from the specification, and its records come from ``dv/tests/cases/gcm_small_records.hex``, which ``dv/scripts/gen_gcm_small_records.py`` seals with the cryptography package's ``AESGCM``. For 64-byte records the test takes the record index as the offset divided by 64 and the length block as 512 bits, and its own GCM must agree with the file before any record is sent. ``make vectors`` regenerates the file and compares it with the stored one.
 
-A sealed read can end while a host read that the bridge issued before the end still waits in H TX, for example behind a low host ready. The strict end check flags such a read too, so it holds the bridge to the reading that a host read is issued when it leaves H TX. Only ``sealed_read_middle_fail`` turns the check on.
+A sealed read can end while a host read that the bridge issued before the end still waits in H TX, for example behind a low host ready, and that read can leave after the Completer Abort. The cycle of issue cannot be seen at the ports, so the end checks above flag only a host read that cannot have been queued before the end: one whose tag was free again only after the end, or one still to come after H TX has taken everything that the bridge had queued. A design that keeps issuing host reads of an ended read is caught as soon as such a read waits for a tag or follows a settled H TX. Only ``sealed_read_middle_fail`` turns the model's end check on.
 
 Planned tests of the sealed path
 --------------------------------

@@ -12,6 +12,7 @@ localparam int FAULT2_MIX_CYCLES = 6000;
 localparam int FAULT2_RANDOM_ROUNDS = 64;
 localparam int FAULT2_SWEEP_DELAYS = 24;
 localparam int FAULT2_SWEEP_READY = 8;
+localparam int FAULT2_SETTLE_CYCLES = 16;
 
 // Header beat of a TLP taken on a TX port
 class fault2_seen;
@@ -31,8 +32,32 @@ function automatic void fault2_take(int side, gva_beat_t beat);
   fault2_tx[side].push_back(seen);
 endfunction
 
+// H TX NPH limits of the last three samples, since the bridge uses a limit after registering it
+bit [7:0] fault2_nph_limit[3];
+bit fault2_nph_infinite[3];
+
+// Is H TX free to take a queued host read: ready, nothing offered, an NPH credit by every recent
+// limit, and no write toward the host that a read must wait for
+function bit fault2_host_idle();
+  int unsigned used = u_ctl_h.credit_consumed[u_ctl_h.CREDIT_NPH] +
+      int'(hctl_brg_tx_credit.nph.own_consumed) + 1;
+  bit room = 1;
+  for (int i = 2; i > 0; i--) begin
+    fault2_nph_limit[i] = fault2_nph_limit[i-1];
+    fault2_nph_infinite[i] = fault2_nph_infinite[i-1];
+  end
+  fault2_nph_limit[0] = hctl_brg_tx_credit.nph.limit;
+  fault2_nph_infinite[0] = hctl_brg_tx_credit.nph.infinite;
+  foreach (fault2_nph_limit[i])
+  if (!fault2_nph_infinite[i] && 8'(fault2_nph_limit[i] - 8'(used)) > 8'd128) room = 0;
+  return env.cfg[SIDE_H].link_up && hctl_brg_tx_ready === 1'b1 && brg_hctl_tx_valid === 1'b0 &&
+      room && env.scoreboard.writes_done[SIDE_H] >= env.scoreboard.writes_entered[SIDE_H];
+endfunction
+
 // Sample the header beats of both TX ports; a TLP cut off by nullify counts as never sent
 function void fault2_sample();
+  if (rst_n && env.model.sealed_read.settle_cycles > 0)
+    env.model.sealed_read.host_tx_sample(fault2_host_idle());
   if (!rst_n || !fault2_watching) return;
   if (brg_ectl_tx_valid === 1'b1 && ectl_brg_tx_ready === 1'b1 && brg_ectl_tx_beat.sop &&
       !(brg_ectl_tx_beat.eop && brg_ectl_tx_beat.nullify))
@@ -214,7 +239,7 @@ task automatic test_sealed_read_middle_fail();
   sr_order_e orders[2] = '{SR_ORDER_ARRIVAL, SR_ORDER_RANDOM};
   size_code_e host_sizes[3] = '{SIZE_128, SIZE_256, SIZE_512};
   sr_setup();
-  env.model.sealed_read.strict_end = 1;
+  env.model.sealed_read.settle_cycles = FAULT2_SETTLE_CYCLES;
 
   // Turn quarantine off, since every context fails many reads
   reg_write(SIDE_E, QUARANTINE_THRESHOLD, 32'd0);
@@ -275,6 +300,12 @@ task automatic test_sealed_read_middle_fail();
   join_none
   fault2_end_sweep(0);
   fault2_end_sweep(1);
+
+  // Check the end check itself, and that H TX settled after ended reads so that it could run
+  sr_end_self_check(FAULT2_SETTLE_CYCLES);
+  env.scoreboard.check(
+      env.model.sealed_read.reads_settled > 0,
+      "H TX never settled after an ended sealed read, so the end check could not run");
   sr_finish();
 endtask
 

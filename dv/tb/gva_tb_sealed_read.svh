@@ -107,6 +107,9 @@ class gva_tb_sr_request;
 
   // First cycle in which the model has seen the final completion on E TX
   longint end_cycle;
+
+  // Cycle in which H TX had settled after the end, so that nothing issued before it can still wait
+  longint settle_cycle;
 endclass
 
 // Completions of one host read waiting in the shaping pool
@@ -133,9 +136,17 @@ class gva_tb_sealed_read;
   int merge_pct = 0;
   gva_tb_sr_pending pool[$];
 
-  // Flag every host read of an aborted read that leaves H TX after the abort left E TX, and not
-  // only one whose group or first half arrived after it
-  bit strict_end;
+  // Check of an ended read that needs H TX samples from the test, off at 0. A host read of the
+  // read was surely issued after its end when its tag index was freed after the final completion
+  // left E TX, or when it leaves after H TX has settled: settle_cycles cycles in a row, all after
+  // that completion, of H TX ready with nothing offered, a free NPH credit and no write toward
+  // the host waiting. Any read queued toward H TX by then would have been offered.
+  int settle_cycles;
+  int host_idle_run;
+  longint tag_freed[32];
+  int reads_settled;
+  int after_end;
+  longint latest_after_end;
 
   // Totals for the test report
   int reads_seen;
@@ -162,6 +173,8 @@ class gva_tb_sealed_read;
     requests.delete();
     faults.delete();
     pool.delete();
+    host_idle_run = 0;
+    foreach (tag_freed[i]) tag_freed[i] = 0;
   endfunction
 
   // Report a stimulus whose outcome the specification leaves open; the test must avoid it
@@ -582,8 +595,9 @@ class gva_tb_sealed_read;
   endfunction
 
   // No host read of a sealed read that has ended. A read that passed has none left to issue. After
-  // a Completer Abort a host read may still wait in H TX, so only one whose metadata group or
-  // first half arrived after the abort left E TX surely came too late.
+  // a Completer Abort a host read issued before the end may still wait in H TX, so only one whose
+  // metadata group or first half arrived after the abort left E TX surely came too late, and with
+  // the end check on, also one on a tag freed after that or one that follows a settled H TX.
   function void check_ended(gva_tb_sr_host_read read, gva_tb_tlp tlp);
     gva_tb_sr_request sr = read.owner;
     gva_tb_sr_record record = sr.records[read.first_record];
@@ -598,10 +612,34 @@ class gva_tb_sealed_read;
     model.scoreboard.check(!late, $sformatf(
                            "side 1 TX %s for the sealed read %s after it ended",
                            tlp.describe(), sr.request.describe()));
-    if (strict_end && !late && sr.end_cycle != 0)
-      model.scoreboard.check(0, $sformatf(
-                             "side 1 TX %s for the sealed read %s leaves after that read's Completer Abort left side 0 TX in cycle %0d; host reads not issued by its end are never issued",
-                             tlp.describe(), sr.request.describe(), sr.end_cycle));
+    if (settle_cycles > 0 && !late && sr.end_cycle != 0) begin
+      bit reused = tag_freed[tlp.tag[4:0]] >= sr.end_cycle;
+      bit settled = sr.settle_cycle != 0 && sr.settle_cycle < model.cycle;
+      model.scoreboard.check(!reused && !settled, $sformatf(
+                             "side 1 TX %s for the sealed read %s, ended by cycle %0d, was issued after its end: %s",
+                             tlp.describe(), sr.request.describe(), sr.end_cycle,
+                             reused ? $sformatf("its tag index was freed in cycle %0d",
+                                                tag_freed[tlp.tag[4:0]]) :
+                                      $sformatf("H TX had settled in cycle %0d", sr.settle_cycle)));
+      after_end++;
+      if (model.cycle - sr.end_cycle > latest_after_end)
+        latest_after_end = model.cycle - sr.end_cycle;
+    end
+  endfunction
+
+  // One H TX sample from the test: mark every ended read whose settling run started after its end
+  function void host_tx_sample(bit idle);
+    if (settle_cycles == 0) return;
+    host_idle_run = idle ? host_idle_run + 1 : 0;
+    if (host_idle_run < settle_cycles) return;
+    foreach (requests[i]) begin
+      gva_tb_sr_request sr = requests[i];
+      if (sr.end_cycle != 0 && sr.settle_cycle == 0 &&
+          model.cycle - longint'(host_idle_run) + 1 >= sr.end_cycle) begin
+        sr.settle_cycle = model.cycle;
+        reads_settled++;
+      end
+    end
   endfunction
 
   // Data reads of new records of one sealed read leave in record order
@@ -966,6 +1004,7 @@ class gva_tb_sealed_read;
     if (read.received < read.bytes) return 1;
     read.finished = 1;
     read.finish_cycle = model.cycle;
+    tag_freed[read.tag[4:0]] = model.cycle;
     release_tag(read);
 
     // A record whose data is all in may leave, after every posted write toward E before it
@@ -997,5 +1036,8 @@ class gva_tb_sealed_read;
     $display("[%0t] sealed-read model: %0d reads of %0d records, %0d expected to abort, %0d host reads, %0d faults applied, %0d completions reordered, %0d interleaved pairs, at most %0d reads and %0d groups open",
              $time, reads_seen, records_seen, reads_failing, host_reads_seen, faults_applied,
              completions_reordered, interleaved_pairs, most_requests_open, most_groups_open);
+    if (settle_cycles > 0)
+      $display("[%0t] sealed-read end check: %0d ended reads saw H TX settle, %0d host reads of ended reads left after the end, the latest %0d cycles after it",
+               $time, reads_settled, after_end, latest_after_end);
   endfunction
 endclass

@@ -284,6 +284,155 @@ task automatic sr_model_self_check();
   progress("sealed-read model self-check done");
 endtask
 
+// Issue one expected host read on a private model and take its completions
+function automatic void sr_self_host_read(gva_tb_model check, gva_tb_sr_host_read expected,
+                                          bit [7:0] tag, ref gva_tb_tlp completions[$]);
+  gva_tb_tlp tlp = new();
+  tlp.fmt_type = (expected.address[63:32] != 0) ? FMT_TYPE_MRD64 : FMT_TYPE_MRD32;
+  tlp.requester_id = check.cfg[SIDE_H].bdf;
+  tlp.tag = tag;
+  tlp.length = 10'(expected.bytes / 4);
+  tlp.first_be = 4'hF;
+  tlp.last_be = 4'hF;
+  tlp.address = expected.address;
+  tlp.pack();
+  check.scoreboard.require(check.sealed_read.observe_host_read(tlp),
+                           "sealed-read end self-check: expected host read not claimed");
+  while (check.cfg[SIDE_H].completions.size() > 0) begin
+    completions.push_back(check.cfg[SIDE_H].completions.pop_front());
+    void'(check.cfg[SIDE_H].completion_due.pop_front());
+  end
+endfunction
+
+function automatic void sr_self_deliver(gva_tb_model check, ref gva_tb_tlp completions[$]);
+  while (completions.size() > 0) check.rx_tlp(SIDE_H, completions.pop_front());
+endfunction
+
+// Self-check of the model's end check on a private copy. A read of records 7 to 11 fails on
+// record 8 and ends with one Completer Abort. Its data read of record 9 may have been queued
+// before the end and passes. Its data read of record 10 takes a tag that another read freed after
+// the end, and that of record 11 leaves after H TX has settled, so both are caught.
+task automatic sr_end_self_check(int settle);
+  gva_tb_side_cfg cfg_e = new();
+  gva_tb_side_cfg cfg_h = new();
+  gva_tb_scoreboard board = new();
+  gva_tb_model check = new(cfg_e, cfg_h, board);
+  gva_tb_sealed_read model = check.sealed_read;
+  gva_tb_sealed_record records[6];
+  gva_tb_sr_request ended;
+  gva_tb_sr_request other;
+  gva_tb_tlp tlp;
+  gva_tb_tlp abort = new();
+  gva_tb_tlp completions[$];
+  gva_tb_tlp held[$];
+  logic [7:0] plaintext[SR_RECORD_BYTES];
+  bit [7:0] data[$];
+  bit [255:0] key = random_key();
+  int indexes[6] = '{7, 8, 9, 10, 11, 16};
+  int c = 3;
+  int n = sealed_segment(c);
+  int failed;
+  cfg_e.bdf = env.cfg[SIDE_E].bdf;
+  cfg_h.bdf = env.cfg[SIDE_H].bdf;
+  cfg_e.max_read_request = SIZE_4096;
+  board.bdf[SIDE_E] = cfg_e.bdf;
+  board.mps_bytes[SIDE_E] = 256;
+  board.fail_limit = 1000;
+  board.quiet = 1;
+  model.host_memory = new(8'hA5);
+  model.settle_cycles = settle;
+  check.lut_enable[SIDE_E] = 1;
+  check.lut_size[SIDE_E] = 6'(LUT_LOG2);
+  check.segment_ctrl[SIDE_E][n] = 12'h00F | 12'(c) << 8;
+  check.segment_base[SIDE_E][n] = segment_base(SIDE_E, n) >> 12;
+  check.metadata_base = METADATA_HIGH_BASE;
+  check.metadata_size = 6'(METADATA_LOG2);
+  check.seal.ctx[c].key[0] = key;
+  check.seal.ctx[c].slot_valid[0] = 1;
+  check.seal.ctx[c].salt_send = sr_send_salt(c);
+  check.seal.ctx[c].salt_receive = sr_receive_salt(c);
+  check.cycle = 10;
+
+  // Records 7 to 11 and 16, with a changed ciphertext byte in record 8
+  foreach (records[r]) begin
+    for (int i = 0; i < SR_RECORD_BYTES; i++) plaintext[i] = 8'($urandom());
+    records[r] = model.seal_record(c, sr_index(c, indexes[r]), plaintext, key, sr_send_salt(c),
+                                   64'(200 + r), 0);
+    if (r == 1) records[r].ciphertext[9] ^= 8'h20;
+    model.place(records[r]);
+  end
+
+  // The read to end, and a read of record 16 whose metadata is held
+  tlp = new_request(SIDE_E, FMT_TYPE_MRD32, 4, record_address(c, 7, 0), 320, 4'hF, 4'hF);
+  tlp.pack();
+  tlp.eop_cycle = 1;
+  check.rx_tlp(SIDE_E, tlp);
+  ended = model.requests[$];
+  tlp = new_request(SIDE_E, FMT_TYPE_MRD32, 4, record_address(c, 16, 0), 64, 4'hF, 4'hF);
+  tlp.pack();
+  tlp.eop_cycle = 2;
+  check.rx_tlp(SIDE_E, tlp);
+  other = model.requests[$];
+  env.scoreboard.check(ended.host_reads.size() == 7 && ended.host_reads[2].bytes == 128,
+                       "sealed-read end self-check: host reads of records 7 to 11 mispredicted");
+  if (ended.host_reads.size() != 7) return;
+
+  // Both metadata groups and the data of records 7 and 8 arrive, and record 8 fails
+  for (int k = 0; k < 4; k++) begin
+    sr_self_host_read(check, ended.host_reads[k], 8'(1 + k), completions);
+    sr_self_deliver(check, completions);
+  end
+  sr_self_host_read(check, other.host_reads[0], 8'd5, held);
+  env.scoreboard.check(ended.fail_record == 1 && ended.read.abort_at == 256,
+                       "sealed-read end self-check: failure of record 8 mispredicted");
+
+  // Record 7 returns, then the Completer Abort, which the model sees end the read
+  for (int k = 0; k < SR_RECORD_BYTES; k++) data.push_back(records[0].plaintext[k]);
+  sr_emulate_completions(board, ended.request, data, 0, SR_RECORD_BYTES);
+  abort.fmt_type = 8'h0A;
+  abort.status = 3'(CPL_CA);
+  abort.tc = ended.request.tc;
+  abort.attr = ended.request.attr;
+  abort.requester_id = ended.request.requester_id;
+  abort.tag = ended.request.tag;
+  abort.completer_id = board.bdf[SIDE_E];
+  abort.pack();
+  board.observe_completion(SIDE_E, abort);
+  check.cycle++;
+  model.tick();
+  env.scoreboard.check(ended.read.done && ended.end_cycle != 0 && board.failed == 0, $sformatf(
+                       "sealed-read end self-check: read not ended cleanly (%0d mismatches)",
+                       board.failed));
+
+  // Record 9 may have been queued before the end
+  failed = board.failed;
+  check.cycle++;
+  sr_self_host_read(check, ended.host_reads[4], 8'd6, completions);
+  env.scoreboard.check(board.failed == failed,
+                       "sealed-read end self-check: a host read that may have been queued before the end was flagged");
+
+  // Record 10 on the tag that record 16's metadata freed after the end
+  check.cycle++;
+  sr_self_deliver(check, held);
+  failed = board.failed;
+  check.cycle++;
+  sr_self_host_read(check, ended.host_reads[5], 8'd5, completions);
+  env.scoreboard.check(board.failed == failed + 1,
+                       "sealed-read end self-check: a host read on a tag freed after the end was not flagged");
+
+  // Record 11 after H TX has settled
+  for (int i = 0; i < settle; i++) begin
+    check.cycle++;
+    model.host_tx_sample(1);
+  end
+  failed = board.failed;
+  check.cycle++;
+  sr_self_host_read(check, ended.host_reads[6], 8'd7, completions);
+  env.scoreboard.check(board.failed == failed + 1,
+                       "sealed-read end self-check: a host read after H TX settled was not flagged");
+  progress("sealed-read end self-check done");
+endtask
+
 // Directed reads of one context: whole, partial, spanning records and groups, 4 KiB and 1 DW
 task automatic sr_directed_reads(int c);
   sr_read(c, 0, 0, 256);

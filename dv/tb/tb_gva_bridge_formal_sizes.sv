@@ -580,6 +580,24 @@ module tb_gva_bridge_formal_sizes;
   gva_tb_tlp due_tlps[$];
   longint due_cycles[$];
 
+  // Cycle in which the final completion of each tag index started toward H RX, and its value when
+  // each host read was answered, a bound below the cycle in which the read's tag became free
+  longint tag_freed[32];
+  longint tag_freed_before[int];
+
+  // Cycles in which a run of SETTLE_CYCLES cycles of H TX ready with nothing offered ended. With
+  // infinite credits and no posted traffic toward the host, any read queued toward H TX at the
+  // start of such a run would have been offered during it.
+  localparam int SETTLE_CYCLES = 16;
+  int host_idle_run;
+  longint host_settled[$];
+
+  always @(posedge clk) begin
+    if (rst_n && tx_ready[SIDE_H] === 1'b1 && tx_valid[SIDE_H] === 1'b0) host_idle_run++;
+    else host_idle_run = 0;
+    if (host_idle_run == SETTLE_CYCLES) host_settled.push_back(cycle);
+  end
+
   function automatic bit [31:0] host_word(bit [63:0] address);
     bit [31:0] word = '0;
     for (int b = 0; b < 4; b++)
@@ -593,6 +611,7 @@ module tb_gva_bridge_formal_sizes;
       @(posedge clk);
       while (answered < tx_seen[SIDE_H].size()) begin
         gva_tb_tlp read = tx_seen[SIDE_H][answered];
+        tag_freed_before[answered] = tag_freed[read.tag[4:0]];
         answered++;
         if (read.classify() == TLP_MRD) begin
           int remaining = read.length_dw() * 4;
@@ -638,6 +657,7 @@ module tb_gva_bridge_formal_sizes;
         gva_tb_tlp cpl = due_tlps[pick];
         due_tlps.delete(pick);
         due_cycles.delete(pick);
+        if (int'(cpl.byte_count) <= cpl.length_dw() * 4) tag_freed[cpl.tag[4:0]] = cycle;
         send(SIDE_H, cpl);
       end
     end
@@ -730,6 +750,8 @@ module tb_gva_bridge_formal_sizes;
 
   task automatic test_sealed_read_middle_fail();
     bit [31:0] words[VECTORS*VECTOR_WORDS];
+    int settled_rounds = 0;
+    int after_end = 0;
     watchdog = 2000000;
     read_key = {
       $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
@@ -764,6 +786,7 @@ module tb_gva_bridge_formal_sizes;
       int since_h = tx_seen[SIDE_H].size();
       longint ended;
       longint other_end;
+      longint settled;
       string what = $sformatf(
           "read of records %0d to %0d failing on record %0d%s",
           first,
@@ -793,8 +816,13 @@ module tb_gva_bridge_formal_sizes;
           follow_read(other, since_e, first + PAGE_RECORDS, -1, {what, ", second read"}, other_end);
       join
 
-      // No host read of the ended read leaves after its Completer Abort
+      // No host read of the ended read issued after its end. Cycle stamps of different monitors
+      // can differ by one, so each comparison keeps a margin of one cycle on the safe side.
       repeat (200) @(posedge clk);
+      settled = 0;
+      foreach (host_settled[s])
+      if (settled == 0 && host_settled[s] - SETTLE_CYCLES + 1 >= ended + 2)
+        settled = host_settled[s];
       for (int i = since_h; i < tx_seen[SIDE_H].size() && ended > 0; i++) begin
         gva_tb_tlp read = tx_seen[SIDE_H][i];
         bit data = read.address >= read_host_address(
@@ -807,17 +835,34 @@ module tb_gva_bridge_formal_sizes;
         ) && read.address < read_metadata_address(
             first + PAGE_RECORDS
         );
+        bit reused = tag_freed_before.exists(i) && tag_freed_before[i] >= ended + 2;
+        bit late = settled > 0 && read.sop_cycle > settled + 1;
+        if (read.classify() == TLP_MRD && (data || metadata) && read.sop_cycle > ended) after_end++;
         if (read.classify() == TLP_MRD && (data || metadata))
-          check(read.sop_cycle <= ended, $sformatf(
-                "%s: host read %s leaves H TX %0d cycles after the read's Completer Abort left E TX; host reads not issued by its end are never issued",
+          check(!reused && !late, $sformatf(
+                "%s: host read %s leaves H TX %0d cycles after the read's Completer Abort left E TX in cycle %0d, and %s",
                 what,
                 read.describe(),
-                read.sop_cycle - ended
+                read.sop_cycle - ended,
+                ended,
+                reused ? $sformatf(
+                    "its tag index was freed in cycle %0d", tag_freed_before[i]
+                ) : $sformatf(
+                    "H TX had settled in cycle %0d", settled
+                )
                 ));
       end
+      if (settled > 0) settled_rounds++;
       while (due_tlps.size() > 0) @(posedge clk);
       repeat (100) @(posedge clk);
     end
+    progress($sformatf(
+             "H TX settled after the Completer Abort in %0d rounds, and %0d host reads of ended reads left after it",
+             settled_rounds,
+             after_end
+             ));
+    check(settled_rounds > 0,
+          "H TX never settled after a Completer Abort, so the end check could not run");
     tx_ready_pct = '{100, 100};
   endtask
 
