@@ -527,7 +527,9 @@ Both testbenches model the completer side's TX as sending a sub-request in the c
 
 The tracker's checker counts microsecond ticks per tag from the report of its sub-request (or its issue while the completer link is down) and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired only after its sub-request has left and a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag whose sub-request has left waits for data more than four passes past its timeout. The tag table's checker follows each occupancy the same way. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
-The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first. The testbench sends each sub-request on a model of the link after a random delay and reports it on ``txo_npt_sent_valid`` as it leaves. It checks that a line offer holds until it is taken, that no host read of a sealed read is taken after its Completer Abort, that no Completer Abort of a sealed read leaves while a host read of the read is still on its way to the link, and that a sealed read counts one poison drop or completer error, for the completion that ends it. Phase ``one count per read`` reads two records whose data completions are all poisoned, all UR or all CA, and phase ``middle record fails`` runs 4 KiB reads that fail on one record, some of them right after its record start, with the line port ready a quarter of the time and up to 40 cycles on the link model.
+The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first. The testbench sends each sub-request on a model of the link after a random delay and reports it on ``txo_npt_sent_valid`` as it leaves. It checks that a line offer holds until it is taken, that no sub-request of a sealed read is issued in or after the cycle in which the read ended, and that a sealed read counts one poison drop or completer error, for the completion that ends it. A sub-request counts as issued in the cycle before it first shows on ``npt_txo_valid``. A read ends at the end port (``end_valid`` and ``end_request``, which the testbench reads through the hierarchy), at a completer link fall, and at a requester link fall unless it is a copy engine read. Phase ``one count per read`` reads two records whose data completions are all poisoned, all UR or all CA, and phase ``middle record fails`` runs 4 KiB reads that fail on one record, some of them right after its record start, with the line port ready a quarter of the time and up to 40 cycles on the link model.
+
+Phase ``end races`` (run alone with ``+end_races_only``) ends a sealed read in the cycle in which the walker would issue its next step, and at every offset from three cycles before to three cycles after it. The read ends by a UR or CA completion, a poisoned completion, a verifier fail, a timeout, a completer link fall or a requester link fall, and the step is the metadata read of its second group, a data read in the cycle of its record start, a data read after its record start, or a second half at a max read request size of 128 bytes (not built at 64-byte records). The testbench keeps the step waiting at a gate that it opens in a planned cycle: the record start's ready for the first data read, and TX ready with the read's previous step in the output register for the others. A completion or result of an earlier step of the read, which the model holds back, ends it at the planned cycle, and the timeout races hold the microsecond tick so that only that step's tag ages past the timeout at the sweep's visit. For the metadata race, one-record reads hold every metadata slot but one, so the second group waits for the first to close. A step planned before the end must be issued in the cycle in which its gate opens, and a step planned in or after the end is never issued. The Completer Abort must leave within 64 cycles of the end (at most 40 in the runs of seeds 1 to 9), also in six further races in which TX stays held 300 cycles past the end, and a later sealed read and a plain read must go on. The step of a copy engine read must be issued at its gate across a requester link fall. Eight more races offer the fail of a read's first record in the cycle in which a UR or poisoned completion of its second record ends the read, and one to three cycles later, and the verifier must take no fail for that read. On the design before the walker took the end port, which could issue a step in the cycle of its read's end and held a sealed Completer Abort until the host reads issued up to the end had left, every race of an enclave read at offset 0 failed, and a timeout, completer error, poisoned completion or verifier fail with TX held took its Completer Abort past the 64 cycles.
 
 Both testbenches mix copy engine reads with the side's own reads. In ``tb_gva_read_dir`` they arrive on the engine port at max payload sizes of 128 and 512 bytes with completer completions split at 64 and 128 bytes, and at a max read request size of 128 bytes, and each must reach the copy engine as one completion of the whole read with its engine tag. A phase stalls the copy engine while 60 host reads and 40 engine reads of 256 bytes arrive. The host reads must all complete past the stalled engine, the engine must hold at most 24 tags while a host read waits, and it must hold all 32 once none waits. Further phases check the completer's UR and CA, poison and timeout of engine reads (``bcm`` set only on the timeout), a completer link down (Completer Abort with ``bcm``) and a requester link down, across which engine reads must still complete with their data. In ``tb_gva_read_dir_sealed`` half of the sealed reads of four phases are fill reads of whole records, which must leave only on the copy engine output in pieces of at most 256 bytes within one record, and enclave reads must complete while the copy engine is stalled with one fill record waiting.
 

@@ -17,6 +17,7 @@ module tb_gva_read_dir_sealed #(
   localparam int RECORD_LINES = RECORD_BYTES / 16;
   localparam int RECORDS_PER_PAGE = 4096 / RECORD_BYTES;
   localparam int WALK_DEPTH = (NUM_TAGS / 2 < 4) ? NUM_TAGS / 2 : 4;
+  localparam int WALK_GROUPS = (NUM_TAGS / 2 < META_SLOTS) ? NUM_TAGS / 2 : META_SLOTS;
   // Records above 128 bytes are read in halves at a max read request size of 128 bytes
   localparam bit HALVES = (RECORD_BYTES > 128);
   localparam bdf_t COMPLETER_BDF = 16'h0A18;
@@ -209,7 +210,10 @@ module tb_gva_read_dir_sealed #(
   bit                 req_excused                    [MAX_REQUESTS];
   bit                 req_abort_ok                   [MAX_REQUESTS];
   bit                 req_counted                    [MAX_REQUESTS];
-  int                 req_unsent                     [MAX_REQUESTS];
+  bit                 req_taken                      [MAX_REQUESTS];
+  int                 req_index                      [MAX_REQUESTS];
+  longint             req_end_cycle                  [MAX_REQUESTS];
+  longint             req_abort_cycle                [MAX_REQUESTS];
   cpl_status_e        req_final_status               [MAX_REQUESTS];
   fault_e             req_fault                      [MAX_REQUESTS];
   int                 req_fault_record               [MAX_REQUESTS];
@@ -239,6 +243,7 @@ module tb_gva_read_dir_sealed #(
   int                 sub_group                      [         256];
   bit                 sub_delivered                  [         256];
   int                 sub_items_left                 [         256];
+  longint             sub_sent_at                    [         256];
 
   typedef struct {
     longint      ready;
@@ -309,6 +314,29 @@ module tb_gva_read_dir_sealed #(
   int                     cfg_engine_percent = 0;
   int                     cfg_copy_ready_percent = 100;
   int                     engine_completions = 0;
+
+  // End races: ports held by the race, completions and results held back, and the race read's
+  // sub-requests by cycle of issue
+  bit                     end_race_txo_own = 1'b0;
+  bit                     end_race_txo_ready = 1'b1;
+  bit                     end_race_record_own = 1'b0;
+  bit                     end_race_record_ready = 1'b1;
+  bit                     end_race_tick_own = 1'b0;
+  bit                     end_race_tick = 1'b0;
+  bit                     end_race_cpl_hold            [         256];
+  int                     end_race_cpl_alone = -1;
+  int                     end_race_result_index = -1;
+  int                     end_race_result_alone = -1;
+  int                     end_race_id = 0;
+  bit                     end_race_blocker             [MAX_REQUESTS];
+  bit                     end_race_hold_blockers = 1'b0;
+  int                     end_race_blocker_tags        [           $];
+  int                     end_race_hold_keys           [           $];
+  int                     end_race_key_tag             [         int];
+  longint                 end_race_issues              [           $];
+  int                     end_race_issue_key           [           $];
+  longint                 end_race_after = -1;
+  int                     end_race_others = 0;
 
   task automatic check(bit condition, string what);
     if (condition) begin
@@ -429,7 +457,9 @@ module tb_gva_read_dir_sealed #(
     req_excused[id] = 1'b0;
     req_abort_ok[id] = 1'b0;
     req_counted[id] = 1'b0;
-    req_unsent[id] = 0;
+    req_taken[id] = 1'b0;
+    req_end_cycle[id] = -1;
+    req_abort_cycle[id] = -1;
     req_fault[id] = fault;
     stub_fails_of_read[id] = 0;
     req_records[id] = int'(last / RECORD_BYTES - address / RECORD_BYTES + 1);
@@ -512,7 +542,6 @@ module tb_gva_read_dir_sealed #(
   // Sub-requests between the tracker and the link
   longint     tx_at [$];
   logic [7:0] tx_tag[$];
-  int         tx_req[$];
 
   // Line offered to the verifier in the cycle before and not taken
   bit             line_wait = 1'b0;
@@ -534,7 +563,6 @@ module tb_gva_read_dir_sealed #(
     check(req_used[id] && req_sent[id], $sformatf("sub-request of unknown read %0d", id));
     if (!(req_used[id] && req_sent[id])) return;
     tag = desc.hdr.tag;
-    check(!req_sealed[id] || !req_final[id], $sformatf("read %0d: host read after its end", id));
     check(!sub_live[tag], $sformatf("tag %02x issued while still outstanding", tag));
     check(desc.pnum == pnum_t'(id * 3), "sub-request stamp changed");
     check(desc.hdr.tc == req_tc[id] && desc.hdr.attr == req_attr[id],
@@ -545,6 +573,7 @@ module tb_gva_read_dir_sealed #(
     sub_live[tag] = 1'b1;
     sub_req[tag] = id;
     sub_delivered[tag] = 1'b0;
+    sub_sent_at[tag] = -1;
     if (!req_sealed[id]) begin
       // Plain reads are checked for coverage of the request, in order
       sub_kind[tag] = SUB_PLAIN;
@@ -669,6 +698,7 @@ module tb_gva_read_dir_sealed #(
                    (req_fault[id] == FAULT_UR_ALL) ? 1 : (req_fault[id] == FAULT_CA_ALL) ? 2 : 0,
                    fault_here && req_fault[id] == FAULT_DATA_DROP);
     end
+    end_race_note_sub(tag, id, address);
     if (sub_items_left[tag] == 0) sub_live[tag] = 1'b0;
   endtask
 
@@ -681,6 +711,8 @@ module tb_gva_read_dir_sealed #(
     best = -1;
     if (cfg_hold_completions) return -1;
     for (int i = 0; i < items.size(); i++) begin
+      if (end_race_cpl_hold[items[i].tag]) continue;
+      if (end_race_cpl_alone >= 0 && int'(items[i].tag) != end_race_cpl_alone) continue;
       if (items[i].ready <= cycle && (best < 0 || items[i].ready < items[best].ready)) best = i;
     end
     return best;
@@ -753,11 +785,7 @@ module tb_gva_read_dir_sealed #(
             "read %0d ended with status %0d, expected CA", id, desc.hdr.status));
       check(req_fault[id] != FAULT_NONE || req_abort_ok[id], $sformatf(
             "read %0d ended with CA without a fault", id));
-      check(!req_sealed[id] || req_unsent[id] == 0, $sformatf(
-            "read %0d: Completer Abort left with %0d host reads not yet on the link",
-            id,
-            req_unsent[id]
-            ));
+      req_abort_cycle[id] = cycle;
       req_final[id] = 1'b1;
       req_final_status[id] = desc.hdr.status;
       mon_active = 1'b0;
@@ -973,6 +1001,8 @@ module tb_gva_read_dir_sealed #(
       // Offer the next due result
       if (!result_valid_q) begin
         for (int t = 0; t < NUM_TAGS; t++) begin
+          if (end_race_result_index >= 0 && stub_index[t] == end_race_result_index) continue;
+          if (end_race_result_alone >= 0 && t != end_race_result_alone) continue;
           if (!result_valid_q && stub_result_due[t] && stub_result_at[t] <= cycle) begin
             stub_result_due[t] = 1'b0;
             result_valid_q = 1'b1;
@@ -991,7 +1021,8 @@ module tb_gva_read_dir_sealed #(
         rd_npt_busy[t] <= stub_busy[t];
       end
     end
-    rd_npt_record_ready <= ($urandom_range(99) < cfg_record_ready_percent);
+    rd_npt_record_ready <= end_race_record_own ? end_race_record_ready :
+        ($urandom_range(99) < cfg_record_ready_percent);
     rd_npt_line_ready   <= ($urandom_range(99) < cfg_line_ready_percent);
   end
 
@@ -1034,7 +1065,7 @@ module tb_gva_read_dir_sealed #(
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_gva_read_dir_sealed: watchdog at cycle %0d", cycle);
     tick_count = (tick_count + 1) % cfg_tick_cycles;
-    if (!race_active) svc_npt_tick_us <= (tick_count == 0);
+    if (!race_active) svc_npt_tick_us <= end_race_tick_own ? end_race_tick : (tick_count == 0);
     completer_pnum_next <= completer_pnum;
     if (!rst_n) begin
       rxp_npt_valid <= 1'b0;
@@ -1082,7 +1113,9 @@ module tb_gva_read_dir_sealed #(
 
       // Completer: take sub-requests
       if (npt_txo_valid && txo_npt_ready) observe_sub(npt_txo_desc);
-      txo_npt_ready <= ($urandom_range(99) < cfg_txo_ready_percent);
+      txo_npt_ready <= end_race_txo_own ? end_race_txo_ready : ($urandom_range(
+          99
+      ) < cfg_txo_ready_percent);
 
       // Completer: send completions
       if (rxp_cpl_valid && cpl_rxp_ready) begin
@@ -1173,22 +1206,89 @@ module tb_gva_read_dir_sealed #(
   always @(posedge clk) begin
     txo_npt_sent_valid <= 1'b0;
     if (!rst_n || !completer_status.link_up) begin
-      while (tx_at.size() > 0) begin
-        req_unsent[tx_req.pop_front()]--;
-        void'(tx_at.pop_front());
-        void'(tx_tag.pop_front());
-      end
+      tx_at.delete();
+      tx_tag.delete();
     end else if (tx_at.size() > 0 && tx_at[0] <= cycle) begin
       txo_npt_sent_valid <= 1'b1;
-      txo_npt_sent_tag   <= tx_tag.pop_front();
-      req_unsent[tx_req.pop_front()]--;
+      txo_npt_sent_tag   <= tx_tag[0];
+      sub_sent_at[tx_tag[0]] = cycle + 1;
+      void'(tx_tag.pop_front());
       void'(tx_at.pop_front());
     end
     if (rst_n && npt_txo_valid && txo_npt_ready && completer_status.link_up) begin
       tx_at.push_back(cycle + $urandom_range(cfg_tx_delay_max));
       tx_tag.push_back(npt_txo_desc.hdr.tag);
-      tx_req.push_back(id_of(npt_txo_desc.hdr.requester_id));
-      req_unsent[id_of(npt_txo_desc.hdr.requester_id)]++;
+    end
+  end
+
+  // Reads in the request table, by entry, and whether a link was up in the cycle before
+  int index_req               [NUM_TAGS];
+  bit completer_was_up = 1'b0;
+  bit requester_was_up = 1'b0;
+  bit txo_shown = 1'b0;
+
+  // A link fall ends every read in the tracker, and a requester link fall spares the copy
+  // engine's reads
+  task automatic end_reads(bit engine_too);
+    for (int r = 0; r < NUM_TAGS; r++) begin
+      int id;
+      id = index_req[r];
+      if (id > 0 && req_taken[id] && !req_final[id] && req_end_cycle[id] < 0 &&
+          (engine_too || !req_engine[id]))
+        req_end_cycle[id] = cycle;
+    end
+  endtask
+
+  // Ends of reads, at the end port and by link falls, and the sub-requests shown toward
+  // tx_order. A sub-request is issued in the cycle before it is shown, and no sub-request of a
+  // sealed read may be issued in or after the cycle in which that read ended.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      completer_was_up = 1'b0;
+      requester_was_up = 1'b0;
+      txo_shown = 1'b0;
+      for (int r = 0; r < NUM_TAGS; r++) index_req[r] = 0;
+    end else begin
+      // Ends
+      if (completer_was_up && !completer_status.link_up) end_reads(1'b1);
+      if (requester_was_up && !requester_status.link_up) end_reads(1'b0);
+      completer_was_up = completer_status.link_up;
+      requester_was_up = requester_status.link_up;
+      if (dut.u_np_track.end_valid) begin
+        int id;
+        id = index_req[int'(dut.u_np_track.end_request)];
+        if (id > 0 && req_end_cycle[id] < 0) req_end_cycle[id] = cycle;
+      end
+
+      // Reads taken into the request table
+      if (dut.u_np_track.take_keep) begin
+        int id;
+        id = id_of(dut.u_np_track.head_desc.hdr.requester_id);
+        if (id < MAX_REQUESTS) begin
+          index_req[int'(dut.u_np_track.free_request)] = id;
+          req_taken[id] = 1'b1;
+          req_index[id] = int'(dut.u_np_track.free_request);
+        end else begin
+          index_req[int'(dut.u_np_track.free_request)] = 0;
+        end
+      end
+
+      // Sub-requests shown toward tx_order
+      if (npt_txo_valid && !txo_shown) begin
+        int id;
+        id = id_of(npt_txo_desc.hdr.requester_id);
+        txo_shown = 1'b1;
+        if (id < MAX_REQUESTS && req_used[id] && req_sealed[id]) begin
+          check(req_end_cycle[id] < 0 || cycle - 1 < req_end_cycle[id], $sformatf(
+                "read %0d: host read issued in cycle %0d, at or after its end in cycle %0d",
+                id,
+                cycle - 1,
+                req_end_cycle[id]
+                ));
+        end
+        end_race_note_issue(id, cycle - 1, {npt_txo_desc.hdr.address, 2'b00});
+      end
+      if (npt_txo_valid && txo_npt_ready) txo_shown = 1'b0;
     end
   end
 
@@ -1319,6 +1419,8 @@ module tb_gva_read_dir_sealed #(
           "%s: %0d completer errors counted, %0d sent", phase, seen_errors, expect_errors));
   endtask
 
+  `include "gva_end_race.svh"
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1355,6 +1457,14 @@ module tb_gva_read_dir_sealed #(
     wait_cycles(5);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // Run only the end races when asked
+    if ($test$plusargs("end_races_only")) begin
+      end_races();
+      $display("tb_gva_read_dir_sealed: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_gva_read_dir_sealed: failures");
+      $finish;
+    end
 
     // Whole and partial records, one at a time
     begin
@@ -1606,8 +1716,8 @@ module tb_gva_read_dir_sealed #(
     end
 
     // Reads that fail on a middle record while the verifier is slow to take lines and the host
-    // link is slow to send reads. No line offer may be withdrawn, no host read of an ended read
-    // may be issued, and no Completer Abort may leave before the host reads issued ahead of it.
+    // link is slow to send reads. No line offer may be withdrawn, and no host read of a read may
+    // be issued in or after the cycle of its end.
     begin
       set_sizes(256, 4096, 64);
       start_phase("middle record fails");
@@ -1817,6 +1927,9 @@ module tb_gva_read_dir_sealed #(
       drain("after requester link down", 400000);
       settle("after requester link down");
     end
+
+    // Sealed reads that end in the cycle in which the walker would issue their next step
+    end_races();
 
     // Link down, last completion, new issue and long completion of plain reads around the sweep's
     // visit of the same tag, in the build with sealed reads

@@ -90,7 +90,7 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 19); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
 | area | at most 130,000 cells | 143,265 cells with the copy engine, 22,978 of them flip-flops, +30 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 87 in the table (deliberate test bugs, each applied to a copy): 81 killed, 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, and M94 and M95 on the metadata-write fate of tx_order(H). M11, M14 and M40 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how). In the whole-table run M59 survived the second seed, which the new sealed-read phases no longer lead to its line; it now runs against the first seed, which kills it, and the other 86 rows gave the results above | `make mutants` |
+| mutants | 30, none surviving without a test or a proof | 93 in the table (deliberate test bugs, each applied to a copy): 87 killed, 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, M94 and M95 on the metadata-write fate of tx_order(H), and M96 to M102 on the walker's end gate. M11, M14, M40, M60 and M63 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how). In the last whole-table run M59 survived the second seed, which the new sealed-read phases no longer lead to its line; it now runs against the first seed, which kills it, and the other rows gave the results above. M96 to M102 and M60 and M63 on their reworded lines were run on their own and killed | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.4% of 1,256 line points and 98.6% of 2,018 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded. The cover points of the test plan were not reported in that run, because it stopped on `top_sealed_meta_link_flap` (known issue 35) before its report; 48 of 48 were reached on the RTL before the fixes | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with eleven links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). Of 32 tasks (three `prove` tasks listed as bounded only), 28 passed in 1,537 s with 4 jobs beside a layout, an equivalence proof, the mutant table and the coverage run, and the engine's `bmc` task reached step 28 of 30 within its limit of 1,200 s and was stopped. Its limit is now 1,800 s, as for the other whole-unit searches, and the task then passed alone in 139 s (30 steps). The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
 | layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | every net routed, 0 router DRC violations, worst hold slack +19.5 ps at WC and +5.4 ps at BC, worst setup slack 0.000 ps at BC and -129.6 ps at WC (missed, known issue 33), routed netlist proved equal to the synthesized one in 5 s, proof of the synthesized netlist against the RTL without an answer after 2,146 s (missed, known issue 34); 143,265 cells, 2,720 s on a shared machine | `make pnr` |
