@@ -44,20 +44,20 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_read_dir``, 4 tags, 64-byte records
      - 32 steps (14 cycles)
      - a link-down answer, step 16, and a timeout answer, step 24
-     - PASS in 350 s
+     - PASS in 192 s
      - none (bounded only)
    * - ``gva_np_tags_final``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags
      - 50 steps (23 cycles)
      - ends by a completer link down, step 10, by the sweep, step 12, and a ready piece chosen after waiting in a fair run, step 18
-     - PASS in 33 s
+     - PASS in 15 s
      - PASS in 10 s
    * - ``gva_np_tags_open``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags, open read rules
      - 50 steps (23 cycles)
      - ends by a completer link down, step 10, by the sweep, step 14, and a ready piece chosen after waiting in a fair run, step 18
-     - PASS in 32 s
-     - PASS in 13 s
+     - PASS in 21 s
+     - PASS in 10 s
    * - ``gva_np_tags_intake``
      - ``gva_np_intake`` with ``gva_np_match``, 4 tags
      - 40 steps (18 cycles)
@@ -80,14 +80,14 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_read_dir``, 4 tags, 64-byte records, every input free
      - 24 steps (10 cycles)
      - a status completion chosen, step 10, and a data job taken by the buffer, step 18
-     - PASS in 24 s
-     - PASS in 8 s
+     - PASS in 20 s
+     - PASS in 7 s
    * - ``gva_np_request_range``
      - ``gva_read_dir`` without sealed reads, 4 tags
      - 24 steps (10 cycles)
      - a data job and its first half, step 18, and its second half, step 20
-     - PASS in 18 s
-     - PASS in 4 s
+     - PASS in 19 s
+     - PASS in 5 s
    * - ``gva_cpl_buf_final``
      - ``gva_cpl_buf``, 4 tags
      - 32 steps (14 cycles)
@@ -97,9 +97,9 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
    * - ``gva_np_seal_walk_retire``
      - ``gva_np_seal_walk`` with ``gva_np_seal_groups``, 4 tags, 64-byte records
      - 60 steps (28 cycles)
-     - a retire, step 6, a step held in the cycle of its read's end, step 8, a record start and two open metadata tags, step 14, and a drop, step 16
-     - PASS in 144 s
-     - PASS in 50 s
+     - a retire, step 6, a step held in the cycle of its read's end or of a source without an end, step 8, a record start and two open metadata tags, step 14, and a drop, step 16
+     - PASS in 62 s
+     - PASS in 15 s
    * - ``gva_keys_counter``
      - ``gva_keys``, 2 contexts
      - 32 steps (14 cycles)
@@ -131,7 +131,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - PASS in 452 s
      - none (bounded only)
 
-Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 15. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
+Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
 
 Time limits
 ~~~~~~~~~~~
@@ -506,7 +506,7 @@ Open reads
    * - an end or a completer link down ends an open read unless its last piece is chosen in that cycle, and a requester link down closes every read
      - the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``)
    * - an attached sub-request belongs to an open read and is never issued in a cycle with a link down or an end of its read
-     - ``split_attached_open_a`` of ``gva_np_request_glue`` for the splitter's sub-requests, ``issue_live_a`` and ``end_issue_a`` of ``gva_np_seal_walk_retire`` for the walker's steps at its ports, and open for the detach rule of gva_np_issue and for its issue mux, which carries the walker's read to the tag table
+     - ``split_attached_open_a`` of ``gva_np_request_glue`` for the splitter's sub-requests, ``issue_live_a`` and ``end_issue_a`` of ``gva_np_seal_walk_retire`` for the walker's steps at its ports, under that proof's rule that every end comes with a source of its read or with the completer link down, and open for the detach rule of gva_np_issue and for its issue mux, which carries the walker's read to the tag table
    * - an error completion on an attached tag of an open read ends that read in the same cycle
      - open, because the end mux of gva_np_track is in no part
    * - the last piece of a read is chosen only when no other tag of that read waits attached, and no sub-request of the read is issued in that cycle
@@ -712,9 +712,9 @@ The same rules are concurrent SVA in two checker files, bound in the ``read_dir`
 Sealed walker
 -------------
 
-The sealed walker's part of the read property is proven on gva_np_seal_walk alone, with its metadata groups (gva_np_seal_groups), at 4 tags and 64-byte records, where the walker holds 2 reads and 2 metadata groups. The proof ``gva_np_seal_walk_retire`` shows that every sealed read the walker takes retires exactly once, that every record start is closed exactly once, that no step of a read is issued in the cycle of its end or later, that metadata groups never hold every tag (review row T4), and that the walker keeps making progress in fair runs. The walker's inputs are free apart from the assumptions below, and its outputs are read only by the harness.
+The sealed walker's part of the read property is proven on gva_np_seal_walk alone, with its metadata groups (gva_np_seal_groups), at 4 tags and 64-byte records, where the walker holds 2 reads and 2 metadata groups. The proof ``gva_np_seal_walk_retire`` shows that every sealed read the walker takes retires exactly once, that every record start is closed exactly once, that no step of a read is issued in the cycle of its end or of a source of its end, or later, that metadata groups never hold every tag (review row T4), and that the walker keeps making progress in fair runs. The walker's inputs are free apart from the assumptions below, and its outputs are read only by the harness. The harness adds a free end port (``end_valid`` with ``end_request``), which the walker does not see.
 
-The harness follows four things from the walker's ports. A record start (``npt_rd_record_valid`` and ``rd_npt_record_ready``) opens its tag until the data read of the record leaves (``walk_issue`` with ``READ_DATA``) or the step is dropped (``walk_drop``). The tag table turns exactly this close into the record's release. A metadata read (``walk_issue`` with ``READ_META``) opens its tag until ``meta_done`` names the tag on ``line_tag`` or the read ends (``request_active_q`` low or ``request_ended_q`` high for the read). A take marks the walker entry it fills until that entry retires, which is the walker's own ``retire`` of a valid entry. The take also records the entry's read and engine flag (``take_request`` and ``take_desc.internal``). The read of a taken entry ends with an end on the end port (``end_valid`` with ``end_request``), a completer link fall (``completer_down``) or, unless it is an engine read, a requester link fall (``requester_down``), and the entry stays ended until it is taken again.
+The harness follows four things from the walker's ports. A record start (``npt_rd_record_valid`` and ``rd_npt_record_ready``) opens its tag until the data read of the record leaves (``walk_issue`` with ``READ_DATA``) or the step is dropped (``walk_drop``). The tag table turns exactly this close into the record's release. A metadata read (``walk_issue`` with ``READ_META``) opens its tag until ``meta_done`` names the tag on ``line_tag`` or the read ends (``request_active_q`` low or ``request_ended_q`` high for the read). A take marks the walker entry it fills until that entry retires, which is the walker's own ``retire`` of a valid entry. The take also records the entry's read and engine flag (``take_request`` and ``take_desc.internal``). The read of a taken entry ends with an end on the end port, a completer link fall (``completer_up`` falling) or, unless it is an engine read, a requester link fall (``requester_down``), and the entry stays ended until it is taken again. The read is hit by a source of an end (a completer error or sealed poison on ``end_cpl_valid``, a failing verifier result on ``end_result_valid`` or a timeout on ``end_sweep_valid``, each naming the read), by the completer link being down, or by such a requester link fall. Every end comes with a hit, and a source can also come without an end.
 
 .. list-table:: Walker assertions
    :header-rows: 1
@@ -731,7 +731,7 @@ The harness follows four things from the walker's ports. A record start (``npt_r
    * - ``issue_live_a``
      - nothing is issued for a read that has ended or is no longer active
    * - ``end_issue_a``
-     - no step (``walk_issue`` or ``walk_reissue``) of an entry's read is issued in the cycle of its end or in any later cycle until the entry is taken again, so no host read of an ended sealed read is issued
+     - no step (``walk_issue`` or ``walk_reissue``) of an entry's read is issued in a cycle with its end or a hit on it, or in any cycle after its end until the entry is taken again, so no host read of an ended sealed read is issued
    * - ``meta_free_tag_a``, ``meta_tags_a``
      - a metadata read never takes an open metadata tag, and at most 2 of the 4 tags are open metadata tags at once
    * - ``step_bound_a``
@@ -744,7 +744,7 @@ The harness follows four things from the walker's ports. A record start (``npt_r
 Neighbours
 ~~~~~~~~~~
 
-The harness assumes seven things of the walker's neighbours in every run. Each is written so that the neighbour's own proof can assert it, and ``gva_np_seal_walk_sva`` checks all seven in simulation.
+The harness assumes seven things of the walker's neighbours in every run. Each is written so that the neighbour's own proof can assert it, and the simulation checkers named in the composition section check all seven.
 
 .. list-table:: Walker assumptions
    :header-rows: 1
@@ -765,17 +765,17 @@ The harness assumes seven things of the walker's neighbours in every run. Each i
    * - ``meta_done`` implies that ``line_tag`` is such a waiting metadata tag
      - tag table (gva_np_tags)
      - ``meta_done`` is raised only for a live metadata tag, at most once per issue
-   * - ``completer_down`` is high exactly in a cycle with ``completer_up`` low after a cycle with it high
-     - read tracker (gva_np_track)
-     - ``completer_down`` is the fall of the completer link status
    * - ``requester_down`` is never high in two cycles in a row
      - read tracker (gva_np_track)
      - ``requester_down`` is a fall of the requester link status
+   * - an end on the end port comes with a source that names ``end_request`` in the same cycle, or with ``completer_up`` low
+     - read tracker (gva_np_track)
+     - every end has a completer error or sealed poison, a failing result of a live tag or a timeout of its read, or is an end at issue, which needs the completer link down
    * - an end or a link fall of a taken entry's read, while the read is open (``request_active_q`` high and ``request_ended_q`` low), is followed in the next cycle by ``request_ended_q`` high or ``request_active_q`` low for the read
      - request table (gva_np_request)
      - an end or a completer link down ends an open read unless its last piece is chosen in that cycle, which closes it, and a requester link down closes every read that is not an engine read
 
-The two rules of the tag table are stated over the read's end as the walker sees it (``request_active_q`` and ``request_ended_q``). The walker sees an end in the request table only from the next cycle, and the last rule lets the harness follow an end from its own cycle until the entry retires. The composition section names the assertions that discharge these rules. The first two rules and the two link falls are discharged by no proof.
+The two rules of the tag table are stated over the read's end as the walker sees it (``request_active_q`` and ``request_ended_q``). The walker sees an end in the request table only from the next cycle, and the last rule lets the harness follow an end from its own cycle until the entry retires. The composition section names the assertions that discharge these rules. The first two rules, the requester link fall and the source of an end are discharged by no proof.
 
 Fair runs
 ~~~~~~~~~
@@ -785,9 +785,10 @@ A free constant picks fair runs, and the bounds are checked in fair runs only, w
 - ``txo_room`` and ``rd_npt_record_ready`` are never low for two cycles in a row;
 - the completer link stays up;
 - ``tag_any`` is high at least once in every 16 cycles;
-- while a metadata group of a live read is in flight, ``meta_done`` comes at least once in every 16 cycles.
+- while a metadata group of a live read is in flight, ``meta_done`` comes at least once in every 16 cycles;
+- a source hits a taken read only with its end.
 
-Ends and requester link falls stay free in fair runs. The first two rules come from the fair runs of the whole-path harness (TX takes an offer within two cycles and the verifier never stalls for two cycles). The last two are bounded responses that the tag table's proof must give: a free tag within 16 cycles, which needs the tag table's bound on a tag's life and T4, which keeps at least half the tags out of metadata, and the last line of a metadata group within 16 cycles of the previous one, which needs the completer or the timeout. The verify spacing holds new data reads for at most 19 cycles at 64-byte records. The progress bound is the sum of these waits: the groups in flight arrive within 32 cycles and the spacing lapses within 19, so a step is picked within 32 + 16 cycles of the last progress and resolved within 6 more, which the harness checks as 55.
+Ends with their sources and requester link falls stay free in fair runs. A source without an end holds a step for a cycle, and with such sources allowed in fair runs, even never in two cycles in a row, ``step_bound_a`` fails at step 20, so the step bound of 6 cycles does not cover them. The first two rules come from the fair runs of the whole-path harness (TX takes an offer within two cycles and the verifier never stalls for two cycles). The last two are bounded responses that the tag table's proof must give: a free tag within 16 cycles, which needs the tag table's bound on a tag's life and T4, which keeps at least half the tags out of metadata, and the last line of a metadata group within 16 cycles of the previous one, which needs the completer or the timeout. The verify spacing holds new data reads for at most 19 cycles at 64-byte records. The progress bound is the sum of these waits: the groups in flight arrive within 32 cycles and the spacing lapses within 19, so a step is picked within 32 + 16 cycles of the last progress and resolved within 6 more, which the harness checks as 55.
 
 The progress bound is global. A read with ``n`` records takes ``n`` data steps and at most ``n / 4 + 2`` metadata steps, and metadata of the other entry can go ahead of its data, so a bound on one read's retirement is left to the paper argument that each of the walker's two reads has a finite number of steps and the oldest read is served first in each kind of step. It is not proven with a counter.
 
@@ -818,9 +819,9 @@ The ``prove`` task closes by k-induction with smtbmc and Bitwuzla over 8 steps, 
 Reach and result
 ~~~~~~~~~~~~~~~~
 
-The ``cover`` task reaches a retire at step 6, a step that TX would take held in the cycle of its read's end, once by the end port (``end_held_c``) and once by a requester link fall (``fall_held_c``), at step 8, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 30. The ``bmc`` task runs abc ``bmc3`` to 60 steps (28 cycles), because smtbmc did not finish 40 steps within 300 s. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass. On copies with the hold of ``issue_go`` in the cycle of an end (``pend_end_now``) removed, with the engine flag in that hold inverted, or with the completer link fall left out of it, the ``bmc`` task fails ``end_issue_a`` at step 8.
+The ``cover`` task reaches a retire at step 6, a step that TX would take held in the cycle of its read's end, once by the end port (``end_held_c``) and once by a requester link fall (``fall_held_c``), and held by a source without an end (``source_held_c``), at step 8, a record start and two open metadata tags at step 14, a drop at step 16, a second record start after a data read at step 18, a data read in a fair run at step 18, and 12 idle cycles in a fair run at step 30. The ``bmc`` task runs abc ``bmc3`` to 60 steps (28 cycles), because smtbmc did not finish 40 steps within 300 s. A run of the ``bmc`` task with the progress bound lowered to 12 cycles failed ``progress_a`` at step 30. On copies of the walker with the ended check of ``issue_go`` inverted, or with the group hit of ``gva_np_seal_groups`` never set, the ``bmc`` task failed ``issue_live_a`` at step 8 and ``enabled_a`` at step 12, and the ``prove`` task did not pass. On copies of the walker with the hold of ``issue_go`` in the cycle of an end or a hit (``pend_end_now``) removed, with its completer error, failing result, timeout or completer link term left out, or with its engine flag inverted, the ``bmc`` task fails ``end_issue_a`` at step 8.
 
-``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_no_issue_after_end`` is ``end_issue_a``, and ``a_completer_fall``, ``a_requester_fall`` and ``a_end_shown`` are the rules on link falls and ends above. Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
+``gva_np_seal_walk_sva`` holds the same properties as concurrent SVA and is bound to the walker in the sealed read-path testbenches (``read_sealed``, ``read_sealed_vlt`` and ``read_sealed_formal``). Its ``a_no_issue_after_end`` is ``end_issue_a``, with the end taken from the request table instead of the end port, and ``a_requester_fall`` is the rule on requester link falls above. Its ``a_step_resolves`` is the simulation form of the step bound: a pending step is resolved in the first cycle in which TX has room and the verifier takes a record start. Its ``a_enabled`` also lets a read in halves wait for the first half of a record, which only larger records have.
 
 Sealed path
 -----------
@@ -986,14 +987,17 @@ Each part's assumptions about a neighbour are discharged by assertions of anothe
      - the last metadata line is reported only for such a tag
      - ``meta_done_live_a`` of ``gva_np_tags_final``
    * - walker
-     - in fair runs a free tag and the last metadata line come within the walker's bounds
-     - open, because the tag table bounds only the wait for data, and a tag frees when its piece is chosen
+     - in fair runs a free tag and the last metadata line come within the walker's bounds, and a source hits a walker read only with its end
+     - open, because the tag table bounds only the wait for data, and a tag frees when its piece is chosen. A source comes without an end when it loses the end port or is a completer error on a detached tag, and each such source can hold a step for a cycle, which the walker's step bound does not allow for
    * - walker
-     - a completer link fall comes in the first cycle with the link down, and a requester link fall lasts one cycle
-     - open, because no part asserts the edge flops of gva_np_track that make them (``a_completer_fall`` and ``a_requester_fall`` of ``gva_np_seal_walk_sva`` check them in simulation)
+     - a requester link fall lasts one cycle
+     - open, because no part asserts the edge flop of gva_np_track that makes it (``a_requester_fall`` of ``gva_np_seal_walk_sva`` checks it in simulation)
+   * - walker
+     - an end on the end port comes with a source of its read in the same cycle, or while the completer link is down
+     - open, because the end port of gva_np_select is in no part (``a_end_source`` of ``gva_np_track_sva`` checks it in simulation)
    * - walker
      - the request table shows the end of an open read of a taken entry, by the end port or a link fall, from the next cycle
-     - for host reads, the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``), which takes host reads only. Open are engine reads and the match of the walker's read and engine flag with the request table's entry (``a_end_shown`` of ``gva_np_seal_walk_sva`` checks the rule in simulation)
+     - for host reads, the reference of ``gva_np_request_final`` (``active_open_a`` and ``ended_flag_a``), which takes host reads only. Open are engine reads and the match of the walker's read and engine flag with the request table's entry (``a_end_closes`` of ``gva_np_tags_final_sva`` and ``a_requester_closes`` of ``gva_np_request_final_sva`` check the request table's side in simulation)
    * - tag table
      - a data read of a record is never issued detached
      - ``end_issue_a`` of ``gva_np_seal_walk_retire`` for the walker's steps at its ports, under the assumptions of that proof, and open for the detach rule and the issue mux of gva_np_issue, which mark a sub-request detached by the read that the walker names (``a_walk_issue_attached`` of ``gva_np_track_sva`` and ``a_data_issue_attached`` of ``gva_np_tags_final_sva`` check it in simulation)
@@ -1012,10 +1016,10 @@ The links below are not proven by any part, and a proof of the read property by 
 - completions from rx_parse are well framed, because rx_parse is in no part;
 - a reissue comes only for a done first-half tag, at the product size, where records are fetched in halves (``a_reissue_waiting`` of ``gva_np_track_sva`` checks part of it);
 - gva_np_issue carries the walker's read to the tag table and marks a sub-request detached exactly in a cycle with an end or a link fall of its read, an error completion on an attached tag ends its read in the same cycle, and the last piece of a read is chosen only when no other tag of it waits attached (``a_attached_issue_open``, ``a_error_ends_read`` and ``a_last_alone`` of ``gva_np_tags_final_sva``, and ``a_walk_issue_attached`` of ``gva_np_track_sva``);
-- a completer link fall comes in the first cycle with the link down, a requester link fall lasts one cycle, and the request table shows the end of an engine read from the next cycle, with the walker's read and engine flag matching the table's entry (``a_completer_fall``, ``a_requester_fall`` and ``a_end_shown`` of ``gva_np_seal_walk_sva``);
+- a requester link fall lasts one cycle, every end on the end port comes with a source of its read or while the completer link is down, and the request table shows the end of an engine read from the next cycle, with the walker's read and engine flag matching the table's entry (``a_requester_fall`` of ``gva_np_seal_walk_sva``, ``a_end_source`` of ``gva_np_track_sva`` and ``a_end_closes`` of ``gva_np_tags_final_sva``);
 - an issue never takes a tag whose release is pending, and a drop names a free tag without one (``a_issue_unreleased`` and ``a_drop_free``);
 - the waits for a free tag, for the head of a read's chain and for the verifier's pass fit in the request table's fairness bounds of 704 and 256 cycles, and lower entries do not keep ending while a higher one waits for its status completion, because ended reads are chosen lowest entry first;
-- a free tag and the last line of a metadata group come within the walker's fairness bounds of 16 cycles;
+- a free tag and the last line of a metadata group come within the walker's fairness bounds of 16 cycles, and the walker's step bound holds only while no source of an end comes without the end for a walker read, because each such source can hold a step for a cycle;
 - a pending release is sent within a bound, because releases leave in index order, one per cycle;
 - a data job stops no later than its read's end, at that end or on a DW boundary, and the end lies within 4 KiB, for every read, and a sealed read's data job lies in one 256-byte block (``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page`` of ``gva_cpl_buf_final_sva``);
 - a read from the requester never crosses 4 KiB, which the parser enforces by the request rules of the interface specification;

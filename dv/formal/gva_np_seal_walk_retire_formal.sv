@@ -28,8 +28,13 @@ module gva_np_seal_walk_retire_formal
     input logic                          verify_waiting,
     input logic                          end_valid,
     input logic      [              1:0] end_request,
+    input logic                          end_cpl_valid,
+    input logic      [              1:0] end_cpl_request,
+    input logic                          end_result_valid,
+    input logic      [              1:0] end_result_request,
+    input logic                          end_sweep_valid,
+    input logic      [              1:0] end_sweep_request,
     input logic                          requester_down,
-    input logic                          completer_down,
     input logic                          tag_any,
     input logic      [              1:0] tag_next,
     input logic      [              3:0] tag_done_vector,
@@ -108,10 +113,13 @@ module gva_np_seal_walk_retire_formal
       .request_ended_q    (request_ended_q),
       .completer_up       (completer_up),
       .verify_waiting     (verify_waiting),
-      .end_valid          (end_valid),
-      .end_request        (end_request),
+      .end_cpl_valid      (end_cpl_valid),
+      .end_cpl_request    (end_cpl_request),
+      .end_result_valid   (end_result_valid),
+      .end_result_request (end_result_request),
+      .end_sweep_valid    (end_sweep_valid),
+      .end_sweep_request  (end_sweep_request),
       .requester_down     (requester_down),
-      .completer_down     (completer_down),
       .tag_any            (tag_any),
       .tag_next           (tag_next),
       .tag_done_vector    (tag_done_vector),
@@ -123,6 +131,7 @@ module gva_np_seal_walk_retire_formal
       .walk_hold          (walk_hold),
       .walk_hold_tag      (walk_hold_tag),
       .walk_pick          (walk_pick),
+      .walk_try           (),
       .walk_issue         (walk_issue),
       .walk_reissue       (walk_reissue),
       .walk_drop          (walk_drop),
@@ -218,18 +227,29 @@ module gva_np_seal_walk_retire_formal
   // Ends of the taken reads
   // Each entry keeps the read and the engine flag of its take. An end on the end port, a
   // completer link fall, or a requester link fall for a read that is not an engine read ends
-  // the read of a taken entry, which stays ended until the entry is taken again.
+  // the read of a taken entry, which stays ended until the entry is taken again. A source of
+  // an end (a completer error, a failing result or a timeout of the read), the completer link
+  // being down, or such a requester link fall hits the read. Every end comes with a hit, but a
+  // source can also come without an end.
   tag_t             read_request_q   [Depth];
   logic [Depth-1:0] read_internal_q;
+  logic [Depth-1:0] read_end;
   logic [Depth-1:0] end_hit;
   logic [Depth-1:0] ended_q;
   logic [Depth-1:0] closing_q;
   logic             completer_up_q;
+  logic             completer_fall;
   logic             requester_down_q;
+
+  assign completer_fall = completer_up_q && !completer_up;
 
   always_comb begin
     for (int e = 0; e < Depth; e++) begin
-      end_hit[e] = (end_valid && (end_request == read_request_q[e])) || completer_down ||
+      read_end[e] = (end_valid && (end_request == read_request_q[e])) || completer_fall ||
+          (requester_down && !read_internal_q[e]);
+      end_hit[e] = (end_cpl_valid && (end_cpl_request == read_request_q[e])) ||
+          (end_result_valid && (end_result_request == read_request_q[e])) ||
+          (end_sweep_valid && (end_sweep_request == read_request_q[e])) || !completer_up ||
           (requester_down && !read_internal_q[e]);
     end
   end
@@ -248,9 +268,9 @@ module gva_np_seal_walk_retire_formal
       completer_up_q   <= completer_up;
       requester_down_q <= requester_down;
       for (int e = 0; e < Depth; e++) begin
-        closing_q[e] <= taken_q[e] && end_hit[e] && request_active_q[read_request_q[e]] &&
+        closing_q[e] <= taken_q[e] && read_end[e] && request_active_q[read_request_q[e]] &&
             !request_ended_q[read_request_q[e]];
-        if (taken_q[e] && end_hit[e]) begin
+        if (taken_q[e] && read_end[e]) begin
           ended_q[e] <= 1'b1;
         end
       end
@@ -266,9 +286,9 @@ module gva_np_seal_walk_retire_formal
   // The read tracker takes a sealed read only into a free walker entry, with a byte range
   // inside the page that holds at least one byte. The tag table offers no tag whose metadata
   // lines are still awaited for a live read, and reports the last line only of such a tag.
-  // A completer link fall comes in the first cycle with the link down, and a requester link
-  // fall lasts one cycle. The request table shows the end of an open read of a taken entry
-  // from the cycle after the end, as an end flag or a closed entry.
+  // A requester link fall lasts one cycle. An end on the end port comes with a source for its
+  // read or while the completer link is down. The request table shows the end of an open read
+  // of a taken entry from the cycle after the end, as an end flag or a closed entry.
   always_comb begin
     if (sample) begin
       assume (!take || take_room);
@@ -276,8 +296,11 @@ module gva_np_seal_walk_retire_formal
           (take_byte_end <= (PAGE_W + 1)'(PageBytes))));
       assume (!tag_any || !meta_live[tag_next]);
       assume (!meta_done || meta_live[line_tag]);
-      assume (completer_down == (completer_up_q && !completer_up));
       assume (!(requester_down_q && requester_down));
+      assume (!end_valid || !completer_up ||
+          (end_cpl_valid && (end_cpl_request == end_request)) ||
+          (end_result_valid && (end_result_request == end_request)) ||
+          (end_sweep_valid && (end_sweep_request == end_request)));
       for (int e = 0; e < Depth; e++) begin
         assume (!closing_q[e] || !request_active_q[read_request_q[e]] ||
             request_ended_q[read_request_q[e]]);
@@ -287,7 +310,8 @@ module gva_np_seal_walk_retire_formal
 
   // Fair runs
   // A free constant picks fair runs, in which TX room and the verifier's record ready are
-  // never low for two cycles in a row. The bounds are checked in fair runs only.
+  // never low for two cycles in a row, and a source hits a taken read only with its end. The
+  // bounds are checked in fair runs only.
   logic fair_q;
   logic room_low_q;
   logic record_stalled_q;
@@ -310,6 +334,7 @@ module gva_np_seal_walk_retire_formal
     if (sample && fair_q) begin
       assume (!room_low_q || txo_room);
       assume (!record_stalled_q || rd_npt_record_ready);
+      assume ((taken_q & end_hit & ~read_end) == '0);
     end
   end
 
@@ -347,11 +372,12 @@ module gva_np_seal_walk_retire_formal
     end
   end
 
-  // No step of a read is issued in the cycle of its end or later
+  // No step of a read is issued in the cycle of its end or of a hit on it, or after its end
   always_comb begin
     if (sample) begin
       end_issue_a :
-      assert (!(any_issue && (end_hit[u_dut.pend_entry_q] || ended_q[u_dut.pend_entry_q])));
+      assert (!(any_issue && (read_end[u_dut.pend_entry_q] || end_hit[u_dut.pend_entry_q] ||
+          ended_q[u_dut.pend_entry_q])));
     end
   end
 
@@ -657,12 +683,18 @@ module gva_np_seal_walk_retire_formal
   end
 
   // Reach
-  // A step that TX and the verifier would let go in the cycle of its read's end
+  // A step that TX and the verifier would let go, and the hits on its read
   logic record_closed_q;
   logic step_ready;
+  logic step_end;
+  logic step_hit;
+  logic step_internal;
 
-  assign step_ready = u_dut.pend_q && !u_dut.pend_ended && end_hit[u_dut.pend_entry_q] &&
-      txo_room && ((u_dut.pend_step_q != StepData) || u_dut.pend_started_q || record_fire);
+  assign step_ready = u_dut.pend_q && !u_dut.pend_ended && txo_room &&
+      ((u_dut.pend_step_q != StepData) || u_dut.pend_started_q || record_fire);
+  assign step_end = read_end[u_dut.pend_entry_q];
+  assign step_hit = end_hit[u_dut.pend_entry_q];
+  assign step_internal = read_internal_q[u_dut.pend_entry_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -681,8 +713,9 @@ module gva_np_seal_walk_retire_formal
       meta_full_c : cover ($countones(meta_open_q) == Groups);
       fair_record_c : cover (fair_q && data_issue && record_closed_q);
       fair_wait_c : cover (fair_q && (idle_q == IdleW'(12)));
-      end_held_c : cover (step_ready && end_valid && !completer_down && !requester_down);
-      fall_held_c : cover (step_ready && requester_down && !end_valid);
+      end_held_c : cover (step_ready && step_end && end_valid && completer_up && !requester_down);
+      fall_held_c : cover (step_ready && requester_down && !step_internal && !end_valid);
+      source_held_c : cover (step_ready && step_hit && !step_end && completer_up);
     end
   end
 
