@@ -120,9 +120,9 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | Three units stay above their budgets in the plan: gva_seal 17,950 cells against 16,000, gva_keys 4,006 against 3,500, and the two read paths 24,061 (9,525 inbound and 14,536 outbound with sealed reads) together against 15,000 (`make synth`). | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
+| 1 | Three units stay above their budgets in the plan: gva_seal 17,950 cells against 16,000, gva_keys 4,006 against 3,500, and the two read paths 23,965 (9,593 inbound and 14,372 outbound with sealed reads) together against 15,000 (`make synth`). | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
 | 2 | The property that every forwarded read gets exactly one final completion is proved by parts at the formal sizes, and twelve links between the parts are not proven by any part. | They are listed in `doc/formal.rst` (Composition, Not proven), with the checkers that assert each of them in the unit and top-level tests. The whole path is also searched by `bmc` to 32 steps. |
-| 3 | The "at least one" half of the read property rests on fairness bounds that are not all proven: the request table's bounds of 704 and 256 cycles, the walker's 16-cycle bounds for a free tag and a metadata line, and the send of a pending release. The walker's progress bound holds for the walker as a whole, not for each read. | Each part proves its own bound under its harness's fairness rules (see `doc/formal.rst`). A later read whose metadata keeps winning the free tags could hold back the data reads of an earlier one in the walker's free model. |
+| 3 | The "at least one" half of the read property rests on fairness bounds that are not all proven: the request table's bounds of 704 and 256 cycles, the walker's 16-cycle bounds for a free tag and a metadata line, and the send of a pending release. The walker's progress bound holds for the walker as a whole, not for each read, and its step and progress bounds are proved only in runs where no source of an end (a completer error, a failing result or a timeout of a walker read) comes without the end, although such a source holds a step for a cycle. | Each part proves its own bound under its harness's fairness rules (see `doc/formal.rst`). A later read whose metadata keeps winning the free tags could hold back the data reads of an earlier one in the walker's free model. |
 | 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. The read-path proofs run at 64-byte records, where no record is read in two halves, so the second half of a record is checked in simulation only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
 | 5 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
 | 6 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
@@ -136,7 +136,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 14 | Some new rules are checked by assertions only, with no test that fails when the rule is removed: the verifier's release windows that wait for blocks still in flight, the forwarding of the outbound record number in the cycle after a record start, and the grace sweep, which no proof covers. | The release hold keeps a released tag busy for about two more cycles anyway, and a one-beat record start cannot fail on output, so the ports show neither. The assertions of `gva_seal_read_sva`, `gva_seal_outbound_sva` and `gva_keys_sva` run in every test. |
 | 15 | The top-level model takes the grace period to end between half and 1.5 times `SEAL_GRACE` plus 2 us, wider than the specification's bound of `SEAL_GRACE` plus 1 us and 17 cycles, in every test but `top_sealed_grace_edge`. | No other test writes a key or sends a record of the previous epoch near the end of grace. |
 | 16 | `make check` took 41 minutes on a loaded 8-core machine against a goal of about 30 (80 minutes in an earlier run at a higher load), and at 240 minutes of CPU time it would pass the 120-minute limit on a 2-core machine. | The coverage run is the longest step: its top-level build takes about 22 minutes on one core, `top_read_end_race` repeats rounds until a timeout has fallen at every one of 40 offsets, and the copy engine added 13 top-level tests, a unit testbench and longer outbound and read-path unit tests. |
-| 17 | The whole design with the copy engine is 143,265 cells (22,978 flip-flops, +30 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,037 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more. | One area pass was made on the engine and its hooks. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. | |
+| 17 | The whole design with the copy engine is 143,593 cells (22,933 flip-flops, +57 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,037 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more. | One area pass was made on the engine and its hooks. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. | |
 | 18 | Three top-level engine tests fail and stay in the list as known: `top_copy_mixed` (both seeds: flags where the model dates a fill read from its first host read instead of its walker entry, and counts enclave sealed reads that arrived between the two as earlier), `top_copy_links` (the sealed-read model leaves an outcome open when a key write meets a sealed read that may take or end a key-slot hold) and `top_copy_perf` (known issue 19). | Both are faults of the test's model, which cannot see when the walker takes a read or when a sealed read takes or ends a slot hold. `top_copy_host_down_meta`, which failed on lone metadata writes and missing spill data after a host link down and up, passes since a metadata write shares the fate of the TLP that completed its record, which was the cause of both. |
 | 19 | The copy engine's rate goals are missed: spill 35.19 cycles per record (goal 24) and fill 31.64 Gb/s (goal 45) at the top level (`top_copy_perf`), and spill 25.4 cycles per record in the unit testbench (`copy_rate_spill`, known). | In the engine a slot is fetched again only after its descriptor retires, and the fetch waits for a read tag behind the spill reads and then a full round trip, while four descriptors at most are in flight. The larger gap at the top level was not analysed. |
 | 20 | The engine's two properties are checked by bounded search only: `gva_copy_final` to 30 steps (13 cycles) for one status write per started descriptor and one end per request, and `gva_tx_order_local` to 28 steps (12 cycles) for the local stamp. The half of the engine property that every started descriptor eventually gets its status write is not checked by any proof. | k-induction would need invariants of the ring, the slot accounts, the issue stage, both completion paths and the posted queue, which are not written (`dv/formal/bounded_only.txt`). The same rules run as assertions in every simulation (`gva_copy_proof_sva`, `gva_tx_order_order_sva`). |
@@ -148,11 +148,11 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 26 | The metadata-write fate logic and the engine's report queue of tx_order(H) are covered by no proof, because both tx_order harnesses build side E. The fate rule relies on the outbound stage offering the metadata write before the TLP that completed its record can leave H TX, which the checkers assert as an order but not as a timing. | Both are checked by `gva_tx_order_sva`, `gva_tx_order_order_sva`, the unit test `tx_order_records` and `top_sealed_meta_link_flap`. |
 | 27 | A read whose sub-request never leaves TX, because the completer side holds its ready or credits back for ever with its link up, never times out. | The timeout counts from the sub-request's departure, as Reads specifies. |
 | 28 | While the sealed-read verifier holds its line ready low, a line of an ended read that is still offered keeps the completion intake of the outbound read path waiting until it is taken. | An offer is held until taken, as the handshake rules require, so the verifier takes the stale line before the intake moves on. |
-| 29 | The reference model does not compare the byte count and lower address of UR and CA completions, accepts `CPL_ERROR` and `CPL_TIMEOUT` of the copy engine's own reads on either side, and keeps one of the orders of a two-step register write that the specification leaves undefined. `top_sealed_meta_link_flap` accepts either fate for a TLP taken on E RX within 128 cycles of a change of the host link, which is wider than the specification's window of one cycle at the TX queue, and `top_sealed_read_fail_count` does not cover two records of one read that fail with different cases, or quarantine. | The model does not track how many bytes of a read left before its error, the specification does not make clear which side counts the engine's reads, and the TX queue's entry time is not seen at the ports. Which record ends a read whose records fail with different cases depends on timing. |
+| 29 | The reference model does not compare the byte count and lower address of UR and CA completions, accepts `CPL_ERROR` and `CPL_TIMEOUT` of the copy engine's own reads on either side, and keeps one of the orders of a two-step register write that the specification leaves undefined. `top_sealed_meta_link_flap` accepts either fate for a TLP taken on E RX within 128 cycles of a change of the host link, which is wider than the specification's window of one cycle at the TX queue, and `top_sealed_read_fail_count` does not cover two records of one read that fail with different cases, or quarantine. The sealed-read model and the read scoreboard close their expectations when the test lowers `link_up`, two cycles before the bridge sees it, so a host read that TX holds back past a link fall could be reported as unmatched. | The model does not track how many bytes of a read left before its error, the specification does not make clear which side counts the engine's reads, and the TX queue's entry time is not seen at the ports. Which record ends a read whose records fail with different cases depends on timing. |
 | 30 | `a_line_hold` of `gva_seal_read_sva` is reached by the unit tests `read_sealed` and `read_sealed_formal` but not by the committed top-level tests. | An early random version of `top_sealed_read_middle_fail` reached it once. |
 | 31 | `gva_keys_registers` finds the key blocks of absent contexts by bit masks, which is right only when `NUM_CONTEXTS` is a power of two. At the formal sizes, lint of the whole bridge warns that `check_context[3:1]` of `gva_seal_read.sv` is unused. | Both sizes that the project builds (16 and 2 contexts) are powers of two. `make lint` lints the product sizes only. |
 | 32 | The lines that the fixes of the rollover boundary, the timeout start, the sealed-read end and counts, the cipher port hold, the absent context blocks and the aperture segment changed have no mutant rows of their own. | The table gained M94 and M95 on the metadata-write fate. Rows on the other changed lines were not drawn. |
-| 33 | The layout misses setup at WC by 129.6 ps (total -42.6 ns) on paths from the TX credit input of side H (an own count of the non-posted header credits) through the credit checks and grant of gva_tx_order(H) into its consumed posted-data count and into the request table of the inbound read path (`make pnr`). | Synthesis estimated +30 ps for the same cone. The own counts stay live, because the controller may commit its own TLP in the same cycle as the bridge's. Two earlier layouts with the same constraints, on the RTL before the fixes of the record boundary, the metadata-write fate, the timeout start and the sealed-read end, missed by 18.9 ps and 21.2 ps on the same kind of path (best figure -18.9 ps). Precomputing the consumed counts ahead of the grant and taking the read path's end decisions off the TX grant were not tried. See `doc/signoff.rst` (Results). |
+| 33 | The top-level tests cannot tell a host read that the bridge issues in the cycle of a sealed read's end, or just after it, from one issued before the end while H TX stays busy. `top_sealed_read_middle_fail` flags only host reads that surely came after the end: on a tag freed after the Completer Abort, or after H TX has settled for 16 cycles with ready, credits and nothing offered. | The cycle of issue is not seen at the ports. The unit test `read_sealed` races each kind of end against each kind of walker step at -3 to +3 cycles and checks the issue at the tracker's output, the checkers `a_no_issue_after_end` and `a_walk_issue_attached` run in every test, and `end_issue_a` proves the rule for the walker at its ports. |
 | 34 | The proof of the synthesized netlist against the RTL gives no answer on the design with the copy engine (exit 2 after 2,146 s, no relation found between 1,797 registers of the two designs), so `make pnr` fails its equivalence check. The routed netlist is proved equal to the synthesized one. | The units that the engine touches are proved equal alone, each in under a minute, so the open points come from the whole design. Naming the reset, reading the clock gates as enables and other search settings gave no answer within their limits (`doc/signoff.rst`, Equivalence). |
 | 35 | `top_sealed_meta_link_flap` passes in the team simulator but fails in the Verilator coverage run, where `posted_credit_a` of `gva_tx_order_sva` fires on side H during the link flaps ("posted piece of 8 DWs granted with PD limit 100, consumed d6, own 0", so the header credits are the ones that did not fit). It is listed `known`, so its Verilator run counts coverage but does not fail CI. | The two simulators draw different stimulus from the same seed. The cause was not analysed: it may be a grant against the registered header limit in the cycles after the host link comes back, which the specification allows for one cycle while the checker tests the live limit, or a fault of the metadata-write fate change. |
 
