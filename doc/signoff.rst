@@ -81,7 +81,7 @@ Equivalence
 
 The proof against the RTL compares the synthesized netlist with a reference written from ``rtl/gva_bridge.f``. Registers are matched freely (``mode: replace``), so synthesis may keep a register as its complement, and the inner stages of synthesis, with the record of the clock gates that it put in, guide the search. An unknown value in the RTL must be matched whatever it holds. The rule against new pulses on clocks and resets is replaced by a check that the clocks of the netlist pass only through buffers and clock gates and its resets come only from the reset synchronizer, because the pulse rule stops at the synchronizer's register, which finds no partner of its own when registers are matched freely. Synthesis keeps macros whose outputs nothing reads (one column of the sealed-read walker's word file), because the reference keeps them.
 
-On the RTL with the copy engine the proof against the RTL does not yet pass. On a netlist of 142,799 cells it gave no answer after 2,791 s, because no relation was found between the registers of the two designs, and 6,201 compare points stayed open, the first of them at the write-data pins of the copy engine's issue RAM. The units that the engine touches are proved equal alone, each within a minute: ``gva_copy`` in 11 s, ``gva_read_dir`` in 8 s and its sealed build in 33 s. The inbound read path with the top level's constant inputs, alone and with a RAM written from its copy-engine output, is proved too, so the open points come from the whole design and not from one unit. A proof that also names the reset (``rst_n`` low for three clocks) was stopped without an answer after 1,680 s on the netlist above and after 2,760 s on one of the current RTL (142,961 cells), and one that also reads the clock gates that synthesis adds as enables gave no answer within its limit of 1,800 s.
+On the RTL with the copy engine the proof against the RTL does not yet pass. On a netlist of 142,799 cells it gave no answer after 2,791 s, because no relation was found between the registers of the two designs, and 6,201 compare points stayed open, the first of them at the write-data pins of the copy engine's issue RAM. The units that the engine touches are proved equal alone, each within a minute: ``gva_copy`` in 11 s, ``gva_read_dir`` in 8 s and its sealed build in 33 s. The inbound read path with the top level's constant inputs, alone and with a RAM written from its copy-engine output, is proved too, so the open points come from the whole design and not from one unit. A proof that also names the reset (``rst_n`` low for three clocks) was stopped without an answer after 1,680 s on the netlist above and after 2,760 s on a later RTL (142,961 cells), and one that also reads the clock gates that synthesis adds as enables gave no answer within its limit of 1,800 s. On the current RTL (143,593 cells) the proof gave no answer after 1,859 s, with 1,767 registers without a partner.
 
 The proof of the routed netlist against the synthesized one matches registers one to one, so it needs the layout to keep every register of the netlist under its name, which it does. Buffers, cell sizes, hold buffers and the clock tree are what differ.
 
@@ -106,7 +106,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make pnr`` fails on the current RTL, which synthesizes to 143,265 cells, above the area requirement. The layout routes every net without a router violation and meets hold at both corners with the port constraints above, but it misses setup at WC, and the proof of the synthesized netlist against the RTL gives no answer. The run took 2,720 s with ``PNR_CORES=4``: synthesis, 2,569 s for the layout, and 5 s for the proof of the routed netlist after it. The proof against the RTL ended without an answer after 2,146 s, while the layout was still running. The mutant table, the coverage run, the gate-level tests and two more proofs shared the machine for the whole run, at a load average between 35 and 60.
+``make pnr`` fails on the current RTL, which synthesizes to 143,593 cells, above the area requirement, and whose proof against the RTL gives no answer. The layout routes every net without a router violation and meets setup and hold at both corners with the port constraints above. The run took 1,898 s with ``PNR_CORES=4``: synthesis, 1,041 s for the layout, 5 s for the proof of the routed netlist after it, and the wait for the proof against the RTL, which ended without an answer after 1,859 s. Helpers' simulations and proofs shared the machine, at a load average between 10 and 20.
 
 .. list-table:: Layout figures of ``make pnr``
    :header-rows: 1
@@ -115,26 +115,26 @@ Results
    * - Figure
      - Value
    * - cells after synthesis for layout, macros not counted
-     - 143,265, of them 22,978 flip-flops
+     - 143,593, of them 22,933 flip-flops
    * - macros
      - 225
    * - cells after routing, macros, fill and taps not counted
-     - 194,997, at 42.6 % utilization
+     - 197,669, at 42.7 % utilization
    * - worst setup slack, WC and BC
-     - -129.6 ps (missed, total -42.6 ns) and 0.000 ps, at clock-gate latches that borrow time
+     - 0.000 ps and 0.000 ps, at clock-gate latches that borrow time
    * - worst hold slack, WC and BC
-     - +19.5 ps and +5.4 ps
+     - +33.9 ps and +0.9 ps
    * - router DRC violations
      - 0
    * - unrouted nets
      - 0
    * - proof of the synthesized netlist against the RTL
-     - no answer (exit 2) after 2,146 s: no relation was found between 1,797 registers of the two designs
+     - no answer (exit 2) after 1,859 s: no relation was found between the registers of the two designs, and 1,767 registers have no partner
    * - proof of the routed netlist against the synthesized one
      - equivalent, 5 s, registers paired
 
-The worst setup paths start at the TX credit input of side H (``hctl_brg_tx_credit[69]``, an own count of the non-posted header credits), pass the credit checks and the grant of ``u_tx_order_host``, and end at its consumed posted-data count (``consumed_pd_q``, -129.6 ps, through a ripple adder after the grant) and at the request table of the inbound read path (``u_read_inbound.u_np_track.u_request.end_ur_q``, -114.5 ps). Synthesis estimated +30 ps for the same cone. The own counts stay live in the credit checks, because the controller may commit its own TLP in the same cycle as the bridge's. Two earlier layouts with the same constraints, on the RTL before the fixes of the record boundary, the metadata-write fate, the timeout start and the sealed-read end, missed setup at WC by 18.9 ps and 21.2 ps on the same kind of path, from ``ectl_brg_tx_credit`` into the read tracker of the outbound read path. The first of them also missed hold at BC by 1.7 ps on reg-to-reg paths, which the hold repair margin of ``syn/config.mk`` removed in the second.
+The latches that borrow time at WC are those of the clock gates of the outbound read path's tag fields, whose enables are the walker's issue strobes. The worst setup slack at a flip-flop is +21.8 ps at WC, from the enclave link status (``ectl_brg_status``) into the request table of the inbound read path. The worst hold path at BC runs from the completion intake of the outbound read path into a register file of the sealed-read verifier.
 
-The port clock follows the latency of the clock tree at the registers, so the port checks are somewhat pessimistic at each corner. No port path is among the five worst hold paths of either corner.
+The port clock follows the latency of the clock tree at the registers, so the port checks are somewhat pessimistic at each corner. The worst hold path at WC is a port path (``hctl_brg_rx_beat`` into the beat count of the host side's RX decode, +33.9 ps), and no port path is among the five worst hold paths at BC.
 
-The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (143,265 cells). The run took 6.5 minutes on the shared machine. No gate-level test of a spill and a fill descriptor exists.
+The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (143,593 cells). The run took about 10 minutes on the shared machine. No gate-level test of a spill and a fill descriptor exists.
