@@ -108,11 +108,11 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | gva_rx_parse, side E (the engine input) | 3,026 | 707 | 5,500 for both | 2 | +8 ps | 2,879 |
 | gva_xlate | 3,231 | 1,131 | 7,500 for both | 2 | +33 ps | 3,557 |
 | gva_tx_order, side E (the engine input and local stamp) | 4,293 | 1,082 | 9,000 for both | 2 | +21 ps | 4,449 |
-| gva_read_dir (gva_np_track and gva_cpl_buf), inbound, built without sealed reads | 9,525 | 1,763 | 15,000 for both | 1 | +15 ps | 8,920 |
-| gva_read_dir, outbound, built with sealed reads | 14,536 | 2,267 | (with the row above) | 1 | 0 ps | not measured |
+| gva_read_dir (gva_np_track and gva_cpl_buf), inbound, built without sealed reads | 9,593 | 1,763 | 15,000 for both | 1 | +5 ps | 8,920 |
+| gva_read_dir, outbound, built with sealed reads | 14,372 | 2,223 | (with the row above) | 1 | +8 ps | not measured |
 | gva_svc, side E | 4,993 | 1,096 | 9,000 for both | 2 | +8 ps | 4,819 |
 | gva_copy | 9,037 | 927 | 3,500 with its hooks | 1 | +13 ps | |
-| gva_bridge, whole design | 143,265 | 22,978 | 130,000 (target) | 1 | +30 ps | 140,189 |
+| gva_bridge, whole design | 143,593 | 22,933 | 130,000 (target) | 1 | +57 ps | 140,189 |
 
 The slack figures are the synthesis tool's estimate of the layout. Synthesis puts enable banks of 2 to 32 registers behind the library's clock gates and may keep a register as its complement (see `tools/README.rst`), so every figure of the current RTL includes both, and the release 1.0 column does not. Every row was measured on the current RTL with the port constraints of `syn/gva.sdc` (a DFFHQNx1 register driving each input and one data pin of it loading each output). Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout is described in `doc/signoff.rst`.
 
