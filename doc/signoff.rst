@@ -106,7 +106,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make pnr`` fails on the current RTL, which synthesizes to 143,593 cells, above the area requirement, and whose proof against the RTL gives no answer. The layout routes every net without a router violation and meets setup and hold at both corners with the port constraints above. The run took 1,898 s with ``PNR_CORES=4``: synthesis, 1,041 s for the layout, 5 s for the proof of the routed netlist after it, and the wait for the proof against the RTL, which ended without an answer after 1,859 s. Helpers' simulations and proofs shared the machine, at a load average between 10 and 20.
+``make pnr`` fails on the current RTL, which synthesizes to 143,593 cells, above the area requirement, and whose proof against the RTL gives no answer. The layout routes every net without a router violation and meets setup and hold at both corners with the port constraints above. The run took 1,898 s with ``PNR_CORES=4``: synthesis, 1,041 s for the layout, 5 s for the proof of the routed netlist after it, and the wait for the proof against the RTL, which ended without an answer after 1,859 s. Other simulations and proofs shared the machine, at a load average between 10 and 20.
 
 .. list-table:: Layout figures of ``make pnr``
    :header-rows: 1
