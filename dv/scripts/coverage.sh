@@ -61,7 +61,7 @@ while read -r name simulator filelist top rest; do
     fi
     top_seen[$test]=1
     top=tb_gva_bridge
-    [[ " $rest " == *" known "* ]] && known+="$name "
+    [[ " $rest " == *" known "* || " $rest " == *" known-vlt "* ]] && known+="$name "
   fi
   # Start the throughput tests first, which run longest, then the others by their watchdog limit
   [[ $name == *perf* ]] && limit=$((limit + 1000000000))

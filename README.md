@@ -95,7 +95,7 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with twelve links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). Of 32 tasks (three `prove` tasks listed as bounded only), 28 passed in 1,537 s with 4 jobs beside a layout, an equivalence proof, the mutant table and the coverage run, and the engine's `bmc` task reached step 28 of 30 within its limit of 1,200 s and was stopped. Its limit is now 1,800 s, as for the other whole-unit searches, and the task then passed alone in 139 s (30 steps). The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
 | layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | every net routed, 0 router DRC violations, worst hold slack +33.9 ps at WC and +0.9 ps at BC, worst setup slack 0.000 ps at both corners (clock-gate latches that borrow time; +21.8 ps at a flip-flop at WC), routed netlist proved equal to the synthesized one in 5 s, proof of the synthesized netlist against the RTL without an answer after 1,859 s (missed, known issue 34); 143,593 cells, 1,898 s on a shared machine | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (143,593 cells). No gate-level test of the copy engine exists | `make gates` |
-| CI (`make check`) | about 30 minutes on 8 cores | 29 minutes in a clean-clone run with an empty HOME on 8 cores (coverage 28 minutes, its builds about 12). That run passed lint, elaboration, the tests (162 passed), the mutants and the proofs, and failed only on `top_link_down_enclave` in the Verilator coverage run, which is now listed `known` (known issue 35). On 2 cores the steps run one after another and would take well over two hours (known issue 16) | `.ci/run` |
+| CI (`make check`) | about 30 minutes on 8 cores | 29 minutes in a clean-clone run with an empty HOME on 8 cores (coverage 28 minutes, its builds about 18). That run passed lint, elaboration, the tests (162 passed), the mutants and the proofs, and failed only on `top_link_down_enclave` in the Verilator coverage run, which is now listed `known-vlt` (known issue 35). On 2 cores the steps run one after another and would take well over two hours (known issue 16) | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
@@ -154,7 +154,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 32 | The lines that the fixes of the rollover boundary, the timeout start, the sealed-read end and counts, the cipher port hold, the absent context blocks and the aperture segment changed have no mutant rows of their own. | The table gained M94 and M95 on the metadata-write fate. Rows on the other changed lines were not drawn. |
 | 33 | The top-level tests cannot tell a host read that the bridge issues in the cycle of a sealed read's end, or just after it, from one issued before the end while H TX stays busy. `top_sealed_read_middle_fail` flags only host reads that surely came after the end: on a tag freed after the Completer Abort, or after H TX has settled for 16 cycles with ready, credits and nothing offered. | The cycle of issue is not seen at the ports. The unit test `read_sealed` races each kind of end against each kind of walker step at -3 to +3 cycles and checks the issue at the tracker's output, the checkers `a_no_issue_after_end` and `a_walk_issue_attached` run in every test, and `end_issue_a` proves the rule for the walker at its ports. |
 | 34 | The proof of the synthesized netlist against the RTL gives no answer on the design with the copy engine (exit 2 after 1,859 s, no relation found between the registers of the two designs, 1,767 registers without a partner), so `make pnr` fails its equivalence check. The routed netlist is proved equal to the synthesized one. | The units that the engine touches are proved equal alone, each in under a minute, so the open points come from the whole design. Naming the reset, reading the clock gates as enables and other search settings gave no answer within their limits (`doc/signoff.rst`, Equivalence). |
-| 35 | `top_sealed_meta_link_flap` and `top_link_down_enclave` pass in the team simulator but fail in the Verilator coverage run, where `posted_credit_a` of `gva_tx_order_sva` fires around a link fall ("posted piece of 8 DWs granted with PD limit 100, consumed d6, own 0" on side H in the first, "posted piece of 19 DWs granted with PD limit 100, consumed a1, own 0" on side E 224 cycles after the enclave link went down in the second, so the header credits are the ones that did not fit). The second first failed in the clean-clone run of the current tree, after the testbench's TX sink began to follow `link_up` as the bridge samples it. Both are listed `known`, so their Verilator runs count coverage but do not fail CI. | The two simulators draw different stimulus from the same seed. The cause was not analysed: it may be a grant against the registered header limit in the cycles after the host link comes back, which the specification allows for one cycle while the checker tests the live limit, or a fault of the metadata-write fate change. |
+| 35 | `top_sealed_meta_link_flap` and `top_link_down_enclave` pass in the team simulator but fail in the Verilator coverage run, where `posted_credit_a` of `gva_tx_order_sva` fires around a link fall ("posted piece of 8 DWs granted with PD limit 100, consumed d6, own 0" on side H in the first, "posted piece of 19 DWs granted with PD limit 100, consumed a1, own 0" on side E 224 cycles after the enclave link went down in the second, so the header credits are the ones that did not fit). The second first failed in the clean-clone run of the current tree, after the testbench's TX sink began to follow `link_up` as the bridge samples it. Both are listed `known-vlt`, so their Verilator runs count coverage but do not fail CI, while their runs in the team simulator still do. | The two simulators draw different stimulus from the same seed. The cause was not analysed: it may be a grant against the registered header limit in the cycles after the host link comes back, which the specification allows for one cycle while the checker tests the live limit, or a fault of the metadata-write fate change. |
 
 ## Documents
 
