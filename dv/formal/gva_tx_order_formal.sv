@@ -427,7 +427,7 @@ module gva_tx_order_formal
   logic [DATA_W-1:0] slot_data[Slots];
 
   always_comb begin
-    slot_valid[0]  = u_dut.out_valid_q;
+    slot_valid[0]  = u_dut.out_valid_q || u_dut.out_wait_q;
     slot_sop[0]    = u_dut.out_sop_q;
     slot_eop[0]    = u_dut.out_eop_q;
     slot_retire[0] = u_dut.out_retire_q;
@@ -684,6 +684,7 @@ module gva_tx_order_formal
 
       // Output path
       stage_ram_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.from_ram) || !u_dut.stage_q.sop);
+      out_wait_a : assert (!u_dut.out_wait_q || (!u_dut.out_valid_q && u_dut.out_sop_q));
       retire_beats_a : assert (3'(retire_count) == retire_beats);
       retire_one_a : assert (retire_count <= 2'd1);
       stage_retire_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.retire) ||

@@ -19,6 +19,12 @@ module gva_tx_order_sva
     input gva_beat_t                          txo_ctl_beat,
     input logic                               txo_ctl_nullify,
     input logic                               ctl_txo_ready,
+    input logic                               link_up_port,
+    input logic                               out_wait,
+    input logic                               txo_npt_sent_valid,
+    input logic           [              7:0] txo_npt_sent_tag,
+    input logic                               txo_npt_held_valid,
+    input logic           [              7:0] txo_npt_held_tag,
     input logic                               txo_ctl_irq_valid,
     input logic           [     VECTOR_W-1:0] txo_ctl_irq_vector,
     input logic                               ctl_txo_irq_ready,
@@ -136,9 +142,196 @@ module gva_tx_order_sva
       !rst_n |-> !(txo_seal_ready || txo_npt_ready || txo_cpb_ready || txo_rxp_cpl_ready ||
                    txo_svc_cpl_ready || txo_svc_irq_ready || txo_ctl_valid || txo_ctl_irq_valid));
 
-  // No header without credit
-  // The need of a posted piece is taken from the length of the header that the piece is sent with.
+  // Header on TX
+  logic [31:0] tx_dw0;
+  logic tx_completion;
+  logic tx_posted;
+  logic tx_read;
+  logic [DATA_CREDIT_W-1:0] tx_data_need;
+  logic tx_take;
+  logic offered_q;
+  logic first_header;
+
+  assign tx_dw0 = txo_ctl_beat.data[31:0];
+  assign tx_completion = (tx_dw0[28:24] == 5'b01010);
+  assign tx_posted = !tx_completion && tx_dw0[30];
+  assign tx_read = !tx_completion && !tx_dw0[30];
+  assign tx_data_need = tx_dw0[30] ? payload_need(tx_dw0[LENGTH_W-1:0]) : '0;
+  assign tx_take = txo_ctl_valid && ctl_txo_ready;
+  assign first_header = txo_ctl_valid && txo_ctl_beat.sop && !offered_q;
+
+  // Count the TLPs that TX took on the present link
+  // A TLP counts when its last beat is taken without nullify, and only when the port's link_up was
+  // high from its first beat to its last. A TLP of one beat that waits on TX over a link down
+  // therefore counts on the new link when TX takes it after the rise, and nowhere when TX takes it
+  // while link_up is low.
+  logic tlp_live_q;
+  logic tlp_posted_q;
+  logic tlp_read_q;
+  logic [DATA_CREDIT_W-1:0] tlp_data_need_q;
+  logic tlp_counted;
+  logic tlp_posted;
+  logic tlp_read;
+  logic [DATA_CREDIT_W-1:0] tlp_data_need;
+  logic [HDR_CREDIT_W-1:0] sent_ph_q;
+  logic [DATA_CREDIT_W-1:0] sent_pd_q;
+  logic [HDR_CREDIT_W-1:0] sent_nph_q;
+  logic [HDR_CREDIT_W-1:0] sent_cplh_q;
+  logic [DATA_CREDIT_W-1:0] sent_cpld_q;
+  gva_tx_credit_t credit_prev_q;
+  logic link_prev_q;
+
+  assign tlp_posted = txo_ctl_beat.sop ? tx_posted : tlp_posted_q;
+  assign tlp_read = txo_ctl_beat.sop ? tx_read : tlp_read_q;
+  assign tlp_data_need = txo_ctl_beat.sop ? tx_data_need : tlp_data_need_q;
+  assign tlp_counted = tx_take && txo_ctl_beat.eop && !txo_ctl_nullify && link_up_port &&
+      (txo_ctl_beat.sop || tlp_live_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q       <= 1'b0;
+      tlp_live_q      <= 1'b0;
+      tlp_posted_q    <= 1'b0;
+      tlp_read_q      <= 1'b0;
+      tlp_data_need_q <= '0;
+      sent_ph_q       <= '0;
+      sent_pd_q       <= '0;
+      sent_nph_q      <= '0;
+      sent_cplh_q     <= '0;
+      sent_cpld_q     <= '0;
+      credit_prev_q   <= '0;
+      link_prev_q     <= 1'b0;
+    end else begin
+      offered_q     <= txo_ctl_valid && !ctl_txo_ready;
+      credit_prev_q <= ctl_txo_credit;
+      link_prev_q   <= link_up_port;
+      if (tx_take && txo_ctl_beat.sop) begin
+        tlp_live_q      <= link_up_port;
+        tlp_posted_q    <= tx_posted;
+        tlp_read_q      <= tx_read;
+        tlp_data_need_q <= tx_data_need;
+      end else if (!link_up_port) begin
+        tlp_live_q <= 1'b0;
+      end
+      if (!link_up_port) begin
+        sent_ph_q   <= '0;
+        sent_pd_q   <= '0;
+        sent_nph_q  <= '0;
+        sent_cplh_q <= '0;
+        sent_cpld_q <= '0;
+      end else if (tlp_counted && tlp_posted) begin
+        sent_ph_q <= sent_ph_q + 1'b1;
+        sent_pd_q <= sent_pd_q + tlp_data_need;
+      end else if (tlp_counted && tlp_read) begin
+        sent_nph_q <= sent_nph_q + 1'b1;
+      end else if (tlp_counted) begin
+        sent_cplh_q <= sent_cplh_q + 1'b1;
+        sent_cpld_q <= sent_cpld_q + tlp_data_need;
+      end
+    end
+  end
+
+  // No TLP without credit
+  // The rule is applied when TX first sees a header, with the limits and own counts of the cycle
+  // before and the TLPs taken before it on the present link. A header first offered in the cycle
+  // after the port's link_up fell is not checked, since its link has ended.
+  logic posted_fits;
+  logic np_fits;
+  logic cpl_fits;
+
+  assign posted_fits = header_fits(
+      credit_prev_q.ph, sent_ph_q, 8'd1
+  ) && data_fits(
+      credit_prev_q.pd, sent_pd_q, tx_data_need
+  );
+  assign np_fits = header_fits(credit_prev_q.nph, sent_nph_q, 8'd1);
+  assign cpl_fits = header_fits(
+      credit_prev_q.cplh, sent_cplh_q, 8'd1
+  ) && data_fits(
+      credit_prev_q.cpld, sent_cpld_q, tx_data_need
+  );
+
+  // A posted write is judged at its last beat, because the unit returns the credits of a write that
+  // will end with nullify as soon as it knows, which can be before the header is first offered.
+  // The controller discards that write, so it needs no credit.
+  logic posted_unfit_q;
+  logic [DATA_CREDIT_W-1:0] posted_unfit_need_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_unfit_q      <= 1'b0;
+      posted_unfit_need_q <= '0;
+    end else if (first_header) begin
+      posted_unfit_q      <= tx_posted && link_prev_q && !posted_fits;
+      posted_unfit_need_q <= tx_data_need;
+    end else if (tx_take && txo_ctl_beat.eop) begin
+      posted_unfit_q <= 1'b0;
+    end
+  end
+
   posted_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_take && txo_ctl_beat.eop && posted_unfit_q |-> txo_ctl_nullify)
+  else
+    $error(
+        "posted write of %0d data credits first offered without credit left whole",
+        posted_unfit_need_q
+    );
+
+  np_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_header && tx_read && link_prev_q |-> np_fits)
+  else
+    $error(
+        "read first offered with NPH limit %0h, taken %0h, own %0h",
+        credit_prev_q.nph.limit,
+        sent_nph_q,
+        credit_prev_q.nph.own_consumed
+    );
+
+  cpl_credit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_header && tx_completion && link_prev_q |-> cpl_fits)
+  else
+    $error(
+        "completion of %0d data credits first offered with CPLH limit %0h, taken %0h, own %0h",
+        tx_data_need,
+        credit_prev_q.cplh.limit,
+        sent_cplh_q,
+        credit_prev_q.cplh.own_consumed
+    );
+
+  // The unit's own counts cover every header that it offers
+  // They already hold the header, charged at its grant, so it needs nothing more.
+  logic posted_counts_fit;
+  logic np_counts_fit;
+  logic cpl_counts_fit;
+
+  assign posted_counts_fit = header_fits(
+      ctl_txo_credit.ph, consumed_ph, 8'd0
+  ) && data_fits(
+      ctl_txo_credit.pd, consumed_pd, 12'd0
+  );
+  assign np_counts_fit = header_fits(ctl_txo_credit.nph, consumed_nph, 8'd0);
+  assign cpl_counts_fit = header_fits(
+      ctl_txo_credit.cplh, consumed_cplh, 8'd0
+  ) && data_fits(
+      ctl_txo_credit.cpld, consumed_cpld, 12'd0
+  );
+
+  offer_counts_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_header && link_prev_q |-> (tx_posted && $past(
+      posted_counts_fit
+  )) || (tx_read && $past(
+      np_counts_fit
+  )) || (tx_completion && $past(
+      cpl_counts_fit
+  )));
+
+  // Admission at the grant
+  // The need of a posted piece is taken from the length of the header that the piece is sent with.
+  posted_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_posted |-> header_fits(
       ctl_txo_credit.ph, consumed_ph, 8'd1
   ) && data_fits(
@@ -160,12 +353,12 @@ module gva_tx_order_sva
       consumed_pd + posted_need
   ));
 
-  np_credit_a :
+  np_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_np |-> header_fits(
       ctl_txo_credit.nph, consumed_nph, 8'd1
   ));
 
-  cpl_credit_a :
+  cpl_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_cpb || grant_rxp || grant_svc) |->
       header_fits(
@@ -175,6 +368,53 @@ module gva_tx_order_sva
       consumed_cpld,
       completion_need(
           grant_cpb ? cpb_hdr : grant_rxp ? rxp_hdr : svc_hdr)
+  ));
+
+  // A header waits unoffered only while the link is up
+  wait_header_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_wait |-> !txo_ctl_valid);
+
+  wait_link_a :
+  assert property (@(posedge clk) disable iff (!rst_n) link_down && $past(link_down) |-> !out_wait);
+
+  // While the link is down only a TLP of one beat still on TX, and not taken while the port's
+  // link_up was low, keeps its header credit
+  logic one_beat_read;
+  logic one_beat_completion;
+
+  assign one_beat_read = txo_ctl_valid && txo_ctl_beat.sop && txo_ctl_beat.eop && tx_read &&
+      !(ctl_txo_ready && !link_up_port);
+  assign one_beat_completion = txo_ctl_valid && txo_ctl_beat.sop && txo_ctl_beat.eop &&
+      tx_completion && !(ctl_txo_ready && !link_up_port);
+
+  down_counts_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      link_down
+  ) |-> (consumed_ph == '0) && (consumed_pd == '0) && (consumed_cpld == '0) &&
+      (consumed_nph == HDR_CREDIT_W'($past(
+      one_beat_read
+  ))) && (consumed_cplh == HDR_CREDIT_W'($past(
+      one_beat_completion
+  ))));
+
+  // A read header still offered while the link is down is shown to the read tracker
+  held_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txo_npt_held_valid == (link_down && txo_ctl_valid && txo_ctl_beat.sop && tx_read));
+
+  held_tag_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txo_npt_held_valid |-> txo_npt_held_tag == txo_ctl_beat.data[47:40]);
+
+  // A read is reported sent when TX takes its header with the port's link_up high
+  sent_report_a :
+  assert property (@(posedge clk) disable iff (!rst_n) txo_npt_sent_valid == $past(
+      tx_take && txo_ctl_beat.sop && tx_read && link_up_port
+  ));
+
+  sent_tag_a :
+  assert property (@(posedge clk) disable iff (!rst_n) txo_npt_sent_valid |-> txo_npt_sent_tag == $past(
+      txo_ctl_beat.data[47:40]
   ));
 
   one_grant_a :
@@ -362,6 +602,12 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .txo_ctl_beat(txo_ctl_beat),
     .txo_ctl_nullify(txo_ctl_nullify),
     .ctl_txo_ready(ctl_txo_ready),
+    .link_up_port(ctl_txo_status.link_up),
+    .out_wait(out_wait_q),
+    .txo_npt_sent_valid(txo_npt_sent_valid),
+    .txo_npt_sent_tag(txo_npt_sent_tag),
+    .txo_npt_held_valid(txo_npt_held_valid),
+    .txo_npt_held_tag(txo_npt_held_tag),
     .txo_ctl_irq_valid(txo_ctl_irq_valid),
     .txo_ctl_irq_vector(txo_ctl_irq_vector),
     .ctl_txo_irq_ready(ctl_txo_irq_ready),
@@ -391,7 +637,7 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .posted_desc_count(posted_desc_count),
     .posted_data_count(posted_data_count),
     .np_count(np_count),
-    .out_count(2'(out_valid_q)),
+    .out_count(2'(out_valid_q || out_wait_q)),
     .stage_valid(stage_valid_q),
     .stage_held(stage_valid_q && !stage_free && !link_down),
     .stage_landing(landing),

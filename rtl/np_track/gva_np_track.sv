@@ -34,6 +34,11 @@ module gva_np_track
     // Sub-request whose header has left the completer side's TX
     input  logic                                 txo_npt_sent_valid,
     input  logic             [              7:0] txo_npt_sent_tag,
+    // Read header that the completer side's TX still offers while its link is down
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                 txo_npt_held_valid,
+    input  logic             [              7:0] txo_npt_held_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Completions from the completer side
     input  logic                                 rxp_cpl_valid,
     // Nullify is not used on receive streams

@@ -215,6 +215,8 @@ module gva_bridge
   logic                                 txo_host_npt_ready;
   logic                                 txo_host_npt_sent_valid;
   logic [7:0]                           txo_host_npt_sent_tag;
+  logic                                 txo_host_npt_held_valid;
+  logic [7:0]                           txo_host_npt_held_tag;
   logic                                 cpb_outbound_txo_valid;
   gva_beat_t                            cpb_outbound_txo_beat;
   gva_cpl_desc_t                        cpb_outbound_txo_desc;
@@ -227,6 +229,8 @@ module gva_bridge
   logic                                 txo_enclave_npt_ready;
   logic                                 txo_enclave_npt_sent_valid;
   logic [7:0]                           txo_enclave_npt_sent_tag;
+  logic                                 txo_enclave_npt_held_valid;
+  logic [7:0]                           txo_enclave_npt_held_tag;
   logic                                 cpb_inbound_txo_valid;
   gva_beat_t                            cpb_inbound_txo_beat;
   gva_cpl_desc_t                        cpb_inbound_txo_desc;
@@ -950,6 +954,8 @@ module gva_bridge
       .txo_npt_ready(txo_host_npt_ready),
       .txo_npt_sent_valid(txo_host_npt_sent_valid),
       .txo_npt_sent_tag(txo_host_npt_sent_tag),
+      .txo_npt_held_valid(txo_host_npt_held_valid),
+      .txo_npt_held_tag(txo_host_npt_held_tag),
       .rxp_cpl_valid(rxp_host_cpl_valid),
       .rxp_cpl_beat(rxp_host_cpl_beat),
       .rxp_cpl_desc(rxp_host_cpl_desc),
@@ -1029,6 +1035,8 @@ module gva_bridge
       .txo_npt_ready(txo_enclave_npt_ready),
       .txo_npt_sent_valid(txo_enclave_npt_sent_valid),
       .txo_npt_sent_tag(txo_enclave_npt_sent_tag),
+      .txo_npt_held_valid(txo_enclave_npt_held_valid),
+      .txo_npt_held_tag(txo_enclave_npt_held_tag),
       .rxp_cpl_valid(rxp_enclave_cpl_valid),
       .rxp_cpl_beat(rxp_enclave_cpl_beat),
       .rxp_cpl_desc(rxp_enclave_cpl_desc),
@@ -1092,6 +1100,8 @@ module gva_bridge
       .txo_npt_ready(txo_enclave_npt_ready),
       .txo_npt_sent_valid(txo_enclave_npt_sent_valid),
       .txo_npt_sent_tag(txo_enclave_npt_sent_tag),
+      .txo_npt_held_valid(txo_enclave_npt_held_valid),
+      .txo_npt_held_tag(txo_enclave_npt_held_tag),
       .cpb_txo_valid(cpb_outbound_txo_valid),
       .cpb_txo_beat(cpb_outbound_txo_beat),
       .cpb_txo_desc(cpb_outbound_txo_desc),
@@ -1144,6 +1154,8 @@ module gva_bridge
       .txo_npt_ready(txo_host_npt_ready),
       .txo_npt_sent_valid(txo_host_npt_sent_valid),
       .txo_npt_sent_tag(txo_host_npt_sent_tag),
+      .txo_npt_held_valid(txo_host_npt_held_valid),
+      .txo_npt_held_tag(txo_host_npt_held_tag),
       .cpb_txo_valid(cpb_inbound_txo_valid),
       .cpb_txo_beat(cpb_inbound_txo_beat),
       .cpb_txo_desc(cpb_inbound_txo_desc),

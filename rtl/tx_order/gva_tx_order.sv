@@ -22,6 +22,8 @@ module gva_tx_order
     output logic                            txo_npt_ready,
     output logic                            txo_npt_sent_valid,
     output logic             [         7:0] txo_npt_sent_tag,
+    output logic                            txo_npt_held_valid,
+    output logic             [         7:0] txo_npt_held_tag,
     input  logic                            cpb_txo_valid,
     input  gva_beat_t                       cpb_txo_beat,
     input  gva_cpl_desc_t                   cpb_txo_desc,
@@ -500,14 +502,17 @@ module gva_tx_order
     end
   end
 
-  // Mark an NP header in the issue stage
-  logic stage_np_q;
+  // Mark an NP header and the class of a header in the issue stage
+  logic   stage_np_q;
+  class_e stage_class_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_np_q <= 1'b0;
+      stage_np_q    <= 1'b0;
+      stage_class_q <= CLASS_POSTED;
     end else if (stage_free) begin
-      stage_np_q <= grant_np;
+      stage_np_q    <= grant_np;
+      stage_class_q <= class_pick;
     end
   end
 
@@ -528,9 +533,133 @@ module gva_tx_order
     end
   end
 
+  // Output register, loaded from the issue stage
+  gva_txo_out_t landing;
+  logic out_sop_q;
+  logic out_eop_q;
+  logic out_nullify_q;
+  logic out_retire_q;
+  logic out_report_q;
+  logic out_local_q;
+  logic out_np_q;
+  class_e out_class_q;
+  logic [DATA_W-1:0] out_data_q;
+  logic [DATA_W-1:0] out_data_next;
+  logic landing_valid;
+  logic out_valid_q;
+  logic out_wait_q;
+  logic out_free;
+  logic out_load;
+  logic tx_open_q;
+  logic load_abort;
+  logic load_landing;
+
+  assign landing_valid = stage_valid_q && !link_down;
+  always_comb begin
+    landing.sop     = stage_q.sop;
+    landing.eop     = stage_q.eop;
+    landing.nullify = stage_q.nullify;
+    landing.retire  = stage_q.retire;
+    landing.report  = stage_q.report;
+    landing.data    = stage_q.from_ram ? posted_ram_data : stage_q.data;
+  end
+
+  // A pending abort beat takes the output register ahead of the stage, which waits behind it
+  assign out_fire = out_valid_q && ctl_txo_ready;
+  assign out_free = (!out_valid_q && !out_wait_q) || out_fire;
+  assign load_abort = out_free && abort_pending_q;
+  assign load_landing = out_free && !abort_pending_q && landing_valid;
+  assign out_load = load_abort || load_landing;
+  assign stage_free = !stage_valid_q || (out_free && !abort_pending_q);
+
+  // Recheck the credits of a header before it is offered
+  // The header was charged at its grant, and the controller may have committed TLPs of its own while
+  // it waited in the stage. It is offered only when its class still fits with the live own counts
+  // and no further need, so TX first sees it with the own counts of the cycle before. A header
+  // that fails waits unoffered in the output register. The check ends at the output register and
+  // stays off the grant, whose timing the TX ready already limits.
+  class_e offer_class;
+  logic   offer_fits;
+
+  assign offer_class = out_wait_q ? out_class_q : stage_class_q;
+
+  always_comb begin
+    unique case (offer_class)
+      CLASS_POSTED: begin
+        offer_fits = header_credit_fits(credit_use.ph, consumed_ph_q, '0) &&
+            data_credit_fits(credit_use.pd, consumed_pd_q, '0);
+      end
+      CLASS_NP: begin
+        offer_fits = header_credit_fits(credit_use.nph, consumed_nph_q, '0);
+      end
+      default: begin
+        offer_fits = header_credit_fits(credit_use.cplh, consumed_cplh_q, '0) &&
+            data_credit_fits(credit_use.cpld, consumed_cpld_q, '0);
+      end
+    endcase
+  end
+
+  // Output register control
+  // A waiting header is dropped while the link is down. TX never saw it, so it needs no abort.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q   <= 1'b0;
+      out_wait_q    <= 1'b0;
+      out_sop_q     <= 1'b0;
+      out_eop_q     <= 1'b0;
+      out_nullify_q <= 1'b0;
+      out_retire_q  <= 1'b0;
+      out_report_q  <= 1'b0;
+      out_local_q   <= 1'b0;
+      out_np_q      <= 1'b0;
+      out_class_q   <= CLASS_POSTED;
+    end else begin
+      if (load_abort) begin
+        out_valid_q   <= 1'b1;
+        out_wait_q    <= 1'b0;
+        out_sop_q     <= 1'b0;
+        out_eop_q     <= 1'b1;
+        out_nullify_q <= 1'b1;
+        out_retire_q  <= 1'b0;
+        out_report_q  <= 1'b0;
+        out_local_q   <= 1'b0;
+        out_np_q      <= 1'b0;
+      end else if (load_landing) begin
+        out_valid_q   <= !landing.sop || offer_fits;
+        out_wait_q    <= landing.sop && !offer_fits;
+        out_sop_q     <= landing.sop;
+        out_eop_q     <= landing.eop;
+        out_nullify_q <= landing.nullify;
+        out_retire_q  <= landing.retire;
+        out_report_q  <= landing.report;
+        out_local_q   <= stage_q.local_end;
+        out_np_q      <= stage_np_q;
+        out_class_q   <= stage_class_q;
+      end else if (out_fire) begin
+        out_valid_q <= 1'b0;
+      end else if (out_wait_q) begin
+        out_valid_q <= offer_fits && !link_down;
+        out_wait_q  <= !offer_fits && !link_down;
+      end
+      if (link_down && !load_abort) begin
+        out_retire_q <= 1'b0;
+        out_report_q <= 1'b0;
+        out_local_q  <= 1'b0;
+      end
+    end
+  end
+
   // Count consumed credits, returning those of a nullified posted write
+  // While the link is down the counts stay at zero, except that a TLP of one beat still offered on
+  // TX keeps its header credit (NPH, or CPLH with no data). TX may still take it whole, and when it
+  // does so with the port's link_up high again, it has left on the new link. Taken while the port's
+  // link_up is low, it counts nowhere.
   logic refund_posted;
+  logic held_charge;
+
   assign refund_posted = issue_posted_data && posted_data_eop && posted_data_nullify;
+  assign held_charge = out_valid_q && out_sop_q && out_eop_q &&
+      !(out_fire && !ctl_txo_status.link_up);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,8 +671,8 @@ module gva_tx_order
     end else if (link_down) begin
       consumed_ph_q   <= '0;
       consumed_pd_q   <= '0;
-      consumed_nph_q  <= '0;
-      consumed_cplh_q <= '0;
+      consumed_nph_q  <= HDR_CREDIT_W'(held_charge && (out_class_q == CLASS_NP));
+      consumed_cplh_q <= HDR_CREDIT_W'(held_charge && (out_class_q == CLASS_CPL));
       consumed_cpld_q <= '0;
     end else begin
       if (grant_posted) begin
@@ -563,85 +692,6 @@ module gva_tx_order
         consumed_cpld_q <= consumed_cpld_q + cpb_credits;
       end else if (grant_rxp || grant_svc) begin
         consumed_cpld_q <= consumed_cpld_q + DATA_CREDIT_W'(local_cpl.hdr.with_data);
-      end
-    end
-  end
-
-  // Output register, loaded from the issue stage
-  gva_txo_out_t landing;
-  logic out_sop_q;
-  logic out_eop_q;
-  logic out_nullify_q;
-  logic out_retire_q;
-  logic out_report_q;
-  logic out_local_q;
-  logic out_np_q;
-  logic [DATA_W-1:0] out_data_q;
-  logic [DATA_W-1:0] out_data_next;
-  logic landing_valid;
-  logic out_valid_q;
-  logic out_free;
-  logic out_load;
-  logic tx_open_q;
-  logic load_abort;
-  logic load_landing;
-
-  assign landing_valid = stage_valid_q && !link_down;
-  always_comb begin
-    landing.sop     = stage_q.sop;
-    landing.eop     = stage_q.eop;
-    landing.nullify = stage_q.nullify;
-    landing.retire  = stage_q.retire;
-    landing.report  = stage_q.report;
-    landing.data    = stage_q.from_ram ? posted_ram_data : stage_q.data;
-  end
-
-  // A pending abort beat takes the output register ahead of the stage, which waits behind it
-  assign out_fire = out_valid_q && ctl_txo_ready;
-  assign out_free = !out_valid_q || out_fire;
-  assign load_abort = out_free && abort_pending_q;
-  assign load_landing = out_free && !abort_pending_q && landing_valid;
-  assign out_load = load_abort || load_landing;
-  assign stage_free = !stage_valid_q || (out_free && !abort_pending_q);
-
-  // Output register control
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q   <= 1'b0;
-      out_sop_q     <= 1'b0;
-      out_eop_q     <= 1'b0;
-      out_nullify_q <= 1'b0;
-      out_retire_q  <= 1'b0;
-      out_report_q  <= 1'b0;
-      out_local_q   <= 1'b0;
-      out_np_q      <= 1'b0;
-    end else begin
-      if (load_abort) begin
-        out_valid_q   <= 1'b1;
-        out_sop_q     <= 1'b0;
-        out_eop_q     <= 1'b1;
-        out_nullify_q <= 1'b1;
-        out_retire_q  <= 1'b0;
-        out_report_q  <= 1'b0;
-        out_local_q   <= 1'b0;
-        out_np_q      <= 1'b0;
-      end else if (load_landing) begin
-        out_valid_q   <= 1'b1;
-        out_sop_q     <= landing.sop;
-        out_eop_q     <= landing.eop;
-        out_nullify_q <= landing.nullify;
-        out_retire_q  <= landing.retire;
-        out_report_q  <= landing.report;
-        out_local_q   <= stage_q.local_end;
-        out_np_q      <= stage_np_q;
-      end else if (out_fire) begin
-        out_valid_q <= 1'b0;
-      end
-      if (link_down && !load_abort) begin
-        out_retire_q <= 1'b0;
-        out_report_q <= 1'b0;
-        out_local_q  <= 1'b0;
-        out_np_q     <= 1'b0;
       end
     end
   end
@@ -721,14 +771,16 @@ module gva_tx_order
   // A metadata write counts as sent when its last beat leaves with the link up
   assign report_sent = out_fire && out_eop_q && out_report_q && !link_down;
 
-  // Report each NP request to the read tracker when its header leaves with the link up, so that
-  // its completion timeout starts there. The tag is taken from DW1 of the header.
+  // Report each NP request to the read tracker when TX takes its header with the port's link_up
+  // high, so that its completion timeout starts there. The tag is taken from DW1 of the header.
+  // The port's link_up is used unregistered, because a header held over a link down and taken in
+  // the cycle of the rise leaves on the new link.
   localparam int unsigned HeaderTagLsb = 40;
   logic np_sent;
   logic np_sent_valid_q;
   logic [7:0] np_sent_tag_q;
 
-  assign np_sent = out_fire && out_np_q && !link_down;
+  assign np_sent = out_fire && out_np_q && ctl_txo_status.link_up;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -744,6 +796,10 @@ module gva_tx_order
 
   assign txo_npt_sent_valid = np_sent_valid_q;
   assign txo_npt_sent_tag   = np_sent_tag_q;
+
+  // Show the tracker a read header that TX still offers while the link is down
+  assign txo_npt_held_valid = out_valid_q && out_np_q && link_down;
+  assign txo_npt_held_tag   = out_data_q[HeaderTagLsb+:8];
 
   // Interrupt requests
   logic irq_valid_q;

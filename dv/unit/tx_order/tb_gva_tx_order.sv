@@ -4,7 +4,6 @@ module tb_gva_tx_order;
   import gva_pkg::*;
 
   localparam int unsigned WatchdogCycles = 400000;
-  localparam int unsigned OwnWindow = 48;
 
   // Expected TLP on TX
   class expect_tlp;
@@ -109,6 +108,8 @@ module tb_gva_tx_order;
   logic unused_copy_ready;
   logic txo_npt_sent_valid;
   logic [7:0] txo_npt_sent_tag;
+  logic txo_npt_held_valid;
+  logic [7:0] txo_npt_held_tag;
 
   gva_tx_order #(
       .SIDE_IS_HOST(1'b1)
@@ -128,6 +129,8 @@ module tb_gva_tx_order;
       .txo_npt_ready        (txo_npt_ready),
       .txo_npt_sent_valid   (txo_npt_sent_valid),
       .txo_npt_sent_tag     (txo_npt_sent_tag),
+      .txo_npt_held_valid   (txo_npt_held_valid),
+      .txo_npt_held_tag     (txo_npt_held_tag),
       .cpb_txo_valid        (cpb_txo_valid),
       .cpb_txo_beat         (cpb_txo_beat),
       .cpb_txo_desc         (cpb_txo_desc),
@@ -188,11 +191,14 @@ module tb_gva_tx_order;
   bit partner_frozen = 1'b0;
 
   // Link partner credit model (index 0 PH, 1 PD, 2 NPH, 3 NPD, 4 CPLH, 5 CPLD)
+  // sent counts the TLPs taken on the present link, and credit_epoch the flow-control restarts.
+  // Tasks change own and limit at the falling edge, so that the unit and the TX monitor see each
+  // value from the same rising edge on.
   int sent[6];
   int own[6];
   int limit[6];
   int window[6] = '{8, 64, 4, 0, 6, 40};
-  int own_history[6][$];
+  int credit_epoch = 0;
 
   always_comb begin
     ctl_txo_credit.ph.limit = 8'(limit[0]);
@@ -224,10 +230,6 @@ module tb_gva_tx_order;
   // Return credits as the partner drains its buffers
   always @(posedge clk) begin
     for (int kind = 0; kind < 6; kind++) begin
-      own_history[kind].push_back(own[kind]);
-      if (own_history[kind].size() > OwnWindow) begin
-        void'(own_history[kind].pop_front());
-      end
       if (!partner_frozen && ($urandom_range(99) < 30)) begin
         limit[kind] <= sent[kind] + own[kind] + window[kind];
       end
@@ -240,26 +242,71 @@ module tb_gva_tx_order;
       sent[kind]  = 0;
       own[kind]   = 0;
       limit[kind] = window[kind];
-      own_history[kind].delete();
     end
+    credit_epoch++;
   endtask
 
-  // Check one send against the partner limit
-  function automatic void check_credit(int kind, int need, string what);
-    int width;
+  // Credit rule of the interface specification for one type
+  function automatic bit credit_fits(int kind, int need, int limit_value, int own_value);
     int modulus;
     int room;
-    sent[kind] += need;
-    if (credit_infinite || need == 0) begin
-      return;
+    if (need == 0) begin
+      return 1'b1;
     end
-    width = (kind % 2 == 0) ? 8 : 12;
-    modulus = 1 << width;
-    room = (limit[kind] - (sent[kind] + own_history[kind][0])) % modulus;
+    modulus = 1 << ((kind % 2 == 0) ? 8 : 12);
+    room = (limit_value - (sent[kind] + own_value + need)) % modulus;
     if (room < 0) begin
       room += modulus;
     end
-    check(room <= modulus / 2, $sformatf("%s sent without credit type %0d", what, kind));
+    return room <= modulus / 2;
+  endfunction
+
+  // Judge a header as TX first sees it, with the limits and own counts of the cycle before
+  int own_prev[6];
+  int limit_prev[6];
+  bit infinite_prev = 1'b1;
+  bit link_prev = 1'b0;
+  bit offered_prev = 1'b0;
+  bit offer_checked = 1'b0;
+  bit offer_fits = 1'b1;
+  int offer_epoch = 0;
+  string offer_note = "";
+
+  function automatic void judge_offer(logic [127:0] header);
+    logic [7:0] fmt_type;
+    int header_kind;
+    int data_need;
+    fmt_type = header[31:24];
+    data_need = fmt_type[6] ? (int'(header[9:0]) + 3) / 4 : 0;
+    header_kind = (fmt_type[4:0] == 5'h0A) ? 4 : fmt_type[6] ? 0 : 2;
+    offer_checked = link_prev && !infinite_prev;
+    offer_epoch = credit_epoch;
+    offer_fits = credit_fits(header_kind, 1, limit_prev[header_kind], own_prev[header_kind]) &&
+        credit_fits(header_kind + 1, data_need, limit_prev[header_kind+1], own_prev[header_kind+1]);
+    offer_note = $sformatf(
+        "type %0d limit %0d sent %0d own %0d, data limit %0d sent %0d own %0d need %0d",
+        header_kind,
+        limit_prev[header_kind],
+        sent[header_kind],
+        own_prev[header_kind],
+        limit_prev[header_kind+1],
+        sent[header_kind+1],
+        own_prev[header_kind+1],
+        data_need
+    );
+  endfunction
+
+  // Charge a TLP whose last beat TX took, on the link on which it left
+  bit tlp_counts;
+
+  function automatic void charge_tlp(int header_kind, int data_need, string what);
+    if (offer_checked && offer_epoch == credit_epoch) begin
+      check(offer_fits, $sformatf("%s first offered without credit: %s", what, offer_note));
+    end
+    if (tlp_counts) begin
+      sent[header_kind] += 1;
+      sent[header_kind+1] += data_need;
+    end
   endfunction
 
   // Reference queues
@@ -726,13 +773,23 @@ module tb_gva_tx_order;
   int tx_first_sop_cycle = 0;
   int tx_sop_count = 0;
 
+  int tx_read_count = 0;
+  int tx_cpl_count = 0;
+  int tlp_epoch = 0;
+  bit tlp_live = 1'b0;
+
   always @(posedge clk) begin
+    if (rst_n && txo_ctl_valid && txo_ctl_beat.sop && !offered_prev) begin
+      judge_offer(txo_ctl_beat.data);
+    end
     if (rst_n && txo_ctl_valid && ctl_txo_ready) begin
       if (txo_ctl_beat.sop) begin
         check(!tx_open, "sop inside a TLP");
         tx_open   = 1'b1;
         tx_header = txo_ctl_beat.data;
         tx_data.delete();
+        tlp_epoch = credit_epoch;
+        tlp_live  = link_up;
         tx_sop_count++;
         if (tx_sop_count == 1) begin
           tx_first_sop_cycle = cycle;
@@ -744,6 +801,7 @@ module tb_gva_tx_order;
       if (txo_ctl_beat.eop) begin
         tx_open = 1'b0;
         tx_last_eop_cycle = cycle;
+        tlp_counts = tlp_live && link_up && (tlp_epoch == credit_epoch);
         if (txo_ctl_nullify) begin
           nullified_seen++;
         end else begin
@@ -751,6 +809,11 @@ module tb_gva_tx_order;
         end
       end
     end
+    own_prev      = own;
+    limit_prev    = limit;
+    infinite_prev = credit_infinite;
+    link_prev     = link_up;
+    offered_prev  = rst_n && txo_ctl_valid && !ctl_txo_ready;
     if (rst_n && txo_ctl_irq_valid && ctl_txo_irq_ready) begin
       check(irq_expect_stamp.size() > 0, "interrupt expected");
       if (irq_expect_stamp.size() > 0) begin
@@ -765,9 +828,8 @@ module tb_gva_tx_order;
     end
   end
 
-  // Read reports: each read header that leaves with the link up, as the unit saw the link in
-  // that cycle, is reported with its tag in the next cycle, and nothing else is reported
-  bit link_seen_q = 1'b0;
+  // Read reports: each read header that TX takes while the port's link_up is high is reported
+  // with its tag in the next cycle, and nothing else is reported
   bit report_due_q = 1'b0;
   logic [7:0] report_tag_q;
   int reports_seen = 0;
@@ -775,7 +837,8 @@ module tb_gva_tx_order;
   always @(posedge clk) begin
     bit read_left;
     read_left = rst_n && txo_ctl_valid && ctl_txo_ready && txo_ctl_beat.sop &&
-        (txo_ctl_beat.data[31:24] == 8'h00 || txo_ctl_beat.data[31:24] == 8'h20) && link_seen_q;
+        (txo_ctl_beat.data[31:24] == 8'h00 || txo_ctl_beat.data[31:24] == 8'h20) &&
+        ctl_txo_status.link_up;
     if (rst_n) begin
       check(txo_npt_sent_valid == report_due_q, $sformatf(
             "read report %0b expected %0b", txo_npt_sent_valid, report_due_q));
@@ -787,7 +850,6 @@ module tb_gva_tx_order;
     end
     report_due_q <= read_left;
     report_tag_q <= txo_ctl_beat.data[47:40];
-    link_seen_q  <= ctl_txo_status.link_up;
   end
 
   // Sort a finished TLP into its queue
@@ -801,11 +863,11 @@ module tb_gva_tx_order;
       if (tx_header[95:77] == 19'h60000) begin
         meta_left[int'(tx_header[76:69])] = 1'b1;
       end
-      check_credit(0, 1, "posted");
-      check_credit(1, (int'(tx_header[9:0]) + 3) / 4, "posted");
+      charge_tlp(0, (int'(tx_header[9:0]) + 3) / 4, "posted");
       check(posted_take(tx_header, tx_data), "posted write in order");
     end else if (fmt_type == 8'h00 || fmt_type == 8'h20) begin
-      check_credit(2, 1, "read");
+      tx_read_count++;
+      charge_tlp(2, 0, "read");
       if (np_expect.take(tx_header, tx_data, found)) begin
         passed++;
         check_stamp(found.stamp, "read");
@@ -814,8 +876,8 @@ module tb_gva_tx_order;
       end
     end else if (fmt_type == 8'h0A || fmt_type == 8'h4A) begin
       source = int'(tx_header[79:72]) / 64;
-      check_credit(4, 1, "completion");
-      check_credit(5, (fmt_type == 8'h4A) ? (int'(tx_header[9:0]) + 3) / 4 : 0, "completion");
+      tx_cpl_count++;
+      charge_tlp(4, (fmt_type == 8'h4A) ? (int'(tx_header[9:0]) + 3) / 4 : 0, "completion");
       if (source < 3 && cpl_expect[source].take(tx_header, tx_data, found)) begin
         passed++;
         check_stamp(found.stamp, "completion");
@@ -914,7 +976,7 @@ module tb_gva_tx_order;
     drain(2000);
     credit_infinite = 1'b0;
     partner_frozen  = 1'b1;
-    @(posedge clk);
+    @(negedge clk);
     own[0] += 5;
     own[1] += 37;
     limit[0] = sent[0] + own[0] + 3;
@@ -923,18 +985,18 @@ module tb_gva_tx_order;
       add_posted(64'h0000_0000_4000_1000 + 64'(index * 256), 64, 1'b0, 1'b0);
     end
     credit_step(200, 3, "header credits");
+    @(negedge clk);
     own[0] += 2;
     limit[0] += 3;
     credit_step(100, 1, "own header consumption");
+    @(negedge clk);
     own[1] += 20;
     limit[0] += 10;
     limit[1] = sent[1] + own[1] + 16;
     credit_step(100, 1, "data credits");
+    @(negedge clk);
     limit[1] += 32;
     credit_step(100, 1, "data credits raised");
-    own_history[0].delete();
-    own_history[1].delete();
-    repeat (OwnWindow) @(posedge clk);
     partner_frozen = 1'b0;
     drain(2000);
     check_empty(phase);
@@ -1063,6 +1125,209 @@ module tb_gva_tx_order;
     end
   endtask
 
+  // Open every credit type to its window, at the falling edge
+  task automatic open_credits();
+    @(negedge clk);
+    for (int kind = 0; kind < 6; kind++) begin
+      limit[kind] = sent[kind] + own[kind] + window[kind];
+    end
+  endtask
+
+  // Taken TLPs of one header type (0 posted, 2 read, 4 completion)
+  function automatic int taken_count(int kind);
+    return (kind == 0) ? tx_posted_count : (kind == 2) ? tx_read_count : tx_cpl_count;
+  endfunction
+
+  // Check that TX offers nothing for a number of cycles
+  task automatic hold_quiet(int cycles, string what);
+    bit offered;
+    offered = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      offered |= txo_ctl_valid;
+    end
+    check(!offered, $sformatf("%s: header offered without credit", what));
+  endtask
+
+  // The controller commits a TLP of its own while a granted header of the same type waits
+  // The waiting header sits in the issue stage behind a TLP of another class that TX holds offered.
+  // The own TLP takes the last credit, so the header must stay unoffered after TX takes the TLP
+  // ahead, and again when a credit returns together with another own TLP. It leaves only when a
+  // credit is free.
+  task automatic own_wait_case(int kind, string what);
+    int taken_before;
+    $display("tb_gva_tx_order: own TLP committed while a %s header waits", what);
+    drain(2000);
+    partner_frozen = 1'b1;
+    open_credits();
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+
+    // Hold a TLP of another class offered on TX
+    fork
+      if (kind == 2) add_cpb(0);
+      else add_np();
+    join_none
+    do @(negedge clk); while (!(txo_ctl_valid && txo_ctl_beat.sop));
+
+    // Leave one credit for the waiting header and let it be granted into the stage
+    limit[kind]  = sent[kind] + own[kind] + 1;
+    taken_before = taken_count(kind);
+    @(posedge clk);
+    fork
+      if (kind == 0) add_posted(64'h0000_0000_4400_0000, 8, 1'b0, 1'b0);
+      else if (kind == 2) add_np();
+      else add_cpb(8);
+    join_none
+    repeat (30) @(posedge clk);
+
+    // Take the last credit with an own TLP, then let TX take the TLP ahead
+    @(negedge clk);
+    own[kind] += 1;
+    repeat (20) @(posedge clk);
+    ready_percent = 100;
+    do @(negedge clk); while (txo_ctl_valid);
+    hold_quiet(100, $sformatf("%s behind an own TLP", what));
+
+    // Return a credit together with another own TLP while the header waits in the output register
+    own[kind] += 1;
+    limit[kind] += 1;
+    hold_quiet(60, $sformatf("%s with a credit and an own TLP", what));
+
+    // Return a free credit
+    limit[kind] += 1;
+    repeat (20) @(posedge clk);
+    wait fork;
+    check(
+        taken_count(kind) == taken_before + 1, $sformatf(
+        "%s: %0d sent after the credit returned, 1 expected", what, taken_count(kind) - taken_before
+        ));
+    partner_frozen = 1'b0;
+    drain(2000);
+    check_empty($sformatf("own TLP beside a waiting %s", what));
+  endtask
+
+  // A TLP of one beat waits on TX over a link down
+  // TX takes it in the cycle in which link_up falls, while link_up is low, in the cycle in which
+  // link_up rises, or later. Taken with link_up high again it counts against the new link's
+  // credits, and otherwise it counts nowhere. With the partner frozen at its window, the held TLP
+  // and the new ones that leave on the new link then fill exactly the window when it counts, and
+  // the new ones alone fill it when it does not.
+  typedef enum int {
+    TAKE_AT_FALL,
+    TAKE_WHILE_DOWN,
+    TAKE_AT_RISE,
+    TAKE_AFTER_RISE
+  } take_e;
+
+  task automatic held_flap_case(bit read, take_e take);
+    int kind;
+    int taken_before;
+    int reports_before;
+    int expected;
+    bit counted;
+    logic [7:0] tag;
+    string what;
+    kind = read ? 2 : 4;
+    counted = (take == TAKE_AT_RISE) || (take == TAKE_AFTER_RISE);
+    what = $sformatf(
+        "%s held over a link down, taken %s",
+        read ? "read" : "completion",
+        (take == TAKE_AT_FALL) ? "in the cycle of the fall" :
+                     (take == TAKE_WHILE_DOWN) ? "while down" :
+                     (take == TAKE_AT_RISE) ? "in the cycle of the rise" : "after the rise"
+    );
+    $display("tb_gva_tx_order: %s", what);
+    drain(2000);
+    partner_frozen = 1'b1;
+    open_credits();
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+
+    // Offer the TLP and hold it
+    fork
+      if (read) add_np();
+      else add_cpb(0);
+    join_none
+    do @(negedge clk); while (!(txo_ctl_valid && txo_ctl_beat.sop));
+    tag = txo_ctl_beat.data[47:40];
+    wait fork;
+    repeat (5) @(negedge clk);
+    reports_before = reports_seen;
+
+    // Drop the link, with TX ready raised for the cycle of the fall if asked
+    if (take == TAKE_AT_FALL) begin
+      ready_percent = 100;
+      @(negedge clk);
+      ready_percent = 0;
+    end
+    link_up = 1'b0;
+    repeat (3) @(negedge clk);
+    check(txo_ctl_valid == (take != TAKE_AT_FALL), $sformatf(
+          "%s: TLP offered %0b", what, txo_ctl_valid));
+    check(txo_npt_held_valid == (read && take != TAKE_AT_FALL), $sformatf(
+          "%s: held read shown %0b", what, txo_npt_held_valid));
+    check(!txo_npt_held_valid || txo_npt_held_tag == tag, $sformatf(
+          "%s: held tag %h, expected %h", what, txo_npt_held_tag, tag));
+    if (take == TAKE_WHILE_DOWN) begin
+      ready_percent = 100;
+      do @(negedge clk); while (txo_ctl_valid);
+      ready_percent = 0;
+      @(negedge clk);
+      check(!txo_npt_held_valid, $sformatf("%s: nothing held after the take", what));
+    end
+    repeat (40) @(negedge clk);
+
+    // Bring the link back with fresh credits, with TX ready raised for the cycle of the rise if
+    // asked, then let TX take what it holds
+    if (take == TAKE_AT_RISE) begin
+      ready_percent = 100;
+      @(negedge clk);
+    end
+    restart_credits();
+    link_up = 1'b1;
+    taken_before = taken_count(kind);
+    @(negedge clk);
+    check((take == TAKE_AFTER_RISE) == txo_ctl_valid, $sformatf(
+          "%s: TLP offered %0b after the rise", what, txo_ctl_valid));
+    ready_percent = 100;
+    repeat (3) @(negedge clk);
+    check(!txo_npt_held_valid, $sformatf("%s: nothing held with the link up", what));
+    check(reports_seen - reports_before == int'(read && counted), $sformatf(
+          "%s: %0d read reports", what, reports_seen - reports_before));
+
+    // Offer more than the window and count what leaves
+    // The input tasks start at a rising edge.
+    @(posedge clk);
+    fork
+      for (int index = 0; index <= window[kind]; index++) begin
+        if (read) add_np();
+        else add_cpb(0);
+      end
+    join_none
+    repeat (300) @(posedge clk);
+    expected = window[kind];
+    check(taken_count(kind) - taken_before == expected, $sformatf(
+          "%s: %0d sent on the new link, %0d expected",
+          what,
+          taken_count(
+              kind
+          ) - taken_before,
+          expected
+          ));
+    partner_frozen = 1'b0;
+    wait fork;
+    drain(2000);
+    check_empty(what);
+  endtask
+
+  task automatic held_flap_test();
+    for (int take = TAKE_AT_FALL; take <= TAKE_AFTER_RISE; take++) begin
+      held_flap_case(1'b1, take_e'(take));
+      held_flap_case(1'b0, take_e'(take));
+    end
+  endtask
+
   // Engine metadata writes on side H, reported once each in the order taken
   int meta_expect[$];
   bit meta_left[256];
@@ -1126,7 +1391,7 @@ module tb_gva_tx_order;
     meta_flushed = 0;
     credit_infinite = 1'b0;
     partner_frozen = 1'b1;
-    @(posedge clk);
+    @(negedge clk);
     limit[0] = sent[0] + own[0];
     for (int index = 0; index < 6; index++) begin
       add_meta(32 + index);
@@ -1356,6 +1621,8 @@ module tb_gva_tx_order;
       .txo_npt_ready        (e_npt_ready),
       .txo_npt_sent_valid   (),
       .txo_npt_sent_tag     (),
+      .txo_npt_held_valid   (),
+      .txo_npt_held_tag     (),
       .cpb_txo_valid        (e_cpb_valid),
       .cpb_txo_beat         (e_cpb_beat),
       .cpb_txo_desc         (e_cpb_desc),
@@ -1884,6 +2151,10 @@ module tb_gva_tx_order;
     cut_input_test(1'b0, "rest after link up");
     cut_input_test(1'b1, "eop while down");
     link_flap_test(20);
+    own_wait_case(0, "posted");
+    own_wait_case(2, "read");
+    own_wait_case(4, "completion");
+    held_flap_test();
     $display("tb_gva_tx_order: side H tests done at cycle %0d", cycle);
     meta_report_test();
     record_flap_test(40);
