@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Five properties of the requirements are checked with SymbiYosys on the unit RTL: the ordering of the plain path's TX stream, one final completion for every forwarded read, and three properties of the sealed path. Each proof has a harness in ``dv/formal`` that drives the unit's inputs with free values under the interface rules, and each property is also written as concurrent SVA in a checker in ``dv/sva``, so that the simulator checks it in the unit and top-level testbenches too. The read property did not close as one proof of the whole read path, so it is split into parts, each proved on a unit of the read path. Composition of the read property shows how the parts fit together and which links between them are not proven. Two bounded checks cover the copy engine: the local stamp of the TX orderer on side E, and the tags and status writes of gva_copy.
+Six properties of the requirements are checked with SymbiYosys on the unit RTL: the ordering of the plain path's TX stream, the TX credit rule, one final completion for every forwarded read, and three properties of the sealed path. Each proof has a harness in ``dv/formal`` that drives the unit's inputs with free values under the interface rules, and each property is also written as concurrent SVA in a checker in ``dv/sva``, so that the simulator checks it in the unit and top-level testbenches too. The read property did not close as one proof of the whole read path, so it is split into parts, each proved on a unit of the read path. Composition of the read property shows how the parts fit together and which links between them are not proven. Two bounded checks cover the copy engine: the local stamp of the TX orderer on side E, and the tags and status writes of gva_copy.
 
 Running the proofs
 ------------------
@@ -40,6 +40,12 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - a marked read and completion after the watched posted TLP, step 16
      - PASS in 644 s
      - PASS in 317 s
+   * - ``gva_tx_order_credit``
+     - ``gva_tx_order``, default sizes
+     - 20 steps (8 cycles)
+     - a completion that takes the last CPLH credit after an own TLP, step 10, a header that waited for credits in the output register, step 12, and a TLP judged after one taken in the cycle of a link rise, step 16
+     - FAIL at step 14 in 39 s (known issue 36)
+     - UNKNOWN in 43 s, the induction step fails (known issue 36)
    * - ``gva_read_dir_final``
      - ``gva_read_dir``, 4 tags, 64-byte records
      - 32 steps (14 cycles)
@@ -131,7 +137,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - PASS in 452 s
      - none (bounded only)
 
-Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
+Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The credit proof's results come from single runs in the same way on this tree, at a load average of about 30. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree except the two of ``gva_tx_order_credit`` (known issue 36).
 
 Time limits
 ~~~~~~~~~~~
@@ -148,6 +154,9 @@ CI runs the proofs beside the tests, the mutants and the coverage build with fou
    * - ``gva_tx_order_order``
      - 1,800 s
      - 1,200 s
+   * - ``gva_tx_order_credit``
+     - 600 s
+     - 300 s
    * - ``gva_read_dir_final``
      - 1,800 s
      - no ``prove`` task
@@ -271,6 +280,65 @@ The ``cover`` task reaches the watched write leaving TX and a marked completion 
 The harness has no ``prove`` task and is listed in ``bounded_only.txt``, because the k-induction invariants of the posted queue, the output path and the wait registers of the engine input are not written. A planted fault, applied to a copy of the RTL, in which the head of the NP queue was admitted without its local stamp, failed ``read_after_engine_a`` at step 18. The harness therefore detects a read that passes an engine write.
 
 The simulator checks the same three properties with ``read_after_local_a``, ``completion_after_local_a`` and ``irq_after_local_a`` of ``gva_tx_order_order_sva``, which follows every engine write on the merged posted stream of the unit. These are the concurrent form of this proof, so no second checker was written.
+
+TX credits
+----------
+
+The property is the credit rule of the Credits section of the interface specification, checked at the ports of gva_tx_order. A TLP that the unit sends must fit ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)`` for every type that it needs, with ``w`` of 8 for headers and 12 for data. The unit uses a new limit and a new own count from the cycle after the controller drives it, so a TLP whose sop beat TX first shows in cycle ``f`` must fit with the limit and own count of cycle ``f - 1``.
+
+The harness (``gva_tx_order_credit_formal.sv``) builds gva_tx_order as the device-side instance with every input free under the rules below. It decodes the class, length and credits of each TLP from DW0 of its header on TX, with the credits written apart from the unit's functions, and counts the credits of the TLPs that TX has taken on the present link. A TLP is taken with its last beat. One whose last beat carries ``nullify``, or that TX takes while the port's ``link_up`` is low, is not sent and counts nowhere. The counts restart in every cycle in which ``link_up`` is low, so a TLP that TX takes in the cycle in which ``link_up`` rises, or later, counts against the new link. This holds for a TLP of several beats as well, because a TLP whose beats were all offered by 1 cycle after the fall leaves whole when TX takes it (see Link events).
+
+.. list-table:: Credit assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Meaning
+   * - ``posted_header_a``, ``posted_data_a``
+     - a posted write that is sent fitted its PH and PD credits when its sop beat was first offered
+   * - ``read_header_a``
+     - a read that is sent fitted its NPH credit when it was first offered
+   * - ``completion_header_a``, ``completion_data_a``
+     - a completion that is sent fitted its CPLH credit, and its CPLD credits if it carries data, when its sop beat was first offered
+
+The fit takes the limit and own count of the cycle before the first offer and the credits of the TLPs taken on the link up to that cycle. A TLP first offered in the cycle after one with ``link_up`` low is not judged, because it was issued for a link that has ended. It still counts when TX takes it on the new link.
+
+The controller model follows Credits and Link events:
+
+- The limits only grow, by less than half the count space in a cycle, and never run more than half the count space ahead of the credits consumed (the TLPs taken and the own count). At link up the limits start afresh and cover those credits and the TLP that TX shows, as the smallest initial credits of PCIe cover any one TLP. The infinite flags stay fixed while the link is up.
+- The controller commits at most one TLP of its own in a cycle, so a header own count grows by at most 1 and a data own count by at most 256 in a cycle. It raises an own count only when the limit covers its TLP after every TLP taken on the link and the TLP that TX shows or has started. The own counts start from zero at link up.
+- TX ready and ``link_up`` are free, and the max payload size changes only while the link is down.
+
+The other inputs follow the interface. The posted stream is framed as in the TX ordering proof, without the rules on numbers. Engine writes are framed as in the local stamp proof. The completion buffer frames each completion by its length from the lower address, at most 128 DWs, ends it with the header exactly when it carries no data, and never sets ``nullify``. Local completions carry 1 or 2 DWs. Stamps, posted numbers and interrupts are free.
+
+Induction invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The ``prove`` task uses k-induction to a depth of 4 steps. The unit charges a TLP when it grants it into the issue stage, so the invariants tie its consumed counts to the harness's counts and to the headers in the output path.
+
+.. list-table:: Credit induction invariants
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariant
+   * - Link and handshake
+     - The registered link state, limits, own counts and max payload size match the harness, a held TX beat is valid, and the TLP that TX has started matches the unit's ``tx_open_q`` and has the credits of a real TLP.
+   * - Output path
+     - The beats in the output register and the issue stage follow the TLP that TX has started, a pending abort beat and each other in stream order, the stream state is idle exactly when the newest beat is a last beat, a header carries ``eop`` exactly when it is a read or a completion without data, only a last beat carries ``nullify``, and the class recorded with a header matches its DW0.
+   * - Counts
+     - Apart from the cycle after a fall, each consumed count of the unit equals the credits taken on the link plus those of the headers in the issue stage and the output register and of the TLP that TX has started, less a TLP that will end with ``nullify`` or an abort beat. The limits cover the credits consumed, and the TLP that TX holds or has started, unless it will end with ``nullify``, still fits as it did when first offered.
+   * - Posted queue
+     - Each posted entry records the data credits of its length and a split flag that matches the max payload size, the open entry is the newest and has no recorded end, a latched piece belongs to the split head entry and has the length that its offset gives, and a streamed write is the newest TLP in the output path, with the head entry's data credits.
+
+Counterexamples and reach
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``bmc`` task fails at step 14 (cycle 5) on this tree, on the count invariant of CPLH, and the ``prove`` task ends undecided because its induction step fails on the same invariant (known issue 36). A local completion of 1 DW is granted in cycle 1, and TX takes its header in cycle 3, in which ``link_up`` is low. ``link_up`` rises in cycle 4, TX takes the data beat with ``link_up`` high in cycle 5, and the completion leaves on the new link, but the unit does not charge it there. Without the invariants the ``bmc`` task fails at step 18 (cycle 7) on ``completion_header_a`` in the same way with a completion of the completion buffer. The controller commits an own completion in the cycle of the rise against a new CPLH limit of 2, counting the completion that TX has started, and the unit then sends a local completion against its own count of 1, which makes 3 CPLH against the limit of 2. The unit charges a TLP held over a link down to the new link only when it has one beat. The credit assertions of ``gva_tx_order_sva`` count a TLP only when ``link_up`` stayed high from its first beat to its last, so the simulator does not flag this case.
+
+With the harness's environment restricted so that no TLP of several beats is open when the link comes back, the ``prove`` task passes in 78 s and the ``bmc`` task passes to 20 steps in 86 s of process time, so the invariants are complete for the rest of the unit. On the RTL before the output recheck and the held charge, the ``bmc`` task fails at step 10 (cycle 3) on ``completion_header_a``: a local completion is granted with a CPLH limit of 1 in cycle 1, the controller commits an own completion in cycle 2 while the header waits in the issue stage and TX shows nothing, and the completion is first offered in cycle 3. With the own counts held at zero it fails at step 16 (cycle 6): a completion without data is offered over a link down of one cycle and taken in the cycle of the rise, which charges the new CPLH limit of 1, and the unit restarts its count at zero and sends a second completion.
+
+The ``cover`` task reaches a completion that takes the last CPLH credit after an own TLP at step 10 (``last_credit_c``), a TLP first offered after its header waited for credits in the output register at step 12 (``waited_c``) and a TLP judged after one taken in the cycle of a link rise at step 16 (``relink_taken_c``), so the ``bmc`` depth of 20 steps covers each of them. A ``bmc`` step past 20 costs more than a minute on a shared machine, so the depth keeps the task within a few minutes.
 
 Completion of forwarded reads
 -----------------------------

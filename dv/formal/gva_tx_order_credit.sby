@@ -8,10 +8,10 @@ prove: mode prove
 prove: depth 4
 prove: timeout 300
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 20
 bmc: timeout 600
 cover: mode cover
-cover: depth 30
+cover: depth 20
 cover: timeout 600
 multiclock on
 

@@ -29,8 +29,8 @@ module gva_tx_order_credit_formal
 
   localparam int unsigned RecordDw = 64;
 
-  // Data credits of one own TLP at the largest payload, 4 KiB
-  localparam logic [DATA_CREDIT_W-1:0] OwnDataStep = 12'd256;
+  // Data credits of one TLP at the largest payload, 4 KiB
+  localparam logic [DATA_CREDIT_W-1:0] TlpDataMost = 12'd256;
 
   typedef logic [HDR_CREDIT_W-1:0] header_count_t;
   typedef logic [DATA_CREDIT_W-1:0] data_count_t;
@@ -224,6 +224,11 @@ module gva_tx_order_credit_formal
   logic [LENGTH_W+1:0] copy_end;
   logic [6:0] seal_beats;
   logic [6:0] copy_beats;
+  logic cpb_open_q;
+  logic [5:0] cpb_beats_q;
+  logic [5:0] cpb_expected_q;
+  logic [LENGTH_W:0] cpb_length;
+  logic [6:0] cpb_beats;
 
   assign seal_sop = seal_txo_valid && !seal_open_q;
   assign copy_sop = copy_txo_valid && !copy_open_q;
@@ -235,6 +240,8 @@ module gva_tx_order_credit_formal
       (LENGTH_W + 2)'(copy_length);
   assign seal_beats = 7'((8'(seal_txo_desc.hdr.address[3:2]) + 8'(seal_length) + 8'd3) >> 2);
   assign copy_beats = 7'((8'(copy_txo_desc.hdr.address[3:2]) + 8'(copy_length) + 8'd3) >> 2);
+  assign cpb_length = full_length(cpb_txo_desc.hdr.length_dw);
+  assign cpb_beats = 7'((8'(cpb_txo_desc.hdr.lower_addr[3:2]) + 8'(cpb_length) + 8'd3) >> 2);
 
   // TX handshake
   logic port_up;
@@ -310,7 +317,9 @@ module gva_tx_order_credit_formal
   // its own counts only when the credits cover that TLP after every TLP taken
   // and the one that TX shows. The limits only grow, and never run more than
   // half the count space ahead of the credits consumed, which leave out a TLP
-  // that may still end with nullify. Each count starts afresh at link up.
+  // that may still end with nullify. Each count starts afresh at link up,
+  // where the limits cover the TLP that TX still holds, as the smallest
+  // initial credits of PCIe cover any one TLP.
   always_comb begin
     if (sample && port_up) begin
       for (int kind = 0; kind < HeaderTypes; kind++) begin
@@ -325,13 +334,14 @@ module gva_tx_order_credit_formal
               ((header_count_t'(header_limit[kind] - header_limit_q[kind]) < HeaderHalf) &&
               header_fits(header_limit[kind], header_consumed[kind])));
         end else begin
-          assume (header_limit[kind] <= HeaderHalf);
+          assume (header_fits(header_limit[kind], header_used[kind]) &&
+              header_fits(header_limit[kind], header_consumed[kind]));
         end
       end
       for (int kind = 0; kind < DataTypes; kind++) begin
         data_count_t own_before;
         own_before = port_up_q ? data_own_q[kind] : '0;
-        assume (data_count_t'(data_own[kind] - own_before) <= OwnDataStep);
+        assume (data_count_t'(data_own[kind] - own_before) <= TlpDataMost);
         assume ((data_own[kind] == own_before) || data_infinite[kind] ||
             data_fits(data_limit[kind], data_used[kind]));
         if (port_up_q) begin
@@ -340,7 +350,8 @@ module gva_tx_order_credit_formal
               ((data_count_t'(data_limit[kind] - data_limit_q[kind]) < DataHalf) &&
               data_fits(data_limit[kind], data_consumed[kind])));
         end else begin
-          assume (data_limit[kind] <= DataHalf);
+          assume (data_fits(data_limit[kind], data_used[kind]) &&
+              data_fits(data_limit[kind], data_consumed[kind]));
         end
       end
     end
@@ -395,12 +406,17 @@ module gva_tx_order_credit_formal
         assume (copy_txo_beat.eop == (copy_beats_q + 1'b1 == copy_expected_q));
       end
 
-      // The completion buffer never nullifies, and a header ends its completion exactly when it carries no data
+      // Completions of the buffer: payload by length from the lower address, never nullified
       if (cpb_txo_valid) begin
+        assume (cpb_txo_beat.sop == !cpb_open_q);
         assume (!cpb_txo_beat.nullify);
       end
-      if (cpb_txo_valid && cpb_txo_beat.sop) begin
+      if (cpb_txo_valid && !cpb_open_q) begin
         assume (cpb_txo_beat.eop == !cpb_txo_desc.hdr.with_data);
+        assume (cpb_length <= (LENGTH_W + 1)'(MAX_PAYLOAD_BYTES / 4));
+      end
+      if (cpb_txo_valid && cpb_open_q) begin
+        assume (cpb_txo_beat.eop == (cpb_beats_q + 1'b1 == cpb_expected_q));
       end
 
       // Local completions carry 1 or 2 DWs
@@ -434,6 +450,9 @@ module gva_tx_order_credit_formal
       copy_open_q     <= 1'b0;
       copy_beats_q    <= '0;
       copy_expected_q <= '0;
+      cpb_open_q      <= 1'b0;
+      cpb_beats_q     <= '0;
+      cpb_expected_q  <= '0;
       for (int kind = 0; kind < HeaderTypes; kind++) begin
         header_taken_q[kind] <= '0;
       end
@@ -460,7 +479,19 @@ module gva_tx_order_credit_formal
         tlp_open_q <= 1'b0;
       end
 
-      // Frame the posted and engine streams
+      // Frame the posted, engine and completion streams
+      if (cpb_txo_valid && txo_cpb_ready) begin
+        if (!cpb_open_q) begin
+          cpb_open_q     <= !cpb_txo_beat.eop;
+          cpb_beats_q    <= '0;
+          cpb_expected_q <= 6'(cpb_beats);
+        end else begin
+          cpb_beats_q <= cpb_beats_q + 1'b1;
+          if (cpb_txo_beat.eop) begin
+            cpb_open_q <= 1'b0;
+          end
+        end
+      end
       if (seal_txo_valid && txo_seal_ready) begin
         if (!seal_open_q) begin
           seal_open_q     <= !seal_txo_beat.eop;
@@ -488,52 +519,311 @@ module gva_tx_order_credit_formal
     end
   end
 
-  // Every TLP fits its credits when TX first shows its sop beat
-  // The check takes the limits and own counts of the cycle before, which the
-  // unit has seen by then, and is made for TLPs that the link was up for in
-  // that cycle.
+  // Every TLP that is sent fitted its credits when TX first showed its sop beat
+  // The fit takes the limits and own counts of the cycle before, which the
+  // unit has seen by then, and is judged for TLPs that the link was up for in
+  // that cycle. A TLP that ends with nullify, or that TX takes while link_up
+  // is low, is not sent and needs no credit.
   logic tx_checked;
+  logic [4:0] short_now;
+  logic [4:0] short_q;
+  logic [4:0] short_sent;
 
   assign tx_checked = tx_first && port_up_q;
 
   always_comb begin
-    if (sample && tx_checked) begin
-      posted_header_a : assert (!beat_need.header[HeaderPosted] || header_infinite_q[HeaderPosted] ||
-          header_fits(header_limit_q[HeaderPosted], header_taken_q[HeaderPosted] +
-          header_own_q[HeaderPosted] + 1'b1));
-      posted_data_a : assert (!beat_need.data_used[DataPosted] || data_infinite_q[DataPosted] ||
-          data_fits(data_limit_q[DataPosted], data_taken_q[DataPosted] + data_own_q[DataPosted] +
-          beat_need.data));
-      read_header_a : assert (!beat_need.header[HeaderNp] || header_infinite_q[HeaderNp] ||
-          header_fits(header_limit_q[HeaderNp], header_taken_q[HeaderNp] +
-          header_own_q[HeaderNp] + 1'b1));
-      completion_header_a : assert (!beat_need.header[HeaderCpl] || header_infinite_q[HeaderCpl] ||
-          header_fits(header_limit_q[HeaderCpl], header_taken_q[HeaderCpl] +
-          header_own_q[HeaderCpl] + 1'b1));
-      completion_data_a : assert (!beat_need.data_used[DataCpl] || data_infinite_q[DataCpl] ||
-          data_fits(data_limit_q[DataCpl], data_taken_q[DataCpl] + data_own_q[DataCpl] +
-          beat_need.data));
+    short_now = '0;
+    if (tx_checked) begin
+      short_now[0] = beat_need.header[HeaderPosted] && !header_infinite_q[HeaderPosted] &&
+          !header_fits(header_limit_q[HeaderPosted], header_taken_q[HeaderPosted] +
+          header_own_q[HeaderPosted] + 1'b1);
+      short_now[1] = beat_need.data_used[DataPosted] && !data_infinite_q[DataPosted] &&
+          !data_fits(data_limit_q[DataPosted], data_taken_q[DataPosted] +
+          data_own_q[DataPosted] + beat_need.data);
+      short_now[2] = beat_need.header[HeaderNp] && !header_infinite_q[HeaderNp] &&
+          !header_fits(header_limit_q[HeaderNp], header_taken_q[HeaderNp] +
+          header_own_q[HeaderNp] + 1'b1);
+      short_now[3] = beat_need.header[HeaderCpl] && !header_infinite_q[HeaderCpl] &&
+          !header_fits(header_limit_q[HeaderCpl], header_taken_q[HeaderCpl] +
+          header_own_q[HeaderCpl] + 1'b1);
+      short_now[4] = beat_need.data_used[DataCpl] && !data_infinite_q[DataCpl] &&
+          !data_fits(data_limit_q[DataCpl], data_taken_q[DataCpl] + data_own_q[DataCpl] +
+          beat_need.data);
+    end
+  end
+
+  // Keep the result of the first offer until the TLP is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_q <= '0;
+    end else if (tx_first) begin
+      short_q <= short_now;
+    end
+  end
+
+  assign short_sent = (tx_done && port_up) ? (tx_first ? short_now : short_q) : '0;
+
+  always_comb begin
+    if (sample) begin
+      posted_header_a : assert (!short_sent[0]);
+      posted_data_a : assert (!short_sent[1]);
+      read_header_a : assert (!short_sent[2]);
+      completion_header_a : assert (!short_sent[3]);
+      completion_data_a : assert (!short_sent[4]);
+    end
+  end
+
+  // Induction invariants
+  // k-induction needs the counts of the unit tied to those of the harness.
+  // The unit charges a TLP at its grant, so its counts hold the TLPs taken
+  // since link up and every TLP granted and not yet taken, less one that will
+  // end with nullify. Each of these holds in every reachable state, so the bmc
+  // task checks them from reset as well.
+  localparam int unsigned DescDepth = 4;
+
+  logic port_up_qq;
+  logic stage_header;
+  logic out_header;
+  logic front_doomed;
+  logic newest_eop;
+  logic front_fitted;
+  need_t stage_need;
+  need_t out_need;
+  need_t front_need;
+  need_t newest_need;
+  header_count_t pending_header[HeaderTypes];
+  data_count_t pending_data[DataTypes];
+  header_count_t unit_header[HeaderTypes];
+  data_count_t unit_data[DataTypes];
+
+  logic active_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_up_qq    <= 1'b0;
+      active_seen_q <= 1'b0;
+    end else begin
+      port_up_qq    <= port_up_q;
+      active_seen_q <= 1'b1;
+    end
+  end
+
+  // TLPs granted and not yet taken
+  // A TLP whose last beat in the output path carries nullify, or that a
+  // pending abort beat will end, is no longer charged.
+  assign stage_header = u_dut.stage_valid_q && u_dut.stage_q.sop;
+  assign out_header = (u_dut.out_valid_q || u_dut.out_wait_q) && u_dut.out_sop_q;
+  assign stage_need = stage_header ? header_need(u_dut.stage_q.data[31:0]) : '0;
+  assign out_need = out_header ? header_need(u_dut.out_data_q[31:0]) : '0;
+  assign front_need = tlp_open_q ? open_need_q : out_need;
+  assign front_doomed = (u_dut.stage_valid_q && u_dut.stage_q.nullify) ||
+      (u_dut.out_valid_q && u_dut.out_nullify_q) || u_dut.abort_pending_q;
+  assign front_fitted = port_up_q && !front_doomed && (short_q == '0) &&
+      ((tx_held_q && u_dut.out_sop_q) || tlp_open_q);
+  assign newest_eop = u_dut.stage_valid_q ? u_dut.stage_q.eop : u_dut.abort_pending_q ||
+      ((u_dut.out_valid_q || u_dut.out_wait_q) ? u_dut.out_eop_q : !tlp_open_q);
+  assign newest_need = stage_header ? stage_need : (tlp_open_q || out_header) ? front_need : '0;
+
+  always_comb begin
+    for (int kind = 0; kind < HeaderTypes; kind++) begin
+      pending_header[kind] = header_count_t'(stage_need.header[kind]) +
+          header_count_t'(front_need.header[kind] && !front_doomed);
+    end
+    for (int kind = 0; kind < DataTypes; kind++) begin
+      pending_data[kind] = (stage_need.data_used[kind] ? stage_need.data : '0) +
+          ((front_need.data_used[kind] && !front_doomed) ? front_need.data : '0);
+    end
+    unit_header[HeaderPosted] = u_dut.consumed_ph_q;
+    unit_header[HeaderNp] = u_dut.consumed_nph_q;
+    unit_header[HeaderCpl] = u_dut.consumed_cplh_q;
+    unit_data[DataPosted] = u_dut.consumed_pd_q;
+    unit_data[DataCpl] = u_dut.consumed_cpld_q;
+  end
+
+  // Posted descriptor queue, oldest first
+  logic [2:0] desc_count;
+  logic [DescDepth-1:0] desc_valid;
+  gva_txo_posted_entry_t desc_entry[DescDepth];
+
+  assign desc_count = u_dut.u_posted.desc_write_q - u_dut.u_posted.desc_read_q;
+
+  always_comb begin
+    for (int position = 0; position < DescDepth; position++) begin
+      logic [1:0] index;
+      index = 2'(u_dut.u_posted.desc_read_q) + 2'(position);
+      desc_valid[position] = (3'(position) < desc_count);
+      desc_entry[position] = u_dut.u_posted.entry_q[index];
+    end
+  end
+
+  // Class of a header in the issue stage and in the output register
+  function automatic logic class_matches(need_t need, logic [1:0] class_code);
+    unique case (class_code)
+      2'd0: return need.header[HeaderPosted];
+      2'd1: return need.header[HeaderCpl];
+      2'd2: return need.header[HeaderNp];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Credits that a TLP of the unit can need
+  function automatic logic need_ok(need_t need);
+    logic [DataTypes-1:0] data_kinds;
+    data_kinds = need.header[HeaderPosted] ? 2'b01 : need.header[HeaderCpl] ? 2'b10 : 2'b00;
+    return (need.header != '0) && ((need.header & (need.header - 1'b1)) == '0) &&
+        ((need.data_used & ~data_kinds) == '0) &&
+        (need.header[HeaderCpl] || (need.data_used == data_kinds)) &&
+        ((need.data_used == '0) ? (need.data == '0) :
+        ((need.data != '0) && (need.data <= TlpDataMost)));
+  endfunction
+
+  // A read or a completion without data is the only TLP of one beat
+  function automatic logic one_beat(need_t need);
+    return need.header[HeaderNp] || (need.header[HeaderCpl] && !need.data_used[DataCpl]);
+  endfunction
+
+  always_comb begin
+    if (sample) begin
+      // Link, credit and handshake state
+      active_a : assert (u_dut.active_q == active_seen_q);
+      link_a : assert (u_dut.link_up_q == port_up_q);
+      link_prev_a : assert (u_dut.link_up_prev_q == port_up_qq);
+      credit_a : assert (u_dut.credit_q == credit_q);
+      payload_a : assert (u_dut.max_payload_q == status_q.max_payload);
+      status_a : assert (status_q.link_up == port_up_q);
+      open_a : assert (tlp_open_q == u_dut.tx_open_q);
+      open_need_a : assert (!tlp_open_q || need_ok(open_need_q));
+      held_a : assert (!tx_held_q || u_dut.out_valid_q);
+      wait_a : assert (!u_dut.out_wait_q || (!u_dut.out_valid_q && u_dut.out_sop_q));
+      out_sequence_a : assert (!(u_dut.out_valid_q || u_dut.out_wait_q) ||
+          (u_dut.out_sop_q == !tlp_open_q) || (u_dut.out_nullify_q && !u_dut.out_sop_q));
+      stage_sequence_a : assert (!(port_up_q && u_dut.stage_valid_q) || (u_dut.stage_q.sop ==
+          (u_dut.abort_pending_q || ((u_dut.out_valid_q || u_dut.out_wait_q) ?
+          u_dut.out_eop_q : !tlp_open_q))));
+      abort_front_a : assert (!u_dut.abort_pending_q ||
+          !((u_dut.out_valid_q || u_dut.out_wait_q) && u_dut.out_eop_q && !u_dut.out_nullify_q));
+
+      // Headers in the output path
+      stage_ram_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.from_ram) || !u_dut.stage_q.sop);
+      stage_class_a : assert (!stage_header || class_matches(stage_need, u_dut.stage_class_q));
+      out_class_a : assert (!out_header || class_matches(out_need, u_dut.out_class_q));
+      stage_nullify_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.nullify) ||
+          (u_dut.stage_q.eop && !u_dut.stage_q.sop));
+      out_nullify_a : assert (!((u_dut.out_valid_q || u_dut.out_wait_q) && u_dut.out_nullify_q) ||
+          (u_dut.out_eop_q && !u_dut.out_sop_q));
+      stage_one_beat_a : assert (!stage_header || (u_dut.stage_q.eop == one_beat(stage_need)));
+      out_one_beat_a : assert (!out_header || (u_dut.out_eop_q == one_beat(out_need)));
+
+      // Counts of the unit
+      for (int kind = 0; kind < HeaderTypes; kind++) begin
+        if (!(port_up_qq && !port_up_q)) begin
+          assert (unit_header[kind] == header_taken_q[kind] + pending_header[kind]);
+        end
+        if (port_up_q && !header_infinite_q[kind]) begin
+          assert (header_fits(header_limit_q[kind], header_taken_q[kind] + header_own_q[kind]));
+        end
+      end
+      for (int kind = 0; kind < HeaderTypes; kind++) begin
+        if (front_fitted && front_need.header[kind] && !header_infinite_q[kind]) begin
+          assert (header_fits(header_limit_q[kind], header_taken_q[kind] + header_own_q[kind] +
+              1'b1));
+        end
+      end
+      for (int kind = 0; kind < DataTypes; kind++) begin
+        if (front_fitted && front_need.data_used[kind] && !data_infinite_q[kind]) begin
+          assert (data_fits(data_limit_q[kind], data_taken_q[kind] + data_own_q[kind] +
+              front_need.data));
+        end
+      end
+      for (int kind = 0; kind < DataTypes; kind++) begin
+        if (!(port_up_qq && !port_up_q)) begin
+          assert (unit_data[kind] == data_taken_q[kind] + pending_data[kind]);
+        end
+        if (port_up_q && !data_infinite_q[kind]) begin
+          assert (data_fits(data_limit_q[kind], data_taken_q[kind] + data_own_q[kind]));
+        end
+      end
+
+      // Input framing and the posted queue
+      desc_count_a : assert (desc_count <= 3'(DescDepth));
+      framing_a : assert (u_dut.u_posted.gen_merge.owner_open_q ==
+          (u_dut.u_posted.in_open_q || u_dut.u_posted.in_drop_q));
+      framing_one_a : assert (!(u_dut.u_posted.in_open_q && u_dut.u_posted.in_drop_q));
+      seal_open_a : assert (seal_open_q == (u_dut.u_posted.gen_merge.owner_open_q &&
+          !u_dut.u_posted.gen_merge.owner_local_q));
+      copy_open_a : assert (copy_open_q == (u_dut.u_posted.gen_merge.owner_open_q &&
+          u_dut.u_posted.gen_merge.owner_local_q));
+      cpb_open_a : assert (cpb_open_q == u_dut.cpb_open_q);
+      in_slot_a : assert (!u_dut.u_posted.in_open_q || ((desc_count != '0) &&
+          (u_dut.u_posted.in_index_q == 2'(u_dut.u_posted.desc_write_q - 1'b1)) &&
+          !u_dut.u_posted.tail_valid_q[u_dut.u_posted.in_index_q] &&
+          !u_dut.u_posted.entry_q[u_dut.u_posted.in_index_q].retire_only));
+      piece_tail_a : assert (!(u_dut.u_posted.piece_ready_q ||
+          (u_dut.u_posted.piece_offset_q != '0)) || (desc_valid[0] &&
+          u_dut.u_posted.head_tail_valid && !u_dut.u_posted.head_tail_nullify &&
+          !u_dut.u_posted.head.retire_only));
+      stream_idle_a : assert (!(port_up_q && port_up_qq) ||
+          ((u_dut.stream_q == 2'd0) == newest_eop));
+      stream_a : assert ((u_dut.stream_q == 2'd1) == u_dut.u_posted.streaming_q);
+      streaming_head_a : assert (!u_dut.u_posted.streaming_q || desc_valid[0]);
+      streaming_retire_a : assert (!u_dut.u_posted.streaming_q ||
+          !u_dut.u_posted.head.retire_only);
+      piece_head_a : assert (!u_dut.u_posted.piece_ready_q ||
+          (desc_valid[0] && u_dut.u_posted.head.split));
+      piece_offset_a : assert (!port_up_q || (u_dut.u_posted.piece_offset_q == '0) ||
+          (desc_valid[0] && u_dut.u_posted.head.split && (u_dut.u_posted.piece_offset_q <
+          full_length(u_dut.u_posted.head.req.length_dw))));
+      piece_exact_a : assert (!(port_up_q && u_dut.u_posted.piece_ready_q) ||
+          ((u_dut.u_posted.piece_length_q == u_dut.u_posted.piece_length) &&
+          (u_dut.u_posted.piece_final_q == u_dut.u_posted.piece_final)));
+      for (int position = 0; position < DescDepth; position++) begin
+        assert (!(port_up_q && desc_valid[position]) || ((desc_entry[position].split ==
+            (full_length(desc_entry[position].req.length_dw) >
+            payload_limit_dw(u_dut.max_payload_q))) &&
+            (full_length(desc_entry[position].req.length_dw) <=
+            (LENGTH_W + 1)'(MAX_PAYLOAD_BYTES / 4))));
+      end
+      piece_stream_a : assert (!(u_dut.u_posted.streaming_q && u_dut.u_posted.head.split) ||
+          u_dut.u_posted.piece_ready_q);
+
+      // Posted entries charge their length, and a streamed write is the newest TLP
+      for (int position = 0; position < DescDepth; position++) begin
+        assert (!desc_valid[position] || (desc_entry[position].data_credits ==
+            data_count_t'((full_length(desc_entry[position].req.length_dw) + 3) >> 2)));
+      end
+      stream_posted_a : assert (!((u_dut.stream_q == 2'd1) && !u_dut.u_posted.head.split) ||
+          (newest_need.header[HeaderPosted] &&
+          (newest_need.data == u_dut.u_posted.head.data_credits)));
+
+      // A TLP that did not fit when first offered will end with nullify
+      short_doomed_a : assert (!((short_q != '0) && (tx_held_q || tlp_open_q)) || front_doomed);
     end
   end
 
   // Reach
   logic relink_taken_q;
+  logic waited_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       relink_taken_q <= 1'b0;
-    end else if (tx_done && port_up && !port_up_q) begin
-      relink_taken_q <= 1'b1;
+      waited_q       <= 1'b0;
+    end else begin
+      if (tx_done && port_up && !port_up_q) begin
+        relink_taken_q <= 1'b1;
+      end
+      waited_q <= u_dut.out_wait_q;
     end
   end
 
   always_comb begin
     if (sample) begin
-      own_before_offer_c : cover (tx_checked && (credit_q.cplh.own_consumed != '0) &&
+      last_credit_c : cover (tx_checked && (credit_q.cplh.own_consumed != '0) &&
           !credit_q.cplh.infinite && beat_need.header[HeaderCpl] &&
           (header_count_t'(credit_q.cplh.limit - header_taken_q[HeaderCpl] -
           credit_q.cplh.own_consumed) == 8'd1));
-      relink_taken_c : cover (relink_taken_q && tx_checked && beat_need.header[HeaderNp]);
+      waited_c : cover (tx_checked && waited_q);
+      relink_taken_c : cover (relink_taken_q && tx_checked);
     end
   end
 

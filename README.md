@@ -155,6 +155,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 33 | The top-level tests cannot tell a host read that the bridge issues in the cycle of a sealed read's end, or just after it, from one issued before the end while H TX stays busy. `top_sealed_read_middle_fail` flags only host reads that surely came after the end: on a tag freed after the Completer Abort, or after H TX has settled for 16 cycles with ready, credits and nothing offered. | The cycle of issue is not seen at the ports. The unit test `read_sealed` races each kind of end against each kind of walker step at -3 to +3 cycles and checks the issue at the tracker's output, the checkers `a_no_issue_after_end` and `a_walk_issue_attached` run in every test, and `end_issue_a` proves the rule for the walker at its ports. |
 | 34 | The proof of the synthesized netlist against the RTL gives no answer on the design with the copy engine (exit 2 after 1,859 s, no relation found between the registers of the two designs, 1,767 registers without a partner), so `make pnr` fails its equivalence check. The routed netlist is proved equal to the synthesized one. | The units that the engine touches are proved equal alone, each in under a minute, so the open points come from the whole design. Naming the reset, reading the clock gates as enables and other search settings gave no answer within their limits (`doc/signoff.rst`, Equivalence). |
 | 35 | `top_sealed_meta_link_flap` and `top_link_down_enclave` pass in the team simulator but fail in the Verilator coverage run, where `posted_credit_a` of `gva_tx_order_sva` fires around a link fall ("posted piece of 8 DWs granted with PD limit 100, consumed d6, own 0" on side H in the first, "posted piece of 19 DWs granted with PD limit 100, consumed a1, own 0" on side E 224 cycles after the enclave link went down in the second, so the header credits are the ones that did not fit). The second first failed in the clean-clone run of the current tree, after the testbench's TX sink began to follow `link_up` as the bridge samples it. Both are listed `known-vlt`, so their Verilator runs count coverage but do not fail CI, while their runs in the team simulator still do. | The two simulators draw different stimulus from the same seed. The cause was not analysed: it may be a grant against the registered header limit in the cycles after the host link comes back, which the specification allows for one cycle while the checker tests the live limit, or a fault of the metadata-write fate change. |
+| 36 | The TX credit proof `gva_tx_order_credit` fails: its `bmc` task at step 14 and, without its invariants, at step 18 on `completion_header_a`, and its `prove` task ends undecided. A completion with data whose header TX takes in the cycle in which `link_up` falls, and whose last beat TX takes after `link_up` has risen again, leaves whole on the new link, but gva_tx_order charges only a TLP of one beat to the new link. A later completion then exceeds the new CPLH limit (3 against 2 with one own completion), and no TLP of several beats held in this way is charged. | The credit assertions of `gva_tx_order_sva` count a TLP only when `link_up` stayed high from its first beat to its last, so the simulator does not flag the case. The specification does not say which link such a TLP counts against (Formal proofs, TX credits). |
 
 ## Documents
 
