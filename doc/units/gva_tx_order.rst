@@ -20,7 +20,7 @@ Structure
    * - ``gva_tx_order_pkg``
      - internal types, credit check and header formatting
 
-Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and then moves to the output register. While the output register is full and not taken, the stage holds its beat, and a held payload beat is kept on the RAM output, which holds its data between reads. A beat is issued only when the stage is empty or its beat moves on in this cycle. A pending abort beat after a link drop takes the output register ahead of the stage, which waits behind it. The next beat is picked from the queues and credits alone, and the stage's room, which follows the TX ready, enters only at the last gate of each grant and of the read enable. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
+Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and then moves to the output register. While the output register is full and not taken, the stage holds its beat, and a held payload beat is kept on the RAM output, which holds its data between reads. A beat is issued only when the stage is empty or its beat moves on in this cycle. A header whose credits no longer fit when it moves in waits in the output register without being offered (see Credits), and the stage holds its beat meanwhile. A pending abort beat after a link drop takes the output register ahead of the stage, which waits behind it. The next beat is picked from the queues and credits alone, and the stage's room, which follows the TX ready, enters only at the last gate of each grant and of the read enable. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
 
 The table gives the largest register groups of one instance in the whole-design netlist (``make synth``), before and after the skid register behind the issue stage was removed.
 
@@ -68,7 +68,9 @@ When no TLP is in progress, the next TLP is chosen among three classes in round 
 Read reports
 ------------
 
-The read tracker starts the completion timeout of a sub-request when its header leaves TX, so the unit reports each read it sends. A flag follows the read header through the issue stage and the output register. When the controller takes that beat while the link is up, ``txo_npt_sent_valid`` pulses in the next cycle with the header's tag (bits 15:8 of DW1) on ``txo_npt_sent_tag``. A read flushed from the queue or dropped on arrival while the link is down is not reported, because the read tracker ends those reads by the link down. Both sides build the reports.
+The read tracker starts the completion timeout of a sub-request when its header leaves TX, so the unit reports each read it sends. A flag follows the read header through the issue stage and the output register. When the controller takes that beat while the port's ``link_up`` is high, ``txo_npt_sent_valid`` pulses in the next cycle with the header's tag (bits 15:8 of DW1) on ``txo_npt_sent_tag``. The port's ``link_up`` is used as it arrives, so a header that waited on TX over a link down and is taken in the cycle of the rise is reported. A header taken while ``link_up`` is low is not reported, and neither is a read flushed from the queue or dropped on arrival while the link is down, because the read tracker ends those reads by the link down.
+
+From the cycle after the unit sees the link go down until it sees it come back, ``txo_npt_held_valid`` is high while a read header is still offered on TX, with its tag on ``txo_npt_held_tag``. That read can still leave, so the read tracker keeps its tag. Both sides build the reports.
 
 .. list-table:: Read report ports
    :header-rows: 1
@@ -82,11 +84,21 @@ The read tracker starts the completion timeout of a sub-request when its header 
    * - ``txo_npt_sent_tag``
      - output
      - ``logic [7:0]``, the bridge tag of the read (generation and index)
+   * - ``txo_npt_held_valid``
+     - output
+     - ``logic``, level
+   * - ``txo_npt_held_tag``
+     - output
+     - ``logic [7:0]``, the tag of the held read header
 
 Credits
 -------
 
-The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. The limits of the credit port are registered before the check, because they arrive late in the cycle and their path into the read tracker missed setup in the layout. A limit one cycle old never admits more than the current one. The own counts stay live, because the controller may commit its own TLP in the same cycle as one of the bridge's. NPD is not checked because forwarded reads carry no data. All counts return to zero while the link is down, because flow control restarts when the link is trained again.
+The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. The limits of the credit port are registered before the check, because they arrive late in the cycle and their path into the read tracker missed setup in the layout. A limit one cycle old never admits more than the current one. The own counts stay live, because the controller may commit its own TLP in the same cycle as one of the bridge's. NPD is not checked because forwarded reads carry no data.
+
+A TLP is charged when it is granted into the issue stage, where its credits are checked with its need. Its header can then wait in the stage and the output register for as long as TX holds its ready low, and the controller may commit TLPs of its own meanwhile. As the header moves into the output register, its class is checked again against the registered limit, the consumed counts (which already hold it) and the live own counts, with no further need. It is offered only when it fits, so TX first sees every header with the own counts of the cycle before. Otherwise it waits unoffered and is checked again in every cycle. The check ends at the output register and adds nothing to the grant, whose timing the TX ready already limits. The check may also count a TLP granted behind the waiting header, which can only delay it, and that TLP's grant needed room for both. A waiting header is dropped when the link goes down, since TX never saw it.
+
+While the link is down the counts are held at zero, because flow control restarts when the link is trained again. The exception is a TLP of one beat (a read header, or a completion without data) that is still offered on TX. It keeps its header credit (NPH, or CPLH) until TX takes it. Taken in a cycle in which the port's ``link_up`` is high again, it counts against the new link's credits, and taken while ``link_up`` is low, it counts nowhere.
 
 Engine writes on side E
 -----------------------
@@ -218,7 +230,13 @@ The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existin
    * - Test
      - What it checks
    * - read reports (every test of side H)
-     - each read header taken by the controller while the link was up in the cycle before is reported in the next cycle with its tag, and nothing else is reported
+     - each read header taken by the controller while the port's ``link_up`` is high is reported in the next cycle with its tag, and nothing else is reported
+   * - credits (every test of side H)
+     - each header fits the credits when TX first sees it, with the limits and own counts of the cycle before and the TLPs taken before it on the present link. A TLP counts when its last beat is taken without ``nullify`` and ``link_up`` was high from its first beat on
+   * - own TLP committed while a header waits
+     - for a posted write, a read and a completion: the header waits in the stage behind a TLP of another class that TX holds, the controller takes the last credit of its type, and the header is not offered for 160 cycles after TX takes the TLP ahead, nor after a credit returns together with another own TLP. It leaves once a free credit returns
+   * - TLP of one beat held over a link down
+     - a read and a completion without data, held on TX over a link down and taken in the cycle of the fall, while down, in the cycle of the rise or later. The held read is shown to the read tracker while down, and with the partner frozen at its window after the rise, the TLPs that leave on the new link fill exactly the window, the held TLP included only when it was taken with ``link_up`` high
    * - engine metadata writes reported as sent
      - 24 metadata writes among other posted writes, each reported once in order, after its TLP left, with ``flushed`` 0
    * - engine metadata writes flushed
@@ -230,7 +248,7 @@ The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existin
    * - sealed records across link flaps (also run alone with ``+records_only`` as ``tx_order_records``)
      - records of a completing TLP and a metadata write whose last beat waits 10 to 35 cycles, streamed through 40 link drops of 1 to 60 cycles. No metadata write leaves TX unless the TLP before it is its record's completing TLP, the ``EVENT_LINK_DOWN_DROP`` pulses equal the testbench's count of first beats taken while down plus metadata writes behind a lost TLP, every engine metadata write is reported once, and eight records after the flaps leave whole
 
-The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. On side H it applies the fate rule of Link down on its own, so a metadata write behind a lost TLP that leaves TX fails its posted order check. ``gva_tx_order_sva`` asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, that every metadata report matches the next metadata write taken and is flushed when that write was dropped on arrival, that on side H the TLP behind one with ``last`` clear carries the same number with ``last`` set, and that a metadata write behind a lost TLP is dropped only at a first beat and only while the posted path is empty.
+The checker ``gva_tx_order_order_sva`` follows the merged posted stream and asserts that no read, completion or interrupt leaves while an engine write that entered before it is unsent. On side H it applies the fate rule of Link down on its own, so a metadata write behind a lost TLP that leaves TX fails its posted order check. ``gva_tx_order_sva`` applies the credit rule as the testbench does when TX first sees each header, judging a posted write at its last beat because its credits are returned as soon as it is known to end with ``nullify``. It also asserts that no header is offered while it waits, that nothing waits once the link has been down a cycle, that the counts while the link is down hold only a one-beat TLP still on TX, and that the held and sent reports follow TX. For the engine hooks it asserts that engine writes merge only at TLP boundaries, that at most four are between the two counts, that every metadata report matches the next metadata write taken and is flushed when that write was dropped on arrival, that on side H the TLP behind one with ``last`` clear carries the same number with ``last`` set, and that a metadata write behind a lost TLP is dropped only at a first beat and only while the posted path is empty.
 
 Decisions
 ---------
