@@ -306,7 +306,7 @@ The stamps that implement these rules are set as follows:
 Link events
 -----------
 
-When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers every outstanding outbound read with one Completer Abort. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers every outstanding inbound read with one Completer Abort, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs. A change of a side's ``link_up`` applies to each posted TLP as it enters that side's TX queue, and a metadata write is dropped whenever the TLP that completed its record was dropped or flushed. A TLP that enters within 1 cycle of the change may be forwarded, flushed or dropped. A TLP may still be offered on that side's TX up to 1 cycle after ``link_up`` falls. One whose beats were all offered by then leaves whole when TX takes it, and any other TLP that had started to leave ends with ``nullify``. When the link comes back up, forwarding resumes with the configuration unchanged. Either link event stops the copy engine's descriptors in flight as Link events, keys and reset describes.
+When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers with one Completer Abort every outstanding outbound read that has reached the tag allocator or reaches it while the link is down, and forwards one that is still in the NP ingress queue when the link comes back up. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers with one Completer Abort every outstanding inbound read that has reached the tag allocator or reaches it while the link is down, and forwards one that is still in the NP ingress queue when the link comes back up, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs. A change of a side's ``link_up`` applies to each posted TLP as it enters that side's TX queue, and a metadata write is dropped whenever the TLP that completed its record was dropped or flushed. A TLP that enters within 1 cycle of the change may be forwarded, flushed or dropped. A TLP may still be offered on that side's TX up to 1 cycle after ``link_up`` falls. One whose beats were all offered by then leaves whole when TX takes it, and any other TLP that had started to leave ends with ``nullify``. When the link comes back up, forwarding resumes with the configuration unchanged. Either link event stops the copy engine's descriptors in flight as Link events, keys and reset describes.
 
 Link-down drops are counted and not logged in ``FIRST_ERROR``. A sealed record is still sealed while the host link is down and takes its counter, and its data and metadata writes each count ``LINK_DOWN_DROP``. A write that is flushed from a TX queue is discarded without a count.
 
