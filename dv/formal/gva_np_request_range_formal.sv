@@ -10,9 +10,12 @@ module gva_np_request_range_formal
     input logic                                 rxp_npt_valid,
     input gva_desc_t                            rxp_npt_desc,
     input logic                                 txo_npt_ready,
-    // TX reports of sent sub-requests, free because the request table's rules hold for any report
+    // TX reports of sent and held sub-requests, free because the request table's rules hold for
+    // any report
     input logic                                 txo_npt_sent_valid,
     input logic             [              7:0] txo_npt_sent_tag,
+    input logic                                 txo_npt_held_valid,
+    input logic             [              7:0] txo_npt_held_tag,
     input logic                                 rxp_cpl_valid,
     input gva_beat_t                            rxp_cpl_beat,
     input gva_cpl_desc_t                        rxp_cpl_desc,
@@ -80,6 +83,8 @@ module gva_np_request_range_formal
       .txo_npt_ready         (txo_npt_ready),
       .txo_npt_sent_valid    (txo_npt_sent_valid),
       .txo_npt_sent_tag      (txo_npt_sent_tag),
+      .txo_npt_held_valid    (txo_npt_held_valid),
+      .txo_npt_held_tag      (txo_npt_held_tag),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),

@@ -101,6 +101,8 @@ module gva_read_dir_formal
       .txo_npt_ready         (txo_npt_ready),
       .txo_npt_sent_valid    (txo_npt_sent_valid),
       .txo_npt_sent_tag      (txo_npt_sent_tag),
+      .txo_npt_held_valid    (1'b0),
+      .txo_npt_held_tag      ('0),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),

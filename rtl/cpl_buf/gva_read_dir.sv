@@ -30,6 +30,8 @@ module gva_read_dir
     input  logic                                    txo_npt_ready,
     input  logic                                    txo_npt_sent_valid,
     input  logic             [                 7:0] txo_npt_sent_tag,
+    input  logic                                    txo_npt_held_valid,
+    input  logic             [                 7:0] txo_npt_held_tag,
     // Completions from the completer side
     input  logic                                    rxp_cpl_valid,
     input  gva_beat_t                               rxp_cpl_beat,
@@ -108,6 +110,8 @@ module gva_read_dir
       .txo_npt_ready         (txo_npt_ready),
       .txo_npt_sent_valid    (txo_npt_sent_valid),
       .txo_npt_sent_tag      (txo_npt_sent_tag),
+      .txo_npt_held_valid    (txo_npt_held_valid),
+      .txo_npt_held_tag      (txo_npt_held_tag),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),

@@ -23,9 +23,13 @@ module gva_np_tags
     input  logic                          requester_down,
     input  logic                          completer_down,
     input  logic                          completer_up,
+    input  logic                          completer_up_q,
     // Sub-request whose header has left the completer side's TX, by its bridge tag
     input  logic                          sent_valid,
     input  logic           [         7:0] sent_tag,
+    // Read header that the completer side's TX still offers while its link is down
+    input  logic                          held_valid,
+    input  logic           [         7:0] held_tag,
     // Free and waiting tags
     output logic           [NUM_TAGS-1:0] tag_free_vector,
     output logic           [NUM_TAGS-1:0] tag_wait_vector,
@@ -173,8 +177,12 @@ module gva_np_tags
 
   // Sub-requests still in the completer side's TX queue
   logic       [NUM_TAGS-1:0] tag_queued_q;
+  logic       [NUM_TAGS-1:0] queued_unsent;
+  logic       [NUM_TAGS-1:0] queued_flush;
   tag_t                      sent_index;
   logic                      sent_match;
+  tag_t                      held_index;
+  logic                      held_match;
   logic                      stamp_at_issue;
   logic                      stamp_write;
   tag_t                      stamp_tag;
@@ -326,8 +334,9 @@ module gva_np_tags
 
   // Stamp a sub-request when it leaves TX. One issued while the completer link is down is
   // stamped at issue, because the TX queue drops it without a report. That happens only in the
-  // cycle of a completer link down, which clears every queued tag, so a report that loses the
-  // write port to it is never needed.
+  // cycle of a completer link down, and a report in that cycle is of a header that left before
+  // the fall, whose tag expires at the fall all the same. A report that loses the write port to
+  // the issue only leaves the queued flag set, and the flush of the next cycle clears it.
   assign stamp_at_issue = (issue || reissue) && !completer_up;
   assign stamp_write = stamp_at_issue || sent_match;
   assign stamp_tag = stamp_at_issue ? issue_tag : sent_index;
@@ -359,15 +368,29 @@ module gva_np_tags
       .sweep_rest_end       (sweep_rest_end)
   );
 
-  // Sub-request in the TX queue, from its issue until its report. A completer link down flushes
-  // the queue and expires every tag that it held.
+  // Sub-request in the TX queue, from its issue until its report
+  // TX flushes its queue at a completer link fall, but a read header in its output register
+  // stays offered and may leave on the next link. A queued tag therefore outlives the fall, and
+  // while the link is down every queued tag that TX does not hold is flushed and expired. The
+  // held tag stays queued until its report and times from there.
+  assign held_index = held_tag[INDEX_W-1:0];
+  assign held_match = held_valid && (32'(held_index) < NUM_TAGS) &&
+      (held_tag[7:INDEX_W] == (8 - INDEX_W)'(tag_gen_q[held_index]));
+
+  always_comb begin
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      queued_unsent[i] = tag_queued_q[i] && !(sent_match && (sent_index == tag_t'(i)));
+      queued_flush[i] = tag_queued_q[i] && !completer_up_q &&
+          !(held_match && (held_index == tag_t'(i)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_queued_q <= '0;
     end else begin
-      if (completer_down) begin
-        tag_queued_q <= '0;
-      end else if (sent_match && !stamp_at_issue) begin
+      tag_queued_q <= tag_queued_q & ~queued_flush;
+      if (sent_match && !stamp_at_issue) begin
         tag_queued_q[sent_index] <= 1'b0;
       end
       if ((issue || reissue) && completer_up) begin
@@ -550,8 +573,10 @@ module gva_np_tags
           tag_detached_q[t] <= 1'b1;
         end
 
-        // Completer link down expires every tag still waiting for data
-        if (completer_down && (tag_state_q[t] == TAG_WAIT) && !tag_all_done_q[t]) begin
+        // Completer link down expires every tag still waiting for data, except a queued one,
+        // which expires once TX no longer holds its header
+        if ((tag_state_q[t] == TAG_WAIT) && !tag_all_done_q[t] &&
+            ((completer_down && !queued_unsent[t]) || queued_flush[t])) begin
           tag_expired_q[t] <= 1'b1;
         end
 
@@ -669,7 +694,9 @@ module gva_np_tags
     // A data tag goes back to the verifier once per record: when its last piece is committed,
     // when its read ends, or without an issue when its read ended after the record start. The
     // walker never issues a data read in the cycle of its read's end. Data that still arrives on
-    // a detached tag is never shown, so the verifier needs no later release.
+    // a detached tag is never shown, so the verifier needs no later release. This holds for a tag
+    // whose header TX still offers at a completer link fall too: it goes back at the fall, while
+    // its index stays taken until its completion or its timeout.
     always_comb begin
       for (int i = 0; i < NUM_TAGS; i++) begin
         logic detach_now;

@@ -34,6 +34,9 @@ module gva_np_track
     // Sub-request whose header has left the completer side's TX
     input  logic                                 txo_npt_sent_valid,
     input  logic             [              7:0] txo_npt_sent_tag,
+    // Read header that the completer side's TX still offers while its link is down
+    input  logic                                 txo_npt_held_valid,
+    input  logic             [              7:0] txo_npt_held_tag,
     // Completions from the completer side
     input  logic                                 rxp_cpl_valid,
     // Nullify is not used on receive streams
@@ -498,8 +501,11 @@ module gva_np_track
       .requester_down     (requester_down),
       .completer_down     (completer_down),
       .completer_up       (completer_status.link_up),
+      .completer_up_q     (completer_up_q),
       .sent_valid         (txo_npt_sent_valid),
       .sent_tag           (txo_npt_sent_tag),
+      .held_valid         (txo_npt_held_valid),
+      .held_tag           (txo_npt_held_tag),
       .tag_free_vector    (tag_free_vector),
       .tag_wait_vector    (tag_wait_vector),
       .tag_internal_vector(tag_internal_vector),
