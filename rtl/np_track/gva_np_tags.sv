@@ -335,8 +335,7 @@ module gva_np_tags
   // Stamp a sub-request when it leaves TX. One issued while the completer link is down is
   // stamped at issue, because the TX queue drops it without a report. That happens only in the
   // cycle of a completer link down, and a report in that cycle is of a header that left before
-  // the fall, whose tag expires at the fall all the same. A report that loses the write port to
-  // the issue only leaves the queued flag set, and the flush of the next cycle clears it.
+  // the fall, whose tag expires at the fall all the same, so the report may lose the write port.
   assign stamp_at_issue = (issue || reissue) && !completer_up;
   assign stamp_write = stamp_at_issue || sent_match;
   assign stamp_tag = stamp_at_issue ? issue_tag : sent_index;
@@ -390,11 +389,11 @@ module gva_np_tags
       tag_queued_q <= '0;
     end else begin
       tag_queued_q <= tag_queued_q & ~queued_flush;
-      if (sent_match && !stamp_at_issue) begin
+      if (sent_match) begin
         tag_queued_q[sent_index] <= 1'b0;
       end
-      if ((issue || reissue) && completer_up) begin
-        tag_queued_q[issue_tag] <= 1'b1;
+      if (issue || reissue) begin
+        tag_queued_q[issue_tag] <= completer_up;
       end
     end
   end
