@@ -26,6 +26,8 @@ module gva_np_tags_final_formal
     input logic                            completer_up,
     input logic                            sent_valid,
     input logic           [           7:0] sent_tag,
+    input logic                            held_valid,
+    input logic           [           7:0] held_tag,
     input logic                            issue,
     input logic                            reissue,
     input gva_tag_issue_t                  issue_fields,
@@ -71,6 +73,26 @@ module gva_np_tags_final_formal
   );
 
   assign sample = rst_n && !clk;
+
+  // Completer link as the read tracker registers it, and the read header that TX holds
+  logic completer_up_q;
+  logic completer_fall_q;
+  logic held_valid_q;
+  logic [7:0] held_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completer_up_q   <= 1'b0;
+      completer_fall_q <= 1'b0;
+      held_valid_q     <= 1'b0;
+      held_tag_q       <= '0;
+    end else begin
+      completer_up_q   <= completer_up;
+      completer_fall_q <= completer_down;
+      held_valid_q     <= held_valid;
+      held_tag_q       <= held_tag;
+    end
+  end
 
   // Unit under proof
   logic       [FormalTags-1:0] tag_free_vector;
@@ -129,8 +151,11 @@ module gva_np_tags_final_formal
       .requester_down     (requester_down),
       .completer_down     (completer_down),
       .completer_up       (completer_up),
+      .completer_up_q     (completer_up_q),
       .sent_valid         (sent_valid),
       .sent_tag           (sent_tag),
+      .held_valid         (held_valid),
+      .held_tag           (held_tag),
       .tag_free_vector    (tag_free_vector),
       .tag_wait_vector    (tag_wait_vector),
       .tag_internal_vector(tag_internal_vector),
@@ -354,13 +379,25 @@ module gva_np_tags_final_formal
       // Records of 64 bytes are never fetched in halves
       assume (!issue_halves);
 
-      // A completer link down is seen with the link not up, and a sub-request is issued with the
+      // A completer link down is the fall of the link, and a sub-request is issued with the
       // link not up only in the cycle of a completer link down
-      if (completer_down) begin
-        assume (!completer_up);
-      end
+      assume (completer_down == (completer_up_q && !completer_up));
       if ((issue || reissue) && !completer_up) begin
         assume (completer_down);
+      end
+
+      // TX reports a header that it took with the link up in the cycle before. It holds at most
+      // one read header while the link is down: the one in its output register in the cycle after
+      // the fall, which stays there until TX takes it.
+      if (sent_valid) begin
+        assume (completer_up_q);
+      end
+      if (held_valid) begin
+        assume (!completer_up_q);
+        assume (held_valid_q || completer_fall_q);
+      end
+      if (held_valid && held_valid_q) begin
+        assume (held_tag == held_tag_q);
       end
 
       // Issue takes a free tag, and the second half of a record reuses the tag of its first half
@@ -444,10 +481,15 @@ module gva_np_tags_final_formal
   assign watch_issue   = issue && (issue_tag == watch_tag);
 
   // The sub-request of the watched occupancy waits in TX from its issue with the completer link
-  // up until the report of its tag and generation, or until a completer link down flushes TX.
-  // Its timeout counts from the report, or from an issue with the link not up, which TX drops.
+  // up until the report of its tag and generation. A completer link down flushes TX except for
+  // the header that TX still holds, so the sub-request stays queued across the fall and leaves
+  // the queue in a later cycle of the link down unless TX holds it. Its timeout counts from the
+  // report, or from an issue with the link not up, which TX drops.
   logic watch_queued_q;
   logic watch_left;
+  logic watch_held;
+  logic watch_flush;
+  logic watch_link_expire;
   assign watch_reissue = reissue && (issue_tag == watch_tag);
   assign watch_commit  = commit && (select_tag == watch_tag);
   assign watch_swept   = sweep_end && (u_dut.sweep_tag == watch_tag);
@@ -466,7 +508,9 @@ module gva_np_tags_final_formal
   logic data_in_q;
   logic error_q;
   logic detached_q;
-  logic completer_down_q;
+  logic link_expired_q;
+  logic held_q;
+  logic held_sent_q;
   logic committed_q;
   logic meta_in_q;
   logic swept_q;
@@ -481,7 +525,16 @@ module gva_np_tags_final_formal
   assign ended = occupied_q && !tag_wait_vector[watch_tag];
   assign watch_left = sent_valid && (sent_tag[TagW-1:0] == watch_tag) &&
       (sent_tag[7:TagW] == (8 - TagW)'(gen_q)) && occupied_q && tag_wait_vector[watch_tag] &&
-      watch_queued_q && !completer_down;
+      watch_queued_q;
+  assign watch_held = held_valid && (held_tag[TagW-1:0] == watch_tag) &&
+      (held_tag[7:TagW] == (8 - TagW)'(gen_q)) && occupied_q;
+  assign watch_flush = watch_queued_q && !completer_up_q && !watch_held && occupied_q &&
+      tag_wait_vector[watch_tag];
+
+  // The completer link expires the tag while it waits for data: at the fall unless it stays
+  // queued, or when it leaves the queue while the link is down
+  assign watch_link_expire = !answered_q &&
+      ((completer_down && !(watch_queued_q && !watch_left)) || watch_flush);
   assign watch_skipped = u_dut.u_sweep.visit && (u_dut.sweep_tag == watch_tag) &&
       u_dut.tag_timing_vector[watch_tag] && u_dut.sweep_skip && occupied_q &&
       (ticks_q > 7'(timeout_ticks));
@@ -496,7 +549,9 @@ module gva_np_tags_final_formal
       data_in_q        <= 1'b0;
       error_q          <= 1'b0;
       detached_q       <= 1'b0;
-      completer_down_q <= 1'b0;
+      link_expired_q   <= 1'b0;
+      held_q           <= 1'b0;
+      held_sent_q      <= 1'b0;
       committed_q      <= 1'b0;
       meta_in_q        <= 1'b0;
       swept_q          <= 1'b0;
@@ -512,7 +567,9 @@ module gva_np_tags_final_formal
       data_in_q        <= 1'b0;
       error_q          <= 1'b0;
       detached_q       <= issue_fields.detached;
-      completer_down_q <= 1'b0;
+      link_expired_q   <= 1'b0;
+      held_q           <= 1'b0;
+      held_sent_q      <= 1'b0;
       committed_q      <= 1'b0;
       meta_in_q        <= 1'b0;
       swept_q          <= 1'b0;
@@ -535,8 +592,14 @@ module gva_np_tags_final_formal
       if (watch_ended_now) begin
         detached_q <= 1'b1;
       end
-      if (completer_down && !data_in_q && !error_q) begin
-        completer_down_q <= 1'b1;
+      if (watch_link_expire) begin
+        link_expired_q <= 1'b1;
+      end
+      if (watch_held && tag_wait_vector[watch_tag]) begin
+        held_q <= 1'b1;
+      end
+      if (watch_left && held_q) begin
+        held_sent_q <= 1'b1;
       end
       if (watch_commit && select_final) begin
         committed_q <= 1'b1;
@@ -550,7 +613,7 @@ module gva_np_tags_final_formal
       end else if (svc_npt_tick_us && (ticks_q != '1) && !watch_queued_q) begin
         ticks_q <= ticks_q + 1'b1;
       end
-      if (completer_down || watch_left) begin
+      if (watch_left || watch_flush) begin
         watch_queued_q <= 1'b0;
       end
       if (watch_skipped && (skips_q != '1) && !watch_left) begin
@@ -723,7 +786,7 @@ module gva_np_tags_final_formal
     if (sample) begin
       wait_by_issue_a : assert (!tag_wait_vector[watch_tag] || occupied_q);
       end_cause_a :
-      assert (!ended || committed_q || meta_in_q || error_q || completer_down_q ||
+      assert (!ended || committed_q || meta_in_q || error_q || link_expired_q ||
               (ticks_q > timeout_ticks) || (detached_q && data_in_q));
     end
   end
@@ -759,13 +822,46 @@ module gva_np_tags_final_formal
   always_comb begin
     if (sample) begin
       if (cpl_live && (cpl_tag == watch_tag)) begin
-        cpl_live_open_a : assert (occupied_q && !answered_q && !completer_down_q);
+        cpl_live_open_a : assert (occupied_q && !answered_q && !link_expired_q);
       end
       if (intake_open && (intake_tag == watch_tag)) begin
-        intake_open_live_a : assert (occupied_q && !answered_q && !completer_down_q);
+        intake_open_live_a : assert (occupied_q && !answered_q && !link_expired_q);
       end
       if (header_q && header_open_q && (header_tag_q == watch_tag) && occupied_q) begin
         cpl_gen_current_a : assert (cpl_gen == gen_q);
+      end
+    end
+  end
+
+  // Header held by TX across a completer link down
+  // The header that TX holds from the cycle after the fall is one whose tag was still queued at
+  // the fall. While held, the tag stays queued and is not expired. A held tag that ends without
+  // an expiry ends by its completion and keeps its generation, and one that expires takes a new
+  // generation or rests (stale_order_a).
+  logic release_expired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_expired_q <= 1'b0;
+    end else begin
+      release_expired_q <= u_dut.tag_expired_q[watch_tag];
+    end
+  end
+
+  always_comb begin
+    if (sample && held_valid && !held_valid_q && (held_tag[TagW-1:0] == watch_tag) &&
+        occupied_q && (held_tag[7:TagW] == (8 - TagW)'(gen_q))) begin
+      assume (watch_queued_q && tag_wait_vector[watch_tag]);
+    end
+  end
+
+  always_comb begin
+    if (sample) begin
+      if (watch_held && tag_wait_vector[watch_tag]) begin
+        held_queued_a : assert (watch_queued_q && !u_dut.tag_expired_q[watch_tag]);
+      end
+      if (ended && held_q && !release_expired_q) begin
+        held_generation_a : assert (answered_q && (u_dut.tag_gen_q[watch_tag] == gen_q));
       end
     end
   end
@@ -887,8 +983,8 @@ module gva_np_tags_final_formal
         detached_match_a : assert (watch_detached == detached_q);
         done_match_a : assert (watch_all_done == answered_q);
         error_detached_a : assert (!error_q || detached_q);
-        down_expired_a : assert (!completer_down_q || watch_expired);
-        expired_cause_a : assert (!watch_expired || completer_down_q || (ticks_q > timeout_ticks));
+        down_expired_a : assert (!link_expired_q || watch_expired);
+        expired_cause_a : assert (!watch_expired || link_expired_q || (ticks_q > timeout_ticks));
         swept_expired_a : assert (!swept_q || (watch_expired && (ticks_q > timeout_ticks)));
         owner_match_a : assert ((watch_owner.gen == gen_q) && (watch_owner.request == request_q));
         owner_sealed_a : assert (watch_owner.sealed == (kind_q != READ_PLAIN));
@@ -903,6 +999,11 @@ module gva_np_tags_final_formal
         end
         if (watch_queued_q) begin
           queued_ticks_a : assert ((ticks_q == '0) && (skips_q == '0) && (late_q == '0));
+        end
+        // A sub-request queued while the completer link is down was queued at the fall, which
+        // detached it
+        if (watch_queued_q && !completer_up_q) begin
+          queued_detached_a : assert (detached_q);
         end
         not_committed_a : assert (!committed_q && !meta_in_q);
       end
@@ -1133,6 +1234,7 @@ module gva_np_tags_final_formal
         every_read_open_a :
         assert (request_active_q[u_dut.tag_request_q[t]] &&
                 !request_ended_q[u_dut.tag_request_q[t]]);
+        every_queued_up_a : assert (!u_dut.tag_queued_q[t] || completer_up_q);
       end
     end
   end
@@ -1144,7 +1246,10 @@ module gva_np_tags_final_formal
       end_commit_c : cover (ended && committed_q);
       end_meta_c : cover (ended && meta_in_q);
       end_error_c : cover (ended && error_q);
-      end_link_down_c : cover (ended && completer_down_q);
+      end_link_down_c : cover (ended && link_expired_q);
+      end_held_answer_c : cover (ended && held_sent_q && !release_expired_q);
+      end_held_timeout_c : cover (ended && held_sent_q && !answered_q && (ticks_q > timeout_ticks));
+      end_held_flush_c : cover (ended && held_q && !held_sent_q && link_expired_q);
       end_timeout_c : cover (ended && swept_q);
       end_detached_c : cover (ended && detached_q && data_in_q && !committed_q);
       sweep_fire_c : cover (watch_swept && sweep_fire);

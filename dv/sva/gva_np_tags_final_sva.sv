@@ -24,8 +24,11 @@ module gva_np_tags_final_sva
     input logic                          issue_silent,
     input logic                          completer_down,
     input logic                          completer_up,
+    input logic                          completer_up_q,
     input logic                          sent_valid,
     input logic           [         7:0] sent_tag,
+    input logic                          held_valid,
+    input logic           [         7:0] held_tag,
     input logic           [NUM_TAGS-1:0] tag_free_vector,
     input logic           [NUM_TAGS-1:0] tag_wait_vector,
     input logic                          issue,
@@ -43,6 +46,8 @@ module gva_np_tags_final_sva
     input tag_t                          sweep_tag,
     input tag_t                          sweep_request,
     input logic           [NUM_TAGS-1:0] tag_timing_vector,
+    input logic                          tag_expired_q        [NUM_TAGS],
+    input tag_gen_t                      tag_gen_q            [NUM_TAGS],
     input logic                          sweep_skip,
     input logic                          intake_read,
     input tag_t                          intake_tag,
@@ -174,6 +179,18 @@ module gva_np_tags_final_sva
                    !(issue && (issue_tag == drop_tag)));
   a_issue_down_edge :
   assert property ((issue || reissue) && !completer_up |-> completer_down);
+  a_down_edge :
+  assert property (completer_down == (completer_up_q && !completer_up));
+  // TX reports a header taken with the link up in the cycle before, and holds one read header at
+  // most from the cycle after a fall until it takes it
+  a_sent_link_up :
+  assert property (sent_valid |-> completer_up_q);
+  a_held_link_down :
+  assert property (held_valid |-> !completer_up_q);
+  a_held_after_fall :
+  assert property (held_valid && !$past(held_valid) |-> $past(completer_down));
+  a_held_stable :
+  assert property (held_valid && $past(held_valid) |-> $stable(held_tag));
   a_prep_commit_waiting :
   assert property (prep_commit |-> tag_wait_vector[prep_tag] && !prep_left_q);
 
@@ -236,6 +253,11 @@ module gva_np_tags_final_sva
     logic     [ TICK_W-1:0] ticks_q;
     logic                   queued_q;
     logic                   here_left;
+    logic                   here_held;
+    logic                   here_flush;
+    logic                   link_expire;
+    logic                   held_q;
+    logic                   expired_prev_q;
     logic     [SWEEP_W-1:0] overdue_q;
     logic     [ SKIP_W-1:0] skips_q;
     logic                   stale_q;
@@ -272,10 +294,19 @@ module gva_np_tags_final_sva
     assign aged = !queued_q && (ticks_q > TICK_W'(timeout_clamped));
 
     // The sub-request leaves TX by the report of its tag and generation, and TX drops one issued
-    // while the completer link is down
+    // while the completer link is down. A completer link down flushes the rest of TX from the
+    // next cycle on, except the read header that TX holds.
     assign here_left = sent_valid && (32'(sent_tag[INDEX_W-1:0]) == t) &&
         (sent_tag[7:INDEX_W] == (8 - INDEX_W)'(gen_q)) && occupied_q && tag_wait_vector[t] &&
-        queued_q && !completer_down;
+        queued_q;
+    assign here_held = held_valid && (32'(held_tag[INDEX_W-1:0]) == t) &&
+        (held_tag[7:INDEX_W] == (8 - INDEX_W)'(gen_q)) && occupied_q;
+    assign here_flush = queued_q && !completer_up_q && !here_held && occupied_q &&
+        tag_wait_vector[t];
+
+    // The completer link expires the tag while it waits for data: at the fall unless it stays
+    // queued, or when it is flushed while the link is down
+    assign link_expire = !answered && ((completer_down && !(queued_q && !here_left)) || here_flush);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -297,6 +328,7 @@ module gva_np_tags_final_sva
         queued_q    <= 1'b0;
         overdue_q   <= '0;
         skips_q     <= '0;
+        held_q      <= 1'b0;
       end else if (here_issue) begin
         occupied_q  <= 1'b1;
         gen_q       <= issue_gen;
@@ -316,6 +348,7 @@ module gva_np_tags_final_sva
         queued_q    <= completer_up;
         overdue_q   <= '0;
         skips_q     <= '0;
+        held_q      <= 1'b0;
       end else if (ended) begin
         occupied_q <= 1'b0;
         queued_q   <= 1'b0;
@@ -332,8 +365,11 @@ module gva_np_tags_final_sva
             (end_valid && (end_request == request_q)) || here_error) begin
           detached_q <= 1'b1;
         end
-        if (completer_down && !answered) begin
+        if (link_expire) begin
           down_q <= 1'b1;
+        end
+        if (here_held && tag_wait_vector[t]) begin
+          held_q <= 1'b1;
         end
         if (here_commit && select_final) begin
           committed_q <= 1'b1;
@@ -343,7 +379,7 @@ module gva_np_tags_final_sva
         end else if (svc_npt_tick_us && (ticks_q != '1)) begin
           ticks_q <= ticks_q + 1'b1;
         end
-        if (completer_down || here_left) begin
+        if (here_left || here_flush) begin
           queued_q <= 1'b0;
         end
 
@@ -455,6 +491,31 @@ module gva_np_tags_final_sva
     assert property (here_release |-> !tag_wait_vector[t] || detached_q);
     a_release_armed :
     assert property (ended && data_q |-> release_pending[t] || !release_owed_q);
+
+    // The header that TX holds from the cycle after a fall is that of a tag still queued at the
+    // fall. The tag stays queued and is not expired while held. Every other queued tag is
+    // expired in the cycle after the fall, and any tag from the cycle after its link expiry.
+    a_held_queued :
+    assert property (here_held && !$past(held_valid) |-> queued_q && tag_wait_vector[t]);
+    a_held_kept :
+    assert property (here_held && tag_wait_vector[t] |-> queued_q && !tag_expired_q[t]);
+    a_link_expired :
+    assert property (occupied_q && tag_wait_vector[t] && down_q |-> tag_expired_q[t]);
+
+    // A tag that TX held keeps its generation until it ends, and one that ends without an
+    // expiry ends by its completion and keeps it after
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expired_prev_q <= 1'b0;
+      end else begin
+        expired_prev_q <= tag_expired_q[t];
+      end
+    end
+
+    a_held_generation :
+    assert property (held_q && tag_wait_vector[t] |-> tag_gen_q[t] == gen_q);
+    a_held_release :
+    assert property (ended && held_q && !expired_prev_q |-> answered && (tag_gen_q[t] == gen_q));
 
     // The rotation chooses a ready piece before any other tag is chosen twice
     a_ready_chosen :

@@ -114,6 +114,9 @@ module gva_np_track_sva
     input gva_link_status_t               completer_status,
     input logic                           txo_npt_sent_valid,
     input logic            [         7:0] txo_npt_sent_tag,
+    input logic                           txo_npt_held_valid,
+    input logic            [         7:0] txo_npt_held_tag,
+    input logic                           completer_up_q,
     input logic            [NUM_TAGS-1:0] tag_timing_vector,
     input logic                           stamp_write,
     input tag_t                           stamp_tag,
@@ -420,7 +423,8 @@ module gva_np_track_sva
 
   // Timeout sweep: ticks since each sub-request left TX, or was issued while the completer link
   // was down, or since its tag started to rest, and cycles that a tag whose sub-request has left
-  // has been waiting for data past its timeout
+  // has been waiting for data past its timeout. A completer link down flushes TX from the next
+  // cycle on, except the read header that TX holds, which leaves by its report.
   localparam logic [15:0] TimeoutMaxUs = 16'd50000;
   localparam int unsigned LateCycles = 4 * NUM_TAGS;
 
@@ -435,14 +439,18 @@ module gva_np_track_sva
   logic               accepted_q      [NUM_TAGS];
   logic               queued_q        [NUM_TAGS];
   logic               left            [NUM_TAGS];
+  logic               flushed         [NUM_TAGS];
 
   // A sub-request leaves by the report of its tag and generation, and one issued while the
   // completer link is down is dropped by TX at once
   for (genvar t = 0; t < NUM_TAGS; t++) begin : gen_left
     assign left[t] = (txo_npt_sent_valid && (32'(txo_npt_sent_tag[INDEX_W-1:0]) == t) &&
                       (txo_npt_sent_tag[7:INDEX_W] == (8 - INDEX_W)'(owner_gen_q[t])) &&
-                      tag_wait_vector[t] && queued_q[t] && !completer_down) ||
+                      tag_wait_vector[t] && queued_q[t]) ||
         ((issue || reissue) && (32'(issue_tag) == t) && !completer_status.link_up);
+    assign flushed[t] = queued_q[t] && !completer_up_q &&
+        !(txo_npt_held_valid && (32'(txo_npt_held_tag[INDEX_W-1:0]) == t) &&
+          (txo_npt_held_tag[7:INDEX_W] == (8 - INDEX_W)'(owner_gen_q[t])));
   end
 
   always_comb begin
@@ -470,7 +478,7 @@ module gva_np_track_sva
       for (int t = 0; t < NUM_TAGS; t++) begin
         if ((issue || reissue) && (32'(issue_tag) == t)) begin
           queued_q[t] <= completer_status.link_up;
-        end else if (completer_down || left[t]) begin
+        end else if (left[t] || flushed[t]) begin
           queued_q[t] <= 1'b0;
         end
         if (left[t]) begin
@@ -636,11 +644,16 @@ module gva_np_track_sva
 
   // Host reads between issue and TX, counted apart from the design: every request that
   // leaves was issued. A walker step is never issued in a cycle with an end or a link fall of
-  // its read, so no host read of a sealed read is issued once the read has ended.
+  // its read, so no host read of a sealed read is issued once the read has ended. The read
+  // header that TX held across a link down was counted before the fall, so its report is not.
   logic [6:0] unsent_q;
   logic       unsent_under;
+  logic       held_out_q;
+  logic [7:0] held_out_tag_q;
+  logic       held_report;
 
-  assign unsent_under = txo_npt_sent_valid && (unsent_q == '0);
+  assign held_report = txo_npt_sent_valid && held_out_q && (txo_npt_sent_tag == held_out_tag_q);
+  assign unsent_under = txo_npt_sent_valid && !held_report && (unsent_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -648,7 +661,22 @@ module gva_np_track_sva
     end else if (!completer_status.link_up) begin
       unsent_q <= '0;
     end else begin
-      unsent_q <= unsent_q + 7'(sub_issue) - 7'(txo_npt_sent_valid && !unsent_under);
+      unsent_q <= unsent_q + 7'(sub_issue) -
+          7'(txo_npt_sent_valid && !held_report && !unsent_under);
+    end
+  end
+
+  // Held read header, from the cycle after a fall until its report, or until TX takes it while
+  // the link is down
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_out_q     <= 1'b0;
+      held_out_tag_q <= '0;
+    end else if (txo_npt_held_valid) begin
+      held_out_q     <= 1'b1;
+      held_out_tag_q <= txo_npt_held_tag;
+    end else if (held_report || !completer_up_q) begin
+      held_out_q <= 1'b0;
     end
   end
 
