@@ -63,6 +63,8 @@ module tb_gva_read_dir;
 
   logic                    txo_npt_sent_valid;
   logic             [ 7:0] txo_npt_sent_tag;
+  logic                    txo_npt_held_valid;
+  logic             [ 7:0] txo_npt_held_tag;
 
   gva_read_dir #(
       .NUM_TAGS(32)
@@ -80,6 +82,8 @@ module tb_gva_read_dir;
       .txo_npt_ready         (txo_npt_ready),
       .txo_npt_sent_valid    (txo_npt_sent_valid),
       .txo_npt_sent_tag      (txo_npt_sent_tag),
+      .txo_npt_held_valid    (txo_npt_held_valid),
+      .txo_npt_held_tag      (txo_npt_held_tag),
       .rxp_cpl_valid         (rxp_cpl_valid),
       .rxp_cpl_beat          (rxp_cpl_beat),
       .rxp_cpl_desc          (rxp_cpl_desc),
@@ -123,11 +127,38 @@ module tb_gva_read_dir;
   always #1 clk = ~clk;
 
   // Completer side TX: a sub-request leaves when it is taken with the link up, and is reported
-  // in the next cycle as the TX orderer reports it
+  // in the next cycle as the TX orderer reports it. In hold mode the first sub-request taken
+  // waits in the output register and the others queue behind it, until a directed case lets the
+  // held one go. The output register keeps its header across a link fall, and from the cycle
+  // after the fall until the cycle of the rise TX shows it to the tracker as held. It is reported
+  // only when it leaves with the link up.
+  bit         tx_hold_mode = 1'b0;
+  bit         tx_release = 1'b0;
+  logic       tx_link_up_q;
+  logic       tx_held_q;
+  logic [7:0] tx_held_tag_q;
+
   always @(posedge clk) begin
-    txo_npt_sent_valid <= rst_n && npt_txo_valid && txo_npt_ready && completer_status.link_up;
-    txo_npt_sent_tag   <= npt_txo_desc.hdr.tag;
+    tx_link_up_q <= rst_n && completer_status.link_up;
+    if (!rst_n || !tx_hold_mode) begin
+      tx_held_q <= 1'b0;
+    end else if (tx_held_q && tx_release) begin
+      tx_held_q <= 1'b0;
+    end else if (!tx_held_q && npt_txo_valid && txo_npt_ready && completer_status.link_up) begin
+      tx_held_q     <= 1'b1;
+      tx_held_tag_q <= npt_txo_desc.hdr.tag;
+    end
+    if (tx_hold_mode) begin
+      txo_npt_sent_valid <= rst_n && tx_held_q && tx_release && completer_status.link_up;
+      txo_npt_sent_tag   <= tx_held_tag_q;
+    end else begin
+      txo_npt_sent_valid <= rst_n && npt_txo_valid && txo_npt_ready && completer_status.link_up;
+      txo_npt_sent_tag   <= npt_txo_desc.hdr.tag;
+    end
   end
+
+  assign txo_npt_held_valid = tx_held_q && !tx_link_up_q;
+  assign txo_npt_held_tag   = tx_held_tag_q;
 
   // Settings of the running phase
   int                 cfg_mps = 512;
@@ -818,11 +849,20 @@ module tb_gva_read_dir;
     completer_pnum_next <= completer_pnum;
   endtask
 
-  // Record every completion header sent to the requester during a directed case
+  // Record every completion header sent to the requester during a directed case, and the events
+  int directed_unexpected = 0;
+  int directed_errors = 0;
+  int directed_timeouts = 0;
+
   always @(posedge clk) begin
     if (rst_n && directed_active && cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop) begin
       directed_headers.push_back(cpb_txo_desc);
       directed_header_cycles.push_back(cycle);
+    end
+    if (rst_n && directed_active) begin
+      if (npt_completer_events[EVENT_UNEXPECTED_CPL]) directed_unexpected++;
+      if (npt_requester_events[EVENT_CPL_ERROR]) directed_errors++;
+      if (npt_requester_events[EVENT_CPL_TIMEOUT]) directed_timeouts++;
     end
   end
 
@@ -1363,6 +1403,198 @@ module tb_gva_read_dir;
     wait_cycles(100);
   endtask
 
+  // Generation check of an index whose tag expired: the next generation, or a rest after
+  // generation 7, which ends with generation 0
+  task automatic check_expired_index(int index, int gen, string what);
+    bit free_now;
+    bit wait_now;
+    free_now = dut.u_np_track.tag_free_vector[index];
+    wait_now = dut.u_np_track.tag_wait_vector[index];
+    check(!wait_now, $sformatf("%s: index %0d still waits", what, index));
+    if (gen < 7) begin
+      check(free_now && (int'(dut.u_np_track.u_tags.tag_gen_q[index]) == gen + 1), $sformatf(
+            "%s: index %0d free with generation %0d, expected free with %0d",
+            what,
+            index,
+            dut.u_np_track.u_tags.tag_gen_q[index],
+            gen + 1
+            ));
+    end else begin
+      check(!free_now || (dut.u_np_track.u_tags.tag_gen_q[index] == '0), $sformatf(
+            "%s: index %0d left generation 7 without a rest", what, index));
+    end
+  endtask
+
+  // Two 4-DW reads whose sub-requests TX has taken and still holds when the completer link goes
+  // down, the first in its output register and the second queued behind it. The queued one is
+  // flushed, so its tag expires in the cycle after the fall. The held one keeps its tag, detached
+  // and queued. TX then sends it once the link is back and the completer answers it (outcome 0)
+  // or never answers (outcome 1), or TX takes it while the link is still down (outcome 2). Each
+  // read ends with one Completer Abort at the fall, and the answer is dropped without a count.
+  task automatic directed_held_tx_read(int outcome);
+    localparam bdf_t DirectedRequester = 16'hD3FF;
+    localparam logic [63:0] DirectedAddress = 64'h0000_0009_B000_0040;
+    localparam int DownCycles = 30;
+    gva_desc_t request;
+    logic [7:0] bridge_tag[2];
+    int index[2];
+    int gen[2];
+    int aborts[2];
+    string what;
+
+    what = $sformatf("held tx (outcome %0d)", outcome);
+
+    // Take over the ports with TX holding what it takes
+    @(posedge clk);
+    directed_active = 1'b1;
+    directed_headers.delete();
+    directed_unexpected = 0;
+    directed_errors = 0;
+    directed_timeouts = 0;
+    tx_hold_mode = 1'b1;
+    tx_release = 1'b0;
+    txo_cpb_ready <= 1'b1;
+    txo_npt_ready <= 1'b1;
+    rxp_cpl_valid <= 1'b0;
+
+    // Offer the reads one after the other and catch their sub-requests as TX takes them
+    for (int r = 0; r < 2; r++) begin
+      request = '0;
+      request.hdr.kind = KIND_MRD;
+      request.hdr.length_dw = 10'd4;
+      request.hdr.requester_id = DirectedRequester;
+      request.hdr.tag = 8'hE0 + 8'(r);
+      request.hdr.first_be = 4'hF;
+      request.hdr.last_be = 4'hF;
+      request.hdr.address = 62'((DirectedAddress + 64'(r) * 64'd256) >> 2);
+      request.verdict = VERDICT_FORWARD;
+      request.pnum = pnum_t'(9);
+      rxp_npt_valid <= 1'b1;
+      rxp_npt_desc  <= request;
+      do @(posedge clk); while (!npt_rxp_ready);
+      rxp_npt_valid <= 1'b0;
+      while (!npt_txo_valid) @(posedge clk);
+      bridge_tag[r] = npt_txo_desc.hdr.tag;
+      index[r] = int'(bridge_tag[r][4:0]);
+      gen[r] = int'(bridge_tag[r][7:5]);
+      @(posedge clk);
+    end
+    wait_cycles(4);
+    check(tx_held_q && (tx_held_tag_q == bridge_tag[0]), $sformatf(
+          "%s: the first sub-request is not in the TX output register", what));
+    for (int r = 0; r < 2; r++) begin
+      check(dut.u_np_track.tag_wait_vector[index[r]] && dut.u_np_track.u_tags.tag_queued_q[index[r]],
+            $sformatf("%s: tag %02x not waiting and queued before the fall", what, bridge_tag[r]));
+    end
+
+    // Take the completer link down, and check the tags in the middle of each cycle
+    completer_status.link_up <= 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    @(negedge clk);
+    check(dut.u_np_track.u_tags.tag_expired_q[index[1]] || !dut.u_np_track.tag_wait_vector[index[1]],
+          $sformatf("%s: queued tag %02x not expired in the cycle after the fall", what,
+                    bridge_tag[1]));
+    wait_cycles(2);
+    @(negedge clk);
+    check_expired_index(index[1], gen[1], {what, ": queued tag"});
+    check(dut.u_np_track.tag_wait_vector[index[0]] && !dut.u_np_track.u_tags.tag_expired_q[index[0]] &&
+            dut.u_np_track.u_tags.tag_detached_q[index[0]] &&
+            dut.u_np_track.u_tags.tag_queued_q[index[0]] &&
+            (int'(dut.u_np_track.u_tags.tag_gen_q[index[0]]) == gen[0]),
+          $sformatf("%s: held tag %02x not kept waiting, detached and queued", what,
+                    bridge_tag[0]));
+
+    // TX takes the held header while the link is down: no report, and the tag expires
+    if (outcome == 2) begin
+      wait_cycles(10);
+      tx_release = 1'b1;
+      @(posedge clk);
+      tx_release = 1'b0;
+      wait_cycles(4);
+      @(negedge clk);
+      check_expired_index(index[0], gen[0], {what, ": tag taken while the link was down"});
+    end
+    wait_cycles(DownCycles);
+    completer_status.link_up <= 1'b1;
+
+    // TX sends the held header on the new link, which starts its timeout
+    if (outcome != 2) begin
+      wait_cycles(3);
+      @(negedge clk);
+      check(dut.u_np_track.tag_wait_vector[index[0]] && dut.u_np_track.u_tags.tag_queued_q[index[0]],
+            $sformatf("%s: held tag %02x not waiting and queued after the rise", what,
+                      bridge_tag[0]));
+      @(posedge clk);
+      tx_release = 1'b1;
+      @(posedge clk);
+      tx_release = 1'b0;
+      wait_cycles(3);
+      @(negedge clk);
+      check(dut.u_np_track.tag_wait_vector[index[0]] && !dut.u_np_track.u_tags.tag_queued_q[index[0]] &&
+              !dut.u_np_track.u_tags.tag_expired_q[index[0]],
+            $sformatf("%s: sent tag %02x not waiting for its completion", what, bridge_tag[0]));
+    end
+
+    // The completer answers the held read, which frees the index with its generation
+    if (outcome == 0) begin
+      directed_completion(bridge_tag[0], DirectedAddress, DirectedAddress + 16, DirectedAddress + 16);
+      wait_cycles(20);
+      @(negedge clk);
+      check(dut.u_np_track.tag_free_vector[index[0]] &&
+              (int'(dut.u_np_track.u_tags.tag_gen_q[index[0]]) == gen[0]), $sformatf(
+            "%s: index %0d not free with generation %0d after the completion",
+            what,
+            index[0],
+            gen[0]
+            ));
+    end
+
+    // Nobody answers, so the tag times out and takes a new generation
+    if (outcome == 1) begin
+      check(cfg_timeout_us * cfg_tick_cycles > 40, $sformatf("%s: timeout too short", what));
+      wait_cycles(cfg_timeout_us * cfg_tick_cycles - 40);
+      @(negedge clk);
+      check(dut.u_np_track.tag_wait_vector[index[0]], $sformatf(
+            "%s: tag %02x left before its timeout", what, bridge_tag[0]));
+      wait_cycles(3 * cfg_tick_cycles + 200);
+      @(negedge clk);
+      check_expired_index(index[0], gen[0], {what, ": timed-out tag"});
+    end
+
+    // One Completer Abort for each read, and nothing counted
+    wait_cycles(20);
+    aborts = '{0, 0};
+    foreach (directed_headers[i]) begin
+      gva_cpl_hdr_t header;
+      header = directed_headers[i].hdr;
+      check(header.requester_id == DirectedRequester && (header.tag == 8'hE0 || header.tag == 8'hE1) &&
+              header.status == CPL_CA && !header.with_data,
+            $sformatf("%s: completion %0d is not a Completer Abort of a directed read", what, i));
+      if (header.tag == 8'hE0) aborts[0]++;
+      if (header.tag == 8'hE1) aborts[1]++;
+    end
+    check(aborts[0] == 1 && aborts[1] == 1, $sformatf(
+          "%s: %0d and %0d final completions, expected one each", what, aborts[0], aborts[1]));
+    check(directed_unexpected == 0 && directed_errors == 0 && directed_timeouts == 0, $sformatf(
+          "%s: %0d unexpected completions, %0d errors and %0d timeouts counted",
+          what,
+          directed_unexpected,
+          directed_errors,
+          directed_timeouts
+          ));
+    tx_hold_mode = 1'b0;
+    directed_active = 1'b0;
+  endtask
+
+  // Read headers held at the completer side's TX across a completer link down
+  task automatic held_tx_link_down();
+    start_phase("header held at TX across a link down");
+    wait_cycles(100);
+    for (int outcome = 0; outcome < 3; outcome++) directed_held_tx_read(outcome);
+    wait_cycles(100);
+  endtask
+
   // Send one successful completion of the bytes lo to hi of a sub-request that ends at stop
   task automatic directed_completion(logic [7:0] bridge_tag, longint lo, longint hi, longint stop);
     gva_cpl_desc_t completion;
@@ -1546,6 +1778,7 @@ module tb_gva_read_dir;
     // Run only the timeouts of held sub-requests when asked
     if ($test$plusargs("held_tx_only")) begin
       held_tx_timeouts();
+      held_tx_link_down();
       $display("tb_gva_read_dir: %0d passed, %0d failed", passed, failed);
       if (failed != 0) $fatal(1, "tb_gva_read_dir: failures");
       $finish;
@@ -2023,8 +2256,10 @@ module tb_gva_read_dir;
       directed_held_read(-1);
     end
 
-    // Completion timeout of a sub-request held at the completer side's TX
+    // Completion timeout of a sub-request held at the completer side's TX, and a read header held
+    // there across a completer link down
     held_tx_timeouts();
+    held_tx_link_down();
 
     // Link down, last completion, new issue and long completion around the sweep's visit of the
     // same tag
