@@ -302,6 +302,7 @@ module tb_gva_read_dir;
   bit            directed_active = 1'b0;
   gva_cpl_desc_t directed_headers       [$];
   longint        directed_header_cycles [$];
+  gva_cpl_desc_t directed_copy_headers  [$];
 
   `include "gva_sweep_race.svh"
 
@@ -858,6 +859,9 @@ module tb_gva_read_dir;
     if (rst_n && directed_active && cpb_txo_valid && txo_cpb_ready && cpb_txo_beat.sop) begin
       directed_headers.push_back(cpb_txo_desc);
       directed_header_cycles.push_back(cycle);
+    end
+    if (rst_n && directed_active && cpb_copy_valid && copy_cpb_ready && cpb_copy_beat.sop) begin
+      directed_copy_headers.push_back(cpb_copy_desc);
     end
     if (rst_n && directed_active) begin
       if (npt_completer_events[EVENT_UNEXPECTED_CPL]) directed_unexpected++;
@@ -1431,7 +1435,8 @@ module tb_gva_read_dir;
   // and queued. TX then sends it once the link is back and the completer answers it (outcome 0)
   // or never answers (outcome 1), or TX takes it while the link is still down (outcome 2). Each
   // read ends with one Completer Abort at the fall, and the answer is dropped without a count.
-  task automatic directed_held_tx_read(int outcome);
+  // With engine set, the held read is a copy engine read, whose abort goes to the copy engine.
+  task automatic directed_held_tx_read(int outcome, bit engine);
     localparam bdf_t DirectedRequester = 16'hD3FF;
     localparam logic [63:0] DirectedAddress = 64'h0000_0009_B000_0040;
     localparam int DownCycles = 30;
@@ -1442,18 +1447,20 @@ module tb_gva_read_dir;
     int aborts[2];
     string what;
 
-    what = $sformatf("held tx (outcome %0d)", outcome);
+    what = $sformatf("held tx (outcome %0d%s)", outcome, engine ? ", engine read" : "");
 
     // Take over the ports with TX holding what it takes
     @(posedge clk);
     directed_active = 1'b1;
     directed_headers.delete();
+    directed_copy_headers.delete();
     directed_unexpected = 0;
     directed_errors = 0;
     directed_timeouts = 0;
     tx_hold_mode = 1'b1;
     tx_release = 1'b0;
     txo_cpb_ready <= 1'b1;
+    copy_cpb_ready <= 1'b1;
     txo_npt_ready <= 1'b1;
     rxp_cpl_valid <= 1'b0;
 
@@ -1469,10 +1476,18 @@ module tb_gva_read_dir;
       request.hdr.address = 62'((DirectedAddress + 64'(r) * 64'd256) >> 2);
       request.verdict = VERDICT_FORWARD;
       request.pnum = pnum_t'(9);
-      rxp_npt_valid <= 1'b1;
-      rxp_npt_desc  <= request;
-      do @(posedge clk); while (!npt_rxp_ready);
-      rxp_npt_valid <= 1'b0;
+      if (engine && (r == 0)) begin
+        request.internal = 1'b1;
+        copy_npt_valid <= 1'b1;
+        copy_npt_desc  <= request;
+        do @(posedge clk); while (!npt_copy_ready);
+        copy_npt_valid <= 1'b0;
+      end else begin
+        rxp_npt_valid <= 1'b1;
+        rxp_npt_desc  <= request;
+        do @(posedge clk); while (!npt_rxp_ready);
+        rxp_npt_valid <= 1'b0;
+      end
       while (!npt_txo_valid) @(posedge clk);
       bridge_tag[r] = npt_txo_desc.hdr.tag;
       index[r] = int'(bridge_tag[r][4:0]);
@@ -1562,17 +1577,27 @@ module tb_gva_read_dir;
       check_expired_index(index[0], gen[0], {what, ": timed-out tag"});
     end
 
-    // One Completer Abort for each read, and nothing counted
+    // One Completer Abort for each read, and nothing counted. The abort of an engine read is made
+    // by the bridge and goes to the copy engine.
     wait_cycles(20);
     aborts = '{0, 0};
     foreach (directed_headers[i]) begin
       gva_cpl_hdr_t header;
       header = directed_headers[i].hdr;
-      check(header.requester_id == DirectedRequester && (header.tag == 8'hE0 || header.tag == 8'hE1) &&
+      check(header.requester_id == DirectedRequester &&
+              ((header.tag == 8'hE0 && !engine) || header.tag == 8'hE1) &&
               header.status == CPL_CA && !header.with_data,
             $sformatf("%s: completion %0d is not a Completer Abort of a directed read", what, i));
       if (header.tag == 8'hE0) aborts[0]++;
       if (header.tag == 8'hE1) aborts[1]++;
+    end
+    foreach (directed_copy_headers[i]) begin
+      gva_cpl_hdr_t header;
+      header = directed_copy_headers[i].hdr;
+      check(engine && header.tag == 8'hE0 && header.status == CPL_CA && header.bcm &&
+              !header.with_data,
+            $sformatf("%s: engine completion %0d is not the bridge's Completer Abort", what, i));
+      if (header.tag == 8'hE0) aborts[0]++;
     end
     check(aborts[0] == 1 && aborts[1] == 1, $sformatf(
           "%s: %0d and %0d final completions, expected one each", what, aborts[0], aborts[1]));
@@ -1591,7 +1616,9 @@ module tb_gva_read_dir;
   task automatic held_tx_link_down();
     start_phase("header held at TX across a link down");
     wait_cycles(100);
-    for (int outcome = 0; outcome < 3; outcome++) directed_held_tx_read(outcome);
+    for (int outcome = 0; outcome < 3; outcome++) directed_held_tx_read(outcome, 1'b0);
+    directed_held_tx_read(0, 1'b1);
+    directed_held_tx_read(1, 1'b1);
     wait_cycles(100);
   endtask
 
