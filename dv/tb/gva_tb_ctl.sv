@@ -23,12 +23,6 @@ module gva_tb_ctl
     output gva_link_status_t       status
 );
 
-  localparam int CREDIT_PH = 0;
-  localparam int CREDIT_PD = 1;
-  localparam int CREDIT_NPH = 2;
-  localparam int CREDIT_NPD = 3;
-  localparam int CREDIT_CPLH = 4;
-  localparam int CREDIT_CPLD = 5;
   localparam int OWN_DELAY = 16;
   localparam int OWN_HISTORY = 1024;
 
@@ -64,6 +58,14 @@ module gva_tb_ctl
   int unsigned own_history[6][$];
   longint own_history_cycle[$];
   int unsigned used_history[6][$];
+
+  // Credits of a compliant controller, and the port values that the bridge sampled
+  gva_tb_tx_credit link;
+  int tx_need[6];
+  bit tx_need_counted;
+  gva_tx_credit_t credit_q;
+  logic [11:0] own_early[6];
+  bit own_early_on;
 
   // Statistics for the measurement test
   longint tx_first_beat_cycle[$];
@@ -201,6 +203,24 @@ module gva_tb_ctl
       used_history[t].delete();
     end
     own_history_cycle.delete();
+    link.window = env.cfg[SIDE].window;
+    link.infinite = env.cfg[SIDE].infinite;
+    link.return_min = env.cfg[SIDE].credit_return_min;
+    link.return_max = env.cfg[SIDE].credit_return_max;
+    link.own_pct = env.cfg[SIDE].own_tlp_pct;
+    link.restart();
+    tx_need_counted = 0;
+  endfunction
+
+  // Whether a TLP gets the older check, which allows for own consumption of the last OWN_DELAY
+  // cycles. The own writes of own_write_pct and irq_own_credit are committed without looking at
+  // the credits, as a PCIe transmitter never may, so those controllers can overrun the link on
+  // their own, and the exact check is kept for controllers that follow Credits. A TLP first
+  // offered before the counts last started afresh gets the older check too, because the port
+  // values of the new link say nothing about it.
+  function automatic bit credit_check_lax();
+    return env.cfg[SIDE].own_write_pct > 0 || env.cfg[SIDE].irq_own_credit ||
+        !link.kept_since(tx_offer_cycle - 1);
   endfunction
 
   // Own consumption that the bridge could have seen by a cycle
@@ -225,6 +245,8 @@ module gva_tb_ctl
     tlp.eop_cycle = cycle;
     tlp.offer_cycle = tx_offer_cycle;
     if (nullified) begin
+      if (tx_need_counted) link.untake(tx_need);
+      tx_need_counted = 0;
       cfg.tx_nullified++;
       $display("[%0t] side %0d TX nullified %s", $time, SIDE, tlp.describe());
       return;
@@ -280,39 +302,42 @@ module gva_tb_ctl
     end
 
     // Credits, which a link that is down does not consume
-    foreach (need[t]) need[t] = 0;
-    case (kind)
-      TLP_MWR: begin
-        need[CREDIT_PH] = 1;
-        need[CREDIT_PD] = credit_units(len);
-      end
-      TLP_MRD: need[CREDIT_NPH] = 1;
-      default: begin
-        need[CREDIT_CPLH] = 1;
-        need[CREDIT_CPLD] = tlp.has_data() ? credit_units(len) : 0;
-      end
-    endcase
+    gva_tb_tx_credit::need_of(tx_header, need);
     if (!cfg.link_up) foreach (need[t]) need[t] = 0;
-    for (int t = 0; t < 6; t++) begin
-      if (need[t] > 0 && !cfg.infinite[t]) begin
-        int width = (t % 2 == 0) ? 8 : 12;
-        int unsigned modulus = 1 << width;
-        int unsigned own = own_before(t, tx_offer_cycle - OWN_DELAY);
-        int unsigned distance = (credit_limit[t] - (credit_consumed[t] + own + need[t])) % modulus;
-        if (t == CREDIT_PH && (cfg.ph_margin_min < 0 || distance < cfg.ph_margin_min))
+    if (!credit_check_lax()) begin
+      string problem = link.check(tx_offer_cycle, credit_consumed, need);
+      env.scoreboard.check(problem == "", {problem, ": ", tlp.describe()});
+      if (need[CREDIT_PH] > 0 && problem == "") begin
+        gva_tx_credit_t seen = link.port_at(tx_offer_cycle - 1);
+        int unsigned distance = (seen.ph.limit - (credit_consumed[CREDIT_PH] +
+                                 seen.ph.own_consumed + need[CREDIT_PH])) % 256;
+        if (!seen.ph.infinite && (cfg.ph_margin_min < 0 || distance < cfg.ph_margin_min))
           cfg.ph_margin_min = int'(distance);
-        env.scoreboard.check(distance <= modulus / 2, $sformatf(
-                             "side %0d TX credit type %0d overrun: limit %0d consumed %0d own %0d need %0d",
-                             SIDE,
-                             t,
-                             credit_limit[t] % modulus,
-                             credit_consumed[t],
-                             own,
-                             need[t]
-                             ));
       end
-      credit_consumed[t] += need[t];
+    end else begin
+      for (int t = 0; t < 6; t++) begin
+        if (need[t] > 0 && !cfg.infinite[t]) begin
+          int width = (t % 2 == 0) ? 8 : 12;
+          int unsigned modulus = 1 << width;
+          int unsigned own = own_before(t, tx_offer_cycle - OWN_DELAY);
+          int unsigned distance = (credit_limit[t] - (credit_consumed[t] + own + need[t])) % modulus;
+          if (t == CREDIT_PH && (cfg.ph_margin_min < 0 || distance < cfg.ph_margin_min))
+            cfg.ph_margin_min = int'(distance);
+          env.scoreboard.check(distance <= modulus / 2, $sformatf(
+                               "side %0d TX credit type %0d overrun: limit %0d consumed %0d own %0d need %0d",
+                               SIDE,
+                               t,
+                               credit_limit[t] % modulus,
+                               credit_consumed[t],
+                               own,
+                               need[t]
+                               ));
+        end
+      end
     end
+    for (int t = 0; t < 6; t++) credit_consumed[t] += need[t];
+    if (cfg.own_within_credit && tx_need_counted) link.give_back(cycle, tx_need);
+    tx_need_counted = 0;
 
     env.tx_observed(SIDE, tlp);
   endfunction
@@ -334,6 +359,7 @@ module gva_tb_ctl
       env.tx_busy[SIDE] = 0;
     end else begin
       cycle = env.cycle;
+      link.sample(cycle, tx_credit);
 
       // Hold rule for valid and beat
       if (tx_last_valid && !tx_last_ready)
@@ -372,6 +398,11 @@ module gva_tb_ctl
           tx_header = tx_beat.data;
           tx_data.delete();
           tx_sop_cycle = cycle;
+          if (env.cfg[SIDE].own_within_credit && env.cfg[SIDE].link_up) begin
+            gva_tb_tx_credit::need_of(tx_header, tx_need);
+            link.take(tx_need);
+            tx_need_counted = 1;
+          end
           if (tx_eop_cycle.size() > 0 && cycle - tx_eop_cycle[$] > 1)
             tx_idle_between += int'(cycle - tx_eop_cycle[$] - 1);
           tx_first_beat_cycle.push_back(cycle);
@@ -399,23 +430,30 @@ module gva_tb_ctl
       // again from the initial limits after it comes up
       if (!env.cfg[SIDE].link_up) restart_credits();
 
-      // Return credits and add own writes
-      if (env.cfg[SIDE].link_up && env.cfg[SIDE].own_write_pct > 0 && $urandom_range(
-              999
-          ) < env.cfg[SIDE].own_write_pct) begin
-        credit_own[CREDIT_PH] += 1;
-        credit_own[CREDIT_PD] += 1;
-      end
-      own_history_cycle.push_back(cycle);
-      if (own_history_cycle.size() > OWN_HISTORY) void'(own_history_cycle.pop_front());
-      for (int t = 0; t < 6; t++) begin
-        own_history[t].push_back(credit_own[t]);
-        if (own_history[t].size() > OWN_HISTORY) void'(own_history[t].pop_front());
-        used_history[t].push_back(credit_consumed[t] + credit_own[t]);
-        while (used_history[t].size() > env.cfg[SIDE].credit_return_delay + 1)
-        void'(used_history[t].pop_front());
-        if (!env.cfg[SIDE].withhold[t] && $urandom_range(3) == 0)
-          credit_limit[t] = used_history[t][0] + env.cfg[SIDE].window[t];
+      // Return credits per TLP for a compliant controller, whose own TLPs come at the negative edge
+      if (env.cfg[SIDE].own_within_credit) begin
+        link.tick(cycle);
+        credit_limit = link.limit;
+        credit_own = link.own;
+      end else begin
+        // Return credits and add own writes
+        if (env.cfg[SIDE].link_up && env.cfg[SIDE].own_write_pct > 0 && $urandom_range(
+                999
+            ) < env.cfg[SIDE].own_write_pct) begin
+          credit_own[CREDIT_PH] += 1;
+          credit_own[CREDIT_PD] += 1;
+        end
+        own_history_cycle.push_back(cycle);
+        if (own_history_cycle.size() > OWN_HISTORY) void'(own_history_cycle.pop_front());
+        for (int t = 0; t < 6; t++) begin
+          own_history[t].push_back(credit_own[t]);
+          if (own_history[t].size() > OWN_HISTORY) void'(own_history[t].pop_front());
+          used_history[t].push_back(credit_consumed[t] + credit_own[t]);
+          while (used_history[t].size() > env.cfg[SIDE].credit_return_delay + 1)
+          void'(used_history[t].pop_front());
+          if (!env.cfg[SIDE].withhold[t] && $urandom_range(3) == 0)
+            credit_limit[t] = used_history[t][0] + env.cfg[SIDE].window[t];
+        end
       end
       env.tx_busy[SIDE] = tx_in_tlp;
     end
@@ -423,24 +461,24 @@ module gva_tb_ctl
 
   // Credit and status outputs
   always @(posedge clk) begin
-    tx_credit.ph.limit <= 8'(credit_limit[CREDIT_PH]);
-    tx_credit.ph.own_consumed <= 8'(credit_own[CREDIT_PH]);
-    tx_credit.ph.infinite <= env.cfg[SIDE].infinite[CREDIT_PH];
-    tx_credit.pd.limit <= 12'(credit_limit[CREDIT_PD]);
-    tx_credit.pd.own_consumed <= 12'(credit_own[CREDIT_PD]);
-    tx_credit.pd.infinite <= env.cfg[SIDE].infinite[CREDIT_PD];
-    tx_credit.nph.limit <= 8'(credit_limit[CREDIT_NPH]);
-    tx_credit.nph.own_consumed <= 8'(credit_own[CREDIT_NPH]);
-    tx_credit.nph.infinite <= env.cfg[SIDE].infinite[CREDIT_NPH];
-    tx_credit.npd.limit <= 12'(credit_limit[CREDIT_NPD]);
-    tx_credit.npd.own_consumed <= 12'(credit_own[CREDIT_NPD]);
-    tx_credit.npd.infinite <= env.cfg[SIDE].infinite[CREDIT_NPD];
-    tx_credit.cplh.limit <= 8'(credit_limit[CREDIT_CPLH]);
-    tx_credit.cplh.own_consumed <= 8'(credit_own[CREDIT_CPLH]);
-    tx_credit.cplh.infinite <= env.cfg[SIDE].infinite[CREDIT_CPLH];
-    tx_credit.cpld.limit <= 12'(credit_limit[CREDIT_CPLD]);
-    tx_credit.cpld.own_consumed <= 12'(credit_own[CREDIT_CPLD]);
-    tx_credit.cpld.infinite <= env.cfg[SIDE].infinite[CREDIT_CPLD];
+    credit_q.ph.limit <= 8'(credit_limit[CREDIT_PH]);
+    credit_q.ph.own_consumed <= 8'(credit_own[CREDIT_PH]);
+    credit_q.ph.infinite <= env.cfg[SIDE].infinite[CREDIT_PH];
+    credit_q.pd.limit <= 12'(credit_limit[CREDIT_PD]);
+    credit_q.pd.own_consumed <= 12'(credit_own[CREDIT_PD]);
+    credit_q.pd.infinite <= env.cfg[SIDE].infinite[CREDIT_PD];
+    credit_q.nph.limit <= 8'(credit_limit[CREDIT_NPH]);
+    credit_q.nph.own_consumed <= 8'(credit_own[CREDIT_NPH]);
+    credit_q.nph.infinite <= env.cfg[SIDE].infinite[CREDIT_NPH];
+    credit_q.npd.limit <= 12'(credit_limit[CREDIT_NPD]);
+    credit_q.npd.own_consumed <= 12'(credit_own[CREDIT_NPD]);
+    credit_q.npd.infinite <= env.cfg[SIDE].infinite[CREDIT_NPD];
+    credit_q.cplh.limit <= 8'(credit_limit[CREDIT_CPLH]);
+    credit_q.cplh.own_consumed <= 8'(credit_own[CREDIT_CPLH]);
+    credit_q.cplh.infinite <= env.cfg[SIDE].infinite[CREDIT_CPLH];
+    credit_q.cpld.limit <= 12'(credit_limit[CREDIT_CPLD]);
+    credit_q.cpld.own_consumed <= 12'(credit_own[CREDIT_CPLD]);
+    credit_q.cpld.infinite <= env.cfg[SIDE].infinite[CREDIT_CPLD];
     status <= env.cfg[SIDE].status();
   end
 
@@ -469,5 +507,38 @@ module gva_tb_ctl
       irq_ready <= ($urandom_range(99) < env.cfg[SIDE].irq_ready_pct);
     end
   end
+
+  // Own TLPs of a compliant controller. Each is committed in the middle of a cycle, when TX shows
+  // that cycle's beat, and own_consumed rises in the same cycle.
+  always @(negedge clk) begin
+    int need[6];
+    int shown[6];
+    own_kind_e kind;
+    own_early_on = env != null && env.cfg[SIDE].own_within_credit;
+    if (own_early_on && env.reset_seen && rst_n && env.cfg[SIDE].link_up &&
+        $urandom_range(999) < link.own_pct) begin
+      kind = link.pick_own(need);
+      foreach (shown[t]) shown[t] = 0;
+      if (tx_valid === 1'b1 && tx_beat.sop === 1'b1) gva_tb_tx_credit::need_of(tx_beat.data, shown);
+      void'(link.try_own(cycle + 1, kind, need, shown));
+    end
+    foreach (own_early[t]) own_early[t] = 12'(link.own[t]);
+  end
+
+  // Own consumption on the port from the middle of the cycle in which it rose
+  always_comb begin
+    tx_credit = credit_q;
+    if (own_early_on) begin
+      tx_credit.ph.own_consumed = 8'(own_early[CREDIT_PH]);
+      tx_credit.pd.own_consumed = own_early[CREDIT_PD];
+      tx_credit.nph.own_consumed = 8'(own_early[CREDIT_NPH]);
+      tx_credit.npd.own_consumed = own_early[CREDIT_NPD];
+      tx_credit.cplh.own_consumed = 8'(own_early[CREDIT_CPLH]);
+      tx_credit.cpld.own_consumed = own_early[CREDIT_CPLD];
+    end
+  end
+
+  // Make the credit counts last, so that the processes above keep their random seeds
+  initial link = new($sformatf("side %0d", SIDE));
 
 endmodule

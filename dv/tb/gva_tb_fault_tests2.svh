@@ -39,7 +39,7 @@ bit fault2_nph_infinite[3];
 // Is H TX free to take a queued host read: ready, nothing offered, an NPH credit by every recent
 // limit, and no write toward the host that a read must wait for
 function bit fault2_host_idle();
-  int unsigned used = u_ctl_h.credit_consumed[u_ctl_h.CREDIT_NPH] +
+  int unsigned used = u_ctl_h.credit_consumed[CREDIT_NPH] +
       int'(hctl_brg_tx_credit.nph.own_consumed) + 1;
   bit room = 1;
   for (int i = 2; i > 0; i--) begin

@@ -4,6 +4,7 @@ package gva_tb_pkg;
   import gva_pkg::*;
 
   `include "gva_tb_tlp.svh"
+  `include "gva_tb_tx_credit.svh"
   `include "gva_tb_regs.svh"
   `include "gva_tb_reg_order.svh"
   `include "gva_tb_scoreboard.svh"

@@ -29,6 +29,14 @@ class gva_tb_side_cfg;
   bit irq_own_credit;
   int credit_return_delay = 0;
 
+  // Compliant controller: own TLPs of every type, each committed only within the credits, and
+  // every credit returned some cycles after the TLP that took it. It replaces the limit updates
+  // above, and own_write_pct and irq_own_credit are left at zero with it.
+  bit own_within_credit;
+  int own_tlp_pct = 0;
+  int credit_return_min = 8;
+  int credit_return_max = 48;
+
   // Link as the bridge samples it, kept by the TX sink
   bit port_link_up = 1;
   longint port_fall_cycle = -1000000;
