@@ -566,6 +566,7 @@ module tb_gva_bridge;
   `include "gva_tb_fault_tests.svh"
   `include "gva_tb_fault_tests2.svh"
   `include "gva_tb_timeout_tests.svh"
+  `include "gva_tb_credit_tests.svh"
   endclass
 
   gva_tb_tests tests;
@@ -614,6 +615,7 @@ module tb_gva_bridge;
     else if (tests.is_fault_test(test_name)) tests.run_fault_test(test_name);
     else if (tests.is_fault_test2(test_name)) tests.run_fault_test2(test_name);
     else if (tests.is_timeout_test(test_name)) tests.run_timeout_test(test_name);
+    else if (tests.is_credit_test(test_name)) tests.run_credit_test(test_name);
     else tests.run_test(test_name);
     finish_test();
   end

@@ -54,6 +54,10 @@ module tb_gva_bridge_formal_sizes;
   logic [4:0] irq_vector[2];
   gva_link_status_t status[2];
 
+  // Finite credits of each side, driven by the credit test in place of tx_credit
+  bit race_live;
+  gva_tx_credit_t race_credit[2];
+
   logic key_valid;
   logic key_ready;
   logic [3:0] key_context;
@@ -77,7 +81,7 @@ module tb_gva_bridge_formal_sizes;
       .brg_ectl_tx_valid   (tx_valid[SIDE_E]),
       .brg_ectl_tx_beat    (tx_beat[SIDE_E]),
       .ectl_brg_tx_ready   (tx_ready[SIDE_E]),
-      .ectl_brg_tx_credit  (tx_credit),
+      .ectl_brg_tx_credit  (race_live ? race_credit[SIDE_E] : tx_credit),
       .brg_ectl_irq_valid  (irq_valid[SIDE_E]),
       .brg_ectl_irq_vector (irq_vector[SIDE_E]),
       .ectl_brg_irq_ready  (1'b1),
@@ -90,7 +94,7 @@ module tb_gva_bridge_formal_sizes;
       .brg_hctl_tx_valid   (tx_valid[SIDE_H]),
       .brg_hctl_tx_beat    (tx_beat[SIDE_H]),
       .hctl_brg_tx_ready   (tx_ready[SIDE_H]),
-      .hctl_brg_tx_credit  (tx_credit),
+      .hctl_brg_tx_credit  (race_live ? race_credit[SIDE_H] : tx_credit),
       .brg_hctl_irq_valid  (irq_valid[SIDE_H]),
       .brg_hctl_irq_vector (irq_vector[SIDE_H]),
       .hctl_brg_irq_ready  (1'b1),
@@ -1232,6 +1236,353 @@ module tb_gva_bridge_formal_sizes;
     end
   endtask
 
+  // TX credits shared with the controllers' own TLPs, on both sides
+
+  localparam int RACE_ACCESSES = 240;
+  localparam int RACE_OWN_PCT = 30;
+  localparam int RACE_LIMIT = 100000;
+  localparam int RACE_WINDOW_LOG2[2] = '{20, 24};
+  localparam bit [63:0] RACE_BAR_BASE[2] = '{64'h0000_0000_9000_0000, 64'h0000_0040_0000_0000};
+  localparam bit [63:0] RACE_TARGET[2][2] = '{
+      '{64'h0000_0000_3000_0000, 64'h0000_0123_0000_0000},
+      '{64'h0000_0000_2000_0000, 64'h0000_0456_00AB_C000}
+  };
+  localparam int RACE_READ_REGION = 1 << 19;
+  localparam int RACE_PH_ADVERTISED = 32;
+  localparam int RACE_PD_ADVERTISED = 512;
+  localparam int RACE_NPH_ADVERTISED = 16;
+
+  // Read as the requester sees it, with the translated address of its first byte
+  typedef struct {
+    bit [63:0] first;
+    bit [63:0] target;
+    int target_side;
+    int total;
+    int done;
+  } race_read_t;
+
+  gva_tb_tx_credit race_link[2];
+  gva_tb_tlp race_seen[2][$];
+  gva_tb_tlp race_requests[2][$];
+  gva_tb_tlp race_completions[2][$];
+  longint race_due[2][$];
+  gva_tb_tlp race_writes[2][$];
+  race_read_t race_reads[2][int];
+  int race_reads_done;
+  int race_writes_done;
+  bit race_rx_counting;
+  int race_ph[2];
+  int race_pd[2];
+  int race_nph[2];
+
+  // Byte of the memory behind a side at an address
+  function automatic bit [7:0] race_byte(int side, bit [63:0] address);
+    bit [63:0] hash = (address ^ 64'(side << 61)) * 64'h9E37_79B9_7F4A_7C15;
+    return hash[63:56] ^ hash[39:32];
+  endfunction
+
+  // Payload DWs of a TLP taken from TX
+  function automatic void race_payload(gva_tb_tlp tlp, bit [127:0] beats[$]);
+    int lane = tlp.first_lane();
+    tlp.payload.delete();
+    if (!tlp.has_data()) return;
+    for (int b = 0; b < beats.size(); b++)
+    for (int l = 0; l < 4; l++)
+    if ((b > 0 || l >= lane) && tlp.payload.size() < tlp.length_dw())
+      tlp.payload.push_back(beats[b][32*l+:32]);
+  endfunction
+
+  // Request of exactly the bytes from an offset of a direct window
+  function automatic gva_tb_tlp race_request(int side, bit write, int window, bit [63:0] offset,
+                                             int bytes);
+    bit [63:0] address = RACE_BAR_BASE[window] | offset;
+    bit [63:0] last_byte = address + 64'(bytes - 1);
+    int dwords = int'(({last_byte[63:2], 2'b00} - {address[63:2], 2'b00}) / 4) + 1;
+    gva_tb_tlp tlp = request(side, write ? FMT_TYPE_MWR32 : FMT_TYPE_MRD32, window + 1,
+                             {address[63:2], 2'b00}, dwords);
+    tlp.first_be = 4'hF << address[1:0];
+    tlp.last_be = 4'hF >> (2'd3 - last_byte[1:0]);
+    if (dwords == 1) begin
+      tlp.first_be = tlp.first_be & tlp.last_be;
+      tlp.last_be  = 4'h0;
+    end
+    if (write) for (int i = 0; i < dwords; i++) tlp.payload.push_back($urandom());
+    tlp.pack();
+    return tlp;
+  endfunction
+
+  // Queue a request on RX with the TLP that the other side must see, or the read to follow
+  task automatic race_access(int side, bit write, int window);
+    int egress = 1 - side;
+    int lead = $urandom_range(3);
+    int bytes = $urandom_range((write ? 256 : 512) - lead, 1);
+    bit [63:0] page = 64'($urandom_range((RACE_READ_REGION >> 12) - 1)) << 12;
+    bit [63:0] offset = page | 64'($urandom_range((4096 - bytes - lead) / 4) * 4 + lead);
+    bit [63:0] size = 64'h1 << RACE_WINDOW_LOG2[window];
+    bit [63:0] base = RACE_TARGET[side][window] & ~(size - 1);
+    gva_tb_tlp tlp;
+    if (!write) offset |= 64'(RACE_READ_REGION);
+    tlp = race_request(side, write, window, offset, bytes);
+    if (write) begin
+      gva_tb_tlp expected = new();
+      expected.fmt_type = FMT_TYPE_MWR32;
+      expected.address = base | (tlp.address & (size - 1));
+      if (expected.address[63:32] != 0) expected.fmt_type[5] = 1'b1;
+      expected.length = tlp.length;
+      expected.first_be = tlp.first_be;
+      expected.last_be = tlp.last_be;
+      expected.requester_id = BRIDGE_ID[egress];
+      expected.payload = tlp.payload;
+      race_writes[egress].push_back(expected);
+    end else begin
+      race_read_t read;
+      read.first = tlp.address + 64'(tlp.first_byte_offset());
+      read.target = base | (read.first & (size - 1));
+      read.target_side = egress;
+      read.total = tlp.request_bytes();
+      read.done = 0;
+      race_reads[side][int'(tlp.tag)] = read;
+    end
+    race_requests[side].push_back(tlp);
+  endtask
+
+  // RX of one side: completions when due, then requests within the advertised credits
+  task automatic race_sender(int side);
+    forever begin
+      gva_tb_tlp tlp = null;
+      if (race_due[side].size() > 0 && race_due[side][0] <= cycle) begin
+        tlp = race_completions[side].pop_front();
+        void'(race_due[side].pop_front());
+      end else if (race_requests[side].size() > 0) begin
+        gva_tb_tlp next = race_requests[side][0];
+        int units = next.has_data() ? (next.length_dw() + 3) / 4 : 0;
+        if (next.is_posted() && race_ph[side] >= 1 && race_pd[side] >= units) begin
+          race_ph[side]--;
+          race_pd[side] -= units;
+          tlp = race_requests[side].pop_front();
+        end else if (!next.is_posted() && race_nph[side] >= 1) begin
+          race_nph[side]--;
+          tlp = race_requests[side].pop_front();
+        end
+      end
+      if (tlp == null) @(posedge clk);
+      else send(side, tlp);
+    end
+  endtask
+
+  // Completions of a read that reached a side, split at 64 bytes
+  task automatic race_complete(int side, gva_tb_tlp read);
+    int remaining = read.request_bytes();
+    bit [63:0] current = read.address + 64'(read.first_byte_offset());
+    longint due = cycle + longint'($urandom_range(60, 10));
+    while (remaining > 0) begin
+      gva_tb_tlp cpl = new();
+      bit [63:0] chunk_end = {current[63:6] + 58'd1, 6'd0};
+      bit [63:0] first_dw = {current[63:2], 2'b00};
+      int dwords;
+      if (chunk_end > current + 64'(remaining)) chunk_end = current + 64'(remaining);
+      dwords = int'((chunk_end - first_dw + 3) / 4);
+      cpl.fmt_type = 8'h4A;
+      cpl.tc = read.tc;
+      cpl.attr = read.attr;
+      cpl.requester_id = read.requester_id;
+      cpl.tag = read.tag;
+      cpl.completer_id = PARTNER_ID[side];
+      cpl.status = 3'(CPL_SC);
+      cpl.byte_count = 12'(remaining);
+      cpl.lower_addr = current[6:0];
+      cpl.length = 10'(dwords);
+      for (int i = 0; i < dwords; i++) begin
+        bit [31:0] word;
+        for (int b = 0; b < 4; b++) word[8*b+:8] = race_byte(side, first_dw + 64'(4 * i + b));
+        cpl.payload.push_back(word);
+      end
+      cpl.pack();
+      race_completions[side].push_back(cpl);
+      race_due[side].push_back(due);
+      remaining -= int'(chunk_end - current);
+      current = chunk_end;
+      due += 2;
+    end
+  endtask
+
+  // Completion toward a requester against the read it ends or continues
+  function automatic void race_completion(int side, gva_tb_tlp cpl);
+    race_read_t read;
+    bit [63:0] at;
+    int count;
+    int lead;
+    if (!race_reads[side].exists(int'(cpl.tag))) begin
+      check(0, $sformatf("side %0d TX completion of no open read: %s", side, cpl.describe()));
+      return;
+    end
+    read = race_reads[side][int'(cpl.tag)];
+    at = read.first + 64'(read.done);
+    lead = int'(at[1:0]);
+    count = cpl.length_dw() * 4 - lead;
+    if (count > read.total - read.done) count = read.total - read.done;
+    check(cpl.status == 3'(CPL_SC) && cpl.requester_id == PARTNER_ID[side] &&
+          cpl.completer_id == BRIDGE_ID[side] && int'(cpl.byte_count) == read.total - read.done &&
+          cpl.lower_addr == at[6:0] && cpl.length_dw() * 4 <= 256, $sformatf(
+          "side %0d TX completion %s, expected byte count %0d and lower address %02h",
+          side,
+          cpl.describe(),
+          read.total - read.done,
+          at[6:0]
+          ));
+    for (int k = 0; k < count; k++) begin
+      bit [7:0] seen = cpl.payload[(lead+k)/4][8*((lead+k)%4)+:8];
+      bit [7:0] expected = race_byte(read.target_side, read.target + 64'(read.done + k));
+      if (seen != expected) begin
+        check(0, $sformatf("side %0d TX completion byte %0d of a read at %h is %02h, expected %02h",
+                           side, read.done + k, read.first, seen, expected));
+        break;
+      end
+    end
+    read.done += count;
+    if (read.done >= read.total) begin
+      race_reads[side].delete(int'(cpl.tag));
+      race_reads_done++;
+    end else begin
+      race_reads[side][int'(cpl.tag)] = read;
+    end
+  endfunction
+
+  // Posted write against the next one expected on its side
+  function automatic void race_write(int side, gva_tb_tlp tlp);
+    gva_tb_tlp expected;
+    if (race_writes[side].size() == 0) begin
+      check(0, $sformatf("side %0d TX write that no request asked for: %s", side, tlp.describe()));
+      return;
+    end
+    expected = race_writes[side].pop_front();
+    check(tlp.fmt_type == expected.fmt_type && tlp.address == expected.address &&
+          tlp.length == expected.length && tlp.first_be == expected.first_be &&
+          tlp.last_be == expected.last_be && tlp.requester_id == expected.requester_id &&
+          tlp.tag == 8'h00 && tlp.payload == expected.payload, $sformatf(
+          "side %0d TX write %s, expected %s", side, tlp.describe(), expected.describe()));
+    race_writes_done++;
+  endfunction
+
+  // Sort what both TX ports took
+  task automatic race_follow();
+    forever begin
+      @(posedge clk);
+      for (int side = 0; side < 2; side++) begin
+        while (race_seen[side].size() > 0) begin
+          gva_tb_tlp tlp = race_seen[side].pop_front();
+          case (tlp.classify())
+            TLP_MWR: race_write(side, tlp);
+            TLP_MRD: race_complete(side, tlp);
+            TLP_CPL: race_completion(side, tlp);
+            default: check(0, $sformatf("side %0d TX sent %s", side, tlp.describe()));
+          endcase
+        end
+      end
+    end
+  endtask
+
+  function automatic bit race_idle();
+    for (int side = 0; side < 2; side++)
+    if (race_requests[side].size() > 0 || race_completions[side].size() > 0 ||
+        race_writes[side].size() > 0 || race_reads[side].size() > 0)
+      return 0;
+    return 1;
+  endfunction
+
+  task automatic test_own_credit_race();
+    int waited = 0;
+    int writes = 0;
+    int reads = 0;
+
+    // Start small limits and compliant controllers on both sides with a reset
+    for (int side = 0; side < 2; side++) begin
+      race_link[side] = new($sformatf("side %0d", side));
+      race_link[side].window = '{
+          2,
+          $urandom_range(32, 16),
+          $urandom_range(3, 1),
+          $urandom_range(4, 2),
+          $urandom_range(5, 2),
+          $urandom_range(32, 16)
+      };
+      race_link[side].own_pct = RACE_OWN_PCT;
+      progress($sformatf("side %0d limits PH %0d PD %0d NPH %0d NPD %0d CPLH %0d CPLD %0d", side,
+                         race_link[side].window[0], race_link[side].window[1],
+                         race_link[side].window[2], race_link[side].window[3],
+                         race_link[side].window[4], race_link[side].window[5]));
+    end
+    race_live = 1;
+    reset_bridge();
+
+    // Program both direct windows of each side
+    progress("programming the direct windows");
+    for (int side = 0; side < 2; side++) begin
+      for (int window = 0; window < 2; window++) begin
+        reg_write(direct_base_lo_reg(side, window), RACE_TARGET[side][window][31:0]);
+        reg_write(direct_base_hi_reg(side, window), RACE_TARGET[side][window][63:32]);
+        reg_write(direct_ctrl_reg(side, window), 32'(RACE_WINDOW_LOG2[window]) << 8 | 32'h1);
+      end
+    end
+    expect_register(SIDE_E, 14'h000, ID_VALUE, "ID after the window setup");
+    repeat (20) @(posedge clk);
+
+    // Run reads and writes both ways under TX back-pressure
+    for (int side = 0; side < 2; side++) begin
+      race_ph[side] = RACE_PH_ADVERTISED;
+      race_pd[side] = RACE_PD_ADVERTISED;
+      race_nph[side] = RACE_NPH_ADVERTISED;
+      tx_ready_pct[side] = 60;
+    end
+    race_rx_counting = 1;
+    for (int side = 0; side < 2; side++) race_seen[side].delete();
+    fork
+      race_sender(SIDE_E);
+      race_sender(SIDE_H);
+      race_follow();
+    join_none
+    progress($sformatf("%0d reads and writes both ways through the direct windows", RACE_ACCESSES));
+    for (int i = 0; i < RACE_ACCESSES; i++) begin
+      bit write = $urandom_range(1);
+      race_access($urandom_range(1), write, $urandom_range(1));
+      writes += write;
+      reads += !write;
+      if (i % 60 == 59) begin
+        while (!race_idle() && waited < RACE_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        for (int side = 0; side < 2; side++)
+          progress($sformatf(
+                   "side %0d: own writes %0d, reads %0d, completions %0d, %0d TLPs offered within 3 cycles of an own rise",
+                   side,
+                   race_link[side].own_count[OWN_WRITE],
+                   race_link[side].own_count[OWN_READ],
+                   race_link[side].own_count[OWN_COMPLETION],
+                   race_link[side].races
+                   ));
+      end
+    end
+    while (!race_idle() && waited < RACE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+
+    // Check that every request ended, every kind of own TLP was committed, and bridge TLPs met
+    // own rises
+    check(race_idle(), $sformatf("%0d of %0d writes and %0d of %0d reads ended in %0d cycles",
+                                 race_writes_done, writes, race_reads_done, reads, RACE_LIMIT));
+    check(race_writes_done == writes && race_reads_done == reads, $sformatf(
+          "%0d of %0d writes and %0d of %0d reads ended", race_writes_done, writes,
+          race_reads_done, reads));
+    for (int side = 0; side < 2; side++)
+    for (int kind = 0; kind < 3; kind++)
+      check(race_link[side].own_count[kind] > 0, $sformatf(
+            "side %0d controller committed no own TLP of kind %0d", side, kind));
+    check(race_link[SIDE_E].races + race_link[SIDE_H].races > 0,
+          "no TLP was offered within 3 cycles of an own_consumed rise");
+  endtask
+
   initial begin
     test_name = "registers";
     void'($value$plusargs("test=%s", test_name));
@@ -1244,12 +1595,104 @@ module tb_gva_bridge_formal_sizes;
       "meta_segment": test_meta_segment();
       "sealed_read_middle_fail": test_sealed_read_middle_fail();
       "sealed_read_timeout_held": test_sealed_read_timeout_held();
+      "own_credit_race": test_own_credit_race();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(posedge clk);
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
     $finish;
+  end
+
+  // The processes of the credit test come last, so that the processes above keep their random
+  // seeds
+
+  // TX credit check, bridge TLPs and own TLPs of each side's controller
+  for (genvar side = 0; side < 2; side++) begin : g_race
+    longint count;
+    longint offer;
+    bit last_valid;
+    bit last_ready;
+    int need[CREDIT_TYPES];
+    gva_tb_tlp open;
+    bit [127:0] beats[$];
+
+    always @(posedge clk) begin
+      string problem;
+      if (!race_live) begin
+        count = 0;
+      end else if (!rst_n) begin
+        race_link[side].restart();
+        last_valid = 0;
+        last_ready = 0;
+        open = null;
+      end else begin
+        count++;
+        race_link[side].sample(count, race_credit[side]);
+
+        // Note the cycle in which TX first shows a sop beat
+        if (tx_valid[side] === 1'b1 && !(last_valid && !last_ready) && tx_beat[side].sop)
+          offer = count;
+
+        // Check each TLP as its sop beat is taken, and give its credits back after its eop
+        if (tx_valid[side] && tx_ready[side]) begin
+          if (tx_beat[side].sop) begin
+            gva_tb_tx_credit::need_of(tx_beat[side].data, need);
+            open = new();
+            open.header = tx_beat[side].data;
+            open.unpack();
+            open.offer_cycle = offer;
+            open.sop_cycle = count;
+            beats.delete();
+            problem = race_link[side].check(offer, race_link[side].taken, need);
+            check(problem == "", {problem, ": ", open.describe()});
+            race_link[side].take(need);
+          end else if (open != null) begin
+            beats.push_back(tx_beat[side].data);
+          end
+          if (tx_beat[side].eop && open != null) begin
+            if (tx_beat[side].nullify) begin
+              race_link[side].untake(need);
+              check(0, $sformatf("side %0d TX nullified %s", side, open.describe()));
+            end else begin
+              race_link[side].give_back(count, need);
+              race_payload(open, beats);
+              race_seen[side].push_back(open);
+            end
+            open = null;
+          end
+        end
+        race_link[side].tick(count);
+        last_valid = tx_valid[side];
+        last_ready = tx_ready[side];
+      end
+    end
+
+    // Commit own TLPs in the middle of the cycle, once TX shows that cycle's beat
+    always @(negedge clk) begin
+      int own_need[CREDIT_TYPES];
+      int shown[CREDIT_TYPES];
+      own_kind_e kind;
+      if (race_live && rst_n && $urandom_range(999) < race_link[side].own_pct) begin
+        kind = race_link[side].pick_own(own_need);
+        foreach (shown[t]) shown[t] = 0;
+        if (tx_valid[side] === 1'b1 && tx_beat[side].sop === 1'b1)
+          gva_tb_tx_credit::need_of(tx_beat[side].data, shown);
+        void'(race_link[side].try_own(count + 1, kind, own_need, shown));
+      end
+      if (race_live) race_credit[side] = race_link[side].drive();
+    end
+  end
+
+  // RX credits released by the bridge
+  always @(posedge clk) begin
+    if (race_rx_counting && rst_n) begin
+      for (int side = 0; side < 2; side++) begin
+        if (rx_credit[side].ph_valid) race_ph[side] += int'(rx_credit[side].ph_count);
+        if (rx_credit[side].pd_valid) race_pd[side] += int'(rx_credit[side].pd_count);
+        if (rx_credit[side].nph_valid) race_nph[side] += int'(rx_credit[side].nph_count);
+      end
+    end
   end
 
 endmodule
