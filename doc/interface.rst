@@ -148,7 +148,7 @@ The bridge sets ``nullify`` on the eop beat of a TLP that it has started to send
 Credits
 -------
 
-On TX the bridge keeps, per type, the cumulative credits that it has consumed. The controller reports on ``ectl_brg_tx_credit`` the credits that it consumes for TLPs of its own (MSI-X writes, configuration completions), and the bridge adds them to its own count. The controller must raise ``own_consumed`` no later than the cycle in which it commits its own TLP, and the bridge uses the new value from the next cycle on. The bridge registers the limits and uses a new limit from the next cycle on. A TLP that needs ``n`` credits of a type may be sent only when the type is infinite or ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)``, where ``w`` is 8 for headers and 12 for data. Header credits count TLPs and data credits count 4-DW units, rounded up. While a side's link is down, the bridge holds its consumed counts of that side at zero, so the controller must start its limits and ``own_consumed`` counts afresh from the flow-control initialization that follows link up.
+On TX the bridge keeps, per type, the cumulative credits that it has consumed. The controller reports on ``ectl_brg_tx_credit`` the credits that it consumes for TLPs of its own (MSI-X writes, configuration completions), and the bridge adds them to its own count. The controller must raise ``own_consumed`` no later than the cycle in which it commits its own TLP, and the bridge uses the new value from the next cycle on. The bridge registers the limits and uses a new limit from the next cycle on. A TLP that needs ``n`` credits of a type may be sent only when the type is infinite or ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)``, where ``w`` is 8 for headers and 12 for data. The check applies in the cycle before TX first sees the TLP's sop beat, however long the TLP has waited inside the bridge, so a TLP whose sop beat is first offered in cycle ``f`` fits with the ``own_consumed`` of cycle ``f - 1``. The controller can therefore commit its own TLP in any cycle in which its credits cover it after every TLP that it has taken from the bridge and the sop beat that TX shows in that cycle, if any, and the two never exceed a limit together. Header credits count TLPs and data credits count 4-DW units, rounded up. While a side's link is down, the bridge holds its consumed counts of that side at zero, so the controller must start its limits and ``own_consumed`` counts afresh from the flow-control initialization that follows link up. A TLP counts against the credits of the link on which TX takes its sop beat. One that stays offered over a link down (see Link events) and that TX takes in a cycle in which ``link_up`` is high again counts against the new link, and one whose sop beat TX takes while ``link_up`` is low counts against none. A TLP that ends with ``nullify`` consumes no credits, and the rule above does not apply to it.
 
 On RX the bridge releases credits with one-cycle pulses on ``brg_ectl_rx_credit``. PH and PD are released when the posted TLP's eop beat has been taken, with PD equal to the length field in 4-DW units for a TLP with data and zero for one without. NPH (and NPD for an NP request that carries data) is released when the request leaves the NP ingress queue. For a request that the bridge answers itself, a UR or a register read, NPH is released when its completion leaves toward TX, and NPD when the bridge has taken the request. Completion credits are infinite, because completion space is reserved when a read is forwarded. The NP ingress queue holds 16 requests, and you must not advertise more than 16 NPH credits on a side. A completion that the bridge makes waits for the posted writes of the other side that entered before it (see Ordering), in a queue of 16 completions of its kind, and holds its NPH credit meanwhile. Posted TLPs are therefore never held behind an NP request or behind such a completion, as long as the controller keeps within that rule.
 
@@ -276,7 +276,7 @@ A free tag goes first to the sealed reads in progress, in the order that Sealed 
 
 A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out. Sub-requests of a plain read that are not yet issued when a UR or CA ends it are still issued, and their completions are discarded. ``CPL_ERROR`` and ``CPL_TIMEOUT`` of a read count on its requester's side.
 
-The completion timeout is set in microseconds, from 50 us to 50 ms, on the time base (``TIME_BASE`` clock cycles per microsecond). A read whose sub-request times out ends with one Completer Abort, and the timeout is counted. The timer counts whole microseconds and visits the tags of a direction in turn, one tag per clock cycle, so a sub-request can time out up to 2 us plus 32 clock cycles after the set value. A matching completion whose header the bridge takes before its sub-request times out is accepted and forwarded, because the sub-request cannot time out until the completion's data has been written. If the sub-request is still incomplete then, it times out at the first visit of its tag after the data is written. A completion whose header is taken in the clock cycle of the timeout or later is dropped and counted as ``UNEXPECTED_CPL``. The Completer Abort leaves the bridge more than the set value after the sub-request left it. It leaves at most the set value plus 2 us plus 48 clock cycles after, plus 32 clock cycles for every visit of the tag after the set value that finds a completion with the tag's index being checked or written, unless the requester side holds the completion back. An index's generation advances only when a read on it times out, so that a late completion for a timed-out tag never matches a later read on the same index, and an index whose generation would wrap rests until a full timeout period has passed.
+The completion timeout is set in microseconds, from 50 us to 50 ms, on the time base (``TIME_BASE`` clock cycles per microsecond). A read whose sub-request times out ends with one Completer Abort, and the timeout is counted. The timer counts whole microseconds and visits the tags of a direction in turn, one tag per clock cycle, so a sub-request can time out up to 2 us plus 32 clock cycles after the set value. A matching completion whose header the bridge takes before its sub-request times out is accepted and forwarded, because the sub-request cannot time out until the completion's data has been written. If the sub-request is still incomplete then, it times out at the first visit of its tag after the data is written. A completion whose header is taken in the clock cycle of the timeout or later is dropped and counted as ``UNEXPECTED_CPL``. The Completer Abort leaves the bridge more than the set value after the sub-request left it. It leaves at most the set value plus 2 us plus 48 clock cycles after, plus 32 clock cycles for every visit of the tag after the set value that finds a completion with the tag's index being checked or written, unless the requester side holds the completion back. An index's generation advances when a sub-request on it times out, and when its completer's link goes down while the sub-request still waits for data, so that a late completion never matches a later read on the same index. An index whose generation would wrap rests until a full timeout period has passed. The exception is a read header that TX still offers after the completer's link fell (see Link events). Its read is answered at the link down like the others, but the index keeps its generation and stays in use until a completion for it arrives, which is discarded without a count, or until it times out. If TX takes that header while ``link_up`` is low, the index is released with the next generation at once.
 
 Every forwarded read gets exactly one final completion, through timeout and link down: either its last successful completion, or one completion with status UR or CA. The only exception is a read whose requester's own link is down, which gets nothing.
 
@@ -306,7 +306,7 @@ The stamps that implement these rules are set as follows:
 Link events
 -----------
 
-When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers with one Completer Abort every outstanding outbound read that has reached the tag allocator or reaches it while the link is down, and forwards one that is still in the NP ingress queue when the link comes back up. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers with one Completer Abort every outstanding inbound read that has reached the tag allocator or reaches it while the link is down, and forwards one that is still in the NP ingress queue when the link comes back up, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs. A change of a side's ``link_up`` applies to each posted TLP as it enters that side's TX queue, and a metadata write is dropped whenever the TLP that completed its record was dropped or flushed. A TLP that enters within 1 cycle of the change may be forwarded, flushed or dropped. A TLP may still be offered on that side's TX up to 1 cycle after ``link_up`` falls. One whose beats were all offered by then leaves whole when TX takes it, and any other TLP that had started to leave ends with ``nullify``. When the link comes back up, forwarding resumes with the configuration unchanged. Either link event stops the copy engine's descriptors in flight as Link events, keys and reset describes.
+When the host link goes down, the bridge drops and counts (``LINK_DOWN_DROP``, on side E) every outbound posted write, flushes the H TX queues, and answers with one Completer Abort every outstanding outbound read that has reached the tag allocator or reaches it while the link is down, and forwards one that is still in the NP ingress queue when the link comes back up. When the enclave link goes down, it drops and counts (on side H) every inbound posted write, flushes the E TX queues and answers with one Completer Abort every outstanding inbound read that has reached the tag allocator or reaches it while the link is down, and forwards one that is still in the NP ingress queue when the link comes back up, and it zeroizes every sealed context and scrubs every hold buffer. A queue is flushed by discarding its TLPs. A change of a side's ``link_up`` applies to each posted TLP as it enters that side's TX queue, and a metadata write is dropped whenever the TLP that completed its record was dropped or flushed. A TLP that enters within 1 cycle of the change may be forwarded, flushed or dropped. A TLP may still be offered on that side's TX up to 1 cycle after ``link_up`` falls. One whose beats were all offered by then leaves whole when TX takes it, and any other TLP that had started to leave ends with ``nullify``. Such a TLP stays offered until TX takes it, however long the link stays down. If TX takes its sop beat only after ``link_up`` has risen again, which can happen only to a TLP of one beat (a read header, or a completion without data), it leaves on the new link and takes its credits. When the link comes back up, forwarding resumes with the configuration unchanged. Either link event stops the copy engine's descriptors in flight as Link events, keys and reset describes.
 
 Link-down drops are counted and not logged in ``FIRST_ERROR``. A sealed record is still sealed while the host link is down and takes its counter, and its data and metadata writes each count ``LINK_DOWN_DROP``. A write that is flushed from a TX queue is discarded without a count.
 

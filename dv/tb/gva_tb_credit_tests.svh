@@ -38,13 +38,14 @@ task automatic test_own_credit_race();
     wait_idle(100000);
     for (int s = 0; s < 2; s++)
       progress($sformatf(
-               "side %0d: %0d TLPs taken, own writes %0d, reads %0d, completions %0d, %0d offered within 3 cycles of an own rise",
+               "side %0d: %0d TLPs taken, own writes %0d, reads %0d, completions %0d, %0d offered within %0d cycles of an own rise",
                s,
                env.cfg[s].tx_tlps,
                race_link(s).own_count[OWN_WRITE],
                race_link(s).own_count[OWN_READ],
                race_link(s).own_count[OWN_COMPLETION],
-               race_link(s).races
+               race_link(s).races,
+               race_link(s).race_window
                ));
   end
 
@@ -54,7 +55,7 @@ task automatic test_own_credit_race();
     env.scoreboard.check(race_link(s).own_count[kind] > 0, $sformatf(
                          "side %0d controller committed no own TLP of kind %0d", s, kind));
   env.scoreboard.check(race_link(SIDE_E).races + race_link(SIDE_H).races > 0,
-                       "no TLP was offered within 3 cycles of an own_consumed rise");
+                       "no TLP was offered soon after an own_consumed rise");
 endtask
 
 function automatic gva_tb_tx_credit race_link(int side);

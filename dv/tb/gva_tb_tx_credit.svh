@@ -50,9 +50,11 @@ class gva_tb_tx_credit;
   bit counts_running;
 
   // Own TLPs committed, and the cycle of the last one, per kind, and bridge TLPs first offered
-  // within race_window cycles after own_consumed of one of their types rose
+  // within race_window cycles after own_consumed of one of their types rose. With the smallest
+  // limits an own TLP often takes the last credit, and the next bridge TLP of its type then waits
+  // for a credit that comes back 8 or more cycles later, so the window is wider than that.
   int own_count[3];
-  int race_window = 3;
+  int race_window = 16;
   int races;
   longint own_last[3];
   longint own_last_cycle[CREDIT_TYPES];
