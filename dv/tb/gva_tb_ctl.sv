@@ -279,7 +279,8 @@ module gva_tb_ctl
           $sformatf("side %0d TX byte enables break the rules: %s", SIDE, tlp.describe()));
     end
 
-    // Credits, which a link that is down does not consume
+    // Credits, which a TLP taken while the bridge samples link_up low does not consume. One taken
+    // once link_up is high again counts against the new link, even when it was offered before.
     foreach (need[t]) need[t] = 0;
     case (kind)
       TLP_MWR: begin
@@ -292,7 +293,7 @@ module gva_tb_ctl
         need[CREDIT_CPLD] = tlp.has_data() ? credit_units(len) : 0;
       end
     endcase
-    if (!cfg.link_up) foreach (need[t]) need[t] = 0;
+    if (!cfg.port_link_up) foreach (need[t]) need[t] = 0;
     for (int t = 0; t < 6; t++) begin
       if (need[t] > 0 && !cfg.infinite[t]) begin
         int width = (t % 2 == 0) ? 8 : 12;
@@ -395,9 +396,9 @@ module gva_tb_ctl
       tx_last_beat  = tx_beat;
       tx_ready <= ($urandom_range(99) < env.cfg[SIDE].tx_ready_pct);
 
-      // The bridge holds its consumed counts at zero while the link is down, and both ends count
-      // again from the initial limits after it comes up
-      if (!env.cfg[SIDE].link_up) restart_credits();
+      // The bridge holds its consumed counts at zero while it samples link_up low, and both ends
+      // count again from the initial limits once it samples link_up high
+      if (!env.cfg[SIDE].port_link_up) restart_credits();
 
       // Return credits and add own writes
       if (env.cfg[SIDE].link_up && env.cfg[SIDE].own_write_pct > 0 && $urandom_range(
