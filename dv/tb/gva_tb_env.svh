@@ -70,6 +70,7 @@ class gva_tb_env;
     cycle = now;
     model.cycle = now;
     scoreboard.cycle = now;
+    scoreboard.timeout_cycles = longint'(model.cpl_timeout) * longint'(model.time_base);
     update_sizes();
     model.sealed_read.tick();
     model.copy.tick();
@@ -130,7 +131,10 @@ class gva_tb_env;
           memory_respond(side, tlp);
           return;
         end
-        scoreboard.observe_read(side, tlp);
+        begin
+          bit held = held_over_link_down(side, tlp);
+          scoreboard.observe_read(side, tlp, held, held && !cfg[side].port_link_up);
+        end
         if (side == SIDE_E && scoreboard.subs[side].size() > 0 &&
             scoreboard.subs[side][$].address == tlp.address && scoreboard.subs[side][$].read != null)
           model.copy.check_stamp(scoreboard.subs[side][$].read.request.eop_cycle, $sformatf(
@@ -149,6 +153,11 @@ class gva_tb_env;
           0, $sformatf(
           "side %0d TX sent a TLP of a type it never forwards: %s", side, tlp.describe()));
     endcase
+  endfunction
+
+  // Was a TLP offered by 1 cycle after the latest fall of the link and taken at or after it
+  function bit held_over_link_down(int side, gva_tb_tlp tlp);
+    return tlp.offer_cycle <= cfg[side].port_fall_cycle + 1 && tlp.eop_cycle >= cfg[side].port_fall_cycle;
   endfunction
 
   function void irq_observed(int side, int vector);

@@ -421,10 +421,11 @@ class gva_tb_model;
       translated = (direct_base[side][tlp.bar-1] & ~window_mask) | offset;
     end
 
-    // Egress link down
+    // Egress link down. A read that reaches the tag allocator while the link is down gets one
+    // Completer Abort, and one still in the NP ingress queue when the link comes back is forwarded.
     if (!cfg[other].link_up) begin
       if (is_read) begin
-        expect_status(side, tlp, 0, 1);
+        forward_read(side, tlp, translated, 1);
         counter_slack[side][EVENT_UR_SENT]++;
         counter_slack[side][EVENT_CPL_TIMEOUT]++;
         log_unknown(side);
@@ -505,12 +506,17 @@ class gva_tb_model;
     end
   endfunction
 
-  // Read toward the other side
-  function void forward_read(int side, gva_tb_tlp tlp, bit [63:0] translated);
+  // Read toward the other side, or one that may end with a Completer Abort since it entered while
+  // that side's link was down. Such an abort is made by the bridge and waits for the posted writes
+  // toward the requester that entered before the read.
+  function void forward_read(int side, gva_tb_tlp tlp, bit [63:0] translated, bit link_down = 0);
     int other = 1 - side;
     gva_tb_read read = new();
     gva_tb_cpl_expect item = new();
     reads_forwarded++;
+    read.may_abort = link_down;
+    if (link_down)
+      item.required_writes = scoreboard.writes_before(side, tlp.sop_cycle - CROSS_SIDE_MARGIN);
     read.source = side;
     read.egress = other;
     read.request = tlp;
@@ -556,6 +562,23 @@ class gva_tb_model;
     end
     sub  = scoreboard.subs[side][found];
     read = sub.read;
+
+    // The read of a header held over a link down has ended, so a completion for it is discarded.
+    // After the set value it may have timed out instead, and then the completion is unexpected.
+    if (sub.held) begin
+      if (cycle - sub.left_cycle > scoreboard.timeout_cycles) begin
+        counter_slack[side][EVENT_UNEXPECTED_CPL]++;
+        log_unknown(side);
+        scoreboard.subs[side].delete(found);
+        return;
+      end
+      if (tlp.status != 3'(CPL_SC)) begin
+        counter_slack[other][EVENT_CPL_ERROR]++;
+        log_unknown(side);
+        scoreboard.subs[side].delete(found);
+        return;
+      end
+    end
     if (tlp.status != 3'(CPL_SC)) begin
       // An error completion counts on the requester's side
       completer_errors++;
@@ -574,6 +597,11 @@ class gva_tb_model;
     if (tlp.byte_count > 12'(sub.bytes_expected - sub.bytes_received) || tlp.length_dw() == 0) begin
       count(side, EVENT_UNEXPECTED_CPL);
       log_error(side, EVENT_UNEXPECTED_CPL, tlp.header, 1);
+      return;
+    end
+    if (sub.held) begin
+      sub.bytes_received += bytes;
+      if (sub.bytes_received >= sub.bytes_expected) scoreboard.subs[side].delete(found);
       return;
     end
     if (tlp.ep) read.poisoned = 1;
@@ -999,7 +1027,8 @@ class gva_tb_model;
       // Traffic toward the lost side may or may not have left
       scoreboard.relax_side(side);
       scoreboard.abort_reads(side);
-      // Tags toward the lost side are answered by the bridge and free again
+      // Tags toward the lost side are answered by the bridge and free again. A header still offered
+      // on TX takes its tag back when it is taken after the link came back.
       scoreboard.subs[side].delete();
       for (int i = 0; i < scoreboard.reads[side].size(); i++)
       scoreboard.reads[side][i].optional = 0;

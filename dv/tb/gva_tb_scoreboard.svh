@@ -33,6 +33,10 @@ class gva_tb_read;
   bit optional;
   bit done;
 
+  // A sub-request of the read had left when its completer's link fell, so the read had reached
+  // the tag allocator and issues no more sub-requests
+  bit abort_only;
+
   // A sealed read ends with a Completer Abort and returns no byte from this offset on
   int abort_at = -1;
 endclass
@@ -47,6 +51,11 @@ class gva_tb_sub;
   int bytes_received;
   bit [15:0] requester_id;
   bit [7:0] tag;
+  longint left_cycle;
+
+  // Header held on TX over its completer's link down and taken after the link came back. Its read
+  // has ended, and the tag stays in use until a completion for it, which is discarded, or a timeout.
+  bit held;
 endclass
 
 // Completion expected on the requester side
@@ -80,8 +89,10 @@ class gva_tb_cpl_expect;
   bit [31:0] alt_value[2][$];
   bit [31:0] alt_care[2][$];
 
+  // A forwarded read has no bound of its own here, except one that entered while its completer's
+  // link was down, whose Completer Abort the bridge makes
   function bit order_ok(int writes_done, bit enabled);
-    if (!enabled || optional || kind == EXPECT_READ) return 1;
+    if (!enabled || optional) return 1;
     return writes_done >= required_writes;
   endfunction
 endclass
@@ -155,6 +166,9 @@ class gva_tb_scoreboard;
   int mps_bytes[2];
   int mrrs_bytes[2];
   longint cycle;
+
+  // Completion timeout in clock cycles, kept by the environment every cycle
+  longint timeout_cycles;
 
   function new();
     order_check[0] = 1;
@@ -245,9 +259,16 @@ class gva_tb_scoreboard;
     order_check[side] = 0;
   endfunction
 
-  // Allow a Completer Abort on every read outstanding toward an egress side
+  // Allow a Completer Abort on every read outstanding toward an egress side. A read that is still
+  // in the NP ingress queue when the link comes back is forwarded instead, but one with a
+  // sub-request out had left that queue.
   function void abort_reads(int egress);
-    for (int i = 0; i < reads[egress].size(); i++) reads[egress][i].may_abort = 1;
+    for (int i = 0; i < reads[egress].size(); i++) begin
+      gva_tb_read read = reads[egress][i];
+      read.may_abort = 1;
+      if (read.done) continue;
+      foreach (read.dw_covered[k]) if (read.dw_covered[k] != 0) read.abort_only = 1;
+    end
   endfunction
 
   function int pending_count();
@@ -520,10 +541,11 @@ class gva_tb_scoreboard;
       read.done = 1;
       read_errors[side]++;
 
-      // A timed-out or aborted read frees its tags
+      // A timed-out or aborted read frees its tags, except that of a header held over a link down
       if (!read.error_seen) begin
         for (int i = subs[read.egress].size() - 1; i >= 0; i--)
-        if (subs[read.egress][i].read == read) subs[read.egress].delete(i);
+        if (subs[read.egress][i].read == read && !subs[read.egress][i].held)
+          subs[read.egress].delete(i);
       end
       return 1;
     end
@@ -622,8 +644,10 @@ class gva_tb_scoreboard;
     end
   endfunction
 
-  // Sub-request of a forwarded read on the egress side
-  function void observe_read(int side, gva_tb_tlp tlp);
+  // Sub-request of a forwarded read on the egress side. A held header was offered by 1 cycle after
+  // the egress link fell and taken after that; its read has ended or ends with a Completer Abort.
+  // One taken while the link is still down is lost, and its tag is free again.
+  function void observe_read(int side, gva_tb_tlp tlp, bit held = 0, bit lost = 0);
     gva_tb_read read;
     gva_tb_sub sub;
     int found = -1;
@@ -631,7 +655,17 @@ class gva_tb_scoreboard;
     int len = tlp.length_dw();
     int grain = (mrrs_bytes[side] < 256) ? mrrs_bytes[side] : 256;
     for (int i = 0; i < reads[side].size(); i++) begin
-      if (found < 0 && !reads[side][i].done && tlp.address >= reads[side][i].translated &&
+      if (found < 0 && !reads[side][i].done && !reads[side][i].abort_only &&
+          tlp.address >= reads[side][i].translated &&
+          tlp.address < reads[side][i].translated + 64'(reads[side][i].length_bytes)) begin
+        offset = int'(tlp.address - reads[side][i].translated);
+        if (reads[side][i].dw_covered[offset/4] == 0) found = i;
+      end
+    end
+
+    // Match a held header to the newest read that the link down ended
+    for (int i = reads[side].size() - 1; i >= 0 && found < 0 && held; i--) begin
+      if (reads[side][i].may_abort && tlp.address >= reads[side][i].translated &&
           tlp.address < reads[side][i].translated + 64'(reads[side][i].length_bytes)) begin
         offset = int'(tlp.address - reads[side][i].translated);
         if (reads[side][i].dw_covered[offset/4] == 0) found = i;
@@ -674,12 +708,11 @@ class gva_tb_scoreboard;
             writes_done[side],
             read.required_writes
             ));
-    for (int i = 0; i < subs[side].size(); i++)
-    check(subs[side][i].tag[4:0] != tlp.tag[4:0], $sformatf(
-          "side %0d tag index %0d reused while outstanding", side, tlp.tag[4:0]));
+    check_tag_free(side, tlp);
     for (int i = 0; i < len && offset / 4 + i < read.dw_covered.size(); i++)
     read.dw_covered[offset/4+i] = 1;
     tag_uses[side][tlp.tag[4:0]]++;
+    if (lost) return;
     sub = new();
     sub.read = read;
     sub.address = tlp.address;
@@ -688,7 +721,25 @@ class gva_tb_scoreboard;
     sub.bytes_expected = tlp.request_bytes();
     sub.requester_id = tlp.requester_id;
     sub.tag = tlp.tag;
+    sub.left_cycle = cycle;
+    sub.held = held;
     subs[side].push_back(sub);
+  endfunction
+
+  // A new sub-request must not use the index of one still outstanding. A held header whose read has
+  // ended may have timed out once the set value has passed since it left, and its index is free.
+  function void check_tag_free(int side, gva_tb_tlp tlp);
+    for (int i = subs[side].size() - 1; i >= 0; i--) begin
+      if (subs[side][i].tag[4:0] != tlp.tag[4:0]) continue;
+      if (subs[side][i].held && cycle - subs[side][i].left_cycle > timeout_cycles) begin
+        subs[side].delete(i);
+        continue;
+      end
+      check(0, $sformatf("side %0d tag index %0d reused while outstanding by %s (%s%02h left in cycle %0d)",
+                         side, tlp.tag[4:0], tlp.describe(),
+                         subs[side][i].held ? "header held over a link down, tag " : "tag ",
+                         subs[side][i].tag, subs[side][i].left_cycle));
+    end
   endfunction
 
   function bit [3:0] expected_first_be(gva_tb_read read, int offset, int len);

@@ -164,6 +164,9 @@ class gva_tb_sealed_read;
   // Failing reads by the case that ends each one
   int reads_ended[16];
 
+  // Set while the records of a read that entered during a host link down are judged
+  bit judging_open;
+
   function new(gva_tb_model model);
     this.model = model;
     reset();
@@ -284,13 +287,14 @@ class gva_tb_sealed_read;
     bit [63:0] first_index;
     bit [63:0] last_index;
 
-    // Host link down: one Completer Abort, as for a plain read
-    if (!model.cfg[SIDE_H].link_up) begin
-      model.expect_status(SIDE_E, tlp, 0, 1);
+    // Host link down: one Completer Abort when the read reaches the tag allocator while the link
+    // is down, as for a plain read, or the read goes ahead when it is still in the NP ingress queue
+    // once the link is back
+    bit entered_down = !model.cfg[SIDE_H].link_up;
+    if (entered_down) begin
       model.counter_slack[SIDE_E][EVENT_UR_SENT]++;
       model.counter_slack[SIDE_E][EVENT_CPL_TIMEOUT]++;
       model.log_unknown(SIDE_E);
-      return;
     end
     if (window_log2 > 41)
       test_error($sformatf("sealed read through a LUT window of 2^%0d bytes", window_log2));
@@ -308,6 +312,7 @@ class gva_tb_sealed_read;
     read.total_bytes = tlp.request_bytes();
     read.dw_covered = new[len];
     read.required_writes = model.scoreboard.writes_entered[SIDE_H];
+    read.may_abort = entered_down;
     for (int i = 0; i < read.length_bytes; i++) read.data.push_back(8'h00);
     sr.request = tlp;
     sr.context_id = context_id;
@@ -357,11 +362,15 @@ class gva_tb_sealed_read;
     end
 
     // Verdict of each record from the host image as it stands
+    judging_open = entered_down;
     foreach (sr.records[r]) judge(sr, r);
+    judging_open = 0;
     item.kind = EXPECT_READ;
     item.side = SIDE_E;
     item.request = tlp;
     item.read = read;
+    if (entered_down)
+      item.required_writes = model.scoreboard.writes_before(SIDE_E, tlp.sop_cycle - CROSS_SIDE_MARGIN);
     model.scoreboard.expect_completion(item);
     requests.push_back(sr);
   endfunction
@@ -412,6 +421,29 @@ class gva_tb_sealed_read;
   // First failing record of a read: one Completer Abort, and its event counted once
   function void fail(gva_tb_sr_request sr, int r, event_e event_id);
     int c = sr.context_id;
+
+    // A read that entered while the host link was down may end with a Completer Abort before any
+    // record is checked, so the record's case may go uncounted
+    if (judging_open) begin
+      if (sr.fail_record < 0 || r < sr.fail_record) begin
+        sr.fail_record = r;
+        sr.fail_event = event_id;
+        sr.read.abort_at = sr.records[r].first_byte;
+      end
+      model.counter_slack[SIDE_E][event_id]++;
+      model.log_unknown(SIDE_E);
+      if (event_id == EVENT_TAG_FAIL) begin
+        model.seal.tag_fail_slack[c]++;
+        model.seal.quarantine_slack[c]++;
+        if (model.seal.quarantine_threshold != 0 &&
+            model.seal.quarantine_fails[c] + 1 >= model.seal.quarantine_threshold)
+          test_error($sformatf("read of context %0d one failure from quarantine while the host link is down",
+                               c));
+      end else begin
+        model.seal.drop_slack[c]++;
+      end
+      return;
+    end
 
     // Count a read's case once. A later record with the same case counts nothing and moves the
     // abort to the earlier record. Two different cases leave open which record ends the read.
@@ -515,10 +547,7 @@ class gva_tb_sealed_read;
                 tlp.last_be == 4'hF, $sformatf(
                 "side 1 TX sealed-read %s read header %s", read.metadata ? "metadata" : "data",
                 tlp.describe()));
-    foreach (board.subs[SIDE_H][i])
-    board.check(board.subs[SIDE_H][i].tag[4:0] != tlp.tag[4:0], $sformatf(
-                "side 1 tag index %0d reused while outstanding by %s", tlp.tag[4:0],
-                tlp.describe()));
+    board.check_tag_free(SIDE_H, tlp);
     if (!read.metadata) begin
       gva_tb_sr_host_read group = sr.host_reads[record.metadata_read];
       board.check(group.finished, $sformatf(
@@ -1023,11 +1052,16 @@ class gva_tb_sealed_read;
     return 1;
   endfunction
 
-  // Host link down: every open sealed read may end with a Completer Abort
+  // Host link down: every open sealed read may end with a Completer Abort, and the host reads out
+  // are never answered. A read without a host read out may still be in the NP ingress queue and go
+  // ahead once the link is back, but one that has issued a host read ends with the abort.
   function void link_down();
     foreach (requests[i]) begin
+      bit started = 0;
       requests[i].read.may_abort = 1;
-      foreach (requests[i].host_reads[k]) requests[i].host_reads[k].finished = 1;
+      foreach (requests[i].host_reads[k]) if (requests[i].host_reads[k].issued) started = 1;
+      foreach (requests[i].host_reads[k])
+      if (started || requests[i].host_reads[k].issued) requests[i].host_reads[k].finished = 1;
     end
     pool.delete();
   endfunction
