@@ -566,6 +566,7 @@ module tb_gva_bridge;
   `include "gva_tb_fault_tests.svh"
   `include "gva_tb_fault_tests2.svh"
   `include "gva_tb_timeout_tests.svh"
+  `include "gva_tb_link_flap_tests.svh"
   endclass
 
   gva_tb_tests tests;
@@ -576,6 +577,7 @@ module tb_gva_bridge;
       tests.fetch_sample();
       tests.flight_release_sample();
       tests.fault2_sample();
+      tests.flap_sample();
     end
   end
 
@@ -614,6 +616,7 @@ module tb_gva_bridge;
     else if (tests.is_fault_test(test_name)) tests.run_fault_test(test_name);
     else if (tests.is_fault_test2(test_name)) tests.run_fault_test2(test_name);
     else if (tests.is_timeout_test(test_name)) tests.run_timeout_test(test_name);
+    else if (tests.is_link_flap_test(test_name)) tests.run_link_flap_test(test_name);
     else tests.run_test(test_name);
     finish_test();
   end

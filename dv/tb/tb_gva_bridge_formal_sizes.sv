@@ -50,6 +50,7 @@ module tb_gva_bridge_formal_sizes;
   int tx_ready_pct[2] = '{100, 100};
   gva_beat_t tx_beat[2];
   gva_tx_credit_t tx_credit;
+  gva_tx_credit_t port_credit[2];
   logic irq_valid[2];
   logic [4:0] irq_vector[2];
   gva_link_status_t status[2];
@@ -77,7 +78,7 @@ module tb_gva_bridge_formal_sizes;
       .brg_ectl_tx_valid   (tx_valid[SIDE_E]),
       .brg_ectl_tx_beat    (tx_beat[SIDE_E]),
       .ectl_brg_tx_ready   (tx_ready[SIDE_E]),
-      .ectl_brg_tx_credit  (tx_credit),
+      .ectl_brg_tx_credit  (port_credit[SIDE_E]),
       .brg_ectl_irq_valid  (irq_valid[SIDE_E]),
       .brg_ectl_irq_vector (irq_vector[SIDE_E]),
       .ectl_brg_irq_ready  (1'b1),
@@ -90,7 +91,7 @@ module tb_gva_bridge_formal_sizes;
       .brg_hctl_tx_valid   (tx_valid[SIDE_H]),
       .brg_hctl_tx_beat    (tx_beat[SIDE_H]),
       .hctl_brg_tx_ready   (tx_ready[SIDE_H]),
-      .hctl_brg_tx_credit  (tx_credit),
+      .hctl_brg_tx_credit  (port_credit[SIDE_H]),
       .brg_hctl_irq_valid  (irq_valid[SIDE_H]),
       .brg_hctl_irq_vector (irq_vector[SIDE_H]),
       .hctl_brg_irq_ready  (1'b1),
@@ -1232,6 +1233,8 @@ module tb_gva_bridge_formal_sizes;
     end
   endtask
 
+  `include "gva_tb_formal_link_flap.svh"
+
   initial begin
     test_name = "registers";
     void'($value$plusargs("test=%s", test_name));
@@ -1244,6 +1247,8 @@ module tb_gva_bridge_formal_sizes;
       "meta_segment": test_meta_segment();
       "sealed_read_middle_fail": test_sealed_read_middle_fail();
       "sealed_read_timeout_held": test_sealed_read_timeout_held();
+      "held_read_link_flap": test_held_read_link_flap();
+      "held_completion_link_flap": test_held_completion_link_flap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(posedge clk);
