@@ -11,6 +11,9 @@ localparam int VECTOR_SOURCE_SEAL = 4;
 // Cycles by which a completion or interrupt made on one side may trail a write on the other
 localparam int CROSS_SIDE_MARGIN = 16;
 
+// Cycles by which the bridge may sample a rise of link_up after the model sees it
+localparam int LINK_RISE_CYCLES = 2;
+
 typedef class gva_tb_seal_model;
 typedef class gva_tb_inbound;
 typedef class gva_tb_sealed_read;
@@ -441,8 +444,22 @@ class gva_tb_model;
       return;
     end
 
-    if (is_read) forward_read(side, tlp, translated);
-    else forward_write(side, tlp, translated);
+    if (is_read && link_rising(other)) begin
+      forward_read(side, tlp, translated, 1);
+      counter_slack[side][EVENT_UR_SENT]++;
+      counter_slack[side][EVENT_CPL_TIMEOUT]++;
+      log_unknown(side);
+    end else if (is_read) begin
+      forward_read(side, tlp, translated);
+    end else begin
+      forward_write(side, tlp, translated);
+    end
+  endfunction
+
+  // A read that enters just as a side's link comes up may still reach the tag allocator while the
+  // bridge samples the link down
+  function bit link_rising(int side);
+    return cfg[side].link_up && cycle - link_change_cycle[side] <= LINK_RISE_CYCLES;
   endfunction
 
   function bit requester_admitted(int side, bit [15:0] id, bit is_read);

@@ -290,7 +290,7 @@ class gva_tb_sealed_read;
     // Host link down: one Completer Abort when the read reaches the tag allocator while the link
     // is down, as for a plain read, or the read goes ahead when it is still in the NP ingress queue
     // once the link is back
-    bit entered_down = !model.cfg[SIDE_H].link_up;
+    bit entered_down = !model.cfg[SIDE_H].link_up || model.link_rising(SIDE_H);
     if (entered_down) begin
       model.counter_slack[SIDE_E][EVENT_UR_SENT]++;
       model.counter_slack[SIDE_E][EVENT_CPL_TIMEOUT]++;
