@@ -14,7 +14,6 @@ localparam int FLAP_TIME_BASE = 10;
 localparam int FLAP_TIMEOUT_US = 50;
 localparam int FLAP_TIMEOUT_CYCLES = FLAP_TIME_BASE * FLAP_TIMEOUT_US;
 localparam int FLAP_TIMEOUT_LATEST = FLAP_TIMEOUT_CYCLES + 2 * FLAP_TIME_BASE + 48;
-localparam int FLAP_REUSE_READS = 16;
 localparam int FLAP_WINDOW_LOG2 = 20;
 localparam bit [63:0] FLAP_RX_BASE = 64'h0000_0000_9000_0000;
 localparam bit [63:0] FLAP_TARGET[2] = '{64'h0000_0000_2000_0000, 64'h0000_0000_4000_0000};
@@ -394,29 +393,37 @@ task automatic flap_read_case(int lost, flap_mode_e mode);
         "%s: the held read got %0d completions, expected only its Completer Abort", what,
         flap_completions(requester, since_requester, victim, first)));
 
-  // After a timeout the index is used again with the next generation
+  // After a timeout the index is used again with the next generation. With as many reads as tags
+  // held at the completer, every index is in use at once.
   if (mode == FLAP_UP_TIMEOUT) begin
     int reuse = -1;
+    int reuse_since;
+    gva_tb_tlp more[$];
     flap_credits(-1);
     while (flap_cycle < taken_cycle + FLAP_TIMEOUT_LATEST + 100) flap_step();
-    for (int i = 0; i < FLAP_REUSE_READS && reuse < 0; i++) begin
-      gva_tb_tlp more[$];
-      int since = served;
-      more.push_back(request(requester, FMT_TYPE_MRD32, 1,
-                             FLAP_RX_BASE | (offset + 64'h800 + 64'h10 * 64'(i)), 1));
-      send(requester, more[0]);
-      flap_serve(lost, served, more, since_requester, held_tag, 0, taken_cycle, what);
-      for (int k = since; k < served && reuse < 0; k++)
-      if (flap_taken[lost][k].tlp.classify() == TLP_MRD &&
-          flap_index(flap_taken[lost][k].tlp.tag) == flap_index(held_tag))
-        reuse = k;
-    end
-    for (int k = take_index + 1; k < served; k++)
+    for (int k = take_index + 1; k < served && reuse < 0; k++)
     if (flap_taken[lost][k].tlp.classify() == TLP_MRD &&
-        flap_index(flap_taken[lost][k].tlp.tag) == flap_index(held_tag) && (reuse < 0 || k < reuse))
+        flap_index(flap_taken[lost][k].tlp.tag) == flap_index(held_tag))
       reuse = k;
-    check(reuse >= 0, $sformatf("%s: index %0d of the timed-out held header never used again",
-                                what, flap_index(held_tag)));
+    reuse_since = flap_taken[lost].size();
+    for (int i = 0; i < TAGS; i++) begin
+      more.push_back(request(requester, FMT_TYPE_MRD32, 1,
+                             FLAP_RX_BASE | (offset + 64'h800 + 64'h40 * 64'(i)), 1));
+      send(requester, more[i]);
+    end
+    waited = 0;
+    while (flap_count(lost, reuse_since, TLP_MRD, flap_cycle + 1) < TAGS && waited < FLAP_WAIT_LIMIT) begin
+      flap_step();
+      waited++;
+    end
+    for (int k = reuse_since; k < flap_taken[lost].size() && reuse < 0; k++)
+    if (flap_taken[lost][k].tlp.classify() == TLP_MRD &&
+        flap_index(flap_taken[lost][k].tlp.tag) == flap_index(held_tag))
+      reuse = k;
+    served = reuse_since;
+    flap_serve(lost, served, more, since_requester, held_tag, 0, taken_cycle, what);
+    check(reuse >= 0, $sformatf("%s: index %0d of the timed-out held header not used again with %0d reads at the completer",
+                                what, flap_index(held_tag), TAGS));
     if (reuse >= 0) begin
       int next = (flap_generation(held_tag) + 1) % 8;
       progress($sformatf("%s: index %0d used again with tag %02h in cycle %0d", what,

@@ -14,7 +14,6 @@ localparam int FLAP_TIME_BASE = 10;
 localparam int FLAP_TIMEOUT_US = 50;
 localparam int FLAP_TIMEOUT_CYCLES = FLAP_TIME_BASE * FLAP_TIMEOUT_US;
 localparam int FLAP_TIMEOUT_LATEST = FLAP_TIMEOUT_CYCLES + 2 * FLAP_TIME_BASE + 48;
-localparam int FLAP_REUSE_READS = 96;
 
 typedef enum int {
   FLAP_UP_ANSWERED,
@@ -293,24 +292,38 @@ task automatic flap_read_case(int lost, flap_mode_e mode);
                          "%s: UNEXPECTED_CPL of side %0d rose by %0d for the completion of the held header, expected %0d",
                          what, lost, unexpected_after - unexpected_before, mode == FLAP_DOWN_TAKEN));
 
-  // After a timeout the index is used again with the next generation
+  // After a timeout the index is used again with the next generation. With one read more than
+  // there are tags held at the completer, every free index is in use at once.
   if (mode == FLAP_UP_TIMEOUT) begin
     int reuse = -1;
+    int reuse_since;
+    int waited = 0;
     env.cfg[lost].window[FLAP_CREDIT_NPH] = 16;
     env.cfg[lost].credit_return_delay = 0;
     while (cycle < taken_cycle + FLAP_TIMEOUT_LATEST + 100) flap_step();
-    for (int round_reads = 0; round_reads < 4 && reuse < 0; round_reads++) begin
-      for (int i = 0; i < FLAP_REUSE_READS; i++)
-        random_access(requester, 0, 1, 512);
-      wait_idle(FLAP_WAIT_LIMIT * 4);
-      for (int i = since; i < flap_taken[lost].size() && reuse < 0; i++)
-      if (flap_taken[lost][i].tlp.classify() == TLP_MRD &&
-          flap_taken[lost][i].tlp.tag[4:0] == held_tag[4:0])
-        reuse = i;
+    for (int i = since; i < flap_taken[lost].size() && reuse < 0; i++)
+    if (flap_taken[lost][i].tlp.classify() == TLP_MRD &&
+        flap_taken[lost][i].tlp.tag[4:0] == held_tag[4:0])
+      reuse = i;
+    reuse_since = flap_taken[lost].size();
+    env.cfg[lost].hold_completions = 1;
+    for (int i = 0; i <= NUM_TAGS; i++)
+      access_bytes(requester, 0, 1, window_address(1, offset + 64'h800 + 64'h40 * 64'(i)), 4);
+    while (flap_count(lost, reuse_since, TLP_MRD, cycle + 1) < NUM_TAGS && waited < FLAP_WAIT_LIMIT) begin
+      flap_step();
+      waited++;
     end
+    for (int i = reuse_since; i < flap_taken[lost].size() && reuse < 0; i++)
+    if (flap_taken[lost][i].tlp.classify() == TLP_MRD &&
+        flap_taken[lost][i].tlp.tag[4:0] == held_tag[4:0])
+      reuse = i;
+    env.cfg[lost].hold_completions = 0;
+    while (env.cfg[lost].held.size() > 0)
+      void'(env.release_held(lost, env.cfg[lost].held[0].tag, 1 << 20));
+    wait_idle(FLAP_WAIT_LIMIT);
     env.scoreboard.check(reuse >= 0, $sformatf(
-                         "%s: index %0d of the timed-out held header never used again",
-                         what, held_tag[4:0]));
+                         "%s: index %0d of the timed-out held header not used again with %0d reads at the completer",
+                         what, held_tag[4:0], NUM_TAGS + 1));
     if (reuse >= 0) begin
       bit [2:0] next = held_tag[7:5] + 3'd1;
       progress($sformatf("%s: index %0d used again with tag %02h in cycle %0d", what,
@@ -398,14 +411,71 @@ task automatic test_held_completion_link_flap();
     for (int down_taken = 0; down_taken < 2; down_taken++) flap_completion_case(lost, down_taken == 1);
 endtask
 
+// Reads that enter while their completer's link is down, in a burst across the link coming back.
+// Each ends with one Completer Abort or, when still in the NP ingress queue at the rise, its data.
+localparam int QUEUED_ROUNDS = 12;
+localparam int QUEUED_BURST = 12;
+localparam int QUEUED_DOWN_CYCLES = 60;
+
+task automatic queued_round(int lost, int round, ref int entered_down, ref int forwarded_down);
+  int requester = 1 - lost;
+  int rise_after = $urandom_range(QUEUED_BURST + 4, 0);
+  longint rise;
+  gva_tb_tlp burst[$];
+  env.cfg[lost].requests.delete();
+  while (env.rx_busy[lost] != 0) flap_step();
+  env.set_link(lost, 0);
+  wait_cycles(QUEUED_DOWN_CYCLES);
+  for (int i = 0; i < QUEUED_BURST; i++) begin
+    gva_tb_tlp read = new_request(requester, FMT_TYPE_MRD32, 1,
+                                  window_address(1, 64'h5_0000 + 64'(round * QUEUED_BURST + i) * 64'h40),
+                                  1, 4'hF, 4'h0);
+    send(requester, read);
+    burst.push_back(read);
+  end
+  wait_cycles(rise_after);
+  rise = cycle;
+  env.set_link(lost, 1);
+  wait_idle(FLAP_WAIT_LIMIT);
+  foreach (burst[i]) begin
+    gva_tb_read found = null;
+    foreach (env.scoreboard.reads[lost][k])
+    if (env.scoreboard.reads[lost][k].request == burst[i]) found = env.scoreboard.reads[lost][k];
+    env.scoreboard.check(found != null && found.done, $sformatf(
+                         "side %0d read %s of round %0d not tracked to its end", requester,
+                         burst[i].describe(), round));
+    if (found == null || burst[i].eop_cycle >= rise) continue;
+    entered_down++;
+    if (found.delivered >= found.total_bytes) forwarded_down++;
+  end
+endtask
+
+task automatic test_link_down_queued_reads();
+  int entered_down = 0;
+  int forwarded_down = 0;
+  setup_windows(0);
+  set_noise(0, 100, 100);
+  for (int lost = 0; lost < 2; lost++) begin
+    progress($sformatf("bursts of reads toward side %0d across its link coming back", lost));
+    for (int round = 0; round < QUEUED_ROUNDS; round++)
+      queued_round(lost, round + QUEUED_ROUNDS * lost, entered_down, forwarded_down);
+  end
+  progress($sformatf("%0d reads entered while their completer's link was down, %0d of them forwarded with data after it came back",
+                     entered_down, forwarded_down));
+  env.scoreboard.check(forwarded_down > 0 && forwarded_down < entered_down, $sformatf(
+                       "testbench: of %0d reads that entered while the link was down, %0d were forwarded, so the model's choice went unchecked",
+                       entered_down, forwarded_down));
+endtask
+
 function automatic bit is_link_flap_test(string name);
-  return name inside {"held_read_link_flap", "held_completion_link_flap"};
+  return name inside {"held_read_link_flap", "held_completion_link_flap", "link_down_queued_reads"};
 endfunction
 
 task automatic run_link_flap_test(string name);
   case (name)
     "held_read_link_flap": test_held_read_link_flap();
     "held_completion_link_flap": test_held_completion_link_flap();
+    "link_down_queued_reads": test_link_down_queued_reads();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
