@@ -301,9 +301,10 @@ module gva_tb_ctl
           $sformatf("side %0d TX byte enables break the rules: %s", SIDE, tlp.describe()));
     end
 
-    // Credits, which a link that is down does not consume
+    // Credits, which a TLP taken while the bridge samples link_up low does not consume. One taken
+    // once link_up is high again counts against the new link, even when it was offered before.
     gva_tb_tx_credit::need_of(tx_header, need);
-    if (!cfg.link_up) foreach (need[t]) need[t] = 0;
+    if (!cfg.port_link_up) foreach (need[t]) need[t] = 0;
     if (!credit_check_lax()) begin
       string problem = link.check(tx_offer_cycle, credit_consumed, need);
       env.scoreboard.check(problem == "", {problem, ": ", tlp.describe()});
@@ -426,9 +427,9 @@ module gva_tb_ctl
       tx_last_beat  = tx_beat;
       tx_ready <= ($urandom_range(99) < env.cfg[SIDE].tx_ready_pct);
 
-      // The bridge holds its consumed counts at zero while the link is down, and both ends count
-      // again from the initial limits after it comes up
-      if (!env.cfg[SIDE].link_up) restart_credits();
+      // The bridge holds its consumed counts at zero while it samples link_up low, and both ends
+      // count again from the initial limits once it samples link_up high
+      if (!env.cfg[SIDE].port_link_up) restart_credits();
 
       // Return credits per TLP for a compliant controller, whose own TLPs come at the negative edge
       if (env.cfg[SIDE].own_within_credit) begin
