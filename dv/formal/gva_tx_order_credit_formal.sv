@@ -250,7 +250,11 @@ module gva_tx_order_credit_formal
   logic tx_held_q;
   logic tx_first;
   logic tx_done;
+  logic tx_charge;
+  logic tx_sent;
   logic tlp_open_q;
+  logic tlp_charged_q;
+  logic tlp_present_q;
   need_t beat_need;
   need_t open_need_q;
   need_t done_need;
@@ -268,20 +272,27 @@ module gva_tx_order_credit_formal
       (txo_ctl_beat.sop || tlp_open_q);
   assign done_need = txo_ctl_beat.sop ? beat_need : open_need_q;
 
-  // Credits of the TLP that TX shows or has started and not finished
+  // Charge a taken TLP to the link of its sop beat
+  // A TLP is sent when TX took its sop beat with link_up high, and it counts
+  // on the present link only when link_up has stayed high since then.
+  assign tx_sent = tx_done && (txo_ctl_beat.sop ? port_up : tlp_charged_q);
+  assign tx_charge = tx_done && (txo_ctl_beat.sop || tlp_present_q);
+
+  // Credits of the TLP that TX shows or has started on the present link
   always_comb begin
     shown_need = '0;
     if (txo_ctl_valid && txo_ctl_beat.sop && !(tx_fire && txo_ctl_beat.eop)) begin
       shown_need = beat_need;
-    end else if (tlp_open_q && !(tx_fire && txo_ctl_beat.eop)) begin
+    end else if (tlp_present_q && !(tx_fire && txo_ctl_beat.eop)) begin
       shown_need = open_need_q;
     end
   end
 
   // Credits taken since link up
-  // The counts restart in every cycle in which the port link_up is low, so a
-  // TLP taken in such a cycle counts nowhere, and one taken in the cycle in
-  // which link_up rises counts against the new link.
+  // The counts restart in every cycle in which the port link_up is low. A TLP
+  // whose sop beat TX takes in such a cycle counts nowhere, and one whose sop
+  // beat TX takes in the cycle in which link_up rises counts against the new
+  // link. A TLP started before a fall never counts against the next link.
   header_count_t header_taken_q[HeaderTypes];
   header_count_t header_taken[HeaderTypes];
   header_count_t header_consumed[HeaderTypes];
@@ -296,7 +307,7 @@ module gva_tx_order_credit_formal
       header_taken[kind] = '0;
       if (port_up) begin
         header_taken[kind] = (port_up_q ? header_taken_q[kind] : '0) +
-            header_count_t'(tx_done && done_need.header[kind]);
+            header_count_t'(tx_charge && done_need.header[kind]);
       end
       header_consumed[kind] = header_taken[kind] + header_own[kind];
       header_used[kind] = header_consumed[kind] + header_count_t'(shown_need.header[kind]);
@@ -305,7 +316,7 @@ module gva_tx_order_credit_formal
       data_taken[kind] = '0;
       if (port_up) begin
         data_taken[kind] = (port_up_q ? data_taken_q[kind] : '0) +
-            ((tx_done && done_need.data_used[kind]) ? done_need.data : '0);
+            ((tx_charge && done_need.data_used[kind]) ? done_need.data : '0);
       end
       data_consumed[kind] = data_taken[kind] + data_own[kind];
       data_used[kind] = data_consumed[kind] + (shown_need.data_used[kind] ? shown_need.data : '0);
@@ -315,11 +326,11 @@ module gva_tx_order_credit_formal
   // Controller
   // The controller commits at most one TLP of its own in a cycle, and raises
   // its own counts only when the credits cover that TLP after every TLP taken
-  // and the one that TX shows. The limits only grow, and never run more than
-  // half the count space ahead of the credits consumed, which leave out a TLP
-  // that may still end with nullify. Each count starts afresh at link up,
-  // where the limits cover the TLP that TX still holds, as the smallest
-  // initial credits of PCIe cover any one TLP.
+  // on the link and the one that TX shows or has started there. The limits
+  // only grow, and never run more than half the count space ahead of the
+  // credits consumed, which leave out a TLP that may still end with nullify.
+  // Each count starts afresh at link up, where the limits cover the TLP that
+  // TX still holds, as the smallest initial credits of PCIe cover any one TLP.
   always_comb begin
     if (sample && port_up) begin
       for (int kind = 0; kind < HeaderTypes; kind++) begin
@@ -443,6 +454,8 @@ module gva_tx_order_credit_formal
       port_up_q       <= 1'b0;
       tx_held_q       <= 1'b0;
       tlp_open_q      <= 1'b0;
+      tlp_charged_q   <= 1'b0;
+      tlp_present_q   <= 1'b0;
       open_need_q     <= '0;
       seal_open_q     <= 1'b0;
       seal_beats_q    <= '0;
@@ -471,12 +484,18 @@ module gva_tx_order_credit_formal
         data_taken_q[kind] <= data_taken[kind];
       end
 
-      // Follow the TLP that TX has started
+      // Follow the TLP that TX has started, and the link it counts against
       if (tx_fire && txo_ctl_beat.sop) begin
-        tlp_open_q  <= !txo_ctl_beat.eop;
-        open_need_q <= beat_need;
+        tlp_open_q    <= !txo_ctl_beat.eop;
+        tlp_charged_q <= !txo_ctl_beat.eop && port_up;
+        tlp_present_q <= !txo_ctl_beat.eop && port_up;
+        open_need_q   <= beat_need;
       end else if (tx_fire && txo_ctl_beat.eop) begin
-        tlp_open_q <= 1'b0;
+        tlp_open_q    <= 1'b0;
+        tlp_charged_q <= 1'b0;
+        tlp_present_q <= 1'b0;
+      end else if (!port_up) begin
+        tlp_present_q <= 1'b0;
       end
 
       // Frame the posted, engine and completion streams
@@ -522,8 +541,8 @@ module gva_tx_order_credit_formal
   // Every TLP that is sent fitted its credits when TX first showed its sop beat
   // The fit takes the limits and own counts of the cycle before, which the
   // unit has seen by then, and is judged for TLPs that the link was up for in
-  // that cycle. A TLP that ends with nullify, or that TX takes while link_up
-  // is low, is not sent and needs no credit.
+  // that cycle. A TLP that ends with nullify, or whose sop beat TX takes while
+  // link_up is low, is not sent and needs no credit.
   logic tx_checked;
   logic [4:0] short_now;
   logic [4:0] short_q;
@@ -561,7 +580,7 @@ module gva_tx_order_credit_formal
     end
   end
 
-  assign short_sent = (tx_done && port_up) ? (tx_first ? short_now : short_q) : '0;
+  assign short_sent = tx_sent ? (tx_first ? short_now : short_q) : '0;
 
   always_comb begin
     if (sample) begin
@@ -577,14 +596,16 @@ module gva_tx_order_credit_formal
   // k-induction needs the counts of the unit tied to those of the harness.
   // The unit charges a TLP at its grant, so its counts hold the TLPs taken
   // since link up and every TLP granted and not yet taken, less one that will
-  // end with nullify. Each of these holds in every reachable state, so the bmc
-  // task checks them from reset as well.
+  // end with nullify or that TX started before the link came up. Each of
+  // these holds in every reachable state, so the bmc task checks them from
+  // reset as well.
   localparam int unsigned DescDepth = 4;
 
   logic port_up_qq;
   logic stage_header;
   logic out_header;
   logic front_doomed;
+  logic front_charged;
   logic newest_eop;
   logic front_fitted;
   need_t stage_need;
@@ -616,10 +637,11 @@ module gva_tx_order_credit_formal
   assign stage_need = stage_header ? header_need(u_dut.stage_q.data[31:0]) : '0;
   assign out_need = out_header ? header_need(u_dut.out_data_q[31:0]) : '0;
   assign front_need = tlp_open_q ? open_need_q : out_need;
+  assign front_charged = tlp_open_q ? tlp_present_q : out_header;
   assign front_doomed = (u_dut.stage_valid_q && u_dut.stage_q.nullify) ||
       (u_dut.out_valid_q && u_dut.out_nullify_q) || u_dut.abort_pending_q;
   assign front_fitted = port_up_q && !front_doomed && (short_q == '0) &&
-      ((tx_held_q && u_dut.out_sop_q) || tlp_open_q);
+      ((tx_held_q && u_dut.out_sop_q) || tlp_present_q);
   assign newest_eop = u_dut.stage_valid_q ? u_dut.stage_q.eop : u_dut.abort_pending_q ||
       ((u_dut.out_valid_q || u_dut.out_wait_q) ? u_dut.out_eop_q : !tlp_open_q);
   assign newest_need = stage_header ? stage_need : (tlp_open_q || out_header) ? front_need : '0;
@@ -627,11 +649,12 @@ module gva_tx_order_credit_formal
   always_comb begin
     for (int kind = 0; kind < HeaderTypes; kind++) begin
       pending_header[kind] = header_count_t'(stage_need.header[kind]) +
-          header_count_t'(front_need.header[kind] && !front_doomed);
+          header_count_t'(front_charged && front_need.header[kind] && !front_doomed);
     end
     for (int kind = 0; kind < DataTypes; kind++) begin
       pending_data[kind] = (stage_need.data_used[kind] ? stage_need.data : '0) +
-          ((front_need.data_used[kind] && !front_doomed) ? front_need.data : '0);
+          ((front_charged && front_need.data_used[kind] && !front_doomed) ?
+          front_need.data : '0);
     end
     unit_header[HeaderPosted] = u_dut.consumed_ph_q;
     unit_header[HeaderNp] = u_dut.consumed_nph_q;
@@ -693,6 +716,10 @@ module gva_tx_order_credit_formal
       status_a : assert (status_q.link_up == port_up_q);
       open_a : assert (tlp_open_q == u_dut.tx_open_q);
       open_need_a : assert (!tlp_open_q || need_ok(open_need_q));
+      charged_a : assert (tlp_open_q || !tlp_charged_q);
+      present_a : assert (!tlp_present_q || (tlp_charged_q && port_up_q));
+      old_open_a : assert (!(tlp_open_q && !tlp_present_q) || (port_up_qq && !port_up_q) ||
+          u_dut.abort_pending_q || (u_dut.out_valid_q && u_dut.out_eop_q));
       held_a : assert (!tx_held_q || u_dut.out_valid_q);
       wait_a : assert (!u_dut.out_wait_q || (!u_dut.out_valid_q && u_dut.out_sop_q));
       out_sequence_a : assert (!(u_dut.out_valid_q || u_dut.out_wait_q) ||
@@ -795,8 +822,9 @@ module gva_tx_order_credit_formal
           (newest_need.header[HeaderPosted] &&
           (newest_need.data == u_dut.u_posted.head.data_credits)));
 
-      // A TLP that did not fit when first offered will end with nullify
-      short_doomed_a : assert (!((short_q != '0) && (tx_held_q || tlp_open_q)) || front_doomed);
+      // A TLP that did not fit when first offered is not sent
+      short_doomed_a : assert (!((short_q != '0) && ((tx_held_q && u_dut.out_sop_q) ||
+          tlp_charged_q)) || front_doomed);
     end
   end
 
@@ -809,7 +837,7 @@ module gva_tx_order_credit_formal
       relink_taken_q <= 1'b0;
       waited_q       <= 1'b0;
     end else begin
-      if (tx_done && port_up && !port_up_q) begin
+      if (tx_charge && port_up && !port_up_q) begin
         relink_taken_q <= 1'b1;
       end
       waited_q <= u_dut.out_wait_q;
