@@ -44,8 +44,8 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_tx_order``, default sizes
      - 20 steps (8 cycles)
      - a completion that takes the last CPLH credit after an own TLP, step 10, a header that waited for credits in the output register, step 12, and a TLP judged after one taken in the cycle of a link rise, step 16
-     - FAIL at step 14 in 39 s (known issue 36)
-     - UNKNOWN in 43 s, the induction step fails (known issue 36)
+     - PASS in 94 s
+     - PASS in 108 s
    * - ``gva_read_dir_final``
      - ``gva_read_dir``, 4 tags, 64-byte records
      - 32 steps (14 cycles)
@@ -137,7 +137,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - PASS in 452 s
      - none (bounded only)
 
-Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The credit proof's results come from single runs in the same way on this tree, at a load average of about 30. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree except the two of ``gva_tx_order_credit`` (known issue 36).
+Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The credit proof's results come from single runs in the same way on this tree, its three tasks at a time, at a load average of about 40 to 50. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
 
 Time limits
 ~~~~~~~~~~~
@@ -286,7 +286,7 @@ TX credits
 
 The property is the credit rule of the Credits section of the interface specification, checked at the ports of gva_tx_order. A TLP that the unit sends must fit ``(limit - (consumed + own_consumed + n)) mod 2^w <= 2^(w-1)`` for every type that it needs, with ``w`` of 8 for headers and 12 for data. The unit uses a new limit and a new own count from the cycle after the controller drives it, so a TLP whose sop beat TX first shows in cycle ``f`` must fit with the limit and own count of cycle ``f - 1``.
 
-The harness (``gva_tx_order_credit_formal.sv``) builds gva_tx_order as the device-side instance with every input free under the rules below. It decodes the class, length and credits of each TLP from DW0 of its header on TX, with the credits written apart from the unit's functions, and counts the credits of the TLPs that TX has taken on the present link. A TLP is taken with its last beat. One whose last beat carries ``nullify``, or that TX takes while the port's ``link_up`` is low, is not sent and counts nowhere. The counts restart in every cycle in which ``link_up`` is low, so a TLP that TX takes in the cycle in which ``link_up`` rises, or later, counts against the new link. This holds for a TLP of several beats as well, because a TLP whose beats were all offered by 1 cycle after the fall leaves whole when TX takes it (see Link events).
+The harness (``gva_tx_order_credit_formal.sv``) builds gva_tx_order as the device-side instance with every input free under the rules below. It decodes the class, length and credits of each TLP from DW0 of its header on TX, with the credits written apart from the unit's functions, and counts the credits of the TLPs sent on the present link. A TLP is charged to the link on which TX takes its sop beat, and it is added to that link's count when TX takes its last beat. One whose sop beat TX takes while the port's ``link_up`` is low, or whose last beat carries ``nullify``, is not sent and counts nowhere. The counts restart in every cycle in which ``link_up`` is low, so a TLP whose sop beat TX takes in the cycle in which ``link_up`` rises, or later, counts against the new link. A TLP of several beats whose sop beat TX took before the fall, and whose last beat TX takes after the rise, leaves whole (see Link events) but counts against the old link, and so not against the new one.
 
 .. list-table:: Credit assertions
    :header-rows: 1
@@ -306,7 +306,7 @@ The fit takes the limit and own count of the cycle before the first offer and th
 The controller model follows Credits and Link events:
 
 - The limits only grow, by less than half the count space in a cycle, and never run more than half the count space ahead of the credits consumed (the TLPs taken and the own count). At link up the limits start afresh and cover those credits and the TLP that TX shows, as the smallest initial credits of PCIe cover any one TLP. The infinite flags stay fixed while the link is up.
-- The controller commits at most one TLP of its own in a cycle, so a header own count grows by at most 1 and a data own count by at most 256 in a cycle. It raises an own count only when the limit covers its TLP after every TLP taken on the link and the TLP that TX shows or has started. The own counts start from zero at link up.
+- The controller commits at most one TLP of its own in a cycle, so a header own count grows by at most 1 and a data own count by at most 256 in a cycle. It raises an own count only when the limit covers its TLP after every TLP taken on the link, the sop beat that TX shows and the TLP that TX has started on the link. The own counts start from zero at link up.
 - TX ready and ``link_up`` are free, and the max payload size changes only while the link is down.
 
 The other inputs follow the interface. The posted stream is framed as in the TX ordering proof, without the rules on numbers. Engine writes are framed as in the local stamp proof. The completion buffer frames each completion by its length from the lower address, at most 128 DWs, ends it with the header exactly when it carries no data, and never sets ``nullify``. Local completions carry 1 or 2 DWs. Stamps, posted numbers and interrupts are free.
@@ -323,20 +323,18 @@ The ``prove`` task uses k-induction to a depth of 4 steps. The unit charges a TL
    * - Group
      - Invariant
    * - Link and handshake
-     - The registered link state, limits, own counts and max payload size match the harness, a held TX beat is valid, and the TLP that TX has started matches the unit's ``tx_open_q`` and has the credits of a real TLP.
+     - The registered link state, limits, own counts and max payload size match the harness, a held TX beat is valid, and the TLP that TX has started matches the unit's ``tx_open_q`` and has the credits of a real TLP. A TLP that TX started before the present link, apart from the cycle after a fall, has its last beat in the output register or an abort beat pending.
    * - Output path
      - The beats in the output register and the issue stage follow the TLP that TX has started, a pending abort beat and each other in stream order, the stream state is idle exactly when the newest beat is a last beat, a header carries ``eop`` exactly when it is a read or a completion without data, only a last beat carries ``nullify``, and the class recorded with a header matches its DW0.
    * - Counts
-     - Apart from the cycle after a fall, each consumed count of the unit equals the credits taken on the link plus those of the headers in the issue stage and the output register and of the TLP that TX has started, less a TLP that will end with ``nullify`` or an abort beat. The limits cover the credits consumed, and the TLP that TX holds or has started, unless it will end with ``nullify``, still fits as it did when first offered.
+     - Apart from the cycle after a fall, each consumed count of the unit equals the credits taken on the link plus those of the headers in the issue stage and the output register and of the TLP that TX has started on the link, less a TLP that will end with ``nullify`` or an abort beat. The limits cover the credits consumed, and the TLP that TX holds or has started on the link, unless it will end with ``nullify``, still fits as it did when first offered. A TLP that did not fit when first offered and that TX holds or has started on any link will end with ``nullify`` or an abort beat.
    * - Posted queue
      - Each posted entry records the data credits of its length and a split flag that matches the max payload size, the open entry is the newest and has no recorded end, a latched piece belongs to the split head entry and has the length that its offset gives, and a streamed write is the newest TLP in the output path, with the head entry's data credits.
 
 Counterexamples and reach
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``bmc`` task fails at step 14 (cycle 5) on this tree, on the count invariant of CPLH, and the ``prove`` task ends undecided because its induction step fails on the same invariant (known issue 36). A local completion of 1 DW is granted in cycle 1, and TX takes its header in cycle 3, in which ``link_up`` is low. ``link_up`` rises in cycle 4, TX takes the data beat with ``link_up`` high in cycle 5, and the completion leaves on the new link, but the unit does not charge it there. Without the invariants the ``bmc`` task fails at step 18 (cycle 7) on ``completion_header_a`` in the same way with a completion of the completion buffer. The controller commits an own completion in the cycle of the rise against a new CPLH limit of 2, counting the completion that TX has started, and the unit then sends a local completion against its own count of 1, which makes 3 CPLH against the limit of 2. The unit charges a TLP held over a link down to the new link only when it has one beat. The credit assertions of ``gva_tx_order_sva`` count a TLP only when ``link_up`` stayed high from its first beat to its last, so the simulator does not flag this case.
-
-With the harness's environment restricted so that no TLP of several beats is open when the link comes back, the ``prove`` task passes in 78 s and the ``bmc`` task passes to 20 steps in 86 s of process time, so the invariants are complete for the rest of the unit. On the RTL before the output recheck and the held charge, the ``bmc`` task fails at step 10 (cycle 3) on ``completion_header_a``: a local completion is granted with a CPLH limit of 1 in cycle 1, the controller commits an own completion in cycle 2 while the header waits in the issue stage and TX shows nothing, and the completion is first offered in cycle 3. With the own counts held at zero it fails at step 16 (cycle 6): a completion without data is offered over a link down of one cycle and taken in the cycle of the rise, which charges the new CPLH limit of 1, and the unit restarts its count at zero and sends a second completion.
+The ``bmc`` task passes to 20 steps and the ``prove`` task passes on this tree. Both faults below are found by the ``bmc`` task on a copy of gva_tx_order that carries the fault. With the recheck at the output register removed, it fails at step 10 (cycle 3) on ``completion_header_a``, with or without the invariants. With a CPLH limit of 2 and an own count of 1, a completion of the completion buffer is granted in cycle 1, the controller commits a second own completion in cycle 2 while the header waits in the issue stage and TX shows nothing, and the completion is first offered in cycle 3 against 3 CPLH. With the held charge removed, it fails at step 12 on the count invariant of CPLH, and without the invariants at step 16 (cycle 6) on ``completion_header_a``. A local completion without data enters the output register in cycle 2, in which ``link_up`` is low, and is first offered in cycle 3, in which ``link_up`` rises again. TX takes it in cycle 5 with ``link_up`` high, which charges it to the new link, but the unit restarts its count at zero and offers a second completion in cycle 6 that the new CPLH limit no longer covers.
 
 The ``cover`` task reaches a completion that takes the last CPLH credit after an own TLP at step 10 (``last_credit_c``), a TLP first offered after its header waited for credits in the output register at step 12 (``waited_c``) and a TLP judged after one taken in the cycle of a link rise at step 16 (``relink_taken_c``), so the ``bmc`` depth of 20 steps covers each of them. A ``bmc`` step past 20 costs more than a minute on a shared machine, so the depth keeps the task within a few minutes.
 
