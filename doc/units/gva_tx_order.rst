@@ -94,9 +94,9 @@ From the cycle after the unit sees the link go down until it sees it come back, 
 Credits
 -------
 
-The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. The limits of the credit port are registered before the check, because they arrive late in the cycle and their path into the read tracker missed setup in the layout. A limit one cycle old never admits more than the current one. The own counts stay live, because the controller may commit its own TLP in the same cycle as one of the bridge's. NPD is not checked because forwarded reads carry no data.
+The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. The whole credit port is registered before the grant check, because it arrives late in the cycle and its paths through the grant into the consumed counts and the completion buffer's job gate missed setup in the layout. A limit one cycle old never admits more than the current one. An own count one cycle old can admit a TLP that an own TLP of the controller in this cycle leaves without credit, and the recheck below holds such a header. NPD is not checked because forwarded reads carry no data.
 
-A TLP is charged when it is granted into the issue stage, where its credits are checked with its need. Its header can then wait in the stage and the output register for as long as TX holds its ready low, and the controller may commit TLPs of its own meanwhile. As the header moves into the output register, its class is checked again against the registered limit, the consumed counts (which already hold it) and the live own counts, with no further need. It is offered only when it fits, so TX first sees every header with the own counts of the cycle before. Otherwise it waits unoffered and is checked again in every cycle. The check ends at the output register and adds nothing to the grant, whose timing the TX ready already limits. The check may also count a TLP granted behind the waiting header, which can only delay it, and that TLP's grant needed room for both. A waiting header is dropped when the link goes down, since TX never saw it.
+A TLP is charged when it is granted into the issue stage, where its credits are checked with its need. Its header can then wait in the stage and the output register for as long as TX holds its ready low, and the controller may commit TLPs of its own meanwhile. As the header moves into the output register, its class is checked again against the registered limit, the consumed counts (which already hold it) and the live own counts, with no further need. It is offered only when it fits, so TX first sees every header with the own counts of the cycle before. Otherwise it waits unoffered and is checked again in every cycle. The check ends at the output register and adds nothing to the grant, whose timing the TX ready already limits. A waiting header holds the output register, so a read header that waits for an NPH credit also holds back the completions behind it until a credit returns. The check may also count a TLP granted behind the waiting header, which can only delay it, and that TLP's grant needed room for both. A waiting header is dropped when the link goes down, since TX never saw it.
 
 While the link is down the counts are held at zero, because flow control restarts when the link is trained again. The exception is a TLP of one beat (a read header, or a completion without data) that is still offered on TX. It keeps its header credit (NPH, or CPLH) until TX takes it. Taken in a cycle in which the port's ``link_up`` is high again, it counts against the new link's credits, and taken while ``link_up`` is low, it counts nowhere.
 

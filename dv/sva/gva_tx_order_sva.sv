@@ -329,21 +329,21 @@ module gva_tx_order_sva
       cpl_counts_fit
   )));
 
-  // Admission at the grant
+  // Admission at the grant, with the credit port of the cycle before
   // The need of a posted piece is taken from the length of the header that the piece is sent with.
   posted_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_posted |-> header_fits(
-      ctl_txo_credit.ph, consumed_ph, 8'd1
+      credit_prev_q.ph, consumed_ph, 8'd1
   ) && data_fits(
-      ctl_txo_credit.pd, consumed_pd, posted_need
+      credit_prev_q.pd, consumed_pd, posted_need
   ))
   else
     $error(
         "posted piece of %0d DWs granted with PD limit %0h, consumed %0h, own %0h",
         posted_length,
-        ctl_txo_credit.pd.limit,
+        credit_prev_q.pd.limit,
         consumed_pd,
-        ctl_txo_credit.pd.own_consumed
+        credit_prev_q.pd.own_consumed
     );
 
   // A granted piece is charged its whole need
@@ -355,16 +355,16 @@ module gva_tx_order_sva
 
   np_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_np |-> header_fits(
-      ctl_txo_credit.nph, consumed_nph, 8'd1
+      credit_prev_q.nph, consumed_nph, 8'd1
   ));
 
   cpl_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_cpb || grant_rxp || grant_svc) |->
       header_fits(
-      ctl_txo_credit.cplh, consumed_cplh, 8'd1
+      credit_prev_q.cplh, consumed_cplh, 8'd1
   ) && data_fits(
-      ctl_txo_credit.cpld,
+      credit_prev_q.cpld,
       consumed_cpld,
       completion_need(
           grant_cpb ? cpb_hdr : grant_rxp ? rxp_hdr : svc_hdr)

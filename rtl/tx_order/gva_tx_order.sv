@@ -82,8 +82,7 @@ module gva_tx_order
   logic link_up_q;
   logic link_up_prev_q;
   logic link_down;
-  // The bridge sends no non-posted request with data, so the NPD credits are never read, and the
-  // registered own counts are left for synthesis to remove
+  // The bridge sends no non-posted request with data, so the NPD credits are never read
   /* verilator lint_off UNUSEDSIGNAL */
   gva_tx_credit_t credit_q;
   gva_tx_credit_t credit_use;
@@ -250,10 +249,11 @@ module gva_tx_order
   assign rxp_credits = DATA_CREDIT_W'(rxp_txo_cpl.hdr.with_data);
   assign svc_credits = DATA_CREDIT_W'(svc_txo_cpl.hdr.with_data);
 
-  // Register the controller's credit limits
-  // The limits arrive late in the cycle, and a limit one cycle old never admits more than the
-  // current one, so the admission works from a registered copy. The own counts stay live, because
-  // the controller may commit its own TLP in the same cycle as the bridge's.
+  // Register the controller's credit port
+  // The port arrives late in the cycle, so the grant works from a copy one cycle old. A limit one
+  // cycle old never admits more than the current one. An own count one cycle old can admit a TLP
+  // that the controller's own TLP of this cycle leaves without credit, and the recheck at the
+  // output register, which uses the live own counts, holds such a header until it fits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
@@ -285,36 +285,36 @@ module gva_tx_order
 
   // Admit by credit and stamp
   assign posted_ok = posted_head_valid && header_credit_fits(
-      credit_use.ph, consumed_ph_q, HDR_CREDIT_W'(1)
+      credit_q.ph, consumed_ph_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      credit_use.pd, consumed_pd_q, posted_head_credits
+      credit_q.pd, consumed_pd_q, posted_head_credits
   );
   assign np_ok = np_head_valid && np_local_ok && pnum_reached(
       pnum_issued, np_head_stamp
   ) && header_credit_fits(
-      credit_use.nph, consumed_nph_q, HDR_CREDIT_W'(1)
+      credit_q.nph, consumed_nph_q, HDR_CREDIT_W'(1)
   );
   assign cpb_ok = cpb_txo_valid && cpb_txo_beat.sop && !cpb_drop_q && !cpb_open_q &&
       local_ok[WAIT_CPB] && pnum_reached(
       pnum_issued, cpb_txo_desc.stamp
   ) && header_credit_fits(
-      credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      credit_use.cpld, consumed_cpld_q, cpb_credits
+      credit_q.cpld, consumed_cpld_q, cpb_credits
   );
   assign rxp_ok = rxp_txo_cpl_valid && local_ok[WAIT_RXP] && pnum_reached(
       pnum_issued, rxp_txo_cpl.stamp
   ) && header_credit_fits(
-      credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      credit_use.cpld, consumed_cpld_q, rxp_credits
+      credit_q.cpld, consumed_cpld_q, rxp_credits
   );
   assign svc_ok = svc_txo_cpl_valid && local_ok[WAIT_SVC] && pnum_reached(
       pnum_issued, svc_txo_cpl.stamp
   ) && header_credit_fits(
-      credit_use.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
+      credit_q.cplh, consumed_cplh_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
-      credit_use.cpld, consumed_cpld_q, svc_credits
+      credit_q.cpld, consumed_cpld_q, svc_credits
   );
   assign cpl_ok = cpb_ok || rxp_ok || svc_ok;
 
