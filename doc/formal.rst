@@ -49,15 +49,15 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
    * - ``gva_np_tags_final``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags
      - 50 steps (23 cycles)
-     - ends by a completer link down, step 10, by the sweep, step 12, and a ready piece chosen after waiting in a fair run, step 18
-     - PASS in 15 s
-     - PASS in 10 s
+     - ends by a completer link down, step 10, by the completion of a header that TX held across a link down, step 12, by the sweep, step 16, and a ready piece chosen after waiting in a fair run, step 18
+     - PASS in 38 s
+     - PASS in 9 s
    * - ``gva_np_tags_open``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags, open read rules
      - 50 steps (23 cycles)
-     - ends by a completer link down, step 10, by the sweep, step 14, and a ready piece chosen after waiting in a fair run, step 18
-     - PASS in 21 s
-     - PASS in 10 s
+     - ends by a completer link down, step 10, by the completion of a header that TX held across a link down, step 12, by the sweep, step 16, and a ready piece chosen after waiting in a fair run, step 18
+     - PASS in 39 s
+     - PASS in 18 s
    * - ``gva_np_tags_intake``
      - ``gva_np_intake`` with ``gva_np_match``, 4 tags
      - 40 steps (18 cycles)
@@ -370,7 +370,7 @@ Tag table
 
 The read property is proved in parts, and this part covers gva_np_tags with its timeout sweep (gva_np_sweep). Every issued sub-request tag ends exactly once, by its last completion, an error completion, the timeout sweep or a link down, and a late completion of a tag that ended without its data is dropped by its generation. The proof builds the unit at the formal sizes (``NUM_TAGS = 4``, ``SEALED_READS = 1``) with a timeout floor of 2 us (``TIMEOUT_MIN_US = 2``), and the timeout setting is free between 0 and 7 us and fixed for a run, so the clamp to the floor is covered too.
 
-The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked freely and held, and keeps a record of its occupancy from the issue until the tag stops waiting: the generation, read and kind given at issue, the last completion written, an error completion, the ends of its read, a completer link down and the microsecond ticks since the sub-request left TX. The TX report (``sent_valid`` and ``sent_tag``) is free. The sub-request is queued from its issue with the completer link up until the report that names its index and generation, or until a completer link down, and the ticks count from that report. A sub-request issued with the link not up is dropped by TX, and its ticks count from the issue. The tag ends when it leaves the waiting state.
+The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked freely and held, and keeps a record of its occupancy from the issue until the tag stops waiting: the generation, read and kind given at issue, the last completion written, an error completion, the ends of its read, an expiry by the completer link, whether TX held its header across a link down and the microsecond ticks since the sub-request left TX. The TX report (``sent_valid`` and ``sent_tag``) and the held header (``held_valid`` and ``held_tag``) are free under the TX rules of the assumptions below, and the harness registers the completer link as the read tracker does (``completer_up_q``). The sub-request is queued from its issue with the completer link up until the report that names its index and generation, and the ticks count from that report. A completer link down leaves it queued, and in a later cycle of the link down it leaves the queue and expires unless TX holds its header. A sub-request issued with the link not up is dropped by TX, and its ticks count from the issue. The tag ends when it leaves the waiting state.
 
 .. list-table:: Tag table assertions
    :header-rows: 1
@@ -381,7 +381,7 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
    * - ``wait_by_issue_a``
      - the tag waits only after an issue
    * - ``end_cause_a``
-     - the tag ends only with its final piece committed, its last metadata line written, an error completion, a completer link down, more than one timeout of ticks, or a detach after all its data was in
+     - the tag ends only with its final piece committed, its last metadata line written, an error completion, an expiry by the completer link, more than one timeout of ticks, or a detach after all its data was in
    * - ``commit_waiting_a``, ``commit_attached_a``
      - a piece is committed only from a waiting tag, and a piece chosen by the tag table never from a tag whose read ended, whose link went down or which got an error completion since its issue
    * - ``commit_request_a``, ``commit_final_data_a``, ``commit_last_a``, ``done_with_commit_a``
@@ -392,6 +392,8 @@ The harness (``gva_np_tags_final_formal.sv``) watches one tag index, picked free
      - a completion is looked up as live only against a tag that still waits for data and was not expired by a link down, and the generation read with its header is that of the current occupancy
    * - ``stale_generation_a``
      - a tag index that ended without its data is not issued again with the same generation within one timeout of the end
+   * - ``held_queued_a``, ``held_generation_a``
+     - while TX holds the header of the tag across a completer link down, the tag stays queued and is not expired, and a tag that TX held and that ends without an expiry ends by its completion and keeps its generation
    * - ``answer_within_bound_a``
      - in a fair run, a tag that still waits for data has at most the timeout plus 9 ticks since its sub-request left TX, plus 8 for every visit after the timeout that skipped it because a completion for its index was being checked or written, so it is answered or released within that bound (checked while fewer than seven such skips have been counted)
    * - ``detached_release_a``
@@ -445,8 +447,11 @@ Every other input of the unit is free, including the link events, the chain inpu
      - the max payload size and the timeout setting stay fixed
      - the register rules of the interface specification
    * - read tracker and walker
-     - a completer link down comes with the link not up, and a sub-request or a second half is issued with the completer link not up only in the cycle of a completer link down
-     - see the composition section (``a_issue_down_edge`` of ``gva_np_tags_final_sva`` checks it in simulation)
+     - a completer link down is the cycle in which the link falls, and a sub-request or a second half is issued with the completer link not up only in the cycle of a completer link down
+     - see the composition section (``a_down_edge`` and ``a_issue_down_edge`` of ``gva_np_tags_final_sva`` check it in simulation)
+   * - TX orderer
+     - a report comes only while the registered completer link is up, the held header only while it is down and from the cycle after a fall on, it stays the same while it is shown, and it names a tag that was still queued at the fall
+     - see the composition section (``a_sent_link_up``, ``a_held_link_down``, ``a_held_after_fall``, ``a_held_stable`` and ``a_held_queued`` of ``gva_np_tags_final_sva`` check it in simulation)
 
 Fair runs
 ~~~~~~~~~
@@ -465,7 +470,7 @@ The ``prove`` task runs k-induction with smtbmc and Bitwuzla over 4 steps, with 
    * - Group
      - Invariant
    * - Occupancy
-     - While the watched tag waits, its generation, read, last flag, kind, detach, expiry, done and queued flags agree with the harness's record, and so does its owner entry. While it can time out, so does its send-time entry, and its age in the sweep (microsecond count less its send time) equals the ticks counted since the send until that count saturates. While it is queued, no ticks, skips or late ticks are counted. A committed or metadata tag no longer waits.
+     - While the watched tag waits, its generation, read, last flag, kind, detach, expiry, done and queued flags agree with the harness's record, and so does its owner entry. While it can time out, so does its send-time entry, and its age in the sweep (microsecond count less its send time) equals the ticks counted since the send until that count saturates. While it is queued, no ticks, skips or late ticks are counted, and while it is queued with the registered completer link down it is detached (in ``gva_np_tags_open``, no attached tag is queued then). A committed or metadata tag no longer waits.
    * - Sweep
      - The sweep's read register holds the entry of the tag it visits unless that entry was written in the cycle of the read, and the sweep runs while a tag is occupied. In a fair run, once the watched tag's age has passed the timeout, the ticks counted since then plus twice the pointer's distance to the tag stay within 6, or within 7 after a cycle in which another end took the port.
    * - Rest and generation
@@ -484,7 +489,7 @@ Reach and result
 
 Both ``gva_np_tags_final`` and ``gva_np_tags_open``, which runs the same harness, pass their ``bmc`` and ``prove`` tasks (Results). The harness follows the sweep's skip of a tag whose completion is being checked or written. It counts the visits after the timeout that skip the watched tag (``skips_q``), and ``sweep_rank_a`` counts ticks from the timeout or from the last skipped visit. Invariants tie the skip count to the age (``skips_after_timeout_a``, ``skips_age_a``, ``ticks_age_a``), the header in its check cycle to the harness's own header stage (``header_check_a``), and the completion being received to the owed line commit of the same tag (``receiving_owed_a``). Each skip adds one pass of the pointer, 4 cycles at 4 tags, and up to 4 cycles in which the end port is taken, so a skip adds 8 ticks to the bound of ``answer_within_bound_a``. With 7 per skip the ``bmc`` task fails that assertion at step 46, so 8 is the smallest bound. The bound is checked while the skip count is below 7. The proofs do not show that no tag expires while an accepted completion is still unwritten. That rule is checked in simulation only, by ``a_sweep_spares_received`` of ``gva_np_track_sva``.
 
-The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion, by its last metadata line, by a sweep end and by a sweep end that waits for the end port at step 12, a new issue after a tag ended without its data at step 12, and an end by the final piece, an end by the sweep in a fair run and a detached tag with its data in leaving at step 14, a ready piece chosen after waiting in a fair run at step 18, a visit that skips the watched tag at step 12 (``sweep_skip_c``) and a fair timeout after such a skip at step 22 (``fair_skip_timeout_c``). The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
+The ``cover`` task (smtbmc with Bitwuzla, 30 steps) reaches a watched tag ending by a completer link down at step 10, by a detach after its data, by an error completion and by its last metadata line at step 12, a new issue after a tag ended without its data at step 12, a sweep end and a sweep end that waits for the end port, an end by the final piece, a detached tag with its data in leaving and a visit that skips the watched tag (``sweep_skip_c``) at step 14, an end by the sweep and an end by the sweep in a fair run at step 16, a ready piece chosen after waiting in a fair run at step 18, and a fair timeout after a skipped visit at step 24 (``fair_skip_timeout_c``). It also reaches three ends of a tag whose header TX held across a completer link down: by its completion after the header left on the new link and by the expiry when TX took the header with the link still down, at step 12, and by its timeout after the header left, at step 18. The ``bmc`` task runs abc ``bmc3`` to 50 steps (23 cycles), well past these events. A rest needs 8 expiries of one index, at least 3 cycles each, and its end and the reuse of generation 0 lie beyond both depths, so they are covered by the ``prove`` task alone.
 
 On copies of the RTL in which the sweep expires a tag at the timeout instead of after it, or an expiry keeps the generation, the induction step fails (on ``expired_cause_a`` and on ``stale_generation_a``), and abc ``bmc3`` finds the first at step 10 (``sweep_after_timeout_a``). The proof found no fault in the RTL.
 
@@ -1023,7 +1028,7 @@ The links below are not proven by any part, and a proof of the read property by 
 - a pending release is sent within a bound, because releases leave in index order, one per cycle;
 - a data job stops no later than its read's end, at that end or on a DW boundary, and the end lies within 4 KiB, for every read, and a sealed read's data job lies in one 256-byte block (``a_job_in_block``, ``a_job_stop_aligned`` and ``a_origin_page`` of ``gva_cpl_buf_final_sva``);
 - a read from the requester never crosses 4 KiB, which the parser enforces by the request rules of the interface specification;
-- the TX orderer reports each sub-request once, after its header has left with the link up, and every sub-request that it takes is either reported or flushed by a completer link down, and a sub-request is issued with the completer link not up only in the cycle of a completer link down (``tb_gva_tx_order`` checks the reports of side H, and ``a_issue_down_edge`` of ``gva_np_tags_final_sva`` the issue rule);
+- the TX orderer reports each sub-request once, after its header has left while ``link_up`` was high, every sub-request that it takes is either reported or flushed by a completer link down, except the read header in its output register, which it shows as held from the cycle after the fall until the rise, and a sub-request is issued with the completer link not up only in the cycle of a completer link down (``tb_gva_tx_order`` checks the reports of side H, ``a_sent_link_up``, ``a_held_link_down``, ``a_held_after_fall``, ``a_held_stable`` and ``a_held_queued`` of ``gva_np_tags_final_sva`` the report and hold rules, and ``a_issue_down_edge`` the issue rule);
 - the walker takes a read only while it has room, and only with a byte range that is not empty and stays inside its page (``gva_np_seal_walk_sva``).
 
 The simulator's checkers named above assert these links in the unit and top-level tests. The whole-path ``bmc`` task of ``gva_read_dir_final`` checks the property itself with the links as the RTL makes them, to 32 steps (14 cycles).

@@ -59,7 +59,7 @@ A bridge tag is ``{generation[2:0], index[4:0]}``. Index ``t`` owns completion-b
    * - REST
      - waits more than a full timeout period from that time, then returns to FREE with generation 0
 
-The generation advances only when a tag is released after it expired, which happens on a completion timeout and on completer link down. It does not change on ordinary reuse. A tag whose generation would wrap rests instead, so a late completion can never carry the generation of a later read on the same index. Since the generation holds while a tag waits, a copy written at issue serves the completion check. A tag goes back to FREE when the last piece of its data is committed for output, and a metadata tag when its last line has gone to the verifier. The buffer holds back any write to a line that an earlier occupant still has to read (see the completion buffer), so the tag can be issued again at once.
+The generation advances only when a tag is released after it expired, which happens on a completion timeout and when the completer link goes down while the tag waits for data (see Link events for the one tag that TX still offers). It does not change on ordinary reuse. A tag whose generation would wrap rests instead, so a late completion can never carry the generation of a later read on the same index. Since the generation holds while a tag waits, a copy written at issue serves the completion check. A tag goes back to FREE when the last piece of its data is committed for output, and a metadata tag when its last line has gone to the verifier. The buffer holds back any write to a line that an earlier occupant still has to read (see the completion buffer), so the tag can be issued again at once.
 
 Completion matching
 -------------------
@@ -80,7 +80,9 @@ Completion timeout
 
 ``svc_npt_timeout_us`` is clamped to 50 to 50,000. A 16-bit counter counts the ``svc_npt_tick_us`` pulses. The timeout of a sub-request starts when its header leaves the completer side's TX, not when it is issued, because it can wait in the TX orderer behind posted writes, NP credits or a low TX ready for any time. The TX orderer reports each read header that the controller takes with the link up on ``txo_npt_sent_valid`` and ``txo_npt_sent_tag`` in the next cycle, and the tag table then writes the count (after any tick in that cycle) and the tag's owner into a register file of the timeout sweep. The second half of a sealed record is reported again when it leaves, so it gets a timeout of its own. Copy engine reads, metadata reads and data reads of sealed records leave through the same queue and are stamped the same way.
 
-Each tag has a queued flag, set when its sub-request is issued or reissued and cleared by the report that carries its index and current generation. A report that names a tag that is not waiting, another generation or a tag that is not queued is ignored. The TX orderer drops a sub-request without a report when its link is down, so one issued while ``completer_status.link_up`` is low is not marked queued and writes its send time at issue. A completer link down clears every queued flag, since it flushes the TX queue and expires every tag that was waiting for data.
+Each tag has a queued flag, set when its sub-request is issued or reissued and cleared by the report that carries its index and current generation. A report that names a tag that is not waiting, another generation or a tag that is not queued is ignored. The TX orderer drops a sub-request without a report when its link is down, so one issued while ``completer_status.link_up`` is low is not marked queued and writes its send time at issue.
+
+A completer link down flushes the TX queue, but a read header that the TX orderer already offers in its output register stays offered and can leave once the link is back. The TX orderer shows that header on ``txo_npt_held_valid`` and ``txo_npt_held_tag`` from the cycle after the fall until the cycle of the rise, and reports it on ``txo_npt_sent_valid`` only if the controller takes it while ``link_up`` is high. The queued flags therefore survive the fall. From the cycle after the fall until the cycle of the rise (while the registered ``link_up`` is low), every queued tag that is not the held one is flushed: its flag is cleared and the tag expires. The held tag stays queued, so it does not time out before its header has left.
 
 The sweep has a pointer that visits one tag per cycle, in index order, and reads the entry of the tag it will visit in the cycle before. A tag is timing while it is in WAIT, not expired and not yet complete, and only a timing tag that is not queued can time out. In its visit, such a tag whose age (the count minus its send time) is more than the timeout is expired. If its read is still open, the read ends with CA, stamped with ``completer_pnum_next``, and ``CPL_TIMEOUT`` is counted once for the read. Only one read can end in a cycle, so a visit that finds the end port taken by a completer error, a link down at issue or a verifier fail is repeated in the next cycle, and the pointer waits.
 
@@ -107,7 +109,7 @@ Link events
    * - Side
      - Action
    * - completer
-     - Every open read ends with CA stamped with ``completer_pnum_next``, every tag still waiting for data expires, every queued flag is cleared, and no sub-request is issued. A read taken while the link is down ends with CA at once. A read whose last piece is chosen in the cycle of the link down is not ended, because its data completion is already on its way and a CA behind it would be a second final completion.
+     - Every open read ends with CA stamped with ``completer_pnum_next``, every waiting tag is detached, every tag still waiting for data expires unless it is queued, and no sub-request is issued. The queued tags other than the one that TX holds expire in the next cycle. The held tag keeps its index and generation: when its header leaves on the new link, its timeout starts, and its completion is then dropped without a count and frees the index, or its timeout expires it without a CA or a count. If the controller takes the held header while the link is still down, the tag expires in the next cycle. A read taken while the link is down ends with CA at once. A read whose last piece is chosen in the cycle of the link down is not ended, because its data completion is already on its way and a CA behind it would be a second final completion.
    * - requester
      - Every read ends without a completion, and reads taken while the link is down are dropped. Outstanding tags stay tracked until their data arrives or they time out.
 
@@ -480,7 +482,7 @@ Design decisions
    * - Case
      - Choice
    * - completer link down
-     - the tags that were waiting for data advance their generation as on a timeout, so a completion left in the receive path cannot match a later read
+     - the tags that were waiting for data advance their generation as on a timeout, so a completion left in the receive path cannot match a later read. The tag of the read header that TX still offers keeps its generation until its completion or its timeout, because that header can still leave on the next link.
    * - completion status other than SC, UR or CA
      - ends the read with UR
    * - completion of a sub-request that stops short of a 64-byte boundary without ending it
@@ -525,7 +527,9 @@ Both read-path testbenches end with races against the timeout sweep (phase ``swe
 
 Both testbenches model the completer side's TX as sending a sub-request in the cycle it is taken with the link up and reporting it in the next cycle, and a race starts its ticks only after that report. ``tb_gva_read_dir`` also holds TX ready low for 0, 3, 279 and 2,000 cycles after a 4-DW sub-request is offered, with a time base of 10 cycles and a timeout of 85 us, and the completer never answers (phase ``timeout after a held sub-request``, also run alone as ``read_dir_held_tx``). The Completer Abort must come more than 850 cycles and at most 918 cycles after the sub-request was taken. The measured delays are 892, 860, 872 and 859 cycles. With the send time written at issue, as before, the holds of 279 and 2,000 cycles gave 584 and -1,125 cycles (the abort came before the sub-request left), so the phase fails on that design.
 
-The tracker's checker counts microsecond ticks per tag from the report of its sub-request (or its issue while the completer link is down) and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired only after its sub-request has left and a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag whose sub-request has left waits for data more than four passes past its timeout. The tag table's checker follows each occupancy the same way. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
+Phase ``header held at TX across a link down`` of ``tb_gva_read_dir`` (also run in ``read_dir_held_tx``) lets the model of TX keep the first sub-request it takes in its output register and queue a second one behind it, then takes the completer link down for 30 cycles. The queued tag must be expired in the cycle after the fall and come back with the next generation (or rest after generation 7), and the held tag must stay waiting, detached and queued with its generation. TX then sends the held header after the rise, and the completer either answers it, after which the index must be free with the same generation, or never answers, after which the tag must wait until its timeout and then take the next generation. In a third case TX takes the held header while the link is still down, and the tag must expire at once. The first two cases run again with a copy engine read as the held one, whose Completer Abort (with ``bcm``) goes to the copy engine. Each read must get exactly one Completer Abort, and no unexpected completion, completer error or timeout may be counted. On a copy of the tracker that does not spare the held tag, the phase fails 19 checks in all five cases (seed 1), and the tag table's checker fails ``a_held_kept`` and ``a_end_cause`` five times each.
+
+The tracker's checker counts microsecond ticks per tag from the report of its sub-request (or its issue while the completer link is down) and asserts that the sweep steps one tag per cycle and repeats a visit only while the end port is taken, that it acts only on a tag still timing in its flops whose entry was not written in the cycle of the read and never in a link-down cycle, that a tag is expired only after its sub-request has left and a tag is expired or a rest ends only after more than the timeout, that no tag is expired while a data completion accepted for it has not had its last line written, and that no tag whose sub-request has left waits for data more than four passes past its timeout. The tag table's checker follows each occupancy the same way, with the queued flag kept across a completer link fall and cleared in a later cycle of the link down unless TX holds the header. It asserts the rules of the held header (shown only while the registered link is down, only from the cycle after a fall, unchanged while shown, and naming a tag still queued at the fall, with reports only of headers taken while the link was up), that the held tag stays queued and unexpired, that every other tag expired by the link is expired from the next cycle, and that a held tag keeps its generation while it waits and after an end without expiry, which is then its completion. It also checks the owner read for a timeout, the owner and generation read with a completion header and the chained tag read when a piece leaves against the values written for the tag.
 
 The sealed read path of the tracker and the completion buffer is tested by ``tb_gva_read_dir_sealed`` (``make test ONLY=read_sealed``), with a stub in place of the verifier. Among its phases, the completer link goes down and comes back three times with the walker full, with metadata reads out, with data reads out and with records waiting for their verdicts, and a load of 4 KiB and random sealed reads with plain reads between them must then complete. In another phase every record of twelve reads fails, and the stub checks that exactly one fail is taken for each read. The stub also checks that every record start gets exactly one release, and one data read unless the release comes first. The testbench sends each sub-request on a model of the link after a random delay and reports it on ``txo_npt_sent_valid`` as it leaves. It checks that a line offer holds until it is taken, that no sub-request of a sealed read is issued in or after the cycle in which the read ended, and that a sealed read counts one poison drop or completer error, for the completion that ends it. A sub-request counts as issued in the cycle before it first shows on ``npt_txo_valid``. A read ends at the end port (``end_valid`` and ``end_request``, which the testbench reads through the hierarchy), at a completer link fall, and at a requester link fall unless it is a copy engine read. Phase ``one count per read`` reads two records whose data completions are all poisoned, all UR or all CA, and phase ``middle record fails`` runs 4 KiB reads that fail on one record, some of them right after its record start, with the line port ready a quarter of the time and up to 40 cycles on the link model.
 
