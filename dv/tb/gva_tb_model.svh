@@ -61,7 +61,7 @@ class gva_tb_model;
   bit [15:0] cpl_timeout;
 
   bit link_seen[2];
-  longint link_change_cycle[2];
+  longint link_change_cycle[2] = '{-1_000_000, -1_000_000};
   longint cycle;
 
   // Register accesses whose effect may still be reordered against events or the other side
