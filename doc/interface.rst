@@ -276,7 +276,7 @@ A free tag goes first to the sealed reads in progress, in the order that Sealed 
 
 A completion from the completer is matched by tag index, generation and requester ID, and its byte count and lower address must continue the sub-request. A completion that matches nothing (no tag in use, wrong generation or requester ID, or more data than the sub-request asked for) is dropped, counted as ``UNEXPECTED_CPL`` and logged. A poisoned completion of a plain read is forwarded poisoned. A completion with status UR or CA ends the original request with one completion of that status, and the remaining sub-requests stay tracked until they complete or time out. Sub-requests of a plain read that are not yet issued when a UR or CA ends it are still issued, and their completions are discarded. ``CPL_ERROR`` and ``CPL_TIMEOUT`` of a read count on its requester's side.
 
-The completion timeout is set in microseconds, from 50 us to 50 ms, on the time base (``TIME_BASE`` clock cycles per microsecond). A read whose sub-request times out ends with one Completer Abort, and the timeout is counted. The timer counts whole microseconds and visits the tags of a direction in turn, one tag per clock cycle, so a sub-request can time out up to 2 us plus 32 clock cycles after the set value. A matching completion whose header the bridge takes before its sub-request times out is accepted and forwarded, because the sub-request cannot time out until the completion's data has been written. If the sub-request is still incomplete then, it times out at the first visit of its tag after the data is written. A completion whose header is taken in the clock cycle of the timeout or later is dropped and counted as ``UNEXPECTED_CPL``. The Completer Abort leaves the bridge more than the set value after the sub-request left it. It leaves at most the set value plus 2 us plus 48 clock cycles after, plus 32 clock cycles for every visit of the tag after the set value that finds a completion with the tag's index being checked or written, unless the requester side holds the completion back. An index's generation advances when a sub-request on it times out, and when its completer's link goes down while the sub-request still waits for data, so that a late completion never matches a later read on the same index. An index whose generation would wrap rests until a full timeout period has passed. The exception is a read header that TX still offers after the completer's link fell (see Link events). Its read is answered at the link down like the others, but the index keeps its generation and stays in use until a completion for it arrives, which is discarded without a count, or until it times out. If TX takes that header while ``link_up`` is low, the index is released with the next generation at once.
+The completion timeout is set in microseconds, from 50 us to 50 ms, on the time base (``TIME_BASE`` clock cycles per microsecond). A read whose sub-request times out ends with one Completer Abort, and the timeout is counted. The timer counts whole microseconds and visits the tags of a direction in turn, one tag per clock cycle, so a sub-request can time out up to 2 us plus 32 clock cycles after the set value. A matching completion whose header the bridge takes before its sub-request times out is accepted and forwarded, because the sub-request cannot time out until the completion's data has been written. If the sub-request is still incomplete then, it times out at the first visit of its tag after the data is written. A completion whose header is taken in the clock cycle of the timeout or later is dropped and counted as ``UNEXPECTED_CPL``. The Completer Abort leaves the bridge more than the set value after the sub-request left it. It leaves at most the set value plus 2 us plus 48 clock cycles after, plus 32 clock cycles for every visit of the tag after the set value that finds a completion with the tag's index being checked or written, unless the requester side holds the completion back. An index's generation advances when a sub-request on it times out, and when its completer's link goes down while the sub-request still waits for data, so that a late completion never matches a later read on the same index. An index whose generation would wrap rests until a full timeout period has passed. The exception is a read header that TX still offers after the completer's link fell (see Link events). Its read is answered at the link down like the others, but the index keeps its generation and stays in use until a completion for it arrives, which is discarded without a count whatever its status, or until it times out, which is not counted and advances the generation. If TX takes that header while ``link_up`` is low, the index is released with the next generation at once.
 
 Every forwarded read gets exactly one final completion, through timeout and link down: either its last successful completion, or one completion with status UR or CA. The only exception is a read whose requester's own link is down, which gets nothing.
 

@@ -623,6 +623,26 @@ The tests without the ``formal_sizes`` prefix run in ``tb_gva_bridge``. The form
 
 A sealed read can end while a host read that the bridge issued before the end still waits in H TX, for example behind a low host ready, and that read can leave after the Completer Abort. The cycle of issue cannot be seen at the ports, so the end checks above flag only a host read that cannot have been queued before the end: one whose tag was free again only after the end, or one still to come after H TX has taken everything that the bridge had queued. A design that keeps issuing host reads of an ended read is caught as soon as such a read waits for a tag or follows a settled H TX. Only ``sealed_read_middle_fail`` turns the model's end check on.
 
+TX credits and TLPs held over a link down
+----------------------------------------
+
+These tests run the controllers as compliant link partners: each credit comes back some cycles after the TLP that took it, and a controller commits a TLP of its own only when its credits cover it after every TLP it has taken from the bridge and the sop beat that TX shows in that cycle. The TX sink then checks every bridge TLP against the limit and ``own_consumed`` that the bridge sampled in the cycle before its sop beat was first offered, and charges a TLP to the link on which its sop beat was taken. Tests with controllers that commit own writes without looking at their credits (``own_write_pct``, ``irq_own_credit``) keep a check against own counts 16 cycles old, because such a controller can overrun the link by itself.
+
+.. list-table:: Credit and held-TLP tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``own_credit_race``
+     - Product and formal sizes, four seeds. Limits after reset of PH 2, NPH 1 to 3, CPLH 2 to 5 and small data limits on both sides, credits returned 8 to 48 cycles after the TLP that took them, reads and writes in both directions through the direct windows with TX ready gaps, and both controllers committing own writes, reads and completions. No TLP may exceed a limit, every kind of own TLP must occur, and some bridge TLPs must be first offered within 16 cycles of an own rise of their type.
+   * - ``held_read_link_flap``
+     - Product and formal sizes, both directions. NPH limit 2 and credits returned 600 cycles late. A read header is held on TX by a low ready while its completer's link falls and comes back up. It must get one Completer Abort. When TX takes the header 2 to 4 cycles after the rise, it counts against the new link's credits, so at most one more read may leave before a credit returns, and its index may not be given to another read. A late completion for it is discarded without ``UNEXPECTED_CPL``, and a timeout of it gives no second completion. A header that TX takes while ``link_up`` is low counts nowhere, and its index is free again.
+   * - ``held_completion_link_flap``
+     - Product and formal sizes. A UR completion (a read of BAR 3) held on the requester's own TX over a flap of its link, with a CPLH limit of 1. Taken after the rise, it counts against the new link, so no further completion may leave before a credit returns. Taken while ``link_up`` is low, it counts nowhere.
+   * - ``link_down_queued_reads``
+     - Bursts of reads toward a side whose link is down, with the link brought back in the middle of a burst. Every read gets exactly one final completion, a Completer Abort or its data, and a read that enters while the link is down or within 2 cycles of its rise may end either way.
+
 Planned tests of the sealed path
 --------------------------------
 

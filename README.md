@@ -32,7 +32,7 @@ Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave applianc
 - Sealed reads: an enclave read of a sealed segment fetches the metadata of its records in groups of up to eight, then each whole record (two 128-byte halves at a host max read request size of 128), verifies every record with a per-tag partial GHASH so that completions of different records may interleave in any order, and returns the requested bytes decrypted, or one Completer Abort on a tag failure, a missing key, a quarantined context, a poisoned or failed completion, timeout or link down. A read counts the case that ends it once, and issues no host read once it has ended. Up to four sealed reads are in progress at once, later reads are not held behind them, and the first completion of a record is prepared while its tag is checked. A record holds its key slot until its tag check ends.
 - Malformed, unsupported and refused requests answered with UR or dropped, counted and logged in a first-error header log.
 - BAR0 registers on each side: 32 doorbells each way with masks, 4 message registers each way, 16 shared scratchpads, link events of the other side, interrupt vectors, 16 event counters kept in a register file with pending counts so that no event is lost and no read goes backward, the enclave-only translation controls, and on side E the sealed-path registers and interrupt. The register header is `sw/include/gva_regs.h`.
-- Link down of either side: posted writes toward it dropped and counted, a sealed record's metadata write dropped whenever the TLP that completed the record was dropped or flushed, its TX queues flushed, reads toward it answered once with a Completer Abort, and on enclave link down every context zeroized.
+- Link down of either side: posted writes toward it dropped and counted, a sealed record's metadata write dropped whenever the TLP that completed the record was dropped or flushed, its TX queues flushed, reads toward it that have reached the tag allocator answered once with a Completer Abort, a one-beat TLP still offered on its TX sent on the new link and charged to its credits, with the tag of such a read header kept until its completion or timeout, and on enclave link down every context zeroized.
 - Copy engine (gva_copy): a ring of 32-byte descriptors in enclave memory, programmed through side E's BAR0 (ring base and size, producer and consumer index, control, status, error clear and three counters), fetched up to four per read with up to four descriptors in flight. Spill reads each record from enclave memory and sends it as one 256-byte write to its sealed segment, where the outbound stage seals it apart from the context's open record. Fill issues sealed reads of up to 4 KiB and writes the verified plaintext to enclave memory. Status words are written back in ring order, the engine's writes are ordered on E TX by a local stamp, and its requests share the inbound tags and the walker within the specification's caps. Format errors, refused requests, tag failures and the other causes of the specification stop the engine with a status for every started descriptor. What works is what the passing tests of the engine's unit testbench and the `top_copy_*` rows show; the failing rows are known issues.
 
 Everything in the list above is checked by `make test`, apart from the cases in the known issues. See [Known issues](#known-issues) for what is not built or not met.
@@ -89,7 +89,7 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | copy engine spill, alone, 2,000 records in 4 KiB descriptors, 1 us round trip on both links | goal of at most 24 cycles per record | 35.19 at the top level (missed, known issue 19); 25.4 in the engine's unit testbench against models of the paths | `make test` (top_copy_perf, copy_rate_spill) |
 | copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 19); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
-| area | at most 130,000 cells | 143,593 cells with the copy engine, 22,933 of them flip-flops, +57 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
+| area | at most 130,000 cells | 143,595 cells with the copy engine, 23,041 of them flip-flops, +23 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 96 in the table (deliberate test bugs, each applied to a copy): 90 killed, 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving, in the whole-table run of the clean-clone CI run. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, M94 and M95 on the metadata-write fate of tx_order(H), M96 to M104 on the walker's end gate and M105 on the read paths' job register rule. M11, M14, M40, M60, M63 and M96 to M102 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.5% of 1,254 line points and 98.6% of 2,010 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded. The cover points of the test plan were not reported in that run, because `top_link_down_enclave` failed in it (known issue 35) before the report; 48 of 48 were reached on an earlier RTL | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with twelve links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). Of 32 tasks (three `prove` tasks listed as bounded only), 28 passed in 1,537 s with 4 jobs beside a layout, an equivalence proof, the mutant table and the coverage run, and the engine's `bmc` task reached step 28 of 30 within its limit of 1,200 s and was stopped. Its limit is now 1,800 s, as for the other whole-unit searches, and the task then passed alone in 139 s (30 steps). The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
@@ -107,12 +107,12 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | gva_keys | 4,006 | 467 | 3,500 | 1 | +7 ps | 5,498 |
 | gva_rx_parse, side E (the engine input) | 3,026 | 707 | 5,500 for both | 2 | +8 ps | 2,879 |
 | gva_xlate | 3,231 | 1,131 | 7,500 for both | 2 | +33 ps | 3,557 |
-| gva_tx_order, side E (the engine input and local stamp) | 4,293 | 1,082 | 9,000 for both | 2 | +21 ps | 4,449 |
-| gva_read_dir (gva_np_track and gva_cpl_buf), inbound, built without sealed reads | 9,593 | 1,763 | 15,000 for both | 1 | +5 ps | 8,920 |
-| gva_read_dir, outbound, built with sealed reads | 14,372 | 2,223 | (with the row above) | 1 | +8 ps | not measured |
+| gva_tx_order, side E (the engine input and local stamp) | 4,481 | 1,135 | 9,000 for both | 2 | +32 ps | 4,449 |
+| gva_read_dir (gva_np_track and gva_cpl_buf), inbound, built without sealed reads | 9,882 | 1,763 | 15,000 for both | 1 | +5 ps | 8,920 |
+| gva_read_dir, outbound, built with sealed reads | 14,461 | 2,223 | (with the row above) | 1 | +13 ps | not measured |
 | gva_svc, side E | 4,993 | 1,096 | 9,000 for both | 2 | +8 ps | 4,819 |
 | gva_copy | 9,037 | 927 | 3,500 with its hooks | 1 | +13 ps | |
-| gva_bridge, whole design | 143,593 | 22,933 | 130,000 (target) | 1 | +57 ps | 140,189 |
+| gva_bridge, whole design | 143,595 | 23,041 | 130,000 (target) | 1 | +23 ps | 140,189 |
 
 The slack figures are the synthesis tool's estimate of the layout. Synthesis puts enable banks of 2 to 32 registers behind the library's clock gates and may keep a register as its complement (see `tools/README.rst`), so every figure of the current RTL includes both, and the release 1.0 column does not. Every row was measured on the current RTL with the port constraints of `syn/gva.sdc` (a DFFHQNx1 register driving each input and one data pin of it loading each output). Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout is described in `doc/signoff.rst`.
 
@@ -120,7 +120,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | Three units stay above their budgets in the plan: gva_seal 17,950 cells against 16,000, gva_keys 4,006 against 3,500, and the two read paths 23,965 (9,593 inbound and 14,372 outbound with sealed reads) together against 15,000 (`make synth`). | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
+| 1 | Three units stay above their budgets in the plan: gva_seal 17,950 cells against 16,000, gva_keys 4,006 against 3,500, and the two read paths 24,343 (9,882 inbound and 14,461 outbound with sealed reads) together against 15,000 (`make synth`). | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
 | 2 | The property that every forwarded read gets exactly one final completion is proved by parts at the formal sizes, and twelve links between the parts are not proven by any part. | They are listed in `doc/formal.rst` (Composition, Not proven), with the checkers that assert each of them in the unit and top-level tests. The whole path is also searched by `bmc` to 32 steps. |
 | 3 | The "at least one" half of the read property rests on fairness bounds that are not all proven: the request table's bounds of 704 and 256 cycles, the walker's 16-cycle bounds for a free tag and a metadata line, and the send of a pending release. The walker's progress bound holds for the walker as a whole, not for each read, and its step and progress bounds are proved only in runs where no source of an end (a completer error, a failing result or a timeout of a walker read) comes without the end, although such a source holds a step for a cycle. | Each part proves its own bound under its harness's fairness rules (see `doc/formal.rst`). A later read whose metadata keeps winning the free tags could hold back the data reads of an earlier one in the walker's free model. |
 | 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. The read-path proofs run at 64-byte records, where no record is read in two halves, so the second half of a record is checked in simulation only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
@@ -131,18 +131,18 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 9 | Under full-rate inbound releases, `top_sealed_read_inbound_perf` measures the sealed-read latency from the end of the earlier releases, as the specification states, and every read waits for such releases. The time of the tag check while inbound records verify is therefore spent inside that wait and not measured on its own. | A load that leaves no inbound record ahead of a read while other records still verify would measure it. Signal traces of the earlier replay load showed 14 cycles for the sealed path itself in every read. |
 | 10 | A sealed read that has ended still holds the key slot of a record that its walker drops for a few cycles, from the record's lookup to its release, and a key write to that slot in that window is refused. | Before the record start was held until the verifier took it, the hold lasted a host round trip. |
 | 11 | The outbound checker's rule that every AES request of a context uses a counter above every finished record of that context is turned off, with a printed line, for a context whose counter allocations fall. That happens in the `seal_out` unit testbench, whose key model takes counters from fixed vectors, so the rule is fully checked at the top level only. | The key store's own checker asserts that allocations rise. |
-| 12 | The fault tests at the formal sizes (`top_formal_sizes_registers`, `top_formal_sizes_meta_segment` and `top_formal_sizes_sealed_read_middle_fail`) run in a directed testbench of their own, whose expected values are written from the specification without a reference model. It drives TX with infinite credits and checks no RX credit. | The top-level reference model is written for 256-byte records and 16 contexts (known issue 4). The testbench's records come from Python's cryptography package and are checked against its own AES-GCM before any is sent. |
+| 12 | The tests at the formal sizes (`top_formal_sizes_*`) run in a directed testbench of their own, whose expected values are written from the specification without a reference model. Only its own-credit race and held-TLP link flap tests drive TX with finite credits, and it checks no RX credit. | The top-level reference model is written for 256-byte records and 16 contexts (known issue 4). The testbench's records come from Python's cryptography package and are checked against its own AES-GCM before any is sent. |
 | 13 | The inbound Murphi model took 327 s, over the five-minute limit, on a machine with a load average near 60. | Its run on an idle machine was not measured. |
 | 14 | Some new rules are checked by assertions only, with no test that fails when the rule is removed: the verifier's release windows that wait for blocks still in flight, the forwarding of the outbound record number in the cycle after a record start, and the grace sweep, which no proof covers. | The release hold keeps a released tag busy for about two more cycles anyway, and a one-beat record start cannot fail on output, so the ports show neither. The assertions of `gva_seal_read_sva`, `gva_seal_outbound_sva` and `gva_keys_sva` run in every test. |
 | 15 | The top-level model takes the grace period to end between half and 1.5 times `SEAL_GRACE` plus 2 us, wider than the specification's bound of `SEAL_GRACE` plus 1 us and 17 cycles, in every test but `top_sealed_grace_edge`. | No other test writes a key or sends a record of the previous epoch near the end of grace. |
 | 16 | `make check` took 41 minutes on a loaded 8-core machine against a goal of about 30 (80 minutes in an earlier run at a higher load), and at 240 minutes of CPU time it would pass the 120-minute limit on a 2-core machine. | The coverage run is the longest step: its top-level build takes about 22 minutes on one core, `top_read_end_race` repeats rounds until a timeout has fallen at every one of 40 offsets, and the copy engine added 13 top-level tests, a unit testbench and longer outbound and read-path unit tests. |
-| 17 | The whole design with the copy engine is 143,593 cells (22,933 flip-flops, +57 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,037 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more. | One area pass was made on the engine and its hooks. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. | |
+| 17 | The whole design with the copy engine is 143,595 cells (23,041 flip-flops, +23 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,037 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more. | One area pass was made on the engine and its hooks. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. | |
 | 18 | Three top-level engine tests fail and stay in the list as known: `top_copy_mixed` (both seeds: flags where the model dates a fill read from its first host read instead of its walker entry, and counts enclave sealed reads that arrived between the two as earlier), `top_copy_links` (the sealed-read model leaves an outcome open when a key write meets a sealed read that may take or end a key-slot hold) and `top_copy_perf` (known issue 19). | Both are faults of the test's model, which cannot see when the walker takes a read or when a sealed read takes or ends a slot hold. `top_copy_host_down_meta`, which failed on lone metadata writes and missing spill data after a host link down and up, passes since a metadata write shares the fate of the TLP that completed its record, which was the cause of both. |
 | 19 | The copy engine's rate goals are missed: spill 35.19 cycles per record (goal 24) and fill 31.64 Gb/s (goal 45) at the top level (`top_copy_perf`), and spill 25.4 cycles per record in the unit testbench (`copy_rate_spill`, known). | In the engine a slot is fetched again only after its descriptor retires, and the fetch waits for a read tag behind the spill reads and then a full round trip, while four descriptors at most are in flight. The larger gap at the top level was not analysed. |
 | 20 | The engine's two properties are checked by bounded search only: `gva_copy_final` to 30 steps (13 cycles) for one status write per started descriptor and one end per request, and `gva_tx_order_local` to 28 steps (12 cycles) for the local stamp. The half of the engine property that every started descriptor eventually gets its status write is not checked by any proof. | k-induction would need invariants of the ring, the slot accounts, the issue stage, both completion paths and the posted queue, which are not written (`dv/formal/bounded_only.txt`). The same rules run as assertions in every simulation (`gva_copy_proof_sva`, `gva_tx_order_order_sva`). |
 | 21 | A copy engine that holds its ready low inside a completion stops the shared output stage of that read path, so host completions (inbound path) or enclave completions (outbound path) wait behind it, and fill reads that a stalled engine holds can take the outbound data tags, since only walker entries are capped. A spill write can reach rx_parse(E) with a one-cycle gap, which E RX then waits out. | The engine stalls only behind the posted path of the same direction, which PCIe lets completions wait for. A parked beat per path would cost about 250 flops. The gap is a read-port bubble of the completion buffer, whose data is already whole, so it never waits on E RX. |
 | 22 | The engine advances `COPY_CONSUMER` when a status write has entered tx_order(E), so after an enclave link down that flushes it, the consumer index can pass a descriptor whose status word never reached memory. The ordering model leaves out fetch reads, refusals, most outcomes, tag failures, timeouts, the caps, bus master enable, ring wrap, restart after a stop and a link that comes back up. | The specification tells you to check `DONE` in the status word after an enclave link down. The model's limits are in `doc/model_checking.rst`. |
-| 23 | `gva_rx_route.sv` (about 714 lines), `gva_tx_order.sv` (about 640 lines of logic), `gva_keys_lookup.sv` (663 lines) and `gva_tx_order_posted.sv` (606 lines of logic) are longer than the split guide of about 600 lines of logic. Synthesis warns that two reads in `gva_svc_counters.sv` can index past entry 18 of 19. | Splitting the four files was left for a later change. The counter index never passes 18, because the update round wraps at the last counter. |
+| 23 | `gva_rx_route.sv` (about 714 lines), `gva_tx_order.sv` (about 710 lines of logic), `gva_keys_lookup.sv` (663 lines) and `gva_tx_order_posted.sv` (606 lines of logic) are longer than the split guide of about 600 lines of logic. Synthesis warns that two reads in `gva_svc_counters.sv` can index past entry 18 of 19. | Splitting the four files was left for a later change. The counter index never passes 18, because the update round wraps at the last counter. |
 | 24 | Engine reads can wait long for inbound read tags under a full host read load: a host read enters the splitter as soon as a request entry is free, and then takes the next tag that frees, while an engine read is taken only when a tag is free in the same cycle. In one `top_copy_mixed` run the spill reads of two descriptors waited about 9,000 to 10,000 cycles, and finished. | The specification gives the tag that frees to a waiting host read, and says that the intake alternates. Holding the host read at the intake while it is the engine's turn would change the read tracker's proofs and tests, which were not rerun for it. |
 | 25 | A rollover can still fall between a copy-engine record's allocation and its hand-over to the cipher, when the context's own open record is abandoned by a failed piece in those few cycles, and the engine record then issues under the previous slot. A failure, a record end and a second failure of one context within two cycles can lose the second failure's record-boundary report, so the context's record-open flag stays set until its next record ends. A rollover that waits for its context's keystream requests holds back due rollovers of other contexts, for at most one piece's requests. | Found by reading the key store and the outbound decide stage after the record-boundary change. No test reaches them. `a_roll_after_issue` of `gva_keys_sva` checks the cycle in which a rollover is decided, not the cycle in which it takes effect. |
 | 26 | The metadata-write fate logic and the engine's report queue of tx_order(H) are covered by no proof, because both tx_order harnesses build side E. The fate rule relies on the outbound stage offering the metadata write before the TLP that completed its record can leave H TX, which the checkers assert as an order but not as a timing. | Both are checked by `gva_tx_order_sva`, `gva_tx_order_order_sva`, the unit test `tx_order_records` and `top_sealed_meta_link_flap`. |
