@@ -106,7 +106,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``, so the same file l
 Results
 -------
 
-``make pnr`` fails on the current RTL, which synthesizes to 143,593 cells, above the area requirement, and whose proof against the RTL gives no answer. The layout routes every net without a router violation and meets setup and hold at both corners with the port constraints above. The run took 1,898 s with ``PNR_CORES=4``: synthesis, 1,041 s for the layout, 5 s for the proof of the routed netlist after it, and the wait for the proof against the RTL, which ended without an answer after 1,859 s. Other simulations and proofs shared the machine, at a load average between 10 and 20.
+``make pnr`` fails on the current RTL, which synthesizes to 143,595 cells, above the area requirement, and whose proof against the RTL gives no answer. The layout routes every net without a router violation and meets setup and hold at both corners with the port constraints above. The run took 2,795 s with ``PNR_CORES=4``: synthesis, 2,738 s for the layout, 10 s for the proof of the routed netlist after it, and the proof against the RTL, which ran beside the layout and ended without an answer after 2,222 s. A gate-level run, other simulations and the CI run shared the machine.
 
 .. list-table:: Layout figures of ``make pnr``
    :header-rows: 1
@@ -115,26 +115,26 @@ Results
    * - Figure
      - Value
    * - cells after synthesis for layout, macros not counted
-     - 143,593, of them 22,933 flip-flops
+     - 143,595, of them 23,041 flip-flops
    * - macros
      - 225
    * - cells after routing, macros, fill and taps not counted
-     - 197,669, at 42.7 % utilization
+     - 198,068, at 42.8 % utilization
    * - worst setup slack, WC and BC
      - 0.000 ps and 0.000 ps, at clock-gate latches that borrow time
    * - worst hold slack, WC and BC
-     - +33.9 ps and +0.9 ps
+     - +30.3 ps and +6.3 ps
    * - router DRC violations
      - 0
    * - unrouted nets
      - 0
    * - proof of the synthesized netlist against the RTL
-     - no answer (exit 2) after 1,859 s: no relation was found between the registers of the two designs, and 1,767 registers have no partner
+     - no answer (exit 2) after 2,222 s: no relation was found between the registers of the two designs, and 1,668 registers have no partner
    * - proof of the routed netlist against the synthesized one
-     - equivalent, 5 s, registers paired
+     - equivalent, 10 s, registers paired
 
-The latches that borrow time at WC are those of the clock gates of the outbound read path's tag fields, whose enables are the walker's issue strobes. The worst setup slack at a flip-flop is +21.8 ps at WC, from the enclave link status (``ectl_brg_status``) into the request table of the inbound read path. The worst hold path at BC runs from the completion intake of the outbound read path into a register file of the sealed-read verifier.
+The latches that borrow time at WC include those of the clock gates of the outbound completion buffer's job register and of the read paths' completion intakes. The worst setup slack at a flip-flop among the reported paths is +37.8 ps at WC, into the PD consumed count of tx_order(E).
 
-The port clock follows the latency of the clock tree at the registers, so the port checks are somewhat pessimistic at each corner. The worst hold path at WC is a port path (``hctl_brg_rx_beat`` into the beat count of the host side's RX decode, +33.9 ps), and no port path is among the five worst hold paths at BC.
+The port clock follows the latency of the clock tree at the registers, so the port checks are somewhat pessimistic at each corner. The worst hold path at WC is a port path (``ectl_brg_tx_ready``, +30.3 ps), and the worst at BC ends in the inbound read path's tag table (+6.3 ps).
 
-The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (143,593 cells). The run took about 10 minutes on the shared machine. No gate-level test of a spill and a fill descriptor exists.
+The four gate-level tests of ``make gates`` pass on the netlist of the current RTL (143,595 cells). No gate-level test of a spill and a fill descriptor exists.

@@ -90,11 +90,11 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 19); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
 | area | at most 130,000 cells | 143,595 cells with the copy engine, 23,041 of them flip-flops, +23 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 96 in the table (deliberate test bugs, each applied to a copy): 90 killed, 6 proved equivalent by a tool (M71, M75 and M79 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving, in the whole-table run of the clean-clone CI run. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, M94 and M95 on the metadata-write fate of tx_order(H), M96 to M104 on the walker's end gate and M105 on the read paths' job register rule. M11, M14, M40, M60, M63 and M96 to M102 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how) | `make mutants` |
+| mutants | 30, none surviving without a test or a proof | 102 in the table (deliberate test bugs, each applied to a copy): 94 killed, 8 proved equivalent by a tool (M71, M75, M79, M110 and M111 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving, in the whole-table run of the clean-clone CI run. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, M94 and M95 on the metadata-write fate of tx_order(H), M96 to M104 on the walker's end gate, M105 on the read paths' job register rule, and M106 to M111 on the TX credit recheck, the held-TLP charge and the held read's queued tag. M11, M14, M40, M60, M63 and M96 to M102 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.5% of 1,254 line points and 98.6% of 2,010 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded. The cover points of the test plan were not reported in that run, because `top_link_down_enclave` failed in it (known issue 35) before the report; 48 of 48 were reached on an earlier RTL | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with twelve links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). Of 32 tasks (three `prove` tasks listed as bounded only), 28 passed in 1,537 s with 4 jobs beside a layout, an equivalence proof, the mutant table and the coverage run, and the engine's `bmc` task reached step 28 of 30 within its limit of 1,200 s and was stopped. Its limit is now 1,800 s, as for the other whole-unit searches, and the task then passed alone in 139 s (30 steps). The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
-| layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | every net routed, 0 router DRC violations, worst hold slack +33.9 ps at WC and +0.9 ps at BC, worst setup slack 0.000 ps at both corners (clock-gate latches that borrow time; +21.8 ps at a flip-flop at WC), routed netlist proved equal to the synthesized one in 5 s, proof of the synthesized netlist against the RTL without an answer after 1,859 s (missed, known issue 34); 143,593 cells, 1,898 s on a shared machine | `make pnr` |
-| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (143,593 cells). No gate-level test of the copy engine exists | `make gates` |
+| layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | every net routed, 0 router DRC violations, worst hold slack +30.3 ps at WC and +6.3 ps at BC, worst setup slack 0.000 ps at both corners (clock-gate latches that borrow time; +37.8 ps at a flip-flop at WC), routed netlist proved equal to the synthesized one in 10 s, proof of the synthesized netlist against the RTL without an answer after 2,222 s (missed, known issue 34); 143,595 cells, 2,795 s on a shared machine | `make pnr` |
+| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (143,595 cells). No gate-level test of the copy engine exists | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | 29 minutes in a clean-clone run with an empty HOME on 8 cores (coverage 28 minutes, its builds about 18). That run passed lint, elaboration, the tests (162 passed), the mutants and the proofs, and failed only on `top_link_down_enclave` in the Verilator coverage run, which is now listed `known-vlt` (known issue 35). On 2 cores the steps run one after another and would take well over two hours (known issue 16) | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
@@ -153,8 +153,10 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 31 | `gva_keys_registers` finds the key blocks of absent contexts by bit masks, which is right only when `NUM_CONTEXTS` is a power of two. At the formal sizes, lint of the whole bridge warns that `check_context[3:1]` of `gva_seal_read.sv` is unused. | Both sizes that the project builds (16 and 2 contexts) are powers of two. `make lint` lints the product sizes only. |
 | 32 | The lines that the fixes of the rollover boundary, the timeout start, the sealed-read end and counts, the cipher port hold, the absent context blocks and the aperture segment changed have no mutant rows of their own. | The table gained M94 and M95 on the metadata-write fate. Rows on the other changed lines were not drawn. |
 | 33 | The top-level tests cannot tell a host read that the bridge issues in the cycle of a sealed read's end, or just after it, from one issued before the end while H TX stays busy. `top_sealed_read_middle_fail` flags only host reads that surely came after the end: on a tag freed after the Completer Abort, or after H TX has settled for 16 cycles with ready, credits and nothing offered. | The cycle of issue is not seen at the ports. The unit test `read_sealed` races each kind of end against each kind of walker step at -3 to +3 cycles and checks the issue at the tracker's output, the checkers `a_no_issue_after_end` and `a_walk_issue_attached` run in every test, and `end_issue_a` proves the rule for the walker at its ports. |
-| 34 | The proof of the synthesized netlist against the RTL gives no answer on the design with the copy engine (exit 2 after 1,859 s, no relation found between the registers of the two designs, 1,767 registers without a partner), so `make pnr` fails its equivalence check. The routed netlist is proved equal to the synthesized one. | The units that the engine touches are proved equal alone, each in under a minute, so the open points come from the whole design. Naming the reset, reading the clock gates as enables and other search settings gave no answer within their limits (`doc/signoff.rst`, Equivalence). |
+| 34 | The proof of the synthesized netlist against the RTL gives no answer on the design with the copy engine (exit 2 after 2,222 s, no relation found between the registers of the two designs, 1,668 registers without a partner), so `make pnr` fails its equivalence check. The routed netlist is proved equal to the synthesized one. | The units that the engine touches are proved equal alone, each in under a minute, so the open points come from the whole design. Naming the reset, reading the clock gates as enables and other search settings gave no answer within their limits (`doc/signoff.rst`, Equivalence). |
 | 35 | `top_sealed_meta_link_flap` and `top_link_down_enclave` pass in the team simulator but fail in the Verilator coverage run, where `posted_credit_a` of `gva_tx_order_sva` fires around a link fall ("posted piece of 8 DWs granted with PD limit 100, consumed d6, own 0" on side H in the first, "posted piece of 19 DWs granted with PD limit 100, consumed a1, own 0" on side E 224 cycles after the enclave link went down in the second, so the header credits are the ones that did not fit). The second first failed in the clean-clone run of the current tree, after the testbench's TX sink began to follow `link_up` as the bridge samples it. Both are listed `known-vlt`, so their Verilator runs count coverage but do not fail CI, while their runs in the team simulator still do. | The two simulators draw different stimulus from the same seed. The cause was not analysed: it may be a grant against the registered header limit in the cycles after the host link comes back, which the specification allows for one cycle while the checker tests the live limit, or a fault of the metadata-write fate change. |
+| 36 | A header that waits in the output register of gva_tx_order for credits holds that TX stream, so a read header whose NPH credit an own TLP of the controller took between its grant and its first offer holds back the completions behind it until an NPH credit returns, although Ordering says that completions are never blocked behind reads. | The grant checks the credit port of the cycle before, and the recheck at the output register holds such a header so that no limit is exceeded. The wait needs an own read of the controller in that cycle or while the header waits for TX ready, and it ends when a credit returns. Letting a completion pass the waiting header would need a second output register. No test measures the wait. |
+| 37 | After a side's link falls, comes back up and falls again while TX holds the header of a TLP of two or more beats, and TX takes that header in the cycle in which gva_tx_order sees the second fall, a second nullify beat follows the first with no TLP open. | Found by a bounded search of the TX credit harness in a copy with a framing assertion added. The abort beat loaded in that cycle ends the TLP, but the second fall sets the pending abort again from the header being taken. The fault is older than the credit mends and is not mended, and no test covers it. |
 
 ## Documents
 
