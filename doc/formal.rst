@@ -38,7 +38,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_tx_order``, default sizes
      - 27 steps (about 11 cycles)
      - a marked read and completion after the watched posted TLP, step 16
-     - PASS in 644 s
+     - PASS in 56 s
      - PASS in 317 s
    * - ``gva_tx_order_credit``
      - ``gva_tx_order``, default sizes
@@ -50,7 +50,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_read_dir``, 4 tags, 64-byte records
      - 32 steps (14 cycles)
      - a link-down answer, step 16, and a timeout answer, step 24
-     - PASS in 192 s
+     - PASS in 161 s
      - none (bounded only)
    * - ``gva_np_tags_final``
      - ``gva_np_tags`` with ``gva_np_sweep``, 4 tags
@@ -128,7 +128,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_tx_order``, default sizes
      - 28 steps (12 cycles)
      - a marked completion after the watched engine write, step 16, and a marked read and interrupt after it, step 18
-     - PASS in 304 s
+     - PASS in 146 s
      - none (bounded only)
    * - ``gva_copy_final``
      - ``gva_copy`` as built
@@ -137,7 +137,7 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - PASS in 452 s
      - none (bounded only)
 
-Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The credit proof's results come from single runs in the same way on this tree, its three tasks at a time, at a load average of about 40 to 50. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake and walker proofs, which use abc ``bmc3``. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
+Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The credit proof's results come from single runs in the same way on this tree, its three tasks at a time, at a load average of about 40 to 50. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake, walker, whole read path, posted ordering and local stamp proofs, which use abc ``bmc3``. The last three moved to abc ``bmc3`` after smtbmc ran past their limits at the depths above in a run that a layout shared, and their ``bmc`` rows come from single runs with abc ``bmc3`` on this tree, three at a time, at a load average of about 12. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
 
 Time limits
 ~~~~~~~~~~~

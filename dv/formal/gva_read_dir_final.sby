@@ -12,7 +12,7 @@ cover: timeout 1800
 multiclock on
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]

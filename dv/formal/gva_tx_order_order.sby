@@ -17,7 +17,7 @@ multiclock on
 
 [engines]
 prove: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
