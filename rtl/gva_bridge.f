@@ -17,4 +17,5 @@ rtl/common/gva_clock_gate.sv
 -f rtl/tx_order/gva_tx_order.f
 -f rtl/svc/gva_svc.f
 -f rtl/copy/gva_copy.f
+rtl/top/gva_bridge_glue.sv
 rtl/top/gva_bridge.sv

@@ -74,31 +74,12 @@ module gva_bridge
   // Context number as the AES engine carries it
   localparam int unsigned AES_CONTEXT_W = $clog2(NUM_CONTEXTS);
 
-  // Reset
+  // Reset, RX port opening, RX credits, TX beats and sealed-path events
   logic rst_n_sync;
-
-  gva_reset_sync u_reset_sync (
-      .clk(clk),
-      .rst_n_async(rst_n),
-      .rst_n_sync(rst_n_sync)
-  );
-
-  // Open the RX ports one cycle after reset ends
-  // Internal ready terms are high while their stages sit in reset, so the ports are gated here.
-  logic ports_open_q;
   logic rxp_enclave_ctl_ready;
   logic rxp_host_ctl_ready;
-
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      ports_open_q <= 1'b0;
-    end else begin
-      ports_open_q <= 1'b1;
-    end
-  end
-
-  assign brg_ectl_rx_ready = rxp_enclave_ctl_ready && ports_open_q;
-  assign brg_hctl_rx_ready = rxp_host_ctl_ready && ports_open_q;
+  logic ectl_rxp_valid;
+  logic hctl_rxp_valid;
 
   // Posted numbers
   pnum_t rxp_enclave_pnum_next;
@@ -365,7 +346,7 @@ module gva_bridge
   ) u_rx_parse_enclave (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .ctl_rxp_valid(ectl_brg_rx_valid && ports_open_q),
+      .ctl_rxp_valid(ectl_rxp_valid),
       .ctl_rxp_beat(ectl_brg_rx_beat),
       .ctl_rxp_bar(ectl_brg_rx_bar),
       .rxp_ctl_ready(rxp_enclave_ctl_ready),
@@ -479,7 +460,7 @@ module gva_bridge
   ) u_rx_parse_host (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .ctl_rxp_valid(hctl_brg_rx_valid && ports_open_q),
+      .ctl_rxp_valid(hctl_rxp_valid),
       .ctl_rxp_beat(hctl_brg_rx_beat),
       .ctl_rxp_bar(hctl_brg_rx_bar),
       .rxp_ctl_ready(rxp_host_ctl_ready),
@@ -613,6 +594,7 @@ module gva_bridge
   logic            [31:0] seal_svc_rdata;
   gva_sec_events_t        keys_svc_sec_events;
   gva_sec_events_t        seal_svc_sec_events;
+  gva_sec_events_t        sec_svc_events;
 
   // AES engine
   logic     seal_aes_out_valid;
@@ -1187,29 +1169,37 @@ module gva_bridge
       .txo_svc_events(txo_host_svc_events)
   );
 
-  // TX streams, nullify valid with eop
-  always_comb begin
-    brg_ectl_tx_beat = txo_enclave_ctl_beat;
-    brg_ectl_tx_beat.nullify = txo_enclave_ctl_nullify;
-    brg_hctl_tx_beat = txo_host_ctl_beat;
-    brg_hctl_tx_beat.nullify = txo_host_ctl_nullify;
-  end
+  gva_bridge_glue u_glue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_sync(rst_n_sync),
+      .ectl_rx_valid(ectl_brg_rx_valid),
+      .hctl_rx_valid(hctl_brg_rx_valid),
+      .rxp_enclave_valid(ectl_rxp_valid),
+      .rxp_host_valid(hctl_rxp_valid),
+      .rxp_enclave_ready(rxp_enclave_ctl_ready),
+      .rxp_host_ready(rxp_host_ctl_ready),
+      .ectl_rx_ready(brg_ectl_rx_ready),
+      .hctl_rx_ready(brg_hctl_rx_ready),
+      .rxp_enclave_credit(rxp_enclave_ctl_credit),
+      .rxp_host_credit(rxp_host_ctl_credit),
+      .svc_enclave_nph_valid(svc_rxp_enclave_credit_nph_valid),
+      .svc_host_nph_valid(svc_rxp_host_credit_nph_valid),
+      .ectl_rx_credit(brg_ectl_rx_credit),
+      .hctl_rx_credit(brg_hctl_rx_credit),
+      .txo_enclave_beat(txo_enclave_ctl_beat),
+      .txo_enclave_nullify(txo_enclave_ctl_nullify),
+      .txo_host_beat(txo_host_ctl_beat),
+      .txo_host_nullify(txo_host_ctl_nullify),
+      .ectl_tx_beat(brg_ectl_tx_beat),
+      .hctl_tx_beat(brg_hctl_tx_beat),
+      .keys_sec_events(keys_svc_sec_events),
+      .seal_sec_events(seal_svc_sec_events),
+      .sec_events(sec_svc_events)
+  );
 
   assign brg_ectl_tx_valid = txo_enclave_ctl_valid;
   assign brg_hctl_tx_valid = txo_host_ctl_valid;
-
-  // Add the NPH of register reads, which svc returns as their completions leave
-  always_comb begin
-    brg_ectl_rx_credit = rxp_enclave_ctl_credit;
-    brg_ectl_rx_credit.nph_valid = rxp_enclave_ctl_credit.nph_valid ||
-        svc_rxp_enclave_credit_nph_valid;
-    brg_ectl_rx_credit.nph_count = rxp_enclave_ctl_credit.nph_count +
-        HDR_CREDIT_W'(svc_rxp_enclave_credit_nph_valid);
-    brg_hctl_rx_credit = rxp_host_ctl_credit;
-    brg_hctl_rx_credit.nph_valid = rxp_host_ctl_credit.nph_valid || svc_rxp_host_credit_nph_valid;
-    brg_hctl_rx_credit.nph_count = rxp_host_ctl_credit.nph_count +
-        HDR_CREDIT_W'(svc_rxp_host_credit_nph_valid);
-  end
 
   // Side E registers and enclave-only controls. Events count on the side
   // where the TLP entered: tx_order(H) drops outbound TLPs, so its events
@@ -1283,7 +1273,7 @@ module gva_bridge
       .keys_svc_rdata(keys_svc_rdata),
       .seal_svc_rsp_valid(seal_svc_rsp_valid),
       .seal_svc_rdata(seal_svc_rdata),
-      .sec_svc_events(keys_svc_sec_events | seal_svc_sec_events),
+      .sec_svc_events(sec_svc_events),
       .copy_svc_rsp_valid(copy_svc_rsp_valid),
       .copy_svc_rdata(copy_svc_rdata),
       .copy_svc_irq(copy_svc_irq),
