@@ -80,6 +80,10 @@ module gva_bridge
   logic rxp_host_ctl_ready;
   logic ectl_rxp_valid;
   logic hctl_rxp_valid;
+  logic ectl_rx_nph_valid;
+  logic hctl_rx_nph_valid;
+  logic [HDR_CREDIT_W-1:0] ectl_rx_nph_count;
+  logic [HDR_CREDIT_W-1:0] hctl_rx_nph_count;
 
   // Posted numbers
   pnum_t rxp_enclave_pnum_next;
@@ -1181,22 +1185,35 @@ module gva_bridge
       .rxp_host_ready(rxp_host_ctl_ready),
       .ectl_rx_ready(brg_ectl_rx_ready),
       .hctl_rx_ready(brg_hctl_rx_ready),
-      .rxp_enclave_credit(rxp_enclave_ctl_credit),
-      .rxp_host_credit(rxp_host_ctl_credit),
+      .rxp_enclave_nph_valid(rxp_enclave_ctl_credit.nph_valid),
+      .rxp_enclave_nph_count(rxp_enclave_ctl_credit.nph_count),
+      .rxp_host_nph_valid(rxp_host_ctl_credit.nph_valid),
+      .rxp_host_nph_count(rxp_host_ctl_credit.nph_count),
       .svc_enclave_nph_valid(svc_rxp_enclave_credit_nph_valid),
       .svc_host_nph_valid(svc_rxp_host_credit_nph_valid),
-      .ectl_rx_credit(brg_ectl_rx_credit),
-      .hctl_rx_credit(brg_hctl_rx_credit),
-      .txo_enclave_beat(txo_enclave_ctl_beat),
-      .txo_enclave_nullify(txo_enclave_ctl_nullify),
-      .txo_host_beat(txo_host_ctl_beat),
-      .txo_host_nullify(txo_host_ctl_nullify),
-      .ectl_tx_beat(brg_ectl_tx_beat),
-      .hctl_tx_beat(brg_hctl_tx_beat),
+      .ectl_rx_nph_valid(ectl_rx_nph_valid),
+      .ectl_rx_nph_count(ectl_rx_nph_count),
+      .hctl_rx_nph_valid(hctl_rx_nph_valid),
+      .hctl_rx_nph_count(hctl_rx_nph_count),
       .keys_sec_events(keys_svc_sec_events),
       .seal_sec_events(seal_svc_sec_events),
       .sec_events(sec_svc_events)
   );
+
+  // TX streams, nullify valid with eop, and RX credits with the NPH of register reads: fields
+  // wired into the port structures
+  always_comb begin
+    brg_ectl_tx_beat = txo_enclave_ctl_beat;
+    brg_ectl_tx_beat.nullify = txo_enclave_ctl_nullify;
+    brg_hctl_tx_beat = txo_host_ctl_beat;
+    brg_hctl_tx_beat.nullify = txo_host_ctl_nullify;
+    brg_ectl_rx_credit = rxp_enclave_ctl_credit;
+    brg_ectl_rx_credit.nph_valid = ectl_rx_nph_valid;
+    brg_ectl_rx_credit.nph_count = ectl_rx_nph_count;
+    brg_hctl_rx_credit = rxp_host_ctl_credit;
+    brg_hctl_rx_credit.nph_valid = hctl_rx_nph_valid;
+    brg_hctl_rx_credit.nph_count = hctl_rx_nph_count;
+  end
 
   assign brg_ectl_tx_valid = txo_enclave_ctl_valid;
   assign brg_hctl_tx_valid = txo_host_ctl_valid;
