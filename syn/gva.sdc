@@ -44,6 +44,6 @@ set_output_delay -min [expr {-$controller_hold}] -clock clk_ports [all_outputs]
 set_clock_gating_check -setup 20 -hold 10
 
 # Timing exceptions
-# The reset input feeds only the reset synchronizer, whose first stage may go metastable by
-# design. The synchronized reset that leaves it is timed for recovery and removal.
-set_false_path -from [get_ports rst_n]
+# None. Every input, the reset included, is timed with the port budgets above. In each unit the
+# reset input comes from the register of the reset synchronizer, so it is timed for recovery and
+# removal at every register. In gva_bridge and gva_bridge_glue it reaches only the synchronizer.
