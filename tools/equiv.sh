@@ -53,6 +53,11 @@ fi
   echo "control_rule: off"
   echo "controls: plain"
   echo "hints: ['in/stages']"
+  # From reset: the runs start with rst_n low for three clocks
+  if [ "${EQUIV_RESET:-0}" = 1 ]; then
+    echo "reset: {rst_n: 0}"
+    echo "reset_cycles: 3"
+  fi
   echo "threads: ${EQUIV_THREADS:-2}"
   echo "budget_wall_s: $budget"
   echo "report_json: 'report.json'"
