@@ -1,7 +1,7 @@
 gva_bridge
 ==========
 
-The top connects the units of both sides and both directions, the crypto engines and the key store. The reset input passes through ``gva_reset_sync`` (two stages), and the synchronized reset drives every unit. The key port goes to ``gva_keys``.
+The top connects the units of both sides and both directions, the crypto engines and the key store, and holds no logic of its own: besides connections, it only wires fields into its port structures (the nullify flag of each TX beat, and the NPH fields of each RX credit release). The few gates between the ports and the units sit in ``gva_bridge_glue``, so that the layout can take every cell of the design unit by unit. The key port goes to ``gva_keys``.
 
 Instances
 ---------
@@ -45,6 +45,14 @@ Instances
    * - ``u_copy``
      - ``gva_copy``
      - descriptor-ring copy engine of side E, an internal requester of rx_parse(E), both read paths and tx_order(E)
+   * - ``u_glue``
+     - ``gva_bridge_glue``
+     - reset synchronizer, RX ports that open one cycle after reset, NPH credits of register reads added to the RX credit releases, and the sealed-path events of the key store and the sealing stages merged for svc(E)
+
+Reset and RX ports
+------------------
+
+The reset input passes through ``gva_reset_sync`` (two stages) in ``gva_bridge_glue``, and the synchronized reset drives every unit. The internal ready terms are high while their stages sit in reset, so the glue opens the RX ports one cycle after reset ends: until then it holds both RX valids into rx_parse and both RX readies at the ports low. It adds one NPH credit to each side's RX credit release in a cycle in which svc returns the credit of a register read, beside the release of rx_parse.
 
 Posted numbers
 --------------
@@ -90,4 +98,4 @@ Side H's instance of ``gva_svc`` has no table ports and no controls, and side E'
 File lists
 ----------
 
-``rtl/gva_bridge.f`` lists the shipped design: the package, the common blocks, each unit's own list and the top. ``rtl/gva_sim_models.f`` lists the macro models, which are for simulation only.
+``rtl/gva_bridge.f`` lists the shipped design: the package, the common blocks, each unit's own list, the glue and the top. ``rtl/gva_sim_models.f`` lists the macro models, which are for simulation only.
