@@ -34,7 +34,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+# At 40 % the hold repair of gva_seal, which holds 137 macros, found the rows packed where 2,905 of
+# its fixes wanted cells, and left -16.4 ps at BC; at 30 % it met hold.
+export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
