@@ -48,8 +48,8 @@ Everything in the list above is checked by `make test`, apart from the cases in 
 | `make mutants` | the planted-fault table, each mutant run on a copy against its test, then a survivor's equivalence proof where its row has one (`dv/mutants/equiv/`), and the counts of killed, proved, waived and surviving rows; fails on a survivor without a passing proof, on a test run without a verdict, and on more than two waived rows in the table |
 | `make coverage` | line and branch coverage of the RTL with Verilator over the unit and top-level tests, failing below 90%, and a report of the test plan's cover points |
 | `make formal` | the bounded and unbounded SymbiYosys tasks side by side (see `doc/formal.rst`), failing on any result but a pass, or a missing `prove` task of a check listed as bounded only with its reason |
-| `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner, with enable banks behind clock gates |
-| `make pnr` | synthesis and layout of the whole design in one piece with the OpenROAD flow (about 45 minutes for 129,000 cells on a shared 8-core machine), sign-off timing at both corners, routing checks and equivalence of the routed netlist (see `doc/signoff.rst`) |
+| `make synth` | synthesis of each unit and the whole design at the ASAP7 slow corner, with enable banks behind clock gates, failing where a unit's estimated slack is negative |
+| `make pnr` | layout of the design unit by unit with the OpenROAD flow: each of the 16 units of `syn/layout_units.txt` synthesized, laid out, timed at each corner, checked for routing and proved equal to its RTL (see `doc/signoff.rst`) |
 | `make gates` | top-level tests and a reset check from unknown state on the synthesized netlist |
 | `make model` | Murphi models of the ordering protocol and the inbound record pipeline (needs the Debian package rumur) |
 
@@ -68,7 +68,7 @@ The test command is `make check`. `make test ONLY=REGEX` runs a subset of `dv/te
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
 | `dv/tests/cases/` | sealed-record test vectors and their generator's output |
 | `doc/` | specification, design review, test plan, model checking, formal notes, sign-off notes and unit notes |
-| `syn/` | timing constraints and the layout's settings |
+| `syn/` | timing constraints, the layout's settings and unit list, and its sign-off scripts |
 
 ## Measured results
 
@@ -89,12 +89,12 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | copy engine spill, alone, 2,000 records in 4 KiB descriptors, 1 us round trip on both links | goal of at most 24 cycles per record | 35.19 at the top level (missed, known issue 19); 25.4 in the engine's unit testbench against models of the paths | `make test` (top_copy_perf, copy_rate_spill) |
 | copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 19); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
-| area | at most 130,000 cells | 143,595 cells with the copy engine, 23,041 of them flip-flops, +23 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
+| area | at most 130,000 cells | 143,333 cells with the copy engine, 23,041 of them flip-flops, +35 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 102 in the table (deliberate test bugs, each applied to a copy): 94 killed, 8 proved equivalent by a tool (M71, M75, M79, M110 and M111 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving, in the whole-table run of the clean-clone CI run. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, M94 and M95 on the metadata-write fate of tx_order(H), M96 to M104 on the walker's end gate, M105 on the read paths' job register rule, and M106 to M111 on the TX credit recheck, the held-TLP charge and the held read's queued tag. M11, M14, M40, M60, M63 and M96 to M102 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.5% of 1,260 line points and 98.6% of 2,012 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded, and 48 of 48 cover points of the test plan reached, in the clean-clone rehearsal of the current tree | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with twelve links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). The TX credit rule is proved by k-induction at the ports of gva_tx_order, with the controller's own TLPs and link flaps. In the clean-clone CI run, which a layout and a gate-level run shared, 26 of 32 tasks passed in 2,397 s with 4 jobs, three `prove` tasks are listed as bounded only, and the `bmc` tasks of the whole read path, the posted ordering and the local stamp ran past their limits at steps 30 of 32, 24 of 27 and 26 of 28. Those three now search with abc `bmc3`, and passed alone in 161, 56 and 146 s. The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
-| layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | every net routed, 0 router DRC violations, worst hold slack +30.3 ps at WC and +6.3 ps at BC, worst setup slack 0.000 ps at both corners (clock-gate latches that borrow time; +37.8 ps at a flip-flop at WC), routed netlist proved equal to the synthesized one in 10 s, proof of the synthesized netlist against the RTL without an answer after 2,222 s (missed, known issue 34); 143,595 cells, 2,795 s on a shared machine | `make pnr` |
-| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (143,595 cells). No gate-level test of the copy engine exists | `make gates` |
+| layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | met by each of the 16 units, laid out alone (the requirements allow unit by unit past 40,000 cells; known issue 34): every net routed, 0 router DRC violations, worst setup slack 0.000 ps at both corners (clock-gate latches that borrow time; the worst setup path among the reported ones that ends at a flip-flop is +7.2 ps at WC, in the outbound read path), worst hold slack +35.8 ps at WC (gva_bridge_glue) and +3.1 ps at BC (inbound read path), each corner timed alone; every routed netlist proved equal to its synthesized netlist and every synthesized netlist to its RTL, that of gva_svc of side E from reset. 541 s for all 16 on 8 cores with three units at once. The per-unit figures are in `doc/signoff.rst` | `make pnr` |
+| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (143,333 cells). No gate-level test of the copy engine exists | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | 24 minutes (1,466 s) in the CI run of the tree before the TX credit mends. A clean-clone rehearsal of the current tree with an empty HOME, on 8 cores shared with a layout and a gate-level run, took 63 minutes (283 minutes of CPU time). It passed lint, elaboration, the tests (186 passed), the mutant table and the coverage step, and failed only on three `bmc` tasks that ran past their limits, which were then moved to abc `bmc3` and passed alone (see the formal row) | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
@@ -109,10 +109,11 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | gva_xlate | 3,231 | 1,131 | 7,500 for both | 2 | +33 ps | 3,557 |
 | gva_tx_order, side E (the engine input and local stamp) | 4,481 | 1,135 | 9,000 for both | 2 | +32 ps | 4,449 |
 | gva_read_dir (gva_np_track and gva_cpl_buf), inbound, built without sealed reads | 9,882 | 1,763 | 15,000 for both | 1 | +5 ps | 8,920 |
-| gva_read_dir, outbound, built with sealed reads | 14,461 | 2,223 | (with the row above) | 1 | +13 ps | not measured |
+| gva_read_dir, outbound, built with sealed reads | 14,586 | 2,223 | (with the row above) | 1 | +11 ps | not measured |
 | gva_svc, side E | 4,993 | 1,096 | 9,000 for both | 2 | +8 ps | 4,819 |
-| gva_copy | 9,037 | 927 | 3,500 with its hooks | 1 | +13 ps | |
-| gva_bridge, whole design | 143,595 | 23,041 | 130,000 (target) | 1 | +23 ps | 140,189 |
+| gva_copy | 8,842 | 927 | 3,500 with its hooks | 1 | +6 ps | |
+| gva_bridge_glue (reset synchronizer, RX port opening, NPH credit sums, event merge) | 56 | 3 | | 1 | +360 ps | |
+| gva_bridge, whole design | 143,333 | 23,041 | 130,000 (target) | 1 | +35 ps | 140,189 |
 
 The slack figures are the synthesis tool's estimate of the layout. Synthesis puts enable banks of 2 to 32 registers behind the library's clock gates and may keep a register as its complement (see `tools/README.rst`), so every figure of the current RTL includes both, and the release 1.0 column does not. Every row was measured on the current RTL with the port constraints of `syn/gva.sdc` (a DFFHQNx1 register driving each input and one data pin of it loading each output). Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout is described in `doc/signoff.rst`.
 
@@ -120,11 +121,11 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 
 | # | issue | reason or best figure |
 |---|---|---|
-| 1 | Three units stay above their budgets in the plan: gva_seal 17,950 cells against 16,000, gva_keys 4,006 against 3,500, and the two read paths 24,343 (9,882 inbound and 14,461 outbound with sealed reads) together against 15,000 (`make synth`). | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
+| 1 | Three units stay above their budgets in the plan: gva_seal 17,950 cells against 16,000, gva_keys 4,006 against 3,500, and the two read paths 24,468 (9,882 inbound and 14,586 outbound with sealed reads) together against 15,000 (`make synth`). | The third round moved the read tracker's issue times and owners, the outbound stage's per-context state, the verifier's line queue and events, the key salts flags and the grace deadlines into register files, replaced 16 grace counters and the per-tag age counters by sweeps, and took the skid entry out of gva_tx_order. What is left in flops in these units is read for every tag or context in the same cycle (the busy, result and release scans of the verifier, the owners, generations and chain flags that the read tracker compares when a read ends, and the flags of the rollover search). Moving them would add a cycle to the issue, selection or zeroize paths. A register file of the verifier's tag contexts with zeroize by a walk saved another 550 cells and was taken back, because a zeroize then reached its reads up to 34 cycles later. The whole design went from 140,189 to 128,905 cells. Of that, clock gates in synthesis gave about 3,450 and registers of free polarity about 3,430, both measured on otherwise equal RTL, and the RTL changes about 4,400. |
 | 2 | The property that every forwarded read gets exactly one final completion is proved by parts at the formal sizes, and twelve links between the parts are not proven by any part. | They are listed in `doc/formal.rst` (Composition, Not proven), with the checkers that assert each of them in the unit and top-level tests. The whole path is also searched by `bmc` to 32 steps. |
 | 3 | The "at least one" half of the read property rests on fairness bounds that are not all proven: the request table's bounds of 704 and 256 cycles, the walker's 16-cycle bounds for a free tag and a metadata line, and the send of a pending release. The walker's progress bound holds for the walker as a whole, not for each read, and its step and progress bounds are proved only in runs where no source of an end (a completer error, a failing result or a timeout of a walker read) comes without the end, although such a source holds a step for a cycle. | Each part proves its own bound under its harness's fairness rules (see `doc/formal.rst`). A later read whose metadata keeps winning the free tags could hold back the data reads of an earlier one in the walker's free model. |
 | 4 | At the formal sizes the whole bridge lints clean, and the sealing stages and the sealed read path run their unit tests (`seal_in_formal`, `seal_out_formal`, `read_sealed_formal`), but the sealed-read verifier's unit test and the top-level tests run at the product sizes only. The read-path proofs run at 64-byte records, where no record is read in two halves, so the second half of a record is checked in simulation only. | The verifier's unit model and the top-level testbench are written for 256-byte records and 16 contexts. |
-| 5 | The equivalence proof of `make pnr` runs with the rule against new pulses on clocks and resets off. | The pulse rule ends the proof without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the synchronizer. See `doc/signoff.rst`. |
+| 5 | The equivalence proofs of `make pnr` run with the rule against new pulses on clocks and resets off. | The pulse rule ended the proof of the whole design without an answer at the reset synchronizer, whose register finds no partner of its own when registers are matched freely. It is therefore replaced by a check that clocks pass only through buffers and clock gates and resets come only from the reset input. See `doc/signoff.rst`. |
 | 6 | The elaboration check warns that registers clocked through the clock-gate wrapper race with registers on the main clock. | The check treats the clock gate as a black box and cannot see its latch. Both simulators give the same results. |
 | 7 | The record index is 32 bits wide. | A LUT window that holds sealed segments must be at most 2^41 bytes, as the specification states. |
 | 8 | `top_random` with seeds 6 and 7 once failed on an intermediate tree with an unexpected interrupt, which was never reproduced. | Seeds 5 to 30 pass, and 6, 7 and 17 run as `top_random_more`. |
@@ -136,7 +137,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 14 | Some new rules are checked by assertions only, with no test that fails when the rule is removed: the verifier's release windows that wait for blocks still in flight, the forwarding of the outbound record number in the cycle after a record start, and the grace sweep, which no proof covers. | The release hold keeps a released tag busy for about two more cycles anyway, and a one-beat record start cannot fail on output, so the ports show neither. The assertions of `gva_seal_read_sva`, `gva_seal_outbound_sva` and `gva_keys_sva` run in every test. |
 | 15 | The top-level model takes the grace period to end between half and 1.5 times `SEAL_GRACE` plus 2 us, wider than the specification's bound of `SEAL_GRACE` plus 1 us and 17 cycles, in every test but `top_sealed_grace_edge`. | No other test writes a key or sends a record of the previous epoch near the end of grace. |
 | 16 | On a 2-core machine `make check` runs its steps one after another, and at the 283 minutes of CPU time of the last clean-clone rehearsal it would pass the 120-minute limit. | The coverage run is the longest step: its top-level build takes about 22 minutes on one core, `top_read_end_race` repeats rounds until a timeout has fallen at every one of 40 offsets, and the copy engine added 13 top-level tests, a unit testbench and longer outbound and read-path unit tests. |
-| 17 | The whole design with the copy engine is 143,595 cells (23,041 flip-flops, +23 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 9,037 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more. | One area pass was made on the engine and its hooks. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. | |
+| 17 | The whole design with the copy engine is 143,333 cells (23,041 flip-flops, +35 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 8,842 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more. | One area pass was made on the engine and its hooks. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. | |
 | 18 | Three top-level engine tests fail and stay in the list as known: `top_copy_mixed` (both seeds: flags where the model dates a fill read from its first host read instead of its walker entry, and counts enclave sealed reads that arrived between the two as earlier), `top_copy_links` (the sealed-read model leaves an outcome open when a key write meets a sealed read that may take or end a key-slot hold) and `top_copy_perf` (known issue 19). | Both are faults of the test's model, which cannot see when the walker takes a read or when a sealed read takes or ends a slot hold. `top_copy_host_down_meta`, which failed on lone metadata writes and missing spill data after a host link down and up, passes since a metadata write shares the fate of the TLP that completed its record, which was the cause of both. |
 | 19 | The copy engine's rate goals are missed: spill 35.19 cycles per record (goal 24) and fill 31.64 Gb/s (goal 45) at the top level (`top_copy_perf`), and spill 25.4 cycles per record in the unit testbench (`copy_rate_spill`, known). | In the engine a slot is fetched again only after its descriptor retires, and the fetch waits for a read tag behind the spill reads and then a full round trip, while four descriptors at most are in flight. The larger gap at the top level was not analysed. |
 | 20 | The engine's two properties are checked by bounded search only: `gva_copy_final` to 30 steps (13 cycles) for one status write per started descriptor and one end per request, and `gva_tx_order_local` to 28 steps (12 cycles) for the local stamp. The half of the engine property that every started descriptor eventually gets its status write is not checked by any proof. | k-induction would need invariants of the ring, the slot accounts, the issue stage, both completion paths and the posted queue, which are not written (`dv/formal/bounded_only.txt`). The same rules run as assertions in every simulation (`gva_copy_proof_sva`, `gva_tx_order_order_sva`). |
@@ -153,7 +154,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 31 | `gva_keys_registers` finds the key blocks of absent contexts by bit masks, which is right only when `NUM_CONTEXTS` is a power of two. At the formal sizes, lint of the whole bridge warns that `check_context[3:1]` of `gva_seal_read.sv` is unused. | Both sizes that the project builds (16 and 2 contexts) are powers of two. `make lint` lints the product sizes only. |
 | 32 | The lines that the fixes of the rollover boundary, the timeout start, the sealed-read end and counts, the cipher port hold, the absent context blocks and the aperture segment changed have no mutant rows of their own. | The table gained M94 and M95 on the metadata-write fate. Rows on the other changed lines were not drawn. |
 | 33 | The top-level tests cannot tell a host read that the bridge issues in the cycle of a sealed read's end, or just after it, from one issued before the end while H TX stays busy. `top_sealed_read_middle_fail` flags only host reads that surely came after the end: on a tag freed after the Completer Abort, or after H TX has settled for 16 cycles with ready, credits and nothing offered. | The cycle of issue is not seen at the ports. The unit test `read_sealed` races each kind of end against each kind of walker step at -3 to +3 cycles and checks the issue at the tracker's output, the checkers `a_no_issue_after_end` and `a_walk_issue_attached` run in every test, and `end_issue_a` proves the rule for the walker at its ports. |
-| 34 | The proof of the synthesized netlist against the RTL gives no answer on the design with the copy engine (exit 2 after 2,222 s, no relation found between the registers of the two designs, 1,668 registers without a partner), so `make pnr` fails its equivalence check. The routed netlist is proved equal to the synthesized one. | The units that the engine touches are proved equal alone, each in under a minute, so the open points come from the whole design. Naming the reset, reading the clock gates as enables and other search settings gave no answer within their limits (`doc/signoff.rst`, Equivalence). |
+| 34 | `make pnr` lays out the design unit by unit, so a path between two units is timed in each layout only up to the unit's port, against a budget of 30 % of the period on the far side, and the two halves together may need more than the period. Only the synthesis estimate of `make synth` times the whole design in one piece. The repair steps of the flow time both corners together, with one port clock latency that spans the trees of both, so they pad some port paths more than their corner needs; the sign-off times each corner alone. The netlist of the whole design in one piece could not be proved equal to the RTL (no answer after up to 2,791 s, about 1,700 registers without a partner), and `gva_svc` of side E is proved only from reset. | The requirements allow a layout unit by unit past 40,000 cells. A layout of the whole design with the laid-out units as blocks, which would time the paths between them, was not built. Each unit is proved equal to its RTL alone (`doc/signoff.rst`, Equivalence). |
 | 35 | A header that waits in the output register of gva_tx_order for credits holds that TX stream, so a read header whose NPH credit an own TLP of the controller took between its grant and its first offer holds back the completions behind it until an NPH credit returns, although Ordering says that completions are never blocked behind reads. | The grant checks the credit port of the cycle before, and the recheck at the output register holds such a header so that no limit is exceeded. The wait needs an own read of the controller in that cycle or while the header waits for TX ready, and it ends when a credit returns. Letting a completion pass the waiting header would need a second output register. No test measures the wait. |
 | 36 | After a side's link falls, comes back up and falls again while TX holds the header of a TLP of two or more beats, and TX takes that header in the cycle in which gva_tx_order sees the second fall, a second nullify beat follows the first with no TLP open. | Found by a bounded search of the TX credit harness in a copy with a framing assertion added. The abort beat loaded in that cycle ends the TLP, but the second fall sets the pending abort again from the header being taken. The fault is older than the credit mends and is not mended, and no test covers it. |
 
