@@ -42,8 +42,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # Pins on every track of M4 and M6 (horizontal) and M5 and M7 (vertical)
-# A unit laid out alone has many ports for its size: gva_bridge_glue has 730 for 388 cells, more
-# than every second track of M4 and M5 holds around a die of its area.
+# A unit laid out alone has many ports for its size, and those of a small unit need not fit on
+# every second track of M4 and M5 around a die of its area.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
