@@ -38,14 +38,14 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - ``gva_tx_order``, default sizes
      - 27 steps (about 11 cycles)
      - a marked read and completion after the watched posted TLP, step 16
-     - PASS in 56 s
-     - PASS in 317 s
+     - PASS in 53 s
+     - PASS in 114 s
    * - ``gva_tx_order_credit``
      - ``gva_tx_order``, default sizes
      - 20 steps (8 cycles)
-     - a completion that takes the last CPLH credit after an own TLP, step 10, a header that waited for credits in the output register, step 12, and a TLP judged after one taken in the cycle of a link rise, step 16
-     - PASS in 94 s
-     - PASS in 108 s
+     - a completion that takes the last CPLH credit after an own TLP, step 10, a header that waited for credits in the output register, step 12, a TLP judged after one taken in the cycle of a link rise, step 16, and a completion or posted write offered ahead of a read that went back to its queue, step 18
+     - PASS in 80 s
+     - PASS in 75 s
    * - ``gva_read_dir_final``
      - ``gva_read_dir``, 4 tags, 64-byte records
      - 32 steps (14 cycles)
@@ -127,8 +127,8 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
    * - ``gva_tx_order_local``
      - ``gva_tx_order``, default sizes
      - 28 steps (12 cycles)
-     - a marked completion after the watched engine write, step 16, and a marked read and interrupt after it, step 18
-     - PASS in 146 s
+     - a marked completion after the watched engine write, step 16, a marked interrupt after it, step 18, and a marked read after it, step 22
+     - PASS in 65 s
      - none (bounded only)
    * - ``gva_copy_final``
      - ``gva_copy`` as built
@@ -137,12 +137,12 @@ Every proof runs at the formal sizes of the specification: 2 contexts, 4 read ta
      - PASS in 452 s
      - none (bounded only)
 
-Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The credit proof's results come from single runs in the same way on this tree, its three tasks at a time, at a load average of about 40 to 50. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker and tag-table proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake, walker, whole read path, posted ordering and local stamp proofs, which use abc ``bmc3``. The last three moved to abc ``bmc3`` after smtbmc ran past their limits at the depths above in a run that a layout shared, and their ``bmc`` rows come from single runs with abc ``bmc3`` on this tree, three at a time, at a load average of about 12. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
+Six proofs build the issue, walker or tag-table modules of the read tracker: ``gva_read_dir_final``, ``gva_np_tags_final``, ``gva_np_tags_open``, ``gva_np_request_glue``, ``gva_np_request_range`` and ``gva_np_seal_walk_retire``. Their ``bmc`` and ``prove`` results and times come from single runs of ``sby -f -d <folder> <proof>.sby <task>`` in ``dv/formal`` on this tree, three at a time, on the 8-core build machine, which other jobs shared at a load average of about 10 to 16. The results of the TX ordering, local stamp and credit proofs come from single runs in the same way on this tree, at most three tasks at a time, at a load average of about 40 to 55. The other rows are the verdict lines of one run of ``make formal FORMAL_JOBS=5`` on an earlier tree with the same units and harnesses for those proofs, on the same machine, which a mutant run, a coverage run and a CI rehearsal shared at a load average of about 17 to 30. That run took 728 s (about 12 minutes). The first events come from single runs of ``sby -f -d <folder> <proof>.sby cover`` in ``dv/formal``, on this tree for the walker, tag-table and TX orderer proofs and on earlier trees for the others, and the copy engine's harness reached them at steps 10, 22, 22, 36 and 38 after its framing rule was added. Every ``prove`` task that passed closed by k-induction with smtbmc and Bitwuzla, over the depth that its section gives. The ``bmc`` tasks use smtbmc and Bitwuzla, except those of the release, tag-table, intake, walker, whole read path, posted ordering and local stamp proofs, which use abc ``bmc3``. The last three moved to abc ``bmc3`` after smtbmc ran past their limits at the depths above in a run that a layout shared, and the ``bmc`` row of the whole read path comes from a single run with abc ``bmc3``, three at a time, at a load average of about 12. The release proof needs 100 steps, and smtbmc took 9 minutes to search its unguided harness to step 77. Every task passes on this tree.
 
 Time limits
 ~~~~~~~~~~~
 
-CI runs the proofs beside the tests, the mutants and the coverage build with four jobs, which slows each task three to four times against an idle machine. The whole-path read ``bmc`` task and the TX ordering ``bmc`` task took 836 s and 767 s in the run of the Results table, so their limits are 1,800 s, and the limits of the other ``bmc`` tasks are 600 s, about four times their longest time there:
+CI runs the proofs beside the tests, the mutants and the coverage build with four jobs, which slows each task three to four times against an idle machine. The whole-path read ``bmc`` task and the TX ordering ``bmc`` task took 836 s and 767 s in the run of ``make formal`` described under Results, so their limits are 1,800 s, and the limits of the other ``bmc`` tasks are 600 s, about four times their longest time there:
 
 .. list-table:: Task time limits
    :header-rows: 1
@@ -246,6 +246,10 @@ The ``prove`` task uses k-induction, so the harness asserts the invariants below
      - Every queued read with a mark has a stamp above the watched number. A marked read or completion header in the output path means that ``pnum_issued_q`` has passed the watched number, and while the watch is open it sits behind the watched last beat, as does every posted header with the after mark.
    * - Interrupt
      - A held interrupt with a mark means that ``txo_pnum_done`` has passed the watched number, which never happens while the watch is open.
+   * - Read claim
+     - The read flags of the issue stage and the output register are set exactly when they hold a read header, and a read header never waits in the output register. A read is claimed exactly while its header is in the issue stage or its return is one cycle old, and a claimed read is the head of the NP queue.
+
+A read header that no longer fits at the recheck of the output register is not loaded there, and stays at the head of the NP queue until it is granted again. Without the read claim invariants, the induction step starts from a posted header in the issue stage that carries the read flag, which the unit drops instead of loading, and fails on ``streaming_final_a``.
 
 Simulation checker
 ~~~~~~~~~~~~~~~~~~
@@ -259,7 +263,7 @@ The ``cover`` task asks for the watched TLP leaving TX and for a marked read and
 Local stamp of the TX orderer
 -----------------------------
 
-On side E the copy engine's writes enter tx_order(E) beside the inbound posted stream and carry no posted number. tx_order(E) counts them as they enter its P queue, and every read, completion and interrupt request records that count and waits until as many engine writes have been sent or flushed. The property is that no read, completion or interrupt request that entered tx_order(E) after an engine write leaves before that write has left TX, or before the link has dropped it.
+On side E the copy engine's writes enter tx_order(E) beside the inbound posted stream and carry no posted number. tx_order(E) counts them as they enter its P queue. Every read, completion and interrupt request waits at its input, from the cycle in which it is first offered, until the engine writes that had entered by then have been issued from the P queue or flushed, and an interrupt also until they have left the output register. Reads wait at the NP input like the completion sources, so the NP queue keeps no count of its own. The property is that no read, completion or interrupt request that entered tx_order(E) after an engine write leaves before that write has left TX, or before the link has dropped it.
 
 The harness (``gva_tx_order_local_formal.sv``) builds gva_tx_order as the device-side instance and drives its engine input (``copy_txo_valid``, ``copy_txo_beat``, ``copy_txo_desc``) beside the inbound posted stream. One engine write is picked freely as it enters, by address bit 12 of its header, and the harness follows it until its final piece has left TX or the link goes down while it is queued. Every read, completion and interrupt request is marked when it first shows on its input after the watched write has entered: reads in tag bit 0, completions in requester ID bit 0 and interrupts in vector bit 0. A request that first shows in the cycle in which the watched write enters is not marked. The checks decode the TX stream and the interrupt output:
 
@@ -272,12 +276,12 @@ The environment follows the interface:
 - The inbound posted stream follows the rules of the TX ordering proof (number order, markers alone, framing by length, at most the maximum payload size and no 4 KiB crossing), with the internal bit and address bit 12 clear.
 - An engine write is an MWr with ``internal`` and ``last`` set and ``marker`` clear, of at most one record (64 DWs), framed by its length, within one 4 KiB page and never nullified.
 - The stamps of reads, completions and interrupts are not ahead of the numbers that rx_parse has made.
-- Every source holds its request and its header until the unit takes it. The TX ordering proof does not need this, but this one does, because the unit records the local stamp of a waiting completion or interrupt in the cycle it first shows.
+- Every source holds its request and its header until the unit takes it. The TX ordering proof does not need this, but this one does, because the unit counts the engine writes ahead of a waiting read, completion or interrupt from the cycle in which it first shows.
 - The link, its credits and the ready inputs are free, and the maximum payload size changes only while the link is down.
 
-The ``cover`` task reaches the watched write leaving TX and a marked completion after it at step 16, and a marked read and a marked interrupt after it at step 18 (7 cycles after reset). The ``bmc`` depth of 28 steps (12 cycles) therefore covers requests that waited for an engine write, with 5 cycles to spare. The search time doubles about every two steps past step 24, and 30 steps took 3 minutes alone, so 28 steps keep the task within a few minutes in CI.
+The ``cover`` task reaches the watched write leaving TX and a marked completion after it at step 16, a marked interrupt after it at step 18 and a marked read after it at step 22 (9 cycles after reset). The ``bmc`` depth of 28 steps (12 cycles) therefore covers requests that waited for an engine write, with 3 cycles to spare. The search time doubles about every two steps past step 24, and 30 steps took 3 minutes alone, so 28 steps keep the task within a few minutes in CI.
 
-The harness has no ``prove`` task and is listed in ``bounded_only.txt``, because the k-induction invariants of the posted queue, the output path and the wait registers of the engine input are not written. A planted fault, applied to a copy of the RTL, in which the head of the NP queue was admitted without its local stamp, failed ``read_after_engine_a`` at step 18. The harness therefore detects a read that passes an engine write.
+The harness has no ``prove`` task and is listed in ``bounded_only.txt``, because the k-induction invariants of the posted queue, the output path and the wait registers of the engine input are not written. A planted fault, applied to a copy of the RTL, in which the NP input no longer waits for the engine writes (``local_hold`` tied low), fails ``read_after_engine_a`` at step 18 (7 cycles after reset). The harness therefore detects a read that passes an engine write.
 
 The simulator checks the same three properties with ``read_after_local_a``, ``completion_after_local_a`` and ``irq_after_local_a`` of ``gva_tx_order_order_sva``, which follows every engine write on the merged posted stream of the unit. These are the concurrent form of this proof, so no second checker was written.
 
@@ -300,6 +304,12 @@ The harness (``gva_tx_order_credit_formal.sv``) builds gva_tx_order as the devic
      - a read that is sent fitted its NPH credit when it was first offered
    * - ``completion_header_a``, ``completion_data_a``
      - a completion that is sent fitted its CPLH credit, and its CPLD credits if it carries data, when its sop beat was first offered
+   * - ``frame_start_a``, ``frame_inside_a``
+     - TX is offered a beat without sop only inside a TLP whose sop beat it has taken, and a sop beat only outside one, so every TLP that TX starts ends with exactly one last beat, with or without ``nullify``
+   * - ``read_wait_a``, ``read_waited_a``
+     - a read header never waits unoffered in the output register, and a header that TX first sees after waiting there is never a read
+
+The last two rows follow from the Ordering and Credits sections of the interface specification. A read header that no longer fits its NPH credit when it reaches the output register goes back to the head of its queue and its charge is returned, so the posted writes and completions behind it can pass. A posted or completion header that no longer fits waits in the output register.
 
 The fit takes the limit and own count of the cycle before the first offer and the credits of the TLPs taken on the link up to that cycle. A TLP first offered in the cycle after one with ``link_up`` low is not judged, because it was issued for a link that has ended. It still counts when TX takes it on the new link.
 
@@ -325,18 +335,29 @@ The ``prove`` task uses k-induction to a depth of 4 steps. The unit charges a TL
    * - Link and handshake
      - The registered link state, limits, own counts and max payload size match the harness, a held TX beat is valid, and the TLP that TX has started matches the unit's ``tx_open_q`` and has the credits of a real TLP. A TLP that TX started before the present link, apart from the cycle after a fall, has its last beat in the output register or an abort beat pending.
    * - Output path
-     - The beats in the output register and the issue stage follow the TLP that TX has started, a pending abort beat and each other in stream order, the stream state is idle exactly when the newest beat is a last beat, a header carries ``eop`` exactly when it is a read or a completion without data, only a last beat carries ``nullify``, and the class recorded with a header matches its DW0.
+     - The beats in the output register and the issue stage follow the TLP that TX has started, a pending abort beat and each other in stream order, the stream state is idle exactly when the newest beat is a last beat, a header carries ``eop`` exactly when it is a read or a completion without data, only a last beat carries ``nullify``, and the class and read flag recorded with a header match its DW0. A pending abort beat follows a beat in the output register that is not a last beat or, when the output register is empty, a TLP that TX has started.
    * - Counts
-     - Apart from the cycle after a fall, each consumed count of the unit equals the credits taken on the link plus those of the headers in the issue stage and the output register and of the TLP that TX has started on the link, less a TLP that will end with ``nullify`` or an abort beat. The limits cover the credits consumed, and the TLP that TX holds or has started on the link, unless it will end with ``nullify``, still fits as it did when first offered. A TLP that did not fit when first offered and that TX holds or has started on any link will end with ``nullify`` or an abort beat.
+     - Apart from the cycle after a fall, each consumed count of the unit equals the credits taken on the link plus those of the headers in the issue stage and the output register and of the TLP that TX has started on the link, less a TLP that will end with ``nullify`` or an abort beat. A read header that went back to its queue still counts until its charge is returned in the next cycle. The limits cover the credits consumed, and the TLP that TX holds or has started on the link, unless it will end with ``nullify``, still fits as it did when first offered. A TLP that did not fit when first offered and that TX holds or has started on any link will end with ``nullify`` or an abort beat.
    * - Posted queue
      - Each posted entry records the data credits of its length and a split flag that matches the max payload size, the open entry is the newest and has no recorded end, a latched piece belongs to the split head entry and has the length that its offset gives, and a streamed write is the newest TLP in the output path, with the head entry's data credits.
+   * - Read claim
+     - A read is claimed exactly while its header is in the issue stage or its return is one cycle old, and a claimed read is the head of the NP queue.
+
+The abort invariant names what a pending abort beat follows, because the framing assertions need it. With only the former rule, that it follows no last beat without ``nullify``, the induction step started from an abort beat in the output register with a second abort pending and failed on ``frame_start_a``.
 
 Counterexamples and reach
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``bmc`` task passes to 20 steps and the ``prove`` task passes on this tree. Both faults below are found by the ``bmc`` task on a copy of gva_tx_order that carries the fault. With the recheck at the output register removed, it fails at step 10 (cycle 3) on ``completion_header_a``, with or without the invariants. With a CPLH limit of 2 and an own count of 1, a completion of the completion buffer is granted in cycle 1, the controller commits a second own completion in cycle 2 while the header waits in the issue stage and TX shows nothing, and the completion is first offered in cycle 3 against 3 CPLH. With the held charge removed, it fails at step 12 on the count invariant of CPLH, and without the invariants at step 16 (cycle 6) on ``completion_header_a``. A local completion without data enters the output register in cycle 2, in which ``link_up`` is low, and is first offered in cycle 3, in which ``link_up`` rises again. TX takes it in cycle 5 with ``link_up`` high, which charges it to the new link, but the unit restarts its count at zero and offers a second completion in cycle 6 that the new CPLH limit no longer covers.
+The ``bmc`` task passes to 20 steps and the ``prove`` task passes on this tree. Each fault below is found by the ``bmc`` task on a copy of gva_tx_order that carries the fault. With the recheck at the output register removed, it fails at step 10 (cycle 3) on ``completion_header_a``, with or without the invariants. With a CPLH limit of 2 and an own count of 1, a completion of the completion buffer is granted in cycle 1, the controller commits a second own completion in cycle 2 while the header waits in the issue stage and TX shows nothing, and the completion is first offered in cycle 3 against 3 CPLH. With the held charge removed, it fails at step 12 on the count invariant of CPLH, and without the invariants at step 16 (cycle 6) on ``completion_header_a``. A local completion without data enters the output register in cycle 2, in which ``link_up`` is low, and is first offered in cycle 3, in which ``link_up`` rises again. TX takes it in cycle 5 with ``link_up`` high, which charges it to the new link, but the unit restarts its count at zero and offers a second completion in cycle 6 that the new CPLH limit no longer covers.
 
-The ``cover`` task reaches a completion that takes the last CPLH credit after an own TLP at step 10 (``last_credit_c``), a TLP first offered after its header waited for credits in the output register at step 12 (``waited_c``) and a TLP judged after one taken in the cycle of a link rise at step 16 (``relink_taken_c``), so the ``bmc`` depth of 20 steps covers each of them. A ``bmc`` step past 20 costs more than a minute on a shared machine, so the depth keeps the task within a few minutes.
+With the two branches of the abort register in their former order, a link fall in the cycle in which the abort beat loads keeps the abort pending. The ``bmc`` task fails at step 16 (cycle 6) on the abort invariant, and without the invariants at step 18 (cycle 7) on ``frame_start_a``. A completion with data is granted in cycle 1 and first offered in cycle 3, in which the link falls. The link comes back up in cycle 4 and falls again in cycle 5, in which TX takes the header and the abort beat loads. TX takes the abort beat in cycle 6, and in cycle 7 a second abort beat is offered with no TLP open. With the four files of gva_tx_order as they were before a read header went back to its queue, the ``bmc`` task fails at step 16 (cycle 6) on ``read_wait_a``. A read is granted in cycle 4 against an NPH limit of 5 and an own count of 4, the controller commits own reads in cycles 4 and 5, and the read fails its recheck in cycle 5 and waits unoffered in the output register in cycle 6. For this run the harness leaves out the claim invariants and the refund term, whose signals the older files lack.
+
+The ``cover`` task reaches a completion that takes the last CPLH credit after an own TLP at step 10 (``last_credit_c``), a TLP first offered after its header waited for credits in the output register at step 12 (``waited_c``), a TLP judged after one taken in the cycle of a link rise at step 16 (``relink_taken_c``) and a completion or posted header first offered while a read that went back to its queue waits there at step 18 (``read_passed_c``), so the ``bmc`` depth of 20 steps covers each of them. A ``bmc`` step past 20 costs more than a minute on a shared machine, so the depth keeps the task within a few minutes.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+``gva_tx_order_sva``, which is bound to every gva_tx_order in the unit and top-level testbenches, checks the credit rule when TX first sees a header, and checks the framing and the read rule above as concurrent assertions on the unit's TX port (``frame_start_a``, ``frame_inside_a``, ``wait_read_a`` and ``waited_read_a``). On a copy of gva_tx_order as it was before a read header went back to its queue, ``tx_order.s1`` fails on ``wait_read_a`` and ``waited_read_a``. On a copy with the abort fault above, ``tx_order``, ``tx_order_records``, ``top_credits``, ``top_own_credit_race`` and ``top_held_read_link_flap`` still pass, because none of them has TX take a header in the cycle of a second link fall, so only the proof covers that case.
 
 Completion of forwarded reads
 -----------------------------

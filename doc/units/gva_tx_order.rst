@@ -16,11 +16,11 @@ Structure
    * - ``gva_tx_order_posted``
      - descriptor queue (4 entries), payload ring (64 beats of 128 bits in two ``fakeregfile_64x64`` macros), split of writes above the max payload size, merge of engine writes and the local stamp (side E), metadata report FIFO (side H)
    * - ``gva_tx_order_np``
-     - request queue (16 entries in three ``fakeregfile_32x46`` columns, each with its posted stamp and local stamp) with a head register
+     - request queue (16 entries in three ``fakeregfile_32x46`` columns, each with its posted stamp) with a head register
    * - ``gva_tx_order_pkg``
      - internal types, credit check and header formatting
 
-Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and then moves to the output register. While the output register is full and not taken, the stage holds its beat, and a held payload beat is kept on the RAM output, which holds its data between reads. A beat is issued only when the stage is empty or its beat moves on in this cycle. A header whose credits no longer fit when it moves in waits in the output register without being offered (see Credits), and the stage holds its beat meanwhile. A pending abort beat after a link drop takes the output register ahead of the stage, which waits behind it. The next beat is picked from the queues and credits alone, and the stage's room, which follows the TX ready, enters only at the last gate of each grant and of the read enable. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
+Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and then moves to the output register. While the output register is full and not taken, the stage holds its beat, and a held payload beat is kept on the RAM output, which holds its data between reads. A beat is issued only when the stage is empty or its beat moves on in this cycle. A posted or completion header whose credits no longer fit when it moves in waits in the output register without being offered (see Credits), and the stage holds its beat meanwhile. A read header that no longer fits is not loaded and goes back to its queue. A pending abort beat after a link drop takes the output register ahead of the stage, which waits behind it. The next beat is picked from the queues and credits alone, and the stage's room, which follows the TX ready, enters only at the last gate of each grant and of the read enable. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
 
 The table gives the largest register groups of one instance in the whole-design netlist (``make synth``), before and after the skid register behind the issue stage was removed.
 
@@ -63,7 +63,7 @@ Markers, writes that arrive with ``nullify`` before their header was issued, and
 Arbitration
 -----------
 
-When no TLP is in progress, the next TLP is chosen among three classes in round robin: posted, completion and read. Within the completion class the read-path stream, the UR completions and the register-read completions also rotate. A class takes part only when its head has credits and, for reads and completions, its stamp is reached. Posted writes therefore get every slot when they are alone, and a completion is never held behind a read. Once a TLP is chosen its beats follow back to back.
+When no TLP is in progress, the next TLP is chosen among three classes in round robin: posted, completion and read. Within the completion class the read-path stream, the UR completions and the register-read completions also rotate. A class takes part only when its head has credits and, for reads and completions, its stamp is reached. A granted read stays at the head of its queue until it is offered, and the read class does not take part meanwhile. Posted writes therefore get every slot when they are alone, and a completion or posted write is never held behind a read, also not behind one that waits for an NPH credit. Once a TLP is chosen its beats follow back to back.
 
 Read reports
 ------------
@@ -96,7 +96,11 @@ Credits
 
 The consumed counts are 8 bits for headers and 12 bits for data, and the controller's own consumption is added in the check. The whole credit port is registered before the grant check, because it arrives late in the cycle and its paths through the grant into the consumed counts and the completion buffer's job gate missed setup in the layout. A limit one cycle old never admits more than the current one. An own count one cycle old can admit a TLP that an own TLP of the controller in this cycle leaves without credit, and the recheck below holds such a header. NPD is not checked because forwarded reads carry no data.
 
-A TLP is charged when it is granted into the issue stage, where its credits are checked with its need. Its header can then wait in the stage and the output register for as long as TX holds its ready low, and the controller may commit TLPs of its own meanwhile. As the header moves into the output register, its class is checked again against the registered limit, the consumed counts (which already hold it) and the live own counts, with no further need. It is offered only when it fits, so TX first sees every header with the own counts of the cycle before. Otherwise it waits unoffered and is checked again in every cycle. The check ends at the output register and adds nothing to the grant, whose timing the TX ready already limits. A waiting header holds the output register, so a read header that waits for an NPH credit also holds back the completions behind it until a credit returns. The check may also count a TLP granted behind the waiting header, which can only delay it, and that TLP's grant needed room for both. A waiting header is dropped when the link goes down, since TX never saw it.
+A TLP is charged when it is granted into the issue stage, where its credits are checked with its need. Its header can then wait in the stage and the output register for as long as TX holds its ready low, and the controller may commit TLPs of its own meanwhile. As the header moves into the output register, its class is checked again against the registered limit, the consumed counts (which already hold it) and the live own counts, with no further need. It is offered only when it fits, so TX first sees every header with the own counts of the cycle before. The check ends at the output register and adds nothing to the grant, whose timing the TX ready already limits.
+
+A posted or completion header that fails waits unoffered in the output register and is checked again in every cycle. It holds the TX stream meanwhile, which the ordering rules allow: nothing may pass a posted write, and a completion may be passed but need not be. The check may also count a TLP granted behind the waiting header, which can only delay it, and that TLP's grant needed room for both. A waiting header is dropped when the link goes down, since TX never saw it.
+
+A read header that fails is not loaded, so the TLPs behind it pass (Ordering in the interface specification, and the PCIe ordering rules A3, A4, D3 and D4). The read is popped from its queue only when its header is loaded into the output register. From its grant until then it stays at the queue head and the read class is not granted. When it fails, its NPH charge is returned in the next cycle, it can be granted again from the cycle after, and the rotation of classes gives the posted and completion classes their turn first. The return is registered, so the own count of the controller reaches only the output register control, the queue's head flag and one flag. A read is popped at the earliest in the cycle after its grant, and the next head is ready three cycles later, so the unit issues at most one read every four cycles.
 
 While the link is down the counts are held at zero, because flow control restarts when the link is trained again. The exception is a TLP of one beat (a read header, or a completion without data) that is still offered on TX. It keeps its header credit (NPH, or CPLH) until TX takes it. Taken in a cycle in which the port's ``link_up`` is high again, it counts against the new link's credits, and taken while ``link_up`` is low, it counts nowhere.
 
@@ -105,7 +109,7 @@ Engine writes on side E
 
 The copy engine offers its fill writes and status writes on ``copy_txo_valid``, ``copy_txo_beat`` and ``copy_txo_desc``, in the beat format of the posted input (beat 0 carries the header, the payload starts at beat 1). The posted queue takes them between TLPs of the inbound posted stream, alternating when both wait, so the inbound writes keep their number order. An engine write carries no posted number and never waits for one, because its ``last`` flag is cleared as it enters the queue.
 
-The unit counts engine writes as their sop enters the posted queue. Every read, completion and interrupt that reaches the unit records that count, and it is admitted only after as many engine writes have left the queue or been flushed. A read keeps the count in its queue entry. A completion or interrupt that is held at the input keeps the number of engine writes still ahead of it in a 3-bit down-counter per source, which counts only downward, so it never needs a wrapping compare. Interrupts also wait for the engine writes in the issue stage and the output register, because they leave beside the TX stream.
+The unit counts engine writes as their sop enters the posted queue. Every read, completion and interrupt that reaches the unit is held at its input until the engine writes that had entered when it was first offered have left the queue or been flushed. It keeps the number of engine writes still ahead of it in a 3-bit down-counter per source, which counts only downward, so it never needs a wrapping compare. A read therefore enters the NP queue with no engine write ahead of it and keeps no count there. Interrupts also wait for the engine writes in the issue stage and the output register, because they leave beside the TX stream.
 
 .. list-table:: Local stamp
    :header-rows: 1
@@ -114,19 +118,16 @@ The unit counts engine writes as their sop enters the posted queue. Every read, 
      - Width
      - Meaning
    * - entered count
-     - 5 bits
+     - 3 bits
      - engine writes whose sop entered the posted queue
    * - done count
-     - 5 bits
+     - 3 bits
      - engine writes whose last beat was issued, or that were flushed
-   * - read entry stamp
-     - 5 bits per entry
-     - entered count when the read was queued
    * - source wait counters
-     - 3 bits for each of the read-path stream, the register completions, the UR completions and the interrupt
+     - 3 bits for each of the read input, the read-path stream, the register completions, the UR completions and the interrupt
      - engine writes still ahead of the held request
 
-At most four engine writes are between the two counts, because the posted queue has four descriptors. With one more in the issue stage and one in the output register, an interrupt waits for at most six, so the wait counters take 3 bits. A read can wait at the head of its queue while engine writes keep passing, so the engine input is held while the entered count is 15 or more ahead of the oldest read stamp. The read compare therefore never wraps, and the engine only waits while a read is stuck behind withheld NP credits.
+At most four engine writes are between the two counts, because the posted queue has four descriptors, so the counts take 3 bits. With one more in the issue stage and one in the output register, an interrupt waits for at most six, so the wait counters take 3 bits too. No count is kept while a request waits in a queue, so engine writes keep passing a read that waits for NP credits, however many there are.
 
 The side E build went from 3,806 cells before the engine hooks to 4,345 with them. Narrowing the wait counters from 5 to 3 bits, and taking every entry's posted number from the inbound stream, since the number of an engine write (whose ``last`` is clear) is never read, brought it to 4,267 cells and 1,071 flip-flops, with 15 ps to spare (``tools/synth.sh``, line ``gva_tx_order``). The largest register groups of that netlist are listed below.
 
@@ -202,7 +203,7 @@ Each posted TLP with ``internal`` and ``last`` set is the metadata write of an e
 Link down
 ---------
 
-``link_up`` is sampled once. While it is low every queue is flushed, arriving TLPs, completions and interrupts are taken and dropped, and each posted TLP whose sop arrives in that time pulses ``EVENT_LINK_DOWN_DROP``. Numbers of flushed and dropped writes count as done. A beat already on the TX stream stays there until it is taken, and a TLP that has started is then ended with a nullified eop beat unless its eop beat was already there. The interrupt register keeps a request that was already offered.
+``link_up`` is sampled once. While it is low every queue is flushed, arriving TLPs, completions and interrupts are taken and dropped, and each posted TLP whose sop arrives in that time pulses ``EVENT_LINK_DOWN_DROP``. Numbers of flushed and dropped writes count as done. A beat already on the TX stream stays there until it is taken, and a TLP that has started is then ended with a nullified eop beat unless its eop beat was already there. The TLP ends once, however often the link falls and rises while its beat waits: the pending abort beat ends it also when it loads in the cycle of a later fall. The interrupt register keeps a request that was already offered.
 
 The drop is decided as the first beat of each TLP is taken, one cycle after the port's ``link_up`` has changed, so a TLP taken in the cycle of a fall is queued and then flushed, and a header loaded into the output register in that cycle is offered on TX one cycle after the fall. On side H a posted TLP with ``last`` clear completes a sealed record, and the outbound stage offers the record's metadata write (or a marker, for an abandoned record) as the next TLP, before the completing TLP can have left TX. If the sampled link is down in any cycle from the completing TLP's first beat to the cycle before the metadata write's first beat, the completing TLP was dropped or flushed, and the metadata write is dropped as well, even when the link has come back by then. It pulses ``EVENT_LINK_DOWN_DROP`` like any other drop on arrival. The posted path is empty at that point, since the link drop flushed it and nothing arrived since, so the write's number counts as done at once.
 
@@ -243,6 +244,8 @@ The unit testbench ``tb_gva_tx_order`` drives a side H instance with the existin
      - six metadata writes held by withheld posted credits and three offered while the link is down, all reported flushed, then four more reported sent after the link returns
    * - side E engine writes under withheld posted credits
      - engine and inbound writes held by withheld posted credits while reads, read-path completions, register completions and interrupts arrive every cycle, each request checked against the engine writes that left before it
+   * - side E read held by withheld NP credits
+     - a read behind 0 to 9 engine writes waits for NP credits while 24 more engine writes are offered behind it: all 24 pass and leave, and the read leaves once its credits return
    * - side E link down with engine writes held
      - held engine writes flushed by a link drop, and later rounds that drain without waiting for them
    * - sealed records across link flaps (also run alone with ``+records_only`` as ``tx_order_records``)
@@ -260,4 +263,4 @@ The following readings of the interface specification are implemented:
 - The max payload size must not change while posted writes are queued.
 - Only posted TLPs that are dropped on arrival are counted: those that arrive while the link is down, and on side H a metadata write behind a lost TLP. TLPs flushed from the queues are not counted, so a record whose completing TLP was flushed counts once, for its metadata write, and a record whose completing TLP was dropped on arrival counts twice. Engine writes and engine metadata writes dropped this way are counted like any other.
 - The fate rule relies on the outbound stage offering the metadata write or marker right behind the TLP that completes its record, which it does in the cycle after that TLP's last beat.
-- A completion or interrupt records its local stamp in the first cycle it is offered, and a read when it is queued.
+- A read, completion or interrupt counts the engine writes ahead of it in the first cycle it is offered.

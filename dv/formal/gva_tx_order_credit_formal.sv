@@ -592,6 +592,16 @@ module gva_tx_order_credit_formal
     end
   end
 
+  // TX framing
+  // A beat without sop is offered only inside a TLP that TX has started and a
+  // sop beat only outside one, so every started TLP ends with one last beat.
+  always_comb begin
+    if (sample) begin
+      frame_start_a : assert (!(txo_ctl_valid && !tlp_open_q) || txo_ctl_beat.sop);
+      frame_inside_a : assert (!(txo_ctl_valid && tlp_open_q) || !txo_ctl_beat.sop);
+    end
+  end
+
   // Induction invariants
   // k-induction needs the counts of the unit tied to those of the harness.
   // The unit charges a TLP at its grant, so its counts hold the TLPs taken
@@ -631,7 +641,8 @@ module gva_tx_order_credit_formal
 
   // TLPs granted and not yet taken
   // A TLP whose last beat in the output path carries nullify, or that a
-  // pending abort beat will end, is no longer charged.
+  // pending abort beat will end, is no longer charged. A read header that
+  // went back to its queue stays charged until its refund in the next cycle.
   assign stage_header = u_dut.stage_valid_q && u_dut.stage_q.sop;
   assign out_header = (u_dut.out_valid_q || u_dut.out_wait_q) && u_dut.out_sop_q;
   assign stage_need = stage_header ? header_need(u_dut.stage_q.data[31:0]) : '0;
@@ -649,7 +660,8 @@ module gva_tx_order_credit_formal
   always_comb begin
     for (int kind = 0; kind < HeaderTypes; kind++) begin
       pending_header[kind] = header_count_t'(stage_need.header[kind]) +
-          header_count_t'(front_charged && front_need.header[kind] && !front_doomed);
+          header_count_t'(front_charged && front_need.header[kind] && !front_doomed) +
+          header_count_t'((kind == HeaderNp) && u_dut.np_return_q);
     end
     for (int kind = 0; kind < DataTypes; kind++) begin
       pending_data[kind] = (stage_need.data_used[kind] ? stage_need.data : '0) +
@@ -727,8 +739,8 @@ module gva_tx_order_credit_formal
       stage_sequence_a : assert (!(port_up_q && u_dut.stage_valid_q) || (u_dut.stage_q.sop ==
           (u_dut.abort_pending_q || ((u_dut.out_valid_q || u_dut.out_wait_q) ?
           u_dut.out_eop_q : !tlp_open_q))));
-      abort_front_a : assert (!u_dut.abort_pending_q ||
-          !((u_dut.out_valid_q || u_dut.out_wait_q) && u_dut.out_eop_q && !u_dut.out_nullify_q));
+      abort_front_a : assert (!u_dut.abort_pending_q || (u_dut.out_valid_q ? !u_dut.out_eop_q :
+          (!u_dut.out_wait_q && tlp_open_q)));
 
       // Headers in the output path
       stage_ram_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.from_ram) || !u_dut.stage_q.sop);
@@ -740,6 +752,16 @@ module gva_tx_order_credit_formal
           (u_dut.out_eop_q && !u_dut.out_sop_q));
       stage_one_beat_a : assert (!stage_header || (u_dut.stage_q.eop == one_beat(stage_need)));
       out_one_beat_a : assert (!out_header || (u_dut.out_eop_q == one_beat(out_need)));
+      stage_np_a : assert (!u_dut.stage_valid_q ||
+          (u_dut.stage_np_q == (stage_header && stage_need.header[HeaderNp])));
+      out_np_a : assert (!(u_dut.out_valid_q || u_dut.out_wait_q) ||
+          (u_dut.out_np_q == (out_header && out_need.header[HeaderNp])));
+
+      // Read header claim and its return
+      np_claim_a : assert (u_dut.np_claim_q == ((u_dut.stage_valid_q && u_dut.stage_np_q) ||
+          u_dut.np_return_q));
+      np_return_a : assert (!u_dut.np_return_q || !(u_dut.stage_valid_q && u_dut.stage_np_q));
+      np_claim_head_a : assert (!u_dut.np_claim_q || u_dut.u_np.head_valid_q);
 
       // Counts of the unit
       for (int kind = 0; kind < HeaderTypes; kind++) begin
@@ -831,16 +853,33 @@ module gva_tx_order_credit_formal
   // Reach
   logic relink_taken_q;
   logic waited_q;
+  logic read_returned_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      relink_taken_q <= 1'b0;
-      waited_q       <= 1'b0;
+      relink_taken_q  <= 1'b0;
+      waited_q        <= 1'b0;
+      read_returned_q <= 1'b0;
     end else begin
       if (tx_charge && port_up && !port_up_q) begin
         relink_taken_q <= 1'b1;
       end
       waited_q <= u_dut.out_wait_q;
+      if (!port_up || (tx_first && beat_need.header[HeaderNp])) begin
+        read_returned_q <= 1'b0;
+      end else if (u_dut.np_return) begin
+        read_returned_q <= 1'b1;
+      end
+    end
+  end
+
+  // Read headers never wait for credits
+  // A read header that no longer fits at the recheck goes back to its queue, so
+  // that the posted writes and completions behind it can pass.
+  always_comb begin
+    if (sample) begin
+      read_wait_a : assert (!(u_dut.out_wait_q && (u_dut.out_class_q == 2'd2)));
+      read_waited_a : assert (!(tx_first && waited_q && beat_need.header[HeaderNp]));
     end
   end
 
@@ -852,6 +891,7 @@ module gva_tx_order_credit_formal
           credit_q.cplh.own_consumed) == 8'd1));
       waited_c : cover (tx_checked && waited_q);
       relink_taken_c : cover (relink_taken_q && tx_checked);
+      read_passed_c : cover (read_returned_q && tx_first && !beat_need.header[HeaderNp]);
     end
   end
 

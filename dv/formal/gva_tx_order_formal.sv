@@ -491,6 +491,15 @@ module gva_tx_order_formal
     end
   end
 
+  // Read headers in the issue stage and the output register
+  logic stage_read;
+  logic out_read_held;
+
+  assign stage_read = u_dut.stage_q.sop && !u_dut.stage_q.data[30] &&
+      (u_dut.stage_q.data[28:24] == 5'h00);
+  assign out_read_held = u_dut.out_sop_q && !u_dut.out_data_q[30] &&
+      (u_dut.out_data_q[28:24] == 5'h00);
+
   assign ghost_in_pipe = |(slot_valid & slot_ghost);
   assign final_in_pipe = |slot_watch_final;
 
@@ -526,12 +535,11 @@ module gva_tx_order_formal
   assign head_final_piece = !desc_entry[0].split || u_dut.u_posted.piece_final_q;
 
   // Non-posted queue entries and the head register
-  // The entry layout must follow the queue's own, stamp and local stamp below
-  // the request, so that the mark (tag bit 0) and the stamp are read in place.
+  // The entry layout must follow the queue's own, stamp below the request, so
+  // that the mark (tag bit 0) and the stamp are read in place.
   typedef struct packed {
     gva_txo_req_t req;
     pnum_t        stamp;
-    local_stamp_t local_stamp;
   } np_word_t;
 
   np_word_t np_head_word;
@@ -685,6 +693,13 @@ module gva_tx_order_formal
       // Output path
       stage_ram_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.from_ram) || !u_dut.stage_q.sop);
       out_wait_a : assert (!u_dut.out_wait_q || (!u_dut.out_valid_q && u_dut.out_sop_q));
+      stage_np_a : assert (!u_dut.stage_valid_q || (u_dut.stage_np_q == stage_read));
+      out_np_a : assert (!(u_dut.out_valid_q || u_dut.out_wait_q) || (u_dut.out_np_q == out_read_held));
+      out_wait_np_a : assert (!(u_dut.out_wait_q && u_dut.out_np_q));
+      np_claim_a : assert (u_dut.np_claim_q == ((u_dut.stage_valid_q && u_dut.stage_np_q) ||
+          u_dut.np_return_q));
+      np_return_a : assert (!u_dut.np_return_q || !(u_dut.stage_valid_q && u_dut.stage_np_q));
+      np_claim_head_a : assert (!u_dut.np_claim_q || u_dut.u_np.head_valid_q);
       retire_beats_a : assert (3'(retire_count) == retire_beats);
       retire_one_a : assert (retire_count <= 2'd1);
       stage_retire_a : assert (!(u_dut.stage_valid_q && u_dut.stage_q.retire) ||
@@ -752,8 +767,7 @@ module gva_tx_order_formal
 
       // Non-posted queue
       np_layout_a : assert ((np_head_word.req == u_dut.u_np.np_head_req) &&
-          (np_head_word.stamp == u_dut.u_np.np_head_stamp) &&
-          (np_head_word.local_stamp == u_dut.u_np.np_head_local));
+          (np_head_word.stamp == u_dut.u_np.np_head_stamp));
       np_count_a : assert (np_count <= 5'(NpDepth));
       np_fetch_a : assert (!(u_dut.u_np.fetch_q && u_dut.u_np.head_valid_q));
       np_head_a : assert (!(u_dut.u_np.fetch_q || u_dut.u_np.head_valid_q) || np_head_mark_ok);

@@ -87,10 +87,12 @@ module gva_tx_order_order_sva
   logic        record_follower_lost;
   int          local_entered_q;
   int          cpb_need_q;
+  int          np_need_q;
   int          local_before;
   int          irq_need_q;
   int          irq_local_q;
   logic        cpb_seen_q;
+  logic        np_seen_q;
   logic        irq_seen_q;
 
   // Decode the TX header
@@ -250,10 +252,12 @@ module gva_tx_order_order_sva
       completion_q.delete();
       local_entered_q = 0;
       cpb_need_q      <= 0;
+      np_need_q       <= 0;
       local_before    = 0;
       irq_need_q      <= 0;
       irq_local_q     <= 0;
       cpb_seen_q      <= 1'b0;
+      np_seen_q       <= 1'b0;
       irq_seen_q      <= 1'b0;
       arrived_next_q <= '0;
       link_q         <= 1'b0;
@@ -295,9 +299,11 @@ module gva_tx_order_order_sva
             tag: npt_txo_desc.hdr.tag,
             address: npt_txo_desc.hdr.address[31:2],
             stamp: npt_txo_desc.pnum,
-            local_need: local_before
+            local_need: np_seen_q ? np_need_q : local_before
         });
       end
+      if (!np_seen_q) np_need_q <= local_before;
+      np_seen_q <= npt_txo_valid && !txo_npt_ready;
       if (!cpb_seen_q) cpb_need_q <= local_before;
       cpb_seen_q <= cpb_txo_valid && cpb_txo_beat.sop && !txo_cpb_ready;
       if (!irq_seen_q) irq_need_q <= local_before;

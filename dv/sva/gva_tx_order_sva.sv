@@ -21,6 +21,7 @@ module gva_tx_order_sva
     input logic                               ctl_txo_ready,
     input logic                               link_up_port,
     input logic                               out_wait,
+    input logic                               out_np,
     input logic                               txo_npt_sent_valid,
     input logic           [              7:0] txo_npt_sent_tag,
     input logic                               txo_npt_held_valid,
@@ -135,6 +136,28 @@ module gva_tx_order_sva
   nullify_with_eop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       txo_ctl_valid && txo_ctl_nullify |-> txo_ctl_beat.eop);
+
+  // TX framing
+  // Every TLP that TX starts ends with exactly one last beat, nullified or not.
+  logic frame_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q <= 1'b0;
+    end else if (txo_ctl_valid && ctl_txo_ready) begin
+      frame_open_q <= !txo_ctl_beat.eop;
+    end
+  end
+
+  frame_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n) txo_ctl_valid && !frame_open_q |->
+                   txo_ctl_beat.sop)
+  else $error("TX beat without sop offered while no TLP is open");
+
+  frame_inside_a :
+  assert property (@(posedge clk) disable iff (!rst_n) txo_ctl_valid && frame_open_q |->
+                   !txo_ctl_beat.sop)
+  else $error("TX sop beat offered while a TLP is open");
 
   // No transfer in reset
   reset_ready_a :
@@ -377,6 +400,15 @@ module gva_tx_order_sva
   wait_link_a :
   assert property (@(posedge clk) disable iff (!rst_n) link_down && $past(link_down) |-> !out_wait);
 
+  // A read header that no longer fits goes back to its queue instead of waiting
+  wait_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_wait |-> !out_np);
+
+  waited_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) first_header && $past(
+      out_wait
+  ) |-> !tx_read);
+
   // While the link is down only a TLP of one beat still on TX, and not taken while the port's
   // link_up was low, keeps its header credit
   logic one_beat_read;
@@ -604,6 +636,7 @@ bind gva_tx_order gva_tx_order_sva u_gva_tx_order_sva (
     .ctl_txo_ready(ctl_txo_ready),
     .link_up_port(ctl_txo_status.link_up),
     .out_wait(out_wait_q),
+    .out_np(out_np_q),
     .txo_npt_sent_valid(txo_npt_sent_valid),
     .txo_npt_sent_tag(txo_npt_sent_tag),
     .txo_npt_held_valid(txo_npt_held_valid),

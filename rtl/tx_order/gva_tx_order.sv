@@ -131,13 +131,10 @@ module gva_tx_order
   logic issue_posted_data;
   logic posted_data_report;
   logic posted_data_local;
-  local_stamp_t local_stamp;
   logic [WAIT_SOURCES-1:0] local_ok;
   logic [WAIT_SOURCES-1:0] wait_valid;
   logic [WAIT_SOURCES-1:0] wait_done;
-  logic np_local_ok;
   logic np_head_valid;
-  local_stamp_t np_head_local;
   logic stage_local_end;
   logic out_local_end;
   logic out_local_step;
@@ -161,17 +158,12 @@ module gva_tx_order
       .copy_txo_beat        (copy_txo_beat),
       .copy_txo_desc        (copy_txo_desc),
       .txo_copy_ready       (txo_copy_ready),
-      .posted_local_stamp   (local_stamp),
       .wait_valid           (wait_valid),
       .wait_done            (wait_done),
-      .np_head_valid        (np_head_valid),
-      .np_head_local        (np_head_local),
-      .np_empty             (np_count == '0),
       .stage_local_end      (stage_local_end),
       .out_local_end        (out_local_end),
       .out_local_step       (out_local_step),
       .local_ok             (local_ok),
-      .np_local_ok          (np_local_ok),
       .posted_data_report   (posted_data_report),
       .posted_data_local    (posted_data_local),
       .report_sent          (report_sent),
@@ -198,6 +190,7 @@ module gva_tx_order
   gva_txo_req_t np_head_req;
   pnum_t np_head_stamp;
   logic grant_np;
+  logic np_commit;
 
   gva_tx_order_np #(
       .DEPTH(16)
@@ -209,12 +202,11 @@ module gva_tx_order
       .npt_txo_valid(npt_txo_valid),
       .npt_txo_desc (npt_txo_desc),
       .txo_npt_ready(txo_npt_ready),
-      .local_stamp  (local_stamp),
-      .np_head_local(np_head_local),
+      .local_hold   (!local_ok[WAIT_NP]),
       .np_head_valid(np_head_valid),
       .np_head_req  (np_head_req),
       .np_head_stamp(np_head_stamp),
-      .sched_np_take(grant_np),
+      .sched_np_take(np_commit),
       .np_count     (np_count)
   );
 
@@ -278,18 +270,24 @@ module gva_tx_order
   assign wait_valid[WAIT_RXP] = rxp_txo_cpl_valid;
   assign wait_valid[WAIT_SVC] = svc_txo_cpl_valid;
   assign wait_valid[WAIT_IRQ] = svc_txo_irq_valid;
-  assign wait_done[WAIT_CPB] = txo_cpb_ready;
-  assign wait_done[WAIT_RXP] = txo_rxp_cpl_ready;
-  assign wait_done[WAIT_SVC] = txo_svc_cpl_ready;
-  assign wait_done[WAIT_IRQ] = txo_svc_irq_ready;
+  assign wait_valid[WAIT_NP]  = npt_txo_valid;
+  assign wait_done[WAIT_CPB]  = txo_cpb_ready;
+  assign wait_done[WAIT_RXP]  = txo_rxp_cpl_ready;
+  assign wait_done[WAIT_SVC]  = txo_svc_cpl_ready;
+  assign wait_done[WAIT_IRQ]  = txo_svc_irq_ready;
+  assign wait_done[WAIT_NP]   = txo_npt_ready;
 
   // Admit by credit and stamp
+  // A read header stays at the head of its queue from its grant until it is offered, so that one
+  // whose credit is gone by then goes back and lets the other classes pass.
+  logic np_claim_q;
+
   assign posted_ok = posted_head_valid && header_credit_fits(
       credit_q.ph, consumed_ph_q, HDR_CREDIT_W'(1)
   ) && data_credit_fits(
       credit_q.pd, consumed_pd_q, posted_head_credits
   );
-  assign np_ok = np_head_valid && np_local_ok && pnum_reached(
+  assign np_ok = np_head_valid && !np_claim_q && pnum_reached(
       pnum_issued, np_head_stamp
   ) && header_credit_fits(
       credit_q.nph, consumed_nph_q, HDR_CREDIT_W'(1)
@@ -575,11 +573,15 @@ module gva_tx_order
   // Recheck the credits of a header before it is offered
   // The header was charged at its grant, and the controller may have committed TLPs of its own while
   // it waited in the stage. It is offered only when its class still fits with the live own counts
-  // and no further need, so TX first sees it with the own counts of the cycle before. A header
-  // that fails waits unoffered in the output register. The check ends at the output register and
-  // stays off the grant, whose timing the TX ready already limits.
+  // and no further need, so TX first sees it with the own counts of the cycle before. A posted or
+  // completion header that fails waits unoffered in the output register. A read header that fails
+  // is not loaded: it goes back to the head of its queue and its charge is returned, so the TLPs
+  // behind it pass. The check ends at the output register and stays off the grant, whose timing
+  // the TX ready already limits.
   class_e offer_class;
   logic   offer_fits;
+  logic   np_return;
+  logic   np_return_q;
 
   assign offer_class = out_wait_q ? out_class_q : stage_class_q;
 
@@ -597,6 +599,27 @@ module gva_tx_order
             data_credit_fits(credit_use.cpld, consumed_cpld_q, '0);
       end
     endcase
+  end
+
+  assign np_commit = load_landing && stage_np_q && offer_fits;
+  assign np_return = load_landing && stage_np_q && !offer_fits;
+
+  // Read header claim and its return
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      np_claim_q  <= 1'b0;
+      np_return_q <= 1'b0;
+    end else if (link_down) begin
+      np_claim_q  <= 1'b0;
+      np_return_q <= 1'b0;
+    end else begin
+      np_return_q <= np_return;
+      if (grant_np) begin
+        np_claim_q <= 1'b1;
+      end else if (np_commit || np_return_q) begin
+        np_claim_q <= 1'b0;
+      end
+    end
   end
 
   // Output register control
@@ -626,7 +649,7 @@ module gva_tx_order
         out_np_q      <= 1'b0;
       end else if (load_landing) begin
         out_valid_q   <= !landing.sop || offer_fits;
-        out_wait_q    <= landing.sop && !offer_fits;
+        out_wait_q    <= landing.sop && !offer_fits && !stage_np_q;
         out_sop_q     <= landing.sop;
         out_eop_q     <= landing.eop;
         out_nullify_q <= landing.nullify;
@@ -684,6 +707,8 @@ module gva_tx_order
       end
       if (grant_np) begin
         consumed_nph_q <= consumed_nph_q + 1'b1;
+      end else if (np_return_q) begin
+        consumed_nph_q <= consumed_nph_q - 1'b1;
       end
       if (grant_cpb || grant_rxp || grant_svc) begin
         consumed_cplh_q <= consumed_cplh_q + 1'b1;
@@ -713,6 +738,7 @@ module gva_tx_order
   end
 
   // End a started TLP with nullify when the link drops
+  // The abort beat ends the TLP, also when it loads in the cycle of a later fall.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_open_q       <= 1'b0;
@@ -721,10 +747,10 @@ module gva_tx_order
       if (out_fire) begin
         tx_open_q <= !out_eop_q;
       end
-      if (link_fall) begin
-        abort_pending_q <= out_valid_q ? !out_eop_q : tx_open_q;
-      end else if (load_abort) begin
+      if (load_abort) begin
         abort_pending_q <= 1'b0;
+      end else if (link_fall) begin
+        abort_pending_q <= out_valid_q ? !out_eop_q : tx_open_q;
       end
     end
   end

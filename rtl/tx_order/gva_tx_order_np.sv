@@ -16,8 +16,7 @@ module gva_tx_order_np
     input  gva_desc_t                          npt_txo_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                               txo_npt_ready,
-    input  local_stamp_t                       local_stamp,
-    output local_stamp_t                       np_head_local,
+    input  logic                               local_hold,
     output logic                               np_head_valid,
     output gva_txo_req_t                       np_head_req,
     output pnum_t                              np_head_stamp,
@@ -30,7 +29,6 @@ module gva_tx_order_np
   typedef struct packed {
     gva_txo_req_t req;
     pnum_t        stamp;
-    local_stamp_t local_stamp;
   } np_entry_t;
 
   localparam int unsigned EntryW = $bits(np_entry_t);
@@ -56,7 +54,8 @@ module gva_tx_order_np
   ))'(head_valid_q || fetch_q);
 
   // Take requests, dropping them while the link is down
-  assign txo_npt_ready = active && (link_down || !full);
+  // A request waits here until the engine writes that entered before it have been issued.
+  assign txo_npt_ready = active && (link_down || (!full && !local_hold));
   assign push = npt_txo_valid && txo_npt_ready && !link_down;
 
   // Keep the fields that the header needs
@@ -70,7 +69,6 @@ module gva_tx_order_np
     push_entry.req.poisoned  = npt_txo_desc.hdr.poisoned;
     push_entry.req.tag       = npt_txo_desc.hdr.tag;
     push_entry.stamp         = npt_txo_desc.pnum;
-    push_entry.local_stamp   = local_stamp;
   end
 
   // Fetch the next head once the register is free
@@ -108,7 +106,6 @@ module gva_tx_order_np
   assign np_head_valid = head_valid_q;
   assign np_head_req   = read_entry.req;
   assign np_head_stamp = read_entry.stamp;
-  assign np_head_local = read_entry.local_stamp;
 
   // Request store
   gva_ram_1r1w #(

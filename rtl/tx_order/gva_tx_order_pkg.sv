@@ -27,23 +27,17 @@ package gva_tx_order_pkg;
     logic [DATA_CREDIT_W-1:0] data_credits;
   } gva_txo_posted_entry_t;
 
-  // Count of engine writes on side E, wide enough for the posted queue and a waiting NP head
-  localparam int unsigned LOCAL_STAMP_W = 5;
+  // Count of engine writes on side E, wide enough for the posted queue
+  localparam int unsigned LOCAL_STAMP_W = 3;
   typedef logic [LOCAL_STAMP_W-1:0] local_stamp_t;
 
   // Requests held at the input behind engine writes
-  localparam int unsigned WAIT_SOURCES = 4;
+  localparam int unsigned WAIT_SOURCES = 5;
   localparam int unsigned WAIT_CPB = 0;
   localparam int unsigned WAIT_RXP = 1;
   localparam int unsigned WAIT_SVC = 2;
   localparam int unsigned WAIT_IRQ = 3;
-
-  // Compare local stamps across wrap
-  function automatic logic local_reached(local_stamp_t done_next, local_stamp_t stamp);
-    local_stamp_t distance;
-    distance = done_next - stamp;
-    return !distance[LOCAL_STAMP_W-1];
-  endfunction
+  localparam int unsigned WAIT_NP = 4;
 
   // Beat in the issue stage
   typedef struct packed {

@@ -27,17 +27,12 @@ module gva_tx_order_posted
     input  gva_desc_t                               copy_txo_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                    txo_copy_ready,
-    output local_stamp_t                            posted_local_stamp,
     input  logic         [        WAIT_SOURCES-1:0] wait_valid,
     input  logic         [        WAIT_SOURCES-1:0] wait_done,
-    input  logic                                    np_head_valid,
-    input  local_stamp_t                            np_head_local,
-    input  logic                                    np_empty,
     input  logic                                    stage_local_end,
     input  logic                                    out_local_end,
     input  logic                                    out_local_step,
     output logic         [        WAIT_SOURCES-1:0] local_ok,
-    output logic                                    np_local_ok,
     output logic                                    posted_data_report,
     output logic                                    posted_data_local,
     input  logic                                    report_sent,
@@ -89,10 +84,9 @@ module gva_tx_order_posted
   /* verilator lint_on UNUSEDSIGNAL */
   logic in_local;
   logic in_ready;
-  local_stamp_t local_entered;
-  local_stamp_t np_guard;
-  // The done count is read by the bound checker
+  // The counts are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  local_stamp_t local_entered;
   local_stamp_t local_done;
   /* verilator lint_on UNUSEDSIGNAL */
   logic report_hold;
@@ -176,16 +170,13 @@ module gva_tx_order_posted
     logic owner_open_q;
     logic owner_local_q;
     logic last_local_q;
-    logic local_room;
     logic want_seal;
     logic want_local;
     logic pick_local;
     logic select_local;
 
-    // Hold engine writes back while a waiting NP head could no longer compare its stamp
-    assign local_room = ((local_entered - np_guard) < local_stamp_t'((1 << (LOCAL_STAMP_W - 1)) - 1));
     assign want_seal = seal_txo_valid;
-    assign want_local = copy_txo_valid && local_room;
+    assign want_local = copy_txo_valid;
     assign pick_local = want_local && (!want_seal || !last_local_q);
     assign select_local = owner_open_q ? owner_local_q : pick_local;
 
@@ -194,8 +185,7 @@ module gva_tx_order_posted
     assign in_local = select_local;
     // Keep each ready free of its own valid
     assign txo_seal_ready = in_ready && (owner_open_q ? !owner_local_q : !(want_local && !last_local_q));
-    assign txo_copy_ready = in_ready && (owner_open_q ? owner_local_q :
-        (local_room && (!want_seal || !last_local_q)));
+    assign txo_copy_ready = in_ready && (owner_open_q ? owner_local_q : (!want_seal || !last_local_q));
 
     // Engine writes carry no posted number
     always_comb begin
@@ -510,15 +500,11 @@ module gva_tx_order_posted
   if (SIDE_IS_HOST) begin : gen_no_local
     logic unused_local;
 
-    assign unused_local = ^{local_enter, local_entered, np_guard, local_leave, wait_valid, wait_done,
-                            np_head_valid, np_head_local, np_empty, stage_local_end, out_local_end,
-                            out_local_step};
+    assign unused_local = ^{local_enter, local_entered, local_leave, wait_valid, wait_done,
+                            stage_local_end, out_local_end, out_local_step};
     assign local_entered = '0;
-    assign np_guard = '0;
     assign local_done = '0;
-    assign posted_local_stamp = '0;
     assign local_ok = '1;
-    assign np_local_ok = 1'b1;
   end else begin : gen_local
     // Count at most the engine writes in the descriptor queue, the issue stage and the output
     // register, because the stamps differ by at most the queue depth
@@ -527,14 +513,12 @@ module gva_tx_order_posted
 
     local_stamp_t entered_q;
     local_stamp_t done_q;
-    local_stamp_t np_guard_q;
     wait_count_t  outstanding;
     wait_count_t  outstanding_out;
     logic         local_step;
 
     assign local_entered = entered_q;
     assign local_done = done_q;
-    assign posted_local_stamp = entered_q;
     assign local_step = !link_down && local_leave;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -550,22 +534,6 @@ module gva_tx_order_posted
         end
       end
     end
-
-    // Admit a read once the engine writes queued before it have been issued
-    assign np_local_ok = local_reached(done_q, np_head_local);
-
-    // Keep a lower bound of the NP queue's stamps for the engine input's room
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        np_guard_q <= '0;
-      end else if (np_empty) begin
-        np_guard_q <= entered_q;
-      end else if (np_head_valid) begin
-        np_guard_q <= np_head_local;
-      end
-    end
-
-    assign np_guard = np_guard_q;
 
     // Interrupts leave beside the TX stream, so they also wait for the engine writes between
     // the issue stage and the controller

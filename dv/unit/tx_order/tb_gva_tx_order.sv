@@ -1660,9 +1660,11 @@ module tb_gva_tx_order;
   int e_need_cpb[$];
   int e_need_svc[$];
   int e_need_irq[$];
+  bit e_np_seen = 1'b0;
   bit e_cpb_seen = 1'b0;
   bit e_svc_seen = 1'b0;
   bit e_irq_seen = 1'b0;
+  int e_np_need = 0;
   int e_cpb_need = 0;
   int e_svc_need = 0;
   int e_irq_need = 0;
@@ -1675,7 +1677,9 @@ module tb_gva_tx_order;
     if (rst_n) begin
       entered_before = e_local_in;
       check(!e_meta_valid && (e_meta_tag == '0) && !e_meta_flushed, "no metadata report on side E");
-      if (e_npt_valid && e_npt_ready && e_link_seen) e_need_np.push_back(entered_before);
+      if (e_npt_valid && e_npt_ready && e_link_seen) begin
+        e_need_np.push_back(e_np_seen ? e_np_need : entered_before);
+      end
       if (e_cpb_valid && e_cpb_ready && e_cpb_beat.sop && e_link_seen) begin
         e_need_cpb.push_back(e_cpb_seen ? e_cpb_need : entered_before);
       end
@@ -1685,9 +1689,11 @@ module tb_gva_tx_order;
       if (e_irq_valid && e_irq_ready && e_link_seen) begin
         e_need_irq.push_back(e_irq_seen ? e_irq_need : entered_before);
       end
+      if (!e_np_seen) e_np_need = entered_before;
       if (!e_cpb_seen) e_cpb_need = entered_before;
       if (!e_svc_seen) e_svc_need = entered_before;
       if (!e_irq_seen) e_irq_need = entered_before;
+      e_np_seen = e_npt_valid && !e_npt_ready;
       e_cpb_seen = e_cpb_valid && e_cpb_beat.sop && !e_cpb_ready;
       e_svc_seen = e_svc_valid && !e_svc_ready;
       e_irq_seen = e_irq_valid && !e_irq_ready;
@@ -1933,8 +1939,8 @@ module tb_gva_tx_order;
   endtask
 
   // A read waits at the NP head on withheld NP credits while engine writes pass with free posted
-  // credits. The engine input is held once 15 writes have entered behind the read's stamp, and
-  // the read must leave when its credits return.
+  // credits. Every engine write behind it must pass, and the read must leave when its credits
+  // return.
   task automatic enclave_held_read(int round, int leading, int trailing);
     localparam int HoldCycles = 400;
     localparam int LeaveCycles = 200;
@@ -1974,8 +1980,12 @@ module tb_gva_tx_order;
         end
         check(e_left[0] == reads_before, $sformatf(
               "held read %0d left while its NP credits were withheld", round));
-        check(ahead_max == 15, $sformatf(
-              "held read %0d: %0d engine writes entered behind it, 15 expected", round, ahead_max));
+        check(ahead_max == trailing, $sformatf(
+              "held read %0d: %0d engine writes entered behind it, %0d expected",
+              round,
+              ahead_max,
+              trailing
+              ));
         check(e_local_out == e_local_in, $sformatf(
               "held read %0d: %0d of %0d engine writes sent with posted credits free",
               round,
