@@ -636,6 +636,12 @@ These tests run the controllers as compliant link partners: each credit comes ba
      - What it checks
    * - ``own_credit_race``
      - Product and formal sizes, four seeds. Limits after reset of PH 2, NPH 1 to 3, CPLH 2 to 5 and small data limits on both sides, credits returned 8 to 48 cycles after the TLP that took them, reads and writes in both directions through the direct windows with TX ready gaps, and both controllers committing own writes, reads and completions. No TLP may exceed a limit, every kind of own TLP must occur, and some bridge TLPs must be first offered within 16 cycles of an own rise of their type.
+   * - ``read_credit_pass``
+     - Product and formal sizes, both directions, three seeds. NPH limit 2 after reset, every other type infinite, and each credit returned 3,000 cycles after the TLP that took it. With TX ready low, a one-DW read toward the waiting side is offered and a second waits behind it. Its controller then commits a read of its own beside the shown header, which takes the last NPH credit, and the waiting side sends a read toward the other side in the same cycle. TX ready rises 2 to 4 cycles later. The completion of that read (answered 40 to 60 cycles after it leaves), a 64-byte posted write sent 150 cycles after the rise, and in some rounds a UR completion of a read of BAR 3 and a register-read completion must each be offered within 48 cycles of their last beat on RX, and the second read within 48 cycles of the NPH limit rise that covers it. Every TLP is checked against the limits and by the model or the test's own completers.
+   * - ``probe_engine_held_read``
+     - Product sizes, two rows: a host read and a descriptor fetch, or the fetch alone, wait 20,000 cycles at E TX for withheld NPH credits while the copy engine fills two fetched descriptors of 16 records each at an enclave max payload of 128 bytes and the host sends 32 posted writes toward the enclave. All 64 fill writes, both status writes and the host writes must leave E TX during the hold, and every read and descriptor completes once the credit returns.
+   * - ``probe_pnum_wrap_read``, ``probe_pnum_wrap_cpl``
+     - Product and formal sizes, toward each side. A read held by withheld NPH credits, or a completion held by withheld CPLH credits, while 2,100 posted writes of its flow pass it. Once the credit returns and the traffic stops, it must leave within 1,000 cycles and complete. Listed as a known issue: the held request is not sent.
    * - ``held_read_link_flap``
      - Product and formal sizes, both directions. NPH limit 2 and credits returned 600 cycles late. A read header is held on TX by a low ready while its completer's link falls and comes back up. It must get one Completer Abort. When TX takes the header 2 to 4 cycles after the rise, it counts against the new link's credits, so at most one more read may leave before a credit returns, and its index may not be given to another read. A late completion for it is discarded without ``UNEXPECTED_CPL``, and a timeout of it gives no second completion. A header that TX takes while ``link_up`` is low counts nowhere, and its index is free again.
    * - ``held_completion_link_flap``

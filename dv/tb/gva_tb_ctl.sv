@@ -517,6 +517,11 @@ module gva_tb_ctl
     own_kind_e kind;
     own_early_on = env != null && env.cfg[SIDE].own_within_credit;
     if (own_early_on && env.reset_seen && rst_n && env.cfg[SIDE].link_up &&
+        link.own_asked.size() > 0) begin
+      foreach (shown[t]) shown[t] = 0;
+      if (tx_valid === 1'b1 && tx_beat.sop === 1'b1) gva_tb_tx_credit::need_of(tx_beat.data, shown);
+      void'(link.try_asked(cycle + 1, shown));
+    end else if (own_early_on && env.reset_seen && rst_n && env.cfg[SIDE].link_up &&
         $urandom_range(999) < link.own_pct) begin
       kind = link.pick_own(need);
       foreach (shown[t]) shown[t] = 0;

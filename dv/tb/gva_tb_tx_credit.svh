@@ -33,6 +33,9 @@ class gva_tb_tx_credit;
   int return_min = 8;
   int return_max = 48;
 
+  // Types whose returns are kept back until the flag clears
+  bit withhold[CREDIT_TYPES];
+
   // Own TLPs: chance per cycle in per mille, and the largest payload in 4-DW units
   int own_pct;
   int own_units_max = 8;
@@ -58,6 +61,12 @@ class gva_tb_tx_credit;
   int races;
   longint own_last[3];
   longint own_last_cycle[CREDIT_TYPES];
+
+  // Own TLPs that a test asks for, each committed in the first cycle in which it fits, with the
+  // cycle of the latest such commit and the sop beat that TX showed then
+  own_kind_e own_asked[$];
+  longint asked_cycle = -1;
+  int asked_shown[CREDIT_TYPES];
 
   function new(string name);
     this.name = name;
@@ -239,13 +248,23 @@ class gva_tb_tx_credit;
     returns.push_back(back);
   endfunction
 
-  // Raise the limits by the credits that are due
+  // Raise the limits by the credits that are due, except those of withheld types
   function void tick(longint cycle);
     for (int i = 0; i < returns.size(); i++) begin
       if (returns[i].due <= cycle) begin
-        foreach (limit[t]) limit[t] += returns[i].amount[t];
-        returns.delete(i);
-        i--;
+        bit kept = 0;
+        foreach (limit[t]) begin
+          if (withhold[t] && returns[i].amount[t] > 0) begin
+            kept = 1;
+          end else begin
+            limit[t] += returns[i].amount[t];
+            returns[i].amount[t] = 0;
+          end
+        end
+        if (!kept) begin
+          returns.delete(i);
+          i--;
+        end
       end
     end
   endfunction
@@ -266,6 +285,31 @@ class gva_tb_tx_credit;
       end
     endcase
     return kind;
+  endfunction
+
+  // Smallest own TLP of a kind
+  static function void need_of_kind(own_kind_e kind, output int need[CREDIT_TYPES]);
+    foreach (need[t]) need[t] = 0;
+    case (kind)
+      OWN_WRITE: begin
+        need[CREDIT_PH] = 1;
+        need[CREDIT_PD] = 1;
+      end
+      OWN_READ: need[CREDIT_NPH] = 1;
+      default: need[CREDIT_CPLH] = 1;
+    endcase
+  endfunction
+
+  // Commit the oldest own TLP that a test asked for, when it fits
+  function bit try_asked(longint cycle, int shown[CREDIT_TYPES]);
+    int need[CREDIT_TYPES];
+    if (own_asked.size() == 0) return 0;
+    need_of_kind(own_asked[0], need);
+    if (!try_own(cycle, own_asked[0], need, shown)) return 0;
+    void'(own_asked.pop_front());
+    asked_cycle = cycle;
+    asked_shown = shown;
+    return 1;
   endfunction
 
   // Commit an own TLP when the credits cover it after every TLP taken from the bridge and the

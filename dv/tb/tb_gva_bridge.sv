@@ -568,6 +568,8 @@ module tb_gva_bridge;
   `include "gva_tb_timeout_tests.svh"
   `include "gva_tb_credit_tests.svh"
   `include "gva_tb_link_flap_tests.svh"
+  `include "gva_tb_probe_tests.svh"
+  `include "gva_tb_read_pass_tests.svh"
   endclass
 
   gva_tb_tests tests;
@@ -579,6 +581,7 @@ module tb_gva_bridge;
       tests.flight_release_sample();
       tests.fault2_sample();
       tests.flap_sample();
+      tests.pass_sample();
     end
   end
 
@@ -619,6 +622,8 @@ module tb_gva_bridge;
     else if (tests.is_timeout_test(test_name)) tests.run_timeout_test(test_name);
     else if (tests.is_credit_test(test_name)) tests.run_credit_test(test_name);
     else if (tests.is_link_flap_test(test_name)) tests.run_link_flap_test(test_name);
+    else if (tests.is_probe_test(test_name)) tests.run_probe_test(test_name);
+    else if (tests.is_read_pass_test(test_name)) tests.run_read_pass_test(test_name);
     else tests.run_test(test_name);
     finish_test();
   end

@@ -1584,6 +1584,8 @@ module tb_gva_bridge_formal_sizes;
           "no TLP was offered within 3 cycles of an own_consumed rise");
   endtask
   `include "gva_tb_formal_link_flap.svh"
+  `include "gva_tb_formal_probe.svh"
+  `include "gva_tb_formal_read_pass.svh"
 
   initial begin
     test_name = "registers";
@@ -1600,6 +1602,9 @@ module tb_gva_bridge_formal_sizes;
       "own_credit_race": test_own_credit_race();
       "held_read_link_flap": test_held_read_link_flap();
       "held_completion_link_flap": test_held_completion_link_flap();
+      "probe_pnum_wrap_read": test_probe_pnum_wrap_read();
+      "probe_pnum_wrap_cpl": test_probe_pnum_wrap_cpl();
+      "read_credit_pass": test_read_credit_pass();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(posedge clk);
@@ -1677,7 +1682,12 @@ module tb_gva_bridge_formal_sizes;
       int own_need[CREDIT_TYPES];
       int shown[CREDIT_TYPES];
       own_kind_e kind;
-      if (race_live && rst_n && $urandom_range(999) < race_link[side].own_pct) begin
+      if (race_live && rst_n && race_link[side].own_asked.size() > 0) begin
+        foreach (shown[t]) shown[t] = 0;
+        if (tx_valid[side] === 1'b1 && tx_beat[side].sop === 1'b1)
+          gva_tb_tx_credit::need_of(tx_beat[side].data, shown);
+        void'(race_link[side].try_asked(count + 1, shown));
+      end else if (race_live && rst_n && $urandom_range(999) < race_link[side].own_pct) begin
         kind = race_link[side].pick_own(own_need);
         foreach (shown[t]) shown[t] = 0;
         if (tx_valid[side] === 1'b1 && tx_beat[side].sop === 1'b1)

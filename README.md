@@ -25,7 +25,7 @@ Guava-NTB is a PCIe Gen4 x4 non-transparent bridge for a secure enclave applianc
 
 - Plain posted writes in both directions through two direct windows with 64-bit bases and a 64-segment LUT window, with translation by bit replacement, a 32-entry requester-ID filter per side, and splitting at the egress max payload size (128, 256 or 512 bytes). Plain 256-byte writes pass cut-through.
 - Forwarded reads in both directions: 256-byte sub-requests within the egress max read request size, 32 tags per direction with generation bits, an 8 KiB completion buffer per direction, completions re-split at the 64-byte read completion boundary, completion timeout from 50 us to 50 ms counted from when the sub-request leaves TX, completer errors, and one final completion per read through timeout and link down.
-- PCIe ordering by posted numbers and stamps: reads, completions and interrupts never pass an earlier posted write of the same direction, including the metadata write of a sealed record and the releases of inbound records.
+- PCIe ordering by posted numbers and stamps: reads, completions and interrupts never pass an earlier posted write of the same direction, including the metadata write of a sealed record and the releases of inbound records. Posted writes, the copy engine's writes and completions pass a read that waits for its NPH credit on TX.
 - Keys: a write-only key port, 16 contexts with two key slots each, H and H squared computed at key load, refused key writes reported in `KEY_REFUSAL` and by interrupt, epochs with rollover at a record boundary, seen by the next record of the context even when it follows back to back, and a receive grace period, send and receive salts, 64-bit counters with an exhaustion limit, raise-only counter restore, and zeroize by the key port or enclave link down.
 - Outbound sealing: records of one to four TLPs, records of different contexts interleaved TLP by TLP, ciphertext streamed to the host, and a 32-byte metadata write behind each record. Every drop rule of the specification, counted per side and per context.
 - Inbound records: 16 hold buffers, pieces in any order with the metadata before, between or after the data, verify, a 64-record anti-replay window per context with raise-only restore, release of plaintext to enclave memory only after the tag check, scrub of every buffer before reuse, hold timeout, quarantine after a programmable number of tag failures, and back-pressure instead of drops while closed records wait.
@@ -155,8 +155,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 32 | The lines that the fixes of the rollover boundary, the timeout start, the sealed-read end and counts, the cipher port hold, the absent context blocks and the aperture segment changed have no mutant rows of their own. | The table gained M94 and M95 on the metadata-write fate. Rows on the other changed lines were not drawn. |
 | 33 | The top-level tests cannot tell a host read that the bridge issues in the cycle of a sealed read's end, or just after it, from one issued before the end while H TX stays busy. `top_sealed_read_middle_fail` flags only host reads that surely came after the end: on a tag freed after the Completer Abort, or after H TX has settled for 16 cycles with ready, credits and nothing offered. | The cycle of issue is not seen at the ports. The unit test `read_sealed` races each kind of end against each kind of walker step at -3 to +3 cycles and checks the issue at the tracker's output, the checkers `a_no_issue_after_end` and `a_walk_issue_attached` run in every test, and `end_issue_a` proves the rule for the walker at its ports. |
 | 34 | `make pnr` lays out the design unit by unit, so a path between two units is timed in each layout only up to the unit's port, against a budget of 30 % of the period on the far side, and the two halves together may need more than the period. Only the synthesis estimate of `make synth` times the whole design in one piece. The repair steps of the flow time both corners together, with one port clock latency that spans the trees of both, so they pad some port paths more than their corner needs; the sign-off times each corner alone. The netlist of the whole design in one piece could not be proved equal to the RTL (no answer after up to 2,791 s, about 1,700 registers without a partner), and `gva_svc` of side E is proved only from reset. | The requirements allow a layout unit by unit past 40,000 cells. A layout of the whole design with the laid-out units as blocks, which would time the paths between them, was not built. Each unit is proved equal to its RTL alone (`doc/signoff.rst`, Equivalence). |
-| 35 | A header that waits in the output register of gva_tx_order for credits holds that TX stream, so a read header whose NPH credit an own TLP of the controller took between its grant and its first offer holds back the completions behind it until an NPH credit returns, although Ordering says that completions are never blocked behind reads. | The grant checks the credit port of the cycle before, and the recheck at the output register holds such a header so that no limit is exceeded. The wait needs an own read of the controller in that cycle or while the header waits for TX ready, and it ends when a credit returns. Letting a completion pass the waiting header would need a second output register. No test measures the wait. |
-| 36 | After a side's link falls, comes back up and falls again while TX holds the header of a TLP of two or more beats, and TX takes that header in the cycle in which gva_tx_order sees the second fall, a second nullify beat follows the first with no TLP open. | Found by a bounded search of the TX credit harness in a copy with a framing assertion added. The abort beat loaded in that cycle ends the TLP, but the second fall sets the pending abort again from the header being taken. The fault is older than the credit mends and is not mended, and no test covers it. |
+| 35 | A read that waits in a TX orderer's NP queue, or a completion held at the orderer's input, while 2,048 or more posted TLPs of its flow pass it, is not sent when its credit returns: `top_probe_pnum_wrap_read` and `top_probe_pnum_wrap_cpl` and their `top_formal_sizes_` rows fail, in both directions, with the request still on TX 101,040 cycles after its credit returned. By the same reading of the design, an interrupt request held at its input while the controller does not take the interrupt before it is exposed too. This is a hang. | Posted numbers are 12 bits, and a request's stamp is compared with the issued count over half the number space, so once 2,048 posted numbers have passed it the compare reads the stamp as not reached. The request then waits until 4,096 have passed, and for ever if the posted traffic stops. With 2,047 writes the probes pass, and with 4,200 they pass again. Not mended: the request would need to keep that its stamp was reached, at the queue's input or per entry. |
 
 ## Documents
 
