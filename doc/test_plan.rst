@@ -646,6 +646,8 @@ These tests run the controllers as compliant link partners: each credit comes ba
      - Product and formal sizes, both directions. NPH limit 2 and credits returned 600 cycles late. A read header is held on TX by a low ready while its completer's link falls and comes back up. It must get one Completer Abort. When TX takes the header 2 to 4 cycles after the rise, it counts against the new link's credits, so at most one more read may leave before a credit returns, and its index may not be given to another read. A late completion for it is discarded without ``UNEXPECTED_CPL``, and a timeout of it gives no second completion. A header that TX takes while ``link_up`` is low counts nowhere, and its index is free again.
    * - ``held_completion_link_flap``
      - Product and formal sizes. A UR completion (a read of BAR 3) held on the requester's own TX over a flap of its link, with a CPLH limit of 1. Taken after the rise, it counts against the new link, so no further completion may leave before a credit returns. Taken while ``link_up`` is low, it counts nowhere.
+   * - ``tx_two_falls``
+     - Product and formal sizes, three seeds, 42 rounds each on H TX and then E TX. A 64-byte posted write, a 64-byte read completion or a two-beat register-read completion is held on TX by a low ready while the link falls 3 cycles after its header is first offered, comes back up after 200 to 300 cycles and falls again 20 to 60 cycles later, twice or three times. TX ready rises from 3 cycles before to 3 cycles after the last fall. The beats that TX takes must frame whole TLPs: no beat outside a TLP, no sop inside one, none left open, exactly one nullified TLP that carries the held header, and the TLP of the same kind sent after the link returns leaves whole. The TX sinks of both testbenches check this framing in every test.
    * - ``link_down_queued_reads``
      - Bursts of reads toward a side whose link is down, with the link brought back in the middle of a burst. Every read gets exactly one final completion, a Completer Abort or its data, and a read that enters while the link is down or within 2 cycles of its rise may end either way.
 

@@ -409,7 +409,8 @@ module gva_tb_ctl
           tx_first_beat_cycle.push_back(cycle);
           tx_first_data_cycle.push_back(-1);
         end else if (!tx_in_tlp) begin
-          env.scoreboard.check(0, $sformatf("side %0d TX beat outside a TLP", SIDE));
+          env.scoreboard.check(0, $sformatf("side %0d TX beat outside a TLP (eop %0b, nullify %0b)",
+                                            SIDE, tx_beat.eop, tx_beat.nullify));
         end else begin
           if (tx_data.size() == 0) tx_first_data_cycle[$] = cycle;
           tx_data.push_back(tx_beat.data);

@@ -570,6 +570,7 @@ module tb_gva_bridge;
   `include "gva_tb_link_flap_tests.svh"
   `include "gva_tb_probe_tests.svh"
   `include "gva_tb_read_pass_tests.svh"
+  `include "gva_tb_tx_falls_tests.svh"
   endclass
 
   gva_tb_tests tests;
@@ -582,6 +583,7 @@ module tb_gva_bridge;
       tests.fault2_sample();
       tests.flap_sample();
       tests.pass_sample();
+      tests.falls_sample();
     end
   end
 
@@ -624,12 +626,16 @@ module tb_gva_bridge;
     else if (tests.is_link_flap_test(test_name)) tests.run_link_flap_test(test_name);
     else if (tests.is_probe_test(test_name)) tests.run_probe_test(test_name);
     else if (tests.is_read_pass_test(test_name)) tests.run_read_pass_test(test_name);
+    else if (tests.is_tx_falls_test(test_name)) tests.run_tx_falls_test(test_name);
     else tests.run_test(test_name);
     finish_test();
   end
 
   task automatic finish_test();
     tests.wait_idle();
+    for (int s = 0; s < 2; s++)
+      env.scoreboard.check(env.tx_busy[s] == 0, $sformatf(
+                           "side %0d TX took a sop beat and no eop beat after it", s));
     env.check_credits();
     env.check_sealed_memory();
     env.model.copy.final_check();

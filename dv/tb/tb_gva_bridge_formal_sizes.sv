@@ -160,6 +160,14 @@ module tb_gva_bridge_formal_sizes;
   for (genvar side = 0; side < 2; side++) begin : g_tx_monitor
     always @(posedge clk) begin
       if (rst_n && tx_valid[side] && tx_ready[side]) begin
+        // Check the framing
+        if (tx_beat[side].sop && tx_open[side] != null)
+          check(0, $sformatf("side %0d TX sop inside a TLP", side));
+        if (!tx_beat[side].sop && tx_open[side] == null)
+          check(0, $sformatf("side %0d TX beat outside a TLP%s", side,
+                             tx_beat[side].nullify ? ", with eop and nullify" : ""));
+        if (tx_beat[side].nullify && !tx_beat[side].eop)
+          check(0, $sformatf("side %0d TX nullify without eop", side));
         if (tx_beat[side].sop) begin
           tx_open[side] = new();
           tx_open[side].header = tx_beat[side].data;
@@ -1586,6 +1594,7 @@ module tb_gva_bridge_formal_sizes;
   `include "gva_tb_formal_link_flap.svh"
   `include "gva_tb_formal_probe.svh"
   `include "gva_tb_formal_read_pass.svh"
+  `include "gva_tb_formal_tx_falls.svh"
 
   initial begin
     test_name = "registers";
@@ -1605,9 +1614,14 @@ module tb_gva_bridge_formal_sizes;
       "probe_pnum_wrap_read": test_probe_pnum_wrap_read();
       "probe_pnum_wrap_cpl": test_probe_pnum_wrap_cpl();
       "read_credit_pass": test_read_credit_pass();
+      "tx_two_falls": test_tx_two_falls();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (100) @(posedge clk);
+    for (int side = 0; side < 2; side++)
+      if (tx_open[side] != null)
+        check(0, $sformatf("side %0d TX took the sop beat of %s in cycle %0d and no eop beat after it",
+                           side, tx_open[side].describe(), tx_open[side].sop_cycle));
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed > 0 || passed == 0) $fatal(1, "%s failed", test_name);
     $finish;
