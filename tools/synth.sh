@@ -56,8 +56,13 @@ for entry in "${units[@]}"; do
   stages=()
   [ "${SYNTH_STAGES:-0}" = 1 ] && stages=(--hints "$out/$file.stages")
 
+  # The whole design takes effort 3: at the default effort 2 its estimate missed the clock by
+  # 11 ps on a path from the enclave link status, which reaches every unit
+  effort=()
+  [ "$top" = gva_bridge ] && effort=(--effort 3)
+
   if ! gatesyn --top "$top" "${libs[@]}" "${dont_use[@]}" "${gating[@]}" "${rules[@]}" --sdc syn/gva.sdc --threads "${SYNTH_THREADS:-$(nproc)}" \
-    ${stages[@]+"${stages[@]}"} -o "$out/$file.v" "${args[@]}" >"$out/$file.log" 2>&1; then
+    ${stages[@]+"${stages[@]}"} ${effort[@]+"${effort[@]}"} -o "$out/$file.v" "${args[@]}" >"$out/$file.log" 2>&1; then
     echo "synth: $name failed, see $out/$file.log"
     status=1
     continue
