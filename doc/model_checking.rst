@@ -65,9 +65,9 @@ Copy engine
 
 The copy engine sits on side E. In a run, the enclave posts one or two descriptors with one write of ``COPY_PRODUCER``. Each descriptor copies one record, by spill or by fill, and all of them use the same enclave memory and the same sealed record of the host, so that every descriptor collides with the ones before it.
 
-A spill reads its record from enclave memory with a read that waits in the NP queue of tx_order(E) under the inbound posted number and the local stamp. Enclave memory answers the read when it leaves E TX. The engine then writes the record to the internal input of rx_parse(E), where it takes the next outbound posted number. The outbound stage seals it into a data TLP and a metadata write, or drops it while the host link is down, which gives the outcome ``OUTCOME_LINK_DOWN``. tx_order(H) reports the metadata write when it sends it, or when it retires it after a host link down has flushed it. A fill sends a sealed read to the host under the outbound posted number, and the engine writes the plaintext completion into tx_order(E) P as an engine write, which ends the record. A host link down answers a queued fill read with a Completer Abort.
+A spill reads its record from enclave memory with a read that waits in tx_order(E) under the inbound posted number and the local stamp. Enclave memory answers the read when it leaves E TX. The engine then writes the record to the internal input of rx_parse(E), where it takes the next outbound posted number. The outbound stage seals it into a data TLP and a metadata write, or drops it while the host link is down, which gives the outcome ``OUTCOME_LINK_DOWN``. tx_order(H) reports the metadata write when it sends it, or when it retires it after a host link down has flushed it. A fill sends a sealed read to the host under the outbound posted number, and the engine writes the plaintext completion into tx_order(E) P as an engine write, which ends the record. A host link down answers a queued fill read with a Completer Abort.
 
-Engine writes, which are fill records and status words, carry no posted number. tx_order(E) counts them as they enter P. Every read, completion and interrupt that is queued on side E records the count and leaves only after that many engine writes have been sent or flushed. A descriptor whose operation differs from the one before it starts only after every request of the earlier descriptors has ended. Descriptors retire in ring order: the status write enters tx_order(E) P, ``COPY_CONSUMER`` advances, and the last descriptor raises the engine interrupt. After an error the engine starts nothing new, writes the status of every started descriptor once its requests have ended, and stops with an interrupt. An enclave link down answers the queued spill reads with Completer Aborts, cancels every descriptor without a status write, and stops the engine once every request has ended. The enclave can read ``COPY_CONSUMER`` once, and the completion is stamped with the inbound posted number and the local stamp of the cycle of the read.
+Engine writes, which are fill records and status words, carry no posted number. tx_order(E) counts them as they enter P. Every read, completion and interrupt that reaches tx_order(E) records the count and leaves only after that many engine writes have been sent or flushed. A descriptor whose operation differs from the one before it starts only after every request of the earlier descriptors has ended. Descriptors retire in ring order: the status write enters tx_order(E) P, ``COPY_CONSUMER`` advances, and the last descriptor raises the engine interrupt. After an error the engine starts nothing new, writes the status of every started descriptor once its requests have ended, and stops with an interrupt. An enclave link down answers the queued spill reads with Completer Aborts, cancels every descriptor without a status write, and stops the engine once every request has ended. The enclave can read ``COPY_CONSUMER`` once, and the completion is stamped with the inbound posted number and the local stamp of the cycle of the read.
 
 A run either uses the engine or the records, split writes, doorbells and host register reads of the rest of the model. The engine's program costs two of the five events, which leaves three for plain posted writes of either side, one read per side, the read of ``COPY_CONSUMER`` and a link down per side. With a program of one event an earlier version of the model had 7,403,104 states and took 323 s on two threads, which is past the limit of five minutes.
 

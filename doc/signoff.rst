@@ -1,7 +1,7 @@
 Layout and sign-off
 ===================
 
-The design is laid out unit by unit on the ASAP7 platform of OpenROAD-flow-scripts at 1,876 ps (533 MHz). The whole design is 143,333 cells (``make synth``), past the 40,000 cells above which the requirements allow a layout at reduced sizes or unit by unit, and its netlist could not be proved equal to the RTL in one piece. ``gva_bridge`` itself only connects units and wires fields of its port structures, and the few gates between its ports and the units sit in ``gva_bridge_glue``, so the units of ``syn/layout_units.txt`` hold every cell of the design. Each is built as ``gva_bridge`` instantiates it: the units that the bridge uses twice with different parameters (``gva_rx_parse``, ``gva_xlate``, ``gva_tx_order`` and ``gva_svc`` for sides E and H, and ``gva_read_dir`` with and without sealed reads) are laid out twice. All sixteen layouts use one config (``syn/config.mk``) and one set of constraints (``syn/gva.sdc``), the same that synthesis uses. The full-size design is synthesized and timed whole by ``make synth``.
+The design is laid out unit by unit on the ASAP7 platform of OpenROAD-flow-scripts at 1,876 ps (533 MHz). The whole design is 139,715 cells (``make synth``), past the 40,000 cells above which the requirements allow a layout at reduced sizes or unit by unit, and its netlist could not be proved equal to the RTL in one piece. ``gva_bridge`` itself only connects units and wires fields of its port structures, and the few gates between its ports and the units sit in ``gva_bridge_glue``, so the units of ``syn/layout_units.txt`` hold every cell of the design. Each is built as ``gva_bridge`` instantiates it: the units that the bridge uses twice with different parameters (``gva_rx_parse``, ``gva_xlate``, ``gva_tx_order`` and ``gva_svc`` for sides E and H, and ``gva_read_dir`` with and without sealed reads) are laid out twice. All sixteen layouts use one config (``syn/config.mk``) and one set of constraints (``syn/gva.sdc``), the same that synthesis uses. The full-size design is synthesized and timed whole by ``make synth``.
 
 For each unit, ``make pnr`` synthesizes it, proves the synthesized netlist equal to the unit's RTL while the layout runs, lays it out, times the routed unit at each corner, checks the sign-off figures and proves the routed netlist equal to the synthesized one, so that the two proofs together take the routed netlist to the RTL. The synthesized netlist of the whole design is simulated at gate level by ``make gates``. Neither target is part of ``make check``, and both must pass before a release.
 
@@ -81,7 +81,7 @@ Gated clocks come from the clock-gate wrapper, a latch and an AND gate, and from
 Floorplan and repair
 --------------------
 
-Each unit's core is sized for 40 % utilization. The pins take every track of M4 and M6 (horizontal) and M5 and M7 (vertical), because a unit laid out alone has many ports for its size: a version of ``gva_bridge_glue`` with 730 ports for 388 cells did not fit its pins around a die of its area at every second track of M4 and M5. Hold repair may insert buffers up to the share of the cells that ``HOLD_BUFFER_PERCENT`` gives (100 %), and reaching it stops the layout. The platform bars every cell of under one unit of drive; its hold buffers (``HB1xp67`` to ``HB4xp67``) are allowed back, so that a hold path takes one slow buffer where it would take several of the smallest ordinary buffers. With them barred, hold repair of ``gva_rx_parse`` (side H) reached the limit. Timing repair keeps the logic and pin order of synthesis (``SKIP_PIN_SWAP``), so that the routed netlist stays close to the synthesized one. Hold repair aims 10 ps above zero (``HOLD_SLACK_MARGIN``).
+Each unit's core is sized for 30 % utilization, because at 40 % the hold repair of ``gva_seal``, which holds 137 macros, found its rows packed where it wanted to insert buffers and missed hold at BC. The pins take every track of M4 and M6 (horizontal) and M5 and M7 (vertical), because a unit laid out alone has many ports for its size, and the ports of a small unit need not fit on every second track of M4 and M5 around a die of its area. Hold repair may insert buffers up to the share of the cells that ``HOLD_BUFFER_PERCENT`` gives (100 %), and reaching it stops the layout. The platform bars every cell of under one unit of drive; its hold buffers (``HB1xp67`` to ``HB4xp67``) are allowed back, so that a hold path takes one slow buffer where it would take several of the smallest ordinary buffers. With them barred, hold repair of ``gva_rx_parse`` (side H) reached the limit. Timing repair keeps the logic and pin order of synthesis (``SKIP_PIN_SWAP``), so that the routed netlist stays close to the synthesized one. Hold repair aims 10 ps above zero (``HOLD_SLACK_MARGIN``).
 
 Macros
 ------
@@ -120,7 +120,7 @@ The netlist that the tests read is named by ``GATE_NETLIST``.
 Results
 -------
 
-``make pnr`` passes on the current RTL. All 16 units were laid out, timed and proved in one run of 541 s on 8 cores (three units at once with three cores each), with no other job on the machine but a gate-level run. Every unit routes every net with no router DRC violation, meets setup and hold at both corners, and has its routed netlist proved equal to its synthesized one, and its synthesized netlist to its RTL. Cells are counted after routing, with hold buffers, clock tree and port buffers, and without macros, fill and taps; synthesis gives 143,333 cells for the whole design. A setup slack of 0.000 ps is that of a clock-gate latch that borrows time.
+``make pnr`` passes on the current RTL. All 16 units were laid out, timed and proved in one run of 700 s on 8 cores (three units at once with three cores each), with synthesis and simulations running beside it. Every unit routes every net with no router DRC violation, meets setup and hold at both corners, and has its routed netlist proved equal to its synthesized one, and its synthesized netlist to its RTL. Cells are counted after routing, with hold buffers, clock tree and port buffers, and without macros, fill and taps; synthesis gives 139,715 cells for the whole design. A setup slack of 0.000 ps is that of a clock-gate latch that borrows time.
 
 .. list-table:: Layout figures of ``make pnr``, one row per unit
    :header-rows: 1
@@ -209,21 +209,21 @@ Results
      - any start state
    * - ``tx_order_enclave``
      - ``gva_tx_order``
-     - 7,876
+     - 8,481
      - 5
      - 0.000
-     - +48.3
-     - +131.8
-     - +9.4
+     - +52.0
+     - +98.8
+     - +10.3
      - any start state
    * - ``tx_order_host``
      - ``gva_tx_order``
-     - 7,813
+     - 8,036
      - 5
-     - +76.9
-     - +43.7
-     - +199.3
-     - +10.1
+     - +25.6
+     - +47.9
+     - +192.3
+     - +9.9
      - any start state
    * - ``keys``
      - ``gva_keys``
@@ -282,4 +282,4 @@ Results
 
 Among the reported setup paths that end at a flip-flop, the worst is +7.2 ps at WC, in the outbound read path (``read_outbound``). The worst hold slack at BC is +3.1 ps, in the inbound read path, and at WC +35.8 ps, in ``gva_bridge_glue``. ``gva_svc`` of side E gave no answer to the proof with free start states (exit 2 after 99 s) and was proved from reset in 96 s.
 
-The four gate-level tests of ``make gates`` pass on the synthesized netlist of the current RTL (143,333 cells). No gate-level test of a spill and a fill descriptor exists.
+The four gate-level tests of ``make gates`` pass on the synthesized netlist of the current RTL (139,715 cells, at effort 3). No gate-level test of a spill and a fill descriptor exists.

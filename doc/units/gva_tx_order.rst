@@ -22,34 +22,29 @@ Structure
 
 Every beat is issued into a one-cycle stage, where the header is formatted or the payload RAM is read, and then moves to the output register. While the output register is full and not taken, the stage holds its beat, and a held payload beat is kept on the RAM output, which holds its data between reads. A beat is issued only when the stage is empty or its beat moves on in this cycle. A posted or completion header whose credits no longer fit when it moves in waits in the output register without being offered (see Credits), and the stage holds its beat meanwhile. A read header that no longer fits is not loaded and goes back to its queue. A pending abort beat after a link drop takes the output register ahead of the stage, which waits behind it. The next beat is picked from the queues and credits alone, and the stage's room, which follows the TX ready, enters only at the last gate of each grant and of the read enable. The retire FIFO of posted numbers has two entries, one per beat that can be on its way out.
 
-The table gives the largest register groups of one instance in the whole-design netlist (``make synth``), before and after the skid register behind the issue stage was removed.
+Synthesized alone as the side E build (``make synth``, line ``gva_tx_order``), the unit has 4,472 cells and 1,132 flip-flops and meets 1,876 ps with 10 ps to spare. Its largest register groups are:
 
-.. list-table:: Register groups of one instance, in flip-flops
+.. list-table:: Largest register groups of the side E build synthesized alone, in flip-flops
    :header-rows: 1
 
    * - Group
-     - Before
-     - After
-   * - posted descriptor queue (4 entries of 111 bits)
-     - 444
-     - 444
-   * - issue stage
-     - 133
-     - 133
-   * - skid register
-     - 132
-     - 0
-   * - output data register
+     - Flip-flops
+   * - posted descriptor queue (``gen_entry[0..3].entry_hold_q``, 4 entries of 112 bits)
+     - 448
+   * - issue stage (``stage_q``)
+     - 134
+   * - output data register (``out_data_q``)
      - 128
-     - 128
-   * - retire FIFO and posted tail end
+   * - credit port register (``credit_q``)
+     - 101
+   * - consumed counts (``consumed_*_q``)
      - 48
-     - 48
-   * - whole instance, unit synthesized alone
-     - 1,164
-     - 1,031
-
-Synthesized alone (``make synth``, line ``gva_tx_order``), the unit has 3,826 cells and meets 1,876 ps with 10 ps to spare, against 4,292 cells and 19 ps with the skid register.
+   * - retire FIFO (``u_retire_fifo``)
+     - 24
+   * - source wait counters and their seen flags (``gen_source[0..4].wait_q``, ``seen_q``)
+     - 20
+   * - entered and done counts of engine writes (``entered_q``, ``done_q``)
+     - 6
 
 Posted path
 -----------
@@ -128,36 +123,6 @@ The unit counts engine writes as their sop enters the posted queue. Every read, 
      - engine writes still ahead of the held request
 
 At most four engine writes are between the two counts, because the posted queue has four descriptors, so the counts take 3 bits. With one more in the issue stage and one in the output register, an interrupt waits for at most six, so the wait counters take 3 bits too. No count is kept while a request waits in a queue, so engine writes keep passing a read that waits for NP credits, however many there are.
-
-The side E build went from 3,806 cells before the engine hooks to 4,345 with them. Narrowing the wait counters from 5 to 3 bits, and taking every entry's posted number from the inbound stream, since the number of an engine write (whose ``last`` is clear) is never read, brought it to 4,267 cells and 1,071 flip-flops, with 15 ps to spare (``tools/synth.sh``, line ``gva_tx_order``). The largest register groups of that netlist are listed below.
-
-.. list-table:: Largest register groups of side E synthesized alone, in flip-flops
-   :header-rows: 1
-
-   * - Group
-     - Before
-     - After
-   * - posted descriptor queue (``gen_entry[0..3].entry_hold_q``, 4 entries of 112 bits)
-     - 448
-     - 448
-   * - issue stage (``stage_q``)
-     - 134
-     - 134
-   * - output data register (``out_data_q``)
-     - 128
-     - 128
-   * - credit limits (``credit_q``)
-     - 53
-     - 53
-   * - source wait counters (``gen_source[0..3].wait_q``)
-     - 20
-     - 12
-   * - entered count, done count and read stamp bound (``entered_q``, ``done_q``, ``np_guard_q``)
-     - 15
-     - 15
-   * - whole instance, unit synthesized alone
-     - 1,079
-     - 1,071
 
 Metadata reports on side H
 --------------------------

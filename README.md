@@ -89,12 +89,12 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | copy engine spill, alone, 2,000 records in 4 KiB descriptors, 1 us round trip on both links | goal of at most 24 cycles per record | 35.19 at the top level (missed, known issue 19); 25.4 in the engine's unit testbench against models of the paths | `make test` (top_copy_perf, copy_rate_spill) |
 | copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 19); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
-| area | at most 130,000 cells | 143,333 cells with the copy engine, 23,041 of them flip-flops, +35 ps (missed, known issue 17); 128,905 before the engine | `make synth` |
+| area | at most 130,000 cells | 139,715 cells with the copy engine, 23,039 of them flip-flops, +4 ps, at synthesis effort 3 (missed, known issue 17); 128,905 before the engine | `make synth` |
 | mutants | 30, none surviving without a test or a proof | 102 in the table (deliberate test bugs, each applied to a copy): 94 killed, 8 proved equivalent by a tool (M71, M75, M79, M110 and M111 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving, in the whole-table run of the clean-clone CI run. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, M94 and M95 on the metadata-write fate of tx_order(H), M96 to M104 on the walker's end gate, M105 on the read paths' job register rule, and M106 to M111 on the TX credit recheck, the held-TLP charge and the held read's queued tag. M11, M14, M40, M60, M63 and M96 to M102 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how) | `make mutants` |
 | coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.5% of 1,259 line points and 98.6% of 2,012 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded, and 48 of 48 cover points of the test plan reached, in the clean-clone rehearsal of the current tree | `make coverage` |
 | formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with twelve links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). The TX credit rule is proved by k-induction at the ports of gva_tx_order, with the controller's own TLPs and link flaps. In the clean-clone rehearsal of the current tree, 31 of 34 tasks passed with 4 jobs in 1,006 s, among them the `bmc` tasks of the whole read path, the posted ordering and the local stamp with abc `bmc3` in 376, 138 and 371 s, and the three `prove` tasks listed as bounded only were reported as such. The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
-| layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | met by each of the 16 units, laid out alone (the requirements allow unit by unit past 40,000 cells; known issue 34): every net routed, 0 router DRC violations, worst setup slack 0.000 ps at both corners (clock-gate latches that borrow time; the worst setup path among the reported ones that ends at a flip-flop is +7.2 ps at WC, in the outbound read path), worst hold slack +35.8 ps at WC (gva_bridge_glue) and +3.1 ps at BC (inbound read path), each corner timed alone; every routed netlist proved equal to its synthesized netlist and every synthesized netlist to its RTL, that of gva_svc of side E from reset. 541 s for all 16 on 8 cores with three units at once. The per-unit figures are in `doc/signoff.rst` | `make pnr` |
-| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (143,333 cells). No gate-level test of the copy engine exists | `make gates` |
+| layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | met by each of the 16 units, laid out alone (the requirements allow unit by unit past 40,000 cells; known issue 34): every net routed, 0 router DRC violations, worst setup slack 0.000 ps at both corners (clock-gate latches that borrow time; the worst setup path among the reported ones that ends at a flip-flop is +7.2 ps at WC, in the outbound read path), worst hold slack +35.8 ps at WC (gva_bridge_glue) and +3.1 ps at BC (inbound read path), each corner timed alone; every routed netlist proved equal to its synthesized netlist and every synthesized netlist to its RTL, that of gva_svc of side E from reset. 700 s for all 16 on 8 cores with three units at once, beside synthesis and simulations. The per-unit figures are in `doc/signoff.rst` | `make pnr` |
+| gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (139,715 cells, at effort 3). No gate-level test of the copy engine exists | `make gates` |
 | CI (`make check`) | about 30 minutes on 8 cores | 35 minutes (2,085 s wall, 223 minutes of CPU time) in a clean-clone rehearsal of the current tree with an empty HOME, on 8 cores with no other job: lint, elaboration, the tests (186 passed, 5 known), the mutant table, coverage and the proofs all passed | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
@@ -107,15 +107,15 @@ Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file m
 | gva_keys | 4,006 | 467 | 3,500 | 1 | +7 ps | 5,498 |
 | gva_rx_parse, side E (the engine input) | 3,026 | 707 | 5,500 for both | 2 | +8 ps | 2,879 |
 | gva_xlate | 3,231 | 1,131 | 7,500 for both | 2 | +33 ps | 3,557 |
-| gva_tx_order, side E (the engine input and local stamp) | 4,481 | 1,135 | 9,000 for both | 2 | +32 ps | 4,449 |
+| gva_tx_order, side E (the engine input and local stamp) | 4,472 | 1,132 | 9,000 for both | 2 | +10 ps | 4,449 |
 | gva_read_dir (gva_np_track and gva_cpl_buf), inbound, built without sealed reads | 9,882 | 1,763 | 15,000 for both | 1 | +5 ps | 8,920 |
 | gva_read_dir, outbound, built with sealed reads | 14,586 | 2,223 | (with the row above) | 1 | +11 ps | not measured |
 | gva_svc, side E | 4,993 | 1,096 | 9,000 for both | 2 | +8 ps | 4,819 |
 | gva_copy | 8,842 | 927 | 3,500 with its hooks | 1 | +6 ps | |
 | gva_bridge_glue (reset synchronizer, RX port opening, NPH credit sums, event merge) | 56 | 3 | | 1 | +360 ps | |
-| gva_bridge, whole design | 143,333 | 23,041 | 130,000 (target) | 1 | +35 ps | 140,189 |
+| gva_bridge, whole design, at effort 3 | 139,715 | 23,039 | 130,000 (target) | 1 | +4 ps | 140,189 |
 
-The slack figures are the synthesis tool's estimate of the layout. Synthesis puts enable banks of 2 to 32 registers behind the library's clock gates and may keep a register as its complement (see `tools/README.rst`), so every figure of the current RTL includes both, and the release 1.0 column does not. Every row was measured on the current RTL with the port constraints of `syn/gva.sdc` (a DFFHQNx1 register driving each input and one data pin of it loading each output). Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout is described in `doc/signoff.rst`.
+The slack figures are the synthesis tool's estimate of the layout. The whole design is synthesized at effort 3 and the units at the default effort 2: at effort 2 the whole design is 144,226 cells and its estimate misses the clock by 11 ps, on a path from the enclave link status port into the outbound read path. Synthesis puts enable banks of 2 to 32 registers behind the library's clock gates and may keep a register as its complement (see `tools/README.rst`), so every figure of the current RTL includes both, and the release 1.0 column does not. Every row was measured on the current RTL with the port constraints of `syn/gva.sdc` (a DFFHQNx1 register driving each input and one data pin of it loading each output). Units synthesized alone carry port buffers that disappear in the whole design, so their sum is larger than the whole. The layout is described in `doc/signoff.rst`.
 
 ## Known issues
 
@@ -137,7 +137,7 @@ The slack figures are the synthesis tool's estimate of the layout. Synthesis put
 | 14 | Some new rules are checked by assertions only, with no test that fails when the rule is removed: the verifier's release windows that wait for blocks still in flight, the forwarding of the outbound record number in the cycle after a record start, and the grace sweep, which no proof covers. | The release hold keeps a released tag busy for about two more cycles anyway, and a one-beat record start cannot fail on output, so the ports show neither. The assertions of `gva_seal_read_sva`, `gva_seal_outbound_sva` and `gva_keys_sva` run in every test. |
 | 15 | The top-level model takes the grace period to end between half and 1.5 times `SEAL_GRACE` plus 2 us, wider than the specification's bound of `SEAL_GRACE` plus 1 us and 17 cycles, in every test but `top_sealed_grace_edge`. | No other test writes a key or sends a record of the previous epoch near the end of grace. |
 | 16 | On a 2-core machine `make check` runs its steps one after another, and at the 223 minutes of CPU time of the last clean-clone rehearsal it would pass the 120-minute limit. | The coverage run is the longest step: its top-level build takes about 22 minutes on one core, `top_read_end_race` repeats rounds until a timeout has fallen at every one of 40 offsets, and the copy engine added 13 top-level tests, a unit testbench and longer outbound and read-path unit tests. |
-| 17 | The whole design with the copy engine is 143,333 cells (23,041 flip-flops, +35 ps), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 8,842 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more. | One area pass was made on the engine and its hooks. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. | |
+| 17 | The whole design with the copy engine is 139,715 cells (23,039 flip-flops, +4 ps, at synthesis effort 3), above the requirement of at most 130,000 (`make synth`). gva_copy alone is 8,842 cells (927 flip-flops) against a plan budget of 3,500 for the engine with all its hooks, and the hooks add about 3,300 more. | One area pass was made on the engine and its hooks. It took the engine from 10,455 to 9,154 cells (its two 131-bit output registers, the request, write and fill header descriptor registers and the fetch address register went), moved the outbound stage's engine record into a spare row of its record table and narrowed the local-stamp wait counters and the joined-read fields of the read paths. The largest part of the engine left is its slot accounting (about 4,600 cells, 16-bit first-failure compares of six report sources in four slots). The plan's other source of room, about 2,400 cells out of gva_seal and the read paths, was not worked on. | |
 | 18 | Three top-level engine tests fail and stay in the list as known: `top_copy_mixed` (both seeds: flags where the model dates a fill read from its first host read instead of its walker entry, and counts enclave sealed reads that arrived between the two as earlier), `top_copy_links` (the sealed-read model leaves an outcome open when a key write meets a sealed read that may take or end a key-slot hold) and `top_copy_perf` (known issue 19). | Both are faults of the test's model, which cannot see when the walker takes a read or when a sealed read takes or ends a slot hold. `top_copy_host_down_meta`, which failed on lone metadata writes and missing spill data after a host link down and up, passes since a metadata write shares the fate of the TLP that completed its record, which was the cause of both. |
 | 19 | The copy engine's rate goals are missed: spill 35.19 cycles per record (goal 24) and fill 31.64 Gb/s (goal 45) at the top level (`top_copy_perf`), and spill 25.4 cycles per record in the unit testbench (`copy_rate_spill`, known). | In the engine a slot is fetched again only after its descriptor retires, and the fetch waits for a read tag behind the spill reads and then a full round trip, while four descriptors at most are in flight. The larger gap at the top level was not analysed. |
 | 20 | The engine's two properties are checked by bounded search only: `gva_copy_final` to 30 steps (13 cycles) for one status write per started descriptor and one end per request, and `gva_tx_order_local` to 28 steps (12 cycles) for the local stamp. The half of the engine property that every started descriptor eventually gets its status write is not checked by any proof. | k-induction would need invariants of the ring, the slot accounts, the issue stage, both completion paths and the posted queue, which are not written (`dv/formal/bounded_only.txt`). The same rules run as assertions in every simulation (`gva_copy_proof_sva`, `gva_tx_order_order_sva`). |
