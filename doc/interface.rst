@@ -1198,7 +1198,7 @@ Spill writes and fill reads enter the outbound flow through rx_parse(E) and are 
 
 Descriptor fetches and spill reads carry the inbound flow's posted number at their issue, so they leave E TX after every host posted write toward E that entered before they were issued.
 
-Fill writes and status writes carry no posted number. They are merged with the inbound posted stream at TLP boundaries, and host posted writes keep their order among themselves. tx_order(E) orders the engine's writes with a local stamp. It counts the engine's writes as they enter its posted queue, and every NP request, completion and interrupt request that enters its queues afterwards records that count and leaves only after those writes have been sent or flushed. Nothing that reaches tx_order(E) after an engine write therefore leaves E TX ahead of it, including register-read completions, host reads of enclave memory, completions of the enclave's reads, the engine's interrupt and the engine's own reads.
+Fill writes and status writes carry no posted number. They are merged with the inbound posted stream at TLP boundaries, and host posted writes keep their order among themselves. tx_order(E) orders the engine's writes with a local stamp. It counts the engine's writes as they enter its posted queue, and every NP request, completion and interrupt request that is first offered to it afterwards records that count and leaves only after those writes have been sent or flushed. Nothing that reaches tx_order(E) after an engine write therefore leaves E TX ahead of it, including register-read completions, host reads of enclave memory, completions of the enclave's reads, the engine's interrupt and the engine's own reads.
 
 ``COPY_STATUS``, ``COPY_CONSUMER`` and the engine's interrupt change only after the status writes that they report have entered the enclave's posted TX queue. When a register read returns a consumer index of ``n``, the status words of the descriptors before ``n`` are in enclave memory by the time the read's completion arrives.
 

@@ -90,12 +90,12 @@ The table gives the measured results of the current RTL. Where a figure misses i
 | copy engine fill, same conditions | goal of at least 45 Gb/s | 31.64 Gb/s at the top level (missed, known issue 19); 49.4 Gb/s (22.1 cycles per record) in the unit testbench | `make test` (top_copy_perf, copy_rate_fill) |
 | existing figures with the engine idle | unchanged | unchanged: every figure above was measured on the RTL with the engine | `make test` |
 | area | at most 130,000 cells | 139,715 cells with the copy engine, 23,039 of them flip-flops, +4 ps, at synthesis effort 3 (missed, known issue 17); 128,905 before the engine | `make synth` |
-| mutants | 30, none surviving without a test or a proof | 102 in the table (deliberate test bugs, each applied to a copy): 94 killed, 8 proved equivalent by a tool (M71, M75, M79, M110 and M111 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving, in the whole-table run of the clean-clone CI run. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, M94 and M95 on the metadata-write fate of tx_order(H), M96 to M104 on the walker's end gate, M105 on the read paths' job register rule, and M106 to M111 on the TX credit recheck, the held-TLP charge and the held read's queued tag. M11, M14, M40, M60, M63 and M96 to M102 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how) | `make mutants` |
-| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.5% of 1,259 line points and 98.6% of 2,012 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded, and 48 of 48 cover points of the test plan reached, in the clean-clone rehearsal of the current tree | `make coverage` |
-| formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with twelve links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). The TX credit rule is proved by k-induction at the ports of gva_tx_order, with the controller's own TLPs and link flaps. In the clean-clone rehearsal of the current tree, 31 of 34 tasks passed with 4 jobs in 1,006 s, among them the `bmc` tasks of the whole read path, the posted ordering and the local stamp with abc `bmc3` in 376, 138 and 371 s, and the three `prove` tasks listed as bounded only were reported as such. The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
+| mutants | 30, none surviving without a test or a proof | 106 in the table (deliberate test bugs, each applied to a copy): 98 killed, 8 proved equivalent by a tool (M71, M75, M79, M110 and M111 by eqy, M02, M03 and M80 by yosys's equivalence passes, the GHASH multiplier read as a black box for M02 and M03), none waived, none surviving, in the whole-table run of the clean-clone CI run. M79 and M80 are two surviving rows that had been dropped while their lines stayed in the design, put back with their original faults. M81 to M93 were drawn on the copy engine and the lines its hooks changed, M94 and M95 on the metadata-write fate of tx_order(H), M96 to M104 on the walker's end gate, M105 on the read paths' job register rule, and M106 to M111 on the TX credit recheck, the held-TLP charge and the held read's queued tag. M11, M14, M40, M60, M63 and M96 to M102 follow their lines, and M59 runs against another seed, after later changes moved them (the table's header says how) | `make mutants` |
+| coverage | 90% of the RTL's lines and branches, and the test plan's cover points | 98.5% of 1,262 line points and 98.6% of 2,012 branch points over every unit test and every top-level test of the list, run once each in Verilator, no point excluded, and 48 of 48 cover points of the test plan reached, in the clean-clone rehearsal of the current tree | `make coverage` |
+| formal | five proofs at formal sizes | all five proved unbounded at the formal sizes. By k-induction at 2 contexts, 2 hold buffers and 64-byte records: no key and IV pair used twice and counters never wrap, no inbound beat before its tag check, a hold buffer zero before reuse. By k-induction: posted ordering of gva_tx_order. By parts at 4 tags and 64-byte records, each part by k-induction: one final completion per read, from the tag table with the timeout sweep, the request table with its splitter and their connection on the whole tracker, the completion buffer and the sealed walker (which also proves that metadata groups never hold every tag), composed in `doc/formal.rst` with twelve links between the parts checked in simulation only (known issue 2), and the whole read path searched by `bmc` to 32 steps. The copy engine's properties, one status write per started descriptor with one end per engine request, and the local stamp of tx_order(E), are searched by `bmc` only, to 13 and 12 cycles (known issue 20). The TX credit rule is proved by k-induction at the ports of gva_tx_order, with the controller's own TLPs and link flaps. In the clean-clone rehearsal of the current tree, 31 of 34 tasks passed with 4 jobs in 1,152 s, among them the `bmc` tasks of the whole read path, the posted ordering and the local stamp with abc `bmc3` in 401, 143 and 408 s, and the three `prove` tasks listed as bounded only were reported as such. The tag-table, whole-path, glue and range harnesses were brought up to the TX report of sent sub-requests, with invariants added and no property weakened (`doc/formal.rst`) | `make formal` |
 | layout at 1,876 ps, both corners, with the controllers modelled at the ports | every net routed, no DRC, no negative slack, routed netlist proved equal to the RTL | met by each of the 16 units, laid out alone (the requirements allow unit by unit past 40,000 cells; known issue 34): every net routed, 0 router DRC violations, worst setup slack 0.000 ps at both corners (clock-gate latches that borrow time; the worst setup path among the reported ones that ends at a flip-flop is +7.2 ps at WC, in the outbound read path), worst hold slack +35.8 ps at WC (gva_bridge_glue) and +3.1 ps at BC (inbound read path), each corner timed alone; every routed netlist proved equal to its synthesized netlist and every synthesized netlist to its RTL, that of gva_svc of side E from reset. 700 s for all 16 on 8 cores with three units at once, beside synthesis and simulations. The per-unit figures are in `doc/signoff.rst` | `make pnr` |
 | gate level: one top-level test each of plain writes and reads and of a sealed record each way, and every control output known after reset from unknown state | pass | 4 of 4 passed on the synthesized netlist of the current RTL (139,715 cells, at effort 3). No gate-level test of the copy engine exists | `make gates` |
-| CI (`make check`) | about 30 minutes on 8 cores | 35 minutes (2,085 s wall, 223 minutes of CPU time) in a clean-clone rehearsal of the current tree with an empty HOME, on 8 cores with no other job: lint, elaboration, the tests (186 passed, 5 known), the mutant table, coverage and the proofs all passed | `.ci/run` |
+| CI (`make check`) | about 30 minutes on 8 cores | 38 minutes (2,284 s wall, 257 minutes of CPU time) in a clean-clone rehearsal of the current tree with an empty HOME, on 8 cores with a review job beside it: lint, elaboration, the tests (200 passed, 9 known), the mutant table, coverage and the proofs all passed | `.ci/run` |
 
 Synthesis at the ASAP7 slow corner at 1,876 ps, with the RAM and register-file macros as library cells and not counted (`make synth`):
 
